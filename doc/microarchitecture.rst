@@ -1,0 +1,177 @@
+Microarchitecture
+=================
+
+This note fixes the contracts between the units of tn_l1d: which unit drives
+each internal port, in which pipe stage, and what the receiver may assume.
+What is seen at the ports of tn_l1d is specified in interface.rst. Types and
+widths are those of ``tn_pkg``.
+
+Units and pipes
+---------------
+
+Four pipes read the tag array and the line state. Each pipe has its own tag
+copy, so it never waits for another pipe's tag read.
+
+=========  ========  ================================================================
+pipe       tag copy  users, in priority order
+=========  ========  ================================================================
+LP0, LP1   0, 1      replays from the load tracking table, then core loads
+S          2         snoops, scrubs, store drains (clean-before-write is part of a drain)
+M          3         installs, tag repairs, ownership probes, prefetch probes
+=========  ========  ================================================================
+
+tn_tag owns the S and M pipes: their stage registers, arbitration, interlocks,
+tag and state reads, state writes, victim choice, and the data array's pipe
+ports. The other units present requests and observe results on the ports below.
+
+Load pipes
+----------
+
+tn_lsu owns C0 to C4. A request is accepted in C0 when valid and ready are
+both high.
+
+======  ==========================================================================
+stage   ports
+======  ==========================================================================
+C0      ``lp_tag_req_o`` (set and tag) addresses the port's tag copy
+C1      ``lp_tag_rsp_i`` (hit, way, effective state, parity error, set blocked);
+        ``lp_rd_req_o`` (bank, row, word) to the data array;
+        ``lp_bank_busy_i`` from the data array; ``lp_miss_req_o`` for every
+        load in C1, so that the miss CAM can search in parallel with the tag
+        compare; ``fb_rd_req_o`` for an uncached load replayed from its slot
+C2      ``lp_rd_rsp_i`` (raw word, single and double error); ``lp_miss_go_o``
+        when the load missed and is not replayed for another reason;
+        ``lp_miss_rsp_i`` answers a go in the same cycle; ``fb_rd_rsp_i``
+C3      response on ``ld_rsp_o``; ``lp_cor_data_i`` holds the corrected word;
+        ``lp_pclr_o`` for a demand hit; ``lp_poison_o`` for a double-bit error;
+        ``pf_train_o``
+C4      correction lane ``ld_cor_o``
+======  ==========================================================================
+
+``lp_bank_busy_i`` is high when the S or M pipe reads the bank in this cycle,
+or, for port 1 only, when port 0 reads another row of the same bank. Two loads
+to the same row share the read.
+
+A load with a single-bit error gives no response in C3. It returns in C4 on the
+correction lane, and tn_lsu asks for a scrub on ``scrub_req_o``.
+
+Misses and the load tracking table
+----------------------------------
+
+``lp_miss_rsp_i.result`` tells what a go did:
+
+============  ===================================================================
+result        meaning for the load
+============  ===================================================================
+ALLOC         a new MSHR was taken; the load waits on it (MISS)
+MERGE         the line has an MSHR in flight; the load waits on it (MISS)
+FILLING       the line is in the fill buffer; the load waits on the slot (MISS)
+FULL          no free demand MSHR (REPLAY, MSHR full)
+MERGE_FULL    the MSHR has ``MergeMax`` waiting loads already (REPLAY)
+WB_WAIT       the line has a writeback entry or an unacknowledged victim notice
+              (REPLAY, writeback)
+============  ===================================================================
+
+When port 0 and port 1 go on the same line in the same cycle, port 0 allocates
+and port 1 merges.
+
+``mshr_done_i`` pulses when an MSHR's last beat lands, naming the fill buffer
+slot that now holds the line. Every load waiting on the MSHR then waits on the
+slot. ``slot_ready_i`` pulses when the slot's line has been installed (or, for
+an uncached read, when its data is in the slot). The table then replays every
+load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
+for every ``slot_ready_i``, after the last of those replays has passed C1 (at
+once if none waited). Only then does tn_mshr send the fill acknowledgement and
+free the slot.
+
+Stores
+------
+
+A store entering the store merge buffer for a line that may not be owned sends
+an ownership probe (``own_probe_o``) into the M pipe. tn_tag answers every probe
+in M1 on ``probe_rsp_o``; tn_mshr then takes a demand MSHR (Upgrade for S,
+ReadUnique when absent, nothing for E or M) and answers tn_lsu on
+``own_rsp_i``. A head entry drains through ``drain_req_o``. tn_tag answers each
+accepted drain exactly once on ``drain_done_o``:
+
+=============  ==================================================================
+result         meaning
+=============  ==================================================================
+DONE           written; the entry is freed
+NOT_OWNED      the line is absent or not E or M; the entry probes again
+RETRY          a resource was busy (writeback entry for a clean-before-write)
+DROPPED        a transactional drain cancelled by an abort
+=============  ==================================================================
+
+A transactional drain into an M line with W clear first copies the line on
+``clean_o`` into a WriteClean entry and turns the line E, then writes and sets
+W, in the same S pipe pass. Uncached stores leave the head on ``unc_st_o`` and
+``unc_st_done_i`` pulses at their write acknowledgement.
+
+S pipe
+------
+
+============  ===================================================================
+stage         work and ports
+============  ===================================================================
+S0            arbitration; the set interlock against the M pipe; an operation
+              waits here while an older S operation on the same set has yet to
+              write its state and data; ``sig_s_req_o`` carries a snoop's line
+S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
+              which answers in the same cycle on ``snp_verdict`` and raises the
+              abort to tn_txn; a retire in this cycle is seen first
+S2 onwards    row reads, state write on the state after the abort view, row
+              write of a drain, ``s_loss_o`` when a present line is invalidated,
+              ``snp_done_o`` with the outcome and any dirty data
+============  ===================================================================
+
+M pipe
+------
+
+============  ===================================================================
+stage         work and ports
+============  ===================================================================
+M0            arbitration and the set interlock; tag copy 3 read;
+              ``sig_m_req_o`` with the line of an install
+M1            victim choice on the effective state and pseudo-LRU;
+              ``sig_m_hit_i``; ``probe_rsp_o`` for a probe; ``cap_req_o`` while
+              the victim is a W line
+M2            eviction point; ``wb_m_query_o`` must find no entry for the
+              victim and, for a dirty victim, ``wb_free_i``, or for a clean
+              victim that is not R, ``ntc_free_i``. Otherwise the set interlock
+              is released and the install retries from M0 without changing
+              anything. ``m_loss_o`` names the victim
+M3, M4        row writes from the fill buffer through ``inst_rd_o``
+install       tag write to all four copies, state and pseudo-LRU write,
+              ``inst_done_o``
+============  ===================================================================
+
+``evict_o`` pulses once per eviction, after M2 and before the install's
+``inst_done_o``, with the victim's address, state and (for a dirty victim) data.
+tn_wb allocates on it: a WriteBack for a dirty victim (keep-sharer when R), a
+notice entry numbered ``ntc_next_id_o`` for a clean victim that is not R, and
+nothing for a clean R victim. tn_conflict inserts an R victim into the
+signature. tn_mshr records the victim notice for the fill acknowledgement. A W
+victim never reaches M2, because the capacity abort comes first and the victim
+is chosen again.
+
+tn_tag lets at most one allocation into tn_wb happen per cycle.
+
+Data array
+----------
+
+``prd_req_o[k]`` (k = 0 for S, 1 for M) announces a read in cycle t. The bank
+is read in cycle t + 1, when a load in C1 to the same bank sees
+``lp_bank_busy_i``, and ``prd_rsp_i[k]`` holds the corrected row in t + 2 with
+per-word single and double error flags. ``dwr_req_o[k]`` writes whole codewords
+(check bits encoded in tn_data) at the end of the cycle. tn_tag never lets the S
+and M pipes read or write the same bank in the same cycle.
+
+Transactions
+------------
+
+tn_txn decides a commit or an abort in cycle t. ``txn_i.active`` is low from
+t + 1, and ``txn_i.commit_q`` or ``txn_i.abort_q`` is high in t + 1 only. The
+line state and the signature change at the end of t + 1. Every reader in t + 1
+uses the effective state: on commit, W lines read as M; on abort, W lines read
+as invalid; R and W read as clear.

@@ -1,0 +1,725 @@
+// Shared parameters, types and messages of the Tannat-HTM L1 data cache.
+package tn_pkg;
+
+  // ADDRESS GEOMETRY
+  localparam int unsigned PaW = 48;
+  localparam int unsigned OffW = 6;
+  localparam int unsigned NumSets = 128;
+  localparam int unsigned SetW = 7;
+  localparam int unsigned NumWays = 8;
+  localparam int unsigned WayW = 3;
+  localparam int unsigned TagW = PaW - OffW - SetW;  // 35
+  localparam int unsigned LineW = PaW - OffW;  // 42
+  localparam int unsigned NumLines = NumSets * NumWays;
+  localparam int unsigned PlruW = NumWays - 1;
+
+  // DATA ARRAY
+  localparam int unsigned WordW = 64;
+  localparam int unsigned EccW = 8;
+  localparam int unsigned CodeW = WordW + EccW;  // 72
+  localparam int unsigned RowWords = 4;
+  localparam int unsigned RowW = RowWords * CodeW;  // 288 stored bits
+  localparam int unsigned BeatW = RowWords * WordW;  // 256 data bits
+  localparam int unsigned BeatBytes = BeatW / 8;  // 32
+  localparam int unsigned LineBits = 2 * BeatW;  // 512
+  localparam int unsigned NumBanks = 16;
+  localparam int unsigned BankW = 4;
+  localparam int unsigned BankRows = 128;
+  localparam int unsigned RowAddrW = 7;  // {set[6:4], way, offset[5]}
+  localparam int unsigned WordSelW = 2;
+
+  // TAG ARRAY
+  localparam int unsigned TagEntryW = TagW + 1;  // tag and even parity
+  localparam int unsigned TagRowW = NumWays * TagEntryW;  // 288
+  localparam int unsigned NumTagCopies = 4;
+
+  // CORE SIDE
+  localparam int unsigned NumLdPorts = 2;
+  localparam int unsigned LqDepth = 64;
+  localparam int unsigned LqIdW = 6;
+  localparam int unsigned PcW = 48;
+  localparam int unsigned SmbDepth = 16;
+  localparam int unsigned SmbIdW = 4;
+  localparam int unsigned NumRetire = 2;
+  localparam int unsigned MaxNest = 15;
+  localparam int unsigned DepthW = 4;
+  localparam int unsigned CauseW = 8;
+
+  // MISSES AND WRITEBACKS
+  localparam int unsigned NumMshr = 24;
+  localparam int unsigned NumDemandMshr = 16;
+  localparam int unsigned NumPfMshr = 8;
+  localparam int unsigned MshrIdW = 5;
+  localparam int unsigned MergeMax = 8;  // loads waiting on one MSHR
+  localparam int unsigned FbDepth = 8;
+  localparam int unsigned FbIdW = 3;
+  localparam int unsigned WbDepth = 8;
+  localparam int unsigned WbIdW = 3;
+  localparam int unsigned NtcDepth = 8;
+  localparam int unsigned NtcIdW = 3;
+  localparam int unsigned WbIdBase = 24;  // fabric ids 24 to 31 name writeback entries
+
+  // FABRIC
+  localparam int unsigned FabIdW = 5;
+  localparam int unsigned SnpIdW = 6;
+  localparam int unsigned SnpQDepth = 4;  // SNP credits granted by the L1
+  localparam int unsigned RspQDepth = 4;  // RSP credits granted by the L1
+  localparam int unsigned RdatCredits = FbDepth;  // one RDAT credit per whole response
+  localparam int unsigned CreditW = 5;
+
+  // SIGNATURE
+  localparam int unsigned SigBits = 2048;
+  localparam int unsigned SigBanks = 4;
+  localparam int unsigned SigIdxW = 9;
+
+  // PREFETCHER
+  localparam int unsigned PfEntries = 64;
+  localparam int unsigned PfQDepth = 8;
+  localparam int unsigned PfStrideW = 12;  // signed stride in lines
+  localparam int unsigned PageLineW = 6;  // 4 KiB page = 64 lines
+
+  // APB AND COUNTERS
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned CntW = 32;
+  localparam int unsigned HistW = 5;  // aborts over the last 16 transactions
+
+  // ===========================================================================
+  // LINE STATE
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    MESI_I = 2'd0,
+    MESI_S = 2'd1,
+    MESI_E = 2'd2,
+    MESI_M = 2'd3
+  } mesi_e;
+
+  typedef struct packed {
+    mesi_e mesi;
+    logic  r;  // retired transactional read
+    logic  w;  // transactional write
+    logic  p;  // prefetched, not yet demanded
+    logic  poison;
+  } line_state_t;
+
+  typedef logic [LineW-1:0] line_addr_t;
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [WayW-1:0] way_t;
+  typedef logic [TagW-1:0] tag_t;
+
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+  } line_ref_t;
+
+  function automatic set_t line_set(line_addr_t line);
+    return line[SetW-1:0];
+  endfunction
+
+  function automatic tag_t line_tag(line_addr_t line);
+    return line[LineW-1:SetW];
+  endfunction
+
+  function automatic logic [BankW-1:0] set_bank(set_t set);
+    return set[BankW-1:0];
+  endfunction
+
+  function automatic logic [RowAddrW-1:0] row_addr(set_t set, way_t way, logic half);
+    return {set[SetW-1:BankW], way, half};
+  endfunction
+
+  // ===========================================================================
+  // ABORT CAUSES AND TRANSACTIONS
+  // ===========================================================================
+  typedef enum logic [CauseW-1:0] {
+    CAUSE_NONE        = 8'h00,
+    CAUSE_CONFLICT    = 8'h01,
+    CAUSE_CAPACITY    = 8'h02,
+    CAUSE_SIGNATURE   = 8'h03,
+    CAUSE_UNCACHEABLE = 8'h04,
+    CAUSE_NEST        = 8'h05,
+    CAUSE_ILLEGAL     = 8'h06,
+    CAUSE_UNCORR      = 8'h07,
+    CAUSE_POISON      = 8'h08,
+    CAUSE_EXPLICIT    = 8'h09
+  } cause_e;
+
+  typedef enum logic [1:0] {
+    TCMD_BEGIN = 2'd0,
+    TCMD_END   = 2'd1,
+    TCMD_ABORT = 2'd2
+  } txn_cmd_e;
+
+  typedef enum logic [2:0] {
+    TRSP_BEGIN      = 3'd0,
+    TRSP_NESTED_END = 3'd1,
+    TRSP_COMMIT     = 3'd2,
+    TRSP_ABORT      = 3'd3,
+    TRSP_ILLEGAL    = 3'd4
+  } txn_rsp_e;
+
+  typedef struct packed {
+    txn_cmd_e cmd;
+  } txn_cmd_t;
+
+  typedef struct packed {
+    txn_rsp_e          kind;
+    cause_e            cause;  // abort and illegal responses
+    logic [DepthW-1:0] depth;  // depth after the command
+  } txn_rsp_t;
+
+  // Effective transaction view, with a pending commit or abort pulse applied
+  typedef struct packed {
+    logic              active;  // inside a transaction, not aborting
+    logic              aborting;  // abort signalled, acknowledgement not yet seen
+    logic              commit_q;  // registered commit pulse
+    logic              abort_q;  // registered abort pulse
+    logic [DepthW-1:0] depth;
+  } txn_state_t;
+
+  // Abort requests raised by other units
+  typedef struct packed {
+    logic   valid;
+    cause_e cause;
+  } abort_req_t;
+
+  // Illegal-sequence and abort events raised by the load-store unit
+  typedef struct packed {
+    logic noticed_retire;  // retire of a noticed transactional load
+    logic no_txn_access;  // transactional access with no transaction
+    logic uncacheable;  // transactional uncached access
+    logic uncorr;  // transactional load read an uncorrectable word
+    logic poison;  // transactional load read a poisoned line
+  } lsu_txn_ev_t;
+
+  // ===========================================================================
+  // CORE PORTS
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    SIZE_1 = 2'd0,
+    SIZE_2 = 2'd1,
+    SIZE_4 = 2'd2,
+    SIZE_8 = 2'd3
+  } size_e;
+
+  typedef struct packed {
+    logic [LqIdW-1:0] lq_id;
+    logic [PaW-1:0]   addr;
+    size_e            size;
+    logic             txn;
+    logic             uncached;
+    logic [PcW-1:0]   pc;
+  } ld_req_t;
+
+  typedef enum logic [1:0] {
+    LD_HIT    = 2'd0,
+    LD_MISS   = 2'd1,
+    LD_REPLAY = 2'd2,
+    LD_ERROR  = 2'd3
+  } ld_kind_e;
+
+  typedef enum logic [2:0] {
+    RPL_NONE       = 3'd0,
+    RPL_BANK       = 3'd1,  // read port taken by the S or M pipe, or the other load port
+    RPL_INSTALL    = 3'd2,  // set between eviction and install
+    RPL_SMB        = 3'd3,  // partial overlap with a store merge buffer entry
+    RPL_WB         = 3'd4,  // line in the writeback buffer or awaiting a notice acknowledgement
+    RPL_MSHR_FULL  = 3'd5,  // no free MSHR of the right class
+    RPL_MERGE_FULL = 3'd6,  // no room to merge
+    RPL_TAG        = 3'd7   // tag parity error, repair queued
+  } replay_e;
+
+  typedef enum logic [1:0] {
+    LDERR_NONE       = 2'd0,
+    LDERR_MISALIGNED = 2'd1,
+    LDERR_UNCORR     = 2'd2,
+    LDERR_POISON     = 2'd3
+  } ld_err_e;
+
+  typedef struct packed {
+    logic [LqIdW-1:0]  lq_id;
+    ld_kind_e          kind;
+    replay_e           replay;
+    ld_err_e           err;
+    logic [WordW-1:0]  data;  // aligned to bit 0
+  } ld_rsp_t;
+
+  typedef struct packed {
+    logic [LqIdW-1:0] lq_id;
+    logic [WordW-1:0] data;
+  } ld_cor_t;
+
+  typedef struct packed {
+    logic [PaW-1:0]   addr;  // 8-byte aligned
+    logic [WordW-1:0] data;
+    logic [7:0]       be;
+    logic             txn;
+    logic             uncached;
+  } st_req_t;
+
+  // ===========================================================================
+  // FABRIC MESSAGES
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    REQ_READ_SHARED    = 3'd0,
+    REQ_READ_UNIQUE    = 3'd1,
+    REQ_UPGRADE        = 3'd2,
+    REQ_READ_UNCACHED  = 3'd3,
+    REQ_WRITE_UNCACHED = 3'd4,
+    REQ_WRITE_BACK     = 3'd5,
+    REQ_WRITE_CLEAN    = 3'd6
+  } req_op_e;
+
+  typedef struct packed {
+    req_op_e         op;
+    logic [FabIdW-1:0] id;
+    logic [PaW-1:0]  addr;  // line aligned, or the 8-byte word of an uncached access
+    logic [7:0]      be;  // uncached accesses only
+    logic            keep_sharer;  // WriteBack of a read-set victim
+  } fab_req_t;
+
+  typedef struct packed {
+    logic              snoop;  // snoop data; id holds the snoop id
+    logic [SnpIdW-1:0] id;
+    logic              beat;
+    logic              poison;
+    logic [BeatW-1:0]  data;
+  } fab_wdat_t;
+
+  typedef enum logic [0:0] {
+    SRSP_SNOOP    = 1'b0,
+    SRSP_FILL_ACK = 1'b1
+  } srsp_op_e;
+
+  typedef struct packed {
+    srsp_op_e          op;
+    logic [SnpIdW-1:0] snp_id;
+    logic              shared;  // snoop: this L1 keeps the line
+    logic              data;  // snoop: two WDAT beats follow
+    line_addr_t        line;  // fill acknowledgement: the line filled
+    logic              installed;  // fill acknowledgement: 0 for a declined prefetch or a lost upgrade
+    logic              keep_sharer;  // fill acknowledgement: keep this L1 listed
+    logic              victim_valid;  // victim notice: a clean victim that is not R
+    line_addr_t        victim;
+    logic [NtcIdW-1:0] notice_id;
+  } fab_srsp_t;
+
+  typedef enum logic [0:0] {
+    SNP_SHARED  = 1'b0,
+    SNP_INVALID = 1'b1
+  } snp_op_e;
+
+  typedef struct packed {
+    snp_op_e           op;
+    logic              evict;  // L2 eviction rather than a peer
+    logic [SnpIdW-1:0] id;
+    line_addr_t        line;
+  } fab_snp_t;
+
+  typedef enum logic [1:0] {
+    RSP_GRANT      = 2'd0,  // dataless Upgrade grant
+    RSP_WRITE_ACK  = 2'd1,
+    RSP_NOTICE_ACK = 2'd2,  // id holds the notice id
+    RSP_RESERVED   = 2'd3
+  } rsp_op_e;
+
+  typedef struct packed {
+    rsp_op_e           op;
+    logic [FabIdW-1:0] id;
+  } fab_rsp_t;
+
+  typedef struct packed {
+    logic [FabIdW-1:0] id;
+    logic              beat;
+    mesi_e             state;
+    logic              poison;
+    logic [BeatW-1:0]  data;
+  } fab_rdat_t;
+
+  // ===========================================================================
+  // LOAD PIPE TO TAG, DATA AND MISS HANDLING
+  // ===========================================================================
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    tag_t tag;
+  } tag_lookup_req_t;
+
+  typedef struct packed {
+    logic        hit;
+    way_t        way;
+    line_state_t state;  // effective state of the hit way
+    logic        parity_err;  // a parity error on this copy, repair queued
+    logic        set_blocked;  // set between eviction and install
+  } tag_lookup_rsp_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [BankW-1:0]        bank;
+    logic [RowAddrW-1:0]     row;
+    logic [WordSelW-1:0]     word;
+  } lp_rd_req_t;
+
+  typedef struct packed {
+    logic [WordW-1:0] data;  // raw word, not yet corrected
+    logic             ce;  // single-bit error
+    logic             ue;  // double-bit error
+  } lp_rd_rsp_t;
+
+  typedef struct packed {
+    logic             valid;
+    line_addr_t       line;
+    logic [LqIdW-1:0] lq_id;
+    logic             txn;
+    logic             uncached;
+    logic [PaW-1:0]   addr;  // uncached loads
+    size_e            size;
+  } miss_req_t;
+
+  typedef enum logic [2:0] {
+    MISS_ALLOC      = 3'd0,
+    MISS_MERGE      = 3'd1,
+    MISS_FULL       = 3'd2,
+    MISS_MERGE_FULL = 3'd3,
+    MISS_WB_WAIT    = 3'd4,
+    MISS_FILLING    = 3'd5  // line in the fill buffer: wait on its slot
+  } miss_result_e;
+
+  typedef struct packed {
+    miss_result_e       result;
+    logic [MshrIdW-1:0] mshr;
+    logic [FbIdW-1:0]   slot;  // MISS_FILLING
+  } miss_rsp_t;
+
+  // MSHR freed at its last beat, its waiters move to the fill buffer slot
+  typedef struct packed {
+    logic               valid;
+    logic [MshrIdW-1:0] mshr;
+    logic [FbIdW-1:0]   slot;
+  } mshr_done_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [FbIdW-1:0] slot;
+  } slot_ev_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [FbIdW-1:0]    slot;
+    logic [WordSelW-1:0] word;
+    logic                half;
+  } fb_rd_req_t;
+
+  typedef struct packed {
+    logic [WordW-1:0] data;
+    logic             poison;
+  } fb_rd_rsp_t;
+
+  // ===========================================================================
+  // S AND M PIPE REQUESTS
+  // ===========================================================================
+  typedef struct packed {
+    logic                 valid;
+    logic [SnpQDepth-1:0] slot;  // one-hot snoop tracker entry
+    snp_op_e              op;
+    logic                 evict;
+    line_addr_t           line;
+  } s_snp_req_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SmbIdW-1:0] smb;
+    line_addr_t        line;
+    logic              half;
+    logic [BeatW-1:0]  data;
+    logic [BeatBytes-1:0] mask;
+    logic              txn;
+  } s_drain_req_t;
+
+  typedef enum logic [1:0] {
+    DRAIN_DONE      = 2'd0,
+    DRAIN_NOT_OWNED = 2'd1,  // line absent or not E or M: ask for ownership again
+    DRAIN_RETRY     = 2'd2,  // resource busy, try again
+    DRAIN_DROPPED   = 2'd3   // transactional drain cancelled by an abort
+  } drain_result_e;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SmbIdW-1:0] smb;
+    drain_result_e     result;
+  } s_drain_done_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    way_t       way;
+    logic       half;
+  } scrub_req_t;
+
+  typedef enum logic [0:0] {
+    PROBE_OWN = 1'b0,
+    PROBE_PF  = 1'b1
+  } probe_e;
+
+  typedef struct packed {
+    logic              valid;
+    line_addr_t        line;
+    logic [SmbIdW-1:0] smb;
+    logic              txn;
+  } probe_req_t;
+
+  // M1 result of a probe
+  typedef struct packed {
+    logic              valid;
+    probe_e            kind;
+    line_addr_t        line;
+    logic [SmbIdW-1:0] smb;
+    logic              txn;
+    logic              present;
+    mesi_e             mesi;
+  } probe_rsp_t;
+
+  typedef enum logic [1:0] {
+    OWN_HELD  = 2'd0,  // line already E or M
+    OWN_MSHR  = 2'd1,  // ownership miss allocated or merged
+    OWN_RETRY = 2'd2   // no MSHR: probe again
+  } own_result_e;
+
+  typedef struct packed {
+    logic               valid;
+    logic [SmbIdW-1:0]  smb;
+    own_result_e        result;
+    logic [MshrIdW-1:0] mshr;
+  } own_rsp_t;
+
+  typedef enum logic [1:0] {
+    INST_FILL     = 2'd0,  // data from a fill buffer slot
+    INST_UPGRADE  = 2'd1,  // dataless grant: S to M
+    INST_DECLINE  = 2'd2   // reserved for a fill that is known not to install
+  } inst_kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    inst_kind_e        kind;
+    logic [FbIdW-1:0]  slot;
+    logic [MshrIdW-1:0] mshr;  // INST_UPGRADE
+    line_addr_t        line;
+    mesi_e             state;  // granted state
+    logic              poison;
+    logic              prefetch;  // install with P set, never into an R or W way
+  } inst_req_t;
+
+  // Install point, or the end of a fill that could not install
+  typedef struct packed {
+    logic               valid;
+    inst_kind_e         kind;
+    logic [FbIdW-1:0]   slot;
+    logic [MshrIdW-1:0] mshr;
+    line_addr_t         line;
+    logic               installed;
+    logic               keep_sharer;  // declined prefetch whose line hits the signature
+    way_t               way;
+  } inst_done_t;
+
+  // M2 eviction
+  typedef struct packed {
+    logic                valid;
+    line_addr_t          line;
+    set_t                set;
+    way_t                way;
+    line_state_t         state;
+    logic [FbIdW-1:0]    slot;  // fill that caused it
+    logic [LineBits-1:0] data;  // dirty victims
+  } evict_t;
+
+  // Clean-before-first-speculative-write copy
+  typedef struct packed {
+    logic                valid;
+    line_addr_t          line;
+    logic                poison;
+    logic [LineBits-1:0] data;
+  } clean_t;
+
+  // S pipe snoop outcome, after the conflict check and the state write
+  typedef struct packed {
+    logic                 valid;
+    logic [SnpQDepth-1:0] slot;
+    logic                 present;  // line present after the abort view
+    line_state_t          state;  // effective state before the snoop
+    logic                 data_valid;  // dirty data read from the cache
+    logic                 poison;
+    logic [LineBits-1:0]  data;
+  } s_snp_done_t;
+
+  // Snoop seen by the conflict check in S1
+  typedef struct packed {
+    logic                 valid;
+    logic [SnpQDepth-1:0] slot;
+    snp_op_e              op;
+    logic                 evict;
+    line_addr_t           line;
+    logic                 present;
+    line_state_t          state;  // effective state
+  } s_snp_check_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SnpQDepth-1:0] slot;
+    logic                 aborts;  // the snoop aborts the transaction
+    cause_e               cause;
+    logic                 answer_shared;  // keep this L1 listed although absent
+  } snp_verdict_t;
+
+  // Writeback buffer queries
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } line_query_t;
+
+  typedef struct packed {
+    logic                hit;
+    logic [WbIdW-1:0]    idx;
+    logic                poison;
+    logic [LineBits-1:0] data;
+  } wb_snp_rsp_t;
+
+  // Signature port of the M pipe
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } sig_req_t;
+
+  // Data array pipe ports
+  typedef struct packed {
+    logic                valid;
+    logic [BankW-1:0]    bank;
+    logic [RowAddrW-1:0] row;
+  } prd_req_t;
+
+  typedef struct packed {
+    logic [BeatW-1:0]    data;  // corrected
+    logic [RowWords-1:0] ce;
+    logic [RowWords-1:0] ue;
+  } prd_rsp_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [BankW-1:0]    bank;
+    logic [RowAddrW-1:0] row;
+    logic [BeatW-1:0]    data;
+    logic [RowWords-1:0] words;  // codewords written whole, check bits encoded here
+  } dwr_req_t;
+
+  // Prefetcher training from the load pipes
+  typedef struct packed {
+    logic           valid;
+    logic [PcW-1:0] pc;
+    line_addr_t     line;
+    logic           miss;
+    logic           txn;
+  } pf_train_t;
+
+  // ===========================================================================
+  // CONFIGURATION
+  // ===========================================================================
+  typedef struct packed {
+    logic             pf_nextline;
+    logic             pf_stride;
+    logic [2:0]       pf_degree;  // 1 to 4
+    logic [HistW-1:0] pf_thr_low;  // aborts in 16 above which the degree drops to 1
+    logic [HistW-1:0] pf_thr_high;  // aborts in 16 above which prefetching stops
+    logic             scrub_en;
+    logic [1:0]       inj_data;  // bits to flip in word 0 of the next fill row: 0, 1 or 2
+    logic             inj_tag;  // flip tag parity of copy 0 on the next install
+  } cfg_t;
+
+  // ===========================================================================
+  // ERRORS AND BAD INPUT
+  // ===========================================================================
+  typedef enum logic [4:0] {
+    ERR_NONE           = 5'd0,
+    ERR_FAB_BAD_ID     = 5'd1,  // id with nothing outstanding
+    ERR_FAB_BAD_OP     = 5'd2,  // opcode that does not match the request
+    ERR_FAB_DUP_BEAT   = 5'd3,
+    ERR_FAB_CREDIT     = 5'd4,  // message beyond the credits granted
+    ERR_FAB_CREDIT_RET = 5'd5,  // credit return beyond the count sent
+    ERR_FAB_BAD_STATE  = 5'd6,  // granted state that the request cannot take
+    ERR_POISON_FILL    = 5'd7,
+    ERR_ECC_UNCORR     = 5'd8,
+    ERR_TAG_LOST       = 5'd9,  // no good tag copy left
+    ERR_DIRTY_LOST     = 5'd10,  // dirty line lost with its tag
+    ERR_LD_MISALIGNED  = 5'd11,
+    ERR_RETIRE_FREE    = 5'd12,  // retire of a free load tracking entry
+    ERR_LQ_BUSY        = 5'd13,  // load with an LQ id that is still tracked
+    ERR_TXN_NO_BEGIN   = 5'd14,  // TEND with no transaction
+    ERR_TXN_NO_TXN     = 5'd15,  // transactional access with no transaction
+    ERR_TXN_NOTICED    = 5'd16,  // retire of a noticed transactional load
+    ERR_TXN_ACK        = 5'd17,  // acknowledgement with no abort
+    ERR_TXN_ABORTING   = 5'd18,  // command while an abort awaits its acknowledgement
+    ERR_UNC_TXN        = 5'd19,  // uncached access inside a transaction
+    ERR_STALE_CONFLICT = 5'd20,  // conflict against a finished transaction
+    ERR_ST_MISALIGNED  = 5'd21
+  } err_e;
+
+  typedef struct packed {
+    logic           valid;
+    err_e           cause;
+    logic [PaW-1:0] addr;
+  } err_rep_t;
+
+  localparam int unsigned NumErrSrc = 7;  // lsu, tag, mshr, wb, snoop, fabric, txn
+
+  // ===========================================================================
+  // EVENT COUNTERS
+  // ===========================================================================
+  typedef enum int unsigned {
+    EV_LD0_HIT,
+    EV_LD1_HIT,
+    EV_LD0_MISS,
+    EV_LD1_MISS,
+    EV_RPL_BANK,
+    EV_RPL_INSTALL,
+    EV_RPL_SMB,
+    EV_RPL_WB,
+    EV_RPL_MSHR_FULL,
+    EV_RPL_MERGE_FULL,
+    EV_RPL_TAG,
+    EV_ST_ACCEPT,
+    EV_FILL,
+    EV_WRITEBACK,
+    EV_WRITECLEAN,
+    EV_SNP_SHARED,
+    EV_SNP_INV_PEER,
+    EV_SNP_INV_EVICT,
+    EV_SNP_DATA,
+    EV_TXN_BEGIN,
+    EV_TXN_COMMIT,
+    EV_ABT_CONFLICT,
+    EV_ABT_CAPACITY,
+    EV_ABT_SIGNATURE,
+    EV_ABT_UNCACHEABLE,
+    EV_ABT_NEST,
+    EV_ABT_ILLEGAL,
+    EV_ABT_UNCORR,
+    EV_ABT_POISON,
+    EV_ABT_EXPLICIT,
+    EV_SNP_SPEC_SAFE,  // snoop hit a P-only or unretired-only line and did not abort
+    EV_SIG_INSERT,
+    EV_SIG_HIT,
+    EV_PF_ISSUE,
+    EV_PF_USEFUL,
+    EV_ECC_CORR,
+    EV_ECC_UNCORR,
+    EV_TAG_REPAIR,
+    EV_BAD_FABRIC,
+    EV_BAD_CORE,
+    EV_BAD_TXN,
+    EV_STALE_CONFLICT,
+    EV_NOTICE,
+    EV_COUNT
+  } event_e;
+
+  typedef logic [EV_COUNT-1:0] ev_vec_t;
+
+endpackage
