@@ -230,11 +230,12 @@ package tn_pkg;
     RPL_TAG        = 3'd7   // tag parity error, repair queued
   } replay_e;
 
-  typedef enum logic [1:0] {
-    LDERR_NONE       = 2'd0,
-    LDERR_MISALIGNED = 2'd1,
-    LDERR_UNCORR     = 2'd2,
-    LDERR_POISON     = 2'd3
+  typedef enum logic [2:0] {
+    LDERR_NONE        = 3'd0,
+    LDERR_MISALIGNED  = 3'd1,
+    LDERR_UNCORR      = 3'd2,
+    LDERR_POISON      = 3'd3,
+    LDERR_UNCACHEABLE = 3'd4   // uncached load inside a transaction
   } ld_err_e;
 
   typedef struct packed {
