@@ -1,31 +1,373 @@
 // Transaction state, nesting, commit and abort, causes and illegal sequences.
+`include "tn_assert.svh"
+
 module tn_txn
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    // The assertion macros read the asynchronous reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // CORE
-  input  logic                                   cmd_valid_i,
-  output logic                                   cmd_ready_o,
-  input  txn_cmd_t                               cmd_i,
-  output logic                                   rsp_valid_o,
-  output txn_rsp_t                               rsp_o,
-  input  logic                                   abort_ack_i,
+    // CORE
+    input  logic     cmd_valid_i,
+    output logic     cmd_ready_o,
+    input  txn_cmd_t cmd_i,
+    output logic     rsp_valid_o,
+    output txn_rsp_t rsp_o,
+    input  logic     abort_ack_i,
 
-  // ABORT SOURCES
-  input  lsu_txn_ev_t                            lsu_ev_i,
-  input  abort_req_t                             snp_abort_i,
-  input  abort_req_t                             cap_abort_i,
-  input  logic                                   smb_txn_busy_i,
+    // ABORT SOURCES
+    input lsu_txn_ev_t lsu_ev_i,
+    input abort_req_t  snp_abort_i,
+    input abort_req_t  cap_abort_i,
+    input logic        smb_txn_busy_i,
+
+    // STATE
+    output txn_state_t             txn_o,
+    output logic       [HistW-1:0] abort_hist_o,
+    output cause_e                 last_cause_o,
+
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
+);
+
+  localparam int unsigned HistLen = 16;
+  localparam int unsigned NumCause = 9;
+
+  // Cause slots, highest priority first
+  localparam int unsigned PrioUncorr = 0;
+  localparam int unsigned PrioPoison = 1;
+  localparam int unsigned PrioConflict = 2;
+  localparam int unsigned PrioUncacheable = 5;
+  localparam int unsigned PrioNest = 6;
+  localparam int unsigned PrioExplicit = 8;
+
+  localparam cause_e [NumCause-1:0] PrioCause = {
+    CAUSE_EXPLICIT,
+    CAUSE_ILLEGAL,
+    CAUSE_NEST,
+    CAUSE_UNCACHEABLE,
+    CAUSE_CAPACITY,
+    CAUSE_SIGNATURE,
+    CAUSE_CONFLICT,
+    CAUSE_POISON,
+    CAUSE_UNCORR
+  };
+
+  localparam event_e [NumCause-1:0] PrioEvent = {
+    EV_ABT_EXPLICIT,
+    EV_ABT_ILLEGAL,
+    EV_ABT_NEST,
+    EV_ABT_UNCACHEABLE,
+    EV_ABT_CAPACITY,
+    EV_ABT_SIGNATURE,
+    EV_ABT_CONFLICT,
+    EV_ABT_POISON,
+    EV_ABT_UNCORR
+  };
+
+  `TN_ASSERT_INIT(DepthFitsMaxNest, MaxNest == (1 << DepthW) - 1)
+  `TN_ASSERT_INIT(HistFitsCount, (1 << HistW) > HistLen)
 
   // STATE
-  output txn_state_t                             txn_o,
-  output logic            [HistW-1:0]            abort_hist_o,
-  output cause_e                                 last_cause_o,
+  logic                   ready_q;
+  logic                   active_q;
+  logic                   aborting_q;
+  logic                   end_pending_q;
+  logic                   commit_q;
+  logic                   abort_q;
+  logic     [ DepthW-1:0] depth_q;
+  logic     [HistLen-1:0] hist_q;
+  cause_e                 last_cause_q;
+  logic                   rsp_valid_q;
+  txn_rsp_t               rsp_q;
+  ev_vec_t                ev_q;
+  err_rep_t               err_q;
 
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
-);
+  logic                   active_d;
+  logic                   aborting_d;
+  logic                   end_pending_d;
+  logic     [ DepthW-1:0] depth_d;
+  logic     [HistLen-1:0] hist_d;
+  cause_e                 last_cause_d;
+  logic                   rsp_valid_d;
+  txn_rsp_t               rsp_d;
+  ev_vec_t                ev_d;
+  ev_vec_t                ev_next;
+  err_rep_t               err_d;
+
+  // COMMAND DECODE
+  logic                   cmd_fire;
+  logic                   cmd_begin;
+  logic                   cmd_end;
+  logic                   cmd_abort;
+
+  assign cmd_ready_o = ready_q & ~end_pending_q;
+  assign cmd_fire    = cmd_valid_i & cmd_ready_o;
+  assign cmd_begin   = cmd_fire & (cmd_i.cmd == TCMD_BEGIN);
+  assign cmd_end     = cmd_fire & (cmd_i.cmd == TCMD_END);
+  assign cmd_abort   = cmd_fire & (cmd_i.cmd == TCMD_ABORT);
+
+  logic at_max_depth;
+  logic outermost;
+  logic cmd_while_aborting;
+  logic cmd_no_begin;
+  logic cmd_idle_abort;
+
+  assign at_max_depth       = depth_q == DepthW'(MaxNest);
+  assign outermost          = depth_q == DepthW'(1);
+  assign cmd_while_aborting = cmd_fire & aborting_q;
+  assign cmd_no_begin       = cmd_end & ~aborting_q & ~active_q;
+  assign cmd_idle_abort     = cmd_abort & ~aborting_q & ~active_q;
+
+  // ABORT SOURCES
+  logic [NumCause-1:0] cause_req;
+
+  always_comb begin
+    cause_req = '0;
+    cause_req[PrioUncorr] = lsu_ev_i.uncorr;
+    cause_req[PrioPoison] = lsu_ev_i.poison;
+    cause_req[PrioConflict] = lsu_ev_i.noticed_retire;
+    cause_req[PrioUncacheable] = lsu_ev_i.uncacheable;
+    cause_req[PrioNest] = cmd_begin & at_max_depth;
+    cause_req[PrioExplicit] = cmd_abort;
+    for (int unsigned prio = 0; prio < NumCause; prio++) begin
+      if (snp_abort_i.valid && snp_abort_i.cause == PrioCause[prio]) begin
+        cause_req[prio] = 1'b1;
+      end
+      if (cap_abort_i.valid && cap_abort_i.cause == PrioCause[prio]) begin
+        cause_req[prio] = 1'b1;
+      end
+    end
+    // Sources against no transaction are dropped here
+    if (!active_q) begin
+      cause_req = '0;
+    end
+  end
+
+  // CAUSE PRIORITY
+  logic   [NumCause-1:0] cause_first;
+  cause_e                abort_cause;
+  logic                  abort_now;
+  logic                  commit_now;
+
+  always_comb begin
+    cause_first = '0;
+    for (int unsigned prio = 0; prio < NumCause; prio++) begin
+      if (cause_req[prio] && cause_first == '0) begin
+        cause_first[prio] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    abort_cause = CAUSE_NONE;
+    for (int unsigned prio = 0; prio < NumCause; prio++) begin
+      if (cause_first[prio]) begin
+        abort_cause = PrioCause[prio];
+      end
+    end
+  end
+
+  assign abort_now  = |cause_req;
+  assign commit_now = active_q & end_pending_q & ~smb_txn_busy_i & ~abort_now;
+
+  // NEXT STATE AND RESPONSE
+  always_comb begin
+    active_d      = active_q;
+    end_pending_d = end_pending_q;
+    depth_d       = depth_q;
+    rsp_valid_d   = 1'b0;
+    rsp_d         = '{kind: TRSP_ILLEGAL, cause: CAUSE_NONE, depth: depth_q};
+    ev_d          = '0;
+
+    if (abort_now) begin
+      // The abort response also answers a command taken in this cycle
+      active_d      = 1'b0;
+      end_pending_d = 1'b0;
+      depth_d       = '0;
+      rsp_valid_d   = 1'b1;
+      rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0};
+      for (int unsigned prio = 0; prio < NumCause; prio++) begin
+        if (cause_first[prio]) begin
+          ev_d[PrioEvent[prio]] = 1'b1;
+        end
+      end
+    end else if (commit_now) begin
+      active_d            = 1'b0;
+      end_pending_d       = 1'b0;
+      depth_d             = '0;
+      rsp_valid_d         = 1'b1;
+      rsp_d               = '{kind: TRSP_COMMIT, cause: CAUSE_NONE, depth: '0};
+      ev_d[EV_TXN_COMMIT] = 1'b1;
+    end else if (cmd_idle_abort) begin
+      // TABORT outside a transaction is answered and acknowledged like an
+      // abort, but there is no state to discard and no transaction to count.
+      rsp_valid_d           = 1'b1;
+      rsp_d                 = '{kind: TRSP_ABORT, cause: CAUSE_EXPLICIT, depth: '0};
+      ev_d[EV_ABT_EXPLICIT] = 1'b1;
+    end else if (cmd_while_aborting || cmd_no_begin) begin
+      rsp_valid_d = 1'b1;
+      rsp_d       = '{kind: TRSP_ILLEGAL, cause: CAUSE_ILLEGAL, depth: depth_q};
+    end else if (cmd_begin) begin
+      active_d           = 1'b1;
+      depth_d            = depth_q + DepthW'(1);
+      rsp_valid_d        = 1'b1;
+      rsp_d              = '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: depth_d};
+      ev_d[EV_TXN_BEGIN] = ~active_q;
+    end else if (cmd_end && outermost) begin
+      // Answered at the commit decision
+      end_pending_d = 1'b1;
+    end else if (cmd_end) begin
+      depth_d     = depth_q - DepthW'(1);
+      rsp_valid_d = 1'b1;
+      rsp_d       = '{kind: TRSP_NESTED_END, cause: CAUSE_NONE, depth: depth_d};
+    end
+  end
+
+  // ABORT HANDSHAKE
+  logic ack_stray;
+
+  assign ack_stray = abort_ack_i & ~aborting_q;
+
+  always_comb begin
+    aborting_d = aborting_q;
+    if (abort_ack_i) begin
+      aborting_d = 1'b0;
+    end
+    if (abort_now || cmd_idle_abort) begin
+      aborting_d = 1'b1;
+    end
+  end
+
+  // HISTORY AND LAST CAUSE
+  always_comb begin
+    hist_d       = hist_q;
+    last_cause_d = last_cause_q;
+    if (abort_now) begin
+      hist_d       = {hist_q[HistLen-2:0], 1'b1};
+      last_cause_d = abort_cause;
+    end else if (cmd_idle_abort) begin
+      last_cause_d = CAUSE_EXPLICIT;
+    end else if (commit_now) begin
+      hist_d = {hist_q[HistLen-2:0], 1'b0};
+    end
+  end
+
+  always_comb begin
+    abort_hist_o = '0;
+    for (int unsigned idx = 0; idx < HistLen; idx++) begin
+      abort_hist_o = abort_hist_o + HistW'(hist_q[idx]);
+    end
+  end
+
+  // ERRORS
+  logic noticed_err;
+
+  assign noticed_err = active_q & lsu_ev_i.noticed_retire;
+
+  always_comb begin
+    err_d = '{valid: 1'b0, cause: ERR_NONE, addr: '0};
+    if (cmd_while_aborting) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_ABORTING;
+    end else if (cmd_no_begin) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_NO_BEGIN;
+    end else if (noticed_err) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_NOTICED;
+    end else if (lsu_ev_i.no_txn_access) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_NO_TXN;
+    end else if (ack_stray) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_ACK;
+    end
+  end
+
+  always_comb begin
+    ev_next = ev_d;
+    ev_next[EV_BAD_TXN] = err_d.valid;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q       <= 1'b0;
+      active_q      <= 1'b0;
+      aborting_q    <= 1'b0;
+      end_pending_q <= 1'b0;
+      commit_q      <= 1'b0;
+      abort_q       <= 1'b0;
+      depth_q       <= '0;
+      hist_q        <= '0;
+      last_cause_q  <= CAUSE_NONE;
+      rsp_valid_q   <= 1'b0;
+      rsp_q         <= '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: '0};
+      ev_q          <= '0;
+      err_q         <= '{valid: 1'b0, cause: ERR_NONE, addr: '0};
+    end else begin
+      ready_q       <= 1'b1;
+      active_q      <= active_d;
+      aborting_q    <= aborting_d;
+      end_pending_q <= end_pending_d;
+      commit_q      <= commit_now;
+      abort_q       <= abort_now;
+      depth_q       <= depth_d;
+      hist_q        <= hist_d;
+      last_cause_q  <= last_cause_d;
+      rsp_valid_q   <= rsp_valid_d;
+      rsp_q         <= rsp_d;
+      ev_q          <= ev_next;
+      err_q         <= err_d;
+    end
+  end
+
+  // OUTPUTS
+  assign txn_o = '{
+          active: active_q,
+          aborting: aborting_q,
+          commit_q: commit_q,
+          abort_q: abort_q,
+          depth: depth_q
+      };
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+  assign last_cause_o = last_cause_q;
+  assign ev_o = ev_q;
+  assign err_o = err_q;
+
+  // ASSERTIONS
+  `TN_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i)
+  `TN_ASSERT(CmdKnown, cmd_valid_i |-> !$isunknown(cmd_i))
+  `TN_ASSERT(CmdLegalOp, cmd_valid_i |-> cmd_i.cmd inside {TCMD_BEGIN, TCMD_END, TCMD_ABORT})
+  `TN_ASSERT(ReadyLowWhilePending, end_pending_q |-> !cmd_ready_o)
+  `TN_ASSERT(CommandAnswered, cmd_fire && !end_pending_d |=> rsp_valid_o)
+  `TN_ASSERT_KNOWN(SourcesKnown, {lsu_ev_i, snp_abort_i.valid, cap_abort_i.valid, abort_ack_i})
+  `TN_ASSERT_KNOWN(BusyKnown, smb_txn_busy_i)
+  `TN_ASSERT_NEVER(ActiveAndAborting, active_q && aborting_q)
+  `TN_ASSERT_NEVER(CommitAndAbort, commit_q && abort_q)
+  `TN_ASSERT_NEVER(PulseWhileActive, (commit_q || abort_q) && active_q)
+  `TN_ASSERT(DepthMatchesActive, active_q == (depth_q != '0))
+  `TN_ASSERT(PendingOnlyOutermost, end_pending_q |-> active_q && outermost)
+  `TN_ASSERT(CommitPulseOnce, commit_q |=> !commit_q)
+  `TN_ASSERT(AbortPulseOnce, abort_q |=> !abort_q)
+  `TN_ASSERT(AbortRaisesAborting, abort_q |-> aborting_q)
+  `TN_ASSERT(AbortAnswerRaisesAborting, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> aborting_q)
+  `TN_ASSERT(AbortAnswered, abort_q |-> rsp_valid_o && rsp_o.kind == TRSP_ABORT)
+  `TN_ASSERT(CommitAnswered, commit_q |-> rsp_valid_o && rsp_o.kind == TRSP_COMMIT)
+  `TN_ASSERT(AbortHasCause, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.cause != CAUSE_NONE)
+  `TN_ASSERT_ONEHOT0(OneAbortEvent, ev_o[EV_ABT_EXPLICIT:EV_ABT_CONFLICT])
+  `TN_ASSERT_NEVER(SourceWhileIdle, (snp_abort_i.valid || cap_abort_i.valid) && !active_q)
+
+  `TN_COVER(CoverAbortPendingEnd, abort_now && end_pending_q)
+  `TN_COVER(CoverCommitWaitedBusy, end_pending_q && smb_txn_busy_i ##1 commit_now)
+  `TN_COVER(CoverNestOverflow, cmd_begin && active_q && at_max_depth)
+  `TN_COVER(CoverAbortWithCommand, abort_now && cmd_fire && !cmd_abort)
+  `TN_COVER(CoverStrayAck, ack_stray)
+  `TN_COVER(CoverIdleAbort, cmd_idle_abort)
 
 endmodule
