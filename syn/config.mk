@@ -1,0 +1,34 @@
+export PLATFORM    = asap7
+export DESIGN_NAME = tn_l1d
+
+# Sources of the synthesis build, without the macros' simulation models
+export VERILOG_FILES        = $(foreach file,$(filter-out +%,$(shell cat $(DESIGN_DIR)/../rtl/tn_l1d_asap7.f)),\
+                                $(if $(findstring /models/,$(file)),,$(DESIGN_DIR)/../$(file)))
+export VERILOG_INCLUDE_DIRS = $(DESIGN_DIR)/../rtl/include
+export SDC_FILE             = $(DESIGN_DIR)/tn_l1d.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
