@@ -2,27 +2,368 @@
 module tn_regs
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB
-  input  logic                                   psel_i,
-  input  logic                                   penable_i,
-  input  logic                                   pwrite_i,
-  input  logic            [ApbAddrW-1:0]         paddr_i,
-  input  logic            [ApbDataW-1:0]         pwdata_i,
-  output logic            [ApbDataW-1:0]         prdata_o,
-  output logic                                   pready_o,
-  output logic                                   pslverr_o,
-  output logic                                   irq_o,
+    // APB
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+    output logic                irq_o,
 
-  // BLOCK
-  output cfg_t                                   cfg_o,
-  input  ev_vec_t                                ev_i,
-  input  err_rep_t        [NumErrSrc-1:0]        err_i,
-  input  txn_state_t                             txn_i,
-  input  cause_e                                 last_cause_i,
-  input  logic                                   st_idle_i
+    // BLOCK
+    output cfg_t                       cfg_o,
+    input  ev_vec_t                    ev_i,
+    input  err_rep_t   [NumErrSrc-1:0] err_i,
+    input  txn_state_t                 txn_i,
+    input  cause_e                     last_cause_i,
+    input  logic                       st_idle_i
 );
+
+  `include "tn_assert.svh"
+
+  // REGISTER MAP
+  typedef logic [ApbAddrW-1:0] addr_t;
+  typedef logic [ApbDataW-1:0] data_t;
+
+  localparam addr_t AddrCtrl = 12'h000;
+  localparam addr_t AddrPfCtrl = 12'h004;
+  localparam addr_t AddrErrInj = 12'h008;
+  localparam addr_t AddrTxnStatus = 12'h010;
+  localparam addr_t AddrStStatus = 12'h014;
+  localparam addr_t AddrErrLog = 12'h020;
+  localparam addr_t AddrErrAddrLo = 12'h024;
+  localparam addr_t AddrErrAddrHi = 12'h028;
+  localparam addr_t AddrErrCount = 12'h02c;
+  localparam addr_t AddrIrqEnable = 12'h030;
+  localparam addr_t AddrIrqStatus = 12'h034;
+  localparam addr_t AddrCntBase = 12'h100;
+
+  localparam int unsigned CntIdxW = 6;  // counter window 0x100 to 0x1fc
+  localparam int unsigned SrcW = $clog2(NumErrSrc);
+  localparam int unsigned ErrCountW = 32;
+  localparam int unsigned IrqErr = 0;
+  localparam int unsigned IrqCntWrap = 1;
+  localparam int unsigned NumIrq = 2;
+
+  // Control fields and their reset values
+  localparam logic [2:0] DegreeMin = 3'd1;
+  localparam logic [2:0] DegreeMax = 3'd4;
+
+  localparam cfg_t CfgReset = '{
+      pf_nextline: 1'b1,
+      pf_stride: 1'b1,
+      pf_degree: 3'd2,
+      pf_thr_low: HistW'(4),
+      pf_thr_high: HistW'(8),
+      scrub_en: 1'b1,
+      inj_data: 2'd0,
+      inj_tag: 1'b0
+  };
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{pwdata_i[31:21], pwdata_i[15:13], pwdata_i[7], pwdata_i[3:2],
+                           txn_i.commit_q, txn_i.abort_q};
+
+  // APB PHASES
+  // Read data and the address check are taken in the setup phase, so the access phase drives
+  // both from flops with no wait state. They are taken again while an access waits for the
+  // end of reset.
+  logic  sample;
+  logic  access;
+  logic  write;
+  logic  ready_q;
+  data_t rdata_q;
+  logic  addr_err_q;
+  data_t rdata;
+  logic  addr_err;
+
+  assign access = psel_i && penable_i && ready_q;
+  assign sample = psel_i && !access;
+  assign write  = access && pwrite_i && !addr_err_q;
+
+  // WRITE DECODE
+  logic                cnt_window;
+  logic [ CntIdxW-1:0] cnt_index;
+  logic                wr_ctrl;
+  logic                wr_pf_ctrl;
+  logic                wr_err_inj;
+  logic                wr_err_log;
+  logic                wr_irq_enable;
+  logic                wr_irq_status;
+  logic [EV_COUNT-1:0] wr_cnt;
+
+  assign cnt_window    = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrCntBase[ApbAddrW-1:CntIdxW+2]);
+  assign cnt_index     = paddr_i[CntIdxW+1:2];
+
+  assign wr_ctrl       = write && paddr_i == AddrCtrl;
+  assign wr_pf_ctrl    = write && paddr_i == AddrPfCtrl;
+  assign wr_err_inj    = write && paddr_i == AddrErrInj;
+  assign wr_err_log    = write && paddr_i == AddrErrLog;
+  assign wr_irq_enable = write && paddr_i == AddrIrqEnable;
+  assign wr_irq_status = write && paddr_i == AddrIrqStatus;
+
+  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_wr_cnt
+    assign wr_cnt[index] = write && cnt_window && cnt_index == CntIdxW'(index);
+  end
+
+  // CONFIGURATION
+  cfg_t       cfg_q;
+  logic [2:0] degree_wr;
+
+  always_comb begin
+    degree_wr = pwdata_i[6:4];
+    if (degree_wr < DegreeMin) begin
+      degree_wr = DegreeMin;
+    end else if (degree_wr > DegreeMax) begin
+      degree_wr = DegreeMax;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CfgReset;
+    end else begin
+      if (wr_ctrl) begin
+        cfg_q.scrub_en <= pwdata_i[0];
+      end
+      if (wr_pf_ctrl) begin
+        cfg_q.pf_nextline <= pwdata_i[0];
+        cfg_q.pf_stride   <= pwdata_i[1];
+        cfg_q.pf_degree   <= degree_wr;
+        cfg_q.pf_thr_low  <= pwdata_i[8+:HistW];
+        cfg_q.pf_thr_high <= pwdata_i[16+:HistW];
+      end
+      if (wr_err_inj) begin
+        cfg_q.inj_data <= pwdata_i[1:0];
+        cfg_q.inj_tag  <= pwdata_i[4];
+      end
+    end
+  end
+
+  assign cfg_o = cfg_q;
+
+  // ERROR LOG
+  logic                           err_any;
+  logic [               SrcW-1:0] err_first;
+  err_e                           err_first_cause;
+  logic [                PaW-1:0] err_first_addr;
+  logic [$clog2(NumErrSrc+1)-1:0] err_num;
+  logic                           log_clear;
+  logic                           log_valid_q;
+  err_e                           log_cause_q;
+  logic [               SrcW-1:0] log_src_q;
+  logic [                PaW-1:0] log_addr_q;
+  logic [          ErrCountW-1:0] log_count_q;
+  logic [            ErrCountW:0] log_count_sum;
+
+  always_comb begin
+    err_any         = 1'b0;
+    err_first       = '0;
+    err_first_cause = ERR_NONE;
+    err_first_addr  = '0;
+    err_num         = '0;
+    for (int src = NumErrSrc - 1; src >= 0; src--) begin
+      if (err_i[src].valid) begin
+        err_any         = 1'b1;
+        err_first       = SrcW'(src);
+        err_first_cause = err_i[src].cause;
+        err_first_addr  = err_i[src].addr;
+      end
+    end
+    for (int src = 0; src < NumErrSrc; src++) begin
+      err_num = err_num + $bits(err_num)'(err_i[src].valid);
+    end
+  end
+
+  assign log_clear     = wr_err_log && pwdata_i[0];
+  assign log_count_sum = {1'b0, log_count_q} + (ErrCountW + 1)'(err_num);
+
+  // A clear and new reports in one cycle leave the new reports logged, so none is lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q <= 1'b0;
+      log_cause_q <= ERR_NONE;
+      log_src_q   <= '0;
+      log_addr_q  <= '0;
+      log_count_q <= '0;
+    end else begin
+      if (err_any && (log_clear || !log_valid_q)) begin
+        log_valid_q <= 1'b1;
+        log_cause_q <= err_first_cause;
+        log_src_q   <= err_first;
+        log_addr_q  <= err_first_addr;
+      end else if (log_clear) begin
+        log_valid_q <= 1'b0;
+        log_cause_q <= ERR_NONE;
+        log_src_q   <= '0;
+        log_addr_q  <= '0;
+      end
+
+      if (log_clear) begin
+        log_count_q <= ErrCountW'(err_num);
+      end else if (log_count_sum[ErrCountW]) begin
+        log_count_q <= '1;
+      end else begin
+        log_count_q <= log_count_sum[ErrCountW-1:0];
+      end
+    end
+  end
+
+  // EVENT COUNTERS
+  // Events are registered once here, because they arrive as a wide OR of every unit.
+  ev_vec_t                          ev_q;
+  logic    [EV_COUNT-1:0][CntW-1:0] cnt_q;
+  logic    [EV_COUNT-1:0]           cnt_wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q <= ev_i;
+    end
+  end
+
+  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_cnt
+    assign cnt_wrap[index] = ev_q[index] && (cnt_q[index] == '1) && !wr_cnt[index];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cnt_q[index] <= '0;
+      end else if (wr_cnt[index]) begin
+        cnt_q[index] <= CntW'(ev_q[index]);
+      end else if (ev_q[index]) begin
+        cnt_q[index] <= cnt_q[index] + 1'b1;
+      end
+    end
+  end
+
+  // INTERRUPT
+  logic [NumIrq-1:0] irq_enable_q;
+  logic [NumIrq-1:0] irq_status_q;
+  logic [NumIrq-1:0] irq_set;
+  logic [NumIrq-1:0] irq_clear;
+
+  assign irq_set[IrqErr]     = err_any;
+  assign irq_set[IrqCntWrap] = |cnt_wrap;
+  assign irq_clear           = wr_irq_status ? pwdata_i[NumIrq-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= '0;
+      irq_status_q <= '0;
+    end else begin
+      if (wr_irq_enable) begin
+        irq_enable_q <= pwdata_i[NumIrq-1:0];
+      end
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // READ MUX
+  always_comb begin
+    rdata    = '0;
+    addr_err = 1'b0;
+    if (paddr_i[1:0] != 2'b00) begin
+      addr_err = 1'b1;
+    end else if (cnt_window) begin
+      if (32'(cnt_index) < EV_COUNT) begin
+        rdata = cnt_q[cnt_index];
+      end else begin
+        addr_err = 1'b1;
+      end
+    end else begin
+      unique case (paddr_i)
+        AddrCtrl: begin
+          rdata[0] = cfg_q.scrub_en;
+        end
+        AddrPfCtrl: begin
+          rdata[0]         = cfg_q.pf_nextline;
+          rdata[1]         = cfg_q.pf_stride;
+          rdata[6:4]       = cfg_q.pf_degree;
+          rdata[8+:HistW]  = cfg_q.pf_thr_low;
+          rdata[16+:HistW] = cfg_q.pf_thr_high;
+        end
+        AddrErrInj: begin
+          rdata[1:0] = cfg_q.inj_data;
+          rdata[4]   = cfg_q.inj_tag;
+        end
+        AddrTxnStatus: begin
+          rdata[DepthW-1:0] = txn_i.depth;
+          rdata[8]          = txn_i.active;
+          rdata[9]          = txn_i.aborting;
+          rdata[16+:CauseW] = last_cause_i;
+        end
+        AddrStStatus: begin
+          rdata[0] = st_idle_i;
+        end
+        AddrErrLog: begin
+          rdata[0]               = log_valid_q;
+          rdata[8+:$bits(err_e)] = log_cause_q;
+          rdata[16+:SrcW]        = log_src_q;
+        end
+        AddrErrAddrLo: begin
+          rdata = log_addr_q[ApbDataW-1:0];
+        end
+        AddrErrAddrHi: begin
+          rdata[PaW-ApbDataW-1:0] = log_addr_q[PaW-1:ApbDataW];
+        end
+        AddrErrCount: begin
+          rdata = log_count_q;
+        end
+        AddrIrqEnable: begin
+          rdata[NumIrq-1:0] = irq_enable_q;
+        end
+        AddrIrqStatus: begin
+          rdata[NumIrq-1:0] = irq_status_q;
+        end
+        default: begin
+          addr_err = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q    <= 1'b0;
+      rdata_q    <= '0;
+      addr_err_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      if (sample) begin
+        rdata_q    <= rdata;
+        addr_err_q <= addr_err;
+      end
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign prdata_o  = (access && !pwrite_i) ? rdata_q : '0;
+  assign pslverr_o = access && addr_err_q;
+
+  // ASSERTIONS
+  `TN_ASSERT_INIT(CountersFitWindow, EV_COUNT <= (1 << CntIdxW))
+  `TN_ASSERT_INIT(ErrorAddrFitsTwoWords, PaW <= 2 * ApbDataW)
+  `TN_ASSERT_KNOWN(ApbSelectKnown, {psel_i, penable_i})
+  `TN_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
+  `TN_ASSERT(ApbSetupThenAccess, psel_i && !penable_i && ready_q |=> psel_i && penable_i)
+  `TN_ASSERT(ApbAddrStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
+  `TN_ASSERT_NEVER(ErrorOutsideAccess, pslverr_o && !(psel_i && penable_i))
+  `TN_ASSERT(DegreeInRange, cfg_q.pf_degree >= DegreeMin && cfg_q.pf_degree <= DegreeMax)
+  for (genvar src = 0; src < NumErrSrc; src++) begin : gen_err_assert
+    `TN_ASSERT(ReportHasCause, err_i[src].valid |-> err_i[src].cause != ERR_NONE)
+  end
+  `TN_COVER(ErrorsSameCycle, err_num > 1)
+  `TN_COVER(CounterWraps, |cnt_wrap)
+  `TN_COVER(ClearWithNewError, log_clear && err_any)
 
 endmodule

@@ -1,0 +1,207 @@
+Registers
+=========
+
+The registers sit behind a 32-bit APB slave with a 4 KiB window (``paddr_i``
+is a byte address). Every transfer completes with no wait state. ``pready_o``
+is low while the block is in reset and in the first cycle after, and high from
+then on. The
+slave samples the address and the read data in the setup phase, so a read
+returns the value the register held in that cycle.
+
+An access to an address that is not in the map below, or whose bits [1:0] are
+not zero, completes with ``pslverr_o`` high. Such a write changes nothing and
+such a read returns zero. A write to a read-only register is ignored without
+an error. Bits not listed as fields read as zero and ignore writes.
+
+Map
+---
+
+=============  ================  =========  ===========  =====================================
+offset         name              access     reset        contents
+=============  ================  =========  ===========  =====================================
+0x000          ``CTRL``          RW         0x0000_0001  scrub enable
+0x004          ``PF_CTRL``       RW         0x0008_0423  prefetcher configuration
+0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
+0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status
+0x014          ``ST_STATUS``     RO         0x0000_0001  store side status
+0x020          ``ERR_LOG``       RW1C       0x0000_0000  first logged error
+0x024          ``ERR_ADDR_LO``   RO         0x0000_0000  its address, bits [31:0]
+0x028          ``ERR_ADDR_HI``   RO         0x0000_0000  its address, bits [47:32]
+0x02C          ``ERR_COUNT``     RO         0x0000_0000  errors since the log was cleared
+0x030          ``IRQ_ENABLE``    RW         0x0000_0000  interrupt enables
+0x034          ``IRQ_STATUS``    RW1C       0x0000_0000  interrupt status
+0x100 + 4 i    ``CNT[i]``        RW         0x0000_0000  event counter i (see Event counters)
+=============  ================  =========  ===========  =====================================
+
+Control
+-------
+
+``CTRL`` (0x000):
+
+=====  ============  ======  ==========================================================
+bits   field         reset   meaning
+=====  ============  ======  ==========================================================
+0      ``SCRUB_EN``  1       write corrected words back after a single-bit error
+=====  ============  ======  ==========================================================
+
+``PF_CTRL`` (0x004):
+
+=======  ===============  ======  ===================================================
+bits     field            reset   meaning
+=======  ===============  ======  ===================================================
+0        ``NEXTLINE``     1       next-line prefetch on demand misses
+1        ``STRIDE``       1       stride prefetch
+6:4      ``DEGREE``       2       lines proposed ahead by a confident stride entry,
+                                  1 to 4; a write of 0 stores 1 and a write above 4
+                                  stores 4
+12:8     ``THR_LOW``      4       inside a transaction, the degree drops to 1 when
+                                  more than this many of the last 16 transactions
+                                  aborted
+20:16    ``THR_HIGH``     8       inside a transaction, prefetching stops when more
+                                  than this many of the last 16 transactions aborted
+=======  ===============  ======  ===================================================
+
+Error injection
+---------------
+
+``ERR_INJ`` (0x008):
+
+=====  ========  ======  ==============================================================
+bits   field     reset   meaning
+=====  ========  ======  ==============================================================
+1:0    ``DATA``  0       0: off; 1: flip data bit 0 of word 0 in the next M pipe row
+                         write; 2 or 3: flip data bits 0 and 1 of that word
+4      ``TAG``   0       flip the parity of tag copy 0 on the next install
+=====  ========  ======  ==============================================================
+
+Each injection is a one-shot. ``DATA`` arms when the field changes to a
+nonzero value and is spent by the first M pipe row write that includes word 0
+(an install beat, so the error lands in a line being filled). Writing the same
+value again does not re-arm it: software writes 0 and then the new value. The
+flipped bits are applied after the check bits are encoded, so a value of 1
+gives a correctable error and 2 or 3 an uncorrectable one when the word is
+read. ``TAG`` follows the same rule.
+
+Status
+------
+
+``TXN_STATUS`` (0x010), read-only:
+
+=======  ================  ===========================================================
+bits     field             meaning
+=======  ================  ===========================================================
+3:0      ``DEPTH``         nesting depth, 0 outside a transaction
+8        ``ACTIVE``        inside a transaction and not aborting
+9        ``ABORTING``      an abort was signalled and not yet acknowledged by the core
+23:16    ``LAST_CAUSE``    cause of the last abort (``cause_e``), 0 if none since reset
+=======  ================  ===========================================================
+
+``ST_STATUS`` (0x014), read-only: bit 0 ``IDLE`` is high when the store merge
+buffer is empty and no ownership miss is outstanding.
+
+Error log
+---------
+
+Seven units report errors: the load-store unit, tags, MSHRs, writeback buffer,
+snoops, fabric and transactions, numbered 0 to 6 in that order. The log keeps
+the first error after it was last cleared. When several units report in the
+same cycle, the lowest number is logged and every report is counted.
+
+``ERR_LOG`` (0x020):
+
+=======  ============  =======  ============================================================
+bits     field         access   meaning
+=======  ============  =======  ============================================================
+0        ``VALID``     RW1C     an error is logged; writing 1 clears the whole log and
+                                ``ERR_COUNT``
+12:8     ``CAUSE``     RO       ``err_e`` code of the logged error
+18:16    ``SOURCE``    RO       number of the unit that reported it
+=======  ============  =======  ============================================================
+
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address given with the
+logged error. ``ERR_COUNT`` counts every report since the last clear and
+stays at 0xFFFF_FFFF once it gets there. Reports that arrive in the cycle of
+a clear are not lost: they are logged and counted after it.
+
+Interrupt
+---------
+
+``irq_o`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``. A status bit is set by its event, and a write of 1 clears it.
+An event in the cycle of the clear wins and leaves the bit set.
+
+=====  ==============  ============================================================
+bit    field           set by
+=====  ==============  ============================================================
+0      ``ERR``         any error report, whether or not it is the one logged
+1      ``CNT_WRAP``    an event counter wrapping from 0xFFFF_FFFF to 0
+=====  ==============  ============================================================
+
+The same layout is used in ``IRQ_ENABLE`` (0x030) and ``IRQ_STATUS`` (0x034).
+
+Event counters
+--------------
+
+Each ``event_e`` entry of ``tn_pkg`` has one 32-bit counter at offset
+0x100 + 4 × index, so the map follows the enum and a new event only has to be
+appended before ``EV_COUNT``. A counter adds one in every cycle where its
+event is reported, wraps to zero, and is cleared by a write of any value.
+Events reach the counters one cycle after they occur. An event that reaches a
+counter in the cycle of its clearing write is kept, so the counter then reads 1.
+
+========  =====  =========================  ===============================================
+offset    index  event                      counts
+========  =====  =========================  ===============================================
+0x100     0      ``EV_LD0_HIT``             load hits on port 0
+0x104     1      ``EV_LD1_HIT``             load hits on port 1
+0x108     2      ``EV_LD0_MISS``            load misses on port 0
+0x10C     3      ``EV_LD1_MISS``            load misses on port 1
+0x110     4      ``EV_RPL_BANK``            replays: data bank busy
+0x114     5      ``EV_RPL_INSTALL``         replays: set between eviction and install
+0x118     6      ``EV_RPL_SMB``             replays: partial store buffer overlap
+0x11C     7      ``EV_RPL_WB``              replays: writeback or notice pending
+0x120     8      ``EV_RPL_MSHR_FULL``       replays: no free MSHR
+0x124     9      ``EV_RPL_MERGE_FULL``      replays: no room to merge
+0x128     10     ``EV_RPL_TAG``             replays: tag parity error
+0x12C     11     ``EV_ST_ACCEPT``           stores taken by the store port
+0x130     12     ``EV_FILL``                line fills
+0x134     13     ``EV_WRITEBACK``           WriteBacks sent
+0x138     14     ``EV_WRITECLEAN``          WriteCleans sent
+0x13C     15     ``EV_SNP_SHARED``          SnpShared received
+0x140     16     ``EV_SNP_INV_PEER``        SnpInvalid from a peer
+0x144     17     ``EV_SNP_INV_EVICT``       SnpInvalid for an L2 eviction
+0x148     18     ``EV_SNP_DATA``            snoop responses with data
+0x14C     19     ``EV_TXN_BEGIN``           outermost TBEGINs
+0x150     20     ``EV_TXN_COMMIT``          commits
+0x154     21     ``EV_ABT_CONFLICT``        aborts: conflict
+0x158     22     ``EV_ABT_CAPACITY``        aborts: capacity
+0x15C     23     ``EV_ABT_SIGNATURE``       aborts: signature hit
+0x160     24     ``EV_ABT_UNCACHEABLE``     aborts: uncacheable access
+0x164     25     ``EV_ABT_NEST``            aborts: nesting overflow
+0x168     26     ``EV_ABT_ILLEGAL``         aborts: illegal sequence
+0x16C     27     ``EV_ABT_UNCORR``          aborts: uncorrectable error
+0x170     28     ``EV_ABT_POISON``          aborts: poison
+0x174     29     ``EV_ABT_EXPLICIT``        aborts: TABORT
+0x178     30     ``EV_SNP_SPEC_SAFE``       snoops that hit a prefetched or unretired-only
+                                            line and did not abort
+0x17C     31     ``EV_SIG_INSERT``          signature inserts
+0x180     32     ``EV_SIG_HIT``             signature hits
+0x184     33     ``EV_PF_ISSUE``            prefetch probes sent to the M pipe
+0x188     34     ``EV_PF_USEFUL``           prefetched lines later hit by a demand load
+0x18C     35     ``EV_ECC_CORR``            reads that found a single-bit error
+0x190     36     ``EV_ECC_UNCORR``          reads that found an uncorrectable error
+0x194     37     ``EV_TAG_REPAIR``          tag repairs
+0x198     38     ``EV_BAD_FABRIC``          bad input from the fabric
+0x19C     39     ``EV_BAD_CORE``            bad input from the core
+0x1A0     40     ``EV_BAD_TXN``             illegal transaction sequences
+0x1A4     41     ``EV_STALE_CONFLICT``      conflicts against a finished transaction
+0x1A8     42     ``EV_NOTICE``              invalidation notices sent
+========  =====  =========================  ===============================================
+
+Offsets from 0x1AC to 0x1FC are unmapped.
+
+The ECC counters count one event for every load port read and every S or M
+pipe row read that found an error, however many words of the row were bad.
+Up to four such reads can happen in one cycle, and the excess is passed on in
+the following cycles. If more than seven are waiting, the rest are not
+counted.

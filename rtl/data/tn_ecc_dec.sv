@@ -1,0 +1,52 @@
+// SECDED check and correction of one 72-bit codeword.
+module tn_ecc_dec
+  import tn_pkg::*;
+  import tn_ecc_pkg::*;
+(
+    input  logic [CodeW-1:0] code_i,
+    output logic [WordW-1:0] data_o,  // corrected
+    output logic             ce_o,
+    output logic             ue_o
+);
+
+  `include "tn_assert.svh"
+
+  logic      [WordW-1:0] data;
+  logic      [ EccW-1:0] check;
+  syndrome_t             syndrome;
+  logic      [WordW-1:0] flip;
+  logic                  check_bit_error;
+
+  assign data  = code_i[WordW-1:0];
+  assign check = code_i[CodeW-1:WordW];
+
+  // SYNDROME
+  for (genvar bit_index = 0; bit_index < EccW; bit_index++) begin : gen_syndrome
+    assign syndrome[bit_index] = check[bit_index] ^ (^(data & Rows[bit_index]));
+  end
+
+  // CORRECTION
+  for (genvar bit_index = 0; bit_index < WordW; bit_index++) begin : gen_flip
+    assign flip[bit_index] = (syndrome == Columns[bit_index]);
+  end
+
+  // Check bit errors are matched like data columns, to avoid a population count.
+  always_comb begin
+    check_bit_error = 1'b0;
+    for (int unsigned bit_index = 0; bit_index < EccW; bit_index++) begin
+      if (syndrome == (syndrome_t'(1) << bit_index)) begin
+        check_bit_error = 1'b1;
+      end
+    end
+  end
+
+  assign data_o = data ^ flip;
+
+  // A nonzero syndrome that names no column is a multi-bit error, even when its weight is odd.
+  assign ce_o   = (|flip) || check_bit_error;
+  assign ue_o   = (syndrome != '0) && !ce_o;
+
+  // ASSERTIONS
+  `TN_ASSERT_INIT(ColumnsValid, columns_valid())
+
+endmodule

@@ -1,0 +1,372 @@
+// Stride table of the prefetcher, trained by both load ports every cycle.
+module tn_pf_stride
+  import tn_pkg::*;
+#(
+    parameter int unsigned MaxDegree = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TRAINING (P1)
+    input logic       [NumLdPorts-1:0]          train_valid_i,
+    input logic       [NumLdPorts-1:0][PcW-1:0] train_pc_i,
+    input line_addr_t [NumLdPorts-1:0]          train_line_i,
+    input logic       [NumLdPorts-1:0]          train_txn_i,
+
+    // CANDIDATES (P3), ONE LANE PER PORT
+    output logic       [NumLdPorts-1:0][MaxDegree-1:0] cand_valid_o,
+    output line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] cand_line_o,
+    output logic       [NumLdPorts-1:0]                cand_txn_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned NumLanes = NumLdPorts;
+  localparam int unsigned IdxW = $clog2(PfEntries);
+  // A stride of a page or more can never propose a line in the page, so only strides of
+  // -64 to 63 lines are learnt and a longer one counts as no stride.
+  localparam int unsigned StrideW = PageLineW + 1;
+  localparam int unsigned LowW = StrideW + 1;  // low part of a line difference
+  localparam int unsigned CandOffW = PageLineW + StrideW + 2;  // offset plus stride multiple
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [PfEntries-1:0] entry_vec_t;
+  typedef logic [StrideW-1:0] stride_t;
+  typedef logic [1:0] conf_t;
+  typedef logic [PcW-1:0] pc_t;
+  typedef logic [LineW-LowW-1:0] hi_t;
+
+  localparam conf_t ConfMax = 2'd3;
+  localparam conf_t ConfSure = 2'd2;  // proposes from here
+
+  typedef struct packed {
+    logic    zero;  // same line again
+    logic    fit;  // difference fits a stride
+    stride_t stride;
+  } delta_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    stride_t    stride;
+    conf_t      conf;
+  } state_t;
+
+  typedef struct packed {
+    state_t state;
+    logic   moved;    // the line changed
+    logic   matched;  // by the stored stride
+  } step_t;
+
+  // Only the low bits are subtracted, to keep the update stage short. The high bits are
+  // compared with the training line's high part and its neighbours, which are formed a stage
+  // earlier.
+  function automatic delta_t line_delta(line_addr_t to, hi_t to_dec, hi_t to_inc, line_addr_t from);
+    delta_t          delta;
+    logic   [LowW:0] diff;
+    logic            borrow;
+    logic            same;  // high parts differ by the borrow
+    logic            below;  // high parts differ by the borrow plus one
+    diff = {1'b0, to[LowW-1:0]} - {1'b0, from[LowW-1:0]};
+    borrow = diff[LowW];
+    same = borrow ? (to_dec == from[LineW-1:LowW]) : (to[LineW-1:LowW] == from[LineW-1:LowW]);
+    below = borrow ? (to[LineW-1:LowW] == from[LineW-1:LowW]) : (to_inc == from[LineW-1:LowW]);
+    delta.zero = (to == from);
+    delta.fit = (same && diff[LowW-1:StrideW-1] == '0) || (below && diff[LowW-1:StrideW-1] == '1);
+    delta.stride = diff[StrideW-1:0];
+    return delta;
+  endfunction
+
+  function automatic step_t train(state_t state, delta_t delta, line_addr_t line);
+    step_t step;
+    step.state   = state;
+    step.moved   = !delta.zero;
+    step.matched = 1'b0;
+    if (!delta.zero) begin
+      step.state.line = line;
+      if (delta.fit && delta.stride == state.stride) begin
+        step.matched    = 1'b1;
+        step.state.conf = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
+      end else if (state.conf != '0) begin
+        step.state.conf = state.conf - 1'b1;
+      end else begin
+        step.state.stride = delta.fit ? delta.stride : '0;
+      end
+    end
+    return step;
+  endfunction
+
+  function automatic entry_vec_t decode(idx_t index);
+    entry_vec_t vec;
+    vec        = '0;
+    vec[index] = 1'b1;
+    return vec;
+  endfunction
+
+  function automatic idx_t encode(entry_vec_t vec);
+    idx_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < PfEntries; entry++) begin
+      if (vec[entry]) begin
+        index = index | idx_t'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  // TABLE
+  logic       [PfEntries-1:0] entry_valid_q;
+  conf_t      [PfEntries-1:0] entry_conf_q;
+  pc_t        [PfEntries-1:0] entry_pc_q;
+  line_addr_t [PfEntries-1:0] entry_line_q;
+  stride_t    [PfEntries-1:0] entry_stride_q;
+  idx_t                       alloc_ptr_q;  // rotating replacement
+
+  // P2 REGISTERS
+  logic       [ NumLanes-1:0] p2_valid_q;
+  logic       [ NumLanes-1:0] p2_hit_q;
+  entry_vec_t [ NumLanes-1:0] p2_vec_q;
+  pc_t        [ NumLanes-1:0] p2_pc_q;
+  line_addr_t [ NumLanes-1:0] p2_line_q;
+  hi_t        [ NumLanes-1:0] p2_hi_dec_q;
+  hi_t        [ NumLanes-1:0] p2_hi_inc_q;
+  logic       [ NumLanes-1:0] p2_txn_q;
+  logic                       p2_paired_q;  // lane 0 also carries port 1
+  line_addr_t                 p2_line_b_q;
+  delta_t                     p2_delta_b_q;
+
+  // P2 TARGETS
+  // Allocations skip an entry that the other lane updates in the same cycle.
+  idx_t       [ NumLanes-1:0] p2_hit_idx;
+  logic       [ NumLanes-1:0] p2_alloc;
+  idx_t       [ NumLanes-1:0] p2_idx;
+  entry_vec_t [ NumLanes-1:0] p2_wr_vec;
+  entry_vec_t                 alloc_vec;
+  idx_t                       alloc_first;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      p2_hit_idx[lane] = encode(p2_vec_q[lane]);
+      p2_alloc[lane]   = p2_valid_q[lane] && !p2_hit_q[lane];
+    end
+
+    alloc_first = alloc_ptr_q;
+    if (p2_valid_q[1] && p2_hit_q[1] && p2_hit_idx[1] == alloc_ptr_q) begin
+      alloc_first = alloc_ptr_q + 1'b1;
+    end
+
+    p2_idx[0] = p2_hit_q[0] ? p2_hit_idx[0] : alloc_first;
+    if (p2_hit_q[1]) begin
+      p2_idx[1] = p2_hit_idx[1];
+    end else if (p2_alloc[0] || (p2_valid_q[0] && p2_hit_idx[0] == alloc_ptr_q)) begin
+      p2_idx[1] = alloc_ptr_q + 1'b1;
+    end else begin
+      p2_idx[1] = alloc_ptr_q;
+    end
+
+    alloc_vec = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      p2_wr_vec[lane] = p2_valid_q[lane] ? decode(p2_idx[lane]) : '0;
+      if (p2_alloc[lane]) begin
+        alloc_vec = alloc_vec | p2_wr_vec[lane];
+      end
+    end
+  end
+
+  // P1 LOOKUP
+  // The CAM sees the table before this cycle's P2 write, so entries being allocated are
+  // masked and a training of the same PC is sent to P2's target instead.
+  entry_vec_t [NumLdPorts-1:0] p1_vec;
+  logic                        p1_paired;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumLdPorts; port++) begin
+      entry_vec_t cam;
+      for (int unsigned entry = 0; entry < PfEntries; entry++) begin
+        cam[entry] = entry_valid_q[entry] && !alloc_vec[entry]
+                  && entry_pc_q[entry] == train_pc_i[port];
+      end
+      p1_vec[port] = cam;
+      for (int lane = NumLanes - 1; lane >= 0; lane--) begin
+        if (p2_valid_q[lane] && p2_pc_q[lane] == train_pc_i[port]) begin
+          p1_vec[port] = p2_wr_vec[lane];
+        end
+      end
+    end
+  end
+
+  assign p1_paired = train_valid_i[0] && train_valid_i[1] && train_pc_i[0] == train_pc_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q  <= '0;
+      p2_paired_q <= 1'b0;
+    end else begin
+      p2_valid_q[0] <= train_valid_i[0];
+      p2_valid_q[1] <= train_valid_i[1] && !p1_paired;
+      p2_paired_q   <= p1_paired;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      p2_hit_q[lane] <= |p1_vec[lane];
+      p2_vec_q[lane] <= p1_vec[lane];
+      p2_pc_q[lane] <= train_pc_i[lane];
+      p2_line_q[lane] <= train_line_i[lane];
+      p2_hi_dec_q[lane] <= train_line_i[lane][LineW-1:LowW] - 1'b1;
+      p2_hi_inc_q[lane] <= train_line_i[lane][LineW-1:LowW] + 1'b1;
+    end
+    p2_txn_q[0] <= train_txn_i[0] || (p1_paired && train_txn_i[1]);
+    p2_txn_q[1] <= train_txn_i[1];
+    p2_line_b_q <= train_line_i[1];
+    p2_delta_b_q <= line_delta(
+        train_line_i[1],
+        train_line_i[1][LineW-1:LowW] - 1'b1,
+        train_line_i[1][LineW-1:LowW] + 1'b1,
+        train_line_i[0]
+    );
+  end
+
+  // P2 UPDATE
+  state_t     [NumLanes-1:0]                new_state;
+  logic       [NumLanes-1:0][MaxDegree-1:0] p2_cand_valid;
+  line_addr_t [NumLanes-1:0][MaxDegree-1:0] p2_cand_line;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
+    state_t     entry_state;
+    state_t     start;
+    step_t      step_a;
+    step_t      step_b;
+    logic       propose;
+    line_addr_t base;
+
+    always_comb begin
+      entry_state = '0;
+      for (int unsigned entry = 0; entry < PfEntries; entry++) begin
+        if (p2_vec_q[lane][entry]) begin
+          entry_state.line   = entry_state.line | entry_line_q[entry];
+          entry_state.stride = entry_state.stride | entry_stride_q[entry];
+          entry_state.conf   = entry_state.conf | entry_conf_q[entry];
+        end
+      end
+    end
+
+    // A new entry starts at the training line with no stride.
+    always_comb begin
+      start = '{line: p2_line_q[lane], stride: '0, conf: '0};
+      if (p2_hit_q[lane]) begin
+        step_a = train(
+          entry_state,
+          line_delta(
+            p2_line_q[lane], p2_hi_dec_q[lane], p2_hi_inc_q[lane], entry_state.line
+          ),
+          p2_line_q[lane]
+        );
+      end else begin
+        step_a = '{state: start, moved: 1'b0, matched: 1'b0};
+      end
+
+      // The second training of a pair follows the first, whose line it is measured from.
+      if (lane == 0 && p2_paired_q) begin
+        step_b = train(step_a.state, p2_delta_b_q, p2_line_b_q);
+      end else begin
+        step_b = '{state: step_a.state, moved: 1'b0, matched: 1'b0};
+      end
+
+      // A match never changes the stride, so candidates use the stride read from the entry.
+      if (step_b.moved) begin
+        propose = step_b.matched && step_b.state.conf >= ConfSure;
+        base    = p2_line_b_q;
+      end else begin
+        propose = step_a.moved && step_a.matched && step_a.state.conf >= ConfSure;
+        base    = p2_line_q[lane];
+      end
+    end
+
+    assign new_state[lane] = step_b.state;
+
+    for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_cand
+      logic signed [CandOffW-1:0] offset;
+
+      assign offset = signed'(CandOffW'(base[PageLineW-1:0]))
+                    + signed'(CandOffW'(ahead)) * CandOffW'(signed'(entry_state.stride));
+
+      assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose
+                                         && offset[CandOffW-1:PageLineW] == '0;
+      assign p2_cand_line[lane][ahead-1] = {base[LineW-1:PageLineW], offset[PageLineW-1:0]};
+    end
+  end
+
+  // TABLE WRITE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_conf_q  <= '0;
+      alloc_ptr_q   <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < PfEntries; entry++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          if (p2_wr_vec[lane][entry]) begin
+            entry_valid_q[entry] <= 1'b1;
+            entry_conf_q[entry]  <= new_state[lane].conf;
+          end
+        end
+      end
+      if (p2_alloc[1]) begin
+        alloc_ptr_q <= p2_idx[1] + 1'b1;
+      end else if (p2_alloc[0]) begin
+        alloc_ptr_q <= p2_idx[0] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < PfEntries; entry++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        if (p2_wr_vec[lane][entry]) begin
+          entry_pc_q[entry]     <= p2_pc_q[lane];
+          entry_line_q[entry]   <= new_state[lane].line;
+          entry_stride_q[entry] <= new_state[lane].stride;
+        end
+      end
+    end
+  end
+
+  // P3 CANDIDATES
+  logic       [NumLanes-1:0][MaxDegree-1:0] cand_valid_q;
+  line_addr_t [NumLanes-1:0][MaxDegree-1:0] cand_line_q;
+  logic       [NumLanes-1:0]                cand_txn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= '0;
+    end else begin
+      cand_valid_q <= p2_cand_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cand_line_q <= p2_cand_line;
+    cand_txn_q  <= p2_txn_q;
+  end
+
+  assign cand_valid_o = cand_valid_q;
+  assign cand_line_o  = cand_line_q;
+  assign cand_txn_o   = cand_txn_q;
+
+  // ASSERTIONS
+  `TN_ASSERT_INIT(EntriesPowerOfTwo, PfEntries == (1 << IdxW))
+  `TN_ASSERT_INIT(StrideFitsLow, LowW < LineW)
+  `TN_ASSERT_INIT(StrideFitsPackage, StrideW <= PfStrideW)
+  for (genvar port = 0; port < NumLdPorts; port++) begin : gen_port_assert
+    `TN_ASSERT_ONEHOT0(LookupOneHot, p1_vec[port])
+  end
+  `TN_ASSERT_NEVER(LanesWriteSameEntry, p2_valid_q[0] && p2_valid_q[1] && p2_idx[0] == p2_idx[1])
+  `TN_ASSERT_NEVER(PairedWithSecondLane, p2_paired_q && p2_valid_q[1])
+  `TN_ASSERT_KNOWN(TrainValidKnown, train_valid_i)
+  `TN_COVER(PairedTraining, p2_paired_q)
+  `TN_COVER(AllocSkipsUpdatedEntry,
+            p2_valid_q[1] && p2_hit_q[1] && p2_hit_idx[1] == alloc_ptr_q && p2_alloc[0])
+  `TN_COVER(ForwardFromAlloc, |(p1_vec[0] & alloc_vec) || |(p1_vec[1] & alloc_vec))
+
+endmodule
