@@ -25,7 +25,7 @@ module tn_pf_stride
   localparam int unsigned IdxW = $clog2(PfEntries);
   // A stride of a page or more can never propose a line in the page, so only strides of
   // -64 to 63 lines are learnt and a longer one counts as no stride.
-  localparam int unsigned StrideW = PageLineW + 1;
+  localparam int unsigned StrideW = PfStrideW;
   localparam int unsigned LowW = StrideW + 1;  // low part of a line difference
   localparam int unsigned CandOffW = PageLineW + StrideW + 2;  // offset plus stride multiple
 
@@ -357,7 +357,6 @@ module tn_pf_stride
   // ASSERTIONS
   `TN_ASSERT_INIT(EntriesPowerOfTwo, PfEntries == (1 << IdxW))
   `TN_ASSERT_INIT(StrideFitsLow, LowW < LineW)
-  `TN_ASSERT_INIT(StrideFitsPackage, StrideW <= PfStrideW)
   for (genvar port = 0; port < NumLdPorts; port++) begin : gen_port_assert
     `TN_ASSERT_ONEHOT0(LookupOneHot, p1_vec[port])
   end

@@ -10,7 +10,6 @@ package tn_pkg;
   localparam int unsigned WayW = 3;
   localparam int unsigned TagW = PaW - OffW - SetW;  // 35
   localparam int unsigned LineW = PaW - OffW;  // 42
-  localparam int unsigned NumLines = NumSets * NumWays;
   localparam int unsigned PlruW = NumWays - 1;
 
   // DATA ARRAY
@@ -75,8 +74,8 @@ package tn_pkg;
   // PREFETCHER
   localparam int unsigned PfEntries = 64;
   localparam int unsigned PfQDepth = 8;
-  localparam int unsigned PfStrideW = 12;  // signed stride in lines
   localparam int unsigned PageLineW = 6;  // 4 KiB page = 64 lines
+  localparam int unsigned PfStrideW = PageLineW + 1;  // signed stride in lines, within a page
 
   // APB AND COUNTERS
   localparam int unsigned ApbAddrW = 12;
@@ -113,6 +112,8 @@ package tn_pkg;
     way_t way;
   } line_ref_t;
 
+  // Each helper takes one field of its argument, so the other bits are unused by design
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t line_set(line_addr_t line);
     return line[SetW-1:0];
   endfunction
@@ -128,6 +129,7 @@ package tn_pkg;
   function automatic logic [RowAddrW-1:0] row_addr(set_t set, way_t way, logic half);
     return {set[SetW-1:BankW], way, half};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // ABORT CAUSES AND TRANSACTIONS
