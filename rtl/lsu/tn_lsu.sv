@@ -2,79 +2,359 @@
 module tn_lsu
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // LOAD PORTS
-  input  logic            [NumLdPorts-1:0]       ld_req_valid_i,
-  output logic            [NumLdPorts-1:0]       ld_req_ready_o,
-  input  ld_req_t         [NumLdPorts-1:0]       ld_req_i,
-  output logic            [NumLdPorts-1:0]       ld_rsp_valid_o,
-  output ld_rsp_t         [NumLdPorts-1:0]       ld_rsp_o,
-  output logic            [NumLdPorts-1:0]       ld_cor_valid_o,
-  output ld_cor_t         [NumLdPorts-1:0]       ld_cor_o,
+    // LOAD PORTS
+    input  logic    [NumLdPorts-1:0] ld_req_valid_i,
+    output logic    [NumLdPorts-1:0] ld_req_ready_o,
+    input  ld_req_t [NumLdPorts-1:0] ld_req_i,
+    output logic    [NumLdPorts-1:0] ld_rsp_valid_o,
+    output ld_rsp_t [NumLdPorts-1:0] ld_rsp_o,
+    output logic    [NumLdPorts-1:0] ld_cor_valid_o,
+    output ld_cor_t [NumLdPorts-1:0] ld_cor_o,
 
-  // STORE PORT
-  input  logic                                   st_req_valid_i,
-  output logic                                   st_req_ready_o,
-  input  st_req_t                                st_req_i,
-  output logic                                   st_idle_o,
+    // STORE PORT
+    input  logic    st_req_valid_i,
+    output logic    st_req_ready_o,
+    input  st_req_t st_req_i,
+    output logic    st_idle_o,
 
-  // RETIRE, SQUASH AND NOTICES
-  input  logic            [NumRetire-1:0]        ret_valid_i,
-  input  logic            [NumRetire-1:0][LqIdW-1:0] ret_lq_id_i,
-  input  logic                                   sq_valid_i,
-  input  logic            [LqDepth-1:0]          sq_mask_i,
-  output logic                                   ntc_valid_o,
-  output logic            [LqDepth-1:0]          ntc_mask_o,
+    // RETIRE, SQUASH AND NOTICES
+    input  logic [NumRetire-1:0]            ret_valid_i,
+    input  logic [NumRetire-1:0][LqIdW-1:0] ret_lq_id_i,
+    input  logic                            sq_valid_i,
+    input  logic [  LqDepth-1:0]            sq_mask_i,
+    output logic                            ntc_valid_o,
+    output logic [  LqDepth-1:0]            ntc_mask_o,
 
-  // TAG PIPE
-  output tag_lookup_req_t [NumLdPorts-1:0]       lp_tag_req_o,
-  input  tag_lookup_rsp_t [NumLdPorts-1:0]       lp_tag_rsp_i,
-  output line_ref_t       [NumLdPorts-1:0]       lp_pclr_o,
-  output line_ref_t       [NumLdPorts-1:0]       lp_poison_o,
-  output line_ref_t       [NumRetire-1:0]        ret_rset_o,
-  output s_drain_req_t                           drain_req_o,
-  input  logic                                   drain_ready_i,
-  input  s_drain_done_t                          drain_done_i,
-  output probe_req_t                             own_probe_o,
-  input  logic                                   own_probe_ready_i,
-  output scrub_req_t                             scrub_req_o,
-  input  logic                                   scrub_ready_i,
-  input  line_ref_t                              s_loss_i,
-  input  line_ref_t                              m_loss_i,
+    // TAG PIPE
+    output tag_lookup_req_t [NumLdPorts-1:0] lp_tag_req_o,
+    input  tag_lookup_rsp_t [NumLdPorts-1:0] lp_tag_rsp_i,
+    output line_ref_t       [NumLdPorts-1:0] lp_pclr_o,
+    output line_ref_t       [NumLdPorts-1:0] lp_poison_o,
+    output line_ref_t       [ NumRetire-1:0] ret_rset_o,
+    output s_drain_req_t                     drain_req_o,
+    input  logic                             drain_ready_i,
+    input  s_drain_done_t                    drain_done_i,
+    output probe_req_t                       own_probe_o,
+    input  logic                             own_probe_ready_i,
+    output scrub_req_t                       scrub_req_o,
+    input  logic                             scrub_ready_i,
+    input  line_ref_t                        s_loss_i,
+    input  line_ref_t                        m_loss_i,
 
-  // DATA ARRAY
-  output lp_rd_req_t      [NumLdPorts-1:0]       lp_rd_req_o,
-  input  logic            [NumLdPorts-1:0]       lp_bank_busy_i,
-  input  lp_rd_rsp_t      [NumLdPorts-1:0]       lp_rd_rsp_i,
-  input  logic            [NumLdPorts-1:0][WordW-1:0] lp_cor_data_i,
+    // DATA ARRAY
+    output lp_rd_req_t [NumLdPorts-1:0]            lp_rd_req_o,
+    input  logic       [NumLdPorts-1:0]            lp_bank_busy_i,
+    input  lp_rd_rsp_t [NumLdPorts-1:0]            lp_rd_rsp_i,
+    input  logic       [NumLdPorts-1:0][WordW-1:0] lp_cor_data_i,
 
-  // MISS HANDLING
-  output miss_req_t       [NumLdPorts-1:0]       lp_miss_req_o,
-  output logic            [NumLdPorts-1:0]       lp_miss_go_o,
-  input  miss_rsp_t       [NumLdPorts-1:0]       lp_miss_rsp_i,
-  input  own_rsp_t                               own_rsp_i,
-  input  mshr_done_t                             mshr_done_i,
-  input  slot_ev_t                               slot_ready_i,
-  output slot_ev_t                               slot_done_o,
-  output fb_rd_req_t      [NumLdPorts-1:0]       fb_rd_req_o,
-  input  fb_rd_rsp_t      [NumLdPorts-1:0]       fb_rd_rsp_i,
-  output logic                                   unc_st_valid_o,
-  output st_req_t                                unc_st_o,
-  input  logic                                   unc_st_ready_i,
-  input  logic                                   unc_st_done_i,
+    // MISS HANDLING
+    output miss_req_t  [NumLdPorts-1:0] lp_miss_req_o,
+    output logic       [NumLdPorts-1:0] lp_miss_go_o,
+    input  miss_rsp_t  [NumLdPorts-1:0] lp_miss_rsp_i,
+    input  own_rsp_t                    own_rsp_i,
+    input  mshr_done_t                  mshr_done_i,
+    input  slot_ev_t                    slot_ready_i,
+    output slot_ev_t                    slot_done_o,
+    output fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_o,
+    input  fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_i,
+    output logic                        unc_st_valid_o,
+    output st_req_t                     unc_st_o,
+    input  logic                        unc_st_ready_i,
+    input  logic                        unc_st_done_i,
 
-  // TRANSACTIONS AND PREFETCH
-  input  txn_state_t                             txn_i,
-  output lsu_txn_ev_t                            txn_ev_o,
-  output logic                                   smb_txn_busy_o,
-  output pf_train_t       [NumLdPorts-1:0]       pf_train_o,
+    // TRANSACTIONS AND PREFETCH
+    input  txn_state_t                   txn_i,
+    output lsu_txn_ev_t                  txn_ev_o,
+    output logic                         smb_txn_busy_o,
+    output pf_train_t   [NumLdPorts-1:0] pf_train_o,
 
-  // CONFIGURATION AND STATUS
-  input  cfg_t                                   cfg_i,
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
+    // CONFIGURATION AND STATUS
+    input  cfg_t     cfg_i,
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
 );
+
+  `include "tn_assert.svh"
+
+  import tn_lsu_pkg::*;
+
+  // Ready and credit-like outputs stay low until the first cycle after reset
+  logic ready_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_en_q <= 1'b0;
+    end else begin
+      ready_en_q <= 1'b1;
+    end
+  end
+
+  // LOAD PIPES
+  ltt_replay_t [NumLdPorts-1:0]               replay;
+  logic        [NumLdPorts-1:0]               replay_stale;
+  ltt_wr_t     [NumLdPorts-1:0]               ltt_wr;
+  slot_ev_t    [NumLdPorts-1:0]               slot_hold;
+  logic        [NumLdPorts-1:0][ LqDepth-1:0] pipe_ntc;
+  smb_lookup_t [NumLdPorts-1:0]               smb_lookup;
+  smb_match_t  [NumLdPorts-1:0]               smb_match;
+  logic        [NumLdPorts-1:0][  SmbIdW-1:0] smb_rd_idx;
+  logic        [NumLdPorts-1:0][WordSelW-1:0] smb_rd_word;
+  logic        [NumLdPorts-1:0][   WordW-1:0] smb_rd_data;
+  scrub_req_t  [NumLdPorts-1:0]               pipe_scrub;
+  lsu_txn_ev_t [NumLdPorts-1:0]               pipe_txn_ev;
+  logic        [NumLdPorts-1:0]               hit_ev;
+  logic        [NumLdPorts-1:0]               miss_ev;
+  replay_e     [NumLdPorts-1:0]               replay_ev;
+  err_rep_t    [NumLdPorts-1:0]               pipe_err;
+
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
+    tn_lsu_pipe u_pipe (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .ready_en_i    (ready_en_q),
+        .req_valid_i   (ld_req_valid_i[p]),
+        .req_ready_o   (ld_req_ready_o[p]),
+        .req_i         (ld_req_i[p]),
+        .rsp_valid_o   (ld_rsp_valid_o[p]),
+        .rsp_o         (ld_rsp_o[p]),
+        .cor_valid_o   (ld_cor_valid_o[p]),
+        .cor_o         (ld_cor_o[p]),
+        .replay_i      (replay[p]),
+        .replay_stale_i(replay_stale[p]),
+        .ltt_wr_o      (ltt_wr[p]),
+        .slot_hold_o   (slot_hold[p]),
+        .ntc_mask_o    (pipe_ntc[p]),
+        .tag_req_o     (lp_tag_req_o[p]),
+        .tag_rsp_i     (lp_tag_rsp_i[p]),
+        .pclr_o        (lp_pclr_o[p]),
+        .poison_o      (lp_poison_o[p]),
+        .rd_req_o      (lp_rd_req_o[p]),
+        .bank_busy_i   (lp_bank_busy_i[p]),
+        .rd_rsp_i      (lp_rd_rsp_i[p]),
+        .cor_data_i    (lp_cor_data_i[p]),
+        .scrub_o       (pipe_scrub[p]),
+        .miss_req_o    (lp_miss_req_o[p]),
+        .miss_go_o     (lp_miss_go_o[p]),
+        .miss_rsp_i    (lp_miss_rsp_i[p]),
+        .mshr_done_i   (mshr_done_i),
+        .fb_rd_req_o   (fb_rd_req_o[p]),
+        .fb_rd_rsp_i   (fb_rd_rsp_i[p]),
+        .smb_lookup_o  (smb_lookup[p]),
+        .smb_match_i   (smb_match[p]),
+        .smb_rd_idx_o  (smb_rd_idx[p]),
+        .smb_rd_word_o (smb_rd_word[p]),
+        .smb_rd_data_i (smb_rd_data[p]),
+        .txn_active_i  (txn_i.active),
+        .txn_aborting_i(txn_i.aborting),
+        .sq_valid_i    (sq_valid_i),
+        .sq_mask_i     (sq_mask_i),
+        .s_loss_i      (s_loss_i),
+        .m_loss_i      (m_loss_i),
+        .train_o       (pf_train_o[p]),
+        .txn_ev_o      (pipe_txn_ev[p]),
+        .hit_ev_o      (hit_ev[p]),
+        .miss_ev_o     (miss_ev[p]),
+        .replay_ev_o   (replay_ev[p]),
+        .err_o         (pipe_err[p])
+    );
+  end
+
+  // LOAD TRACKING TABLE
+  logic     noticed_retire;
+  logic     ltt_bad;
+  err_rep_t ltt_err;
+
+  tn_lsu_ltt u_ltt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_en_i      (ready_en_q),
+      .wr_i            (ltt_wr),
+      .replay_o        (replay),
+      .replay_stale_o  (replay_stale),
+      .slot_hold_i     (slot_hold),
+      .pipe_ntc_i      (pipe_ntc),
+      .ret_valid_i     (ret_valid_i),
+      .ret_lq_id_i     (ret_lq_id_i),
+      .sq_valid_i      (sq_valid_i),
+      .sq_mask_i       (sq_mask_i),
+      .ret_rset_o      (ret_rset_o),
+      .noticed_retire_o(noticed_retire),
+      .mshr_done_i     (mshr_done_i),
+      .slot_ready_i    (slot_ready_i),
+      .slot_done_o     (slot_done_o),
+      .s_loss_i        (s_loss_i),
+      .m_loss_i        (m_loss_i),
+      .ntc_valid_o     (ntc_valid_o),
+      .ntc_mask_o      (ntc_mask_o),
+      .txn_active_i    (txn_i.active),
+      .bad_o           (ltt_bad),
+      .err_o           (ltt_err)
+  );
+
+  // STORE MERGE BUFFER
+  logic     st_no_txn;
+  logic     st_uncacheable;
+  logic     st_accept;
+  err_rep_t smb_err;
+
+  tn_lsu_smb u_smb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_en_i       (ready_en_q),
+      .st_req_valid_i   (st_req_valid_i),
+      .st_req_ready_o   (st_req_ready_o),
+      .st_req_i         (st_req_i),
+      .st_idle_o        (st_idle_o),
+      .lookup_i         (smb_lookup),
+      .match_o          (smb_match),
+      .rd_idx_i         (smb_rd_idx),
+      .rd_word_i        (smb_rd_word),
+      .rd_data_o        (smb_rd_data),
+      .own_probe_o      (own_probe_o),
+      .own_probe_ready_i(own_probe_ready_i),
+      .own_rsp_i        (own_rsp_i),
+      .mshr_done_i      (mshr_done_i),
+      .slot_ready_i     (slot_ready_i),
+      .drain_req_o      (drain_req_o),
+      .drain_ready_i    (drain_ready_i),
+      .drain_done_i     (drain_done_i),
+      .unc_st_valid_o   (unc_st_valid_o),
+      .unc_st_o         (unc_st_o),
+      .unc_st_ready_i   (unc_st_ready_i),
+      .unc_st_done_i    (unc_st_done_i),
+      .txn_active_i     (txn_i.active),
+      .txn_aborting_i   (txn_i.aborting),
+      .txn_abort_i      (txn_i.abort_q),
+      .txn_busy_o       (smb_txn_busy_o),
+      .no_txn_o         (st_no_txn),
+      .uncacheable_o    (st_uncacheable),
+      .accept_o         (st_accept),
+      .err_o            (smb_err)
+  );
+
+  // SCRUB REQUESTS
+  // One request is held, and a corrected load that finds it taken is not scrubbed. The word
+  // is corrected again on its next read, so only the repair is late.
+  scrub_req_t scrub_d, scrub_q;
+
+  always_comb begin
+    scrub_d = scrub_q;
+    if (scrub_q.valid && scrub_ready_i) scrub_d.valid = 1'b0;
+    if (!scrub_d.valid) begin
+      if (pipe_scrub[0].valid) begin
+        scrub_d = pipe_scrub[0];
+      end else if (pipe_scrub[1].valid) begin
+        scrub_d = pipe_scrub[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= '0;
+    end else begin
+      scrub_q <= scrub_d;
+    end
+  end
+
+  assign scrub_req_o = scrub_q;
+
+  // TRANSACTION EVENTS
+  always_comb begin
+    txn_ev_o                = pipe_txn_ev[0] | pipe_txn_ev[1];
+    txn_ev_o.noticed_retire = noticed_retire;
+    txn_ev_o.no_txn_access  = txn_ev_o.no_txn_access || st_no_txn;
+    txn_ev_o.uncacheable    = txn_ev_o.uncacheable || st_uncacheable;
+  end
+
+  // EVENTS
+  // Counted a cycle late, to keep the retire lookup off the counter inputs
+  ev_vec_t ev_d, ev_q;
+
+  always_comb begin
+    ev_d               = '0;
+    ev_d[EV_LD0_HIT]   = hit_ev[0];
+    ev_d[EV_LD1_HIT]   = hit_ev[1];
+    ev_d[EV_LD0_MISS]  = miss_ev[0];
+    ev_d[EV_LD1_MISS]  = miss_ev[1];
+    ev_d[EV_ST_ACCEPT] = st_accept;
+    ev_d[EV_NOTICE]    = ntc_valid_o;
+    ev_d[EV_BAD_CORE]  = pipe_err[0].valid || pipe_err[1].valid || ltt_bad || smb_err.valid;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      unique case (replay_ev[p])
+        RPL_BANK:       ev_d[EV_RPL_BANK] = 1'b1;
+        RPL_INSTALL:    ev_d[EV_RPL_INSTALL] = 1'b1;
+        RPL_SMB:        ev_d[EV_RPL_SMB] = 1'b1;
+        RPL_WB:         ev_d[EV_RPL_WB] = 1'b1;
+        RPL_MSHR_FULL:  ev_d[EV_RPL_MSHR_FULL] = 1'b1;
+        RPL_MERGE_FULL: ev_d[EV_RPL_MERGE_FULL] = 1'b1;
+        RPL_TAG:        ev_d[EV_RPL_TAG] = 1'b1;
+        default:        ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q <= ev_d;
+    end
+  end
+
+  assign ev_o = ev_q;
+
+  // ERRORS
+  err_rep_t err_d, err_q;
+
+  always_comb begin
+    if (pipe_err[0].valid) begin
+      err_d = pipe_err[0];
+    end else if (pipe_err[1].valid) begin
+      err_d = pipe_err[1];
+    end else if (ltt_err.valid) begin
+      err_d = ltt_err;
+    end else if (smb_err.valid) begin
+      err_d = smb_err;
+    end else begin
+      err_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Configuration, the commit pulse and the depth are not used by the load and store side
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t            unused_cfg;
+  logic [DepthW:0] unused_txn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_cfg = cfg_i;
+  assign unused_txn = {txn_i.commit_q, txn_i.depth};
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(ReadyInReset_A, |ld_req_ready_o && !ready_en_q)
+  `TN_ASSERT_NEVER(StoreReadyInReset_A, st_req_ready_o && !ready_en_q)
+  `TN_ASSERT_KNOWN(ErrKnown_A, err_o.valid)
+  `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
+  `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
+  `TN_ASSERT(DrainHeld_A,
+             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=> drain_req_o.valid)
+  `TN_ASSERT(ProbeHeld_A,
+             own_probe_o.valid && !own_probe_ready_i && !txn_i.abort_q |=> own_probe_o.valid)
+  `TN_ASSERT(UncStoreHeld_A, unc_st_valid_o && !unc_st_ready_i |=> unc_st_valid_o && $stable
+                             (unc_st_o))
 
 endmodule

@@ -1,0 +1,365 @@
+// Load tracking table: one entry per LQ id, with replays, retire, squash and notices.
+module tn_lsu_ltt
+  import tn_pkg::*;
+  import tn_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ready_en_i,
+
+    // LOAD PIPES
+    input  ltt_wr_t     [NumLdPorts-1:0]              wr_i,
+    output ltt_replay_t [NumLdPorts-1:0]              replay_o,
+    output logic        [NumLdPorts-1:0]              replay_stale_o,
+    input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
+    input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
+
+    // RETIRE AND SQUASH
+    input  logic      [NumRetire-1:0]            ret_valid_i,
+    input  logic      [NumRetire-1:0][LqIdW-1:0] ret_lq_id_i,
+    input  logic                                 sq_valid_i,
+    input  logic      [  LqDepth-1:0]            sq_mask_i,
+    output line_ref_t [NumRetire-1:0]            ret_rset_o,
+    output logic                                 noticed_retire_o,
+
+    // FILLS
+    input  mshr_done_t mshr_done_i,
+    input  slot_ev_t   slot_ready_i,
+    output slot_ev_t   slot_done_o,
+
+    // NOTICES
+    input  line_ref_t               s_loss_i,
+    input  line_ref_t               m_loss_i,
+    output logic                    ntc_valid_o,
+    output logic      [LqDepth-1:0] ntc_mask_o,
+
+    // STATUS
+    input  logic     txn_active_i,
+    output logic     bad_o,
+    output err_rep_t err_o
+);
+
+  `include "tn_assert.svh"
+
+  logic [FbDepth-1:0] installed_d, installed_q;  // slot has been ready since its fill
+  ltt_entry_t [LqDepth-1:0] entry_d, entry_q;
+  logic [FbDepth-1:0] armed_d, armed_q;  // slot ready, done pulse owed
+  logic ntc_valid_d, ntc_valid_q;
+  logic [LqDepth-1:0] ntc_mask_d, ntc_mask_q;
+
+  function automatic logic loss_hit(line_ref_t loss, set_t set, way_t way);
+    return loss.valid && loss.set == set && loss.way == way;
+  endfunction
+
+  function automatic logic busy_state(ltt_state_e state);
+    return state inside {LTT_WAIT_MSHR, LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED};
+  endfunction
+
+  // REPLAY PICK
+  // Loads woken by an install go first. Loads that must run again after an internal replay
+  // leave the port to the core for a few cycles after each of them, so a full MSHR pool or a
+  // busy bank cannot starve core requests.
+  localparam int unsigned HoldoffW = 2;
+
+  logic [NumLdPorts-1:0][LqDepth-1:0] ready_vec;
+  logic [NumLdPorts-1:0][LqDepth-1:0] woken_vec;
+  logic [NumLdPorts-1:0][  LqIdW-1:0] pick;
+  logic [NumLdPorts-1:0]              pick_valid;
+  logic [NumLdPorts-1:0]              pick_retry;
+  logic [NumLdPorts-1:0][HoldoffW-1:0] holdoff_d, holdoff_q;
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      for (int i = 0; i < LqDepth; i++) begin
+        ready_vec[p][i] = entry_q[i].state == LTT_READY && entry_q[i].port == p[0];
+        woken_vec[p][i] = ready_vec[p][i] && entry_q[i].holds_slot;
+      end
+      pick[p]       = '0;
+      pick_retry[p] = 1'b0;
+      if (|woken_vec[p]) begin
+        for (int i = LqDepth - 1; i >= 0; i--) begin
+          if (woken_vec[p][i]) pick[p] = LqIdW'(i);
+        end
+      end else begin
+        pick_retry[p] = 1'b1;
+        for (int i = LqDepth - 1; i >= 0; i--) begin
+          if (ready_vec[p][i]) pick[p] = LqIdW'(i);
+        end
+      end
+      pick_valid[p] = ready_en_i && (|woken_vec[p] || (|ready_vec[p] && holdoff_q[p] == '0));
+
+      holdoff_d[p]  = holdoff_q[p] - HoldoffW'(holdoff_q[p] != '0);
+      if (pick_valid[p] && pick_retry[p]) holdoff_d[p] = '1;
+    end
+  end
+
+  // The pick is registered, so C0 starts from a flop and the port's ready is a flop too
+  ltt_replay_t [NumLdPorts-1:0] replay_d, replay_q;
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      replay_d[p].valid      = pick_valid[p];
+      replay_d[p].lq_id      = pick[p];
+      replay_d[p].addr       = entry_q[pick[p]].addr;
+      replay_d[p].size       = entry_q[pick[p]].size;
+      replay_d[p].txn        = entry_q[pick[p]].txn;
+      replay_d[p].uncached   = entry_q[pick[p]].uncached;
+      replay_d[p].slot       = entry_q[pick[p]].wait_id[FbIdW-1:0];
+      replay_d[p].holds_slot = entry_q[pick[p]].holds_slot;
+    end
+  end
+
+  assign replay_o = replay_q;
+
+  // A replay whose entry was replaced or freed on its way through the pipe is dropped
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED;
+    end
+  end
+
+  // SLOT DONE
+  logic [FbDepth-1:0] slot_pending;
+  logic [FbDepth-1:0] slot_clear;
+  logic [  FbIdW-1:0] done_slot;
+
+  always_comb begin
+    slot_pending = '0;
+    for (int i = 0; i < LqDepth; i++) begin
+      if (entry_q[i].state == LTT_READY && entry_q[i].holds_slot) begin
+        slot_pending[entry_q[i].wait_id[FbIdW-1:0]] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (replay_q[p].valid && replay_q[p].holds_slot) slot_pending[replay_q[p].slot] = 1'b1;
+      if (slot_hold_i[p].valid) slot_pending[slot_hold_i[p].slot] = 1'b1;
+    end
+  end
+
+  assign slot_clear = armed_q & ~slot_pending;
+
+  always_comb begin
+    done_slot = '0;
+    for (int s = FbDepth - 1; s >= 0; s--) begin
+      if (slot_clear[s]) done_slot = FbIdW'(s);
+    end
+  end
+
+  assign slot_done_o.valid = |slot_clear;
+  assign slot_done_o.slot  = done_slot;
+
+  always_comb begin
+    installed_d = installed_q;
+    armed_d     = armed_q;
+    if (slot_done_o.valid) armed_d[done_slot] = 1'b0;
+    if (mshr_done_i.valid) installed_d[mshr_done_i.slot] = 1'b0;
+    if (slot_ready_i.valid) begin
+      installed_d[slot_ready_i.slot] = 1'b1;
+      armed_d[slot_ready_i.slot]     = 1'b1;
+    end
+  end
+
+  // RETIRE
+  logic [NumRetire-1:0] ret_free;
+  logic [NumRetire-1:0] ret_noticed;
+
+  always_comb begin
+    for (int k = 0; k < NumRetire; k++) begin
+      logic [LqIdW-1:0] idx;
+      idx = ret_lq_id_i[k];
+      ret_free[k] = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
+      ret_noticed[k]      = ret_valid_i[k] && entry_q[idx].state == LTT_NOTICED
+                            && entry_q[idx].exec_txn && txn_active_i;
+      ret_rset_o[k].valid = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
+                            && entry_q[idx].line_valid && entry_q[idx].exec_txn && txn_active_i;
+      ret_rset_o[k].set = entry_q[idx].addr[OffW+SetW-1:OffW];
+      ret_rset_o[k].way = entry_q[idx].way;
+    end
+  end
+
+  assign noticed_retire_o = |ret_noticed;
+
+  // ENTRY UPDATE
+  logic [NumLdPorts-1:0] wr_busy;
+
+  always_comb begin
+    entry_d    = entry_q;
+    ntc_mask_d = '0;
+    wr_busy    = '0;
+
+    for (int i = 0; i < LqDepth; i++) begin
+      // Fill progress and ownership losses
+      unique case (entry_q[i].state)
+        LTT_WAIT_MSHR: begin
+          if (mshr_done_i.valid && mshr_done_i.mshr == entry_q[i].wait_id) begin
+            entry_d[i].state   = LTT_WAIT_SLOT;
+            entry_d[i].wait_id = MshrIdW'(mshr_done_i.slot);
+          end
+        end
+        LTT_WAIT_SLOT: begin
+          if (slot_ready_i.valid && slot_ready_i.slot == entry_q[i].wait_id[FbIdW-1:0]) begin
+            entry_d[i].state = LTT_READY;
+            entry_d[i].holds_slot = 1'b1;
+          end
+        end
+        LTT_EXEC: begin
+          if (entry_q[i].line_valid && (loss_hit(
+                  s_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
+              ) || loss_hit(
+                  m_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
+              ))) begin
+            entry_d[i].state = LTT_NOTICED;
+            ntc_mask_d[i]    = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Replays leave for the pipes
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (replay_d[p].valid) entry_d[replay_d[p].lq_id].state = LTT_ISSUED;
+    end
+
+    // C3 results
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid) begin
+        ltt_entry_t cur;
+        ltt_entry_t nxt;
+        logic [FbIdW-1:0] slot;
+        cur            = entry_q[wr_i[p].lq_id];
+        wr_busy[p]     = !wr_i[p].replay && busy_state(cur.state);
+        slot           = wr_i[p].wait_id[FbIdW-1:0];
+
+        nxt            = cur;
+        nxt.addr       = wr_i[p].addr;
+        nxt.size       = wr_i[p].size;
+        nxt.txn        = wr_i[p].txn;
+        nxt.uncached   = wr_i[p].uncached;
+        nxt.exec_txn   = wr_i[p].exec_txn;
+        nxt.way        = wr_i[p].way;
+        nxt.wait_id    = wr_i[p].wait_id;
+        nxt.holds_slot = 1'b0;
+        nxt.line_valid = 1'b0;
+        nxt.port       = p[0];
+
+        unique case (wr_i[p].kind)
+          LWR_EXEC: begin
+            nxt.state      = wr_i[p].noticed ? LTT_NOTICED : LTT_EXEC;
+            nxt.line_valid = 1'b1;
+          end
+          LWR_DONE:  nxt.state = LTT_EXEC;
+          LWR_WAIT_MSHR: begin
+            if (mshr_done_i.valid && mshr_done_i.mshr == wr_i[p].wait_id) begin
+              nxt.state   = LTT_WAIT_SLOT;
+              nxt.wait_id = MshrIdW'(mshr_done_i.slot);
+            end else begin
+              nxt.state = LTT_WAIT_MSHR;
+            end
+          end
+          LWR_WAIT_SLOT: begin
+            // The slot may have turned ready before the load found it
+            if (slot_ready_i.valid && slot_ready_i.slot == slot) begin
+              nxt.state = LTT_READY;
+              nxt.holds_slot = 1'b1;
+            end else if (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot)) begin
+              nxt.state = LTT_READY;
+              nxt.holds_slot = armed_q[slot];
+            end else begin
+              nxt.state = LTT_WAIT_SLOT;
+            end
+          end
+          LWR_RETRY: nxt.state = LTT_READY;
+          default: begin
+            // A core load replayed: the entry stays unless it was waiting
+            nxt = cur;
+            if (wr_busy[p]) nxt.state = LTT_FREE;
+          end
+        endcase
+        entry_d[wr_i[p].lq_id] = nxt;
+      end
+    end
+
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) begin
+        entry_d[ret_lq_id_i[k]].state = LTT_FREE;
+        ntc_mask_d[ret_lq_id_i[k]]    = 1'b0;
+      end
+    end
+
+    if (sq_valid_i) begin
+      for (int i = 0; i < LqDepth; i++) begin
+        if (sq_mask_i[i]) entry_d[i].state = LTT_FREE;
+      end
+    end
+
+    for (int p = 0; p < NumLdPorts; p++) begin
+      ntc_mask_d = ntc_mask_d | pipe_ntc_i[p];
+    end
+    ntc_valid_d = |ntc_mask_d;
+  end
+
+  assign ntc_valid_o = ntc_valid_q;
+  assign ntc_mask_o  = ntc_mask_q;
+
+  // ERRORS
+  always_comb begin
+    err_o = '0;
+    if (ret_free[0]) begin
+      err_o.valid = 1'b1;
+      err_o.cause = ERR_RETIRE_FREE;
+    end else if (ret_free[1]) begin
+      err_o.valid = 1'b1;
+      err_o.cause = ERR_RETIRE_FREE;
+    end else if (wr_busy[0]) begin
+      err_o.valid = 1'b1;
+      err_o.cause = ERR_LQ_BUSY;
+      err_o.addr  = wr_i[0].addr;
+    end else if (wr_busy[1]) begin
+      err_o.valid = 1'b1;
+      err_o.cause = ERR_LQ_BUSY;
+      err_o.addr  = wr_i[1].addr;
+    end
+  end
+
+  assign bad_o = |ret_free || |wr_busy;
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q     <= '0;
+      replay_q    <= '0;
+      holdoff_q   <= '0;
+      installed_q <= '0;
+      armed_q     <= '0;
+      ntc_valid_q <= 1'b0;
+      ntc_mask_q  <= '0;
+    end else begin
+      entry_q     <= entry_d;
+      replay_q    <= replay_d;
+      holdoff_q   <= holdoff_d;
+      installed_q <= installed_d;
+      armed_q     <= armed_d;
+      ntc_valid_q <= ntc_valid_d;
+      ntc_mask_q  <= ntc_mask_d;
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_INIT(FreeIsZero_A, LTT_FREE == 3'd0)
+  `TN_ASSERT_NEVER(ReplaySameEntry_A,
+                   replay_d[0].valid && replay_d[1].valid && replay_d[0].lq_id == replay_d[1].lq_id)
+  `TN_ASSERT_NEVER(ReplayNotReady_A,
+                   replay_d[0].valid && entry_q[replay_d[0].lq_id].state != LTT_READY)
+  `TN_ASSERT_NEVER(ReplayOtherPort_A, replay_d[1].valid && entry_q[replay_d[1].lq_id].port != 1'b1)
+  `TN_ASSERT_NEVER(SlotReadyTwice_A, slot_ready_i.valid && armed_q[slot_ready_i.slot])
+  `TN_ASSERT_NEVER(DoneNotArmed_A, slot_done_o.valid && !armed_q[slot_done_o.slot])
+  `TN_ASSERT_NEVER(TwoWritesOneEntry_A,
+                   wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id)
+  `TN_ASSERT(NoticeMaskValid_A, ntc_valid_o == |ntc_mask_o)
+  `TN_ASSERT_NEVER(RsetWithoutTxn_A, |{ret_rset_o[0].valid, ret_rset_o[1].valid} && !txn_active_i)
+  `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
+  `TN_COVER(SlotDone_C, slot_done_o.valid)
+  `TN_COVER(NoticedRetire_C, noticed_retire_o)
+
+endmodule

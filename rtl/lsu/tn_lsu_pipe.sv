@@ -1,0 +1,531 @@
+// One load pipe, C0 to C4, with its response and correction lanes.
+module tn_lsu_pipe
+  import tn_pkg::*;
+  import tn_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ready_en_i,
+
+    // CORE PORT
+    input  logic    req_valid_i,
+    output logic    req_ready_o,
+    input  ld_req_t req_i,
+    output logic    rsp_valid_o,
+    output ld_rsp_t rsp_o,
+    output logic    cor_valid_o,
+    output ld_cor_t cor_o,
+
+    // TABLE REPLAYS AND RESULTS
+    input  ltt_replay_t               replay_i,
+    input  logic                      replay_stale_i,
+    output ltt_wr_t                   ltt_wr_o,
+    output slot_ev_t                  slot_hold_o,
+    output logic        [LqDepth-1:0] ntc_mask_o,
+
+    // TAG AND DATA
+    output tag_lookup_req_t             tag_req_o,
+    input  tag_lookup_rsp_t             tag_rsp_i,
+    output line_ref_t                   pclr_o,
+    output line_ref_t                   poison_o,
+    output lp_rd_req_t                  rd_req_o,
+    input  logic                        bank_busy_i,
+    input  lp_rd_rsp_t                  rd_rsp_i,
+    input  logic            [WordW-1:0] cor_data_i,
+    output scrub_req_t                  scrub_o,
+
+    // MISSES
+    output miss_req_t  miss_req_o,
+    output logic       miss_go_o,
+    input  miss_rsp_t  miss_rsp_i,
+    input  mshr_done_t mshr_done_i,
+    output fb_rd_req_t fb_rd_req_o,
+    input  fb_rd_rsp_t fb_rd_rsp_i,
+
+    // STORE MERGE BUFFER
+    output smb_lookup_t                smb_lookup_o,
+    input  smb_match_t                 smb_match_i,
+    output logic        [  SmbIdW-1:0] smb_rd_idx_o,
+    output logic        [WordSelW-1:0] smb_rd_word_o,
+    input  logic        [   WordW-1:0] smb_rd_data_i,
+
+    // TRANSACTIONS, SQUASH AND LOSSES
+    input logic                    txn_active_i,
+    input logic                    txn_aborting_i,
+    input logic                    sq_valid_i,
+    input logic      [LqDepth-1:0] sq_mask_i,
+    input line_ref_t               s_loss_i,
+    input line_ref_t               m_loss_i,
+
+    // STATUS
+    output pf_train_t   train_o,
+    output lsu_txn_ev_t txn_ev_o,
+    output logic        hit_ev_o,
+    output logic        miss_ev_o,
+    output replay_e     replay_ev_o,
+    output err_rep_t    err_o
+);
+
+  `include "tn_assert.svh"
+
+  typedef struct packed {
+    logic             valid;
+    logic             replay;
+    logic             kill;
+    logic [LqIdW-1:0] lq_id;
+    logic [PaW-1:0]   addr;
+    size_e            size;
+    logic             txn;
+    logic             uncached;
+    logic [PcW-1:0]   pc;
+    logic [FbIdW-1:0] slot;
+    logic             holds_slot;
+  } c1_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              replay;
+    logic              kill;
+    logic [LqIdW-1:0]  lq_id;
+    logic [PaW-1:0]    addr;
+    size_e             size;
+    logic              txn;
+    logic              uncached;
+    logic [PcW-1:0]    pc;
+    path_e             path;
+    replay_e           cause;
+    ld_err_e           err;
+    logic              exec_txn;
+    logic              no_txn;
+    logic              line;      // the load reads a line held in the cache
+    way_t              way;
+    logic              line_p;
+    logic [SmbIdW-1:0] smb_idx;
+    logic              noticed;
+  } c2_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               replay;
+    logic               kill;
+    logic [LqIdW-1:0]   lq_id;
+    logic [PaW-1:0]     addr;
+    size_e              size;
+    logic               txn;
+    logic               uncached;
+    logic [PcW-1:0]     pc;
+    ld_kind_e           kind;
+    replay_e            cause;
+    ld_err_e            err;
+    logic               ce;
+    logic [WordW-1:0]   data;
+    logic               exec_txn;
+    logic               no_txn;
+    logic               line;
+    way_t               way;
+    logic               line_p;
+    logic               poison_line;  // double-bit error read here
+    ltt_wr_e            wr_kind;
+    logic [MshrIdW-1:0] wait_id;
+    logic               noticed;
+  } c3_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [LqIdW-1:0] lq_id;
+    logic [WordW-1:0] data;
+  } c4_t;
+
+  c1_t c1_d, c1_q;
+  c2_t c2_d, c2_q;
+  c3_t c3_d, c3_q;
+  c4_t c4_d, c4_q;
+
+  function automatic logic loss_hit(line_ref_t loss, set_t set, way_t way);
+    return loss.valid && loss.set == set && loss.way == way;
+  endfunction
+
+  // C0
+  assign req_ready_o = ready_en_i && !replay_i.valid;
+
+  always_comb begin
+    c1_d = '0;
+    if (replay_i.valid) begin
+      c1_d.valid      = 1'b1;
+      c1_d.replay     = 1'b1;
+      c1_d.lq_id      = replay_i.lq_id;
+      c1_d.addr       = replay_i.addr;
+      c1_d.size       = replay_i.size;
+      c1_d.txn        = replay_i.txn;
+      c1_d.uncached   = replay_i.uncached;
+      c1_d.slot       = replay_i.slot;
+      c1_d.holds_slot = replay_i.holds_slot;
+    end else begin
+      c1_d.valid    = req_valid_i && req_ready_o;
+      c1_d.lq_id    = req_i.lq_id;
+      c1_d.addr     = req_i.addr;
+      c1_d.size     = req_i.size;
+      c1_d.txn      = req_i.txn;
+      c1_d.uncached = req_i.uncached;
+      c1_d.pc       = req_i.pc;
+    end
+    c1_d.kill = sq_valid_i && sq_mask_i[c1_d.lq_id];
+  end
+
+  assign tag_req_o.valid = c1_d.valid && !c1_d.uncached;
+  assign tag_req_o.set   = c1_d.addr[OffW+SetW-1:OffW];
+  assign tag_req_o.tag   = c1_d.addr[PaW-1:OffW+SetW];
+
+  // C1
+  // A load in C0 during a loss reads the state one cycle later, so C1 also checks the losses
+  // of the previous cycle. The notice covers every load accepted up to the loss cycle.
+  line_ref_t s_loss_q;
+  line_ref_t m_loss_q;
+  logic      c1_loss;
+  set_t      c1_set;
+  logic      c1_exec_txn;
+  logic      c1_from_buffer;
+  logic      c1_hit;
+
+  assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
+  assign c1_exec_txn = c1_q.txn && txn_active_i;
+  assign c1_from_buffer = c1_q.replay && c1_q.uncached;
+  assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
+  always_comb begin
+    c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way);
+    c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way);
+    c1_loss = c1_loss || loss_hit(s_loss_q, c1_set, tag_rsp_i.way);
+    c1_loss = c1_loss || loss_hit(m_loss_q, c1_set, tag_rsp_i.way);
+  end
+
+  assign rd_req_o.valid = c1_q.valid && c1_hit;
+  assign rd_req_o.bank = set_bank(c1_set);
+  assign rd_req_o.row = row_addr(c1_set, tag_rsp_i.way, c1_q.addr[OffW-1]);
+  assign rd_req_o.word = c1_q.addr[OffW-2-:WordSelW];
+
+  assign miss_req_o.valid = c1_q.valid && !c1_from_buffer;
+  assign miss_req_o.line = c1_q.addr[PaW-1:OffW];
+  assign miss_req_o.lq_id = c1_q.lq_id;
+  assign miss_req_o.txn = c1_exec_txn;
+  assign miss_req_o.uncached = c1_q.uncached;
+  assign miss_req_o.addr = c1_q.addr;
+  assign miss_req_o.size = c1_q.size;
+
+  assign fb_rd_req_o.valid = c1_q.valid && c1_from_buffer;
+  assign fb_rd_req_o.slot = c1_q.slot;
+  assign fb_rd_req_o.word = c1_q.addr[OffW-2-:WordSelW];
+  assign fb_rd_req_o.half = c1_q.addr[OffW-1];
+
+  assign smb_lookup_o.valid = c1_q.valid && !c1_from_buffer;
+  assign smb_lookup_o.row = c1_q.addr[PaW-1:ByteOffW];
+  assign smb_lookup_o.bytes = row_bytes(c1_q.addr[ByteOffW-1:0], c1_q.size);
+  assign smb_lookup_o.uncached = c1_q.uncached;
+
+  assign slot_hold_o.valid = c1_q.valid && c1_q.holds_slot;
+  assign slot_hold_o.slot = c1_q.slot;
+
+  always_comb begin
+    c2_d          = '0;
+    c2_d.valid    = c1_q.valid;
+    c2_d.replay   = c1_q.replay;
+    c2_d.kill     = c1_q.kill || (sq_valid_i && sq_mask_i[c1_q.lq_id]);
+    c2_d.lq_id    = c1_q.lq_id;
+    c2_d.addr     = c1_q.addr;
+    c2_d.size     = c1_q.size;
+    c2_d.txn      = c1_q.txn;
+    c2_d.uncached = c1_q.uncached;
+    c2_d.pc       = c1_q.pc;
+    c2_d.exec_txn = c1_exec_txn;
+    c2_d.no_txn   = c1_q.txn && !txn_active_i && !txn_aborting_i && !c1_q.replay;
+    c2_d.way      = tag_rsp_i.way;
+    c2_d.line_p   = tag_rsp_i.state.p;
+    c2_d.smb_idx  = smb_match_i.idx;
+    c2_d.cause    = RPL_NONE;
+    c2_d.err      = LDERR_NONE;
+
+    // Decision order: request errors, uncached, tag faults, store buffer, hit
+    if (misaligned(c1_q.addr[2:0], c1_q.size)) begin
+      c2_d.path = PATH_ERROR;
+      c2_d.err  = LDERR_MISALIGNED;
+    end else if (c1_exec_txn && c1_q.uncached) begin
+      c2_d.path = PATH_ERROR;
+      c2_d.err  = LDERR_UNCACHEABLE;
+    end else if (c1_from_buffer) begin
+      c2_d.path = PATH_BUFFER;
+    end else if (c1_q.uncached) begin
+      c2_d.path  = smb_match_i.overlap ? PATH_REPLAY : PATH_MISS;
+      c2_d.cause = smb_match_i.overlap ? RPL_SMB : RPL_NONE;
+    end else if (tag_rsp_i.parity_err) begin
+      c2_d.path  = PATH_REPLAY;
+      c2_d.cause = RPL_TAG;
+    end else if (tag_rsp_i.set_blocked) begin
+      c2_d.path  = PATH_REPLAY;
+      c2_d.cause = RPL_INSTALL;
+    end else if (smb_match_i.overlap && !smb_match_i.forward) begin
+      c2_d.path  = PATH_REPLAY;
+      c2_d.cause = RPL_SMB;
+    end else if (!c1_hit) begin
+      // A covered load on an absent line waits on the line's MSHR and forwards on replay
+      c2_d.path = PATH_MISS;
+    end else if (smb_match_i.forward) begin
+      c2_d.path = PATH_FORWARD;
+      c2_d.line = 1'b1;
+    end else if (tag_rsp_i.state.poison) begin
+      c2_d.path = PATH_ERROR;
+      c2_d.err  = LDERR_POISON;
+    end else if (bank_busy_i) begin
+      c2_d.path  = PATH_REPLAY;
+      c2_d.cause = RPL_BANK;
+    end else begin
+      c2_d.path = PATH_READ;
+      c2_d.line = 1'b1;
+    end
+
+    c2_d.noticed = c1_q.valid && c2_d.line && c1_loss;
+  end
+
+  // C2
+  set_t             c2_set;
+  logic             c2_loss;
+  logic             c2_kill;
+  logic [WordW-1:0] c2_raw;
+
+  assign c2_set = c2_q.addr[OffW+SetW-1:OffW];
+  assign c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way) || loss_hit(m_loss_i, c2_set, c2_q.way);
+  assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
+
+  assign miss_go_o = c2_q.valid && !c2_kill && c2_q.path == PATH_MISS;
+  assign smb_rd_idx_o = c2_q.smb_idx;
+  assign smb_rd_word_o = c2_q.addr[OffW-2-:WordSelW];
+
+  always_comb begin
+    unique case (c2_q.path)
+      PATH_FORWARD: c2_raw = smb_rd_data_i;
+      PATH_BUFFER:  c2_raw = fb_rd_rsp_i.data;
+      default:      c2_raw = rd_rsp_i.data;
+    endcase
+  end
+
+  always_comb begin
+    c3_d          = '0;
+    c3_d.valid    = c2_q.valid;
+    c3_d.replay   = c2_q.replay;
+    c3_d.kill     = c2_kill;
+    c3_d.lq_id    = c2_q.lq_id;
+    c3_d.addr     = c2_q.addr;
+    c3_d.size     = c2_q.size;
+    c3_d.txn      = c2_q.txn;
+    c3_d.uncached = c2_q.uncached;
+    c3_d.pc       = c2_q.pc;
+    c3_d.exec_txn = c2_q.exec_txn;
+    c3_d.no_txn   = c2_q.no_txn;
+    c3_d.line     = c2_q.line;
+    c3_d.way      = c2_q.way;
+    c3_d.line_p   = c2_q.line_p;
+    c3_d.data     = align_word(c2_raw, c2_q.addr[2:0], c2_q.size);
+    c3_d.kind     = LD_HIT;
+    c3_d.cause    = RPL_NONE;
+    c3_d.err      = LDERR_NONE;
+    c3_d.wr_kind  = LWR_EXEC;
+
+    unique case (c2_q.path)
+      PATH_ERROR: begin
+        c3_d.kind    = LD_ERROR;
+        c3_d.err     = c2_q.err;
+        c3_d.wr_kind = LWR_DONE;
+      end
+      PATH_REPLAY: begin
+        c3_d.kind    = LD_REPLAY;
+        c3_d.cause   = c2_q.cause;
+        c3_d.wr_kind = c2_q.replay ? LWR_RETRY : LWR_KEEP;
+      end
+      PATH_READ: begin
+        if (rd_rsp_i.ue) begin
+          c3_d.kind        = LD_ERROR;
+          c3_d.err         = LDERR_UNCORR;
+          c3_d.wr_kind     = LWR_DONE;
+          c3_d.line        = 1'b0;
+          c3_d.poison_line = 1'b1;
+        end else begin
+          c3_d.ce = rd_rsp_i.ce;
+        end
+      end
+      PATH_BUFFER: begin
+        c3_d.wr_kind = LWR_DONE;
+        if (fb_rd_rsp_i.poison) begin
+          c3_d.kind = LD_ERROR;
+          c3_d.err  = LDERR_POISON;
+        end
+      end
+      PATH_MISS: begin
+        c3_d.kind = LD_MISS;
+        unique case (miss_rsp_i.result)
+          MISS_ALLOC, MISS_MERGE: begin
+            // A merged MSHR may finish in this very cycle. A done pulse next to an allocation
+            // belongs to the entry's previous miss.
+            if (miss_rsp_i.result == MISS_MERGE && mshr_done_i.valid
+                && mshr_done_i.mshr == miss_rsp_i.mshr) begin
+              c3_d.wr_kind = LWR_WAIT_SLOT;
+              c3_d.wait_id = MshrIdW'(mshr_done_i.slot);
+            end else begin
+              c3_d.wr_kind = LWR_WAIT_MSHR;
+              c3_d.wait_id = miss_rsp_i.mshr;
+            end
+          end
+          MISS_FILLING: begin
+            c3_d.wr_kind = LWR_WAIT_SLOT;
+            c3_d.wait_id = MshrIdW'(miss_rsp_i.slot);
+          end
+          MISS_MERGE_FULL: begin
+            c3_d.kind  = LD_REPLAY;
+            c3_d.cause = RPL_MERGE_FULL;
+          end
+          MISS_WB_WAIT: begin
+            c3_d.kind  = LD_REPLAY;
+            c3_d.cause = RPL_WB;
+          end
+          default: begin
+            c3_d.kind  = LD_REPLAY;
+            c3_d.cause = RPL_MSHR_FULL;
+          end
+        endcase
+        if (c3_d.kind == LD_REPLAY) begin
+          c3_d.wr_kind = c2_q.replay ? LWR_RETRY : LWR_KEEP;
+        end
+      end
+      default: ;  // PATH_FORWARD
+    endcase
+
+    c3_d.noticed = c2_q.noticed || (c2_q.valid && c3_d.line && c2_loss);
+  end
+
+  // C3
+  set_t c3_set;
+  logic c3_live;
+  logic c3_loss;
+  logic c3_noticed;
+
+  assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
+  assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
+                      && !(c3_q.replay && replay_stale_i);
+  assign c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way) || loss_hit(m_loss_i, c3_set, c3_q.way);
+  assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && c3_loss);
+
+  // A table replay answers only with data or an error, the core already holds a MISS
+  assign rsp_valid_o = c3_live && !c3_q.ce
+                       && (!c3_q.replay || c3_q.kind == LD_HIT || c3_q.kind == LD_ERROR);
+  assign rsp_o.lq_id = c3_q.lq_id;
+  assign rsp_o.kind = c3_q.kind;
+  assign rsp_o.replay = c3_q.cause;
+  assign rsp_o.err = c3_q.err;
+  assign rsp_o.data = c3_q.data;
+
+  assign ltt_wr_o.valid = c3_live;
+  assign ltt_wr_o.replay = c3_q.replay;
+  assign ltt_wr_o.kind = c3_q.wr_kind;
+  assign ltt_wr_o.lq_id = c3_q.lq_id;
+  assign ltt_wr_o.addr = c3_q.addr;
+  assign ltt_wr_o.size = c3_q.size;
+  assign ltt_wr_o.txn = c3_q.txn;
+  assign ltt_wr_o.uncached = c3_q.uncached;
+  assign ltt_wr_o.exec_txn = c3_q.exec_txn;
+  assign ltt_wr_o.way = c3_q.way;
+  assign ltt_wr_o.noticed = c3_noticed;
+  assign ltt_wr_o.wait_id = c3_q.wait_id;
+
+  assign pclr_o.valid = c3_live && c3_q.kind == LD_HIT && c3_q.line && c3_q.line_p;
+  assign pclr_o.set = c3_set;
+  assign pclr_o.way = c3_q.way;
+
+  // The array error stays whether or not the load survives
+  assign poison_o.valid = c3_q.valid && c3_q.poison_line;
+  assign poison_o.set = c3_set;
+  assign poison_o.way = c3_q.way;
+
+  assign scrub_o.valid = c3_live && c3_q.ce;
+  assign scrub_o.line = c3_q.addr[PaW-1:OffW];
+  assign scrub_o.way = c3_q.way;
+  assign scrub_o.half = c3_q.addr[OffW-1];
+
+  assign train_o.valid = c3_live && !c3_q.replay && (c3_q.kind == LD_HIT || c3_q.kind == LD_MISS);
+  assign train_o.pc = c3_q.pc;
+  assign train_o.line = c3_q.addr[PaW-1:OffW];
+  assign train_o.miss = c3_q.kind == LD_MISS;
+  assign train_o.txn = c3_q.exec_txn;
+
+  assign txn_ev_o.noticed_retire = 1'b0;
+  assign txn_ev_o.no_txn_access = c3_live && c3_q.no_txn;
+  assign txn_ev_o.uncacheable = c3_live && c3_q.err == LDERR_UNCACHEABLE;
+  assign txn_ev_o.uncorr = c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
+  assign txn_ev_o.poison = c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
+
+  assign hit_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_HIT;
+  assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;
+  assign replay_ev_o = (c3_live && !c3_q.replay && c3_q.kind == LD_REPLAY) ? c3_q.cause : RPL_NONE;
+
+  assign err_o.valid = c3_live && !c3_q.replay && c3_q.err == LDERR_MISALIGNED;
+  assign err_o.cause = ERR_LD_MISALIGNED;
+  assign err_o.addr = c3_q.addr;
+
+  // IN-FLIGHT NOTICES
+  always_comb begin
+    ntc_mask_o = '0;
+    if (c1_q.valid && c1_hit && c1_loss) begin
+      ntc_mask_o[c1_q.lq_id] = 1'b1;
+    end
+    if (c2_q.valid && c2_q.line && c2_loss) begin
+      ntc_mask_o[c2_q.lq_id] = 1'b1;
+    end
+    if (c3_q.valid && c3_q.line && c3_loss) begin
+      ntc_mask_o[c3_q.lq_id] = 1'b1;
+    end
+  end
+
+  // C4
+  always_comb begin
+    c4_d       = '0;
+    c4_d.valid = c3_live && c3_q.ce;
+    c4_d.lq_id = c3_q.lq_id;
+    c4_d.data  = align_word(cor_data_i, c3_q.addr[2:0], c3_q.size);
+  end
+
+  assign cor_valid_o = c4_q.valid && !(sq_valid_i && sq_mask_i[c4_q.lq_id]);
+  assign cor_o.lq_id = c4_q.lq_id;
+  assign cor_o.data  = c4_q.data;
+
+  // STAGE REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_loss_q <= '0;
+      m_loss_q <= '0;
+      c1_q <= '0;
+      c2_q <= '0;
+      c3_q <= '0;
+      c4_q <= '0;
+    end else begin
+      s_loss_q <= s_loss_i;
+      m_loss_q <= m_loss_i;
+      c1_q <= c1_d;
+      c2_q <= c2_d;
+      c3_q <= c3_d;
+      c4_q <= c4_d;
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(ReplayWhileReady_A, replay_i.valid && req_ready_o)
+  `TN_ASSERT_NEVER(ReadyInReset_A, req_ready_o && !ready_en_i)
+  `TN_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
+  `TN_ASSERT_KNOWN(CorValidKnown_A, cor_valid_o)
+  `TN_ASSERT_NEVER(GoWithoutReq_A, miss_go_o && !c2_q.valid)
+  `TN_ASSERT_NEVER(RspAndCorrection_A, rsp_valid_o && c4_d.valid)
+  `TN_ASSERT_NEVER(ReplayAnswersReplay_A,
+                   rsp_valid_o && c3_q.replay && rsp_o.kind inside {LD_MISS, LD_REPLAY})
+  `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
+  `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
+             rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
+  `TN_COVER(CorrectionLane_C, cor_valid_o)
+  `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
+  `TN_COVER(InflightNotice_C, |ntc_mask_o)
+
+endmodule

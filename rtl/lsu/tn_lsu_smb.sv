@@ -1,0 +1,371 @@
+// Store merge buffer: in-order entries of one data row, ownership probes, drains and forwarding.
+module tn_lsu_smb
+  import tn_pkg::*;
+  import tn_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ready_en_i,
+
+    // STORE PORT
+    input  logic    st_req_valid_i,
+    output logic    st_req_ready_o,
+    input  st_req_t st_req_i,
+    output logic    st_idle_o,
+
+    // LOAD LOOKUPS
+    input  smb_lookup_t [NumLdPorts-1:0]               lookup_i,
+    output smb_match_t  [NumLdPorts-1:0]               match_o,
+    input  logic        [NumLdPorts-1:0][  SmbIdW-1:0] rd_idx_i,
+    input  logic        [NumLdPorts-1:0][WordSelW-1:0] rd_word_i,
+    output logic        [NumLdPorts-1:0][   WordW-1:0] rd_data_o,
+
+    // OWNERSHIP AND DRAINS
+    output probe_req_t    own_probe_o,
+    input  logic          own_probe_ready_i,
+    input  own_rsp_t      own_rsp_i,
+    input  mshr_done_t    mshr_done_i,
+    input  slot_ev_t      slot_ready_i,
+    output s_drain_req_t  drain_req_o,
+    input  logic          drain_ready_i,
+    input  s_drain_done_t drain_done_i,
+    output logic          unc_st_valid_o,
+    output st_req_t       unc_st_o,
+    input  logic          unc_st_ready_i,
+    input  logic          unc_st_done_i,
+
+    // TRANSACTIONS AND STATUS
+    input  logic     txn_active_i,
+    input  logic     txn_aborting_i,
+    input  logic     txn_abort_i,
+    output logic     txn_busy_o,
+    output logic     no_txn_o,
+    output logic     uncacheable_o,
+    output logic     accept_o,
+    output err_rep_t err_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned CountW = SmbIdW + 1;
+  localparam int unsigned WaitW = 6;
+  localparam int unsigned WordBytes = WordW / 8;
+
+  smb_entry_t [SmbDepth-1:0] entry_d, entry_q;
+  logic [SmbIdW-1:0] head_d, head_q;
+  logic [SmbIdW-1:0] tail_d, tail_q;
+  logic [CountW-1:0] count_d, count_q;
+  logic [SmbDepth-1:0][WaitW-1:0] wait_age_d, wait_age_q;
+
+  logic       [SmbIdW-1:0] youngest;
+  /* verilator lint_off UNUSEDSIGNAL */  // only some fields of these entry views are read
+  smb_entry_t              head_entry;
+  smb_entry_t              young_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign youngest    = tail_q - SmbIdW'(1);
+  assign head_entry  = entry_q[head_q];
+  assign young_entry = entry_q[youngest];
+
+  // LOAD LOOKUPS
+  logic [SmbDepth-1:0] unc_vec;
+
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      unc_vec[e] = entry_q[e].valid && entry_q[e].uncached;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      logic [SmbDepth-1:0] overlap;
+      logic [SmbDepth-1:0] covered;
+      for (int e = 0; e < SmbDepth; e++) begin
+        logic                 same_row;
+        logic [BeatBytes-1:0] common;
+        same_row = entry_q[e].valid && !entry_q[e].dead && entry_q[e].row == lookup_i[p].row;
+        common = entry_q[e].mask & lookup_i[p].bytes;
+        overlap[e] = lookup_i[p].valid && same_row && |common;
+        covered[e]   = overlap[e] && common == lookup_i[p].bytes && !entry_q[e].uncached
+                     && !lookup_i[p].uncached;
+      end
+      // Uncached accesses reach the L2 in the order taken, so an uncached load also waits for
+      // every buffered uncached store
+      match_o[p].overlap = |overlap || (lookup_i[p].valid && lookup_i[p].uncached && |unc_vec);
+      match_o[p].forward = $onehot(overlap) && |covered;
+      match_o[p].idx     = '0;
+      for (int e = SmbDepth - 1; e >= 0; e--) begin
+        if (overlap[e]) match_o[p].idx = SmbIdW'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      rd_data_o[p] = entry_q[rd_idx_i[p]].data[rd_word_i[p]*WordW+:WordW];
+    end
+  end
+
+  // STORE CLASSIFICATION
+  logic st_fire;
+  logic st_bad;
+  logic st_exec_txn;
+  logic st_keep;
+  logic st_merge;
+  logic st_alloc;
+  logic [BeatBytes-1:0] st_mask;
+  logic [BeatW-1:0] st_data;
+  logic head_drain_pending;
+
+  assign st_req_ready_o = ready_en_i && count_q != CountW'(SmbDepth);
+  assign st_fire = st_req_valid_i && st_req_ready_o;
+  assign st_bad = st_req_i.addr[2:0] != 3'd0 || st_req_i.be == '0;
+  assign st_exec_txn = st_req_i.txn && txn_active_i;
+
+  assign no_txn_o = st_fire && !st_bad && st_req_i.txn && !txn_active_i && !txn_aborting_i;
+  assign uncacheable_o = st_fire && !st_bad && st_exec_txn && st_req_i.uncached;
+  assign st_keep = st_fire && !st_bad && (!st_req_i.txn || (st_exec_txn && !st_req_i.uncached));
+
+  assign st_mask = BeatBytes'(st_req_i.be) << {st_req_i.addr[ByteOffW-1:3], 3'b000};
+  assign st_data = BeatW'(st_req_i.data) << {st_req_i.addr[ByteOffW-1:3], 6'b000000};
+
+  // Merging into the head while its drain is offered would lose the new bytes
+  assign head_drain_pending = drain_req_o.valid || unc_st_valid_o;
+
+  assign st_merge = st_keep && count_q != '0 && young_entry.valid && !young_entry.dead
+                    && !young_entry.uncached && !st_req_i.uncached
+                    && young_entry.row == st_req_i.addr[PaW-1:ByteOffW]
+                    && young_entry.txn == st_exec_txn
+                    && !(young_entry.state inside {SMB_DRAINING, SMB_UNC_SENT})
+                    && !(youngest == head_q && head_drain_pending);
+  assign st_alloc = st_keep && !st_merge;
+  assign accept_o = st_keep;
+
+  assign err_o.valid = st_fire && st_bad;
+  assign err_o.cause = ERR_ST_MISALIGNED;
+  assign err_o.addr = st_req_i.addr;
+
+  // OWNERSHIP PROBES
+  logic [SmbDepth-1:0] probe_vec;
+  logic [  SmbIdW-1:0] probe_idx;
+
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      probe_vec[e] = entry_q[e].valid && !entry_q[e].dead && entry_q[e].state == SMB_PROBE;
+    end
+    probe_idx = '0;
+    for (int e = SmbDepth - 1; e >= 0; e--) begin
+      if (probe_vec[e]) probe_idx = SmbIdW'(e);
+    end
+  end
+
+  assign own_probe_o.valid = |probe_vec;
+  assign own_probe_o.line  = entry_q[probe_idx].row[RowTagW-1:1];
+  assign own_probe_o.smb   = probe_idx;
+  assign own_probe_o.txn   = entry_q[probe_idx].txn;
+
+  // HEAD: DRAIN, UNCACHED WRITE OR DROP
+  logic head_live;
+  logic head_pop;
+  logic [WordSelW-1:0] head_word;
+
+  assign head_live = count_q != '0 && head_entry.valid;
+
+  assign drain_req_o.valid = head_live && !head_entry.dead && !head_entry.uncached
+                             && head_entry.state == SMB_OWNED;
+  assign drain_req_o.smb = head_q;
+  assign drain_req_o.line = head_entry.row[RowTagW-1:1];
+  assign drain_req_o.half = head_entry.row[0];
+  assign drain_req_o.data = head_entry.data;
+  assign drain_req_o.mask = head_entry.mask;
+  assign drain_req_o.txn = head_entry.txn;
+
+  always_comb begin
+    head_word = '0;
+    for (int w = RowWords - 1; w >= 0; w--) begin
+      if (|head_entry.mask[w*WordBytes+:WordBytes]) head_word = WordSelW'(w);
+    end
+  end
+
+  assign unc_st_valid_o    = head_live && head_entry.uncached && head_entry.state == SMB_OWNED;
+  assign unc_st_o.addr     = {head_entry.row, head_word, 3'b000};
+  assign unc_st_o.data     = head_entry.data[head_word*WordW+:WordW];
+  assign unc_st_o.be       = head_entry.mask[head_word*WordBytes+:WordBytes];
+  assign unc_st_o.txn      = 1'b0;
+  assign unc_st_o.uncached = 1'b1;
+
+  always_comb begin
+    head_pop = 1'b0;
+    if (head_live) begin
+      if (drain_done_i.valid && drain_done_i.smb == head_q
+          && (drain_done_i.result inside {DRAIN_DONE, DRAIN_DROPPED} || head_entry.dead)) begin
+        head_pop = 1'b1;
+      end
+      if (head_entry.uncached && head_entry.state == SMB_UNC_SENT && unc_st_done_i) begin
+        head_pop = 1'b1;
+      end
+      // A dropped entry leaves once nothing is in flight for it
+      if (head_entry.dead && !(head_entry.state inside {SMB_PROBING, SMB_DRAINING})) begin
+        head_pop = 1'b1;
+      end
+    end
+  end
+
+  // ENTRY UPDATE
+  always_comb begin
+    entry_d = entry_q;
+    head_d  = head_q;
+    tail_d  = tail_q;
+    count_d = count_q;
+
+    for (int e = 0; e < SmbDepth; e++) begin
+      unique case (entry_q[e].state)
+        SMB_WAIT_MSHR: begin
+          if (mshr_done_i.valid && mshr_done_i.mshr == entry_q[e].wait_id) begin
+            entry_d[e].state   = SMB_WAIT_SLOT;
+            entry_d[e].wait_id = MshrIdW'(mshr_done_i.slot);
+          end
+        end
+        SMB_WAIT_SLOT: begin
+          if (slot_ready_i.valid && slot_ready_i.slot == entry_q[e].wait_id[FbIdW-1:0]) begin
+            entry_d[e].state = SMB_OWNED;
+          end
+        end
+        default: ;
+      endcase
+      if (txn_abort_i && entry_q[e].valid && entry_q[e].txn) entry_d[e].dead = 1'b1;
+    end
+
+    // A dataless Upgrade grant frees its MSHR without a fill slot, so an entry that has waited
+    // this long tries its drain anyway. The drain checks ownership itself.
+    for (int e = 0; e < SmbDepth; e++) begin
+      wait_age_d[e] = '0;
+      if (entry_q[e].state inside {SMB_WAIT_MSHR, SMB_WAIT_SLOT}) begin
+        wait_age_d[e] = wait_age_q[e] + WaitW'(1);
+        if (&wait_age_q[e]) entry_d[e].state = SMB_OWNED;
+      end
+    end
+
+    if (own_probe_o.valid && own_probe_ready_i) entry_d[probe_idx].state = SMB_PROBING;
+
+    if (own_rsp_i.valid && entry_q[own_rsp_i.smb].state == SMB_PROBING) begin
+      unique case (own_rsp_i.result)
+        OWN_HELD: entry_d[own_rsp_i.smb].state = SMB_OWNED;
+        OWN_MSHR: begin
+          if (mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr) begin
+            entry_d[own_rsp_i.smb].state   = SMB_WAIT_SLOT;
+            entry_d[own_rsp_i.smb].wait_id = MshrIdW'(mshr_done_i.slot);
+          end else begin
+            entry_d[own_rsp_i.smb].state   = SMB_WAIT_MSHR;
+            entry_d[own_rsp_i.smb].wait_id = own_rsp_i.mshr;
+          end
+        end
+        default:  entry_d[own_rsp_i.smb].state = SMB_PROBE;
+      endcase
+    end
+
+    if (drain_req_o.valid && drain_ready_i) entry_d[head_q].state = SMB_DRAINING;
+    if (unc_st_valid_o && unc_st_ready_i) entry_d[head_q].state = SMB_UNC_SENT;
+
+    if (drain_done_i.valid && entry_q[drain_done_i.smb].state == SMB_DRAINING) begin
+      unique case (drain_done_i.result)
+        DRAIN_NOT_OWNED: entry_d[drain_done_i.smb].state = SMB_PROBE;
+        DRAIN_RETRY:     entry_d[drain_done_i.smb].state = SMB_OWNED;
+        default:         ;
+      endcase
+    end
+
+    if (head_pop) begin
+      entry_d[head_q].valid = 1'b0;
+      head_d                = head_q + SmbIdW'(1);
+    end
+
+    if (st_merge) begin
+      entry_d[youngest].mask = young_entry.mask | st_mask;
+      for (int b = 0; b < BeatBytes; b++) begin
+        if (st_mask[b]) entry_d[youngest].data[b*8+:8] = st_data[b*8+:8];
+      end
+    end
+
+    if (st_alloc) begin
+      smb_entry_t fresh;
+      fresh          = '0;
+      fresh.valid    = 1'b1;
+      fresh.row      = st_req_i.addr[PaW-1:ByteOffW];
+      fresh.data     = st_data;
+      fresh.mask     = st_mask;
+      fresh.txn      = st_exec_txn;
+      fresh.uncached = st_req_i.uncached;
+      fresh.state    = SMB_PROBE;
+      if (st_req_i.uncached) begin
+        fresh.state = SMB_OWNED;
+      end else if (count_q != '0 && young_entry.valid && !young_entry.dead
+                   && !young_entry.uncached
+                   && young_entry.row[RowTagW-1:1] == st_req_i.addr[PaW-1:OffW]) begin
+        // The other half of a line already asked for: share its ownership
+        unique case (young_entry.state)
+          SMB_OWNED, SMB_DRAINING: fresh.state = SMB_OWNED;
+          SMB_WAIT_MSHR, SMB_WAIT_SLOT: begin
+            fresh.state   = young_entry.state;
+            fresh.wait_id = young_entry.wait_id;
+          end
+          default: ;
+        endcase
+      end
+      entry_d[tail_q] = fresh;
+      tail_d          = tail_q + SmbIdW'(1);
+    end
+
+    count_d = count_q + CountW'(st_alloc) - CountW'(head_pop);
+  end
+
+  // STATUS
+  always_comb begin
+    txn_busy_o = 1'b0;
+    for (int e = 0; e < SmbDepth; e++) begin
+      if (entry_q[e].valid && entry_q[e].txn
+          && (!entry_q[e].dead || entry_q[e].state == SMB_DRAINING)) begin
+        txn_busy_o = 1'b1;
+      end
+    end
+  end
+
+  assign st_idle_o = count_q == '0;
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q    <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      count_q    <= '0;
+      wait_age_q <= '0;
+    end else begin
+      entry_q    <= entry_d;
+      head_q     <= head_d;
+      tail_q     <= tail_d;
+      count_q    <= count_d;
+      wait_age_q <= wait_age_d;
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(CountOverflow_A, count_q > CountW'(SmbDepth))
+  `TN_ASSERT(HeadValid_A, count_q != '0 |-> entry_q[head_q].valid)
+  `TN_ASSERT(AllocIntoFree_A, st_alloc |-> !entry_q[tail_q].valid)
+  `TN_ASSERT(DrainDoneForDraining_A,
+             drain_done_i.valid |-> entry_q[drain_done_i.smb].state == SMB_DRAINING)
+  `TN_ASSERT(DrainDoneIsHead_A, drain_done_i.valid |-> drain_done_i.smb == head_q)
+  `TN_ASSERT(DrainStable_A,
+             drain_req_o.valid && !drain_ready_i && !txn_abort_i |=> drain_req_o.valid && $stable
+             (drain_req_o.data))
+  `TN_ASSERT(ProbeRspForProbing_A, own_rsp_i.valid |-> entry_q[own_rsp_i.smb].state == SMB_PROBING)
+  `TN_ASSERT_NEVER(UncachedDoneIdle_A,
+                   unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
+  `TN_ASSERT_NEVER(TxnUncachedEntry_A, st_alloc && st_exec_txn && st_req_i.uncached)
+  `TN_ASSERT(IdleEmpty_A, st_idle_o |-> !txn_busy_o)
+  `TN_COVER(Merge_C, st_merge)
+  `TN_COVER(Full_C, count_q == CountW'(SmbDepth))
+  `TN_COVER(AbortDrop_C, txn_abort_i && txn_busy_o)
+
+endmodule
