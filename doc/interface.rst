@@ -208,8 +208,10 @@ it. Retiring a noticed transactional load that was not issued again aborts the
 transaction with cause conflict.
 
 The retire of an LQ id that is not tracked is reported (``ERR_RETIRE_FREE``)
-and dropped. A load with an LQ id that is still tracked is reported
-(``ERR_LQ_BUSY``) and replaces the old entry.
+and dropped. A load issued again with the LQ id of an executed or noticed load
+executes again, which is how noticed loads are reissued. A load with the LQ id
+of a load that still waits (after MISS) is reported (``ERR_LQ_BUSY``) and
+replaces the waiting entry.
 
 Transactions
 ------------
@@ -552,7 +554,7 @@ dirty line lost with its tag              ``ERR_DIRTY_LOST``      reported
 misaligned load                           ``ERR_LD_MISALIGNED``   ERROR
 misaligned store                          ``ERR_ST_MISALIGNED``   dropped
 retire of a free entry                    ``ERR_RETIRE_FREE``     dropped
-load with a busy LQ id                    ``ERR_LQ_BUSY``         replaces the entry
+load with the LQ id of a waiting load     ``ERR_LQ_BUSY``         replaces the entry
 transaction sequences                     see Illegal sequences
 conflict against a finished transaction   counted only            dropped
 ========================================  ======================  ===========================================
