@@ -2,58 +2,716 @@
 module tn_mshr
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    // The assertion macros read the asynchronous reset in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // LOAD PIPES
-  input  miss_req_t       [NumLdPorts-1:0]       lp_miss_req_i,
-  input  logic            [NumLdPorts-1:0]       lp_miss_go_i,
-  output miss_rsp_t       [NumLdPorts-1:0]       lp_miss_rsp_o,
-  output own_rsp_t                               own_rsp_o,
-  output mshr_done_t                             mshr_done_o,
-  output slot_ev_t                               slot_ready_o,
-  input  slot_ev_t                               slot_done_i,
-  input  fb_rd_req_t      [NumLdPorts-1:0]       fb_rd_req_i,
-  output fb_rd_rsp_t      [NumLdPorts-1:0]       fb_rd_rsp_o,
-  input  logic                                   unc_st_valid_i,
-  input  st_req_t                                unc_st_i,
-  output logic                                   unc_st_ready_o,
-  output logic                                   unc_st_done_o,
+    // LOAD PIPES
+    input  miss_req_t  [NumLdPorts-1:0] lp_miss_req_i,
+    input  logic       [NumLdPorts-1:0] lp_miss_go_i,
+    output miss_rsp_t  [NumLdPorts-1:0] lp_miss_rsp_o,
+    output own_rsp_t                    own_rsp_o,
+    output mshr_done_t                  mshr_done_o,
+    output slot_ev_t                    slot_ready_o,
+    input  slot_ev_t                    slot_done_i,
+    input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
+    output fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_o,
+    input  logic                        unc_st_valid_i,
+    // The transactional and uncached flags were checked by the load-store unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  st_req_t                     unc_st_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        unc_st_ready_o,
+    output logic                        unc_st_done_o,
 
-  // M PIPE
-  output inst_req_t                              inst_req_o,
-  input  logic                                   inst_ready_i,
-  input  inst_done_t                             inst_done_i,
-  input  fb_rd_req_t                             inst_rd_i,
-  output logic            [BeatW-1:0]            inst_rd_data_o,
-  input  probe_rsp_t                             probe_rsp_i,
-  input  evict_t                                 evict_i,
+    // M PIPE
+    output inst_req_t              inst_req_o,
+    input  logic                   inst_ready_i,
+    input  inst_done_t             inst_done_i,
+    input  fb_rd_req_t             inst_rd_i,
+    output logic       [BeatW-1:0] inst_rd_data_o,
+    input  probe_rsp_t             probe_rsp_i,
+    input  evict_t                 evict_i,
 
-  // WRITEBACK BUFFER SEARCH (load pipe 0, load pipe 1, probe)
-  output line_query_t     [2:0]                  wb_srch_o,
-  input  logic            [2:0]                  wb_srch_hit_i,
-  input  logic            [NtcIdW-1:0]           ntc_next_id_i,
+    // WRITEBACK BUFFER SEARCH (load pipe 0, load pipe 1, probe)
+    output line_query_t [       2:0] wb_srch_o,
+    input  logic        [       2:0] wb_srch_hit_i,
+    input  logic        [NtcIdW-1:0] ntc_next_id_i,
 
-  // FABRIC
-  output logic                                   req_valid_o,
-  output fab_req_t                               req_o,
-  input  logic                                   req_ready_i,
-  output logic                                   wdat_valid_o,
-  output fab_wdat_t                              wdat_o,
-  input  logic                                   wdat_ready_i,
-  output logic                                   srsp_valid_o,
-  output fab_srsp_t                              srsp_o,
-  input  logic                                   srsp_ready_i,
-  input  logic                                   rdat_valid_i,
-  input  fab_rdat_t                              rdat_i,
-  input  logic                                   rsp_valid_i,
-  input  fab_rsp_t                               rsp_i,
-  output logic                                   slot_free_o,
+    // FABRIC
+    output logic      req_valid_o,
+    output fab_req_t  req_o,
+    input  logic      req_ready_i,
+    output logic      wdat_valid_o,
+    output fab_wdat_t wdat_o,
+    input  logic      wdat_ready_i,
+    output logic      srsp_valid_o,
+    output fab_srsp_t srsp_o,
+    input  logic      srsp_ready_i,
+    input  logic      rdat_valid_i,
+    input  fab_rdat_t rdat_i,
+    input  logic      rsp_valid_i,
+    input  fab_rsp_t  rsp_i,
+    output logic      slot_free_o,
 
-  // CONFIGURATION AND STATUS
-  input  cfg_t                                   cfg_i,
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
+    // CONFIGURATION AND STATUS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t     cfg_i,  // no configuration bit applies here
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
 );
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned CountW = $clog2(MergeMax + 1);
+  localparam int unsigned NumPick = 4;  // load 0, load 1, probe, uncached store
+  localparam int unsigned NumPush = 5;
+  localparam int unsigned PushRe = 4;  // after the four allocations
+  localparam int unsigned NumCamAlloc = 3;  // load 0, load 1, probe
+  localparam int unsigned NumCamPick = 3;
+  localparam int unsigned UncPick = 3;
+  localparam int unsigned UncDepth = 4;
+
+  typedef enum logic [2:0] {
+    MS_FREE        = 3'd0,
+    MS_QUEUED      = 3'd1,  // waiting for its REQ
+    MS_ISSUED      = 3'd2,
+    MS_WDAT_SENT   = 3'd3,  // uncached store waiting for its acknowledgement
+    MS_UPG_INST    = 3'd4,  // Upgrade granted, install not yet requested
+    MS_UPG_WAIT    = 3'd5,
+    MS_UPG_ACK     = 3'd6,
+    MS_UPG_ACK_OUT = 3'd7
+  } mshr_phase_e;
+
+  typedef struct packed {
+    mshr_phase_e       phase;
+    req_op_e           op;
+    logic              prefetch;   // not promoted yet
+    line_addr_t        line;
+    logic [2:0]        word;       // uncached accesses
+    logic [7:0]        be;
+    logic [FbIdW-1:0]  slot;
+    logic [1:0]        beats;
+    mesi_e             mesi;
+    logic              poison;
+    logic [CountW-1:0] count;      // loads waiting
+    logic              installed;  // Upgrade install outcome
+  } mshr_t;
+
+  typedef struct packed {
+    logic               valid;
+    req_op_e            op;
+    logic               prefetch;
+    logic               load;
+    line_addr_t         line;
+    logic [2:0]         word;
+    logic [7:0]         be;
+    logic [MshrIdW-1:0] id;
+  } alloc_t;
+
+  // MSHR TABLE
+  mshr_t mshr_q[NumMshr];
+  mshr_t mshr_d[NumMshr];
+  logic [NumMshr-1:0] mshr_free;
+  logic [NumMshr-1:0] mshr_cam_en;
+  line_addr_t [NumMshr-1:0] mshr_line;
+  req_op_e [NumMshr-1:0] mshr_op;
+  logic [NumMshr-1:0][2:0] mshr_word;
+  logic [NumMshr-1:0][7:0] mshr_be;
+  logic [NumMshr-1:0] mshr_wdat_due;
+  logic [NumMshr-1:0][CountW-1:0] mshr_count;
+  logic [NumMshr-1:0][FbIdW-1:0] mshr_slot;
+
+  // ALLOCATION
+  logic [NumPick-1:0] pick_ok;
+  logic [NumPick-1:0][MshrIdW-1:0] pick_id;
+  logic pf_pick_ok;
+  logic [MshrIdW-1:0] pf_pick_id;
+  alloc_t [NumPick-1:0] alloc;  // load 0, load 1, probe, uncached store
+  logic [NumCamAlloc-1:0] cam_alloc;
+  logic [NumCamAlloc-1:0][MshrIdW-1:0] cam_alloc_id;
+  req_op_e [NumCamAlloc-1:0] cam_alloc_op;
+  logic [NumCamAlloc-1:0] cam_alloc_prefetch;
+  logic [NumCamAlloc-1:0] cam_alloc_load;
+  line_addr_t [NumCamAlloc-1:0] cam_alloc_line;
+  logic [NumCamAlloc-1:0][2:0] cam_alloc_word;
+  logic [NumCamAlloc-1:0][7:0] cam_alloc_be;
+  logic [NumPush-1:0] push;
+  logic [NumPush-1:0][MshrIdW-1:0] push_id;
+
+  // LOADS JOINING
+  logic [NumLdPorts-1:0] mjoin;
+  logic [NumLdPorts-1:0][MshrIdW-1:0] mjoin_id;
+  logic [NumLdPorts-1:0] sjoin;
+  logic [NumLdPorts-1:0][FbIdW-1:0] sjoin_slot;
+  logic [NumLdPorts-1:0] sjoin_promote;
+
+  // FILL BUFFER VIEW
+  logic [FbDepth-1:0] fb_free;
+  logic [FbDepth-1:0] fb_hold;
+  line_addr_t [FbDepth-1:0] fb_line;
+  logic [FbDepth-1:0] fb_join_ok;
+  logic [FbDepth-1:0] fb_promotable;
+  logic [FbDepth-1:0][CountW-1:0] fb_count;
+
+  // BEATS
+  logic rd_in_range;
+  logic [MshrIdW-1:0] rd_id;
+  // Only some fields of the addressed entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_t rd_mshr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_expect;
+  logic rd_bad_id;
+  logic rd_bad_op;
+  logic rd_dup;
+  logic rd_bad_state;
+  logic rd_first;
+  logic rd_no_slot;
+  logic rd_accept;
+  logic rd_last;
+  logic rd_done;
+  logic [FbIdW-1:0] rd_free_slot;
+  logic [FbIdW-1:0] rd_slot;
+  logic [CountW-1:0] rd_joins;
+  logic rd_promoted;
+  mshr_done_t done_q;
+
+  // DATALESS RESPONSES
+  logic rs_in_range;
+  logic [MshrIdW-1:0] rs_id;
+  // Only some fields of the addressed entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_t rs_mshr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rs_grant;
+  logic rs_write_ack;
+  logic rs_bad_id;
+  logic rs_bad_op;
+  logic unc_done_q;
+
+  // UPGRADES
+  logic upg_inst_valid;
+  logic [MshrIdW-1:0] upg_inst_id;
+  inst_req_t upg_inst;
+  logic upg_inst_take;
+  logic upg_ack_valid;
+  logic [MshrIdW-1:0] upg_ack_id;
+  fab_srsp_t upg_ack;
+  logic upg_ack_take;
+  logic upg_ack_sent;
+  logic [MshrIdW-1:0] upg_ack_out_q;
+  logic upg_done_hit;
+
+  // ISSUE
+  logic unc_fifo_ready;
+  logic unc_accept;
+  logic req_sent;
+  logic [MshrIdW-1:0] req_sent_id;
+  logic wdat_sent;
+  logic [MshrIdW-1:0] wdat_sent_id;
+
+  // ERRORS
+  err_rep_t rd_err_q;
+  err_rep_t rs_err_q;
+  err_rep_t err_q;
+
+  function automatic logic [MshrIdW-1:0] mshr_index(logic [NumMshr-1:0] onehot);
+    logic [MshrIdW-1:0] index;
+    index = '0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (onehot[m]) begin
+        index = MshrIdW'(m);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
+    logic [FbIdW-1:0] index;
+    index = '0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (onehot[s]) begin
+        index = FbIdW'(s);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic is_cacheable_op(req_op_e op);
+    return (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE) || (op == REQ_UPGRADE);
+  endfunction
+
+  // TABLE VIEW
+  always_comb begin
+    for (int m = 0; m < NumMshr; m++) begin
+      mshr_free[m]     = (mshr_q[m].phase == MS_FREE);
+      mshr_cam_en[m]   = !mshr_free[m] && is_cacheable_op(mshr_q[m].op);
+      mshr_line[m]     = mshr_q[m].line;
+      mshr_op[m]       = mshr_q[m].op;
+      mshr_word[m]     = mshr_q[m].word;
+      mshr_be[m]       = mshr_q[m].be;
+      mshr_wdat_due[m] = (mshr_q[m].phase == MS_ISSUED) && (mshr_q[m].op == REQ_WRITE_UNCACHED);
+      mshr_count[m]    = mshr_q[m].count;
+      mshr_slot[m]     = mshr_q[m].slot;
+    end
+  end
+
+  // FREE MSHR PICKS
+  // Picks come from the flops. An entry freed in this cycle is reused from the next.
+  always_comb begin
+    logic [NumDemandMshr-1:0] remaining;
+    logic [NumDemandMshr-1:0] lowest;
+    logic [    NumPfMshr-1:0] pf_free;
+    remaining = mshr_free[NumDemandMshr-1:0];
+    for (int k = 0; k < NumPick; k++) begin
+      lowest     = remaining & (~remaining + 1'b1);
+      pick_ok[k] = (remaining != '0);
+      pick_id[k] = mshr_index(NumMshr'(lowest));
+      remaining  = remaining & ~lowest;
+    end
+    pf_free    = mshr_free[NumMshr-1:NumDemandMshr];
+    pf_pick_ok = (pf_free != '0);
+    pf_pick_id = mshr_index({pf_free & (~pf_free + 1'b1), {NumDemandMshr{1'b0}}});
+  end
+
+  // MISS CAM
+  tn_mshr_cam u_cam (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lp_miss_req_i    (lp_miss_req_i),
+      .lp_miss_go_i     (lp_miss_go_i),
+      .lp_miss_rsp_o    (lp_miss_rsp_o),
+      .probe_rsp_i      (probe_rsp_i),
+      .own_rsp_o        (own_rsp_o),
+      .wb_srch_o        (wb_srch_o),
+      .wb_srch_hit_i    (wb_srch_hit_i),
+      .mshr_en_i        (mshr_cam_en),
+      .mshr_line_i      (mshr_line),
+      .mshr_op_i        (mshr_op),
+      .mshr_count_i     (mshr_count),
+      .mshr_slot_i      (mshr_slot),
+      .pick_ok_i        (pick_ok[NumCamPick-1:0]),
+      .pick_id_i        (pick_id[NumCamPick-1:0]),
+      .pf_pick_ok_i     (pf_pick_ok),
+      .pf_pick_id_i     (pf_pick_id),
+      .fill_now_i       (rd_done),
+      .fill_id_i        (rd_id),
+      .done_i           (done_q),
+      .slot_en_i        (fb_hold),
+      .slot_line_i      (fb_line),
+      .slot_join_ok_i   (fb_join_ok),
+      .slot_promotable_i(fb_promotable),
+      .slot_count_i     (fb_count),
+      .alloc_o          (cam_alloc),
+      .alloc_id_o       (cam_alloc_id),
+      .alloc_op_o       (cam_alloc_op),
+      .alloc_prefetch_o (cam_alloc_prefetch),
+      .alloc_load_o     (cam_alloc_load),
+      .alloc_line_o     (cam_alloc_line),
+      .alloc_word_o     (cam_alloc_word),
+      .alloc_be_o       (cam_alloc_be),
+      .mjoin_o          (mjoin),
+      .mjoin_id_o       (mjoin_id),
+      .sjoin_o          (sjoin),
+      .sjoin_slot_o     (sjoin_slot),
+      .sjoin_promote_o  (sjoin_promote)
+  );
+
+  // UNCACHED STORES
+  // They take the fourth free demand MSHR, which the CAM never hands out.
+  assign unc_st_ready_o = pick_ok[UncPick] && unc_fifo_ready;
+  assign unc_accept     = unc_st_valid_i && unc_st_ready_o;
+
+  // ALLOCATIONS
+  always_comb begin
+    for (int k = 0; k < NumCamAlloc; k++) begin
+      alloc[k].valid    = cam_alloc[k];
+      alloc[k].id       = cam_alloc_id[k];
+      alloc[k].op       = cam_alloc_op[k];
+      alloc[k].prefetch = cam_alloc_prefetch[k];
+      alloc[k].load     = cam_alloc_load[k];
+      alloc[k].line     = cam_alloc_line[k];
+      alloc[k].word     = cam_alloc_word[k];
+      alloc[k].be       = cam_alloc_be[k];
+    end
+    alloc[UncPick].valid    = unc_accept;
+    alloc[UncPick].id       = pick_id[UncPick];
+    alloc[UncPick].op       = REQ_WRITE_UNCACHED;
+    alloc[UncPick].prefetch = 1'b0;
+    alloc[UncPick].load     = 1'b0;
+    alloc[UncPick].line     = unc_st_i.addr[PaW-1:OffW];
+    alloc[UncPick].word     = unc_st_i.addr[5:3];
+    alloc[UncPick].be       = unc_st_i.be;
+  end
+
+  // BEATS
+  assign rd_in_range = (rdat_i.id < FabIdW'(NumMshr));
+  assign rd_id = rd_in_range ? rdat_i.id[MshrIdW-1:0] : '0;
+  assign rd_mshr = mshr_q[rd_id];
+  assign rd_expect = (rd_mshr.phase == MS_ISSUED) && (rd_mshr.op != REQ_WRITE_UNCACHED);
+  assign rd_bad_id    = rdat_valid_i
+                        && (!rd_in_range || rd_mshr.phase == MS_FREE
+                            || rd_mshr.phase == MS_QUEUED);
+  assign rd_bad_op = rdat_valid_i && !rd_bad_id && !rd_expect;
+  assign rd_dup = rdat_valid_i && rd_expect && rd_mshr.beats[rdat_i.beat];
+  assign rd_first = (rd_mshr.beats == 2'b00);
+  assign rd_free_slot = slot_index(fb_free & (~fb_free + 1'b1));
+  assign rd_no_slot = rd_first && (fb_free == '0);
+  assign rd_slot = rd_first ? rd_free_slot : rd_mshr.slot;
+
+  always_comb begin
+    unique case (rd_mshr.op)
+      REQ_READ_SHARED: rd_bad_state = (rdat_i.state == MESI_I);
+      REQ_READ_UNIQUE: rd_bad_state = (rdat_i.state == MESI_I) || (rdat_i.state == MESI_S);
+      REQ_UPGRADE:     rd_bad_state = (rdat_i.state != MESI_M);
+      default:         rd_bad_state = 1'b0;
+    endcase
+    if (!rd_first && rdat_i.state != rd_mshr.mesi && rd_mshr.op != REQ_READ_UNCACHED) begin
+      rd_bad_state = 1'b1;
+    end
+  end
+
+  assign rd_accept = rdat_valid_i && rd_expect && !rd_dup && !rd_bad_state && !rd_no_slot;
+  assign rd_last   = (rd_mshr.op == REQ_READ_UNCACHED)
+                     || ((rd_mshr.beats | (2'b01 << rdat_i.beat)) == 2'b11);
+  assign rd_done = rd_accept && rd_last;
+
+  always_comb begin
+    rd_joins    = '0;
+    rd_promoted = 1'b0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (mjoin[p] && mjoin_id[p] == rd_id) begin
+        rd_joins    = rd_joins + 1'b1;
+        rd_promoted = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q.valid <= rd_done;
+      done_q.mshr  <= rd_id;
+      done_q.slot  <= rd_slot;
+    end
+  end
+
+  assign mshr_done_o = done_q;
+
+  // DATALESS RESPONSES
+  assign rs_in_range = (rsp_i.id < FabIdW'(NumMshr));
+  assign rs_id = rs_in_range ? rsp_i.id[MshrIdW-1:0] : '0;
+  assign rs_mshr = mshr_q[rs_id];
+  assign rs_grant     = rsp_valid_i && rsp_i.op == RSP_GRANT && rs_in_range
+                        && rs_mshr.phase == MS_ISSUED && rs_mshr.op == REQ_UPGRADE
+                        && rs_mshr.beats == 2'b00;
+  assign rs_write_ack = rsp_valid_i && rsp_i.op == RSP_WRITE_ACK && rs_in_range
+                        && rs_mshr.phase == MS_WDAT_SENT;
+  assign rs_bad_id    = rsp_valid_i
+                        && (!rs_in_range || rs_mshr.phase == MS_FREE
+                            || rs_mshr.phase == MS_QUEUED);
+  assign rs_bad_op = rsp_valid_i && !rs_bad_id && !rs_grant && !rs_write_ack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unc_done_q <= 1'b0;
+    end else begin
+      unc_done_q <= rs_write_ack;
+    end
+  end
+
+  assign unc_st_done_o = unc_done_q;
+
+  // UPGRADES
+  always_comb begin
+    logic [NumMshr-1:0] inst_vec;
+    logic [NumMshr-1:0] ack_vec;
+    for (int m = 0; m < NumMshr; m++) begin
+      inst_vec[m] = (mshr_q[m].phase == MS_UPG_INST);
+      ack_vec[m]  = (mshr_q[m].phase == MS_UPG_ACK);
+    end
+    upg_inst_valid = (inst_vec != '0);
+    upg_inst_id    = mshr_index(inst_vec & (~inst_vec + 1'b1));
+    upg_ack_valid  = (ack_vec != '0);
+    upg_ack_id     = mshr_index(ack_vec & (~ack_vec + 1'b1));
+  end
+
+  always_comb begin
+    upg_inst            = '0;
+    upg_inst.valid      = 1'b1;
+    upg_inst.kind       = INST_UPGRADE;
+    upg_inst.mshr       = upg_inst_id;
+    upg_inst.line       = mshr_q[upg_inst_id].line;
+    upg_inst.state      = MESI_M;
+    upg_inst.poison     = 1'b0;
+    upg_inst.prefetch   = 1'b0;
+
+    // A grant that found no S copy keeps this L1 listed, and the line is asked for again.
+    upg_ack             = '0;
+    upg_ack.op          = SRSP_FILL_ACK;
+    upg_ack.line        = mshr_q[upg_ack_id].line;
+    upg_ack.installed   = mshr_q[upg_ack_id].installed;
+    upg_ack.keep_sharer = !mshr_q[upg_ack_id].installed;
+  end
+
+  assign upg_done_hit = inst_done_i.valid && (inst_done_i.kind == INST_UPGRADE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upg_ack_out_q <= '0;
+    end else if (upg_ack_take) begin
+      upg_ack_out_q <= upg_ack_id;
+    end
+  end
+
+  // TABLE UPDATE
+  always_comb begin
+    for (int m = 0; m < NumMshr; m++) begin
+      mshr_d[m] = mshr_q[m];
+
+      // allocation
+      for (int k = 0; k < NumPick; k++) begin
+        if (alloc[k].valid && alloc[k].id == MshrIdW'(m)) begin
+          mshr_d[m]          = '0;
+          mshr_d[m].phase    = MS_QUEUED;
+          mshr_d[m].op       = alloc[k].op;
+          mshr_d[m].prefetch = alloc[k].prefetch;
+          mshr_d[m].line     = alloc[k].line;
+          mshr_d[m].word     = alloc[k].word;
+          mshr_d[m].be       = alloc[k].be;
+          mshr_d[m].count    = CountW'(alloc[k].load);
+        end
+      end
+
+      // loads merging
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (mjoin[p] && mjoin_id[p] == MshrIdW'(m)) begin
+          mshr_d[m].count    = mshr_d[m].count + 1'b1;
+          mshr_d[m].prefetch = 1'b0;
+        end
+      end
+
+      // request and data out
+      if (req_sent && req_sent_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_ISSUED;
+      end
+      if (wdat_sent && wdat_sent_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_WDAT_SENT;
+      end
+
+      // beats
+      if (rd_accept && rd_id == MshrIdW'(m)) begin
+        mshr_d[m].beats  = mshr_q[m].beats | (2'b01 << rdat_i.beat);
+        mshr_d[m].slot   = rd_slot;
+        mshr_d[m].mesi   = rdat_i.state;
+        mshr_d[m].poison = mshr_q[m].poison || rdat_i.poison;
+        if (rd_last) begin
+          mshr_d[m].phase = MS_FREE;
+        end
+      end
+
+      // dataless responses
+      if (rs_grant && rs_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_UPG_INST;
+      end
+      if (rs_write_ack && rs_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_FREE;
+      end
+
+      // Upgrade install and acknowledgement
+      if (upg_inst_take && upg_inst_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_UPG_WAIT;
+      end
+      if (upg_done_hit && inst_done_i.mshr == MshrIdW'(m)) begin
+        mshr_d[m].phase     = MS_UPG_ACK;
+        mshr_d[m].installed = inst_done_i.installed;
+      end
+      if (upg_ack_take && upg_ack_id == MshrIdW'(m)) begin
+        mshr_d[m].phase = MS_UPG_ACK_OUT;
+      end
+      if (upg_ack_sent && upg_ack_out_q == MshrIdW'(m)) begin
+        if (mshr_q[m].installed) begin
+          mshr_d[m].phase = MS_FREE;
+        end else begin
+          mshr_d[m].phase = MS_QUEUED;
+          mshr_d[m].op    = REQ_READ_UNIQUE;
+          mshr_d[m].beats = 2'b00;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NumMshr; m++) begin
+        mshr_q[m] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < NumMshr; m++) begin
+        mshr_q[m] <= mshr_d[m];
+      end
+    end
+  end
+
+  // REQUEST ISSUE
+  always_comb begin
+    for (int k = 0; k < NumPick; k++) begin
+      push[k]    = alloc[k].valid;
+      push_id[k] = alloc[k].id;
+    end
+    push[PushRe]    = upg_ack_sent && !mshr_q[upg_ack_out_q].installed;
+    push_id[PushRe] = upg_ack_out_q;
+  end
+
+  tn_mshr_issue #(
+      .NumPush (NumPush),
+      .UncDepth(UncDepth)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (push),
+      .push_id_i      (push_id),
+      .mshr_op_i      (mshr_op),
+      .mshr_line_i    (mshr_line),
+      .mshr_word_i    (mshr_word),
+      .mshr_be_i      (mshr_be),
+      .mshr_wdat_due_i(mshr_wdat_due),
+      .unc_push_i     (unc_accept),
+      .unc_ready_o    (unc_fifo_ready),
+      .unc_id_i       (pick_id[3]),
+      .unc_word_i     (unc_st_i.addr[5:3]),
+      .unc_data_i     (unc_st_i.data),
+      .req_valid_o    (req_valid_o),
+      .req_o          (req_o),
+      .req_ready_i    (req_ready_i),
+      .wdat_valid_o   (wdat_valid_o),
+      .wdat_o         (wdat_o),
+      .wdat_ready_i   (wdat_ready_i),
+      .req_sent_o     (req_sent),
+      .req_sent_id_o  (req_sent_id),
+      .wdat_sent_o    (wdat_sent),
+      .wdat_sent_id_o (wdat_sent_id)
+  );
+
+  // FILL BUFFER
+  tn_mshr_fb u_fb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .free_o          (fb_free),
+      .take_i          (rd_accept && rd_first),
+      .take_slot_i     (rd_free_slot),
+      .wr_i            (rd_accept),
+      .wr_slot_i       (rd_slot),
+      .wr_half_i       (rdat_i.beat),
+      .wr_data_i       (rdat_i.data),
+      .conv_i          (rd_done),
+      .conv_slot_i     (rd_slot),
+      .conv_line_i     (rd_mshr.line),
+      .conv_mesi_i     (rdat_i.state),
+      .conv_poison_i   (rd_mshr.poison || rdat_i.poison),
+      .conv_prefetch_i (rd_mshr.prefetch && !rd_promoted),
+      .conv_uncached_i (rd_mshr.op == REQ_READ_UNCACHED),
+      .conv_count_i    (rd_mshr.count + rd_joins),
+      .hold_o          (fb_hold),
+      .line_o          (fb_line),
+      .join_ok_o       (fb_join_ok),
+      .promotable_o    (fb_promotable),
+      .count_o         (fb_count),
+      .join_i          (sjoin),
+      .join_slot_i     (sjoin_slot),
+      .join_promote_i  (sjoin_promote),
+      .upg_inst_valid_i(upg_inst_valid),
+      .upg_inst_i      (upg_inst),
+      .upg_inst_take_o (upg_inst_take),
+      .inst_req_o      (inst_req_o),
+      .inst_ready_i    (inst_ready_i),
+      .inst_done_i     (inst_done_i),
+      .inst_rd_i       (inst_rd_i),
+      .inst_rd_data_o  (inst_rd_data_o),
+      .evict_i         (evict_i),
+      .ntc_next_id_i   (ntc_next_id_i),
+      .slot_ready_o    (slot_ready_o),
+      .slot_done_i     (slot_done_i),
+      .fb_rd_req_i     (fb_rd_req_i),
+      .fb_rd_rsp_o     (fb_rd_rsp_o),
+      .upg_ack_valid_i (upg_ack_valid),
+      .upg_ack_i       (upg_ack),
+      .upg_ack_take_o  (upg_ack_take),
+      .upg_ack_sent_o  (upg_ack_sent),
+      .srsp_valid_o    (srsp_valid_o),
+      .srsp_o          (srsp_o),
+      .srsp_ready_i    (srsp_ready_i),
+      .slot_free_o     (slot_free_o)
+  );
+
+  // ERRORS
+  // A report from RSP waits a cycle behind one from RDAT, and both are logged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_err_q <= '0;
+      rs_err_q <= '0;
+      err_q    <= '0;
+    end else begin
+      rd_err_q.valid <= 1'b0;
+      if (rdat_valid_i && !rd_accept) begin
+        rd_err_q.valid <= 1'b1;
+        rd_err_q.addr  <= {rd_mshr.line, {OffW{1'b0}}};
+        if (rd_bad_id) begin
+          rd_err_q.cause <= ERR_FAB_BAD_ID;
+        end else if (rd_bad_op) begin
+          rd_err_q.cause <= ERR_FAB_BAD_OP;
+        end else if (rd_dup) begin
+          rd_err_q.cause <= ERR_FAB_DUP_BEAT;
+        end else if (rd_bad_state) begin
+          rd_err_q.cause <= ERR_FAB_BAD_STATE;
+        end else begin
+          rd_err_q.cause <= ERR_FAB_CREDIT;
+        end
+      end
+
+      if (rs_err_q.valid && !rd_err_q.valid) begin
+        rs_err_q.valid <= 1'b0;
+      end
+      if (rs_bad_id || rs_bad_op) begin
+        rs_err_q.valid <= 1'b1;
+        rs_err_q.cause <= rs_bad_id ? ERR_FAB_BAD_ID : ERR_FAB_BAD_OP;
+        rs_err_q.addr  <= {rs_mshr.line, {OffW{1'b0}}};
+      end
+
+      err_q <= rd_err_q.valid ? rd_err_q : rs_err_q;
+    end
+  end
+
+  assign err_o = err_q;
+  assign ev_o  = '0;
+
+  // ASSERTIONS
+  `TN_ASSERT(UncachedOnlyDemand, unc_accept |-> pick_id[UncPick] < MshrIdW'(NumDemandMshr))
+  `TN_ASSERT(GrantInstallOnlyWaiting,
+             upg_done_hit |-> mshr_q[inst_done_i.mshr].phase == MS_UPG_WAIT)
+  `TN_ASSERT(UpgradeNoWaiters,
+             mshr_q[upg_ack_out_q].op == REQ_UPGRADE |-> mshr_q[upg_ack_out_q].count == '0)
+  `TN_ASSERT(UpgradeAckOut, upg_ack_sent |-> mshr_q[upg_ack_out_q].phase == MS_UPG_ACK_OUT)
+  `TN_ASSERT(ReissueIsUpgrade, push[PushRe] |-> mshr_q[upg_ack_out_q].op == REQ_UPGRADE)
+  `TN_ASSERT_KNOWN(OwnRspValidKnown, own_rsp_o.valid)
+  `TN_ASSERT_KNOWN(MshrDoneKnown, mshr_done_o.valid)
+  `TN_ASSERT_KNOWN(UncStReadyKnown, unc_st_ready_o)
+  `TN_ASSERT_KNOWN(RdatValidKnown, rdat_valid_i)
+  `TN_ASSERT_KNOWN(RspValidKnown, rsp_valid_i)
+  `TN_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  for (genvar m = 0; m < NumMshr; m++) begin : g_mshr_checks
+    `TN_ASSERT(CountBounded, mshr_q[m].count <= CountW'(MergeMax))
+    if (m >= NumDemandMshr) begin : g_pf
+      `TN_ASSERT(PrefetchOnlyReadShared,
+                 mshr_q[m].phase != MS_FREE |-> mshr_q[m].op == REQ_READ_SHARED)
+    end
+  end
+  `TN_COVER(PromoteMshr, mjoin[0] && mshr_q[mjoin_id[0]].prefetch)
+  `TN_COVER(UpgradeReissue, push[PushRe])
 
 endmodule

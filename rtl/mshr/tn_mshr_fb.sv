@@ -1,0 +1,443 @@
+// Fill buffer: line slots from the first beat to the fill acknowledgement.
+module tn_mshr_fb
+  import tn_pkg::*;
+#(
+    localparam int unsigned CountW = $clog2(MergeMax + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // BEATS AND CONVERSION
+    output logic       [FbDepth-1:0] free_o,
+    input  logic                     take_i,           // first beat reserves the slot
+    input  logic       [  FbIdW-1:0] take_slot_i,
+    input  logic                     wr_i,
+    input  logic       [  FbIdW-1:0] wr_slot_i,
+    input  logic                     wr_half_i,
+    input  logic       [  BeatW-1:0] wr_data_i,
+    input  logic                     conv_i,           // last beat: the MSHR hands over
+    input  logic       [  FbIdW-1:0] conv_slot_i,
+    input  line_addr_t               conv_line_i,
+    input  mesi_e                    conv_mesi_i,
+    input  logic                     conv_poison_i,
+    input  logic                     conv_prefetch_i,
+    input  logic                     conv_uncached_i,
+    input  logic       [ CountW-1:0] conv_count_i,
+
+    // MISS CAM VIEW AND LOADS JOINING
+    output logic       [   FbDepth-1:0]             hold_o,         // line visible to the CAM
+    output line_addr_t [   FbDepth-1:0]             line_o,
+    output logic       [   FbDepth-1:0]             join_ok_o,
+    output logic       [   FbDepth-1:0]             promotable_o,
+    output logic       [   FbDepth-1:0][CountW-1:0] count_o,
+    input  logic       [NumLdPorts-1:0]             join_i,
+    input  logic       [NumLdPorts-1:0][ FbIdW-1:0] join_slot_i,
+    input  logic       [NumLdPorts-1:0]             join_promote_i,
+
+    // INSTALL
+    input  logic                    upg_inst_valid_i,
+    input  inst_req_t               upg_inst_i,
+    output logic                    upg_inst_take_o,
+    output inst_req_t               inst_req_o,
+    input  logic                    inst_ready_i,
+    // Upgrade outcomes and the installed way belong to the MSHR table and the tag unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  inst_done_t              inst_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The M pipe reads whole beats, so the word select is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fb_rd_req_t              inst_rd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [ BeatW-1:0] inst_rd_data_o,
+    // Only the victim line and its state are recorded for the notice
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  evict_t                  evict_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [NtcIdW-1:0] ntc_next_id_i,
+
+    // LOAD REPLAY
+    output slot_ev_t                    slot_ready_o,
+    input  slot_ev_t                    slot_done_i,
+    input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
+    output fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_o,
+
+    // FILL ACKNOWLEDGEMENT AND CREDITS
+    input  logic      upg_ack_valid_i,
+    input  fab_srsp_t upg_ack_i,
+    output logic      upg_ack_take_o,
+    output logic      upg_ack_sent_o,
+    output logic      srsp_valid_o,
+    output fab_srsp_t srsp_o,
+    input  logic      srsp_ready_i,
+    output logic      slot_free_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned OwedW = $clog2(FbDepth + 1);
+
+  typedef enum logic [2:0] {
+    SL_FREE       = 3'd0,
+    SL_BEATS      = 3'd1,
+    SL_INST       = 3'd2,  // complete, install not yet requested
+    SL_INSTALLING = 3'd3,
+    SL_READY      = 3'd4,  // slot_ready_o not yet sent
+    SL_REPLAY     = 3'd5,  // waiting loads replaying
+    SL_ACK        = 3'd6,
+    SL_ACK_OUT    = 3'd7   // acknowledgement in the SRSP register
+  } slot_phase_e;
+
+  typedef struct packed {
+    slot_phase_e       phase;
+    line_addr_t        line;
+    mesi_e             mesi;
+    logic              poison;
+    logic              prefetch;
+    logic              uncached;
+    logic [CountW-1:0] count;
+    logic              installed;
+    logic              keep_sharer;
+    logic              vic_valid;
+    line_addr_t        vic_line;
+    logic [NtcIdW-1:0] vic_id;
+  } slot_t;
+
+  slot_t                       slot_q          [FbDepth];
+  slot_t                       slot_d          [FbDepth];
+  logic       [     BeatW-1:0] data_q          [FbDepth] [2];
+
+  logic       [   FbDepth-1:0] promote;
+  logic       [   FbDepth-1:0] inst_done_hit;
+  logic       [   FbDepth-1:0] inst_req_vec;
+  logic       [   FbDepth-1:0] ready_req_vec;
+  logic       [   FbDepth-1:0] ack_req_vec;
+  logic       [   FbDepth-1:0] inst_gnt;
+  logic       [   FbDepth-1:0] ready_gnt;
+  logic       [   FbDepth-1:0] ack_gnt;
+
+  logic                        inst_valid_q;
+  inst_req_t                   inst_q;
+  logic                        inst_load;
+  logic                        inst_from_slot;
+  logic       [     FbIdW-1:0] inst_slot;
+
+  slot_ev_t                    ready_q;
+  logic                        ready_load;
+  logic       [     FbIdW-1:0] ready_slot;
+
+  logic                        srsp_valid_q;
+  fab_srsp_t                   srsp_q;
+  logic                        srsp_from_upg_q;
+  logic       [     FbIdW-1:0] srsp_slot_q;
+  logic                        srsp_load;
+  logic                        srsp_from_slot;
+  logic       [     FbIdW-1:0] ack_slot;
+  logic                        srsp_fire;
+
+  logic                        free_by_ack;
+  logic                        free_by_done;
+  logic       [     OwedW-1:0] owed_q;
+
+  fb_rd_rsp_t [NumLdPorts-1:0] rd_rsp_q;
+
+  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
+    logic [FbIdW-1:0] index;
+    index = '0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (onehot[s]) begin
+        index = FbIdW'(s);
+      end
+    end
+    return index;
+  endfunction
+
+  // SLOT VIEW
+  always_comb begin
+    for (int s = 0; s < FbDepth; s++) begin
+      free_o[s] = (slot_q[s].phase == SL_FREE);
+      hold_o[s] = (slot_q[s].phase >= SL_INST) && !slot_q[s].uncached;
+      line_o[s] = slot_q[s].line;
+      inst_done_hit[s] = inst_done_i.valid && (inst_done_i.kind == INST_FILL)
+                         && (inst_done_i.slot == FbIdW'(s));
+      // Loads join until the install ends, and the answer is given a cycle before slot_ready_o.
+      join_ok_o[s]     = hold_o[s] && !inst_done_hit[s]
+                         && (slot_q[s].phase == SL_INST || slot_q[s].phase == SL_INSTALLING);
+      promotable_o[s] = (slot_q[s].phase == SL_INST) && slot_q[s].prefetch;
+      count_o[s] = slot_q[s].count;
+      inst_req_vec[s] = (slot_q[s].phase == SL_INST);
+      ready_req_vec[s] = (slot_q[s].phase == SL_READY);
+      ack_req_vec[s] = (slot_q[s].phase == SL_ACK);
+    end
+  end
+
+  always_comb begin
+    promote = '0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (join_i[p] && join_promote_i[p]) begin
+        promote[join_slot_i[p]] = 1'b1;
+      end
+    end
+  end
+
+  // INSTALL REQUEST
+  // Upgrade grants go first because they hold no slot and are short.
+  tn_rr_arb #(
+      .Num(FbDepth)
+  ) u_inst_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (inst_req_vec),
+      .accept_i(inst_from_slot),
+      .gnt_o   (inst_gnt)
+  );
+
+  assign inst_load       = !inst_valid_q || inst_ready_i;
+  assign upg_inst_take_o = inst_load && upg_inst_valid_i;
+  assign inst_from_slot  = inst_load && !upg_inst_valid_i && (inst_gnt != '0);
+  assign inst_slot       = slot_index(inst_gnt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_valid_q <= 1'b0;
+      inst_q       <= '0;
+    end else if (inst_load) begin
+      inst_valid_q <= upg_inst_take_o || inst_from_slot;
+      if (upg_inst_take_o) begin
+        inst_q       <= upg_inst_i;
+        inst_q.valid <= 1'b1;
+      end else if (inst_from_slot) begin
+        inst_q.valid    <= 1'b1;
+        inst_q.kind     <= INST_FILL;
+        inst_q.slot     <= inst_slot;
+        inst_q.mshr     <= '0;
+        inst_q.line     <= slot_q[inst_slot].line;
+        inst_q.state    <= slot_q[inst_slot].mesi;
+        inst_q.poison   <= slot_q[inst_slot].poison;
+        inst_q.prefetch <= slot_q[inst_slot].prefetch && !promote[inst_slot];
+      end
+    end
+  end
+
+  always_comb begin
+    inst_req_o       = inst_q;
+    inst_req_o.valid = inst_valid_q;
+  end
+
+  assign inst_rd_data_o = data_q[inst_rd_i.slot][inst_rd_i.half];
+
+  // SLOT READY
+  tn_rr_arb #(
+      .Num(FbDepth)
+  ) u_ready_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ready_req_vec),
+      .accept_i(ready_load),
+      .gnt_o   (ready_gnt)
+  );
+
+  assign ready_load = (ready_gnt != '0);
+  assign ready_slot = slot_index(ready_gnt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q.valid <= ready_load;
+      ready_q.slot  <= ready_slot;
+    end
+  end
+
+  assign slot_ready_o = ready_q;
+
+  // FILL ACKNOWLEDGEMENT
+  tn_rr_arb #(
+      .Num(FbDepth)
+  ) u_ack_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ack_req_vec),
+      .accept_i(srsp_from_slot),
+      .gnt_o   (ack_gnt)
+  );
+
+  assign srsp_fire      = srsp_valid_q && srsp_ready_i;
+  assign srsp_load      = !srsp_valid_q || srsp_ready_i;
+  assign upg_ack_take_o = srsp_load && upg_ack_valid_i;
+  assign srsp_from_slot = srsp_load && !upg_ack_valid_i && (ack_gnt != '0);
+  assign ack_slot       = slot_index(ack_gnt);
+  assign upg_ack_sent_o = srsp_fire && srsp_from_upg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srsp_valid_q    <= 1'b0;
+      srsp_q          <= '0;
+      srsp_from_upg_q <= 1'b0;
+      srsp_slot_q     <= '0;
+    end else if (srsp_load) begin
+      srsp_valid_q    <= upg_ack_take_o || srsp_from_slot;
+      srsp_from_upg_q <= upg_ack_take_o;
+      srsp_slot_q     <= ack_slot;
+      if (upg_ack_take_o) begin
+        srsp_q <= upg_ack_i;
+      end else if (srsp_from_slot) begin
+        srsp_q              <= '0;
+        srsp_q.op           <= SRSP_FILL_ACK;
+        srsp_q.line         <= slot_q[ack_slot].line;
+        srsp_q.installed    <= slot_q[ack_slot].installed;
+        srsp_q.keep_sharer  <= slot_q[ack_slot].keep_sharer;
+        srsp_q.victim_valid <= slot_q[ack_slot].vic_valid;
+        srsp_q.victim       <= slot_q[ack_slot].vic_line;
+        srsp_q.notice_id    <= slot_q[ack_slot].vic_id;
+      end
+    end
+  end
+
+  assign srsp_valid_o = srsp_valid_q;
+  assign srsp_o       = srsp_q;
+
+  // SLOT STATE
+  assign free_by_ack  = srsp_fire && !srsp_from_upg_q;
+  assign free_by_done = slot_done_i.valid && slot_q[slot_done_i.slot].uncached;
+
+  always_comb begin
+    for (int s = 0; s < FbDepth; s++) begin
+      slot_d[s] = slot_q[s];
+
+      // beats
+      if (take_i && take_slot_i == FbIdW'(s)) begin
+        slot_d[s].phase = SL_BEATS;
+      end
+      if (conv_i && conv_slot_i == FbIdW'(s)) begin
+        slot_d[s].phase       = conv_uncached_i ? SL_READY : SL_INST;
+        slot_d[s].line        = conv_line_i;
+        slot_d[s].mesi        = conv_mesi_i;
+        slot_d[s].poison      = conv_poison_i;
+        slot_d[s].prefetch    = conv_prefetch_i;
+        slot_d[s].uncached    = conv_uncached_i;
+        slot_d[s].count       = conv_count_i;
+        slot_d[s].installed   = 1'b0;
+        slot_d[s].keep_sharer = 1'b0;
+        slot_d[s].vic_valid   = 1'b0;
+      end
+
+      // loads joining
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (join_i[p] && join_slot_i[p] == FbIdW'(s)) begin
+          slot_d[s].count = slot_d[s].count + 1'b1;
+        end
+      end
+      if (promote[s]) begin
+        slot_d[s].prefetch = 1'b0;
+      end
+
+      // install
+      if (inst_from_slot && inst_slot == FbIdW'(s)) begin
+        slot_d[s].phase = SL_INSTALLING;
+      end
+      if (evict_i.valid && evict_i.slot == FbIdW'(s)) begin
+        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !evict_i.state.r;
+        slot_d[s].vic_line  = evict_i.line;
+        slot_d[s].vic_id    = ntc_next_id_i;
+      end
+      if (inst_done_hit[s]) begin
+        slot_d[s].phase       = SL_READY;
+        slot_d[s].installed   = inst_done_i.installed;
+        slot_d[s].keep_sharer = inst_done_i.keep_sharer;
+      end
+
+      // replay and acknowledgement
+      if (ready_load && ready_slot == FbIdW'(s)) begin
+        slot_d[s].phase = SL_REPLAY;
+      end
+      if (slot_done_i.valid && slot_done_i.slot == FbIdW'(s)) begin
+        slot_d[s].phase = slot_q[s].uncached ? SL_FREE : SL_ACK;
+      end
+      if (srsp_from_slot && ack_slot == FbIdW'(s)) begin
+        slot_d[s].phase = SL_ACK_OUT;
+      end
+      if (free_by_ack && srsp_slot_q == FbIdW'(s)) begin
+        slot_d[s].phase = SL_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < FbDepth; s++) begin
+        slot_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < FbDepth; s++) begin
+        slot_q[s] <= slot_d[s];
+      end
+    end
+  end
+
+  // DATA
+  always_ff @(posedge clk_i) begin
+    if (wr_i) begin
+      data_q[wr_slot_i][wr_half_i] <= wr_data_i;
+    end
+  end
+
+  // UNCACHED READ PORTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_rsp_q <= '0;
+    end else begin
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (fb_rd_req_i[p].valid) begin
+          rd_rsp_q[p].data   <= data_q[fb_rd_req_i[p].slot][fb_rd_req_i[p].half]
+                                      [WordW*fb_rd_req_i[p].word+:WordW];
+          rd_rsp_q[p].poison <= slot_q[fb_rd_req_i[p].slot].poison;
+        end
+      end
+    end
+  end
+
+  assign fb_rd_rsp_o = rd_rsp_q;
+
+  // RDAT CREDITS
+  // Two slots can free in one cycle, and the credit port takes one pulse a cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OwedW'(free_by_ack) + OwedW'(free_by_done) - OwedW'(owed_q != '0);
+    end
+  end
+
+  assign slot_free_o = (owed_q != '0);
+
+  // ASSERTIONS
+  `TN_ASSERT(TakeFreeSlot, take_i |-> slot_q[take_slot_i].phase == SL_FREE)
+  `TN_ASSERT(WriteOwnSlot,
+             wr_i |-> (take_i && take_slot_i == wr_slot_i) || slot_q[wr_slot_i].phase == SL_BEATS)
+  `TN_ASSERT(
+      ConvertOwnSlot,
+      conv_i |-> (take_i && take_slot_i == conv_slot_i) || slot_q[conv_slot_i].phase == SL_BEATS)
+  `TN_ASSERT(
+      InstDoneInstalling,
+      inst_done_i.valid && inst_done_i.kind == INST_FILL |-> slot_q[inst_done_i.slot].phase == SL_INSTALLING)
+  `TN_ASSERT(EvictInstalling, evict_i.valid |-> slot_q[evict_i.slot].phase == SL_INSTALLING)
+  `TN_ASSERT(SlotDoneReplaying, slot_done_i.valid |-> slot_q[slot_done_i.slot].phase == SL_REPLAY)
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_join_checks
+    `TN_ASSERT(JoinOpenSlot, join_i[p] |-> join_ok_o[join_slot_i[p]])
+    `TN_ASSERT(PromoteOnlyPending, join_i[p] && join_promote_i[p] |-> promotable_o[join_slot_i[p]])
+  end
+  for (genvar s = 0; s < FbDepth; s++) begin : g_slot_checks
+    `TN_ASSERT(CountBounded, slot_q[s].count <= CountW'(MergeMax))
+  end
+  `TN_ASSERT(OwedBounded, owed_q <= OwedW'(FbDepth))
+  `TN_ASSERT(InstHeldUntilReady, inst_req_o.valid && !inst_ready_i |=> inst_req_o.valid && $stable
+                                 (inst_req_o))
+  `TN_ASSERT(SrspHeldUntilReady, srsp_valid_o && !srsp_ready_i |=> srsp_valid_o && $stable(srsp_o))
+  `TN_ASSERT_KNOWN(InstValidKnown, inst_req_o.valid)
+  `TN_ASSERT_KNOWN(SrspValidKnown, srsp_valid_o)
+  `TN_ASSERT_KNOWN(SlotReadyKnown, slot_ready_o.valid)
+  `TN_ASSERT_KNOWN(SlotFreeKnown, slot_free_o)
+  `TN_ASSERT_KNOWN(SlotDoneKnown, slot_done_i.valid)
+  `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_i.valid)
+
+endmodule
