@@ -14,11 +14,13 @@ rtl/lsu/tn_lsu_smb.sv
 rtl/lsu/tn_lsu.sv
 rtl/tag/tn_tag_cmp.sv
 rtl/tag/tn_tag_copies.sv
-rtl/tag/tn_tag_mpipe.sv
+rtl/tag/tn_tag_state.sv
+rtl/tag/tn_tag_victim.sv
+rtl/tag/tn_tag_mdata.sv
 rtl/tag/tn_tag_plru.sv
 rtl/tag/tn_tag_repq.sv
 rtl/tag/tn_tag_spipe.sv
-rtl/tag/tn_tag_state.sv
+rtl/tag/tn_tag_mpipe.sv
 rtl/tag/tn_tag.sv
 rtl/data/tn_ecc_dec.sv
 rtl/data/tn_ecc_enc.sv

@@ -2,69 +2,575 @@
 module tn_tag
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as their disable condition
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
-  // LOAD PIPES
-  input  tag_lookup_req_t [NumLdPorts-1:0]       lp_tag_req_i,
-  output tag_lookup_rsp_t [NumLdPorts-1:0]       lp_tag_rsp_o,
-  input  line_ref_t       [NumLdPorts-1:0]       lp_pclr_i,
-  input  line_ref_t       [NumLdPorts-1:0]       lp_poison_i,
-  input  line_ref_t       [NumRetire-1:0]        ret_rset_i,
-  output line_ref_t                              s_loss_o,
-  output line_ref_t                              m_loss_o,
+    // LOAD PIPES
+    input  tag_lookup_req_t [NumLdPorts-1:0] lp_tag_req_i,
+    output tag_lookup_rsp_t [NumLdPorts-1:0] lp_tag_rsp_o,
+    input  line_ref_t       [NumLdPorts-1:0] lp_pclr_i,
+    input  line_ref_t       [NumLdPorts-1:0] lp_poison_i,
+    input  line_ref_t       [ NumRetire-1:0] ret_rset_i,
+    output line_ref_t                        s_loss_o,
+    output line_ref_t                        m_loss_o,
 
-  // S PIPE REQUESTERS
-  input  s_snp_req_t                             snp_req_i,
-  output logic                                   snp_ready_o,
-  output s_snp_done_t                            snp_done_o,
-  input  s_drain_req_t                           drain_req_i,
-  output logic                                   drain_ready_o,
-  output s_drain_done_t                          drain_done_o,
-  input  scrub_req_t                             scrub_req_i,
-  output logic                                   scrub_ready_o,
+    // S PIPE REQUESTERS
+    input  s_snp_req_t    snp_req_i,
+    output logic          snp_ready_o,
+    output s_snp_done_t   snp_done_o,
+    input  s_drain_req_t  drain_req_i,
+    output logic          drain_ready_o,
+    output s_drain_done_t drain_done_o,
+    input  scrub_req_t    scrub_req_i,
+    output logic          scrub_ready_o,
 
-  // M PIPE REQUESTERS
-  input  inst_req_t                              inst_req_i,
-  output logic                                   inst_ready_o,
-  output inst_done_t                             inst_done_o,
-  output fb_rd_req_t                             inst_rd_o,
-  input  logic            [BeatW-1:0]            inst_rd_data_i,
-  input  probe_req_t                             own_probe_i,
-  output logic                                   own_probe_ready_o,
-  input  probe_req_t                             pf_probe_i,
-  output logic                                   pf_probe_ready_o,
-  output probe_rsp_t                             probe_rsp_o,
-  output evict_t                                 evict_o,
+    // M PIPE REQUESTERS
+    input  inst_req_t              inst_req_i,
+    output logic                   inst_ready_o,
+    output inst_done_t             inst_done_o,
+    output fb_rd_req_t             inst_rd_o,
+    input  logic       [BeatW-1:0] inst_rd_data_i,
+    input  probe_req_t             own_probe_i,
+    output logic                   own_probe_ready_o,
+    input  probe_req_t             pf_probe_i,
+    output logic                   pf_probe_ready_o,
+    output probe_rsp_t             probe_rsp_o,
+    output evict_t                 evict_o,
 
-  // CONFLICT CHECK AND SIGNATURE
-  output sig_req_t                               sig_s_req_o,
-  output s_snp_check_t                           snp_check_o,
-  output sig_req_t                               sig_m_req_o,
-  input  logic                                   sig_m_hit_i,
-  output logic                                   cap_req_o,
+    // CONFLICT CHECK AND SIGNATURE
+    output sig_req_t     sig_s_req_o,
+    output s_snp_check_t snp_check_o,
+    output sig_req_t     sig_m_req_o,
+    input  logic         sig_m_hit_i,
+    output logic         cap_req_o,
 
-  // WRITEBACK BUFFER
-  output clean_t                                 clean_o,
-  output line_query_t                            wb_s_query_o,
-  input  logic                                   wb_s_hit_i,
-  output line_query_t                            wb_m_query_o,
-  input  logic                                   wb_m_hit_i,
-  input  logic                                   wb_free_i,
-  input  logic                                   ntc_free_i,
+    // WRITEBACK BUFFER
+    output clean_t      clean_o,
+    output line_query_t wb_s_query_o,
+    input  logic        wb_s_hit_i,
+    output line_query_t wb_m_query_o,
+    input  logic        wb_m_hit_i,
+    input  logic        wb_free_i,
+    input  logic        ntc_free_i,
 
-  // DATA ARRAY
-  output prd_req_t        [1:0]                  prd_req_o,
-  input  prd_rsp_t        [1:0]                  prd_rsp_i,
-  output dwr_req_t        [1:0]                  dwr_req_o,
+    // DATA ARRAY
+    output prd_req_t [1:0] prd_req_o,
+    input  prd_rsp_t [1:0] prd_rsp_i,
+    output dwr_req_t [1:0] dwr_req_o,
 
-  // TRANSACTIONS
-  input  txn_state_t                             txn_i,
+    // TRANSACTIONS
+    input txn_state_t txn_i,
 
-  // CONFIGURATION AND STATUS
-  input  cfg_t                                   cfg_i,
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
+    // CONFIGURATION AND STATUS
+    input  cfg_t     cfg_i,
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
 );
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned NumMStages = 7;
+  localparam int unsigned RepDepth = 4;
+  localparam int unsigned RepIdxW = $clog2(RepDepth);
+  localparam int unsigned RdS = 2;
+  localparam int unsigned RdM = 3;
+
+  // ===========================================================================
+  // TAG COPIES
+  // ===========================================================================
+  logic [NumTagCopies-1:0]              tag_rd_en;
+  set_t [NumTagCopies-1:0]              tag_rd_set;
+  logic [NumTagCopies-1:0][TagRowW-1:0] tag_row;
+  logic                                 tag_wr_en;
+  set_t                                 tag_wr_set;
+  way_t                                 tag_wr_way;
+  logic [   TagEntryW-1:0]              tag_wr_entry;
+  logic                                 tag_wr_flip0;
+
+  logic                                 s_tag_rd_en;
+  set_t                                 s_tag_rd_set;
+  logic                                 m_tag_rd_en;
+  set_t                                 m_tag_rd_set;
+  logic                                 steal;
+  set_t                                 steal_set;
+
+  // A repair takes every read port for one cycle
+  always_comb begin
+    for (int unsigned p = 0; p < NumLdPorts; p++) begin
+      tag_rd_en[p]  = steal || lp_tag_req_i[p].valid;
+      tag_rd_set[p] = steal ? steal_set : lp_tag_req_i[p].set;
+    end
+    tag_rd_en[RdS]  = steal || s_tag_rd_en;
+    tag_rd_set[RdS] = steal ? steal_set : s_tag_rd_set;
+    tag_rd_en[RdM]  = steal || m_tag_rd_en;
+    tag_rd_set[RdM] = steal ? steal_set : m_tag_rd_set;
+  end
+
+  tn_tag_copies u_copies (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_en_i   (tag_rd_en),
+      .rd_set_i  (tag_rd_set),
+      .rd_row_o  (tag_row),
+      .wr_en_i   (tag_wr_en),
+      .wr_set_i  (tag_wr_set),
+      .wr_way_i  (tag_wr_way),
+      .wr_entry_i(tag_wr_entry),
+      .wr_flip0_i(tag_wr_flip0)
+  );
+
+  // ===========================================================================
+  // LINE STATE AND PSEUDO-LRU
+  // ===========================================================================
+  set_t        [      3:0]              st_rd_set;
+  line_state_t [      3:0][NumWays-1:0] st_rd;
+  line_ref_t   [      1:0]              st_ln_ref;
+  line_state_t [      1:0]              st_ln;
+  line_ref_t                            snp_wr;
+  mesi_e                                snp_mesi;
+  line_ref_t                            drain_wr;
+  logic                                 drain_w;
+  logic                                 drain_poison;
+  line_ref_t                            s_poison;
+  line_ref_t                            inval_wr;
+  line_ref_t                            inst_wr;
+  line_state_t                          inst_state;
+  line_ref_t                            upg_wr;
+  logic                                 pf_useful;
+  line_ref_t   [      2:0]              plru_touch;
+  set_t                                 plru_rd_set;
+  logic        [PlruW-1:0]              plru_bits;
+
+  tn_tag_state #(
+      .NumSetRd (4),
+      .NumLineRd(2)
+  ) u_state (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .commit_i      (txn_i.commit_q),
+      .abort_i       (txn_i.abort_q),
+      .active_i      (txn_i.active),
+      .rd_set_i      (st_rd_set),
+      .rd_state_o    (st_rd),
+      .ln_ref_i      (st_ln_ref),
+      .ln_state_o    (st_ln),
+      .snp_wr_i      (snp_wr),
+      .snp_mesi_i    (snp_mesi),
+      .drain_wr_i    (drain_wr),
+      .drain_w_i     (drain_w),
+      .drain_poison_i(drain_poison),
+      .s_poison_i    (s_poison),
+      .inval_wr_i    (inval_wr),
+      .inst_wr_i     (inst_wr),
+      .inst_state_i  (inst_state),
+      .upg_wr_i      (upg_wr),
+      .ret_rset_i    (ret_rset_i),
+      .pclr_i        (lp_pclr_i),
+      .poison_i      (lp_poison_i),
+      .pf_useful_o   (pf_useful)
+  );
+
+  tn_tag_plru #(
+      .NumTouch(3)
+  ) u_plru (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .touch_i  (plru_touch),
+      .rd_set_i (plru_rd_set),
+      .rd_bits_o(plru_bits)
+  );
+
+  // ===========================================================================
+  // LOAD PIPE LOOKUPS
+  // ===========================================================================
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    tag_t tag;
+    logic stolen;
+  } lp_c1_t;
+
+  lp_c1_t    [NumLdPorts-1:0]              lp_c1_q;
+  logic      [NumLdPorts-1:0][NumWays-1:0] lp_valid_ways;
+  /* verilator lint_off UNUSEDSIGNAL */  // per-way compare results, the load pipes need only the summary
+  logic      [NumLdPorts-1:0][NumWays-1:0] lp_match;
+  logic      [NumLdPorts-1:0][NumWays-1:0] lp_perr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NumLdPorts-1:0]              lp_hit;
+  way_t      [NumLdPorts-1:0]              lp_hit_way;
+  logic      [NumLdPorts-1:0]              lp_perr_any;
+  way_t      [NumLdPorts-1:0]              lp_perr_way;
+  logic      [NumLdPorts-1:0]              lp_blocked;
+  line_ref_t [NumLdPorts-1:0]              lp_rep_push;
+  logic      [           4:0]              blk_valid;
+  set_t      [           4:0]              blk_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_c1_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLdPorts; p++) begin
+        lp_c1_q[p].valid  <= lp_tag_req_i[p].valid;
+        lp_c1_q[p].set    <= lp_tag_req_i[p].set;
+        lp_c1_q[p].tag    <= lp_tag_req_i[p].tag;
+        lp_c1_q[p].stolen <= steal;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_lp
+    assign st_rd_set[p] = lp_c1_q[p].set;
+
+    always_comb begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        lp_valid_ways[p][w] = st_rd[p][w].mesi != MESI_I;
+      end
+      lp_blocked[p] = 1'b0;
+      for (int unsigned k = 0; k < 5; k++) begin
+        if (blk_valid[k] && blk_set[k] == lp_c1_q[p].set) begin
+          lp_blocked[p] = 1'b1;
+        end
+      end
+    end
+
+    tn_tag_cmp u_cmp (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .check_i   (lp_c1_q[p].valid && !lp_c1_q[p].stolen && !lp_blocked[p]),
+        .row_i     (tag_row[p]),
+        .tag_i     (lp_c1_q[p].tag),
+        .valid_i   (lp_valid_ways[p]),
+        .match_o   (lp_match[p]),
+        .perr_o    (lp_perr[p]),
+        .hit_o     (lp_hit[p]),
+        .hit_way_o (lp_hit_way[p]),
+        .perr_any_o(lp_perr_any[p]),
+        .perr_way_o(lp_perr_way[p])
+    );
+
+    // A port whose read was taken by a repair answers as a tag replay. A blocked
+    // set may pair an old tag with new state, so it reports neither hit nor parity.
+    always_comb begin
+      lp_tag_rsp_o[p].hit = lp_c1_q[p].valid && lp_hit[p] && !lp_c1_q[p].stolen && !lp_blocked[p];
+      lp_tag_rsp_o[p].way = lp_tag_rsp_o[p].hit ? lp_hit_way[p] : '0;
+      lp_tag_rsp_o[p].state = lp_tag_rsp_o[p].hit ? st_rd[p][lp_hit_way[p]] : '{
+          mesi: MESI_I,
+          default: '0
+      };
+      lp_tag_rsp_o[p].parity_err = lp_c1_q[p].valid
+          && (lp_c1_q[p].stolen || (lp_perr_any[p] && !lp_blocked[p]));
+      lp_tag_rsp_o[p].set_blocked = lp_c1_q[p].valid && lp_blocked[p];
+    end
+
+    assign lp_rep_push[p].valid = lp_c1_q[p].valid && !lp_c1_q[p].stolen && !lp_blocked[p]
+        && lp_perr_any[p];
+    assign lp_rep_push[p].set = lp_c1_q[p].set;
+    assign lp_rep_push[p].way = lp_perr_way[p];
+
+    assign plru_touch[p].valid = lp_c1_q[p].valid && lp_tag_rsp_o[p].hit && !lp_blocked[p];
+    assign plru_touch[p].set = lp_c1_q[p].set;
+    assign plru_touch[p].way = lp_hit_way[p];
+  end
+
+  // ===========================================================================
+  // TAG REPAIR QUEUE
+  // ===========================================================================
+  line_ref_t               s_rep_push;
+  line_ref_t               m_rep_push;
+  line_ref_t               rep_head;
+  logic      [RepIdxW-1:0] rep_head_idx;
+  logic                    rep_pop;
+  logic      [RepIdxW-1:0] rep_pop_idx;
+  set_t                    rpl_set;
+  logic                    rpl_pend;
+  set_t                    rty_set;
+  logic      [        1:0] rep_query_hit;
+
+  tn_tag_repq #(
+      .Depth   (RepDepth),
+      .NumPush (4),
+      .NumQuery(2)
+  ) u_repq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     ({lp_rep_push[1], lp_rep_push[0], m_rep_push, s_rep_push}),
+      .head_o     (rep_head),
+      .head_idx_o (rep_head_idx),
+      .pop_i      (rep_pop),
+      .pop_idx_i  (rep_pop_idx),
+      .query_set_i({rty_set, rpl_set}),
+      .query_hit_o(rep_query_hit)
+  );
+
+  assign rpl_pend = rep_query_hit[0];
+
+  // ===========================================================================
+  // WRITEBACK ALLOCATION TOKEN
+  // ===========================================================================
+  // Only one reservation is in flight, from the check of a free writeback or
+  // notice entry to clean_o or evict_o. A free entry seen at the check is then
+  // still free at the allocation, and tn_wb never gets clean_o and evict_o in
+  // one cycle.
+  logic token_q;
+  logic s_token_take;
+  logic s_token_release;
+  logic m_token_take;
+  logic m_token_release;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_q <= 1'b0;
+    end else if (s_token_take || m_token_take) begin
+      token_q <= 1'b1;
+    end else if (s_token_release || m_token_release) begin
+      token_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // S AND M PIPES
+  // ===========================================================================
+  logic                        s0_valid;
+  set_t                        s0_set;
+  logic       [           6:1] s_valid;
+  set_t       [           6:1] s_set;
+  logic       [NumMStages-1:0] m_valid;
+  set_t       [NumMStages-1:0] m_set;
+  logic       [NumMStages-1:0] m_data;
+  logic                        rep_go;
+  logic                        ev_snp_shared;
+  logic                        ev_snp_inv_peer;
+  logic                        ev_snp_inv_evict;
+  logic                        ev_fill;
+  logic                        ev_repair;
+  logic                        s_ue;
+  line_addr_t                  s_ue_line;
+  logic                        m_ue;
+  line_addr_t                  m_ue_line;
+  logic                        lost;
+  logic                        dirty_lost;
+  line_addr_t                  lost_line;
+
+  tn_tag_spipe #(
+      .NumMStages(NumMStages)
+  ) u_spipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .snp_req_i         (snp_req_i),
+      .snp_ready_o       (snp_ready_o),
+      .snp_done_o        (snp_done_o),
+      .drain_req_i       (drain_req_i),
+      .drain_ready_o     (drain_ready_o),
+      .drain_done_o      (drain_done_o),
+      .scrub_req_i       (scrub_req_i),
+      .scrub_ready_o     (scrub_ready_o),
+      .tag_rd_en_o       (s_tag_rd_en),
+      .tag_rd_set_o      (s_tag_rd_set),
+      .tag_row_i         (tag_row[RdS]),
+      .st_rd_set_o       (st_rd_set[RdS]),
+      .st_rd_i           (st_rd[RdS]),
+      .st_ln_ref_o       (st_ln_ref[0]),
+      .st_ln_i           (st_ln[0]),
+      .snp_wr_o          (snp_wr),
+      .snp_mesi_o        (snp_mesi),
+      .drain_wr_o        (drain_wr),
+      .drain_w_o         (drain_w),
+      .drain_poison_o    (drain_poison),
+      .poison_o          (s_poison),
+      .ret_rset_i        (ret_rset_i),
+      .s_loss_o          (s_loss_o),
+      .sig_s_req_o       (sig_s_req_o),
+      .snp_check_o       (snp_check_o),
+      .clean_o           (clean_o),
+      .wb_s_query_o      (wb_s_query_o),
+      .wb_s_hit_i        (wb_s_hit_i),
+      .wb_free_i         (wb_free_i),
+      .token_busy_i      (token_q),
+      .token_take_o      (s_token_take),
+      .token_release_o   (s_token_release),
+      .prd_req_o         (prd_req_o[0]),
+      .prd_rsp_i         (prd_rsp_i[0]),
+      .dwr_req_o         (dwr_req_o[0]),
+      .m_valid_i         (m_valid),
+      .m_set_i           (m_set),
+      .m_data_i          (m_data),
+      .rep_go_i          (rep_go),
+      .s0_valid_o        (s0_valid),
+      .s0_set_o          (s0_set),
+      .s_valid_o         (s_valid),
+      .s_set_o           (s_set),
+      .rep_push_o        (s_rep_push),
+      .rpl_set_o         (rpl_set),
+      .rpl_pend_i        (rpl_pend),
+      .txn_i             (txn_i),
+      .cfg_i             (cfg_i),
+      .ev_snp_shared_o   (ev_snp_shared),
+      .ev_snp_inv_peer_o (ev_snp_inv_peer),
+      .ev_snp_inv_evict_o(ev_snp_inv_evict),
+      .ue_o              (s_ue),
+      .ue_line_o         (s_ue_line)
+  );
+
+  tn_tag_mpipe #(
+      .RepIdxW(RepIdxW)
+  ) u_mpipe (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .inst_req_i       (inst_req_i),
+      .inst_ready_o     (inst_ready_o),
+      .inst_done_o      (inst_done_o),
+      .inst_rd_o        (inst_rd_o),
+      .inst_rd_data_i   (inst_rd_data_i),
+      .own_probe_i      (own_probe_i),
+      .own_probe_ready_o(own_probe_ready_o),
+      .pf_probe_i       (pf_probe_i),
+      .pf_probe_ready_o (pf_probe_ready_o),
+      .probe_rsp_o      (probe_rsp_o),
+      .evict_o          (evict_o),
+      .sig_m_req_o      (sig_m_req_o),
+      .sig_m_hit_i      (sig_m_hit_i),
+      .cap_req_o        (cap_req_o),
+      .wb_m_query_o     (wb_m_query_o),
+      .wb_m_hit_i       (wb_m_hit_i),
+      .wb_free_i        (wb_free_i),
+      .ntc_free_i       (ntc_free_i),
+      .token_busy_i     (token_q || s_token_take),
+      .token_take_o     (m_token_take),
+      .token_release_o  (m_token_release),
+      .prd_req_o        (prd_req_o[1]),
+      .prd_rsp_i        (prd_rsp_i[1]),
+      .dwr_req_o        (dwr_req_o[1]),
+      .tag_rd_en_o      (m_tag_rd_en),
+      .tag_rd_set_o     (m_tag_rd_set),
+      .steal_o          (steal),
+      .steal_set_o      (steal_set),
+      .tag_row_i        (tag_row),
+      .tag_wr_en_o      (tag_wr_en),
+      .tag_wr_set_o     (tag_wr_set),
+      .tag_wr_way_o     (tag_wr_way),
+      .tag_wr_entry_o   (tag_wr_entry),
+      .tag_wr_flip0_o   (tag_wr_flip0),
+      .st_rd_set_o      (st_rd_set[RdM]),
+      .st_rd_i          (st_rd[RdM]),
+      .st_ln_ref_o      (st_ln_ref[1]),
+      .st_ln_i          (st_ln[1]),
+      .inval_wr_o       (inval_wr),
+      .inst_wr_o        (inst_wr),
+      .inst_state_o     (inst_state),
+      .upg_wr_o         (upg_wr),
+      .plru_touch_o     (plru_touch[2]),
+      .plru_rd_set_o    (plru_rd_set),
+      .plru_bits_i      (plru_bits),
+      .m_loss_o         (m_loss_o),
+      .rep_head_i       (rep_head),
+      .rep_head_idx_i   (rep_head_idx),
+      .rep_pop_o        (rep_pop),
+      .rep_pop_idx_o    (rep_pop_idx),
+      .rep_push_o       (m_rep_push),
+      .rty_set_o        (rty_set),
+      .rty_pend_i       (rep_query_hit[1]),
+      .s0_valid_i       (s0_valid),
+      .s0_set_i         (s0_set),
+      .s_valid_i        (s_valid),
+      .s_set_i          (s_set),
+      .m_valid_o        (m_valid),
+      .m_set_o          (m_set),
+      .m_data_o         (m_data),
+      .rep_go_o         (rep_go),
+      .blk_valid_o      (blk_valid),
+      .blk_set_o        (blk_set),
+      .txn_i            (txn_i),
+      .cfg_i            (cfg_i),
+      .ev_fill_o        (ev_fill),
+      .ev_repair_o      (ev_repair),
+      .lost_o           (lost),
+      .dirty_lost_o     (dirty_lost),
+      .lost_line_o      (lost_line),
+      .ue_o             (m_ue),
+      .ue_line_o        (m_ue_line)
+  );
+
+  // ===========================================================================
+  // EVENTS
+  // ===========================================================================
+  always_comb begin
+    ev_o                   = '0;
+    ev_o[EV_TAG_REPAIR]    = ev_repair;
+    ev_o[EV_FILL]          = ev_fill;
+    ev_o[EV_PF_USEFUL]     = pf_useful;
+    ev_o[EV_SNP_SHARED]    = ev_snp_shared;
+    ev_o[EV_SNP_INV_PEER]  = ev_snp_inv_peer;
+    ev_o[EV_SNP_INV_EVICT] = ev_snp_inv_evict;
+  end
+
+  // ===========================================================================
+  // ERROR REPORTS
+  // ===========================================================================
+  // One report per cycle. Each source holds one pending report, and a second
+  // event of the same source while it waits is not logged.
+  localparam int unsigned NumErr = 4;
+
+  err_rep_t [NumErr-1:0] err_new;
+  err_rep_t [NumErr-1:0] err_q;
+  err_rep_t [NumErr-1:0] err_d;
+  logic     [NumErr-1:0] err_sel;
+
+  always_comb begin
+    err_new[0] = '{valid: lost, cause: ERR_TAG_LOST, addr: {lost_line, {OffW{1'b0}}}};
+    err_new[1] = '{valid: dirty_lost, cause: ERR_DIRTY_LOST, addr: {lost_line, {OffW{1'b0}}}};
+    err_new[2] = '{valid: m_ue, cause: ERR_ECC_UNCORR, addr: {m_ue_line, {OffW{1'b0}}}};
+    err_new[3] = '{valid: s_ue, cause: ERR_ECC_UNCORR, addr: {s_ue_line, {OffW{1'b0}}}};
+
+    err_sel = '0;
+    for (int unsigned i = 0; i < NumErr; i++) begin
+      if (err_q[i].valid && err_sel == '0) begin
+        err_sel[i] = 1'b1;
+      end
+    end
+
+    err_d = err_q;
+    for (int unsigned i = 0; i < NumErr; i++) begin
+      if (err_sel[i]) begin
+        err_d[i].valid = 1'b0;
+      end
+      if (err_new[i].valid && !err_d[i].valid) begin
+        err_d[i] = err_new[i];
+      end
+    end
+
+    err_o = '0;
+    for (int unsigned i = 0; i < NumErr; i++) begin
+      if (err_sel[i]) begin
+        err_o = err_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(CleanWithEvict, clean_o.valid && evict_o.valid)
+  `TN_ASSERT_NEVER(TokenOverlap, (s_token_take || m_token_take) && token_q)
+  `TN_ASSERT_NEVER(SameSetInBothPipes, s_valid[1] && m_valid[1] && s_set[1] == m_set[1])
+  `TN_ASSERT_NEVER(
+      SameBankRead,
+      prd_req_o[0].valid && prd_req_o[1].valid && prd_req_o[0].bank == prd_req_o[1].bank)
+  `TN_ASSERT_NEVER(
+      SameBankWrite,
+      dwr_req_o[0].valid && dwr_req_o[1].valid && dwr_req_o[0].bank == dwr_req_o[1].bank)
+  `TN_ASSERT_ONEHOT0(OneTokenTake, {s_token_take, m_token_take})
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_lp_known
+    `TN_ASSERT(LpRspKnown, lp_c1_q[p].valid |-> !$isunknown(lp_tag_rsp_o[p]))
+  end
+  `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
+  `TN_ASSERT_KNOWN(EventsKnown, ev_o)
 
 endmodule

@@ -1,0 +1,788 @@
+// M pipe: installs, tag repairs and probes on tag copy 3.
+module tn_tag_mpipe
+  import tn_pkg::*;
+#(
+    parameter int unsigned RepIdxW = 2,
+    localparam int unsigned NumMStages = 7
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // REQUESTERS
+    input  inst_req_t              inst_req_i,
+    output logic                   inst_ready_o,
+    output inst_done_t             inst_done_o,
+    output fb_rd_req_t             inst_rd_o,
+    input  logic       [BeatW-1:0] inst_rd_data_i,
+    input  probe_req_t             own_probe_i,
+    output logic                   own_probe_ready_o,
+    input  probe_req_t             pf_probe_i,
+    output logic                   pf_probe_ready_o,
+    output probe_rsp_t             probe_rsp_o,
+    output evict_t                 evict_o,
+
+    // SIGNATURE AND CAPACITY
+    output sig_req_t sig_m_req_o,
+    input  logic     sig_m_hit_i,
+    output logic     cap_req_o,
+
+    // WRITEBACK BUFFER
+    output line_query_t wb_m_query_o,
+    input  logic        wb_m_hit_i,
+    input  logic        wb_free_i,
+    input  logic        ntc_free_i,
+    input  logic        token_busy_i,
+    output logic        token_take_o,
+    output logic        token_release_o,
+
+    // DATA ARRAY
+    output prd_req_t prd_req_o,
+    input  prd_rsp_t prd_rsp_i,
+    output dwr_req_t dwr_req_o,
+
+    // TAG COPIES
+    output logic                                 tag_rd_en_o,
+    output set_t                                 tag_rd_set_o,
+    output logic                                 steal_o,         // repair reads all four copies
+    output set_t                                 steal_set_o,
+    input  logic [NumTagCopies-1:0][TagRowW-1:0] tag_row_i,
+    output logic                                 tag_wr_en_o,
+    output set_t                                 tag_wr_set_o,
+    output way_t                                 tag_wr_way_o,
+    output logic [   TagEntryW-1:0]              tag_wr_entry_o,
+    output logic                                 tag_wr_flip0_o,
+
+    // LINE STATE AND PSEUDO-LRU
+    output set_t                      st_rd_set_o,
+    input  line_state_t [NumWays-1:0] st_rd_i,
+    output line_ref_t                 st_ln_ref_o,
+    input  line_state_t               st_ln_i,
+    output line_ref_t                 inval_wr_o,
+    output line_ref_t                 inst_wr_o,
+    output line_state_t               inst_state_o,
+    output line_ref_t                 upg_wr_o,
+    output line_ref_t                 plru_touch_o,
+    output set_t                      plru_rd_set_o,
+    input  logic        [  PlruW-1:0] plru_bits_i,
+    output line_ref_t                 m_loss_o,
+
+    // TAG REPAIR
+    input  line_ref_t               rep_head_i,
+    input  logic      [RepIdxW-1:0] rep_head_idx_i,
+    output logic                    rep_pop_o,
+    output logic      [RepIdxW-1:0] rep_pop_idx_o,
+    output line_ref_t               rep_push_o,
+    output set_t                    rty_set_o,
+    input  logic                    rty_pend_i,
+
+    // INTERLOCKS
+    input  logic                  s0_valid_i,
+    input  set_t                  s0_set_i,
+    input  logic [           6:1] s_valid_i,
+    input  set_t [           6:1] s_set_i,
+    output logic [NumMStages-1:0] m_valid_o,
+    output set_t [NumMStages-1:0] m_set_o,
+    output logic [NumMStages-1:0] m_data_o,
+    output logic                  rep_go_o,
+    output logic [           4:0] blk_valid_o,  // sets between eviction and install
+    output set_t [           4:0] blk_set_o,
+
+    // TRANSACTIONS AND STATUS
+    /* verilator lint_off UNUSEDSIGNAL */  // only some fields are used
+    input  txn_state_t txn_i,
+    input  cfg_t       cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       ev_fill_o,
+    output logic       ev_repair_o,
+    output logic       lost_o,
+    output logic       dirty_lost_o,
+    output line_addr_t lost_line_o,
+    output logic       ue_o,
+    output line_addr_t ue_line_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned RtyDepth = 4;
+
+  typedef enum logic [1:0] {
+    MOP_INST   = 2'd0,
+    MOP_REPAIR = 2'd1,
+    MOP_OWN    = 2'd2,
+    MOP_PF     = 2'd3
+  } mop_e;
+
+  typedef struct packed {
+    logic                 valid;
+    mop_e                 kind;
+    inst_kind_e           ikind;
+    logic [FbIdW-1:0]     slot;
+    logic [MshrIdW-1:0]   mshr;
+    line_addr_t           line;
+    mesi_e                grant;
+    logic                 poison;
+    logic                 prefetch;
+    logic [SmbIdW-1:0]    smb;
+    logic                 txn;
+    logic                 parity_wait;  // a retry that waits for the repair of its set
+    logic                 first;        // first cycle in M1
+    logic                 sig_hit;
+    way_t                 way;
+    logic                 install;
+    logic                 upgrade;
+    logic                 keep_sharer;
+    logic                 evict;
+    logic                 dirty;
+    logic                 token;
+    line_state_t          vstate;
+    tag_t                 vtag;
+    logic [TagEntryW-1:0] entry;
+    logic                 fix;
+    logic                 lost;
+  } mop_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the line of the op is used
+  function automatic set_t op_set(mop_t op);
+    return line_set(op.line);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mop_t m1_q, m2_q, m3_q, m4_q, m5_q, m6_q;
+  mop_t m1_d, m2_d;
+  mop_t                     m0;
+
+  logic                     m1_stall;
+  logic                     m1_accept;
+  logic                     m1_retry;
+  logic                     m2_retry;
+
+  // ===========================================================================
+  // M0: ARBITRATION AND INTERLOCKS
+  // ===========================================================================
+  mop_t      [RtyDepth-1:0] rty_q;
+  logic                     rep_go_q;
+  logic      [ RepIdxW-1:0] rep_idx_q;
+  line_ref_t                rep_q;
+  logic                     rep_enter;
+  logic                     rty_go;
+  logic                     inst_go;
+  logic                     own_go;
+  logic                     pf_go;
+  mop_t                     cand_inst;
+  mop_t                     cand_own;
+  mop_t                     cand_pf;
+  mop_t                     cand_rep;
+
+  function automatic logic m0_free(set_t set, logic s0_valid, set_t s0_set, logic [6:1] s_valid,
+                                   set_t [6:1] s_set, mop_t m1, mop_t m2, mop_t m3, mop_t m4,
+                                   mop_t m5, mop_t m6);
+    logic free;
+    free = !(s0_valid && s0_set == set);
+    for (int unsigned k = 1; k <= 6; k++) begin
+      if (s_valid[k] && s_set[k] == set) begin
+        free = 1'b0;
+      end
+    end
+    if ((m1.valid && op_set(
+            m1
+        ) == set) || (m2.valid && op_set(
+            m2
+        ) == set) || (m3.valid && op_set(
+            m3
+        ) == set) || (m4.valid && op_set(
+            m4
+        ) == set) || (m5.valid && op_set(
+            m5
+        ) == set) || (m6.valid && op_set(
+            m6
+        ) == set)) begin
+      free = 1'b0;
+    end
+    return free;
+  endfunction
+
+  always_comb begin
+    cand_inst          = '0;
+    cand_inst.valid    = inst_req_i.valid;
+    cand_inst.kind     = MOP_INST;
+    cand_inst.ikind    = inst_req_i.kind;
+    cand_inst.slot     = inst_req_i.slot;
+    cand_inst.mshr     = inst_req_i.mshr;
+    cand_inst.line     = inst_req_i.line;
+    cand_inst.grant    = inst_req_i.state;
+    cand_inst.poison   = inst_req_i.poison;
+    cand_inst.prefetch = inst_req_i.prefetch;
+    cand_inst.first    = 1'b1;
+
+    cand_own           = '0;
+    cand_own.valid     = own_probe_i.valid;
+    cand_own.kind      = MOP_OWN;
+    cand_own.line      = own_probe_i.line;
+    cand_own.smb       = own_probe_i.smb;
+    cand_own.txn       = own_probe_i.txn;
+    cand_own.first     = 1'b1;
+
+    cand_pf            = '0;
+    cand_pf.valid      = pf_probe_i.valid;
+    cand_pf.kind       = MOP_PF;
+    cand_pf.line       = pf_probe_i.line;
+    cand_pf.smb        = pf_probe_i.smb;
+    cand_pf.txn        = pf_probe_i.txn;
+    cand_pf.first      = 1'b1;
+
+    // A repair names only its set and way
+    cand_rep           = '0;
+    cand_rep.valid     = rep_go_q;
+    cand_rep.kind      = MOP_REPAIR;
+    cand_rep.line      = {{TagW{1'b0}}, rep_q.set};
+    cand_rep.way       = rep_q.way;
+    cand_rep.first     = 1'b1;
+  end
+
+  assign m1_accept = !m1_stall;
+
+  // A repair was promised M0 and every tag read port for this cycle
+  assign rep_enter = rep_go_q && rep_q.valid && m1_accept && m0_free(
+      rep_q.set, s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q, m5_q, m6_q
+  );
+
+  always_comb begin
+    logic rty_ok;
+    rty_ok = rty_q[0].valid && (!rty_q[0].parity_wait || !rty_pend_i);
+    rty_go = !rep_go_q && m1_accept && rty_ok &&
+        m0_free(op_set(rty_q[0]), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
+                m5_q, m6_q);
+    inst_go = !rep_go_q && m1_accept && !rty_q[0].valid && cand_inst.valid && m0_free(
+      op_set(
+        cand_inst
+      ),
+      s0_valid_i,
+      s0_set_i,
+      s_valid_i,
+      s_set_i,
+      m1_q,
+      m2_q,
+      m3_q,
+      m4_q,
+      m5_q,
+      m6_q
+    );
+    own_go = !rep_go_q && m1_accept && !rty_q[0].valid && !inst_go && cand_own.valid &&
+        m0_free(op_set(cand_own), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
+                m5_q, m6_q);
+    pf_go = !rep_go_q && m1_accept && !rty_q[0].valid && !inst_go && !own_go && cand_pf.valid
+          && m0_free(op_set(cand_pf), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q,
+                     m4_q, m5_q, m6_q);
+
+    m0 = '0;
+    if (rep_enter) begin
+      m0 = cand_rep;
+    end else if (rty_go) begin
+      m0 = rty_q[0];
+      m0.first = 1'b1;
+      m0.parity_wait = 1'b0;
+    end else if (inst_go) begin
+      m0 = cand_inst;
+    end else if (own_go) begin
+      m0 = cand_own;
+    end else if (pf_go) begin
+      m0 = cand_pf;
+    end
+  end
+
+  assign inst_ready_o      = inst_go;
+  assign own_probe_ready_o = own_go;
+  assign pf_probe_ready_o  = pf_go;
+
+  assign rep_pop_o         = rep_enter;
+  assign rep_pop_idx_o     = rep_idx_q;
+  assign steal_o           = rep_enter;
+  assign steal_set_o       = rep_q.set;
+
+  // Copy 3 is read again while M1 waits, so its row is there when M1 moves on
+  assign tag_rd_en_o       = (m0.valid && m0.kind != MOP_REPAIR) || (m1_q.valid && m1_stall);
+  assign tag_rd_set_o      = m1_stall ? op_set(m1_q) : op_set(m0);
+
+  assign sig_m_req_o.valid = m0.valid && m0.kind == MOP_INST && m0.ikind != INST_UPGRADE;
+  assign sig_m_req_o.line  = m0.line;
+
+  assign rty_set_o         = op_set(rty_q[0]);
+
+  // REPAIR SLOT
+  // The repair is given M0 one cycle ahead, so that S0 and the load pipes can
+  // leave the tag read ports free without a combinational path back to them.
+  logic rep_go_d;
+
+  always_comb begin
+    set_t set;
+    set = rep_head_i.set;
+    rep_go_d = rep_head_i.valid && !rep_go_q
+             && !(s0_valid_i && s0_set_i == set) && !(m0.valid && op_set(m0) == set);
+    for (int unsigned k = 1; k <= 5; k++) begin
+      if (s_valid_i[k] && s_set_i[k] == set) begin
+        rep_go_d = 1'b0;
+      end
+    end
+    if ((m1_q.valid && op_set(
+            m1_q
+        ) == set) || (m2_q.valid && op_set(
+            m2_q
+        ) == set) || (m3_q.valid && op_set(
+            m3_q
+        ) == set) || (m4_q.valid && op_set(
+            m4_q
+        ) == set) || (m5_q.valid && op_set(
+            m5_q
+        ) == set)) begin
+      rep_go_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_go_q  <= 1'b0;
+      rep_idx_q <= '0;
+      rep_q     <= '0;
+    end else begin
+      rep_go_q <= rep_go_d;
+      if (rep_go_d) begin
+        rep_idx_q <= rep_head_idx_i;
+        rep_q     <= rep_head_i;
+      end
+    end
+  end
+
+  assign rep_go_o = rep_go_q;
+
+  // ===========================================================================
+  // M1: TAG COMPARE, VICTIM CHOICE, PROBES
+  // ===========================================================================
+  logic [NumWays-1:0] m1_valid_ways;
+  /* verilator lint_off UNUSEDSIGNAL */  // per-way compare results, only the summary is used
+  logic [NumWays-1:0] m1_match;
+  logic [NumWays-1:0] m1_perr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               m1_hit;
+  way_t               m1_hit_way;
+  logic               m1_perr_any;
+  way_t               m1_perr_way;
+  logic               m1_sig_hit;
+  logic               m1_room;
+  logic               m1_all_w;
+  way_t               m1_victim;
+  logic               m1_fill;
+  logic               m1_bank_busy;
+
+  assign st_rd_set_o   = op_set(m1_q);
+  assign plru_rd_set_o = op_set(m1_q);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      m1_valid_ways[w] = st_rd_i[w].mesi != MESI_I;
+    end
+  end
+
+  tn_tag_cmp u_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .check_i   (m1_q.valid && m1_q.kind != MOP_REPAIR),
+      .row_i     (tag_row_i[NumTagCopies-1]),
+      .tag_i     (line_tag(m1_q.line)),
+      .valid_i   (m1_valid_ways),
+      .match_o   (m1_match),
+      .perr_o    (m1_perr),
+      .hit_o     (m1_hit),
+      .hit_way_o (m1_hit_way),
+      .perr_any_o(m1_perr_any),
+      .perr_way_o(m1_perr_way)
+  );
+
+  tn_tag_victim u_victim (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .check_i (m1_q.valid && m1_q.kind == MOP_INST && m1_q.ikind == INST_FILL),
+      .state_i (st_rd_i),
+      .plru_i  (plru_bits_i),
+      .victim_o(m1_victim),
+      .room_o  (m1_room),
+      .all_w_o (m1_all_w)
+  );
+
+  assign m1_sig_hit = m1_q.first ? sig_m_hit_i : m1_q.sig_hit;
+  assign m1_fill    = m1_q.valid && m1_q.kind == MOP_INST && m1_q.ikind == INST_FILL;
+
+  // Row reads and writes of an install must miss the S pipe's on the same bank
+  always_comb begin
+    // An install two behind a dirty eviction would find the token still held at M2
+    m1_bank_busy = (m2_q.valid && m2_q.install && m2_q.ikind == INST_FILL)
+                 || (m3_q.valid && m3_q.dirty) || (m4_q.valid && m4_q.dirty);
+    for (int unsigned k = 1; k <= 3; k++) begin
+      if (s_valid_i[k] && set_bank(s_set_i[k]) == set_bank(op_set(m1_q))) begin
+        m1_bank_busy = 1'b1;
+      end
+    end
+  end
+
+  assign cap_req_o = m1_fill && !m1_q.prefetch && m1_all_w;
+  assign m1_stall = m1_fill && (cap_req_o || m1_bank_busy);
+
+  // A parity error anywhere in the set sends the op back to wait for its repair
+  assign m1_retry = m1_q.valid && !m1_stall && m1_q.kind != MOP_REPAIR && m1_perr_any;
+
+  assign rep_push_o.valid = m1_q.valid && m1_q.kind != MOP_REPAIR && m1_perr_any;
+  assign rep_push_o.set = op_set(m1_q);
+  assign rep_push_o.way = m1_perr_way;
+
+  always_comb begin
+    probe_rsp_o         = '0;
+    probe_rsp_o.valid   = m1_q.valid && m1_q.kind inside {MOP_OWN, MOP_PF} && !m1_perr_any;
+    probe_rsp_o.kind    = (m1_q.kind == MOP_PF) ? PROBE_PF : PROBE_OWN;
+    probe_rsp_o.line    = m1_q.line;
+    probe_rsp_o.smb     = m1_q.smb;
+    probe_rsp_o.txn     = m1_q.txn;
+    probe_rsp_o.present = m1_hit;
+    probe_rsp_o.mesi    = m1_hit ? st_rd_i[m1_hit_way].mesi : MESI_I;
+  end
+
+  // REPAIR SOURCE
+  logic [NumTagCopies-1:0] rep_good;
+  logic [TagEntryW-1:0]    rep_entry;
+
+  always_comb begin
+    rep_entry = '0;
+    for (int unsigned c = 0; c < NumTagCopies; c++) begin
+      rep_good[c] = !(^tag_row_i[c][m1_q.way*TagEntryW+:TagEntryW]);
+      if (rep_good[c]) begin
+        rep_entry = tag_row_i[c][m1_q.way*TagEntryW+:TagEntryW];
+      end
+    end
+  end
+
+  // M1 RESULT
+  always_comb begin
+    m1_d = m1_q;
+    m1_d.first = 1'b0;
+    m1_d.sig_hit = m1_sig_hit;
+
+    m2_d = m1_q;
+    m2_d.sig_hit = m1_sig_hit && txn_i.active;
+    m2_d.install = 1'b0;
+    m2_d.upgrade = 1'b0;
+    m2_d.keep_sharer = 1'b0;
+    m2_d.evict = 1'b0;
+    m2_d.dirty = 1'b0;
+    m2_d.token = 1'b0;
+    m2_d.fix = 1'b0;
+    m2_d.lost = 1'b0;
+    m2_d.valid = m1_q.valid && !m1_stall && !m1_retry && m1_q.kind inside {MOP_INST, MOP_REPAIR};
+
+    if (m1_q.kind == MOP_INST) begin
+      unique case (m1_q.ikind)
+        INST_FILL: begin
+          if (m1_q.prefetch && !m1_room) begin
+            // A prefetch never displaces a transactional line
+            m2_d.keep_sharer = m1_sig_hit;
+          end else begin
+            m2_d.install = 1'b1;
+            m2_d.way     = m1_victim;
+            m2_d.evict   = m1_valid_ways[m1_victim];
+            m2_d.vstate  = st_rd_i[m1_victim];
+            m2_d.vtag    = tag_row_i[NumTagCopies-1][m1_victim*TagEntryW+:TagW];
+          end
+        end
+        INST_UPGRADE: begin
+          if (m1_hit && st_rd_i[m1_hit_way].mesi == MESI_S) begin
+            m2_d.upgrade = 1'b1;
+            m2_d.way     = m1_hit_way;
+          end else begin
+            m2_d.keep_sharer = 1'b1;
+          end
+        end
+        default: begin
+          m2_d.keep_sharer = m1_sig_hit;
+        end
+      endcase
+    end
+
+    if (m1_q.kind == MOP_REPAIR) begin
+      m2_d.fix    = m1_valid_ways[m1_q.way] && |rep_good;
+      m2_d.lost   = m1_valid_ways[m1_q.way] && !(|rep_good);
+      m2_d.entry  = rep_entry;
+      m2_d.vstate = st_rd_i[m1_q.way];
+      m2_d.vtag   = tag_row_i[NumTagCopies-1][m1_q.way*TagEntryW+:TagW];
+    end
+  end
+
+  // ===========================================================================
+  // M2: EVICTION POINT
+  // ===========================================================================
+  logic m2_evict;
+  logic m2_alloc;
+  logic m2_dirty;
+  logic m2_ok;
+  logic m2_go;
+
+  assign m2_evict = m2_q.valid && m2_q.install && m2_q.evict;
+
+  assign st_ln_ref_o.valid = m2_q.valid;
+  assign st_ln_ref_o.set = op_set(m2_q);
+  assign st_ln_ref_o.way = m2_q.way;
+
+  // A clean R victim needs no entry, its line goes to the signature
+  assign m2_dirty = st_ln_i.mesi == MESI_M;
+  assign m2_alloc = m2_dirty || !st_ln_i.r;
+
+  assign wb_m_query_o.valid = m2_evict;
+  assign wb_m_query_o.line = {m2_q.vtag, op_set(m2_q)};
+
+  // Every eviction holds the token to its evict_o, because tn_wb takes evict_o
+  // and clean_o in different cycles even when the victim needs no entry.
+  assign m2_ok = !wb_m_hit_i && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_i : ntc_free_i));
+
+  // An install that cannot get its entry releases the set and starts again, unchanged
+  assign m2_retry = m2_evict && !m2_ok;
+  assign m2_go = m2_evict && m2_ok;
+
+  assign token_take_o = m2_go;
+
+  assign inval_wr_o.valid = m2_go || (m2_q.valid && m2_q.lost);
+  assign inval_wr_o.set = op_set(m2_q);
+  assign inval_wr_o.way = m2_q.way;
+  assign m_loss_o = inval_wr_o;
+
+  assign lost_o = m2_q.valid && m2_q.lost;
+  assign dirty_lost_o = lost_o && st_ln_i.mesi == MESI_M && !st_ln_i.w;
+  assign lost_line_o = {m2_q.vtag, op_set(m2_q)};
+
+  mop_t m3_d;
+
+  always_comb begin
+    m3_d        = m2_q;
+    m3_d.valid  = m2_q.valid && !m2_retry;
+    m3_d.vstate = st_ln_i;
+    m3_d.dirty  = m2_evict && m2_dirty;
+    m3_d.token  = m2_go;
+  end
+
+  // ===========================================================================
+  // M2 TO M5: VICTIM READS, FILL WRITES, EVICTION
+  // ===========================================================================
+  logic m5_ue;
+  logic m3_evict;
+  logic m5_evict;
+
+  // A clean victim needs no rows, so its evict_o goes out in M3 and its token
+  // is back in time for the next install two cycles behind.
+  assign m3_evict = m3_q.valid && m3_q.install && m3_q.evict && !m3_q.dirty;
+  assign m5_evict = m5_q.valid && m5_q.install && m5_q.evict && m5_q.dirty;
+
+  tn_tag_mdata u_mdata (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .victim_rd0_i  ('{valid: m3_d.valid && m3_d.dirty, set: op_set(m2_q), way: m2_q.way}),
+      .victim_rd1_i  ('{valid: m3_q.valid && m3_q.dirty, set: op_set(m3_q), way: m3_q.way}),
+      .fill_m3_i     (m3_q.valid && m3_q.install),
+      .slot_m3_i     (m3_q.slot),
+      .fill_m4_i     ('{valid: m4_q.valid && m4_q.install, set: op_set(m4_q), way: m4_q.way}),
+      .slot_m4_i     (m4_q.slot),
+      .fill_m5_i     ('{valid: m5_q.valid && m5_q.install, set: op_set(m5_q), way: m5_q.way}),
+      .dirty_m4_i    (m4_q.valid && m4_q.dirty),
+      .evict_i       (m3_evict || m5_evict),
+      .dirty_i       (m5_evict),
+      .vline_i       (m5_evict ? {m5_q.vtag, op_set(m5_q)} : {m3_q.vtag, op_set(m3_q)}),
+      .vway_i        (m5_evict ? m5_q.way : m3_q.way),
+      .vstate_i      (m5_evict ? m5_q.vstate : m3_q.vstate),
+      .slot_i        (m5_evict ? m5_q.slot : m3_q.slot),
+      .inst_rd_o     (inst_rd_o),
+      .inst_rd_data_i(inst_rd_data_i),
+      .prd_req_o     (prd_req_o),
+      .prd_rsp_i     (prd_rsp_i),
+      .dwr_req_o     (dwr_req_o),
+      .evict_o       (evict_o),
+      .ue_o          (m5_ue)
+  );
+
+  assign token_release_o = (m3_q.valid && m3_q.token && !m3_q.dirty)
+                         || (m5_q.valid && m5_q.token && m5_q.dirty);
+  assign ue_o = m5_ue;
+  assign ue_line_o = evict_o.line;
+
+  // ===========================================================================
+  // M6: INSTALL POINT
+  // ===========================================================================
+  logic inj_armed_q;
+  logic inj_tag_q;
+  logic m6_install;
+  logic m6_rset;
+
+  assign m6_install          = m6_q.valid && m6_q.install;
+  // The signature hit counts only if the transaction is still live now
+  assign m6_rset             = m6_q.sig_hit && txn_i.active;
+
+  assign tag_wr_en_o         = m6_install || (m6_q.valid && m6_q.fix);
+  assign tag_wr_set_o        = op_set(m6_q);
+  assign tag_wr_way_o        = m6_q.way;
+  assign tag_wr_entry_o      = m6_q.fix ? m6_q.entry : {^line_tag(m6_q.line), line_tag(m6_q.line)};
+  assign tag_wr_flip0_o      = m6_install && inj_armed_q;
+
+  assign inst_wr_o.valid     = m6_install;
+  assign inst_wr_o.set       = op_set(m6_q);
+  assign inst_wr_o.way       = m6_q.way;
+  assign inst_state_o.mesi   = m6_q.grant;
+  assign inst_state_o.r      = m6_rset;
+  assign inst_state_o.w      = 1'b0;
+  assign inst_state_o.p      = m6_q.prefetch && !m6_rset;
+  assign inst_state_o.poison = m6_q.poison;
+
+  assign upg_wr_o.valid      = m6_q.valid && m6_q.upgrade;
+  assign upg_wr_o.set        = op_set(m6_q);
+  assign upg_wr_o.way        = m6_q.way;
+
+  assign plru_touch_o        = inst_wr_o;
+
+  always_comb begin
+    inst_done_o             = '0;
+    inst_done_o.valid       = m6_q.valid && m6_q.kind == MOP_INST;
+    inst_done_o.kind        = m6_q.ikind;
+    inst_done_o.slot        = m6_q.slot;
+    inst_done_o.mshr        = m6_q.mshr;
+    inst_done_o.line        = m6_q.line;
+    inst_done_o.installed   = m6_q.install || m6_q.upgrade;
+    inst_done_o.keep_sharer = m6_q.keep_sharer;
+    inst_done_o.way         = m6_q.way;
+  end
+
+  assign ev_fill_o   = m6_install;
+  assign ev_repair_o = m6_q.valid && m6_q.fix;
+
+  // One flipped copy per rising edge of the injection bit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_armed_q <= 1'b0;
+      inj_tag_q   <= 1'b0;
+    end else begin
+      inj_tag_q <= cfg_i.inj_tag;
+      if (cfg_i.inj_tag && !inj_tag_q) begin
+        inj_armed_q <= 1'b1;
+      end else if (tag_wr_flip0_o) begin
+        inj_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // SET BLOCKING FOR LOADS
+  logic m7_valid_q;
+  set_t m7_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m7_valid_q <= 1'b0;
+      m7_set_q   <= '0;
+    end else begin
+      m7_valid_q <= m6_install;
+      m7_set_q   <= op_set(m6_q);
+    end
+  end
+
+  // A load that read its tag in the install cycle still sees the old tag
+  assign blk_valid_o = {
+    m7_valid_q,
+    m6_install,
+    m5_q.valid && m5_q.install,
+    m4_q.valid && m4_q.install,
+    m3_q.valid && m3_q.install
+  };
+  assign blk_set_o = {m7_set_q, op_set(m6_q), op_set(m5_q), op_set(m4_q), op_set(m3_q)};
+
+  // ===========================================================================
+  // STAGE REGISTERS AND RETRY BUFFER
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_q <= '0;
+      m2_q <= '0;
+      m3_q <= '0;
+      m4_q <= '0;
+      m5_q <= '0;
+      m6_q <= '0;
+    end else begin
+      m1_q <= m1_stall ? m1_d : m0;
+      m2_q <= m2_d;
+      m3_q <= m3_d;
+      m4_q <= m3_q;
+      m5_q <= m4_q;
+      m6_q <= m5_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rty_q <= '0;
+    end else begin
+      mop_t [RtyDepth-1:0] next;
+      mop_t                back;
+      next = rty_q;
+      if (rty_go) begin
+        for (int unsigned e = 0; e + 1 < RtyDepth; e++) begin
+          next[e] = next[e+1];
+        end
+        next[RtyDepth-1] = '0;
+      end
+      // The older op, from M2, goes in first
+      if (m2_retry) begin
+        back = m2_q;
+        back.install = 1'b0;
+        back.evict = 1'b0;
+        back.parity_wait = 1'b0;
+        for (int unsigned e = 0; e < RtyDepth; e++) begin
+          if (!next[e].valid) begin
+            next[e] = back;
+            break;
+          end
+        end
+      end
+      if (m1_retry) begin
+        back = m1_q;
+        back.parity_wait = 1'b1;
+        for (int unsigned e = 0; e < RtyDepth; e++) begin
+          if (!next[e].valid) begin
+            next[e] = back;
+            break;
+          end
+        end
+      end
+      rty_q <= next;
+    end
+  end
+
+  // INTERLOCK VIEW
+  assign m_valid_o = {
+    m6_q.valid, m5_q.valid, m4_q.valid, m3_q.valid, m2_q.valid, m1_q.valid, m0.valid
+  };
+  assign m_set_o = {
+    op_set(m6_q), op_set(m5_q), op_set(m4_q), op_set(m3_q), op_set(m2_q), op_set(m1_q), op_set(m0)
+  };
+  assign m_data_o = {
+    m6_q.install, m5_q.install, m4_q.install, m3_q.install, m2_q.install, m1_fill, 1'b0
+  };
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(RetryOverflow, (m1_retry || m2_retry) && rty_q[RtyDepth-1].valid)
+  `TN_ASSERT_NEVER(FillLinePresent, m1_fill && !m1_perr_any && m1_hit)
+  `TN_ASSERT_NEVER(WriteSetVictim, m2_go && st_ln_i.w)
+  `TN_ASSERT_NEVER(RowReadClash, m3_d.valid && m3_d.dirty && m3_q.valid && m3_q.dirty)
+  `TN_ASSERT_NEVER(RowWriteClash, m4_q.valid && m4_q.install && m5_q.valid && m5_q.install)
+  `TN_ASSERT_NEVER(TwoWbAllocs, token_take_o && token_busy_i)
+  `TN_ASSERT_NEVER(RepairWithoutSlot, rep_enter && !rep_go_q)
+  `TN_ASSERT_ONEHOT0(OneGrant, {rep_enter, rty_go, inst_go, own_go, pf_go})
+  `TN_ASSERT(CapOnlyInTxn, cap_req_o |-> txn_i.active)
+  `TN_ASSERT_KNOWN(InstReadyKnown, inst_ready_o)
+  `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_o.valid)
+  `TN_ASSERT_KNOWN(EvictKnown, evict_o.valid)
+  `TN_COVER(InstallRetried, m2_retry)
+  `TN_COVER(CapacityWait, cap_req_o)
+  `TN_COVER(PrefetchDeclined,
+            inst_done_o.valid && !inst_done_o.installed && inst_done_o.kind == INST_FILL)
+  `TN_COVER(TagLost, lost_o)
+
+endmodule

@@ -1,0 +1,108 @@
+// Pending tag repairs, searched by set.
+module tn_tag_repq
+  import tn_pkg::*;
+#(
+    parameter int unsigned Depth = 4,
+    parameter int unsigned NumPush = 4,
+    parameter int unsigned NumQuery = 3,
+    localparam int unsigned IdxW = $clog2(Depth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PUSH, one per cycle in port order, dropped when full
+    input line_ref_t [NumPush-1:0] push_i,
+
+    // HEAD AND POP
+    output line_ref_t            head_o,
+    output logic      [IdxW-1:0] head_idx_o,
+    input  logic                 pop_i,
+    input  logic      [IdxW-1:0] pop_idx_i,
+
+    // SEARCH
+    input  set_t [NumQuery-1:0] query_set_i,
+    output logic [NumQuery-1:0] query_hit_o
+);
+
+  `include "tn_assert.svh"
+
+  line_ref_t [  Depth-1:0] entry_q;
+  logic      [  Depth-1:0] free;
+  logic      [NumPush-1:0] dup;
+  logic                    push_valid;
+  line_ref_t               push;
+  logic      [   IdxW-1:0] free_idx;
+
+  // PUSH SELECT
+  always_comb begin
+    for (int unsigned k = 0; k < NumPush; k++) begin
+      dup[k] = 1'b0;
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (entry_q[e].valid && entry_q[e].set == push_i[k].set
+            && entry_q[e].way == push_i[k].way) begin
+          dup[k] = 1'b1;
+        end
+      end
+    end
+    push_valid = 1'b0;
+    push       = '0;
+    for (int k = NumPush - 1; k >= 0; k--) begin
+      if (push_i[k].valid && !dup[k]) begin
+        push_valid = 1'b1;
+        push       = push_i[k];
+      end
+    end
+  end
+
+  always_comb begin
+    free_idx = '0;
+    for (int e = Depth - 1; e >= 0; e--) begin
+      free[e] = !entry_q[e].valid || (pop_i && pop_idx_i == IdxW'(e));
+      if (free[e]) begin
+        free_idx = IdxW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      if (pop_i) begin
+        entry_q[pop_idx_i].valid <= 1'b0;
+      end
+      if (push_valid && |free) begin
+        entry_q[free_idx] <= push;
+      end
+    end
+  end
+
+  // HEAD
+  always_comb begin
+    head_o     = '0;
+    head_idx_o = '0;
+    for (int e = Depth - 1; e >= 0; e--) begin
+      if (entry_q[e].valid) begin
+        head_o     = entry_q[e];
+        head_idx_o = IdxW'(e);
+      end
+    end
+  end
+
+  // SEARCH
+  always_comb begin
+    for (int unsigned q = 0; q < NumQuery; q++) begin
+      query_hit_o[q] = 1'b0;
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (entry_q[e].valid && entry_q[e].set == query_set_i[q]) begin
+          query_hit_o[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(PopInvalid, pop_i && !entry_q[pop_idx_i].valid)
+  `TN_ASSERT_KNOWN(PopKnown, pop_i)
+
+endmodule

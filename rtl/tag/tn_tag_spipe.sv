@@ -1,0 +1,693 @@
+// S pipe: snoops, scrubs and store drains on tag copy 2.
+module tn_tag_spipe
+  import tn_pkg::*;
+#(
+    parameter int unsigned NumMStages = 7  // M0 to M6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // REQUESTERS
+    input  s_snp_req_t    snp_req_i,
+    output logic          snp_ready_o,
+    output s_snp_done_t   snp_done_o,
+    input  s_drain_req_t  drain_req_i,
+    output logic          drain_ready_o,
+    output s_drain_done_t drain_done_o,
+    input  scrub_req_t    scrub_req_i,
+    output logic          scrub_ready_o,
+
+    // TAG COPY 2
+    output logic               tag_rd_en_o,
+    output set_t               tag_rd_set_o,
+    input  logic [TagRowW-1:0] tag_row_i,
+
+    // LINE STATE
+    output set_t                        st_rd_set_o,
+    input  line_state_t [  NumWays-1:0] st_rd_i,
+    output line_ref_t                   st_ln_ref_o,
+    input  line_state_t                 st_ln_i,
+    output line_ref_t                   snp_wr_o,
+    output mesi_e                       snp_mesi_o,
+    output line_ref_t                   drain_wr_o,
+    output logic                        drain_w_o,
+    output logic                        drain_poison_o,
+    output line_ref_t                   poison_o,
+    input  line_ref_t   [NumRetire-1:0] ret_rset_i,
+    output line_ref_t                   s_loss_o,
+
+    // CONFLICT CHECK
+    output sig_req_t     sig_s_req_o,
+    output s_snp_check_t snp_check_o,
+
+    // WRITEBACK BUFFER
+    output clean_t      clean_o,
+    output line_query_t wb_s_query_o,
+    input  logic        wb_s_hit_i,
+    input  logic        wb_free_i,
+    input  logic        token_busy_i,
+    output logic        token_take_o,
+    output logic        token_release_o,
+
+    // DATA ARRAY
+    output prd_req_t prd_req_o,
+    input  prd_rsp_t prd_rsp_i,
+    output dwr_req_t dwr_req_o,
+
+    // INTERLOCKS
+    input  logic [NumMStages-1:0] m_valid_i,
+    input  set_t [NumMStages-1:0] m_set_i,
+    input  logic [NumMStages-1:0] m_data_i,
+    input  logic                  rep_go_i,
+    output logic                  s0_valid_o,
+    output set_t                  s0_set_o,
+    output logic [           6:1] s_valid_o,
+    output set_t [           6:1] s_set_o,
+
+    // TAG REPAIR
+    output line_ref_t rep_push_o,
+    output set_t      rpl_set_o,
+    input  logic      rpl_pend_i,
+
+    // TRANSACTIONS AND STATUS
+    /* verilator lint_off UNUSEDSIGNAL */  // only some fields are used
+    input  txn_state_t txn_i,
+    input  cfg_t       cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       ev_snp_shared_o,
+    output logic       ev_snp_inv_peer_o,
+    output logic       ev_snp_inv_evict_o,
+    output logic       ue_o,
+    output line_addr_t ue_line_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned NumRpl = 2;
+
+  typedef enum logic [1:0] {
+    SOP_SNOOP = 2'd0,
+    SOP_SCRUB = 2'd1,
+    SOP_DRAIN = 2'd2
+  } sop_e;
+
+  typedef struct packed {
+    logic                 valid;
+    sop_e                 kind;
+    line_addr_t           line;
+    way_t                 way;      // scrub way, then the hit way
+    logic                 half;
+    logic [SnpQDepth-1:0] slot;
+    snp_op_e              snp_op;
+    logic                 evict;
+    logic [SmbIdW-1:0]    smb;
+    logic                 txn;
+    logic [BeatBytes-1:0] mask;
+    logic [BeatW-1:0]     data;
+    logic                 hit;
+    logic                 act;      // the op goes on to read or write the line
+    logic                 clean;
+    logic                 token;
+    logic                 drop;
+    logic                 rd0;      // row read in S2, own half (row 0 for a snoop)
+    logic                 rd1;      // row read in S3, the other half
+    drain_result_e        result;
+    logic                 present;
+    line_state_t          state;
+    logic                 keep;     // line still present after the op
+  } sop_t;
+
+  typedef struct packed {
+    logic [BeatW-1:0]    data;
+    logic [RowWords-1:0] ce;
+    logic [RowWords-1:0] ue;
+  } row_t;
+
+  function automatic logic partial_mask(logic [BeatBytes-1:0] mask);
+    logic part;
+    part = 1'b0;
+    for (int unsigned i = 0; i < RowWords; i++) begin
+      if (|mask[i*8+:8] && !(&mask[i*8+:8])) begin
+        part = 1'b1;
+      end
+    end
+    return part;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the helpers look at a few fields of the op
+  function automatic logic may_rd0(sop_t op);
+    return op.kind != SOP_DRAIN || op.txn || partial_mask(op.mask);
+  endfunction
+
+  function automatic logic may_rd1(sop_t op);
+    return op.kind == SOP_SNOOP || (op.kind == SOP_DRAIN && op.txn);
+  endfunction
+
+  // Last stage in which the op still writes state or data
+  function automatic int unsigned last_write(sop_t op);
+    return (op.kind == SOP_SNOOP) ? 2 : 5;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sop_t s1_q, s2_q, s3_q, s4_q, s5_q, s6_q;
+  sop_t s1_d, s2_d, s3_d, s4_d, s5_d, s6_d;
+  sop_t [6:1] stage;
+
+  assign stage = {s6_q, s5_q, s4_q, s3_q, s2_q, s1_q};
+
+  // ===========================================================================
+  // S0: ARBITRATION AND INTERLOCKS
+  // ===========================================================================
+  s_snp_req_t [NumRpl-1:0] rpl_q;
+  logic                    rpl_push;
+  logic                    rpl_pop;
+  sop_t                    cand_rpl;
+  sop_t                    cand_snp;
+  sop_t                    cand_scrub;
+  sop_t                    cand_drain;
+  logic                    ok_rpl;
+  logic                    ok_snp;
+  logic                    ok_scrub;
+  logic                    ok_drain;
+  sop_t                    s0;
+
+  function automatic sop_t snoop_op(s_snp_req_t req);
+    sop_t op;
+    op        = '0;
+    op.valid  = req.valid;
+    op.kind   = SOP_SNOOP;
+    op.line   = req.line;
+    op.slot   = req.slot;
+    op.snp_op = req.op;
+    op.evict  = req.evict;
+    return op;
+  endfunction
+
+  always_comb begin
+    cand_rpl         = snoop_op(rpl_q[0]);
+    cand_rpl.valid   = rpl_q[0].valid && !rpl_pend_i;
+
+    cand_snp         = snoop_op(snp_req_i);
+    cand_snp.valid   = snp_req_i.valid && !rpl_q[0].valid;
+
+    cand_scrub       = '0;
+    cand_scrub.valid = scrub_req_i.valid && cfg_i.scrub_en;
+    cand_scrub.kind  = SOP_SCRUB;
+    cand_scrub.line  = scrub_req_i.line;
+    cand_scrub.way   = scrub_req_i.way;
+    cand_scrub.half  = scrub_req_i.half;
+
+    cand_drain       = '0;
+    cand_drain.valid = drain_req_i.valid;
+    cand_drain.kind  = SOP_DRAIN;
+    cand_drain.line  = drain_req_i.line;
+    cand_drain.half  = drain_req_i.half;
+    cand_drain.smb   = drain_req_i.smb;
+    cand_drain.txn   = drain_req_i.txn;
+    cand_drain.mask  = drain_req_i.mask;
+    cand_drain.data  = drain_req_i.data;
+  end
+
+  function automatic logic s0_free(sop_t cand, sop_t [6:1] stages, logic [NumMStages-1:0] m_valid,
+                                   set_t [NumMStages-1:0] m_set, logic [NumMStages-1:0] m_data,
+                                   logic rep_go);
+    set_t set;
+    logic free;
+    set  = line_set(cand.line);
+    free = cand.valid && !rep_go;
+    for (int unsigned k = 1; k < NumMStages; k++) begin
+      if (m_valid[k] && m_set[k] == set) begin
+        free = 1'b0;
+      end
+      if (k <= 5 && m_valid[k] && m_data[k] && set_bank(m_set[k]) == set_bank(set)) begin
+        free = 1'b0;
+      end
+    end
+    for (int unsigned k = 1; k <= 5; k++) begin
+      if (stages[k].valid && line_set(stages[k].line) == set && k <= last_write(stages[k])) begin
+        free = 1'b0;
+      end
+    end
+    // An S3 read of the op ahead blocks an S2 read, one S pipe row read per cycle
+    if (stages[1].valid && may_rd1(stages[1]) && may_rd0(cand)) begin
+      free = 1'b0;
+    end
+    return free;
+  endfunction
+
+  always_comb begin
+    ok_rpl = s0_free(cand_rpl, stage, m_valid_i, m_set_i, m_data_i, rep_go_i);
+    ok_snp = s0_free(cand_snp, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl;
+    ok_scrub = s0_free(cand_scrub, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
+        !ok_snp;
+    ok_drain = s0_free(cand_drain, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
+        !ok_snp && !ok_scrub;
+
+    s0 = '0;
+    if (ok_rpl) begin
+      s0 = cand_rpl;
+    end else if (ok_snp) begin
+      s0 = cand_snp;
+    end else if (ok_scrub) begin
+      s0 = cand_scrub;
+    end else if (ok_drain) begin
+      s0 = cand_drain;
+    end
+  end
+
+  assign rpl_pop           = ok_rpl;
+  assign snp_ready_o       = ok_snp;
+  assign drain_ready_o     = ok_drain;
+  // Scrubs are dropped while scrubbing is off
+  assign scrub_ready_o     = ok_scrub || !cfg_i.scrub_en;
+
+  assign tag_rd_en_o       = s0.valid;
+  assign tag_rd_set_o      = line_set(s0.line);
+
+  assign sig_s_req_o.valid = s0.valid && s0.kind == SOP_SNOOP;
+  assign sig_s_req_o.line  = s0.line;
+
+  assign s0_valid_o        = s0.valid;
+  assign s0_set_o          = line_set(s0.line);
+
+  for (genvar k = 1; k <= 6; k++) begin : g_stage_out
+    assign s_valid_o[k] = stage[k].valid;
+    assign s_set_o[k]   = line_set(stage[k].line);
+  end
+
+  // ===========================================================================
+  // S1: TAG COMPARE, CONFLICT CHECK, OWNERSHIP
+  // ===========================================================================
+  logic        [NumWays-1:0] s1_valid_ways;
+  logic        [NumWays-1:0] s1_match;
+  /* verilator lint_off UNUSEDSIGNAL */  // per-way parity, only the summary is used
+  logic        [NumWays-1:0] s1_perr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      s1_hit;
+  way_t                      s1_hit_way;
+  logic                      s1_perr_any;
+  way_t                      s1_perr_way;
+  line_state_t               s1_state;
+  logic                      s1_partial;
+
+  assign st_rd_set_o = line_set(s1_q.line);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      s1_valid_ways[w] = st_rd_i[w].mesi != MESI_I;
+    end
+  end
+
+  tn_tag_cmp u_cmp (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .check_i   (s1_q.valid),
+      .row_i     (tag_row_i),
+      .tag_i     (line_tag(s1_q.line)),
+      .valid_i   (s1_valid_ways),
+      .match_o   (s1_match),
+      .perr_o    (s1_perr),
+      .hit_o     (s1_hit),
+      .hit_way_o (s1_hit_way),
+      .perr_any_o(s1_perr_any),
+      .perr_way_o(s1_perr_way)
+  );
+
+  // A retire in this cycle is ordered before the snoop
+  always_comb begin
+    s1_state = s1_hit ? st_rd_i[s1_hit_way] : '{mesi: MESI_I, default: '0};
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      if (ret_rset_i[k].valid && ret_rset_i[k].set == line_set(
+              s1_q.line
+          ) && ret_rset_i[k].way == s1_hit_way && s1_hit && txn_i.active) begin
+        s1_state.r = 1'b1;
+      end
+    end
+  end
+
+  assign s1_partial          = partial_mask(s1_q.mask);
+
+  assign snp_check_o.valid   = s1_q.valid && s1_q.kind == SOP_SNOOP && !s1_perr_any;
+  assign snp_check_o.slot    = s1_q.slot;
+  assign snp_check_o.op      = s1_q.snp_op;
+  assign snp_check_o.evict   = s1_q.evict;
+  assign snp_check_o.line    = s1_q.line;
+  assign snp_check_o.present = s1_hit;
+  assign snp_check_o.state   = s1_state;
+
+  assign ev_snp_shared_o     = snp_check_o.valid && s1_q.snp_op == SNP_SHARED;
+  assign ev_snp_inv_peer_o   = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && !s1_q.evict;
+  assign ev_snp_inv_evict_o  = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && s1_q.evict;
+
+  assign wb_s_query_o.valid  = s1_q.valid && s1_q.kind == SOP_DRAIN;
+  assign wb_s_query_o.line   = s1_q.line;
+
+  assign rep_push_o.valid    = s1_q.valid && s1_perr_any;
+  assign rep_push_o.set      = line_set(s1_q.line);
+  assign rep_push_o.way      = s1_perr_way;
+
+  // A snoop that meets a parity error waits in the replay buffer for the repair
+  assign rpl_push            = s1_q.valid && s1_q.kind == SOP_SNOOP && s1_perr_any;
+
+  always_comb begin
+    s2_d         = s1_q;
+    s2_d.hit     = s1_hit;
+    s2_d.way     = (s1_q.kind == SOP_SCRUB) ? s1_q.way : s1_hit_way;
+    s2_d.state   = s1_state;
+    s2_d.act     = 1'b0;
+    s2_d.clean   = 1'b0;
+    s2_d.token   = 1'b0;
+    s2_d.drop    = 1'b0;
+    s2_d.rd0     = 1'b0;
+    s2_d.rd1     = 1'b0;
+    s2_d.result  = DRAIN_DONE;
+    token_take_o = 1'b0;
+
+    unique case (s1_q.kind)
+      SOP_SNOOP: begin
+        s2_d.valid = s1_q.valid && !s1_perr_any;
+        s2_d.act   = s1_hit;
+      end
+      SOP_SCRUB: begin
+        s2_d.act = !s1_perr_any && s1_match[s1_q.way];
+        s2_d.rd0 = s2_d.act;
+      end
+      SOP_DRAIN: begin
+        if (s1_q.txn && !txn_i.active) begin
+          s2_d.result = DRAIN_DROPPED;
+          s2_d.drop   = 1'b1;
+        end else if (s1_perr_any) begin
+          s2_d.result = DRAIN_RETRY;
+        end else if (!s1_hit || !(s1_state.mesi inside {MESI_E, MESI_M})) begin
+          s2_d.result = DRAIN_NOT_OWNED;
+        end else if (s1_state.w && !s1_q.txn) begin
+          // A plain store never lands on speculative data, so it waits for the commit or abort
+          s2_d.result = DRAIN_RETRY;
+        end else if (s1_q.txn && s1_state.mesi == MESI_M && !s1_state.w) begin
+          if (!wb_s_hit_i && wb_free_i && !token_busy_i) begin
+            s2_d.act     = 1'b1;
+            s2_d.clean   = 1'b1;
+            s2_d.token   = 1'b1;
+            s2_d.rd0     = 1'b1;
+            s2_d.rd1     = 1'b1;
+            token_take_o = s1_q.valid;
+          end else begin
+            s2_d.result = DRAIN_RETRY;
+          end
+        end else begin
+          s2_d.act = 1'b1;
+          s2_d.rd0 = s1_partial;
+        end
+      end
+      default: begin
+        s2_d.valid = 1'b0;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // S2: ABORT VIEW, SNOOP ACTION, ROW READS
+  // ===========================================================================
+  logic  s2_present;
+  mesi_e s2_mesi;
+  logic  s2_data;
+  logic  s2_drop;
+
+  assign st_ln_ref_o.valid = s2_q.valid && s2_q.hit;
+  assign st_ln_ref_o.set   = line_set(s2_q.line);
+  assign st_ln_ref_o.way   = s2_q.way;
+
+  // The abort raised by this snoop's check lands now, so the action is decided here
+  always_comb begin
+    s2_present = s2_q.hit && st_ln_i.mesi != MESI_I;
+    s2_mesi    = st_ln_i.mesi;
+    s2_data    = 1'b0;
+    if (s2_present) begin
+      if (s2_q.snp_op == SNP_SHARED && !st_ln_i.w) begin
+        s2_mesi = MESI_S;
+        s2_data = st_ln_i.mesi == MESI_M;
+      end else begin
+        s2_mesi = MESI_I;
+        s2_data = st_ln_i.mesi == MESI_M && !st_ln_i.w;
+      end
+    end
+  end
+
+  assign s2_drop        = s2_q.drop || (s2_q.kind == SOP_DRAIN && s2_q.txn && !txn_i.active);
+
+  assign snp_wr_o.valid = s2_q.valid && s2_q.kind == SOP_SNOOP && s2_present;
+  assign snp_wr_o.set   = line_set(s2_q.line);
+  assign snp_wr_o.way   = s2_q.way;
+  assign snp_mesi_o     = s2_mesi;
+
+  assign s_loss_o.valid = snp_wr_o.valid && s2_mesi == MESI_I;
+  assign s_loss_o.set   = snp_wr_o.set;
+  assign s_loss_o.way   = snp_wr_o.way;
+
+  always_comb begin
+    s3_d = s2_q;
+    if (s2_q.kind == SOP_SNOOP) begin
+      s3_d.present = s2_present;
+      s3_d.state   = s2_present ? st_ln_i : '{mesi: MESI_I, default: '0};
+      s3_d.act     = s2_present;
+      s3_d.rd0     = s2_data;
+      s3_d.rd1     = s2_data;
+      s3_d.keep    = s2_present && s2_mesi != MESI_I;
+    end else begin
+      s3_d.drop = s2_drop;
+      s3_d.rd0  = s2_q.rd0 && !s2_drop;
+      s3_d.rd1  = s2_q.rd1 && !s2_drop;
+      s3_d.keep = s2_q.act;
+    end
+  end
+
+  // ROW READ PORT
+  logic s2_rd;
+  logic s3_rd;
+
+  assign s2_rd = s3_d.valid && s3_d.rd0;
+  assign s3_rd = s3_q.valid && s3_q.rd1;
+
+  always_comb begin
+    prd_req_o = '0;
+    if (s2_rd) begin
+      prd_req_o.valid = 1'b1;
+      prd_req_o.bank = set_bank(line_set(s2_q.line));
+      prd_req_o.row =
+          row_addr(line_set(s2_q.line), s2_q.way, (s2_q.kind == SOP_SNOOP) ? 1'b0 : s2_q.half);
+    end else if (s3_rd) begin
+      prd_req_o.valid = 1'b1;
+      prd_req_o.bank = set_bank(line_set(s3_q.line));
+      prd_req_o.row =
+          row_addr(line_set(s3_q.line), s3_q.way, (s3_q.kind == SOP_SNOOP) ? 1'b1 : !s3_q.half);
+    end
+  end
+
+  // ===========================================================================
+  // S3 TO S5: ROW DATA, DRAIN AND SCRUB WRITES
+  // ===========================================================================
+  row_t row_a_s5_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // correctable flags matter only to the S5 write
+  row_t row_a_s6_q;
+  row_t row_b_s6_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s3_drop;
+  logic s4_drop;
+  logic s5_drop;
+
+  assign s3_drop = s3_q.drop || (s3_q.kind == SOP_DRAIN && s3_q.txn && !txn_i.active);
+  assign s4_drop = s4_q.drop || (s4_q.kind == SOP_DRAIN && s4_q.txn && !txn_i.active);
+  assign s5_drop = s5_q.drop || (s5_q.kind == SOP_DRAIN && s5_q.txn && !txn_i.active);
+
+  always_comb begin
+    s4_d      = s3_q;
+    s4_d.drop = s3_drop;
+    s5_d      = s4_q;
+    s5_d.drop = s4_drop;
+    s6_d      = s5_q;
+    s6_d.drop = s5_drop;
+  end
+
+  // Merge a drain into its row: whole words need no read, partial words take
+  // the corrected old bytes, and words the store does not touch are not written.
+  logic [RowWords-1:0] s5_touch;
+  logic [RowWords-1:0] s5_partial;
+  logic [   BeatW-1:0] s5_merged;
+  logic                s5_write;
+  logic                s5_poison;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RowWords; i++) begin
+      s5_touch[i]   = |s5_q.mask[i*8+:8];
+      s5_partial[i] = s5_touch[i] && !(&s5_q.mask[i*8+:8]);
+    end
+    for (int unsigned b = 0; b < BeatBytes; b++) begin
+      s5_merged[b*8+:8] = s5_q.mask[b] ? s5_q.data[b*8+:8] : row_a_s5_q.data[b*8+:8];
+    end
+    s5_poison = |(s5_partial & row_a_s5_q.ue);
+  end
+
+  assign s5_write = s5_q.valid && s5_q.act && !s5_drop;
+
+  always_comb begin
+    dwr_req_o      = '0;
+    dwr_req_o.bank = set_bank(line_set(s5_q.line));
+    dwr_req_o.row  = row_addr(line_set(s5_q.line), s5_q.way, s5_q.half);
+    if (s5_write && s5_q.kind == SOP_DRAIN) begin
+      dwr_req_o.valid = |s5_touch;
+      dwr_req_o.data  = s5_merged;
+      dwr_req_o.words = s5_touch;
+    end else if (s5_write && s5_q.kind == SOP_SCRUB) begin
+      // A scrub writes back only the words still holding a correctable error
+      dwr_req_o.valid = |(row_a_s5_q.ce & ~row_a_s5_q.ue);
+      dwr_req_o.data  = row_a_s5_q.data;
+      dwr_req_o.words = row_a_s5_q.ce & ~row_a_s5_q.ue;
+    end
+  end
+
+  assign drain_wr_o.valid = s5_write && s5_q.kind == SOP_DRAIN;
+  assign drain_wr_o.set   = line_set(s5_q.line);
+  assign drain_wr_o.way   = s5_q.way;
+  assign drain_w_o        = s5_q.txn;
+  assign drain_poison_o   = s5_poison;
+
+  // ===========================================================================
+  // S6: RESULTS
+  // ===========================================================================
+  logic                s6_ue;
+  logic [LineBits-1:0] s6_line_data;
+
+  assign s6_ue = (s6_q.rd0 && |row_a_s6_q.ue) || (s6_q.rd1 && |row_b_s6_q.ue);
+
+  // Row A holds the own half and row B the other one. A snoop reads row 0 first.
+  assign s6_line_data = (s6_q.kind == SOP_DRAIN && s6_q.half) ?
+                        {row_a_s6_q.data, row_b_s6_q.data} : {row_b_s6_q.data, row_a_s6_q.data};
+
+  always_comb begin
+    snp_done_o            = '0;
+    snp_done_o.valid      = s6_q.valid && s6_q.kind == SOP_SNOOP;
+    snp_done_o.slot       = s6_q.slot;
+    snp_done_o.present    = s6_q.present;
+    snp_done_o.state      = s6_q.state;
+    snp_done_o.data_valid = s6_q.rd0;
+    snp_done_o.poison     = s6_q.rd0 && (s6_ue || s6_q.state.poison);
+    snp_done_o.data       = s6_q.rd0 ? s6_line_data : '0;
+  end
+
+  always_comb begin
+    drain_done_o        = '0;
+    drain_done_o.valid  = s6_q.valid && s6_q.kind == SOP_DRAIN;
+    drain_done_o.smb    = s6_q.smb;
+    drain_done_o.result = s6_q.drop ? DRAIN_DROPPED : s6_q.act ? DRAIN_DONE : s6_q.result;
+  end
+
+  always_comb begin
+    clean_o        = '0;
+    clean_o.valid  = s6_q.valid && s6_q.kind == SOP_DRAIN && s6_q.clean && !s6_q.drop;
+    clean_o.line   = s6_q.line;
+    clean_o.poison = s6_ue || s6_q.state.poison;
+    clean_o.data   = s6_line_data;
+  end
+
+  assign token_release_o = s6_q.valid && s6_q.token;
+
+  // A double-bit error marks a line that stays present
+  assign poison_o.valid  = s6_q.valid && s6_q.keep && s6_ue;
+  assign poison_o.set    = line_set(s6_q.line);
+  assign poison_o.way    = s6_q.way;
+
+  assign ue_o            = s6_q.valid && s6_ue;
+  assign ue_line_o       = s6_q.line;
+
+  // ===========================================================================
+  // STAGE REGISTERS
+  // ===========================================================================
+  always_comb begin
+    s1_d = s0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      s4_q <= '0;
+      s5_q <= '0;
+      s6_q <= '0;
+    end else begin
+      s1_q <= s1_d;
+      s2_q <= s2_d;
+      s3_q <= s3_d;
+      s4_q <= s4_d;
+      s5_q <= s5_d;
+      s6_q <= s6_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_a_s5_q <= '0;
+      row_a_s6_q <= '0;
+      row_b_s6_q <= '0;
+    end else begin
+      if (s4_q.valid && s4_q.rd0) begin
+        row_a_s5_q <= prd_rsp_i;
+      end
+      row_a_s6_q <= row_a_s5_q;
+      if (s5_q.valid && s5_q.rd1) begin
+        row_b_s6_q <= prd_rsp_i;
+      end
+    end
+  end
+
+  // REPLAY BUFFER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpl_q <= '0;
+    end else begin
+      s_snp_req_t [NumRpl-1:0] next;
+      s_snp_req_t              entry;
+      next = rpl_q;
+      if (rpl_pop) begin
+        next[0] = next[1];
+        next[1] = '0;
+      end
+      if (rpl_push) begin
+        entry       = '0;
+        entry.valid = 1'b1;
+        entry.slot  = s1_q.slot;
+        entry.op    = s1_q.snp_op;
+        entry.evict = s1_q.evict;
+        entry.line  = s1_q.line;
+        if (!next[0].valid) begin
+          next[0] = entry;
+        end else begin
+          next[1] = entry;
+        end
+      end
+      rpl_q <= next;
+    end
+  end
+
+  assign rpl_set_o = line_set(rpl_q[0].line);
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(ReadPortClash, s2_rd && s3_rd)
+  `TN_ASSERT_NEVER(ReplayOverflow, rpl_push && rpl_q[1].valid && !rpl_pop)
+  `TN_ASSERT_NEVER(SnoopWhileReplaying, snp_ready_o && rpl_q[0].valid)
+  `TN_ASSERT_NEVER(SnoopDataFromWriteSet, snp_wr_o.valid && s2_data && st_ln_i.w)
+  `TN_ASSERT_NEVER(SharedSnoopOnWriteSet, snp_wr_o.valid && s2_q.snp_op == SNP_SHARED && st_ln_i.w)
+  `TN_ASSERT_NEVER(
+      CommitUnderTxnDrain,
+      txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
+  `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
+  `TN_ASSERT_KNOWN(SnoopReadyKnown, snp_ready_o)
+  `TN_ASSERT_KNOWN(DrainReadyKnown, drain_ready_o)
+  `TN_ASSERT_KNOWN(ScrubReadyKnown, scrub_ready_o)
+  `TN_ASSERT_ONEHOT0(OneGrant, {ok_rpl, ok_snp, ok_scrub, ok_drain})
+  `TN_ASSERT_ONEHOT0(SnoopSlotOneHot, snp_req_i.slot & {SnpQDepth{snp_req_i.valid}})
+  `TN_COVER(DrainClean, clean_o.valid)
+  `TN_COVER(DrainDropped, drain_done_o.valid && drain_done_o.result == DRAIN_DROPPED)
+  `TN_COVER(SnoopReplayed, rpl_push)
+
+endmodule

@@ -1,0 +1,174 @@
+// Line state flops of all 1,024 lines, with the commit and abort view.
+module tn_tag_state
+  import tn_pkg::*;
+#(
+    parameter int unsigned NumSetRd  = 4,
+    parameter int unsigned NumLineRd = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // TRANSACTION PULSES
+    input logic commit_i,
+    input logic abort_i,
+    input logic active_i,
+
+    // READS
+    input  set_t        [ NumSetRd-1:0]              rd_set_i,
+    output line_state_t [ NumSetRd-1:0][NumWays-1:0] rd_state_o,
+    input  line_ref_t   [NumLineRd-1:0]              ln_ref_i,
+    output line_state_t [NumLineRd-1:0]              ln_state_o,
+
+    // S PIPE WRITES
+    input line_ref_t snp_wr_i,
+    input mesi_e     snp_mesi_i,
+    input line_ref_t drain_wr_i,
+    input logic      drain_w_i,
+    input logic      drain_poison_i,
+    input line_ref_t s_poison_i,
+
+    // M PIPE WRITES
+    input line_ref_t   inval_wr_i,
+    input line_ref_t   inst_wr_i,
+    input line_state_t inst_state_i,
+    input line_ref_t   upg_wr_i,
+
+    // LOAD SIDE WRITES
+    input line_ref_t [ NumRetire-1:0] ret_rset_i,
+    input line_ref_t [NumLdPorts-1:0] pclr_i,
+    input line_ref_t [NumLdPorts-1:0] poison_i,
+
+    output logic pf_useful_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam line_state_t StateInvalid = '{mesi: MESI_I, default: '0};
+
+  function automatic line_state_t eff_view(line_state_t st, logic commit, logic abort);
+    line_state_t view;
+    view = st;
+    if (abort && st.w) begin
+      view = StateInvalid;
+    end else if (commit && st.w) begin
+      view.mesi = MESI_M;
+    end
+    if (commit || abort) begin
+      view.r = 1'b0;
+      view.w = 1'b0;
+    end
+    return view;
+  endfunction
+
+  function automatic logic ref_hit(line_ref_t ref_in, set_t set, way_t way);
+    return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
+  endfunction
+
+  line_state_t [NumWays-1:0] state_q[NumSets];
+  line_state_t [NumWays-1:0] state_d[NumSets];
+
+  // NEXT STATE
+  always_comb begin
+    for (int unsigned s = 0; s < NumSets; s++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        line_state_t next;
+        next = eff_view(state_q[s][w], commit_i, abort_i);
+
+        if (ref_hit(snp_wr_i, set_t'(s), way_t'(w))) begin
+          if (snp_mesi_i == MESI_I) begin
+            next = StateInvalid;
+          end else begin
+            next.mesi = snp_mesi_i;
+          end
+        end
+
+        if (ref_hit(inval_wr_i, set_t'(s), way_t'(w))) begin
+          next = StateInvalid;
+        end
+        if (ref_hit(inst_wr_i, set_t'(s), way_t'(w))) begin
+          next = inst_state_i;
+        end
+        if (ref_hit(upg_wr_i, set_t'(s), way_t'(w))) begin
+          next.mesi = MESI_M;
+        end
+
+        if (ref_hit(drain_wr_i, set_t'(s), way_t'(w))) begin
+          next.mesi   = MESI_M;
+          next.w      = next.w | drain_w_i;
+          next.poison = next.poison | drain_poison_i;
+        end
+        if (ref_hit(s_poison_i, set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
+          next.poison = 1'b1;
+        end
+
+        // Retire sets R only on a valid line inside a live transaction
+        for (int unsigned k = 0; k < NumRetire; k++) begin
+          if (ref_hit(ret_rset_i[k], set_t'(s), way_t'(w)) && active_i && next.mesi != MESI_I) begin
+            next.r = 1'b1;
+          end
+        end
+
+        for (int unsigned k = 0; k < NumLdPorts; k++) begin
+          if (ref_hit(pclr_i[k], set_t'(s), way_t'(w))) begin
+            next.p = 1'b0;
+          end
+          if (ref_hit(poison_i[k], set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
+            next.poison = 1'b1;
+          end
+        end
+
+        state_d[s][w] = next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NumSets; s++) begin
+        state_q[s] <= '{default: StateInvalid};
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSets; s++) begin
+        state_q[s] <= state_d[s];
+      end
+    end
+  end
+
+  // READ PORTS
+  always_comb begin
+    for (int unsigned k = 0; k < NumSetRd; k++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        rd_state_o[k][w] = eff_view(state_q[rd_set_i[k]][w], commit_i, abort_i);
+      end
+    end
+    for (int unsigned k = 0; k < NumLineRd; k++) begin
+      ln_state_o[k] = eff_view(state_q[ln_ref_i[k].set][ln_ref_i[k].way], commit_i, abort_i);
+    end
+  end
+
+  // USEFUL PREFETCHES
+  always_comb begin
+    pf_useful_o = 1'b0;
+    for (int unsigned k = 0; k < NumLdPorts; k++) begin
+      if (pclr_i[k].valid && state_q[pclr_i[k].set][pclr_i[k].way].p) begin
+        pf_useful_o = 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(CommitWithAbort, commit_i && abort_i)
+  `TN_ASSERT_NEVER(SnoopInstallSameLine,
+                   snp_wr_i.valid && inst_wr_i.valid && snp_wr_i.set == inst_wr_i.set)
+  `TN_ASSERT_NEVER(DrainInstallSameSet,
+                   drain_wr_i.valid && inst_wr_i.valid && drain_wr_i.set == inst_wr_i.set)
+  `TN_ASSERT_NEVER(DrainIntoInvalid, drain_wr_i.valid && eff_view(
+                   state_q[drain_wr_i.set][drain_wr_i.way], commit_i, abort_i).mesi == MESI_I)
+  `TN_ASSERT_NEVER(InstallOverValid,
+                   inst_wr_i.valid && state_q[inst_wr_i.set][inst_wr_i.way].mesi != MESI_I)
+  `TN_ASSERT_NEVER(UpgradeNotShared, upg_wr_i.valid && eff_view(
+                   state_q[upg_wr_i.set][upg_wr_i.way], commit_i, abort_i).mesi != MESI_S)
+  `TN_ASSERT_KNOWN(CommitKnown, commit_i)
+  `TN_ASSERT_KNOWN(AbortKnown, abort_i)
+
+endmodule
