@@ -463,8 +463,9 @@ module tn_lsu_pipe
   assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;
   assign replay_ev_o = (c3_live && !c3_q.replay && c3_q.kind == LD_REPLAY) ? c3_q.cause : RPL_NONE;
 
-  assign err_o.valid = c3_live && !c3_q.replay && c3_q.err == LDERR_MISALIGNED;
-  assign err_o.cause = ERR_LD_MISALIGNED;
+  assign err_o.valid = c3_live && !c3_q.replay
+                       && (c3_q.err == LDERR_MISALIGNED || c3_q.err == LDERR_UNCORR);
+  assign err_o.cause = (c3_q.err == LDERR_UNCORR) ? ERR_ECC_UNCORR : ERR_LD_MISALIGNED;
   assign err_o.addr = c3_q.addr;
 
   // IN-FLIGHT NOTICES

@@ -672,6 +672,10 @@ module tn_mshr
         end else begin
           rd_err_q.cause <= ERR_FAB_CREDIT;
         end
+      end else if (rd_accept && rdat_i.poison) begin
+        rd_err_q.valid <= 1'b1;
+        rd_err_q.addr  <= {rd_mshr.line, {OffW{1'b0}}};
+        rd_err_q.cause <= ERR_POISON_FILL;
       end
 
       if (rs_err_q.valid && !rd_err_q.valid) begin

@@ -61,7 +61,8 @@ module tn_tag
     output dwr_req_t [1:0] dwr_req_o,
 
     // TRANSACTIONS
-    input txn_state_t txn_i,
+    input  txn_state_t txn_i,
+    output abort_req_t abort_o,
 
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
@@ -351,6 +352,7 @@ module tn_tag
   line_addr_t                  m_ue_line;
   logic                        lost;
   logic                        dirty_lost;
+  logic                        txn_lost;
   line_addr_t                  lost_line;
 
   tn_tag_spipe #(
@@ -487,10 +489,14 @@ module tn_tag
       .ev_repair_o      (ev_repair),
       .lost_o           (lost),
       .dirty_lost_o     (dirty_lost),
+      .txn_lost_o       (txn_lost),
       .lost_line_o      (lost_line),
       .ue_o             (m_ue),
       .ue_line_o        (m_ue_line)
   );
+
+  // A read-set or write-set line that lost its tag can no longer be checked by snoops
+  assign abort_o = '{valid: txn_lost, cause: CAUSE_UNCORR};
 
   // ===========================================================================
   // EVENTS

@@ -96,6 +96,7 @@ module tn_tag_mpipe
     output logic       ev_repair_o,
     output logic       lost_o,
     output logic       dirty_lost_o,
+    output logic       txn_lost_o,
     output line_addr_t lost_line_o,
     output logic       ue_o,
     output line_addr_t ue_line_o
@@ -552,6 +553,7 @@ module tn_tag_mpipe
 
   assign lost_o = m2_q.valid && m2_q.lost;
   assign dirty_lost_o = lost_o && st_ln_i.mesi == MESI_M && !st_ln_i.w;
+  assign txn_lost_o = lost_o && (st_ln_i.r || st_ln_i.w);
   assign lost_line_o = {m2_q.vtag, op_set(m2_q)};
 
   mop_t m3_d;

@@ -22,6 +22,7 @@ module tn_txn
     input lsu_txn_ev_t lsu_ev_i,
     input abort_req_t  snp_abort_i,
     input abort_req_t  cap_abort_i,
+    input abort_req_t  tag_abort_i,
     input logic        smb_txn_busy_i,
 
     // STATE
@@ -138,6 +139,9 @@ module tn_txn
         cause_req[prio] = 1'b1;
       end
       if (cap_abort_i.valid && cap_abort_i.cause == PrioCause[prio]) begin
+        cause_req[prio] = 1'b1;
+      end
+      if (tag_abort_i.valid && tag_abort_i.cause == PrioCause[prio]) begin
         cause_req[prio] = 1'b1;
       end
     end
@@ -285,6 +289,9 @@ module tn_txn
     end else if (ack_stray) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_ACK;
+    end else if (lsu_ev_i.uncacheable) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_UNC_TXN;
     end
   end
 
