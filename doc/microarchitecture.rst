@@ -67,7 +67,9 @@ ALLOC         a new MSHR was taken; the load waits on it (MISS)
 MERGE         the line has an MSHR in flight; the load waits on it (MISS)
 FILLING       the line is in the fill buffer; the load waits on the slot (MISS)
 FULL          no free demand MSHR (REPLAY, MSHR full)
-MERGE_FULL    the MSHR has ``MergeMax`` waiting loads already (REPLAY)
+MERGE_FULL    the MSHR or its slot has ``MergeMax`` waiting loads already, or the
+              slot's line has just been installed (REPLAY; the load hits when
+              issued again)
 WB_WAIT       the line has a writeback entry or an unacknowledged victim notice
               (REPLAY, writeback)
 ============  ===================================================================
