@@ -20,6 +20,7 @@ COLUMNS = ["name", "top", "filelist", "plusargs", "seed", "status"]
 STATUSES = ("pass", "known")
 FAILURE_LINE = re.compile(r"^\s*(ERROR|FATAL)\b|^\S+:\d+: error:|TEST FAILED|assertion failed")
 PASS_LINE = "TEST PASSED"
+RANDOM_START = "+RANDOM_INIT"
 RUNNING = set()
 
 
@@ -135,6 +136,9 @@ def simulate(test, cache, timeout):
     if cache is not None:
         command += ["--cache", str(cache)]
     command += ["-f", test.filelist, "--top", test.top, "--seed", str(test.seed)] + test.plusargs
+    # A test that asks for a random start runs the design two-state from random values
+    if RANDOM_START in test.plusargs:
+        command += [f"--two-state=random:{test.seed}", f"--two-state-module={args.dut}"]
     start = time.monotonic()
     timed_out = False
     with open(test.log, "w") as log:
@@ -191,13 +195,15 @@ def main():
     # GROUPS BY BUILD
     groups = {}
     for test in runnable:
-        groups.setdefault((test.top, test.filelist), []).append(test)
+        groups.setdefault((test.top, test.filelist, RANDOM_START in test.plusargs), []).append(test)
 
     lock = threading.Lock()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
 
         def start_group(members):
             folder = members[0].filelist.removesuffix(".f").replace("/", "_")
+            if RANDOM_START in members[0].plusargs:
+                folder += "_random_start"
             cache = Path(args.build) / members[0].top / folder
             cache.mkdir(parents=True, exist_ok=True)
             first = pool.submit(run, members[0], cache, args.timeout, lock)
@@ -240,6 +246,7 @@ if __name__ == "__main__":
     parser.add_argument("names", nargs="*", help="run only tests whose names match these patterns")
     parser.add_argument("--list", default="dv/tests.tsv")
     parser.add_argument("--build", default="build/sim")
+    parser.add_argument("--dut", default="tn_l1d", help="the module that a random start applies to")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=float(os.environ.get("TEST_TIMEOUT", 600)))
     args = parser.parse_args()

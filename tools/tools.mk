@@ -14,7 +14,7 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 # Each top and file list is compiled once into a Poppy cache in build/sim/<top>/, then every test
 # of dv/tests.tsv runs from it, up to JOBS at a time. TESTS picks tests by name pattern.
 test:
-	POPPY=$(POPPY) $(PYTHON) tools/run_tests.py --list dv/tests.tsv --build $(BUILD)/sim \
+	POPPY=$(POPPY) $(PYTHON) tools/run_tests.py --list dv/tests.tsv --build $(BUILD)/sim --dut $(TOP) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
 # ELABORATION CHECK

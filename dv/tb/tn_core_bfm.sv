@@ -1,0 +1,672 @@
+module tn_core_bfm
+  import tn_pkg::*;
+  import tn_tb_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  // LOADS
+  output logic      [NumLdPorts-1:0]            ld_req_valid_o,
+  input  logic      [NumLdPorts-1:0]            ld_req_ready_i,
+  output ld_req_t   [NumLdPorts-1:0]            ld_req_o,
+  input  logic      [NumLdPorts-1:0]            ld_rsp_valid_i,
+  input  ld_rsp_t   [NumLdPorts-1:0]            ld_rsp_i,
+  input  logic      [NumLdPorts-1:0]            ld_cor_valid_i,
+  input  ld_cor_t   [NumLdPorts-1:0]            ld_cor_i,
+
+  // STORES
+  output logic                                  st_req_valid_o,
+  input  logic                                  st_req_ready_i,
+  output st_req_t                               st_req_o,
+  input  logic                                  st_idle_i,
+
+  // RETIRE, SQUASH AND NOTICES
+  output logic      [NumRetire-1:0]             ret_valid_o,
+  output logic      [NumRetire-1:0][LqIdW-1:0]  ret_lq_id_o,
+  output logic                                  sq_valid_o,
+  output logic      [LqDepth-1:0]               sq_mask_o,
+  input  logic                                  ntc_valid_i,
+  input  logic      [LqDepth-1:0]               ntc_mask_i,
+
+  // TRANSACTIONS
+  output logic                                  txn_cmd_valid_o,
+  input  logic                                  txn_cmd_ready_i,
+  output txn_cmd_t                              txn_cmd_o,
+  input  logic                                  txn_rsp_valid_i,
+  input  txn_rsp_t                              txn_rsp_i,
+  output logic                                  txn_abort_ack_o
+);
+
+  // ===========================================================================
+  // KNOBS
+  // ===========================================================================
+  int unsigned retire_min = 2;
+  int unsigned retire_max = 20;
+  int unsigned squash_delay_max = 12;
+  bit          auto_ack = 1;
+  int unsigned ack_min = 2;
+  int unsigned ack_max = 10;
+  bit          allow_uncorr = 0;
+  bit          allow_poison = 0;
+  bit          check_latency = 1;
+  bit          hold_retire = 0;  // tests that retire by hand
+  bit          park_next = 0;  // the next loads stay unretired
+
+  // ===========================================================================
+  // LOAD QUEUE
+  // ===========================================================================
+  typedef enum int unsigned {
+    LQ_FREE,
+    LQ_QUEUED,
+    LQ_FLIGHT,
+    LQ_WAIT,
+    LQ_DONE,
+    LQ_QUARANTINE
+  } lq_state_e;
+
+  typedef struct {
+    lq_state_e       state;
+    int unsigned     port;
+    logic [PaW-1:0]  addr;
+    size_e           size;
+    bit              txn;
+    bit              uncached;
+    logic [PcW-1:0]  pc;
+    bit              wrong_path;
+    bit              parked;  // held unretired until the test lets it go
+    bit              noticed;
+    bit              needs_notice;
+    bit              forwarded;
+    bit              first_rsp;
+    longint unsigned accepted;
+    longint unsigned answered;
+    longint unsigned retire_at;
+    longint unsigned free_at;
+    ld_kind_e        kind;
+    ld_err_e         err;
+    logic [63:0]     data;
+    int unsigned     replays;
+    int unsigned     tag;  // caller's handle
+    longint unsigned retired_at;
+  } lq_t;
+
+  typedef struct {
+    int unsigned     lq;
+    longint unsigned due;
+  } flight_t;
+
+  lq_t         lq[LqDepth];
+  int unsigned issue_q[NumLdPorts][$];
+  flight_t     flight[NumLdPorts][$];
+  flight_t     cor_due[NumLdPorts][$];
+  st_req_t     store_q[$];
+  int unsigned retire_q[$];
+  logic [LqDepth-1:0] squash_pending;
+  int unsigned next_tag;
+
+  // Results by caller handle
+  ld_kind_e    result_kind[int unsigned];
+  ld_err_e     result_err[int unsigned];
+  logic [63:0] result_data[int unsigned];
+  longint unsigned result_latency[int unsigned];
+
+  // STATISTICS
+  int unsigned hits, misses, errors, notices, retires, squashes, loads_accepted, stores_accepted;
+  int unsigned replay_count[8];
+  int unsigned corrections;
+  int unsigned replay_cycles[8];
+  int unsigned retire_races;  // cycles with at least one replay of the cause
+  bit          in_reset;
+  logic [7:0]  replay_seen;
+  int unsigned wakeups;
+
+  // TRANSACTIONS
+  bit          cmd_busy;
+  bit          cmd_send;
+  bit          cmd_taken;
+  int          driven_lq[NumLdPorts];
+  txn_cmd_e    cmd_kind;
+  bit          cmd_answered;
+  txn_rsp_t    cmd_rsp;
+  bit          aborted_wait;
+  longint unsigned ack_at;
+  txn_rsp_t    txn_log[$];
+  int unsigned model_depth;
+
+  function automatic void lq_reset();
+    for (int i = 0; i < LqDepth; i++) begin
+      lq[i].state = LQ_FREE;
+      lq[i].noticed = 0;
+      lq[i].needs_notice = 0;
+      lq[i].replays = 0;
+    end
+    for (int p = 0; p < NumLdPorts; p++) begin
+      issue_q[p].delete();
+      flight[p].delete();
+      cor_due[p].delete();
+    end
+    store_q.delete();
+    retire_q.delete();
+    squash_pending = '0;
+    cmd_busy = 0;
+    cmd_send = 0;
+    cmd_kind = TCMD_BEGIN;
+    aborted_wait = 0;
+    foreach (driven_lq[p]) driven_lq[p] = -1;
+    model_depth = 0;
+  endfunction
+
+  initial lq_reset();
+
+  // ===========================================================================
+  // CALLS FROM TESTS
+  // ===========================================================================
+  function automatic int free_lq();
+    int start;
+    start = int'(rnd(LqDepth));
+    for (int k = 0; k < LqDepth; k++) begin
+      int i;
+      i = (start + k) % LqDepth;
+      if (lq[i].state == LQ_FREE) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned free_count();
+    int unsigned n;
+    n = 0;
+    foreach (lq[i]) if (lq[i].state == LQ_FREE) n++;
+    return n;
+  endfunction
+
+  // Queue a load; returns a handle for its result, or -1 when no LQ id is free
+  function automatic int load(int unsigned port, logic [PaW-1:0] addr, size_e size, bit txn = 0, bit uncached = 0,
+                              bit wrong_path = 0, logic [PcW-1:0] pc = '0, int forced_lq = -1);
+    int i;
+    i = forced_lq >= 0 ? forced_lq : free_lq();
+    if (i < 0) return -1;
+    lq[i].state = LQ_QUEUED;
+    lq[i].port = port;
+    lq[i].addr = addr;
+    lq[i].size = size;
+    lq[i].txn = txn;
+    lq[i].uncached = uncached;
+    lq[i].pc = pc;
+    lq[i].wrong_path = wrong_path;
+    lq[i].parked = park_next;
+    lq[i].noticed = 0;
+    lq[i].needs_notice = 0;
+    lq[i].forwarded = 0;
+    lq[i].first_rsp = 1;
+    lq[i].replays = 0;
+    lq[i].tag = next_tag++;
+    issue_q[port].push_back(i);
+    return int'(lq[i].tag);
+  endfunction
+
+  function automatic void store(logic [PaW-1:0] addr, logic [63:0] data, logic [7:0] be, bit txn = 0,
+                                bit uncached = 0);
+    st_req_t s;
+    s.addr = addr;
+    s.data = data;
+    s.be = be;
+    s.txn = txn;
+    s.uncached = uncached;
+    store_q.push_back(s);
+  endfunction
+
+  function automatic void squash(logic [LqDepth-1:0] mask);
+    squash_pending |= mask;
+  endfunction
+
+  function automatic void retire_now(int unsigned id);
+    retire_q.push_back(id);
+  endfunction
+
+  function automatic bit result_ready(int tag);
+    return result_kind.exists(tag);
+  endfunction
+
+  function automatic int unsigned in_flight();
+    int unsigned n;
+    n = 0;
+    foreach (lq[i]) if (lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT}) n++;
+    return n;
+  endfunction
+
+  function automatic int unsigned outstanding();
+    int unsigned n;
+    n = 0;
+    foreach (lq[i]) if (!(lq[i].state inside {LQ_FREE, LQ_QUARANTINE})) n++;
+    return n + store_q.size();
+  endfunction
+
+  function automatic int lq_of_tag(int tag);
+    foreach (lq[i]) if (lq[i].state != LQ_FREE && lq[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  // Called by the L2 when it has taken a line from this L1 by SnpInvalid
+  function automatic void line_lost(line_addr_t line);
+    foreach (lq[i])
+      if (lq[i].state == LQ_DONE && lq[i].kind == LD_HIT && !lq[i].forwarded && !lq[i].uncached &&
+          line_of(lq[i].addr) == line && lq[i].answered < cycle)
+        lq[i].needs_notice = 1;
+  endfunction
+
+  // ===========================================================================
+  // RESPONSES
+  // ===========================================================================
+  function automatic bit misaligned(logic [PaW-1:0] addr, size_e size);
+    return (addr & (size_bytes(size) - 1)) != 0;
+  endfunction
+
+  function automatic void finish(int unsigned i, ld_kind_e kind, ld_err_e err, logic [63:0] data);
+    lq[i].kind = kind;
+    lq[i].err = err;
+    lq[i].data = data;
+    lq[i].answered = cycle;
+    lq[i].state = LQ_DONE;
+    lq[i].retire_at = cycle + rnd_range(retire_min, retire_max);
+    result_kind[lq[i].tag] = kind;
+    result_err[lq[i].tag] = err;
+    result_data[lq[i].tag] = data;
+    result_latency[lq[i].tag] = cycle - lq[i].accepted;
+    if (lq[i].wrong_path) begin
+      lq[i].retire_at = cycle + rnd(squash_delay_max);
+    end
+  endfunction
+
+  function automatic void response(int unsigned p, ld_rsp_t r, bit wakeup);
+    int unsigned i;
+    i = r.lq_id;
+    if (lq[i].state == LQ_QUARANTINE) return;
+    if (!(lq[i].state inside {LQ_FLIGHT, LQ_WAIT})) begin
+      fail($sformatf("port %0d response %s for LQ %0d that is not outstanding", p, r.kind.name(), i));
+      return;
+    end
+    if (lq[i].port != p) fail($sformatf("LQ %0d answered on port %0d, issued on %0d", i, p, lq[i].port));
+    tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d answered %s %s%s", i, r.kind.name(), r.replay.name(),
+                                                     wakeup ? " after waiting" : ""));
+    if (wakeup && r.kind != LD_HIT && r.kind != LD_ERROR)
+      fail($sformatf("waiting LQ %0d answered %s", i, r.kind.name()));
+    case (r.kind)
+      LD_HIT: begin
+        if (misaligned(lq[i].addr, lq[i].size)) fail($sformatf("misaligned load LQ %0d answered HIT", i));
+        else if (lq[i].uncached && lq[i].first_rsp) fail($sformatf("uncached load LQ %0d hit without a miss", i));
+        else tn_ref_model::load_hit(i, r.data);
+        hits++;
+        if (wakeup) wakeups++;
+        finish(i, LD_HIT, LDERR_NONE, r.data);
+      end
+      LD_MISS: begin
+        misses++;
+        if (misaligned(lq[i].addr, lq[i].size)) fail($sformatf("misaligned load LQ %0d answered MISS", i));
+        lq[i].state = LQ_WAIT;
+        lq[i].first_rsp = 0;
+      end
+      LD_REPLAY: begin
+        replay_count[r.replay]++;
+        replay_seen[r.replay] = 1'b1;
+        if (r.replay == RPL_NONE) fail($sformatf("REPLAY of LQ %0d with no cause", i));
+        tn_ref_model::window_close(i);
+        lq[i].replays++;
+        if (lq[i].replays > 2000) fail($sformatf("LQ %0d replayed 2000 times", i));
+        lq[i].state = LQ_QUEUED;
+        issue_q[p].push_back(i);
+      end
+      LD_ERROR: begin
+        errors++;
+        tn_ref_model::window_close(i);
+        check_error(i, r.err);
+        finish(i, LD_ERROR, r.err, '0);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void check_error(int unsigned i, ld_err_e err);
+    bit ok;
+    line_addr_t line;
+    line = line_of(lq[i].addr);
+    if (misaligned(lq[i].addr, lq[i].size)) begin
+      check(err == LDERR_MISALIGNED, $sformatf("misaligned load LQ %0d gave %s", i, err.name()));
+      return;
+    end
+    case (err)
+      LDERR_POISON: ok = allow_poison || tn_tb_top.u_l2.poison_lines.exists(line);
+      LDERR_UNCORR: ok = allow_uncorr;
+      LDERR_UNCACHEABLE: ok = lq[i].uncached && (tn_ref_model::txn_active || lq[i].txn);
+      default: ok = 0;
+    endcase
+    check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));
+    if (err == LDERR_UNCACHEABLE && tn_ref_model::txn_active) tn_ref_model::uncacheable_seen = 1;
+    if (err == LDERR_POISON && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::poison_seen = 1;
+    if (err == LDERR_UNCORR && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::uncorr_seen = 1;
+  endfunction
+
+  function automatic void correction(int unsigned p, ld_cor_t c);
+    int unsigned i;
+    ld_rsp_t r;
+    i = c.lq_id;
+    corrections++;
+    if (lq[i].state == LQ_QUARANTINE) return;
+    r.lq_id = c.lq_id;
+    r.kind = LD_HIT;
+    r.replay = RPL_NONE;
+    r.err = LDERR_NONE;
+    r.data = c.data;
+    response(p, r, lq[i].state == LQ_WAIT);
+  endfunction
+
+  // ===========================================================================
+  // TRANSACTION RESPONSES
+  // ===========================================================================
+  function automatic bit answers_command(txn_rsp_t r);
+    if (!cmd_busy || cmd_answered) return 0;
+    if (r.kind != TRSP_ABORT) return 1;
+    case (cmd_kind)
+      TCMD_END: return model_depth == 1;
+      TCMD_ABORT: return r.cause == CAUSE_EXPLICIT;
+      TCMD_BEGIN: return r.cause == CAUSE_NEST;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void txn_response(txn_rsp_t r);
+    txn_log.push_back(r);
+    note($sformatf("transaction response %s cause %s depth %0d", r.kind.name(), r.cause.name(), r.depth));
+    if (answers_command(r)) begin
+      cmd_answered = 1;
+      cmd_rsp = r;
+    end
+    case (r.kind)
+      TRSP_BEGIN: begin
+        tn_ref_model::txn_begin_seen(r.depth);
+        model_depth = r.depth;
+      end
+      TRSP_NESTED_END: begin
+        tn_ref_model::txn_depth = r.depth;
+        model_depth = r.depth;
+      end
+      TRSP_COMMIT: begin
+        tn_ref_model::txn_commit_seen();
+        model_depth = 0;
+      end
+      TRSP_ABORT: begin
+        tn_ref_model::txn_abort_seen(r.cause);
+        model_depth = 0;
+        drop_txn_work();
+        if (auto_ack) begin
+          aborted_wait = 1;
+          ack_at = cycle + rnd_range(ack_min, ack_max);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // After an abort the core drops its transactional loads and stores
+  function automatic void drop_txn_work();
+    for (int k = store_q.size() - 1; k >= 0; k--) if (store_q[k].txn) store_q.delete(k);
+    foreach (lq[i])
+      if (lq[i].txn && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
+        if (lq[i].state == LQ_QUEUED) begin
+          for (int p = 0; p < NumLdPorts; p++)
+            for (int k = issue_q[p].size() - 1; k >= 0; k--) if (issue_q[p][k] == i) issue_q[p].delete(k);
+          lq[i].state = LQ_FREE;
+          result_kind[lq[i].tag] = LD_REPLAY;
+        end else squash_pending[i] = 1'b1;
+      end
+  endfunction
+
+  task automatic txn_command(txn_cmd_e cmd, output txn_rsp_t rsp, input int unsigned timeout = 4000);
+    longint unsigned start;
+    if (cmd == TCMD_BEGIN) tn_ref_model::txn_begin_sent();
+    if (cmd == TCMD_ABORT) tn_ref_model::txn_abort_sent();
+    cmd_busy = 1;
+    cmd_kind = cmd;
+    cmd_answered = 0;
+    cmd_taken = 0;
+    cmd_send = 1;
+    start = cycle;
+    while (!cmd_taken && cycle - start < timeout) @(posedge clk_i);
+    if (!cmd_taken) fail($sformatf("%s not taken", cmd.name()));
+    start = cycle;
+    while (!cmd_answered && cycle - start < timeout) @(posedge clk_i);
+    if (!cmd_answered) fail($sformatf("no response to %s", cmd.name()));
+    rsp = cmd_rsp;
+    cmd_busy = 0;
+  endtask
+
+  // ===========================================================================
+  // CYCLE
+  // ===========================================================================
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if (!in_reset) lq_reset();
+      in_reset <= 1'b1;
+      ld_req_valid_o <= '0;
+      ld_req_o <= '0;
+      st_req_valid_o <= 1'b0;
+      st_req_o <= '0;
+      ret_valid_o <= '0;
+      ret_lq_id_o <= '0;
+      sq_valid_o <= 1'b0;
+      sq_mask_o <= '0;
+      txn_cmd_valid_o <= 1'b0;
+      txn_cmd_o <= '0;
+      txn_abort_ack_o <= 1'b0;
+    end else begin
+      in_reset <= 1'b0;
+      cycle_work();
+    end
+  end
+
+  task automatic cycle_work();
+    logic [LqDepth-1:0] squash_now;
+    int unsigned retired;
+
+    replay_seen = '0;
+
+    // LOAD HANDSHAKES OF THE EDGE
+    for (int p = 0; p < NumLdPorts; p++)
+      if (ld_req_valid_o[p] && ld_req_ready_i[p] && driven_lq[p] >= 0) begin
+        int unsigned i;
+        flight_t f;
+        i = driven_lq[p];
+        for (int k = issue_q[p].size() - 1; k >= 0; k--) if (issue_q[p][k] == i) issue_q[p].delete(k);
+        if (lq[i].state == LQ_FREE) squash_pending[i] = 1'b1;
+        lq[i].state = LQ_FLIGHT;
+        lq[i].accepted = cycle;
+        lq[i].noticed = 0;
+        lq[i].needs_notice = 0;
+        lq[i].forwarded = tn_ref_model::covered_by_store(lq[i].addr, lq[i].size);
+        loads_accepted++;
+        tn_ref_model::window_open(i, p, lq[i].addr, lq[i].size, lq[i].txn, lq[i].uncached);
+        f.lq = i;
+        f.due = cycle + 3;
+        flight[p].push_back(f);
+      end
+
+    // RESPONSES
+    for (int p = 0; p < NumLdPorts; p++) begin
+      bit head_due;
+      head_due = flight[p].size() != 0 && flight[p][0].due == cycle;
+      if (ld_rsp_valid_i[p]) begin
+        if (head_due && ld_rsp_i[p].lq_id == flight[p][0].lq) begin
+          void'(flight[p].pop_front());
+          response(p, ld_rsp_i[p], 0);
+          head_due = 0;
+        end else response(p, ld_rsp_i[p], 1);
+      end
+      if (head_due) begin
+        flight_t f;
+        f = flight[p].pop_front();
+        f.due = cycle + 1;
+        cor_due[p].push_back(f);
+      end
+      if (flight[p].size() != 0 && flight[p][0].due < cycle) begin
+        fail($sformatf("port %0d lost the response slot of LQ %0d", p, flight[p][0].lq));
+        void'(flight[p].pop_front());
+      end
+      if (ld_cor_valid_i[p]) begin
+        if (cor_due[p].size() != 0 && cor_due[p][0].due == cycle && cor_due[p][0].lq == ld_cor_i[p].lq_id)
+          void'(cor_due[p].pop_front());
+        else if (lq[ld_cor_i[p].lq_id].state != LQ_WAIT && lq[ld_cor_i[p].lq_id].state != LQ_QUARANTINE)
+          fail($sformatf("port %0d correction for LQ %0d out of its slot", p, ld_cor_i[p].lq_id));
+        correction(p, ld_cor_i[p]);
+      end
+      if (cor_due[p].size() != 0 && cor_due[p][0].due <= cycle) begin
+        flight_t f;
+        f = cor_due[p].pop_front();
+        if (lq[f.lq].state == LQ_FLIGHT && check_latency)
+          fail($sformatf("port %0d: LQ %0d got no response three or four cycles after its request", p, f.lq));
+      end
+    end
+
+    for (int c = 0; c < 8; c++) if (replay_seen[c]) replay_cycles[c]++;
+
+    // NOTICES
+    if (ntc_valid_i) begin
+      for (int i = 0; i < LqDepth; i++)
+        if (ntc_mask_i[i]) begin
+          notices++;
+          if (lq[i].state inside {LQ_FLIGHT, LQ_WAIT, LQ_DONE}) lq[i].noticed = 1;
+          else if (lq[i].state == LQ_QUARANTINE && lq[i].txn && cycle <= lq[i].retired_at + 1) begin
+            // The notice met the retire on the port, so the core could not issue it again.
+            retire_races++;
+            tn_ref_model::noticed_retire_seen = 1;
+            note($sformatf("notice of LQ %0d in the cycle of its retire", i));
+          end
+          else if (lq[i].state == LQ_FREE) fail($sformatf("notice for LQ %0d that is not tracked", i));
+        end
+    end
+
+    // An idle store side has drained every store taken two or more cycles ago
+    if (st_idle_i) tn_ref_model::stores_drained(cycle - 2);
+
+    // STORE HANDSHAKE
+    if (st_req_valid_o && st_req_ready_i && store_q.size() != 0) begin
+      st_req_t s;
+      s = store_q.pop_front();
+      stores_accepted++;
+      void'(tn_ref_model::store_accepted(s));
+    end
+
+    // TRANSACTION COMMANDS AND RESPONSES
+    if (txn_cmd_valid_o && txn_cmd_ready_i) begin
+      cmd_taken = 1;
+      cmd_send = 0;
+    end
+    if (txn_rsp_valid_i) txn_response(txn_rsp_i);
+    txn_cmd_valid_o <= cmd_send && !(txn_cmd_valid_o && txn_cmd_ready_i);
+    txn_cmd_o.cmd <= cmd_kind;
+    txn_abort_ack_o <= 1'b0;
+    if (aborted_wait && cycle >= ack_at) begin
+      aborted_wait = 0;
+      txn_abort_ack_o <= 1'b1;
+      tn_ref_model::txn_ack_sent();
+    end
+
+    // QUARANTINE
+    foreach (lq[i]) if (lq[i].state == LQ_QUARANTINE && cycle >= lq[i].free_at) lq[i].state = LQ_FREE;
+
+    // RETIRE, REISSUE AND SQUASH
+    retired = 0;
+    ret_valid_o <= '0;
+    while (retire_q.size() != 0 && retired < NumRetire) begin
+      int unsigned i;
+      i = retire_q.pop_front();
+      ret_valid_o[retired] <= 1'b1;
+      ret_lq_id_o[retired] <= LqIdW'(i);
+      retired++;
+      if (lq[i].state == LQ_DONE) begin
+        if (lq[i].txn && lq[i].kind == LD_HIT) begin
+          if (lq[i].noticed) tn_ref_model::noticed_retire_seen = 1;
+          tn_ref_model::retired_txn_load(line_of(lq[i].addr));
+        end
+        lq[i].state = LQ_QUARANTINE;
+        lq[i].free_at = cycle + 4;
+      end
+    end
+    for (int i = 0; i < LqDepth && !hold_retire; i++) begin
+      if (lq[i].state != LQ_DONE || cycle < lq[i].retire_at || lq[i].parked) continue;
+      if (lq[i].wrong_path) begin
+        squash_pending[i] = 1'b1;
+        continue;
+      end
+      if (lq[i].noticed && lq[i].kind == LD_HIT) begin
+        tn_ref_model::window_close(i);
+        lq[i].state = LQ_QUEUED;
+        lq[i].first_rsp = 1;
+        issue_q[lq[i].port].push_back(i);
+        continue;
+      end
+      if (retired == NumRetire) continue;
+      if (lq[i].needs_notice) fail($sformatf("LQ %0d read line %h, which the L2 took away, and got no notice", i,
+                                             line_of(lq[i].addr)));
+      if (lq[i].txn && lq[i].kind == LD_HIT) tn_ref_model::retired_txn_load(line_of(lq[i].addr));
+      tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d retires", i));
+      ret_valid_o[retired] <= 1'b1;
+      ret_lq_id_o[retired] <= LqIdW'(i);
+      retired++;
+      retires++;
+      lq[i].retired_at = cycle;
+      lq[i].state = LQ_QUARANTINE;
+      lq[i].free_at = cycle + 4;
+    end
+    // Wrong-path loads still waiting are squashed after a while too
+    foreach (lq[i])
+      if (lq[i].wrong_path && lq[i].state == LQ_WAIT && cycle - lq[i].accepted > 3 + squash_delay_max)
+        squash_pending[i] = 1'b1;
+    squash_now = '0;
+    foreach (lq[i])
+      if (squash_pending[i] && lq[i].state inside {LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
+        squash_now[i] = 1'b1;
+        tn_ref_model::window_close(i);
+        for (int p = 0; p < NumLdPorts; p++) begin
+          for (int k = flight[p].size() - 1; k >= 0; k--) if (flight[p][k].lq == i) flight[p].delete(k);
+          for (int k = cor_due[p].size() - 1; k >= 0; k--) if (cor_due[p][k].lq == i) cor_due[p].delete(k);
+        end
+        if (!result_kind.exists(lq[i].tag)) begin
+          result_kind[lq[i].tag] = LD_REPLAY;
+          result_err[lq[i].tag] = LDERR_NONE;
+          result_data[lq[i].tag] = '0;
+          result_latency[lq[i].tag] = 0;
+        end
+        lq[i].state = LQ_QUARANTINE;
+        lq[i].free_at = cycle + 8;
+        squashes++;
+      end
+    squash_pending = '0;
+    sq_valid_o <= |squash_now;
+    sq_mask_o <= squash_now;
+
+    // DRIVE LOADS AND STORES
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (issue_q[p].size() != 0) begin
+        ld_req_t r;
+        int unsigned i;
+        i = issue_q[p][0];
+        r.lq_id = LqIdW'(i);
+        r.addr = lq[i].addr;
+        r.size = lq[i].size;
+        r.txn = lq[i].txn;
+        r.uncached = lq[i].uncached;
+        r.pc = lq[i].pc;
+        ld_req_valid_o[p] <= 1'b1;
+        ld_req_o[p] <= r;
+        driven_lq[p] = i;
+      end else begin
+        ld_req_valid_o[p] <= 1'b0;
+        driven_lq[p] = -1;
+      end
+    end
+    if (store_q.size() != 0) begin
+      st_req_valid_o <= 1'b1;
+      st_req_o <= store_q[0];
+    end else st_req_valid_o <= 1'b0;
+  endtask
+
+endmodule

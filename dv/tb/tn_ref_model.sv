@@ -1,0 +1,544 @@
+package tn_ref_model;
+  import tn_pkg::*;
+  import tn_tb_pkg::*;
+
+  // ===========================================================================
+  // TRANSACTION STATE
+  // ===========================================================================
+  bit              txn_active;  // a transaction is running and no abort was seen
+  bit              txn_aborting;
+  int unsigned     txn_depth;
+  bit              read_set[line_addr_t];
+  bit              write_set[line_addr_t];
+  longint unsigned isolation_broken[line_addr_t];
+  longint unsigned retire_cycle[line_addr_t];
+  bit              uncacheable_seen;
+  bit              noticed_retire_seen;
+  bit              uncorr_seen;
+  bit              poison_seen;
+  bit              explicit_pending;
+  bit              nest_pending;
+  int unsigned     commits;
+  int unsigned     aborts[cause_e];
+
+  // Snoops that reached this L1 while the transaction ran
+  typedef struct {
+    line_addr_t      line;
+    snp_op_e         op;
+    bit              evict;
+    longint unsigned sent;
+    longint unsigned answered;
+  } snoop_t;
+
+  snoop_t snoops[$];
+
+  // ===========================================================================
+  // MEMORY IMAGE AND PENDING STORES
+  // ===========================================================================
+  // The image holds each line as the L2 has serialized it. Stores of this core
+  // stay pending until a line that this L1 hands to the L2 shows them, because
+  // the drain itself cannot be seen from the ports.
+  typedef struct {
+    longint unsigned seq;
+    logic [PaW-1:0]  addr;
+    logic [63:0]     data;
+    logic [7:0]      be;
+    bit              txn;
+    bit              committed;
+    bit              uncached;
+    bit              drained;  // known to be in the cache: the store side was idle after it
+    longint unsigned known_at;  // cycle it became known to be in the cache
+    longint unsigned cycle;
+  } store_t;
+
+  line_data_t image[line_addr_t];
+  bit         poisoned[line_addr_t];
+  store_t     pending[$];
+  longint unsigned store_seq;
+  logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
+
+  // Debug trace of one line, +TRACE_LINE=<hex line address>
+  line_addr_t trace_line = '1;
+  bit         trace_all = 0;
+
+  function automatic void trace(line_addr_t line, string text);
+    if (line == trace_line || trace_all) $display("[%0d] model line %h: %s", cycle, line, text);
+  endfunction
+
+  function automatic line_data_t initial_line(line_addr_t line);
+    line_data_t d;
+    logic [63:0] x;
+    x = {22'h0, line} ^ init_salt;
+    for (int i = 0; i < 8; i++) begin
+      x = x * 64'h9e37_79b9_7f4a_7c15 + 64'd1442695040888963407;
+      d[i*64+:64] = x ^ (x >> 29);
+    end
+    return d;
+  endfunction
+
+  function automatic line_data_t global_line(line_addr_t line);
+    if (!image.exists(line)) image[line] = initial_line(line);
+    return image[line];
+  endfunction
+
+  function automatic line_data_t apply_store(line_data_t d, store_t s);
+    int unsigned base;
+    base = int'(s.addr[OffW-1:0]);
+    for (int b = 0; b < 8; b++) if (s.be[b]) d[(base+b)*8+:8] = s.data[b*8+:8];
+    return d;
+  endfunction
+
+  // The line as this core must see it
+  function automatic line_data_t core_line(line_addr_t line);
+    line_data_t d;
+    d = global_line(line);
+    foreach (pending[i])
+      if (!pending[i].uncached && line_of(pending[i].addr) == line) d = apply_store(d, pending[i]);
+    return d;
+  endfunction
+
+  function automatic logic [63:0] core_value(logic [PaW-1:0] addr, size_e size);
+    return line_bytes(core_line(line_of(addr)), int'(addr[OffW-1:0]), size);
+  endfunction
+
+  // A load fully covered by one pending store is forwarded
+  function automatic bit covered_by_store(logic [PaW-1:0] addr, size_e size);
+    logic [7:0] need;
+    need = '0;
+    for (int b = 0; b < size_bytes(size); b++) need[int'(addr[2:0])+b] = 1'b1;
+    foreach (pending[i])
+      if (!pending[i].uncached && pending[i].addr[PaW-1:3] == addr[PaW-1:3] && (need & ~pending[i].be) == 0)
+        return 1;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // LOAD WINDOWS
+  // ===========================================================================
+  // Every value that the bytes of an outstanding load take between its request
+  // and its response is accepted.
+  typedef struct {
+    bit              open;
+    int unsigned     port;
+    logic [PaW-1:0]  addr;
+    size_e           size;
+    bit              txn;
+    bit              uncached;
+    logic [63:0]     values[$];
+    longint unsigned start;
+  } window_t;
+
+  window_t windows[LqDepth];
+
+  typedef struct {
+    int unsigned     lq;
+    logic [PaW-1:0]  addr;
+    size_e           size;
+    logic [63:0]     seen;
+    logic [63:0]     values[$];
+    longint unsigned deadline;
+  } suspect_t;
+
+  suspect_t suspects[$];
+  int unsigned loads_checked;
+
+  function automatic void add_value(ref logic [63:0] values[$], input logic [63:0] value);
+    foreach (values[i]) if (values[i] == value) return;
+    values.push_back(value);
+  endfunction
+
+  function automatic logic [63:0] load_value(logic [PaW-1:0] addr, size_e size, bit uncached);
+    if (uncached) return line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size);
+    return core_value(addr, size);
+  endfunction
+
+  function automatic void window_open(int unsigned lq, int unsigned port, logic [PaW-1:0] addr, size_e size,
+                                      bit txn, bit uncached);
+    windows[lq].open = 1;
+    windows[lq].port = port;
+    windows[lq].addr = addr;
+    windows[lq].size = size;
+    windows[lq].txn = txn;
+    windows[lq].uncached = uncached;
+    windows[lq].values.delete();
+    windows[lq].start = cycle;
+    windows[lq].values.push_back(load_value(addr, size, uncached));
+    trace(line_of(addr), $sformatf("LQ %0d opens %h size %0d value %h", lq, addr, size_bytes(size),
+                                   windows[lq].values[0]));
+  endfunction
+
+  function automatic void window_close(int unsigned lq);
+    windows[lq].open = 0;
+    windows[lq].values.delete();
+  endfunction
+
+  // Called after every change of the values this core sees in a line
+  function automatic void line_changed(line_addr_t line, bit late);
+    for (int lq = 0; lq < LqDepth; lq++)
+      if (windows[lq].open && line_of(windows[lq].addr) == line)
+        add_value(windows[lq].values, load_value(windows[lq].addr, windows[lq].size, windows[lq].uncached));
+    if (late)
+      foreach (suspects[i])
+        if (line_of(suspects[i].addr) == line) add_value(suspects[i].values, core_value(suspects[i].addr, suspects[i].size));
+  endfunction
+
+  // A HIT: the value must be one the window saw. An abort reaches the load pipes
+  // a few cycles before its response reaches the core, so a mismatch waits four
+  // cycles for an abort before it fails.
+  function automatic void load_hit(int unsigned lq, logic [63:0] data);
+    suspect_t s;
+    bit found;
+    if (!windows[lq].open) begin
+      fail($sformatf("HIT for LQ %0d with no outstanding load", lq));
+      return;
+    end
+    loads_checked++;
+    checks++;
+    found = 0;
+    foreach (windows[lq].values[i]) if (windows[lq].values[i] == data) found = 1;
+    if (!found) begin
+      s.lq = lq;
+      s.addr = windows[lq].addr;
+      s.size = windows[lq].size;
+      s.seen = data;
+      s.values = windows[lq].values;
+      s.deadline = cycle + 4;
+      suspects.push_back(s);
+    end
+    window_close(lq);
+  endfunction
+
+  function automatic void tick();
+    for (int i = suspects.size() - 1; i >= 0; i--) begin
+      bit found;
+      found = 0;
+      foreach (suspects[i].values[j]) if (suspects[i].values[j] == suspects[i].seen) found = 1;
+      if (found) suspects.delete(i);
+      else if (cycle >= suspects[i].deadline) begin
+        string list;
+        list = "";
+        foreach (suspects[i].values[j]) list = {list, $sformatf(" %h", suspects[i].values[j])};
+        fail($sformatf("load LQ %0d addr %h size %0d returned %h, accepted:%s", suspects[i].lq, suspects[i].addr,
+                       size_bytes(suspects[i].size), suspects[i].seen, list));
+        if (suspects[i].size == SIZE_8)
+          foreach (image[l])
+            for (int w = 0; w < 8; w++)
+              if (image[l][w*64+:64] == suspects[i].seen) note($sformatf("the value is word %0d of line %h", w, l));
+        suspects.delete(i);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // STORES
+  // ===========================================================================
+  // Returns 1 when the store is kept, 0 when the specification drops it
+  function automatic bit store_accepted(st_req_t st);
+    store_t s;
+    if (st.addr[2:0] != 0 || st.be == 0) return 0;
+    if (st.txn && !txn_active) return 0;
+    if (st.uncached && txn_active) begin
+      uncacheable_seen = 1;
+      return 0;
+    end
+    s.seq = store_seq++;
+    s.addr = st.addr;
+    s.data = st.data;
+    s.be = st.be;
+    s.txn = st.txn;
+    s.committed = 0;
+    s.uncached = st.uncached;
+    s.drained = 0;
+    s.known_at = 0;
+    s.cycle = cycle;
+    pending.push_back(s);
+    trace(line_of(st.addr), $sformatf("store %h be %h data %h txn %0b", st.addr, st.be, st.data, st.txn));
+    if (st.txn) mark_write(line_of(st.addr));
+    if (!st.uncached) line_changed(line_of(st.addr), 0);
+    return 1;
+  endfunction
+
+  // The store side reported idle: every cached store accepted before is in the cache
+  function automatic void stores_drained(longint unsigned before_cycle);
+    foreach (pending[i])
+      if (!pending[i].uncached && pending[i].cycle < before_cycle && !pending[i].drained) begin
+        pending[i].drained = 1;
+        pending[i].known_at = cycle;
+      end
+  endfunction
+
+  // Store data whose enabled bytes all differ from what the core sees now, so
+  // that the drained prefix of the pending stores can be read off a line.
+  function automatic logic [63:0] fresh_store_data(logic [PaW-1:0] addr, logic [7:0] be);
+    logic [63:0] now;
+    logic [63:0] data;
+    now = core_value({addr[PaW-1:3], 3'b000}, SIZE_8);
+    data = rand64();
+    for (int b = 0; b < 8; b++)
+      if (data[b*8+:8] == now[b*8+:8]) data[b*8+:8] = now[b*8+:8] ^ 8'h5a;
+    return data;
+  endfunction
+
+  function automatic bit has_pending(line_addr_t line);
+    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) return 1;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // SERIALIZATION ORDER FROM THE L2
+  // ===========================================================================
+  // The L1 handed a line to the L2 (snoop data, WriteBack or WriteClean). It must
+  // be the image with a prefix of this core's pending stores to the line, and
+  // the prefix never includes a transactional store that has not committed.
+  function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
+    int unsigned idx[$];
+    line_data_t d;
+    int best;
+    int must;
+    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
+    // Stores known to be in the line must be in its data
+    must = 0;
+    foreach (idx[k]) begin
+      if (pending[idx[k]].txn && !pending[idx[k]].committed) break;
+      if ((pending[idx[k]].drained || pending[idx[k]].txn) && pending[idx[k]].known_at < left) must = k + 1;
+    end
+    d = global_line(line);
+    best = (d == data) ? 0 : -1;
+    for (int k = 0; k < idx.size(); k++) begin
+      if (pending[idx[k]].txn && !pending[idx[k]].committed) break;
+      d = apply_store(d, pending[idx[k]]);
+      if (d == data) best = k + 1;
+    end
+    checks++;
+    if (best < 0) begin
+      d = global_line(line);
+      for (int k = 0; k < idx.size(); k++) d = apply_store(d, pending[idx[k]]);
+      if (d == data) fail($sformatf("%s of line %h carries transactional data before its commit", what, line));
+      else fail($sformatf("%s of line %h matches no order of this core's stores", what, line));
+      image[line] = data;
+      for (int k = idx.size() - 1; k >= 0; k--) if (!pending[idx[k]].txn) pending.delete(idx[k]);
+      line_changed(line, 0);
+      return;
+    end
+    if (best < must)
+      fail($sformatf("%s of line %h lacks %0d stores that had drained or committed", what, line, must - best));
+    image[line] = data;
+    trace(line, $sformatf("%s takes %0d of %0d pending stores", what, best, idx.size()));
+    for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
+  endfunction
+
+  // A peer's write, serialized after this L1 gave the line up
+  // snooped: cycle the L2 sent this L1 its SnpInvalid, 0 when it sent none
+  function automatic void peer_write(line_addr_t line, logic [63:0] byte_mask, line_data_t data,
+                                     longint unsigned snooped);
+    line_data_t d;
+    d = global_line(line);
+    for (int b = 0; b < 64; b++) if (byte_mask[b]) d[b*8+:8] = data[b*8+:8];
+    image[line] = d;
+    trace(line, $sformatf("peer write mask %h", byte_mask));
+    // A retire close to the snoop may be ordered after the snoop's check.
+    if (txn_active && read_set.exists(line) && (snooped == 0 || retire_cycle[line] + 2 < snooped))
+      isolation_broken[line] = cycle;
+    line_changed(line, 0);
+  endfunction
+
+  // WriteUncached taken by the L2: the oldest pending uncached store
+  function automatic void uncached_write(logic [PaW-1:0] addr, logic [7:0] be, logic [63:0] data);
+    int found;
+    found = -1;
+    foreach (pending[i]) if (pending[i].uncached) begin
+      found = i;
+      break;
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("WriteUncached to %h with no uncached store pending", addr));
+      return;
+    end
+    if (pending[found].addr != addr || pending[found].be != be ||
+        ((pending[found].data ^ data) & be_mask(be)) != 0)
+      fail($sformatf("WriteUncached %h be %h data %h, expected %h be %h data %h", addr, be, data,
+                     pending[found].addr, pending[found].be, pending[found].data));
+    image[line_of(addr)] = apply_store(global_line(line_of(addr)), pending[found]);
+    pending.delete(found);
+  endfunction
+
+  function automatic logic [63:0] be_mask(logic [7:0] be);
+    logic [63:0] m;
+    for (int b = 0; b < 8; b++) m[b*8+:8] = {8{be[b]}};
+    return m;
+  endfunction
+
+  // Reset of this L1: its buffered stores and dirty lines are lost
+  function automatic void dut_reset();
+    pending.delete();
+    suspects.delete();
+    for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
+    txn_reset();
+  endfunction
+
+  // ===========================================================================
+  // TRANSACTIONS
+  // ===========================================================================
+  function automatic void txn_reset();
+    txn_active = 0;
+    txn_aborting = 0;
+    txn_depth = 0;
+    txn_clear();
+  endfunction
+
+  function automatic void txn_clear();
+    read_set.delete();
+    write_set.delete();
+    isolation_broken.delete();
+    retire_cycle.delete();
+    snoops.delete();
+    uncacheable_seen = 0;
+    noticed_retire_seen = 0;
+    uncorr_seen = 0;
+    poison_seen = 0;
+    explicit_pending = 0;
+    nest_pending = 0;
+  endfunction
+
+  function automatic void mark_write(line_addr_t line);
+    if (txn_active) write_set[line] = 1;
+  endfunction
+
+  function automatic void retired_txn_load(line_addr_t line);
+    if (!txn_active) return;
+    read_set[line] = 1;
+    if (!retire_cycle.exists(line)) retire_cycle[line] = cycle;
+  endfunction
+
+  // Snoops count from the cycle they are sent, because the abort they raise can
+  // reach the core before their response reaches the L2.
+  function automatic void snoop_sent(line_addr_t line, snp_op_e op, bit evict);
+    snoop_t s;
+    if (!txn_active) return;
+    s.line = line;
+    s.op = op;
+    s.evict = evict;
+    s.sent = cycle;
+    s.answered = 0;
+    snoops.push_back(s);
+  endfunction
+
+  function automatic bit signature_hit(line_addr_t line);
+    bit [511:0] banks[SigBanks];
+    foreach (banks[k]) banks[k] = '0;
+    foreach (read_set[l]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, l)] = 1'b1;
+    for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
+    return 1;
+  endfunction
+
+  // Lines of the write set per set, for capacity
+  function automatic bit write_set_overflows();
+    int unsigned per_set[NumSets];
+    foreach (per_set[s]) per_set[s] = 0;
+    foreach (write_set[l]) per_set[line_set(l)]++;
+    foreach (per_set[s]) if (per_set[s] >= NumWays) return 1;
+    return 0;
+  endfunction
+
+  // Whether a cause can be justified by what the model has seen
+  function automatic bit cause_allowed(cause_e cause, output string why);
+    why = "";
+    case (cause)
+      CAUSE_EXPLICIT: return explicit_pending;
+      CAUSE_NEST: return nest_pending;
+      CAUSE_UNCACHEABLE: return uncacheable_seen;
+      CAUSE_UNCORR: return uncorr_seen;
+      CAUSE_POISON: return poison_seen;
+      CAUSE_ILLEGAL: return 0;
+      CAUSE_CONFLICT: begin
+        if (noticed_retire_seen) return 1;
+        foreach (snoops[i]) begin
+          if (write_set.exists(snoops[i].line)) return 1;
+          if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;
+        end
+        why = "no snoop hit the read or write set";
+        return 0;
+      end
+      CAUSE_SIGNATURE: begin
+        foreach (snoops[i])
+          if (snoops[i].op == SNP_INVALID && !snoops[i].evict && signature_hit(snoops[i].line)) return 1;
+        why = "no peer SnpInvalid hit the signature of the read set";
+        return 0;
+      end
+      CAUSE_CAPACITY: begin
+        if (write_set_overflows()) return 1;
+        foreach (snoops[i])
+          if (snoops[i].op == SNP_INVALID && snoops[i].evict &&
+              (read_set.exists(snoops[i].line) || write_set.exists(snoops[i].line) || signature_hit(snoops[i].line)))
+            return 1;
+        why = "no write-set overflow and no L2 eviction of the read or write set";
+        return 0;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  // A snoop or write that must have aborted the transaction
+  function automatic bit abort_required(output string why);
+    // A write serialized in the last few cycles may follow the commit decision.
+    foreach (isolation_broken[l])
+      if (isolation_broken[l] + 4 < cycle) begin
+        why = $sformatf("a peer wrote line %h of the read or write set", l);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic void txn_begin_sent();
+    if (txn_depth == MaxNest) nest_pending = 1;
+  endfunction
+
+  function automatic void txn_abort_sent();
+    explicit_pending = 1;
+  endfunction
+
+  function automatic void txn_begin_seen(int unsigned depth);
+    if (!txn_active && depth == 1) begin
+      txn_clear();
+      txn_active = 1;
+    end
+    txn_depth = depth;
+  endfunction
+
+  function automatic void txn_commit_seen();
+    string why;
+    if (abort_required(why)) fail($sformatf("transaction committed although %s", why));
+    foreach (pending[i])
+      if (pending[i].txn) begin
+        pending[i].committed = 1;
+        pending[i].known_at = cycle;
+      end
+    txn_active = 0;
+    txn_depth = 0;
+    commits++;
+    txn_clear();
+  endfunction
+
+  function automatic void txn_abort_seen(cause_e cause);
+    string why;
+    line_addr_t touched[$];
+    if (!cause_allowed(cause, why)) fail($sformatf("abort with cause %s that nothing raised: %s", cause.name(), why));
+    aborts[cause]++;
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (pending[i].txn && !pending[i].committed) begin
+        touched.push_back(line_of(pending[i].addr));
+        pending.delete(i);
+      end
+    txn_active = 0;
+    txn_aborting = 1;
+    txn_depth = 0;
+    txn_clear();
+    foreach (touched[i]) line_changed(touched[i], 1);
+  endfunction
+
+  function automatic void txn_ack_sent();
+    txn_aborting = 0;
+  endfunction
+
+endpackage

@@ -1,0 +1,10 @@
+-f rtl/tn_l1d.f
+dv/tb/tn_tb_pkg.sv
+dv/tb/tn_ref_model.sv
+dv/tb/tn_core_bfm.sv
+dv/tb/tn_l2_bfm.sv
+dv/tb/tn_peer_agent.sv
+dv/tb/tn_apb_bfm.sv
+dv/tb/tn_tb_txn_tests.sv
+dv/tb/tn_tb_tests.sv
+dv/tb/tn_tb_top.sv

@@ -1,0 +1,1000 @@
+module tn_tb_tests
+  import tn_pkg::*;
+  import tn_tb_pkg::*;
+(
+  input  logic clk_i,
+  output logic rst_no
+);
+
+`define CORE tn_tb_top.u_core
+`define L2 tn_tb_top.u_l2
+`define APB tn_tb_top.u_apb
+
+  // APB OFFSETS
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegStStatus = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
+
+  string       test_name;
+  int unsigned seed;
+  bit          ended;
+  string       figures[$];
+  bit          expect_clean_log = 1;
+  bit          go;  // reset done, the selected test starts
+  bit          claimed;
+  bit          test_done;
+
+  // ===========================================================================
+  // RUN CONTROL
+  // ===========================================================================
+  initial begin
+    rst_no = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TRACE_LINE=%h", tn_ref_model::trace_line));
+    if ($test$plusargs("TRACE_ALL")) tn_ref_model::trace_all = 1;
+    seed_rng(seed);
+    tn_ref_model::init_salt ^= {32'h0, seed};
+    note($sformatf("test %s seed %0d", test_name, seed));
+    if (test_name != "reset_first_access") begin
+      repeat (8) @(posedge clk_i);
+      rst_no <= 1'b1;
+      wait_link();
+    end
+    go = 1;
+    @(posedge clk_i);
+    @(posedge clk_i);
+    if (!claimed) finish_test($sformatf("unknown test %s", test_name));
+    wait (test_done);
+    if (!ended) begin
+      wait_quiet(40000);
+      if (expect_clean_log) check_log_clean();
+      finish_test("");
+    end
+  end
+
+  function automatic void figure(string name, real value, real target);
+    figures.push_back($sformatf("FIGURE %s %0.4g %0.4g", name, value, target));
+  endfunction
+
+  task automatic finish_test(string reason);
+    if (ended) return;
+    ended = 1;
+    if (reason != "") fail(reason);
+    tn_ref_model::tick();
+    foreach (figures[i]) $display("%s", figures[i]);
+    note($sformatf("%0d checks, %0d loads checked by the reference model, %0d hits, %0d misses, %0d notices",
+                   checks, tn_ref_model::loads_checked, `CORE.hits, `CORE.misses, `CORE.notices));
+    note($sformatf("replays: bank %0d install %0d smb %0d wb %0d mshr %0d merge %0d tag %0d; corrections %0d",
+                   `CORE.replay_count[RPL_BANK], `CORE.replay_count[RPL_INSTALL], `CORE.replay_count[RPL_SMB],
+                   `CORE.replay_count[RPL_WB], `CORE.replay_count[RPL_MSHR_FULL],
+                   `CORE.replay_count[RPL_MERGE_FULL], `CORE.replay_count[RPL_TAG], `CORE.corrections));
+    note($sformatf("L2: %0d requests, %0d WriteBacks, %0d WriteCleans, %0d dropped, %0d notices, %0d fill acks, snoops %0d/%0d/%0d, %0d with data",
+                   `L2.reads_seen, `L2.writebacks_seen, `L2.writecleans_seen, `L2.writes_dropped, `L2.notices_seen,
+                   `L2.fill_acks_seen, `L2.snoops_sent[0], `L2.snoops_sent[1], `L2.snoops_sent[2], `L2.snoop_data));
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %s", first_failure);
+    $finish;
+  endtask
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  // The L1 has granted its initial SNP, RSP and RDAT credits
+  task automatic wait_link();
+    int unsigned waited;
+    waited = 0;
+    while (!(`L2.cr_snp == SnpQDepth && `L2.cr_rsp == RspQDepth && `L2.cr_rdat == RdatCredits) && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (waited >= 200)
+      fail($sformatf("initial credits not granted: SNP %0d RSP %0d RDAT %0d", `L2.cr_snp, `L2.cr_rsp, `L2.cr_rdat));
+  endtask
+
+  function automatic bit peers_busy();
+    return `L2.busy_ops() != 0 || tn_tb_top.u_peer1.open_tags.size() != 0 ||
+           tn_tb_top.u_peer2.open_tags.size() != 0 || tn_tb_top.u_peer3.open_tags.size() != 0;
+  endfunction
+
+  task automatic wait_quiet(int unsigned timeout = 20000);
+    longint unsigned start;
+    start = cycle;
+    while ((`CORE.outstanding() != 0 || !tn_tb_top.st_idle || peers_busy()) && cycle - start < timeout)
+      @(posedge clk_i);
+    if (cycle - start >= timeout)
+      fail($sformatf("no quiet after %0d cycles: %0d loads or stores, store idle %0b, %0d L2 operations",
+                     timeout, `CORE.outstanding(), tn_tb_top.st_idle, `L2.busy_ops()));
+    cycles(8);
+  endtask
+
+  task automatic stop_peers();
+    tn_tb_top.u_peer1.enable = 0;
+    tn_tb_top.u_peer2.enable = 0;
+    tn_tb_top.u_peer3.enable = 0;
+  endtask
+
+  task automatic start_peers(line_addr_t lines[$], int unsigned op_pct, int unsigned write_pct, int unsigned txn_pct);
+    tn_tb_top.u_peer1.lines = lines;
+    tn_tb_top.u_peer2.lines = lines;
+    tn_tb_top.u_peer3.lines = lines;
+    tn_tb_top.u_peer1.op_pct = op_pct;
+    tn_tb_top.u_peer2.op_pct = op_pct;
+    tn_tb_top.u_peer3.op_pct = op_pct;
+    tn_tb_top.u_peer1.write_pct = write_pct;
+    tn_tb_top.u_peer2.write_pct = write_pct;
+    tn_tb_top.u_peer3.write_pct = write_pct;
+    tn_tb_top.u_peer1.txn_pct = txn_pct;
+    tn_tb_top.u_peer2.txn_pct = txn_pct;
+    tn_tb_top.u_peer3.txn_pct = txn_pct;
+    tn_tb_top.u_peer1.enable = 1;
+    tn_tb_top.u_peer2.enable = 1;
+    tn_tb_top.u_peer3.enable = 1;
+  endtask
+
+  // ===========================================================================
+  // ACCESSES
+  // ===========================================================================
+  function automatic logic [PaW-1:0] rand_addr(line_addr_t lines[$], size_e size);
+    logic [PaW-1:0] a;
+    a = addr_of(lines[rnd(lines.size())]);
+    a[OffW-1:0] = OffW'(rnd(64) & ~(size_bytes(size) - 1));
+    return a;
+  endfunction
+
+  function automatic size_e rand_size();
+    return size_e'(rnd(4));
+  endfunction
+
+  function automatic line_addr_t rand_line_addr();
+    return make_line(rnd_range(1, 1 << 20), rnd(NumSets));
+  endfunction
+
+  task automatic load_wait(input int unsigned port, input logic [PaW-1:0] addr, input size_e size,
+                           output ld_kind_e kind, output logic [63:0] data, input bit txn = 0,
+                           input bit uncached = 0, input int unsigned timeout = 5000);
+    int tag;
+    longint unsigned start;
+    tag = -1;
+    start = cycle;
+    while (tag < 0 && cycle - start < timeout) begin
+      tag = `CORE.load(port, addr, size, txn, uncached);
+      if (tag < 0) @(posedge clk_i);
+    end
+    while (tag >= 0 && !`CORE.result_ready(tag) && cycle - start < timeout) @(posedge clk_i);
+    if (tag < 0 || !`CORE.result_ready(tag)) begin
+      fail($sformatf("load of %h got no final response", addr));
+      kind = LD_REPLAY;
+      data = '0;
+      return;
+    end
+    kind = `CORE.result_kind[tag];
+    data = `CORE.result_data[tag];
+  endtask
+
+  function automatic logic [63:0] fresh_data(logic [PaW-1:0] addr, logic [7:0] be);
+    logic [63:0] now;
+    logic [63:0] data;
+    now = tn_ref_model::core_value({addr[PaW-1:3], 3'b000}, SIZE_8);
+    foreach (`CORE.store_q[i])
+      if (`CORE.store_q[i].addr[PaW-1:3] == addr[PaW-1:3])
+        for (int b = 0; b < 8; b++) if (`CORE.store_q[i].be[b]) now[b*8+:8] = `CORE.store_q[i].data[b*8+:8];
+    data = rand64();
+    for (int b = 0; b < 8; b++) if (data[b*8+:8] == now[b*8+:8]) data[b*8+:8] = now[b*8+:8] ^ 8'ha5;
+    return data;
+  endfunction
+
+  function automatic void st(logic [PaW-1:0] addr, logic [7:0] be, bit txn = 0, bit uncached = 0);
+    `CORE.store({addr[PaW-1:3], 3'b000}, fresh_data(addr, be), be, txn, uncached);
+  endfunction
+
+  // Loads every line of a list again, so the model checks what it holds
+  task automatic sweep(line_addr_t lines[$]);
+    ld_kind_e kind;
+    logic [63:0] data;
+    foreach (lines[i]) begin
+      load_wait(i % 2, addr_of(lines[i]) + 8 * rnd(8), SIZE_8, kind, data);
+      check(kind == LD_HIT, $sformatf("sweep load of line %h answered %s", lines[i], kind.name()));
+    end
+  endtask
+
+  // ===========================================================================
+  // REGISTERS
+  // ===========================================================================
+  task automatic reg_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    `APB.read(addr, data);
+  endtask
+
+  task automatic reg_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+    `APB.write(addr, data);
+  endtask
+
+  task automatic counter(input event_e ev, output logic [31:0] value);
+    cycles(2);
+    `APB.read_counter(ev, value);
+  endtask
+
+  task automatic check_log_clean();
+    logic [31:0] log;
+    reg_read(RegErrLog, log);
+    if (log[0] && log[12:8] == 5'(ERR_TXN_NOTICED) && `CORE.retire_races != 0)
+      note("ERR_TXN_NOTICED logged after a notice met its retire");
+    else if (log[0])
+      fail($sformatf("error log holds cause %0d from unit %0d in a test without bad input", log[12:8], log[18:16]));
+  endtask
+
+  // The log holds the cause; the counter and ERR_COUNT moved. Then clear it.
+  task automatic expect_logged(input err_e cause, input event_e ev, input logic [31:0] ev_before);
+    logic [31:0] log;
+    logic [31:0] count;
+    logic [31:0] ev_now;
+    cycles(4);
+    reg_read(RegErrLog, log);
+    check(log[0] == 1'b1 && log[12:8] == 5'(cause), $sformatf("ERR_LOG reads %h, expected %s logged", log,
+                                                              cause.name()));
+    reg_read(RegErrCount, count);
+    check(count != 0, $sformatf("ERR_COUNT is zero after %s", cause.name()));
+    counter(ev, ev_now);
+    check(ev_now > ev_before, $sformatf("counter %s did not move for %s", ev.name(), cause.name()));
+    reg_write(RegErrLog, 32'h1);
+    reg_read(RegErrLog, log);
+    check(log[0] == 1'b0, "ERR_LOG not cleared by writing 1");
+  endtask
+
+  // ===========================================================================
+  // DISPATCH
+  // ===========================================================================
+  // One process a test, so that each test's tasks are expanded in its own process
+  `define TN_TEST(NAME, BODY) \
+    initial begin \
+      wait (go); \
+      if (test_name == NAME) begin \
+        claimed = 1; \
+        BODY; \
+        test_done = 1; \
+      end \
+    end
+
+  `TN_TEST("smoke", test_smoke())
+  `TN_TEST("hit_latency", test_hit_latency())
+  `TN_TEST("merge_replays", test_merge_replays())
+  `TN_TEST("replay_wb", test_replay_wb())
+  `TN_TEST("replay_install", test_replay_install())
+  `TN_TEST("replay_tag", test_replay_tag())
+  `TN_TEST("fill_victims", test_fill_victims())
+  `TN_TEST("store_merge", test_store_merge())
+  `TN_TEST("ownership_stream", test_ownership_stream())
+  `TN_TEST("snoop_states", test_snoop_states())
+  `TN_TEST("uncached", test_uncached())
+  `TN_TEST("poison", test_poison())
+  `TN_TEST("ecc_uncorr", test_ecc_uncorr())
+  `TN_TEST("bad_fab_id", test_bad_fab_id())
+  `TN_TEST("bad_fab_op", test_bad_fab_op())
+  `TN_TEST("bad_dup_beat", test_bad_dup_beat())
+  `TN_TEST("bad_credit", test_bad_credit())
+  `TN_TEST("bad_credit_return", test_bad_credit_return())
+  `TN_TEST("bad_state", test_bad_state())
+  `TN_TEST("bad_core", test_bad_core())
+  `TN_TEST("reset_mid_traffic", test_reset_mid_traffic())
+  `TN_TEST("reset_first_access", test_reset_first_access())
+  `TN_TEST("random_init", test_mixed_random(6000))
+  `TN_TEST("mixed_random", test_mixed_random(20000))
+  `TN_TEST("stream_bw", test_stream_bw())
+
+  // ===========================================================================
+  // MAIN PATH
+  // ===========================================================================
+  // A load miss fills and returns a HIT with the L2's value
+  task automatic test_smoke();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    line = make_line(12345, 17);
+    load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("first load answered %s", kind.name()));
+    check(data == line_bytes(`L2.line_data(line), 8, SIZE_8),
+          $sformatf("first load returned %h, the L2 holds %h", data, line_bytes(`L2.line_data(line), 8, SIZE_8)));
+    check(`CORE.misses == 1, $sformatf("expected one MISS, saw %0d", `CORE.misses));
+    load_wait(1, addr_of(line) + 16, SIZE_4, kind, data);
+    check(kind == LD_HIT, "second load did not hit");
+    st(addr_of(line) + 8, 8'hff);
+    cycles(2);
+    load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+    check(kind == LD_HIT, "load after store did not hit");
+  endtask
+
+  task automatic test_hit_latency();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    int unsigned worst;
+    int unsigned cor_before;
+    int tag;
+    bit seen;
+
+    reg_write(RegCtrl, 32'h0);
+    // Prefetch off, so that the one-shot injection lands in the line under test
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    `L2.send_stall_pct = 0;
+    line = make_line(777, 5);
+    load_wait(0, addr_of(line), SIZE_8, kind, data);
+    wait_quiet();
+    worst = 0;
+    for (int i = 0; i < 32; i++) begin
+      tag = `CORE.load(i % 2, addr_of(line) + 8 * (i % 8), SIZE_8);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT, "resident line did not hit");
+      if (`CORE.result_latency[tag] > worst) worst = `CORE.result_latency[tag];
+      cycles(rnd(3));
+    end
+    check(worst == 3, $sformatf("hit latency %0d, expected 3", worst));
+    figure("hit_latency_cycles", worst, 3);
+
+    // A single-bit error in word 0 of an install row
+    reg_write(RegErrInj, 32'h0);
+    reg_write(RegErrInj, 32'h1);
+    line = make_line(778, 6);
+    load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+    wait_quiet();
+    seen = 0;
+    for (int half = 0; half < 2; half++) begin
+      cor_before = `CORE.corrections;
+      tag = `CORE.load(half, addr_of(line) + 32 * half, SIZE_8);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT, "load of the injected word did not hit");
+      if (`CORE.corrections != cor_before) begin
+        seen = 1;
+        check(`CORE.result_latency[tag] == 4, $sformatf("corrected load took %0d cycles", `CORE.result_latency[tag]));
+        figure("hit_latency_corrected_cycles", `CORE.result_latency[tag], 4);
+      end
+    end
+    check(seen, "no load came back on the correction lane after a single-bit injection");
+    reg_write(RegErrInj, 32'h0);
+  endtask
+
+  task automatic test_merge_replays();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    line_addr_t lines[$];
+    logic [31:0] ev_bank, ev_mshr, ev_merge, ev_smb;
+
+    // Bank: same set, same way, other half
+    line = make_line(900, 9);
+    load_wait(0, addr_of(line), SIZE_8, kind, data);
+    wait_quiet();
+    for (int i = 0; i < 8; i++) begin
+      void'(`CORE.load(0, addr_of(line), SIZE_8));
+      void'(`CORE.load(1, addr_of(line) + 32, SIZE_8));
+      wait_quiet();
+    end
+    check(`CORE.replay_count[RPL_BANK] != 0, "two loads to one bank and other rows gave no RPL_BANK");
+
+    // Same row on both ports: both hit
+    void'(`CORE.load(0, addr_of(line), SIZE_8));
+    void'(`CORE.load(1, addr_of(line) + 8, SIZE_8));
+    wait_quiet();
+
+    // Merge full: ten loads wait on one line
+    `L2.latency_min = 60;
+    `L2.latency_max = 60;
+    line = make_line(901, 10);
+    for (int i = 0; i < 10; i++) void'(`CORE.load(i % 2, addr_of(line) + 4 * i, SIZE_4));
+    wait_quiet();
+    check(`CORE.replay_count[RPL_MERGE_FULL] != 0, "ten loads to one missing line gave no RPL_MERGE_FULL");
+
+    // MSHR full: twenty misses at once
+    for (int i = 0; i < 20; i++) void'(`CORE.load(i % 2, addr_of(make_line(1000 + i, i)), SIZE_8));
+    wait_quiet();
+    check(`CORE.replay_count[RPL_MSHR_FULL] != 0, "twenty misses gave no RPL_MSHR_FULL");
+
+    // Store buffer: a partial overlap replays, a full cover is forwarded
+    line = make_line(902, 11);
+    st(addr_of(line), 8'h0f);
+    cycles(2);
+    void'(`CORE.load(0, addr_of(line), SIZE_8));
+    void'(`CORE.load(1, addr_of(line), SIZE_4));
+    wait_quiet();
+    check(`CORE.replay_count[RPL_SMB] != 0, "a load over part of a buffered store gave no RPL_SMB");
+
+    // The counters agree with the responses seen
+    counter(EV_RPL_BANK, ev_bank);
+    counter(EV_RPL_MSHR_FULL, ev_mshr);
+    counter(EV_RPL_MERGE_FULL, ev_merge);
+    counter(EV_RPL_SMB, ev_smb);
+    check(ev_bank == `CORE.replay_cycles[RPL_BANK], $sformatf("EV_RPL_BANK %0d, responses %0d", ev_bank,
+                                                             `CORE.replay_cycles[RPL_BANK]));
+    check(ev_mshr == `CORE.replay_cycles[RPL_MSHR_FULL], $sformatf("EV_RPL_MSHR_FULL %0d, responses %0d", ev_mshr,
+                                                                  `CORE.replay_cycles[RPL_MSHR_FULL]));
+    check(ev_merge == `CORE.replay_cycles[RPL_MERGE_FULL], $sformatf("EV_RPL_MERGE_FULL %0d, responses %0d",
+                                                                    ev_merge, `CORE.replay_cycles[RPL_MERGE_FULL]));
+    check(ev_smb == `CORE.replay_cycles[RPL_SMB], $sformatf("EV_RPL_SMB %0d, responses %0d", ev_smb,
+                                                           `CORE.replay_cycles[RPL_SMB]));
+  endtask
+
+  // A dirty victim sits in the writeback buffer; a miss to it replays
+  task automatic test_replay_wb();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t victim;
+    line_addr_t lines[$];
+    int unsigned wb_before;
+    `L2.latency_min = 60;
+    `L2.latency_max = 60;
+    for (int attempt = 0; attempt < 6 && `CORE.replay_count[RPL_WB] == 0; attempt++) begin
+      victim = make_line(3000 + attempt, 20 + attempt);
+      st(addr_of(victim), 8'hff);
+      wait_quiet();
+      wb_before = `L2.writebacks_taken;
+      for (int i = 0; i < 12 && `L2.writebacks_taken == wb_before; i++) begin
+        int tag;
+        tag = `CORE.load(0, addr_of(make_line(3100 + 16 * attempt + i, 20 + attempt)), SIZE_8);
+        while (!`CORE.result_ready(tag) && `L2.writebacks_taken == wb_before) @(posedge clk_i);
+      end
+      // The WriteBack waits 60 cycles in the L2: load the victim meanwhile
+      for (int i = 0; i < 30; i++) begin
+        void'(`CORE.load(1, addr_of(victim), SIZE_8));
+        cycles(2);
+      end
+      wait_quiet();
+    end
+    check(`CORE.replay_count[RPL_WB] != 0, "a miss to a line in the writeback buffer gave no RPL_WB");
+    check(`L2.writebacks_seen != 0, "no WriteBack of a dirty victim");
+  endtask
+
+  // Loads hammer a set while lines are installed into it
+  task automatic test_replay_install();
+    line_addr_t keep;
+    `L2.latency_min = 15;
+    `L2.latency_max = 30;
+    keep = make_line(4000, 33);
+    begin
+      ld_kind_e kind;
+      logic [63:0] data;
+      load_wait(0, addr_of(keep), SIZE_8, kind, data);
+    end
+    for (int round = 0; round < 40 && `CORE.replay_count[RPL_INSTALL] == 0; round++) begin
+      void'(`CORE.load(0, addr_of(make_line(4100 + round, 33)), SIZE_8));
+      for (int i = 0; i < 60; i++) begin
+        if (`CORE.free_count() > 8) void'(`CORE.load(1, addr_of(keep) + 8 * (i % 8), SIZE_8));
+        @(posedge clk_i);
+      end
+    end
+    wait_quiet();
+    check(`CORE.replay_count[RPL_INSTALL] != 0, "loads to a set during installs gave no RPL_INSTALL");
+  endtask
+
+  task automatic test_replay_tag();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    logic [31:0] repairs;
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    reg_write(RegErrInj, 32'h0);
+    reg_write(RegErrInj, 32'h10);
+    line = make_line(5000, 44);
+    load_wait(1, addr_of(line), SIZE_8, kind, data);
+    wait_quiet();
+    load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+    check(kind == LD_HIT, "load after a tag repair did not hit");
+    load_wait(0, addr_of(line) + 16, SIZE_8, kind, data);
+    check(`CORE.replay_count[RPL_TAG] != 0, "a load through a bad tag copy gave no RPL_TAG");
+    counter(EV_TAG_REPAIR, repairs);
+    check(repairs != 0, "EV_TAG_REPAIR did not count the repair");
+    reg_write(RegErrInj, 32'h0);
+  endtask
+
+  // Clean and dirty victims from one set
+  task automatic test_fill_victims();
+    line_addr_t lines[$];
+    ld_kind_e kind;
+    logic [63:0] data;
+    for (int i = 0; i < 12; i++) lines.push_back(make_line(6000 + i, 50));
+    sweep(lines);
+    wait_quiet();
+    check(`L2.notices_seen != 0, "clean victims gave no victim notice");
+    for (int i = 0; i < 12; i += 2) st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+    wait_quiet();
+    for (int i = 0; i < 10; i++) lines.push_back(make_line(6100 + i, 50));
+    sweep(lines);
+    wait_quiet();
+    check(`L2.writebacks_seen != 0, "dirty victims gave no WriteBack");
+    sweep(lines);
+  endtask
+
+  // Stores that merge into the youngest entry, and a partial word
+  task automatic test_store_merge();
+    line_addr_t line;
+    line_addr_t lines[$];
+    logic [31:0] status;
+    line = make_line(7000, 60);
+    lines.push_back(line);
+    sweep(lines);
+    wait_quiet();
+    for (int w = 0; w < 4; w++) st(addr_of(line) + 8 * w, 8'hff);
+    st(addr_of(line) + 8, 8'h3c);
+    st(addr_of(line) + 40, 8'h81);
+    st(addr_of(line), 8'h01);
+    cycles(1);
+    reg_read(RegStStatus, status);
+    for (int i = 0; i < 8; i++) void'(`CORE.load(i % 2, addr_of(line) + 8 * i, SIZE_8));
+    wait_quiet();
+    check(tn_tb_top.st_idle, "store side not idle after the stores drained");
+    reg_read(RegStStatus, status);
+    check(status[0] == 1'b1, "ST_STATUS.IDLE low with the store side idle");
+    sweep(lines);
+  endtask
+
+  // Stores to lines not held keep many ownership misses in flight
+  task automatic test_ownership_stream();
+    line_addr_t lines[$];
+    int unsigned peak;
+    `L2.latency_min = 40;
+    `L2.latency_max = 40;
+    for (int i = 0; i < 24; i++) lines.push_back(make_line(7100 + i, i));
+    foreach (lines[i]) st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+    peak = 0;
+    for (int c = 0; c < 300; c++) begin
+      int unsigned n;
+      n = 0;
+      foreach (`L2.ops[k]) if (`L2.ops[k].agent == AgentDut && `L2.ops[k].kind inside {OP_READ_UNIQUE, OP_UPGRADE}) n++;
+      if (n > peak) peak = n;
+      @(posedge clk_i);
+    end
+    wait_quiet();
+    figure("ownership_misses_in_flight", peak, 16);
+    check(peak >= 8, $sformatf("a store stream kept only %0d ownership misses in flight", peak));
+    sweep(lines);
+  endtask
+
+  // Every snoop type against every line state
+  task automatic test_snoop_states();
+    string states[5] = '{"absent", "S", "E", "M", "writeback"};
+    l2_op_e kinds[3] = '{OP_PEER_READ, OP_PEER_WRITE, OP_EVICT};
+    logic [31:0] shared_count, inv_count, evict_count;
+    int unsigned n;
+    n = 0;
+    `L2.snoop_s_pct = 100;
+    `L2.snoop_unlisted = 1;
+    foreach (states[s])
+      foreach (kinds[k]) begin
+        line_addr_t line;
+        line_addr_t lines[$];
+        ld_kind_e kind;
+        logic [63:0] data;
+        line = make_line(8000 + n, 70 + (n % 8));
+        n++;
+        lines.push_back(line);
+        case (states[s])
+          "S": begin
+            `L2.grant_shared_pct = 100;
+            sweep(lines);
+          end
+          "E": begin
+            `L2.grant_shared_pct = 0;
+            sweep(lines);
+          end
+          "M": begin
+            sweep(lines);
+            st(addr_of(line) + 16, 8'hff);
+          end
+          "writeback": begin
+            `L2.latency_min = 60;
+            `L2.latency_max = 60;
+            st(addr_of(line) + 16, 8'hff);
+            wait_quiet();
+            // Evict the dirty line, then snoop it while its WriteBack waits in the L2
+            for (int i = 0; i < 12 && !writeback_waiting(line); i++) begin
+              line_addr_t other[$];
+              other.push_back(make_line(8100 + 16 * n + i, line_set(line)));
+              sweep(other);
+            end
+            check(writeback_waiting(line), $sformatf("line %h never reached the writeback buffer", line));
+            void'(`L2.submit(kinds[k], 1, line, '1, rand_line()));
+            wait_quiet();
+            `L2.latency_min = 15;
+            `L2.latency_max = 60;
+            sweep(lines);
+            wait_quiet();
+            continue;
+          end
+          default: ;
+        endcase
+        wait_quiet();
+        void'(`L2.submit(kinds[k], 1, line, '1, rand_line()));
+        wait_quiet();
+        `L2.latency_min = 15;
+        `L2.latency_max = 60;
+        `L2.grant_shared_pct = 30;
+        sweep(lines);
+        wait_quiet();
+      end
+    check(`L2.writes_dropped != 0, "no WriteBack was dropped after a snoop took its line");
+    counter(EV_SNP_SHARED, shared_count);
+    counter(EV_SNP_INV_PEER, inv_count);
+    counter(EV_SNP_INV_EVICT, evict_count);
+    check(shared_count == `L2.snoops_sent[0], $sformatf("EV_SNP_SHARED %0d, sent %0d", shared_count, `L2.snoops_sent[0]));
+    check(inv_count == `L2.snoops_sent[1], $sformatf("EV_SNP_INV_PEER %0d, sent %0d", inv_count, `L2.snoops_sent[1]));
+    check(evict_count == `L2.snoops_sent[2], $sformatf("EV_SNP_INV_EVICT %0d, sent %0d", evict_count,
+                                                       `L2.snoops_sent[2]));
+  endtask
+
+  function automatic bit writeback_waiting(line_addr_t line);
+    foreach (`L2.ops[i])
+      if (`L2.ops[i].kind == OP_WRITE_BACK && line_of(`L2.ops[i].addr) == line && `L2.ops[i].state == ST_WAIT)
+        return 1;
+    return 0;
+  endfunction
+
+  task automatic test_uncached();
+    ld_kind_e kind;
+    logic [63:0] data;
+    logic [PaW-1:0] base;
+    base = UncachedBase + 48'h1000;
+    for (int i = 0; i < 6; i++) st(base + 8 * i, i == 3 ? 8'h0f : 8'hff, 0, 1);
+    wait_quiet();
+    for (int i = 0; i < 6; i++) begin
+      load_wait(i % 2, base + 8 * i, SIZE_8, kind, data, 0, 1);
+      check(kind == LD_HIT, $sformatf("uncached load answered %s", kind.name()));
+    end
+    load_wait(0, base + 4, SIZE_4, kind, data, 0, 1);
+    load_wait(1, base + 2, SIZE_2, kind, data, 0, 1);
+  endtask
+
+  task automatic test_poison();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    logic [31:0] prior;
+    line_addr_t lines[$];
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    line = make_line(9000, 90);
+    `L2.poison_lines[line] = 1;
+    load_wait(0, addr_of(line), SIZE_8, kind, data);
+    check(kind == LD_ERROR && `CORE.result_err.size() != 0, "load of a poisoned fill did not fail");
+    load_wait(1, addr_of(line) + 40, SIZE_8, kind, data);
+    check(kind == LD_ERROR, "second load of a poisoned line did not fail");
+    reg_read(RegErrLog, prior);
+    check(prior[0] && prior[12:8] == 5'(ERR_POISON_FILL), $sformatf("ERR_LOG reads %h, expected ERR_POISON_FILL",
+                                                                       prior));
+    reg_write(RegErrLog, 32'h1);
+    // A peer writes the whole line, which clears the poison
+    void'(`L2.submit(OP_PEER_WRITE, 2, line, '1, rand_line()));
+    wait_quiet();
+    lines.push_back(line);
+    sweep(lines);
+  endtask
+
+  task automatic test_ecc_uncorr();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    logic [31:0] log, prior;
+    bit failed;
+    expect_clean_log = 0;
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    counter(EV_ECC_UNCORR, prior);
+    reg_write(RegErrInj, 32'h0);
+    reg_write(RegErrInj, 32'h2);
+    line = make_line(9100, 91);
+    load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+    wait_quiet();
+    `CORE.allow_uncorr = 1;
+    `CORE.allow_poison = 1;
+    failed = 0;
+    for (int half = 0; half < 2; half++) begin
+      load_wait(half, addr_of(line) + 32 * half, SIZE_8, kind, data);
+      if (kind == LD_ERROR) failed = 1;
+    end
+    check(failed, "no load failed after a double-bit injection");
+    reg_read(RegErrLog, log);
+    check(log[0] && log[12:8] == 5'(ERR_ECC_UNCORR), $sformatf("ERR_LOG reads %h, expected ERR_ECC_UNCORR", log));
+    counter(EV_ECC_UNCORR, log);
+    check(log > prior, "EV_ECC_UNCORR did not count");
+    reg_write(RegErrInj, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // BAD INPUT
+  // ===========================================================================
+  // Normal traffic after bad input must still pass the model
+  task automatic after_bad_input();
+    line_addr_t lines[$];
+    for (int i = 0; i < 8; i++) lines.push_back(rand_line_addr());
+    sweep(lines);
+    foreach (lines[i]) st(addr_of(lines[i]), 8'hff);
+    wait_quiet();
+    sweep(lines);
+  endtask
+
+  task automatic test_bad_fab_id();
+    logic [31:0] prior;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rdat(5'd7, 1'b0, MESI_E);
+    expect_logged(ERR_FAB_BAD_ID, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  task automatic test_bad_fab_op();
+    logic [31:0] prior;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rsp(RSP_RESERVED, 5'd3);
+    expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rsp(RSP_NOTICE_ACK, 5'd2);
+    expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  task automatic test_bad_dup_beat();
+    logic [31:0] prior;
+    ld_kind_e kind;
+    logic [63:0] data;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.dup_next_beat = 1;
+    `L2.interleave = 0;
+    load_wait(0, addr_of(make_line(9300, 3)), SIZE_8, kind, data);
+    check(kind == LD_HIT, "load whose fill had a duplicate beat did not hit");
+    expect_logged(ERR_FAB_DUP_BEAT, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // Snoops sent back to back with no regard to credits
+  task automatic test_bad_credit();
+    logic [31:0] prior;
+    logic [31:0] log;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.quiet_checks = 1;
+    for (int i = 0; i < 16; i++) `L2.inject_snp(SNP_SHARED, make_line(9400 + i, i), 40 + i);
+    cycles(300);
+    note($sformatf("%0d snoops went beyond the credits", `L2.beyond_credit));
+    if (`L2.beyond_credit != 0) expect_logged(ERR_FAB_CREDIT, EV_BAD_FABRIC, prior);
+    else fail("the L1 returned SNP credits fast enough that no snoop went beyond them");
+    `L2.quiet_checks = 0;
+    `L2.cr_snp = 0;
+    wait_link_snp();
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  task automatic wait_link_snp();
+    cycles(20);
+    // Credits counted from here on
+    `L2.cr_snp = SnpQDepth;
+  endtask
+
+  task automatic test_bad_credit_return();
+    logic [31:0] prior;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    cycles(40);
+    `L2.inject_credit_return(0);
+    cycles(4);
+    expect_logged(ERR_FAB_CREDIT_RET, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  task automatic test_bad_state();
+    logic [31:0] prior;
+    line_addr_t lines[$];
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.bad_state_next = 1;
+    lines.push_back(make_line(9500, 7));
+    st(addr_of(lines[0]), 8'hff);
+    wait_quiet();
+    expect_logged(ERR_FAB_BAD_STATE, EV_BAD_FABRIC, prior);
+    sweep(lines);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  task automatic test_bad_core();
+    logic [31:0] prior;
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    int tag;
+    expect_clean_log = 0;
+
+    // Misaligned load
+    counter(EV_BAD_CORE, prior);
+    load_wait(0, addr_of(make_line(9600, 1)) + 2, SIZE_4, kind, data);
+    check(kind == LD_ERROR, "misaligned load did not fail");
+    expect_logged(ERR_LD_MISALIGNED, EV_BAD_CORE, prior);
+
+    // Misaligned store and a store with no byte enable
+    counter(EV_BAD_CORE, prior);
+    `CORE.store(addr_of(make_line(9600, 1)) + 4, 64'h1234, 8'hff);
+    wait_quiet();
+    expect_logged(ERR_ST_MISALIGNED, EV_BAD_CORE, prior);
+    counter(EV_BAD_CORE, prior);
+    `CORE.store(addr_of(make_line(9600, 1)) + 8, 64'h1234, 8'h00);
+    wait_quiet();
+    expect_logged(ERR_ST_MISALIGNED, EV_BAD_CORE, prior);
+
+    // Retire of a free entry
+    counter(EV_BAD_CORE, prior);
+    `CORE.hold_retire = 1;
+    begin
+      int id;
+      id = `CORE.free_lq();
+      `CORE.retire_now(id);
+    end
+    cycles(4);
+    `CORE.hold_retire = 0;
+    expect_logged(ERR_RETIRE_FREE, EV_BAD_CORE, prior);
+
+    // A load whose LQ id is still waiting
+    counter(EV_BAD_CORE, prior);
+    `L2.latency_min = 60;
+    `L2.latency_max = 60;
+    line = make_line(9601, 2);
+    tag = `CORE.load(0, addr_of(line), SIZE_8, 0, 0, 0, '0, 33);
+    cycles(10);
+    void'(`CORE.load(1, addr_of(line) + 8, SIZE_8, 0, 0, 0, '0, 33));
+    wait_quiet();
+    expect_logged(ERR_LQ_BUSY, EV_BAD_CORE, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // RESET
+  // ===========================================================================
+  task automatic mixed_traffic(line_addr_t lines[$], int unsigned n_cycles, bit wrong_path = 1);
+    for (int c = 0; c < n_cycles && !ended; c++) begin
+      for (int p = 0; p < NumLdPorts; p++)
+        if (chance(35) && `CORE.free_count() > 8) begin
+          size_e size;
+          size = rand_size();
+          void'(`CORE.load(p, rand_addr(lines, size), size, 0, 0, wrong_path && chance(15), 48'(rnd(16))));
+        end
+      if (chance(15) && `CORE.store_q.size() < 4) begin
+        logic [PaW-1:0] a;
+        a = rand_addr(lines, SIZE_8);
+        st(a, chance(70) ? 8'hff : 8'(rnd(255) + 1));
+      end
+      if (chance(1) && `CORE.store_q.size() < 4) st(UncachedBase + 8 * rnd(32), 8'hff, 0, 1);
+      @(posedge clk_i);
+    end
+  endtask
+
+  task automatic shared_lines(output line_addr_t lines[$], input int unsigned n, input int unsigned sets);
+    lines.delete();
+    for (int i = 0; i < n; i++) lines.push_back(make_line(20000 + i, (i * 5) % sets));
+  endtask
+
+  task automatic test_mixed_random(int unsigned n_cycles);
+    line_addr_t lines[$];
+    line_addr_t peer_lines[$];
+    shared_lines(lines, 160, 16);
+    for (int i = 0; i < 80; i++) peer_lines.push_back(lines[i * 2]);
+    `L2.evict_pct = 3;
+    start_peers(peer_lines, 3, 50, 20);
+    mixed_traffic(lines, n_cycles);
+    stop_peers();
+    `L2.evict_pct = 0;
+    wait_quiet(40000);
+    sweep(lines);
+    check(`L2.snoops_sent[0] != 0 && `L2.snoops_sent[1] != 0 && `L2.snoops_sent[2] != 0,
+          "random traffic did not send every kind of snoop");
+    check(`L2.writebacks_seen != 0, "random traffic evicted no dirty line");
+  endtask
+
+  task automatic reset_now(int unsigned low_cycles);
+    @(negedge clk_i);
+    rst_no = 1'b0;
+    tn_ref_model::dut_reset();
+    cycles(low_cycles);
+    @(negedge clk_i);
+    rst_no = 1'b1;
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    line_addr_t lines[$];
+    line_addr_t peer_lines[$];
+    shared_lines(lines, 64, 16);
+    for (int i = 0; i < 32; i++) peer_lines.push_back(lines[i * 2]);
+    for (int round = 0; round < 3; round++) begin
+      start_peers(peer_lines, 3, 50, 10);
+      mixed_traffic(lines, 1500 + rnd(500));
+      reset_now(3 + rnd(5));
+      wait_link();
+      note($sformatf("reset %0d done", round));
+    end
+    mixed_traffic(lines, 2000);
+    stop_peers();
+    wait_quiet(40000);
+    sweep(lines);
+  endtask
+
+  // Requests wait at the ports through reset and go in the first cycle ready is high
+  task automatic test_reset_first_access();
+    ld_kind_e kind;
+    logic [63:0] data;
+    int tag;
+    line_addr_t line;
+    longint unsigned released;
+    line = make_line(9700, 12);
+    repeat (4) @(posedge clk_i);
+    tag = `CORE.load(0, addr_of(line) + 16, SIZE_8);
+    repeat (4) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_no = 1'b1;
+    released = cycle;
+    while (!tn_tb_top.ld_req_ready[0] && cycle - released < 50) @(posedge clk_i);
+    check(tn_tb_top.ld_req_ready[0], "load port never ready after reset");
+    while (!`CORE.result_ready(tag) && cycle - released < 3000) @(posedge clk_i);
+    check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, "first load after reset did not return a HIT");
+    wait_link();
+    // Once more in mid-traffic, then an access in the first cycle
+    st(addr_of(line) + 16, 8'hff);
+    cycles(3);
+    @(negedge clk_i);
+    rst_no = 1'b0;
+    tn_ref_model::dut_reset();
+    cycles(4);
+    tag = `CORE.load(1, addr_of(line) + 16, SIZE_8);
+    released = cycle;
+    @(negedge clk_i);
+    rst_no = 1'b1;
+    while (!`CORE.result_ready(tag) && cycle - released < 6000) @(posedge clk_i);
+    check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, "load in the first cycle after reset failed");
+  endtask
+
+  // ===========================================================================
+  // STREAMING
+  // ===========================================================================
+  task automatic test_stream_bw();
+    longint unsigned start, stop;
+    longint unsigned bytes_start;
+    int unsigned next;
+    real rate;
+    `L2.latency_min = 40;
+    `L2.latency_max = 40;
+    `L2.credit_stall_pct = 0;
+    `L2.send_stall_pct = 0;
+    `L2.req_stall_pct = 20;
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 3;
+    next = 0;
+    start = 0;
+    bytes_start = 0;
+    for (int c = 0; c < 6000; c++) begin
+      if (c == 1000) begin
+        start = cycle;
+        bytes_start = `L2.fill_bytes;
+      end
+      // An MSHR frees at its last beat while its loads still wait for the install,
+      // so the core keeps 24 loads outstanding to hold all 16 demand MSHRs busy.
+      if (`CORE.in_flight() < 24 && `CORE.free_count() > 4) begin
+        void'(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400));
+        next++;
+      end
+      @(posedge clk_i);
+    end
+    stop = cycle;
+    rate = real'(`L2.fill_bytes - bytes_start) / real'(stop - start);
+    figure("stream_fill_bytes_per_cycle", rate, 28.8);
+    check(rate >= 28.8, $sformatf("streaming filled %0.2f bytes per cycle, target 28.8", rate));
+    wait_quiet(40000);
+  endtask
+
+endmodule
