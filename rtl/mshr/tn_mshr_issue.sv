@@ -74,7 +74,10 @@ module tn_mshr_issue
   logic                                      unc_pop_ready;
   logic       [     UncW-1:0]                unc_pop_data;
   unc_entry_t                                unc_head;
+  // Read only by an assertion, which lint builds leave out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [  UncCntW-1:0]                unc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ORDER QUEUE
   // Pushes of one cycle take consecutive entries in port order.
