@@ -25,6 +25,7 @@ file (``dv/tb/``)    contents
 ``tn_apb_bfm``       register reads and writes
 ``tn_ref_model``     the reference model (a package)
 ``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
+``tn_tb_cover``      the cover points of the test plan (see Coverage)
 ===================  ==========================================================
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
@@ -275,6 +276,145 @@ its own initial process, because Verilator expands every task call in place
 and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under Verilator,
+together with the cover points of the testbench. The testbench is built once
+in ``build/coverage/`` with ``--coverage-line --coverage-user``. Every test of
+``dv/tests.tsv`` whose top is ``tn_tb_top`` then runs on that build with its
+own plusargs and seed, up to ``nproc`` at a time, and writes its own database.
+``dv/coverage/coverage.py`` merges them with ``verilator_coverage --write``,
+keeps the points of ``rtl/`` less the exclusions, and counts each unit and the
+total with ``verilator_coverage --report summary``. A line figure counts
+Verilator's line points, one for each block of statements, not source lines.
+The figures go to ``build/coverage/summary.txt`` and the uncovered points to
+``uncovered.txt`` beside it.
+
+Verilator exits 0 on a failed test, so the log decides: a test passes only with
+a ``TEST PASSED`` line, no ``TEST FAILED`` or ``%Error`` line, exit code 0 and
+a database written. ``random_init`` runs with ``+verilator+rand+reset+2``,
+which starts the whole model from random values, the testbench included, where
+the simulator randomizes the DUT alone.
+
+The target fails when:
+
+* a test listed as ``pass`` fails here, crashes or runs past 600 s;
+* lines or branches of ``rtl/`` are under 90%;
+* a cover point of ``tn_tb_cover`` is missed;
+* an exclusion matches no point, no longer finds its text on its line, or
+  was reached.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions`` lists one point per line, with tab-separated
+columns: location, kind (``line`` or ``branch``), Verilator's name for the
+point, a piece of the source line and the reason. Only code that cannot be
+reached by design goes there.
+
+================  =============================  ==========================================
+module            point                          reason
+================  =============================  ==========================================
+``tn_tag_mpipe``  ``default`` of the install     no unit drives ``INST_DECLINE`` and code 3
+                  kind                           is unused
+``tn_tag_spipe``  ``default`` of the S-pipe      S0 assigns only snoop, scrub and drain
+                  operation
+``tn_regs``       saturation of the error count  needs 2^32 logged errors
+================  =============================  ==========================================
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/tb/tn_tb_cover.sv`` holds covergroups with plain crosses and one cover
+property. Verilator writes their bins into the same database, and the script
+reads them from there.
+
+=====================  ===================================================  =================================
+group                  bins                                                 sampled on
+=====================  ===================================================  =================================
+``cg_load``            port against HIT, MISS, REPLAY and ERROR             load responses
+``cg_replay``          port against the seven replay causes                 REPLAY responses
+``cg_correction``      each port                                            correction lane
+``cg_snoop``           SnpShared, SnpInvalid from a peer and for an         the snoop and its response
+                       eviction, against absent, S, E, M and writeback
+                       buffer
+``cg_abort``           every cause but 0x06                                 ABORT responses
+``IllegalAnswer``      ``ILLEGAL`` with cause 0x06                          transaction responses
+``cg_illegal``         the six illegal sequences, by their log cause        error reports to the error log
+``cg_bad_input``       the fourteen other causes of the errors table        error reports to the error log
+``cg_req``             every REQ opcode                                     REQ
+``cg_rsp``             every RSP opcode, ``RSP_RESERVED`` included          RSP
+``cg_snp``             SnpShared and SnpInvalid                             SNP
+``cg_srsp``            snoop response and fill acknowledgement              SRSP
+``cg_victim``          clean victim notice, WriteBack, WriteBack with       SRSP and REQ
+                       keep-sharer
+=====================  ===================================================  =================================
+
+The line state of a snoop is the state that the L2 model granted this L1,
+refined by the ports: a response with data marks M, and a WriteBack of the line
+sent on REQ but not yet acknowledged marks the writeback buffer. A line that
+left as a clean read-set victim stays listed at the L2 without a message, so a
+snoop to it counts in the state that was granted. The error causes are read from the reports on
+their way to the error log inside ``tn_l1d``, because most of them show on no
+port.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage`` on the design as it stood when this note was
+written, with three points excluded. The build took 114 s and the 54 runs 9 s
+on 8 cores, and 228 s and 19 s on 2.
+
+==========  ================  ================
+unit        lines             branches
+==========  ================  ================
+common      100.0% (29/29)    100.0% (78/78)
+conflict    96.7% (29/30)     90.0% (27/30)
+data        100.0% (35/35)    93.3% (28/30)
+fabric      90.0% (63/70)     95.3% (61/64)
+lsu         95.7% (132/138)   94.4% (134/142)
+mshr        94.8% (109/115)   94.3% (166/176)
+pf          98.6% (71/72)     98.6% (71/72)
+ram         100.0% (4/4)      100.0% (4/4)
+regs        77.8% (28/36)     88.2% (30/34)
+snoop       100.0% (12/12)    100.0% (26/26)
+tag         94.3% (148/157)   92.7% (202/218)
+txn         93.8% (30/32)     96.2% (25/26)
+wb          100.0% (23/23)    100.0% (40/40)
+total       94.7% (713/753)   94.9% (892/940)
+==========  ================  ================
+
+Both totals meet 90%, and 104 of the 109 cover points are hit. The target still
+fails, for three reasons:
+
+* ``stream_bw`` fails here as it does in the simulator (24.3 B per cycle
+  against 28.8);
+* ``txn_random`` passes in the simulator but fails here at cycle 4356, where
+  the snoop data of line 0x4e351e matches no order of this core's stores. The
+  cause is not yet known;
+* five cover points are missed.
+
+The missed cover points are:
+
+* ``ERR_TAG_LOST`` and ``ERR_DIRTY_LOST``, for the reason given under Limits;
+* the correction lane on port 1, and ``RPL_TAG`` on port 1;
+* a dirty read-set victim (WriteBack with keep-sharer).
+
+The registers are the weakest unit. No test reads ``TXN_STATUS``,
+``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``IRQ_ENABLE`` or ``IRQ_STATUS``, writes the
+interrupt registers or a counter, reads a counter index past the last event,
+or makes an unmapped or misaligned access. In the tag unit no scrub of a
+corrected word enters the S pipe, and neither the install retry queue nor a
+snoop replayed after a tag parity error is reached. The fabric checks never see
+an RDAT or RSP beyond its credits, an RDAT for a write id, an uncached beat out
+of order, an RSP for an id with nothing outstanding or beside an RDAT of its
+id, a grant for an Upgrade whose data has started, a write acknowledgement for
+a read, or a refused second beat. The MSHR's own checks of RDAT are never
+reached, which suggests that the fabric checks filter every case first. No test
+sends TABORT outside a transaction, a single-bit error in check bits, or a
+prefetch degree above 4.
 
 Limits
 ------

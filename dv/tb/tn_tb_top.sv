@@ -205,6 +205,28 @@ module tn_tb_top;
     .pslverr_i(pslverr)
   );
 
+  // ===========================================================================
+  // COVER POINTS
+  // ===========================================================================
+  tn_tb_cover u_cover (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .ld_rsp_valid_i (ld_rsp_valid),
+    .ld_rsp_i       (ld_rsp),
+    .ld_cor_valid_i (ld_cor_valid),
+    .txn_rsp_valid_i(txn_rsp_valid),
+    .txn_rsp_i      (txn_rsp),
+    .req_valid_i    (req_valid),
+    .req_i          (req),
+    .srsp_valid_i   (srsp_valid),
+    .srsp_i         (srsp),
+    .snp_valid_i    (snp_valid),
+    .snp_i          (snp),
+    .rsp_valid_i    (rsp_valid),
+    .rsp_i          (rsp),
+    .err_i          (u_dut.err)
+  );
+
   tn_tb_txn_tests u_txn_tests (
     .clk_i(clk)
   );

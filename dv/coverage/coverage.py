@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+COLUMNS = ["name", "top", "filelist", "plusargs", "seed", "status"]
+TOP = "tn_tb_top"
+FILELIST = "dv/tb/tn_tb.f"
+RANDOM_START = "+RANDOM_INIT"
+COVER_FILE = "dv/tb/tn_tb_cover.sv"
+TARGET = 90.0
+SUMMARY_LINE = re.compile(r"^\s*(line|branch|covergroup|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
+FAILURE_LINE = re.compile(r"TEST FAILED|%Error|%Fatal")
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+# TEST LIST
+def parse_tests(tsv):
+    tests, errors = [], []
+    for number, raw in enumerate(Path(tsv).read_text().splitlines(), start=1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        fields = [word.strip() for word in raw.split("\t")]
+        if fields == COLUMNS:
+            continue
+        if len(fields) != len(COLUMNS) or not re.fullmatch(r"\d+", fields[4]) or fields[5] not in ("pass", "known"):
+            errors.append(f"{tsv}:{number}: line does not parse")
+            continue
+        name, top, filelist, plusargs, seed, status = fields
+        if top != TOP:
+            continue
+        if filelist != FILELIST:
+            errors.append(f"{tsv}:{number}: {name} uses {filelist}, but the coverage build reads {FILELIST}")
+            continue
+        words = [] if plusargs in ("", "-") else plusargs.split()
+        tests.append({"name": name, "args": words, "seed": int(seed), "status": status})
+    return tests, errors
+
+
+# RUNS
+def run_test(test, binary, out, timeout):
+    args = list(test["args"])
+    if RANDOM_START in args:
+        # The whole model starts from random values here, the testbench included
+        args.append("+verilator+rand+reset+2")
+    dat = out / "dat" / f"{test['name']}.dat"
+    log = out / "logs" / f"{test['name']}.log"
+    command = [str(binary), *args, f"+verilator+seed+{test['seed']}", "+verilator+error+limit+100",
+               f"+verilator+coverage+file+{dat}"]
+    start = time.monotonic()
+    try:
+        with open(log, "w") as handle:
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        reason = None
+    except subprocess.TimeoutExpired:
+        code, reason = None, f"timeout after {timeout} s"
+    test["seconds"] = time.monotonic() - start
+    lines = log.read_text(errors="replace").splitlines()
+    failure = next((line.strip() for line in lines if FAILURE_LINE.search(line)), None)
+    if reason is None and code != 0:
+        reason = f"exit code {code}" + (f": {failure}" if failure else "")
+    if reason is None and failure:
+        reason = failure
+    if reason is None and not any(line.strip() == "TEST PASSED" for line in lines):
+        reason = "no 'TEST PASSED' line"
+    if reason is None and not dat.is_file():
+        reason = "no coverage file written"
+    test["reason"] = reason
+    return test
+
+
+# COVERAGE DATABASE
+def fields_of(key):
+    return dict(part.split("\x02", 1) for part in key.split("\x01") if part)
+
+
+def read_points(path):
+    points = []
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), start=1):
+        if raw.startswith("#") or not raw.strip():
+            continue
+        match = POINT.match(raw)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: line does not parse")
+        points.append((raw, fields_of(match.group(1)), int(match.group(2))))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for raw, _, _ in points:
+            handle.write(raw + "\n")
+
+
+def summarize(tool, path, kinds):
+    text = subprocess.run([tool, "--report", "summary", str(path)], capture_output=True, text=True, check=True).stdout
+    figures = {}
+    for line in text.splitlines():
+        match = SUMMARY_LINE.match(line)
+        if match:
+            figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
+    missing = [kind for kind in kinds if kind not in figures]
+    if missing:
+        sys.exit(f"coverage: the report of {path} has no {' or '.join(missing)} figure")
+    return figures
+
+
+# EXCLUSIONS
+def read_exclusions(path, root):
+    rules, errors = [], []
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 5 or not re.fullmatch(r"rtl/\S+\.sv:\d+", fields[0]) or fields[1] not in ("line", "branch"):
+            errors.append(f"{path}:{number}: expected location, kind, point, text and reason separated by tabs")
+            continue
+        location, kind, point, text, reason = (field.strip() for field in fields)
+        file, line = location.rsplit(":", 1)
+        if not reason or not text:
+            errors.append(f"{path}:{number}: the text on the line and the reason are required")
+            continue
+        source = (root / file).read_text().splitlines() if (root / file).is_file() else []
+        if int(line) > len(source) or text not in source[int(line) - 1]:
+            errors.append(f"{path}:{number}: {location} no longer holds '{text}'")
+            continue
+        rules.append({"file": file, "line": line, "kind": kind, "point": point, "where": f"{path}:{number}",
+                      "matched": 0, "hit": 0})
+    return rules, errors
+
+
+def excluded(rules, fields, count):
+    for rule in rules:
+        if (fields.get("f"), fields.get("l"), fields.get("t"), fields.get("o")) == \
+                (rule["file"], rule["line"], rule["kind"], rule["point"]):
+            rule["matched"] += 1
+            rule["hit"] += count > 0
+            return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--binary", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--tests", default="dv/tests.tsv")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--build-seconds", default=None)
+    parser.add_argument("--tool", default="verilator_coverage")
+    options = parser.parse_args()
+
+    root = Path.cwd()
+    out = Path(options.out)
+    binary = Path(options.binary)
+    problems = []
+    if not binary.is_file():
+        sys.exit(f"coverage: no build at {binary}")
+    tests, errors = parse_tests(options.tests)
+    rules, rule_errors = read_exclusions(options.exclusions, root)
+    if errors or rule_errors:
+        sys.exit("\n".join(errors + rule_errors))
+    if not tests:
+        sys.exit(f"coverage: no {TOP} test in {options.tests}")
+
+    # RUN EVERY TEST
+    for folder in ("dat", "logs"):
+        (out / folder).mkdir(parents=True, exist_ok=True)
+        for stale in (out / folder).iterdir():
+            stale.unlink()
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        done = list(pool.map(lambda test: run_test(test, binary, out, options.timeout), tests))
+    run_seconds = time.monotonic() - start
+    failed = [test for test in done if test["reason"] and test["status"] == "pass"]
+    known = [test for test in done if test["reason"] and test["status"] == "known"]
+    for test in failed:
+        problems.append(f"test {test['name']} fails: {test['reason']}")
+
+    # MERGE
+    merged = out / "merged.dat"
+    dats = sorted(str(path) for path in (out / "dat").glob("*.dat"))
+    if not dats:
+        sys.exit("coverage: no test wrote a coverage file")
+    subprocess.run([options.tool, "--write", str(merged), *dats], check=True)
+    points = read_points(merged)
+
+    # RTL POINTS, LESS THE EXCLUSIONS
+    rtl = [p for p in points if p[1].get("f", "").startswith("rtl/") and p[1].get("t") in ("line", "branch")]
+    kept = [p for p in rtl if not excluded(rules, p[1], p[2])]
+    for rule in rules:
+        if not rule["matched"]:
+            problems.append(f"{rule['where']}: exclusion matches no {rule['kind']} point")
+        if rule["hit"]:
+            problems.append(f"{rule['where']}: excluded {rule['kind']} point was reached")
+    units = sorted({p[1]["f"].split("/")[1] for p in kept})
+    rows = []
+    for unit in units:
+        path = out / f"unit_{unit}.dat"
+        write_points(path, [p for p in kept if p[1]["f"].split("/")[1] == unit])
+        rows.append((unit, summarize(options.tool, path, ("line", "branch"))))
+    write_points(out / "rtl.dat", kept)
+    total = summarize(options.tool, out / "rtl.dat", ("line", "branch"))
+
+    # COVER POINTS OF THE TESTBENCH
+    bins = [p for p in points if p[1].get("f") == COVER_FILE and p[1].get("t") in ("covergroup", "user")]
+    missed = sorted(p[1]["h"] for p in bins if p[2] == 0)
+    if not bins:
+        problems.append(f"no cover point of {COVER_FILE} in the database")
+    design_covers = [p for p in points if p[1].get("f", "").startswith("rtl/") and p[1].get("t") == "user"]
+
+    # UNCOVERED RTL POINTS
+    with open(out / "uncovered.txt", "w") as handle:
+        for _, fields, count in sorted(kept, key=lambda p: (p[1]["f"], int(p[1]["l"]))):
+            if count == 0:
+                handle.write(f"{fields['f']}:{fields['l']} {fields['t']} {fields.get('o', '')}\n")
+
+    # SUMMARY
+    lines = []
+    build = f"{float(options.build_seconds):.0f} s" if options.build_seconds else "not measured"
+    lines.append(f"build {build}, runs {run_seconds:.0f} s for {len(done)} tests on {options.jobs} jobs")
+    lines.append(f"tests: {len(done) - len(failed) - len(known)} passed, {len(failed)} failed, "
+                 f"{len(known)} known issues failing")
+    for test in failed + known:
+        lines.append(f"  {test['name']} ({test['status']}): {test['reason']}")
+    lines.append(f"exclusions read from {options.exclusions}: {len(rules)}")
+    lines.append("")
+    lines.append(f"{'unit':<10} {'line':>22} {'branch':>22}")
+    for unit, figures in rows + [("total", total)]:
+        cells = [f"{figures[kind][0]:5.1f}% ({figures[kind][1]}/{figures[kind][2]})" for kind in ("line", "branch")]
+        lines.append(f"{unit:<10} {cells[0]:>22} {cells[1]:>22}")
+    lines.append("")
+    lines.append(f"cover points of {COVER_FILE}: {len(bins) - len(missed)} of {len(bins)} hit")
+    for name in missed:
+        lines.append(f"  missed {name}")
+    lines.append(f"design cover properties (information): "
+                 f"{sum(1 for p in design_covers if p[2])} of {len(design_covers)} hit")
+    for kind in ("line", "branch"):
+        if total[kind][0] < TARGET:
+            problems.append(f"{kind} coverage {total[kind][0]:.1f}% is below {TARGET:.0f}%")
+    if missed:
+        problems.append(f"{len(missed)} cover points missed")
+    lines.append("")
+    lines.extend(f"FAIL {problem}" for problem in problems)
+    lines.append("coverage: " + ("FAILED" if problems else "PASSED"))
+    text = "\n".join(lines) + "\n"
+    (out / "summary.txt").write_text(text)
+    print(text, end="")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
