@@ -20,7 +20,7 @@ Map
 offset         name              access     reset        contents
 =============  ================  =========  ===========  =====================================
 0x000          ``CTRL``          RW         0x0000_0001  scrub enable
-0x004          ``PF_CTRL``       RW         0x0008_0423  prefetcher configuration
+0x004          ``PF_CTRL``       RW         0x0008_0443  prefetcher configuration
 0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
 0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status
 0x014          ``ST_STATUS``     RO         0x0000_0001  store side status
@@ -51,7 +51,7 @@ bits     field            reset   meaning
 =======  ===============  ======  ===================================================
 0        ``NEXTLINE``     1       next-line prefetch on demand misses
 1        ``STRIDE``       1       stride prefetch
-6:4      ``DEGREE``       2       lines proposed ahead by a confident stride entry,
+6:4      ``DEGREE``       4       lines proposed ahead by a confident stride entry,
                                   1 to 4; a write of 0 stores 1 and a write above 4
                                   stores 4
 12:8     ``THR_LOW``      4       inside a transaction, the degree drops to 1 when

@@ -119,10 +119,14 @@ module tn_mshr_fb
   inst_req_t                   inst_q;
   logic                        inst_load;
   logic                        inst_from_slot;
+  logic                        inst_slot_req;
+  logic                        inst_conv_req;
+  logic                        inst_direct;
   logic       [     FbIdW-1:0] inst_slot;
 
   slot_ev_t                    ready_q;
   logic                        ready_load;
+  logic                        ready_direct;
   logic       [     FbIdW-1:0] ready_slot;
 
   logic                        srsp_valid_q;
@@ -133,6 +137,8 @@ module tn_mshr_fb
   logic                        srsp_from_slot;
   logic       [     FbIdW-1:0] ack_slot;
   logic                        srsp_fire;
+  logic                        ack_done_now;
+  logic                        ack_slot_req;
 
   logic                        free_by_ack;
   logic                        free_by_done;
@@ -191,9 +197,14 @@ module tn_mshr_fb
       .gnt_o   (inst_gnt)
   );
 
+  // A fill whose last beat lands while no other install waits skips SL_INST. The choice of
+  // source leaves out inst_load, which arrives late from the M pipe arbitration.
   assign inst_load       = !inst_valid_q || inst_ready_i;
+  assign inst_slot_req   = !upg_inst_valid_i && (inst_gnt != '0);
+  assign inst_conv_req   = !upg_inst_valid_i && (inst_gnt == '0) && conv_i && !conv_uncached_i;
   assign upg_inst_take_o = inst_load && upg_inst_valid_i;
-  assign inst_from_slot  = inst_load && !upg_inst_valid_i && (inst_gnt != '0);
+  assign inst_from_slot  = inst_load && inst_slot_req;
+  assign inst_direct     = inst_load && inst_conv_req;
   assign inst_slot       = slot_index(inst_gnt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,11 +212,11 @@ module tn_mshr_fb
       inst_valid_q <= 1'b0;
       inst_q       <= '0;
     end else if (inst_load) begin
-      inst_valid_q <= upg_inst_take_o || inst_from_slot;
-      if (upg_inst_take_o) begin
+      inst_valid_q <= upg_inst_valid_i || inst_slot_req || inst_conv_req;
+      if (upg_inst_valid_i) begin
         inst_q       <= upg_inst_i;
         inst_q.valid <= 1'b1;
-      end else if (inst_from_slot) begin
+      end else if (inst_slot_req) begin
         inst_q.valid    <= 1'b1;
         inst_q.kind     <= INST_FILL;
         inst_q.slot     <= inst_slot;
@@ -214,6 +225,15 @@ module tn_mshr_fb
         inst_q.state    <= slot_q[inst_slot].mesi;
         inst_q.poison   <= slot_q[inst_slot].poison;
         inst_q.prefetch <= slot_q[inst_slot].prefetch && !promote[inst_slot];
+      end else if (inst_conv_req) begin
+        inst_q.valid    <= 1'b1;
+        inst_q.kind     <= INST_FILL;
+        inst_q.slot     <= conv_slot_i;
+        inst_q.mshr     <= '0;
+        inst_q.line     <= conv_line_i;
+        inst_q.state    <= conv_mesi_i;
+        inst_q.poison   <= conv_poison_i;
+        inst_q.prefetch <= conv_prefetch_i;
       end
     end
   end
@@ -236,15 +256,17 @@ module tn_mshr_fb
       .gnt_o   (ready_gnt)
   );
 
-  assign ready_load = (ready_gnt != '0);
-  assign ready_slot = slot_index(ready_gnt);
+  // An install that ends while no other slot waits to be announced skips SL_READY.
+  assign ready_load   = (ready_gnt != '0);
+  assign ready_slot   = slot_index(ready_gnt);
+  assign ready_direct = inst_done_i.valid && inst_done_i.kind == INST_FILL && !ready_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
-      ready_q.valid <= ready_load;
-      ready_q.slot  <= ready_slot;
+      ready_q.valid <= ready_load || ready_direct;
+      ready_q.slot  <= ready_load ? ready_slot : inst_done_i.slot;
     end
   end
 
@@ -261,11 +283,15 @@ module tn_mshr_fb
       .gnt_o   (ack_gnt)
   );
 
+  // A slot whose replays end while the register is free and no other slot waits skips SL_ACK.
+  // As for installs, the choice of source leaves out the late srsp_load.
+  assign ack_done_now   = slot_done_i.valid && !slot_q[slot_done_i.slot].uncached;
   assign srsp_fire      = srsp_valid_q && srsp_ready_i;
   assign srsp_load      = !srsp_valid_q || srsp_ready_i;
+  assign ack_slot_req   = !upg_ack_valid_i && ((ack_gnt != '0) || ack_done_now);
   assign upg_ack_take_o = srsp_load && upg_ack_valid_i;
-  assign srsp_from_slot = srsp_load && !upg_ack_valid_i && (ack_gnt != '0);
-  assign ack_slot       = slot_index(ack_gnt);
+  assign srsp_from_slot = srsp_load && ack_slot_req;
+  assign ack_slot       = (ack_gnt != '0) ? slot_index(ack_gnt) : slot_done_i.slot;
   assign upg_ack_sent_o = srsp_fire && srsp_from_upg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,12 +301,12 @@ module tn_mshr_fb
       srsp_from_upg_q <= 1'b0;
       srsp_slot_q     <= '0;
     end else if (srsp_load) begin
-      srsp_valid_q    <= upg_ack_take_o || srsp_from_slot;
-      srsp_from_upg_q <= upg_ack_take_o;
+      srsp_valid_q    <= upg_ack_valid_i || ack_slot_req;
+      srsp_from_upg_q <= upg_ack_valid_i;
       srsp_slot_q     <= ack_slot;
-      if (upg_ack_take_o) begin
+      if (upg_ack_valid_i) begin
         srsp_q <= upg_ack_i;
-      end else if (srsp_from_slot) begin
+      end else if (ack_slot_req) begin
         srsp_q              <= '0;
         srsp_q.op           <= SRSP_FILL_ACK;
         srsp_q.line         <= slot_q[ack_slot].line;
@@ -309,7 +335,7 @@ module tn_mshr_fb
         slot_d[s].phase = SL_BEATS;
       end
       if (conv_i && conv_slot_i == FbIdW'(s)) begin
-        slot_d[s].phase       = conv_uncached_i ? SL_READY : SL_INST;
+        slot_d[s].phase       = conv_uncached_i ? SL_READY : inst_direct ? SL_INSTALLING : SL_INST;
         slot_d[s].line        = conv_line_i;
         slot_d[s].mesi        = conv_mesi_i;
         slot_d[s].poison      = conv_poison_i;
@@ -341,7 +367,7 @@ module tn_mshr_fb
         slot_d[s].vic_id    = ntc_next_id_i;
       end
       if (inst_done_hit[s]) begin
-        slot_d[s].phase       = SL_READY;
+        slot_d[s].phase       = ready_direct ? SL_REPLAY : SL_READY;
         slot_d[s].installed   = inst_done_i.installed;
         slot_d[s].keep_sharer = inst_done_i.keep_sharer;
       end
@@ -399,16 +425,17 @@ module tn_mshr_fb
   assign fb_rd_rsp_o = rd_rsp_q;
 
   // RDAT CREDITS
-  // Two slots can free in one cycle, and the credit port takes one pulse a cycle.
+  // Two slots can free in one cycle, and the credit port takes one pulse a cycle, so the
+  // second is owed.
+  assign slot_free_o = free_by_ack || free_by_done || (owed_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + OwedW'(free_by_ack) + OwedW'(free_by_done) - OwedW'(owed_q != '0);
+      owed_q <= owed_q + OwedW'(free_by_ack) + OwedW'(free_by_done) - OwedW'(slot_free_o);
     end
   end
-
-  assign slot_free_o = (owed_q != '0);
 
   // ASSERTIONS
   `TN_ASSERT(TakeFreeSlot, take_i |-> slot_q[take_slot_i].phase == SL_FREE)
@@ -439,5 +466,9 @@ module tn_mshr_fb
   `TN_ASSERT_KNOWN(SlotFreeKnown, slot_free_o)
   `TN_ASSERT_KNOWN(SlotDoneKnown, slot_done_i.valid)
   `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_i.valid)
+  `TN_COVER(InstallWithoutWait, inst_direct)
+  `TN_COVER(ReadyWithoutWait, ready_direct)
+  `TN_COVER(AckWithoutWait, srsp_from_slot && ack_gnt == '0)
+  `TN_COVER(ReadyQueued, inst_done_i.valid && inst_done_i.kind == INST_FILL && ready_load)
 
 endmodule

@@ -50,59 +50,6 @@ module tn_pf
     assign train_valid[port] = train_q[port].valid;
   end
 
-  // STRIDE TABLE
-  logic       [NumLdPorts-1:0][MaxDegree-1:0] stride_valid;
-  line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] stride_line;
-  logic       [NumLdPorts-1:0]                stride_txn;
-  logic       [NumLdPorts-1:0][      PcW-1:0] train_pc;
-  line_addr_t [NumLdPorts-1:0]                train_line;
-  logic       [NumLdPorts-1:0]                train_txn;
-
-  for (genvar port = 0; port < NumLdPorts; port++) begin : gen_train_fields
-    assign train_pc[port]   = train_q[port].pc;
-    assign train_line[port] = train_q[port].line;
-    assign train_txn[port]  = train_q[port].txn;
-  end
-
-  tn_pf_stride #(
-      .MaxDegree(MaxDegree)
-  ) u_stride (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .train_valid_i(train_valid),
-      .train_pc_i   (train_pc),
-      .train_line_i (train_line),
-      .train_txn_i  (train_txn),
-      .cand_valid_o (stride_valid),
-      .cand_line_o  (stride_line),
-      .cand_txn_o   (stride_txn)
-  );
-
-  // NEXT LINE
-  // Delayed by two stages to meet the stride candidates of the same loads.
-  logic  [1:0][NumLdPorts-1:0] next_valid_q;
-  cand_t [1:0][NumLdPorts-1:0] next_cand_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_valid_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NumLdPorts; port++) begin
-        next_valid_q[0][port] <= train_q[port].valid && train_q[port].miss
-                             && train_q[port].line[PageLineW-1:0] != '1;
-      end
-      next_valid_q[1] <= next_valid_q[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < NumLdPorts; port++) begin
-      next_cand_q[0][port].line <= train_q[port].line + 1'b1;
-      next_cand_q[0][port].txn  <= train_q[port].txn;
-    end
-    next_cand_q[1] <= next_cand_q[0];
-  end
-
   // THROTTLE
   // Registered with the enables, because the abort history arrives late from the transaction
   // unit. The throttle therefore acts one cycle after the transaction state changes.
@@ -143,6 +90,62 @@ module tn_pf
     end
   end
 
+  // STRIDE TABLE
+  logic       [NumLdPorts-1:0][MaxDegree-1:0] stride_valid;
+  logic       [NumLdPorts-1:0]                stride_near;
+  line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] stride_line;
+  logic       [NumLdPorts-1:0]                stride_txn;
+  logic       [NumLdPorts-1:0][      PcW-1:0] train_pc;
+  line_addr_t [NumLdPorts-1:0]                train_line;
+  logic       [NumLdPorts-1:0]                train_txn;
+
+  for (genvar port = 0; port < NumLdPorts; port++) begin : gen_train_fields
+    assign train_pc[port]   = train_q[port].pc;
+    assign train_line[port] = train_q[port].line;
+    assign train_txn[port]  = train_q[port].txn;
+  end
+
+  tn_pf_stride #(
+      .MaxDegree(MaxDegree)
+  ) u_stride (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .train_valid_i(train_valid),
+      .train_pc_i   (train_pc),
+      .train_line_i (train_line),
+      .train_txn_i  (train_txn),
+      .degree_i     (degree_q),
+      .cand_valid_o (stride_valid),
+      .cand_near_o  (stride_near),
+      .cand_line_o  (stride_line),
+      .cand_txn_o   (stride_txn)
+  );
+
+  // NEXT LINE
+  // Delayed by two stages to meet the stride candidates of the same loads.
+  logic  [1:0][NumLdPorts-1:0] next_valid_q;
+  cand_t [1:0][NumLdPorts-1:0] next_cand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumLdPorts; port++) begin
+        next_valid_q[0][port] <= train_q[port].valid && train_q[port].miss
+                             && train_q[port].line[PageLineW-1:0] != '1;
+      end
+      next_valid_q[1] <= next_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NumLdPorts; port++) begin
+      next_cand_q[0][port].line <= train_q[port].line + 1'b1;
+      next_cand_q[0][port].txn  <= train_q[port].txn;
+    end
+    next_cand_q[1] <= next_cand_q[0];
+  end
+
   // P3 CANDIDATES
   // Order of age within a cycle: port 0 next line, port 0 stride nearest first, then port 1.
   logic  [NumCand-1:0] cand_valid;
@@ -157,8 +160,7 @@ module tn_pf
       // A next line that a stride proposes too is sent once.
       next_dup = 1'b0;
       for (int unsigned lane = 0; lane < NumLdPorts; lane++) begin
-        if (stride_q && stride_valid[lane][0]
-            && stride_line[lane][0] == next_cand_q[1][port].line) begin
+        if (stride_q && stride_near[lane] && stride_line[lane][0] == next_cand_q[1][port].line) begin
           next_dup = 1'b1;
         end
       end
@@ -166,7 +168,7 @@ module tn_pf
       cand[first]       = next_cand_q[1][port];
 
       for (int unsigned ahead = 1; ahead <= MaxDegree; ahead++) begin
-        cand_valid[first+ahead] = stride_q && stride_valid[port][ahead-1] && ahead <= 32'(degree_q);
+        cand_valid[first+ahead] = stride_q && stride_valid[port][ahead-1];
         cand[first+ahead] = '{line: stride_line[port][ahead-1], txn: stride_txn[port]};
       end
     end

@@ -2,7 +2,8 @@
 module tn_pf_stride
   import tn_pkg::*;
 #(
-    parameter int unsigned MaxDegree = 4
+    parameter  int unsigned MaxDegree = 4,
+    localparam int unsigned AheadW    = $clog2(MaxDegree + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,8 +14,12 @@ module tn_pf_stride
     input line_addr_t [NumLdPorts-1:0]          train_line_i,
     input logic       [NumLdPorts-1:0]          train_txn_i,
 
-    // CANDIDATES (P3), ONE LANE PER PORT
+    // CONFIGURATION
+    input logic [AheadW-1:0] degree_i,
+
+    // CANDIDATES (P3), ONE LANE PER PORT, AND WHETHER THE NEAREST LINE IS COVERED
     output logic       [NumLdPorts-1:0][MaxDegree-1:0] cand_valid_o,
+    output logic       [NumLdPorts-1:0]                cand_near_o,
     output line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] cand_line_o,
     output logic       [NumLdPorts-1:0]                cand_txn_o
 );
@@ -35,6 +40,7 @@ module tn_pf_stride
   typedef logic [1:0] conf_t;
   typedef logic [PcW-1:0] pc_t;
   typedef logic [LineW-LowW-1:0] hi_t;
+  typedef logic [AheadW-1:0] ahead_t;
 
   localparam conf_t ConfMax = 2'd3;
   localparam conf_t ConfSure = 2'd2;  // proposes from here
@@ -49,6 +55,7 @@ module tn_pf_stride
     line_addr_t line;
     stride_t    stride;
     conf_t      conf;
+    ahead_t     ahead;   // strides past the line proposed already
   } state_t;
 
   typedef struct packed {
@@ -56,6 +63,10 @@ module tn_pf_stride
     logic   moved;    // the line changed
     logic   matched;  // by the stored stride
   } step_t;
+
+  function automatic ahead_t ahead_less(ahead_t ahead, ahead_t strides);
+    return (ahead > strides) ? ahead - strides : '0;
+  endfunction
 
   // Only the low bits are subtracted, to keep the update stage short. The high bits are
   // compared with the training line's high part and its neighbours, which are formed a stage
@@ -76,17 +87,37 @@ module tn_pf_stride
     return delta;
   endfunction
 
+  // Loads that replay reach the table out of order, so a confident entry takes a step of two
+  // strides as a match and leaves its line alone for a training behind it. The confidence still
+  // drops on such a training, so an entry whose loads start again behind it learns afresh.
   function automatic step_t train(state_t state, delta_t delta, line_addr_t line);
     step_t step;
-    step.state   = state;
-    step.moved   = !delta.zero;
+    logic  single;
+    logic  double;
+    logic  behind;
+    single = delta.fit && delta.stride == state.stride;
+    double = delta.fit && state.stride[StrideW-1] == state.stride[StrideW-2]
+          && delta.stride == (state.stride << 1);
+    behind = delta.fit && delta.stride[StrideW-1] != state.stride[StrideW-1];
+
+    step.state = state;
+    step.moved = 1'b0;
     step.matched = 1'b0;
-    if (!delta.zero) begin
-      step.state.line = line;
-      if (delta.fit && delta.stride == state.stride) begin
-        step.matched    = 1'b1;
-        step.state.conf = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
-      end else if (state.conf != '0) begin
+    if (delta.zero) begin
+      step.moved = 1'b0;
+    end else if (single || double) begin
+      step.moved       = 1'b1;
+      step.matched     = 1'b1;
+      step.state.line  = line;
+      step.state.conf  = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
+      step.state.ahead = ahead_less(state.ahead, double ? ahead_t'(2) : ahead_t'(1));
+    end else if (state.conf != '0 && behind) begin
+      step.state.conf = state.conf - 1'b1;
+    end else begin
+      step.moved       = 1'b1;
+      step.state.line  = line;
+      step.state.ahead = '0;
+      if (state.conf != '0) begin
         step.state.conf = state.conf - 1'b1;
       end else begin
         step.state.stride = delta.fit ? delta.stride : '0;
@@ -116,6 +147,7 @@ module tn_pf_stride
   // TABLE
   logic       [PfEntries-1:0] entry_valid_q;
   conf_t      [PfEntries-1:0] entry_conf_q;
+  ahead_t     [PfEntries-1:0] entry_ahead_q;
   pc_t        [PfEntries-1:0] entry_pc_q;
   line_addr_t [PfEntries-1:0] entry_line_q;
   stride_t    [PfEntries-1:0] entry_stride_q;
@@ -231,14 +263,20 @@ module tn_pf_stride
   state_t     [NumLanes-1:0]                new_state;
   logic       [NumLanes-1:0][MaxDegree-1:0] p2_cand_valid;
   line_addr_t [NumLanes-1:0][MaxDegree-1:0] p2_cand_line;
+  logic       [NumLanes-1:0]                p2_cand_near;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
-    state_t     entry_state;
-    state_t     start;
-    step_t      step_a;
-    step_t      step_b;
-    logic       propose;
-    line_addr_t base;
+    state_t                       entry_state;
+    state_t                       start;
+    delta_t                       delta_a;
+    delta_t                       delta_b;
+    step_t                        step_a;
+    step_t                        step_b;
+    logic                         propose;
+    logic   [LineW-PageLineW-1:0] page;
+    logic   [      MaxDegree-1:0] usable;
+    logic   [      MaxDegree-1:0] fresh;
+    ahead_t                       reach;
 
     always_comb begin
       entry_state = '0;
@@ -247,28 +285,29 @@ module tn_pf_stride
           entry_state.line   = entry_state.line | entry_line_q[entry];
           entry_state.stride = entry_state.stride | entry_stride_q[entry];
           entry_state.conf   = entry_state.conf | entry_conf_q[entry];
+          entry_state.ahead  = entry_state.ahead | entry_ahead_q[entry];
         end
       end
     end
 
     // A new entry starts at the training line with no stride.
     always_comb begin
-      start = '{line: p2_line_q[lane], stride: '0, conf: '0};
+      start = '{line: p2_line_q[lane], stride: '0, conf: '0, ahead: '0};
+      delta_a = line_delta(p2_line_q[lane], p2_hi_dec_q[lane], p2_hi_inc_q[lane], entry_state.line);
       if (p2_hit_q[lane]) begin
-        step_a = train(
-          entry_state,
-          line_delta(
-            p2_line_q[lane], p2_hi_dec_q[lane], p2_hi_inc_q[lane], entry_state.line
-          ),
-          p2_line_q[lane]
-        );
+        step_a = train(entry_state, delta_a, p2_line_q[lane]);
       end else begin
         step_a = '{state: start, moved: 1'b0, matched: 1'b0};
       end
 
-      // The second training of a pair follows the first, whose line it is measured from.
+      // The second training of a pair is measured from the first, unless the first was left
+      // behind the entry's line. Port 1's own line and its neighbours serve for the latter.
+      delta_b = p2_delta_b_q;
+      if (lane == 0 && p2_hit_q[lane] && !step_a.moved && !delta_a.zero) begin
+        delta_b = line_delta(p2_line_q[1], p2_hi_dec_q[1], p2_hi_inc_q[1], entry_state.line);
+      end
       if (lane == 0 && p2_paired_q) begin
-        step_b = train(step_a.state, p2_delta_b_q, p2_line_b_q);
+        step_b = train(step_a.state, delta_b, p2_line_b_q);
       end else begin
         step_b = '{state: step_a.state, moved: 1'b0, matched: 1'b0};
       end
@@ -276,25 +315,45 @@ module tn_pf_stride
       // A match never changes the stride, so candidates use the stride read from the entry.
       if (step_b.moved) begin
         propose = step_b.matched && step_b.state.conf >= ConfSure;
-        base    = p2_line_b_q;
+        page    = p2_line_b_q[LineW-1:PageLineW];
       end else begin
         propose = step_a.moved && step_a.matched && step_a.state.conf >= ConfSure;
-        base    = p2_line_q[lane];
+        page    = p2_line_q[lane][LineW-1:PageLineW];
       end
     end
 
-    assign new_state[lane] = step_b.state;
-
+    // Offsets from both possible bases are formed in parallel with the training steps.
     for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_cand
+      logic signed [CandOffW-1:0] step_off;
+      logic signed [CandOffW-1:0] offset_a;
+      logic signed [CandOffW-1:0] offset_b;
       logic signed [CandOffW-1:0] offset;
 
-      assign offset = signed'(CandOffW'(base[PageLineW-1:0]))
-                    + signed'(CandOffW'(ahead)) * CandOffW'(signed'(entry_state.stride));
+      assign step_off = signed'(CandOffW'(ahead)) * CandOffW'(signed'(entry_state.stride));
+      assign offset_a = signed'(CandOffW'(p2_line_q[lane][PageLineW-1:0])) + step_off;
+      assign offset_b = signed'(CandOffW'(p2_line_b_q[PageLineW-1:0])) + step_off;
+      assign offset = step_b.moved ? offset_b : offset_a;
 
-      assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose
-                                         && offset[CandOffW-1:PageLineW] == '0;
-      assign p2_cand_line[lane][ahead-1] = {base[LineW-1:PageLineW], offset[PageLineW-1:0]};
+      assign usable[ahead-1] = offset[CandOffW-1:PageLineW] == '0 && ahead <= 32'(degree_i);
+      assign fresh[ahead-1] = ahead > 32'(step_b.state.ahead);
+      assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose && usable[ahead-1]
+                                         && fresh[ahead-1];
+      assign p2_cand_line[lane][ahead-1] = {page, offset[PageLineW-1:0]};
     end
+
+    // Usable candidates, in the page and the degree, are a prefix, so their count is the reach.
+    always_comb begin
+      reach = '0;
+      for (int unsigned ahead = 0; ahead < MaxDegree; ahead++) begin
+        reach = reach + ahead_t'(usable[ahead]);
+      end
+      new_state[lane] = step_b.state;
+      if (propose && reach > step_b.state.ahead) begin
+        new_state[lane].ahead = reach;
+      end
+    end
+
+    assign p2_cand_near[lane] = p2_valid_q[lane] && propose && usable[0];
   end
 
   // TABLE WRITE
@@ -302,6 +361,7 @@ module tn_pf_stride
     if (!rst_ni) begin
       entry_valid_q <= '0;
       entry_conf_q  <= '0;
+      entry_ahead_q <= '0;
       alloc_ptr_q   <= '0;
     end else begin
       for (int unsigned entry = 0; entry < PfEntries; entry++) begin
@@ -309,6 +369,7 @@ module tn_pf_stride
           if (p2_wr_vec[lane][entry]) begin
             entry_valid_q[entry] <= 1'b1;
             entry_conf_q[entry]  <= new_state[lane].conf;
+            entry_ahead_q[entry] <= new_state[lane].ahead;
           end
         end
       end
@@ -334,14 +395,17 @@ module tn_pf_stride
 
   // P3 CANDIDATES
   logic       [NumLanes-1:0][MaxDegree-1:0] cand_valid_q;
+  logic       [NumLanes-1:0]                cand_near_q;
   line_addr_t [NumLanes-1:0][MaxDegree-1:0] cand_line_q;
   logic       [NumLanes-1:0]                cand_txn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= '0;
+      cand_near_q  <= '0;
     end else begin
       cand_valid_q <= p2_cand_valid;
+      cand_near_q  <= p2_cand_near;
     end
   end
 
@@ -351,6 +415,7 @@ module tn_pf_stride
   end
 
   assign cand_valid_o = cand_valid_q;
+  assign cand_near_o  = cand_near_q;
   assign cand_line_o  = cand_line_q;
   assign cand_txn_o   = cand_txn_q;
 
@@ -363,6 +428,17 @@ module tn_pf_stride
   `TN_ASSERT_NEVER(LanesWriteSameEntry, p2_valid_q[0] && p2_valid_q[1] && p2_idx[0] == p2_idx[1])
   `TN_ASSERT_NEVER(PairedWithSecondLane, p2_paired_q && p2_valid_q[1])
   `TN_ASSERT_KNOWN(TrainValidKnown, train_valid_i)
+  for (genvar entry = 0; entry < PfEntries; entry++) begin : gen_entry_assert
+    `TN_ASSERT(AheadInRange, entry_ahead_q[entry] <= ahead_t'(MaxDegree))
+  end
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_assert
+    for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_ahead_assert
+      `TN_ASSERT_NEVER(
+          ProposesTrainingLine,
+          p2_cand_valid[lane][ahead-1] && gen_lane[lane].gen_cand[ahead].step_off == '0)
+    end
+    `TN_COVER(CandidatesAllProposed, p2_cand_near[lane] && p2_cand_valid[lane] == '0)
+  end
   `TN_COVER(PairedTraining, p2_paired_q)
   `TN_COVER(AllocSkipsUpdatedEntry,
             p2_valid_q[1] && p2_hit_q[1] && p2_hit_idx[1] == alloc_ptr_q && p2_alloc[0])

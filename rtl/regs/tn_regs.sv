@@ -58,7 +58,7 @@ module tn_regs
   localparam cfg_t CfgReset = '{
       pf_nextline: 1'b1,
       pf_stride: 1'b1,
-      pf_degree: 3'd2,
+      pf_degree: 3'd4,
       pf_thr_low: HistW'(4),
       pf_thr_high: HistW'(8),
       scrub_en: 1'b1,
