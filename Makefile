@@ -21,7 +21,7 @@ SLANG     ?= slang
 VERILATOR_LINT := --lint-only -Wall -DVERILATOR_LINT_ONLY
 SLANG_LINT     := -q -Werror
 
-.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches test elab synth pnr model clean
+.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches test elab synth pnr model coverage clean
 all: lint test elab
 
 # Simulator and synthesis rules: test, elab, synth, pnr
@@ -66,6 +66,54 @@ lint-benches:
 	  echo "$(SLANG) $(SLANG_LINT) --top $$top -f $$list"; \
 	  $(SLANG) $(SLANG_LINT) --top $$top -f $$list; \
 	done
+
+# COVERAGE
+# The top-level testbench is built once with line, branch and user coverage, then every
+# tn_tb_top test of dv/tests.tsv runs on it. The report covers rtl/ only, less the points in
+# dv/coverage/exclusions, and fails under 90% of lines or branches or on a missed cover point.
+# Warnings do not stop this build: the testbench's width warnings and the tag unit's
+# UNOPTFLAT stay in build/coverage/build.log.
+COV_DIR   := $(BUILD)/coverage
+COV_JOBS  ?= $(shell nproc)
+COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+             --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
+
+coverage:
+	mkdir -p $(COV_DIR)
+	@start=$$(date +%s); \
+	echo "$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj"; \
+	$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj \
+	  -o Vtn_tb_top > $(COV_DIR)/build.log 2>&1 || { tail -30 $(COV_DIR)/build.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(COV_DIR)/build_seconds
+	python3 dv/coverage/coverage.py --binary $(COV_DIR)/obj/Vtn_tb_top --out $(COV_DIR) \
+	  --jobs $(COV_JOBS) --build-seconds $$(cat $(COV_DIR)/build_seconds)
+
+# FORMAL
+# One SymbiYosys job per unit, run from dv/formal. The jobs that need smaller sizes read a
+# copy of tn_pkg made in build/formal, where the sby files look for it, with the
+# substitutions of tn_pkg_small.sed. Every substitution must match once, so a renamed
+# parameter stops the run. Any result other than PASS (a failure, an error, a time-out
+# or an unknown) fails the target.
+SBY           ?= sby
+FORMAL_BUILD  := build/formal
+FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag
+
+formal:
+	mkdir -p $(FORMAL_BUILD)
+	sed -f dv/formal/tn_pkg_small.sed rtl/pkg/tn_pkg.sv > $(FORMAL_BUILD)/tn_pkg_small.sv
+	@changed=$$(diff rtl/pkg/tn_pkg.sv $(FORMAL_BUILD)/tn_pkg_small.sv | grep -c '^>' || true); \
+	wanted=$$(grep -c . dv/formal/tn_pkg_small.sed); \
+	[ "$$changed" -eq "$$wanted" ] || { \
+	  echo "formal: $$changed of $$wanted package substitutions matched"; exit 1; }
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  if (cd dv/formal && $(SBY) -f --prefix ../../$(FORMAL_BUILD)/$$proof $$proof.sby \
+	        > ../../$(FORMAL_BUILD)/$$proof.log 2>&1); then result=PASS; else result=FAIL; status=1; fi; \
+	  printf '%-12s %s in %d s\n' $$proof $$result $$(( $$(date +%s) - start )); \
+	  grep -E 'DONE|failed assertion|ERROR' $(FORMAL_BUILD)/$$proof.log | sed 's/^SBY [0-9:]* /  /' || true; \
+	done; \
+	exit $$status
 
 # PROTOCOL MODELS
 model:

@@ -1,0 +1,83 @@
+// Write-set properties of the tag unit, bound into every tn_tag.
+`include "tn_assert.svh"
+
+module tn_tag_props
+  import tn_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input txn_state_t        txn_i,
+    input evict_t            evict_o,
+    input clean_t            clean_o,
+    input logic              m_token_take,  // M2 eviction goes ahead
+    input line_state_t [1:0] st_ln,
+    input line_ref_t         drain_wr,
+    input line_state_t       drain_state    // stored state of the drained line
+);
+
+  // W of the drained line as the S pipe sees it, before the drain writes
+  logic drain_w_before;
+  logic drain_q;
+  logic drain_w_before_q;
+  set_t drain_set_q;
+
+  assign drain_w_before = drain_state.w && !txn_i.commit_q && !txn_i.abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q          <= 1'b0;
+      drain_w_before_q <= 1'b0;
+      drain_set_q      <= '0;
+    end else begin
+      drain_q          <= drain_wr.valid;
+      drain_w_before_q <= drain_w_before;
+      drain_set_q      <= drain_wr.set;
+    end
+  end
+
+  // A clean copy leaves one cycle after the drain that writes the line
+  logic clean_bad;
+
+  assign clean_bad = clean_o.valid
+                  && (!drain_q || drain_w_before_q || drain_set_q != line_set(clean_o.line));
+
+  // SIMULATION
+  `TN_ASSERT_NEVER(EvictWriteSet, evict_o.valid && evict_o.state.w)
+  `TN_ASSERT_NEVER(VictimWriteSet, m_token_take && st_ln[1].w)
+  `TN_ASSERT_NEVER(CleanWriteSet, clean_bad)
+
+  // PROOF
+`ifdef FORMAL
+  // The two transaction pulses follow the tn_txn contract
+  always @(*) begin
+    assume (!(txn_i.commit_q && txn_i.abort_q));
+    assume (!((txn_i.commit_q || txn_i.abort_q) && txn_i.active));
+  end
+
+  always @(*) begin
+    assume (rst_ni);
+    evict_write_set : assert (!(evict_o.valid && evict_o.state.w));
+    victim_write_set : assert (!(m_token_take && st_ln[1].w));
+    clean_write_set : assert (!clean_bad);
+  end
+
+  always @(*) begin
+    evict_reached : cover (evict_o.valid && evict_o.state.mesi == MESI_M);
+    clean_reached : cover (clean_o.valid);
+    cap_reached : cover (drain_wr.valid && drain_state.w);
+  end
+`endif
+
+endmodule
+
+bind tn_tag tn_tag_props u_props (
+    .clk_i,
+    .rst_ni,
+    .txn_i,
+    .evict_o,
+    .clean_o,
+    .m_token_take,
+    .st_ln,
+    .drain_wr,
+    .drain_state(u_state.state_q[drain_wr.set][drain_wr.way])
+);
