@@ -1,0 +1,372 @@
+Protocol models
+===============
+
+The coherence protocol between the L1 and the inclusive L2, and the pipes
+that read and write the line state, are model-checked in Murphi with rumur.
+There are two models in ``dv/protocol``:
+
+- ``tn_msg.m`` is a message model of two L1s, one L2 and the six fabric
+  channels, with MESI and the R, W and P bits.
+- ``tn_pipe.m`` is a cycle model of one set of one L1: the S pipe, the M pipe,
+  a load pipe, the retire port and the registered commit and abort pulse, with
+  the L2 and a peer as its environment.
+
+``make model`` builds and runs both (``make -C dv/protocol``). Each model is
+translated by rumur, compiled with ``cc -O2 -mcx16`` and run with a limit of
+five minutes. A violated property, a deadlock, a time-out or a missing summary
+fails the run. Build output goes to ``build/protocol``.
+
+Data values
+-----------
+
+Neither model carries real data. Every copy of a line (cache way, writeback
+buffer entry, message in flight, L2 memory, value returned to a load) holds
+one of three values relative to the serialization order of that line:
+current, old or speculative. When a write is serialized, every current copy
+elsewhere becomes old. This abstraction is exact for the checks below and
+removes the symmetric states that a small integer domain would add.
+
+A write is serialized when a plain store writes an owned line, when the peer
+writes, and at the commit decision for the whole write set.
+
+Message model
+-------------
+
+Each L1 holds, per line, its MESI state, R, W, P, the value, one MSHR
+(ReadShared, prefetch, ReadUnique, Upgrade), one writeback buffer entry, the
+victim-notice wait and its REQ slot. It has one load and one store in flight,
+a transaction flag and the signature. The core runs plain and transactional
+loads and stores, wrong-path loads (executed, then squashed), retires,
+prefetches, TBEGIN, TEND and TABORT. Evictions happen as victims of a fill of
+the other modelled line, or of a fill outside the model, and cover clean,
+dirty, R (clean and dirty) and W lines (capacity abort first).
+
+The L2 keeps a presence state per L1 (invalid, sharer, owner) and its memory
+value. It serializes each line: a request is taken when the line is idle, the
+snoops go out, the grant follows the last response, and the line stays busy
+until the fill acknowledgement. The L2 also evicts lines, which sends
+SnpInvalid with the eviction reason to every listed L1.
+
+SNP, RSP, RDAT and SRSP are in-order queues of four entries per L1 (overflow is
+an error). Any message that the receiving state does not expect is an error.
+
+Properties:
+
+- at most one L1 holds a line in E or M, and then no other L1 holds it;
+- the L2 lists every L1 that holds a line, and lists an L1 in E or M as owner;
+- an L2 owner excludes every other listing;
+- every copy with W clear holds the current value;
+- the L2 copy is current whenever no L1 owns the line;
+- a plain load returns the current value (hit and replay);
+- snoop data, writebacks and clean-before-write data are never speculative,
+  and data that the L2 takes is current;
+- a transactional load retires a current value, and no write by anyone else is
+  serialized while the line is in a live read set (R, the signature or a
+  retired read), so a committed transaction read a snapshot at its commit;
+- W lines are owned, P lines are outside the read set and the signature, and a
+  present line that hits the signature is R or W;
+- no R, W or signature bit survives the end of a transaction;
+- no deadlock (rumur's stuttering check: every state has a rule that changes
+  it).
+
+Pipe model
+----------
+
+The pipe model works on one set. One clock rule advances every stage; the
+core, the L2 and the peer change only input registers between clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work in the model
+   * - S0
+     - Arbitration: snoop, clean-before-write, store drain. Waits while an S op
+       is in S1 to S3 (same-set wait) or the M pipe holds the set.
+   * - S1
+     - Tag and state read on the effective state, conflict check (ordering
+       point), abort decision, notices of an invalidating snoop.
+   * - S2
+     - Data read: the cache when present with W clear (dirty lines), else the
+       writeback buffer entry.
+   * - S3
+     - State write, snoop response, store data write, clean-before-write
+       buffer write.
+   * - M0
+     - Set interlock (S pipe first), signature lookup.
+   * - M1
+     - Victim choice on the effective state, prefetch decline.
+   * - M2
+     - Eviction point. A W victim raises the capacity abort and goes back to
+       M1. A dirty victim without a free buffer entry releases the set and
+       retries from M0.
+   * - M3, M4
+     - Row writes, install point at the end of M4.
+   * - C1 to C3
+     - Load tag compare (effective state), data, response and tracking entry.
+
+Commit and abort are decided in one cycle and applied by the pulse at the end
+of the next. In between, every reader sees the effective state: W lines read
+as M (commit) or invalid (abort), R, W and the signature read as clear, and the
+transaction as inactive. The same-line write order is abort, commit, snoop,
+install, store, retire, load hit, and a retire is applied before the snoop
+check of the same cycle.
+
+The environment grants requests with one RDAT credit per whole response and
+one fill buffer slot. Beats arrive one at a time, the MSHR frees at its last
+beat, and the slot carries the install, the replay of the waiting load and the
+fill acknowledgement, which leaves after the replay passed C1. The L2 holds a
+write acknowledgement while a snoop to that line is unanswered.
+
+The same properties as in the message model are checked, plus a progress
+check: a clock in which no stage moves, while work is pending and the L2 has
+nothing it can do, is a deadlock.
+
+Sizes and results
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - Search
+     - States
+     - Time
+   * - ``tn_msg_1line``
+     - 2 L1s, 1 line
+     - exhaustive
+     - 1,995,535
+     - 17 s
+   * - ``tn_msg_2line``
+     - 2 L1s, 2 lines
+     - depth 16
+     - 6,385,578
+     - 61 s
+   * - ``tn_pipe``
+     - 1 set, 1 way, 2 lines, 2 MSHRs
+     - exhaustive
+     - 9,480,578
+     - 25 s
+
+Figures are from ``make model`` on an 8-thread host shared with other jobs.
+Times are the verifier's own. The whole target, with translation and C
+compiles, took 3 min 36 s.
+
+What the models leave out
+-------------------------
+
+Both models were cut down to finish within five minutes:
+
+- The two-line message model is searched to a depth of 16 rules, not
+  exhaustively. Exhaustive runs with two lines, on earlier versions of the
+  model, passed more than 12 million states without an error and were stopped
+  at five minutes. One line is checked exhaustively, with the victim notice
+  carried by the fill acknowledgement of a line outside the model.
+- The pipe model has one way and two lines, so every fill of the other line
+  needs a victim. Victim choice among several ways (P first, then other
+  non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
+  two-way, three-line configuration with one MSHR, on an earlier version of
+  the model, passed 44 million states and was stopped at five minutes. Two of
+  the counterexamples below (the clean line with its WriteClean outstanding,
+  and the commit-pulse data rule) were found in that configuration.
+
+Neither model covers uncached accesses, nesting depth, abort cause values and
+their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
+reset, or more than one load and one store in flight per core. The message
+model has no credits. In the pipe model, stores are issued only to lines held
+in E or M or absent (a store whose line drops to S asks for ReadUnique, which
+is installed over the S copy and keeps R), there is one load pipe, one LTT
+entry, one SMB entry, one writeback entry and one fill buffer slot, and the
+peer is reduced to the snoops that the L2 sends for it and a write-through of
+its writes. A load to a line with its own pending store waits in the message
+model, and the value that the SMB forwards is not checked in the pipe model.
+
+Decisions
+---------
+
+These rules were needed to write the models and belong in the interface
+specification:
+
+- The L2 sinks REQ and WDAT into per-line buffers, so we model each as one
+  slot per L1 and line, which allows any arrival order. WDAT beats are carried
+  with their header, because the L2 acts on a write or on a snoop response
+  with data only when all its beats are in.
+- The L2 takes a WriteBack or WriteClean only when the line is idle, so a write
+  is ordered against requests and snoops of that line.
+- Every grant, dataless Upgrade grants included, is closed by a fill
+  acknowledgement naming the line. A ReadShared is granted E when no other L1
+  is listed and S otherwise. A ReadUnique, and an Upgrade from an L1 no longer
+  listed, are granted E with data. A dataless Upgrade grant goes only to an L1
+  still listed as sharer.
+- A new request for a line (load miss, prefetch, ReadUnique, Upgrade) waits
+  while that line has an unacknowledged write or victim notice. Hence at most
+  one notice per line is outstanding, and the notice id can be the line.
+- A SnpInvalid looks up the signature whether or not the line is present.
+- A snoop to an absent line answers with data from the writeback buffer entry
+  when there is one. It answers shared only for a SnpShared that hits the
+  signature while a transaction is active.
+- The signature is modelled as an exact set of lines, so the models show no
+  false-positive aborts.
+- An install takes R from the signature lookup made at M0 only if the
+  transaction is still active at the install point. A commit or abort in
+  between drops the lookup result.
+- Data read from a W line in the cycle between a commit decision and its pulse
+  is committed data. The commit decision is the serialization point of the
+  whole write set.
+- The S pipe has priority over M0 at the set interlock, so a snoop never waits
+  behind an install that has not passed M0.
+- A load noticed while in the load pipe returns its data. A transactional one
+  aborts at retire, and a plain one is replayed by the core.
+- TBEGIN waits until the loads before it have left the load pipe.
+
+Counterexamples and fixes
+-------------------------
+
+Each counterexample below was found by the models and is fixed in them. The
+fix is written as the rule the specification must state.
+
+Old writeback data taken from a sharer
+   L1 A holds X in M after a commit, and its WriteClean of the data from
+   before the transaction is still unacknowledged. A peer reads X: A answers
+   SnpShared with the current data from the cache and keeps S. A then evicts X
+   as a clean R victim, silently. An L2 eviction sends SnpInvalid, X is absent,
+   and A answers with the old data of its buffer entry, which the L2 took.
+
+   Rule: the L2 takes the data of a snoop response only from the line's owner,
+   as it does for writes. Data from an L1 listed as sharer is dropped.
+
+Victim notice overtaken by the line's own Upgrade
+   A holds X in S and has an Upgrade in flight. X is evicted as a clean, non-R
+   victim, so a notice is owed. An L2 eviction snoops A, which answers
+   invalid. The L2 then takes the Upgrade, finds A not listed and grants E
+   with data. A installs X in E, and the notice, sent earlier on SRSP, reaches
+   the L2 after the grant and removes A. A holds X in E and is not listed.
+
+   Rule: a victim whose line has an Upgrade in flight is evicted without a
+   notice, and the L1 stays listed. The grant settles the listing: a dataless
+   grant that finds no S copy is acknowledged with keep-sharer and reissued as
+   ReadUnique, and a grant with data is installed.
+
+Clean line with its WriteClean outstanding
+   A transactional store to X in M sends its WriteClean and turns X to E, and
+   the store writes later. If a snoop comes in between, or the transaction
+   aborts first, X sits in E with W clear while the L2 still holds the old
+   data. A SnpShared is answered without data, or X is chosen as a clean,
+   non-R victim and its notice removes the L1. In both cases the L2 then drops
+   the WriteClean, because the L1 is no longer the owner, and the dirty data is
+   lost.
+
+   Rule: clean-before-write and the first speculative write to the line are one
+   S pipe operation. S2 reads the row into the buffer entry, and S3 writes the
+   store, sets W and turns the line to E. An abort before S3 cancels both, so a
+   line never sits in E with W clear while its WriteClean is outstanding.
+
+Promoted prefetch declined at install
+   A prefetch of X is granted and its data starts to arrive. A demand load then
+   misses on X and merges into the MSHR, which promotes it, but the fill buffer
+   slot keeps the prefetch kind. At M1 every way is R or W, so the fill is
+   declined, and the load waits for a fill that never comes.
+
+   Rule: promotion applies to the MSHR and, once data has started to arrive,
+   to its fill buffer slot. M1 decides with the promoted kind, so a promoted
+   fill may take an R way or, after a capacity abort, a W way.
+
+Retire between a snoop's ordering point and its state write
+   A transactional load of X has executed and is not retired. A SnpInvalid to
+   X passes S1 and finds R clear, so there is no conflict. The load retires in
+   the cycle of S3 and sets R, and then S3 invalidates X. The entry was freed
+   by the retire, so it gets no notice, and the peer's write is serialized
+   after a retired read of the running transaction.
+
+   Rule: an invalidating snoop gives its notices at S1, to executed entries and
+   to loads in C1 to C3 for its line. A load that hits the line while that
+   snoop is in S2 or S3 is noticed at once. A retire of a noticed entry aborts.
+
+Checks against the review fixes
+-------------------------------
+
+To see that the models can fail, we removed one fix of the plan at a time from
+a copy of a model during development and ran it by hand. Each copy failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fix removed
+     - Model
+     - Failure
+   * - new requests wait for the victim notice acknowledgement
+     - message, two lines
+     - the L2 lists every holder
+   * - SnpShared that hits the signature is answered shared
+     - message, one line
+     - write serialized in a live read set
+   * - declined prefetch that hits the signature keeps the sharer
+     - message, one line
+     - write serialized in a live read set
+   * - M2 releases the set when no buffer entry is free
+     - pipe
+     - no stage can advance
+   * - readers see the effective state between decision and pulse
+     - pipe
+     - the L2 copy is current when not owned
+
+These runs are not part of ``make model``.
+
+Cases for the testbench
+-----------------------
+
+Each case is a directed test. The expected outcome follows from the rules
+above.
+
+Snoop data from a sharer's old buffer entry
+   Stimulus: make X dirty (M), start a transaction, store to X (WriteClean
+   sent), commit, and hold the write acknowledgement in the L2 model. Let a
+   peer read X (SnpShared), then evict X from the L1 as an R victim of a full
+   set, then evict X from the L2 (SnpInvalid, eviction reason), then release
+   the write acknowledgement.
+
+   Expected: the SnpShared response carries the committed data and the L2
+   keeps it. The SnpInvalid response may carry the old data, and the L2 drops
+   it. The WriteClean is dropped and acknowledged. A peer load of X returns the
+   committed data.
+
+Victim notice racing an Upgrade
+   Stimulus: hold X in S and store to it, so an Upgrade leaves. Before the L2
+   answers, fill another line of the set so that X is the clean, non-R victim.
+   Have the L2 evict X (SnpInvalid) before it takes the Upgrade.
+
+   Expected: the fill acknowledgement carries no notice for X. The Upgrade is
+   answered with data and granted E, the store completes, and the L2 lists the
+   L1 as owner of X. A peer read of X then snoops the L1 and gets the stored
+   data.
+
+Clean-before-write with a snoop or abort in the gap
+   Stimulus: hold X in M with W clear, issue a transactional store to X, and
+   in the cycles around its drain in the S pipe send SnpShared to X in one run
+   and TABORT in another, with the WriteClean acknowledgement held back.
+
+   Expected: either the store has written (X is E with W, the snoop aborts the
+   transaction and is answered from the buffer with the pre-transaction data)
+   or the drain is cancelled (X stays M and dirty, and the snoop is answered
+   with its data). In no run does the L2 end with old data for X, and no
+   notice is sent for X while its WriteClean is outstanding.
+
+Promoted prefetch into a set full of transactional lines
+   Stimulus: fill every way of a set with R or W lines in a transaction. Issue
+   a prefetch to X in that set, let its first beat arrive, then issue a demand
+   load of X.
+
+   Expected: the load returns X's data. The fill takes an R way (its address
+   goes into the signature) and is acknowledged as installed. If only W ways
+   are left, the transaction aborts with cause capacity first.
+
+Retire in the cycle of an invalidating snoop's state write
+   Stimulus: execute a transactional load of X (R clear, not yet retired).
+   Send SnpInvalid to X and sweep the retire of that load over every cycle from
+   the snoop's S1 to two cycles after its S3.
+
+   Expected: in every run the transaction aborts with cause conflict and the
+   snoop is answered invalid. A retire up to the cycle of S1 sets R before the
+   check. A later retire finds its entry noticed. The transaction never
+   commits.

@@ -1,0 +1,51 @@
+# Protocol model checks, run by make model and kept out of CI
+
+BUILD     := ../../build/protocol
+RUMUR     ?= rumur
+CC        ?= cc
+CFLAGS    := -O2 -mcx16
+LDLIBS    := -lpthread
+TIMEOUT   := 300
+MSG_DEPTH := 16
+
+RUNS := tn_msg_1line tn_msg_2line tn_pipe
+
+.PHONY: all model clean $(addprefix run-,$(RUNS))
+
+all model: $(addprefix run-,$(RUNS))
+
+$(BUILD):
+	mkdir -p $@
+
+# MESSAGE MODEL
+# One line is checked exhaustively, two lines to a bounded depth.
+$(BUILD)/tn_msg_1line.m: tn_msg.m | $(BUILD)
+	sed 's/^  LINES: 2;/  LINES: 1;/' $< > $@
+	grep -q '^  LINES: 1;' $@
+
+$(BUILD)/tn_msg_1line.c: $(BUILD)/tn_msg_1line.m
+	$(RUMUR) --quiet --output $@ $<
+
+$(BUILD)/tn_msg_2line.c: tn_msg.m | $(BUILD)
+	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
+
+# PIPE MODEL
+$(BUILD)/tn_pipe.c: tn_pipe.m | $(BUILD)
+	$(RUMUR) --quiet --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
+
+# A violation, a deadlock, a time-out or a missing summary fails the run.
+$(addprefix run-,$(RUNS)): run-%: $(BUILD)/%
+	@echo "== $*"
+	@start=$$(date +%s); \
+	timeout $(TIMEOUT) $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	grep -v 'states explored in' $(BUILD)/$*.log | sed -n '/error trace/,$$p' | tail -n 80; \
+	grep -A2 'State Space Explored' $(BUILD)/$*.log | tail -n 1; \
+	echo "   exit $$rc, wall time $$((end - start)) s"; \
+	test $$rc -eq 0 && grep -q 'No error found' $(BUILD)/$*.log
+
+clean:
+	rm -rf $(BUILD)
