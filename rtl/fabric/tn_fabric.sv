@@ -2,68 +2,444 @@
 module tn_fabric
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // L2 LINK
-  output logic                                   req_valid_o,
-  output fab_req_t                               req_o,
-  input  logic                                   req_credit_i,
-  output logic                                   wdat_valid_o,
-  output fab_wdat_t                              wdat_o,
-  input  logic                                   wdat_credit_i,
-  output logic                                   srsp_valid_o,
-  output fab_srsp_t                              srsp_o,
-  input  logic                                   srsp_credit_i,
-  input  logic                                   snp_valid_i,
-  input  fab_snp_t                               snp_i,
-  output logic                                   snp_credit_o,
-  input  logic                                   rsp_valid_i,
-  input  fab_rsp_t                               rsp_i,
-  output logic                                   rsp_credit_o,
-  input  logic                                   rdat_valid_i,
-  input  fab_rdat_t                              rdat_i,
-  output logic                                   rdat_credit_o,
+    // L2 LINK
+    output logic      req_valid_o,
+    output fab_req_t  req_o,
+    input  logic      req_credit_i,
+    output logic      wdat_valid_o,
+    output fab_wdat_t wdat_o,
+    input  logic      wdat_credit_i,
+    output logic      srsp_valid_o,
+    output fab_srsp_t srsp_o,
+    input  logic      srsp_credit_i,
+    input  logic      snp_valid_i,
+    input  fab_snp_t  snp_i,
+    output logic      snp_credit_o,
+    input  logic      rsp_valid_i,
+    input  fab_rsp_t  rsp_i,
+    output logic      rsp_credit_o,
+    input  logic      rdat_valid_i,
+    input  fab_rdat_t rdat_i,
+    output logic      rdat_credit_o,
 
-  // MISS HANDLING
-  input  logic                                   mshr_req_valid_i,
-  input  fab_req_t                               mshr_req_i,
-  output logic                                   mshr_req_ready_o,
-  input  logic                                   mshr_wdat_valid_i,
-  input  fab_wdat_t                              mshr_wdat_i,
-  output logic                                   mshr_wdat_ready_o,
-  input  logic                                   mshr_srsp_valid_i,
-  input  fab_srsp_t                              mshr_srsp_i,
-  output logic                                   mshr_srsp_ready_o,
-  output logic                                   mshr_rdat_valid_o,
-  output fab_rdat_t                              mshr_rdat_o,
-  output logic                                   mshr_rsp_valid_o,
-  output fab_rsp_t                               mshr_rsp_o,
-  input  logic                                   slot_free_i,
+    // MISS HANDLING
+    input  logic      mshr_req_valid_i,
+    input  fab_req_t  mshr_req_i,
+    output logic      mshr_req_ready_o,
+    input  logic      mshr_wdat_valid_i,
+    input  fab_wdat_t mshr_wdat_i,
+    output logic      mshr_wdat_ready_o,
+    input  logic      mshr_srsp_valid_i,
+    input  fab_srsp_t mshr_srsp_i,
+    output logic      mshr_srsp_ready_o,
+    output logic      mshr_rdat_valid_o,
+    output fab_rdat_t mshr_rdat_o,
+    output logic      mshr_rsp_valid_o,
+    output fab_rsp_t  mshr_rsp_o,
+    input  logic      slot_free_i,
 
-  // WRITEBACK BUFFER
-  input  logic                                   wb_req_valid_i,
-  input  fab_req_t                               wb_req_i,
-  output logic                                   wb_req_ready_o,
-  input  logic                                   wb_wdat_valid_i,
-  input  fab_wdat_t                              wb_wdat_i,
-  output logic                                   wb_wdat_ready_o,
-  output logic                                   wb_rsp_valid_o,
-  output fab_rsp_t                               wb_rsp_o,
+    // WRITEBACK BUFFER
+    input  logic      wb_req_valid_i,
+    input  fab_req_t  wb_req_i,
+    output logic      wb_req_ready_o,
+    input  logic      wb_wdat_valid_i,
+    input  fab_wdat_t wb_wdat_i,
+    output logic      wb_wdat_ready_o,
+    output logic      wb_rsp_valid_o,
+    output fab_rsp_t  wb_rsp_o,
 
-  // SNOOPS
-  output logic                                   snp_q_valid_o,
-  output fab_snp_t                               snp_q_o,
-  input  logic                                   snp_q_pop_i,
-  input  logic                                   snp_srsp_valid_i,
-  input  fab_srsp_t                              snp_srsp_i,
-  output logic                                   snp_srsp_ready_o,
-  input  logic                                   snp_wdat_valid_i,
-  input  fab_wdat_t                              snp_wdat_i,
-  output logic                                   snp_wdat_ready_o,
+    // SNOOPS
+    output logic      snp_q_valid_o,
+    output fab_snp_t  snp_q_o,
+    input  logic      snp_q_pop_i,
+    input  logic      snp_srsp_valid_i,
+    input  fab_srsp_t snp_srsp_i,
+    output logic      snp_srsp_ready_o,
+    input  logic      snp_wdat_valid_i,
+    input  fab_wdat_t snp_wdat_i,
+    output logic      snp_wdat_ready_o,
 
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
 );
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned MaxCredits = 16;
+  localparam int unsigned BadCountW = 4;
+  localparam int unsigned SnpCountW = $clog2(SnpQDepth + 1);
+
+  // REQ
+  // Round robin between the MSHRs (requester 0) and the writeback buffer (requester 1).
+  logic           req_avail;
+  logic           req_overflow;
+  logic           req_fire;
+  logic           req_valid_q;
+  fab_req_t       req_q;
+  fab_req_t       req_pick;
+  logic     [1:0] req_gnt;
+
+  tn_fabric_credit #(
+      .MaxCredits(MaxCredits)
+  ) u_req_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .credit_i  (req_credit_i),
+      .spend_i   (req_fire),
+      .avail_o   (req_avail),
+      .overflow_o(req_overflow)
+  );
+
+  tn_rr_arb #(
+      .Num(2)
+  ) u_req_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   ({wb_req_valid_i, mshr_req_valid_i}),
+      .accept_i(req_fire),
+      .gnt_o   (req_gnt)
+  );
+
+  assign mshr_req_ready_o = req_avail && req_gnt[0];
+  assign wb_req_ready_o   = req_avail && req_gnt[1];
+  assign req_fire         = req_avail && (req_gnt != '0);
+  assign req_pick         = req_gnt[1] ? wb_req_i : mshr_req_i;
+
+  // WDAT
+  logic      wdat_avail;
+  logic      wdat_overflow;
+  logic      wdat_fire;
+  logic      wdat_valid_q;
+  fab_wdat_t wdat_q;
+  fab_wdat_t wdat_pick;
+
+  tn_fabric_credit #(
+      .MaxCredits(MaxCredits)
+  ) u_wdat_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .credit_i  (wdat_credit_i),
+      .spend_i   (wdat_fire),
+      .avail_o   (wdat_avail),
+      .overflow_o(wdat_overflow)
+  );
+
+  assign snp_wdat_ready_o = wdat_avail;
+  assign wb_wdat_ready_o = wdat_avail && !snp_wdat_valid_i;
+  assign mshr_wdat_ready_o = wdat_avail && !snp_wdat_valid_i && !wb_wdat_valid_i;
+  assign wdat_fire = wdat_avail && (snp_wdat_valid_i || wb_wdat_valid_i || mshr_wdat_valid_i);
+
+  always_comb begin
+    if (snp_wdat_valid_i) begin
+      wdat_pick = snp_wdat_i;
+    end else if (wb_wdat_valid_i) begin
+      wdat_pick = wb_wdat_i;
+    end else begin
+      wdat_pick = mshr_wdat_i;
+    end
+  end
+
+  // SRSP
+  logic      srsp_avail;
+  logic      srsp_overflow;
+  logic      srsp_fire;
+  logic      srsp_valid_q;
+  fab_srsp_t srsp_q;
+  fab_srsp_t srsp_pick;
+
+  tn_fabric_credit #(
+      .MaxCredits(MaxCredits)
+  ) u_srsp_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .credit_i  (srsp_credit_i),
+      .spend_i   (srsp_fire),
+      .avail_o   (srsp_avail),
+      .overflow_o(srsp_overflow)
+  );
+
+  assign snp_srsp_ready_o  = srsp_avail;
+  assign mshr_srsp_ready_o = srsp_avail && !snp_srsp_valid_i;
+  assign srsp_fire         = srsp_avail && (snp_srsp_valid_i || mshr_srsp_valid_i);
+  assign srsp_pick         = snp_srsp_valid_i ? snp_srsp_i : mshr_srsp_i;
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q  <= 1'b0;
+      wdat_valid_q <= 1'b0;
+      srsp_valid_q <= 1'b0;
+    end else begin
+      req_valid_q  <= req_fire;
+      wdat_valid_q <= wdat_fire;
+      srsp_valid_q <= srsp_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      req_q <= req_pick;
+    end
+    if (wdat_fire) begin
+      wdat_q <= wdat_pick;
+    end
+    if (srsp_fire) begin
+      srsp_q <= srsp_pick;
+    end
+  end
+
+  assign req_valid_o  = req_valid_q;
+  assign req_o        = req_q;
+  assign wdat_valid_o = wdat_valid_q;
+  assign wdat_o       = wdat_q;
+  assign srsp_valid_o = srsp_valid_q;
+  assign srsp_o       = srsp_q;
+
+  // SNOOP QUEUE
+  logic                     snp_valid_q;
+  fab_snp_t                 snp_q;
+  logic                     snp_within;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+  logic                     snp_push_ready;
+  logic     [SnpCountW-1:0] snp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     snp_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_valid_q <= 1'b0;
+    end else begin
+      snp_valid_q <= snp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snp_valid_i) begin
+      snp_q <= snp_i;
+    end
+  end
+
+  tn_fabric_grant #(
+      .Credits(SnpQDepth)
+  ) u_snp_grant (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .return_i({1'b0, snp_q_pop_i}),
+      .use_i   (snp_valid_q),
+      .within_o(snp_within),
+      .credit_o(snp_credit_o)
+  );
+
+  assign snp_push = snp_valid_q && snp_within;
+
+  tn_fifo #(
+      .Width($bits(fab_snp_t)),
+      .Depth(SnpQDepth)
+  ) u_snp_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(snp_push),
+      .push_ready_o(snp_push_ready),
+      .push_data_i (snp_q),
+      .pop_valid_o (snp_q_valid_o),
+      .pop_ready_i (snp_q_pop_i),
+      .pop_data_o  (snp_q_o),
+      .count_o     (snp_count)
+  );
+
+  // RSP AND RDAT
+  logic              notice_sent;
+  err_e              rsp_err;
+  logic [FabIdW-1:0] rsp_err_id;
+  err_e              rdat_err;
+  logic [FabIdW-1:0] rdat_err_id;
+
+  assign notice_sent = srsp_fire && (srsp_pick.op == SRSP_FILL_ACK) && srsp_pick.victim_valid;
+
+  tn_fabric_check u_check (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rsp_valid_i      (rsp_valid_i),
+      .rsp_i            (rsp_i),
+      .rsp_credit_o     (rsp_credit_o),
+      .rdat_valid_i     (rdat_valid_i),
+      .rdat_i           (rdat_i),
+      .rdat_credit_o    (rdat_credit_o),
+      .req_sent_i       (req_fire),
+      .req_sent_op_i    (req_pick.op),
+      .req_sent_id_i    (req_pick.id),
+      .req_sent_beat_i  (req_pick.addr[OffW-1]),
+      .notice_sent_i    (notice_sent),
+      .notice_sent_id_i (srsp_pick.notice_id),
+      .mshr_rdat_valid_o(mshr_rdat_valid_o),
+      .mshr_rdat_o      (mshr_rdat_o),
+      .mshr_rsp_valid_o (mshr_rsp_valid_o),
+      .mshr_rsp_o       (mshr_rsp_o),
+      .wb_rsp_valid_o   (wb_rsp_valid_o),
+      .wb_rsp_o         (wb_rsp_o),
+      .slot_free_i      (slot_free_i),
+      .rsp_err_o        (rsp_err),
+      .rsp_err_id_o     (rsp_err_id),
+      .rdat_err_o       (rdat_err),
+      .rdat_err_id_o    (rdat_err_id)
+  );
+
+  // ERROR REPORT
+  // The address field carries the message id, or the snoop id for a snoop beyond its
+  // credits, because an answer that fails its check has no line of its own. Each source
+  // queues its errors and the sources take turns on err_o, so errors that meet in one cycle
+  // are all reported. A source whose queue is full drops the report but still counts.
+  localparam int unsigned ErrSources = 4;  // RDAT, RSP, SNP, credit returns
+  localparam int unsigned ErrQDepth = 2;
+  localparam int unsigned ErrW = $bits(err_e) + PaW;
+  localparam int unsigned ErrCountW = $clog2(ErrQDepth + 1);
+
+  logic                                     snp_bad;
+  logic     [           5:0]                bad_vec;
+  logic     [   BadCountW:0]                bad_total;
+  logic     [ BadCountW-1:0]                bad_pending_q;
+  err_rep_t [ErrSources-1:0]                err_new;
+  logic     [ErrSources-1:0]                err_req;
+  logic     [ErrSources-1:0]                err_gnt;
+  logic     [ErrSources-1:0][     ErrW-1:0] err_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by cover points
+  logic     [ErrSources-1:0]                err_push_ready;
+  logic     [ErrSources-1:0][ErrCountW-1:0] err_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  err_rep_t                                 err_pick;
+  err_rep_t                                 err_q;
+  logic                                     ev_bad_q;
+
+  assign snp_bad = snp_valid_q && !snp_within;
+  assign bad_vec = {
+    req_overflow, wdat_overflow, srsp_overflow, snp_bad, rsp_err != ERR_NONE, rdat_err != ERR_NONE
+  };
+
+  always_comb begin
+    err_new          = '0;
+    err_new[0].valid = (rdat_err != ERR_NONE);
+    err_new[0].cause = rdat_err;
+    err_new[0].addr  = PaW'(rdat_err_id);
+    err_new[1].valid = (rsp_err != ERR_NONE);
+    err_new[1].cause = rsp_err;
+    err_new[1].addr  = PaW'(rsp_err_id);
+    err_new[2].valid = snp_bad;
+    err_new[2].cause = ERR_FAB_CREDIT;
+    err_new[2].addr  = PaW'(snp_q.id);
+    err_new[3].valid = req_overflow || wdat_overflow || srsp_overflow;
+    err_new[3].cause = ERR_FAB_CREDIT_RET;
+  end
+
+  for (genvar g = 0; g < ErrSources; g++) begin : gen_err_queue
+    tn_fifo #(
+        .Width(ErrW),
+        .Depth(ErrQDepth)
+    ) u_err_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(err_new[g].valid),
+        .push_ready_o(err_push_ready[g]),
+        .push_data_i ({err_new[g].cause, err_new[g].addr}),
+        .pop_valid_o (err_req[g]),
+        .pop_ready_i (err_gnt[g]),
+        .pop_data_o  (err_head[g]),
+        .count_o     (err_count[g])
+    );
+  end
+
+  tn_rr_arb #(
+      .Num(ErrSources)
+  ) u_err_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (err_req),
+      .accept_i(1'b1),
+      .gnt_o   (err_gnt)
+  );
+
+  always_comb begin
+    err_pick = '0;
+    for (int i = 0; i < ErrSources; i++) begin
+      if (err_gnt[i]) begin
+        err_pick.valid = 1'b1;
+        {err_pick.cause, err_pick.addr} = err_head[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_pick;
+    end
+  end
+
+  // Several bad messages can meet in one cycle, so the count drains one event per cycle.
+  always_comb begin
+    bad_total = {1'b0, bad_pending_q};
+    for (int unsigned i = 0; i < $bits(bad_vec); i++) begin
+      bad_total = bad_total + (BadCountW + 1)'(bad_vec[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_bad_q      <= 1'b0;
+      bad_pending_q <= '0;
+    end else begin
+      ev_bad_q <= (bad_total != '0);
+      if (bad_total == '0) begin
+        bad_pending_q <= '0;
+      end else if (bad_total > (BadCountW + 1)'({BadCountW{1'b1}})) begin
+        bad_pending_q <= '1;
+      end else begin
+        bad_pending_q <= BadCountW'(bad_total - 1'b1);
+      end
+    end
+  end
+
+  always_comb begin
+    ev_o                = '0;
+    ev_o[EV_BAD_FABRIC] = ev_bad_q;
+  end
+
+  assign err_o = err_q;
+
+  // ASSERTIONS
+  `TN_ASSERT_NEVER(SnoopQueueOverflow, snp_push && !snp_push_ready)
+  `TN_ASSERT(SnoopsWithinQueue, snp_push |-> (snp_count < SnpCountW'(SnpQDepth)))
+  `TN_ASSERT(SnoopPopHasHead, snp_q_pop_i |-> snp_q_valid_o)
+  `TN_ASSERT_ONEHOT0(ReqOneGrant, req_gnt)
+  `TN_ASSERT(MshrReqHeld, (mshr_req_valid_i && !mshr_req_ready_o) |=> mshr_req_valid_i)
+  `TN_ASSERT(WbReqHeld, (wb_req_valid_i && !wb_req_ready_o) |=> wb_req_valid_i)
+  `TN_ASSERT(WbWdatHeld, (wb_wdat_valid_i && !wb_wdat_ready_o) |=> wb_wdat_valid_i)
+  `TN_ASSERT(SnpWdatHeld, (snp_wdat_valid_i && !snp_wdat_ready_o) |=> snp_wdat_valid_i)
+  `TN_ASSERT(SnpSrspHeld, (snp_srsp_valid_i && !snp_srsp_ready_o) |=> snp_srsp_valid_i)
+  `TN_ASSERT(MshrSrspHeld, (mshr_srsp_valid_i && !mshr_srsp_ready_o) |=> mshr_srsp_valid_i)
+  `TN_ASSERT(SnpWdatIsSnoop, snp_wdat_valid_i |-> snp_wdat_i.snoop)
+  `TN_ASSERT(WbWdatNotSnoop, wb_wdat_valid_i |-> !wb_wdat_i.snoop)
+  `TN_ASSERT(SnpSrspIsSnoop, snp_srsp_valid_i |-> (snp_srsp_i.op == SRSP_SNOOP))
+  `TN_ASSERT(MshrSrspIsFillAck, mshr_srsp_valid_i |-> (mshr_srsp_i.op == SRSP_FILL_ACK))
+  `TN_ASSERT(WbReqIdRange, wb_req_valid_i |-> (wb_req_i.id >= FabIdW'(WbIdBase)))
+  `TN_ASSERT(MshrReqIdRange, mshr_req_valid_i |-> (mshr_req_i.id < FabIdW'(NumMshr)))
+  `TN_ASSERT_KNOWN(ValidsKnown, {mshr_req_valid_i, wb_req_valid_i, mshr_wdat_valid_i,
+                                 wb_wdat_valid_i, snp_wdat_valid_i, mshr_srsp_valid_i,
+                                 snp_srsp_valid_i, snp_q_pop_i, slot_free_i, req_credit_i,
+                                 wdat_credit_i, srsp_credit_i, snp_valid_i, rsp_valid_i,
+                                 rdat_valid_i})
+
+  // COVER
+  `TN_COVER(ErrorsWaiting, $countones(err_req) > 1)
+  `TN_COVER(ErrorReportDropped, (err_req & ~err_push_ready) != '0)
+  `TN_COVER(RspAndRdatBadTogether, (rsp_err != ERR_NONE) && (rdat_err != ERR_NONE))
+  `TN_COVER(CreditAtMaximum, req_overflow || wdat_overflow || srsp_overflow)
+  `TN_COVER(SnoopQueueFull, snp_count == SnpCountW'(SnpQDepth))
+  `TN_COVER(SnoopBeyondCredit, snp_bad)
+  `TN_COVER(ReqBothWaiting, mshr_req_valid_i && wb_req_valid_i && req_avail)
+  `TN_COVER(WdatAllWaiting, snp_wdat_valid_i && wb_wdat_valid_i && mshr_wdat_valid_i)
 
 endmodule

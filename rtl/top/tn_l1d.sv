@@ -444,6 +444,7 @@ module tn_l1d
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .evict_i      (evict),
+      .evict_upgrade_i(1'b0),  // tied low until tn_mshr drives it
       .clean_i      (clean),
       .wb_free_o    (wb_free),
       .ntc_free_o   (ntc_free),

@@ -2,38 +2,351 @@
 module tn_wb
   import tn_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ALLOCATION
+    /* verilator lint_off UNUSEDSIGNAL */  // set, way, fill slot and P serve other units
+    input  evict_t              evict_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                evict_upgrade_i,  // the victim's line has an Upgrade in flight
+    input  clean_t              clean_i,
+    output logic                wb_free_o,
+    output logic                ntc_free_o,
+    output logic   [NtcIdW-1:0] ntc_next_id_o,
+
+    // SEARCHES
+    input  line_query_t       s_query_i,
+    output logic              s_hit_o,
+    input  line_query_t       m_query_i,
+    output logic              m_hit_o,
+    input  line_query_t [2:0] srch_i,
+    output logic        [2:0] srch_hit_o,
+    input  line_query_t       snp_query_i,
+    output wb_snp_rsp_t       snp_rsp_o,
+
+    // FABRIC
+    output logic      req_valid_o,
+    output fab_req_t  req_o,
+    input  logic      req_ready_i,
+    output logic      wdat_valid_o,
+    output fab_wdat_t wdat_o,
+    input  logic      wdat_ready_i,
+    input  logic      rsp_valid_i,
+    input  fab_rsp_t  rsp_i,
+
+    output ev_vec_t  ev_o,
+    output err_rep_t err_o
+);
+
+  `include "tn_assert.svh"
+
+  localparam int unsigned PtrW = WbIdW + 1;
+  localparam int unsigned NumQueries = 5;  // S pipe, M pipe, three miss searches
+
+  // WRITEBACK ENTRIES
+  logic       [ WbDepth-1:0]               wb_valid_q;
+  logic       [ WbDepth-1:0]               wb_clean_q;  // WriteClean rather than WriteBack
+  logic       [ WbDepth-1:0]               wb_keep_q;
+  logic       [ WbDepth-1:0]               wb_poison_q;
+  logic       [ WbDepth-1:0]               wb_sent_q;  // both beats gone
+  logic       [ WbDepth-1:0]               wb_acked_q;
+  line_addr_t [ WbDepth-1:0]               wb_line_q;
+  logic       [ WbDepth-1:0][LineBits-1:0] wb_data_q;
+
+  // NOTICE ENTRIES
+  logic       [NtcDepth-1:0]               ntc_valid_q;
+  line_addr_t [NtcDepth-1:0]               ntc_line_q;
+
+  // SEND ORDER
+  // Entries leave in allocation order. The REQ pointer runs ahead of the WDAT pointer, so
+  // the next request can go while the previous entry still sends its beats.
+  logic       [ WbDepth-1:0][   WbIdW-1:0] order_q;
+  logic       [    PtrW-1:0]               tail_q;
+  logic       [    PtrW-1:0]               req_ptr_q;
+  logic       [    PtrW-1:0]               dat_ptr_q;
+  logic                                    beat_q;
 
   // ALLOCATION
-  input  evict_t                                 evict_i,
-  input  clean_t                                 clean_i,
-  output logic                                   wb_free_o,
-  output logic                                   ntc_free_o,
-  output logic            [NtcIdW-1:0]           ntc_next_id_o,
+  logic                                    evict_dirty;
+  logic                                    evict_notice;
+  logic                                    wb_alloc;
+  logic                                    ntc_alloc;
+  logic       [   WbIdW-1:0]               wb_slot;
+  logic       [  NtcIdW-1:0]               ntc_slot;
+  line_addr_t                              alloc_line;
+
+  assign evict_dirty = evict_i.valid && (evict_i.state.mesi == MESI_M);
+  // A clean victim whose line has an Upgrade in flight gets no notice and stays listed.
+  // Otherwise the notice could reach the L2 after a grant with data and drop the new owner.
+  assign evict_notice = evict_i.valid && (evict_i.state.mesi != MESI_M)
+                     && (evict_i.state.mesi != MESI_I) && !evict_i.state.r && !evict_upgrade_i;
+  assign wb_alloc = evict_dirty || clean_i.valid;
+  assign ntc_alloc = evict_notice;
+  assign alloc_line = evict_i.valid ? evict_i.line : clean_i.line;
+
+  always_comb begin
+    wb_slot = '0;
+    for (int i = WbDepth - 1; i >= 0; i--) begin
+      if (!wb_valid_q[i]) begin
+        wb_slot = WbIdW'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    ntc_slot = '0;
+    for (int i = NtcDepth - 1; i >= 0; i--) begin
+      if (!ntc_valid_q[i]) begin
+        ntc_slot = NtcIdW'(i);
+      end
+    end
+  end
+
+  assign wb_free_o     = !(&wb_valid_q);
+  assign ntc_free_o    = !(&ntc_valid_q);
+  assign ntc_next_id_o = ntc_slot;
 
   // SEARCHES
-  input  line_query_t                            s_query_i,
-  output logic                                   s_hit_o,
-  input  line_query_t                            m_query_i,
-  output logic                                   m_hit_o,
-  input  line_query_t     [2:0]                  srch_i,
-  output logic            [2:0]                  srch_hit_o,
-  input  line_query_t                            snp_query_i,
-  output wb_snp_rsp_t                            snp_rsp_o,
+  // A line being allocated in this cycle already counts as a hit, so that a miss searched
+  // in the same cycle as its eviction waits like one searched later.
+  line_query_t [NumQueries-1:0] query;
+  logic        [NumQueries-1:0] query_hit;
 
-  // FABRIC
-  output logic                                   req_valid_o,
-  output fab_req_t                               req_o,
-  input  logic                                   req_ready_i,
-  output logic                                   wdat_valid_o,
-  output fab_wdat_t                              wdat_o,
-  input  logic                                   wdat_ready_i,
-  input  logic                                   rsp_valid_i,
-  input  fab_rsp_t                               rsp_i,
+  assign query = {srch_i, m_query_i, s_query_i};
 
-  output ev_vec_t                                ev_o,
-  output err_rep_t                               err_o
-);
+  always_comb begin
+    for (int q = 0; q < NumQueries; q++) begin
+      query_hit[q] = (wb_alloc || ntc_alloc) && (alloc_line == query[q].line);
+      for (int i = 0; i < WbDepth; i++) begin
+        if (wb_valid_q[i] && (wb_line_q[i] == query[q].line)) begin
+          query_hit[q] = 1'b1;
+        end
+      end
+      for (int i = 0; i < NtcDepth; i++) begin
+        if (ntc_valid_q[i] && (ntc_line_q[i] == query[q].line)) begin
+          query_hit[q] = 1'b1;
+        end
+      end
+      query_hit[q] = query_hit[q] && query[q].valid;
+    end
+  end
+
+  assign s_hit_o    = query_hit[0];
+  assign m_hit_o    = query_hit[1];
+  assign srch_hit_o = query_hit[4:2];
+
+  // SNOOP DATA SOURCE
+  // Only writeback entries hold data, so notice entries are not searched here.
+  logic [WbDepth-1:0] snp_match;
+
+  always_comb begin
+    snp_rsp_o = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      snp_match[i] = snp_query_i.valid && wb_valid_q[i] && (wb_line_q[i] == snp_query_i.line);
+      if (snp_match[i]) begin
+        snp_rsp_o.hit    = 1'b1;
+        snp_rsp_o.idx    = WbIdW'(i);
+        snp_rsp_o.poison = wb_poison_q[i];
+        snp_rsp_o.data   = wb_data_q[i];
+      end
+    end
+  end
+
+  // REQUESTS
+  logic [WbIdW-1:0] req_idx;
+  logic             req_fire;
+
+  assign req_idx     = order_q[req_ptr_q[WbIdW-1:0]];
+  assign req_valid_o = (req_ptr_q != tail_q);
+  assign req_fire    = req_valid_o && req_ready_i;
+
+  always_comb begin
+    req_o             = '0;
+    req_o.op          = wb_clean_q[req_idx] ? REQ_WRITE_CLEAN : REQ_WRITE_BACK;
+    req_o.id          = FabIdW'(WbIdBase) + FabIdW'(req_idx);
+    req_o.addr        = {wb_line_q[req_idx], {OffW{1'b0}}};
+    req_o.keep_sharer = wb_keep_q[req_idx];
+  end
+
+  // DATA BEATS
+  logic [WbIdW-1:0] dat_idx;
+  logic             wdat_fire;
+  logic             dat_done;
+
+  assign dat_idx      = order_q[dat_ptr_q[WbIdW-1:0]];
+  assign wdat_valid_o = (dat_ptr_q != req_ptr_q);
+  assign wdat_fire    = wdat_valid_o && wdat_ready_i;
+  assign dat_done     = wdat_fire && beat_q;
+
+  always_comb begin
+    wdat_o        = '0;
+    wdat_o.snoop  = 1'b0;
+    wdat_o.id     = SnpIdW'(WbIdBase) + SnpIdW'(dat_idx);
+    wdat_o.beat   = beat_q;
+    wdat_o.poison = wb_poison_q[dat_idx];
+    wdat_o.data   = wb_data_q[dat_idx][beat_q*BeatW+:BeatW];
+  end
+
+  // ACKNOWLEDGEMENTS
+  logic [WbIdW-1:0] ack_idx;
+  logic             write_ack;
+  logic             notice_ack;
+
+  assign ack_idx    = WbIdW'(rsp_i.id - FabIdW'(WbIdBase));
+  assign write_ack  = rsp_valid_i && (rsp_i.op == RSP_WRITE_ACK);
+  assign notice_ack = rsp_valid_i && (rsp_i.op == RSP_NOTICE_ACK);
+
+  // ENTRY STATE
+  // The L2 should not acknowledge a write before its data, but an entry frees only once it
+  // has both sent its beats and seen the acknowledgement, so an early one cannot free a
+  // slot that is still named in the send order.
+  logic [WbDepth-1:0] wb_sent_now;
+  logic [WbDepth-1:0] wb_acked_now;
+
+  always_comb begin
+    for (int i = 0; i < WbDepth; i++) begin
+      wb_sent_now[i]  = wb_sent_q[i] || (dat_done && (dat_idx == WbIdW'(i)));
+      wb_acked_now[i] = wb_acked_q[i] || (write_ack && (ack_idx == WbIdW'(i)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q  <= '0;
+      wb_sent_q   <= '0;
+      wb_acked_q  <= '0;
+      ntc_valid_q <= '0;
+      tail_q      <= '0;
+      req_ptr_q   <= '0;
+      dat_ptr_q   <= '0;
+      beat_q      <= 1'b0;
+    end else begin
+      for (int i = 0; i < WbDepth; i++) begin
+        if (wb_valid_q[i]) begin
+          wb_sent_q[i]  <= wb_sent_now[i];
+          wb_acked_q[i] <= wb_acked_now[i];
+          if (wb_sent_now[i] && wb_acked_now[i]) begin
+            wb_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+
+      if (wb_alloc) begin
+        wb_valid_q[wb_slot] <= 1'b1;
+        wb_sent_q[wb_slot]  <= 1'b0;
+        wb_acked_q[wb_slot] <= 1'b0;
+        tail_q              <= tail_q + 1'b1;
+      end
+
+      if (req_fire) begin
+        req_ptr_q <= req_ptr_q + 1'b1;
+      end
+
+      if (wdat_fire) begin
+        beat_q <= !beat_q;
+        if (beat_q) begin
+          dat_ptr_q <= dat_ptr_q + 1'b1;
+        end
+      end
+
+      if (notice_ack) begin
+        ntc_valid_q[rsp_i.id[NtcIdW-1:0]] <= 1'b0;
+      end
+      if (ntc_alloc) begin
+        ntc_valid_q[ntc_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Payloads need no reset: each is written at allocation, before its valid bit is read.
+  always_ff @(posedge clk_i) begin
+    if (wb_alloc) begin
+      order_q[tail_q[WbIdW-1:0]] <= wb_slot;
+      wb_line_q[wb_slot]         <= alloc_line;
+      if (evict_i.valid) begin
+        wb_clean_q[wb_slot]  <= 1'b0;
+        wb_keep_q[wb_slot]   <= evict_i.state.r;
+        wb_poison_q[wb_slot] <= evict_i.state.poison;
+        wb_data_q[wb_slot]   <= evict_i.data;
+      end else begin
+        wb_clean_q[wb_slot]  <= 1'b1;
+        wb_keep_q[wb_slot]   <= 1'b0;
+        wb_poison_q[wb_slot] <= clean_i.poison;
+        wb_data_q[wb_slot]   <= clean_i.data;
+      end
+    end
+    if (ntc_alloc) begin
+      ntc_line_q[ntc_slot] <= evict_i.line;
+    end
+  end
+
+  // EVENTS
+  ev_vec_t ev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q                <= '0;
+      ev_q[EV_WRITEBACK]  <= req_fire && !wb_clean_q[req_idx];
+      ev_q[EV_WRITECLEAN] <= req_fire && wb_clean_q[req_idx];
+    end
+  end
+
+  assign ev_o  = ev_q;
+  assign err_o = '0;
+
+  // ASSERTIONS
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+  logic [ WbDepth-1:0] alloc_wb_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+  logic [NtcDepth-1:0] alloc_ntc_match;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < WbDepth; i++) begin
+      alloc_wb_match[i] = wb_valid_q[i] && (wb_line_q[i] == alloc_line);
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      alloc_ntc_match[i] = ntc_valid_q[i] && (ntc_line_q[i] == alloc_line);
+    end
+  end
+
+  `TN_ASSERT_INIT(DepthsArePowersOfTwo, (WbDepth == (1 << WbIdW)) && (NtcDepth == (1 << NtcIdW)))
+  `TN_ASSERT_NEVER(WriteSetVictim, evict_i.valid && evict_i.state.w)
+  `TN_ASSERT_NEVER(InvalidVictim, evict_i.valid && (evict_i.state.mesi == MESI_I))
+  `TN_ASSERT_NEVER(TwoAllocations, evict_i.valid && clean_i.valid)
+  `TN_ASSERT_NEVER(WbOverflow, wb_alloc && &wb_valid_q)
+  `TN_ASSERT_NEVER(NoticeOverflow, ntc_alloc && &ntc_valid_q)
+  `TN_ASSERT_NEVER(OneEntryPerLine,
+                   (wb_alloc || ntc_alloc) && ((alloc_wb_match != '0) || (alloc_ntc_match != '0)))
+  `TN_ASSERT_ONEHOT0(SnoopOneMatch, snp_match)
+  `TN_ASSERT(
+      WriteAckNamesEntry,
+      write_ack |-> (rsp_i.id >= FabIdW'(WbIdBase)) && wb_valid_q[ack_idx] && !wb_acked_q[ack_idx])
+  `TN_ASSERT(NoticeAckNamesEntry,
+             notice_ack |-> (rsp_i.id < FabIdW'(NtcDepth)) && ntc_valid_q[rsp_i.id[NtcIdW-1:0]])
+  `TN_ASSERT(NoGrantHere, rsp_valid_i |-> (rsp_i.op inside {RSP_WRITE_ACK, RSP_NOTICE_ACK}))
+  `TN_ASSERT(
+      PointersOrdered,
+      (PtrW'(req_ptr_q - dat_ptr_q) <= PtrW'(tail_q - dat_ptr_q)) && (PtrW'(tail_q - dat_ptr_q) <= PtrW'(WbDepth)))
+  `TN_ASSERT(ReqHeld, (req_valid_o && !req_ready_i) |=> req_valid_o && $stable(req_o))
+  `TN_ASSERT(WdatHeld, (wdat_valid_o && !wdat_ready_i) |=> wdat_valid_o && $stable(wdat_o))
+  `TN_ASSERT(ReqEntryValid, req_valid_o |-> wb_valid_q[req_idx])
+  `TN_ASSERT(WdatEntryValid, wdat_valid_o |-> wb_valid_q[dat_idx])
+  `TN_ASSERT(UpgradeOnlyWithEvict, evict_upgrade_i |-> evict_i.valid)
+  `TN_ASSERT_KNOWN(ControlKnown, {evict_i.valid, evict_upgrade_i, clean_i.valid, rsp_valid_i,
+                                  req_ready_i, wdat_ready_i})
+
+
+  // COVER
+  `TN_COVER(BufferFull, &wb_valid_q)
+  `TN_COVER(VictimWithUpgrade, evict_i.valid && evict_upgrade_i && !evict_dirty)
+  `TN_COVER(NoticesFull, &ntc_valid_q)
+  `TN_COVER(AckBeforeData, write_ack && !wb_sent_now[ack_idx])
+  `TN_COVER(SearchHitsAllocation, wb_alloc && (srch_hit_o != '0))
+  `TN_COVER(SnoopHitsPoisoned, snp_rsp_o.hit && snp_rsp_o.poison)
 
 endmodule
