@@ -21,7 +21,7 @@ SLANG     ?= slang
 VERILATOR_LINT := --lint-only -Wall -DVERILATOR_LINT_ONLY
 SLANG_LINT     := -q -Werror
 
-.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches test elab synth pnr model coverage clean
+.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches test elab synth pnr model coverage formal mutants clean
 all: lint test elab
 
 # Simulator and synthesis rules: test, elab, synth, pnr
@@ -114,6 +114,12 @@ formal:
 	  grep -E 'DONE|failed assertion|ERROR' $(FORMAL_BUILD)/$$proof.log | sed 's/^SBY [0-9:]* /  /' || true; \
 	done; \
 	exit $$status
+
+# MUTANTS
+# Each row of dv/mutants/table.tsv is a deliberate test bug: it is planted in a copy of the
+# tree under build/mutants/ and the test named in its row must fail on it.
+mutants:
+	bash util/mutants/run.sh
 
 # PROTOCOL MODELS
 model:
