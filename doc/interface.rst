@@ -380,7 +380,7 @@ SRSP, from this L1:
 * a fill acknowledgement: the line filled, ``installed`` (clear for a declined
   prefetch or a lost Upgrade), ``keep_sharer``, and a victim notice
   (``victim_valid``, ``victim``, ``notice_id``) when the install evicted a
-  clean line that was not in the read set.
+  clean line that was not in the read set and had no Upgrade in flight.
 
 SNP, from the L2: SnpShared (a peer reads) or SnpInvalid, with ``evict`` set
 when the L2 evicts the line itself, and a snoop id.
@@ -421,6 +421,9 @@ Rules the L2 follows
 * The L2 takes a WriteBack or WriteClean only from the line's owner. A write
   that arrives after the L2 has taken the line by snoop is dropped and still
   acknowledged.
+* The L2 takes the data of a snoop response only from the line's owner. Data
+  from an L1 listed as sharer can be old data from a writeback entry, and it
+  is dropped.
 * RSP, RDAT and SRSP are always sunk. A snoop never waits for a REQ credit or
   for a fill.
 * A victim notice removes this L1 from the line's list, and the L2 answers
@@ -466,21 +469,33 @@ read-set or write-set line and is declined instead.
 ======================  ========================================================
 victim                  what the L2 is told
 ======================  ========================================================
-clean, not R            victim notice in the fill acknowledgement
+clean, not R            victim notice in the fill acknowledgement, unless an
+                        Upgrade of the line is in flight (then nothing)
 clean, R                nothing, so this L1 stays listed
 dirty, not R            WriteBack
 dirty, R                WriteBack with keep-sharer
 W                       never evicted without a capacity abort first
 ======================  ========================================================
 
-A transactional store to a line in M with W clear first copies the line into a
-WriteClean and turns it to E. A miss to a line with a writeback entry or an
-unacknowledged notice is replayed until the acknowledgement.
+A transactional store to a line in M with W clear sends the line as a
+WriteClean in the same operation as the store's write, which puts the line into
+the write set. An abort before the write cancels both, so no WriteClean is sent
+and the line stays M with its data. A line is not evicted while it has a
+WriteBack or WriteClean outstanding, so no notice is sent for a line whose
+WriteClean is outstanding. A miss to a line with a writeback entry or an unacknowledged notice is replayed
+until the acknowledgement.
 
-A dataless Upgrade grant that finds the S copy gone (evicted from the read
-set, or raced by a notice) is answered by a fill acknowledgement with
-``installed`` clear and ``keep_sharer`` set, and the same id is sent again as
-ReadUnique.
+A clean victim whose line has an Upgrade in flight is evicted without a notice,
+and this L1 stays listed until the grant settles it. A dataless Upgrade grant
+that finds the S copy gone (evicted, or invalidated by a snoop ordered first)
+is answered by a fill acknowledgement with ``installed`` clear and
+``keep_sharer`` set, and the same id is sent again as ReadUnique. An Upgrade
+answered with data is installed.
+
+A demand load that misses on a prefetch in flight promotes it, up to the
+install's victim choice. A promoted fill is installed like a demand fill: it is
+never declined, it may evict a read-set line, and after a capacity abort a
+write-set line.
 
 Poison
 ~~~~~~
@@ -518,6 +533,8 @@ store drain and snoop on one line               the older in the S pipe goes fir
 fill and snoop on one line                      cannot meet: the L2 sends no snoop between its answer
                                                 and the fill acknowledgement
 retire and snoop check on one line              retire first: the snoop sees R
+retire after an invalidating snoop's check      the load was noticed at the check; a transactional
+                                                one aborts with cause conflict
 commit decision and snoop conflict              the conflict wins; the TEND gets ABORT
 abort and a transactional drain not yet written the drain is cancelled
 commit and a snoop in the next cycle            the snoop sees the committed state (W as M)

@@ -86,6 +86,16 @@ for every ``slot_ready_i``, after the last of those replays has passed C1 (at
 once if none waited). Only then does tn_mshr send the fill acknowledgement and
 free the slot.
 
+A demand load that merges into a prefetch MSHR, or joins a prefetch's slot
+before its install is done, promotes it. The MSHR hands its kind to
+the slot at the last beat. The install request keeps the kind it had when it
+was sent, so tn_mshr also drives ``slot_prefetch_o`` (one bit per slot) and M1
+treats a fill as a prefetch only while both still say so. A promoted fill is
+never declined. It may take a read-set way, or a write-set way after a capacity
+abort. A load that joins in the cycle of the M1 decision or later is too late.
+It is replayed at ``slot_ready_i`` like any other waiting load, and if the fill
+was declined it misses again.
+
 Stores
 ------
 
@@ -105,9 +115,16 @@ RETRY          a resource was busy (writeback entry for a clean-before-write)
 DROPPED        a transactional drain cancelled by an abort
 =============  ==================================================================
 
-A transactional drain into an M line with W clear first copies the line on
-``clean_o`` into a WriteClean entry and turns the line E, then writes and sets
-W, in the same S pipe pass. Uncached stores leave the head on ``unc_st_o`` and
+A transactional drain into an M line with W clear takes its WriteClean in the
+same S pipe pass as the write. S1 checks that the line has no writeback entry
+and that one is free, and takes the allocation token. S2 and S3 read both rows, S5 writes
+the store and sets W, and S6 sends the old line on ``clean_o``. An abort seen
+up to S5 drops both the write and ``clean_o`` (``DROPPED``). One seen after
+the write leaves ``clean_o`` to go out, and the abort pulse invalidates the W
+line. A snoop of the set waits in S0 until the drain has passed S5, so no
+snoop or victim choice ever sees the line with W clear while its WriteClean is
+outstanding. The line keeps M under W. Every reader treats a W line the same
+whether it is marked E or M. Uncached stores leave the head on ``unc_st_o`` and
 ``unc_st_done_i`` pulses at their write acknowledgement.
 
 S pipe
@@ -121,11 +138,26 @@ S0            arbitration; the set interlock against the M pipe; an operation
               write its state and data; ``sig_s_req_o`` carries a snoop's line
 S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
               which answers in the same cycle on ``snp_verdict`` and raises the
-              abort to tn_txn; a retire in this cycle is seen first
+              abort to tn_txn; a retire in this cycle is seen first;
+              ``s_loss_o`` for a SnpInvalid that hits a present line
 S2 onwards    row reads, state write on the state after the abort view, row
-              write of a drain, ``s_loss_o`` when a present line is invalidated,
-              ``snp_done_o`` with the outcome and any dirty data
+              write of a drain, ``snp_done_o`` with the outcome and any dirty
+              data
 ============  ===================================================================
+
+A present line hit by SnpInvalid always ends invalid, so its notices go out at
+S1 with the conflict check, a cycle ahead of the state write. A retire after S1
+then finds its entry noticed and aborts, instead of setting R on a line that is
+being invalidated. tn_lsu matches loads in C1 to C3 against the losses of this
+cycle and the previous one. A load in C1 in the cycle of the state write still
+reads the line as present, and the previous cycle's loss covers it. A W line
+hit by a SnpShared is not written by the snoop, because the conflict aborts the
+transaction and the abort pulse invalidates the line.
+
+A snoop that finds its line absent is answered with the data of the line's
+writeback entry, if there is one, whatever this L1's listing at the L2. That
+data can be older than the L2's copy when this L1 is only a sharer, and the L2
+drops snoop data from a sharer. The L1 needs no check of its own for this.
 
 M pipe
 ------
@@ -136,8 +168,8 @@ stage         work and ports
 M0            arbitration and the set interlock; tag copy 3 read;
               ``sig_m_req_o`` with the line of an install
 M1            victim choice on the effective state and pseudo-LRU;
-              ``sig_m_hit_i``; ``probe_rsp_o`` for a probe; ``cap_req_o`` while
-              the victim is a W line
+              ``sig_m_hit_i``; ``slot_prefetch_i`` for a fill; ``probe_rsp_o``
+              for a probe; ``cap_req_o`` while the victim is a W line
 M2            eviction point; ``wb_m_query_o`` must find no entry for the
               victim and, for a dirty victim, ``wb_free_i``, or for a clean
               victim that is not R, ``ntc_free_i``. Otherwise the set interlock
@@ -156,6 +188,17 @@ nothing for a clean R victim. tn_conflict inserts an R victim into the
 signature. tn_mshr records the victim notice for the fill acknowledgement. A W
 victim never reaches M2, because the capacity abort comes first and the victim
 is chosen again.
+
+A clean victim whose line has an Upgrade MSHR in flight gets no notice, because
+the notice could reach the L2 after the Upgrade's grant and leave this L1 with
+the line in E while the L2 no longer lists it. tn_mshr compares ``evict_o`` with its Upgrade entries and raises
+``evict_upgrade_o`` in the same cycle. tn_wb then allocates no notice entry,
+and tn_mshr puts no notice into the fill acknowledgement. The grant settles the
+listing: a dataless grant finds no S copy and is acknowledged with keep-sharer
+and sent again as ReadUnique, and a grant with data is installed. No Upgrade
+can be allocated for the victim's line between M2 and ``evict_o``, because its
+ownership probe would have to pass M1 of the same set. M2 still asks for
+``ntc_free_i`` for such a victim, which only delays it.
 
 tn_tag lets at most one allocation into tn_wb happen per cycle.
 
@@ -177,3 +220,9 @@ t + 1, and ``txn_i.commit_q`` or ``txn_i.abort_q`` is high in t + 1 only. The
 line state and the signature change at the end of t + 1. Every reader in t + 1
 uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
+
+A retire that reaches the load tracking table in the cycle in which
+``s_loss_o`` or ``m_loss_o`` names the load's line counts as the retire of a
+noticed load. The loss was ordered first, at the snoop check or the victim
+choice, so the line does not enter the read set, a transactional load aborts
+the transaction with cause conflict, and the notice still names the load.

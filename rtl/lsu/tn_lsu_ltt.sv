@@ -160,7 +160,10 @@ module tn_lsu_ltt
   end
 
   // RETIRE
+  // A loss in the cycle of the retire was ordered first, at its snoop check or victim choice.
+  // The load then retires as a noticed one and its line stays out of the read set.
   logic [NumRetire-1:0] ret_free;
+  logic [NumRetire-1:0] ret_lost;
   logic [NumRetire-1:0] ret_noticed;
 
   always_comb begin
@@ -168,9 +171,16 @@ module tn_lsu_ltt
       logic [LqIdW-1:0] idx;
       idx = ret_lq_id_i[k];
       ret_free[k] = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
-      ret_noticed[k]      = ret_valid_i[k] && entry_q[idx].state == LTT_NOTICED
+      ret_lost[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
+                            && entry_q[idx].line_valid
+                            && (loss_hit(s_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
+                                         entry_q[idx].way)
+                                || loss_hit(m_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
+                                            entry_q[idx].way));
+      ret_noticed[k]      = ret_valid_i[k]
+                            && (entry_q[idx].state == LTT_NOTICED || ret_lost[k])
                             && entry_q[idx].exec_txn && txn_active_i;
-      ret_rset_o[k].valid = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
+      ret_rset_o[k].valid = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC && !ret_lost[k]
                             && entry_q[idx].line_valid && entry_q[idx].exec_txn && txn_active_i;
       ret_rset_o[k].set = entry_q[idx].addr[OffW+SetW-1:OffW];
       ret_rset_o[k].way = entry_q[idx].way;
@@ -280,10 +290,11 @@ module tn_lsu_ltt
       end
     end
 
+    // The notice of a same-cycle loss still goes out, naming the retired load
     for (int k = 0; k < NumRetire; k++) begin
       if (ret_valid_i[k]) begin
         entry_d[ret_lq_id_i[k]].state = LTT_FREE;
-        ntc_mask_d[ret_lq_id_i[k]]    = 1'b0;
+        if (!ret_lost[k]) ntc_mask_d[ret_lq_id_i[k]] = 1'b0;
       end
     end
 
@@ -361,5 +372,6 @@ module tn_lsu_ltt
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, noticed_retire_o)
+  `TN_COVER(LossAtRetire_C, |ret_lost)
 
 endmodule

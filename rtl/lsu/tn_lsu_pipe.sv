@@ -177,8 +177,9 @@ module tn_lsu_pipe
   assign tag_req_o.tag   = c1_d.addr[PaW-1:OffW+SetW];
 
   // C1
-  // A load in C0 during a loss reads the state one cycle later, so C1 also checks the losses
-  // of the previous cycle. The notice covers every load accepted up to the loss cycle.
+  // C1 also checks the losses of the previous cycle. A load in C0 during a loss reads the state
+  // a cycle later, and an S pipe loss comes a cycle ahead of its state write, so a load in C1
+  // during that write still finds the line present.
   line_ref_t s_loss_q;
   line_ref_t m_loss_q;
   logic      c1_loss;

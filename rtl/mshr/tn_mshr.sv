@@ -27,13 +27,15 @@ module tn_mshr
     output logic                        unc_st_done_o,
 
     // M PIPE
-    output inst_req_t              inst_req_o,
-    input  logic                   inst_ready_i,
-    input  inst_done_t             inst_done_i,
-    input  fb_rd_req_t             inst_rd_i,
-    output logic       [BeatW-1:0] inst_rd_data_o,
-    input  probe_rsp_t             probe_rsp_i,
-    input  evict_t                 evict_i,
+    output inst_req_t                inst_req_o,
+    input  logic                     inst_ready_i,
+    input  inst_done_t               inst_done_i,
+    input  fb_rd_req_t               inst_rd_i,
+    output logic       [  BeatW-1:0] inst_rd_data_o,
+    input  probe_rsp_t               probe_rsp_i,
+    input  evict_t                   evict_i,
+    output logic                     evict_upgrade_o,
+    output logic       [FbDepth-1:0] slot_prefetch_o,
 
     // WRITEBACK BUFFER SEARCH (load pipe 0, load pipe 1, probe)
     output line_query_t [       2:0] wb_srch_o,
@@ -461,6 +463,18 @@ module tn_mshr
 
   assign upg_done_hit = inst_done_i.valid && (inst_done_i.kind == INST_UPGRADE);
 
+  // A clean victim whose line has an Upgrade in flight is evicted without a notice, so that
+  // the notice cannot reach the L2 after the Upgrade's grant. The grant settles the listing.
+  always_comb begin
+    evict_upgrade_o = 1'b0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (evict_i.valid && mshr_cam_en[m] && mshr_q[m].op == REQ_UPGRADE
+          && mshr_q[m].line == evict_i.line) begin
+        evict_upgrade_o = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upg_ack_out_q <= '0;
@@ -630,10 +644,12 @@ module tn_mshr
       .upg_inst_take_o (upg_inst_take),
       .inst_req_o      (inst_req_o),
       .inst_ready_i    (inst_ready_i),
+      .slot_prefetch_o (slot_prefetch_o),
       .inst_done_i     (inst_done_i),
       .inst_rd_i       (inst_rd_i),
       .inst_rd_data_o  (inst_rd_data_o),
       .evict_i         (evict_i),
+      .evict_upgrade_i (evict_upgrade_o),
       .ntc_next_id_i   (ntc_next_id_i),
       .slot_ready_o    (slot_ready_o),
       .slot_done_i     (slot_done_i),
@@ -717,5 +733,6 @@ module tn_mshr
   end
   `TN_COVER(PromoteMshr, mjoin[0] && mshr_q[mjoin_id[0]].prefetch)
   `TN_COVER(UpgradeReissue, push[PushRe])
+  `TN_COVER(VictimWithUpgrade, evict_upgrade_o)
 
 endmodule

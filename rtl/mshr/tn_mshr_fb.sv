@@ -35,25 +35,27 @@ module tn_mshr_fb
     input  logic       [NumLdPorts-1:0]             join_promote_i,
 
     // INSTALL
-    input  logic                    upg_inst_valid_i,
-    input  inst_req_t               upg_inst_i,
-    output logic                    upg_inst_take_o,
-    output inst_req_t               inst_req_o,
-    input  logic                    inst_ready_i,
+    input  logic                     upg_inst_valid_i,
+    input  inst_req_t                upg_inst_i,
+    output logic                     upg_inst_take_o,
+    output inst_req_t                inst_req_o,
+    input  logic                     inst_ready_i,
+    output logic       [FbDepth-1:0] slot_prefetch_o,
     // Upgrade outcomes and the installed way belong to the MSHR table and the tag unit
     /* verilator lint_off UNUSEDSIGNAL */
-    input  inst_done_t              inst_done_i,
+    input  inst_done_t               inst_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // The M pipe reads whole beats, so the word select is not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fb_rd_req_t              inst_rd_i,
+    input  fb_rd_req_t               inst_rd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [ BeatW-1:0] inst_rd_data_o,
+    output logic       [  BeatW-1:0] inst_rd_data_o,
     // Only the victim line and its state are recorded for the notice
     /* verilator lint_off UNUSEDSIGNAL */
-    input  evict_t                  evict_i,
+    input  evict_t                   evict_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [NtcIdW-1:0] ntc_next_id_i,
+    input  logic                     evict_upgrade_i,
+    input  logic       [ NtcIdW-1:0] ntc_next_id_i,
 
     // LOAD REPLAY
     output slot_ev_t                    slot_ready_o,
@@ -168,7 +170,10 @@ module tn_mshr_fb
       // Loads join until the install ends, and the answer is given a cycle before slot_ready_o.
       join_ok_o[s]     = hold_o[s] && !inst_done_hit[s]
                          && (slot_q[s].phase == SL_INST || slot_q[s].phase == SL_INSTALLING);
-      promotable_o[s] = (slot_q[s].phase == SL_INST) && slot_q[s].prefetch;
+      // A slot stays promotable while installing, because M1 reads its flag on slot_prefetch_o
+      promotable_o[s] = (slot_q[s].phase == SL_INST || slot_q[s].phase == SL_INSTALLING)
+                        && slot_q[s].prefetch;
+      slot_prefetch_o[s] = slot_q[s].prefetch;
       count_o[s] = slot_q[s].count;
       inst_req_vec[s] = (slot_q[s].phase == SL_INST);
       ready_req_vec[s] = (slot_q[s].phase == SL_READY);
@@ -362,9 +367,10 @@ module tn_mshr_fb
         slot_d[s].phase = SL_INSTALLING;
       end
       if (evict_i.valid && evict_i.slot == FbIdW'(s)) begin
-        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !evict_i.state.r;
-        slot_d[s].vic_line  = evict_i.line;
-        slot_d[s].vic_id    = ntc_next_id_i;
+        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !evict_i.state.r
+                              && !evict_upgrade_i;
+        slot_d[s].vic_line = evict_i.line;
+        slot_d[s].vic_id = ntc_next_id_i;
       end
       if (inst_done_hit[s]) begin
         slot_d[s].phase       = ready_direct ? SL_REPLAY : SL_READY;

@@ -9,17 +9,18 @@ module tn_tag_mpipe
     input logic rst_ni,
 
     // REQUESTERS
-    input  inst_req_t              inst_req_i,
-    output logic                   inst_ready_o,
-    output inst_done_t             inst_done_o,
-    output fb_rd_req_t             inst_rd_o,
-    input  logic       [BeatW-1:0] inst_rd_data_i,
-    input  probe_req_t             own_probe_i,
-    output logic                   own_probe_ready_o,
-    input  probe_req_t             pf_probe_i,
-    output logic                   pf_probe_ready_o,
-    output probe_rsp_t             probe_rsp_o,
-    output evict_t                 evict_o,
+    input  inst_req_t                inst_req_i,
+    output logic                     inst_ready_o,
+    input  logic       [FbDepth-1:0] slot_prefetch_i,
+    output inst_done_t               inst_done_o,
+    output fb_rd_req_t               inst_rd_o,
+    input  logic       [  BeatW-1:0] inst_rd_data_i,
+    input  probe_req_t               own_probe_i,
+    output logic                     own_probe_ready_o,
+    input  probe_req_t               pf_probe_i,
+    output logic                     pf_probe_ready_o,
+    output probe_rsp_t               probe_rsp_o,
+    output evict_t                   evict_o,
 
     // SIGNATURE AND CAPACITY
     output sig_req_t sig_m_req_o,
@@ -372,6 +373,7 @@ module tn_tag_mpipe
   logic               m1_all_w;
   way_t               m1_victim;
   logic               m1_fill;
+  logic               m1_prefetch;
   logic               m1_bank_busy;
 
   assign st_rd_set_o   = op_set(m1_q);
@@ -412,6 +414,10 @@ module tn_tag_mpipe
   assign m1_sig_hit = m1_q.first ? sig_m_hit_i : m1_q.sig_hit;
   assign m1_fill    = m1_q.valid && m1_q.kind == MOP_INST && m1_q.ikind == INST_FILL;
 
+  // The install request carries the kind it had when it left the slot. A demand load that
+  // joined the slot since then has cleared the slot's flag, and M1 must see that.
+  assign m1_prefetch = m1_q.prefetch && slot_prefetch_i[m1_q.slot];
+
   // Row reads and writes of an install must miss the S pipe's on the same bank
   always_comb begin
     // An install two behind a dirty eviction would find the token still held at M2
@@ -424,7 +430,7 @@ module tn_tag_mpipe
     end
   end
 
-  assign cap_req_o = m1_fill && !m1_q.prefetch && m1_all_w;
+  assign cap_req_o = m1_fill && !m1_prefetch && m1_all_w;
   assign m1_stall = m1_fill && (cap_req_o || m1_bank_busy);
 
   // A parity error anywhere in the set sends the op back to wait for its repair
@@ -475,12 +481,13 @@ module tn_tag_mpipe
     m2_d.token = 1'b0;
     m2_d.fix = 1'b0;
     m2_d.lost = 1'b0;
+    m2_d.prefetch = m1_prefetch;
     m2_d.valid = m1_q.valid && !m1_stall && !m1_retry && m1_q.kind inside {MOP_INST, MOP_REPAIR};
 
     if (m1_q.kind == MOP_INST) begin
       unique case (m1_q.ikind)
         INST_FILL: begin
-          if (m1_q.prefetch && !m1_room) begin
+          if (m1_prefetch && !m1_room) begin
             // A prefetch never displaces a transactional line
             m2_d.keep_sharer = m1_sig_hit;
           end else begin

@@ -335,6 +335,12 @@ module tn_tag_spipe
   assign snp_check_o.present = s1_hit;
   assign snp_check_o.state   = s1_state;
 
+  // Notices of an invalidating snoop go out now, because a retire after this cycle would
+  // otherwise set R on the line before its state write in S2 and lose the conflict.
+  assign s_loss_o.valid      = snp_check_o.valid && s1_hit && s1_q.snp_op == SNP_INVALID;
+  assign s_loss_o.set        = line_set(s1_q.line);
+  assign s_loss_o.way        = s1_hit_way;
+
   assign ev_snp_shared_o     = snp_check_o.valid && s1_q.snp_op == SNP_SHARED;
   assign ev_snp_inv_peer_o   = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && !s1_q.evict;
   assign ev_snp_inv_evict_o  = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && s1_q.evict;
@@ -439,10 +445,6 @@ module tn_tag_spipe
   assign snp_wr_o.set   = line_set(s2_q.line);
   assign snp_wr_o.way   = s2_q.way;
   assign snp_mesi_o     = s2_mesi;
-
-  assign s_loss_o.valid = snp_wr_o.valid && s2_mesi == MESI_I;
-  assign s_loss_o.set   = snp_wr_o.set;
-  assign s_loss_o.way   = snp_wr_o.way;
 
   always_comb begin
     s3_d = s2_q;
@@ -677,6 +679,8 @@ module tn_tag_spipe
   `TN_ASSERT_NEVER(SnoopWhileReplaying, snp_ready_o && rpl_q[0].valid)
   `TN_ASSERT_NEVER(SnoopDataFromWriteSet, snp_wr_o.valid && s2_data && st_ln_i.w)
   `TN_ASSERT_NEVER(SharedSnoopOnWriteSet, snp_wr_o.valid && s2_q.snp_op == SNP_SHARED && st_ln_i.w)
+  `TN_ASSERT_NEVER(InvalidationWithoutNotice,
+                   snp_wr_o.valid && s2_mesi == MESI_I && s2_q.snp_op != SNP_INVALID)
   `TN_ASSERT_NEVER(
       CommitUnderTxnDrain,
       txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
