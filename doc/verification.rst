@@ -229,7 +229,71 @@ test                          covers                                            
 ``review_install_wb_wait``    an install waiting for a writeback entry while a snoop needs    passes
                               the set
 ``review_rdat_interleave``    first beats of many fills ahead of second beats                 passes
+``ld1_correction``            single-bit injections read through port 1 come back on its      passes
+                              correction lane after 4 cycles, also with port 0 reading the
+                              same row
+``regs_map``                  reset value of every register and counter, field masks, read-   passes
+                              only writes ignored, counter cleared by a write, unmapped,
+                              misaligned and past-the-last-counter accesses (``pslverr_o``,
+                              read as zero, no change)
+``regs_status``               ``TXN_STATUS`` through nesting, an abort before and after its   passes
+                              acknowledgement and a commit, ``ERR_ADDR_LO`` and
+                              ``ERR_ADDR_HI`` of the first of two errors, ``ERR_COUNT``,
+                              ``IRQ_ENABLE``, ``IRQ_STATUS`` and ``irq_o``
+``bad_rdat_credit``           eight fills hold every RDAT credit with their first beat, then  passes
+                              a ninth response starts (``ERR_FAB_CREDIT``)
+``bad_rdat_write_id``         RDAT on writeback ids with nothing outstanding                  passes
+                              (``ERR_FAB_BAD_ID``)
+``bad_rsp_idle_id``           grants for read ids with nothing outstanding                    passes
+                              (``ERR_FAB_BAD_ID``)
+``bad_grant_upgrade_data``    a grant after the first data beat of an Upgrade whose S copy a  passes
+                              peer write took (``ERR_FAB_BAD_OP`` or ``ERR_FAB_BAD_ID``, see
+                              below)
+``bad_write_ack_read``        a write acknowledgement on the id of a read in flight           passes
+                              (``ERR_FAB_BAD_OP``)
+``bad_unc_beat``              a ReadUncached answered first with the beat number of the       passes
+                              other half (any fabric cause, see below)
+``txn_dirty_victim``          an M line read in a transaction leaves as a WriteBack with      passes
+                              keep-sharer, stays listed, and a peer write aborts (signature
+                              hit)
+``txn_abort_outside``         TABORT with no transaction (see below), then the lines and a    passes
+                              following transaction
+``case_old_buffer_data``      X is M after a commit with its WriteClean held in the L2; a     fails: the fill of the set
+                              peer read, X evicted as the only R way, an L2 eviction, then    waits until the abort
+                              the WriteClean is dropped
+``case_notice_upgrade``       X in S with its Upgrade waiting in the L2 is the only way       passes
+                              outside the read set when a fill evicts it; the L2 evicts X,
+                              then answers the Upgrade with data
+``case_promoted_prefetch``    a prefetch into a set of R lines has its first beat in when a   passes
+                              demand load promotes it; the fill takes an R way
+``case_retire_snoop_sweep``   the retire of a transactional load swept from 0 to 11 cycles    passes
+                              after a peer's SnpInvalid to its line is sent; every run
+                              aborts (conflict)
 ============================  ==============================================================  =======================
+
+The ``case_`` tests are the directed cases of Protocol models, section Cases
+for the testbench, and expect the outcomes given there. The case of a
+clean-before-write with a snoop or an abort in the gap has no test yet.
+
+The interface specification leaves three answers open. The tests accept each
+reading that keeps the cache's state intact, and print the one they saw:
+
+* TABORT with no transaction is neither an illegal sequence nor an abort of a
+  transaction. ``txn_abort_outside`` takes ``ABORT`` with cause explicit at
+  depth 0, acknowledged with nothing logged, or ``ILLEGAL`` logged as
+  ``ERR_TXN_NO_BEGIN``. The design answers ``ABORT``.
+* A grant for an Upgrade whose data has started names an id that has a request
+  outstanding, so neither ``ERR_FAB_BAD_ID`` nor ``ERR_FAB_BAD_OP`` fits
+  exactly. The design logs ``ERR_FAB_BAD_OP``.
+* An uncached beat with the wrong beat number has no row in the errors table.
+  The design logs ``ERR_FAB_DUP_BEAT``.
+
+Two cases have no test, because the ports cannot produce them. The L1 returns
+each RSP credit in the cycle after it takes the message, and has granted its
+first RSP credit by the first cycle in which ready is high after reset, so an
+L2 that sends one RSP per cycle never goes beyond its credits. ``RPL_TAG`` on
+port 1 needs a parity error in tag copy 1, and ``ERR_INJ.TAG`` flips copy 0,
+which only load port 0 reads.
 
 Figures
 ~~~~~~~
@@ -415,6 +479,174 @@ a read, or a refused second beat. The MSHR's own checks of RDAT are never
 reached, which suggests that the fabric checks filter every case first. No test
 sends TABORT outside a transaction, a single-bit error in check bits, or a
 prefetch degree above 4.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys job per unit from ``dv/formal/``. The
+properties sit in checker modules (``tn_<unit>_props.sv``) that are bound into
+the units. Each checker states every property twice: as a concurrent assertion
+with the ``TN_`` macros, which runs in every top-level test because
+``dv/tb/tn_tb.f`` compiles the checkers, and as an immediate assertion under
+``FORMAL``, because the proof tool takes only immediate assertions. The
+``FORMAL`` part also holds the assumptions on the unit's inputs, and each of
+them restates a contract of the microarchitecture note.
+
+tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb and tn_tag
+read a copy of ``tn_pkg`` that ``make formal`` writes to ``build/formal/``
+with the substitutions of ``dv/formal/tn_pkg_small.sed``: two writeback and
+two notice entries, four sets in two banks and a 16-bit physical address. The
+RTL itself is read unchanged. The tag keeps eight ways, because the victim
+choice is written for an eight-way tree.
+
+The properties are:
+
+* tn_conflict: a snoop that finds a present line with R and W clear raises no
+  abort, neither on ``snp_abort_o`` nor in the verdict (``SpecOnlyNoAbort``).
+* tn_txn: ``commit_q`` and ``abort_q`` are never high together
+  (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
+  abort decided in the cycle of a commit wins (``CommitBeatsAbort``).
+* tn_wb: every entry sends one REQ and then beats 0 and 1 before it frees
+  (``FreedBeforeSent``, ``ReqDuplicated``, ``BeatOutOfOrder``), and every REQ
+  and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
+* tn_fabric: the REQ, WDAT and SRSP credit counts stay between 0 and 16
+  (``SpendBelowZero``, ``CountAboveMax``), and the SNP, RSP and RDAT grants
+  never exceed their allowance (``GrantAboveMax``).
+* tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
+  at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
+  a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+
+===========  ================  =====================  ==========
+unit         engine            result                 time
+===========  ================  =====================  ==========
+tn_conflict  smtbmc yices      unbounded (induction)  3 s
+tn_txn       abc pdr           unbounded              1 s
+tn_wb        abc pdr           unbounded, 2 entries   2 s
+tn_fabric    abc pdr           unbounded              4 s
+tn_tag       smtbmc yices      bounded, 16 cycles     57 s
+===========  ================  =====================  ==========
+
+The times are the wall-clock time of each job in one run of ``make formal``
+(67 s in all), cover task included. Every job except tn_fabric also has a
+cover task, and a cover that is not reached fails the target: a prefetched line
+checked by a peer SnpInvalid and a W line that aborts (tn_conflict), a commit
+and an abort decided in one cycle (tn_txn), an entry freed and a full buffer
+(tn_wb), and a dirty eviction, a clean copy and a drain into a W line (tn_tag).
+
+The assumptions are:
+
+* tn_wb gets ``evict_i`` and ``clean_i`` in different cycles, and allocates
+  only while ``wb_free_o`` (or ``ntc_free_o`` for a notice) is high.
+  Acknowledgements are left free.
+* tn_fabric's snoop unit pops the snoop queue only while it holds a snoop, and
+  a fill buffer slot frees only while an accepted response holds one.
+* tn_tag sees ``commit_q`` and ``abort_q`` neither together nor while
+  ``active`` is high. Every register starts from its reset value except the
+  line state and pseudo-LRU bits, which start from any value, so that an
+  eviction from a full set falls within the depth. The tag copies start from
+  any value.
+* tn_txn and tn_conflict take any input after reset.
+
+Limits of the proofs:
+
+* That a W line is never written back is proved where ``evict_o`` and
+  ``clean_o`` leave tn_tag. tn_wb allocates a WriteBack for any victim in M,
+  whatever its W bit, and relies on tn_tag for the rest, so it has no proof of
+  its own here. Its ``WriteSetVictim`` assertion checks the contract in
+  simulation.
+* The tag proof holds for 16 cycles from that start. One more cycle doubles
+  the run time. ``CleanWriteSet`` compares only the set of the clean copy with
+  the drain write of the cycle before, because ``clean_o`` carries no way.
+* ``CommitBeatsAbort`` reads ``abort_now`` inside tn_txn to know that an abort
+  was decided.
+* The writeback proof holds for two entries. A separate run proved four
+  entries in about two minutes, and at the full eight the engine did not
+  finish in ten minutes.
+* The RDAT grant is proved only under the assumption on freed slots above.
+* No unit has a proof of progress within a bound.
+
+Logs are written to ``build/formal/<unit>.log`` and counterexamples to the
+``engine_0`` folder of each job in ``build/formal/``.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 deliberate test bugs. Each row is a one-line
+fault in the RTL of a unit, and it is planted only in a copy of the tree under
+``build/mutants/``, never in the design. A row gives the file and line, the
+old and new text, the test that must fail on it and a waiver.
+
+The rows were drawn once by ``util/mutants/draw.sh`` with seed 20261220 and
+committed before any run. A candidate is a statement line of the units lsu,
+tag, data, mshr, pf, txn, conflict, wb, snoop, fabric and regs that holds one
+of the script's operators, and it counts as control when it decides a
+condition, a handshake or a state. ``shuf`` with a byte stream made from the
+seed orders the candidates, and the first 15 control and 15 data lines that an
+operator changes are taken. A row leaves the table only if it does not build
+or its line is gone, and a later draw only adds rows.
+
+``make mutants`` runs ``util/mutants/run.sh``. It copies the tracked files
+once, runs the tests named in the table on that copy without a fault, and then
+plants each row in a copy of its own and runs its test there with ``make
+test``, up to ``JOBS`` rows at a time (``nproc`` by default). A line that has
+moved since the draw is still planted if its text is found exactly once in the
+file, and the summary says so. The verdicts are:
+
+==================  ==============================================================
+verdict             when
+==================  ==============================================================
+killed              the test fails by ``TEST FAILED``, an ``$error``, a failed
+                    assertion or the testbench's cycle watchdog
+survived            the test passes
+undecided           no test is named, the test fails without the fault, or it
+                    ends by the wall-clock limit (``TEST_TIMEOUT``) or a crash
+no build            the copy does not compile, so the row must leave the table
+line gone           the drawn text is no longer in the file
+==================  ==============================================================
+
+The target fails on any row that survives or is undecided, unless the row's
+waiver column gives a reason, and on any row that must leave the table. At
+most two rows may be waived. A survivor is either proved equivalent with eqy
+(the waiver then names the proof script in ``dv/mutants/``) or gets a new
+test. The summary is ``build/mutants/summary.tsv``, and the log of each row's
+test is ``build/mutants/<id>.log``.
+
+Result
+~~~~~~
+
+One run of ``make mutants`` on 8 cores took 74 s:
+
+==========  ======
+verdict     rows
+==========  ======
+killed      24
+survived    0
+waived      0
+undecided   6
+==========  ======
+
+The six undecided rows name no test, because every test of ``dv/tests.tsv``
+with status ``pass`` was run on each of them and passed, except
+``mixed_random``, ``random_init``, ``stream_bw`` and ``case_old_buffer_data``,
+which failed on the design without a fault at the time and could not be used.
+The target therefore fails. The rows are:
+
+* M05 counts a useful prefetch whenever the load pipe's stale C3 reference
+  points at a line with P set. No test compares ``EV_PF_USEFUL`` with an
+  expected count.
+* M12 pushes a tag repair from an idle S pipe that still reads a set with a
+  parity error. The repair itself is correct, so only the repair count could
+  show it.
+* M13 resets the REQ payload to all ones while its valid is low.
+* M23 marks every fill buffer slot as installed at reset.
+* M24 reads one element past ``rec_q`` in the miss CAM. Simulation reads X
+  there, so the condition is false and nothing changes. eqy does not prove it
+  equivalent, because the undefined bits are left free.
+* M27 clears the load flag of every load miss allocation in the MSHR.
+
+``snoop_wb_data`` was added for M06. It holds a dirty victim's WriteBack in
+the L2 model and checks that a peer read's snoop is answered with the data from
+the writeback entry.
 
 Limits
 ------

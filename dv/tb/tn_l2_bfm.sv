@@ -84,6 +84,8 @@ module tn_l2_bfm
     int unsigned     sent;
     bit              first_beat;
     bit              bad;  // answer that the L1 must drop; its id stays busy
+    longint unsigned hold_until;  // second beat not before this cycle
+    bit              grant_after_first;
   } rdat_job_t;
 
   // ===========================================================================
@@ -110,6 +112,17 @@ module tn_l2_bfm
   bit          dup_next_beat;
   bit          bad_state_next;
   line_addr_t notice_line[8];
+  fab_rdat_t   free_rdat[$];  // bad input, sent with or without credit
+  bit          hold_second_beats;
+  bit          hold_writes;  // WriteBacks and WriteCleans wait, without holding their line
+  int unsigned snoop_data_dropped;
+  bit          grant_in_upgrade_data;  // a GRANT after the first beat of an Upgrade answered with data
+  bit          wrong_unc_beat_next;  // the next ReadUncached answer starts with a beat of the wrong number
+  int unsigned writebacks_kept;
+  int unsigned notices_for[line_addr_t];  // victim notices seen, per line
+  bit          fill_installed[line_addr_t];  // installed flag of the last fill acknowledgement
+  bit          snoop_shared_for[line_addr_t];  // shared flag of the last snoop response
+  line_addr_t  last_kept_line;
 
   int unsigned give_req, give_wdat, give_srsp;
   int unsigned out_req, out_wdat, out_srsp;
@@ -220,6 +233,16 @@ module tn_l2_bfm
     raw_rdat.push_back(r);
   endfunction
 
+  function automatic void inject_free_rdat(logic [FabIdW-1:0] id, logic beat, mesi_e state);
+    fab_rdat_t r;
+    r.id = id;
+    r.beat = beat;
+    r.state = state;
+    r.poison = 0;
+    r.data = {4{64'hbad0_bad0_bad0_bad0}};
+    free_rdat.push_back(r);
+  endfunction
+
   function automatic void inject_credit_return(int unsigned channel);
     extra_credit_returns |= (1 << channel);
   endfunction
@@ -327,6 +350,7 @@ module tn_l2_bfm
         ops[i].snp_answered = 1;
         ops[i].snp_data = s.data;
         ops[i].snp_shared = s.shared;
+        snoop_shared_for[line_of(ops[i].addr)] = s.shared;
         if (s.data) snoop_data++;
         return;
       end
@@ -345,6 +369,7 @@ module tn_l2_bfm
         if (!s.installed && ops[i].kind == OP_UPGRADE) upgrades_lost++;
         if (!s.installed && ops[i].kind == OP_READ_SHARED) declined++;
         if (!s.installed && s.keep_sharer && ops[i].kind == OP_READ_SHARED) declined_kept++;
+        fill_installed[s.line] = s.installed;
         log($sformatf("fill ack line %h installed %0b keep %0b", s.line, s.installed, s.keep_sharer));
         ops[i].state = ST_DONE;
         break;
@@ -352,6 +377,7 @@ module tn_l2_bfm
     if (!found) fail($sformatf("fill acknowledgement for line %h with no answer outstanding", s.line));
     if (s.victim_valid) begin
       notices_seen++;
+      notices_for[s.victim] = notices_for.exists(s.victim) ? notices_for[s.victim] + 1 : 1;
       if (notice_busy[s.notice_id]) fail($sformatf("victim notice id %0d reused before its acknowledgement", s.notice_id));
       notice_busy[s.notice_id] = 1;
       notice_line[s.notice_id] = s.victim;
@@ -453,6 +479,10 @@ module tn_l2_bfm
         end else begin
           queue_fill(i, MESI_M);
           upgrades_with_data++;
+          if (grant_in_upgrade_data) begin
+            grant_in_upgrade_data = 0;
+            rdat_jobs[rdat_jobs.size()-1].grant_after_first = 1;
+          end
         end
         dut_state[line] = MESI_M;
         ops[i].state = ST_FILL_ACK;
@@ -471,6 +501,15 @@ module tn_l2_bfm
         job.sent = 0;
         job.first_beat = ops[i].addr[5];
         job.bad = 0;
+        if (wrong_unc_beat_next) begin
+          rdat_job_t wrong;
+          wrong_unc_beat_next = 0;
+          wrong = job;
+          wrong.head.beat = !job.head.beat;
+          wrong.first_beat = !job.first_beat;
+          wrong.bad = 1;
+          rdat_jobs.push_back(wrong);
+        end
         rdat_jobs.push_back(job);
         ops[i].state = ST_DONE;
         log($sformatf("serializes ReadUncached %h", ops[i].addr));
@@ -496,6 +535,10 @@ module tn_l2_bfm
           tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
                                  ops[i].taken);
           if (ops[i].kind == OP_WRITE_BACK) dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
+          if (ops[i].kind == OP_WRITE_BACK && ops[i].keep) begin
+            writebacks_kept++;
+            last_kept_line = line;
+          end
           else dut_state[line] = MESI_E;
         end else begin
           writes_dropped++;
@@ -531,7 +574,9 @@ module tn_l2_bfm
     line = line_of(ops[i].addr);
     if (ops[i].state == ST_SNOOP) begin
       snp_busy[ops[i].snp_id] = 0;
-      if (ops[i].snp_data) begin
+      // Snoop data is taken only from the owner, as writes are
+      if (ops[i].snp_data && !(dut_of(line) inside {MESI_E, MESI_M})) snoop_data_dropped++;
+      else if (ops[i].snp_data) begin
         mem[line] = ops[i].data;
         if (ops[i].poison) poison_lines[line] = 1;
         tn_ref_model::dut_line(line, ops[i].data, "snoop data", ops[i].snp_sent);
@@ -585,6 +630,7 @@ module tn_l2_bfm
       bit go;
       line = line_of(ops[i].addr);
       if (ops[i].state != ST_WAIT) continue;
+      if (hold_writes && ops[i].agent == AgentDut && ops[i].kind inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) continue;
       if (ops[i].kind inside {OP_READ_UNC, OP_WRITE_UNC}) begin
         // Uncached accesses keep the order in which they arrived
         go = !uncached_blocked;
@@ -631,6 +677,7 @@ module tn_l2_bfm
     dup_rdat.delete();
     rdat_jobs.delete();
     raw_rdat.delete();
+    free_rdat.delete();
     foreach (id_busy[k]) id_busy[k] = 0;
     foreach (notice_busy[k]) notice_busy[k] = 0;
     give_req = 0;
@@ -776,6 +823,11 @@ module tn_l2_bfm
     if (dup_rdat.size() != 0) begin
       rdat_valid_o <= 1'b1;
       rdat_o <= dup_rdat.pop_front();
+    end else if (free_rdat.size() != 0) begin
+      rdat_valid_o <= 1'b1;
+      rdat_o <= free_rdat.pop_front();
+      if (cr_rdat == 0) beyond_credit++;
+      else cr_rdat--;
     end else if (raw_rdat.size() != 0 && cr_rdat != 0) begin
       rdat_valid_o <= 1'b1;
       rdat_o <= raw_rdat.pop_front();
@@ -796,8 +848,9 @@ module tn_l2_bfm
       // A second answer for one id waits until the first has left
       behind = 0;
       for (int k = 0; k < i; k++) if (rdat_jobs[k].head.id == rdat_jobs[i].head.id) behind = 1;
-      if (rdat_jobs[i].started) started.push_back(i);
-      else if (fresh < 0 && !behind) fresh = i;
+      if (rdat_jobs[i].started) begin
+        if (!hold_second_beats && rdat_jobs[i].hold_until <= cycle) started.push_back(i);
+      end else if (fresh < 0 && !behind) fresh = i;
     end
     pick = -1;
     if (started.size() != 0 && (!interleave || fresh < 0 || cr_rdat == 0 || chance(50)))
@@ -814,6 +867,13 @@ module tn_l2_bfm
     rdat_valid_o <= 1'b1;
     rdat_o <= beat;
     rdat_jobs[pick].sent++;
+    if (rdat_jobs[pick].grant_after_first && rdat_jobs[pick].sent == 1) begin
+      fab_rsp_t r;
+      r.op = RSP_GRANT;
+      r.id = beat.id;
+      raw_rsp.push_back(r);
+      rdat_jobs[pick].hold_until = cycle + 20;
+    end
     if (dup_next_beat && rdat_jobs[pick].two && rdat_jobs[pick].sent == 1) begin
       dup_next_beat = 0;
       dup_rdat.push_back(beat);

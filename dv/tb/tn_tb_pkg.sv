@@ -112,6 +112,10 @@ package tn_tb_pkg;
     return line;
   endfunction
 
+  function automatic string mesi_name(mesi_e state);
+    return state.name();
+  endfunction
+
   function automatic int unsigned size_bytes(size_e size);
     return 1 << int'(size);
   endfunction

@@ -18,7 +18,11 @@ module tn_tb_tests
   localparam logic [ApbAddrW-1:0] RegStStatus = 12'h014;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
   localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegCntBase = 12'h100;
 
   string       test_name;
   int unsigned seed;
@@ -247,6 +251,45 @@ module tn_tb_tests
     check(log[0] == 1'b0, "ERR_LOG not cleared by writing 1");
   endtask
 
+  // The log holds one of the causes, from the unit given; the counter and ERR_COUNT moved
+  task automatic expect_logged_any(input err_e causes[$], input int unsigned source, input event_e ev,
+                                   input logic [31:0] ev_before);
+    logic [31:0] log;
+    logic [31:0] count;
+    logic [31:0] ev_now;
+    bit known;
+    string names;
+    cycles(4);
+    reg_read(RegErrLog, log);
+    known = 0;
+    names = "";
+    foreach (causes[i]) begin
+      if (log[12:8] == 5'(causes[i])) known = 1;
+      names = {names, i == 0 ? "" : " or ", causes[i].name()};
+    end
+    check(log[0] == 1'b1 && known, $sformatf("ERR_LOG reads %h, expected %s logged", log, names));
+    check(log[18:16] == 3'(source), $sformatf("ERR_LOG source %0d, expected %0d", log[18:16], source));
+    if (log[0]) note($sformatf("logged cause %0d", log[12:8]));
+    reg_read(RegErrCount, count);
+    check(count != 0, $sformatf("ERR_COUNT is zero after %s", names));
+    counter(ev, ev_now);
+    check(ev_now > ev_before, $sformatf("counter %s did not move for %s", ev.name(), names));
+    reg_write(RegErrLog, 32'h1);
+    reg_read(RegErrLog, log);
+    check(log[0] == 1'b0, "ERR_LOG not cleared by writing 1");
+  endtask
+
+  task automatic reg_access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    `APB.access(write, addr, wdata, rdata, err);
+  endtask
+
+  task automatic reg_expect(input logic [ApbAddrW-1:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    check(value == expected, $sformatf("%s: register %h reads %h, expected %h", what, addr, value, expected));
+  endtask
+
   // ===========================================================================
   // DISPATCH
   // ===========================================================================
@@ -286,6 +329,15 @@ module tn_tb_tests
   `TN_TEST("random_init", test_mixed_random(6000))
   `TN_TEST("mixed_random", test_mixed_random(20000))
   `TN_TEST("stream_bw", test_stream_bw())
+  `TN_TEST("ld1_correction", test_ld1_correction())
+  `TN_TEST("regs_map", test_regs_map())
+  `TN_TEST("regs_status", test_regs_status())
+  `TN_TEST("bad_rdat_credit", test_bad_rdat_credit())
+  `TN_TEST("bad_rdat_write_id", test_bad_rdat_write_id())
+  `TN_TEST("bad_rsp_idle_id", test_bad_rsp_idle_id())
+  `TN_TEST("bad_grant_upgrade_data", test_bad_grant_upgrade_data())
+  `TN_TEST("bad_write_ack_read", test_bad_write_ack_read())
+  `TN_TEST("bad_unc_beat", test_bad_unc_beat())
 
   // ===========================================================================
   // MAIN PATH
@@ -995,6 +1047,410 @@ module tn_tb_tests
     figure("stream_fill_bytes_per_cycle", rate, 28.8);
     check(rate >= 28.8, $sformatf("streaming filled %0.2f bytes per cycle, target 28.8", rate));
     wait_quiet(40000);
+  endtask
+
+  // ===========================================================================
+  // LOAD PORT 1
+  // ===========================================================================
+  // A single-bit error read through port 1 comes back on its correction lane
+  task automatic test_ld1_correction();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    int unsigned earlier;
+    int tag;
+    bit seen;
+
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 3; round++) begin
+      reg_write(RegErrInj, 32'h0);
+      reg_write(RegErrInj, 32'h1);
+      line = make_line(9800 + round, 14 + round);
+      load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+      wait_quiet();
+      seen = 0;
+      for (int half = 0; half < 2; half++) begin
+        earlier = `CORE.corrections;
+        tag = `CORE.load(1, addr_of(line) + 32 * half, SIZE_8);
+        while (!`CORE.result_ready(tag)) @(posedge clk_i);
+        check(`CORE.result_kind[tag] == LD_HIT, "port 1 load of the injected line did not hit");
+        if (`CORE.corrections != earlier) begin
+          seen = 1;
+          check(`CORE.result_latency[tag] == 4, $sformatf("corrected load on port 1 took %0d cycles",
+                                                          `CORE.result_latency[tag]));
+        end
+      end
+      check(seen, $sformatf("round %0d: no port 1 load came back on the correction lane", round));
+
+      // Both ports read the bad word in one cycle, and scrubbing is off, so each lane corrects it
+      earlier = `CORE.corrections;
+      void'(`CORE.load(0, addr_of(line), SIZE_8));
+      void'(`CORE.load(1, addr_of(line), SIZE_8));
+      wait_quiet();
+      check(`CORE.corrections == earlier + 2, $sformatf("two loads of the bad word gave %0d corrections",
+                                                       `CORE.corrections - earlier));
+    end
+    reg_write(RegErrInj, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // REGISTERS
+  // ===========================================================================
+  // Reset values, field masks, unmapped and misaligned accesses, counter clear
+  task automatic test_regs_map();
+    logic [ApbAddrW-1:0] bad[$];
+    logic [31:0] value;
+    logic [31:0] earlier;
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    bit err;
+
+    // Reset values
+    reg_expect(RegCtrl, 32'h0000_0001, "CTRL after reset");
+    reg_expect(RegPfCtrl, 32'h0008_0443, "PF_CTRL after reset");
+    reg_expect(RegErrInj, 32'h0, "ERR_INJ after reset");
+    reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after reset");
+    reg_expect(RegStStatus, 32'h0000_0001, "ST_STATUS after reset");
+    reg_expect(RegErrLog, 32'h0, "ERR_LOG after reset");
+    reg_expect(RegErrAddrLo, 32'h0, "ERR_ADDR_LO after reset");
+    reg_expect(RegErrAddrHi, 32'h0, "ERR_ADDR_HI after reset");
+    reg_expect(RegErrCount, 32'h0, "ERR_COUNT after reset");
+    reg_expect(RegIrqEnable, 32'h0, "IRQ_ENABLE after reset");
+    reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after reset");
+    // Accesses in a loop get an idle cycle between them. Back to back, the Verilator
+    // build drove penable without psel in every access after the first.
+    for (int i = 0; i < int'(EV_COUNT); i++) begin
+      reg_expect(RegCntBase + ApbAddrW'(4 * i), 32'h0, $sformatf("CNT[%0d] after reset", i));
+      cycles(1);
+    end
+    check(tn_tb_top.irq == 1'b0, "irq_o high after reset");
+
+    // Field masks and write rules
+    reg_write(RegCtrl, 32'hffff_ffff);
+    reg_expect(RegCtrl, 32'h0000_0001, "CTRL written with ones");
+    reg_write(RegCtrl, 32'hffff_fffe);
+    reg_expect(RegCtrl, 32'h0, "CTRL written with SCRUB_EN clear");
+    reg_write(RegCtrl, 32'h1);
+    reg_write(RegPfCtrl, 32'hffff_ffff);
+    reg_expect(RegPfCtrl, 32'h001f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
+    reg_write(RegPfCtrl, 32'h0008_0403);
+    reg_expect(RegPfCtrl, 32'h0008_0413, "PF_CTRL written with DEGREE 0 (stores 1)");
+    reg_write(RegPfCtrl, 32'h0008_0443);
+    reg_write(RegErrInj, 32'hffff_ffec);
+    reg_expect(RegErrInj, 32'h0, "ERR_INJ written with every unlisted bit");
+    reg_write(RegIrqEnable, 32'hffff_ffff);
+    reg_expect(RegIrqEnable, 32'h3, "IRQ_ENABLE written with ones");
+    reg_write(RegIrqEnable, 32'h0);
+    reg_write(RegIrqStatus, 32'hffff_ffff);
+    reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS written with ones and nothing set");
+    reg_write(RegErrLog, 32'hffff_ffff);
+    reg_expect(RegErrLog, 32'h0, "ERR_LOG written with ones and nothing logged");
+    reg_write(RegTxnStatus, 32'hffff_ffff);
+    reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after a write");
+    reg_write(RegStStatus, 32'h0);
+    reg_expect(RegStStatus, 32'h1, "ST_STATUS after a write");
+    reg_write(RegErrAddrLo, 32'hffff_ffff);
+    reg_expect(RegErrAddrLo, 32'h0, "ERR_ADDR_LO after a write");
+    reg_write(RegErrAddrHi, 32'hffff_ffff);
+    reg_expect(RegErrAddrHi, 32'h0, "ERR_ADDR_HI after a write");
+    reg_write(RegErrCount, 32'hffff_ffff);
+    reg_expect(RegErrCount, 32'h0, "ERR_COUNT after a write");
+
+    // Hits on port 0 count in CNT[EV_LD0_HIT] only, and a write clears it
+    line = make_line(9850, 21);
+    load_wait(0, addr_of(line), SIZE_8, kind, data);
+    wait_quiet();
+    counter(EV_LD0_HIT, earlier);
+    for (int i = 0; i < 5; i++) begin
+      load_wait(0, addr_of(line) + 8 * i, SIZE_8, kind, data);
+      check(kind == LD_HIT, "load of a resident line did not hit");
+    end
+    counter(EV_LD0_HIT, value);
+    check(value == earlier + 5, $sformatf("EV_LD0_HIT moved from %0d to %0d over five hits", earlier, value));
+    counter(EV_LD1_HIT, value);
+    check(value == 0, $sformatf("EV_LD1_HIT reads %0d with no load on port 1", value));
+    reg_write(RegCntBase + ApbAddrW'(4 * int'(EV_LD0_HIT)), 32'h1234_5678);
+    counter(EV_LD0_HIT, value);
+    check(value == 0, $sformatf("EV_LD0_HIT reads %0d after a clearing write", value));
+
+    // Unmapped, past the last counter, and misaligned
+    bad = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h0fc, 12'h1ac, 12'h1fc, 12'h200, 12'hffc,
+            12'h001, 12'h002, 12'h003, 12'h036, 12'h101};
+    load_wait(0, addr_of(line), SIZE_8, kind, data);
+    foreach (bad[i]) begin
+      reg_access(0, bad[i], '0, value, err);
+      check(err, $sformatf("read of %h completed without pslverr", bad[i]));
+      check(value == 0, $sformatf("read of %h returned %h, expected zero", bad[i], value));
+      cycles(1);
+      reg_access(1, bad[i], 32'h0, value, err);
+      check(err, $sformatf("write of %h completed without pslverr", bad[i]));
+      cycles(1);
+    end
+    reg_expect(RegCtrl, 32'h1, "CTRL after a misaligned write of zero");
+    counter(EV_LD0_HIT, value);
+    check(value == 1, $sformatf("EV_LD0_HIT reads %0d after a misaligned write beside it", value));
+    reg_access(0, RegCtrl, '0, value, err);
+    check(!err, "pslverr on a mapped read after the bad accesses");
+  endtask
+
+  // TXN_STATUS through a transaction and an abort, error address, interrupt
+  task automatic test_regs_status();
+    txn_rsp_t rsp;
+    logic [31:0] value;
+    logic [PaW-1:0] first;
+    logic [PaW-1:0] second;
+    ld_kind_e kind;
+    logic [63:0] data;
+    expect_clean_log = 0;
+
+    // Transaction status
+    `CORE.txn_command(TCMD_BEGIN, rsp);
+    reg_expect(RegTxnStatus, 32'h0000_0101, "TXN_STATUS at depth 1");
+    `CORE.txn_command(TCMD_BEGIN, rsp);
+    reg_expect(RegTxnStatus, 32'h0000_0102, "TXN_STATUS at depth 2");
+    `CORE.txn_command(TCMD_END, rsp);
+    reg_expect(RegTxnStatus, 32'h0000_0101, "TXN_STATUS after the inner TEND");
+    `CORE.txn_command(TCMD_END, rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("empty transaction answered %s", rsp.kind.name()));
+    reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after a commit with no abort since reset");
+    `CORE.auto_ack = 0;
+    `CORE.txn_command(TCMD_BEGIN, rsp);
+    `CORE.txn_command(TCMD_ABORT, rsp);
+    check(rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_EXPLICIT, "TABORT in a transaction");
+    reg_read(RegTxnStatus, value);
+    check(value[9:8] == 2'b10 && value[23:16] == 8'(CAUSE_EXPLICIT) && value[31:24] == 0 && value[7:4] == 0,
+          $sformatf("TXN_STATUS reads %h before the acknowledgement", value));
+    note($sformatf("TXN_STATUS depth while aborting: %0d", value[3:0]));
+    `CORE.ack_at = cycle;
+    `CORE.aborted_wait = 1;
+    `CORE.auto_ack = 1;
+    cycles(10);
+    reg_expect(RegTxnStatus, 32'h0009_0000, "TXN_STATUS after the acknowledgement");
+    `CORE.txn_command(TCMD_BEGIN, rsp);
+    reg_expect(RegTxnStatus, 32'h0009_0101, "TXN_STATUS in the next transaction");
+    `CORE.txn_command(TCMD_END, rsp);
+    check(rsp.kind == TRSP_COMMIT, "transaction after the abort did not commit");
+    reg_expect(RegTxnStatus, 32'h0009_0000, "TXN_STATUS after its commit");
+
+    // Two errors: the first is logged with its address, both are counted
+    first = addr_of(make_line(32'h5a5a_5a5, 33)) + 6;
+    second = addr_of(make_line(32'h1234_567, 34)) + 12;
+    load_wait(0, first, SIZE_4, kind, data);
+    check(kind == LD_ERROR, "misaligned load did not fail");
+    load_wait(1, second, SIZE_8, kind, data);
+    check(kind == LD_ERROR, "second misaligned load did not fail");
+    cycles(4);
+    reg_read(RegErrLog, value);
+    check(value == {13'h0, 3'd0, 3'h0, 5'(ERR_LD_MISALIGNED), 7'h0, 1'b1},
+          $sformatf("ERR_LOG reads %h, expected ERR_LD_MISALIGNED from unit 0", value));
+    reg_expect(RegErrAddrLo, first[31:0], "ERR_ADDR_LO of the first error");
+    reg_expect(RegErrAddrHi, {16'h0, first[47:32]}, "ERR_ADDR_HI of the first error");
+    reg_expect(RegErrCount, 32'h2, "ERR_COUNT after two errors");
+
+    // Interrupt: status set by the error, irq_o follows the enable
+    reg_expect(RegIrqStatus, 32'h1, "IRQ_STATUS after an error");
+    check(tn_tb_top.irq == 1'b0, "irq_o high with IRQ_ENABLE clear");
+    reg_write(RegIrqEnable, 32'h1);
+    cycles(2);
+    check(tn_tb_top.irq == 1'b1, "irq_o low with ERR set and enabled");
+    reg_write(RegIrqStatus, 32'h1);
+    cycles(2);
+    reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after writing 1");
+    check(tn_tb_top.irq == 1'b0, "irq_o high after the status was cleared");
+    reg_write(RegErrLog, 32'h1);
+    reg_expect(RegErrLog, 32'h0, "ERR_LOG after writing 1");
+    reg_expect(RegErrCount, 32'h0, "ERR_COUNT after the log was cleared");
+    load_wait(0, second, SIZE_8, kind, data);
+    cycles(4);
+    reg_expect(RegIrqStatus, 32'h1, "IRQ_STATUS after a third error");
+    check(tn_tb_top.irq == 1'b1, "irq_o low after an enabled error");
+    reg_expect(RegErrAddrLo, second[31:0], "ERR_ADDR_LO after the log was cleared and refilled");
+    reg_expect(RegErrAddrHi, {16'h0, second[47:32]}, "ERR_ADDR_HI after the log was cleared and refilled");
+    reg_write(RegIrqEnable, 32'h0);
+    cycles(2);
+    check(tn_tb_top.irq == 1'b0, "irq_o high with IRQ_ENABLE clear and ERR set");
+    reg_write(RegIrqStatus, 32'h1);
+    reg_write(RegErrLog, 32'h1);
+    reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS at the end");
+  endtask
+
+  // ===========================================================================
+  // BAD FABRIC INPUT
+  // ===========================================================================
+  // Eight fills hold every RDAT credit with only their first beat sent; a ninth response then starts
+  task automatic test_bad_rdat_credit();
+    logic [31:0] prior;
+    line_addr_t lines[$];
+    longint unsigned start;
+    int unsigned beyond;
+    int id;
+    expect_clean_log = 0;
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    counter(EV_BAD_FABRIC, prior);
+    `L2.send_stall_pct = 0;
+    `L2.latency_min = 20;
+    `L2.latency_max = 20;
+    `L2.hold_second_beats = 1;
+    for (int i = 0; i < 10; i++) begin
+      lines.push_back(make_line(10000 + i, 5 * i));
+      void'(`CORE.load(i % 2, addr_of(lines[i]), SIZE_8));
+    end
+    id = -1;
+    start = cycle;
+    while (id < 0 && cycle - start < 3000) begin
+      if (`L2.cr_rdat == 0)
+        foreach (`L2.rdat_jobs[i]) if (!`L2.rdat_jobs[i].started && id < 0) id = `L2.rdat_jobs[i].head.id;
+      @(posedge clk_i);
+    end
+    if (id < 0) begin
+      fail("the RDAT credits were never used up by first beats");
+      `L2.hold_second_beats = 0;
+      return;
+    end
+    beyond = `L2.beyond_credit;
+    `L2.inject_free_rdat(id, 1'b0, MESI_E);
+    cycles(3);
+    check(`L2.beyond_credit == beyond + 1, "the RDAT beat went out within the credits");
+    expect_logged(ERR_FAB_CREDIT, EV_BAD_FABRIC, prior);
+    `L2.hold_second_beats = 0;
+    wait_quiet();
+    sweep(lines);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // RDAT on a writeback id with no write outstanding
+  task automatic test_bad_rdat_write_id();
+    logic [31:0] prior;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rdat(5'(WbIdBase + 2), 1'b0, MESI_E);
+    expect_logged(ERR_FAB_BAD_ID, EV_BAD_FABRIC, prior);
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rdat(5'(WbIdBase + 7), 1'b1, MESI_M);
+    expect_logged(ERR_FAB_BAD_ID, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // A grant for a read id with nothing outstanding
+  task automatic test_bad_rsp_idle_id();
+    logic [31:0] prior;
+    expect_clean_log = 0;
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rsp(RSP_GRANT, 5'd11);
+    expect_logged(ERR_FAB_BAD_ID, EV_BAD_FABRIC, prior);
+    counter(EV_BAD_FABRIC, prior);
+    `L2.inject_rsp(RSP_GRANT, 5'd0);
+    expect_logged(ERR_FAB_BAD_ID, EV_BAD_FABRIC, prior);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // An Upgrade whose S copy a peer write took first is answered with data; a grant follows its first beat
+  task automatic test_bad_grant_upgrade_data();
+    logic [31:0] prior;
+    line_addr_t lines[$];
+    line_addr_t line;
+    longint unsigned start;
+    int unsigned with_data;
+    bit taken;
+    expect_clean_log = 0;
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    line = make_line(10100, 40);
+    lines.push_back(line);
+    `L2.grant_shared_pct = 100;
+    sweep(lines);
+    wait_quiet();
+    check(`L2.dut_of(line) == MESI_S, $sformatf("line granted %s, expected S", mesi_name(`L2.dut_of(line))));
+    counter(EV_BAD_FABRIC, prior);
+    with_data = `L2.upgrades_with_data;
+    `L2.latency_min = 80;
+    `L2.latency_max = 80;
+    `L2.grant_in_upgrade_data = 1;
+    st(addr_of(line) + 8, 8'hff);
+    taken = 0;
+    start = cycle;
+    while (!taken && cycle - start < 500) begin
+      foreach (`L2.ops[i]) if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_UPGRADE) taken = 1;
+      @(posedge clk_i);
+    end
+    check(taken, "no Upgrade reached the L2");
+    void'(`L2.submit(OP_PEER_WRITE, 1, line, 64'h00ff_0000_0000_ff00, rand_line()));
+    start = cycle;
+    while (`L2.upgrades_with_data == with_data && cycle - start < 1000) @(posedge clk_i);
+    check(`L2.upgrades_with_data != with_data, "the Upgrade was not answered with data");
+    cycles(6);
+    expect_logged_any('{ERR_FAB_BAD_OP, ERR_FAB_BAD_ID}, 5, EV_BAD_FABRIC, prior);
+    `L2.grant_in_upgrade_data = 0;
+    `L2.latency_min = 15;
+    `L2.latency_max = 60;
+    `L2.grant_shared_pct = 30;
+    wait_quiet();
+    sweep(lines);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // A write acknowledgement on the id of a read in flight
+  task automatic test_bad_write_ack_read();
+    logic [31:0] prior;
+    line_addr_t lines[$];
+    longint unsigned start;
+    int tag;
+    int id;
+    expect_clean_log = 0;
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    counter(EV_BAD_FABRIC, prior);
+    `L2.latency_min = 80;
+    `L2.latency_max = 80;
+    lines.push_back(make_line(10200, 41));
+    tag = `CORE.load(0, addr_of(lines[0]) + 16, SIZE_8);
+    id = -1;
+    start = cycle;
+    while (id < 0 && cycle - start < 500) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind inside {OP_READ_SHARED, OP_READ_UNIQUE}) id = `L2.ops[i].id;
+      @(posedge clk_i);
+    end
+    if (id < 0) begin
+      fail("no read reached the L2");
+      return;
+    end
+    `L2.inject_rsp(RSP_WRITE_ACK, 5'(id));
+    expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    start = cycle;
+    while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+    check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, "the read did not complete after the bad RSP");
+    `L2.latency_min = 15;
+    `L2.latency_max = 60;
+    wait_quiet();
+    sweep(lines);
+    after_bad_input();
+    check_log_clean();
+  endtask
+
+  // A ReadUncached answered first with the beat number of the other half
+  task automatic test_bad_unc_beat();
+    logic [31:0] prior;
+    ld_kind_e kind;
+    logic [63:0] data;
+    expect_clean_log = 0;
+    st(UncachedBase + 48'h1008, 8'hff, 0, 1);
+    st(UncachedBase + 48'h1028, 8'hff, 0, 1);
+    wait_quiet();
+    for (int half = 0; half < 2; half++) begin
+      counter(EV_BAD_FABRIC, prior);
+      `L2.wrong_unc_beat_next = 1;
+      load_wait(half, UncachedBase + 48'h1008 + 32 * half, SIZE_8, kind, data, 0, 1);
+      check(kind == LD_HIT, $sformatf("uncached load answered %s", kind.name()));
+      expect_logged_any('{ERR_FAB_BAD_OP, ERR_FAB_BAD_ID, ERR_FAB_DUP_BEAT}, 5, EV_BAD_FABRIC, prior);
+    end
+    after_bad_input();
+    check_log_clean();
   endtask
 
 endmodule

@@ -49,6 +49,13 @@ module tn_tb_txn_tests
   `TN_TXN_TEST("review_upgrade_lost", test_review_upgrade_lost())
   `TN_TXN_TEST("review_install_wb_wait", test_review_install_wb_wait())
   `TN_TXN_TEST("review_rdat_interleave", test_review_rdat_interleave())
+  `TN_TXN_TEST("txn_dirty_victim", test_dirty_victim())
+  `TN_TXN_TEST("txn_abort_outside", test_abort_outside())
+  `TN_TXN_TEST("case_notice_upgrade", test_notice_upgrade())
+  `TN_TXN_TEST("case_promoted_prefetch", test_promoted_prefetch())
+  `TN_TXN_TEST("case_old_buffer_data", test_old_buffer_data())
+  `TN_TXN_TEST("case_retire_snoop_sweep", test_retire_snoop_sweep())
+  `TN_TXN_TEST("snoop_wb_data", test_snoop_wb_data())
 
   // ===========================================================================
   // HELPERS
@@ -880,6 +887,389 @@ module tn_tb_txn_tests
     foreach (lines[i]) void'(`CORE.load(i % 2, addr_of(lines[i]), SIZE_8));
     `T.wait_quiet();
     `T.sweep(lines);
+  endtask
+
+  // ===========================================================================
+  // DIRTY READ-SET VICTIM AND TABORT OUTSIDE A TRANSACTION
+  // ===========================================================================
+  // Eight M lines of one set are read in a transaction; a ninth line evicts one of them
+  task automatic test_dirty_victim();
+    line_addr_t lines[$];
+    line_addr_t victim;
+    longint unsigned start;
+    int unsigned kept;
+    int unsigned mark;
+    ld_kind_e kind;
+    logic [63:0] data;
+    bit known;
+    reg_pf_off();
+    for (int i = 0; i < NumWays + 1; i++) lines.push_back(make_line(37000 + i, 77));
+    `T.sweep(lines[0:NumWays-1]);
+    for (int i = 0; i < NumWays; i++) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+    `T.wait_quiet();
+    for (int i = 0; i < NumWays; i++)
+      check(`L2.dut_of(lines[i]) inside {MESI_E, MESI_M}, $sformatf("line %h is %s at the L2 after a store",
+                                                                   lines[i], mesi_name(`L2.dut_of(lines[i]))));
+    kept = `L2.writebacks_kept;
+    tbegin();
+    mark = last_begin();
+    read_set_of(lines[0:NumWays-1]);
+    `T.load_wait(0, addr_of(lines[NumWays]), SIZE_8, kind, data);
+    start = cycle;
+    while (`L2.writebacks_kept == kept && cycle - start < 2000) @(posedge clk_i);
+    check(`L2.writebacks_kept == kept + 1, "the dirty read-set victim gave no WriteBack with keep_sharer");
+    victim = `L2.last_kept_line;
+    known = 0;
+    for (int i = 0; i < NumWays; i++) if (lines[i] == victim) known = 1;
+    check(known, $sformatf("WriteBack with keep_sharer for line %h, which is not in the read set", victim));
+    check(`L2.dut_of(victim) == MESI_S, $sformatf("the L2 lists this L1 as %s for the victim, expected S",
+                                                  mesi_name(`L2.dut_of(victim))));
+    check(!aborted_since(mark), "the eviction of a read-set line aborted the transaction");
+    void'(`L2.submit(OP_PEER_WRITE, 2, victim, '1, rand_line()));
+    expect_abort(CAUSE_SIGNATURE);
+    `T.wait_quiet();
+    `T.sweep(lines);
+  endtask
+
+  // TABORT with no transaction. The interface specification lists it among
+  // neither the illegal sequences nor the aborts, so either answer is taken here
+  // as long as it is consistent, and nothing in the cache changes.
+  task automatic test_abort_outside();
+    line_addr_t lines[$];
+    txn_rsp_t rsp;
+    logic [31:0] bad_before, bad_after, explicit_before, explicit_after, log, status;
+    `T.expect_clean_log = 0;
+    for (int i = 0; i < 4; i++) lines.push_back(make_line(37100 + i, 60 + i));
+    `T.sweep(lines);
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 8, 8'hff);
+    `T.wait_quiet();
+    `T.counter(EV_BAD_TXN, bad_before);
+    `T.counter(EV_ABT_EXPLICIT, explicit_before);
+    cmd(TCMD_ABORT, rsp);
+    note($sformatf("TABORT with no transaction answered %s cause %s depth %0d", rsp.kind.name(), rsp.cause.name(),
+                   rsp.depth));
+    `T.cycles(30);
+    `T.reg_read(12'h020, log);
+    `T.counter(EV_BAD_TXN, bad_after);
+    `T.counter(EV_ABT_EXPLICIT, explicit_after);
+    case (rsp.kind)
+      TRSP_ABORT: begin
+        check(rsp.cause == CAUSE_EXPLICIT && rsp.depth == 0, $sformatf("ABORT with cause %s depth %0d",
+                                                                      rsp.cause.name(), rsp.depth));
+        check(explicit_after == explicit_before + 1, "EV_ABT_EXPLICIT did not count the abort");
+        check(!log[0], $sformatf("ERR_LOG reads %h after an abort and its acknowledgement", log));
+      end
+      TRSP_ILLEGAL: begin
+        tn_ref_model::explicit_pending = 0;
+        check(rsp.cause == CAUSE_ILLEGAL, $sformatf("ILLEGAL with cause %s", rsp.cause.name()));
+        check(log[0] && log[12:8] == 5'(ERR_TXN_NO_BEGIN), $sformatf("ERR_LOG reads %h, expected ERR_TXN_NO_BEGIN",
+                                                                     log));
+        check(bad_after == bad_before + 1, "EV_BAD_TXN did not count the command");
+        check(explicit_after == explicit_before, "EV_ABT_EXPLICIT counted an illegal command");
+        `T.reg_write(12'h020, 32'h1);
+      end
+      default: fail($sformatf("TABORT with no transaction answered %s", rsp.kind.name()));
+    endcase
+    `T.reg_read(12'h010, status);
+    check(status[9:0] == 0, $sformatf("TXN_STATUS reads %h after TABORT with no transaction", status));
+
+    // The lines keep their data, and a transaction then commits
+    `T.sweep(lines);
+    tbegin();
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 16, 8'hff, 1);
+    begin
+      txn_rsp_t done;
+      tend(done);
+      check(done.kind == TRSP_COMMIT, $sformatf("transaction after the TABORT answered %s", done.kind.name()));
+    end
+    `T.wait_quiet();
+    `T.sweep(lines);
+    `T.check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // PROTOCOL MODEL CASES
+  // ===========================================================================
+  // X in S is the only way outside the read set when a fill evicts it, while its Upgrade waits in the
+  // L2. The L2 then evicts X ahead of the Upgrade, which it answers with data.
+  task automatic test_notice_upgrade();
+    line_addr_t lines[$];
+    line_addr_t target;
+    line_addr_t other;
+    longint unsigned start;
+    logic [31:0] inserts_before, inserts_after;
+    int unsigned with_data;
+    int unsigned snoop_data;
+    bit taken;
+    ld_kind_e kind;
+    logic [63:0] data;
+    txn_rsp_t rsp;
+    reg_pf_off();
+    target = make_line(38000, 100);
+    other = make_line(38010, 100);
+    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38001 + i, 100));
+    `L2.grant_shared_pct = 100;
+    `T.load_wait(0, addr_of(target), SIZE_8, kind, data);
+    `T.wait_quiet();
+    check(`L2.dut_of(target) == MESI_S, $sformatf("X granted %s, expected S", mesi_name(`L2.dut_of(target))));
+    tbegin();
+    read_set_of(lines);
+    `T.counter(EV_SIG_INSERT, inserts_before);
+    with_data = `L2.upgrades_with_data;
+    `L2.latency_min = 200;
+    `L2.latency_max = 200;
+    `T.st(addr_of(target) + 8, 8'hff);
+    taken = 0;
+    start = cycle;
+    while (!taken && cycle - start < 500) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_UPGRADE && line_of(`L2.ops[i].addr) == target)
+          taken = 1;
+      @(posedge clk_i);
+    end
+    check(taken, "no Upgrade for X reached the L2");
+    `L2.latency_min = 15;
+    `L2.latency_max = 15;
+    `T.load_wait(1, addr_of(other), SIZE_8, kind, data);
+    `T.cycles(30);
+    `T.counter(EV_SIG_INSERT, inserts_after);
+    check(inserts_after == inserts_before, "the fill evicted a read-set way although X was outside the read set");
+    check(!`L2.notices_for.exists(target), "the fill acknowledgement named X in a victim notice");
+    void'(`L2.submit(OP_EVICT, 0, target, '0, '0));
+    `T.wait_quiet();
+    check(`L2.upgrades_with_data == with_data + 1, "the Upgrade of X was not answered with data");
+    check(`L2.dut_of(target) == MESI_M, $sformatf("the L2 lists this L1 as %s for X, expected owner",
+                                                  mesi_name(`L2.dut_of(target))));
+    check(!`L2.notices_for.exists(target), "a victim notice named X");
+    snoop_data = `L2.snoop_data;
+    void'(`L2.submit(OP_PEER_READ, 1, target, '0, '0));
+    `T.wait_quiet();
+    check(`L2.snoop_data == snoop_data + 1, "the peer read of X got no snoop data from this L1");
+    tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    `L2.latency_min = 15;
+    `L2.latency_max = 60;
+    `L2.grant_shared_pct = 30;
+    `T.wait_quiet();
+    `T.sweep({lines, target, other});
+  endtask
+
+  // A prefetch of X into a set of read-set lines has its first beat in when a demand load of X
+  // promotes it
+  task automatic test_promoted_prefetch();
+    line_addr_t lines[$];
+    line_addr_t target;
+    line_addr_t before_target;
+    longint unsigned start;
+    logic [31:0] inserts_before, inserts_after;
+    int unsigned declined;
+    int id;
+    ld_kind_e kind;
+    logic [63:0] data;
+    txn_rsp_t rsp;
+    int tag;
+    `T.reg_write(12'h004, 32'h0008_0441);
+    target = make_line(38200, 102);
+    before_target = target - 1;
+    for (int i = 0; i < NumWays; i++) lines.push_back(make_line(38201 + i, 102));
+    tbegin();
+    read_set_of(lines);
+    `T.counter(EV_SIG_INSERT, inserts_before);
+    declined = `L2.declined;
+    `L2.hold_second_beats = 1;
+    `L2.send_stall_pct = 0;
+    void'(`CORE.load(0, addr_of(before_target), SIZE_8));
+    id = -1;
+    start = cycle;
+    while (id < 0 && cycle - start < 1000) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && line_of(`L2.ops[i].addr) == target)
+          foreach (`L2.rdat_jobs[k])
+            if (`L2.rdat_jobs[k].head.id == `L2.ops[i].id && `L2.rdat_jobs[k].started) id = `L2.ops[i].id;
+      @(posedge clk_i);
+    end
+    if (id < 0) begin
+      `L2.hold_second_beats = 0;
+      fail("no prefetch of X started its answer");
+      return;
+    end
+    tag = `CORE.load(1, addr_of(target) + 24, SIZE_8, 1);
+    `T.cycles(20);
+    `L2.hold_second_beats = 0;
+    start = cycle;
+    while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+    check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, "the demand load of X did not return a HIT");
+    `T.cycles(40);
+    check(`L2.fill_installed.exists(target) && `L2.fill_installed[target], "the fill of X was not acknowledged installed");
+    check(`L2.declined == declined, "the promoted prefetch was declined");
+    `T.counter(EV_SIG_INSERT, inserts_after);
+    check(inserts_after > inserts_before, "no read-set line went into the signature for X");
+    tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    `T.wait_quiet();
+    `T.sweep({lines, target});
+  endtask
+
+  // The retire of a transactional load is swept over the cycles around a peer's SnpInvalid to its line
+  task automatic test_retire_snoop_sweep();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t line;
+    longint unsigned start;
+    txn_rsp_t rsp;
+    int unsigned tag;
+    int lq;
+    bit sent;
+    `T.expect_clean_log = 0;
+    reg_pf_off();
+    for (int offset = 0; offset < 12; offset++) begin
+      line = make_line(38300 + offset, 103 + offset % 8);
+      tbegin();
+      `CORE.park_next = 1;
+      `T.load_wait(0, addr_of(line), SIZE_8, kind, data, 1);
+      `CORE.park_next = 0;
+      lq = `CORE.lq_of_tag(`CORE.next_tag - 1);
+      check(lq >= 0, "the parked load has no LQ entry");
+      tag = `L2.submit(OP_PEER_WRITE, 1, line, '1, rand_line());
+      sent = 0;
+      start = cycle;
+      `L2.snoop_shared_for.delete(line);
+      while (!sent && cycle - start < 500) begin
+        foreach (`L2.ops[i]) if (`L2.ops[i].tag == tag && `L2.ops[i].snp_sent != 0) sent = 1;
+        if (!sent) @(posedge clk_i);
+      end
+      check(sent, "the peer write sent no SnpInvalid");
+      for (int c = 0; c < 40; c++) begin
+        if (c == offset && lq >= 0) `CORE.retire_now(lq);
+        @(posedge clk_i);
+      end
+      check(`L2.snoop_shared_for.exists(line) && !`L2.snoop_shared_for[line],
+            $sformatf("retire %0d cycles after the snoop: the snoop was not answered invalid", offset));
+      expect_abort(CAUSE_CONFLICT);
+      tend(rsp);
+      check(rsp.kind != TRSP_COMMIT, $sformatf("retire %0d cycles after the snoop: the transaction committed", offset));
+      `T.wait_quiet();
+      `T.reg_write(12'h020, 32'h1);
+    end
+  endtask
+
+  // X is M after a commit, with the WriteClean of its older data held in the L2. A peer reads X, X
+  // then leaves as the only read-set way of a full set, and the L2 evicts it.
+  task automatic test_old_buffer_data();
+    line_addr_t lines[$];
+    line_addr_t target;
+    line_addr_t other;
+    longint unsigned start;
+    logic [31:0] inserts_before, inserts_after;
+    int unsigned snoop_data;
+    int unsigned dropped;
+    int unsigned tag;
+    bit held;
+    ld_kind_e kind;
+    logic [63:0] data;
+    txn_rsp_t rsp;
+    reg_pf_off();
+    target = make_line(38400, 104);
+    other = make_line(38410, 104);
+    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38401 + i, 104));
+    `T.sweep({target});
+    `T.st(addr_of(target) + 8, 8'hff);
+    `T.wait_quiet();
+    `L2.grant_shared_pct = 0;
+    `T.sweep(lines);
+    `T.wait_quiet();
+
+    // Commit with the WriteClean held
+    `L2.hold_writes = 1;
+    tbegin();
+    `T.st(addr_of(target) + 16, 8'hff, 1);
+    tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the store to X answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    held = 0;
+    start = cycle;
+    while (!held && cycle - start < 500) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_CLEAN && line_of(`L2.ops[i].addr) == target)
+          held = 1;
+      @(posedge clk_i);
+    end
+    check(held, "no WriteClean of X reached the L2");
+
+    // Peer read: the committed data leaves with the SnpShared response
+    snoop_data = `L2.snoop_data;
+    tag = `L2.submit(OP_PEER_READ, 1, target, '0, '0);
+    start = cycle;
+    while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
+    check(`L2.op_done(tag), "the peer read of X did not finish");
+    check(`L2.snoop_data == snoop_data + 1, "the SnpShared to X was answered without data");
+
+    // X leaves as the only R way of its set, then the L2 evicts it
+    tbegin();
+    `T.load_wait(0, addr_of(target), SIZE_8, kind, data, 1);
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 24, 8'hff, 1);
+    settle(80);
+    `T.counter(EV_SIG_INSERT, inserts_before);
+    `T.load_wait(1, addr_of(other), SIZE_8, kind, data);
+    `T.counter(EV_SIG_INSERT, inserts_after);
+    check(inserts_after == inserts_before + 1, "X did not leave into the signature");
+    dropped = `L2.writes_dropped;
+    tag = `L2.submit(OP_EVICT, 0, target, '0, '0);
+    start = cycle;
+    while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
+    check(`L2.op_done(tag), "the L2 eviction of X did not finish");
+    expect_abort(CAUSE_CAPACITY);
+
+    // The held WriteClean is dropped, and the L2 keeps the committed data
+    `L2.hold_writes = 0;
+    `L2.grant_shared_pct = 30;
+    `T.wait_quiet();
+    check(`L2.writes_dropped == dropped + 1, "the WriteClean of X was not dropped");
+    check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
+    `T.sweep({target, other});
+    `T.sweep(lines);
+  endtask
+
+  // SNOOP DATA FROM THE WRITEBACK BUFFER
+  // A dirty victim whose WriteBack the L2 holds back is snooped by a peer read. The line is
+  // absent, so the data must come from the writeback entry.
+  task automatic test_snoop_wb_data();
+    line_addr_t target;
+    line_addr_t lines[$];
+    longint unsigned start;
+    int unsigned tag;
+    int unsigned snoop_data;
+    bit held;
+    reg_pf_off();
+    target = make_line(39500, 112);
+    for (int i = 0; i < NumWays; i++) lines.push_back(make_line(39501 + i, 112));
+    `T.sweep({target});
+    `T.st(addr_of(target) + 8, 8'hff);
+    `T.wait_quiet();
+
+    // Evict X with its WriteBack held
+    `L2.hold_writes = 1;
+    `T.sweep(lines);
+    held = 0;
+    start = cycle;
+    while (!held && cycle - start < 1000) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_BACK && line_of(`L2.ops[i].addr) == target)
+          held = 1;
+      @(posedge clk_i);
+    end
+    check(held, "no WriteBack of X reached the L2");
+
+    // Peer read while the WriteBack waits
+    snoop_data = `L2.snoop_data;
+    tag = `L2.submit(OP_PEER_READ, 1, target, '0, '0);
+    start = cycle;
+    while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
+    check(`L2.op_done(tag), "the peer read of X did not finish");
+    check(`L2.snoop_data == snoop_data + 1, "the SnpShared to X in the writeback buffer was answered without data");
+
+    `L2.hold_writes = 0;
+    `T.wait_quiet();
+    check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
   endtask
 
 endmodule

@@ -57,6 +57,8 @@ module tn_mshr_tb;
     bit               req_seen;
     req_op_e          op;
     bit               reissue;
+    bit               s_lost;  // the S copy of an Upgrade was evicted
+    int unsigned      promote_cycle;
     bit               scheduled;  // the L2 model holds its answer
     bit               grant;
     int unsigned      grant_cycle;
@@ -81,10 +83,13 @@ module tn_mshr_tb;
     bit               busy;
     int               id;
     ent_kind_e        kind;
-    bit               prefetch;  // install with P
-    bit               prefetch_free;  // either value is taken, see check_go
+    bit               prefetch;  // expected on the install request
+    bit               prefetch_free;  // either value is taken on the install request
+    bit               slot_pf;  // expected on slot_prefetch_o
+    bit               slot_pf_free;
     bit               inst_shown;  // the install request has been presented
-    int unsigned      waiters;  // loads moved from the MSHR
+    bit               decided;  // M1 has read slot_prefetch_o
+    int unsigned      waiters;  // loads moved from the MSHR or joined since
     line_addr_t       line;
     logic [PaW-1:0]   addr;
     mesi_e            state;
@@ -143,6 +148,8 @@ module tn_mshr_tb;
   logic         [BeatW-1:0]            inst_rd_data;
   probe_rsp_t                          probe_rsp;
   evict_t                              evict;
+  logic                                evict_upgrade;
+  logic         [FbDepth-1:0]          slot_prefetch;
   line_query_t  [2:0]                  wb_srch;
   logic         [2:0]                  wb_srch_hit;
   logic         [NtcIdW-1:0]           ntc_next_id;
@@ -187,6 +194,8 @@ module tn_mshr_tb;
     .inst_rd_data_o (inst_rd_data),
     .probe_rsp_i    (probe_rsp),
     .evict_i        (evict),
+    .evict_upgrade_o(evict_upgrade),
+    .slot_prefetch_o(slot_prefetch),
     .wb_srch_o      (wb_srch),
     .wb_srch_hit_i  (wb_srch_hit),
     .ntc_next_id_i  (ntc_next_id),
@@ -285,6 +294,7 @@ module tn_mshr_tb;
   int unsigned ready_rate;  // REQ, WDAT and SRSP readiness
   int unsigned inst_rate;
   int unsigned evict_rate;
+  int unsigned victim_upgrade_rate;  // percent of victims taken from Upgrades in flight
   int unsigned decline_rate;
   int unsigned upgrade_lost_rate;
   int unsigned grant_rate;
@@ -295,20 +305,22 @@ module tn_mshr_tb;
   int unsigned slot_done_max;
   bit          l2_hold;
   bit          l2_first_beats;
+  bit          l2_hold_upgrade;  // answers to Upgrades wait
   bit          m_hold;
   bit          stimulus_on;
   bit          trace;  // print every transfer
 
   // Coverage
-  int unsigned filling_full;  // MERGE_FULL answers for a line already in a slot
-  int unsigned filling_full_installed;  // of those, in the cycle of the line's inst_done
-  int unsigned filling_full_waiters;  // of those, with MergeMax loads moved to the slot
   int unsigned cov_result[6];
   int unsigned cov_promoted;
   int unsigned cov_pf_dropped_full;
   int unsigned cov_pf_dropped_line;
   int unsigned cov_pf_alloc;
   int unsigned cov_declined;
+  int unsigned cov_late_join;  // a declined fill with loads waiting
+  int unsigned cov_slot_full;  // MERGE_FULL for a slot
+  int unsigned cov_installed_replay;  // MERGE_FULL for a line just installed
+  int unsigned cov_evict_upgrade;
   int unsigned cov_notice;
   int unsigned cov_upg_grant;
   int unsigned cov_upg_lost;
@@ -492,6 +504,21 @@ module tn_mshr_tb;
   // ===========================================================================
   // LOAD PIPE MISSES
   // ===========================================================================
+  // A demand load joins a slot: the slot turns demand from the next cycle, and the install
+  // request keeps the kind it had when it was first presented
+  function automatic void join_slot(int unsigned slot);
+    slots[slot].waiters++;
+    if (slots[slot].slot_pf && !slots[slot].inst_done) begin
+      slots[slot].slot_pf = 1'b0;
+      if (!slots[slot].inst_shown) begin
+        slots[slot].prefetch = 1'b0;
+      end else if (!slots[slot].inst_seen) begin
+        slots[slot].prefetch_free = 1'b1;
+      end
+      cov_promoted++;
+    end
+  endfunction
+
   function automatic void check_go(int unsigned port, miss_req_t missed, miss_rsp_t answer);
     int unsigned sure;
     int unsigned maybe;
@@ -562,6 +589,7 @@ module tn_mshr_tb;
         ents[ent].waiters++;
         if (ents[ent].pf && !ents[ent].promoted) begin
           ents[ent].promoted = 1'b1;
+          ents[ent].promote_cycle = cycle;
           cov_promoted++;
         end
         ok = 1'b1;
@@ -572,10 +600,12 @@ module tn_mshr_tb;
                          ents[ent].waiters));
           return;
         end
-      end else if (answer.result == MISS_FILLING && ents[ent].landed) begin
+      end else if (answer.result == MISS_FILLING && ents[ent].landed
+                   && ents[ent].waiters < MergeMax) begin
         // Slot checked when mshr_done_o names it
         if (ents[ent].pf && !ents[ent].promoted) begin
           ents[ent].promoted = 1'b1;
+          ents[ent].promote_cycle = cycle;
           cov_promoted++;
         end
         ents[ent].waiters++;
@@ -591,41 +621,37 @@ module tn_mshr_tb;
     end
 
     if (slot >= 0) begin
-      if (answer.result == MISS_FILLING && int'(answer.slot) == slot) begin
-        slots[slot].waiters++;
-        // A demand load waiting on a prefetched line keeps it from being declined. Once the
-        // install request is on the port its flag may already be fixed.
-        if (slots[slot].prefetch && !slots[slot].inst_shown) begin
-          slots[slot].prefetch = 1'b0;
-          cov_promoted++;
-        end else if (slots[slot].prefetch && !slots[slot].inst_seen) begin
-          slots[slot].prefetch_free = 1'b1;
+      // Just installed: replayed, so that the load hits when issued again
+      if (slots[slot].inst_done) begin
+        if (answer.result == MISS_MERGE_FULL) begin
+          cov_installed_replay++;
+          return;
         end
+        if (!slots[slot].installed && answer.result == MISS_FILLING
+            && int'(answer.slot) == slot) begin
+          slots[slot].waiters++;
+          return;
+        end
+        fail($sformatf("%s, expected MERGE_FULL: the line of slot %0d has just been installed",
+                       where, slot));
         return;
       end
-      if (answer.result == MISS_MERGE_FULL) begin
-        string why;
-        if (slots[slot].inst_done) begin
-          filling_full_installed++;
-          why = "the line was installed in this cycle";
-        end else if (slots[slot].waiters >= MergeMax) begin
-          filling_full_waiters++;
-          why = $sformatf("%0d loads already wait on the slot", slots[slot].waiters);
-        end else begin
-          why = $sformatf("%0d loads wait on it, install request %s", slots[slot].waiters,
-                          slots[slot].inst_seen ? "taken" : "not taken");
+      if (slots[slot].waiters >= MergeMax) begin
+        if (answer.result == MISS_MERGE_FULL) begin
+          cov_slot_full++;
+          return;
         end
-        filling_full++;
-        if (filling_full <= 6) begin
-          fail($sformatf("%s, expected FILLING on slot %0d; the MSHR was freed, %s", where, slot,
-                         why));
-        end else begin
-          errors++;
-        end
+        fail($sformatf("%s, expected MERGE_FULL: %0d loads wait on slot %0d", where,
+                       slots[slot].waiters, slot));
+        return;
+      end
+      if (answer.result == MISS_FILLING && int'(answer.slot) == slot) begin
+        join_slot(slot);
         return;
       end
       if (slots[slot].moved == cycle && answer.result == MISS_MERGE
           && int'(answer.mshr) == slots[slot].id) begin
+        join_slot(slot);
         return;
       end
       fail($sformatf("%s, expected FILLING on slot %0d", where, slot));
@@ -958,6 +984,7 @@ module tn_mshr_tb;
     slots[slot].id       = ents[ent].id;
     slots[slot].kind     = ents[ent].kind;
     slots[slot].prefetch = ents[ent].pf && !ents[ent].promoted;
+    slots[slot].slot_pf  = slots[slot].prefetch;
     slots[slot].line     = ents[ent].line;
     slots[slot].addr     = ents[ent].addr;
     slots[slot].state    = ents[ent].state;
@@ -967,6 +994,12 @@ module tn_mshr_tb;
     slots[slot].moved    = cycle;
     slots[slot].waiters  = ents[ent].waiters;
     if (ents[ent].kind == K_UPG) slots[slot].kind = K_OWN;
+
+    // A merge in the cycle of the last beat may miss the hand-off of the kind
+    if (ents[ent].pf && ents[ent].promoted && ents[ent].promote_cycle >= ents[ent].landed_cycle) begin
+      slots[slot].prefetch_free = 1'b1;
+      slots[slot].slot_pf_free  = 1'b1;
+    end
     free_ent(ent);
     cov_fills++;
 
@@ -1082,7 +1115,7 @@ module tn_mshr_tb;
         fail({where, ", before the install finished"});
       end else if (slots[slot].ready_seen && !slots[slot].done_given) begin
         fail({where, ", before slot_done"});
-      end else if (!slots[slot].ready_seen && slots[slot].installed) begin
+      end else if (!slots[slot].ready_seen && (slots[slot].installed || slots[slot].waiters > 0)) begin
         fail({where, ", before slot_ready and slot_done"});
       end
       if (message.installed != slots[slot].installed) fail({where, ", installed differs"});
@@ -1173,6 +1206,7 @@ module tn_mshr_tb;
   int unsigned m_done_step;
   bit          m_evict;
   bit          m_decline;
+  bit          m_pf_req;  // prefetch flag of the install request taken
 
   // Load tracking table agent: slot_done pulses waiting to go out
   int unsigned ltt_slot[$];
@@ -1183,6 +1217,19 @@ module tn_mshr_tb;
   // ===========================================================================
   // Inputs of this cycle land in the model first, then the outputs are taken
   task automatic observe();
+    // Slot kinds as the model saw them up to the last cycle
+    for (int unsigned slot = 0; slot < NumFbSlots; slot++) begin
+      if (slots[slot].busy && cacheable(slots[slot].kind) && slots[slot].moved < cycle
+          && !slots[slot].inst_done && !slots[slot].slot_pf_free) begin
+        checks++;
+        if (slot_prefetch[slot] !== slots[slot].slot_pf) begin
+          fail($sformatf("slot_prefetch_o[%0d] is %b, expected %b (line %h)", slot,
+                         slot_prefetch[slot], slots[slot].slot_pf, slots[slot].line));
+          slots[slot].slot_pf_free = 1'b1;
+        end
+      end
+    end
+
     // RDAT beat
     if (trace && rdat_valid) begin
       $display("trace %0d: RDAT id %0d beat %0d", cycle, rdat.id, rdat.beat);
@@ -1244,7 +1291,21 @@ module tn_mshr_tb;
     end
     if (evict.valid) begin
       int unsigned slot = int'(evict.slot);
-      if (evict.state.mesi != MESI_M && !evict.state.r) begin
+      bit          upgrade = 1'b0;
+      for (int unsigned index = 0; index < NumEnts; index++) begin
+        if (ents[index].used && ents[index].kind == K_UPG && ents[index].op == REQ_UPGRADE
+            && ents[index].line == evict.line) begin
+          upgrade = 1'b1;
+          ents[index].s_lost = 1'b1;
+        end
+      end
+      checks++;
+      if (evict_upgrade !== upgrade) begin
+        fail($sformatf("evict_upgrade_o is %b for victim %h, expected %b", evict_upgrade,
+                       evict.line, upgrade));
+      end
+      if (upgrade) cov_evict_upgrade++;
+      if (evict.state.mesi != MESI_M && !evict.state.r && !upgrade) begin
         slots[slot].victim_valid = 1'b1;
         slots[slot].victim       = evict.line;
         slots[slot].notice_id    = ntc_next_id;
@@ -1321,8 +1382,9 @@ module tn_mshr_tb;
         m_target    = m_upgrade ? find_ent_id(int'(inst_req.mshr)) : int'(inst_req.slot);
         m_step      = 0;
         m_done_step = m_upgrade ? $urandom_range(5, 1) : 6 + $urandom_range(3, 0);
-        m_decline   = !m_upgrade && inst_req.prefetch && chance(decline_rate);
-        m_evict     = !m_upgrade && !m_decline && chance(evict_rate);
+        m_pf_req    = !m_upgrade && inst_req.prefetch;
+        m_decline   = 1'b0;
+        m_evict     = 1'b0;
       end
     end
     if (slot_ready.valid) begin
@@ -1437,7 +1499,8 @@ module tn_mshr_tb;
         if (cacheable(slots[slot].kind) && !slots[slot].inst_seen
             && slots[slot].moved + InstDeadline < cycle) begin
           what = "no install request";
-        end else if (slots[slot].inst_done && slots[slot].installed && !slots[slot].ready_seen
+        end else if (slots[slot].inst_done && (slots[slot].installed || slots[slot].waiters > 0)
+                     && !slots[slot].ready_seen
                      && slots[slot].inst_done_cycle + ReadyDeadline < cycle) begin
           what = "no slot_ready_o after inst_done";
         end else if (!cacheable(slots[slot].kind) && !slots[slot].ready_seen
@@ -1510,7 +1573,8 @@ module tn_mshr_tb;
     if (l2_hold) return;
 
     for (int unsigned index = 0; index < NumEnts; index++) begin
-      if (l2q[index].used && l2q[index].data && l2q[index].ready <= cycle) begin
+      if (l2q[index].used && l2q[index].data && l2q[index].ready <= cycle
+          && !(l2_hold_upgrade && ents[l2q[index].ent].op == REQ_UPGRADE)) begin
         if (l2q[index].started) candidates.push_back(index);
         else if (credits > 0) fresh.push_back(index);
       end
@@ -1549,7 +1613,8 @@ module tn_mshr_tb;
     end
 
     for (int unsigned index = 0; index < NumEnts; index++) begin
-      if (l2q[index].used && !l2q[index].data && l2q[index].ready <= cycle) begin
+      if (l2q[index].used && !l2q[index].data && l2q[index].ready <= cycle
+          && !(l2_hold_upgrade && ents[l2q[index].ent].op == REQ_UPGRADE)) begin
         plan_rsp_valid = 1'b1;
         plan_rsp_q     = index;
         plan_rsp.op    = l2q[index].rsp_op;
@@ -1570,6 +1635,34 @@ module tn_mshr_tb;
       end
     end
     return '0;
+  endfunction
+
+  // The S line of an Upgrade still waiting for its answer, in place of the victim found
+  function automatic line_addr_t pick_upgrade_victim(line_addr_t victim, inout bit found,
+                                                     output bit upgrade_line);
+    upgrade_line = 1'b0;
+    if (!chance(victim_upgrade_rate)) return victim;
+    for (int unsigned index = 0; index < NumEnts; index++) begin
+      if (ents[index].used && ents[index].kind == K_UPG && ents[index].op == REQ_UPGRADE
+          && ents[index].req_seen && !ents[index].s_lost && !l2_answering(index)) begin
+        found = 1'b1;
+        upgrade_line = 1'b1;
+        return ents[index].line;
+      end
+    end
+    return victim;
+  endfunction
+
+  // The L2 model has started the answer, or may send it before the eviction is seen
+  function automatic bit l2_answering(int unsigned ent);
+    for (int unsigned index = 0; index < NumEnts; index++) begin
+      if (l2q[index].used && l2q[index].ent == ent
+          && (l2q[index].started
+              || (l2q[index].ready <= cycle + 2 && !l2_hold && !l2_hold_upgrade))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int wb_add(line_addr_t line, bit notice);
@@ -1611,6 +1704,13 @@ module tn_mshr_tb;
     plan_inst_done     = '0;
     if (!m_busy) return;
     m_step++;
+
+    // M1: a fill is a prefetch only while the request and slot_prefetch_o both say so
+    if (!m_upgrade && m_step == 1) begin
+      m_decline = m_pf_req && slot_prefetch[m_target] && chance(decline_rate);
+      m_evict   = !m_decline && chance(evict_rate);
+      slots[m_target].decided = 1'b1;
+    end
     if (!m_upgrade && m_step >= 1 && m_step <= 4) begin
       plan_inst_rd.valid = 1'b1;
       plan_inst_rd.slot  = FbIdW'(m_target);
@@ -1619,16 +1719,21 @@ module tn_mshr_tb;
     end
     if (!m_upgrade && m_step == 5 && m_evict && wb_free_entries() > 0) begin
       bit         found;
+      bit         upgrade_line;
       line_addr_t victim = pick_victim(found);
+      victim = pick_upgrade_victim(victim, found, upgrade_line);
       if (found) begin
-        int unsigned kind = $urandom_range(99, 0);
+        int unsigned kind = upgrade_line ? 0 : $urandom_range(99, 0);
         plan_evict.valid = 1'b1;
         plan_evict.line  = victim;
         plan_evict.set   = victim[SetW-1:0];
         plan_evict.way   = WayW'($urandom_range(NumWays - 1, 0));
         plan_evict.slot  = FbIdW'(m_target);
         plan_evict.data  = {random_beat(), random_beat()};
-        if (kind < 50) begin
+        if (upgrade_line) begin
+          // No notice entry: tn_wb sees evict_upgrade_o
+          plan_evict.state.mesi = MESI_S;
+        end else if (kind < 50) begin
           plan_evict.state.mesi = chance(50) ? MESI_S : MESI_E;
           plan_evict.state.p = chance(30);
           void'(wb_add(victim, 1'b1));
@@ -1649,7 +1754,7 @@ module tn_mshr_tb;
         plan_inst_done.kind        = INST_UPGRADE;
         plan_inst_done.mshr        = MshrIdW'(ents[m_target].id);
         plan_inst_done.line        = ents[m_target].line;
-        plan_inst_done.installed   = !chance(upgrade_lost_rate);
+        plan_inst_done.installed   = !ents[m_target].s_lost && !chance(upgrade_lost_rate);
         plan_inst_done.keep_sharer = 1'b0;
       end else begin
         plan_inst_done.kind        = INST_FILL;
@@ -1659,6 +1764,7 @@ module tn_mshr_tb;
         plan_inst_done.installed   = !m_decline;
         plan_inst_done.keep_sharer = m_decline && chance(50);
         if (m_decline) cov_declined++;
+        if (m_decline && slots[m_target].waiters > 0) cov_late_join++;
       end
       m_busy = 1'b0;
     end
@@ -1946,7 +2052,8 @@ module tn_mshr_tb;
     st_rate           = 2;
     ready_rate        = 75;
     inst_rate         = 70;
-    evict_rate        = 50;
+    evict_rate          = 50;
+    victim_upgrade_rate = 10;
     decline_rate      = 25;
     upgrade_lost_rate = 25;
     grant_rate        = 70;
@@ -1957,6 +2064,7 @@ module tn_mshr_tb;
     slot_done_max     = 6;
     l2_hold           = 1'b0;
     l2_first_beats    = 1'b0;
+    l2_hold_upgrade   = 1'b0;
     m_hold            = 1'b0;
     stimulus_on       = 1'b0;
   endfunction
@@ -2049,7 +2157,53 @@ module tn_mshr_tb;
     drain("prefetch");
     miss(lines[NumPfMshr]);  // never requested by the prefetch: ALLOC
     drain("prefetch, after");
+    case_prefetch_join(1'b0);
+    case_prefetch_join(1'b1);
     decline_rate = 25;
+  endtask
+
+  // A demand load joins a prefetch's slot before its M1 decision, which keeps it, or after,
+  // when the fill is declined and the load is replayed at slot_ready
+  task automatic case_prefetch_join(bit late);
+    line_addr_t  line = fresh_line();
+    int          slot;
+    int unsigned waited = 0;
+    m_hold = !late;
+    pf_probe(line, 1'b0);
+    do begin
+      step();
+      waited++;
+      slot = find_slot_line(line);
+    end while ((slot < 0 || (late && !slots[slot].decided)) && waited < 400);
+    miss(line);  // FILLING
+    idle(2);
+    m_hold = 1'b0;
+    drain(late ? "late join" : "early join");
+  endtask
+
+  // A fill evicts the S copy of an Upgrade still in flight: no notice, and the grant
+  // then finds no S copy
+  task automatic case_upgrade_victim();
+    line_addr_t  line = fresh_line();
+    int unsigned waited = 0;
+    grant_rate = 100;
+    upgrade_lost_rate = 0;
+    l2_hold_upgrade = 1'b1;
+    own_probe(line, 1'b1, MESI_S);
+    idle(20);
+    evict_rate = 100;
+    victim_upgrade_rate = 100;
+    miss(fresh_line());
+    while (cov_evict_upgrade == 0 && waited < 400) begin
+      step();
+      waited++;
+    end
+    evict_rate = 50;
+    victim_upgrade_rate = 10;
+    l2_hold_upgrade = 1'b0;
+    drain("upgrade victim");
+    grant_rate = 70;
+    upgrade_lost_rate = 25;
   endtask
 
   // Every install evicts; notices must reach the fill acknowledgement
@@ -2149,9 +2303,6 @@ module tn_mshr_tb;
     errors = 0;
     reports = 0;
     checks = 0;
-    filling_full = 0;
-    filling_full_installed = 0;
-    filling_full_waiters = 0;
     credits = RdatCredits;
     ntc_counter = '0;
     poison_cycle = 0;
@@ -2222,6 +2373,7 @@ module tn_mshr_tb;
       case_prefetch();
       case_victims();
       case_upgrade();
+      case_upgrade_victim();
       case_uncached();
     end else if (mode == "credits") begin
       case_credits();
@@ -2246,10 +2398,6 @@ module tn_mshr_tb;
     idle(10);
 
     $display("checks %0d, cycles %0d", checks, cycle);
-    if (filling_full > 0) begin
-      $display("MERGE_FULL for a line in a slot: %0d times, %0d in the install cycle, %0d with %0d loads waiting",
-               filling_full, filling_full_installed, filling_full_waiters, MergeMax);
-    end
     $display("cover: ALLOC %0d MERGE %0d FULL %0d MERGE_FULL %0d WB_WAIT %0d FILLING %0d",
              cov_result[MISS_ALLOC], cov_result[MISS_MERGE], cov_result[MISS_FULL],
              cov_result[MISS_MERGE_FULL], cov_result[MISS_WB_WAIT], cov_result[MISS_FILLING]);
@@ -2266,10 +2414,15 @@ module tn_mshr_tb;
              cov_word_checks);
     $display("cover: peak slots busy %0d, cycles with no RDAT credit %0d", cov_slots_max,
              cov_no_credit);
+    $display("cover: slot limit %0d, replays of a just-installed line %0d, late joins %0d, Upgrade victims %0d",
+             cov_slot_full, cov_installed_replay, cov_late_join, cov_evict_upgrade);
 
     if (mode == "directed") begin
       for (int unsigned result = 0; result < 6; result++) begin
         if (cov_result[result] == 0) fail($sformatf("coverage: result %0d never seen", result));
+      end
+      if (cov_slot_full == 0 || cov_late_join == 0 || cov_evict_upgrade == 0) begin
+        fail("coverage: a slot limit, late join or Upgrade victim case did not happen");
       end
       if (cov_promoted == 0 || cov_pf_dropped_full == 0 || cov_declined == 0 || cov_notice == 0
           || cov_upg_grant == 0 || cov_upg_lost == 0 || cov_upg_data == 0 || cov_own_held == 0
@@ -2281,7 +2434,8 @@ module tn_mshr_tb;
       fail($sformatf("coverage: at most %0d lines held a lone first beat", cov_first_beats_max));
     end
     if (cov_fills > 0 && cov_row_checks == 0) fail("coverage: no fill row was compared");
-    if (mode == "random" && (cov_fills == 0 || cov_result[MISS_MERGE] == 0)) begin
+    if (mode == "random" && (cov_fills == 0 || cov_result[MISS_MERGE] == 0
+                             || cov_installed_replay == 0 || cov_slot_full == 0)) begin
       fail("coverage: random traffic reached no fill or merge");
     end
 
