@@ -228,6 +228,10 @@ TEND (outer)  ``COMMIT``, or ``ABORT`` if an abort wins first
 TABORT        ``ABORT`` with cause explicit, at any depth
 ============  ===========================================================
 
+TABORT with no transaction active is answered ``ABORT`` with cause explicit
+at depth 0. The core acknowledges it like any other abort, and nothing else
+changes.
+
 An outermost TEND is taken at once but commits only when no transactional
 store is left in the store merge buffer, in the S pipe or waiting for
 ownership. A conflict in the cycle of the commit decision wins, and the TEND
