@@ -222,7 +222,8 @@ uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
 A retire that reaches the load tracking table in the cycle in which
-``s_loss_o`` or ``m_loss_o`` names the load's line counts as the retire of a
-noticed load. The loss was ordered first, at the snoop check or the victim
-choice, so the line does not enter the read set, a transactional load aborts
-the transaction with cause conflict, and the notice still names the load.
+``m_loss_o`` names the load's line counts as the retire of a noticed load. The
+victim was chosen first, in M1, so the line does not enter the read set, a
+transactional load aborts the transaction with cause conflict, and the notice
+still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
+because S1 sees it first.

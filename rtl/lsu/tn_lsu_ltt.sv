@@ -160,8 +160,10 @@ module tn_lsu_ltt
   end
 
   // RETIRE
-  // A loss in the cycle of the retire was ordered first, at its snoop check or victim choice.
-  // The load then retires as a noticed one and its line stays out of the read set.
+  // An eviction in the cycle of the retire was ordered first, at the victim choice in M1, so
+  // the load retires as a noticed one and its line stays out of the read set. The S pipe needs
+  // no such case, because its loss comes with the snoop check, which sees a retire of the
+  // same cycle first.
   logic [NumRetire-1:0] ret_free;
   logic [NumRetire-1:0] ret_lost;
   logic [NumRetire-1:0] ret_noticed;
@@ -173,10 +175,8 @@ module tn_lsu_ltt
       ret_free[k] = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
       ret_lost[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
                             && entry_q[idx].line_valid
-                            && (loss_hit(s_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
-                                         entry_q[idx].way)
-                                || loss_hit(m_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
-                                            entry_q[idx].way));
+                            && loss_hit(m_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
+                                        entry_q[idx].way);
       ret_noticed[k]      = ret_valid_i[k]
                             && (entry_q[idx].state == LTT_NOTICED || ret_lost[k])
                             && entry_q[idx].exec_txn && txn_active_i;
@@ -290,7 +290,7 @@ module tn_lsu_ltt
       end
     end
 
-    // The notice of a same-cycle loss still goes out, naming the retired load
+    // The notice of a same-cycle eviction still goes out, naming the retired load
     for (int k = 0; k < NumRetire; k++) begin
       if (ret_valid_i[k]) begin
         entry_d[ret_lq_id_i[k]].state = LTT_FREE;
@@ -372,6 +372,6 @@ module tn_lsu_ltt
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, noticed_retire_o)
-  `TN_COVER(LossAtRetire_C, |ret_lost)
+  `TN_COVER(EvictAtRetire_C, |ret_lost)
 
 endmodule
