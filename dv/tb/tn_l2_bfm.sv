@@ -534,12 +534,15 @@ module tn_l2_bfm
           if (ops[i].poison) poison_lines[line] = 1;
           tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
                                  ops[i].taken);
-          if (ops[i].kind == OP_WRITE_BACK) dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
-          if (ops[i].kind == OP_WRITE_BACK && ops[i].keep) begin
-            writebacks_kept++;
-            last_kept_line = line;
+          if (ops[i].kind == OP_WRITE_BACK) begin
+            dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
+            if (ops[i].keep) begin
+              writebacks_kept++;
+              last_kept_line = line;
+            end
+          end else begin
+            dut_state[line] = MESI_E;
           end
-          else dut_state[line] = MESI_E;
         end else begin
           writes_dropped++;
         end
