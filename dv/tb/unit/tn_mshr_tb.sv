@@ -1292,15 +1292,17 @@ module tn_mshr_tb;
     if (evict.valid) begin
       int unsigned slot = int'(evict.slot);
       bit          upgrade = 1'b0;
+      bit          landed = 1'b0;  // its data is in, so the design may have freed it
       for (int unsigned index = 0; index < NumEnts; index++) begin
         if (ents[index].used && ents[index].kind == K_UPG && ents[index].op == REQ_UPGRADE
             && ents[index].line == evict.line) begin
           upgrade = 1'b1;
+          landed = ents[index].landed;
           ents[index].s_lost = 1'b1;
         end
       end
       checks++;
-      if (evict_upgrade !== upgrade) begin
+      if (evict_upgrade !== upgrade && !landed) begin
         fail($sformatf("evict_upgrade_o is %b for victim %h, expected %b", evict_upgrade,
                        evict.line, upgrade));
       end
@@ -1644,7 +1646,8 @@ module tn_mshr_tb;
     if (!chance(victim_upgrade_rate)) return victim;
     for (int unsigned index = 0; index < NumEnts; index++) begin
       if (ents[index].used && ents[index].kind == K_UPG && ents[index].op == REQ_UPGRADE
-          && ents[index].req_seen && !ents[index].s_lost && !l2_answering(index)) begin
+          && ents[index].req_seen && !ents[index].s_lost && !ents[index].landed
+          && !ents[index].grant && !l2_answering(index)) begin
         found = 1'b1;
         upgrade_line = 1'b1;
         return ents[index].line;
