@@ -10,7 +10,12 @@ SDC      := syn/tn_l1d.sdc
 BUILD    := build
 
 # Unit testbenches that are linted with the design, as top:file-list
-LINT_BENCHES := tn_ram_tb:dv/tb/unit/tn_ram_tb.f tn_ram_tb:dv/tb/unit/tn_ram_asap7_tb.f
+LINT_BENCHES := tn_ram_tb:dv/tb/unit/tn_ram_tb.f tn_ram_tb:dv/tb/unit/tn_ram_asap7_tb.f \
+                tn_data_tb:dv/tb/unit/tn_data_tb.f tn_mshr_tb:dv/tb/unit/tn_mshr_tb.f
+
+# A unit testbench compiles the whole shared package and uses only its own unit's part of it,
+# so unused package parameters are waived for the benches alone.
+BENCH_WAIVERS := -Wno-UNUSEDPARAM
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -61,8 +66,8 @@ lint-slang:
 lint-benches:
 	@for bench in $(LINT_BENCHES); do \
 	  top=$${bench%%:*}; list=$${bench#*:}; \
-	  echo "$(VERILATOR) $(VERILATOR_LINT) --timing --top-module $$top -f $$list"; \
-	  $(VERILATOR) $(VERILATOR_LINT) --timing --top-module $$top -f $$list; \
+	  echo "$(VERILATOR) $(VERILATOR_LINT) $(BENCH_WAIVERS) --timing --top-module $$top -f $$list"; \
+	  $(VERILATOR) $(VERILATOR_LINT) $(BENCH_WAIVERS) --timing --top-module $$top -f $$list; \
 	  echo "$(SLANG) $(SLANG_LINT) --top $$top -f $$list"; \
 	  $(SLANG) $(SLANG_LINT) --top $$top -f $$list; \
 	done
