@@ -269,6 +269,13 @@ test                          covers                                            
 ``case_retire_snoop_sweep``   the retire of a transactional load swept from 0 to 11 cycles    passes
                               after a peer's SnpInvalid to its line is sent; every run
                               aborts (conflict)
+``snoop_wb_data``             a dirty victim's WriteBack held in the L2 while a peer read     passes
+                              snoops the line, which must be answered with data from the
+                              writeback entry
+``merge_limit``               nine loads to one missing line, of which the ninth must         passes
+                              replay with RPL_MERGE_FULL
+``pf_useful_count``           a prefetched line left unused while a demand miss goes to its   passes
+                              set, then loaded once; EV_PF_USEFUL must read 0, then 1
 ============================  ==============================================================  =======================
 
 The ``case_`` tests are the directed cases of Protocol models, section Cases
@@ -598,55 +605,66 @@ verdict             when
 killed              the test fails by ``TEST FAILED``, an ``$error``, a failed
                     assertion or the testbench's cycle watchdog
 survived            the test passes
-undecided           no test is named, the test fails without the fault, or it
-                    ends by the wall-clock limit (``TEST_TIMEOUT``) or a crash
+equivalent          the row's eqy proof passes again in this run
+undecided           no test is named, the test fails without the fault, it ends
+                    by the wall-clock limit (``TEST_TIMEOUT``) or a crash, or the
+                    row's proof fails
 no build            the copy does not compile, so the row must leave the table
 line gone           the drawn text is no longer in the file
 ==================  ==============================================================
 
 The target fails on any row that survives or is undecided, unless the row's
-waiver column gives a reason, and on any row that must leave the table. At
-most two rows may be waived. A survivor is either proved equivalent with eqy
-(the waiver then names the proof script in ``dv/mutants/``) or gets a new
-test. The summary is ``build/mutants/summary.tsv``, and the log of each row's
-test is ``build/mutants/<id>.log``.
+waiver column gives a reason, and on any row that must leave the table. A
+failed proof is never excused by its waiver. At most two rows may be waived.
+A survivor is either proved equivalent with eqy or gets a new test. A proof is
+an eqy configuration ``dv/mutants/<id>.eqy``, which ``util/mutants/prove.sh
+<id>`` runs on the unit as it is and with the row planted. The summary is
+``build/mutants/summary.tsv``, and the log of each row's test is
+``build/mutants/<id>.log``.
 
 Result
 ~~~~~~
 
-One run of ``make mutants`` on 8 cores took 74 s:
+One run of ``make mutants`` took 88 s on 8 cores that other jobs were also
+using. The eqy proof of M24 took 438 s of processor time and the tests about
+130 s, so we expect a run on 2 cores to take about five minutes. That figure is
+estimated, not measured.
 
 ==========  ======
 verdict     rows
 ==========  ======
-killed      24
+killed      26
 survived    0
-waived      0
-undecided   6
+waived      2
+undecided   2
 ==========  ======
 
-The six undecided rows name no test, because every test of ``dv/tests.tsv``
-with status ``pass`` was run on each of them and passed, except
-``mixed_random``, ``random_init``, ``stream_bw`` and ``case_old_buffer_data``,
-which failed on the design without a fault at the time and could not be used.
-The target therefore fails. The rows are:
+The target therefore fails. Eleven rows found their line moved by later RTL
+edits and were planted at the new place. The rows that no test kills are:
 
-* M05 counts a useful prefetch whenever the load pipe's stale C3 reference
-  points at a line with P set. No test compares ``EV_PF_USEFUL`` with an
-  expected count.
 * M12 pushes a tag repair from an idle S pipe that still reads a set with a
   parity error. The repair itself is correct, so only the repair count could
-  show it.
-* M13 resets the REQ payload to all ones while its valid is low.
-* M23 marks every fill buffer slot as installed at reset.
-* M24 reads one element past ``rec_q`` in the miss CAM. Simulation reads X
-  there, so the condition is false and nothing changes. eqy does not prove it
-  equivalent, because the undefined bits are left free.
-* M27 clears the load flag of every load miss allocation in the MSHR.
+  show it. It is undecided.
+* M23 marks every fill buffer slot as installed at reset. Every slot that a
+  load can wait on has been handed out by an MSHR first, which clears the mark,
+  so we expect it to be equivalent, but it is not proved. It is undecided.
+* M13 resets the REQ payload to all ones while its valid is low. tn_mshr and
+  tn_fabric read the payload only in a cycle that sends a request, so no output
+  changes. This was found by reading the RTL and is not proved. It is waived.
+* M24 reads one element past ``rec_q`` in the miss CAM. The simulator reads X
+  there, so the condition that tests it is false. ``dv/mutants/M24.eqy``
+  proves the CAM equivalent with undefined bits set to zero on both sides.
+  Without that step eqy fails on 15 partitions, because it leaves the undefined
+  bits free. It is waived.
 
-``snoop_wb_data`` was added for M06. It holds a dirty victim's WriteBack in
-the L2 model and checks that a peer read's snoop is answered with the data from
-the writeback entry.
+These rows were run by hand against every test then in ``dv/tests.tsv`` with
+status ``pass`` and survived all of them. ``mixed_random`` and ``random_init``
+failed on the design without a fault at first, and M12 and M23 were run on
+them again once they passed, and survived. ``stream_bw`` and
+``case_old_buffer_data`` still fail without a fault and could not be used.
+
+``snoop_wb_data`` was added for M06, ``merge_limit`` for M27 and
+``pf_useful_count`` for M05.
 
 Limits
 ------

@@ -56,6 +56,8 @@ module tn_tb_txn_tests
   `TN_TXN_TEST("case_old_buffer_data", test_old_buffer_data())
   `TN_TXN_TEST("case_retire_snoop_sweep", test_retire_snoop_sweep())
   `TN_TXN_TEST("snoop_wb_data", test_snoop_wb_data())
+  `TN_TXN_TEST("merge_limit", test_merge_limit())
+  `TN_TXN_TEST("pf_useful_count", test_pf_useful_count())
 
   // ===========================================================================
   // HELPERS
@@ -1270,6 +1272,68 @@ module tn_tb_txn_tests
     `L2.hold_writes = 0;
     `T.wait_quiet();
     check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
+  endtask
+
+  // MERGE LIMIT
+  // Nine loads wait on one missing line. Eight may wait on its MSHR, so the ninth must replay
+  // with RPL_MERGE_FULL until the fill arrives.
+  task automatic test_merge_limit();
+    line_addr_t line;
+    int unsigned replays_before;
+    reg_pf_off();
+    `L2.latency_min = 300;
+    `L2.latency_max = 300;
+    line = make_line(39600, 113);
+    replays_before = `CORE.replay_count[RPL_MERGE_FULL];
+    for (int i = 0; i < MergeMax + 1; i++) void'(`CORE.load(i % 2, addr_of(line) + 4 * i, SIZE_4));
+    `T.wait_quiet();
+    check(`CORE.replay_count[RPL_MERGE_FULL] > replays_before,
+          $sformatf("%0d loads to one missing line gave no RPL_MERGE_FULL", MergeMax + 1));
+  endtask
+
+  // USEFUL PREFETCH COUNT
+  // X is prefetched, then a demand miss to Y in the same set leaves X unused, and EV_PF_USEFUL
+  // must not move. The first demand load of X then counts once.
+  task automatic test_pf_useful_count();
+    line_addr_t target;
+    line_addr_t other;
+    longint unsigned start;
+    logic [31:0] useful_before, useful_after;
+    bit fetched;
+    ld_kind_e kind;
+    logic [63:0] data;
+    `T.reg_write(12'h004, 32'h0008_0441);
+    target = make_line(39700, 114);
+    other = make_line(39701, 114);
+
+    // Prefetch of X
+    void'(`CORE.load(0, addr_of(target - 1), SIZE_8));
+    fetched = 0;
+    start = cycle;
+    while (!fetched && cycle - start < 1000) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && line_of(`L2.ops[i].addr) == target) fetched = 1;
+      @(posedge clk_i);
+    end
+    check(fetched, "no prefetch of X reached the L2");
+    `T.wait_quiet();
+    reg_pf_off();
+
+    // A demand miss in the set of X
+    `T.counter(EV_PF_USEFUL, useful_before);
+    `T.load_wait(0, addr_of(other), SIZE_8, kind, data);
+    settle(60);
+    `T.counter(EV_PF_USEFUL, useful_after);
+    check(useful_after == useful_before, $sformatf("EV_PF_USEFUL moved from %0d to %0d with no demand load of X",
+                                                   useful_before, useful_after));
+
+    // The first demand load of X
+    `T.load_wait(1, addr_of(target) + 8, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("the demand load of X answered %s", kind.name()));
+    settle(20);
+    `T.counter(EV_PF_USEFUL, useful_after);
+    check(useful_after == useful_before + 1, $sformatf("EV_PF_USEFUL moved from %0d to %0d with one demand load of X",
+                                                       useful_before, useful_after));
   endtask
 
 endmodule

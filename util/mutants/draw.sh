@@ -50,8 +50,8 @@ done > "$candidates".drawn
 mkdir -p "$(dirname "$table")"
 {
   printf '# Deliberate test bugs: each row plants one fault in a copy of the RTL, never in the product.\n'
-  printf '# Drawn by util/mutants/draw.sh with seed %s. Columns: id, file, line, class, operator, old text, new text, test.\n' "$seed"
-  printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\n'
+  printf '# Drawn by util/mutants/draw.sh with seed %s. Columns: id, file, line, class, operator, old text, new text, test, waiver.\n' "$seed"
+  printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n'
   python3 - "$candidates".drawn "$half" <<'PY'
 import re
 import sys
@@ -89,7 +89,7 @@ for index, (path, line_no, klass) in enumerate(rows):
             new = re.sub(pattern, repl, code, count=1) + (("//" + comment) if comment else "")
             number += 1
             taken[klass] += 1
-            print("\t".join([f"M{number:02d}", path, line_no, klass, name, text.strip(), new.strip(), "-"]))
+            print("\t".join([f"M{number:02d}", path, line_no, klass, name, text.strip(), new.strip(), "-", "-"]))
             break
 PY
 } > "$table"
