@@ -283,19 +283,19 @@ writeback, a snoop response or an eviction.
 Illegal sequences
 ~~~~~~~~~~~~~~~~~
 
-====================================================  ===================  ==========================
-sequence                                              error log cause      outcome
-====================================================  ===================  ==========================
-TEND with no transaction                              ``ERR_TXN_NO_BEGIN``  ``ILLEGAL``, dropped
-command between an abort and its acknowledgement      ``ERR_TXN_ABORTING``  ``ILLEGAL``, dropped
-acknowledgement with no abort outstanding             ``ERR_TXN_ACK``       dropped
-transactional access with no transaction              ``ERR_TXN_NO_TXN``    load runs as plain, store
-                                                                            dropped
-retire of a noticed transactional load                ``ERR_TXN_NOTICED``   abort, cause conflict
-uncached access inside a transaction                  ``ERR_UNC_TXN``       abort, cause uncacheable;
-                                                                            load gets ERROR, store
-                                                                            dropped
-====================================================  ===================  ==========================
+====================================================  ====================  ==========================
+sequence                                              error log cause       outcome
+====================================================  ====================  ==========================
+TEND with no transaction                              ``ERR_TXN_NO_BEGIN``   ``ILLEGAL``, dropped
+command between an abort and its acknowledgement      ``ERR_TXN_ABORTING``   ``ILLEGAL``, dropped
+acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dropped
+transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
+                                                                             dropped
+retire of a noticed transactional load                ``ERR_TXN_NOTICED``    abort, cause conflict
+uncached access inside a transaction                  ``ERR_UNC_TXN``        abort, cause uncacheable;
+                                                                             load gets ERROR, store
+                                                                             dropped
+====================================================  ====================  ==========================
 
 Each is counted in the bad-input counters.
 
@@ -515,38 +515,38 @@ Meeting on one line or resource
 Where requests meet, the outcome is fixed as below. Where the table says the
 order is free, either order may be seen and the reference model accepts both.
 
-==============================================  =========================================================
-requests                                        outcome
-==============================================  =========================================================
-two loads, same cycle, same row                 both read; both can HIT
-two loads, same cycle, same bank, other rows    port 1 replays (bank)
-load and S or M pipe read of the same bank      the load replays (bank)
-load and store to the same bytes                the load sees the store when the store was accepted
-                                                in an earlier cycle; in the same cycle the order is
-                                                free
-load and snoop invalidation of its line         the load returns the old or new value (order free);
-                                                if it returned the old value and is still tracked it
-                                                gets a notice
-load and install of its set                     the load replays (install) between eviction and
-                                                install
-miss to a line with a request in flight         the load merges and waits
-miss to a line in the writeback buffer          the load replays until the write acknowledgement
-miss to a line with an unacknowledged notice    the load replays until the notice acknowledgement
-store drain and snoop on one line               the older in the S pipe goes first; a drain never
-                                                writes a line that a later snoop has already answered
-fill and snoop on one line                      cannot meet: the L2 sends no snoop between its answer
-                                                and the fill acknowledgement
-retire and snoop check on one line              retire first: the snoop sees R
-retire after an invalidating snoop's check      the load was noticed at the check; a transactional
-                                                one aborts with cause conflict
-commit decision and snoop conflict              the conflict wins; the TEND gets ABORT
-abort and a transactional drain not yet written the drain is cancelled
-commit and a snoop in the next cycle            the snoop sees the committed state (W as M)
-abort and a snoop in the next cycle             the snoop sees W lines as invalid
-several abort causes in one cycle               the first in the cause priority list
-two stores to one line                          program order; merged only into the youngest entry
-several writes to one line's state in a cycle   abort, commit, snoop, install, store, retire, load hit
-==============================================  =========================================================
+===============================================  =========================================================
+requests                                         outcome
+===============================================  =========================================================
+two loads, same cycle, same row                  both read; both can HIT
+two loads, same cycle, same bank, other rows     port 1 replays (bank)
+load and S or M pipe read of the same bank       the load replays (bank)
+load and store to the same bytes                 the load sees the store when the store was accepted
+                                                 in an earlier cycle; in the same cycle the order is
+                                                 free
+load and snoop invalidation of its line          the load returns the old or new value (order free);
+                                                 if it returned the old value and is still tracked it
+                                                 gets a notice
+load and install of its set                      the load replays (install) between eviction and
+                                                 install
+miss to a line with a request in flight          the load merges and waits
+miss to a line in the writeback buffer           the load replays until the write acknowledgement
+miss to a line with an unacknowledged notice     the load replays until the notice acknowledgement
+store drain and snoop on one line                the older in the S pipe goes first; a drain never
+                                                 writes a line that a later snoop has already answered
+fill and snoop on one line                       cannot meet: the L2 sends no snoop between its answer
+                                                 and the fill acknowledgement
+retire and snoop check on one line               retire first: the snoop sees R
+retire after an invalidating snoop's check       the load was noticed at the check; a transactional
+                                                 one aborts with cause conflict
+commit decision and snoop conflict               the conflict wins; the TEND gets ABORT
+abort and a transactional drain not yet written  the drain is cancelled
+commit and a snoop in the next cycle             the snoop sees the committed state (W as M)
+abort and a snoop in the next cycle              the snoop sees W lines as invalid
+several abort causes in one cycle                the first in the cause priority list
+two stores to one line                           program order; merged only into the youngest entry
+several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit
+===============================================  =========================================================
 
 Errors and bad input
 --------------------
