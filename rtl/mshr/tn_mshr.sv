@@ -221,28 +221,6 @@ module tn_mshr
   err_rep_t rs_err_q;
   err_rep_t err_q;
 
-  function automatic logic [MshrIdW-1:0] mshr_index(logic [NumMshr-1:0] onehot);
-    logic [MshrIdW-1:0] index;
-    index = '0;
-    for (int m = 0; m < NumMshr; m++) begin
-      if (onehot[m]) begin
-        index = MshrIdW'(m);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
-    logic [FbIdW-1:0] index;
-    index = '0;
-    for (int s = 0; s < FbDepth; s++) begin
-      if (onehot[s]) begin
-        index = FbIdW'(s);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic logic is_cacheable_op(req_op_e op);
     return (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE) || (op == REQ_UPGRADE);
   endfunction

@@ -103,28 +103,6 @@ module tn_mshr_cam
   req_op_e                                  pr_alloc_op;
   logic                                     pr_alloc_prefetch;
 
-  function automatic logic [MshrIdW-1:0] mshr_index(logic [NumMshr-1:0] onehot);
-    logic [MshrIdW-1:0] index;
-    index = '0;
-    for (int m = 0; m < NumMshr; m++) begin
-      if (onehot[m]) begin
-        index = MshrIdW'(m);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
-    logic [FbIdW-1:0] index;
-    index = '0;
-    for (int s = 0; s < FbDepth; s++) begin
-      if (onehot[s]) begin
-        index = FbIdW'(s);
-      end
-    end
-    return index;
-  endfunction
-
   function automatic logic [7:0] size_be(size_e size, logic [2:0] offset);
     logic [7:0] mask;
     unique case (size)

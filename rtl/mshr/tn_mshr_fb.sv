@@ -148,17 +148,6 @@ module tn_mshr_fb
 
   fb_rd_rsp_t [NumLdPorts-1:0] rd_rsp_q;
 
-  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
-    logic [FbIdW-1:0] index;
-    index = '0;
-    for (int s = 0; s < FbDepth; s++) begin
-      if (onehot[s]) begin
-        index = FbIdW'(s);
-      end
-    end
-    return index;
-  endfunction
-
   // SLOT VIEW
   always_comb begin
     for (int s = 0; s < FbDepth; s++) begin

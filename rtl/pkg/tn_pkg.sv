@@ -95,10 +95,10 @@ package tn_pkg;
 
   typedef struct packed {
     mesi_e mesi;
-    logic  r;  // retired transactional read
-    logic  w;  // transactional write
-    logic  p;  // prefetched, not yet demanded
-    logic  poison;
+    logic r;  // retired transactional read
+    logic w;  // transactional write
+    logic p;  // prefetched, not yet demanded
+    logic poison;
   } line_state_t;
 
   typedef logic [LineW-1:0] line_addr_t;
@@ -131,6 +131,29 @@ package tn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One-hot to index, for MSHR and fill buffer slot vectors
+  function automatic logic [MshrIdW-1:0] mshr_index(logic [NumMshr-1:0] onehot);
+    logic [MshrIdW-1:0] index;
+    index = '0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (onehot[m]) begin
+        index = MshrIdW'(m);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
+    logic [FbIdW-1:0] index;
+    index = '0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (onehot[s]) begin
+        index = FbIdW'(s);
+      end
+    end
+    return index;
+  endfunction
+
   // ===========================================================================
   // ABORT CAUSES AND TRANSACTIONS
   // ===========================================================================
@@ -161,9 +184,7 @@ package tn_pkg;
     TRSP_ILLEGAL    = 3'd4
   } txn_rsp_e;
 
-  typedef struct packed {
-    txn_cmd_e cmd;
-  } txn_cmd_t;
+  typedef struct packed {txn_cmd_e cmd;} txn_cmd_t;
 
   typedef struct packed {
     txn_rsp_e          kind;
@@ -173,10 +194,10 @@ package tn_pkg;
 
   // Effective transaction view, with a pending commit or abort pulse applied
   typedef struct packed {
-    logic              active;  // inside a transaction, not aborting
+    logic              active;    // inside a transaction, not aborting
     logic              aborting;  // abort signalled, acknowledgement not yet seen
     logic              commit_q;  // registered commit pulse
-    logic              abort_q;  // registered abort pulse
+    logic              abort_q;   // registered abort pulse
     logic [DepthW-1:0] depth;
   } txn_state_t;
 
@@ -241,11 +262,11 @@ package tn_pkg;
   } ld_err_e;
 
   typedef struct packed {
-    logic [LqIdW-1:0]  lq_id;
-    ld_kind_e          kind;
-    replay_e           replay;
-    ld_err_e           err;
-    logic [WordW-1:0]  data;  // aligned to bit 0
+    logic [LqIdW-1:0] lq_id;
+    ld_kind_e         kind;
+    replay_e          replay;
+    ld_err_e          err;
+    logic [WordW-1:0] data;    // aligned to bit 0
   } ld_rsp_t;
 
   typedef struct packed {
@@ -254,7 +275,7 @@ package tn_pkg;
   } ld_cor_t;
 
   typedef struct packed {
-    logic [PaW-1:0]   addr;  // 8-byte aligned
+    logic [PaW-1:0]   addr;      // 8-byte aligned
     logic [WordW-1:0] data;
     logic [7:0]       be;
     logic             txn;
@@ -275,15 +296,15 @@ package tn_pkg;
   } req_op_e;
 
   typedef struct packed {
-    req_op_e         op;
+    req_op_e           op;
     logic [FabIdW-1:0] id;
-    logic [PaW-1:0]  addr;  // line aligned, or the 8-byte word of an uncached access
-    logic [7:0]      be;  // uncached accesses only
-    logic            keep_sharer;  // WriteBack of a read-set victim
+    logic [PaW-1:0]    addr;         // line aligned, or the 8-byte word of an uncached access
+    logic [7:0]        be;           // uncached accesses only
+    logic              keep_sharer;  // WriteBack of a read-set victim
   } fab_req_t;
 
   typedef struct packed {
-    logic              snoop;  // snoop data; id holds the snoop id
+    logic              snoop;   // snoop data; id holds the snoop id
     logic [SnpIdW-1:0] id;
     logic              beat;
     logic              poison;
@@ -296,15 +317,15 @@ package tn_pkg;
   } srsp_op_e;
 
   typedef struct packed {
-    srsp_op_e          op;
+    srsp_op_e op;
     logic [SnpIdW-1:0] snp_id;
-    logic              shared;  // snoop: this L1 keeps the line
-    logic              data;  // snoop: two WDAT beats follow
-    line_addr_t        line;  // fill acknowledgement: the line filled
-    logic              installed;  // fill acknowledgement: 0 for a declined prefetch or a lost upgrade
-    logic              keep_sharer;  // fill acknowledgement: keep this L1 listed
-    logic              victim_valid;  // victim notice: a clean victim that is not R
-    line_addr_t        victim;
+    logic shared;  // snoop: this L1 keeps the line
+    logic data;  // snoop: two WDAT beats follow
+    line_addr_t line;  // fill acknowledgement: the line filled
+    logic installed;  // fill acknowledgement: 0 for a declined prefetch or a lost upgrade
+    logic keep_sharer;  // fill acknowledgement: keep this L1 listed
+    logic victim_valid;  // victim notice: a clean victim that is not R
+    line_addr_t victim;
     logic [NtcIdW-1:0] notice_id;
   } fab_srsp_t;
 
@@ -352,22 +373,22 @@ package tn_pkg;
   typedef struct packed {
     logic        hit;
     way_t        way;
-    line_state_t state;  // effective state of the hit way
-    logic        parity_err;  // a parity error on this copy, repair queued
+    line_state_t state;        // effective state of the hit way
+    logic        parity_err;   // a parity error on this copy, repair queued
     logic        set_blocked;  // set between eviction and install
   } tag_lookup_rsp_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic [BankW-1:0]        bank;
-    logic [RowAddrW-1:0]     row;
-    logic [WordSelW-1:0]     word;
+    logic                valid;
+    logic [BankW-1:0]    bank;
+    logic [RowAddrW-1:0] row;
+    logic [WordSelW-1:0] word;
   } lp_rd_req_t;
 
   typedef struct packed {
     logic [WordW-1:0] data;  // raw word, not yet corrected
-    logic             ce;  // single-bit error
-    logic             ue;  // double-bit error
+    logic             ce;    // single-bit error
+    logic             ue;    // double-bit error
   } lp_rd_rsp_t;
 
   typedef struct packed {
@@ -376,7 +397,7 @@ package tn_pkg;
     logic [LqIdW-1:0] lq_id;
     logic             txn;
     logic             uncached;
-    logic [PaW-1:0]   addr;  // uncached loads
+    logic [PaW-1:0]   addr;      // uncached loads
     size_e            size;
   } miss_req_t;
 
@@ -386,13 +407,13 @@ package tn_pkg;
     MISS_FULL       = 3'd2,
     MISS_MERGE_FULL = 3'd3,
     MISS_WB_WAIT    = 3'd4,
-    MISS_FILLING    = 3'd5  // line in the fill buffer: wait on its slot
+    MISS_FILLING    = 3'd5   // line in the fill buffer: wait on its slot
   } miss_result_e;
 
   typedef struct packed {
     miss_result_e       result;
     logic [MshrIdW-1:0] mshr;
-    logic [FbIdW-1:0]   slot;  // MISS_FILLING
+    logic [FbIdW-1:0]   slot;    // MISS_FILLING
   } miss_rsp_t;
 
   // MSHR freed at its last beat, its waiters move to the fill buffer slot
@@ -424,20 +445,20 @@ package tn_pkg;
   // ===========================================================================
   typedef struct packed {
     logic                 valid;
-    logic [SnpQDepth-1:0] slot;  // one-hot snoop tracker entry
+    logic [SnpQDepth-1:0] slot;   // one-hot snoop tracker entry
     snp_op_e              op;
     logic                 evict;
     line_addr_t           line;
   } s_snp_req_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [SmbIdW-1:0] smb;
-    line_addr_t        line;
-    logic              half;
-    logic [BeatW-1:0]  data;
+    logic                 valid;
+    logic [SmbIdW-1:0]    smb;
+    line_addr_t           line;
+    logic                 half;
+    logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] mask;
-    logic              txn;
+    logic                 txn;
   } s_drain_req_t;
 
   typedef enum logic [1:0] {
@@ -497,20 +518,20 @@ package tn_pkg;
   } own_rsp_t;
 
   typedef enum logic [1:0] {
-    INST_FILL     = 2'd0,  // data from a fill buffer slot
-    INST_UPGRADE  = 2'd1,  // dataless grant: S to M
-    INST_DECLINE  = 2'd2   // reserved for a fill that is known not to install
+    INST_FILL    = 2'd0,  // data from a fill buffer slot
+    INST_UPGRADE = 2'd1,  // dataless grant: S to M
+    INST_DECLINE = 2'd2   // reserved for a fill that is known not to install
   } inst_kind_e;
 
   typedef struct packed {
-    logic              valid;
-    inst_kind_e        kind;
-    logic [FbIdW-1:0]  slot;
-    logic [MshrIdW-1:0] mshr;  // INST_UPGRADE
-    line_addr_t        line;
-    mesi_e             state;  // granted state
-    logic              poison;
-    logic              prefetch;  // install with P set, never into an R or W way
+    logic               valid;
+    inst_kind_e         kind;
+    logic [FbIdW-1:0]   slot;
+    logic [MshrIdW-1:0] mshr;      // INST_UPGRADE
+    line_addr_t         line;
+    mesi_e              state;     // granted state
+    logic               poison;
+    logic               prefetch;  // install with P set, never into an R or W way
   } inst_req_t;
 
   // Install point, or the end of a fill that could not install
@@ -532,8 +553,8 @@ package tn_pkg;
     set_t                set;
     way_t                way;
     line_state_t         state;
-    logic [FbIdW-1:0]    slot;  // fill that caused it
-    logic [LineBits-1:0] data;  // dirty victims
+    logic [FbIdW-1:0]    slot;   // fill that caused it
+    logic [LineBits-1:0] data;   // dirty victims
   } evict_t;
 
   // Clean-before-first-speculative-write copy
@@ -548,8 +569,8 @@ package tn_pkg;
   typedef struct packed {
     logic                 valid;
     logic [SnpQDepth-1:0] slot;
-    logic                 present;  // line present after the abort view
-    line_state_t          state;  // effective state before the snoop
+    logic                 present;     // line present after the abort view
+    line_state_t          state;       // effective state before the snoop
     logic                 data_valid;  // dirty data read from the cache
     logic                 poison;
     logic [LineBits-1:0]  data;
@@ -563,13 +584,13 @@ package tn_pkg;
     logic                 evict;
     line_addr_t           line;
     logic                 present;
-    line_state_t          state;  // effective state
+    line_state_t          state;    // effective state
   } s_snp_check_t;
 
   typedef struct packed {
     logic                 valid;
     logic [SnpQDepth-1:0] slot;
-    logic                 aborts;  // the snoop aborts the transaction
+    logic                 aborts;         // the snoop aborts the transaction
     cause_e               cause;
     logic                 answer_shared;  // keep this L1 listed although absent
   } snp_verdict_t;
@@ -629,12 +650,12 @@ package tn_pkg;
   typedef struct packed {
     logic             pf_nextline;
     logic             pf_stride;
-    logic [2:0]       pf_degree;  // 1 to 4
-    logic [HistW-1:0] pf_thr_low;  // aborts in 16 above which the degree drops to 1
+    logic [2:0]       pf_degree;    // 1 to 4
+    logic [HistW-1:0] pf_thr_low;   // aborts in 16 above which the degree drops to 1
     logic [HistW-1:0] pf_thr_high;  // aborts in 16 above which prefetching stops
     logic             scrub_en;
-    logic [1:0]       inj_data;  // bits to flip in word 0 of the next fill row: 0, 1 or 2
-    logic             inj_tag;  // flip tag parity of copy 0 on the next install
+    logic [1:0]       inj_data;     // bits to flip in word 0 of the next fill row: 0, 1 or 2
+    logic             inj_tag;      // flip tag parity of copy 0 on the next install
   } cfg_t;
 
   // ===========================================================================
@@ -642,15 +663,15 @@ package tn_pkg;
   // ===========================================================================
   typedef enum logic [4:0] {
     ERR_NONE           = 5'd0,
-    ERR_FAB_BAD_ID     = 5'd1,  // id with nothing outstanding
-    ERR_FAB_BAD_OP     = 5'd2,  // opcode that does not match the request
+    ERR_FAB_BAD_ID     = 5'd1,   // id with nothing outstanding
+    ERR_FAB_BAD_OP     = 5'd2,   // opcode that does not match the request
     ERR_FAB_DUP_BEAT   = 5'd3,
-    ERR_FAB_CREDIT     = 5'd4,  // message beyond the credits granted
-    ERR_FAB_CREDIT_RET = 5'd5,  // credit return beyond the count sent
-    ERR_FAB_BAD_STATE  = 5'd6,  // granted state that the request cannot take
+    ERR_FAB_CREDIT     = 5'd4,   // message beyond the credits granted
+    ERR_FAB_CREDIT_RET = 5'd5,   // credit return beyond the count sent
+    ERR_FAB_BAD_STATE  = 5'd6,   // granted state that the request cannot take
     ERR_POISON_FILL    = 5'd7,
     ERR_ECC_UNCORR     = 5'd8,
-    ERR_TAG_LOST       = 5'd9,  // no good tag copy left
+    ERR_TAG_LOST       = 5'd9,   // no good tag copy left
     ERR_DIRTY_LOST     = 5'd10,  // dirty line lost with its tag
     ERR_LD_MISALIGNED  = 5'd11,
     ERR_RETIRE_FREE    = 5'd12,  // retire of a free load tracking entry
@@ -707,7 +728,7 @@ package tn_pkg;
     EV_ABT_UNCORR,
     EV_ABT_POISON,
     EV_ABT_EXPLICIT,
-    EV_SNP_SPEC_SAFE,  // snoop hit a P-only or unretired-only line and did not abort
+    EV_SNP_SPEC_SAFE,    // snoop hit a P-only or unretired-only line and did not abort
     EV_SIG_INSERT,
     EV_SIG_HIT,
     EV_PF_ISSUE,
