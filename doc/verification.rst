@@ -276,6 +276,13 @@ test                          covers                                            
                               replay with RPL_MERGE_FULL
 ``pf_useful_count``           a prefetched line left unused while a demand miss goes to its   passes
                               set, then loaded once; EV_PF_USEFUL must read 0, then 1
+``scrub_rewrite``             a single-bit injection with scrubbing on: one load on the       passes
+                              correction lane after 4 cycles, then 3-cycle HITs on both
+                              ports and ``EV_ECC_CORR`` unchanged; with scrubbing off every
+                              later load of the word is corrected and counted
+``tag_repair_once``           one tag parity injection: a port 0 load replays once with       fails: 3 replays, 2
+                              ``RPL_TAG`` then hits, ``EV_TAG_REPAIR`` adds exactly one,      repairs counted
+                              later loads of the set on both ports hit with no ``RPL_TAG``
 ============================  ==============================================================  =======================
 
 The ``case_`` tests are the directed cases of Protocol models, section Cases
@@ -465,8 +472,8 @@ are missed:
   tag copy 0 only (see Limits);
 * ``RPL_TAG`` on port 1, which reads tag copy 1.
 
-No test leaves scrubbing on while it injects a single-bit error, so the scrub's
-rewrite of the corrected word is not reached by a test.
+These figures were measured before ``scrub_rewrite`` and ``tag_repair_once``
+were added.
 
 Formal proofs
 -------------

@@ -338,6 +338,8 @@ module tn_tb_tests
   `TN_TEST("bad_grant_upgrade_data", test_bad_grant_upgrade_data())
   `TN_TEST("bad_write_ack_read", test_bad_write_ack_read())
   `TN_TEST("bad_unc_beat", test_bad_unc_beat())
+  `TN_TEST("scrub_rewrite", test_scrub_rewrite())
+  `TN_TEST("tag_repair_once", test_tag_repair_once())
 
   // ===========================================================================
   // MAIN PATH
@@ -1093,6 +1095,179 @@ module tn_tb_tests
                                                        `CORE.corrections - earlier));
     end
     reg_write(RegErrInj, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // SCRUB AND TAG REPAIR
+  // ===========================================================================
+  // Issues one load and waits for its final response
+  task automatic timed_load(input int unsigned port, input logic [PaW-1:0] addr, output int tag);
+    tag = `CORE.load(port, addr, SIZE_8);
+    while (tag < 0) begin
+      @(posedge clk_i);
+      tag = `CORE.load(port, addr, SIZE_8);
+    end
+    while (!`CORE.result_ready(tag)) @(posedge clk_i);
+  endtask
+
+  // Checks one final response: HIT with the image's value, on the lane and latency given
+  // A negative cor_delta skips the lane count, for loads issued together
+  function automatic void expect_hit(int tag, logic [PaW-1:0] addr, bit corrected, int cor_delta,
+                                     string what);
+    logic [63:0] want;
+    int unsigned lat;
+    want = tn_ref_model::core_value(addr, SIZE_8);
+    lat = corrected ? 4 : 3;
+    check(`CORE.result_kind[tag] == LD_HIT, $sformatf("%s: load of %h answered %s", what, addr,
+                                                      `CORE.result_kind[tag].name()));
+    check(`CORE.result_data[tag] == want, $sformatf("%s: load of %h returned %h, expected %h", what, addr,
+                                                    `CORE.result_data[tag], want));
+    check(`CORE.result_latency[tag] == lat, $sformatf("%s: load of %h took %0d cycles, expected %0d", what, addr,
+                                                      `CORE.result_latency[tag], lat));
+    if (cor_delta >= 0)
+      check(cor_delta == (corrected ? 1 : 0), $sformatf("%s: load of %h gave %0d corrections, expected %0d", what,
+                                                        addr, cor_delta, corrected ? 1 : 0));
+  endfunction
+
+  // Fills a line with ERR_INJ.DATA = 1 and returns the word that comes back on the correction lane
+  task automatic inject_and_find(input line_addr_t line, input string what, output logic [PaW-1:0] bad);
+    ld_kind_e kind;
+    logic [63:0] data;
+    logic [31:0] ecc_before;
+    logic [31:0] ecc_after;
+    int unsigned earlier;
+    int unsigned found;
+    int tag;
+    reg_write(RegErrInj, 32'h0);
+    reg_write(RegErrInj, 32'h1);
+    load_wait(1, addr_of(line) + 8, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("%s: fill load answered %s", what, kind.name()));
+    wait_quiet();
+    reg_write(RegErrInj, 32'h0);
+    counter(EV_ECC_CORR, ecc_before);
+    found = 0;
+    bad = addr_of(line);
+    // Word 0 of either row, whichever install beat was written first
+    for (int half = 0; half < 2; half++) begin
+      earlier = `CORE.corrections;
+      timed_load(0, addr_of(line) + 32 * half, tag);
+      if (`CORE.corrections != earlier) begin
+        found++;
+        bad = addr_of(line) + 32 * half;
+        expect_hit(tag, bad, 1, int'(`CORE.corrections - earlier), what);
+      end else begin
+        expect_hit(tag, addr_of(line) + 32 * half, 0, 0, what);
+      end
+      wait_quiet();
+    end
+    check(found == 1, $sformatf("%s: %0d words came back on the correction lane, expected 1", what, found));
+    counter(EV_ECC_CORR, ecc_after);
+    check(ecc_after >= ecc_before + 1, $sformatf("%s: EV_ECC_CORR went from %0d to %0d after a corrected load",
+                                                 what, ecc_before, ecc_after));
+  endtask
+
+  // Scrub on: the corrected word is written back and later loads are plain hits.
+  // Scrub off: every later load of the word is corrected again.
+  task automatic test_scrub_rewrite();
+    logic [PaW-1:0] bad;
+    logic [31:0] ecc_before;
+    logic [31:0] ecc_after;
+    int unsigned earlier;
+    int tag[2];
+    bit corrected;
+    string what;
+
+    reg_expect(RegCtrl, 32'h1, "CTRL at reset");
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    `L2.send_stall_pct = 0;
+    for (int phase = 0; phase < 2; phase++) begin
+      corrected = phase == 1;
+      what = corrected ? "scrub off" : "scrub on";
+      if (corrected) reg_write(RegCtrl, 32'h0);
+      inject_and_find(make_line(9900 + phase, 21 + phase), what, bad);
+      // the scrub
+      cycles(64);
+      wait_quiet();
+      for (int round = 0; round < 4; round++) begin
+        counter(EV_ECC_CORR, ecc_before);
+        earlier = `CORE.corrections;
+        // Even rounds: both ports in one cycle, sharing the row read. Odd rounds: one cycle apart.
+        tag[0] = `CORE.load(0, bad, SIZE_8);
+        if (round % 2 == 1) @(posedge clk_i);
+        tag[1] = `CORE.load(1, bad, SIZE_8);
+        check(tag[0] >= 0 && tag[1] >= 0, $sformatf("%s: no free LQ entry", what));
+        if (tag[0] < 0 || tag[1] < 0) break;
+        while (!`CORE.result_ready(tag[0]) || !`CORE.result_ready(tag[1])) @(posedge clk_i);
+        wait_quiet();
+        for (int p = 0; p < 2; p++)
+          expect_hit(tag[p], bad, corrected, -1, $sformatf("%s round %0d port %0d", what, round, p));
+        check(`CORE.corrections - earlier == (corrected ? 2 : 0),
+              $sformatf("%s round %0d: %0d corrections from two loads of the word, expected %0d", what, round,
+                        `CORE.corrections - earlier, corrected ? 2 : 0));
+        counter(EV_ECC_CORR, ecc_after);
+        check(ecc_after - ecc_before == (corrected ? 2 : 0),
+              $sformatf("%s round %0d: EV_ECC_CORR moved by %0d, expected %0d", what, round,
+                        ecc_after - ecc_before, corrected ? 2 : 0));
+      end
+    end
+    reg_write(RegCtrl, 32'h1);
+  endtask
+
+  // One tag parity injection is found once, repaired once, and the set hits afterwards
+  task automatic test_tag_repair_once();
+    ld_kind_e kind;
+    logic [63:0] data;
+    line_addr_t lines[$];
+    logic [31:0] repairs_before;
+    logic [31:0] repairs;
+    int unsigned rpl_before[8];
+    int tag;
+
+    reg_write(RegPfCtrl, 32'h0008_0420);
+    `L2.send_stall_pct = 0;
+    for (int i = 0; i < 4; i++) lines.push_back(make_line(6100 + i, 45));
+    // Three clean lines in the set, on port 1 so that no load reads tag copy 0
+    for (int i = 0; i < 3; i++) begin
+      load_wait(1, addr_of(lines[i]), SIZE_8, kind, data);
+      check(kind == LD_HIT, $sformatf("fill of line %h answered %s", lines[i], kind.name()));
+    end
+    wait_quiet();
+    counter(EV_TAG_REPAIR, repairs_before);
+    reg_write(RegErrInj, 32'h0);
+    reg_write(RegErrInj, 32'h10);
+    load_wait(1, addr_of(lines[3]), SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("fill of the injected line answered %s", kind.name()));
+    wait_quiet();
+    reg_write(RegErrInj, 32'h0);
+
+    // Port 0 reads tag copy 0: one REPLAY with RPL_TAG, then HIT
+    rpl_before = `CORE.replay_count;
+    timed_load(0, addr_of(lines[3]) + 8, tag);
+    expect_hit(tag, addr_of(lines[3]) + 8, 0, 0, "load through the bad tag");
+    foreach (rpl_before[c])
+      check(`CORE.replay_count[c] - rpl_before[c] == (c == int'(RPL_TAG) ? 1 : 0),
+            $sformatf("load through the bad tag: %0d replays with cause %0d, expected %0d",
+                      `CORE.replay_count[c] - rpl_before[c], c, c == int'(RPL_TAG) ? 1 : 0));
+    wait_quiet();
+    counter(EV_TAG_REPAIR, repairs);
+    check(repairs - repairs_before == 1, $sformatf("EV_TAG_REPAIR moved by %0d, expected 1",
+                                                   repairs - repairs_before));
+
+    // Every line of the set, both ports
+    rpl_before = `CORE.replay_count;
+    for (int round = 0; round < 2; round++)
+      foreach (lines[i])
+        for (int p = 0; p < 2; p++) begin
+          timed_load(p, addr_of(lines[i]) + 8 * ((i + p + round) % 8), tag);
+          check(`CORE.result_kind[tag] == LD_HIT, $sformatf("port %0d load of line %h after the repair answered %s",
+                                                             p, lines[i], `CORE.result_kind[tag].name()));
+        end
+    check(`CORE.replay_count[RPL_TAG] == rpl_before[RPL_TAG],
+          $sformatf("%0d RPL_TAG replays after the repair", `CORE.replay_count[RPL_TAG] - rpl_before[RPL_TAG]));
+    wait_quiet();
+    counter(EV_TAG_REPAIR, repairs);
+    check(repairs - repairs_before == 1, $sformatf("EV_TAG_REPAIR moved by %0d after later loads, expected 1",
+                                                   repairs - repairs_before));
   endtask
 
   // ===========================================================================
