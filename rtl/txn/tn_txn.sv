@@ -124,7 +124,12 @@ module tn_txn
   assign cmd_idle_abort     = cmd_abort & ~aborting_q & ~active_q;
 
   // ABORT SOURCES
-  logic [NumCause-1:0] cause_req;
+  localparam int unsigned NumUnitAbort = 3;
+
+  logic       [    NumCause-1:0] cause_req;
+  abort_req_t [NumUnitAbort-1:0] unit_abort;
+
+  assign unit_abort = {tag_abort_i, cap_abort_i, snp_abort_i};
 
   always_comb begin
     cause_req = '0;
@@ -135,14 +140,10 @@ module tn_txn
     cause_req[PrioNest] = cmd_begin & at_max_depth;
     cause_req[PrioExplicit] = cmd_abort;
     for (int unsigned prio = 0; prio < NumCause; prio++) begin
-      if (snp_abort_i.valid && snp_abort_i.cause == PrioCause[prio]) begin
-        cause_req[prio] = 1'b1;
-      end
-      if (cap_abort_i.valid && cap_abort_i.cause == PrioCause[prio]) begin
-        cause_req[prio] = 1'b1;
-      end
-      if (tag_abort_i.valid && tag_abort_i.cause == PrioCause[prio]) begin
-        cause_req[prio] = 1'b1;
+      for (int unsigned src = 0; src < NumUnitAbort; src++) begin
+        if (unit_abort[src].valid && unit_abort[src].cause == PrioCause[prio]) begin
+          cause_req[prio] = 1'b1;
+        end
       end
     end
     // Sources against no transaction are dropped here
