@@ -201,8 +201,10 @@ Only retired loads put lines into the read set, so wrong-path loads never do.
 
 ``ntc_mask_o`` names, in one cycle, every tracked load that has read a line
 which this cache has since lost: by a snoop invalidation, by an eviction, or by
-a tag that could not be repaired. A load whose request was accepted in the same
-cycle as the loss or up to three cycles before it is included. A downgrade to S
+a tag that could not be repaired. A line poisoned by an uncorrectable error
+that the S pipe found counts as lost too (see Uncorrectable errors). A load
+whose request was accepted in the same cycle as the loss or up to three cycles
+before it is included. A downgrade to S
 is not a loss. The core must issue every noticed load again before it retires
 it. Retiring a noticed transactional load that was not issued again aborts the
 transaction with cause conflict.
@@ -251,8 +253,9 @@ Abort causes, in priority order when several arise in one cycle:
 =====  ==================  =================================================
 code   cause               raised by
 =====  ==================  =================================================
-0x07   uncorrectable       a transactional load read a double-bit error, or
-                           a read-set or write-set line lost its tag
+0x07   uncorrectable       a transactional load read a double-bit error, a
+                           double-bit error was found in a read-set or
+                           write-set line, or such a line lost its tag
 0x08   poison              a transactional load read a poisoned line
 0x01   conflict            a snoop conflict, or the retire of a noticed
                            transactional load
@@ -567,8 +570,8 @@ credit return beyond 16 on a channel      ``ERR_FAB_CREDIT_RET``  ignored
 granted state the request can't take      ``ERR_FAB_BAD_STATE``   dropped (S for ReadUnique or Upgrade, any
                                                                   state but M for an Upgrade's data)
 poisoned fill                             ``ERR_POISON_FILL``     installed poisoned
-double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort if
-                                                                  transactional
+double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort as
+                                                                  given below
 tag with no good copy                     ``ERR_TAG_LOST``        way invalidated with notices; abort if
                                                                   R or W
 dirty line lost with its tag              ``ERR_DIRTY_LOST``      reported
@@ -579,6 +582,63 @@ load with the LQ id of a waiting load     ``ERR_LQ_BUSY``         replaces the e
 transaction sequences                     see Illegal sequences
 conflict against a finished transaction   counted only            dropped
 ========================================  ======================  ===========================================
+
+Uncorrectable errors
+~~~~~~~~~~~~~~~~~~~~
+
+Every read of the data array checks each 64-bit word. Besides the load pipes,
+the S and M pipes read lines: a scrub, the data of a snoop that hits an M line,
+the old line of a clean-before-write, the row of a partial store (its
+read-modify-write) and a dirty victim. A double-bit error found by any of them
+is handled the same way:
+
+* It is logged as ``ERR_ECC_UNCORR`` with the line's address and counted in
+  ``EV_ECC_UNCORR``.
+* If a transaction is active and the line is in its read set (R) or write set
+  (W), the transaction aborts with cause uncorrectable (0x07). A transactional
+  store being drained into the line counts as W. A retire in the cycle in which
+  the error is found is ordered first, so it counts as R.
+* A line that stays present is poisoned. The next load of it returns ERROR
+  (``LDERR_POISON``), and inside a transaction aborts with cause poison.
+* Data that leaves with the line (snoop data, a WriteClean or a WriteBack)
+  carries the poison bit on its WDAT beats.
+
+A plain line (neither R nor W, or no transaction active) gets no abort. The
+error is only logged and the line poisoned.
+
+The abort is decided in the cycle in which the error is found. For a snoop that
+reads the line, this is the cycle in which the snoop's outcome is handed to the
+response queue, so the ABORT on ``txn_rsp_o`` comes no later than that snoop's
+SRSP (it can come in the same cycle). Any later snoop of the line is checked
+after the abort and sees the read set and write set cleared. A dirty victim is
+read after its eviction point, and its abort is decided in the cycle in which
+its WriteBack entry is allocated. A snoop of the victim's line cannot reach its
+check while the M pipe holds the set, so it too is checked after the abort.
+
+An executed, unretired load of a line that the error poisons gets a notice in
+the cycle in which the error is found, together with the loads accepted in that
+cycle and the three before it. The core must issue it again, and it then sees
+the poison. A load of a line that the error's own operation invalidates (a
+SnpInvalid or an eviction) gets the notice that operation gives anyway, before
+the data is read. A W line that the abort then invalidates gives no further
+notice, as at every abort.
+
+==========================  ===================================  ====================  ==================
+reader                      line afterwards                      data that leaves      notice
+==========================  ===================================  ====================  ==================
+scrub                       poisoned                             none                  at the error
+plain partial store         poisoned                             none                  at the error
+transactional partial       poisoned, W, then invalid (abort)    none                  at the error
+store
+clean-before-write          poisoned, W, then invalid (abort)    WriteClean, poisoned  at the error
+SnpShared of an M line      S, poisoned                          snoop data, poisoned  at the error
+SnpInvalid of an M line     invalid                              snoop data, poisoned  at the snoop check
+dirty victim                evicted                              WriteBack, poisoned   at the eviction
+==========================  ===================================  ====================  ==================
+
+A victim is never W (a capacity abort comes first), so only an R victim can
+abort, and only if the transaction in which it was R is still active when the
+error is found.
 
 Reset
 -----

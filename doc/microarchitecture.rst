@@ -227,3 +227,36 @@ victim was chosen first, in M1, so the line does not enter the read set, a
 transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
+
+Errors found by the S and M pipes
+---------------------------------
+
+An S pipe operation that reads rows learns of a double-bit error in S6, from
+the flags that ``prd_rsp_i`` gave in S4 and S5. A dirty victim's second row
+arrives in M5, so the M pipe learns of it there. tn_tag then does three things
+in that cycle:
+
+* ``err_o`` logs ``ERR_ECC_UNCORR`` with the line address.
+* ``abort_o`` requests cause uncorrectable when ``txn_i.active`` is high and
+  the line is R or W. The same port carries the abort of a read-set or
+  write-set line whose tag was lost.
+* For an S pipe line that stays present, ``poison_o`` writes the poison bit
+  and ``p_loss_o`` names the line to tn_lsu.
+
+The R and W bits that decide the abort are those of the effective state read
+in S1, or at the eviction point M2 for a victim, updated every stage after: a retire of the line sets R,
+and a commit or abort pulse clears R and W. A retire in the S6 cycle itself is
+counted too, which orders it before the error. A transactional drain counts as
+W from S1, because it sets W in S5. A victim is invalid from M2 on, so only
+the pulses can change its bits after that.
+
+tn_lsu treats ``p_loss_o`` like ``s_loss_o`` in the cycle it is high: every
+executed entry of the line becomes noticed, and loads in C1 to C3 that read the
+line are noticed. It needs no match a cycle later, because the poison is
+written at the end of the same cycle and a load in C1 after that reads the
+poisoned state and returns ERROR. ``s_loss_o`` and ``p_loss_o`` can name
+different lines in one cycle, so they are separate ports.
+
+A snoop's outcome leaves S6 on ``snp_done_o`` in the cycle of the abort
+request. tn_txn decides the abort in that cycle and answers in the next, and
+the snoop's SRSP cannot leave tn_snoop before the next cycle either.
