@@ -289,15 +289,18 @@ module tn_tag
   logic                    rpl_pend;
   set_t                    rty_set;
   logic      [        1:0] rep_query_hit;
+  line_ref_t [NumMStages-1:0] rep_flight;
 
   tn_tag_repq #(
       .Depth   (RepDepth),
       .NumPush (4),
-      .NumQuery(2)
+      .NumQuery(2),
+      .NumFlight(NumMStages)
   ) u_repq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     ({lp_rep_push[1], lp_rep_push[0], m_rep_push, s_rep_push}),
+      .flight_i   (rep_flight),
       .head_o     (rep_head),
       .head_idx_o (rep_head_idx),
       .pop_i      (rep_pop),
@@ -473,6 +476,7 @@ module tn_tag
       .rep_pop_o        (rep_pop),
       .rep_pop_idx_o    (rep_pop_idx),
       .rep_push_o       (m_rep_push),
+      .rep_flight_o     (rep_flight),
       .rty_set_o        (rty_set),
       .rty_pend_i       (rep_query_hit[1]),
       .s0_valid_i       (s0_valid),

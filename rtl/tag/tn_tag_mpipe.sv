@@ -73,6 +73,7 @@ module tn_tag_mpipe
     output logic                    rep_pop_o,
     output logic      [RepIdxW-1:0] rep_pop_idx_o,
     output line_ref_t               rep_push_o,
+    output line_ref_t [NumMStages-1:0] rep_flight_o,
     output set_t                    rty_set_o,
     input  logic                    rty_pend_i,
 
@@ -761,6 +762,35 @@ module tn_tag_mpipe
         end
       end
       rty_q <= next;
+    end
+  end
+
+  // REPAIRS IN FLIGHT
+  // M1 to M6, and the cycle after M6, whose reads still returned the old row
+  logic m7_fix_q;
+  set_t m7_fix_set_q;
+  way_t m7_fix_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m7_fix_q     <= 1'b0;
+      m7_fix_set_q <= '0;
+      m7_fix_way_q <= '0;
+    end else begin
+      m7_fix_q     <= m6_q.valid && m6_q.kind == MOP_REPAIR;
+      m7_fix_set_q <= op_set(m6_q);
+      m7_fix_way_q <= m6_q.way;
+    end
+  end
+
+  always_comb begin
+    mop_t [6:1] flight;
+    flight = {m6_q, m5_q, m4_q, m3_q, m2_q, m1_q};
+    rep_flight_o[0] = '{valid: m7_fix_q, set: m7_fix_set_q, way: m7_fix_way_q};
+    for (int unsigned k = 1; k <= 6; k++) begin
+      rep_flight_o[k].valid = flight[k].valid && flight[k].kind == MOP_REPAIR;
+      rep_flight_o[k].set   = op_set(flight[k]);
+      rep_flight_o[k].way   = flight[k].way;
     end
   end
 

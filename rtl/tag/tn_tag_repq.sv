@@ -5,6 +5,7 @@ module tn_tag_repq
     parameter int unsigned Depth = 4,
     parameter int unsigned NumPush = 4,
     parameter int unsigned NumQuery = 3,
+    parameter int unsigned NumFlight = 7,
     localparam int unsigned IdxW = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -12,6 +13,9 @@ module tn_tag_repq
 
     // PUSH, one per cycle in port order, dropped when full
     input line_ref_t [NumPush-1:0] push_i,
+
+    // REPAIRS IN FLIGHT, up to the cycle after their tag write
+    input line_ref_t [NumFlight-1:0] flight_i,
 
     // HEAD AND POP
     output line_ref_t            head_o,
@@ -40,6 +44,13 @@ module tn_tag_repq
       for (int unsigned e = 0; e < Depth; e++) begin
         if (entry_q[e].valid && entry_q[e].set == push_i[k].set
             && entry_q[e].way == push_i[k].way) begin
+          dup[k] = 1'b1;
+        end
+      end
+      // A copy read before the repair's write still shows the old parity
+      for (int unsigned f = 0; f < NumFlight; f++) begin
+        if (flight_i[f].valid && flight_i[f].set == push_i[k].set
+            && flight_i[f].way == push_i[k].way) begin
           dup[k] = 1'b1;
         end
       end
