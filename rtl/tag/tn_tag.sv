@@ -279,16 +279,16 @@ module tn_tag
   // ===========================================================================
   // TAG REPAIR QUEUE
   // ===========================================================================
-  line_ref_t               s_rep_push;
-  line_ref_t               m_rep_push;
-  line_ref_t               rep_head;
-  logic      [RepIdxW-1:0] rep_head_idx;
-  logic                    rep_pop;
-  logic      [RepIdxW-1:0] rep_pop_idx;
-  set_t                    rpl_set;
-  logic                    rpl_pend;
-  set_t                    rty_set;
-  logic      [        1:0] rep_query_hit;
+  line_ref_t                  s_rep_push;
+  line_ref_t                  m_rep_push;
+  line_ref_t                  rep_head;
+  logic      [   RepIdxW-1:0] rep_head_idx;
+  logic                       rep_pop;
+  logic      [   RepIdxW-1:0] rep_pop_idx;
+  set_t                       rpl_set;
+  logic                       rpl_pend;
+  set_t                       rty_set;
+  logic      [           1:0] rep_query_hit;
   line_ref_t [NumMStages-1:0] rep_flight;
 
   tn_tag_repq #(
