@@ -12,6 +12,7 @@ rtl/lsu/tn_lsu_ltt.sv
 rtl/lsu/tn_lsu_pipe.sv
 rtl/lsu/tn_lsu_smb.sv
 rtl/lsu/tn_lsu.sv
+rtl/tag/tn_tag_pkg.sv
 rtl/tag/tn_tag_cmp.sv
 rtl/tag/tn_tag_copies.sv
 rtl/tag/tn_tag_state.sv
@@ -20,6 +21,7 @@ rtl/tag/tn_tag_mdata.sv
 rtl/tag/tn_tag_plru.sv
 rtl/tag/tn_tag_repq.sv
 rtl/tag/tn_tag_spipe.sv
+rtl/tag/tn_tag_mevict.sv
 rtl/tag/tn_tag_mpipe.sv
 rtl/tag/tn_tag.sv
 rtl/data/tn_ecc_dec.sv

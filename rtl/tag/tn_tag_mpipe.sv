@@ -1,6 +1,7 @@
 // M pipe: installs, tag repairs and probes on tag copy 3.
 module tn_tag_mpipe
   import tn_pkg::*;
+  import tn_tag_pkg::*;
 #(
     parameter int unsigned RepIdxW = 2,
     localparam int unsigned NumMStages = 7
@@ -68,14 +69,14 @@ module tn_tag_mpipe
     output line_ref_t                 m_loss_o,
 
     // TAG REPAIR
-    input  line_ref_t               rep_head_i,
-    input  logic      [RepIdxW-1:0] rep_head_idx_i,
-    output logic                    rep_pop_o,
-    output logic      [RepIdxW-1:0] rep_pop_idx_o,
-    output line_ref_t               rep_push_o,
+    input  line_ref_t                  rep_head_i,
+    input  logic      [   RepIdxW-1:0] rep_head_idx_i,
+    output logic                       rep_pop_o,
+    output logic      [   RepIdxW-1:0] rep_pop_idx_o,
+    output line_ref_t                  rep_push_o,
     output line_ref_t [NumMStages-1:0] rep_flight_o,
-    output set_t                    rty_set_o,
-    input  logic                    rty_pend_i,
+    output set_t                       rty_set_o,
+    input  logic                       rty_pend_i,
 
     // INTERLOCKS
     input  logic                  s0_valid_i,
@@ -108,56 +109,15 @@ module tn_tag_mpipe
 
   localparam int unsigned RtyDepth = 4;
 
-  typedef enum logic [1:0] {
-    MOP_INST   = 2'd0,
-    MOP_REPAIR = 2'd1,
-    MOP_OWN    = 2'd2,
-    MOP_PF     = 2'd3
-  } mop_e;
-
-  typedef struct packed {
-    logic                 valid;
-    mop_e                 kind;
-    inst_kind_e           ikind;
-    logic [FbIdW-1:0]     slot;
-    logic [MshrIdW-1:0]   mshr;
-    line_addr_t           line;
-    mesi_e                grant;
-    logic                 poison;
-    logic                 prefetch;
-    logic [SmbIdW-1:0]    smb;
-    logic                 txn;
-    logic                 parity_wait;  // a retry that waits for the repair of its set
-    logic                 first;        // first cycle in M1
-    logic                 sig_hit;
-    way_t                 way;
-    logic                 install;
-    logic                 upgrade;
-    logic                 keep_sharer;
-    logic                 evict;
-    logic                 dirty;
-    logic                 token;
-    line_state_t          vstate;
-    tag_t                 vtag;
-    logic [TagEntryW-1:0] entry;
-    logic                 fix;
-    logic                 lost;
-  } mop_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // only the line of the op is used
-  function automatic set_t op_set(mop_t op);
-    return line_set(op.line);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   mop_t m1_q, m2_q, m3_q, m4_q, m5_q, m6_q;
-  mop_t m1_d, m2_d;
+  mop_t m1_d, m2_d, m3_d;
   mop_t                     m0;
 
   logic                     m1_stall;
   logic                     m1_accept;
   logic                     m1_retry;
   logic                     m2_retry;
+  logic                     m1_fill;
 
   // ===========================================================================
   // M0: ARBITRATION AND INTERLOCKS
@@ -358,221 +318,50 @@ module tn_tag_mpipe
   assign rep_go_o = rep_go_q;
 
   // ===========================================================================
-  // M1: TAG COMPARE, VICTIM CHOICE, PROBES
+  // M1 AND M2: COMPARE, VICTIM CHOICE, EVICTION POINT
   // ===========================================================================
-  logic [NumWays-1:0] m1_valid_ways;
-  /* verilator lint_off UNUSEDSIGNAL */  // per-way compare results, only the summary is used
-  logic [NumWays-1:0] m1_match;
-  logic [NumWays-1:0] m1_perr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic               m1_hit;
-  way_t               m1_hit_way;
-  logic               m1_perr_any;
-  way_t               m1_perr_way;
-  logic               m1_sig_hit;
-  logic               m1_room;
-  logic               m1_all_w;
-  way_t               m1_victim;
-  logic               m1_fill;
-  logic               m1_prefetch;
-  logic               m1_bank_busy;
-
-  assign st_rd_set_o   = op_set(m1_q);
-  assign plru_rd_set_o = op_set(m1_q);
-
-  always_comb begin
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      m1_valid_ways[w] = st_rd_i[w].mesi != MESI_I;
-    end
-  end
-
-  tn_tag_cmp u_cmp (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .check_i   (m1_q.valid && m1_q.kind != MOP_REPAIR),
-      .row_i     (tag_row_i[NumTagCopies-1]),
-      .tag_i     (line_tag(m1_q.line)),
-      .valid_i   (m1_valid_ways),
-      .match_o   (m1_match),
-      .perr_o    (m1_perr),
-      .hit_o     (m1_hit),
-      .hit_way_o (m1_hit_way),
-      .perr_any_o(m1_perr_any),
-      .perr_way_o(m1_perr_way)
+  tn_tag_mevict u_mevict (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .m1_i           (m1_q),
+      .m2_i           (m2_q),
+      .m3_i           (m3_q),
+      .m4_i           (m4_q),
+      .m1_hold_o      (m1_d),
+      .m2_o           (m2_d),
+      .m3_o           (m3_d),
+      .m1_stall_o     (m1_stall),
+      .m1_retry_o     (m1_retry),
+      .m2_retry_o     (m2_retry),
+      .m1_fill_o      (m1_fill),
+      .slot_prefetch_i(slot_prefetch_i),
+      .probe_rsp_o    (probe_rsp_o),
+      .sig_m_hit_i    (sig_m_hit_i),
+      .cap_req_o      (cap_req_o),
+      .tag_row_i      (tag_row_i),
+      .st_rd_set_o    (st_rd_set_o),
+      .st_rd_i        (st_rd_i),
+      .st_ln_ref_o    (st_ln_ref_o),
+      .st_ln_i        (st_ln_i),
+      .plru_rd_set_o  (plru_rd_set_o),
+      .plru_bits_i    (plru_bits_i),
+      .inval_wr_o     (inval_wr_o),
+      .m_loss_o       (m_loss_o),
+      .rep_push_o     (rep_push_o),
+      .wb_m_query_o   (wb_m_query_o),
+      .wb_m_hit_i     (wb_m_hit_i),
+      .wb_free_i      (wb_free_i),
+      .ntc_free_i     (ntc_free_i),
+      .token_busy_i   (token_busy_i),
+      .token_take_o   (token_take_o),
+      .s_valid_i      (s_valid_i),
+      .s_set_i        (s_set_i),
+      .txn_i          (txn_i),
+      .lost_o         (lost_o),
+      .dirty_lost_o   (dirty_lost_o),
+      .txn_lost_o     (txn_lost_o),
+      .lost_line_o    (lost_line_o)
   );
-
-  tn_tag_victim u_victim (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .check_i (m1_q.valid && m1_q.kind == MOP_INST && m1_q.ikind == INST_FILL),
-      .state_i (st_rd_i),
-      .plru_i  (plru_bits_i),
-      .victim_o(m1_victim),
-      .room_o  (m1_room),
-      .all_w_o (m1_all_w)
-  );
-
-  assign m1_sig_hit = m1_q.first ? sig_m_hit_i : m1_q.sig_hit;
-  assign m1_fill    = m1_q.valid && m1_q.kind == MOP_INST && m1_q.ikind == INST_FILL;
-
-  // The install request carries the kind it had when it left the slot. A demand load that
-  // joined the slot since then has cleared the slot's flag, and M1 must see that.
-  assign m1_prefetch = m1_q.prefetch && slot_prefetch_i[m1_q.slot];
-
-  // Row reads and writes of an install must miss the S pipe's on the same bank
-  always_comb begin
-    // An install two behind a dirty eviction would find the token still held at M2
-    m1_bank_busy = (m2_q.valid && m2_q.install && m2_q.ikind == INST_FILL)
-                 || (m3_q.valid && m3_q.dirty) || (m4_q.valid && m4_q.dirty);
-    for (int unsigned k = 1; k <= 3; k++) begin
-      if (s_valid_i[k] && set_bank(s_set_i[k]) == set_bank(op_set(m1_q))) begin
-        m1_bank_busy = 1'b1;
-      end
-    end
-  end
-
-  assign cap_req_o = m1_fill && !m1_prefetch && m1_all_w;
-  assign m1_stall = m1_fill && (cap_req_o || m1_bank_busy);
-
-  // A parity error anywhere in the set sends the op back to wait for its repair
-  assign m1_retry = m1_q.valid && !m1_stall && m1_q.kind != MOP_REPAIR && m1_perr_any;
-
-  assign rep_push_o.valid = m1_q.valid && m1_q.kind != MOP_REPAIR && m1_perr_any;
-  assign rep_push_o.set = op_set(m1_q);
-  assign rep_push_o.way = m1_perr_way;
-
-  always_comb begin
-    probe_rsp_o         = '0;
-    probe_rsp_o.valid   = m1_q.valid && m1_q.kind inside {MOP_OWN, MOP_PF} && !m1_perr_any;
-    probe_rsp_o.kind    = (m1_q.kind == MOP_PF) ? PROBE_PF : PROBE_OWN;
-    probe_rsp_o.line    = m1_q.line;
-    probe_rsp_o.smb     = m1_q.smb;
-    probe_rsp_o.txn     = m1_q.txn;
-    probe_rsp_o.present = m1_hit;
-    probe_rsp_o.mesi    = m1_hit ? st_rd_i[m1_hit_way].mesi : MESI_I;
-  end
-
-  // REPAIR SOURCE
-  logic [NumTagCopies-1:0] rep_good;
-  logic [TagEntryW-1:0]    rep_entry;
-
-  always_comb begin
-    rep_entry = '0;
-    for (int unsigned c = 0; c < NumTagCopies; c++) begin
-      rep_good[c] = !(^tag_row_i[c][m1_q.way*TagEntryW+:TagEntryW]);
-      if (rep_good[c]) begin
-        rep_entry = tag_row_i[c][m1_q.way*TagEntryW+:TagEntryW];
-      end
-    end
-  end
-
-  // M1 RESULT
-  always_comb begin
-    m1_d = m1_q;
-    m1_d.first = 1'b0;
-    m1_d.sig_hit = m1_sig_hit;
-
-    m2_d = m1_q;
-    m2_d.sig_hit = m1_sig_hit && txn_i.active;
-    m2_d.install = 1'b0;
-    m2_d.upgrade = 1'b0;
-    m2_d.keep_sharer = 1'b0;
-    m2_d.evict = 1'b0;
-    m2_d.dirty = 1'b0;
-    m2_d.token = 1'b0;
-    m2_d.fix = 1'b0;
-    m2_d.lost = 1'b0;
-    m2_d.prefetch = m1_prefetch;
-    m2_d.valid = m1_q.valid && !m1_stall && !m1_retry && m1_q.kind inside {MOP_INST, MOP_REPAIR};
-
-    if (m1_q.kind == MOP_INST) begin
-      unique case (m1_q.ikind)
-        INST_FILL: begin
-          if (m1_prefetch && !m1_room) begin
-            // A prefetch never displaces a transactional line
-            m2_d.keep_sharer = m1_sig_hit;
-          end else begin
-            m2_d.install = 1'b1;
-            m2_d.way     = m1_victim;
-            m2_d.evict   = m1_valid_ways[m1_victim];
-            m2_d.vstate  = st_rd_i[m1_victim];
-            m2_d.vtag    = tag_row_i[NumTagCopies-1][m1_victim*TagEntryW+:TagW];
-          end
-        end
-        INST_UPGRADE: begin
-          if (m1_hit && st_rd_i[m1_hit_way].mesi == MESI_S) begin
-            m2_d.upgrade = 1'b1;
-            m2_d.way     = m1_hit_way;
-          end else begin
-            m2_d.keep_sharer = 1'b1;
-          end
-        end
-        default: begin
-          m2_d.keep_sharer = m1_sig_hit;
-        end
-      endcase
-    end
-
-    if (m1_q.kind == MOP_REPAIR) begin
-      m2_d.fix    = m1_valid_ways[m1_q.way] && |rep_good;
-      m2_d.lost   = m1_valid_ways[m1_q.way] && !(|rep_good);
-      m2_d.entry  = rep_entry;
-      m2_d.vstate = st_rd_i[m1_q.way];
-      m2_d.vtag   = tag_row_i[NumTagCopies-1][m1_q.way*TagEntryW+:TagW];
-    end
-  end
-
-  // ===========================================================================
-  // M2: EVICTION POINT
-  // ===========================================================================
-  logic m2_evict;
-  logic m2_alloc;
-  logic m2_dirty;
-  logic m2_ok;
-  logic m2_go;
-
-  assign m2_evict = m2_q.valid && m2_q.install && m2_q.evict;
-
-  assign st_ln_ref_o.valid = m2_q.valid;
-  assign st_ln_ref_o.set = op_set(m2_q);
-  assign st_ln_ref_o.way = m2_q.way;
-
-  // A clean R victim needs no entry, its line goes to the signature
-  assign m2_dirty = st_ln_i.mesi == MESI_M;
-  assign m2_alloc = m2_dirty || !st_ln_i.r;
-
-  assign wb_m_query_o.valid = m2_evict;
-  assign wb_m_query_o.line = {m2_q.vtag, op_set(m2_q)};
-
-  // Every eviction holds the token to its evict_o, because tn_wb takes evict_o
-  // and clean_o in different cycles even when the victim needs no entry.
-  assign m2_ok = !wb_m_hit_i && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_i : ntc_free_i));
-
-  // An install that cannot get its entry releases the set and starts again, unchanged
-  assign m2_retry = m2_evict && !m2_ok;
-  assign m2_go = m2_evict && m2_ok;
-
-  assign token_take_o = m2_go;
-
-  assign inval_wr_o.valid = m2_go || (m2_q.valid && m2_q.lost);
-  assign inval_wr_o.set = op_set(m2_q);
-  assign inval_wr_o.way = m2_q.way;
-  assign m_loss_o = inval_wr_o;
-
-  assign lost_o = m2_q.valid && m2_q.lost;
-  assign dirty_lost_o = lost_o && st_ln_i.mesi == MESI_M && !st_ln_i.w;
-  assign txn_lost_o = lost_o && (st_ln_i.r || st_ln_i.w);
-  assign lost_line_o = {m2_q.vtag, op_set(m2_q)};
-
-  mop_t m3_d;
-
-  always_comb begin
-    m3_d        = m2_q;
-    m3_d.valid  = m2_q.valid && !m2_retry;
-    m3_d.vstate = st_ln_i;
-    m3_d.dirty  = m2_evict && m2_dirty;
-    m3_d.token  = m2_go;
-  end
 
   // ===========================================================================
   // M2 TO M5: VICTIM READS, FILL WRITES, EVICTION
@@ -807,14 +596,11 @@ module tn_tag_mpipe
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(RetryOverflow, (m1_retry || m2_retry) && rty_q[RtyDepth-1].valid)
-  `TN_ASSERT_NEVER(FillLinePresent, m1_fill && !m1_perr_any && m1_hit)
-  `TN_ASSERT_NEVER(WriteSetVictim, m2_go && st_ln_i.w)
   `TN_ASSERT_NEVER(RowReadClash, m3_d.valid && m3_d.dirty && m3_q.valid && m3_q.dirty)
   `TN_ASSERT_NEVER(RowWriteClash, m4_q.valid && m4_q.install && m5_q.valid && m5_q.install)
   `TN_ASSERT_NEVER(TwoWbAllocs, token_take_o && token_busy_i)
   `TN_ASSERT_NEVER(RepairWithoutSlot, rep_enter && !rep_go_q)
   `TN_ASSERT_ONEHOT0(OneGrant, {rep_enter, rty_go, inst_go, own_go, pf_go})
-  `TN_ASSERT(CapOnlyInTxn, cap_req_o |-> txn_i.active)
   `TN_ASSERT_KNOWN(InstReadyKnown, inst_ready_o)
   `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_o.valid)
   `TN_ASSERT_KNOWN(EvictKnown, evict_o.valid)
