@@ -28,6 +28,7 @@ rtl/tag/tn_tag_mdata.sv
 rtl/tag/tn_tag_plru.sv
 rtl/tag/tn_tag_repq.sv
 rtl/tag/tn_tag_spipe.sv
+rtl/tag/tn_tag_rwtrack.sv
 rtl/tag/tn_tag_mevict.sv
 rtl/tag/tn_tag_mpipe.sv
 rtl/tag/tn_tag.sv

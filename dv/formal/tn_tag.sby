@@ -13,7 +13,7 @@ timeout 240
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
+read_slang -D FORMAL -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
 prep -top tn_tag
 # Every register starts from its reset value except the line state and pseudo-LRU bits,
 # which start from any value, so that evictions from full sets fall within the depth.
@@ -29,6 +29,7 @@ tn_pkg.sv ../../build/formal/tn_pkg_small.sv
 ../../rtl/tag/tn_tag_cmp.sv
 ../../rtl/tag/tn_tag_copies.sv
 ../../rtl/tag/tn_tag_mdata.sv
+../../rtl/tag/tn_tag_rwtrack.sv
 ../../rtl/tag/tn_tag_mevict.sv
 ../../rtl/tag/tn_tag_mpipe.sv
 ../../rtl/tag/tn_tag_plru.sv

@@ -45,6 +45,7 @@ module tn_lsu
     input  logic                             scrub_ready_i,
     input  line_ref_t                        s_loss_i,
     input  line_ref_t                        m_loss_i,
+    input  line_ref_t                        p_loss_i,
 
     // DATA ARRAY
     output lp_rd_req_t [NumLdPorts-1:0]            lp_rd_req_o,
@@ -155,6 +156,7 @@ module tn_lsu
         .sq_mask_i     (sq_mask_i),
         .s_loss_i      (s_loss_i),
         .m_loss_i      (m_loss_i),
+        .p_loss_i      (p_loss_i),
         .train_o       (pf_train_o[p]),
         .txn_ev_o      (pipe_txn_ev[p]),
         .hit_ev_o      (hit_ev[p]),
@@ -189,6 +191,7 @@ module tn_lsu
       .slot_done_o     (slot_done_o),
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
+      .p_loss_i        (p_loss_i),
       .ntc_valid_o     (ntc_valid_o),
       .ntc_mask_o      (ntc_mask_o),
       .txn_active_i    (txn_i.active),

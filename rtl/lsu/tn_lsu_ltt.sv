@@ -30,6 +30,7 @@ module tn_lsu_ltt
     // NOTICES
     input  line_ref_t               s_loss_i,
     input  line_ref_t               m_loss_i,
+    input  line_ref_t               p_loss_i,
     output logic                    ntc_valid_o,
     output logic      [LqDepth-1:0] ntc_mask_o,
 
@@ -217,6 +218,8 @@ module tn_lsu_ltt
                   s_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
               ) || loss_hit(
                   m_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
+              ) || loss_hit(
+                  p_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
               ))) begin
             entry_d[i].state = LTT_NOTICED;
             ntc_mask_d[i]    = 1'b1;

@@ -56,6 +56,7 @@ module tn_lsu_pipe
     input logic      [LqDepth-1:0] sq_mask_i,
     input line_ref_t               s_loss_i,
     input line_ref_t               m_loss_i,
+    input line_ref_t               p_loss_i,        // poisoned, written in this cycle
 
     // STATUS
     output pf_train_t   train_o,
@@ -197,6 +198,7 @@ module tn_lsu_pipe
     c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way);
     c1_loss = c1_loss || loss_hit(s_loss_q, c1_set, tag_rsp_i.way);
     c1_loss = c1_loss || loss_hit(m_loss_q, c1_set, tag_rsp_i.way);
+    c1_loss = c1_loss || loss_hit(p_loss_i, c1_set, tag_rsp_i.way);
   end
 
   assign rd_req_o.valid = c1_q.valid && c1_hit;
@@ -292,7 +294,10 @@ module tn_lsu_pipe
   logic [WordW-1:0] c2_raw;
 
   assign c2_set = c2_q.addr[OffW+SetW-1:OffW];
-  assign c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way) || loss_hit(m_loss_i, c2_set, c2_q.way);
+  always_comb begin
+    c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way) || loss_hit(m_loss_i, c2_set, c2_q.way);
+    c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way);
+  end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
 
   assign miss_go_o = c2_q.valid && !c2_kill && c2_q.path == PATH_MISS;
@@ -409,7 +414,10 @@ module tn_lsu_pipe
   assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
   assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
                       && !(c3_q.replay && replay_stale_i);
-  assign c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way) || loss_hit(m_loss_i, c3_set, c3_q.way);
+  always_comb begin
+    c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way) || loss_hit(m_loss_i, c3_set, c3_q.way);
+    c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way);
+  end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && c3_loss);
 
   // A table replay answers only with data or an error, the core already holds a MISS

@@ -1,6 +1,7 @@
 // Tag copies, line state, replacement, and the S and M pipes.
 module tn_tag
   import tn_pkg::*;
+  import tn_tag_pkg::*;
 (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions use the reset as their disable condition
@@ -15,6 +16,7 @@ module tn_tag
     input  line_ref_t       [ NumRetire-1:0] ret_rset_i,
     output line_ref_t                        s_loss_o,
     output line_ref_t                        m_loss_o,
+    output line_ref_t                        p_loss_o,
 
     // S PIPE REQUESTERS
     input  s_snp_req_t    snp_req_i,
@@ -358,6 +360,8 @@ module tn_tag
   logic                        dirty_lost;
   logic                        txn_lost;
   line_addr_t                  lost_line;
+  rw_track_t                   s_rw_track;
+  rw_track_t                   m_rw_track;
 
   tn_tag_spipe #(
       .NumMStages(NumMStages)
@@ -416,7 +420,8 @@ module tn_tag
       .ev_snp_inv_peer_o (ev_snp_inv_peer),
       .ev_snp_inv_evict_o(ev_snp_inv_evict),
       .ue_o              (s_ue),
-      .ue_line_o         (s_ue_line)
+      .ue_line_o         (s_ue_line),
+      .rw_track_o        (s_rw_track)
   );
 
   tn_tag_mpipe #(
@@ -498,11 +503,55 @@ module tn_tag
       .txn_lost_o       (txn_lost),
       .lost_line_o      (lost_line),
       .ue_o             (m_ue),
-      .ue_line_o        (m_ue_line)
+      .ue_line_o        (m_ue_line),
+      .rw_track_o       (m_rw_track)
   );
 
+  // ===========================================================================
+  // UNCORRECTABLE ERRORS IN THE READ AND WRITE SETS
+  // ===========================================================================
+  // S2 to S6 for the S pipe, M3 to M5 for a dirty victim
+  logic s_ue_r;
+  logic s_ue_w;
+  logic m_ue_r;
+  logic m_ue_w;
+  logic s_ue_txn;
+  logic m_ue_txn;
+
+  tn_tag_rwtrack #(
+      .NumStages(5)
+  ) u_s_rwtrack (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enter_i   (s_rw_track),
+      .ret_rset_i(ret_rset_i),
+      .active_i  (txn_i.active),
+      .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .r_o       (s_ue_r),
+      .w_o       (s_ue_w)
+  );
+
+  tn_tag_rwtrack #(
+      .NumStages(3)
+  ) u_m_rwtrack (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enter_i   (m_rw_track),
+      .ret_rset_i(ret_rset_i),
+      .active_i  (txn_i.active),
+      .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .r_o       (m_ue_r),
+      .w_o       (m_ue_w)
+  );
+
+  assign s_ue_txn = s_ue && txn_i.active && (s_ue_r || s_ue_w);
+  assign m_ue_txn = m_ue && txn_i.active && (m_ue_r || m_ue_w);
+
   // A read-set or write-set line that lost its tag can no longer be checked by snoops
-  assign abort_o = '{valid: txn_lost, cause: CAUSE_UNCORR};
+  assign abort_o  = '{valid: txn_lost || s_ue_txn || m_ue_txn, cause: CAUSE_UNCORR};
+
+  // Loads that read a line before its poison see it only when issued again
+  assign p_loss_o = s_poison;
 
   // ===========================================================================
   // EVENTS
@@ -582,7 +631,10 @@ module tn_tag
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_lp_known
     `TN_ASSERT(LpRspKnown, lp_c1_q[p].valid |-> !$isunknown(lp_tag_rsp_o[p]))
   end
+  `TN_ASSERT_NEVER(PoisonWithoutError, s_poison.valid && !s_ue)
   `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
   `TN_ASSERT_KNOWN(EventsKnown, ev_o)
+  `TN_COVER(UncorrInTxnSets, s_ue_txn)
+  `TN_COVER(UncorrReadSetVictim, m_ue_txn)
 
 endmodule

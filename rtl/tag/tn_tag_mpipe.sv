@@ -102,7 +102,8 @@ module tn_tag_mpipe
     output logic       txn_lost_o,
     output line_addr_t lost_line_o,
     output logic       ue_o,
-    output line_addr_t ue_line_o
+    output line_addr_t ue_line_o,
+    output rw_track_t  rw_track_o
 );
 
   `include "tn_assert.svh"
@@ -582,6 +583,13 @@ module tn_tag_mpipe
       rep_flight_o[k].way   = flight[k].way;
     end
   end
+
+  // VICTIM READ-SET VIEW
+  assign rw_track_o.valid = m3_d.valid && m3_d.dirty;
+  assign rw_track_o.set = op_set(m2_q);
+  assign rw_track_o.way = m2_q.way;
+  assign rw_track_o.r = m3_d.vstate.r;
+  assign rw_track_o.w = m3_d.vstate.w;
 
   // INTERLOCK VIEW
   assign m_valid_o = {

@@ -1,4 +1,4 @@
-// Operations of the M pipe, shared by its stages.
+// Operations of the M pipe and the line views shared by the tag pipes.
 package tn_tag_pkg;
   import tn_pkg::*;
 
@@ -43,5 +43,14 @@ package tn_tag_pkg;
     return line_set(op.line);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read-set and write-set bits of a line that a pipe is reading
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+    logic r;
+    logic w;
+  } rw_track_t;
 
 endpackage

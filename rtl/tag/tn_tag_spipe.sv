@@ -1,6 +1,7 @@
 // S pipe: snoops, scrubs and store drains on tag copy 2.
 module tn_tag_spipe
   import tn_pkg::*;
+  import tn_tag_pkg::*;
 #(
     parameter int unsigned NumMStages = 7  // M0 to M6
 ) (
@@ -78,7 +79,8 @@ module tn_tag_spipe
     output logic       ev_snp_inv_peer_o,
     output logic       ev_snp_inv_evict_o,
     output logic       ue_o,
-    output line_addr_t ue_line_o
+    output line_addr_t ue_line_o,
+    output rw_track_t  rw_track_o
 );
 
   `include "tn_assert.svh"
@@ -344,6 +346,13 @@ module tn_tag_spipe
   assign ev_snp_shared_o     = snp_check_o.valid && s1_q.snp_op == SNP_SHARED;
   assign ev_snp_inv_peer_o   = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && !s1_q.evict;
   assign ev_snp_inv_evict_o  = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && s1_q.evict;
+
+  // A transactional drain sets W in S5, so its line counts as W from here
+  assign rw_track_o.valid    = s2_d.valid;
+  assign rw_track_o.set      = line_set(s1_q.line);
+  assign rw_track_o.way      = s2_d.way;
+  assign rw_track_o.r        = s1_state.r;
+  assign rw_track_o.w        = s1_state.w || (s1_q.kind == SOP_DRAIN && s1_q.txn);
 
   assign wb_s_query_o.valid  = s1_q.valid && s1_q.kind == SOP_DRAIN;
   assign wb_s_query_o.line   = s1_q.line;

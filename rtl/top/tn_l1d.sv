@@ -85,6 +85,7 @@ module tn_l1d
   line_ref_t       [ NumRetire-1:0]            ret_rset;
   line_ref_t                                   s_loss;
   line_ref_t                                   m_loss;
+  line_ref_t                                   p_loss;
   lp_rd_req_t      [NumLdPorts-1:0]            lp_rd_req;
   logic            [NumLdPorts-1:0]            lp_bank_busy;
   lp_rd_rsp_t      [NumLdPorts-1:0]            lp_rd_rsp;
@@ -250,6 +251,7 @@ module tn_l1d
       .scrub_ready_i    (scrub_ready),
       .s_loss_i         (s_loss),
       .m_loss_i         (m_loss),
+      .p_loss_i         (p_loss),
       .lp_rd_req_o      (lp_rd_req),
       .lp_bank_busy_i   (lp_bank_busy),
       .lp_rd_rsp_i      (lp_rd_rsp),
@@ -287,6 +289,7 @@ module tn_l1d
       .ret_rset_i       (ret_rset),
       .s_loss_o         (s_loss),
       .m_loss_o         (m_loss),
+      .p_loss_o         (p_loss),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
       .snp_done_o       (snp_s_done),

@@ -1,0 +1,72 @@
+// Read-set and write-set bits of a line carried down a pipe to its error check.
+module tn_tag_rwtrack
+  import tn_pkg::*;
+  import tn_tag_pkg::*;
+#(
+    parameter int unsigned NumStages = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  rw_track_t                 enter_i,
+    input  line_ref_t [NumRetire-1:0] ret_rset_i,
+    input  logic                      active_i,
+    input  logic                      pulse_i,     // commit or abort
+    output logic                      r_o,
+    output logic                      w_o
+);
+
+  `include "tn_assert.svh"
+
+  rw_track_t [NumStages-1:0] stage_q;
+  rw_track_t [NumStages-1:0] stage_d;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the R and W fields are not needed for the match
+  function automatic logic retired(rw_track_t line, line_ref_t [NumRetire-1:0] ret, logic active);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      if (ret[k].valid && ret[k].set == line.set && ret[k].way == line.way && active) begin
+        hit = 1'b1;
+      end
+    end
+    return line.valid && hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic rw_track_t advance(rw_track_t line, line_ref_t [NumRetire-1:0] ret,
+                                        logic active, logic pulse);
+    rw_track_t next;
+    next   = line;
+    next.r = (line.r || retired(line, ret, active)) && !pulse;
+    next.w = line.w && !pulse;
+    return next;
+  endfunction
+
+  // STAGES
+  always_comb begin
+    stage_d[0] = advance(enter_i, ret_rset_i, active_i, pulse_i);
+    for (int unsigned k = 1; k < NumStages; k++) begin
+      stage_d[k] = advance(stage_q[k-1], ret_rset_i, active_i, pulse_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // A retire in the cycle of the check is ordered first
+  assign r_o = stage_q[NumStages-1].valid && (stage_q[NumStages-1].r || retired(
+      stage_q[NumStages-1], ret_rset_i, active_i
+  ));
+  assign w_o = stage_q[NumStages-1].valid && stage_q[NumStages-1].w;
+
+  // ASSERTIONS
+  `TN_ASSERT_INIT(AtLeastOneStage, NumStages >= 1)
+  `TN_ASSERT(ClearedByPulse, pulse_i |=> !r_o && !w_o)
+
+endmodule
