@@ -20,6 +20,7 @@ package tn_ref_model;
   bit              nest_pending;
   int unsigned     commits;
   int unsigned     aborts[cause_e];
+  line_addr_t      sig_lines[$];  // read-set lines inserted into the signature
 
   // Snoops that reached this L1 while the transaction ran
   typedef struct {
@@ -375,6 +376,7 @@ package tn_ref_model;
     suspects.delete();
     for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
     txn_reset();
+    counts_clear();
   endfunction
 
   // ===========================================================================
@@ -399,6 +401,7 @@ package tn_ref_model;
     poison_seen = 0;
     explicit_pending = 0;
     nest_pending = 0;
+    sig_lines.delete();
   endfunction
 
   function automatic void mark_write(line_addr_t line);
@@ -539,6 +542,45 @@ package tn_ref_model;
 
   function automatic void txn_ack_sent();
     txn_aborting = 0;
+  endfunction
+
+  // ===========================================================================
+  // EVENT COUNTS
+  // ===========================================================================
+  // Every event is counted once, however many of its kind share a cycle. Events
+  // seen at the ports are counted by the error tests' monitor, and the signature
+  // events by the tests that know which lines left the cache.
+  longint unsigned ev_expected[EV_COUNT];
+
+  function automatic void count(event_e ev, int unsigned n = 1);
+    ev_expected[ev] += n;
+  endfunction
+
+  function automatic void counts_clear();
+    foreach (ev_expected[e]) ev_expected[e] = 0;
+  endfunction
+
+  function automatic bit sig_holds(line_addr_t line);
+    bit [511:0] banks[SigBanks];
+    if (sig_lines.size() == 0) return 0;
+    foreach (banks[k]) banks[k] = '0;
+    foreach (sig_lines[i]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, sig_lines[i])] = 1'b1;
+    for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
+    return 1;
+  endfunction
+
+  // A read-set line left the cache while the transaction ran
+  function automatic void sig_insert(line_addr_t line);
+    sig_lines.push_back(line);
+    count(EV_SIG_INSERT);
+  endfunction
+
+  // A lookup by an install or a snoop to an absent line; returns whether it hits
+  function automatic bit sig_lookup(line_addr_t line);
+    bit hit;
+    hit = sig_holds(line);
+    if (hit) count(EV_SIG_HIT);
+    return hit;
   endfunction
 
 endpackage

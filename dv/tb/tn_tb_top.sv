@@ -231,6 +231,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_err_tests u_err_tests (
+    .clk_i(clk)
+  );
+
   tn_tb_tests u_tests (
     .clk_i (clk),
     .rst_no(rst_n)
