@@ -532,8 +532,11 @@ module tn_l2_bfm
         if (dut_of(line) inside {MESI_E, MESI_M}) begin
           mem[line] = ops[i].data;
           if (ops[i].poison) poison_lines[line] = 1;
-          tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
-                                 ops[i].taken);
+          if (ops[i].poison)
+            tn_ref_model::poisoned_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean");
+          else
+            tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
+                                   ops[i].taken);
           if (ops[i].kind == OP_WRITE_BACK) begin
             dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
             if (ops[i].keep) begin
@@ -582,7 +585,8 @@ module tn_l2_bfm
       else if (ops[i].snp_data) begin
         mem[line] = ops[i].data;
         if (ops[i].poison) poison_lines[line] = 1;
-        tn_ref_model::dut_line(line, ops[i].data, "snoop data", ops[i].snp_sent);
+        if (ops[i].poison) tn_ref_model::poisoned_line(line, ops[i].data, "snoop data");
+        else tn_ref_model::dut_line(line, ops[i].data, "snoop data", ops[i].snp_sent);
       end
       if (ops[i].kind == OP_PEER_READ) begin
         dut_state[line] = ops[i].snp_shared ? MESI_S : MESI_I;

@@ -328,6 +328,17 @@ package tn_ref_model;
     for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
   endfunction
 
+  // A poisoned line handed to the L2. Its bits are not checked, because a word of it
+  // holds an uncorrectable error, and every later load of it fails.
+  function automatic void poisoned_line(line_addr_t line, line_data_t data, string what);
+    image[line] = data;
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (!pending[i].uncached && line_of(pending[i].addr) == line && (!pending[i].txn || pending[i].committed))
+        pending.delete(i);
+    trace(line, $sformatf("%s poisoned", what));
+    line_changed(line, 0);
+  endfunction
+
   // A peer's write, serialized after this L1 gave the line up
   // snooped: cycle the L2 sent this L1 its SnpInvalid, 0 when it sent none
   function automatic void peer_write(line_addr_t line, logic [63:0] byte_mask, line_data_t data,

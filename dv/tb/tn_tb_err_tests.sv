@@ -32,6 +32,12 @@ module tn_tb_err_tests
     end
 
   `TN_ERR_TEST("counter_exact", test_counter_exact())
+  `TN_ERR_TEST("uncorr_scrub", test_uncorr_scrub())
+  `TN_ERR_TEST("uncorr_snoop", test_uncorr_snoop())
+  `TN_ERR_TEST("uncorr_victim", test_uncorr_victim())
+  `TN_ERR_TEST("uncorr_drain", test_uncorr_drain())
+  `TN_ERR_TEST("uncorr_write_set", test_uncorr_write_set())
+  `TN_ERR_TEST("uncorr_plain", test_uncorr_plain())
 
   // ===========================================================================
   // PORT MONITOR
@@ -57,6 +63,7 @@ module tn_tb_err_tests
   longint unsigned abort_at[$];
   cause_e          abort_cause[$];
   logic [LqDepth-1:0] noticed;  // LQ ids named by a notice since the last clear
+  longint unsigned notice_at[LqDepth];  // last notice of each LQ id
   err_rep_t        err_log[$];
 
   always @(posedge clk_i) begin
@@ -125,6 +132,7 @@ module tn_tb_err_tests
         notice_cycles++;
         notice_bits += $countones(tn_tb_top.ntc_mask);
         noticed |= tn_tb_top.ntc_mask;
+        for (int i = 0; i < LqDepth; i++) if (tn_tb_top.ntc_mask[i]) notice_at[i] = cycle;
       end
       for (int src = 0; src < NumErrSrc; src++)
         if (tn_tb_top.u_cover.err_i[src].valid) err_log.push_back(tn_tb_top.u_cover.err_i[src]);
@@ -300,6 +308,366 @@ module tn_tb_err_tests
     `T.cycles(30);
     `L2.latency_min = 15;
     `L2.latency_max = 60;
+  endtask
+
+  // ===========================================================================
+  // UNCORRECTABLE ERRORS FOUND BY THE S AND M PIPES
+  // ===========================================================================
+  // Loads a line into a set of its own and returns the way it was installed in. A plain store
+  // of a whole word makes it dirty.
+  task automatic prepare_line(input line_addr_t line, input bit dirty, output way_t way);
+    ld_kind_e kind;
+    logic [63:0] data;
+    int found;
+    `T.load_wait(0, addr_of(line) + 56, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("fill of line %h answered %s", line, kind.name()));
+    found = tn_inject_pkg::way_of(line_set(line));
+    check(found >= 0, $sformatf("no install write seen for line %h", line));
+    way = way_t'(found < 0 ? 0 : found);
+    if (dirty) `T.st(addr_of(line) + 56, 8'hff);
+    `T.wait_quiet();
+  endtask
+
+  // A plain load that has executed and stays unretired
+  task automatic park_load(input line_addr_t line, input int unsigned word, output int lq);
+    ld_kind_e kind;
+    logic [63:0] data;
+    `CORE.park_next = 1;
+    `T.load_wait(1, addr_of(line) + 8 * word, SIZE_8, kind, data);
+    `CORE.park_next = 0;
+    lq = `CORE.lq_of_tag(`CORE.next_tag - 1);
+    check(kind == LD_HIT && lq >= 0, $sformatf("the parked load of line %h answered %s", line, kind.name()));
+    if (lq >= 0) notice_at[lq] = 0;
+  endtask
+
+  task automatic release_load(int lq);
+    logic [LqDepth-1:0] mask;
+    if (lq < 0) return;
+    mask = '0;
+    mask[lq] = 1'b1;
+    `CORE.squash(mask);
+    `T.cycles(12);
+  endtask
+
+  // Flips the codeword of one word of a line; the injector applies it at the next edge
+  task automatic inject(input line_addr_t line, input way_t way, input int unsigned word, input int unsigned bits);
+    tn_inject_pkg::flip_word(line, way, word, bits);
+    while (!tn_inject_pkg::idle()) @(posedge clk_i);
+    @(posedge clk_i);
+  endtask
+
+  task automatic expect_notice(input int lq, input longint unsigned since, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (lq >= 0 && notice_at[lq] < since && cycle - start < 300) @(posedge clk_i);
+    check(lq >= 0 && notice_at[lq] >= since, $sformatf("%s: the executed load of the line got no notice", what));
+  endtask
+
+  // The first abort after a cycle, with the cycle it was seen in
+  task automatic expect_abort_after(input longint unsigned since, input cause_e cause, input string what,
+                                    output longint unsigned at);
+    longint unsigned start;
+    int found;
+    start = cycle;
+    found = -1;
+    at = 0;
+    while (found < 0 && cycle - start < 1000) begin
+      foreach (abort_at[i]) if (found < 0 && abort_at[i] >= since) found = i;
+      if (found < 0) @(posedge clk_i);
+    end
+    if (found < 0) begin
+      fail($sformatf("%s: no abort with cause %s", what, cause.name()));
+      return;
+    end
+    at = abort_at[found];
+    check(abort_cause[found] == cause, $sformatf("%s: abort cause %s, expected %s", what,
+                                                 abort_cause[found].name(), cause.name()));
+  endtask
+
+  function automatic bit aborted_after(longint unsigned since);
+    foreach (abort_at[i]) if (abort_at[i] >= since) return 1;
+    return 0;
+  endfunction
+
+  // ERR_ECC_UNCORR in the log with the line's address, EV_ECC_UNCORR moved; the log is cleared
+  task automatic expect_uncorr_logged(input line_addr_t line, input logic [31:0] ecc_before, input string what);
+    logic [31:0] log;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] now;
+    logic [PaW-1:0] addr;
+    `T.cycles(4);
+    `T.reg_read(RegErrLog, log);
+    check(log[0] && log[12:8] == 5'(ERR_ECC_UNCORR), $sformatf("%s: ERR_LOG reads %h, expected ERR_ECC_UNCORR",
+                                                               what, log));
+    `T.reg_read(RegErrAddrLo, lo);
+    `T.reg_read(RegErrAddrHi, hi);
+    addr = {hi[15:0], lo};
+    check(line_of(addr) == line, $sformatf("%s: ERR_ADDR holds %h, expected an address in line %h", what, addr, line));
+    `T.counter(EV_ECC_UNCORR, now);
+    check(now > ecc_before, $sformatf("%s: EV_ECC_UNCORR did not move", what));
+    `T.reg_write(RegErrLog, 32'h1);
+  endtask
+
+  task automatic expect_poison(input line_addr_t line, input int unsigned word, input string what);
+    ld_kind_e kind;
+    logic [63:0] data;
+    int tag;
+    `T.load_wait(0, addr_of(line) + 8 * word, SIZE_8, kind, data);
+    tag = `CORE.next_tag - 1;
+    check(kind == LD_ERROR && `CORE.result_err[tag] == LDERR_POISON,
+          $sformatf("%s: the next load of the line answered %s %s, expected ERROR LDERR_POISON", what, kind.name(),
+                    `CORE.result_err.exists(tag) ? `CORE.result_err[tag].name() : "-"));
+  endtask
+
+  task automatic uncorr_setup();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `CORE.allow_poison = 1;
+    `CORE.allow_uncorr = 1;
+    check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
+          $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
+                    NumTagCopies + NumBanks));
+  endtask
+
+  task automatic read_set_line(input line_addr_t line);
+    ld_kind_e kind;
+    `TXN.tbegin();
+    `TXN.txn_load(0, addr_of(line), kind);
+    check(kind == LD_HIT, $sformatf("the transactional load of line %h answered %s", line, kind.name()));
+    `TXN.settle();
+  endtask
+
+  task automatic after_abort();
+    `T.cycles(20);
+    check(!`CORE.aborted_wait, "the abort was not acknowledged");
+  endtask
+
+  // Scrub: a corrected load of word 1 asks for a scrub of its row, and the scrub finds
+  // word 2 uncorrectable in a read-set line
+  task automatic test_uncorr_scrub();
+    line_addr_t line;
+    way_t way;
+    int lq;
+    int tag;
+    longint unsigned start;
+    longint unsigned at;
+    logic [31:0] ecc_before;
+    uncorr_setup();
+    `T.reg_write(RegCtrl, 32'h1);
+    line = make_line(43000, 80);
+    prepare_line(line, 0, way);
+    read_set_line(line);
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 1, 1);
+    inject(line, way, 2, 2);
+    start = cycle;
+    tag = `CORE.load(0, addr_of(line) + 8, SIZE_8);
+    while (!`CORE.result_ready(tag)) @(posedge clk_i);
+    check(`CORE.result_kind[tag] == LD_HIT && `CORE.result_latency[tag] == 4,
+          $sformatf("scrub: the load of the word with one flipped bit answered %s after %0d cycles, expected a corrected HIT",
+                    `CORE.result_kind[tag].name(), `CORE.result_latency[tag]));
+    expect_abort_after(start, CAUSE_UNCORR, "scrub", at);
+    expect_notice(lq, start, "scrub");
+    after_abort();
+    expect_uncorr_logged(line, ecc_before, "scrub");
+    release_load(lq);
+    expect_poison(line, 3, "scrub");
+    `T.wait_quiet();
+  endtask
+
+  // Snoop data: a peer read of a dirty read-set line reads the uncorrectable word. The abort must
+  // come no later than the snoop's response, and the data leaves poisoned.
+  task automatic test_uncorr_snoop();
+    line_addr_t line;
+    way_t way;
+    int lq;
+    int unsigned tag;
+    int snoop_id;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned answered;
+    logic [31:0] ecc_before;
+    uncorr_setup();
+    line = make_line(43100, 81);
+    prepare_line(line, 1, way);
+    read_set_line(line);
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 2, 2);
+    start = cycle;
+    tag = `L2.submit(OP_PEER_READ, 2, line, '0, '0);
+    `L2.ops[`L2.ops.size() - 1].ready = cycle;
+    snoop_id = -1;
+    while (!`L2.op_done(tag) && cycle - start < 1000) begin
+      foreach (`L2.ops[i]) if (`L2.ops[i].tag == tag && `L2.ops[i].snp_sent != 0) snoop_id = `L2.ops[i].snp_id;
+      @(posedge clk_i);
+    end
+    check(`L2.op_done(tag) && snoop_id >= 0, "snoop: the peer read did not snoop this L1 and finish");
+    answered = 0;
+    foreach (srsp_log[i])
+      if (answered == 0 && srsp_log[i].at >= start && srsp_log[i].srsp.op == SRSP_SNOOP &&
+          srsp_log[i].srsp.snp_id == SnpIdW'(snoop_id)) begin
+        answered = srsp_log[i].at;
+        check(srsp_log[i].srsp.data, "snoop: the SnpShared to a dirty line was answered without data");
+      end
+    expect_abort_after(start, CAUSE_UNCORR, "snoop", at);
+    check(answered != 0 && at != 0 && at <= answered,
+          $sformatf("snoop: ABORT at cycle %0d, snoop response at cycle %0d", at, answered));
+    check(`L2.poison_lines.exists(line), "snoop: the snoop data left without the poison bit");
+    expect_notice(lq, start, "snoop");
+    after_abort();
+    expect_uncorr_logged(line, ecc_before, "snoop");
+    release_load(lq);
+    expect_poison(line, 3, "snoop");
+    `T.wait_quiet();
+  endtask
+
+  // Dirty victim: the line is the only read-set way of a set whose other ways are W, so the
+  // next fill evicts it and its WriteBack reads the uncorrectable word
+  task automatic test_uncorr_victim();
+    line_addr_t line;
+    line_addr_t others[$];
+    way_t way;
+    int lq;
+    longint unsigned start;
+    longint unsigned at;
+    logic [31:0] ecc_before;
+    ld_kind_e kind;
+    logic [63:0] data;
+    uncorr_setup();
+    `L2.grant_shared_pct = 0;
+    line = make_line(43200, 82);
+    prepare_line(line, 1, way);
+    for (int i = 1; i < NumWays; i++) others.push_back(make_line(43200 + i, 82));
+    `T.sweep(others);
+    `T.wait_quiet();
+    read_set_line(line);
+    foreach (others[i]) `T.st(addr_of(others[i]) + 8, 8'hff, 1);
+    `T.wait_quiet();
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 2, 2);
+    start = cycle;
+    `T.load_wait(0, addr_of(make_line(43300, 82)), SIZE_8, kind, data);
+    expect_abort_after(start, CAUSE_UNCORR, "victim", at);
+    expect_notice(lq, start, "victim");
+    after_abort();
+    release_load(lq);
+    `T.wait_quiet();
+    check(`L2.poison_lines.exists(line), "victim: the WriteBack of the line left without the poison bit");
+    expect_uncorr_logged(line, ecc_before, "victim");
+    expect_poison(line, 3, "victim");
+    `L2.grant_shared_pct = 30;
+    `T.wait_quiet();
+  endtask
+
+  // Store drain: a plain partial store into the uncorrectable word of a read-set line
+  task automatic test_uncorr_drain();
+    line_addr_t line;
+    way_t way;
+    int lq;
+    longint unsigned start;
+    longint unsigned at;
+    logic [31:0] ecc_before;
+    uncorr_setup();
+    line = make_line(43400, 83);
+    prepare_line(line, 0, way);
+    read_set_line(line);
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 2, 2);
+    start = cycle;
+    `T.st(addr_of(line) + 16, 8'h0f);
+    expect_abort_after(start, CAUSE_UNCORR, "drain", at);
+    expect_notice(lq, start, "drain");
+    after_abort();
+    expect_uncorr_logged(line, ecc_before, "drain");
+    release_load(lq);
+    expect_poison(line, 3, "drain");
+    `T.wait_quiet();
+  endtask
+
+  // Write set: a second transactional store, partial, into the uncorrectable word of a W line.
+  // The abort invalidates the line, so a later load sees the data from before the transaction.
+  task automatic test_uncorr_write_set();
+    line_addr_t line;
+    way_t way;
+    int lq;
+    longint unsigned start;
+    longint unsigned at;
+    logic [31:0] ecc_before;
+    ld_kind_e kind;
+    logic [63:0] data;
+    uncorr_setup();
+    line = make_line(43500, 84);
+    prepare_line(line, 0, way);
+    `TXN.tbegin();
+    `T.st(addr_of(line), 8'hff, 1);
+    `T.wait_quiet();
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 2, 2);
+    start = cycle;
+    `T.st(addr_of(line) + 16, 8'h0f, 1);
+    expect_abort_after(start, CAUSE_UNCORR, "write set", at);
+    expect_notice(lq, start, "write set");
+    after_abort();
+    expect_uncorr_logged(line, ecc_before, "write set");
+    release_load(lq);
+    check(!`L2.poison_lines.exists(line), "write set: poisoned data of the line reached the L2");
+    `T.load_wait(0, addr_of(line) + 16, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("write set: the load after the abort answered %s", kind.name()));
+    `T.wait_quiet();
+  endtask
+
+  // Plain line in a running transaction: the scrub finds the error, the line is poisoned and the
+  // transaction still commits
+  task automatic test_uncorr_plain();
+    line_addr_t line;
+    line_addr_t other;
+    way_t way;
+    int lq;
+    int tag;
+    longint unsigned start;
+    logic [31:0] ecc_before;
+    txn_rsp_t rsp;
+    ld_kind_e kind;
+    uncorr_setup();
+    `T.reg_write(RegCtrl, 32'h1);
+    line = make_line(43600, 85);
+    other = make_line(43601, 86);
+    prepare_line(line, 0, way);
+    `TXN.tbegin();
+    `TXN.txn_load(1, addr_of(other), kind);
+    `TXN.settle();
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    inject(line, way, 1, 1);
+    inject(line, way, 2, 2);
+    start = cycle;
+    tag = `CORE.load(0, addr_of(line) + 8, SIZE_8);
+    while (!`CORE.result_ready(tag)) @(posedge clk_i);
+    check(`CORE.result_kind[tag] == LD_HIT && `CORE.result_latency[tag] == 4,
+          $sformatf("plain: the load of the word with one flipped bit answered %s after %0d cycles",
+                    `CORE.result_kind[tag].name(), `CORE.result_latency[tag]));
+    expect_notice(lq, start, "plain");
+    `T.cycles(20);
+    check(!aborted_after(start), "plain: an error in a line outside the read and write sets aborted the transaction");
+    expect_uncorr_logged(line, ecc_before, "plain");
+    release_load(lq);
+    expect_poison(line, 3, "plain");
+    `TXN.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("plain: the transaction answered %s %s", rsp.kind.name(),
+                                             rsp.cause.name()));
+    `T.wait_quiet();
   endtask
 
 endmodule
