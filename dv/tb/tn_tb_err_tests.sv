@@ -35,6 +35,7 @@ module tn_tb_err_tests
   `TN_ERR_TEST("uncorr_scrub", test_uncorr_scrub())
   `TN_ERR_TEST("uncorr_snoop", test_uncorr_snoop())
   `TN_ERR_TEST("uncorr_victim", test_uncorr_victim())
+  `TN_ERR_TEST("uncorr_clean", test_uncorr_clean())
   `TN_ERR_TEST("uncorr_drain", test_uncorr_drain())
   `TN_ERR_TEST("uncorr_write_set", test_uncorr_write_set())
   `TN_ERR_TEST("uncorr_plain", test_uncorr_plain())
@@ -564,6 +565,37 @@ module tn_tb_err_tests
     expect_uncorr_logged(line, ecc_before, "victim");
     expect_poison(line, 3, "victim");
     `L2.grant_shared_pct = 30;
+    `T.wait_quiet();
+  endtask
+
+  // Clean-before-write: the first transactional store to a dirty line reads the old line for its
+  // WriteClean and finds the uncorrectable word. The line is W from that store on.
+  task automatic test_uncorr_clean();
+    line_addr_t line;
+    way_t way;
+    int lq;
+    longint unsigned start;
+    longint unsigned at;
+    logic [31:0] ecc_before;
+    uncorr_setup();
+    line = make_line(43700, 87);
+    prepare_line(line, 1, way);
+    `TXN.tbegin();
+    park_load(line, 5, lq);
+    `T.counter(EV_ECC_UNCORR, ecc_before);
+    tn_ref_model::uncorr_seen = 1;
+    inject(line, way, 2, 2);
+    start = cycle;
+    `T.st(addr_of(line), 8'hff, 1);
+    expect_abort_after(start, CAUSE_UNCORR, "clean", at);
+    expect_notice(lq, start, "clean");
+    after_abort();
+    release_load(lq);
+    `T.wait_quiet();
+    check(`L2.writecleans_seen != 0 && `L2.poison_lines.exists(line),
+          "clean: no WriteClean of the line left with the poison bit");
+    expect_uncorr_logged(line, ecc_before, "clean");
+    expect_poison(line, 3, "clean");
     `T.wait_quiet();
   endtask
 
