@@ -339,6 +339,14 @@ package tn_ref_model;
     line_changed(line, 0);
   endfunction
 
+  // A dirty line lost with its tag: the stores that had drained into it are gone
+  function automatic void dirty_lost(line_addr_t line);
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (!pending[i].uncached && !pending[i].txn && line_of(pending[i].addr) == line) pending.delete(i);
+    trace(line, "dirty data lost with its tag");
+    line_changed(line, 1);
+  endfunction
+
   // A peer's write, serialized after this L1 gave the line up
   // snooped: cycle the L2 sent this L1 its SnpInvalid, 0 when it sent none
   function automatic void peer_write(line_addr_t line, logic [63:0] byte_mask, line_data_t data,

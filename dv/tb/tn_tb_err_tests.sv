@@ -39,6 +39,10 @@ module tn_tb_err_tests
   `TN_ERR_TEST("uncorr_drain", test_uncorr_drain())
   `TN_ERR_TEST("uncorr_write_set", test_uncorr_write_set())
   `TN_ERR_TEST("uncorr_plain", test_uncorr_plain())
+  `TN_ERR_TEST("tag_copy_repair", test_tag_copy_repair())
+  `TN_ERR_TEST("tag_lost_clean", test_tag_lost(0, 0))
+  `TN_ERR_TEST("tag_lost_dirty", test_tag_lost(1, 0))
+  `TN_ERR_TEST("tag_lost_txn", test_tag_lost(0, 1))
 
   // ===========================================================================
   // PORT MONITOR
@@ -700,6 +704,152 @@ module tn_tb_err_tests
     check(rsp.kind == TRSP_COMMIT, $sformatf("plain: the transaction answered %s %s", rsp.kind.name(),
                                              rsp.cause.name()));
     `T.wait_quiet();
+  endtask
+
+  // ===========================================================================
+  // TAG PARITY IN EVERY COPY
+  // ===========================================================================
+  task automatic inject_tag(input line_addr_t line, input way_t way, input logic [3:0] copies);
+    for (int c = 0; c < NumTagCopies; c++) if (copies[c]) tn_inject_pkg::flip_tag(c, line_set(line), way);
+    while (!tn_inject_pkg::idle()) @(posedge clk_i);
+    @(posedge clk_i);
+  endtask
+
+  task automatic log_clear();
+    `T.reg_write(RegErrLog, 32'h1);
+    err_log.delete();
+  endtask
+
+  // Every copy is repaired from the others. Copies 0 and 1 are found by the load port that reads
+  // them, copy 2 by a snoop in the S pipe and copy 3 by an install into the set in the M pipe.
+  task automatic test_tag_copy_repair();
+    ld_kind_e kind;
+    logic [63:0] data;
+    logic [31:0] repairs_before;
+    logic [31:0] repairs;
+    logic [31:0] log;
+    int unsigned tag_replays;
+    int tag;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `L2.snoop_s_pct = 100;
+    for (int copy = 0; copy < NumTagCopies; copy++) begin
+      line_addr_t line;
+      line_addr_t lines[$];
+      way_t way;
+      string what;
+      what = $sformatf("copy %0d", copy);
+      line = make_line(44000 + 16 * copy, 88 + copy);
+      prepare_line(line, copy == 2, way);
+      `T.counter(EV_TAG_REPAIR, repairs_before);
+      inject_tag(line, way, 4'(1 << copy));
+      tag_replays = `CORE.replay_count[RPL_TAG];
+      case (copy)
+        0, 1: begin
+          tag = `CORE.load(copy, addr_of(line) + 16, SIZE_8);
+          while (!`CORE.result_ready(tag)) @(posedge clk_i);
+          check(`CORE.result_kind[tag] == LD_HIT, $sformatf("%s: the load through the bad copy answered %s", what,
+                                                            `CORE.result_kind[tag].name()));
+          check(`CORE.replay_count[RPL_TAG] > tag_replays,
+                $sformatf("%s: a load on port %0d through the bad copy gave no RPL_TAG", what, copy));
+        end
+        2: begin
+          int unsigned snoop;
+          snoop = `L2.submit(OP_PEER_READ, 1, line, '0, '0);
+          while (!`L2.op_done(snoop)) @(posedge clk_i);
+        end
+        default: begin
+          lines.push_back(make_line(44100, 88 + copy));
+          `T.sweep(lines);
+        end
+      endcase
+      `T.wait_quiet();
+      `T.counter(EV_TAG_REPAIR, repairs);
+      check(repairs > repairs_before, $sformatf("%s: EV_TAG_REPAIR did not move", what));
+      tag_replays = `CORE.replay_count[RPL_TAG];
+      lines.delete();
+      lines.push_back(line);
+      for (int p = 0; p < 2; p++) begin
+        `T.load_wait(p, addr_of(line) + 8 * (p + 2), SIZE_8, kind, data);
+        check(kind == LD_HIT, $sformatf("%s: port %0d load after the repair answered %s", what, p, kind.name()));
+      end
+      check(`CORE.replay_count[RPL_TAG] == tag_replays, $sformatf("%s: RPL_TAG after the repair", what));
+      `T.reg_read(RegErrLog, log);
+      check(!log[0], $sformatf("%s: a repaired tag was logged as an error (ERR_LOG %h)", what, log));
+    end
+  endtask
+
+  // No good copy left. The way is invalidated, the executed load of the line is noticed and a
+  // later load fetches the line again. A dirty line's data is lost and reported, and a read-set
+  // or write-set line aborts the transaction with cause uncorrectable.
+  task automatic test_tag_lost(bit dirty, bit in_txn);
+    int unsigned rounds;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `CORE.allow_poison = 0;
+    rounds = in_txn ? 2 : 1;
+    for (int round = 0; round < rounds; round++) begin
+      line_addr_t line;
+      way_t way;
+      int lq;
+      int tag;
+      longint unsigned start;
+      longint unsigned at;
+      logic [31:0] count;
+      string what;
+      bit lost_seen;
+      bit dirty_seen;
+      ld_kind_e kind;
+      what = in_txn ? (round == 0 ? "read-set line" : "write-set line") : (dirty ? "dirty line" : "clean line");
+      line = make_line(44200 + 16 * round + 64 * dirty + 128 * in_txn, 96 + round + 2 * dirty + 4 * in_txn);
+      prepare_line(line, dirty, way);
+      if (in_txn && round == 0) read_set_line(line);
+      if (in_txn && round == 1) begin
+        `TXN.tbegin();
+        `T.st(addr_of(line) + 24, 8'hff, 1);
+        `T.wait_quiet();
+      end
+      park_load(line, 5, lq);
+      log_clear();
+      if (in_txn) tn_ref_model::uncorr_seen = 1;
+      inject_tag(line, way, 4'b1111);
+      start = cycle;
+      tag = `CORE.load(0, addr_of(line) + 16, SIZE_8);
+      while (!`CORE.result_ready(tag) && cycle - start < 3000) @(posedge clk_i);
+      check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT,
+            $sformatf("%s: the load after the lost tag did not return a HIT", what));
+      if (dirty) tn_ref_model::dirty_lost(line);
+      expect_notice(lq, start, what);
+      if (in_txn) begin
+        expect_abort_after(start, CAUSE_UNCORR, what, at);
+        after_abort();
+      end else check(!aborted_after(start), $sformatf("%s: an abort with no transaction", what));
+      release_load(lq);
+      `T.wait_quiet();
+      lost_seen = 0;
+      dirty_seen = 0;
+      foreach (err_log[i]) begin
+        if (err_log[i].cause == ERR_TAG_LOST) lost_seen = 1;
+        if (err_log[i].cause == ERR_DIRTY_LOST) dirty_seen = 1;
+      end
+      check(lost_seen, $sformatf("%s: no ERR_TAG_LOST was reported", what));
+      check(dirty_seen == dirty, $sformatf("%s: ERR_DIRTY_LOST %s", what, dirty ? "was not reported" :
+                                           "was reported for a clean line"));
+      `T.reg_read(RegErrLog, count);
+      check(count[0] && count[12:8] inside {5'(ERR_TAG_LOST), 5'(ERR_DIRTY_LOST)},
+            $sformatf("%s: ERR_LOG reads %h, expected ERR_TAG_LOST or ERR_DIRTY_LOST", what, count));
+      `T.reg_read(RegErrCount, count);
+      check(count == 32'(1 + dirty), $sformatf("%s: ERR_COUNT reads %0d, expected %0d", what, count, 1 + dirty));
+      log_clear();
+
+      // The line comes back from the L2 on both ports, without the lost store of word 7
+      for (int p = 0; p < 2; p++) begin
+        logic [63:0] data;
+        `T.load_wait(p, addr_of(line) + (p == 0 ? 56 : 8), SIZE_8, kind, data);
+        check(kind == LD_HIT, $sformatf("%s: port %0d load after the loss answered %s", what, p, kind.name()));
+      end
+    end
   endtask
 
 endmodule
