@@ -511,6 +511,10 @@ module tn_tag
   // UNCORRECTABLE ERRORS IN THE READ AND WRITE SETS
   // ===========================================================================
   // S2 to S6 for the S pipe, M3 to M5 for a dirty victim
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  logic s_ue_track;
+  logic m_ue_track;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s_ue_r;
   logic s_ue_w;
   logic m_ue_r;
@@ -527,6 +531,7 @@ module tn_tag
       .ret_rset_i(ret_rset_i),
       .active_i  (txn_i.active),
       .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .valid_o   (s_ue_track),
       .r_o       (s_ue_r),
       .w_o       (s_ue_w)
   );
@@ -540,6 +545,7 @@ module tn_tag
       .ret_rset_i(ret_rset_i),
       .active_i  (txn_i.active),
       .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .valid_o   (m_ue_track),
       .r_o       (m_ue_r),
       .w_o       (m_ue_w)
   );
@@ -632,6 +638,8 @@ module tn_tag
     `TN_ASSERT(LpRspKnown, lp_c1_q[p].valid |-> !$isunknown(lp_tag_rsp_o[p]))
   end
   `TN_ASSERT_NEVER(PoisonWithoutError, s_poison.valid && !s_ue)
+  `TN_ASSERT_NEVER(SErrorUntracked, s_ue && !s_ue_track)
+  `TN_ASSERT_NEVER(MErrorUntracked, m_ue && !m_ue_track)
   `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
   `TN_ASSERT_KNOWN(EventsKnown, ev_o)
   `TN_COVER(UncorrInTxnSets, s_ue_txn)

@@ -12,6 +12,7 @@ module tn_tag_rwtrack
     input  line_ref_t [NumRetire-1:0] ret_rset_i,
     input  logic                      active_i,
     input  logic                      pulse_i,     // commit or abort
+    output logic                      valid_o,
     output logic                      r_o,
     output logic                      w_o
 );
@@ -58,6 +59,8 @@ module tn_tag_rwtrack
       stage_q <= stage_d;
     end
   end
+
+  assign valid_o = stage_q[NumStages-1].valid;
 
   // A retire in the cycle of the check is ordered first
   assign r_o = stage_q[NumStages-1].valid && (stage_q[NumStages-1].r || retired(
