@@ -623,18 +623,17 @@ SnpInvalid or an eviction) gets the notice that operation gives anyway, before
 the data is read. A W line that the abort then invalidates gives no further
 notice, as at every abort.
 
-==========================  ===================================  ====================  ==================
-reader                      line afterwards                      data that leaves      notice
-==========================  ===================================  ====================  ==================
-scrub                       poisoned                             none                  at the error
-plain partial store         poisoned                             none                  at the error
-transactional partial       poisoned, W, then invalid (abort)    none                  at the error
-store
-clean-before-write          poisoned, W, then invalid (abort)    WriteClean, poisoned  at the error
-SnpShared of an M line      S, poisoned                          snoop data, poisoned  at the error
-SnpInvalid of an M line     invalid                              snoop data, poisoned  at the snoop check
-dirty victim                evicted                              WriteBack, poisoned   at the eviction
-==========================  ===================================  ====================  ==================
+============================  =================================  ====================  ==================
+reader                        line afterwards                    data that leaves      notice
+============================  =================================  ====================  ==================
+scrub                         poisoned                           none                  at the error
+partial store, plain          poisoned                           none                  at the error
+partial store, transactional  poisoned, W, then invalid (abort)  none                  at the error
+clean-before-write            poisoned, W, then invalid (abort)  WriteClean, poisoned  at the error
+SnpShared of an M line        S, poisoned                        snoop data, poisoned  at the error
+SnpInvalid of an M line       invalid                            snoop data, poisoned  at the snoop check
+dirty victim                  evicted                            WriteBack, poisoned   at the eviction
+============================  =================================  ====================  ==================
 
 A victim is never W (a capacity abort comes first), so only an R victim can
 abort, and only if the transaction in which it was R is still active when the
