@@ -180,6 +180,9 @@ install       tag write to all four copies, state and pseudo-LRU write,
               ``inst_done_o``
 ============  ===================================================================
 
+tn_tag_mpipe holds M0, the retry buffer and the stages from M3 to the install.
+tn_tag_mevict holds M1 and M2.
+
 ``evict_o`` pulses once per eviction, after M2 and before the install's
 ``inst_done_o``, with the victim's address, state and (for a dirty victim) data.
 tn_wb allocates on it: a WriteBack for a dirty victim (keep-sharer when R), a
@@ -240,15 +243,16 @@ in that cycle:
 * ``abort_o`` requests cause uncorrectable when ``txn_i.active`` is high and
   the line is R or W. The same port carries the abort of a read-set or
   write-set line whose tag was lost.
-* For an S pipe line that stays present, ``poison_o`` writes the poison bit
-  and ``p_loss_o`` names the line to tn_lsu.
+* For an S pipe line that stays present, the S pipe writes the poison bit and
+  ``p_loss_o`` names the line to tn_lsu.
 
 The R and W bits that decide the abort are those of the effective state read
-in S1, or at the eviction point M2 for a victim, updated every stage after: a retire of the line sets R,
-and a commit or abort pulse clears R and W. A retire in the S6 cycle itself is
-counted too, which orders it before the error. A transactional drain counts as
-W from S1, because it sets W in S5. A victim is invalid from M2 on, so only
-the pulses can change its bits after that.
+in S1, or at the eviction point M2 for a victim. One tn_tag_rwtrack per pipe
+carries them down to the error check and updates them every stage: a retire
+of the line sets R, and a commit or abort pulse clears R and W. A retire in
+the S6 or M5 cycle itself is counted too, which orders it before the error. A
+transactional drain counts as W from S1, because it sets W in S5. A victim is
+invalid from M2 on, so only the pulses can change its bits after that.
 
 tn_lsu treats ``p_loss_o`` like ``s_loss_o`` in the cycle it is high: every
 executed entry of the line becomes noticed, and loads in C1 to C3 that read the
