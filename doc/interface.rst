@@ -583,6 +583,20 @@ transaction sequences                     see Illegal sequences
 conflict against a finished transaction   counted only            dropped
 ========================================  ======================  ===========================================
 
+Tag parity errors
+~~~~~~~~~~~~~~~~~
+
+Each pipe checks the parity of its own tag copy. An access that finds a bad
+entry in a valid way of its set is tried again later (a load is answered
+REPLAY with ``RPL_TAG``, a scrub is dropped), and the way is queued for
+repair. The repair reads all four copies, takes a good entry and
+rewrites every copy. A way whose repair is queued or in flight is not queued
+again, so one bad entry is repaired once and counts once in
+``EV_TAG_REPAIR``, however many accesses found it. Until the repair has written
+the tag, every access through the bad copy replays again, so a load that the
+core issues again at once can get several ``RPL_TAG`` replays. A way with no
+good copy is handled as given in the table above (``ERR_TAG_LOST``).
+
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~
 
