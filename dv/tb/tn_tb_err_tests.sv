@@ -157,11 +157,13 @@ module tn_tb_err_tests
       note($sformatf("%s: %0d notice cycles named %0d loads; EV_NOTICE is expected per cycle", when,
                      notice_cycles, notice_bits));
     for (int e = 0; e < int'(EV_COUNT); e++) begin
-      `APB.read_counter(event_e'(e), value);
+      event_e ev;
+      ev = event_e'(e);
+      `APB.read_counter(ev, value);
       checks++;
       if (value != 32'(tn_ref_model::ev_expected[e])) begin
         wrong++;
-        fail($sformatf("%s: %s reads %0d, the model counts %0d", when, event_e'(e).name(), value,
+        fail($sformatf("%s: %s reads %0d, the model counts %0d", when, ev.name(), value,
                        tn_ref_model::ev_expected[e]));
       end
       `T.cycles(1);

@@ -1155,9 +1155,17 @@ module tn_tb_txn_tests
     end
   endtask
 
-  // X is M after a commit, with the WriteClean of its older data held in the L2. A peer reads X, X
-  // then leaves as the only read-set way of a full set, and the L2 evicts it.
+  // X is M after a commit while the WriteClean of its older data waits in the L2, so the
+  // writeback buffer holds old data and the cache the newest copy. A peer read, and in a second
+  // round a peer write, snoops X then, and the data must be the committed data of the cache. An
+  // eviction of X would leave only the old data for a snoop, but a line with a writeback entry
+  // is never evicted, so the first round checks that a fill which can only take X's way waits
+  // for the write acknowledgement.
   task automatic test_old_buffer_data();
+    for (int round = 0; round < 2; round++) old_buffer_round(round);
+  endtask
+
+  task automatic old_buffer_round(int unsigned round);
     line_addr_t lines[$];
     line_addr_t target;
     line_addr_t other;
@@ -1166,14 +1174,15 @@ module tn_tb_txn_tests
     int unsigned snoop_data;
     int unsigned dropped;
     int unsigned tag;
+    int fill;
     bit held;
     ld_kind_e kind;
     logic [63:0] data;
     txn_rsp_t rsp;
     reg_pf_off();
-    target = make_line(38400, 104);
-    other = make_line(38410, 104);
-    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38401 + i, 104));
+    target = make_line(38400 + 20 * round, 104 + round);
+    other = make_line(38410 + 20 * round, 104 + round);
+    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38401 + 20 * round + i, 104 + round));
     `T.sweep({target});
     `T.st(addr_of(target) + 8, 8'hff);
     `T.wait_quiet();
@@ -1190,42 +1199,60 @@ module tn_tb_txn_tests
     held = 0;
     start = cycle;
     while (!held && cycle - start < 500) begin
-      foreach (`L2.ops[i])
-        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_CLEAN && line_of(`L2.ops[i].addr) == target)
-          held = 1;
+      held = writeclean_waiting(target);
       @(posedge clk_i);
     end
     check(held, "no WriteClean of X reached the L2");
 
-    // Peer read: the committed data leaves with the SnpShared response
+    // The snoop meets the old data in the buffer and the new data in the cache
     snoop_data = `L2.snoop_data;
-    tag = `L2.submit(OP_PEER_READ, 1, target, '0, '0);
-    start = cycle;
-    while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
-    check(`L2.op_done(tag), "the peer read of X did not finish");
-    check(`L2.snoop_data == snoop_data + 1, "the SnpShared to X was answered without data");
-
-    // X leaves as the only R way of its set, then the L2 evicts it
-    tbegin();
-    `T.load_wait(0, addr_of(target), SIZE_8, kind, data, 1);
-    foreach (lines[i]) `T.st(addr_of(lines[i]) + 24, 8'hff, 1);
-    settle(80);
-    `T.counter(EV_SIG_INSERT, inserts_before);
-    `T.load_wait(1, addr_of(other), SIZE_8, kind, data);
-    `T.counter(EV_SIG_INSERT, inserts_after);
-    check(inserts_after == inserts_before + 1, "X did not leave into the signature");
     dropped = `L2.writes_dropped;
-    tag = `L2.submit(OP_EVICT, 0, target, '0, '0);
+    tag = `L2.submit(round == 0 ? OP_PEER_READ : OP_PEER_WRITE, 1, target, 64'h00ff_0000_0000_0000, rand_line());
     start = cycle;
     while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
-    check(`L2.op_done(tag), "the L2 eviction of X did not finish");
-    expect_abort(CAUSE_CAPACITY);
+    check(`L2.op_done(tag), "the peer operation on X did not finish");
+    check(`L2.snoop_data == snoop_data + 1, "the snoop of X was answered without data");
+    check(writeclean_waiting(target), "the WriteClean of X left the L2 before the snoop was answered");
+    check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
 
-    // The held WriteClean is dropped, and the L2 keeps the committed data
+    if (round == 0) begin
+      // X is the only way outside the write set, so the fill can only take X's way
+      tbegin();
+      `T.load_wait(0, addr_of(target), SIZE_8, kind, data, 1);
+      foreach (lines[i]) `T.st(addr_of(lines[i]) + 24, 8'hff, 1);
+      settle(80);
+      `T.counter(EV_SIG_INSERT, inserts_before);
+      fill = `CORE.load(1, addr_of(other), SIZE_8);
+      `T.cycles(300);
+      check(!`CORE.result_ready(fill), "a fill evicted X while its WriteClean was outstanding");
+      check(writeclean_waiting(target), "the WriteClean of X was answered while held");
+      `T.load_wait(0, addr_of(target) + 8, SIZE_8, kind, data);
+      check(kind == LD_HIT, $sformatf("a load of X answered %s while its WriteClean was outstanding", kind.name()));
+      `T.counter(EV_SIG_INSERT, inserts_after);
+      check(inserts_after == inserts_before, "X went into the signature while its WriteClean was outstanding");
+
+      // Released, the WriteClean is dropped and X leaves
+      `L2.hold_writes = 0;
+      start = cycle;
+      while (!`CORE.result_ready(fill) && cycle - start < 2000) @(posedge clk_i);
+      check(`CORE.result_ready(fill) && `CORE.result_kind[fill] == LD_HIT,
+            "the fill did not complete after the write acknowledgement");
+      `T.counter(EV_SIG_INSERT, inserts_after);
+      check(inserts_after == inserts_before + 1, "X did not leave into the signature after the acknowledgement");
+
+      // The L2 evicts X, which is absent with no writeback entry
+      snoop_data = `L2.snoop_data;
+      tag = `L2.submit(OP_EVICT, 0, target, '0, '0);
+      start = cycle;
+      while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
+      check(`L2.op_done(tag), "the L2 eviction of X did not finish");
+      expect_abort(CAUSE_CAPACITY);
+      check(`L2.snoop_data == snoop_data, "the eviction snoop of an absent X was answered with data");
+    end
     `L2.hold_writes = 0;
     `L2.grant_shared_pct = 30;
     `T.wait_quiet();
-    check(`L2.writes_dropped == dropped + 1, "the WriteClean of X was not dropped");
+    check(`L2.writes_dropped == dropped + 1, "the WriteClean of X was not dropped after a snoop took ownership");
     check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
     `T.sweep({target, other});
     `T.sweep(lines);
