@@ -598,55 +598,75 @@ module tn_tb_txn_tests
     check(commits != 0, "no random transaction committed");
   endtask
 
-  // Peers write only lines this core touched by prefetch or wrong-path loads
+  // Peers write only lines this core touched by prefetch or wrong-path loads. Each round reads
+  // 16 lines in a transaction, whose next lines the prefetcher fetches, and sends 96 wrong-path
+  // loads to other lines. Every touched line that the L2 lists for this L1 is then written once by
+  // a peer, and each SnpInvalid sent while the transaction runs counts.
   task automatic test_spurious_abort();
-    line_addr_t touched[$];
-    int unsigned snoops_before;
-    int unsigned aborts_before;
+    localparam int unsigned Target = 10000;
     int unsigned snoops;
     int unsigned aborted;
+    int unsigned rounds;
     txn_rsp_t rsp;
     real rate;
     snoops = 0;
     aborted = 0;
-    for (int round = 0; round < 30 && snoops < 1200; round++) begin
+    rounds = 0;
+    `L2.latency_min = 15;
+    `L2.latency_max = 20;
+    `L2.send_stall_pct = 0;
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 4;
+    `CORE.squash_delay_max = 4;
+    for (int round = 0; round < 400 && snoops < Target; round++) begin
       int unsigned mark;
       line_addr_t own[$];
-      touched.delete();
-      own.delete();
+      line_addr_t candidates[$];
+      line_addr_t touched[$];
+      int unsigned tags[$];
+      rounds++;
       mark = `CORE.txn_log.size();
       tbegin();
-      for (int i = 0; i < 24; i++) begin
-        line_addr_t line;
-        ld_kind_e kind;
-        line = make_line(50000 + 64 * round + 4 * i, (round * 8 + i * 2) % NumSets);
-        own.push_back(line);
-        txn_load(i % 2, addr_of(line), kind);
-        touched.push_back(line + 1);  // next-line prefetch
-        void'(`CORE.load(i % 2, addr_of(make_line(60000 + 64 * round + i, (round * 8 + i * 2 + 64) % NumSets)),
-                         SIZE_8, 1, 0, 1));
-        touched.push_back(make_line(60000 + 64 * round + i, (round * 8 + i * 2 + 64) % NumSets));
+      for (int i = 0; i < 16; i++) begin
+        own.push_back(make_line(50000 + round, 8 * i));
+        candidates.push_back(make_line(50000 + round, 8 * i + 1));  // next-line prefetch
+        for (int k = 0; k < 6; k++) candidates.push_back(make_line(60000 + round, 8 * i + 2 + k));
       end
-      `T.cycles(100);
-      snoops_before = `L2.snoops_sent[1];
-      for (int w = 0; w < 70; w++) begin
-        void'(`L2.submit(OP_PEER_WRITE, 1 + w % 3, touched[rnd(touched.size())], '1, rand_line()));
-        `T.cycles(rnd_range(2, 6));
+      for (int i = 0; i < 16; i++) begin
+        while (`CORE.free_count() < 10) @(posedge clk_i);
+        void'(`CORE.load(i % 2, addr_of(own[i]), SIZE_8, 1));
+        for (int k = 0; k < 6; k++)
+          void'(`CORE.load(k % 2, addr_of(candidates[7 * i + 1 + k]), SIZE_8, 1, 0, 1));
+        @(posedge clk_i);
       end
       `T.wait_quiet();
-      snoops += `L2.snoops_sent[1] - snoops_before;
+      foreach (candidates[i])
+        if (`L2.dut_of(candidates[i]) != MESI_I && `L2.fill_installed.exists(candidates[i]) &&
+            `L2.fill_installed[candidates[i]])
+          touched.push_back(candidates[i]);
+      foreach (touched[i]) begin
+        tags.push_back(`L2.submit(OP_PEER_WRITE, 1 + i % 3, touched[i], '1, rand_line()));
+        `L2.ops[`L2.ops.size() - 1].ready = cycle + i / 4;
+      end
+      while (`L2.busy_ops() != 0) begin
+        @(posedge clk_i);
+        if (tn_tb_top.snp_valid && tn_tb_top.snp.op == SNP_INVALID && !tn_tb_top.snp.evict &&
+            tn_ref_model::txn_active)
+          snoops++;
+      end
+      `T.wait_quiet();
       if (aborted_since(mark)) aborted++;
       else begin
         tend(rsp);
         if (rsp.kind != TRSP_COMMIT) aborted++;
       end
-      `T.cycles(20);
+      `T.cycles(10);
     end
     rate = snoops == 0 ? 1.0 : real'(aborted) / real'(snoops);
     `T.figure("spurious_abort_rate", rate, 0.001);
-    note($sformatf("%0d snoops to prefetched or wrong-path lines, %0d aborts", snoops, aborted));
-    check(snoops >= 1000, $sformatf("only %0d snoops reached lines touched by prefetch or wrong-path loads", snoops));
-    check(rate < 0.001, $sformatf("spurious abort rate %0.4f, target below 0.001", rate));
+    note($sformatf("%0d rounds, %0d snoops to prefetched or wrong-path lines, %0d aborts", rounds, snoops, aborted));
+    check(snoops >= Target, $sformatf("only %0d snoops reached lines touched by prefetch or wrong-path loads", snoops));
+    check(rate < 0.001, $sformatf("spurious abort rate %0.5f, target below 0.001", rate));
   endtask
 
   // Read sets of n lines evicted into the signature; peers write lines never read
