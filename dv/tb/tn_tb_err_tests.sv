@@ -43,6 +43,7 @@ module tn_tb_err_tests
   `TN_ERR_TEST("tag_lost_clean", test_tag_lost(0, 0))
   `TN_ERR_TEST("tag_lost_dirty", test_tag_lost(1, 0))
   `TN_ERR_TEST("tag_lost_txn", test_tag_lost(0, 1))
+  `TN_ERR_TEST("reset_stale_state", test_reset_stale_state())
 
   // ===========================================================================
   // PORT MONITOR
@@ -851,6 +852,99 @@ module tn_tb_err_tests
         `T.load_wait(p, addr_of(line) + (p == 0 ? 56 : 8), SIZE_8, kind, data);
         check(kind == LD_HIT, $sformatf("%s: port %0d load after the loss answered %s", what, p, kind.name()));
       end
+    end
+  endtask
+
+  // ===========================================================================
+  // STATE LEFT FROM BEFORE A RESET
+  // ===========================================================================
+  // Misses wait on MSHRs and on fill buffer slots that hold a first beat when reset comes. In the
+  // first cycle after reset the same LQ ids load the same lines on both ports. Each must miss,
+  // and return only after its own fill has arrived after the reset.
+  task automatic test_reset_stale_state();
+    localparam int unsigned Loads = 16;
+    line_addr_t lines[$];
+    int unsigned ids[$];
+    int tags[$];
+    longint unsigned released;
+    longint unsigned first_ready;
+    int unsigned waiting;
+    int unsigned started;
+    logic [31:0] log;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 3; round++) begin
+      lines.delete();
+      ids.delete();
+      tags.delete();
+      for (int i = 0; i < Loads; i++) lines.push_back(make_line(45000 + 32 * round + i, 16 * round + i));
+
+      // Misses in flight, eight of them with a first beat in a fill buffer slot
+      `L2.latency_min = 20;
+      `L2.latency_max = 40;
+      `L2.hold_second_beats = round != 2;
+      for (int i = 0; i < Loads; i++) begin
+        int tag;
+        tag = `CORE.load(i % 2, addr_of(lines[i]) + 8 * (i % 8), SIZE_8);
+        ids.push_back(int'(`CORE.lq_of_tag(tag)));
+      end
+      `T.cycles(30 + 10 * round);
+      for (int c = 0; c < 200; c++) begin
+        started = 0;
+        foreach (`L2.rdat_jobs[k]) if (`L2.rdat_jobs[k].started) started++;
+        if (round == 2 || started >= RdatCredits) break;
+        @(posedge clk_i);
+      end
+      waiting = `CORE.in_flight();
+      note($sformatf("round %0d: reset with %0d loads waiting and %0d fills started", round, waiting, started));
+      check(waiting != 0, $sformatf("round %0d: no load waited on a miss when reset came", round));
+      if (round != 2) check(started != 0, $sformatf("round %0d: no fill had started when reset came", round));
+
+      // Reset, with the same LQ ids and lines queued for the first cycle after it
+      @(negedge clk_i);
+      `T.rst_no = 1'b0;
+      tn_ref_model::dut_reset();
+      `T.cycles(3);
+      `L2.hold_second_beats = 0;
+      for (int i = 0; i < Loads; i++)
+        tags.push_back(`CORE.load(i % 2, addr_of(lines[i]) + 8 * ((i + 3) % 8), SIZE_8, 0, 0, 0, '0,
+                                  ids[i] >= 0 ? ids[i] : -1));
+      @(negedge clk_i);
+      `T.rst_no = 1'b1;
+      released = cycle;
+      first_ready = 0;
+      while (first_ready == 0 && cycle - released < 50) begin
+        @(posedge clk_i);
+        if (tn_tb_top.ld_req_ready[0]) begin
+          first_ready = cycle;
+          check(tn_tb_top.ld_req_valid == 2'b11 && tn_tb_top.ld_req_ready == 2'b11,
+                $sformatf("round %0d: the first loads after reset were not taken in the first ready cycle", round));
+        end
+      end
+      check(first_ready != 0, $sformatf("round %0d: load port 0 never ready after reset", round));
+      `T.wait_link();
+      foreach (tags[i]) begin
+        int lq;
+        longint unsigned start;
+        start = cycle;
+        while (!`CORE.result_ready(tags[i]) && cycle - start < 3000) @(posedge clk_i);
+        check(`CORE.result_ready(tags[i]) && `CORE.result_kind[tags[i]] == LD_HIT,
+              $sformatf("round %0d: load %0d after reset did not return a HIT", round, i));
+      end
+      `T.wait_quiet();
+      foreach (tags[i]) begin
+        longint unsigned answered;
+        answered = ids[i] >= 0 ? `CORE.lq[ids[i]].answered : 0;
+        check(`CORE.result_latency[tags[i]] > 3,
+              $sformatf("round %0d: load %0d of line %h hit in %0d cycles although every line is invalid after reset",
+                        round, i, lines[i], `CORE.result_latency[tags[i]]));
+        check(filled_at.exists(lines[i]) && filled_at[lines[i]] > released && answered > filled_at[lines[i]],
+              $sformatf("round %0d: load %0d of line %h answered at cycle %0d, before its fill after the reset",
+                        round, i, lines[i], answered));
+      end
+      check(`CORE.misses != 0, "no load missed");
+      `T.reg_read(RegErrLog, log);
+      check(!log[0], $sformatf("round %0d: ERR_LOG reads %h after the loads that followed reset", round, log));
     end
   endtask
 
