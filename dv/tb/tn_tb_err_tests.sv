@@ -49,15 +49,15 @@ module tn_tb_err_tests
   // PORT MONITOR
   // ===========================================================================
   // Counts the events that the ports show into the reference model. A HIT that wakes a load
-  // after its MISS is the end of a miss, not a hit, so only first answers count as hits.
+  // after its MISS was counted as a miss, so only first answers count as hits. A notice counts
+  // once per LQ id it names, and a fill once its acknowledgement says installed.
   longint unsigned first_due[NumLdPorts][$];
   req_op_e     req_op[32];
   line_addr_t  req_line[32];
   longint unsigned snoop_at[line_addr_t];  // last SNP to the line
   longint unsigned filled_at[line_addr_t];  // last fill beat of the line
+  bit          fill_waiting[line_addr_t];  // data in, fill acknowledgement not yet seen
   logic [1:0]  fill_beats[32];
-  int unsigned notice_cycles;
-  int unsigned notice_bits;
 
   // Every SRSP and transaction response, for ordering checks
   typedef struct {
@@ -105,7 +105,7 @@ module tn_tb_err_tests
       if (tn_tb_top.rdat_valid && req_op[tn_tb_top.rdat.id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
         fill_beats[tn_tb_top.rdat.id][tn_tb_top.rdat.beat] = 1'b1;
         if (fill_beats[tn_tb_top.rdat.id] == 2'b11) begin
-          tn_ref_model::count(EV_FILL);
+          fill_waiting[req_line[tn_tb_top.rdat.id]] = 1;
           filled_at[req_line[tn_tb_top.rdat.id]] = cycle;
           fill_beats[tn_tb_top.rdat.id] = '0;
         end
@@ -120,6 +120,10 @@ module tn_tb_err_tests
         s.srsp = tn_tb_top.srsp;
         srsp_log.push_back(s);
         if (tn_tb_top.srsp.op == SRSP_SNOOP && tn_tb_top.srsp.data) tn_ref_model::count(EV_SNP_DATA);
+        if (tn_tb_top.srsp.op == SRSP_FILL_ACK && fill_waiting.exists(tn_tb_top.srsp.line)) begin
+          if (tn_tb_top.srsp.installed) tn_ref_model::count(EV_FILL);
+          fill_waiting.delete(tn_tb_top.srsp.line);
+        end
       end
       if (tn_tb_top.txn_rsp_valid)
         case (tn_tb_top.txn_rsp.kind)
@@ -134,9 +138,7 @@ module tn_tb_err_tests
           default: ;
         endcase
       if (tn_tb_top.ntc_valid) begin
-        tn_ref_model::count(EV_NOTICE);
-        notice_cycles++;
-        notice_bits += $countones(tn_tb_top.ntc_mask);
+        tn_ref_model::count(EV_NOTICE, $countones(tn_tb_top.ntc_mask));
         noticed |= tn_tb_top.ntc_mask;
         for (int i = 0; i < LqDepth; i++) if (tn_tb_top.ntc_mask[i]) notice_at[i] = cycle;
       end
@@ -154,9 +156,6 @@ module tn_tb_err_tests
     int unsigned wrong;
     wrong = 0;
     `T.wait_quiet();
-    if (notice_bits != notice_cycles)
-      note($sformatf("%s: %0d notice cycles named %0d loads; EV_NOTICE is expected per cycle", when,
-                     notice_cycles, notice_bits));
     for (int e = 0; e < int'(EV_COUNT); e++) begin
       event_e ev;
       ev = event_e'(e);
