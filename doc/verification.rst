@@ -182,8 +182,8 @@ test                          covers                                            
                               cache
 ``mixed_random``              random loads of all sizes, wrong-path loads, stores, uncached   passes
                               stores, peers and L2 evictions
-``stream_bw``                 streaming loads that keep the 16 demand MSHRs busy, L2 at 40    fails: 24.3 B per cycle
-                              cycles, REQ credit stalls (figure against 28.8 B per cycle)
+``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  fails: 28.2 B per cycle
+                              L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -321,7 +321,7 @@ figure                              measured   target          test
 ==================================  =========  ==============  ==================
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
-streaming fill, bytes per cycle     24.3       at least 28.8   ``stream_bw``
+streaming fill, bytes per cycle     28.2       at least 28.8   ``stream_bw``
 spurious aborts per snoop           0 of 1102  below 0.001     ``spurious_abort``
 signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
 ==================================  =========  ==============  ==================

@@ -1036,10 +1036,10 @@ module tn_tb_tests
         start = cycle;
         bytes_start = `L2.fill_bytes;
       end
-      // An MSHR frees at its last beat while its loads still wait for the install,
-      // so the core keeps 24 loads outstanding to hold all 16 demand MSHRs busy.
-      if (`CORE.in_flight() < 24 && `CORE.free_count() > 4) begin
-        void'(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400));
+      // The core keeps every LQ id it has free in flight, up to all 64
+      if (`CORE.free_count() > 0) begin
+        check(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400) >= 0,
+              "stream load found no free LQ id");
         next++;
       end
       @(posedge clk_i);
