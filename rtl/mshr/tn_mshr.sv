@@ -225,6 +225,20 @@ module tn_mshr
     return (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE) || (op == REQ_UPGRADE);
   endfunction
 
+  // An entry read by a select, so an id past the table reads as a free entry
+  function automatic mshr_t mshr_at(mshr_t entries[NumMshr], logic [MshrIdW-1:0] id);
+    logic  [NumMshr-1:0] select;
+    mshr_t               entry;
+    select = mshr_onehot(id);
+    entry  = '0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (select[m]) begin
+        entry = entries[m];
+      end
+    end
+    return entry;
+  endfunction
+
   // TABLE VIEW
   always_comb begin
     for (int m = 0; m < NumMshr; m++) begin
@@ -331,7 +345,8 @@ module tn_mshr
   // BEATS
   assign rd_in_range = (rdat_i.id < FabIdW'(NumMshr));
   assign rd_id = rd_in_range ? rdat_i.id[MshrIdW-1:0] : '0;
-  assign rd_mshr = mshr_q[rd_id];
+  assign rd_mshr = mshr_at(mshr_q, rd_id);
+
   assign rd_expect = (rd_mshr.phase == MS_ISSUED) && (rd_mshr.op != REQ_WRITE_UNCACHED);
   assign rd_bad_id    = rdat_valid_i
                         && (!rd_in_range || rd_mshr.phase == MS_FREE
@@ -386,7 +401,8 @@ module tn_mshr
   // DATALESS RESPONSES
   assign rs_in_range = (rsp_i.id < FabIdW'(NumMshr));
   assign rs_id = rs_in_range ? rsp_i.id[MshrIdW-1:0] : '0;
-  assign rs_mshr = mshr_q[rs_id];
+  assign rs_mshr = mshr_at(mshr_q, rs_id);
+
   assign rs_grant     = rsp_valid_i && rsp_i.op == RSP_GRANT && rs_in_range
                         && rs_mshr.phase == MS_ISSUED && rs_mshr.op == REQ_UPGRADE
                         && rs_mshr.beats == 2'b00;
@@ -426,7 +442,7 @@ module tn_mshr
     upg_inst.valid      = 1'b1;
     upg_inst.kind       = INST_UPGRADE;
     upg_inst.mshr       = upg_inst_id;
-    upg_inst.line       = mshr_q[upg_inst_id].line;
+    upg_inst.line       = mshr_at(mshr_q, upg_inst_id).line;
     upg_inst.state      = MESI_M;
     upg_inst.poison     = 1'b0;
     upg_inst.prefetch   = 1'b0;
@@ -434,9 +450,9 @@ module tn_mshr
     // A grant that found no S copy keeps this L1 listed, and the line is asked for again.
     upg_ack             = '0;
     upg_ack.op          = SRSP_FILL_ACK;
-    upg_ack.line        = mshr_q[upg_ack_id].line;
-    upg_ack.installed   = mshr_q[upg_ack_id].installed;
-    upg_ack.keep_sharer = !mshr_q[upg_ack_id].installed;
+    upg_ack.line        = mshr_at(mshr_q, upg_ack_id).line;
+    upg_ack.installed   = mshr_at(mshr_q, upg_ack_id).installed;
+    upg_ack.keep_sharer = !mshr_at(mshr_q, upg_ack_id).installed;
   end
 
   assign upg_done_hit = inst_done_i.valid && (inst_done_i.kind == INST_UPGRADE);
@@ -556,7 +572,7 @@ module tn_mshr
       push[k]    = alloc[k].valid;
       push_id[k] = alloc[k].id;
     end
-    push[PushRe]    = upg_ack_sent && !mshr_q[upg_ack_out_q].installed;
+    push[PushRe]    = upg_ack_sent && !mshr_at(mshr_q, upg_ack_out_q).installed;
     push_id[PushRe] = upg_ack_out_q;
   end
 

@@ -96,6 +96,9 @@ module tn_mshr_cam
   logic       [   MshrIdW-1:0]              pr_mshr_id;
   logic                                     pr_busy;
   logic       [           1:0]              pr_pick;
+  logic                                     pr_pick_ok;
+  logic       [   MshrIdW-1:0]              pr_pick_id;
+  req_op_e                                  pr_mshr_op;
   own_rsp_t                                 own_d;
   own_rsp_t                                 own_q;
   logic                                     pr_alloc;
@@ -188,7 +191,7 @@ module tn_mshr_cam
         end
       end
       svec = slot_hit_q[p] & slot_en_i;
-      if (done_i.valid && mshr_hit_q[p][done_i.mshr]) begin
+      if (done_i.valid && (mshr_hit_q[p] & mshr_onehot(done_i.mshr)) != '0) begin
         svec[done_i.slot] = 1'b1;
       end
       m_id = mshr_index(mvec);
@@ -282,6 +285,29 @@ module tn_mshr_cam
       end
     end
     pr_pick = 2'(ld_alloc[0]) + 2'(ld_alloc[1]);
+
+    // The loads take the first picks, so the probe gets the one after theirs
+    unique case (pr_pick)
+      2'd0: begin
+        pr_pick_ok = pick_ok_i[0];
+        pr_pick_id = pick_id_i[0];
+      end
+      2'd1: begin
+        pr_pick_ok = pick_ok_i[1];
+        pr_pick_id = pick_id_i[1];
+      end
+      default: begin
+        pr_pick_ok = pick_ok_i[2];
+        pr_pick_id = pick_id_i[2];
+      end
+    endcase
+
+    pr_mshr_op = REQ_READ_SHARED;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (pr_mshr_hit[m]) begin
+        pr_mshr_op = mshr_op_i[m];
+      end
+    end
   end
 
   always_comb begin
@@ -291,7 +317,7 @@ module tn_mshr_cam
     own_d.result      = OWN_RETRY;
 
     pr_alloc          = 1'b0;
-    pr_alloc_id       = pick_id_i[pr_pick];
+    pr_alloc_id       = pr_pick_id;
     pr_alloc_op       = REQ_READ_SHARED;
     pr_alloc_prefetch = 1'b0;
 
@@ -301,13 +327,13 @@ module tn_mshr_cam
         own_d.result = OWN_HELD;
       end else if (pr_mshr_hit != '0) begin
         // an ownership request merges, a ReadShared must finish first
-        if (mshr_op_i[pr_mshr_id] != REQ_READ_SHARED) begin
+        if (pr_mshr_op != REQ_READ_SHARED) begin
           own_d.result = OWN_MSHR;
           own_d.mshr   = pr_mshr_id;
         end
-      end else if (!pr_busy && pick_ok_i[pr_pick]) begin
+      end else if (!pr_busy && pr_pick_ok) begin
         own_d.result = OWN_MSHR;
-        own_d.mshr   = pick_id_i[pr_pick];
+        own_d.mshr   = pr_pick_id;
         pr_alloc     = 1'b1;
       end
     end else if (probe_q.valid && probe_q.kind == PROBE_PF) begin

@@ -113,16 +113,38 @@ module tn_mshr_issue
   end
 
   // REQUEST REGISTER
+  logic       [NumMshr-1:0] head_sel;
+  req_op_e                  head_op;
+  line_addr_t               head_line;
+  logic       [        2:0] head_word;
+  logic       [        7:0] head_be;
+
+  always_comb begin
+    head_sel  = mshr_onehot(head_id);
+    head_op   = REQ_READ_SHARED;
+    head_line = '0;
+    head_word = '0;
+    head_be   = '0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (head_sel[m]) begin
+        head_op   = mshr_op_i[m];
+        head_line = mshr_line_i[m];
+        head_word = mshr_word_i[m];
+        head_be   = mshr_be_i[m];
+      end
+    end
+  end
+
   always_comb begin
     req_next             = '0;
-    req_next.op          = mshr_op_i[head_id];
+    req_next.op          = head_op;
     req_next.id          = FabIdW'(head_id);
     req_next.keep_sharer = 1'b0;
-    if (mshr_op_i[head_id] == REQ_READ_UNCACHED || mshr_op_i[head_id] == REQ_WRITE_UNCACHED) begin
-      req_next.addr = {mshr_line_i[head_id], mshr_word_i[head_id], 3'b000};
-      req_next.be   = mshr_be_i[head_id];
+    if (head_op == REQ_READ_UNCACHED || head_op == REQ_WRITE_UNCACHED) begin
+      req_next.addr = {head_line, head_word, 3'b000};
+      req_next.be   = head_be;
     end else begin
-      req_next.addr = {mshr_line_i[head_id], {OffW{1'b0}}};
+      req_next.addr = {head_line, {OffW{1'b0}}};
       req_next.be   = '0;
     end
   end
@@ -165,7 +187,7 @@ module tn_mshr_issue
 
   // The beat leaves only after its REQ has gone.
   always_comb begin
-    wdat_valid_o  = unc_pop_valid && mshr_wdat_due_i[unc_head.id];
+    wdat_valid_o  = unc_pop_valid && (mshr_wdat_due_i & mshr_onehot(unc_head.id)) != '0;
     wdat_o        = '0;
     wdat_o.snoop  = 1'b0;
     wdat_o.id     = SnpIdW'(unc_head.id);

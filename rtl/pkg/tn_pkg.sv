@@ -143,6 +143,15 @@ package tn_pkg;
     return index;
   endfunction
 
+  // An index past the last MSHR selects none
+  function automatic logic [NumMshr-1:0] mshr_onehot(logic [MshrIdW-1:0] index);
+    logic [NumMshr-1:0] onehot;
+    for (int m = 0; m < NumMshr; m++) begin
+      onehot[m] = (index == MshrIdW'(m));
+    end
+    return onehot;
+  endfunction
+
   function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
     logic [FbIdW-1:0] index;
     index = '0;
