@@ -18,11 +18,15 @@ test:
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
 
 # ELABORATION CHECK
-# The synthesis build must hold no latch, combinational loop, undriven or multiply driven net.
+# The synthesis build must hold no latch, combinational loop, undriven or multiply driven net,
+# and no array read whose index can pass the end (SV-276), where simulation and the netlist differ.
 elab:
 	mkdir -p $(BUILD)/elab
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(SYN_LIST) 2>&1 \
 	  | tee $(BUILD)/elab/lint.log
+	@if grep -q 'SV-276' $(BUILD)/elab/lint.log; then \
+	  echo "elab: an array read can pass the end of its array (SV-276 in $(BUILD)/elab/lint.log)"; exit 1; \
+	fi
 
 # SYNTHESIS
 # Full size at 384 MHz, ASAP7 slow corner. Reports go to build/syn/; the run fails when the
