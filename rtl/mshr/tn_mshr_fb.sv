@@ -250,21 +250,28 @@ module tn_mshr_fb
       .gnt_o   (ready_gnt)
   );
 
-  // An install that ends while no other slot waits to be announced skips SL_READY.
+  // An install that ends while no announcement is queued is announced in its own cycle and
+  // skips SL_READY. The tag write is in that cycle too, so the replays read the new line.
   assign ready_load   = (ready_gnt != '0);
   assign ready_slot   = slot_index(ready_gnt);
-  assign ready_direct = inst_done_i.valid && inst_done_i.kind == INST_FILL && !ready_load;
+  assign ready_direct = inst_done_i.valid && inst_done_i.kind == INST_FILL && !ready_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
-      ready_q.valid <= ready_load || ready_direct;
-      ready_q.slot  <= ready_load ? ready_slot : inst_done_i.slot;
+      ready_q.valid <= ready_load;
+      ready_q.slot  <= ready_slot;
     end
   end
 
-  assign slot_ready_o = ready_q;
+  always_comb begin
+    slot_ready_o = ready_q;
+    if (ready_direct) begin
+      slot_ready_o.valid = 1'b1;
+      slot_ready_o.slot  = inst_done_i.slot;
+    end
+  end
 
   // FILL ACKNOWLEDGEMENT
   tn_rr_arb #(
@@ -464,6 +471,6 @@ module tn_mshr_fb
   `TN_COVER(InstallWithoutWait, inst_direct)
   `TN_COVER(ReadyWithoutWait, ready_direct)
   `TN_COVER(AckWithoutWait, srsp_from_slot && ack_gnt == '0)
-  `TN_COVER(ReadyQueued, inst_done_i.valid && inst_done_i.kind == INST_FILL && ready_load)
+  `TN_COVER(ReadyQueued, inst_done_i.valid && inst_done_i.kind == INST_FILL && ready_q.valid)
 
 endmodule
