@@ -20,7 +20,7 @@ Map
 offset         name              access     reset        contents
 =============  ================  =========  ===========  =====================================
 0x000          ``CTRL``          RW         0x0000_0001  scrub enable
-0x004          ``PF_CTRL``       RW         0x0008_0443  prefetcher configuration
+0x004          ``PF_CTRL``       RW         0x0808_0443  prefetcher configuration
 0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
 0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status
 0x014          ``ST_STATUS``     RO         0x0000_0001  store side status
@@ -59,6 +59,11 @@ bits     field            reset   meaning
                                   aborted
 20:16    ``THR_HIGH``     8       inside a transaction, prefetching stops when more
                                   than this many of the last 16 transactions aborted
+28:24    ``DISTANCE``     8       strides that a stride entry at full confidence
+                                  keeps proposed ahead of its last load, 1 to 31; a
+                                  write of 0 stores 1. Below full confidence, and
+                                  while the degree is throttled, the distance is the
+                                  degree, and it is never below the degree
 =======  ===============  ======  ===================================================
 
 Error injection

@@ -1285,7 +1285,7 @@ module tn_tb_tests
 
     // Reset values
     reg_expect(RegCtrl, 32'h0000_0001, "CTRL after reset");
-    reg_expect(RegPfCtrl, 32'h0008_0443, "PF_CTRL after reset");
+    reg_expect(RegPfCtrl, 32'h0808_0443, "PF_CTRL after reset");
     reg_expect(RegErrInj, 32'h0, "ERR_INJ after reset");
     reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after reset");
     reg_expect(RegStStatus, 32'h0000_0001, "ST_STATUS after reset");
@@ -1310,10 +1310,10 @@ module tn_tb_tests
     reg_expect(RegCtrl, 32'h0, "CTRL written with SCRUB_EN clear");
     reg_write(RegCtrl, 32'h1);
     reg_write(RegPfCtrl, 32'hffff_ffff);
-    reg_expect(RegPfCtrl, 32'h001f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
+    reg_expect(RegPfCtrl, 32'h1f1f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
     reg_write(RegPfCtrl, 32'h0008_0403);
-    reg_expect(RegPfCtrl, 32'h0008_0413, "PF_CTRL written with DEGREE 0 (stores 1)");
-    reg_write(RegPfCtrl, 32'h0008_0443);
+    reg_expect(RegPfCtrl, 32'h0108_0413, "PF_CTRL written with DEGREE and DISTANCE 0 (each stores 1)");
+    reg_write(RegPfCtrl, 32'h0808_0443);
     reg_write(RegErrInj, 32'hffff_ffec);
     reg_expect(RegErrInj, 32'h0, "ERR_INJ written with every unlisted bit");
     reg_write(RegIrqEnable, 32'hffff_ffff);

@@ -111,6 +111,7 @@ module tn_lsu
   logic        [NumLdPorts-1:0]               miss_ev;
   replay_e     [NumLdPorts-1:0]               replay_ev;
   err_rep_t    [NumLdPorts-1:0]               pipe_err;
+  logic        [NumLdPorts-1:0]               ltt_first;
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
     tn_lsu_pipe u_pipe (
@@ -127,6 +128,7 @@ module tn_lsu
         .replay_i      (replay[p]),
         .replay_stale_i(replay_stale[p]),
         .ltt_wr_o      (ltt_wr[p]),
+        .first_i       (ltt_first[p]),
         .slot_hold_o   (slot_hold[p]),
         .ntc_mask_o    (pipe_ntc[p]),
         .tag_req_o     (lp_tag_req_o[p]),
@@ -176,6 +178,7 @@ module tn_lsu
       .wr_i            (ltt_wr),
       .replay_o        (replay),
       .replay_stale_o  (replay_stale),
+      .wr_first_o      (ltt_first),
       .slot_hold_i     (slot_hold),
       .pipe_ntc_i      (pipe_ntc),
       .ret_valid_i     (ret_valid_i),

@@ -11,6 +11,7 @@ module tn_lsu_ltt
     input  ltt_wr_t     [NumLdPorts-1:0]              wr_i,
     output ltt_replay_t [NumLdPorts-1:0]              replay_o,
     output logic        [NumLdPorts-1:0]              replay_stale_o,
+    output logic        [NumLdPorts-1:0]              wr_first_o,      // first issue of the load
     input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
     input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
 
@@ -116,6 +117,30 @@ module tn_lsu_ltt
     for (int p = 0; p < NumLdPorts; p++) begin
       replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED;
     end
+  end
+
+  // FIRST ISSUE
+  // A core load told to replay comes back later, out of order with younger loads, so only its
+  // first issue trains the prefetcher. The mark clears when the load is answered otherwise.
+  logic [LqDepth-1:0] bounced_d, bounced_q;
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      wr_first_o[p] = !bounced_q[wr_i[p].lq_id];
+    end
+  end
+
+  always_comb begin
+    bounced_d = bounced_q;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid && !wr_i[p].replay) begin
+        bounced_d[wr_i[p].lq_id] = (wr_i[p].kind == LWR_KEEP);
+      end
+    end
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) bounced_d[ret_lq_id_i[k]] = 1'b0;
+    end
+    if (sq_valid_i) bounced_d = bounced_d & ~sq_mask_i;
   end
 
   // SLOT DONE
@@ -343,6 +368,7 @@ module tn_lsu_ltt
       holdoff_q   <= '0;
       installed_q <= '0;
       armed_q     <= '0;
+      bounced_q   <= '0;
       ntc_valid_q <= 1'b0;
       ntc_mask_q  <= '0;
     end else begin
@@ -351,6 +377,7 @@ module tn_lsu_ltt
       holdoff_q   <= holdoff_d;
       installed_q <= installed_d;
       armed_q     <= armed_d;
+      bounced_q   <= bounced_d;
       ntc_valid_q <= ntc_valid_d;
       ntc_mask_q  <= ntc_mask_d;
     end

@@ -20,6 +20,7 @@ module tn_lsu_pipe
     input  ltt_replay_t               replay_i,
     input  logic                      replay_stale_i,
     output ltt_wr_t                   ltt_wr_o,
+    input  logic                      first_i,   // the C3 load is on its first issue
     output slot_ev_t                  slot_hold_o,
     output logic        [LqDepth-1:0] ntc_mask_o,
 
@@ -448,7 +449,10 @@ module tn_lsu_pipe
   assign scrub_o.way = c3_q.way;
   assign scrub_o.half = c3_q.addr[OffW-1];
 
-  assign train_o.valid = c3_live && !c3_q.replay && (c3_q.kind == LD_HIT || c3_q.kind == LD_MISS);
+  // Every first issue of a core load trains, whatever its answer, so the prefetcher sees the
+  // program order even while the MSHRs are full.
+  assign train_o.valid = c3_live && !c3_q.replay && first_i
+                         && (c3_q.kind == LD_HIT || c3_q.kind == LD_MISS || c3_q.kind == LD_REPLAY);
   assign train_o.pc = c3_q.pc;
   assign train_o.line = c3_q.addr[PaW-1:OffW];
   assign train_o.miss = c3_q.kind == LD_MISS;

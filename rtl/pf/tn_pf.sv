@@ -19,10 +19,12 @@ module tn_pf
   `include "tn_assert.svh"
 
   localparam int unsigned MaxDegree = 4;
+  localparam int unsigned MaxDistance = (1 << PfDistW) - 1;
   localparam int unsigned NumCand = NumLdPorts * (MaxDegree + 1);  // next line and stride per port
   localparam int unsigned CandW = LineW + 1;
 
   typedef logic [2:0] degree_t;
+  typedef logic [PfDistW-1:0] distance_t;
 
   typedef struct packed {
     line_addr_t line;
@@ -53,19 +55,23 @@ module tn_pf
   // THROTTLE
   // Registered with the enables, because the abort history arrives late from the transaction
   // unit. The throttle therefore acts one cycle after the transaction state changes.
-  logic    in_txn;
-  logic    stop_d;
-  logic    stop_q;
-  degree_t degree_d;
-  degree_t degree_q;
-  logic    nextline_q;
-  logic    stride_q;
+  logic      in_txn;
+  logic      throttled;
+  logic      stop_d;
+  logic      stop_q;
+  degree_t   degree_d;
+  degree_t   degree_q;
+  distance_t distance_d;
+  distance_t distance_q;
+  logic      nextline_q;
+  logic      stride_q;
 
-  assign in_txn = txn_i.active;
-  assign stop_d = in_txn && abort_hist_i > cfg_i.pf_thr_high;
+  assign in_txn    = txn_i.active;
+  assign throttled = in_txn && abort_hist_i > cfg_i.pf_thr_low;
+  assign stop_d    = in_txn && abort_hist_i > cfg_i.pf_thr_high;
 
   always_comb begin
-    if (in_txn && abort_hist_i > cfg_i.pf_thr_low) begin
+    if (throttled) begin
       degree_d = degree_t'(1);
     end else if (cfg_i.pf_degree == '0) begin
       degree_d = degree_t'(1);
@@ -76,15 +82,28 @@ module tn_pf
     end
   end
 
+  // A throttled stream proposes only the next stride, and the distance is never below the degree
+  always_comb begin
+    if (throttled) begin
+      distance_d = distance_t'(1);
+    end else if (cfg_i.pf_distance < distance_t'(degree_d)) begin
+      distance_d = distance_t'(degree_d);
+    end else begin
+      distance_d = cfg_i.pf_distance;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop_q     <= 1'b0;
       degree_q   <= degree_t'(1);
+      distance_q <= distance_t'(1);
       nextline_q <= 1'b0;
       stride_q   <= 1'b0;
     end else begin
       stop_q     <= stop_d;
       degree_q   <= degree_d;
+      distance_q <= distance_d;
       nextline_q <= cfg_i.pf_nextline;
       stride_q   <= cfg_i.pf_stride;
     end
@@ -93,6 +112,7 @@ module tn_pf
   // STRIDE TABLE
   logic       [NumLdPorts-1:0][MaxDegree-1:0] stride_valid;
   logic       [NumLdPorts-1:0]                stride_near;
+  line_addr_t [NumLdPorts-1:0]                stride_near_line;
   line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] stride_line;
   logic       [NumLdPorts-1:0]                stride_txn;
   logic       [NumLdPorts-1:0][      PcW-1:0] train_pc;
@@ -106,19 +126,22 @@ module tn_pf
   end
 
   tn_pf_stride #(
-      .MaxDegree(MaxDegree)
+      .MaxDegree  (MaxDegree),
+      .MaxDistance(MaxDistance)
   ) u_stride (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .train_valid_i(train_valid),
-      .train_pc_i   (train_pc),
-      .train_line_i (train_line),
-      .train_txn_i  (train_txn),
-      .degree_i     (degree_q),
-      .cand_valid_o (stride_valid),
-      .cand_near_o  (stride_near),
-      .cand_line_o  (stride_line),
-      .cand_txn_o   (stride_txn)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .train_valid_i   (train_valid),
+      .train_pc_i      (train_pc),
+      .train_line_i    (train_line),
+      .train_txn_i     (train_txn),
+      .degree_i        (degree_q),
+      .distance_i      (distance_q),
+      .cand_valid_o    (stride_valid),
+      .cand_line_o     (stride_line),
+      .cand_txn_o      (stride_txn),
+      .cand_near_o     (stride_near),
+      .cand_near_line_o(stride_near_line)
   );
 
   // NEXT LINE
@@ -157,10 +180,10 @@ module tn_pf
       logic        next_dup;
       first = port * (MaxDegree + 1);
 
-      // A next line that a stride proposes too is sent once.
+      // A next line that a stride entry covers is not sent again
       next_dup = 1'b0;
       for (int unsigned lane = 0; lane < NumLdPorts; lane++) begin
-        if (stride_q && stride_near[lane] && stride_line[lane][0] == next_cand_q[1][port].line) begin
+        if (stride_q && stride_near[lane] && stride_near_line[lane] == next_cand_q[1][port].line) begin
           next_dup = 1'b1;
         end
       end
@@ -215,6 +238,7 @@ module tn_pf
   `TN_ASSERT_KNOWN(TrainValidKnown, train_valid)
   `TN_ASSERT_KNOWN(ProbeValidKnown, probe_o.valid)
   `TN_ASSERT(DegreeInRange, degree_q >= degree_t'(1) && degree_q <= degree_t'(MaxDegree))
+  `TN_ASSERT(DistanceInRange, distance_q >= distance_t'(degree_q) && distance_q != '0)
   `TN_ASSERT_NEVER(ProbeRiseWhileStopped, $past(stop_q) && probe_o.valid && !$past(probe_o.valid))
   `TN_COVER(ThrottledToOne, in_txn && abort_hist_i > cfg_i.pf_thr_low && !stop_d)
   `TN_COVER(Stopped, stop_q && probe_o.valid)

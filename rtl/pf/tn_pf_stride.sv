@@ -2,8 +2,10 @@
 module tn_pf_stride
   import tn_pkg::*;
 #(
-    parameter  int unsigned MaxDegree = 4,
-    localparam int unsigned AheadW    = $clog2(MaxDegree + 1)
+    parameter  int unsigned MaxDegree   = 4,
+    parameter  int unsigned MaxDistance = 31,
+    localparam int unsigned DegreeW     = $clog2(MaxDegree + 1),
+    localparam int unsigned AheadW      = $clog2(MaxDistance + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,13 +17,15 @@ module tn_pf_stride
     input logic       [NumLdPorts-1:0]          train_txn_i,
 
     // CONFIGURATION
-    input logic [AheadW-1:0] degree_i,
+    input logic [DegreeW-1:0] degree_i,    // new lines per training
+    input logic [ AheadW-1:0] distance_i,  // strides kept proposed at full confidence
 
-    // CANDIDATES (P3), ONE LANE PER PORT, AND WHETHER THE NEAREST LINE IS COVERED
+    // CANDIDATES (P3), ONE LANE PER PORT, AND THE NEXT STRIDE LINE IF THE ENTRY COVERS IT
     output logic       [NumLdPorts-1:0][MaxDegree-1:0] cand_valid_o,
-    output logic       [NumLdPorts-1:0]                cand_near_o,
     output line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] cand_line_o,
-    output logic       [NumLdPorts-1:0]                cand_txn_o
+    output logic       [NumLdPorts-1:0]                cand_txn_o,
+    output logic       [NumLdPorts-1:0]                cand_near_o,
+    output line_addr_t [NumLdPorts-1:0]                cand_near_line_o
 );
 
   `include "tn_assert.svh"
@@ -38,9 +42,11 @@ module tn_pf_stride
   typedef logic [PfEntries-1:0] entry_vec_t;
   typedef logic [StrideW-1:0] stride_t;
   typedef logic [1:0] conf_t;
+  typedef logic [1:0] strike_t;
   typedef logic [PcW-1:0] pc_t;
   typedef logic [LineW-LowW-1:0] hi_t;
   typedef logic [AheadW-1:0] ahead_t;
+  typedef logic [PageLineW-1:0] offset_t;
 
   localparam conf_t ConfMax = 2'd3;
   localparam conf_t ConfSure = 2'd2;  // proposes from here
@@ -56,6 +62,8 @@ module tn_pf_stride
     stride_t    stride;
     conf_t      conf;
     ahead_t     ahead;   // strides past the line proposed already
+    offset_t    front;   // page offset of the farthest of them
+    strike_t    strikes; // far trainings in a row
   } state_t;
 
   typedef struct packed {
@@ -63,10 +71,6 @@ module tn_pf_stride
     logic   moved;    // the line changed
     logic   matched;  // by the stored stride
   } step_t;
-
-  function automatic ahead_t ahead_less(ahead_t ahead, ahead_t strides);
-    return (ahead > strides) ? ahead - strides : '0;
-  endfunction
 
   // Only the low bits are subtracted, to keep the update stage short. The high bits are
   // compared with the training line's high part and its neighbours, which are formed a stage
@@ -88,35 +92,63 @@ module tn_pf_stride
   endfunction
 
   // Loads that replay reach the table out of order, so a confident entry takes a step of two
-  // strides as a match and leaves its line alone for a training behind it. The confidence still
+  // strides as a match and leaves its line alone for a training behind it. The confidence
   // drops on such a training, so an entry whose loads start again behind it learns afresh.
+  // A confident unit-stride stream is reordered most by replays while the MSHRs are full, so
+  // it also takes any step forward as a match and ignores a step back. A training more than a
+  // stride field away counts as a strike, and only the fourth strike in a row drops the
+  // confidence, so a load that waited long does not end the stream but a new one still does.
+  // The proposed lines lie in the page of the entry's line, so a step into the next page
+  // forgets them. A step is shorter than a page, so the offsets show the crossing.
   function automatic step_t train(state_t state, delta_t delta, line_addr_t line);
-    step_t step;
-    logic  single;
-    logic  double;
-    logic  behind;
+    step_t             step;
+    logic              single;
+    logic              double;
+    logic              unit;
+    logic              forward;
+    logic              behind;
+    logic              crossed;
+    logic [StrideW-1:0] lines;  // length of a forward step
     single = delta.fit && delta.stride == state.stride;
     double = delta.fit && state.stride[StrideW-1] == state.stride[StrideW-2]
           && delta.stride == (state.stride << 1);
     behind = delta.fit && delta.stride[StrideW-1] != state.stride[StrideW-1];
+    unit = state.conf >= ConfSure && (state.stride == StrideW'(1) || state.stride == '1);
+    forward = delta.fit && !delta.zero && !behind;
+    lines = state.stride[StrideW-1] ? StrideW'(-delta.stride) : delta.stride;
+    if (state.stride[StrideW-1]) begin
+      crossed = line[PageLineW-1:0] > state.line[PageLineW-1:0];
+    end else begin
+      crossed = line[PageLineW-1:0] < state.line[PageLineW-1:0];
+    end
 
     step.state = state;
     step.moved = 1'b0;
     step.matched = 1'b0;
     if (delta.zero) begin
       step.moved = 1'b0;
-    end else if (single || double) begin
+    end else if (single || double || (unit && forward)) begin
       step.moved       = 1'b1;
       step.matched     = 1'b1;
-      step.state.line  = line;
-      step.state.conf  = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
-      step.state.ahead = ahead_less(state.ahead, double ? ahead_t'(2) : ahead_t'(1));
+      step.state.line    = line;
+      step.state.conf    = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
+      step.state.strikes = '0;
+      if (32'(lines) >= 32'(state.ahead) || crossed) begin
+        step.state.ahead = '0;
+      end else begin
+        step.state.ahead = state.ahead - ahead_t'(lines);
+      end
+    end else if (unit && behind) begin
+      step.moved = 1'b0;
+    end else if (unit && !delta.fit && state.strikes != '1) begin
+      step.state.strikes = state.strikes + 1'b1;
     end else if (state.conf != '0 && behind) begin
       step.state.conf = state.conf - 1'b1;
     end else begin
-      step.moved       = 1'b1;
-      step.state.line  = line;
-      step.state.ahead = '0;
+      step.moved         = 1'b1;
+      step.state.line    = line;
+      step.state.ahead   = '0;
+      step.state.strikes = '0;
       if (state.conf != '0) begin
         step.state.conf = state.conf - 1'b1;
       end else begin
@@ -148,6 +180,8 @@ module tn_pf_stride
   logic       [PfEntries-1:0] entry_valid_q;
   conf_t      [PfEntries-1:0] entry_conf_q;
   ahead_t     [PfEntries-1:0] entry_ahead_q;
+  offset_t    [PfEntries-1:0] entry_front_q;
+  strike_t    [PfEntries-1:0] entry_strikes_q;
   pc_t        [PfEntries-1:0] entry_pc_q;
   line_addr_t [PfEntries-1:0] entry_line_q;
   stride_t    [PfEntries-1:0] entry_stride_q;
@@ -264,6 +298,7 @@ module tn_pf_stride
   logic       [NumLanes-1:0][MaxDegree-1:0] p2_cand_valid;
   line_addr_t [NumLanes-1:0][MaxDegree-1:0] p2_cand_line;
   logic       [NumLanes-1:0]                p2_cand_near;
+  line_addr_t [NumLanes-1:0]                p2_near_line;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
     state_t                       entry_state;
@@ -274,9 +309,12 @@ module tn_pf_stride
     step_t                        step_b;
     logic                         propose;
     logic   [LineW-PageLineW-1:0] page;
+    offset_t                      line_offset;
+    ahead_t                       limit;
+    logic                         from_front;
     logic   [      MaxDegree-1:0] usable;
-    logic   [      MaxDegree-1:0] fresh;
-    ahead_t                       reach;
+    ahead_t                       count;
+    offset_t                      front;
 
     always_comb begin
       entry_state = '0;
@@ -286,13 +324,15 @@ module tn_pf_stride
           entry_state.stride = entry_state.stride | entry_stride_q[entry];
           entry_state.conf   = entry_state.conf | entry_conf_q[entry];
           entry_state.ahead  = entry_state.ahead | entry_ahead_q[entry];
+          entry_state.front  = entry_state.front | entry_front_q[entry];
+          entry_state.strikes = entry_state.strikes | entry_strikes_q[entry];
         end
       end
     end
 
     // A new entry starts at the training line with no stride.
     always_comb begin
-      start = '{line: p2_line_q[lane], stride: '0, conf: '0, ahead: '0};
+      start = '{line: p2_line_q[lane], stride: '0, conf: '0, ahead: '0, front: '0, strikes: '0};
       delta_a = line_delta(p2_line_q[lane], p2_hi_dec_q[lane], p2_hi_inc_q[lane], entry_state.line);
       if (p2_hit_q[lane]) begin
         step_a = train(entry_state, delta_a, p2_line_q[lane]);
@@ -314,46 +354,77 @@ module tn_pf_stride
 
       // A match never changes the stride, so candidates use the stride read from the entry.
       if (step_b.moved) begin
-        propose = step_b.matched && step_b.state.conf >= ConfSure;
-        page    = p2_line_b_q[LineW-1:PageLineW];
+        propose     = step_b.matched && step_b.state.conf >= ConfSure;
+        page        = p2_line_b_q[LineW-1:PageLineW];
+        line_offset = p2_line_b_q[PageLineW-1:0];
       end else begin
-        propose = step_a.moved && step_a.matched && step_a.state.conf >= ConfSure;
-        page    = p2_line_q[lane][LineW-1:PageLineW];
+        propose     = step_a.moved && step_a.matched && step_a.state.conf >= ConfSure;
+        page        = p2_line_q[lane][LineW-1:PageLineW];
+        line_offset = p2_line_q[lane][PageLineW-1:0];
       end
+
+      // The distance grows from the degree to its full value at the highest confidence
+      limit      = (step_b.state.conf == ConfMax) ? distance_i : ahead_t'(degree_i);
+      from_front = step_b.state.ahead != '0;
     end
 
-    // Offsets from both possible bases are formed in parallel with the training steps.
+    // New lines continue from the farthest line proposed, or from the training line when
+    // the entry has proposed none past it. Offsets from the three bases are formed in
+    // parallel with the training steps.
     for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_cand
       logic signed [CandOffW-1:0] step_off;
       logic signed [CandOffW-1:0] offset_a;
       logic signed [CandOffW-1:0] offset_b;
+      logic signed [CandOffW-1:0] offset_front;
       logic signed [CandOffW-1:0] offset;
 
       assign step_off = signed'(CandOffW'(ahead)) * CandOffW'(signed'(entry_state.stride));
       assign offset_a = signed'(CandOffW'(p2_line_q[lane][PageLineW-1:0])) + step_off;
       assign offset_b = signed'(CandOffW'(p2_line_b_q[PageLineW-1:0])) + step_off;
-      assign offset = step_b.moved ? offset_b : offset_a;
+      assign offset_front = signed'(CandOffW'(entry_state.front)) + step_off;
 
-      assign usable[ahead-1] = offset[CandOffW-1:PageLineW] == '0 && ahead <= 32'(degree_i);
-      assign fresh[ahead-1] = ahead > 32'(step_b.state.ahead);
-      assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose && usable[ahead-1]
-                                         && fresh[ahead-1];
+      always_comb begin
+        if (from_front) begin
+          offset = offset_front;
+        end else if (step_b.moved) begin
+          offset = offset_b;
+        end else begin
+          offset = offset_a;
+        end
+      end
+
+      assign usable[ahead-1] = offset[CandOffW-1:PageLineW] == '0 && ahead <= 32'(degree_i)
+                            && 32'(step_b.state.ahead) + ahead <= 32'(limit);
+      assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose && usable[ahead-1];
       assign p2_cand_line[lane][ahead-1] = {page, offset[PageLineW-1:0]};
     end
 
-    // Usable candidates, in the page and the degree, are a prefix, so their count is the reach.
+    // Usable candidates, in the page, the degree and the distance, are a prefix, so their
+    // count is how far the entry moves ahead.
     always_comb begin
-      reach = '0;
+      count = '0;
+      front = step_b.state.front;
       for (int unsigned ahead = 0; ahead < MaxDegree; ahead++) begin
-        reach = reach + ahead_t'(usable[ahead]);
+        count = count + ahead_t'(usable[ahead]);
+        if (usable[ahead]) begin
+          front = p2_cand_line[lane][ahead][PageLineW-1:0];
+        end
       end
       new_state[lane] = step_b.state;
-      if (propose && reach > step_b.state.ahead) begin
-        new_state[lane].ahead = reach;
+      if (propose) begin
+        new_state[lane].ahead = step_b.state.ahead + count;
+        new_state[lane].front = front;
       end
     end
 
-    assign p2_cand_near[lane] = p2_valid_q[lane] && propose && usable[0];
+    // The next stride line is covered when it was proposed before or now
+    always_comb begin
+      logic signed [CandOffW-1:0] near_offset;
+      near_offset = signed'(CandOffW'(line_offset)) + CandOffW'(signed'(entry_state.stride));
+      p2_near_line[lane] = {page, near_offset[PageLineW-1:0]};
+      p2_cand_near[lane] = p2_valid_q[lane] && propose && near_offset[CandOffW-1:PageLineW] == '0
+                        && (from_front || usable[0]);
+    end
   end
 
   // TABLE WRITE
@@ -362,6 +433,8 @@ module tn_pf_stride
       entry_valid_q <= '0;
       entry_conf_q  <= '0;
       entry_ahead_q <= '0;
+      entry_front_q <= '0;
+      entry_strikes_q <= '0;
       alloc_ptr_q   <= '0;
     end else begin
       for (int unsigned entry = 0; entry < PfEntries; entry++) begin
@@ -370,6 +443,8 @@ module tn_pf_stride
             entry_valid_q[entry] <= 1'b1;
             entry_conf_q[entry]  <= new_state[lane].conf;
             entry_ahead_q[entry] <= new_state[lane].ahead;
+            entry_front_q[entry] <= new_state[lane].front;
+            entry_strikes_q[entry] <= new_state[lane].strikes;
           end
         end
       end
@@ -396,6 +471,7 @@ module tn_pf_stride
   // P3 CANDIDATES
   logic       [NumLanes-1:0][MaxDegree-1:0] cand_valid_q;
   logic       [NumLanes-1:0]                cand_near_q;
+  line_addr_t [NumLanes-1:0]                cand_near_line_q;
   line_addr_t [NumLanes-1:0][MaxDegree-1:0] cand_line_q;
   logic       [NumLanes-1:0]                cand_txn_q;
 
@@ -410,12 +486,14 @@ module tn_pf_stride
   end
 
   always_ff @(posedge clk_i) begin
-    cand_line_q <= p2_cand_line;
-    cand_txn_q  <= p2_txn_q;
+    cand_line_q      <= p2_cand_line;
+    cand_near_line_q <= p2_near_line;
+    cand_txn_q       <= p2_txn_q;
   end
 
   assign cand_valid_o = cand_valid_q;
   assign cand_near_o  = cand_near_q;
+  assign cand_near_line_o = cand_near_line_q;
   assign cand_line_o  = cand_line_q;
   assign cand_txn_o   = cand_txn_q;
 
@@ -429,7 +507,7 @@ module tn_pf_stride
   `TN_ASSERT_NEVER(PairedWithSecondLane, p2_paired_q && p2_valid_q[1])
   `TN_ASSERT_KNOWN(TrainValidKnown, train_valid_i)
   for (genvar entry = 0; entry < PfEntries; entry++) begin : gen_entry_assert
-    `TN_ASSERT(AheadInRange, entry_ahead_q[entry] <= ahead_t'(MaxDegree))
+    `TN_ASSERT(AheadInRange, entry_ahead_q[entry] <= ahead_t'(MaxDistance))
   end
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_assert
     for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_ahead_assert

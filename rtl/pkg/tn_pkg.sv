@@ -76,6 +76,7 @@ package tn_pkg;
   localparam int unsigned PfQDepth = 8;
   localparam int unsigned PageLineW = 6;  // 4 KiB page = 64 lines
   localparam int unsigned PfStrideW = PageLineW + 1;  // signed stride in lines, within a page
+  localparam int unsigned PfDistW = 5;  // stride multiples kept proposed, up to 31
 
   // APB AND COUNTERS
   localparam int unsigned ApbAddrW = 12;
@@ -660,6 +661,7 @@ package tn_pkg;
     logic             pf_nextline;
     logic             pf_stride;
     logic [2:0]       pf_degree;    // 1 to 4
+    logic [PfDistW-1:0] pf_distance;  // 1 to 31
     logic [HistW-1:0] pf_thr_low;   // aborts in 16 above which the degree drops to 1
     logic [HistW-1:0] pf_thr_high;  // aborts in 16 above which prefetching stops
     logic             scrub_en;

@@ -59,6 +59,7 @@ module tn_regs
       pf_nextline: 1'b1,
       pf_stride: 1'b1,
       pf_degree: 3'd4,
+      pf_distance: PfDistW'(8),
       pf_thr_low: HistW'(4),
       pf_thr_high: HistW'(8),
       scrub_en: 1'b1,
@@ -68,8 +69,8 @@ module tn_regs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{pwdata_i[31:21], pwdata_i[15:13], pwdata_i[7], pwdata_i[3:2],
-                           txn_i.commit_q, txn_i.abort_q};
+  assign unused_inputs = ^{pwdata_i[31:29], pwdata_i[23:21], pwdata_i[15:13], pwdata_i[7],
+                           pwdata_i[3:2], txn_i.commit_q, txn_i.abort_q};
 
   // APB PHASES
   // Read data and the address check are taken in the setup phase, so the access phase drives
@@ -139,6 +140,7 @@ module tn_regs
         cfg_q.pf_degree   <= degree_wr;
         cfg_q.pf_thr_low  <= pwdata_i[8+:HistW];
         cfg_q.pf_thr_high <= pwdata_i[16+:HistW];
+        cfg_q.pf_distance <= (pwdata_i[24+:PfDistW] == '0) ? PfDistW'(1) : pwdata_i[24+:PfDistW];
       end
       if (wr_err_inj) begin
         cfg_q.inj_data <= pwdata_i[1:0];
@@ -291,6 +293,7 @@ module tn_regs
           rdata[6:4]       = cfg_q.pf_degree;
           rdata[8+:HistW]  = cfg_q.pf_thr_low;
           rdata[16+:HistW] = cfg_q.pf_thr_high;
+          rdata[24+:PfDistW] = cfg_q.pf_distance;
         end
         AddrErrInj: begin
           rdata[1:0] = cfg_q.inj_data;
