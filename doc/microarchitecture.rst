@@ -80,7 +80,10 @@ and port 1 merges.
 ``mshr_done_i`` pulses when an MSHR's last beat lands, naming the fill buffer
 slot that now holds the line. Every load waiting on the MSHR then waits on the
 slot. ``slot_ready_i`` pulses when the slot's line has been installed (or, for
-an uncached read, when its data is in the slot). The table then replays every
+an uncached read, when its data is in the slot). For a fill it comes in the
+cycle of ``inst_done_o``, which is also the cycle of the tag write, unless an
+earlier announcement is still queued. In that case the slot waits in
+``SL_READY`` and is announced from a register, one slot a cycle. The table then replays every
 load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
 for every ``slot_ready_i``, after the last of those replays has passed C1 (at
 once if none waited). Only then does tn_mshr send the fill acknowledgement and
@@ -95,6 +98,56 @@ never declined. It may take a read-set way, or a write-set way after a capacity
 abort. A load that joins in the cycle of the M1 decision or later is too late.
 It is replayed at ``slot_ready_i`` like any other waiting load, and if the fill
 was declined it misses again.
+
+Prefetcher
+----------
+
+tn_pf takes one training a cycle from each load pipe in C3 and sends one probe a
+cycle into the M pipe. Only a core load's first issue trains it, whatever the
+answer (HIT, MISS or REPLAY). The load tracking table marks an LQ id when its
+load is told to replay and clears the mark at the next other answer, at retire
+and at squash. We train this way because loads that replay while the MSHRs are
+full come back long after younger ones, and a stride table trained on them sees
+no stride at all.
+
+Each stride entry holds the last line, the stride, a 2-bit confidence, the
+number of strides already proposed past the last line (``ahead``) and the page
+offset of the farthest of them (``front``). A training proposes new lines
+continuing from ``front``, at most ``DEGREE`` of them, until ``ahead`` reaches
+the entry's distance:
+
+========== ===========================================================
+confidence distance
+========== ===========================================================
+0, 1       nothing proposed
+2          ``DEGREE``
+3          ``PF_CTRL.DISTANCE``, and never below ``DEGREE``
+========== ===========================================================
+
+While the throttle holds the degree at 1 inside a transaction, the distance is 1
+too. Proposed lines stay in the page of the training line, and a step into the
+next page clears ``ahead``.
+
+A confident entry with a stride of one line is trained differently, because
+replayed loads still reach it out of order when a demand miss has to wait:
+
+- a step forward of any length is a match, and ``ahead`` drops by its length;
+- a step back is ignored;
+- a training more than a stride field (64 lines) away is a strike, and only the
+  fourth strike in a row lowers the confidence, so a load that waited long does
+  not end the stream but a new stream elsewhere is still learnt.
+
+A next-line candidate is dropped when a stride entry in the same cycle covers
+that line, either with a new proposal or with one made before.
+
+Note that a loop that starts again less than 64 lines behind a confident
+unit-stride entry is not learnt until it passes the entry's last line, because
+its trainings are steps back.
+
+A probe that finds no free prefetch MSHR at allocation is dropped, and its line
+is not proposed again. A distance far beyond what eight prefetch MSHRs can hold
+therefore wastes probes. The reset value of ``DISTANCE`` (8) was chosen by
+running ``stream_bw`` with distances from 5 to 20.
 
 Stores
 ------
