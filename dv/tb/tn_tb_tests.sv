@@ -1036,10 +1036,10 @@ module tn_tb_tests
         start = cycle;
         bytes_start = `L2.fill_bytes;
       end
-      // An MSHR frees at its last beat while its loads still wait for the install,
-      // so the core keeps 24 loads outstanding to hold all 16 demand MSHRs busy.
-      if (`CORE.in_flight() < 24 && `CORE.free_count() > 4) begin
-        void'(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400));
+      // The core keeps every LQ id it has free in flight, up to all 64
+      if (`CORE.free_count() > 0) begin
+        check(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400) >= 0,
+              "stream load found no free LQ id");
         next++;
       end
       @(posedge clk_i);
@@ -1285,7 +1285,7 @@ module tn_tb_tests
 
     // Reset values
     reg_expect(RegCtrl, 32'h0000_0001, "CTRL after reset");
-    reg_expect(RegPfCtrl, 32'h0008_0443, "PF_CTRL after reset");
+    reg_expect(RegPfCtrl, 32'h0808_0443, "PF_CTRL after reset");
     reg_expect(RegErrInj, 32'h0, "ERR_INJ after reset");
     reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after reset");
     reg_expect(RegStStatus, 32'h0000_0001, "ST_STATUS after reset");
@@ -1310,10 +1310,10 @@ module tn_tb_tests
     reg_expect(RegCtrl, 32'h0, "CTRL written with SCRUB_EN clear");
     reg_write(RegCtrl, 32'h1);
     reg_write(RegPfCtrl, 32'hffff_ffff);
-    reg_expect(RegPfCtrl, 32'h001f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
+    reg_expect(RegPfCtrl, 32'h1f1f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
     reg_write(RegPfCtrl, 32'h0008_0403);
-    reg_expect(RegPfCtrl, 32'h0008_0413, "PF_CTRL written with DEGREE 0 (stores 1)");
-    reg_write(RegPfCtrl, 32'h0008_0443);
+    reg_expect(RegPfCtrl, 32'h0108_0413, "PF_CTRL written with DEGREE and DISTANCE 0 (each stores 1)");
+    reg_write(RegPfCtrl, 32'h0808_0443);
     reg_write(RegErrInj, 32'hffff_ffec);
     reg_expect(RegErrInj, 32'h0, "ERR_INJ written with every unlisted bit");
     reg_write(RegIrqEnable, 32'hffff_ffff);
