@@ -18,6 +18,8 @@ file (``dv/tb/``)    contents
 ``tn_tb_tests``      run control (``+TEST``, ``+SEED``), helpers and the tests of
                      the main path, bad input and reset
 ``tn_tb_txn_tests``  transactional tests, targets and review cases
+``tn_tb_err_tests``  counter, error and reset tests, and the port monitor that
+                     counts events for the reference model
 ``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
                      notices, transaction commands and the abort acknowledgement
 ``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
@@ -26,6 +28,7 @@ file (``dv/tb/``)    contents
 ``tn_ref_model``     the reference model (a package)
 ``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
 ``tn_tb_cover``      the cover points of the test plan (see Coverage)
+``tn_ram_inject``    bit flips in the tag and data RAMs (see Error injection)
 ===================  ==========================================================
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
@@ -80,6 +83,33 @@ The L2 then sends this L1 SnpShared for peer reads of E, M and some S lines, and
 SnpInvalid for peer writes. Tests add L2 evictions (SnpInvalid with ``evict``).
 For the signature test the L2 also snoops lines on which this L1 is not listed.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+``ERR_INJ`` reaches only word 0 of an install row and tag copy 0, so the
+testbench also flips bits behind the RAM wrapper. ``tn_ram_inject`` is bound
+into every ``tn_ram_1r1w`` and finds its role from its instance path (the
+``g_copy`` index of a tag copy or the ``gen_bank`` index of a data bank). A
+test names a RAM, a row and a bit mask. From then on every read of the row
+returns its bits inverted, until a write covers them. The injector forces the
+wrapper's read data at the falling edge after the read, on top of what the RAM
+returned, and releases it after the next reading edge once the flops have
+sampled it. Every test that uses it checks that all 20 RAMs found their role.
+
+The injector relies on three facts of the design that the ports do not show:
+
+* the instance names above;
+* a tag row holds eight entries of 36 bits, way w at bit 36w;
+* a data row holds four codewords of 72 bits, word w at bit 72w, at the row
+  address of ``row_addr`` in ``tn_pkg``. Bits 72w and 72w + 1 fall in word w
+  whether the check bits follow each word or all four words.
+
+The way of a line is taken from the last install write to its set that the
+data injectors saw, so tests inject into a set that holds one line. The tests
+check the mapping through the ports: a single flip in a word comes back on
+the correction lane, and a flip in tag copy 0 or 1 replays the load of that
+port with ``RPL_TAG``.
+
 Reference model
 ---------------
 
@@ -115,6 +145,31 @@ the read set, and transactional stores the write set. The model checks:
   serialized, counting from six cycles after the line's retire;
 * an abort removes the uncommitted transactional stores, so every later load
   sees the values from before TBEGIN.
+
+Event counts
+~~~~~~~~~~~~
+
+The model keeps the expected value of every event counter since reset. A
+counter counts events, not cycles, so two replays of one cause on the two
+ports in one cycle add two. The monitor in ``tn_tb_err_tests`` counts what the
+ports show:
+
+* a HIT, MISS or REPLAY that answers a request three cycles after it was taken,
+  and a correction-lane return, in the counter of its port or replay cause. A
+  load that wakes after MISS and returns HIT was counted as a miss and is not
+  counted again;
+* stores taken, WriteBack and WriteClean requests, received snoops by kind,
+  snoop responses with data, outermost TBEGIN answers, commits and aborts by
+  cause;
+* a fill when its fill acknowledgement says installed;
+* a notice once per LQ id in ``ntc_mask_o``.
+
+Signature inserts and hits cannot be seen at the ports. The tests that need
+them report every install and every snoop to an absent line while a transaction
+runs, and every read-set line that they saw leave (by the notice of a parked
+load), and the model looks each one up in a signature built from those lines
+with the matrices of ``tn_sig_pkg``. Events that a test does not cause (ECC,
+tag repairs, prefetches, bad input) are expected to stay at zero.
 
 Where the cache chooses
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,6 +233,10 @@ test                          covers                                            
                               check of every line
 ``reset_first_access``        a load waiting through reset is taken in the first cycle ready  passes
                               is high, twice
+``reset_stale_state``         reset with 16 misses waiting and eight fill buffer slots        passes
+                              holding a first beat; the same LQ ids load the same lines in
+                              the first ready cycle, and each must miss and return after its
+                              own fill that follows the reset, with nothing logged
 ``random_init``               the mixed random test from a random two-state start of the      passes
                               cache
 ``mixed_random``              random loads of all sizes, wrong-path loads, stores, uncached   passes
@@ -215,8 +274,9 @@ test                          covers                                            
                               retires and conflicts
 ``txn_random``                random transactions against three peers with transactional      passes
                               traffic and L2 evictions
-``spurious_abort``            peers write only prefetched and wrong-path lines (figure        passes
-                              against 0.1%)
+``spurious_abort``            three peers write each next-line prefetched and wrong-path      passes
+                              line once, over 10,000 SnpInvalid counted while the
+                              transaction runs (figure against 0.1%)
 ``sig_accuracy``              read sets of n = 128 evicted lines, peers write lines never     passes
                               read (figure against 1.5 p(n))
 ``review_notice_late``        a late victim notice and a new request for the same line        passes
@@ -258,9 +318,11 @@ test                          covers                                            
                               hit)
 ``txn_abort_outside``         TABORT with no transaction (see below), then the lines and a    passes
                               following transaction
-``case_old_buffer_data``      X is M after a commit with its WriteClean held in the L2; a     fails: the fill of the set
-                              peer read, X evicted as the only R way, an L2 eviction, then    waits until the abort
-                              the WriteClean is dropped
+``case_old_buffer_data``      X is M after a commit with its WriteClean held in the L2; a     passes
+                              peer read (and, in a second round, a peer write) must get the
+                              committed data from the cache; a fill that can only take X's
+                              way waits until the WriteClean is acknowledged, then X leaves
+                              into the signature and an L2 eviction aborts (capacity)
 ``case_notice_upgrade``       X in S with its Upgrade waiting in the L2 is the only way       passes
                               outside the read set when a fill evicts it; the L2 evicts X,
                               then answers the Upgrade with data
@@ -283,7 +345,48 @@ test                          covers                                            
 ``tag_repair_once``           one tag parity injection: a port 0 load replays once with       fails: 3 replays, 2
                               ``RPL_TAG`` then hits, ``EV_TAG_REPAIR`` adds exactly one,      repairs counted
                               later loads of the set on both ports hit with no ``RPL_TAG``
+``counter_exact``             both ports hit a row every cycle, miss together, and replay     fails: two replays of one
+                              together with ``RPL_MSHR_FULL``; then 32 rounds install a       cause in one cycle count
+                              signature line while a SnpShared to another, absent one is      once
+                              moved a cycle later each round. Every counter must equal the
+                              model's count after each phase
+``uncorr_scrub``              a corrected load of word 1 of a read-set line asks for a scrub  fails: no abort
+                              that finds word 2 uncorrectable: abort (uncorrectable), notice
+                              to the executed load, ``ERR_ECC_UNCORR`` with the line's
+                              address, ``EV_ECC_UNCORR``, then ``LDERR_POISON``
+``uncorr_snoop``              a peer read of a dirty read-set line reads the bad word: abort  fails: no abort, no
+                              no later than the snoop's SRSP, data with poison, notice, log,  notice
+                              then ``LDERR_POISON``
+``uncorr_victim``             the dirty read-set line is the only way outside the write set   fails: no abort
+                              and a fill evicts it: abort, WriteBack with poison, notice,
+                              log, then ``LDERR_POISON`` from the L2
+``uncorr_clean``              the first transactional store to a dirty line reads the bad     fails: no abort, no
+                              word for its WriteClean: abort, WriteClean with poison,         notice
+                              notice, log
+``uncorr_drain``              a plain partial store into the bad word of a read-set line:     fails: no abort, no
+                              abort, notice, log, then ``LDERR_POISON``                       notice
+``uncorr_write_set``          a second, partial transactional store into the bad word of a    fails: no abort, no
+                              W line: abort, notice, log, no poisoned data leaves, and the    notice
+                              line then reads its data from before the transaction
+``uncorr_plain``              the scrub finds the bad word in a line outside the read and     fails: no notice
+                              write sets: no abort, notice, log, ``LDERR_POISON``, and the
+                              transaction commits
+``tag_copy_repair``           a parity flip in each tag copy in turn, found by port 0, port   passes
+                              1 (``RPL_TAG``), a snoop and an install; ``EV_TAG_REPAIR``
+                              moves, later loads hit on both ports, nothing is logged
+``tag_lost_clean``            every copy of a clean line's tag flipped: ``ERR_TAG_LOST``      passes
+                              alone, notice, no abort, the line is fetched again
+``tag_lost_dirty``            the same for a dirty line: ``ERR_TAG_LOST`` and                 passes
+                              ``ERR_DIRTY_LOST`` (``ERR_COUNT`` 2), and the store that was
+                              in the line is lost (the model drops it)
+``tag_lost_txn``              the same for a read-set line and a write-set line: abort with   passes
+                              cause uncorrectable
 ============================  ==============================================================  =======================
+
+The ``uncorr_`` tests follow the rules for uncorrectable errors found by the S
+and M pipes that are being written into the interface specification (section
+Uncorrectable errors). ``counter_exact`` follows the rule that a counter counts
+events, not cycles. On the design with both changes merged, all of them pass.
 
 The ``case_`` tests are the directed cases of Protocol models, section Cases
 for the testbench, and expect the outcomes given there. The case of a
@@ -302,12 +405,20 @@ reading that keeps the cache's state intact, and print the one they saw:
 * An uncached beat with the wrong beat number has no row in the errors table.
   The design logs ``ERR_FAB_DUP_BEAT``.
 
-Two cases have no test, because the ports cannot produce them. The L1 returns
+One case has no test, because the ports cannot produce it. The L1 returns
 each RSP credit in the cycle after it takes the message, and has granted its
 first RSP credit by the first cycle in which ready is high after reset, so an
 L2 that sends one RSP per cycle never goes beyond its credits. ``RPL_TAG`` on
-port 1 needs a parity error in tag copy 1, and ``ERR_INJ.TAG`` flips copy 0,
-which only load port 0 reads.
+port 1 needs a parity error in tag copy 1, which ``ERR_INJ.TAG`` cannot give,
+so ``tag_copy_repair`` flips it through the RAM injector.
+
+``case_old_buffer_data`` cannot reach the case of its protocol model, a snoop
+that finds X absent with old data in its writeback entry. A line is not evicted
+while it has a WriteBack or WriteClean outstanding, and the entry frees at the
+write acknowledgement, so a snoop that meets the old data always finds X
+present and is answered from the cache. The test checks that premise: a fill
+whose only possible victim is X does not complete while the WriteClean is
+held, X still hits, and ``EV_SIG_INSERT`` does not move.
 
 Figures
 ~~~~~~~
@@ -322,7 +433,8 @@ figure                              measured   target          test
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
 streaming fill, bytes per cycle     24.3       at least 28.8   ``stream_bw``
-spurious aborts per snoop           0 of 1102  below 0.001     ``spurious_abort``
+spurious aborts per snoop           0 of       below 0.001     ``spurious_abort``
+                                    10,066
 signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
 ==================================  =========  ==============  ==================
 
@@ -473,7 +585,9 @@ are missed:
 * ``RPL_TAG`` on port 1, which reads tag copy 1.
 
 These figures were measured before ``scrub_rewrite`` and ``tag_repair_once``
-were added.
+were added. ``tag_copy_repair`` and the ``tag_lost_`` tests now reach the three
+missed points in the simulator, but ``make coverage`` has not been run since,
+and the injector's forces have been built under Verilator but not run there.
 
 Formal proofs
 -------------
@@ -657,8 +771,9 @@ them again once they passed, and survived. ``stream_bw`` and
 Limits
 ------
 
-* ``ERR_TAG_LOST`` and ``ERR_DIRTY_LOST`` need every tag copy of a way to be
-  bad, and error injection flips only copy 0, so no test reaches them.
+* Errors in tag copies 1 to 3 and in words other than word 0 are injected
+  behind the RAM wrapper (see Error injection), which depends on instance names
+  and row layouts that the specification does not give.
 * The conflict rule for W lines is checked only through the abort causes and
   the data that leaves the cache. The model cannot see when a transactional
   store drains, so it does not require an abort for a snoop to a line that is
@@ -668,6 +783,13 @@ Limits
 * No test provokes a conflict against a finished transaction
   (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
   it.
-* Event counters are compared with the testbench's own counts for replays and
-  snoops only. A counter adds one per cycle, so two replays of one cause in one
-  cycle count once.
+* Every event counter is compared with the model in ``counter_exact`` only.
+  Other tests compare a few counters, some with the testbench's own counts.
+  The signature events are predicted from what the tests report, and
+  ``EV_SNP_SPEC_SAFE``, ``EV_PF_ISSUE``, ``EV_PF_USEFUL`` and the ECC and tag
+  counters are checked only at zero there.
+* A corrected load squashed before its correction-lane return is counted as a
+  hit by the design and not by the monitor. No test squashes one.
+* ``counter_exact`` does not show from the ports that the install and the snoop
+  looked the signature up in the same cycle. The SnpShared is swept from 13
+  cycles before the fill's last beat to 18 after it, which spans the install.
