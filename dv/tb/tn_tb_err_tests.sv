@@ -13,7 +13,6 @@ module tn_tb_err_tests
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
-  localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
@@ -262,7 +261,6 @@ module tn_tb_err_tests
     for (int k = 0; k < Rounds; k++) begin
       int tags[$];
       int lq_of[$];
-      int snoop_tag;
       int load_tag;
       longint unsigned start;
       logic [LqDepth-1:0] squash;
@@ -285,7 +283,7 @@ module tn_tb_err_tests
 
       start = cycle;
       load_tag = `CORE.load(k % 2, addr_of(gone_line[k]) + 8, SIZE_8);
-      snoop_tag = `L2.submit(OP_PEER_READ, 1 + k % 3, absent, '0, '0);
+      void'(`L2.submit(OP_PEER_READ, 1 + k % 3, absent, '0, '0));
       `L2.ops[`L2.ops.size() - 1].ready = start + 34 + k;
       while ((!`CORE.result_ready(load_tag) || `L2.busy_ops() != 0) && cycle - start < 2000) @(posedge clk_i);
       check(`CORE.result_ready(load_tag) && `CORE.result_kind[load_tag] == LD_HIT,
