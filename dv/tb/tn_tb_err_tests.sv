@@ -368,6 +368,16 @@ module tn_tb_err_tests
     check(lq >= 0 && notice_at[lq] >= since, $sformatf("%s: the executed load of the line got no notice", what));
   endtask
 
+  // The notice goes out in the cycle the error is found, and the ABORT follows in the next
+  task automatic expect_notice_with_abort(input int lq, input longint unsigned since, input longint unsigned at,
+                                          input string what);
+    expect_notice(lq, since, what);
+    if (lq >= 0 && at != 0 && notice_at[lq] >= since)
+      check(notice_at[lq] + 4 >= at && notice_at[lq] <= at + 4,
+            $sformatf("%s: notice at cycle %0d and ABORT at cycle %0d are more than four cycles apart", what,
+                      notice_at[lq], at));
+  endtask
+
   // The first abort after a cycle, with the cycle it was seen in
   task automatic expect_abort_after(input longint unsigned since, input cause_e cause, input string what,
                                     output longint unsigned at);
@@ -476,7 +486,7 @@ module tn_tb_err_tests
           $sformatf("scrub: the load of the word with one flipped bit answered %s after %0d cycles, expected a corrected HIT",
                     `CORE.result_kind[tag].name(), `CORE.result_latency[tag]));
     expect_abort_after(start, CAUSE_UNCORR, "scrub", at);
-    expect_notice(lq, start, "scrub");
+    expect_notice_with_abort(lq, start, at, "scrub");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "scrub");
     release_load(lq);
@@ -524,7 +534,7 @@ module tn_tb_err_tests
     check(answered != 0 && at != 0 && at <= answered,
           $sformatf("snoop: ABORT at cycle %0d, snoop response at cycle %0d", at, answered));
     check(`L2.poison_lines.exists(line), "snoop: the snoop data left without the poison bit");
-    expect_notice(lq, start, "snoop");
+    expect_notice_with_abort(lq, start, at, "snoop");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "snoop");
     release_load(lq);
@@ -592,7 +602,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line), 8'hff, 1);
     expect_abort_after(start, CAUSE_UNCORR, "clean", at);
-    expect_notice(lq, start, "clean");
+    expect_notice_with_abort(lq, start, at, "clean");
     after_abort();
     release_load(lq);
     `T.wait_quiet();
@@ -622,7 +632,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line) + 16, 8'h0f);
     expect_abort_after(start, CAUSE_UNCORR, "drain", at);
-    expect_notice(lq, start, "drain");
+    expect_notice_with_abort(lq, start, at, "drain");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "drain");
     release_load(lq);
@@ -654,7 +664,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line) + 16, 8'h0f, 1);
     expect_abort_after(start, CAUSE_UNCORR, "write set", at);
-    expect_notice(lq, start, "write set");
+    expect_notice_with_abort(lq, start, at, "write set");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "write set");
     release_load(lq);
