@@ -385,8 +385,10 @@ test                          covers                                            
 
 The ``uncorr_`` tests follow the rules for uncorrectable errors found by the S
 and M pipes that are being written into the interface specification (section
-Uncorrectable errors). ``counter_exact`` follows the rule that a counter counts
-events, not cycles. On the design with both changes merged, all of them pass.
+Uncorrectable errors). In the tests that abort, the notice of the executed load
+must come within four cycles of the ABORT. ``counter_exact`` follows the rule
+that a counter counts events, not cycles. On the design with both changes
+merged, all of them pass.
 
 The ``case_`` tests are the directed cases of Protocol models, section Cases
 for the testbench, and expect the outcomes given there. The case of a
