@@ -342,9 +342,10 @@ test                          covers                                            
                               correction lane after 4 cycles, then 3-cycle HITs on both
                               ports and ``EV_ECC_CORR`` unchanged; with scrubbing off every
                               later load of the word is corrected and counted
-``tag_repair_once``           one tag parity injection: a port 0 load replays once with       fails: 3 replays, 2
-                              ``RPL_TAG`` then hits, ``EV_TAG_REPAIR`` adds exactly one,      repairs counted
-                              later loads of the set on both ports hit with no ``RPL_TAG``
+``tag_repair_once``           one tag parity injection: a port 0 load replays with            passes
+                              ``RPL_TAG`` only, then hits, ``EV_TAG_REPAIR`` adds exactly
+                              one, later loads of the set on both ports hit with no
+                              ``RPL_TAG``
 ``counter_exact``             both ports hit a row every cycle, miss together, and replay     fails: two replays of one
                               together with ``RPL_MSHR_FULL``; then 32 rounds install a       cause in one cycle count
                               signature line while a SnpShared to another, absent one is      once

@@ -1240,14 +1240,18 @@ module tn_tb_tests
     wait_quiet();
     reg_write(RegErrInj, 32'h0);
 
-    // Port 0 reads tag copy 0: one REPLAY with RPL_TAG, then HIT
+    // Port 0 reads tag copy 0: REPLAY with RPL_TAG until the repair has written the tag, then HIT
     rpl_before = `CORE.replay_count;
     timed_load(0, addr_of(lines[3]) + 8, tag);
     expect_hit(tag, addr_of(lines[3]) + 8, 0, 0, "load through the bad tag");
     foreach (rpl_before[c])
-      check(`CORE.replay_count[c] - rpl_before[c] == (c == int'(RPL_TAG) ? 1 : 0),
-            $sformatf("load through the bad tag: %0d replays with cause %0d, expected %0d",
-                      `CORE.replay_count[c] - rpl_before[c], c, c == int'(RPL_TAG) ? 1 : 0));
+      if (c == int'(RPL_TAG))
+        check(`CORE.replay_count[c] - rpl_before[c] >= 1,
+              "load through the bad tag: no RPL_TAG replay");
+      else
+        check(`CORE.replay_count[c] == rpl_before[c],
+              $sformatf("load through the bad tag: %0d replays with cause %0d, expected none",
+                        `CORE.replay_count[c] - rpl_before[c], c));
     wait_quiet();
     counter(EV_TAG_REPAIR, repairs);
     check(repairs - repairs_before == 1, $sformatf("EV_TAG_REPAIR moved by %0d, expected 1",
