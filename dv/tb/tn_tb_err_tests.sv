@@ -775,7 +775,8 @@ module tn_tb_err_tests
       endcase
       `T.wait_quiet();
       `T.counter(EV_TAG_REPAIR, repairs);
-      check(repairs > repairs_before, $sformatf("%s: EV_TAG_REPAIR did not move", what));
+      check(repairs - repairs_before == 1, $sformatf("%s: EV_TAG_REPAIR moved by %0d, expected 1", what,
+                                                      repairs - repairs_before));
       tag_replays = `CORE.replay_count[RPL_TAG];
       lines.delete();
       lines.push_back(line);
