@@ -151,49 +151,27 @@ module tn_conflict
   end
 
   // EVENTS
-  // A snoop lookup and an install lookup can both hit in one cycle. The
-  // second hit is counted in a later cycle. Only more than 15 such cycles in
-  // a row, with no idle cycle to pay them back, lose a count.
-  localparam int unsigned OwedW = 4;
-
-  logic                sig_hit_s;
-  logic                sig_hit_m;
-  logic    [OwedW-1:0] hit_owed_q;
-  logic    [OwedW-1:0] hit_owed_d;
-  logic                hit_count;
-  ev_vec_t             ev_d;
-  ev_vec_t             ev_q;
+  logic    sig_hit_s;
+  logic    sig_hit_m;
+  ev_vec_t ev_d;
+  ev_vec_t ev_q;
 
   assign sig_hit_s = check & absent_sig_hit;
   assign sig_hit_m = sig_m_valid_q & sig_m_hit_o;
-  assign hit_count = sig_hit_s | sig_hit_m | (hit_owed_q != '0);
-
-  always_comb begin
-    hit_owed_d = hit_owed_q;
-    if (sig_hit_s && sig_hit_m) begin
-      if (hit_owed_q != '1) begin
-        hit_owed_d = hit_owed_q + OwedW'(1);
-      end
-    end else if (!sig_hit_s && !sig_hit_m && hit_owed_q != '0) begin
-      hit_owed_d = hit_owed_q - OwedW'(1);
-    end
-  end
 
   always_comb begin
     ev_d                    = '0;
-    ev_d[EV_SIG_INSERT]     = sig_insert & ~sig_clear;
-    ev_d[EV_SIG_HIT]        = hit_count;
-    ev_d[EV_SNP_SPEC_SAFE]  = check & line_clean & snp_check_i.state.p & ~snp_aborts;
-    ev_d[EV_STALE_CONFLICT] = cap_stale;
+    ev_d[EV_SIG_INSERT]     = EvCntW'(sig_insert && !sig_clear);
+    ev_d[EV_SIG_HIT]        = EvCntW'(sig_hit_s) + EvCntW'(sig_hit_m);
+    ev_d[EV_SNP_SPEC_SAFE]  = EvCntW'(check && line_clean && snp_check_i.state.p && !snp_aborts);
+    ev_d[EV_STALE_CONFLICT] = EvCntW'(cap_stale);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_owed_q <= '0;
-      ev_q       <= '0;
+      ev_q <= '0;
     end else begin
-      hit_owed_q <= hit_owed_d;
-      ev_q       <= ev_d;
+      ev_q <= ev_d;
     end
   end
 
@@ -214,6 +192,7 @@ module tn_conflict
   `TN_ASSERT_NEVER(SharedOnInvalidate, snp_verdict_o.answer_shared && snp_check_i.op == SNP_INVALID)
   `TN_ASSERT_NEVER(PrefetchOnlyConflicts, snp_aborts && line_clean)
   `TN_ASSERT_NEVER(WriteSetVictim, evict_i.valid && evict_i.state.w && txn_i.active)
+  `TN_ASSERT(SignatureHitsBound, ev_o[EV_SIG_HIT] <= EvCntW'(2))
 
 `ifndef TN_ASSERT_OFF
   // The S0 hash must belong to the snoop that reaches S1
@@ -232,10 +211,9 @@ module tn_conflict
 
   `TN_COVER(CoverSnoopSigAbort, snp_aborts && snp_cause == CAUSE_SIGNATURE)
   `TN_COVER(CoverSharedBySig, snp_answer_shared && !snp_check_i.present)
-  `TN_COVER(CoverSpecSafe, ev_d[EV_SNP_SPEC_SAFE])
+  `TN_COVER(CoverSpecSafe, ev_d[EV_SNP_SPEC_SAFE] != '0)
   `TN_COVER(CoverStaleCapacity, cap_stale)
   `TN_COVER(CoverInsertAtLookup, sig_insert && snp_check_i.valid && !snp_check_i.present)
   `TN_COVER(CoverBothHits, sig_hit_s && sig_hit_m)
-  `TN_COVER(CoverHitOwedFull, hit_owed_q == '1)
 
 endmodule

@@ -26,15 +26,11 @@ module tn_data
   localparam int unsigned NumPipes = 2;
   localparam int unsigned PipeS = 0;
   localparam int unsigned PipeM = 1;
-  localparam int unsigned NumReaders = NumLdPorts + NumPipes;
-  localparam int unsigned FoundW = $clog2(NumReaders + 1);
-  localparam int unsigned PendW = 3;  // error reads waiting for their event pulse
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowAddrW-1:0] row_t;
   typedef logic [RowW-1:0] row_data_t;
   typedef logic [CodeW-1:0] code_t;
-  typedef logic [PendW-1:0] pend_t;
   typedef logic [NumBanks-1:0] bank_vec_t;
   typedef logic [NumBanks*RowWords-1:0] word_vec_t;
 
@@ -308,37 +304,19 @@ module tn_data
   end
 
   // EVENTS
-  // Up to four reads a cycle can find an error but a counter takes one pulse a cycle, so
-  // the excess waits here. A burst that overflows the saturating count loses events.
-  logic  [FoundW-1:0] corr_found;
-  logic  [FoundW-1:0] uncorr_found;
-  pend_t              corr_pend_q;
-  pend_t              uncorr_pend_q;
-
-  assign corr_found   = FoundW'($countones({lp_ce, prd_ce}));
-  assign uncorr_found = FoundW'($countones({lp_ue, prd_ue}));
-
-  function automatic pend_t pend_next(pend_t pend, logic [FoundW-1:0] found);
-    logic [PendW:0] sum;
-    sum = {1'b0, pend} + (PendW + 1)'(found) - (PendW + 1)'(pend != '0);
-    return sum[PendW] ? '1 : sum[PendW-1:0];
-  endfunction
+  ev_vec_t ev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corr_pend_q   <= '0;
-      uncorr_pend_q <= '0;
+      ev_q <= '0;
     end else begin
-      corr_pend_q   <= pend_next(corr_pend_q, corr_found);
-      uncorr_pend_q <= pend_next(uncorr_pend_q, uncorr_found);
+      ev_q                <= '0;
+      ev_q[EV_ECC_CORR]   <= EvCntW'($countones({lp_ce, prd_ce}));
+      ev_q[EV_ECC_UNCORR] <= EvCntW'($countones({lp_ue, prd_ue}));
     end
   end
 
-  always_comb begin
-    ev_o                = '0;
-    ev_o[EV_ECC_CORR]   = (corr_pend_q != '0);
-    ev_o[EV_ECC_UNCORR] = (uncorr_pend_q != '0);
-  end
+  assign ev_o = ev_q;
 
   // ASSERTIONS
   `TN_ASSERT_INIT(BankSelectWidth, NumBanks == (1 << BankW))
@@ -363,6 +341,8 @@ module tn_data
   `TN_ASSERT_NEVER(CheckFlagsExclusive, |(lp_ce & lp_ue))
   `TN_COVER(InjectionSpent, inj_now)
   `TN_COVER(PortsShareRow, lp_read[0] && lp_read[1] && lp_rd_req_i[0].bank == lp_rd_req_i[1].bank)
-  `TN_COVER(CorrectedEventsQueued, corr_pend_q == '1)
+  `TN_ASSERT(ErrorReadsWithinReaders,
+             ev_o[EV_ECC_CORR] + ev_o[EV_ECC_UNCORR] <= EvCntW'(NumLdPorts + NumPipes))
+  `TN_COVER(CorrectedReadsTogether, ev_o[EV_ECC_CORR] > EvCntW'(1))
 
 endmodule

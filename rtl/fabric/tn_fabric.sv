@@ -69,7 +69,6 @@ module tn_fabric
   `include "tn_assert.svh"
 
   localparam int unsigned MaxCredits = 16;
-  localparam int unsigned BadCountW = 4;
   localparam int unsigned SnpCountW = $clog2(SnpQDepth + 1);
 
   // REQ
@@ -299,8 +298,6 @@ module tn_fabric
 
   logic                                     snp_bad;
   logic     [           5:0]                bad_vec;
-  logic     [   BadCountW:0]                bad_total;
-  logic     [ BadCountW-1:0]                bad_pending_q;
   err_rep_t [ErrSources-1:0]                err_new;
   logic     [ErrSources-1:0]                err_req;
   logic     [ErrSources-1:0]                err_gnt;
@@ -311,7 +308,7 @@ module tn_fabric
   /* verilator lint_on UNUSEDSIGNAL */
   err_rep_t                                 err_pick;
   err_rep_t                                 err_q;
-  logic                                     ev_bad_q;
+  ev_cnt_t                                  ev_bad_q;
 
   assign snp_bad = snp_valid_q && !snp_within;
   assign bad_vec = {
@@ -378,27 +375,11 @@ module tn_fabric
     end
   end
 
-  // Several bad messages can meet in one cycle, so the count drains one event per cycle.
-  always_comb begin
-    bad_total = {1'b0, bad_pending_q};
-    for (int unsigned i = 0; i < $bits(bad_vec); i++) begin
-      bad_total = bad_total + (BadCountW + 1)'(bad_vec[i]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ev_bad_q      <= 1'b0;
-      bad_pending_q <= '0;
+      ev_bad_q <= '0;
     end else begin
-      ev_bad_q <= (bad_total != '0);
-      if (bad_total == '0) begin
-        bad_pending_q <= '0;
-      end else if (bad_total > (BadCountW + 1)'({BadCountW{1'b1}})) begin
-        bad_pending_q <= '1;
-      end else begin
-        bad_pending_q <= BadCountW'(bad_total - 1'b1);
-      end
+      ev_bad_q <= EvCntW'($countones(bad_vec));
     end
   end
 
@@ -410,6 +391,7 @@ module tn_fabric
   assign err_o = err_q;
 
   // ASSERTIONS
+  `TN_ASSERT_INIT(BadInputPerChannel, $bits(bad_vec) == NumFabChannels)
   `TN_ASSERT_NEVER(SnoopQueueOverflow, snp_push && !snp_push_ready)
   `TN_ASSERT(SnoopsWithinQueue, snp_push |-> (snp_count < SnpCountW'(SnpQDepth)))
   `TN_ASSERT(SnoopPopHasHead, snp_q_pop_i |-> snp_q_valid_o)
@@ -433,6 +415,7 @@ module tn_fabric
                                  rdat_valid_i})
 
   // COVER
+  `TN_COVER(BadInputsTogether, ev_bad_q > EvCntW'(1))
   `TN_COVER(ErrorsWaiting, $countones(err_req) > 1)
   `TN_COVER(ErrorReportDropped, (err_req & ~err_push_ready) != '0)
   `TN_COVER(RspAndRdatBadTogether, (rsp_err != ERR_NONE) && (rdat_err != ERR_NONE))

@@ -165,9 +165,9 @@ module tn_lsu
   end
 
   // LOAD TRACKING TABLE
-  logic     noticed_retire;
-  logic     ltt_bad;
-  err_rep_t ltt_err;
+  logic     [           NumRetire-1:0] noticed_retire;
+  logic     [NumRetire+NumLdPorts-1:0] ltt_bad;  // free retires and busy LQ ids
+  err_rep_t                            ltt_err;
 
   tn_lsu_ltt u_ltt (
       .clk_i           (clk_i),
@@ -267,33 +267,43 @@ module tn_lsu
   // TRANSACTION EVENTS
   always_comb begin
     txn_ev_o                = pipe_txn_ev[0] | pipe_txn_ev[1];
-    txn_ev_o.noticed_retire = noticed_retire;
+    txn_ev_o.noticed_retire = |noticed_retire;
     txn_ev_o.no_txn_access  = txn_ev_o.no_txn_access || st_no_txn;
     txn_ev_o.uncacheable    = txn_ev_o.uncacheable || st_uncacheable;
   end
 
   // EVENTS
   // Counted a cycle late, to keep the retire lookup off the counter inputs
-  ev_vec_t ev_d, ev_q;
+  ev_vec_t                ev_d;
+  ev_vec_t                ev_q;
+  logic    [NumLdPorts-1:0] ld_misaligned;
+  logic    [  NumLdPorts:0] txn_bad;  // per load pipe and the store
+
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_ev_port
+    assign ld_misaligned[p] = pipe_err[p].valid && pipe_err[p].cause == ERR_LD_MISALIGNED;
+    assign txn_bad[p]       = pipe_txn_ev[p].no_txn_access || pipe_txn_ev[p].uncacheable;
+  end
+  assign txn_bad[NumLdPorts] = st_no_txn || st_uncacheable;
 
   always_comb begin
     ev_d               = '0;
-    ev_d[EV_LD0_HIT]   = hit_ev[0];
-    ev_d[EV_LD1_HIT]   = hit_ev[1];
-    ev_d[EV_LD0_MISS]  = miss_ev[0];
-    ev_d[EV_LD1_MISS]  = miss_ev[1];
-    ev_d[EV_ST_ACCEPT] = st_accept;
-    ev_d[EV_NOTICE]    = ntc_valid_o;
-    ev_d[EV_BAD_CORE]  = pipe_err[0].valid || pipe_err[1].valid || ltt_bad || smb_err.valid;
+    ev_d[EV_LD0_HIT]   = EvCntW'(hit_ev[0]);
+    ev_d[EV_LD1_HIT]   = EvCntW'(hit_ev[1]);
+    ev_d[EV_LD0_MISS]  = EvCntW'(miss_ev[0]);
+    ev_d[EV_LD1_MISS]  = EvCntW'(miss_ev[1]);
+    ev_d[EV_ST_ACCEPT] = EvCntW'(st_accept);
+    ev_d[EV_NOTICE]    = EvCntW'($countones(ntc_mask_o));
+    ev_d[EV_BAD_CORE]  = EvCntW'($countones({ld_misaligned, ltt_bad, smb_err.valid}));
+    ev_d[EV_BAD_TXN]   = EvCntW'($countones({txn_bad, noticed_retire}));
     for (int p = 0; p < NumLdPorts; p++) begin
       unique case (replay_ev[p])
-        RPL_BANK:       ev_d[EV_RPL_BANK] = 1'b1;
-        RPL_INSTALL:    ev_d[EV_RPL_INSTALL] = 1'b1;
-        RPL_SMB:        ev_d[EV_RPL_SMB] = 1'b1;
-        RPL_WB:         ev_d[EV_RPL_WB] = 1'b1;
-        RPL_MSHR_FULL:  ev_d[EV_RPL_MSHR_FULL] = 1'b1;
-        RPL_MERGE_FULL: ev_d[EV_RPL_MERGE_FULL] = 1'b1;
-        RPL_TAG:        ev_d[EV_RPL_TAG] = 1'b1;
+        RPL_BANK:       ev_d[EV_RPL_BANK] = ev_d[EV_RPL_BANK] + 1'b1;
+        RPL_INSTALL:    ev_d[EV_RPL_INSTALL] = ev_d[EV_RPL_INSTALL] + 1'b1;
+        RPL_SMB:        ev_d[EV_RPL_SMB] = ev_d[EV_RPL_SMB] + 1'b1;
+        RPL_WB:         ev_d[EV_RPL_WB] = ev_d[EV_RPL_WB] + 1'b1;
+        RPL_MSHR_FULL:  ev_d[EV_RPL_MSHR_FULL] = ev_d[EV_RPL_MSHR_FULL] + 1'b1;
+        RPL_MERGE_FULL: ev_d[EV_RPL_MERGE_FULL] = ev_d[EV_RPL_MERGE_FULL] + 1'b1;
+        RPL_TAG:        ev_d[EV_RPL_TAG] = ev_d[EV_RPL_TAG] + 1'b1;
         default:        ;
       endcase
     end
@@ -356,5 +366,19 @@ module tn_lsu
              own_probe_o.valid && !own_probe_ready_i && !txn_i.abort_q |=> own_probe_o.valid)
   `TN_ASSERT(UncStoreHeld_A, unc_st_valid_o && !unc_st_ready_i |=> unc_st_valid_o && $stable
                              (unc_st_o))
+
+`ifndef TN_ASSERT_OFF
+  // Each port gives one response a cycle, so at most one replay cause
+  ev_cnt_t replay_events;
+
+  always_comb begin
+    replay_events = '0;
+    for (int kind = EV_RPL_BANK; kind <= EV_RPL_TAG; kind++) begin
+      replay_events = replay_events + ev_q[kind];
+    end
+  end
+
+  `TN_ASSERT(ReplayEventsPerPort_A, replay_events <= EvCntW'(NumLdPorts))
+`endif
 
 endmodule

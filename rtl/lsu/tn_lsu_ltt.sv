@@ -20,7 +20,7 @@ module tn_lsu_ltt
     input  logic                                 sq_valid_i,
     input  logic      [  LqDepth-1:0]            sq_mask_i,
     output line_ref_t [NumRetire-1:0]            ret_rset_o,
-    output logic                                 noticed_retire_o,
+    output logic      [NumRetire-1:0]            noticed_retire_o,
 
     // FILLS
     input  mshr_done_t mshr_done_i,
@@ -34,9 +34,9 @@ module tn_lsu_ltt
     output logic      [LqDepth-1:0] ntc_mask_o,
 
     // STATUS
-    input  logic     txn_active_i,
-    output logic     bad_o,
-    output err_rep_t err_o
+    input  logic                                 txn_active_i,
+    output logic     [NumRetire+NumLdPorts-1:0] bad_o,
+    output err_rep_t                            err_o
 );
 
   `include "tn_assert.svh"
@@ -187,7 +187,7 @@ module tn_lsu_ltt
     end
   end
 
-  assign noticed_retire_o = |ret_noticed;
+  assign noticed_retire_o = ret_noticed;
 
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;
@@ -333,7 +333,7 @@ module tn_lsu_ltt
     end
   end
 
-  assign bad_o = |ret_free || |wr_busy;
+  assign bad_o = {ret_free, wr_busy};
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin

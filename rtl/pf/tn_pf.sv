@@ -206,7 +206,7 @@ module tn_pf
   // EVENTS
   always_comb begin
     ev_o              = '0;
-    ev_o[EV_PF_ISSUE] = probe_valid && probe_ready_i;
+    ev_o[EV_PF_ISSUE] = EvCntW'(probe_valid && probe_ready_i);
   end
 
   // ASSERTIONS

@@ -744,6 +744,28 @@ package tn_pkg;
     EV_COUNT
   } event_e;
 
-  typedef logic [EV_COUNT-1:0] ev_vec_t;
+  // A unit reports how many events of each kind it saw in a cycle, and the top sums the
+  // units. A notice can name every LQ id at once, which sets the width.
+  localparam int unsigned EvCntW = $clog2(LqDepth + 1);
+  localparam int unsigned NumFabChannels = 6;
+
+  typedef logic [EvCntW-1:0] ev_cnt_t;
+  typedef ev_cnt_t [EV_COUNT-1:0] ev_vec_t;
+
+  // Most events of one kind in one cycle, summed over the units
+  function automatic int unsigned ev_max(event_e ev);
+    unique case (ev)
+      EV_RPL_BANK, EV_RPL_INSTALL, EV_RPL_SMB, EV_RPL_WB, EV_RPL_MSHR_FULL, EV_RPL_MERGE_FULL,
+          EV_RPL_TAG, EV_PF_USEFUL:
+      return NumLdPorts;
+      EV_SIG_HIT: return 2;  // one snoop lookup and one install lookup
+      EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads
+      EV_BAD_FABRIC: return NumFabChannels;
+      EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
+      EV_BAD_TXN: return NumRetire + NumLdPorts + 3;
+      EV_NOTICE: return LqDepth;
+      default: return 1;
+    endcase
+  endfunction
 
 endpackage

@@ -217,10 +217,11 @@ module tn_regs
   end
 
   // EVENT COUNTERS
-  // Events are registered once here, because they arrive as a wide OR of every unit.
-  ev_vec_t                          ev_q;
-  logic    [EV_COUNT-1:0][CntW-1:0] cnt_q;
-  logic    [EV_COUNT-1:0]           cnt_wrap;
+  // Events are registered once here, because they arrive as a sum over every unit.
+  ev_vec_t                             ev_q;
+  logic    [EV_COUNT-1:0][   CntW-1:0] cnt_q;
+  logic    [EV_COUNT-1:0][     CntW:0] cnt_sum;
+  logic    [EV_COUNT-1:0]              cnt_wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,15 +232,16 @@ module tn_regs
   end
 
   for (genvar index = 0; index < EV_COUNT; index++) begin : gen_cnt
-    assign cnt_wrap[index] = ev_q[index] && (cnt_q[index] == '1) && !wr_cnt[index];
+    assign cnt_sum[index]  = {1'b0, cnt_q[index]} + (CntW + 1)'(ev_q[index]);
+    assign cnt_wrap[index] = cnt_sum[index][CntW] && !wr_cnt[index];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cnt_q[index] <= '0;
       end else if (wr_cnt[index]) begin
         cnt_q[index] <= CntW'(ev_q[index]);
-      end else if (ev_q[index]) begin
-        cnt_q[index] <= cnt_q[index] + 1'b1;
+      end else if (ev_q[index] != '0) begin
+        cnt_q[index] <= cnt_sum[index][CntW-1:0];
       end
     end
   end
@@ -362,8 +364,15 @@ module tn_regs
   for (genvar src = 0; src < NumErrSrc; src++) begin : gen_err_assert
     `TN_ASSERT(ReportHasCause, err_i[src].valid |-> err_i[src].cause != ERR_NONE)
   end
+  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_ev_assert
+    `TN_ASSERT(EventsWithinBound, ev_i[index] <= EvCntW'(ev_max(event_e'(index))))
+  end
   `TN_COVER(ErrorsSameCycle, err_num > 1)
   `TN_COVER(CounterWraps, |cnt_wrap)
+  `TN_COVER(TwoLoadHitEvents, ev_q[EV_LD0_HIT] != '0 && ev_q[EV_LD1_HIT] != '0)
+  `TN_COVER(TwoReplayEvents, ev_q[EV_RPL_BANK] > 1 || ev_q[EV_RPL_MSHR_FULL] > 1)
+  `TN_COVER(TwoSignatureHits, ev_q[EV_SIG_HIT] > 1)
+  `TN_COVER(SeveralNotices, ev_q[EV_NOTICE] > 1)
   `TN_COVER(ClearWithNewError, log_clear && err_any)
 
 endmodule

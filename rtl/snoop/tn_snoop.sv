@@ -242,7 +242,7 @@ module tn_snoop
       ev_q <= '0;
     end else begin
       ev_q              <= '0;
-      ev_q[EV_SNP_DATA] <= dat_push;
+      ev_q[EV_SNP_DATA] <= EvCntW'(dat_push);
     end
   end
 

@@ -140,7 +140,7 @@ module tn_tag
   line_ref_t                            inst_wr;
   line_state_t                          inst_state;
   line_ref_t                            upg_wr;
-  logic                                 pf_useful;
+  ev_cnt_t                              pf_useful;
   line_ref_t   [      2:0]              plru_touch;
   set_t                                 plru_rd_set;
   logic        [PlruW-1:0]              plru_bits;
@@ -505,12 +505,12 @@ module tn_tag
   // ===========================================================================
   always_comb begin
     ev_o                   = '0;
-    ev_o[EV_TAG_REPAIR]    = ev_repair;
-    ev_o[EV_FILL]          = ev_fill;
+    ev_o[EV_TAG_REPAIR]    = EvCntW'(ev_repair);
+    ev_o[EV_FILL]          = EvCntW'(ev_fill);
     ev_o[EV_PF_USEFUL]     = pf_useful;
-    ev_o[EV_SNP_SHARED]    = ev_snp_shared;
-    ev_o[EV_SNP_INV_PEER]  = ev_snp_inv_peer;
-    ev_o[EV_SNP_INV_EVICT] = ev_snp_inv_evict;
+    ev_o[EV_SNP_SHARED]    = EvCntW'(ev_snp_shared);
+    ev_o[EV_SNP_INV_PEER]  = EvCntW'(ev_snp_inv_peer);
+    ev_o[EV_SNP_INV_EVICT] = EvCntW'(ev_snp_inv_evict);
   end
 
   // ===========================================================================

@@ -38,7 +38,7 @@ module tn_tag_state
     input line_ref_t [NumLdPorts-1:0] pclr_i,
     input line_ref_t [NumLdPorts-1:0] poison_i,
 
-    output logic pf_useful_o
+    output ev_cnt_t pf_useful_o
 );
 
   `include "tn_assert.svh"
@@ -147,11 +147,20 @@ module tn_tag_state
   end
 
   // USEFUL PREFETCHES
+  // Both ports hitting one prefetched line in a cycle make one useful prefetch
+  logic [NumLdPorts-1:0] pclr_repeat;
+
   always_comb begin
-    pf_useful_o = 1'b0;
+    pf_useful_o = '0;
+    pclr_repeat = '0;
     for (int unsigned k = 0; k < NumLdPorts; k++) begin
-      if (pclr_i[k].valid && state_q[pclr_i[k].set][pclr_i[k].way].p) begin
-        pf_useful_o = 1'b1;
+      for (int unsigned j = 0; j < k; j++) begin
+        if (ref_hit(pclr_i[j], pclr_i[k].set, pclr_i[k].way)) begin
+          pclr_repeat[k] = 1'b1;
+        end
+      end
+      if (pclr_i[k].valid && !pclr_repeat[k] && state_q[pclr_i[k].set][pclr_i[k].way].p) begin
+        pf_useful_o = pf_useful_o + 1'b1;
       end
     end
   end
@@ -170,5 +179,6 @@ module tn_tag_state
                    state_q[upg_wr_i.set][upg_wr_i.way], commit_i, abort_i).mesi != MESI_S)
   `TN_ASSERT_KNOWN(CommitKnown, commit_i)
   `TN_ASSERT_KNOWN(AbortKnown, abort_i)
+  `TN_ASSERT(UsefulPerPort, pf_useful_o <= EvCntW'(NumLdPorts))
 
 endmodule

@@ -212,8 +212,25 @@ module tn_l1d
   ev_vec_t                                     ev_all;
   err_rep_t        [ NumErrSrc-1:0]            err;
 
-  assign ev_all = ev_lsu | ev_tag | ev_data | ev_mshr | ev_pf | ev_txn | ev_conflict | ev_wb
-                | ev_snoop | ev_fabric;
+  // EVENT SUM
+  // Each kind has one or two source units, so the other terms are constant zero and
+  // synthesis keeps at most one small adder per kind.
+  localparam int unsigned NumEvUnits = 10;
+
+  ev_vec_t [NumEvUnits-1:0] ev_unit;
+
+  assign ev_unit = {
+    ev_lsu, ev_tag, ev_data, ev_mshr, ev_pf, ev_txn, ev_conflict, ev_wb, ev_snoop, ev_fabric
+  };
+
+  always_comb begin
+    ev_all = '0;
+    for (int unsigned kind = 0; kind < EV_COUNT; kind++) begin
+      for (int unsigned unit = 0; unit < NumEvUnits; unit++) begin
+        ev_all[kind] = ev_all[kind] + ev_unit[unit][kind];
+      end
+    end
+  end
 
   // LOAD AND STORE SIDE
   tn_lsu u_lsu (

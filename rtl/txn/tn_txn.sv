@@ -197,7 +197,7 @@ module tn_txn
       rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0};
       for (int unsigned prio = 0; prio < NumCause; prio++) begin
         if (cause_first[prio]) begin
-          ev_d[PrioEvent[prio]] = 1'b1;
+          ev_d[PrioEvent[prio]] = EvCntW'(1);
         end
       end
     end else if (commit_now) begin
@@ -206,13 +206,13 @@ module tn_txn
       depth_d             = '0;
       rsp_valid_d         = 1'b1;
       rsp_d               = '{kind: TRSP_COMMIT, cause: CAUSE_NONE, depth: '0};
-      ev_d[EV_TXN_COMMIT] = 1'b1;
+      ev_d[EV_TXN_COMMIT] = EvCntW'(1);
     end else if (cmd_idle_abort) begin
       // TABORT outside a transaction is answered and acknowledged like an
       // abort, but there is no state to discard and no transaction to count.
       rsp_valid_d           = 1'b1;
       rsp_d                 = '{kind: TRSP_ABORT, cause: CAUSE_EXPLICIT, depth: '0};
-      ev_d[EV_ABT_EXPLICIT] = 1'b1;
+      ev_d[EV_ABT_EXPLICIT] = EvCntW'(1);
     end else if (cmd_while_aborting || cmd_no_begin) begin
       rsp_valid_d = 1'b1;
       rsp_d       = '{kind: TRSP_ILLEGAL, cause: CAUSE_ILLEGAL, depth: depth_q};
@@ -221,7 +221,7 @@ module tn_txn
       depth_d            = depth_q + DepthW'(1);
       rsp_valid_d        = 1'b1;
       rsp_d              = '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: depth_d};
-      ev_d[EV_TXN_BEGIN] = ~active_q;
+      ev_d[EV_TXN_BEGIN] = EvCntW'(!active_q);
     end else if (cmd_end && outermost) begin
       // Answered at the commit decision
       end_pending_d = 1'b1;
@@ -296,9 +296,10 @@ module tn_txn
     end
   end
 
+  // The load-store unit counts the illegal sequences that it raises
   always_comb begin
-    ev_next = ev_d;
-    ev_next[EV_BAD_TXN] = err_d.valid;
+    ev_next             = ev_d;
+    ev_next[EV_BAD_TXN] = EvCntW'(cmd_while_aborting || cmd_no_begin) + EvCntW'(ack_stray);
   end
 
   // REGISTERS

@@ -289,8 +289,8 @@ module tn_wb
       ev_q <= '0;
     end else begin
       ev_q                <= '0;
-      ev_q[EV_WRITEBACK]  <= req_fire && !wb_clean_q[req_idx];
-      ev_q[EV_WRITECLEAN] <= req_fire && wb_clean_q[req_idx];
+      ev_q[EV_WRITEBACK]  <= EvCntW'(req_fire && !wb_clean_q[req_idx]);
+      ev_q[EV_WRITECLEAN] <= EvCntW'(req_fire && wb_clean_q[req_idx]);
     end
   end
 

@@ -197,9 +197,7 @@ module tn_data_tb;
   int unsigned                  ev_uncorr_seen;
   int unsigned                  ev_corr_exp;
   int unsigned                  ev_uncorr_exp;
-  int unsigned                  backlog_corr;
-  int unsigned                  backlog_uncorr;
-  int unsigned                  backlog_max;
+  int unsigned                  found_max;  // most error reads found in one cycle
   int unsigned                  ev_corr_found;  // found in this cycle
   int unsigned                  ev_uncorr_found;
 
@@ -315,26 +313,21 @@ module tn_data_tb;
       end
     end
 
-    if (ev[EV_ECC_CORR] === 1'b1) ev_corr_seen++;
-    if (ev[EV_ECC_UNCORR] === 1'b1) ev_uncorr_seen++;
+    if (!$isunknown(ev[EV_ECC_CORR])) ev_corr_seen += 32'(ev[EV_ECC_CORR]);
+    if (!$isunknown(ev[EV_ECC_UNCORR])) ev_uncorr_seen += 32'(ev[EV_ECC_UNCORR]);
     for (int unsigned index = 0; index < EV_COUNT; index++) begin
-      if (index != EV_ECC_CORR && index != EV_ECC_UNCORR && ev[index] !== 1'b0) begin
-        fail($sformatf("ev_o[%0d] is %b; only the ECC events come from the data array", index,
+      if (index != EV_ECC_CORR && index != EV_ECC_UNCORR && ev[index] !== '0) begin
+        fail($sformatf("ev_o[%0d] is %0d; only the ECC events come from the data array", index,
                        ev[index]));
       end
     end
   endtask
 
-  // Backlog of found errors, drained at one event a cycle
+  // Every error read found is counted, however many meet in one cycle
   function automatic void count_found();
-    backlog_corr += ev_corr_found;
-    backlog_uncorr += ev_uncorr_found;
     ev_corr_exp += ev_corr_found;
     ev_uncorr_exp += ev_uncorr_found;
-    if (backlog_corr > backlog_max) backlog_max = backlog_corr;
-    if (backlog_uncorr > backlog_max) backlog_max = backlog_uncorr;
-    if (backlog_corr > 0) backlog_corr--;
-    if (backlog_uncorr > 0) backlog_uncorr--;
+    if (ev_corr_found + ev_uncorr_found > found_max) found_max = ev_corr_found + ev_uncorr_found;
     ev_corr_found   = 0;
     ev_uncorr_found = 0;
   endfunction
@@ -742,25 +735,15 @@ module tn_data_tb;
     end
     idle(16);
 
-    // Events: exact while the modelled backlog stayed well inside its seven entries
-    if (backlog_max <= 6) begin
-      if (ev_corr_seen != ev_corr_exp) begin
-        fail($sformatf("EV_ECC_CORR pulses %0d, expected %0d", ev_corr_seen, ev_corr_exp));
-      end
-      if (ev_uncorr_seen != ev_uncorr_exp) begin
-        fail($sformatf("EV_ECC_UNCORR pulses %0d, expected %0d", ev_uncorr_seen, ev_uncorr_exp));
-      end
-    end else begin
-      if (ev_corr_seen > ev_corr_exp || ev_corr_seen + backlog_max < ev_corr_exp) begin
-        fail($sformatf("EV_ECC_CORR pulses %0d, expected up to %0d", ev_corr_seen, ev_corr_exp));
-      end
-      if (ev_uncorr_seen > ev_uncorr_exp || ev_uncorr_seen + backlog_max < ev_uncorr_exp) begin
-        fail($sformatf("EV_ECC_UNCORR pulses %0d, expected up to %0d", ev_uncorr_seen,
-                       ev_uncorr_exp));
-      end
+    // Events: exact
+    if (ev_corr_seen != ev_corr_exp) begin
+      fail($sformatf("EV_ECC_CORR counts %0d, expected %0d", ev_corr_seen, ev_corr_exp));
+    end
+    if (ev_uncorr_seen != ev_uncorr_exp) begin
+      fail($sformatf("EV_ECC_UNCORR counts %0d, expected %0d", ev_uncorr_seen, ev_uncorr_exp));
     end
 
-    $display("checks %0d, cycles %0d, backlog peak %0d", checks, cycle, backlog_max);
+    $display("checks %0d, cycles %0d, error reads in one cycle up to %0d", checks, cycle, found_max);
     $display("cover: busy by pipe %0d, busy by port 0 %0d, shared rows %0d, after write %0d",
              cov_busy_pipe, cov_busy_port, cov_shared_row, cov_read_after_write);
     $display("cover: load ce %0d ue %0d, row ce %0d ue %0d, injections %0d", cov_ce_load,
