@@ -274,8 +274,8 @@ module tn_lsu
 
   // EVENTS
   // Counted a cycle late, to keep the retire lookup off the counter inputs
-  ev_vec_t                ev_d;
-  ev_vec_t                ev_q;
+  ev_vec_t                  ev_d;
+  ev_vec_t                  ev_q;
   logic    [NumLdPorts-1:0] ld_misaligned;
   logic    [  NumLdPorts:0] txn_bad;  // per load pipe and the store
 

@@ -34,7 +34,7 @@ module tn_lsu_ltt
     output logic      [LqDepth-1:0] ntc_mask_o,
 
     // STATUS
-    input  logic                                 txn_active_i,
+    input  logic                                txn_active_i,
     output logic     [NumRetire+NumLdPorts-1:0] bad_o,
     output err_rep_t                            err_o
 );

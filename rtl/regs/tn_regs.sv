@@ -218,10 +218,10 @@ module tn_regs
 
   // EVENT COUNTERS
   // Events are registered once here, because they arrive as a sum over every unit.
-  ev_vec_t                             ev_q;
-  logic    [EV_COUNT-1:0][   CntW-1:0] cnt_q;
-  logic    [EV_COUNT-1:0][     CntW:0] cnt_sum;
-  logic    [EV_COUNT-1:0]              cnt_wrap;
+  ev_vec_t                          ev_q;
+  logic    [EV_COUNT-1:0][CntW-1:0] cnt_q;
+  logic    [EV_COUNT-1:0][  CntW:0] cnt_sum;
+  logic    [EV_COUNT-1:0]           cnt_wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
