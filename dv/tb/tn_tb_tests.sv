@@ -462,14 +462,14 @@ module tn_tb_tests
     counter(EV_RPL_MSHR_FULL, ev_mshr);
     counter(EV_RPL_MERGE_FULL, ev_merge);
     counter(EV_RPL_SMB, ev_smb);
-    check(ev_bank == `CORE.replay_cycles[RPL_BANK], $sformatf("EV_RPL_BANK %0d, responses %0d", ev_bank,
-                                                             `CORE.replay_cycles[RPL_BANK]));
-    check(ev_mshr == `CORE.replay_cycles[RPL_MSHR_FULL], $sformatf("EV_RPL_MSHR_FULL %0d, responses %0d", ev_mshr,
-                                                                  `CORE.replay_cycles[RPL_MSHR_FULL]));
-    check(ev_merge == `CORE.replay_cycles[RPL_MERGE_FULL], $sformatf("EV_RPL_MERGE_FULL %0d, responses %0d",
-                                                                    ev_merge, `CORE.replay_cycles[RPL_MERGE_FULL]));
-    check(ev_smb == `CORE.replay_cycles[RPL_SMB], $sformatf("EV_RPL_SMB %0d, responses %0d", ev_smb,
-                                                           `CORE.replay_cycles[RPL_SMB]));
+    check(ev_bank == `CORE.replay_count[RPL_BANK], $sformatf("EV_RPL_BANK %0d, responses %0d", ev_bank,
+                                                             `CORE.replay_count[RPL_BANK]));
+    check(ev_mshr == `CORE.replay_count[RPL_MSHR_FULL], $sformatf("EV_RPL_MSHR_FULL %0d, responses %0d", ev_mshr,
+                                                                  `CORE.replay_count[RPL_MSHR_FULL]));
+    check(ev_merge == `CORE.replay_count[RPL_MERGE_FULL], $sformatf("EV_RPL_MERGE_FULL %0d, responses %0d",
+                                                                    ev_merge, `CORE.replay_count[RPL_MERGE_FULL]));
+    check(ev_smb == `CORE.replay_count[RPL_SMB], $sformatf("EV_RPL_SMB %0d, responses %0d", ev_smb,
+                                                           `CORE.replay_count[RPL_SMB]));
   endtask
 
   // A dirty victim sits in the writeback buffer; a miss to it replays
