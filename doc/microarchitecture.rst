@@ -227,3 +227,47 @@ victim was chosen first, in M1, so the line does not enter the read set, a
 transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
+
+Events
+------
+
+Every unit drives ``ev_o`` (``ev_vec_t``), which holds for each ``event_e``
+kind the number of events that the unit saw in the cycle, as an ``ev_cnt_t``
+of ``EvCntW`` bits. A unit does not merge two events of one kind. The top
+adds the ten ``ev_o`` vectors kind by kind, and tn_regs registers the sum
+before it adds each count to its 32-bit counter. Most kinds have one source,
+so the sum is a wire for them, and the widest step is one 32-bit add of a
+7-bit count per counter.
+
+==============  ==============================================================  ============
+unit            events                                                          most a cycle
+==============  ==============================================================  ============
+tn_lsu          hits and misses per port, ``EV_ST_ACCEPT``                      1
+tn_lsu          replays by cause, one per REPLAY response                       2
+tn_lsu          ``EV_NOTICE``, one per LQ id in ``ntc_mask_o``                  64
+tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     7
+                busy LQ ids)
+tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
+                uncached transactional accesses and noticed retires
+tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  2
+tn_txn          begins, commits, aborts by cause                                1
+tn_tag          fills, tag repairs, snoops by type                              1
+tn_tag          ``EV_PF_USEFUL``, one per line whose P bit a demand hit clears  2
+tn_data         ``EV_ECC_CORR`` and ``EV_ECC_UNCORR``, one per read             4
+tn_conflict     ``EV_SIG_HIT``, one per lookup that hits                        2
+tn_conflict     signature inserts, ``EV_SNP_SPEC_SAFE``, stale conflicts        1
+tn_wb           WriteBacks and WriteCleans                                      1
+tn_snoop        snoop responses with data                                       1
+tn_pf           prefetch probes                                                 1
+tn_fabric       ``EV_BAD_FABRIC``, one per bad message or credit return         6
+tn_mshr         none
+==============  ==============================================================  ============
+
+``ev_max`` in ``tn_pkg`` gives the bound of each kind summed over the units,
+and tn_regs asserts it on its input. tn_lsu asserts that the replay counts
+together stay within the two ports, tn_data that the two ECC counts stay within
+its four readers, and tn_conflict and tn_tag assert their bounds of two.
+
+Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
+from their pipe stage registers and the prefetch probe handshake. Either way
+an event reaches its counter two or three cycles after it is decided.

@@ -134,7 +134,7 @@ An event in the cycle of the clear wins and leaves the bit set.
 bit    field           set by
 =====  ==============  ============================================================
 0      ``ERR``         any error report, whether or not it is the one logged
-1      ``CNT_WRAP``    an event counter wrapping from 0xFFFF_FFFF to 0
+1      ``CNT_WRAP``    an event counter wrapping past 0xFFFF_FFFF
 =====  ==============  ============================================================
 
 The same layout is used in ``IRQ_ENABLE`` (0x030) and ``IRQ_STATUS`` (0x034).
@@ -144,10 +144,21 @@ Event counters
 
 Each ``event_e`` entry of ``tn_pkg`` has one 32-bit counter at offset
 0x100 + 4 × index, so the map follows the enum and a new event only has to be
-appended before ``EV_COUNT``. A counter adds one in every cycle where its
-event is reported, wraps to zero, and is cleared by a write of any value.
-Events reach the counters one cycle after they occur. An event that reaches a
-counter in the cycle of its clearing write is kept, so the counter then reads 1.
+appended before ``EV_COUNT``.
+
+A counter counts events, not cycles. When several events of its kind happen in
+one cycle, such as a replay with the same cause on both load ports, the
+counter adds all of them in one step. The table below says what one event is.
+A counter wraps modulo 2^32 and never saturates. A step that carries it past
+0xFFFF_FFFF sets ``IRQ_STATUS.CNT_WRAP``, and the counter keeps the remainder.
+A write of any value clears it.
+
+An event reaches its counter at most three cycles after the unit that reports
+it has decided it (a load's response in C3, a snoop's check in S1, an
+install), so a read taken once the block has been idle for three cycles
+returns the exact count. Events that reach a counter in the cycle of its
+clearing write are kept, so the counter then reads their number (1 for a
+single event).
 
 ========  =====  =========================  ===============================================
 offset    index  event                      counts
@@ -156,7 +167,8 @@ offset    index  event                      counts
 0x104     1      ``EV_LD1_HIT``             load hits on port 1
 0x108     2      ``EV_LD0_MISS``            load misses on port 0
 0x10C     3      ``EV_LD1_MISS``            load misses on port 1
-0x110     4      ``EV_RPL_BANK``            replays: data bank busy
+0x110     4      ``EV_RPL_BANK``            replays: data bank busy (one per REPLAY
+                                            response, both ports counted)
 0x114     5      ``EV_RPL_INSTALL``         replays: set between eviction and install
 0x118     6      ``EV_RPL_SMB``             replays: partial store buffer overlap
 0x11C     7      ``EV_RPL_WB``              replays: writeback or notice pending
@@ -164,7 +176,7 @@ offset    index  event                      counts
 0x124     9      ``EV_RPL_MERGE_FULL``      replays: no room to merge
 0x128     10     ``EV_RPL_TAG``             replays: tag parity error
 0x12C     11     ``EV_ST_ACCEPT``           stores taken by the store port
-0x130     12     ``EV_FILL``                line fills
+0x130     12     ``EV_FILL``                line fills installed
 0x134     13     ``EV_WRITEBACK``           WriteBacks sent
 0x138     14     ``EV_WRITECLEAN``          WriteCleans sent
 0x13C     15     ``EV_SNP_SHARED``          SnpShared received
@@ -185,23 +197,33 @@ offset    index  event                      counts
 0x178     30     ``EV_SNP_SPEC_SAFE``       snoops that hit a prefetched or unretired-only
                                             line and did not abort
 0x17C     31     ``EV_SIG_INSERT``          signature inserts
-0x180     32     ``EV_SIG_HIT``             signature hits
+0x180     32     ``EV_SIG_HIT``             signature hits, one per lookup (a snoop
+                                            and an install can both hit in one cycle)
 0x184     33     ``EV_PF_ISSUE``            prefetch probes sent to the M pipe
 0x188     34     ``EV_PF_USEFUL``           prefetched lines later hit by a demand load
+                                            (one per line, even when both ports hit
+                                            it in the same cycle)
 0x18C     35     ``EV_ECC_CORR``            reads that found a single-bit error
 0x190     36     ``EV_ECC_UNCORR``          reads that found an uncorrectable error
 0x194     37     ``EV_TAG_REPAIR``          tag repairs
-0x198     38     ``EV_BAD_FABRIC``          bad input from the fabric
-0x19C     39     ``EV_BAD_CORE``            bad input from the core
-0x1A0     40     ``EV_BAD_TXN``             illegal transaction sequences
+0x198     38     ``EV_BAD_FABRIC``          bad messages and credit returns from the
+                                            fabric, one per message or return
+0x19C     39     ``EV_BAD_CORE``            bad input from the core: misaligned loads
+                                            and stores, retires of free entries and
+                                            loads with the LQ id of a waiting load
+0x1A0     40     ``EV_BAD_TXN``             illegal transaction sequences, one per
+                                            command, acknowledgement, access or
+                                            retire
 0x1A4     41     ``EV_STALE_CONFLICT``      conflicts against a finished transaction
-0x1A8     42     ``EV_NOTICE``              invalidation notices sent
+0x1A8     42     ``EV_NOTICE``              loads noticed: one per LQ id set in
+                                            ``ntc_mask_o``
 ========  =====  =========================  ===============================================
 
 Offsets from 0x1AC to 0x1FC are unmapped.
 
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
-Up to four such reads can happen in one cycle, and the excess is passed on in
-the following cycles. If more than seven are waiting, the rest are not
-counted.
+Up to four such reads can happen in one cycle, and all of them are counted.
+A load that returns on the correction lane is also counted in its port's hit
+counter, and a load that returns ERROR for an uncorrectable error is counted in
+``EV_ECC_UNCORR`` only.

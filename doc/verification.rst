@@ -669,5 +669,6 @@ Limits
   (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
   it.
 * Event counters are compared with the testbench's own counts for replays and
-  snoops only. A counter adds one per cycle, so two replays of one cause in one
-  cycle count once.
+  snoops in ``merge_replays`` and ``snoop_states``, and with the reference
+  model for every counter in ``counter_exact``. No test yet names several
+  loads in one notice, so ``EV_NOTICE`` is checked only with one load a notice.
