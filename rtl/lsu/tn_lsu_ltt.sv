@@ -371,7 +371,7 @@ module tn_lsu_ltt
   `TN_ASSERT_NEVER(RsetWithoutTxn_A, |{ret_rset_o[0].valid, ret_rset_o[1].valid} && !txn_active_i)
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
-  `TN_COVER(NoticedRetire_C, noticed_retire_o)
+  `TN_COVER(NoticedRetire_C, |noticed_retire_o)
   `TN_COVER(EvictAtRetire_C, |ret_lost)
 
 endmodule
