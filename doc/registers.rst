@@ -224,6 +224,8 @@ Offsets from 0x1AC to 0x1FC are unmapped.
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
 Up to four such reads can happen in one cycle, and all of them are counted.
-A load that returns on the correction lane is also counted in its port's hit
-counter, and a load that returns ERROR for an uncorrectable error is counted in
-``EV_ECC_UNCORR`` only.
+A load with a single-bit error is counted in its port's hit counter in C3, so
+it stays counted when a squash in the next cycle removes its correction-lane
+return. A load that returns ERROR for an uncorrectable error is counted in
+``EV_ECC_UNCORR`` only. A load that wakes after MISS and returns HIT was
+counted as a miss and is not counted again.
