@@ -159,8 +159,8 @@ module tn_tag_state
           pclr_repeat[k] = 1'b1;
         end
       end
-      if (pclr_i[k].valid && !pclr_repeat[k] && state_q[pclr_i[k].set][pclr_i[k].way].p) begin
-        pf_useful_o = pf_useful_o + 1'b1;
+      if (pclr_i[k].valid && state_q[pclr_i[k].set][pclr_i[k].way].p) begin
+        pf_useful_o = pf_useful_o + EvCntW'(!pclr_repeat[k]);
       end
     end
   end
