@@ -13,7 +13,6 @@ module tn_tb_err_tests
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
-  localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
@@ -262,7 +261,6 @@ module tn_tb_err_tests
     for (int k = 0; k < Rounds; k++) begin
       int tags[$];
       int lq_of[$];
-      int snoop_tag;
       int load_tag;
       longint unsigned start;
       logic [LqDepth-1:0] squash;
@@ -285,7 +283,7 @@ module tn_tb_err_tests
 
       start = cycle;
       load_tag = `CORE.load(k % 2, addr_of(gone_line[k]) + 8, SIZE_8);
-      snoop_tag = `L2.submit(OP_PEER_READ, 1 + k % 3, absent, '0, '0);
+      void'(`L2.submit(OP_PEER_READ, 1 + k % 3, absent, '0, '0));
       `L2.ops[`L2.ops.size() - 1].ready = start + 34 + k;
       while ((!`CORE.result_ready(load_tag) || `L2.busy_ops() != 0) && cycle - start < 2000) @(posedge clk_i);
       check(`CORE.result_ready(load_tag) && `CORE.result_kind[load_tag] == LD_HIT,
@@ -368,6 +366,16 @@ module tn_tb_err_tests
     start = cycle;
     while (lq >= 0 && notice_at[lq] < since && cycle - start < 300) @(posedge clk_i);
     check(lq >= 0 && notice_at[lq] >= since, $sformatf("%s: the executed load of the line got no notice", what));
+  endtask
+
+  // The notice goes out in the cycle the error is found, and the ABORT follows in the next
+  task automatic expect_notice_with_abort(input int lq, input longint unsigned since, input longint unsigned at,
+                                          input string what);
+    expect_notice(lq, since, what);
+    if (lq >= 0 && at != 0 && notice_at[lq] >= since)
+      check(notice_at[lq] + 4 >= at && notice_at[lq] <= at + 4,
+            $sformatf("%s: notice at cycle %0d and ABORT at cycle %0d are more than four cycles apart", what,
+                      notice_at[lq], at));
   endtask
 
   // The first abort after a cycle, with the cycle it was seen in
@@ -478,7 +486,7 @@ module tn_tb_err_tests
           $sformatf("scrub: the load of the word with one flipped bit answered %s after %0d cycles, expected a corrected HIT",
                     `CORE.result_kind[tag].name(), `CORE.result_latency[tag]));
     expect_abort_after(start, CAUSE_UNCORR, "scrub", at);
-    expect_notice(lq, start, "scrub");
+    expect_notice_with_abort(lq, start, at, "scrub");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "scrub");
     release_load(lq);
@@ -526,7 +534,7 @@ module tn_tb_err_tests
     check(answered != 0 && at != 0 && at <= answered,
           $sformatf("snoop: ABORT at cycle %0d, snoop response at cycle %0d", at, answered));
     check(`L2.poison_lines.exists(line), "snoop: the snoop data left without the poison bit");
-    expect_notice(lq, start, "snoop");
+    expect_notice_with_abort(lq, start, at, "snoop");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "snoop");
     release_load(lq);
@@ -594,7 +602,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line), 8'hff, 1);
     expect_abort_after(start, CAUSE_UNCORR, "clean", at);
-    expect_notice(lq, start, "clean");
+    expect_notice_with_abort(lq, start, at, "clean");
     after_abort();
     release_load(lq);
     `T.wait_quiet();
@@ -624,7 +632,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line) + 16, 8'h0f);
     expect_abort_after(start, CAUSE_UNCORR, "drain", at);
-    expect_notice(lq, start, "drain");
+    expect_notice_with_abort(lq, start, at, "drain");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "drain");
     release_load(lq);
@@ -656,7 +664,7 @@ module tn_tb_err_tests
     start = cycle;
     `T.st(addr_of(line) + 16, 8'h0f, 1);
     expect_abort_after(start, CAUSE_UNCORR, "write set", at);
-    expect_notice(lq, start, "write set");
+    expect_notice_with_abort(lq, start, at, "write set");
     after_abort();
     expect_uncorr_logged(line, ecc_before, "write set");
     release_load(lq);
