@@ -42,6 +42,8 @@ module tn_l2_bfm
   bit          snoop_unlisted = 0;  // snoop this L1 even where it is not listed
   bit          interleave = 1;
   int unsigned evict_pct = 0;  // L2 evictions per thousand cycles
+  int unsigned peer_ready_min = 2;  // cycles from a submit to its serialization
+  int unsigned peer_ready_max = 8;
   bit          poison_lines[line_addr_t];
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
 
@@ -183,7 +185,7 @@ module tn_l2_bfm
     op.poison = 0;
     op.beats = 0;
     op.beats_needed = 0;
-    op.ready = cycle + rnd_range(2, 8);
+    op.ready = cycle + rnd_range(peer_ready_min, peer_ready_max);
     op.taken = cycle;
     op.snp_answered = 0;
     op.snp_data = 0;
@@ -534,6 +536,7 @@ module tn_l2_bfm
           if (ops[i].poison) poison_lines[line] = 1;
           tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
                                  ops[i].taken);
+          check_store_order(line);
           if (ops[i].kind == OP_WRITE_BACK) begin
             dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
             if (ops[i].keep) begin
@@ -571,6 +574,17 @@ module tn_l2_bfm
     endcase
   endfunction
 
+  // A line the L2 has just taken shows a store of this core. Every older store
+  // must be in a line this L1 owns, where it is already visible.
+  function automatic void check_store_order(line_addr_t line);
+    line_addr_t older[$];
+    tn_ref_model::older_store_lines(line, older);
+    foreach (older[k])
+      if (!(dut_of(older[k]) inside {MESI_E, MESI_M}))
+        fail($sformatf("line %h shows a store of this core younger than one to line %h, which this L1 does not own",
+                       line, older[k]));
+  endfunction
+
   // The snoop answered, or none was needed
   function automatic void finish_peer(int i);
     line_addr_t line;
@@ -583,6 +597,7 @@ module tn_l2_bfm
         mem[line] = ops[i].data;
         if (ops[i].poison) poison_lines[line] = 1;
         tn_ref_model::dut_line(line, ops[i].data, "snoop data", ops[i].snp_sent);
+        check_store_order(line);
       end
       if (ops[i].kind == OP_PEER_READ) begin
         dut_state[line] = ops[i].snp_shared ? MESI_S : MESI_I;
