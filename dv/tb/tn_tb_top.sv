@@ -231,6 +231,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_store_tests u_store_tests (
+    .clk_i(clk)
+  );
+
   tn_tb_tests u_tests (
     .clk_i (clk),
     .rst_no(rst_n)

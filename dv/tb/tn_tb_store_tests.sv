@@ -1,0 +1,732 @@
+module tn_tb_store_tests
+  import tn_pkg::*;
+  import tn_tb_pkg::*;
+(
+  input logic clk_i
+);
+
+`define CORE tn_tb_top.u_core
+`define L2 tn_tb_top.u_l2
+`define T tn_tb_top.u_tests
+`define TX tn_tb_top.u_txn_tests
+
+  // A store leaves the buffer within this many cycles of its line becoming
+  // owned: the M pipe state write (M0 to the install) and the drain (S0 to S6)
+  // are twelve stages, and the bound leaves room for the port registers and
+  // one arbitration loss in each pipe.
+  localparam int unsigned OwnBound = 32;
+  localparam int unsigned StreamStores = 1024;
+
+  // One process a test, so that each test's tasks are expanded in its own process
+  `define TN_STORE_TEST(NAME, BODY) \
+    initial begin \
+      wait (`T.go); \
+      if (`T.test_name == NAME) begin \
+        `T.claimed = 1; \
+        BODY; \
+        `T.test_done = 1; \
+      end \
+    end
+
+  `TN_STORE_TEST("store_bw_rows", test_bw_rows())
+  `TN_STORE_TEST("store_bw_row", test_bw_row())
+  `TN_STORE_TEST("store_bw_line", test_bw_line())
+  `TN_STORE_TEST("store_bw_mixed", test_bw_mixed())
+  `TN_STORE_TEST("drain_order_loss", test_order_loss())
+  `TN_STORE_TEST("drain_abort", test_drain_abort())
+  `TN_STORE_TEST("drain_snoop_between", test_snoop_between())
+  `TN_STORE_TEST("drain_evict", test_drain_evict())
+  `TN_STORE_TEST("upgrade_single", test_upgrade_single())
+  `TN_STORE_TEST("upgrade_stream", test_upgrade_stream())
+  `TN_STORE_TEST("upgrade_lost_snoop", test_upgrade_lost_snoop())
+  `TN_STORE_TEST("upgrade_lost_evict", test_upgrade_lost_evict())
+
+  // ===========================================================================
+  // PORT MONITOR
+  // ===========================================================================
+  bit                id_known[32];
+  line_addr_t        id_line[32];
+  req_op_e           id_op[32];
+  int unsigned       id_beats[32];
+  longint unsigned   own_at[line_addr_t];  // dataless grant, or last beat of an ownership answer with data
+  bit                own_data[line_addr_t];
+  longint unsigned   grant_at[line_addr_t];
+  longint unsigned   first_beat_at[line_addr_t];
+  longint unsigned   upgrade_sent_at[line_addr_t];
+  logic [FabIdW-1:0] upgrade_id[line_addr_t];
+  longint unsigned   unique_sent_at[line_addr_t];
+  logic [FabIdW-1:0] unique_id[line_addr_t];
+  int unsigned       own_requests[line_addr_t];  // Upgrades and ReadUniques
+  bit                ack_installed[line_addr_t];
+  bit                ack_keep[line_addr_t];
+  int unsigned       writebacks[line_addr_t];
+  longint unsigned   taken_at[$];  // every accepted store
+  longint unsigned   snoop_at[$];
+
+  always @(posedge clk_i) begin
+    if (tn_tb_top.req_valid) begin
+      fab_req_t   r;
+      line_addr_t line;
+      r = tn_tb_top.req;
+      line = line_of(r.addr);
+      id_known[r.id] = 1;
+      id_line[r.id] = line;
+      id_op[r.id] = r.op;
+      id_beats[r.id] = 0;
+      case (r.op)
+        REQ_UPGRADE: begin
+          upgrade_sent_at[line] = cycle;
+          upgrade_id[line] = r.id;
+        end
+        REQ_READ_UNIQUE: begin
+          unique_sent_at[line] = cycle;
+          unique_id[line] = r.id;
+        end
+        REQ_WRITE_BACK: writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
+        default: ;
+      endcase
+      if (r.op inside {REQ_UPGRADE, REQ_READ_UNIQUE})
+        own_requests[line] = own_requests.exists(line) ? own_requests[line] + 1 : 1;
+    end
+
+    if (tn_tb_top.rsp_valid && tn_tb_top.rsp.op == RSP_GRANT && id_known[tn_tb_top.rsp.id] &&
+        id_op[tn_tb_top.rsp.id] == REQ_UPGRADE) begin
+      own_at[id_line[tn_tb_top.rsp.id]] = cycle;
+      own_data[id_line[tn_tb_top.rsp.id]] = 0;
+      grant_at[id_line[tn_tb_top.rsp.id]] = cycle;
+    end
+
+    if (tn_tb_top.rdat_valid && id_known[tn_tb_top.rdat.id]) begin
+      logic [FabIdW-1:0] id;
+      id = tn_tb_top.rdat.id;
+      id_beats[id]++;
+      if (id_beats[id] == 1) first_beat_at[id_line[id]] = cycle;
+      if (id_beats[id] == 2 && id_op[id] inside {REQ_UPGRADE, REQ_READ_UNIQUE}) begin
+        own_at[id_line[id]] = cycle;
+        own_data[id_line[id]] = 1;
+      end
+    end
+
+    if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_FILL_ACK) begin
+      ack_installed[tn_tb_top.srsp.line] = tn_tb_top.srsp.installed;
+      ack_keep[tn_tb_top.srsp.line] = tn_tb_top.srsp.keep_sharer;
+    end
+
+    if (tn_tb_top.st_req_valid && tn_tb_top.st_req_ready) taken_at.push_back(cycle);
+    if (tn_tb_top.snp_valid) snoop_at.push_back(cycle);
+  end
+
+  // ===========================================================================
+  // HELPERS
+  // ===========================================================================
+  function automatic bit holds(bit ok, string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  function automatic int unsigned taken();
+    return taken_at.size();
+  endfunction
+
+  function automatic int unsigned pending_on(line_addr_t line);
+    int unsigned n;
+    n = 0;
+    foreach (tn_ref_model::pending[i])
+      if (!tn_ref_model::pending[i].uncached && line_of(tn_ref_model::pending[i].addr) == line) n++;
+    return n;
+  endfunction
+
+  task automatic wait_taken(int unsigned count, int unsigned timeout = 2000);
+    longint unsigned start;
+    start = cycle;
+    while (taken() < count && cycle - start < timeout) @(posedge clk_i);
+    check(taken() >= count, $sformatf("store %0d not taken in %0d cycles", count, timeout));
+  endtask
+
+  // Returns the cycle in which the store side was first seen idle
+  task automatic wait_idle(output longint unsigned at, input int unsigned timeout = 4000);
+    longint unsigned start;
+    start = cycle;
+    while (!tn_tb_top.st_idle && cycle - start < timeout) @(posedge clk_i);
+    check(tn_tb_top.st_idle, $sformatf("store side not idle after %0d cycles", timeout));
+    at = cycle;
+  endtask
+
+  task automatic wait_op(int unsigned tag, int unsigned timeout = 3000);
+    longint unsigned start;
+    start = cycle;
+    while (!`L2.op_done(tag) && cycle - start < timeout) @(posedge clk_i);
+    check(`L2.op_done(tag), $sformatf("L2 operation %0d not done after %0d cycles", tag, timeout));
+  endtask
+
+  task automatic wait_own(line_addr_t line, bit data, int unsigned timeout = 1000);
+    longint unsigned start;
+    start = cycle;
+    while (!(own_at.exists(line) && (!data || own_data[line])) && cycle - start < timeout) @(posedge clk_i);
+    check(own_at.exists(line) && (!data || own_data[line]),
+          $sformatf("no ownership answer%s for line %h after %0d cycles", data ? " with data" : "", line, timeout));
+  endtask
+
+  task automatic pf_off();
+    `T.reg_write(12'h004, 32'h0008_0420);
+  endtask
+
+  task automatic quiet_link();
+    `L2.credit_stall_pct = 0;
+    `L2.req_stall_pct = 0;
+    `L2.send_stall_pct = 0;
+  endtask
+
+  task automatic set_latency(int unsigned low, int unsigned high);
+    `L2.latency_min = low;
+    `L2.latency_max = high;
+  endtask
+
+  // A store to each line, so that every line is held in E or M
+  task automatic own(line_addr_t lines[$]);
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+    `T.wait_quiet();
+    foreach (lines[i])
+      check(`L2.dut_of(lines[i]) inside {MESI_E, MESI_M}, $sformatf("line %h is %s at the L2 after a store",
+                                                                   lines[i], mesi_name(`L2.dut_of(lines[i]))));
+  endtask
+
+  // A load of each line with every grant in S
+  task automatic share(line_addr_t lines[$]);
+    int unsigned shared_pct;
+    shared_pct = `L2.grant_shared_pct;
+    `L2.grant_shared_pct = 100;
+    `T.sweep(lines);
+    `T.wait_quiet();
+    `L2.grant_shared_pct = shared_pct;
+    foreach (lines[i])
+      check(`L2.dut_of(lines[i]) == MESI_S, $sformatf("line %h is %s at the L2 after a shared read", lines[i],
+                                                     mesi_name(`L2.dut_of(lines[i]))));
+  endtask
+
+  // Loads, peer reads and L2 evictions show what the cache holds, then dirty
+  // victims of two sets leave as WriteBacks
+  task automatic expose(line_addr_t lines[$], int unsigned base);
+    int unsigned wb_before;
+    `T.wait_quiet();
+    `T.sweep(lines);
+    foreach (lines[i])
+      case (i % 4)
+        0: void'(`L2.submit(OP_PEER_READ, 1 + i % 3, lines[i], '0, '0));
+        1: void'(`L2.submit(OP_EVICT, 0, lines[i], '0, '0));
+        default: ;
+      endcase
+    `T.wait_quiet();
+    wb_before = `L2.writebacks_seen;
+    for (int k = 2; k < 4 && k < lines.size(); k++) begin
+      line_addr_t others[$];
+      for (int i = 0; i < NumWays; i++) others.push_back(make_line(base + 8 * k + i, line_set(lines[k])));
+      `T.sweep(others);
+    end
+    `T.wait_quiet();
+    check(`L2.writebacks_seen > wb_before, "no dirty line left as a WriteBack");
+    `T.sweep(lines);
+    `T.wait_quiet();
+  endtask
+
+  // ===========================================================================
+  // STORE BANDWIDTH
+  // ===========================================================================
+  // The core offers one store a cycle from the list. The figure is the stores
+  // taken over the cycles from the first to the last taken, less one cycle for
+  // every snoop that arrived in between (a snoop takes one S pipe slot).
+  task automatic stream(input string name, input logic [PaW-1:0] addrs[$]);
+    int unsigned base, next, snoops, slots;
+    longint unsigned first, last, start;
+    logic [31:0] counted_before, counted_after;
+    real rate;
+
+    `T.counter(EV_ST_ACCEPT, counted_before);
+    base = taken();
+    next = 0;
+    start = cycle;
+    while (taken() - base < addrs.size() && cycle - start < 40 * addrs.size()) begin
+      while (`CORE.store_q.size() < 4 && next < addrs.size()) begin
+        `T.st(addrs[next], chance(12) ? 8'(rnd_range(1, 254)) : 8'hff);
+        next++;
+      end
+      @(posedge clk_i);
+    end
+    if (!holds(taken() - base == addrs.size(), $sformatf("%s: %0d of %0d stores taken", name, taken() - base,
+                                                         addrs.size())))
+      return;
+    first = taken_at[base];
+    last = taken_at[base+addrs.size()-1];
+    snoops = 0;
+    foreach (snoop_at[i]) if (snoop_at[i] >= first && snoop_at[i] <= last) snoops++;
+    slots = int'(last - first + 1) - snoops;
+    rate = real'(addrs.size()) / real'(slots);
+    note($sformatf("%s: %0d stores in %0d cycles with %0d snoops, %0.3f stores per cycle", name, addrs.size(),
+                   last - first + 1, snoops, rate));
+    `T.figure({name, "_stores_per_cycle"}, rate, 1.0);
+    check(slots <= addrs.size(), $sformatf("%s: %0.3f stores per cycle, the store port takes 1", name, rate));
+    `T.counter(EV_ST_ACCEPT, counted_after);
+    check(counted_after - counted_before == addrs.size(), $sformatf("EV_ST_ACCEPT moved by %0d for %0d stores",
+                                                                    counted_after - counted_before, addrs.size()));
+  endtask
+
+  // Every store to another row: 256 owned lines, two in each set, in turn
+  task automatic test_bw_rows();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    pf_off();
+    for (int i = 0; i < 2 * NumSets; i++) lines.push_back(make_line(50000 + i / NumSets, i % NumSets));
+    own(lines);
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
+    stream("store_bw_rows", addrs);
+    expose(lines, 50100);
+  endtask
+
+  // Every store to the same 32-byte row of one owned line
+  task automatic test_bw_row();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    pf_off();
+    lines.push_back(make_line(51000, 9));
+    own(lines);
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[0]) + 32 + 8 * rnd(4));
+    stream("store_bw_row", addrs);
+    lines.push_back(make_line(51001, 10));
+    lines.push_back(make_line(51002, 11));
+    lines.push_back(make_line(51003, 12));
+    own(lines[1:3]);
+    expose(lines, 51100);
+  endtask
+
+  // The two rows of one owned line in turn, so no store merges and every drain
+  // is to the set of the drain before it
+  task automatic test_bw_line();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    pf_off();
+    for (int i = 0; i < 4; i++) lines.push_back(make_line(52000 + i, 13 + i));
+    own(lines);
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[0]) + 32 * (i % 2) + 8 * rnd(4));
+    stream("store_bw_line", addrs);
+    expose(lines, 52100);
+  endtask
+
+  // The stream of store_bw_rows in sets 0 to 63, with loads of its lines and of
+  // lines in sets 64 to 127, and peer reads, peer writes and L2 evictions of
+  // those other lines, so that no snoop waits on the set of a drain
+  task automatic test_bw_mixed();
+    line_addr_t lines[$];
+    line_addr_t shared_lines[$];
+    line_addr_t taken_lines[$];
+    line_addr_t loaded[$];
+    logic [PaW-1:0] addrs[$];
+    bit running;
+    int unsigned peer_ops;
+    pf_off();
+    for (int i = 0; i < NumSets; i++) lines.push_back(make_line(53000 + i / 64, i % 64));
+    for (int i = 0; i < 32; i++) shared_lines.push_back(make_line(53010, 64 + i));
+    for (int i = 0; i < 32; i++) taken_lines.push_back(make_line(53011, 96 + i));
+    own(lines);
+    own(shared_lines);
+    own(taken_lines);
+    loaded = {lines, shared_lines};
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
+
+    running = 1;
+    peer_ops = 0;
+    fork
+      stream("store_bw_mixed", addrs);
+      while (running) begin
+        if (chance(40)) begin
+          size_e size;
+          size = `T.rand_size();
+          void'(`CORE.load(rnd(2), `T.rand_addr(loaded, size), size));
+        end
+        if (chance(6)) begin
+          int unsigned k;
+          k = rnd(32);
+          case (rnd(3))
+            0: void'(`L2.submit(OP_PEER_READ, 1 + rnd(3), shared_lines[k], '0, '0));
+            1: void'(`L2.submit(OP_PEER_WRITE, 1 + rnd(3), taken_lines[k], rand64(), rand_line()));
+            default: void'(`L2.submit(OP_EVICT, 0, taken_lines[k], '0, '0));
+          endcase
+          peer_ops++;
+        end
+        @(posedge clk_i);
+      end
+    join_any
+    running = 0;
+    @(posedge clk_i);
+    note($sformatf("%0d peer operations and L2 evictions during the stream", peer_ops));
+    check(snoop_at.size() != 0, "no snoop reached the L1 during the stream");
+    expose(lines, 53100);
+    `T.sweep(shared_lines);
+  endtask
+
+  // ===========================================================================
+  // DRAIN CASES
+  // ===========================================================================
+  // A peer write takes line A while the store to A and the younger stores to B
+  // and C drain. The store to A then waits 60 cycles for the line, and peers
+  // read B and C meanwhile: they must not see B or C written.
+  task automatic test_order_loss();
+    int unsigned lost_rounds, order_rounds;
+    pf_off();
+    quiet_link();
+    `L2.peer_ready_min = 0;
+    `L2.peer_ready_max = 0;
+    lost_rounds = 0;
+    order_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t lines[$];
+      int unsigned base, tag;
+      int unsigned reads[$];
+      lines.push_back(make_line(54000 + round, 8 + round));
+      lines.push_back(make_line(54000 + round, 40 + round));
+      lines.push_back(make_line(54000 + round, 72 + round));
+      set_latency(15, 20);
+      own(lines);
+      set_latency(60, 60);
+      base = taken();
+      foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+      wait_taken(base + 1);
+      `T.cycles(round);
+      tag = `L2.submit(OP_PEER_WRITE, 1, lines[0], rand64(), rand_line());
+      wait_op(tag);
+      if (tn_ref_model::has_pending(lines[0])) begin
+        lost_rounds++;
+        reads.push_back(`L2.submit(OP_PEER_READ, 2, lines[1], '0, '0));
+        reads.push_back(`L2.submit(OP_PEER_READ, 3, lines[2], '0, '0));
+        foreach (reads[i]) wait_op(reads[i]);
+        if (tn_ref_model::has_pending(lines[0])) begin
+          order_rounds++;
+          check(tn_ref_model::has_pending(lines[1]) && tn_ref_model::has_pending(lines[2]),
+                $sformatf("round %0d: a peer saw a younger store while the store to %h waited for its line", round,
+                          lines[0]));
+        end
+      end
+      `T.wait_quiet();
+      set_latency(15, 20);
+      `T.sweep(lines);
+      foreach (lines[i]) void'(`L2.submit(OP_PEER_READ, 1 + i, lines[i], '0, '0));
+      `T.wait_quiet();
+      foreach (lines[i])
+        check(!tn_ref_model::has_pending(lines[i]), $sformatf("round %0d: the store to %h never reached the L2", round,
+                                                             lines[i]));
+    end
+    note($sformatf("%0d rounds lost A before its store, %0d of them read B and C meanwhile", lost_rounds,
+                   order_rounds));
+    check(lost_rounds != 0 && order_rounds != 0, "no round took line A ahead of its store");
+  endtask
+
+  // TABORT swept over the drains of a transaction's stores
+  task automatic test_drain_abort();
+    int unsigned early_rounds, late_rounds;
+    pf_off();
+    quiet_link();
+    early_rounds = 0;
+    late_rounds = 0;
+    for (int round = 0; round < 32; round++) begin
+      line_addr_t plain[$];
+      line_addr_t written[$];
+      line_addr_t all[$];
+      txn_rsp_t rsp;
+      int unsigned base, cleans;
+      for (int i = 0; i < 2; i++) plain.push_back(make_line(55000 + round, 4 * round + i));
+      for (int i = 2; i < 4; i++) written.push_back(make_line(55000 + round, 4 * round + i));
+      written.push_back(make_line(55100 + round, 4 * round + 2));
+      all = {plain, written};
+      own(plain);
+      own(written[0:1]);
+      `L2.grant_shared_pct = 0;
+      `T.sweep(written[2:2]);
+      `T.wait_quiet();
+      check(`L2.dut_of(written[2]) == MESI_E, $sformatf("line %h is %s after a read with no sharer", written[2],
+                                                       mesi_name(`L2.dut_of(written[2]))));
+
+      foreach (plain[i]) `T.st(addr_of(plain[i]) + 8 * rnd(8), 8'hff);
+      `TX.tbegin();
+      cleans = `L2.writecleans_seen;
+      base = taken();
+      foreach (written[i]) `T.st(addr_of(written[i]) + 8 * rnd(8), 8'hff, 1);
+      `T.st(addr_of(plain[0]) + 8 * rnd(8), 8'hff, 1);
+      wait_taken(base + 1);
+      `T.cycles(round);
+      `TX.cmd(TCMD_ABORT, rsp);
+      check(rsp.kind == TRSP_ABORT, $sformatf("round %0d: TABORT answered %s", round, rsp.kind.name()));
+      `T.wait_quiet();
+      if (`L2.writecleans_seen != cleans) late_rounds++;
+      else early_rounds++;
+
+      // The plain stores reach the L2, the transaction's never do
+      `T.sweep(all);
+      foreach (all[i]) void'(`L2.submit(OP_PEER_READ, 1 + i % 3, all[i], '0, '0));
+      `T.wait_quiet();
+      foreach (plain[i])
+        check(!tn_ref_model::has_pending(plain[i]), $sformatf("round %0d: the plain store to %h never reached the L2",
+                                                             round, plain[i]));
+      `T.sweep(all);
+    end
+    note($sformatf("%0d rounds aborted before any WriteClean, %0d after", early_rounds, late_rounds));
+    check(early_rounds != 0 && late_rounds != 0, "the abort did not fall both before and after the first drain");
+  endtask
+
+  // A snoop swept over two drains of one line, SnpShared and then SnpInvalid
+  task automatic test_snoop_between();
+    int unsigned between[2];
+    pf_off();
+    quiet_link();
+    `L2.peer_ready_min = 0;
+    `L2.peer_ready_max = 0;
+    between = '{0, 0};
+    for (int kind = 0; kind < 2; kind++)
+      for (int round = 0; round < 16; round++) begin
+        line_addr_t lines[$];
+        int unsigned base, tag;
+        lines.push_back(make_line(56000 + 100 * kind + round, 16 * kind + round));
+        own(lines);
+        base = taken();
+        `T.st(addr_of(lines[0]) + 8 * rnd(4), 8'hff);
+        `T.st(addr_of(lines[0]) + 32 + 8 * rnd(4), 8'hff);
+        wait_taken(base + 1);
+        `T.cycles(round);
+        if (kind == 0) tag = `L2.submit(OP_PEER_READ, 1, lines[0], '0, '0);
+        else tag = `L2.submit(OP_PEER_WRITE, 2, lines[0], rand64(), rand_line());
+        wait_op(tag);
+        if (pending_on(lines[0]) == 1) between[kind]++;
+        `T.wait_quiet();
+        `T.sweep(lines);
+        void'(`L2.submit(OP_PEER_READ, 3, lines[0], '0, '0));
+        `T.wait_quiet();
+        check(!tn_ref_model::has_pending(lines[0]), $sformatf("the stores to %h never reached the L2", lines[0]));
+      end
+    note($sformatf("snoop data between the two drains: %0d SnpShared, %0d SnpInvalid", between[0], between[1]));
+    check(between[0] != 0 && between[1] != 0, "no snoop fell between the two drains of its kind");
+  endtask
+
+  // A store to V drains while a fill into V's full set evicts V. The other
+  // seven ways are in the read set, so V is the only victim the fill can take.
+  // The fill's second beat is held and released at a swept offset from the store.
+  task automatic test_drain_evict();
+    int unsigned before_rounds, after_rounds;
+    pf_off();
+    quiet_link();
+    set_latency(15, 20);
+    before_rounds = 0;
+    after_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t victim;
+      line_addr_t readers[$];
+      line_addr_t fill;
+      line_addr_t lines[$];
+      int offset, base;
+      txn_rsp_t rsp;
+      offset = round - 6;
+      victim = make_line(57000 + 16 * round, 20 + round);
+      for (int i = 1; i < NumWays; i++) readers.push_back(make_line(57000 + 16 * round + i, 20 + round));
+      fill = make_line(57000 + 16 * round + NumWays, 20 + round);
+      lines.push_back(victim);
+      own(lines);
+
+      `TX.tbegin();
+      `TX.read_set_of(readers);
+      `L2.hold_second_beats = 1;
+      void'(`CORE.load(0, addr_of(fill), SIZE_8));
+      for (int c = 0; c < 500 && !first_beat_at.exists(fill); c++) @(posedge clk_i);
+      check(first_beat_at.exists(fill), $sformatf("round %0d: no data for the fill of %h", round, fill));
+      base = taken();
+      if (offset >= 0) begin
+        `T.st(addr_of(victim) + 8 * rnd(8), 8'hff);
+        wait_taken(base + 1);
+        `T.cycles(offset);
+        `L2.hold_second_beats = 0;
+      end else begin
+        `L2.hold_second_beats = 0;
+        `T.cycles(-offset);
+        `T.st(addr_of(victim) + 8 * rnd(8), 8'hff);
+      end
+      `T.wait_quiet();
+      check(writebacks.exists(victim), $sformatf("round %0d: the fill into the full set did not evict %h", round,
+                                                 victim));
+      if (tn_ref_model::has_pending(victim)) after_rounds++;
+      else before_rounds++;
+      `TX.tend(rsp);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction answered %s %s", round, rsp.kind.name(),
+                                               rsp.cause.name()));
+      `T.wait_quiet();
+      `T.sweep(lines);
+      void'(`L2.submit(OP_PEER_READ, 1, victim, '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(victim), $sformatf("round %0d: the store to %h never reached the L2", round,
+                                                         victim));
+    end
+    note($sformatf("the WriteBack held the store in %0d rounds and left before it in %0d", before_rounds,
+                   after_rounds));
+    check(before_rounds != 0 && after_rounds != 0, "the eviction did not fall both before and after the drain");
+  endtask
+
+  // ===========================================================================
+  // UPGRADES
+  // ===========================================================================
+  // One store at a time to a line in S; the L2 grants without data
+  task automatic test_upgrade_single();
+    longint unsigned worst;
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    worst = 0;
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t lines[$];
+      longint unsigned idle_at;
+      int unsigned base;
+      lines.push_back(make_line(58000 + round, 30 + round));
+      share(lines);
+      base = taken();
+      `T.st(addr_of(lines[0]) + 8 * rnd(8), 8'hff);
+      wait_taken(base + 1);
+      wait_own(lines[0], 0);
+      if (!holds(grant_at.exists(lines[0]), $sformatf("the store to %h in S got no dataless grant", lines[0])))
+        continue;
+      wait_idle(idle_at);
+      if (idle_at - grant_at[lines[0]] > worst) worst = idle_at - grant_at[lines[0]];
+      check(idle_at - grant_at[lines[0]] <= OwnBound,
+            $sformatf("round %0d: the store side went idle %0d cycles after the grant, bound %0d", round,
+                      idle_at - grant_at[lines[0]], OwnBound));
+      `T.sweep(lines);
+      void'(`L2.submit(OP_PEER_READ, 1, lines[0], '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(lines[0]), $sformatf("the store to %h never reached the L2", lines[0]));
+    end
+    `T.figure("upgrade_grant_to_idle_cycles", real'(worst), real'(OwnBound));
+  endtask
+
+  // Stores to 48 lines in S, offered back to back. Entry k must leave by
+  // C(k) = max(own(k) + OwnBound, C(k - 1) + 1), with own(k) its grant.
+  task automatic test_upgrade_stream();
+    line_addr_t lines[$];
+    longint unsigned idle_at, due, first;
+    int unsigned base, granted;
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    for (int i = 0; i < 48; i++) lines.push_back(make_line(59000, i));
+    share(lines);
+    granted = `L2.upgrades_granted;
+    base = taken();
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff);
+    wait_taken(base + lines.size(), 8000);
+    wait_idle(idle_at, 8000);
+    check(`L2.upgrades_granted - granted == lines.size(), $sformatf("%0d of %0d Upgrades granted without data",
+                                                                    `L2.upgrades_granted - granted, lines.size()));
+    due = 0;
+    foreach (lines[i]) begin
+      if (!holds(grant_at.exists(lines[i]), $sformatf("no grant for line %h", lines[i]))) return;
+      due = (grant_at[lines[i]] + OwnBound > due + 1) ? grant_at[lines[i]] + OwnBound : due + 1;
+    end
+    first = taken_at[base];
+    note($sformatf("48 Upgrade stores idle after %0d cycles, bound %0d", idle_at - first, due - first));
+    `T.figure("upgrade_stream_cycles", real'(idle_at - first), real'(due - first));
+    check(idle_at <= due, $sformatf("48 Upgrade stores went idle %0d cycles after the first was taken, bound %0d",
+                                    idle_at - first, due - first));
+    expose(lines, 59100);
+  endtask
+
+  // A peer write takes the S copy while the Upgrade waits in the L2, so the
+  // Upgrade is answered with data and installed
+  task automatic test_upgrade_lost_snoop();
+    pf_off();
+    quiet_link();
+    `L2.peer_ready_min = 0;
+    `L2.peer_ready_max = 0;
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t lines[$];
+      longint unsigned idle_at;
+      int unsigned tag;
+      lines.push_back(make_line(60000 + round, 60 + round));
+      set_latency(15, 20);
+      share(lines);
+      set_latency(60, 60);
+      `T.st(addr_of(lines[0]) + 8 * rnd(8), 8'hff);
+      for (int c = 0; c < 300 && !upgrade_sent_at.exists(lines[0]); c++) @(posedge clk_i);
+      if (!holds(upgrade_sent_at.exists(lines[0]), $sformatf("the store to %h in S sent no Upgrade", lines[0])))
+        return;
+      tag = `L2.submit(OP_PEER_WRITE, 2, lines[0], rand64(), rand_line());
+      wait_own(lines[0], 1);
+      check(`L2.op_done(tag), "the peer write was not ordered ahead of the Upgrade");
+      wait_idle(idle_at);
+      check(idle_at - own_at[lines[0]] <= OwnBound,
+            $sformatf("round %0d: the store side went idle %0d cycles after the Upgrade data, bound %0d", round,
+                      idle_at - own_at[lines[0]], OwnBound));
+      check(own_requests[lines[0]] == 1, $sformatf("round %0d: %0d ownership requests for %h, expected the Upgrade alone",
+                                                   round, own_requests[lines[0]], lines[0]));
+      set_latency(15, 20);
+      `T.sweep(lines);
+      void'(`L2.submit(OP_PEER_READ, 1, lines[0], '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(lines[0]), $sformatf("the store to %h never reached the L2", lines[0]));
+    end
+  endtask
+
+  // X in S is the only way outside the read set when a fill evicts it, while
+  // its Upgrade waits in the L2. The dataless grant finds no S copy and the
+  // same id goes out again as ReadUnique.
+  task automatic test_upgrade_lost_evict();
+    int unsigned lost_before;
+    pf_off();
+    quiet_link();
+    lost_before = `L2.upgrades_lost;
+    for (int round = 0; round < 6; round++) begin
+      line_addr_t target;
+      line_addr_t lines[$];
+      line_addr_t readers[$];
+      longint unsigned idle_at;
+      txn_rsp_t rsp;
+      target = make_line(61000 + 16 * round, 100 + round);
+      lines.push_back(target);
+      for (int i = 1; i < NumWays; i++) readers.push_back(make_line(61000 + 16 * round + i, 100 + round));
+      set_latency(15, 20);
+      share(lines);
+      `TX.tbegin();
+      `TX.read_set_of(readers);
+      set_latency(60, 60);
+      `T.st(addr_of(target) + 8 * rnd(8), 8'hff);
+      for (int c = 0; c < 300 && !upgrade_sent_at.exists(target); c++) @(posedge clk_i);
+      if (!holds(upgrade_sent_at.exists(target), $sformatf("the store to %h in S sent no Upgrade", target))) return;
+      set_latency(15, 20);
+      void'(`CORE.load(0, addr_of(make_line(61000 + 16 * round + NumWays, 100 + round)), SIZE_8));
+
+      wait_own(target, 0);
+      if (!holds(grant_at.exists(target), $sformatf("round %0d: the Upgrade of %h got no dataless grant", round,
+                                                    target)))
+        return;
+      for (int c = 0; c < 200 && !unique_sent_at.exists(target); c++) @(posedge clk_i);
+      if (!holds(unique_sent_at.exists(target), $sformatf("round %0d: no ReadUnique of %h after the grant", round,
+                                                          target)))
+        return;
+      check(!ack_installed[target] && ack_keep[target],
+            $sformatf("round %0d: the grant was acknowledged installed %0b keep-sharer %0b", round,
+                      ack_installed[target], ack_keep[target]));
+      check(unique_id[target] == upgrade_id[target], $sformatf("round %0d: ReadUnique id %0d, the Upgrade had %0d",
+                                                               round, unique_id[target], upgrade_id[target]));
+      check(unique_sent_at[target] - grant_at[target] <= OwnBound,
+            $sformatf("round %0d: ReadUnique sent %0d cycles after the grant, bound %0d", round,
+                      unique_sent_at[target] - grant_at[target], OwnBound));
+      wait_own(target, 1);
+      wait_idle(idle_at);
+      check(idle_at - own_at[target] <= OwnBound,
+            $sformatf("round %0d: the store side went idle %0d cycles after the ReadUnique data, bound %0d", round,
+                      idle_at - own_at[target], OwnBound));
+      `TX.tend(rsp);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction answered %s %s", round, rsp.kind.name(),
+                                               rsp.cause.name()));
+      `T.wait_quiet();
+      `T.sweep(lines);
+      void'(`L2.submit(OP_PEER_READ, 1, target, '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(target), $sformatf("the store to %h never reached the L2", target));
+    end
+    check(`L2.upgrades_lost - lost_before == 6, $sformatf("%0d of 6 dataless grants found the S copy gone",
+                                                          `L2.upgrades_lost - lost_before));
+  endtask
+
+endmodule
