@@ -10,23 +10,25 @@ models, and it builds in the simulator of the flow and under Verilator
 Structure
 ---------
 
-===================  ==========================================================
-file (``dv/tb/``)    contents
-===================  ==========================================================
-``tn_tb_top``        clock, reset, the DUT, the models, the cycle watchdog, and
-                     the port checks in reset and after it
-``tn_tb_tests``      run control (``+TEST``, ``+SEED``), helpers and the tests of
-                     the main path, bad input and reset
-``tn_tb_txn_tests``  transactional tests, targets and review cases
-``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
-                     notices, transaction commands and the abort acknowledgement
-``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
-``tn_peer_agent``    three peers that read and write lines through the L2
-``tn_apb_bfm``       register reads and writes
-``tn_ref_model``     the reference model (a package)
-``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
-``tn_tb_cover``      the cover points of the test plan (see Coverage)
-===================  ==========================================================
+=====================  ==========================================================
+file (``dv/tb/``)      contents
+=====================  ==========================================================
+``tn_tb_top``          clock, reset, the DUT, the models, the cycle watchdog, and
+                       the port checks in reset and after it
+``tn_tb_tests``        run control (``+TEST``, ``+SEED``), helpers and the tests of
+                       the main path, bad input and reset
+``tn_tb_txn_tests``    transactional tests, targets and review cases
+``tn_tb_store_tests``  store bandwidth, store drain and Upgrade tests, and a
+                       monitor of the store, REQ, RSP, RDAT and SNP ports
+``tn_core_bfm``        load ports, correction lane, stores, retire, squash,
+                       notices, transaction commands and the abort acknowledgement
+``tn_l2_bfm``          the inclusive L2 with its memory image and presence lists
+``tn_peer_agent``      three peers that read and write lines through the L2
+``tn_apb_bfm``         register reads and writes
+``tn_ref_model``       the reference model (a package)
+``tn_tb_pkg``          the seeded generator, address helpers, the signature hash
+``tn_tb_cover``        the cover points of the test plan (see Coverage)
+=====================  ==========================================================
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
@@ -101,6 +103,16 @@ unambiguous. Stores taken two or more cycles before ``st_idle_o`` was seen high,
 and committed transactional stores, are known to be in the cache, so data that
 leaves after that must include them. This check catches lost stores, reordered
 stores and speculative data leaving the cache.
+
+Store order across lines is checked at the same point. The model keeps the
+youngest store that the L2 has seen in any line. When the L2 takes a line that
+shows a store of this core, every older plain or committed store still pending
+must be on a line that the L2 lists this L1 as holding in E or M, because it
+cannot be visible anywhere else. It must also be in the data of its line the
+next time the L2 takes that line. A younger store that becomes visible before an
+older one whose line was lost fails one of the two checks. A store written too
+early is seen only if a snoop or write takes its line before the older store is
+written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
@@ -283,7 +295,83 @@ test                          covers                                            
 ``tag_repair_once``           one tag parity injection: a port 0 load replays once with       fails: 3 replays, 2
                               ``RPL_TAG`` then hits, ``EV_TAG_REPAIR`` adds exactly one,      repairs counted
                               later loads of the set on both ports hit with no ``RPL_TAG``
+``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    fails: 0.145
+                              two in each set, each store to another set (figure against 1
+                              store per cycle)
+``store_bw_row``              1,024 stores into one 32-byte row of an owned line, which       passes: 1.000
+                              merge (figure against 1)
+``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        fails: 0.603
+                              owned lines (figure against 1)
+``store_bw_line``             1,024 stores alternating between the two rows of one owned      fails: 0.144
+                              line (figure against 1 per 6 cycles)
+``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      fails: 0.154
+                              on both ports, peer reads, peer writes and L2 evictions of
+                              lines in sets 64 to 127 (figure against 1, two cycles off per
+                              snoop)
+``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
+                              stores to A, B and C. While A's ReadUnique waits 60 cycles,
+                              peers read B and C, which must not show their stores
+``drain_abort``               TABORT swept over the drains of four transactional stores       passes
+                              (two into M lines with a WriteClean, one into E, one behind a
+                              plain store to the same line) after two plain stores. The
+                              plain stores reach the L2, the transaction's never do
+``drain_snoop_between``       SnpShared, then SnpInvalid, swept over two drains of the two    passes
+                              rows of one line. Snoop data between them holds the first
+                              store only
+``drain_evict``               a store to V drains while a fill evicts V, the only way of      passes
+                              its set outside the read set. The fill's second beat is
+                              released at a swept offset, and the WriteBack holds the store
+                              or the store follows by a new ReadUnique
+``upgrade_single``            a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+                              Idle within 32 cycles of the grant
+``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
+                              Store tests                                                     bound 352
+``upgrade_lost_snoop``        a peer write takes the S copy while the Upgrade waits. The      passes
+                              Upgrade is answered with data, no second request is sent, and
+                              the store side is idle within 32 cycles of the last beat
+``upgrade_lost_evict``        X in S is evicted as the only way outside the read set while    passes
+                              its Upgrade waits. The dataless grant is acknowledged with
+                              ``installed`` clear and keep-sharer, the same id goes out as
+                              ReadUnique within 32 cycles, and the store side is idle within
+                              32 cycles of its data
 ============================  ==============================================================  =======================
+
+Store tests
+~~~~~~~~~~~
+
+The store tests hold their lines in E or M (or in S for the Upgrade tests)
+before they start, turn the prefetcher off and check every value through the
+model: loads during and after the stores, then peer reads, L2 evictions and
+WriteBacks of dirty victims, which hand the lines to the L2.
+
+A bandwidth test offers 1,024 stores, one per cycle, so that the 16 entries of
+the buffer cannot hide a slow drain. About one store in eight has a partial
+byte enable. The figure is the number of stores taken over the cycles from the
+first store taken to the last, and the test fails below its target. The target
+is the rate of the store port, one store per cycle, except for stores that
+alternate between the two rows of one set, where the interface specification
+lets the buffer fall behind to one store per six cycles. In ``store_bw_mixed``
+two cycles are taken off for every snoop that arrives in that time. A snoop
+holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
+partial-word drain out. The snoops there go to sets that hold no stream line,
+so none waits on the set of a drain. The test also compares ``EV_ST_ACCEPT``
+with the stores taken.
+
+An Upgrade test times the store side from the answer that makes the line
+owned: the RSP grant of a dataless Upgrade, or the last RDAT beat of an answer
+with data. The specification gives no figure for this, so we set 32 cycles. The
+install of the answer in the M pipe and the drain from S0 to its answer in S6
+take about twenty stages, and 32 leaves room for the port registers and an
+arbitration loss in each pipe. A store that waits out a time-out of 64 cycles
+misses it. ``st_idle_o`` must be high within the bound. In ``upgrade_stream``
+the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
+own(k) is the grant of its line, which allows one drain a cycle behind the
+grants.
+
+The drain cases move their event over the drains one cycle a round and count
+the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
+which A was taken before its store was written). Each fails when a side is
+never reached, so a change of timing cannot turn it into a test of nothing.
 
 The ``case_`` tests are the directed cases of Protocol models, section Cases
 for the testbench, and expect the outcomes given there. The case of a
@@ -316,15 +404,20 @@ The measuring tests print their figures beside the targets of the interface
 specification. The values below were measured by ``make test`` on the design
 as it stood when this note was written.
 
-==================================  =========  ==============  ==================
+==================================  =========  ==============  =======================
 figure                              measured   target          test
-==================================  =========  ==============  ==================
+==================================  =========  ==============  =======================
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
 streaming fill, bytes per cycle     28.2       at least 28.8   ``stream_bw``
 spurious aborts per snoop           0 of 1102  below 0.001     ``spurious_abort``
 signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
-==================================  =========  ==============  ==================
+stores per cycle, other sets        0.145      at least 1      ``store_bw_rows``
+stores per cycle, one row           1.000      at least 1      ``store_bw_row``
+stores per cycle, sequential        0.603      at least 1      ``store_bw_sequential``
+stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
+stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
+==================================  =========  ==============  =======================
 
 Running
 -------
@@ -671,3 +764,11 @@ Limits
 * Event counters are compared with the testbench's own counts for replays and
   snoops only. A counter adds one per cycle, so two replays of one cause in one
   cycle count once.
+* ``store_bw_mixed`` keeps its snoops off the sets of the stream, so the wait of
+  a snoop behind a drain of its set is checked for order only
+  (``drain_snoop_between``), not for its cost in bandwidth.
+* No test measures a stream of transactional stores or of first transactional
+  stores to lines in M.
+* The store-order check needs the older line to be taken by the L2 while the
+  younger store is visible. Outside ``drain_order_loss`` that window is short,
+  so the random tests rarely exercise it.
