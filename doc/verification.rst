@@ -196,6 +196,45 @@ test                          covers                                            
                               stores, peers and L2 evictions
 ``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  fails: 28.2 B per cycle
                               L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
+``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    fails: 0.145
+                              two in each set, each store to another set (figure against 1
+                              store per cycle)
+``store_bw_row``              1,024 stores into one 32-byte row of an owned line, which       passes: 1.000
+                              merge (figure against 1)
+``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        fails: 0.603
+                              owned lines (figure against 1)
+``store_bw_line``             1,024 stores alternating between the two rows of one owned      fails: 0.144
+                              line (figure against 1 per 6 cycles)
+``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      fails: 0.154
+                              on both ports, peer reads, peer writes and L2 evictions of
+                              lines in sets 64 to 127 (figure against 1, two cycles off per
+                              snoop)
+``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
+                              stores to A, B and C. While A's ReadUnique waits 60 cycles,
+                              peers read B and C, which must not show their stores
+``drain_abort``               TABORT swept over the drains of four transactional stores       passes
+                              (two into M lines with a WriteClean, one into E, one behind a
+                              plain store to the same line) after two plain stores. The
+                              plain stores reach the L2, the transaction's never do
+``drain_snoop_between``       SnpShared, then SnpInvalid, swept over two drains of the two    passes
+                              rows of one line. Snoop data between them holds the first
+                              store only
+``drain_evict``               a store to V drains while a fill evicts V, the only way of      passes
+                              its set outside the read set. The fill's second beat is
+                              released at a swept offset, and the WriteBack holds the store
+                              or the store follows by a new ReadUnique
+``upgrade_single``            a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+                              Idle within 32 cycles of the grant
+``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
+                              Store tests                                                     bound 352
+``upgrade_lost_snoop``        a peer write takes the S copy while the Upgrade waits. The      passes
+                              Upgrade is answered with data, no second request is sent, and
+                              the store side is idle within 32 cycles of the last beat
+``upgrade_lost_evict``        X in S is evicted as the only way outside the read set while    passes
+                              its Upgrade waits. The dataless grant is acknowledged with
+                              ``installed`` clear and keep-sharer, the same id goes out as
+                              ReadUnique within 32 cycles, and the store side is idle within
+                              32 cycles of its data
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -295,45 +334,6 @@ test                          covers                                            
 ``tag_repair_once``           one tag parity injection: a port 0 load replays once with       fails: 3 replays, 2
                               ``RPL_TAG`` then hits, ``EV_TAG_REPAIR`` adds exactly one,      repairs counted
                               later loads of the set on both ports hit with no ``RPL_TAG``
-``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    fails: 0.145
-                              two in each set, each store to another set (figure against 1
-                              store per cycle)
-``store_bw_row``              1,024 stores into one 32-byte row of an owned line, which       passes: 1.000
-                              merge (figure against 1)
-``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        fails: 0.603
-                              owned lines (figure against 1)
-``store_bw_line``             1,024 stores alternating between the two rows of one owned      fails: 0.144
-                              line (figure against 1 per 6 cycles)
-``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      fails: 0.154
-                              on both ports, peer reads, peer writes and L2 evictions of
-                              lines in sets 64 to 127 (figure against 1, two cycles off per
-                              snoop)
-``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
-                              stores to A, B and C. While A's ReadUnique waits 60 cycles,
-                              peers read B and C, which must not show their stores
-``drain_abort``               TABORT swept over the drains of four transactional stores       passes
-                              (two into M lines with a WriteClean, one into E, one behind a
-                              plain store to the same line) after two plain stores. The
-                              plain stores reach the L2, the transaction's never do
-``drain_snoop_between``       SnpShared, then SnpInvalid, swept over two drains of the two    passes
-                              rows of one line. Snoop data between them holds the first
-                              store only
-``drain_evict``               a store to V drains while a fill evicts V, the only way of      passes
-                              its set outside the read set. The fill's second beat is
-                              released at a swept offset, and the WriteBack holds the store
-                              or the store follows by a new ReadUnique
-``upgrade_single``            a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
-                              Idle within 32 cycles of the grant
-``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
-                              Store tests                                                     bound 352
-``upgrade_lost_snoop``        a peer write takes the S copy while the Upgrade waits. The      passes
-                              Upgrade is answered with data, no second request is sent, and
-                              the store side is idle within 32 cycles of the last beat
-``upgrade_lost_evict``        X in S is evicted as the only way outside the read set while    passes
-                              its Upgrade waits. The dataless grant is acknowledged with
-                              ``installed`` clear and keep-sharer, the same id goes out as
-                              ReadUnique within 32 cycles, and the store side is idle within
-                              32 cycles of its data
 ============================  ==============================================================  =======================
 
 Store tests

@@ -536,7 +536,6 @@ module tn_l2_bfm
           if (ops[i].poison) poison_lines[line] = 1;
           tn_ref_model::dut_line(line, ops[i].data, ops[i].kind == OP_WRITE_BACK ? "WriteBack" : "WriteClean",
                                  ops[i].taken);
-          check_store_order(line);
           if (ops[i].kind == OP_WRITE_BACK) begin
             dut_state[line] = ops[i].keep ? MESI_S : MESI_I;
             if (ops[i].keep) begin
@@ -574,17 +573,6 @@ module tn_l2_bfm
     endcase
   endfunction
 
-  // A line the L2 has just taken shows a store of this core. Every older store
-  // must be in a line this L1 owns, where it is already visible.
-  function automatic void check_store_order(line_addr_t line);
-    line_addr_t older[$];
-    tn_ref_model::older_store_lines(line, older);
-    foreach (older[k])
-      if (!(dut_of(older[k]) inside {MESI_E, MESI_M}))
-        fail($sformatf("line %h shows a store of this core younger than one to line %h, which this L1 does not own",
-                       line, older[k]));
-  endfunction
-
   // The snoop answered, or none was needed
   function automatic void finish_peer(int i);
     line_addr_t line;
@@ -597,7 +585,6 @@ module tn_l2_bfm
         mem[line] = ops[i].data;
         if (ops[i].poison) poison_lines[line] = 1;
         tn_ref_model::dut_line(line, ops[i].data, "snoop data", ops[i].snp_sent);
-        check_store_order(line);
       end
       if (ops[i].kind == OP_PEER_READ) begin
         dut_state[line] = ops[i].snp_shared ? MESI_S : MESI_I;
@@ -664,6 +651,21 @@ module tn_l2_bfm
         done_tags[ops[i].tag] = 1;
         ops.delete(i);
       end
+  endfunction
+
+  // A line the L2 has just taken shows a store of this core. Every older store
+  // must be in a line this L1 owns, where it is already visible.
+  function automatic void check_store_order();
+    while (tn_ref_model::shown_lines.size() != 0) begin
+      line_addr_t line;
+      line_addr_t older[$];
+      line = tn_ref_model::shown_lines.pop_front();
+      tn_ref_model::older_store_lines(line, older);
+      foreach (older[k])
+        if (!(dut_of(older[k]) inside {MESI_E, MESI_M}))
+          fail($sformatf("line %h shows a store of this core younger than one to line %h, which this L1 does not own",
+                         line, older[k]));
+    end
   endfunction
 
   // An id is free once its answer has fully left
@@ -768,6 +770,7 @@ module tn_l2_bfm
     end
 
     schedule();
+    check_store_order();
 
     // Credit grants, one pulse per channel per cycle
     req_credit_o <= 1'b0;

@@ -56,6 +56,7 @@ package tn_ref_model;
   store_t     pending[$];
   longint unsigned store_seq;
   longint unsigned visible_seq;  // one past the youngest store the L2 has seen
+  line_addr_t shown_lines[$];  // lines the L2 took with stores, for the L2 model's order check
   logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
 
   // Debug trace of one line, +TRACE_LINE=<hex line address>
@@ -285,6 +286,20 @@ package tn_ref_model;
     return 0;
   endfunction
 
+  // Lines other than this one that hold a store older than the youngest the L2
+  // has seen. This L1 must own them, or a younger store became visible first.
+  function automatic void older_store_lines(line_addr_t line, ref line_addr_t lines[$]);
+    bit listed[line_addr_t];
+    lines.delete();
+    foreach (pending[i]) begin
+      if (pending[i].seq >= visible_seq) break;
+      if (pending[i].uncached || (pending[i].txn && !pending[i].committed)) continue;
+      if (line_of(pending[i].addr) == line || listed.exists(line_of(pending[i].addr))) continue;
+      listed[line_of(pending[i].addr)] = 1;
+      lines.push_back(line_of(pending[i].addr));
+    end
+  endfunction
+
   // ===========================================================================
   // SERIALIZATION ORDER FROM THE L2
   // ===========================================================================
@@ -327,23 +342,10 @@ package tn_ref_model;
       fail($sformatf("%s of line %h lacks %0d stores that had drained, committed or been passed by a younger one",
                      what, line, must - best));
     if (best > 0 && pending[idx[best-1]].seq >= visible_seq) visible_seq = pending[idx[best-1]].seq + 1;
+    if (best > 0) shown_lines.push_back(line);
     image[line] = data;
     trace(line, $sformatf("%s takes %0d of %0d pending stores", what, best, idx.size()));
     for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
-  endfunction
-
-  // Lines other than this one that hold a store older than the youngest the L2
-  // has seen. This L1 must own them, or a younger store became visible first.
-  function automatic void older_store_lines(line_addr_t line, ref line_addr_t lines[$]);
-    bit listed[line_addr_t];
-    lines.delete();
-    foreach (pending[i]) begin
-      if (pending[i].seq >= visible_seq) break;
-      if (pending[i].uncached || (pending[i].txn && !pending[i].committed)) continue;
-      if (line_of(pending[i].addr) == line || listed.exists(line_of(pending[i].addr))) continue;
-      listed[line_of(pending[i].addr)] = 1;
-      lines.push_back(line_of(pending[i].addr));
-    end
   endfunction
 
   // A peer's write, serialized after this L1 gave the line up

@@ -12,6 +12,6 @@ dv/tb/tn_peer_agent.sv
 dv/tb/tn_apb_bfm.sv
 dv/tb/tn_tb_cover.sv
 dv/tb/tn_tb_txn_tests.sv
-dv/tb/tn_tb_store_tests.sv
 dv/tb/tn_tb_tests.sv
+dv/tb/tn_tb_store_tests.sv
 dv/tb/tn_tb_top.sv

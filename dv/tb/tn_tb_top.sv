@@ -231,13 +231,13 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
-  tn_tb_store_tests u_store_tests (
-    .clk_i(clk)
-  );
-
   tn_tb_tests u_tests (
     .clk_i (clk),
     .rst_no(rst_n)
+  );
+
+  tn_tb_store_tests u_store_tests (
+    .clk_i(clk)
   );
 
   // ===========================================================================
