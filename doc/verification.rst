@@ -112,7 +112,12 @@ cannot be visible anywhere else. It must also be in the data of its line the
 next time the L2 takes that line. A younger store that becomes visible before an
 older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
-written, so ``drain_order_loss`` holds the older line away for 60 cycles.
+written, so ``store_bw_txn``              1,024 transactional stores, each to another set, into 256       fails: 0.145
+                              lines held in E, then a commit (figure against 1 per 2 cycles)
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.145
+                              each with a WriteClean, then a commit (figure against 1 per 9
+                              cycles)
+``drain_order_loss`` holds the older line away for 60 cycles.
 
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
@@ -348,9 +353,11 @@ A bandwidth test offers 1,024 stores, one per cycle, so that the 16 entries of
 the buffer cannot hide a slow drain. About one store in eight has a partial
 byte enable. The figure is the number of stores taken over the cycles from the
 first store taken to the last, and the test fails below its target. The target
-is the rate of the store port, one store per cycle, except for stores that
-alternate between the two rows of one set, where the interface specification
-lets the buffer fall behind to one store per six cycles. In ``store_bw_mixed``
+is the rate of the store port, one store per cycle, except where the
+specification lets the buffer fall behind and gives a slower drain rate: one
+store per six cycles for stores that alternate between the two rows of one set,
+one per two cycles for transactional stores, and one per nine cycles for the
+first transactional store to a line held in M. In ``store_bw_mixed``
 two cycles are taken off for every snoop that arrives in that time. A snoop
 holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
 partial-word drain out. The snoops there go to sets that hold no stream line,
@@ -417,6 +424,8 @@ stores per cycle, one row           1.000      at least 1      ``store_bw_row``
 stores per cycle, sequential        0.603      at least 1      ``store_bw_sequential``
 stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
 stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
+stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
+stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
 ==================================  =========  ==============  =======================
 
 Running
@@ -767,8 +776,6 @@ Limits
 * ``store_bw_mixed`` keeps its snoops off the sets of the stream, so the wait of
   a snoop behind a drain of its set is checked for order only
   (``drain_snoop_between``), not for its cost in bandwidth.
-* No test measures a stream of transactional stores or of first transactional
-  stores to lines in M.
 * The store-order check needs the older line to be taken by the L2 while the
   younger store is visible. Outside ``drain_order_loss`` that window is short,
   so the random tests rarely exercise it.

@@ -33,6 +33,8 @@ module tn_tb_store_tests
   `TN_STORE_TEST("store_bw_line", test_bw_line())
   `TN_STORE_TEST("store_bw_sequential", test_bw_sequential())
   `TN_STORE_TEST("store_bw_mixed", test_bw_mixed())
+  `TN_STORE_TEST("store_bw_txn", test_bw_txn())
+  `TN_STORE_TEST("store_bw_txn_clean", test_bw_txn_clean())
   `TN_STORE_TEST("drain_order_loss", test_order_loss())
   `TN_STORE_TEST("drain_abort", test_drain_abort())
   `TN_STORE_TEST("drain_snoop_between", test_snoop_between())
@@ -238,7 +240,8 @@ module tn_tb_store_tests
   // every snoop that arrived in between: a snoop takes S0 for one cycle, and
   // in the next the row-read rule of S0 can hold a partial-word drain behind
   // a snoop that reads both rows. The test fails below target stores per cycle.
-  task automatic stream(input string name, input logic [PaW-1:0] addrs[$], input int unsigned cycles_per_store = 1);
+  task automatic stream(input string name, input logic [PaW-1:0] addrs[$], input int unsigned cycles_per_store = 1,
+                        input bit txn = 0);
     int unsigned base, next, snoops, slots;
     longint unsigned first, last, start;
     logic [31:0] counted_before, counted_after;
@@ -250,7 +253,7 @@ module tn_tb_store_tests
     start = cycle;
     while (taken() - base < addrs.size() && cycle - start < 40 * addrs.size()) begin
       while (`CORE.store_q.size() < 4 && next < addrs.size()) begin
-        `T.st(addrs[next], chance(12) ? 8'(rnd_range(1, 254)) : 8'hff);
+        `T.st(addrs[next], chance(12) ? 8'(rnd_range(1, 254)) : 8'hff, txn);
         next++;
       end
       @(posedge clk_i);
@@ -378,6 +381,51 @@ module tn_tb_store_tests
     check(snoop_at.size() != 0, "no snoop reached the L1 during the stream");
     expose(lines, 53100);
     `T.sweep(shared_lines);
+  endtask
+
+  // Transactional stores, each to another row, into 256 lines held in E. Every
+  // transactional drain may need both rows, so the target is one store per two
+  // cycles.
+  task automatic test_bw_txn();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    txn_rsp_t rsp;
+    pf_off();
+    for (int i = 0; i < 2 * NumSets; i++) lines.push_back(make_line(53200 + i / NumSets, i % NumSets));
+    `L2.grant_shared_pct = 0;
+    `T.sweep(lines);
+    `T.wait_quiet();
+    foreach (lines[i])
+      check(`L2.dut_of(lines[i]) == MESI_E, $sformatf("line %h is %s after a read with no sharer", lines[i],
+                                                     mesi_name(`L2.dut_of(lines[i]))));
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
+    `TX.tbegin();
+    stream("store_bw_txn", addrs, 2, 1);
+    `TX.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    expose(lines, 53300);
+  endtask
+
+  // The first transactional store to each of 256 lines held in M, so that
+  // every drain is a clean-before-write. The target is one per nine cycles.
+  task automatic test_bw_txn_clean();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    txn_rsp_t rsp;
+    int unsigned cleans;
+    pf_off();
+    for (int i = 0; i < 2 * NumSets; i++) lines.push_back(make_line(53400 + i / NumSets, i % NumSets));
+    own(lines);
+    foreach (lines[i]) addrs.push_back(addr_of(lines[i]) + 8 * rnd(8));
+    cleans = `L2.writecleans_seen;
+    `TX.tbegin();
+    stream("store_bw_txn_clean", addrs, 9, 1);
+    `TX.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    `T.wait_quiet();
+    check(`L2.writecleans_seen - cleans == lines.size(), $sformatf("%0d WriteCleans for %0d first stores to M lines",
+                                                                  `L2.writecleans_seen - cleans, lines.size()));
+    expose(lines, 53500);
   endtask
 
   // ===========================================================================
