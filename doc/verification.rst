@@ -112,12 +112,7 @@ cannot be visible anywhere else. It must also be in the data of its line the
 next time the L2 takes that line. A younger store that becomes visible before an
 older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
-written, so ``store_bw_txn``              1,024 transactional stores, each to another set, into 256       fails: 0.145
-                              lines held in E, then a commit (figure against 1 per 2 cycles)
-``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.145
-                              each with a WriteClean, then a commit (figure against 1 per 9
-                              cycles)
-``drain_order_loss`` holds the older line away for 60 cycles.
+written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
@@ -214,6 +209,11 @@ test                          covers                                            
                               on both ports, peer reads, peer writes and L2 evictions of
                               lines in sets 64 to 127 (figure against 1, two cycles off per
                               snoop)
+``store_bw_txn``              1,024 transactional stores, each to another set, into 256       fails: 0.145
+                              lines held in E, then a commit (figure against 1 per 2 cycles)
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.145
+                              each with a WriteClean, then a commit (figure against 1 per 9
+                              cycles)
 ``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
                               stores to A, B and C. While A's ReadUnique waits 60 cycles,
                               peers read B and C, which must not show their stores
