@@ -118,7 +118,8 @@ Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
 
 * an abort cause is one that an observed event allows: a snoop to a read-set or
-  write-set line (conflict), a peer SnpInvalid to a line that hits the signature
+  write-set line, or a plain store to a write-set line with a transactional
+  store taken after it (conflict), a peer SnpInvalid to a line that hits the signature
   computed from the whole read set with the matrices of ``tn_sig_pkg``
   (signature), a write-set set of eight lines or an L2 eviction of a read-set or
   write-set line (capacity), and the core's own uncached access, poisoned or
@@ -228,7 +229,7 @@ test                          covers                                            
                               its set outside the read set. The fill's second beat is
                               released at a swept offset, and the WriteBack holds the store
                               or the store follows by a new ReadUnique
-``upgrade_single``            a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+``store_upgrade_dataless``    a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
                               Idle within 32 cycles of the grant
 ``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
                               Store tests                                                     bound 352
@@ -240,6 +241,18 @@ test                          covers                                            
                               ``installed`` clear and keep-sharer, the same id goes out as
                               ReadUnique within 32 cycles, and the store side is idle within
                               32 cycles of its data
+``store_plain_write_set``     in a transaction, a transactional store to X, a plain store to  fails: no abort, the
+                              X and, every other round, a transactional store to Y. With the  store side never
+                              store to Y the transaction aborts (conflict), without it it     goes idle
+                              commits, and the plain store reaches the L2 either way
+``store_row_cross_probe``     stores to row 0 and then row 1 of a line absent or in S, a      fails: 56 cycles in S
+                              cycle apart. Idle within 32 cycles of the ownership answer
+``store_probe_filling``       stores to X, Y and X, the first taking a ReadUnique, with the   passes
+                              second beat of its answer released at a swept offset from the
+                              third store. Idle within 32 cycles of the last beat
+``store_install_starve``      a load miss to a set while 512 stores stream into one row of    fails: the load waits
+                              it, then into its two rows in turn. The load returns within 32  for the whole stream
+                              cycles of its fill's last beat
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -374,6 +387,11 @@ misses it. ``st_idle_o`` must be high within the bound. In ``upgrade_stream``
 the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
 own(k) is the grant of its line, which allows one drain a cycle behind the
 grants.
+
+The ``store_`` tests without ``bw`` in their name are the cases of the design
+review of the store drain rules. ``store_install_starve`` uses the same bound of
+32 cycles from the fill's last beat to the load's answer, because the install
+takes the M pipe as an Upgrade's does.
 
 The drain cases move their event over the drains one cycle a round and count
 the rounds on each side of the drain (for ``drain_order_loss``, the rounds in

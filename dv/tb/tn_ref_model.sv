@@ -14,6 +14,8 @@ package tn_ref_model;
   longint unsigned retire_cycle[line_addr_t];
   bit              uncacheable_seen;
   bit              noticed_retire_seen;
+  bit              plain_on_write_set;  // a plain store to a write-set line, not yet followed
+  bit              txn_behind_plain;    // a transactional store taken after such a plain store
   bit              uncorr_seen;
   bit              poison_seen;
   bit              explicit_pending;
@@ -256,6 +258,9 @@ package tn_ref_model;
     pending.push_back(s);
     trace(line_of(st.addr), $sformatf("store %h be %h data %h txn %0b", st.addr, st.be, st.data, st.txn));
     if (st.txn) mark_write(line_of(st.addr));
+    // A plain store that meets a write-set line with a transactional store behind it may abort (conflict)
+    if (!st.txn && txn_active && write_set.exists(line_of(st.addr))) plain_on_write_set = 1;
+    if (st.txn && plain_on_write_set) txn_behind_plain = 1;
     if (!st.uncached) line_changed(line_of(st.addr), 0);
     return 1;
   endfunction
@@ -416,6 +421,8 @@ package tn_ref_model;
     snoops.delete();
     uncacheable_seen = 0;
     noticed_retire_seen = 0;
+    plain_on_write_set = 0;
+    txn_behind_plain = 0;
     uncorr_seen = 0;
     poison_seen = 0;
     explicit_pending = 0;
@@ -473,7 +480,7 @@ package tn_ref_model;
       CAUSE_POISON: return poison_seen;
       CAUSE_ILLEGAL: return 0;
       CAUSE_CONFLICT: begin
-        if (noticed_retire_seen) return 1;
+        if (noticed_retire_seen || txn_behind_plain) return 1;
         foreach (snoops[i]) begin
           if (write_set.exists(snoops[i].line)) return 1;
           if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;

@@ -39,10 +39,14 @@ module tn_tb_store_tests
   `TN_STORE_TEST("drain_abort", test_drain_abort())
   `TN_STORE_TEST("drain_snoop_between", test_snoop_between())
   `TN_STORE_TEST("drain_evict", test_drain_evict())
-  `TN_STORE_TEST("upgrade_single", test_upgrade_single())
+  `TN_STORE_TEST("store_upgrade_dataless", test_upgrade_dataless())
   `TN_STORE_TEST("upgrade_stream", test_upgrade_stream())
   `TN_STORE_TEST("upgrade_lost_snoop", test_upgrade_lost_snoop())
   `TN_STORE_TEST("upgrade_lost_evict", test_upgrade_lost_evict())
+  `TN_STORE_TEST("store_plain_write_set", test_plain_write_set())
+  `TN_STORE_TEST("store_row_cross_probe", test_row_cross_probe())
+  `TN_STORE_TEST("store_probe_filling", test_probe_filling())
+  `TN_STORE_TEST("store_install_starve", test_install_starve())
 
   // ===========================================================================
   // PORT MONITOR
@@ -55,6 +59,7 @@ module tn_tb_store_tests
   bit                own_data[line_addr_t];
   longint unsigned   grant_at[line_addr_t];
   longint unsigned   first_beat_at[line_addr_t];
+  longint unsigned   last_beat_at[line_addr_t];
   longint unsigned   upgrade_sent_at[line_addr_t];
   logic [FabIdW-1:0] upgrade_id[line_addr_t];
   longint unsigned   unique_sent_at[line_addr_t];
@@ -104,6 +109,7 @@ module tn_tb_store_tests
       id = tn_tb_top.rdat.id;
       id_beats[id]++;
       if (id_beats[id] == 1) first_beat_at[id_line[id]] = cycle;
+      if (id_beats[id] == 2) last_beat_at[id_line[id]] = cycle;
       if (id_beats[id] == 2 && id_op[id] inside {REQ_UPGRADE, REQ_READ_UNIQUE}) begin
         own_at[id_line[id]] = cycle;
         own_data[id_line[id]] = 1;
@@ -239,7 +245,8 @@ module tn_tb_store_tests
   // taken over the cycles from the first to the last taken, less two cycles for
   // every snoop that arrived in between: a snoop takes S0 for one cycle, and
   // in the next the row-read rule of S0 can hold a partial-word drain behind
-  // a snoop that reads both rows. The test fails below target stores per cycle.
+  // a snoop that reads both rows. The test fails below target stores per
+  // cycle. A caller that gives no target only drives the stores.
   task automatic stream(input string name, input logic [PaW-1:0] addrs[$], input int unsigned cycles_per_store = 1,
                         input bit txn = 0);
     int unsigned base, next, snoops, slots;
@@ -269,6 +276,7 @@ module tn_tb_store_tests
     rate = real'(addrs.size()) / real'(slots);
     note($sformatf("%s: %0d stores in %0d cycles with %0d snoops, %0.3f stores per cycle", name, addrs.size(),
                    last - first + 1, snoops, rate));
+    if (cycles_per_store == 0) return;
     `T.figure({name, "_stores_per_cycle"}, rate, 1.0 / real'(cycles_per_store));
     check(slots <= cycles_per_store * addrs.size(), $sformatf("%s: %0.3f stores per cycle, target %0.3f", name, rate,
                                                               1.0 / real'(cycles_per_store)));
@@ -634,7 +642,7 @@ module tn_tb_store_tests
   // UPGRADES
   // ===========================================================================
   // One store at a time to a line in S; the L2 grants without data
-  task automatic test_upgrade_single();
+  task automatic test_upgrade_dataless();
     longint unsigned worst;
     pf_off();
     quiet_link();
@@ -792,6 +800,171 @@ module tn_tb_store_tests
     end
     check(`L2.upgrades_lost - lost_before == 6, $sformatf("%0d of 6 dataless grants found the S copy gone",
                                                           `L2.upgrades_lost - lost_before));
+  endtask
+
+  // ===========================================================================
+  // CASES OF THE STORE DRAIN REVIEW
+  // ===========================================================================
+  // A plain store to a write-set line inside a transaction. With a transactional
+  // store behind it the transaction aborts with cause conflict and the plain
+  // store is then written. With none it is written after the commit.
+  task automatic test_plain_write_set();
+    pf_off();
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t lines[$];
+      txn_rsp_t rsp;
+      int unsigned mark;
+      bit behind;
+      behind = round % 2 == 0;
+      lines.push_back(make_line(62000 + round, 2 * round));
+      lines.push_back(make_line(62000 + round, 2 * round + 1));
+      own(lines);
+      `TX.tbegin();
+      mark = `TX.last_begin();
+      `T.st(addr_of(lines[0]) + 8 * rnd(4), 8'hff, 1);
+      `T.st(addr_of(lines[0]) + 8 * rnd(4), 8'hff);
+      if (behind) begin
+        `T.st(addr_of(lines[1]) + 8 * rnd(8), 8'hff, 1);
+        `TX.expect_abort(CAUSE_CONFLICT);
+        if (!holds(`TX.aborted_since(mark), $sformatf("round %0d: no abort", round))) return;
+      end else begin
+        `TX.tend(rsp);
+        if (!holds(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction answered %s %s", round,
+                                                      rsp.kind.name(), rsp.cause.name())))
+          return;
+      end
+      `T.wait_quiet();
+      `T.sweep(lines);
+      foreach (lines[i]) void'(`L2.submit(OP_PEER_READ, 1 + i, lines[i], '0, '0));
+      `T.wait_quiet();
+      foreach (lines[i])
+        check(!tn_ref_model::has_pending(lines[i]), $sformatf("round %0d: a store to %h never reached the L2", round,
+                                                             lines[i]));
+    end
+  endtask
+
+  // Stores to row 0 and then row 1 of one line, a cycle apart, with the line
+  // absent and then in S. The second entry takes the first one's ownership
+  // state, and both must leave within OwnBound of the answer.
+  task automatic test_row_cross_probe();
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t lines[$];
+      longint unsigned idle_at;
+      bit shared;
+      shared = round % 2 == 1;
+      lines.push_back(make_line(63000 + round, 40 + round));
+      if (shared) share(lines);
+      `T.st(addr_of(lines[0]) + 8 * rnd(4), 8'hff);
+      `T.st(addr_of(lines[0]) + 32 + 8 * rnd(4), 8'hff);
+      wait_own(lines[0], !shared);
+      wait_idle(idle_at);
+      check(idle_at - own_at[lines[0]] <= OwnBound,
+            $sformatf("round %0d (%s): the store side went idle %0d cycles after the ownership answer, bound %0d", round,
+                      shared ? "S" : "absent", idle_at - own_at[lines[0]], OwnBound));
+      `T.sweep(lines);
+      void'(`L2.submit(OP_PEER_READ, 1, lines[0], '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(lines[0]), $sformatf("the stores to %h never reached the L2", lines[0]));
+    end
+  endtask
+
+  // Entries on X, Y and X. The first takes a ReadUnique for X, and the third
+  // enters around the end of that answer. The answer's second beat is held and
+  // released at a swept offset from the third store.
+  task automatic test_probe_filling();
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    for (int round = 0; round < 12; round++) begin
+      line_addr_t target;
+      line_addr_t other[$];
+      line_addr_t lines[$];
+      longint unsigned idle_at;
+      int offset, base;
+      offset = round - 4;
+      target = make_line(64000 + round, 50 + round);
+      other.push_back(make_line(64100 + round, 70 + round));
+      own(other);
+      lines = {target, other[0]};
+      `L2.hold_second_beats = 1;
+      `T.st(addr_of(target) + 8 * rnd(8), 8'hff);
+      `T.st(addr_of(other[0]) + 8 * rnd(8), 8'hff);
+      for (int c = 0; c < 500 && !first_beat_at.exists(target); c++) @(posedge clk_i);
+      check(first_beat_at.exists(target), $sformatf("round %0d: no data for the ReadUnique of %h", round, target));
+      base = taken();
+      if (offset >= 0) begin
+        `T.st(addr_of(target) + 8 * rnd(8), 8'hff);
+        wait_taken(base + 1);
+        `T.cycles(offset);
+        `L2.hold_second_beats = 0;
+      end else begin
+        `L2.hold_second_beats = 0;
+        `T.cycles(-offset);
+        `T.st(addr_of(target) + 8 * rnd(8), 8'hff);
+      end
+      wait_own(target, 1);
+      wait_idle(idle_at);
+      check(idle_at - own_at[target] <= OwnBound,
+            $sformatf("round %0d: the store side went idle %0d cycles after the ReadUnique data, bound %0d", round,
+                      idle_at - own_at[target], OwnBound));
+      `T.sweep(lines);
+      foreach (lines[i]) void'(`L2.submit(OP_PEER_READ, 1 + i, lines[i], '0, '0));
+      `T.wait_quiet();
+      foreach (lines[i])
+        check(!tn_ref_model::has_pending(lines[i]), $sformatf("round %0d: a store to %h never reached the L2", round,
+                                                             lines[i]));
+    end
+  endtask
+
+  // A load miss to a set while stores stream into one row of that set, and then
+  // into its two rows in turn. The install must not wait for the stream, so the
+  // load returns within OwnBound of the fill's last beat.
+  task automatic test_install_starve();
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    for (int kind = 0; kind < 2; kind++) begin
+      line_addr_t lines[$];
+      line_addr_t fill;
+      logic [PaW-1:0] addrs[$];
+      bit running;
+      int tag;
+      longint unsigned answered;
+      lines.push_back(make_line(65000 + kind, 90 + kind));
+      fill = make_line(65100 + kind, 90 + kind);
+      own(lines);
+      for (int i = 0; i < 512; i++) addrs.push_back(addr_of(lines[0]) + 32 * (kind * (i % 2)) + 8 * rnd(4));
+      running = 1;
+      answered = 0;
+      tag = -1;
+      fork
+        begin
+          stream(kind == 0 ? "store_install_starve_row" : "store_install_starve_set", addrs, 0);
+          running = 0;
+        end
+        begin
+          `T.cycles(64);
+          tag = `CORE.load(1, addr_of(fill) + 8 * rnd(8), SIZE_8);
+          while (running && !`CORE.result_ready(tag)) @(posedge clk_i);
+          if (`CORE.result_ready(tag)) answered = cycle;
+        end
+      join
+      if (!holds(answered != 0, $sformatf("kind %0d: the load of %h waited until the stream ended, its fill's last beat %s",
+                                          kind, fill, last_beat_at.exists(fill) ?
+                                          $sformatf("came %0d cycles before", cycle - last_beat_at[fill]) :
+                                          "never came")))
+        continue;
+      check(`CORE.result_kind[tag] == LD_HIT, $sformatf("the load of %h answered %s", fill,
+                                                       `CORE.result_kind[tag].name()));
+      check(last_beat_at.exists(fill) && answered - last_beat_at[fill] <= OwnBound,
+            $sformatf("kind %0d: the load returned %0d cycles after the last beat of its fill, bound %0d", kind,
+                      answered - last_beat_at[fill], OwnBound));
+      lines.push_back(fill);
+      expose(lines, 65200 + 100 * kind);
+    end
   endtask
 
 endmodule
