@@ -253,6 +253,10 @@ test                          covers                                            
 ``store_install_starve``      a load miss to a set while 512 stores stream into one row of    fails: the load waits
                               it, then into its two rows in turn. The load returns within 32  for the whole stream
                               cycles of its fill's last beat
+``store_clean_token``         seven WriteBacks held in the L2 fill seven writeback entries.   passes
+                              A WriteClean of X and a dirty victim of another set then need
+                              the last one, at swept offsets. TABORT 40 cycles later or at
+                              once. X keeps its data, and a later WriteClean still commits
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes

@@ -47,6 +47,7 @@ module tn_tb_store_tests
   `TN_STORE_TEST("store_row_cross_probe", test_row_cross_probe())
   `TN_STORE_TEST("store_probe_filling", test_probe_filling())
   `TN_STORE_TEST("store_install_starve", test_install_starve())
+  `TN_STORE_TEST("store_clean_token", test_clean_token())
 
   // ===========================================================================
   // PORT MONITOR
@@ -68,6 +69,7 @@ module tn_tb_store_tests
   bit                ack_installed[line_addr_t];
   bit                ack_keep[line_addr_t];
   int unsigned       writebacks[line_addr_t];
+  int unsigned       writecleans[line_addr_t];
   longint unsigned   taken_at[$];  // every accepted store
   longint unsigned   snoop_at[$];
 
@@ -91,6 +93,7 @@ module tn_tb_store_tests
           unique_id[line] = r.id;
         end
         REQ_WRITE_BACK: writebacks[line] = writebacks.exists(line) ? writebacks[line] + 1 : 1;
+        REQ_WRITE_CLEAN: writecleans[line] = writecleans.exists(line) ? writecleans[line] + 1 : 1;
         default: ;
       endcase
       if (r.op inside {REQ_UPGRADE, REQ_READ_UNIQUE})
@@ -965,6 +968,88 @@ module tn_tb_store_tests
       lines.push_back(fill);
       expose(lines, 65200 + 100 * kind);
     end
+  endtask
+
+  function automatic int unsigned writebacks_held();
+    int unsigned n;
+    n = 0;
+    foreach (`L2.ops[i]) if (`L2.ops[i].kind == OP_WRITE_BACK && `L2.ops[i].state == ST_WAIT) n++;
+    return n;
+  endfunction
+
+  // Seven dirty victims hold seven of the eight writeback entries, because the
+  // L2 holds their WriteBacks. A transactional store to X in M then needs the
+  // last entry for its WriteClean while a fill into a set of dirty lines needs
+  // it for its victim, the fill starting at a swept offset from the store. The
+  // transaction is aborted 40 cycles after the store, or at once so that the
+  // drain is dropped. X must keep its data from before TBEGIN, and a later
+  // transaction with a WriteClean must still commit.
+  task automatic test_clean_token();
+    int unsigned sent_rounds, dropped_rounds;
+    pf_off();
+    set_latency(15, 20);
+    sent_rounds = 0;
+    dropped_rounds = 0;
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t sets[$];
+      line_addr_t target[$];
+      line_addr_t later[$];
+      line_addr_t all[$];
+      int offset, mark;
+      txn_rsp_t rsp;
+      offset = round / 2 - 3;
+      for (int k = 0; k < 8; k++)
+        for (int i = 0; i < NumWays; i++) sets.push_back(make_line(66000 + 16 * round + i, (9 * round + k) % NumSets));
+      target.push_back(make_line(66000 + 16 * round, (9 * round + 8) % NumSets));
+      later.push_back(make_line(66001 + 16 * round, (9 * round + 8) % NumSets));
+      all = {sets, target, later};
+      own(all);
+
+      `L2.hold_writes = 1;
+      for (int k = 0; k < 7; k++)
+        void'(`CORE.load(k % 2, addr_of(make_line(66010 + 16 * round, (9 * round + k) % NumSets)), SIZE_8));
+      for (int c = 0; c < 2000 && writebacks_held() < 7; c++) @(posedge clk_i);
+      if (!holds(writebacks_held() == 7, $sformatf("round %0d: %0d WriteBacks held, expected 7", round,
+                                                   writebacks_held()))) begin
+        `L2.hold_writes = 0;
+        return;
+      end
+
+      `TX.tbegin();
+      mark = `TX.last_begin();
+      if (offset < 0) begin
+        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, (9 * round + 7) % NumSets)), SIZE_8));
+        `T.cycles(-offset);
+      end
+      `T.st(addr_of(target[0]) + 8 * rnd(8), 8'hff, 1);
+      if (offset >= 0) begin
+        `T.cycles(offset);
+        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, (9 * round + 7) % NumSets)), SIZE_8));
+      end
+      if (round % 2 == 0) `T.cycles(40);
+      `TX.cmd(TCMD_ABORT, rsp);
+      check(rsp.kind == TRSP_ABORT, $sformatf("round %0d: TABORT answered %s", round, rsp.kind.name()));
+      `L2.hold_writes = 0;
+      `T.wait_quiet();
+      if (writecleans.exists(target[0])) sent_rounds++;
+      else dropped_rounds++;
+      `T.sweep(target);
+
+      `TX.tbegin();
+      `T.st(addr_of(later[0]) + 8 * rnd(8), 8'hff, 1);
+      `TX.tend(rsp);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction after the abort answered %s %s", round,
+                                               rsp.kind.name(), rsp.cause.name()));
+      `T.wait_quiet();
+      `T.sweep({target, later});
+      void'(`L2.submit(OP_PEER_READ, 1, target[0], '0, '0));
+      void'(`L2.submit(OP_PEER_READ, 2, later[0], '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(target[0]) && !tn_ref_model::has_pending(later[0]),
+            $sformatf("round %0d: a store never reached the L2", round));
+    end
+    note($sformatf("the WriteClean of X left in %0d rounds and was dropped in %0d", sent_rounds, dropped_rounds));
+    check(sent_rounds != 0 && dropped_rounds != 0, "the abort did not fall both before and after the WriteClean");
   endtask
 
 endmodule
