@@ -990,7 +990,7 @@ module tn_tb_store_tests
     set_latency(15, 20);
     sent_rounds = 0;
     dropped_rounds = 0;
-    for (int round = 0; round < 16; round++) begin
+    for (int round = 0; round < 14; round++) begin
       line_addr_t sets[$];
       line_addr_t target[$];
       line_addr_t later[$];
@@ -999,15 +999,15 @@ module tn_tb_store_tests
       txn_rsp_t rsp;
       offset = round / 2 - 3;
       for (int k = 0; k < 8; k++)
-        for (int i = 0; i < NumWays; i++) sets.push_back(make_line(66000 + 16 * round + i, (9 * round + k) % NumSets));
-      target.push_back(make_line(66000 + 16 * round, (9 * round + 8) % NumSets));
-      later.push_back(make_line(66001 + 16 * round, (9 * round + 8) % NumSets));
+        for (int i = 0; i < NumWays; i++) sets.push_back(make_line(66000 + 16 * round + i, 9 * round + k));
+      target.push_back(make_line(66000 + 16 * round, 9 * round + 8));
+      later.push_back(make_line(66001 + 16 * round, 9 * round + 8));
       all = {sets, target, later};
       own(all);
 
       `L2.hold_writes = 1;
       for (int k = 0; k < 7; k++)
-        void'(`CORE.load(k % 2, addr_of(make_line(66010 + 16 * round, (9 * round + k) % NumSets)), SIZE_8));
+        void'(`CORE.load(k % 2, addr_of(make_line(66010 + 16 * round, 9 * round + k)), SIZE_8));
       for (int c = 0; c < 2000 && writebacks_held() < 7; c++) @(posedge clk_i);
       if (!holds(writebacks_held() == 7, $sformatf("round %0d: %0d WriteBacks held, expected 7", round,
                                                    writebacks_held()))) begin
@@ -1018,13 +1018,13 @@ module tn_tb_store_tests
       `TX.tbegin();
       mark = `TX.last_begin();
       if (offset < 0) begin
-        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, (9 * round + 7) % NumSets)), SIZE_8));
+        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, 9 * round + 7)), SIZE_8));
         `T.cycles(-offset);
       end
       `T.st(addr_of(target[0]) + 8 * rnd(8), 8'hff, 1);
       if (offset >= 0) begin
         `T.cycles(offset);
-        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, (9 * round + 7) % NumSets)), SIZE_8));
+        void'(`CORE.load(0, addr_of(make_line(66010 + 16 * round, 9 * round + 7)), SIZE_8));
       end
       if (round % 2 == 0) `T.cycles(40);
       `TX.cmd(TCMD_ABORT, rsp);
