@@ -216,27 +216,27 @@ module tn_tb_store_tests
                                                      mesi_name(`L2.dut_of(lines[i]))));
   endtask
 
-  // Loads, peer reads and L2 evictions show what the cache holds, then dirty
-  // victims of two sets leave as WriteBacks
+  // Loads show what the cache holds. The first two lines leave as WriteBacks of
+  // dirty victims, and peers read or the L2 evicts every other line, so that the
+  // lines reach the L2 with their stores.
   task automatic expose(line_addr_t lines[$], int unsigned base);
     int unsigned wb_before;
     `T.wait_quiet();
     `T.sweep(lines);
-    foreach (lines[i])
-      case (i % 4)
-        0: void'(`L2.submit(OP_PEER_READ, 1 + i % 3, lines[i], '0, '0));
-        1: void'(`L2.submit(OP_EVICT, 0, lines[i], '0, '0));
-        default: ;
-      endcase
-    `T.wait_quiet();
     wb_before = `L2.writebacks_seen;
-    for (int k = 2; k < 4 && k < lines.size(); k++) begin
+    for (int k = 0; k < 2 && k < lines.size(); k++) begin
       line_addr_t others[$];
       for (int i = 0; i < NumWays; i++) others.push_back(make_line(base + 8 * k + i, line_set(lines[k])));
       `T.sweep(others);
     end
     `T.wait_quiet();
     check(`L2.writebacks_seen > wb_before, "no dirty line left as a WriteBack");
+    for (int i = 2; i < lines.size(); i++)
+      case (i % 2)
+        0: void'(`L2.submit(OP_PEER_READ, 1 + i % 3, lines[i], '0, '0));
+        default: void'(`L2.submit(OP_EVICT, 0, lines[i], '0, '0));
+      endcase
+    `T.wait_quiet();
     `T.sweep(lines);
     `T.wait_quiet();
   endtask
