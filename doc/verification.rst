@@ -378,8 +378,8 @@ first transactional store to a line held in M. In ``store_bw_mixed``
 two cycles are taken off for every snoop that arrives in that time. A snoop
 holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
 partial-word drain out. The snoops there go to sets that hold no stream line,
-so none waits on the set of a drain. The test also compares ``EV_ST_ACCEPT``
-with the stores taken.
+so none waits on the set of a drain. Every bandwidth test also compares
+``EV_ST_ACCEPT`` with the stores taken.
 
 An Upgrade test times the store side from the answer that makes the line
 owned: the RSP grant of a dataless Upgrade, or the last RDAT beat of an answer
@@ -392,8 +392,10 @@ the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
 own(k) is the grant of its line, which allows one drain a cycle behind the
 grants.
 
-The ``store_`` tests without ``bw`` in their name are the cases of the design
-review of the store drain rules. ``store_install_starve`` uses the same bound of
+``store_plain_write_set``, ``store_probe_filling``, ``store_clean_token``,
+``store_install_starve``, ``store_row_cross_probe`` and
+``store_upgrade_dataless`` are the cases that the design review of the store
+drain rules names. ``store_install_starve`` uses the same bound of
 32 cycles from the fill's last beat to the load's answer, because the install
 takes the M pipe as an Upgrade's does.
 
