@@ -318,10 +318,12 @@ package tn_ref_model;
     int must;
     foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
     // Stores known to be in the line must be in its data, and so must every
-    // store older than one the L2 has already seen (TSO)
+    // store older than one the L2 has already seen (TSO). A WriteClean holds the
+    // line from before a transaction's first write, and that transaction may
+    // commit before the L2 takes it, so no transactional store is required there.
     must = 0;
     foreach (idx[k]) begin
-      if (pending[idx[k]].txn && !pending[idx[k]].committed) break;
+      if (pending[idx[k]].txn && (!pending[idx[k]].committed || what == "WriteClean")) break;
       if ((pending[idx[k]].drained || pending[idx[k]].txn) && pending[idx[k]].known_at < left) must = k + 1;
       if (pending[idx[k]].seq < visible_seq) must = k + 1;
     end
