@@ -114,6 +114,10 @@ older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
 written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
+A WriteClean is the exception to both rules. It holds the line from before the
+transaction's first write and can reach the L2 after the commit, so it need not
+hold any transactional store, committed or not.
+
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
 
