@@ -10,25 +10,26 @@ models, and it builds in the simulator of the flow and under Verilator
 Structure
 ---------
 
-=====================  ==========================================================
-file (``dv/tb/``)      contents
-=====================  ==========================================================
-``tn_tb_top``          clock, reset, the DUT, the models, the cycle watchdog, and
-                       the port checks in reset and after it
-``tn_tb_tests``        run control (``+TEST``, ``+SEED``), helpers and the tests of
-                       the main path, bad input and reset
-``tn_tb_txn_tests``    transactional tests, targets and review cases
-``tn_tb_store_tests``  store bandwidth, store drain and Upgrade tests, and a
-                       monitor of the store, REQ, RSP, RDAT and SNP ports
-``tn_core_bfm``        load ports, correction lane, stores, retire, squash,
-                       notices, transaction commands and the abort acknowledgement
-``tn_l2_bfm``          the inclusive L2 with its memory image and presence lists
-``tn_peer_agent``      three peers that read and write lines through the L2
-``tn_apb_bfm``         register reads and writes
-``tn_ref_model``       the reference model (a package)
-``tn_tb_pkg``          the seeded generator, address helpers, the signature hash
-``tn_tb_cover``        the cover points of the test plan (see Coverage)
-=====================  ==========================================================
+===================  ==========================================================
+file (``dv/tb/``)    contents
+===================  ==========================================================
+``tn_tb_top``        clock, reset, the DUT, the models, the cycle watchdog, and
+                     the port checks in reset and after it
+``tn_tb_tests``      run control (``+TEST``, ``+SEED``), helpers and the tests of
+                     the main path, bad input and reset
+``tn_tb_txn_tests``  transactional tests, targets and review cases
+``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
+                     notices, transaction commands and the abort acknowledgement
+``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
+``tn_peer_agent``    three peers that read and write lines through the L2
+``tn_apb_bfm``       register reads and writes
+``tn_ref_model``     the reference model (a package)
+``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
+``tn_tb_cover``      the cover points of the test plan (see Coverage)
+===================  ==========================================================
+
+``tn_tb_store_tests`` holds the store bandwidth, store drain and Upgrade tests,
+with a monitor of the store, REQ, RSP, RDAT and SNP ports.
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
