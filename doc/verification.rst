@@ -363,6 +363,30 @@ test                          covers                                            
                               later loads of the set on both ports hit with no ``RPL_TAG``
 ============================  ==============================================================  =======================
 
+The ``case_`` tests are the directed cases of Protocol models, section Cases
+for the testbench, and expect the outcomes given there. The case of a
+clean-before-write with a snoop or an abort in the gap has no test yet.
+
+The interface specification leaves three answers open. The tests accept each
+reading that keeps the cache's state intact, and print the one they saw:
+
+* TABORT with no transaction is neither an illegal sequence nor an abort of a
+  transaction. ``txn_abort_outside`` takes ``ABORT`` with cause explicit at
+  depth 0, acknowledged with nothing logged, or ``ILLEGAL`` logged as
+  ``ERR_TXN_NO_BEGIN``. The design answers ``ABORT``.
+* A grant for an Upgrade whose data has started names an id that has a request
+  outstanding, so neither ``ERR_FAB_BAD_ID`` nor ``ERR_FAB_BAD_OP`` fits
+  exactly. The design logs ``ERR_FAB_BAD_OP``.
+* An uncached beat with the wrong beat number has no row in the errors table.
+  The design logs ``ERR_FAB_DUP_BEAT``.
+
+Two cases have no test, because the ports cannot produce them. The L1 returns
+each RSP credit in the cycle after it takes the message, and has granted its
+first RSP credit by the first cycle in which ready is high after reset, so an
+L2 that sends one RSP per cycle never goes beyond its credits. ``RPL_TAG`` on
+port 1 needs a parity error in tag copy 1, and ``ERR_INJ.TAG`` flips copy 0,
+which only load port 0 reads.
+
 Store tests
 ~~~~~~~~~~~
 
@@ -408,30 +432,6 @@ The drain cases move their event over the drains one cycle a round and count
 the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
 which A was taken before its store was written). Each fails when a side is
 never reached, so a change of timing cannot turn it into a test of nothing.
-
-The ``case_`` tests are the directed cases of Protocol models, section Cases
-for the testbench, and expect the outcomes given there. The case of a
-clean-before-write with a snoop or an abort in the gap has no test yet.
-
-The interface specification leaves three answers open. The tests accept each
-reading that keeps the cache's state intact, and print the one they saw:
-
-* TABORT with no transaction is neither an illegal sequence nor an abort of a
-  transaction. ``txn_abort_outside`` takes ``ABORT`` with cause explicit at
-  depth 0, acknowledged with nothing logged, or ``ILLEGAL`` logged as
-  ``ERR_TXN_NO_BEGIN``. The design answers ``ABORT``.
-* A grant for an Upgrade whose data has started names an id that has a request
-  outstanding, so neither ``ERR_FAB_BAD_ID`` nor ``ERR_FAB_BAD_OP`` fits
-  exactly. The design logs ``ERR_FAB_BAD_OP``.
-* An uncached beat with the wrong beat number has no row in the errors table.
-  The design logs ``ERR_FAB_DUP_BEAT``.
-
-Two cases have no test, because the ports cannot produce them. The L1 returns
-each RSP credit in the cycle after it takes the message, and has granted its
-first RSP credit by the first cycle in which ready is high after reset, so an
-L2 that sends one RSP per cycle never goes beyond its credits. ``RPL_TAG`` on
-port 1 needs a parity error in tag copy 1, and ``ERR_INJ.TAG`` flips copy 0,
-which only load port 0 reads.
 
 Figures
 ~~~~~~~
