@@ -440,9 +440,9 @@ The measuring tests print their figures beside the targets of the interface
 specification. The values below were measured by ``make test`` on the design
 as it stood when this note was written.
 
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 figure                              measured   target          test
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
 streaming fill, bytes per cycle     28.2       at least 28.8   ``stream_bw``
@@ -455,7 +455,7 @@ stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
 stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
 stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
 stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 
 Running
 -------
@@ -796,15 +796,15 @@ Limits
   only written.
 * A load's notice is required only after a SnpInvalid that the L2 answered
   after the load's response, not after silent evictions.
-* No test provokes a conflict against a finished transaction
-  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
-  it.
-* Event counters are compared with the testbench's own counts for replays and
-  snoops only. A counter adds one per cycle, so two replays of one cause in one
-  cycle count once.
 * ``store_bw_mixed`` keeps its snoops off the sets of the stream, so the wait of
   a snoop behind a drain of its set is checked for order only
   (``drain_snoop_between``), not for its cost in bandwidth.
 * The store-order check needs the older line to be taken by the L2 while the
   younger store is visible. Outside ``drain_order_loss`` that window is short,
   so the random tests rarely exercise it.
+* No test provokes a conflict against a finished transaction
+  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
+  it.
+* Event counters are compared with the testbench's own counts for replays and
+  snoops only. A counter adds one per cycle, so two replays of one cause in one
+  cycle count once.
