@@ -31,6 +31,9 @@ file (``dv/tb/``)    contents
 ``tn_ram_inject``    bit flips in the tag and data RAMs (see Error injection)
 ===================  ==========================================================
 
+``tn_tb_store_tests`` holds the store bandwidth, store drain and Upgrade tests,
+with a monitor of the store, REQ, RSP, RDAT and SNP ports.
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -132,11 +135,26 @@ and committed transactional stores, are known to be in the cache, so data that
 leaves after that must include them. This check catches lost stores, reordered
 stores and speculative data leaving the cache.
 
+Store order across lines is checked at the same point. The model keeps the
+youngest store that the L2 has seen in any line. When the L2 takes a line that
+shows a store of this core, every older plain or committed store still pending
+must be on a line that the L2 lists this L1 as holding in E or M, because it
+cannot be visible anywhere else. It must also be in the data of its line the
+next time the L2 takes that line. A younger store that becomes visible before an
+older one whose line was lost fails one of the two checks. A store written too
+early is seen only if a snoop or write takes its line before the older store is
+written, so ``drain_order_loss`` holds the older line away for 60 cycles.
+
+A WriteClean is the exception to both rules. It holds the line from before the
+transaction's first write and can reach the L2 after the commit, so it need not
+hold any transactional store, committed or not.
+
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
 
 * an abort cause is one that an observed event allows: a snoop to a read-set or
-  write-set line (conflict), a peer SnpInvalid to a line that hits the signature
+  write-set line, or a plain store to a write-set line with a transactional
+  store taken after it (conflict), a peer SnpInvalid to a line that hits the signature
   computed from the whole read set with the matrices of ``tn_sig_pkg``
   (signature), a write-set set of eight lines or an L2 eviction of a read-set or
   write-set line (capacity), and the core's own uncached access, poisoned or
@@ -243,6 +261,66 @@ test                          covers                                            
                               stores, peers and L2 evictions
 ``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  fails: 28.2 B per cycle
                               L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
+``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    fails: 0.145
+                              two in each set, each store to another set (figure against 1
+                              store per cycle)
+``store_bw_row``              1,024 stores into one 32-byte row of an owned line, which       passes: 1.000
+                              merge (figure against 1)
+``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        fails: 0.603
+                              owned lines (figure against 1)
+``store_bw_line``             1,024 stores alternating between the two rows of one owned      fails: 0.144
+                              line (figure against 1 per 6 cycles)
+``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      fails: 0.154
+                              on both ports, peer reads, peer writes and L2 evictions of
+                              lines in sets 64 to 127 (figure against 1, two cycles off per
+                              snoop)
+``store_bw_txn``              1,024 transactional stores, each to another set, into 256       fails: 0.145
+                              lines held in E, then a commit (figure against 1 per 2 cycles)
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.145
+                              each with a WriteClean, then a commit (figure against 1 per 9
+                              cycles)
+``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
+                              stores to A, B and C. While A's ReadUnique waits 60 cycles,
+                              peers read B and C, which must not show their stores
+``drain_abort``               TABORT swept over the drains of four transactional stores       passes
+                              (two into M lines with a WriteClean, one into E, one behind a
+                              plain store to the same line) after two plain stores. The
+                              plain stores reach the L2, the transaction's never do
+``drain_snoop_between``       SnpShared, then SnpInvalid, swept over two drains of the two    passes
+                              rows of one line. Snoop data between them holds the first
+                              store only
+``drain_evict``               a store to V drains while a fill evicts V, the only way of      passes
+                              its set outside the read set. The fill's second beat is
+                              released at a swept offset, and the WriteBack holds the store
+                              or the store follows by a new ReadUnique
+``store_upgrade_dataless``    a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+                              Idle within 32 cycles of the grant
+``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
+                              Store tests                                                     bound 352
+``upgrade_lost_snoop``        a peer write takes the S copy while the Upgrade waits. The      passes
+                              Upgrade is answered with data, no second request is sent, and
+                              the store side is idle within 32 cycles of the last beat
+``upgrade_lost_evict``        X in S is evicted as the only way outside the read set while    passes
+                              its Upgrade waits. The dataless grant is acknowledged with
+                              ``installed`` clear and keep-sharer, the same id goes out as
+                              ReadUnique within 32 cycles, and the store side is idle within
+                              32 cycles of its data
+``store_plain_write_set``     in a transaction, a transactional store to X, a plain store to  fails: no abort, the
+                              X and, every other round, a transactional store to Y. With the  store side never
+                              store to Y the transaction aborts (conflict), without it it     goes idle
+                              commits, and the plain store reaches the L2 either way
+``store_row_cross_probe``     stores to row 0 and then row 1 of a line absent or in S, a      fails: 56 cycles in S
+                              cycle apart. Idle within 32 cycles of the ownership answer
+``store_probe_filling``       stores to X, Y and X, the first taking a ReadUnique, with the   passes
+                              second beat of its answer released at a swept offset from the
+                              third store. Idle within 32 cycles of the last beat
+``store_install_starve``      a load miss to a set while 512 stores stream into one row of    fails: the load waits
+                              it, then into its two rows in turn. The load returns within 32  for the whole stream
+                              cycles of its fill's last beat
+``store_clean_token``         seven WriteBacks held in the L2 fill seven writeback entries.   passes
+                              A WriteClean of X and a dirty victim of another set then need
+                              the last one, at swept offsets. TABORT 40 cycles later or at
+                              once. X keeps its data, and a later WriteClean still commits
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -423,6 +501,52 @@ present and is answered from the cache. The test checks that premise: a fill
 whose only possible victim is X does not complete while the WriteClean is
 held, X still hits, and ``EV_SIG_INSERT`` does not move.
 
+Store tests
+~~~~~~~~~~~
+
+The store tests hold their lines in E or M (or in S for the Upgrade tests)
+before they start, turn the prefetcher off and check every value through the
+model: loads during and after the stores, then peer reads, L2 evictions and
+WriteBacks of dirty victims, which hand the lines to the L2.
+
+A bandwidth test offers 1,024 stores, one per cycle, so that the 16 entries of
+the buffer cannot hide a slow drain. About one store in eight has a partial
+byte enable. The figure is the number of stores taken over the cycles from the
+first store taken to the last, and the test fails below its target. The target
+is the rate of the store port, one store per cycle, except where the
+specification lets the buffer fall behind and gives a slower drain rate: one
+store per six cycles for stores that alternate between the two rows of one set,
+one per two cycles for transactional stores, and one per nine cycles for the
+first transactional store to a line held in M. In ``store_bw_mixed``
+two cycles are taken off for every snoop that arrives in that time. A snoop
+holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
+partial-word drain out. The snoops there go to sets that hold no stream line,
+so none waits on the set of a drain. Every bandwidth test also compares
+``EV_ST_ACCEPT`` with the stores taken.
+
+An Upgrade test times the store side from the answer that makes the line
+owned: the RSP grant of a dataless Upgrade, or the last RDAT beat of an answer
+with data. The specification gives no figure for this, so we set 32 cycles. The
+install of the answer in the M pipe and the drain from S0 to its answer in S6
+take about twenty stages, and 32 leaves room for the port registers and an
+arbitration loss in each pipe. A store that waits out a time-out of 64 cycles
+misses it. ``st_idle_o`` must be high within the bound. In ``upgrade_stream``
+the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
+own(k) is the grant of its line, which allows one drain a cycle behind the
+grants.
+
+``store_plain_write_set``, ``store_probe_filling``, ``store_clean_token``,
+``store_install_starve``, ``store_row_cross_probe`` and
+``store_upgrade_dataless`` are the cases that the design review of the store
+drain rules names. ``store_install_starve`` uses the same bound of
+32 cycles from the fill's last beat to the load's answer, because the install
+takes the M pipe as an Upgrade's does.
+
+The drain cases move their event over the drains one cycle a round and count
+the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
+which A was taken before its store was written). Each fails when a side is
+never reached, so a change of timing cannot turn it into a test of nothing.
+
 Figures
 ~~~~~~~
 
@@ -439,6 +563,13 @@ streaming fill, bytes per cycle     29.2       at least 28.8   ``stream_bw``
 spurious aborts per snoop           0 of       below 0.001     ``spurious_abort``
                                     10,066
 signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
+stores per cycle, other sets        0.145      at least 1      ``store_bw_rows``
+stores per cycle, one row           1.000      at least 1      ``store_bw_row``
+stores per cycle, sequential        0.603      at least 1      ``store_bw_sequential``
+stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
+stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
+stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
+stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
 ==================================  =========  ==============  ==================
 
 Running
@@ -783,6 +914,12 @@ Limits
   only written.
 * A load's notice is required only after a SnpInvalid that the L2 answered
   after the load's response, not after silent evictions.
+* ``store_bw_mixed`` keeps its snoops off the sets of the stream, so the wait of
+  a snoop behind a drain of its set is checked for order only
+  (``drain_snoop_between``), not for its cost in bandwidth.
+* The store-order check needs the older line to be taken by the L2 while the
+  younger store is visible. Outside ``drain_order_loss`` that window is short,
+  so the random tests rarely exercise it.
 * No test provokes a conflict against a finished transaction
   (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
   it.

@@ -14,6 +14,8 @@ package tn_ref_model;
   longint unsigned retire_cycle[line_addr_t];
   bit              uncacheable_seen;
   bit              noticed_retire_seen;
+  bit              plain_on_write_set;  // a plain store to a write-set line, not yet followed
+  bit              txn_behind_plain;    // a transactional store taken after such a plain store
   bit              uncorr_seen;
   bit              poison_seen;
   bit              explicit_pending;
@@ -56,6 +58,8 @@ package tn_ref_model;
   bit         poisoned[line_addr_t];
   store_t     pending[$];
   longint unsigned store_seq;
+  longint unsigned visible_seq;  // one past the youngest store the L2 has seen
+  line_addr_t shown_lines[$];  // lines the L2 took with stores, for the L2 model's order check
   logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
 
   // Debug trace of one line, +TRACE_LINE=<hex line address>
@@ -255,6 +259,9 @@ package tn_ref_model;
     pending.push_back(s);
     trace(line_of(st.addr), $sformatf("store %h be %h data %h txn %0b", st.addr, st.be, st.data, st.txn));
     if (st.txn) mark_write(line_of(st.addr));
+    // A plain store that meets a write-set line with a transactional store behind it may abort (conflict)
+    if (!st.txn && txn_active && write_set.exists(line_of(st.addr))) plain_on_write_set = 1;
+    if (st.txn && plain_on_write_set) txn_behind_plain = 1;
     if (!st.uncached) line_changed(line_of(st.addr), 0);
     return 1;
   endfunction
@@ -285,6 +292,20 @@ package tn_ref_model;
     return 0;
   endfunction
 
+  // Lines other than this one that hold a store older than the youngest the L2
+  // has seen. This L1 must own them, or a younger store became visible first.
+  function automatic void older_store_lines(line_addr_t line, ref line_addr_t lines[$]);
+    bit listed[line_addr_t];
+    lines.delete();
+    foreach (pending[i]) begin
+      if (pending[i].seq >= visible_seq) break;
+      if (pending[i].uncached || (pending[i].txn && !pending[i].committed)) continue;
+      if (line_of(pending[i].addr) == line || listed.exists(line_of(pending[i].addr))) continue;
+      listed[line_of(pending[i].addr)] = 1;
+      lines.push_back(line_of(pending[i].addr));
+    end
+  endfunction
+
   // ===========================================================================
   // SERIALIZATION ORDER FROM THE L2
   // ===========================================================================
@@ -297,11 +318,15 @@ package tn_ref_model;
     int best;
     int must;
     foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
-    // Stores known to be in the line must be in its data
+    // Stores known to be in the line must be in its data, and so must every
+    // store older than one the L2 has already seen (TSO). A WriteClean holds the
+    // line from before a transaction's first write, and that transaction may
+    // commit before the L2 takes it, so no transactional store is required there.
     must = 0;
     foreach (idx[k]) begin
-      if (pending[idx[k]].txn && !pending[idx[k]].committed) break;
+      if (pending[idx[k]].txn && (!pending[idx[k]].committed || what == "WriteClean")) break;
       if ((pending[idx[k]].drained || pending[idx[k]].txn) && pending[idx[k]].known_at < left) must = k + 1;
+      if (pending[idx[k]].seq < visible_seq) must = k + 1;
     end
     d = global_line(line);
     best = (d == data) ? 0 : -1;
@@ -322,7 +347,10 @@ package tn_ref_model;
       return;
     end
     if (best < must)
-      fail($sformatf("%s of line %h lacks %0d stores that had drained or committed", what, line, must - best));
+      fail($sformatf("%s of line %h lacks %0d stores that had drained, committed or been passed by a younger one",
+                     what, line, must - best));
+    if (best > 0 && pending[idx[best-1]].seq >= visible_seq) visible_seq = pending[idx[best-1]].seq + 1;
+    if (best > 0) shown_lines.push_back(line);
     image[line] = data;
     trace(line, $sformatf("%s takes %0d of %0d pending stores", what, best, idx.size()));
     for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
@@ -416,6 +444,8 @@ package tn_ref_model;
     snoops.delete();
     uncacheable_seen = 0;
     noticed_retire_seen = 0;
+    plain_on_write_set = 0;
+    txn_behind_plain = 0;
     uncorr_seen = 0;
     poison_seen = 0;
     explicit_pending = 0;
@@ -474,7 +504,7 @@ package tn_ref_model;
       CAUSE_POISON: return poison_seen;
       CAUSE_ILLEGAL: return 0;
       CAUSE_CONFLICT: begin
-        if (noticed_retire_seen) return 1;
+        if (noticed_retire_seen || txn_behind_plain) return 1;
         foreach (snoops[i]) begin
           if (write_set.exists(snoops[i].line)) return 1;
           if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;
