@@ -183,7 +183,18 @@ holds 16 entries of 32 bytes. A store merges only into the youngest entry, and
 only if its transactional flag matches, so store order is kept. Ownership is
 requested when a store enters, so a stream of stores to lines not held keeps up
 to 16 ownership misses in flight. Entries drain in order once their line is
-held in E or M.
+held in E or M, and several can be draining at once. A store whose line is lost
+before it is written is written after the line is held again, and no younger
+store of this core becomes visible before it. Stores waiting on an Upgrade go
+on as soon as its grant is installed.
+
+With the lines held in E or M, the buffer keeps up with one store per cycle
+into one row, to consecutive addresses, and, for plain stores, to rows of
+different sets. It falls behind, and ``st_req_ready_o`` goes low when it is
+full, for stores that alternate between the two rows of one set, transactional
+stores each to a new row, the first transactional store to each line held in
+M, and stores to lines not held. The drain rate notes in microarchitecture.rst
+give the rates.
 
 ``st_idle_o`` is high when the buffer is empty and no ownership miss is
 outstanding. The core uses it for fences.
@@ -540,11 +551,13 @@ retire and snoop check on one line               retire first: the snoop sees R
 retire after an invalidating snoop's check       the load was noticed at the check; a transactional
                                                  one aborts with cause conflict
 commit decision and snoop conflict               the conflict wins; the TEND gets ABORT
-abort and a transactional drain not yet written  the drain is cancelled
+abort and a transactional drain not yet written  the drain is dropped
 commit and a snoop in the next cycle             the snoop sees the committed state (W as M)
 abort and a snoop in the next cycle              the snoop sees W lines as invalid
 several abort causes in one cycle                the first in the cause priority list
 two stores to one line                           program order; merged only into the youngest entry
+stores to two lines, the older's line lost       the younger becomes visible only after the older
+before the older is written
 several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit
 ===============================================  =========================================================
 

@@ -101,31 +101,263 @@ Stores
 
 A store entering the store merge buffer for a line that may not be owned sends
 an ownership probe (``own_probe_o``) into the M pipe. tn_tag answers every probe
-in M1 on ``probe_rsp_o``; tn_mshr then takes a demand MSHR (Upgrade for S,
+in M1 on ``probe_rsp_o``. tn_mshr then takes a demand MSHR (Upgrade for S,
 ReadUnique when absent, nothing for E or M) and answers tn_lsu on
-``own_rsp_i``. A head entry drains through ``drain_req_o``. tn_tag answers each
-accepted drain exactly once on ``drain_done_o``:
+``own_rsp_i``. A new entry on the line of the youngest entry does not probe. It
+takes the youngest entry's ownership state as it stands after the events of
+the same cycle, so that it cannot miss a completion reported in that cycle.
+Uncached stores leave on ``unc_st_o``, and ``unc_st_done_i`` pulses at their
+write acknowledgement.
 
-=============  ==================================================================
-result         meaning
-=============  ==================================================================
-DONE           written; the entry is freed
-NOT_OWNED      the line is absent or not E or M; the entry probes again
-RETRY          a resource was busy (writeback entry for a clean-before-write)
-DROPPED        a transactional drain cancelled by an abort
-=============  ==================================================================
+Ownership completion
+~~~~~~~~~~~~~~~~~~~~
 
-A transactional drain into an M line with W clear takes its WriteClean in the
-same S pipe pass as the write. S1 checks that the line has no writeback entry
-and that one is free, and takes the allocation token. S2 and S3 read both rows, S5 writes
-the store and sets W, and S6 sends the old line on ``clean_o``. An abort seen
-up to S5 drops both the write and ``clean_o`` (``DROPPED``). One seen after
-the write leaves ``clean_o`` to go out, and the abort pulse invalidates the W
-line. A snoop of the set waits in S0 until the drain has passed S5, so no
-snoop or victim choice ever sees the line with W clear while its WriteClean is
-outstanding. The line keeps M under W. Every reader treats a W line the same
-whether it is marked E or M. Uncached stores leave the head on ``unc_st_o`` and
-``unc_st_done_i`` pulses at their write acknowledgement.
+An entry answered ``OWN_MSHR`` waits on its MSHR until tn_mshr reports that
+the ownership request has completed. Every completion is reported, and there
+is no time-out.
+
+=========================  ================  ===============================  ====================
+event                      tn_mshr port      when                             waiting entries
+=========================  ================  ===============================  ====================
+grant with data            ``mshr_done_o``   the cycle after the last beat,   wait on the slot
+(ReadUnique, an Upgrade                      naming the MSHR and the fill
+answered with data, or                       buffer slot
+the reissued ReadUnique)
+install of that slot       ``slot_ready_o``  after the install                become owned
+dataless Upgrade grant     ``own_done_o``    the cycle after ``inst_done_o``  become owned
+installed as M                               of an ``INST_UPGRADE`` with
+                                             ``installed`` set
+dataless grant that found  none              the fill acknowledgement keeps   keep waiting on the
+no S copy                                    this L1 listed and the MSHR      same MSHR
+                                             goes again as ReadUnique under
+                                             the same id
+=========================  ================  ===============================  ====================
+
+An ``OWN_MSHR`` answer in the same cycle as ``mshr_done_o`` or ``own_done_o``
+for that MSHR takes the event at once. A probe cannot merge into an Upgrade
+after its ``own_done_o``. A probe that reads the line in S has left M1 before
+the Upgrade's install can enter M0 on that set, so the report comes six cycles
+after the probe's answer at the earliest.
+
+``own_live_o`` has one bit per MSHR, high while it holds a ReadUnique or an
+Upgrade. ``st_idle_o`` is high only when the buffer is empty and every bit is
+low. The buffer asserts that an entry waiting on an MSHR names a live one,
+except in the cycle of that MSHR's ``mshr_done_o``, and that an entry waiting
+on a slot leaves the wait at the slot's ``slot_ready_o``. This bounds the wait
+after a completion to one cycle.
+
+Store drains
+~~~~~~~~~~~~
+
+Entries drain in order through the S pipe, several at once, and one entry can
+enter S0 in every cycle. A drain taken in S0 in cycle t is decided in S1 at
+t + 1, writes in S5 and is answered on ``drain_done_o`` in S6 at t + 6. The S
+pipe never stalls, so answers come back in S0 order. The buffer needs no
+sequence numbers: its pointers give the order, and an epoch bit separates the
+drains that must be sent again from those sent since.
+
+============  ================================================================
+register      meaning
+============  ================================================================
+``head_q``    oldest entry
+``send_q``    oldest entry without a drain in flight. The entries from
+              ``head_q`` to the one before ``send_q`` are in flight
+              (``SMB_DRAINING``), at most six
+``tail_q``    next free entry
+``epoch_q``   epoch carried by every drain sent now, flipped at each rewind
+============  ================================================================
+
+``drain_req_o`` carries the entry index, ``epoch``, line, half, data, mask and
+the transactional flag, and ``drain_done_o`` returns the index, ``epoch`` and
+result. tn_tag drives ``drain_halt_o`` (valid and epoch) back to tn_lsu.
+
+=============  =============================================  ================================
+result         decided in the S pipe                          buffer, for an answer of
+                                                              ``epoch_q``
+=============  =============================================  ================================
+DONE           written in S5                                  the head is freed
+NOT_OWNED      line absent or not E or M at S1                the head probes again, rewind
+RETRY          a tag parity error, a plain drain on a W       the head is offered again,
+               line, or no writeback entry or token for a     rewind
+               clean-before-write
+DROPPED        transactional drain while no transaction is    the head, now dead, is freed
+               active, seen in S1 to S5
+CANCELLED      a drain behind a failed drain of its epoch     never given with ``epoch_q``
+=============  =============================================  ================================
+
+A dead head is freed on any answer, and NOT_OWNED or RETRY still rewind,
+because the drains behind it may have been cancelled.
+
+D1 Offer
+   The buffer offers the entry at ``send_q`` when it is valid, cacheable, not
+   dead and owned, and ``drain_halt_i`` does not carry ``epoch_q``. In a cycle
+   with ``drain_ready_i`` the entry goes to ``SMB_DRAINING`` and ``send_q``
+   moves on, so the next entry is offered in the next cycle. An offer that is
+   not taken stays on the same entry with the same data, unless a halt or an
+   abort takes it back.
+
+D2 In order
+   ``send_q`` never passes an entry it cannot offer. An entry waiting for
+   ownership stops it. A dead entry that is not in flight is freed when it is
+   the head and nothing is in flight, and both pointers move past it. An
+   uncached entry is sent on ``unc_st_o`` only when ``head_q`` equals
+   ``send_q``, and is freed at ``unc_st_done_i``.
+
+D3 Decision in S1
+   S1 decides every drain, in this order: DROPPED, CANCELLED, RETRY on a
+   parity error, NOT_OWNED, RETRY for a plain drain on a W line, RETRY for a
+   clean-before-write without its entry or token, and otherwise the write.
+   Later stages change the result only to DROPPED, for an abort seen up to S5.
+
+D4 Halt
+   When S1 gives NOT_OWNED or RETRY, the S pipe sets ``halt_q`` and records
+   the drain's epoch. While it is set, S1 cancels every drain of that epoch.
+   A cancelled drain reads no row, writes nothing, takes no token, sends no
+   ``clean_o`` and answers CANCELLED. The first drain of the other epoch to
+   reach S1 clears ``halt_q``, or sets it again with its own epoch if it fails.
+
+D5 Hold
+   ``drain_halt_o`` is ``halt_q`` with its epoch, from the register. The
+   buffer makes no offer while it carries ``epoch_q``. The only drain that a
+   failure cancels is therefore the one taken into S0 in the failing drain's
+   S1 cycle.
+
+D6 Answers
+   An answer whose epoch differs from ``epoch_q`` comes from a cancelled
+   drain, or from one dropped behind it, and is ignored. An answer of
+   ``epoch_q`` always names ``head_q``. At a NOT_OWNED or RETRY answer the
+   buffer rewinds: ``send_q`` goes back to the head as it stands after the
+   answer, every other entry in ``SMB_DRAINING`` goes back to owned, and
+   ``epoch_q`` flips. A cancelled entry thus keeps its data and ownership
+   state and is offered again in order once the failed entry has drained.
+
+D7 Epoch
+   One bit is enough. The epoch flips only at the answer of a failed drain,
+   which comes after every drain sent before it, so no drain of a reused epoch
+   value is still in the pipe. For the same reason an entry index that is
+   freed and taken again cannot be confused with a cancelled drain of the old
+   entry.
+
+D8 Merge
+   A store merges into the youngest entry only when that entry is neither in
+   flight nor offered in the cycle. Otherwise it takes a new entry.
+
+An example with entries A, B and C on three sets, all owned, where A's line
+was invalidated after its probe:
+
+=======  =====================================  =======================================
+cycle    S pipe                                 buffer
+=======  =====================================  =======================================
+t        A taken in S0 (epoch 0)                ``send_q`` to B
+t + 1    A in S1 fails with NOT_OWNED, halt     ``send_q`` to C
+         set. B taken in S0
+t + 2    B in S1 cancelled                      halt carries epoch 0, so C is not
+                                                offered
+t + 6    A answers NOT_OWNED                    A probes again, B back to owned,
+                                                ``send_q`` to A, ``epoch_q`` to 1
+t + 7    B answers CANCELLED with epoch 0       ignored
+later    A taken with epoch 1, halt cleared     B and C follow, one a cycle
+         at its S1
+=======  =====================================  =======================================
+
+Drains meeting other operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Same-set wait
+   S0 keeps every operation waiting while an older S operation on its set is
+   in S1 up to its last write (S2 for a snoop, S5 for a drain or scrub), and
+   while the M pipe holds the set in M1 to M6. A drain waiting there stays
+   offered and no younger entry passes it. Two drains on one set are
+   therefore six cycles apart, and the second reads the state that the first
+   wrote. A failed or cancelled drain keeps the wait although it writes
+   nothing.
+
+Abort
+   tn_txn decides the abort in cycle a. In a + 1 ``txn_i.active`` is low and
+   the buffer marks every transactional entry dead. Transactional drains in
+   S1 to S5 in a + 1 are dropped, and the drop sticks to the drain. A drain
+   taken in S0 in a + 1 reaches S1 in a + 2 and is dropped there. ``active``
+   cannot rise before a + 3, because the abort is acknowledged in a + 1 at the
+   earliest and a TBEGIN is taken a cycle later. A transactional drain in S6
+   in a + 1 has written. It answers DONE, its ``clean_o`` still leaves, and
+   the abort pulse invalidates its W line. Plain entries go on, and a plain
+   drain behind a dropped one writes, because the dropped store no longer
+   exists. An abort neither rewinds nor flips the epoch.
+
+Commit
+   ``txn_busy_o`` is high while the buffer holds a transactional entry that
+   is not dead, or a dead one in flight. An outermost TEND commits in a cycle
+   where it is low, so no transactional drain that can still write is in the
+   S pipe at the commit decision. The last one was freed at its DONE answer
+   in S6, so the decision comes two cycles after its write at the earliest.
+   Plain drains go on through the commit. A plain drain that met a W line in
+   S1 before the commit pulse answers RETRY and is sent again, and then reads
+   the line as M and writes.
+
+Snoop between two drains of one line
+   A and B are entries on the two rows of line X, in that order, and a
+   SnpInvalid to X arrives while A is in the S pipe. The snoop and B both wait
+   in S0 until A has passed S5. The snoop goes first, because snoops win S0
+   over drains, and its data includes A's store. B then waits until the snoop
+   has passed S2, reads X as absent in S1, answers NOT_OWNED and probes again.
+   The drains behind B are held or cancelled (D4, D5). Had B been taken before
+   the snoop arrived, B would have written first and the snoop would carry
+   both stores. In neither order is B visible before A. A SnpShared works the
+   same way, and B then asks for an Upgrade.
+
+Eviction in the M pipe
+   S0 waits while the M pipe holds the drain's set in M1 to M6, and M0 waits
+   while the S pipe holds it in S0 to S6, with S0 first in a tie. A drain taken
+   first has written before the install's victim choice, so a dirty victim's
+   WriteBack carries the store, and a W line is never chosen. A drain behind
+   the eviction of its line reads the line as absent in S1 and answers
+   NOT_OWNED. Its probe meets the writeback entry or the unacknowledged
+   notice and retries until the acknowledgement, and then takes a ReadUnique.
+
+Clean-before-write
+   A transactional drain into an M line with W clear takes its WriteClean in
+   the same pass as the write. S1 checks that the line has no writeback entry
+   and that one is free, and takes the allocation token. S2 and S3 read both
+   rows, S5 writes the store and sets W, and S6 sends the old line on
+   ``clean_o`` and releases the token. A later drain of the line waits in S0
+   for S5 and finds W set, so it sends no second copy. A clean-before-write
+   drain of another line that reaches S1 while the token is held answers
+   RETRY, and is sent again after its answer. An abort seen up to S5 drops
+   both the write and ``clean_o`` (DROPPED). One seen after the write leaves
+   ``clean_o`` to go out, and the abort pulse invalidates the W line. A snoop
+   of the set waits in S0 until the drain has passed S5, so no snoop or victim
+   choice ever sees the line with W clear while its WriteClean is
+   outstanding. The line keeps M under W. Every reader treats a W line the
+   same whether it is marked E or M.
+
+Drain rate
+~~~~~~~~~~
+
+A drain holds S0 for one cycle. Entries on different sets therefore drain at
+one a cycle, as long as no snoop or scrub takes S0, no M-pipe operation holds
+the set or bank, and the row-read rule of S0 allows it. That rule keeps a
+candidate that may read a row in S2 out of S0 while the operation in S1 may
+read its other row in S3. A plain drain reads only for a partial word and
+never in S3, so a run of plain drains is not slowed by it.
+
+* Stores into one row merge into the youngest entry. A new entry is taken
+  only when the youngest has been offered, so the row uses about three
+  entries (in flight, offered and merging), and the port does not wait.
+* 8-byte stores to consecutive addresses fill a row in four stores. The two
+  rows of a line drain six cycles apart and the next line follows one cycle
+  later, which is seven cycles for eight stores (eight cycles when the stores
+  are transactional).
+* An entry offered while its row is still being written splits the row. This
+  happens only when the youngest entry is offered, that is, when nothing is
+  queued behind the drains, and the delay it adds leaves a queue, which is
+  then not split.
+* Plain stores, each to a row of another set, drain at one a cycle.
+  Transactional ones drain at one per two cycles, because every
+  transactional drain may need both rows for a clean-before-write.
+* Slower: entries alternating between two rows of one set (one per six
+  cycles), first transactional stores to lines in M (one clean-before-write
+  per token, one per nine cycles), and lines not held, which wait for
+  ownership.
 
 S pipe
 ------
@@ -139,7 +371,8 @@ S0            arbitration; the set interlock against the M pipe; an operation
 S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
               which answers in the same cycle on ``snp_verdict`` and raises the
               abort to tn_txn; a retire in this cycle is seen first;
-              ``s_loss_o`` for a SnpInvalid that hits a present line
+              ``s_loss_o`` for a SnpInvalid that hits a present line; the
+              result of a drain and the drain halt (``drain_halt_o``)
 S2 onwards    row reads, state write on the state after the abort view, row
               write of a drain, ``snp_done_o`` with the outcome and any dirty
               data
