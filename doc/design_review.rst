@@ -1,11 +1,15 @@
 Design review
 =============
 
-The plan was reviewed twice before the RTL was written, by reviewers who had
-only the requirements and the plan. They worked concrete cases through it and
-reported the faults they could show. The plan and the specification were fixed
-as below. Each finding has a test or a model run that covers it. Whether that
-test passes on the current design is in the known-issues list of README.rst.
+The plan was reviewed before the RTL was written, by reviewers who had only
+the requirements and the plan. A second review came after the units were
+written, and its fixes were made in the RTL and the specification. The rules
+for store drains in flight were reviewed before their RTL. Each review worked
+concrete cases through the plan and reported the faults it could show, and the
+plan and the specification were fixed as below. Every finding names the test
+or model run that covers it. Whether that test passes on the current design is
+in the known-issues list of README.rst. The tests named for the store drain
+rules are still to be written, with the RTL of the drains.
 
 First review
 ------------
@@ -76,3 +80,71 @@ SR-6   RDAT credits counted beats while the fill buffer was allocated  high     
        by line, so interleaved first beats could overrun the buffer              buffer slot. The L1 grants eight and returns one per slot         ``mshr_directed``
        or deadlock it.                                                           freed.
 =====  ==============================================================  ========  ================================================================  ==================================
+
+Store drain rules
+-----------------
+
+This review covers the rules that let several entries of the store merge
+buffer drain at once (D1 to D8 and the notes after them) and the reporting of
+ownership completions to waiting entries.
+
+=====  ==============================================================  ========  ==============================================================  ==========================
+id     failing case                                                    severity  fix                                                             covered by
+=====  ==============================================================  ========  ==============================================================  ==========================
+DD-1   Inside a transaction, a transactional store to X, a plain       high      A drain carries ``txn_behind`` (a younger entry is              ``store_plain_write_set``
+       store to X and a transactional store to Y enter the buffer in             transactional and not dead). A plain drain on a W line with it
+       that order. The first drain sets W on X. The plain drain meets            set also raises an abort with cause conflict in S1 and answers
+       W and answers RETRY on every pass, the Y entry waits behind               RETRY. Sent again, it finds X invalid and probes. With it
+       it, and the TEND waits for the Y entry, so the buffer and the             clear the drain answers RETRY and writes after the commit.
+       TEND hang.
+DD-2   Entries on X, Y and X, in that order, and the first takes a     high      tn_mshr answers ``OWN_SLOT`` with the slot while it is not      ``store_probe_filling``
+       ReadUnique. The third probes after the MSHR's last beat and               installed, and as for E or M once it is. An ``OWN_SLOT``
+       before the install, reads X as absent and finds no MSHR, only             answer in the cycle of the slot's ``slot_ready_o`` takes it at
+       the fill buffer slot. The rules give no answer. An                        once.
+       ``OWN_MSHR`` would name a freed MSHR, and the entry and all
+       behind it would wait forever.
+DD-3   One writeback entry is free. A clean-before-write drain of X    high      The token reserves the entry. While it is held, tn_wb counts    ``store_clean_token``
+       takes the token in S1 at t + 1, and an install in another set             one entry fewer as free for M2. Every drain that took the
+       takes the last entry for a dirty victim at M2 in t + 3. The               token releases it in S6, whether or not ``clean_o`` leaves.
+       drain writes X and sets W in S5, and ``clean_o`` in S6 finds
+       no entry, so an abort loses the data of X from before TBEGIN.
+       A dropped drain sends no ``clean_o``, and the rules do not say
+       that it releases the token. Without the release every later
+       clean-before-write answers RETRY.
+DD-4   Stores into one row, or into the two rows of one set, drain     medium    An M0 candidate that has lost a tie or waited on its set is     ``store_install_starve``
+       six cycles apart, and each drain holds the set in S0 to S6.               marked. While it is marked, S0 takes no new drain or scrub on
+       The next one enters S0 as the last leaves S5, and S0 wins a               that set, so drains hold the install seven cycles at most.
+       tie, so an install to the set waits in M0 as long as the                  Snoops keep their priority.
+       stream runs, with the loads that wait for it.
+DD-5   A dataless Upgrade grant is installed through the M pipe and    low       The MSHR is held until its ``own_done_o`` or its reissue as     ``store_upgrade_dataless``
+       reported on ``own_done_o`` a cycle after ``inst_done_o``. The             ReadUnique and is freed at the end of that cycle, so
+       rules do not say when the MSHR is freed. Freed at                         ``own_live_o`` is high in the cycle of ``own_done_o``.
+       ``inst_done_o`` or earlier, its ``own_live_o`` bit is low
+       while entries still wait on it, and the buffer's assertion,
+       which excepts only the cycle of ``mshr_done_o``, fires.
+DD-6   Stores to row 0 of X and then to row 1 of X, a cycle apart.     medium    An ``own_rsp_i`` answer is applied to the entry that probed     ``store_row_cross_probe``
+       The first entry probes, and the second takes its ownership                and to every younger entry on its line that waits for that
+       state while the probe is still unanswered, so it sends no                 probe. An entry that takes the state in the cycle of the
+       probe of its own. Nothing in the rules gives it the first                 answer takes the answer.
+       entry's answer, and it waits forever.
+=====  ==============================================================  ========  ==============================================================  ==========================
+
+These cases were worked through and found no fault: an older drain that loses
+its line before S1 with younger drains to owned lines behind it (only the one
+taken into S0 in its S1 cycle is in the pipe, and it is cancelled), an abort
+with transactional and plain drains in flight before and after S5, a snoop
+between two drains of one line, a drain of a line whose eviction is in the M
+pipe, a commit decision with transactional drains in flight, a
+clean-before-write followed by a drain of the same line and of another line, a
+store that meets the youngest entry while it is offered, an Upgrade answered
+with data or reissued as ReadUnique, a reset in mid-drain, an epoch flip with a
+cancelled answer of the old epoch still in the pipe, the same-set wait with
+drains to two rows of one set, and the order in which stores reach loads of
+this core, snoop data and writebacks.
+
+The drain rates were recomputed from the rules and agree with the drain rate
+notes: one store a cycle into one row, seven cycles for eight stores to
+consecutive addresses (eight when transactional), one a cycle for plain stores
+to rows of other sets and one per two cycles for transactional ones, one per
+six cycles for entries alternating between two rows of one set, and one
+clean-before-write per nine cycles.

@@ -265,8 +265,10 @@ code   cause               raised by
 0x07   uncorrectable       a transactional load read a double-bit error, or
                            a read-set or write-set line lost its tag
 0x08   poison              a transactional load read a poisoned line
-0x01   conflict            a snoop conflict, or the retire of a noticed
-                           transactional load
+0x01   conflict            a snoop conflict, the retire of a noticed
+                           transactional load, or a plain store to a
+                           write-set line with a transactional store
+                           behind it
 0x03   signature hit       a peer's SnpInvalid hit the signature
 0x02   capacity            a write-set line must be evicted, or the L2
                            evicts a read-set or write-set line
@@ -558,6 +560,9 @@ several abort causes in one cycle                the first in the cause priority
 two stores to one line                           program order; merged only into the youngest entry
 stores to two lines, the older's line lost       the younger becomes visible only after the older
 before the older is written
+plain store to a write-set line                  written after the commit; with a transactional
+                                                 store behind it, the transaction aborts (conflict)
+                                                 and the store is then written
 several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit
 ===============================================  =========================================================
 

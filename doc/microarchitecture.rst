@@ -106,6 +106,10 @@ ReadUnique when absent, nothing for E or M) and answers tn_lsu on
 ``own_rsp_i``. A new entry on the line of the youngest entry does not probe. It
 takes the youngest entry's ownership state as it stands after the events of
 the same cycle, so that it cannot miss a completion reported in that cycle.
+When that state is a probe still unanswered, the new entry waits for the same
+answer. An ``own_rsp_i`` answer is therefore applied to the entry that probed
+and to every younger entry on its line that waits for that probe, and an entry
+that takes the state in the cycle of the answer takes the answer.
 Uncached stores leave on ``unc_st_o``, and ``unc_st_done_i`` pulses at their
 write acknowledgement.
 
@@ -133,18 +137,27 @@ no S copy                                    this L1 listed and the MSHR      sa
                                              the same id
 =========================  ================  ===============================  ====================
 
+A probe that reads its line as absent after the MSHR's last beat and before the
+install finds no MSHR, but the miss CAM finds the line's fill buffer slot.
+tn_mshr answers ``OWN_SLOT`` with the slot while the slot is not yet installed,
+and the entry waits on the slot. Once the slot is installed it answers as for a
+line in E or M, because the L2 sends no snoop before the fill acknowledgement.
 An ``OWN_MSHR`` answer in the same cycle as ``mshr_done_o`` or ``own_done_o``
-for that MSHR takes the event at once. A probe cannot merge into an Upgrade
+for that MSHR, and an ``OWN_SLOT`` answer in the same cycle as ``slot_ready_o``
+for that slot, take the event at once. A probe cannot merge into an Upgrade
 after its ``own_done_o``. A probe that reads the line in S has left M1 before
 the Upgrade's install can enter M0 on that set, so the report comes six cycles
 after the probe's answer at the earliest.
 
 ``own_live_o`` has one bit per MSHR, high while it holds a ReadUnique or an
-Upgrade. ``st_idle_o`` is high only when the buffer is empty and every bit is
-low. The buffer asserts that an entry waiting on an MSHR names a live one,
-except in the cycle of that MSHR's ``mshr_done_o``, and that an entry waiting
-on a slot leaves the wait at the slot's ``slot_ready_o``. This bounds the wait
-after a completion to one cycle.
+Upgrade. An Upgrade answered by a dataless grant is held until its
+``own_done_o`` or its reissue as ReadUnique, so its bit is still high in the
+cycle of ``own_done_o`` and it is freed at the end of that cycle. ``st_idle_o``
+is high only when the buffer is empty and every bit is low. The buffer asserts
+that an entry waiting on an MSHR names a live one, except in the cycle of that
+MSHR's ``mshr_done_o``, and that an entry waiting on a slot leaves the wait at
+the slot's ``slot_ready_o``. This bounds the wait after a completion to one
+cycle.
 
 Store drains
 ~~~~~~~~~~~~
@@ -167,8 +180,9 @@ register      meaning
 ``epoch_q``   epoch carried by every drain sent now, flipped at each rewind
 ============  ================================================================
 
-``drain_req_o`` carries the entry index, ``epoch``, line, half, data, mask and
-the transactional flag, and ``drain_done_o`` returns the index, ``epoch`` and
+``drain_req_o`` carries the entry index, ``epoch``, line, half, data, mask,
+the transactional flag and ``txn_behind`` (a younger entry is transactional
+and not dead), and ``drain_done_o`` returns the index, ``epoch`` and
 result. tn_tag drives ``drain_halt_o`` (valid and epoch) back to tn_lsu.
 
 =============  =============================================  ================================
@@ -208,6 +222,12 @@ D3 Decision in S1
    parity error, NOT_OWNED, RETRY for a plain drain on a W line, RETRY for a
    clean-before-write without its entry or token, and otherwise the write.
    Later stages change the result only to DROPPED, for an abort seen up to S5.
+   A plain drain on a W line with ``txn_behind`` set also raises an abort with
+   cause conflict. The transactional entries behind it keep the TEND from
+   committing, so without the abort W would never clear and the buffer would
+   hang. It is a write by this core into its own write set, which aborts as a
+   peer's would. The drain is sent again after its answer, finds the line
+   invalid and probes.
 
 D4 Halt
    When S1 gives NOT_OWNED or RETRY, the S pipe sets ``halt_q`` and records
@@ -292,7 +312,8 @@ Commit
    in S6, so the decision comes two cycles after its write at the earliest.
    Plain drains go on through the commit. A plain drain that met a W line in
    S1 before the commit pulse answers RETRY and is sent again, and then reads
-   the line as M and writes.
+   the line as M and writes. Its ``txn_behind`` is clear, because the commit
+   was decided with no transactional entry left, so it raises no abort.
 
 Snoop between two drains of one line
    A and B are entries on the two rows of line X, in that order, and a
@@ -307,19 +328,29 @@ Snoop between two drains of one line
 
 Eviction in the M pipe
    S0 waits while the M pipe holds the drain's set in M1 to M6, and M0 waits
-   while the S pipe holds it in S0 to S6, with S0 first in a tie. A drain taken
-   first has written before the install's victim choice, so a dirty victim's
-   WriteBack carries the store, and a W line is never chosen. A drain behind
-   the eviction of its line reads the line as absent in S1 and answers
-   NOT_OWNED. Its probe meets the writeback entry or the unacknowledged
-   notice and retries until the acknowledgement, and then takes a ReadUnique.
+   while the S pipe holds it in S0 to S6, with S0 first in a tie. An M0
+   candidate that has lost a tie or waited on its set is marked, and while it
+   is marked S0 takes no new drain or scrub on that set, so the set is free of
+   them seven cycles later at most. Snoops keep their priority. Without the
+   mark, a stream of stores into the rows of one set keeps a drain in S0 to S6
+   of the set in every cycle (the next one enters S0 as the last leaves S5) and
+   installs to the set wait as long as the stream runs. A drain taken first has
+   written before the install's victim choice, so a dirty victim's WriteBack
+   carries the store, and a W line is never chosen. A drain behind the eviction
+   of its line reads the line as absent in S1 and answers NOT_OWNED. Its probe
+   meets the writeback entry or the unacknowledged notice and retries until the
+   acknowledgement, and then takes a ReadUnique.
 
 Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
    the same pass as the write. S1 checks that the line has no writeback entry
-   and that one is free, and takes the allocation token. S2 and S3 read both
-   rows, S5 writes the store and sets W, and S6 sends the old line on
-   ``clean_o`` and releases the token. A later drain of the line waits in S0
+   and that one is free, and takes the allocation token. The token reserves
+   that entry. While it is held, tn_wb counts one entry fewer as free, so M2
+   can't take the last entry for a dirty victim between the drain's S1 and
+   S6. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
+   the old line on ``clean_o`` and releases the token. A drain that took the
+   token releases it in S6 whether or not ``clean_o`` leaves, including a
+   dropped one. A later drain of the line waits in S0
    for S5 and finds W set, so it sends no second copy. A clean-before-write
    drain of another line that reaches S1 while the token is held answers
    RETRY, and is sent again after its answer. An abort seen up to S5 drops
