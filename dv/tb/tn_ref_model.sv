@@ -20,6 +20,7 @@ package tn_ref_model;
   bit              nest_pending;
   int unsigned     commits;
   int unsigned     aborts[cause_e];
+  line_addr_t      sig_lines[$];  // read-set lines inserted into the signature
 
   // Snoops that reached this L1 while the transaction ran
   typedef struct {
@@ -327,6 +328,25 @@ package tn_ref_model;
     for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
   endfunction
 
+  // A poisoned line handed to the L2. Its bits are not checked, because a word of it
+  // holds an uncorrectable error, and every later load of it fails.
+  function automatic void poisoned_line(line_addr_t line, line_data_t data, string what);
+    image[line] = data;
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (!pending[i].uncached && line_of(pending[i].addr) == line && (!pending[i].txn || pending[i].committed))
+        pending.delete(i);
+    trace(line, $sformatf("%s poisoned", what));
+    line_changed(line, 0);
+  endfunction
+
+  // A dirty line lost with its tag: the stores that had drained into it are gone
+  function automatic void dirty_lost(line_addr_t line);
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (!pending[i].uncached && !pending[i].txn && line_of(pending[i].addr) == line) pending.delete(i);
+    trace(line, "dirty data lost with its tag");
+    line_changed(line, 1);
+  endfunction
+
   // A peer's write, serialized after this L1 gave the line up
   // snooped: cycle the L2 sent this L1 its SnpInvalid, 0 when it sent none
   function automatic void peer_write(line_addr_t line, logic [63:0] byte_mask, line_data_t data,
@@ -375,6 +395,7 @@ package tn_ref_model;
     suspects.delete();
     for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
     txn_reset();
+    counts_clear();
   endfunction
 
   // ===========================================================================
@@ -399,6 +420,7 @@ package tn_ref_model;
     poison_seen = 0;
     explicit_pending = 0;
     nest_pending = 0;
+    sig_lines.delete();
   endfunction
 
   function automatic void mark_write(line_addr_t line);
@@ -539,6 +561,45 @@ package tn_ref_model;
 
   function automatic void txn_ack_sent();
     txn_aborting = 0;
+  endfunction
+
+  // ===========================================================================
+  // EVENT COUNTS
+  // ===========================================================================
+  // Every event is counted once, however many of its kind share a cycle. Events
+  // seen at the ports are counted by the error tests' monitor, and the signature
+  // events by the tests that know which lines left the cache.
+  longint unsigned ev_expected[EV_COUNT];
+
+  function automatic void count(event_e ev, int unsigned n = 1);
+    ev_expected[ev] += n;
+  endfunction
+
+  function automatic void counts_clear();
+    foreach (ev_expected[e]) ev_expected[e] = 0;
+  endfunction
+
+  function automatic bit sig_holds(line_addr_t line);
+    bit [511:0] banks[SigBanks];
+    if (sig_lines.size() == 0) return 0;
+    foreach (banks[k]) banks[k] = '0;
+    foreach (sig_lines[i]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, sig_lines[i])] = 1'b1;
+    for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
+    return 1;
+  endfunction
+
+  // A read-set line left the cache while the transaction ran
+  function automatic void sig_insert(line_addr_t line);
+    sig_lines.push_back(line);
+    count(EV_SIG_INSERT);
+  endfunction
+
+  // A lookup by an install or a snoop to an absent line; returns whether it hits
+  function automatic bit sig_lookup(line_addr_t line);
+    bit hit;
+    hit = sig_holds(line);
+    if (hit) count(EV_SIG_HIT);
+    return hit;
   endfunction
 
 endpackage
