@@ -42,6 +42,8 @@ module tn_l2_bfm
   bit          snoop_unlisted = 0;  // snoop this L1 even where it is not listed
   bit          interleave = 1;
   int unsigned evict_pct = 0;  // L2 evictions per thousand cycles
+  int unsigned peer_ready_min = 2;  // cycles from a submit to its serialization
+  int unsigned peer_ready_max = 8;
   bit          poison_lines[line_addr_t];
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
 
@@ -183,7 +185,7 @@ module tn_l2_bfm
     op.poison = 0;
     op.beats = 0;
     op.beats_needed = 0;
-    op.ready = cycle + rnd_range(2, 8);
+    op.ready = cycle + rnd_range(peer_ready_min, peer_ready_max);
     op.taken = cycle;
     op.snp_answered = 0;
     op.snp_data = 0;
@@ -655,6 +657,21 @@ module tn_l2_bfm
       end
   endfunction
 
+  // A line the L2 has just taken shows a store of this core. Every older store
+  // must be in a line this L1 owns, where it is already visible.
+  function automatic void check_store_order();
+    while (tn_ref_model::shown_lines.size() != 0) begin
+      line_addr_t line;
+      line_addr_t older[$];
+      line = tn_ref_model::shown_lines.pop_front();
+      tn_ref_model::older_store_lines(line, older);
+      foreach (older[k])
+        if (!(dut_of(older[k]) inside {MESI_E, MESI_M}))
+          fail($sformatf("line %h shows a store of this core younger than one to line %h, which this L1 does not own",
+                         line, older[k]));
+    end
+  endfunction
+
   // An id is free once its answer has fully left
   function automatic void answer_left(logic [FabIdW-1:0] id);
     id_busy[id] = 0;
@@ -757,6 +774,7 @@ module tn_l2_bfm
     end
 
     schedule();
+    check_store_order();
 
     // Credit grants, one pulse per channel per cycle
     req_credit_o <= 1'b0;
