@@ -39,6 +39,7 @@ module tn_lsu
     output s_drain_req_t                     drain_req_o,
     input  logic                             drain_ready_i,
     input  s_drain_done_t                    drain_done_i,
+    input  drain_halt_t                      drain_halt_i,
     output probe_req_t                       own_probe_o,
     input  logic                             own_probe_ready_i,
     output scrub_req_t                       scrub_req_o,
@@ -226,6 +227,7 @@ module tn_lsu
       .drain_req_o      (drain_req_o),
       .drain_ready_i    (drain_ready_i),
       .drain_done_i     (drain_done_i),
+      .drain_halt_i     (drain_halt_i),
       .unc_st_valid_o   (unc_st_valid_o),
       .unc_st_o         (unc_st_o),
       .unc_st_ready_i   (unc_st_ready_i),
@@ -354,7 +356,8 @@ module tn_lsu
   `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
   `TN_ASSERT(DrainHeld_A,
-             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=> drain_req_o.valid)
+             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=>
+             drain_req_o.valid || drain_halt_i.valid)
   `TN_ASSERT(ProbeHeld_A,
              own_probe_o.valid && !own_probe_ready_i && !txn_i.abort_q |=> own_probe_o.valid)
   `TN_ASSERT(UncStoreHeld_A, unc_st_valid_o && !unc_st_ready_i |=> unc_st_valid_o && $stable

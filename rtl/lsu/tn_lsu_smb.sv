@@ -28,7 +28,10 @@ module tn_lsu_smb
     input  slot_ev_t      slot_ready_i,
     output s_drain_req_t  drain_req_o,
     input  logic          drain_ready_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the index of an answer is only checked
     input  s_drain_done_t drain_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  drain_halt_t   drain_halt_i,
     output logic          unc_st_valid_o,
     output st_req_t       unc_st_o,
     input  logic          unc_st_ready_i,
@@ -50,21 +53,29 @@ module tn_lsu_smb
   localparam int unsigned CountW = SmbIdW + 1;
   localparam int unsigned WaitW = 6;
   localparam int unsigned WordBytes = WordW / 8;
+  /* verilator lint_off UNUSEDPARAM */  // read by the assertions
+  localparam int unsigned MaxInFlight = 6;  // S0 to S5 behind an answer in S6
+  /* verilator lint_on UNUSEDPARAM */
 
   smb_entry_t [SmbDepth-1:0] entry_d, entry_q;
   logic [SmbIdW-1:0] head_d, head_q;
+  logic [SmbIdW-1:0] send_d, send_q;  // oldest entry without a drain in flight
   logic [SmbIdW-1:0] tail_d, tail_q;
   logic [CountW-1:0] count_d, count_q;
+  logic [CountW-1:0] flight_d, flight_q;  // entries from head_q to send_q
+  logic epoch_d, epoch_q;
   logic [SmbDepth-1:0][WaitW-1:0] wait_age_d, wait_age_q;
 
   logic       [SmbIdW-1:0] youngest;
   /* verilator lint_off UNUSEDSIGNAL */  // only some fields of these entry views are read
   smb_entry_t              head_entry;
+  smb_entry_t              send_entry;
   smb_entry_t              young_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign youngest    = tail_q - SmbIdW'(1);
   assign head_entry  = entry_q[head_q];
+  assign send_entry  = entry_q[send_q];
   assign young_entry = entry_q[youngest];
 
   // LOAD LOOKUPS
@@ -115,7 +126,7 @@ module tn_lsu_smb
   logic st_alloc;
   logic [BeatBytes-1:0] st_mask;
   logic [BeatW-1:0] st_data;
-  logic head_drain_pending;
+  logic young_offered;
 
   assign st_req_ready_o = ready_en_i && count_q != CountW'(SmbDepth);
   assign st_fire = st_req_valid_i && st_req_ready_o;
@@ -129,15 +140,15 @@ module tn_lsu_smb
   assign st_mask = BeatBytes'(st_req_i.be) << {st_req_i.addr[ByteOffW-1:3], 3'b000};
   assign st_data = BeatW'(st_req_i.data) << {st_req_i.addr[ByteOffW-1:3], 6'b000000};
 
-  // Merging into the head while its drain is offered would lose the new bytes
-  assign head_drain_pending = drain_req_o.valid || unc_st_valid_o;
+  // Merging into an offered entry would lose the new bytes if the offer is taken
+  assign young_offered = youngest == send_q && (drain_req_o.valid || unc_st_valid_o);
 
   assign st_merge = st_keep && count_q != '0 && young_entry.valid && !young_entry.dead
                     && !young_entry.uncached && !st_req_i.uncached
                     && young_entry.row == st_req_i.addr[PaW-1:ByteOffW]
                     && young_entry.txn == st_exec_txn
                     && !(young_entry.state inside {SMB_DRAINING, SMB_UNC_SENT})
-                    && !(youngest == head_q && head_drain_pending);
+                    && !young_offered;
   assign st_alloc = st_keep && !st_merge;
   assign accept_o = st_keep;
 
@@ -164,22 +175,42 @@ module tn_lsu_smb
   assign own_probe_o.smb   = probe_idx;
   assign own_probe_o.txn   = entry_q[probe_idx].txn;
 
-  // HEAD: DRAIN, UNCACHED WRITE OR DROP
-  logic head_live;
-  logic head_pop;
+  // OFFER
+  logic                head_live;
+  logic                send_live;
+  logic                halted;
+  logic                head_pop;
+  logic                answer;
+  logic                rewind;
+  logic [SmbDepth-1:0] behind_vec;
   logic [WordSelW-1:0] head_word;
 
   assign head_live = count_q != '0 && head_entry.valid;
+  assign send_live = count_q != flight_q && send_entry.valid;
+  assign halted    = drain_halt_i.valid && drain_halt_i.epoch == epoch_q;
 
-  assign drain_req_o.valid = head_live && !head_entry.dead && !head_entry.uncached
-                             && head_entry.state == SMB_OWNED;
-  assign drain_req_o.smb = head_q;
-  assign drain_req_o.line = head_entry.row[RowTagW-1:1];
-  assign drain_req_o.half = head_entry.row[0];
-  assign drain_req_o.data = head_entry.data;
-  assign drain_req_o.mask = head_entry.mask;
-  assign drain_req_o.txn = head_entry.txn;
+  // Live transactional entries younger than the one offered
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      logic [SmbIdW-1:0] age;
+      age           = SmbIdW'(e) - head_q;
+      behind_vec[e] = entry_q[e].valid && entry_q[e].txn && !entry_q[e].dead
+                    && CountW'(age) > flight_q && CountW'(age) < count_q;
+    end
+  end
 
+  assign drain_req_o.valid      = send_live && !send_entry.dead && !send_entry.uncached
+                                  && send_entry.state == SMB_OWNED && !halted;
+  assign drain_req_o.smb        = send_q;
+  assign drain_req_o.line       = send_entry.row[RowTagW-1:1];
+  assign drain_req_o.half       = send_entry.row[0];
+  assign drain_req_o.data       = send_entry.data;
+  assign drain_req_o.mask       = send_entry.mask;
+  assign drain_req_o.txn        = send_entry.txn;
+  assign drain_req_o.txn_behind = |behind_vec;
+  assign drain_req_o.epoch      = epoch_q;
+
+  // UNCACHED WRITE
   always_comb begin
     head_word = '0;
     for (int w = RowWords - 1; w >= 0; w--) begin
@@ -187,25 +218,31 @@ module tn_lsu_smb
     end
   end
 
-  assign unc_st_valid_o    = head_live && head_entry.uncached && head_entry.state == SMB_OWNED;
+  assign unc_st_valid_o    = head_live && flight_q == '0 && head_entry.uncached
+                             && head_entry.state == SMB_OWNED;
   assign unc_st_o.addr     = {head_entry.row, head_word, 3'b000};
   assign unc_st_o.data     = head_entry.data[head_word*WordW+:WordW];
   assign unc_st_o.be       = head_entry.mask[head_word*WordBytes+:WordBytes];
   assign unc_st_o.txn      = 1'b0;
   assign unc_st_o.uncached = 1'b1;
 
+  // ANSWERS
+  // Answers of the other epoch come from cancelled drains and are ignored.
+  assign answer = drain_done_i.valid && drain_done_i.epoch == epoch_q;
+  assign rewind = answer && drain_done_i.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY};
+
   always_comb begin
     head_pop = 1'b0;
     if (head_live) begin
-      if (drain_done_i.valid && drain_done_i.smb == head_q
-          && (drain_done_i.result inside {DRAIN_DONE, DRAIN_DROPPED} || head_entry.dead)) begin
+      if (answer && (drain_done_i.result inside {DRAIN_DONE, DRAIN_DROPPED} || head_entry.dead)) begin
         head_pop = 1'b1;
       end
       if (head_entry.uncached && head_entry.state == SMB_UNC_SENT && unc_st_done_i) begin
         head_pop = 1'b1;
       end
       // A dropped entry leaves once nothing is in flight for it
-      if (head_entry.dead && !(head_entry.state inside {SMB_PROBING, SMB_DRAINING})) begin
+      if (head_entry.dead && flight_q == '0
+          && !(head_entry.state inside {SMB_PROBING, SMB_DRAINING})) begin
         head_pop = 1'b1;
       end
     end
@@ -264,21 +301,32 @@ module tn_lsu_smb
       endcase
     end
 
-    if (drain_req_o.valid && drain_ready_i) entry_d[head_q].state = SMB_DRAINING;
     if (unc_st_valid_o && unc_st_ready_i) entry_d[head_q].state = SMB_UNC_SENT;
 
-    if (drain_done_i.valid && entry_q[drain_done_i.smb].state == SMB_DRAINING) begin
-      unique case (drain_done_i.result)
-        DRAIN_NOT_OWNED: entry_d[drain_done_i.smb].state = SMB_PROBE;
-        DRAIN_RETRY:     entry_d[drain_done_i.smb].state = SMB_OWNED;
-        default:         ;
-      endcase
+    // A rewind sends every drain behind the failed one again, in order
+    if (rewind) begin
+      for (int e = 0; e < SmbDepth; e++) begin
+        if (entry_q[e].state == SMB_DRAINING) entry_d[e].state = SMB_OWNED;
+      end
+      if (drain_done_i.result == DRAIN_NOT_OWNED) entry_d[head_q].state = SMB_PROBE;
     end
 
     if (head_pop) begin
       entry_d[head_q].valid = 1'b0;
       head_d                = head_q + SmbIdW'(1);
     end
+
+    flight_d = flight_q + CountW'(drain_req_o.valid && drain_ready_i) - CountW'(answer);
+    send_d   = send_q + SmbIdW'(drain_req_o.valid && drain_ready_i);
+    epoch_d  = epoch_q ^ rewind;
+    if (rewind) begin
+      flight_d = '0;
+      send_d   = head_d;
+    end else if (head_pop && flight_q == '0) begin
+      // A dead or uncached head leaves with nothing in flight, so both pointers move
+      send_d = head_d;
+    end
+    if (drain_req_o.valid && drain_ready_i) entry_d[send_q].state = SMB_DRAINING;
 
     if (st_merge) begin
       entry_d[youngest].mask = young_entry.mask | st_mask;
@@ -337,14 +385,20 @@ module tn_lsu_smb
     if (!rst_ni) begin
       entry_q    <= '0;
       head_q     <= '0;
+      send_q     <= '0;
       tail_q     <= '0;
       count_q    <= '0;
+      flight_q   <= '0;
+      epoch_q    <= 1'b0;
       wait_age_q <= '0;
     end else begin
       entry_q    <= entry_d;
       head_q     <= head_d;
+      send_q     <= send_d;
       tail_q     <= tail_d;
       count_q    <= count_d;
+      flight_q   <= flight_d;
+      epoch_q    <= epoch_d;
       wait_age_q <= wait_age_d;
     end
   end
@@ -353,12 +407,20 @@ module tn_lsu_smb
   `TN_ASSERT_NEVER(CountOverflow_A, count_q > CountW'(SmbDepth))
   `TN_ASSERT(HeadValid_A, count_q != '0 |-> entry_q[head_q].valid)
   `TN_ASSERT(AllocIntoFree_A, st_alloc |-> !entry_q[tail_q].valid)
-  `TN_ASSERT(DrainDoneForDraining_A,
-             drain_done_i.valid |-> entry_q[drain_done_i.smb].state == SMB_DRAINING)
-  `TN_ASSERT(DrainDoneIsHead_A, drain_done_i.valid |-> drain_done_i.smb == head_q)
+  `TN_ASSERT(DrainDoneForDraining_A, answer |-> entry_q[drain_done_i.smb].state == SMB_DRAINING)
+  `TN_ASSERT(DrainDoneIsHead_A, answer |-> drain_done_i.smb == head_q && flight_q != '0)
   `TN_ASSERT(DrainStable_A,
-             drain_req_o.valid && !drain_ready_i && !txn_abort_i |=> drain_req_o.valid && $stable
-             (drain_req_o.data))
+             drain_req_o.valid && !drain_ready_i && !txn_abort_i |=>
+             halted || (drain_req_o.valid && $stable(drain_req_o.data)))
+  `TN_ASSERT_NEVER(TakeAtRewind_A, rewind && drain_req_o.valid && drain_ready_i)
+  `TN_ASSERT(InFlightBound_A, flight_q <= CountW'(MaxInFlight) && flight_q <= count_q)
+  `TN_ASSERT_NEVER(MergeInFlight_A, st_merge && young_entry.state == SMB_DRAINING)
+  `TN_ASSERT_NEVER(MergeOffered_A, st_merge && drain_req_o.valid && drain_req_o.smb == youngest)
+  `TN_ASSERT(SendFromHead_A, send_q == head_q + SmbIdW'(flight_q))
+  `TN_ASSERT_NEVER(DrainingOutsideFlight_A,
+                   drain_req_o.valid && send_entry.state == SMB_DRAINING)
+  `TN_ASSERT_NEVER(UncachedWithFlight_A, unc_st_valid_o && flight_q != '0)
+  `TN_ASSERT(EpochOnlyAtRewind_A, epoch_q != $past(epoch_q) |-> $past(rewind))
   `TN_ASSERT(ProbeRspForProbing_A, own_rsp_i.valid |-> entry_q[own_rsp_i.smb].state == SMB_PROBING)
   `TN_ASSERT_NEVER(UncachedDoneIdle_A,
                    unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
@@ -367,5 +429,8 @@ module tn_lsu_smb
   `TN_COVER(Merge_C, st_merge)
   `TN_COVER(Full_C, count_q == CountW'(SmbDepth))
   `TN_COVER(AbortDrop_C, txn_abort_i && txn_busy_o)
+  `TN_COVER(SeveralInFlight_C, flight_q >= CountW'(3))
+  `TN_COVER(Rewind_C, rewind && flight_q > CountW'(1))
+  `TN_COVER(StaleAnswer_C, drain_done_i.valid && !answer)
 
 endmodule

@@ -459,20 +459,30 @@ package tn_pkg;
     logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] mask;
     logic                 txn;
+    logic                 txn_behind;  // a younger live entry is transactional
+    logic                 epoch;
   } s_drain_req_t;
 
-  typedef enum logic [1:0] {
-    DRAIN_DONE      = 2'd0,
-    DRAIN_NOT_OWNED = 2'd1,  // line absent or not E or M: ask for ownership again
-    DRAIN_RETRY     = 2'd2,  // resource busy, try again
-    DRAIN_DROPPED   = 2'd3   // transactional drain cancelled by an abort
+  typedef enum logic [2:0] {
+    DRAIN_DONE      = 3'd0,
+    DRAIN_NOT_OWNED = 3'd1,  // line absent or not E or M: ask for ownership again
+    DRAIN_RETRY     = 3'd2,  // resource busy, try again
+    DRAIN_DROPPED   = 3'd3,  // transactional drain cancelled by an abort
+    DRAIN_CANCELLED = 3'd4   // behind a failed drain of its epoch
   } drain_result_e;
 
   typedef struct packed {
     logic              valid;
     logic [SmbIdW-1:0] smb;
+    logic              epoch;
     drain_result_e     result;
   } s_drain_done_t;
+
+  // Set by a drain that failed in S1, until a drain of the other epoch reaches S1
+  typedef struct packed {
+    logic valid;
+    logic epoch;
+  } drain_halt_t;
 
   typedef struct packed {
     logic       valid;

@@ -25,6 +25,7 @@ module tn_tag
     input  s_drain_req_t  drain_req_i,
     output logic          drain_ready_o,
     output s_drain_done_t drain_done_o,
+    output drain_halt_t   drain_halt_o,
     input  scrub_req_t    scrub_req_i,
     output logic          scrub_ready_o,
 
@@ -347,6 +348,9 @@ module tn_tag
   set_t       [NumMStages-1:0] m_set;
   logic       [NumMStages-1:0] m_data;
   logic                        rep_go;
+  logic                        m0_mark;
+  set_t                        m0_mark_set;
+  logic                        s_drain_abort;
   logic                        ev_snp_shared;
   logic                        ev_snp_inv_peer;
   logic                        ev_snp_inv_evict;
@@ -374,6 +378,10 @@ module tn_tag
       .drain_req_i       (drain_req_i),
       .drain_ready_o     (drain_ready_o),
       .drain_done_o      (drain_done_o),
+      .drain_halt_o      (drain_halt_o),
+      .drain_abort_o     (s_drain_abort),
+      .m0_mark_i         (m0_mark),
+      .m0_mark_set_i     (m0_mark_set),
       .scrub_req_i       (scrub_req_i),
       .scrub_ready_o     (scrub_ready_o),
       .tag_rd_en_o       (s_tag_rd_en),
@@ -492,6 +500,8 @@ module tn_tag
       .m_set_o          (m_set),
       .m_data_o         (m_data),
       .rep_go_o         (rep_go),
+      .m0_mark_o        (m0_mark),
+      .m0_mark_set_o    (m0_mark_set),
       .blk_valid_o      (blk_valid),
       .blk_set_o        (blk_set),
       .txn_i            (txn_i),
@@ -553,8 +563,12 @@ module tn_tag
   assign s_ue_txn = s_ue && txn_i.active && (s_ue_r || s_ue_w);
   assign m_ue_txn = m_ue && txn_i.active && (m_ue_r || m_ue_w);
 
-  // A read-set or write-set line that lost its tag can no longer be checked by snoops
-  assign abort_o  = '{valid: txn_lost || s_ue_txn || m_ue_txn, cause: CAUSE_UNCORR};
+  // A read-set or write-set line that lost its tag can no longer be checked by snoops. A plain
+  // drain into the write set with transactional stores behind it aborts as a peer's write would.
+  always_comb begin
+    abort_o.valid = txn_lost || s_ue_txn || m_ue_txn || s_drain_abort;
+    abort_o.cause = s_drain_abort ? CAUSE_CONFLICT : CAUSE_UNCORR;
+  end
 
   // Loads that read a line before its poison see it only when issued again
   assign p_loss_o = s_poison;

@@ -87,6 +87,8 @@ module tn_tag_mpipe
     output set_t [NumMStages-1:0] m_set_o,
     output logic [NumMStages-1:0] m_data_o,
     output logic                  rep_go_o,
+    output logic                  m0_mark_o,    // an install waits on the S pipe
+    output set_t                  m0_mark_set_o,
     output logic [           4:0] blk_valid_o,  // sets between eviction and install
     output set_t [           4:0] blk_set_o,
 
@@ -317,6 +319,40 @@ module tn_tag_mpipe
   end
 
   assign rep_go_o = rep_go_q;
+
+  // INSTALL MARK
+  // A stream of drains into one set would keep an install out of M0 for as long as it runs.
+  // An install that waits on the S pipe marks its set, and S0 takes no new drain or scrub
+  // there until the install has gone.
+  logic mark_q;
+  logic mark_d;
+  set_t mark_set_q;
+  logic inst_s_wait;
+
+  always_comb begin
+    set_t set;
+    set = op_set(cand_inst);
+    inst_s_wait = s0_valid_i && s0_set_i == set;
+    for (int unsigned k = 1; k <= 6; k++) begin
+      if (s_valid_i[k] && s_set_i[k] == set) begin
+        inst_s_wait = 1'b1;
+      end
+    end
+    mark_d = cand_inst.valid && !inst_go && (inst_s_wait || (mark_q && mark_set_q == set));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q     <= 1'b0;
+      mark_set_q <= '0;
+    end else begin
+      mark_q     <= mark_d;
+      mark_set_q <= op_set(cand_inst);
+    end
+  end
+
+  assign m0_mark_o     = mark_q;
+  assign m0_mark_set_o = mark_set_q;
 
   // ===========================================================================
   // M1 AND M2: COMPARE, VICTIM CHOICE, EVICTION POINT

@@ -15,6 +15,10 @@ module tn_tag_spipe
     input  s_drain_req_t  drain_req_i,
     output logic          drain_ready_o,
     output s_drain_done_t drain_done_o,
+    output drain_halt_t   drain_halt_o,
+    output logic          drain_abort_o,
+    input  logic          m0_mark_i,
+    input  set_t          m0_mark_set_i,
     input  scrub_req_t    scrub_req_i,
     output logic          scrub_ready_o,
 
@@ -104,6 +108,8 @@ module tn_tag_spipe
     logic                 evict;
     logic [SmbIdW-1:0]    smb;
     logic                 txn;
+    logic                 behind;   // drain with a live transactional entry behind it
+    logic                 epoch;
     logic [BeatBytes-1:0] mask;
     logic [BeatW-1:0]     data;
     logic                 hit;
@@ -206,6 +212,8 @@ module tn_tag_spipe
     cand_drain.half  = drain_req_i.half;
     cand_drain.smb   = drain_req_i.smb;
     cand_drain.txn   = drain_req_i.txn;
+    cand_drain.behind = drain_req_i.txn_behind;
+    cand_drain.epoch = drain_req_i.epoch;
     cand_drain.mask  = drain_req_i.mask;
     cand_drain.data  = drain_req_i.data;
   end
@@ -241,9 +249,9 @@ module tn_tag_spipe
     ok_rpl = s0_free(cand_rpl, stage, m_valid_i, m_set_i, m_data_i, rep_go_i);
     ok_snp = s0_free(cand_snp, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl;
     ok_scrub = s0_free(cand_scrub, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
-        !ok_snp;
+        !ok_snp && !(m0_mark_i && m0_mark_set_i == line_set(cand_scrub.line));
     ok_drain = s0_free(cand_drain, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
-        !ok_snp && !ok_scrub;
+        !ok_snp && !ok_scrub && !(m0_mark_i && m0_mark_set_i == line_set(cand_drain.line));
 
     s0 = '0;
     if (ok_rpl) begin
@@ -364,9 +372,40 @@ module tn_tag_spipe
   // A snoop that meets a parity error waits in the replay buffer for the repair
   assign rpl_push            = s1_q.valid && s1_q.kind == SOP_SNOOP && s1_perr_any;
 
+  // DRAIN HALT
+  drain_halt_t halt_q;
+  drain_halt_t halt_d;
+  logic        s1_drain;
+  logic        s1_cancel;
+  logic        s1_fail;
+
+  assign s1_drain  = s1_q.valid && s1_q.kind == SOP_DRAIN;
+  assign s1_cancel = s1_drain && halt_q.valid && halt_q.epoch == s1_q.epoch
+                   && !(s1_q.txn && !txn_i.active);
+  assign s1_fail   = s1_drain && s2_d.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY};
+
   always_comb begin
-    s2_d         = s1_q;
-    s2_d.hit     = s1_hit;
+    halt_d = halt_q;
+    if (s1_drain && !s1_cancel) begin
+      halt_d.valid = s1_fail;
+      halt_d.epoch = s1_q.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= '0;
+    end else begin
+      halt_q <= halt_d;
+    end
+  end
+
+  assign drain_halt_o = halt_q;
+
+  always_comb begin
+    s2_d          = s1_q;
+    s2_d.hit      = s1_hit;
+    drain_abort_o = 1'b0;
     s2_d.way     = (s1_q.kind == SOP_SCRUB) ? s1_q.way : s1_hit_way;
     s2_d.state   = s1_state;
     s2_d.act     = 1'b0;
@@ -391,13 +430,17 @@ module tn_tag_spipe
         if (s1_q.txn && !txn_i.active) begin
           s2_d.result = DRAIN_DROPPED;
           s2_d.drop   = 1'b1;
+        end else if (s1_cancel) begin
+          s2_d.result = DRAIN_CANCELLED;
         end else if (s1_perr_any) begin
           s2_d.result = DRAIN_RETRY;
         end else if (!s1_hit || !(s1_state.mesi inside {MESI_E, MESI_M})) begin
           s2_d.result = DRAIN_NOT_OWNED;
         end else if (s1_state.w && !s1_q.txn) begin
-          // A plain store never lands on speculative data, so it waits for the commit or abort
-          s2_d.result = DRAIN_RETRY;
+          // A plain store never lands on speculative data, so it waits for the commit or abort.
+          // With transactional entries behind it the commit cannot come, so it aborts instead.
+          s2_d.result   = DRAIN_RETRY;
+          drain_abort_o = s1_q.valid && s1_q.behind && txn_i.active;
         end else if (s1_q.txn && s1_state.mesi == MESI_M && !s1_state.w) begin
           if (!wb_s_hit_i && wb_free_i && !token_busy_i) begin
             s2_d.act     = 1'b1;
@@ -448,7 +491,8 @@ module tn_tag_spipe
     end
   end
 
-  assign s2_drop        = s2_q.drop || (s2_q.kind == SOP_DRAIN && s2_q.txn && !txn_i.active);
+  // A failed drain keeps its answer under an abort, so that the buffer still rewinds
+  assign s2_drop = s2_q.drop || (s2_q.kind == SOP_DRAIN && s2_q.act && s2_q.txn && !txn_i.active);
 
   assign snp_wr_o.valid = s2_q.valid && s2_q.kind == SOP_SNOOP && s2_present;
   assign snp_wr_o.set   = line_set(s2_q.line);
@@ -506,9 +550,9 @@ module tn_tag_spipe
   logic s4_drop;
   logic s5_drop;
 
-  assign s3_drop = s3_q.drop || (s3_q.kind == SOP_DRAIN && s3_q.txn && !txn_i.active);
-  assign s4_drop = s4_q.drop || (s4_q.kind == SOP_DRAIN && s4_q.txn && !txn_i.active);
-  assign s5_drop = s5_q.drop || (s5_q.kind == SOP_DRAIN && s5_q.txn && !txn_i.active);
+  assign s3_drop = s3_q.drop || (s3_q.kind == SOP_DRAIN && s3_q.act && s3_q.txn && !txn_i.active);
+  assign s4_drop = s4_q.drop || (s4_q.kind == SOP_DRAIN && s4_q.act && s4_q.txn && !txn_i.active);
+  assign s5_drop = s5_q.drop || (s5_q.kind == SOP_DRAIN && s5_q.act && s5_q.txn && !txn_i.active);
 
   always_comb begin
     s4_d      = s3_q;
@@ -589,6 +633,7 @@ module tn_tag_spipe
     drain_done_o        = '0;
     drain_done_o.valid  = s6_q.valid && s6_q.kind == SOP_DRAIN;
     drain_done_o.smb    = s6_q.smb;
+    drain_done_o.epoch  = s6_q.epoch;
     drain_done_o.result = s6_q.drop ? DRAIN_DROPPED : s6_q.act ? DRAIN_DONE : s6_q.result;
   end
 
@@ -694,6 +739,13 @@ module tn_tag_spipe
       CommitUnderTxnDrain,
       txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
   `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
+  `TN_ASSERT_NEVER(CancelledTakesToken, s1_cancel && (token_take_o || s2_d.act || s2_d.rd0))
+  `TN_ASSERT_NEVER(CancelledWrites,
+                   s5_write && s5_q.kind == SOP_DRAIN && s5_q.result == DRAIN_CANCELLED)
+  `TN_ASSERT(HaltHeld, halt_q.valid && !s1_drain |=> halt_q.valid && $stable(halt_q.epoch))
+  `TN_ASSERT(FailedAnswerKept,
+             drain_done_o.valid && s6_q.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY}
+             |-> drain_done_o.result == s6_q.result)
   `TN_ASSERT_KNOWN(SnoopReadyKnown, snp_ready_o)
   `TN_ASSERT_KNOWN(DrainReadyKnown, drain_ready_o)
   `TN_ASSERT_KNOWN(ScrubReadyKnown, scrub_ready_o)
@@ -701,6 +753,8 @@ module tn_tag_spipe
   `TN_ASSERT_ONEHOT0(SnoopSlotOneHot, snp_req_i.slot & {SnpQDepth{snp_req_i.valid}})
   `TN_COVER(DrainClean, clean_o.valid)
   `TN_COVER(DrainDropped, drain_done_o.valid && drain_done_o.result == DRAIN_DROPPED)
+  `TN_COVER(DrainCancelled, drain_done_o.valid && drain_done_o.result == DRAIN_CANCELLED)
+  `TN_COVER(DrainWriteSetAbort, drain_abort_o)
   `TN_COVER(SnoopReplayed, rpl_push)
 
 endmodule

@@ -101,6 +101,7 @@ module tn_l1d
   s_drain_req_t                                drain_req;
   logic                                        drain_ready;
   s_drain_done_t                               drain_done;
+  drain_halt_t                                 drain_halt;
   probe_req_t                                  own_probe;
   logic                                        own_probe_ready;
   own_rsp_t                                    own_rsp;
@@ -245,6 +246,7 @@ module tn_l1d
       .drain_req_o      (drain_req),
       .drain_ready_i    (drain_ready),
       .drain_done_i     (drain_done),
+      .drain_halt_i     (drain_halt),
       .own_probe_o      (own_probe),
       .own_probe_ready_i(own_probe_ready),
       .scrub_req_o      (scrub_req),
@@ -296,6 +298,7 @@ module tn_l1d
       .drain_req_i      (drain_req),
       .drain_ready_o    (drain_ready),
       .drain_done_o     (drain_done),
+      .drain_halt_o     (drain_halt),
       .scrub_req_i      (scrub_req),
       .scrub_ready_o    (scrub_ready),
       .inst_req_i       (inst_req),
