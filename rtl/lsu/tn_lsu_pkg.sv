@@ -73,7 +73,8 @@ package tn_lsu_pkg;
     SMB_WAIT_SLOT = 3'd3,
     SMB_OWNED     = 3'd4,  // may drain (uncached: may be sent)
     SMB_DRAINING  = 3'd5,
-    SMB_UNC_SENT  = 3'd6
+    SMB_UNC_SENT  = 3'd6,
+    SMB_SHARE     = 3'd7   // waits for the probe of an older entry on its line (wait_id)
   } smb_state_e;
 
   typedef struct packed {

@@ -25,6 +25,8 @@ module tn_lsu_smb
     input  logic          own_probe_ready_i,
     input  own_rsp_t      own_rsp_i,
     input  mshr_done_t    mshr_done_i,
+    input  own_done_t     own_done_i,
+    input  logic          [NumMshr-1:0] own_live_i,
     input  slot_ev_t      slot_ready_i,
     output s_drain_req_t  drain_req_o,
     input  logic          drain_ready_i,
@@ -51,7 +53,6 @@ module tn_lsu_smb
   `include "tn_assert.svh"
 
   localparam int unsigned CountW = SmbIdW + 1;
-  localparam int unsigned WaitW = 6;
   localparam int unsigned WordBytes = WordW / 8;
   /* verilator lint_off UNUSEDPARAM */  // read by the assertions
   localparam int unsigned MaxInFlight = 6;  // S0 to S5 behind an answer in S6
@@ -64,7 +65,6 @@ module tn_lsu_smb
   logic [CountW-1:0] count_d, count_q;
   logic [CountW-1:0] flight_d, flight_q;  // entries from head_q to send_q
   logic epoch_d, epoch_q;
-  logic [SmbDepth-1:0][WaitW-1:0] wait_age_d, wait_age_q;
 
   logic       [SmbIdW-1:0] youngest;
   /* verilator lint_off UNUSEDSIGNAL */  // only some fields of these entry views are read
@@ -175,6 +175,35 @@ module tn_lsu_smb
   assign own_probe_o.smb   = probe_idx;
   assign own_probe_o.txn   = entry_q[probe_idx].txn;
 
+  // OWNERSHIP ANSWERS AND SHARED PROBES
+  // An OWN_MSHR answer that names an MSHR which has already reported its completion (an
+  // Upgrade installed before the probe merged) would wait forever, so it probes again.
+  logic                own_answer;
+  own_result_e         own_result;
+  logic [SmbDepth-1:0] share_lost;
+
+  assign own_answer = own_rsp_i.valid && entry_q[own_rsp_i.smb].state == SMB_PROBING;
+
+  always_comb begin
+    own_result = own_rsp_i.result;
+    if (own_rsp_i.result == OWN_MSHR && !own_live_i[own_rsp_i.mshr]
+        && !(mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr)) begin
+      own_result = OWN_RETRY;
+    end
+  end
+
+  // A sharer probes for itself when the entry it waits on will send no probe
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      logic       [SmbIdW-1:0] target;
+      smb_state_e              target_state;
+      target        = entry_q[e].wait_id[SmbIdW-1:0];
+      target_state  = entry_q[target].state;
+      share_lost[e] = !entry_q[target].valid || !(target_state inside {SMB_PROBE, SMB_PROBING})
+                    || (entry_q[target].dead && target_state == SMB_PROBE);
+    end
+  end
+
   // OFFER
   logic                head_live;
   logic                send_live;
@@ -261,6 +290,8 @@ module tn_lsu_smb
           if (mshr_done_i.valid && mshr_done_i.mshr == entry_q[e].wait_id) begin
             entry_d[e].state   = SMB_WAIT_SLOT;
             entry_d[e].wait_id = MshrIdW'(mshr_done_i.slot);
+          end else if (own_done_i.valid && own_done_i.mshr == entry_q[e].wait_id) begin
+            entry_d[e].state = SMB_OWNED;
           end
         end
         SMB_WAIT_SLOT: begin
@@ -268,37 +299,39 @@ module tn_lsu_smb
             entry_d[e].state = SMB_OWNED;
           end
         end
+        SMB_SHARE: begin
+          if (share_lost[e]) entry_d[e].state = SMB_PROBE;
+        end
         default: ;
       endcase
       if (txn_abort_i && entry_q[e].valid && entry_q[e].txn) entry_d[e].dead = 1'b1;
     end
 
-    // A dataless Upgrade grant frees its MSHR without a fill slot, so an entry that has waited
-    // this long tries its drain anyway. The drain checks ownership itself.
-    for (int e = 0; e < SmbDepth; e++) begin
-      wait_age_d[e] = '0;
-      if (entry_q[e].state inside {SMB_WAIT_MSHR, SMB_WAIT_SLOT}) begin
-        wait_age_d[e] = wait_age_q[e] + WaitW'(1);
-        if (&wait_age_q[e]) entry_d[e].state = SMB_OWNED;
-      end
-    end
-
     if (own_probe_o.valid && own_probe_ready_i) entry_d[probe_idx].state = SMB_PROBING;
 
-    if (own_rsp_i.valid && entry_q[own_rsp_i.smb].state == SMB_PROBING) begin
-      unique case (own_rsp_i.result)
-        OWN_HELD: entry_d[own_rsp_i.smb].state = SMB_OWNED;
-        OWN_MSHR: begin
-          if (mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr) begin
-            entry_d[own_rsp_i.smb].state   = SMB_WAIT_SLOT;
-            entry_d[own_rsp_i.smb].wait_id = MshrIdW'(mshr_done_i.slot);
-          end else begin
-            entry_d[own_rsp_i.smb].state   = SMB_WAIT_MSHR;
-            entry_d[own_rsp_i.smb].wait_id = own_rsp_i.mshr;
+    // The answer goes to the entry that probed and to every entry sharing its probe
+    for (int e = 0; e < SmbDepth; e++) begin
+      if (own_answer && (SmbIdW'(e) == own_rsp_i.smb
+                         || (entry_q[e].state == SMB_SHARE
+                             && entry_q[e].wait_id == MshrIdW'(own_rsp_i.smb)))) begin
+        unique case (own_result)
+          OWN_HELD: entry_d[e].state = SMB_OWNED;
+          OWN_MSHR: begin
+            if (mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr) begin
+              entry_d[e].state   = SMB_WAIT_SLOT;
+              entry_d[e].wait_id = MshrIdW'(mshr_done_i.slot);
+            end else if (own_done_i.valid && own_done_i.mshr == own_rsp_i.mshr) begin
+              entry_d[e].state = SMB_OWNED;
+            end else begin
+              entry_d[e].state   = SMB_WAIT_MSHR;
+              entry_d[e].wait_id = own_rsp_i.mshr;
+            end
           end
-        end
-        default:  entry_d[own_rsp_i.smb].state = SMB_PROBE;
-      endcase
+          default: begin
+            if (SmbIdW'(e) == own_rsp_i.smb) entry_d[e].state = SMB_PROBE;
+          end
+        endcase
+      end
     end
 
     if (unc_st_valid_o && unc_st_ready_i) entry_d[head_q].state = SMB_UNC_SENT;
@@ -347,15 +380,20 @@ module tn_lsu_smb
       fresh.state    = SMB_PROBE;
       if (st_req_i.uncached) begin
         fresh.state = SMB_OWNED;
-      end else if (count_q != '0 && young_entry.valid && !young_entry.dead
-                   && !young_entry.uncached
-                   && young_entry.row[RowTagW-1:1] == st_req_i.addr[PaW-1:OffW]) begin
-        // The other half of a line already asked for: share its ownership
-        unique case (young_entry.state)
+      end else if (count_q != '0 && entry_d[youngest].valid && !entry_d[youngest].dead
+                   && !entry_d[youngest].uncached
+                   && entry_d[youngest].row[RowTagW-1:1] == st_req_i.addr[PaW-1:OffW]) begin
+        // The line is already asked for. Its state is taken after this cycle's events, so
+        // that a completion or answer reported now is not missed.
+        unique case (entry_d[youngest].state)
           SMB_OWNED, SMB_DRAINING: fresh.state = SMB_OWNED;
-          SMB_WAIT_MSHR, SMB_WAIT_SLOT: begin
-            fresh.state   = young_entry.state;
-            fresh.wait_id = young_entry.wait_id;
+          SMB_WAIT_MSHR, SMB_WAIT_SLOT, SMB_SHARE: begin
+            fresh.state   = entry_d[youngest].state;
+            fresh.wait_id = entry_d[youngest].wait_id;
+          end
+          SMB_PROBE, SMB_PROBING: begin
+            fresh.state   = SMB_SHARE;
+            fresh.wait_id = MshrIdW'(youngest);
           end
           default: ;
         endcase
@@ -378,7 +416,7 @@ module tn_lsu_smb
     end
   end
 
-  assign st_idle_o = count_q == '0;
+  assign st_idle_o = count_q == '0 && own_live_i == '0;
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +428,6 @@ module tn_lsu_smb
       count_q    <= '0;
       flight_q   <= '0;
       epoch_q    <= 1'b0;
-      wait_age_q <= '0;
     end else begin
       entry_q    <= entry_d;
       head_q     <= head_d;
@@ -399,7 +436,6 @@ module tn_lsu_smb
       count_q    <= count_d;
       flight_q   <= flight_d;
       epoch_q    <= epoch_d;
-      wait_age_q <= wait_age_d;
     end
   end
 
@@ -422,6 +458,28 @@ module tn_lsu_smb
   `TN_ASSERT_NEVER(UncachedWithFlight_A, unc_st_valid_o && flight_q != '0)
   `TN_ASSERT(EpochOnlyAtRewind_A, epoch_q != $past(epoch_q) |-> $past(rewind))
   `TN_ASSERT(ProbeRspForProbing_A, own_rsp_i.valid |-> entry_q[own_rsp_i.smb].state == SMB_PROBING)
+  `TN_COVER(ShareProbe_C, st_alloc && entry_d[tail_q].state == SMB_SHARE)
+  `TN_COVER(AnswerShared_C, own_answer && entry_q[youngest].state == SMB_SHARE
+            && entry_q[youngest].wait_id == MshrIdW'(own_rsp_i.smb))
+  for (genvar e = 0; e < SmbDepth; e++) begin : g_wait_checks
+    `TN_ASSERT(WaitNamesLive_A,
+               entry_q[e].valid && entry_q[e].state == SMB_WAIT_MSHR |->
+               own_live_i[entry_q[e].wait_id]
+               || (mshr_done_i.valid && mshr_done_i.mshr == entry_q[e].wait_id))
+    `TN_ASSERT(LeaveAtCompletion_A,
+               entry_q[e].valid && entry_q[e].state == SMB_WAIT_MSHR
+               && (mshr_done_i.valid && mshr_done_i.mshr == entry_q[e].wait_id
+                   || own_done_i.valid && own_done_i.mshr == entry_q[e].wait_id)
+               |=> entry_q[e].state != SMB_WAIT_MSHR)
+    `TN_ASSERT(LeaveAtSlotReady_A,
+               entry_q[e].valid && entry_q[e].state == SMB_WAIT_SLOT && slot_ready_i.valid
+               && slot_ready_i.slot == entry_q[e].wait_id[FbIdW-1:0]
+               |=> entry_q[e].state == SMB_OWNED)
+    `TN_ASSERT(ShareOlder_A,
+               entry_q[e].valid && entry_q[e].state == SMB_SHARE |->
+               SmbIdW'(SmbIdW'(e) - head_q) > SmbIdW'(entry_q[e].wait_id[SmbIdW-1:0] - head_q))
+  end
+  `TN_COVER(StaleMshrAnswer_C, own_answer && own_result != own_rsp_i.result)
   `TN_ASSERT_NEVER(UncachedDoneIdle_A,
                    unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
   `TN_ASSERT_NEVER(TxnUncachedEntry_A, st_alloc && st_exec_txn && st_req_i.uncached)

@@ -14,6 +14,8 @@ module tn_mshr
     output miss_rsp_t  [NumLdPorts-1:0] lp_miss_rsp_o,
     output own_rsp_t                    own_rsp_o,
     output mshr_done_t                  mshr_done_o,
+    output own_done_t                   own_done_o,
+    output logic       [   NumMshr-1:0] own_live_o,
     output slot_ev_t                    slot_ready_o,
     input  slot_ev_t                    slot_done_i,
     input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
@@ -207,6 +209,7 @@ module tn_mshr
   logic upg_ack_sent;
   logic [MshrIdW-1:0] upg_ack_out_q;
   logic upg_done_hit;
+  own_done_t own_done_q;
 
   // ISSUE
   logic unc_fifo_ready;
@@ -450,6 +453,30 @@ module tn_mshr
           && mshr_q[m].line == evict_i.line) begin
         evict_upgrade_o = 1'b1;
       end
+    end
+  end
+
+  // OWNERSHIP COMPLETION
+  // An installed Upgrade stays in the table for its fill acknowledgement, but it no longer
+  // counts as an ownership miss once its completion has been reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_done_q <= '0;
+    end else begin
+      own_done_q.valid <= upg_done_hit && inst_done_i.installed;
+      own_done_q.mshr  <= inst_done_i.mshr;
+    end
+  end
+
+  assign own_done_o = own_done_q;
+
+  always_comb begin
+    for (int m = 0; m < NumMshr; m++) begin
+      logic reported;
+      reported = mshr_q[m].installed && mshr_q[m].phase inside {MS_UPG_ACK, MS_UPG_ACK_OUT}
+               && !(own_done_q.valid && own_done_q.mshr == MshrIdW'(m));
+      own_live_o[m] = !mshr_free[m] && mshr_q[m].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}
+                    && !reported;
     end
   end
 
@@ -711,6 +738,9 @@ module tn_mshr
   end
   `TN_COVER(PromoteMshr, mjoin[0] && mshr_q[mjoin_id[0]].prefetch)
   `TN_COVER(UpgradeReissue, push[PushRe])
+  `TN_COVER(OwnDone, own_done_o.valid)
+  `TN_ASSERT(OwnDoneLive, own_done_o.valid |-> own_live_o[own_done_o.mshr])
+  `TN_ASSERT(OwnDoneOnce, own_done_o.valid |=> !own_live_o[$past(own_done_o.mshr)])
   `TN_COVER(VictimWithUpgrade, evict_upgrade_o)
 
 endmodule

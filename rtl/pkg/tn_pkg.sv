@@ -428,6 +428,12 @@ package tn_pkg;
     logic [FbIdW-1:0] slot;
   } slot_ev_t;
 
+  // Dataless Upgrade grant installed as M
+  typedef struct packed {
+    logic               valid;
+    logic [MshrIdW-1:0] mshr;
+  } own_done_t;
+
   typedef struct packed {
     logic                valid;
     logic [FbIdW-1:0]    slot;

@@ -114,6 +114,8 @@ module tn_l1d
 
   // FILLS
   mshr_done_t                                  mshr_done;
+  own_done_t                                   own_done;
+  logic                        [  NumMshr-1:0] own_live;
   slot_ev_t                                    slot_ready;
   slot_ev_t                                    slot_done;
   inst_req_t                                   inst_req;
@@ -263,6 +265,8 @@ module tn_l1d
       .lp_miss_rsp_i    (lp_miss_rsp),
       .own_rsp_i        (own_rsp),
       .mshr_done_i      (mshr_done),
+      .own_done_i       (own_done),
+      .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
       .fb_rd_req_o      (fb_rd_req),
@@ -359,6 +363,8 @@ module tn_l1d
       .lp_miss_rsp_o  (lp_miss_rsp),
       .own_rsp_o      (own_rsp),
       .mshr_done_o    (mshr_done),
+      .own_done_o     (own_done),
+      .own_live_o     (own_live),
       .slot_ready_o   (slot_ready),
       .slot_done_i    (slot_done),
       .fb_rd_req_i    (fb_rd_req),

@@ -133,6 +133,9 @@ module tn_mshr_tb;
   miss_rsp_t    [NumLdPorts-1:0]       lp_miss_rsp;
   own_rsp_t                            own_rsp;
   mshr_done_t                          mshr_done;
+  own_done_t                           own_done;
+  logic         [NumMshr-1:0]          own_live;
+  own_done_t                           own_done_due = '0;
   slot_ev_t                            slot_ready;
   slot_ev_t                            slot_done;
   fb_rd_req_t   [NumLdPorts-1:0]       fb_rd_req;
@@ -179,6 +182,8 @@ module tn_mshr_tb;
     .lp_miss_rsp_o  (lp_miss_rsp),
     .own_rsp_o      (own_rsp),
     .mshr_done_o    (mshr_done),
+    .own_done_o     (own_done),
+    .own_live_o     (own_live),
     .slot_ready_o   (slot_ready),
     .slot_done_i    (slot_done),
     .fb_rd_req_i    (fb_rd_req),
@@ -1315,6 +1320,15 @@ module tn_mshr_tb;
         cov_notice++;
       end
     end
+    // An Upgrade installed as M is reported the next cycle, while its MSHR is still live
+    checks++;
+    if (own_done.valid !== own_done_due.valid
+        || (own_done.valid && (own_done.mshr !== own_done_due.mshr || !own_live[own_done.mshr]))) begin
+      fail($sformatf("own_done_o valid %b mshr %0d, expected valid %b mshr %0d", own_done.valid,
+                     int'(own_done.mshr), own_done_due.valid, int'(own_done_due.mshr)));
+    end
+    own_done_due.valid = inst_done.valid && inst_done.kind == INST_UPGRADE && inst_done.installed;
+    own_done_due.mshr  = inst_done.mshr;
     if (inst_done.valid) begin
       if (inst_done.kind == INST_FILL) begin
         int unsigned slot = int'(inst_done.slot);
