@@ -8,8 +8,9 @@ for store drains in flight were reviewed before their RTL. Each review worked
 concrete cases through the plan and reported the faults it could show, and the
 plan and the specification were fixed as below. Every finding names the test
 or model run that covers it. Whether that test passes on the current design is
-in the known-issues list of README.rst. The tests named for the store drain
-rules are still to be written, with the RTL of the drains.
+in the known-issues list of README.rst. The RTL of the store drains is
+written, but none of the tests named in the last column of the store drain
+review exists yet.
 
 First review
 ------------
@@ -128,6 +129,18 @@ DD-6   Stores to row 0 of X and then to row 1 of X, a cycle apart.     medium   
        probe of its own. Nothing in the rules gives it the first                 answer takes the answer.
        entry's answer, and it waits forever.
 =====  ==============================================================  ========  ==============================================================  ==========================
+
+The RTL builds DD-1, DD-4, DD-5 and DD-6 as written. Two fixes are built
+differently:
+
+* DD-2: a probe that meets the fill buffer slot of its line is answered
+  ``OWN_RETRY`` and probes again until it reads the installed line. No answer
+  names a freed MSHR, so the hang is gone, but ``OWN_SLOT`` is not built.
+* DD-3: the allocation token is shared by the S and M pipes, and M2 takes a
+  writeback entry only while it holds the token. A drain that holds the token
+  therefore keeps every victim out of the writeback buffer until S6, and tn_wb
+  keeps no count of reserved entries. Every drain that took the token releases
+  it in S6, dropped or not.
 
 These cases were worked through and found no fault: an older drain that loses
 its line before S1 with younger drains to owned lines behind it (only the one

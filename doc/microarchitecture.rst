@@ -138,26 +138,41 @@ no S copy                                    this L1 listed and the MSHR      sa
 =========================  ================  ===============================  ====================
 
 A probe that reads its line as absent after the MSHR's last beat and before the
-install finds no MSHR, but the miss CAM finds the line's fill buffer slot.
-tn_mshr answers ``OWN_SLOT`` with the slot while the slot is not yet installed,
-and the entry waits on the slot. Once the slot is installed it answers as for a
-line in E or M, because the L2 sends no snoop before the fill acknowledgement.
+install finds no MSHR, but the miss CAM finds the line's fill buffer slot. The
+RTL answers ``OWN_RETRY`` there, and the entry probes again until the probe
+reads the installed line in E or M. The ``OWN_SLOT`` answer of the review
+(DD-2) is not built. The retry loop cannot hang, because the slot is installed
+without waiting for the buffer, but it spends M pipe slots.
 An ``OWN_MSHR`` answer in the same cycle as ``mshr_done_o`` or ``own_done_o``
-for that MSHR, and an ``OWN_SLOT`` answer in the same cycle as ``slot_ready_o``
-for that slot, take the event at once. A probe cannot merge into an Upgrade
+for that MSHR takes the event at once. A probe cannot merge into an Upgrade
 after its ``own_done_o``. A probe that reads the line in S has left M1 before
 the Upgrade's install can enter M0 on that set, so the report comes six cycles
 after the probe's answer at the earliest.
 
 ``own_live_o`` has one bit per MSHR, high while it holds a ReadUnique or an
-Upgrade. An Upgrade answered by a dataless grant is held until its
-``own_done_o`` or its reissue as ReadUnique, so its bit is still high in the
-cycle of ``own_done_o`` and it is freed at the end of that cycle. ``st_idle_o``
-is high only when the buffer is empty and every bit is low. The buffer asserts
-that an entry waiting on an MSHR names a live one, except in the cycle of that
-MSHR's ``mshr_done_o``, and that an entry waiting on a slot leaves the wait at
-the slot's ``slot_ready_o``. This bounds the wait after a completion to one
-cycle.
+Upgrade. An Upgrade installed by a dataless grant stays in the MSHR table until
+its fill acknowledgement has been sent, but its bit drops after the cycle of
+its ``own_done_o``. Its bit is therefore still high in that cycle, and no
+waiting entry can name it later. A lost S copy keeps the bit high through the
+reissue as ReadUnique. ``st_idle_o`` is high only when the buffer is empty and
+every bit is low.
+
+A probe can still merge into an installed Upgrade whose line was evicted
+before the fill acknowledgement. The buffer takes an ``OWN_MSHR`` answer that
+names an MSHR whose bit is low, outside the cycle of its ``mshr_done_o``, as
+``OWN_RETRY``, so the entry never waits on a completion that has already been
+reported.
+
+The buffer asserts that an entry waiting on an MSHR names a live one, except in
+the cycle of that MSHR's ``mshr_done_o``, that it leaves the wait in the cycle
+after ``mshr_done_o`` or ``own_done_o``, and that an entry waiting on a slot is
+owned in the cycle after the slot's ``slot_ready_o``. This bounds the wait
+after a completion to one cycle.
+
+A new entry that takes the state of a youngest entry whose probe is not yet
+sent or answered goes to ``SMB_SHARE`` and records that entry's index. The
+answer is applied to both (DD-6). A sharer whose entry will send no probe (it
+was freed or marked dead before probing) goes back to ``SMB_PROBE``.
 
 Store drains
 ~~~~~~~~~~~~
@@ -183,7 +198,9 @@ register      meaning
 ``drain_req_o`` carries the entry index, ``epoch``, line, half, data, mask,
 the transactional flag and ``txn_behind`` (a younger entry is transactional
 and not dead), and ``drain_done_o`` returns the index, ``epoch`` and
-result. tn_tag drives ``drain_halt_o`` (valid and epoch) back to tn_lsu.
+result. tn_tag drives ``drain_halt_o`` (valid and epoch) back to tn_lsu. The
+buffer keeps a count of the drains in flight (``flight_q``) next to the
+pointers, and ``send_q`` is always ``head_q`` plus that count.
 
 =============  =============================================  ================================
 result         decided in the S pipe                          buffer, for an answer of
@@ -221,7 +238,12 @@ D3 Decision in S1
    S1 decides every drain, in this order: DROPPED, CANCELLED, RETRY on a
    parity error, NOT_OWNED, RETRY for a plain drain on a W line, RETRY for a
    clean-before-write without its entry or token, and otherwise the write.
-   Later stages change the result only to DROPPED, for an abort seen up to S5.
+   Later stages change the result only to DROPPED, for an abort seen up to S5,
+   and only for a drain that was going to write. A drain that failed in S1
+   keeps NOT_OWNED or RETRY under a later abort. Its halt has already
+   cancelled the drain behind it, and only its answer rewinds the buffer, so a
+   DROPPED answer in its place would leave the halt set with ``epoch_q`` and
+   the buffer would offer nothing again.
    A plain drain on a W line with ``txn_behind`` set also raises an abort with
    cause conflict. The transactional entries behind it keep the TEND from
    committing, so without the abort W would never clear and the buffer would
@@ -328,10 +350,12 @@ Snoop between two drains of one line
 
 Eviction in the M pipe
    S0 waits while the M pipe holds the drain's set in M1 to M6, and M0 waits
-   while the S pipe holds it in S0 to S6, with S0 first in a tie. An M0
-   candidate that has lost a tie or waited on its set is marked, and while it
-   is marked S0 takes no new drain or scrub on that set, so the set is free of
-   them seven cycles later at most. Snoops keep their priority. Without the
+   while the S pipe holds it in S0 to S6, with S0 first in a tie. An
+   install candidate in M0 that waits because S0 to S6 hold its set is marked,
+   and while it is marked S0 takes no new drain or scrub on that set, so the
+   set is free of them seven cycles later at most. The mark is a register, so
+   it takes effect a cycle after the first wait, and it covers installs only,
+   not M pipe retries or probes. Snoops keep their priority. Without the
    mark, a stream of stores into the rows of one set keeps a drain in S0 to S6
    of the set in every cycle (the next one enters S0 as the last leaves S5) and
    installs to the set wait as long as the stream runs. A drain taken first has
@@ -345,9 +369,10 @@ Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
    the same pass as the write. S1 checks that the line has no writeback entry
    and that one is free, and takes the allocation token. The token reserves
-   that entry. While it is held, tn_wb counts one entry fewer as free, so M2
+   that entry. tn_tag holds one allocation token for both pipes, and M2 takes
+   a writeback entry or notice only while it holds the token itself, so M2
    can't take the last entry for a dirty victim between the drain's S1 and
-   S6. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
+   S6 (DD-3). tn_wb keeps no count of reserved entries. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
    the old line on ``clean_o`` and releases the token. A drain that took the
    token releases it in S6 whether or not ``clean_o`` leaves, including a
    dropped one. A later drain of the line waits in S0
