@@ -4,6 +4,7 @@ dv/formal/tn_fabric_props.sv
 dv/formal/tn_tag_props.sv
 dv/formal/tn_txn_props.sv
 dv/formal/tn_wb_props.sv
+dv/formal/tn_lsu_smb_props.sv
 dv/tb/tn_tb_pkg.sv
 dv/tb/tn_ram_inject.sv
 dv/tb/tn_ref_model.sv

@@ -103,7 +103,7 @@ module tn_lsu_smb
       // Uncached accesses reach the L2 in the order taken, so an uncached load also waits for
       // every buffered uncached store
       match_o[p].overlap = |overlap || (lookup_i[p].valid && lookup_i[p].uncached && |unc_vec);
-      match_o[p].forward = $onehot(overlap) && |covered;
+      match_o[p].forward = overlap != '0 && (overlap & (overlap - 1'b1)) == '0 && |covered;
       match_o[p].idx     = '0;
       for (int e = SmbDepth - 1; e >= 0; e--) begin
         if (overlap[e]) match_o[p].idx = SmbIdW'(e);

@@ -376,17 +376,20 @@ module tn_tag_spipe
   drain_halt_t halt_q;
   drain_halt_t halt_d;
   logic        s1_drain;
+  logic        s1_halted;
   logic        s1_cancel;
   logic        s1_fail;
 
+  // A drain of the halted epoch leaves the halt alone even when an abort drops it, because
+  // younger drains of that epoch may still follow it before the rewind
   assign s1_drain  = s1_q.valid && s1_q.kind == SOP_DRAIN;
-  assign s1_cancel = s1_drain && halt_q.valid && halt_q.epoch == s1_q.epoch
-                   && !(s1_q.txn && !txn_i.active);
+  assign s1_halted = s1_drain && halt_q.valid && halt_q.epoch == s1_q.epoch;
+  assign s1_cancel = s1_halted && !(s1_q.txn && !txn_i.active);
   assign s1_fail   = s1_drain && s2_d.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY};
 
   always_comb begin
     halt_d = halt_q;
-    if (s1_drain && !s1_cancel) begin
+    if (s1_drain && !s1_halted) begin
       halt_d.valid = s1_fail;
       halt_d.epoch = s1_q.epoch;
     end
