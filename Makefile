@@ -101,7 +101,7 @@ coverage:
 # or an unknown) fails the target.
 SBY           ?= sby
 FORMAL_BUILD  := build/formal
-FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag
+FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag tn_lsu_smb
 
 formal:
 	mkdir -p $(FORMAL_BUILD)

@@ -589,10 +589,11 @@ with the ``TN_`` macros, which runs in every top-level test because
 ``FORMAL`` part also holds the assumptions on the unit's inputs, and each of
 them restates a contract of the microarchitecture note.
 
-tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb and tn_tag
-read a copy of ``tn_pkg`` that ``make formal`` writes to ``build/formal/``
-with the substitutions of ``dv/formal/tn_pkg_small.sed``: two writeback and
-two notice entries, four sets in two banks and a 16-bit physical address. The
+tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb, tn_tag and
+tn_lsu_smb read a copy of ``tn_pkg`` that ``make formal`` writes to
+``build/formal/`` with the substitutions of ``dv/formal/tn_pkg_small.sed``:
+two writeback and two notice entries, four sets in two banks, four store
+merge buffer entries and a 16-bit physical address. The
 RTL itself is read unchanged. The tag keeps eight ways, because the victim
 choice is written for an eight-way tree.
 
@@ -612,6 +613,13 @@ The properties are:
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+* tn_lsu_smb: entries leave the store merge buffer in the order they were
+  taken (``FreeInOrder``), and every DONE answer that the buffer takes names
+  the oldest entry it holds (``DoneInOrder``). The checker keeps its own queue
+  of entry indices in allocation order and does not read the buffer's
+  pointers for these two properties. Three more immediate assertions, under
+  ``FORMAL`` only, tie that queue and the S pipe model to ``head_q``,
+  ``count_q`` and ``flight_q``, so that the engine finds an inductive proof.
 
 ===========  ================  =====================  ==========
 unit         engine            result                 time
@@ -621,6 +629,7 @@ tn_txn       abc pdr           unbounded              1 s
 tn_wb        abc pdr           unbounded, 2 entries   2 s
 tn_fabric    abc pdr           unbounded              4 s
 tn_tag       smtbmc yices      bounded, 16 cycles     57 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries   70 s
 ===========  ================  =====================  ==========
 
 The times are the wall-clock time of each job in one run of ``make formal``
@@ -628,7 +637,11 @@ The times are the wall-clock time of each job in one run of ``make formal``
 cover task, and a cover that is not reached fails the target: a prefetched line
 checked by a peer SnpInvalid and a W line that aborts (tn_conflict), a commit
 and an abort decided in one cycle (tn_txn), an entry freed and a full buffer
-(tn_wb), and a dirty eviction, a clean copy and a drain into a W line (tn_tag).
+(tn_wb), a dirty eviction, a clean copy and a drain into a W line (tn_tag),
+and a rewind with drains behind the failed one, an ignored answer of a
+cancelled drain and a DONE answer with three drains in flight (tn_lsu_smb).
+The tn_lsu_smb time is from a later run than the others (tn_tag took 117 s
+in that run).
 
 The assumptions are:
 
@@ -643,6 +656,13 @@ The assumptions are:
   eviction from a full set falls within the depth. The tag copies start from
   any value.
 * tn_txn and tn_conflict take any input after reset.
+* tn_lsu_smb sees a model of the S pipe instead of tn_tag: a queue of up to
+  seven drains taken, answered in the order taken. An answer may be any result
+  except that a drain behind a failed drain of its epoch is cancelled (or
+  dropped, if transactional) until an answer of the other epoch, that only a
+  transactional drain is dropped, and that ``drain_halt_i`` carries the epoch
+  of a failed drain in the cycle of its answer. The halt is free otherwise,
+  and so are the store port, the probes, the ownership events and the abort.
 
 Limits of the proofs:
 
@@ -660,6 +680,9 @@ Limits of the proofs:
   entries in about two minutes, and at the full eight the engine did not
   finish in ten minutes.
 * The RDAT grant is proved only under the assumption on freed slots above.
+* The store merge buffer proof holds for four entries, and it proves order
+  only. That the S pipe keeps the rules of its model (D3 to D5 of the
+  microarchitecture note) is checked in simulation, not proved.
 * No unit has a proof of progress within a bound.
 
 Logs are written to ``build/formal/<unit>.log`` and counterexamples to the

@@ -9,11 +9,15 @@ module tn_lsu_smb_props
     input logic                         rst_ni,
     input logic                         st_alloc,
     input logic          [SmbIdW-1:0]   tail_q,
+    input logic          [SmbIdW-1:0]   head_q,
+    input logic          [SmbIdW:0]     count_q,
+    input logic          [SmbIdW:0]     flight_q,
     input smb_entry_t    [SmbDepth-1:0] entry_q,
     input logic                         epoch_q,
     input s_drain_req_t                 drain_req_o,
     input logic                         drain_ready_i,
-    input s_drain_done_t                drain_done_i
+    input s_drain_done_t                drain_done_i,
+    input drain_halt_t                  drain_halt_i
 );
 
   localparam int unsigned CountW = SmbIdW + 1;
@@ -89,7 +93,8 @@ module tn_lsu_smb_props
   // The S pipe is replaced by a queue of the drains taken. It answers them in the order taken,
   // with any result that the S1 rules allow. A drain of an epoch whose earlier drain failed is
   // cancelled until a drain of the other epoch is answered, and only a transactional drain is
-  // dropped. It holds at most seven drains. The halt input and every other input are free.
+  // dropped. It holds at most seven drains. The halt is high with the epoch of a failed drain
+  // in the cycle of its answer, and is free otherwise, as is every other input.
 `ifdef FORMAL
   localparam int unsigned PipeDepth = 7;  // S0 to S6
   localparam int unsigned FlightW = 3;
@@ -130,6 +135,10 @@ module tn_lsu_smb_props
       end else begin
         assume (drain_done_i.result != DRAIN_CANCELLED);
       end
+      // The S pipe raised the halt at the failed drain's S1, five cycles before its answer
+      if (!halted && failed) begin
+        assume (drain_halt_i.valid && drain_halt_i.epoch == drain_done_i.epoch);
+      end
     end
   end
 
@@ -164,10 +173,66 @@ module tn_lsu_smb_props
     end
   end
 
+  // Helper invariants that tie the queues to the buffer's pointers. The drains of epoch_q are
+  // the youngest in the S pipe, one per entry from head_q on, and an older drain is of a halted
+  // epoch.
+  logic [FlightW-1:0] current;
+  logic [FlightW-1:0] older;
+  logic               pipe_ok;
+  logic               order_ok;
+  logic               entry_ok;
+
+  always_comb begin
+    current = '0;
+    for (int i = 0; i < PipeDepth; i++) begin
+      if (FlightW'(i) < pipe_count_q && pipe_q[i].epoch == epoch_q) current = current + 1'b1;
+    end
+    older    = pipe_count_q - current;
+    pipe_ok  = 32'(current) == 32'(flight_q);
+    for (int i = 0; i < PipeDepth; i++) begin
+      if (FlightW'(i) < older) begin
+        if (pipe_q[i].epoch == epoch_q || !halt_valid_q || halt_epoch_q != pipe_q[i].epoch) begin
+          pipe_ok = 1'b0;
+        end
+      end else if (FlightW'(i) < pipe_count_q) begin
+        if (pipe_q[i].epoch != epoch_q
+            || pipe_q[i].smb != head_q + SmbIdW'(FlightW'(i) - older)) begin
+          pipe_ok = 1'b0;
+        end
+      end
+    end
+    order_ok = 32'(order_count_q) == 32'(count_q) + 32'(free_front);
+    for (int k = 0; k < SmbDepth; k++) begin
+      if (free_front && k < SmbDepth - 1) begin
+        if (32'(k) < 32'(count_q) && order_q[k+1] != head_q + SmbIdW'(k)) order_ok = 1'b0;
+      end else if (!free_front) begin
+        if (32'(k) < 32'(count_q) && order_q[k] != head_q + SmbIdW'(k)) order_ok = 1'b0;
+      end
+    end
+  end
+
+  // Entries from head_q are valid, and the first flight_q of them are in flight
+  always_comb begin
+    entry_ok = count_q <= (SmbIdW + 1)'(SmbDepth) && flight_q <= count_q;
+    for (int e = 0; e < SmbDepth; e++) begin
+      logic [SmbIdW-1:0] age;
+      age = SmbIdW'(e) - head_q;
+      if (entry_q[e].valid != ((SmbIdW + 1)'(age) < count_q)) entry_ok = 1'b0;
+      if (entry_q[e].valid
+          && (entry_q[e].state == SMB_DRAINING) != ((SmbIdW + 1)'(age) < flight_q)) begin
+        entry_ok = 1'b0;
+      end
+      if (valid_prev_q[e] && !entry_q[e].valid && age != SmbIdW'(SmbDepth - 1)) entry_ok = 1'b0;
+    end
+  end
+
   always @(*) begin
     if (rst_ni && !init_q) begin
+      entries_match : assert (entry_ok);
       free_in_order : assert (!free_other);
       done_in_order : assert (!done_out_of_order);
+      pipe_matches : assert (pipe_ok);
+      order_matches : assert (order_ok);
     end
   end
 
