@@ -756,7 +756,11 @@ module tn_tag_spipe
   `TN_ASSERT_ONEHOT0(SnoopSlotOneHot, snp_req_i.slot & {SnpQDepth{snp_req_i.valid}})
   `TN_COVER(DrainClean, clean_o.valid)
   `TN_COVER(DrainDropped, drain_done_o.valid && drain_done_o.result == DRAIN_DROPPED)
+  `TN_ASSERT_NEVER(DrainOnMarkedSet,
+                   drain_ready_o && m0_mark_i && m0_mark_set_i == line_set(drain_req_i.line))
   `TN_COVER(DrainCancelled, drain_done_o.valid && drain_done_o.result == DRAIN_CANCELLED)
+  `TN_COVER(InstallMarkHolds, drain_req_i.valid && m0_mark_i
+            && m0_mark_set_i == line_set(drain_req_i.line))
   `TN_COVER(DrainWriteSetAbort, drain_abort_o)
   `TN_COVER(SnoopReplayed, rpl_push)
 
