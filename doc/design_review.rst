@@ -8,9 +8,7 @@ for store drains in flight were reviewed before their RTL. Each review worked
 concrete cases through the plan and reported the faults it could show, and the
 plan and the specification were fixed as below. Every finding names the test
 or model run that covers it. Whether that test passes on the current design is
-in the known-issues list of README.rst. The RTL of the store drains is
-written, but none of the tests named in the last column of the store drain
-review exists yet.
+in the known-issues list of README.rst.
 
 First review
 ------------

@@ -10,25 +10,26 @@ models, and it builds in the simulator of the flow and under Verilator
 Structure
 ---------
 
-=====================  ==========================================================
-file (``dv/tb/``)      contents
-=====================  ==========================================================
-``tn_tb_top``          clock, reset, the DUT, the models, the cycle watchdog, and
-                       the port checks in reset and after it
-``tn_tb_tests``        run control (``+TEST``, ``+SEED``), helpers and the tests of
-                       the main path, bad input and reset
-``tn_tb_txn_tests``    transactional tests, targets and review cases
-``tn_tb_store_tests``  store bandwidth, store drain and Upgrade tests, and a
-                       monitor of the store, REQ, RSP, RDAT and SNP ports
-``tn_core_bfm``        load ports, correction lane, stores, retire, squash,
-                       notices, transaction commands and the abort acknowledgement
-``tn_l2_bfm``          the inclusive L2 with its memory image and presence lists
-``tn_peer_agent``      three peers that read and write lines through the L2
-``tn_apb_bfm``         register reads and writes
-``tn_ref_model``       the reference model (a package)
-``tn_tb_pkg``          the seeded generator, address helpers, the signature hash
-``tn_tb_cover``        the cover points of the test plan (see Coverage)
-=====================  ==========================================================
+===================  ==========================================================
+file (``dv/tb/``)    contents
+===================  ==========================================================
+``tn_tb_top``        clock, reset, the DUT, the models, the cycle watchdog, and
+                     the port checks in reset and after it
+``tn_tb_tests``      run control (``+TEST``, ``+SEED``), helpers and the tests of
+                     the main path, bad input and reset
+``tn_tb_txn_tests``  transactional tests, targets and review cases
+``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
+                     notices, transaction commands and the abort acknowledgement
+``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
+``tn_peer_agent``    three peers that read and write lines through the L2
+``tn_apb_bfm``       register reads and writes
+``tn_ref_model``     the reference model (a package)
+``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
+``tn_tb_cover``      the cover points of the test plan (see Coverage)
+===================  ==========================================================
+
+``tn_tb_store_tests`` holds the store bandwidth, store drain and Upgrade tests,
+with a monitor of the store, REQ, RSP, RDAT and SNP ports.
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
@@ -114,11 +115,16 @@ older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
 written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
+A WriteClean is the exception to both rules. It holds the line from before the
+transaction's first write and can reach the L2 after the commit, so it need not
+hold any transactional store, committed or not.
+
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
 
 * an abort cause is one that an observed event allows: a snoop to a read-set or
-  write-set line (conflict), a peer SnpInvalid to a line that hits the signature
+  write-set line, or a plain store to a write-set line with a transactional
+  store taken after it (conflict), a peer SnpInvalid to a line that hits the signature
   computed from the whole read set with the matrices of ``tn_sig_pkg``
   (signature), a write-set set of eight lines or an L2 eviction of a read-set or
   write-set line (capacity), and the core's own uncached access, poisoned or
@@ -228,7 +234,7 @@ test                          covers                                            
                               its set outside the read set. The fill's second beat is
                               released at a swept offset, and the WriteBack holds the store
                               or the store follows by a new ReadUnique
-``upgrade_single``            a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+``store_upgrade_dataless``    a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
                               Idle within 32 cycles of the grant
 ``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
                               Store tests                                                     bound 352
@@ -240,6 +246,22 @@ test                          covers                                            
                               ``installed`` clear and keep-sharer, the same id goes out as
                               ReadUnique within 32 cycles, and the store side is idle within
                               32 cycles of its data
+``store_plain_write_set``     in a transaction, a transactional store to X, a plain store to  fails: no abort, the
+                              X and, every other round, a transactional store to Y. With the  store side never
+                              store to Y the transaction aborts (conflict), without it it     goes idle
+                              commits, and the plain store reaches the L2 either way
+``store_row_cross_probe``     stores to row 0 and then row 1 of a line absent or in S, a      fails: 56 cycles in S
+                              cycle apart. Idle within 32 cycles of the ownership answer
+``store_probe_filling``       stores to X, Y and X, the first taking a ReadUnique, with the   passes
+                              second beat of its answer released at a swept offset from the
+                              third store. Idle within 32 cycles of the last beat
+``store_install_starve``      a load miss to a set while 512 stores stream into one row of    fails: the load waits
+                              it, then into its two rows in turn. The load returns within 32  for the whole stream
+                              cycles of its fill's last beat
+``store_clean_token``         seven WriteBacks held in the L2 fill seven writeback entries.   passes
+                              A WriteClean of X and a dirty victim of another set then need
+                              the last one, at swept offsets. TABORT 40 cycles later or at
+                              once. X keeps its data, and a later WriteClean still commits
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -341,45 +363,6 @@ test                          covers                                            
                               later loads of the set on both ports hit with no ``RPL_TAG``
 ============================  ==============================================================  =======================
 
-Store tests
-~~~~~~~~~~~
-
-The store tests hold their lines in E or M (or in S for the Upgrade tests)
-before they start, turn the prefetcher off and check every value through the
-model: loads during and after the stores, then peer reads, L2 evictions and
-WriteBacks of dirty victims, which hand the lines to the L2.
-
-A bandwidth test offers 1,024 stores, one per cycle, so that the 16 entries of
-the buffer cannot hide a slow drain. About one store in eight has a partial
-byte enable. The figure is the number of stores taken over the cycles from the
-first store taken to the last, and the test fails below its target. The target
-is the rate of the store port, one store per cycle, except where the
-specification lets the buffer fall behind and gives a slower drain rate: one
-store per six cycles for stores that alternate between the two rows of one set,
-one per two cycles for transactional stores, and one per nine cycles for the
-first transactional store to a line held in M. In ``store_bw_mixed``
-two cycles are taken off for every snoop that arrives in that time. A snoop
-holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
-partial-word drain out. The snoops there go to sets that hold no stream line,
-so none waits on the set of a drain. The test also compares ``EV_ST_ACCEPT``
-with the stores taken.
-
-An Upgrade test times the store side from the answer that makes the line
-owned: the RSP grant of a dataless Upgrade, or the last RDAT beat of an answer
-with data. The specification gives no figure for this, so we set 32 cycles. The
-install of the answer in the M pipe and the drain from S0 to its answer in S6
-take about twenty stages, and 32 leaves room for the port registers and an
-arbitration loss in each pipe. A store that waits out a time-out of 64 cycles
-misses it. ``st_idle_o`` must be high within the bound. In ``upgrade_stream``
-the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
-own(k) is the grant of its line, which allows one drain a cycle behind the
-grants.
-
-The drain cases move their event over the drains one cycle a round and count
-the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
-which A was taken before its store was written). Each fails when a side is
-never reached, so a change of timing cannot turn it into a test of nothing.
-
 The ``case_`` tests are the directed cases of Protocol models, section Cases
 for the testbench, and expect the outcomes given there. The case of a
 clean-before-write with a snoop or an abort in the gap has no test yet.
@@ -404,6 +387,52 @@ L2 that sends one RSP per cycle never goes beyond its credits. ``RPL_TAG`` on
 port 1 needs a parity error in tag copy 1, and ``ERR_INJ.TAG`` flips copy 0,
 which only load port 0 reads.
 
+Store tests
+~~~~~~~~~~~
+
+The store tests hold their lines in E or M (or in S for the Upgrade tests)
+before they start, turn the prefetcher off and check every value through the
+model: loads during and after the stores, then peer reads, L2 evictions and
+WriteBacks of dirty victims, which hand the lines to the L2.
+
+A bandwidth test offers 1,024 stores, one per cycle, so that the 16 entries of
+the buffer cannot hide a slow drain. About one store in eight has a partial
+byte enable. The figure is the number of stores taken over the cycles from the
+first store taken to the last, and the test fails below its target. The target
+is the rate of the store port, one store per cycle, except where the
+specification lets the buffer fall behind and gives a slower drain rate: one
+store per six cycles for stores that alternate between the two rows of one set,
+one per two cycles for transactional stores, and one per nine cycles for the
+first transactional store to a line held in M. In ``store_bw_mixed``
+two cycles are taken off for every snoop that arrives in that time. A snoop
+holds S0 for one cycle, and in the next the row-read rule of S0 can keep a
+partial-word drain out. The snoops there go to sets that hold no stream line,
+so none waits on the set of a drain. Every bandwidth test also compares
+``EV_ST_ACCEPT`` with the stores taken.
+
+An Upgrade test times the store side from the answer that makes the line
+owned: the RSP grant of a dataless Upgrade, or the last RDAT beat of an answer
+with data. The specification gives no figure for this, so we set 32 cycles. The
+install of the answer in the M pipe and the drain from S0 to its answer in S6
+take about twenty stages, and 32 leaves room for the port registers and an
+arbitration loss in each pipe. A store that waits out a time-out of 64 cycles
+misses it. ``st_idle_o`` must be high within the bound. In ``upgrade_stream``
+the k-th store must be done by C(k) = max(own(k) + 32, C(k - 1) + 1), where
+own(k) is the grant of its line, which allows one drain a cycle behind the
+grants.
+
+``store_plain_write_set``, ``store_probe_filling``, ``store_clean_token``,
+``store_install_starve``, ``store_row_cross_probe`` and
+``store_upgrade_dataless`` are the cases that the design review of the store
+drain rules names. ``store_install_starve`` uses the same bound of
+32 cycles from the fill's last beat to the load's answer, because the install
+takes the M pipe as an Upgrade's does.
+
+The drain cases move their event over the drains one cycle a round and count
+the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
+which A was taken before its store was written). Each fails when a side is
+never reached, so a change of timing cannot turn it into a test of nothing.
+
 Figures
 ~~~~~~~
 
@@ -411,9 +440,9 @@ The measuring tests print their figures beside the targets of the interface
 specification. The values below were measured by ``make test`` on the design
 as it stood when this note was written.
 
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 figure                              measured   target          test
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
 streaming fill, bytes per cycle     28.2       at least 28.8   ``stream_bw``
@@ -426,7 +455,7 @@ stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
 stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
 stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
 stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
-==================================  =========  ==============  =======================
+==================================  =========  ==============  ==================
 
 Running
 -------
@@ -790,15 +819,15 @@ Limits
   only written.
 * A load's notice is required only after a SnpInvalid that the L2 answered
   after the load's response, not after silent evictions.
-* No test provokes a conflict against a finished transaction
-  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
-  it.
-* Event counters are compared with the testbench's own counts for replays and
-  snoops only. A counter adds one per cycle, so two replays of one cause in one
-  cycle count once.
 * ``store_bw_mixed`` keeps its snoops off the sets of the stream, so the wait of
   a snoop behind a drain of its set is checked for order only
   (``drain_snoop_between``), not for its cost in bandwidth.
 * The store-order check needs the older line to be taken by the L2 while the
   younger store is visible. Outside ``drain_order_loss`` that window is short,
   so the random tests rarely exercise it.
+* No test provokes a conflict against a finished transaction
+  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
+  it.
+* Event counters are compared with the testbench's own counts for replays and
+  snoops only. A counter adds one per cycle, so two replays of one cause in one
+  cycle count once.
