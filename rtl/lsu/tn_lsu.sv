@@ -39,6 +39,7 @@ module tn_lsu
     output s_drain_req_t                     drain_req_o,
     input  logic                             drain_ready_i,
     input  s_drain_done_t                    drain_done_i,
+    input  drain_halt_t                      drain_halt_i,
     output probe_req_t                       own_probe_o,
     input  logic                             own_probe_ready_i,
     output scrub_req_t                       scrub_req_o,
@@ -59,6 +60,8 @@ module tn_lsu
     input  miss_rsp_t  [NumLdPorts-1:0] lp_miss_rsp_i,
     input  own_rsp_t                    own_rsp_i,
     input  mshr_done_t                  mshr_done_i,
+    input  own_done_t                   own_done_i,
+    input  logic       [   NumMshr-1:0] own_live_i,
     input  slot_ev_t                    slot_ready_i,
     output slot_ev_t                    slot_done_o,
     output fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_o,
@@ -225,10 +228,13 @@ module tn_lsu
       .own_probe_ready_i(own_probe_ready_i),
       .own_rsp_i        (own_rsp_i),
       .mshr_done_i      (mshr_done_i),
+      .own_done_i       (own_done_i),
+      .own_live_i       (own_live_i),
       .slot_ready_i     (slot_ready_i),
       .drain_req_o      (drain_req_o),
       .drain_ready_i    (drain_ready_i),
       .drain_done_i     (drain_done_i),
+      .drain_halt_i     (drain_halt_i),
       .unc_st_valid_o   (unc_st_valid_o),
       .unc_st_o         (unc_st_o),
       .unc_st_ready_i   (unc_st_ready_i),
@@ -367,7 +373,8 @@ module tn_lsu
   `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
   `TN_ASSERT(DrainHeld_A,
-             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=> drain_req_o.valid)
+             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=>
+             drain_req_o.valid || drain_halt_i.valid)
   `TN_ASSERT(ProbeHeld_A,
              own_probe_o.valid && !own_probe_ready_i && !txn_i.abort_q |=> own_probe_o.valid)
   `TN_ASSERT(UncStoreHeld_A, unc_st_valid_o && !unc_st_ready_i |=> unc_st_valid_o && $stable

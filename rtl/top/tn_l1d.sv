@@ -101,6 +101,7 @@ module tn_l1d
   s_drain_req_t                                drain_req;
   logic                                        drain_ready;
   s_drain_done_t                               drain_done;
+  drain_halt_t                                 drain_halt;
   probe_req_t                                  own_probe;
   logic                                        own_probe_ready;
   own_rsp_t                                    own_rsp;
@@ -113,6 +114,8 @@ module tn_l1d
 
   // FILLS
   mshr_done_t                                  mshr_done;
+  own_done_t                                   own_done;
+  logic                        [  NumMshr-1:0] own_live;
   slot_ev_t                                    slot_ready;
   slot_ev_t                                    slot_done;
   inst_req_t                                   inst_req;
@@ -262,6 +265,7 @@ module tn_l1d
       .drain_req_o      (drain_req),
       .drain_ready_i    (drain_ready),
       .drain_done_i     (drain_done),
+      .drain_halt_i     (drain_halt),
       .own_probe_o      (own_probe),
       .own_probe_ready_i(own_probe_ready),
       .scrub_req_o      (scrub_req),
@@ -278,6 +282,8 @@ module tn_l1d
       .lp_miss_rsp_i    (lp_miss_rsp),
       .own_rsp_i        (own_rsp),
       .mshr_done_i      (mshr_done),
+      .own_done_i       (own_done),
+      .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
       .fb_rd_req_o      (fb_rd_req),
@@ -313,6 +319,7 @@ module tn_l1d
       .drain_req_i      (drain_req),
       .drain_ready_o    (drain_ready),
       .drain_done_o     (drain_done),
+      .drain_halt_o     (drain_halt),
       .scrub_req_i      (scrub_req),
       .scrub_ready_o    (scrub_ready),
       .inst_req_i       (inst_req),
@@ -373,6 +380,8 @@ module tn_l1d
       .lp_miss_rsp_o  (lp_miss_rsp),
       .own_rsp_o      (own_rsp),
       .mshr_done_o    (mshr_done),
+      .own_done_o     (own_done),
+      .own_live_o     (own_live),
       .slot_ready_o   (slot_ready),
       .slot_done_i    (slot_done),
       .fb_rd_req_i    (fb_rd_req),
