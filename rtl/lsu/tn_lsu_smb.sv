@@ -186,7 +186,7 @@ module tn_lsu_smb
 
   always_comb begin
     own_result = own_rsp_i.result;
-    if (own_rsp_i.result == OWN_MSHR && !own_live_i[own_rsp_i.mshr]
+    if (own_rsp_i.result == OWN_MSHR && (own_live_i & mshr_onehot(own_rsp_i.mshr)) == '0
         && !(mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr)) begin
       own_result = OWN_RETRY;
     end
