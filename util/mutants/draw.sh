@@ -1,13 +1,41 @@
 #!/usr/bin/env bash
-# Draws the mutant table: one-line faults in the units' RTL, half in control logic.
+# Draws rows of the mutant table: one-line faults in the units' RTL, half in control logic.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
-seed=${1:?usage: draw.sh SEED [COUNT]}
-count=${2:-30}
-table=dv/mutants/table.tsv
+seed=${1:?usage: draw.sh SEED [TOTAL]}
+total=${2:-30}
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 units="lsu tag data mshr pf txn conflict wb snoop fabric regs"
+[[ $seed =~ ^[0-9]+$ ]] || { echo "SEED must be a non-negative integer, not '$seed'"; exit 1; }
+[[ $total =~ ^[1-9][0-9]*$ ]] || { echo "TOTAL must be a positive integer, not '$total'"; exit 1; }
+
+# ROWS ALREADY DRAWN
+# A later draw never rewrites the table. It appends rows after the last id until the table
+# holds TOTAL rows, half of them control, and skips lines that a row already names.
+control_rows=0
+data_rows=0
+last_id=0
+if [ -f "$table" ]; then
+  control_rows=$(awk -F'\t' '/^M[0-9]/ && $4 == "control"' "$table" | wc -l)
+  data_rows=$(awk -F'\t' '/^M[0-9]/ && $4 == "data"' "$table" | wc -l)
+  # Ids of rows that left the table stay in its comments and are never given again
+  last_id=$(grep -oE '\bM[0-9]+\b' "$table" | sed 's/^M//' | sort -n | tail -1 || true)
+  last_id=$((10#${last_id:-0}))
+  if grep -q "seed $seed\b" "$table"; then
+    echo "seed $seed was already used for $table; pick a new one"
+    exit 1
+  fi
+fi
+want_control=$(( total / 2 - control_rows ))
+want_data=$(( total - total / 2 - data_rows ))
+(( want_control < 0 )) && want_control=0
+(( want_data < 0 )) && want_data=0
+if (( want_control + want_data == 0 )); then
+  echo "$table already holds $((control_rows + data_rows)) rows; nothing drawn"
+  exit 0
+fi
 
 # CANDIDATE LINES
 # A candidate is a statement line of a unit (not a declaration, comment or assertion, and not
@@ -37,7 +65,6 @@ done > "$candidates"
 
 # DRAW
 # shuf reads a fixed byte stream made from the seed, so a draw can be repeated exactly.
-half=$((count / 2))
 for class in control data; do
   grep -P "\t$class\$" "$candidates" \
     | shuf --random-source=<(yes "tn-mutants-$seed")
@@ -46,15 +73,11 @@ done > "$candidates".drawn
 # FAULTS
 # The operators in order; each line takes the first of them, in a rotation that starts at a
 # position derived from its place in the draw, that changes the line. Lines are taken in draw
-# order until each class has its half; a line that no operator changes is passed over.
-mkdir -p "$(dirname "$table")"
-{
-  printf '# Deliberate test bugs: each row plants one fault in a copy of the RTL, never in the product.\n'
-  printf '# Drawn by util/mutants/draw.sh with seed %s. Columns: id, file, line, class, operator, old text, new text, test, waiver.\n' "$seed"
-  printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n'
-  python3 - "$candidates".drawn "$half" <<'PY'
+# order until each class has its share; a line that no operator changes is passed over.
+python3 - "$candidates".drawn "$want_control" "$want_data" "$last_id" "$table" > "$candidates".rows <<'PY'
 import re
 import sys
+from pathlib import Path
 
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -74,14 +97,26 @@ OPERATORS = [
     ("fill-zero-one", r"'0\b", "'1"),
 ]
 
-rows = [line.rstrip("\n").split("\t") for line in open(sys.argv[1]) if line.strip()]
-half = int(sys.argv[2])
+drawn, want_control, want_data, last_id, table = sys.argv[1:6]
+wanted = {"control": int(want_control), "data": int(want_data)}
 taken = {"control": 0, "data": 0}
-number = 0
+number = int(last_id)
+
+# Lines that a row of the table already names, by file and text
+named = set()
+if Path(table).is_file():
+    for raw in Path(table).read_text().splitlines():
+        fields = raw.split("\t")
+        if raw.startswith("M") and len(fields) > 5:
+            named.add((fields[1], fields[5]))
+
+rows = [line.rstrip("\n").split("\t") for line in open(drawn) if line.strip()]
 for index, (path, line_no, klass) in enumerate(rows):
-    if taken[klass] == half:
+    if taken[klass] == wanted[klass]:
         continue
     text = open(path).read().splitlines()[int(line_no) - 1]
+    if (path, text.strip()) in named:
+        continue
     code, _, comment = text.partition("//")
     for step in range(len(OPERATORS)):
         name, pattern, repl = OPERATORS[(index + step) % len(OPERATORS)]
@@ -89,9 +124,28 @@ for index, (path, line_no, klass) in enumerate(rows):
             new = re.sub(pattern, repl, code, count=1) + (("//" + comment) if comment else "")
             number += 1
             taken[klass] += 1
+            named.add((path, text.strip()))
             print("\t".join([f"M{number:02d}", path, line_no, klass, name, text.strip(), new.strip(), "-", "-"]))
             break
-PY
-} > "$table"
 
-echo "$(grep -c '^M' "$table") mutants written to $table"
+for klass in taken:
+    if taken[klass] < wanted[klass]:
+        sys.exit(f"only {taken[klass]} of {wanted[klass]} {klass} lines could be drawn")
+PY
+
+# WRITE
+# The first draw writes the header. A later draw appends a line that records its seed, then
+# its rows, so the table only ever grows.
+mkdir -p "$(dirname "$table")"
+if [ ! -f "$table" ]; then
+  {
+    printf '# Deliberate test bugs: each row plants one fault in a copy of the RTL, never in the product.\n'
+    printf '# Drawn by util/mutants/draw.sh with seed %s. Columns: id, file, line, class, operator, old text, new text, test, waiver.\n' "$seed"
+    printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n'
+  } > "$table"
+else
+  printf '# Rows from M%02d on drawn by util/mutants/draw.sh with seed %s.\n' "$((last_id + 1))" "$seed" >> "$table"
+fi
+cat "$candidates".rows >> "$table"
+
+echo "$(grep -c . "$candidates".rows) rows added to $table, which now holds $(grep -c '^M[0-9]' "$table")"
