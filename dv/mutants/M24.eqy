@@ -1,6 +1,7 @@
 # Reads the miss CAM as drawn and with row M24 planted by util/mutants/prove.sh. Undefined bits
-# are set to zero on both sides, which is how the simulator takes the X of the out-of-range
-# read of rec_q: the if that tests it falls through.
+# are set to zero on both sides, because without that eqy leaves them free and fails. A pass
+# therefore holds only where the out-of-range read of rec_q gives zero, as in the simulator,
+# and is no equivalence for a netlist. The sby strategy is also bounded, at depth 4.
 [gold]
 read_slang -D SYNTHESIS -I rtl/include rtl/pkg/tn_pkg.sv rtl/mshr/tn_mshr_cam.sv --top tn_mshr_cam
 prep -top tn_mshr_cam

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Proves a mutant of the table equivalent to the design with eqy and dv/mutants/<id>.eqy.
+# Runs eqy with dv/mutants/<id>.eqy on the design and on a copy with that row planted.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -25,8 +25,8 @@ sed "s#MUTANT#$mutant#" "$config" > "$work/$id.eqy"
 # eqy exits non-zero on any partition that it does not prove.
 eqy -f -j "${JOBS:-$(nproc)}" -d "$work/run" "$work/$id.eqy" > "$work/eqy.log" 2>&1 || {
   grep -E "Failed|ERROR|DONE" "$work/eqy.log" | tail -20
-  echo "$id: not proved equivalent, see $work/eqy.log"
+  echo "$id: eqy fails, see $work/eqy.log"
   exit 1
 }
 grep "DONE" "$work/eqy.log"
-echo "$id: proved equivalent"
+echo "$id: eqy passes"

@@ -77,16 +77,17 @@ fi
 
 # ONE ROW
 # Writes id, test, result and detail to the row's file. The result is killed, survived,
-# undecided (time-out, crash, failing baseline or no test), no build, line gone, equivalent or
+# undecided (time-out, crash, failing baseline or no test), no build, line gone, not killed or
 # proof failed.
 run_row() {
   local id=$1 name=${test[$1]} copy=$work/$1 out=$work/$1.result
   local log moved result detail
 
-  # A waiver that names a proof is held only while the proof passes.
+  # A waiver that names a proof is held only while the proof passes. The proof is recorded
+  # as support for the waiver, not as an equivalence.
   if [[ ${waiver[$1]} =~ (dv/mutants/[A-Za-z0-9_]+\.eqy) ]]; then
     if JOBS=$jobs bash util/mutants/prove.sh "$id" > "$work/$id.prove.log" 2>&1; then
-      printf '%s\t%s\tequivalent\tproved by %s\n' "$id" "$name" "${BASH_REMATCH[1]}" > "$out"
+      printf '%s\t%s\tnot killed\t%s passes\n' "$id" "$name" "${BASH_REMATCH[1]}" > "$out"
     else
       printf '%s\t%s\tproof failed\tsee %s\n' "$id" "$name" "$work/$id.prove.log" > "$out"
     fi
