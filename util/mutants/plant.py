@@ -6,15 +6,17 @@ import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 
-# A line that moved since the draw is still the drawn fault, if its text is unique in the file.
+# A line that moved since the draw is still the drawn fault. Where several lines hold its text,
+# the one nearest the drawn line is taken, and a tie counts as gone.
 if number <= len(lines) and lines[number - 1].strip() == old:
     index = number - 1
 else:
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(matches) != 1:
+    matches = sorted((abs(i + 1 - number), i) for i, text in enumerate(lines) if text.strip() == old)
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
         sys.exit(f"line {number} is gone ({len(matches)} lines now hold the drawn text)")
-    index = matches[0]
-    print(f"moved from line {number} to {index + 1}")
+    index = matches[0][1]
+    print(f"moved from line {number} to {index + 1}"
+          + (f", the nearest of {len(matches)} with its text" if len(matches) > 1 else ""))
 
 text = lines[index]
 lines[index] = text[: len(text) - len(text.lstrip())] + new
