@@ -77,9 +77,10 @@ lint-benches:
 # tn_tb_top test of dv/tests.tsv runs on it. The report covers rtl/ only, less the points in
 # dv/coverage/exclusions, and fails under 90% of lines or branches or on a missed cover point.
 # Warnings do not stop this build: the testbench's width warnings and the tag unit's
-# UNOPTFLAT stay in build/coverage/build.log.
+# UNOPTFLAT stay in build/coverage/build.log. An error line in that log fails the target even
+# where Verilator exits 0.
 COV_DIR   := $(BUILD)/coverage
-COV_JOBS  ?= $(shell nproc)
+COV_JOBS  ?= $(JOBS)
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
              --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
 
@@ -89,33 +90,49 @@ coverage:
 	echo "$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj"; \
 	$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj \
 	  -o Vtn_tb_top > $(COV_DIR)/build.log 2>&1 || { tail -30 $(COV_DIR)/build.log; exit 1; }; \
+	if grep -E '^%(Error|Fatal)' $(COV_DIR)/build.log; then echo "coverage: build errors"; exit 1; fi; \
+	[ -x $(COV_DIR)/obj/Vtn_tb_top ] || { echo "coverage: no binary in $(COV_DIR)/obj"; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(COV_DIR)/build_seconds
 	python3 dv/coverage/coverage.py --binary $(COV_DIR)/obj/Vtn_tb_top --out $(COV_DIR) \
 	  --jobs $(COV_JOBS) --build-seconds $$(cat $(COV_DIR)/build_seconds)
 
 # FORMAL
-# One SymbiYosys job per unit, run from dv/formal. The jobs that need smaller sizes read a
-# copy of tn_pkg made in build/formal, where the sby files look for it, with the
-# substitutions of tn_pkg_small.sed. Every substitution must match once, so a renamed
-# parameter stops the run. Any result other than PASS (a failure, an error, a time-out
-# or an unknown) fails the target.
+# One SymbiYosys job per unit, run from dv/formal, up to JOBS at a time. The jobs that need smaller sizes read a
+# copy of tn_pkg made in build/formal, where the sby files look for it: tn_pkg_small.sv with
+# the substitutions of tn_pkg_small.sed, and tn_pkg_tables.sv with those of tn_pkg_tables.sed
+# as well. Every substitution must match once, so a renamed parameter stops the run. Any
+# result other than PASS (a failure, an error, a time-out or an unknown) fails the target.
 SBY           ?= sby
 FORMAL_BUILD  := build/formal
-FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag
+FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag tn_mshr_fb tn_mshr tn_lsu_ltt
 
 formal:
 	mkdir -p $(FORMAL_BUILD)
+	rm -f $(FORMAL_BUILD)/*.result
 	sed -f dv/formal/tn_pkg_small.sed rtl/pkg/tn_pkg.sv > $(FORMAL_BUILD)/tn_pkg_small.sv
-	@changed=$$(diff rtl/pkg/tn_pkg.sv $(FORMAL_BUILD)/tn_pkg_small.sv | grep -c '^>' || true); \
-	wanted=$$(grep -c . dv/formal/tn_pkg_small.sed); \
-	[ "$$changed" -eq "$$wanted" ] || { \
-	  echo "formal: $$changed of $$wanted package substitutions matched"; exit 1; }
-	@status=0; \
+	sed -f dv/formal/tn_pkg_small.sed -f dv/formal/tn_pkg_tables.sed rtl/pkg/tn_pkg.sv \
+	  > $(FORMAL_BUILD)/tn_pkg_tables.sv
+	@for copy in small:dv/formal/tn_pkg_small.sed \
+	             tables:"dv/formal/tn_pkg_small.sed dv/formal/tn_pkg_tables.sed"; do \
+	  name=$${copy%%:*}; scripts=$${copy#*:}; \
+	  changed=$$(diff rtl/pkg/tn_pkg.sv $(FORMAL_BUILD)/tn_pkg_$$name.sv | grep -c '^>' || true); \
+	  wanted=$$(cat $$scripts | grep -c .); \
+	  [ "$$changed" -eq "$$wanted" ] || { \
+	    echo "formal: $$changed of $$wanted substitutions matched in tn_pkg_$$name.sv"; exit 1; }; \
+	done
+	@for proof in $(FORMAL_PROOFS); do \
+	  while [ "$$(jobs -rp | wc -l)" -ge "$(JOBS)" ]; do wait -n || true; done; \
+	  ( start=$$(date +%s); \
+	    if (cd dv/formal && $(SBY) -f --prefix ../../$(FORMAL_BUILD)/$$proof $$proof.sby \
+	          > ../../$(FORMAL_BUILD)/$$proof.log 2>&1); then result=PASS; else result=FAIL; fi; \
+	    echo "$$result $$(( $$(date +%s) - start ))" > $(FORMAL_BUILD)/$$proof.result ) & \
+	done; \
+	wait; \
+	status=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  if (cd dv/formal && $(SBY) -f --prefix ../../$(FORMAL_BUILD)/$$proof $$proof.sby \
-	        > ../../$(FORMAL_BUILD)/$$proof.log 2>&1); then result=PASS; else result=FAIL; status=1; fi; \
-	  printf '%-12s %s in %d s\n' $$proof $$result $$(( $$(date +%s) - start )); \
+	  read -r result seconds < $(FORMAL_BUILD)/$$proof.result || { result=FAIL; seconds=0; }; \
+	  [ "$$result" = PASS ] || status=1; \
+	  printf '%-12s %s in %d s\n' $$proof $$result $$seconds; \
 	  grep -E 'DONE|failed assertion|ERROR' $(FORMAL_BUILD)/$$proof.log | sed 's/^SBY [0-9:]* /  /' || true; \
 	done; \
 	exit $$status
@@ -124,7 +141,7 @@ formal:
 # Each row of dv/mutants/table.tsv is a deliberate test bug: it is planted in a copy of the
 # tree under build/mutants/ and the test named in its row must fail on it.
 mutants:
-	bash util/mutants/run.sh
+	JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) bash util/mutants/run.sh
 
 # PROTOCOL MODELS
 model:

@@ -14,7 +14,8 @@ FILELIST = "dv/tb/tn_tb.f"
 RANDOM_START = "+RANDOM_INIT"
 COVER_FILE = "dv/tb/tn_tb_cover.sv"
 TARGET = 90.0
-SUMMARY_LINE = re.compile(r"^\s*(line|branch|covergroup|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
+SUMMARY_LINE = re.compile(r"^\s*(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+SUMMARY_TITLE = "Coverage Summary:"
 FAILURE_LINE = re.compile(r"TEST FAILED|%Error|%Fatal")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -99,15 +100,23 @@ def write_points(path, points):
 
 
 def summarize(tool, path, kinds):
-    text = subprocess.run([tool, "--report", "summary", str(path)], capture_output=True, text=True, check=True).stdout
+    result = subprocess.run([tool, "--report", "summary", str(path)], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"coverage: {tool} --report summary {path} exited {result.returncode}: {result.stderr.strip()}")
     figures = {}
-    for line in text.splitlines():
+    for line in result.stdout.splitlines():
+        if not line.strip() or line.strip() == SUMMARY_TITLE:
+            continue
         match = SUMMARY_LINE.match(line)
-        if match:
-            figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
+        if not match:
+            sys.exit(f"coverage: the report of {path} has a line that does not parse: {line.strip()}")
+        figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
     missing = [kind for kind in kinds if kind not in figures]
     if missing:
         sys.exit(f"coverage: the report of {path} has no {' or '.join(missing)} figure")
+    for kind in kinds:
+        if figures[kind][2] == 0:
+            sys.exit(f"coverage: the report of {path} counts no {kind} points")
     return figures
 
 
@@ -189,8 +198,12 @@ def main():
     dats = sorted(str(path) for path in (out / "dat").glob("*.dat"))
     if not dats:
         sys.exit("coverage: no test wrote a coverage file")
-    subprocess.run([options.tool, "--write", str(merged), *dats], check=True)
+    merge = subprocess.run([options.tool, "--write", str(merged), *dats], capture_output=True, text=True)
+    if merge.returncode != 0 or not merged.is_file():
+        sys.exit(f"coverage: {options.tool} --write exited {merge.returncode}: {merge.stderr.strip()}")
     points = read_points(merged)
+    if not points:
+        sys.exit(f"coverage: {merged} holds no coverage point")
 
     # RTL POINTS, LESS THE EXCLUSIONS
     rtl = [p for p in points if p[1].get("f", "").startswith("rtl/") and p[1].get("t") in ("line", "branch")]

@@ -1,6 +1,9 @@
 -f rtl/tn_l1d.f
 dv/formal/tn_conflict_props.sv
 dv/formal/tn_fabric_props.sv
+dv/formal/tn_lsu_ltt_props.sv
+dv/formal/tn_mshr_fb_props.sv
+dv/formal/tn_mshr_props.sv
 dv/formal/tn_tag_props.sv
 dv/formal/tn_txn_props.sv
 dv/formal/tn_wb_props.sv

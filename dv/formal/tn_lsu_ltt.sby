@@ -1,0 +1,28 @@
+[tasks]
+prove
+reach
+deep
+
+[options]
+prove: mode prove
+reach: mode cover
+reach: depth 30
+deep: mode bmc
+deep: depth 30
+timeout 900
+
+[engines]
+prove: abc pdr
+reach: smtbmc yices
+deep: abc bmc3
+
+[script]
+read_slang -D FORMAL -I include tn_pkg.sv tn_lsu_pkg.sv tn_lsu_ltt.sv tn_lsu_ltt_props.sv --top tn_lsu_ltt
+prep -top tn_lsu_ltt
+
+[files]
+include/tn_assert.svh ../../rtl/include/tn_assert.svh
+tn_pkg.sv ../../build/formal/tn_pkg_tables.sv
+../../rtl/lsu/tn_lsu_pkg.sv
+../../rtl/lsu/tn_lsu_ltt.sv
+tn_lsu_ltt_props.sv

@@ -1,0 +1,272 @@
+// Replay bound of loads waiting in the load tracking table, bound into every tn_lsu_ltt.
+`include "tn_assert.svh"
+
+module tn_lsu_ltt_props
+  import tn_pkg::*;
+  import tn_lsu_pkg::*;
+#(
+    // Cycles from the fill, or from the write that finds the slot installed, to replay_o
+    parameter int unsigned Bound = 4 * LqDepth + 2
+) (
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     ready_en_i,
+    input ltt_wr_t     [NumLdPorts-1:0]             wr_i,
+    input ltt_replay_t [NumLdPorts-1:0]             replay_o,
+    input logic        [ NumRetire-1:0]             ret_valid_i,
+    input logic        [ NumRetire-1:0][LqIdW-1:0]  ret_lq_id_i,
+    input logic                                     sq_valid_i,
+    input logic        [   LqDepth-1:0]             sq_mask_i,
+    input mshr_done_t                               mshr_done_i,
+    input slot_ev_t                                 slot_ready_i,
+    input slot_ev_t                                 slot_done_o
+);
+
+  localparam int unsigned AgeW = $clog2(Bound + 2);
+
+  typedef enum logic [1:0] {
+    W_IDLE      = 2'd0,
+    W_WAIT_MSHR = 2'd1,
+    W_WAIT_SLOT = 2'd2,
+    W_READY     = 2'd3  // queued for replay
+  } wait_e;
+
+  // SLOTS SEEN FROM THE PORTS
+  logic [FbDepth-1:0] installed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      installed_q <= '0;
+    end else begin
+      if (mshr_done_i.valid) installed_q[mshr_done_i.slot] <= 1'b0;
+      if (slot_ready_i.valid) installed_q[slot_ready_i.slot] <= 1'b1;
+    end
+  end
+
+  // LOADS SEEN FROM THE PORTS
+  // The same steps as the table, in its order: fill progress, C3 results, retire, squash.
+  // A load leaves the replay queue when replay_o names it.
+  wait_e      [LqDepth-1:0]              state_q;
+  wait_e      [LqDepth-1:0]              state_d;
+  logic       [LqDepth-1:0][MshrIdW-1:0] wait_id_q;
+  logic       [LqDepth-1:0][MshrIdW-1:0] wait_id_d;
+  logic       [LqDepth-1:0]              port_q;
+  logic       [LqDepth-1:0]              port_d;
+  logic       [LqDepth-1:0]              replayed;
+  logic       [LqDepth-1:0]              rewritten;
+  logic       [LqDepth-1:0]              queued;    // enters the replay queue in this cycle
+
+  always_comb begin
+    state_d   = state_q;
+    wait_id_d = wait_id_q;
+    port_d    = port_q;
+
+    for (int i = 0; i < LqDepth; i++) begin
+      if (state_q[i] == W_WAIT_MSHR && mshr_done_i.valid && mshr_done_i.mshr == wait_id_q[i]) begin
+        state_d[i]   = W_WAIT_SLOT;
+        wait_id_d[i] = MshrIdW'(mshr_done_i.slot);
+      end
+      if (state_q[i] == W_WAIT_SLOT && slot_ready_i.valid
+          && slot_ready_i.slot == wait_id_q[i][FbIdW-1:0]) begin
+        state_d[i] = W_READY;
+      end
+    end
+
+    replayed  = '0;
+    rewritten = '0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (replay_o[p].valid && state_d[replay_o[p].lq_id] == W_READY) begin
+        state_d[replay_o[p].lq_id]  = W_IDLE;
+        replayed[replay_o[p].lq_id] = 1'b1;
+      end
+    end
+
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid) begin
+        logic [LqIdW-1:0] id;
+        logic [FbIdW-1:0] slot;
+        id   = wr_i[p].lq_id;
+        slot = wr_i[p].wait_id[FbIdW-1:0];
+        if (wr_i[p].kind inside {LWR_WAIT_MSHR, LWR_WAIT_SLOT, LWR_RETRY}) rewritten[id] = 1'b1;
+        unique case (wr_i[p].kind)
+          LWR_EXEC, LWR_DONE: state_d[id] = W_IDLE;
+          LWR_WAIT_MSHR: begin
+            port_d[id] = p[0];
+            if (mshr_done_i.valid && mshr_done_i.mshr == wr_i[p].wait_id) begin
+              state_d[id]   = W_WAIT_SLOT;
+              wait_id_d[id] = MshrIdW'(mshr_done_i.slot);
+            end else begin
+              state_d[id]   = W_WAIT_MSHR;
+              wait_id_d[id] = wr_i[p].wait_id;
+            end
+          end
+          LWR_WAIT_SLOT: begin
+            port_d[id]    = p[0];
+            wait_id_d[id] = wr_i[p].wait_id;
+            if ((slot_ready_i.valid && slot_ready_i.slot == slot)
+                || (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot))) begin
+              state_d[id] = W_READY;
+            end else begin
+              state_d[id] = W_WAIT_SLOT;
+            end
+          end
+          LWR_RETRY: begin
+            port_d[id]  = p[0];
+            state_d[id] = W_READY;
+          end
+          default: begin
+            if (!wr_i[p].replay) state_d[id] = W_IDLE;
+          end
+        endcase
+      end
+    end
+
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) state_d[ret_lq_id_i[k]] = W_IDLE;
+    end
+    if (sq_valid_i) begin
+      for (int i = 0; i < LqDepth; i++) begin
+        if (sq_mask_i[i]) state_d[i] = W_IDLE;
+      end
+    end
+
+    for (int i = 0; i < LqDepth; i++) begin
+      queued[i] = state_d[i] == W_READY && (state_q[i] != W_READY || replayed[i] || rewritten[i]);
+    end
+  end
+
+  // AGE AND CONTENTION
+  // A load counts the cycles since it was queued. The bound is owed only while no other load
+  // of its port has been queued twice in that time, because the pick takes the lowest LQ id
+  // and a load queued again and again ahead of it can hold it back without limit.
+  logic [LqDepth-1:0][AgeW-1:0]    age_q;
+  logic [LqDepth-1:0][LqDepth-1:0] seen_q;     // loads of its port queued since
+  logic [LqDepth-1:0]              contended_q;
+  logic [LqDepth-1:0]              late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= '{default: W_IDLE};
+      wait_id_q   <= '0;
+      port_q      <= '0;
+      age_q       <= '0;
+      seen_q      <= '0;
+      contended_q <= '0;
+    end else begin
+      state_q   <= state_d;
+      wait_id_q <= wait_id_d;
+      port_q    <= port_d;
+      for (int i = 0; i < LqDepth; i++) begin
+        if (queued[i] || state_d[i] != W_READY) begin
+          age_q[i]       <= '0;
+          seen_q[i]      <= '0;
+          contended_q[i] <= 1'b0;
+        end else begin
+          if (ready_en_i && age_q[i] != '1) age_q[i] <= age_q[i] + 1'b1;
+          for (int j = 0; j < LqDepth; j++) begin
+            if (j != i && queued[j] && port_d[j] == port_q[i]) begin
+              seen_q[i][j] <= 1'b1;
+              if (seen_q[i][j]) contended_q[i] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      late[i] = state_q[i] == W_READY && !contended_q[i] && 32'(age_q[i]) > Bound;
+    end
+  end
+
+  // SIMULATION
+  `TN_ASSERT_NEVER(ReplayLate, late != '0)
+
+  // PROOF
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) init_q <= 1'b0;
+
+  always @(*) begin
+    if (init_q) assume (!rst_ni);
+  end
+
+  // The load pipes write an entry once a cycle, and the result of a table replay comes back
+  // once, on the port that replay_o used, at least two cycles later. Only a table replay can
+  // ask to run again, and the core reuses an LQ id only after its load has left the table. The fill buffer readies a slot once per fill, and ready_en_i rises
+  // after reset and stays high.
+  logic [FbDepth-1:0] armed_q;
+  logic [LqDepth-1:0] in_pipe_q;
+  logic [LqDepth-1:0] in_pipe_port_q;
+  logic [LqDepth-1:0] in_pipe_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q        <= '0;
+      in_pipe_q      <= '0;
+      in_pipe_port_q <= '0;
+      in_pipe_new_q  <= '0;
+    end else begin
+      if (slot_done_o.valid) armed_q[slot_done_o.slot] <= 1'b0;
+      if (slot_ready_i.valid) armed_q[slot_ready_i.slot] <= 1'b1;
+      in_pipe_new_q <= '0;
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (wr_i[p].valid && wr_i[p].replay) in_pipe_q[wr_i[p].lq_id] <= 1'b0;
+      end
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (replay_o[p].valid) begin
+          in_pipe_q[replay_o[p].lq_id]      <= 1'b1;
+          in_pipe_port_q[replay_o[p].lq_id] <= p[0];
+          in_pipe_new_q[replay_o[p].lq_id]  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      assume (!(wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id));
+      assume (!(slot_ready_i.valid && armed_q[slot_ready_i.slot]));
+      assume (ready_en_i);
+    end
+  end
+
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe_contract
+    always @(*) begin
+      if (rst_ni && !init_q && wr_i[p].valid) begin
+        if (wr_i[p].replay) begin
+          assume (in_pipe_q[wr_i[p].lq_id] && in_pipe_port_q[wr_i[p].lq_id] == p[0]);
+          assume (!in_pipe_new_q[wr_i[p].lq_id]);
+          assume (!(replay_o[0].valid && replay_o[0].lq_id == wr_i[p].lq_id));
+          assume (!(replay_o[1].valid && replay_o[1].lq_id == wr_i[p].lq_id));
+        end else begin
+          assume (wr_i[p].kind != LWR_RETRY);
+          assume (!in_pipe_q[wr_i[p].lq_id] && state_q[wr_i[p].lq_id] == W_IDLE);
+          assume (!(replay_o[0].valid && replay_o[0].lq_id == wr_i[p].lq_id));
+          assume (!(replay_o[1].valid && replay_o[1].lq_id == wr_i[p].lq_id));
+        end
+        assume (wr_i[p].kind inside {LWR_EXEC, LWR_DONE, LWR_WAIT_MSHR, LWR_WAIT_SLOT, LWR_RETRY,
+                                     LWR_KEEP});
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      replay_late : assert (late == '0);
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni) begin
+      woken_replayed : cover (replay_o[0].valid && replay_o[0].holds_slot);
+      waited_long : cover (state_q[LqDepth-1] == W_READY && age_q[LqDepth-1] > AgeW'(LqDepth));
+    end
+  end
+`endif
+
+endmodule
+
+bind tn_lsu_ltt tn_lsu_ltt_props u_props (.*);

@@ -1,0 +1,165 @@
+// Fill buffer slot and RDAT credit properties, bound into every tn_mshr_fb.
+`include "tn_assert.svh"
+
+module tn_mshr_fb_props
+  import tn_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [FbDepth-1:0]    free_o,
+    input logic                  take_i,
+    input logic [FbIdW-1:0]      take_slot_i,
+    input logic                  conv_i,
+    input logic [FbIdW-1:0]      conv_slot_i,
+    input logic                  upg_inst_valid_i,
+    input inst_req_t             upg_inst_i,
+    input inst_req_t             inst_req_o,
+    input logic                  inst_ready_i,
+    input inst_done_t            inst_done_i,
+    input evict_t                evict_i,
+    input slot_ev_t              slot_ready_o,
+    input slot_ev_t              slot_done_i,
+    input logic                  slot_free_o
+);
+
+  localparam int unsigned OwedW = $clog2(FbDepth + 1) + 2;
+
+  // SLOTS TAKEN
+  // A slot is taken by the first beat of a response and must be free then. It frees once,
+  // after its line was converted.
+  logic [FbDepth-1:0] free_prev_q;
+  logic [FbDepth-1:0] taken_q;
+  logic [FbDepth-1:0] converted_q;
+  logic               take_busy;
+  logic [FbDepth-1:0] freed;
+  logic [FbDepth-1:0] freed_early;
+
+  assign take_busy = take_i && !free_o[take_slot_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_prev_q <= '1;
+      taken_q     <= '0;
+      converted_q <= '0;
+    end else begin
+      free_prev_q <= free_o;
+      for (int s = 0; s < FbDepth; s++) begin
+        if (freed[s]) begin
+          taken_q[s]     <= 1'b0;
+          converted_q[s] <= 1'b0;
+        end
+        if (take_i && take_slot_i == FbIdW'(s)) taken_q[s] <= 1'b1;
+        if (conv_i && conv_slot_i == FbIdW'(s)) converted_q[s] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < FbDepth; s++) begin
+      freed[s]       = free_o[s] && !free_prev_q[s];
+      freed_early[s] = freed[s] && !(taken_q[s] && converted_q[s]);
+    end
+  end
+
+  // RDAT CREDITS
+  // A slot that frees in one cycle is free in the next, where its credit pulse has been seen.
+  // The balance counts freed slots against pulses. It must never go below zero, and a pulse
+  // must go out in every cycle that still owes one.
+  logic                    pulse_prev_q;
+  logic signed [OwedW-1:0] owed_q;
+  logic signed [OwedW-1:0] owed;
+  logic [OwedW-1:0]        slots_freed;
+
+  always_comb begin
+    slots_freed = '0;
+    for (int s = 0; s < FbDepth; s++) begin
+      slots_freed = slots_freed + OwedW'(freed[s]);
+    end
+    owed = owed_q + $signed(slots_freed) - $signed(OwedW'(pulse_prev_q));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_prev_q <= 1'b0;
+      owed_q       <= '0;
+    end else begin
+      pulse_prev_q <= slot_free_o;
+      owed_q       <= owed;
+    end
+  end
+
+  // SIMULATION
+  `TN_ASSERT_NEVER(SlotTakenBusy, take_busy)
+  `TN_ASSERT_NEVER(SlotFreedEarly, freed_early != '0)
+  `TN_ASSERT_NEVER(CreditTwice, owed < 0)
+  `TN_ASSERT_NEVER(CreditLate, owed > 0 && !slot_free_o)
+
+  // PROOF
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) init_q <= 1'b0;
+
+  always @(*) begin
+    if (init_q) assume (!rst_ni);
+  end
+
+  // The MSHR table takes a free slot, converts it after its last beat and hands over only
+  // Upgrade installs of its own. The tag unit ends
+  // each install that it took once, and evicts only for a fill that it is installing. The
+  // load unit ends the replays of a slot once, after slot_ready_o.
+  logic [FbDepth-1:0] beats_q;
+  logic [FbDepth-1:0] installing_q;
+  logic [FbDepth-1:0] armed_q;
+  logic               inst_take;
+
+  assign inst_take = inst_req_o.valid && inst_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_q      <= '0;
+      installing_q <= '0;
+      armed_q      <= '0;
+    end else begin
+      if (take_i) beats_q[take_slot_i] <= 1'b1;
+      if (conv_i) beats_q[conv_slot_i] <= 1'b0;
+      if (inst_done_i.valid && inst_done_i.kind == INST_FILL) begin
+        installing_q[inst_done_i.slot] <= 1'b0;
+      end
+      if (inst_take && inst_req_o.kind == INST_FILL) installing_q[inst_req_o.slot] <= 1'b1;
+      if (slot_done_i.valid) armed_q[slot_done_i.slot] <= 1'b0;
+      if (slot_ready_o.valid) armed_q[slot_ready_o.slot] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      assume (!take_busy);
+      assume (!(upg_inst_valid_i && upg_inst_i.kind != INST_UPGRADE));
+      assume (!(conv_i && !beats_q[conv_slot_i] && !(take_i && take_slot_i == conv_slot_i)));
+      assume (!(inst_done_i.valid && inst_done_i.kind == INST_FILL
+                && !installing_q[inst_done_i.slot]));
+      assume (!(evict_i.valid && !installing_q[evict_i.slot]));
+      assume (!(slot_done_i.valid && !armed_q[slot_done_i.slot]));
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      slot_freed_early : assert (freed_early == '0);
+      credit_twice : assert (!(owed < 0));
+      credit_late : assert (!(owed > 0 && !slot_free_o));
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni) begin
+      slot_freed_reached : cover (freed[0]);
+      two_owed_reached : cover (owed > 0);
+    end
+  end
+`endif
+
+endmodule
+
+bind tn_mshr_fb tn_mshr_fb_props u_props (.*);

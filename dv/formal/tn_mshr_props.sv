@@ -1,0 +1,231 @@
+// MSHR allocation and request properties, bound into every tn_mshr.
+`include "tn_assert.svh"
+
+module tn_mshr_props
+  import tn_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           req_valid_o,
+    input fab_req_t                       req_o,
+    input logic                           req_ready_i,
+    input mshr_done_t                     mshr_done_o,
+    input logic                           unc_st_done_o,
+    input logic                           srsp_valid_o,
+    input fab_srsp_t                      srsp_o,
+    input logic                           srsp_ready_i,
+    input logic [NumMshr-1:0]             mshr_free,     // entry holds no miss
+    input logic [2:0]                     cam_alloc,
+    input logic [2:0][MshrIdW-1:0]        cam_alloc_id,
+    input logic                           unc_alloc,
+    input logic [MshrIdW-1:0]             unc_alloc_id,
+    input inst_req_t                      inst_req_o,
+    input logic                           inst_ready_i,
+    input inst_done_t                     inst_done_i,
+    input evict_t                         evict_i,
+    input slot_ev_t                       slot_ready_o,
+    input slot_ev_t                       slot_done_i
+);
+
+  // ALLOCATIONS
+  logic [3:0]              alloc_valid;
+  logic [3:0][MshrIdW-1:0] alloc_id;
+  logic                    alloc_busy;
+  logic                    alloc_twice;
+
+  assign alloc_valid = {unc_alloc, cam_alloc};
+  assign alloc_id    = {unc_alloc_id, cam_alloc_id};
+
+  always_comb begin
+    alloc_busy  = 1'b0;
+    alloc_twice = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      if (alloc_valid[k] && (32'(alloc_id[k]) >= NumMshr || !mshr_free[alloc_id[k]])) begin
+        alloc_busy = 1'b1;
+      end
+      for (int j = 0; j < k; j++) begin
+        if (alloc_valid[k] && alloc_valid[j] && alloc_id[k] == alloc_id[j]) alloc_twice = 1'b1;
+      end
+    end
+  end
+
+  // REQUESTS AND ANSWERS OF EACH ENTRY
+  // Counts restart while the entry is free. An Upgrade that lost its line is sent again as a
+  // ReadUnique from the same entry, so it may send two requests.
+  logic                       req_fire;
+  logic                       srsp_fire;
+  logic [NumMshr-1:0]         free_prev_q;
+  logic [NumMshr-1:0][1:0]    reqs_q;
+  logic [NumMshr-1:0]         upgrade_q;
+  logic [NumMshr-1:0]         uncached_write_q;
+  line_addr_t [NumMshr-1:0]   line_q;
+  logic                       ack_sent_q;
+  line_addr_t                 ack_line_q;
+
+  assign req_fire  = req_valid_o && req_ready_i;
+  assign srsp_fire = srsp_valid_o && srsp_ready_i && srsp_o.op == SRSP_FILL_ACK;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_prev_q      <= '1;
+      reqs_q           <= '0;
+      upgrade_q        <= '0;
+      uncached_write_q <= '0;
+      line_q           <= '0;
+      ack_sent_q       <= 1'b0;
+      ack_line_q       <= '0;
+    end else begin
+      free_prev_q <= mshr_free;
+      ack_sent_q  <= srsp_fire;
+      ack_line_q  <= srsp_o.line;
+      for (int m = 0; m < NumMshr; m++) begin
+        if (mshr_free[m] && !(req_fire && req_o.id == FabIdW'(m))) begin
+          reqs_q[m] <= '0;
+        end else if (req_fire && req_o.id == FabIdW'(m)) begin
+          if (reqs_q[m] != 2'd3) reqs_q[m] <= reqs_q[m] + 2'd1;
+          if (reqs_q[m] == 2'd0) begin
+            upgrade_q[m]        <= req_o.op == REQ_UPGRADE;
+            uncached_write_q[m] <= req_o.op == REQ_WRITE_UNCACHED;
+            line_q[m]           <= req_o.addr[PaW-1:OffW];
+          end
+        end
+      end
+    end
+  end
+
+  logic [NumMshr-1:0] freed;
+  logic [NumMshr-1:0] answered;
+  logic [NumMshr-1:0] freed_unanswered;
+  logic               req_unowned;
+  logic               req_again;
+  logic               done_unowned;
+
+  always_comb begin
+    req_unowned  = req_fire && (32'(req_o.id) >= NumMshr);
+    req_again    = 1'b0;
+    done_unowned = 1'b0;
+    for (int m = 0; m < NumMshr; m++) begin
+      freed[m]    = mshr_free[m] && !free_prev_q[m];
+      answered[m] = (mshr_done_o.valid && mshr_done_o.mshr == MshrIdW'(m))
+                 || (unc_st_done_o && uncached_write_q[m])
+                 || (ack_sent_q && upgrade_q[m] && ack_line_q == line_q[m]);
+      freed_unanswered[m] = freed[m] && (reqs_q[m] == 2'd0 || !answered[m]);
+      if (req_fire && req_o.id == FabIdW'(m)
+          && (mshr_free[m] || !(reqs_q[m] == 2'd0 || (reqs_q[m] == 2'd1 && upgrade_q[m])))) begin
+        req_again = 1'b1;
+      end
+      if (mshr_done_o.valid && mshr_done_o.mshr == MshrIdW'(m)
+          && (free_prev_q[m] || reqs_q[m] == 2'd0)) begin
+        done_unowned = 1'b1;
+      end
+    end
+  end
+
+  // SIMULATION
+  `TN_ASSERT_NEVER(AllocBusyEntry, alloc_busy)
+  `TN_ASSERT_NEVER(AllocTwice, alloc_twice)
+  `TN_ASSERT_NEVER(ReqNamesNoMshr, req_unowned)
+  `TN_ASSERT_NEVER(ReqAgain, req_again)
+  `TN_ASSERT_NEVER(DoneUnowned, done_unowned)
+  `TN_ASSERT_NEVER(FreedUnanswered, freed_unanswered != '0)
+
+  // PROOF
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  always @(posedge clk_i) init_q <= 1'b0;
+
+  always @(*) begin
+    if (init_q) assume (!rst_ni);
+  end
+
+  // The tag unit ends each install that it took once, and evicts only for a fill that it is
+  // installing. The load unit ends the replays of a slot once, after slot_ready_o.
+  logic [FbDepth-1:0] slot_installing_q;
+  logic [NumMshr-1:0] upgrade_installing_q;
+  logic [FbDepth-1:0] slot_armed_q;
+  logic               inst_take;
+
+  assign inst_take = inst_req_o.valid && inst_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_installing_q    <= '0;
+      upgrade_installing_q <= '0;
+      slot_armed_q         <= '0;
+    end else begin
+      if (inst_done_i.valid && inst_done_i.kind == INST_FILL) begin
+        slot_installing_q[inst_done_i.slot] <= 1'b0;
+      end
+      if (inst_done_i.valid && inst_done_i.kind == INST_UPGRADE) begin
+        upgrade_installing_q[inst_done_i.mshr] <= 1'b0;
+      end
+      if (inst_take && inst_req_o.kind == INST_FILL) begin
+        slot_installing_q[inst_req_o.slot] <= 1'b1;
+      end
+      if (inst_take && inst_req_o.kind == INST_UPGRADE) begin
+        upgrade_installing_q[inst_req_o.mshr] <= 1'b1;
+      end
+      if (slot_done_i.valid) slot_armed_q[slot_done_i.slot] <= 1'b0;
+      if (slot_ready_o.valid) slot_armed_q[slot_ready_o.slot] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      assume (!(inst_done_i.valid && inst_done_i.kind == INST_FILL
+                && !slot_installing_q[inst_done_i.slot]));
+      assume (!(inst_done_i.valid && inst_done_i.kind == INST_UPGRADE
+                && (32'(inst_done_i.mshr) >= NumMshr
+                    || !upgrade_installing_q[inst_done_i.mshr])));
+      assume (!(inst_done_i.valid && !(inst_done_i.kind inside {INST_FILL, INST_UPGRADE})));
+      assume (!(evict_i.valid && !slot_installing_q[evict_i.slot]));
+      assume (!(evict_i.valid && inst_done_i.valid));
+      assume (!(slot_done_i.valid && !slot_armed_q[slot_done_i.slot]));
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      alloc_busy_entry : assert (!alloc_busy);
+      alloc_twice_entry : assert (!alloc_twice);
+      req_names_no_mshr : assert (!req_unowned);
+      req_again_entry : assert (!req_again);
+      done_unowned_entry : assert (!done_unowned);
+      freed_unanswered_entry : assert (freed_unanswered == '0);
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni) begin
+      mshr_freed_reached : cover (freed[0]);
+      upgrade_again_reached : cover (req_fire && reqs_q[0] == 2'd1);
+    end
+  end
+`endif
+
+endmodule
+
+bind tn_mshr tn_mshr_props u_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid_o  (req_valid_o),
+    .req_o        (req_o),
+    .req_ready_i  (req_ready_i),
+    .mshr_done_o  (mshr_done_o),
+    .unc_st_done_o(unc_st_done_o),
+    .srsp_valid_o (srsp_valid_o),
+    .srsp_o       (srsp_o),
+    .srsp_ready_i (srsp_ready_i),
+    .mshr_free    (mshr_free),
+    .cam_alloc    (cam_alloc),
+    .cam_alloc_id (cam_alloc_id),
+    .unc_alloc    (unc_accept),
+    .unc_alloc_id (pick_id[3]),
+    .inst_req_o   (inst_req_o),
+    .inst_ready_i (inst_ready_i),
+    .inst_done_i  (inst_done_i),
+    .evict_i      (evict_i),
+    .slot_ready_o (slot_ready_o),
+    .slot_done_i  (slot_done_i)
+);

@@ -1,0 +1,9 @@
+s/\(LqDepth *= *\)64;/\14;/
+s/\(LqIdW *= *\)6;/\12;/
+s/\(NumMshr *= *\)24;/\16;/
+s/\(NumDemandMshr *= *\)16;/\14;/
+s/\(NumPfMshr *= *\)8;/\12;/
+s/\(MshrIdW *= *\)5;/\13;/
+s/\(MergeMax *= *\)8;/\12;/
+s/\(FbDepth *= *\)8;/\12;/
+s/\(FbIdW *= *\)3;/\11;/
