@@ -606,7 +606,10 @@ read a copy of ``tn_pkg`` that ``make formal`` writes to ``build/formal/``
 with the substitutions of ``dv/formal/tn_pkg_small.sed``: two writeback and
 two notice entries, four sets in two banks and a 16-bit physical address. The
 RTL itself is read unchanged. The tag keeps eight ways, because the victim
-choice is written for an eight-way tree.
+choice is written for an eight-way tree. tn_mshr, tn_mshr_fb and tn_lsu_ltt
+read a second copy that also takes the substitutions of
+``dv/formal/tn_pkg_tables.sed``: six MSHRs (four demand, two prefetch), two
+fill buffer slots, two loads merged on one MSHR and four LQ ids.
 
 The properties are:
 
@@ -624,6 +627,25 @@ The properties are:
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+* tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
+  only after it was taken and converted (``SlotFreedEarly``). Every slot that
+  frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
+  slots against credit pulses never goes below zero (``CreditTwice``), and a
+  pulse goes out in every cycle in which it is above zero (``CreditLate``).
+* tn_mshr: an allocation takes a free MSHR and no two allocations of a cycle
+  take the same one (``AllocBusyEntry``, ``AllocTwice``). Every REQ names an
+  MSHR (``ReqNamesNoMshr``), and an allocation sends one REQ, or two for an
+  Upgrade sent again as a ReadUnique (``ReqAgain``). An MSHR frees only after
+  its REQ was answered, by ``mshr_done_o``, by the acknowledgement of an
+  uncached store or by the fill acknowledgement of its Upgrade
+  (``FreedUnanswered``), and ``mshr_done_o`` names only an MSHR with its REQ
+  out (``DoneUnowned``).
+* tn_lsu_ltt: a load that enters the replay queue, after its fill or after a
+  retry, leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
+  id within ``4 * LqDepth + 2`` cycles (``ReplayLate``), unless another load
+  of its port entered the queue twice in that time. The load's state is
+  followed from the table's ports alone, and the bound is 18 cycles at the
+  proof's four LQ ids and 258 at the full 64.
 
 ===========  ================  =====================  ==========
 unit         engine            result                 time
@@ -655,6 +677,18 @@ The assumptions are:
   eviction from a full set falls within the depth. The tag copies start from
   any value.
 * tn_txn and tn_conflict take any input after reset.
+* tn_mshr_fb and tn_mshr see the contracts of their neighbours: the MSHR table
+  converts only a slot that has taken its first beat and passes on only
+  Upgrade installs of its own, the tag unit ends each install it took once and
+  evicts only for a slot it is installing, and the load unit ends the replays
+  of a slot once, after ``slot_ready_o``. tn_mshr also sees only the install
+  kinds FILL and UPGRADE, and no eviction in the cycle of an install's end.
+  Responses from the L2 are left free.
+* tn_lsu_ltt sees one write per LQ id a cycle, one ``slot_ready_i`` per fill
+  and ``ready_en_i`` high after reset. The result of a replay comes back once,
+  on the port that ``replay_o`` used and at least two cycles later, only a
+  replay can come back as a retry, and the core reuses an LQ id only after its
+  load has left the table.
 
 Limits of the proofs:
 
@@ -671,8 +705,18 @@ Limits of the proofs:
 * The writeback proof holds for two entries. A separate run proved four
   entries in about two minutes, and at the full eight the engine did not
   finish in ten minutes.
-* The RDAT grant is proved only under the assumption on freed slots above.
-* No unit has a proof of progress within a bound.
+* The RDAT grant of tn_fabric is proved under the assumption that a slot frees
+  only while an accepted response holds one. The tn_mshr_fb proof shows that
+  each freed slot gives one credit pulse, but that the L2 spends a credit for
+  every response that takes a slot is not proved, and a response dropped as
+  bad input takes no slot.
+* The tn_mshr proof is bounded at 8 cycles from reset, which holds about one
+  allocation, request, response and free of each MSHR. At 9 and 10 cycles the
+  engine took minutes per step. It proves no liveness: an MSHR that never
+  sends its REQ is not found.
+* The replay bound is proved at four LQ ids. The pick takes the lowest
+  woken LQ id of a port, so a load can be held back without limit by others
+  that are woken again and again, and the bound excludes that case.
 
 Logs are written to ``build/formal/<unit>.log`` and counterexamples to the
 ``engine_0`` folder of each job in ``build/formal/``.
@@ -691,15 +735,24 @@ tag, data, mshr, pf, txn, conflict, wb, snoop, fabric and regs that holds one
 of the script's operators, and it counts as control when it decides a
 condition, a handshake or a state. ``shuf`` with a byte stream made from the
 seed orders the candidates, and the first 15 control and 15 data lines that an
-operator changes are taken. A row leaves the table only if it does not build
-or its line is gone, and a later draw only adds rows.
+operator changes are taken.
+
+A row leaves the table only if it does not build or its line is gone, and a
+later draw only adds rows. ``util/mutants/draw.sh SEED`` run on an existing
+table appends rows after the highest id found anywhere in the table, comments
+included, until the table holds 30 rows with 15 of each class again. It skips
+lines that a row already names, refuses a seed that the table already records,
+and writes a comment line with its seed before its rows. A row that leaves
+is replaced by a comment line that gives its id and the reason, so that its id
+is never given again.
 
 ``make mutants`` runs ``util/mutants/run.sh``. It copies the tracked files
 once, runs the tests named in the table on that copy without a fault, and then
-plants each row in a copy of its own and runs its test there with ``make
-test``, up to ``JOBS`` rows at a time (``nproc`` by default). A line that has
-moved since the draw is still planted if its text is found exactly once in the
-file, and the summary says so. The verdicts are:
+plants each row in a copy of its own and runs only its own test there with
+``make test``, up to ``JOBS`` rows at a time. A line that has moved since the
+draw is planted where its text now stands. Where several lines hold that
+text, the one nearest the drawn line number is taken, and a tie counts as a
+line gone. The summary says where each row was planted. The verdicts are:
 
 ==================  ==============================================================
 verdict             when
@@ -707,63 +760,52 @@ verdict             when
 killed              the test fails by ``TEST FAILED``, an ``$error``, a failed
                     assertion or the testbench's cycle watchdog
 survived            the test passes
-equivalent          the row's eqy proof passes again in this run
+not killed          the row has no test and its waiver names an eqy
+                    configuration that passes in this run
 undecided           no test is named, the test fails without the fault, it ends
                     by the wall-clock limit (``TEST_TIMEOUT``) or a crash, or the
-                    row's proof fails
+                    row's eqy configuration fails
 no build            the copy does not compile, so the row must leave the table
 line gone           the drawn text is no longer in the file
 ==================  ==============================================================
 
 The target fails on any row that survives or is undecided, unless the row's
 waiver column gives a reason, and on any row that must leave the table. A
-failed proof is never excused by its waiver. At most two rows may be waived.
-A survivor is either proved equivalent with eqy or gets a new test. A proof is
-an eqy configuration ``dv/mutants/<id>.eqy``, which ``util/mutants/prove.sh
-<id>`` runs on the unit as it is and with the row planted. The summary is
+failed eqy run is never excused by its waiver. At most two rows may be waived.
+A survivor is either proved equivalent with eqy or mcy or gets a new test. An
+eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
+<id>`` on the unit as it is and with the row planted. The summary is
 ``build/mutants/summary.tsv``, and the log of each row's test is
-``build/mutants/<id>.log``.
+``build/mutants/<id>.log``. CI runs the target with the test command.
 
 Result
 ~~~~~~
 
-One run of ``make mutants`` took 88 s on 8 cores that other jobs were also
-using. The eqy proof of M24 took 438 s of processor time and the tests about
-130 s, so we expect a run on 2 cores to take about five minutes. That figure is
-estimated, not measured.
+RESULT_PLACEHOLDER
 
-==========  ======
-verdict     rows
-==========  ======
-killed      26
-survived    0
-waived      2
-undecided   2
-==========  ======
-
-The target therefore fails. Eleven rows found their line moved by later RTL
-edits and were planted at the new place. The rows that no test kills are:
+The rows that no test kills are:
 
 * M12 pushes a tag repair from an idle S pipe that still reads a set with a
-  parity error. The repair itself is correct, so only the repair count could
-  show it. It is undecided.
-* M23 marks every fill buffer slot as installed at reset. Every slot that a
-  load can wait on has been handed out by an MSHR first, which clears the mark,
-  so we expect it to be equivalent, but it is not proved. It is undecided.
+  parity error. The repair itself is correct, so only the repair count can
+  show it. ``tag_repair_once`` is named for it, but that test still fails
+  without the fault (listed as known), so the row is undecided.
+* M23 marks every LTT installed flag at reset. ``reset_stale_state``, which
+  loads in the first cycle after a reset while misses and fill buffer slots
+  were in use before it, is named for it, and the row survives it. Every slot
+  that a load can wait on is handed out by an MSHR first, and the
+  ``mshr_done_i`` of that MSHR clears the flag, so we expect the row to be
+  equivalent, but that is not proved.
 * M13 resets the REQ payload to all ones while its valid is low. tn_mshr and
   tn_fabric read the payload only in a cycle that sends a request, so no output
   changes. This was found by reading the RTL and is not proved. It is waived.
 * M24 reads one element past ``rec_q`` in the miss CAM. The simulator reads X
-  there, so the condition that tests it is false. ``dv/mutants/M24.eqy``
-  proves the CAM equivalent with undefined bits set to zero on both sides.
-  Without that step eqy fails on 15 partitions, because it leaves the undefined
-  bits free. It is waived.
-
-These rows were run by hand against every test then in ``dv/tests.tsv`` with
-status ``pass`` and survived all of them. ``mixed_random`` and ``random_init``
-failed on the design without a fault at first, and M12 and M23 were run on
-them again once they passed, and survived. ``stream_bw`` and
-``case_old_buffer_data`` still fail without a fault and could not be used.
+  there, so the condition that tests it is false, and no test can see the
+  fault. ``dv/mutants/M24.eqy`` passes only with undefined bits set to zero on
+  both sides, at a depth of 4, and without that step eqy fails on 15
+  partitions. A netlist does not promise zero for an out-of-range read, so this
+  is no equivalence. It is waived for that reason. The elaboration check
+  (``make elab``), which now refuses array reads that can pass the end, was run
+  on a copy with the row planted and passed it.
 
 ``snoop_wb_data`` was added for M06, ``merge_limit`` for M27 and
 ``pf_useful_count`` for M05.
