@@ -609,7 +609,7 @@ RTL itself is read unchanged. The tag keeps eight ways, because the victim
 choice is written for an eight-way tree. tn_mshr, tn_mshr_fb and tn_lsu_ltt
 read a second copy that also takes the substitutions of
 ``dv/formal/tn_pkg_tables.sed``: six MSHRs (four demand, two prefetch), two
-fill buffer slots, two loads merged on one MSHR and four LQ ids.
+fill buffer slots, two loads merged on one MSHR and two LQ ids.
 
 The properties are:
 
@@ -644,8 +644,9 @@ The properties are:
   retry, leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
   id within ``4 * LqDepth + 2`` cycles (``ReplayLate``), unless another load
   of its port entered the queue twice in that time. The load's state is
-  followed from the table's ports alone, and the bound is 18 cycles at the
-  proof's four LQ ids and 258 at the full 64.
+  followed from the table's ports alone, and the bound is 10 cycles at the
+  proof's two LQ ids and 258 at the full 64, where the assertion runs in the
+  simulator.
 
 ===========  ================  =====================  ==========
 unit         engine            result                 time
@@ -697,9 +698,10 @@ Limits of the proofs:
   whatever its W bit, and relies on tn_tag for the rest, so it has no proof of
   its own here. Its ``WriteSetVictim`` assertion checks the contract in
   simulation.
-* The tag proof holds for 16 cycles from that start. One more cycle doubles
-  the run time. ``CleanWriteSet`` compares only the set of the clean copy with
-  the drain write of the cycle before, because ``clean_o`` carries no way.
+* The tag proof is unbounded: k-induction of depth 12 closes it, with the
+  induction step passing from step 6. ``CleanWriteSet`` compares only the set
+  of the clean copy with the drain write of the cycle before, because
+  ``clean_o`` carries no way.
 * ``CommitBeatsAbort`` reads ``abort_now`` inside tn_txn to know that an abort
   was decided.
 * The writeback proof holds for two entries. A separate run proved four
@@ -714,9 +716,12 @@ Limits of the proofs:
   allocation, request, response and free of each MSHR. At 9 and 10 cycles the
   engine took minutes per step. It proves no liveness: an MSHR that never
   sends its REQ is not found.
-* The replay bound is proved at four LQ ids. The pick takes the lowest
-  woken LQ id of a port, so a load can be held back without limit by others
-  that are woken again and again, and the bound excludes that case.
+* The replay bound is proved at two LQ ids. At four, the unbounded engine
+  had not finished after seven minutes, and a bounded run found no failure to a
+  depth of 22 cycles (bound 18), run by hand outside ``make formal``. The pick
+  takes the lowest woken LQ id of a port, so a load can be held back without
+  limit by others that are woken again and again, and the bound excludes that
+  case.
 
 Logs are written to ``build/formal/<unit>.log`` and counterexamples to the
 ``engine_0`` folder of each job in ``build/formal/``.

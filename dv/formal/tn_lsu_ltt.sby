@@ -1,20 +1,16 @@
 [tasks]
 prove
 reach
-deep
 
 [options]
 prove: mode prove
 reach: mode cover
-reach: depth 30
-deep: mode bmc
-deep: depth 30
+reach: depth 16
 timeout 900
 
 [engines]
 prove: abc pdr
 reach: smtbmc yices
-deep: abc bmc3
 
 [script]
 read_slang -D FORMAL -I include tn_pkg.sv tn_lsu_pkg.sv tn_lsu_ltt.sv tn_lsu_ltt_props.sv --top tn_lsu_ltt

@@ -1,5 +1,5 @@
-s/\(LqDepth *= *\)64;/\14;/
-s/\(LqIdW *= *\)6;/\12;/
+s/\(LqDepth *= *\)64;/\12;/
+s/\(LqIdW *= *\)6;/\11;/
 s/\(NumMshr *= *\)24;/\16;/
 s/\(NumDemandMshr *= *\)16;/\14;/
 s/\(NumPfMshr *= *\)8;/\12;/

@@ -3,11 +3,11 @@ prove
 reach
 
 [options]
-prove: mode bmc
-prove: depth 16
+prove: mode prove
+prove: depth 12
 reach: mode cover
 reach: depth 12
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices
