@@ -598,8 +598,10 @@ the units. Each checker states every property twice: as a concurrent assertion
 with the ``TN_`` macros, which runs in every top-level test because
 ``dv/tb/tn_tb.f`` compiles the checkers, and as an immediate assertion under
 ``FORMAL``, because the proof tool takes only immediate assertions. The
-``FORMAL`` part also holds the assumptions on the unit's inputs, and each of
-them restates a contract of the microarchitecture note.
+``FORMAL`` part also holds the assumptions on the unit's inputs. Those of the
+first five jobs below each restate a contract of the microarchitecture note.
+Those of tn_mshr_fb, tn_mshr and tn_lsu_ltt were written from the units'
+ports and their own assertions, and have not been checked against that note.
 
 tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb and tn_tag
 read a copy of ``tn_pkg`` that ``make formal`` writes to ``build/formal/``
@@ -648,22 +650,29 @@ The properties are:
   proof's two LQ ids and 258 at the full 64, where the assertion runs in the
   simulator.
 
-===========  ================  =====================  ==========
-unit         engine            result                 time
-===========  ================  =====================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)  3 s
-tn_txn       abc pdr           unbounded              1 s
-tn_wb        abc pdr           unbounded, 2 entries   2 s
-tn_fabric    abc pdr           unbounded              4 s
-tn_tag       smtbmc yices      bounded, 16 cycles     57 s
-===========  ================  =====================  ==========
+===========  ================  ==============================  ==========
+unit         engine            result                          time
+===========  ================  ==============================  ==========
+tn_conflict  smtbmc yices      unbounded (induction)           32 s
+tn_txn       abc pdr           unbounded                       9 s
+tn_wb        abc pdr           unbounded, 2 entries            25 s
+tn_fabric    abc pdr           unbounded                       70 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12) 122 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots              33 s
+tn_mshr      abc bmc3          bounded, 8 cycles               65 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             86 s
+===========  ================  ==============================  ==========
 
-The times are the wall-clock time of each job in one run of ``make formal``
-(67 s in all), cover task included. Every job except tn_fabric also has a
-cover task, and a cover that is not reached fails the target: a prefetched line
-checked by a peer SnpInvalid and a W line that aborts (tn_conflict), a commit
-and an abort decided in one cycle (tn_txn), an entry freed and a full buffer
-(tn_wb), and a dirty eviction, a clean copy and a drain into a W line (tn_tag).
+The times are the wall-clock time of each job in one run of ``make formal
+JOBS=4`` (146 s in all), cover task included, while a coverage build shared
+the machine. Every job except tn_fabric also has a cover task, and a cover
+that is not reached fails the target: a prefetched line checked by a peer
+SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
+decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
+dirty eviction, a clean copy and a drain into a W line (tn_tag), a slot freed
+and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
+request from one allocation (tn_mshr), and a woken load replayed and a load
+queued for longer than ``LqDepth`` cycles (tn_lsu_ltt).
 
 The assumptions are:
 
