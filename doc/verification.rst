@@ -463,6 +463,12 @@ The Verilator build of the same testbench is:
      -j 6 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
    obj_dir/Vtn_tb_top +TEST=smoke +SEED=11 +verilator+error+limit+100
 
+CI runs ``.ci/run``. On a clean clone of this tree with ``JOBS=4`` it took
+19 min 33 s, with other jobs on the machine: packages and tool checks 6 s,
+``lint`` 30 s, ``test`` 76 s, ``elab`` 2 s, ``coverage`` 693 s, ``formal``
+65 s and ``mutants`` 302 s. It failed on ``coverage`` and ``mutants``, as
+described below.
+
 The split options keep the C++ build near two minutes. Each test body runs in
 its own initial process, because Verilator expands every task call in place
 and a single dispatching process grew to one function of 400,000 lines.
@@ -476,7 +482,7 @@ Coverage
 together with the cover points of the testbench. The testbench is built once
 in ``build/coverage/`` with ``--coverage-line --coverage-user``. Every test of
 ``dv/tests.tsv`` whose top is ``tn_tb_top`` then runs on that build with its
-own plusargs and seed, up to ``nproc`` at a time, and writes its own database.
+own plusargs and seed, up to ``JOBS`` at a time, and writes its own database.
 ``dv/coverage/coverage.py`` merges them with ``verilator_coverage --write``,
 keeps the points of ``rtl/`` less the exclusions, and counts each unit and the
 total with ``verilator_coverage --report summary``. A line figure counts
@@ -496,7 +502,12 @@ The target fails when:
 * lines or branches of ``rtl/`` are under 90%;
 * a cover point of ``tn_tb_cover`` is missed;
 * an exclusion matches no point, no longer finds its text on its line, or
-  was reached.
+  was reached;
+* the build fails or its log holds an ``%Error`` line, or no binary is left;
+* ``verilator_coverage`` fails, a database or report line does not parse, or a
+  report lacks the line or branch figure or counts no points.
+
+Tests whose top is not ``tn_tb_top`` (the unit testbenches) do not run here.
 
 Exclusions
 ~~~~~~~~~~
@@ -555,41 +566,37 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the committed design, with three points
-excluded. The build took 141 s and the 72 runs 8 s on 8 cores (earlier, 228 s
-and 19 s on 2).
+Measured by ``make coverage JOBS=4`` in the CI run of a clean clone of this
+tree, with three points excluded. The build took 654 s and the 87 runs 34 s,
+693 s in all, while other jobs shared the machine.
 
 ==========  ================  ================
 unit        lines             branches
 ==========  ================  ================
 common      100.0% (29/29)    100.0% (78/78)
-conflict    96.7% (29/30)     90.0% (27/30)
+conflict    100.0% (30/30)    93.3% (28/30)
 data        100.0% (35/35)    93.3% (28/30)
 fabric      92.9% (65/70)     100.0% (64/64)
-lsu         94.9% (131/138)   94.4% (136/144)
-mshr        94.9% (111/117)   94.9% (169/178)
-pf          98.6% (71/72)     98.6% (71/72)
+lsu         95.9% (139/145)   94.7% (142/150)
+mshr        94.8% (110/116)   96.0% (167/174)
+pf          98.8% (81/82)     97.4% (76/78)
 ram         100.0% (4/4)      100.0% (4/4)
-regs        100.0% (36/36)    100.0% (34/34)
+regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         95.5% (150/157)   93.1% (203/218)
-txn         100.0% (32/32)    96.2% (25/26)
+tag         97.7% (172/176)   97.4% (224/230)
+txn         100.0% (33/33)    100.0% (22/22)
 wb          100.0% (23/23)    100.0% (40/40)
-total       96.4% (728/755)   95.9% (905/944)
+total       97.2% (769/791)   97.2% (935/962)
 ==========  ================  ================
 
-Both totals meet 90%, every test listed as ``pass`` passes under Verilator, and
-106 of the 109 cover points are hit. The target still fails on the three that
-are missed:
-
-* ``ERR_TAG_LOST`` and ``ERR_DIRTY_LOST``, because the error injection flips
-  tag copy 0 only (see Limits);
-* ``RPL_TAG`` on port 1, which reads tag copy 1.
-
-These figures were measured before ``scrub_rewrite`` and ``tag_repair_once``
-were added. ``tag_copy_repair`` and the ``tag_lost_`` tests now reach the three
-missed points in the simulator, but ``make coverage`` has not been run since,
-and the injector's forces have been built under Verilator but not run there.
+Both totals meet 90%, and all 109 cover points are hit, among them
+``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
+tests reach through the RAM error injector. The target still fails, because
+``scrub_rewrite`` fails under Verilator: one of its register writes trips the
+``ApbEnableNeedsSelect`` assertion of tn_regs (``penable`` without ``psel``),
+the scrub setting is not written, and the test's checks fail. It passes in
+the simulator. ``tag_repair_once`` and ``counter_exact`` fail as known issues
+here as well.
 
 Formal proofs
 -------------
@@ -655,19 +662,18 @@ The properties are:
 ===========  ================  ==============================  ==========
 unit         engine            result                          time
 ===========  ================  ==============================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)           32 s
-tn_txn       abc pdr           unbounded                       9 s
-tn_wb        abc pdr           unbounded, 2 entries            25 s
-tn_fabric    abc pdr           unbounded                       70 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12) 122 s
-tn_mshr_fb   abc pdr           unbounded, 2 slots              33 s
-tn_mshr      abc bmc3          bounded, 8 cycles               65 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             86 s
+tn_conflict  smtbmc yices      unbounded (induction)           13 s
+tn_txn       abc pdr           unbounded                       3 s
+tn_wb        abc pdr           unbounded, 2 entries            11 s
+tn_fabric    abc pdr           unbounded                       23 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12) 62 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots              12 s
+tn_mshr      abc bmc3          bounded, 8 cycles               37 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             39 s
 ===========  ================  ==============================  ==========
 
-The times are the wall-clock time of each job in one run of ``make formal
-JOBS=4`` (146 s in all), cover task included, while a coverage build shared
-the machine. Every job except tn_fabric also has a cover task, and a cover
+The times are the wall-clock time of each job in the CI run of ``make formal
+JOBS=4`` on a clean clone of this tree (65 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
@@ -797,7 +803,24 @@ eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
 Result
 ~~~~~~
 
-RESULT_PLACEHOLDER
+``make mutants JOBS=4`` took 302 s in the CI run of a clean clone of this
+tree, most of it the eqy run of M24, while other jobs shared the machine.
+
+==========  ======
+verdict     rows
+==========  ======
+killed      25
+survived    2
+waived      2
+undecided   1
+==========  ======
+
+The target therefore fails. Seventeen of the rows run against a test found
+their line moved by later RTL edits and were planted at the new place, and so
+was M24, at the nearer of two lines with its text. M25, which sets every signature bit at reset, had been killed by
+``txn_random`` and survived it in this run. It now names ``txn_wrong_path``,
+which kills it (``util/mutants/run.sh M25``, run after the CI run), so 26
+rows are killed, M23 survives and M12 is undecided.
 
 The rows that no test kills are:
 
@@ -807,7 +830,10 @@ The rows that no test kills are:
   without the fault (listed as known), so the row is undecided.
 * M23 marks every LTT installed flag at reset. ``reset_stale_state``, which
   loads in the first cycle after a reset while misses and fill buffer slots
-  were in use before it, is named for it, and the row survives it. Every slot
+  were in use before it, is named for it, and the row survives it. It also
+  survived ``smoke``, ``mshr_random``, ``replay_install``, ``uncached``,
+  ``reset_first_access``, ``random_init`` and ``reset_mid_traffic``, run by
+  hand on a copy with the row planted. Every slot
   that a load can wait on is handed out by an MSHR first, and the
   ``mshr_done_i`` of that MSHR clears the flag, so we expect the row to be
   equivalent, but that is not proved.
