@@ -463,17 +463,17 @@ The Verilator build of the same testbench is:
      -j 6 --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
    obj_dir/Vtn_tb_top +TEST=smoke +SEED=11 +verilator+error+limit+100
 
-CI runs ``.ci/run``. On a clean clone of this tree with ``JOBS=4`` it took
-19 min 33 s, with other jobs on the machine: packages and tool checks 6 s,
-``lint`` 30 s, ``test`` 76 s, ``elab`` 2 s, ``coverage`` 693 s, ``formal``
-65 s and ``mutants`` 302 s. It failed on ``coverage`` and ``mutants``, as
-described below.
-
 The split options keep the C++ build near two minutes. Each test body runs in
 its own initial process, because Verilator expands every task call in place
 and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
+
+CI runs ``.ci/run``. On a clean clone with ``JOBS=4``, taken before the last
+merges of test and document changes, it took 19 min 33 s, with other jobs on the machine: packages and tool checks 6 s,
+``lint`` 30 s, ``test`` 76 s, ``elab`` 2 s, ``coverage`` 693 s, ``formal``
+65 s and ``mutants`` 302 s. It failed on ``coverage`` and ``mutants``, as
+described below.
 
 Coverage
 --------
@@ -566,8 +566,8 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``make coverage JOBS=4`` in the CI run of a clean clone of this
-tree, with three points excluded. The build took 654 s and the 87 runs 34 s,
+Measured by ``make coverage JOBS=4`` in the CI run of a clean clone given
+under Running, with three points excluded. The build took 654 s and the 87 runs 34 s,
 693 s in all, while other jobs shared the machine.
 
 ==========  ================  ================
@@ -672,8 +672,8 @@ tn_mshr      abc bmc3          bounded, 8 cycles               37 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             39 s
 ===========  ================  ==============================  ==========
 
-The times are the wall-clock time of each job in the CI run of ``make formal
-JOBS=4`` on a clean clone of this tree (65 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
+The times are the wall-clock time of each job of ``make formal JOBS=4`` in
+the CI run given under Running (65 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
@@ -803,8 +803,8 @@ eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
 Result
 ~~~~~~
 
-``make mutants JOBS=4`` took 302 s in the CI run of a clean clone of this
-tree, most of it the eqy run of M24, while other jobs shared the machine.
+``make mutants JOBS=4`` took 302 s in the CI run given under Running, most of
+it the eqy run of M24.
 
 ==========  ======
 verdict     rows
