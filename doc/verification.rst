@@ -700,8 +700,7 @@ The assumptions are:
   Upgrade installs of its own, the tag unit ends each install it took once and
   evicts only for a slot it is installing, and the load unit ends the replays
   of a slot once, after ``slot_ready_o``. tn_mshr also sees only the install
-  kinds FILL and UPGRADE, and no eviction in the cycle of an install's end.
-  Responses from the L2 are left free.
+  kinds FILL and UPGRADE. Responses from the L2 are left free.
 * tn_lsu_ltt sees one write per LQ id a cycle, one ``slot_ready_i`` per fill
   and ``ready_en_i`` high after reset. The result of a replay comes back once,
   on the port that ``replay_o`` used and at least two cycles later, only a

@@ -180,7 +180,6 @@ module tn_mshr_props
                     || !upgrade_installing_q[inst_done_i.mshr])));
       assume (!(inst_done_i.valid && !(inst_done_i.kind inside {INST_FILL, INST_UPGRADE})));
       assume (!(evict_i.valid && !slot_installing_q[evict_i.slot]));
-      assume (!(evict_i.valid && inst_done_i.valid));
       assume (!(slot_done_i.valid && !slot_armed_q[slot_done_i.slot]));
     end
   end
