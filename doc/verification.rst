@@ -731,9 +731,10 @@ Limits of the proofs:
 * The tn_mshr proof is bounded at 8 cycles from reset, which holds about one
   allocation, request, response and free of an MSHR (the cover reaches the
   first free at step 4 to 6). In a run to 11 cycles, step 9 alone took about
-  four minutes on the loaded machine, and the run was stopped. The unbounded
-  engine proved three of the properties and had not finished the others
-  after 14 minutes. The proof shows no liveness: an MSHR that never sends its
+  four minutes on the loaded machine, and the run was stopped. An unbounded
+  run on an earlier set of these properties, which also held the credit
+  checks, proved three of them and had not finished the rest after 14
+  minutes. The proof shows no liveness: an MSHR that never sends its
   REQ is not found.
 * The replay bound is proved at two LQ ids. At four, the unbounded engine
   had not finished after seven minutes, and a bounded run found no failure to a
