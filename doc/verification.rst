@@ -469,10 +469,10 @@ and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
-CI runs ``.ci/run``. On a clean clone with ``JOBS=4``, taken before the last
-merges of test and document changes, it took 19 min 33 s, with other jobs on the machine: packages and tool checks 6 s,
-``lint`` 30 s, ``test`` 76 s, ``elab`` 2 s, ``coverage`` 693 s, ``formal``
-65 s and ``mutants`` 302 s. It failed on ``coverage`` and ``mutants``, as
+CI runs ``.ci/run``. On a clean clone of this tree with ``JOBS=4`` it took
+18 min 35 s, with other jobs on the machine: packages and tool checks 5 s,
+``lint`` 29 s, ``test`` 69 s, ``elab`` 2 s, ``coverage`` 599 s, ``formal``
+54 s and ``mutants`` 356 s. It failed on ``coverage`` and ``mutants``, as
 described below.
 
 Coverage
@@ -567,8 +567,8 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage JOBS=4`` in the CI run of a clean clone given
-under Running, with three points excluded. The build took 654 s and the 87 runs 34 s,
-693 s in all, while other jobs shared the machine.
+under Running, with three points excluded. The build took 555 s and the 87
+runs 39 s.
 
 ==========  ================  ================
 unit        lines             branches
@@ -662,18 +662,18 @@ The properties are:
 ===========  ================  ==============================  ==========
 unit         engine            result                          time
 ===========  ================  ==============================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)           13 s
+tn_conflict  smtbmc yices      unbounded (induction)           11 s
 tn_txn       abc pdr           unbounded                       3 s
-tn_wb        abc pdr           unbounded, 2 entries            11 s
-tn_fabric    abc pdr           unbounded                       23 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12) 62 s
-tn_mshr_fb   abc pdr           unbounded, 2 slots              12 s
-tn_mshr      abc bmc3          bounded, 8 cycles               37 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             39 s
+tn_wb        abc pdr           unbounded, 2 entries            9 s
+tn_fabric    abc pdr           unbounded                       18 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12) 44 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots              8 s
+tn_mshr      abc bmc3          bounded, 8 cycles               20 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids             37 s
 ===========  ================  ==============================  ==========
 
 The times are the wall-clock time of each job of ``make formal JOBS=4`` in
-the CI run given under Running (65 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
+the CI run given under Running (54 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
@@ -806,24 +806,24 @@ eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
 Result
 ~~~~~~
 
-``make mutants JOBS=4`` took 302 s in the CI run given under Running, most of
+``make mutants JOBS=4`` took 356 s in the CI run given under Running, most of
 it the eqy run of M24.
 
 ==========  ======
 verdict     rows
 ==========  ======
-killed      25
-survived    2
+killed      26
+survived    1
 waived      2
 undecided   1
 ==========  ======
 
 The target therefore fails. Seventeen of the rows run against a test found
 their line moved by later RTL edits and were planted at the new place, and so
-was M24, at the nearer of two lines with its text. M25, which sets every signature bit at reset, had been killed by
-``txn_random`` and survived it in this run. It now names ``txn_wrong_path``,
-which kills it (``util/mutants/run.sh M25``, run after the CI run), so 26
-rows are killed, M23 survives and M12 is undecided.
+was M24, at the nearer of two lines with its text. M25, which sets every
+signature bit at reset, had been killed by ``txn_random``, survived it after
+the latest merges of test and RTL changes, and now names ``txn_wrong_path``,
+which kills it.
 
 The rows that no test kills are:
 
