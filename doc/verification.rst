@@ -601,6 +601,12 @@ and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
+CI runs ``.ci/run``. On a clean clone of this tree with ``JOBS=4`` it took
+18 min 35 s, with other jobs on the machine: packages and tool checks 5 s,
+``lint`` 29 s, ``test`` 69 s, ``elab`` 2 s, ``coverage`` 599 s, ``formal``
+54 s and ``mutants`` 356 s. It failed on ``coverage`` and ``mutants``, as
+described below.
+
 Coverage
 --------
 
@@ -608,7 +614,7 @@ Coverage
 together with the cover points of the testbench. The testbench is built once
 in ``build/coverage/`` with ``--coverage-line --coverage-user``. Every test of
 ``dv/tests.tsv`` whose top is ``tn_tb_top`` then runs on that build with its
-own plusargs and seed, up to ``nproc`` at a time, and writes its own database.
+own plusargs and seed, up to ``JOBS`` at a time, and writes its own database.
 ``dv/coverage/coverage.py`` merges them with ``verilator_coverage --write``,
 keeps the points of ``rtl/`` less the exclusions, and counts each unit and the
 total with ``verilator_coverage --report summary``. A line figure counts
@@ -628,7 +634,12 @@ The target fails when:
 * lines or branches of ``rtl/`` are under 90%;
 * a cover point of ``tn_tb_cover`` is missed;
 * an exclusion matches no point, no longer finds its text on its line, or
-  was reached.
+  was reached;
+* the build fails or its log holds an ``%Error`` line, or no binary is left;
+* ``verilator_coverage`` fails, a database or report line does not parse, or a
+  report lacks the line or branch figure or counts no points.
+
+Tests whose top is not ``tn_tb_top`` (the unit testbenches) do not run here.
 
 Exclusions
 ~~~~~~~~~~
@@ -687,41 +698,37 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on the committed design, with three points
-excluded. The build took 141 s and the 72 runs 8 s on 8 cores (earlier, 228 s
-and 19 s on 2).
+Measured by ``make coverage JOBS=4`` in the CI run of a clean clone given
+under Running, with three points excluded. The build took 555 s and the 87
+runs 39 s.
 
 ==========  ================  ================
 unit        lines             branches
 ==========  ================  ================
 common      100.0% (29/29)    100.0% (78/78)
-conflict    96.7% (29/30)     90.0% (27/30)
+conflict    100.0% (30/30)    93.3% (28/30)
 data        100.0% (35/35)    93.3% (28/30)
 fabric      92.9% (65/70)     100.0% (64/64)
-lsu         94.9% (131/138)   94.4% (136/144)
-mshr        94.9% (111/117)   94.9% (169/178)
-pf          98.6% (71/72)     98.6% (71/72)
+lsu         95.9% (139/145)   94.7% (142/150)
+mshr        94.8% (110/116)   96.0% (167/174)
+pf          98.8% (81/82)     97.4% (76/78)
 ram         100.0% (4/4)      100.0% (4/4)
-regs        100.0% (36/36)    100.0% (34/34)
+regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         95.5% (150/157)   93.1% (203/218)
-txn         100.0% (32/32)    96.2% (25/26)
+tag         97.7% (172/176)   97.4% (224/230)
+txn         100.0% (33/33)    100.0% (22/22)
 wb          100.0% (23/23)    100.0% (40/40)
-total       96.4% (728/755)   95.9% (905/944)
+total       97.2% (769/791)   97.2% (935/962)
 ==========  ================  ================
 
-Both totals meet 90%, every test listed as ``pass`` passes under Verilator, and
-106 of the 109 cover points are hit. The target still fails on the three that
-are missed:
-
-* ``ERR_TAG_LOST`` and ``ERR_DIRTY_LOST``, because the error injection flips
-  tag copy 0 only (see Limits);
-* ``RPL_TAG`` on port 1, which reads tag copy 1.
-
-These figures were measured before ``scrub_rewrite`` and ``tag_repair_once``
-were added. ``tag_copy_repair`` and the ``tag_lost_`` tests now reach the three
-missed points in the simulator, but ``make coverage`` has not been run since,
-and the injector's forces have been built under Verilator but not run there.
+Both totals meet 90%, and all 109 cover points are hit, among them
+``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
+tests reach through the RAM error injector. The target still fails, because
+``scrub_rewrite`` fails under Verilator: one of its register writes trips the
+``ApbEnableNeedsSelect`` assertion of tn_regs (``penable`` without ``psel``),
+the scrub setting is not written, and the test's checks fail. It passes in
+the simulator. ``tag_repair_once`` and ``counter_exact`` fail as known issues
+here as well.
 
 Formal proofs
 -------------
@@ -732,8 +739,10 @@ the units. Each checker states every property twice: as a concurrent assertion
 with the ``TN_`` macros, which runs in every top-level test because
 ``dv/tb/tn_tb.f`` compiles the checkers, and as an immediate assertion under
 ``FORMAL``, because the proof tool takes only immediate assertions. The
-``FORMAL`` part also holds the assumptions on the unit's inputs, and each of
-them restates a contract of the microarchitecture note.
+``FORMAL`` part also holds the assumptions on the unit's inputs. Those of the
+first five jobs below each restate a contract of the microarchitecture note.
+Those of tn_mshr_fb, tn_mshr and tn_lsu_ltt were written from the units'
+ports and their own assertions, and have not been checked against that note.
 
 tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb, tn_tag and
 tn_lsu_smb read a copy of ``tn_pkg`` that ``make formal`` writes to
@@ -741,7 +750,10 @@ tn_lsu_smb read a copy of ``tn_pkg`` that ``make formal`` writes to
 two writeback and two notice entries, four sets in two banks, four store
 merge buffer entries and a 16-bit physical address. The
 RTL itself is read unchanged. The tag keeps eight ways, because the victim
-choice is written for an eight-way tree.
+choice is written for an eight-way tree. tn_mshr, tn_mshr_fb and tn_lsu_ltt
+read a second copy that also takes the substitutions of
+``dv/formal/tn_pkg_tables.sed``: six MSHRs (four demand, two prefetch), two
+fill buffer slots, two loads merged on one MSHR and two LQ ids.
 
 The properties are:
 
@@ -759,6 +771,26 @@ The properties are:
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+* tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
+  only after it was taken and converted (``SlotFreedEarly``). Every slot that
+  frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
+  slots against credit pulses never goes below zero (``CreditTwice``), and a
+  pulse goes out in every cycle in which it is above zero (``CreditLate``).
+* tn_mshr: an allocation takes a free MSHR and no two allocations of a cycle
+  take the same one (``AllocBusyEntry``, ``AllocTwice``). Every REQ names an
+  MSHR (``ReqNamesNoMshr``), and an allocation sends one REQ, or two for an
+  Upgrade sent again as a ReadUnique (``ReqAgain``). An MSHR frees only after
+  its REQ was answered, by ``mshr_done_o``, by the acknowledgement of an
+  uncached store or by the fill acknowledgement of its Upgrade
+  (``FreedUnanswered``), and ``mshr_done_o`` names only an MSHR with its REQ
+  out (``DoneUnowned``).
+* tn_lsu_ltt: a load that enters the replay queue, after its fill or after a
+  retry, leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
+  id within ``4 * LqDepth + 2`` cycles (``ReplayLate``), unless another load
+  of its port entered the queue twice in that time. The load's state is
+  followed from the table's ports alone, and the bound is 10 cycles at the
+  proof's two LQ ids and 258 at the full 64, where the assertion runs in the
+  simulator.
 * tn_lsu_smb: entries leave the store merge buffer in the order they were
   taken (``FreeInOrder``), and every DONE answer that the buffer takes names
   the oldest entry it holds (``DoneInOrder``). The checker keeps its own queue
@@ -767,27 +799,32 @@ The properties are:
   ``FORMAL`` only, tie that queue and the S pipe model to ``head_q``,
   ``count_q`` and ``flight_q``, so that the engine finds an inductive proof.
 
-===========  ================  =====================  ==========
-unit         engine            result                 time
-===========  ================  =====================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)  3 s
-tn_txn       abc pdr           unbounded              1 s
-tn_wb        abc pdr           unbounded, 2 entries   2 s
-tn_fabric    abc pdr           unbounded              4 s
-tn_tag       smtbmc yices      bounded, 16 cycles     57 s
-tn_lsu_smb   abc pdr           unbounded, 4 entries   70 s
-===========  ================  =====================  ==========
+===========  ================  =================================  ==========
+unit         engine            result                             time
+===========  ================  =================================  ==========
+tn_conflict  smtbmc yices      unbounded (induction)              11 s
+tn_txn       abc pdr           unbounded                          3 s
+tn_wb        abc pdr           unbounded, 2 entries               9 s
+tn_fabric    abc pdr           unbounded                          18 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    44 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots                 8 s
+tn_mshr      abc bmc3          bounded, 8 cycles                  20 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                37 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries               70 s
+===========  ================  =================================  ==========
 
-The times are the wall-clock time of each job in one run of ``make formal``
-(67 s in all), cover task included. Every job except tn_fabric also has a
-cover task, and a cover that is not reached fails the target: a prefetched line
-checked by a peer SnpInvalid and a W line that aborts (tn_conflict), a commit
-and an abort decided in one cycle (tn_txn), an entry freed and a full buffer
-(tn_wb), a dirty eviction, a clean copy and a drain into a W line (tn_tag),
-and a rewind with drains behind the failed one, an ignored answer of a
-cancelled drain and a DONE answer with three drains in flight (tn_lsu_smb).
-The tn_lsu_smb time is from a later run than the others (tn_tag took 117 s
-in that run).
+The times are the wall-clock time of each job of ``make formal JOBS=4`` in
+the CI run given under Running (54 s in all), cover task included. Every job except tn_fabric also has a cover task, and a cover
+that is not reached fails the target: a prefetched line checked by a peer
+SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
+decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
+dirty eviction, a clean copy and a drain into a W line (tn_tag), a slot freed
+and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
+request from one allocation (tn_mshr), a woken load replayed and a load
+queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), and a rewind with
+drains behind the failed one, an ignored answer of a cancelled drain and a
+DONE answer with three drains in flight (tn_lsu_smb). The tn_lsu_smb time is
+from a separate run of ``make formal`` on the same machine.
 
 The assumptions are:
 
@@ -809,6 +846,17 @@ The assumptions are:
   transactional drain is dropped, and that ``drain_halt_i`` carries the epoch
   of a failed drain in the cycle of its answer. The halt is free otherwise,
   and so are the store port, the probes, the ownership events and the abort.
+* tn_mshr_fb and tn_mshr see the contracts of their neighbours: the MSHR table
+  converts only a slot that has taken its first beat and passes on only
+  Upgrade installs of its own, the tag unit ends each install it took once and
+  evicts only for a slot it is installing, and the load unit ends the replays
+  of a slot once, after ``slot_ready_o``. tn_mshr also sees only the install
+  kinds FILL and UPGRADE. Responses from the L2 are left free.
+* tn_lsu_ltt sees one write per LQ id a cycle, one ``slot_ready_i`` per fill
+  and ``ready_en_i`` high after reset. The result of a replay comes back once,
+  on the port that ``replay_o`` used and at least two cycles later, only a
+  replay can come back as a retry, and the core reuses an LQ id only after its
+  load has left the table.
 
 Limits of the proofs:
 
@@ -817,19 +865,37 @@ Limits of the proofs:
   whatever its W bit, and relies on tn_tag for the rest, so it has no proof of
   its own here. Its ``WriteSetVictim`` assertion checks the contract in
   simulation.
-* The tag proof holds for 16 cycles from that start. One more cycle doubles
-  the run time. ``CleanWriteSet`` compares only the set of the clean copy with
-  the drain write of the cycle before, because ``clean_o`` carries no way.
+* The tag proof is unbounded: k-induction of depth 12 closes it, with the
+  induction step passing from step 6. ``CleanWriteSet`` compares only the set
+  of the clean copy with the drain write of the cycle before, because
+  ``clean_o`` carries no way.
 * ``CommitBeatsAbort`` reads ``abort_now`` inside tn_txn to know that an abort
   was decided.
 * The writeback proof holds for two entries. A separate run proved four
   entries in about two minutes, and at the full eight the engine did not
   finish in ten minutes.
-* The RDAT grant is proved only under the assumption on freed slots above.
+* The RDAT grant of tn_fabric is proved under the assumption that a slot frees
+  only while an accepted response holds one. The tn_mshr_fb proof shows that
+  each freed slot gives one credit pulse, but that the L2 spends a credit for
+  every response that takes a slot is not proved, and a response dropped as
+  bad input takes no slot.
+* The tn_mshr proof is bounded at 8 cycles from reset, which holds about one
+  allocation, request, response and free of an MSHR (the cover reaches the
+  first free at step 4 to 6). In a run to 11 cycles, step 9 alone took about
+  four minutes on the loaded machine, and the run was stopped. An unbounded
+  run on an earlier set of these properties, which also held the credit
+  checks, proved three of them and had not finished the rest after 14
+  minutes. The proof shows no liveness: an MSHR that never sends its
+  REQ is not found.
+* The replay bound is proved at two LQ ids. At four, the unbounded engine
+  had not finished after seven minutes, and a bounded run found no failure to a
+  depth of 22 cycles (bound 18), run by hand outside ``make formal``. The pick
+  takes the lowest woken LQ id of a port, so a load can be held back without
+  limit by others that are woken again and again, and the bound excludes that
+  case.
 * The store merge buffer proof holds for four entries, and it proves order
   only. That the S pipe keeps the rules of its model (D3 to D5 of the
   microarchitecture note) is checked in simulation, not proved.
-* No unit has a proof of progress within a bound.
 
 Logs are written to ``build/formal/<unit>.log`` and counterexamples to the
 ``engine_0`` folder of each job in ``build/formal/``.
@@ -848,15 +914,24 @@ tag, data, mshr, pf, txn, conflict, wb, snoop, fabric and regs that holds one
 of the script's operators, and it counts as control when it decides a
 condition, a handshake or a state. ``shuf`` with a byte stream made from the
 seed orders the candidates, and the first 15 control and 15 data lines that an
-operator changes are taken. A row leaves the table only if it does not build
-or its line is gone, and a later draw only adds rows.
+operator changes are taken.
+
+A row leaves the table only if it does not build or its line is gone, and a
+later draw only adds rows. ``util/mutants/draw.sh SEED`` run on an existing
+table appends rows after the highest id found anywhere in the table, comments
+included, until the table holds 30 rows with 15 of each class again. It skips
+lines that a row already names, refuses a seed that the table already records,
+and writes a comment line with its seed before its rows. A row that leaves
+is replaced by a comment line that gives its id and the reason, so that its id
+is never given again.
 
 ``make mutants`` runs ``util/mutants/run.sh``. It copies the tracked files
 once, runs the tests named in the table on that copy without a fault, and then
-plants each row in a copy of its own and runs its test there with ``make
-test``, up to ``JOBS`` rows at a time (``nproc`` by default). A line that has
-moved since the draw is still planted if its text is found exactly once in the
-file, and the summary says so. The verdicts are:
+plants each row in a copy of its own and runs only its own test there with
+``make test``, up to ``JOBS`` rows at a time. A line that has moved since the
+draw is planted where its text now stands. Where several lines hold that
+text, the one nearest the drawn line number is taken, and a tie counts as a
+line gone. The summary says where each row was planted. The verdicts are:
 
 ==================  ==============================================================
 verdict             when
@@ -864,63 +939,72 @@ verdict             when
 killed              the test fails by ``TEST FAILED``, an ``$error``, a failed
                     assertion or the testbench's cycle watchdog
 survived            the test passes
-equivalent          the row's eqy proof passes again in this run
+not killed          the row has no test and its waiver names an eqy
+                    configuration that passes in this run
 undecided           no test is named, the test fails without the fault, it ends
                     by the wall-clock limit (``TEST_TIMEOUT``) or a crash, or the
-                    row's proof fails
+                    row's eqy configuration fails
 no build            the copy does not compile, so the row must leave the table
 line gone           the drawn text is no longer in the file
 ==================  ==============================================================
 
 The target fails on any row that survives or is undecided, unless the row's
 waiver column gives a reason, and on any row that must leave the table. A
-failed proof is never excused by its waiver. At most two rows may be waived.
-A survivor is either proved equivalent with eqy or gets a new test. A proof is
-an eqy configuration ``dv/mutants/<id>.eqy``, which ``util/mutants/prove.sh
-<id>`` runs on the unit as it is and with the row planted. The summary is
+failed eqy run is never excused by its waiver. At most two rows may be waived.
+A survivor is either proved equivalent with eqy or mcy or gets a new test. An
+eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
+<id>`` on the unit as it is and with the row planted. The summary is
 ``build/mutants/summary.tsv``, and the log of each row's test is
-``build/mutants/<id>.log``.
+``build/mutants/<id>.log``. CI runs the target with the test command.
 
 Result
 ~~~~~~
 
-One run of ``make mutants`` took 88 s on 8 cores that other jobs were also
-using. The eqy proof of M24 took 438 s of processor time and the tests about
-130 s, so we expect a run on 2 cores to take about five minutes. That figure is
-estimated, not measured.
+``make mutants JOBS=4`` took 356 s in the CI run given under Running, most of
+it the eqy run of M24.
 
 ==========  ======
 verdict     rows
 ==========  ======
 killed      26
-survived    0
+survived    1
 waived      2
-undecided   2
+undecided   1
 ==========  ======
 
-The target therefore fails. Eleven rows found their line moved by later RTL
-edits and were planted at the new place. The rows that no test kills are:
+The target therefore fails. Seventeen of the rows run against a test found
+their line moved by later RTL edits and were planted at the new place, and so
+was M24, at the nearer of two lines with its text. M25, which sets every
+signature bit at reset, had been killed by ``txn_random``, survived it after
+the latest merges of test and RTL changes, and now names ``txn_wrong_path``,
+which kills it.
+
+The rows that no test kills are:
 
 * M12 pushes a tag repair from an idle S pipe that still reads a set with a
-  parity error. The repair itself is correct, so only the repair count could
-  show it. It is undecided.
-* M23 marks every fill buffer slot as installed at reset. Every slot that a
-  load can wait on has been handed out by an MSHR first, which clears the mark,
-  so we expect it to be equivalent, but it is not proved. It is undecided.
+  parity error. The repair itself is correct, so only the repair count can
+  show it. ``tag_repair_once`` is named for it, but that test still fails
+  without the fault (listed as known), so the row is undecided.
+* M23 marks every LTT installed flag at reset. ``reset_stale_state``, which
+  loads in the first cycle after a reset while misses and fill buffer slots
+  were in use before it, is named for it, and the row survives it. It also
+  survived ``smoke``, ``mshr_random``, ``replay_install``, ``uncached``,
+  ``reset_first_access``, ``random_init`` and ``reset_mid_traffic``, run by
+  hand on a copy with the row planted. Every slot
+  that a load can wait on is handed out by an MSHR first, and the
+  ``mshr_done_i`` of that MSHR clears the flag, so we expect the row to be
+  equivalent, but that is not proved.
 * M13 resets the REQ payload to all ones while its valid is low. tn_mshr and
   tn_fabric read the payload only in a cycle that sends a request, so no output
   changes. This was found by reading the RTL and is not proved. It is waived.
 * M24 reads one element past ``rec_q`` in the miss CAM. The simulator reads X
-  there, so the condition that tests it is false. ``dv/mutants/M24.eqy``
-  proves the CAM equivalent with undefined bits set to zero on both sides.
-  Without that step eqy fails on 15 partitions, because it leaves the undefined
-  bits free. It is waived.
-
-These rows were run by hand against every test then in ``dv/tests.tsv`` with
-status ``pass`` and survived all of them. ``mixed_random`` and ``random_init``
-failed on the design without a fault at first, and M12 and M23 were run on
-them again once they passed, and survived. ``stream_bw`` and
-``case_old_buffer_data`` still fail without a fault and could not be used.
+  there, so the condition that tests it is false, and no test can see the
+  fault. ``dv/mutants/M24.eqy`` passes only with undefined bits set to zero on
+  both sides, at a depth of 4, and without that step eqy fails on 15
+  partitions. A netlist does not promise zero for an out-of-range read, so this
+  is no equivalence. It is waived for that reason. The elaboration check
+  (``make elab``), which now refuses array reads that can pass the end, was run
+  on a copy with the row planted and passed it.
 
 ``snoop_wb_data`` was added for M06, ``merge_limit`` for M27 and
 ``pf_useful_count`` for M05.
