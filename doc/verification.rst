@@ -939,21 +939,28 @@ verdict             when
 killed              the test fails by ``TEST FAILED``, an ``$error``, a failed
                     assertion or the testbench's cycle watchdog
 survived            the test passes
-not killed          the row has no test and its waiver names an eqy
-                    configuration that passes in this run
+equivalent          the row's last column starts with "proved equivalent" and
+                    names a proof that passes in this run
+not killed          the row has no test and its waiver names a proof that
+                    passes in this run
 undecided           no test is named, the test fails without the fault, it ends
                     by the wall-clock limit (``TEST_TIMEOUT``) or a crash, or the
-                    row's eqy configuration fails
+                    row's proof fails
 no build            the copy does not compile, so the row must leave the table
 line gone           the drawn text is no longer in the file
 ==================  ==============================================================
 
 The target fails on any row that survives or is undecided, unless the row's
 waiver column gives a reason, and on any row that must leave the table. A
-failed eqy run is never excused by its waiver. At most two rows may be waived.
-A survivor is either proved equivalent with eqy or mcy or gets a new test. An
-eqy configuration ``dv/mutants/<id>.eqy`` is run by ``util/mutants/prove.sh
-<id>`` on the unit as it is and with the row planted. The summary is
+failed proof is never excused by its waiver. At most two rows may be waived,
+and a row proved equivalent is not a waiver. A survivor is either proved
+equivalent or gets a new test. ``util/mutants/prove.sh <id>`` runs the row's
+proof on the unit as it is and with the row planted: an eqy configuration
+``dv/mutants/<id>.eqy``, or a SymbiYosys miter ``dv/mutants/<id>.sby`` where
+the two are equal only under the unit's contract with its neighbours, which
+eqy cannot take as an assumption. A miter assumes the contract through the
+unit's checker in ``dv/formal``, and the same contract is a concurrent
+assertion in every top-level test. The summary is
 ``build/mutants/summary.tsv``, and the log of each row's test is
 ``build/mutants/<id>.log``. CI runs the target with the test command.
 

@@ -121,6 +121,21 @@ def summarize(tool, path, kinds):
 
 
 # EXCLUSIONS
+def read_known(path, tests):
+    """Tests that pass in the simulator but fail in the coverage build, each with its reason."""
+    known, errors = {}, []
+    names = {test["name"] for test in tests}
+    for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        fields = [word.strip() for word in raw.split("\t")]
+        if len(fields) != 2 or not fields[1] or fields[0] not in names:
+            errors.append(f"{path}:{number}: line does not parse or names no test")
+            continue
+        known[fields[0]] = fields[1]
+    return known, errors
+
+
 def read_exclusions(path, root):
     rules, errors = [], []
     for number, raw in enumerate(Path(path).read_text().splitlines(), start=1):
@@ -160,6 +175,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--tests", default="dv/tests.tsv")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
+    parser.add_argument("--known", default="dv/coverage/known_failures")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--build-seconds", default=None)
@@ -188,6 +204,15 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         done = list(pool.map(lambda test: run_test(test, binary, out, options.timeout), tests))
     run_seconds = time.monotonic() - start
+    listed, known_errors = read_known(options.known, tests)
+    problems.extend(known_errors)
+    for test in done:
+        if test["name"] in listed:
+            test["status"] = "known"
+            if test["reason"]:
+                test["reason"] += f" (listed: {listed[test['name']]})"
+            else:
+                print(f"coverage: {test['name']} passes now, take it out of {options.known}")
     failed = [test for test in done if test["reason"] and test["status"] == "pass"]
     known = [test for test in done if test["reason"] and test["status"] == "known"]
     for test in failed:

@@ -180,8 +180,38 @@ module tn_lsu_ltt_props
     end
   end
 
+  // FILL ORDER
+  // The miss CAM answers FILLING, and the fill buffer readies a slot, only after the slot's MSHR
+  // has reported its last beat, so installed_q of the table is never read before that report
+  // has cleared it. The miter of row M23 (dv/mutants) takes this as its contract.
+  logic [FbDepth-1:0] done_seen_q;
+  logic [NumLdPorts-1:0] wait_early;
+  logic                  ready_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q <= '0;
+    end else if (mshr_done_i.valid) begin
+      done_seen_q[mshr_done_i.slot] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      wait_early[p] = wr_i[p].valid && wr_i[p].kind == LWR_WAIT_SLOT
+                   && !done_seen_q[wr_i[p].wait_id[FbIdW-1:0]]
+                   && !(mshr_done_i.valid && mshr_done_i.slot == wr_i[p].wait_id[FbIdW-1:0]);
+    end
+    ready_early = slot_ready_i.valid && !done_seen_q[slot_ready_i.slot]
+               && !(mshr_done_i.valid && mshr_done_i.slot == slot_ready_i.slot);
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(ReplayLate, late != '0)
+`ifndef FORMAL
+  `TN_ASSERT_NEVER(WaitSlotBeforeDone, wait_early != '0)
+  `TN_ASSERT_NEVER(ReadyBeforeDone, ready_early)
+`endif
 
   // PROOF
 `ifdef FORMAL
@@ -230,6 +260,8 @@ module tn_lsu_ltt_props
       assume (!(wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id));
       assume (!(slot_ready_i.valid && armed_q[slot_ready_i.slot]));
       assume (ready_en_i);
+      assume (wait_early == '0);
+      assume (!ready_early);
     end
   end
 

@@ -33,7 +33,11 @@ while IFS= read -r raw; do
     continue
   fi
   id=${fields[0]}
-  [ "${fields[8]}" = "-" ] || waived=$((waived + 1))
+  # A row proved equivalent is not a waiver
+  case ${fields[8]} in
+    -|"proved equivalent"*) ;;
+    *) waived=$((waived + 1)) ;;
+  esac
   # shellcheck disable=SC2053
   [[ $id == $pattern ]] || continue
   ids+=("$id")
@@ -83,11 +87,15 @@ run_row() {
   local id=$1 name=${test[$1]} copy=$work/$1 out=$work/$1.result
   local log moved result detail
 
-  # A waiver that names a proof is held only while the proof passes. The proof is recorded
-  # as support for the waiver, not as an equivalence.
-  if [[ ${waiver[$1]} =~ (dv/mutants/[A-Za-z0-9_]+\.eqy) ]]; then
+  # A row that names a proof holds only while the proof passes. A row whose column starts
+  # with "proved equivalent" is an equivalence; any other is a waiver that the proof supports.
+  if [[ ${waiver[$1]} =~ (dv/mutants/[A-Za-z0-9_]+\.(eqy|sby)) ]]; then
     if JOBS=$jobs bash util/mutants/prove.sh "$id" > "$work/$id.prove.log" 2>&1; then
-      printf '%s\t%s\tnot killed\t%s passes\n' "$id" "$name" "${BASH_REMATCH[1]}" > "$out"
+      if [[ ${waiver[$1]} == "proved equivalent"* ]]; then
+        printf '%s\t%s\tequivalent\tproved by %s\n' "$id" "$name" "${BASH_REMATCH[1]}" > "$out"
+      else
+        printf '%s\t%s\tnot killed\t%s passes\n' "$id" "$name" "${BASH_REMATCH[1]}" > "$out"
+      fi
     else
       printf '%s\t%s\tproof failed\tsee %s\n' "$id" "$name" "$work/$id.prove.log" > "$out"
     fi
@@ -157,6 +165,7 @@ killed=0
 survived=0
 undecided=0
 excused=0
+proved=0
 lost=0
 for id in "${ids[@]}"; do
   if [ -f "$work/$id.result" ]; then
@@ -166,6 +175,7 @@ for id in "${ids[@]}"; do
   fi
   case "$result" in
     killed) killed=$((killed + 1)) ;;
+    equivalent) proved=$((proved + 1)) ;;
     "no build"|"line gone") lost=$((lost + 1)) ;;
     "proof failed") undecided=$((undecided + 1)) ;;
     *)
@@ -183,6 +193,6 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$name" "$result" "${waiver[$id]}" "$detail" >> "$summary"
 done
 
-echo "$killed killed, $survived survived, $excused waived, $undecided undecided, $lost to leave the table, of ${#ids[@]} in $(( $(date +%s) - started )) s with $jobs jobs"
+echo "$killed killed, $proved proved equivalent, $survived survived, $excused waived, $undecided undecided, $lost to leave the table, of ${#ids[@]} in $(( $(date +%s) - started )) s with $jobs jobs"
 [ "$lost" -eq 0 ] || echo "a row that does not build or whose line is gone must leave $table"
 [ "$survived" -eq 0 ] && [ "$undecided" -eq 0 ] && [ "$lost" -eq 0 ]
