@@ -334,8 +334,11 @@ D7 Epoch
    entry.
 
 D8 Merge
-   A store merges into the youngest entry only when that entry is neither in
-   flight nor offered in the cycle. Otherwise it takes a new entry.
+   A store merges into the youngest entry only when that entry is live (not
+   left dead by an abort) and neither in flight nor offered in the cycle.
+   Otherwise it takes a new entry. A store that merged into a dead entry would
+   be dropped with it, and the transaction after the abort would commit
+   without it.
 
 An example with entries A, B and C on three sets, all owned, where A's line
 was invalidated after its probe:
