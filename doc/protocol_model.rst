@@ -112,6 +112,14 @@ transaction as inactive. The same-line write order is abort, commit, snoop,
 install, store, retire, load hit, and a retire is applied before the snoop
 check of the same cycle.
 
+A store to a line held in S takes an Upgrade MSHR. While this L1 is still
+listed as a sharer, the L2 grants the Upgrade without data, and the grant goes
+through the M pipe as an install that turns the S copy into M in place. If the
+copy has gone by then (evicted without a notice while the Upgrade was in
+flight), the grant is acknowledged with keep-sharer and the MSHR is sent again
+as ReadUnique. An Upgrade from an L1 that is no longer listed is answered with
+data, like a ReadUnique.
+
 The environment grants requests with one RDAT credit per whole response and
 one fill buffer slot. Beats arrive one at a time, the MSHR frees at its last
 beat, and the slot carries the install, the replay of the waiting load and the
@@ -146,12 +154,14 @@ Sizes and results
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 2 MSHRs
      - exhaustive
-     - 9,480,578
-     - 25 s
+     - 15,392,103
+     - 147 s
 
-Figures are from ``make model`` on an 8-thread host shared with other jobs.
-Times are the verifier's own. The whole target, with translation and C
-compiles, took 3 min 36 s.
+The message model figures are from ``make model`` on an 8-thread host shared
+with other jobs, and the whole target then took 3 min 36 s. The pipe model
+gained the Upgrade later, and its figure is from one run of its verifier with
+three threads on the same host while other jobs ran. Times are the verifier's
+own.
 
 What the models leave out
 -------------------------
@@ -159,10 +169,15 @@ What the models leave out
 Both models were cut down to finish within five minutes:
 
 - The two-line message model is searched to a depth of 16 rules, not
-  exhaustively. Exhaustive runs with two lines, on earlier versions of the
-  model, passed more than 12 million states without an error and were stopped
-  at five minutes. One line is checked exhaustively, with the victim notice
-  carried by the fill acknowledgement of a line outside the model.
+  exhaustively. The L1s and the lines are scalarsets, so rumur's symmetry
+  reduction folds the states that differ only by a renaming of either, and
+  fields of idle entries and queue slots are undefined. Even so, an
+  exhaustive run of the present model passed 18.5 million states without an
+  error and was stopped at 15 minutes with 4 million states still queued.
+  Exhaustive symmetry reduction instead of rumur's default grew the queue at
+  the same rate, and a depth of 18 did not finish in 400 seconds. One line is
+  checked exhaustively, with the victim notice carried by the fill
+  acknowledgement of a line outside the model.
 - The pipe model has one way and two lines, so every fill of the other line
   needs a victim. Victim choice among several ways (P first, then other
   non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
@@ -174,13 +189,16 @@ Both models were cut down to finish within five minutes:
 Neither model covers uncached accesses, nesting depth, abort cause values and
 their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
 reset, or more than one load and one store in flight per core. The message
-model has no credits. In the pipe model, stores are issued only to lines held
-in E or M or absent (a store whose line drops to S asks for ReadUnique, which
-is installed over the S copy and keeps R), there is one load pipe, one LTT
+model has no credits. In the pipe model there is one load pipe, one LTT
 entry, one SMB entry, one writeback entry and one fill buffer slot, and the
 peer is reduced to the snoops that the L2 sends for it and a write-through of
 its writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
+
+With one SMB entry, the pipe model has at most one store drain in flight. The
+rules for several drains in flight, with their cancel, hold and rewind
+(microarchitecture.rst, store drains), are not model-checked. They were
+reviewed by hand (design_review.rst) and are covered by the store tests.
 
 Decisions
 ---------
@@ -310,6 +328,9 @@ a copy of a model during development and ran it by hand. Each copy failed:
    * - readers see the effective state between decision and pulse
      - pipe
      - the L2 copy is current when not owned
+   * - a dataless grant that finds no S copy keeps the sharer
+     - pipe
+     - peer write serialized after a retired read
 
 These runs are not part of ``make model``.
 

@@ -16,7 +16,8 @@ type
   DirState: enum { DIR_I, DIR_S, DIR_O };
   Pulse: enum { PU_NONE, PU_COMMIT, PU_ABORT };
   SKind: enum { SK_SNP_SH, SK_SNP_INV, SK_CLEAN, SK_DRAIN };
-  MKind: enum { MK_RS, MK_PF, MK_RU };
+  MKind: enum { MK_RS, MK_PF, MK_RU, MK_UPG };
+  UpgPhase: enum { UP_NONE, UP_INST, UP_MPIPE, UP_ACK };
   LttState: enum { LT_FREE, LT_PIPE, LT_WAIT, LT_EXEC, LT_NOTICED };
   SlotState: enum { FB_FREE, FB_FILL, FB_FULL, FB_INSTALL, FB_REPLAY, FB_ACK };
   PeerOp: enum { PO_READ, PO_WRITE, PO_EVICT };
@@ -48,6 +49,8 @@ type
     sighit: boolean;
     inplace: boolean;
     vic: WayOpt;
+    upg: boolean;                       -- dataless Upgrade install
+    mi: MIdx;
   end;
 
   LoadStage: record
@@ -66,6 +69,8 @@ type
     line: LineId;
     kind: MKind;
     granted: boolean;
+    up: UpgPhase;                       -- dataless grant, from install to acknowledgement
+    installed: boolean;
   end;
 
 var
@@ -298,7 +303,11 @@ begin
       if !mshr[i].granted & credits > 0 & !sout[mshr[i].line] & !gw[mshr[i].line] then
         return true;
       end;
-      if mshr[i].granted & fb.st = FB_FILL then return true; end;
+      if !mshr[i].granted & mshr[i].kind = MK_UPG & dir[mshr[i].line] = DIR_S
+         & !sout[mshr[i].line] & !gw[mshr[i].line] then
+        return true;
+      end;
+      if mshr[i].granted & mshr[i].up = UP_NONE & fb.st = FB_FILL then return true; end;
     end;
   end;
   return false;
@@ -559,6 +568,24 @@ begin
       case 4:
         -- install point
         progress := true;
+        if mop.upg then
+          -- a dataless grant makes the S copy M in place, or finds it gone
+          mi := mop.mi;
+          m := Find(mshr[mi].line);
+          mshr[mi].installed := false;
+          if m != WAYS then
+            if EffSt(m) = MS then
+              if way[m].v != V_CUR then error "Upgrade installed over an old copy" end;
+              way[m].st := MM;
+              mshr[mi].installed := true;
+            else
+              error "dataless grant for a line held in E or M";
+            end;
+          end;
+          mshr[mi].up := UP_ACK;
+          undefine mop;
+          mop.valid := false;
+        else
         m := mop.vic;
         way[m].tag := fb.line;
         way[m].st := fb.g;
@@ -571,13 +598,20 @@ begin
         installing := false;
         fb.installed := true;
         fb.st := FB_REPLAY;
+        end;
       case 3:
         progress := true;
         mop.stage := 4;
       case 2:
-        -- eviction point
-        m := mop.vic;
-        if mop.inplace then
+        -- eviction point, nothing to evict for a dataless Upgrade
+        if mop.upg then
+          progress := true;
+          mop.stage := 3;
+        else
+          m := mop.vic;
+        end;
+        if mop.upg then
+        elsif mop.inplace then
           -- ownership fill over this L1's own S copy, which stays readable
           progress := true;
           mop.stage := 3;
@@ -605,8 +639,15 @@ begin
             wb.v := EffV(m);
             if wb.v != V_CUR then error "writeback of old or speculative data" end;
           elsif !EffR(m) then
-            fb.hasvic := true;
-            fb.vic := way[m].tag;
+            -- no notice while the line's Upgrade is in flight: the grant settles the listing
+            mi := FindMshr(way[m].tag);
+            if mi = MSHRS then
+              fb.hasvic := true;
+              fb.vic := way[m].tag;
+            elsif mshr[mi].kind != MK_UPG then
+              fb.hasvic := true;
+              fb.vic := way[m].tag;
+            end;
           end;
           Notice(way[m].tag);
           InvalidateWay(m);
@@ -616,6 +657,9 @@ begin
       case 1:
         -- victim choice on the effective state
         progress := true;
+        if mop.upg then
+          mop.stage := 2;
+        else
         m := Find(fb.line);
         mop.inplace := m != WAYS;
         for i: Way do
@@ -644,11 +688,12 @@ begin
           mop.vic := m;
           mop.stage := 2;
         end;
+        end;
       case 0:
         -- set interlock; snoops and the other S pipe requests go first
         if !sop.valid & !s0 then
           progress := true;
-          mop.sighit := EffSig(fb.line);
+          if !mop.upg then mop.sighit := EffSig(fb.line); end;
           mop.stage := 1;
         end;
     end;
@@ -657,7 +702,24 @@ begin
     undefine mop;
     mop.valid := true;
     mop.stage := 0;
+    mop.upg := false;
     fb.st := FB_INSTALL;
+  else
+    mi := MSHRS;
+    for i: MIdx do
+      if mi = MSHRS & mshr[i].valid then
+        if mshr[i].up = UP_INST then mi := i; end;
+      end;
+    end;
+    if mi != MSHRS then
+      progress := true;
+      undefine mop;
+      mop.valid := true;
+      mop.stage := 0;
+      mop.upg := true;
+      mop.mi := mi;
+      mshr[mi].up := UP_MPIPE;
+    end;
   end;
 
   -- LOAD PIPE C3: response and tracking entry
@@ -722,7 +784,7 @@ begin
       if mi != MSHRS then
         -- promotion reaches the fill buffer slot once data has started
         if mshr[mi].kind = MK_PF then mshr[mi].kind := MK_RS; end;
-        if mshr[mi].granted then
+        if mshr[mi].granted & mshr[mi].up = UP_NONE then
           if fb.kind = MK_PF then fb.kind := MK_RS; end;
         end;
         ltt.st := LT_WAIT;
@@ -744,6 +806,7 @@ begin
           mshr[mi].line := lp[1].line;
           mshr[mi].kind := MK_RS;
           mshr[mi].granted := false;
+          mshr[mi].up := UP_NONE;
           ltt.st := LT_WAIT;
           ltt.line := lp[1].line;
           ltt.txn := lp[1].txn;
@@ -789,6 +852,26 @@ begin
     credits := 1;
   end;
 
+  -- UPGRADE ACKNOWLEDGEMENT: a grant that found no S copy keeps the listing and is sent again as ReadUnique
+  for i: MIdx do
+    if mshr[i].valid then
+      if mshr[i].up = UP_ACK then
+        progress := true;
+        gw[mshr[i].line] := false;
+        if mshr[i].installed then
+          undefine mshr[i];
+          mshr[i].valid := false;
+        else
+          dir[mshr[i].line] := DIR_S;
+          mshr[i].kind := MK_RU;
+          mshr[i].granted := false;
+          mshr[i].up := UP_NONE;
+          undefine mshr[i].installed;
+        end;
+      end;
+    end;
+  end;
+
   -- STORE OWNERSHIP, asked again when the line was lost while waiting
   if smb.valid then
     hit := Find(smb.line);
@@ -802,8 +885,9 @@ begin
         progress := true;
         mshr[mi].valid := true;
         mshr[mi].line := smb.line;
-        mshr[mi].kind := MK_RU;
+        if hit != WAYS then mshr[mi].kind := MK_UPG; else mshr[mi].kind := MK_RU; end;
         mshr[mi].granted := false;
+          mshr[mi].up := UP_NONE;
       end;
     end;
   end;
@@ -864,6 +948,28 @@ ruleset l: LineId do
     smb.txn := EffTx();
   end;
 
+  rule "core store upgrade"
+    !smb.valid & Find(l) != WAYS & FindMshr(l) = MSHRS
+    & exists i: MIdx do !mshr[i].valid end
+  ==>
+  var mi: MOpt;
+  begin
+    if EffSt(Find(l)) = MS then
+      smb.valid := true;
+      smb.line := l;
+      smb.txn := EffTx();
+      mi := MSHRS;
+      for i: MIdx do
+        if mi = MSHRS & !mshr[i].valid then mi := i; end;
+      end;
+      mshr[mi].valid := true;
+      mshr[mi].line := l;
+      mshr[mi].kind := MK_UPG;
+      mshr[mi].granted := false;
+      mshr[mi].up := UP_NONE;
+    end;
+  end;
+
   rule "core store miss"
     !smb.valid & Find(l) = WAYS & FindMshr(l) = MSHRS
     & !(wb.valid & wb.line = l) & !(fb.st != FB_FREE & fb.line = l)
@@ -882,6 +988,7 @@ ruleset l: LineId do
     mshr[mi].line := l;
     mshr[mi].kind := MK_RU;
     mshr[mi].granted := false;
+          mshr[mi].up := UP_NONE;
   end;
 
   rule "prefetch"
@@ -899,6 +1006,7 @@ ruleset l: LineId do
     mshr[mi].line := l;
     mshr[mi].kind := MK_PF;
     mshr[mi].granted := false;
+          mshr[mi].up := UP_NONE;
   end;
 end;
 
@@ -966,7 +1074,8 @@ ruleset i: MIdx; g: boolean do
     mshr[i].valid & !mshr[i].granted & credits > 0
     & !sout[mshr[i].line] & !gw[mshr[i].line]
     & !(wb.valid & wb.line = mshr[i].line)
-    & (g -> mshr[i].kind != MK_RU)
+    & (g -> (mshr[i].kind != MK_RU & mshr[i].kind != MK_UPG))
+    & (mshr[i].kind = MK_UPG -> dir[mshr[i].line] != DIR_S)
   ==>
   begin
     if mem[mshr[i].line] != V_CUR then error "L2 grants an old value" end;
@@ -986,8 +1095,19 @@ ruleset i: MIdx; g: boolean do
 end;
 
 ruleset i: MIdx do
+  rule "L2 dataless Upgrade grant"
+    mshr[i].valid & !mshr[i].granted & mshr[i].kind = MK_UPG & dir[mshr[i].line] = DIR_S
+    & !sout[mshr[i].line] & !gw[mshr[i].line] & !(wb.valid & wb.line = mshr[i].line)
+  ==>
+  begin
+    mshr[i].granted := true;
+    mshr[i].up := UP_INST;
+    gw[mshr[i].line] := true;
+    dir[mshr[i].line] := DIR_O;
+  end;
+
   rule "RDAT beat"
-    mshr[i].valid & mshr[i].granted & fb.st = FB_FILL & fb.beats < 2
+    mshr[i].valid & mshr[i].granted & mshr[i].up = UP_NONE & fb.st = FB_FILL & fb.beats < 2
   ==>
   begin
     if fb.line != mshr[i].line then error "beat without a fill buffer slot" end;
