@@ -8,10 +8,12 @@ There are two models in ``dv/protocol``:
 - ``tn_msg.m`` is a message model of two L1s, one L2 and the six fabric
   channels, with MESI and the R, W and P bits.
 - ``tn_pipe.m`` is a cycle model of one set of one L1: the S pipe, the M pipe,
-  a load pipe, the retire port and the registered commit and abort pulse, with
-  the L2 and a peer as its environment.
+  a load pipe, the retire port, the store merge buffer with its drains and the
+  registered commit and abort pulse, with the L2 and a peer as its
+  environment.
 
-``make model`` builds and runs both (``make -C dv/protocol``). Each model is
+``make model`` builds and runs both (``make -C dv/protocol``), the pipe model
+in two configurations. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
 fails the run. Build output goes to ``build/protocol``.
@@ -81,17 +83,25 @@ core, the L2 and the peer change only input registers between clocks.
    * - Stage
      - Work in the model
    * - S0
-     - Arbitration: snoop, clean-before-write, store drain. Waits while an S op
-       is in S1 to S3 (same-set wait) or the M pipe holds the set.
+     - Arbitration: snoop, then the entry the buffer offers. Waits while an S
+       op of its set is in S1 up to its last write (S3 for a snoop, S5 for a
+       drain), or the M pipe holds the set.
    * - S1
      - Tag and state read on the effective state, conflict check (ordering
-       point), abort decision, notices of an invalidating snoop.
+       point), abort decision, notices of an invalidating snoop. Drain result
+       and halt.
    * - S2
-     - Data read: the cache when present with W clear (dirty lines), else the
-       writeback buffer entry.
+     - Data read for a snoop: the cache when present with W clear (dirty
+       lines), else the writeback buffer entry. Old row of a
+       clean-before-write.
    * - S3
-     - State write, snoop response, store data write, clean-before-write
-       buffer write.
+     - Snoop state write and response.
+   * - S4
+     - Nothing, the drain moves on to its write.
+   * - S5
+     - Store write (W set for a transactional drain).
+   * - S6
+     - Drain answer to the buffer, WriteClean and token release.
    * - M0
      - Set interlock (S pipe first), signature lookup.
    * - M1
@@ -126,6 +136,63 @@ beat, and the slot carries the install, the replay of the waiting load and the
 fill acknowledgement, which leaves after the replay passed C1. The L2 holds a
 write acknowledgement while a snoop to that line is unanswered.
 
+Store drains
+~~~~~~~~~~~~
+
+The store merge buffer is a ring of ``SMBS`` entries with ``head_q``,
+``send_q`` and ``epoch_q``. A store enters through an input register and
+merges into the youngest entry only when that entry has the same line and
+transactional flag, is not in flight, not offered in the cycle and not dead.
+The core issues plain and transactional stores inside a transaction, and plain
+stores to a line of another set. That line is held in E or M or not, and its
+loss and regrant are environment events, so a drain to it overlaps the drains
+and snoops of the modelled set.
+
+The drain rules D1 to D8 of the microarchitecture description (Store drains)
+are modelled as written, with the two decisions listed under Decisions. The
+offer is taken from the
+registers at the start of the cycle, S1 decides DROPPED, CANCELLED, NOT_OWNED,
+RETRY (plain drain on a W line, or a clean-before-write without the buffer
+entry or token) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
+write into DROPPED when no transaction is active. The answer in S6 frees the
+head, or rewinds ``send_q`` to the head and flips ``epoch_q``, and answers of
+the other epoch are ignored. A plain drain on a W line with ``txn_behind``
+raises the conflict abort. The clean-before-write token is taken in S1 and
+released in S6, and M2 counts it as a taken writeback entry. The abort marks
+every transactional entry dead, and a dead head with nothing in flight is
+freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the token) are
+modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
+flips them all instead of ``epoch_q``. Only equality of epochs is used, so this
+is exact, and it halves the states.
+
+Drain properties
+~~~~~~~~~~~~~~~~
+
+Every store carries ghost state that the buffer does not use: each entry
+records which entries held an older store when a store entered or merged into
+it, and how many of its stores belong to an aborted transaction. The checks
+are:
+
+- when a drain writes (plain or transactional, this set or the other), every
+  older store has been written or belongs to an aborted transaction (TSO, so
+  no younger store reaches a load, a snoop, a writeback or the L2 first);
+- an entry is freed only after a write that carried all of its stores, or
+  when all of its stores belong to an aborted transaction;
+- a drain writes only a line held in E or M, and a plain drain never writes a
+  W line;
+- a drain of an epoch that has been rewound never writes, an answer of the
+  current epoch names the head, CANCELLED never carries the current epoch, and
+  no offer is taken in the cycle of a rewind;
+- while a TEND waits, a plain drain is answered RETRY on a W line at most once
+  without an abort. A second such answer means the TEND and the store wait for
+  each other, which the stuttering check cannot see because the pipe keeps
+  moving.
+
+We take a transactional store as ordered at its speculative write. A plain
+store behind it in the same transaction is written, and so visible to others,
+before the commit makes the older transactional store visible. The rules allow
+this, and the model does not flag it.
+
 The same properties as in the message model are checked, plus a progress
 check: a clock in which no stage moves, while work is pending and the L2 has
 nothing it can do, is a deadlock.
@@ -145,23 +212,29 @@ Sizes and results
      - 2 L1s, 1 line
      - exhaustive
      - 1,995,535
-     - 17 s
+     - 32 s
    * - ``tn_msg_2line``
      - 2 L1s, 2 lines
      - depth 16
-     - 6,385,578
-     - 61 s
+     - 6,324,402
+     - 186 s
    * - ``tn_pipe``
-     - 1 set, 1 way, 2 lines, 2 MSHRs
+     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry
      - exhaustive
-     - 15,392,103
-     - 147 s
+     - 16,212,058
+     - 151 s
+   * - ``tn_pipe_drain``
+     - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
+       entries of 2 stores, no loads
+     - exhaustive
+     - 3,543,010
+     - 19 s
 
-The message model figures are from ``make model`` on an 8-thread host shared
-with other jobs, and the whole target then took 3 min 36 s. The pipe model
-gained the Upgrade later, and its figure is from one run of its verifier with
-three threads on the same host while other jobs ran. Times are the verifier's
-own.
+All figures are from one run of ``make model`` on an 8-thread host shared
+with other jobs, and the whole target took 7 min 14 s with its builds. Times
+are the verifier's own. The depth-bounded search gives a slightly different
+state count from run to run, because its threads reach the bound in another
+order.
 
 What the models leave out
 -------------------------
@@ -178,7 +251,7 @@ Both models were cut down to finish within five minutes:
   the same rate, and a depth of 18 did not finish in 400 seconds. One line is
   checked exhaustively, with the victim notice carried by the fill
   acknowledgement of a line outside the model.
-- The pipe model has one way and two lines, so every fill of the other line
+- ``tn_pipe`` has one way and two lines, so every fill of the other line
   needs a victim. Victim choice among several ways (P first, then other
   non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
   two-way, three-line configuration with one MSHR, on an earlier version of
@@ -188,17 +261,69 @@ Both models were cut down to finish within five minutes:
 
 Neither model covers uncached accesses, nesting depth, abort cause values and
 their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
-reset, or more than one load and one store in flight per core. The message
-model has no credits. In the pipe model there is one load pipe, one LTT
-entry, one SMB entry, one writeback entry and one fill buffer slot, and the
-peer is reduced to the snoops that the L2 sends for it and a write-through of
-its writes. A load to a line with its own pending store waits in the message
+reset, or more than one load in flight per core. The message model has no
+credits and one store in flight. In the pipe model there is one load pipe,
+one LTT entry, one writeback entry and one fill buffer slot, and the peer is
+reduced to the snoops that the L2 sends for it and a write-through of its
+writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
 
-With one SMB entry, the pipe model has at most one store drain in flight. The
-rules for several drains in flight, with their cancel, hold and rewind
-(microarchitecture.rst, store drains), are not model-checked. They were
-reviewed by hand (design_review.rst) and are covered by the store tests.
+The pipe model is checked in two cuts of one file (the constants at its top),
+because the full configuration (two lines, two MSHRs, loads, two buffer
+entries with merging and the line of another set), on an earlier version of
+the drain model, passed 35.8 million states without an error and was stopped
+at 633 seconds with 4.6 million states queued. This and the other stopped runs below were runs of the verifier with
+three threads, outside ``make model``. The two cuts are:
+
+- ``tn_pipe`` keeps two lines and the load pipe, with one MSHR, no
+  prefetches, no L2 evictions and one buffer entry that takes one store, and
+  stores inside a transaction are transactional. It checks drains against
+  loads, fills, evictions, Upgrades and snoops, but never two drains in
+  flight. Larger versions were stopped before they finished:
+
+  - two MSHRs, prefetches and L2 evictions, before the epochs were stored
+    relative to ``epoch_q``: 24.3 million states at 300 seconds, 0.8 million
+    queued;
+  - one MSHR, prefetches and L2 evictions: 18.8 million states at 248
+    seconds, 0.6 million queued;
+  - one MSHR and L2 evictions: 25.9 million states at 276 seconds, 0.2
+    million queued.
+
+  With one MSHR, no fill can evict a line while its Upgrade is in flight.
+  Without prefetches nothing is promoted, and without L2 evictions a
+  SnpInvalid always comes from a peer write. The counterexamples of the victim
+  notice racing an Upgrade, of the dataless grant that finds no S copy, of the
+  promoted prefetch and of old writeback data taken from a sharer (below) are
+  therefore no longer reached in ``tn_pipe``. For the pipe model they rest on
+  the runs of its earlier version, in which the S pipe had three stages and
+  one drain.
+- ``tn_pipe_drain`` has two buffer entries of up to two stores, plain stores
+  to a line of another set, one line in the modelled set, one MSHR and no
+  loads or prefetches. It checks several drains in flight, the halt, cancel,
+  rewind and epoch, the abort drop, merging and the order property. With one
+  line and one way, no drain meets an eviction, and no fill needs a victim.
+
+The drain rules are left out or simplified where noted:
+
+- The buffer holds 16 entries and six drains can be in flight, but the model
+  has two entries, so at most two drains are in flight and one rewind cancels
+  at most one drain.
+- Drains to the line of another set are plain, and that set has no M pipe,
+  snoop data or values. Only the order of its writes is checked.
+- Ownership is read from the tag state when the entry is offered. The probe,
+  its answer and the per-entry ownership state (``OWN_MSHR``, ``OWN_SLOT``)
+  are not modelled, so the fixes DD-2, DD-5 and DD-6 of the design review are
+  not checked. The Upgrade lifetime is modelled only as the MSHR held until
+  its grant is acknowledged.
+- The install-starvation mark (DD-4) is a fairness rule. The model has no
+  fairness or liveness check beyond the progress check, so it is not modelled.
+- The clean-before-write token (DD-3) is modelled, but an install cannot reach
+  M2 while a drain holds the set in the modelled set, and the set of the other
+  line has no installs. Removing the token from M2 is therefore not caught.
+- A snoop keeps its old timing (state write and response in S3), so the
+  same-set wait behind it lasts to S3, where the design has S2. The M pipe
+  keeps M0 to M4. Parity errors, uncached entries, the row-read rule of S0 and
+  the drain rates are not modelled.
 
 Decisions
 ---------
@@ -237,6 +362,20 @@ specification:
 - A load noticed while in the load pipe returns its data. A transactional one
   aborts at retire, and a plain one is replayed by the core.
 - TBEGIN waits until the loads before it have left the load pipe.
+- A failed drain keeps NOT_OWNED or RETRY when an abort comes after its S1.
+  Only a drain that S1 decided to write becomes DROPPED in S2 to S5, so the
+  rewind that its answer owes the drains behind it is not lost (see the
+  counterexamples).
+- A store never merges into a dead entry (see the counterexamples).
+- A miss or probe to a line whose clean-before-write holds the token (S1 to
+  S6) treats it as the line's writeback entry. The design gets this from its
+  timing: prefetch and ownership probes wait at M0 while the S pipe holds the
+  set, and the miss CAM searches in C2, after S6 has filled the entry. The
+  model allocates an MSHR in one step, so it needs the rule stated. Without
+  it, an abort between the write and S6 lets a prefetch reach the L2 before
+  the WriteClean, and the L2 grants its old copy.
+- A store of the current transaction does not follow a TEND, and stores enter
+  the buffer ahead of the TEND that follows them.
 
 Counterexamples and fixes
 -------------------------
@@ -276,9 +415,10 @@ Clean line with its WriteClean outstanding
    lost.
 
    Rule: clean-before-write and the first speculative write to the line are one
-   S pipe operation. S2 reads the row into the buffer entry, and S3 writes the
-   store, sets W and turns the line to E. An abort before S3 cancels both, so a
-   line never sits in E with W clear while its WriteClean is outstanding.
+   S pipe operation. S1 takes the token, S2 reads the old row, S5 writes the
+   store and sets W (the line keeps M under W), and S6 sends the WriteClean.
+   An abort seen up to S5 drops both, so a line never sits with W clear while
+   its WriteClean is outstanding.
 
 Promoted prefetch declined at install
    A prefetch of X is granted and its data starts to arrive. A demand load then
@@ -300,6 +440,31 @@ Retire between a snoop's ordering point and its state write
    Rule: an invalidating snoop gives its notices at S1, to executed entries and
    to loads in C1 to C3 for its line. A load that hits the line while that
    snoop is in S2 or S3 is noticed at once. A retire of a noticed entry aborts.
+
+Store merged into a dead entry
+   A plain store to Y waits for ownership at the head of the buffer, and a
+   transactional store to X is the youngest entry behind it. The transaction
+   aborts, so the X entry is dead, but it is not freed while it is not the
+   head. A new transaction begins and stores to X. The store merges into the
+   dead entry, because that entry is the youngest, has the same line and flag,
+   and is neither in flight nor offered. When the dead entry is freed, the
+   new store goes with it, and the transaction can commit without it.
+
+   Rule: a store merges only into a live entry. A store meeting a dead
+   youngest entry takes a new entry.
+
+Failed drain turned into DROPPED
+   A transactional drain of X answers RETRY in S1 (clean-before-write without
+   the token), so the plain drain taken behind it is cancelled. An abort comes
+   while the failed drain is in S2 to S5. If its result is changed to
+   DROPPED, its answer frees the dead head without a rewind, the cancelled
+   entry stays marked in flight, ``halt_q`` still carries ``epoch_q``, and the
+   buffer makes no further offer. The model stops when the cancelled drain
+   answers with the current epoch.
+
+   Rule: a failed drain keeps its result whatever comes after S1, and its
+   answer rewinds as D6 says. The rules read "later stages change the result
+   only to DROPPED", which also allows the failing reading.
 
 Checks against the review fixes
 -------------------------------
@@ -329,10 +494,45 @@ a copy of a model during development and ran it by hand. Each copy failed:
      - pipe
      - the L2 copy is current when not owned
    * - a dataless grant that finds no S copy keeps the sharer
-     - pipe
+     - pipe (two MSHRs)
      - peer write serialized after a retired read
 
-These runs are not part of ``make model``.
+The drain rules were checked the same way, each removed from a copy of the
+``tn_pipe_drain`` configuration and run with three threads. These copies are
+deliberate test bugs and not part of the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+   * - S1 cancels the drains of a halted epoch (no halt)
+     - a younger store is written before an older one
+   * - the failed answer moves ``send_q`` back to the head (no rewind)
+     - no stage can advance
+   * - the buffer makes no offer while the halt carries ``epoch_q`` (no hold)
+     - an offer is taken in the cycle of a rewind
+   * - answers of the other epoch are ignored
+     - an answer of the current epoch does not name the head
+   * - merge only into an entry neither in flight nor offered
+     - a store merged into an entry in flight is lost
+   * - merge only into a live entry
+     - a store left the buffer without being written
+   * - transactional drains are dropped in S1 to S5 after an abort
+     - no transactional state outside a transaction
+   * - a plain drain on a W line with ``txn_behind`` aborts (DD-1)
+     - a TEND and a plain store on the write set wait for each other
+   * - a failed drain keeps its result after an abort
+     - a cancelled drain answers with the current epoch
+   * - same-set wait for drains in S1 to S5
+     - speculative write over a dirty line
+
+Every copy of the final model failed within 20 seconds. On an earlier
+version, before the epoch was stored relative to ``epoch_q``, the copies
+failed the same way, except that the one without the same-set wait stopped at
+the check that a drain writes only a line it owns. The token in M2 (DD-3) was not tried,
+because no install reaches M2 while a drain holds the modelled set. These
+runs are not part of ``make model``.
 
 Cases for the testbench
 -----------------------
@@ -391,3 +591,23 @@ Retire in the cycle of an invalidating snoop's state write
    snoop is answered invalid. A retire up to the cycle of S1 sets R before the
    check. A later retire finds its entry noticed. The transaction never
    commits.
+
+Store to a dead entry's line in a new transaction
+   Stimulus: hold Y in I and X in M. Start a transaction, store to Y plainly
+   and then transactionally to X, and hold the ReadUnique grant for Y in the
+   L2 model. Abort with TABORT, start a new transaction, store to X, release
+   the grant, and end with TEND.
+
+   Expected: the second transaction commits, and a peer read of X returns the
+   value of its store. The first store to X is dropped and the store to Y is
+   written.
+
+Abort after a failed drain with a cancelled drain behind it
+   Stimulus: make the writeback buffer full, then, in a transaction with X in
+   M and W clear, store transactionally to X and plainly to a line of another
+   set held in M, so the drain of X answers RETRY and the next one is
+   cancelled. Sweep TABORT over the cycles from the failed drain's S1 to its
+   S6.
+
+   Expected: the plain store is written after the answer of the failed drain
+   in every run, the buffer empties, and ``st_idle_o`` rises.

@@ -8,7 +8,7 @@ LDLIBS    := -lpthread
 TIMEOUT   := 300
 MSG_DEPTH := 16
 
-RUNS := tn_msg_1line tn_msg_2line tn_pipe
+RUNS := tn_msg_1line tn_msg_2line tn_pipe tn_pipe_drain
 
 .PHONY: all model clean $(addprefix run-,$(RUNS))
 
@@ -30,7 +30,26 @@ $(BUILD)/tn_msg_2line.c: tn_msg.m | $(BUILD)
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-$(BUILD)/tn_pipe.c: tn_pipe.m | $(BUILD)
+# The full configuration does not finish in time, so two cuts are checked: one
+# store buffer entry with loads and two lines, and two entries with a line of
+# another set and no loads.
+PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
+PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
+
+$(BUILD)/tn_pipe.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' $< > $@
+	$(PIPE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  FAR: false;' $@ && grep -q '^  MIXED: false;' $@ \
+	    && grep -q '^  L2EVICT: false;' $@
+
+$(BUILD)/tn_pipe_drain.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/' \
+	    $< > $@
+	$(PIPE_KEEP) && grep -q '^  LINES: 1;' $@ && grep -q '^  LOADS: false;' $@
+
+$(BUILD)/tn_pipe.c $(BUILD)/tn_pipe_drain.c: $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c

@@ -1,21 +1,34 @@
--- Cycle model of one set: S and M pipes, a load pipe, commit and abort
+-- Cycle model of one set: S and M pipes, a load pipe, store drains, commit and abort
 
 const
+  LINES: 2;                             -- lines of the modelled set
   WAYS: 1;
   MSHRS: 2;
+  SMBS: 2;
+  MERGES: 2;                            -- stores one entry can hold
+  LOADS: true;                          -- core loads
+  PREFETCH: true;
+  L2EVICT: true;                        -- L2 evictions snoop this L1
+  FAR: true;                            -- stores to a line of another set
+  MIXED: true;                          -- plain stores inside a transaction
 
 type
-  LineId: scalarset(2);
+  LineId: scalarset(LINES);
   Way: 0..WAYS-1;
   WayOpt: 0..WAYS;                      -- WAYS means none
   MIdx: 0..MSHRS-1;
   MOpt: 0..MSHRS;                       -- MSHRS means none
+  SIdx: 0..SMBS-1;
+  SStage: 1..6;
+  Count: 0..MERGES;
 
   Mesi: enum { MI, MS, ME, MM };
   Val: enum { V_OLD, V_CUR, V_SPEC };
   DirState: enum { DIR_I, DIR_S, DIR_O };
   Pulse: enum { PU_NONE, PU_COMMIT, PU_ABORT };
-  SKind: enum { SK_SNP_SH, SK_SNP_INV, SK_CLEAN, SK_DRAIN };
+  SKind: enum { SK_SNP_SH, SK_SNP_INV, SK_DRAIN };
+  Result: enum { RS_WRITE, RS_CLEAN, RS_NOT_OWNED, RS_RETRY, RS_RETRY_W,
+                  RS_DROPPED, RS_CANCELLED };    -- RETRY_W: plain drain on a W line
   MKind: enum { MK_RS, MK_PF, MK_RU, MK_UPG };
   UpgPhase: enum { UP_NONE, UP_INST, UP_MPIPE, UP_ACK };
   LttState: enum { LT_FREE, LT_PIPE, LT_WAIT, LT_EXEC, LT_NOTICED };
@@ -31,16 +44,34 @@ type
     v: Val;
   end;
 
+  -- snoops use S1 to S3, drains S1 to S6
   SOp: record
     valid: boolean;
     kind: SKind;
+    far: boolean;                       -- drain to a line of another set
     line: LineId;
-    stage: 1..3;
     txn: boolean;
-    cancel: boolean;                    -- transactional drain hit by an abort
     peer: PeerOp;
     dv: Val;                            -- data read in S2
     dvalid: boolean;
+    ent: SIdx;
+    epoch: boolean;                     -- true when it differs from epoch_q
+    stores: Count;                      -- stores the drain carries
+    behind: boolean;                    -- txn_behind
+    res: Result;
+    token: boolean;
+  end;
+
+  Entry: record
+    valid: boolean;
+    far: boolean;
+    line: LineId;
+    txn: boolean;
+    dead: boolean;
+    draining: boolean;
+    stores: Count;
+    aborted: Count;                     -- ghost, stores of an aborted transaction
+    after: array[SIdx] of boolean;      -- ghost, entries holding an older store
   end;
 
   MOp: record
@@ -82,8 +113,12 @@ var
   rs: array[LineId] of boolean;         -- retired reads of the transaction, ghost
 
   -- S pipe, S0 is the arbitration of the queued requests below
-  sop: SOp;
+  sp: array[SStage] of SOp;
   snq: record valid: boolean; kind: SKind; line: LineId; op: PeerOp; end;
+  halt: boolean;                        -- halt_q
+  haltepoch: boolean;                   -- undefined while halt is clear
+  token: boolean;                       -- clean-before-write allocation token
+  tendwait: boolean;                    -- ghost, a plain drain met W under a waiting TEND
 
   -- M pipe and the fill buffer slot it installs from
   mop: MOp;
@@ -108,8 +143,12 @@ var
   ldin: record valid: boolean; line: LineId; txn: boolean; end;
   retire: boolean;
 
-  -- store merge buffer, one entry
-  smb: record valid: boolean; line: LineId; txn: boolean; end;
+  -- store merge buffer
+  smb: array[SIdx] of Entry;
+  head: SIdx;
+  send: SIdx;
+  stin: record valid: boolean; far: boolean; line: LineId; txn: boolean; end;
+  farown: boolean;                      -- line of another set held in E or M
 
   mshr: array[MIdx] of Mshr;
   wb: record valid: boolean; line: LineId; wc: boolean; keep: boolean; v: Val; end;
@@ -219,8 +258,10 @@ begin
       if ltt.line = l then Age(ltt.v); end;
     end;
   end;
-  if sop.valid & sop.dvalid then
-    if sop.line = l then Age(sop.dv); end;
+  for k: SStage do
+    if sp[k].valid & sp[k].dvalid then
+      if !sp[k].far & sp[k].line = l then Age(sp[k].dv); end;
+    end;
   end;
   Age(mem[l]);
 end;
@@ -284,12 +325,101 @@ begin
   lp[k].valid := false;
 end;
 
+procedure ClearS(k: SStage);
+begin
+  undefine sp[k];
+  sp[k].valid := false;
+end;
+
+-- A transactional drain that sees no active transaction in S1 to S5 is dropped.
+procedure Drop(k: SStage);
+begin
+  if sp[k].txn & !EffTx() then
+    if sp[k].res = RS_WRITE | sp[k].res = RS_CLEAN then sp[k].res := RS_DROPPED; end;
+  end;
+end;
+
+procedure ClearEntry(i: SIdx);
+begin
+  undefine smb[i];
+  smb[i].valid := false;
+end;
+
+function Pos(i: SIdx): SIdx;
+begin
+  return (i + SMBS - head) % SMBS;
+end;
+
+function Owned(l: LineId): boolean;
+var h: WayOpt;
+begin
+  h := Find(l);
+  if h = WAYS then return false; end;
+  return EffSt(h) = ME | EffSt(h) = MM;
+end;
+
+-- A transactional entry that can still write, or a dead one in flight, holds the TEND.
+function TxnBusy(): boolean;
+begin
+  for i: SIdx do
+    if smb[i].valid & smb[i].txn then
+      if !smb[i].dead | smb[i].draining then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- A store leaves the buffer written, or dropped with its aborted transaction.
+procedure FreeHead(written: boolean);
+var old: SIdx;
+begin
+  if !written & smb[head].stores != smb[head].aborted then
+    error "a store left the buffer without being written";
+  end;
+  for j: SIdx do
+    if smb[j].valid then smb[j].after[head] := false; end;
+  end;
+  old := head;
+  ClearEntry(head);
+  head := (head + 1) % SMBS;
+  if send = old then send := head; end;
+end;
+
+-- TSO: every older store is written, or dropped with its aborted transaction.
+procedure CheckOrder(i: SIdx);
+begin
+  for j: SIdx do
+    if j != i & smb[i].after[j] then
+      if !smb[j].valid then error "ghost order names a free entry" end;
+      if smb[j].stores != smb[j].aborted then
+        error "a younger store is written before an older one";
+      end;
+    end;
+  end;
+end;
+
+-- A clean-before-write with the token counts as the line's writeback entry. The
+-- miss CAM searches in C2 and probes wait at M0, both after S6 has filled the entry.
+function WbLine(l: LineId): boolean;
+begin
+  if wb.valid then
+    if wb.line = l then return true; end;
+  end;
+  for k: SStage do
+    if sp[k].valid & sp[k].token then
+      if sp[k].line = l then return true; end;
+    end;
+  end;
+  return false;
+end;
+
 function Quiet(): boolean;
 begin
-  return !sop.valid & !snq.valid & !mop.valid & fb.st = FB_FREE
+  return !snq.valid & !mop.valid & fb.st = FB_FREE
        & !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid & !retire
-       & ltt.st != LT_PIPE & ltt.st != LT_WAIT & !smb.valid & !wb.valid & !tend
-       & pulse = PU_NONE & (forall i: MIdx do !mshr[i].valid end);
+       & ltt.st != LT_PIPE & ltt.st != LT_WAIT & !wb.valid & !tend & !stin.valid
+       & pulse = PU_NONE & (forall i: MIdx do !mshr[i].valid end)
+       & (forall k: SStage do !sp[k].valid end) & (forall i: SIdx do !smb[i].valid end);
 end;
 
 -- Obligations of the L2 that let a waiting pipe move on.
@@ -310,6 +440,9 @@ begin
       if mshr[i].granted & mshr[i].up = UP_NONE & fb.st = FB_FILL then return true; end;
     end;
   end;
+  for i: SIdx do
+    if smb[i].valid & smb[i].far & !farown then return true; end;
+  end;
   return false;
 end;
 
@@ -327,7 +460,11 @@ begin
     sout[l] := false;
     gw[l] := false;
   end;
-  undefine sop; sop.valid := false;
+  for k: SStage do ClearS(k); end;
+  halt := false;
+  undefine haltepoch;
+  token := false;
+  tendwait := false;
   undefine snq; snq.valid := false;
   undefine mop; mop.valid := false;
   installing := false;
@@ -337,18 +474,25 @@ begin
   FreeLtt();
   undefine ldin; ldin.valid := false;
   retire := false;
-  undefine smb; smb.valid := false;
+  for i: SIdx do ClearEntry(i); end;
+  head := 0;
+  send := 0;
+  undefine stin; stin.valid := false;
+  farown := true;
   for i: MIdx do undefine mshr[i]; mshr[i].valid := false; end;
   undefine wb; wb.valid := false;
 end;
 
+-- Every transactional entry is dead from the cycle after the abort decision.
 procedure AbortStores();
 begin
-  if smb.valid then
-    if smb.txn then undefine smb; smb.valid := false; end;
-  end;
-  if sop.valid then
-    if (sop.kind = SK_DRAIN | sop.kind = SK_CLEAN) & sop.txn then sop.cancel := true; end;
+  for i: SIdx do
+    if smb[i].valid then
+      if smb[i].txn then
+        smb[i].dead := true;
+        smb[i].aborted := smb[i].stores;
+      end;
+    end;
   end;
 end;
 
@@ -361,7 +505,15 @@ var abortnow: boolean;
 var commitnow: boolean;
 var hit: WayOpt;
 var s0: boolean;
-var k: SKind;
+var next: SOp;
+var offer: boolean;
+var rewound: boolean;
+var setbusy: boolean;
+var farbusy: boolean;
+var sethold: boolean;
+var e: SIdx;
+var count: 0..SMBS;
+var same: boolean;
 var m: WayOpt;
 var mi: MOpt;
 var rsp_shared: boolean;
@@ -371,6 +523,76 @@ begin
   progress := false;
   abortnow := false;
   commitnow := false;
+
+  -- BUFFER OFFER, from the registers at the start of the cycle
+  offer := false;
+  if smb[send].valid then
+    if !smb[send].draining & !smb[send].dead & !(halt & !haltepoch) then
+      if smb[send].far then
+        offer := farown;
+      else
+        offer := Owned(smb[send].line);
+      end;
+    end;
+  end;
+
+  -- SET HOLDS: S1 to S5 for the same-set wait, S1 to S6 for M0
+  setbusy := false;
+  farbusy := false;
+  sethold := false;
+  for k: SStage do
+    if sp[k].valid then
+      if sp[k].far then
+        if k <= 5 then farbusy := true; end;
+      else
+        sethold := true;
+        if k <= 5 then setbusy := true; end;
+      end;
+    end;
+  end;
+
+  -- STORE INPUT: merge only into the youngest live entry, neither in flight nor offered
+  if stin.valid then
+    count := 0;
+    for i: SIdx do
+      if smb[i].valid then count := count + 1; end;
+    end;
+    same := false;
+    if count > 0 then
+      e := (head + count - 1) % SMBS;
+      if smb[e].far & stin.far then same := true; end;
+      if !smb[e].far & !stin.far then same := smb[e].line = stin.line; end;
+      -- a store of a new transaction must not merge into a dead entry of the old one
+      same := same & smb[e].txn = stin.txn & !smb[e].dead & !smb[e].draining
+              & !(offer & e = send) & smb[e].stores < MERGES;
+    end;
+    if same then
+      progress := true;
+      smb[e].stores := smb[e].stores + 1;
+      if stin.txn & !EffTx() then smb[e].aborted := smb[e].aborted + 1; end;
+      for j: SIdx do
+        if j != e & smb[j].valid then smb[e].after[j] := true; end;
+      end;
+      undefine stin;
+      stin.valid := false;
+    elsif count < SMBS then
+      progress := true;
+      e := (head + count) % SMBS;
+      smb[e].valid := true;
+      smb[e].far := stin.far;
+      if !stin.far then smb[e].line := stin.line; end;
+      smb[e].txn := stin.txn;
+      smb[e].dead := stin.txn & !EffTx();
+      smb[e].draining := false;
+      smb[e].stores := 1;
+      if smb[e].dead then smb[e].aborted := 1; else smb[e].aborted := 0; end;
+      for j: SIdx do
+        smb[e].after[j] := j != e & smb[j].valid;
+      end;
+      undefine stin;
+      stin.valid := false;
+    end;
+  end;
 
   -- RETIRE, ordered before the snoop check of the same cycle
   if retire then
@@ -391,176 +613,273 @@ begin
     end;
   end;
 
-  -- S PIPE S3: response and state write
-  if sop.valid & sop.stage = 3 then
+  -- S PIPE S6: drain answer, WriteClean and token release
+  rewound := false;
+  if sp[6].valid then
     progress := true;
-    hit := Find(sop.line);
-    switch sop.kind
-      case SK_SNP_SH, SK_SNP_INV:
-        rsp_data := sop.dvalid;
-        if rsp_data then
-          rsp_v := sop.dv;
-          if rsp_v = V_SPEC then error "speculative data in a snoop response" end;
-        end;
-        if hit != WAYS then
-          if EffW(hit) then error "snoop answered from a W line" end;
-          if sop.kind = SK_SNP_SH then
-            if way[hit].st = MM | way[hit].st = ME then way[hit].st := MS; end;
-            rsp_shared := true;
-          else
-            Notice(sop.line);
-            InvalidateWay(hit);
-            rsp_shared := false;
-          end;
-        else
-          rsp_shared := sop.kind = SK_SNP_SH & EffTx() & EffSig(sop.line);
-        end;
+    if sp[6].token then
+      if sp[6].res = RS_CLEAN then
+        if wb.valid then error "buffer entry taken under a clean-before-write" end;
+        if sp[6].dv != V_CUR then error "clean-before-write carries old or speculative data" end;
+        wb.valid := true;
+        wb.line := sp[6].line;
+        wb.wc := true;
+        wb.keep := false;
+        wb.v := sp[6].dv;
+      end;
+      token := false;
+    end;
 
-        -- L2 and peer
-        sout[sop.line] := false;
-        if rsp_data & dir[sop.line] = DIR_O then
-          if rsp_v != V_CUR then error "snoop data taken by the L2 is not current" end;
-          mem[sop.line] := rsp_v;
-        end;
-        if rsp_shared then dir[sop.line] := DIR_S; else dir[sop.line] := DIR_I; end;
-        if sop.peer = PO_WRITE then
-          Serialize(sop.line, false);
-          mem[sop.line] := V_CUR;
-        end;
-      case SK_CLEAN:
-        -- the clean and the first speculative write are one operation
-        if sop.cancel then
-          -- dropped with its store
-        else
-          if hit = WAYS then error "clean-before-write lost its line" end;
-          if wb.valid then error "buffer entry taken under a clean-before-write" end;
-          wb.valid := true;
-          wb.line := sop.line;
-          wb.wc := true;
-          wb.keep := false;
-          wb.v := sop.dv;
-          if wb.v != V_CUR then error "clean-before-write carries old or speculative data" end;
-          way[hit].st := ME;
+    -- answers of a rewound epoch are ignored
+    if sp[6].epoch then
+      if sp[6].res = RS_WRITE | sp[6].res = RS_CLEAN then error "a drain of a rewound epoch wrote" end;
+    else
+      e := sp[6].ent;
+      if !smb[e].valid | e != head then error "an answer of the current epoch does not name the head" end;
+      switch sp[6].res
+        case RS_WRITE, RS_CLEAN:
+          if smb[e].stores != sp[6].stores then error "a store merged into an entry in flight is lost" end;
+          FreeHead(true);
+        case RS_DROPPED:
+          FreeHead(false);
+        case RS_NOT_OWNED, RS_RETRY, RS_RETRY_W:
+          if sp[6].res = RS_RETRY_W & tend & EffTx() then
+            if tendwait then error "a TEND and a plain store on the write set wait for each other" end;
+            tendwait := true;
+          end;
+          if smb[e].dead then FreeHead(false); end;
+          send := head;
+          for i: SIdx do
+            if smb[i].valid then smb[i].draining := false; end;
+          end;
+          -- epochs are kept relative to epoch_q, so the flip of epoch_q flips every recorded one
+          for k: SStage do
+            if sp[k].valid & sp[k].kind = SK_DRAIN then sp[k].epoch := !sp[k].epoch; end;
+          end;
+          if halt then haltepoch := !haltepoch; end;
+          rewound := true;
+        case RS_CANCELLED:
+          error "a cancelled drain answers with the current epoch";
+      end;
+    end;
+    ClearS(6);
+  end;
+
+  -- S PIPE S5: store write
+  if sp[5].valid then
+    progress := true;
+    Drop(5);
+    if sp[5].res = RS_WRITE | sp[5].res = RS_CLEAN then
+      e := sp[5].ent;
+      if !smb[e].valid then error "a drain writes for a free entry" end;
+      CheckOrder(e);
+      if !sp[5].far then
+        hit := Find(sp[5].line);
+        if hit = WAYS then error "a drain writes a line it does not hold" end;
+        if EffSt(hit) != MM & EffSt(hit) != ME then error "a drain writes a line it does not own" end;
+        if sp[5].txn then
+          if EffSt(hit) = MM & !EffW(hit) & sp[5].res != RS_CLEAN then
+            error "speculative write over a dirty line";
+          end;
           way[hit].v := V_SPEC;
           way[hit].w := true;
-          way[hit].p := false;
-          undefine smb;
-          smb.valid := false;
+        else
+          if EffW(hit) then error "plain store written into the write set" end;
+          Serialize(sp[5].line, true);
+          way[hit].v := V_CUR;
+          way[hit].st := MM;
         end;
-      case SK_DRAIN:
-        -- a transactional drain that has not written is cancelled by an abort
-        if sop.cancel then
-          -- dropped
-        elsif hit = WAYS then
-          -- lost since S1, retried
-        elsif EffSt(hit) = MM | EffSt(hit) = ME then
-          if sop.txn then
-            if EffSt(hit) = MM & !EffW(hit) then error "speculative write over a dirty line" end;
-            way[hit].v := V_SPEC;
-            way[hit].w := true;
-          else
-            Serialize(sop.line, true);
-            way[hit].v := V_CUR;
-            way[hit].st := MM;
-          end;
-          way[hit].p := false;
-          undefine smb;
-          smb.valid := false;
-        end;
+        way[hit].p := false;
+      end;
     end;
-    undefine sop;
-    sop.valid := false;
+  end;
+
+  -- S PIPE S4
+  if sp[4].valid then
+    progress := true;
+    Drop(4);
+  end;
+
+  -- S PIPE S3: snoop response and state write
+  if sp[3].valid then
+    progress := true;
+    if sp[3].kind = SK_DRAIN then
+      Drop(3);
+    else
+      hit := Find(sp[3].line);
+      rsp_data := sp[3].dvalid;
+      if rsp_data then
+        rsp_v := sp[3].dv;
+        if rsp_v = V_SPEC then error "speculative data in a snoop response" end;
+      end;
+      if hit != WAYS then
+        if EffW(hit) then error "snoop answered from a W line" end;
+        if sp[3].kind = SK_SNP_SH then
+          if way[hit].st = MM | way[hit].st = ME then way[hit].st := MS; end;
+          rsp_shared := true;
+        else
+          Notice(sp[3].line);
+          InvalidateWay(hit);
+          rsp_shared := false;
+        end;
+      else
+        rsp_shared := sp[3].kind = SK_SNP_SH & EffTx() & EffSig(sp[3].line);
+      end;
+
+      -- L2 and peer
+      sout[sp[3].line] := false;
+      if rsp_data & dir[sp[3].line] = DIR_O then
+        if rsp_v != V_CUR then error "snoop data taken by the L2 is not current" end;
+        mem[sp[3].line] := rsp_v;
+      end;
+      if rsp_shared then dir[sp[3].line] := DIR_S; else dir[sp[3].line] := DIR_I; end;
+      if sp[3].peer = PO_WRITE then
+        Serialize(sp[3].line, false);
+        mem[sp[3].line] := V_CUR;
+      end;
+      ClearS(3);
+    end;
   end;
 
   -- S PIPE S2: data read from the cache if present with W clear, else the buffer
-  if sop.valid & sop.stage = 2 then
+  if sp[2].valid then
     progress := true;
-    hit := Find(sop.line);
-    sop.dvalid := false;
-    if sop.kind = SK_CLEAN then
-      sop.dvalid := true;
-      sop.dv := EffV(hit);
-    elsif sop.kind = SK_SNP_SH | sop.kind = SK_SNP_INV then
+    if sp[2].kind = SK_DRAIN then
+      Drop(2);
+      if sp[2].res = RS_CLEAN then
+        hit := Find(sp[2].line);
+        sp[2].dvalid := true;
+        sp[2].dv := EffV(hit);
+      end;
+    else
+      hit := Find(sp[2].line);
+      sp[2].dvalid := false;
       if hit != WAYS then
         if EffSt(hit) = MM then
-          sop.dvalid := true;
-          sop.dv := EffV(hit);
+          sp[2].dvalid := true;
+          sp[2].dv := EffV(hit);
         end;
       elsif wb.valid then
-        if wb.line = sop.line then
-          sop.dvalid := true;
-          sop.dv := wb.v;
+        if wb.line = sp[2].line then
+          sp[2].dvalid := true;
+          sp[2].dv := wb.v;
         end;
       end;
     end;
-    sop.stage := 3;
   end;
 
-  -- S PIPE S1: tag and state read, conflict check (snoop ordering point)
-  if sop.valid & sop.stage = 1 then
+  -- S PIPE S1: snoop ordering point, drain decision and halt
+  if sp[1].valid then
     progress := true;
-    hit := Find(sop.line);
-    if EffTx() & (sop.kind = SK_SNP_SH | sop.kind = SK_SNP_INV) then
-      if hit != WAYS then
-        if EffW(hit) then abortnow := true; end;
-        if sop.kind = SK_SNP_INV & EffR(hit) then abortnow := true; end;
-      end;
-      if sop.kind = SK_SNP_INV & EffSig(sop.line) then abortnow := true; end;
-    end;
-
-    -- an invalidating snoop gives its notices at its ordering point
-    if sop.kind = SK_SNP_INV then Notice(sop.line); end;
-    sop.stage := 2;
-  end;
-
-  -- S PIPE S0: snoop, clean-before-write, store drain; waits for the set
-  s0 := false;
-  if !sop.valid & !(mop.valid & mop.stage >= 1) then
-    if snq.valid then
-      s0 := true;
-      k := snq.kind;
-      sop.line := snq.line;
-      sop.peer := snq.op;
-      sop.txn := false;
-    elsif smb.valid then
-      hit := Find(smb.line);
-      if hit != WAYS then
-        if EffSt(hit) = MM | EffSt(hit) = ME then
-          if smb.txn & EffSt(hit) = MM & !EffW(hit) then
-            -- clean before the first speculative write
-            if !wb.valid then
-              s0 := true;
-              k := SK_CLEAN;
-              sop.line := smb.line;
-              sop.txn := true;
-            end;
+    if sp[1].kind = SK_DRAIN then
+      if sp[1].txn & !EffTx() then
+        sp[1].res := RS_DROPPED;
+      elsif halt & haltepoch = sp[1].epoch then
+        sp[1].res := RS_CANCELLED;
+      elsif sp[1].far then
+        if farown then sp[1].res := RS_WRITE; else sp[1].res := RS_NOT_OWNED; end;
+      else
+        hit := Find(sp[1].line);
+        if hit = WAYS then
+          sp[1].res := RS_NOT_OWNED;
+        elsif EffSt(hit) != ME & EffSt(hit) != MM then
+          sp[1].res := RS_NOT_OWNED;
+        elsif !sp[1].txn & EffW(hit) then
+          -- the live transactional entry behind would hold the TEND, and W would never clear
+          sp[1].res := RS_RETRY_W;
+          if sp[1].behind then abortnow := true; end;
+        elsif sp[1].txn & EffSt(hit) = MM & !EffW(hit) then
+          if wb.valid | token then
+            sp[1].res := RS_RETRY;
           else
-            s0 := true;
-            k := SK_DRAIN;
-            sop.line := smb.line;
-            sop.txn := smb.txn;
+            sp[1].res := RS_CLEAN;
+            sp[1].token := true;
+            token := true;
           end;
+        else
+          sp[1].res := RS_WRITE;
         end;
       end;
+
+      if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
+        halt := true;
+        haltepoch := sp[1].epoch;
+      elsif halt & haltepoch != sp[1].epoch then
+        halt := false;
+        undefine haltepoch;
+      end;
+    else
+      hit := Find(sp[1].line);
+      if EffTx() & (sp[1].kind = SK_SNP_SH | sp[1].kind = SK_SNP_INV) then
+        if hit != WAYS then
+          if EffW(hit) then abortnow := true; end;
+          if sp[1].kind = SK_SNP_INV & EffR(hit) then abortnow := true; end;
+        end;
+        if sp[1].kind = SK_SNP_INV & EffSig(sp[1].line) then abortnow := true; end;
+      end;
+
+      -- an invalidating snoop gives its notices at its ordering point
+      if sp[1].kind = SK_SNP_INV then Notice(sp[1].line); end;
+
+      -- an invalidating snoop gives its notices at its ordering point
+      if sp[1].kind = SK_SNP_INV then Notice(sp[1].line); end;
     end;
   end;
-  if s0 then
-    progress := true;
-    sop.valid := true;
-    sop.kind := k;
-    sop.stage := 1;
-    sop.dvalid := false;
-    sop.cancel := false;
-    if k = SK_SNP_SH | k = SK_SNP_INV then
-      undefine snq;
-      snq.valid := false;
+
+  -- S PIPE S0: snoops first, then the offered entry, each after the same-set wait
+  s0 := false;
+  undefine next;
+  next.valid := false;
+  if snq.valid & !setbusy & !(mop.valid & mop.stage >= 1) then
+    s0 := true;
+    next.valid := true;
+    next.kind := snq.kind;
+    next.far := false;
+    next.line := snq.line;
+    next.peer := snq.op;
+    next.txn := false;
+    next.dvalid := false;
+    next.token := false;
+    undefine snq;
+    snq.valid := false;
+  elsif offer then
+    e := send;
+    if smb[e].far then
+      s0 := !farbusy;
+    else
+      s0 := !setbusy & !(mop.valid & mop.stage >= 1);
     end;
-  else
-    if !sop.valid then
-      undefine sop;
-      sop.valid := false;
+    if s0 then
+      if rewound then error "an offer is taken in the cycle of a rewind" end;
+      next.valid := true;
+      next.kind := SK_DRAIN;
+      next.far := smb[e].far;
+      if !smb[e].far then next.line := smb[e].line; end;
+      next.txn := smb[e].txn;
+      next.dvalid := false;
+      next.ent := e;
+      next.epoch := false;
+      next.stores := smb[e].stores;
+      next.behind := false;
+      for j: SIdx do
+        if smb[j].valid & Pos(j) > Pos(e) then
+          if smb[j].txn & !smb[j].dead then next.behind := true; end;
+        end;
+      end;
+      next.token := false;
+      smb[e].draining := true;
+      send := (send + 1) % SMBS;
     end;
   end;
+  if s0 then progress := true; end;
+
+  -- S PIPE SHIFT
+  sp[6] := sp[5];
+  sp[5] := sp[4];
+  sp[4] := sp[3];
+  sp[3] := sp[2];
+  sp[2] := sp[1];
+  sp[1] := next;
 
   -- M PIPE
   if mop.valid then
@@ -624,8 +943,8 @@ begin
           progress := true;
           abortnow := true;
           mop.stage := 1;
-        elsif EffSt(m) = MM & wb.valid then
-          -- no buffer entry: release the set and retry from M0
+        elsif EffSt(m) = MM & (wb.valid | token) then
+          -- no buffer entry, or the last one is reserved by the token: release the set and retry from M0
           progress := true;
           mop.stage := 0;
         else
@@ -691,7 +1010,7 @@ begin
         end;
       case 0:
         -- set interlock; snoops and the other S pipe requests go first
-        if !sop.valid & !s0 then
+        if !sethold & !(s0 & !next.far) then
           progress := true;
           if !mop.upg then mop.sighit := EffSig(fb.line); end;
           mop.stage := 1;
@@ -771,8 +1090,10 @@ begin
       way[hit].p := false;
 
       -- a hit behind an invalidating snoop's ordering point is noticed at once
-      if sop.valid & sop.stage >= 2 & sop.kind = SK_SNP_INV then
-        if sop.line = lp[1].line then lp[1].noticed := true; end;
+      for j: 2..3 do
+        if sp[j].valid & sp[j].kind = SK_SNP_INV then
+          if sp[j].line = lp[1].line then lp[1].noticed := true; end;
+        end;
       end;
       if lp[1].replay & fb.st = FB_REPLAY then fb.st := FB_ACK; end;
       lp[2] := lp[1];
@@ -790,7 +1111,7 @@ begin
         ltt.st := LT_WAIT;
         ltt.line := lp[1].line;
         ltt.txn := lp[1].txn;
-      elsif wb.valid & wb.line = lp[1].line then
+      elsif WbLine(lp[1].line) then
         FreeLtt();
       elsif (fb.st != FB_FREE & fb.line = lp[1].line) then
         FreeLtt();
@@ -872,23 +1193,38 @@ begin
     end;
   end;
 
-  -- STORE OWNERSHIP, asked again when the line was lost while waiting
-  if smb.valid then
-    hit := Find(smb.line);
-    if (hit = WAYS | (hit != WAYS & EffSt(hit) = MS)) & FindMshr(smb.line) = MSHRS
-       & !(wb.valid & wb.line = smb.line) & !(fb.st != FB_FREE & fb.line = smb.line) then
-      mi := MSHRS;
-      for i: MIdx do
-        if mi = MSHRS & !mshr[i].valid then mi := i; end;
+  -- STORE OWNERSHIP, one request a cycle, asked again when a line was lost
+  same := false;
+  for i: SIdx do
+    if !same & smb[i].valid then
+      if !smb[i].far & !smb[i].dead then
+        hit := Find(smb[i].line);
+        if (hit = WAYS | (hit != WAYS & EffSt(hit) = MS)) & FindMshr(smb[i].line) = MSHRS
+           & !WbLine(smb[i].line)
+           & !(fb.st != FB_FREE & fb.line = smb[i].line) then
+          mi := MSHRS;
+          for j: MIdx do
+            if mi = MSHRS & !mshr[j].valid then mi := j; end;
+          end;
+          if mi != MSHRS then
+            progress := true;
+            same := true;
+            mshr[mi].valid := true;
+            mshr[mi].line := smb[i].line;
+            if hit != WAYS then mshr[mi].kind := MK_UPG; else mshr[mi].kind := MK_RU; end;
+            mshr[mi].granted := false;
+            mshr[mi].up := UP_NONE;
+          end;
+        end;
       end;
-      if mi != MSHRS then
-        progress := true;
-        mshr[mi].valid := true;
-        mshr[mi].line := smb.line;
-        if hit != WAYS then mshr[mi].kind := MK_UPG; else mshr[mi].kind := MK_RU; end;
-        mshr[mi].granted := false;
-          mshr[mi].up := UP_NONE;
-      end;
+    end;
+  end;
+
+  -- DEAD HEAD, freed when nothing is in flight
+  if smb[head].valid then
+    if smb[head].dead & !(exists i: SIdx do smb[i].valid & smb[i].draining end) then
+      progress := true;
+      FreeHead(false);
     end;
   end;
 
@@ -898,7 +1234,7 @@ begin
     ApplyPulse();
   end;
   if tend & !abortnow & EffTx() then
-    if !(smb.valid & smb.txn) & !(sop.valid & sop.txn) then
+    if !TxnBusy() then
       progress := true;
       commitnow := true;
       tend := false;
@@ -916,7 +1252,7 @@ begin
     pulse := PU_COMMIT;
   end;
   if !tx then tend := false; end;
-  if !smb.valid then undefine smb; smb.valid := false; end;
+  if !tend | !EffTx() then tendwait := false; end;
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -926,7 +1262,7 @@ end;
 -- CORE
 ruleset l: LineId; t: boolean do
   rule "core load"
-    !ldin.valid & ltt.st = LT_FREE & !lp[1].valid & !lp[2].valid & !lp[3].valid
+    LOADS & !ldin.valid & ltt.st = LT_FREE & !lp[1].valid & !lp[2].valid & !lp[3].valid
     & t = EffTx()
   ==>
   begin
@@ -938,62 +1274,32 @@ ruleset l: LineId; t: boolean do
   end;
 end;
 
-ruleset l: LineId do
+ruleset l: LineId; t: boolean do
   rule "core store"
-    !smb.valid & Find(l) != WAYS & EffSt(Find(l)) != MS
+    !stin.valid & (t -> (EffTx() & !tend)) & (!MIXED -> t = EffTx())
+    & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
-    smb.valid := true;
-    smb.line := l;
-    smb.txn := EffTx();
+    stin.valid := true;
+    stin.far := false;
+    stin.line := l;
+    stin.txn := t;
   end;
+end;
 
-  rule "core store upgrade"
-    !smb.valid & Find(l) != WAYS & FindMshr(l) = MSHRS
-    & exists i: MIdx do !mshr[i].valid end
-  ==>
-  var mi: MOpt;
-  begin
-    if EffSt(Find(l)) = MS then
-      smb.valid := true;
-      smb.line := l;
-      smb.txn := EffTx();
-      mi := MSHRS;
-      for i: MIdx do
-        if mi = MSHRS & !mshr[i].valid then mi := i; end;
-      end;
-      mshr[mi].valid := true;
-      mshr[mi].line := l;
-      mshr[mi].kind := MK_UPG;
-      mshr[mi].granted := false;
-      mshr[mi].up := UP_NONE;
-    end;
-  end;
+rule "core store to another set"
+  FAR & !stin.valid & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
+==>
+begin
+  stin.valid := true;
+  stin.far := true;
+  stin.txn := false;
+end;
 
-  rule "core store miss"
-    !smb.valid & Find(l) = WAYS & FindMshr(l) = MSHRS
-    & !(wb.valid & wb.line = l) & !(fb.st != FB_FREE & fb.line = l)
-    & exists i: MIdx do !mshr[i].valid end
-  ==>
-  var mi: MOpt;
-  begin
-    smb.valid := true;
-    smb.line := l;
-    smb.txn := EffTx();
-    mi := MSHRS;
-    for i: MIdx do
-      if mi = MSHRS & !mshr[i].valid then mi := i; end;
-    end;
-    mshr[mi].valid := true;
-    mshr[mi].line := l;
-    mshr[mi].kind := MK_RU;
-    mshr[mi].granted := false;
-          mshr[mi].up := UP_NONE;
-  end;
-
+ruleset l: LineId do
   rule "prefetch"
-    Find(l) = WAYS & FindMshr(l) = MSHRS
-    & !(wb.valid & wb.line = l) & !(fb.st != FB_FREE & fb.line = l)
+    PREFETCH & Find(l) = WAYS & FindMshr(l) = MSHRS
+    & !WbLine(l) & !(fb.st != FB_FREE & fb.line = l)
     & exists i: MIdx do !mshr[i].valid end
   ==>
   var mi: MOpt;
@@ -1025,14 +1331,14 @@ begin
 end;
 
 rule "tbegin"
-  !tx & pulse = PU_NONE & ltt.st = LT_FREE & !ldin.valid
+  !tx & pulse = PU_NONE & ltt.st = LT_FREE & !ldin.valid & !stin.valid
 ==>
 begin
   tx := true;
 end;
 
 rule "tend"
-  tx & pulse = PU_NONE & !tend & ltt.st = LT_FREE & !ldin.valid & !retire
+  tx & pulse = PU_NONE & !tend & ltt.st = LT_FREE & !ldin.valid & !retire & !stin.valid
 ==>
 begin
   tend := true;
@@ -1051,6 +1357,7 @@ ruleset l: LineId; o: PeerOp do
   rule "peer request"
     !snq.valid & !sout[l] & !gw[l]
     & (o = PO_READ -> dir[l] = DIR_O) & (o != PO_READ -> dir[l] != DIR_I)
+    & (o = PO_EVICT -> L2EVICT)
   ==>
   begin
     snq.valid := true;
@@ -1067,6 +1374,21 @@ ruleset l: LineId; o: PeerOp do
     Serialize(l, false);
     mem[l] := V_CUR;
   end;
+end;
+
+-- The line of another set is lost to a snoop of that set, and granted again.
+rule "far line lost"
+  farown & !(exists k: SStage do sp[k].valid & sp[k].far & k <= 5 end)
+==>
+begin
+  farown := false;
+end;
+
+rule "far line granted"
+  !farown & exists i: SIdx do smb[i].valid & smb[i].far end
+==>
+begin
+  farown := true;
 end;
 
 ruleset i: MIdx; g: boolean do
