@@ -232,9 +232,10 @@ Sizes and results
 
 All figures are from one run of ``make model`` on an 8-thread host shared
 with other jobs, and the whole target took 7 min 14 s with its builds. Times
-are the verifier's own. The depth-bounded search gives a slightly different
-state count from run to run, because its threads reach the bound in another
-order.
+are the verifier's own. The depth-bounded run counted 6,385,578 states in an
+earlier run of the same message model. We take the difference to come from
+the order in which the verifier's threads reach the bound, and have not
+checked it further.
 
 What the models leave out
 -------------------------
