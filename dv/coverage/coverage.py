@@ -99,7 +99,7 @@ def write_points(path, points):
             handle.write(raw + "\n")
 
 
-def summarize(tool, path, kinds):
+def summarize(tool, path, kinds, required=True):
     result = subprocess.run([tool, "--report", "summary", str(path)], capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit(f"coverage: {tool} --report summary {path} exited {result.returncode}: {result.stderr.strip()}")
@@ -111,12 +111,12 @@ def summarize(tool, path, kinds):
         if not match:
             sys.exit(f"coverage: the report of {path} has a line that does not parse: {line.strip()}")
         figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
-    missing = [kind for kind in kinds if kind not in figures]
-    if missing:
-        sys.exit(f"coverage: the report of {path} has no {' or '.join(missing)} figure")
-    for kind in kinds:
-        if figures[kind][2] == 0:
-            sys.exit(f"coverage: the report of {path} counts no {kind} points")
+    # A unit may hold no point of a kind (the top has no branch), but the total must hold both
+    missing = [kind for kind in kinds if kind not in figures or figures[kind][2] == 0]
+    if missing and required:
+        sys.exit(f"coverage: the report of {path} counts no {' or '.join(missing)} points")
+    for kind in missing:
+        figures[kind] = (100.0, 0, 0)
     return figures
 
 
@@ -243,7 +243,7 @@ def main():
     for unit in units:
         path = out / f"unit_{unit}.dat"
         write_points(path, [p for p in kept if p[1]["f"].split("/")[1] == unit])
-        rows.append((unit, summarize(options.tool, path, ("line", "branch"))))
+        rows.append((unit, summarize(options.tool, path, ("line", "branch"), required=False)))
     write_points(out / "rtl.dat", kept)
     total = summarize(options.tool, out / "rtl.dat", ("line", "branch"))
 
@@ -272,7 +272,8 @@ def main():
     lines.append("")
     lines.append(f"{'unit':<10} {'line':>22} {'branch':>22}")
     for unit, figures in rows + [("total", total)]:
-        cells = [f"{figures[kind][0]:5.1f}% ({figures[kind][1]}/{figures[kind][2]})" for kind in ("line", "branch")]
+        cells = [f"{figures[kind][0]:5.1f}% ({figures[kind][1]}/{figures[kind][2]})" if figures[kind][2]
+                 else "no points" for kind in ("line", "branch")]
         lines.append(f"{unit:<10} {cells[0]:>22} {cells[1]:>22}")
     lines.append("")
     lines.append(f"cover points of {COVER_FILE}: {len(bins) - len(missed)} of {len(bins)} hit")
