@@ -259,24 +259,24 @@ test                          covers                                            
                               cache
 ``mixed_random``              random loads of all sizes, wrong-path loads, stores, uncached   passes
                               stores, peers and L2 evictions
-``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  fails: 28.2 B per cycle
+``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  passes: 29.21 B
                               L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
-``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    fails: 0.145
+``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    passes: 1.000
                               two in each set, each store to another set (figure against 1
                               store per cycle)
 ``store_bw_row``              1,024 stores into one 32-byte row of an owned line, which       passes: 1.000
                               merge (figure against 1)
-``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        fails: 0.603
+``store_bw_sequential``       1,024 8-byte stores to consecutive addresses through 128        passes: 1.000
                               owned lines (figure against 1)
-``store_bw_line``             1,024 stores alternating between the two rows of one owned      fails: 0.144
+``store_bw_line``             1,024 stores alternating between the two rows of one owned      passes: 0.169
                               line (figure against 1 per 6 cycles)
-``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      fails: 0.154
+``store_bw_mixed``            the stream of ``store_bw_rows`` in sets 0 to 63 with loads      passes: 1.051
                               on both ports, peer reads, peer writes and L2 evictions of
                               lines in sets 64 to 127 (figure against 1, two cycles off per
                               snoop)
-``store_bw_txn``              1,024 transactional stores, each to another set, into 256       fails: 0.145
+``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 0.505
                               lines held in E, then a commit (figure against 1 per 2 cycles)
-``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.145
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.118
                               each with a WriteClean, then a commit (figure against 1 per 9
                               cycles)
 ``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
@@ -293,10 +293,10 @@ test                          covers                                            
                               its set outside the read set. The fill's second beat is
                               released at a swept offset, and the WriteBack holds the store
                               or the store follows by a new ReadUnique
-``store_upgrade_dataless``    a store to a line in S, one at a time, with dataless grants.    fails: 49 cycles
+``store_upgrade_dataless``    a store to a line in S, one at a time, with dataless grants.    passes
                               Idle within 32 cycles of the grant
-``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        fails: 405 cycles,
-                              Store tests                                                     bound 352
+``upgrade_stream``            stores to 48 lines in S back to back. Idle by C(48), see        passes: 150 cycles,
+                              Store tests                                                     bound 164
 ``upgrade_lost_snoop``        a peer write takes the S copy while the Upgrade waits. The      passes
                               Upgrade is answered with data, no second request is sent, and
                               the store side is idle within 32 cycles of the last beat
@@ -305,17 +305,17 @@ test                          covers                                            
                               ``installed`` clear and keep-sharer, the same id goes out as
                               ReadUnique within 32 cycles, and the store side is idle within
                               32 cycles of its data
-``store_plain_write_set``     in a transaction, a transactional store to X, a plain store to  fails: no abort, the
-                              X and, every other round, a transactional store to Y. With the  store side never
-                              store to Y the transaction aborts (conflict), without it it     goes idle
+``store_plain_write_set``     in a transaction, a transactional store to X, a plain store to  passes
+                              X and, every other round, a transactional store to Y. With the
+                              store to Y the transaction aborts (conflict), without it it
                               commits, and the plain store reaches the L2 either way
-``store_row_cross_probe``     stores to row 0 and then row 1 of a line absent or in S, a      fails: 56 cycles in S
+``store_row_cross_probe``     stores to row 0 and then row 1 of a line absent or in S, a      passes
                               cycle apart. Idle within 32 cycles of the ownership answer
 ``store_probe_filling``       stores to X, Y and X, the first taking a ReadUnique, with the   passes
                               second beat of its answer released at a swept offset from the
                               third store. Idle within 32 cycles of the last beat
-``store_install_starve``      a load miss to a set while 512 stores stream into one row of    fails: the load waits
-                              it, then into its two rows in turn. The load returns within 32  for the whole stream
+``store_install_starve``      a load miss to a set while 512 stores stream into one row of    passes
+                              it, then into its two rows in turn. The load returns within 32
                               cycles of its fill's last beat
 ``store_clean_token``         seven WriteBacks held in the L2 fill seven writeback entries.   passes
                               A WriteClean of X and a dirty victim of another set then need
@@ -424,30 +424,30 @@ test                          covers                                            
                               ``RPL_TAG`` only, then hits, ``EV_TAG_REPAIR`` adds exactly
                               one, later loads of the set on both ports hit with no
                               ``RPL_TAG``
-``counter_exact``             both ports hit a row every cycle, miss together, and replay     fails: two replays of one
-                              together with ``RPL_MSHR_FULL``; then 32 rounds install a       cause in one cycle count
-                              signature line while a SnpShared to another, absent one is      once
+``counter_exact``             both ports hit a row every cycle, miss together, and replay     passes
+                              together with ``RPL_MSHR_FULL``; then 32 rounds install a
+                              signature line while a SnpShared to another, absent one is
                               moved a cycle later each round. Every counter must equal the
                               model's count after each phase
-``uncorr_scrub``              a corrected load of word 1 of a read-set line asks for a scrub  fails: no abort
+``uncorr_scrub``              a corrected load of word 1 of a read-set line asks for a scrub  passes
                               that finds word 2 uncorrectable: abort (uncorrectable), notice
                               to the executed load, ``ERR_ECC_UNCORR`` with the line's
                               address, ``EV_ECC_UNCORR``, then ``LDERR_POISON``
-``uncorr_snoop``              a peer read of a dirty read-set line reads the bad word: abort  fails: no abort, no
-                              no later than the snoop's SRSP, data with poison, notice, log,  notice
+``uncorr_snoop``              a peer read of a dirty read-set line reads the bad word: abort  passes
+                              no later than the snoop's SRSP, data with poison, notice, log,
                               then ``LDERR_POISON``
-``uncorr_victim``             the dirty read-set line is the only way outside the write set   fails: no abort
+``uncorr_victim``             the dirty read-set line is the only way outside the write set   passes
                               and a fill evicts it: abort, WriteBack with poison, notice,
                               log, then ``LDERR_POISON`` from the L2
-``uncorr_clean``              the first transactional store to a dirty line reads the bad     fails: no abort, no
-                              word for its WriteClean: abort, WriteClean with poison,         notice
+``uncorr_clean``              the first transactional store to a dirty line reads the bad     passes
+                              word for its WriteClean: abort, WriteClean with poison,
                               notice, log
-``uncorr_drain``              a plain partial store into the bad word of a read-set line:     fails: no abort, no
-                              abort, notice, log, then ``LDERR_POISON``                       notice
-``uncorr_write_set``          a second, partial transactional store into the bad word of a    fails: no abort, no
-                              W line: abort, notice, log, no poisoned data leaves, and the    notice
+``uncorr_drain``              a plain partial store into the bad word of a read-set line:     passes
+                              abort, notice, log, then ``LDERR_POISON``
+``uncorr_write_set``          a second, partial transactional store into the bad word of a    passes
+                              W line: abort, notice, log, no poisoned data leaves, and the
                               line then reads its data from before the transaction
-``uncorr_plain``              the scrub finds the bad word in a line outside the read and     fails: no notice
+``uncorr_plain``              the scrub finds the bad word in a line outside the read and     passes
                               write sets: no abort, notice, log, ``LDERR_POISON``, and the
                               transaction commits
 ``tag_copy_repair``           a parity flip in each tag copy in turn, found by port 0, port   passes
