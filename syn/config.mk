@@ -1,5 +1,5 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = tn_l1d
+export DESIGN_NAME ?= tn_l1d
 
 # Sources of the synthesis build, without the macros' simulation models
 export VERILOG_FILES        = $(foreach file,$(filter-out +%,$(shell cat $(DESIGN_DIR)/../rtl/tn_l1d_asap7.f)),\
@@ -32,3 +32,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
