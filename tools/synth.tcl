@@ -1,13 +1,14 @@
-# gatesyn script: tools/synth.tcl TOP RESET FILELIST SDC OUTDIR PLATFORM_DIR THREADS
-# Run from the repository root. The simulation models in the file list (files under a models/
+# gatesyn script: tools/synth.tcl TOP RESET FILELIST SDC OUTDIR PLATFORM_DIR THREADS [STAGES]
+# Run from the repository root. STAGES, if given, is the folder for the inner stages that guide
+# eqcheck; they do not change the netlist. The simulation models in the file list (files under a models/
 # folder) are left out, and each one named like a platform macro brings in that macro's Liberty
 # and LEF, so every macro instance is a black box taken from its Liberty cell.
 
-if {[llength $argv] != 7} {
-  puts stderr "usage: gatesyn tools/synth.tcl TOP RESET FILELIST SDC OUTDIR PLATFORM_DIR THREADS"
+if {[llength $argv] != 7 && [llength $argv] != 8} {
+  puts stderr "usage: gatesyn tools/synth.tcl TOP RESET FILELIST SDC OUTDIR PLATFORM_DIR THREADS \[STAGES\]"
   exit 2
 }
-lassign $argv top reset filelist sdc outdir platform threads
+lassign $argv top reset filelist sdc outdir platform threads stages
 
 # FILE LIST
 set includes {}
@@ -73,7 +74,11 @@ set_design_rules -no_loops -same_polarity
 set_thread_count $threads
 read_sdc $sdc
 
-synthesize
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # REPORTS
 file mkdir $outdir

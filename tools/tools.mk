@@ -38,8 +38,47 @@ synth:
 	  echo "synth: the clock is not met by the layout estimate (see $(BUILD)/syn/paths.rpt)"; exit 1; }
 
 # PLACE AND ROUTE
+# tn_l1d is over 300,000 cells, so each unit is synthesized as its own top and laid out apart,
+# by the stock OpenROAD-flow-scripts with laypnr in place of openroad, from syn/config.mk and
+# syn/tn_l1d.sdc. Every unit runs even if one fails; syn/check_layout.py judges each from the
+# flow's reports. Results go to build/pnr/<unit>/.
+PNR_UNITS ?= tn_txn tn_fabric tn_regs tn_snoop tn_conflict tn_data tn_wb tn_pf tn_mshr tn_lsu tn_tag
+PNR_CORES ?= 4
+PNR_BUILD := $(BUILD)/pnr
+UNIT      ?= tn_txn
+UNIT_DIR   = $(PNR_BUILD)/$(UNIT)
+UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(UNIT_DIR) \
+             NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+             SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/syn/$(UNIT).v
+
+.PHONY: pnr-unit
 pnr:
-	@echo "pnr: place and route is not set up yet (tools/README.rst)"; exit 1
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/check_layout.py --summary $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-unit:
+	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: no OpenROAD-flow-scripts at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; \
+	fi
+	rm -rf $(UNIT_DIR)
+	mkdir -p $(UNIT_DIR)/syn
+	@start=$$(date +%s); \
+	echo "pnr: $(UNIT): synthesis"; \
+	$(GATESYN) tools/synth.tcl $(UNIT) $(RESET) $(SYN_LIST) $(SDC) $(UNIT_DIR)/syn $(PLATFORM_DIR) \
+	  $(PNR_CORES) $(UNIT_DIR)/syn/stages > $(UNIT_DIR)/syn/synth.log 2>&1 || { \
+	  echo "pnr: $(UNIT): synthesis failed (see $(UNIT_DIR)/syn/synth.log)"; exit 1; }; \
+	echo "pnr: $(UNIT): layout"; \
+	$(UNIT_FLOW) > $(UNIT_DIR)/flow.log 2>&1 || { \
+	  echo "pnr: $(UNIT): the flow failed (see $(UNIT_DIR)/flow.log)"; \
+	  echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/wall_seconds; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(UNIT_DIR)/wall_seconds; \
+	echo "pnr: $(UNIT): $$(cat $(UNIT_DIR)/wall_seconds) s"
+	$(PYTHON) syn/check_layout.py $(UNIT_DIR)
 
 # TOOL VERSIONS
 .PHONY: tool-versions
