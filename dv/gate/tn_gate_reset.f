@@ -1,0 +1,2 @@
+-f dv/gate/tn_gate.f
+dv/gate/tn_gate_reset_tb.sv

@@ -1,0 +1,11 @@
+-f dv/gate/tn_gate.f
+dv/tb/tn_tb_pkg.sv
+dv/tb/tn_ref_model.sv
+dv/tb/tn_core_bfm.sv
+dv/tb/tn_l2_bfm.sv
+dv/tb/tn_peer_agent.sv
+dv/tb/tn_apb_bfm.sv
+dv/tb/tn_tb_cover.sv
+dv/tb/tn_tb_txn_tests.sv
+dv/tb/tn_tb_tests.sv
+dv/tb/tn_tb_top.sv
