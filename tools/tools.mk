@@ -80,6 +80,52 @@ pnr-unit:
 	echo "pnr: $(UNIT): $$(cat $(UNIT_DIR)/wall_seconds) s"
 	$(PYTHON) syn/check_layout.py $(UNIT_DIR)
 
+# EQUIVALENCE
+# eqcheck proves the routed netlist of each unit of make pnr equal to its RTL, with the stages of
+# that unit's synthesis as hints. Only exit 0 passes. Results go to build/equiv/<unit>/.
+EQ_UNITS ?= $(PNR_UNITS)
+
+.PHONY: equiv
+equiv:
+	@status=0; \
+	for unit in $(EQ_UNITS); do \
+	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) bash tools/equiv.sh $$unit $(PNR_BUILD)/$$unit \
+	    $(BUILD)/equiv/$$unit $(SYN_LIST) $(PLATFORM_DIR) || status=1; \
+	done; \
+	exit $$status
+
+# GATE-LEVEL SIMULATION
+# The netlist of make synth runs in Poppy from unknown values, zero delay, with the platform's
+# cell models and our macro models: the smoke test of the top-level testbench, and the reset
+# check of dv/gate. dv/gate/make_shell.py renames the netlist's top and wraps it in the RTL's
+# port types. A run passes on exit 0, TEST PASSED and no ERROR, FATAL or TEST FAILED line.
+GATE_BUILD  := $(BUILD)/gate
+CELL_MODELS  = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+               $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_SIM     = $(POPPY) sim -nospecify --timescale 1ns/1ps --threads 1 \
+               $(GATE_BUILD)/tn_l1d_gate.sv $(GATE_BUILD)/tn_l1d_netlist.v $(CELL_MODELS)
+GATE_RUNS   := smoke:tn_tb_top:dv/gate/tn_gate_smoke.f:11:+TEST=smoke+SEED=11 \
+               reset:tn_gate_reset_tb:dv/gate/tn_gate_reset.f:1:
+
+.PHONY: gate
+gate:
+	@if [ ! -f "$(BUILD)/syn/$(TOP).v" ]; then echo "gate: no netlist $(BUILD)/syn/$(TOP).v (run make synth)"; exit 1; fi
+	@if [ ! -f "$(PLATFORM_DIR)/verilog/stdcell/empty.v" ]; then echo "gate: no cell models in '$(PLATFORM_DIR)'"; exit 1; fi
+	mkdir -p $(GATE_BUILD)
+	$(PYTHON) dv/gate/make_shell.py --rtl rtl/top/$(TOP).sv --netlist $(BUILD)/syn/$(TOP).v \
+	  --shell-out $(GATE_BUILD)/tn_l1d_gate.sv --netlist-out $(GATE_BUILD)/tn_l1d_netlist.v
+	@status=0; \
+	for run in $(GATE_RUNS); do \
+	  IFS=: read -r name top list seed plusargs <<< "$$run"; \
+	  log=$(GATE_BUILD)/$$name.log; start=$$(date +%s); \
+	  echo "$(GATE_SIM) -f $$list --top $$top --seed $$seed $${plusargs//+/ +}"; \
+	  code=0; $(GATE_SIM) -f $$list --top $$top --seed $$seed $${plusargs//+/ +} > $$log 2>&1 || code=$$?; \
+	  if [ $$code -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -qE 'TEST FAILED|ERROR|FATAL' $$log; then \
+	    result=pass; else result=FAIL; status=1; fi; \
+	  echo "gate: $$name $$result (exit $$code, $$(( $$(date +%s) - start )) s, $$log)"; \
+	done; \
+	exit $$status
+
 # TOOL VERSIONS
 .PHONY: tool-versions
 tool-versions:
