@@ -30,8 +30,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# A unit laid out on its own has a couple of thousand port bits on a small die, so pins may take
+# every track of the pin layers instead of every second one.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
