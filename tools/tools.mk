@@ -1,4 +1,5 @@
-# Rules that run Poppy (test) and gatesyn (elab, synth), included by the top-level Makefile.
+# Rules that run Poppy (test, gate), gatesyn (elab, synth), laypnr (pnr) and eqcheck (equiv),
+# included by the top-level Makefile.
 
 POPPY        ?= poppy
 GATESYN      ?= gatesyn
@@ -45,7 +46,7 @@ synth:
 PNR_UNITS ?= tn_txn tn_fabric tn_regs tn_snoop tn_conflict tn_data tn_wb tn_pf tn_mshr tn_lsu tn_tag
 PNR_CORES ?= 4
 PNR_BUILD := $(BUILD)/pnr
-UNIT      ?= tn_txn
+UNIT      ?=
 UNIT_DIR   = $(PNR_BUILD)/$(UNIT)
 UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(UNIT_DIR) \
@@ -62,6 +63,7 @@ pnr:
 	exit $$status
 
 pnr-unit:
+	@if [ -z "$(UNIT)" ]; then echo "pnr-unit: name the unit, as in UNIT=tn_regs"; exit 1; fi
 	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: no OpenROAD-flow-scripts at '$(FLOW_HOME)' (set FLOW_HOME)"; exit 1; \
 	fi
