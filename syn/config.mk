@@ -20,7 +20,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-export MACRO_PLACE_HALO = 2 2
+# The macros' pins sit on M4 along their left edge. With a 2 um halo the router could not reach
+# them cleanly (thousands of spacing violations at those pins in tn_data), so the halo across
+# the macro is 5 um.
+export MACRO_PLACE_HALO = 5 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # CORNERS
@@ -32,7 +35,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # A unit laid out on its own has a couple of thousand port bits on a small die, so pins may take
 # every track of the pin layers instead of every second one.
+# tn_data is mostly its 80 macros, which with their halos do not fit a core at 40%.
+ifeq ($(DESIGN_NAME),tn_data)
+export CORE_UTILIZATION = 25
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY    = 0.60
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
