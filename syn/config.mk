@@ -46,8 +46,8 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # ROUTING
 # A clean unit converges within a few iterations. Where the router cannot clear the macros'
-# pins it would run all 64 iterations for hours, so it stops at 10 and the unit fails on DRC.
-export DETAILED_ROUTE_END_ITERATION = 10
+# pins it would run all 64 iterations for hours, so it stops at 12 and the unit fails on DRC.
+export DETAILED_ROUTE_END_ITERATION = 12
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
