@@ -20,9 +20,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-# The macros' pins sit on M4 along their left edge. With a 2 um halo the router could not reach
-# them cleanly (thousands of spacing violations at those pins in tn_data), so the halo across
-# the macro is 5 um.
+# The macros' pins sit on M4 along one edge, so the halo is wider across the macro than along
+# it. Note that neither this halo nor one of 2 um lets tn_data route clean: the router lands
+# vias on those pins next to the macro's M4 obstruction and leaves thousands of spacing faults.
 export MACRO_PLACE_HALO = 5 2
 export GDS_ALLOW_EMPTY  = fake.*
 
