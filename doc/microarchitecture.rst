@@ -80,7 +80,10 @@ and port 1 merges.
 ``mshr_done_i`` pulses when an MSHR's last beat lands, naming the fill buffer
 slot that now holds the line. Every load waiting on the MSHR then waits on the
 slot. ``slot_ready_i`` pulses when the slot's line has been installed (or, for
-an uncached read, when its data is in the slot). The table then replays every
+an uncached read, when its data is in the slot). For a fill it comes in the
+cycle of ``inst_done_o``, which is also the cycle of the tag write, unless an
+earlier announcement is still queued. In that case the slot waits in
+``SL_READY`` and is announced from a register, one slot a cycle. The table then replays every
 load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
 for every ``slot_ready_i``, after the last of those replays has passed C1 (at
 once if none waited). Only then does tn_mshr send the fill acknowledgement and
@@ -95,6 +98,56 @@ never declined. It may take a read-set way, or a write-set way after a capacity
 abort. A load that joins in the cycle of the M1 decision or later is too late.
 It is replayed at ``slot_ready_i`` like any other waiting load, and if the fill
 was declined it misses again.
+
+Prefetcher
+----------
+
+tn_pf takes one training a cycle from each load pipe in C3 and sends one probe a
+cycle into the M pipe. Only a core load's first issue trains it, whatever the
+answer (HIT, MISS or REPLAY). The load tracking table marks an LQ id when its
+load is told to replay and clears the mark at the next other answer, at retire
+and at squash. We train this way because loads that replay while the MSHRs are
+full come back long after younger ones, and a stride table trained on them sees
+no stride at all.
+
+Each stride entry holds the last line, the stride, a 2-bit confidence, the
+number of strides already proposed past the last line (``ahead``) and the page
+offset of the farthest of them (``front``). A training proposes new lines
+continuing from ``front``, at most ``DEGREE`` of them, until ``ahead`` reaches
+the entry's distance:
+
+========== ===========================================================
+confidence distance
+========== ===========================================================
+0, 1       nothing proposed
+2          ``DEGREE``
+3          ``PF_CTRL.DISTANCE``, and never below ``DEGREE``
+========== ===========================================================
+
+While the throttle holds the degree at 1 inside a transaction, the distance is 1
+too. Proposed lines stay in the page of the training line, and a step into the
+next page clears ``ahead``.
+
+A confident entry with a stride of one line is trained differently, because
+replayed loads still reach it out of order when a demand miss has to wait:
+
+- a step forward of any length is a match, and ``ahead`` drops by its length;
+- a step back is ignored;
+- a training more than a stride field (64 lines) away is a strike, and only the
+  fourth strike in a row lowers the confidence, so a load that waited long does
+  not end the stream but a new stream elsewhere is still learnt.
+
+A next-line candidate is dropped when a stride entry in the same cycle covers
+that line, either with a new proposal or with one made before.
+
+Note that a loop that starts again less than 64 lines behind a confident
+unit-stride entry is not learnt until it passes the entry's last line, because
+its trainings are steps back.
+
+A probe that finds no free prefetch MSHR at allocation is dropped, and its line
+is not proposed again. A distance far beyond what eight prefetch MSHRs can hold
+therefore wastes probes. The reset value of ``DISTANCE`` (8) was chosen by
+running ``stream_bw`` with distances from 5 to 20.
 
 Stores
 ------
@@ -180,6 +233,9 @@ install       tag write to all four copies, state and pseudo-LRU write,
               ``inst_done_o``
 ============  ===================================================================
 
+tn_tag_mpipe holds M0, the retry buffer and the stages from M3 to the install.
+tn_tag_mevict holds M1 and M2.
+
 ``evict_o`` pulses once per eviction, after M2 and before the install's
 ``inst_done_o``, with the victim's address, state and (for a dirty victim) data.
 tn_wb allocates on it: a WriteBack for a dirty victim (keep-sharer when R), a
@@ -227,3 +283,81 @@ victim was chosen first, in M1, so the line does not enter the read set, a
 transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
+
+Errors found by the S and M pipes
+---------------------------------
+
+An S pipe operation that reads rows learns of a double-bit error in S6, from
+the flags that ``prd_rsp_i`` gave in S4 and S5. A dirty victim's second row
+arrives in M5, so the M pipe learns of it there. tn_tag then does three things
+in that cycle:
+
+* ``err_o`` logs ``ERR_ECC_UNCORR`` with the line address.
+* ``abort_o`` requests cause uncorrectable when ``txn_i.active`` is high and
+  the line is R or W. The same port carries the abort of a read-set or
+  write-set line whose tag was lost.
+* For an S pipe line that stays present, the S pipe writes the poison bit and
+  ``p_loss_o`` names the line to tn_lsu.
+
+The R and W bits that decide the abort are those of the effective state read
+in S1, or at the eviction point M2 for a victim. One tn_tag_rwtrack per pipe
+carries them down to the error check and updates them every stage: a retire
+of the line sets R, and a commit or abort pulse clears R and W. A retire in
+the S6 or M5 cycle itself is counted too, which orders it before the error. A
+transactional drain counts as W from S1, because it sets W in S5. A victim is
+invalid from M2 on, so only the pulses can change its bits after that.
+
+tn_lsu treats ``p_loss_o`` like ``s_loss_o`` in the cycle it is high: every
+executed entry of the line becomes noticed, and loads in C1 to C3 that read the
+line are noticed. It needs no match a cycle later, because the poison is
+written at the end of the same cycle and a load in C1 after that reads the
+poisoned state and returns ERROR. ``s_loss_o`` and ``p_loss_o`` can name
+different lines in one cycle, so they are separate ports.
+
+A snoop's outcome leaves S6 on ``snp_done_o`` in the cycle of the abort
+request. tn_txn decides the abort in that cycle and answers in the next, and
+the snoop's SRSP cannot leave tn_snoop before the next cycle either.
+
+Events
+------
+
+Every unit drives ``ev_o`` (``ev_vec_t``), which holds for each ``event_e``
+kind the number of events that the unit saw in the cycle, as an ``ev_cnt_t``
+of ``EvCntW`` bits. A unit does not merge two events of one kind. The top
+adds the ten ``ev_o`` vectors kind by kind, and tn_regs registers the sum
+before it adds each count to its 32-bit counter. Most kinds have one source,
+so the sum is a wire for them, and the widest step is one 32-bit add of a
+7-bit count per counter.
+
+==============  ==============================================================  ============
+unit            events                                                          most a cycle
+==============  ==============================================================  ============
+tn_lsu          hits and misses per port, ``EV_ST_ACCEPT``                      1
+tn_lsu          replays by cause, one per REPLAY response                       2
+tn_lsu          ``EV_NOTICE``, one per LQ id in ``ntc_mask_o``                  64
+tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     7
+                busy LQ ids)
+tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
+                uncached transactional accesses and noticed retires
+tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  2
+tn_txn          begins, commits, aborts by cause                                1
+tn_tag          fills, tag repairs, snoops by type                              1
+tn_tag          ``EV_PF_USEFUL``, one per line whose P bit a demand hit clears  2
+tn_data         ``EV_ECC_CORR`` and ``EV_ECC_UNCORR``, one per read             4
+tn_conflict     ``EV_SIG_HIT``, one per lookup that hits                        2
+tn_conflict     signature inserts, ``EV_SNP_SPEC_SAFE``, stale conflicts        1
+tn_wb           WriteBacks and WriteCleans                                      1
+tn_snoop        snoop responses with data                                       1
+tn_pf           prefetch probes                                                 1
+tn_fabric       ``EV_BAD_FABRIC``, one per bad message or credit return         6
+tn_mshr         none
+==============  ==============================================================  ============
+
+``ev_max`` in ``tn_pkg`` gives the bound of each kind summed over the units,
+and tn_regs asserts it on its input. tn_lsu asserts that the replay counts
+together stay within the two ports, tn_data that the two ECC counts stay within
+its four readers, and tn_conflict and tn_tag assert their bounds of two.
+
+Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
+from their pipe stage registers and the prefetch probe handshake. Either way
+an event reaches its counter two or three cycles after it is decided.

@@ -462,14 +462,14 @@ module tn_tb_tests
     counter(EV_RPL_MSHR_FULL, ev_mshr);
     counter(EV_RPL_MERGE_FULL, ev_merge);
     counter(EV_RPL_SMB, ev_smb);
-    check(ev_bank == `CORE.replay_cycles[RPL_BANK], $sformatf("EV_RPL_BANK %0d, responses %0d", ev_bank,
-                                                             `CORE.replay_cycles[RPL_BANK]));
-    check(ev_mshr == `CORE.replay_cycles[RPL_MSHR_FULL], $sformatf("EV_RPL_MSHR_FULL %0d, responses %0d", ev_mshr,
-                                                                  `CORE.replay_cycles[RPL_MSHR_FULL]));
-    check(ev_merge == `CORE.replay_cycles[RPL_MERGE_FULL], $sformatf("EV_RPL_MERGE_FULL %0d, responses %0d",
-                                                                    ev_merge, `CORE.replay_cycles[RPL_MERGE_FULL]));
-    check(ev_smb == `CORE.replay_cycles[RPL_SMB], $sformatf("EV_RPL_SMB %0d, responses %0d", ev_smb,
-                                                           `CORE.replay_cycles[RPL_SMB]));
+    check(ev_bank == `CORE.replay_count[RPL_BANK], $sformatf("EV_RPL_BANK %0d, responses %0d", ev_bank,
+                                                             `CORE.replay_count[RPL_BANK]));
+    check(ev_mshr == `CORE.replay_count[RPL_MSHR_FULL], $sformatf("EV_RPL_MSHR_FULL %0d, responses %0d", ev_mshr,
+                                                                  `CORE.replay_count[RPL_MSHR_FULL]));
+    check(ev_merge == `CORE.replay_count[RPL_MERGE_FULL], $sformatf("EV_RPL_MERGE_FULL %0d, responses %0d",
+                                                                    ev_merge, `CORE.replay_count[RPL_MERGE_FULL]));
+    check(ev_smb == `CORE.replay_count[RPL_SMB], $sformatf("EV_RPL_SMB %0d, responses %0d", ev_smb,
+                                                           `CORE.replay_count[RPL_SMB]));
   endtask
 
   // A dirty victim sits in the writeback buffer; a miss to it replays
@@ -1036,10 +1036,10 @@ module tn_tb_tests
         start = cycle;
         bytes_start = `L2.fill_bytes;
       end
-      // An MSHR frees at its last beat while its loads still wait for the install,
-      // so the core keeps 24 loads outstanding to hold all 16 demand MSHRs busy.
-      if (`CORE.in_flight() < 24 && `CORE.free_count() > 4) begin
-        void'(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400));
+      // The core keeps every LQ id it has free in flight, up to all 64
+      if (`CORE.free_count() > 0) begin
+        check(`CORE.load(next % 2, 48'h10_0000_0000 + 64 * next, SIZE_8, 0, 0, 0, 48'h400) >= 0,
+              "stream load found no free LQ id");
         next++;
       end
       @(posedge clk_i);
@@ -1240,14 +1240,18 @@ module tn_tb_tests
     wait_quiet();
     reg_write(RegErrInj, 32'h0);
 
-    // Port 0 reads tag copy 0: one REPLAY with RPL_TAG, then HIT
+    // Port 0 reads tag copy 0: REPLAY with RPL_TAG until the repair has written the tag, then HIT
     rpl_before = `CORE.replay_count;
     timed_load(0, addr_of(lines[3]) + 8, tag);
     expect_hit(tag, addr_of(lines[3]) + 8, 0, 0, "load through the bad tag");
     foreach (rpl_before[c])
-      check(`CORE.replay_count[c] - rpl_before[c] == (c == int'(RPL_TAG) ? 1 : 0),
-            $sformatf("load through the bad tag: %0d replays with cause %0d, expected %0d",
-                      `CORE.replay_count[c] - rpl_before[c], c, c == int'(RPL_TAG) ? 1 : 0));
+      if (c == int'(RPL_TAG))
+        check(`CORE.replay_count[c] - rpl_before[c] >= 1,
+              "load through the bad tag: no RPL_TAG replay");
+      else
+        check(`CORE.replay_count[c] == rpl_before[c],
+              $sformatf("load through the bad tag: %0d replays with cause %0d, expected none",
+                        `CORE.replay_count[c] - rpl_before[c], c));
     wait_quiet();
     counter(EV_TAG_REPAIR, repairs);
     check(repairs - repairs_before == 1, $sformatf("EV_TAG_REPAIR moved by %0d, expected 1",
@@ -1285,7 +1289,7 @@ module tn_tb_tests
 
     // Reset values
     reg_expect(RegCtrl, 32'h0000_0001, "CTRL after reset");
-    reg_expect(RegPfCtrl, 32'h0008_0443, "PF_CTRL after reset");
+    reg_expect(RegPfCtrl, 32'h0808_0443, "PF_CTRL after reset");
     reg_expect(RegErrInj, 32'h0, "ERR_INJ after reset");
     reg_expect(RegTxnStatus, 32'h0, "TXN_STATUS after reset");
     reg_expect(RegStStatus, 32'h0000_0001, "ST_STATUS after reset");
@@ -1310,10 +1314,10 @@ module tn_tb_tests
     reg_expect(RegCtrl, 32'h0, "CTRL written with SCRUB_EN clear");
     reg_write(RegCtrl, 32'h1);
     reg_write(RegPfCtrl, 32'hffff_ffff);
-    reg_expect(RegPfCtrl, 32'h001f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
+    reg_expect(RegPfCtrl, 32'h1f1f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
     reg_write(RegPfCtrl, 32'h0008_0403);
-    reg_expect(RegPfCtrl, 32'h0008_0413, "PF_CTRL written with DEGREE 0 (stores 1)");
-    reg_write(RegPfCtrl, 32'h0008_0443);
+    reg_expect(RegPfCtrl, 32'h0108_0413, "PF_CTRL written with DEGREE and DISTANCE 0 (each stores 1)");
+    reg_write(RegPfCtrl, 32'h0808_0443);
     reg_write(RegErrInj, 32'hffff_ffec);
     reg_expect(RegErrInj, 32'h0, "ERR_INJ written with every unlisted bit");
     reg_write(RegIrqEnable, 32'hffff_ffff);

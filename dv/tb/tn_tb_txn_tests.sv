@@ -598,55 +598,75 @@ module tn_tb_txn_tests
     check(commits != 0, "no random transaction committed");
   endtask
 
-  // Peers write only lines this core touched by prefetch or wrong-path loads
+  // Peers write only lines this core touched by prefetch or wrong-path loads. Each round reads
+  // 16 lines in a transaction, whose next lines the prefetcher fetches, and sends 96 wrong-path
+  // loads to other lines. Every touched line that the L2 lists for this L1 is then written once by
+  // a peer, and each SnpInvalid sent while the transaction runs counts.
   task automatic test_spurious_abort();
-    line_addr_t touched[$];
-    int unsigned snoops_before;
-    int unsigned aborts_before;
+    localparam int unsigned Target = 10000;
     int unsigned snoops;
     int unsigned aborted;
+    int unsigned rounds;
     txn_rsp_t rsp;
     real rate;
     snoops = 0;
     aborted = 0;
-    for (int round = 0; round < 30 && snoops < 1200; round++) begin
+    rounds = 0;
+    `L2.latency_min = 15;
+    `L2.latency_max = 20;
+    `L2.send_stall_pct = 0;
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 4;
+    `CORE.squash_delay_max = 4;
+    for (int round = 0; round < 400 && snoops < Target; round++) begin
       int unsigned mark;
       line_addr_t own[$];
-      touched.delete();
-      own.delete();
+      line_addr_t candidates[$];
+      line_addr_t touched[$];
+      int unsigned tags[$];
+      rounds++;
       mark = `CORE.txn_log.size();
       tbegin();
-      for (int i = 0; i < 24; i++) begin
-        line_addr_t line;
-        ld_kind_e kind;
-        line = make_line(50000 + 64 * round + 4 * i, (round * 8 + i * 2) % NumSets);
-        own.push_back(line);
-        txn_load(i % 2, addr_of(line), kind);
-        touched.push_back(line + 1);  // next-line prefetch
-        void'(`CORE.load(i % 2, addr_of(make_line(60000 + 64 * round + i, (round * 8 + i * 2 + 64) % NumSets)),
-                         SIZE_8, 1, 0, 1));
-        touched.push_back(make_line(60000 + 64 * round + i, (round * 8 + i * 2 + 64) % NumSets));
+      for (int i = 0; i < 16; i++) begin
+        own.push_back(make_line(50000 + round, 8 * i));
+        candidates.push_back(make_line(50000 + round, 8 * i + 1));  // next-line prefetch
+        for (int k = 0; k < 6; k++) candidates.push_back(make_line(60000 + round, 8 * i + 2 + k));
       end
-      `T.cycles(100);
-      snoops_before = `L2.snoops_sent[1];
-      for (int w = 0; w < 70; w++) begin
-        void'(`L2.submit(OP_PEER_WRITE, 1 + w % 3, touched[rnd(touched.size())], '1, rand_line()));
-        `T.cycles(rnd_range(2, 6));
+      for (int i = 0; i < 16; i++) begin
+        while (`CORE.free_count() < 10) @(posedge clk_i);
+        void'(`CORE.load(i % 2, addr_of(own[i]), SIZE_8, 1));
+        for (int k = 0; k < 6; k++)
+          void'(`CORE.load(k % 2, addr_of(candidates[7 * i + 1 + k]), SIZE_8, 1, 0, 1));
+        @(posedge clk_i);
       end
       `T.wait_quiet();
-      snoops += `L2.snoops_sent[1] - snoops_before;
+      foreach (candidates[i])
+        if (`L2.dut_of(candidates[i]) != MESI_I && `L2.fill_installed.exists(candidates[i]) &&
+            `L2.fill_installed[candidates[i]])
+          touched.push_back(candidates[i]);
+      foreach (touched[i]) begin
+        tags.push_back(`L2.submit(OP_PEER_WRITE, 1 + i % 3, touched[i], '1, rand_line()));
+        `L2.ops[`L2.ops.size() - 1].ready = cycle + i / 4;
+      end
+      while (`L2.busy_ops() != 0) begin
+        @(posedge clk_i);
+        if (tn_tb_top.snp_valid && tn_tb_top.snp.op == SNP_INVALID && !tn_tb_top.snp.evict &&
+            tn_ref_model::txn_active)
+          snoops++;
+      end
+      `T.wait_quiet();
       if (aborted_since(mark)) aborted++;
       else begin
         tend(rsp);
         if (rsp.kind != TRSP_COMMIT) aborted++;
       end
-      `T.cycles(20);
+      `T.cycles(10);
     end
     rate = snoops == 0 ? 1.0 : real'(aborted) / real'(snoops);
     `T.figure("spurious_abort_rate", rate, 0.001);
-    note($sformatf("%0d snoops to prefetched or wrong-path lines, %0d aborts", snoops, aborted));
-    check(snoops >= 1000, $sformatf("only %0d snoops reached lines touched by prefetch or wrong-path loads", snoops));
-    check(rate < 0.001, $sformatf("spurious abort rate %0.4f, target below 0.001", rate));
+    note($sformatf("%0d rounds, %0d snoops to prefetched or wrong-path lines, %0d aborts", rounds, snoops, aborted));
+    check(snoops >= Target, $sformatf("only %0d snoops reached lines touched by prefetch or wrong-path loads", snoops));
+    check(rate < 0.001, $sformatf("spurious abort rate %0.5f, target below 0.001", rate));
   endtask
 
   // Read sets of n lines evicted into the signature; peers write lines never read
@@ -1155,9 +1175,17 @@ module tn_tb_txn_tests
     end
   endtask
 
-  // X is M after a commit, with the WriteClean of its older data held in the L2. A peer reads X, X
-  // then leaves as the only read-set way of a full set, and the L2 evicts it.
+  // X is M after a commit while the WriteClean of its older data waits in the L2, so the
+  // writeback buffer holds old data and the cache the newest copy. A peer read, and in a second
+  // round a peer write, snoops X then, and the data must be the committed data of the cache. An
+  // eviction of X would leave only the old data for a snoop, but a line with a writeback entry
+  // is never evicted, so the first round checks that a fill which can only take X's way waits
+  // for the write acknowledgement.
   task automatic test_old_buffer_data();
+    for (int round = 0; round < 2; round++) old_buffer_round(round);
+  endtask
+
+  task automatic old_buffer_round(int unsigned round);
     line_addr_t lines[$];
     line_addr_t target;
     line_addr_t other;
@@ -1166,14 +1194,15 @@ module tn_tb_txn_tests
     int unsigned snoop_data;
     int unsigned dropped;
     int unsigned tag;
+    int fill;
     bit held;
     ld_kind_e kind;
     logic [63:0] data;
     txn_rsp_t rsp;
     reg_pf_off();
-    target = make_line(38400, 104);
-    other = make_line(38410, 104);
-    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38401 + i, 104));
+    target = make_line(38400 + 20 * round, 104 + round);
+    other = make_line(38410 + 20 * round, 104 + round);
+    for (int i = 0; i < NumWays - 1; i++) lines.push_back(make_line(38401 + 20 * round + i, 104 + round));
     `T.sweep({target});
     `T.st(addr_of(target) + 8, 8'hff);
     `T.wait_quiet();
@@ -1190,42 +1219,60 @@ module tn_tb_txn_tests
     held = 0;
     start = cycle;
     while (!held && cycle - start < 500) begin
-      foreach (`L2.ops[i])
-        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_CLEAN && line_of(`L2.ops[i].addr) == target)
-          held = 1;
+      held = writeclean_waiting(target);
       @(posedge clk_i);
     end
     check(held, "no WriteClean of X reached the L2");
 
-    // Peer read: the committed data leaves with the SnpShared response
+    // The snoop meets the old data in the buffer and the new data in the cache
     snoop_data = `L2.snoop_data;
-    tag = `L2.submit(OP_PEER_READ, 1, target, '0, '0);
-    start = cycle;
-    while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
-    check(`L2.op_done(tag), "the peer read of X did not finish");
-    check(`L2.snoop_data == snoop_data + 1, "the SnpShared to X was answered without data");
-
-    // X leaves as the only R way of its set, then the L2 evicts it
-    tbegin();
-    `T.load_wait(0, addr_of(target), SIZE_8, kind, data, 1);
-    foreach (lines[i]) `T.st(addr_of(lines[i]) + 24, 8'hff, 1);
-    settle(80);
-    `T.counter(EV_SIG_INSERT, inserts_before);
-    `T.load_wait(1, addr_of(other), SIZE_8, kind, data);
-    `T.counter(EV_SIG_INSERT, inserts_after);
-    check(inserts_after == inserts_before + 1, "X did not leave into the signature");
     dropped = `L2.writes_dropped;
-    tag = `L2.submit(OP_EVICT, 0, target, '0, '0);
+    tag = `L2.submit(round == 0 ? OP_PEER_READ : OP_PEER_WRITE, 1, target, 64'h00ff_0000_0000_0000, rand_line());
     start = cycle;
     while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
-    check(`L2.op_done(tag), "the L2 eviction of X did not finish");
-    expect_abort(CAUSE_CAPACITY);
+    check(`L2.op_done(tag), "the peer operation on X did not finish");
+    check(`L2.snoop_data == snoop_data + 1, "the snoop of X was answered without data");
+    check(writeclean_waiting(target), "the WriteClean of X left the L2 before the snoop was answered");
+    check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
 
-    // The held WriteClean is dropped, and the L2 keeps the committed data
+    if (round == 0) begin
+      // X is the only way outside the write set, so the fill can only take X's way
+      tbegin();
+      `T.load_wait(0, addr_of(target), SIZE_8, kind, data, 1);
+      foreach (lines[i]) `T.st(addr_of(lines[i]) + 24, 8'hff, 1);
+      settle(80);
+      `T.counter(EV_SIG_INSERT, inserts_before);
+      fill = `CORE.load(1, addr_of(other), SIZE_8);
+      `T.cycles(300);
+      check(!`CORE.result_ready(fill), "a fill evicted X while its WriteClean was outstanding");
+      check(writeclean_waiting(target), "the WriteClean of X was answered while held");
+      `T.load_wait(0, addr_of(target) + 8, SIZE_8, kind, data);
+      check(kind == LD_HIT, $sformatf("a load of X answered %s while its WriteClean was outstanding", kind.name()));
+      `T.counter(EV_SIG_INSERT, inserts_after);
+      check(inserts_after == inserts_before, "X went into the signature while its WriteClean was outstanding");
+
+      // Released, the WriteClean is dropped and X leaves
+      `L2.hold_writes = 0;
+      start = cycle;
+      while (!`CORE.result_ready(fill) && cycle - start < 2000) @(posedge clk_i);
+      check(`CORE.result_ready(fill) && `CORE.result_kind[fill] == LD_HIT,
+            "the fill did not complete after the write acknowledgement");
+      `T.counter(EV_SIG_INSERT, inserts_after);
+      check(inserts_after == inserts_before + 1, "X did not leave into the signature after the acknowledgement");
+
+      // The L2 evicts X, which is absent with no writeback entry
+      snoop_data = `L2.snoop_data;
+      tag = `L2.submit(OP_EVICT, 0, target, '0, '0);
+      start = cycle;
+      while (!`L2.op_done(tag) && cycle - start < 1000) @(posedge clk_i);
+      check(`L2.op_done(tag), "the L2 eviction of X did not finish");
+      expect_abort(CAUSE_CAPACITY);
+      check(`L2.snoop_data == snoop_data, "the eviction snoop of an absent X was answered with data");
+    end
     `L2.hold_writes = 0;
     `L2.grant_shared_pct = 30;
     `T.wait_quiet();
-    check(`L2.writes_dropped == dropped + 1, "the WriteClean of X was not dropped");
+    check(`L2.writes_dropped == dropped + 1, "the WriteClean of X was not dropped after a snoop took ownership");
     check(`L2.line_data(target) == tn_ref_model::global_line(target), "the L2 image of X differs from the model");
     `T.sweep({target, other});
     `T.sweep(lines);

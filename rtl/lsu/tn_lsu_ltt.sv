@@ -11,6 +11,7 @@ module tn_lsu_ltt
     input  ltt_wr_t     [NumLdPorts-1:0]              wr_i,
     output ltt_replay_t [NumLdPorts-1:0]              replay_o,
     output logic        [NumLdPorts-1:0]              replay_stale_o,
+    output logic        [NumLdPorts-1:0]              wr_first_o,      // first issue of the load
     input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
     input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
 
@@ -20,7 +21,7 @@ module tn_lsu_ltt
     input  logic                                 sq_valid_i,
     input  logic      [  LqDepth-1:0]            sq_mask_i,
     output line_ref_t [NumRetire-1:0]            ret_rset_o,
-    output logic                                 noticed_retire_o,
+    output logic      [NumRetire-1:0]            noticed_retire_o,
 
     // FILLS
     input  mshr_done_t mshr_done_i,
@@ -30,13 +31,14 @@ module tn_lsu_ltt
     // NOTICES
     input  line_ref_t               s_loss_i,
     input  line_ref_t               m_loss_i,
+    input  line_ref_t               p_loss_i,
     output logic                    ntc_valid_o,
     output logic      [LqDepth-1:0] ntc_mask_o,
 
     // STATUS
-    input  logic     txn_active_i,
-    output logic     bad_o,
-    output err_rep_t err_o
+    input  logic                                txn_active_i,
+    output logic     [NumRetire+NumLdPorts-1:0] bad_o,
+    output err_rep_t                            err_o
 );
 
   `include "tn_assert.svh"
@@ -118,6 +120,30 @@ module tn_lsu_ltt
     end
   end
 
+  // FIRST ISSUE
+  // A core load told to replay comes back later, out of order with younger loads, so only its
+  // first issue trains the prefetcher. The mark clears when the load is answered otherwise.
+  logic [LqDepth-1:0] bounced_d, bounced_q;
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      wr_first_o[p] = !bounced_q[wr_i[p].lq_id];
+    end
+  end
+
+  always_comb begin
+    bounced_d = bounced_q;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid && !wr_i[p].replay) begin
+        bounced_d[wr_i[p].lq_id] = (wr_i[p].kind == LWR_KEEP);
+      end
+    end
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) bounced_d[ret_lq_id_i[k]] = 1'b0;
+    end
+    if (sq_valid_i) bounced_d = bounced_d & ~sq_mask_i;
+  end
+
   // SLOT DONE
   logic [FbDepth-1:0] slot_pending;
   logic [FbDepth-1:0] slot_clear;
@@ -187,7 +213,7 @@ module tn_lsu_ltt
     end
   end
 
-  assign noticed_retire_o = |ret_noticed;
+  assign noticed_retire_o = ret_noticed;
 
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;
@@ -217,6 +243,8 @@ module tn_lsu_ltt
                   s_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
               ) || loss_hit(
                   m_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
+              ) || loss_hit(
+                  p_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
               ))) begin
             entry_d[i].state = LTT_NOTICED;
             ntc_mask_d[i]    = 1'b1;
@@ -333,7 +361,7 @@ module tn_lsu_ltt
     end
   end
 
-  assign bad_o = |ret_free || |wr_busy;
+  assign bad_o = {ret_free, wr_busy};
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,6 +371,7 @@ module tn_lsu_ltt
       holdoff_q   <= '0;
       installed_q <= '0;
       armed_q     <= '0;
+      bounced_q   <= '0;
       ntc_valid_q <= 1'b0;
       ntc_mask_q  <= '0;
     end else begin
@@ -351,6 +380,7 @@ module tn_lsu_ltt
       holdoff_q   <= holdoff_d;
       installed_q <= installed_d;
       armed_q     <= armed_d;
+      bounced_q   <= bounced_d;
       ntc_valid_q <= ntc_valid_d;
       ntc_mask_q  <= ntc_mask_d;
     end
@@ -371,7 +401,7 @@ module tn_lsu_ltt
   `TN_ASSERT_NEVER(RsetWithoutTxn_A, |{ret_rset_o[0].valid, ret_rset_o[1].valid} && !txn_active_i)
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
-  `TN_COVER(NoticedRetire_C, noticed_retire_o)
+  `TN_COVER(NoticedRetire_C, |noticed_retire_o)
   `TN_COVER(EvictAtRetire_C, |ret_lost)
 
 endmodule

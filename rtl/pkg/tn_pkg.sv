@@ -76,6 +76,7 @@ package tn_pkg;
   localparam int unsigned PfQDepth = 8;
   localparam int unsigned PageLineW = 6;  // 4 KiB page = 64 lines
   localparam int unsigned PfStrideW = PageLineW + 1;  // signed stride in lines, within a page
+  localparam int unsigned PfDistW = 5;  // stride multiples kept proposed, up to 31
 
   // APB AND COUNTERS
   localparam int unsigned ApbAddrW = 12;
@@ -141,6 +142,15 @@ package tn_pkg;
       end
     end
     return index;
+  endfunction
+
+  // An index past the last MSHR selects none
+  function automatic logic [NumMshr-1:0] mshr_onehot(logic [MshrIdW-1:0] index);
+    logic [NumMshr-1:0] onehot;
+    for (int m = 0; m < NumMshr; m++) begin
+      onehot[m] = (index == MshrIdW'(m));
+    end
+    return onehot;
   endfunction
 
   function automatic logic [FbIdW-1:0] slot_index(logic [FbDepth-1:0] onehot);
@@ -651,6 +661,7 @@ package tn_pkg;
     logic             pf_nextline;
     logic             pf_stride;
     logic [2:0]       pf_degree;    // 1 to 4
+    logic [PfDistW-1:0] pf_distance;  // 1 to 31
     logic [HistW-1:0] pf_thr_low;   // aborts in 16 above which the degree drops to 1
     logic [HistW-1:0] pf_thr_high;  // aborts in 16 above which prefetching stops
     logic             scrub_en;
@@ -744,6 +755,28 @@ package tn_pkg;
     EV_COUNT
   } event_e;
 
-  typedef logic [EV_COUNT-1:0] ev_vec_t;
+  // A unit reports how many events of each kind it saw in a cycle, and the top sums the
+  // units. A notice can name every LQ id at once, which sets the width.
+  localparam int unsigned EvCntW = $clog2(LqDepth + 1);
+  localparam int unsigned NumFabChannels = 6;
+
+  typedef logic [EvCntW-1:0] ev_cnt_t;
+  typedef ev_cnt_t [EV_COUNT-1:0] ev_vec_t;
+
+  // Most events of one kind in one cycle, summed over the units
+  function automatic int unsigned ev_max(event_e ev);
+    unique case (ev)
+      EV_RPL_BANK, EV_RPL_INSTALL, EV_RPL_SMB, EV_RPL_WB, EV_RPL_MSHR_FULL, EV_RPL_MERGE_FULL,
+          EV_RPL_TAG, EV_PF_USEFUL:
+      return NumLdPorts;
+      EV_SIG_HIT: return 2;  // one snoop lookup and one install lookup
+      EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads
+      EV_BAD_FABRIC: return NumFabChannels;
+      EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
+      EV_BAD_TXN: return NumRetire + NumLdPorts + 3;
+      EV_NOTICE: return LqDepth;
+      default: return 1;
+    endcase
+  endfunction
 
 endpackage

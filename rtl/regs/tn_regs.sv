@@ -59,6 +59,7 @@ module tn_regs
       pf_nextline: 1'b1,
       pf_stride: 1'b1,
       pf_degree: 3'd4,
+      pf_distance: PfDistW'(8),
       pf_thr_low: HistW'(4),
       pf_thr_high: HistW'(8),
       scrub_en: 1'b1,
@@ -68,8 +69,8 @@ module tn_regs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{pwdata_i[31:21], pwdata_i[15:13], pwdata_i[7], pwdata_i[3:2],
-                           txn_i.commit_q, txn_i.abort_q};
+  assign unused_inputs = ^{pwdata_i[31:29], pwdata_i[23:21], pwdata_i[15:13], pwdata_i[7],
+                           pwdata_i[3:2], txn_i.commit_q, txn_i.abort_q};
 
   // APB PHASES
   // Read data and the address check are taken in the setup phase, so the access phase drives
@@ -139,6 +140,7 @@ module tn_regs
         cfg_q.pf_degree   <= degree_wr;
         cfg_q.pf_thr_low  <= pwdata_i[8+:HistW];
         cfg_q.pf_thr_high <= pwdata_i[16+:HistW];
+        cfg_q.pf_distance <= (pwdata_i[24+:PfDistW] == '0) ? PfDistW'(1) : pwdata_i[24+:PfDistW];
       end
       if (wr_err_inj) begin
         cfg_q.inj_data <= pwdata_i[1:0];
@@ -217,9 +219,10 @@ module tn_regs
   end
 
   // EVENT COUNTERS
-  // Events are registered once here, because they arrive as a wide OR of every unit.
+  // Events are registered once here, because they arrive as a sum over every unit.
   ev_vec_t                          ev_q;
   logic    [EV_COUNT-1:0][CntW-1:0] cnt_q;
+  logic    [EV_COUNT-1:0][  CntW:0] cnt_sum;
   logic    [EV_COUNT-1:0]           cnt_wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,15 +234,16 @@ module tn_regs
   end
 
   for (genvar index = 0; index < EV_COUNT; index++) begin : gen_cnt
-    assign cnt_wrap[index] = ev_q[index] && (cnt_q[index] == '1) && !wr_cnt[index];
+    assign cnt_sum[index]  = {1'b0, cnt_q[index]} + (CntW + 1)'(ev_q[index]);
+    assign cnt_wrap[index] = cnt_sum[index][CntW] && !wr_cnt[index];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cnt_q[index] <= '0;
       end else if (wr_cnt[index]) begin
         cnt_q[index] <= CntW'(ev_q[index]);
-      end else if (ev_q[index]) begin
-        cnt_q[index] <= cnt_q[index] + 1'b1;
+      end else if (ev_q[index] != '0) begin
+        cnt_q[index] <= cnt_sum[index][CntW-1:0];
       end
     end
   end
@@ -291,6 +295,7 @@ module tn_regs
           rdata[6:4]       = cfg_q.pf_degree;
           rdata[8+:HistW]  = cfg_q.pf_thr_low;
           rdata[16+:HistW] = cfg_q.pf_thr_high;
+          rdata[24+:PfDistW] = cfg_q.pf_distance;
         end
         AddrErrInj: begin
           rdata[1:0] = cfg_q.inj_data;
@@ -362,8 +367,15 @@ module tn_regs
   for (genvar src = 0; src < NumErrSrc; src++) begin : gen_err_assert
     `TN_ASSERT(ReportHasCause, err_i[src].valid |-> err_i[src].cause != ERR_NONE)
   end
+  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_ev_assert
+    `TN_ASSERT(EventsWithinBound, ev_i[index] <= EvCntW'(ev_max(event_e'(index))))
+  end
   `TN_COVER(ErrorsSameCycle, err_num > 1)
   `TN_COVER(CounterWraps, |cnt_wrap)
+  `TN_COVER(TwoLoadHitEvents, ev_q[EV_LD0_HIT] != '0 && ev_q[EV_LD1_HIT] != '0)
+  `TN_COVER(TwoReplayEvents, ev_q[EV_RPL_BANK] > 1 || ev_q[EV_RPL_MSHR_FULL] > 1)
+  `TN_COVER(TwoSignatureHits, ev_q[EV_SIG_HIT] > 1)
+  `TN_COVER(SeveralNotices, ev_q[EV_NOTICE] > 1)
   `TN_COVER(ClearWithNewError, log_clear && err_any)
 
 endmodule

@@ -85,6 +85,7 @@ module tn_l1d
   line_ref_t       [ NumRetire-1:0]            ret_rset;
   line_ref_t                                   s_loss;
   line_ref_t                                   m_loss;
+  line_ref_t                                   p_loss;
   lp_rd_req_t      [NumLdPorts-1:0]            lp_rd_req;
   logic            [NumLdPorts-1:0]            lp_bank_busy;
   lp_rd_rsp_t      [NumLdPorts-1:0]            lp_rd_rsp;
@@ -212,8 +213,25 @@ module tn_l1d
   ev_vec_t                                     ev_all;
   err_rep_t        [ NumErrSrc-1:0]            err;
 
-  assign ev_all = ev_lsu | ev_tag | ev_data | ev_mshr | ev_pf | ev_txn | ev_conflict | ev_wb
-                | ev_snoop | ev_fabric;
+  // EVENT SUM
+  // Each kind has one or two source units, so the other terms are constant zero and
+  // synthesis keeps at most one small adder per kind.
+  localparam int unsigned NumEvUnits = 10;
+
+  ev_vec_t [NumEvUnits-1:0] ev_unit;
+
+  assign ev_unit = {
+    ev_lsu, ev_tag, ev_data, ev_mshr, ev_pf, ev_txn, ev_conflict, ev_wb, ev_snoop, ev_fabric
+  };
+
+  always_comb begin
+    ev_all = '0;
+    for (int unsigned kind = 0; kind < EV_COUNT; kind++) begin
+      for (int unsigned unit = 0; unit < NumEvUnits; unit++) begin
+        ev_all[kind] = ev_all[kind] + ev_unit[unit][kind];
+      end
+    end
+  end
 
   // LOAD AND STORE SIDE
   tn_lsu u_lsu (
@@ -250,6 +268,7 @@ module tn_l1d
       .scrub_ready_i    (scrub_ready),
       .s_loss_i         (s_loss),
       .m_loss_i         (m_loss),
+      .p_loss_i         (p_loss),
       .lp_rd_req_o      (lp_rd_req),
       .lp_bank_busy_i   (lp_bank_busy),
       .lp_rd_rsp_i      (lp_rd_rsp),
@@ -287,6 +306,7 @@ module tn_l1d
       .ret_rset_i       (ret_rset),
       .s_loss_o         (s_loss),
       .m_loss_o         (m_loss),
+      .p_loss_o         (p_loss),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
       .snp_done_o       (snp_s_done),
