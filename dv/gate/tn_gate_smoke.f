@@ -1,5 +1,6 @@
 -f dv/gate/tn_gate.f
 dv/tb/tn_tb_pkg.sv
+dv/tb/tn_ram_inject.sv
 dv/tb/tn_ref_model.sv
 dv/tb/tn_core_bfm.sv
 dv/tb/tn_l2_bfm.sv
@@ -7,5 +8,6 @@ dv/tb/tn_peer_agent.sv
 dv/tb/tn_apb_bfm.sv
 dv/tb/tn_tb_cover.sv
 dv/tb/tn_tb_txn_tests.sv
+dv/tb/tn_tb_err_tests.sv
 dv/tb/tn_tb_tests.sv
 dv/tb/tn_tb_top.sv
