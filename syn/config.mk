@@ -1,5 +1,5 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = tn_l1d
+export DESIGN_NAME ?= tn_l1d
 
 # Sources of the synthesis build, without the macros' simulation models
 export VERILOG_FILES        = $(foreach file,$(filter-out +%,$(shell cat $(DESIGN_DIR)/../rtl/tn_l1d_asap7.f)),\
@@ -20,7 +20,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-export MACRO_PLACE_HALO = 2 2
+# The macros' pins sit on M4 along one edge, so the halo is wider across the macro than along
+# it. Note that neither this halo nor one of 2 um lets tn_data route clean: the router lands
+# vias on those pins next to the macro's M4 obstruction and leaves thousands of spacing faults.
+export MACRO_PLACE_HALO = 5 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # CORNERS
@@ -30,5 +33,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# A unit laid out on its own has a couple of thousand port bits on a small die, so pins may take
+# every track of the pin layers instead of every second one.
+# tn_data is mostly its 80 macros, which with their halos do not fit a core at 40%.
+ifeq ($(DESIGN_NAME),tn_data)
+export CORE_UTILIZATION = 25
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY    = 0.60
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
+# ROUTING
+# A clean unit converges within a few iterations. Where the router cannot clear the macros'
+# pins it would run all 64 iterations for hours, so it stops at 12 and the unit fails on DRC.
+export DETAILED_ROUTE_END_ITERATION = 12
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
