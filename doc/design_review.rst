@@ -55,6 +55,13 @@ DR-13  A corrected load delayed the two loads behind it to four         medium  
        cycles.                                                                    keep C3.
 =====  ===============================================================  ========  ================================================================  ==================================
 
+One path of DR-01, a snoop that finds the line absent while older data waits
+in the writeback buffer, cannot occur in the design: a line is not evicted
+while its WriteBack or WriteClean waits for its acknowledgement. The assertion
+``EvictWithWriteOut`` of tn_wb states this in every test, and
+``case_old_buffer_data`` checks its premise (a fill whose only victim is such
+a line waits, and the line still hits) instead of the snoop.
+
 Second review
 -------------
 

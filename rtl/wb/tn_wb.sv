@@ -323,6 +323,20 @@ module tn_wb
   `TN_ASSERT_NEVER(OneEntryPerLine,
                    (wb_alloc || ntc_alloc) && ((alloc_wb_match != '0) || (alloc_ntc_match != '0)))
   `TN_ASSERT_ONEHOT0(SnoopOneMatch, snp_match)
+
+`ifndef TN_ASSERT_OFF
+  // A line is not evicted while its WriteBack or WriteClean waits for its acknowledgement, so a
+  // snoop never finds the line absent with older data in the buffer.
+  logic [WbDepth-1:0] evict_wb_match;
+
+  always_comb begin
+    for (int i = 0; i < WbDepth; i++) begin
+      evict_wb_match[i] = wb_valid_q[i] && !wb_acked_q[i] && (wb_line_q[i] == evict_i.line);
+    end
+  end
+
+  `TN_ASSERT_NEVER(EvictWithWriteOut, evict_i.valid && (evict_wb_match != '0))
+`endif
   `TN_ASSERT(
       WriteAckNamesEntry,
       write_ack |-> (rsp_i.id >= FabIdW'(WbIdBase)) && wb_valid_q[ack_idx] && !wb_acked_q[ack_idx])
