@@ -602,13 +602,11 @@ Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
-its default) and other jobs on the machine, it took 16 min 20 s: ``lint``,
-``test`` and ``elab`` about 2 min, the ``coverage`` build 532 s and its runs
-about 50 s, ``formal`` 109 s with its jobs in parallel, and ``mutants``
-220 s. That run failed on ``coverage`` for an exclusion whose line had moved,
-and on a unit with no branch point. Both were fixed, and the coverage report
-was then run again on the same build and passed (below). The figures of the
-final tree are those of the CI run that lands it.
+its default) and a protocol model run beside it, it took 12 min 10 s
+and passed: packages and tool checks 12 s, ``lint`` and ``test`` about 2 min,
+``elab`` 2 s, the ``coverage`` build 352 s and its runs 41 s, ``formal`` 77 s
+with its jobs in parallel, and ``mutants`` 141 s. The figures below are from
+that run.
 
 Coverage
 --------
@@ -702,7 +700,7 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` (eight jobs) on a clean clone, with three points
-excluded. The build took 532 s and the 107 runs 49 s.
+excluded. The build took 352 s and the 107 runs 41 s.
 
 ==========  ================  ================
 unit        lines             branches
@@ -808,18 +806,18 @@ The properties are:
 unit         engine            result                             time
 ===========  ================  =================================  ==========
 tn_conflict  smtbmc yices      unbounded (induction)              12 s
-tn_txn       abc pdr           unbounded                          3 s
-tn_wb        abc pdr           unbounded, 2 entries               8 s
-tn_fabric    abc pdr           unbounded                          18 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    44 s
-tn_mshr_fb   abc pdr           unbounded, 2 slots                 11 s
-tn_mshr      abc bmc3          bounded, 8 cycles                  17 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                58 s
-tn_lsu_smb   abc pdr           unbounded, 4 entries               109 s
+tn_txn       abc pdr           unbounded                          2 s
+tn_wb        abc pdr           unbounded, 2 entries               7 s
+tn_fabric    abc pdr           unbounded                          21 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    37 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots                 6 s
+tn_mshr      abc bmc3          bounded, 8 cycles                  15 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                35 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries               77 s
 ===========  ================  =================================  ==========
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
-given under Running (109 s in all, with the jobs in parallel), cover task
+given under Running (77 s in all, with the jobs in parallel), cover task
 included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
@@ -972,7 +970,7 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-``make mutants`` (eight jobs) took 220 s in the CI run given under Running.
+``make mutants`` (eight jobs) took 141 s in the CI run given under Running.
 
 ==================  ======
 verdict             rows
