@@ -299,7 +299,7 @@ three threads, outside ``make model``. The two cuts are:
   the runs of its earlier version, in which the S pipe had three stages and
   one drain, and which checked the Upgrade with two MSHRs exhaustively in 147
   seconds. The present model with two MSHRs, prefetches, L2 evictions and one
-  buffer entry passed 41 million states without an error and was stopped at
+  buffer entry passed 43.9 million states without an error and was stopped at
   ten minutes.
 - ``tn_pipe_drain`` has two buffer entries of up to two stores, plain stores
   to a line of another set, one line in the modelled set, one MSHR and no
