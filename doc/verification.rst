@@ -602,10 +602,10 @@ Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
-its default) and a protocol model run beside it, it took 12 min 10 s
-and passed: packages and tool checks 12 s, ``lint`` and ``test`` about 2 min,
-``elab`` 2 s, the ``coverage`` build 352 s and its runs 41 s, ``formal`` 77 s
-with its jobs in parallel, and ``mutants`` 141 s. The figures below are from
+its default), it took 10 min 34 s and passed: packages and tool checks about
+20 s, ``lint`` and ``test`` about 90 s, ``elab`` 2 s, the ``coverage`` build
+266 s and its runs 32 s, ``formal`` 97 s with its jobs in parallel, and
+``mutants`` 138 s. The figures below are from
 that run.
 
 Coverage
@@ -700,7 +700,7 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` (eight jobs) on a clean clone, with three points
-excluded. The build took 352 s and the 107 runs 41 s.
+excluded. The build took 266 s and the 107 runs 32 s.
 
 ==========  ================  ================
 unit        lines             branches
@@ -718,8 +718,8 @@ snoop       100.0% (12/12)    100.0% (26/26)
 tag         98.4% (181/184)   97.5% (236/242)
 top         100.0% (3/3)      no points
 txn         100.0% (33/33)    100.0% (22/22)
-wb          100.0% (23/23)    100.0% (40/40)
-total       97.7% (791/810)   97.4% (951/976)
+wb          100.0% (25/25)    100.0% (40/40)
+total       97.7% (793/812)   97.4% (951/976)
 ==========  ================  ================
 
 Both totals meet 90%, and all 109 cover points are hit, among them
@@ -805,19 +805,19 @@ The properties are:
 ===========  ================  =================================  ==========
 unit         engine            result                             time
 ===========  ================  =================================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)              12 s
-tn_txn       abc pdr           unbounded                          2 s
-tn_wb        abc pdr           unbounded, 2 entries               7 s
-tn_fabric    abc pdr           unbounded                          21 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    37 s
-tn_mshr_fb   abc pdr           unbounded, 2 slots                 6 s
-tn_mshr      abc bmc3          bounded, 8 cycles                  15 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                35 s
-tn_lsu_smb   abc pdr           unbounded, 4 entries               77 s
+tn_conflict  smtbmc yices      unbounded (induction)              9 s
+tn_txn       abc pdr           unbounded                          3 s
+tn_wb        abc pdr           unbounded, 2 entries               6 s
+tn_fabric    abc pdr           unbounded                          12 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    31 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
+tn_mshr      abc bmc3          bounded, 8 cycles                  13 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                22 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries               97 s
 ===========  ================  =================================  ==========
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
-given under Running (77 s in all, with the jobs in parallel), cover task
+given under Running (97 s in all, with the jobs in parallel), cover task
 included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
@@ -970,7 +970,7 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-``make mutants`` (eight jobs) took 141 s in the CI run given under Running.
+``make mutants`` (eight jobs) took 138 s in the CI run given under Running.
 
 ==================  ======
 verdict             rows
