@@ -277,6 +277,24 @@ module tn_lsu_smb
     end
   end
 
+  // An entry that waits on an MSHR follows its completion in the cycle it is reported: the last
+  // beat of a fill moves the wait to the slot, and an installed Upgrade owns the line.
+  function automatic smb_entry_t wait_on_mshr(smb_entry_t entry, logic [MshrIdW-1:0] mshr,
+                                              mshr_done_t done, own_done_t own_done);
+    smb_entry_t next;
+    next = entry;
+    if (done.valid && done.mshr == mshr) begin
+      next.state   = SMB_WAIT_SLOT;
+      next.wait_id = MshrIdW'(done.slot);
+    end else if (own_done.valid && own_done.mshr == mshr) begin
+      next.state = SMB_OWNED;
+    end else begin
+      next.state   = SMB_WAIT_MSHR;
+      next.wait_id = mshr;
+    end
+    return next;
+  endfunction
+
   // ENTRY UPDATE
   always_comb begin
     entry_d = entry_q;
@@ -287,12 +305,7 @@ module tn_lsu_smb
     for (int e = 0; e < SmbDepth; e++) begin
       unique case (entry_q[e].state)
         SMB_WAIT_MSHR: begin
-          if (mshr_done_i.valid && mshr_done_i.mshr == entry_q[e].wait_id) begin
-            entry_d[e].state   = SMB_WAIT_SLOT;
-            entry_d[e].wait_id = MshrIdW'(mshr_done_i.slot);
-          end else if (own_done_i.valid && own_done_i.mshr == entry_q[e].wait_id) begin
-            entry_d[e].state = SMB_OWNED;
-          end
+          entry_d[e] = wait_on_mshr(entry_d[e], entry_q[e].wait_id, mshr_done_i, own_done_i);
         end
         SMB_WAIT_SLOT: begin
           if (slot_ready_i.valid && slot_ready_i.slot == entry_q[e].wait_id[FbIdW-1:0]) begin
@@ -317,15 +330,7 @@ module tn_lsu_smb
         unique case (own_result)
           OWN_HELD: entry_d[e].state = SMB_OWNED;
           OWN_MSHR: begin
-            if (mshr_done_i.valid && mshr_done_i.mshr == own_rsp_i.mshr) begin
-              entry_d[e].state   = SMB_WAIT_SLOT;
-              entry_d[e].wait_id = MshrIdW'(mshr_done_i.slot);
-            end else if (own_done_i.valid && own_done_i.mshr == own_rsp_i.mshr) begin
-              entry_d[e].state = SMB_OWNED;
-            end else begin
-              entry_d[e].state   = SMB_WAIT_MSHR;
-              entry_d[e].wait_id = own_rsp_i.mshr;
-            end
+            entry_d[e] = wait_on_mshr(entry_d[e], own_rsp_i.mshr, mshr_done_i, own_done_i);
           end
           default: begin
             if (SmbIdW'(e) == own_rsp_i.smb) entry_d[e].state = SMB_PROBE;
