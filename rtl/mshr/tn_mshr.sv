@@ -199,11 +199,16 @@ module tn_mshr
 
   // UPGRADES
   logic upg_inst_valid;
+  logic [NumMshr-1:0] upg_inst_first;
   logic [MshrIdW-1:0] upg_inst_id;
   inst_req_t upg_inst;
   logic upg_inst_take;
   logic upg_ack_valid;
+  logic [NumMshr-1:0] upg_ack_first;
   logic [MshrIdW-1:0] upg_ack_id;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the line and the install outcome are read
+  mshr_t upg_ack_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   fab_srsp_t upg_ack;
   logic upg_ack_take;
   logic upg_ack_sent;
@@ -228,18 +233,21 @@ module tn_mshr
     return (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE) || (op == REQ_UPGRADE);
   endfunction
 
-  // An entry read by a select, so an id past the table reads as a free entry
-  function automatic mshr_t mshr_at(mshr_t entries[NumMshr], logic [MshrIdW-1:0] id);
-    logic  [NumMshr-1:0] select;
-    mshr_t               entry;
-    select = mshr_onehot(id);
-    entry  = '0;
+  // An entry read by a one-hot select
+  function automatic mshr_t mshr_sel(mshr_t entries[NumMshr], logic [NumMshr-1:0] select);
+    mshr_t entry;
+    entry = '0;
     for (int m = 0; m < NumMshr; m++) begin
       if (select[m]) begin
         entry = entries[m];
       end
     end
     return entry;
+  endfunction
+
+  // An entry read by its id, so an id past the table reads as a free entry
+  function automatic mshr_t mshr_at(mshr_t entries[NumMshr], logic [MshrIdW-1:0] id);
+    return mshr_sel(entries, mshr_onehot(id));
   endfunction
 
   // TABLE VIEW
@@ -435,9 +443,12 @@ module tn_mshr
       ack_vec[m]  = (mshr_q[m].phase == MS_UPG_ACK);
     end
     upg_inst_valid = (inst_vec != '0);
-    upg_inst_id    = mshr_index(inst_vec & (~inst_vec + 1'b1));
+    upg_inst_first = inst_vec & (~inst_vec + 1'b1);
+    upg_inst_id    = mshr_index(upg_inst_first);
     upg_ack_valid  = (ack_vec != '0);
-    upg_ack_id     = mshr_index(ack_vec & (~ack_vec + 1'b1));
+    upg_ack_first  = ack_vec & (~ack_vec + 1'b1);
+    upg_ack_id     = mshr_index(upg_ack_first);
+    upg_ack_entry  = mshr_sel(mshr_q, upg_ack_first);
   end
 
   always_comb begin
@@ -445,7 +456,7 @@ module tn_mshr
     upg_inst.valid      = 1'b1;
     upg_inst.kind       = INST_UPGRADE;
     upg_inst.mshr       = upg_inst_id;
-    upg_inst.line       = mshr_at(mshr_q, upg_inst_id).line;
+    upg_inst.line       = mshr_sel(mshr_q, upg_inst_first).line;
     upg_inst.state      = MESI_M;
     upg_inst.poison     = 1'b0;
     upg_inst.prefetch   = 1'b0;
@@ -453,9 +464,9 @@ module tn_mshr
     // A grant that found no S copy keeps this L1 listed, and the line is asked for again.
     upg_ack             = '0;
     upg_ack.op          = SRSP_FILL_ACK;
-    upg_ack.line        = mshr_at(mshr_q, upg_ack_id).line;
-    upg_ack.installed   = mshr_at(mshr_q, upg_ack_id).installed;
-    upg_ack.keep_sharer = !mshr_at(mshr_q, upg_ack_id).installed;
+    upg_ack.line        = upg_ack_entry.line;
+    upg_ack.installed   = upg_ack_entry.installed;
+    upg_ack.keep_sharer = !upg_ack_entry.installed;
   end
 
   assign upg_done_hit = inst_done_i.valid && (inst_done_i.kind == INST_UPGRADE);
