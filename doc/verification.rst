@@ -602,10 +602,10 @@ Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
-its default), it took 10 min 34 s and passed: packages and tool checks about
-20 s, ``lint`` and ``test`` about 90 s, ``elab`` 2 s, the ``coverage`` build
-266 s and its runs 32 s, ``formal`` 97 s with its jobs in parallel, and
-``mutants`` 138 s. The figures below are from
+its default), it took 11 min 13 s and passed: packages and tool checks about
+20 s, ``lint`` and ``test`` about 95 s, ``elab`` 2 s, the ``coverage`` build
+271 s and its runs 35 s, ``formal`` 108 s with its jobs in parallel, and
+``mutants`` 149 s. The figures below are from
 that run.
 
 Coverage
@@ -700,7 +700,7 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` (eight jobs) on a clean clone, with three points
-excluded. The build took 266 s and the 107 runs 32 s.
+excluded. The build took 271 s and the 107 runs 35 s.
 
 ==========  ================  ================
 unit        lines             branches
@@ -709,8 +709,8 @@ common      100.0% (29/29)    100.0% (78/78)
 conflict    100.0% (28/28)    96.2% (25/26)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.2% (151/157)   94.2% (147/156)
-mshr        95.0% (113/119)   96.0% (169/176)
+lsu         96.8% (152/157)   94.2% (145/154)
+mshr        95.0% (114/120)   96.0% (169/176)
 pf          100.0% (82/82)    98.7% (77/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
@@ -719,7 +719,7 @@ tag         98.4% (181/184)   97.5% (236/242)
 top         100.0% (3/3)      no points
 txn         100.0% (33/33)    100.0% (22/22)
 wb          100.0% (25/25)    100.0% (40/40)
-total       97.7% (793/812)   97.4% (951/976)
+total       97.8% (795/813)   97.4% (949/974)
 ==========  ================  ================
 
 Both totals meet 90%, and all 109 cover points are hit, among them
@@ -805,19 +805,19 @@ The properties are:
 ===========  ================  =================================  ==========
 unit         engine            result                             time
 ===========  ================  =================================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)              9 s
-tn_txn       abc pdr           unbounded                          3 s
-tn_wb        abc pdr           unbounded, 2 entries               6 s
-tn_fabric    abc pdr           unbounded                          12 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    31 s
+tn_conflict  smtbmc yices      unbounded (induction)              11 s
+tn_txn       abc pdr           unbounded                          2 s
+tn_wb        abc pdr           unbounded, 2 entries               8 s
+tn_fabric    abc pdr           unbounded                          16 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s
 tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
-tn_mshr      abc bmc3          bounded, 8 cycles                  13 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                22 s
-tn_lsu_smb   abc pdr           unbounded, 4 entries               97 s
+tn_mshr      abc bmc3          bounded, 8 cycles                  16 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                53 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries               108 s
 ===========  ================  =================================  ==========
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
-given under Running (97 s in all, with the jobs in parallel), cover task
+given under Running (108 s in all, with the jobs in parallel), cover task
 included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
@@ -970,7 +970,7 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-``make mutants`` (eight jobs) took 138 s in the CI run given under Running.
+``make mutants`` (eight jobs) took 149 s in the CI run given under Running.
 
 ==================  ======
 verdict             rows
