@@ -81,6 +81,8 @@ module tn_tag
   localparam int unsigned RepIdxW = $clog2(RepDepth);
   localparam int unsigned RdS = 2;
   localparam int unsigned RdM = 3;
+  localparam int unsigned StRdS = 0;
+  localparam int unsigned StRdM = 1;
 
   // ===========================================================================
   // TAG COPIES
@@ -129,27 +131,30 @@ module tn_tag
   // ===========================================================================
   // LINE STATE AND PSEUDO-LRU
   // ===========================================================================
-  set_t        [      3:0]              st_rd_set;
-  line_state_t [      3:0][NumWays-1:0] st_rd;
-  line_ref_t   [      1:0]              st_ln_ref;
-  line_state_t [      1:0]              st_ln;
-  line_ref_t                            snp_wr;
-  mesi_e                                snp_mesi;
-  line_ref_t                            drain_wr;
-  logic                                 drain_w;
-  logic                                 drain_poison;
-  line_ref_t                            s_poison;
-  line_ref_t                            inval_wr;
-  line_ref_t                            inst_wr;
-  line_state_t                          inst_state;
-  line_ref_t                            upg_wr;
-  ev_cnt_t                              pf_useful;
-  line_ref_t   [      2:0]              plru_touch;
-  set_t                                 plru_rd_set;
-  logic        [PlruW-1:0]              plru_bits;
+  set_t        [           1:0]              st_rd_set;
+  line_state_t [           1:0][NumWays-1:0] st_rd;
+  logic        [NumLdPorts-1:0]              lp_st_rd_en;
+  set_t        [NumLdPorts-1:0]              lp_st_rd_set;
+  line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_st_rd;
+  line_ref_t   [           1:0]              st_ln_ref;
+  line_state_t [           1:0]              st_ln;
+  line_ref_t                                 snp_wr;
+  mesi_e                                     snp_mesi;
+  line_ref_t                                 drain_wr;
+  logic                                      drain_w;
+  logic                                      drain_poison;
+  line_ref_t                                 s_poison;
+  line_ref_t                                 inval_wr;
+  line_ref_t                                 inst_wr;
+  line_state_t                               inst_state;
+  line_ref_t                                 upg_wr;
+  ev_cnt_t                                   pf_useful;
+  line_ref_t   [           2:0]              plru_touch;
+  set_t                                      plru_rd_set;
+  logic        [     PlruW-1:0]              plru_bits;
 
   tn_tag_state #(
-      .NumSetRd (4),
+      .NumSetRd (2),
       .NumLineRd(2)
   ) u_state (
       .clk_i         (clk_i),
@@ -161,6 +166,9 @@ module tn_tag
       .rd_state_o    (st_rd),
       .ln_ref_i      (st_ln_ref),
       .ln_state_o    (st_ln),
+      .lp_rd_en_i    (lp_st_rd_en),
+      .lp_rd_set_i   (lp_st_rd_set),
+      .lp_rd_state_o (lp_st_rd),
       .snp_wr_i      (snp_wr),
       .snp_mesi_i    (snp_mesi),
       .drain_wr_i    (drain_wr),
@@ -225,12 +233,14 @@ module tn_tag
     end
   end
 
+  // State rows are read at C0
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_lp
-    assign st_rd_set[p] = lp_c1_q[p].set;
+    assign lp_st_rd_en[p]  = lp_tag_req_i[p].valid;
+    assign lp_st_rd_set[p] = lp_tag_req_i[p].set;
 
     always_comb begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        lp_valid_ways[p][w] = st_rd[p][w].mesi != MESI_I;
+        lp_valid_ways[p][w] = lp_st_rd[p][w].mesi != MESI_I;
       end
       lp_blocked[p] = 1'b0;
       for (int unsigned k = 0; k < 5; k++) begin
@@ -260,7 +270,7 @@ module tn_tag
     always_comb begin
       lp_tag_rsp_o[p].hit = lp_c1_q[p].valid && lp_hit[p] && !lp_c1_q[p].stolen && !lp_blocked[p];
       lp_tag_rsp_o[p].way = lp_tag_rsp_o[p].hit ? lp_hit_way[p] : '0;
-      lp_tag_rsp_o[p].state = lp_tag_rsp_o[p].hit ? st_rd[p][lp_hit_way[p]] : '{
+      lp_tag_rsp_o[p].state = lp_tag_rsp_o[p].hit ? lp_st_rd[p][lp_hit_way[p]] : '{
           mesi: MESI_I,
           default: '0
       };
@@ -387,8 +397,8 @@ module tn_tag
       .tag_rd_en_o       (s_tag_rd_en),
       .tag_rd_set_o      (s_tag_rd_set),
       .tag_row_i         (tag_row[RdS]),
-      .st_rd_set_o       (st_rd_set[RdS]),
-      .st_rd_i           (st_rd[RdS]),
+      .st_rd_set_o       (st_rd_set[StRdS]),
+      .st_rd_i           (st_rd[StRdS]),
       .st_ln_ref_o       (st_ln_ref[0]),
       .st_ln_i           (st_ln[0]),
       .snp_wr_o          (snp_wr),
@@ -472,8 +482,8 @@ module tn_tag
       .tag_wr_way_o     (tag_wr_way),
       .tag_wr_entry_o   (tag_wr_entry),
       .tag_wr_flip0_o   (tag_wr_flip0),
-      .st_rd_set_o      (st_rd_set[RdM]),
-      .st_rd_i          (st_rd[RdM]),
+      .st_rd_set_o      (st_rd_set[StRdM]),
+      .st_rd_i          (st_rd[StRdM]),
       .st_ln_ref_o      (st_ln_ref[1]),
       .st_ln_i          (st_ln[1]),
       .inval_wr_o       (inval_wr),

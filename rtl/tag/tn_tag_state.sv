@@ -2,7 +2,7 @@
 module tn_tag_state
   import tn_pkg::*;
 #(
-    parameter int unsigned NumSetRd  = 4,
+    parameter int unsigned NumSetRd  = 2,
     parameter int unsigned NumLineRd = 2
 ) (
     input logic clk_i,
@@ -14,10 +14,13 @@ module tn_tag_state
     input logic active_i,
 
     // READS
-    input  set_t        [ NumSetRd-1:0]              rd_set_i,
-    output line_state_t [ NumSetRd-1:0][NumWays-1:0] rd_state_o,
-    input  line_ref_t   [NumLineRd-1:0]              ln_ref_i,
-    output line_state_t [NumLineRd-1:0]              ln_state_o,
+    input  set_t        [  NumSetRd-1:0]              rd_set_i,
+    output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_state_o,
+    input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,
+    output line_state_t [ NumLineRd-1:0]              ln_state_o,
+    input  logic        [NumLdPorts-1:0]              lp_rd_en_i,    // C0
+    input  set_t        [NumLdPorts-1:0]              lp_rd_set_i,   // C0
+    output line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_rd_state_o, // C1
 
     // S PIPE WRITES
     input line_ref_t snp_wr_i,
@@ -146,6 +149,40 @@ module tn_tag_state
     end
   end
 
+  // LOAD PIPE READS
+  // Each load port's row is taken from the next state at C0, so that its C1 view starts at a
+  // register rather than behind the set decode. state_q at C1 is state_d at C0, so the view
+  // equals a C1 read of the array.
+  line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  logic        [NumLdPorts-1:0]              lp_rd_en_q;
+  set_t        [NumLdPorts-1:0]              lp_rd_set_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumLdPorts; k++) begin
+        lp_row_q[k] <= '{default: StateInvalid};
+      end
+      lp_rd_en_q  <= '0;
+      lp_rd_set_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumLdPorts; k++) begin
+        lp_row_q[k] <= state_d[lp_rd_set_i[k]];
+      end
+      lp_rd_en_q  <= lp_rd_en_i;
+      lp_rd_set_q <= lp_rd_set_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumLdPorts; k++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        lp_rd_state_o[k][w] = eff_view(lp_row_q[k][w], commit_i, abort_i);
+      end
+    end
+  end
+
   // USEFUL PREFETCHES
   // Both ports hitting one prefetched line in a cycle make one useful prefetch
   logic [NumLdPorts-1:0] pclr_repeat;
@@ -180,5 +217,8 @@ module tn_tag_state
   `TN_ASSERT_KNOWN(CommitKnown, commit_i)
   `TN_ASSERT_KNOWN(AbortKnown, abort_i)
   `TN_ASSERT(UsefulPerPort, pf_useful_o <= EvCntW'(NumLdPorts))
+  for (genvar k = 0; k < NumLdPorts; k++) begin : g_lp_assert
+    `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_q[lp_rd_set_q[k]])
+  end
 
 endmodule
