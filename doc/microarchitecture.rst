@@ -48,6 +48,10 @@ C3      response on ``ld_rsp_o``; ``lp_cor_data_i`` holds the corrected word;
 C4      correction lane ``ld_cor_o``
 ======  ==========================================================================
 
+tn_tag reads the line state of a load's set in C0, with the state writes of C0
+applied, and registers it. The effective state in C1 is therefore the one that a
+read of the line state in C1 would give.
+
 ``lp_bank_busy_i`` is high when the S or M pipe reads the bank in this cycle,
 or, for port 1 only, when port 0 reads another row of the same bank. Two loads
 to the same row share the read.
