@@ -70,61 +70,57 @@ module tn_tag_state
   line_state_t [NumWays-1:0] state_q[NumSets];
   line_state_t [NumWays-1:0] state_d[NumSets];
 
-  // Next state of one line, from the writes of this cycle
-  function automatic line_state_t next_line(line_state_t st, set_t set, way_t way);
-    line_state_t next;
-    next = eff_view(st, commit_i, abort_i);
-
-    if (ref_hit(snp_wr_i, set, way)) begin
-      if (snp_mesi_i == MESI_I) begin
-        next = StateInvalid;
-      end else begin
-        next.mesi = snp_mesi_i;
-      end
-    end
-
-    if (ref_hit(inval_wr_i, set, way)) begin
-      next = StateInvalid;
-    end
-    if (ref_hit(inst_wr_i, set, way)) begin
-      next = inst_state_i;
-    end
-    if (ref_hit(upg_wr_i, set, way)) begin
-      next.mesi = MESI_M;
-    end
-
-    if (ref_hit(drain_wr_i, set, way)) begin
-      next.mesi   = MESI_M;
-      next.w      = next.w | drain_w_i;
-      next.poison = next.poison | drain_poison_i;
-    end
-    if (ref_hit(s_poison_i, set, way) && next.mesi != MESI_I) begin
-      next.poison = 1'b1;
-    end
-
-    // Retire sets R only on a valid line inside a live transaction
-    for (int unsigned k = 0; k < NumRetire; k++) begin
-      if (ref_hit(ret_rset_i[k], set, way) && active_i && next.mesi != MESI_I) begin
-        next.r = 1'b1;
-      end
-    end
-
-    for (int unsigned k = 0; k < NumLdPorts; k++) begin
-      if (ref_hit(pclr_i[k], set, way)) begin
-        next.p = 1'b0;
-      end
-      if (ref_hit(poison_i[k], set, way) && next.mesi != MESI_I) begin
-        next.poison = 1'b1;
-      end
-    end
-    return next;
-  endfunction
-
   // NEXT STATE
   always_comb begin
     for (int unsigned s = 0; s < NumSets; s++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        state_d[s][w] = next_line(state_q[s][w], set_t'(s), way_t'(w));
+        line_state_t next;
+        next = eff_view(state_q[s][w], commit_i, abort_i);
+
+        if (ref_hit(snp_wr_i, set_t'(s), way_t'(w))) begin
+          if (snp_mesi_i == MESI_I) begin
+            next = StateInvalid;
+          end else begin
+            next.mesi = snp_mesi_i;
+          end
+        end
+
+        if (ref_hit(inval_wr_i, set_t'(s), way_t'(w))) begin
+          next = StateInvalid;
+        end
+        if (ref_hit(inst_wr_i, set_t'(s), way_t'(w))) begin
+          next = inst_state_i;
+        end
+        if (ref_hit(upg_wr_i, set_t'(s), way_t'(w))) begin
+          next.mesi = MESI_M;
+        end
+
+        if (ref_hit(drain_wr_i, set_t'(s), way_t'(w))) begin
+          next.mesi   = MESI_M;
+          next.w      = next.w | drain_w_i;
+          next.poison = next.poison | drain_poison_i;
+        end
+        if (ref_hit(s_poison_i, set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
+          next.poison = 1'b1;
+        end
+
+        // Retire sets R only on a valid line inside a live transaction
+        for (int unsigned k = 0; k < NumRetire; k++) begin
+          if (ref_hit(ret_rset_i[k], set_t'(s), way_t'(w)) && active_i && next.mesi != MESI_I) begin
+            next.r = 1'b1;
+          end
+        end
+
+        for (int unsigned k = 0; k < NumLdPorts; k++) begin
+          if (ref_hit(pclr_i[k], set_t'(s), way_t'(w))) begin
+            next.p = 1'b0;
+          end
+          if (ref_hit(poison_i[k], set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
+            next.poison = 1'b1;
+          end
+        end
+
+        state_d[s][w] = next;
       end
     end
   end
@@ -154,23 +150,14 @@ module tn_tag_state
   end
 
   // LOAD PIPE READS
-  // Each load port's row is read at C0 and registered, so that its C1 view starts at a register
-  // rather than behind the set decode. The writes of C0 are applied after the read mux, to keep
-  // the commit and write paths short. The register holds state_d at C0, which is state_q at C1.
-  line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_d;
+  // Each load port's row is taken from the next state at C0, so that its C1 view starts at a
+  // register rather than behind the set decode. state_q at C1 is state_d at C0, so the view
+  // equals a C1 read of the array.
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_q;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
   logic        [NumLdPorts-1:0]              lp_rd_en_q;
   set_t        [NumLdPorts-1:0]              lp_rd_set_q;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumLdPorts; k++) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        lp_row_d[k][w] = next_line(state_q[lp_rd_set_i[k]][w], lp_rd_set_i[k], way_t'(w));
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +167,9 @@ module tn_tag_state
       lp_rd_en_q  <= '0;
       lp_rd_set_q <= '0;
     end else begin
-      lp_row_q    <= lp_row_d;
+      for (int unsigned k = 0; k < NumLdPorts; k++) begin
+        lp_row_q[k] <= state_d[lp_rd_set_i[k]];
+      end
       lp_rd_en_q  <= lp_rd_en_i;
       lp_rd_set_q <= lp_rd_set_i;
     end
