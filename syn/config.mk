@@ -21,8 +21,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 # The macros' pins sit on M4 along one edge, so the halo is wider across the macro than along
-# it. Note that neither this halo nor one of 2 um lets tn_data route clean: the router lands
-# vias on those pins next to the macro's M4 obstruction and leaves thousands of spacing faults.
+# it. The halo alone does not let tn_data route clean (see macro_blockages.tcl).
 export MACRO_PLACE_HALO = 5 2
 export GDS_ALLOW_EMPTY  = fake.*
 

@@ -1,10 +1,11 @@
 # A fakeregfile_128x64 macro has its pins on M4 at its left edge, 76 nm short of its M4
-# obstruction. Where an M5 track runs just inside a pin, the router lands its via there and
-# stretches the pin's M4 to minimum area into that strip, beside the macro's wide supply
-# rectangles. The layer above the pins is therefore blocked from the pins' left edge to the
-# obstruction over the macro's height, so that every such pin is entered on M4 from outside the
-# macro. A macro whose pins lie inside its obstruction gets nothing. The flow deletes routing
-# obstructions before its final report.
+# obstruction. Where an M5 track runs just past a pin, in that strip, the router lands its via
+# there and stretches the pin's M4 to minimum area across the strip, beside the macro's wide
+# supply rectangles. The layer above the pins is therefore blocked from the pins' outer edge to
+# the obstruction over the macro's height, so that every such pin is entered on M4 from outside
+# the macro. A macro whose pins lie inside its obstruction gets nothing. The router notes, and
+# does not count, each supply strap that crosses these obstructions. The flow deletes them
+# before it writes its final DEF, from which the GDS is made.
 set block [ord::get_db_block]
 
 # STRIPS PER MASTER
