@@ -3,9 +3,10 @@
 # there and stretches the pin's M4 to minimum area across the strip, beside the macro's wide
 # supply rectangles. The layer above the pins is therefore blocked from the pins' outer edge to
 # the obstruction over the macro's height, so that every such pin is entered on M4 from outside
-# the macro. A macro whose pins lie inside its obstruction gets nothing. The router notes, and
-# does not count, each supply strap that crosses these obstructions. The flow deletes them
-# before it writes its final DEF, from which the GDS is made.
+# the macro. Only pins left of the obstruction, as on this macro, are looked for, and a macro
+# whose pins lie inside its obstruction gets nothing. The router notes, and does not count,
+# each supply strap that crosses these obstructions. The flow deletes them before it writes
+# its final DEF, from which the GDS is made.
 set block [ord::get_db_block]
 
 # STRIPS PER MASTER
