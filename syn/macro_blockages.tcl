@@ -34,7 +34,8 @@ proc macro_pin_strips {master} {
     }
     set upper [[$layer getUpperLayer] getUpperLayer]
     if {$pin_lefts ne "" && $upper ne "NULL"} {
-      lappend strips [list $upper [tcl::mathfunc::min {*}$pin_lefts] [$obs yMin] [$obs xMin] [$obs yMax]]
+      set left [tcl::mathfunc::min {*}$pin_lefts]
+      lappend strips [list $upper $left [$obs yMin] [$obs xMin] [$obs yMax]]
     }
   }
   return $strips
