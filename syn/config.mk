@@ -46,6 +46,7 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # ROUTING
 # Macros with pins outside their obstruction get routing obstructions over those pins.
 export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_blockages.tcl
+
 # A clean unit converges within a few iterations. Where the router cannot clear the macros'
 # pins it would run all 64 iterations for hours, so it stops at 12 and the unit fails on DRC.
 export DETAILED_ROUTE_END_ITERATION = 12
