@@ -28,7 +28,23 @@ module tn_apb_bfm
   localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h034;
   localparam logic [ApbAddrW-1:0] RegCntBase = 12'h100;
 
+  // BUS DRIVER
+  // The access task sets the next bus values with blocking assignments, and this process alone
+  // drives the port on the falling edge. Verilator keeps one shadow per nonblocking assignment in
+  // a task and commits them in source order, so an access that ended and another that started in
+  // one time step left psel low under the new penable.
+  logic                select_d;
+  logic                enable_d;
+  logic                write_d;
+  logic [ApbAddrW-1:0] addr_d;
+  logic [ApbDataW-1:0] wdata_d;
+
   initial begin
+    select_d = 1'b0;
+    enable_d = 1'b0;
+    write_d = 1'b0;
+    addr_d = '0;
+    wdata_d = '0;
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
@@ -36,16 +52,26 @@ module tn_apb_bfm
     pwdata_o = '0;
   end
 
+  always @(negedge clk_i) begin
+    psel_o <= select_d;
+    penable_o <= enable_d;
+    pwrite_o <= write_d;
+    paddr_o <= addr_d;
+    pwdata_o <= wdata_d;
+  end
+
   task automatic access(input bit write, input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] wdata,
                         output logic [ApbDataW-1:0] rdata, output bit err);
     int unsigned waits;
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= write;
-    paddr_o <= addr;
-    pwdata_o <= wdata;
+    // A call after the falling edge would miss this cycle's drive
+    if (!clk_i) @(posedge clk_i);
+    select_d = 1'b1;
+    enable_d = 1'b0;
+    write_d = write;
+    addr_d = addr;
+    wdata_d = wdata;
     @(posedge clk_i);
-    penable_o <= 1'b1;
+    enable_d = 1'b1;
     @(posedge clk_i);
     waits = 0;
     while (!pready_i && waits < 100) begin
@@ -55,9 +81,9 @@ module tn_apb_bfm
     if (!pready_i) fail($sformatf("APB access to %h never completed", addr));
     rdata = prdata_i;
     err = pslverr_i;
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
-    pwrite_o <= 1'b0;
+    select_d = 1'b0;
+    enable_d = 1'b0;
+    write_d = 1'b0;
   endtask
 
   task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data);

@@ -1299,12 +1299,8 @@ module tn_tb_tests
     reg_expect(RegErrCount, 32'h0, "ERR_COUNT after reset");
     reg_expect(RegIrqEnable, 32'h0, "IRQ_ENABLE after reset");
     reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after reset");
-    // Accesses in a loop get an idle cycle between them. Back to back, the Verilator
-    // build drove penable without psel in every access after the first.
-    for (int i = 0; i < int'(EV_COUNT); i++) begin
+    for (int i = 0; i < int'(EV_COUNT); i++)
       reg_expect(RegCntBase + ApbAddrW'(4 * i), 32'h0, $sformatf("CNT[%0d] after reset", i));
-      cycles(1);
-    end
     check(tn_tb_top.irq == 1'b0, "irq_o high after reset");
 
     // Field masks and write rules
