@@ -37,7 +37,10 @@ module tn_tb_tests
   // RUN CONTROL
   // ===========================================================================
   initial begin
-    rst_no = 1'b0;
+    // Reset falls after time zero. A design started from random two-state values sees no edge
+    // when reset is low from the start, and its asynchronous resets then wait for the first clock.
+    rst_no = 1'b1;
+    rst_no <= 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("TRACE_LINE=%h", tn_ref_model::trace_line));
