@@ -49,6 +49,11 @@ module tn_tb_store_tests
   `TN_STORE_TEST("store_install_starve", test_install_starve())
   `TN_STORE_TEST("store_clean_token", test_clean_token())
 
+  // The side traffic of store_bw_mixed stops on this flag. It is kept here and not in the task,
+  // because Verilator hands a process forked with join_any its own copy of the task's variables.
+  bit side_running;
+  int unsigned side_ops;
+
   // ===========================================================================
   // PORT MONITOR
   // ===========================================================================
@@ -351,8 +356,6 @@ module tn_tb_store_tests
     line_addr_t taken_lines[$];
     line_addr_t loaded[$];
     logic [PaW-1:0] addrs[$];
-    bit running;
-    int unsigned peer_ops;
     pf_off();
     for (int i = 0; i < NumSets; i++) lines.push_back(make_line(53000 + i / 64, i % 64));
     for (int i = 0; i < 32; i++) shared_lines.push_back(make_line(53010, 64 + i));
@@ -363,11 +366,11 @@ module tn_tb_store_tests
     loaded = {lines, shared_lines};
     for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
 
-    running = 1;
-    peer_ops = 0;
+    side_running = 1;
+    side_ops = 0;
     fork
       stream("store_bw_mixed", addrs);
-      while (running) begin
+      while (side_running) begin
         if (chance(40)) begin
           size_e size;
           size = `T.rand_size();
@@ -381,14 +384,14 @@ module tn_tb_store_tests
             1: void'(`L2.submit(OP_PEER_WRITE, 1 + rnd(3), taken_lines[k], rand64(), rand_line()));
             default: void'(`L2.submit(OP_EVICT, 0, taken_lines[k], '0, '0));
           endcase
-          peer_ops++;
+          side_ops++;
         end
         @(posedge clk_i);
       end
     join_any
-    running = 0;
+    side_running = 0;
     @(posedge clk_i);
-    note($sformatf("%0d peer operations and L2 evictions during the stream", peer_ops));
+    note($sformatf("%0d peer operations and L2 evictions during the stream", side_ops));
     check(snoop_at.size() != 0, "no snoop reached the L1 during the stream");
     expose(lines, 53100);
     `T.sweep(shared_lines);
