@@ -724,14 +724,13 @@ total       97.8% (795/813)   97.4% (949/974)
 
 Both totals meet 90%, and all 109 cover points are hit, among them
 ``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
-tests reach through the RAM error injector. ``scrub_rewrite`` fails under
-Verilator: one of its register writes trips the ``ApbEnableNeedsSelect``
-assertion of tn_regs (``penable`` without ``psel``), the scrub setting is not
-written, and the test's checks fail. It passes in the simulator, and the cause
-in the APB bus-functional model has not been found. It is listed with that
-reason in ``dv/coverage/known_failures``, which the coverage run reads like
-the ``known`` status of ``dv/tests.tsv``. Its coverage up to the failure is
-counted.
+tests reach through the RAM error injector. In that run ``scrub_rewrite``
+failed under Verilator, because the APB bus-functional model then drove
+``penable`` without ``psel`` in an access that followed another in the same
+cycle. The model now drives the port from one process on the falling edge, and
+``scrub_rewrite`` passes on the coverage build (run alone, not in a full
+``make coverage``). ``dv/coverage/known_failures``, which the coverage run
+reads like the ``known`` status of ``dv/tests.tsv``, lists no test now.
 
 Formal proofs
 -------------
