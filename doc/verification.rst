@@ -249,6 +249,7 @@ test                          covers                                            
                               of a free entry, busy LQ id
 ``reset_mid_traffic``         three resets under loads, stores and peer traffic, then a full  passes
                               check of every line
+``reset_mid_traffic_1003``    ``reset_mid_traffic`` at seed 1003                              passes
 ``reset_first_access``        a load waiting through reset is taken in the first cycle ready  passes
                               is high, twice
 ``reset_stale_state``         reset with 16 misses waiting and eight fill buffer slots        passes
@@ -257,8 +258,13 @@ test                          covers                                            
                               own fill that follows the reset, with nothing logged
 ``random_init``               the mixed random test from a random two-state start of the      passes
                               cache
+``random_init_1008``          ``random_init`` at seed 1008                                    passes
+``random_init_1011``          ``random_init`` at seed 1011                                    passes
+``random_init_1003``          ``random_init`` at seed 1003                                    passes
 ``mixed_random``              random loads of all sizes, wrong-path loads, stores, uncached   passes
                               stores, peers and L2 evictions
+``mixed_random_1005``         ``mixed_random`` at seed 1005                                   passes
+``mixed_random_1014``         ``mixed_random`` at seed 1014                                   passes
 ``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  passes: 29.21 B
                               L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
 ``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    passes: 1.000
@@ -274,6 +280,7 @@ test                          covers                                            
                               on both ports, peer reads, peer writes and L2 evictions of
                               lines in sets 64 to 127 (figure against 1, two cycles off per
                               snoop)
+``store_bw_mixed_1002``       ``store_bw_mixed`` at seed 1002                                 passes: 1.041
 ``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 0.505
                               lines held in E, then a commit (figure against 1 per 2 cycles)
 ``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.118
@@ -352,6 +359,9 @@ test                          covers                                            
                               retires and conflicts
 ``txn_random``                random transactions against three peers with transactional      passes
                               traffic and L2 evictions
+``txn_random_1007``           ``txn_random`` at seed 1007                                     passes
+``txn_random_1013``           ``txn_random`` at seed 1013                                     passes
+``txn_random_1003``           ``txn_random`` at seed 1003                                     passes
 ``spurious_abort``            three peers write each next-line prefetched and wrong-path      passes
                               line once, over 10,000 SnpInvalid counted while the
                               transaction runs (figure against 0.1%)
@@ -461,6 +471,40 @@ test                          covers                                            
 ``tag_lost_txn``              the same for a read-set line and a write-set line: abort with   passes
                               cause uncorrectable
 ============================  ==============================================================  =======================
+
+A test whose name ends in a number runs the test named before it at that
+seed. We ran the random top-level tests at seeds 1001 to 1015 in the
+simulator, 210 runs in all: ``mixed_random``, ``random_init``,
+``reset_mid_traffic``, ``txn_random``, the seven ``store_bw_`` tests,
+``store_install_starve``, ``spurious_abort`` and ``sig_accuracy``. Every run
+passed. Before the testbench took reset low after time zero, ``random_init``
+failed at eight of its seeds on the assertions of the reset synchronizer,
+which a random start can leave high until the first clock edge, and its listed
+seed passed only because its start held the synchronizer low. The other
+top-level tests take their data, latencies and stalls from the seed too, but
+their stimulus is directed, and they were not swept.
+
+The seeds kept are those that reach the most coverage points (lines,
+branches and cover bins) that the listed seed of the same test misses. We ran
+the swept seeds of eight of the tests on the coverage build and took seeds
+one at a time, each adding the most points not yet reached, up to three
+seeds a test and only while a seed added three points or more. The comparison
+is with the listed seed of the same test only, not with the whole suite, and
+the Verilator build draws the stimulus of a seed in another order than the
+simulator, so the same seed need not reach the same points in ``make test``.
+
+========================  ========================  ================  ==========================
+test                      points added by 15 seeds  seeds kept        points added by those kept
+========================  ========================  ================  ==========================
+``random_init``           86                        1008, 1011, 1003  61
+``txn_random``            61                        1007, 1013, 1003  51
+``reset_mid_traffic``     12                        1003              10
+``mixed_random``          10                        1005, 1014        9
+``store_bw_mixed``        4                         1002              4
+``store_bw_txn_clean``    1                         none              0
+``store_install_starve``  0                         none              0
+``sig_accuracy``          0                         none              0
+========================  ========================  ================  ==========================
 
 The ``uncorr_`` tests follow the rules for uncorrectable errors found by the S
 and M pipes that are being written into the interface specification (section
