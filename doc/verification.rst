@@ -774,7 +774,12 @@ failed under Verilator, because the APB bus-functional model then drove
 cycle. The model now drives the port from one process on the falling edge, and
 ``scrub_rewrite`` passes on the coverage build (run alone, not in a full
 ``make coverage``). ``dv/coverage/known_failures``, which the coverage run
-reads like the ``known`` status of ``dv/tests.tsv``, lists no test now.
+reads like the ``known`` status of ``dv/tests.tsv``, lists no test now. In the
+same run the loads, peer operations and evictions of ``store_bw_mixed`` did not
+stop at the end of its stream under Verilator, which hands a process forked
+with ``join_any`` its own copy of the task's stop flag, so the figures above
+count that traffic. They have not been measured again since that was fixed
+and the ten seed tests were added.
 
 Formal proofs
 -------------
