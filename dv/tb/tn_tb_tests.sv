@@ -37,7 +37,10 @@ module tn_tb_tests
   // RUN CONTROL
   // ===========================================================================
   initial begin
-    rst_no = 1'b0;
+    // Reset falls after time zero. A design started from random two-state values sees no edge
+    // when reset is low from the start, and its asynchronous resets then wait for the first clock.
+    rst_no = 1'b1;
+    rst_no <= 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("TRACE_LINE=%h", tn_ref_model::trace_line));
@@ -1299,12 +1302,8 @@ module tn_tb_tests
     reg_expect(RegErrCount, 32'h0, "ERR_COUNT after reset");
     reg_expect(RegIrqEnable, 32'h0, "IRQ_ENABLE after reset");
     reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after reset");
-    // Accesses in a loop get an idle cycle between them. Back to back, the Verilator
-    // build drove penable without psel in every access after the first.
-    for (int i = 0; i < int'(EV_COUNT); i++) begin
+    for (int i = 0; i < int'(EV_COUNT); i++)
       reg_expect(RegCntBase + ApbAddrW'(4 * i), 32'h0, $sformatf("CNT[%0d] after reset", i));
-      cycles(1);
-    end
     check(tn_tb_top.irq == 1'b0, "irq_o high after reset");
 
     // Field masks and write rules
