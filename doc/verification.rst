@@ -627,9 +627,9 @@ One test:
 
 A test takes ``+TEST=name`` and ``+SEED=n``, ``+L2LOG`` prints the L2's
 serialization order, ``+TRACE_LINE=<line address in hex>`` prints the model's
-events for one line and ``+TRACE_ALL`` for every line. ``random_init`` uses
-``dv/tb/tn_tb_random_init.f``, which starts the cache from random two-state
-values. The simulator commands are in ``tools/``.
+events for one line and ``+TRACE_ALL`` for every line. ``random_init`` adds
+``+RANDOM_INIT``, which has the test runner start the cache from random
+two-state values. The simulator commands are in ``tools/``.
 
 The Verilator build of the same testbench is:
 
