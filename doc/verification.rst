@@ -492,6 +492,9 @@ seeds a test and only while a seed added three points or more. The comparison
 is with the listed seed of the same test only, not with the whole suite, and
 the Verilator build draws the stimulus of a seed in another order than the
 simulator, so the same seed need not reach the same points in ``make test``.
+The points of the ``random_init`` seeds include those that their random start
+reaches before reset, and ``make coverage`` now leaves these runs out of its
+merge (section Coverage).
 
 ========================  ========================  ================  ==========================
 test                      points added by 15 seeds  seeds kept        points added by those kept
@@ -671,7 +674,11 @@ Verilator exits 0 on a failed test, so the log decides: a test passes only with
 a ``TEST PASSED`` line, no ``TEST FAILED`` or ``%Error`` line, exit code 0 and
 a database written. ``random_init`` runs with ``+verilator+rand+reset+2``,
 which starts the whole model from random values, the testbench included, where
-the simulator randomizes the DUT alone.
+the simulator randomizes the DUT alone. Such a run evaluates the logic once with
+its random values before reset takes hold, and so can reach a state that reset
+never leaves (``random_init_1003`` reached the ``default`` of the S pipe's
+kind, an excluded point, that way). The ``random_init`` tests must therefore
+pass here but stay out of the merged figures.
 
 The target fails when:
 

@@ -219,8 +219,11 @@ def main():
         problems.append(f"test {test['name']} fails: {test['reason']}")
 
     # MERGE
+    # A run from random values counts the logic that it evaluates before reset, with states that
+    # reset never leaves, so such runs must pass but stay out of the merge.
+    random_starts = {test["name"] for test in done if RANDOM_START in test["args"]}
     merged = out / "merged.dat"
-    dats = sorted(str(path) for path in (out / "dat").glob("*.dat"))
+    dats = sorted(str(path) for path in (out / "dat").glob("*.dat") if path.stem not in random_starts)
     if not dats:
         sys.exit("coverage: no test wrote a coverage file")
     merge = subprocess.run([options.tool, "--write", str(merged), *dats], capture_output=True, text=True)
@@ -268,6 +271,7 @@ def main():
                  f"{len(known)} known issues failing")
     for test in failed + known:
         lines.append(f"  {test['name']} ({test['status']}): {test['reason']}")
+    lines.append(f"left out of the merge, as they start from random values: {len(random_starts)} tests")
     lines.append(f"exclusions read from {options.exclusions}: {len(rules)}")
     lines.append("")
     lines.append(f"{'unit':<10} {'line':>22} {'branch':>22}")
