@@ -750,8 +750,10 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` (eight jobs) on a clean clone, with three points
-excluded. The build took 271 s and the 107 runs 35 s.
+Measured by ``dv/coverage/coverage.py`` with four jobs, on the build that
+``make coverage`` made in a clean clone (250 s), with three points excluded.
+The 117 runs took 46 s, and the four ``random_init`` runs passed and stayed out
+of the merge.
 
 ==========  ================  ================
 unit        lines             branches
@@ -760,33 +762,27 @@ common      100.0% (29/29)    100.0% (78/78)
 conflict    100.0% (28/28)    96.2% (25/26)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.8% (152/157)   94.2% (145/154)
+lsu         96.8% (152/157)   93.5% (144/154)
 mshr        95.0% (114/120)   96.0% (169/176)
-pf          100.0% (82/82)    98.7% (77/78)
+pf          98.8% (81/82)     98.7% (77/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.4% (181/184)   97.5% (236/242)
+tag         98.4% (187/190)   97.5% (238/244)
 top         100.0% (3/3)      no points
 txn         100.0% (33/33)    100.0% (22/22)
 wb          100.0% (25/25)    100.0% (40/40)
-total       97.8% (795/813)   97.4% (949/974)
+total       97.7% (800/819)   97.3% (950/976)
 ==========  ================  ================
 
 Both totals meet 90%, and all 109 cover points are hit, among them
 ``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
-tests reach through the RAM error injector. In that run ``scrub_rewrite``
-failed under Verilator, because the APB bus-functional model then drove
+tests reach through the RAM error injector. ``scrub_rewrite`` passes on this
+build. It failed under Verilator before the APB bus-functional model drove the
+port from one process on the falling edge, because the model then drove
 ``penable`` without ``psel`` in an access that followed another in the same
-cycle. The model now drives the port from one process on the falling edge, and
-``scrub_rewrite`` passes on the coverage build (run alone, not in a full
-``make coverage``). ``dv/coverage/known_failures``, which the coverage run
-reads like the ``known`` status of ``dv/tests.tsv``, lists no test now. In the
-same run the loads, peer operations and evictions of ``store_bw_mixed`` did not
-stop at the end of its stream under Verilator, which hands a process forked
-with ``join_any`` its own copy of the task's stop flag, so the figures above
-count that traffic. They have not been measured again since that was fixed
-and the ten seed tests were added.
+cycle. ``dv/coverage/known_failures``, which the coverage run reads like the
+``known`` status of ``dv/tests.tsv``, lists no test.
 
 Formal proofs
 -------------
