@@ -165,7 +165,6 @@ module tn_tb_err_tests
         fail($sformatf("%s: %s reads %0d, the model counts %0d", when, ev.name(), value,
                        tn_ref_model::ev_expected[e]));
       end
-      `T.cycles(1);
     end
     note($sformatf("%s: %0d of %0d counters differ from the model", when, wrong, int'(EV_COUNT)));
   endtask
