@@ -56,27 +56,17 @@ foreach inst [$block getInsts] {
   set orient [$inst getOrient]
   foreach strip [macro_pin_strips $master] {
     lassign $strip layer left bottom right top
-    switch $orient {
-      R0 {
-        set rect [list [expr {$x0 + $left}] [expr {$y0 + $bottom}] \
-          [expr {$x0 + $right}] [expr {$y0 + $top}]]
-      }
-      MY {
-        set rect [list [expr {$x0 + $width - $right}] [expr {$y0 + $bottom}] \
-          [expr {$x0 + $width - $left}] [expr {$y0 + $top}]]
-      }
-      MX {
-        set rect [list [expr {$x0 + $left}] [expr {$y0 + $height - $top}] \
-          [expr {$x0 + $right}] [expr {$y0 + $height - $bottom}]]
-      }
-      R180 {
-        set rect [list [expr {$x0 + $width - $right}] [expr {$y0 + $height - $top}] \
-          [expr {$x0 + $width - $left}] [expr {$y0 + $height - $bottom}]]
-      }
-      default {
-        utl::error FLW 801 "[$inst getName] is placed $orient, for which no pin strip is drawn"
-      }
+    if {$orient ni {R0 MY MX R180}} {
+      utl::error FLW 801 "[$inst getName] is placed $orient, for which no pin strip is drawn"
     }
+    # A mirror about the vertical axis (MY, R180) flips x, one about the horizontal (MX, R180) y
+    if {$orient in {MY R180}} {
+      lassign [list [expr {$width - $right}] [expr {$width - $left}]] left right
+    }
+    if {$orient in {MX R180}} {
+      lassign [list [expr {$height - $top}] [expr {$height - $bottom}]] bottom top
+    }
+    set rect [list [expr {$x0 + $left}] [expr {$y0 + $bottom}] [expr {$x0 + $right}] [expr {$y0 + $top}]]
     odb::dbObstruction_create $block $layer {*}$rect
     incr count
   }
