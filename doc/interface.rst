@@ -28,7 +28,7 @@ port                   dir    type                         meaning
 ``ld_req_valid_i[p]``  in     logic [2]                    load request on port p
 ``ld_req_ready_o[p]``  out    logic [2]                    port p takes a request
 ``ld_req_i[p]``        in     ``ld_req_t`` [2]             LQ id, address, size, txn,
-                                                           uncached, load PC
+                                                           susp, nonspec, uncached, load PC
 ``ld_rsp_valid_o[p]``  out    logic [2]                    load response, three cycles after
                                                            the request
 ``ld_rsp_o[p]``        out    ``ld_rsp_t`` [2]             LQ id, kind, replay cause, error,
@@ -39,7 +39,7 @@ port                   dir    type                         meaning
 ``st_req_valid_i``     in     logic                        store request
 ``st_req_ready_o``     out    logic                        the store merge buffer takes it
 ``st_req_i``           in     ``st_req_t``                 8-byte aligned address, data, byte
-                                                           enables, txn, uncached
+                                                           enables, txn, susp, uncached
 ``st_idle_o``          out    logic                        no store is buffered and no
                                                            ownership miss is outstanding
 ``ret_valid_i[r]``     in     logic [2]                    retire of one load, two per cycle
@@ -50,9 +50,10 @@ port                   dir    type                         meaning
 ``ntc_mask_o``         out    logic [64]                   LQ ids noticed
 ``txn_cmd_valid_i``    in     logic                        transaction command
 ``txn_cmd_ready_o``    out    logic                        command taken
-``txn_cmd_i``          in     ``txn_cmd_t``                TBEGIN, TEND or TABORT
+``txn_cmd_i``          in     ``txn_cmd_t``                TBEGIN, TEND, TABORT, TSUSPEND or
+                                                           TRESUME
 ``txn_rsp_valid_o``    out    logic                        transaction response
-``txn_rsp_o``          out    ``txn_rsp_t``                kind, cause, depth
+``txn_rsp_o``          out    ``txn_rsp_t``                kind, cause, depth, mode
 ``txn_abort_ack_i``    in     logic                        the core has restored its
                                                            checkpoint after an abort
 =====================  =====  ===========================  ==================================
@@ -110,7 +111,10 @@ Loads
 -----
 
 A load names its LQ id (0 to 63), a byte address, a size of 1, 2, 4 or 8
-bytes, and flags for transactional and uncached. Every accepted load gets
+bytes, and flags for transactional (``txn``), suspended (``susp``),
+non-speculative (``nonspec``) and uncached. The core sets ``susp`` on every
+access of a suspended region (see Suspend and resume) and ``nonspec`` on a load
+that it issues as its oldest unretired instruction. Every accepted load gets
 exactly one response on ``ld_rsp_o`` of the same port, three cycles after it
 was accepted, unless it is held for the correction lane:
 
@@ -149,6 +153,8 @@ cause               condition
 ``RPL_MSHR_FULL``   a miss and no free demand MSHR
 ``RPL_MERGE_FULL``  the line's MSHR has eight waiting loads already
 ``RPL_TAG``         a tag parity error; the tag is repaired
+``RPL_TXN``         a suspended load met data written by the active
+                    transaction (see Suspended accesses)
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
@@ -180,7 +186,7 @@ The store port takes one store per cycle: an 8-byte aligned address, 64 bits
 of data and eight byte enables. A store with ``addr[2:0]`` not zero or no byte
 enable is dropped and reported (``ERR_ST_MISALIGNED``). The store merge buffer
 holds 16 entries of 32 bytes. A store merges only into the youngest entry, and
-only if its transactional flag matches, so store order is kept. Ownership is
+only if its ``txn`` and ``susp`` flags both match, so store order is kept. Ownership is
 requested when a store enters, so a stream of stores to lines not held keeps up
 to 16 ownership misses in flight. Entries drain in order once their line is
 held in E or M, and several can be draining at once. A store whose line is lost
@@ -239,7 +245,13 @@ TBEGIN        ``BEGIN`` with the new depth; at depth 15, an abort with
 TEND (inner)  ``NESTED_END`` with the new depth
 TEND (outer)  ``COMMIT``, or ``ABORT`` if an abort wins first
 TABORT        ``ABORT`` with cause explicit, at any depth
+TSUSPEND      ``SUSPEND`` with the depth (see Suspend and resume)
+TRESUME       ``RESUME`` with the depth (see Suspend and resume)
 ============  ===========================================================
+
+Every command taken gets exactly one response, one cycle after it is taken.
+The ``mode`` field of a response is ``TMODE_NONE`` except where the response
+also answers a TSUSPEND or TRESUME (see Suspend and resume).
 
 TABORT with no transaction active is answered ``ABORT`` with cause explicit
 at depth 0. The core acknowledges it like any other abort, and nothing else
@@ -247,8 +259,11 @@ changes.
 
 An outermost TEND is taken at once but commits only when no transactional
 store is left in the store merge buffer, in the S pipe or waiting for
-ownership. A conflict in the cycle of the commit decision wins, and the TEND
-gets the abort.
+ownership. ``txn_cmd_ready_o`` is low from the cycle after such a TEND until
+its commit or abort is decided. A conflict in the cycle of the commit decision
+wins, and the TEND gets the abort. The core sends TEND only after every older
+store has been taken on the store port, so the commit cannot overtake a
+transactional store that the core has not yet sent.
 
 Abort
 ~~~~~
@@ -257,7 +272,8 @@ An abort can be signalled at any time, by a ``txn_rsp_o`` of kind ``ABORT``
 with its cause. From then on, transactional stores are dropped and
 transactional loads run as plain loads, until the core pulses
 ``txn_abort_ack_i`` after restoring its checkpoint. Commands in that window
-get ``ILLEGAL``.
+get ``ILLEGAL``, except TSUSPEND and TRESUME, which follow the table of Suspend
+and resume because the core may learn of an abort only after sending them.
 
 Abort causes, in priority order when several arise in one cycle:
 
@@ -269,9 +285,11 @@ code   cause               raised by
                            write-set line, or such a line lost its tag
 0x08   poison              a transactional load read a poisoned line
 0x01   conflict            a snoop conflict, the retire of a noticed
-                           transactional load, or a plain store to a
+                           transactional load, a plain store to a
                            write-set line with a transactional store
-                           behind it
+                           behind it, a nonspec suspended load that met
+                           the transaction's data, or a suspended store
+                           whose drain found its line W
 0x03   signature hit       a peer's SnpInvalid hit the signature
 0x02   capacity            a write-set line must be evicted, or the L2
                            evicts a read-set or write-set line
@@ -304,6 +322,17 @@ sequence                                              error log cause       outc
 ====================================================  ====================  ==========================
 TEND with no transaction                              ``ERR_TXN_NO_BEGIN``   ``ILLEGAL``, dropped
 command between an abort and its acknowledgement      ``ERR_TXN_ABORTING``   ``ILLEGAL``, dropped
+(not TSUSPEND or TRESUME)
+TSUSPEND with no transaction, or while suspended      ``ERR_TXN_SUSPEND``    ``ILLEGAL``, dropped
+TRESUME while not suspended                           ``ERR_TXN_RESUME``     ``ILLEGAL``, dropped
+TBEGIN or TEND while suspended, transaction active    ``ERR_TXN_SUSPENDED``  abort, cause illegal
+                                                                             sequence
+TBEGIN or TEND while suspended, no transaction        ``ERR_TXN_SUSPENDED``  ``ILLEGAL``, dropped
+load or store with both ``txn`` and ``susp``          ``ERR_TXN_SUSPENDED``  load runs as a suspended
+                                                                             plain load, store dropped;
+                                                                             an active transaction
+                                                                             aborts, cause illegal
+                                                                             sequence
 acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dropped
 transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
                                                                              dropped
@@ -313,7 +342,102 @@ uncached access inside a transaction                  ``ERR_UNC_TXN``        abo
                                                                              dropped
 ====================================================  ====================  ==========================
 
-Each is counted in the bad-input counters.
+Each is counted in the bad-input counters (``EV_BAD_TXN``), one per command,
+acknowledgement, access or retire. When one command fits two rows, the row
+with the suspended flag comes first: TEND while suspended during an abort is
+``ERR_TXN_SUSPENDED``, not ``ERR_TXN_ABORTING``.
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+A transaction can be suspended, so that the core runs plain code inside it (a
+trace buffer, a call that must not be rolled back, a device access), and then
+resumed. The cache keeps a suspended flag beside the depth, shown in
+``TXN_STATUS.SUSPENDED``. It follows the core's mode: a TSUSPEND that is taken
+sets it, and TRESUME, the abort acknowledgement and reset clear it, because
+the checkpoint that the core restores after an abort is never suspended.
+
+==========  ===============================================  ========================  ==============
+command     when                                             response                  flag
+==========  ===============================================  ========================  ==============
+TSUSPEND    flag clear, and a transaction is active or an    ``SUSPEND`` with the      set
+            abort waits for its acknowledgement              depth (0 after an abort)
+TSUSPEND    otherwise                                        ``ILLEGAL``,              unchanged
+                                                             ``ERR_TXN_SUSPEND``
+TRESUME     flag set, whatever became of the transaction     ``RESUME`` with the       cleared
+            since                                            depth, 0 if the
+                                                             transaction has ended
+TRESUME     flag clear                                       ``ILLEGAL``,              unchanged
+                                                             ``ERR_TXN_RESUME``
+TBEGIN,     flag set, transaction active                     ``ABORT``, cause illegal  stays set
+TEND                                                         sequence,
+                                                             ``ERR_TXN_SUSPENDED``
+TBEGIN,     flag set, no transaction                         ``ILLEGAL``,              stays set
+TEND                                                         ``ERR_TXN_SUSPENDED``
+TABORT      flag set                                         as with the flag clear    stays set
+==========  ===============================================  ========================  ==============
+
+A response that answers a TSUSPEND or TRESUME carries ``mode`` =
+``TMODE_SUSPENDED`` or ``TMODE_RESUMED``. When an abort is decided in the cycle
+that a TSUSPEND or TRESUME is taken, the command is judged against the state
+before the abort, its effect on the flag is kept, and the one response is
+``ABORT`` (depth 0) with the command's mode, so it answers both. An abort never
+absorbs a legal TSUSPEND or TRESUME. An illegal one in such a cycle is logged
+and counted, and the ``ABORT`` answers it with ``TMODE_NONE``. An
+acknowledgement in the cycle that a command is taken is applied after the
+command, so the flag is clear after it in every case.
+
+The core follows two rules. It sends TEND only after every older store has been
+taken on the store port. A core that acts on an abort at its TRESUME sends the
+TRESUME before the acknowledgement. A core that restores its checkpoint at once
+acknowledges and need never send TRESUME.
+
+While the core is suspended the transaction stays active. Snoops are checked
+against R, W and the signature as before and abort at once, and evicting a W
+line still aborts with cause capacity. An abort while suspended is reported at
+once and rolls the cache back at once. A suspended transaction cannot commit,
+because TEND is illegal while suspended. The prefetcher counts a suspended
+core as inside the transaction for its throttle.
+
+Suspended accesses
+~~~~~~~~~~~~~~~~~~
+
+The cache takes the mode of an access from its own ``txn`` and ``susp`` flags,
+never from the command port. A suspended access has ``susp`` set and ``txn``
+clear. It is a plain access in every respect, with the rules below on top,
+which apply while a transaction is active and not aborting. Plain accesses
+before TBEGIN and after TEND have ``susp`` clear and keep the rules of plain
+accesses, because an abort squashes them with the checkpoint.
+
+* A suspended load never returns data written by the active transaction. A
+  suspended load that hits a W line, or overlaps a live transactional store
+  buffer entry in any byte, gets ``REPLAY`` with ``RPL_TXN`` and raises no
+  abort, because it may be on a wrong path. With ``nonspec`` set, such a load
+  also aborts the transaction with cause conflict, and still gets ``REPLAY``
+  with ``RPL_TXN``. Issued again, it finds the W line invalid and the entry
+  gone, and reads the pre-transaction value.
+* A suspended load never sets R, so a peer's write to a line that only
+  suspended loads read never aborts.
+* A suspended store is kept in its store buffer entry with its flag. A drain
+  of a suspended store that finds its line W aborts the transaction with cause
+  conflict before it writes. The store is then written to the line as it was
+  before the transaction, once the cache holds it again. A suspended store
+  never waits for a commit, so a fence on ``st_idle_o`` inside the suspended
+  region completes.
+* A suspended store to an R line writes without an abort, because it is this
+  core's own store, after the transaction's earlier loads in program order. R
+  stays set, so a peer's later write still aborts.
+* A suspended uncached access is a plain uncached access.
+
+Transactional loads that the core sends after its TRESUME may arrive before
+the TRESUME is taken. They are ordinary transactional loads, and their retire
+sets R. A transactional load fully covered by a suspended store's entry is
+forwarded by the rule of Load values, and its retire sets R too.
+
+A load or store with both ``txn`` and ``susp`` set is bad input. It is logged
+(``ERR_TXN_SUSPENDED``) and counted. The load runs as a suspended plain load
+and the store is dropped. An active transaction aborts with cause illegal
+sequence. ``nonspec`` on a load without ``susp`` has no effect.
 
 Conflicts
 ---------
@@ -343,6 +467,10 @@ this cache as a SnpInvalid.
 
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
 the line's R bit.
+
+The table holds whether or not the core is suspended. Lines that only
+suspended loads read have no R, so they count as lines held through
+unretired loads only.
 
 Signature
 ~~~~~~~~~
@@ -566,6 +694,24 @@ before the older is written
 plain store to a write-set line                  written after the commit; with a transactional
                                                  store behind it, the transaction aborts (conflict)
                                                  and the store is then written
+suspended store to a write-set line              the transaction aborts (conflict) before the
+                                                 store writes; the store is then written to the
+                                                 pre-transaction line
+suspended drain and snoop on one line            the older in the S pipe goes first, as for any
+                                                 drain; a snoop conflict first leaves the line
+                                                 invalid and the drain asks for it again
+suspended load and a W line or live              ``REPLAY`` (``RPL_TXN``); the transaction aborts
+transactional store entry                        (conflict) only when the load is ``nonspec``
+TSUSPEND or TRESUME and an abort decision        one ``ABORT`` response carries the command's
+(snoop, capacity, signature, uncorrectable,      mode; the command's effect on the flag is kept
+poison, load-pipe, drain or retire sources)
+TSUSPEND or TRESUME and a retire                 independent: the retire sets R as without the
+                                                 command
+TSUSPEND or TRESUME during a commit wait         not taken: ``txn_cmd_ready_o`` is low until the
+                                                 commit or abort; the command is then judged in
+                                                 the new state
+TSUSPEND or TRESUME and the acknowledgement      the command first, then the acknowledgement: the
+                                                 flag is clear
 several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit
 ===============================================  =========================================================
 
@@ -598,6 +744,7 @@ misaligned store                          ``ERR_ST_MISALIGNED``   dropped
 retire of a free entry                    ``ERR_RETIRE_FREE``     dropped
 load with the LQ id of a waiting load     ``ERR_LQ_BUSY``         replaces the entry
 transaction sequences                     see Illegal sequences
+``txn`` and ``susp`` on one access        ``ERR_TXN_SUSPENDED``   see Suspended accesses
 conflict against a finished transaction   counted only            dropped
 ========================================  ======================  ===========================================
 
@@ -678,7 +825,7 @@ There is one reset domain. While ``rst_ni`` is low, and for two cycles after it
 rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
 transaction is active, every counter is zero and the registers take their reset
-values. RAM contents are never read before a line is valid. After release this
+values, and the suspended flag is clear. RAM contents are never read before a line is valid. After release this
 L1 grants its initial SNP, RSP and RDAT credits, one pulse per cycle per
 channel, and accepts core requests from the first cycle in which ready is high.
 

@@ -211,6 +211,7 @@ module tn_core_bfm
     s.data = data;
     s.be = be;
     s.txn = txn;
+    s.susp = 1'b0;
     s.uncached = uncached;
     store_q.push_back(s);
   endfunction
@@ -653,6 +654,8 @@ module tn_core_bfm
         r.addr = lq[i].addr;
         r.size = lq[i].size;
         r.txn = lq[i].txn;
+        r.susp = 1'b0;
+        r.nonspec = 1'b0;
         r.uncached = lq[i].uncached;
         r.pc = lq[i].pc;
         ld_req_valid_o[p] <= 1'b1;

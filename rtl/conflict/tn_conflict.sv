@@ -115,7 +115,7 @@ module tn_conflict
           cause: snp_cause,
           answer_shared: snp_answer_shared
       };
-  assign snp_abort_o = '{valid: snp_aborts, cause: snp_cause};
+  assign snp_abort_o = '{valid: snp_aborts, cause: snp_cause, susp: 1'b0};
 
   // INSTALL LOOKUP
   logic sig_m_valid_q;
@@ -138,7 +138,8 @@ module tn_conflict
 
   assign cap_abort_o = '{
           valid: cap_req_i & txn_i.active,
-          cause: cap_req_i & txn_i.active ? CAUSE_CAPACITY : CAUSE_NONE
+          cause: cap_req_i & txn_i.active ? CAUSE_CAPACITY : CAUSE_NONE,
+          susp: 1'b0
       };
   assign cap_stale = cap_req_i & ~txn_i.active & ~cap_seen_q;
 

@@ -471,6 +471,8 @@ module tn_lsu_pipe
   assign txn_ev_o.uncacheable = c3_live && c3_q.err == LDERR_UNCACHEABLE;
   assign txn_ev_o.uncorr = c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
   assign txn_ev_o.poison = c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
+  assign txn_ev_o.susp_conflict = 1'b0;
+  assign txn_ev_o.susp_txn = 1'b0;
 
   assign hit_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_HIT;
   assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;

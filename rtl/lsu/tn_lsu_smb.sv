@@ -236,6 +236,7 @@ module tn_lsu_smb
   assign drain_req_o.data       = send_entry.data;
   assign drain_req_o.mask       = send_entry.mask;
   assign drain_req_o.txn        = send_entry.txn;
+  assign drain_req_o.susp       = 1'b0;
   assign drain_req_o.txn_behind = |behind_vec;
   assign drain_req_o.epoch      = epoch_q;
 
@@ -253,6 +254,7 @@ module tn_lsu_smb
   assign unc_st_o.data     = head_entry.data[head_word*WordW+:WordW];
   assign unc_st_o.be       = head_entry.mask[head_word*WordBytes+:WordBytes];
   assign unc_st_o.txn      = 1'b0;
+  assign unc_st_o.susp     = 1'b0;
   assign unc_st_o.uncached = 1'b1;
 
   // ANSWERS

@@ -180,10 +180,12 @@ package tn_pkg;
     CAUSE_EXPLICIT    = 8'h09
   } cause_e;
 
-  typedef enum logic [1:0] {
-    TCMD_BEGIN = 2'd0,
-    TCMD_END   = 2'd1,
-    TCMD_ABORT = 2'd2
+  typedef enum logic [2:0] {
+    TCMD_BEGIN   = 3'd0,
+    TCMD_END     = 3'd1,
+    TCMD_ABORT   = 3'd2,
+    TCMD_SUSPEND = 3'd3,
+    TCMD_RESUME  = 3'd4
   } txn_cmd_e;
 
   typedef enum logic [2:0] {
@@ -191,8 +193,17 @@ package tn_pkg;
     TRSP_NESTED_END = 3'd1,
     TRSP_COMMIT     = 3'd2,
     TRSP_ABORT      = 3'd3,
-    TRSP_ILLEGAL    = 3'd4
+    TRSP_ILLEGAL    = 3'd4,
+    TRSP_SUSPEND    = 3'd5,
+    TRSP_RESUME     = 3'd6
   } txn_rsp_e;
+
+  // Mode command answered by a response, so an abort can also answer one
+  typedef enum logic [1:0] {
+    TMODE_NONE      = 2'd0,
+    TMODE_SUSPENDED = 2'd1,
+    TMODE_RESUMED   = 2'd2
+  } txn_mode_e;
 
   typedef struct packed {txn_cmd_e cmd;} txn_cmd_t;
 
@@ -200,6 +211,7 @@ package tn_pkg;
     txn_rsp_e          kind;
     cause_e            cause;  // abort and illegal responses
     logic [DepthW-1:0] depth;  // depth after the command
+    txn_mode_e         mode;   // TSUSPEND or TRESUME taken in this cycle
   } txn_rsp_t;
 
   // Effective transaction view, with a pending commit or abort pulse applied
@@ -208,6 +220,7 @@ package tn_pkg;
     logic              aborting;  // abort signalled, acknowledgement not yet seen
     logic              commit_q;  // registered commit pulse
     logic              abort_q;   // registered abort pulse
+    logic              suspended; // core in a suspended region
     logic [DepthW-1:0] depth;
   } txn_state_t;
 
@@ -215,6 +228,7 @@ package tn_pkg;
   typedef struct packed {
     logic   valid;
     cause_e cause;
+    logic   susp;  // raised by a suspended access
   } abort_req_t;
 
   // Illegal-sequence and abort events raised by the load-store unit
@@ -224,6 +238,8 @@ package tn_pkg;
     logic uncacheable;  // transactional uncached access
     logic uncorr;  // transactional load read an uncorrectable word
     logic poison;  // transactional load read a poisoned line
+    logic susp_conflict;  // nonspec suspended load met the transaction's data
+    logic susp_txn;  // access with both txn and susp
   } lsu_txn_ev_t;
 
   // ===========================================================================
@@ -241,6 +257,8 @@ package tn_pkg;
     logic [PaW-1:0]   addr;
     size_e            size;
     logic             txn;
+    logic             susp;      // suspended region of a transaction
+    logic             nonspec;   // oldest unretired instruction of the core
     logic             uncached;
     logic [PcW-1:0]   pc;
   } ld_req_t;
@@ -252,15 +270,16 @@ package tn_pkg;
     LD_ERROR  = 2'd3
   } ld_kind_e;
 
-  typedef enum logic [2:0] {
-    RPL_NONE       = 3'd0,
-    RPL_BANK       = 3'd1,  // read port taken by the S or M pipe, or the other load port
-    RPL_INSTALL    = 3'd2,  // set between eviction and install
-    RPL_SMB        = 3'd3,  // partial overlap with a store merge buffer entry
-    RPL_WB         = 3'd4,  // line in the writeback buffer or awaiting a notice acknowledgement
-    RPL_MSHR_FULL  = 3'd5,  // no free MSHR of the right class
-    RPL_MERGE_FULL = 3'd6,  // no room to merge
-    RPL_TAG        = 3'd7   // tag parity error, repair queued
+  typedef enum logic [3:0] {
+    RPL_NONE       = 4'd0,
+    RPL_BANK       = 4'd1,  // read port taken by the S or M pipe, or the other load port
+    RPL_INSTALL    = 4'd2,  // set between eviction and install
+    RPL_SMB        = 4'd3,  // partial overlap with a store merge buffer entry
+    RPL_WB         = 4'd4,  // line in the writeback buffer or awaiting a notice acknowledgement
+    RPL_MSHR_FULL  = 4'd5,  // no free MSHR of the right class
+    RPL_MERGE_FULL = 4'd6,  // no room to merge
+    RPL_TAG        = 4'd7,  // tag parity error, repair queued
+    RPL_TXN        = 4'd8   // suspended load met the transaction's own data
   } replay_e;
 
   typedef enum logic [2:0] {
@@ -289,6 +308,7 @@ package tn_pkg;
     logic [WordW-1:0] data;
     logic [7:0]       be;
     logic             txn;
+    logic             susp;      // suspended region of a transaction
     logic             uncached;
   } st_req_t;
 
@@ -475,6 +495,7 @@ package tn_pkg;
     logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] mask;
     logic                 txn;
+    logic                 susp;        // suspended store: aborts on a W line
     logic                 txn_behind;  // a younger live entry is transactional
     logic                 epoch;
   } s_drain_req_t;
@@ -710,7 +731,10 @@ package tn_pkg;
     ERR_TXN_ABORTING   = 5'd18,  // command while an abort awaits its acknowledgement
     ERR_UNC_TXN        = 5'd19,  // uncached access inside a transaction
     ERR_STALE_CONFLICT = 5'd20,  // conflict against a finished transaction
-    ERR_ST_MISALIGNED  = 5'd21
+    ERR_ST_MISALIGNED  = 5'd21,
+    ERR_TXN_SUSPEND    = 5'd22,  // TSUSPEND with no transaction or already suspended
+    ERR_TXN_RESUME     = 5'd23,  // TRESUME while not suspended
+    ERR_TXN_SUSPENDED  = 5'd24   // TBEGIN or TEND while suspended, or txn with susp
   } err_e;
 
   typedef struct packed {
@@ -768,6 +792,9 @@ package tn_pkg;
     EV_BAD_TXN,
     EV_STALE_CONFLICT,
     EV_NOTICE,
+    EV_TXN_SUSPEND,      // TSUSPENDs taken
+    EV_RPL_TXN,          // replays: suspended load met the transaction's data
+    EV_ABT_SUSP,         // aborts raised by a suspended access
     EV_COUNT
   } event_e;
 
@@ -783,7 +810,7 @@ package tn_pkg;
   function automatic int unsigned ev_max(event_e ev);
     unique case (ev)
       EV_RPL_BANK, EV_RPL_INSTALL, EV_RPL_SMB, EV_RPL_WB, EV_RPL_MSHR_FULL, EV_RPL_MERGE_FULL,
-          EV_RPL_TAG, EV_PF_USEFUL:
+          EV_RPL_TAG, EV_RPL_TXN, EV_PF_USEFUL:
       return NumLdPorts;
       EV_SIG_HIT: return 2;  // one snoop lookup and one install lookup
       EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads

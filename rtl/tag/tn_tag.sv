@@ -578,6 +578,7 @@ module tn_tag
   always_comb begin
     abort_o.valid = txn_lost || s_ue_txn || m_ue_txn || s_drain_abort;
     abort_o.cause = s_drain_abort ? CAUSE_CONFLICT : CAUSE_UNCORR;
+    abort_o.susp  = 1'b0;
   end
 
   // Loads that read a line before its poison see it only when issued again

@@ -185,7 +185,7 @@ module tn_txn
     end_pending_d = end_pending_q;
     depth_d       = depth_q;
     rsp_valid_d   = 1'b0;
-    rsp_d         = '{kind: TRSP_ILLEGAL, cause: CAUSE_NONE, depth: depth_q};
+    rsp_d         = '{kind: TRSP_ILLEGAL, cause: CAUSE_NONE, depth: depth_q, mode: TMODE_NONE};
     ev_d          = '0;
 
     if (abort_now) begin
@@ -194,7 +194,7 @@ module tn_txn
       end_pending_d = 1'b0;
       depth_d       = '0;
       rsp_valid_d   = 1'b1;
-      rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0};
+      rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0, mode: TMODE_NONE};
       for (int unsigned prio = 0; prio < NumCause; prio++) begin
         if (cause_first[prio]) begin
           ev_d[PrioEvent[prio]] = EvCntW'(1);
@@ -205,22 +205,22 @@ module tn_txn
       end_pending_d       = 1'b0;
       depth_d             = '0;
       rsp_valid_d         = 1'b1;
-      rsp_d               = '{kind: TRSP_COMMIT, cause: CAUSE_NONE, depth: '0};
+      rsp_d               = '{kind: TRSP_COMMIT, cause: CAUSE_NONE, depth: '0, mode: TMODE_NONE};
       ev_d[EV_TXN_COMMIT] = EvCntW'(1);
     end else if (cmd_idle_abort) begin
       // TABORT outside a transaction is answered and acknowledged like an
       // abort, but there is no state to discard and no transaction to count.
       rsp_valid_d           = 1'b1;
-      rsp_d                 = '{kind: TRSP_ABORT, cause: CAUSE_EXPLICIT, depth: '0};
+      rsp_d                 = '{kind: TRSP_ABORT, cause: CAUSE_EXPLICIT, depth: '0, mode: TMODE_NONE};
       ev_d[EV_ABT_EXPLICIT] = EvCntW'(1);
     end else if (cmd_while_aborting || cmd_no_begin) begin
       rsp_valid_d = 1'b1;
-      rsp_d       = '{kind: TRSP_ILLEGAL, cause: CAUSE_ILLEGAL, depth: depth_q};
+      rsp_d       = '{kind: TRSP_ILLEGAL, cause: CAUSE_ILLEGAL, depth: depth_q, mode: TMODE_NONE};
     end else if (cmd_begin) begin
       active_d           = 1'b1;
       depth_d            = depth_q + DepthW'(1);
       rsp_valid_d        = 1'b1;
-      rsp_d              = '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: depth_d};
+      rsp_d              = '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: depth_d, mode: TMODE_NONE};
       ev_d[EV_TXN_BEGIN] = EvCntW'(!active_q);
     end else if (cmd_end && outermost) begin
       // Answered at the commit decision
@@ -228,7 +228,7 @@ module tn_txn
     end else if (cmd_end) begin
       depth_d     = depth_q - DepthW'(1);
       rsp_valid_d = 1'b1;
-      rsp_d       = '{kind: TRSP_NESTED_END, cause: CAUSE_NONE, depth: depth_d};
+      rsp_d       = '{kind: TRSP_NESTED_END, cause: CAUSE_NONE, depth: depth_d, mode: TMODE_NONE};
     end
   end
 
@@ -315,7 +315,7 @@ module tn_txn
       hist_q        <= '0;
       last_cause_q  <= CAUSE_NONE;
       rsp_valid_q   <= 1'b0;
-      rsp_q         <= '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: '0};
+      rsp_q         <= '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: '0, mode: TMODE_NONE};
       ev_q          <= '0;
       err_q         <= '{valid: 1'b0, cause: ERR_NONE, addr: '0};
     end else begin
@@ -341,6 +341,7 @@ module tn_txn
           aborting: aborting_q,
           commit_q: commit_q,
           abort_q: abort_q,
+          suspended: 1'b0,
           depth: depth_q
       };
   assign rsp_valid_o = rsp_valid_q;
