@@ -317,12 +317,19 @@ writeback, a snoop response or an eviction.
 Illegal sequences
 ~~~~~~~~~~~~~~~~~
 
-====================================================  ====================  ==========================
-sequence                                              error log cause       outcome
-====================================================  ====================  ==========================
+====================================================  =====================  ============================
+sequence                                              error log cause        outcome
+====================================================  =====================  ============================
 TEND with no transaction                              ``ERR_TXN_NO_BEGIN``   ``ILLEGAL``, dropped
-command between an abort and its acknowledgement      ``ERR_TXN_ABORTING``   ``ILLEGAL``, dropped
-(not TSUSPEND or TRESUME)
+command between an abort and its acknowledgement,     ``ERR_TXN_ABORTING``   ``ILLEGAL``, dropped
+other than TSUSPEND and TRESUME
+acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dropped
+transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
+                                                                             dropped
+retire of a noticed transactional load                ``ERR_TXN_NOTICED``    abort, cause conflict
+uncached access inside a transaction                  ``ERR_UNC_TXN``        abort, cause uncacheable;
+                                                                             load gets ERROR, store
+                                                                             dropped
 TSUSPEND with no transaction, or while suspended      ``ERR_TXN_SUSPEND``    ``ILLEGAL``, dropped
 TRESUME while not suspended                           ``ERR_TXN_RESUME``     ``ILLEGAL``, dropped
 TBEGIN or TEND while suspended, transaction active    ``ERR_TXN_SUSPENDED``  abort, cause illegal
@@ -333,14 +340,7 @@ load or store with both ``txn`` and ``susp``          ``ERR_TXN_SUSPENDED``  loa
                                                                              an active transaction
                                                                              aborts, cause illegal
                                                                              sequence
-acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dropped
-transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
-                                                                             dropped
-retire of a noticed transactional load                ``ERR_TXN_NOTICED``    abort, cause conflict
-uncached access inside a transaction                  ``ERR_UNC_TXN``        abort, cause uncacheable;
-                                                                             load gets ERROR, store
-                                                                             dropped
-====================================================  ====================  ==========================
+====================================================  =====================  ============================
 
 Each is counted in the bad-input counters (``EV_BAD_TXN``), one per command,
 acknowledgement, access or retire. When one command fits two rows, the row
@@ -824,9 +824,9 @@ Reset
 There is one reset domain. While ``rst_ni`` is low, and for two cycles after it
 rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
-transaction is active, every counter is zero and the registers take their reset
-values, and the suspended flag is clear. RAM contents are never read before a line is valid. After release this
-L1 grants its initial SNP, RSP and RDAT credits, one pulse per cycle per
+transaction is active, the suspended flag is clear, every counter is zero and
+the registers take their reset values. RAM contents are never read before a
+line is valid. After release this L1 grants its initial SNP, RSP and RDAT credits, one pulse per cycle per
 channel, and accepts core requests from the first cycle in which ready is high.
 
 The reset of this L1 is also the reset of the L2's port for this L1. When it is
