@@ -826,8 +826,10 @@ rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
 transaction is active, the suspended flag is clear, every counter is zero and
 the registers take their reset values. RAM contents are never read before a
-line is valid. After release this L1 grants its initial SNP, RSP and RDAT credits, one pulse per cycle per
-channel, and accepts core requests from the first cycle in which ready is high.
+line is valid. After release this L1 grants its initial SNP, RSP and RDAT
+credits, one pulse per cycle per channel, and accepts core requests from the
+first cycle in which ready is high. A transaction command in that first cycle
+is judged in the reset state: no transaction and the flag clear.
 
 The reset of this L1 is also the reset of the L2's port for this L1. When it is
 asserted, that port:
