@@ -51,6 +51,10 @@ module tn_core_bfm
   bit          check_latency = 1;
   bit          hold_retire = 0;  // tests that retire by hand
   bit          park_next = 0;  // the next loads stay unretired
+  bit          judge_all = 0;  // check every command against the model, not only TSUSPEND and TRESUME
+  bit          resume_before_ack = 0;  // an abort while suspended is acted on at TRESUME, then acknowledged
+  bit          nonspec_reissue = 1;  // a suspended load replayed with RPL_TXN goes again as nonspec
+  longint unsigned cmd_hold_until = 0;  // a command is not driven before this cycle
 
   // ===========================================================================
   // LOAD QUEUE
@@ -70,6 +74,8 @@ module tn_core_bfm
     logic [PaW-1:0]  addr;
     size_e           size;
     bit              txn;
+    bit              susp;
+    bit              nonspec;
     bit              uncached;
     logic [PcW-1:0]  pc;
     bit              wrong_path;
@@ -108,6 +114,7 @@ module tn_core_bfm
   ld_kind_e    result_kind[int unsigned];
   ld_err_e     result_err[int unsigned];
   logic [63:0] result_data[int unsigned];
+  bit          result_rpl_txn[int unsigned];  // the load met the transaction's data at least once
   longint unsigned result_latency[int unsigned];
 
   // STATISTICS
@@ -133,6 +140,19 @@ module tn_core_bfm
   txn_rsp_t    txn_log[$];
   int unsigned model_depth;
 
+  // SUSPEND AND RESUME
+  bit          judge_now;
+  bit          expect_valid;  // a response is due in the next cycle for the command judged
+  longint unsigned expect_edge;
+  tn_ref_model::cmd_expect_t expected;
+  bit          ack_driven;  // the acknowledgement is on the port in this cycle
+  bit          abort_unacked;
+  bit          internal_cmd;  // a TRESUME the model sends on its own before acknowledging
+  int unsigned rpl_txn_seen;
+  int unsigned rpl_txn_nonspec;
+  int unsigned mode_aborts;  // ABORT responses that also answered a TSUSPEND or TRESUME
+  txn_rsp_t    mode_log[$];  // responses to TSUSPEND and TRESUME
+
   function automatic void lq_reset();
     for (int i = 0; i < LqDepth; i++) begin
       lq[i].state = LQ_FREE;
@@ -152,6 +172,12 @@ module tn_core_bfm
     cmd_send = 0;
     cmd_kind = TCMD_BEGIN;
     aborted_wait = 0;
+    judge_now = 0;
+    expect_valid = 0;
+    ack_driven = 0;
+    abort_unacked = 0;
+    internal_cmd = 0;
+    cmd_hold_until = 0;
     foreach (driven_lq[p]) driven_lq[p] = -1;
     model_depth = 0;
   endfunction
@@ -181,7 +207,8 @@ module tn_core_bfm
 
   // Queue a load; returns a handle for its result, or -1 when no LQ id is free
   function automatic int load(int unsigned port, logic [PaW-1:0] addr, size_e size, bit txn = 0, bit uncached = 0,
-                              bit wrong_path = 0, logic [PcW-1:0] pc = '0, int forced_lq = -1);
+                              bit wrong_path = 0, logic [PcW-1:0] pc = '0, int forced_lq = -1, bit susp = 0,
+                              bit nonspec = 0);
     int i;
     i = forced_lq >= 0 ? forced_lq : free_lq();
     if (i < 0) return -1;
@@ -190,6 +217,8 @@ module tn_core_bfm
     lq[i].addr = addr;
     lq[i].size = size;
     lq[i].txn = txn;
+    lq[i].susp = susp;
+    lq[i].nonspec = nonspec;
     lq[i].uncached = uncached;
     lq[i].pc = pc;
     lq[i].wrong_path = wrong_path;
@@ -205,13 +234,13 @@ module tn_core_bfm
   endfunction
 
   function automatic void store(logic [PaW-1:0] addr, logic [63:0] data, logic [7:0] be, bit txn = 0,
-                                bit uncached = 0);
+                                bit uncached = 0, bit susp = 0);
     st_req_t s;
     s.addr = addr;
     s.data = data;
     s.be = be;
     s.txn = txn;
-    s.susp = 1'b0;
+    s.susp = susp;
     s.uncached = uncached;
     store_q.push_back(s);
   endfunction
@@ -289,6 +318,7 @@ module tn_core_bfm
     if (lq[i].port != p) fail($sformatf("LQ %0d answered on port %0d, issued on %0d", i, p, lq[i].port));
     tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d answered %s %s%s", i, r.kind.name(), r.replay.name(),
                                                      wakeup ? " after waiting" : ""));
+    if (!wakeup && r.kind != LD_REPLAY) tn_ref_model::first_answer(i, r.kind);
     if (wakeup && r.kind != LD_HIT && r.kind != LD_ERROR)
       fail($sformatf("waiting LQ %0d answered %s", i, r.kind.name()));
     case (r.kind)
@@ -310,8 +340,20 @@ module tn_core_bfm
         replay_count[r.replay]++;
         replay_seen[r.replay] = 1'b1;
         if (r.replay == RPL_NONE) fail($sformatf("REPLAY of LQ %0d with no cause", i));
+        if (r.replay == RPL_TXN) begin
+          rpl_txn_seen++;
+          if (lq[i].nonspec) rpl_txn_nonspec++;
+          result_rpl_txn[lq[i].tag] = 1;
+          tn_ref_model::rpl_txn_check(i, lq[i].nonspec);
+        end
         tn_ref_model::window_close(i);
         lq[i].replays++;
+        // A wrong-path load that met the transaction's data is squashed, never issued as nonspec
+        if (r.replay == RPL_TXN && lq[i].wrong_path) begin
+          finish(i, LD_REPLAY, LDERR_NONE, '0);
+          return;
+        end
+        if (r.replay == RPL_TXN && nonspec_reissue) lq[i].nonspec = 1;
         if (lq[i].replays > 2000) fail($sformatf("LQ %0d replayed 2000 times", i));
         lq[i].state = LQ_QUEUED;
         issue_q[p].push_back(i);
@@ -337,11 +379,12 @@ module tn_core_bfm
     case (err)
       LDERR_POISON: ok = allow_poison || tn_tb_top.u_l2.poison_lines.exists(line);
       LDERR_UNCORR: ok = allow_uncorr;
-      LDERR_UNCACHEABLE: ok = lq[i].uncached && (tn_ref_model::txn_active || lq[i].txn);
+      LDERR_UNCACHEABLE: ok = lq[i].uncached && (tn_ref_model::txn_active || (lq[i].txn && !lq[i].susp));
       default: ok = 0;
     endcase
     check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));
     if (err == LDERR_UNCACHEABLE && tn_ref_model::txn_active) tn_ref_model::uncacheable_seen = 1;
+    if (err == LDERR_UNCACHEABLE && lq[i].susp) tn_ref_model::susp_uncached_failed++;
     if (err == LDERR_POISON && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::poison_seen = 1;
     if (err == LDERR_UNCORR && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::uncorr_seen = 1;
   endfunction
@@ -374,10 +417,66 @@ module tn_core_bfm
     endcase
   endfunction
 
+  function automatic bit mode_command(txn_cmd_e cmd);
+    return cmd inside {TCMD_SUSPEND, TCMD_RESUME};
+  endfunction
+
+  // The response in the cycle after a judged command answers it
+  function automatic void check_answer(txn_rsp_t r);
+    string what;
+    what = $sformatf("%s (%s) answered %s cause %s depth %0d mode %s", expected.cmd.name(), expected.row, r.kind.name(),
+                     r.cause.name(), r.depth, r.mode.name());
+    checks++;
+    if (r.kind == TRSP_ABORT && expected.kind != TRSP_ABORT) begin
+      // An abort decided in the cycle the command was taken answers it too
+      if (!expected.active) fail($sformatf("%s, but no transaction was active to abort", what));
+      else if (r.mode != expected.abort_mode || r.depth != 0)
+        fail($sformatf("%s, expected an ABORT to carry mode %s at depth 0", what, expected.abort_mode.name()));
+      if (r.mode != TMODE_NONE) mode_aborts++;
+      return;
+    end
+    if (r.kind != expected.kind) begin
+      fail($sformatf("%s, expected %s", what, expected.kind.name()));
+      return;
+    end
+    case (r.kind)
+      TRSP_ABORT: begin
+        if (expected.cause != CAUSE_NONE && r.cause != expected.cause && !tn_ref_model::outranks(r.cause, expected.cause))
+          fail($sformatf("%s, expected cause %s", what, expected.cause.name()));
+        if (r.mode != expected.abort_mode || r.depth != 0)
+          fail($sformatf("%s, expected mode %s at depth 0", what, expected.abort_mode.name()));
+      end
+      TRSP_ILLEGAL:
+      if (r.cause != CAUSE_ILLEGAL || r.mode != TMODE_NONE || r.depth != expected.depth)
+        fail($sformatf("%s, expected cause CAUSE_ILLEGAL depth %0d mode TMODE_NONE", what, expected.depth));
+      TRSP_COMMIT: ;
+      default:
+      if (r.depth != expected.depth || r.mode != expected.mode)
+        fail($sformatf("%s, expected depth %0d mode %s", what, expected.depth, expected.mode.name()));
+    endcase
+  endfunction
+
   function automatic void txn_response(txn_rsp_t r);
+    bit judged;
     txn_log.push_back(r);
-    note($sformatf("transaction response %s cause %s depth %0d", r.kind.name(), r.cause.name(), r.depth));
-    if (answers_command(r)) begin
+    note($sformatf("transaction response %s cause %s depth %0d mode %s", r.kind.name(), r.cause.name(), r.depth,
+                   r.mode.name()));
+    judged = expect_valid && cycle == expect_edge + 1;
+    if (judged) begin
+      expect_valid = 0;
+      check_answer(r);
+      if (mode_command(expected.cmd)) mode_log.push_back(r);
+    end else if (r.mode != TMODE_NONE) fail($sformatf("response %s carries mode %s with no TSUSPEND or TRESUME taken",
+                                                      r.kind.name(), r.mode.name()));
+    if (internal_cmd && judged) begin
+      internal_cmd = 0;
+      cmd_busy = 0;
+    end else if (cmd_busy && mode_command(cmd_kind)) begin
+      if (judged && !cmd_answered) begin
+        cmd_answered = 1;
+        cmd_rsp = r;
+      end
+    end else if (answers_command(r)) begin
       cmd_answered = 1;
       cmd_rsp = r;
     end
@@ -398,20 +497,17 @@ module tn_core_bfm
         tn_ref_model::txn_abort_seen(r.cause);
         model_depth = 0;
         drop_txn_work();
-        if (auto_ack) begin
-          aborted_wait = 1;
-          ack_at = cycle + rnd_range(ack_min, ack_max);
-        end
+        if (auto_ack) abort_unacked = 1;
       end
       default: ;
     endcase
   endfunction
 
-  // After an abort the core drops its transactional loads and stores
+  // After an abort the core drops its transactional loads and stores. Suspended ones run on.
   function automatic void drop_txn_work();
-    for (int k = store_q.size() - 1; k >= 0; k--) if (store_q[k].txn) store_q.delete(k);
+    for (int k = store_q.size() - 1; k >= 0; k--) if (store_q[k].txn && !store_q[k].susp) store_q.delete(k);
     foreach (lq[i])
-      if (lq[i].txn && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
+      if (lq[i].txn && !lq[i].susp && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
         if (lq[i].state == LQ_QUEUED) begin
           for (int p = 0; p < NumLdPorts; p++)
             for (int k = issue_q[p].size() - 1; k >= 0; k--) if (issue_q[p][k] == i) issue_q[p].delete(k);
@@ -425,6 +521,7 @@ module tn_core_bfm
     longint unsigned start;
     if (cmd == TCMD_BEGIN) tn_ref_model::txn_begin_sent();
     if (cmd == TCMD_ABORT) tn_ref_model::txn_abort_sent();
+    while (cmd_busy) @(posedge clk_i);
     cmd_busy = 1;
     cmd_kind = cmd;
     cmd_answered = 0;
@@ -484,7 +581,8 @@ module tn_core_bfm
         lq[i].needs_notice = 0;
         lq[i].forwarded = tn_ref_model::covered_by_store(lq[i].addr, lq[i].size);
         loads_accepted++;
-        tn_ref_model::window_open(i, p, lq[i].addr, lq[i].size, lq[i].txn, lq[i].uncached);
+        tn_ref_model::window_open(i, p, lq[i].addr, lq[i].size, lq[i].txn, lq[i].uncached, lq[i].susp,
+                                  lq[i].nonspec);
         f.lq = i;
         f.due = cycle + 3;
         flight[p].push_back(f);
@@ -559,16 +657,55 @@ module tn_core_bfm
     if (txn_cmd_valid_o && txn_cmd_ready_i) begin
       cmd_taken = 1;
       cmd_send = 0;
+      judge_now = 1;
     end
     if (txn_rsp_valid_i) txn_response(txn_rsp_i);
-    txn_cmd_valid_o <= cmd_send && !(txn_cmd_valid_o && txn_cmd_ready_i);
+    if (expect_valid && cycle > expect_edge + 1) begin
+      expect_valid = 0;
+      fail($sformatf("%s (%s) got no response in the cycle after it was taken", expected.cmd.name(), expected.row));
+    end
+
+    // The command is judged against the state after this edge's response and before an
+    // acknowledgement on the port in the same cycle, which applies after it.
+    if (judge_now) begin
+      judge_now = 0;
+      expected = tn_ref_model::txn_command_taken(txn_cmd_o.cmd, ack_driven);
+      if (mode_command(txn_cmd_o.cmd) || judge_all || expected.flag_before) begin
+        if (!(expected.cmd == TCMD_END && expected.kind == TRSP_COMMIT)) begin
+          expect_valid = 1;
+          expect_edge = cycle;
+        end
+      end
+    end
+    if (ack_driven) tn_ref_model::txn_ack_applied();
+    ack_driven = 0;
+    if (abort_unacked) begin
+      if (resume_before_ack && tn_ref_model::susp_flag) begin
+        if (!cmd_busy) begin
+          cmd_busy = 1;
+          internal_cmd = 1;
+          cmd_kind = TCMD_RESUME;
+          cmd_answered = 0;
+          cmd_taken = 0;
+          cmd_send = 1;
+        end
+      end else if (!internal_cmd) begin
+        abort_unacked = 0;
+        aborted_wait = 1;
+        ack_at = cycle + rnd_range(ack_min, ack_max);
+      end
+    end
+
+    txn_cmd_valid_o <= cmd_send && !(txn_cmd_valid_o && txn_cmd_ready_i) && cycle >= cmd_hold_until;
     txn_cmd_o.cmd <= cmd_kind;
     txn_abort_ack_o <= 1'b0;
     if (aborted_wait && cycle >= ack_at) begin
       aborted_wait = 0;
       txn_abort_ack_o <= 1'b1;
+      ack_driven = 1;
       tn_ref_model::txn_ack_sent();
     end
+    tn_ref_model::susp_tick();
 
     // QUARANTINE
     foreach (lq[i]) if (lq[i].state == LQ_QUARANTINE && cycle >= lq[i].free_at) lq[i].state = LQ_FREE;
@@ -583,7 +720,7 @@ module tn_core_bfm
       ret_lq_id_o[retired] <= LqIdW'(i);
       retired++;
       if (lq[i].state == LQ_DONE) begin
-        if (lq[i].txn && lq[i].kind == LD_HIT) begin
+        if (lq[i].txn && !lq[i].susp && lq[i].kind == LD_HIT) begin
           if (lq[i].noticed) tn_ref_model::noticed_retire_seen = 1;
           tn_ref_model::retired_txn_load(line_of(lq[i].addr));
         end
@@ -607,7 +744,7 @@ module tn_core_bfm
       if (retired == NumRetire) continue;
       if (lq[i].needs_notice) fail($sformatf("LQ %0d read line %h, which the L2 took away, and got no notice", i,
                                              line_of(lq[i].addr)));
-      if (lq[i].txn && lq[i].kind == LD_HIT) tn_ref_model::retired_txn_load(line_of(lq[i].addr));
+      if (lq[i].txn && !lq[i].susp && lq[i].kind == LD_HIT) tn_ref_model::retired_txn_load(line_of(lq[i].addr));
       tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d retires", i));
       ret_valid_o[retired] <= 1'b1;
       ret_lq_id_o[retired] <= LqIdW'(i);
@@ -654,8 +791,8 @@ module tn_core_bfm
         r.addr = lq[i].addr;
         r.size = lq[i].size;
         r.txn = lq[i].txn;
-        r.susp = 1'b0;
-        r.nonspec = 1'b0;
+        r.susp = lq[i].susp;
+        r.nonspec = lq[i].nonspec;
         r.uncached = lq[i].uncached;
         r.pc = lq[i].pc;
         ld_req_valid_o[p] <= 1'b1;

@@ -24,6 +24,35 @@ package tn_ref_model;
   int unsigned     aborts[cause_e];
   line_addr_t      sig_lines[$];  // read-set lines inserted into the signature
 
+  // Suspend and resume
+  bit              susp_flag;  // the cache's suspended flag, as TXN_STATUS.SUSPENDED shows it
+  bit              aborting_at_ack;  // an abort waited for the acknowledgement now on the port
+  bit              illegal_pending;  // a command or access that aborts with cause illegal sequence
+  bit              susp_conflict_possible;  // a suspended access met the transaction's data
+  longint unsigned abort_epoch;  // moves at every commit and abort
+  longint unsigned susp_abort_due;  // a suspended access must have aborted the transaction by this cycle
+  string           susp_abort_why;
+  cause_e          last_cause;
+  int unsigned     susp_uncached_failed;  // suspended uncached loads answered LDERR_UNCACHEABLE
+
+  typedef struct {
+    txn_cmd_e          cmd;
+    string             row;
+    bit                flag_before;
+    bit                active;
+    bit                aborting;
+    txn_rsp_e          kind;
+    cause_e            cause;
+    int unsigned       depth;
+    txn_mode_e         mode;
+    txn_mode_e         abort_mode;  // mode of an ABORT decided in the same cycle
+    err_e              err;  // ERR_NONE when nothing is logged
+    bit                flag_after;
+    longint unsigned   at;
+  } cmd_expect_t;
+
+  cmd_expect_t     cmd_history[$];
+
   // Snoops that reached this L1 while the transaction ran
   typedef struct {
     line_addr_t      line;
@@ -52,6 +81,10 @@ package tn_ref_model;
     bit              drained;  // known to be in the cache: the store side was idle after it
     longint unsigned known_at;  // cycle it became known to be in the cache
     longint unsigned cycle;
+    bit              susp;
+    bit              susp_on_w;  // suspended store to a write-set line: its drain must abort
+    longint unsigned epoch;
+    bit              maybe_dropped;  // suspended uncached store that may have aborted the transaction
   } store_t;
 
   line_data_t image[line_addr_t];
@@ -106,6 +139,33 @@ package tn_ref_model;
     return line_bytes(core_line(line_of(addr)), int'(addr[OffW-1:0]), size);
   endfunction
 
+  // What a suspended load may see: no transactional store before its commit
+  function automatic logic [63:0] susp_value(logic [PaW-1:0] addr, size_e size);
+    line_data_t d;
+    d = global_line(line_of(addr));
+    foreach (pending[i])
+      if (!pending[i].uncached && line_of(pending[i].addr) == line_of(addr) && (!pending[i].txn || pending[i].committed))
+        d = apply_store(d, pending[i]);
+    return line_bytes(d, int'(addr[OffW-1:0]), size);
+  endfunction
+
+  // A suspended load must replay when its bytes overlap a live transactional store, or when a
+  // transactional store to its line is known to have drained (the line is W)
+  function automatic bit txn_data_met(logic [PaW-1:0] addr, size_e size);
+    logic [PaW-1:0] first, last;
+    if (!txn_active || txn_aborting) return 0;
+    first = addr;
+    last = addr + size_bytes(size) - 1;
+    foreach (pending[i]) begin
+      if (!pending[i].txn || pending[i].committed || pending[i].uncached || pending[i].cycle >= cycle) continue;
+      if (line_of(pending[i].addr) != line_of(addr)) continue;
+      if (pending[i].drained) return 1;
+      for (int b = 0; b < 8; b++)
+        if (pending[i].be[b] && pending[i].addr + b >= first && pending[i].addr + b <= last) return 1;
+    end
+    return 0;
+  endfunction
+
   // A load fully covered by one pending store is forwarded
   function automatic bit covered_by_store(logic [PaW-1:0] addr, size_e size);
     logic [7:0] need;
@@ -131,6 +191,11 @@ package tn_ref_model;
     bit              uncached;
     logic [63:0]     values[$];
     longint unsigned start;
+    bit              susp;
+    bit              nonspec;
+    bit              must_replay;  // a suspended load that met the transaction's data
+    bit              w_at_open;  // its line was in the write set when it was taken
+    longint unsigned epoch;
   } window_t;
 
   window_t windows[LqDepth];
@@ -152,13 +217,25 @@ package tn_ref_model;
     values.push_back(value);
   endfunction
 
-  function automatic logic [63:0] load_value(logic [PaW-1:0] addr, size_e size, bit uncached);
+  function automatic logic [63:0] load_value(logic [PaW-1:0] addr, size_e size, bit uncached, bit susp = 0);
     if (uncached) return line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size);
+    if (susp) return susp_value(addr, size);
     return core_value(addr, size);
   endfunction
 
   function automatic void window_open(int unsigned lq, int unsigned port, logic [PaW-1:0] addr, size_e size,
-                                      bit txn, bit uncached);
+                                      bit txn, bit uncached, bit susp = 0, bit nonspec = 0);
+    windows[lq].susp = susp;
+    windows[lq].nonspec = nonspec;
+    windows[lq].epoch = abort_epoch;
+    windows[lq].w_at_open = txn_active && write_set.exists(line_of(addr));
+    windows[lq].must_replay = susp && !uncached && txn_data_met(addr, size);
+    if (susp && nonspec && windows[lq].w_at_open) susp_conflict_possible = 1;
+    // Both flags: logged and counted, run as a suspended plain load, and an active transaction aborts
+    if (susp && txn) begin
+      count(EV_BAD_TXN);
+      if (txn_active) illegal_pending = 1;
+    end
     windows[lq].open = 1;
     windows[lq].port = port;
     windows[lq].addr = addr;
@@ -167,7 +244,7 @@ package tn_ref_model;
     windows[lq].uncached = uncached;
     windows[lq].values.delete();
     windows[lq].start = cycle;
-    windows[lq].values.push_back(load_value(addr, size, uncached));
+    windows[lq].values.push_back(load_value(addr, size, uncached, susp));
     trace(line_of(addr), $sformatf("LQ %0d opens %h size %0d value %h", lq, addr, size_bytes(size),
                                    windows[lq].values[0]));
   endfunction
@@ -181,7 +258,8 @@ package tn_ref_model;
   function automatic void line_changed(line_addr_t line, bit late);
     for (int lq = 0; lq < LqDepth; lq++)
       if (windows[lq].open && line_of(windows[lq].addr) == line)
-        add_value(windows[lq].values, load_value(windows[lq].addr, windows[lq].size, windows[lq].uncached));
+        add_value(windows[lq].values, load_value(windows[lq].addr, windows[lq].size, windows[lq].uncached,
+                                                 windows[lq].susp));
     if (late)
       foreach (suspects[i])
         if (line_of(suspects[i].addr) == line) add_value(suspects[i].values, core_value(suspects[i].addr, suspects[i].size));
@@ -241,10 +319,25 @@ package tn_ref_model;
   function automatic bit store_accepted(st_req_t st);
     store_t s;
     if (st.addr[2:0] != 0 || st.be == 0) return 0;
+    if (st.txn && st.susp) begin
+      count(EV_BAD_TXN);
+      if (txn_active) illegal_pending = 1;
+      return 0;
+    end
     if (st.txn && !txn_active) return 0;
-    if (st.uncached && txn_active) begin
+    if (st.uncached && txn_active && !st.susp) begin
       uncacheable_seen = 1;
       return 0;
+    end
+    s.susp = st.susp;
+    s.susp_on_w = st.susp && !st.uncached && txn_active && write_set.exists(line_of(st.addr));
+    s.epoch = abort_epoch;
+    s.maybe_dropped = 0;
+    if (s.susp_on_w) susp_conflict_possible = 1;
+    // Whether a suspended uncached store inside a transaction aborts it is left open, so both are taken
+    if (st.susp && st.uncached && txn_active) begin
+      uncacheable_seen = 1;
+      s.maybe_dropped = 1;
     end
     s.seq = store_seq++;
     s.addr = st.addr;
@@ -272,6 +365,11 @@ package tn_ref_model;
       if (!pending[i].uncached && pending[i].cycle < before_cycle && !pending[i].drained) begin
         pending[i].drained = 1;
         pending[i].known_at = cycle;
+        if (pending[i].susp_on_w && pending[i].epoch == abort_epoch && txn_active && susp_abort_due == 0) begin
+          susp_abort_due = cycle + 6;
+          susp_abort_why = $sformatf("the suspended store to W line %h drained and the transaction did not abort",
+                                     line_of(pending[i].addr));
+        end
       end
   endfunction
 
@@ -394,7 +492,14 @@ package tn_ref_model;
   function automatic void uncached_write(logic [PaW-1:0] addr, logic [7:0] be, logic [63:0] data);
     int found;
     found = -1;
-    foreach (pending[i]) if (pending[i].uncached) begin
+    for (int i = 0; i < pending.size(); i++) begin
+      if (!pending[i].uncached) continue;
+      // A suspended uncached store that the cache dropped with an abort never comes
+      if (pending[i].maybe_dropped && (pending[i].addr != addr || pending[i].be != be)) begin
+        pending.delete(i);
+        i--;
+        continue;
+      end
       found = i;
       break;
     end
@@ -433,6 +538,10 @@ package tn_ref_model;
     txn_active = 0;
     txn_aborting = 0;
     txn_depth = 0;
+    susp_flag = 0;
+    aborting_at_ack = 0;
+    susp_abort_due = 0;
+    last_cause = CAUSE_NONE;
     txn_clear();
   endfunction
 
@@ -450,6 +559,8 @@ package tn_ref_model;
     poison_seen = 0;
     explicit_pending = 0;
     nest_pending = 0;
+    illegal_pending = 0;
+    susp_conflict_possible = 0;
     sig_lines.delete();
   endfunction
 
@@ -502,9 +613,9 @@ package tn_ref_model;
       CAUSE_UNCACHEABLE: return uncacheable_seen;
       CAUSE_UNCORR: return uncorr_seen;
       CAUSE_POISON: return poison_seen;
-      CAUSE_ILLEGAL: return 0;
+      CAUSE_ILLEGAL: return illegal_pending;
       CAUSE_CONFLICT: begin
-        if (noticed_retire_seen || txn_behind_plain) return 1;
+        if (noticed_retire_seen || txn_behind_plain || susp_conflict_possible) return 1;
         foreach (snoops[i]) begin
           if (write_set.exists(snoops[i].line)) return 1;
           if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;
@@ -560,16 +671,24 @@ package tn_ref_model;
 
   function automatic void txn_commit_seen();
     string why;
+    line_addr_t touched[$];
     if (abort_required(why)) fail($sformatf("transaction committed although %s", why));
+    if (susp_abort_due != 0) fail($sformatf("transaction committed although %s", susp_abort_why));
+    if (susp_flag) fail("a transaction committed while the suspended flag was set");
     foreach (pending[i])
       if (pending[i].txn) begin
         pending[i].committed = 1;
         pending[i].known_at = cycle;
+        touched.push_back(line_of(pending[i].addr));
       end
     txn_active = 0;
     txn_depth = 0;
     commits++;
+    abort_epoch++;
+    susp_abort_due = 0;
     txn_clear();
+    // Suspended loads in flight may now see the committed data
+    foreach (touched[i]) line_changed(touched[i], 0);
   endfunction
 
   function automatic void txn_abort_seen(cause_e cause);
@@ -577,6 +696,9 @@ package tn_ref_model;
     line_addr_t touched[$];
     if (!cause_allowed(cause, why)) fail($sformatf("abort with cause %s that nothing raised: %s", cause.name(), why));
     aborts[cause]++;
+    last_cause = cause;
+    abort_epoch++;
+    susp_abort_due = 0;
     for (int i = pending.size() - 1; i >= 0; i--)
       if (pending[i].txn && !pending[i].committed) begin
         touched.push_back(line_of(pending[i].addr));
@@ -590,7 +712,177 @@ package tn_ref_model;
   endfunction
 
   function automatic void txn_ack_sent();
+    aborting_at_ack = txn_aborting;
     txn_aborting = 0;
+  endfunction
+
+  // ===========================================================================
+  // SUSPEND AND RESUME
+  // ===========================================================================
+  function automatic int unsigned cause_rank(cause_e cause);
+    case (cause)
+      CAUSE_UNCORR: return 0;
+      CAUSE_POISON: return 1;
+      CAUSE_CONFLICT: return 2;
+      CAUSE_SIGNATURE: return 3;
+      CAUSE_CAPACITY: return 4;
+      CAUSE_UNCACHEABLE: return 5;
+      CAUSE_NEST: return 6;
+      CAUSE_ILLEGAL: return 7;
+      CAUSE_EXPLICIT: return 8;
+      default: return 9;
+    endcase
+  endfunction
+
+  function automatic bit outranks(cause_e a, cause_e b);
+    return cause_rank(a) < cause_rank(b);
+  endfunction
+
+  // The legality table. A command taken in a cycle is judged against the state after the
+  // responses seen up to that cycle and before an acknowledgement in the same cycle.
+  function automatic cmd_expect_t txn_command_taken(txn_cmd_e cmd, bit ack_in_cycle);
+    cmd_expect_t e;
+    bit aborting;
+    aborting = txn_aborting || (ack_in_cycle && aborting_at_ack);
+    e.cmd = cmd;
+    e.flag_before = susp_flag;
+    e.active = txn_active;
+    e.aborting = aborting;
+    e.cause = CAUSE_NONE;
+    e.depth = txn_active ? txn_depth : 0;
+    e.mode = TMODE_NONE;
+    e.abort_mode = TMODE_NONE;
+    e.err = ERR_NONE;
+    e.at = cycle;
+    case (cmd)
+      TCMD_SUSPEND:
+      if (!susp_flag && (txn_active || aborting)) begin
+        e.row = "TSUSPEND taken";
+        e.kind = TRSP_SUSPEND;
+        e.mode = TMODE_SUSPENDED;
+        e.abort_mode = TMODE_SUSPENDED;
+        susp_flag = 1;
+        count(EV_TXN_SUSPEND);
+      end else begin
+        e.row = susp_flag ? "TSUSPEND while suspended" : "TSUSPEND with no transaction";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_SUSPEND;
+      end
+      TCMD_RESUME:
+      if (susp_flag) begin
+        e.row = "TRESUME taken";
+        e.kind = TRSP_RESUME;
+        e.mode = TMODE_RESUMED;
+        e.abort_mode = TMODE_RESUMED;
+        susp_flag = 0;
+      end else begin
+        e.row = "TRESUME while not suspended";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_RESUME;
+      end
+      TCMD_BEGIN, TCMD_END:
+      if (susp_flag && txn_active) begin
+        e.row = "suspended, transaction active";
+        e.kind = TRSP_ABORT;
+        e.cause = CAUSE_ILLEGAL;
+        e.err = ERR_TXN_SUSPENDED;
+        illegal_pending = 1;
+      end else if (susp_flag) begin
+        e.row = "suspended, no transaction";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_SUSPENDED;
+      end else if (aborting) begin
+        e.row = "aborting";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_ABORTING;
+      end else if (cmd == TCMD_BEGIN) begin
+        e.row = txn_depth == MaxNest ? "TBEGIN at depth 15" : "TBEGIN";
+        e.kind = txn_depth == MaxNest ? TRSP_ABORT : TRSP_BEGIN;
+        e.cause = txn_depth == MaxNest ? CAUSE_NEST : CAUSE_NONE;
+        e.depth = txn_depth == MaxNest ? 0 : (txn_active ? txn_depth : 0) + 1;
+      end else if (!txn_active) begin
+        e.row = "TEND with no transaction";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_NO_BEGIN;
+      end else begin
+        e.row = txn_depth > 1 ? "inner TEND" : "outermost TEND";
+        e.kind = txn_depth > 1 ? TRSP_NESTED_END : TRSP_COMMIT;
+        e.depth = txn_depth > 1 ? txn_depth - 1 : 0;
+      end
+      default:
+      if (aborting) begin
+        e.row = "TABORT while aborting";
+        e.kind = TRSP_ILLEGAL;
+        e.err = ERR_TXN_ABORTING;
+      end else begin
+        e.row = "TABORT";
+        e.kind = TRSP_ABORT;
+        e.cause = CAUSE_EXPLICIT;
+        e.depth = 0;
+      end
+    endcase
+    if (e.kind inside {TRSP_ABORT, TRSP_COMMIT} && cmd != TCMD_ABORT) e.depth = 0;
+    if (e.err != ERR_NONE) count(EV_BAD_TXN);
+    e.flag_after = susp_flag;
+    cmd_history.push_back(e);
+    trace_all_note($sformatf("%s judged as %s: expect %s", cmd.name(), e.row, e.kind.name()));
+    return e;
+  endfunction
+
+  function automatic void trace_all_note(string text);
+    if (trace_all) $display("[%0d] model: %s", cycle, text);
+  endfunction
+
+  // The acknowledgement on the port in the cycle just judged applies after any command in it
+  function automatic void txn_ack_applied();
+    if (aborting_at_ack) susp_flag = 0;
+    aborting_at_ack = 0;
+  endfunction
+
+  // A load's first answer that is not a replay
+  function automatic void first_answer(int unsigned lq, ld_kind_e kind);
+    if (!windows[lq].open || !windows[lq].must_replay || windows[lq].epoch != abort_epoch) return;
+    checks++;
+    fail($sformatf("suspended load LQ %0d of %h met the active transaction's data and answered %s, expected REPLAY RPL_TXN",
+                   lq, windows[lq].addr, kind.name()));
+  endfunction
+
+  function automatic void rpl_txn_check(int unsigned lq, bit nonspec);
+    line_addr_t line;
+    line = line_of(windows[lq].addr);
+    checks++;
+    if (!windows[lq].open) return;
+    if (!windows[lq].susp) fail($sformatf("LQ %0d without susp answered REPLAY RPL_TXN", lq));
+    else if (!windows[lq].w_at_open && !(txn_active && write_set.exists(line)))
+      fail($sformatf("suspended load LQ %0d of %h answered RPL_TXN, but its line is outside the write set", lq,
+                     windows[lq].addr));
+    if (nonspec && windows[lq].susp && txn_active && !txn_aborting && windows[lq].epoch == abort_epoch) begin
+      susp_conflict_possible = 1;
+      if (susp_abort_due == 0) begin
+        susp_abort_due = cycle + 6;
+        susp_abort_why = $sformatf("the nonspec suspended load LQ %0d of %h met the transaction's data", lq,
+                                   windows[lq].addr);
+      end
+    end
+  endfunction
+
+  // Every cycle: an abort that a suspended access must raise has come
+  function automatic void susp_tick();
+    if (susp_abort_due != 0 && cycle > susp_abort_due) begin
+      if (txn_active && !txn_aborting) fail($sformatf("no abort although %s", susp_abort_why));
+      susp_abort_due = 0;
+    end
+  endfunction
+
+  // TXN_STATUS bits that the model knows: DEPTH (outside an abort), ACTIVE, ABORTING, SUSPENDED
+  function automatic logic [31:0] status_expected();
+    logic [31:0] v;
+    v = '0;
+    v[3:0] = txn_active ? 4'(txn_depth) : 4'd0;
+    v[8] = txn_active;
+    v[9] = txn_aborting;
+    v[10] = susp_flag;
+    return v;
   endfunction
 
   // ===========================================================================

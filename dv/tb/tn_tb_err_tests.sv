@@ -84,7 +84,8 @@ module tn_tb_err_tests
             LD_HIT: if (first) tn_ref_model::count(p == 0 ? EV_LD0_HIT : EV_LD1_HIT);
             LD_MISS: tn_ref_model::count(p == 0 ? EV_LD0_MISS : EV_LD1_MISS);
             LD_REPLAY:
-            if (tn_tb_top.ld_rsp[p].replay != RPL_NONE)
+            if (tn_tb_top.ld_rsp[p].replay == RPL_TXN) tn_ref_model::count(EV_RPL_TXN);
+            else if (tn_tb_top.ld_rsp[p].replay != RPL_NONE)
               tn_ref_model::count(event_e'(int'(EV_RPL_BANK) + int'(tn_tb_top.ld_rsp[p].replay) - 1));
             default: ;
           endcase
