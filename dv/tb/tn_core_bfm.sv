@@ -152,6 +152,12 @@ module tn_core_bfm
   int unsigned rpl_txn_nonspec;
   int unsigned mode_aborts;  // ABORT responses that also answered a TSUSPEND or TRESUME
   txn_rsp_t    mode_log[$];  // responses to TSUSPEND and TRESUME
+  longint unsigned mode_log_at[$];
+  longint unsigned last_ack_at;
+  longint unsigned cmd_taken_at;
+  bit          extra_send;  // a second command, sent while an outermost TEND waits for its commit
+  txn_cmd_e    extra_kind;
+  int unsigned illegal_mode_aborts;  // illegal TSUSPEND or TRESUME answered by an ABORT of the same cycle
 
   function automatic void lq_reset();
     for (int i = 0; i < LqDepth; i++) begin
@@ -177,6 +183,7 @@ module tn_core_bfm
     ack_driven = 0;
     abort_unacked = 0;
     internal_cmd = 0;
+    extra_send = 0;
     cmd_hold_until = 0;
     foreach (driven_lq[p]) driven_lq[p] = -1;
     model_depth = 0;
@@ -433,6 +440,7 @@ module tn_core_bfm
       else if (r.mode != expected.abort_mode || r.depth != 0)
         fail($sformatf("%s, expected an ABORT to carry mode %s at depth 0", what, expected.abort_mode.name()));
       if (r.mode != TMODE_NONE) mode_aborts++;
+      if (expected.kind == TRSP_ILLEGAL && mode_command(expected.cmd)) illegal_mode_aborts++;
       return;
     end
     if (r.kind != expected.kind) begin
@@ -465,17 +473,20 @@ module tn_core_bfm
     if (judged) begin
       expect_valid = 0;
       check_answer(r);
-      if (mode_command(expected.cmd)) mode_log.push_back(r);
+      if (mode_command(expected.cmd)) begin
+        mode_log.push_back(r);
+        mode_log_at.push_back(cycle);
+      end
     end else if (r.mode != TMODE_NONE) fail($sformatf("response %s carries mode %s with no TSUSPEND or TRESUME taken",
                                                       r.kind.name(), r.mode.name()));
     if (internal_cmd && judged) begin
       internal_cmd = 0;
       cmd_busy = 0;
+    end else if (judged && cmd_busy && !cmd_answered) begin
+      cmd_answered = 1;
+      cmd_rsp = r;
     end else if (cmd_busy && mode_command(cmd_kind)) begin
-      if (judged && !cmd_answered) begin
-        cmd_answered = 1;
-        cmd_rsp = r;
-      end
+      // Only the response in the cycle after it was taken answers a mode command
     end else if (answers_command(r)) begin
       cmd_answered = 1;
       cmd_rsp = r;
@@ -655,9 +666,12 @@ module tn_core_bfm
 
     // TRANSACTION COMMANDS AND RESPONSES
     if (txn_cmd_valid_o && txn_cmd_ready_i) begin
-      cmd_taken = 1;
-      cmd_send = 0;
+      if (cmd_send) begin
+        cmd_taken = 1;
+        cmd_send = 0;
+      end else extra_send = 0;
       judge_now = 1;
+      cmd_taken_at = cycle;
     end
     if (txn_rsp_valid_i) txn_response(txn_rsp_i);
     if (expect_valid && cycle > expect_edge + 1) begin
@@ -696,13 +710,14 @@ module tn_core_bfm
       end
     end
 
-    txn_cmd_valid_o <= cmd_send && !(txn_cmd_valid_o && txn_cmd_ready_i) && cycle >= cmd_hold_until;
-    txn_cmd_o.cmd <= cmd_kind;
+    txn_cmd_valid_o <= (cmd_send || extra_send) && !(txn_cmd_valid_o && txn_cmd_ready_i) && cycle >= cmd_hold_until;
+    txn_cmd_o.cmd <= !cmd_send && extra_send ? extra_kind : cmd_kind;
     txn_abort_ack_o <= 1'b0;
     if (aborted_wait && cycle >= ack_at) begin
       aborted_wait = 0;
       txn_abort_ack_o <= 1'b1;
       ack_driven = 1;
+      last_ack_at = cycle;
       tn_ref_model::txn_ack_sent();
     end
     tn_ref_model::susp_tick();

@@ -231,6 +231,7 @@ package tn_ref_model;
     windows[lq].w_at_open = txn_active && write_set.exists(line_of(addr));
     windows[lq].must_replay = susp && !uncached && txn_data_met(addr, size);
     if (susp && nonspec && windows[lq].w_at_open) susp_conflict_possible = 1;
+    if (susp && uncached && txn_active) uncacheable_seen = 1;
     // Both flags: logged and counted, run as a suspended plain load, and an active transaction aborts
     if (susp && txn) begin
       count(EV_BAD_TXN);

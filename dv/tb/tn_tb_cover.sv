@@ -77,6 +77,7 @@ module tn_tb_cover
       bins mshr_full = {RPL_MSHR_FULL};
       bins merge_full = {RPL_MERGE_FULL};
       bins tag = {RPL_TAG};
+      bins txn = {RPL_TXN};
     }
     port_cause: cross cp_port, cp_cause;
   endgroup
@@ -123,6 +124,9 @@ module tn_tb_cover
       bins no_txn = {ERR_TXN_NO_TXN};
       bins noticed = {ERR_TXN_NOTICED};
       bins uncached = {ERR_UNC_TXN};
+      bins suspend = {ERR_TXN_SUSPEND};
+      bins resume = {ERR_TXN_RESUME};
+      bins suspended = {ERR_TXN_SUSPENDED};
     }
   endgroup
 
@@ -188,6 +192,67 @@ module tn_tb_cover
     }
   endgroup
 
+  // Rows of the legality table of suspend and resume, as the reference model judged them
+  typedef enum logic [3:0] {
+    ROW_SUSPEND_ACTIVE,
+    ROW_SUSPEND_ABORTING,
+    ROW_SUSPEND_NO_TXN,
+    ROW_SUSPEND_SUSPENDED,
+    ROW_RESUME_ACTIVE,
+    ROW_RESUME_ENDED,
+    ROW_RESUME_NOT_SUSPENDED,
+    ROW_BEGIN_SUSPENDED_ACTIVE,
+    ROW_END_SUSPENDED_ACTIVE,
+    ROW_BEGIN_SUSPENDED_NO_TXN,
+    ROW_END_SUSPENDED_NO_TXN,
+    ROW_ABORT_SUSPENDED_ACTIVE,
+    ROW_ABORT_SUSPENDED_ABORTING,
+    ROW_OTHER
+  } mode_row_e;
+
+  // Same-cycle cases of the meeting table for TSUSPEND and TRESUME
+  typedef enum logic [2:0] {
+    MEET_ABORT,
+    MEET_RETIRE,
+    MEET_COMMIT_WAIT,
+    MEET_ACK,
+    MEET_ILLEGAL_ABORT
+  } meet_e;
+
+  mode_row_e mode_row;
+  meet_e     meet;
+  logic      meet_resume;
+
+  covergroup cg_mode_row;
+    cp_row: coverpoint mode_row {
+      bins suspend_active = {ROW_SUSPEND_ACTIVE};
+      bins suspend_aborting = {ROW_SUSPEND_ABORTING};
+      bins suspend_no_txn = {ROW_SUSPEND_NO_TXN};
+      bins suspend_suspended = {ROW_SUSPEND_SUSPENDED};
+      bins resume_active = {ROW_RESUME_ACTIVE};
+      bins resume_ended = {ROW_RESUME_ENDED};
+      bins resume_not_suspended = {ROW_RESUME_NOT_SUSPENDED};
+      bins begin_suspended_active = {ROW_BEGIN_SUSPENDED_ACTIVE};
+      bins end_suspended_active = {ROW_END_SUSPENDED_ACTIVE};
+      bins begin_suspended_no_txn = {ROW_BEGIN_SUSPENDED_NO_TXN};
+      bins end_suspended_no_txn = {ROW_END_SUSPENDED_NO_TXN};
+      bins abort_suspended_active = {ROW_ABORT_SUSPENDED_ACTIVE};
+      bins abort_suspended_aborting = {ROW_ABORT_SUSPENDED_ABORTING};
+    }
+  endgroup
+
+  covergroup cg_mode_meet;
+    cp_cmd: coverpoint meet_resume {bins suspend = {1'b0}; bins resume = {1'b1};}
+    cp_meet: coverpoint meet {
+      bins abort = {MEET_ABORT};
+      bins retire = {MEET_RETIRE};
+      bins commit_wait = {MEET_COMMIT_WAIT};
+      bins ack = {MEET_ACK};
+      bins illegal_abort = {MEET_ILLEGAL_ABORT};
+    }
+    cmd_meet: cross cp_cmd, cp_meet;
+  endgroup
+
   cg_load       cov_load = new;
   cg_replay     cov_replay = new;
   cg_correction cov_correction = new;
@@ -200,6 +265,8 @@ module tn_tb_cover
   cg_snp        cov_snp = new;
   cg_srsp       cov_srsp = new;
   cg_victim     cov_victim = new;
+  cg_mode_row   cov_mode_row = new;
+  cg_mode_meet  cov_mode_meet = new;
 
   // ===========================================================================
   // SNOOP TRACKING
@@ -317,6 +384,66 @@ module tn_tb_cover
           victim = VICTIM_CLEAN;
           cov_victim.sample();
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // SUSPEND AND RESUME
+  // ===========================================================================
+  function automatic mode_row_e row_of(tn_ref_model::cmd_expect_t e);
+    case (e.cmd)
+      TCMD_SUSPEND:
+      if (e.kind == TRSP_SUSPEND) return e.active ? ROW_SUSPEND_ACTIVE : ROW_SUSPEND_ABORTING;
+      else return e.flag_before ? ROW_SUSPEND_SUSPENDED : ROW_SUSPEND_NO_TXN;
+      TCMD_RESUME:
+      if (e.kind == TRSP_RESUME) return e.active ? ROW_RESUME_ACTIVE : ROW_RESUME_ENDED;
+      else return ROW_RESUME_NOT_SUSPENDED;
+      TCMD_BEGIN, TCMD_END:
+      if (!e.flag_before) return ROW_OTHER;
+      else if (e.active) return e.cmd == TCMD_BEGIN ? ROW_BEGIN_SUSPENDED_ACTIVE : ROW_END_SUSPENDED_ACTIVE;
+      else return e.cmd == TCMD_BEGIN ? ROW_BEGIN_SUSPENDED_NO_TXN : ROW_END_SUSPENDED_NO_TXN;
+      default:
+      if (!e.flag_before) return ROW_OTHER;
+      else return e.active ? ROW_ABORT_SUSPENDED_ACTIVE : ROW_ABORT_SUSPENDED_ABORTING;
+    endcase
+  endfunction
+
+  int unsigned rows_seen;
+  int unsigned illegal_aborts_seen;
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      while (rows_seen < tn_ref_model::cmd_history.size()) begin
+        mode_row = row_of(tn_ref_model::cmd_history[rows_seen]);
+        rows_seen++;
+        if (mode_row != ROW_OTHER) cov_mode_row.sample();
+      end
+      if (tn_tb_top.txn_cmd_valid && tn_tb_top.txn_cmd.cmd inside {TCMD_SUSPEND, TCMD_RESUME}) begin
+        meet_resume = tn_tb_top.txn_cmd.cmd == TCMD_RESUME;
+        if (!tn_tb_top.txn_cmd_ready && tn_tb_top.u_tests.go) begin
+          meet = MEET_COMMIT_WAIT;
+          cov_mode_meet.sample();
+        end else if (tn_tb_top.txn_cmd_ready) begin
+          if (tn_tb_top.ret_valid != '0) begin
+            meet = MEET_RETIRE;
+            cov_mode_meet.sample();
+          end
+          if (tn_tb_top.txn_abort_ack) begin
+            meet = MEET_ACK;
+            cov_mode_meet.sample();
+          end
+        end
+      end
+      if (txn_rsp_valid_i && txn_rsp_i.kind == TRSP_ABORT && txn_rsp_i.mode != TMODE_NONE) begin
+        meet_resume = txn_rsp_i.mode == TMODE_RESUMED;
+        meet = MEET_ABORT;
+        cov_mode_meet.sample();
+      end
+      if (tn_tb_top.u_core.illegal_mode_aborts != illegal_aborts_seen) begin
+        illegal_aborts_seen = tn_tb_top.u_core.illegal_mode_aborts;
+        meet_resume = tn_tb_top.u_core.expected.cmd == TCMD_RESUME;
+        meet = MEET_ILLEGAL_ABORT;
+        cov_mode_meet.sample();
       end
     end
   end
