@@ -34,6 +34,9 @@ file (``dv/tb/``)    contents
 ``tn_tb_store_tests`` holds the store bandwidth, store drain and Upgrade tests,
 with a monitor of the store, REQ, RSP, RDAT and SNP ports.
 
+``tn_tb_susp_tests`` holds the suspend and resume tests (section Suspend and
+resume tests).
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -56,6 +59,18 @@ LQ id. Loads are retired two per cycle after a random delay, except:
 
 After an ABORT the model squashes its transactional loads, drops its queued
 transactional stores and pulses ``txn_abort_ack_i`` 2 to 10 cycles later.
+
+Loads carry ``susp`` and ``nonspec`` and stores carry ``susp``, as the test
+asks. A suspended load answered ``REPLAY`` with ``RPL_TXN`` is issued again
+with ``nonspec`` set, as a core does once the load is its oldest instruction,
+unless it is on a wrong path, in which case it is squashed. Suspended loads
+and stores are kept after an abort, because the core runs its suspended code
+on until TRESUME. Two options model the core's choice after an abort while
+suspended: by default it restores at once and acknowledges without TRESUME,
+and with ``resume_before_ack`` it sends TRESUME first and acknowledges after
+its answer. A test can hold a command off the port until a given cycle, which
+places TSUSPEND and TRESUME against other events, and can send one more
+command while an outermost TEND waits for its commit.
 
 L2 model and peers
 ~~~~~~~~~~~~~~~~~~
@@ -163,6 +178,43 @@ the read set, and transactional stores the write set. The model checks:
   serialized, counting from six cycles after the line's retire;
 * an abort removes the uncommitted transactional stores, so every later load
   sees the values from before TBEGIN.
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+The model keeps the suspended flag and judges every command in the cycle it is
+taken, against the state that the responses up to that cycle give and before an
+acknowledgement on the port in the same cycle. The judgement gives the answer,
+its depth and mode, the error log cause, the counters (``EV_BAD_TXN``,
+``EV_TXN_SUSPEND``) and the flag afterwards, from the table of the interface
+specification, section Suspend and resume. The core model checks that every
+TSUSPEND and TRESUME is answered in the next cycle. An ``ABORT`` in that cycle
+is taken as the abort of the same cycle and must carry the command's mode at
+depth 0, or ``TMODE_NONE`` when the command was illegal. A response that
+carries a mode in any other cycle fails. Other commands are checked the same
+way where the flag is set, and in every state in ``susp_legality``.
+
+Suspended accesses are checked on top of the rules for plain ones:
+
+* a suspended load may return only values without uncommitted transactional
+  stores, so transactional data that reaches it fails the value check;
+* a suspended load whose bytes overlap a transactional store taken before it,
+  or whose line holds a transactional store known to have drained, must be
+  answered ``REPLAY``, never ``HIT``, ``MISS`` or ``ERROR``, while the
+  transaction runs;
+* ``RPL_TXN`` is accepted only for a suspended load of a write-set line;
+* after ``RPL_TXN`` to a ``nonspec`` load, and after a suspended store to a
+  write-set line has drained, the transaction must abort within six cycles and
+  may not commit. Both are allowed causes of a conflict abort;
+* suspended loads never add to the read set, and suspended stores never to the
+  write set, so an abort after a peer wrote only such lines fails;
+* a load or store with both ``txn`` and ``susp`` is counted, the store is
+  dropped, and an abort with cause illegal sequence is allowed.
+
+The specification leaves open whether a suspended uncached access inside a
+transaction aborts it, like a plain uncached access, or goes to the L2 as in
+any plain region. The model takes both, and ``txn_susp_random`` prints how
+many suspended uncached loads failed with ``LDERR_UNCACHEABLE``.
 
 Event counts
 ~~~~~~~~~~~~
@@ -588,6 +640,98 @@ grants.
 drain rules names. ``store_install_starve`` uses the same bound of
 32 cycles from the fill's last beat to the load's answer, because the install
 takes the M pipe as an Upgrade's does.
+
+Suspend and resume tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``susp_su`` tests are the five findings of the review of suspend and
+resume. Every answer to a command is checked against the model's legality
+table in all of these tests, and every value against the model.
+
+=======================  ==============================================================  ========
+test                     covers                                                          status
+=======================  ==============================================================  ========
+``susp_legality``        every command with no transaction, while aborting, aborting     SUSP_ST_LEGALITY
+                         and suspended, active and active and suspended (depth 1 and
+                         2): the answer, depth and mode, the logged cause and
+                         ``ERR_COUNT``, ``TXN_STATUS`` after each, and every counter
+                         after each phase. TSUSPEND, TRESUME and TBEGIN in the cycle of
+                         the acknowledgement
+``susp_meeting``         TSUSPEND and TRESUME sent during a commit wait are held off     SUSP_ST_MEETING
+                         and answered ``ILLEGAL`` after the commit; each taken at six
+                         offsets around the retire of a parked transactional load, whose
+                         line must then be R (a peer write aborts)
+``susp_su1_load``        TEND, then a plain load of the transaction's own data 0 to 11   SUSP_ST_SU1
+                         cycles later: every round commits. A wrong-path suspended load
+                         of a W line gets ``RPL_TXN``, no abort, one count of
+                         ``EV_RPL_TXN``; on the right path it goes again as nonspec,
+                         aborts (conflict, ``EV_ABT_SUSP``) and reads the
+                         pre-transaction value, and the core's TRESUME is answered
+                         ``RESUME`` at depth 0. The same over a live transactional entry
+                         that has not drained, met in one byte
+``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            SUSP_ST_SU2
+                         transaction wrote: every round commits. A suspended store to a
+                         W line aborts (conflict, ``EV_ABT_SUSP``) and is then written
+                         to the pre-transaction line, and a fence on ``st_idle_o``
+                         completes before TRESUME. Suspended stores to an R line, a
+                         plain line and an absent line: the fence completes, no abort,
+                         and the transaction commits
+``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   SUSP_ST_SU3
+                         load covered by the store: it hits with the store's value, and
+                         a peer's later write aborts (conflict)
+``susp_su4_same_cycle``  TSUSPEND and TRESUME swept over the decision cycle of eight     SUSP_ST_SU4
+                         abort sources: peer write to R, L2 eviction of R, poisoned
+                         transactional load, transactional uncached load,
+                         uncorrectable transactional load, a load with ``txn`` and
+                         ``susp``, the retire of a noticed load, and a suspended store
+                         drained onto W. Each round must give one ``ABORT``, and each
+                         pair must meet in one cycle at some offset
+``susp_su5_ack``         a peer write aborts a suspended transaction; the core           SUSP_ST_SU5
+                         acknowledges without TRESUME, or sends TRESUME (``RESUME``
+                         depth 0) before the acknowledgement; the flag is clear and
+                         the next transaction commits
+``susp_peer_writes``     peers write 48 lines a round that only suspended loads read,    SUSP_ST_PEER
+                         until 10,000 SnpInvalids reached them: no abort, and every
+                         transaction commits
+``susp_store_read_set``  a suspended store to an R line: the suspended load and a peer   SUSP_ST_READ_SET
+                         read see it at once, no abort, and a peer's later write aborts
+``susp_early_txn_load``  transactional loads sent 4 cycles after a TRESUME that is held  SUSP_ST_EARLY
+                         0 to 7 cycles: those taken first still set R (a peer write
+                         aborts)
+``susp_bad_access``      loads and stores with ``txn`` and ``susp``, with no            SUSP_ST_BAD
+                         transaction and inside one: ``ERR_TXN_SUSPENDED``,
+                         ``EV_BAD_TXN``, the load runs and the store is dropped, and
+                         inside a transaction the abort has cause illegal sequence
+``susp_reset``           reset while suspended with suspended loads, stores and peers    SUSP_ST_RESET
+                         in flight; a TRESUME waiting through reset is taken in the
+                         first ready cycle and answered ``ILLEGAL``, ``TXN_STATUS`` is
+                         0, and a transaction then commits
+``txn_susp_random``      40 random transactions with suspended regions of suspended      SUSP_ST_RANDOM
+                         loads (some on a wrong path), stores, uncached loads and
+                         stores and fences, peers and L2 evictions; the core acts at
+                         TRESUME or restores at once at random. Also at seeds 314 and
+                         315
+=======================  ==============================================================  ========
+
+``dv/tb/tn_tb_cover.sv`` has two groups for them, and ``cg_replay`` and
+``cg_illegal`` gained ``RPL_TXN`` and the three new log causes.
+
+================  ==========================================================  ======================================
+group             bins                                                        sampled on
+================  ==========================================================  ======================================
+``cg_mode_row``   the thirteen rows of the legality table in which the flag   each command the model judged
+                  or a mode command decides: TSUSPEND taken while active and
+                  while aborting, illegal with no transaction and while
+                  suspended; TRESUME taken while active and after the end,
+                  illegal while not suspended; TBEGIN and TEND while
+                  suspended, with and without a transaction; TABORT while
+                  suspended, with and without a transaction
+``cg_mode_meet``  TSUSPEND and TRESUME against: an ``ABORT`` that carries     the command port, ``ret_valid_i``,
+                  their mode, a retire in the cycle they are taken, held off  ``txn_abort_ack_i`` and the responses
+                  during a commit wait, the acknowledgement in the same
+                  cycle, and an illegal one answered by an ``ABORT`` with
+                  ``TMODE_NONE``
+================  ==========================================================  ======================================
 
 The drain cases move their event over the drains one cycle a round and count
 the rounds on each side of the drain (for ``drain_order_loss``, the rounds in

@@ -614,7 +614,7 @@ module tn_tb_susp_tests
         combined = 0;
         for (int offset = 0; offset < 24 && combined == 0; offset++) begin
           bit hit;
-          same_cycle_round(source_e'(s), mode_cmds[k], offset, hit);
+          same_cycle_round(source_e'(s), mode_cmds[k], offset, 1, hit);
           if (hit) combined++;
         end
         note($sformatf("%s against %s: %0s", mode_cmds[k].name(), source_e'(s), combined ? "met in one cycle" :
@@ -623,16 +623,30 @@ module tn_tb_susp_tests
         check(combined != 0, $sformatf("no offset took %s in the cycle of the %s abort", mode_cmds[k].name(),
                                        source_e'(s)));
       end
-    note($sformatf("%0d ABORT responses carried a mode", `CORE.mode_aborts));
+    // An illegal TSUSPEND or TRESUME in the cycle of a snoop abort is answered by the ABORT with no mode
+    foreach (mode_cmds[k]) begin
+      combined = 0;
+      for (int offset = 0; offset < 24 && combined == 0; offset++) begin
+        bit hit;
+        same_cycle_round(SRC_SNOOP, mode_cmds[k], offset, 0, hit);
+        if (hit) combined++;
+      end
+      check(combined != 0, $sformatf("no offset took an illegal %s in the cycle of the snoop abort",
+                                     mode_cmds[k].name()));
+    end
+    note($sformatf("%0d ABORT responses carried a mode, %0d answered an illegal mode command", `CORE.mode_aborts,
+                   `CORE.illegal_mode_aborts));
     `CORE.auto_ack = 1;
   endtask
 
-  task automatic same_cycle_round(input source_e source, input txn_cmd_e which, input int offset, output bit hit);
+  task automatic same_cycle_round(input source_e source, input txn_cmd_e which, input int offset, input bit legal,
+                                  output bit hit);
     line_addr_t line;
     int unsigned mark;
     int unsigned round;
     int lq;
     int cmd_index;
+    int unsigned illegal_before;
     longint unsigned base;
     ld_kind_e kind;
     logic [63:0] data;
@@ -679,9 +693,11 @@ module tn_tb_susp_tests
       end
       default: ;
     endcase
-    if (which == TCMD_RESUME) suspend();
+    // TRESUME is legal when suspended, TSUSPEND when not
+    if ((which == TCMD_RESUME) == legal) suspend();
     `T.cycles(2);
     cmd_index = tn_ref_model::cmd_history.size();
+    illegal_before = `CORE.illegal_mode_aborts;
 
     // Trigger at base, the command driven from base - 4 + offset
     base = cycle + 6;
@@ -716,9 +732,9 @@ module tn_tb_susp_tests
     `T.cycles(6);
     check(aborts_since(mark) == 1, $sformatf("%s against %s at offset %0d: %0d ABORT responses, expected one",
                                              which.name(), source.name(), offset, aborts_since(mark)));
-    hit = 0;
+    hit = !legal && `CORE.illegal_mode_aborts != illegal_before;
     for (int i = mark; i < `CORE.txn_log.size(); i++)
-      if (`CORE.txn_log[i].kind == TRSP_ABORT && `CORE.txn_log[i].mode != TMODE_NONE) hit = 1;
+      if (legal && `CORE.txn_log[i].kind == TRSP_ABORT && `CORE.txn_log[i].mode != TMODE_NONE) hit = 1;
     if (tn_ref_model::cmd_history.size() > cmd_index)
       check(tn_ref_model::cmd_history[cmd_index].cmd == which, "the swept command was not judged");
     status_check($sformatf("%s against %s at offset %0d, before the acknowledgement", which.name(), source.name(),
