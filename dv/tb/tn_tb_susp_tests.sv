@@ -598,8 +598,6 @@ module tn_tb_susp_tests
   // decides. Every answer is checked by the core model; the sweep must reach the same cycle.
   task automatic test_su4_same_cycle();
     int unsigned combined;
-    int unsigned missing;
-    missing = 0;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `L2.send_stall_pct = 0;
@@ -614,14 +612,20 @@ module tn_tb_susp_tests
         combined = 0;
         for (int offset = 0; offset < 24 && combined == 0; offset++) begin
           bit hit;
+          int unsigned failed;
+          failed = failures;
           same_cycle_round(source_e'(s), mode_cmds[k], offset, 1, hit);
           if (hit) combined++;
+          if (failures != failed) break;
         end
-        note($sformatf("%s against %s: %0s", mode_cmds[k].name(), source_e'(s), combined ? "met in one cycle" :
+        note($sformatf("%s against %s: %s", mode_cmds[k].name(), source_e'(s).name(), combined ? "met in one cycle" :
                        "never met"));
-        if (combined == 0) missing++;
         check(combined != 0, $sformatf("no offset took %s in the cycle of the %s abort", mode_cmds[k].name(),
-                                       source_e'(s)));
+                                       source_e'(s).name()));
+        if (!tn_tb_top.st_idle) begin
+          fail("the store side did not go idle after the sweep, so the test stops");
+          return;
+        end
       end
     // An illegal TSUSPEND or TRESUME in the cycle of a snoop abort is answered by the ABORT with no mode
     foreach (mode_cmds[k]) begin
@@ -1087,7 +1091,12 @@ module tn_tb_susp_tests
             end
             `T.cycles(rnd_range(1, 8));
           end
-          if (aborts_since(mark) == 0 && tn_ref_model::susp_flag) resume();
+          // An abort may meet the TRESUME and answer it
+          if (aborts_since(mark) == 0 && tn_ref_model::susp_flag) begin
+            txn_rsp_t rsp;
+            cmd(TCMD_RESUME, rsp);
+            check(rsp.kind inside {TRSP_RESUME, TRSP_ABORT}, $sformatf("TRESUME answered %s", rsp.kind.name()));
+          end
         end else if (chance(60))
           void'(`CORE.load(k % 2, `T.rand_addr(lines, SIZE_8), SIZE_8, 1, 0, chance(10)));
         else `T.st(`T.rand_addr(lines, SIZE_8), 8'hff, 1);
