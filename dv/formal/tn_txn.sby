@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 8
+reach: depth 10
 timeout 60
 
 [engines]

@@ -1,17 +1,30 @@
-// Commit and abort pulse properties, bound into every tn_txn.
+// Commit, abort and suspended flag properties, bound into every tn_txn.
 `include "tn_assert.svh"
 
 module tn_txn_props
   import tn_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic active_q,
-    input logic end_pending_q,
-    input logic smb_txn_busy_i,
-    input logic abort_now,
-    input logic commit_q,
-    input logic abort_q
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      cmd_fire,
+    input txn_cmd_t                  cmd_i,
+    input logic                      abort_ack_i,
+    input lsu_txn_ev_t               lsu_ev_i,
+    input abort_req_t                snp_abort_i,
+    input abort_req_t                cap_abort_i,
+    input abort_req_t                tag_abort_i,
+    input logic                      active_q,
+    input logic                      aborting_q,
+    input logic                      suspended_q,
+    input logic                      end_pending_q,
+    input logic                      smb_txn_busy_i,
+    input logic                      abort_now,
+    input logic                      commit_q,
+    input logic                      abort_q,
+    input logic                      rsp_valid_o,
+    input txn_rsp_t                  rsp_o,
+    input err_rep_t                  err_o,
+    input ev_vec_t                   ev_o
 );
 
   // Outermost TEND waiting with the stores drained, so a commit is due unless an abort comes
@@ -31,10 +44,92 @@ module tn_txn_props
     end
   end
 
+  // LEGALITY TABLE
+  // Read from the command and the registered state alone, apart from the unit's own decode.
+  logic      is_begin_end;
+  logic      suspend_legal;
+  logic      suspend_illegal;
+  logic      resume_legal;
+  logic      resume_illegal;
+  logic      susp_abort;    // TBEGIN or TEND while suspended, transaction active
+  logic      susp_illegal;  // the same with no transaction
+  logic      ack_valid;
+  logic      flag_next;
+  logic      lsu_abort;
+  txn_mode_e mode_next;
+
+  assign is_begin_end    = cmd_fire && cmd_i.cmd inside {TCMD_BEGIN, TCMD_END};
+  assign suspend_legal   = cmd_fire && cmd_i.cmd == TCMD_SUSPEND && !suspended_q
+                           && (active_q || aborting_q);
+  assign suspend_illegal = cmd_fire && cmd_i.cmd == TCMD_SUSPEND && !suspend_legal;
+  assign resume_legal    = cmd_fire && cmd_i.cmd == TCMD_RESUME && suspended_q;
+  assign resume_illegal  = cmd_fire && cmd_i.cmd == TCMD_RESUME && !suspended_q;
+  assign susp_abort      = is_begin_end && suspended_q && active_q;
+  assign susp_illegal    = is_begin_end && suspended_q && !active_q;
+  assign ack_valid       = abort_ack_i && aborting_q;
+  assign lsu_abort       = active_q && (lsu_ev_i.uncorr || lsu_ev_i.poison
+                                        || lsu_ev_i.noticed_retire || lsu_ev_i.uncacheable
+                                        || lsu_ev_i.susp_conflict || lsu_ev_i.susp_txn);
+
+  always_comb begin
+    mode_next = TMODE_NONE;
+    if (suspend_legal) begin
+      mode_next = TMODE_SUSPENDED;
+    end else if (resume_legal) begin
+      mode_next = TMODE_RESUMED;
+    end
+  end
+
+  // The acknowledgement is applied after the command
+  always_comb begin
+    flag_next = suspended_q;
+    if (suspend_legal) begin
+      flag_next = 1'b1;
+    end else if (resume_legal) begin
+      flag_next = 1'b0;
+    end
+    if (ack_valid) begin
+      flag_next = 1'b0;
+    end
+  end
+
+  logic      flag_q;
+  logic      ack_q;
+  logic      suspend_illegal_q;
+  logic      resume_illegal_q;
+  logic      susp_abort_q;
+  logic      susp_illegal_q;
+  logic      suspend_legal_q;
+  txn_mode_e mode_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q            <= 1'b0;
+      ack_q             <= 1'b0;
+      suspend_illegal_q <= 1'b0;
+      resume_illegal_q  <= 1'b0;
+      susp_abort_q      <= 1'b0;
+      susp_illegal_q    <= 1'b0;
+      suspend_legal_q   <= 1'b0;
+      mode_q            <= TMODE_NONE;
+    end else begin
+      flag_q            <= flag_next;
+      ack_q             <= ack_valid;
+      suspend_illegal_q <= suspend_illegal;
+      resume_illegal_q  <= resume_illegal;
+      susp_abort_q      <= susp_abort;
+      susp_illegal_q    <= susp_illegal;
+      suspend_legal_q   <= suspend_legal;
+      mode_q            <= mode_next;
+    end
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(PulsesExclusive, commit_q && abort_q)
   `TN_ASSERT_NEVER(PulseTwice, (commit_q || abort_q) && pulse_q)
   `TN_ASSERT_NEVER(CommitBeatsAbort, both_due_q && !(abort_q && !commit_q))
+  `TN_ASSERT_NEVER(FlagFollowsTable, suspended_q != flag_q)
+  `TN_ASSERT_NEVER(ModeFollowsTable, rsp_o.mode != mode_q)
 
   // PROOF
 `ifdef FORMAL
@@ -51,12 +146,69 @@ module tn_txn_props
       pulses_exclusive : assert (!(commit_q && abort_q));
       pulse_twice : assert (!((commit_q || abort_q) && pulse_q));
       abort_wins : assert (!(both_due_q && !(abort_q && !commit_q)));
+
+      // Suspended flag
+      flag_follows_table : assert (suspended_q == flag_q);
+      flag_in_txn : assert (!suspended_q || active_q || aborting_q);
+      flag_no_commit_wait : assert (!(suspended_q && end_pending_q));
+      flag_clear_after_ack : assert (!(ack_q && suspended_q));
+
+      // Mode field, and the one response that answers a mode command
+      mode_follows_table : assert (rsp_o.mode == mode_q);
+      mode_answered : assert (mode_q == TMODE_NONE || rsp_valid_o);
+      mode_kind : assert (mode_q == TMODE_NONE || rsp_o.kind == TRSP_ABORT
+                          || rsp_o.kind == (mode_q == TMODE_SUSPENDED ? TRSP_SUSPEND : TRSP_RESUME));
+      abort_depth_zero : assert (!(rsp_valid_o && rsp_o.kind == TRSP_ABORT) || rsp_o.depth == '0);
+      suspend_counted : assert (ev_o[EV_TXN_SUSPEND] == EvCntW'(suspend_legal_q));
+
+      // Illegal rows: logged with their own cause, counted, answered without a mode
+      suspend_illegal_row : assert (!suspend_illegal_q || (rsp_valid_o && err_o.valid
+                                    && err_o.cause == ERR_TXN_SUSPEND
+                                    && ev_o[EV_BAD_TXN] != '0
+                                    && rsp_o.kind inside {TRSP_ILLEGAL, TRSP_ABORT}));
+      resume_illegal_row : assert (!resume_illegal_q || (rsp_valid_o && err_o.valid
+                                   && err_o.cause == ERR_TXN_RESUME
+                                   && ev_o[EV_BAD_TXN] != '0
+                                   && rsp_o.kind inside {TRSP_ILLEGAL, TRSP_ABORT}));
+      susp_abort_row : assert (!susp_abort_q || (rsp_valid_o && rsp_o.kind == TRSP_ABORT
+                               && err_o.valid && err_o.cause == ERR_TXN_SUSPENDED
+                               && ev_o[EV_BAD_TXN] != '0));
+      susp_illegal_row : assert (!susp_illegal_q || (rsp_valid_o && rsp_o.kind == TRSP_ILLEGAL
+                                 && err_o.valid && err_o.cause == ERR_TXN_SUSPENDED
+                                 && ev_o[EV_BAD_TXN] != '0));
     end
   end
 
   // Both decisions in one cycle must be reachable, or abort_wins says nothing
   always @(*) begin
     if (rst_ni) both_due_reached : cover (both_due_q);
+  end
+
+  // Every row of the legality table, and a mode command beside each abort source class and
+  // the acknowledgement, must be reachable too
+  always @(*) begin
+    if (rst_ni) begin
+      suspend_active : cover (suspend_legal && active_q);
+      suspend_aborting : cover (suspend_legal && aborting_q);
+      suspend_no_txn : cover (suspend_illegal && !suspended_q);
+      suspend_twice : cover (suspend_illegal && suspended_q);
+      resume_active : cover (resume_legal && active_q);
+      resume_ended : cover (resume_legal && !active_q);
+      resume_not_suspended : cover (resume_illegal);
+      begin_end_suspended_active : cover (susp_abort);
+      begin_end_suspended_ended : cover (susp_illegal);
+      abort_suspended : cover (cmd_fire && cmd_i.cmd == TCMD_ABORT && suspended_q);
+      mode_with_lsu_abort : cover ((suspend_legal || resume_legal) && lsu_abort);
+      mode_with_snoop_abort : cover ((suspend_legal || resume_legal) && active_q
+                                     && snp_abort_i.valid);
+      mode_with_capacity_abort : cover ((suspend_legal || resume_legal) && active_q
+                                        && cap_abort_i.valid);
+      mode_with_tag_abort : cover ((suspend_legal || resume_legal) && active_q
+                                   && tag_abort_i.valid);
+      bad_mode_with_abort : cover ((suspend_illegal || resume_illegal) && abort_now);
+      suspend_with_ack : cover (suspend_legal && ack_valid);
+      resume_with_ack : cover (resume_legal && ack_valid);
+    end
   end
 `endif
 

@@ -1,4 +1,4 @@
-// Transaction state, nesting, commit and abort, causes and illegal sequences.
+// Transaction state, nesting, suspension, commit and abort, causes and illegal sequences.
 `include "tn_assert.svh"
 
 module tn_txn
@@ -43,6 +43,7 @@ module tn_txn
   localparam int unsigned PrioConflict = 2;
   localparam int unsigned PrioUncacheable = 5;
   localparam int unsigned PrioNest = 6;
+  localparam int unsigned PrioIllegal = 7;
   localparam int unsigned PrioExplicit = 8;
 
   localparam cause_e [NumCause-1:0] PrioCause = {
@@ -77,6 +78,7 @@ module tn_txn
   logic                   active_q;
   logic                   aborting_q;
   logic                   end_pending_q;
+  logic                   suspended_q;
   logic                   commit_q;
   logic                   abort_q;
   logic     [ DepthW-1:0] depth_q;
@@ -90,6 +92,7 @@ module tn_txn
   logic                   active_d;
   logic                   aborting_d;
   logic                   end_pending_d;
+  logic                   suspended_d;
   logic     [ DepthW-1:0] depth_d;
   logic     [HistLen-1:0] hist_d;
   cause_e                 last_cause_d;
@@ -104,24 +107,55 @@ module tn_txn
   logic                   cmd_begin;
   logic                   cmd_end;
   logic                   cmd_abort;
+  logic                   cmd_suspend;
+  logic                   cmd_resume;
 
   assign cmd_ready_o = ready_q & ~end_pending_q;
   assign cmd_fire    = cmd_valid_i & cmd_ready_o;
   assign cmd_begin   = cmd_fire & (cmd_i.cmd == TCMD_BEGIN);
   assign cmd_end     = cmd_fire & (cmd_i.cmd == TCMD_END);
   assign cmd_abort   = cmd_fire & (cmd_i.cmd == TCMD_ABORT);
+  assign cmd_suspend = cmd_fire & (cmd_i.cmd == TCMD_SUSPEND);
+  assign cmd_resume  = cmd_fire & (cmd_i.cmd == TCMD_RESUME);
 
   logic at_max_depth;
   logic outermost;
+  logic cmd_in_susp;
   logic cmd_while_aborting;
   logic cmd_no_begin;
   logic cmd_idle_abort;
 
   assign at_max_depth       = depth_q == DepthW'(MaxNest);
   assign outermost          = depth_q == DepthW'(1);
-  assign cmd_while_aborting = cmd_fire & aborting_q;
-  assign cmd_no_begin       = cmd_end & ~aborting_q & ~active_q;
+  assign cmd_in_susp        = (cmd_begin | cmd_end) & suspended_q;
+  assign cmd_while_aborting = (cmd_begin | cmd_end | cmd_abort) & aborting_q & ~cmd_in_susp;
+  assign cmd_no_begin       = cmd_end & ~aborting_q & ~active_q & ~suspended_q;
   assign cmd_idle_abort     = cmd_abort & ~aborting_q & ~active_q;
+
+  // MODE COMMANDS
+  // Judged on the registered state only, so an abort decided in the same cycle neither
+  // changes the verdict nor lies on its path.
+  logic      suspend_ok;
+  logic      suspend_bad;
+  logic      resume_ok;
+  logic      resume_bad;
+  logic      cmd_bad;
+  txn_mode_e mode_taken;
+
+  assign suspend_ok  = cmd_suspend & ~suspended_q & (active_q | aborting_q);
+  assign suspend_bad = cmd_suspend & ~suspend_ok;
+  assign resume_ok   = cmd_resume & suspended_q;
+  assign resume_bad  = cmd_resume & ~suspended_q;
+  assign cmd_bad     = cmd_while_aborting | cmd_no_begin | cmd_in_susp | suspend_bad | resume_bad;
+
+  always_comb begin
+    mode_taken = TMODE_NONE;
+    if (suspend_ok) begin
+      mode_taken = TMODE_SUSPENDED;
+    end else if (resume_ok) begin
+      mode_taken = TMODE_RESUMED;
+    end
+  end
 
   // ABORT SOURCES
   localparam int unsigned NumUnitAbort = 3;
@@ -135,9 +169,10 @@ module tn_txn
     cause_req = '0;
     cause_req[PrioUncorr] = lsu_ev_i.uncorr;
     cause_req[PrioPoison] = lsu_ev_i.poison;
-    cause_req[PrioConflict] = lsu_ev_i.noticed_retire;
+    cause_req[PrioConflict] = lsu_ev_i.noticed_retire | lsu_ev_i.susp_conflict;
     cause_req[PrioUncacheable] = lsu_ev_i.uncacheable;
-    cause_req[PrioNest] = cmd_begin & at_max_depth;
+    cause_req[PrioNest] = cmd_begin & at_max_depth & ~suspended_q;
+    cause_req[PrioIllegal] = lsu_ev_i.susp_txn | cmd_in_susp;
     cause_req[PrioExplicit] = cmd_abort;
     for (int unsigned prio = 0; prio < NumCause; prio++) begin
       for (int unsigned src = 0; src < NumUnitAbort; src++) begin
@@ -194,7 +229,7 @@ module tn_txn
       end_pending_d = 1'b0;
       depth_d       = '0;
       rsp_valid_d   = 1'b1;
-      rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0, mode: TMODE_NONE};
+      rsp_d         = '{kind: TRSP_ABORT, cause: abort_cause, depth: '0, mode: mode_taken};
       for (int unsigned prio = 0; prio < NumCause; prio++) begin
         if (cause_first[prio]) begin
           ev_d[PrioEvent[prio]] = EvCntW'(1);
@@ -213,7 +248,13 @@ module tn_txn
       rsp_valid_d           = 1'b1;
       rsp_d                 = '{kind: TRSP_ABORT, cause: CAUSE_EXPLICIT, depth: '0, mode: TMODE_NONE};
       ev_d[EV_ABT_EXPLICIT] = EvCntW'(1);
-    end else if (cmd_while_aborting || cmd_no_begin) begin
+    end else if (suspend_ok) begin
+      rsp_valid_d = 1'b1;
+      rsp_d       = '{kind: TRSP_SUSPEND, cause: CAUSE_NONE, depth: depth_q, mode: TMODE_SUSPENDED};
+    end else if (resume_ok) begin
+      rsp_valid_d = 1'b1;
+      rsp_d       = '{kind: TRSP_RESUME, cause: CAUSE_NONE, depth: depth_q, mode: TMODE_RESUMED};
+    end else if (cmd_bad) begin
       rsp_valid_d = 1'b1;
       rsp_d       = '{kind: TRSP_ILLEGAL, cause: CAUSE_ILLEGAL, depth: depth_q, mode: TMODE_NONE};
     end else if (cmd_begin) begin
@@ -233,8 +274,10 @@ module tn_txn
   end
 
   // ABORT HANDSHAKE
+  logic ack_taken;
   logic ack_stray;
 
+  assign ack_taken = abort_ack_i & aborting_q;
   assign ack_stray = abort_ack_i & ~aborting_q;
 
   always_comb begin
@@ -244,6 +287,21 @@ module tn_txn
     end
     if (abort_now || cmd_idle_abort) begin
       aborting_d = 1'b1;
+    end
+  end
+
+  // SUSPENDED FLAG
+  // A stray acknowledgement is dropped and leaves the flag alone.
+  always_comb begin
+    suspended_d = suspended_q;
+    if (suspend_ok) begin
+      suspended_d = 1'b1;
+    end
+    if (resume_ok) begin
+      suspended_d = 1'b0;
+    end
+    if (ack_taken) begin
+      suspended_d = 1'b0;
     end
   end
 
@@ -275,15 +333,27 @@ module tn_txn
 
   always_comb begin
     err_d = '{valid: 1'b0, cause: ERR_NONE, addr: '0};
-    if (cmd_while_aborting) begin
+    if (cmd_in_susp) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_SUSPENDED;
+    end else if (cmd_while_aborting) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_ABORTING;
     end else if (cmd_no_begin) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_NO_BEGIN;
+    end else if (suspend_bad) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_SUSPEND;
+    end else if (resume_bad) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_RESUME;
     end else if (noticed_err) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_NOTICED;
+    end else if (lsu_ev_i.susp_txn) begin
+      err_d.valid = 1'b1;
+      err_d.cause = ERR_TXN_SUSPENDED;
     end else if (lsu_ev_i.no_txn_access) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_NO_TXN;
@@ -296,10 +366,26 @@ module tn_txn
     end
   end
 
+  // SUSPENDED ACCESS ABORTS
+  // Counted whichever cause wins, because a suspended access can raise an abort that a cause
+  // of higher priority answers. Every source here aborts when a transaction is active.
+  logic susp_raised;
+
+  always_comb begin
+    susp_raised = lsu_ev_i.susp_conflict | lsu_ev_i.susp_txn;
+    for (int unsigned src = 0; src < NumUnitAbort; src++) begin
+      if (unit_abort[src].valid && unit_abort[src].susp) begin
+        susp_raised = 1'b1;
+      end
+    end
+  end
+
   // The load-store unit counts the illegal sequences that it raises
   always_comb begin
-    ev_next             = ev_d;
-    ev_next[EV_BAD_TXN] = EvCntW'(cmd_while_aborting || cmd_no_begin) + EvCntW'(ack_stray);
+    ev_next                 = ev_d;
+    ev_next[EV_BAD_TXN]     = EvCntW'(cmd_bad) + EvCntW'(ack_stray);
+    ev_next[EV_TXN_SUSPEND] = EvCntW'(suspend_ok);
+    ev_next[EV_ABT_SUSP]    = EvCntW'(active_q & susp_raised);
   end
 
   // REGISTERS
@@ -309,6 +395,7 @@ module tn_txn
       active_q      <= 1'b0;
       aborting_q    <= 1'b0;
       end_pending_q <= 1'b0;
+      suspended_q   <= 1'b0;
       commit_q      <= 1'b0;
       abort_q       <= 1'b0;
       depth_q       <= '0;
@@ -323,6 +410,7 @@ module tn_txn
       active_q      <= active_d;
       aborting_q    <= aborting_d;
       end_pending_q <= end_pending_d;
+      suspended_q   <= suspended_d;
       commit_q      <= commit_now;
       abort_q       <= abort_now;
       depth_q       <= depth_d;
@@ -341,7 +429,7 @@ module tn_txn
           aborting: aborting_q,
           commit_q: commit_q,
           abort_q: abort_q,
-          suspended: 1'b0,
+          suspended: suspended_q,
           depth: depth_q
       };
   assign rsp_valid_o = rsp_valid_q;
@@ -353,7 +441,8 @@ module tn_txn
   // ASSERTIONS
   `TN_ASSERT_KNOWN(CmdValidKnown, cmd_valid_i)
   `TN_ASSERT(CmdKnown, cmd_valid_i |-> !$isunknown(cmd_i))
-  `TN_ASSERT(CmdLegalOp, cmd_valid_i |-> cmd_i.cmd inside {TCMD_BEGIN, TCMD_END, TCMD_ABORT})
+  `TN_ASSERT(CmdLegalOp,
+             cmd_valid_i |-> cmd_i.cmd inside {TCMD_BEGIN, TCMD_END, TCMD_ABORT, TCMD_SUSPEND, TCMD_RESUME})
   `TN_ASSERT(ReadyLowWhilePending, end_pending_q |-> !cmd_ready_o)
   `TN_ASSERT(CommandAnswered, cmd_fire && !end_pending_d |=> rsp_valid_o)
   `TN_ASSERT_KNOWN(SourcesKnown, {lsu_ev_i, snp_abort_i.valid, cap_abort_i.valid, abort_ack_i})
@@ -372,6 +461,25 @@ module tn_txn
   `TN_ASSERT(AbortHasCause, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.cause != CAUSE_NONE)
   `TN_ASSERT_ONEHOT0(OneAbortEvent, ev_o[EV_ABT_EXPLICIT:EV_ABT_CONFLICT])
   `TN_ASSERT_NEVER(SourceWhileIdle, (snp_abort_i.valid || cap_abort_i.valid) && !active_q)
+  `TN_ASSERT(AbortAtDepthZero, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.depth == '0)
+
+  // Suspended flag
+  `TN_ASSERT(SuspendedInTxn, suspended_q |-> active_q || aborting_q)
+  `TN_ASSERT_NEVER(SuspendedEndPending, suspended_q && end_pending_q)
+  `TN_ASSERT(AckClearsSuspended, ack_taken |=> !suspended_q)
+  `TN_ASSERT(SuspendSetsFlag, suspend_ok && !ack_taken |=> suspended_q)
+  `TN_ASSERT(ResumeClearsFlag, resume_ok |=> !suspended_q)
+  `TN_ASSERT(FlagOnlyByCommand,
+             !suspend_ok && !resume_ok && !ack_taken |=> suspended_q == $past(suspended_q))
+
+  // Mode field
+  `TN_ASSERT(SuspendAnswered, suspend_ok |=> rsp_valid_o && rsp_o.mode == TMODE_SUSPENDED)
+  `TN_ASSERT(ResumeAnswered, resume_ok |=> rsp_valid_o && rsp_o.mode == TMODE_RESUMED)
+  `TN_ASSERT(ModeOnlyWhenTaken, !suspend_ok && !resume_ok |=> rsp_o.mode == TMODE_NONE)
+  `TN_ASSERT(ModeKinds,
+             rsp_valid_o && rsp_o.mode != TMODE_NONE |-> rsp_o.kind inside {TRSP_ABORT, TRSP_SUSPEND, TRSP_RESUME})
+  `TN_ASSERT(SuspendKindMode, rsp_valid_o && rsp_o.kind == TRSP_SUSPEND |-> rsp_o.mode == TMODE_SUSPENDED)
+  `TN_ASSERT(ResumeKindMode, rsp_valid_o && rsp_o.kind == TRSP_RESUME |-> rsp_o.mode == TMODE_RESUMED)
 
   `TN_COVER(CoverAbortPendingEnd, abort_now && end_pending_q)
   `TN_COVER(CoverCommitWaitedBusy, end_pending_q && smb_txn_busy_i ##1 commit_now)
@@ -379,5 +487,36 @@ module tn_txn
   `TN_COVER(CoverAbortWithCommand, abort_now && cmd_fire && !cmd_abort)
   `TN_COVER(CoverStrayAck, ack_stray)
   `TN_COVER(CoverIdleAbort, cmd_idle_abort)
+
+  // Legality table
+  `TN_COVER(CoverSuspendActive, suspend_ok && active_q)
+  `TN_COVER(CoverSuspendAborting, suspend_ok && aborting_q)
+  `TN_COVER(CoverSuspendNoTxn, suspend_bad && !suspended_q)
+  `TN_COVER(CoverSuspendTwice, suspend_bad && suspended_q)
+  `TN_COVER(CoverResumeActive, resume_ok && active_q)
+  `TN_COVER(CoverResumeEnded, resume_ok && !active_q)
+  `TN_COVER(CoverResumeBad, resume_bad)
+  `TN_COVER(CoverBeginSuspendedActive, cmd_begin && suspended_q && active_q)
+  `TN_COVER(CoverEndSuspendedActive, cmd_end && suspended_q && active_q)
+  `TN_COVER(CoverBeginSuspendedEnded, cmd_begin && suspended_q && !active_q)
+  `TN_COVER(CoverEndSuspendedEnded, cmd_end && suspended_q && !active_q)
+  `TN_COVER(CoverAbortSuspendedActive, cmd_abort && suspended_q && active_q)
+  `TN_COVER(CoverAbortSuspendedEnded, cmd_abort && suspended_q && !active_q)
+
+  // Mode command in the cycle of an abort, by source class, or of the acknowledgement
+  `TN_COVER(CoverSuspendAbort, suspend_ok && abort_now)
+  `TN_COVER(CoverResumeAbort, resume_ok && abort_now)
+  `TN_COVER(CoverModeAbortLoadStore, (suspend_ok || resume_ok) && active_q
+                                      && (lsu_ev_i.uncorr || lsu_ev_i.poison || lsu_ev_i.noticed_retire
+                                          || lsu_ev_i.uncacheable || lsu_ev_i.susp_conflict
+                                          || lsu_ev_i.susp_txn))
+  `TN_COVER(CoverModeAbortSnoop, (suspend_ok || resume_ok) && active_q && snp_abort_i.valid)
+  `TN_COVER(CoverModeAbortCapacity, (suspend_ok || resume_ok) && active_q && cap_abort_i.valid)
+  `TN_COVER(CoverModeAbortTag, (suspend_ok || resume_ok) && active_q && tag_abort_i.valid)
+  `TN_COVER(CoverBadModeAbort, (suspend_bad || resume_bad) && abort_now)
+  `TN_COVER(CoverSuspendAck, suspend_ok && ack_taken)
+  `TN_COVER(CoverResumeAck, resume_ok && ack_taken)
+  `TN_COVER(CoverSuspAbortOutranked, active_q && susp_raised && abort_cause != CAUSE_CONFLICT
+                                     && abort_cause != CAUSE_ILLEGAL)
 
 endmodule
