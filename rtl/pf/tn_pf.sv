@@ -66,7 +66,8 @@ module tn_pf
   logic      nextline_q;
   logic      stride_q;
 
-  assign in_txn    = txn_i.active;
+  // A suspended core is still inside its transaction
+  assign in_txn    = txn_i.active || txn_i.suspended;
   assign throttled = in_txn && abort_hist_i > cfg_i.pf_thr_low;
   assign stop_d    = in_txn && abort_hist_i > cfg_i.pf_thr_high;
 

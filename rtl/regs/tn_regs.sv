@@ -305,6 +305,7 @@ module tn_regs
           rdata[DepthW-1:0] = txn_i.depth;
           rdata[8]          = txn_i.active;
           rdata[9]          = txn_i.aborting;
+          rdata[10]         = txn_i.suspended;
           rdata[16+:CauseW] = last_cause_i;
         end
         AddrStStatus: begin
