@@ -1355,7 +1355,7 @@ module tn_tb_tests
     check(value == 0, $sformatf("EV_LD0_HIT reads %0d after a clearing write", value));
 
     // Unmapped, past the last counter, and misaligned
-    bad = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h0fc, 12'h1ac, 12'h1fc, 12'h200, 12'hffc,
+    bad = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h0fc, 12'h1b8, 12'h1fc, 12'h200, 12'hffc,
             12'h001, 12'h002, 12'h003, 12'h036, 12'h101};
     load_wait(0, addr_of(line), SIZE_8, kind, data);
     foreach (bad[i]) begin
