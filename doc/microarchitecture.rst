@@ -580,6 +580,52 @@ transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
 
+Suspended flag
+~~~~~~~~~~~~~~
+
+tn_txn keeps the suspended flag in a flop beside the depth and drives it on
+``txn_o.suspended``. The transaction stays active while the flag is set, so
+every unit that tests ``txn_i.active`` treats a suspended transaction as a live
+one. tn_pf reads the flag for its throttle and tn_regs shows it. No unit takes
+the mode of an access from the flag, because the access carries its own
+``susp`` bit.
+
+TSUSPEND and TRESUME are judged on the registered flag, ``active`` and
+``aborting`` only, never on the abort decided in the same cycle. We keep them
+off the abort path, because the path from the abort requests to the depth and
+the load pipes is timing critical. The abort response
+takes the mode of a legal command of its cycle through the response mux, and
+the flag takes the command's effect as if no abort had come. The flag applies
+the command first and the acknowledgement last. A stray acknowledgement is
+dropped and leaves the flag as it was.
+
+A TBEGIN or TEND while the flag is set joins the illegal-sequence abort
+request, and a TBEGIN at depth 15 while suspended raises that request instead
+of nesting overflow. Suspended accesses raise their aborts on the existing
+ports:
+
+===========================  ============================================  ===============
+request                      raised for                                    cause
+===========================  ============================================  ===============
+``lsu_ev_i.susp_conflict``   a ``nonspec`` suspended load that met a W     conflict
+                             line or a live transactional SMB entry
+``lsu_ev_i.susp_txn``        a load or store with both ``txn`` and         illegal
+                             ``susp``                                      sequence
+``tag_abort_i.susp``         a suspended drain that found its line W       conflict
+===========================  ============================================  ===============
+
+Each request joins the cause vector in the slot of its cause, so the priority
+logic is unchanged. ``EV_ABT_SUSP`` is raised when any of them arrives while a
+transaction is active, whatever cause wins. tn_txn logs ``ERR_TXN_SUSPENDED``
+for ``susp_txn`` with or without a transaction, and tn_lsu counts it in
+``EV_BAD_TXN``.
+
+tn_txn sends one error report a cycle. When several arise together it reports
+the command's own error first, then a noticed retire, ``susp_txn``, a
+transactional access with no transaction, a stray acknowledgement and an
+uncached transactional access, in that order. The others are still counted in
+``EV_BAD_TXN`` by the unit that raised them.
+
 Errors found by the S and M pipes
 ---------------------------------
 
@@ -636,7 +682,8 @@ tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     
 tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
                 uncached transactional accesses and noticed retires
 tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  2
-tn_txn          begins, commits, aborts by cause                                1
+tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1
+                ``EV_ABT_SUSP``
 tn_tag          fills, tag repairs, snoops by type                              1
 tn_tag          ``EV_PF_USEFUL``, one per line whose P bit a demand hit clears  2
 tn_data         ``EV_ECC_CORR`` and ``EV_ECC_UNCORR``, one per read             4

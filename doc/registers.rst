@@ -96,10 +96,16 @@ Status
 bits     field             meaning
 =======  ================  ===========================================================
 3:0      ``DEPTH``         nesting depth, 0 outside a transaction
-8        ``ACTIVE``        inside a transaction and not aborting
+8        ``ACTIVE``        inside a transaction and not aborting, also while suspended
 9        ``ABORTING``      an abort was signalled and not yet acknowledged by the core
+10       ``SUSPENDED``     the core is in a suspended region. A TSUSPEND that is taken
+                           sets it, and TRESUME or the acknowledgement of an abort
+                           clears it
 23:16    ``LAST_CAUSE``    cause of the last abort (``cause_e``), 0 if none since reset
 =======  ================  ===========================================================
+
+``SUSPENDED`` can stay set after an abort until the core acknowledges it or
+sends TRESUME, so it may read 1 with ``ABORTING`` set and ``DEPTH`` 0.
 
 ``ST_STATUS`` (0x014), read-only: bit 0 ``IDLE`` is high when the store merge
 buffer is empty and no ownership miss is outstanding.
@@ -222,9 +228,24 @@ offset    index  event                      counts
 0x1A4     41     ``EV_STALE_CONFLICT``      conflicts against a finished transaction
 0x1A8     42     ``EV_NOTICE``              loads noticed: one per LQ id set in
                                             ``ntc_mask_o``
+0x1AC     43     ``EV_TXN_SUSPEND``         legal TSUSPENDs, whether answered
+                                            ``SUSPEND`` or by the ``ABORT`` of the
+                                            same cycle
+0x1B0     44     ``EV_RPL_TXN``             replays: a suspended load met data of the
+                                            active transaction (``RPL_TXN``)
+0x1B4     45     ``EV_ABT_SUSP``            aborts decided in a cycle in which a
+                                            suspended access raised an abort cause,
+                                            whichever cause the abort reports
 ========  =====  =========================  ===============================================
 
-Offsets from 0x1AC to 0x1FC are unmapped.
+Offsets from 0x1B8 to 0x1FC are unmapped.
+
+``EV_ABT_SUSP`` counts an abort that is also counted under its reported cause.
+The suspended accesses that raise a cause are a ``nonspec`` suspended load
+that met a write-set line or a live transactional store buffer entry, a load
+or store with both ``txn`` and ``susp`` while a transaction is active, and a
+suspended store whose drain found its line W. One abort is counted once, even
+when several of them and other causes meet in its cycle.
 
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
