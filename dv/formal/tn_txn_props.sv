@@ -17,6 +17,7 @@ module tn_txn_props
     input logic                      aborting_q,
     input logic                      suspended_q,
     input logic                      end_pending_q,
+    input logic                      end_pending_d,
     input logic                      smb_txn_busy_i,
     input logic                      abort_now,
     input logic                      commit_q,
@@ -100,6 +101,7 @@ module tn_txn_props
   logic      susp_abort_q;
   logic      susp_illegal_q;
   logic      suspend_legal_q;
+  logic      answer_due_q;
   txn_mode_e mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,6 +113,7 @@ module tn_txn_props
       susp_abort_q      <= 1'b0;
       susp_illegal_q    <= 1'b0;
       suspend_legal_q   <= 1'b0;
+      answer_due_q      <= 1'b0;
       mode_q            <= TMODE_NONE;
     end else begin
       flag_q            <= flag_next;
@@ -120,6 +123,8 @@ module tn_txn_props
       susp_abort_q      <= susp_abort;
       susp_illegal_q    <= susp_illegal;
       suspend_legal_q   <= suspend_legal;
+      answer_due_q      <= cmd_fire && !end_pending_d && cmd_i.cmd inside {TCMD_BEGIN, TCMD_END,
+                           TCMD_ABORT, TCMD_SUSPEND, TCMD_RESUME};
       mode_q            <= mode_next;
     end
   end
@@ -146,6 +151,8 @@ module tn_txn_props
       pulses_exclusive : assert (!(commit_q && abort_q));
       pulse_twice : assert (!((commit_q || abort_q) && pulse_q));
       abort_wins : assert (!(both_due_q && !(abort_q && !commit_q)));
+
+      command_answered : assert (!answer_due_q || rsp_valid_o);
 
       // Suspended flag
       flag_follows_table : assert (suspended_q == flag_q);
