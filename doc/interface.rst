@@ -387,6 +387,22 @@ and counted, and the ``ABORT`` answers it with ``TMODE_NONE``. An
 acknowledgement in the cycle that a command is taken is applied after the
 command, so the flag is clear after it in every case.
 
+A few cases follow from these rules and are stated so that nothing is left to
+choice:
+
+* An acknowledgement with no abort outstanding, including one in the cycle of
+  the abort decision itself, is dropped and leaves the flag alone.
+* After a TABORT with no transaction active, an abort waits for its
+  acknowledgement, so a TSUSPEND then is answered ``SUSPEND`` at depth 0.
+* TBEGIN at depth 15 while suspended, with a transaction active, aborts with
+  cause illegal sequence, not nesting overflow.
+* TBEGIN or TEND while suspended with a transaction active is counted once in
+  ``EV_BAD_TXN`` and once under its abort cause.
+* When several errors of the transaction unit arise in one cycle, the error
+  log takes the first of: the command's own error, the retire of a noticed
+  load, an access with both ``txn`` and ``susp``, a transactional access with
+  no transaction, a stray acknowledgement, an uncached transactional access.
+
 The core follows two rules. It sends TEND only after every older store has been
 taken on the store port. A core that acts on an abort at its TRESUME sends the
 TRESUME before the acknowledgement. A core that restores its checkpoint at once
