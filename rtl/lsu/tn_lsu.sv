@@ -208,6 +208,7 @@ module tn_lsu
   // STORE MERGE BUFFER
   logic     st_no_txn;
   logic     st_uncacheable;
+  logic     st_susp_txn;
   logic     st_accept;
   err_rep_t smb_err;
 
@@ -245,6 +246,7 @@ module tn_lsu
       .txn_busy_o       (smb_txn_busy_o),
       .no_txn_o         (st_no_txn),
       .uncacheable_o    (st_uncacheable),
+      .susp_txn_o       (st_susp_txn),
       .accept_o         (st_accept),
       .err_o            (smb_err)
   );
@@ -282,6 +284,7 @@ module tn_lsu
     txn_ev_o.noticed_retire = |noticed_retire;
     txn_ev_o.no_txn_access  = txn_ev_o.no_txn_access || st_no_txn;
     txn_ev_o.uncacheable    = txn_ev_o.uncacheable || st_uncacheable;
+    txn_ev_o.susp_txn       = txn_ev_o.susp_txn || st_susp_txn;
   end
 
   // EVENTS
@@ -293,9 +296,10 @@ module tn_lsu
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_ev_port
     assign ld_misaligned[p] = pipe_err[p].valid && pipe_err[p].cause == ERR_LD_MISALIGNED;
-    assign txn_bad[p]       = pipe_txn_ev[p].no_txn_access || pipe_txn_ev[p].uncacheable;
+    assign txn_bad[p]       = pipe_txn_ev[p].no_txn_access || pipe_txn_ev[p].uncacheable
+                              || pipe_txn_ev[p].susp_txn;
   end
-  assign txn_bad[NumLdPorts] = st_no_txn || st_uncacheable;
+  assign txn_bad[NumLdPorts] = st_no_txn || st_uncacheable || st_susp_txn;
 
   always_comb begin
     ev_d               = '0;
@@ -316,6 +320,7 @@ module tn_lsu
         RPL_MSHR_FULL:  ev_d[EV_RPL_MSHR_FULL] = ev_d[EV_RPL_MSHR_FULL] + 1'b1;
         RPL_MERGE_FULL: ev_d[EV_RPL_MERGE_FULL] = ev_d[EV_RPL_MERGE_FULL] + 1'b1;
         RPL_TAG:        ev_d[EV_RPL_TAG] = ev_d[EV_RPL_TAG] + 1'b1;
+        RPL_TXN:        ev_d[EV_RPL_TXN] = ev_d[EV_RPL_TXN] + 1'b1;
         default:        ;
       endcase
     end
@@ -358,13 +363,14 @@ module tn_lsu
 
   assign err_o = err_q;
 
-  // Configuration, the commit pulse and the depth are not used by the load and store side
+  // Configuration, the commit pulse and the depth are not used by the load and store side. Nor
+  // is the suspended flag, because an access carries its own mode in susp.
   /* verilator lint_off UNUSEDSIGNAL */
-  cfg_t            unused_cfg;
-  logic [DepthW:0] unused_txn;
+  cfg_t              unused_cfg;
+  logic [DepthW+1:0] unused_txn;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_cfg = cfg_i;
-  assign unused_txn = {txn_i.commit_q, txn_i.depth};
+  assign unused_txn = {txn_i.commit_q, txn_i.suspended, txn_i.depth};
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(ReadyInReset_A, |ld_req_ready_o && !ready_en_q)
@@ -385,7 +391,7 @@ module tn_lsu
   ev_cnt_t replay_events;
 
   always_comb begin
-    replay_events = '0;
+    replay_events = ev_q[EV_RPL_TXN];
     for (int kind = EV_RPL_BANK; kind <= EV_RPL_TAG; kind++) begin
       replay_events = replay_events + ev_q[kind];
     end

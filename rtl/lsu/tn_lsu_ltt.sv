@@ -105,6 +105,8 @@ module tn_lsu_ltt
       replay_d[p].addr       = entry_q[pick[p]].addr;
       replay_d[p].size       = entry_q[pick[p]].size;
       replay_d[p].txn        = entry_q[pick[p]].txn;
+      replay_d[p].susp       = entry_q[pick[p]].susp;
+      replay_d[p].nonspec    = entry_q[pick[p]].nonspec;
       replay_d[p].uncached   = entry_q[pick[p]].uncached;
       replay_d[p].slot       = entry_q[pick[p]].wait_id[FbIdW-1:0];
       replay_d[p].holds_slot = entry_q[pick[p]].holds_slot;
@@ -273,6 +275,8 @@ module tn_lsu_ltt
         nxt.addr       = wr_i[p].addr;
         nxt.size       = wr_i[p].size;
         nxt.txn        = wr_i[p].txn;
+        nxt.susp       = wr_i[p].susp;
+        nxt.nonspec    = wr_i[p].nonspec;
         nxt.uncached   = wr_i[p].uncached;
         nxt.exec_txn   = wr_i[p].exec_txn;
         nxt.way        = wr_i[p].way;
@@ -399,6 +403,9 @@ module tn_lsu_ltt
                    wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id)
   `TN_ASSERT(NoticeMaskValid_A, ntc_valid_o == |ntc_mask_o)
   `TN_ASSERT_NEVER(RsetWithoutTxn_A, |{ret_rset_o[0].valid, ret_rset_o[1].valid} && !txn_active_i)
+  for (genvar k = 0; k < NumRetire; k++) begin : g_retire_checks
+    `TN_ASSERT_NEVER(RsetSuspended_A, ret_rset_o[k].valid && entry_q[ret_lq_id_i[k]].susp)
+  end
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, |noticed_retire_o)

@@ -78,6 +78,9 @@ module tn_lsu_pipe
     logic [PaW-1:0]   addr;
     size_e            size;
     logic             txn;
+    logic             susp;
+    logic             nonspec;
+    logic             susp_txn;  // core load with both txn and susp
     logic             uncached;
     logic [PcW-1:0]   pc;
     logic [FbIdW-1:0] slot;
@@ -92,6 +95,9 @@ module tn_lsu_pipe
     logic [PaW-1:0]    addr;
     size_e             size;
     logic              txn;
+    logic              susp;
+    logic              nonspec;
+    logic              susp_txn;
     logic              uncached;
     logic [PcW-1:0]    pc;
     path_e             path;
@@ -114,6 +120,9 @@ module tn_lsu_pipe
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;
+    logic               susp;
+    logic               nonspec;
+    logic               susp_txn;
     logic               uncached;
     logic [PcW-1:0]     pc;
     ld_kind_e           kind;
@@ -159,6 +168,8 @@ module tn_lsu_pipe
       c1_d.addr       = replay_i.addr;
       c1_d.size       = replay_i.size;
       c1_d.txn        = replay_i.txn;
+      c1_d.susp       = replay_i.susp;
+      c1_d.nonspec    = replay_i.nonspec;
       c1_d.uncached   = replay_i.uncached;
       c1_d.slot       = replay_i.slot;
       c1_d.holds_slot = replay_i.holds_slot;
@@ -167,7 +178,10 @@ module tn_lsu_pipe
       c1_d.lq_id    = req_i.lq_id;
       c1_d.addr     = req_i.addr;
       c1_d.size     = req_i.size;
-      c1_d.txn      = req_i.txn;
+      c1_d.txn      = req_i.txn && !req_i.susp;
+      c1_d.susp     = req_i.susp;
+      c1_d.nonspec  = req_i.nonspec;
+      c1_d.susp_txn = req_i.txn && req_i.susp;
       c1_d.uncached = req_i.uncached;
       c1_d.pc       = req_i.pc;
     end
@@ -189,11 +203,21 @@ module tn_lsu_pipe
   logic      c1_exec_txn;
   logic      c1_from_buffer;
   logic      c1_hit;
+  logic      c1_txn_w;
+  logic      c1_txn_smb;
+  logic      c1_txn_met;
 
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
   assign c1_exec_txn = c1_q.txn && txn_active_i;
   assign c1_from_buffer = c1_q.replay && c1_q.uncached;
   assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
+
+  // SUSPENDED LOADS
+  // A cached suspended load may not see the active transaction's data, in a W line or in a live
+  // transactional entry of the store merge buffer.
+  assign c1_txn_w   = c1_q.susp && txn_active_i && c1_hit && tag_rsp_i.state.w;
+  assign c1_txn_smb = c1_q.susp && txn_active_i && !c1_q.uncached && smb_match_i.txn_overlap;
+  assign c1_txn_met = c1_txn_w || c1_txn_smb;
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way);
     c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way);
@@ -237,6 +261,9 @@ module tn_lsu_pipe
     c2_d.addr     = c1_q.addr;
     c2_d.size     = c1_q.size;
     c2_d.txn      = c1_q.txn;
+    c2_d.susp     = c1_q.susp;
+    c2_d.nonspec  = c1_q.nonspec;
+    c2_d.susp_txn = c1_q.susp_txn;
     c2_d.uncached = c1_q.uncached;
     c2_d.pc       = c1_q.pc;
     c2_d.exec_txn = c1_exec_txn;
@@ -247,7 +274,7 @@ module tn_lsu_pipe
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
 
-    // Decision order: request errors, uncached, tag faults, store buffer, hit
+    // Decision order: request errors, uncached, tag faults, transaction data, store buffer, hit
     if (misaligned(c1_q.addr[2:0], c1_q.size)) begin
       c2_d.path = PATH_ERROR;
       c2_d.err  = LDERR_MISALIGNED;
@@ -265,6 +292,9 @@ module tn_lsu_pipe
     end else if (tag_rsp_i.set_blocked) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_INSTALL;
+    end else if (c1_txn_met) begin
+      c2_d.path  = PATH_REPLAY;
+      c2_d.cause = RPL_TXN;
     end else if (smb_match_i.overlap && !smb_match_i.forward) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_SMB;
@@ -322,6 +352,9 @@ module tn_lsu_pipe
     c3_d.addr     = c2_q.addr;
     c3_d.size     = c2_q.size;
     c3_d.txn      = c2_q.txn;
+    c3_d.susp     = c2_q.susp;
+    c3_d.nonspec  = c2_q.nonspec;
+    c3_d.susp_txn = c2_q.susp_txn;
     c3_d.uncached = c2_q.uncached;
     c3_d.pc       = c2_q.pc;
     c3_d.exec_txn = c2_q.exec_txn;
@@ -411,6 +444,7 @@ module tn_lsu_pipe
   logic c3_live;
   logic c3_loss;
   logic c3_noticed;
+  logic c3_txn_met;
 
   assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
   assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
@@ -420,6 +454,7 @@ module tn_lsu_pipe
     c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way);
   end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && c3_loss);
+  assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
 
   // A table replay answers only with data or an error, the core already holds a MISS
   assign rsp_valid_o = c3_live && !c3_q.ce
@@ -437,6 +472,8 @@ module tn_lsu_pipe
   assign ltt_wr_o.addr = c3_q.addr;
   assign ltt_wr_o.size = c3_q.size;
   assign ltt_wr_o.txn = c3_q.txn;
+  assign ltt_wr_o.susp = c3_q.susp;
+  assign ltt_wr_o.nonspec = c3_q.nonspec;
   assign ltt_wr_o.uncached = c3_q.uncached;
   assign ltt_wr_o.exec_txn = c3_q.exec_txn;
   assign ltt_wr_o.way = c3_q.way;
@@ -471,8 +508,11 @@ module tn_lsu_pipe
   assign txn_ev_o.uncacheable = c3_live && c3_q.err == LDERR_UNCACHEABLE;
   assign txn_ev_o.uncorr = c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
   assign txn_ev_o.poison = c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
-  assign txn_ev_o.susp_conflict = 1'b0;
-  assign txn_ev_o.susp_txn = 1'b0;
+  // The core holds a MISS for a waiting load and cannot issue it again as nonspec, so a table
+  // replay that meets the transaction's data aborts at once. Waiting for the commit instead
+  // could hang, because a suspended transaction cannot commit.
+  assign txn_ev_o.susp_conflict = c3_live && c3_txn_met && (c3_q.nonspec || c3_q.replay);
+  assign txn_ev_o.susp_txn = c3_live && c3_q.susp_txn;
 
   assign hit_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_HIT;
   assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;
@@ -540,6 +580,18 @@ module tn_lsu_pipe
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
+  `TN_ASSERT_NEVER(SuspTxnStaysTxn_A, c1_q.valid && c1_q.susp && c1_q.txn)
+  `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(RplTxnSmb_C, c1_q.valid && !c1_q.replay && c1_txn_smb && !c1_txn_w && !c1_q.nonspec
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(RplTxnSmbNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_smb && !c1_txn_w
+            && c1_q.nonspec && c2_d.cause == RPL_TXN)
+  `TN_COVER(RplTxnWaiting_C, c3_live && c3_q.replay && c3_txn_met)
+  `TN_COVER(SuspConflict_C, txn_ev_o.susp_conflict)
+  `TN_COVER(SuspTxnLoad_C, txn_ev_o.susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)

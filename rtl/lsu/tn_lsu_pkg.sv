@@ -21,6 +21,8 @@ package tn_lsu_pkg;
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;         // requested flag
+    logic               susp;
+    logic               nonspec;
     logic               uncached;
     logic               exec_txn;    // executed as a transactional load
     logic               line_valid;  // executed on a line held in the cache
@@ -36,6 +38,8 @@ package tn_lsu_pkg;
     logic [PaW-1:0]   addr;
     size_e            size;
     logic             txn;
+    logic             susp;
+    logic             nonspec;
     logic             uncached;
     logic [FbIdW-1:0] slot;
     logic             holds_slot;
@@ -58,6 +62,8 @@ package tn_lsu_pkg;
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;
+    logic               susp;
+    logic               nonspec;
     logic               uncached;
     logic               exec_txn;
     way_t               way;
@@ -85,6 +91,7 @@ package tn_lsu_pkg;
     logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] mask;
     logic                 txn;
+    logic                 susp;
     logic                 uncached;
     logic [MshrIdW-1:0]   wait_id;
   } smb_entry_t;
@@ -99,6 +106,7 @@ package tn_lsu_pkg;
   typedef struct packed {
     logic              overlap;  // some entry holds bytes of the load
     logic              forward;  // exactly one entry overlaps and it covers the load
+    logic              txn_overlap;  // a live transactional entry holds bytes of the load
     logic [SmbIdW-1:0] idx;
   } smb_match_t;
 

@@ -46,6 +46,7 @@ module tn_lsu_smb
     output logic     txn_busy_o,
     output logic     no_txn_o,
     output logic     uncacheable_o,
+    output logic     susp_txn_o,
     output logic     accept_o,
     output err_rep_t err_o
 );
@@ -80,10 +81,12 @@ module tn_lsu_smb
 
   // LOAD LOOKUPS
   logic [SmbDepth-1:0] unc_vec;
+  logic [SmbDepth-1:0] txn_vec;
 
   always_comb begin
     for (int e = 0; e < SmbDepth; e++) begin
       unc_vec[e] = entry_q[e].valid && entry_q[e].uncached;
+      txn_vec[e] = entry_q[e].txn;
     end
   end
 
@@ -104,6 +107,7 @@ module tn_lsu_smb
       // every buffered uncached store
       match_o[p].overlap = |overlap || (lookup_i[p].valid && lookup_i[p].uncached && |unc_vec);
       match_o[p].forward = overlap != '0 && (overlap & (overlap - 1'b1)) == '0 && |covered;
+      match_o[p].txn_overlap = |(overlap & txn_vec);
       match_o[p].idx     = '0;
       for (int e = SmbDepth - 1; e >= 0; e--) begin
         if (overlap[e]) match_o[p].idx = SmbIdW'(e);
@@ -133,9 +137,13 @@ module tn_lsu_smb
   assign st_bad = st_req_i.addr[2:0] != 3'd0 || st_req_i.be == '0;
   assign st_exec_txn = st_req_i.txn && txn_active_i;
 
-  assign no_txn_o = st_fire && !st_bad && st_req_i.txn && !txn_active_i && !txn_aborting_i;
-  assign uncacheable_o = st_fire && !st_bad && st_exec_txn && st_req_i.uncached;
-  assign st_keep = st_fire && !st_bad && (!st_req_i.txn || (st_exec_txn && !st_req_i.uncached));
+  // A store with both txn and susp is dropped and reported as that alone
+  assign susp_txn_o = st_fire && !st_bad && st_req_i.txn && st_req_i.susp;
+  assign no_txn_o = st_fire && !st_bad && st_req_i.txn && !st_req_i.susp && !txn_active_i
+                    && !txn_aborting_i;
+  assign uncacheable_o = st_fire && !st_bad && st_exec_txn && !st_req_i.susp && st_req_i.uncached;
+  assign st_keep = st_fire && !st_bad
+                   && (!st_req_i.txn || (st_exec_txn && !st_req_i.susp && !st_req_i.uncached));
 
   assign st_mask = BeatBytes'(st_req_i.be) << {st_req_i.addr[ByteOffW-1:3], 3'b000};
   assign st_data = BeatW'(st_req_i.data) << {st_req_i.addr[ByteOffW-1:3], 6'b000000};
@@ -146,7 +154,7 @@ module tn_lsu_smb
   assign st_merge = st_keep && count_q != '0 && young_entry.valid && !young_entry.dead
                     && !young_entry.uncached && !st_req_i.uncached
                     && young_entry.row == st_req_i.addr[PaW-1:ByteOffW]
-                    && young_entry.txn == st_exec_txn
+                    && young_entry.txn == st_exec_txn && young_entry.susp == st_req_i.susp
                     && !(young_entry.state inside {SMB_DRAINING, SMB_UNC_SENT})
                     && !young_offered;
   assign st_alloc = st_keep && !st_merge;
@@ -236,7 +244,7 @@ module tn_lsu_smb
   assign drain_req_o.data       = send_entry.data;
   assign drain_req_o.mask       = send_entry.mask;
   assign drain_req_o.txn        = send_entry.txn;
-  assign drain_req_o.susp       = 1'b0;
+  assign drain_req_o.susp       = send_entry.susp;
   assign drain_req_o.txn_behind = |behind_vec;
   assign drain_req_o.epoch      = epoch_q;
 
@@ -254,7 +262,7 @@ module tn_lsu_smb
   assign unc_st_o.data     = head_entry.data[head_word*WordW+:WordW];
   assign unc_st_o.be       = head_entry.mask[head_word*WordBytes+:WordBytes];
   assign unc_st_o.txn      = 1'b0;
-  assign unc_st_o.susp     = 1'b0;
+  assign unc_st_o.susp     = head_entry.susp;
   assign unc_st_o.uncached = 1'b1;
 
   // ANSWERS
@@ -383,6 +391,7 @@ module tn_lsu_smb
       fresh.data     = st_data;
       fresh.mask     = st_mask;
       fresh.txn      = st_exec_txn;
+      fresh.susp     = st_req_i.susp;
       fresh.uncached = st_req_i.uncached;
       fresh.state    = SMB_PROBE;
       if (st_req_i.uncached) begin
@@ -491,7 +500,10 @@ module tn_lsu_smb
                    unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
   `TN_ASSERT_NEVER(TxnUncachedEntry_A, st_alloc && st_exec_txn && st_req_i.uncached)
   `TN_ASSERT(IdleEmpty_A, st_idle_o |-> !txn_busy_o)
+  `TN_ASSERT_NEVER(TxnAndSuspEntry_A, st_alloc && st_req_i.txn && st_req_i.susp)
   `TN_COVER(Merge_C, st_merge)
+  `TN_COVER(SuspTxnStore_C, susp_txn_o)
+  `TN_COVER(SuspDrain_C, drain_req_o.valid && drain_ready_i && drain_req_o.susp)
   `TN_COVER(Full_C, count_q == CountW'(SmbDepth))
   `TN_COVER(AbortDrop_C, txn_abort_i && txn_busy_o)
   `TN_COVER(SeveralInFlight_C, flight_q >= CountW'(3))
