@@ -104,7 +104,7 @@ coverage:
 # result other than PASS (a failure, an error, a time-out or an unknown) fails the target.
 SBY           ?= sby
 FORMAL_BUILD  := build/formal
-FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag tn_lsu_smb tn_mshr_fb tn_mshr tn_lsu_ltt
+FORMAL_PROOFS := tn_conflict tn_txn tn_wb tn_fabric tn_tag tn_lsu_smb tn_mshr_fb tn_mshr tn_lsu_ltt tn_lsu_pipe
 
 formal:
 	mkdir -p $(FORMAL_BUILD)

@@ -797,10 +797,12 @@ with the ``TN_`` macros, which runs in every top-level test because
 first five jobs below each restate a contract of the microarchitecture note.
 Those of tn_mshr_fb, tn_mshr and tn_lsu_ltt were written from the units'
 ports and their own assertions, and have not been checked against that note.
+The tn_lsu_pipe property restates the suspended-load rule of the interface
+specification.
 
-tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb, tn_tag and
-tn_lsu_smb read a copy of ``tn_pkg`` that ``make formal`` writes to
-``build/formal/`` with the substitutions of ``dv/formal/tn_pkg_small.sed``:
+tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb, tn_tag,
+tn_lsu_smb and tn_lsu_pipe read a copy of ``tn_pkg`` that ``make formal``
+writes to ``build/formal/`` with the substitutions of ``dv/formal/tn_pkg_small.sed``:
 two writeback and two notice entries, four sets in two banks, four store
 merge buffer entries and a 16-bit physical address. The
 RTL itself is read unchanged. The tag keeps eight ways, because the victim
@@ -845,6 +847,13 @@ The properties are:
   followed from the table's ports alone, and the bound is 10 cycles at the
   proof's two LQ ids and 258 at the full 64, where the assertion runs in the
   simulator.
+* tn_lsu_pipe: a cached suspended load that finds, in C1 and while a
+  transaction is active, a hit way with W or a live transactional store
+  buffer entry (``txn_overlap``) is never answered HIT in C3
+  (``SuspHitTxnData``) and gives no correction in C4
+  (``SuspCorrectedTxnData``). The checker follows each load from the pipe's
+  request and replay ports with registers of its own, and reads none of the
+  pipe's stage registers.
 * tn_lsu_smb: entries leave the store merge buffer in the order they were
   taken (``FreeInOrder``), and every DONE answer that the buffer takes names
   the oldest entry it holds (``DoneInOrder``). The checker keeps its own queue
@@ -865,18 +874,23 @@ tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
 tn_mshr      abc bmc3          bounded, 8 cycles                  16 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                53 s
 tn_lsu_smb   abc pdr           unbounded, 4 entries               108 s
+tn_lsu_pipe  abc pdr           unbounded, small package           3 s
 ===========  ================  =================================  ==========
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
 given under Running (108 s in all, with the jobs in parallel), cover task
-included. Every job except tn_fabric also has a cover task, and a cover
-that is not reached fails the target: a prefetched line checked by a peer
+included, except tn_lsu_pipe, whose time is from a ``make formal`` run of
+tn_lsu_smb, tn_lsu_ltt and tn_lsu_pipe alone (101 s, 57 s and 3 s). Every job
+except tn_fabric also has a cover task, and a cover that is not reached fails
+the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
 dirty eviction, a clean copy and a drain into a W line (tn_tag), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
-queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), and a rewind with
+queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
+answered REPLAY with ``RPL_TXN`` and one answered HIT (tn_lsu_pipe, cover depth
+8), and a rewind with
 drains behind the failed one, an ignored answer of a cancelled drain and a
 DONE answer with three drains in flight (tn_lsu_smb).
 
@@ -892,7 +906,9 @@ The assumptions are:
   line state and pseudo-LRU bits, which start from any value, so that an
   eviction from a full set falls within the depth. The tag copies start from
   any value.
-* tn_txn and tn_conflict take any input after reset.
+* tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
+  load pipe this includes tag answers, store buffer matches and replays that
+  no neighbour would give, which only widens the proof.
 * tn_lsu_smb sees a model of the S pipe instead of tn_tag: a queue of up to
   seven drains taken, answered in the order taken. An answer may be any result
   except that a drain behind a failed drain of its epoch is cancelled (or
@@ -947,6 +963,11 @@ Limits of the proofs:
   takes the lowest woken LQ id of a port, so a load can be held back without
   limit by others that are woken again and again, and the bound excludes that
   case.
+* The load pipe proof covers one pipe and the answer it gives. That tn_tag
+  reports W in the effective state and that the store merge buffer raises
+  ``txn_overlap`` for every live transactional entry is not proved, and no
+  test of ``dv/tests.tsv`` drives a suspended access yet. With the ``RPL_TXN`` branch taken out of a copy of
+  the pipe, the proof fails at step 4.
 * The store merge buffer proof holds for four entries, and it proves order
   only. That the S pipe keeps the rules of its model (D3 to D5 of the
   microarchitecture note) is checked in simulation, not proved.
