@@ -158,7 +158,8 @@ cause               condition
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
-issued again.
+issued again. ``RPL_TXN`` ranks below ``LDERR_MISALIGNED``, ``RPL_TAG`` and
+``RPL_INSTALL`` and above every other replay cause and error.
 
 Error causes: ``LDERR_MISALIGNED`` (the address is not a multiple of the size),
 ``LDERR_UNCORR`` (a double-bit error; the line is marked poisoned),

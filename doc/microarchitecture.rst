@@ -59,6 +59,41 @@ to the same row share the read.
 A load with a single-bit error gives no response in C3. It returns in C4 on the
 correction lane, and tn_lsu asks for a scrub on ``scrub_req_o``.
 
+Suspended loads
+~~~~~~~~~~~~~~~
+
+A load with ``susp`` set is a plain load with one more check. A core load with
+both ``txn`` and ``susp`` has ``txn`` cleared in C0 and runs as a suspended
+load. It raises ``susp_txn`` on ``txn_ev_o`` in C3 and counts once in
+``EV_BAD_TXN``, never also as a transactional load without a transaction.
+
+While a transaction is active, C1 checks a cached suspended load against the
+transaction's data with two signals it already has: the W bit of the hit way's
+effective state, and ``txn_overlap`` from the store merge buffer's lookup,
+which is high when a live transactional entry holds any byte of the load. A
+load that meets either is answered REPLAY with ``RPL_TXN`` and counted in
+``EV_RPL_TXN``. The check comes after the tag parity and blocked-set replays,
+because it needs a trustworthy tag answer, and ahead of the partial-overlap
+replay, the miss and the forward. A suspended load fully covered by a
+transactional entry on an absent line is therefore replayed at once and does
+not wait on that entry's ownership MSHR.
+
+The abort request ``susp_conflict`` is raised in C3, beside the poison and
+uncorrectable requests, for a core load with ``nonspec`` set and for every
+replay from the load tracking table. A waiting load cannot be issued again by
+the core, which already holds its MISS, and a suspended transaction cannot
+commit, so a table replay that waited for W to clear could hang the core. It
+aborts instead and is retried inside the cache like any other table replay,
+and the retry finds the line invalid. A load that has only a line held in W
+and no transactional bytes of its own is replayed all the same, because the
+state gives no byte detail.
+
+The table keeps ``susp`` and ``nonspec`` in each entry, so a replay after a
+fill runs with the flags of the core's request. A suspended load has
+``exec_txn`` clear, so its retire never sets R, and the table asserts this.
+Uncached suspended loads are not checked. They read no line state, and any
+overlap with a buffered store already replays them with ``RPL_SMB``.
+
 Misses and the load tracking table
 ----------------------------------
 
@@ -170,6 +205,14 @@ that takes the state in the cycle of the answer takes the answer.
 Uncached stores leave on ``unc_st_o``, and ``unc_st_done_i`` pulses at their
 write acknowledgement.
 
+Each entry keeps the ``susp`` flag of its store, and a store merges only into
+a youngest entry with the same ``txn`` and ``susp`` flags. ``drain_req_o.susp``
+takes the flag to the S pipe, which decides what a suspended drain does on a W
+line. ``unc_st_o.susp`` carries it as well, although tn_mshr does not read it.
+A store with both ``txn`` and ``susp`` is dropped and raises ``susp_txn``,
+counted once in ``EV_BAD_TXN``. A misaligned store is reported as misaligned
+only, whatever its flags, as for the other bad transactional stores.
+
 Ownership completion
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -253,7 +296,7 @@ register      meaning
 ============  ================================================================
 
 ``drain_req_o`` carries the entry index, ``epoch``, line, half, data, mask,
-the transactional flag and ``txn_behind`` (a younger entry is transactional
+the transactional and suspended flags and ``txn_behind`` (a younger entry is transactional
 and not dead), and ``drain_done_o`` returns the index, ``epoch`` and
 result. tn_tag drives ``drain_halt_o`` (valid and epoch) back to tn_lsu. The
 buffer keeps a count of the drains in flight (``flight_q``) next to the
@@ -634,7 +677,8 @@ tn_lsu          ``EV_NOTICE``, one per LQ id in ``ntc_mask_o``                  
 tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     7
                 busy LQ ids)
 tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
-                uncached transactional accesses and noticed retires
+                uncached transactional accesses, accesses with both ``txn``
+                and ``susp``, and noticed retires
 tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  2
 tn_txn          begins, commits, aborts by cause                                1
 tn_tag          fills, tag repairs, snoops by type                              1
