@@ -218,6 +218,7 @@ module tn_lsu_pipe
   assign c1_txn_w   = c1_q.susp && txn_active_i && c1_hit && tag_rsp_i.state.w;
   assign c1_txn_smb = c1_q.susp && txn_active_i && !c1_q.uncached && smb_match_i.txn_overlap;
   assign c1_txn_met = c1_txn_w || c1_txn_smb;
+
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way);
     c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way);
