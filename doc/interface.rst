@@ -433,6 +433,12 @@ accesses, because an abort squashes them with the checkpoint.
   also aborts the transaction with cause conflict, and still gets ``REPLAY``
   with ``RPL_TXN``. Issued again, it finds the W line invalid and the entry
   gone, and reads the pre-transaction value.
+* A suspended load that waits inside the cache after a MISS cannot be given a
+  REPLAY. When its wake-up meets a W line or a live transactional store buffer
+  entry, the transaction aborts with cause conflict whatever ``nonspec`` says,
+  and the load then returns the pre-transaction value as a HIT. The core can
+  avoid such aborts from wrong-path loads only by squashing them before the
+  transaction writes their line.
 * A suspended load never sets R, so a peer's write to a line that only
   suspended loads read never aborts.
 * A suspended store is kept in its store buffer entry with its flag. A drain
