@@ -158,7 +158,8 @@ cause               condition
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
-issued again.
+issued again. ``RPL_TXN`` ranks below ``LDERR_MISALIGNED``, ``RPL_TAG`` and
+``RPL_INSTALL`` and above every other replay cause and error.
 
 Error causes: ``LDERR_MISALIGNED`` (the address is not a multiple of the size),
 ``LDERR_UNCORR`` (a double-bit error; the line is marked poisoned),
@@ -387,6 +388,22 @@ and counted, and the ``ABORT`` answers it with ``TMODE_NONE``. An
 acknowledgement in the cycle that a command is taken is applied after the
 command, so the flag is clear after it in every case.
 
+A few cases follow from these rules and are stated so that nothing is left to
+choice:
+
+* An acknowledgement with no abort outstanding, including one in the cycle of
+  the abort decision itself, is dropped and leaves the flag alone.
+* After a TABORT with no transaction active, an abort waits for its
+  acknowledgement, so a TSUSPEND then is answered ``SUSPEND`` at depth 0.
+* TBEGIN at depth 15 while suspended, with a transaction active, aborts with
+  cause illegal sequence, not nesting overflow.
+* TBEGIN or TEND while suspended with a transaction active is counted once in
+  ``EV_BAD_TXN`` and once under its abort cause.
+* When several errors of the transaction unit arise in one cycle, the error
+  log takes the first of: the command's own error, the retire of a noticed
+  load, an access with both ``txn`` and ``susp``, a transactional access with
+  no transaction, a stray acknowledgement, an uncached transactional access.
+
 The core follows two rules. It sends TEND only after every older store has been
 taken on the store port. A core that acts on an abort at its TRESUME sends the
 TRESUME before the acknowledgement. A core that restores its checkpoint at once
@@ -416,6 +433,12 @@ accesses, because an abort squashes them with the checkpoint.
   also aborts the transaction with cause conflict, and still gets ``REPLAY``
   with ``RPL_TXN``. Issued again, it finds the W line invalid and the entry
   gone, and reads the pre-transaction value.
+* A suspended load that waits inside the cache after a MISS cannot be given a
+  REPLAY. When its wake-up meets a W line or a live transactional store buffer
+  entry, the transaction aborts with cause conflict whatever ``nonspec`` says,
+  and the load then returns the pre-transaction value as a HIT. The core can
+  avoid such aborts from wrong-path loads only by squashing them before the
+  transaction writes their line.
 * A suspended load never sets R, so a peer's write to a line that only
   suspended loads read never aborts.
 * A suspended store is kept in its store buffer entry with its flag. A drain
