@@ -332,7 +332,10 @@ module tn_core_bfm
       LD_HIT: begin
         if (misaligned(lq[i].addr, lq[i].size)) fail($sformatf("misaligned load LQ %0d answered HIT", i));
         else if (lq[i].uncached && lq[i].first_rsp) fail($sformatf("uncached load LQ %0d hit without a miss", i));
-        else tn_ref_model::load_hit(i, r.data);
+        else begin
+          if (wakeup) tn_ref_model::susp_wakeup(i);
+          tn_ref_model::load_hit(i, r.data);
+        end
         hits++;
         if (wakeup) wakeups++;
         finish(i, LD_HIT, LDERR_NONE, r.data);

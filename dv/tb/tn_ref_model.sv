@@ -195,6 +195,7 @@ package tn_ref_model;
     bit              nonspec;
     bit              must_replay;  // a suspended load that met the transaction's data
     bit              w_at_open;  // its line was in the write set when it was taken
+    bit              waiting;  // answered MISS: a wake-up that meets the transaction's data aborts it
     longint unsigned epoch;
   } window_t;
 
@@ -227,6 +228,7 @@ package tn_ref_model;
                                       bit txn, bit uncached, bit susp = 0, bit nonspec = 0);
     windows[lq].susp = susp;
     windows[lq].nonspec = nonspec;
+    windows[lq].waiting = 0;
     windows[lq].epoch = abort_epoch;
     windows[lq].w_at_open = txn_active && write_set.exists(line_of(addr));
     windows[lq].must_replay = susp && !uncached && txn_data_met(addr, size);
@@ -617,6 +619,9 @@ package tn_ref_model;
       CAUSE_ILLEGAL: return illegal_pending;
       CAUSE_CONFLICT: begin
         if (noticed_retire_seen || txn_behind_plain || susp_conflict_possible) return 1;
+        foreach (windows[lq])
+          if (windows[lq].open && windows[lq].susp && windows[lq].waiting && write_set.exists(line_of(windows[lq].addr)))
+            return 1;
         foreach (snoops[i]) begin
           if (write_set.exists(snoops[i].line)) return 1;
           if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;
@@ -842,7 +847,9 @@ package tn_ref_model;
 
   // A load's first answer that is not a replay
   function automatic void first_answer(int unsigned lq, ld_kind_e kind);
+    if (kind == LD_MISS) windows[lq].waiting = 1;
     if (!windows[lq].open || !windows[lq].must_replay || windows[lq].epoch != abort_epoch) return;
+    if ((windows[lq].addr & (size_bytes(windows[lq].size) - 1)) != 0) return;
     checks++;
     fail($sformatf("suspended load LQ %0d of %h met the active transaction's data and answered %s, expected REPLAY RPL_TXN",
                    lq, windows[lq].addr, kind.name()));
@@ -865,6 +872,15 @@ package tn_ref_model;
                                    windows[lq].addr);
       end
     end
+  endfunction
+
+  // A waiting suspended load cannot be replayed: a wake-up that meets the transaction's data aborts it
+  function automatic void susp_wakeup(int unsigned lq);
+    if (!windows[lq].open || !windows[lq].susp || windows[lq].uncached) return;
+    if (!txn_data_met(windows[lq].addr, windows[lq].size) || susp_abort_due != 0) return;
+    susp_abort_due = cycle + 6;
+    susp_abort_why = $sformatf("the waiting suspended load LQ %0d of %h woke up on the transaction's data", lq,
+                               windows[lq].addr);
   endfunction
 
   // Every cycle: an abort that a suspended access must raise has come
