@@ -609,19 +609,21 @@ module tn_tb_susp_tests
     `CORE.allow_uncorr = 1;
     for (int s = 0; s <= int'(SRC_DRAIN); s++)
       foreach (mode_cmds[k]) begin
+        source_e source;
+        source = source_e'(s);
         combined = 0;
         for (int offset = 0; offset < 24 && combined == 0; offset++) begin
           bit hit;
           int unsigned failed;
           failed = failures;
-          same_cycle_round(source_e'(s), mode_cmds[k], offset, 1, hit);
+          same_cycle_round(source, mode_cmds[k], offset, 1, hit);
           if (hit) combined++;
           if (failures != failed) break;
         end
-        note($sformatf("%s against %s: %s", mode_cmds[k].name(), source_e'(s).name(), combined ? "met in one cycle" :
+        note($sformatf("%s against %s: %s", mode_cmds[k].name(), source.name(), combined ? "met in one cycle" :
                        "never met"));
         check(combined != 0, $sformatf("no offset took %s in the cycle of the %s abort", mode_cmds[k].name(),
-                                       source_e'(s).name()));
+                                       source.name()));
         if (!tn_tb_top.st_idle) begin
           fail("the store side did not go idle after the sweep, so the test stops");
           return;
