@@ -166,3 +166,45 @@ consecutive addresses (eight when transactional), one a cycle for plain stores
 to rows of other sets and one per two cycles for transactional ones, one per
 six cycles for entries alternating between two rows of one set, and one
 clean-before-write per nine cycles.
+
+Suspend and resume
+------------------
+
+The rules for suspend and resume were reviewed before their RTL, by one
+reviewer who had the requirements, the plan and the interface and
+microarchitecture notes of the released block. Five faults were shown, and the
+plan and the specification were fixed as below. SU-3 was already fixed in the
+released design, so it needed only a test.
+
+=====  ================================================  ========  ====================================================  ==========================
+id     failing case                                      severity  fix                                                   covered by
+=====  ================================================  ========  ====================================================  ==========================
+SU-1   TBEGIN, a transactional store to X, TEND, then a  high      Loads and stores carry ``susp``, and loads            ``susp_su1_load``,
+       plain load of X issued early. A rule that                   ``nonspec``. Only suspended loads are checked. One    ``txn_susp_random``
+       aborted every plain load meeting a W line or a              that meets the transaction's data replays
+       live transactional entry aborted the commit on              (``RPL_TXN``) without an abort, and aborts with
+       every retry, and let a wrong-path suspended load            cause conflict only when issued again as
+       abort too.                                                  ``nonspec``. Other plain loads keep the released
+                                                                   rules.
+SU-2   TBEGIN, a transactional store to X, TEND, then a  high      Only a drain of a suspended store aborts on a W       ``susp_su2_store``
+       plain store to X+8. The plain drain reached S1              line, in S1 before it writes, and answers RETRY.
+       in the earliest commit cycle, read W, and under             Plain stores after TEND keep the released rule. The
+       one rule for all plain drains aborted the commit            store's own ``susp`` bit, not the transaction unit's
+       on every retry.                                             flag, decides, so a store sent in the cycle of a
+                                                                   TRESUME is judged by its own mode.
+SU-3   A suspended store to an absent line, TRESUME,     high      No change: the released rule already makes a fully    ``susp_su3_forward``
+       then a transactional load fully covered by the              covered load of an absent line wait on the ownership
+       store's entry. Forwarded at once, the load                  MSHR and forward at its replay with its way.
+       recorded no way, so its retire set no R and a
+       peer's later write did not abort.
+SU-4   A TRESUME is taken in the cycle that a snoop      high      Each response carries a mode field (none, suspended,  ``susp_su4_same_cycle``,
+       conflict aborts the transaction. The response               resumed). The ABORT of that cycle answers the         ``susp_meeting``
+       port gives one answer a cycle and has no ready,             TSUSPEND or TRESUME too, and the command's effect on
+       so RESUME or ABORT was lost, or RESUME gave a               the flag is kept. An abort never absorbs a legal
+       live depth for a dead transaction. TSUSPEND has             mode command.
+       the same case.
+SU-5   TSUSPEND, then a snoop abort. A core that         high      The abort acknowledgement clears the flag, because    ``susp_su5_ack``
+       restores its checkpoint at once acknowledges and            the restored checkpoint is never suspended. A core
+       never sends TRESUME, so the flag stayed set and             that acts on the abort at TRESUME sends it before
+       every later TBEGIN was illegal until reset.                 the acknowledgement.
+=====  ================================================  ========  ====================================================  ==========================
