@@ -330,7 +330,9 @@ module tn_tag
   // Only one reservation is in flight, from the check of a free writeback or
   // notice entry to clean_o or evict_o. A free entry seen at the check is then
   // still free at the allocation, and tn_wb never gets clean_o and evict_o in
-  // one cycle.
+  // one cycle. When M2 and a drain in S1 would both take the token in one cycle, M2 gets it
+  // and the drain answers RETRY, because M2's decision then needs nothing from the S1 tag
+  // compare and the eviction stays off the S1 timing path.
   logic token_q;
   logic s_token_take;
   logic s_token_release;
@@ -415,7 +417,7 @@ module tn_tag
       .wb_s_query_o      (wb_s_query_o),
       .wb_s_hit_i        (wb_s_hit_i),
       .wb_free_i         (wb_free_i),
-      .token_busy_i      (token_q),
+      .token_busy_i      (token_q || m_token_take),
       .token_take_o      (s_token_take),
       .token_release_o   (s_token_release),
       .prd_req_o         (prd_req_o[0]),
@@ -466,7 +468,7 @@ module tn_tag
       .wb_m_hit_i       (wb_m_hit_i),
       .wb_free_i        (wb_free_i),
       .ntc_free_i       (ntc_free_i),
-      .token_busy_i     (token_q || s_token_take),
+      .token_busy_i     (token_q),
       .token_take_o     (m_token_take),
       .token_release_o  (m_token_release),
       .prd_req_o        (prd_req_o[1]),

@@ -67,6 +67,93 @@ module tn_tag_state
     return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
   endfunction
 
+  // WRITES OF THIS CYCLE
+  typedef struct packed {
+    line_ref_t                   snp;
+    mesi_e                       snp_mesi;
+    line_ref_t                   inval;
+    line_ref_t                   inst;
+    line_state_t                 inst_state;
+    line_ref_t                   upg;
+    line_ref_t                   drain;
+    logic                        drain_w;
+    logic                        drain_poison;
+    line_ref_t                   s_poison;
+    line_ref_t [NumRetire-1:0]   ret;
+    logic                        active;
+    line_ref_t [NumLdPorts-1:0]  pclr;
+    line_ref_t [NumLdPorts-1:0]  poison;
+  } writes_t;
+
+  writes_t writes;
+
+  assign writes = '{
+          snp: snp_wr_i,
+          snp_mesi: snp_mesi_i,
+          inval: inval_wr_i,
+          inst: inst_wr_i,
+          inst_state: inst_state_i,
+          upg: upg_wr_i,
+          drain: drain_wr_i,
+          drain_w: drain_w_i,
+          drain_poison: drain_poison_i,
+          s_poison: s_poison_i,
+          ret: ret_rset_i,
+          active: active_i,
+          pclr: pclr_i,
+          poison: poison_i
+      };
+
+  // Takes the line after the pulse view and applies every write of this cycle, in priority order
+  function automatic line_state_t line_next(line_state_t view, writes_t wr, set_t set, way_t way);
+    line_state_t next;
+    next = view;
+
+    if (ref_hit(wr.snp, set, way)) begin
+      if (wr.snp_mesi == MESI_I) begin
+        next = StateInvalid;
+      end else begin
+        next.mesi = wr.snp_mesi;
+      end
+    end
+
+    if (ref_hit(wr.inval, set, way)) begin
+      next = StateInvalid;
+    end
+    if (ref_hit(wr.inst, set, way)) begin
+      next = wr.inst_state;
+    end
+    if (ref_hit(wr.upg, set, way)) begin
+      next.mesi = MESI_M;
+    end
+
+    if (ref_hit(wr.drain, set, way)) begin
+      next.mesi   = MESI_M;
+      next.w      = next.w | wr.drain_w;
+      next.poison = next.poison | wr.drain_poison;
+    end
+    if (ref_hit(wr.s_poison, set, way) && next.mesi != MESI_I) begin
+      next.poison = 1'b1;
+    end
+
+    // Retire sets R only on a valid line inside a live transaction
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      if (ref_hit(wr.ret[k], set, way) && wr.active && next.mesi != MESI_I) begin
+        next.r = 1'b1;
+      end
+    end
+
+    for (int unsigned k = 0; k < NumLdPorts; k++) begin
+      if (ref_hit(wr.pclr[k], set, way)) begin
+        next.p = 1'b0;
+      end
+      if (ref_hit(wr.poison[k], set, way) && next.mesi != MESI_I) begin
+        next.poison = 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
   line_state_t [NumWays-1:0] state_q[NumSets];
   line_state_t [NumWays-1:0] state_d[NumSets];
 
@@ -74,53 +161,8 @@ module tn_tag_state
   always_comb begin
     for (int unsigned s = 0; s < NumSets; s++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        line_state_t next;
-        next = eff_view(state_q[s][w], commit_i, abort_i);
-
-        if (ref_hit(snp_wr_i, set_t'(s), way_t'(w))) begin
-          if (snp_mesi_i == MESI_I) begin
-            next = StateInvalid;
-          end else begin
-            next.mesi = snp_mesi_i;
-          end
-        end
-
-        if (ref_hit(inval_wr_i, set_t'(s), way_t'(w))) begin
-          next = StateInvalid;
-        end
-        if (ref_hit(inst_wr_i, set_t'(s), way_t'(w))) begin
-          next = inst_state_i;
-        end
-        if (ref_hit(upg_wr_i, set_t'(s), way_t'(w))) begin
-          next.mesi = MESI_M;
-        end
-
-        if (ref_hit(drain_wr_i, set_t'(s), way_t'(w))) begin
-          next.mesi   = MESI_M;
-          next.w      = next.w | drain_w_i;
-          next.poison = next.poison | drain_poison_i;
-        end
-        if (ref_hit(s_poison_i, set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
-          next.poison = 1'b1;
-        end
-
-        // Retire sets R only on a valid line inside a live transaction
-        for (int unsigned k = 0; k < NumRetire; k++) begin
-          if (ref_hit(ret_rset_i[k], set_t'(s), way_t'(w)) && active_i && next.mesi != MESI_I) begin
-            next.r = 1'b1;
-          end
-        end
-
-        for (int unsigned k = 0; k < NumLdPorts; k++) begin
-          if (ref_hit(pclr_i[k], set_t'(s), way_t'(w))) begin
-            next.p = 1'b0;
-          end
-          if (ref_hit(poison_i[k], set_t'(s), way_t'(w)) && next.mesi != MESI_I) begin
-            next.poison = 1'b1;
-          end
-        end
-
-        state_d[s][w] = next;
+        state_d[s][w] = line_next(eff_view(state_q[s][w], commit_i, abort_i), writes, set_t'(s),
+                                  way_t'(w));
       end
     end
   end
@@ -150,14 +192,25 @@ module tn_tag_state
   end
 
   // LOAD PIPE READS
-  // Each load port's row is taken from the next state at C0, so that its C1 view starts at a
-  // register rather than behind the set decode. state_q at C1 is state_d at C0, so the view
-  // equals a C1 read of the array.
+  // Each load port's row is registered at C0 with the writes of C0 applied, so that its C1 view
+  // starts at a register rather than behind the set decode. The row is selected from state_q
+  // first and the writes are applied to the selected row only. Taking it from state_d instead
+  // would put the M2 eviction and the retires, which arrive late, in front of the set mux.
+  line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_d;
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_q;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
   logic        [NumLdPorts-1:0]              lp_rd_en_q;
   set_t        [NumLdPorts-1:0]              lp_rd_set_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumLdPorts; k++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        lp_row_d[k][w] = line_next(eff_view(state_q[lp_rd_set_i[k]][w], commit_i, abort_i), writes,
+                                   lp_rd_set_i[k], way_t'(w));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,9 +220,7 @@ module tn_tag_state
       lp_rd_en_q  <= '0;
       lp_rd_set_q <= '0;
     end else begin
-      for (int unsigned k = 0; k < NumLdPorts; k++) begin
-        lp_row_q[k] <= state_d[lp_rd_set_i[k]];
-      end
+      lp_row_q    <= lp_row_d;
       lp_rd_en_q  <= lp_rd_en_i;
       lp_rd_set_q <= lp_rd_set_i;
     end
