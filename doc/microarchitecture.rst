@@ -50,7 +50,14 @@ C4      correction lane ``ld_cor_o``
 
 tn_tag reads the line state of a load's set in C0, with the state writes of C0
 applied, and registers it. The effective state in C1 is therefore the one that a
-read of the line state in C1 would give.
+read of the line state in C1 would give. The row is selected from the state
+registers first, and the writes of C0 are then applied to the selected row
+alone. The writes that arrive late in the cycle (the eviction at M2 and the
+retires behind it) thus reach the row register through a few gates, not through
+the set multiplexer. A commit or abort pulse in C0 is applied to the row as to
+the array, and a pulse in C1 is applied when the row is read, as for every other
+reader of the effective state. tn_txn's decision of the same cycle reaches
+neither.
 
 ``lp_bank_busy_i`` is high when the S or M pipe reads the bank in this cycle,
 or, for port 1 only, when port 0 reads another row of the same bank. Two loads
@@ -432,7 +439,10 @@ Clean-before-write
    that entry. tn_tag holds one allocation token for both pipes, and M2 takes
    a writeback entry or notice only while it holds the token itself, so M2
    can't take the last entry for a dirty victim between the drain's S1 and
-   S6 (DD-3). tn_wb keeps no count of reserved entries. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
+   S6 (DD-3). When M2 takes the token in the cycle in which a drain in S1
+   would, M2 gets it and the drain answers RETRY. M2's eviction then waits on
+   nothing from the S1 tag compare, which keeps the S1 compare, the eviction
+   and the retires behind it out of one cycle. tn_wb keeps no count of reserved entries. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
    the old line on ``clean_o`` and releases the token. A drain that took the
    token releases it in S6 whether or not ``clean_o`` leaves, including a
    dropped one. A later drain of the line waits in S0

@@ -324,6 +324,8 @@ The drain rules are left out or simplified where noted:
 - The clean-before-write token (DD-3) is modelled, but an install cannot reach
   M2 while a drain holds the set in the modelled set, and the set of the other
   line has no installs. Removing the token from M2 is therefore not caught.
+  For the same reason S1 and M2 never ask for the token in one cycle, so the
+  model's order (S1 first) and the design's (M2 first) are not compared.
 - A snoop keeps its old timing (state write and response in S3), so the
   same-set wait behind it lasts to S3, where the design has S2. The M pipe
   keeps M0 to M4. Parity errors, uncached entries, the row-read rule of S0 and
