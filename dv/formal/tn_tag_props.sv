@@ -10,10 +10,18 @@ module tn_tag_props
     input evict_t            evict_o,
     input clean_t            clean_o,
     input logic              m_token_take,  // M2 eviction goes ahead
+    input logic              s_token_take,
+    input logic              s_clean_ask,    // S1 transactional drain with its entry free
+    input line_state_t       s_clean_state,  // effective state of that drain's line
     input line_state_t [1:0] st_ln,
     input line_ref_t         drain_wr,
     input line_state_t       drain_state    // stored state of the drained line
 );
+
+  // A drain in S1 that takes the token unless M2 takes it
+  logic s_clean_ready;
+
+  assign s_clean_ready = s_clean_ask && s_clean_state.mesi == MESI_M && !s_clean_state.w;
 
   // W of the drained line as the S pipe sees it, before the drain writes
   logic drain_w_before;
@@ -45,6 +53,7 @@ module tn_tag_props
   `TN_ASSERT_NEVER(EvictWriteSet, evict_o.valid && evict_o.state.w)
   `TN_ASSERT_NEVER(VictimWriteSet, m_token_take && st_ln[1].w)
   `TN_ASSERT_NEVER(CleanWriteSet, clean_bad)
+  `TN_ASSERT_NEVER(TokenOrder, s_clean_ready && (s_token_take == m_token_take))
 
   // PROOF
 `ifdef FORMAL
@@ -59,12 +68,15 @@ module tn_tag_props
     evict_write_set : assert (!(evict_o.valid && evict_o.state.w));
     victim_write_set : assert (!(m_token_take && st_ln[1].w));
     clean_write_set : assert (!clean_bad);
+    // M2 wins the token over a drain in S1, and one of the two always takes it
+    token_order : assert (!s_clean_ready || (s_token_take == !m_token_take));
   end
 
   always @(*) begin
     evict_reached : cover (evict_o.valid && evict_o.state.mesi == MESI_M);
     clean_reached : cover (clean_o.valid);
     cap_reached : cover (drain_wr.valid && drain_state.w);
+    token_meet_reached : cover (s_clean_ready && m_token_take);
   end
 `endif
 
@@ -77,6 +89,11 @@ bind tn_tag tn_tag_props u_props (
     .evict_o,
     .clean_o,
     .m_token_take,
+    .s_token_take,
+    .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_i.active && !u_spipe.s1_cancel
+                 && !u_spipe.s1_perr_any && u_spipe.s1_hit && !wb_s_hit_i && wb_free_i
+                 && !token_q),
+    .s_clean_state(u_spipe.s1_state),
     .st_ln,
     .drain_wr,
     .drain_state(u_state.state_q[drain_wr.set][drain_wr.way])
