@@ -825,6 +825,9 @@ The properties are:
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+  When a clean-before-write drain in S1 finds its writeback entry free and the
+  token not held, exactly one of it and M2 takes the token, and M2 first
+  (``TokenOrder``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
@@ -873,7 +876,8 @@ included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
-dirty eviction, a clean copy and a drain into a W line (tn_tag), a slot freed
+dirty eviction, a clean copy, a drain into a W line and M2 taking the token
+from such a drain in S1 (tn_tag), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), and a rewind with
