@@ -69,20 +69,20 @@ module tn_tag_state
 
   // WRITES OF THIS CYCLE
   typedef struct packed {
-    line_ref_t                   snp;
-    mesi_e                       snp_mesi;
-    line_ref_t                   inval;
-    line_ref_t                   inst;
-    line_state_t                 inst_state;
-    line_ref_t                   upg;
-    line_ref_t                   drain;
-    logic                        drain_w;
-    logic                        drain_poison;
-    line_ref_t                   s_poison;
-    line_ref_t [NumRetire-1:0]   ret;
-    logic                        active;
-    line_ref_t [NumLdPorts-1:0]  pclr;
-    line_ref_t [NumLdPorts-1:0]  poison;
+    line_ref_t                  snp;
+    mesi_e                      snp_mesi;
+    line_ref_t                  inval;
+    line_ref_t                  inst;
+    line_state_t                inst_state;
+    line_ref_t                  upg;
+    line_ref_t                  drain;
+    logic                       drain_w;
+    logic                       drain_poison;
+    line_ref_t                  s_poison;
+    line_ref_t [ NumRetire-1:0] ret;
+    logic                       active;
+    line_ref_t [NumLdPorts-1:0] pclr;
+    line_ref_t [NumLdPorts-1:0] poison;
   } writes_t;
 
   writes_t writes;
