@@ -7,6 +7,7 @@ RESET    := rst_ni
 SIM_LIST := rtl/tn_l1d.f
 SYN_LIST := rtl/tn_l1d_asap7.f
 SDC      := syn/tn_l1d.sdc
+SYN_MARGIN := syn/tn_l1d_margin.sdc
 BUILD    := build
 
 # Unit testbenches that are linted with the design, as top:file-list
