@@ -30,15 +30,17 @@ elab:
 	fi
 
 # SYNTHESIS
-# Full size at 384 MHz, ASAP7 slow corner. Reports go to build/syn/; the run fails when the
-# layout estimate of gatesyn (note FLOW-040) misses the clock.
+# Full size at 384 MHz, ASAP7 slow corner, with the setup margin of SYN_MARGIN appended to the
+# SDC. Reports go to build/syn/; the run fails when the layout estimate of gatesyn (note
+# FLOW-040) misses the clock.
 synth:
 	@if [ ! -d "$(PLATFORM_DIR)/lib" ]; then \
 	  echo "synth: no ASAP7 platform at '$(PLATFORM_DIR)' (set FLOW_HOME or PLATFORM_DIR)"; exit 1; \
 	fi
 	mkdir -p $(BUILD)/syn
-	$(GATESYN) tools/synth.tcl $(TOP) $(RESET) $(SYN_LIST) $(SDC) $(BUILD)/syn $(PLATFORM_DIR) $(JOBS) 2>&1 \
-	  | tee $(BUILD)/syn/synth.log
+	cat $(SDC) $(SYN_MARGIN) > $(BUILD)/syn/$(TOP)_synth.sdc
+	$(GATESYN) tools/synth.tcl $(TOP) $(RESET) $(SYN_LIST) $(BUILD)/syn/$(TOP)_synth.sdc $(BUILD)/syn \
+	  $(PLATFORM_DIR) $(JOBS) 2>&1 | tee $(BUILD)/syn/synth.log
 	@grep 'FLOW-040' $(BUILD)/syn/synth.log | grep -q 'is met' || { \
 	  echo "synth: the clock is not met by the layout estimate (see $(BUILD)/syn/paths.rpt)"; exit 1; }
 
