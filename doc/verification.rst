@@ -651,67 +651,74 @@ table in all of these tests, and every value against the model.
 =======================  ==============================================================  ========
 test                     covers                                                          status
 =======================  ==============================================================  ========
-``susp_legality``        every command with no transaction, while aborting, aborting     SUSP_ST_LEGALITY
+``susp_legality``        every command with no transaction, while aborting, aborting     passes
                          and suspended, active and active and suspended (depth 1 and
                          2): the answer, depth and mode, the logged cause and
                          ``ERR_COUNT``, ``TXN_STATUS`` after each, and every counter
                          after each phase. TSUSPEND, TRESUME and TBEGIN in the cycle of
                          the acknowledgement
-``susp_meeting``         TSUSPEND and TRESUME sent during a commit wait are held off     SUSP_ST_MEETING
+``susp_meeting``         TSUSPEND and TRESUME sent during a commit wait are held off     passes
                          and answered ``ILLEGAL`` after the commit; each taken at six
-                         offsets around the retire of a parked transactional load, whose
-                         line must then be R (a peer write aborts)
-``susp_su1_load``        TEND, then a plain load of the transaction's own data 0 to 11   SUSP_ST_SU1
+                         offsets around the retire of a parked transactional load,
+                         whose line must then be R (a peer write aborts)
+``susp_su1_load``        TEND, then a plain load of the transaction's own data 0 to 11   passes
                          cycles later: every round commits. A wrong-path suspended load
                          of a W line gets ``RPL_TXN``, no abort, one count of
                          ``EV_RPL_TXN``; on the right path it goes again as nonspec,
                          aborts (conflict, ``EV_ABT_SUSP``) and reads the
                          pre-transaction value, and the core's TRESUME is answered
-                         ``RESUME`` at depth 0. The same over a live transactional entry
-                         that has not drained, met in one byte
-``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            SUSP_ST_SU2
+                         ``RESUME`` at depth 0. The same over a live transactional
+                         entry that has not drained, met in one byte
+``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            fails
                          transaction wrote: every round commits. A suspended store to a
                          W line aborts (conflict, ``EV_ABT_SUSP``) and is then written
                          to the pre-transaction line, and a fence on ``st_idle_o``
                          completes before TRESUME. Suspended stores to an R line, a
                          plain line and an absent line: the fence completes, no abort,
                          and the transaction commits
-``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   SUSP_ST_SU3
+``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   passes
                          load covered by the store: it hits with the store's value, and
                          a peer's later write aborts (conflict)
-``susp_su4_same_cycle``  TSUSPEND and TRESUME swept over the decision cycle of eight     SUSP_ST_SU4
+``susp_su4_same_cycle``  TSUSPEND and TRESUME swept over the decision cycle of eight     fails
                          abort sources: peer write to R, L2 eviction of R, poisoned
                          transactional load, transactional uncached load,
                          uncorrectable transactional load, a load with ``txn`` and
                          ``susp``, the retire of a noticed load, and a suspended store
                          drained onto W. Each round must give one ``ABORT``, and each
                          pair must meet in one cycle at some offset
-``susp_su5_ack``         a peer write aborts a suspended transaction; the core           SUSP_ST_SU5
+``susp_su5_ack``         a peer write aborts a suspended transaction; the core           passes
                          acknowledges without TRESUME, or sends TRESUME (``RESUME``
                          depth 0) before the acknowledgement; the flag is clear and
                          the next transaction commits
-``susp_peer_writes``     peers write 48 lines a round that only suspended loads read,    SUSP_ST_PEER
+``susp_peer_writes``     peers write 48 lines a round that only suspended loads read,    passes
                          until 10,000 SnpInvalids reached them: no abort, and every
                          transaction commits
-``susp_store_read_set``  a suspended store to an R line: the suspended load and a peer   SUSP_ST_READ_SET
+``susp_store_read_set``  a suspended store to an R line: the suspended load and a peer   passes
                          read see it at once, no abort, and a peer's later write aborts
-``susp_early_txn_load``  transactional loads sent 4 cycles after a TRESUME that is held  SUSP_ST_EARLY
+``susp_early_txn_load``  transactional loads sent 4 cycles after a TRESUME that is held  passes
                          0 to 7 cycles: those taken first still set R (a peer write
                          aborts)
-``susp_bad_access``      loads and stores with ``txn`` and ``susp``, with no            SUSP_ST_BAD
+``susp_bad_access``      loads and stores with ``txn`` and ``susp``, with no             passes
                          transaction and inside one: ``ERR_TXN_SUSPENDED``,
                          ``EV_BAD_TXN``, the load runs and the store is dropped, and
                          inside a transaction the abort has cause illegal sequence
-``susp_reset``           reset while suspended with suspended loads, stores and peers    SUSP_ST_RESET
+``susp_reset``           reset while suspended with suspended loads, stores and peers    passes
                          in flight; a TRESUME waiting through reset is taken in the
                          first ready cycle and answered ``ILLEGAL``, ``TXN_STATUS`` is
                          0, and a transaction then commits
-``txn_susp_random``      40 random transactions with suspended regions of suspended      SUSP_ST_RANDOM
+``txn_susp_random``      40 random transactions with suspended regions of suspended      passes
                          loads (some on a wrong path), stores, uncached loads and
                          stores and fences, peers and L2 evictions; the core acts at
                          TRESUME or restores at once at random. Also at seeds 314 and
                          315
 =======================  ==============================================================  ========
+
+We ran the suspended-load tests once on a copy of the design whose load-store
+unit lacked the suspended-load check. ``susp_su1_load``, ``susp_bad_access``
+and ``txn_susp_random`` failed there, on a suspended load of a W line answered
+``HIT`` with the transaction's data, and on the missing log cause. On the
+design before suspend and resume every test above failed at its first
+command.
 
 ``dv/tb/tn_tb_cover.sv`` has two groups for them, and ``cg_replay`` and
 ``cg_illegal`` gained ``RPL_TXN`` and the three new log causes.
@@ -866,14 +873,14 @@ reads them from there.
 group                  bins                                                 sampled on
 =====================  ===================================================  =================================
 ``cg_load``            port against HIT, MISS, REPLAY and ERROR             load responses
-``cg_replay``          port against the seven replay causes                 REPLAY responses
+``cg_replay``          port against the eight replay causes                 REPLAY responses
 ``cg_correction``      each port                                            correction lane
 ``cg_snoop``           SnpShared, SnpInvalid from a peer and for an         the snoop and its response
                        eviction, against absent, S, E, M and writeback
                        buffer
 ``cg_abort``           every cause but 0x06                                 ABORT responses
 ``IllegalAnswer``      ``ILLEGAL`` with cause 0x06                          transaction responses
-``cg_illegal``         the six illegal sequences, by their log cause        error reports to the error log
+``cg_illegal``         the nine illegal sequences, by their log cause       error reports to the error log
 ``cg_bad_input``       the fourteen other causes of the errors table        error reports to the error log
 ``cg_req``             every REQ opcode                                     REQ
 ``cg_rsp``             every RSP opcode, ``RSP_RESERVED`` included          RSP
