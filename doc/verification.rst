@@ -704,8 +704,6 @@ reached by design goes there.
 ================  =============================  ==========================================
 module            point                          reason
 ================  =============================  ==========================================
-``tn_tag_mpipe``  ``default`` of the install     no unit drives ``INST_DECLINE`` and code 3
-                  kind                           is unused
 ``tn_tag_spipe``  ``default`` of the S-pipe      S0 assigns only snoop, scrub and drain
                   operation
 ``tn_regs``       saturation of the error count  needs 2^32 logged errors

@@ -543,10 +543,9 @@ package tn_pkg;
     logic [MshrIdW-1:0] mshr;
   } own_rsp_t;
 
-  typedef enum logic [1:0] {
-    INST_FILL    = 2'd0,  // data from a fill buffer slot
-    INST_UPGRADE = 2'd1,  // dataless grant: S to M
-    INST_DECLINE = 2'd2   // reserved for a fill that is known not to install
+  typedef enum logic {
+    INST_FILL    = 1'b0,  // data from a fill buffer slot
+    INST_UPGRADE = 1'b1   // dataless grant: S to M
   } inst_kind_e;
 
   typedef struct packed {

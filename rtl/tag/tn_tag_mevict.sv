@@ -212,9 +212,6 @@ module tn_tag_mevict
             m2_o.keep_sharer = 1'b1;
           end
         end
-        default: begin
-          m2_o.keep_sharer = m1_sig_hit;
-        end
       endcase
     end
 
