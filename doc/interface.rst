@@ -344,6 +344,22 @@ this cache as a SnpInvalid.
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
 the line's R bit.
 
+The column for prefetch and unretired loads applies to a present line with R
+and W clear that is held in at least one of two ways:
+
+* through prefetch, when its P bit is set;
+* through unretired loads, when a tracked load has read it and has not retired,
+  been squashed or been noticed. A load has read the line when its response is
+  HIT, or when its request was accepted before the cycle of the check and its
+  response, still to come, will be HIT. A retire or squash in the cycle of the
+  check is ordered first. A load accepted in the cycle of the check does not
+  hold the line, although it can still read it and then gets a notice.
+
+A noticed load holds no line until it is issued again. A load whose read finds
+an uncorrectable error is answered ERROR, but until that answer it holds the
+line like any other. ``EV_SNP_SPEC_SAFE`` counts the snoops that fall into this
+column (see registers.rst).
+
 Signature
 ~~~~~~~~~
 

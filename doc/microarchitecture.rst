@@ -503,6 +503,16 @@ reads the line as present, and the previous cycle's loss covers it. A W line
 hit by a SnpShared is not written by the snoop, because the conflict aborts the
 transaction and the abort pulse invalidates the line.
 
+For ``EV_SNP_SPEC_SAFE``, tn_conflict also needs to know whether an unretired
+load holds the line of a snoop of either kind. tn_l1d forms ``snp_line`` (set
+and hit way of a present line) from ``snp_check_o``, and tn_lsu answers on
+``snp_held_o`` in the same cycle. The match is the one the notices use: an
+executed entry of the load tracking table that has not been noticed, or a load
+in C1 to C3 that reads the line and is not squashed. Entries that retire or are
+squashed in this cycle are left out, because a retire is ordered before the
+check, as it is for R. For a SnpInvalid, every load that ``snp_held_o`` counts is also noticed,
+and tn_lsu asserts this.
+
 A snoop that finds its line absent is answered with the data of the line's
 writeback entry, if there is one, whatever this L1's listing at the L2. That
 data can be older than the L2's copy when this L1 is only a sharer, and the L2

@@ -199,8 +199,9 @@ offset    index  event                      counts
 0x16C     27     ``EV_ABT_UNCORR``          aborts: uncorrectable error
 0x170     28     ``EV_ABT_POISON``          aborts: poison
 0x174     29     ``EV_ABT_EXPLICIT``        aborts: TABORT
-0x178     30     ``EV_SNP_SPEC_SAFE``       snoops that hit a prefetched or unretired-only
-                                            line and did not abort
+0x178     30     ``EV_SNP_SPEC_SAFE``       snoops checked during a transaction that
+                                            found the line held only through prefetch
+                                            or unretired loads (see below)
 0x17C     31     ``EV_SIG_INSERT``          signature inserts
 0x180     32     ``EV_SIG_HIT``             signature hits, one per lookup (a snoop
                                             and an install can both hit in one cycle)
@@ -234,3 +235,14 @@ it stays counted when a squash in the next cycle removes its correction-lane
 return. A load that returns ERROR for an uncorrectable error is counted in
 ``EV_ECC_UNCORR`` only. A load that wakes after MISS and returns HIT was
 counted as a miss and is not counted again.
+
+``EV_SNP_SPEC_SAFE`` counts one event for each snoop that is checked while a
+transaction is active and falls into the conflict table's column for lines
+held only through prefetch or unretired loads (interface.rst, Conflicts).
+SnpShared, SnpInvalid from a peer and SnpInvalid for an L2 eviction all count.
+The line is present with R and W clear, and it is prefetched (P), read by an
+unretired load, or both. A line held in both ways is counted once. Such a snoop
+never aborts. A snoop is not counted when it finds the line R or W (it aborts,
+or the line is in the read set), when it finds the line absent, or when the
+line is present with R, W and P clear and no unretired load holds it. No snoop
+is counted while no transaction is active.

@@ -16,6 +16,7 @@ module tn_conflict
     /* verilator lint_off UNUSEDSIGNAL */
     input  s_snp_check_t snp_check_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         snp_held_i,     // an executed, unretired load has read the line
     output snp_verdict_t snp_verdict_o,
 
     // M PIPE
@@ -151,19 +152,23 @@ module tn_conflict
   end
 
   // EVENTS
+  // A line without R and W never aborts a snoop, so a snoop that finds it through prefetch
+  // or unretired loads is counted without looking at the verdict.
   logic    sig_hit_s;
   logic    sig_hit_m;
+  logic    spec_safe;
   ev_vec_t ev_d;
   ev_vec_t ev_q;
 
   assign sig_hit_s = check & absent_sig_hit;
   assign sig_hit_m = sig_m_valid_q & sig_m_hit_o;
+  assign spec_safe = check & line_clean & (snp_check_i.state.p | snp_held_i);
 
   always_comb begin
     ev_d                    = '0;
     ev_d[EV_SIG_INSERT]     = EvCntW'(sig_insert && !sig_clear);
     ev_d[EV_SIG_HIT]        = EvCntW'(sig_hit_s) + EvCntW'(sig_hit_m);
-    ev_d[EV_SNP_SPEC_SAFE]  = EvCntW'(check && line_clean && snp_check_i.state.p && !snp_aborts);
+    ev_d[EV_SNP_SPEC_SAFE]  = EvCntW'(spec_safe);
     ev_d[EV_STALE_CONFLICT] = EvCntW'(cap_stale);
   end
 
@@ -191,6 +196,7 @@ module tn_conflict
   `TN_ASSERT_NEVER(AbortAndShared, snp_verdict_o.aborts && snp_verdict_o.answer_shared)
   `TN_ASSERT_NEVER(SharedOnInvalidate, snp_verdict_o.answer_shared && snp_check_i.op == SNP_INVALID)
   `TN_ASSERT_NEVER(PrefetchOnlyConflicts, snp_aborts && line_clean)
+  `TN_ASSERT(HeldOnHit, snp_held_i |-> snp_check_i.valid && snp_check_i.present)
   `TN_ASSERT_NEVER(WriteSetVictim, evict_i.valid && evict_i.state.w && txn_i.active)
   `TN_ASSERT(SignatureHitsBound, ev_o[EV_SIG_HIT] <= EvCntW'(2))
 
@@ -212,6 +218,8 @@ module tn_conflict
   `TN_COVER(CoverSnoopSigAbort, snp_aborts && snp_cause == CAUSE_SIGNATURE)
   `TN_COVER(CoverSharedBySig, snp_answer_shared && !snp_check_i.present)
   `TN_COVER(CoverSpecSafe, ev_d[EV_SNP_SPEC_SAFE] != '0)
+  `TN_COVER(CoverSpecSafeHeld, spec_safe && !snp_check_i.state.p)
+  `TN_COVER(CoverSpecSafeSharedHeld, spec_safe && snp_shared && snp_held_i)
   `TN_COVER(CoverStaleCapacity, cap_stale)
   `TN_COVER(CoverInsertAtLookup, sig_insert && snp_check_i.valid && !snp_check_i.present)
   `TN_COVER(CoverBothHits, sig_hit_s && sig_hit_m)

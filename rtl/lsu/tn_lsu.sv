@@ -47,6 +47,8 @@ module tn_lsu
     input  line_ref_t                        s_loss_i,
     input  line_ref_t                        m_loss_i,
     input  line_ref_t                        p_loss_i,
+    input  line_ref_t                        snp_line_i,  // line a checked snoop found present
+    output logic                             snp_held_o,  // an unretired load has read it
 
     // DATA ARRAY
     output lp_rd_req_t [NumLdPorts-1:0]            lp_rd_req_o,
@@ -116,6 +118,7 @@ module tn_lsu
   replay_e     [NumLdPorts-1:0]               replay_ev;
   err_rep_t    [NumLdPorts-1:0]               pipe_err;
   logic        [NumLdPorts-1:0]               ltt_first;
+  logic        [NumLdPorts-1:0]               pipe_held;
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
     tn_lsu_pipe u_pipe (
@@ -162,6 +165,8 @@ module tn_lsu
         .s_loss_i      (s_loss_i),
         .m_loss_i      (m_loss_i),
         .p_loss_i      (p_loss_i),
+        .snp_line_i    (snp_line_i),
+        .snp_held_o    (pipe_held[p]),
         .train_o       (pf_train_o[p]),
         .txn_ev_o      (pipe_txn_ev[p]),
         .hit_ev_o      (hit_ev[p]),
@@ -175,6 +180,7 @@ module tn_lsu
   logic     [           NumRetire-1:0] noticed_retire;
   logic     [NumRetire+NumLdPorts-1:0] ltt_bad;  // free retires and busy LQ ids
   err_rep_t                            ltt_err;
+  logic                                ltt_held;
 
   tn_lsu_ltt u_ltt (
       .clk_i           (clk_i),
@@ -198,12 +204,16 @@ module tn_lsu
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
+      .snp_line_i      (snp_line_i),
+      .snp_held_o      (ltt_held),
       .ntc_valid_o     (ntc_valid_o),
       .ntc_mask_o      (ntc_mask_o),
       .txn_active_i    (txn_i.active),
       .bad_o           (ltt_bad),
       .err_o           (ltt_err)
   );
+
+  assign snp_held_o = ltt_held || |pipe_held;
 
   // STORE MERGE BUFFER
   logic     st_no_txn;
@@ -371,6 +381,7 @@ module tn_lsu
   `TN_ASSERT_NEVER(StoreReadyInReset_A, st_req_ready_o && !ready_en_q)
   `TN_ASSERT_KNOWN(ErrKnown_A, err_o.valid)
   `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
+  `TN_ASSERT(HeldLineNoticed_A, snp_held_o && s_loss_i.valid |=> ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
   `TN_ASSERT(DrainHeld_A,
              drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=>

@@ -32,6 +32,8 @@ module tn_lsu_ltt
     input  line_ref_t               s_loss_i,
     input  line_ref_t               m_loss_i,
     input  line_ref_t               p_loss_i,
+    input  line_ref_t               snp_line_i,
+    output logic                    snp_held_o,
     output logic                    ntc_valid_o,
     output logic      [LqDepth-1:0] ntc_mask_o,
 
@@ -214,6 +216,25 @@ module tn_lsu_ltt
   end
 
   assign noticed_retire_o = ret_noticed;
+
+  // SNOOPED LINE HELD
+  // An executed entry still holds the line a snoop finds present. A retire or squash in the
+  // snoop's check cycle is ordered first, as it is for the read set.
+  logic [LqDepth-1:0] leaving;
+
+  always_comb begin
+    leaving = sq_valid_i ? sq_mask_i : '0;
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) leaving[ret_lq_id_i[k]] = 1'b1;
+    end
+    snp_held_o = 1'b0;
+    for (int i = 0; i < LqDepth; i++) begin
+      if (entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && !leaving[i]
+          && loss_hit(snp_line_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way)) begin
+        snp_held_o = 1'b1;
+      end
+    end
+  end
 
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;

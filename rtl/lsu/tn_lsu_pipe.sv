@@ -58,6 +58,8 @@ module tn_lsu_pipe
     input line_ref_t               s_loss_i,
     input line_ref_t               m_loss_i,
     input line_ref_t               p_loss_i,        // poisoned, written in this cycle
+    input line_ref_t               snp_line_i,
+    output logic                   snp_held_o,
 
     // STATUS
     output pf_train_t   train_o,
@@ -494,6 +496,15 @@ module tn_lsu_pipe
       ntc_mask_o[c3_q.lq_id] = 1'b1;
     end
   end
+
+  // SNOOPED LINE HELD
+  // C1 to C3 loads that read the line a snoop finds present and are not squashed
+  assign snp_held_o = (c1_q.valid && c2_d.line && !c2_d.kill
+                       && loss_hit(snp_line_i, c1_set, tag_rsp_i.way))
+                      || (c2_q.valid && c2_q.line && !c2_q.noticed && !c2_kill
+                          && loss_hit(snp_line_i, c2_set, c2_q.way))
+                      || (c3_live && c3_q.line && !c3_q.noticed
+                          && loss_hit(snp_line_i, c3_set, c3_q.way));
 
   // C4
   always_comb begin

@@ -609,6 +609,7 @@ package tn_pkg;
     logic                 evict;
     line_addr_t           line;
     logic                 present;
+    way_t                 way;      // hit way, when present
     line_state_t          state;    // effective state
   } s_snp_check_t;
 

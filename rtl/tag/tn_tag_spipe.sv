@@ -343,6 +343,7 @@ module tn_tag_spipe
   assign snp_check_o.evict   = s1_q.evict;
   assign snp_check_o.line    = s1_q.line;
   assign snp_check_o.present = s1_hit;
+  assign snp_check_o.way     = s1_hit_way;
   assign snp_check_o.state   = s1_state;
 
   // Notices of an invalidating snoop go out now, because a retire after this cycle would

@@ -136,6 +136,8 @@ module tn_l1d
   s_snp_done_t                                 snp_s_done;
   sig_req_t                                    sig_s_req;
   s_snp_check_t                                snp_check;
+  line_ref_t                                   snp_line;
+  logic                                        snp_held;
   snp_verdict_t                                snp_verdict;
   sig_req_t                                    sig_m_req;
   logic                                        sig_m_hit;
@@ -273,6 +275,8 @@ module tn_l1d
       .s_loss_i         (s_loss),
       .m_loss_i         (m_loss),
       .p_loss_i         (p_loss),
+      .snp_line_i       (snp_line),
+      .snp_held_o       (snp_held),
       .lp_rd_req_o      (lp_rd_req),
       .lp_bank_busy_i   (lp_bank_busy),
       .lp_rd_rsp_i      (lp_rd_rsp),
@@ -457,11 +461,18 @@ module tn_l1d
   );
 
   // CONFLICTS AND SIGNATURE
+  assign snp_line = '{
+          valid: snp_check.valid && snp_check.present,
+          set: line_set(snp_check.line),
+          way: snp_check.way
+      };
+
   tn_conflict u_conflict (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .sig_s_req_i  (sig_s_req),
       .snp_check_i  (snp_check),
+      .snp_held_i   (snp_held),
       .snp_verdict_o(snp_verdict),
       .sig_m_req_i  (sig_m_req),
       .sig_m_hit_o  (sig_m_hit),
