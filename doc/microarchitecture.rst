@@ -425,6 +425,26 @@ Eviction in the M pipe
    meets the writeback entry or the unacknowledged notice and retries until the
    acknowledgement, and then takes a ReadUnique.
 
+Install wait
+   Without snoops, an install waits on the S pipe for at most seven cycles.
+   In its first cycle of waiting, t, S0 can still take a drain or scrub of the
+   set. From t + 1 the mark keeps them out, so the last of them is in S6 at
+   t + 6 and the install can enter M0 at t + 7. The mark does not hold back
+   snoops. A snoop holds its set in S0 to S6 for seven cycles, the next snoop
+   of the same set can enter S0 three cycles after it, and each snoop returns
+   its SNP credit as it enters the S pipe. The L2 sends no snoop for the
+   install's own line before the fill acknowledgement, but the interface puts
+   no limit on snoops to the other lines of the set. An L2 that snoops the set
+   at least once every seven cycles can therefore keep the install in M0
+   without bound, and we bound only the cycles without snoops.
+   ``InstallSWaitBound`` in tn_tag counts, from the install request to the
+   cycle that M0 takes it, the cycles in which S0 to S6 hold the install's set
+   with no snoop of that set among them. It fails when the count passes seven.
+   Cycles in which only the M pipe holds the install (a repair, an M-pipe retry
+   ahead of it, M1 to M6 on its set, a stall in M1) are not counted. An
+   install that M1 or M2 sends back as a retry is no longer a candidate, so it
+   is neither marked nor covered by the count.
+
 Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
    the same pass as the write. S1 checks that the line has no writeback entry

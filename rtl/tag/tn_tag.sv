@@ -669,4 +669,47 @@ module tn_tag
   `TN_COVER(UncorrInTxnSets, s_ue_txn)
   `TN_COVER(UncorrReadSetVictim, m_ue_txn)
 
+`ifndef TN_ASSERT_OFF
+  // Install wait on the S pipe. Snoops keep S0 and can hold a set for as long as the L2 sends
+  // them, so only the cycles in which S0 to S6 hold the install's set with no snoop of that set
+  // among them are counted. The mark stops drains and scrubs from the cycle after the first
+  // wait, so the last of them leaves S6 seven cycles after that wait at most.
+  localparam int unsigned InstSWaitMax = 7;
+
+  logic [6:1] snp_stage_q;  // the S pipe op in each stage is a snoop
+  logic       inst_s_hold;
+  logic       inst_snp_hold;
+  logic [3:0] inst_s_wait_q;
+
+  always_comb begin
+    set_t set;
+    set           = line_set(inst_req_i.line);
+    inst_s_hold   = s0_valid && s0_set == set;
+    inst_snp_hold = sig_s_req_o.valid && line_set(sig_s_req_o.line) == set;
+    for (int unsigned k = 1; k <= 6; k++) begin
+      if (s_valid[k] && s_set[k] == set) begin
+        inst_s_hold = 1'b1;
+        if (snp_stage_q[k]) inst_snp_hold = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_stage_q   <= '0;
+      inst_s_wait_q <= '0;
+    end else begin
+      snp_stage_q <= {snp_stage_q[5:1], sig_s_req_o.valid};
+      if (!inst_req_i.valid || inst_ready_o) begin
+        inst_s_wait_q <= '0;
+      end else if (inst_s_hold && !inst_snp_hold && inst_s_wait_q != '1) begin
+        inst_s_wait_q <= inst_s_wait_q + 4'd1;
+      end
+    end
+  end
+
+  `TN_ASSERT(InstallSWaitBound, inst_s_wait_q <= 4'(InstSWaitMax))
+  `TN_COVER(InstallSWaitFull, inst_s_wait_q == 4'(InstSWaitMax))
+`endif
+
 endmodule
