@@ -530,8 +530,8 @@ and hit way of a present line) from ``snp_check_o``, and tn_lsu answers on
 executed entry of the load tracking table that has not been noticed, or a load
 in C1 to C3 that reads the line and is not squashed. Entries that retire or are
 squashed in this cycle are left out, because a retire is ordered before the
-check, as it is for R. For a SnpInvalid, every load that ``snp_held_o`` counts is also noticed,
-and tn_lsu asserts this.
+check, as it is for R. For a SnpInvalid, every load that ``snp_held_o`` counts
+is also noticed, and tn_lsu asserts this (``HeldLineNoticed_A``).
 
 A snoop that finds its line absent is answered with the data of the line's
 writeback entry, if there is one, whatever this L1's listing at the L2. That
