@@ -475,6 +475,26 @@ Eviction in the M pipe
    meets the writeback entry or the unacknowledged notice and retries until the
    acknowledgement, and then takes a ReadUnique.
 
+Install wait
+   Without snoops, an install waits on the S pipe for at most seven cycles.
+   In its first cycle of waiting, t, S0 can still take a drain or scrub of the
+   set. From t + 1 the mark keeps them out, so the last of them is in S6 at
+   t + 6 and the install can enter M0 at t + 7. The mark does not hold back
+   snoops. A snoop holds its set in S0 to S6 for seven cycles, the next snoop
+   of the same set can enter S0 three cycles after it, and each snoop returns
+   its SNP credit as it enters the S pipe. The L2 sends no snoop for the
+   install's own line before the fill acknowledgement, but the interface puts
+   no limit on snoops to the other lines of the set. An L2 that snoops the set
+   at least once every seven cycles can therefore keep the install in M0
+   without bound, and we bound only the cycles without snoops.
+   ``InstallSWaitBound`` in tn_tag counts, from the install request to the
+   cycle that M0 takes it, the cycles in which S0 to S6 hold the install's set
+   with no snoop of that set among them. It fails when the count passes seven.
+   Cycles in which only the M pipe holds the install (a repair, an M-pipe retry
+   ahead of it, M1 to M6 on its set, a stall in M1) are not counted. An
+   install that M1 or M2 sends back as a retry is no longer a candidate, so it
+   is neither marked nor covered by the count.
+
 Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
    the same pass as the write. S1 checks that the line has no writeback entry
@@ -555,6 +575,16 @@ cycle and the previous one. A load in C1 in the cycle of the state write still
 reads the line as present, and the previous cycle's loss covers it. A W line
 hit by a SnpShared is not written by the snoop, because the conflict aborts the
 transaction and the abort pulse invalidates the line.
+
+For ``EV_SNP_SPEC_SAFE``, tn_conflict also needs to know whether an unretired
+load holds the line of a snoop of either kind. tn_l1d forms ``snp_line`` (set
+and hit way of a present line) from ``snp_check_o``, and tn_lsu answers on
+``snp_held_o`` in the same cycle. The match is the one the notices use: an
+executed entry of the load tracking table that has not been noticed, or a load
+in C1 to C3 that reads the line and is not squashed. Entries that retire or are
+squashed in this cycle are left out, because a retire is ordered before the
+check, as it is for R. For a SnpInvalid, every load that ``snp_held_o`` counts
+is also noticed, and tn_lsu asserts this (``HeldLineNoticed_A``).
 
 A snoop that finds its line absent is answered with the data of the line's
 writeback entry, if there is one, whatever this L1's listing at the L2. That
