@@ -507,9 +507,9 @@ an uncorrectable error is answered ERROR, but until that answer it holds the
 line like any other. ``EV_SNP_SPEC_SAFE`` counts the snoops that fall into this
 column (see registers.rst).
 
-The table holds whether or not the core is suspended. Lines that only
-suspended loads read have no R, so they count as lines held through
-unretired loads only.
+The table holds whether or not the core is suspended. Suspended loads never
+set R, so a line that only suspended loads read never aborts a snoop. While
+such a load is unretired, it holds the line as any unretired load does.
 
 Signature
 ~~~~~~~~~
