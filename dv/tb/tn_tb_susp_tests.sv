@@ -26,6 +26,8 @@ module tn_tb_susp_tests
   typedef enum int unsigned {
     SRC_SNOOP,
     SRC_EVICT,
+    SRC_SIGNATURE,
+    SRC_CAPACITY,
     SRC_POISON,
     SRC_UNCACHEABLE,
     SRC_UNCORR,
@@ -607,12 +609,24 @@ module tn_tb_susp_tests
     `CORE.auto_ack = 0;
     `CORE.allow_poison = 1;
     `CORE.allow_uncorr = 1;
+    // An illegal TSUSPEND or TRESUME in the cycle of a snoop abort is answered by the ABORT with no mode
+    foreach (mode_cmds[k]) begin
+      combined = 0;
+      for (int offset = 0; offset < 24 && combined == 0; offset++) begin
+        bit hit;
+        same_cycle_round(SRC_SNOOP, mode_cmds[k], offset, 0, hit);
+        if (hit) combined++;
+      end
+      check(combined != 0, $sformatf("no offset took an illegal %s in the cycle of the snoop abort",
+                                     mode_cmds[k].name()));
+    end
+    note($sformatf("%0d ABORT responses answered an illegal mode command", `CORE.illegal_mode_aborts));
     for (int s = 0; s <= int'(SRC_DRAIN); s++)
       foreach (mode_cmds[k]) begin
         source_e source;
         source = source_e'(s);
         combined = 0;
-        for (int offset = 0; offset < 24 && combined == 0; offset++) begin
+        for (int offset = 0; offset < 48 && combined == 0; offset++) begin
           bit hit;
           int unsigned failed;
           failed = failures;
@@ -629,27 +643,17 @@ module tn_tb_susp_tests
           return;
         end
       end
-    // An illegal TSUSPEND or TRESUME in the cycle of a snoop abort is answered by the ABORT with no mode
-    foreach (mode_cmds[k]) begin
-      combined = 0;
-      for (int offset = 0; offset < 24 && combined == 0; offset++) begin
-        bit hit;
-        same_cycle_round(SRC_SNOOP, mode_cmds[k], offset, 0, hit);
-        if (hit) combined++;
-      end
-      check(combined != 0, $sformatf("no offset took an illegal %s in the cycle of the snoop abort",
-                                     mode_cmds[k].name()));
-    end
-    note($sformatf("%0d ABORT responses carried a mode, %0d answered an illegal mode command", `CORE.mode_aborts,
-                   `CORE.illegal_mode_aborts));
+    note($sformatf("%0d ABORT responses carried a mode", `CORE.mode_aborts));
     `CORE.auto_ack = 1;
   endtask
 
   task automatic same_cycle_round(input source_e source, input txn_cmd_e which, input int offset, input bit legal,
                                   output bit hit);
     line_addr_t line;
+    line_addr_t set_lines[$];
     int unsigned mark;
     int unsigned round;
+    int gone;
     int lq;
     int cmd_index;
     int unsigned illegal_before;
@@ -666,6 +670,10 @@ module tn_tb_susp_tests
       `T.load_wait(0, addr_of(line), SIZE_8, kind, data);
     end
     if (source == SRC_DRAIN) own_line(line);
+    if (source == SRC_CAPACITY) begin
+      for (int i = 0; i < NumWays; i++) set_lines.push_back(make_line(180000 + 16 * round + i, line_set(line)));
+      `T.sweep(set_lines);
+    end
     if (source == SRC_UNCORR) begin
       `T.reg_write(RegErrInj, 32'h0);
       `T.reg_write(RegErrInj, 32'h2);
@@ -697,6 +705,24 @@ module tn_tb_susp_tests
         `T.st(addr_of(line) + 8, 8'hff, 1);
         fence("transactional store");
       end
+      SRC_SIGNATURE: begin
+        // A read-set line leaves into the signature; its parked load's notice tells which
+        tn_tb_top.u_txn_tests.fill_over_set(line_set(line), 200000 + 16 * round, set_lines, gone);
+        if (gone < 0) begin
+          txn_rsp_t rsp;
+          note("no read-set line was seen to leave, so the round is skipped");
+          cmd(TCMD_ABORT, rsp);
+          ack_now();
+          `T.wait_quiet();
+          hit = 0;
+          return;
+        end
+        line = set_lines[gone];
+      end
+      SRC_CAPACITY: begin
+        foreach (set_lines[i]) `T.st(addr_of(set_lines[i]) + 8, 8'hff, 1);
+        `T.wait_quiet();
+      end
       default: ;
     endcase
     // TRESUME is legal when suspended, TSUSPEND when not
@@ -724,6 +750,11 @@ module tn_tb_susp_tests
         void'(`L2.submit(OP_EVICT, 0, line, '0, '0));
         `L2.ops[`L2.ops.size() - 1].ready = cycle;
       end
+      SRC_SIGNATURE: begin
+        void'(`L2.submit(OP_PEER_WRITE, 3, line, '1, rand_line()));
+        `L2.ops[`L2.ops.size() - 1].ready = cycle;
+      end
+      SRC_CAPACITY: void'(`CORE.load(1, addr_of(line), SIZE_8, 1));
       SRC_POISON: void'(`CORE.load(0, addr_of(line), SIZE_8, 1));
       SRC_UNCACHEABLE: void'(`CORE.load(0, UncachedBase + 48'h300, SIZE_8, 1, 1));
       SRC_UNCORR: void'(`CORE.load(1, addr_of(line), SIZE_8, 1));
