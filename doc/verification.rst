@@ -679,8 +679,11 @@ test                     covers                                                 
 ``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   passes
                          load covered by the store: it hits with the store's value, and
                          a peer's later write aborts (conflict)
-``susp_su4_same_cycle``  TSUSPEND and TRESUME swept over the decision cycle of eight     fails
-                         abort sources: peer write to R, L2 eviction of R, poisoned
+``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a snoop  fails
+                         abort, whose ``ABORT`` must answer them with ``TMODE_NONE``.
+                         Then legal ones swept over the decision cycle of ten abort
+                         sources: peer write to R, L2 eviction of R, peer write to a
+                         line in the signature, a fill that must evict W, poisoned
                          transactional load, transactional uncached load,
                          uncorrectable transactional load, a load with ``txn`` and
                          ``susp``, the retire of a noticed load, and a suspended store
