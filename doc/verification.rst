@@ -679,8 +679,9 @@ test                     covers                                                 
 ``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   passes
                          load covered by the store: it hits with the store's value, and
                          a peer's later write aborts (conflict)
-``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a snoop  fails
-                         abort, whose ``ABORT`` must answer them with ``TMODE_NONE``.
+``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a       fails
+                         snoop abort, whose ``ABORT`` must answer them with
+                         ``TMODE_NONE``.
                          Then legal ones swept over the decision cycle of ten abort
                          sources: peer write to R, L2 eviction of R, peer write to a
                          line in the signature, a fill that must evict W, poisoned
