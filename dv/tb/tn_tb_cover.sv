@@ -420,7 +420,8 @@ module tn_tb_cover
       end
       if (tn_tb_top.txn_cmd_valid && tn_tb_top.txn_cmd.cmd inside {TCMD_SUSPEND, TCMD_RESUME}) begin
         meet_resume = tn_tb_top.txn_cmd.cmd == TCMD_RESUME;
-        if (!tn_tb_top.txn_cmd_ready && tn_tb_top.u_tests.go) begin
+        // Ready is low only in the commit wait, once the two cycles after reset are over
+        if (!tn_tb_top.txn_cmd_ready && tn_tb_top.since_release >= 2) begin
           meet = MEET_COMMIT_WAIT;
           cov_mode_meet.sample();
         end else if (tn_tb_top.txn_cmd_ready) begin
