@@ -267,6 +267,8 @@ test                          covers                                            
 ``mixed_random_1014``         ``mixed_random`` at seed 1014                                   passes
 ``stream_bw``                 streaming loads, one on every free LQ id (up to 64 in flight),  passes: 29.21 B
                               L2 at 40 cycles, REQ stalls (figure against 28.8 B per cycle)
+``stream_bw_3101``            ``stream_bw`` at seed 3101                                      passes: 28.81 B
+``stream_bw_3102``            ``stream_bw`` at seed 3102                                      passes: 29.14 B
 ``store_bw_rows``             1,024 plain stores offered one per cycle to 256 owned lines,    passes: 1.000
                               two in each set, each store to another set (figure against 1
                               store per cycle)
@@ -483,6 +485,12 @@ which a random start can leave high until the first clock edge, and its listed
 seed passed only because its start held the synchronizer low. The other
 top-level tests take their data, latencies and stalls from the seed too, but
 their stimulus is directed, and they were not swept.
+
+The reset value of ``PF_CTRL.DISTANCE`` was chosen with ``stream_bw`` at its
+listed seed (35) alone. ``stream_bw_3101`` and ``stream_bw_3102`` run the same
+test at two seeds that were fixed before their first run and were not used in
+that choice, so they check the figure on traffic that did not tune it. At seed
+3101 the figure is 28.81 B per cycle, 0.01 above the target.
 
 The seeds kept are those that reach the most coverage points (lines,
 branches and cover bins) that the listed seed of the same test misses. We ran
