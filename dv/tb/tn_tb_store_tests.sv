@@ -48,6 +48,10 @@ module tn_tb_store_tests
   `TN_STORE_TEST("store_probe_filling", test_probe_filling())
   `TN_STORE_TEST("store_install_starve", test_install_starve())
   `TN_STORE_TEST("store_clean_token", test_clean_token())
+  `TN_STORE_TEST("store_bw_txn_written", test_bw_txn_written())
+  `TN_STORE_TEST("store_txn_clean_burst", test_txn_clean_burst())
+  `TN_STORE_TEST("store_bw_txn_clean_long", test_bw_txn_clean_long())
+  `TN_STORE_TEST("store_install_stream", test_install_stream())
 
   // The side traffic of store_bw_mixed stops on this flag. It is kept here and not in the task,
   // because Verilator hands a process forked with join_any its own copy of the task's variables.
@@ -1053,6 +1057,271 @@ module tn_tb_store_tests
     end
     note($sformatf("the WriteClean of X left in %0d rounds and was dropped in %0d", sent_rounds, dropped_rounds));
     check(sent_rounds != 0 && dropped_rounds != 0, "the abort did not fall both before and after the WriteClean");
+  endtask
+
+  // ===========================================================================
+  // TRANSACTIONAL DRAIN RATES
+  // ===========================================================================
+  longint unsigned clean_req_at[$];   // every WriteClean REQ
+  longint unsigned clean_data_at[$];  // second WDAT beat of every WriteClean
+  bit              wb_clean[WbDepth];  // the writeback id carries a WriteClean
+  int unsigned     wb_beats[WbDepth];
+
+  always @(posedge clk_i) begin
+    if (tn_tb_top.req_valid && int'(tn_tb_top.req.id) >= WbIdBase) begin
+      int unsigned entry;
+      entry = int'(tn_tb_top.req.id) - WbIdBase;
+      wb_clean[entry] = tn_tb_top.req.op == REQ_WRITE_CLEAN;
+      wb_beats[entry] = 0;
+      if (tn_tb_top.req.op == REQ_WRITE_CLEAN) clean_req_at.push_back(cycle);
+    end
+    if (tn_tb_top.wdat_valid && !tn_tb_top.wdat.snoop && int'(tn_tb_top.wdat.id) >= WbIdBase &&
+        int'(tn_tb_top.wdat.id) < WbIdBase + WbDepth) begin
+      int unsigned entry;
+      entry = int'(tn_tb_top.wdat.id) - WbIdBase;
+      wb_beats[entry]++;
+      if (wb_clean[entry] && wb_beats[entry] == 2) clean_data_at.push_back(cycle);
+    end
+  end
+
+  // Loads, peer reads and L2 evictions hand every line to the L2, which must then
+  // hold every store
+  task automatic settle_lines(line_addr_t lines[$], string name);
+    `T.wait_quiet();
+    `T.sweep(lines);
+    foreach (lines[i])
+      case (i % 2)
+        0: void'(`L2.submit(OP_PEER_READ, 1 + i % 3, lines[i], '0, '0));
+        default: void'(`L2.submit(OP_EVICT, 0, lines[i], '0, '0));
+      endcase
+    `T.wait_quiet();
+    foreach (lines[i])
+      check(!tn_ref_model::has_pending(lines[i]), $sformatf("%s: a store to %h never reached the L2", name,
+                                                           lines[i]));
+  endtask
+
+  // Transactional stores, each to another row of another set, into 256 lines
+  // that the transaction has already written. No drain needs a clean copy, so
+  // they must keep up with the port, one store per cycle.
+  task automatic test_bw_txn_written();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    longint unsigned idle_at;
+    txn_rsp_t rsp;
+    pf_off();
+    for (int i = 0; i < 2 * NumSets; i++) lines.push_back(make_line(67000 + i / NumSets, i % NumSets));
+    `L2.grant_shared_pct = 0;
+    `T.sweep(lines);
+    `T.wait_quiet();
+    foreach (lines[i])
+      check(`L2.dut_of(lines[i]) == MESI_E, $sformatf("line %h is %s after a read with no sharer", lines[i],
+                                                     mesi_name(`L2.dut_of(lines[i]))));
+    `TX.tbegin();
+    foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff, 1);
+    wait_idle(idle_at);
+    check(!`TX.aborted_since(`TX.last_begin()), "the transaction aborted while its first stores drained");
+    for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
+    stream("store_bw_txn_written", addrs, 1, 1);
+    `TX.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    expose(lines, 67100);
+  endtask
+
+  // Eight first transactional stores, offered back to back, to lines held in M
+  // in eight sets of eight banks, with every writeback entry free. Every drain
+  // is a clean-before-write. A round is timed from the first store taken to the
+  // second WDAT beat of its eighth WriteClean.
+  task automatic test_txn_clean_burst();
+    localparam int unsigned Rounds = 8;
+    longint unsigned worst_req, worst_data;
+    pf_off();
+    quiet_link();
+    set_latency(40, 40);
+    worst_req = 0;
+    worst_data = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      line_addr_t lines[$];
+      int unsigned base, reqs, datas;
+      longint unsigned start, span_req, span_data;
+      txn_rsp_t rsp;
+      for (int k = 0; k < 8; k++) lines.push_back(make_line(67200 + round, 16 * round + 2 * k));
+      own(lines);
+      reqs = clean_req_at.size();
+      datas = clean_data_at.size();
+      `TX.tbegin();
+      base = taken();
+      foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff, 1);
+      start = cycle;
+      while (clean_data_at.size() < datas + 8 && cycle - start < 2000) @(posedge clk_i);
+      if (!holds(clean_data_at.size() == datas + 8 && clean_req_at.size() == reqs + 8,
+                 $sformatf("round %0d: %0d WriteClean requests and %0d with both beats for 8 first stores to M lines",
+                           round, clean_req_at.size() - reqs, clean_data_at.size() - datas)))
+        return;
+      span_req = clean_req_at[reqs+7] - taken_at[base] + 1;
+      span_data = clean_data_at[datas+7] - taken_at[base] + 1;
+      note($sformatf("round %0d: eighth WriteClean sent %0d cycles and its data done %0d cycles from the first store",
+                     round, span_req, span_data));
+      if (span_req > worst_req) worst_req = span_req;
+      if (span_data > worst_data) worst_data = span_data;
+      `TX.tend(rsp);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction answered %s %s", round, rsp.kind.name(),
+                                               rsp.cause.name()));
+      settle_lines(lines, $sformatf("round %0d", round));
+    end
+    note($sformatf("worst of %0d rounds: eighth WriteClean sent after %0d cycles, its data done after %0d", Rounds,
+                   worst_req, worst_data));
+  endtask
+
+  // The first transactional store to each of 512 lines held in M, four in each
+  // set, with every L2 answer after 40 cycles and no credit stalls. Every drain
+  // is a clean-before-write, and each writeback entry stays taken until its
+  // write acknowledgement.
+  task automatic test_bw_txn_clean_long();
+    line_addr_t lines[$];
+    logic [PaW-1:0] addrs[$];
+    txn_rsp_t rsp;
+    int unsigned cleans;
+    pf_off();
+    quiet_link();
+    set_latency(40, 40);
+    for (int i = 0; i < 4 * NumSets; i++) lines.push_back(make_line(67300 + i / NumSets, i % NumSets));
+    own(lines);
+    foreach (lines[i]) addrs.push_back(addr_of(lines[i]) + 8 * rnd(8));
+    cleans = `L2.writecleans_seen;
+    `TX.tbegin();
+    stream("store_bw_txn_clean_long", addrs, 9, 1);
+    `TX.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    `T.wait_quiet();
+    check(`L2.writecleans_seen - cleans == lines.size(), $sformatf("%0d WriteCleans for %0d first stores to M lines",
+                                                                  `L2.writecleans_seen - cleans, lines.size()));
+    expose(lines, 67400);
+  endtask
+
+  // ===========================================================================
+  // INSTALLS BEHIND A STORE STREAM
+  // ===========================================================================
+  // Stores stream into the four rows of two owned lines of one set while load
+  // misses to other lines of that set fill, one or two at a time. In the first
+  // kind six fills take the free ways. In the second, a transaction has read
+  // the two stream lines, so that twelve fills evict one another and never a
+  // stream line. Every miss must return HIT, the k-th fill to arrive by
+  // A(k) = max(last(k), A(k - 1)) + InstallBound, where last(k) is its last
+  // beat, and the stream must be taking stores around every last beat.
+  task automatic test_install_stream();
+    localparam int unsigned InstallBound = OwnBound;
+    longint unsigned worst;
+    pf_off();
+    quiet_link();
+    set_latency(20, 20);
+    worst = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      int unsigned fill_count, set;
+      line_addr_t stream_lines[$];
+      line_addr_t fills[$];
+      logic [PaW-1:0] addrs[$];
+      int tags[$];
+      longint unsigned answered[$];
+      longint unsigned last[$];
+      int order[$];
+      longint unsigned due;
+      txn_rsp_t rsp;
+      fill_count = kind == 0 ? 6 : 12;
+      set = 77 + kind;
+      for (int i = 0; i < 2; i++) stream_lines.push_back(make_line(67500 + 100 * kind + i, set));
+      for (int k = 0; k < fill_count; k++) fills.push_back(make_line(67510 + 100 * kind + k, set));
+      own(stream_lines);
+      if (kind == 1) begin
+        `TX.tbegin();
+        `TX.read_set_of(stream_lines);
+      end
+      for (int i = 0; i < 768; i++)
+        addrs.push_back(addr_of(stream_lines[(i / 2) % 2]) + 32 * (i % 2) + 8 * rnd(4));
+      for (int k = 0; k < fill_count; k++) begin
+        tags.push_back(-1);
+        answered.push_back(0);
+        last.push_back(0);
+      end
+
+      fork
+        stream($sformatf("store_install_stream_%0d", kind), addrs, 0);
+        begin
+          int k;
+          `T.cycles(64);
+          k = 0;
+          while (k < fill_count) begin
+            int group;
+            longint unsigned start;
+            bit waiting;
+            group = (k % 3 == 2 && k + 1 < fill_count) ? 2 : 1;
+            for (int g = 0; g < group; g++)
+              tags[k+g] = `CORE.load((k + g) % 2, addr_of(fills[k+g]) + 8 * rnd(8), SIZE_8);
+            start = cycle;
+            waiting = 1;
+            while (waiting && cycle - start < 3000) begin
+              @(posedge clk_i);
+              waiting = 0;
+              for (int g = 0; g < group; g++)
+                if (tags[k+g] >= 0 && answered[k+g] == 0) begin
+                  if (`CORE.result_ready(tags[k+g])) answered[k+g] = cycle;
+                  else waiting = 1;
+                end
+            end
+            k += group;
+            `T.cycles(rnd_range(4, 20));
+          end
+        end
+      join
+
+      // Every miss returned, within the bound of its fill or of the fill earlier it
+      for (int k = 0; k < fill_count; k++) begin
+        if (!holds(tags[k] >= 0 && answered[k] != 0, $sformatf("kind %0d: the load of fill line %h never returned",
+                                                               kind, fills[k])))
+          return;
+        check(`CORE.result_kind[tags[k]] == LD_HIT, $sformatf("kind %0d: the load of %h answered %s", kind, fills[k],
+                                                             `CORE.result_kind[tags[k]].name()));
+        if (!holds(last_beat_at.exists(fills[k]), $sformatf("kind %0d: no fill data seen for line %h", kind,
+                                                            fills[k])))
+          return;
+        last[k] = last_beat_at[fills[k]];
+      end
+      for (int k = 0; k < fill_count; k++) begin
+        int at;
+        at = 0;
+        while (at < order.size() && last[order[at]] <= last[k]) at++;
+        order.insert(at, k);
+      end
+      due = 0;
+      foreach (order[i]) begin
+        int k;
+        int unsigned earlier, later;
+        k = order[i];
+        due = (last[k] > due ? last[k] : due) + InstallBound;
+        if (answered[k] - last[k] > worst) worst = answered[k] - last[k];
+        check(answered[k] <= due,
+              $sformatf("kind %0d: the load of %h returned %0d cycles after its fill's last beat, %0d past its bound",
+                        kind, fills[k], answered[k] - last[k], answered[k] - due));
+        earlier = 0;
+        later = 0;
+        foreach (taken_at[j]) begin
+          if (taken_at[j] + 32 >= last[k] && taken_at[j] < last[k]) earlier++;
+          if (taken_at[j] >= last[k] && taken_at[j] <= last[k] + 32) later++;
+        end
+        check(earlier != 0 && later != 0,
+              $sformatf("kind %0d: %0d stores taken in the 32 cycles before the last beat of fill %h and %0d after",
+                        kind, earlier, fills[k], later));
+      end
+      if (kind == 1)
+        check(!writebacks.exists(stream_lines[0]) && !writebacks.exists(stream_lines[1]),
+              "a fill evicted a stream line of the read set");
+      if (kind == 1) begin
+        `TX.tend(rsp);
+        check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+      end
+      settle_lines({stream_lines, fills}, $sformatf("kind %0d", kind));
+    end
+    note($sformatf("the latest answer came %0d cycles after its fill's last beat", worst));
+    `T.figure("install_stream_worst_cycles", real'(worst), real'(InstallBound));
   endtask
 
 endmodule
