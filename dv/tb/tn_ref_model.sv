@@ -609,6 +609,46 @@ package tn_ref_model;
     foreach (ev_expected[e]) ev_expected[e] = 0;
   endfunction
 
+  // Lines held only through prefetch or unretired loads, for EV_SNP_SPEC_SAFE.
+  // The tests that check it report what the ports show: prefetch fills installed,
+  // demand loads, loads that read a line and the retires, squashes and notices
+  // that release them.
+  bit         spec_prefetched[line_addr_t];
+  line_addr_t spec_read[int unsigned];  // line read by each unretired, unnoticed LQ id
+
+  function automatic void spec_prefetch_installed(line_addr_t line);
+    spec_prefetched[line] = 1;
+  endfunction
+
+  function automatic void spec_demand(line_addr_t line);
+    spec_prefetched.delete(line);
+  endfunction
+
+  function automatic void spec_load_read(int unsigned lq, line_addr_t line);
+    spec_read[lq] = line;
+  endfunction
+
+  function automatic void spec_load_released(int unsigned lq);
+    spec_read.delete(lq);
+  endfunction
+
+  function automatic void spec_line_left(line_addr_t line);
+    spec_prefetched.delete(line);
+  endfunction
+
+  function automatic bit spec_held(line_addr_t line);
+    if (spec_prefetched.exists(line)) return 1;
+    foreach (spec_read[lq]) if (spec_read[lq] == line) return 1;
+    return 0;
+  endfunction
+
+  // A snoop checked while the line is present or not; returns whether it counts
+  function automatic bit spec_snoop(line_addr_t line, bit present);
+    if (!txn_active || !present || read_set.exists(line) || write_set.exists(line) || !spec_held(line)) return 0;
+    count(EV_SNP_SPEC_SAFE);
+    return 1;
+  endfunction
+
   function automatic bit sig_holds(line_addr_t line);
     bit [511:0] banks[SigBanks];
     if (sig_lines.size() == 0) return 0;

@@ -343,6 +343,7 @@ module tn_tb_tests
   `TN_TEST("bad_unc_beat", test_bad_unc_beat())
   `TN_TEST("scrub_rewrite", test_scrub_rewrite())
   `TN_TEST("tag_repair_once", test_tag_repair_once())
+  `TN_TEST("snoop_spec_safe", test_snoop_spec_safe())
 
   // ===========================================================================
   // MAIN PATH
@@ -1629,6 +1630,253 @@ module tn_tb_tests
     end
     after_bad_input();
     check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // SPECULATION-SAFE SNOOPS
+  // ===========================================================================
+  // While snoop_spec_safe runs, this monitor reports to the reference model what
+  // the ports show of lines held through prefetch or unretired loads. A ReadShared
+  // sent while no load of its line waits for an answer is a prefetch.
+  bit              spec_watch;
+  bit              spec_waiting[LqDepth];  // accepted, final answer still to come
+  line_addr_t      spec_lq_line[LqDepth];
+  bit              spec_pf_sent[line_addr_t];
+  int unsigned     spec_counted, spec_uncounted;
+  line_addr_t      spec_snoop_line;
+  longint unsigned spec_snoop_at;
+
+  always @(posedge clk_i) begin
+    if (spec_watch && tn_tb_top.rst_n) begin
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p]) begin
+          int unsigned lq;
+          lq = tn_tb_top.ld_req[p].lq_id;
+          tn_ref_model::spec_load_released(lq);
+          spec_waiting[lq] = 1;
+          spec_lq_line[lq] = line_of(tn_tb_top.ld_req[p].addr);
+          tn_ref_model::spec_demand(spec_lq_line[lq]);
+          spec_pf_sent.delete(spec_lq_line[lq]);
+        end
+        if (tn_tb_top.ld_rsp_valid[p]) begin
+          int unsigned lq;
+          lq = tn_tb_top.ld_rsp[p].lq_id;
+          if (spec_waiting[lq] && tn_tb_top.ld_rsp[p].kind == LD_HIT) tn_ref_model::spec_load_read(lq, spec_lq_line[lq]);
+          if (tn_tb_top.ld_rsp[p].kind != LD_MISS) spec_waiting[lq] = 0;
+        end
+        if (tn_tb_top.ld_cor_valid[p] && spec_waiting[tn_tb_top.ld_cor[p].lq_id]) begin
+          tn_ref_model::spec_load_read(tn_tb_top.ld_cor[p].lq_id, spec_lq_line[tn_tb_top.ld_cor[p].lq_id]);
+          spec_waiting[tn_tb_top.ld_cor[p].lq_id] = 0;
+        end
+      end
+      for (int r = 0; r < NumRetire; r++)
+        if (tn_tb_top.ret_valid[r]) begin
+          tn_ref_model::spec_load_released(tn_tb_top.ret_lq_id[r]);
+          spec_waiting[tn_tb_top.ret_lq_id[r]] = 0;
+        end
+      for (int i = 0; i < LqDepth; i++) begin
+        if (tn_tb_top.sq_valid && tn_tb_top.sq_mask[i]) begin
+          tn_ref_model::spec_load_released(i);
+          spec_waiting[i] = 0;
+        end
+        if (tn_tb_top.ntc_valid && tn_tb_top.ntc_mask[i]) tn_ref_model::spec_load_released(i);
+      end
+
+      if (tn_tb_top.req_valid && tn_tb_top.req.op == REQ_READ_SHARED) begin
+        bit demanded;
+        demanded = 0;
+        foreach (spec_waiting[i]) if (spec_waiting[i] && spec_lq_line[i] == line_of(tn_tb_top.req.addr)) demanded = 1;
+        if (!demanded) spec_pf_sent[line_of(tn_tb_top.req.addr)] = 1;
+      end
+      if (tn_tb_top.req_valid && tn_tb_top.req.op == REQ_WRITE_BACK)
+        tn_ref_model::spec_line_left(line_of(tn_tb_top.req.addr));
+      if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_FILL_ACK) begin
+        if (tn_tb_top.srsp.installed && spec_pf_sent.exists(tn_tb_top.srsp.line))
+          tn_ref_model::spec_prefetch_installed(tn_tb_top.srsp.line);
+        spec_pf_sent.delete(tn_tb_top.srsp.line);
+        if (tn_tb_top.srsp.victim_valid) tn_ref_model::spec_line_left(tn_tb_top.srsp.victim);
+      end
+
+      if (tn_tb_top.snp_valid) begin
+        if (tn_ref_model::spec_snoop(tn_tb_top.snp.line, `L2.dut_of(tn_tb_top.snp.line) != MESI_I)) spec_counted++;
+        else spec_uncounted++;
+        spec_snoop_line = tn_tb_top.snp.line;
+        spec_snoop_at = cycle;
+        if (tn_tb_top.snp.op == SNP_INVALID) tn_ref_model::spec_line_left(tn_tb_top.snp.line);
+      end
+    end
+  end
+
+  // The L2 and its snoops are done; loads may still be parked
+  task automatic wait_l2_idle();
+    longint unsigned start;
+    start = cycle;
+    while ((`L2.busy_ops() != 0 || !tn_tb_top.st_idle) && cycle - start < 5000) @(posedge clk_i);
+    check(`L2.busy_ops() == 0 && tn_tb_top.st_idle, "the L2 or the store side did not go idle");
+    cycles(8);
+  endtask
+
+  // One snoop from the L2, then EV_SNP_SPEC_SAFE against the model. Counts is what
+  // the case is written for, and the model must agree, so that a case the
+  // monitor misreads cannot pass unseen.
+  task automatic spec_case(input string what, input l2_op_e op, input line_addr_t line, input bit counts);
+    logic [31:0] at_start, at_end;
+    longint unsigned model_before, model_moved, sent;
+    int unsigned tag;
+    counter(EV_SNP_SPEC_SAFE, at_start);
+    model_before = tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE];
+    sent = cycle;
+    tag = `L2.submit(op, 1 + rnd(3), line, op == OP_PEER_WRITE ? '1 : '0, rand_line());
+    while (!`L2.op_done(tag) && cycle - sent < 3000) @(posedge clk_i);
+    check(`L2.op_done(tag), $sformatf("%s: the L2 operation did not finish", what));
+    check(spec_snoop_line == line && spec_snoop_at >= sent, $sformatf("%s: no snoop of %h reached the L1", what, line));
+    cycles(8);
+    counter(EV_SNP_SPEC_SAFE, at_end);
+    model_moved = tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE] - model_before;
+    check(model_moved == longint'(counts), $sformatf("%s: the model counts %0d, the case is written for %0d", what,
+                                                     model_moved, counts));
+    check(at_end - at_start == 32'(model_moved), $sformatf("%s: EV_SNP_SPEC_SAFE moved by %0d, the model counts %0d",
+                                                       what, at_end - at_start, model_moved));
+    note($sformatf("%s: EV_SNP_SPEC_SAFE moved by %0d, the model counts %0d", what, at_end - at_start, model_moved));
+  endtask
+
+  // A parked load; returns its LQ id
+  task automatic park(input int unsigned port, input line_addr_t line, input bit txn, output int lq);
+    ld_kind_e kind;
+    logic [63:0] data;
+    `CORE.park_next = 1;
+    load_wait(port, addr_of(line) + 8 * rnd(8), SIZE_8, kind, data, txn);
+    `CORE.park_next = 0;
+    lq = `CORE.lq_of_tag(`CORE.next_tag - 1);
+    check(kind == LD_HIT && lq >= 0, $sformatf("the parked load of %h answered %s", line, kind.name()));
+  endtask
+
+  task automatic unpark(int lq[$]);
+    logic [LqDepth-1:0] mask;
+    mask = '0;
+    foreach (lq[i]) if (lq[i] >= 0) mask[lq[i]] = 1'b1;
+    `CORE.squash(mask);
+    cycles(12);
+  endtask
+
+  // Snoops of every kind to prefetched lines and to lines read only by unretired
+  // loads inside a transaction must count, and snoops outside a transaction, to
+  // R, W or absent lines, to lines that nothing holds and to lines whose loads
+  // retired or were squashed must not.
+  task automatic test_snoop_spec_safe();
+    localparam logic [31:0] PfNextLine = 32'h0808_0441;
+    localparam logic [31:0] PfOff = 32'h0008_0420;
+    line_addr_t demand[$];
+    line_addr_t prefetched[$];
+    line_addr_t held[$];
+    line_addr_t read_line, squashed_line, retired_line, written_line, conflict_line;
+    int parked[$];
+    int lq;
+    ld_kind_e kind;
+    logic [63:0] data;
+    txn_rsp_t rsp;
+    int unsigned mark;
+    logic [31:0] total;
+
+    spec_watch = 1;
+    `L2.snoop_s_pct = 100;
+    `L2.peer_ready_min = 0;
+    `L2.peer_ready_max = 2;
+    `L2.latency_min = 15;
+    `L2.latency_max = 20;
+
+    // PREFETCHED LINES
+    reg_write(RegPfCtrl, PfNextLine);
+    for (int k = 0; k < 6; k++) begin
+      demand.push_back(make_line(71000 + k, 4 + 8 * k));
+      load_wait(k % 2, addr_of(demand[k]) + 8 * rnd(8), SIZE_8, kind, data);
+      check(kind == LD_HIT, $sformatf("the load of %h answered %s", demand[k], kind.name()));
+      wait_quiet();
+      if (tn_ref_model::spec_prefetched.exists(demand[k] + 1)) prefetched.push_back(demand[k] + 1);
+    end
+    reg_write(RegPfCtrl, PfOff);
+    note($sformatf("%0d of 6 next lines prefetched", prefetched.size()));
+    if (prefetched.size() < 4) begin
+      fail($sformatf("only %0d of 6 next-line prefetches were installed, 4 are needed", prefetched.size()));
+      return;
+    end
+
+    // OUTSIDE A TRANSACTION
+    spec_case("SnpShared to a prefetched line, no transaction", OP_PEER_READ, prefetched[0], 0);
+
+    // HELD THROUGH PREFETCH OR UNRETIRED LOADS
+    for (int i = 0; i < 4; i++) held.push_back(make_line(72000 + i, 6 + 8 * i));
+    tn_tb_top.u_txn_tests.tbegin();
+    mark = tn_tb_top.u_txn_tests.last_begin();
+    for (int i = 0; i < 4; i++) begin
+      park(i % 2, held[i], i < 3, lq);
+      parked.push_back(lq);
+    end
+    wait_l2_idle();
+    spec_case("SnpShared to a prefetched line", OP_PEER_READ, prefetched[1], 1);
+    spec_case("SnpInvalid from a peer to a prefetched line", OP_PEER_WRITE, prefetched[2], 1);
+    spec_case("SnpInvalid for an L2 eviction of a prefetched line", OP_EVICT, prefetched[3], 1);
+    spec_case("SnpShared to a line read by an unretired transactional load", OP_PEER_READ, held[0], 1);
+    spec_case("SnpInvalid from a peer to a line read by an unretired transactional load", OP_PEER_WRITE, held[1], 1);
+    spec_case("SnpInvalid for an L2 eviction of a line read by an unretired load", OP_EVICT, held[2], 1);
+    spec_case("SnpShared to a line read by an unretired plain load", OP_PEER_READ, held[3], 1);
+
+    // PRESENT OR ABSENT WITH NOTHING HOLDING THEM
+    spec_case("SnpShared to a present line that nothing holds", OP_PEER_READ, demand[1], 0);
+    spec_case("SnpInvalid from a peer to a present line that nothing holds", OP_PEER_WRITE, demand[2], 0);
+    spec_case("SnpInvalid for an L2 eviction of an absent line", OP_EVICT, make_line(72100, 50), 0);
+    `L2.snoop_unlisted = 1;
+    spec_case("SnpShared to an absent line", OP_PEER_READ, make_line(72101, 51), 0);
+    spec_case("SnpInvalid from a peer to an absent line", OP_PEER_WRITE, make_line(72102, 52), 0);
+    `L2.snoop_unlisted = 0;
+
+    // READ SET, AND LOADS THAT NO LONGER HOLD THEIR LINE
+    read_line = make_line(72200, 60);
+    load_wait(0, addr_of(read_line), SIZE_8, kind, data, 1);
+    cycles(40);
+    check(tn_ref_model::read_set.exists(read_line), $sformatf("the transactional load of %h did not retire", read_line));
+    spec_case("SnpShared to a read-set line", OP_PEER_READ, read_line, 0);
+    squashed_line = make_line(72201, 61);
+    park(1, squashed_line, 1, lq);
+    unpark('{lq});
+    spec_case("SnpShared to a line whose transactional load was squashed", OP_PEER_READ, squashed_line, 0);
+    retired_line = make_line(72202, 62);
+    load_wait(0, addr_of(retired_line), SIZE_8, kind, data);
+    cycles(40);
+    spec_case("SnpShared to a line whose plain load retired", OP_PEER_READ, retired_line, 0);
+    unpark(parked);
+    check(!tn_tb_top.u_txn_tests.aborted_since(mark), "the transaction aborted on a snoop that must not abort");
+    tn_tb_top.u_txn_tests.tend(rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
+    wait_quiet();
+
+    // WRITE SET: THE SNOOP ABORTS
+    written_line = make_line(72300, 70);
+    st(addr_of(written_line), 8'hff);
+    wait_quiet();
+    tn_tb_top.u_txn_tests.tbegin();
+    st(addr_of(written_line) + 8, 8'hff, 1);
+    wait_l2_idle();
+    spec_case("SnpShared to a write-set line", OP_PEER_READ, written_line, 0);
+    tn_tb_top.u_txn_tests.expect_abort(CAUSE_CONFLICT);
+    wait_quiet();
+
+    // READ SET: A PEER WRITE ABORTS
+    conflict_line = make_line(72301, 71);
+    tn_tb_top.u_txn_tests.tbegin();
+    tn_tb_top.u_txn_tests.read_set_of('{conflict_line});
+    spec_case("SnpInvalid from a peer to a read-set line", OP_PEER_WRITE, conflict_line, 0);
+    tn_tb_top.u_txn_tests.expect_abort(CAUSE_CONFLICT);
+    wait_quiet();
+
+    counter(EV_SNP_SPEC_SAFE, total);
+    note($sformatf("%0d snoops counted by the model and %0d not, EV_SNP_SPEC_SAFE reads %0d", spec_counted,
+                   spec_uncounted, total));
+    check(total == 32'(tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE]),
+          $sformatf("EV_SNP_SPEC_SAFE reads %0d, the model counts %0d", total,
+                    tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE]));
+    check(spec_counted >= 7 && spec_uncounted >= 10, $sformatf("%0d counted and %0d uncounted snoops, expected 7 and 10",
+                                                               spec_counted, spec_uncounted));
   endtask
 
 endmodule
