@@ -1760,9 +1760,9 @@ module tn_tb_tests
   endtask
 
   // Snoops of every kind to prefetched lines and to lines read only by unretired
-  // loads inside a transaction must count, and snoops outside a transaction, to
-  // R, W or absent lines, to lines that nothing holds and to lines whose loads
-  // retired or were squashed must not.
+  // loads inside a transaction must count. Snoops outside a transaction, to R, W
+  // or absent lines, to lines that nothing holds and to lines whose loads
+  // retired, were squashed or were noticed must not.
   task automatic test_snoop_spec_safe();
     localparam logic [31:0] PfNextLine = 32'h0808_0441;
     localparam logic [31:0] PfOff = 32'h0008_0420;
@@ -1844,6 +1844,9 @@ module tn_tb_tests
     load_wait(0, addr_of(retired_line), SIZE_8, kind, data);
     cycles(40);
     spec_case("SnpShared to a line whose plain load retired", OP_PEER_READ, retired_line, 0);
+    load_wait(1, addr_of(held[1]) + 8 * rnd(8), SIZE_8, kind, data);
+    cycles(40);
+    spec_case("SnpShared to a line read again after its parked load was noticed", OP_PEER_READ, held[1], 0);
     unpark(parked);
     check(!tn_tb_top.u_txn_tests.aborted_since(mark), "the transaction aborted on a snoop that must not abort");
     tn_tb_top.u_txn_tests.tend(rsp);
@@ -1875,7 +1878,7 @@ module tn_tb_tests
     check(total == 32'(tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE]),
           $sformatf("EV_SNP_SPEC_SAFE reads %0d, the model counts %0d", total,
                     tn_ref_model::ev_expected[EV_SNP_SPEC_SAFE]));
-    check(spec_counted >= 7 && spec_uncounted >= 10, $sformatf("%0d counted and %0d uncounted snoops, expected 7 and 10",
+    check(spec_counted >= 7 && spec_uncounted >= 12, $sformatf("%0d counted and %0d uncounted snoops, expected 7 and 12",
                                                                spec_counted, spec_uncounted));
   endtask
 
