@@ -1205,16 +1205,36 @@ module tn_tb_store_tests
   // misses to other lines of that set fill, one or two at a time. In the first
   // kind six fills take the free ways. In the second, a transaction has read
   // the two stream lines, so that twelve fills evict one another and never a
-  // stream line. Every miss must return HIT, the k-th fill to arrive by
-  // A(k) = max(last(k), A(k - 1)) + InstallBound, where last(k) is its last
-  // beat, and the stream must be taking stores around every last beat.
+  // stream line. The cycles from a fill's last beat to its load's answer are
+  // first measured in idle sets (alone). Under the stream an install may wait
+  // on the S pipe for SWait more cycles, and an install behind another of its
+  // set enters M0 at most MWait + SWait cycles after that one. So the k-th answer
+  // must come by max(last(k) + alone, previous answer + MWait) + SWait, and the
+  // stream must be taking stores around every last beat.
   task automatic test_install_stream();
-    localparam int unsigned InstallBound = OwnBound;
-    longint unsigned worst;
+    localparam int unsigned SWait = 7;  // S-pipe wait of an install without snoops of its set
+    localparam int unsigned MWait = 7;  // M0 to M0 of two installs of one set
+    longint unsigned worst_wait, alone;
     pf_off();
     quiet_link();
     set_latency(20, 20);
-    worst = 0;
+    worst_wait = 0;
+
+    // The same misses into idle sets, for comparison
+    alone = 0;
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t single;
+      ld_kind_e kind;
+      logic [63:0] data;
+      single = make_line(67700 + i, 79 + i);
+      `T.load_wait(i % 2, addr_of(single) + 8 * rnd(8), SIZE_8, kind, data);
+      if (!holds(kind == LD_HIT && last_beat_at.exists(single), $sformatf("the load of %h into an idle set answered %s",
+                                                                          single, kind.name())))
+        return;
+      if (cycle - last_beat_at[single] > alone) alone = cycle - last_beat_at[single];
+    end
+    `T.wait_quiet();
+
     for (int kind = 0; kind < 2; kind++) begin
       int unsigned fill_count, set;
       line_addr_t stream_lines[$];
@@ -1224,7 +1244,7 @@ module tn_tb_store_tests
       longint unsigned answered[$];
       longint unsigned last[$];
       int order[$];
-      longint unsigned due;
+      longint unsigned previous;
       txn_rsp_t rsp;
       fill_count = kind == 0 ? 6 : 12;
       set = 77 + kind;
@@ -1273,7 +1293,7 @@ module tn_tb_store_tests
         end
       join
 
-      // Every miss returned, within the bound of its fill or of the fill earlier it
+      // Every miss returned HIT
       for (int k = 0; k < fill_count; k++) begin
         if (!holds(tags[k] >= 0 && answered[k] != 0, $sformatf("kind %0d: the load of fill line %h never returned",
                                                                kind, fills[k])))
@@ -1285,22 +1305,29 @@ module tn_tb_store_tests
           return;
         last[k] = last_beat_at[fills[k]];
       end
+
+      // In order of answer, each within its bound, with the stream running around its last beat
       for (int k = 0; k < fill_count; k++) begin
         int at;
         at = 0;
-        while (at < order.size() && last[order[at]] <= last[k]) at++;
+        while (at < order.size() && answered[order[at]] <= answered[k]) at++;
         order.insert(at, k);
       end
-      due = 0;
+      previous = 0;
       foreach (order[i]) begin
         int k;
         int unsigned earlier, later;
+        longint unsigned free_at;
         k = order[i];
-        due = (last[k] > due ? last[k] : due) + InstallBound;
-        if (answered[k] - last[k] > worst) worst = answered[k] - last[k];
-        check(answered[k] <= due,
-              $sformatf("kind %0d: the load of %h returned %0d cycles after its fill's last beat, %0d past its bound",
-                        kind, fills[k], answered[k] - last[k], answered[k] - due));
+        free_at = last[k] + alone;
+        if (previous != 0 && previous + MWait > free_at) free_at = previous + MWait;
+        if (answered[k] > free_at && answered[k] - free_at > worst_wait) worst_wait = answered[k] - free_at;
+        note($sformatf("kind %0d: fill %h last beat at %0d, answered %0d cycles later, bound %0d", kind, fills[k],
+                       last[k], answered[k] - last[k], free_at + SWait - last[k]));
+        check(answered[k] <= free_at + SWait,
+              $sformatf("kind %0d: the load of %h returned %0d cycles after its fill's last beat, bound %0d", kind,
+                        fills[k], answered[k] - last[k], free_at + SWait - last[k]));
+        previous = answered[k];
         earlier = 0;
         later = 0;
         foreach (taken_at[j]) begin
@@ -1320,8 +1347,9 @@ module tn_tb_store_tests
       end
       settle_lines({stream_lines, fills}, $sformatf("kind %0d", kind));
     end
-    note($sformatf("the latest answer came %0d cycles after its fill's last beat", worst));
-    `T.figure("install_stream_worst_cycles", real'(worst), real'(InstallBound));
+    note($sformatf("a fill into an idle set answers %0d cycles after its last beat, and the stream added at most %0d",
+                   alone, worst_wait));
+    `T.figure("install_stream_wait_cycles", real'(worst_wait), real'(SWait));
   endtask
 
 endmodule
