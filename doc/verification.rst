@@ -330,6 +330,19 @@ test                          covers                                            
                               A WriteClean of X and a dirty victim of another set then need
                               the last one, at swept offsets. TABORT 40 cycles later or at
                               once. X keeps its data, and a later WriteClean still commits
+``store_bw_txn_written``      1,024 transactional stores, each to another set, into 256       fails: 0.504
+                              lines that the transaction has already written, then a commit
+                              (figure against 1 store per cycle)
+``store_txn_clean_burst``     eight first transactional stores to M lines of eight sets,      passes: 79 cycles
+                              back to back, in eight rounds. Cycles from the first store to
+                              the second WDAT beat of the eighth WriteClean (see Store tests)
+``store_bw_txn_clean_long``   the first transactional store to each of 512 lines held in M,   passes: 0.115
+                              L2 at 40 cycles, no credit stalls, then a commit (figure
+                              against 1 per 9 cycles)
+``store_install_stream``      stores stream into the four rows of two lines of one set while  passes: 7 cycles
+                              6 fills take free ways, then, in a transaction that read the
+                              stream lines, while 12 fills evict one another. Every load
+                              returns HIT within the bound of Store tests
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -441,6 +454,12 @@ test                          covers                                            
                               signature line while a SnpShared to another, absent one is
                               moved a cycle later each round. Every counter must equal the
                               model's count after each phase
+``snoop_spec_safe``           SnpShared, SnpInvalid and L2 evictions of prefetched lines and  fails
+                              of lines read only by parked loads in a transaction, against
+                              snoops outside a transaction, to R, W and absent lines, and
+                              to lines that nothing holds or whose loads retired, were
+                              squashed or were noticed. ``EV_SNP_SPEC_SAFE`` must move as
+                              the model counts after every snoop
 ``uncorr_scrub``              a corrected load of word 1 of a read-set line asks for a scrub  passes
                               that finds word 2 uncorrectable: abort (uncorrectable), notice
                               to the executed load, ``ERR_ECC_UNCORR`` with the line's
@@ -602,6 +621,32 @@ the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
 which A was taken before its store was written). Each fails when a side is
 never reached, so a change of timing cannot turn it into a test of nothing.
 
+``store_bw_txn_written`` is ``store_bw_txn`` on lines that the transaction has
+already written. It writes every line once, waits until the store side is
+idle, and then offers the 1,024 stores. No drain needs a clean copy, so the
+target is the port's rate of one store per cycle.
+
+``store_txn_clean_burst`` times eight clean-before-writes with every writeback
+entry free and no credit stalls, from the first store taken to the second WDAT
+beat of the eighth WriteClean. ``store_bw_txn_clean_long`` runs 512 first
+stores to M lines with the L2 answering after 40 cycles, so that the writeback
+entries, each held from its WriteClean to the write acknowledgement, set the
+rate. Both check every line through the model afterwards.
+
+The microarchitecture note (Install wait) bounds the wait of an install on the
+S pipe at seven cycles while no snoop of its set arrives, and tn_tag asserts it
+(``InstallSWaitBound``) in every test. The specification gives no cycle count
+for the path from a fill's last beat to M0, nor from the install to the load's
+answer, so ``store_install_stream`` measures that path first, as the largest of
+four misses into idle sets (alone), and bounds only what the stream adds. An
+install may answer seven cycles later than alone. An install behind another
+install of its set enters M0 at most seven cycles after that one (which holds
+the set in M1 to M6) and may then wait its own seven cycles, so its answer
+comes at most 14 cycles after the other's. No snoop reaches the set. Each
+fill must also arrive while the stream takes stores, within 32 cycles on both
+sides of its last beat, so that the test cannot pass on a stream that has
+stopped.
+
 Figures
 ~~~~~~~
 
@@ -615,6 +660,8 @@ figure                              measured   target          test
 hit latency, cycles                 3          3               ``hit_latency``
 corrected hit latency, cycles       4          4               ``hit_latency``
 streaming fill, bytes per cycle     29.2       at least 28.8   ``stream_bw``
+streaming fill, seeds 3101 and      28.81,     at least 28.8   ``stream_bw_3101``,
+3102                                29.14                      ``stream_bw_3102``
 spurious aborts per snoop           0 of       below 0.001     ``spurious_abort``
                                     10,066
 signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
@@ -625,6 +672,13 @@ stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
 stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
 stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
 stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
+stores per cycle, into W lines      0.504      at least 1      ``store_bw_txn_written``
+eight first stores to M lines,      79         see Store tests ``store_txn_clean_burst``
+cycles
+stores per cycle, 512 first to M    0.115      at least 0.111  ``store_bw_txn_clean_long``
+lines, L2 at 40 cycles
+cycles an install waits behind a    7          at most 7       ``store_install_stream``
+store stream
 ==================================  =========  ==============  ==================
 
 Running
@@ -1100,6 +1154,14 @@ Limits
   The signature events are predicted from what the tests report, and
   ``EV_SNP_SPEC_SAFE``, ``EV_PF_ISSUE``, ``EV_PF_USEFUL`` and the ECC and tag
   counters are checked only at zero there.
+* ``snoop_spec_safe`` checks ``EV_SNP_SPEC_SAFE`` exactly, but not every part
+  of its rule. Its snoops come when no load, retire or squash is near, so the
+  orderings within the cycle of the check (a retire or squash ordered first, a
+  load accepted in that cycle holding nothing) are not tested. It has no line
+  that is prefetched and read by an unretired load at once, because a demand
+  load clears P, and no load waiting for its answer on a present line. The
+  monitor takes a ReadShared sent while no load of its line awaits an answer for
+  a prefetch.
 * A corrected load squashed before its correction-lane return is counted as a
   hit by the design and not by the monitor. No test squashes one.
 * ``counter_exact`` does not show from the ports that the install and the snoop
