@@ -158,7 +158,8 @@ cause               condition
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
-issued again.
+issued again. ``RPL_TXN`` ranks below ``LDERR_MISALIGNED``, ``RPL_TAG`` and
+``RPL_INSTALL`` and above every other replay cause and error.
 
 Error causes: ``LDERR_MISALIGNED`` (the address is not a multiple of the size),
 ``LDERR_UNCORR`` (a double-bit error; the line is marked poisoned),
@@ -432,6 +433,12 @@ accesses, because an abort squashes them with the checkpoint.
   also aborts the transaction with cause conflict, and still gets ``REPLAY``
   with ``RPL_TXN``. Issued again, it finds the W line invalid and the entry
   gone, and reads the pre-transaction value.
+* A suspended load that waits inside the cache after a MISS cannot be given a
+  REPLAY. When its wake-up meets a W line or a live transactional store buffer
+  entry, the transaction aborts with cause conflict whatever ``nonspec`` says,
+  and the load then returns the pre-transaction value as a HIT. The core can
+  avoid such aborts from wrong-path loads only by squashing them before the
+  transaction writes their line.
 * A suspended load never sets R, so a peer's write to a line that only
   suspended loads read never aborts.
 * A suspended store is kept in its store buffer entry with its flag. A drain
