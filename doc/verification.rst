@@ -621,6 +621,12 @@ the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
 which A was taken before its store was written). Each fails when a side is
 never reached, so a change of timing cannot turn it into a test of nothing.
 
+``store_bw_txn_written`` and ``snoop_spec_safe`` are listed as known issues.
+The first waits for the S pipe to drain transactional stores into E and W lines
+at one a cycle, and the second for ``EV_SNP_SPEC_SAFE`` to count lines read by
+unretired loads. The design counts prefetched lines only, so the four snoops
+to lines held by parked loads do not move the counter.
+
 ``store_bw_txn_written`` is ``store_bw_txn`` on lines that the transaction has
 already written. It writes every line once, waits until the store side is
 idle, and then offers the 1,024 stores. No drain needs a clean copy, so the
