@@ -491,9 +491,25 @@ this cache as a SnpInvalid.
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
 the line's R bit.
 
-The table holds whether or not the core is suspended. Lines that only
-suspended loads read have no R, so they count as lines held through
-unretired loads only.
+The column for prefetch and unretired loads applies to a present line with R
+and W clear that is held in at least one of two ways:
+
+* through prefetch, when its P bit is set;
+* through unretired loads, when a tracked load has read it and has not retired,
+  been squashed or been noticed. A load has read the line when its response is
+  HIT, or when its request was accepted before the cycle of the check and its
+  response, still to come, will be HIT. A retire or squash in the cycle of the
+  check is ordered first. A load accepted in the cycle of the check does not
+  hold the line, although it can still read it and then gets a notice.
+
+A noticed load holds no line until it is issued again. A load whose read finds
+an uncorrectable error is answered ERROR, but until that answer it holds the
+line like any other. ``EV_SNP_SPEC_SAFE`` counts the snoops that fall into this
+column (see registers.rst).
+
+The table holds whether or not the core is suspended. Suspended loads never
+set R, so a line that only suspended loads read never aborts a snoop. While
+such a load is unretired, it holds the line as any unretired load does.
 
 Signature
 ~~~~~~~~~
