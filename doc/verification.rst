@@ -454,7 +454,7 @@ test                          covers                                            
                               signature line while a SnpShared to another, absent one is
                               moved a cycle later each round. Every counter must equal the
                               model's count after each phase
-``snoop_spec_safe``           SnpShared, SnpInvalid and L2 evictions of prefetched lines and  fails
+``snoop_spec_safe``           SnpShared, SnpInvalid and L2 evictions of prefetched lines and  passes
                               of lines read only by parked loads in a transaction, against
                               snoops outside a transaction, to R, W and absent lines, and
                               to lines that nothing holds or whose loads retired, were
@@ -621,11 +621,8 @@ the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
 which A was taken before its store was written). Each fails when a side is
 never reached, so a change of timing cannot turn it into a test of nothing.
 
-``store_bw_txn_written`` and ``snoop_spec_safe`` are listed as known issues.
-The first waits for the S pipe to drain transactional stores into E and W lines
-at one a cycle, and the second for ``EV_SNP_SPEC_SAFE`` to count lines read by
-unretired loads. The design counts prefetched lines only, so the four snoops
-to lines held by parked loads do not move the counter.
+``store_bw_txn_written`` is listed as a known issue. It waits for the S pipe
+to drain transactional stores into E and W lines at one a cycle.
 
 ``store_bw_txn_written`` is ``store_bw_txn`` on lines that the transaction has
 already written. It writes every line once, waits until the store side is
