@@ -335,7 +335,7 @@ test                          covers                                            
                               (figure against 1 store per cycle)
 ``store_txn_clean_burst``     eight first transactional stores to M lines of eight sets,      passes: 79 cycles
                               back to back, in eight rounds. Cycles from the first store to
-                              the second WDAT beat of the eighth WriteClean (see Store tests)
+                              the last WDAT beat of the eighth WriteClean (see Store tests)
 ``store_bw_txn_clean_long``   the first transactional store to each of 512 lines held in M,   passes: 0.115
                               L2 at 40 cycles, no credit stalls, then a commit (figure
                               against 1 per 9 cycles)
