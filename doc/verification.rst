@@ -631,7 +631,12 @@ target is the port's rate of one store per cycle.
 
 ``store_txn_clean_burst`` times eight clean-before-writes with every writeback
 entry free and no credit stalls, from the first store taken to the second WDAT
-beat of the eighth WriteClean. ``store_bw_txn_clean_long`` runs 512 first
+beat of the eighth WriteClean. Its bound is not set yet. It will follow from
+the drain rate notes of the microarchitecture note once they give the rate of
+clean-before-writes with several in flight, together with the two WDAT beats
+that each WriteClean takes on a channel of one beat per cycle, so that eight
+of them need at least 16 cycles of WDAT. Until then the test checks the eight
+WriteCleans, the commit and the data, and prints the figure. ``store_bw_txn_clean_long`` runs 512 first
 stores to M lines with the L2 answering after 40 cycles, so that the writeback
 entries, each held from its WriteClean to the write acknowledgement, set the
 rate. Both check every line through the model afterwards.
@@ -676,7 +681,7 @@ stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed`
 stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
 stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
 stores per cycle, into W lines      0.504      at least 1      ``store_bw_txn_written``
-eight first stores to M lines,      79         see Store tests ``store_txn_clean_burst``
+eight first stores to M lines,      79         not yet set     ``store_txn_clean_burst``
 cycles
 stores per cycle, 512 first to M    0.115      at least 0.111  ``store_bw_txn_clean_long``
 lines, L2 at 40 cycles
