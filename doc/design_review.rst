@@ -141,11 +141,12 @@ differently:
 * DD-2: a probe that meets the fill buffer slot of its line is answered
   ``OWN_RETRY`` and probes again until it reads the installed line. No answer
   names a freed MSHR, so the hang is gone, but ``OWN_SLOT`` is not built.
-* DD-3: the allocation token is shared by the S and M pipes, and M2 takes a
-  writeback entry only while it holds the token. A drain that holds the token
-  therefore keeps every victim out of the writeback buffer until S6, and tn_wb
-  keeps no count of reserved entries. Every drain that took the token releases
-  it in S6, dropped or not.
+* DD-3: a clean-before-write reserves an entry in S1 only while more entries
+  are free than drains in S2 to S6 hold, and M2 takes a writeback entry only
+  while no drain holds a reservation. A drain that holds one therefore keeps
+  every victim out of the writeback buffer until S6, and tn_wb keeps no count
+  of reserved entries. Every drain that reserved an entry releases it in S6,
+  dropped or not. Release 1.0 allowed one reservation at a time.
 
 These cases were worked through and found no fault: an older drain that loses
 its line before S1 with younger drains to owned lines behind it (only the one
@@ -160,9 +161,11 @@ cancelled answer of the old epoch still in the pipe, the same-set wait with
 drains to two rows of one set, and the order in which stores reach loads of
 this core, snoop data and writebacks.
 
-The drain rates were recomputed from the rules and agree with the drain rate
-notes: one store a cycle into one row, seven cycles for eight stores to
-consecutive addresses (eight when transactional), one a cycle for plain stores
-to rows of other sets and one per two cycles for transactional ones, one per
-six cycles for entries alternating between two rows of one set, and one
-clean-before-write per nine cycles.
+The drain rates were recomputed from the rules of release 1.0 and agreed with
+its drain rate notes: one store a cycle into one row, seven cycles for eight
+stores to consecutive addresses (eight when transactional), one a cycle for
+plain stores to rows of other sets and one per two cycles for transactional
+ones, one per six cycles for entries alternating between two rows of one set,
+and one clean-before-write per nine cycles. The row-read rule of S0 and the
+reservation of writeback entries were changed after that release, and the
+drain rate notes give the rates of the current rules.

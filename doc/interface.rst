@@ -195,11 +195,12 @@ store of this core becomes visible before it. Stores waiting on an Upgrade go
 on as soon as its grant is installed.
 
 With the lines held in E or M, the buffer keeps up with one store per cycle
-into one row, to consecutive addresses, and, for plain stores, to rows of
-different sets. It falls behind, and ``st_req_ready_o`` goes low when it is
-full, for stores that alternate between the two rows of one set, transactional
-stores each to a new row, the first transactional store to each line held in
-M, and stores to lines not held. The drain rate notes in microarchitecture.rst
+into one row, to consecutive addresses, and to rows of different sets. This
+holds for plain stores and for transactional stores into lines held in E or
+already written by the transaction. It falls behind, and ``st_req_ready_o``
+goes low when it is full, for stores that alternate between the two rows of
+one set, the first transactional store to each line held in M, and stores to
+lines not held. The drain rate notes in microarchitecture.rst
 give the rates.
 
 ``st_idle_o`` is high when the buffer is empty and no ownership miss is

@@ -266,8 +266,8 @@ result         decided in the S pipe                          buffer, for an ans
 DONE           written in S5                                  the head is freed
 NOT_OWNED      line absent or not E or M at S1                the head probes again, rewind
 RETRY          a tag parity error, a plain drain on a W       the head is offered again,
-               line, or no writeback entry or token for a     rewind
-               clean-before-write
+               line, or no writeback entry left to reserve    rewind
+               for a clean-before-write
 DROPPED        transactional drain while no transaction is    the head, now dead, is freed
                active, seen in S1 to S5
 CANCELLED      a drain behind a failed drain of its epoch     never given with ``epoch_q``
@@ -294,7 +294,7 @@ D2 In order
 D3 Decision in S1
    S1 decides every drain, in this order: DROPPED, CANCELLED, RETRY on a
    parity error, NOT_OWNED, RETRY for a plain drain on a W line, RETRY for a
-   clean-before-write without its entry or token, and otherwise the write.
+   clean-before-write without an entry to reserve, and otherwise the write.
    Later stages change the result only to DROPPED, for an abort seen up to S5,
    and only for a drain that was going to write. A drain that failed in S1
    keeps NOT_OWNED or RETRY under a later abort. Its halt has already
@@ -307,13 +307,19 @@ D3 Decision in S1
    hang. It is a write by this core into its own write set, which aborts as a
    peer's would. The drain is sent again after its answer, finds the line
    invalid and probes.
+   A suspended drain (``susp`` set) on a W line raises the same abort whether
+   or not ``txn_behind`` is set, and also answers RETRY. It may not wait for
+   the commit, because a suspended thread that waits for its own store would
+   wait for a TEND that it can only send after resuming. The abort sets
+   ``abort_o.susp``. A suspended drain on an R line writes, and R stays set.
 
 D4 Halt
    When S1 gives NOT_OWNED or RETRY, the S pipe sets ``halt_q`` and records
    the drain's epoch. While it is set, S1 cancels every drain of that epoch.
-   A cancelled drain reads no row, writes nothing, takes no token, sends no
-   ``clean_o`` and answers CANCELLED. The first drain of the other epoch to
-   reach S1 clears ``halt_q``, or sets it again with its own epoch if it fails.
+   A cancelled drain reads no row, writes nothing, reserves no writeback
+   entry, sends no ``clean_o`` and answers CANCELLED. The first drain of the
+   other epoch to reach S1 clears ``halt_q``, or sets it again with its own
+   epoch if it fails.
 
 D5 Hold
    ``drain_halt_o`` is ``halt_q`` with its epoch, from the register. The
@@ -427,18 +433,22 @@ Eviction in the M pipe
 
 Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
-   the same pass as the write. S1 checks that the line has no writeback entry
-   and that one is free, and takes the allocation token. The token reserves
-   that entry. tn_tag holds one allocation token for both pipes, and M2 takes
-   a writeback entry or notice only while it holds the token itself, so M2
-   can't take the last entry for a dirty victim between the drain's S1 and
-   S6 (DD-3). tn_wb keeps no count of reserved entries. S2 and S3 read both rows, S5 writes the store and sets W, and S6 sends
-   the old line on ``clean_o`` and releases the token. A drain that took the
-   token releases it in S6 whether or not ``clean_o`` leaves, including a
-   dropped one. A later drain of the line waits in S0
-   for S5 and finds W set, so it sends no second copy. A clean-before-write
-   drain of another line that reaches S1 while the token is held answers
-   RETRY, and is sent again after its answer. An abort seen up to S5 drops
+   the same pass as the write. S1 checks that the line has no writeback entry,
+   that the M pipe does not hold the allocation token, and that more
+   writeback entries are free than clean-before-write drains hold in S2 to
+   S6, and then reserves one. Several clean-before-writes can therefore be in
+   flight, up to the free entries. M2 takes a writeback entry or notice only
+   while it holds the token, and takes the token only while no drain holds a
+   reservation, so M2 can't take an entry reserved by a drain between its S1
+   and S6 (DD-3), and tn_wb never gets ``clean_o`` and ``evict_o`` in one
+   cycle. tn_wb reports the count of free entries and keeps no count of
+   reserved ones. S2 and S3 read both rows, S5 writes the store and sets W,
+   and S6 sends the old line on ``clean_o`` and releases the reservation. A
+   drain that reserved an entry releases it in S6 whether or not ``clean_o``
+   leaves, including a dropped one. A later drain of the line waits in S0 for
+   S5 and finds W set, so it sends no second copy. A clean-before-write that
+   finds every free entry reserved, or the token held by the M pipe, answers
+   RETRY and is sent again after its answer. An abort seen up to S5 drops
    both the write and ``clean_o`` (DROPPED). One seen after the write leaves
    ``clean_o`` to go out, and the abort pulse invalidates the W line. A snoop
    of the set waits in S0 until the drain has passed S5, so no snoop or victim
@@ -451,29 +461,34 @@ Drain rate
 
 A drain holds S0 for one cycle. Entries on different sets therefore drain at
 one a cycle, as long as no snoop or scrub takes S0, no M-pipe operation holds
-the set or bank, and the row-read rule of S0 allows it. That rule keeps a
-candidate that may read a row in S2 out of S0 while the operation in S1 may
-read its other row in S3. A plain drain reads only for a partial word and
-never in S3, so a run of plain drains is not slowed by it.
+the set or bank, and the row-read rule of S0 allows it. The S pipe has one
+row read a cycle, and only a snoop or a clean-before-write reads a second row
+in S3. The rule keeps a candidate that may read a row in S2 (a snoop, a scrub,
+a transactional drain, or a drain with a partial word) out of S0 while the
+operation in S1 is a snoop, or a drain that S1 decides in the same cycle to be
+a clean-before-write. The drain's side of the rule is therefore exact, and
+only clean-before-writes slow the drains behind them.
 
 * Stores into one row merge into the youngest entry. A new entry is taken
   only when the youngest has been offered, so the row uses about three
   entries (in flight, offered and merging), and the port does not wait.
 * 8-byte stores to consecutive addresses fill a row in four stores. The two
   rows of a line drain six cycles apart and the next line follows one cycle
-  later, which is seven cycles for eight stores (eight cycles when the stores
-  are transactional).
+  later, which is seven cycles for eight stores, plain or transactional.
 * An entry offered while its row is still being written splits the row. This
   happens only when the youngest entry is offered, that is, when nothing is
   queued behind the drains, and the delay it adds leaves a queue, which is
   then not split.
-* Plain stores, each to a row of another set, drain at one a cycle.
-  Transactional ones drain at one per two cycles, because every
-  transactional drain may need both rows for a clean-before-write.
+* Stores each to a row of another set drain at one a cycle: plain stores,
+  and transactional stores into lines in E or already W.
+* First transactional stores to lines in M with W clear, each to another
+  set, drain at one per two cycles, because each clean-before-write reads two
+  rows. That matches the WDAT channel, which takes two beats a WriteClean. A
+  burst of eight finds eight free writeback entries when the buffer is idle
+  and drains in about 16 cycles. A longer stream then waits for write
+  acknowledgements, one entry for each.
 * Slower: entries alternating between two rows of one set (one per six
-  cycles), first transactional stores to lines in M (one clean-before-write
-  per token, one per nine cycles), and lines not held, which wait for
-  ownership.
+  cycles), and lines not held, which wait for ownership.
 
 S pipe
 ------

@@ -101,7 +101,8 @@ core, the L2 and the peer change only input registers between clocks.
    * - S5
      - Store write (W set for a transactional drain).
    * - S6
-     - Drain answer to the buffer, WriteClean and token release.
+     - Drain answer to the buffer, WriteClean and release of its writeback
+       entry reservation.
    * - M0
      - Set interlock (S pipe first), signature lookup.
    * - M1
@@ -143,25 +144,31 @@ The store merge buffer is a ring of ``SMBS`` entries with ``head_q``,
 ``send_q`` and ``epoch_q``. A store enters through an input register and
 merges into the youngest entry only when that entry has the same line and
 transactional flag, is not in flight, not offered in the cycle and not dead.
-The core issues plain and transactional stores inside a transaction, and plain
-stores to a line of another set. That line is held in E or M or not, and its
-loss and regrant are environment events, so a drain to it overlaps the drains
-and snoops of the modelled set.
+The core issues plain, transactional and suspended stores inside a
+transaction, and the same kinds to a line of another set. A suspended store is
+a plain store that carries ``susp``, and merges only into an entry with the
+same flags. The line of another set is held in E, M or W or not, and its loss
+and regrant are environment events, so a drain to it overlaps the drains and
+snoops of the modelled set. Its loss while W aborts the transaction, as a
+snoop of that set would.
 
 The drain rules D1 to D8 of the microarchitecture description (Store drains)
 are modelled as written, with the two decisions listed under Decisions. The
 offer is taken from the
 registers at the start of the cycle, S1 decides DROPPED, CANCELLED, NOT_OWNED,
 RETRY (plain drain on a W line, or a clean-before-write without the buffer
-entry or token) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
+entry left to reserve) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
 write into DROPPED when no transaction is active. The answer in S6 frees the
 head, or rewinds ``send_q`` to the head and flips ``epoch_q``, and answers of
 the other epoch are ignored. A plain drain on a W line with ``txn_behind``
-raises the conflict abort. The clean-before-write token is taken in S1 and
-released in S6, and M2 counts it as a taken writeback entry. The abort marks
+raises the conflict abort, and a suspended drain on a W line raises it with
+or without ``txn_behind``. A clean-before-write of either line reserves a
+writeback entry in S1 while more entries are free than drains hold
+reservations, and releases it in S6. M2 takes no writeback entry while any
+reservation is held. The writeback buffer has ``WBS`` entries. The abort marks
 every transactional entry dead, and a dead head with nothing in flight is
-freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the token) are
-modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
+freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the
+reservation) are modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
 flips them all instead of ``epoch_q``. Only equality of epochs is used, so this
 is exact, and it halves the states.
 
@@ -186,7 +193,14 @@ are:
 - while a TEND waits, a plain drain is answered RETRY on a W line at most once
   without an abort. A second such answer means the TEND and the store wait for
   each other, which the stuttering check cannot see because the pipe keeps
-  moving.
+  moving;
+- a suspended drain meets a W line at most once in a transaction, so it never
+  waits for a commit;
+- a clean-before-write finds a writeback entry free in S6.
+
+Two cover properties must be reached, or the run fails: two
+clean-before-writes holding reservations at once, and a suspended drain that
+meets a W line. Each holds at once in the cuts that leave its case out.
 
 We take a transactional store as ordered at its speculative write. A plain
 store behind it in the same transaction is written, and so visible to others,
@@ -219,23 +233,37 @@ Sizes and results
      - 6,324,402
      - 186 s
    * - ``tn_pipe``
-     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry
+     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 16,212,058
-     - 151 s
+     - 215 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
-       entries of 2 stores, no loads
+       entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,543,010
-     - 19 s
+     - 31 s
+   * - ``tn_pipe_clean``
+     - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
+       other line, 2 writeback entries
+     - exhaustive
+     - 9,811,456
+     - 49 s
+   * - ``tn_pipe_susp``
+     - as ``tn_pipe_clean``, 1 writeback entry, suspended stores
+     - exhaustive
+     - 8,510,568
+     - 35 s
 
-All figures are from one run of ``make model`` on an 8-thread host shared
-with other jobs, and the whole target took 7 min 14 s with its builds. Times
-are the verifier's own. The depth-bounded run counted 6,385,578 states in an
-earlier run of the same message model. We take the difference to come from
-the order in which the verifier's threads reach the bound, and have not
-checked it further.
+The message model figures are from one run of ``make model`` on an 8-thread
+host shared with other jobs, and that target then took 7 min 14 s with its
+builds. The depth-bounded run counted 6,385,578 states in an earlier run of
+the same message model. We take the difference to come from the order in
+which the verifier's threads reach the bound, and have not checked it
+further. The four pipe runs are from one later run of their ``make model``
+targets, which took 391 s with their builds on the same host under a load of
+about 22. Times are the verifier's own and vary with that load: ``tn_pipe``
+took 74 s in a run at a lower load.
 
 What the models leave out
 -------------------------
@@ -264,21 +292,22 @@ Neither model covers uncached accesses, nesting depth, abort cause values and
 their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
 reset, or more than one load in flight per core. The message model has no
 credits and one store in flight. In the pipe model there is one load pipe,
-one LTT entry, one writeback entry and one fill buffer slot, and the peer is
+one LTT entry, one or two writeback entries and one fill buffer slot, and the peer is
 reduced to the snoops that the L2 sends for it and a write-through of its
 writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
 
-The pipe model is checked in two cuts of one file (the constants at its top),
+The pipe model is checked in four cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
 entries with merging and the line of another set), on an earlier version of
 the drain model, passed 35.8 million states without an error and was stopped
 at 633 seconds with 4.6 million states queued. This and the other stopped runs below were runs of the verifier with
-three threads, outside ``make model``. The two cuts are:
+three threads, outside ``make model``. The cuts are:
 
 - ``tn_pipe`` keeps two lines and the load pipe, with one MSHR, no
-  prefetches, no L2 evictions and one buffer entry that takes one store, and
-  stores inside a transaction are transactional. It checks drains against
+  prefetches, no L2 evictions, one writeback entry and one buffer entry that
+  takes one store, and stores inside a transaction are transactional. It
+  checks drains against
   loads, fills, evictions, Upgrades and snoops, but never two drains in
   flight. Larger versions were stopped before they finished:
 
@@ -302,18 +331,34 @@ three threads, outside ``make model``. The two cuts are:
   buffer entry passed 43.9 million states without an error and was stopped at
   ten minutes.
 - ``tn_pipe_drain`` has two buffer entries of up to two stores, plain stores
-  to a line of another set, one line in the modelled set, one MSHR and no
-  loads or prefetches. It checks several drains in flight, the halt, cancel,
-  rewind and epoch, the abort drop, merging and the order property. With one
-  line and one way, no drain meets an eviction, and no fill needs a victim.
+  to a line of another set, one line in the modelled set, one MSHR, one
+  writeback entry and no loads or prefetches. It checks several drains in
+  flight, the halt, cancel, rewind and epoch, the abort drop, merging and the
+  order property. With one line and one way, no drain meets an eviction, and
+  no fill needs a victim. It reaches the same states as before the changes
+  below, so the released drain rules are checked as they were.
+- ``tn_pipe_clean`` is ``tn_pipe_drain`` with entries of one store,
+  transactional stores to the line of another set and two writeback entries.
+  It checks two clean-before-writes in flight at once, one on each line.
+- ``tn_pipe_susp`` is ``tn_pipe_clean`` with one writeback entry and
+  suspended stores. It checks the suspended drain on a W line of either line,
+  and a clean-before-write that finds the only free entry reserved.
+
+  Two larger cuts timed out at 300 s in ``make model`` without an error: the
+  ``tn_pipe_drain`` sizes with transactional and suspended stores to the line
+  of another set and two writeback entries (18.5 million states, 0.5 million
+  queued), and ``tn_pipe`` with suspended stores (19.9 million states). Only
+  ``tn_pipe`` has loads, so a suspended drain on an R line is not checked by
+  the model.
 
 The drain rules are left out or simplified where noted:
 
 - The buffer holds 16 entries and six drains can be in flight, but the model
   has two entries, so at most two drains are in flight and one rewind cancels
   at most one drain.
-- Drains to the line of another set are plain, and that set has no M pipe,
-  snoop data or values. Only the order of its writes is checked.
+- The set of the line of another set has no M pipe, snoop data or values.
+  Only the order of its writes, its E, M and W state and its writeback entries
+  are checked, and its WriteClean carries no value.
 - Ownership is read from the tag state when the entry is offered. The probe,
   its answer and the per-entry ownership state (``OWN_MSHR``, ``OWN_SLOT``)
   are not modelled, so the fixes DD-2, DD-5 and DD-6 of the design review are
@@ -321,13 +366,18 @@ The drain rules are left out or simplified where noted:
   its grant is acknowledged.
 - The install-starvation mark (DD-4) is a fairness rule. The model has no
   fairness or liveness check beyond the progress check, so it is not modelled.
-- The clean-before-write token (DD-3) is modelled, but an install cannot reach
-  M2 while a drain holds the set in the modelled set, and the set of the other
-  line has no installs. Removing the token from M2 is therefore not caught.
+- The writeback entry reservation (DD-3) is modelled, but an install cannot
+  reach M2 while a drain holds the set in the modelled set, and the set of the
+  other line has no installs. Letting M2 ignore the reservations is therefore
+  not caught. The M pipe's allocation token is not modelled, because M2 takes
+  its entry in one step.
+- The S pipe has one row read a cycle in the design, and the row-read rule of
+  S0 keeps it so. The model reads no rows, so it does not check that rule.
+  The design asserts it (``ReadPortClash`` in the S pipe).
 - A snoop keeps its old timing (state write and response in S3), so the
   same-set wait behind it lasts to S3, where the design has S2. The M pipe
-  keeps M0 to M4. Parity errors, uncached entries, the row-read rule of S0 and
-  the drain rates are not modelled.
+  keeps M0 to M4. Parity errors, uncached entries and the drain rates are not
+  modelled.
 
 Decisions
 ---------
@@ -371,8 +421,8 @@ specification:
   rewind that its answer owes the drains behind it is not lost (see the
   counterexamples).
 - A store never merges into a dead entry (see the counterexamples).
-- A miss or probe to a line whose clean-before-write holds the token (S1 to
-  S6) treats it as the line's writeback entry. The design gets this from its
+- A miss or probe to a line whose clean-before-write holds a reservation (S1
+  to S6) treats it as the line's writeback entry. The design gets this from its
   timing: prefetch and ownership probes wait at M0 while the S pipe holds the
   set, and the miss CAM searches in C2, after S6 has filled the entry. The
   model allocates an MSHR in one step, so it needs the rule stated. Without
@@ -419,7 +469,7 @@ Clean line with its WriteClean outstanding
    lost.
 
    Rule: clean-before-write and the first speculative write to the line are one
-   S pipe operation. S1 takes the token, S2 reads the old row, S5 writes the
+   S pipe operation. S1 reserves a writeback entry, S2 reads the old row, S5 writes the
    store and sets W (the line keeps M under W), and S6 sends the WriteClean.
    An abort seen up to S5 drops both, so a line never sits with W clear while
    its WriteClean is outstanding.
@@ -459,7 +509,7 @@ Store merged into a dead entry
 
 Failed drain turned into DROPPED
    A transactional drain of X answers RETRY in S1 (clean-before-write without
-   the token), so the plain drain taken behind it is cancelled. An abort comes
+   a writeback entry), so the plain drain taken behind it is cancelled. An abort comes
    while the failed drain is in S2 to S5. If its result is changed to
    DROPPED, its answer frees the dead head without a rewind, the cancelled
    entry stays marked in flight, ``halt_q`` still carries ``epoch_q``, and the
@@ -534,9 +584,27 @@ deliberate test bugs and not part of the product:
 Every copy of the final model failed within 20 seconds. On an earlier
 version, before the epoch was stored relative to ``epoch_q``, the copies
 failed the same way, except that the one without the same-set wait stopped at
-the check that a drain writes only a line it owns. The token in M2 (DD-3) was not tried,
-because no install reaches M2 while a drain holds the modelled set. These
-runs are not part of ``make model``.
+the check that a drain writes only a line it owns. The reservation in M2
+(DD-3) was not tried, because no install reaches M2 while a drain holds the
+modelled set. These runs are not part of ``make model``.
+
+The rules added for several clean-before-writes and for suspended drains were
+checked the same way, on copies of the ``tn_pipe_susp`` configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+   * - S1 reserves an entry only while more are free than are reserved
+       (reserve while any is free)
+     - writeback entry taken with none free, at 718,455 states
+   * - a suspended drain on a W line aborts (it waits as a plain drain does)
+     - a suspended store waits on the write set, at 106,645 states
+
+Letting M2 ignore the reservations, on a copy of ``tn_pipe_clean``, ran to
+the end without an error (9,811,456 states, as the model itself), for the
+reason given above.
 
 Cases for the testbench
 -----------------------
@@ -615,3 +683,23 @@ Abort after a failed drain with a cancelled drain behind it
 
    Expected: the plain store is written after the answer of the failed drain
    in every run, the buffer empties, and ``st_idle_o`` rises.
+
+Suspended store into the write set
+   Stimulus: in a transaction, store transactionally to X held in E, suspend,
+   store to X with ``susp`` set, and resume.
+
+   Expected: the suspended drain aborts the transaction with cause conflict,
+   counted as raised by a suspended access, and is sent again. It probes,
+   writes X over the data from before the transaction, and a peer read of X
+   returns that data with the suspended store merged in. The transactional
+   store is never visible.
+
+Clean-before-writes up to the free entries
+   Stimulus: hold eight lines of eight sets in M, hold back the write
+   acknowledgements in the L2 model, and in a transaction store once to each
+   line and then to a ninth line held in M.
+
+   Expected: eight WriteCleans leave with the data from before the
+   transaction, and none of the eight drains answers RETRY. The ninth drain
+   answers RETRY until an acknowledgement frees an entry, and then writes
+   with its own WriteClean.

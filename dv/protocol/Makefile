@@ -8,7 +8,8 @@ LDLIBS    := -lpthread
 TIMEOUT   := 300
 MSG_DEPTH := 16
 
-RUNS := tn_msg_1line tn_msg_2line tn_pipe tn_pipe_drain
+PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp
+RUNS := tn_msg_1line tn_msg_2line $(PIPE_RUNS)
 
 .PHONY: all model clean $(addprefix run-,$(RUNS))
 
@@ -30,26 +31,45 @@ $(BUILD)/tn_msg_2line.c: tn_msg.m | $(BUILD)
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so two cuts are checked: one
-# store buffer entry with loads and two lines, and two entries with a line of
-# another set and no loads.
+# The full configuration does not finish in time, so four cuts are checked, each
+# with one MSHR and no prefetches:
+# - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
+# - tn_pipe_drain: one line and a line of another set taking plain stores, two
+#   entries of two stores, no loads;
+# - tn_pipe_clean: as tn_pipe_drain with entries of one store, transactional
+#   stores to the other line and two writeback entries;
+# - tn_pipe_susp: as tn_pipe_clean with one writeback entry and suspended stores.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
+DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/'
+DRAIN_KEEP = grep -q '^  LINES: 1;' $@ && grep -q '^  LOADS: false;' $@
 
 $(BUILD)/tn_pipe.m: tn_pipe.m | $(BUILD)
 	sed $(PIPE_CUT) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
-	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' $< > $@
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' $< > $@
 	$(PIPE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
 	    && grep -q '^  FAR: false;' $@ && grep -q '^  MIXED: false;' $@ \
-	    && grep -q '^  L2EVICT: false;' $@
+	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@
 
 $(BUILD)/tn_pipe_drain.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/' \
-	    $< > $@
-	$(PIPE_KEEP) && grep -q '^  LINES: 1;' $@ && grep -q '^  LOADS: false;' $@
+	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  FARTXN: true;/  FARTXN: false;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' $< > $@
+	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  FARTXN: false;' $@ \
+	    && grep -q '^  SUSP: false;' $@ && grep -q '^  WBS: 1;' $@
 
-$(BUILD)/tn_pipe.c $(BUILD)/tn_pipe_drain.c: $(BUILD)/%.c: $(BUILD)/%.m
+$(BUILD)/tn_pipe_clean.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' $< > $@
+	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  SUSP: false;' $@
+
+$(BUILD)/tn_pipe_susp.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  WBS: 2;/  WBS: 1;/' $< > $@
+	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  WBS: 1;' $@
+
+$(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c

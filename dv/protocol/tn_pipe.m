@@ -10,7 +10,10 @@ const
   PREFETCH: true;
   L2EVICT: true;                        -- L2 evictions snoop this L1
   FAR: true;                            -- stores to a line of another set
+  FARTXN: true;                         -- transactional stores to that line
   MIXED: true;                          -- plain stores inside a transaction
+  SUSP: true;                           -- suspended stores inside a transaction
+  WBS: 2;                               -- writeback entries
 
 type
   LineId: scalarset(LINES);
@@ -20,6 +23,7 @@ type
   MOpt: 0..MSHRS;                       -- MSHRS means none
   SIdx: 0..SMBS-1;
   SStage: 1..6;
+  WIdx: 0..WBS-1;
   Count: 0..MERGES;
 
   Mesi: enum { MI, MS, ME, MM };
@@ -51,6 +55,7 @@ type
     far: boolean;                       -- drain to a line of another set
     line: LineId;
     txn: boolean;
+    susp: boolean;                      -- suspended store
     peer: PeerOp;
     dv: Val;                            -- data read in S2
     dvalid: boolean;
@@ -67,6 +72,7 @@ type
     far: boolean;
     line: LineId;
     txn: boolean;
+    susp: boolean;
     dead: boolean;
     draining: boolean;
     stores: Count;
@@ -117,8 +123,8 @@ var
   snq: record valid: boolean; kind: SKind; line: LineId; op: PeerOp; end;
   halt: boolean;                        -- halt_q
   haltepoch: boolean;                   -- undefined while halt is clear
-  token: boolean;                       -- clean-before-write allocation token
   tendwait: boolean;                    -- ghost, a plain drain met W under a waiting TEND
+  suspwait: boolean;                    -- ghost, a suspended drain met W in this transaction
 
   -- M pipe and the fill buffer slot it installs from
   mop: MOp;
@@ -147,11 +153,20 @@ var
   smb: array[SIdx] of Entry;
   head: SIdx;
   send: SIdx;
-  stin: record valid: boolean; far: boolean; line: LineId; txn: boolean; end;
+  stin: record valid: boolean; far: boolean; line: LineId; txn: boolean; susp: boolean; end;
   farown: boolean;                      -- line of another set held in E or M
+  fardirty: boolean;                    -- that line is M
+  farw: boolean;                        -- that line is W
 
   mshr: array[MIdx] of Mshr;
-  wb: record valid: boolean; line: LineId; wc: boolean; keep: boolean; v: Val; end;
+  wb: array[WIdx] of record
+    valid: boolean;
+    far: boolean;
+    line: LineId;
+    wc: boolean;
+    keep: boolean;
+    v: Val;
+  end;
 
   -- L2 and the peer
   dir: array[LineId] of DirState;
@@ -241,8 +256,10 @@ begin
       if way[i].tag = l then Age(way[i].v); end;
     end;
   end;
-  if wb.valid then
-    if wb.line = l then Age(wb.v); end;
+  for i: WIdx do
+    if wb[i].valid & !wb[i].far then
+      if wb[i].line = l then Age(wb[i].v); end;
+    end;
   end;
   if fb.st != FB_FREE then
     if fb.line = l then Age(fb.v); end;
@@ -307,6 +324,15 @@ begin
       way[i].r := false;
       way[i].w := false;
     end;
+  end;
+  if farw then
+    if pulse = PU_ABORT then
+      farown := false;
+      fardirty := false;
+    else
+      fardirty := true;
+    end;
+    farw := false;
   end;
   for l: LineId do sig[l] := false; rs[l] := false; end;
   tx := false;
@@ -398,26 +424,112 @@ begin
   end;
 end;
 
--- A clean-before-write with the token counts as the line's writeback entry. The
+-- A clean-before-write with its reservation counts as the line's writeback entry. The
 -- miss CAM searches in C2 and probes wait at M0, both after S6 has filled the entry.
 function WbLine(l: LineId): boolean;
 begin
-  if wb.valid then
-    if wb.line = l then return true; end;
+  for i: WIdx do
+    if wb[i].valid & !wb[i].far then
+      if wb[i].line = l then return true; end;
+    end;
   end;
   for k: SStage do
-    if sp[k].valid & sp[k].token then
+    if sp[k].valid & sp[k].token & !sp[k].far then
       if sp[k].line = l then return true; end;
     end;
   end;
   return false;
 end;
 
+function WbFar(): boolean;
+begin
+  for i: WIdx do
+    if wb[i].valid & wb[i].far then return true; end;
+  end;
+  for k: SStage do
+    if sp[k].valid & sp[k].token & sp[k].far then return true; end;
+  end;
+  return false;
+end;
+
+function WbFree(): 0..WBS;
+var n: 0..WBS;
+begin
+  n := 0;
+  for i: WIdx do
+    if !wb[i].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Clean-before-write reservations, one for each drain from its S1 to its S6
+function Reserved(): 0..6;
+var n: 0..6;
+begin
+  n := 0;
+  for k: SStage do
+    if sp[k].valid & sp[k].token then n := n + 1; end;
+  end;
+  return n;
+end;
+
+procedure WbAlloc(l: LineId; wc: boolean; keep: boolean; v: Val);
+var done: boolean;
+begin
+  done := false;
+  for i: WIdx do
+    if !done & !wb[i].valid then
+      done := true;
+      wb[i].valid := true;
+      wb[i].far := false;
+      wb[i].line := l;
+      wb[i].wc := wc;
+      wb[i].keep := keep;
+      wb[i].v := v;
+    end;
+  end;
+  if !done then error "writeback entry taken with none free" end;
+end;
+
+-- A WriteClean of the line of another set carries no modelled value
+procedure WbAllocFar();
+var done: boolean;
+begin
+  done := false;
+  for i: WIdx do
+    if !done & !wb[i].valid then
+      done := true;
+      undefine wb[i];
+      wb[i].valid := true;
+      wb[i].far := true;
+      wb[i].wc := true;
+      wb[i].keep := false;
+    end;
+  end;
+  if !done then error "writeback entry taken with none free" end;
+end;
+
+-- The line of another set, on the effective state
+function FarOwned(): boolean;
+begin
+  return farown & !(farw & pulse = PU_ABORT);
+end;
+
+function FarW(): boolean;
+begin
+  return farown & farw & pulse = PU_NONE;
+end;
+
+function FarDirty(): boolean;
+begin
+  return farown & (fardirty | (farw & pulse = PU_COMMIT));
+end;
+
 function Quiet(): boolean;
 begin
   return !snq.valid & !mop.valid & fb.st = FB_FREE
        & !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid & !retire
-       & ltt.st != LT_PIPE & ltt.st != LT_WAIT & !wb.valid & !tend & !stin.valid
+       & ltt.st != LT_PIPE & ltt.st != LT_WAIT & WbFree() = WBS & !tend & !stin.valid
        & pulse = PU_NONE & (forall i: MIdx do !mshr[i].valid end)
        & (forall k: SStage do !sp[k].valid end) & (forall i: SIdx do !smb[i].valid end);
 end;
@@ -425,8 +537,11 @@ end;
 -- Obligations of the L2 that let a waiting pipe move on.
 function L2CanAct(): boolean;
 begin
-  if wb.valid then
-    if !sout[wb.line] & !gw[wb.line] then return true; end;
+  for i: WIdx do
+    if wb[i].valid then
+      if wb[i].far then return true; end;
+      if !sout[wb[i].line] & !gw[wb[i].line] then return true; end;
+    end;
   end;
   for i: MIdx do
     if mshr[i].valid then
@@ -463,8 +578,8 @@ begin
   for k: SStage do ClearS(k); end;
   halt := false;
   undefine haltepoch;
-  token := false;
   tendwait := false;
+  suspwait := false;
   undefine snq; snq.valid := false;
   undefine mop; mop.valid := false;
   installing := false;
@@ -479,8 +594,10 @@ begin
   send := 0;
   undefine stin; stin.valid := false;
   farown := true;
+  fardirty := false;
+  farw := false;
   for i: MIdx do undefine mshr[i]; mshr[i].valid := false; end;
-  undefine wb; wb.valid := false;
+  for i: WIdx do undefine wb[i]; wb[i].valid := false; end;
 end;
 
 -- Every transactional entry is dead from the cycle after the abort decision.
@@ -563,7 +680,7 @@ begin
       if smb[e].far & stin.far then same := true; end;
       if !smb[e].far & !stin.far then same := smb[e].line = stin.line; end;
       -- a store of a new transaction must not merge into a dead entry of the old one
-      same := same & smb[e].txn = stin.txn & !smb[e].dead & !smb[e].draining
+      same := same & smb[e].txn = stin.txn & smb[e].susp = stin.susp & !smb[e].dead & !smb[e].draining
               & !(offer & e = send) & smb[e].stores < MERGES;
     end;
     if same then
@@ -582,6 +699,7 @@ begin
       smb[e].far := stin.far;
       if !stin.far then smb[e].line := stin.line; end;
       smb[e].txn := stin.txn;
+      smb[e].susp := stin.susp;
       smb[e].dead := stin.txn & !EffTx();
       smb[e].draining := false;
       smb[e].stores := 1;
@@ -617,17 +735,13 @@ begin
   rewound := false;
   if sp[6].valid then
     progress := true;
-    if sp[6].token then
-      if sp[6].res = RS_CLEAN then
-        if wb.valid then error "buffer entry taken under a clean-before-write" end;
+    if sp[6].token & sp[6].res = RS_CLEAN then
+      if sp[6].far then
+        WbAllocFar();
+      else
         if sp[6].dv != V_CUR then error "clean-before-write carries old or speculative data" end;
-        wb.valid := true;
-        wb.line := sp[6].line;
-        wb.wc := true;
-        wb.keep := false;
-        wb.v := sp[6].dv;
+        WbAlloc(sp[6].line, true, false, sp[6].dv);
       end;
-      token := false;
     end;
 
     -- answers of a rewound epoch are ignored
@@ -673,7 +787,18 @@ begin
       e := sp[5].ent;
       if !smb[e].valid then error "a drain writes for a free entry" end;
       CheckOrder(e);
-      if !sp[5].far then
+      if sp[5].far then
+        if !FarOwned() then error "a drain writes a line it does not own" end;
+        if sp[5].txn then
+          if FarDirty() & !FarW() & sp[5].res != RS_CLEAN then
+            error "speculative write over a dirty line";
+          end;
+          farw := true;
+        else
+          if FarW() then error "plain store written into the write set" end;
+          fardirty := FARTXN;
+        end;
+      else
         hit := Find(sp[5].line);
         if hit = WAYS then error "a drain writes a line it does not hold" end;
         if EffSt(hit) != MM & EffSt(hit) != ME then error "a drain writes a line it does not own" end;
@@ -746,7 +871,7 @@ begin
     progress := true;
     if sp[2].kind = SK_DRAIN then
       Drop(2);
-      if sp[2].res = RS_CLEAN then
+      if sp[2].res = RS_CLEAN & !sp[2].far then
         hit := Find(sp[2].line);
         sp[2].dvalid := true;
         sp[2].dv := EffV(hit);
@@ -759,10 +884,14 @@ begin
           sp[2].dvalid := true;
           sp[2].dv := EffV(hit);
         end;
-      elsif wb.valid then
-        if wb.line = sp[2].line then
-          sp[2].dvalid := true;
-          sp[2].dv := wb.v;
+      else
+        for i: WIdx do
+          if wb[i].valid & !wb[i].far then
+            if wb[i].line = sp[2].line then
+              sp[2].dvalid := true;
+              sp[2].dv := wb[i].v;
+            end;
+          end;
         end;
       end;
     end;
@@ -777,7 +906,21 @@ begin
       elsif halt & haltepoch = sp[1].epoch then
         sp[1].res := RS_CANCELLED;
       elsif sp[1].far then
-        if farown then sp[1].res := RS_WRITE; else sp[1].res := RS_NOT_OWNED; end;
+        if !FarOwned() then
+          sp[1].res := RS_NOT_OWNED;
+        elsif !sp[1].txn & FarW() then
+          sp[1].res := RS_RETRY_W;
+          if sp[1].behind | sp[1].susp then abortnow := true; end;
+        elsif sp[1].txn & FarDirty() & !FarW() then
+          if WbFar() | WbFree() <= Reserved() then
+            sp[1].res := RS_RETRY;
+          else
+            sp[1].res := RS_CLEAN;
+            sp[1].token := true;
+          end;
+        else
+          sp[1].res := RS_WRITE;
+        end;
       else
         hit := Find(sp[1].line);
         if hit = WAYS then
@@ -785,20 +928,25 @@ begin
         elsif EffSt(hit) != ME & EffSt(hit) != MM then
           sp[1].res := RS_NOT_OWNED;
         elsif !sp[1].txn & EffW(hit) then
-          -- the live transactional entry behind would hold the TEND, and W would never clear
+          -- the live transactional entry behind would hold the TEND, and W would never clear.
+          -- A suspended store may not wait for the commit, which needs the core to resume first.
           sp[1].res := RS_RETRY_W;
-          if sp[1].behind then abortnow := true; end;
+          if sp[1].behind | sp[1].susp then abortnow := true; end;
         elsif sp[1].txn & EffSt(hit) = MM & !EffW(hit) then
-          if wb.valid | token then
+          if WbLine(sp[1].line) | WbFree() <= Reserved() then
             sp[1].res := RS_RETRY;
           else
             sp[1].res := RS_CLEAN;
             sp[1].token := true;
-            token := true;
           end;
         else
           sp[1].res := RS_WRITE;
         end;
+      end;
+
+      if sp[1].res = RS_RETRY_W & sp[1].susp then
+        if suspwait then error "a suspended store waits on the write set" end;
+        suspwait := true;
       end;
 
       if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
@@ -838,6 +986,7 @@ begin
     next.line := snq.line;
     next.peer := snq.op;
     next.txn := false;
+    next.susp := false;
     next.dvalid := false;
     next.token := false;
     undefine snq;
@@ -856,6 +1005,7 @@ begin
       next.far := smb[e].far;
       if !smb[e].far then next.line := smb[e].line; end;
       next.txn := smb[e].txn;
+      next.susp := smb[e].susp;
       next.dvalid := false;
       next.ent := e;
       next.epoch := false;
@@ -943,20 +1093,16 @@ begin
           progress := true;
           abortnow := true;
           mop.stage := 1;
-        elsif EffSt(m) = MM & (wb.valid | token) then
-          -- no buffer entry, or the last one is reserved by the token: release the set and retry from M0
+        elsif EffSt(m) = MM & (WbFree() = 0 | Reserved() > 0) then
+          -- no buffer entry, or a clean-before-write holds a reservation: release the set and retry from M0
           progress := true;
           mop.stage := 0;
         else
           progress := true;
           if EffR(m) then sig[way[m].tag] := true; end;
           if EffSt(m) = MM then
-            wb.valid := true;
-            wb.line := way[m].tag;
-            wb.wc := false;
-            wb.keep := EffR(m);
-            wb.v := EffV(m);
-            if wb.v != V_CUR then error "writeback of old or speculative data" end;
+            if EffV(m) != V_CUR then error "writeback of old or speculative data" end;
+            WbAlloc(way[m].tag, false, EffR(m), EffV(m));
           elsif !EffR(m) then
             -- no notice while the line's Upgrade is in flight: the grant settles the listing
             mi := FindMshr(way[m].tag);
@@ -1253,6 +1399,7 @@ begin
   end;
   if !tx then tend := false; end;
   if !tend | !EffTx() then tendwait := false; end;
+  if !tx then suspwait := false; end;
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -1274,9 +1421,11 @@ ruleset l: LineId; t: boolean do
   end;
 end;
 
-ruleset l: LineId; t: boolean do
+-- A suspended store is a plain store sent inside a transaction.
+ruleset l: LineId; t: boolean; u: boolean do
   rule "core store"
-    !stin.valid & (t -> (EffTx() & !tend)) & (!MIXED -> t = EffTx())
+    !stin.valid & (t -> (EffTx() & !tend)) & (u -> (SUSP & !t & EffTx() & !tend))
+    & (!MIXED -> (t | u) = EffTx())
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
@@ -1284,16 +1433,22 @@ ruleset l: LineId; t: boolean do
     stin.far := false;
     stin.line := l;
     stin.txn := t;
+    stin.susp := u;
   end;
 end;
 
-rule "core store to another set"
-  FAR & !stin.valid & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
-==>
-begin
-  stin.valid := true;
-  stin.far := true;
-  stin.txn := false;
+ruleset t: boolean; u: boolean do
+  rule "core store to another set"
+    FAR & !stin.valid & (t -> (FARTXN & EffTx() & !tend)) & (u -> (SUSP & !t & EffTx() & !tend))
+    & (!MIXED -> (t | u) = EffTx())
+    & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
+  ==>
+  begin
+    stin.valid := true;
+    stin.far := true;
+    stin.txn := t;
+    stin.susp := u;
+  end;
 end;
 
 ruleset l: LineId do
@@ -1377,11 +1532,21 @@ ruleset l: LineId; o: PeerOp do
 end;
 
 -- The line of another set is lost to a snoop of that set, and granted again.
+-- A snoop of a W line aborts, and the abort pulse then invalidates the line.
 rule "far line lost"
   farown & !(exists k: SStage do sp[k].valid & sp[k].far & k <= 5 end)
+  & !(farw & pulse = PU_ABORT)
 ==>
 begin
-  farown := false;
+  if farw & pulse = PU_NONE then
+    pulse := PU_ABORT;
+    tend := false;
+    AbortStores();
+  else
+    farown := false;
+    fardirty := false;
+    farw := false;
+  end;
 end;
 
 rule "far line granted"
@@ -1389,13 +1554,14 @@ rule "far line granted"
 ==>
 begin
   farown := true;
+  fardirty := false;
 end;
 
 ruleset i: MIdx; g: boolean do
   rule "L2 grant"
     mshr[i].valid & !mshr[i].granted & credits > 0
     & !sout[mshr[i].line] & !gw[mshr[i].line]
-    & !(wb.valid & wb.line = mshr[i].line)
+    & !(exists w: WIdx do wb[w].valid & !wb[w].far & wb[w].line = mshr[i].line end)
     & (g -> (mshr[i].kind != MK_RU & mshr[i].kind != MK_UPG))
     & (mshr[i].kind = MK_UPG -> dir[mshr[i].line] != DIR_S)
   ==>
@@ -1419,7 +1585,8 @@ end;
 ruleset i: MIdx do
   rule "L2 dataless Upgrade grant"
     mshr[i].valid & !mshr[i].granted & mshr[i].kind = MK_UPG & dir[mshr[i].line] = DIR_S
-    & !sout[mshr[i].line] & !gw[mshr[i].line] & !(wb.valid & wb.line = mshr[i].line)
+    & !sout[mshr[i].line] & !gw[mshr[i].line]
+    & !(exists w: WIdx do wb[w].valid & !wb[w].far & wb[w].line = mshr[i].line end)
   ==>
   begin
     mshr[i].granted := true;
@@ -1443,20 +1610,24 @@ ruleset i: MIdx do
   end;
 end;
 
-rule "L2 write"
-  wb.valid & !sout[wb.line] & !gw[wb.line]
-==>
-begin
-  -- taken only from the owner, otherwise dropped and still acknowledged
-  if dir[wb.line] = DIR_O then
-    mem[wb.line] := wb.v;
-    if !wb.wc then
-      if wb.v != V_CUR then error "writeback taken with an old value" end;
-      if wb.keep then dir[wb.line] := DIR_S; else dir[wb.line] := DIR_I; end;
+ruleset i: WIdx do
+  rule "L2 write"
+    wb[i].valid & (wb[i].far | (!sout[wb[i].line] & !gw[wb[i].line]))
+  ==>
+  begin
+    -- taken only from the owner, otherwise dropped and still acknowledged
+    if !wb[i].far then
+      if dir[wb[i].line] = DIR_O then
+        mem[wb[i].line] := wb[i].v;
+        if !wb[i].wc then
+          if wb[i].v != V_CUR then error "writeback taken with an old value" end;
+          if wb[i].keep then dir[wb[i].line] := DIR_S; else dir[wb[i].line] := DIR_I; end;
+        end;
+      end;
     end;
+    undefine wb[i];
+    wb[i].valid := false;
   end;
-  undefine wb;
-  wb.valid := false;
 end;
 
 -- PROPERTIES
@@ -1479,7 +1650,8 @@ invariant "the L2 copy is current when this L1 does not own the line"
 invariant "W lines are owned"
   forall i: Way do
     way[i].w -> (way[i].st = ME | way[i].st = MM)
-  end;
+  end
+  & (farw -> farown);
 
 invariant "prefetched lines stay outside the read set and the signature"
   forall i: Way do
@@ -1493,4 +1665,23 @@ invariant "a present line that hits the signature is in the read set"
 
 invariant "no transactional state outside a transaction"
   (!tx & pulse = PU_NONE) ->
-    ((forall i: Way do !way[i].r & !way[i].w end) & (forall l: LineId do !sig[l] end))
+    ((forall i: Way do !way[i].r & !way[i].w end) & (forall l: LineId do !sig[l] end) & !farw)
+
+-- COVERS
+-- Each cover holds at once in a cut that leaves its case out, and must be reached otherwise
+function SuspOnW(): boolean;
+begin
+  for k: 2..6 do
+    if sp[k].valid & sp[k].kind = SK_DRAIN then
+      if sp[k].susp & sp[k].res = RS_RETRY_W then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+cover "two clean-before-writes hold reservations"
+  !FAR | !FARTXN | WBS < 2 | Reserved() = 2;
+
+cover "a suspended drain meets a W line"
+  !SUSP | SuspOnW();
+
