@@ -397,9 +397,8 @@ module tn_tb_store_tests
     `T.sweep(shared_lines);
   endtask
 
-  // Transactional stores, each to another row, into 256 lines held in E. Every
-  // transactional drain may need both rows, so the target is one store per two
-  // cycles.
+  // Transactional stores, each to another row, into 256 lines held in E, so
+  // that no drain is a clean-before-write. The target is the port rate.
   task automatic test_bw_txn();
     line_addr_t lines[$];
     logic [PaW-1:0] addrs[$];
@@ -414,7 +413,7 @@ module tn_tb_store_tests
                                                      mesi_name(`L2.dut_of(lines[i]))));
     for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
     `TX.tbegin();
-    stream("store_bw_txn", addrs, 2, 1);
+    stream("store_bw_txn", addrs, 1, 1);
     `TX.tend(rsp);
     check(rsp.kind == TRSP_COMMIT, $sformatf("the transaction answered %s %s", rsp.kind.name(), rsp.cause.name()));
     expose(lines, 53300);

@@ -51,13 +51,14 @@ module tn_tag
     output logic         cap_req_o,
 
     // WRITEBACK BUFFER
-    output clean_t      clean_o,
-    output line_query_t wb_s_query_o,
-    input  logic        wb_s_hit_i,
-    output line_query_t wb_m_query_o,
-    input  logic        wb_m_hit_i,
-    input  logic        wb_free_i,
-    input  logic        ntc_free_i,
+    output clean_t                clean_o,
+    output line_query_t           wb_s_query_o,
+    input  logic                  wb_s_hit_i,
+    output line_query_t           wb_m_query_o,
+    input  logic                  wb_m_hit_i,
+    input  logic                  wb_free_i,
+    input  logic        [WbIdW:0] wb_free_count_i,
+    input  logic                  ntc_free_i,
 
     // DATA ARRAY
     output prd_req_t [1:0] prd_req_o,
@@ -327,22 +328,23 @@ module tn_tag
   // ===========================================================================
   // WRITEBACK ALLOCATION TOKEN
   // ===========================================================================
-  // Only one reservation is in flight, from the check of a free writeback or
-  // notice entry to clean_o or evict_o. A free entry seen at the check is then
-  // still free at the allocation, and tn_wb never gets clean_o and evict_o in
-  // one cycle.
+  // The M pipe holds the token from the check of a free writeback or notice
+  // entry to evict_o. It takes it only while no clean-before-write holds a
+  // reservation, and the S pipe reserves none while the token is held, so a
+  // free entry seen at either check is still free at the allocation, and
+  // tn_wb never gets clean_o and evict_o in one cycle.
   logic token_q;
   logic s_token_take;
-  logic s_token_release;
+  logic s_reserved;
   logic m_token_take;
   logic m_token_release;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= 1'b0;
-    end else if (s_token_take || m_token_take) begin
+    end else if (m_token_take) begin
       token_q <= 1'b1;
-    end else if (s_token_release || m_token_release) begin
+    end else if (m_token_release) begin
       token_q <= 1'b0;
     end
   end
@@ -361,6 +363,7 @@ module tn_tag
   logic                        m0_mark;
   set_t                        m0_mark_set;
   logic                        s_drain_abort;
+  logic                        s_drain_abort_susp;
   logic                        ev_snp_shared;
   logic                        ev_snp_inv_peer;
   logic                        ev_snp_inv_evict;
@@ -390,6 +393,7 @@ module tn_tag
       .drain_done_o      (drain_done_o),
       .drain_halt_o      (drain_halt_o),
       .drain_abort_o     (s_drain_abort),
+      .drain_abort_susp_o(s_drain_abort_susp),
       .m0_mark_i         (m0_mark),
       .m0_mark_set_i     (m0_mark_set),
       .scrub_req_i       (scrub_req_i),
@@ -414,10 +418,10 @@ module tn_tag
       .clean_o           (clean_o),
       .wb_s_query_o      (wb_s_query_o),
       .wb_s_hit_i        (wb_s_hit_i),
-      .wb_free_i         (wb_free_i),
+      .wb_free_count_i   (wb_free_count_i),
       .token_busy_i      (token_q),
       .token_take_o      (s_token_take),
-      .token_release_o   (s_token_release),
+      .reserved_o        (s_reserved),
       .prd_req_o         (prd_req_o[0]),
       .prd_rsp_i         (prd_rsp_i[0]),
       .dwr_req_o         (dwr_req_o[0]),
@@ -466,7 +470,7 @@ module tn_tag
       .wb_m_hit_i       (wb_m_hit_i),
       .wb_free_i        (wb_free_i),
       .ntc_free_i       (ntc_free_i),
-      .token_busy_i     (token_q || s_token_take),
+      .token_busy_i     (token_q || s_token_take || s_reserved),
       .token_take_o     (m_token_take),
       .token_release_o  (m_token_release),
       .prd_req_o        (prd_req_o[1]),
@@ -574,11 +578,12 @@ module tn_tag
   assign m_ue_txn = m_ue && txn_i.active && (m_ue_r || m_ue_w);
 
   // A read-set or write-set line that lost its tag can no longer be checked by snoops. A plain
-  // drain into the write set with transactional stores behind it aborts as a peer's write would.
+  // drain into the write set with transactional stores behind it, or a suspended one, aborts as
+  // a peer's write would.
   always_comb begin
     abort_o.valid = txn_lost || s_ue_txn || m_ue_txn || s_drain_abort;
     abort_o.cause = s_drain_abort ? CAUSE_CONFLICT : CAUSE_UNCORR;
-    abort_o.susp  = 1'b0;
+    abort_o.susp  = s_drain_abort_susp;
   end
 
   // Loads that read a line before its poison see it only when issued again
@@ -651,6 +656,7 @@ module tn_tag
   // ASSERTIONS
   `TN_ASSERT_NEVER(CleanWithEvict, clean_o.valid && evict_o.valid)
   `TN_ASSERT_NEVER(TokenOverlap, (s_token_take || m_token_take) && token_q)
+  `TN_ASSERT_NEVER(TokenUnderReservation, m_token_take && s_reserved)
   `TN_ASSERT_NEVER(SameSetInBothPipes, s_valid[1] && m_valid[1] && s_set[1] == m_set[1])
   `TN_ASSERT_NEVER(
       SameBankRead,

@@ -17,6 +17,7 @@ module tn_tag_spipe
     output s_drain_done_t drain_done_o,
     output drain_halt_t   drain_halt_o,
     output logic          drain_abort_o,
+    output logic          drain_abort_susp_o,
     input  logic          m0_mark_i,
     input  set_t          m0_mark_set_i,
     input  scrub_req_t    scrub_req_i,
@@ -46,13 +47,13 @@ module tn_tag_spipe
     output s_snp_check_t snp_check_o,
 
     // WRITEBACK BUFFER
-    output clean_t      clean_o,
-    output line_query_t wb_s_query_o,
-    input  logic        wb_s_hit_i,
-    input  logic        wb_free_i,
-    input  logic        token_busy_i,
-    output logic        token_take_o,
-    output logic        token_release_o,
+    output clean_t                clean_o,
+    output line_query_t           wb_s_query_o,
+    input  logic                  wb_s_hit_i,
+    input  logic        [WbIdW:0] wb_free_count_i,
+    input  logic                  token_busy_i,     // held by the M pipe
+    output logic                  token_take_o,     // a clean-before-write reserves an entry
+    output logic                  reserved_o,       // a drain in S2 to S6 holds a reservation
 
     // DATA ARRAY
     output prd_req_t prd_req_o,
@@ -108,6 +109,7 @@ module tn_tag_spipe
     logic                 evict;
     logic [SmbIdW-1:0]    smb;
     logic                 txn;
+    logic                 susp;     // suspended store
     logic                 behind;   // drain with a live transactional entry behind it
     logic                 epoch;
     logic [BeatBytes-1:0] mask;
@@ -115,7 +117,7 @@ module tn_tag_spipe
     logic                 hit;
     logic                 act;      // the op goes on to read or write the line
     logic                 clean;
-    logic                 token;
+    logic                 token;    // holds a writeback entry reservation
     logic                 drop;
     logic                 rd0;      // row read in S2, own half (row 0 for a snoop)
     logic                 rd1;      // row read in S3, the other half
@@ -147,10 +149,6 @@ module tn_tag_spipe
     return op.kind != SOP_DRAIN || op.txn || partial_mask(op.mask);
   endfunction
 
-  function automatic logic may_rd1(sop_t op);
-    return op.kind == SOP_SNOOP || (op.kind == SOP_DRAIN && op.txn);
-  endfunction
-
   // Last stage in which the op still writes state or data
   function automatic int unsigned last_write(sop_t op);
     return (op.kind == SOP_SNOOP) ? 2 : 5;
@@ -177,6 +175,7 @@ module tn_tag_spipe
   logic                    ok_snp;
   logic                    ok_scrub;
   logic                    ok_drain;
+  logic                    s1_rd1;
   sop_t                    s0;
 
   function automatic sop_t snoop_op(s_snp_req_t req);
@@ -212,15 +211,16 @@ module tn_tag_spipe
     cand_drain.half  = drain_req_i.half;
     cand_drain.smb   = drain_req_i.smb;
     cand_drain.txn   = drain_req_i.txn;
+    cand_drain.susp  = drain_req_i.susp;
     cand_drain.behind = drain_req_i.txn_behind;
     cand_drain.epoch = drain_req_i.epoch;
     cand_drain.mask  = drain_req_i.mask;
     cand_drain.data  = drain_req_i.data;
   end
 
-  function automatic logic s0_free(sop_t cand, sop_t [6:1] stages, logic [NumMStages-1:0] m_valid,
-                                   set_t [NumMStages-1:0] m_set, logic [NumMStages-1:0] m_data,
-                                   logic rep_go);
+  function automatic logic s0_free(sop_t cand, sop_t [6:1] stages, logic ahead_rd1,
+                                   logic [NumMStages-1:0] m_valid, set_t [NumMStages-1:0] m_set,
+                                   logic [NumMStages-1:0] m_data, logic rep_go);
     set_t set;
     logic free;
     set  = line_set(cand.line);
@@ -239,19 +239,20 @@ module tn_tag_spipe
       end
     end
     // An S3 read of the op ahead blocks an S2 read, one S pipe row read per cycle
-    if (stages[1].valid && may_rd1(stages[1]) && may_rd0(cand)) begin
+    if (ahead_rd1 && may_rd0(cand)) begin
       free = 1'b0;
     end
     return free;
   endfunction
 
   always_comb begin
-    ok_rpl = s0_free(cand_rpl, stage, m_valid_i, m_set_i, m_data_i, rep_go_i);
-    ok_snp = s0_free(cand_snp, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl;
-    ok_scrub = s0_free(cand_scrub, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
-        !ok_snp && !(m0_mark_i && m0_mark_set_i == line_set(cand_scrub.line));
-    ok_drain = s0_free(cand_drain, stage, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl &&
-        !ok_snp && !ok_scrub && !(m0_mark_i && m0_mark_set_i == line_set(cand_drain.line));
+    ok_rpl = s0_free(cand_rpl, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i);
+    ok_snp = s0_free(cand_snp, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl;
+    ok_scrub = s0_free(cand_scrub, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) &&
+        !ok_rpl && !ok_snp && !(m0_mark_i && m0_mark_set_i == line_set(cand_scrub.line));
+    ok_drain = s0_free(cand_drain, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) &&
+        !ok_rpl && !ok_snp && !ok_scrub &&
+        !(m0_mark_i && m0_mark_set_i == line_set(cand_drain.line));
 
     s0 = '0;
     if (ok_rpl) begin
@@ -405,10 +406,26 @@ module tn_tag_spipe
 
   assign drain_halt_o = halt_q;
 
+  // Reservations held in S2 to S6. S6 still counts, because its clean_o takes the entry at
+  // the end of this cycle and wb_free_count_i has not yet dropped.
+  logic [WbIdW:0] held;
+
   always_comb begin
-    s2_d          = s1_q;
-    s2_d.hit      = s1_hit;
-    drain_abort_o = 1'b0;
+    held = '0;
+    for (int unsigned k = 2; k <= 6; k++) begin
+      if (stage[k].valid && stage[k].token) begin
+        held = held + 1'b1;
+      end
+    end
+  end
+
+  assign reserved_o = held != '0;
+
+  always_comb begin
+    s2_d               = s1_q;
+    s2_d.hit           = s1_hit;
+    drain_abort_o      = 1'b0;
+    drain_abort_susp_o = 1'b0;
     s2_d.way     = (s1_q.kind == SOP_SCRUB) ? s1_q.way : s1_hit_way;
     s2_d.state   = s1_state;
     s2_d.act     = 1'b0;
@@ -441,11 +458,13 @@ module tn_tag_spipe
           s2_d.result = DRAIN_NOT_OWNED;
         end else if (s1_state.w && !s1_q.txn) begin
           // A plain store never lands on speculative data, so it waits for the commit or abort.
-          // With transactional entries behind it the commit cannot come, so it aborts instead.
-          s2_d.result   = DRAIN_RETRY;
-          drain_abort_o = s1_q.valid && s1_q.behind && txn_i.active;
+          // With transactional entries behind it the commit cannot come, and a suspended store
+          // cannot wait for a TEND that needs a resume first, so both abort instead.
+          s2_d.result        = DRAIN_RETRY;
+          drain_abort_o      = s1_q.valid && (s1_q.behind || s1_q.susp) && txn_i.active;
+          drain_abort_susp_o = s1_q.valid && s1_q.susp && txn_i.active;
         end else if (s1_q.txn && s1_state.mesi == MESI_M && !s1_state.w) begin
-          if (!wb_s_hit_i && wb_free_i && !token_busy_i) begin
+          if (!wb_s_hit_i && !token_busy_i && wb_free_count_i > held) begin
             s2_d.act     = 1'b1;
             s2_d.clean   = 1'b1;
             s2_d.token   = 1'b1;
@@ -465,6 +484,10 @@ module tn_tag_spipe
       end
     endcase
   end
+
+  // The S0 row-read rule takes the drain's own decision, so only a clean-before-write holds
+  // back the op behind it. Snoops decide their reads in S2 and always count.
+  assign s1_rd1 = s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_q.kind == SOP_DRAIN && s2_d.rd1));
 
   // ===========================================================================
   // S2: ABORT VIEW, SNOOP ACTION, ROW READS
@@ -648,8 +671,6 @@ module tn_tag_spipe
     clean_o.data   = s6_line_data;
   end
 
-  assign token_release_o = s6_q.valid && s6_q.token;
-
   // A double-bit error marks a line that stays present
   assign poison_o.valid  = s6_q.valid && s6_q.keep && s6_ue;
   assign poison_o.set    = line_set(s6_q.line);
@@ -742,6 +763,12 @@ module tn_tag_spipe
       CommitUnderTxnDrain,
       txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
   `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
+  `TN_ASSERT_NEVER(ReservedBeyondFree, token_take_o && wb_free_count_i <= held)
+  `TN_ASSERT_NEVER(SuspendedDrainOnWriteSet,
+                   s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.w)
+  `TN_ASSERT(SuspendedDrainAborts,
+             s1_drain && s1_q.susp && !s1_q.txn && s1_state.w && txn_i.active
+             && s2_d.result == DRAIN_RETRY && !s1_perr_any |-> drain_abort_o && drain_abort_susp_o)
   `TN_ASSERT_NEVER(CancelledTakesToken, s1_cancel && (token_take_o || s2_d.act || s2_d.rd0))
   `TN_ASSERT_NEVER(CancelledWrites,
                    s5_write && s5_q.kind == SOP_DRAIN && s5_q.result == DRAIN_CANCELLED)
@@ -762,6 +789,12 @@ module tn_tag_spipe
   `TN_COVER(InstallMarkHolds, drain_req_i.valid && m0_mark_i
             && m0_mark_set_i == line_set(drain_req_i.line))
   `TN_COVER(DrainWriteSetAbort, drain_abort_o)
+  `TN_COVER(SuspendedDrainAbort, drain_abort_susp_o)
+  `TN_COVER(SuspendedDrainReadSet,
+            s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.r && txn_i.active)
+  `TN_COVER(CleansInFlight, token_take_o && held != '0)
+  `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
+            && s2_q.txn && s2_q.act)
   `TN_COVER(SnoopReplayed, rpl_push)
 
 endmodule

@@ -151,6 +151,7 @@ module tn_l1d
   line_query_t                                 wb_m_query;
   logic                                        wb_m_hit;
   logic                                        wb_free;
+  logic        [                    WbIdW:0]   wb_free_count;
   logic                                        ntc_free;
   logic            [    NtcIdW-1:0]            ntc_next_id;
   line_query_t     [           2:0]            wb_srch;
@@ -345,6 +346,7 @@ module tn_l1d
       .wb_m_query_o     (wb_m_query),
       .wb_m_hit_i       (wb_m_hit),
       .wb_free_i        (wb_free),
+      .wb_free_count_i  (wb_free_count),
       .ntc_free_i       (ntc_free),
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
@@ -481,6 +483,7 @@ module tn_l1d
       .evict_upgrade_i(evict_upgrade),
       .clean_i        (clean),
       .wb_free_o      (wb_free),
+      .wb_free_count_o(wb_free_count),
       .ntc_free_o     (ntc_free),
       .ntc_next_id_o  (ntc_next_id),
       .s_query_i      (wb_s_query),

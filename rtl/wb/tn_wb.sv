@@ -12,6 +12,7 @@ module tn_wb
     input  logic                evict_upgrade_i,  // the victim's line has an Upgrade in flight
     input  clean_t              clean_i,
     output logic                wb_free_o,
+    output logic   [   WbIdW:0] wb_free_count_o,
     output logic                ntc_free_o,
     output logic   [NtcIdW-1:0] ntc_next_id_o,
 
@@ -103,7 +104,14 @@ module tn_wb
     end
   end
 
-  assign wb_free_o     = !(&wb_valid_q);
+  assign wb_free_o = !(&wb_valid_q);
+
+  always_comb begin
+    wb_free_count_o = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      wb_free_count_o = wb_free_count_o + (WbIdW + 1)'(!wb_valid_q[i]);
+    end
+  end
   assign ntc_free_o    = !(&ntc_valid_q);
   assign ntc_next_id_o = ntc_slot;
 
