@@ -281,9 +281,9 @@ test                          covers                                            
                               lines in sets 64 to 127 (figure against 1, two cycles off per
                               snoop)
 ``store_bw_mixed_1002``       ``store_bw_mixed`` at seed 1002                                 passes: 1.041
-``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 0.505
-                              lines held in E, then a commit (figure against 1 per 2 cycles)
-``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.118
+``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 1.000
+                              lines held in E, then a commit (figure against 1)
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.169
                               each with a WriteClean, then a commit (figure against 1 per 9
                               cycles)
 ``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
@@ -825,6 +825,9 @@ The properties are:
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
+  A suspended drain never writes a W line (``SuspendedWriteSet``), and no
+  ``clean_o`` or dirty ``evict_o`` leaves while tn_wb has no free entry
+  (``WritebackFullTake``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
@@ -860,7 +863,7 @@ tn_conflict  smtbmc yices      unbounded (induction)              11 s
 tn_txn       abc pdr           unbounded                          2 s
 tn_wb        abc pdr           unbounded, 2 entries               8 s
 tn_fabric    abc pdr           unbounded                          16 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s (69 s)
 tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
 tn_mshr      abc bmc3          bounded, 8 cycles                  16 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                53 s
@@ -869,11 +872,15 @@ tn_lsu_smb   abc pdr           unbounded, 4 entries               108 s
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
 given under Running (108 s in all, with the jobs in parallel), cover task
-included. Every job except tn_fabric also has a cover task, and a cover
+included. The figure in parentheses is from a later run of that job alone
+(``make formal FORMAL_PROOFS=tn_tag JOBS=1``) with the two tn_tag properties
+added since. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
-dirty eviction, a clean copy and a drain into a W line (tn_tag), a slot freed
+dirty eviction, a clean copy, a drain into a W line, an abort raised by a
+suspended drain, a suspended drain into an R line and two clean-before-writes
+in flight (tn_tag), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), and a rewind with
@@ -891,7 +898,9 @@ The assumptions are:
   ``active`` is high. Every register starts from its reset value except the
   line state and pseudo-LRU bits, which start from any value, so that an
   eviction from a full set falls within the depth. The tag copies start from
-  any value.
+  any value. No drain carries both ``txn`` and ``susp``, and the free count of
+  the writeback buffer stays within its depth, matches ``wb_free_i``, and
+  falls only by the entry that tn_tag took in the cycle before.
 * tn_txn and tn_conflict take any input after reset.
 * tn_lsu_smb sees a model of the S pipe instead of tn_tag: a queue of up to
   seven drains taken, answered in the order taken. An answer may be any result
