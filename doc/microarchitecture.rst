@@ -467,7 +467,10 @@ in S3. The rule keeps a candidate that may read a row in S2 (a snoop, a scrub,
 a transactional drain, or a drain with a partial word) out of S0 while the
 operation in S1 is a snoop, or a drain that S1 decides in the same cycle to be
 a clean-before-write. The drain's side of the rule is therefore exact, and
-only clean-before-writes slow the drains behind them.
+only clean-before-writes slow the drains behind them. The S0 grant waits on
+that S1 decision in the same cycle, so the path from the S1 registers through
+the tag compare, the S0 grant and M0's set interlock to the signature index
+is among the latest of the block.
 
 * Stores into one row merge into the youngest entry. A new entry is taken
   only when the youngest has been offered, so the row uses about three
