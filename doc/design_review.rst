@@ -161,6 +161,25 @@ cancelled answer of the old epoch still in the pipe, the same-set wait with
 drains to two rows of one set, and the order in which stores reach loads of
 this core, snoop data and writebacks.
 
+The drain rates were recomputed from the rules of release 1.0 and agreed with
+its drain rate notes: one store a cycle into one row, seven cycles for eight
+stores to consecutive addresses (eight when transactional), one a cycle for
+plain stores to rows of other sets and one per two cycles for transactional
+ones, one per six cycles for entries alternating between two rows of one set,
+and one clean-before-write per nine cycles. The row-read rule of S0 and the
+reservation of writeback entries were changed after that release, and the
+drain rate notes give the rates of the current rules.
+
+Suspend and resume
+------------------
+
+The rules for suspend and resume were reviewed before their RTL, by one
+reviewer who had the requirements, the plan and the interface and
+microarchitecture notes of the released block. Five faults were shown, and the
+plan and the specification were fixed as below. SU-3 was already fixed in the
+released design, so it needed only a test.
+
+=====  ================================================  ========  ====================================================  ==========================
 id     failing case                                      severity  fix                                                   covered by
 =====  ================================================  ========  ====================================================  ==========================
 SU-1   TBEGIN, a transactional store to X, TEND, then a  high      Loads and stores carry ``susp``, and loads            ``susp_su1_load``,
@@ -192,23 +211,3 @@ SU-5   TSUSPEND, then a snoop abort. A core that         high      The abort ack
        never sends TRESUME, so the flag stayed set and             that acts on the abort at TRESUME sends it before
        every later TBEGIN was illegal until reset.                 the acknowledgement.
 =====  ================================================  ========  ====================================================  ==========================
-=======
-The drain rates were recomputed from the rules of release 1.0 and agreed with
-its drain rate notes: one store a cycle into one row, seven cycles for eight
-stores to consecutive addresses (eight when transactional), one a cycle for
-plain stores to rows of other sets and one per two cycles for transactional
-ones, one per six cycles for entries alternating between two rows of one set,
-and one clean-before-write per nine cycles. The row-read rule of S0 and the
-reservation of writeback entries were changed after that release, and the
-drain rate notes give the rates of the current rules.
-
-Suspend and resume
-------------------
-
-The rules for suspend and resume were reviewed before their RTL, by one
-reviewer who had the requirements, the plan and the interface and
-microarchitecture notes of the released block. Five faults were shown, and the
-plan and the specification were fixed as below. SU-3 was already fixed in the
-released design, so it needed only a test.
-
-=====  ================================================  ========  ====================================================  ===================
