@@ -211,3 +211,54 @@ SU-5   TSUSPEND, then a snoop abort. A core that         high      The abort ack
        never sends TRESUME, so the flag stayed set and             that acts on the abort at TRESUME sends it before
        every later TBEGIN was illegal until reset.                 the acknowledgement.
 =====  ================================================  ========  ====================================================  ==========================
+
+Drain rate and reservations
+---------------------------
+
+The row-read rule of S0, the reservation of writeback entries by several
+clean-before-writes at once and the suspended drain were reviewed from the
+microarchitecture and interface notes before their RTL, by one reviewer who
+had no part in them and read no RTL. Two faults and two gaps in the notes were
+shown.
+
+=====  ==============================================  ========  ==================================================  ============================
+id     failing case                                    severity  fix                                                 covered by
+=====  ==============================================  ========  ==================================================  ============================
+DW-1   One writeback entry is free. A                  high      M2 wins the token in that cycle and the drain       ``store_clean_token``,
+       clean-before-write of X reserves it in S1 in              answers RETRY. The M pipe holds the token from M2   ``make formal`` (tn_tag:
+       the cycle that M2 takes the token for a dirty             to its ``evict_o``, and S1 reserves nothing while   ``token_order``,
+       victim of another set, because a drain in S1              the token is held or taken. tn_wb's free count      ``writeback_full_take``)
+       held nothing yet. The victim takes the last               takes an allocation from the next cycle on.
+       entry, the WriteClean of X finds none, and an
+       abort loses X's data from before TBEGIN.
+DW-2   In a transaction, a transactional store sets W  high      A plain drain on a W line also aborts (conflict)    ``susp_plain_before_fence``
+       on X, then a plain store to X, then TSUSPEND,             while the suspended flag of tn_txn is set, and is
+       a suspended store and a fence on                          then written. The flag is registered, so S1 gains
+       ``st_idle_o``. The plain drain meets W with no            no path.
+       transactional entry behind it and retries
+       until a commit that can come only after the
+       fence.
+DW-3   The decision order of S1 and the answer table   low       The order and the table now name the writeback      ``store_clean_second``
+       named only a missing entry to reserve as the              entry of the line and the M pipe's token as well.
+       reason a clean-before-write retries. Read that            The design already retried in both cases.
+       way, a second transaction's first store to X
+       while the WriteClean of the first is
+       unacknowledged would send a second WriteClean
+       of X.
+DW-4   The counter of aborts raised by suspended       low       registers.rst defines ``EV_ABT_SUSP``: one per      ``susp_su2_store``,
+       accesses was not defined, nor how an abort is             abort decided in a cycle in which a suspended       ``susp_bad_access``
+       counted when a suspended drain and a snoop                access raised a cause, whichever cause the abort
+       raise conflicts in one cycle.                             reports.
+=====  ==============================================  ========  ==================================================  ============================
+
+The reviewer also worked these cases through and found no fault: a burst of
+eight clean-before-writes into an idle buffer (all eight reserve, the ninth
+retries), the stated drain rates, every S1 operation against every S0
+candidate under the row-read rule, an abort with three reservations in S2 to
+S6, a snoop of a line whose clean-before-write is in flight, a full buffer
+with every free entry reserved, a suspended drain behind a transactional
+entry of its line, an abort pulse pending at a suspended drain's S1, a
+suspended drain and a snoop on one line in either order, a suspended drain to
+an R line, and a reset in mid-drain. The reviewer could not show that the
+longer S0 decision, which now waits on the S1 decision, misses the clock, and
+asked that synthesis report it.
