@@ -37,9 +37,9 @@ Message model
 Each L1 holds, per line, its MESI state, R, W, P, the value, one MSHR
 (ReadShared, prefetch, ReadUnique, Upgrade), one writeback buffer entry, the
 victim-notice wait and its REQ slot. It has one load and one store in flight,
-a transaction flag and the signature. The core runs plain and transactional
-loads and stores, wrong-path loads (executed, then squashed), retires,
-prefetches, TBEGIN, TEND and TABORT. Evictions happen as victims of a fill of
+a transaction flag, the suspended flag and the signature. The core runs plain,
+transactional and suspended loads and stores, wrong-path loads (executed, then
+squashed), retires, prefetches, TBEGIN, TEND, TABORT, TSUSPEND and TRESUME. Evictions happen as victims of a fill of
 the other modelled line, or of a fill outside the model, and cover clean,
 dirty, R (clean and dirty) and W lines (capacity abort first).
 
@@ -52,6 +52,37 @@ SnpInvalid with the eviction reason to every listed L1.
 SNP, RSP, RDAT and SRSP are in-order queues of four entries per L1 (overflow is
 an error). Any message that the receiving state does not expect is an error.
 
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+TSUSPEND sets the suspended flag inside a transaction, and TRESUME or an abort
+clears it. TEND waits while the flag is set. While it is set, the core issues
+only suspended loads and stores, and a store issued before the TSUSPEND may
+still be in the store slot. A suspended access is a plain access with these
+rules on top, as long as the transaction is active:
+
+- A suspended load that hits a W line, or whose line has the live
+  transactional store in the slot, replays. Without ``nonspec`` nothing
+  changes, so only the ``nonspec`` issue is a rule, and it aborts the
+  transaction. Any other suspended load runs as a plain load and never sets R.
+- A suspended store whose drain finds its line W aborts the transaction
+  first. The store stays in its slot, asks for the line again and writes it as
+  it was before the transaction.
+- A suspended store to an R line writes without an abort, and R stays.
+- A suspended store never holds back TEND, so it may drain after the commit.
+
+The flag only decides which accesses the core issues and that TEND waits. The
+cache takes every rule from the access's own flags, and the rules above end
+with the transaction, so the model clears the flag at the abort instead of at
+its acknowledgement. A state with the flag still set after an abort has the
+same moves as one with it clear, except TBEGIN.
+
+The store slot carries no suspended flag. A plain store from before TBEGIN
+holds the only slot until it is written, so it never meets a W line, and a
+store without the transactional flag that finds its line W is suspended. For
+the same reason a suspended load that waits for a fill is an ordinary plain
+entry.
+
 Properties:
 
 - at most one L1 holds a line in E or M, and then no other L1 holds it;
@@ -59,7 +90,14 @@ Properties:
 - an L2 owner excludes every other listing;
 - every copy with W clear holds the current value;
 - the L2 copy is current whenever no L1 owns the line;
-- a plain load returns the current value (hit and replay);
+- a plain or suspended load returns the current value (hit and replay);
+- strong isolation: a value written by a transaction stays in that
+  transaction's own W lines until the commit. It is never held by another L1,
+  the L2, a writeback entry, a message or a load entry, and a suspended load of
+  the same core never returns it;
+- every present R line was read by a retired transactional load or hits the
+  signature, so suspended loads never set R;
+- the suspended flag is set only inside a transaction;
 - snoop data, writebacks and clean-before-write data are never speculative,
   and data that the L2 takes is current;
 - a transactional load retires a current value, and no write by anyone else is

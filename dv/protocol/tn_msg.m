@@ -115,7 +115,8 @@ type
     rsp: RspQueue;
     rdat: RdatQueue;
     srsp: SrspQueue;
-    tx: boolean;
+    tx: boolean;                        -- transaction active and not aborting
+    susp: boolean;                      -- suspended flag
     sig: array[Line] of boolean;        -- exact set at this size
     rs: array[Line] of boolean;         -- retired reads of the transaction, ghost
     ld: LoadEntry;
@@ -345,6 +346,7 @@ begin
     cpu[c].rs[l] := false;
   end;
   cpu[c].tx := false;
+  cpu[c].susp := false;
   if cpu[c].ld.valid then
     if cpu[c].ld.txn then ClearLoad(c); end;
   end;
@@ -430,6 +432,7 @@ begin
         cpu[c].ld.ph := LD_EXEC;
         cpu[c].ld.v := v;
       else
+        if v = V_SPEC then error "plain or suspended load replay returned transactional data" end;
         if v != V_CUR then error "plain load replay returned a stale value" end;
         ClearLoad(c);
       end;
@@ -440,6 +443,28 @@ begin
   cpu[c].mshr[l].installed := true;
   cpu[c].mshr[l].keep := false;
   cpu[c].mshr[l].hasvic := false;
+end;
+
+-- A suspended load meets the running transaction's data on a W line or on a
+-- live transactional store to its line.
+function MeetsTxnData(c: Cpu; l: Line): boolean;
+begin
+  if !cpu[c].tx then return false; end;
+  if cpu[c].line[l].st != MI & cpu[c].line[l].w then return true; end;
+  if cpu[c].sq.valid then
+    if cpu[c].sq.txn & cpu[c].sq.line = l then return true; end;
+  end;
+  return false;
+end;
+
+procedure IssueStore(c: Cpu; l: Line; txn: boolean);
+begin
+  cpu[c].sq.valid := true;
+  cpu[c].sq.line := l;
+  cpu[c].sq.txn := txn;
+  if (cpu[c].line[l].st = MI | cpu[c].line[l].st = MS) & !cpu[c].mshr[l].valid then
+    if cpu[c].line[l].st = MS then AllocMshr(c, l, MK_UPG); else AllocMshr(c, l, MK_RU); end;
+  end;
 end;
 
 -- L2 HELPERS
@@ -511,6 +536,7 @@ begin
     cpu[c].rdat.n := 0;
     cpu[c].srsp.n := 0;
     cpu[c].tx := false;
+    cpu[c].susp := false;
     ClearLoad(c);
     ClearStore(c);
   end;
@@ -526,7 +552,7 @@ end;
 ruleset c: Cpu; l: Line do
 
   rule "load"
-    !cpu[c].ld.valid & !(cpu[c].sq.valid & cpu[c].sq.line = l)
+    !cpu[c].susp & !cpu[c].ld.valid & !(cpu[c].sq.valid & cpu[c].sq.line = l)
   ==>
   begin
     if cpu[c].line[l].st != MI then
@@ -555,16 +581,54 @@ ruleset c: Cpu; l: Line do
     end;
   end;
 
-  rule "store"
-    !cpu[c].sq.valid & !(cpu[c].ld.valid & cpu[c].ld.line = l)
+  -- A suspended load runs as a plain load, but one that meets the
+  -- transaction's data replays (next rule). Its value is checked where it
+  -- returns and not kept, because no rule reads it later.
+  rule "suspended load"
+    cpu[c].susp & !cpu[c].ld.valid & !(cpu[c].sq.valid & cpu[c].sq.line = l)
+    & !MeetsTxnData(c, l)
   ==>
   begin
-    cpu[c].sq.valid := true;
-    cpu[c].sq.line := l;
-    cpu[c].sq.txn := cpu[c].tx;
-    if (cpu[c].line[l].st = MI | cpu[c].line[l].st = MS) & !cpu[c].mshr[l].valid then
-      if cpu[c].line[l].st = MS then AllocMshr(c, l, MK_UPG); else AllocMshr(c, l, MK_RU); end;
+    if cpu[c].line[l].st != MI then
+      cpu[c].line[l].p := false;
+      if cpu[c].line[l].v = V_SPEC then error "suspended load hit returned transactional data" end;
+      if cpu[c].line[l].v != V_CUR then error "suspended load hit returned a stale value" end;
+    else
+      cpu[c].ld.valid := true;
+      cpu[c].ld.line := l;
+      cpu[c].ld.txn := false;
+      cpu[c].ld.ph := LD_WAIT;
+      if cpu[c].mshr[l].valid then
+        if cpu[c].mshr[l].kind = MK_PF then cpu[c].mshr[l].kind := MK_RS; end;
+      else
+        AllocMshr(c, l, MK_RS);
+      end;
     end;
+  end;
+
+  -- Issued without nonspec, such a load replays and nothing changes, so only
+  -- the nonspec issue is a rule. It aborts, and the replay then finds the W
+  -- line invalid and the transactional store dropped.
+  rule "nonspec suspended load meets the transaction's data"
+    cpu[c].susp & !cpu[c].ld.valid & MeetsTxnData(c, l)
+  ==>
+  begin
+    Abort(c);
+  end;
+
+  rule "store"
+    !cpu[c].susp
+    & !cpu[c].sq.valid & !(cpu[c].ld.valid & cpu[c].ld.line = l)
+  ==>
+  begin
+    IssueStore(c, l, cpu[c].tx);
+  end;
+
+  rule "suspended store"
+    cpu[c].susp & !cpu[c].sq.valid & !(cpu[c].ld.valid & cpu[c].ld.line = l)
+  ==>
+  begin
+    IssueStore(c, l, false);
   end;
 
   rule "prefetch"
@@ -668,7 +732,9 @@ ruleset c: Cpu do
     & !(cpu[c].sq.txn & cpu[c].line[cpu[c].sq.line].st = MM & !cpu[c].line[cpu[c].sq.line].w
         & (cpu[c].wb[cpu[c].sq.line].valid | cpu[c].req[cpu[c].sq.line].valid))
   ==>
+  var written: boolean;
   begin
+    written := true;
     alias l: cpu[c].sq.line do
     alias x: cpu[c].line[l] do
       if cpu[c].sq.txn then
@@ -680,7 +746,15 @@ ruleset c: Cpu do
         x.v := V_SPEC;
         x.w := true;
         x.p := false;
+      elsif x.w then
+        -- A suspended store aborts before it writes, and then asks again for
+        -- the line as it was before the transaction. Only a suspended store
+        -- gets here: a plain store from before TBEGIN holds the only store
+        -- slot until it is written, so no W line exists before it drains.
+        Abort(c);
+        written := false;
       else
+        -- R stays on a suspended store to a read-set line
         Serialize(l, c);
         x.v := V_CUR;
         x.st := MM;
@@ -688,7 +762,7 @@ ruleset c: Cpu do
       end;
     end;
     end;
-    ClearStore(c);
+    if written then ClearStore(c); end;
   end;
 
   rule "tbegin"
@@ -698,8 +772,10 @@ ruleset c: Cpu do
     cpu[c].tx := true;
   end;
 
+  -- TEND and TBEGIN while suspended abort like TABORT and are not separate rules
   rule "tend"
-    cpu[c].tx & !(cpu[c].sq.valid & cpu[c].sq.txn) & !(cpu[c].ld.valid & cpu[c].ld.txn)
+    cpu[c].tx & !cpu[c].susp
+    & !(cpu[c].sq.valid & cpu[c].sq.txn) & !(cpu[c].ld.valid & cpu[c].ld.txn)
   ==>
   begin
     Commit(c);
@@ -710,6 +786,20 @@ ruleset c: Cpu do
   ==>
   begin
     Abort(c);
+  end;
+
+  rule "tsuspend"
+    cpu[c].tx & !cpu[c].susp
+  ==>
+  begin
+    cpu[c].susp := true;
+  end;
+
+  rule "tresume"
+    cpu[c].susp
+  ==>
+  begin
+    cpu[c].susp := false;
   end;
 
   -- INCOMING CHANNELS
@@ -1062,4 +1152,34 @@ invariant "no transactional state outside a transaction"
     !cpu[c].tx -> forall l: Line do
       !cpu[c].line[l].r & !cpu[c].line[l].w & !cpu[c].sig[l]
     end
+  end;
+
+invariant "strong isolation: transactional data stays in its own W lines"
+  forall l: Line do
+    l2[l].mem != V_SPEC
+    & forall c: Cpu do
+      ((cpu[c].line[l].st != MI & cpu[c].line[l].v = V_SPEC) -> cpu[c].line[l].w)
+      & (cpu[c].wb[l].valid -> cpu[c].wb[l].v != V_SPEC)
+      & ((cpu[c].req[l].valid & (cpu[c].req[l].op = RQ_WB | cpu[c].req[l].op = RQ_WC))
+         -> cpu[c].req[l].v != V_SPEC)
+    end
+  end
+  & forall c: Cpu do
+    ((cpu[c].ld.valid & cpu[c].ld.ph != LD_WAIT) -> cpu[c].ld.v != V_SPEC)
+  end
+  & forall c: Cpu do forall i: QIdx do
+    (i < cpu[c].rdat.n -> cpu[c].rdat.m[i].v != V_SPEC)
+    & ((i < cpu[c].srsp.n & cpu[c].srsp.m[i].kind = SR_SNP) ->
+       (cpu[c].srsp.m[i].hasdata -> cpu[c].srsp.m[i].v != V_SPEC))
+  end end;
+
+
+invariant "a read-set line was read by a retired load or hits the signature"
+  forall l: Line do forall c: Cpu do
+    (cpu[c].line[l].st != MI & cpu[c].line[l].r) -> (cpu[c].rs[l] | cpu[c].sig[l])
+  end end;
+
+invariant "the suspended flag is set only in a transaction"
+  forall c: Cpu do
+    cpu[c].susp -> cpu[c].tx
   end;
