@@ -280,16 +280,24 @@ What the models leave out
 
 Both models were cut down to finish within five minutes:
 
-- The two-line message model is searched to a depth of 16 rules, not
+- The two-line message model is searched to a depth of 15 rules, not
   exhaustively. The L1s and the lines are scalarsets, so rumur's symmetry
   reduction folds the states that differ only by a renaming of either, and
   fields of idle entries and queue slots are undefined. Even so, an
-  exhaustive run of the present model passed 18.5 million states without an
-  error and was stopped at 15 minutes with 4 million states still queued.
-  Exhaustive symmetry reduction instead of rumur's default grew the queue at
-  the same rate, and a depth of 18 did not finish in 400 seconds. One line is
-  checked exhaustively, with the victim notice carried by the fill
-  acknowledgement of a line outside the model.
+  exhaustive run of the model before suspend and resume were added passed
+  18.5 million states without an error and was stopped at 15 minutes with 4
+  million states still queued. Exhaustive symmetry reduction instead of
+  rumur's default grew the queue at the same rate, and a depth of 18 did not
+  finish in 400 seconds. That model was searched to a depth of 16. With
+  suspend and resume, a depth of 15 reaches about as many states as 16 did
+  before (6.3 million in 157 seconds with four threads, outside ``make
+  model``), and a depth of 16 was not tried. One line is checked
+  exhaustively, with the victim notice carried by the fill acknowledgement of
+  a line outside the model.
+- A suspended load's value is checked where it returns and is not kept in the
+  load entry, because no rule reads it later. Keeping it took the one-line
+  run past 7 million states with more than 0.7 million still queued when it
+  was stopped.
 - ``tn_pipe`` has one way and two lines, so every fill of the other line
   needs a victim. Victim choice among several ways (P first, then other
   non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
@@ -306,6 +314,28 @@ one LTT entry, one writeback entry and one fill buffer slot, and the peer is
 reduced to the snoops that the L2 sends for it and a write-through of its
 writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
+
+Suspend and resume are checked in the message model with these limits:
+
+- The abort clears the suspended flag at once. The window up to the abort
+  acknowledgement, TSUSPEND and TRESUME in that window, and the mode field of
+  the responses are not modelled. TBEGIN and TEND while suspended abort like
+  TABORT and are not separate rules.
+- Transactional loads are issued only while the flag is clear, so the early
+  transactional loads that arrive before their TRESUME is taken are not
+  modelled. A suspended store issued before the TRESUME may still drain after
+  it, and after the commit.
+- With one store slot, a suspended store never sits behind a transactional
+  store or ahead of one in the store merge buffer. The order of such drains,
+  and the TSO order between a suspended store and the transaction's earlier
+  stores, are not checked here.
+- A suspended load meets a live transactional store only when the store slot
+  holds a transactional store to its line. Byte overlap and forwarding are
+  not modelled, and a suspended load to a line with a plain or suspended
+  store in the slot waits, as a plain load does.
+- The core's own store queue is not modelled. The model assumes that the
+  cache takes every older transactional store before a suspended load of the
+  same bytes (see Cases found by reasoning).
 
 The pipe model is checked in two cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
@@ -508,6 +538,40 @@ Failed drain turned into DROPPED
    answer rewinds as D6 says. The rules read "later stages change the result
    only to DROPPED", which also allows the failing reading.
 
+The message model with suspend and resume found no counterexample, in the
+one-line run or in the two-line run to its depth. Two cases were found by
+reasoning about what the model leaves out, and each needs a rule in the
+specification:
+
+Suspended load and an older transactional store not yet taken
+   A transactional store to X retires and stays in the core's store queue. The
+   core executes TSUSPEND and a suspended load of X. If the core forwards the
+   store to the load from its own queue, the load returns speculative data. If
+   it sends the load to the cache first, X has no W and no live entry, so the
+   load gets the value from before the store, which is older than its own
+   program-order store. The cache can check a suspended load only against
+   stores it has taken.
+
+   Rule: the core never forwards a transactional store to a suspended load. It
+   issues a suspended load that overlaps an older transactional store only
+   after that store has been taken on the store port, and the load then
+   replays with ``RPL_TXN``. A transactional store taken while a suspended
+   load waits after MISS is then younger than the load, which cannot happen
+   before the load has its value, so the replay of a waiting suspended load
+   never meets the transaction's data.
+
+Suspended store ahead of the transaction's earlier stores
+   A transactional store to X and then, after TSUSPEND, a suspended store to Y
+   are both written. Y is visible to a peer at once, and X only at the commit,
+   so a peer can read the new Y and the old X. Stores reads "stores are made
+   visible in order (TSO)" without an exception.
+
+   Rule: a suspended store becomes visible when it is written, ahead of the
+   transaction's earlier stores, which become visible at the commit. Plain and
+   suspended stores keep TSO among themselves, and the transactional stores
+   are ordered as one at the commit. The model checks neither order, as it
+   has one store slot.
+
 Checks against the review fixes
 -------------------------------
 
@@ -575,6 +639,36 @@ failed the same way, except that the one without the same-set wait stopped at
 the check that a drain writes only a line it owns. The token in M2 (DD-3) was not tried,
 because no install reaches M2 while a drain holds the modelled set. These
 runs are not part of ``make model``.
+
+The suspend rules were checked the same way, each removed from a copy of the
+one-line message model and run with two threads. These copies are deliberate
+test bugs and not part of the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+     - States
+   * - a suspended load replays on a W line
+     - suspended load hit returned transactional data
+     - 2,753
+   * - a suspended store aborts before it writes a W line
+     - the L2 copy is current when no L1 owns the line
+     - 54,235
+   * - R stays on a suspended store to an R line
+     - a present line that hits the signature is in the read set
+     - 30,025
+   * - a suspended load never sets R
+     - a read-set line was read by a retired load or hits the signature
+     - 134
+
+Each copy failed within one second. Two rules were not tried, because the
+model cannot catch their removal. Without the ``nonspec`` abort, a core that
+never issues the load again is a legal run, and there is no liveness check.
+Without the replay on a live transactional store in the slot, the suspended
+load waits for that store, as a plain load does, because the model does not
+forward.
 
 Cases for the testbench
 -----------------------
@@ -653,3 +747,35 @@ Abort after a failed drain with a cancelled drain behind it
 
    Expected: the plain store is written after the answer of the failed drain
    in every run, the buffer empties, and ``st_idle_o`` rises.
+
+Suspended store to a W line with its WriteClean outstanding
+   Stimulus: hold X in M, start a transaction, store to X transactionally
+   (WriteClean sent) and hold the write acknowledgement in the L2 model. Then
+   TSUSPEND and a suspended store to other bytes of X. Release the
+   acknowledgement once the abort is reported.
+
+   Expected: the transaction aborts with cause conflict before the suspended
+   store writes. The ReadUnique for X leaves only after the write
+   acknowledgement, the grant carries the data from before the transaction,
+   and the suspended store is written into it. A peer read of X returns that
+   data with the suspended store's bytes and without the transactional
+   store's.
+
+Suspended store to a read-set line held in S
+   Stimulus: let a peer hold X in S. Start a transaction, load X
+   transactionally and retire the load, then TSUSPEND, a suspended store to X
+   and TRESUME. Before TEND, let the peer store to X.
+
+   Expected: the Upgrade is granted and the suspended store writes without an
+   abort, with R still set. The peer's store then aborts the transaction with
+   cause conflict, and the snoop response gives the peer the suspended
+   store's data.
+
+Suspended load on a live transactional store
+   Stimulus: start a transaction, store to X (not held) transactionally and
+   hold the ReadUnique grant in the L2 model. Then TSUSPEND and a suspended
+   load of X without ``nonspec``, then the same load with ``nonspec``.
+
+   Expected: both loads get ``REPLAY`` with ``RPL_TXN``. Only the second
+   aborts the transaction, with cause conflict. Issued again, the load waits
+   for the grant and returns the data from before the transaction.

@@ -6,7 +6,7 @@ CC        ?= cc
 CFLAGS    := -O2 -mcx16
 LDLIBS    := -lpthread
 TIMEOUT   := 300
-MSG_DEPTH := 16
+MSG_DEPTH := 15
 
 RUNS := tn_msg_1line tn_msg_2line tn_pipe tn_pipe_drain
 
