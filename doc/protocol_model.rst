@@ -249,13 +249,13 @@ Sizes and results
    * - ``tn_msg_1line``
      - 2 L1s, 1 line
      - exhaustive
-     - 1,995,535
-     - 32 s
+     - 6,177,236
+     - 103 s
    * - ``tn_msg_2line``
      - 2 L1s, 2 lines
-     - depth 16
-     - 6,324,402
-     - 186 s
+     - depth 15
+     - 5,813,680
+     - 92 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry
      - exhaustive
@@ -274,6 +274,14 @@ are the verifier's own. The depth-bounded run counted 6,385,578 states in an
 earlier run of the same message model. We take the difference to come from
 the order in which the verifier's threads reach the bound, and have not
 checked it further.
+
+The two message-model rows are from a later run of the targets
+``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
+after suspend and resume were added, on the same host with a load average of
+about ten. The two targets took 5 min 2 s with their builds. The same
+two-line model run with four threads counted 6,291,763 states at depth 15,
+which we again take to come from the order of the threads. Rumur does not
+report the depth that the exhaustive run reached.
 
 What the models leave out
 -------------------------

@@ -1173,7 +1173,6 @@ invariant "strong isolation: transactional data stays in its own W lines"
        (cpu[c].srsp.m[i].hasdata -> cpu[c].srsp.m[i].v != V_SPEC))
   end end;
 
-
 invariant "a read-set line was read by a retired load or hits the signature"
   forall l: Line do forall c: Cpu do
     (cpu[c].line[l].st != MI & cpu[c].line[l].r) -> (cpu[c].rs[l] | cpu[c].sig[l])
