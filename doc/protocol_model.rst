@@ -39,9 +39,10 @@ Each L1 holds, per line, its MESI state, R, W, P, the value, one MSHR
 victim-notice wait and its REQ slot. It has one load and one store in flight,
 a transaction flag, the suspended flag and the signature. The core runs plain,
 transactional and suspended loads and stores, wrong-path loads (executed, then
-squashed), retires, prefetches, TBEGIN, TEND, TABORT, TSUSPEND and TRESUME. Evictions happen as victims of a fill of
-the other modelled line, or of a fill outside the model, and cover clean,
-dirty, R (clean and dirty) and W lines (capacity abort first).
+squashed), retires, prefetches, TBEGIN, TEND, TABORT, TSUSPEND and TRESUME.
+Evictions happen as victims of a fill of the other modelled line, or of a fill
+outside the model, and cover clean, dirty, R (clean and dirty) and W lines
+(capacity abort first).
 
 The L2 keeps a presence state per L1 (invalid, sharer, owner) and its memory
 value. It serializes each line: a request is taken when the line is idle, the
@@ -51,37 +52,6 @@ SnpInvalid with the eviction reason to every listed L1.
 
 SNP, RSP, RDAT and SRSP are in-order queues of four entries per L1 (overflow is
 an error). Any message that the receiving state does not expect is an error.
-
-Suspend and resume
-~~~~~~~~~~~~~~~~~~
-
-TSUSPEND sets the suspended flag inside a transaction, and TRESUME or an abort
-clears it. TEND waits while the flag is set. While it is set, the core issues
-only suspended loads and stores, and a store issued before the TSUSPEND may
-still be in the store slot. A suspended access is a plain access with these
-rules on top, as long as the transaction is active:
-
-- A suspended load that hits a W line, or whose line has the live
-  transactional store in the slot, replays. Without ``nonspec`` nothing
-  changes, so only the ``nonspec`` issue is a rule, and it aborts the
-  transaction. Any other suspended load runs as a plain load and never sets R.
-- A suspended store whose drain finds its line W aborts the transaction
-  first. The store stays in its slot, asks for the line again and writes it as
-  it was before the transaction.
-- A suspended store to an R line writes without an abort, and R stays.
-- A suspended store never holds back TEND, so it may drain after the commit.
-
-The flag only decides which accesses the core issues and that TEND waits. The
-cache takes every rule from the access's own flags, and the rules above end
-with the transaction, so the model clears the flag at the abort instead of at
-its acknowledgement. A state with the flag still set after an abort has the
-same moves as one with it clear, except TBEGIN.
-
-The store slot carries no suspended flag. A plain store from before TBEGIN
-holds the only slot until it is written, so it never meets a W line, and a
-store without the transactional flag that finds its line W is suspended. For
-the same reason a suspended load that waits for a fill is an ordinary plain
-entry.
 
 Properties:
 
@@ -108,6 +78,39 @@ Properties:
 - no R, W or signature bit survives the end of a transaction;
 - no deadlock (rumur's stuttering check: every state has a rule that changes
   it).
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+TSUSPEND sets the suspended flag inside a transaction, and TRESUME or an abort
+clears it. The core sends no TEND while the flag is set, because the abort
+that answers such a TEND is the same move as TABORT. While the flag is set,
+the core issues only suspended loads and stores, and a store issued before
+the TSUSPEND may still be in the store slot. A suspended access is a plain
+access with these rules on top, as long as the transaction is active:
+
+- A suspended load that hits a W line, or whose line has the live
+  transactional store in the slot, replays. Without ``nonspec`` nothing
+  changes, so only the ``nonspec`` issue is a rule, and it aborts the
+  transaction. Any other suspended load runs as a plain load and never sets R.
+- A suspended store whose drain finds its line W aborts the transaction
+  first. The store stays in its slot, asks for the line again and writes it as
+  it was before the transaction.
+- A suspended store to an R line writes without an abort, and R stays.
+- A suspended store never holds back TEND, so it may drain after the commit.
+
+The flag only decides which accesses the core issues and whether it may send
+TEND. The cache takes every rule from the access's own flags, and the rules
+above end with the transaction, so the model clears the flag at the abort
+instead of at its acknowledgement. After an abort, a state with the flag
+still set has the same moves as one with it clear, because its suspended
+accesses run as plain ones, except that TBEGIN waits.
+
+The store slot carries no suspended flag. A plain store from before TBEGIN
+holds the only slot until it is written, so it never meets a W line, and a
+store without the transactional flag that finds its line W is suspended. A
+suspended load that waits for a fill is an ordinary plain entry, because a
+fresh fill has no W and the replay is checked as for a plain load.
 
 Pipe model
 ----------
