@@ -559,17 +559,18 @@ Suspended load and an older transactional store not yet taken
    core executes TSUSPEND and a suspended load of X. If the core forwards the
    store to the load from its own queue, the load returns speculative data. If
    it sends the load to the cache first, X has no W and no live entry, so the
-   load gets the value from before the store, which is older than its own
-   program-order store. The cache can check a suspended load only against
-   stores it has taken.
+   load returns the value from before that store and misses its own older
+   store. The cache can check a suspended load only against stores it has
+   taken.
 
    Rule: the core never forwards a transactional store to a suspended load. It
    issues a suspended load that overlaps an older transactional store only
    after that store has been taken on the store port, and the load then
-   replays with ``RPL_TXN``. A transactional store taken while a suspended
-   load waits after MISS is then younger than the load, which cannot happen
-   before the load has its value, so the replay of a waiting suspended load
-   never meets the transaction's data.
+   replays with ``RPL_TXN``. A store that the cache takes while a suspended
+   load waits after MISS is then younger than the load, and a core that sends
+   stores after they retire cannot send it before the load has its value. So
+   the replay of a waiting suspended load never meets the transaction's
+   data.
 
 Suspended store ahead of the transaction's earlier stores
    A transactional store to X and then, after TSUSPEND, a suspended store to Y
