@@ -253,12 +253,12 @@ Sizes and results
      - 2 L1s, 1 line
      - exhaustive
      - 6,177,236
-     - 103 s
+     - 90 s
    * - ``tn_msg_2line``
      - 2 L1s, 2 lines
      - depth 15
-     - 5,813,680
-     - 92 s
+     - 6,157,928
+     - 83 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry
      - exhaustive
@@ -281,10 +281,13 @@ checked it further.
 The two message-model rows are from a later run of the targets
 ``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
 after suspend and resume were added, on the same host with a load average of
-about ten. The two targets took 5 min 2 s with their builds. The same
-two-line model run with four threads counted 6,291,763 states at depth 15,
-which we again take to come from the order of the threads. Rumur does not
-report the depth that the exhaustive run reached.
+about six. The two targets took 4 min 51 s with their builds. Two other runs
+of the same two-line model at depth 15 counted 5,813,680 states (the same
+targets) and 6,291,763 states (four threads), which we again take to come
+from the order of the threads. Under a load average near 20, the one-line run
+with four threads took 241 seconds, so the five-minute limit holds only with
+the host about as busy as it was here. Rumur does not report the depth that
+the exhaustive run reached.
 
 What the models leave out
 -------------------------
