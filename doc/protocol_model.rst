@@ -285,9 +285,8 @@ about six. The two targets took 4 min 51 s with their builds. Two other runs
 of the same two-line model at depth 15 counted 5,813,680 states (the same
 targets) and 6,291,763 states (four threads), which we again take to come
 from the order of the threads. Under a load average near 20, the one-line run
-with four threads took 241 seconds, so the five-minute limit holds only with
-the host about as busy as it was here. Rumur does not report the depth that
-the exhaustive run reached.
+with four threads took 241 seconds, close to the limit. Rumur does not report
+the depth that the exhaustive run reached.
 
 What the models leave out
 -------------------------
@@ -553,7 +552,10 @@ Failed drain turned into DROPPED
    only to DROPPED", which also allows the failing reading.
 
 The message model with suspend and resume found no counterexample, in the
-one-line run or in the two-line run to its depth. Two cases were found by
+one-line run or in the two-line run to its depth. With TSUSPEND taken out of a
+copy, the one-line run reached exactly the 1,995,535 states of the model
+before suspend and resume were added (run by hand with three threads), so the
+released behaviour is unchanged. Two cases were found by
 reasoning about what the model leaves out, and each needs a rule in the
 specification:
 
