@@ -37,11 +37,12 @@ Message model
 Each L1 holds, per line, its MESI state, R, W, P, the value, one MSHR
 (ReadShared, prefetch, ReadUnique, Upgrade), one writeback buffer entry, the
 victim-notice wait and its REQ slot. It has one load and one store in flight,
-a transaction flag and the signature. The core runs plain and transactional
-loads and stores, wrong-path loads (executed, then squashed), retires,
-prefetches, TBEGIN, TEND and TABORT. Evictions happen as victims of a fill of
-the other modelled line, or of a fill outside the model, and cover clean,
-dirty, R (clean and dirty) and W lines (capacity abort first).
+a transaction flag, the suspended flag and the signature. The core runs plain,
+transactional and suspended loads and stores, wrong-path loads (executed, then
+squashed), retires, prefetches, TBEGIN, TEND, TABORT, TSUSPEND and TRESUME.
+Evictions happen as victims of a fill of the other modelled line, or of a fill
+outside the model, and cover clean, dirty, R (clean and dirty) and W lines
+(capacity abort first).
 
 The L2 keeps a presence state per L1 (invalid, sharer, owner) and its memory
 value. It serializes each line: a request is taken when the line is idle, the
@@ -59,7 +60,14 @@ Properties:
 - an L2 owner excludes every other listing;
 - every copy with W clear holds the current value;
 - the L2 copy is current whenever no L1 owns the line;
-- a plain load returns the current value (hit and replay);
+- a plain or suspended load returns the current value (hit and replay);
+- strong isolation: a value written by a transaction stays in that
+  transaction's own W lines until the commit. It is never held by another L1,
+  the L2, a writeback entry, a message or a load entry, and a suspended load of
+  the same core never returns it;
+- every present R line was read by a retired transactional load or hits the
+  signature, so suspended loads never set R;
+- the suspended flag is set only inside a transaction;
 - snoop data, writebacks and clean-before-write data are never speculative,
   and data that the L2 takes is current;
 - a transactional load retires a current value, and no write by anyone else is
@@ -70,6 +78,39 @@ Properties:
 - no R, W or signature bit survives the end of a transaction;
 - no deadlock (rumur's stuttering check: every state has a rule that changes
   it).
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+TSUSPEND sets the suspended flag inside a transaction, and TRESUME or an abort
+clears it. The core sends no TEND while the flag is set, because the abort
+that answers such a TEND is the same move as TABORT. While the flag is set,
+the core issues only suspended loads and stores, and a store issued before
+the TSUSPEND may still be in the store slot. A suspended access is a plain
+access with these rules on top, as long as the transaction is active:
+
+- A suspended load that hits a W line, or whose line has the live
+  transactional store in the slot, replays. Without ``nonspec`` nothing
+  changes, so only the ``nonspec`` issue is a rule, and it aborts the
+  transaction. Any other suspended load runs as a plain load and never sets R.
+- A suspended store whose drain finds its line W aborts the transaction
+  first. The store stays in its slot, asks for the line again and writes it as
+  it was before the transaction.
+- A suspended store to an R line writes without an abort, and R stays.
+- A suspended store never holds back TEND, so it may drain after the commit.
+
+The flag only decides which accesses the core issues and whether it may send
+TEND. The cache takes every rule from the access's own flags, and the rules
+above end with the transaction, so the model clears the flag at the abort
+instead of at its acknowledgement. After an abort, a state with the flag
+still set has the same moves as one with it clear, because its suspended
+accesses run as plain ones, except that TBEGIN waits.
+
+The store slot carries no suspended flag. A plain store from before TBEGIN
+holds the only slot until it is written, so it never meets a W line, and a
+store without the transactional flag that finds its line W is suspended. A
+suspended load that waits for a fill is an ordinary plain entry, because a
+fresh fill has no W and the replay is checked as for a plain load.
 
 Pipe model
 ----------
@@ -225,13 +266,13 @@ Sizes and results
    * - ``tn_msg_1line``
      - 2 L1s, 1 line
      - exhaustive
-     - 1,995,535
-     - 32 s
+     - 6,177,236
+     - 90 s
    * - ``tn_msg_2line``
      - 2 L1s, 2 lines
-     - depth 16
-     - 6,324,402
-     - 186 s
+     - depth 15
+     - 6,157,928
+     - 83 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
@@ -265,21 +306,39 @@ targets, which took 391 s with their builds on the same host under a load of
 about 22. Times are the verifier's own and vary with that load: ``tn_pipe``
 took 74 s in a run at a lower load.
 
+The two message-model rows are from a later run of the targets
+``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
+after suspend and resume were added, on the same host with a load average of
+about six. The two targets took 4 min 51 s with their builds. Two other runs
+of the same two-line model at depth 15 counted 5,813,680 states (the same
+targets) and 6,291,763 states (four threads), which we again take to come
+from the order of the threads. Under a load average near 20, the one-line run
+with four threads took 241 seconds, close to the limit. Rumur does not report
+the depth that the exhaustive run reached.
+
 What the models leave out
 -------------------------
 
 Both models were cut down to finish within five minutes:
 
-- The two-line message model is searched to a depth of 16 rules, not
+- The two-line message model is searched to a depth of 15 rules, not
   exhaustively. The L1s and the lines are scalarsets, so rumur's symmetry
   reduction folds the states that differ only by a renaming of either, and
   fields of idle entries and queue slots are undefined. Even so, an
-  exhaustive run of the present model passed 18.5 million states without an
-  error and was stopped at 15 minutes with 4 million states still queued.
-  Exhaustive symmetry reduction instead of rumur's default grew the queue at
-  the same rate, and a depth of 18 did not finish in 400 seconds. One line is
-  checked exhaustively, with the victim notice carried by the fill
-  acknowledgement of a line outside the model.
+  exhaustive run of the model before suspend and resume were added passed
+  18.5 million states without an error and was stopped at 15 minutes with 4
+  million states still queued. Exhaustive symmetry reduction instead of
+  rumur's default grew the queue at the same rate, and a depth of 18 did not
+  finish in 400 seconds. That model was searched to a depth of 16. With
+  suspend and resume, a depth of 15 reaches about as many states as 16 did
+  before (6.3 million in 157 seconds with four threads, outside ``make
+  model``), and a depth of 16 was not tried. One line is checked
+  exhaustively, with the victim notice carried by the fill acknowledgement of
+  a line outside the model.
+- A suspended load's value is checked where it returns and is not kept in the
+  load entry, because no rule reads it later. Keeping it took the one-line
+  run past 7 million states with more than 0.7 million still queued when it
+  was stopped.
 - ``tn_pipe`` has one way and two lines, so every fill of the other line
   needs a victim. Victim choice among several ways (P first, then other
   non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
@@ -296,6 +355,28 @@ one LTT entry, one or two writeback entries and one fill buffer slot, and the pe
 reduced to the snoops that the L2 sends for it and a write-through of its
 writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
+
+Suspend and resume are checked in the message model with these limits:
+
+- The abort clears the suspended flag at once. The window up to the abort
+  acknowledgement, TSUSPEND and TRESUME in that window, and the mode field of
+  the responses are not modelled. TBEGIN and TEND while suspended abort like
+  TABORT and are not separate rules.
+- Transactional loads are issued only while the flag is clear, so the early
+  transactional loads that arrive before their TRESUME is taken are not
+  modelled. A suspended store issued before the TRESUME may still drain after
+  it, and after the commit.
+- With one store slot, a suspended store never sits behind a transactional
+  store or ahead of one in the store merge buffer. The order of such drains,
+  and the TSO order between a suspended store and the transaction's earlier
+  stores, are not checked here.
+- A suspended load meets a live transactional store only when the store slot
+  holds a transactional store to its line. Byte overlap and forwarding are
+  not modelled, and a suspended load to a line with a plain or suspended
+  store in the slot waits, as a plain load does.
+- The core's own store queue is not modelled. The model assumes that the
+  cache takes every older transactional store before a suspended load of the
+  same bytes (see Cases found by reasoning).
 
 The pipe model is checked in four cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
@@ -521,6 +602,44 @@ Failed drain turned into DROPPED
    answer rewinds as D6 says. The rules read "later stages change the result
    only to DROPPED", which also allows the failing reading.
 
+The message model with suspend and resume found no counterexample, in the
+one-line run or in the two-line run to its depth. With TSUSPEND taken out of a
+copy, the one-line run reached exactly the 1,995,535 states of the model
+before suspend and resume were added (run by hand with three threads), so the
+released behaviour is unchanged. Two cases were found by
+reasoning about what the model leaves out, and each needs a rule in the
+specification:
+
+Suspended load and an older transactional store not yet taken
+   A transactional store to X retires and stays in the core's store queue. The
+   core executes TSUSPEND and a suspended load of X. If the core forwards the
+   store to the load from its own queue, the load returns speculative data. If
+   it sends the load to the cache first, X has no W and no live entry, so the
+   load returns the value from before that store and misses its own older
+   store. The cache can check a suspended load only against stores it has
+   taken.
+
+   Rule: the core never forwards a transactional store to a suspended load. It
+   issues a suspended load that overlaps an older transactional store only
+   after that store has been taken on the store port, and the load then
+   replays with ``RPL_TXN``. A store that the cache takes while a suspended
+   load waits after MISS is then younger than the load, and a core that sends
+   stores after they retire cannot send it before the load has its value. So
+   the replay of a waiting suspended load never meets the transaction's
+   data.
+
+Suspended store ahead of the transaction's earlier stores
+   A transactional store to X and then, after TSUSPEND, a suspended store to Y
+   are both written. Y is visible to a peer at once, and X only at the commit,
+   so a peer can read the new Y and the old X. Stores reads "stores are made
+   visible in order (TSO)" without an exception.
+
+   Rule: a suspended store becomes visible when it is written, ahead of the
+   transaction's earlier stores, which become visible at the commit. Plain and
+   suspended stores keep TSO among themselves, and the transactional stores
+   are ordered as one at the commit. The model checks neither order, as it
+   has one store slot.
+
 Checks against the review fixes
 -------------------------------
 
@@ -606,6 +725,36 @@ checked the same way, on copies of the ``tn_pipe_susp`` configuration:
 Letting M2 ignore the reservations, on a copy of ``tn_pipe_clean``, ran to
 the end without an error (9,811,456 states, as the model itself), for the
 reason given above.
+
+The suspend rules were checked the same way, each removed from a copy of the
+one-line message model and run with two threads. These copies are deliberate
+test bugs and not part of the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+     - States
+   * - a suspended load replays on a W line
+     - suspended load hit returned transactional data
+     - 2,753
+   * - a suspended store aborts before it writes a W line
+     - the L2 copy is current when no L1 owns the line
+     - 54,235
+   * - R stays on a suspended store to an R line
+     - a present line that hits the signature is in the read set
+     - 30,025
+   * - a suspended load never sets R
+     - a read-set line was read by a retired load or hits the signature
+     - 134
+
+Each copy failed within one second. Two rules were not tried, because the
+model cannot catch their removal. Without the ``nonspec`` abort, a core that
+never issues the load again is a legal run, and there is no liveness check.
+Without the replay on a live transactional store in the slot, the suspended
+load waits for that store, as a plain load does, because the model does not
+forward.
 
 Cases for the testbench
 -----------------------
@@ -704,3 +853,35 @@ Clean-before-writes up to the free entries
    transaction, and none of the eight drains answers RETRY. The ninth drain
    answers RETRY until an acknowledgement frees an entry, and then writes
    with its own WriteClean.
+
+Suspended store to a W line with its WriteClean outstanding
+   Stimulus: hold X in M, start a transaction, store to X transactionally
+   (WriteClean sent) and hold the write acknowledgement in the L2 model. Then
+   TSUSPEND and a suspended store to other bytes of X. Release the
+   acknowledgement once the abort is reported.
+
+   Expected: the transaction aborts with cause conflict before the suspended
+   store writes. The ReadUnique for X leaves only after the write
+   acknowledgement, the grant carries the data from before the transaction,
+   and the suspended store is written into it. A peer read of X returns that
+   data with the suspended store's bytes and without the transactional
+   store's.
+
+Suspended store to a read-set line held in S
+   Stimulus: let a peer hold X in S. Start a transaction, load X
+   transactionally and retire the load, then TSUSPEND, a suspended store to X
+   and TRESUME. Before TEND, let the peer store to X.
+
+   Expected: the Upgrade is granted and the suspended store writes without an
+   abort, with R still set. The peer's store then aborts the transaction with
+   cause conflict, and the snoop response gives the peer the suspended
+   store's data.
+
+Suspended load on a live transactional store
+   Stimulus: start a transaction, store to X (not held) transactionally and
+   hold the ReadUnique grant in the L2 model. Then TSUSPEND and a suspended
+   load of X without ``nonspec``, then the same load with ``nonspec``.
+
+   Expected: both loads get ``REPLAY`` with ``RPL_TXN``. Only the second
+   aborts the transaction, with cause conflict. Issued again, the load waits
+   for the grant and returns the data from before the transaction.
