@@ -405,10 +405,13 @@ choice:
   load, an access with both ``txn`` and ``susp``, a transactional access with
   no transaction, a stray acknowledgement, an uncached transactional access.
 
-The core follows two rules. It sends TEND only after every older store has been
-taken on the store port. A core that acts on an abort at its TRESUME sends the
-TRESUME before the acknowledgement. A core that restores its checkpoint at once
-acknowledges and need never send TRESUME.
+The core follows three rules. It sends TEND only after every older store has
+been taken on the store port. It never forwards a transactional store to a
+suspended load, and issues a suspended load that overlaps an older
+transactional store only after that store has been taken on the store port,
+so that the cache sees the store and replays the load. A core that acts on an
+abort at its TRESUME sends the TRESUME before the acknowledgement. A core that
+restores its checkpoint at once acknowledges and need never send TRESUME.
 
 While the core is suspended the transaction stays active. Snoops are checked
 against R, W and the signature as before and abort at once, and evicting a W
@@ -454,6 +457,10 @@ accesses, because an abort squashes them with the checkpoint.
   core's own store, after the transaction's earlier loads in program order. R
   stays set, so a peer's later write still aborts.
 * A suspended uncached access is a plain uncached access.
+* A suspended store becomes visible when it is written, ahead of the
+  transaction's earlier stores, which become visible at the commit. Plain and
+  suspended stores keep their order (TSO) among themselves, and the
+  transaction's stores are ordered as one, at the commit.
 
 Transactional loads that the core sends after its TRESUME may arrive before
 the TRESUME is taken. They are ordinary transactional loads, and their retire
