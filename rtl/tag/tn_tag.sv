@@ -336,7 +336,10 @@ module tn_tag
   // would reserve, M2 wins and the drain answers RETRY, because M2's decision then needs
   // nothing from the S1 tag compare and the eviction stays off the S1 timing path.
   logic token_q;
+  // Only the assertions read the S pipe's take, since M2 waits on held reservations alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic s_token_take;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s_reserved;
   logic m_token_take;
   logic m_token_release;
