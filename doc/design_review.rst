@@ -141,11 +141,12 @@ differently:
 * DD-2: a probe that meets the fill buffer slot of its line is answered
   ``OWN_RETRY`` and probes again until it reads the installed line. No answer
   names a freed MSHR, so the hang is gone, but ``OWN_SLOT`` is not built.
-* DD-3: the allocation token is shared by the S and M pipes, and M2 takes a
-  writeback entry only while it holds the token. A drain that holds the token
-  therefore keeps every victim out of the writeback buffer until S6, and tn_wb
-  keeps no count of reserved entries. Every drain that took the token releases
-  it in S6, dropped or not.
+* DD-3: a clean-before-write reserves an entry in S1 only while more entries
+  are free than drains in S2 to S6 hold, and M2 takes a writeback entry only
+  while no drain holds a reservation. A drain that holds one therefore keeps
+  every victim out of the writeback buffer until S6, and tn_wb keeps no count
+  of reserved entries. Every drain that reserved an entry releases it in S6,
+  dropped or not. Release 1.0 allowed one reservation at a time.
 
 These cases were worked through and found no fault: an older drain that loses
 its line before S1 with younger drains to owned lines behind it (only the one
@@ -160,12 +161,14 @@ cancelled answer of the old epoch still in the pipe, the same-set wait with
 drains to two rows of one set, and the order in which stores reach loads of
 this core, snoop data and writebacks.
 
-The drain rates were recomputed from the rules and agree with the drain rate
-notes: one store a cycle into one row, seven cycles for eight stores to
-consecutive addresses (eight when transactional), one a cycle for plain stores
-to rows of other sets and one per two cycles for transactional ones, one per
-six cycles for entries alternating between two rows of one set, and one
-clean-before-write per nine cycles.
+The drain rates were recomputed from the rules of release 1.0 and agreed with
+its drain rate notes: one store a cycle into one row, seven cycles for eight
+stores to consecutive addresses (eight when transactional), one a cycle for
+plain stores to rows of other sets and one per two cycles for transactional
+ones, one per six cycles for entries alternating between two rows of one set,
+and one clean-before-write per nine cycles. The row-read rule of S0 and the
+reservation of writeback entries were changed after that release, and the
+drain rate notes give the rates of the current rules.
 
 Suspend and resume
 ------------------
@@ -208,3 +211,54 @@ SU-5   TSUSPEND, then a snoop abort. A core that         high      The abort ack
        never sends TRESUME, so the flag stayed set and             that acts on the abort at TRESUME sends it before
        every later TBEGIN was illegal until reset.                 the acknowledgement.
 =====  ================================================  ========  ====================================================  ==========================
+
+Drain rate and reservations
+---------------------------
+
+The row-read rule of S0, the reservation of writeback entries by several
+clean-before-writes at once and the suspended drain were reviewed from the
+microarchitecture and interface notes before their RTL, by one reviewer who
+had no part in them and read no RTL. Two faults and two gaps in the notes were
+shown.
+
+=====  ==============================================  ========  ==================================================  ============================
+id     failing case                                    severity  fix                                                 covered by
+=====  ==============================================  ========  ==================================================  ============================
+DW-1   One writeback entry is free. A                  high      M2 wins the token in that cycle and the drain       ``store_clean_token``,
+       clean-before-write of X reserves it in S1 in              answers RETRY. The M pipe holds the token from M2   ``make formal`` (tn_tag:
+       the cycle that M2 takes the token for a dirty             to its ``evict_o``, and S1 reserves nothing while   ``token_order``,
+       victim of another set, because a drain in S1              the token is held or taken. tn_wb's free count      ``writeback_full_take``)
+       held nothing yet. The victim takes the last               takes an allocation from the next cycle on.
+       entry, the WriteClean of X finds none, and an
+       abort loses X's data from before TBEGIN.
+DW-2   In a transaction, a transactional store sets W  high      A plain drain on a W line also aborts (conflict)    ``susp_plain_before_fence``
+       on X, then a plain store to X, then TSUSPEND,             while the suspended flag of tn_txn is set, and is
+       a suspended store and a fence on                          then written. The flag is registered, so S1 gains
+       ``st_idle_o``. The plain drain meets W with no            no path.
+       transactional entry behind it and retries
+       until a commit that can come only after the
+       fence.
+DW-3   The decision order of S1 and the answer table   low       The order and the table now name the writeback      ``store_clean_second``
+       named only a missing entry to reserve as the              entry of the line and the M pipe's token as well.
+       reason a clean-before-write retries. Read that            The design already retried in both cases.
+       way, a second transaction's first store to X
+       while the WriteClean of the first is
+       unacknowledged would send a second WriteClean
+       of X.
+DW-4   The counter of aborts raised by suspended       low       registers.rst defines ``EV_ABT_SUSP``: one per      ``susp_su2_store``,
+       accesses was not defined, nor how an abort is             abort decided in a cycle in which a suspended       ``susp_bad_access``
+       counted when a suspended drain and a snoop                access raised a cause, whichever cause the abort
+       raise conflicts in one cycle.                             reports.
+=====  ==============================================  ========  ==================================================  ============================
+
+The reviewer also worked these cases through and found no fault: a burst of
+eight clean-before-writes into an idle buffer (all eight reserve, the ninth
+retries), the stated drain rates, every S1 operation against every S0
+candidate under the row-read rule, an abort with three reservations in S2 to
+S6, a snoop of a line whose clean-before-write is in flight, a full buffer
+with every free entry reserved, a suspended drain behind a transactional
+entry of its line, an abort pulse pending at a suspended drain's S1, a
+suspended drain and a snoop on one line in either order, a suspended drain to
+an R line, and a reset in mid-drain. The reviewer could not show that the
+longer S0 decision, which now waits on the S1 decision, misses the clock, and
+asked that synthesis report it.

@@ -196,11 +196,12 @@ store of this core becomes visible before it. Stores waiting on an Upgrade go
 on as soon as its grant is installed.
 
 With the lines held in E or M, the buffer keeps up with one store per cycle
-into one row, to consecutive addresses, and, for plain stores, to rows of
-different sets. It falls behind, and ``st_req_ready_o`` goes low when it is
-full, for stores that alternate between the two rows of one set, transactional
-stores each to a new row, the first transactional store to each line held in
-M, and stores to lines not held. The drain rate notes in microarchitecture.rst
+into one row, to consecutive addresses, and to rows of different sets. This
+holds for plain stores and for transactional stores into lines held in E or
+already written by the transaction. It falls behind, and ``st_req_ready_o``
+goes low when it is full, for stores that alternate between the two rows of
+one set, the first transactional store to each line held in M, and stores to
+lines not held. The drain rate notes in microarchitecture.rst
 give the rates.
 
 ``st_idle_o`` is high when the buffer is empty and no ownership miss is
@@ -404,10 +405,13 @@ choice:
   load, an access with both ``txn`` and ``susp``, a transactional access with
   no transaction, a stray acknowledgement, an uncached transactional access.
 
-The core follows two rules. It sends TEND only after every older store has been
-taken on the store port. A core that acts on an abort at its TRESUME sends the
-TRESUME before the acknowledgement. A core that restores its checkpoint at once
-acknowledges and need never send TRESUME.
+The core follows three rules. It sends TEND only after every older store has
+been taken on the store port. It never forwards a transactional store to a
+suspended load, and issues a suspended load that overlaps an older
+transactional store only after that store has been taken on the store port,
+so that the cache sees the store and replays the load. A core that acts on an
+abort at its TRESUME sends the TRESUME before the acknowledgement. A core that
+restores its checkpoint at once acknowledges and need never send TRESUME.
 
 While the core is suspended the transaction stays active. Snoops are checked
 against R, W and the signature as before and abort at once, and evicting a W
@@ -446,11 +450,17 @@ accesses, because an abort squashes them with the checkpoint.
   conflict before it writes. The store is then written to the line as it was
   before the transaction, once the cache holds it again. A suspended store
   never waits for a commit, so a fence on ``st_idle_o`` inside the suspended
-  region completes.
+  region completes. For the same reason a plain store made before the
+  TSUSPEND whose drain finds its line W while the core is suspended aborts the
+  transaction (conflict) and is then written.
 * A suspended store to an R line writes without an abort, because it is this
   core's own store, after the transaction's earlier loads in program order. R
   stays set, so a peer's later write still aborts.
 * A suspended uncached access is a plain uncached access.
+* A suspended store becomes visible when it is written, ahead of the
+  transaction's earlier stores, which become visible at the commit. Plain and
+  suspended stores keep their order (TSO) among themselves, and the
+  transaction's stores are ordered as one, at the commit.
 
 Transactional loads that the core sends after its TRESUME may arrive before
 the TRESUME is taken. They are ordinary transactional loads, and their retire
@@ -731,8 +741,9 @@ two stores to one line                           program order; merged only into
 stores to two lines, the older's line lost       the younger becomes visible only after the older
 before the older is written
 plain store to a write-set line                  written after the commit; with a transactional
-                                                 store behind it, the transaction aborts (conflict)
-                                                 and the store is then written
+                                                 store behind it, or while the core is suspended,
+                                                 the transaction aborts (conflict) and the store
+                                                 is then written
 suspended store to a write-set line              the transaction aborts (conflict) before the
                                                  store writes; the store is then written to the
                                                  pre-transaction line

@@ -37,11 +37,12 @@ Message model
 Each L1 holds, per line, its MESI state, R, W, P, the value, one MSHR
 (ReadShared, prefetch, ReadUnique, Upgrade), one writeback buffer entry, the
 victim-notice wait and its REQ slot. It has one load and one store in flight,
-a transaction flag and the signature. The core runs plain and transactional
-loads and stores, wrong-path loads (executed, then squashed), retires,
-prefetches, TBEGIN, TEND and TABORT. Evictions happen as victims of a fill of
-the other modelled line, or of a fill outside the model, and cover clean,
-dirty, R (clean and dirty) and W lines (capacity abort first).
+a transaction flag, the suspended flag and the signature. The core runs plain,
+transactional and suspended loads and stores, wrong-path loads (executed, then
+squashed), retires, prefetches, TBEGIN, TEND, TABORT, TSUSPEND and TRESUME.
+Evictions happen as victims of a fill of the other modelled line, or of a fill
+outside the model, and cover clean, dirty, R (clean and dirty) and W lines
+(capacity abort first).
 
 The L2 keeps a presence state per L1 (invalid, sharer, owner) and its memory
 value. It serializes each line: a request is taken when the line is idle, the
@@ -59,7 +60,14 @@ Properties:
 - an L2 owner excludes every other listing;
 - every copy with W clear holds the current value;
 - the L2 copy is current whenever no L1 owns the line;
-- a plain load returns the current value (hit and replay);
+- a plain or suspended load returns the current value (hit and replay);
+- strong isolation: a value written by a transaction stays in that
+  transaction's own W lines until the commit. It is never held by another L1,
+  the L2, a writeback entry, a message or a load entry, and a suspended load of
+  the same core never returns it;
+- every present R line was read by a retired transactional load or hits the
+  signature, so suspended loads never set R;
+- the suspended flag is set only inside a transaction;
 - snoop data, writebacks and clean-before-write data are never speculative,
   and data that the L2 takes is current;
 - a transactional load retires a current value, and no write by anyone else is
@@ -70,6 +78,39 @@ Properties:
 - no R, W or signature bit survives the end of a transaction;
 - no deadlock (rumur's stuttering check: every state has a rule that changes
   it).
+
+Suspend and resume
+~~~~~~~~~~~~~~~~~~
+
+TSUSPEND sets the suspended flag inside a transaction, and TRESUME or an abort
+clears it. The core sends no TEND while the flag is set, because the abort
+that answers such a TEND is the same move as TABORT. While the flag is set,
+the core issues only suspended loads and stores, and a store issued before
+the TSUSPEND may still be in the store slot. A suspended access is a plain
+access with these rules on top, as long as the transaction is active:
+
+- A suspended load that hits a W line, or whose line has the live
+  transactional store in the slot, replays. Without ``nonspec`` nothing
+  changes, so only the ``nonspec`` issue is a rule, and it aborts the
+  transaction. Any other suspended load runs as a plain load and never sets R.
+- A suspended store whose drain finds its line W aborts the transaction
+  first. The store stays in its slot, asks for the line again and writes it as
+  it was before the transaction.
+- A suspended store to an R line writes without an abort, and R stays.
+- A suspended store never holds back TEND, so it may drain after the commit.
+
+The flag only decides which accesses the core issues and whether it may send
+TEND. The cache takes every rule from the access's own flags, and the rules
+above end with the transaction, so the model clears the flag at the abort
+instead of at its acknowledgement. After an abort, a state with the flag
+still set has the same moves as one with it clear, because its suspended
+accesses run as plain ones, except that TBEGIN waits.
+
+The store slot carries no suspended flag. A plain store from before TBEGIN
+holds the only slot until it is written, so it never meets a W line, and a
+store without the transactional flag that finds its line W is suspended. A
+suspended load that waits for a fill is an ordinary plain entry, because a
+fresh fill has no W and the replay is checked as for a plain load.
 
 Pipe model
 ----------
@@ -101,7 +142,8 @@ core, the L2 and the peer change only input registers between clocks.
    * - S5
      - Store write (W set for a transactional drain).
    * - S6
-     - Drain answer to the buffer, WriteClean and token release.
+     - Drain answer to the buffer, WriteClean and release of its writeback
+       entry reservation.
    * - M0
      - Set interlock (S pipe first), signature lookup.
    * - M1
@@ -143,25 +185,31 @@ The store merge buffer is a ring of ``SMBS`` entries with ``head_q``,
 ``send_q`` and ``epoch_q``. A store enters through an input register and
 merges into the youngest entry only when that entry has the same line and
 transactional flag, is not in flight, not offered in the cycle and not dead.
-The core issues plain and transactional stores inside a transaction, and plain
-stores to a line of another set. That line is held in E or M or not, and its
-loss and regrant are environment events, so a drain to it overlaps the drains
-and snoops of the modelled set.
+The core issues plain, transactional and suspended stores inside a
+transaction, and the same kinds to a line of another set. A suspended store is
+a plain store that carries ``susp``, and merges only into an entry with the
+same flags. The line of another set is held in E, M or W or not, and its loss
+and regrant are environment events, so a drain to it overlaps the drains and
+snoops of the modelled set. Its loss while W aborts the transaction, as a
+snoop of that set would.
 
 The drain rules D1 to D8 of the microarchitecture description (Store drains)
 are modelled as written, with the two decisions listed under Decisions. The
 offer is taken from the
 registers at the start of the cycle, S1 decides DROPPED, CANCELLED, NOT_OWNED,
 RETRY (plain drain on a W line, or a clean-before-write without the buffer
-entry or token) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
+entry left to reserve) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
 write into DROPPED when no transaction is active. The answer in S6 frees the
 head, or rewinds ``send_q`` to the head and flips ``epoch_q``, and answers of
 the other epoch are ignored. A plain drain on a W line with ``txn_behind``
-raises the conflict abort. The clean-before-write token is taken in S1 and
-released in S6, and M2 counts it as a taken writeback entry. The abort marks
+raises the conflict abort, and a suspended drain on a W line raises it with
+or without ``txn_behind``. A clean-before-write of either line reserves a
+writeback entry in S1 while more entries are free than drains hold
+reservations, and releases it in S6. M2 takes no writeback entry while any
+reservation is held. The writeback buffer has ``WBS`` entries. The abort marks
 every transactional entry dead, and a dead head with nothing in flight is
-freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the token) are
-modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
+freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the
+reservation) are modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
 flips them all instead of ``epoch_q``. Only equality of epochs is used, so this
 is exact, and it halves the states.
 
@@ -186,7 +234,14 @@ are:
 - while a TEND waits, a plain drain is answered RETRY on a W line at most once
   without an abort. A second such answer means the TEND and the store wait for
   each other, which the stuttering check cannot see because the pipe keeps
-  moving.
+  moving;
+- a suspended drain meets a W line at most once in a transaction, so it never
+  waits for a commit;
+- a clean-before-write finds a writeback entry free in S6.
+
+Two cover properties must be reached, or the run fails: two
+clean-before-writes holding reservations at once, and a suspended drain that
+meets a W line. Each holds at once in the cuts that leave its case out.
 
 We take a transactional store as ordered at its speculative write. A plain
 store behind it in the same transaction is written, and so visible to others,
@@ -211,47 +266,79 @@ Sizes and results
    * - ``tn_msg_1line``
      - 2 L1s, 1 line
      - exhaustive
-     - 1,995,535
-     - 32 s
+     - 6,177,236
+     - 90 s
    * - ``tn_msg_2line``
      - 2 L1s, 2 lines
-     - depth 16
-     - 6,324,402
-     - 186 s
+     - depth 15
+     - 6,157,928
+     - 83 s
    * - ``tn_pipe``
-     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry
+     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 16,212,058
-     - 151 s
+     - 215 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
-       entries of 2 stores, no loads
+       entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,543,010
-     - 19 s
+     - 31 s
+   * - ``tn_pipe_clean``
+     - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
+       other line, 2 writeback entries
+     - exhaustive
+     - 9,811,456
+     - 49 s
+   * - ``tn_pipe_susp``
+     - as ``tn_pipe_clean``, 1 writeback entry, suspended stores
+     - exhaustive
+     - 8,510,568
+     - 35 s
 
-All figures are from one run of ``make model`` on an 8-thread host shared
-with other jobs, and the whole target took 7 min 14 s with its builds. Times
-are the verifier's own. The depth-bounded run counted 6,385,578 states in an
-earlier run of the same message model. We take the difference to come from
-the order in which the verifier's threads reach the bound, and have not
-checked it further.
+The message model figures are from one run of ``make model`` on an 8-thread
+host shared with other jobs, and that target then took 7 min 14 s with its
+builds. The depth-bounded run counted 6,385,578 states in an earlier run of
+the same message model. We take the difference to come from the order in
+which the verifier's threads reach the bound, and have not checked it
+further. The four pipe runs are from one later run of their ``make model``
+targets, which took 391 s with their builds on the same host under a load of
+about 22. Times are the verifier's own and vary with that load: ``tn_pipe``
+took 74 s in a run at a lower load.
+
+The two message-model rows are from a later run of the targets
+``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
+after suspend and resume were added, on the same host with a load average of
+about six. The two targets took 4 min 51 s with their builds. Two other runs
+of the same two-line model at depth 15 counted 5,813,680 states (the same
+targets) and 6,291,763 states (four threads), which we again take to come
+from the order of the threads. Under a load average near 20, the one-line run
+with four threads took 241 seconds, close to the limit. Rumur does not report
+the depth that the exhaustive run reached.
 
 What the models leave out
 -------------------------
 
 Both models were cut down to finish within five minutes:
 
-- The two-line message model is searched to a depth of 16 rules, not
+- The two-line message model is searched to a depth of 15 rules, not
   exhaustively. The L1s and the lines are scalarsets, so rumur's symmetry
   reduction folds the states that differ only by a renaming of either, and
   fields of idle entries and queue slots are undefined. Even so, an
-  exhaustive run of the present model passed 18.5 million states without an
-  error and was stopped at 15 minutes with 4 million states still queued.
-  Exhaustive symmetry reduction instead of rumur's default grew the queue at
-  the same rate, and a depth of 18 did not finish in 400 seconds. One line is
-  checked exhaustively, with the victim notice carried by the fill
-  acknowledgement of a line outside the model.
+  exhaustive run of the model before suspend and resume were added passed
+  18.5 million states without an error and was stopped at 15 minutes with 4
+  million states still queued. Exhaustive symmetry reduction instead of
+  rumur's default grew the queue at the same rate, and a depth of 18 did not
+  finish in 400 seconds. That model was searched to a depth of 16. With
+  suspend and resume, a depth of 15 reaches about as many states as 16 did
+  before (6.3 million in 157 seconds with four threads, outside ``make
+  model``), and a depth of 16 was not tried. One line is checked
+  exhaustively, with the victim notice carried by the fill acknowledgement of
+  a line outside the model.
+- A suspended load's value is checked where it returns and is not kept in the
+  load entry, because no rule reads it later. Keeping it took the one-line
+  run past 7 million states with more than 0.7 million still queued when it
+  was stopped.
 - ``tn_pipe`` has one way and two lines, so every fill of the other line
   needs a victim. Victim choice among several ways (P first, then other
   non-transactional ways, then R, then W) and pseudo-LRU are not checked. A
@@ -264,21 +351,44 @@ Neither model covers uncached accesses, nesting depth, abort cause values and
 their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
 reset, or more than one load in flight per core. The message model has no
 credits and one store in flight. In the pipe model there is one load pipe,
-one LTT entry, one writeback entry and one fill buffer slot, and the peer is
+one LTT entry, one or two writeback entries and one fill buffer slot, and the peer is
 reduced to the snoops that the L2 sends for it and a write-through of its
 writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
 
-The pipe model is checked in two cuts of one file (the constants at its top),
+Suspend and resume are checked in the message model with these limits:
+
+- The abort clears the suspended flag at once. The window up to the abort
+  acknowledgement, TSUSPEND and TRESUME in that window, and the mode field of
+  the responses are not modelled. TBEGIN and TEND while suspended abort like
+  TABORT and are not separate rules.
+- Transactional loads are issued only while the flag is clear, so the early
+  transactional loads that arrive before their TRESUME is taken are not
+  modelled. A suspended store issued before the TRESUME may still drain after
+  it, and after the commit.
+- With one store slot, a suspended store never sits behind a transactional
+  store or ahead of one in the store merge buffer. The order of such drains,
+  and the TSO order between a suspended store and the transaction's earlier
+  stores, are not checked here.
+- A suspended load meets a live transactional store only when the store slot
+  holds a transactional store to its line. Byte overlap and forwarding are
+  not modelled, and a suspended load to a line with a plain or suspended
+  store in the slot waits, as a plain load does.
+- The core's own store queue is not modelled. The model assumes that the
+  cache takes every older transactional store before a suspended load of the
+  same bytes (see Cases found by reasoning).
+
+The pipe model is checked in four cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
 entries with merging and the line of another set), on an earlier version of
 the drain model, passed 35.8 million states without an error and was stopped
 at 633 seconds with 4.6 million states queued. This and the other stopped runs below were runs of the verifier with
-three threads, outside ``make model``. The two cuts are:
+three threads, outside ``make model``. The cuts are:
 
 - ``tn_pipe`` keeps two lines and the load pipe, with one MSHR, no
-  prefetches, no L2 evictions and one buffer entry that takes one store, and
-  stores inside a transaction are transactional. It checks drains against
+  prefetches, no L2 evictions, one writeback entry and one buffer entry that
+  takes one store, and stores inside a transaction are transactional. It
+  checks drains against
   loads, fills, evictions, Upgrades and snoops, but never two drains in
   flight. Larger versions were stopped before they finished:
 
@@ -302,18 +412,34 @@ three threads, outside ``make model``. The two cuts are:
   buffer entry passed 43.9 million states without an error and was stopped at
   ten minutes.
 - ``tn_pipe_drain`` has two buffer entries of up to two stores, plain stores
-  to a line of another set, one line in the modelled set, one MSHR and no
-  loads or prefetches. It checks several drains in flight, the halt, cancel,
-  rewind and epoch, the abort drop, merging and the order property. With one
-  line and one way, no drain meets an eviction, and no fill needs a victim.
+  to a line of another set, one line in the modelled set, one MSHR, one
+  writeback entry and no loads or prefetches. It checks several drains in
+  flight, the halt, cancel, rewind and epoch, the abort drop, merging and the
+  order property. With one line and one way, no drain meets an eviction, and
+  no fill needs a victim. It reaches the same states as before the changes
+  below, so the released drain rules are checked as they were.
+- ``tn_pipe_clean`` is ``tn_pipe_drain`` with entries of one store,
+  transactional stores to the line of another set and two writeback entries.
+  It checks two clean-before-writes in flight at once, one on each line.
+- ``tn_pipe_susp`` is ``tn_pipe_clean`` with one writeback entry and
+  suspended stores. It checks the suspended drain on a W line of either line,
+  and a clean-before-write that finds the only free entry reserved.
+
+  Two larger cuts timed out at 300 s in ``make model`` without an error: the
+  ``tn_pipe_drain`` sizes with transactional and suspended stores to the line
+  of another set and two writeback entries (18.5 million states, 0.5 million
+  queued), and ``tn_pipe`` with suspended stores (19.9 million states). Only
+  ``tn_pipe`` has loads, so a suspended drain on an R line is not checked by
+  the model.
 
 The drain rules are left out or simplified where noted:
 
 - The buffer holds 16 entries and six drains can be in flight, but the model
   has two entries, so at most two drains are in flight and one rewind cancels
   at most one drain.
-- Drains to the line of another set are plain, and that set has no M pipe,
-  snoop data or values. Only the order of its writes is checked.
+- The set of the line of another set has no M pipe, snoop data or values.
+  Only the order of its writes, its E, M and W state and its writeback entries
+  are checked, and its WriteClean carries no value.
 - Ownership is read from the tag state when the entry is offered. The probe,
   its answer and the per-entry ownership state (``OWN_MSHR``, ``OWN_SLOT``)
   are not modelled, so the fixes DD-2, DD-5 and DD-6 of the design review are
@@ -321,15 +447,19 @@ The drain rules are left out or simplified where noted:
   its grant is acknowledged.
 - The install-starvation mark (DD-4) is a fairness rule. The model has no
   fairness or liveness check beyond the progress check, so it is not modelled.
-- The clean-before-write token (DD-3) is modelled, but an install cannot reach
-  M2 while a drain holds the set in the modelled set, and the set of the other
-  line has no installs. Removing the token from M2 is therefore not caught.
-  For the same reason S1 and M2 never ask for the token in one cycle, so the
-  model's order (S1 first) and the design's (M2 first) are not compared.
+- The writeback entry reservation (DD-3) is modelled, but an install cannot
+  reach M2 while a drain holds the set in the modelled set, and the set of the
+  other line has no installs. Letting M2 ignore the reservations is therefore
+  not caught. The M pipe's allocation token is not modelled, because M2 takes
+  its entry in one step, so S1 and M2 never ask in one cycle and the design's
+  order there (M2 first) is not model-checked.
+- The S pipe has one row read a cycle in the design, and the row-read rule of
+  S0 keeps it so. The model reads no rows, so it does not check that rule.
+  The design asserts it (``ReadPortClash`` in the S pipe).
 - A snoop keeps its old timing (state write and response in S3), so the
   same-set wait behind it lasts to S3, where the design has S2. The M pipe
-  keeps M0 to M4. Parity errors, uncached entries, the row-read rule of S0 and
-  the drain rates are not modelled.
+  keeps M0 to M4. Parity errors, uncached entries and the drain rates are not
+  modelled.
 
 Decisions
 ---------
@@ -373,8 +503,8 @@ specification:
   rewind that its answer owes the drains behind it is not lost (see the
   counterexamples).
 - A store never merges into a dead entry (see the counterexamples).
-- A miss or probe to a line whose clean-before-write holds the token (S1 to
-  S6) treats it as the line's writeback entry. The design gets this from its
+- A miss or probe to a line whose clean-before-write holds a reservation (S1
+  to S6) treats it as the line's writeback entry. The design gets this from its
   timing: prefetch and ownership probes wait at M0 while the S pipe holds the
   set, and the miss CAM searches in C2, after S6 has filled the entry. The
   model allocates an MSHR in one step, so it needs the rule stated. Without
@@ -421,7 +551,7 @@ Clean line with its WriteClean outstanding
    lost.
 
    Rule: clean-before-write and the first speculative write to the line are one
-   S pipe operation. S1 takes the token, S2 reads the old row, S5 writes the
+   S pipe operation. S1 reserves a writeback entry, S2 reads the old row, S5 writes the
    store and sets W (the line keeps M under W), and S6 sends the WriteClean.
    An abort seen up to S5 drops both, so a line never sits with W clear while
    its WriteClean is outstanding.
@@ -461,7 +591,7 @@ Store merged into a dead entry
 
 Failed drain turned into DROPPED
    A transactional drain of X answers RETRY in S1 (clean-before-write without
-   the token), so the plain drain taken behind it is cancelled. An abort comes
+   a writeback entry), so the plain drain taken behind it is cancelled. An abort comes
    while the failed drain is in S2 to S5. If its result is changed to
    DROPPED, its answer frees the dead head without a rewind, the cancelled
    entry stays marked in flight, ``halt_q`` still carries ``epoch_q``, and the
@@ -471,6 +601,44 @@ Failed drain turned into DROPPED
    Rule: a failed drain keeps its result whatever comes after S1, and its
    answer rewinds as D6 says. The rules read "later stages change the result
    only to DROPPED", which also allows the failing reading.
+
+The message model with suspend and resume found no counterexample, in the
+one-line run or in the two-line run to its depth. With TSUSPEND taken out of a
+copy, the one-line run reached exactly the 1,995,535 states of the model
+before suspend and resume were added (run by hand with three threads), so the
+released behaviour is unchanged. Two cases were found by
+reasoning about what the model leaves out, and each needs a rule in the
+specification:
+
+Suspended load and an older transactional store not yet taken
+   A transactional store to X retires and stays in the core's store queue. The
+   core executes TSUSPEND and a suspended load of X. If the core forwards the
+   store to the load from its own queue, the load returns speculative data. If
+   it sends the load to the cache first, X has no W and no live entry, so the
+   load returns the value from before that store and misses its own older
+   store. The cache can check a suspended load only against stores it has
+   taken.
+
+   Rule: the core never forwards a transactional store to a suspended load. It
+   issues a suspended load that overlaps an older transactional store only
+   after that store has been taken on the store port, and the load then
+   replays with ``RPL_TXN``. A store that the cache takes while a suspended
+   load waits after MISS is then younger than the load, and a core that sends
+   stores after they retire cannot send it before the load has its value. So
+   the replay of a waiting suspended load never meets the transaction's
+   data.
+
+Suspended store ahead of the transaction's earlier stores
+   A transactional store to X and then, after TSUSPEND, a suspended store to Y
+   are both written. Y is visible to a peer at once, and X only at the commit,
+   so a peer can read the new Y and the old X. Stores reads "stores are made
+   visible in order (TSO)" without an exception.
+
+   Rule: a suspended store becomes visible when it is written, ahead of the
+   transaction's earlier stores, which become visible at the commit. Plain and
+   suspended stores keep TSO among themselves, and the transactional stores
+   are ordered as one at the commit. The model checks neither order, as it
+   has one store slot.
 
 Checks against the review fixes
 -------------------------------
@@ -536,9 +704,57 @@ deliberate test bugs and not part of the product:
 Every copy of the final model failed within 20 seconds. On an earlier
 version, before the epoch was stored relative to ``epoch_q``, the copies
 failed the same way, except that the one without the same-set wait stopped at
-the check that a drain writes only a line it owns. The token in M2 (DD-3) was not tried,
-because no install reaches M2 while a drain holds the modelled set. These
-runs are not part of ``make model``.
+the check that a drain writes only a line it owns. The reservation in M2
+(DD-3) was not tried, because no install reaches M2 while a drain holds the
+modelled set. These runs are not part of ``make model``.
+
+The rules added for several clean-before-writes and for suspended drains were
+checked the same way, on copies of the ``tn_pipe_susp`` configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+   * - S1 reserves an entry only while more are free than are reserved
+       (reserve while any is free)
+     - writeback entry taken with none free, at 718,455 states
+   * - a suspended drain on a W line aborts (it waits as a plain drain does)
+     - a suspended store waits on the write set, at 106,645 states
+
+Letting M2 ignore the reservations, on a copy of ``tn_pipe_clean``, ran to
+the end without an error (9,811,456 states, as the model itself), for the
+reason given above.
+
+The suspend rules were checked the same way, each removed from a copy of the
+one-line message model and run with two threads. These copies are deliberate
+test bugs and not part of the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+     - States
+   * - a suspended load replays on a W line
+     - suspended load hit returned transactional data
+     - 2,753
+   * - a suspended store aborts before it writes a W line
+     - the L2 copy is current when no L1 owns the line
+     - 54,235
+   * - R stays on a suspended store to an R line
+     - a present line that hits the signature is in the read set
+     - 30,025
+   * - a suspended load never sets R
+     - a read-set line was read by a retired load or hits the signature
+     - 134
+
+Each copy failed within one second. Two rules were not tried, because the
+model cannot catch their removal. Without the ``nonspec`` abort, a core that
+never issues the load again is a legal run, and there is no liveness check.
+Without the replay on a live transactional store in the slot, the suspended
+load waits for that store, as a plain load does, because the model does not
+forward.
 
 Cases for the testbench
 -----------------------
@@ -617,3 +833,55 @@ Abort after a failed drain with a cancelled drain behind it
 
    Expected: the plain store is written after the answer of the failed drain
    in every run, the buffer empties, and ``st_idle_o`` rises.
+
+Suspended store into the write set
+   Stimulus: in a transaction, store transactionally to X held in E, suspend,
+   store to X with ``susp`` set, and resume.
+
+   Expected: the suspended drain aborts the transaction with cause conflict,
+   counted as raised by a suspended access, and is sent again. It probes,
+   writes X over the data from before the transaction, and a peer read of X
+   returns that data with the suspended store merged in. The transactional
+   store is never visible.
+
+Clean-before-writes up to the free entries
+   Stimulus: hold eight lines of eight sets in M, hold back the write
+   acknowledgements in the L2 model, and in a transaction store once to each
+   line and then to a ninth line held in M.
+
+   Expected: eight WriteCleans leave with the data from before the
+   transaction, and none of the eight drains answers RETRY. The ninth drain
+   answers RETRY until an acknowledgement frees an entry, and then writes
+   with its own WriteClean.
+
+Suspended store to a W line with its WriteClean outstanding
+   Stimulus: hold X in M, start a transaction, store to X transactionally
+   (WriteClean sent) and hold the write acknowledgement in the L2 model. Then
+   TSUSPEND and a suspended store to other bytes of X. Release the
+   acknowledgement once the abort is reported.
+
+   Expected: the transaction aborts with cause conflict before the suspended
+   store writes. The ReadUnique for X leaves only after the write
+   acknowledgement, the grant carries the data from before the transaction,
+   and the suspended store is written into it. A peer read of X returns that
+   data with the suspended store's bytes and without the transactional
+   store's.
+
+Suspended store to a read-set line held in S
+   Stimulus: let a peer hold X in S. Start a transaction, load X
+   transactionally and retire the load, then TSUSPEND, a suspended store to X
+   and TRESUME. Before TEND, let the peer store to X.
+
+   Expected: the Upgrade is granted and the suspended store writes without an
+   abort, with R still set. The peer's store then aborts the transaction with
+   cause conflict, and the snoop response gives the peer the suspended
+   store's data.
+
+Suspended load on a live transactional store
+   Stimulus: start a transaction, store to X (not held) transactionally and
+   hold the ReadUnique grant in the L2 model. Then TSUSPEND and a suspended
+   load of X without ``nonspec``, then the same load with ``nonspec``.
+
+   Expected: both loads get ``REPLAY`` with ``RPL_TXN``. Only the second
+   aborts the transaction, with cause conflict. Issued again, the load waits
+   for the grant and returns the data from before the transaction.

@@ -335,9 +335,9 @@ test                          covers                                            
                               lines in sets 64 to 127 (figure against 1, two cycles off per
                               snoop)
 ``store_bw_mixed_1002``       ``store_bw_mixed`` at seed 1002                                 passes: 1.041
-``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 0.505
-                              lines held in E, then a commit (figure against 1 per 2 cycles)
-``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.118
+``store_bw_txn``              1,024 transactional stores, each to another set, into 256       passes: 1.000
+                              lines held in E, then a commit (figure against 1)
+``store_bw_txn_clean``        the first transactional store to each of 256 lines held in M,   passes: 0.169
                               each with a WriteClean, then a commit (figure against 1 per 9
                               cycles)
 ``drain_order_loss``          a peer write takes line A at a swept cycle of the drains of     passes
@@ -1053,6 +1053,9 @@ The properties are:
   When a clean-before-write drain in S1 finds its writeback entry free and the
   token not held, exactly one of it and M2 takes the token, and M2 first
   (``TokenOrder``).
+  A suspended drain never writes a W line (``SuspendedWriteSet``), and no
+  ``clean_o`` or dirty ``evict_o`` leaves while tn_wb has no free entry
+  (``WritebackFullTake``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
@@ -1095,7 +1098,7 @@ tn_conflict  smtbmc yices      unbounded (induction)              11 s
 tn_txn       abc pdr           unbounded                          2 s
 tn_wb        abc pdr           unbounded, 2 entries               8 s
 tn_fabric    abc pdr           unbounded                          16 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s (69 s)
 tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
 tn_mshr      abc bmc3          bounded, 8 cycles                  16 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                53 s
@@ -1106,13 +1109,16 @@ tn_lsu_pipe  abc pdr           unbounded, small package           3 s
 The times are the wall-clock time of each job of ``make formal`` in the CI run
 given under Running (108 s in all, with the jobs in parallel), cover task
 included, except tn_lsu_pipe, whose time is from a ``make formal`` run of
-tn_lsu_smb, tn_lsu_ltt and tn_lsu_pipe alone (101 s, 57 s and 3 s). Every job
-except tn_fabric also has a cover task, and a cover that is not reached fails
-the target: a prefetched line checked by a peer
+tn_lsu_smb, tn_lsu_ltt and tn_lsu_pipe alone (101 s, 57 s and 3 s). The figure
+in parentheses is from a later run of that job alone
+(``make formal FORMAL_PROOFS=tn_tag JOBS=1``) with the two tn_tag properties
+added since. Every job except tn_fabric also has a cover task, and a cover
+that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
-dirty eviction, a clean copy, a drain into a W line and M2 taking the token
-from such a drain in S1 (tn_tag), a slot freed
+dirty eviction, a clean copy, a drain into a W line, M2 taking the token
+from such a drain in S1, an abort raised by a suspended drain, a suspended drain into an R line and two clean-before-writes
+in flight (tn_tag), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
@@ -1132,7 +1138,9 @@ The assumptions are:
   ``active`` is high. Every register starts from its reset value except the
   line state and pseudo-LRU bits, which start from any value, so that an
   eviction from a full set falls within the depth. The tag copies start from
-  any value.
+  any value. No drain carries both ``txn`` and ``susp``, and the free count of
+  the writeback buffer stays within its depth, matches ``wb_free_i``, and
+  falls only by the entry that tn_tag took in the cycle before.
 * tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
   load pipe this includes tag answers, store buffer matches and replays that
   no neighbour would give, which only widens the proof.
