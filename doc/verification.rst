@@ -63,7 +63,10 @@ transactional stores and pulses ``txn_abort_ack_i`` 2 to 10 cycles later.
 Loads carry ``susp`` and ``nonspec`` and stores carry ``susp``, as the test
 asks. A suspended load answered ``REPLAY`` with ``RPL_TXN`` is issued again
 with ``nonspec`` set, as a core does once the load is its oldest instruction,
-unless it is on a wrong path, in which case it is squashed. Suspended loads
+unless it is on a wrong path, in which case it is squashed. A suspended load
+waits at the port while an older transactional store to any of its bytes is
+still queued, as the core's rule asks, so the cache sees the store. Suspended
+loads
 and stores are kept after an abort, because the core runs its suspended code
 on until TRESUME. Two options model the core's choice after an abort while
 suspended: by default it restores at once and acknowledges without TRESUME,
@@ -696,7 +699,7 @@ test                     covers                                                 
                          pre-transaction value, and the core's TRESUME is answered
                          ``RESUME`` at depth 0. The same over a live transactional
                          entry that has not drained, met in one byte
-``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            fails
+``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            passes
                          transaction wrote: every round commits. A suspended store to a
                          W line aborts (conflict, ``EV_ABT_SUSP``) and is then written
                          to the pre-transaction line, and a fence on ``st_idle_o``
@@ -706,7 +709,7 @@ test                     covers                                                 
 ``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   passes
                          load covered by the store: it hits with the store's value, and
                          a peer's later write aborts (conflict)
-``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a       fails
+``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a       passes
                          snoop abort, whose ``ABORT`` must answer them with
                          ``TMODE_NONE``.
                          Then legal ones swept over the decision cycle of ten abort

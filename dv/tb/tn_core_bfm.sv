@@ -252,6 +252,15 @@ module tn_core_bfm
     store_q.push_back(s);
   endfunction
 
+  // A suspended load waits while an older transactional store to its bytes is still queued,
+  // so that the cache sees the store and replays the load
+  function automatic bit txn_store_queued(logic [PaW-1:0] addr, size_e size);
+    foreach (store_q[k])
+      if (store_q[k].txn && !store_q[k].susp && store_q[k].addr[PaW-1:3] == addr[PaW-1:3])
+        for (int b = 0; b < size_bytes(size); b++) if (store_q[k].be[int'(addr[2:0]) + b]) return 1;
+    return 0;
+  endfunction
+
   function automatic void squash(logic [LqDepth-1:0] mask);
     squash_pending |= mask;
   endfunction
@@ -801,7 +810,8 @@ module tn_core_bfm
 
     // DRIVE LOADS AND STORES
     for (int p = 0; p < NumLdPorts; p++) begin
-      if (issue_q[p].size() != 0) begin
+      if (issue_q[p].size() != 0 && !(lq[issue_q[p][0]].susp && txn_store_queued(lq[issue_q[p][0]].addr,
+                                                                                  lq[issue_q[p][0]].size))) begin
         ld_req_t r;
         int unsigned i;
         i = issue_q[p][0];
