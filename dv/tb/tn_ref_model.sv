@@ -16,6 +16,7 @@ package tn_ref_model;
   bit              noticed_retire_seen;
   bit              plain_on_write_set;  // a plain store to a write-set line, not yet followed
   bit              txn_behind_plain;    // a transactional store taken after such a plain store
+  bit              plain_suspended;     // such a plain store met the suspended flag, so its drain may abort
   bit              uncorr_seen;
   bit              poison_seen;
   bit              explicit_pending;
@@ -358,6 +359,7 @@ package tn_ref_model;
     // A plain store that meets a write-set line with a transactional store behind it may abort (conflict)
     if (!st.txn && txn_active && write_set.exists(line_of(st.addr))) plain_on_write_set = 1;
     if (st.txn && plain_on_write_set) txn_behind_plain = 1;
+    if (plain_on_write_set && susp_flag) plain_suspended = 1;
     if (!st.uncached) line_changed(line_of(st.addr), 0);
     return 1;
   endfunction
@@ -558,6 +560,7 @@ package tn_ref_model;
     noticed_retire_seen = 0;
     plain_on_write_set = 0;
     txn_behind_plain = 0;
+    plain_suspended = 0;
     uncorr_seen = 0;
     poison_seen = 0;
     explicit_pending = 0;
@@ -618,7 +621,7 @@ package tn_ref_model;
       CAUSE_POISON: return poison_seen;
       CAUSE_ILLEGAL: return illegal_pending;
       CAUSE_CONFLICT: begin
-        if (noticed_retire_seen || txn_behind_plain || susp_conflict_possible) return 1;
+        if (noticed_retire_seen || txn_behind_plain || plain_suspended || susp_conflict_possible) return 1;
         foreach (windows[lq])
           if (windows[lq].open && windows[lq].susp && windows[lq].waiting && write_set.exists(line_of(windows[lq].addr)))
             return 1;
@@ -768,6 +771,7 @@ package tn_ref_model;
         e.mode = TMODE_SUSPENDED;
         e.abort_mode = TMODE_SUSPENDED;
         susp_flag = 1;
+        if (plain_on_write_set) plain_suspended = 1;
         count(EV_TXN_SUSPEND);
       end else begin
         e.row = susp_flag ? "TSUSPEND while suspended" : "TSUSPEND with no transaction";

@@ -60,6 +60,11 @@ module tn_tb_susp_tests
   `TN_SUSP_TEST("susp_bad_access", test_bad_access())
   `TN_SUSP_TEST("susp_reset", test_reset())
   `TN_SUSP_TEST("txn_susp_random", test_susp_random())
+  `TN_SUSP_TEST("susp_plain_before_fence", test_plain_before_fence())
+  `TN_SUSP_TEST("susp_store_wclean", test_store_wclean())
+  `TN_SUSP_TEST("susp_store_rset_shared", test_store_rset_shared())
+  `TN_SUSP_TEST("susp_load_live_store", test_load_live_store())
+  `TN_SUSP_TEST("susp_uncached", test_uncached())
 
   // ===========================================================================
   // HELPERS
@@ -1153,6 +1158,409 @@ module tn_tb_susp_tests
                    commits, aborts, regions, fences, `CORE.rpl_txn_seen, tn_ref_model::susp_uncached_failed));
     check(commits != 0, "no random transaction committed");
     check(regions != 0, "no suspended region ran");
+  endtask
+
+  // ===========================================================================
+  // FABRIC MONITOR FOR THE DRAIN REVIEW CASES
+  // ===========================================================================
+  // While watch_lines is set, a read, Upgrade or write of a line whose
+  // WriteBack or WriteClean is unacknowledged fails the test.
+  bit              watch_lines;
+  line_addr_t      id_line[32];
+  req_op_e         id_op[32];
+  int unsigned     id_beats[32];
+  bit              write_open[line_addr_t];
+  longint unsigned write_ack_at[line_addr_t];
+  longint unsigned unique_at[line_addr_t];
+  longint unsigned upgrade_at[line_addr_t];
+  longint unsigned grant_at[line_addr_t];  // dataless grant, or last beat of an answer with data
+  int unsigned     cleans_of[line_addr_t];
+  int unsigned     grants_dataless;
+  req_op_e         unc_ops[$];
+  logic [PaW-1:0]  unc_addrs[$];
+
+  always @(posedge clk_i) begin
+    if (tn_tb_top.req_valid) begin
+      fab_req_t   r;
+      line_addr_t line;
+      r = tn_tb_top.req;
+      line = line_of(r.addr);
+      id_line[r.id] = line;
+      id_op[r.id] = r.op;
+      id_beats[r.id] = 0;
+      if (watch_lines && write_open.exists(line) && !(r.op inside {REQ_READ_UNCACHED, REQ_WRITE_UNCACHED}))
+        fail($sformatf("%s for line %h while its write is unacknowledged", r.op.name(), line));
+      case (r.op)
+        REQ_WRITE_CLEAN, REQ_WRITE_BACK: begin
+          write_open[line] = 1;
+          if (r.op == REQ_WRITE_CLEAN) cleans_of[line] = cleans_of.exists(line) ? cleans_of[line] + 1 : 1;
+        end
+        REQ_READ_UNIQUE: unique_at[line] = cycle;
+        REQ_UPGRADE: upgrade_at[line] = cycle;
+        REQ_READ_UNCACHED, REQ_WRITE_UNCACHED: begin
+          unc_ops.push_back(r.op);
+          unc_addrs.push_back(r.addr);
+        end
+        default: ;
+      endcase
+    end
+
+    if (tn_tb_top.rsp_valid) begin
+      logic [FabIdW-1:0] id;
+      id = tn_tb_top.rsp.id;
+      if (tn_tb_top.rsp.op == RSP_WRITE_ACK && id_op[id] inside {REQ_WRITE_CLEAN, REQ_WRITE_BACK}) begin
+        write_open.delete(id_line[id]);
+        write_ack_at[id_line[id]] = cycle;
+      end
+      if (tn_tb_top.rsp.op == RSP_GRANT && id_op[id] == REQ_UPGRADE) begin
+        grant_at[id_line[id]] = cycle;
+        grants_dataless++;
+      end
+    end
+
+    if (tn_tb_top.rdat_valid) begin
+      logic [FabIdW-1:0] id;
+      id = tn_tb_top.rdat.id;
+      id_beats[id]++;
+      if (id_beats[id] == 2 && id_op[id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})
+        grant_at[id_line[id]] = cycle;
+    end
+  end
+
+  function automatic bit holds(bit ok, string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  // ===========================================================================
+  // PLAIN STORE TO A W LINE AHEAD OF A SUSPENDED FENCE
+  // ===========================================================================
+  // A plain store to X waits on W for the commit. Once TSUSPEND is taken its
+  // drain must abort the transaction, so that the fence of the suspended region
+  // can complete. The abort is not one of a suspended access.
+  task automatic test_plain_before_fence();
+    logic [31:0] susp_before, susp_after, conflict_before, conflict_after;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t line;
+      line_addr_t other;
+      int unsigned mark;
+      string what;
+      what = $sformatf("round %0d", round);
+      line = make_line(92400 + round, 100 + round);
+      other = make_line(92410 + round, 110 + round);
+      own_line(line);
+      own_line(other);
+      `CORE.auto_ack = 0;
+      `T.counter(EV_ABT_SUSP, susp_before);
+      `T.counter(EV_ABT_CONFLICT, conflict_before);
+
+      // W on X, then the plain store, on the same word in even rounds
+      mark = `CORE.txn_log.size();
+      tbegin();
+      `T.st(addr_of(line) + 8, 8'hff, 1);
+      fence({what, ", transactional store"});
+      `T.st(addr_of(line) + (round % 2 == 0 ? 8 : 24), round % 4 < 2 ? 8'hff : 8'h3c);
+      while (`CORE.store_q.size() != 0) @(posedge clk_i);
+      `T.cycles(2 + 6 * round);
+      check(aborts_since(mark) == 0, $sformatf("%s: the plain store to the W line aborted before TSUSPEND", what));
+      check(!tn_tb_top.st_idle, $sformatf("%s: the plain store to the W line was written before the commit", what));
+
+      // The suspended region and its fence
+      suspend();
+      sstore(addr_of(other) + 8, 8'hff);
+      fence({what, ", fence behind the plain store"});
+      wait_abort(mark, CAUSE_CONFLICT, {what, ", plain store to a W line while suspended"});
+      status_check({what, ", aborted before TRESUME"});
+      resume();
+      ack_now();
+      `CORE.auto_ack = 1;
+      `T.wait_quiet();
+
+      `T.counter(EV_ABT_SUSP, susp_after);
+      `T.counter(EV_ABT_CONFLICT, conflict_after);
+      check(susp_after == susp_before, $sformatf("%s: EV_ABT_SUSP moved from %0d to %0d over an abort by a plain drain",
+                                                 what, susp_before, susp_after));
+      check(conflict_after == conflict_before + 1, $sformatf("%s: EV_ABT_CONFLICT moved from %0d to %0d over one abort",
+                                                             what, conflict_before, conflict_after));
+
+      // X is the line from before TBEGIN with the plain store in it
+      void'(`L2.submit(OP_PEER_READ, 2, line, '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(line), $sformatf("%s: the plain store never reached the L2", what));
+      `T.sweep({line, other});
+    end
+  endtask
+
+  // ===========================================================================
+  // CASES OF THE PROTOCOL MODEL
+  // ===========================================================================
+  // Suspended store to a W line with its WriteClean outstanding
+  task automatic test_store_wclean();
+    logic [31:0] susp_before, susp_after;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    watch_lines = 1;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      int unsigned mark;
+      longint unsigned released_at;
+      string what;
+      what = $sformatf("round %0d", round);
+      line = make_line(92500 + round, 20 + round);
+      own_line(line);
+      unique_at.delete(line);
+      cleans_of.delete(line);
+      `CORE.auto_ack = 0;
+      `T.counter(EV_ABT_SUSP, susp_before);
+
+      `L2.hold_writes = 1;
+      mark = `CORE.txn_log.size();
+      tbegin();
+      `T.st(addr_of(line) + 8 * (round % 2), 8'hff, 1);
+      for (int c = 0; c < 500 && !cleans_of.exists(line); c++) @(posedge clk_i);
+      if (!holds(cleans_of.exists(line), $sformatf("%s: no WriteClean for the first store to an M line", what))) begin
+        `L2.hold_writes = 0;
+        return;
+      end
+      fence({what, ", transactional store"});
+
+      // The suspended store to other bytes of X must abort before it writes
+      suspend();
+      sstore(addr_of(line) + 32 + 8 * (round % 4), round < 2 ? 8'hff : 8'hf0);
+      wait_abort(mark, CAUSE_CONFLICT, {what, ", suspended store to a W line with its WriteClean held"});
+      `T.cycles(40);
+      check(!unique_at.exists(line), $sformatf("%s: ReadUnique of X sent while its WriteClean was held", what));
+      check(!tn_tb_top.st_idle, $sformatf("%s: the suspended store was written while the WriteClean was held", what));
+
+      // Release the acknowledgement: the ReadUnique follows it and the store is written
+      released_at = cycle;
+      `L2.hold_writes = 0;
+      fence({what, ", suspended store after the acknowledgement"}, 3000);
+      check(write_ack_at.exists(line) && write_ack_at[line] >= released_at,
+            $sformatf("%s: no acknowledgement of the WriteClean after its release", what));
+      check(unique_at.exists(line) && write_ack_at.exists(line) && unique_at[line] > write_ack_at[line],
+            $sformatf("%s: the ReadUnique of X did not follow the write acknowledgement", what));
+      resume();
+      ack_now();
+      `CORE.auto_ack = 1;
+      `T.wait_quiet();
+      `T.counter(EV_ABT_SUSP, susp_after);
+      check(susp_after == susp_before + 1, $sformatf("%s: EV_ABT_SUSP moved from %0d to %0d over one abort", what,
+                                                     susp_before, susp_after));
+
+      // A peer read sees the pre-transaction line with the suspended store in it
+      void'(`L2.submit(OP_PEER_READ, 1 + round % 3, line, '0, '0));
+      `T.wait_quiet();
+      check(!tn_ref_model::has_pending(line), $sformatf("%s: the suspended store never reached the L2", what));
+      `T.sweep({line});
+    end
+    watch_lines = 0;
+  endtask
+
+  // Suspended store to a read-set line held in S
+  task automatic test_store_rset_shared();
+    logic [31:0] susp_before, susp_after;
+    int unsigned data_before;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      int unsigned mark;
+      int unsigned grants;
+      int tag;
+      ld_kind_e kind;
+      string what;
+      what = $sformatf("round %0d", round);
+      line = make_line(92600 + round, 30 + round);
+
+      // A peer holds X, so the transactional load is granted S
+      void'(`L2.submit(OP_PEER_READ, 1 + round % 3, line, '0, '0));
+      `T.wait_quiet();
+      `T.counter(EV_ABT_SUSP, susp_before);
+      mark = `CORE.txn_log.size();
+      tbegin();
+      tload(0, addr_of(line) + 8 * (round % 8), kind);
+      check(kind == LD_HIT, $sformatf("%s: the transactional load answered %s", what, kind.name()));
+      check(`L2.dut_of(line) == MESI_S, $sformatf("%s: X is %s at the L2, expected S", what,
+                                                 mesi_name(`L2.dut_of(line))));
+      `T.cycles(30);
+
+      // The suspended store takes the Upgrade and writes with R kept
+      grants = grants_dataless;
+      suspend();
+      sstore(addr_of(line) + 8 * ((round + 3) % 8), 8'hff);
+      fence({what, ", suspended store to an R line in S"});
+      check(upgrade_at.exists(line), $sformatf("%s: no Upgrade for the suspended store", what));
+      check(grants_dataless == grants + 1, $sformatf("%s: %0d dataless Upgrade grants, expected one", what,
+                                                     grants_dataless - grants));
+      check(`L2.dut_of(line) == MESI_M, $sformatf("%s: X is %s at the L2 after the Upgrade", what,
+                                                 mesi_name(`L2.dut_of(line))));
+      tag = sload(1, addr_of(line) + 8 * ((round + 3) % 8));
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT, $sformatf("%s: the suspended load of the store answered %s", what,
+                                                        `CORE.result_kind[tag].name()));
+      resume();
+      `T.cycles(20);
+      check(aborts_since(mark) == 0, $sformatf("%s: the suspended store to an R line aborted", what));
+
+      // The peer's store aborts and takes the suspended store's data
+      data_before = `L2.snoop_data;
+      void'(`L2.submit(OP_PEER_WRITE, 1 + (round + 1) % 3, line, '1, rand_line()));
+      wait_abort(mark, CAUSE_CONFLICT, {what, ", peer store to the R line after a suspended store"});
+      `T.wait_quiet();
+      check(`L2.snoop_data == data_before + 1, $sformatf("%s: %0d snoop responses with data, expected one", what,
+                                                         `L2.snoop_data - data_before));
+      check(!tn_ref_model::has_pending(line), $sformatf("%s: the suspended store never reached the L2", what));
+      `T.counter(EV_ABT_SUSP, susp_after);
+      check(susp_after == susp_before, $sformatf("%s: EV_ABT_SUSP moved from %0d to %0d over a peer's abort", what,
+                                                 susp_before, susp_after));
+      `T.sweep({line});
+    end
+  endtask
+
+  // Suspended load on a live transactional store
+  task automatic test_load_live_store();
+    logic [31:0] susp_before, susp_after, rpl_before, rpl_after;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `CORE.resume_before_ack = 1;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      int unsigned mark;
+      int first;
+      int second;
+      longint unsigned done_at;
+      logic [PaW-1:0] addr;
+      size_e size;
+      string what;
+      what = $sformatf("round %0d", round);
+      line = make_line(92700 + round, 40 + round);
+      addr = addr_of(line) + 16 + (round < 2 ? 0 : 4);
+      size = round < 2 ? SIZE_8 : SIZE_4;
+      `T.counter(EV_ABT_SUSP, susp_before);
+      `T.counter(EV_RPL_TXN, rpl_before);
+
+      // The ReadUnique of X is answered 400 cycles after it is taken
+      `L2.latency_min = 400;
+      `L2.latency_max = 400;
+      mark = `CORE.txn_log.size();
+      tbegin();
+      `T.st(addr_of(line) + 16, 8'hff, 1);
+      for (int c = 0; c < 200 && !unique_at.exists(line); c++) @(posedge clk_i);
+      `L2.latency_min = 15;
+      `L2.latency_max = 60;
+      if (!holds(unique_at.exists(line), $sformatf("%s: no ReadUnique for the transactional store", what))) return;
+      suspend();
+
+      // Without nonspec: REPLAY and no abort
+      first = `CORE.load(0, addr, size, 0, 0, 1, '0, -1, 1, 0);
+      `T.cycles(60);
+      check(`CORE.result_rpl_txn.exists(first), $sformatf("%s: the suspended load without nonspec got no RPL_TXN", what));
+      check(aborts_since(mark) == 0, $sformatf("%s: the suspended load without nonspec aborted", what));
+
+      // With nonspec: REPLAY and an abort, then the value from before the transaction after the grant
+      second = `CORE.load(1, addr, size, 0, 0, 0, '0, -1, 1, 1);
+      wait_abort(mark, CAUSE_CONFLICT, {what, ", nonspec suspended load on a live transactional store"});
+      while (!`CORE.result_ready(second)) @(posedge clk_i);
+      done_at = cycle;
+      check(`CORE.result_rpl_txn.exists(second), $sformatf("%s: the nonspec suspended load got no RPL_TXN", what));
+      check(`CORE.result_kind[second] == LD_HIT, $sformatf("%s: the nonspec suspended load answered %s in the end",
+                                                          what, `CORE.result_kind[second].name()));
+      check(grant_at.exists(line) && grant_at[line] > unique_at[line] && grant_at[line] < done_at,
+            $sformatf("%s: the nonspec suspended load answered before the grant of X", what));
+      `T.wait_quiet();
+      `T.counter(EV_ABT_SUSP, susp_after);
+      `T.counter(EV_RPL_TXN, rpl_after);
+      check(susp_after == susp_before + 1, $sformatf("%s: EV_ABT_SUSP moved from %0d to %0d over one abort", what,
+                                                     susp_before, susp_after));
+      check(rpl_after == rpl_before + 2, $sformatf("%s: EV_RPL_TXN moved from %0d to %0d over two RPL_TXN", what,
+                                                   rpl_before, rpl_after));
+      `T.sweep({line});
+      unique_at.delete(line);
+      grant_at.delete(line);
+    end
+    `CORE.resume_before_ack = 0;
+  endtask
+
+  // ===========================================================================
+  // SUSPENDED UNCACHED ACCESSES
+  // ===========================================================================
+  // Inside a suspended region an uncached load and store are plain uncached
+  // accesses: no abort, the load reads the L2, and the L2 takes them in order.
+  task automatic test_uncached();
+    logic [31:0] unc_before, unc_after;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      logic [PaW-1:0] word;
+      logic [PaW-1:0] next_word;
+      logic [63:0] stored;
+      logic [63:0] expected;
+      line_data_t l2_line;
+      logic [7:0] be;
+      int unsigned mark;
+      int unsigned from;
+      int tag;
+      string what;
+      what = $sformatf("round %0d", round);
+      line = make_line(92800 + round, 50 + round);
+      word = UncachedBase + 48'h4000 + 64 * round + 8 * (round % 4);
+      next_word = word + 8;
+      be = round % 2 == 0 ? 8'hff : 8'h0f;
+      own_line(line);
+      `T.counter(EV_ABT_UNCACHEABLE, unc_before);
+      mark = `CORE.txn_log.size();
+      from = unc_ops.size();
+      tbegin();
+      `T.st(addr_of(line) + 8, 8'hff, 1);
+      suspend();
+
+      // Load, store, fence, load again, and a store to the next word
+      tag = sload(0, word, SIZE_8, 0, 0, 1);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT, $sformatf("%s: the suspended uncached load answered %s %s", what,
+                                                        `CORE.result_kind[tag].name(),
+                                                        `CORE.result_err[tag].name()));
+      l2_line = `L2.line_data(line_of(word));
+      check(`CORE.result_data[tag] == l2_line[int'(word[OffW-1:3])*64+:64],
+            $sformatf("%s: the suspended uncached load returned %h, the L2 holds %h", what, `CORE.result_data[tag],
+                      l2_line[int'(word[OffW-1:3])*64+:64]));
+      expected = `CORE.result_data[tag];
+      stored = `T.fresh_data(word, be);
+      `CORE.store(word, stored, be, 0, 1, 1);
+      fence({what, ", suspended uncached store"});
+      for (int b = 0; b < 8; b++) if (be[b]) expected[b*8+:8] = stored[b*8+:8];
+      tag = sload(1, word, SIZE_8, 0, 0, 1);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT && `CORE.result_data[tag] == expected,
+            $sformatf("%s: the uncached load after the store answered %s %h, expected HIT %h", what,
+                      `CORE.result_kind[tag].name(), `CORE.result_data[tag], expected));
+      sstore(next_word, 8'hff, 1);
+      fence({what, ", second suspended uncached store"});
+
+      // The L2 took them as ReadUncached, WriteUncached, ReadUncached, WriteUncached
+      check(unc_ops.size() == from + 4, $sformatf("%s: %0d uncached requests, expected 4", what, unc_ops.size() - from));
+      if (unc_ops.size() == from + 4)
+        check(unc_ops[from] == REQ_READ_UNCACHED && unc_addrs[from] == word &&
+              unc_ops[from+1] == REQ_WRITE_UNCACHED && unc_addrs[from+1] == word &&
+              unc_ops[from+2] == REQ_READ_UNCACHED && unc_addrs[from+2] == word &&
+              unc_ops[from+3] == REQ_WRITE_UNCACHED && unc_addrs[from+3] == next_word,
+              $sformatf("%s: the uncached requests left as %s %s %s %s", what, unc_ops[from].name(),
+                        unc_ops[from+1].name(), unc_ops[from+2].name(), unc_ops[from+3].name()));
+      check(aborts_since(mark) == 0, $sformatf("%s: suspended uncached accesses aborted the transaction (%s)", what,
+                                               first_abort_since(mark).name()));
+      if (aborts_since(mark) == 0) begin
+        resume();
+        tend_commit({what, ", after suspended uncached accesses"});
+      end
+      `T.wait_quiet();
+      `T.counter(EV_ABT_UNCACHEABLE, unc_after);
+      check(unc_after == unc_before, $sformatf("%s: EV_ABT_UNCACHEABLE moved from %0d to %0d", what, unc_before,
+                                               unc_after));
+      `T.sweep({line});
+    end
   endtask
 
 endmodule
