@@ -52,6 +52,7 @@ module tn_tb_store_tests
   `TN_STORE_TEST("store_txn_clean_burst", test_txn_clean_burst())
   `TN_STORE_TEST("store_bw_txn_clean_long", test_bw_txn_clean_long())
   `TN_STORE_TEST("store_install_stream", test_install_stream())
+  `TN_STORE_TEST("store_clean_second", test_clean_second())
 
   // The side traffic of store_bw_mixed stops on this flag. It is kept here and not in the task,
   // because Verilator hands a process forked with join_any its own copy of the task's variables.
@@ -1130,18 +1131,26 @@ module tn_tb_store_tests
   // in eight sets of eight banks, with every writeback entry free. Every drain
   // is a clean-before-write. A round is timed from the first store taken to the
   // second WDAT beat of its eighth WriteClean.
+  // The drain rate notes give one clean-before-write per two cycles, which is
+  // also what WDAT carries at two beats a WriteClean, so the eight take 16
+  // cycles. The eighth WriteClean request and its last beat must therefore come
+  // at most 14 cycles after the first one's. The wait for the first WriteClean
+  // is pipeline latency, which the notes do not give, so it is printed only.
   task automatic test_txn_clean_burst();
     localparam int unsigned Rounds = 8;
-    longint unsigned worst_req, worst_data;
+    localparam int unsigned BurstCycles = 16;
+    localparam int unsigned BurstGap = BurstCycles - 2;
+    longint unsigned worst_req, worst_data, worst_gap;
     pf_off();
     quiet_link();
     set_latency(40, 40);
     worst_req = 0;
     worst_data = 0;
+    worst_gap = 0;
     for (int round = 0; round < Rounds; round++) begin
       line_addr_t lines[$];
       int unsigned base, reqs, datas;
-      longint unsigned start, span_req, span_data;
+      longint unsigned start, span_req, span_data, gap_req, gap_data;
       txn_rsp_t rsp;
       for (int k = 0; k < 8; k++) lines.push_back(make_line(67200 + round, 16 * round + 2 * k));
       own(lines);
@@ -1162,6 +1171,13 @@ module tn_tb_store_tests
                      round, span_req, span_data));
       if (span_req > worst_req) worst_req = span_req;
       if (span_data > worst_data) worst_data = span_data;
+      gap_req = clean_req_at[reqs+7] - clean_req_at[reqs];
+      gap_data = clean_data_at[datas+7] - clean_data_at[datas];
+      if (gap_req > worst_gap) worst_gap = gap_req;
+      if (gap_data > worst_gap) worst_gap = gap_data;
+      check(gap_req <= BurstGap && gap_data <= BurstGap,
+            $sformatf("round %0d: the eighth WriteClean left %0d cycles and its data %0d cycles after the first's, bound %0d",
+                      round, gap_req, gap_data, BurstGap));
       `TX.tend(rsp);
       check(rsp.kind == TRSP_COMMIT, $sformatf("round %0d: the transaction answered %s %s", round, rsp.kind.name(),
                                                rsp.cause.name()));
@@ -1169,6 +1185,9 @@ module tn_tb_store_tests
     end
     note($sformatf("worst of %0d rounds: eighth WriteClean sent after %0d cycles, its data done after %0d", Rounds,
                    worst_req, worst_data));
+    note($sformatf("worst of %0d rounds: eighth WriteClean %0d cycles after the first, bound %0d", Rounds, worst_gap,
+                   BurstGap));
+    `T.figure("store_txn_clean_burst_cycles", real'(worst_gap + 2), real'(BurstCycles));
   endtask
 
   // The first transactional store to each of 512 lines held in M, four in each
@@ -1195,6 +1214,127 @@ module tn_tb_store_tests
     check(`L2.writecleans_seen - cleans == lines.size(), $sformatf("%0d WriteCleans for %0d first stores to M lines",
                                                                   `L2.writecleans_seen - cleans, lines.size()));
     expose(lines, 67400);
+  endtask
+
+  // ===========================================================================
+  // SECOND CLEAN-BEFORE-WRITE WHILE THE FIRST IS UNACKNOWLEDGED
+  // ===========================================================================
+  int unsigned     cleans_open[line_addr_t];  // WriteCleans sent and not yet acknowledged
+  longint unsigned clean_ack_at[line_addr_t];
+  longint unsigned clean_sent_at[line_addr_t];
+  int unsigned     clean_overlaps;
+  int unsigned     requests_behind_write;
+
+  always @(posedge clk_i) begin
+    if (tn_tb_top.req_valid) begin
+      line_addr_t line;
+      line = line_of(tn_tb_top.req.addr);
+      if (cleans_open.exists(line) && cleans_open[line] != 0 &&
+          tn_tb_top.req.op inside {REQ_WRITE_CLEAN, REQ_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) begin
+        requests_behind_write++;
+        if (tn_tb_top.req.op == REQ_WRITE_CLEAN) clean_overlaps++;
+      end
+      if (tn_tb_top.req.op == REQ_WRITE_CLEAN) begin
+        cleans_open[line] = cleans_open.exists(line) ? cleans_open[line] + 1 : 1;
+        clean_sent_at[line] = cycle;
+      end
+    end
+    if (tn_tb_top.rsp_valid && tn_tb_top.rsp.op == RSP_WRITE_ACK && id_known[tn_tb_top.rsp.id] &&
+        id_op[tn_tb_top.rsp.id] == REQ_WRITE_CLEAN) begin
+      line_addr_t line;
+      line = id_line[tn_tb_top.rsp.id];
+      if (cleans_open.exists(line) && cleans_open[line] != 0) cleans_open[line]--;
+      clean_ack_at[line] = cycle;
+    end
+  end
+
+  // T1's first store to X in M sends a WriteClean whose acknowledgement the L2
+  // holds, T1 commits, and T2 stores to X. No second WriteClean of X may leave
+  // before the acknowledgement. In odd rounds a peer reads X during the wait,
+  // and every other pair of rounds ends T2 with TABORT, after which X must
+  // still hold T1's data.
+  task automatic test_clean_second();
+    pf_off();
+    set_latency(15, 20);
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t line;
+      txn_rsp_t rsp;
+      int unsigned mark;
+      int unsigned cleans;
+      int unsigned overlaps;
+      int unsigned behind;
+      longint unsigned released_at;
+      longint unsigned idle_at;
+      bit snooped;
+      bit abort_second;
+      string what;
+      what = $sformatf("round %0d", round);
+      snooped = round % 2 == 1;
+      abort_second = round % 4 >= 2;
+      line = make_line(68000 + round, 12 + 5 * round);
+      own({line});
+      cleans = writecleans.exists(line) ? writecleans[line] : 0;
+      overlaps = clean_overlaps;
+      behind = requests_behind_write;
+
+      // T1 and its WriteClean, held
+      `L2.hold_writes = 1;
+      `TX.tbegin();
+      `T.st(addr_of(line) + 8 * rnd(8), 8'hff, 1);
+      for (int c = 0; c < 500 && !(writecleans.exists(line) && writecleans[line] == cleans + 1); c++)
+        @(posedge clk_i);
+      if (!holds(writecleans.exists(line) && writecleans[line] == cleans + 1,
+                 $sformatf("%s: no WriteClean for T1's first store to X in M", what))) begin
+        `L2.hold_writes = 0;
+        return;
+      end
+      `TX.tend(rsp);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("%s: T1 answered %s %s with its WriteClean held", what,
+                                               rsp.kind.name(), rsp.cause.name()));
+
+      // T2 stores to X and must wait for the acknowledgement
+      `TX.tbegin();
+      mark = `TX.last_begin();
+      `T.st(addr_of(line) + 8 * rnd(8), rnd(2) == 0 ? 8'hff : 8'h0f, 1);
+      `T.cycles(60);
+      if (snooped) begin
+        int unsigned tag;
+        tag = `L2.submit(OP_PEER_READ, 1 + round % 3, line, '0, '0);
+        wait_op(tag, 500);
+        `T.cycles(20);
+      end
+      check(writecleans[line] == cleans + 1, $sformatf("%s: %0d WriteCleans of X while the first was unacknowledged",
+                                                       what, writecleans[line] - cleans));
+      check(!tn_tb_top.st_idle, $sformatf("%s: T2's store was written while the WriteClean of X was held", what));
+      check(!`TX.aborted_since(mark), $sformatf("%s: T2 aborted while it waited", what));
+
+      // The acknowledgement lets T2's store go on
+      released_at = cycle;
+      `L2.hold_writes = 0;
+      wait_idle(idle_at, 1000);
+      check(clean_ack_at.exists(line) && clean_ack_at[line] >= released_at,
+            $sformatf("%s: no acknowledgement of the first WriteClean", what));
+      // The WriteClean request queues behind the drain's answer, so it may follow st_idle_o
+      for (int c = 0; c < 100 && !snooped && writecleans[line] < cleans + 2; c++) @(posedge clk_i);
+      if (!snooped)
+        check(writecleans[line] == cleans + 2 && clean_sent_at[line] > clean_ack_at[line],
+              $sformatf("%s: %0d WriteCleans of X, the last sent in cycle %0d, the acknowledgement in %0d", what,
+                        writecleans[line] - cleans, clean_sent_at[line], clean_ack_at[line]));
+      if (abort_second) begin
+        `TX.cmd(TCMD_ABORT, rsp);
+        check(rsp.kind == TRSP_ABORT, $sformatf("%s: TABORT of T2 answered %s", what, rsp.kind.name()));
+      end else begin
+        `TX.tend(rsp);
+        check(rsp.kind == TRSP_COMMIT, $sformatf("%s: T2 answered %s %s", what, rsp.kind.name(), rsp.cause.name()));
+      end
+      check(clean_overlaps == overlaps, $sformatf("%s: a WriteClean of X left while another was unacknowledged",
+                                                  what));
+      check(requests_behind_write == behind,
+            $sformatf("%s: %0d requests for X left while its WriteClean was unacknowledged", what,
+                      requests_behind_write - behind));
+      settle_lines({line}, what);
+      `T.sweep({line});
+    end
   endtask
 
   // ===========================================================================
