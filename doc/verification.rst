@@ -212,7 +212,9 @@ Suspended accesses are checked on top of the rules for plain ones:
 * suspended loads never add to the read set, and suspended stores never to the
   write set, so an abort after a peer wrote only such lines fails;
 * a load or store with both ``txn`` and ``susp`` is counted, the store is
-  dropped, and an abort with cause illegal sequence is allowed.
+  dropped, and an abort with cause illegal sequence is allowed;
+* a plain store to a write-set line that is still pending while the flag is
+  set is an allowed cause of a conflict abort, because its drain then aborts.
 
 The specification leaves open whether a suspended uncached access inside a
 transaction aborts it, like a plain uncached access, or goes to the L2 as in
@@ -388,9 +390,10 @@ test                          covers                                            
 ``store_bw_txn_written``      1,024 transactional stores, each to another set, into 256       fails: 0.504
                               lines that the transaction has already written, then a commit
                               (figure against 1 store per cycle)
-``store_txn_clean_burst``     eight first transactional stores to M lines of eight sets,      passes: 79 cycles
-                              back to back, in eight rounds. Cycles from the first store to
-                              the last WDAT beat of the eighth WriteClean (see Store tests)
+``store_txn_clean_burst``     eight first transactional stores to M lines of eight sets,      passes: 16 cycles
+                              back to back, in eight rounds. The eighth WriteClean and its
+                              last WDAT beat within 14 cycles of the first's (figure against
+                              16 cycles for the eight, see Store tests)
 ``store_bw_txn_clean_long``   the first transactional store to each of 512 lines held in M,   passes: 0.115
                               L2 at 40 cycles, no credit stalls, then a commit (figure
                               against 1 per 9 cycles)
@@ -398,6 +401,12 @@ test                          covers                                            
                               6 fills take free ways, then, in a transaction that read the
                               stream lines, while 12 fills evict one another. Every load
                               returns HIT within the bound of Store tests
+``store_clean_second``        T1's first store to X in M sends a WriteClean whose             passes
+                              acknowledgement the L2 holds, T1 commits and T2 stores to X.
+                              No request for X leaves before the acknowledgement, T2's store
+                              waits and then sends its own WriteClean, and a peer read of X
+                              during the wait gets T1's data. T2 commits or is aborted, and
+                              X keeps T1's data after the abort
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -675,77 +684,108 @@ Suspend and resume tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``susp_su`` tests are the five findings of the review of suspend and
-resume. Every answer to a command is checked against the model's legality
-table in all of these tests, and every value against the model.
+resume. ``susp_plain_before_fence`` is finding DW-2 of Design review, section
+Drain rate and reservations, and ``store_clean_second`` (a store test) is DW-3.
+``susp_store_wclean``, ``susp_store_rset_shared`` and ``susp_load_live_store``
+are the last three cases of Protocol models, section Cases for the testbench.
+Every answer to a command is checked against the model's legality table in all
+of these tests, and every value against the model.
 
-=======================  ==============================================================  ========
-test                     covers                                                          status
-=======================  ==============================================================  ========
-``susp_legality``        every command with no transaction, while aborting, aborting     passes
-                         and suspended, active and active and suspended (depth 1 and
-                         2): the answer, depth and mode, the logged cause and
-                         ``ERR_COUNT``, ``TXN_STATUS`` after each, and every counter
-                         after each phase. TSUSPEND, TRESUME and TBEGIN in the cycle of
-                         the acknowledgement
-``susp_meeting``         TSUSPEND and TRESUME sent during a commit wait are held off     passes
-                         and answered ``ILLEGAL`` after the commit; each taken at six
-                         offsets around the retire of a parked transactional load,
-                         whose line must then be R (a peer write aborts)
-``susp_su1_load``        TEND, then a plain load of the transaction's own data 0 to 11   passes
-                         cycles later: every round commits. A wrong-path suspended load
-                         of a W line gets ``RPL_TXN``, no abort, one count of
-                         ``EV_RPL_TXN``; on the right path it goes again as nonspec,
-                         aborts (conflict, ``EV_ABT_SUSP``) and reads the
-                         pre-transaction value, and the core's TRESUME is answered
-                         ``RESUME`` at depth 0. The same over a live transactional
-                         entry that has not drained, met in one byte
-``susp_su2_store``       a plain store 0 to 7 cycles after TEND to a line the            passes
-                         transaction wrote: every round commits. A suspended store to a
-                         W line aborts (conflict, ``EV_ABT_SUSP``) and is then written
-                         to the pre-transaction line, and a fence on ``st_idle_o``
-                         completes before TRESUME. Suspended stores to an R line, a
-                         plain line and an absent line: the fence completes, no abort,
-                         and the transaction commits
-``susp_su3_forward``     a suspended store to an absent line, TRESUME, a transactional   passes
-                         load covered by the store: it hits with the store's value, and
-                         a peer's later write aborts (conflict)
-``susp_su4_same_cycle``  an illegal TSUSPEND and TRESUME swept over the cycle of a       passes
-                         snoop abort, whose ``ABORT`` must answer them with
-                         ``TMODE_NONE``.
-                         Then legal ones swept over the decision cycle of ten abort
-                         sources: peer write to R, L2 eviction of R, peer write to a
-                         line in the signature, a fill that must evict W, poisoned
-                         transactional load, transactional uncached load,
-                         uncorrectable transactional load, a load with ``txn`` and
-                         ``susp``, the retire of a noticed load, and a suspended store
-                         drained onto W. Each round must give one ``ABORT``, and each
-                         pair must meet in one cycle at some offset
-``susp_su5_ack``         a peer write aborts a suspended transaction; the core           passes
-                         acknowledges without TRESUME, or sends TRESUME (``RESUME``
-                         depth 0) before the acknowledgement; the flag is clear and
-                         the next transaction commits
-``susp_peer_writes``     peers write 48 lines a round that only suspended loads read,    passes
-                         until 10,000 SnpInvalids reached them: no abort, and every
-                         transaction commits
-``susp_store_read_set``  a suspended store to an R line: the suspended load and a peer   passes
-                         read see it at once, no abort, and a peer's later write aborts
-``susp_early_txn_load``  transactional loads sent 4 cycles after a TRESUME that is held  passes
-                         0 to 7 cycles: those taken first still set R (a peer write
-                         aborts)
-``susp_bad_access``      loads and stores with ``txn`` and ``susp``, with no             passes
-                         transaction and inside one: ``ERR_TXN_SUSPENDED``,
-                         ``EV_BAD_TXN``, the load runs and the store is dropped, and
-                         inside a transaction the abort has cause illegal sequence
-``susp_reset``           reset while suspended with suspended loads, stores and peers    passes
-                         in flight; a TRESUME waiting through reset is taken in the
-                         first ready cycle and answered ``ILLEGAL``, ``TXN_STATUS`` is
-                         0, and a transaction then commits
-``txn_susp_random``      40 random transactions with suspended regions of suspended      passes
-                         loads (some on a wrong path), stores, uncached loads and
-                         stores and fences, peers and L2 evictions; the core acts at
-                         TRESUME or restores at once at random. Also at seeds 314 and
-                         315
-=======================  ==============================================================  ========
+===========================  ==============================================================  ========
+test                         covers                                                          status
+===========================  ==============================================================  ========
+``susp_legality``            every command with no transaction, while aborting, aborting     passes
+                             and suspended, active and active and suspended (depth 1 and
+                             2): the answer, depth and mode, the logged cause and
+                             ``ERR_COUNT``, ``TXN_STATUS`` after each, and every counter
+                             after each phase. TSUSPEND, TRESUME and TBEGIN in the cycle of
+                             the acknowledgement
+``susp_meeting``             TSUSPEND and TRESUME sent during a commit wait are held off     passes
+                             and answered ``ILLEGAL`` after the commit; each taken at six
+                             offsets around the retire of a parked transactional load,
+                             whose line must then be R (a peer write aborts)
+``susp_su1_load``            TEND, then a plain load of the transaction's own data 0 to 11   passes
+                             cycles later: every round commits. A wrong-path suspended load
+                             of a W line gets ``RPL_TXN``, no abort, one count of
+                             ``EV_RPL_TXN``; on the right path it goes again as nonspec,
+                             aborts (conflict, ``EV_ABT_SUSP``) and reads the
+                             pre-transaction value, and the core's TRESUME is answered
+                             ``RESUME`` at depth 0. The same over a live transactional
+                             entry that has not drained, met in one byte
+``susp_su2_store``           a plain store 0 to 7 cycles after TEND to a line the            passes
+                             transaction wrote: every round commits. A suspended store to a
+                             W line aborts (conflict, ``EV_ABT_SUSP``) and is then written
+                             to the pre-transaction line, and a fence on ``st_idle_o``
+                             completes before TRESUME. Suspended stores to an R line, a
+                             plain line and an absent line: the fence completes, no abort,
+                             and the transaction commits
+``susp_su3_forward``         a suspended store to an absent line, TRESUME, a transactional   passes
+                             load covered by the store: it hits with the store's value, and
+                             a peer's later write aborts (conflict)
+``susp_su4_same_cycle``      an illegal TSUSPEND and TRESUME swept over the cycle of a       passes
+                             snoop abort, whose ``ABORT`` must answer them with
+                             ``TMODE_NONE``.
+                             Then legal ones swept over the decision cycle of ten abort
+                             sources: peer write to R, L2 eviction of R, peer write to a
+                             line in the signature, a fill that must evict W, poisoned
+                             transactional load, transactional uncached load,
+                             uncorrectable transactional load, a load with ``txn`` and
+                             ``susp``, the retire of a noticed load, and a suspended store
+                             drained onto W. Each round must give one ``ABORT``, and each
+                             pair must meet in one cycle at some offset
+``susp_su5_ack``             a peer write aborts a suspended transaction; the core           passes
+                             acknowledges without TRESUME, or sends TRESUME (``RESUME``
+                             depth 0) before the acknowledgement; the flag is clear and
+                             the next transaction commits
+``susp_peer_writes``         peers write 48 lines a round that only suspended loads read,    passes
+                             until 10,000 SnpInvalids reached them: no abort, and every
+                             transaction commits
+``susp_store_read_set``      a suspended store to an R line: the suspended load and a peer   passes
+                             read see it at once, no abort, and a peer's later write aborts
+``susp_early_txn_load``      transactional loads sent 4 cycles after a TRESUME that is held  passes
+                             0 to 7 cycles: those taken first still set R (a peer write
+                             aborts)
+``susp_bad_access``          loads and stores with ``txn`` and ``susp``, with no             passes
+                             transaction and inside one: ``ERR_TXN_SUSPENDED``,
+                             ``EV_BAD_TXN``, the load runs and the store is dropped, and
+                             inside a transaction the abort has cause illegal sequence
+``susp_reset``               reset while suspended with suspended loads, stores and peers    passes
+                             in flight; a TRESUME waiting through reset is taken in the
+                             first ready cycle and answered ``ILLEGAL``, ``TXN_STATUS`` is
+                             0, and a transaction then commits
+``txn_susp_random``          40 random transactions with suspended regions of suspended      passes
+                             loads (some on a wrong path), stores, uncached loads and
+                             stores and fences, peers and L2 evictions; the core acts at
+                             TRESUME or restores at once at random. Also at seeds 314 and
+                             315
+``susp_plain_before_fence``  a transactional store sets W on X, then a plain store to X      passes
+                             waits 2 to 44 cycles, then TSUSPEND, a suspended store to
+                             another line and a fence: the transaction aborts (conflict),
+                             the fence completes, ``EV_ABT_SUSP`` does not move and
+                             ``EV_ABT_CONFLICT`` moves by one, and a peer read finds the
+                             plain store in the pre-transaction line
+``susp_store_wclean``        X in M, a transactional store with its WriteClean held, then a  passes
+                             suspended store to other bytes of X: the abort (conflict,
+                             ``EV_ABT_SUSP``) comes before the store writes, the ReadUnique
+                             of X leaves only after the write acknowledgement, and a peer
+                             read finds the suspended store without the transactional one
+``susp_store_rset_shared``   a peer holds X, a transactional load of X is granted S and      passes
+                             retires, then a suspended store to X: one dataless Upgrade
+                             grant, no abort, and a suspended load sees the store. A peer's
+                             later store aborts (conflict) and takes the store's data in
+                             the snoop response
+``susp_load_live_store``     a transactional store to an absent X with its ReadUnique        passes
+                             answered after 400 cycles, then a suspended load of X without
+                             and then with ``nonspec``: both get ``RPL_TXN``, only the
+                             second aborts (conflict, ``EV_ABT_SUSP``), and it then returns
+                             the pre-transaction value after the grant
+``susp_uncached``            in a suspended region an uncached load, an uncached store to    passes
+                             its word, a fence, the load again and a store to the next
+                             word: no abort and ``EV_ABT_UNCACHEABLE`` unchanged, the first
+                             load returns the L2's value and the second the stored one,
+                             and the L2 takes the four as ReadUncached, WriteUncached,
+                             ReadUncached, WriteUncached
+===========================  ==============================================================  ========
 
 We ran the suspended-load tests once on a copy of the design whose load-store
 unit lacked the suspended-load check. ``susp_su1_load``, ``susp_bad_access``
@@ -788,13 +828,15 @@ idle, and then offers the 1,024 stores. No drain needs a clean copy, so the
 target is the port's rate of one store per cycle.
 
 ``store_txn_clean_burst`` times eight clean-before-writes with every writeback
-entry free and no credit stalls, from the first store taken to the second WDAT
-beat of the eighth WriteClean. Its bound is not set yet. It will follow from
-the drain rate notes of the microarchitecture note once they give the rate of
-clean-before-writes with several in flight, together with the two WDAT beats
-that each WriteClean takes on a channel of one beat per cycle, so that eight
-of them need at least 16 cycles of WDAT. Until then the test checks the eight
-WriteCleans, the commit and the data, and prints the figure. ``store_bw_txn_clean_long`` runs 512 first
+entry free and no credit stalls. The drain rate notes of the microarchitecture
+note give one clean-before-write per two cycles in such a burst, the rate at
+which WDAT takes two beats a WriteClean, so the eight take 16 cycles. We bound
+the spacing and not the whole time: the eighth WriteClean request must leave at
+most 14 cycles after the first, and so must the eighth's last WDAT beat after
+the first's. The wait from the first store to the first WriteClean is pipeline
+latency that the notes give no figure for, so the test prints the time from
+the first store to the eighth's last beat (30 cycles) but does not bound it.
+The figure is the larger spacing plus two, against 16. ``store_bw_txn_clean_long`` runs 512 first
 stores to M lines with the L2 answering after 40 cycles, so that the writeback
 entries, each held from its WriteClean to the write acknowledgement, set the
 rate. Both check every line through the model afterwards.
@@ -839,8 +881,8 @@ stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed`
 stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
 stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
 stores per cycle, into W lines      0.504      at least 1      ``store_bw_txn_written``
-eight first stores to M lines,      79         not yet set     ``store_txn_clean_burst``
-cycles
+eight clean-before-writes in a      16         at most 16      ``store_txn_clean_burst``
+burst, cycles
 stores per cycle, 512 first to M    0.115      at least 0.111  ``store_bw_txn_clean_long``
 lines, L2 at 40 cycles
 cycles an install waits behind a    7          at most 7       ``store_install_stream``

@@ -1299,8 +1299,11 @@ module tn_tb_store_tests
       `T.cycles(60);
       if (snooped) begin
         int unsigned tag;
+        int unsigned data_before;
+        data_before = `L2.snoop_data;
         tag = `L2.submit(OP_PEER_READ, 1 + round % 3, line, '0, '0);
         wait_op(tag, 500);
+        check(`L2.snoop_data == data_before + 1, $sformatf("%s: the snoop of X during the wait carried no data", what));
         `T.cycles(20);
       end
       check(writecleans[line] == cleans + 1, $sformatf("%s: %0d WriteCleans of X while the first was unacknowledged",
