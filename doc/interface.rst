@@ -295,7 +295,7 @@ code   cause               raised by
 0x03   signature hit       a peer's SnpInvalid hit the signature
 0x02   capacity            a write-set line must be evicted, or the L2
                            evicts a read-set or write-set line
-0x04   uncacheable         an uncached load or store inside a transaction
+0x04   uncacheable         a transactional uncached load or store
 0x05   nesting overflow    TBEGIN at depth 15
 0x06   illegal sequence    see below
 0x09   explicit            TABORT
@@ -329,7 +329,7 @@ acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dro
 transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
                                                                              dropped
 retire of a noticed transactional load                ``ERR_TXN_NOTICED``    abort, cause conflict
-uncached access inside a transaction                  ``ERR_UNC_TXN``        abort, cause uncacheable;
+transactional uncached access in a transaction       ``ERR_UNC_TXN``        abort, cause uncacheable;
                                                                              load gets ERROR, store
                                                                              dropped
 TSUSPEND with no transaction, or while suspended      ``ERR_TXN_SUSPEND``    ``ILLEGAL``, dropped

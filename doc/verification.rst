@@ -216,10 +216,11 @@ Suspended accesses are checked on top of the rules for plain ones:
 * a plain store to a write-set line that is still pending while the flag is
   set is an allowed cause of a conflict abort, because its drain then aborts.
 
-The specification leaves open whether a suspended uncached access inside a
-transaction aborts it, like a plain uncached access, or goes to the L2 as in
-any plain region. The model takes both, and ``txn_susp_random`` prints how
-many suspended uncached loads failed with ``LDERR_UNCACHEABLE``.
+A suspended uncached access is a plain uncached access, which goes to the L2
+and never aborts, because only an uncached access with ``txn`` set aborts with
+cause uncacheable. ``susp_uncached`` checks this. The model of the random
+tests still takes both outcomes, and ``txn_susp_random`` prints how many
+suspended uncached loads failed with ``LDERR_UNCACHEABLE``.
 
 Event counts
 ~~~~~~~~~~~~
