@@ -329,7 +329,7 @@ acknowledgement with no abort outstanding             ``ERR_TXN_ACK``        dro
 transactional access with no transaction              ``ERR_TXN_NO_TXN``     load runs as plain, store
                                                                              dropped
 retire of a noticed transactional load                ``ERR_TXN_NOTICED``    abort, cause conflict
-transactional uncached access in a transaction       ``ERR_UNC_TXN``        abort, cause uncacheable;
+transactional uncached access in a transaction        ``ERR_UNC_TXN``        abort, cause uncacheable;
                                                                              load gets ERROR, store
                                                                              dropped
 TSUSPEND with no transaction, or while suspended      ``ERR_TXN_SUSPEND``    ``ILLEGAL``, dropped
