@@ -1106,6 +1106,7 @@ module tn_tb_store_tests
     line_addr_t lines[$];
     logic [PaW-1:0] addrs[$];
     longint unsigned idle_at;
+    int unsigned base;
     txn_rsp_t rsp;
     pf_off();
     for (int i = 0; i < 2 * NumSets; i++) lines.push_back(make_line(67000 + i / NumSets, i % NumSets));
@@ -1116,7 +1117,9 @@ module tn_tb_store_tests
       check(`L2.dut_of(lines[i]) == MESI_E, $sformatf("line %h is %s after a read with no sharer", lines[i],
                                                      mesi_name(`L2.dut_of(lines[i]))));
     `TX.tbegin();
+    base = taken();
     foreach (lines[i]) `T.st(addr_of(lines[i]) + 8 * rnd(8), 8'hff, 1);
+    wait_taken(base + lines.size());
     wait_idle(idle_at);
     check(!`TX.aborted_since(`TX.last_begin()), "the transaction aborted while its first stores drained");
     for (int i = 0; i < StreamStores; i++) addrs.push_back(addr_of(lines[i % lines.size()]) + 8 * rnd(8));
