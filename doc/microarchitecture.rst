@@ -566,13 +566,36 @@ is among the latest of the block.
   queued behind the drains, and the delay it adds leaves a queue, which is
   then not split.
 * Stores each to a row of another set drain at one a cycle: plain stores,
-  and transactional stores into lines in E or already W.
+  and transactional stores into lines in E or already W. A drain into a W
+  line is a plain write in S1, so it does not hold back the drain behind it.
+  ``make test TESTS='store_bw_rows store_bw_txn store_bw_txn_written'``
+  measures 1.000 stores a cycle in each case.
 * First transactional stores to lines in M with W clear, each to another
-  set, drain at one per two cycles, because each clean-before-write reads two
-  rows. That matches the WDAT channel, which takes two beats a WriteClean. A
-  burst of eight finds eight free writeback entries when the buffer is idle
-  and drains in about 16 cycles. A longer stream then waits for write
-  acknowledgements, one entry for each.
+  set, drain at one per two cycles while writeback entries are free, because
+  each clean-before-write reads two rows. That matches the WDAT channel, which
+  takes two beats a WriteClean. A burst of eight finds eight free entries when
+  the buffer is idle. Its WriteCleans leave two cycles apart, and
+  ``store_txn_clean_burst`` measures the eighth sent 28 cycles after the first
+  store is taken, with its second data beat done after 30.
+* A longer stream of such stores is paced by the write acknowledgements, one
+  entry for each. An entry goes round a loop of L + 11 + w cycles. L is the
+  L2's time from taking a WriteClean to sending its acknowledgement. The L1
+  and the link add 11 (the acknowledgement frees the entry, the next drain
+  reserves it in S1, and its WriteClean leaves through S6, the writeback
+  buffer and the REQ register). The drain that found no entry is back in S1
+  seven cycles after it failed, so w, the wait for that pass, is 0 to 6. With
+  eight entries the stream drains one store per (L + 11 + w) / 8 cycles.
+* The testbench's L2 model draws L evenly from 15 to 60 unless a test sets it,
+  which gives about (37.5 + 11 + 3) / 8, or 6.4 cycles a store (0.155 a
+  cycle) in the steady state. With every L at 60 and every w at 6 it is
+  (60 + 11 + 6) / 8, or 9.6 cycles (0.104 a cycle), before the model's random
+  send stalls. ``make test TESTS=store_bw_txn_clean`` measures 0.169 a
+  cycle over its 256 stores, because the count starts at the first store
+  taken and the first eight drains and the buffer's own entries come ahead of
+  the steady state. With L fixed at 40, ``store_bw_txn_clean_long`` reuses
+  every entry exactly 51 cycles after its previous WriteClean in the L2
+  model's log (6.4 cycles a store) and measures 0.163 a cycle over its 512
+  stores.
 * Slower: entries alternating between two rows of one set (one per six
   cycles), and lines not held, which wait for ownership.
 
