@@ -388,14 +388,14 @@ test                          covers                                            
                               A WriteClean of X and a dirty victim of another set then need
                               the last one, at swept offsets. TABORT 40 cycles later or at
                               once. X keeps its data, and a later WriteClean still commits
-``store_bw_txn_written``      1,024 transactional stores, each to another set, into 256       fails: 0.504
+``store_bw_txn_written``      1,024 transactional stores, each to another set, into 256       passes: 1.000
                               lines that the transaction has already written, then a commit
                               (figure against 1 store per cycle)
 ``store_txn_clean_burst``     eight first transactional stores to M lines of eight sets,      passes: 16 cycles
                               back to back, in eight rounds. The eighth WriteClean and its
                               last WDAT beat within 14 cycles of the first's (figure against
                               16 cycles for the eight, see Store tests)
-``store_bw_txn_clean_long``   the first transactional store to each of 512 lines held in M,   passes: 0.115
+``store_bw_txn_clean_long``   the first transactional store to each of 512 lines held in M,   passes: 0.163
                               L2 at 40 cycles, no credit stalls, then a commit (figure
                               against 1 per 9 cycles)
 ``store_install_stream``      stores stream into the four rows of two lines of one set while  passes: 7 cycles
@@ -820,9 +820,6 @@ the rounds on each side of the drain (for ``drain_order_loss``, the rounds in
 which A was taken before its store was written). Each fails when a side is
 never reached, so a change of timing cannot turn it into a test of nothing.
 
-``store_bw_txn_written`` is listed as a known issue. It waits for the S pipe
-to drain transactional stores into E and W lines at one a cycle.
-
 ``store_bw_txn_written`` is ``store_bw_txn`` on lines that the transaction has
 already written. It writes every line once, waits until the store side is
 idle, and then offers the 1,024 stores. No drain needs a clean copy, so the
@@ -860,35 +857,40 @@ Figures
 ~~~~~~~
 
 The measuring tests print their figures beside the targets of the interface
-specification. The values below were measured by ``make test`` on the design
-as it stood when this note was written.
+specification and the drain rate notes. The values below were measured by
+``make test`` on this tree. The targets below one store per cycle are the
+rates that the drain rules give for those streams, not the store port's rate.
 
-==================================  =========  ==============  ==================
-figure                              measured   target          test
-==================================  =========  ==============  ==================
-hit latency, cycles                 3          3               ``hit_latency``
-corrected hit latency, cycles       4          4               ``hit_latency``
-streaming fill, bytes per cycle     29.2       at least 28.8   ``stream_bw``
-streaming fill, seeds 3101 and      28.81,     at least 28.8   ``stream_bw_3101``,
-3102                                29.14                      ``stream_bw_3102``
-spurious aborts per snoop           0 of       below 0.001     ``spurious_abort``
-                                    10,066
-signature false positives, n = 128  0.0020     at most 0.0036  ``sig_accuracy``
-stores per cycle, other sets        0.145      at least 1      ``store_bw_rows``
-stores per cycle, one row           1.000      at least 1      ``store_bw_row``
-stores per cycle, sequential        0.603      at least 1      ``store_bw_sequential``
-stores per cycle, rows of one set   0.144      at least 0.167  ``store_bw_line``
-stores per cycle, snoops and loads  0.154      at least 1      ``store_bw_mixed``
-stores per cycle, transactional     0.145      at least 0.5    ``store_bw_txn``
-stores per cycle, first to M lines  0.145      at least 0.111  ``store_bw_txn_clean``
-stores per cycle, into W lines      0.504      at least 1      ``store_bw_txn_written``
-eight clean-before-writes in a      16         at most 16      ``store_txn_clean_burst``
-burst, cycles
-stores per cycle, 512 first to M    0.115      at least 0.111  ``store_bw_txn_clean_long``
+==================================  ============  ==============  ============================
+figure                              measured      target          test
+==================================  ============  ==============  ============================
+hit latency, cycles                 3             3               ``hit_latency``
+corrected hit latency, cycles       4             4               ``hit_latency``
+streaming fill, bytes per cycle     29.21         at least 28.8   ``stream_bw``
+streaming fill, seeds 3101 and      28.81, 29.14  at least 28.8   ``stream_bw_3101``,
+3102                                                              ``stream_bw_3102``
+spurious aborts per snoop           0 of 10,091   below 0.001     ``spurious_abort``
+aborts from peer writes to lines    0 of 10,032   below 0.001     ``susp_peer_writes``
+read by suspended loads
+signature false positives, n = 128  0.0024        at most 0.0036  ``sig_accuracy``
+stores per cycle, other sets        1.000         at least 1      ``store_bw_rows``
+stores per cycle, one row           1.000         at least 1      ``store_bw_row``
+stores per cycle, sequential        1.000         at least 1      ``store_bw_sequential``
+stores per cycle, rows of one set   0.169         at least 0.167  ``store_bw_line``
+stores per cycle, snoops and loads  1.051         at least 1      ``store_bw_mixed``
+stores per cycle, transactional,    1.000         at least 1      ``store_bw_txn``
+lines in E
+stores per cycle, transactional,    1.000         at least 1      ``store_bw_txn_written``
+lines already W
+stores per cycle, first to M lines  0.169         at least 0.111  ``store_bw_txn_clean``
+eight first stores to M lines,      16            at most 16      ``store_txn_clean_burst``
+cycles from the first WriteClean's
+first beat to the eighth's last
+stores per cycle, 512 first to M    0.163         at least 0.111  ``store_bw_txn_clean_long``
 lines, L2 at 40 cycles
-cycles an install waits behind a    7          at most 7       ``store_install_stream``
+cycles an install waits behind a    7             at most 7       ``store_install_stream``
 store stream
-==================================  =========  ==============  ==================
+==================================  ============  ==============  ============================
 
 Running
 -------
