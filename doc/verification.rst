@@ -993,14 +993,14 @@ reads them from there.
 group                  bins                                                 sampled on
 =====================  ===================================================  =================================
 ``cg_load``            port against HIT, MISS, REPLAY and ERROR             load responses
-``cg_replay``          port against the eight replay causes                 REPLAY responses
+``cg_replay``          port against the nine replay causes                  REPLAY responses
 ``cg_correction``      each port                                            correction lane
 ``cg_snoop``           SnpShared, SnpInvalid from a peer and for an         the snoop and its response
                        eviction, against absent, S, E, M and writeback
                        buffer
 ``cg_abort``           every cause but 0x06                                 ABORT responses
 ``IllegalAnswer``      ``ILLEGAL`` with cause 0x06                          transaction responses
-``cg_illegal``         the nine illegal sequences, by their log cause       error reports to the error log
+``cg_illegal``         the twelve illegal sequences, by their log cause     error reports to the error log
 ``cg_bad_input``       the fourteen other causes of the errors table        error reports to the error log
 ``cg_req``             every REQ opcode                                     REQ
 ``cg_rsp``             every RSP opcode, ``RSP_RESERVED`` included          RSP
