@@ -79,8 +79,8 @@ module tn_tag_mpipe
     input  logic                       rty_pend_i,
 
     // INTERLOCKS
-    input  logic                  s0_valid_i,
-    input  set_t                  s0_set_i,
+    input  logic [           1:0] s0_valid_i,  // either S0 pick may take the set
+    input  set_t [           1:0] s0_set_i,
     input  logic [           6:1] s_valid_i,
     input  set_t [           6:1] s_set_i,
     output logic [NumMStages-1:0] m_valid_o,
@@ -139,11 +139,11 @@ module tn_tag_mpipe
   mop_t                     cand_pf;
   mop_t                     cand_rep;
 
-  function automatic logic m0_free(set_t set, logic s0_valid, set_t s0_set, logic [6:1] s_valid,
-                                   set_t [6:1] s_set, mop_t m1, mop_t m2, mop_t m3, mop_t m4,
-                                   mop_t m5, mop_t m6);
+  function automatic logic m0_free(set_t set, logic [1:0] s0_valid, set_t [1:0] s0_set,
+                                   logic [6:1] s_valid, set_t [6:1] s_set, mop_t m1, mop_t m2,
+                                   mop_t m3, mop_t m4, mop_t m5, mop_t m6);
     logic free;
-    free = !(s0_valid && s0_set == set);
+    free = !(s0_valid[0] && s0_set[0] == set) && !(s0_valid[1] && s0_set[1] == set);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid[k] && s_set[k] == set) begin
         free = 1'b0;
@@ -283,7 +283,8 @@ module tn_tag_mpipe
     set_t set;
     set = rep_head_i.set;
     rep_go_d = rep_head_i.valid && !rep_go_q
-             && !(s0_valid_i && s0_set_i == set) && !(m0.valid && op_set(m0) == set);
+             && !(s0_valid_i[0] && s0_set_i[0] == set) && !(s0_valid_i[1] && s0_set_i[1] == set)
+             && !(m0.valid && op_set(m0) == set);
     for (int unsigned k = 1; k <= 5; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
         rep_go_d = 1'b0;
@@ -332,7 +333,7 @@ module tn_tag_mpipe
   always_comb begin
     set_t set;
     set = op_set(cand_inst);
-    inst_s_wait = s0_valid_i && s0_set_i == set;
+    inst_s_wait = (s0_valid_i[0] && s0_set_i[0] == set) || (s0_valid_i[1] && s0_set_i[1] == set);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
         inst_s_wait = 1'b1;

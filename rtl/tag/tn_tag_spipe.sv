@@ -67,6 +67,8 @@ module tn_tag_spipe
     input  logic                  rep_go_i,
     output logic                  s0_valid_o,
     output set_t                  s0_set_o,
+    output logic [1:0]            s0_may_valid_o,  // S0 picks without and with an S3 read ahead
+    output set_t [1:0]            s0_may_set_o,
     output logic [           6:1] s_valid_o,
     output set_t [           6:1] s_set_o,
 
@@ -245,25 +247,45 @@ module tn_tag_spipe
     return free;
   endfunction
 
-  always_comb begin
-    ok_rpl = s0_free(cand_rpl, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i);
-    ok_snp = s0_free(cand_snp, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) && !ok_rpl;
-    ok_scrub = s0_free(cand_scrub, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) &&
-        !ok_rpl && !ok_snp && !(m0_mark_i && m0_mark_set_i == line_set(cand_scrub.line));
-    ok_drain = s0_free(cand_drain, stage, s1_rd1, m_valid_i, m_set_i, m_data_i, rep_go_i) &&
-        !ok_rpl && !ok_snp && !ok_scrub &&
-        !(m0_mark_i && m0_mark_set_i == line_set(cand_drain.line));
+  // S0 PICK
+  // The pick is made twice, without and with an S3 read of the op in S1, and the S1 decision
+  // only selects between them. The M pipe waits on both picks, so that M0 never waits on the S1
+  // tag compare.
+  logic [1:0] ok_rpl_by;
+  logic [1:0] ok_snp_by;
+  logic [1:0] ok_scrub_by;
+  logic [1:0] ok_drain_by;
+  sop_t [1:0] s0_by;
 
-    s0 = '0;
-    if (ok_rpl) begin
-      s0 = cand_rpl;
-    end else if (ok_snp) begin
-      s0 = cand_snp;
-    end else if (ok_scrub) begin
-      s0 = cand_scrub;
-    end else if (ok_drain) begin
-      s0 = cand_drain;
+  always_comb begin
+    for (int unsigned rd = 0; rd < 2; rd++) begin
+      ok_rpl_by[rd] = s0_free(cand_rpl, stage, rd == 1, m_valid_i, m_set_i, m_data_i, rep_go_i);
+      ok_snp_by[rd] = s0_free(cand_snp, stage, rd == 1, m_valid_i, m_set_i, m_data_i, rep_go_i) &&
+          !ok_rpl_by[rd];
+      ok_scrub_by[rd] = s0_free(cand_scrub, stage, rd == 1, m_valid_i, m_set_i, m_data_i,
+                                rep_go_i) && !ok_rpl_by[rd] && !ok_snp_by[rd] &&
+          !(m0_mark_i && m0_mark_set_i == line_set(cand_scrub.line));
+      ok_drain_by[rd] = s0_free(cand_drain, stage, rd == 1, m_valid_i, m_set_i, m_data_i,
+                                rep_go_i) && !ok_rpl_by[rd] && !ok_snp_by[rd] &&
+          !ok_scrub_by[rd] && !(m0_mark_i && m0_mark_set_i == line_set(cand_drain.line));
+
+      s0_by[rd] = '0;
+      if (ok_rpl_by[rd]) begin
+        s0_by[rd] = cand_rpl;
+      end else if (ok_snp_by[rd]) begin
+        s0_by[rd] = cand_snp;
+      end else if (ok_scrub_by[rd]) begin
+        s0_by[rd] = cand_scrub;
+      end else if (ok_drain_by[rd]) begin
+        s0_by[rd] = cand_drain;
+      end
     end
+
+    ok_rpl   = ok_rpl_by[s1_rd1];
+    ok_snp   = ok_snp_by[s1_rd1];
+    ok_scrub = ok_scrub_by[s1_rd1];
+    ok_drain = ok_drain_by[s1_rd1];
+    s0       = s0_by[s1_rd1];
   end
 
   assign rpl_pop           = ok_rpl;
@@ -280,6 +302,11 @@ module tn_tag_spipe
 
   assign s0_valid_o        = s0.valid;
   assign s0_set_o          = line_set(s0.line);
+
+  for (genvar rd = 0; rd < 2; rd++) begin : g_s0_may
+    assign s0_may_valid_o[rd] = s0_by[rd].valid;
+    assign s0_may_set_o[rd]   = line_set(s0_by[rd].line);
+  end
 
   for (genvar k = 1; k <= 6; k++) begin : g_stage_out
     assign s_valid_o[k] = stage[k].valid;
