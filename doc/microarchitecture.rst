@@ -476,7 +476,11 @@ Snoop between two drains of one line
 
 Eviction in the M pipe
    S0 waits while the M pipe holds the drain's set in M1 to M6, and M0 waits
-   while the S pipe holds it in S0 to S6, with S0 first in a tie. An
+   while the S pipe holds it in S0 to S6, with S0 first in a tie. S0 makes its
+   pick twice, without and with an S3 read of the op in S1 ahead of it, and
+   the S1 decision selects one of the two. M0 waits on the sets of both picks,
+   so that its decision does not wait on the S1 tag compare, and it may wait a
+   cycle that the pick taken did not need. An
    install candidate in M0 that waits because S0 to S6 hold its set is marked,
    and while it is marked S0 takes no new drain or scrub on that set, so the
    set is free of them seven cycles later at most. The mark is a register, so
