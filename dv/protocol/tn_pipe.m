@@ -116,6 +116,7 @@ var
   pulse: Pulse;
   sig: array[LineId] of boolean;
   tend: boolean;                        -- outermost TEND waiting to commit
+  suspended: boolean;                   -- TSUSPEND up to TRESUME or the abort
   rs: array[LineId] of boolean;         -- retired reads of the transaction, ghost
 
   -- S pipe, S0 is the arbitration of the queued requests below
@@ -125,6 +126,7 @@ var
   haltepoch: boolean;                   -- undefined while halt is clear
   tendwait: boolean;                    -- ghost, a plain drain met W under a waiting TEND
   suspwait: boolean;                    -- ghost, a suspended drain met W in this transaction
+  fencewait: boolean;                   -- ghost, a plain drain met W while suspended
 
   -- M pipe and the fill buffer slot it installs from
   mop: MOp;
@@ -336,6 +338,7 @@ begin
   end;
   for l: LineId do sig[l] := false; rs[l] := false; end;
   tx := false;
+  suspended := false;
   pulse := PU_NONE;
 end;
 
@@ -567,6 +570,7 @@ begin
   tx := false;
   pulse := PU_NONE;
   tend := false;
+  suspended := false;
   for l: LineId do
     sig[l] := false;
     rs[l] := false;
@@ -580,6 +584,7 @@ begin
   undefine haltepoch;
   tendwait := false;
   suspwait := false;
+  fencewait := false;
   undefine snq; snq.valid := false;
   undefine mop; mop.valid := false;
   installing := false;
@@ -636,10 +641,18 @@ var mi: MOpt;
 var rsp_shared: boolean;
 var rsp_data: boolean;
 var rsp_v: Val;
+var token: boolean;
 begin
   progress := false;
   abortnow := false;
   commitnow := false;
+
+  -- ALLOCATION TOKEN: M2 takes it for a dirty victim while no drain in S2 to S6 holds a
+  -- reservation, and a clean-before-write deciding in S1 in the same cycle then retries.
+  token := false;
+  if mop.valid & mop.stage = 2 & !mop.upg & !mop.inplace then
+    if EffSt(mop.vic) = MM & !EffW(mop.vic) & WbFree() > 0 & Reserved() = 0 then token := true; end;
+  end;
 
   -- BUFFER OFFER, from the registers at the start of the cycle
   offer := false;
@@ -910,9 +923,9 @@ begin
           sp[1].res := RS_NOT_OWNED;
         elsif !sp[1].txn & FarW() then
           sp[1].res := RS_RETRY_W;
-          if sp[1].behind | sp[1].susp then abortnow := true; end;
+          if sp[1].behind | sp[1].susp | suspended then abortnow := true; end;
         elsif sp[1].txn & FarDirty() & !FarW() then
-          if WbFar() | WbFree() <= Reserved() then
+          if WbFar() | token | WbFree() <= Reserved() then
             sp[1].res := RS_RETRY;
           else
             sp[1].res := RS_CLEAN;
@@ -928,12 +941,12 @@ begin
         elsif EffSt(hit) != ME & EffSt(hit) != MM then
           sp[1].res := RS_NOT_OWNED;
         elsif !sp[1].txn & EffW(hit) then
-          -- the live transactional entry behind would hold the TEND, and W would never clear.
-          -- A suspended store may not wait for the commit, which needs the core to resume first.
+          -- The live transactional entry behind would hold the TEND, and W would never clear.
+          -- While the core is suspended, the commit needs a TRESUME that waits for this store.
           sp[1].res := RS_RETRY_W;
-          if sp[1].behind | sp[1].susp then abortnow := true; end;
+          if sp[1].behind | sp[1].susp | suspended then abortnow := true; end;
         elsif sp[1].txn & EffSt(hit) = MM & !EffW(hit) then
-          if WbLine(sp[1].line) | WbFree() <= Reserved() then
+          if WbLine(sp[1].line) | token | WbFree() <= Reserved() then
             sp[1].res := RS_RETRY;
           else
             sp[1].res := RS_CLEAN;
@@ -948,6 +961,12 @@ begin
         if suspwait then error "a suspended store waits on the write set" end;
         suspwait := true;
       end;
+      if sp[1].res = RS_RETRY_W & !sp[1].susp & suspended then
+        if fencewait then error "a plain store ahead of TRESUME waits on the write set" end;
+        fencewait := true;
+      end;
+      cover "a plain drain meets a W line while the core is suspended"
+        !SUSP | (sp[1].res = RS_RETRY_W & !sp[1].susp & suspended);
 
       if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
         halt := true;
@@ -1093,7 +1112,7 @@ begin
           progress := true;
           abortnow := true;
           mop.stage := 1;
-        elsif EffSt(m) = MM & (WbFree() = 0 | Reserved() > 0) then
+        elsif EffSt(m) = MM & !token then
           -- no buffer entry, or a clean-before-write holds a reservation: release the set and retry from M0
           progress := true;
           mop.stage := 0;
@@ -1400,6 +1419,7 @@ begin
   if !tx then tend := false; end;
   if !tend | !EffTx() then tendwait := false; end;
   if !tx then suspwait := false; end;
+  if !suspended then fencewait := false; end;
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -1409,7 +1429,7 @@ end;
 -- CORE
 ruleset l: LineId; t: boolean do
   rule "core load"
-    LOADS & !ldin.valid & ltt.st = LT_FREE & !lp[1].valid & !lp[2].valid & !lp[3].valid
+    LOADS & !suspended & !ldin.valid & ltt.st = LT_FREE & !lp[1].valid & !lp[2].valid & !lp[3].valid
     & t = EffTx()
   ==>
   begin
@@ -1421,11 +1441,11 @@ ruleset l: LineId; t: boolean do
   end;
 end;
 
--- A suspended store is a plain store sent inside a transaction.
+-- A suspended store is a plain store sent inside a transaction while suspended.
 ruleset l: LineId; t: boolean; u: boolean do
   rule "core store"
-    !stin.valid & (t -> (EffTx() & !tend)) & (u -> (SUSP & !t & EffTx() & !tend))
-    & (!MIXED -> (t | u) = EffTx())
+    !stin.valid & (t -> (EffTx() & !tend & !suspended)) & (u -> (!t & EffTx() & suspended))
+    & ((EffTx() & suspended) -> u) & (!MIXED -> (t | u) = EffTx())
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
@@ -1439,8 +1459,8 @@ end;
 
 ruleset t: boolean; u: boolean do
   rule "core store to another set"
-    FAR & !stin.valid & (t -> (FARTXN & EffTx() & !tend)) & (u -> (SUSP & !t & EffTx() & !tend))
-    & (!MIXED -> (t | u) = EffTx())
+    FAR & !stin.valid & (t -> (FARTXN & EffTx() & !tend & !suspended))
+    & (u -> (!t & EffTx() & suspended)) & ((EffTx() & suspended) -> u) & (!MIXED -> (t | u) = EffTx())
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
@@ -1493,10 +1513,26 @@ begin
 end;
 
 rule "tend"
-  tx & pulse = PU_NONE & !tend & ltt.st = LT_FREE & !ldin.valid & !retire & !stin.valid
+  tx & pulse = PU_NONE & !tend & !suspended & ltt.st = LT_FREE & !ldin.valid & !retire & !stin.valid
 ==>
 begin
   tend := true;
+end;
+
+rule "tsuspend"
+  SUSP & tx & pulse = PU_NONE & !tend & !suspended
+==>
+begin
+  suspended := true;
+end;
+
+-- The core resumes only after a fence on an idle store buffer.
+rule "tresume"
+  suspended & pulse = PU_NONE & !stin.valid & (forall i: SIdx do !smb[i].valid end)
+==>
+begin
+  suspended := false;
+  fencewait := false;
 end;
 
 rule "tabort"
