@@ -8,7 +8,7 @@ LDLIBS    := -lpthread
 TIMEOUT   := 300
 MSG_DEPTH := 15
 
-PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp
+PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token
 RUNS := tn_msg_1line tn_msg_2line $(PIPE_RUNS)
 
 .PHONY: all model clean $(addprefix run-,$(RUNS))
@@ -31,14 +31,16 @@ $(BUILD)/tn_msg_2line.c: tn_msg.m | $(BUILD)
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so four cuts are checked, each
+# The full configuration does not finish in time, so five cuts are checked, each
 # with one MSHR and no prefetches:
 # - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
 # - tn_pipe_drain: one line and a line of another set taking plain stores, two
 #   entries of two stores, no loads;
 # - tn_pipe_clean: as tn_pipe_drain with entries of one store, transactional
 #   stores to the other line and two writeback entries;
-# - tn_pipe_susp: as tn_pipe_clean with one writeback entry and suspended stores.
+# - tn_pipe_susp: as tn_pipe_clean with one writeback entry, TSUSPEND and TRESUME;
+# - tn_pipe_token: two lines and the line of another set, one writeback entry, entries
+#   of one store, stores inside a transaction transactional, no loads and no peer.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
 DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/'
@@ -68,6 +70,15 @@ $(BUILD)/tn_pipe_susp.m: tn_pipe.m | $(BUILD)
 	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  WBS: 2;/  WBS: 1;/' $< > $@
 	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  WBS: 1;' $@
+
+$(BUILD)/tn_pipe_token.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) -e 's/^  LOADS: true;/  LOADS: false;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
+	    -e 's/^  PEER: true;/  PEER: false;/' $< > $@
+	$(PIPE_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  MIXED: false;' $@ \
+	    && grep -q '^  SUSP: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  PEER: false;' $@
 
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<

@@ -9,6 +9,7 @@ const
   LOADS: true;                          -- core loads
   PREFETCH: true;
   L2EVICT: true;                        -- L2 evictions snoop this L1
+  PEER: true;                           -- peer reads and writes of the modelled set
   FAR: true;                            -- stores to a line of another set
   FARTXN: true;                         -- transactional stores to that line
   MIXED: true;                          -- plain stores inside a transaction
@@ -967,6 +968,8 @@ begin
       end;
       cover "a plain drain meets a W line while the core is suspended"
         !SUSP | (sp[1].res = RS_RETRY_W & !sp[1].susp & suspended);
+      cover "a clean-before-write in S1 meets M2 taking the token"
+        !FAR | !FARTXN | LINES < 2 | (token & sp[1].far & sp[1].res = RS_RETRY & !WbFar());
 
       if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
         halt := true;
@@ -1548,7 +1551,7 @@ ruleset l: LineId; o: PeerOp do
   rule "peer request"
     !snq.valid & !sout[l] & !gw[l]
     & (o = PO_READ -> dir[l] = DIR_O) & (o != PO_READ -> dir[l] != DIR_I)
-    & (o = PO_EVICT -> L2EVICT)
+    & (o = PO_EVICT -> L2EVICT) & (o != PO_EVICT -> PEER)
   ==>
   begin
     snq.valid := true;
@@ -1559,7 +1562,7 @@ ruleset l: LineId; o: PeerOp do
   end;
 
   rule "peer write to a line not listed"
-    o = PO_WRITE & dir[l] = DIR_I & !sout[l] & !gw[l]
+    PEER & o = PO_WRITE & dir[l] = DIR_I & !sout[l] & !gw[l]
   ==>
   begin
     Serialize(l, false);
