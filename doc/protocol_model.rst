@@ -13,7 +13,7 @@ There are two models in ``dv/protocol``:
   environment.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the pipe model
-in two configurations. Each model is
+in five cuts. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
 fails the run. Build output goes to ``build/protocol``.
@@ -185,10 +185,14 @@ The store merge buffer is a ring of ``SMBS`` entries with ``head_q``,
 ``send_q`` and ``epoch_q``. A store enters through an input register and
 merges into the youngest entry only when that entry has the same line and
 transactional flag, is not in flight, not offered in the cycle and not dead.
-The core issues plain, transactional and suspended stores inside a
-transaction, and the same kinds to a line of another set. A suspended store is
-a plain store that carries ``susp``, and merges only into an entry with the
-same flags. The line of another set is held in E, M or W or not, and its loss
+The core issues plain and transactional stores inside a transaction, and the
+same kinds to a line of another set. TSUSPEND sets the core's suspended flag,
+after which the core issues only suspended stores, and no loads or TEND. A
+suspended store is a plain store that carries ``susp``, and merges only into
+an entry with the same flags. The core takes TRESUME only when the store slot
+and the buffer are empty, which stands for a fence on ``st_idle_o`` before
+it. An abort clears the flag with the pulse. The core can suspend again after
+a TRESUME, and TABORT stays allowed while suspended. The line of another set is held in E, M or W or not, and its loss
 and regrant are environment events, so a drain to it overlaps the drains and
 snoops of the modelled set. Its loss while W aborts the transaction, as a
 snoop of that set would.
@@ -201,15 +205,17 @@ RETRY (plain drain on a W line, or a clean-before-write without the buffer
 entry left to reserve) or the write, and sets or clears ``halt_q``. S2 to S5 turn a
 write into DROPPED when no transaction is active. The answer in S6 frees the
 head, or rewinds ``send_q`` to the head and flips ``epoch_q``, and answers of
-the other epoch are ignored. A plain drain on a W line with ``txn_behind``
-raises the conflict abort, and a suspended drain on a W line raises it with
-or without ``txn_behind``. A clean-before-write of either line reserves a
-writeback entry in S1 while more entries are free than drains hold
-reservations, and releases it in S6. M2 takes no writeback entry while any
-reservation is held. The writeback buffer has ``WBS`` entries. The abort marks
-every transactional entry dead, and a dead head with nothing in flight is
-freed. Of the review fixes, DD-1 (``txn_behind``) and DD-3 (the
-reservation) are modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
+the other epoch are ignored. A plain drain on a W line raises the conflict
+abort when ``txn_behind`` is set or the core is suspended, and a suspended
+drain on a W line raises it in every case. A clean-before-write of either line
+reserves a writeback entry in S1 while more entries are free than drains hold
+reservations, and releases it in S6. M2 takes the allocation token and its
+entry in one cycle, only while no drain in S2 to S6 holds a reservation. A
+clean-before-write that S1 decides in that cycle answers RETRY, so M2 wins.
+The writeback buffer has ``WBS`` entries. The abort marks every transactional
+entry dead, and a dead head with nothing in flight is freed. Of the review
+fixes, DD-1 (``txn_behind``), DD-3 (the reservation), DW-1 (M2 first at the
+token) and DW-2 (the abort of a plain drain while suspended) are modelled. Every recorded epoch is stored relative to ``epoch_q``, and a rewind
 flips them all instead of ``epoch_q``. Only equality of epochs is used, so this
 is exact, and it halves the states.
 
@@ -237,11 +243,19 @@ are:
   moving;
 - a suspended drain meets a W line at most once in a transaction, so it never
   waits for a commit;
+- while the core is suspended, a plain drain is answered RETRY on a W line at
+  most once. A second such answer means that the store and the TRESUME wait
+  for each other, because the TRESUME waits for the buffer to empty and the
+  commit needs the TRESUME. Only a snoop, the loss of the other line or a
+  TABORT would end that wait, so the progress check does not see it;
 - a clean-before-write finds a writeback entry free in S6.
 
-Two cover properties must be reached, or the run fails: two
-clean-before-writes holding reservations at once, and a suspended drain that
-meets a W line. Each holds at once in the cuts that leave its case out.
+Four cover properties must be reached, or the run fails: two
+clean-before-writes holding reservations at once, a suspended drain that
+meets a W line, a plain drain that meets a W line while the core is
+suspended, and a clean-before-write in S1 that answers RETRY only because M2
+takes the token in that cycle. Each holds at once in the cuts that leave its
+case out.
 
 We take a transactional store as ordered at its speculative write. A plain
 store behind it in the same transaction is written, and so visible to others,
@@ -378,7 +392,7 @@ Suspend and resume are checked in the message model with these limits:
   cache takes every older transactional store before a suspended load of the
   same bytes (see Cases found by reasoning).
 
-The pipe model is checked in four cuts of one file (the constants at its top),
+The pipe model is checked in five cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
 entries with merging and the line of another set), on an earlier version of
 the drain model, passed 35.8 million states without an error and was stopped
@@ -421,16 +435,30 @@ three threads, outside ``make model``. The cuts are:
 - ``tn_pipe_clean`` is ``tn_pipe_drain`` with entries of one store,
   transactional stores to the line of another set and two writeback entries.
   It checks two clean-before-writes in flight at once, one on each line.
-- ``tn_pipe_susp`` is ``tn_pipe_clean`` with one writeback entry and
-  suspended stores. It checks the suspended drain on a W line of either line,
-  and a clean-before-write that finds the only free entry reserved.
+- ``tn_pipe_susp`` is ``tn_pipe_clean`` with one writeback entry, TSUSPEND
+  and TRESUME. It checks the suspended drain on a W line of either line, a
+  plain store from before the TSUSPEND that meets a W line while the core
+  waits to resume (DW-2), and a clean-before-write that finds the only free
+  entry reserved.
 
-  Two larger cuts timed out at 300 s in ``make model`` without an error: the
+  Two larger cuts, on the model before the suspended flag was added, timed
+  out at 300 s in ``make model`` without an error: the
   ``tn_pipe_drain`` sizes with transactional and suspended stores to the line
   of another set and two writeback entries (18.5 million states, 0.5 million
   queued), and ``tn_pipe`` with suspended stores (19.9 million states). Only
   ``tn_pipe`` has loads, so a suspended drain on an R line is not checked by
   the model.
+- ``tn_pipe_token`` keeps two lines and the line of another set, with
+  transactional stores to both, one MSHR, one writeback entry, two buffer
+  entries of one store, no loads, prefetches or L2 evictions, and no peer
+  reads or writes of the modelled set. Stores inside a transaction are
+  transactional. A store to one line evicts the other, dirty, line through
+  M2 while a clean-before-write of the line of another set is in the S pipe,
+  so it checks the order at the allocation token (DW-1). The same cut with
+  the peer passed 32.8 million states without an error and timed out at 300
+  s in its make target, with 0.2 to 0.5 million states queued per thread.
+  Without the peer no snoop reaches the modelled set, so this cut checks no
+  drain against a snoop. The other cuts do.
 
 The drain rules are left out or simplified where noted:
 
@@ -447,12 +475,18 @@ The drain rules are left out or simplified where noted:
   its grant is acknowledged.
 - The install-starvation mark (DD-4) is a fairness rule. The model has no
   fairness or liveness check beyond the progress check, so it is not modelled.
-- The writeback entry reservation (DD-3) is modelled, but an install cannot
-  reach M2 while a drain holds the set in the modelled set, and the set of the
-  other line has no installs. Letting M2 ignore the reservations is therefore
-  not caught. The M pipe's allocation token is not modelled, because M2 takes
-  its entry in one step, so S1 and M2 never ask in one cycle and the design's
-  order there (M2 first) is not model-checked.
+- An install cannot reach M2 while a drain holds the modelled set, and the
+  set of the other line has no installs, so M2 meets only the reservations of
+  drains to the line of another set. Only ``tn_pipe_token`` reaches that
+  case, and it has no peer and no loads. M2 takes the token and its
+  writeback entry in one cycle, so the token held from M2 to ``evict_o`` is
+  one cycle long in the model, and tn_wb's registered free count is not
+  modelled.
+- Suspended loads are not issued by the pipe model, and the cuts with
+  suspend have no loads at all. Because TRESUME waits for an empty buffer,
+  no suspended store drains after its TRESUME in the pipe model, though the
+  core may send TRESUME without a fence. The abort clears the suspended flag
+  with its pulse, not at its acknowledgement.
 - The S pipe has one row read a cycle in the design, and the row-read rule of
   S0 keeps it so. The model reads no rows, so it does not check that rule.
   The design asserts it (``ReadPortClash`` in the S pipe).
@@ -672,8 +706,9 @@ a copy of a model during development and ran it by hand. Each copy failed:
      - peer write serialized after a retired read
 
 The drain rules were checked the same way, each removed from a copy of the
-``tn_pipe_drain`` configuration and run with three threads. These copies are
-deliberate test bugs and not part of the product:
+``tn_pipe_drain`` configuration and run with three threads. These copies, and
+those in the two tables after this one, are deliberate test bugs and not part
+of the product:
 
 .. list-table::
    :header-rows: 1
@@ -705,8 +740,9 @@ Every copy of the final model failed within 20 seconds. On an earlier
 version, before the epoch was stored relative to ``epoch_q``, the copies
 failed the same way, except that the one without the same-set wait stopped at
 the check that a drain writes only a line it owns. The reservation in M2
-(DD-3) was not tried, because no install reaches M2 while a drain holds the
-modelled set. These runs are not part of ``make model``.
+(DD-3) was not tried on this cut, because no install reaches M2 while a drain
+holds the modelled set. It is tried on ``tn_pipe_token`` below. These runs
+are not part of ``make model``.
 
 The rules added for several clean-before-writes and for suspended drains were
 checked the same way, on copies of the ``tn_pipe_susp`` configuration:
@@ -721,10 +757,33 @@ checked the same way, on copies of the ``tn_pipe_susp`` configuration:
      - writeback entry taken with none free, at 718,455 states
    * - a suspended drain on a W line aborts (it waits as a plain drain does)
      - a suspended store waits on the write set, at 106,645 states
+   * - a plain drain on a W line aborts while the core is suspended (DW-2)
+     - a plain store ahead of TRESUME waits on the write set, at 143,738
+       states
+
+The DW-2 copy was run with the verifier's default of eight threads and failed
+in under one second. Its trace is the case of the review with the line of
+another set: a transactional store sets W, a plain store to the line follows,
+the core suspends, and the plain drain is answered RETRY twice while the
+TRESUME waits for it. No suspended store is needed for the hang.
 
 Letting M2 ignore the reservations, on a copy of ``tn_pipe_clean``, ran to
 the end without an error (9,811,456 states, as the model itself), for the
-reason given above.
+reason given above. The two token rules were then checked on copies of
+``tn_pipe_token``, each with eight threads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Failure
+   * - a clean-before-write in S1 answers RETRY while M2 takes the token
+       (DW-1, S1 reserves as well)
+     - writeback entry taken with none free, at 629,016 states
+   * - M2 takes the token only while no drain holds a reservation (DD-3)
+     - writeback entry taken with none free, at 143,469 states
+
+Both failed within three seconds.
 
 The suspend rules were checked the same way, each removed from a copy of the
 one-line message model and run with two threads. These copies are deliberate
