@@ -291,34 +291,43 @@ Sizes and results
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 16,212,058
-     - 215 s
+     - 85 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,543,010
-     - 31 s
+     - 14 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
      - 9,811,456
-     - 49 s
+     - 47 s
    * - ``tn_pipe_susp``
-     - as ``tn_pipe_clean``, 1 writeback entry, suspended stores
+     - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
-     - 8,510,568
-     - 35 s
+     - 11,666,910
+     - 52 s
+   * - ``tn_pipe_token``
+     - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
+       entries of 1 store, 1 writeback entry, no loads, no peer
+     - exhaustive
+     - 2,687,534
+     - 15 s
 
 The message model figures are from one run of ``make model`` on an 8-thread
 host shared with other jobs, and that target then took 7 min 14 s with its
 builds. The depth-bounded run counted 6,385,578 states in an earlier run of
 the same message model. We take the difference to come from the order in
 which the verifier's threads reach the bound, and have not checked it
-further. The four pipe runs are from one later run of their ``make model``
-targets, which took 391 s with their builds on the same host under a load of
-about 22. Times are the verifier's own and vary with that load: ``tn_pipe``
-took 74 s in a run at a lower load.
+further. The five pipe rows are from one later run of the targets
+``run-tn_pipe`` to ``run-tn_pipe_token`` (``make -C dv/protocol``), after the
+suspended flag and the token order were added, on the same host under a load
+average of 11 to 14. The five targets took 4 min 38 s with their builds, and
+every cover was reached. Times are the verifier's own and vary with that
+load. The first three cuts reach the same states as before that change,
+because none of them has the suspended flag or meets M2 with a reservation.
 
 The two message-model rows are from a later run of the targets
 ``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
