@@ -150,7 +150,8 @@ core, the L2 and the peer change only input registers between clocks.
      - Victim choice on the effective state, prefetch decline.
    * - M2
      - Eviction point. A W victim raises the capacity abort and goes back to
-       M1. A dirty victim without a free buffer entry releases the set and
+       M1. A dirty victim takes the allocation token and a buffer entry, or,
+       with no entry free or a reservation held, releases the set and
        retries from M0.
    * - M3, M4
      - Row writes, install point at the end of M4.
