@@ -496,8 +496,9 @@ The drain rules are left out or simplified where noted:
   suspend have no loads at all. Because TRESUME waits for an empty buffer,
   no suspended store drains after its TRESUME in the pipe model, though the
   core may send TRESUME without a fence. A suspended entry with a live
-  transactional entry behind it is therefore not reached, which the version
-  before the suspended flag did reach. The abort clears the suspended flag
+  transactional entry of the same transaction behind it is therefore not
+  reached, which the version before the suspended flag did reach. It is
+  reached only across an abort, with the store of the next transaction. The abort clears the suspended flag
   with its pulse, not at its acknowledgement.
 - The S pipe has one row read a cycle in the design, and the row-read rule of
   S0 keeps it so. The model reads no rows, so it does not check that rule.
