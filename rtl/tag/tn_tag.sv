@@ -134,6 +134,7 @@ module tn_tag
   // ===========================================================================
   set_t        [           1:0]              st_rd_set;
   line_state_t [           1:0][NumWays-1:0] st_rd;
+  line_state_t [           1:0][NumWays-1:0] st_raw;
   logic        [NumLdPorts-1:0]              lp_st_rd_en;
   set_t        [NumLdPorts-1:0]              lp_st_rd_set;
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_st_rd;
@@ -165,6 +166,7 @@ module tn_tag
       .active_i      (txn_i.active),
       .rd_set_i      (st_rd_set),
       .rd_state_o    (st_rd),
+      .rd_raw_o      (st_raw),
       .ln_ref_i      (st_ln_ref),
       .ln_state_o    (st_ln),
       .lp_rd_en_i    (lp_st_rd_en),
@@ -412,7 +414,7 @@ module tn_tag
       .tag_rd_set_o      (s_tag_rd_set),
       .tag_row_i         (tag_row[RdS]),
       .st_rd_set_o       (st_rd_set[StRdS]),
-      .st_rd_i           (st_rd[StRdS]),
+      .st_rd_i           (st_raw[StRdS]),
       .st_ln_ref_o       (st_ln_ref[0]),
       .st_ln_i           (st_ln[0]),
       .snp_wr_o          (snp_wr),

@@ -44,6 +44,22 @@ package tn_tag_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A line as every reader sees it in the cycle of a registered commit or abort pulse
+  function automatic line_state_t eff_view(line_state_t st, logic commit, logic abort);
+    line_state_t view;
+    view = st;
+    if (abort && st.w) begin
+      view = '{mesi: MESI_I, default: '0};
+    end else if (commit && st.w) begin
+      view.mesi = MESI_M;
+    end
+    if (commit || abort) begin
+      view.r = 1'b0;
+      view.w = 1'b0;
+    end
+    return view;
+  endfunction
+
   // Read-set and write-set bits of a line that a pipe is reading
   typedef struct packed {
     logic valid;

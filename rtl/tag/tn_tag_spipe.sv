@@ -30,7 +30,7 @@ module tn_tag_spipe
 
     // LINE STATE
     output set_t                        st_rd_set_o,
-    input  line_state_t [  NumWays-1:0] st_rd_i,
+    input  line_state_t [  NumWays-1:0] st_rd_i,  // stored rows, without the pulse view
     output line_ref_t                   st_ln_ref_o,
     input  line_state_t                 st_ln_i,
     output line_ref_t                   snp_wr_o,
@@ -321,6 +321,7 @@ module tn_tag_spipe
   /* verilator lint_off UNUSEDSIGNAL */  // per-way parity, only the summary is used
   logic        [NumWays-1:0] s1_perr;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                      s1_hit_stored;
   logic                      s1_hit;
   way_t                      s1_hit_way;
   logic                      s1_perr_any;
@@ -330,6 +331,10 @@ module tn_tag_spipe
 
   assign st_rd_set_o = line_set(s1_q.line);
 
+  // The tag compare works on the stored rows, and the pulse view of tn_txn's commit and abort is
+  // applied to the hit way alone. The pulses arrive late in the cycle, and a W line that the
+  // abort invalidates is the only way whose presence they change, because no set holds a tag
+  // twice. A parity error on such a way is still reported.
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
       s1_valid_ways[w] = st_rd_i[w].mesi != MESI_I;
@@ -345,15 +350,18 @@ module tn_tag_spipe
       .valid_i   (s1_valid_ways),
       .match_o   (s1_match),
       .perr_o    (s1_perr),
-      .hit_o     (s1_hit),
+      .hit_o     (s1_hit_stored),
       .hit_way_o (s1_hit_way),
       .perr_any_o(s1_perr_any),
       .perr_way_o(s1_perr_way)
   );
 
+  assign s1_hit = s1_hit_stored && !(txn_i.abort_q && st_rd_i[s1_hit_way].w);
+
   // A retire in this cycle is ordered before the snoop
   always_comb begin
-    s1_state = s1_hit ? st_rd_i[s1_hit_way] : '{mesi: MESI_I, default: '0};
+    s1_state = s1_hit ? eff_view(st_rd_i[s1_hit_way], txn_i.commit_q, txn_i.abort_q) :
+        '{mesi: MESI_I, default: '0};
     for (int unsigned k = 0; k < NumRetire; k++) begin
       if (ret_rset_i[k].valid && ret_rset_i[k].set == line_set(
               s1_q.line

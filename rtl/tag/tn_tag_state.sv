@@ -1,6 +1,7 @@
 // Line state flops of all 1,024 lines, with the commit and abort view.
 module tn_tag_state
   import tn_pkg::*;
+  import tn_tag_pkg::*;
 #(
     parameter int unsigned NumSetRd  = 2,
     parameter int unsigned NumLineRd = 2
@@ -16,6 +17,7 @@ module tn_tag_state
     // READS
     input  set_t        [  NumSetRd-1:0]              rd_set_i,
     output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_state_o,
+    output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_raw_o,     // without the pulse view
     input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,
     output line_state_t [ NumLineRd-1:0]              ln_state_o,
     input  logic        [NumLdPorts-1:0]              lp_rd_en_i,    // C0
@@ -47,21 +49,6 @@ module tn_tag_state
   `include "tn_assert.svh"
 
   localparam line_state_t StateInvalid = '{mesi: MESI_I, default: '0};
-
-  function automatic line_state_t eff_view(line_state_t st, logic commit, logic abort);
-    line_state_t view;
-    view = st;
-    if (abort && st.w) begin
-      view = StateInvalid;
-    end else if (commit && st.w) begin
-      view.mesi = MESI_M;
-    end
-    if (commit || abort) begin
-      view.r = 1'b0;
-      view.w = 1'b0;
-    end
-    return view;
-  endfunction
 
   function automatic logic ref_hit(line_ref_t ref_in, set_t set, way_t way);
     return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
@@ -183,7 +170,8 @@ module tn_tag_state
   always_comb begin
     for (int unsigned k = 0; k < NumSetRd; k++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        rd_state_o[k][w] = eff_view(state_q[rd_set_i[k]][w], commit_i, abort_i);
+        rd_raw_o[k][w]   = state_q[rd_set_i[k]][w];
+        rd_state_o[k][w] = eff_view(rd_raw_o[k][w], commit_i, abort_i);
       end
     end
     for (int unsigned k = 0; k < NumLineRd; k++) begin
