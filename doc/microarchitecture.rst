@@ -711,6 +711,12 @@ line state and the signature change at the end of t + 1. Every reader in t + 1
 uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
+The pulses come from tn_txn's registers, but they reach tn_tag late in the
+cycle, so S1 compares its tags against the stored rows and applies the view to
+the hit way alone. Because no set holds a tag twice, the hit is then the same
+as a compare against the effective rows, except that a parity error on a W way
+that the pending abort invalidates is still reported and repaired.
+
 A retire that reaches the load tracking table in the cycle in which
 ``m_loss_o`` names the load's line counts as the retire of a noticed load. The
 victim was chosen first, in M1, so the line does not enter the read set, a
