@@ -525,7 +525,15 @@ module tn_tag_spipe
 
   // The S0 row-read rule takes the drain's own decision, so only a clean-before-write holds
   // back the op behind it. Snoops decide their reads in S2 and always count.
-  assign s1_rd1 = s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_q.kind == SOP_DRAIN && s2_d.rd1));
+  // Only a transactional drain can read the second row, and only while a transaction is active,
+  // when no commit or abort pulse is pending. The stored row therefore decides it, which keeps
+  // the late pulses off the path into the S0 pick.
+  logic s1_clean_stored;
+
+  assign s1_clean_stored = s1_drain && s1_q.txn && !s1_halted && !s1_perr_any && s1_hit_stored
+                           && st_rd_i[s1_hit_way].mesi == MESI_M && !st_rd_i[s1_hit_way].w
+                           && !wb_s_hit_i && !token_busy_i && wb_free_count_i > held;
+  assign s1_rd1 = s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_clean_stored && txn_i.active));
 
   // ===========================================================================
   // S2: ABORT VIEW, SNOOP ACTION, ROW READS
@@ -800,6 +808,8 @@ module tn_tag_spipe
   `TN_ASSERT_NEVER(
       CommitUnderTxnDrain,
       txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
+  `TN_ASSERT(SecondRowExact,
+             s1_rd1 == (s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_q.kind == SOP_DRAIN && s2_d.rd1))))
   `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
   `TN_ASSERT_NEVER(ReservedBeyondFree, token_take_o && wb_free_count_i <= held)
   `TN_ASSERT_NEVER(SuspendedDrainOnWriteSet,
