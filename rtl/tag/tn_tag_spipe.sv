@@ -526,13 +526,14 @@ module tn_tag_spipe
   // The S0 row-read rule takes the drain's own decision, so only a clean-before-write holds
   // back the op behind it. Snoops decide their reads in S2 and always count.
   // Only a transactional drain can read the second row, and only while a transaction is active,
-  // when no commit or abort pulse is pending. The stored row therefore decides it, which keeps
-  // the late pulses off the path into the S0 pick.
+  // when no commit or abort pulse is pending, so the stored row decides it. The writeback entry
+  // and token checks are left out, and a drain that they turn into RETRY still holds the row for
+  // a cycle. That keeps the late pulses, the writeback buffer's answers and M2's token take off
+  // the path into the S0 pick.
   logic s1_clean_stored;
 
   assign s1_clean_stored = s1_drain && s1_q.txn && !s1_halted && !s1_perr_any && s1_hit_stored
-                           && st_rd_i[s1_hit_way].mesi == MESI_M && !st_rd_i[s1_hit_way].w
-                           && !wb_s_hit_i && !token_busy_i && wb_free_count_i > held;
+                           && st_rd_i[s1_hit_way].mesi == MESI_M && !st_rd_i[s1_hit_way].w;
   assign s1_rd1 = s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_clean_stored && txn_i.active));
 
   // ===========================================================================
@@ -808,8 +809,9 @@ module tn_tag_spipe
   `TN_ASSERT_NEVER(
       CommitUnderTxnDrain,
       txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
-  `TN_ASSERT(SecondRowExact,
-             s1_rd1 == (s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_q.kind == SOP_DRAIN && s2_d.rd1))))
+  `TN_ASSERT(SecondRowCovered, s1_q.valid && s1_q.kind == SOP_DRAIN && s2_d.rd1 |-> s1_rd1)
+  `TN_ASSERT(SecondRowHeldOnlyForRetry,
+             s1_rd1 && s1_q.kind == SOP_DRAIN && !s2_d.rd1 |-> s2_d.result == DRAIN_RETRY)
   `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
   `TN_ASSERT_NEVER(ReservedBeyondFree, token_take_o && wb_free_count_i <= held)
   `TN_ASSERT_NEVER(SuspendedDrainOnWriteSet,
