@@ -552,12 +552,16 @@ the set or bank, and the row-read rule of S0 allows it. The S pipe has one
 row read a cycle, and only a snoop or a clean-before-write reads a second row
 in S3. The rule keeps a candidate that may read a row in S2 (a snoop, a scrub,
 a transactional drain, or a drain with a partial word) out of S0 while the
-operation in S1 is a snoop, or a drain that S1 decides in the same cycle to be
-a clean-before-write. The drain's side of the rule is therefore exact, and
-only clean-before-writes slow the drains behind them. The S0 grant waits on
-that S1 decision in the same cycle, so the path from the S1 registers through
-the tag compare, the S0 grant and M0's set interlock to the signature index
-is among the latest of the block.
+operation in S1 is a snoop, or a transactional drain, while a transaction is
+active, into a line that the stored row shows in M with W clear. That drain is
+a clean-before-write unless the line has a writeback entry, no entry is left
+to reserve or M2 takes the token, and in those cases it answers RETRY and still
+holds the row for the cycle. Drains into lines in E or already W, and plain
+drains, never hold it, so only clean-before-writes slow the drains behind
+them. The S0 pick waits on the S1 tag compare in the same cycle, but not on
+tn_txn's pulses, the writeback buffer's answers or M2, because these reach
+tn_tag late. M0 waits on both picks (Eviction in the M pipe), so it does not
+wait on S1 at all.
 
 * Stores into one row merge into the youngest entry. A new entry is taken
   only when the youngest has been offered, so the row uses about three
