@@ -922,11 +922,11 @@ Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
-its default), it took 11 min 13 s and passed: packages and tool checks about
-20 s, ``lint`` and ``test`` about 95 s, ``elab`` 2 s, the ``coverage`` build
-271 s and its runs 35 s, ``formal`` 108 s with its jobs in parallel, and
-``mutants`` 149 s. The figures below are from
-that run.
+its default), it took 16 min 46 s and passed, on a machine that was running an
+equivalence check and the protocol models at the same time: packages and tool
+checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155 tests, ``elab`` 2 s,
+the ``coverage`` build 549 s and its runs 102 s, ``formal`` 64 s with its jobs
+in parallel, and ``mutants`` 94 s. The figures below are from that run.
 
 Coverage
 --------
@@ -1021,10 +1021,10 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``dv/coverage/coverage.py`` with four jobs, on the build that
-``make coverage`` made in a clean clone (250 s), with three points excluded.
-The 117 runs took 46 s, and the four ``random_init`` runs passed and stayed out
-of the merge.
+Measured by ``dv/coverage/coverage.py`` with eight jobs, on the build that
+``make coverage`` made in the clean clone of the CI run under Running (549 s),
+with two points excluded. The 145 runs took 102 s, and the four
+``random_init`` runs passed and stayed out of the merge.
 
 ==========  ================  ================
 unit        lines             branches
@@ -1033,20 +1033,21 @@ common      100.0% (29/29)    100.0% (78/78)
 conflict    100.0% (28/28)    96.2% (25/26)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.8% (152/157)   93.5% (144/154)
-mshr        95.0% (114/120)   96.0% (169/176)
+lsu         96.9% (157/162)   95.0% (152/160)
+mshr        95.0% (114/120)   96.6% (170/176)
 pf          98.8% (81/82)     98.7% (77/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.4% (187/190)   97.5% (238/244)
+tag         98.5% (194/197)   97.6% (244/250)
 top         100.0% (3/3)      no points
-txn         100.0% (33/33)    100.0% (22/22)
-wb          100.0% (25/25)    100.0% (40/40)
-total       97.7% (800/819)   97.3% (950/976)
+txn         100.0% (44/44)    100.0% (32/32)
+wb          100.0% (27/27)    100.0% (40/40)
+total       97.7% (825/844)   97.7% (975/998)
 ==========  ================  ================
 
-Both totals meet 90%, and all 109 cover points are hit, among them
+Both totals meet 90%, and all 145 cover points are hit, among them the rows
+of the suspend legality table and the same-cycle cases of the mode commands, and
 ``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
 tests reach through the RAM error injector. ``scrub_rewrite`` passes on this
 build. It failed under Verilator before the APB bus-functional model drove the
@@ -1142,25 +1143,21 @@ The properties are:
 ===========  ================  =================================  ==========
 unit         engine            result                             time
 ===========  ================  =================================  ==========
-tn_conflict  smtbmc yices      unbounded (induction)              11 s
-tn_txn       abc pdr           unbounded                          2 s
-tn_wb        abc pdr           unbounded, 2 entries               8 s
-tn_fabric    abc pdr           unbounded                          16 s
-tn_tag       smtbmc yices      unbounded (induction, depth 12)    40 s (69 s)
-tn_mshr_fb   abc pdr           unbounded, 2 slots                 7 s
-tn_mshr      abc bmc3          bounded, 8 cycles                  16 s
-tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                53 s
-tn_lsu_smb   abc pdr           unbounded, 4 entries               108 s
-tn_lsu_pipe  abc pdr           unbounded, small package           3 s
+tn_conflict  smtbmc yices      unbounded (induction)              6 s
+tn_txn       abc pdr           unbounded                          5 s
+tn_wb        abc pdr           unbounded, 2 entries               3 s
+tn_fabric    abc pdr           unbounded                          9 s
+tn_tag       smtbmc yices      unbounded (induction, depth 12)    64 s
+tn_mshr_fb   abc pdr           unbounded, 2 slots                 4 s
+tn_mshr      abc bmc3          bounded, 8 cycles                  8 s
+tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                15 s
+tn_lsu_smb   abc pdr           unbounded, 4 entries               53 s
+tn_lsu_pipe  abc pdr           unbounded, small package           2 s
 ===========  ================  =================================  ==========
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
-given under Running (108 s in all, with the jobs in parallel), cover task
-included, except tn_lsu_pipe, whose time is from a ``make formal`` run of
-tn_lsu_smb, tn_lsu_ltt and tn_lsu_pipe alone (101 s, 57 s and 3 s). The figure
-in parentheses is from a later run of that job alone
-(``make formal FORMAL_PROOFS=tn_tag JOBS=1``) with the two tn_tag properties
-added since. Every job except tn_fabric also has a cover task, and a cover
+given under Running (64 s in all, with the jobs in parallel), cover task
+included. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
