@@ -523,13 +523,12 @@ module tn_tag_spipe
     endcase
   end
 
-  // The S0 row-read rule takes the drain's own decision, so only a clean-before-write holds
-  // back the op behind it. Snoops decide their reads in S2 and always count.
-  // Only a transactional drain can read the second row, and only while a transaction is active,
-  // when no commit or abort pulse is pending, so the stored row decides it. The writeback entry
-  // and token checks are left out, and a drain that they turn into RETRY still holds the row for
-  // a cycle. That keeps the late pulses, the writeback buffer's answers and M2's token take off
-  // the path into the S0 pick.
+  // ROW-READ RULE OF S0
+  // A snoop always reads its second row in S3. Only a transactional drain can read one too, and
+  // only while a transaction is active, when no commit or abort pulse is pending, so the stored
+  // row decides it. The writeback entry and token checks are left out, and a drain that they
+  // turn into RETRY still holds the row for a cycle. That keeps the late pulses, the writeback
+  // buffer's answers and M2's token take off the path into the S0 pick.
   logic s1_clean_stored;
 
   assign s1_clean_stored = s1_drain && s1_q.txn && !s1_halted && !s1_perr_any && s1_hit_stored
