@@ -135,27 +135,6 @@ module tn_tb_susp_tests
     return `CORE.load(port, addr, size, 0, uncached, wrong_path, '0, -1, 1, nonspec);
   endfunction
 
-  task automatic sload_wait(input int unsigned port, input logic [PaW-1:0] addr, output ld_kind_e kind,
-                            output logic [63:0] data, input int unsigned timeout = 5000);
-    int tag;
-    longint unsigned start;
-    start = cycle;
-    tag = -1;
-    while (tag < 0 && cycle - start < timeout) begin
-      tag = sload(port, addr);
-      if (tag < 0) @(posedge clk_i);
-    end
-    while (tag >= 0 && !`CORE.result_ready(tag) && cycle - start < timeout) @(posedge clk_i);
-    if (tag < 0 || !`CORE.result_ready(tag)) begin
-      fail($sformatf("suspended load of %h got no final response", addr));
-      kind = LD_REPLAY;
-      data = '0;
-      return;
-    end
-    kind = `CORE.result_kind[tag];
-    data = `CORE.result_data[tag];
-  endtask
-
   function automatic void sstore(logic [PaW-1:0] addr, logic [7:0] be, bit uncached = 0);
     `CORE.store({addr[PaW-1:3], 3'b000}, `T.fresh_data(addr, be), be, 0, uncached, 1);
   endfunction
@@ -922,7 +901,7 @@ module tn_tb_susp_tests
       suspend();
       sstore(addr_of(line) + 8 * (round + 1), 8'hff);
       fence("suspended store to an R line");
-      sload_wait(1, addr_of(line) + 8 * (round + 1), kind, data);
+      `T.load_wait(1, addr_of(line) + 8 * (round + 1), SIZE_8, kind, data, 0, 0, 5000, 1);
       check(kind == LD_HIT, $sformatf("the suspended load of its own store answered %s", kind.name()));
       // A peer read sees the suspended store at once, and no transactional data
       void'(`L2.submit(OP_PEER_READ, 2, line, '0, '0));

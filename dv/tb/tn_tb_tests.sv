@@ -165,13 +165,14 @@ module tn_tb_tests
 
   task automatic load_wait(input int unsigned port, input logic [PaW-1:0] addr, input size_e size,
                            output ld_kind_e kind, output logic [63:0] data, input bit txn = 0,
-                           input bit uncached = 0, input int unsigned timeout = 5000);
+                           input bit uncached = 0, input int unsigned timeout = 5000,
+                           input bit susp = 0);
     int tag;
     longint unsigned start;
     tag = -1;
     start = cycle;
     while (tag < 0 && cycle - start < timeout) begin
-      tag = `CORE.load(port, addr, size, txn, uncached);
+      tag = `CORE.load(port, addr, size, txn, uncached, 0, '0, -1, susp);
       if (tag < 0) @(posedge clk_i);
     end
     while (tag >= 0 && !`CORE.result_ready(tag) && cycle - start < timeout) @(posedge clk_i);
