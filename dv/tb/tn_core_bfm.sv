@@ -249,6 +249,7 @@ module tn_core_bfm
     s.txn = txn;
     s.susp = susp;
     s.uncached = uncached;
+    s.thread = '0;
     store_q.push_back(s);
   endfunction
 
@@ -823,6 +824,7 @@ module tn_core_bfm
         r.nonspec = lq[i].nonspec;
         r.uncached = lq[i].uncached;
         r.pc = lq[i].pc;
+        r.thread = '0;
         ld_req_valid_o[p] <= 1'b1;
         ld_req_o[p] <= r;
         driven_lq[p] = i;

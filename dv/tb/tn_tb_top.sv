@@ -37,6 +37,10 @@ module tn_tb_top;
   logic                                  txn_rsp_valid;
   txn_rsp_t                              txn_rsp;
   logic                                  txn_abort_ack;
+  logic                                  st_idle_t1;
+  logic                                  txn_cmd_ready_t1;
+  logic                                  txn_rsp_valid_t1;
+  txn_rsp_t                              txn_rsp_t1;
   logic                                  req_valid;
   fab_req_t                              req;
   logic                                  req_credit;
@@ -81,19 +85,19 @@ module tn_tb_top;
     .st_req_valid_i (st_req_valid),
     .st_req_ready_o (st_req_ready),
     .st_req_i       (st_req),
-    .st_idle_o      (st_idle),
+    .st_idle_o      ({st_idle_t1, st_idle}),
     .ret_valid_i    (ret_valid),
     .ret_lq_id_i    (ret_lq_id),
     .sq_valid_i     (sq_valid),
     .sq_mask_i      (sq_mask),
     .ntc_valid_o    (ntc_valid),
     .ntc_mask_o     (ntc_mask),
-    .txn_cmd_valid_i(txn_cmd_valid),
-    .txn_cmd_ready_o(txn_cmd_ready),
-    .txn_cmd_i      (txn_cmd),
-    .txn_rsp_valid_o(txn_rsp_valid),
-    .txn_rsp_o      (txn_rsp),
-    .txn_abort_ack_i(txn_abort_ack),
+    .txn_cmd_valid_i({1'b0, txn_cmd_valid}),
+    .txn_cmd_ready_o({txn_cmd_ready_t1, txn_cmd_ready}),
+    .txn_cmd_i      ({txn_cmd_t'('0), txn_cmd}),
+    .txn_rsp_valid_o({txn_rsp_valid_t1, txn_rsp_valid}),
+    .txn_rsp_o      ({txn_rsp_t1, txn_rsp}),
+    .txn_abort_ack_i({1'b0, txn_abort_ack}),
     .req_valid_o    (req_valid),
     .req_o          (req),
     .req_credit_i   (req_credit),

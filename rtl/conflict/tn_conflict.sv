@@ -45,7 +45,7 @@ module tn_conflict
   logic sig_s_hit;
   logic sig_m_hit;
 
-  assign sig_insert = evict_i.valid & evict_i.state.r & txn_i.active;
+  assign sig_insert = evict_i.valid & evict_i.state.r[0] & txn_i.active;
   assign sig_clear  = txn_i.commit_q | txn_i.abort_q;
 
   tn_conflict_sig u_sig (
@@ -74,9 +74,9 @@ module tn_conflict
   assign snp_shared     = snp_check_i.op == SNP_SHARED;
   assign snp_peer_inv   = (snp_check_i.op == SNP_INVALID) & ~snp_check_i.evict;
   assign snp_evict_inv  = (snp_check_i.op == SNP_INVALID) & snp_check_i.evict;
-  assign line_r         = snp_check_i.present & snp_check_i.state.r;
+  assign line_r         = snp_check_i.present & snp_check_i.state.r[0];
   assign line_w         = snp_check_i.present & snp_check_i.state.w;
-  assign line_clean     = snp_check_i.present & ~snp_check_i.state.r & ~snp_check_i.state.w;
+  assign line_clean     = snp_check_i.present & ~snp_check_i.state.r[0] & ~snp_check_i.state.w;
   assign absent_sig_hit = ~snp_check_i.present & sig_s_hit;
 
   logic   snp_aborts;
@@ -112,11 +112,15 @@ module tn_conflict
   assign snp_verdict_o = '{
           valid: snp_check_i.valid,
           slot: snp_check_i.slot,
-          aborts: snp_aborts,
-          cause: snp_cause,
+          aborts: {1'b0, snp_aborts},
+          cause: {CAUSE_NONE, snp_cause},
           answer_shared: snp_answer_shared
       };
-  assign snp_abort_o = '{valid: snp_aborts, cause: snp_cause, susp: 1'b0};
+  assign snp_abort_o = '{
+          valid: snp_aborts,
+          cause: snp_cause,
+          default: '0
+      };
 
   // INSTALL LOOKUP
   logic sig_m_valid_q;
@@ -140,7 +144,7 @@ module tn_conflict
   assign cap_abort_o = '{
           valid: cap_req_i & txn_i.active,
           cause: cap_req_i & txn_i.active ? CAUSE_CAPACITY : CAUSE_NONE,
-          susp: 1'b0
+          default: '0
       };
   assign cap_stale = cap_req_i & ~txn_i.active & ~cap_seen_q;
 

@@ -241,6 +241,8 @@ module tn_lsu_pipe
   assign miss_req_o.uncached = c1_q.uncached;
   assign miss_req_o.addr = c1_q.addr;
   assign miss_req_o.size = c1_q.size;
+  assign miss_req_o.thread = '0;
+  assign miss_req_o.nonspec = 1'b0;
 
   assign fb_rd_req_o.valid = c1_q.valid && c1_from_buffer;
   assign fb_rd_req_o.slot = c1_q.slot;
@@ -505,6 +507,7 @@ module tn_lsu_pipe
   assign train_o.line = c3_q.addr[PaW-1:OffW];
   assign train_o.miss = c3_q.kind == LD_MISS;
   assign train_o.txn = c3_q.exec_txn;
+  assign train_o.thread = '0;
 
   assign txn_ev_o.noticed_retire = 1'b0;
   assign txn_ev_o.no_txn_access = c3_live && c3_q.no_txn;
@@ -516,6 +519,8 @@ module tn_lsu_pipe
   // could hang, because a suspended transaction cannot commit.
   assign txn_ev_o.susp_conflict = c3_live && c3_txn_met && (c3_q.nonspec || c3_q.replay);
   assign txn_ev_o.susp_txn = c3_live && c3_q.susp_txn;
+  assign txn_ev_o.sib_conflict = 1'b0;
+  assign txn_ev_o.sib_epoch = 1'b0;
 
   assign hit_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_HIT;
   assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;
@@ -525,6 +530,7 @@ module tn_lsu_pipe
                        && (c3_q.err == LDERR_MISALIGNED || c3_q.err == LDERR_UNCORR);
   assign err_o.cause = (c3_q.err == LDERR_UNCORR) ? ERR_ECC_UNCORR : ERR_LD_MISALIGNED;
   assign err_o.addr = c3_q.addr;
+  assign err_o.thread = '0;
 
   // IN-FLIGHT NOTICES
   always_comb begin

@@ -163,6 +163,7 @@ module tn_lsu_smb
   assign err_o.valid = st_fire && st_bad;
   assign err_o.cause = ERR_ST_MISALIGNED;
   assign err_o.addr = st_req_i.addr;
+  assign err_o.thread = '0;
 
   // OWNERSHIP PROBES
   logic [SmbDepth-1:0] probe_vec;
@@ -182,6 +183,7 @@ module tn_lsu_smb
   assign own_probe_o.line  = entry_q[probe_idx].row[RowTagW-1:1];
   assign own_probe_o.smb   = probe_idx;
   assign own_probe_o.txn   = entry_q[probe_idx].txn;
+  assign own_probe_o.thread = '0;
 
   // OWNERSHIP ANSWERS AND SHARED PROBES
   // An OWN_MSHR answer that names an MSHR which has already reported its completion (an
@@ -247,6 +249,7 @@ module tn_lsu_smb
   assign drain_req_o.susp       = send_entry.susp;
   assign drain_req_o.txn_behind = |behind_vec;
   assign drain_req_o.epoch      = epoch_q;
+  assign drain_req_o.thread     = '0;
 
   // UNCACHED WRITE
   always_comb begin
@@ -264,6 +267,7 @@ module tn_lsu_smb
   assign unc_st_o.txn      = 1'b0;
   assign unc_st_o.susp     = head_entry.susp;
   assign unc_st_o.uncached = 1'b1;
+  assign unc_st_o.thread   = '0;
 
   // ANSWERS
   // Answers of the other epoch come from cancelled drains and are ignored.

@@ -363,7 +363,7 @@ module tn_mshr_fb
         slot_d[s].phase = SL_INSTALLING;
       end
       if (evict_i.valid && evict_i.slot == FbIdW'(s)) begin
-        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !evict_i.state.r
+        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !(|evict_i.state.r)
                               && !evict_upgrade_i;
         slot_d[s].vic_line = evict_i.line;
         slot_d[s].vic_id = ntc_next_id_i;

@@ -33,6 +33,8 @@ package tn_pkg;
   localparam int unsigned NumTagCopies = 4;
 
   // CORE SIDE
+  localparam int unsigned NumThreads = 2;
+  localparam int unsigned ThreadW = 1;
   localparam int unsigned NumLdPorts = 2;
   localparam int unsigned LqDepth = 64;
   localparam int unsigned LqIdW = 6;
@@ -94,12 +96,16 @@ package tn_pkg;
     MESI_M = 2'd3
   } mesi_e;
 
+  typedef logic [ThreadW-1:0] thread_t;
+  typedef logic [NumThreads-1:0] thread_mask_t;
+
   typedef struct packed {
-    mesi_e mesi;
-    logic r;  // retired transactional read
-    logic w;  // transactional write
-    logic p;  // prefetched, not yet demanded
-    logic poison;
+    mesi_e        mesi;
+    thread_mask_t r;      // retired transactional read, per thread
+    logic         w;      // transactional write
+    thread_t      owner;  // thread whose write set holds the line
+    logic         p;      // prefetched, not yet demanded
+    logic         poison;
   } line_state_t;
 
   typedef logic [LineW-1:0] line_addr_t;
@@ -112,6 +118,23 @@ package tn_pkg;
     set_t set;
     way_t way;
   } line_ref_t;
+
+  // A line and the thread that an event on it belongs to
+  typedef struct packed {
+    logic    valid;
+    set_t    set;
+    way_t    way;
+    thread_t thread;
+  } line_thr_t;
+
+  // A line lost to the loads of some threads: all of them for a snoop or an eviction, the
+  // other thread for a sibling drain
+  typedef struct packed {
+    logic         valid;
+    set_t         set;
+    way_t         way;
+    thread_mask_t threads;
+  } loss_t;
 
   // Each helper takes one field of its argument, so the other bits are unused by design
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,14 +244,20 @@ package tn_pkg;
     logic              commit_q;  // registered commit pulse
     logic              abort_q;   // registered abort pulse
     logic              suspended; // core in a suspended region
+    logic              epoch;     // toggles at each outermost TBEGIN
     logic [DepthW-1:0] depth;
   } txn_state_t;
 
   // Abort requests raised by other units
+  // Abort requests raised by other units, one per target thread. A request raised after the
+  // cycle that read its line state carries the owner's epoch of that cycle.
   typedef struct packed {
     logic   valid;
     cause_e cause;
-    logic   susp;  // raised by a suspended access
+    logic   susp;     // raised by a suspended access
+    logic   sibling;  // raised by an access of the other thread
+    logic   late;     // epoch below is checked
+    logic   epoch;
   } abort_req_t;
 
   // Illegal-sequence and abort events raised by the load-store unit
@@ -240,6 +269,8 @@ package tn_pkg;
     logic poison;  // transactional load read a poisoned line
     logic susp_conflict;  // nonspec suspended load met the transaction's data
     logic susp_txn;  // access with both txn and susp
+    logic sib_conflict;  // nonspec load of the other thread met this thread's W line
+    logic sib_epoch;  // epoch read with that line
   } lsu_txn_ev_t;
 
   // ===========================================================================
@@ -258,9 +289,10 @@ package tn_pkg;
     size_e            size;
     logic             txn;
     logic             susp;      // suspended region of a transaction
-    logic             nonspec;   // oldest unretired instruction of the core
+    logic             nonspec;   // oldest unretired instruction of its thread
     logic             uncached;
     logic [PcW-1:0]   pc;
+    thread_t          thread;
   } ld_req_t;
 
   typedef enum logic [1:0] {
@@ -310,6 +342,7 @@ package tn_pkg;
     logic             txn;
     logic             susp;      // suspended region of a transaction
     logic             uncached;
+    thread_t          thread;
   } st_req_t;
 
   // ===========================================================================
@@ -429,6 +462,8 @@ package tn_pkg;
     logic             uncached;
     logic [PaW-1:0]   addr;      // uncached loads
     size_e            size;
+    thread_t          thread;
+    logic             nonspec;
   } miss_req_t;
 
   typedef enum logic [2:0] {
@@ -498,6 +533,7 @@ package tn_pkg;
     logic                 susp;        // suspended store: aborts on a W line
     logic                 txn_behind;  // a younger live entry is transactional
     logic                 epoch;
+    thread_t              thread;
   } s_drain_req_t;
 
   typedef enum logic [2:0] {
@@ -538,6 +574,7 @@ package tn_pkg;
     line_addr_t        line;
     logic [SmbIdW-1:0] smb;
     logic              txn;
+    thread_t           thread;
   } probe_req_t;
 
   // M1 result of a probe
@@ -578,6 +615,8 @@ package tn_pkg;
     mesi_e              state;     // granted state
     logic               poison;
     logic               prefetch;  // install with P set, never into an R or W way
+    thread_t            thread;    // thread of the request that allocated the MSHR
+    logic               sib_evict; // may take the other thread's W way
   } inst_req_t;
 
   // Install point, or the end of a fill that could not install
@@ -589,6 +628,7 @@ package tn_pkg;
     line_addr_t         line;
     logic               installed;
     logic               keep_sharer;  // declined prefetch whose line hits the signature
+    logic               sib_declined; // demand fill declined: only the other thread's W ways
     way_t               way;
   } inst_done_t;
 
@@ -635,11 +675,11 @@ package tn_pkg;
   } s_snp_check_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic [SnpQDepth-1:0] slot;
-    logic                 aborts;         // the snoop aborts the transaction
-    cause_e               cause;
-    logic                 answer_shared;  // keep this L1 listed although absent
+    logic                            valid;
+    logic [SnpQDepth-1:0]            slot;
+    thread_mask_t                    aborts;         // threads whose transaction it aborts
+    cause_e       [NumThreads-1:0]   cause;
+    logic                            answer_shared;  // keep this L1 listed although absent
   } snp_verdict_t;
 
   // Writeback buffer queries
@@ -660,6 +700,10 @@ package tn_pkg;
     logic       valid;
     line_addr_t line;
   } sig_req_t;
+
+  // Loads of one thread that read a line while the other thread's drain of it is between its
+  // S1 check and the cycle after its write
+  localparam int unsigned SibWinDepth = 7;
 
   // Data array pipe ports
   typedef struct packed {
@@ -689,6 +733,7 @@ package tn_pkg;
     line_addr_t     line;
     logic           miss;
     logic           txn;
+    thread_t        thread;
   } pf_train_t;
 
   // ===========================================================================
@@ -741,6 +786,7 @@ package tn_pkg;
     logic           valid;
     err_e           cause;
     logic [PaW-1:0] addr;
+    thread_t        thread;  // bad command or access
   } err_rep_t;
 
   localparam int unsigned NumErrSrc = 7;  // lsu, tag, mshr, wb, snoop, fabric, txn
@@ -795,6 +841,21 @@ package tn_pkg;
     EV_TXN_SUSPEND,      // TSUSPENDs taken
     EV_RPL_TXN,          // replays: suspended load met the transaction's data
     EV_ABT_SUSP,         // aborts raised by a suspended access
+    EV_ABT_SIBLING,      // aborts raised by the other thread's access
+    EV_T1_TXN_BEGIN,     // thread 1 copies of the transaction events
+    EV_T1_TXN_COMMIT,
+    EV_T1_ABT_CONFLICT,
+    EV_T1_ABT_CAPACITY,
+    EV_T1_ABT_SIGNATURE,
+    EV_T1_ABT_UNCACHEABLE,
+    EV_T1_ABT_NEST,
+    EV_T1_ABT_ILLEGAL,
+    EV_T1_ABT_UNCORR,
+    EV_T1_ABT_POISON,
+    EV_T1_ABT_EXPLICIT,
+    EV_T1_TXN_SUSPEND,
+    EV_T1_ABT_SUSP,
+    EV_T1_ABT_SIBLING,
     EV_COUNT
   } event_e;
 

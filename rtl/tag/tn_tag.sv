@@ -598,6 +598,9 @@ module tn_tag
     abort_o.valid = txn_lost || s_ue_txn || m_ue_txn || s_drain_abort;
     abort_o.cause = s_drain_abort ? CAUSE_CONFLICT : CAUSE_UNCORR;
     abort_o.susp  = s_drain_abort_susp;
+    abort_o.sibling = 1'b0;
+    abort_o.late  = 1'b0;
+    abort_o.epoch = 1'b0;
   end
 
   // Loads that read a line before its poison see it only when issued again
@@ -629,10 +632,10 @@ module tn_tag
   logic     [NumErr-1:0] err_sel;
 
   always_comb begin
-    err_new[0] = '{valid: lost, cause: ERR_TAG_LOST, addr: {lost_line, {OffW{1'b0}}}};
-    err_new[1] = '{valid: dirty_lost, cause: ERR_DIRTY_LOST, addr: {lost_line, {OffW{1'b0}}}};
-    err_new[2] = '{valid: m_ue, cause: ERR_ECC_UNCORR, addr: {m_ue_line, {OffW{1'b0}}}};
-    err_new[3] = '{valid: s_ue, cause: ERR_ECC_UNCORR, addr: {s_ue_line, {OffW{1'b0}}}};
+    err_new[0] = '{valid: lost, cause: ERR_TAG_LOST, addr: {lost_line, {OffW{1'b0}}}, thread: '0};
+    err_new[1] = '{valid: dirty_lost, cause: ERR_DIRTY_LOST, addr: {lost_line, {OffW{1'b0}}}, thread: '0};
+    err_new[2] = '{valid: m_ue, cause: ERR_ECC_UNCORR, addr: {m_ue_line, {OffW{1'b0}}}, thread: '0};
+    err_new[3] = '{valid: s_ue, cause: ERR_ECC_UNCORR, addr: {s_ue_line, {OffW{1'b0}}}, thread: '0};
 
     err_sel = '0;
     for (int unsigned i = 0; i < NumErr; i++) begin

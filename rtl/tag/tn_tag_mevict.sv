@@ -241,7 +241,7 @@ module tn_tag_mevict
 
   // A clean R victim needs no entry, its line goes to the signature
   assign m2_dirty = st_ln_i.mesi == MESI_M;
-  assign m2_alloc = m2_dirty || !st_ln_i.r;
+  assign m2_alloc = m2_dirty || !(|st_ln_i.r);
 
   assign wb_m_query_o.valid = m2_evict;
   assign wb_m_query_o.line = {m2_i.vtag, op_set(m2_i)};
@@ -263,7 +263,7 @@ module tn_tag_mevict
 
   assign lost_o = m2_i.valid && m2_i.lost;
   assign dirty_lost_o = lost_o && st_ln_i.mesi == MESI_M && !st_ln_i.w;
-  assign txn_lost_o = lost_o && (st_ln_i.r || st_ln_i.w);
+  assign txn_lost_o = lost_o && (|st_ln_i.r || st_ln_i.w);
   assign lost_line_o = {m2_i.vtag, op_set(m2_i)};
 
   always_comb begin

@@ -466,8 +466,9 @@ module tn_tag_mpipe
   assign inst_wr_o.set       = op_set(m6_q);
   assign inst_wr_o.way       = m6_q.way;
   assign inst_state_o.mesi   = m6_q.grant;
-  assign inst_state_o.r      = m6_rset;
+  assign inst_state_o.r      = {1'b0, m6_rset};
   assign inst_state_o.w      = 1'b0;
+  assign inst_state_o.owner  = '0;
   assign inst_state_o.p      = m6_q.prefetch && !m6_rset;
   assign inst_state_o.poison = m6_q.poison;
 
@@ -625,7 +626,7 @@ module tn_tag_mpipe
   assign rw_track_o.valid = m3_d.valid && m3_d.dirty;
   assign rw_track_o.set = op_set(m2_q);
   assign rw_track_o.way = m2_q.way;
-  assign rw_track_o.r = m3_d.vstate.r;
+  assign rw_track_o.r = m3_d.vstate.r[0];
   assign rw_track_o.w = m3_d.vstate.w;
 
   // INTERLOCK VIEW

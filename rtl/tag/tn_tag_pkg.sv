@@ -54,7 +54,7 @@ package tn_tag_pkg;
       view.mesi = MESI_M;
     end
     if (commit || abort) begin
-      view.r = 1'b0;
+      view.r = '0;
       view.w = 1'b0;
     end
     return view;

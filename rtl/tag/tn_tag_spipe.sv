@@ -366,7 +366,7 @@ module tn_tag_spipe
       if (ret_rset_i[k].valid && ret_rset_i[k].set == line_set(
               s1_q.line
           ) && ret_rset_i[k].way == s1_hit_way && s1_hit && txn_i.active) begin
-        s1_state.r = 1'b1;
+        s1_state.r[0] = 1'b1;
       end
     end
   end
@@ -396,7 +396,7 @@ module tn_tag_spipe
   assign rw_track_o.valid    = s2_d.valid;
   assign rw_track_o.set      = line_set(s1_q.line);
   assign rw_track_o.way      = s2_d.way;
-  assign rw_track_o.r        = s1_state.r;
+  assign rw_track_o.r        = s1_state.r[0];
   assign rw_track_o.w        = s1_state.w || (s1_q.kind == SOP_DRAIN && s1_q.txn);
 
   assign wb_s_query_o.valid  = s1_q.valid && s1_q.kind == SOP_DRAIN;
@@ -840,7 +840,7 @@ module tn_tag_spipe
   `TN_COVER(DrainWriteSetAbort, drain_abort_o)
   `TN_COVER(SuspendedDrainAbort, drain_abort_susp_o)
   `TN_COVER(SuspendedDrainReadSet,
-            s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.r && txn_i.active)
+            s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.r[0] && txn_i.active)
   `TN_COVER(CleansInFlight, token_take_o && held != '0)
   `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
             && s2_q.txn && s2_q.act)

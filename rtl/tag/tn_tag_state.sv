@@ -126,7 +126,7 @@ module tn_tag_state
     // Retire sets R only on a valid line inside a live transaction
     for (int unsigned k = 0; k < NumRetire; k++) begin
       if (ref_hit(wr.ret[k], set, way) && wr.active && next.mesi != MESI_I) begin
-        next.r = 1'b1;
+        next.r[0] = 1'b1;
       end
     end
 

@@ -53,9 +53,9 @@ module tn_tag_victim
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
       inv[w]   = state_i[w].mesi == MESI_I;
-      plain[w] = !inv[w] && !state_i[w].r && !state_i[w].w;
+      plain[w] = !inv[w] && !(|state_i[w].r) && !state_i[w].w;
       pref[w]  = plain[w] && state_i[w].p;
-      rset[w]  = !inv[w] && state_i[w].r && !state_i[w].w;
+      rset[w]  = !inv[w] && (|state_i[w].r) && !state_i[w].w;
       wset[w]  = !inv[w] && state_i[w].w;
     end
   end

@@ -18,7 +18,7 @@ module tn_l1d
     input  logic    st_req_valid_i,
     output logic    st_req_ready_o,
     input  st_req_t st_req_i,
-    output logic    st_idle_o,
+    output logic    [NumThreads-1:0] st_idle_o,
 
     // RETIRE, SQUASH AND NOTICES
     input  logic [NumRetire-1:0]            ret_valid_i,
@@ -29,12 +29,12 @@ module tn_l1d
     output logic [  LqDepth-1:0]            ntc_mask_o,
 
     // TRANSACTIONS
-    input  logic     txn_cmd_valid_i,
-    output logic     txn_cmd_ready_o,
-    input  txn_cmd_t txn_cmd_i,
-    output logic     txn_rsp_valid_o,
-    output txn_rsp_t txn_rsp_o,
-    input  logic     txn_abort_ack_i,
+    input  logic     [NumThreads-1:0] txn_cmd_valid_i,
+    output logic     [NumThreads-1:0] txn_cmd_ready_o,
+    input  txn_cmd_t [NumThreads-1:0] txn_cmd_i,
+    output logic     [NumThreads-1:0] txn_rsp_valid_o,
+    output txn_rsp_t [NumThreads-1:0] txn_rsp_o,
+    input  logic     [NumThreads-1:0] txn_abort_ack_i,
 
     // L2 LINK
     output logic      req_valid_o,
@@ -253,7 +253,7 @@ module tn_l1d
       .st_req_valid_i   (st_req_valid_i),
       .st_req_ready_o   (st_req_ready_o),
       .st_req_i         (st_req_i),
-      .st_idle_o        (st_idle_o),
+      .st_idle_o        (st_idle_o[0]),
       .ret_valid_i      (ret_valid_i),
       .ret_lq_id_i      (ret_lq_id_i),
       .sq_valid_i       (sq_valid_i),
@@ -440,16 +440,23 @@ module tn_l1d
       .ev_o         (ev_pf)
   );
 
+  // THREAD 1
+  // Thread 1 takes no transaction command yet, and its loads and stores run as thread 0's.
+  assign txn_cmd_ready_o[1] = 1'b0;
+  assign txn_rsp_valid_o[1] = 1'b0;
+  assign txn_rsp_o[1]       = '0;
+  assign st_idle_o[1]       = 1'b1;
+
   // TRANSACTIONS
   tn_txn u_txn (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .cmd_valid_i   (txn_cmd_valid_i),
-      .cmd_ready_o   (txn_cmd_ready_o),
-      .cmd_i         (txn_cmd_i),
-      .rsp_valid_o   (txn_rsp_valid_o),
-      .rsp_o         (txn_rsp_o),
-      .abort_ack_i   (txn_abort_ack_i),
+      .cmd_valid_i   (txn_cmd_valid_i[0]),
+      .cmd_ready_o   (txn_cmd_ready_o[0]),
+      .cmd_i         (txn_cmd_i[0]),
+      .rsp_valid_o   (txn_rsp_valid_o[0]),
+      .rsp_o         (txn_rsp_o[0]),
+      .abort_ack_i   (txn_abort_ack_i[0]),
       .lsu_ev_i      (lsu_txn_ev),
       .snp_abort_i   (snp_abort),
       .cap_abort_i   (cap_abort),
@@ -615,7 +622,7 @@ module tn_l1d
       .err_i       (err),
       .txn_i       (txn),
       .last_cause_i(last_cause),
-      .st_idle_i   (st_idle_o)
+      .st_idle_i   (st_idle_o[0])
   );
 
 endmodule

@@ -332,7 +332,7 @@ module tn_txn
   assign noticed_err = active_q & lsu_ev_i.noticed_retire;
 
   always_comb begin
-    err_d = '{valid: 1'b0, cause: ERR_NONE, addr: '0};
+    err_d = '{valid: 1'b0, cause: ERR_NONE, default: '0};
     if (cmd_in_susp) begin
       err_d.valid = 1'b1;
       err_d.cause = ERR_TXN_SUSPENDED;
@@ -404,7 +404,7 @@ module tn_txn
       rsp_valid_q   <= 1'b0;
       rsp_q         <= '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: '0, mode: TMODE_NONE};
       ev_q          <= '0;
-      err_q         <= '{valid: 1'b0, cause: ERR_NONE, addr: '0};
+      err_q         <= '{valid: 1'b0, cause: ERR_NONE, default: '0};
     end else begin
       ready_q       <= 1'b1;
       active_q      <= active_d;
@@ -430,6 +430,7 @@ module tn_txn
           commit_q: commit_q,
           abort_q: abort_q,
           suspended: suspended_q,
+          epoch: 1'b0,
           depth: depth_q
       };
   assign rsp_valid_o = rsp_valid_q;

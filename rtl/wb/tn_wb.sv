@@ -81,7 +81,7 @@ module tn_wb
   // A clean victim whose line has an Upgrade in flight gets no notice and stays listed.
   // Otherwise the notice could reach the L2 after a grant with data and drop the new owner.
   assign evict_notice = evict_i.valid && (evict_i.state.mesi != MESI_M)
-                     && (evict_i.state.mesi != MESI_I) && !evict_i.state.r && !evict_upgrade_i;
+                     && (evict_i.state.mesi != MESI_I) && !(|evict_i.state.r) && !evict_upgrade_i;
   assign wb_alloc = evict_dirty || clean_i.valid;
   assign ntc_alloc = evict_notice;
   assign alloc_line = evict_i.valid ? evict_i.line : clean_i.line;
@@ -274,7 +274,7 @@ module tn_wb
       wb_line_q[wb_slot]         <= alloc_line;
       if (evict_i.valid) begin
         wb_clean_q[wb_slot]  <= 1'b0;
-        wb_keep_q[wb_slot]   <= evict_i.state.r;
+        wb_keep_q[wb_slot]   <= |evict_i.state.r;
         wb_poison_q[wb_slot] <= evict_i.state.poison;
         wb_data_q[wb_slot]   <= evict_i.data;
       end else begin
