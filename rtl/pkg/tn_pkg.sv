@@ -841,21 +841,6 @@ package tn_pkg;
     EV_TXN_SUSPEND,      // TSUSPENDs taken
     EV_RPL_TXN,          // replays: suspended load met the transaction's data
     EV_ABT_SUSP,         // aborts raised by a suspended access
-    EV_ABT_SIBLING,      // aborts raised by the other thread's access
-    EV_T1_TXN_BEGIN,     // thread 1 copies of the transaction events
-    EV_T1_TXN_COMMIT,
-    EV_T1_ABT_CONFLICT,
-    EV_T1_ABT_CAPACITY,
-    EV_T1_ABT_SIGNATURE,
-    EV_T1_ABT_UNCACHEABLE,
-    EV_T1_ABT_NEST,
-    EV_T1_ABT_ILLEGAL,
-    EV_T1_ABT_UNCORR,
-    EV_T1_ABT_POISON,
-    EV_T1_ABT_EXPLICIT,
-    EV_T1_TXN_SUSPEND,
-    EV_T1_ABT_SUSP,
-    EV_T1_ABT_SIBLING,
     EV_COUNT
   } event_e;
 
@@ -866,6 +851,30 @@ package tn_pkg;
 
   typedef logic [EvCntW-1:0] ev_cnt_t;
   typedef ev_cnt_t [EV_COUNT-1:0] ev_vec_t;
+
+  // Transaction events of thread 1 and the sibling aborts of both threads have a counter
+  // window of their own, so the released window keeps its size and counts thread 0 where an
+  // event belongs to one transaction.
+  typedef enum int unsigned {
+    SEV_T0_ABT_SIBLING,     // aborts of thread 0 raised by thread 1's access
+    SEV_T1_TXN_BEGIN,
+    SEV_T1_TXN_COMMIT,
+    SEV_T1_ABT_CONFLICT,
+    SEV_T1_ABT_CAPACITY,
+    SEV_T1_ABT_SIGNATURE,
+    SEV_T1_ABT_UNCACHEABLE,
+    SEV_T1_ABT_NEST,
+    SEV_T1_ABT_ILLEGAL,
+    SEV_T1_ABT_UNCORR,
+    SEV_T1_ABT_POISON,
+    SEV_T1_ABT_EXPLICIT,
+    SEV_T1_TXN_SUSPEND,
+    SEV_T1_ABT_SUSP,
+    SEV_T1_ABT_SIBLING,     // aborts of thread 1 raised by thread 0's access
+    SEV_COUNT
+  } smt_event_e;
+
+  typedef ev_cnt_t [SEV_COUNT-1:0] sev_vec_t;
 
   // Most events of one kind in one cycle, summed over the units
   function automatic int unsigned ev_max(event_e ev);
