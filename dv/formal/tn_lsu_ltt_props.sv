@@ -114,6 +114,7 @@ module tn_lsu_ltt_props
             port_d[id]  = p[0];
             state_d[id] = W_READY;
           end
+          LWR_FREE: state_d[id] = W_IDLE;
           default: begin
             if (!wr_i[p].replay) state_d[id] = W_IDLE;
           end
@@ -225,7 +226,8 @@ module tn_lsu_ltt_props
 
   // The load pipes write an entry once a cycle, and the result of a table replay comes back
   // once, on the port that replay_o used, at least two cycles later. Only a table replay can
-  // ask to run again, and the core reuses an LQ id only after its load has left the table. The fill buffer readies a slot once per fill, and ready_en_i rises
+  // ask to run again or be sent back to the core, and the core reuses an LQ id only after its
+  // load has left the table. The fill buffer readies a slot once per fill, and ready_en_i rises
   // after reset and stays high.
   logic [FbDepth-1:0] armed_q;
   logic [LqDepth-1:0] in_pipe_q;
@@ -274,13 +276,13 @@ module tn_lsu_ltt_props
           assume (!(replay_o[0].valid && replay_o[0].lq_id == wr_i[p].lq_id));
           assume (!(replay_o[1].valid && replay_o[1].lq_id == wr_i[p].lq_id));
         end else begin
-          assume (wr_i[p].kind != LWR_RETRY);
+          assume (!(wr_i[p].kind inside {LWR_RETRY, LWR_FREE}));
           assume (!in_pipe_q[wr_i[p].lq_id] && state_q[wr_i[p].lq_id] == W_IDLE);
           assume (!(replay_o[0].valid && replay_o[0].lq_id == wr_i[p].lq_id));
           assume (!(replay_o[1].valid && replay_o[1].lq_id == wr_i[p].lq_id));
         end
         assume (wr_i[p].kind inside {LWR_EXEC, LWR_DONE, LWR_WAIT_MSHR, LWR_WAIT_SLOT, LWR_RETRY,
-                                     LWR_KEEP});
+                                     LWR_KEEP, LWR_FREE});
       end
     end
   end

@@ -1,56 +1,71 @@
-// Suspended-load property of one load pipe, bound into every tn_lsu_pipe.
+// Isolation properties of one load pipe, bound into every tn_lsu_pipe.
 `include "tn_assert.svh"
 
 module tn_lsu_pipe_props
   import tn_pkg::*;
   import tn_lsu_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic            req_valid_i,
-    input logic            req_ready_o,
-    input ld_req_t         req_i,
-    input ltt_replay_t     replay_i,
-    input tag_lookup_rsp_t tag_rsp_i,
-    input smb_match_t      smb_match_i,
-    input logic            txn_active_i,
-    input logic            rsp_valid_o,
-    input ld_rsp_t         rsp_o,
-    input logic            cor_valid_o
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             req_valid_i,
+    input logic                             req_ready_o,
+    input ld_req_t                          req_i,
+    input ltt_replay_t                      replay_i,
+    input tag_lookup_rsp_t                  tag_rsp_i,
+    input smb_match_t                       smb_match_i,
+    input txn_state_t      [NumThreads-1:0] txn_i,
+    input logic                             rsp_valid_o,
+    input ld_rsp_t                          rsp_o,
+    input logic                             cor_valid_o
 );
 
   // SHADOW PIPE
-  // The checker follows each load from its request or table replay with its own registers, and
-  // marks in C1 a cached suspended load that finds a W line or a live transactional store entry
-  // while a transaction is active. The pipes never stall, so the mark reaches C3 two cycles on.
+  // The checker follows each load from its request or table replay with its own registers. In
+  // C1 it marks a cached suspended load that finds its own thread's W line or a live
+  // transactional store entry of its thread while that thread's transaction is active, and a
+  // cached load of either kind that finds a W line owned by the other thread. The pipes never
+  // stall, so a mark reaches C3 two cycles on.
   logic       c1_valid_q;
   logic       c1_susp_q;
   logic       c1_cached_q;
+  thread_t    c1_thread_q;
+  logic       c1_w_line;
   logic       c1_met;
+  logic       c1_sib;
   logic [2:0] met_q;   // C2, C3, C4
+  logic [2:0] sib_q;   // C2, C3, C4
   logic [1:0] susp_q;  // C2, C3
 
-  assign c1_met = c1_valid_q && c1_susp_q && c1_cached_q && txn_active_i
-                  && (tag_rsp_i.hit && tag_rsp_i.state.w || smb_match_i.txn_overlap);
+  assign c1_w_line = c1_valid_q && c1_cached_q && tag_rsp_i.hit && tag_rsp_i.state.w;
+  assign c1_met = c1_valid_q && c1_susp_q && c1_cached_q && txn_i[c1_thread_q].active
+                  && (c1_w_line && tag_rsp_i.state.owner == c1_thread_q
+                      || smb_match_i.txn_overlap);
+  assign c1_sib = c1_w_line && tag_rsp_i.state.owner != c1_thread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_valid_q  <= 1'b0;
       c1_susp_q   <= 1'b0;
       c1_cached_q <= 1'b0;
+      c1_thread_q <= '0;
       met_q       <= '0;
+      sib_q       <= '0;
       susp_q      <= '0;
     end else begin
       c1_valid_q  <= replay_i.valid || (req_valid_i && req_ready_o);
       c1_susp_q   <= replay_i.valid ? replay_i.susp : req_i.susp;
       c1_cached_q <= !(replay_i.valid ? replay_i.uncached : req_i.uncached);
+      c1_thread_q <= replay_i.valid ? replay_i.thread : req_i.thread;
       met_q       <= {met_q[1:0], c1_met};
+      sib_q       <= {sib_q[1:0], c1_sib};
       susp_q      <= {susp_q[0], c1_valid_q && c1_susp_q};
     end
   end
 
   `TN_ASSERT_NEVER(SuspHitTxnData, met_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
   `TN_ASSERT_NEVER(SuspCorrectedTxnData, met_q[2] && cor_valid_o)
+  `TN_ASSERT_NEVER(HitOtherThreadW, sib_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
+  `TN_ASSERT_NEVER(CorrectedOtherThreadW, sib_q[2] && cor_valid_o)
 
   // PROOF
   // Every input is free after reset.
@@ -67,6 +82,8 @@ module tn_lsu_pipe_props
     if (rst_ni && !init_q) begin
       susp_hit_txn_data : assert (!(met_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
       susp_corrected_txn_data : assert (!(met_q[2] && cor_valid_o));
+      hit_other_thread_w : assert (!(sib_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
+      corrected_other_thread_w : assert (!(sib_q[2] && cor_valid_o));
     end
   end
 
@@ -75,6 +92,8 @@ module tn_lsu_pipe_props
       met_reached : cover (met_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
                            && rsp_o.replay == RPL_TXN);
       hit_reached : cover (susp_q[1] && !met_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT);
+      sib_reached : cover (sib_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
+                           && rsp_o.replay == RPL_TXN);
     end
   end
 `endif

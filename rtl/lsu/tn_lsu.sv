@@ -17,10 +17,10 @@ module tn_lsu
     output ld_cor_t [NumLdPorts-1:0] ld_cor_o,
 
     // STORE PORT
-    input  logic    st_req_valid_i,
-    output logic    st_req_ready_o,
-    input  st_req_t st_req_i,
-    output logic    st_idle_o,
+    input  logic         st_req_valid_i,
+    output logic         st_req_ready_o,
+    input  st_req_t      st_req_i,
+    output thread_mask_t st_idle_o,
 
     // RETIRE, SQUASH AND NOTICES
     input  logic [NumRetire-1:0]            ret_valid_i,
@@ -35,7 +35,7 @@ module tn_lsu
     input  tag_lookup_rsp_t [NumLdPorts-1:0] lp_tag_rsp_i,
     output line_ref_t       [NumLdPorts-1:0] lp_pclr_o,
     output line_ref_t       [NumLdPorts-1:0] lp_poison_o,
-    output line_ref_t       [ NumRetire-1:0] ret_rset_o,
+    output line_thr_t       [ NumRetire-1:0] ret_rset_o,
     output s_drain_req_t                     drain_req_o,
     input  logic                             drain_ready_i,
     input  s_drain_done_t                    drain_done_i,
@@ -44,9 +44,10 @@ module tn_lsu
     input  logic                             own_probe_ready_i,
     output scrub_req_t                       scrub_req_o,
     input  logic                             scrub_ready_i,
-    input  line_ref_t                        s_loss_i,
-    input  line_ref_t                        m_loss_i,
-    input  line_ref_t                        p_loss_i,
+    input  loss_t                            s_loss_i,
+    input  loss_t                            m_loss_i,
+    input  loss_t                            p_loss_i,
+    input  loss_t           [SibWinDepth-1:0] sib_win_i,   // open sibling drain windows
     input  line_ref_t                        snp_line_i,  // line a checked snoop found present
     output logic                             snp_held_o,  // an unretired load has read it
 
@@ -66,6 +67,7 @@ module tn_lsu
     input  logic       [   NumMshr-1:0] own_live_i,
     input  slot_ev_t                    slot_ready_i,
     output slot_ev_t                    slot_done_o,
+    input  inst_done_t                  inst_done_i,
     output fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_o,
     input  fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_i,
     output logic                        unc_st_valid_o,
@@ -74,10 +76,10 @@ module tn_lsu
     input  logic                        unc_st_done_i,
 
     // TRANSACTIONS AND PREFETCH
-    input  txn_state_t                   txn_i,
-    output lsu_txn_ev_t                  txn_ev_o,
-    output logic                         smb_txn_busy_o,
-    output pf_train_t   [NumLdPorts-1:0] pf_train_o,
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    output lsu_txn_ev_t  [NumThreads-1:0] txn_ev_o,
+    output thread_mask_t                  smb_txn_busy_o,
+    output pf_train_t    [NumLdPorts-1:0] pf_train_o,
 
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
@@ -112,7 +114,7 @@ module tn_lsu
   logic        [NumLdPorts-1:0][WordSelW-1:0] smb_rd_word;
   logic        [NumLdPorts-1:0][   WordW-1:0] smb_rd_data;
   scrub_req_t  [NumLdPorts-1:0]               pipe_scrub;
-  lsu_txn_ev_t [NumLdPorts-1:0]               pipe_txn_ev;
+  lsu_txn_ev_t [NumLdPorts-1:0][NumThreads-1:0] pipe_txn_ev;
   logic        [NumLdPorts-1:0]               hit_ev;
   logic        [NumLdPorts-1:0]               miss_ev;
   replay_e     [NumLdPorts-1:0]               replay_ev;
@@ -158,13 +160,13 @@ module tn_lsu
         .smb_rd_idx_o  (smb_rd_idx[p]),
         .smb_rd_word_o (smb_rd_word[p]),
         .smb_rd_data_i (smb_rd_data[p]),
-        .txn_active_i  (txn_i.active),
-        .txn_aborting_i(txn_i.aborting),
+        .txn_i         (txn_i),
         .sq_valid_i    (sq_valid_i),
         .sq_mask_i     (sq_mask_i),
         .s_loss_i      (s_loss_i),
         .m_loss_i      (m_loss_i),
         .p_loss_i      (p_loss_i),
+        .sib_win_i     (sib_win_i),
         .snp_line_i    (snp_line_i),
         .snp_held_o    (pipe_held[p]),
         .train_o       (pf_train_o[p]),
@@ -176,8 +178,22 @@ module tn_lsu
     );
   end
 
+  // TRANSACTION VIEWS
+  thread_mask_t txn_active;
+  thread_mask_t txn_aborting;
+  thread_mask_t txn_abort;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_active[t]   = txn_i[t].active;
+      txn_aborting[t] = txn_i[t].aborting;
+      txn_abort[t]    = txn_i[t].abort_q;
+    end
+  end
+
   // LOAD TRACKING TABLE
   logic     [           NumRetire-1:0] noticed_retire;
+  thread_t  [           NumRetire-1:0] ret_thread;
   logic     [NumRetire+NumLdPorts-1:0] ltt_bad;  // free retires and busy LQ ids
   err_rep_t                            ltt_err;
   logic                                ltt_held;
@@ -198,17 +214,20 @@ module tn_lsu
       .sq_mask_i       (sq_mask_i),
       .ret_rset_o      (ret_rset_o),
       .noticed_retire_o(noticed_retire),
+      .ret_thread_o    (ret_thread),
       .mshr_done_i     (mshr_done_i),
       .slot_ready_i    (slot_ready_i),
       .slot_done_o     (slot_done_o),
+      .inst_done_i     (inst_done_i),
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
+      .sib_win_i       (sib_win_i),
       .snp_line_i      (snp_line_i),
       .snp_held_o      (ltt_held),
       .ntc_valid_o     (ntc_valid_o),
       .ntc_mask_o      (ntc_mask_o),
-      .txn_active_i    (txn_i.active),
+      .txn_active_i    (txn_active),
       .bad_o           (ltt_bad),
       .err_o           (ltt_err)
   );
@@ -250,9 +269,9 @@ module tn_lsu
       .unc_st_o         (unc_st_o),
       .unc_st_ready_i   (unc_st_ready_i),
       .unc_st_done_i    (unc_st_done_i),
-      .txn_active_i     (txn_i.active),
-      .txn_aborting_i   (txn_i.aborting),
-      .txn_abort_i      (txn_i.abort_q),
+      .txn_active_i     (txn_active),
+      .txn_aborting_i   (txn_aborting),
+      .txn_abort_i      (txn_abort),
       .txn_busy_o       (smb_txn_busy_o),
       .no_txn_o         (st_no_txn),
       .uncacheable_o    (st_uncacheable),
@@ -289,12 +308,38 @@ module tn_lsu
   assign scrub_req_o = scrub_q;
 
   // TRANSACTION EVENTS
+  // The load pipes raise their requests in C3 from state read in C1, so each thread's epoch of
+  // two cycles back goes with them. One epoch per thread serves every pipe, because both pipes
+  // read C1 in the same cycle.
+  thread_mask_t epoch_c2_q;
+  thread_mask_t epoch_c3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_c2_q <= '0;
+      epoch_c3_q <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        epoch_c2_q[t] <= txn_i[t].epoch;
+      end
+      epoch_c3_q <= epoch_c2_q;
+    end
+  end
+
   always_comb begin
-    txn_ev_o                = pipe_txn_ev[0] | pipe_txn_ev[1];
-    txn_ev_o.noticed_retire = |noticed_retire;
-    txn_ev_o.no_txn_access  = txn_ev_o.no_txn_access || st_no_txn;
-    txn_ev_o.uncacheable    = txn_ev_o.uncacheable || st_uncacheable;
-    txn_ev_o.susp_txn       = txn_ev_o.susp_txn || st_susp_txn;
+    for (int t = 0; t < NumThreads; t++) begin
+      logic store_own;
+      store_own                  = st_req_i.thread == thread_t'(t);
+      txn_ev_o[t]                = pipe_txn_ev[0][t] | pipe_txn_ev[1][t];
+      txn_ev_o[t].noticed_retire = 1'b0;
+      for (int k = 0; k < NumRetire; k++) begin
+        if (noticed_retire[k] && ret_thread[k] == thread_t'(t)) txn_ev_o[t].noticed_retire = 1'b1;
+      end
+      txn_ev_o[t].no_txn_access = txn_ev_o[t].no_txn_access || (store_own && st_no_txn);
+      txn_ev_o[t].uncacheable   = txn_ev_o[t].uncacheable || (store_own && st_uncacheable);
+      txn_ev_o[t].susp_txn      = txn_ev_o[t].susp_txn || (store_own && st_susp_txn);
+      txn_ev_o[t].sib_epoch     = epoch_c3_q[t];
+    end
   end
 
   // EVENTS
@@ -306,8 +351,13 @@ module tn_lsu
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_ev_port
     assign ld_misaligned[p] = pipe_err[p].valid && pipe_err[p].cause == ERR_LD_MISALIGNED;
-    assign txn_bad[p]       = pipe_txn_ev[p].no_txn_access || pipe_txn_ev[p].uncacheable
-                              || pipe_txn_ev[p].susp_txn;
+    always_comb begin
+      txn_bad[p] = 1'b0;
+      for (int t = 0; t < NumThreads; t++) begin
+        txn_bad[p] = txn_bad[p] || pipe_txn_ev[p][t].no_txn_access
+                     || pipe_txn_ev[p][t].uncacheable || pipe_txn_ev[p][t].susp_txn;
+      end
+    end
   end
   assign txn_bad[NumLdPorts] = st_no_txn || st_uncacheable || st_susp_txn;
 
@@ -376,11 +426,15 @@ module tn_lsu
   // Configuration, the commit pulse and the depth are not used by the load and store side. Nor
   // is the suspended flag, because an access carries its own mode in susp.
   /* verilator lint_off UNUSEDSIGNAL */
-  cfg_t              unused_cfg;
-  logic [DepthW+1:0] unused_txn;
+  cfg_t                                unused_cfg;
+  logic [NumThreads-1:0][DepthW+1:0] unused_txn;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_cfg = cfg_i;
-  assign unused_txn = {txn_i.commit_q, txn_i.suspended, txn_i.depth};
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      unused_txn[t] = {txn_i[t].commit_q, txn_i[t].suspended, txn_i[t].depth};
+    end
+  end
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(ReadyInReset_A, |ld_req_ready_o && !ready_en_q)
@@ -390,10 +444,11 @@ module tn_lsu
   `TN_ASSERT(HeldLineNoticed_A, snp_held_o && s_loss_i.valid |=> ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
   `TN_ASSERT(DrainHeld_A,
-             drain_req_o.valid && !drain_ready_i && !txn_i.abort_q |=>
+             drain_req_o.valid && !drain_ready_i && !txn_abort[drain_req_o.thread] |=>
              drain_req_o.valid || drain_halt_i.valid)
   `TN_ASSERT(ProbeHeld_A,
-             own_probe_o.valid && !own_probe_ready_i && !txn_i.abort_q |=> own_probe_o.valid)
+             own_probe_o.valid && !own_probe_ready_i && !txn_abort[own_probe_o.thread]
+             |=> own_probe_o.valid)
   `TN_ASSERT(UncStoreHeld_A, unc_st_valid_o && !unc_st_ready_i |=> unc_st_valid_o && $stable
                              (unc_st_o))
 

@@ -20,25 +20,30 @@ module tn_lsu_ltt
     input  logic      [NumRetire-1:0][LqIdW-1:0] ret_lq_id_i,
     input  logic                                 sq_valid_i,
     input  logic      [  LqDepth-1:0]            sq_mask_i,
-    output line_ref_t [NumRetire-1:0]            ret_rset_o,
+    output line_thr_t [NumRetire-1:0]            ret_rset_o,
     output logic      [NumRetire-1:0]            noticed_retire_o,
+    output thread_t   [NumRetire-1:0]            ret_thread_o,
 
     // FILLS
     input  mshr_done_t mshr_done_i,
     input  slot_ev_t   slot_ready_i,
     output slot_ev_t   slot_done_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the slot and the declined flag are read
+    input  inst_done_t inst_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // NOTICES
-    input  line_ref_t               s_loss_i,
-    input  line_ref_t               m_loss_i,
-    input  line_ref_t               p_loss_i,
-    input  line_ref_t               snp_line_i,
-    output logic                    snp_held_o,
-    output logic                    ntc_valid_o,
-    output logic      [LqDepth-1:0] ntc_mask_o,
+    input  loss_t                       s_loss_i,
+    input  loss_t                       m_loss_i,
+    input  loss_t                       p_loss_i,
+    input  loss_t     [SibWinDepth-1:0] sib_win_i,
+    input  line_ref_t                   snp_line_i,
+    output logic                        snp_held_o,
+    output logic                        ntc_valid_o,
+    output logic      [    LqDepth-1:0] ntc_mask_o,
 
     // STATUS
-    input  logic                                txn_active_i,
+    input  thread_mask_t                        txn_active_i,
     output logic     [NumRetire+NumLdPorts-1:0] bad_o,
     output err_rep_t                            err_o
 );
@@ -50,9 +55,26 @@ module tn_lsu_ltt
   logic [FbDepth-1:0] armed_d, armed_q;  // slot ready, done pulse owed
   logic ntc_valid_d, ntc_valid_q;
   logic [LqDepth-1:0] ntc_mask_d, ntc_mask_q;
+  set_t [LqDepth-1:0] entry_set;
 
-  function automatic logic loss_hit(line_ref_t loss, set_t set, way_t way);
-    return loss.valid && loss.set == set && loss.way == way;
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      entry_set[i] = entry_q[i].addr[OffW+SetW-1:OffW];
+    end
+  end
+
+  function automatic logic loss_hit(loss_t loss, set_t set, way_t way, thread_t thread);
+    return loss.valid && loss.threads[thread] && loss.set == set && loss.way == way;
+  endfunction
+
+  function automatic logic win_hit(loss_t [SibWinDepth-1:0] win, set_t set, way_t way,
+                                   thread_t thread);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < SibWinDepth; w++) begin
+      hit = hit || loss_hit(win[w], set, way, thread);
+    end
+    return hit;
   endfunction
 
   function automatic logic busy_state(ltt_state_e state);
@@ -104,6 +126,7 @@ module tn_lsu_ltt
     for (int p = 0; p < NumLdPorts; p++) begin
       replay_d[p].valid      = pick_valid[p];
       replay_d[p].lq_id      = pick[p];
+      replay_d[p].thread     = entry_q[pick[p]].thread;
       replay_d[p].addr       = entry_q[pick[p]].addr;
       replay_d[p].size       = entry_q[pick[p]].size;
       replay_d[p].txn        = entry_q[pick[p]].txn;
@@ -112,6 +135,7 @@ module tn_lsu_ltt
       replay_d[p].uncached   = entry_q[pick[p]].uncached;
       replay_d[p].slot       = entry_q[pick[p]].wait_id[FbIdW-1:0];
       replay_d[p].holds_slot = entry_q[pick[p]].holds_slot;
+      replay_d[p].declined   = entry_q[pick[p]].declined;
     end
   end
 
@@ -192,8 +216,8 @@ module tn_lsu_ltt
   // RETIRE
   // An eviction in the cycle of the retire was ordered first, at the victim choice in M1, so
   // the load retires as a noticed one and its line stays out of the read set. The S pipe needs
-  // no such case, because its loss comes with the snoop check, which sees a retire of the
-  // same cycle first.
+  // no such case, because its loss comes with the snoop or drain check, which sees a retire of
+  // the same cycle first.
   logic [NumRetire-1:0] ret_free;
   logic [NumRetire-1:0] ret_lost;
   logic [NumRetire-1:0] ret_noticed;
@@ -201,19 +225,23 @@ module tn_lsu_ltt
   always_comb begin
     for (int k = 0; k < NumRetire; k++) begin
       logic [LqIdW-1:0] idx;
-      idx = ret_lq_id_i[k];
-      ret_free[k] = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
+      thread_t          thread;
+      idx                 = ret_lq_id_i[k];
+      thread              = entry_q[idx].thread;
+      ret_free[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
       ret_lost[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
                             && entry_q[idx].line_valid
-                            && loss_hit(m_loss_i, entry_q[idx].addr[OffW+SetW-1:OffW],
-                                        entry_q[idx].way);
+                            && loss_hit(m_loss_i, entry_set[idx], entry_q[idx].way, thread);
       ret_noticed[k]      = ret_valid_i[k]
                             && (entry_q[idx].state == LTT_NOTICED || ret_lost[k])
-                            && entry_q[idx].exec_txn && txn_active_i;
+                            && entry_q[idx].exec_txn && txn_active_i[thread];
       ret_rset_o[k].valid = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC && !ret_lost[k]
-                            && entry_q[idx].line_valid && entry_q[idx].exec_txn && txn_active_i;
-      ret_rset_o[k].set = entry_q[idx].addr[OffW+SetW-1:OffW];
+                            && entry_q[idx].line_valid && entry_q[idx].exec_txn
+                            && txn_active_i[thread];
+      ret_rset_o[k].set = entry_set[idx];
       ret_rset_o[k].way = entry_q[idx].way;
+      ret_rset_o[k].thread = thread;
+      ret_thread_o[k] = thread;
     end
   end
 
@@ -232,14 +260,37 @@ module tn_lsu_ltt
     snp_held_o = 1'b0;
     for (int i = 0; i < LqDepth; i++) begin
       if (entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && !leaving[i]
-          && loss_hit(snp_line_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way)) begin
+          && snp_line_i.valid && snp_line_i.set == entry_set[i]
+          && snp_line_i.way == entry_q[i].way) begin
         snp_held_o = 1'b1;
       end
     end
   end
 
+  // DECLINED FILLS
+  // A demand fill that only the other thread's W ways could take ends without an install, and
+  // every load waiting on its slot then, or written in that cycle, is sent back to the core.
+  logic declined;
+
+  assign declined = inst_done_i.valid && inst_done_i.kind == INST_FILL && inst_done_i.sib_declined;
+
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;
+  logic [   LqDepth-1:0] exec_lost;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      set_t    set;
+      thread_t thread;
+      set          = entry_set[i];
+      thread       = entry_q[i].thread;
+      exec_lost[i] = entry_q[i].state == LTT_EXEC && entry_q[i].line_valid
+                     && (loss_hit(s_loss_i, set, entry_q[i].way, thread)
+                         || loss_hit(m_loss_i, set, entry_q[i].way, thread)
+                         || loss_hit(p_loss_i, set, entry_q[i].way, thread)
+                         || win_hit(sib_win_i, set, entry_q[i].way, thread));
+    end
+  end
 
   always_comb begin
     entry_d    = entry_q;
@@ -260,15 +311,12 @@ module tn_lsu_ltt
             entry_d[i].state = LTT_READY;
             entry_d[i].holds_slot = 1'b1;
           end
+          if (declined && inst_done_i.slot == entry_q[i].wait_id[FbIdW-1:0]) begin
+            entry_d[i].declined = 1'b1;
+          end
         end
         LTT_EXEC: begin
-          if (entry_q[i].line_valid && (loss_hit(
-                  s_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
-              ) || loss_hit(
-                  m_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
-              ) || loss_hit(
-                  p_loss_i, entry_q[i].addr[OffW+SetW-1:OffW], entry_q[i].way
-              ))) begin
+          if (exec_lost[i]) begin
             entry_d[i].state = LTT_NOTICED;
             ntc_mask_d[i]    = 1'b1;
           end
@@ -289,10 +337,15 @@ module tn_lsu_ltt
         ltt_entry_t nxt;
         logic [FbIdW-1:0] slot;
         cur            = entry_q[wr_i[p].lq_id];
-        wr_busy[p]     = !wr_i[p].replay && busy_state(cur.state);
+        // A core load may take the LQ id of an executed load of its own thread only
+        wr_busy[p]     = !wr_i[p].replay
+                         && (busy_state(cur.state)
+                             || (cur.state inside {LTT_EXEC, LTT_NOTICED}
+                                 && cur.thread != wr_i[p].thread));
         slot           = wr_i[p].wait_id[FbIdW-1:0];
 
         nxt            = cur;
+        nxt.thread     = wr_i[p].thread;
         nxt.addr       = wr_i[p].addr;
         nxt.size       = wr_i[p].size;
         nxt.txn        = wr_i[p].txn;
@@ -304,6 +357,7 @@ module tn_lsu_ltt
         nxt.wait_id    = wr_i[p].wait_id;
         nxt.holds_slot = 1'b0;
         nxt.line_valid = 1'b0;
+        nxt.declined   = 1'b0;
         nxt.port       = p[0];
 
         unique case (wr_i[p].kind)
@@ -331,8 +385,13 @@ module tn_lsu_ltt
             end else begin
               nxt.state = LTT_WAIT_SLOT;
             end
+            nxt.declined = declined && inst_done_i.slot == slot;
           end
-          LWR_RETRY: nxt.state = LTT_READY;
+          LWR_RETRY: begin
+            nxt.state    = LTT_READY;
+            nxt.declined = cur.declined;
+          end
+          LWR_FREE: nxt.state = LTT_FREE;
           default: begin
             // A core load replayed: the entry stays unless it was waiting
             nxt = cur;
@@ -376,13 +435,15 @@ module tn_lsu_ltt
       err_o.valid = 1'b1;
       err_o.cause = ERR_RETIRE_FREE;
     end else if (wr_busy[0]) begin
-      err_o.valid = 1'b1;
-      err_o.cause = ERR_LQ_BUSY;
-      err_o.addr  = wr_i[0].addr;
+      err_o.valid  = 1'b1;
+      err_o.cause  = ERR_LQ_BUSY;
+      err_o.addr   = wr_i[0].addr;
+      err_o.thread = wr_i[0].thread;
     end else if (wr_busy[1]) begin
-      err_o.valid = 1'b1;
-      err_o.cause = ERR_LQ_BUSY;
-      err_o.addr  = wr_i[1].addr;
+      err_o.valid  = 1'b1;
+      err_o.cause  = ERR_LQ_BUSY;
+      err_o.addr   = wr_i[1].addr;
+      err_o.thread = wr_i[1].thread;
     end
   end
 
@@ -423,13 +484,42 @@ module tn_lsu_ltt
   `TN_ASSERT_NEVER(TwoWritesOneEntry_A,
                    wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id)
   `TN_ASSERT(NoticeMaskValid_A, ntc_valid_o == |ntc_mask_o)
-  `TN_ASSERT_NEVER(RsetWithoutTxn_A, |{ret_rset_o[0].valid, ret_rset_o[1].valid} && !txn_active_i)
   for (genvar k = 0; k < NumRetire; k++) begin : g_retire_checks
+    `TN_ASSERT_NEVER(RsetWithoutTxn_A, ret_rset_o[k].valid && !txn_active_i[ret_rset_o[k].thread])
     `TN_ASSERT_NEVER(RsetSuspended_A, ret_rset_o[k].valid && entry_q[ret_lq_id_i[k]].susp)
   end
+
+`ifndef TN_ASSERT_OFF
+  // Every executed entry on a line in an open sibling drain window of its thread is noticed in
+  // the next cycle, unless it retires or is squashed first
+  for (genvar i = 0; i < LqDepth; i++) begin : g_entry_checks
+    logic on_window;
+
+    always_comb begin
+      on_window = 1'b0;
+      for (int w = 0; w < SibWinDepth; w++) begin
+        if (sib_win_i[w].valid && sib_win_i[w].threads[entry_q[i].thread]
+            && sib_win_i[w].set == entry_q[i].addr[OffW+SetW-1:OffW]
+            && sib_win_i[w].way == entry_q[i].way) begin
+          on_window = 1'b1;
+        end
+      end
+    end
+
+    `TN_ASSERT(SibWinNoticed_A,
+               entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && on_window && !leaving[i]
+               |=> ntc_mask_o[i])
+    `TN_ASSERT(DeclinedWaits_A,
+               entry_q[i].declined && entry_q[i].state != LTT_FREE
+               |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
+  end
+`endif
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, |noticed_retire_o)
   `TN_COVER(EvictAtRetire_C, |ret_lost)
+  `TN_COVER(DeclinedReplay_C, replay_o[0].valid && replay_o[0].declined)
+  `TN_COVER(OtherThreadLqId_C, |wr_busy && wr_i[0].valid && !wr_i[0].replay
+            && entry_q[wr_i[0].lq_id].state inside {LTT_EXEC, LTT_NOTICED})
 
 endmodule

@@ -51,19 +51,19 @@ module tn_lsu_pipe
     input  logic        [   WordW-1:0] smb_rd_data_i,
 
     // TRANSACTIONS, SQUASH AND LOSSES
-    input logic                    txn_active_i,
-    input logic                    txn_aborting_i,
-    input logic                    sq_valid_i,
-    input logic      [LqDepth-1:0] sq_mask_i,
-    input line_ref_t               s_loss_i,
-    input line_ref_t               m_loss_i,
-    input line_ref_t               p_loss_i,        // poisoned, written in this cycle
-    input line_ref_t               snp_line_i,
-    output logic                   snp_held_o,
+    input  txn_state_t [ NumThreads-1:0] txn_i,
+    input  logic                         sq_valid_i,
+    input  logic       [    LqDepth-1:0] sq_mask_i,
+    input  loss_t                        s_loss_i,
+    input  loss_t                        m_loss_i,
+    input  loss_t                        p_loss_i,    // poisoned, written in this cycle
+    input  loss_t      [SibWinDepth-1:0] sib_win_i,
+    input  line_ref_t                    snp_line_i,
+    output logic                         snp_held_o,
 
     // STATUS
-    output pf_train_t   train_o,
-    output lsu_txn_ev_t txn_ev_o,
+    output pf_train_t                    train_o,
+    output lsu_txn_ev_t [NumThreads-1:0] txn_ev_o,
     output logic        hit_ev_o,
     output logic        miss_ev_o,
     output replay_e     replay_ev_o,
@@ -77,6 +77,7 @@ module tn_lsu_pipe
     logic             replay;
     logic             kill;
     logic [LqIdW-1:0] lq_id;
+    thread_t          thread;
     logic [PaW-1:0]   addr;
     size_e            size;
     logic             txn;
@@ -87,6 +88,7 @@ module tn_lsu_pipe
     logic [PcW-1:0]   pc;
     logic [FbIdW-1:0] slot;
     logic             holds_slot;
+    logic             declined;
   } c1_t;
 
   typedef struct packed {
@@ -94,6 +96,7 @@ module tn_lsu_pipe
     logic              replay;
     logic              kill;
     logic [LqIdW-1:0]  lq_id;
+    thread_t           thread;
     logic [PaW-1:0]    addr;
     size_e             size;
     logic              txn;
@@ -107,6 +110,8 @@ module tn_lsu_pipe
     ld_err_e           err;
     logic              exec_txn;
     logic              no_txn;
+    logic              own_met;   // suspended load met its own transaction's data
+    logic              sib_met;   // load met the other thread's W line
     logic              line;      // the load reads a line held in the cache
     way_t              way;
     logic              line_p;
@@ -119,6 +124,7 @@ module tn_lsu_pipe
     logic               replay;
     logic               kill;
     logic [LqIdW-1:0]   lq_id;
+    thread_t            thread;
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;
@@ -134,6 +140,8 @@ module tn_lsu_pipe
     logic [WordW-1:0]   data;
     logic               exec_txn;
     logic               no_txn;
+    logic               own_met;
+    logic               sib_met;
     logic               line;
     way_t               way;
     logic               line_p;
@@ -154,8 +162,23 @@ module tn_lsu_pipe
   c3_t c3_d, c3_q;
   c4_t c4_d, c4_q;
 
-  function automatic logic loss_hit(line_ref_t loss, set_t set, way_t way);
-    return loss.valid && loss.set == set && loss.way == way;
+  function automatic logic loss_hit(loss_t loss, set_t set, way_t way, thread_t thread);
+    return loss.valid && loss.threads[thread] && loss.set == set && loss.way == way;
+  endfunction
+
+  function automatic logic snp_hit(line_ref_t line, set_t set, way_t way);
+    return line.valid && line.set == set && line.way == way;
+  endfunction
+
+  // Each open window of a sibling drain counts as a loss in every cycle it is open
+  function automatic logic win_hit(loss_t [SibWinDepth-1:0] win, set_t set, way_t way,
+                                   thread_t thread);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < SibWinDepth; w++) begin
+      hit = hit || loss_hit(win[w], set, way, thread);
+    end
+    return hit;
   endfunction
 
   // C0
@@ -167,6 +190,7 @@ module tn_lsu_pipe
       c1_d.valid      = 1'b1;
       c1_d.replay     = 1'b1;
       c1_d.lq_id      = replay_i.lq_id;
+      c1_d.thread     = replay_i.thread;
       c1_d.addr       = replay_i.addr;
       c1_d.size       = replay_i.size;
       c1_d.txn        = replay_i.txn;
@@ -175,9 +199,11 @@ module tn_lsu_pipe
       c1_d.uncached   = replay_i.uncached;
       c1_d.slot       = replay_i.slot;
       c1_d.holds_slot = replay_i.holds_slot;
+      c1_d.declined   = replay_i.declined;
     end else begin
       c1_d.valid    = req_valid_i && req_ready_o;
       c1_d.lq_id    = req_i.lq_id;
+      c1_d.thread   = req_i.thread;
       c1_d.addr     = req_i.addr;
       c1_d.size     = req_i.size;
       c1_d.txn      = req_i.txn && !req_i.susp;
@@ -198,35 +224,49 @@ module tn_lsu_pipe
   // C1 also checks the losses of the previous cycle. A load in C0 during a loss reads the state
   // a cycle later, and an S pipe loss comes a cycle ahead of its state write, so a load in C1
   // during that write still finds the line present.
-  line_ref_t s_loss_q;
-  line_ref_t m_loss_q;
-  logic      c1_loss;
-  set_t      c1_set;
-  logic      c1_exec_txn;
-  logic      c1_from_buffer;
-  logic      c1_hit;
-  logic      c1_txn_w;
-  logic      c1_txn_smb;
-  logic      c1_txn_met;
+  loss_t      s_loss_q;
+  loss_t      m_loss_q;
+  logic       c1_loss;
+  set_t       c1_set;
+  logic       c1_active;
+  logic       c1_aborting;
+  logic       c1_exec_txn;
+  logic       c1_from_buffer;
+  logic       c1_hit;
+  logic       c1_txn_w;
+  logic       c1_txn_smb;
+  logic       c1_own_met;
+  logic       c1_sib_w;
+  logic       c1_txn_met;
 
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
-  assign c1_exec_txn = c1_q.txn && txn_active_i;
+  assign c1_active = txn_i[c1_q.thread].active;
+  assign c1_aborting = txn_i[c1_q.thread].aborting;
+  assign c1_exec_txn = c1_q.txn && c1_active;
   assign c1_from_buffer = c1_q.replay && c1_q.uncached;
   assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
 
   // SUSPENDED LOADS
-  // A cached suspended load may not see the active transaction's data, in a W line or in a live
-  // transactional entry of the store merge buffer.
-  assign c1_txn_w   = c1_q.susp && txn_active_i && c1_hit && tag_rsp_i.state.w;
-  assign c1_txn_smb = c1_q.susp && txn_active_i && !c1_q.uncached && smb_match_i.txn_overlap;
-  assign c1_txn_met = c1_txn_w || c1_txn_smb;
+  // A cached suspended load may not see its own active transaction's data, in a W line or in a
+  // live transactional entry of its thread in the store merge buffer.
+  assign c1_txn_w   = c1_q.susp && c1_active && c1_hit && tag_rsp_i.state.w
+                      && tag_rsp_i.state.owner == c1_q.thread;
+  assign c1_txn_smb = c1_q.susp && c1_active && !c1_q.uncached && smb_match_i.txn_overlap;
+  assign c1_own_met = c1_txn_w || c1_txn_smb;
+
+  // OTHER THREAD'S WRITE SET
+  // No load sees the other thread's W line, whatever its flags. A load whose fill was declined
+  // is sent back to the core at its replay in the same way.
+  assign c1_sib_w   = c1_hit && tag_rsp_i.state.w && tag_rsp_i.state.owner != c1_q.thread;
+  assign c1_txn_met = c1_own_met || c1_sib_w || c1_q.declined;
 
   always_comb begin
-    c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way);
-    c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way);
-    c1_loss = c1_loss || loss_hit(s_loss_q, c1_set, tag_rsp_i.way);
-    c1_loss = c1_loss || loss_hit(m_loss_q, c1_set, tag_rsp_i.way);
-    c1_loss = c1_loss || loss_hit(p_loss_i, c1_set, tag_rsp_i.way);
+    c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_loss = c1_loss || loss_hit(s_loss_q, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_loss = c1_loss || loss_hit(m_loss_q, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_loss = c1_loss || loss_hit(p_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_loss = c1_loss || win_hit(sib_win_i, c1_set, tag_rsp_i.way, c1_q.thread);
   end
 
   assign rd_req_o.valid = c1_q.valid && c1_hit;
@@ -241,8 +281,8 @@ module tn_lsu_pipe
   assign miss_req_o.uncached = c1_q.uncached;
   assign miss_req_o.addr = c1_q.addr;
   assign miss_req_o.size = c1_q.size;
-  assign miss_req_o.thread = '0;
-  assign miss_req_o.nonspec = 1'b0;
+  assign miss_req_o.thread = c1_q.thread;
+  assign miss_req_o.nonspec = c1_q.nonspec;
 
   assign fb_rd_req_o.valid = c1_q.valid && c1_from_buffer;
   assign fb_rd_req_o.slot = c1_q.slot;
@@ -250,6 +290,7 @@ module tn_lsu_pipe
   assign fb_rd_req_o.half = c1_q.addr[OffW-1];
 
   assign smb_lookup_o.valid = c1_q.valid && !c1_from_buffer;
+  assign smb_lookup_o.thread = c1_q.thread;
   assign smb_lookup_o.row = c1_q.addr[PaW-1:ByteOffW];
   assign smb_lookup_o.bytes = row_bytes(c1_q.addr[ByteOffW-1:0], c1_q.size);
   assign smb_lookup_o.uncached = c1_q.uncached;
@@ -263,6 +304,7 @@ module tn_lsu_pipe
     c2_d.replay   = c1_q.replay;
     c2_d.kill     = c1_q.kill || (sq_valid_i && sq_mask_i[c1_q.lq_id]);
     c2_d.lq_id    = c1_q.lq_id;
+    c2_d.thread   = c1_q.thread;
     c2_d.addr     = c1_q.addr;
     c2_d.size     = c1_q.size;
     c2_d.txn      = c1_q.txn;
@@ -272,7 +314,7 @@ module tn_lsu_pipe
     c2_d.uncached = c1_q.uncached;
     c2_d.pc       = c1_q.pc;
     c2_d.exec_txn = c1_exec_txn;
-    c2_d.no_txn   = c1_q.txn && !txn_active_i && !txn_aborting_i && !c1_q.replay;
+    c2_d.no_txn   = c1_q.txn && !c1_active && !c1_aborting && !c1_q.replay;
     c2_d.way      = tag_rsp_i.way;
     c2_d.line_p   = tag_rsp_i.state.p;
     c2_d.smb_idx  = smb_match_i.idx;
@@ -298,8 +340,10 @@ module tn_lsu_pipe
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_INSTALL;
     end else if (c1_txn_met) begin
-      c2_d.path  = PATH_REPLAY;
-      c2_d.cause = RPL_TXN;
+      c2_d.path    = PATH_REPLAY;
+      c2_d.cause   = RPL_TXN;
+      c2_d.own_met = c1_own_met && !c1_q.declined;
+      c2_d.sib_met = c1_sib_w && !c1_q.declined;
     end else if (smb_match_i.overlap && !smb_match_i.forward) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_SMB;
@@ -331,8 +375,10 @@ module tn_lsu_pipe
 
   assign c2_set = c2_q.addr[OffW+SetW-1:OffW];
   always_comb begin
-    c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way) || loss_hit(m_loss_i, c2_set, c2_q.way);
-    c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way);
+    c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way, c2_q.thread)
+              || loss_hit(m_loss_i, c2_set, c2_q.way, c2_q.thread);
+    c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way, c2_q.thread);
+    c2_loss = c2_loss || win_hit(sib_win_i, c2_set, c2_q.way, c2_q.thread);
   end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
 
@@ -354,6 +400,7 @@ module tn_lsu_pipe
     c3_d.replay   = c2_q.replay;
     c3_d.kill     = c2_kill;
     c3_d.lq_id    = c2_q.lq_id;
+    c3_d.thread   = c2_q.thread;
     c3_d.addr     = c2_q.addr;
     c3_d.size     = c2_q.size;
     c3_d.txn      = c2_q.txn;
@@ -364,6 +411,8 @@ module tn_lsu_pipe
     c3_d.pc       = c2_q.pc;
     c3_d.exec_txn = c2_q.exec_txn;
     c3_d.no_txn   = c2_q.no_txn;
+    c3_d.own_met  = c2_q.own_met;
+    c3_d.sib_met  = c2_q.sib_met;
     c3_d.line     = c2_q.line;
     c3_d.way      = c2_q.way;
     c3_d.line_p   = c2_q.line_p;
@@ -380,9 +429,12 @@ module tn_lsu_pipe
         c3_d.wr_kind = LWR_DONE;
       end
       PATH_REPLAY: begin
+        // A table replay that met data it may not see goes back to the core, which holds a
+        // MISS for it, so the entry is freed
         c3_d.kind    = LD_REPLAY;
         c3_d.cause   = c2_q.cause;
-        c3_d.wr_kind = c2_q.replay ? LWR_RETRY : LWR_KEEP;
+        c3_d.wr_kind = LWR_KEEP;
+        if (c2_q.replay) c3_d.wr_kind = (c2_q.cause == RPL_TXN) ? LWR_FREE : LWR_RETRY;
       end
       PATH_READ: begin
         if (rd_rsp_i.ue) begin
@@ -455,15 +507,19 @@ module tn_lsu_pipe
   assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
                       && !(c3_q.replay && replay_stale_i);
   always_comb begin
-    c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way) || loss_hit(m_loss_i, c3_set, c3_q.way);
-    c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way);
+    c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way, c3_q.thread)
+              || loss_hit(m_loss_i, c3_set, c3_q.way, c3_q.thread);
+    c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way, c3_q.thread);
+    c3_loss = c3_loss || win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
   end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && c3_loss);
   assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
 
-  // A table replay answers only with data or an error, the core already holds a MISS
+  // The core already holds a MISS for a table replay, which answers only with data, an error or
+  // RPL_TXN
   assign rsp_valid_o = c3_live && !c3_q.ce
-                       && (!c3_q.replay || c3_q.kind == LD_HIT || c3_q.kind == LD_ERROR);
+                       && (!c3_q.replay || c3_q.kind == LD_HIT || c3_q.kind == LD_ERROR
+                           || c3_txn_met);
   assign rsp_o.lq_id = c3_q.lq_id;
   assign rsp_o.kind = c3_q.kind;
   assign rsp_o.replay = c3_q.cause;
@@ -474,6 +530,7 @@ module tn_lsu_pipe
   assign ltt_wr_o.replay = c3_q.replay;
   assign ltt_wr_o.kind = c3_q.wr_kind;
   assign ltt_wr_o.lq_id = c3_q.lq_id;
+  assign ltt_wr_o.thread = c3_q.thread;
   assign ltt_wr_o.addr = c3_q.addr;
   assign ltt_wr_o.size = c3_q.size;
   assign ltt_wr_o.txn = c3_q.txn;
@@ -507,30 +564,37 @@ module tn_lsu_pipe
   assign train_o.line = c3_q.addr[PaW-1:OffW];
   assign train_o.miss = c3_q.kind == LD_MISS;
   assign train_o.txn = c3_q.exec_txn;
-  assign train_o.thread = '0;
+  assign train_o.thread = c3_q.thread;
 
-  assign txn_ev_o.noticed_retire = 1'b0;
-  assign txn_ev_o.no_txn_access = c3_live && c3_q.no_txn;
-  assign txn_ev_o.uncacheable = c3_live && c3_q.err == LDERR_UNCACHEABLE;
-  assign txn_ev_o.uncorr = c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
-  assign txn_ev_o.poison = c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
-  // The core holds a MISS for a waiting load and cannot issue it again as nonspec, so a table
-  // replay that meets the transaction's data aborts at once. Waiting for the commit instead
-  // could hang, because a suspended transaction cannot commit.
-  assign txn_ev_o.susp_conflict = c3_live && c3_txn_met && (c3_q.nonspec || c3_q.replay);
-  assign txn_ev_o.susp_txn = c3_live && c3_q.susp_txn;
-  assign txn_ev_o.sib_conflict = 1'b0;
-  assign txn_ev_o.sib_epoch = 1'b0;
+  // TRANSACTION EVENTS
+  // Each goes to the load's own thread, except the conflict with the other thread's W line,
+  // which goes to the owner. The epochs are added by the caller.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      logic own;
+      own                         = c3_q.thread == thread_t'(t);
+      txn_ev_o[t]                 = '0;
+      txn_ev_o[t].no_txn_access   = own && c3_live && c3_q.no_txn;
+      txn_ev_o[t].uncacheable     = own && c3_live && c3_q.err == LDERR_UNCACHEABLE;
+      txn_ev_o[t].uncorr          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
+      txn_ev_o[t].poison          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
+      txn_ev_o[t].susp_conflict   = own && c3_live && c3_txn_met && c3_q.own_met && c3_q.nonspec;
+      txn_ev_o[t].susp_txn        = own && c3_live && c3_q.susp_txn;
+      txn_ev_o[t].sib_conflict    = !own && c3_live && c3_txn_met && c3_q.sib_met && c3_q.nonspec;
+    end
+  end
 
+  // Table replays count only where the core sees them
   assign hit_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_HIT;
   assign miss_ev_o = c3_live && !c3_q.replay && c3_q.kind == LD_MISS;
-  assign replay_ev_o = (c3_live && !c3_q.replay && c3_q.kind == LD_REPLAY) ? c3_q.cause : RPL_NONE;
+  assign replay_ev_o = (c3_live && c3_q.kind == LD_REPLAY && (!c3_q.replay || c3_txn_met))
+                       ? c3_q.cause : RPL_NONE;
 
   assign err_o.valid = c3_live && !c3_q.replay
                        && (c3_q.err == LDERR_MISALIGNED || c3_q.err == LDERR_UNCORR);
   assign err_o.cause = (c3_q.err == LDERR_UNCORR) ? ERR_ECC_UNCORR : ERR_LD_MISALIGNED;
   assign err_o.addr = c3_q.addr;
-  assign err_o.thread = '0;
+  assign err_o.thread = c3_q.thread;
 
   // IN-FLIGHT NOTICES
   always_comb begin
@@ -549,11 +613,11 @@ module tn_lsu_pipe
   // SNOOPED LINE HELD
   // C1 to C3 loads that read the line a snoop finds present and are not squashed
   assign snp_held_o = (c1_q.valid && c2_d.line && !c2_d.kill
-                       && loss_hit(snp_line_i, c1_set, tag_rsp_i.way))
+                       && snp_hit(snp_line_i, c1_set, tag_rsp_i.way))
                       || (c2_q.valid && c2_q.line && !c2_q.noticed && !c2_kill
-                          && loss_hit(snp_line_i, c2_set, c2_q.way))
+                          && snp_hit(snp_line_i, c2_set, c2_q.way))
                       || (c3_live && c3_q.line && !c3_q.noticed
-                          && loss_hit(snp_line_i, c3_set, c3_q.way));
+                          && snp_hit(snp_line_i, c3_set, c3_q.way));
 
   // C4
   always_comb begin
@@ -594,7 +658,18 @@ module tn_lsu_pipe
   `TN_ASSERT_NEVER(GoWithoutReq_A, miss_go_o && !c2_q.valid)
   `TN_ASSERT_NEVER(RspAndCorrection_A, rsp_valid_o && c4_d.valid)
   `TN_ASSERT_NEVER(ReplayAnswersReplay_A,
-                   rsp_valid_o && c3_q.replay && rsp_o.kind inside {LD_MISS, LD_REPLAY})
+                   rsp_valid_o && c3_q.replay
+                   && (rsp_o.kind == LD_MISS || (rsp_o.kind == LD_REPLAY && rsp_o.replay != RPL_TXN)))
+  `TN_ASSERT(ReplayTxnFreesEntry_A,
+             ltt_wr_o.valid && ltt_wr_o.replay && rsp_valid_o && rsp_o.kind == LD_REPLAY
+             |-> ltt_wr_o.kind == LWR_FREE)
+  `TN_ASSERT_NEVER(SibConflictOwnThread_A,
+                   txn_ev_o[c3_q.thread].sib_conflict || txn_ev_o[~c3_q.thread].susp_conflict)
+  `TN_ASSERT_NEVER(MetOnlyWithTxnReplay_A, c2_q.valid && (c2_q.own_met || c2_q.sib_met)
+                   && !(c2_q.path == PATH_REPLAY && c2_q.cause == RPL_TXN))
+  `TN_ASSERT(SibWinC3Noticed_A,
+             c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
+             |-> c3_noticed)
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
@@ -608,8 +683,16 @@ module tn_lsu_pipe
   `TN_COVER(RplTxnSmbNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_smb && !c1_txn_w
             && c1_q.nonspec && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWaiting_C, c3_live && c3_q.replay && c3_txn_met)
-  `TN_COVER(SuspConflict_C, txn_ev_o.susp_conflict)
-  `TN_COVER(SuspTxnLoad_C, txn_ev_o.susp_txn)
+  `TN_COVER(SibW_C, c1_q.valid && c1_sib_w && !c1_q.nonspec && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWNonspec_C, c1_q.valid && c1_sib_w && c1_q.nonspec && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWForwardable_C, c1_q.valid && c1_sib_w && smb_match_i.forward
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWWaiting_C, c3_live && c3_q.replay && c3_q.sib_met)
+  `TN_COVER(Declined_C, c3_live && c3_q.replay && c3_txn_met && !c3_q.own_met && !c3_q.sib_met)
+  `TN_COVER(SibWinNotice_C, c1_q.valid && c1_hit && win_hit(sib_win_i, c1_set, tag_rsp_i.way,
+                                                              c1_q.thread))
+  `TN_COVER(SuspConflict_C, txn_ev_o[c3_q.thread].susp_conflict)
+  `TN_COVER(SuspTxnLoad_C, txn_ev_o[c3_q.thread].susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)

@@ -18,6 +18,7 @@ package tn_lsu_pkg;
 
   typedef struct packed {
     ltt_state_e         state;
+    thread_t            thread;
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;         // requested flag
@@ -29,12 +30,14 @@ package tn_lsu_pkg;
     way_t               way;
     logic [MshrIdW-1:0] wait_id;     // MSHR, or fill buffer slot in the low bits
     logic               holds_slot;  // replay holds back its slot's done pulse
+    logic               declined;    // its fill was declined: answer REPLAY at the replay
     logic               port;        // a waiting load answers on the port that took it
   } ltt_entry_t;
 
   typedef struct packed {
     logic             valid;
     logic [LqIdW-1:0] lq_id;
+    thread_t          thread;
     logic [PaW-1:0]   addr;
     size_e            size;
     logic             txn;
@@ -43,6 +46,7 @@ package tn_lsu_pkg;
     logic             uncached;
     logic [FbIdW-1:0] slot;
     logic             holds_slot;
+    logic             declined;
   } ltt_replay_t;
 
   typedef enum logic [2:0] {
@@ -51,7 +55,8 @@ package tn_lsu_pkg;
     LWR_WAIT_MSHR = 3'd2,
     LWR_WAIT_SLOT = 3'd3,
     LWR_RETRY     = 3'd4,  // table replay that must run again
-    LWR_KEEP      = 3'd5   // core load told to replay
+    LWR_KEEP      = 3'd5,  // core load told to replay
+    LWR_FREE      = 3'd6   // table replay told to replay, no longer tracked
   } ltt_wr_e;
 
   typedef struct packed {
@@ -59,6 +64,7 @@ package tn_lsu_pkg;
     logic               replay;    // issued by the table
     ltt_wr_e            kind;
     logic [LqIdW-1:0]   lq_id;
+    thread_t            thread;
     logic [PaW-1:0]     addr;
     size_e              size;
     logic               txn;
@@ -87,6 +93,7 @@ package tn_lsu_pkg;
     logic                 valid;
     logic                 dead;      // transactional entry dropped by an abort
     smb_state_e           state;
+    thread_t              thread;
     logic [RowTagW-1:0]   row;
     logic [BeatW-1:0]     data;
     logic [BeatBytes-1:0] mask;
@@ -98,15 +105,16 @@ package tn_lsu_pkg;
 
   typedef struct packed {
     logic                 valid;
+    thread_t              thread;
     logic [RowTagW-1:0]   row;
     logic [BeatBytes-1:0] bytes;
     logic                 uncached;
   } smb_lookup_t;
 
   typedef struct packed {
-    logic              overlap;  // some entry holds bytes of the load
-    logic              forward;  // exactly one entry overlaps and it covers the load
-    logic              txn_overlap;  // a live transactional entry holds bytes of the load
+    logic              overlap;  // an entry of the load's thread holds bytes of the load
+    logic              forward;  // exactly one such entry overlaps and it covers the load
+    logic              txn_overlap;  // a live transactional entry of that thread holds some
     logic [SmbIdW-1:0] idx;
   } smb_match_t;
 

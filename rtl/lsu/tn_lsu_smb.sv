@@ -8,10 +8,10 @@ module tn_lsu_smb
     input logic ready_en_i,
 
     // STORE PORT
-    input  logic    st_req_valid_i,
-    output logic    st_req_ready_o,
-    input  st_req_t st_req_i,
-    output logic    st_idle_o,
+    input  logic         st_req_valid_i,
+    output logic         st_req_ready_o,
+    input  st_req_t      st_req_i,
+    output thread_mask_t st_idle_o,
 
     // LOAD LOOKUPS
     input  smb_lookup_t [NumLdPorts-1:0]               lookup_i,
@@ -40,15 +40,15 @@ module tn_lsu_smb
     input  logic          unc_st_done_i,
 
     // TRANSACTIONS AND STATUS
-    input  logic     txn_active_i,
-    input  logic     txn_aborting_i,
-    input  logic     txn_abort_i,
-    output logic     txn_busy_o,
-    output logic     no_txn_o,
-    output logic     uncacheable_o,
-    output logic     susp_txn_o,
-    output logic     accept_o,
-    output err_rep_t err_o
+    input  thread_mask_t txn_active_i,
+    input  thread_mask_t txn_aborting_i,
+    input  thread_mask_t txn_abort_i,
+    output thread_mask_t txn_busy_o,
+    output logic         no_txn_o,
+    output logic         uncacheable_o,
+    output logic         susp_txn_o,
+    output logic         accept_o,
+    output err_rep_t     err_o
 );
 
   `include "tn_assert.svh"
@@ -67,7 +67,11 @@ module tn_lsu_smb
   logic [CountW-1:0] flight_d, flight_q;  // entries from head_q to send_q
   logic epoch_d, epoch_q;
 
+  // Youngest entry of each thread, valid while that entry is still held by the thread
+  logic [NumThreads-1:0][SmbIdW-1:0] young_d, young_q;
+
   logic       [SmbIdW-1:0] youngest;
+  logic       [SmbIdW-1:0] merge_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // only some fields of these entry views are read
   smb_entry_t              head_entry;
   smb_entry_t              send_entry;
@@ -75,9 +79,10 @@ module tn_lsu_smb
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign youngest    = tail_q - SmbIdW'(1);
+  assign merge_idx   = young_q[st_req_i.thread];
   assign head_entry  = entry_q[head_q];
   assign send_entry  = entry_q[send_q];
-  assign young_entry = entry_q[youngest];
+  assign young_entry = entry_q[merge_idx];
 
   // LOAD LOOKUPS
   logic [SmbDepth-1:0] unc_vec;
@@ -97,14 +102,15 @@ module tn_lsu_smb
       for (int e = 0; e < SmbDepth; e++) begin
         logic                 same_row;
         logic [BeatBytes-1:0] common;
-        same_row = entry_q[e].valid && !entry_q[e].dead && entry_q[e].row == lookup_i[p].row;
+        same_row = entry_q[e].valid && !entry_q[e].dead && entry_q[e].row == lookup_i[p].row
+                   && entry_q[e].thread == lookup_i[p].thread;
         common = entry_q[e].mask & lookup_i[p].bytes;
         overlap[e] = lookup_i[p].valid && same_row && |common;
         covered[e]   = overlap[e] && common == lookup_i[p].bytes && !entry_q[e].uncached
                      && !lookup_i[p].uncached;
       end
       // Uncached accesses reach the L2 in the order taken, so an uncached load also waits for
-      // every buffered uncached store
+      // every buffered uncached store, of either thread
       match_o[p].overlap = |overlap || (lookup_i[p].valid && lookup_i[p].uncached && |unc_vec);
       match_o[p].forward = overlap != '0 && (overlap & (overlap - 1'b1)) == '0 && |covered;
       match_o[p].txn_overlap = |(overlap & txn_vec);
@@ -135,12 +141,12 @@ module tn_lsu_smb
   assign st_req_ready_o = ready_en_i && count_q != CountW'(SmbDepth);
   assign st_fire = st_req_valid_i && st_req_ready_o;
   assign st_bad = st_req_i.addr[2:0] != 3'd0 || st_req_i.be == '0;
-  assign st_exec_txn = st_req_i.txn && txn_active_i;
+  assign st_exec_txn = st_req_i.txn && txn_active_i[st_req_i.thread];
 
   // A store with both txn and susp is dropped and reported as that alone
   assign susp_txn_o = st_fire && !st_bad && st_req_i.txn && st_req_i.susp;
-  assign no_txn_o = st_fire && !st_bad && st_req_i.txn && !st_req_i.susp && !txn_active_i
-                    && !txn_aborting_i;
+  assign no_txn_o = st_fire && !st_bad && st_req_i.txn && !st_req_i.susp
+                    && !txn_active_i[st_req_i.thread] && !txn_aborting_i[st_req_i.thread];
   assign uncacheable_o = st_fire && !st_bad && st_exec_txn && !st_req_i.susp && st_req_i.uncached;
   assign st_keep = st_fire && !st_bad
                    && (!st_req_i.txn || (st_exec_txn && !st_req_i.susp && !st_req_i.uncached));
@@ -148,10 +154,13 @@ module tn_lsu_smb
   assign st_mask = BeatBytes'(st_req_i.be) << {st_req_i.addr[ByteOffW-1:3], 3'b000};
   assign st_data = BeatW'(st_req_i.data) << {st_req_i.addr[ByteOffW-1:3], 6'b000000};
 
-  // Merging into an offered entry would lose the new bytes if the offer is taken
-  assign young_offered = youngest == send_q && (drain_req_o.valid || unc_st_valid_o);
+  // Merging into an offered entry would lose the new bytes if the offer is taken. A store merges
+  // into its own thread's youngest entry even where the other thread has younger ones, so that
+  // two threads storing at once do not split each other's rows.
+  assign young_offered = merge_idx == send_q && (drain_req_o.valid || unc_st_valid_o);
 
   assign st_merge = st_keep && count_q != '0 && young_entry.valid && !young_entry.dead
+                    && young_entry.thread == st_req_i.thread
                     && !young_entry.uncached && !st_req_i.uncached
                     && young_entry.row == st_req_i.addr[PaW-1:ByteOffW]
                     && young_entry.txn == st_exec_txn && young_entry.susp == st_req_i.susp
@@ -163,7 +172,7 @@ module tn_lsu_smb
   assign err_o.valid = st_fire && st_bad;
   assign err_o.cause = ERR_ST_MISALIGNED;
   assign err_o.addr = st_req_i.addr;
-  assign err_o.thread = '0;
+  assign err_o.thread = st_req_i.thread;
 
   // OWNERSHIP PROBES
   logic [SmbDepth-1:0] probe_vec;
@@ -183,7 +192,7 @@ module tn_lsu_smb
   assign own_probe_o.line  = entry_q[probe_idx].row[RowTagW-1:1];
   assign own_probe_o.smb   = probe_idx;
   assign own_probe_o.txn   = entry_q[probe_idx].txn;
-  assign own_probe_o.thread = '0;
+  assign own_probe_o.thread = entry_q[probe_idx].thread;
 
   // OWNERSHIP ANSWERS AND SHARED PROBES
   // An OWN_MSHR answer that names an MSHR which has already reported its completion (an
@@ -228,12 +237,13 @@ module tn_lsu_smb
   assign send_live = count_q != flight_q && send_entry.valid;
   assign halted    = drain_halt_i.valid && drain_halt_i.epoch == epoch_q;
 
-  // Live transactional entries younger than the one offered
+  // Live transactional entries of the same thread younger than the one offered
   always_comb begin
     for (int e = 0; e < SmbDepth; e++) begin
       logic [SmbIdW-1:0] age;
       age           = SmbIdW'(e) - head_q;
       behind_vec[e] = entry_q[e].valid && entry_q[e].txn && !entry_q[e].dead
+                    && entry_q[e].thread == send_entry.thread
                     && CountW'(age) > flight_q && CountW'(age) < count_q;
     end
   end
@@ -249,7 +259,7 @@ module tn_lsu_smb
   assign drain_req_o.susp       = send_entry.susp;
   assign drain_req_o.txn_behind = |behind_vec;
   assign drain_req_o.epoch      = epoch_q;
-  assign drain_req_o.thread     = '0;
+  assign drain_req_o.thread     = send_entry.thread;
 
   // UNCACHED WRITE
   always_comb begin
@@ -267,7 +277,7 @@ module tn_lsu_smb
   assign unc_st_o.txn      = 1'b0;
   assign unc_st_o.susp     = head_entry.susp;
   assign unc_st_o.uncached = 1'b1;
-  assign unc_st_o.thread   = '0;
+  assign unc_st_o.thread   = head_entry.thread;
 
   // ANSWERS
   // Answers of the other epoch come from cancelled drains and are ignored.
@@ -331,7 +341,9 @@ module tn_lsu_smb
         end
         default: ;
       endcase
-      if (txn_abort_i && entry_q[e].valid && entry_q[e].txn) entry_d[e].dead = 1'b1;
+      if (txn_abort_i[entry_q[e].thread] && entry_q[e].valid && entry_q[e].txn) begin
+        entry_d[e].dead = 1'b1;
+      end
     end
 
     if (own_probe_o.valid && own_probe_ready_i) entry_d[probe_idx].state = SMB_PROBING;
@@ -381,9 +393,9 @@ module tn_lsu_smb
     if (drain_req_o.valid && drain_ready_i) entry_d[send_q].state = SMB_DRAINING;
 
     if (st_merge) begin
-      entry_d[youngest].mask = young_entry.mask | st_mask;
+      entry_d[merge_idx].mask = young_entry.mask | st_mask;
       for (int b = 0; b < BeatBytes; b++) begin
-        if (st_mask[b]) entry_d[youngest].data[b*8+:8] = st_data[b*8+:8];
+        if (st_mask[b]) entry_d[merge_idx].data[b*8+:8] = st_data[b*8+:8];
       end
     end
 
@@ -391,6 +403,7 @@ module tn_lsu_smb
       smb_entry_t fresh;
       fresh          = '0;
       fresh.valid    = 1'b1;
+      fresh.thread   = st_req_i.thread;
       fresh.row      = st_req_i.addr[PaW-1:ByteOffW];
       fresh.data     = st_data;
       fresh.mask     = st_mask;
@@ -425,37 +438,72 @@ module tn_lsu_smb
     count_d = count_q + CountW'(st_alloc) - CountW'(head_pop);
   end
 
-  // STATUS
   always_comb begin
-    txn_busy_o = 1'b0;
-    for (int e = 0; e < SmbDepth; e++) begin
-      if (entry_q[e].valid && entry_q[e].txn
-          && (!entry_q[e].dead || entry_q[e].state == SMB_DRAINING)) begin
-        txn_busy_o = 1'b1;
+    young_d = young_q;
+    if (st_alloc) young_d[st_req_i.thread] = tail_q;
+  end
+
+  // OWNERSHIP MISSES PER THREAD
+  // An ownership MSHR is marked with the thread of every entry that waits on it, and the mark
+  // stays while the MSHR is live, because a dropped entry can leave before its miss ends.
+  logic [NumMshr-1:0][NumThreads-1:0] own_thread_d, own_thread_q;
+
+  always_comb begin
+    for (int m = 0; m < NumMshr; m++) begin
+      own_thread_d[m] = own_live_i[m] ? own_thread_q[m] : '0;
+      for (int e = 0; e < SmbDepth; e++) begin
+        if (own_live_i[m] && entry_q[e].valid && entry_q[e].state == SMB_WAIT_MSHR
+            && entry_q[e].wait_id == MshrIdW'(m)) begin
+          own_thread_d[m][entry_q[e].thread] = 1'b1;
+        end
       end
     end
   end
 
-  assign st_idle_o = count_q == '0 && own_live_i == '0;
+  // STATUS
+  thread_mask_t has_entry;
+  thread_mask_t own_miss;
+
+  always_comb begin
+    txn_busy_o = '0;
+    has_entry  = '0;
+    own_miss   = '0;
+    for (int e = 0; e < SmbDepth; e++) begin
+      if (entry_q[e].valid) has_entry[entry_q[e].thread] = 1'b1;
+      if (entry_q[e].valid && entry_q[e].txn
+          && (!entry_q[e].dead || entry_q[e].state == SMB_DRAINING)) begin
+        txn_busy_o[entry_q[e].thread] = 1'b1;
+      end
+    end
+    for (int m = 0; m < NumMshr; m++) begin
+      if (own_live_i[m]) own_miss = own_miss | own_thread_q[m];
+    end
+  end
+
+  assign st_idle_o = ~has_entry & ~own_miss;
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q    <= '0;
-      head_q     <= '0;
-      send_q     <= '0;
-      tail_q     <= '0;
-      count_q    <= '0;
-      flight_q   <= '0;
-      epoch_q    <= 1'b0;
+      entry_q      <= '0;
+      young_q      <= '0;
+      own_thread_q <= '0;
+      head_q       <= '0;
+      send_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      flight_q     <= '0;
+      epoch_q      <= 1'b0;
     end else begin
-      entry_q    <= entry_d;
-      head_q     <= head_d;
-      send_q     <= send_d;
-      tail_q     <= tail_d;
-      count_q    <= count_d;
-      flight_q   <= flight_d;
-      epoch_q    <= epoch_d;
+      entry_q      <= entry_d;
+      young_q      <= young_d;
+      own_thread_q <= own_thread_d;
+      head_q       <= head_d;
+      send_q       <= send_d;
+      tail_q       <= tail_d;
+      count_q      <= count_d;
+      flight_q     <= flight_d;
+      epoch_q      <= epoch_d;
     end
   end
 
@@ -471,7 +519,7 @@ module tn_lsu_smb
   `TN_ASSERT_NEVER(TakeAtRewind_A, rewind && drain_req_o.valid && drain_ready_i)
   `TN_ASSERT(InFlightBound_A, flight_q <= CountW'(MaxInFlight) && flight_q <= count_q)
   `TN_ASSERT_NEVER(MergeInFlight_A, st_merge && young_entry.state == SMB_DRAINING)
-  `TN_ASSERT_NEVER(MergeOffered_A, st_merge && drain_req_o.valid && drain_req_o.smb == youngest)
+  `TN_ASSERT_NEVER(MergeOffered_A, st_merge && drain_req_o.valid && drain_req_o.smb == merge_idx)
   `TN_ASSERT(SendFromHead_A, send_q == head_q + SmbIdW'(flight_q))
   `TN_ASSERT_NEVER(DrainingOutsideFlight_A,
                    drain_req_o.valid && send_entry.state == SMB_DRAINING)
@@ -503,9 +551,43 @@ module tn_lsu_smb
   `TN_ASSERT_NEVER(UncachedDoneIdle_A,
                    unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
   `TN_ASSERT_NEVER(TxnUncachedEntry_A, st_alloc && st_exec_txn && st_req_i.uncached)
-  `TN_ASSERT(IdleEmpty_A, st_idle_o |-> !txn_busy_o)
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
+    `TN_ASSERT(IdleEmpty_A, st_idle_o[t] |-> !txn_busy_o[t])
+    `TN_ASSERT(IdleNoEntry_A, st_idle_o[t] |-> !has_entry[t])
+  end
   `TN_ASSERT_NEVER(TxnAndSuspEntry_A, st_alloc && st_req_i.txn && st_req_i.susp)
   `TN_COVER(Merge_C, st_merge)
+  `TN_COVER(MergePastOther_C, st_merge && merge_idx != youngest)
+  `TN_COVER(BothThreads_C, has_entry == '1)
+  `TN_COVER(OtherThreadMissKeepsBusy_C, has_entry == '0 && own_miss != '0 && st_idle_o != '0)
+
+`ifndef TN_ASSERT_OFF
+  // THREAD CHECKS
+  // A merge goes into the youngest entry of the store's own thread, an entry never changes its
+  // thread while it is held, and every live ownership miss belongs to a thread or to a probe
+  // still waiting for its answer.
+  logic [SmbDepth-1:0] younger_own;
+  logic [SmbDepth-1:0] probing;
+
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      younger_own[e] = entry_q[e].valid && entry_q[e].thread == st_req_i.thread
+                     && SmbIdW'(SmbIdW'(e) - head_q) > SmbIdW'(merge_idx - head_q);
+      probing[e] = entry_q[e].valid && entry_q[e].state inside {SMB_PROBING, SMB_WAIT_MSHR};
+    end
+  end
+
+  `TN_ASSERT(MergeOwnThread_A, st_merge |-> young_entry.thread == st_req_i.thread)
+  `TN_ASSERT(MergeOwnYoungest_A, st_merge |-> younger_own == '0)
+  for (genvar e = 0; e < SmbDepth; e++) begin : g_thread_keep
+    `TN_ASSERT(ThreadKept_A,
+               entry_q[e].valid && entry_d[e].valid && !(st_alloc && tail_q == SmbIdW'(e))
+               |=> entry_q[e].thread == $past(entry_q[e].thread))
+  end
+  for (genvar m = 0; m < NumMshr; m++) begin : g_miss_checks
+    `TN_ASSERT(OwnMissAttributed_A, own_live_i[m] |-> own_thread_q[m] != '0 || probing != '0)
+  end
+`endif
   `TN_COVER(SuspTxnStore_C, susp_txn_o)
   `TN_COVER(SuspDrain_C, drain_req_o.valid && drain_ready_i && drain_req_o.susp)
   `TN_COVER(Full_C, count_q == CountW'(SmbDepth))

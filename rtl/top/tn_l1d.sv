@@ -240,6 +240,35 @@ module tn_l1d
   end
 
   // LOAD AND STORE SIDE
+  // The tag and transaction units serve thread 0 alone for now. Thread 1 has no transaction,
+  // every loss they report applies to both threads, and no sibling drain window is open.
+  txn_state_t   [ NumThreads-1:0] lsu_txn;
+  loss_t                          lsu_s_loss;
+  loss_t                          lsu_m_loss;
+  loss_t                          lsu_p_loss;
+  loss_t        [SibWinDepth-1:0] lsu_sib_win;
+  /* verilator lint_off UNUSEDSIGNAL */  // thread 1 events and retire threads, not yet taken
+  lsu_txn_ev_t  [ NumThreads-1:0] lsu_txn_ev_thr;
+  thread_mask_t                   lsu_smb_txn_busy;
+  line_thr_t    [  NumRetire-1:0] lsu_ret_rset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lsu_txn          = {txn_state_t'('0), txn};
+  assign lsu_s_loss       = '{valid: s_loss.valid, set: s_loss.set, way: s_loss.way, threads: '1};
+  assign lsu_m_loss       = '{valid: m_loss.valid, set: m_loss.set, way: m_loss.way, threads: '1};
+  assign lsu_p_loss       = '{valid: p_loss.valid, set: p_loss.set, way: p_loss.way, threads: '1};
+  assign lsu_sib_win      = '0;
+  assign lsu_txn_ev       = lsu_txn_ev_thr[0];
+  assign smb_txn_busy     = lsu_smb_txn_busy[0];
+
+  for (genvar k = 0; k < NumRetire; k++) begin : g_ret_rset
+    assign ret_rset[k] = '{
+            valid: lsu_ret_rset[k].valid,
+            set: lsu_ret_rset[k].set,
+            way: lsu_ret_rset[k].way
+        };
+  end
+
   tn_lsu u_lsu (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -253,7 +282,7 @@ module tn_l1d
       .st_req_valid_i   (st_req_valid_i),
       .st_req_ready_o   (st_req_ready_o),
       .st_req_i         (st_req_i),
-      .st_idle_o        (st_idle_o[0]),
+      .st_idle_o        (st_idle_o),
       .ret_valid_i      (ret_valid_i),
       .ret_lq_id_i      (ret_lq_id_i),
       .sq_valid_i       (sq_valid_i),
@@ -264,7 +293,7 @@ module tn_l1d
       .lp_tag_rsp_i     (lp_tag_rsp),
       .lp_pclr_o        (lp_pclr),
       .lp_poison_o      (lp_poison),
-      .ret_rset_o       (ret_rset),
+      .ret_rset_o       (lsu_ret_rset),
       .drain_req_o      (drain_req),
       .drain_ready_i    (drain_ready),
       .drain_done_i     (drain_done),
@@ -273,9 +302,10 @@ module tn_l1d
       .own_probe_ready_i(own_probe_ready),
       .scrub_req_o      (scrub_req),
       .scrub_ready_i    (scrub_ready),
-      .s_loss_i         (s_loss),
-      .m_loss_i         (m_loss),
-      .p_loss_i         (p_loss),
+      .s_loss_i         (lsu_s_loss),
+      .m_loss_i         (lsu_m_loss),
+      .p_loss_i         (lsu_p_loss),
+      .sib_win_i        (lsu_sib_win),
       .snp_line_i       (snp_line),
       .snp_held_o       (snp_held),
       .lp_rd_req_o      (lp_rd_req),
@@ -291,15 +321,16 @@ module tn_l1d
       .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
+      .inst_done_i      (inst_done),
       .fb_rd_req_o      (fb_rd_req),
       .fb_rd_rsp_i      (fb_rd_rsp),
       .unc_st_valid_o   (unc_st_valid),
       .unc_st_o         (unc_st),
       .unc_st_ready_i   (unc_st_ready),
       .unc_st_done_i    (unc_st_done),
-      .txn_i            (txn),
-      .txn_ev_o         (lsu_txn_ev),
-      .smb_txn_busy_o   (smb_txn_busy),
+      .txn_i            (lsu_txn),
+      .txn_ev_o         (lsu_txn_ev_thr),
+      .smb_txn_busy_o   (lsu_smb_txn_busy),
       .pf_train_o       (pf_train),
       .cfg_i            (cfg),
       .ev_o             (ev_lsu),
@@ -445,7 +476,6 @@ module tn_l1d
   assign txn_cmd_ready_o[1] = 1'b0;
   assign txn_rsp_valid_o[1] = 1'b0;
   assign txn_rsp_o[1]       = '0;
-  assign st_idle_o[1]       = 1'b1;
 
   // TRANSACTIONS
   tn_txn u_txn (
