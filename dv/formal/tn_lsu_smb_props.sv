@@ -1,4 +1,4 @@
-// Store merge buffer order properties, bound into every tn_lsu_smb.
+// Store merge buffer order and thread properties, bound into every tn_lsu_smb.
 `include "tn_assert.svh"
 
 module tn_lsu_smb_props
@@ -8,6 +8,9 @@ module tn_lsu_smb_props
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         st_alloc,
+    input logic                         st_merge,
+    input logic          [SmbIdW-1:0]   merge_idx,
+    input st_req_t                      st_req_i,
     input logic          [SmbIdW-1:0]   tail_q,
     input logic          [SmbIdW-1:0]   head_q,
     input logic          [SmbIdW:0]     count_q,
@@ -88,6 +91,39 @@ module tn_lsu_smb_props
 
   `TN_ASSERT_NEVER(FreeInOrder, free_other)
   `TN_ASSERT_NEVER(DoneInOrder, done_out_of_order)
+
+  // THREADS
+  // Each entry keeps the thread of the store that took it, and a store merges only into the
+  // youngest entry of its own thread.
+  thread_t [SmbDepth-1:0] alloc_thread_q;
+  logic                   thread_changed;
+  logic                   merge_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_thread_q <= '0;
+    end else if (st_alloc) begin
+      alloc_thread_q[tail_q] <= st_req_i.thread;
+    end
+  end
+
+  always_comb begin
+    thread_changed = 1'b0;
+    for (int e = 0; e < SmbDepth; e++) begin
+      if (entry_q[e].valid && entry_q[e].thread != alloc_thread_q[e]) thread_changed = 1'b1;
+    end
+    merge_wrong = st_merge && (!entry_q[merge_idx].valid
+                               || alloc_thread_q[merge_idx] != st_req_i.thread);
+    for (int e = 0; e < SmbDepth; e++) begin
+      if (st_merge && entry_q[e].valid && alloc_thread_q[e] == st_req_i.thread
+          && SmbIdW'(SmbIdW'(e) - head_q) > SmbIdW'(merge_idx - head_q)) begin
+        merge_wrong = 1'b1;
+      end
+    end
+  end
+
+  `TN_ASSERT_NEVER(ThreadChanged, thread_changed)
+  `TN_ASSERT_NEVER(MergeOtherThread, merge_wrong)
 
   // PROOF
   // The S pipe is replaced by a queue of the drains taken. It answers them in the order taken,
@@ -233,6 +269,8 @@ module tn_lsu_smb_props
       done_in_order : assert (!done_out_of_order);
       pipe_matches : assert (pipe_ok);
       order_matches : assert (order_ok);
+      thread_kept : assert (!thread_changed);
+      merge_own_youngest : assert (!merge_wrong);
     end
   end
 
@@ -243,6 +281,7 @@ module tn_lsu_smb_props
                              && drain_done_i.result == DRAIN_CANCELLED);
       three_done : cover (taken_answer && drain_done_i.result == DRAIN_DONE
                           && pipe_count_q == FlightW'(3));
+      merge_past_other : cover (st_merge && merge_idx != tail_q - SmbIdW'(1));
     end
   end
 `endif
