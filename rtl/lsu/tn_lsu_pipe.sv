@@ -117,6 +117,7 @@ module tn_lsu_pipe
     logic              line_p;
     logic [SmbIdW-1:0] smb_idx;
     logic              noticed;
+    logic              win_ntc;   // noticed by a sibling drain, notice after the response
   } c2_t;
 
   typedef struct packed {
@@ -149,12 +150,14 @@ module tn_lsu_pipe
     ltt_wr_e            wr_kind;
     logic [MshrIdW-1:0] wait_id;
     logic               noticed;
+    logic               win_ntc;
   } c3_t;
 
   typedef struct packed {
     logic             valid;
     logic [LqIdW-1:0] lq_id;
     logic [WordW-1:0] data;
+    logic             win_ntc;
   } c4_t;
 
   c1_t c1_d, c1_q;
@@ -227,6 +230,7 @@ module tn_lsu_pipe
   loss_t      s_loss_q;
   loss_t      m_loss_q;
   logic       c1_loss;
+  logic       c1_win;
   set_t       c1_set;
   logic       c1_active;
   logic       c1_aborting;
@@ -266,7 +270,7 @@ module tn_lsu_pipe
     c1_loss = c1_loss || loss_hit(s_loss_q, c1_set, tag_rsp_i.way, c1_q.thread);
     c1_loss = c1_loss || loss_hit(m_loss_q, c1_set, tag_rsp_i.way, c1_q.thread);
     c1_loss = c1_loss || loss_hit(p_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
-    c1_loss = c1_loss || win_hit(sib_win_i, c1_set, tag_rsp_i.way, c1_q.thread);
+    c1_win  = win_hit(sib_win_i, c1_set, tag_rsp_i.way, c1_q.thread);
   end
 
   assign rd_req_o.valid = c1_q.valid && c1_hit;
@@ -364,12 +368,14 @@ module tn_lsu_pipe
       c2_d.line = 1'b1;
     end
 
-    c2_d.noticed = c1_q.valid && c2_d.line && c1_loss;
+    c2_d.noticed = c1_q.valid && c2_d.line && (c1_loss || c1_win);
+    c2_d.win_ntc = c1_q.valid && c2_d.line && c1_win;
   end
 
   // C2
   set_t             c2_set;
   logic             c2_loss;
+  logic             c2_win;
   logic             c2_kill;
   logic [WordW-1:0] c2_raw;
 
@@ -378,7 +384,7 @@ module tn_lsu_pipe
     c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way, c2_q.thread)
               || loss_hit(m_loss_i, c2_set, c2_q.way, c2_q.thread);
     c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way, c2_q.thread);
-    c2_loss = c2_loss || win_hit(sib_win_i, c2_set, c2_q.way, c2_q.thread);
+    c2_win  = win_hit(sib_win_i, c2_set, c2_q.way, c2_q.thread);
   end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
 
@@ -493,13 +499,16 @@ module tn_lsu_pipe
       default: ;  // PATH_FORWARD
     endcase
 
-    c3_d.noticed = c2_q.noticed || (c2_q.valid && c3_d.line && c2_loss);
+    c3_d.noticed = c2_q.noticed || (c2_q.valid && c3_d.line && (c2_loss || c2_win));
+    c3_d.win_ntc = c2_q.win_ntc || (c2_q.valid && c3_d.line && c2_win);
   end
 
   // C3
   set_t c3_set;
   logic c3_live;
   logic c3_loss;
+  logic c3_win;
+  logic c3_win_ntc;
   logic c3_noticed;
   logic c3_txn_met;
 
@@ -510,9 +519,10 @@ module tn_lsu_pipe
     c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way, c3_q.thread)
               || loss_hit(m_loss_i, c3_set, c3_q.way, c3_q.thread);
     c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way, c3_q.thread);
-    c3_loss = c3_loss || win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
+    c3_win  = win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
   end
-  assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && c3_loss);
+  assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
+  assign c3_win_ntc = c3_q.valid && c3_q.line && (c3_q.win_ntc || c3_win);
   assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
 
   // The core already holds a MISS for a table replay, which answers only with data, an error or
@@ -597,6 +607,8 @@ module tn_lsu_pipe
   assign err_o.thread = c3_q.thread;
 
   // IN-FLIGHT NOTICES
+  // A load that read a line in a sibling drain window gets its notice in the cycle after its
+  // response, on either lane, and never ahead of its data.
   always_comb begin
     ntc_mask_o = '0;
     if (c1_q.valid && c1_hit && c1_loss) begin
@@ -607,6 +619,12 @@ module tn_lsu_pipe
     end
     if (c3_q.valid && c3_q.line && c3_loss) begin
       ntc_mask_o[c3_q.lq_id] = 1'b1;
+    end
+    if (c3_live && c3_win_ntc && !c3_q.ce) begin
+      ntc_mask_o[c3_q.lq_id] = 1'b1;
+    end
+    if (cor_valid_o && c4_q.win_ntc) begin
+      ntc_mask_o[c4_q.lq_id] = 1'b1;
     end
   end
 
@@ -622,9 +640,10 @@ module tn_lsu_pipe
   // C4
   always_comb begin
     c4_d       = '0;
-    c4_d.valid = c3_live && c3_q.ce;
-    c4_d.lq_id = c3_q.lq_id;
-    c4_d.data  = align_word(cor_data_i, c3_q.addr[2:0], c3_q.size);
+    c4_d.valid   = c3_live && c3_q.ce;
+    c4_d.lq_id   = c3_q.lq_id;
+    c4_d.data    = align_word(cor_data_i, c3_q.addr[2:0], c3_q.size);
+    c4_d.win_ntc = c3_win_ntc;
   end
 
   assign cor_valid_o = c4_q.valid && !(sq_valid_i && sq_mask_i[c4_q.lq_id]);
@@ -658,8 +677,9 @@ module tn_lsu_pipe
   `TN_ASSERT_NEVER(GoWithoutReq_A, miss_go_o && !c2_q.valid)
   `TN_ASSERT_NEVER(RspAndCorrection_A, rsp_valid_o && c4_d.valid)
   `TN_ASSERT_NEVER(ReplayAnswersReplay_A,
-                   rsp_valid_o && c3_q.replay
-                   && (rsp_o.kind == LD_MISS || (rsp_o.kind == LD_REPLAY && rsp_o.replay != RPL_TXN)))
+                   rsp_valid_o && c3_q.replay && (rsp_o.kind == LD_MISS
+                                                  || (rsp_o.kind == LD_REPLAY
+                                                      && rsp_o.replay != RPL_TXN)))
   `TN_ASSERT(ReplayTxnFreesEntry_A,
              ltt_wr_o.valid && ltt_wr_o.replay && rsp_valid_o && rsp_o.kind == LD_REPLAY
              |-> ltt_wr_o.kind == LWR_FREE)
@@ -667,6 +687,8 @@ module tn_lsu_pipe
                    txn_ev_o[c3_q.thread].sib_conflict || txn_ev_o[~c3_q.thread].susp_conflict)
   `TN_ASSERT_NEVER(MetOnlyWithTxnReplay_A, c2_q.valid && (c2_q.own_met || c2_q.sib_met)
                    && !(c2_q.path == PATH_REPLAY && c2_q.cause == RPL_TXN))
+  `TN_ASSERT(WinNoticeWithHit_A,
+             c3_live && c3_win_ntc && !c3_q.ce |-> rsp_valid_o && rsp_o.kind == LD_HIT)
   `TN_ASSERT(SibWinC3Noticed_A,
              c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
              |-> c3_noticed)
