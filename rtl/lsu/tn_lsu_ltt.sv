@@ -28,6 +28,7 @@ module tn_lsu_ltt
     input  mshr_done_t mshr_done_i,
     input  slot_ev_t   slot_ready_i,
     output slot_ev_t   slot_done_o,
+    output logic       [FbDepth-1:0] slot_nonspec_o,  // a nonspec load waits on the slot
     /* verilator lint_off UNUSEDSIGNAL */  // only the slot and the declined flag are read
     input  inst_done_t inst_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -263,6 +264,17 @@ module tn_lsu_ltt
           && snp_line_i.valid && snp_line_i.set == entry_set[i]
           && snp_line_i.way == entry_q[i].way) begin
         snp_held_o = 1'b1;
+      end
+    end
+  end
+
+  // NONSPEC WAITERS
+  // The victim choice of a fill may take the other thread's W way only for a nonspec load
+  always_comb begin
+    slot_nonspec_o = '0;
+    for (int i = 0; i < LqDepth; i++) begin
+      if (entry_q[i].state == LTT_WAIT_SLOT && entry_q[i].nonspec) begin
+        slot_nonspec_o[entry_q[i].wait_id[FbIdW-1:0]] = 1'b1;
       end
     end
   end

@@ -117,6 +117,7 @@ module tn_lsu_pipe
     logic              line_p;
     logic [SmbIdW-1:0] smb_idx;
     logic              noticed;
+    logic              ntc_sent;  // notice already given on the way
     logic              win_ntc;   // noticed by a sibling drain, notice after the response
   } c2_t;
 
@@ -150,6 +151,7 @@ module tn_lsu_pipe
     ltt_wr_e            wr_kind;
     logic [MshrIdW-1:0] wait_id;
     logic               noticed;
+    logic               ntc_sent;
     logic               win_ntc;
   } c3_t;
 
@@ -368,8 +370,9 @@ module tn_lsu_pipe
       c2_d.line = 1'b1;
     end
 
-    c2_d.noticed = c1_q.valid && c2_d.line && (c1_loss || c1_win);
-    c2_d.win_ntc = c1_q.valid && c2_d.line && c1_win;
+    c2_d.noticed  = c1_q.valid && c2_d.line && (c1_loss || c1_win);
+    c2_d.ntc_sent = c1_q.valid && c1_hit && c1_loss;
+    c2_d.win_ntc  = c1_q.valid && c2_d.line && c1_win;
   end
 
   // C2
@@ -499,8 +502,9 @@ module tn_lsu_pipe
       default: ;  // PATH_FORWARD
     endcase
 
-    c3_d.noticed = c2_q.noticed || (c2_q.valid && c3_d.line && (c2_loss || c2_win));
-    c3_d.win_ntc = c2_q.win_ntc || (c2_q.valid && c3_d.line && c2_win);
+    c3_d.noticed  = c2_q.noticed || (c2_q.valid && c3_d.line && (c2_loss || c2_win));
+    c3_d.ntc_sent = c2_q.ntc_sent || (c2_q.valid && c2_q.line && c2_loss);
+    c3_d.win_ntc  = c2_q.win_ntc || (c2_q.valid && c3_d.line && c2_win);
   end
 
   // C3
@@ -522,7 +526,7 @@ module tn_lsu_pipe
     c3_win  = win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
   end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
-  assign c3_win_ntc = c3_q.valid && c3_q.line && (c3_q.win_ntc || c3_win);
+  assign c3_win_ntc = c3_q.valid && c3_q.line && (c3_q.win_ntc || c3_win) && !c3_q.ntc_sent;
   assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
 
   // The core already holds a MISS for a table replay, which answers only with data, an error or
@@ -608,7 +612,7 @@ module tn_lsu_pipe
 
   // IN-FLIGHT NOTICES
   // A load that read a line in a sibling drain window gets its notice in the cycle after its
-  // response, on either lane, and never ahead of its data.
+  // response, on either lane, unless a loss has already noticed it on its way.
   always_comb begin
     ntc_mask_o = '0;
     if (c1_q.valid && c1_hit && c1_loss) begin
@@ -643,7 +647,7 @@ module tn_lsu_pipe
     c4_d.valid   = c3_live && c3_q.ce;
     c4_d.lq_id   = c3_q.lq_id;
     c4_d.data    = align_word(cor_data_i, c3_q.addr[2:0], c3_q.size);
-    c4_d.win_ntc = c3_win_ntc;
+    c4_d.win_ntc = c3_win_ntc && !c3_loss;
   end
 
   assign cor_valid_o = c4_q.valid && !(sq_valid_i && sq_mask_i[c4_q.lq_id]);

@@ -247,10 +247,11 @@ module tn_l1d
   loss_t                          lsu_m_loss;
   loss_t                          lsu_p_loss;
   loss_t        [SibWinDepth-1:0] lsu_sib_win;
-  /* verilator lint_off UNUSEDSIGNAL */  // thread 1 events and retire threads, not yet taken
+  /* verilator lint_off UNUSEDSIGNAL */  // taken once those units serve two threads
   lsu_txn_ev_t  [ NumThreads-1:0] lsu_txn_ev_thr;
   thread_mask_t                   lsu_smb_txn_busy;
   line_thr_t    [  NumRetire-1:0] lsu_ret_rset;
+  logic         [    FbDepth-1:0] lsu_slot_nonspec;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lsu_txn          = {txn_state_t'('0), txn};
@@ -321,6 +322,7 @@ module tn_l1d
       .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
+      .slot_nonspec_o   (lsu_slot_nonspec),
       .inst_done_i      (inst_done),
       .fb_rd_req_o      (fb_rd_req),
       .fb_rd_rsp_i      (fb_rd_rsp),
