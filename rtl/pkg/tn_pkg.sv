@@ -586,6 +586,7 @@ package tn_pkg;
     logic              txn;
     logic              present;
     mesi_e             mesi;
+    thread_t           thread;   // of the probe: the store's or the training load's
   } probe_rsp_t;
 
   typedef enum logic [1:0] {
@@ -882,11 +883,14 @@ package tn_pkg;
       EV_RPL_BANK, EV_RPL_INSTALL, EV_RPL_SMB, EV_RPL_WB, EV_RPL_MSHR_FULL, EV_RPL_MERGE_FULL,
           EV_RPL_TAG, EV_RPL_TXN, EV_PF_USEFUL:
       return NumLdPorts;
-      EV_SIG_HIT: return 2;  // one snoop lookup and one install lookup
+      EV_SIG_HIT: return 2 * NumThreads;  // a snoop and an install lookup in each signature
+      EV_SIG_INSERT: return NumThreads;
       EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads
       EV_BAD_FABRIC: return NumFabChannels;
       EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
-      EV_BAD_TXN: return NumRetire + NumLdPorts + 3;
+      EV_BAD_TXN: return NumRetire + NumLdPorts + 1 + 2 * NumThreads;
+      // Per thread: a load's request against it, three unit requests and a capacity request
+      EV_STALE_CONFLICT: return 5 * NumThreads;
       EV_NOTICE: return LqDepth;
       default: return 1;
     endcase
