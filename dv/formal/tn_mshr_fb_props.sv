@@ -19,7 +19,11 @@ module tn_mshr_fb_props
     input evict_t                evict_i,
     input slot_ev_t              slot_ready_o,
     input slot_ev_t              slot_done_i,
-    input logic                  slot_free_o
+    input logic                  slot_free_o,
+    input logic                  srsp_valid_o,
+    input fab_srsp_t             srsp_o,
+    input logic                  srsp_from_upg_q,
+    input logic [FbIdW-1:0]      srsp_slot_q
 );
 
   localparam int unsigned OwedW = $clog2(FbDepth + 1) + 2;
@@ -88,7 +92,37 @@ module tn_mshr_fb_props
     end
   end
 
+  // DECLINED FILLS
+  // A demand fill declined for the other thread's W ways is never announced to the loads, and
+  // its acknowledgement says that it was not installed.
+  logic [FbDepth-1:0] declined_q;
+  logic               declined_ready;
+  logic               declined_ack_installed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      declined_q <= '0;
+    end else begin
+      for (int s = 0; s < FbDepth; s++) begin
+        if (freed[s]) declined_q[s] <= 1'b0;
+      end
+      if (inst_done_i.valid && inst_done_i.kind == INST_FILL && inst_done_i.sib_declined) begin
+        declined_q[inst_done_i.slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign declined_ready = slot_ready_o.valid
+                       && (declined_q[slot_ready_o.slot]
+                           || (inst_done_i.valid && inst_done_i.kind == INST_FILL
+                               && inst_done_i.sib_declined
+                               && inst_done_i.slot == slot_ready_o.slot));
+  assign declined_ack_installed = srsp_valid_o && !srsp_from_upg_q && declined_q[srsp_slot_q]
+                               && srsp_o.installed;
+
   // SIMULATION
+  `TN_ASSERT_NEVER(DeclinedAnnounced, declined_ready)
+  `TN_ASSERT_NEVER(DeclinedAckInstalled, declined_ack_installed)
   `TN_ASSERT_NEVER(SlotTakenBusy, take_busy)
   `TN_ASSERT_NEVER(SlotFreedEarly, freed_early != '0)
   `TN_ASSERT_NEVER(CreditTwice, owed < 0)
@@ -141,6 +175,8 @@ module tn_mshr_fb_props
                 && !installing_q[inst_done_i.slot]));
       assume (!(evict_i.valid && !installing_q[evict_i.slot]));
       assume (!(slot_done_i.valid && !armed_q[slot_done_i.slot]));
+      assume (!(inst_done_i.valid && inst_done_i.sib_declined
+                && (inst_done_i.kind != INST_FILL || inst_done_i.installed)));
     end
   end
 
@@ -149,6 +185,8 @@ module tn_mshr_fb_props
       slot_freed_early : assert (freed_early == '0);
       credit_twice : assert (!(owed < 0));
       credit_late : assert (!(owed > 0 && !slot_free_o));
+      declined_not_announced : assert (!declined_ready);
+      declined_ack_not_installed : assert (!declined_ack_installed);
     end
   end
 
@@ -156,6 +194,7 @@ module tn_mshr_fb_props
     if (rst_ni) begin
       slot_freed_reached : cover (freed[0]);
       two_owed_reached : cover (owed > 0);
+      declined_freed : cover (freed[0] && declined_q[0]);
     end
   end
 `endif

@@ -103,6 +103,8 @@ module tn_mshr
     logic              poison;
     logic [CountW-1:0] count;      // loads waiting
     logic              installed;  // Upgrade install outcome
+    thread_t           thread;     // of the allocating request, or of a promoting load
+    logic              sib_evict;  // ownership, or a nonspec load waits
   } mshr_t;
 
   typedef struct packed {
@@ -114,6 +116,8 @@ module tn_mshr
     logic [2:0]         word;
     logic [7:0]         be;
     logic [MshrIdW-1:0] id;
+    thread_t            thread;
+    logic               sib_evict;
   } alloc_t;
 
   // MSHR TABLE
@@ -143,10 +147,14 @@ module tn_mshr
   line_addr_t [NumCamAlloc-1:0] cam_alloc_line;
   logic [NumCamAlloc-1:0][2:0] cam_alloc_word;
   logic [NumCamAlloc-1:0][7:0] cam_alloc_be;
+  thread_t [NumCamAlloc-1:0] cam_alloc_thread;
+  logic [NumCamAlloc-1:0] cam_alloc_sib_evict;
   logic [NumPush-1:0] push;
   logic [NumPush-1:0][MshrIdW-1:0] push_id;
 
   // LOADS JOINING
+  thread_t [NumLdPorts-1:0] join_thread;
+  logic [NumLdPorts-1:0] join_nonspec;
   logic [NumLdPorts-1:0] mjoin;
   logic [NumLdPorts-1:0][MshrIdW-1:0] mjoin_id;
   logic [NumLdPorts-1:0] sjoin;
@@ -182,6 +190,8 @@ module tn_mshr
   logic [FbIdW-1:0] rd_slot;
   logic [CountW-1:0] rd_joins;
   logic rd_promoted;
+  thread_t rd_promote_thread;
+  logic rd_join_nonspec;
   mshr_done_t done_q;
 
   // DATALESS RESPONSES
@@ -319,6 +329,10 @@ module tn_mshr
       .alloc_line_o     (cam_alloc_line),
       .alloc_word_o     (cam_alloc_word),
       .alloc_be_o       (cam_alloc_be),
+      .alloc_thread_o   (cam_alloc_thread),
+      .alloc_sib_evict_o(cam_alloc_sib_evict),
+      .join_thread_o    (join_thread),
+      .join_nonspec_o   (join_nonspec),
       .mjoin_o          (mjoin),
       .mjoin_id_o       (mjoin_id),
       .sjoin_o          (sjoin),
@@ -334,23 +348,27 @@ module tn_mshr
   // ALLOCATIONS
   always_comb begin
     for (int k = 0; k < NumCamAlloc; k++) begin
-      alloc[k].valid    = cam_alloc[k];
-      alloc[k].id       = cam_alloc_id[k];
-      alloc[k].op       = cam_alloc_op[k];
-      alloc[k].prefetch = cam_alloc_prefetch[k];
-      alloc[k].load     = cam_alloc_load[k];
-      alloc[k].line     = cam_alloc_line[k];
-      alloc[k].word     = cam_alloc_word[k];
-      alloc[k].be       = cam_alloc_be[k];
+      alloc[k].valid     = cam_alloc[k];
+      alloc[k].id        = cam_alloc_id[k];
+      alloc[k].op        = cam_alloc_op[k];
+      alloc[k].prefetch  = cam_alloc_prefetch[k];
+      alloc[k].load      = cam_alloc_load[k];
+      alloc[k].line      = cam_alloc_line[k];
+      alloc[k].word      = cam_alloc_word[k];
+      alloc[k].be        = cam_alloc_be[k];
+      alloc[k].thread    = cam_alloc_thread[k];
+      alloc[k].sib_evict = cam_alloc_sib_evict[k];
     end
-    alloc[UncPick].valid    = unc_accept;
-    alloc[UncPick].id       = pick_id[UncPick];
-    alloc[UncPick].op       = REQ_WRITE_UNCACHED;
-    alloc[UncPick].prefetch = 1'b0;
-    alloc[UncPick].load     = 1'b0;
-    alloc[UncPick].line     = unc_st_i.addr[PaW-1:OffW];
-    alloc[UncPick].word     = unc_st_i.addr[5:3];
-    alloc[UncPick].be       = unc_st_i.be;
+    alloc[UncPick].valid     = unc_accept;
+    alloc[UncPick].id        = pick_id[UncPick];
+    alloc[UncPick].op        = REQ_WRITE_UNCACHED;
+    alloc[UncPick].prefetch  = 1'b0;
+    alloc[UncPick].load      = 1'b0;
+    alloc[UncPick].line      = unc_st_i.addr[PaW-1:OffW];
+    alloc[UncPick].word      = unc_st_i.addr[5:3];
+    alloc[UncPick].be        = unc_st_i.be;
+    alloc[UncPick].thread    = unc_st_i.thread;
+    alloc[UncPick].sib_evict = 1'b0;
   end
 
   // BEATS
@@ -386,13 +404,20 @@ module tn_mshr
                      || ((rd_mshr.beats | (2'b01 << rdat_i.beat)) == 2'b11);
   assign rd_done = rd_accept && rd_last;
 
+  // A load joining at the last beat promotes the fill, and the lower port names its thread
   always_comb begin
-    rd_joins    = '0;
-    rd_promoted = 1'b0;
-    for (int p = 0; p < NumLdPorts; p++) begin
+    rd_joins          = '0;
+    rd_promoted       = 1'b0;
+    rd_promote_thread = rd_mshr.thread;
+    rd_join_nonspec   = 1'b0;
+    for (int p = NumLdPorts - 1; p >= 0; p--) begin
       if (mjoin[p] && mjoin_id[p] == rd_id) begin
-        rd_joins    = rd_joins + 1'b1;
-        rd_promoted = 1'b1;
+        rd_joins        = rd_joins + 1'b1;
+        rd_promoted     = 1'b1;
+        rd_join_nonspec = rd_join_nonspec || join_nonspec[p];
+        if (rd_mshr.prefetch) begin
+          rd_promote_thread = join_thread[p];
+        end
       end
     end
   end
@@ -460,6 +485,8 @@ module tn_mshr
     upg_inst.state      = MESI_M;
     upg_inst.poison     = 1'b0;
     upg_inst.prefetch   = 1'b0;
+    upg_inst.thread     = mshr_sel(mshr_q, upg_inst_first).thread;
+    upg_inst.sib_evict  = 1'b1;
 
     // A grant that found no S copy keeps this L1 listed, and the line is asked for again.
     upg_ack             = '0;
@@ -523,22 +550,29 @@ module tn_mshr
       // allocation
       for (int k = 0; k < NumPick; k++) begin
         if (alloc[k].valid && alloc[k].id == MshrIdW'(m)) begin
-          mshr_d[m]          = '0;
-          mshr_d[m].phase    = MS_QUEUED;
-          mshr_d[m].op       = alloc[k].op;
-          mshr_d[m].prefetch = alloc[k].prefetch;
-          mshr_d[m].line     = alloc[k].line;
-          mshr_d[m].word     = alloc[k].word;
-          mshr_d[m].be       = alloc[k].be;
-          mshr_d[m].count    = CountW'(alloc[k].load);
+          mshr_d[m]           = '0;
+          mshr_d[m].phase     = MS_QUEUED;
+          mshr_d[m].op        = alloc[k].op;
+          mshr_d[m].prefetch  = alloc[k].prefetch;
+          mshr_d[m].line      = alloc[k].line;
+          mshr_d[m].word      = alloc[k].word;
+          mshr_d[m].be        = alloc[k].be;
+          mshr_d[m].count     = CountW'(alloc[k].load);
+          mshr_d[m].thread    = alloc[k].thread;
+          mshr_d[m].sib_evict = alloc[k].sib_evict;
         end
       end
 
       // loads merging
-      for (int p = 0; p < NumLdPorts; p++) begin
+      // A load that promotes a prefetch gives it its thread, the lower port first.
+      for (int p = NumLdPorts - 1; p >= 0; p--) begin
         if (mjoin[p] && mjoin_id[p] == MshrIdW'(m)) begin
-          mshr_d[m].count    = mshr_d[m].count + 1'b1;
-          mshr_d[m].prefetch = 1'b0;
+          mshr_d[m].count     = mshr_d[m].count + 1'b1;
+          mshr_d[m].prefetch  = 1'b0;
+          mshr_d[m].sib_evict = mshr_d[m].sib_evict || join_nonspec[p];
+          if (mshr_q[m].prefetch) begin
+            mshr_d[m].thread = join_thread[p];
+          end
         end
       end
 
@@ -663,6 +697,8 @@ module tn_mshr
       .conv_prefetch_i (rd_mshr.prefetch && !rd_promoted),
       .conv_uncached_i (rd_mshr.op == REQ_READ_UNCACHED),
       .conv_count_i    (rd_mshr.count + rd_joins),
+      .conv_thread_i   (rd_promote_thread),
+      .conv_sib_evict_i(rd_mshr.sib_evict || rd_join_nonspec),
       .hold_o          (fb_hold),
       .line_o          (fb_line),
       .join_ok_o       (fb_join_ok),
@@ -671,6 +707,8 @@ module tn_mshr
       .join_i          (sjoin),
       .join_slot_i     (sjoin_slot),
       .join_promote_i  (sjoin_promote),
+      .join_thread_i   (join_thread),
+      .join_nonspec_i  (join_nonspec),
       .upg_inst_valid_i(upg_inst_valid),
       .upg_inst_i      (upg_inst),
       .upg_inst_take_o (upg_inst_take),
@@ -758,6 +796,11 @@ module tn_mshr
   `TN_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
   for (genvar m = 0; m < NumMshr; m++) begin : g_mshr_checks
     `TN_ASSERT(CountBounded, mshr_q[m].count <= CountW'(MergeMax))
+    `TN_ASSERT(OwnershipMaySibEvict, mshr_q[m].phase != MS_FREE
+                                     && mshr_q[m].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}
+                                     |-> mshr_q[m].sib_evict)
+    `TN_ASSERT(PrefetchNoSibEvict, mshr_q[m].phase != MS_FREE && mshr_q[m].prefetch
+                                   |-> !mshr_q[m].sib_evict)
     if (m >= NumDemandMshr) begin : g_pf
       `TN_ASSERT(PrefetchOnlyReadShared,
                  mshr_q[m].phase != MS_FREE |-> mshr_q[m].op == REQ_READ_SHARED)

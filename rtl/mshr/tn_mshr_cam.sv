@@ -51,6 +51,10 @@ module tn_mshr_cam
     output line_addr_t [  NumAlloc-1:0]              alloc_line_o,
     output logic       [  NumAlloc-1:0][        2:0] alloc_word_o,
     output logic       [  NumAlloc-1:0][        7:0] alloc_be_o,
+    output thread_t    [  NumAlloc-1:0]              alloc_thread_o,
+    output logic       [  NumAlloc-1:0]              alloc_sib_evict_o,
+    output thread_t    [NumLdPorts-1:0]              join_thread_o,
+    output logic       [NumLdPorts-1:0]              join_nonspec_o,
     output logic       [NumLdPorts-1:0]              mjoin_o,
     output logic       [NumLdPorts-1:0][MshrIdW-1:0] mjoin_id_o,
     output logic       [NumLdPorts-1:0]              sjoin_o,
@@ -354,6 +358,11 @@ module tn_mshr_cam
       alloc_line_o[p]     = req_q[p].line;
       alloc_word_o[p]     = req_q[p].addr[5:3];
       alloc_be_o[p]       = size_be(req_q[p].size, req_q[p].addr[2:0]);
+      alloc_thread_o[p]   = req_q[p].thread;
+      // An uncached load installs nothing
+      alloc_sib_evict_o[p] = req_q[p].nonspec && cacheable[p];
+      join_thread_o[p]    = req_q[p].thread;
+      join_nonspec_o[p]   = req_q[p].nonspec;
     end
     alloc_o[Probe]          = pr_alloc;
     alloc_id_o[Probe]       = pr_alloc_id;
@@ -363,6 +372,9 @@ module tn_mshr_cam
     alloc_line_o[Probe]     = probe_q.line;
     alloc_word_o[Probe]     = '0;
     alloc_be_o[Probe]       = '0;
+    alloc_thread_o[Probe]   = probe_q.thread;
+    // A store's ownership may take the other thread's W way, a prefetch never does
+    alloc_sib_evict_o[Probe] = !pr_alloc_prefetch;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

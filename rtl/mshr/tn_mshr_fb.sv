@@ -23,6 +23,8 @@ module tn_mshr_fb
     input  logic                     conv_prefetch_i,
     input  logic                     conv_uncached_i,
     input  logic       [ CountW-1:0] conv_count_i,
+    input  thread_t                  conv_thread_i,
+    input  logic                     conv_sib_evict_i,
 
     // MISS CAM VIEW AND LOADS JOINING
     output logic       [   FbDepth-1:0]             hold_o,         // line visible to the CAM
@@ -33,6 +35,8 @@ module tn_mshr_fb
     input  logic       [NumLdPorts-1:0]             join_i,
     input  logic       [NumLdPorts-1:0][ FbIdW-1:0] join_slot_i,
     input  logic       [NumLdPorts-1:0]             join_promote_i,
+    input  thread_t    [NumLdPorts-1:0]             join_thread_i,
+    input  logic       [NumLdPorts-1:0]             join_nonspec_i,
 
     // INSTALL
     input  logic                     upg_inst_valid_i,
@@ -99,6 +103,8 @@ module tn_mshr_fb
     logic [CountW-1:0] count;
     logic              installed;
     logic              keep_sharer;
+    thread_t           thread;
+    logic              sib_evict;
     logic              vic_valid;
     line_addr_t        vic_line;
     logic [NtcIdW-1:0] vic_id;
@@ -109,6 +115,8 @@ module tn_mshr_fb
   logic       [     BeatW-1:0] data_q          [FbDepth] [2];
 
   logic       [   FbDepth-1:0] promote;
+  thread_t    [   FbDepth-1:0] promote_thread;
+  logic       [   FbDepth-1:0] join_sib_evict;
   logic       [   FbDepth-1:0] inst_done_hit;
   logic       [   FbDepth-1:0] inst_req_vec;
   logic       [   FbDepth-1:0] ready_req_vec;
@@ -170,11 +178,20 @@ module tn_mshr_fb
     end
   end
 
+  // A promoting load gives the fill its thread, the lower port first
   always_comb begin
-    promote = '0;
-    for (int p = 0; p < NumLdPorts; p++) begin
+    promote        = '0;
+    join_sib_evict = '0;
+    for (int s = 0; s < FbDepth; s++) begin
+      promote_thread[s] = slot_q[s].thread;
+    end
+    for (int p = NumLdPorts - 1; p >= 0; p--) begin
       if (join_i[p] && join_promote_i[p]) begin
-        promote[join_slot_i[p]] = 1'b1;
+        promote[join_slot_i[p]]        = 1'b1;
+        promote_thread[join_slot_i[p]] = join_thread_i[p];
+      end
+      if (join_i[p] && join_nonspec_i[p]) begin
+        join_sib_evict[join_slot_i[p]] = 1'b1;
       end
     end
   end
@@ -211,23 +228,27 @@ module tn_mshr_fb
         inst_q       <= upg_inst_i;
         inst_q.valid <= 1'b1;
       end else if (inst_slot_req) begin
-        inst_q.valid    <= 1'b1;
-        inst_q.kind     <= INST_FILL;
-        inst_q.slot     <= inst_slot;
-        inst_q.mshr     <= '0;
-        inst_q.line     <= slot_q[inst_slot].line;
-        inst_q.state    <= slot_q[inst_slot].mesi;
-        inst_q.poison   <= slot_q[inst_slot].poison;
-        inst_q.prefetch <= slot_q[inst_slot].prefetch && !promote[inst_slot];
+        inst_q.valid     <= 1'b1;
+        inst_q.kind      <= INST_FILL;
+        inst_q.slot      <= inst_slot;
+        inst_q.mshr      <= '0;
+        inst_q.line      <= slot_q[inst_slot].line;
+        inst_q.state     <= slot_q[inst_slot].mesi;
+        inst_q.poison    <= slot_q[inst_slot].poison;
+        inst_q.prefetch  <= slot_q[inst_slot].prefetch && !promote[inst_slot];
+        inst_q.thread    <= promote_thread[inst_slot];
+        inst_q.sib_evict <= slot_q[inst_slot].sib_evict || join_sib_evict[inst_slot];
       end else if (inst_conv_req) begin
-        inst_q.valid    <= 1'b1;
-        inst_q.kind     <= INST_FILL;
-        inst_q.slot     <= conv_slot_i;
-        inst_q.mshr     <= '0;
-        inst_q.line     <= conv_line_i;
-        inst_q.state    <= conv_mesi_i;
-        inst_q.poison   <= conv_poison_i;
-        inst_q.prefetch <= conv_prefetch_i;
+        inst_q.valid     <= 1'b1;
+        inst_q.kind      <= INST_FILL;
+        inst_q.slot      <= conv_slot_i;
+        inst_q.mshr      <= '0;
+        inst_q.line      <= conv_line_i;
+        inst_q.state     <= conv_mesi_i;
+        inst_q.poison    <= conv_poison_i;
+        inst_q.prefetch  <= conv_prefetch_i;
+        inst_q.thread    <= conv_thread_i;
+        inst_q.sib_evict <= conv_sib_evict_i;
       end
     end
   end
@@ -251,10 +272,13 @@ module tn_mshr_fb
   );
 
   // An install that ends while no announcement is queued is announced in its own cycle and
-  // skips SL_READY. The tag write is in that cycle too, so the replays read the new line.
+  // skips SL_READY. The tag write is in that cycle too, so the replays read the new line. A
+  // fill declined for the other thread's W ways is never announced, because the load-store
+  // unit answers its loads at the decline.
   assign ready_load   = (ready_gnt != '0);
   assign ready_slot   = slot_index(ready_gnt);
-  assign ready_direct = inst_done_i.valid && inst_done_i.kind == INST_FILL && !ready_q.valid;
+  assign ready_direct = inst_done_i.valid && inst_done_i.kind == INST_FILL
+                     && !inst_done_i.sib_declined && !ready_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,6 +369,8 @@ module tn_mshr_fb
         slot_d[s].count       = conv_count_i;
         slot_d[s].installed   = 1'b0;
         slot_d[s].keep_sharer = 1'b0;
+        slot_d[s].thread      = conv_thread_i;
+        slot_d[s].sib_evict   = conv_sib_evict_i;
         slot_d[s].vic_valid   = 1'b0;
       end
 
@@ -356,6 +382,10 @@ module tn_mshr_fb
       end
       if (promote[s]) begin
         slot_d[s].prefetch = 1'b0;
+        slot_d[s].thread   = promote_thread[s];
+      end
+      if (join_sib_evict[s]) begin
+        slot_d[s].sib_evict = 1'b1;
       end
 
       // install
@@ -372,6 +402,9 @@ module tn_mshr_fb
         slot_d[s].phase       = ready_direct ? SL_REPLAY : SL_READY;
         slot_d[s].installed   = inst_done_i.installed;
         slot_d[s].keep_sharer = inst_done_i.keep_sharer;
+        if (inst_done_i.sib_declined) begin
+          slot_d[s].phase = SL_ACK;
+        end
       end
 
       // replay and acknowledgement
@@ -459,6 +492,12 @@ module tn_mshr_fb
     `TN_ASSERT(CountBounded, slot_q[s].count <= CountW'(MergeMax))
   end
   `TN_ASSERT(OwedBounded, owed_q <= OwedW'(FbDepth))
+  `TN_ASSERT(DeclinedNotInstalled, inst_done_i.valid && inst_done_i.sib_declined
+                                   |-> inst_done_i.kind == INST_FILL && !inst_done_i.installed)
+  `TN_ASSERT(DeclinedToAck, inst_done_i.valid && inst_done_i.sib_declined
+                            |=> slot_q[$past(inst_done_i.slot)].phase inside {SL_ACK, SL_ACK_OUT})
+  `TN_ASSERT(PrefetchFillStaysOwn, inst_req_o.valid && inst_req_o.kind == INST_FILL
+                                   && inst_req_o.prefetch |-> !inst_req_o.sib_evict)
   `TN_ASSERT(InstHeldUntilReady, inst_req_o.valid && !inst_ready_i |=> inst_req_o.valid && $stable
                                  (inst_req_o))
   `TN_ASSERT(SrspHeldUntilReady, srsp_valid_o && !srsp_ready_i |=> srsp_valid_o && $stable(srsp_o))
@@ -472,5 +511,8 @@ module tn_mshr_fb
   `TN_COVER(ReadyWithoutWait, ready_direct)
   `TN_COVER(AckWithoutWait, srsp_from_slot && ack_gnt == '0)
   `TN_COVER(ReadyQueued, inst_done_i.valid && inst_done_i.kind == INST_FILL && ready_q.valid)
+  `TN_COVER(FillDeclined, inst_done_i.valid && inst_done_i.sib_declined)
+  `TN_COVER(PromotedToThread1, promote[0] && promote_thread[0] == 1'b1)
+  `TN_COVER(NonspecJoin, join_sib_evict != '0)
 
 endmodule
