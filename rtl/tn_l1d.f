@@ -35,6 +35,7 @@ rtl/mshr/tn_mshr.sv
 rtl/pf/tn_pf_queue.sv
 rtl/pf/tn_pf_stride.sv
 rtl/pf/tn_pf.sv
+rtl/txn/tn_txn_thread.sv
 rtl/txn/tn_txn.sv
 rtl/conflict/tn_conflict_sig.sv
 rtl/conflict/tn_conflict.sv

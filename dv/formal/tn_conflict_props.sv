@@ -4,23 +4,28 @@
 module tn_conflict_props
   import tn_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input txn_state_t   txn_i,
-    input s_snp_check_t snp_check_i,
-    input snp_verdict_t snp_verdict_o,
-    input abort_req_t   snp_abort_o
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input txn_state_t   [NumThreads-1:0] txn_i,
+    input s_snp_check_t                  snp_check_i,
+    input snp_verdict_t                  snp_verdict_o,
+    input abort_req_t   [NumThreads-1:0] snp_abort_o
 );
 
-  // A present line with R and W clear is only prefetched or read by unretired loads
-  logic spec_only;
-  logic raises;
+  // A present line with R0, R1 and W clear is only prefetched or read by unretired loads
+  logic         spec_only;
+  thread_mask_t raises;
 
-  assign spec_only = snp_check_i.present && !snp_check_i.state.r && !snp_check_i.state.w;
-  assign raises    = snp_abort_o.valid || snp_verdict_o.aborts;
+  assign spec_only = snp_check_i.present && snp_check_i.state.r == '0 && !snp_check_i.state.w;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      raises[thread] = snp_abort_o[thread].valid || snp_verdict_o.aborts[thread];
+    end
+  end
 
   // SIMULATION
-  `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && raises)
+  `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && raises != '0)
 
   // PROOF
 `ifdef FORMAL
@@ -33,15 +38,26 @@ module tn_conflict_props
   end
 
   always @(*) begin
-    if (rst_ni) spec_only_no_abort : assert (!(spec_only && raises));
+    if (rst_ni) begin
+      spec_only_no_abort_t0 : assert (!(spec_only && raises[0]));
+      spec_only_no_abort_t1 : assert (!(spec_only && raises[1]));
+    end
   end
 
   always @(*) begin
     if (rst_ni) begin
-      prefetch_checked : cover (spec_only && snp_check_i.valid && txn_i.active && snp_check_i.state.p
-                                && snp_check_i.op == SNP_INVALID && !snp_check_i.evict);
+      prefetch_checked : cover (spec_only && snp_check_i.valid && txn_i[0].active
+                                && snp_check_i.state.p && snp_check_i.op == SNP_INVALID
+                                && !snp_check_i.evict);
+      prefetch_checked_both : cover (spec_only && snp_check_i.valid && txn_i[0].active
+                                     && txn_i[1].active && snp_check_i.state.p
+                                     && snp_check_i.op == SNP_INVALID && !snp_check_i.evict);
       write_set_aborts : cover (snp_check_i.valid && snp_check_i.present && snp_check_i.state.w
-                                && snp_abort_o.valid);
+                                && snp_abort_o[snp_check_i.state.owner].valid);
+      write_set_aborts_t1 : cover (snp_check_i.valid && snp_check_i.present && snp_check_i.state.w
+                                   && snp_check_i.state.owner == 1'b1 && snp_abort_o[1].valid
+                                   && !snp_abort_o[0].valid && txn_i[0].active);
+      both_abort : cover (snp_abort_o[0].valid && snp_abort_o[1].valid);
     end
   end
 `endif

@@ -1,4 +1,4 @@
-// Commit, abort and suspended flag properties, bound into every tn_txn.
+// Commit, abort and suspended flag properties, bound into the state of every thread.
 `include "tn_assert.svh"
 
 module tn_txn_props
@@ -25,7 +25,9 @@ module tn_txn_props
     input logic                      rsp_valid_o,
     input txn_rsp_t                  rsp_o,
     input err_rep_t                  err_o,
-    input ev_vec_t                   ev_o
+    input ev_vec_t                   ev_o,
+    input logic                      epoch_q,
+    input ev_cnt_t                   sib_ev_o
 );
 
   // Outermost TEND waiting with the stores drained, so a commit is due unless an abort comes
@@ -129,6 +131,56 @@ module tn_txn_props
     end
   end
 
+  // EPOCH AND STALE REQUESTS
+  // The epoch changes exactly with a BEGIN response at depth 1. A request of an older epoch,
+  // or of the other thread's load against no transaction, is dropped and counted.
+  abort_req_t [2:0] unit_req;
+  logic             outer_begin_rsp;
+  logic             epoch_seen_q;
+  logic [2:0]       unit_old;
+  logic [2:0]       unit_sib;
+  logic             sib_old;
+  logic             sib_dropped;
+  logic             only_stale;
+  logic [2:0]       stale_count;
+  logic [2:0]       stale_count_q;
+  logic             sib_taken_q;
+  logic             abort_now_q;
+
+  assign unit_req        = {tag_abort_i, cap_abort_i, snp_abort_i};
+  assign outer_begin_rsp = rsp_valid_o && rsp_o.kind == TRSP_BEGIN && rsp_o.depth == DepthW'(1);
+  assign sib_old         = lsu_ev_i.sib_epoch != epoch_q;
+  assign sib_dropped     = lsu_ev_i.sib_conflict && (sib_old || !active_q);
+
+  always_comb begin
+    stale_count = 3'(sib_dropped);
+    only_stale  = !cmd_fire && (!lsu_ev_i.sib_conflict || sib_old)
+               && lsu_ev_i == lsu_txn_ev_t'{sib_conflict: lsu_ev_i.sib_conflict,
+                                             sib_epoch: lsu_ev_i.sib_epoch, default: 1'b0};
+    for (int src = 0; src < 3; src++) begin
+      unit_old[src] = unit_req[src].valid && unit_req[src].late && unit_req[src].epoch != epoch_q;
+      unit_sib[src] = unit_req[src].valid && unit_req[src].sibling && !unit_old[src];
+      stale_count   = stale_count + 3'(unit_old[src]);
+      if (unit_req[src].valid && !unit_old[src]) begin
+        only_stale = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_seen_q  <= 1'b0;
+      stale_count_q <= '0;
+      sib_taken_q   <= 1'b0;
+      abort_now_q   <= 1'b0;
+    end else begin
+      epoch_seen_q  <= epoch_q;
+      stale_count_q <= stale_count;
+      sib_taken_q   <= active_q && ((lsu_ev_i.sib_conflict && !sib_old) || unit_sib != '0);
+      abort_now_q   <= abort_now;
+    end
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(PulsesExclusive, commit_q && abort_q)
   `TN_ASSERT_NEVER(PulseTwice, (commit_q || abort_q) && pulse_q)
@@ -146,6 +198,15 @@ module tn_txn_props
     if (init_q) assume (!rst_ni);
   end
 
+  // Every unit names a cause with its request
+  always @(*) begin
+    for (int src = 0; src < 3; src++) begin
+      assume (!unit_req[src].valid || unit_req[src].cause inside {CAUSE_CONFLICT, CAUSE_CAPACITY,
+              CAUSE_SIGNATURE, CAUSE_UNCACHEABLE, CAUSE_NEST, CAUSE_ILLEGAL, CAUSE_UNCORR,
+              CAUSE_POISON, CAUSE_EXPLICIT});
+    end
+  end
+
   always @(*) begin
     if (rst_ni) begin
       pulses_exclusive : assert (!(commit_q && abort_q));
@@ -153,6 +214,13 @@ module tn_txn_props
       abort_wins : assert (!(both_due_q && !(abort_q && !commit_q)));
 
       command_answered : assert (!answer_due_q || rsp_valid_o);
+
+      // Epoch and stale requests
+      epoch_with_begin : assert ((epoch_q != epoch_seen_q) == outer_begin_rsp);
+      stale_never_aborts : assert (!(only_stale && abort_now));
+      stale_counted : assert (ev_o[EV_STALE_CONFLICT] == EvCntW'(stale_count_q));
+      sibling_counted : assert (sib_ev_o == EvCntW'(sib_taken_q));
+      sibling_aborts : assert (!sib_taken_q || abort_q);
 
       // Suspended flag
       flag_follows_table : assert (suspended_q == flag_q);
@@ -191,6 +259,16 @@ module tn_txn_props
     if (rst_ni) both_due_reached : cover (both_due_q);
   end
 
+  // Requests of the other thread: a stale one beside a live transaction, and a current one
+  // against a due commit
+  always @(*) begin
+    if (rst_ni) begin
+      stale_epoch_while_active : cover (active_q && lsu_ev_i.sib_conflict && sib_old && only_stale);
+      sibling_beats_commit : cover (commit_due && lsu_ev_i.sib_conflict && !sib_old);
+      second_epoch : cover (epoch_q && !active_q && epoch_seen_q);
+    end
+  end
+
   // Every row of the legality table, and a mode command beside each abort source class and
   // the acknowledgement, must be reachable too
   always @(*) begin
@@ -221,4 +299,4 @@ module tn_txn_props
 
 endmodule
 
-bind tn_txn tn_txn_props u_props (.*);
+bind tn_txn_thread tn_txn_props u_props (.*);

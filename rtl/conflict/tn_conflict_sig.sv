@@ -1,4 +1,4 @@
-// Read-set overflow signature: four H3-hashed banks of flops.
+// Read-set overflow signatures, one per thread: four H3-hashed banks of flops each.
 `include "tn_assert.svh"
 
 module tn_conflict_sig
@@ -12,17 +12,17 @@ module tn_conflict_sig
     /* verilator lint_on SYNCASYNCNET */
 
     // S PIPE
-    input  sig_req_t s_req_i,  // S0
-    output logic     s_hit_o,  // S1
+    input  sig_req_t     s_req_i,  // S0
+    output thread_mask_t s_hit_o,  // S1
 
     // M PIPE
-    input  sig_req_t m_req_i,  // M0
-    output logic     m_hit_o,  // M1
+    input  sig_req_t     m_req_i,  // M0
+    output thread_mask_t m_hit_o,  // M1
 
     // UPDATE
-    input logic       insert_i,
-    input line_addr_t insert_line_i,
-    input logic       clear_i
+    input thread_mask_t insert_i,
+    input line_addr_t   insert_line_i,
+    input thread_mask_t clear_i
 );
 
   localparam int unsigned BankBits = SigBits / SigBanks;
@@ -46,6 +46,7 @@ module tn_conflict_sig
   endfunction
 
   // FIRST STAGE: REGISTERED HASHES
+  // Both signatures use the same matrices, so one hash of each line serves both.
   sig_idx_t s_idx_q;
   sig_idx_t m_idx_q;
 
@@ -64,19 +65,23 @@ module tn_conflict_sig
   end
 
   // BANKS
-  logic     [SigBanks-1:0][BankBits-1:0] bits_q;
-  sig_idx_t                              insert_idx;
+  logic     [NumThreads-1:0][SigBanks-1:0][BankBits-1:0] bits_q;
+  sig_idx_t                                              insert_idx;
 
   assign insert_idx = sig_hash(insert_line_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bits_q <= '0;
-    end else if (clear_i) begin
-      bits_q <= '0;
-    end else if (insert_i) begin
-      for (int unsigned bank = 0; bank < SigBanks; bank++) begin
-        bits_q[bank][insert_idx[bank]] <= 1'b1;
+    end else begin
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        if (clear_i[thread]) begin
+          bits_q[thread] <= '0;
+        end else if (insert_i[thread]) begin
+          for (int unsigned bank = 0; bank < SigBanks; bank++) begin
+            bits_q[thread][bank][insert_idx[bank]] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -84,20 +89,21 @@ module tn_conflict_sig
   // SECOND STAGE: BIT LOOKUP
   // An insert in the lookup cycle is forwarded bank by bank, so a line evicted
   // in that cycle already hits.
-  logic [SigBanks-1:0] s_bank_hit;
-  logic [SigBanks-1:0] m_bank_hit;
+  logic [NumThreads-1:0][SigBanks-1:0] s_bank_hit;
+  logic [NumThreads-1:0][SigBanks-1:0] m_bank_hit;
 
   always_comb begin
-    for (int unsigned bank = 0; bank < SigBanks; bank++) begin
-      s_bank_hit[bank] = bits_q[bank][s_idx_q[bank]]
-                       | (insert_i & (insert_idx[bank] == s_idx_q[bank]));
-      m_bank_hit[bank] = bits_q[bank][m_idx_q[bank]]
-                       | (insert_i & (insert_idx[bank] == m_idx_q[bank]));
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      for (int unsigned bank = 0; bank < SigBanks; bank++) begin
+        s_bank_hit[thread][bank] = bits_q[thread][bank][s_idx_q[bank]]
+                                 | (insert_i[thread] & (insert_idx[bank] == s_idx_q[bank]));
+        m_bank_hit[thread][bank] = bits_q[thread][bank][m_idx_q[bank]]
+                                 | (insert_i[thread] & (insert_idx[bank] == m_idx_q[bank]));
+      end
+      s_hit_o[thread] = &s_bank_hit[thread];
+      m_hit_o[thread] = &m_bank_hit[thread];
     end
   end
-
-  assign s_hit_o = &s_bank_hit;
-  assign m_hit_o = &m_bank_hit;
 
   // ASSERTIONS
   `TN_ASSERT_KNOWN(SReqValidKnown, s_req_i.valid)
@@ -105,12 +111,19 @@ module tn_conflict_sig
   `TN_ASSERT_KNOWN(UpdateKnown, {insert_i, clear_i})
   `TN_ASSERT(SReqLineKnown, s_req_i.valid |-> !$isunknown(s_req_i.line))
   `TN_ASSERT(MReqLineKnown, m_req_i.valid |-> !$isunknown(m_req_i.line))
-  `TN_ASSERT(InsertLineKnown, insert_i |-> !$isunknown(insert_line_i))
-  `TN_ASSERT(ClearEmpties, clear_i |=> bits_q == '0)
-  for (genvar bank = 0; bank < SigBanks; bank++) begin : gen_bank_checks
-    `TN_ASSERT(InsertSetsBit, insert_i && !clear_i |=> bits_q[bank][$past(insert_idx[bank])])
+  `TN_ASSERT(InsertLineKnown, insert_i != '0 |-> !$isunknown(insert_line_i))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_checks
+    `TN_ASSERT(ClearEmpties, clear_i[thread] |=> bits_q[thread] == '0)
+    `TN_ASSERT(OtherKept, clear_i[thread] && !clear_i[1-thread] && !insert_i[1-thread]
+                          |=> bits_q[1-thread] == $past(bits_q[1-thread]))
+    for (genvar bank = 0; bank < SigBanks; bank++) begin : gen_bank_checks
+      `TN_ASSERT(InsertSetsBit, insert_i[thread] && !clear_i[thread]
+                                |=> bits_q[thread][bank][$past(insert_idx[bank])])
+    end
   end
 
-  `TN_COVER(CoverInsertBypassS, insert_i && (insert_idx == s_idx_q))
+  `TN_COVER(CoverInsertBypassS, insert_i != '0 && (insert_idx == s_idx_q))
+  `TN_COVER(CoverInsertBoth, insert_i == '1)
+  `TN_COVER(CoverClearBesideInsert, clear_i[0] && insert_i[1])
 
 endmodule

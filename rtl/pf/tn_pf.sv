@@ -1,4 +1,4 @@
-// Next-line and stride prefetcher with a transactional throttle.
+// Next-line and stride prefetcher with a transactional throttle per thread.
 module tn_pf
   import tn_pkg::*;
 (
@@ -9,8 +9,8 @@ module tn_pf
     output probe_req_t                  probe_o,
     input  logic                        probe_ready_i,
 
-    input txn_state_t             txn_i,
-    input logic       [HistW-1:0] abort_hist_i,
+    input txn_state_t [NumThreads-1:0]            txn_i,
+    input logic       [NumThreads-1:0][HistW-1:0] abort_hist_i,
 
     input  cfg_t    cfg_i,
     output ev_vec_t ev_o
@@ -21,7 +21,7 @@ module tn_pf
   localparam int unsigned MaxDegree = 4;
   localparam int unsigned MaxDistance = (1 << PfDistW) - 1;
   localparam int unsigned NumCand = NumLdPorts * (MaxDegree + 1);  // next line and stride per port
-  localparam int unsigned CandW = LineW + 1;
+  localparam int unsigned CandW = LineW + 1 + ThreadW;
 
   typedef logic [2:0] degree_t;
   typedef logic [PfDistW-1:0] distance_t;
@@ -29,12 +29,15 @@ module tn_pf
   typedef struct packed {
     line_addr_t line;
     logic       txn;
+    thread_t    thread;  // of the training load
   } cand_t;
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{txn_i.aborting, txn_i.commit_q, txn_i.abort_q, txn_i.depth,
-                           cfg_i.scrub_en, cfg_i.inj_data, cfg_i.inj_tag};
+  assign unused_inputs = ^{txn_i[0].aborting, txn_i[0].commit_q, txn_i[0].abort_q,
+                           txn_i[0].epoch, txn_i[0].depth, txn_i[1].aborting, txn_i[1].commit_q,
+                           txn_i[1].abort_q, txn_i[1].epoch, txn_i[1].depth, cfg_i.scrub_en,
+                           cfg_i.inj_data, cfg_i.inj_tag};
 
   // P1 TRAINING REGISTERS
   pf_train_t [NumLdPorts-1:0] train_q;
@@ -54,51 +57,53 @@ module tn_pf
 
   // THROTTLE
   // Registered with the enables, because the abort history arrives late from the transaction
-  // unit. The throttle therefore acts one cycle after the transaction state changes.
-  logic      in_txn;
-  logic      throttled;
-  logic      stop_d;
-  logic      stop_q;
-  degree_t   degree_d;
-  degree_t   degree_q;
-  distance_t distance_d;
-  distance_t distance_q;
-  logic      nextline_q;
-  logic      stride_q;
-
-  // A suspended core is still inside its transaction
-  assign in_txn    = txn_i.active || txn_i.suspended;
-  assign throttled = in_txn && abort_hist_i > cfg_i.pf_thr_low;
-  assign stop_d    = in_txn && abort_hist_i > cfg_i.pf_thr_high;
+  // unit. The throttle therefore acts one cycle after the transaction state changes. Each
+  // thread is throttled by its own mode and history, and a candidate by its training thread.
+  logic      [NumThreads-1:0] in_txn;
+  logic      [NumThreads-1:0] throttled;
+  logic      [NumThreads-1:0] stop_d;
+  logic      [NumThreads-1:0] stop_q;
+  degree_t   [NumThreads-1:0] degree_d;
+  degree_t   [NumThreads-1:0] degree_q;
+  distance_t [NumThreads-1:0] distance_d;
+  distance_t [NumThreads-1:0] distance_q;
+  logic                       nextline_q;
+  logic                       stride_q;
 
   always_comb begin
-    if (throttled) begin
-      degree_d = degree_t'(1);
-    end else if (cfg_i.pf_degree == '0) begin
-      degree_d = degree_t'(1);
-    end else if (cfg_i.pf_degree > degree_t'(MaxDegree)) begin
-      degree_d = degree_t'(MaxDegree);
-    end else begin
-      degree_d = cfg_i.pf_degree;
-    end
-  end
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      // A suspended core is still inside its transaction
+      in_txn[thread]    = txn_i[thread].active || txn_i[thread].suspended;
+      throttled[thread] = in_txn[thread] && abort_hist_i[thread] > cfg_i.pf_thr_low;
+      stop_d[thread]    = in_txn[thread] && abort_hist_i[thread] > cfg_i.pf_thr_high;
 
-  // A throttled stream proposes only the next stride, and the distance is never below the degree
-  always_comb begin
-    if (throttled) begin
-      distance_d = distance_t'(1);
-    end else if (cfg_i.pf_distance < distance_t'(degree_d)) begin
-      distance_d = distance_t'(degree_d);
-    end else begin
-      distance_d = cfg_i.pf_distance;
+      if (throttled[thread]) begin
+        degree_d[thread] = degree_t'(1);
+      end else if (cfg_i.pf_degree == '0) begin
+        degree_d[thread] = degree_t'(1);
+      end else if (cfg_i.pf_degree > degree_t'(MaxDegree)) begin
+        degree_d[thread] = degree_t'(MaxDegree);
+      end else begin
+        degree_d[thread] = cfg_i.pf_degree;
+      end
+
+      // A throttled stream proposes only the next stride, and the distance is never below the
+      // degree
+      if (throttled[thread]) begin
+        distance_d[thread] = distance_t'(1);
+      end else if (cfg_i.pf_distance < distance_t'(degree_d[thread])) begin
+        distance_d[thread] = distance_t'(degree_d[thread]);
+      end else begin
+        distance_d[thread] = cfg_i.pf_distance;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stop_q     <= 1'b0;
-      degree_q   <= degree_t'(1);
-      distance_q <= distance_t'(1);
+      stop_q     <= '0;
+      degree_q   <= {NumThreads{degree_t'(1)}};
+      distance_q <= {NumThreads{distance_t'(1)}};
       nextline_q <= 1'b0;
       stride_q   <= 1'b0;
     end else begin
@@ -116,14 +121,17 @@ module tn_pf
   line_addr_t [NumLdPorts-1:0]                stride_near_line;
   line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] stride_line;
   logic       [NumLdPorts-1:0]                stride_txn;
+  thread_t    [NumLdPorts-1:0]                stride_thread;
   logic       [NumLdPorts-1:0][      PcW-1:0] train_pc;
+  thread_t    [NumLdPorts-1:0]                train_thread;
   line_addr_t [NumLdPorts-1:0]                train_line;
   logic       [NumLdPorts-1:0]                train_txn;
 
   for (genvar port = 0; port < NumLdPorts; port++) begin : gen_train_fields
-    assign train_pc[port]   = train_q[port].pc;
-    assign train_line[port] = train_q[port].line;
-    assign train_txn[port]  = train_q[port].txn;
+    assign train_pc[port]     = train_q[port].pc;
+    assign train_thread[port] = train_q[port].thread;
+    assign train_line[port]   = train_q[port].line;
+    assign train_txn[port]    = train_q[port].txn;
   end
 
   tn_pf_stride #(
@@ -134,6 +142,7 @@ module tn_pf
       .rst_ni          (rst_ni),
       .train_valid_i   (train_valid),
       .train_pc_i      (train_pc),
+      .train_thread_i  (train_thread),
       .train_line_i    (train_line),
       .train_txn_i     (train_txn),
       .degree_i        (degree_q),
@@ -141,6 +150,7 @@ module tn_pf
       .cand_valid_o    (stride_valid),
       .cand_line_o     (stride_line),
       .cand_txn_o      (stride_txn),
+      .cand_thread_o   (stride_thread),
       .cand_near_o     (stride_near),
       .cand_near_line_o(stride_near_line)
   );
@@ -165,7 +175,8 @@ module tn_pf
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < NumLdPorts; port++) begin
       next_cand_q[0][port].line <= train_q[port].line + 1'b1;
-      next_cand_q[0][port].txn  <= train_q[port].txn;
+      next_cand_q[0][port].txn    <= train_q[port].txn;
+      next_cand_q[0][port].thread <= train_q[port].thread;
     end
     next_cand_q[1] <= next_cand_q[0];
   end
@@ -193,38 +204,104 @@ module tn_pf
 
       for (int unsigned ahead = 1; ahead <= MaxDegree; ahead++) begin
         cand_valid[first+ahead] = stride_q && stride_valid[port][ahead-1];
-        cand[first+ahead] = '{line: stride_line[port][ahead-1], txn: stride_txn[port]};
+        cand[first+ahead] = '{
+            line: stride_line[port][ahead-1],
+            txn: stride_txn[port],
+            thread: stride_thread[port]
+        };
       end
     end
-    if (stop_q) begin
-      cand_valid = '0;
+    for (int unsigned index = 0; index < NumCand; index++) begin
+      if (stop_q[cand[index].thread]) begin
+        cand_valid[index] = 1'b0;
+      end
     end
   end
 
-  // QUEUE
-  logic  probe_valid;
-  cand_t probe_cand;
+  // QUEUES
+  // One queue per thread, so a stopped thread flushes only its own candidates.
+  logic  [NumThreads-1:0][NumCand-1:0] push_valid;
+  logic  [NumThreads-1:0]              queue_valid;
+  logic  [NumThreads-1:0]              queue_ready;
+  cand_t [NumThreads-1:0]              queue_cand;
 
-  tn_pf_queue #(
-      .Width(CandW),
-      .Depth(PfQDepth),
-      .NumIn(NumCand)
-  ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cand_valid),
-      .push_data_i (cand),
-      .flush_i     (stop_q),
-      .pop_valid_o (probe_valid),
-      .pop_ready_i (probe_ready_i),
-      .pop_data_o  (probe_cand)
-  );
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_queue
+    for (genvar index = 0; index < NumCand; index++) begin : gen_push
+      assign push_valid[thread][index] = cand_valid[index]
+                                      && cand[index].thread == thread_t'(thread);
+    end
+
+    tn_pf_queue #(
+        .Width(CandW),
+        .Depth(PfQDepth),
+        .NumIn(NumCand)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_valid[thread]),
+        .push_data_i (cand),
+        .flush_i     (stop_q[thread]),
+        .pop_valid_o (queue_valid[thread]),
+        .pop_ready_i (queue_ready[thread]),
+        .pop_data_o  (queue_cand[thread])
+    );
+  end
+
+  // PROBE PICK
+  // A queue offers its head unless its thread has been stopped for more than a cycle, in which
+  // case only a head that was offered and not yet taken stays out, as with one thread. The
+  // pick holds while the probe waits and alternates when both queues offer.
+  logic    [NumThreads-1:0] stop_seen_q;
+  logic    [NumThreads-1:0] offer;
+  logic                     held_q;
+  thread_t                  pick_q;
+  thread_t                  turn_q;
+  thread_t                  pick;
+  logic                     probe_valid;
+  cand_t                    probe_cand;
 
   always_comb begin
-    probe_o       = '0;
-    probe_o.valid = probe_valid;
-    probe_o.line  = probe_cand.line;
-    probe_o.txn   = probe_cand.txn;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      offer[thread] = queue_valid[thread]
+                   && (!stop_q[thread] || !stop_seen_q[thread]
+                       || (held_q && pick_q == thread_t'(thread)));
+    end
+    if (held_q) begin
+      pick = pick_q;
+    end else if (offer == '1) begin
+      pick = turn_q;
+    end else begin
+      pick = thread_t'(offer[1]);
+    end
+    probe_valid = offer[pick];
+    probe_cand  = queue_cand[pick];
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      queue_ready[thread] = probe_ready_i && pick == thread_t'(thread);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_seen_q <= '0;
+      held_q      <= 1'b0;
+      pick_q      <= '0;
+      turn_q      <= '0;
+    end else begin
+      stop_seen_q <= stop_q;
+      held_q      <= probe_valid && !probe_ready_i;
+      pick_q      <= pick;
+      if (probe_valid && probe_ready_i) begin
+        turn_q <= ~pick;
+      end
+    end
+  end
+
+  always_comb begin
+    probe_o        = '0;
+    probe_o.valid  = probe_valid;
+    probe_o.line   = probe_cand.line;
+    probe_o.txn    = probe_cand.txn;
+    probe_o.thread = probe_cand.thread;
   end
 
   // EVENTS
@@ -238,10 +315,19 @@ module tn_pf
   `TN_ASSERT(ProbeHeld, probe_o.valid && !probe_ready_i |=> probe_o.valid && $stable(probe_o.line))
   `TN_ASSERT_KNOWN(TrainValidKnown, train_valid)
   `TN_ASSERT_KNOWN(ProbeValidKnown, probe_o.valid)
-  `TN_ASSERT(DegreeInRange, degree_q >= degree_t'(1) && degree_q <= degree_t'(MaxDegree))
-  `TN_ASSERT(DistanceInRange, distance_q >= distance_t'(degree_q) && distance_q != '0)
-  `TN_ASSERT_NEVER(ProbeRiseWhileStopped, $past(stop_q) && probe_o.valid && !$past(probe_o.valid))
-  `TN_COVER(ThrottledToOne, in_txn && abort_hist_i > cfg_i.pf_thr_low && !stop_d)
-  `TN_COVER(Stopped, stop_q && probe_o.valid)
+  `TN_ASSERT(ProbeThreadOfQueue, probe_o.valid |-> probe_o.thread == pick)
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_thread_assert
+    `TN_ASSERT(DegreeInRange, degree_q[thread] >= degree_t'(1)
+                              && degree_q[thread] <= degree_t'(MaxDegree))
+    `TN_ASSERT(DistanceInRange, distance_q[thread] >= distance_t'(degree_q[thread])
+                                && distance_q[thread] != '0)
+    `TN_ASSERT_NEVER(ProbeRiseWhileStopped,
+                     $past(stop_q[thread]) && probe_o.valid && probe_o.thread == thread_t'(thread)
+                     && !$past(probe_o.valid && probe_o.thread == thread_t'(thread)))
+    `TN_COVER(ThrottledToOne, throttled[thread] && !stop_d[thread])
+    `TN_COVER(Stopped, stop_q[thread] && probe_o.valid)
+  end
+  `TN_COVER(BothQueuesOffer, offer == '1)
+  `TN_COVER(StoppedBesideOther, stop_q == 2'b01 && probe_o.valid && probe_o.thread == 1'b1)
 
 endmodule

@@ -1,4 +1,4 @@
-// Stride table of the prefetcher, trained by both load ports every cycle.
+// Stride table of the prefetcher, one entry per PC and thread, trained by both load ports.
 module tn_pf_stride
   import tn_pkg::*;
 #(
@@ -13,17 +13,19 @@ module tn_pf_stride
     // TRAINING (P1)
     input logic       [NumLdPorts-1:0]          train_valid_i,
     input logic       [NumLdPorts-1:0][PcW-1:0] train_pc_i,
+    input thread_t    [NumLdPorts-1:0]          train_thread_i,
     input line_addr_t [NumLdPorts-1:0]          train_line_i,
     input logic       [NumLdPorts-1:0]          train_txn_i,
 
-    // CONFIGURATION
-    input logic [DegreeW-1:0] degree_i,    // new lines per training
-    input logic [ AheadW-1:0] distance_i,  // strides kept proposed at full confidence
+    // CONFIGURATION, PER THREAD
+    input logic [NumThreads-1:0][DegreeW-1:0] degree_i,    // new lines per training
+    input logic [NumThreads-1:0][ AheadW-1:0] distance_i,  // strides ahead at full confidence
 
     // CANDIDATES (P3), ONE LANE PER PORT, AND THE NEXT STRIDE LINE IF THE ENTRY COVERS IT
     output logic       [NumLdPorts-1:0][MaxDegree-1:0] cand_valid_o,
     output line_addr_t [NumLdPorts-1:0][MaxDegree-1:0] cand_line_o,
     output logic       [NumLdPorts-1:0]                cand_txn_o,
+    output thread_t    [NumLdPorts-1:0]                cand_thread_o,
     output logic       [NumLdPorts-1:0]                cand_near_o,
     output line_addr_t [NumLdPorts-1:0]                cand_near_line_o
 );
@@ -43,7 +45,7 @@ module tn_pf_stride
   typedef logic [StrideW-1:0] stride_t;
   typedef logic [1:0] conf_t;
   typedef logic [1:0] strike_t;
-  typedef logic [PcW-1:0] pc_t;
+  typedef logic [ThreadW+PcW-1:0] key_t;  // thread and PC
   typedef logic [LineW-LowW-1:0] hi_t;
   typedef logic [AheadW-1:0] ahead_t;
   typedef logic [PageLineW-1:0] offset_t;
@@ -182,7 +184,7 @@ module tn_pf_stride
   ahead_t     [PfEntries-1:0] entry_ahead_q;
   offset_t    [PfEntries-1:0] entry_front_q;
   strike_t    [PfEntries-1:0] entry_strikes_q;
-  pc_t        [PfEntries-1:0] entry_pc_q;
+  key_t       [PfEntries-1:0] entry_key_q;
   line_addr_t [PfEntries-1:0] entry_line_q;
   stride_t    [PfEntries-1:0] entry_stride_q;
   idx_t                       alloc_ptr_q;  // rotating replacement
@@ -191,11 +193,12 @@ module tn_pf_stride
   logic       [ NumLanes-1:0] p2_valid_q;
   logic       [ NumLanes-1:0] p2_hit_q;
   entry_vec_t [ NumLanes-1:0] p2_vec_q;
-  pc_t        [ NumLanes-1:0] p2_pc_q;
+  key_t       [ NumLanes-1:0] p2_key_q;
   line_addr_t [ NumLanes-1:0] p2_line_q;
   hi_t        [ NumLanes-1:0] p2_hi_dec_q;
   hi_t        [ NumLanes-1:0] p2_hi_inc_q;
   logic       [ NumLanes-1:0] p2_txn_q;
+  thread_t    [ NumLanes-1:0] p2_thread_q;
   logic                       p2_paired_q;  // lane 0 also carries port 1
   line_addr_t                 p2_line_b_q;
   delta_t                     p2_delta_b_q;
@@ -240,27 +243,29 @@ module tn_pf_stride
 
   // P1 LOOKUP
   // The CAM sees the table before this cycle's P2 write, so entries being allocated are
-  // masked and a training of the same PC is sent to P2's target instead.
+  // masked and a training of the same PC and thread is sent to P2's target instead.
+  key_t       [NumLdPorts-1:0] train_key;
   entry_vec_t [NumLdPorts-1:0] p1_vec;
   logic                        p1_paired;
 
   always_comb begin
     for (int unsigned port = 0; port < NumLdPorts; port++) begin
       entry_vec_t cam;
+      train_key[port] = {train_thread_i[port], train_pc_i[port]};
       for (int unsigned entry = 0; entry < PfEntries; entry++) begin
         cam[entry] = entry_valid_q[entry] && !alloc_vec[entry]
-                  && entry_pc_q[entry] == train_pc_i[port];
+                  && entry_key_q[entry] == train_key[port];
       end
       p1_vec[port] = cam;
       for (int lane = NumLanes - 1; lane >= 0; lane--) begin
-        if (p2_valid_q[lane] && p2_pc_q[lane] == train_pc_i[port]) begin
+        if (p2_valid_q[lane] && p2_key_q[lane] == train_key[port]) begin
           p1_vec[port] = p2_wr_vec[lane];
         end
       end
     end
   end
 
-  assign p1_paired = train_valid_i[0] && train_valid_i[1] && train_pc_i[0] == train_pc_i[1];
+  assign p1_paired = train_valid_i[0] && train_valid_i[1] && train_key[0] == train_key[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +282,8 @@ module tn_pf_stride
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       p2_hit_q[lane] <= |p1_vec[lane];
       p2_vec_q[lane] <= p1_vec[lane];
-      p2_pc_q[lane] <= train_pc_i[lane];
+      p2_key_q[lane] <= train_key[lane];
+      p2_thread_q[lane] <= train_thread_i[lane];
       p2_line_q[lane] <= train_line_i[lane];
       p2_hi_dec_q[lane] <= train_line_i[lane][LineW-1:LowW] - 1'b1;
       p2_hi_inc_q[lane] <= train_line_i[lane][LineW-1:LowW] + 1'b1;
@@ -301,20 +307,26 @@ module tn_pf_stride
   line_addr_t [NumLanes-1:0]                p2_near_line;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
-    state_t                       entry_state;
-    state_t                       start;
-    delta_t                       delta_a;
-    delta_t                       delta_b;
-    step_t                        step_a;
-    step_t                        step_b;
-    logic                         propose;
-    logic   [LineW-PageLineW-1:0] page;
-    offset_t                      line_offset;
-    ahead_t                       limit;
-    logic                         from_front;
-    logic   [      MaxDegree-1:0] usable;
-    ahead_t                       count;
-    offset_t                      front;
+    logic    [        DegreeW-1:0] degree;
+    ahead_t                        distance;
+    state_t                        entry_state;
+    state_t                        start;
+    delta_t                        delta_a;
+    delta_t                        delta_b;
+    step_t                         step_a;
+    step_t                         step_b;
+    logic                          propose;
+    logic    [LineW-PageLineW-1:0] page;
+    offset_t                       line_offset;
+    ahead_t                        limit;
+    logic                          from_front;
+    logic    [      MaxDegree-1:0] usable;
+    ahead_t                        count;
+    offset_t                       front;
+
+    // A paired training is of one PC and thread, so each lane has one thread
+    assign degree   = degree_i[p2_thread_q[lane]];
+    assign distance = distance_i[p2_thread_q[lane]];
 
     always_comb begin
       entry_state = '0;
@@ -364,7 +376,7 @@ module tn_pf_stride
       end
 
       // The distance grows from the degree to its full value at the highest confidence
-      limit      = (step_b.state.conf == ConfMax) ? distance_i : ahead_t'(degree_i);
+      limit      = (step_b.state.conf == ConfMax) ? distance : ahead_t'(degree);
       from_front = step_b.state.ahead != '0;
     end
 
@@ -393,7 +405,7 @@ module tn_pf_stride
         end
       end
 
-      assign usable[ahead-1] = offset[CandOffW-1:PageLineW] == '0 && ahead <= 32'(degree_i)
+      assign usable[ahead-1] = offset[CandOffW-1:PageLineW] == '0 && ahead <= 32'(degree)
                             && 32'(step_b.state.ahead) + ahead <= 32'(limit);
       assign p2_cand_valid[lane][ahead-1] = p2_valid_q[lane] && propose && usable[ahead-1];
       assign p2_cand_line[lane][ahead-1] = {page, offset[PageLineW-1:0]};
@@ -460,7 +472,7 @@ module tn_pf_stride
     for (int unsigned entry = 0; entry < PfEntries; entry++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         if (p2_wr_vec[lane][entry]) begin
-          entry_pc_q[entry]     <= p2_pc_q[lane];
+          entry_key_q[entry]    <= p2_key_q[lane];
           entry_line_q[entry]   <= new_state[lane].line;
           entry_stride_q[entry] <= new_state[lane].stride;
         end
@@ -474,6 +486,7 @@ module tn_pf_stride
   line_addr_t [NumLanes-1:0]                cand_near_line_q;
   line_addr_t [NumLanes-1:0][MaxDegree-1:0] cand_line_q;
   logic       [NumLanes-1:0]                cand_txn_q;
+  thread_t    [NumLanes-1:0]                cand_thread_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,6 +502,7 @@ module tn_pf_stride
     cand_line_q      <= p2_cand_line;
     cand_near_line_q <= p2_near_line;
     cand_txn_q       <= p2_txn_q;
+    cand_thread_q    <= p2_thread_q;
   end
 
   assign cand_valid_o = cand_valid_q;
@@ -496,12 +510,14 @@ module tn_pf_stride
   assign cand_near_line_o = cand_near_line_q;
   assign cand_line_o  = cand_line_q;
   assign cand_txn_o   = cand_txn_q;
+  assign cand_thread_o = cand_thread_q;
 
   // ASSERTIONS
   `TN_ASSERT_INIT(EntriesPowerOfTwo, PfEntries == (1 << IdxW))
   `TN_ASSERT_INIT(StrideFitsLow, LowW < LineW)
   for (genvar port = 0; port < NumLdPorts; port++) begin : gen_port_assert
     `TN_ASSERT_ONEHOT0(LookupOneHot, p1_vec[port])
+    `TN_ASSERT(TrainThreadKnown, train_valid_i[port] |-> !$isunknown(train_thread_i[port]))
   end
   `TN_ASSERT_NEVER(LanesWriteSameEntry, p2_valid_q[0] && p2_valid_q[1] && p2_idx[0] == p2_idx[1])
   `TN_ASSERT_NEVER(PairedWithSecondLane, p2_paired_q && p2_valid_q[1])
@@ -518,6 +534,9 @@ module tn_pf_stride
     `TN_COVER(CandidatesAllProposed, p2_cand_near[lane] && p2_cand_valid[lane] == '0)
   end
   `TN_COVER(PairedTraining, p2_paired_q)
+  `TN_COVER(SamePcOtherThread, train_valid_i[0] && train_valid_i[1]
+                               && train_pc_i[0] == train_pc_i[1]
+                               && train_thread_i[0] != train_thread_i[1])
   `TN_COVER(AllocSkipsUpdatedEntry,
             p2_valid_q[1] && p2_hit_q[1] && p2_hit_idx[1] == alloc_ptr_q && p2_alloc[0])
   `TN_COVER(ForwardFromAlloc, |(p1_vec[0] & alloc_vec) || |(p1_vec[1] & alloc_vec))

@@ -17,12 +17,13 @@ module tn_regs
     output logic                irq_o,
 
     // BLOCK
-    output cfg_t                       cfg_o,
-    input  ev_vec_t                    ev_i,
-    input  err_rep_t   [NumErrSrc-1:0] err_i,
-    input  txn_state_t                 txn_i,
-    input  cause_e                     last_cause_i,
-    input  logic                       st_idle_i
+    output cfg_t                          cfg_o,
+    input  ev_vec_t                       ev_i,
+    input  sev_vec_t                      sev_i,
+    input  err_rep_t     [ NumErrSrc-1:0] err_i,
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    input  cause_e       [NumThreads-1:0] last_cause_i,
+    input  thread_mask_t                  st_idle_i
 );
 
   `include "tn_assert.svh"
@@ -42,9 +43,13 @@ module tn_regs
   localparam addr_t AddrErrCount = 12'h02c;
   localparam addr_t AddrIrqEnable = 12'h030;
   localparam addr_t AddrIrqStatus = 12'h034;
+  localparam addr_t AddrTxnStatus1 = 12'h040;
   localparam addr_t AddrCntBase = 12'h100;
+  localparam addr_t AddrSevBase = 12'h300;
 
-  localparam int unsigned CntIdxW = 6;  // counter window 0x100 to 0x1fc
+  // Counter windows 0x100 to 0x1fc and 0x300 to 0x3fc. Thread 1's status and counters are
+  // placed outside the released map, whose unmapped offsets must keep answering pslverr.
+  localparam int unsigned CntIdxW = 6;
   localparam int unsigned SrcW = $clog2(NumErrSrc);
   localparam int unsigned ErrCountW = 32;
   localparam int unsigned IrqErr = 0;
@@ -70,7 +75,7 @@ module tn_regs
   logic unused_inputs;
 
   assign unused_inputs = ^{pwdata_i[31:29], pwdata_i[23:21], pwdata_i[15:13], pwdata_i[7],
-                           pwdata_i[3:2], txn_i.commit_q, txn_i.abort_q};
+                           pwdata_i[3:2]};
 
   // APB PHASES
   // Read data and the address check are taken in the setup phase, so the access phase drives
@@ -90,17 +95,20 @@ module tn_regs
   assign write  = access && pwrite_i && !addr_err_q;
 
   // WRITE DECODE
-  logic                cnt_window;
-  logic [ CntIdxW-1:0] cnt_index;
-  logic                wr_ctrl;
-  logic                wr_pf_ctrl;
-  logic                wr_err_inj;
-  logic                wr_err_log;
-  logic                wr_irq_enable;
-  logic                wr_irq_status;
-  logic [EV_COUNT-1:0] wr_cnt;
+  logic                 cnt_window;
+  logic                 sev_window;
+  logic [  CntIdxW-1:0] cnt_index;
+  logic [SEV_COUNT-1:0] wr_sev;
+  logic                 wr_ctrl;
+  logic                 wr_pf_ctrl;
+  logic                 wr_err_inj;
+  logic                 wr_err_log;
+  logic                 wr_irq_enable;
+  logic                 wr_irq_status;
+  logic [ EV_COUNT-1:0] wr_cnt;
 
   assign cnt_window    = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrCntBase[ApbAddrW-1:CntIdxW+2]);
+  assign sev_window    = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrSevBase[ApbAddrW-1:CntIdxW+2]);
   assign cnt_index     = paddr_i[CntIdxW+1:2];
 
   assign wr_ctrl       = write && paddr_i == AddrCtrl;
@@ -112,6 +120,10 @@ module tn_regs
 
   for (genvar index = 0; index < EV_COUNT; index++) begin : gen_wr_cnt
     assign wr_cnt[index] = write && cnt_window && cnt_index == CntIdxW'(index);
+  end
+
+  for (genvar index = 0; index < SEV_COUNT; index++) begin : gen_wr_sev
+    assign wr_sev[index] = write && sev_window && cnt_index == CntIdxW'(index);
   end
 
   // CONFIGURATION
@@ -152,31 +164,35 @@ module tn_regs
   assign cfg_o = cfg_q;
 
   // ERROR LOG
-  logic                           err_any;
-  logic [               SrcW-1:0] err_first;
-  err_e                           err_first_cause;
-  logic [                PaW-1:0] err_first_addr;
-  logic [$clog2(NumErrSrc+1)-1:0] err_num;
-  logic                           log_clear;
-  logic                           log_valid_q;
-  err_e                           log_cause_q;
-  logic [               SrcW-1:0] log_src_q;
-  logic [                PaW-1:0] log_addr_q;
-  logic [          ErrCountW-1:0] log_count_q;
-  logic [            ErrCountW:0] log_count_sum;
+  logic                              err_any;
+  logic    [               SrcW-1:0] err_first;
+  err_e                              err_first_cause;
+  logic    [                PaW-1:0] err_first_addr;
+  thread_t                           err_first_thread;
+  logic    [$clog2(NumErrSrc+1)-1:0] err_num;
+  logic                              log_clear;
+  logic                              log_valid_q;
+  err_e                              log_cause_q;
+  logic    [               SrcW-1:0] log_src_q;
+  logic    [                PaW-1:0] log_addr_q;
+  thread_t                           log_thread_q;
+  logic    [          ErrCountW-1:0] log_count_q;
+  logic    [            ErrCountW:0] log_count_sum;
 
   always_comb begin
-    err_any         = 1'b0;
-    err_first       = '0;
-    err_first_cause = ERR_NONE;
-    err_first_addr  = '0;
-    err_num         = '0;
+    err_any          = 1'b0;
+    err_first        = '0;
+    err_first_cause  = ERR_NONE;
+    err_first_addr   = '0;
+    err_first_thread = '0;
+    err_num          = '0;
     for (int src = NumErrSrc - 1; src >= 0; src--) begin
       if (err_i[src].valid) begin
-        err_any         = 1'b1;
-        err_first       = SrcW'(src);
-        err_first_cause = err_i[src].cause;
-        err_first_addr  = err_i[src].addr;
+        err_any          = 1'b1;
+        err_first        = SrcW'(src);
+        err_first_cause  = err_i[src].cause;
+        err_first_addr   = err_i[src].addr;
+        err_first_thread = err_i[src].thread;
       end
     end
     for (int src = 0; src < NumErrSrc; src++) begin
@@ -192,20 +208,23 @@ module tn_regs
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
       log_cause_q <= ERR_NONE;
-      log_src_q   <= '0;
-      log_addr_q  <= '0;
+      log_src_q <= '0;
+      log_addr_q <= '0;
+      log_thread_q <= '0;
       log_count_q <= '0;
     end else begin
       if (err_any && (log_clear || !log_valid_q)) begin
         log_valid_q <= 1'b1;
         log_cause_q <= err_first_cause;
-        log_src_q   <= err_first;
-        log_addr_q  <= err_first_addr;
+        log_src_q <= err_first;
+        log_addr_q <= err_first_addr;
+        log_thread_q <= err_first_thread;
       end else if (log_clear) begin
         log_valid_q <= 1'b0;
         log_cause_q <= ERR_NONE;
-        log_src_q   <= '0;
-        log_addr_q  <= '0;
+        log_src_q <= '0;
+        log_addr_q <= '0;
+        log_thread_q <= '0;
       end
 
       if (log_clear) begin
@@ -248,6 +267,36 @@ module tn_regs
     end
   end
 
+  // SECOND COUNTER WINDOW
+  // Thread 1's transaction events and the sibling aborts of both threads, counted as above
+  sev_vec_t                           sev_q;
+  logic     [SEV_COUNT-1:0][CntW-1:0] sev_cnt_q;
+  logic     [SEV_COUNT-1:0][  CntW:0] sev_sum;
+  logic     [SEV_COUNT-1:0]           sev_wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sev_q <= '0;
+    end else begin
+      sev_q <= sev_i;
+    end
+  end
+
+  for (genvar index = 0; index < SEV_COUNT; index++) begin : gen_sev_cnt
+    assign sev_sum[index]  = {1'b0, sev_cnt_q[index]} + (CntW + 1)'(sev_q[index]);
+    assign sev_wrap[index] = sev_sum[index][CntW] && !wr_sev[index];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sev_cnt_q[index] <= '0;
+      end else if (wr_sev[index]) begin
+        sev_cnt_q[index] <= CntW'(sev_q[index]);
+      end else if (sev_q[index] != '0) begin
+        sev_cnt_q[index] <= sev_sum[index][CntW-1:0];
+      end
+    end
+  end
+
   // INTERRUPT
   logic [NumIrq-1:0] irq_enable_q;
   logic [NumIrq-1:0] irq_status_q;
@@ -255,7 +304,7 @@ module tn_regs
   logic [NumIrq-1:0] irq_clear;
 
   assign irq_set[IrqErr]     = err_any;
-  assign irq_set[IrqCntWrap] = |cnt_wrap;
+  assign irq_set[IrqCntWrap] = |cnt_wrap || |sev_wrap;
   assign irq_clear           = wr_irq_status ? pwdata_i[NumIrq-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,6 +322,20 @@ module tn_regs
   assign irq_o = |(irq_status_q & irq_enable_q);
 
   // READ MUX
+  // The pulses and the epoch are not shown
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic data_t txn_status(txn_state_t txn, cause_e last_cause);
+    data_t status;
+    status             = '0;
+    status[DepthW-1:0] = txn.depth;
+    status[8]          = txn.active;
+    status[9]          = txn.aborting;
+    status[10]         = txn.suspended;
+    status[16+:CauseW] = last_cause;
+    return status;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     rdata    = '0;
     addr_err = 1'b0;
@@ -284,17 +347,23 @@ module tn_regs
       end else begin
         addr_err = 1'b1;
       end
+    end else if (sev_window) begin
+      if (32'(cnt_index) < SEV_COUNT) begin
+        rdata = sev_cnt_q[cnt_index];
+      end else begin
+        addr_err = 1'b1;
+      end
     end else begin
       unique case (paddr_i)
         AddrCtrl: begin
           rdata[0] = cfg_q.scrub_en;
         end
         AddrPfCtrl: begin
-          rdata[0]         = cfg_q.pf_nextline;
-          rdata[1]         = cfg_q.pf_stride;
-          rdata[6:4]       = cfg_q.pf_degree;
-          rdata[8+:HistW]  = cfg_q.pf_thr_low;
-          rdata[16+:HistW] = cfg_q.pf_thr_high;
+          rdata[0]           = cfg_q.pf_nextline;
+          rdata[1]           = cfg_q.pf_stride;
+          rdata[6:4]         = cfg_q.pf_degree;
+          rdata[8+:HistW]    = cfg_q.pf_thr_low;
+          rdata[16+:HistW]   = cfg_q.pf_thr_high;
           rdata[24+:PfDistW] = cfg_q.pf_distance;
         end
         AddrErrInj: begin
@@ -302,19 +371,19 @@ module tn_regs
           rdata[4]   = cfg_q.inj_tag;
         end
         AddrTxnStatus: begin
-          rdata[DepthW-1:0] = txn_i.depth;
-          rdata[8]          = txn_i.active;
-          rdata[9]          = txn_i.aborting;
-          rdata[10]         = txn_i.suspended;
-          rdata[16+:CauseW] = last_cause_i;
+          rdata = txn_status(txn_i[0], last_cause_i[0]);
+        end
+        AddrTxnStatus1: begin
+          rdata = txn_status(txn_i[1], last_cause_i[1]);
         end
         AddrStStatus: begin
-          rdata[0] = st_idle_i;
+          rdata[0] = &st_idle_i;
         end
         AddrErrLog: begin
           rdata[0]               = log_valid_q;
           rdata[8+:$bits(err_e)] = log_cause_q;
           rdata[16+:SrcW]        = log_src_q;
+          rdata[24+:ThreadW]     = log_thread_q;
         end
         AddrErrAddrLo: begin
           rdata = log_addr_q[ApbDataW-1:0];
@@ -358,6 +427,7 @@ module tn_regs
 
   // ASSERTIONS
   `TN_ASSERT_INIT(CountersFitWindow, EV_COUNT <= (1 << CntIdxW))
+  `TN_ASSERT_INIT(SmtCountersFitWindow, SEV_COUNT <= (1 << CntIdxW))
   `TN_ASSERT_INIT(ErrorAddrFitsTwoWords, PaW <= 2 * ApbDataW)
   `TN_ASSERT_KNOWN(ApbSelectKnown, {psel_i, penable_i})
   `TN_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
@@ -371,6 +441,9 @@ module tn_regs
   for (genvar index = 0; index < EV_COUNT; index++) begin : gen_ev_assert
     `TN_ASSERT(EventsWithinBound, ev_i[index] <= EvCntW'(ev_max(event_e'(index))))
   end
+  for (genvar index = 0; index < SEV_COUNT; index++) begin : gen_sev_assert
+    `TN_ASSERT(SmtEventsSingle, sev_i[index] <= EvCntW'(1))
+  end
   `TN_COVER(ErrorsSameCycle, err_num > 1)
   `TN_COVER(CounterWraps, |cnt_wrap)
   `TN_COVER(TwoLoadHitEvents, ev_q[EV_LD0_HIT] != '0 && ev_q[EV_LD1_HIT] != '0)
@@ -378,5 +451,7 @@ module tn_regs
   `TN_COVER(TwoSignatureHits, ev_q[EV_SIG_HIT] > 1)
   `TN_COVER(SeveralNotices, ev_q[EV_NOTICE] > 1)
   `TN_COVER(ClearWithNewError, log_clear && err_any)
+  `TN_COVER(SmtCounterWraps, |sev_wrap)
+  `TN_COVER(ThreadOneErrorLogged, err_any && err_first_thread != '0 && !log_valid_q)
 
 endmodule

@@ -140,10 +140,13 @@ module tn_l1d
   logic                                        snp_held;
   snp_verdict_t                                snp_verdict;
   sig_req_t                                    sig_m_req;
-  logic                                        sig_m_hit;
+  // The tag unit reads thread 0's install hit only, until it keeps R per thread
+  /* verilator lint_off UNUSEDSIGNAL */
+  thread_mask_t                                sig_m_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        cap_req;
-  abort_req_t                                  snp_abort;
-  abort_req_t                                  cap_abort;
+  abort_req_t      [NumThreads-1:0]            snp_abort;
+  abort_req_t      [NumThreads-1:0]            cap_abort;
   abort_req_t                                  tag_abort;
 
   // WRITEBACK BUFFER
@@ -200,11 +203,12 @@ module tn_l1d
   logic                                        snp_wdat_ready;
 
   // TRANSACTIONS, CONFIGURATION AND STATUS
-  txn_state_t                                  txn;
+  txn_state_t      [NumThreads-1:0]            txn;
   lsu_txn_ev_t                                 lsu_txn_ev;
   logic                                        smb_txn_busy;
-  logic            [     HistW-1:0]            abort_hist;
-  cause_e                                      last_cause;
+  logic            [NumThreads-1:0][HistW-1:0] abort_hist;
+  cause_e          [NumThreads-1:0]            last_cause;
+  sev_vec_t                                    sev_txn;
   cfg_t                                        cfg;
   ev_vec_t                                     ev_lsu;
   ev_vec_t                                     ev_tag;
@@ -297,7 +301,7 @@ module tn_l1d
       .unc_st_o         (unc_st),
       .unc_st_ready_i   (unc_st_ready),
       .unc_st_done_i    (unc_st_done),
-      .txn_i            (txn),
+      .txn_i            (txn[0]),
       .txn_ev_o         (lsu_txn_ev),
       .smb_txn_busy_o   (smb_txn_busy),
       .pf_train_o       (pf_train),
@@ -342,7 +346,7 @@ module tn_l1d
       .sig_s_req_o      (sig_s_req),
       .snp_check_o      (snp_check),
       .sig_m_req_o      (sig_m_req),
-      .sig_m_hit_i      (sig_m_hit),
+      .sig_m_hit_i      (sig_m_hit[0]),
       .cap_req_o        (cap_req),
       .clean_o          (clean),
       .wb_s_query_o     (wb_s_query),
@@ -355,7 +359,7 @@ module tn_l1d
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
-      .txn_i            (txn),
+      .txn_i            (txn[0]),
       .abort_o          (tag_abort),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
@@ -441,31 +445,31 @@ module tn_l1d
   );
 
   // THREAD 1
-  // Thread 1 takes no transaction command yet, and its loads and stores run as thread 0's.
-  assign txn_cmd_ready_o[1] = 1'b0;
-  assign txn_rsp_valid_o[1] = 1'b0;
-  assign txn_rsp_o[1]       = '0;
-  assign st_idle_o[1]       = 1'b1;
+  // Thread 1's loads and stores run as thread 0's, and the units that are not yet per thread
+  // see thread 0's transaction.
+  assign st_idle_o[1] = 1'b1;
 
   // TRANSACTIONS
+  // The load-store unit and the tag unit raise no request for thread 1 yet
   tn_txn u_txn (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .cmd_valid_i   (txn_cmd_valid_i[0]),
-      .cmd_ready_o   (txn_cmd_ready_o[0]),
-      .cmd_i         (txn_cmd_i[0]),
-      .rsp_valid_o   (txn_rsp_valid_o[0]),
-      .rsp_o         (txn_rsp_o[0]),
-      .abort_ack_i   (txn_abort_ack_i[0]),
-      .lsu_ev_i      (lsu_txn_ev),
+      .cmd_valid_i   (txn_cmd_valid_i),
+      .cmd_ready_o   (txn_cmd_ready_o),
+      .cmd_i         (txn_cmd_i),
+      .rsp_valid_o   (txn_rsp_valid_o),
+      .rsp_o         (txn_rsp_o),
+      .abort_ack_i   (txn_abort_ack_i),
+      .lsu_ev_i      ({lsu_txn_ev_t'('0), lsu_txn_ev}),
       .snp_abort_i   (snp_abort),
       .cap_abort_i   (cap_abort),
-      .tag_abort_i   (tag_abort),
-      .smb_txn_busy_i(smb_txn_busy),
+      .tag_abort_i   ({abort_req_t'('0), tag_abort}),
+      .smb_txn_busy_i({1'b0, smb_txn_busy}),
       .txn_o         (txn),
       .abort_hist_o  (abort_hist),
       .last_cause_o  (last_cause),
       .ev_o          (ev_txn),
+      .sev_o         (sev_txn),
       .err_o         (err[6])
   );
 
@@ -486,7 +490,7 @@ module tn_l1d
       .sig_m_req_i  (sig_m_req),
       .sig_m_hit_o  (sig_m_hit),
       .evict_i      (evict),
-      .cap_req_i    (cap_req),
+      .cap_req_i    ({1'b0, cap_req}),  // the tag unit names no owner yet
       .txn_i        (txn),
       .snp_abort_o  (snp_abort),
       .cap_abort_o  (cap_abort),
@@ -619,10 +623,11 @@ module tn_l1d
       .irq_o       (irq_o),
       .cfg_o       (cfg),
       .ev_i        (ev_all),
+      .sev_i       (sev_txn),
       .err_i       (err),
       .txn_i       (txn),
       .last_cause_i(last_cause),
-      .st_idle_i   (st_idle_o[0])
+      .st_idle_i   (st_idle_o)
   );
 
 endmodule
