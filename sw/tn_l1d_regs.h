@@ -15,6 +15,7 @@
 #define TN_L1D_ERR_COUNT        0x02Cu
 #define TN_L1D_IRQ_ENABLE       0x030u
 #define TN_L1D_IRQ_STATUS       0x034u
+#define TN_L1D_TXN_STATUS1      0x040u
 
 /* CTRL */
 #define TN_L1D_CTRL_SCRUB_EN            (1u << 0)
@@ -39,7 +40,8 @@
 #define TN_L1D_ERR_INJ_DATA_DOUBLE      2u
 #define TN_L1D_ERR_INJ_TAG              (1u << 4)
 
-/* TXN_STATUS */
+/* TXN_STATUS and TXN_STATUS1 */
+#define TN_L1D_TXN_STATUS_T(thread)     ((thread) ? TN_L1D_TXN_STATUS1 : TN_L1D_TXN_STATUS)
 #define TN_L1D_TXN_STATUS_DEPTH_SHIFT   0
 #define TN_L1D_TXN_STATUS_DEPTH_MASK    (0xFu << TN_L1D_TXN_STATUS_DEPTH_SHIFT)
 #define TN_L1D_TXN_STATUS_ACTIVE        (1u << 8)
@@ -57,6 +59,7 @@
 #define TN_L1D_ERR_LOG_CAUSE_MASK       (0x1Fu << TN_L1D_ERR_LOG_CAUSE_SHIFT)
 #define TN_L1D_ERR_LOG_SOURCE_SHIFT     16
 #define TN_L1D_ERR_LOG_SOURCE_MASK      (0x7u << TN_L1D_ERR_LOG_SOURCE_SHIFT)
+#define TN_L1D_ERR_LOG_THREAD           (1u << 24)
 
 /* ERR_ADDR_HI */
 #define TN_L1D_ERR_ADDR_HI_MASK         0xFFFFu
@@ -77,6 +80,8 @@
 /* Event counters: one per event_e entry of tn_pkg, in the same order */
 #define TN_L1D_CNT_BASE                 0x100u
 #define TN_L1D_CNT(index)               (TN_L1D_CNT_BASE + 4u * (uint32_t)(index))
+#define TN_L1D_SCNT_BASE                0x300u
+#define TN_L1D_SCNT(index)              (TN_L1D_SCNT_BASE + 4u * (uint32_t)(index))
 
 enum tn_l1d_event {
     TN_L1D_EV_LD0_HIT = 0,
@@ -126,6 +131,26 @@ enum tn_l1d_event {
     TN_L1D_EV_RPL_TXN = 44,
     TN_L1D_EV_ABT_SUSP = 45,
     TN_L1D_EV_COUNT = 46
+};
+
+/* Two-thread event counters: SCNT[i] at TN_L1D_SCNT(i) */
+enum tn_l1d_smt_event {
+    TN_L1D_SEV_T0_ABT_SIBLING = 0,
+    TN_L1D_SEV_T1_TXN_BEGIN = 1,
+    TN_L1D_SEV_T1_TXN_COMMIT = 2,
+    TN_L1D_SEV_T1_ABT_CONFLICT = 3,
+    TN_L1D_SEV_T1_ABT_CAPACITY = 4,
+    TN_L1D_SEV_T1_ABT_SIGNATURE = 5,
+    TN_L1D_SEV_T1_ABT_UNCACHEABLE = 6,
+    TN_L1D_SEV_T1_ABT_NEST = 7,
+    TN_L1D_SEV_T1_ABT_ILLEGAL = 8,
+    TN_L1D_SEV_T1_ABT_UNCORR = 9,
+    TN_L1D_SEV_T1_ABT_POISON = 10,
+    TN_L1D_SEV_T1_ABT_EXPLICIT = 11,
+    TN_L1D_SEV_T1_TXN_SUSPEND = 12,
+    TN_L1D_SEV_T1_ABT_SUSP = 13,
+    TN_L1D_SEV_T1_ABT_SIBLING = 14,
+    TN_L1D_SEV_COUNT = 15
 };
 
 #endif
