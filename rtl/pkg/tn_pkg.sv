@@ -889,8 +889,7 @@ package tn_pkg;
       EV_BAD_FABRIC: return NumFabChannels;
       EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
       EV_BAD_TXN: return NumRetire + NumLdPorts + 1 + 2 * NumThreads;
-      // Per thread: a load's request against it, three unit requests and a capacity request
-      EV_STALE_CONFLICT: return 5 * NumThreads;
+      EV_STALE_CONFLICT: return NumThreads + 1;  // a load's request per thread, and capacity
       EV_NOTICE: return LqDepth;
       default: return 1;
     endcase
