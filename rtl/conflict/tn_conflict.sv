@@ -26,7 +26,8 @@ module tn_conflict
     /* verilator lint_off UNUSEDSIGNAL */
     input  evict_t       evict_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  thread_mask_t cap_req_i,        // M2 holds a W victim of these owners
+    input  thread_mask_t cap_req_i,      // M2 holds a W victim of these owners
+    input  logic         cap_sibling_i,  // for a fill of the other thread
 
     // TRANSACTIONS
     // Depth and the abort handshake do not change a conflict
@@ -157,8 +158,7 @@ module tn_conflict
 
   // CAPACITY
   // A request is one stretch of cap_req_i for its owner. It is counted as stale once, and
-  // never after it has raised an abort. The fill's thread is not known here, so a capacity
-  // abort is never marked as raised by the other thread.
+  // never after it has raised an abort.
   thread_mask_t cap_seen_q;
   thread_mask_t cap_stale;
 
@@ -167,6 +167,7 @@ module tn_conflict
       cap_abort_o[thread] = '{
           valid: cap_req_i[thread] & txn_i[thread].active,
           cause: cap_req_i[thread] & txn_i[thread].active ? CAUSE_CAPACITY : CAUSE_NONE,
+          sibling: cap_sibling_i,
           default: '0
       };
     end

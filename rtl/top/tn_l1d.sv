@@ -117,6 +117,11 @@ module tn_l1d
   own_done_t                                   own_done;
   logic                        [  NumMshr-1:0] own_live;
   slot_ev_t                                    slot_ready;
+  // Read by the load-store unit once it keeps st_idle_o and the declined replays per thread
+  /* verilator lint_off UNUSEDSIGNAL */
+  thread_t         [   NumMshr-1:0]            own_thread;
+  logic                                        slot_declined;
+  /* verilator lint_on UNUSEDSIGNAL */
   slot_ev_t                                    slot_done;
   inst_req_t                                   inst_req;
   logic                                        inst_ready;
@@ -392,7 +397,9 @@ module tn_l1d
       .mshr_done_o    (mshr_done),
       .own_done_o     (own_done),
       .own_live_o     (own_live),
+      .own_thread_o   (own_thread),
       .slot_ready_o   (slot_ready),
+      .slot_declined_o(slot_declined),
       .slot_done_i    (slot_done),
       .fb_rd_req_i    (fb_rd_req),
       .fb_rd_rsp_o    (fb_rd_rsp),
@@ -491,6 +498,7 @@ module tn_l1d
       .sig_m_hit_o  (sig_m_hit),
       .evict_i      (evict),
       .cap_req_i    ({1'b0, cap_req}),  // the tag unit names no owner yet
+      .cap_sibling_i(1'b0),             // nor the fill's thread
       .txn_i        (txn),
       .snp_abort_o  (snp_abort),
       .cap_abort_o  (cap_abort),
