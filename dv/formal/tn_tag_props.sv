@@ -1,27 +1,43 @@
-// Write-set properties of the tag unit, bound into every tn_tag.
+// Write-set and thread isolation properties of the tag unit, bound into every tn_tag.
 `include "tn_assert.svh"
 
 module tn_tag_props
   import tn_pkg::*;
-(
-    input logic              clk_i,
-    input logic              rst_ni,
-    input txn_state_t        txn_i,
-    input evict_t            evict_o,
-    input clean_t            clean_o,
-    input logic              m_token_take,  // M2 eviction goes ahead
-    input logic              s_token_take,
-    input logic              s_clean_ask,    // S1 transactional drain with its entry free
-    input line_state_t       s_clean_state,  // effective state of that drain's line
-    input line_state_t [1:0] st_ln,
-    input line_ref_t         drain_wr,
-    input line_state_t       drain_state,   // stored state of the drained line
-    input logic              drain_susp,    // the drain in S5 is a suspended store
-    input s_drain_req_t      drain_req_i,
-    input logic              wb_free_i,
-    input logic [ WbIdW:0]   wb_free_count_i,
-    input abort_req_t        abort_o,
-    input logic              s_reserved
+  import tn_tag_pkg::*;
+#(
+    localparam int unsigned StateW = NumSets * NumWays * $bits(line_state_t)
+) (
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input txn_state_t   [  NumThreads-1:0] txn_i,
+    input evict_t                          evict_o,
+    input clean_t                          clean_o,
+    input logic                            m_token_take,   // M2 eviction goes ahead
+    input logic                            s_token_take,
+    input logic                            s_clean_ask,    // S1 transactional drain with its entry free
+    input line_state_t                     s_clean_state,  // effective state of that drain's line
+    input line_state_t  [             1:0] st_ln,
+    input line_ref_t                       drain_wr,
+    input line_state_t                     drain_state,    // stored state of the drained line
+    input logic                            drain_susp,     // the drain in S5 is a suspended store
+    input s_drain_req_t                    drain_req_i,
+    input logic                            wb_free_i,
+    input logic         [         WbIdW:0] wb_free_count_i,
+    input abort_req_t   [  NumThreads-1:0] abort_o,
+    input logic                            s_reserved
+`ifdef FORMAL
+    ,
+    input line_thr_t    [   NumRetire-1:0] ret_rset_i,
+    input logic         [      StateW-1:0] state_all,      // stored state of every line
+    input line_ref_t                       s1_line,        // S1 operation's set and hit way
+    input logic         [             5:2] drain_wr_at,    // S2 to S5 hold a drain that writes
+    input thread_t      [             5:2] drain_thread_at,
+    input line_ref_t    [             5:2] drain_line_at,
+    input inst_done_t                      inst_done_o,
+    input thread_mask_t                    cap_req_o,
+    input logic                            cap_sibling_o,
+    input line_thr_t                       d_loss_o
+`endif
 );
 
   // A drain in S1 that takes the token unless M2 takes it
@@ -35,7 +51,8 @@ module tn_tag_props
   logic drain_w_before_q;
   set_t drain_set_q;
 
-  assign drain_w_before = drain_state.w && !txn_i.commit_q && !txn_i.abort_q;
+  assign drain_w_before = drain_state.w && !txn_i[drain_state.owner].commit_q
+                          && !txn_i[drain_state.owner].abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,8 +109,10 @@ module tn_tag_props
 `ifdef FORMAL
   // The two transaction pulses follow the tn_txn contract
   always @(*) begin
-    assume (!(txn_i.commit_q && txn_i.abort_q));
-    assume (!((txn_i.commit_q || txn_i.abort_q) && txn_i.active));
+    for (int t = 0; t < NumThreads; t++) begin
+      assume (!(txn_i[t].commit_q && txn_i[t].abort_q));
+      assume (!((txn_i[t].commit_q || txn_i[t].abort_q) && txn_i[t].active));
+    end
   end
 
   // The store buffer drops a store with both txn and susp, and tn_wb counts what it has
@@ -115,13 +134,159 @@ module tn_tag_props
     writeback_full_take : assert (!wb_full_take);
   end
 
+  // THREAD ISOLATION
+  // Both threads' transaction views are free inputs, held to tn_txn's contract: a thread's
+  // active bit falls only with its pulse, and an abort request to an active thread is decided in
+  // its cycle. Retires are held to tn_lsu's: a load never retires on a line in the other
+  // thread's write set, which it is replayed from, nor while a drain of the other thread that
+  // writes the line is between S2 and S5, because the drain's S1 loss noticed the load.
+  thread_mask_t active;
+  thread_mask_t commit;
+  thread_mask_t abort;
+  thread_mask_t active_q;
+  thread_mask_t abort_req_q;
+  logic         first_q;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      active[t] = txn_i[t].active;
+      commit[t] = txn_i[t].commit_q;
+      abort[t]  = txn_i[t].abort_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= '0;
+      abort_req_q <= '0;
+      first_q     <= 1'b1;
+    end else begin
+      active_q <= active;
+      for (int t = 0; t < NumThreads; t++) begin
+        abort_req_q[t] <= abort_o[t].valid && active[t];
+      end
+      first_q <= 1'b0;
+    end
+  end
+
+  // The stream puts set 0 in the top bits and way 0 lowest in each set
+  function automatic line_state_t stored(logic [StateW-1:0] all, set_t set, way_t way);
+    int unsigned index;
+    index = (NumSets - 1 - int'(set)) * NumWays + int'(way);
+    return all[index*$bits(line_state_t)+:$bits(line_state_t)];
+  endfunction
+
+  function automatic line_state_t seen(logic [StateW-1:0] all, set_t set, way_t way,
+                                       thread_mask_t commit_now, thread_mask_t abort_now);
+    return eff_view(stored(all, set, way), commit_now, abort_now);
+  endfunction
+
+  // Invariants of one line: no W beside the other thread's R, and R and W only for a thread
+  // whose transaction is active
+  function automatic logic line_ok(line_state_t view, thread_mask_t active_now);
+    logic ok;
+    ok = !sibling_read(view);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (view.mesi != MESI_I && view.r[t] && !active_now[t]) ok = 1'b0;
+    end
+    if (view.mesi != MESI_I && view.w && !active_now[view.owner]) ok = 1'b0;
+    return ok;
+  endfunction
+
+  logic all_lines_ok;
+  logic drains_ok;
+  logic retire_ok;
+  logic sibling_abort_ok;
+
+  always_comb begin
+    all_lines_ok = 1'b1;
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        if (!line_ok(seen(state_all, set_t'(s), way_t'(w), commit, abort), active)) begin
+          all_lines_ok = 1'b0;
+        end
+      end
+    end
+
+    // A drain that writes keeps a valid line outside the other thread's sets until its write
+    drains_ok = 1'b1;
+    for (int k = 2; k <= 5; k++) begin
+      line_state_t view;
+      view = seen(state_all, drain_line_at[k].set, drain_line_at[k].way, commit, abort);
+      if (drain_wr_at[k] && (view.mesi == MESI_I || view.r[~drain_thread_at[k]]
+                             || (view.w && view.owner != drain_thread_at[k]))) begin
+        drains_ok = 1'b0;
+      end
+    end
+
+    retire_ok = 1'b1;
+    for (int r = 0; r < NumRetire; r++) begin
+      line_state_t view;
+      view = seen(state_all, ret_rset_i[r].set, ret_rset_i[r].way, commit, abort);
+      if (ret_rset_i[r].valid && view.w && view.owner != ret_rset_i[r].thread) retire_ok = 1'b0;
+      for (int k = 2; k <= 5; k++) begin
+        if (ret_rset_i[r].valid && drain_wr_at[k] && drain_thread_at[k] != ret_rset_i[r].thread
+            && drain_line_at[k].set == ret_rset_i[r].set
+            && drain_line_at[k].way == ret_rset_i[r].way) begin
+          retire_ok = 1'b0;
+        end
+      end
+    end
+
+    // A sibling abort needs the thread's R or W on the stored line, or its retire of this cycle
+    sibling_abort_ok = 1'b1;
+    for (int t = 0; t < NumThreads; t++) begin
+      line_state_t line;
+      logic        retiring;
+      line     = stored(state_all, s1_line.set, s1_line.way);
+      retiring = 1'b0;
+      for (int r = 0; r < NumRetire; r++) begin
+        if (ret_rset_i[r].valid && ret_rset_i[r].thread == thread_t'(t)
+            && ret_rset_i[r].set == s1_line.set && ret_rset_i[r].way == s1_line.way) begin
+          retiring = 1'b1;
+        end
+      end
+      if (abort_o[t].valid && abort_o[t].sibling
+          && !(line.r[t] || (line.w && line.owner == thread_t'(t)) || retiring)) begin
+        sibling_abort_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      assume (!(active_q[t] && !active[t]) || commit[t] || abort[t]);
+      assume (!abort_req_q[t] || abort[t]);
+    end
+    assume (retire_ok);
+    if (first_q) begin
+      assume (all_lines_ok);
+      assume (drains_ok);
+    end
+  end
+
+  always @(*) begin
+    sibling_isolation : assert (all_lines_ok);
+    sibling_drains : assert (drains_ok);
+    sibling_abort_needs_set : assert (sibling_abort_ok);
+  end
+
+  always @(*) begin
+    sibling_write_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling && !d_loss_o.valid);
+    sibling_read_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling && d_loss_o.valid);
+    sibling_loss_reached : cover (d_loss_o.valid && d_loss_o.thread == 1'b1);
+    sibling_capacity_reached : cover (cap_req_o[1] && cap_sibling_o);
+    sibling_declined_reached : cover (inst_done_o.valid && inst_done_o.sib_declined);
+  end
+
   always @(*) begin
     evict_reached : cover (evict_o.valid && evict_o.state.mesi == MESI_M);
     clean_reached : cover (clean_o.valid);
     cap_reached : cover (drain_wr.valid && drain_state.w);
     token_meet_reached : cover (s_clean_ready && m_token_take);
-    susp_abort_reached : cover (abort_o.valid && abort_o.susp);
-    susp_read_set_reached : cover (drain_wr.valid && drain_susp && drain_state.r && txn_i.active);
+    susp_abort_reached : cover (abort_o[0].valid && abort_o[0].susp);
+    susp_read_set_reached : cover (drain_wr.valid && drain_susp && drain_state.r[0]
+                                   && txn_i[0].active);
     two_cleans_reached : cover (s_token_take && s_reserved);
   end
 `endif
@@ -136,7 +301,8 @@ bind tn_tag tn_tag_props u_props (
     .clean_o,
     .m_token_take,
     .s_token_take,
-    .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_i.active && !u_spipe.s1_cancel
+    .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_i[u_spipe.s1_q.thread].active
+                 && u_spipe.s1_clean_stored && !u_spipe.s1_cancel
                  && !u_spipe.s1_perr_any && u_spipe.s1_hit && !wb_s_hit_i
                  && wb_free_count_i > u_spipe.held && !token_q),
     .s_clean_state(u_spipe.s1_state),
@@ -149,4 +315,23 @@ bind tn_tag tn_tag_props u_props (
     .wb_free_count_i,
     .abort_o,
     .s_reserved
+`ifdef FORMAL
+    ,
+    .ret_rset_i,
+    .state_all({>>{u_state.state_q}}),
+    .s1_line('{valid: u_spipe.s1_q.valid, set: line_set(u_spipe.s1_q.line), way: u_spipe.s1_hit_way}),
+    .drain_wr_at(u_spipe.stage_drain_wr[5:2]),
+    .drain_thread_at({u_spipe.s5_q.thread, u_spipe.s4_q.thread, u_spipe.s3_q.thread,
+                      u_spipe.s2_q.thread}),
+    .drain_line_at({
+      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s5_q.line), way: u_spipe.s5_q.way},
+      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s4_q.line), way: u_spipe.s4_q.way},
+      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s3_q.line), way: u_spipe.s3_q.way},
+      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s2_q.line), way: u_spipe.s2_q.way}
+    }),
+    .inst_done_o,
+    .cap_req_o,
+    .cap_sibling_o,
+    .d_loss_o
+`endif
 );

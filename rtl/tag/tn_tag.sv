@@ -13,10 +13,11 @@ module tn_tag
     output tag_lookup_rsp_t [NumLdPorts-1:0] lp_tag_rsp_o,
     input  line_ref_t       [NumLdPorts-1:0] lp_pclr_i,
     input  line_ref_t       [NumLdPorts-1:0] lp_poison_i,
-    input  line_ref_t       [ NumRetire-1:0] ret_rset_i,
-    output line_ref_t                        s_loss_o,
-    output line_ref_t                        m_loss_o,
-    output line_ref_t                        p_loss_o,
+    input  line_thr_t       [ NumRetire-1:0] ret_rset_i,
+    output loss_t                            s_loss_o,
+    output loss_t                            m_loss_o,
+    output loss_t                            p_loss_o,
+    output line_thr_t                        d_loss_o,
 
     // S PIPE REQUESTERS
     input  s_snp_req_t    snp_req_i,
@@ -33,6 +34,7 @@ module tn_tag
     input  inst_req_t                inst_req_i,
     output logic                     inst_ready_o,
     input  logic       [FbDepth-1:0] slot_prefetch_i,
+    input  logic       [FbDepth-1:0] slot_nonspec_i,
     output inst_done_t               inst_done_o,
     output fb_rd_req_t               inst_rd_o,
     input  logic       [  BeatW-1:0] inst_rd_data_i,
@@ -47,8 +49,9 @@ module tn_tag
     output sig_req_t     sig_s_req_o,
     output s_snp_check_t snp_check_o,
     output sig_req_t     sig_m_req_o,
-    input  logic         sig_m_hit_i,
-    output logic         cap_req_o,
+    input  thread_mask_t sig_m_hit_i,
+    output thread_mask_t cap_req_o,
+    output logic         cap_sibling_o,
 
     // WRITEBACK BUFFER
     output clean_t                clean_o,
@@ -66,8 +69,8 @@ module tn_tag
     output dwr_req_t [1:0] dwr_req_o,
 
     // TRANSACTIONS
-    input  txn_state_t txn_i,
-    output abort_req_t abort_o,
+    input  txn_state_t [NumThreads-1:0] txn_i,
+    output abort_req_t [NumThreads-1:0] abort_o,
 
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
@@ -130,6 +133,21 @@ module tn_tag
   );
 
   // ===========================================================================
+  // TRANSACTION VIEW PER THREAD
+  // ===========================================================================
+  thread_mask_t txn_active;
+  thread_mask_t txn_commit;
+  thread_mask_t txn_abort;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      txn_active[t] = txn_i[t].active;
+      txn_commit[t] = txn_i[t].commit_q;
+      txn_abort[t]  = txn_i[t].abort_q;
+    end
+  end
+
+  // ===========================================================================
   // LINE STATE AND PSEUDO-LRU
   // ===========================================================================
   set_t        [           1:0]              st_rd_set;
@@ -144,6 +162,7 @@ module tn_tag
   mesi_e                                     snp_mesi;
   line_ref_t                                 drain_wr;
   logic                                      drain_w;
+  thread_t                                   drain_owner;
   logic                                      drain_poison;
   line_ref_t                                 s_poison;
   line_ref_t                                 inval_wr;
@@ -161,9 +180,9 @@ module tn_tag
   ) u_state (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .commit_i      (txn_i.commit_q),
-      .abort_i       (txn_i.abort_q),
-      .active_i      (txn_i.active),
+      .commit_i      (txn_commit),
+      .abort_i       (txn_abort),
+      .active_i      (txn_active),
       .rd_set_i      (st_rd_set),
       .rd_state_o    (st_rd),
       .rd_raw_o      (st_raw),
@@ -176,6 +195,7 @@ module tn_tag
       .snp_mesi_i    (snp_mesi),
       .drain_wr_i    (drain_wr),
       .drain_w_i     (drain_w),
+      .drain_owner_i (drain_owner),
       .drain_poison_i(drain_poison),
       .s_poison_i    (s_poison),
       .inval_wr_i    (inval_wr),
@@ -374,8 +394,7 @@ module tn_tag
   logic                        rep_go;
   logic                        m0_mark;
   set_t                        m0_mark_set;
-  logic                        s_drain_abort;
-  logic                        s_drain_abort_susp;
+  abort_req_t [NumThreads-1:0] s_drain_abort;
   logic                        ev_snp_shared;
   logic                        ev_snp_inv_peer;
   logic                        ev_snp_inv_evict;
@@ -387,7 +406,7 @@ module tn_tag
   line_addr_t                  m_ue_line;
   logic                        lost;
   logic                        dirty_lost;
-  logic                        txn_lost;
+  thread_mask_t                txn_lost;
   line_addr_t                  lost_line;
   rw_track_t                   s_rw_track;
   rw_track_t                   m_rw_track;
@@ -405,7 +424,6 @@ module tn_tag
       .drain_done_o      (drain_done_o),
       .drain_halt_o      (drain_halt_o),
       .drain_abort_o     (s_drain_abort),
-      .drain_abort_susp_o(s_drain_abort_susp),
       .m0_mark_i         (m0_mark),
       .m0_mark_set_i     (m0_mark_set),
       .scrub_req_i       (scrub_req_i),
@@ -421,10 +439,12 @@ module tn_tag
       .snp_mesi_o        (snp_mesi),
       .drain_wr_o        (drain_wr),
       .drain_w_o         (drain_w),
+      .drain_owner_o     (drain_owner),
       .drain_poison_o    (drain_poison),
       .poison_o          (s_poison),
       .ret_rset_i        (ret_rset_i),
       .s_loss_o          (s_loss_o),
+      .d_loss_o          (d_loss_o),
       .sig_s_req_o       (sig_s_req_o),
       .snp_check_o       (snp_check_o),
       .clean_o           (clean_o),
@@ -468,6 +488,7 @@ module tn_tag
       .inst_req_i       (inst_req_i),
       .inst_ready_o     (inst_ready_o),
       .slot_prefetch_i  (slot_prefetch_i),
+      .slot_nonspec_i   (slot_nonspec_i),
       .inst_done_o      (inst_done_o),
       .inst_rd_o        (inst_rd_o),
       .inst_rd_data_i   (inst_rd_data_i),
@@ -480,6 +501,7 @@ module tn_tag
       .sig_m_req_o      (sig_m_req_o),
       .sig_m_hit_i      (sig_m_hit_i),
       .cap_req_o        (cap_req_o),
+      .cap_sibling_o    (cap_sibling_o),
       .wb_m_query_o     (wb_m_query_o),
       .wb_m_hit_i       (wb_m_hit_i),
       .wb_free_i        (wb_free_i),
@@ -550,15 +572,17 @@ module tn_tag
   // ===========================================================================
   // S2 to S6 for the S pipe, M3 to M5 for a dirty victim
   /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
-  logic s_ue_track;
-  logic m_ue_track;
+  logic         s_ue_track;
+  logic         m_ue_track;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic s_ue_r;
-  logic s_ue_w;
-  logic m_ue_r;
-  logic m_ue_w;
-  logic s_ue_txn;
-  logic m_ue_txn;
+  thread_mask_t s_ue_r;
+  logic         s_ue_w;
+  thread_t      s_ue_owner;
+  thread_mask_t m_ue_r;
+  logic         m_ue_w;
+  thread_t      m_ue_owner;
+  thread_mask_t s_ue_txn;
+  thread_mask_t m_ue_txn;
 
   tn_tag_rwtrack #(
       .NumStages(5)
@@ -567,11 +591,12 @@ module tn_tag
       .rst_ni    (rst_ni),
       .enter_i   (s_rw_track),
       .ret_rset_i(ret_rset_i),
-      .active_i  (txn_i.active),
-      .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .active_i  (txn_active),
+      .pulse_i   (txn_commit | txn_abort),
       .valid_o   (s_ue_track),
       .r_o       (s_ue_r),
-      .w_o       (s_ue_w)
+      .w_o       (s_ue_w),
+      .owner_o   (s_ue_owner)
   );
 
   tn_tag_rwtrack #(
@@ -581,30 +606,36 @@ module tn_tag
       .rst_ni    (rst_ni),
       .enter_i   (m_rw_track),
       .ret_rset_i(ret_rset_i),
-      .active_i  (txn_i.active),
-      .pulse_i   (txn_i.commit_q || txn_i.abort_q),
+      .active_i  (txn_active),
+      .pulse_i   (txn_commit | txn_abort),
       .valid_o   (m_ue_track),
       .r_o       (m_ue_r),
-      .w_o       (m_ue_w)
+      .w_o       (m_ue_w),
+      .owner_o   (m_ue_owner)
   );
 
-  assign s_ue_txn = s_ue && txn_i.active && (s_ue_r || s_ue_w);
-  assign m_ue_txn = m_ue && txn_i.active && (m_ue_r || m_ue_w);
+  // Every thread whose R or W the line carries loses it
+  assign s_ue_txn = s_ue ? txn_active & (s_ue_r | (s_ue_w ? thread_mask_t'(1) << s_ue_owner : '0))
+                         : '0;
+  assign m_ue_txn = m_ue ? txn_active & (m_ue_r | (m_ue_w ? thread_mask_t'(1) << m_ue_owner : '0))
+                         : '0;
 
   // A read-set or write-set line that lost its tag can no longer be checked by snoops. A plain
   // drain into the write set with transactional stores behind it, or a suspended one, aborts as
-  // a peer's write would.
+  // a peer's write would, and so does a drain of the other thread into the read or write set.
   always_comb begin
-    abort_o.valid = txn_lost || s_ue_txn || m_ue_txn || s_drain_abort;
-    abort_o.cause = s_drain_abort ? CAUSE_CONFLICT : CAUSE_UNCORR;
-    abort_o.susp  = s_drain_abort_susp;
-    abort_o.sibling = 1'b0;
-    abort_o.late  = 1'b0;
-    abort_o.epoch = 1'b0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      abort_o[t].valid   = txn_lost[t] || s_ue_txn[t] || m_ue_txn[t] || s_drain_abort[t].valid;
+      abort_o[t].cause   = s_drain_abort[t].valid ? CAUSE_CONFLICT : CAUSE_UNCORR;
+      abort_o[t].susp    = s_drain_abort[t].susp;
+      abort_o[t].sibling = s_drain_abort[t].sibling;
+      abort_o[t].late    = 1'b0;
+      abort_o[t].epoch   = 1'b0;
+    end
   end
 
   // Loads that read a line before its poison see it only when issued again
-  assign p_loss_o = s_poison;
+  assign p_loss_o = '{valid: s_poison.valid, set: s_poison.set, way: s_poison.way, threads: '1};
 
   // ===========================================================================
   // EVENTS
@@ -690,8 +721,9 @@ module tn_tag
   `TN_ASSERT_NEVER(MErrorUntracked, m_ue && !m_ue_track)
   `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
   `TN_ASSERT_KNOWN(EventsKnown, ev_o)
-  `TN_COVER(UncorrInTxnSets, s_ue_txn)
-  `TN_COVER(UncorrReadSetVictim, m_ue_txn)
+  `TN_COVER(UncorrInTxnSets, |s_ue_txn)
+  `TN_COVER(UncorrReadSetVictim, |m_ue_txn)
+  `TN_COVER(UncorrBothThreads, &s_ue_txn)
 
 `ifndef TN_ASSERT_OFF
   // Install wait on the S pipe. Snoops keep S0 and can hold a set for as long as the L2 sends

@@ -22,10 +22,12 @@ module tn_tag_mevict
     output logic m1_fill_o,
 
     // REQUESTERS AND SIGNATURE
-    input  logic       [FbDepth-1:0] slot_prefetch_i,
-    output probe_rsp_t               probe_rsp_o,
-    input  logic                     sig_m_hit_i,
-    output logic                     cap_req_o,
+    input  logic         [FbDepth-1:0] slot_prefetch_i,
+    input  logic         [FbDepth-1:0] slot_nonspec_i,  // a nonspec load waits on the slot
+    output probe_rsp_t                 probe_rsp_o,
+    input  thread_mask_t               sig_m_hit_i,
+    output thread_mask_t               cap_req_o,
+    output logic                       cap_sibling_o,   // the W victim is the other thread's
 
     // TAG COPIES, LINE STATE AND PSEUDO-LRU
     input  logic        [NumTagCopies-1:0][TagRowW-1:0] tag_row_i,
@@ -36,7 +38,7 @@ module tn_tag_mevict
     output set_t                                        plru_rd_set_o,
     input  logic        [       PlruW-1:0]              plru_bits_i,
     output line_ref_t                                   inval_wr_o,
-    output line_ref_t                                   m_loss_o,
+    output loss_t                                       m_loss_o,
     output line_ref_t                                   rep_push_o,
 
     // WRITEBACK BUFFER
@@ -52,13 +54,13 @@ module tn_tag_mevict
     input set_t [6:1] s_set_i,
 
     // TRANSACTIONS AND STATUS
-    /* verilator lint_off UNUSEDSIGNAL */  // only the active bit is used
-    input  txn_state_t txn_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the active bits are used
+    input  txn_state_t   [NumThreads-1:0] txn_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       lost_o,
-    output logic       dirty_lost_o,
-    output logic       txn_lost_o,
-    output line_addr_t lost_line_o
+    output logic                          lost_o,
+    output logic                          dirty_lost_o,
+    output thread_mask_t                  txn_lost_o,   // threads whose R or W the lost line had
+    output line_addr_t                    lost_line_o
 );
 
   `include "tn_assert.svh"
@@ -75,11 +77,18 @@ module tn_tag_mevict
   way_t               m1_hit_way;
   logic               m1_perr_any;
   way_t               m1_perr_way;
-  logic               m1_sig_hit;
+  thread_mask_t       m1_sig_hit;
   logic               m1_room;
   logic               m1_all_w;
+  logic               m1_own_w;
   way_t               m1_victim;
   logic               m1_prefetch;
+  logic               m1_demand;
+  logic               m1_sib_ok;
+  logic               m1_w_victim;
+  logic               m1_declined;
+  thread_t            m1_victim_owner;
+  thread_mask_t       m1_active;
   logic               m1_bank_busy;
 
   assign st_rd_set_o   = op_set(m1_i);
@@ -112,12 +121,20 @@ module tn_tag_mevict
       .check_i (m1_i.valid && m1_i.kind == MOP_INST && m1_i.ikind == INST_FILL),
       .state_i (st_rd_i),
       .plru_i  (plru_bits_i),
+      .thread_i(m1_i.thread),
       .victim_o(m1_victim),
       .room_o  (m1_room),
-      .all_w_o (m1_all_w)
+      .all_w_o (m1_all_w),
+      .own_w_o (m1_own_w)
   );
 
   assign m1_sig_hit  = m1_i.first ? sig_m_hit_i : m1_i.sig_hit;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      m1_active[t] = txn_i[t].active;
+    end
+  end
   assign m1_fill_o   = m1_i.valid && m1_i.kind == MOP_INST && m1_i.ikind == INST_FILL;
 
   // The install request carries the kind it had when it left the slot. A demand load that
@@ -136,8 +153,21 @@ module tn_tag_mevict
     end
   end
 
-  assign cap_req_o = m1_fill_o && !m1_prefetch && m1_all_w;
-  assign m1_stall_o = m1_fill_o && (cap_req_o || m1_bank_busy);
+  // VICTIMS IN THE WRITE SETS
+  // The fill's own thread's W ways go first. The other thread's W way is taken only when the
+  // fill carries a store's ownership or a nonspec load, because a wrong-path load of one thread
+  // must not abort the other. Any other fill that comes to it is declined. The slot's nonspec
+  // flag is read now, as its prefetch flag is, so a nonspec load that joined since the install
+  // request still counts.
+  assign m1_demand       = m1_fill_o && !m1_prefetch;
+  assign m1_sib_ok       = m1_i.sib_evict || slot_nonspec_i[m1_i.slot];
+  assign m1_w_victim     = m1_demand && m1_all_w && (m1_own_w || m1_sib_ok);
+  assign m1_declined     = m1_demand && m1_all_w && !m1_own_w && !m1_sib_ok;
+  assign m1_victim_owner = m1_own_w ? m1_i.thread : ~m1_i.thread;
+  assign cap_req_o       = m1_w_victim ? thread_mask_t'(1) << m1_victim_owner : '0;
+  assign cap_sibling_o   = m1_w_victim && !m1_own_w;
+
+  assign m1_stall_o = m1_fill_o && (|cap_req_o || m1_bank_busy);
 
   // A parity error anywhere in the set sends the op back to wait for its repair
   assign m1_retry_o = m1_i.valid && !m1_stall_o && m1_i.kind != MOP_REPAIR && m1_perr_any;
@@ -178,10 +208,11 @@ module tn_tag_mevict
     m1_hold_o.sig_hit = m1_sig_hit;
 
     m2_o = m1_i;
-    m2_o.sig_hit = m1_sig_hit && txn_i.active;
+    m2_o.sig_hit = m1_sig_hit & m1_active;
     m2_o.install = 1'b0;
     m2_o.upgrade = 1'b0;
     m2_o.keep_sharer = 1'b0;
+    m2_o.declined = 1'b0;
     m2_o.evict = 1'b0;
     m2_o.dirty = 1'b0;
     m2_o.token = 1'b0;
@@ -195,7 +226,10 @@ module tn_tag_mevict
         INST_FILL: begin
           if (m1_prefetch && !m1_room) begin
             // A prefetch never displaces a transactional line
-            m2_o.keep_sharer = m1_sig_hit;
+            m2_o.keep_sharer = |m1_sig_hit;
+          end else if (m1_declined) begin
+            m2_o.keep_sharer = |m1_sig_hit;
+            m2_o.declined    = 1'b1;
           end else begin
             m2_o.install = 1'b1;
             m2_o.way     = m1_victim;
@@ -259,11 +293,17 @@ module tn_tag_mevict
   assign inval_wr_o.valid = m2_go || (m2_i.valid && m2_i.lost);
   assign inval_wr_o.set = op_set(m2_i);
   assign inval_wr_o.way = m2_i.way;
-  assign m_loss_o = inval_wr_o;
+  assign m_loss_o = '{
+          valid: inval_wr_o.valid,
+          set: inval_wr_o.set,
+          way: inval_wr_o.way,
+          threads: '1
+      };
 
   assign lost_o = m2_i.valid && m2_i.lost;
   assign dirty_lost_o = lost_o && st_ln_i.mesi == MESI_M && !st_ln_i.w;
-  assign txn_lost_o = lost_o && (|st_ln_i.r || st_ln_i.w);
+  assign txn_lost_o = lost_o ? st_ln_i.r | (st_ln_i.w ? thread_mask_t'(1) << st_ln_i.owner : '0)
+                             : '0;
   assign lost_line_o = {m2_i.vtag, op_set(m2_i)};
 
   always_comb begin
@@ -277,6 +317,12 @@ module tn_tag_mevict
   // ASSERTIONS
   `TN_ASSERT_NEVER(FillLinePresent, m1_fill_o && !m1_perr_any && m1_hit)
   `TN_ASSERT_NEVER(WriteSetVictim, m2_go && st_ln_i.w)
-  `TN_ASSERT(CapOnlyInTxn, cap_req_o |-> txn_i.active)
+  `TN_ASSERT_NEVER(WriteSetLeavesM1, m2_o.valid && m2_o.install && m2_o.evict && m2_o.vstate.w)
+  `TN_ASSERT_ONEHOT0(OneCapOwner, cap_req_o)
+  for (genvar t = 0; t < NumThreads; t++) begin : g_cap_assert
+    `TN_ASSERT(CapOnlyInTxn, cap_req_o[t] |-> txn_i[t].active)
+  end
+  `TN_COVER(SiblingWriteSetVictim, m1_w_victim && !m1_own_w)
+  `TN_COVER(SiblingFillDeclined, m2_o.valid && m2_o.declined)
 
 endmodule

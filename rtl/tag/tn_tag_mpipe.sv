@@ -13,20 +13,24 @@ module tn_tag_mpipe
     input  inst_req_t                inst_req_i,
     output logic                     inst_ready_o,
     input  logic       [FbDepth-1:0] slot_prefetch_i,
+    input  logic       [FbDepth-1:0] slot_nonspec_i,
     output inst_done_t               inst_done_o,
     output fb_rd_req_t               inst_rd_o,
     input  logic       [  BeatW-1:0] inst_rd_data_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a probe looks up its line alike for either thread
     input  probe_req_t               own_probe_i,
     output logic                     own_probe_ready_o,
     input  probe_req_t               pf_probe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                     pf_probe_ready_o,
     output probe_rsp_t               probe_rsp_o,
     output evict_t                   evict_o,
 
     // SIGNATURE AND CAPACITY
-    output sig_req_t sig_m_req_o,
-    input  logic     sig_m_hit_i,
-    output logic     cap_req_o,
+    output sig_req_t     sig_m_req_o,
+    input  thread_mask_t sig_m_hit_i,
+    output thread_mask_t cap_req_o,
+    output logic         cap_sibling_o,
 
     // WRITEBACK BUFFER
     output line_query_t wb_m_query_o,
@@ -66,7 +70,7 @@ module tn_tag_mpipe
     output line_ref_t                 plru_touch_o,
     output set_t                      plru_rd_set_o,
     input  logic        [  PlruW-1:0] plru_bits_i,
-    output line_ref_t                 m_loss_o,
+    output loss_t                     m_loss_o,
 
     // TAG REPAIR
     input  line_ref_t                  rep_head_i,
@@ -94,18 +98,18 @@ module tn_tag_mpipe
 
     // TRANSACTIONS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */  // only some fields are used
-    input  txn_state_t txn_i,
-    input  cfg_t       cfg_i,
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    input  cfg_t                          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       ev_fill_o,
-    output logic       ev_repair_o,
-    output logic       lost_o,
-    output logic       dirty_lost_o,
-    output logic       txn_lost_o,
-    output line_addr_t lost_line_o,
-    output logic       ue_o,
-    output line_addr_t ue_line_o,
-    output rw_track_t  rw_track_o
+    output logic                          ev_fill_o,
+    output logic                          ev_repair_o,
+    output logic                          lost_o,
+    output logic                          dirty_lost_o,
+    output thread_mask_t                  txn_lost_o,
+    output line_addr_t                    lost_line_o,
+    output logic                          ue_o,
+    output line_addr_t                    ue_line_o,
+    output rw_track_t                     rw_track_o
 );
 
   `include "tn_assert.svh"
@@ -178,7 +182,9 @@ module tn_tag_mpipe
     cand_inst.grant    = inst_req_i.state;
     cand_inst.poison   = inst_req_i.poison;
     cand_inst.prefetch = inst_req_i.prefetch;
-    cand_inst.first    = 1'b1;
+    cand_inst.thread    = inst_req_i.thread;
+    cand_inst.sib_evict = inst_req_i.sib_evict;
+    cand_inst.first     = 1'b1;
 
     cand_own           = '0;
     cand_own.valid     = own_probe_i.valid;
@@ -373,9 +379,11 @@ module tn_tag_mpipe
       .m2_retry_o     (m2_retry),
       .m1_fill_o      (m1_fill),
       .slot_prefetch_i(slot_prefetch_i),
+      .slot_nonspec_i (slot_nonspec_i),
       .probe_rsp_o    (probe_rsp_o),
       .sig_m_hit_i    (sig_m_hit_i),
       .cap_req_o      (cap_req_o),
+      .cap_sibling_o  (cap_sibling_o),
       .tag_row_i      (tag_row_i),
       .st_rd_set_o    (st_rd_set_o),
       .st_rd_i        (st_rd_i),
@@ -447,14 +455,21 @@ module tn_tag_mpipe
   // ===========================================================================
   // M6: INSTALL POINT
   // ===========================================================================
-  logic inj_armed_q;
-  logic inj_tag_q;
-  logic m6_install;
-  logic m6_rset;
+  logic         inj_armed_q;
+  logic         inj_tag_q;
+  logic         m6_install;
+  thread_mask_t m6_active;
+  thread_mask_t m6_rset;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      m6_active[t] = txn_i[t].active;
+    end
+  end
 
   assign m6_install          = m6_q.valid && m6_q.install;
-  // The signature hit counts only if the transaction is still live now
-  assign m6_rset             = m6_q.sig_hit && txn_i.active;
+  // A signature hit counts only for a thread whose transaction is still live now
+  assign m6_rset             = m6_q.sig_hit & m6_active;
 
   assign tag_wr_en_o         = m6_install || (m6_q.valid && m6_q.fix);
   assign tag_wr_set_o        = op_set(m6_q);
@@ -466,10 +481,10 @@ module tn_tag_mpipe
   assign inst_wr_o.set       = op_set(m6_q);
   assign inst_wr_o.way       = m6_q.way;
   assign inst_state_o.mesi   = m6_q.grant;
-  assign inst_state_o.r      = {1'b0, m6_rset};
+  assign inst_state_o.r      = m6_rset;
   assign inst_state_o.w      = 1'b0;
   assign inst_state_o.owner  = '0;
-  assign inst_state_o.p      = m6_q.prefetch && !m6_rset;
+  assign inst_state_o.p      = m6_q.prefetch && !(|m6_rset);
   assign inst_state_o.poison = m6_q.poison;
 
   assign upg_wr_o.valid      = m6_q.valid && m6_q.upgrade;
@@ -486,8 +501,9 @@ module tn_tag_mpipe
     inst_done_o.mshr        = m6_q.mshr;
     inst_done_o.line        = m6_q.line;
     inst_done_o.installed   = m6_q.install || m6_q.upgrade;
-    inst_done_o.keep_sharer = m6_q.keep_sharer;
-    inst_done_o.way         = m6_q.way;
+    inst_done_o.keep_sharer  = m6_q.keep_sharer;
+    inst_done_o.sib_declined = m6_q.declined;
+    inst_done_o.way          = m6_q.way;
   end
 
   assign ev_fill_o   = m6_install;
@@ -626,8 +642,9 @@ module tn_tag_mpipe
   assign rw_track_o.valid = m3_d.valid && m3_d.dirty;
   assign rw_track_o.set = op_set(m2_q);
   assign rw_track_o.way = m2_q.way;
-  assign rw_track_o.r = m3_d.vstate.r[0];
-  assign rw_track_o.w = m3_d.vstate.w;
+  assign rw_track_o.r     = m3_d.vstate.r;
+  assign rw_track_o.w     = m3_d.vstate.w;
+  assign rw_track_o.owner = m3_d.vstate.owner;
 
   // INTERLOCK VIEW
   assign m_valid_o = {
@@ -654,6 +671,9 @@ module tn_tag_mpipe
   `TN_COVER(CapacityWait, cap_req_o)
   `TN_COVER(PrefetchDeclined,
             inst_done_o.valid && !inst_done_o.installed && inst_done_o.kind == INST_FILL)
+  `TN_ASSERT_NEVER(DeclinedInstalled, inst_done_o.valid && inst_done_o.sib_declined
+                   && (inst_done_o.installed || m6_q.prefetch || m6_q.ikind != INST_FILL))
+  `TN_COVER(InstallBothReadSets, inst_wr_o.valid && &inst_state_o.r)
   `TN_COVER(TagLost, lost_o)
 
 endmodule

@@ -19,15 +19,18 @@ package tn_tag_pkg;
     mesi_e                grant;
     logic                 poison;
     logic                 prefetch;
+    thread_t              thread;       // thread of the fill's request
+    logic                 sib_evict;    // the fill may take the other thread's W way
     logic [SmbIdW-1:0]    smb;
     logic                 txn;
     logic                 parity_wait;  // a retry that waits for the repair of its set
     logic                 first;        // first cycle in M1
-    logic                 sig_hit;
+    thread_mask_t         sig_hit;
     way_t                 way;
     logic                 install;
     logic                 upgrade;
     logic                 keep_sharer;
+    logic                 declined;     // demand fill that met only the other thread's W ways
     logic                 evict;
     logic                 dirty;
     logic                 token;
@@ -44,29 +47,41 @@ package tn_tag_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A line as every reader sees it in the cycle of a registered commit or abort pulse
-  function automatic line_state_t eff_view(line_state_t st, logic commit, logic abort);
+  // A line as every reader sees it in the cycle of registered commit or abort pulses. Each
+  // thread's pulse acts on its own R bit, and on W only where that thread owns the line.
+  function automatic line_state_t eff_view(line_state_t st, thread_mask_t commit,
+                                           thread_mask_t abort);
     line_state_t view;
-    view = st;
-    if (abort && st.w) begin
+    logic        own_commit;
+    logic        own_abort;
+    own_commit = commit[st.owner];
+    own_abort  = abort[st.owner];
+    view       = st;
+    if (st.w && own_abort) begin
       view = '{mesi: MESI_I, default: '0};
-    end else if (commit && st.w) begin
+    end else if (st.w && own_commit) begin
       view.mesi = MESI_M;
+      view.w    = 1'b0;
     end
-    if (commit || abort) begin
-      view.r = '0;
-      view.w = 1'b0;
-    end
+    view.r = view.r & ~(commit | abort);
     return view;
   endfunction
 
+  // A W line that also carries the other thread's R bit breaks the isolation of the threads
+  /* verilator lint_off UNUSEDSIGNAL */  // P and poison play no part
+  function automatic logic sibling_read(line_state_t st);
+    return st.mesi != MESI_I && st.w && st.r[~st.owner];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Read-set and write-set bits of a line that a pipe is reading
   typedef struct packed {
-    logic valid;
-    set_t set;
-    way_t way;
-    logic r;
-    logic w;
+    logic         valid;
+    set_t         set;
+    way_t         way;
+    thread_mask_t r;
+    logic         w;
+    thread_t      owner;
   } rw_track_t;
 
 endpackage

@@ -8,13 +8,14 @@ module tn_tag_rwtrack
     input logic clk_i,
     input logic rst_ni,
 
-    input  rw_track_t                 enter_i,
-    input  line_ref_t [NumRetire-1:0] ret_rset_i,
-    input  logic                      active_i,
-    input  logic                      pulse_i,     // commit or abort
-    output logic                      valid_o,
-    output logic                      r_o,
-    output logic                      w_o
+    input  rw_track_t                    enter_i,
+    input  line_thr_t    [NumRetire-1:0] ret_rset_i,
+    input  thread_mask_t                 active_i,
+    input  thread_mask_t                 pulse_i,     // commit or abort, per thread
+    output logic                         valid_o,
+    output thread_mask_t                 r_o,
+    output logic                         w_o,
+    output thread_t                      owner_o
 );
 
   `include "tn_assert.svh"
@@ -23,24 +24,26 @@ module tn_tag_rwtrack
   rw_track_t [NumStages-1:0] stage_d;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the R and W fields are not needed for the match
-  function automatic logic retired(rw_track_t line, line_ref_t [NumRetire-1:0] ret, logic active);
-    logic hit;
-    hit = 1'b0;
+  function automatic thread_mask_t retired(rw_track_t line, line_thr_t [NumRetire-1:0] ret,
+                                           thread_mask_t active);
+    thread_mask_t hit;
+    hit = '0;
     for (int unsigned k = 0; k < NumRetire; k++) begin
-      if (ret[k].valid && ret[k].set == line.set && ret[k].way == line.way && active) begin
-        hit = 1'b1;
+      if (ret[k].valid && ret[k].set == line.set && ret[k].way == line.way
+          && active[ret[k].thread]) begin
+        hit[ret[k].thread] = 1'b1;
       end
     end
-    return line.valid && hit;
+    return line.valid ? hit : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic rw_track_t advance(rw_track_t line, line_ref_t [NumRetire-1:0] ret,
-                                        logic active, logic pulse);
+  function automatic rw_track_t advance(rw_track_t line, line_thr_t [NumRetire-1:0] ret,
+                                        thread_mask_t active, thread_mask_t pulse);
     rw_track_t next;
     next   = line;
-    next.r = (line.r || retired(line, ret, active)) && !pulse;
-    next.w = line.w && !pulse;
+    next.r = (line.r | retired(line, ret, active)) & ~pulse;
+    next.w = line.w && !pulse[line.owner];
     return next;
   endfunction
 
@@ -63,13 +66,15 @@ module tn_tag_rwtrack
   assign valid_o = stage_q[NumStages-1].valid;
 
   // A retire in the cycle of the check is ordered first
-  assign r_o = stage_q[NumStages-1].valid && (stage_q[NumStages-1].r || retired(
-      stage_q[NumStages-1], ret_rset_i, active_i
-  ));
+  assign r_o = stage_q[NumStages-1].valid ?
+      stage_q[NumStages-1].r | retired(stage_q[NumStages-1], ret_rset_i, active_i) : '0;
   assign w_o = stage_q[NumStages-1].valid && stage_q[NumStages-1].w;
+  assign owner_o = stage_q[NumStages-1].owner;
 
   // ASSERTIONS
   `TN_ASSERT_INIT(AtLeastOneStage, NumStages >= 1)
-  `TN_ASSERT(ClearedByPulse, pulse_i |=> !r_o && !w_o)
+  for (genvar t = 0; t < NumThreads; t++) begin : g_pulse
+    `TN_ASSERT(ClearedByPulse, pulse_i[t] |=> !r_o[t] && !(w_o && owner_o == thread_t'(t)))
+  end
 
 endmodule

@@ -16,8 +16,7 @@ module tn_tag_spipe
     output logic          drain_ready_o,
     output s_drain_done_t drain_done_o,
     output drain_halt_t   drain_halt_o,
-    output logic          drain_abort_o,
-    output logic          drain_abort_susp_o,
+    output abort_req_t    [NumThreads-1:0] drain_abort_o,
     input  logic          m0_mark_i,
     input  set_t          m0_mark_set_i,
     input  scrub_req_t    scrub_req_i,
@@ -37,10 +36,12 @@ module tn_tag_spipe
     output mesi_e                       snp_mesi_o,
     output line_ref_t                   drain_wr_o,
     output logic                        drain_w_o,
+    output thread_t                     drain_owner_o,
     output logic                        drain_poison_o,
     output line_ref_t                   poison_o,
-    input  line_ref_t   [NumRetire-1:0] ret_rset_i,
-    output line_ref_t                   s_loss_o,
+    input  line_thr_t   [NumRetire-1:0] ret_rset_i,
+    output loss_t                       s_loss_o,
+    output line_thr_t                   d_loss_o,  // a drain writes the line: the other thread's loss
 
     // CONFLICT CHECK
     output sig_req_t     sig_s_req_o,
@@ -79,7 +80,7 @@ module tn_tag_spipe
 
     // TRANSACTIONS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */  // only some fields are used
-    input  txn_state_t txn_i,
+    input  txn_state_t [NumThreads-1:0] txn_i,
     input  cfg_t       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       ev_snp_shared_o,
@@ -112,6 +113,7 @@ module tn_tag_spipe
     logic [SmbIdW-1:0]    smb;
     logic                 txn;
     logic                 susp;     // suspended store
+    thread_t              thread;   // thread of a drain
     logic                 behind;   // drain with a live transactional entry behind it
     logic                 epoch;
     logic [BeatBytes-1:0] mask;
@@ -162,6 +164,21 @@ module tn_tag_spipe
   sop_t [6:1] stage;
 
   assign stage = {s6_q, s5_q, s4_q, s3_q, s2_q, s1_q};
+
+  // TRANSACTION VIEW PER THREAD
+  thread_mask_t txn_active;
+  thread_mask_t txn_susp;
+  thread_mask_t txn_commit;
+  thread_mask_t txn_abort;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      txn_active[t] = txn_i[t].active;
+      txn_susp[t]   = txn_i[t].suspended;
+      txn_commit[t] = txn_i[t].commit_q;
+      txn_abort[t]  = txn_i[t].abort_q;
+    end
+  end
 
   // ===========================================================================
   // S0: ARBITRATION AND INTERLOCKS
@@ -214,6 +231,7 @@ module tn_tag_spipe
     cand_drain.smb   = drain_req_i.smb;
     cand_drain.txn   = drain_req_i.txn;
     cand_drain.susp  = drain_req_i.susp;
+    cand_drain.thread = drain_req_i.thread;
     cand_drain.behind = drain_req_i.txn_behind;
     cand_drain.epoch = drain_req_i.epoch;
     cand_drain.mask  = drain_req_i.mask;
@@ -328,6 +346,10 @@ module tn_tag_spipe
   way_t                      s1_perr_way;
   line_state_t               s1_state;
   logic                      s1_partial;
+  thread_t                   s1_sibling;
+  logic                      s1_own_w;
+  logic                      s1_sib_w;
+  logic                      s1_clean_stored;  // the stored row calls for a clean-before-write
 
   assign st_rd_set_o = line_set(s1_q.line);
 
@@ -356,20 +378,27 @@ module tn_tag_spipe
       .perr_way_o(s1_perr_way)
   );
 
-  assign s1_hit = s1_hit_stored && !(txn_i.abort_q && st_rd_i[s1_hit_way].w);
+  assign s1_hit = s1_hit_stored
+                  && !(st_rd_i[s1_hit_way].w && txn_abort[st_rd_i[s1_hit_way].owner]);
 
-  // A retire in this cycle is ordered before the snoop
+  // A retire in this cycle is ordered before the snoop or the drain
   always_comb begin
-    s1_state = s1_hit ? eff_view(st_rd_i[s1_hit_way], txn_i.commit_q, txn_i.abort_q) :
+    s1_state = s1_hit ? eff_view(st_rd_i[s1_hit_way], txn_commit, txn_abort) :
         '{mesi: MESI_I, default: '0};
     for (int unsigned k = 0; k < NumRetire; k++) begin
       if (ret_rset_i[k].valid && ret_rset_i[k].set == line_set(
               s1_q.line
-          ) && ret_rset_i[k].way == s1_hit_way && s1_hit && txn_i.active) begin
-        s1_state.r[0] = 1'b1;
+          ) && ret_rset_i[k].way == s1_hit_way && s1_hit && txn_active[ret_rset_i[k].thread]) begin
+        s1_state.r[ret_rset_i[k].thread] = 1'b1;
       end
     end
   end
+
+  // The W owner is compared beside the W bit, so both W rules of the drain decision stay one
+  // gate level from the released W check
+  assign s1_sibling = ~s1_q.thread;
+  assign s1_own_w   = s1_state.w && s1_state.owner == s1_q.thread;
+  assign s1_sib_w   = s1_state.w && s1_state.owner != s1_q.thread;
 
   assign s1_partial          = partial_mask(s1_q.mask);
 
@@ -387,6 +416,7 @@ module tn_tag_spipe
   assign s_loss_o.valid      = snp_check_o.valid && s1_hit && s1_q.snp_op == SNP_INVALID;
   assign s_loss_o.set        = line_set(s1_q.line);
   assign s_loss_o.way        = s1_hit_way;
+  assign s_loss_o.threads    = '1;
 
   assign ev_snp_shared_o     = snp_check_o.valid && s1_q.snp_op == SNP_SHARED;
   assign ev_snp_inv_peer_o   = snp_check_o.valid && s1_q.snp_op == SNP_INVALID && !s1_q.evict;
@@ -396,8 +426,10 @@ module tn_tag_spipe
   assign rw_track_o.valid    = s2_d.valid;
   assign rw_track_o.set      = line_set(s1_q.line);
   assign rw_track_o.way      = s2_d.way;
-  assign rw_track_o.r        = s1_state.r[0];
+  assign rw_track_o.r        = s1_state.r;
   assign rw_track_o.w        = s1_state.w || (s1_q.kind == SOP_DRAIN && s1_q.txn);
+  assign rw_track_o.owner    = (s1_q.kind == SOP_DRAIN && s1_q.txn) ? s1_q.thread
+                                                                     : s1_state.owner;
 
   assign wb_s_query_o.valid  = s1_q.valid && s1_q.kind == SOP_DRAIN;
   assign wb_s_query_o.line   = s1_q.line;
@@ -421,7 +453,7 @@ module tn_tag_spipe
   // younger drains of that epoch may still follow it before the rewind
   assign s1_drain  = s1_q.valid && s1_q.kind == SOP_DRAIN;
   assign s1_halted = s1_drain && halt_q.valid && halt_q.epoch == s1_q.epoch;
-  assign s1_cancel = s1_halted && !(s1_q.txn && !txn_i.active);
+  assign s1_cancel = s1_halted && !(s1_q.txn && !txn_active[s1_q.thread]);
   assign s1_fail   = s1_drain && s2_d.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY};
 
   always_comb begin
@@ -458,10 +490,12 @@ module tn_tag_spipe
   assign reserved_o = held != '0;
 
   always_comb begin
-    s2_d               = s1_q;
-    s2_d.hit           = s1_hit;
-    drain_abort_o      = 1'b0;
-    drain_abort_susp_o = 1'b0;
+    s2_d          = s1_q;
+    s2_d.hit      = s1_hit;
+    drain_abort_o = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      drain_abort_o[t].cause = CAUSE_CONFLICT;
+    end
     s2_d.way     = (s1_q.kind == SOP_SCRUB) ? s1_q.way : s1_hit_way;
     s2_d.state   = s1_state;
     s2_d.act     = 1'b0;
@@ -483,7 +517,7 @@ module tn_tag_spipe
         s2_d.rd0 = s2_d.act;
       end
       SOP_DRAIN: begin
-        if (s1_q.txn && !txn_i.active) begin
+        if (s1_q.txn && !txn_active[s1_q.thread]) begin
           s2_d.result = DRAIN_DROPPED;
           s2_d.drop   = 1'b1;
         end else if (s1_cancel) begin
@@ -492,17 +526,27 @@ module tn_tag_spipe
           s2_d.result = DRAIN_RETRY;
         end else if (!s1_hit || !(s1_state.mesi inside {MESI_E, MESI_M})) begin
           s2_d.result = DRAIN_NOT_OWNED;
-        end else if (s1_state.w && !s1_q.txn) begin
+        end else if (s1_sib_w) begin
+          // The other thread's write set is invisible to this store, as a peer's would be, so
+          // its owner aborts. Sent again, the drain finds the line invalid.
+          s2_d.result                     = DRAIN_RETRY;
+          drain_abort_o[s1_sibling].valid = s1_q.valid && txn_active[s1_sibling];
+          drain_abort_o[s1_sibling].sibling = 1'b1;
+        end else if (s1_own_w && !s1_q.txn) begin
           // A plain store never lands on speculative data, so it waits for the commit or abort.
           // With transactional entries behind it the commit cannot come, and while the core is
           // suspended no TEND can come before a resume that a fence on this store would hold
           // back, so these abort instead. A suspended store never waits, by its own bit.
-          s2_d.result        = DRAIN_RETRY;
-          drain_abort_o      = s1_q.valid && (s1_q.behind || s1_q.susp || txn_i.suspended)
-                               && txn_i.active;
-          drain_abort_susp_o = s1_q.valid && s1_q.susp && txn_i.active;
+          s2_d.result = DRAIN_RETRY;
+          drain_abort_o[s1_q.thread].valid =
+              s1_q.valid && (s1_q.behind || s1_q.susp || txn_susp[s1_q.thread])
+              && txn_active[s1_q.thread];
+          drain_abort_o[s1_q.thread].susp = s1_q.valid && s1_q.susp && txn_active[s1_q.thread];
         end else if (s1_q.txn && s1_state.mesi == MESI_M && !s1_state.w) begin
-          if (!wb_s_hit_i && !token_busy_i && wb_free_count_i > held) begin
+          // The second row is held only when the stored row already called for the clean. A
+          // commit pulse of the other thread can turn its W line into M here, and such a drain
+          // tries again.
+          if (s1_clean_stored && !wb_s_hit_i && !token_busy_i && wb_free_count_i > held) begin
             s2_d.act     = 1'b1;
             s2_d.clean   = 1'b1;
             s2_d.token   = 1'b1;
@@ -516,6 +560,12 @@ module tn_tag_spipe
           s2_d.act = 1'b1;
           s2_d.rd0 = s1_partial;
         end
+
+        // A drain that writes a line in the other thread's read set aborts that thread
+        if (s2_d.act && s1_state.r[s1_sibling]) begin
+          drain_abort_o[s1_sibling].valid   = s1_q.valid && txn_active[s1_sibling];
+          drain_abort_o[s1_sibling].sibling = 1'b1;
+        end
       end
       default: begin
         s2_d.valid = 1'b0;
@@ -523,17 +573,35 @@ module tn_tag_spipe
     endcase
   end
 
+  // SIBLING DRAIN NOTICE
+  // Every drain that S1 lets write is a loss of its line for the other thread's loads, as an
+  // invalidating snoop is, so that no load of that thread keeps the old data unnoticed.
+  assign d_loss_o.valid  = s1_drain && s2_d.act;
+  assign d_loss_o.set    = line_set(s1_q.line);
+  assign d_loss_o.way    = s1_hit_way;
+  assign d_loss_o.thread = s1_q.thread;
+
+  // Drains that write, by stage
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  logic [6:1] stage_drain_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned k = 1; k <= 6; k++) begin
+      stage_drain_wr[k] = stage[k].valid && stage[k].kind == SOP_DRAIN && stage[k].act;
+    end
+  end
+
   // ROW-READ RULE OF S0
   // A snoop always reads its second row in S3. Only a transactional drain can read one too, and
-  // only while a transaction is active, when no commit or abort pulse is pending, so the stored
-  // row decides it. The writeback entry and token checks are left out, and a drain that they
-  // turn into RETRY still holds the row for a cycle. That keeps the late pulses, the writeback
-  // buffer's answers and M2's token take off the path into the S0 pick.
-  logic s1_clean_stored;
-
+  // only while its thread's transaction is active, when no pulse of that thread is pending, so
+  // the stored row decides it. The writeback entry and token checks are left out, and a drain
+  // that they turn into RETRY still holds the row for a cycle. That keeps the late pulses, the
+  // writeback buffer's answers and M2's token take off the path into the S0 pick.
   assign s1_clean_stored = s1_drain && s1_q.txn && !s1_halted && !s1_perr_any && s1_hit_stored
                            && st_rd_i[s1_hit_way].mesi == MESI_M && !st_rd_i[s1_hit_way].w;
-  assign s1_rd1 = s1_q.valid && (s1_q.kind == SOP_SNOOP || (s1_clean_stored && txn_i.active));
+  assign s1_rd1 = s1_q.valid
+                  && (s1_q.kind == SOP_SNOOP || (s1_clean_stored && txn_active[s1_q.thread]));
 
   // ===========================================================================
   // S2: ABORT VIEW, SNOOP ACTION, ROW READS
@@ -564,7 +632,8 @@ module tn_tag_spipe
   end
 
   // A failed drain keeps its answer under an abort, so that the buffer still rewinds
-  assign s2_drop = s2_q.drop || (s2_q.kind == SOP_DRAIN && s2_q.act && s2_q.txn && !txn_i.active);
+  assign s2_drop = s2_q.drop
+                   || (s2_q.kind == SOP_DRAIN && s2_q.act && s2_q.txn && !txn_active[s2_q.thread]);
 
   assign snp_wr_o.valid = s2_q.valid && s2_q.kind == SOP_SNOOP && s2_present;
   assign snp_wr_o.set   = line_set(s2_q.line);
@@ -622,9 +691,12 @@ module tn_tag_spipe
   logic s4_drop;
   logic s5_drop;
 
-  assign s3_drop = s3_q.drop || (s3_q.kind == SOP_DRAIN && s3_q.act && s3_q.txn && !txn_i.active);
-  assign s4_drop = s4_q.drop || (s4_q.kind == SOP_DRAIN && s4_q.act && s4_q.txn && !txn_i.active);
-  assign s5_drop = s5_q.drop || (s5_q.kind == SOP_DRAIN && s5_q.act && s5_q.txn && !txn_i.active);
+  assign s3_drop = s3_q.drop
+                 || (s3_q.kind == SOP_DRAIN && s3_q.act && s3_q.txn && !txn_active[s3_q.thread]);
+  assign s4_drop = s4_q.drop
+                 || (s4_q.kind == SOP_DRAIN && s4_q.act && s4_q.txn && !txn_active[s4_q.thread]);
+  assign s5_drop = s5_q.drop
+                 || (s5_q.kind == SOP_DRAIN && s5_q.act && s5_q.txn && !txn_active[s5_q.thread]);
 
   always_comb begin
     s4_d      = s3_q;
@@ -676,6 +748,7 @@ module tn_tag_spipe
   assign drain_wr_o.set   = line_set(s5_q.line);
   assign drain_wr_o.way   = s5_q.way;
   assign drain_w_o        = s5_q.txn;
+  assign drain_owner_o    = s5_q.thread;
   assign drain_poison_o   = s5_poison;
 
   // ===========================================================================
@@ -805,9 +878,16 @@ module tn_tag_spipe
   `TN_ASSERT_NEVER(SharedSnoopOnWriteSet, snp_wr_o.valid && s2_q.snp_op == SNP_SHARED && st_ln_i.w)
   `TN_ASSERT_NEVER(InvalidationWithoutNotice,
                    snp_wr_o.valid && s2_mesi == MESI_I && s2_q.snp_op != SNP_INVALID)
-  `TN_ASSERT_NEVER(
-      CommitUnderTxnDrain,
-      txn_i.commit_q && ((s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn) || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act) || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act)))
+  for (genvar t = 0; t < NumThreads; t++) begin : g_commit_assert
+    `TN_ASSERT_NEVER(
+        CommitUnderTxnDrain,
+        txn_commit[t] && (
+            (s1_q.valid && s1_q.kind == SOP_DRAIN && s1_q.txn && s1_q.thread == thread_t'(t))
+            || (s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.txn && s2_q.act
+                && s2_q.thread == thread_t'(t))
+            || (s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.txn && s5_q.act
+                && s5_q.thread == thread_t'(t))))
+  end
   `TN_ASSERT(SecondRowCovered, s1_q.valid && s1_q.kind == SOP_DRAIN && s2_d.rd1 |-> s1_rd1)
   `TN_ASSERT(SecondRowHeldOnlyForRetry,
              s1_rd1 && s1_q.kind == SOP_DRAIN && !s2_d.rd1 |-> s2_d.result == DRAIN_RETRY)
@@ -816,8 +896,18 @@ module tn_tag_spipe
   `TN_ASSERT_NEVER(SuspendedDrainOnWriteSet,
                    s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.w)
   `TN_ASSERT(SuspendedDrainAborts,
-             s1_drain && s1_q.susp && !s1_q.txn && s1_state.w && txn_i.active
-             && s2_d.result == DRAIN_RETRY && !s1_perr_any |-> drain_abort_o && drain_abort_susp_o)
+             s1_drain && s1_q.susp && !s1_q.txn && s1_own_w && txn_active[s1_q.thread]
+             && s2_d.result == DRAIN_RETRY && !s1_perr_any
+             |-> drain_abort_o[s1_q.thread].valid && drain_abort_o[s1_q.thread].susp)
+  `TN_ASSERT(SiblingWriteSetAborts,
+             s1_drain && !s1_cancel && !s1_perr_any && s1_sib_w && txn_active[s1_sibling]
+             && !(s1_q.txn && !txn_active[s1_q.thread])
+             |-> drain_abort_o[s1_sibling].valid && s2_d.result == DRAIN_RETRY && !s2_d.act)
+  `TN_ASSERT_NEVER(SiblingAbortWithoutWrite,
+                   drain_abort_o[s1_sibling].valid && !s1_sib_w && !s2_d.act)
+  `TN_ASSERT_NEVER(OwnAbortOnSibling, s1_drain && drain_abort_o[s1_q.thread].valid && !s1_own_w)
+  `TN_ASSERT_NEVER(SiblingLossOnWriteSet, d_loss_o.valid && s1_sib_w)
+  `TN_ASSERT_NEVER(SiblingLossWithSnoopLoss, d_loss_o.valid && s_loss_o.valid)
   `TN_ASSERT_NEVER(CancelledTakesToken, s1_cancel && (token_take_o || s2_d.act || s2_d.rd0))
   `TN_ASSERT_NEVER(CancelledWrites,
                    s5_write && s5_q.kind == SOP_DRAIN && s5_q.result == DRAIN_CANCELLED)
@@ -837,10 +927,16 @@ module tn_tag_spipe
   `TN_COVER(DrainCancelled, drain_done_o.valid && drain_done_o.result == DRAIN_CANCELLED)
   `TN_COVER(InstallMarkHolds, drain_req_i.valid && m0_mark_i
             && m0_mark_set_i == line_set(drain_req_i.line))
-  `TN_COVER(DrainWriteSetAbort, drain_abort_o)
-  `TN_COVER(SuspendedDrainAbort, drain_abort_susp_o)
+  `TN_COVER(DrainWriteSetAbort, s1_drain && drain_abort_o[s1_q.thread].valid)
+  `TN_COVER(SuspendedDrainAbort, s1_drain && drain_abort_o[s1_q.thread].susp)
   `TN_COVER(SuspendedDrainReadSet,
-            s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.r[0] && txn_i.active)
+            s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.r[s5_q.thread]
+            && txn_active[s5_q.thread])
+  `TN_COVER(SiblingDrainWriteSet, s1_drain && s1_sib_w && drain_abort_o[s1_sibling].valid)
+  `TN_COVER(SiblingDrainReadSet, s1_drain && s2_d.act && drain_abort_o[s1_sibling].valid)
+  `TN_COVER(SiblingLossWithRead, d_loss_o.valid && s1_state.r[s1_sibling])
+  `TN_COVER(SiblingLossAfterCheck,
+            d_loss_o.valid && s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.act)
   `TN_COVER(CleansInFlight, token_take_o && held != '0)
   `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
             && s2_q.txn && s2_q.act)

@@ -9,10 +9,10 @@ module tn_tag_state
     input logic clk_i,
     input logic rst_ni,
 
-    // TRANSACTION PULSES
-    input logic commit_i,
-    input logic abort_i,
-    input logic active_i,
+    // TRANSACTION PULSES, ONE BIT PER THREAD
+    input thread_mask_t commit_i,
+    input thread_mask_t abort_i,
+    input thread_mask_t active_i,
 
     // READS
     input  set_t        [  NumSetRd-1:0]              rd_set_i,
@@ -29,6 +29,7 @@ module tn_tag_state
     input mesi_e     snp_mesi_i,
     input line_ref_t drain_wr_i,
     input logic      drain_w_i,
+    input thread_t   drain_owner_i,
     input logic      drain_poison_i,
     input line_ref_t s_poison_i,
 
@@ -39,7 +40,7 @@ module tn_tag_state
     input line_ref_t   upg_wr_i,
 
     // LOAD SIDE WRITES
-    input line_ref_t [ NumRetire-1:0] ret_rset_i,
+    input line_thr_t [ NumRetire-1:0] ret_rset_i,
     input line_ref_t [NumLdPorts-1:0] pclr_i,
     input line_ref_t [NumLdPorts-1:0] poison_i,
 
@@ -54,6 +55,12 @@ module tn_tag_state
     return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the retire's thread is applied by the caller
+  function automatic logic thr_hit(line_thr_t ref_in, set_t set, way_t way);
+    return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // WRITES OF THIS CYCLE
   typedef struct packed {
     line_ref_t                  snp;
@@ -64,10 +71,11 @@ module tn_tag_state
     line_ref_t                  upg;
     line_ref_t                  drain;
     logic                       drain_w;
+    thread_t                    drain_owner;
     logic                       drain_poison;
     line_ref_t                  s_poison;
-    line_ref_t [ NumRetire-1:0] ret;
-    logic                       active;
+    line_thr_t [ NumRetire-1:0] ret;
+    thread_mask_t               active;
     line_ref_t [NumLdPorts-1:0] pclr;
     line_ref_t [NumLdPorts-1:0] poison;
   } writes_t;
@@ -83,6 +91,7 @@ module tn_tag_state
           upg: upg_wr_i,
           drain: drain_wr_i,
           drain_w: drain_w_i,
+          drain_owner: drain_owner_i,
           drain_poison: drain_poison_i,
           s_poison: s_poison_i,
           ret: ret_rset_i,
@@ -116,17 +125,21 @@ module tn_tag_state
 
     if (ref_hit(wr.drain, set, way)) begin
       next.mesi   = MESI_M;
-      next.w      = next.w | wr.drain_w;
       next.poison = next.poison | wr.drain_poison;
+      if (wr.drain_w) begin
+        next.w     = 1'b1;
+        next.owner = wr.drain_owner;
+      end
     end
     if (ref_hit(wr.s_poison, set, way) && next.mesi != MESI_I) begin
       next.poison = 1'b1;
     end
 
-    // Retire sets R only on a valid line inside a live transaction
+    // Retire sets R of its thread only on a valid line inside that thread's live transaction
     for (int unsigned k = 0; k < NumRetire; k++) begin
-      if (ref_hit(wr.ret[k], set, way) && wr.active && next.mesi != MESI_I) begin
-        next.r[0] = 1'b1;
+      if (thr_hit(wr.ret[k], set, way) && wr.active[wr.ret[k].thread]
+          && next.mesi != MESI_I) begin
+        next.r[wr.ret[k].thread] = 1'b1;
       end
     end
 
@@ -242,20 +255,39 @@ module tn_tag_state
   end
 
   // ASSERTIONS
-  `TN_ASSERT_NEVER(CommitWithAbort, commit_i && abort_i)
+`ifndef TN_ASSERT_OFF
+  line_state_t drain_view;
+
+  assign drain_view = eff_view(state_q[drain_wr_i.set][drain_wr_i.way], commit_i, abort_i);
+`endif
+
+  `TN_ASSERT_NEVER(CommitWithAbort, |(commit_i & abort_i))
   `TN_ASSERT_NEVER(SnoopInstallSameLine,
                    snp_wr_i.valid && inst_wr_i.valid && snp_wr_i.set == inst_wr_i.set)
   `TN_ASSERT_NEVER(DrainInstallSameSet,
                    drain_wr_i.valid && inst_wr_i.valid && drain_wr_i.set == inst_wr_i.set)
-  `TN_ASSERT_NEVER(DrainIntoInvalid, drain_wr_i.valid && eff_view(
-                   state_q[drain_wr_i.set][drain_wr_i.way], commit_i, abort_i).mesi == MESI_I)
+  `TN_ASSERT_NEVER(DrainIntoInvalid, drain_wr_i.valid && drain_view.mesi == MESI_I)
   `TN_ASSERT_NEVER(InstallOverValid,
                    inst_wr_i.valid && state_q[inst_wr_i.set][inst_wr_i.way].mesi != MESI_I)
   `TN_ASSERT_NEVER(UpgradeNotShared, upg_wr_i.valid && eff_view(
                    state_q[upg_wr_i.set][upg_wr_i.way], commit_i, abort_i).mesi != MESI_S)
+  `TN_ASSERT_NEVER(SiblingDrainIntoWriteSet,
+                   drain_wr_i.valid && drain_view.w && drain_view.owner != drain_owner_i)
   `TN_ASSERT_KNOWN(CommitKnown, commit_i)
   `TN_ASSERT_KNOWN(AbortKnown, abort_i)
   `TN_ASSERT(UsefulPerPort, pf_useful_o <= EvCntW'(NumLdPorts))
+
+  // Pulses only clear bits, so a line can only come to hold a W owner beside the other thread's
+  // R through a write of this cycle
+  `TN_ASSERT_NEVER(DrainWriteWithSiblingRead,
+                   drain_wr_i.valid && sibling_read(state_d[drain_wr_i.set][drain_wr_i.way]))
+  `TN_ASSERT_NEVER(InstallWithSiblingRead,
+                   inst_wr_i.valid && sibling_read(state_d[inst_wr_i.set][inst_wr_i.way]))
+  for (genvar k = 0; k < NumRetire; k++) begin : g_ret_assert
+    `TN_ASSERT_NEVER(
+        RetireWithSiblingRead,
+        ret_rset_i[k].valid && sibling_read(state_d[ret_rset_i[k].set][ret_rset_i[k].way]))
+  end
   for (genvar k = 0; k < NumLdPorts; k++) begin : g_lp_assert
     `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_q[lp_rd_set_q[k]])
   end

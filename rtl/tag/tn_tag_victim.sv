@@ -9,9 +9,11 @@ module tn_tag_victim
     /* verilator lint_on UNUSEDSIGNAL */
     input  line_state_t [NumWays-1:0] state_i,
     input  logic        [  PlruW-1:0] plru_i,
+    input  thread_t                   thread_i,   // thread of the fill
     output way_t                      victim_o,
-    output logic                      room_o,    // an invalid or non-transactional way
-    output logic                      all_w_o
+    output logic                      room_o,     // an invalid or non-transactional way
+    output logic                      all_w_o,
+    output logic                      own_w_o     // a W way of the fill's own thread
 );
 
   `include "tn_assert.svh"
@@ -48,6 +50,7 @@ module tn_tag_victim
   logic [NumWays-1:0] pref;
   logic [NumWays-1:0] rset;
   logic [NumWays-1:0] wset;
+  logic [NumWays-1:0] wown;
 
   // WAY CLASSES
   always_comb begin
@@ -57,6 +60,7 @@ module tn_tag_victim
       pref[w]  = plain[w] && state_i[w].p;
       rset[w]  = !inv[w] && (|state_i[w].r) && !state_i[w].w;
       wset[w]  = !inv[w] && state_i[w].w;
+      wown[w]  = wset[w] && state_i[w].owner == thread_i;
     end
   end
 
@@ -70,6 +74,8 @@ module tn_tag_victim
       victim_o = plru_pick(plru_i, plain);
     end else if (|rset) begin
       victim_o = plru_pick(plru_i, rset);
+    end else if (|wown) begin
+      victim_o = plru_pick(plru_i, wown);
     end else begin
       victim_o = plru_pick(plru_i, wset);
     end
@@ -77,10 +83,13 @@ module tn_tag_victim
 
   assign room_o  = |inv || |plain;
   assign all_w_o = &wset;
+  assign own_w_o = |wown;
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(WriteSetChosenEarly, check_i && wset[victim_o] && !all_w_o)
   `TN_ASSERT_NEVER(ReadSetChosenEarly, check_i && rset[victim_o] && room_o)
+  `TN_ASSERT_NEVER(SiblingWriteSetChosenEarly,
+                   check_i && all_w_o && own_w_o && !wown[victim_o])
   `TN_ASSERT_NEVER(PrefetchSkipped, check_i && |pref && !inv[victim_o] && !pref[victim_o])
 
 endmodule

@@ -307,6 +307,36 @@ module tn_l1d
   );
 
   // TAGS, LINE STATE AND THE S AND M PIPES
+  // tn_lsu, tn_txn and tn_conflict still serve thread 0 alone, so tn_tag sees thread 1 idle.
+  // Its thread 1 outputs, d_loss and cap_sibling go nowhere until those units take both threads.
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_thr_t    [ NumRetire-1:0] tag_ret_rset;
+  loss_t                         tag_s_loss;
+  loss_t                         tag_m_loss;
+  loss_t                         tag_p_loss;
+  line_thr_t                     d_loss;
+  thread_mask_t                  tag_sig_m_hit;
+  thread_mask_t                  tag_cap_req;
+  logic                          cap_sibling;
+  txn_state_t   [NumThreads-1:0] tag_txn;
+  abort_req_t   [NumThreads-1:0] tag_aborts;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      tag_ret_rset[k] = '{valid: ret_rset[k].valid, set: ret_rset[k].set, way: ret_rset[k].way,
+                          thread: '0};
+    end
+  end
+
+  assign s_loss        = '{valid: tag_s_loss.valid, set: tag_s_loss.set, way: tag_s_loss.way};
+  assign m_loss        = '{valid: tag_m_loss.valid, set: tag_m_loss.set, way: tag_m_loss.way};
+  assign p_loss        = '{valid: tag_p_loss.valid, set: tag_p_loss.set, way: tag_p_loss.way};
+  assign tag_sig_m_hit = {1'b0, sig_m_hit};
+  assign cap_req       = tag_cap_req[0];
+  assign tag_txn       = {txn_state_t'('0), txn};
+  assign tag_abort     = tag_aborts[0];
+
   tn_tag u_tag (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -314,10 +344,11 @@ module tn_l1d
       .lp_tag_rsp_o     (lp_tag_rsp),
       .lp_pclr_i        (lp_pclr),
       .lp_poison_i      (lp_poison),
-      .ret_rset_i       (ret_rset),
-      .s_loss_o         (s_loss),
-      .m_loss_o         (m_loss),
-      .p_loss_o         (p_loss),
+      .ret_rset_i       (tag_ret_rset),
+      .s_loss_o         (tag_s_loss),
+      .m_loss_o         (tag_m_loss),
+      .p_loss_o         (tag_p_loss),
+      .d_loss_o         (d_loss),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
       .snp_done_o       (snp_s_done),
@@ -330,6 +361,7 @@ module tn_l1d
       .inst_req_i       (inst_req),
       .inst_ready_o     (inst_ready),
       .slot_prefetch_i  (slot_prefetch),
+      .slot_nonspec_i   ('0),  // tn_lsu does not drive it yet
       .inst_done_o      (inst_done),
       .inst_rd_o        (inst_rd),
       .inst_rd_data_i   (inst_rd_data),
@@ -342,8 +374,9 @@ module tn_l1d
       .sig_s_req_o      (sig_s_req),
       .snp_check_o      (snp_check),
       .sig_m_req_o      (sig_m_req),
-      .sig_m_hit_i      (sig_m_hit),
-      .cap_req_o        (cap_req),
+      .sig_m_hit_i      (tag_sig_m_hit),
+      .cap_req_o        (tag_cap_req),
+      .cap_sibling_o    (cap_sibling),
       .clean_o          (clean),
       .wb_s_query_o     (wb_s_query),
       .wb_s_hit_i       (wb_s_hit),
@@ -355,8 +388,8 @@ module tn_l1d
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
-      .txn_i            (txn),
-      .abort_o          (tag_abort),
+      .txn_i            (tag_txn),
+      .abort_o          (tag_aborts),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
       .err_o            (err[1])
