@@ -125,6 +125,10 @@ module tn_tag_props
 
   always @(*) begin
     assume (rst_ni);
+  end
+
+`ifndef TN_TAG_ISOLATE
+  always @(*) begin
     evict_write_set : assert (!(evict_o.valid && evict_o.state.w));
     victim_write_set : assert (!(m_token_take && st_ln[1].w));
     clean_write_set : assert (!clean_bad);
@@ -133,19 +137,26 @@ module tn_tag_props
     suspended_write_set : assert (!susp_write_set);
     writeback_full_take : assert (!wb_full_take);
   end
+`endif
 
   // THREAD ISOLATION
-  // Both threads' transaction views are free inputs, held to tn_txn's contract: a thread's
-  // active bit falls only with its pulse, and an abort request to an active thread is decided in
-  // its cycle. Retires are held to tn_lsu's: a load never retires on a line in the other
-  // thread's write set, which it is replayed from, nor while a drain of the other thread that
-  // writes the line is between S2 and S5, because the drain's S1 loss noticed the load.
+  // The isolate task proves that no line holds a W owner beside the other thread's R, and that a
+  // sibling drain aborts only a thread whose R or W the line carries. Both threads' transaction
+  // views are free inputs, held to tn_txn's contract: a thread's active bit falls only with its
+  // pulse, and an abort request to an active thread is decided in its cycle. Retires are held to
+  // tn_lsu's: a load never retires on a line in the other thread's write set, which it is
+  // replayed from, nor while a drain of the other thread that writes the line is between S2 and
+  // S5, because the drain's S1 loss noticed the load. The invariants are checked on one line,
+  // chosen freely at the start, which stands for every line.
+`ifdef TN_TAG_ISOLATE
   thread_mask_t active;
   thread_mask_t commit;
   thread_mask_t abort;
   thread_mask_t active_q;
   thread_mask_t abort_req_q;
   logic         first_q;
+  set_t         check_set_q;  // the sby script leaves these two without an initial value
+  way_t         check_way_q;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
@@ -169,6 +180,11 @@ module tn_tag_props
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    check_set_q <= check_set_q;
+    check_way_q <= check_way_q;
+  end
+
   // The stream puts set 0 in the top bits and way 0 lowest in each set
   function automatic line_state_t stored(logic [StateW-1:0] all, set_t set, way_t way);
     int unsigned index;
@@ -176,16 +192,12 @@ module tn_tag_props
     return all[index*$bits(line_state_t)+:$bits(line_state_t)];
   endfunction
 
-  function automatic line_state_t seen(logic [StateW-1:0] all, set_t set, way_t way,
-                                       thread_mask_t commit_now, thread_mask_t abort_now);
-    return eff_view(stored(all, set, way), commit_now, abort_now);
-  endfunction
-
-  // Invariants of one line: no W beside the other thread's R, and R and W only for a thread
-  // whose transaction is active
+  // One line's invariants: no W beside the other thread's R, R and W only for a thread whose
+  // transaction is active, and no W on an invalid line, which a commit view would make valid
   function automatic logic line_ok(line_state_t view, thread_mask_t active_now);
     logic ok;
     ok = !sibling_read(view);
+    if (view.mesi == MESI_I && view.w) ok = 1'b0;
     for (int t = 0; t < NumThreads; t++) begin
       if (view.mesi != MESI_I && view.r[t] && !active_now[t]) ok = 1'b0;
     end
@@ -193,28 +205,24 @@ module tn_tag_props
     return ok;
   endfunction
 
-  logic all_lines_ok;
-  logic drains_ok;
-  logic retire_ok;
-  logic sibling_abort_ok;
+  line_state_t check_view;
+  logic        check_ok;
+  logic        drains_ok;
+  logic        retire_ok;
+  logic        sibling_abort_ok;
 
   always_comb begin
-    all_lines_ok = 1'b1;
-    for (int s = 0; s < NumSets; s++) begin
-      for (int w = 0; w < NumWays; w++) begin
-        if (!line_ok(seen(state_all, set_t'(s), way_t'(w), commit, abort), active)) begin
-          all_lines_ok = 1'b0;
-        end
-      end
-    end
+    check_view = eff_view(stored(state_all, check_set_q, check_way_q), commit, abort);
+    check_ok   = line_ok(check_view, active);
 
-    // A drain that writes keeps a valid line outside the other thread's sets until its write
+    // A drain that writes the line keeps it valid and outside the other thread's sets until its
+    // write
     drains_ok = 1'b1;
     for (int k = 2; k <= 5; k++) begin
-      line_state_t view;
-      view = seen(state_all, drain_line_at[k].set, drain_line_at[k].way, commit, abort);
-      if (drain_wr_at[k] && (view.mesi == MESI_I || view.r[~drain_thread_at[k]]
-                             || (view.w && view.owner != drain_thread_at[k]))) begin
+      if (drain_wr_at[k] && drain_line_at[k].set == check_set_q
+          && drain_line_at[k].way == check_way_q
+          && (check_view.mesi == MESI_I || check_view.r[~drain_thread_at[k]]
+              || (check_view.w && check_view.owner != drain_thread_at[k]))) begin
         drains_ok = 1'b0;
       end
     end
@@ -222,7 +230,7 @@ module tn_tag_props
     retire_ok = 1'b1;
     for (int r = 0; r < NumRetire; r++) begin
       line_state_t view;
-      view = seen(state_all, ret_rset_i[r].set, ret_rset_i[r].way, commit, abort);
+      view = eff_view(stored(state_all, ret_rset_i[r].set, ret_rset_i[r].way), commit, abort);
       if (ret_rset_i[r].valid && view.w && view.owner != ret_rset_i[r].thread) retire_ok = 1'b0;
       for (int k = 2; k <= 5; k++) begin
         if (ret_rset_i[r].valid && drain_wr_at[k] && drain_thread_at[k] != ret_rset_i[r].thread
@@ -256,20 +264,22 @@ module tn_tag_props
   always @(*) begin
     for (int t = 0; t < NumThreads; t++) begin
       assume (!(active_q[t] && !active[t]) || commit[t] || abort[t]);
+      assume (!(commit[t] || abort[t]) || active_q[t]);
       assume (!abort_req_q[t] || abort[t]);
     end
     assume (retire_ok);
     if (first_q) begin
-      assume (all_lines_ok);
+      assume (check_ok);
       assume (drains_ok);
     end
   end
 
   always @(*) begin
-    sibling_isolation : assert (all_lines_ok);
+    sibling_isolation : assert (check_ok);
     sibling_drains : assert (drains_ok);
     sibling_abort_needs_set : assert (sibling_abort_ok);
   end
+`endif
 
   always @(*) begin
     sibling_write_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling && !d_loss_o.valid);
@@ -319,15 +329,16 @@ bind tn_tag tn_tag_props u_props (
     ,
     .ret_rset_i,
     .state_all({>>{u_state.state_q}}),
-    .s1_line('{valid: u_spipe.s1_q.valid, set: line_set(u_spipe.s1_q.line), way: u_spipe.s1_hit_way}),
+    .s1_line('{valid: u_spipe.s1_q.valid, set: tn_pkg::line_set(u_spipe.s1_q.line),
+               way: u_spipe.s1_hit_way}),
     .drain_wr_at(u_spipe.stage_drain_wr[5:2]),
     .drain_thread_at({u_spipe.s5_q.thread, u_spipe.s4_q.thread, u_spipe.s3_q.thread,
                       u_spipe.s2_q.thread}),
     .drain_line_at({
-      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s5_q.line), way: u_spipe.s5_q.way},
-      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s4_q.line), way: u_spipe.s4_q.way},
-      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s3_q.line), way: u_spipe.s3_q.way},
-      line_ref_t'{valid: 1'b1, set: line_set(u_spipe.s2_q.line), way: u_spipe.s2_q.way}
+      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s5_q.line), way: u_spipe.s5_q.way},
+      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s4_q.line), way: u_spipe.s4_q.way},
+      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s3_q.line), way: u_spipe.s3_q.way},
+      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s2_q.line), way: u_spipe.s2_q.way}
     }),
     .inst_done_o,
     .cap_req_o,

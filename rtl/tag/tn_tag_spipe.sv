@@ -581,17 +581,6 @@ module tn_tag_spipe
   assign d_loss_o.way    = s1_hit_way;
   assign d_loss_o.thread = s1_q.thread;
 
-  // Drains that write, by stage
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
-  logic [6:1] stage_drain_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    for (int unsigned k = 1; k <= 6; k++) begin
-      stage_drain_wr[k] = stage[k].valid && stage[k].kind == SOP_DRAIN && stage[k].act;
-    end
-  end
-
   // ROW-READ RULE OF S0
   // A snoop always reads its second row in S3. Only a transactional drain can read one too, and
   // only while its thread's transaction is active, when no pulse of that thread is pending, so
@@ -697,6 +686,18 @@ module tn_tag_spipe
                  || (s4_q.kind == SOP_DRAIN && s4_q.act && s4_q.txn && !txn_active[s4_q.thread]);
   assign s5_drop = s5_q.drop
                  || (s5_q.kind == SOP_DRAIN && s5_q.act && s5_q.txn && !txn_active[s5_q.thread]);
+
+  // Drains that are still to write, by stage
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  logic [5:2] stage_drain_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign stage_drain_wr = {
+    s5_q.valid && s5_q.kind == SOP_DRAIN && s5_q.act && !s5_drop,
+    s4_q.valid && s4_q.kind == SOP_DRAIN && s4_q.act && !s4_drop,
+    s3_q.valid && s3_q.kind == SOP_DRAIN && s3_q.act && !s3_drop,
+    s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.act && !s2_drop
+  };
 
   always_comb begin
     s4_d      = s3_q;
