@@ -480,40 +480,23 @@ Eviction in the M pipe
    pick twice, without and with an S3 read of the op in S1 ahead of it, and
    the S1 decision selects one of the two. M0 waits on the sets of both picks,
    so that its decision does not wait on the S1 tag compare, and it may wait a
-   cycle that the pick taken did not need. An
-   install candidate in M0 that waits because S0 to S6 hold its set is marked,
-   and while it is marked S0 takes no new drain or scrub on that set, so the
-   set is free of them seven cycles later at most. The mark is a register, so
-   it takes effect a cycle after the first wait, and it covers installs only,
-   not M pipe retries or probes. Snoops keep their priority. Without the
-   mark, a stream of stores into the rows of one set keeps a drain in S0 to S6
-   of the set in every cycle (the next one enters S0 as the last leaves S5) and
-   installs to the set wait as long as the stream runs. A drain taken first has
-   written before the install's victim choice, so a dirty victim's WriteBack
-   carries the store, and a W line is never chosen. A drain behind the eviction
-   of its line reads the line as absent in S1 and answers NOT_OWNED. Its probe
-   meets the writeback entry or the unacknowledged notice and retries until the
-   acknowledgement, and then takes a ReadUnique.
+   cycle that the pick taken did not need. An install that waits in M0 marks
+   its set, and then holds snoops of it too (Install priority, under M pipe).
+   Without the mark, a stream of stores into the rows of one set keeps a drain
+   in S0 to S6 of the set in every cycle (the next one enters S0 as the last
+   leaves S5) and installs to the set wait as long as the stream runs. A drain
+   taken first has written before the install's victim choice, so a dirty
+   victim's WriteBack carries the store, and a W line is never chosen. A drain
+   behind the eviction of its line reads the line as absent in S1 and answers
+   NOT_OWNED. Its probe meets the writeback entry or the unacknowledged notice
+   and retries until the acknowledgement, and then takes a ReadUnique.
 
 Install wait
-   Without snoops, an install waits on the S pipe for at most seven cycles.
-   In its first cycle of waiting, t, S0 can still take a drain or scrub of the
-   set. From t + 1 the mark keeps them out, so the last of them is in S6 at
-   t + 6 and the install can enter M0 at t + 7. The mark does not hold back
-   snoops. A snoop holds its set in S0 to S6 for seven cycles, the next snoop
-   of the same set can enter S0 three cycles after it, and each snoop returns
-   its SNP credit as it enters the S pipe. The L2 sends no snoop for the
-   install's own line before the fill acknowledgement, but the interface puts
-   no limit on snoops to the other lines of the set. An L2 that snoops the set
-   at least once every seven cycles can therefore keep the install in M0
-   without bound, and we bound only the cycles without snoops.
-   ``InstallSWaitBound`` in tn_tag counts, from the install request to the
-   cycle that M0 takes it, the cycles in which S0 to S6 hold the install's set
-   with no snoop of that set among them. It fails when the count passes seven.
-   Cycles in which only the M pipe holds the install (a repair, an M-pipe retry
-   ahead of it, M1 to M6 on its set, a stall in M1) are not counted. An
-   install that M1 or M2 sends back as a retry is no longer a candidate, so it
-   is neither marked nor covered by the count.
+   A drain or scrub of a marked set waits in S0 until the install has entered
+   M0. Without snoops of the set, the install then waits on the S pipe for
+   seven cycles at most. In its first cycle of waiting, t, S0 can still take a
+   drain or scrub of the set. From t + 1 the mark keeps them out, so the last
+   of them is in S6 at t + 6 and the install can enter M0 at t + 7.
 
 Clean-before-write
    A transactional drain into an M line with W clear takes its WriteClean in
@@ -695,6 +678,90 @@ ownership probe would have to pass M1 of the same set. M2 still asks for
 ``ntc_free_i`` for such a victim, which only delays it.
 
 tn_tag lets at most one allocation into tn_wb happen per cycle.
+
+Install priority
+~~~~~~~~~~~~~~~~
+
+M0 takes, in this order, a tag repair that holds the repair slot, the head of
+the retry buffer, a new install, an ownership probe and a prefetch probe. The
+install candidate is the head of the retry buffer when that is an install, and
+otherwise the new install while the retry buffer is empty. A pass of the
+candidate runs from its first cycle as candidate to the cycle in which M0 takes
+it. In a pass the candidate waits while M0 gives a repair its slot, M1 stalls,
+S0 to S6 or M1 to M6 hold its set, or, for an op sent back by M1, the repair of
+its set is pending. S0 wins a tie with M0 on a set.
+
+Two registers give the candidate priority over new S pipe work on its set:
+
+* The mark is set after a cycle of waiting in which either S0 pick or S1 to S6
+  hold the candidate's set, and it stays while the candidate waits, whatever
+  the wait is on. While the set is marked, S0 takes no new drain or scrub of
+  it.
+* The hold is set after a cycle of waiting in which the candidate has the mark
+  (or earns it in that cycle) and has waited at least seven cycles in this
+  pass, or seven in an earlier pass. While the set is held, S0 takes no snoop
+  of it, new or replayed.
+
+Both end in the cycle after the candidate enters M0 or stops being the
+candidate. An install that M1 or M2 sends back keeps its age as the ``aged``
+bit of the op, so in its next pass it holds snoops after its first cycle of
+waiting on the S pipe. It does not keep its mark or its hold. In the first cycle
+of each pass S0 can still take a snoop of the set, and the rule needs that. An
+install that M2 sends back for want of a writeback or notice entry, or because
+its victim's line has one, waits on acknowledgements from the L2, and the L2 may
+be waiting for a snoop of the set. Each pass of such an install lets one snoop
+of its set in.
+
+The hold never makes a snoop wait on the L2. At M0 a candidate waits only on the
+S pipe, which ends each op within seven cycles, and on repairs, M1 stalls and
+the op of its set ahead of it in M1 to M6, which end without the L2. Writeback
+entries, notice entries and the allocation token are checked in M2, after the
+hold has ended. Credits and write acknowledgements are not checked in the M pipe
+at all. While the set is held, no new op of the set enters S0, so the S pipe is
+free of the set six cycles after the hold begins, and the candidate enters M0
+in that cycle unless M0 gives a repair its slot. A snoop is therefore held
+for at most seven cycles in a row, and seven more for each repair given the slot
+meanwhile (its slot cycle and, for a repair of the set, M1 to M6). Snoops enter
+the S pipe in order, so the snoops behind a held one wait with it. After the
+hold, the snoop waits for the install's M1 to M6 as before.
+
+A pass ends within 16 cycles of waiting, and 14 more for each repair given the
+slot during it:
+
+* Two ops of one set are never in M1 to M6 together, and M0 takes nothing but
+  repairs ahead of the candidate, so at most one op of the set is ahead of it
+  in the M pipe. It holds the set for at most nine cycles, M1 to M6 and three
+  stall cycles in M1 (a bank clash with S1 to S3 or with a dirty victim ahead,
+  or one cycle of capacity abort). The S pipe cannot hold the set then.
+* In the first cycle that this op has left, S0 can take an op of the set,
+  because the candidate has not waited on the S pipe and has no mark. The hold
+  is then set, and that op leaves S6 seven cycles after it entered S0. That is
+  9 + 7 = 16 cycles.
+* When the S pipe holds the set instead, S0 can take a snoop of the set every
+  three cycles until the hold is set after the seventh cycle of waiting. The
+  last op taken leaves S6 by the thirteenth, and the candidate enters M0 in its
+  fourteenth cycle.
+* A stalled op of another set in M1 keeps M0 closed for at most three cycles,
+  within the time above.
+* A repair costs its slot cycle, six cycles of M1 to M6 when it repairs the
+  candidate's set, and, if the set was not marked yet, one more S pipe op of
+  seven cycles.
+
+``InstallSWaitBound`` in tn_tag counts every cycle of waiting in a pass of the
+candidate, snoops included, and fails when the count passes 16 plus 14 for each
+repair slot in the pass. ``SnoopHoldBound`` in tn_tag_spipe counts the cycles in
+a row in which S0 holds a snoop, and fails when the count passes seven plus
+seven for each repair slot in that time. Both run in every simulation test.
+
+The bound is per pass. A new install that waits behind the retry buffer is not
+the candidate, and its cycles there are not counted, because an install that M2
+sent back for an entry comes back to the head after every pass until the L2
+acknowledges a write or notice, which the L1 cannot bound. For the same reason
+an install that needs a writeback or notice entry lands only after the L2 has
+freed one. A retry that waits for the repair of its set also waits behind the
+repairs of other sets in the repair queue, and a repair waits for the S pipe to
+leave its set with no priority of its own. Snoops of another set can therefore
+delay it, and the count then fails.
 
 Data array
 ----------
