@@ -15,6 +15,9 @@ const
   MIXED: true;                          -- plain stores inside a transaction
   SUSP: true;                           -- suspended stores inside a transaction
   WBS: 2;                               -- writeback entries
+  HOLDAGE: 6;                           -- waits of an install before the one that holds snoops
+  MWAIT: 10;                            -- waits of an install at M0 in one pass, in this model's timing
+  HOLDMAX: 7;                           -- cycles in a row that snoops of the set are held
 
 type
   LineId: scalarset(LINES);
@@ -89,6 +92,7 @@ type
     vic: WayOpt;
     upg: boolean;                       -- dataless Upgrade install
     mi: MIdx;
+    aged: boolean;                      -- waited HOLDAGE + 1 cycles at M0 in an earlier pass
   end;
 
   LoadStage: record
@@ -132,6 +136,10 @@ var
   -- M pipe and the fill buffer slot it installs from
   mop: MOp;
   installing: boolean;                  -- between eviction point and install
+  mark: boolean;                        -- S0 takes no drain of the set
+  hold: boolean;                        -- S0 takes no snoop of the set
+  mage: 0..MWAIT;                       -- waits of the install at M0 in this pass
+  hwait: 0..HOLDMAX;                    -- ghost, cycles in a row with the hold set
   fb: record
     st: SlotState;
     line: LineId;
@@ -589,6 +597,10 @@ begin
   undefine snq; snq.valid := false;
   undefine mop; mop.valid := false;
   installing := false;
+  mark := false;
+  hold := false;
+  mage := 0;
+  hwait := 0;
   undefine fb; fb.st := FB_FREE;
   credits := 1;
   for k: 1..3 do ClearStage(k); end;
@@ -643,6 +655,7 @@ var rsp_shared: boolean;
 var rsp_data: boolean;
 var rsp_v: Val;
 var token: boolean;
+var waited: boolean;
 begin
   progress := false;
   abortnow := false;
@@ -996,11 +1009,12 @@ begin
     end;
   end;
 
-  -- S PIPE S0: snoops first, then the offered entry, each after the same-set wait
+  -- S PIPE S0: snoops first, then the offered entry, each after the same-set wait and outside
+  -- the install's mark and hold
   s0 := false;
   undefine next;
   next.valid := false;
-  if snq.valid & !setbusy & !(mop.valid & mop.stage >= 1) then
+  if snq.valid & !setbusy & !(mop.valid & mop.stage >= 1) & !hold then
     s0 := true;
     next.valid := true;
     next.kind := snq.kind;
@@ -1018,7 +1032,7 @@ begin
     if smb[e].far then
       s0 := !farbusy;
     else
-      s0 := !setbusy & !(mop.valid & mop.stage >= 1);
+      s0 := !setbusy & !(mop.valid & mop.stage >= 1) & !mark;
     end;
     if s0 then
       if rewound then error "an offer is taken in the cycle of a rewind" end;
@@ -1054,6 +1068,7 @@ begin
   sp[1] := next;
 
   -- M PIPE
+  waited := false;
   if mop.valid then
     switch mop.stage
       case 4:
@@ -1177,11 +1192,14 @@ begin
         end;
         end;
       case 0:
-        -- set interlock; snoops and the other S pipe requests go first
+        -- set interlock; the S pipe goes first in a tie
         if !sethold & !(s0 & !next.far) then
           progress := true;
           if !mop.upg then mop.sighit := EffSig(fb.line); end;
+          mop.aged := mop.aged | mage > HOLDAGE;
           mop.stage := 1;
+        else
+          waited := true;
         end;
     end;
   elsif fb.st = FB_FULL then
@@ -1190,6 +1208,7 @@ begin
     mop.valid := true;
     mop.stage := 0;
     mop.upg := false;
+    mop.aged := false;
     fb.st := FB_INSTALL;
   else
     mi := MSHRS;
@@ -1205,8 +1224,27 @@ begin
       mop.stage := 0;
       mop.upg := true;
       mop.mi := mi;
+      mop.aged := false;
       mshr[mi].up := UP_MPIPE;
     end;
+  end;
+
+  -- INSTALL PRIORITY: an install at M0 waits only on the S pipe here, so every wait marks the
+  -- set. Both registers take effect in the next cycle, and a pass sent back by M2 starts
+  -- without them.
+  mark := waited;
+  hold := waited & (mop.aged | mage >= HOLDAGE);
+  if waited then
+    if mage = MWAIT then error "an install waits at M0 beyond its bound" end;
+    mage := mage + 1;
+  else
+    mage := 0;
+  end;
+  if hold then
+    if hwait = HOLDMAX then error "snoops of a set are held beyond their bound" end;
+    hwait := hwait + 1;
+  else
+    hwait := 0;
   end;
 
   -- LOAD PIPE C3: response and tracking entry
@@ -1723,4 +1761,7 @@ cover "two clean-before-writes hold reservations"
 
 cover "a suspended drain meets a W line"
   !SUSP | SuspOnW();
+
+cover "an install holds a snoop of its set"
+  LINES < 2 | (!PEER & !L2EVICT) | (hold & snq.valid);
 
