@@ -359,7 +359,7 @@ module tn_tag
   // ===========================================================================
   // S AND M PIPES
   // ===========================================================================
-  // The M pipe waits on both S0 picks. Only the install wait assertion reads the one taken.
+  // The M pipe waits on both S0 picks. Only the assertions read the one taken.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        s0_valid;
   set_t                        s0_set;
@@ -373,7 +373,12 @@ module tn_tag
   logic       [NumMStages-1:0] m_data;
   logic                        rep_go;
   logic                        m0_mark;
+  logic                        m0_hold;
   set_t                        m0_mark_set;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the install wait assertion only
+  logic                        m0_wait;
+  logic                        m0_wait_cont;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        s_drain_abort;
   logic                        s_drain_abort_susp;
   logic                        ev_snp_shared;
@@ -407,6 +412,7 @@ module tn_tag
       .drain_abort_o     (s_drain_abort),
       .drain_abort_susp_o(s_drain_abort_susp),
       .m0_mark_i         (m0_mark),
+      .m0_hold_i         (m0_hold),
       .m0_mark_set_i     (m0_mark_set),
       .scrub_req_i       (scrub_req_i),
       .scrub_ready_o     (scrub_ready_o),
@@ -529,7 +535,10 @@ module tn_tag
       .m_data_o         (m_data),
       .rep_go_o         (rep_go),
       .m0_mark_o        (m0_mark),
+      .m0_hold_o        (m0_hold),
       .m0_mark_set_o    (m0_mark_set),
+      .m0_wait_o        (m0_wait),
+      .m0_wait_cont_o   (m0_wait_cont),
       .blk_valid_o      (blk_valid),
       .blk_set_o        (blk_set),
       .txn_i            (txn_i),
@@ -691,46 +700,39 @@ module tn_tag
   `TN_COVER(UncorrReadSetVictim, m_ue_txn)
 
 `ifndef TN_ASSERT_OFF
-  // Install wait on the S pipe. Snoops keep S0 and can hold a set for as long as the L2 sends
-  // them, so only the cycles in which S0 to S6 hold the install's set with no snoop of that set
-  // among them are counted. The mark stops drains and scrubs from the cycle after the first
-  // wait, so the last of them leaves S6 seven cycles after that wait at most.
-  localparam int unsigned InstSWaitMax = 7;
+  // INSTALL WAIT
+  // Every cycle in which the M0 install candidate waits counts, whatever it waits on, from the
+  // first cycle of its pass. A pass ends within 16 cycles, and each repair slot in it can add
+  // 15. A new install behind the retry buffer is not the candidate and is not counted.
+  localparam int unsigned InstWaitMax = 16;
+  localparam int unsigned RepairWaitMax = 15;
 
-  logic [6:1] snp_stage_q;  // the S pipe op in each stage is a snoop
-  logic       inst_s_hold;
-  logic       inst_snp_hold;
-  logic [3:0] inst_s_wait_q;
+  logic [7:0] inst_wait_q;
+  logic [7:0] inst_allow_q;
+  logic [7:0] inst_wait_base;
+  logic [7:0] inst_allow_base;
 
-  always_comb begin
-    set_t set;
-    set           = line_set(inst_req_i.line);
-    inst_s_hold   = s0_valid && s0_set == set;
-    inst_snp_hold = sig_s_req_o.valid && line_set(sig_s_req_o.line) == set;
-    for (int unsigned k = 1; k <= 6; k++) begin
-      if (s_valid[k] && s_set[k] == set) begin
-        inst_s_hold = 1'b1;
-        if (snp_stage_q[k]) inst_snp_hold = 1'b1;
-      end
-    end
-  end
+  assign inst_wait_base  = m0_wait_cont ? inst_wait_q : 8'd0;
+  assign inst_allow_base = m0_wait_cont ? inst_allow_q : 8'(InstWaitMax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_stage_q   <= '0;
-      inst_s_wait_q <= '0;
+      inst_wait_q  <= '0;
+      inst_allow_q <= 8'(InstWaitMax);
+    end else if (!m0_wait) begin
+      inst_wait_q  <= '0;
+      inst_allow_q <= 8'(InstWaitMax);
     end else begin
-      snp_stage_q <= {snp_stage_q[5:1], sig_s_req_o.valid};
-      if (!inst_req_i.valid || inst_ready_o) begin
-        inst_s_wait_q <= '0;
-      end else if (inst_s_hold && !inst_snp_hold && inst_s_wait_q != '1) begin
-        inst_s_wait_q <= inst_s_wait_q + 4'd1;
-      end
+      inst_wait_q  <= (inst_wait_base == '1) ? inst_wait_base : inst_wait_base + 8'd1;
+      inst_allow_q <= (rep_go && inst_allow_base <= 8'(255 - RepairWaitMax)) ?
+                      inst_allow_base + 8'(RepairWaitMax) : inst_allow_base;
     end
   end
 
-  `TN_ASSERT(InstallSWaitBound, inst_s_wait_q <= 4'(InstSWaitMax))
-  `TN_COVER(InstallSWaitFull, inst_s_wait_q == 4'(InstSWaitMax))
+  `TN_ASSERT(InstallSWaitBound, inst_wait_q <= inst_allow_q)
+  `TN_COVER(InstallSWaitFull, inst_wait_q >= 8'd13)
+  `TN_ASSERT_NEVER(HeldSetTaken, m0_hold && s0_valid && s0_set == m0_mark_set)
+  `TN_ASSERT(HoldMarks, m0_hold |-> m0_mark)
 `endif
 
 endmodule

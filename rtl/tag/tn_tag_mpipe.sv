@@ -88,7 +88,10 @@ module tn_tag_mpipe
     output logic [NumMStages-1:0] m_data_o,
     output logic                  rep_go_o,
     output logic                  m0_mark_o,    // an install waits on the S pipe
+    output logic                  m0_hold_o,    // and holds snoops of its set as well
     output set_t                  m0_mark_set_o,
+    output logic                  m0_wait_o,    // the install candidate waits at M0
+    output logic                  m0_wait_cont_o,  // and it waited in the last cycle too
     output logic [           4:0] blk_valid_o,  // sets between eviction and install
     output set_t [           4:0] blk_set_o,
 
@@ -138,6 +141,7 @@ module tn_tag_mpipe
   mop_t                     cand_own;
   mop_t                     cand_pf;
   mop_t                     cand_rep;
+  logic                     cand_aged;
 
   function automatic logic m0_free(set_t set, logic [1:0] s0_valid, set_t [1:0] s0_set,
                                    logic [6:1] s_valid, set_t [6:1] s_set, mop_t m1, mop_t m2,
@@ -247,8 +251,10 @@ module tn_tag_mpipe
       m0 = rty_q[0];
       m0.first = 1'b1;
       m0.parity_wait = 1'b0;
+      m0.aged = cand_aged;
     end else if (inst_go) begin
       m0 = cand_inst;
+      m0.aged = cand_aged;
     end else if (own_go) begin
       m0 = cand_own;
     end else if (pf_go) begin
@@ -321,39 +327,82 @@ module tn_tag_mpipe
 
   assign rep_go_o = rep_go_q;
 
-  // INSTALL MARK
-  // A stream of drains into one set would keep an install out of M0 for as long as it runs.
-  // An install that waits on the S pipe marks its set, and S0 takes no new drain or scrub
-  // there until the install has gone.
-  logic mark_q;
-  logic mark_d;
-  set_t mark_set_q;
-  logic inst_s_wait;
+  // INSTALL MARK AND HOLD
+  // A stream of drains or snoops into one set would keep an install out of M0 for as long as
+  // it runs. The candidate is the head of the retry buffer when that is an install, else the
+  // new install while the retry buffer is empty. Once it has waited on the S pipe it marks its
+  // set, and S0 takes no new drain or scrub there. Once it has also waited seven cycles, in
+  // this pass or an earlier one, S0 takes no snoop of the set either. Both are registers and
+  // start empty in each pass, so S0 can take a snoop in the first cycle of a pass. An install
+  // that M2 sent back for a writeback or notice entry waits on the L2, which may wait on that
+  // snoop.
+  localparam logic [2:0] HoldAge = 3'd6;
+
+  mop_t       cand;
+  logic       cand_retry;
+  logic       cand_valid;
+  logic       cand_go;
+  logic       cand_wait;
+  logic       cand_cont;
+  logic [2:0] cand_age;
+  logic       inst_s_wait;
+  logic       mark_q;
+  logic       mark_d;
+  logic       hold_q;
+  logic       hold_d;
+  set_t       mark_set_q;
+  logic       wait_q;
+  logic       retry_q;
+  logic [2:0] age_q;
+
+  assign cand_retry = rty_q[0].valid;
+  assign cand       = cand_retry ? rty_q[0] : cand_inst;
+  assign cand_valid = cand_retry ? rty_q[0].kind == MOP_INST : cand_inst.valid;
+  assign cand_go    = cand_retry ? rty_go : inst_go;
+  assign cand_wait  = cand_valid && !cand_go;
+
+  // The head changes only when it goes or when the buffer fills, so a candidate that waited in
+  // the last cycle from the same source is the same op
+  assign cand_cont  = wait_q && retry_q == cand_retry;
+  assign cand_age   = cand_cont ? age_q : 3'd0;
+  assign cand_aged  = cand.aged || cand_age == 3'd7;
 
   always_comb begin
     set_t set;
-    set = op_set(cand_inst);
+    set = op_set(cand);
     inst_s_wait = (s0_valid_i[0] && s0_set_i[0] == set) || (s0_valid_i[1] && s0_set_i[1] == set);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
         inst_s_wait = 1'b1;
       end
     end
-    mark_d = cand_inst.valid && !inst_go && (inst_s_wait || (mark_q && mark_set_q == set));
+    mark_d = cand_wait && (inst_s_wait || (mark_q && cand_cont));
+    hold_d = mark_d && (cand.aged || cand_age >= HoldAge);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q     <= 1'b0;
+      hold_q     <= 1'b0;
       mark_set_q <= '0;
+      wait_q     <= 1'b0;
+      retry_q    <= 1'b0;
+      age_q      <= '0;
     end else begin
       mark_q     <= mark_d;
-      mark_set_q <= op_set(cand_inst);
+      hold_q     <= hold_d;
+      mark_set_q <= op_set(cand);
+      wait_q     <= cand_wait;
+      retry_q    <= cand_retry;
+      age_q      <= (cand_age == 3'd7) ? cand_age : cand_age + 3'd1;
     end
   end
 
-  assign m0_mark_o     = mark_q;
-  assign m0_mark_set_o = mark_set_q;
+  assign m0_mark_o      = mark_q;
+  assign m0_hold_o      = hold_q;
+  assign m0_mark_set_o  = mark_set_q;
+  assign m0_wait_o      = cand_wait;
+  assign m0_wait_cont_o = cand_cont;
 
   // ===========================================================================
   // M1 AND M2: COMPARE, VICTIM CHOICE, EVICTION POINT

@@ -23,6 +23,7 @@ package tn_tag_pkg;
     logic                 txn;
     logic                 parity_wait;  // a retry that waits for the repair of its set
     logic                 first;        // first cycle in M1
+    logic                 aged;         // an install that waited seven cycles in an M0 pass
     logic                 sig_hit;
     way_t                 way;
     logic                 install;

@@ -19,6 +19,7 @@ module tn_tag_spipe
     output logic          drain_abort_o,
     output logic          drain_abort_susp_o,
     input  logic          m0_mark_i,
+    input  logic          m0_hold_i,
     input  set_t          m0_mark_set_i,
     input  scrub_req_t    scrub_req_i,
     output logic          scrub_ready_o,
@@ -192,12 +193,19 @@ module tn_tag_spipe
     return op;
   endfunction
 
+  // Snoops of the set of an install that holds it wait
+  logic rpl_held;
+  logic snp_held;
+
+  assign rpl_held = m0_hold_i && m0_mark_set_i == line_set(rpl_q[0].line);
+  assign snp_held = m0_hold_i && m0_mark_set_i == line_set(snp_req_i.line);
+
   always_comb begin
     cand_rpl         = snoop_op(rpl_q[0]);
-    cand_rpl.valid   = rpl_q[0].valid && !rpl_pend_i;
+    cand_rpl.valid   = rpl_q[0].valid && !rpl_pend_i && !rpl_held;
 
     cand_snp         = snoop_op(snp_req_i);
-    cand_snp.valid   = snp_req_i.valid && !rpl_q[0].valid;
+    cand_snp.valid   = snp_req_i.valid && !rpl_q[0].valid && !snp_held;
 
     cand_scrub       = '0;
     cand_scrub.valid = scrub_req_i.valid && cfg_i.scrub_en;
@@ -845,5 +853,42 @@ module tn_tag_spipe
   `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
             && s2_q.txn && s2_q.act)
   `TN_COVER(SnoopReplayed, rpl_push)
+
+`ifndef TN_ASSERT_OFF
+  // SNOOP HOLD
+  // Cycles in a row in which an install's hold keeps a snoop out of S0. The S pipe is free of
+  // the set six cycles after the hold begins and the install goes then, unless M0 gives a
+  // repair its slot, which can add eight each.
+  localparam int unsigned HoldMax = 7;
+  localparam int unsigned RepairHoldMax = 8;
+
+  logic       snp_kept;
+  logic [7:0] kept_q;
+  logic [7:0] kept_allow_q;
+  logic [7:0] kept_allow_base;
+
+  assign snp_kept = (snp_req_i.valid && !rpl_q[0].valid && snp_held)
+                 || (rpl_q[0].valid && !rpl_pend_i && rpl_held);
+  assign kept_allow_base = (kept_q == '0) ? 8'(HoldMax) : kept_allow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q       <= '0;
+      kept_allow_q <= 8'(HoldMax);
+    end else if (!snp_kept) begin
+      kept_q       <= '0;
+      kept_allow_q <= 8'(HoldMax);
+    end else begin
+      kept_q       <= (kept_q == '1) ? kept_q : kept_q + 8'd1;
+      kept_allow_q <= (rep_go_i && kept_allow_base <= 8'(255 - RepairHoldMax)) ?
+                      kept_allow_base + 8'(RepairHoldMax) : kept_allow_base;
+    end
+  end
+
+  `TN_ASSERT(SnoopHoldBound, kept_q <= kept_allow_q)
+  `TN_ASSERT_NEVER(SnoopOnHeldSet, snp_ready_o && snp_held)
+  `TN_COVER(SnoopHeld, snp_kept)
+  `TN_COVER(SnoopHeldFull, kept_q == 8'(HoldMax))
+`endif
 
 endmodule
