@@ -248,6 +248,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_install_tests u_install_tests (
+    .clk_i(clk)
+  );
+
   // ===========================================================================
   // CYCLE COUNT, WATCHDOG AND PORT CHECKS
   // ===========================================================================
