@@ -31,7 +31,7 @@ module tn_tb_install_tests
     end
 
   `TN_INSTALL_TEST("install_snoop_stream", test_snoop_stream())
-  `TN_INSTALL_TEST("install_retry_snoop_stream", test_retry_snoop_stream())
+  `TN_INSTALL_TEST("install_snoop_retry", test_snoop_retry())
 
   // The snoop stream stops on this flag. It is kept here and not in a task, because Verilator
   // hands a forked process its own copy of the task's variables.
@@ -382,7 +382,7 @@ module tn_tb_install_tests
   // WriteBacks go, each fill must land within a pass of the first write acknowledgement, as
   // measured without snoops, and of the fill before it. A parity error costs a pass, the M1
   // that finds it and one tag repair.
-  task automatic test_retry_snoop_stream();
+  task automatic test_snoop_retry();
     longint unsigned alone, alone_wb, from, release_at;
     int unsigned worst;
     quiet_link();
