@@ -408,6 +408,16 @@ test                          covers                                            
                               waits and then sends its own WriteClean, and a peer read of X
                               during the wait gets T1's data. T2 commits or is aborted, and
                               X keeps T1's data after the abort
+``install_snoop_stream``      the L2 model snoops 24 other lines of one set as fast as SNP    passes: 13 cycles
+                              credits allow while 12 fills arrive into the set, each with two
+                              loads waiting. Every load returns HIT within a pass of the
+                              install bound, and snoop answers keep coming (see Install
+                              tests)
+``install_snoop_retry``       the same stream while M2 sends installs back with the           passes: 13 cycles
+                              writeback buffer full, and then while M1 sends an install back
+                              on a tag parity error in the M pipe's copy, in three rounds.
+                              No fill lands while the buffer is full, snoop answers keep
+                              coming, and every load returns HIT within its bound
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -839,8 +849,9 @@ stores to M lines with the L2 answering after 40 cycles, so that the writeback
 entries, each held from its WriteClean to the write acknowledgement, set the
 rate. Both check every line through the model afterwards.
 
-The microarchitecture note (Install wait) bounds the wait of an install on the
-S pipe at seven cycles while no snoop of its set arrives, and tn_tag asserts it
+The microarchitecture note (Install priority) bounds the wait of an install on
+the S pipe at seven cycles while no snoop of its set arrives, and each pass of
+an install to M0 at 16 cycles with snoops. tn_tag asserts the second
 (``InstallSWaitBound``) in every test. The specification gives no cycle count
 for the path from a fill's last beat to M0, nor from the install to the load's
 answer, so ``store_install_stream`` measures that path first, as the largest of
@@ -852,6 +863,46 @@ comes at most 14 cycles after the other's. No snoop reaches the set. Each
 fill must also arrive while the stream takes stores, within 32 cycles on both
 sides of its last beat, so that the test cannot pass on a stream that has
 stopped.
+
+Install tests
+~~~~~~~~~~~~~
+
+``dv/tb/tn_tb_install_tests.sv`` holds the tests of the install priority rule.
+The L2 model sends peer writes and reads to 24 other lines of the fills' set,
+with ``snoop_unlisted`` set and no send stalls, and keeps up to 12 of them open,
+so its SNP queue never runs dry. The test counts the cycles in which the model
+held an SNP credit and had no snoop to send, and fails unless there are none,
+so the L1 gets snoops as fast as it returns credits. Every fill must arrive
+with snoops in the 32 cycles on both sides of its last beat.
+
+The installs are bounded as in ``store_install_stream``, with the pass bound of
+the note in place of the seven cycles. The k-th answer must come by
+max(last(k) + alone, previous answer + 1) + 16. The next install becomes the
+candidate the cycle after the one before it entered M0 at the earliest, and the
+pass bound covers its wait for that install's M1 to M6. ``install_snoop_stream``
+runs 12 fills, one or two at a time, with two loads waiting on each.
+
+``install_snoop_retry`` first fills the writeback buffer with eight WriteBacks
+that the L2 model holds, in a set of eight dirty lines, so that every fill of
+that set needs an entry at M2. It measures without snoops, twice, the time from
+the first write acknowledgement after the model lets the WriteBacks go to the
+load's answer (alone_wb). Under the stream, four fills arrive together and no
+fill may land in the 400 cycles before the release. Each answer must then come
+by max(last(k) + alone, first acknowledgement + alone_wb, previous answer + 1) +
+16 + 2, where the two cycles are the M1 and M2 of a pass that M2 sends back just
+before the entry frees. In three further rounds one tag copy 3 entry of a set is
+flipped, so that M1 sends the install back for the repair. One repair must be
+counted, and the answer may come a pass of 16, the M1 and the cycle back, and a
+pass of 16 + 15 for the repair later than alone.
+
+Both tests check every snoop through the ports. Each must be answered, and while
+a snoop is in the L1, the next answer must come within the hold (seven cycles),
+an install's M1 to M6 with three stall cycles (nine), one cycle to take the next
+snoop from the queue, and one cycle for each fill acknowledgement sent in
+between, since SRSP carries both. A round with a repair allows eight more. The
+rule's own assertions (``InstallSWaitBound``, ``SnoopHoldBound``) run in both.
+On the RTL before the rule, both tests fail: the first load of a fill never
+returns under the stream.
 
 Figures
 ~~~~~~~
@@ -890,6 +941,11 @@ stores per cycle, 512 first to M    0.163         at least 0.111  ``store_bw_txn
 lines, L2 at 40 cycles
 cycles an install waits behind a    7             at most 7       ``store_install_stream``
 store stream
+cycles an install waits in a snoop  13            at most 16      ``install_snoop_stream``
+stream
+cycles an install sent back by M2   13            at most 18      ``install_snoop_retry``
+waits after the writeback buffer
+frees, in a snoop stream
 ==================================  ============  ==============  ============================
 
 Running
