@@ -609,7 +609,7 @@ RDAT       by this L1, 8                     a fill buffer slot frees; one credi
 
 A snoop waits in this L1 while its set is busy. A fill of the same set that has
 waited to be installed can also hold it, for at most seven cycles in a row, and
-seven more for each tag repair in that time. Snoops are taken in order, so the
+eight more for each tag repair in that time. Snoops are taken in order, so the
 snoops behind a held one wait with it, and their SNP credits come back as late.
 A fill holds snoops only while it waits on the L1's own pipes, never while it
 waits for a writeback or notice entry, so a held snoop never waits on the L2.

@@ -720,12 +720,13 @@ hold has ended. Credits and write acknowledgements are not checked in the M pipe
 at all. While the set is held, no new op of the set enters S0, so the S pipe is
 free of the set six cycles after the hold begins, and the candidate enters M0
 in that cycle unless M0 gives a repair its slot. A snoop is therefore held
-for at most seven cycles in a row, and seven more for each repair given the slot
-meanwhile (its slot cycle and, for a repair of the set, M1 to M6). Snoops enter
+for at most seven cycles in a row, and eight more for each repair given the slot
+meanwhile (its slot cycle and, for a repair of the set, M1 to M6 and the cycle
+after, which a retry waiting for that repair also waits out). Snoops enter
 the S pipe in order, so the snoops behind a held one wait with it. After the
 hold, the snoop waits for the install's M1 to M6 as before.
 
-A pass ends within 16 cycles of waiting, and 14 more for each repair given the
+A pass ends within 16 cycles of waiting, and 15 more for each repair given the
 slot during it:
 
 * Two ops of one set are never in M1 to M6 together, and M0 takes nothing but
@@ -743,15 +744,15 @@ slot during it:
   fourteenth cycle.
 * A stalled op of another set in M1 keeps M0 closed for at most three cycles,
   within the time above.
-* A repair costs its slot cycle, six cycles of M1 to M6 when it repairs the
-  candidate's set, and, if the set was not marked yet, one more S pipe op of
-  seven cycles.
+* A repair costs its slot cycle, seven cycles of M1 to M6 and the cycle after
+  when it repairs the candidate's set, and, if the set was not held yet, one
+  more S pipe op of seven cycles.
 
 ``InstallSWaitBound`` in tn_tag counts every cycle of waiting in a pass of the
-candidate, snoops included, and fails when the count passes 16 plus 14 for each
+candidate, snoops included, and fails when the count passes 16 plus 15 for each
 repair slot in the pass. ``SnoopHoldBound`` in tn_tag_spipe counts the cycles in
 a row in which S0 holds a snoop, and fails when the count passes seven plus
-seven for each repair slot in that time. Both run in every simulation test.
+eight for each repair slot in that time. Both run in every simulation test.
 
 The bound is per pass. A new install that waits behind the retry buffer is not
 the candidate, and its cycles there are not counted, because an install that M2
