@@ -135,7 +135,7 @@ DD-6   Stores to row 0 of X and then to row 1 of X, a cycle apart.     medium   
        entry's answer, and it waits forever.
 =====  ==============================================================  ========  ==============================================================  ==========================
 
-The RTL builds DD-1, DD-4, DD-5 and DD-6 as written. Two fixes are built
+The RTL builds DD-1, DD-5 and DD-6 as written. Three fixes are built
 differently:
 
 * DD-2: a probe that meets the fill buffer slot of its line is answered
@@ -147,6 +147,14 @@ differently:
   every victim out of the writeback buffer until S6, and tn_wb keeps no count
   of reserved entries. Every drain that reserved an entry releases it in S6,
   dropped or not. Release 1.0 allowed one reservation at a time.
+* DD-4: the mark covers the head of the retry buffer when that is an install,
+  as well as a new install. Snoops of the set did not keep their priority:
+  the L2 may snoop the other lines of a set at least once every seven cycles,
+  which kept an install out of M0 without bound. An install that has waited
+  seven cycles holds snoops of its set too, until it enters M0, and the hold
+  starts again empty at each pass, so an install that M2 sends back to wait for
+  the L2 lets a snoop in each time (microarchitecture.rst, Install priority).
+  ``install_snoop_stream`` and ``install_snoop_retry`` cover it.
 
 These cases were worked through and found no fault: an older drain that loses
 its line before S1 with younger drains to owned lines behind it (only the one
