@@ -361,8 +361,8 @@ module tn_tag_mpipe
   assign cand_go    = cand_retry ? rty_go : inst_go;
   assign cand_wait  = cand_valid && !cand_go;
 
-  // The head changes only when it goes or when the buffer fills, so a candidate that waited in
-  // the last cycle from the same source is the same op
+  // The head changes only when it goes or when an op enters the empty buffer, so a candidate
+  // that waited in the last cycle from the same source is the same op
   assign cand_cont  = wait_q && retry_q == cand_retry;
   assign cand_age   = cand_cont ? age_q : 3'd0;
   assign cand_aged  = cand.aged || cand_age == 3'd7;
