@@ -13,20 +13,24 @@ module tn_tag_mpipe
     input  inst_req_t                inst_req_i,
     output logic                     inst_ready_o,
     input  logic       [FbDepth-1:0] slot_prefetch_i,
+    input  logic       [FbDepth-1:0] slot_nonspec_i,
     output inst_done_t               inst_done_o,
     output fb_rd_req_t               inst_rd_o,
     input  logic       [  BeatW-1:0] inst_rd_data_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a probe looks up its line alike for either thread
     input  probe_req_t               own_probe_i,
     output logic                     own_probe_ready_o,
     input  probe_req_t               pf_probe_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                     pf_probe_ready_o,
     output probe_rsp_t               probe_rsp_o,
     output evict_t                   evict_o,
 
     // SIGNATURE AND CAPACITY
-    output sig_req_t sig_m_req_o,
-    input  logic     sig_m_hit_i,
-    output logic     cap_req_o,
+    output sig_req_t     sig_m_req_o,
+    input  thread_mask_t sig_m_hit_i,
+    output thread_mask_t cap_req_o,
+    output logic         cap_sibling_o,
 
     // WRITEBACK BUFFER
     output line_query_t wb_m_query_o,
@@ -66,7 +70,7 @@ module tn_tag_mpipe
     output line_ref_t                 plru_touch_o,
     output set_t                      plru_rd_set_o,
     input  logic        [  PlruW-1:0] plru_bits_i,
-    output line_ref_t                 m_loss_o,
+    output loss_t                     m_loss_o,
 
     // TAG REPAIR
     input  line_ref_t                  rep_head_i,
@@ -88,24 +92,27 @@ module tn_tag_mpipe
     output logic [NumMStages-1:0] m_data_o,
     output logic                  rep_go_o,
     output logic                  m0_mark_o,    // an install waits on the S pipe
+    output logic                  m0_hold_o,    // and holds snoops of its set as well
     output set_t                  m0_mark_set_o,
+    output logic                  m0_wait_o,    // the install candidate waits at M0
+    output logic                  m0_wait_cont_o,  // and it waited in the last cycle too
     output logic [           4:0] blk_valid_o,  // sets between eviction and install
     output set_t [           4:0] blk_set_o,
 
     // TRANSACTIONS AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */  // only some fields are used
-    input  txn_state_t txn_i,
-    input  cfg_t       cfg_i,
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    input  cfg_t                          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       ev_fill_o,
-    output logic       ev_repair_o,
-    output logic       lost_o,
-    output logic       dirty_lost_o,
-    output logic       txn_lost_o,
-    output line_addr_t lost_line_o,
-    output logic       ue_o,
-    output line_addr_t ue_line_o,
-    output rw_track_t  rw_track_o
+    output logic                          ev_fill_o,
+    output logic                          ev_repair_o,
+    output logic                          lost_o,
+    output logic                          dirty_lost_o,
+    output thread_mask_t                  txn_lost_o,
+    output line_addr_t                    lost_line_o,
+    output logic                          ue_o,
+    output line_addr_t                    ue_line_o,
+    output rw_track_t                     rw_track_o
 );
 
   `include "tn_assert.svh"
@@ -138,6 +145,7 @@ module tn_tag_mpipe
   mop_t                     cand_own;
   mop_t                     cand_pf;
   mop_t                     cand_rep;
+  logic                     cand_aged;
 
   function automatic logic m0_free(set_t set, logic [1:0] s0_valid, set_t [1:0] s0_set,
                                    logic [6:1] s_valid, set_t [6:1] s_set, mop_t m1, mop_t m2,
@@ -178,7 +186,9 @@ module tn_tag_mpipe
     cand_inst.grant    = inst_req_i.state;
     cand_inst.poison   = inst_req_i.poison;
     cand_inst.prefetch = inst_req_i.prefetch;
-    cand_inst.first    = 1'b1;
+    cand_inst.thread    = inst_req_i.thread;
+    cand_inst.sib_evict = inst_req_i.sib_evict;
+    cand_inst.first     = 1'b1;
 
     cand_own           = '0;
     cand_own.valid     = own_probe_i.valid;
@@ -247,8 +257,10 @@ module tn_tag_mpipe
       m0 = rty_q[0];
       m0.first = 1'b1;
       m0.parity_wait = 1'b0;
+      m0.aged = cand_aged;
     end else if (inst_go) begin
       m0 = cand_inst;
+      m0.aged = cand_aged;
     end else if (own_go) begin
       m0 = cand_own;
     end else if (pf_go) begin
@@ -321,39 +333,82 @@ module tn_tag_mpipe
 
   assign rep_go_o = rep_go_q;
 
-  // INSTALL MARK
-  // A stream of drains into one set would keep an install out of M0 for as long as it runs.
-  // An install that waits on the S pipe marks its set, and S0 takes no new drain or scrub
-  // there until the install has gone.
-  logic mark_q;
-  logic mark_d;
-  set_t mark_set_q;
-  logic inst_s_wait;
+  // INSTALL MARK AND HOLD
+  // A stream of drains or snoops into one set would keep an install out of M0 for as long as
+  // it runs. The candidate is the head of the retry buffer when that is an install, else the
+  // new install while the retry buffer is empty. Once it has waited on the S pipe it marks its
+  // set, and S0 takes no new drain or scrub there. Once it has also waited seven cycles, in
+  // this pass or an earlier one, S0 takes no snoop of the set either. Both are registers and
+  // start empty in each pass, so S0 can take a snoop in the first cycle of a pass. An install
+  // that M2 sent back for a writeback or notice entry waits on the L2, which may wait on that
+  // snoop.
+  localparam logic [2:0] HoldAge = 3'd6;
+
+  mop_t       cand;
+  logic       cand_retry;
+  logic       cand_valid;
+  logic       cand_go;
+  logic       cand_wait;
+  logic       cand_cont;
+  logic [2:0] cand_age;
+  logic       inst_s_wait;
+  logic       mark_q;
+  logic       mark_d;
+  logic       hold_q;
+  logic       hold_d;
+  set_t       mark_set_q;
+  logic       wait_q;
+  logic       retry_q;
+  logic [2:0] age_q;
+
+  assign cand_retry = rty_q[0].valid;
+  assign cand       = cand_retry ? rty_q[0] : cand_inst;
+  assign cand_valid = cand_retry ? rty_q[0].kind == MOP_INST : cand_inst.valid;
+  assign cand_go    = cand_retry ? rty_go : inst_go;
+  assign cand_wait  = cand_valid && !cand_go;
+
+  // The head changes only when it goes or when an op enters the empty buffer, so a candidate
+  // that waited in the last cycle from the same source is the same op
+  assign cand_cont  = wait_q && retry_q == cand_retry;
+  assign cand_age   = cand_cont ? age_q : 3'd0;
+  assign cand_aged  = cand.aged || cand_age == 3'd7;
 
   always_comb begin
     set_t set;
-    set = op_set(cand_inst);
+    set = op_set(cand);
     inst_s_wait = (s0_valid_i[0] && s0_set_i[0] == set) || (s0_valid_i[1] && s0_set_i[1] == set);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
         inst_s_wait = 1'b1;
       end
     end
-    mark_d = cand_inst.valid && !inst_go && (inst_s_wait || (mark_q && mark_set_q == set));
+    mark_d = cand_wait && (inst_s_wait || (mark_q && cand_cont));
+    hold_d = mark_d && (cand.aged || cand_age >= HoldAge);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q     <= 1'b0;
+      hold_q     <= 1'b0;
       mark_set_q <= '0;
+      wait_q     <= 1'b0;
+      retry_q    <= 1'b0;
+      age_q      <= '0;
     end else begin
       mark_q     <= mark_d;
-      mark_set_q <= op_set(cand_inst);
+      hold_q     <= hold_d;
+      mark_set_q <= op_set(cand);
+      wait_q     <= cand_wait;
+      retry_q    <= cand_retry;
+      age_q      <= (cand_age == 3'd7) ? cand_age : cand_age + 3'd1;
     end
   end
 
-  assign m0_mark_o     = mark_q;
-  assign m0_mark_set_o = mark_set_q;
+  assign m0_mark_o      = mark_q;
+  assign m0_hold_o      = hold_q;
+  assign m0_mark_set_o  = mark_set_q;
+  assign m0_wait_o      = cand_wait;
+  assign m0_wait_cont_o = cand_cont;
 
   // ===========================================================================
   // M1 AND M2: COMPARE, VICTIM CHOICE, EVICTION POINT
@@ -373,9 +428,11 @@ module tn_tag_mpipe
       .m2_retry_o     (m2_retry),
       .m1_fill_o      (m1_fill),
       .slot_prefetch_i(slot_prefetch_i),
+      .slot_nonspec_i (slot_nonspec_i),
       .probe_rsp_o    (probe_rsp_o),
       .sig_m_hit_i    (sig_m_hit_i),
       .cap_req_o      (cap_req_o),
+      .cap_sibling_o  (cap_sibling_o),
       .tag_row_i      (tag_row_i),
       .st_rd_set_o    (st_rd_set_o),
       .st_rd_i        (st_rd_i),
@@ -447,14 +504,21 @@ module tn_tag_mpipe
   // ===========================================================================
   // M6: INSTALL POINT
   // ===========================================================================
-  logic inj_armed_q;
-  logic inj_tag_q;
-  logic m6_install;
-  logic m6_rset;
+  logic         inj_armed_q;
+  logic         inj_tag_q;
+  logic         m6_install;
+  thread_mask_t m6_active;
+  thread_mask_t m6_rset;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      m6_active[t] = txn_i[t].active;
+    end
+  end
 
   assign m6_install          = m6_q.valid && m6_q.install;
-  // The signature hit counts only if the transaction is still live now
-  assign m6_rset             = m6_q.sig_hit && txn_i.active;
+  // A signature hit counts only for a thread whose transaction is still live now
+  assign m6_rset             = m6_q.sig_hit & m6_active;
 
   assign tag_wr_en_o         = m6_install || (m6_q.valid && m6_q.fix);
   assign tag_wr_set_o        = op_set(m6_q);
@@ -466,10 +530,10 @@ module tn_tag_mpipe
   assign inst_wr_o.set       = op_set(m6_q);
   assign inst_wr_o.way       = m6_q.way;
   assign inst_state_o.mesi   = m6_q.grant;
-  assign inst_state_o.r      = {1'b0, m6_rset};
+  assign inst_state_o.r      = m6_rset;
   assign inst_state_o.w      = 1'b0;
   assign inst_state_o.owner  = '0;
-  assign inst_state_o.p      = m6_q.prefetch && !m6_rset;
+  assign inst_state_o.p      = m6_q.prefetch && !(|m6_rset);
   assign inst_state_o.poison = m6_q.poison;
 
   assign upg_wr_o.valid      = m6_q.valid && m6_q.upgrade;
@@ -486,8 +550,9 @@ module tn_tag_mpipe
     inst_done_o.mshr        = m6_q.mshr;
     inst_done_o.line        = m6_q.line;
     inst_done_o.installed   = m6_q.install || m6_q.upgrade;
-    inst_done_o.keep_sharer = m6_q.keep_sharer;
-    inst_done_o.way         = m6_q.way;
+    inst_done_o.keep_sharer  = m6_q.keep_sharer;
+    inst_done_o.sib_declined = m6_q.declined;
+    inst_done_o.way          = m6_q.way;
   end
 
   assign ev_fill_o   = m6_install;
@@ -626,8 +691,9 @@ module tn_tag_mpipe
   assign rw_track_o.valid = m3_d.valid && m3_d.dirty;
   assign rw_track_o.set = op_set(m2_q);
   assign rw_track_o.way = m2_q.way;
-  assign rw_track_o.r = m3_d.vstate.r[0];
-  assign rw_track_o.w = m3_d.vstate.w;
+  assign rw_track_o.r     = m3_d.vstate.r;
+  assign rw_track_o.w     = m3_d.vstate.w;
+  assign rw_track_o.owner = m3_d.vstate.owner;
 
   // INTERLOCK VIEW
   assign m_valid_o = {
@@ -654,6 +720,9 @@ module tn_tag_mpipe
   `TN_COVER(CapacityWait, cap_req_o)
   `TN_COVER(PrefetchDeclined,
             inst_done_o.valid && !inst_done_o.installed && inst_done_o.kind == INST_FILL)
+  `TN_ASSERT_NEVER(DeclinedInstalled, inst_done_o.valid && inst_done_o.sib_declined
+                   && (inst_done_o.installed || m6_q.prefetch || m6_q.ikind != INST_FILL))
+  `TN_COVER(InstallBothReadSets, inst_wr_o.valid && &inst_state_o.r)
   `TN_COVER(TagLost, lost_o)
 
 endmodule
