@@ -14,7 +14,7 @@ module tn_tag_props
     input clean_t                          clean_o,
     input logic                            m_token_take,   // M2 eviction goes ahead
     input logic                            s_token_take,
-    input logic                            s_clean_ask,    // S1 transactional drain with its entry free
+    input logic                            s_clean_ask,    // S1 transactional drain, entry free
     input line_state_t                     s_clean_state,  // effective state of that drain's line
     input line_state_t  [             1:0] st_ln,
     input line_ref_t                       drain_wr,
@@ -335,10 +335,18 @@ bind tn_tag tn_tag_props u_props (
     .drain_thread_at({u_spipe.s5_q.thread, u_spipe.s4_q.thread, u_spipe.s3_q.thread,
                       u_spipe.s2_q.thread}),
     .drain_line_at({
-      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s5_q.line), way: u_spipe.s5_q.way},
-      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s4_q.line), way: u_spipe.s4_q.way},
-      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s3_q.line), way: u_spipe.s3_q.way},
-      tn_pkg::line_ref_t'{valid: 1'b1, set: tn_pkg::line_set(u_spipe.s2_q.line), way: u_spipe.s2_q.way}
+      tn_pkg::line_ref_t'{
+        valid: 1'b1, set: tn_pkg::line_set(u_spipe.s5_q.line), way: u_spipe.s5_q.way
+      },
+      tn_pkg::line_ref_t'{
+        valid: 1'b1, set: tn_pkg::line_set(u_spipe.s4_q.line), way: u_spipe.s4_q.way
+      },
+      tn_pkg::line_ref_t'{
+        valid: 1'b1, set: tn_pkg::line_set(u_spipe.s3_q.line), way: u_spipe.s3_q.way
+      },
+      tn_pkg::line_ref_t'{
+        valid: 1'b1, set: tn_pkg::line_set(u_spipe.s2_q.line), way: u_spipe.s2_q.way
+      }
     }),
     .inst_done_o,
     .cap_req_o,

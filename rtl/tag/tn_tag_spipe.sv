@@ -42,7 +42,7 @@ module tn_tag_spipe
     output line_ref_t                   poison_o,
     input  line_thr_t   [NumRetire-1:0] ret_rset_i,
     output loss_t                       s_loss_o,
-    output line_thr_t                   d_loss_o,  // a drain writes the line: the other thread's loss
+    output line_thr_t                   d_loss_o,  // a drain writes: the other thread's loss
 
     // CONFLICT CHECK
     output sig_req_t     sig_s_req_o,
