@@ -82,10 +82,12 @@ module tn_l1d
   tag_lookup_rsp_t [NumLdPorts-1:0]            lp_tag_rsp;
   line_ref_t       [NumLdPorts-1:0]            lp_pclr;
   line_ref_t       [NumLdPorts-1:0]            lp_poison;
-  line_ref_t       [ NumRetire-1:0]            ret_rset;
-  line_ref_t                                   s_loss;
-  line_ref_t                                   m_loss;
-  line_ref_t                                   p_loss;
+  line_thr_t       [ NumRetire-1:0]            ret_rset;
+  loss_t                                       s_loss;
+  loss_t                                       m_loss;
+  loss_t                                       p_loss;
+  line_thr_t                                   d_loss;
+  loss_t           [SibWinDepth-1:0]           sib_win;
   lp_rd_req_t      [NumLdPorts-1:0]            lp_rd_req;
   logic            [NumLdPorts-1:0]            lp_bank_busy;
   lp_rd_rsp_t      [NumLdPorts-1:0]            lp_rd_rsp;
@@ -126,6 +128,7 @@ module tn_l1d
   inst_req_t                                   inst_req;
   logic                                        inst_ready;
   inst_done_t                                  inst_done;
+  logic            [   FbDepth-1:0]            slot_nonspec;
   fb_rd_req_t                                  inst_rd;
   logic            [     BeatW-1:0]            inst_rd_data;
   probe_req_t                                  pf_probe;
@@ -145,14 +148,12 @@ module tn_l1d
   logic                                        snp_held;
   snp_verdict_t                                snp_verdict;
   sig_req_t                                    sig_m_req;
-  // The tag unit reads thread 0's install hit only, until it keeps R per thread
-  /* verilator lint_off UNUSEDSIGNAL */
   thread_mask_t                                sig_m_hit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        cap_req;
+  thread_mask_t                                cap_req;
+  logic                                        cap_sibling;
   abort_req_t      [NumThreads-1:0]            snp_abort;
   abort_req_t      [NumThreads-1:0]            cap_abort;
-  abort_req_t                                  tag_abort;
+  abort_req_t      [NumThreads-1:0]            tag_abort;
 
   // WRITEBACK BUFFER
   clean_t                                      clean;
@@ -209,8 +210,8 @@ module tn_l1d
 
   // TRANSACTIONS, CONFIGURATION AND STATUS
   txn_state_t      [NumThreads-1:0]            txn;
-  lsu_txn_ev_t                                 lsu_txn_ev;
-  logic                                        smb_txn_busy;
+  lsu_txn_ev_t     [NumThreads-1:0]            lsu_txn_ev;
+  thread_mask_t                                smb_txn_busy;
   logic            [NumThreads-1:0][HistW-1:0] abort_hist;
   cause_e          [NumThreads-1:0]            last_cause;
   sev_vec_t                                    sev_txn;
@@ -249,36 +250,6 @@ module tn_l1d
   end
 
   // LOAD AND STORE SIDE
-  // The tag and transaction units serve thread 0 alone for now. Thread 1 has no transaction,
-  // every loss they report applies to both threads, and no sibling drain window is open.
-  txn_state_t   [ NumThreads-1:0] lsu_txn;
-  loss_t                          lsu_s_loss;
-  loss_t                          lsu_m_loss;
-  loss_t                          lsu_p_loss;
-  loss_t        [SibWinDepth-1:0] lsu_sib_win;
-  /* verilator lint_off UNUSEDSIGNAL */  // taken once those units serve two threads
-  lsu_txn_ev_t  [ NumThreads-1:0] lsu_txn_ev_thr;
-  thread_mask_t                   lsu_smb_txn_busy;
-  line_thr_t    [  NumRetire-1:0] lsu_ret_rset;
-  logic         [    FbDepth-1:0] lsu_slot_nonspec;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign lsu_txn          = {txn_state_t'('0), txn};
-  assign lsu_s_loss       = '{valid: s_loss.valid, set: s_loss.set, way: s_loss.way, threads: '1};
-  assign lsu_m_loss       = '{valid: m_loss.valid, set: m_loss.set, way: m_loss.way, threads: '1};
-  assign lsu_p_loss       = '{valid: p_loss.valid, set: p_loss.set, way: p_loss.way, threads: '1};
-  assign lsu_sib_win      = '0;
-  assign lsu_txn_ev       = lsu_txn_ev_thr[0];
-  assign smb_txn_busy     = lsu_smb_txn_busy[0];
-
-  for (genvar k = 0; k < NumRetire; k++) begin : g_ret_rset
-    assign ret_rset[k] = '{
-            valid: lsu_ret_rset[k].valid,
-            set: lsu_ret_rset[k].set,
-            way: lsu_ret_rset[k].way
-        };
-  end
-
   tn_lsu u_lsu (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -303,7 +274,7 @@ module tn_l1d
       .lp_tag_rsp_i     (lp_tag_rsp),
       .lp_pclr_o        (lp_pclr),
       .lp_poison_o      (lp_poison),
-      .ret_rset_o       (lsu_ret_rset),
+      .ret_rset_o       (ret_rset),
       .drain_req_o      (drain_req),
       .drain_ready_i    (drain_ready),
       .drain_done_i     (drain_done),
@@ -312,10 +283,10 @@ module tn_l1d
       .own_probe_ready_i(own_probe_ready),
       .scrub_req_o      (scrub_req),
       .scrub_ready_i    (scrub_ready),
-      .s_loss_i         (lsu_s_loss),
-      .m_loss_i         (lsu_m_loss),
-      .p_loss_i         (lsu_p_loss),
-      .sib_win_i        (lsu_sib_win),
+      .s_loss_i         (s_loss),
+      .m_loss_i         (m_loss),
+      .p_loss_i         (p_loss),
+      .sib_win_i        (sib_win),
       .snp_line_i       (snp_line),
       .snp_held_o       (snp_held),
       .lp_rd_req_o      (lp_rd_req),
@@ -331,7 +302,7 @@ module tn_l1d
       .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
-      .slot_nonspec_o   (lsu_slot_nonspec),
+      .slot_nonspec_o   (slot_nonspec),
       .inst_done_i      (inst_done),
       .fb_rd_req_o      (fb_rd_req),
       .fb_rd_rsp_i      (fb_rd_rsp),
@@ -339,9 +310,9 @@ module tn_l1d
       .unc_st_o         (unc_st),
       .unc_st_ready_i   (unc_st_ready),
       .unc_st_done_i    (unc_st_done),
-      .txn_i            (lsu_txn),
-      .txn_ev_o         (lsu_txn_ev_thr),
-      .smb_txn_busy_o   (lsu_smb_txn_busy),
+      .txn_i            (txn),
+      .txn_ev_o         (lsu_txn_ev),
+      .smb_txn_busy_o   (smb_txn_busy),
       .pf_train_o       (pf_train),
       .cfg_i            (cfg),
       .ev_o             (ev_lsu),
@@ -349,35 +320,30 @@ module tn_l1d
   );
 
   // TAGS, LINE STATE AND THE S AND M PIPES
-  // tn_lsu, tn_txn and tn_conflict still serve thread 0 alone, so tn_tag sees thread 1 idle.
-  // Its thread 1 outputs, d_loss and cap_sibling go nowhere until those units take both threads.
-  /* verilator lint_off UNUSEDSIGNAL */
-  line_thr_t    [ NumRetire-1:0] tag_ret_rset;
-  loss_t                         tag_s_loss;
-  loss_t                         tag_m_loss;
-  loss_t                         tag_p_loss;
-  line_thr_t                     d_loss;
-  thread_mask_t                  tag_sig_m_hit;
-  thread_mask_t                  tag_cap_req;
-  logic                          cap_sibling;
-  txn_state_t   [NumThreads-1:0] tag_txn;
-  abort_req_t   [NumThreads-1:0] tag_aborts;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A sibling drain's loss stays open for the other thread from the S1 check to the cycle
+  // after the data write, which is at most SibWinDepth cycles.
+  line_thr_t [SibWinDepth-1:1] d_loss_q;
 
-  always_comb begin
-    for (int unsigned k = 0; k < NumRetire; k++) begin
-      tag_ret_rset[k] = '{valid: ret_rset[k].valid, set: ret_rset[k].set, way: ret_rset[k].way,
-                          thread: '0};
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      d_loss_q <= '0;
+    end else begin
+      d_loss_q <= {d_loss_q[SibWinDepth-2:1], d_loss};
     end
   end
 
-  assign s_loss        = '{valid: tag_s_loss.valid, set: tag_s_loss.set, way: tag_s_loss.way};
-  assign m_loss        = '{valid: tag_m_loss.valid, set: tag_m_loss.set, way: tag_m_loss.way};
-  assign p_loss        = '{valid: tag_p_loss.valid, set: tag_p_loss.set, way: tag_p_loss.way};
-  assign tag_sig_m_hit = {1'b0, sig_m_hit};
-  assign cap_req       = tag_cap_req[0];
-  assign tag_txn       = {txn_state_t'('0), txn};
-  assign tag_abort     = tag_aborts[0];
+  always_comb begin
+    for (int unsigned k = 0; k < SibWinDepth; k++) begin
+      line_thr_t stage;
+      stage = (k == 0) ? d_loss : d_loss_q[k];
+      sib_win[k] = '{
+          valid: stage.valid,
+          set: stage.set,
+          way: stage.way,
+          threads: ~(thread_mask_t'(1) << stage.thread)
+      };
+    end
+  end
 
   tn_tag u_tag (
       .clk_i            (clk_i),
@@ -386,10 +352,10 @@ module tn_l1d
       .lp_tag_rsp_o     (lp_tag_rsp),
       .lp_pclr_i        (lp_pclr),
       .lp_poison_i      (lp_poison),
-      .ret_rset_i       (tag_ret_rset),
-      .s_loss_o         (tag_s_loss),
-      .m_loss_o         (tag_m_loss),
-      .p_loss_o         (tag_p_loss),
+      .ret_rset_i       (ret_rset),
+      .s_loss_o         (s_loss),
+      .m_loss_o         (m_loss),
+      .p_loss_o         (p_loss),
       .d_loss_o         (d_loss),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
@@ -403,7 +369,7 @@ module tn_l1d
       .inst_req_i       (inst_req),
       .inst_ready_o     (inst_ready),
       .slot_prefetch_i  (slot_prefetch),
-      .slot_nonspec_i   ('0),  // tn_lsu does not drive it yet
+      .slot_nonspec_i   (slot_nonspec),
       .inst_done_o      (inst_done),
       .inst_rd_o        (inst_rd),
       .inst_rd_data_i   (inst_rd_data),
@@ -416,8 +382,8 @@ module tn_l1d
       .sig_s_req_o      (sig_s_req),
       .snp_check_o      (snp_check),
       .sig_m_req_o      (sig_m_req),
-      .sig_m_hit_i      (tag_sig_m_hit),
-      .cap_req_o        (tag_cap_req),
+      .sig_m_hit_i      (sig_m_hit),
+      .cap_req_o        (cap_req),
       .cap_sibling_o    (cap_sibling),
       .clean_o          (clean),
       .wb_s_query_o     (wb_s_query),
@@ -430,8 +396,8 @@ module tn_l1d
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
-      .txn_i            (tag_txn),
-      .abort_o          (tag_aborts),
+      .txn_i            (txn),
+      .abort_o          (tag_abort),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
       .err_o            (err[1])
@@ -518,7 +484,6 @@ module tn_l1d
   );
 
   // TRANSACTIONS
-  // The load-store unit and the tag unit raise no request for thread 1 yet
   tn_txn u_txn (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -528,11 +493,11 @@ module tn_l1d
       .rsp_valid_o   (txn_rsp_valid_o),
       .rsp_o         (txn_rsp_o),
       .abort_ack_i   (txn_abort_ack_i),
-      .lsu_ev_i      ({lsu_txn_ev_t'('0), lsu_txn_ev}),
+      .lsu_ev_i      (lsu_txn_ev),
       .snp_abort_i   (snp_abort),
       .cap_abort_i   (cap_abort),
-      .tag_abort_i   ({abort_req_t'('0), tag_abort}),
-      .smb_txn_busy_i({1'b0, smb_txn_busy}),
+      .tag_abort_i   (tag_abort),
+      .smb_txn_busy_i(smb_txn_busy),
       .txn_o         (txn),
       .abort_hist_o  (abort_hist),
       .last_cause_o  (last_cause),
@@ -558,8 +523,8 @@ module tn_l1d
       .sig_m_req_i  (sig_m_req),
       .sig_m_hit_o  (sig_m_hit),
       .evict_i      (evict),
-      .cap_req_i    ({1'b0, cap_req}),  // the tag unit names no owner yet
-      .cap_sibling_i(1'b0),             // nor the fill's thread
+      .cap_req_i    (cap_req),
+      .cap_sibling_i(cap_sibling),
       .txn_i        (txn),
       .snp_abort_o  (snp_abort),
       .cap_abort_o  (cap_abort),
