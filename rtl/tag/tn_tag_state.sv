@@ -56,8 +56,8 @@ module tn_tag_state
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // the retire's thread is applied by the caller
-  function automatic logic thr_hit(line_thr_t ref_in, set_t set, way_t way);
-    return ref_in.valid && (ref_in.set == set) && (ref_in.way == way);
+  function automatic logic thr_hit(line_thr_t ret, set_t set, way_t way);
+    return ref_hit('{valid: ret.valid, set: ret.set, way: ret.way}, set, way);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
