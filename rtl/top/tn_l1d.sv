@@ -119,7 +119,8 @@ module tn_l1d
   own_done_t                                   own_done;
   logic                        [  NumMshr-1:0] own_live;
   slot_ev_t                                    slot_ready;
-  // Read by the load-store unit once it keeps st_idle_o and the declined replays per thread
+  // The load-store unit attributes ownership misses to threads itself and takes a declined
+  // fill from inst_done, so these are left unread.
   /* verilator lint_off UNUSEDSIGNAL */
   thread_t         [   NumMshr-1:0]            own_thread;
   logic                                        slot_declined;

@@ -135,6 +135,8 @@ module tn_mshr_tb;
   mshr_done_t                          mshr_done;
   own_done_t                           own_done;
   logic         [NumMshr-1:0]          own_live;
+  thread_t      [NumMshr-1:0]          own_thread;
+  logic                                slot_declined;
   own_done_t                           own_done_due = '0;
   slot_ev_t                            slot_ready;
   slot_ev_t                            slot_done;
@@ -184,6 +186,8 @@ module tn_mshr_tb;
     .mshr_done_o    (mshr_done),
     .own_done_o     (own_done),
     .own_live_o     (own_live),
+    .own_thread_o   (own_thread),
+    .slot_declined_o(slot_declined),
     .slot_ready_o   (slot_ready),
     .slot_done_i    (slot_done),
     .fb_rd_req_i    (fb_rd_req),
@@ -1312,13 +1316,19 @@ module tn_mshr_tb;
                        evict.line, upgrade));
       end
       if (upgrade) cov_evict_upgrade++;
-      if (evict.state.mesi != MESI_M && !evict.state.r && !upgrade) begin
+      if (evict.state.mesi != MESI_M && !(|evict.state.r) && !upgrade) begin
         slots[slot].victim_valid = 1'b1;
         slots[slot].victim       = evict.line;
         slots[slot].notice_id    = ntc_next_id;
         ntc_counter++;
         cov_notice++;
       end
+    end
+    // The bench runs one thread and never declines a demand fill
+    checks++;
+    if (slot_declined !== 1'b0) fail("slot_declined_o with no declined install");
+    for (int m = 0; m < int'(NumMshr); m++) begin
+      if (own_live[m] && own_thread[m] !== '0) fail($sformatf("ownership miss %0d names thread %0d", m, own_thread[m]));
     end
     // An Upgrade installed as M is reported the next cycle, while its MSHR is still live
     checks++;
@@ -1756,10 +1766,10 @@ module tn_mshr_tb;
           void'(wb_add(victim, 1'b1));
         end else if (kind < 65) begin
           plan_evict.state.mesi = chance(50) ? MESI_S : MESI_E;
-          plan_evict.state.r = 1'b1;
+          plan_evict.state.r = 2'b01;
         end else begin
           plan_evict.state.mesi = MESI_M;
-          plan_evict.state.r = chance(30);
+          plan_evict.state.r = {1'b0, chance(30)};
           void'(wb_add(victim, 1'b0));
         end
       end
