@@ -1,7 +1,14 @@
+`define LEAD tn_tb_top.u_core
+`define SIBLING tn_tb_top.u_core1
+
+// Thread 0's instance drives the load, store, retire and squash ports and keeps the LQ for both
+// threads. Each thread's instance drives its own transaction port.
 module tn_core_bfm
   import tn_pkg::*;
   import tn_tb_pkg::*;
-(
+#(
+  parameter int unsigned Thread = 0
+) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
 
@@ -84,6 +91,7 @@ module tn_core_bfm
     bit              needs_notice;
     bit              forwarded;
     bit              first_rsp;
+    thread_t         thread;
     longint unsigned accepted;
     longint unsigned answered;
     longint unsigned retire_at;
@@ -215,8 +223,9 @@ module tn_core_bfm
   // Queue a load; returns a handle for its result, or -1 when no LQ id is free
   function automatic int load(int unsigned port, logic [PaW-1:0] addr, size_e size, bit txn = 0, bit uncached = 0,
                               bit wrong_path = 0, logic [PcW-1:0] pc = '0, int forced_lq = -1, bit susp = 0,
-                              bit nonspec = 0);
+                              bit nonspec = 0, thread_t thread = Thread);
     int i;
+    if (Thread != 0) return `LEAD.load(port, addr, size, txn, uncached, wrong_path, pc, forced_lq, susp, nonspec, thread);
     i = forced_lq >= 0 ? forced_lq : free_lq();
     if (i < 0) return -1;
     lq[i].state = LQ_QUEUED;
@@ -235,31 +244,56 @@ module tn_core_bfm
     lq[i].forwarded = 0;
     lq[i].first_rsp = 1;
     lq[i].replays = 0;
+    lq[i].thread = thread;
     lq[i].tag = next_tag++;
     issue_q[port].push_back(i);
     return int'(lq[i].tag);
   endfunction
 
   function automatic void store(logic [PaW-1:0] addr, logic [63:0] data, logic [7:0] be, bit txn = 0,
-                                bit uncached = 0, bit susp = 0);
+                                bit uncached = 0, bit susp = 0, thread_t thread = Thread);
     st_req_t s;
+    if (Thread != 0) begin
+      `LEAD.store(addr, data, be, txn, uncached, susp, thread);
+      return;
+    end
     s.addr = addr;
     s.data = data;
     s.be = be;
     s.txn = txn;
     s.susp = susp;
     s.uncached = uncached;
-    s.thread = '0;
+    s.thread = thread;
     store_q.push_back(s);
   endfunction
 
   // A suspended load waits while an older transactional store to its bytes is still queued,
   // so that the cache sees the store and replays the load
-  function automatic bit txn_store_queued(logic [PaW-1:0] addr, size_e size);
+  function automatic bit txn_store_queued(logic [PaW-1:0] addr, size_e size, thread_t thread);
     foreach (store_q[k])
-      if (store_q[k].txn && !store_q[k].susp && store_q[k].addr[PaW-1:3] == addr[PaW-1:3])
+      if (store_q[k].thread == thread && store_q[k].txn && !store_q[k].susp &&
+          store_q[k].addr[PaW-1:3] == addr[PaW-1:3])
         for (int b = 0; b < size_bytes(size); b++) if (store_q[k].be[int'(addr[2:0]) + b]) return 1;
     return 0;
+  endfunction
+
+  // Loads of the thread that have not yet retired or been squashed
+  function automatic int unsigned open_loads(thread_t thread);
+    int unsigned n;
+    n = 0;
+    foreach (lq[i]) if (lq[i].thread == thread && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) n++;
+    return n;
+  endfunction
+
+  function automatic bit answered_hit(int unsigned i);
+    return lq[i].state == LQ_DONE && lq[i].kind == LD_HIT;
+  endfunction
+
+  function automatic int unsigned stores_queued(thread_t thread);
+    int unsigned n;
+    n = 0;
+    foreach (store_q[k]) if (store_q[k].thread == thread) n++;
+    return n;
   endfunction
 
   function automatic void squash(logic [LqDepth-1:0] mask);
@@ -301,6 +335,11 @@ module tn_core_bfm
         lq[i].needs_notice = 1;
   endfunction
 
+  function automatic void retire_txn_read(int unsigned i);
+    tn_ref_model::retired_txn_load(line_of(lq[i].addr), lq[i].thread);
+    tn_ref_model::retired_read(lq[i].thread, lq[i].addr, lq[i].size, lq[i].data, i);
+  endfunction
+
   // ===========================================================================
   // RESPONSES
   // ===========================================================================
@@ -336,8 +375,9 @@ module tn_core_bfm
     tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d answered %s %s%s", i, r.kind.name(), r.replay.name(),
                                                      wakeup ? " after waiting" : ""));
     if (!wakeup && r.kind != LD_REPLAY) tn_ref_model::first_answer(i, r.kind);
-    if (wakeup && r.kind != LD_HIT && r.kind != LD_ERROR)
-      fail($sformatf("waiting LQ %0d answered %s", i, r.kind.name()));
+    // A waiting load may also be sent back when its replay meets a W line it may not read
+    if (wakeup && r.kind != LD_HIT && r.kind != LD_ERROR && !(r.kind == LD_REPLAY && r.replay == RPL_TXN))
+      fail($sformatf("waiting LQ %0d answered %s %s", i, r.kind.name(), r.replay.name()));
     case (r.kind)
       LD_HIT: begin
         if (misaligned(lq[i].addr, lq[i].size)) fail($sformatf("misaligned load LQ %0d answered HIT", i));
@@ -345,6 +385,9 @@ module tn_core_bfm
         else begin
           if (wakeup) tn_ref_model::susp_wakeup(i);
           tn_ref_model::load_hit(i, r.data);
+          if (!lq[i].forwarded && !lq[i].uncached &&
+              tn_ref_model::stale_read(lq[i].addr, lq[i].size, r.data, lq[i].thread, tn_ref_model::read_upto[i]))
+            lq[i].needs_notice = 1;
         end
         hits++;
         if (wakeup) wakeups++;
@@ -399,14 +442,12 @@ module tn_core_bfm
     case (err)
       LDERR_POISON: ok = allow_poison || tn_tb_top.u_l2.poison_lines.exists(line);
       LDERR_UNCORR: ok = allow_uncorr;
-      LDERR_UNCACHEABLE: ok = lq[i].uncached && (tn_ref_model::txn_active || (lq[i].txn && !lq[i].susp));
+      LDERR_UNCACHEABLE:
+      ok = lq[i].uncached && (tn_ref_model::thread_active(lq[i].thread) || (lq[i].txn && !lq[i].susp));
       default: ok = 0;
     endcase
     check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));
-    if (err == LDERR_UNCACHEABLE && tn_ref_model::txn_active) tn_ref_model::uncacheable_seen = 1;
-    if (err == LDERR_UNCACHEABLE && lq[i].susp) tn_ref_model::susp_uncached_failed++;
-    if (err == LDERR_POISON && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::poison_seen = 1;
-    if (err == LDERR_UNCORR && tn_ref_model::txn_active && lq[i].txn) tn_ref_model::uncorr_seen = 1;
+    tn_ref_model::load_error_seen(lq[i].thread, err, lq[i].txn, lq[i].susp, lq[i].uncached);
   endfunction
 
   function automatic void correction(int unsigned p, ld_cor_t c);
@@ -480,8 +521,8 @@ module tn_core_bfm
   function automatic void txn_response(txn_rsp_t r);
     bit judged;
     txn_log.push_back(r);
-    note($sformatf("transaction response %s cause %s depth %0d mode %s", r.kind.name(), r.cause.name(), r.depth,
-                   r.mode.name()));
+    note($sformatf("thread %0d transaction response %s cause %s depth %0d mode %s", Thread, r.kind.name(),
+                   r.cause.name(), r.depth, r.mode.name()));
     judged = expect_valid && cycle == expect_edge + 1;
     if (judged) begin
       expect_valid = 0;
@@ -506,32 +547,34 @@ module tn_core_bfm
     end
     case (r.kind)
       TRSP_BEGIN: begin
-        tn_ref_model::txn_begin_seen(r.depth);
+        tn_ref_model::txn_begin_seen(r.depth, Thread);
         model_depth = r.depth;
       end
       TRSP_NESTED_END: begin
-        tn_ref_model::txn_depth = r.depth;
+        tn_ref_model::txn_depth_seen(r.depth, Thread);
         model_depth = r.depth;
       end
       TRSP_COMMIT: begin
-        tn_ref_model::txn_commit_seen();
+        tn_ref_model::txn_commit_seen(Thread);
         model_depth = 0;
       end
       TRSP_ABORT: begin
-        tn_ref_model::txn_abort_seen(r.cause);
+        tn_ref_model::txn_abort_seen(r.cause, Thread);
         model_depth = 0;
-        drop_txn_work();
+        `LEAD.drop_txn_work(Thread);
         if (auto_ack) abort_unacked = 1;
       end
       default: ;
     endcase
   endfunction
 
-  // After an abort the core drops its transactional loads and stores. Suspended ones run on.
-  function automatic void drop_txn_work();
-    for (int k = store_q.size() - 1; k >= 0; k--) if (store_q[k].txn && !store_q[k].susp) store_q.delete(k);
+  // After an abort the thread drops its transactional loads and stores. Suspended ones run on.
+  function automatic void drop_txn_work(thread_t thread);
+    for (int k = store_q.size() - 1; k >= 0; k--)
+      if (store_q[k].thread == thread && store_q[k].txn && !store_q[k].susp) store_q.delete(k);
     foreach (lq[i])
-      if (lq[i].txn && !lq[i].susp && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
+      if (lq[i].thread == thread && lq[i].txn && !lq[i].susp &&
+          lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE}) begin
         if (lq[i].state == LQ_QUEUED) begin
           for (int p = 0; p < NumLdPorts; p++)
             for (int k = issue_q[p].size() - 1; k >= 0; k--) if (issue_q[p][k] == i) issue_q[p].delete(k);
@@ -543,8 +586,8 @@ module tn_core_bfm
 
   task automatic txn_command(txn_cmd_e cmd, output txn_rsp_t rsp, input int unsigned timeout = 4000);
     longint unsigned start;
-    if (cmd == TCMD_BEGIN) tn_ref_model::txn_begin_sent();
-    if (cmd == TCMD_ABORT) tn_ref_model::txn_abort_sent();
+    if (cmd == TCMD_BEGIN) tn_ref_model::txn_begin_sent(Thread);
+    if (cmd == TCMD_ABORT) tn_ref_model::txn_abort_sent(Thread);
     while (cmd_busy) @(posedge clk_i);
     cmd_busy = 1;
     cmd_kind = cmd;
@@ -581,9 +624,91 @@ module tn_core_bfm
       txn_abort_ack_o <= 1'b0;
     end else begin
       in_reset <= 1'b0;
-      cycle_work();
+      if (Thread == 0) cycle_work();
     end
   end
+
+  // The transaction port of this instance's thread, and its store side's idle flag
+  task automatic port_work();
+    // An idle store side has drained every store of the thread taken two or more cycles ago
+    if (st_idle_i) tn_ref_model::stores_drained(cycle - 2, Thread);
+
+    // TRANSACTION COMMANDS AND RESPONSES
+    if (txn_cmd_valid_o && txn_cmd_ready_i) begin
+      if (cmd_send) begin
+        cmd_taken = 1;
+        cmd_send = 0;
+      end else extra_send = 0;
+      judge_now = 1;
+      cmd_taken_at = cycle;
+    end
+    if (txn_rsp_valid_i) txn_response(txn_rsp_i);
+    if (expect_valid && cycle > expect_edge + 1) begin
+      expect_valid = 0;
+      fail($sformatf("%s (%s) got no response in the cycle after it was taken", expected.cmd.name(), expected.row));
+    end
+
+    // The command is judged against the state after this edge's response and before an
+    // acknowledgement on the port in the same cycle, which applies after it.
+    if (judge_now) begin
+      judge_now = 0;
+      expected = tn_ref_model::txn_command_taken(txn_cmd_o.cmd, ack_driven, Thread);
+      if (mode_command(txn_cmd_o.cmd) || judge_all || expected.flag_before) begin
+        if (!(expected.cmd == TCMD_END && expected.kind == TRSP_COMMIT)) begin
+          expect_valid = 1;
+          expect_edge = cycle;
+        end
+      end
+    end
+    if (ack_driven) tn_ref_model::txn_ack_applied(Thread);
+    ack_driven = 0;
+    if (abort_unacked) begin
+      if (resume_before_ack && tn_ref_model::thread_suspended(Thread)) begin
+        if (!cmd_busy) begin
+          cmd_busy = 1;
+          internal_cmd = 1;
+          cmd_kind = TCMD_RESUME;
+          cmd_answered = 0;
+          cmd_taken = 0;
+          cmd_send = 1;
+        end
+      end else if (!internal_cmd) begin
+        abort_unacked = 0;
+        aborted_wait = 1;
+        ack_at = cycle + rnd_range(ack_min, ack_max);
+      end
+    end
+
+    txn_cmd_valid_o <= (cmd_send || extra_send) && !(txn_cmd_valid_o && txn_cmd_ready_i) && cycle >= cmd_hold_until;
+    txn_cmd_o.cmd <= !cmd_send && extra_send ? extra_kind : cmd_kind;
+    txn_abort_ack_o <= 1'b0;
+    if (aborted_wait && cycle >= ack_at) begin
+      aborted_wait = 0;
+      txn_abort_ack_o <= 1'b1;
+      ack_driven = 1;
+      last_ack_at = cycle;
+      tn_ref_model::txn_ack_sent(Thread);
+    end
+    tn_ref_model::susp_tick(Thread);
+  endtask
+
+  // A store of one thread is known to be in the cache. Loads of the other thread that read its
+  // line before it was written must get a notice before they retire.
+  function automatic void sibling_drains();
+    while (tn_ref_model::known_drains.size() != 0) begin
+      tn_ref_model::store_t s;
+      s = tn_ref_model::known_drains.pop_front();
+      foreach (lq[i])
+        if (lq[i].state == LQ_DONE && lq[i].kind == LD_HIT && lq[i].thread != s.thread && !lq[i].forwarded &&
+            !lq[i].uncached && line_of(lq[i].addr) == line_of(s.addr) &&
+            longint'(s.seq) > tn_ref_model::read_upto[i] &&
+            tn_ref_model::stale_against(lq[i].addr, lq[i].size, lq[i].data, s)) begin
+          lq[i].needs_notice = 1;
+          tn_ref_model::trace(line_of(s.addr), $sformatf("LQ %0d of thread %0d read the line before a store of thread %0d",
+                                                       i, lq[i].thread, s.thread));
+        end
+    end
+  endfunction
 
   task automatic cycle_work();
     logic [LqDepth-1:0] squash_now;
@@ -603,10 +728,10 @@ module tn_core_bfm
         lq[i].accepted = cycle;
         lq[i].noticed = 0;
         lq[i].needs_notice = 0;
-        lq[i].forwarded = tn_ref_model::covered_by_store(lq[i].addr, lq[i].size);
+        lq[i].forwarded = tn_ref_model::covered_by_store(lq[i].addr, lq[i].size, lq[i].thread);
         loads_accepted++;
         tn_ref_model::window_open(i, p, lq[i].addr, lq[i].size, lq[i].txn, lq[i].uncached, lq[i].susp,
-                                  lq[i].nonspec);
+                                  lq[i].nonspec, lq[i].thread);
         f.lq = i;
         f.due = cycle + 3;
         flight[p].push_back(f);
@@ -659,15 +784,12 @@ module tn_core_bfm
           else if (lq[i].state == LQ_QUARANTINE && lq[i].txn && cycle <= lq[i].retired_at + 1) begin
             // The notice met the retire on the port, so the core could not issue it again.
             retire_races++;
-            tn_ref_model::noticed_retire_seen = 1;
+            tn_ref_model::noticed_retire(lq[i].thread);
             note($sformatf("notice of LQ %0d in the cycle of its retire", i));
           end
           else if (lq[i].state == LQ_FREE) fail($sformatf("notice for LQ %0d that is not tracked", i));
         end
     end
-
-    // An idle store side has drained every store taken two or more cycles ago
-    if (st_idle_i) tn_ref_model::stores_drained(cycle - 2);
 
     // STORE HANDSHAKE
     if (st_req_valid_o && st_req_ready_i && store_q.size() != 0) begin
@@ -677,63 +799,10 @@ module tn_core_bfm
       void'(tn_ref_model::store_accepted(s));
     end
 
-    // TRANSACTION COMMANDS AND RESPONSES
-    if (txn_cmd_valid_o && txn_cmd_ready_i) begin
-      if (cmd_send) begin
-        cmd_taken = 1;
-        cmd_send = 0;
-      end else extra_send = 0;
-      judge_now = 1;
-      cmd_taken_at = cycle;
-    end
-    if (txn_rsp_valid_i) txn_response(txn_rsp_i);
-    if (expect_valid && cycle > expect_edge + 1) begin
-      expect_valid = 0;
-      fail($sformatf("%s (%s) got no response in the cycle after it was taken", expected.cmd.name(), expected.row));
-    end
-
-    // The command is judged against the state after this edge's response and before an
-    // acknowledgement on the port in the same cycle, which applies after it.
-    if (judge_now) begin
-      judge_now = 0;
-      expected = tn_ref_model::txn_command_taken(txn_cmd_o.cmd, ack_driven);
-      if (mode_command(txn_cmd_o.cmd) || judge_all || expected.flag_before) begin
-        if (!(expected.cmd == TCMD_END && expected.kind == TRSP_COMMIT)) begin
-          expect_valid = 1;
-          expect_edge = cycle;
-        end
-      end
-    end
-    if (ack_driven) tn_ref_model::txn_ack_applied();
-    ack_driven = 0;
-    if (abort_unacked) begin
-      if (resume_before_ack && tn_ref_model::susp_flag) begin
-        if (!cmd_busy) begin
-          cmd_busy = 1;
-          internal_cmd = 1;
-          cmd_kind = TCMD_RESUME;
-          cmd_answered = 0;
-          cmd_taken = 0;
-          cmd_send = 1;
-        end
-      end else if (!internal_cmd) begin
-        abort_unacked = 0;
-        aborted_wait = 1;
-        ack_at = cycle + rnd_range(ack_min, ack_max);
-      end
-    end
-
-    txn_cmd_valid_o <= (cmd_send || extra_send) && !(txn_cmd_valid_o && txn_cmd_ready_i) && cycle >= cmd_hold_until;
-    txn_cmd_o.cmd <= !cmd_send && extra_send ? extra_kind : cmd_kind;
-    txn_abort_ack_o <= 1'b0;
-    if (aborted_wait && cycle >= ack_at) begin
-      aborted_wait = 0;
-      txn_abort_ack_o <= 1'b1;
-      ack_driven = 1;
-      last_ack_at = cycle;
-      tn_ref_model::txn_ack_sent();
-    end
-    tn_ref_model::susp_tick();
+    // TRANSACTION PORTS
+    port_work();
+    `SIBLING.port_work();
+    sibling_drains();
 
     // QUARANTINE
     foreach (lq[i]) if (lq[i].state == LQ_QUARANTINE && cycle >= lq[i].free_at) lq[i].state = LQ_FREE;
@@ -749,8 +818,8 @@ module tn_core_bfm
       retired++;
       if (lq[i].state == LQ_DONE) begin
         if (lq[i].txn && !lq[i].susp && lq[i].kind == LD_HIT) begin
-          if (lq[i].noticed) tn_ref_model::noticed_retire_seen = 1;
-          tn_ref_model::retired_txn_load(line_of(lq[i].addr));
+          if (lq[i].noticed) tn_ref_model::noticed_retire(lq[i].thread);
+          retire_txn_read(i);
         end
         lq[i].state = LQ_QUARANTINE;
         lq[i].free_at = cycle + 4;
@@ -770,9 +839,10 @@ module tn_core_bfm
         continue;
       end
       if (retired == NumRetire) continue;
-      if (lq[i].needs_notice) fail($sformatf("LQ %0d read line %h, which the L2 took away, and got no notice", i,
-                                             line_of(lq[i].addr)));
-      if (lq[i].txn && !lq[i].susp && lq[i].kind == LD_HIT) tn_ref_model::retired_txn_load(line_of(lq[i].addr));
+      if (lq[i].needs_notice)
+        fail($sformatf("LQ %0d of thread %0d read line %h, which the L2 took away or the other thread wrote, and got no notice",
+                       i, lq[i].thread, line_of(lq[i].addr)));
+      if (lq[i].txn && !lq[i].susp && lq[i].kind == LD_HIT) retire_txn_read(i);
       tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d retires", i));
       ret_valid_o[retired] <= 1'b1;
       ret_lq_id_o[retired] <= LqIdW'(i);
@@ -812,7 +882,8 @@ module tn_core_bfm
     // DRIVE LOADS AND STORES
     for (int p = 0; p < NumLdPorts; p++) begin
       if (issue_q[p].size() != 0 && !(lq[issue_q[p][0]].susp && txn_store_queued(lq[issue_q[p][0]].addr,
-                                                                                  lq[issue_q[p][0]].size))) begin
+                                                                                  lq[issue_q[p][0]].size,
+                                                                                  lq[issue_q[p][0]].thread))) begin
         ld_req_t r;
         int unsigned i;
         i = issue_q[p][0];
@@ -824,7 +895,7 @@ module tn_core_bfm
         r.nonspec = lq[i].nonspec;
         r.uncached = lq[i].uncached;
         r.pc = lq[i].pc;
-        r.thread = '0;
+        r.thread = lq[i].thread;
         ld_req_valid_o[p] <= 1'b1;
         ld_req_o[p] <= r;
         driven_lq[p] = i;

@@ -664,7 +664,7 @@ module tn_l2_bfm
       line_addr_t line;
       line_addr_t older[$];
       line = tn_ref_model::shown_lines.pop_front();
-      tn_ref_model::older_store_lines(line, older);
+      older = tn_ref_model::older_store_lines(line);
       foreach (older[k])
         if (!(dut_of(older[k]) inside {MESI_E, MESI_M}))
           fail($sformatf("line %h shows a store of this core younger than one to line %h, which this L1 does not own",

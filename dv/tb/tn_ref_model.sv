@@ -3,38 +3,25 @@ package tn_ref_model;
   import tn_tb_pkg::*;
 
   // ===========================================================================
-  // TRANSACTION STATE
+  // THREAD 0 AS THE SINGLE-THREAD TESTS READ IT
   // ===========================================================================
+  // Each thread keeps its state in its own txn_thread below. Thread 0 copies these into the
+  // package after every change, so that tests written for one thread read them as before.
   bit              txn_active;  // a transaction is running and no abort was seen
   bit              txn_aborting;
   int unsigned     txn_depth;
-  bit              read_set[line_addr_t];
-  bit              write_set[line_addr_t];
-  longint unsigned isolation_broken[line_addr_t];
-  longint unsigned retire_cycle[line_addr_t];
-  bit              uncacheable_seen;
-  bit              noticed_retire_seen;
-  bit              plain_on_write_set;  // a plain store to a write-set line, not yet followed
-  bit              txn_behind_plain;    // a transactional store taken after such a plain store
-  bit              plain_suspended;     // such a plain store met the suspended flag, so its drain may abort
-  bit              uncorr_seen;
-  bit              poison_seen;
-  bit              explicit_pending;
-  bit              nest_pending;
-  int unsigned     commits;
-  int unsigned     aborts[cause_e];
-  line_addr_t      sig_lines[$];  // read-set lines inserted into the signature
-
-  // Suspend and resume
   bit              susp_flag;  // the cache's suspended flag, as TXN_STATUS.SUSPENDED shows it
-  bit              aborting_at_ack;  // an abort waited for the acknowledgement now on the port
-  bit              illegal_pending;  // a command or access that aborts with cause illegal sequence
-  bit              susp_conflict_possible;  // a suspended access met the transaction's data
-  longint unsigned abort_epoch;  // moves at every commit and abort
-  longint unsigned susp_abort_due;  // a suspended access must have aborted the transaction by this cycle
-  string           susp_abort_why;
-  cause_e          last_cause;
+  bit              read_set[line_addr_t];
   int unsigned     susp_uncached_failed;  // suspended uncached loads answered LDERR_UNCACHEABLE
+
+  // Thread 0 reads these two from here, because tests set and clear them
+  bit              uncorr_seen;
+  bit              explicit_pending;
+
+  // Legal outcomes of a waiting suspended load that meets its own transaction's data. The released
+  // design answers HIT after aborting, the two-thread specification REPLAY with RPL_TXN and an abort
+  // only for nonspec. Both are taken unless a test clears this.
+  bit              legacy_wakeup = 1;
 
   typedef struct {
     txn_cmd_e          cmd;
@@ -50,11 +37,12 @@ package tn_ref_model;
     err_e              err;  // ERR_NONE when nothing is logged
     bit                flag_after;
     longint unsigned   at;
+    thread_t           thread;
   } cmd_expect_t;
 
   cmd_expect_t     cmd_history[$];
 
-  // Snoops that reached this L1 while the transaction ran
+  // Snoops that reached this L1 while a transaction ran
   typedef struct {
     line_addr_t      line;
     snp_op_e         op;
@@ -62,8 +50,6 @@ package tn_ref_model;
     longint unsigned sent;
     longint unsigned answered;
   } snoop_t;
-
-  snoop_t snoops[$];
 
   // ===========================================================================
   // MEMORY IMAGE AND PENDING STORES
@@ -86,15 +72,19 @@ package tn_ref_model;
     bit              susp_on_w;  // suspended store to a write-set line: its drain must abort
     longint unsigned epoch;
     bit              maybe_dropped;  // suspended uncached store that may have aborted the transaction
+    thread_t         thread;
   } store_t;
 
   line_data_t image[line_addr_t];
   bit         poisoned[line_addr_t];
   store_t     pending[$];
   longint unsigned store_seq;
-  longint unsigned visible_seq;  // one past the youngest store the L2 has seen
+  longint unsigned visible_seq[NumThreads];  // one past the youngest store of the thread the L2 has seen
   line_addr_t shown_lines[$];  // lines the L2 took with stores, for the L2 model's order check
   logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
+
+  // Stores that became known to be written into the cache, for the other thread's notices
+  store_t     known_drains[$];
 
   // Debug trace of one line, +TRACE_LINE=<hex line address>
   line_addr_t trace_line = '1;
@@ -102,6 +92,10 @@ package tn_ref_model;
 
   function automatic void trace(line_addr_t line, string text);
     if (line == trace_line || trace_all) $display("[%0d] model line %h: %s", cycle, line, text);
+  endfunction
+
+  function automatic void trace_all_note(string text);
+    if (trace_all) $display("[%0d] model: %s", cycle, text);
   endfunction
 
   function automatic line_data_t initial_line(line_addr_t line);
@@ -127,37 +121,89 @@ package tn_ref_model;
     return d;
   endfunction
 
-  // The line as this core must see it
-  function automatic line_data_t core_line(line_addr_t line);
+  // A store of the other thread that a load may see once it is in the cache
+  function automatic bit sibling_visible(store_t s, thread_t t);
+    return s.thread != t && !s.uncached && (!s.txn || s.committed);
+  endfunction
+
+  typedef int unsigned index_q_t[$];
+  typedef logic [63:0] value_q_t[$];
+
+  // Pending stores of the other thread to a line that a load of thread t may see, oldest first
+  function automatic index_q_t sibling_stores(line_addr_t line, thread_t t);
+    index_q_t idx;
+    foreach (pending[i]) if (sibling_visible(pending[i], t) && line_of(pending[i].addr) == line) idx.push_back(i);
+    return idx;
+  endfunction
+
+  // The line as a load of thread t sees it: its own stores, and the first `count` stores of
+  // the other thread that it may see. A suspended load never sees its own uncommitted
+  // transactional stores.
+  function automatic line_data_t thread_line(line_addr_t line, thread_t t, bit susp, int unsigned count);
     line_data_t d;
+    int unsigned n;
     d = global_line(line);
-    foreach (pending[i])
-      if (!pending[i].uncached && line_of(pending[i].addr) == line) d = apply_store(d, pending[i]);
+    n = 0;
+    foreach (pending[i]) begin
+      if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
+      if (pending[i].thread == t) begin
+        if (!susp || !pending[i].txn || pending[i].committed) d = apply_store(d, pending[i]);
+      end else if (sibling_visible(pending[i], t)) begin
+        if (n < count) d = apply_store(d, pending[i]);
+        n++;
+      end
+    end
     return d;
   endfunction
 
-  function automatic logic [63:0] core_value(logic [PaW-1:0] addr, size_e size);
-    return line_bytes(core_line(line_of(addr)), int'(addr[OffW-1:0]), size);
+  // The other thread's stores known to be written come first in its order, so they are always seen
+  function automatic int unsigned sibling_floor(index_q_t idx);
+    int unsigned lowest;
+    lowest = 0;
+    foreach (idx[k]) if (pending[idx[k]].drained) lowest = k + 1;
+    return lowest;
   endfunction
 
-  // What a suspended load may see: no transactional store before its commit
-  function automatic logic [63:0] susp_value(logic [PaW-1:0] addr, size_e size);
-    line_data_t d;
-    d = global_line(line_of(addr));
-    foreach (pending[i])
-      if (!pending[i].uncached && line_of(pending[i].addr) == line_of(addr) && (!pending[i].txn || pending[i].committed))
-        d = apply_store(d, pending[i]);
-    return line_bytes(d, int'(addr[OffW-1:0]), size);
+  // The line as the core must see it
+  function automatic line_data_t core_line(line_addr_t line, thread_t t = 0);
+    return thread_line(line, t, 0, pending.size());
   endfunction
 
-  // A suspended load must replay when its bytes overlap a live transactional store, or when a
-  // transactional store to its line is known to have drained (the line is W)
-  function automatic bit txn_data_met(logic [PaW-1:0] addr, size_e size);
+  function automatic logic [63:0] core_value(logic [PaW-1:0] addr, size_e size, thread_t t = 0);
+    return line_bytes(core_line(line_of(addr), t), int'(addr[OffW-1:0]), size);
+  endfunction
+
+  // Every value a load of thread t may return now
+  function automatic void add_value(ref logic [63:0] values[$], input logic [63:0] value);
+    foreach (values[i]) if (values[i] == value) return;
+    values.push_back(value);
+  endfunction
+
+  function automatic value_q_t load_values(logic [PaW-1:0] addr, size_e size, bit uncached, bit susp, thread_t t);
+    value_q_t values;
+    index_q_t idx;
+    if (uncached) begin
+      values.push_back(line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size));
+      return values;
+    end
+    idx = sibling_stores(line_of(addr), t);
+    for (int k = sibling_floor(idx); k <= idx.size(); k++)
+      values.push_back(line_bytes(thread_line(line_of(addr), t, susp, k), int'(addr[OffW-1:0]), size));
+    return values;
+  endfunction
+
+  function automatic void add_values(ref logic [63:0] values[$], input value_q_t more);
+    foreach (more[i]) add_value(values, more[i]);
+  endfunction
+
+  // A suspended load must replay when its bytes overlap a live transactional store of its
+  // thread, or when such a store to its line is known to have drained (the line is W)
+  function automatic bit own_data_met(logic [PaW-1:0] addr, size_e size, thread_t t);
     logic [PaW-1:0] first, last;
-    if (!txn_active || txn_aborting) return 0;
     first = addr;
     last = addr + size_bytes(size) - 1;
     foreach (pending[i]) begin
+      if (pending[i].thread != t) continue;
       if (!pending[i].txn || pending[i].committed || pending[i].uncached || pending[i].cycle >= cycle) continue;
       if (line_of(pending[i].addr) != line_of(addr)) continue;
       if (pending[i].drained) return 1;
@@ -167,14 +213,46 @@ package tn_ref_model;
     return 0;
   endfunction
 
-  // A load fully covered by one pending store is forwarded
-  function automatic bit covered_by_store(logic [PaW-1:0] addr, size_e size);
+  // A transactional store of thread t to the line is known to be in the cache, so the line is W
+  function automatic bit known_w(line_addr_t line, thread_t t);
+    foreach (pending[i])
+      if (pending[i].thread == t && pending[i].txn && !pending[i].committed && !pending[i].uncached &&
+          pending[i].drained && line_of(pending[i].addr) == line)
+        return 1;
+    return 0;
+  endfunction
+
+  // A load fully covered by one pending store of its own thread is forwarded
+  function automatic bit covered_by_store(logic [PaW-1:0] addr, size_e size, thread_t t = 0);
     logic [7:0] need;
     need = '0;
     for (int b = 0; b < size_bytes(size); b++) need[int'(addr[2:0])+b] = 1'b1;
     foreach (pending[i])
-      if (!pending[i].uncached && pending[i].addr[PaW-1:3] == addr[PaW-1:3] && (need & ~pending[i].be) == 0)
+      if (pending[i].thread == t && !pending[i].uncached && pending[i].addr[PaW-1:3] == addr[PaW-1:3] &&
+          (need & ~pending[i].be) == 0)
         return 1;
+    return 0;
+  endfunction
+
+  function automatic bit has_pending(line_addr_t line);
+    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit thread_has_pending(line_addr_t line, thread_t t);
+    foreach (pending[i])
+      if (pending[i].thread == t && !pending[i].uncached && line_of(pending[i].addr) == line) return 1;
+    return 0;
+  endfunction
+
+  // A load of bytes [addr, addr + size) returned data that lacks the store's bytes
+  function automatic bit stale_against(logic [PaW-1:0] addr, size_e size, logic [63:0] data, store_t s);
+    for (int b = 0; b < 8; b++) begin
+      logic [PaW-1:0] byte_addr;
+      byte_addr = s.addr + b;
+      if (!s.be[b] || byte_addr < addr || byte_addr >= addr + size_bytes(size)) continue;
+      if (data[(byte_addr-addr)*8+:8] != s.data[b*8+:8]) return 1;
+    end
     return 0;
   endfunction
 
@@ -196,11 +274,18 @@ package tn_ref_model;
     bit              nonspec;
     bit              must_replay;  // a suspended load that met the transaction's data
     bit              w_at_open;  // its line was in the write set when it was taken
-    bit              waiting;  // answered MISS: a wake-up that meets the transaction's data aborts it
+    bit              waiting;  // answered MISS
     longint unsigned epoch;
+    thread_t         thread;
+    bit              sibling_w;  // its line was in the other thread's write set when it was taken
+    bit              sibling_must;  // the other thread's W line was known to be in the cache
+    longint unsigned sibling_epoch;
   } window_t;
 
   window_t windows[LqDepth];
+
+  // Sequence number of the youngest store of the other thread that a HIT included, -1 for none
+  longint          read_upto[LqDepth];
 
   typedef struct {
     int unsigned     lq;
@@ -209,36 +294,601 @@ package tn_ref_model;
     logic [63:0]     seen;
     logic [63:0]     values[$];
     longint unsigned deadline;
+    bit              susp;
+    thread_t         thread;
   } suspect_t;
 
   suspect_t suspects[$];
   int unsigned loads_checked;
 
-  function automatic void add_value(ref logic [63:0] values[$], input logic [63:0] value);
-    foreach (values[i]) if (values[i] == value) return;
-    values.push_back(value);
+  // Called after every change of the values this core sees in a line
+  function automatic void line_changed(line_addr_t line, bit late);
+    for (int lq = 0; lq < LqDepth; lq++)
+      if (windows[lq].open && line_of(windows[lq].addr) == line)
+        add_values(windows[lq].values, load_values(windows[lq].addr, windows[lq].size, windows[lq].uncached,
+                                                   windows[lq].susp, windows[lq].thread));
+    if (late)
+      foreach (suspects[i])
+        if (line_of(suspects[i].addr) == line)
+          add_values(suspects[i].values, load_values(suspects[i].addr, suspects[i].size, 0, 0, suspects[i].thread));
   endfunction
 
-  function automatic logic [63:0] load_value(logic [PaW-1:0] addr, size_e size, bit uncached, bit susp = 0);
-    if (uncached) return line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size);
-    if (susp) return susp_value(addr, size);
-    return core_value(addr, size);
+  // ===========================================================================
+  // EVENT COUNTS
+  // ===========================================================================
+  // Every event is counted once, however many of its kind share a cycle. Events
+  // seen at the ports are counted by the error tests' monitor, and the signature
+  // events by the tests that know which lines left the cache.
+  longint unsigned ev_expected[EV_COUNT];
+  longint unsigned sev_expected[SEV_COUNT];
+
+  function automatic void count(event_e ev, int unsigned n = 1);
+    ev_expected[ev] += n;
   endfunction
 
+  function automatic void count_smt(smt_event_e ev, int unsigned n = 1);
+    sev_expected[ev] += n;
+  endfunction
+
+  function automatic void counts_clear();
+    foreach (ev_expected[e]) ev_expected[e] = 0;
+    foreach (sev_expected[e]) sev_expected[e] = 0;
+  endfunction
+
+  // ===========================================================================
+  // ONE THREAD'S TRANSACTION
+  // ===========================================================================
+  function automatic int unsigned cause_rank(cause_e cause);
+    case (cause)
+      CAUSE_UNCORR: return 0;
+      CAUSE_POISON: return 1;
+      CAUSE_CONFLICT: return 2;
+      CAUSE_SIGNATURE: return 3;
+      CAUSE_CAPACITY: return 4;
+      CAUSE_UNCACHEABLE: return 5;
+      CAUSE_NEST: return 6;
+      CAUSE_ILLEGAL: return 7;
+      CAUSE_EXPLICIT: return 8;
+      default: return 9;
+    endcase
+  endfunction
+
+  function automatic bit outranks(cause_e a, cause_e b);
+    return cause_rank(a) < cause_rank(b);
+  endfunction
+
+  // A transactional load that retired, kept to judge the other thread's later drains
+  typedef struct {
+    logic [PaW-1:0]  addr;
+    size_e           size;
+    logic [63:0]     data;
+    longint          upto;
+    longint unsigned at;
+  } retired_read_t;
+
+  class txn_thread;
+    thread_t         id;
+    txn_thread       other;
+    bit              active;
+    bit              aborting;
+    int unsigned     depth;
+    bit              rset[line_addr_t];
+    bit              wset[line_addr_t];
+    longint unsigned isolation_broken[line_addr_t];  // a peer wrote a read-set line
+    longint unsigned sibling_broken[line_addr_t];  // the other thread's drain met the read or write set
+    longint unsigned retire_cycle[line_addr_t];
+    bit              sibling_touched[line_addr_t];  // the other thread stored to the line, or met it nonspec
+    retired_read_t   retired_reads[$];
+    bit              uncacheable_seen;
+    bit              noticed_retire_seen;
+    bit              plain_on_write_set;  // a plain store to a write-set line, not yet followed
+    bit              txn_behind_plain;    // a transactional store taken after such a plain store
+    bit              plain_suspended;     // such a plain store met the suspended flag, so its drain may abort
+    bit              uncorr_own;
+    bit              poison_seen;
+    bit              explicit_own;
+    bit              nest_pending;
+    bit              illegal_pending;  // a command or access that aborts with cause illegal sequence
+    bit              susp_conflict_possible;  // a suspended access met the transaction's data
+    int unsigned     commits;
+    int unsigned     aborts[cause_e];
+    line_addr_t      sig_lines[$];  // read-set lines inserted into the signature
+    bit              susp;
+    bit              aborting_at_ack;  // an abort waited for the acknowledgement now on the port
+    longint unsigned epoch;  // moves at every commit and abort
+    longint unsigned susp_abort_due;  // a suspended access must have aborted the transaction by this cycle
+    string           susp_abort_why;
+    longint unsigned sibling_due;  // the other thread's access must have aborted the transaction by this cycle
+    longint unsigned sibling_request;  // cycle in which that access's request reached the transaction unit
+    string           sibling_why;
+    cause_e          last_cause;
+    int unsigned     susp_uncached;
+    snoop_t          snoops[$];
+
+    function new(thread_t thread);
+      id = thread;
+      reset();
+    endfunction
+
+    // THREAD 0'S COPY
+    function void publish();
+      if (id != 0) return;
+      txn_active = active;
+      txn_aborting = aborting;
+      txn_depth = depth;
+      susp_flag = susp;
+      susp_uncached_failed = susp_uncached;
+    endfunction
+
+    function bit uncorr();
+      return id == 0 ? uncorr_seen : uncorr_own;
+    endfunction
+
+    function void set_uncorr(bit value);
+      if (id == 0) uncorr_seen = value;
+      else uncorr_own = value;
+    endfunction
+
+    function bit explicit_flag();
+      return id == 0 ? explicit_pending : explicit_own;
+    endfunction
+
+    function void set_explicit(bit value);
+      if (id == 0) explicit_pending = value;
+      else explicit_own = value;
+    endfunction
+
+    // STATE
+    function void reset();
+      active = 0;
+      aborting = 0;
+      depth = 0;
+      susp = 0;
+      aborting_at_ack = 0;
+      susp_abort_due = 0;
+      sibling_due = 0;
+      last_cause = CAUSE_NONE;
+      clear();
+      publish();
+    endfunction
+
+    function void clear();
+      rset.delete();
+      if (id == 0) read_set.delete();
+      wset.delete();
+      isolation_broken.delete();
+      sibling_broken.delete();
+      retire_cycle.delete();
+      sibling_touched.delete();
+      retired_reads.delete();
+      snoops.delete();
+      uncacheable_seen = 0;
+      noticed_retire_seen = 0;
+      plain_on_write_set = 0;
+      txn_behind_plain = 0;
+      plain_suspended = 0;
+      set_uncorr(0);
+      poison_seen = 0;
+      set_explicit(0);
+      nest_pending = 0;
+      illegal_pending = 0;
+      susp_conflict_possible = 0;
+      sig_lines.delete();
+    endfunction
+
+    function void add_read(line_addr_t line);
+      rset[line] = 1;
+      if (id == 0) read_set[line] = 1;
+      if (!retire_cycle.exists(line)) retire_cycle[line] = cycle;
+    endfunction
+
+    function void mark_write(line_addr_t line);
+      if (active) wset[line] = 1;
+    endfunction
+
+    function void retired_load(line_addr_t line);
+      if (!active) return;
+      add_read(line);
+      if (thread_has_pending(line, other.id)) sibling_touched[line] = 1;
+    endfunction
+
+    // Snoops count from the cycle they are sent, because the abort they raise can
+    // reach the core before their response reaches the L2.
+    function void snoop_sent(line_addr_t line, snp_op_e op, bit evict);
+      snoop_t s;
+      if (!active) return;
+      s.line = line;
+      s.op = op;
+      s.evict = evict;
+      s.sent = cycle;
+      s.answered = 0;
+      snoops.push_back(s);
+    endfunction
+
+    function bit signature_hit(line_addr_t line);
+      bit [511:0] banks[SigBanks];
+      foreach (banks[k]) banks[k] = '0;
+      foreach (rset[l]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, l)] = 1'b1;
+      for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
+      return 1;
+    endfunction
+
+    // Write-set lines per set, for capacity. The other thread's W ways count, because a fill
+    // takes a W way only when every way of the set is W.
+    function bit write_set_overflows();
+      int unsigned own[NumSets];
+      int unsigned sibling[NumSets];
+      foreach (own[s]) begin
+        own[s] = 0;
+        sibling[s] = 0;
+      end
+      foreach (wset[l]) own[line_set(l)]++;
+      if (other.active || other.aborting) foreach (other.wset[l]) sibling[line_set(l)]++;
+      foreach (own[s]) if (own[s] != 0 && own[s] + sibling[s] >= NumWays) return 1;
+      return 0;
+    endfunction
+
+    // Whether a cause can be justified by what the model has seen
+    function bit cause_allowed(cause_e cause, output string why);
+      why = "";
+      case (cause)
+        CAUSE_EXPLICIT: return explicit_flag();
+        CAUSE_NEST: return nest_pending;
+        CAUSE_UNCACHEABLE: return uncacheable_seen;
+        CAUSE_UNCORR: return uncorr();
+        CAUSE_POISON: return poison_seen;
+        CAUSE_ILLEGAL: return illegal_pending;
+        CAUSE_CONFLICT: begin
+          if (noticed_retire_seen || txn_behind_plain || plain_suspended || susp_conflict_possible) return 1;
+          foreach (windows[lq])
+            if (windows[lq].open && windows[lq].thread == id && windows[lq].susp && windows[lq].waiting &&
+                wset.exists(line_of(windows[lq].addr)) && (legacy_wakeup || windows[lq].nonspec))
+              return 1;
+          foreach (snoops[i]) begin
+            if (wset.exists(snoops[i].line)) return 1;
+            if (snoops[i].op == SNP_INVALID && !snoops[i].evict && rset.exists(snoops[i].line)) return 1;
+          end
+          foreach (sibling_touched[l]) if (rset.exists(l) || wset.exists(l)) return 1;
+          why = "no snoop hit the read or write set and no access of the other thread met it";
+          return 0;
+        end
+        CAUSE_SIGNATURE: begin
+          foreach (snoops[i])
+            if (snoops[i].op == SNP_INVALID && !snoops[i].evict && signature_hit(snoops[i].line)) return 1;
+          why = "no peer SnpInvalid hit the signature of the read set";
+          return 0;
+        end
+        CAUSE_CAPACITY: begin
+          if (write_set_overflows()) return 1;
+          foreach (snoops[i])
+            if (snoops[i].op == SNP_INVALID && snoops[i].evict &&
+                (rset.exists(snoops[i].line) || wset.exists(snoops[i].line) || signature_hit(snoops[i].line)))
+              return 1;
+          why = "no write-set overflow and no L2 eviction of the read or write set";
+          return 0;
+        end
+        default: return 0;
+      endcase
+    endfunction
+
+    // A snoop or write that must have aborted the transaction
+    function bit abort_required(output string why);
+      // A write serialized in the last few cycles may follow the commit decision.
+      foreach (isolation_broken[l])
+        if (isolation_broken[l] + 4 < cycle) begin
+          why = $sformatf("a peer wrote line %h of the read or write set", l);
+          return 1;
+        end
+      foreach (sibling_broken[l])
+        if (sibling_broken[l] + 4 < cycle) begin
+          why = $sformatf("a store of thread %0d was written into line %h of the read or write set", other.id, l);
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    // TRANSACTION RESPONSES
+    function void begin_sent();
+      if (depth == MaxNest) nest_pending = 1;
+    endfunction
+
+    function void abort_sent();
+      set_explicit(1);
+    endfunction
+
+    function void begin_seen(int unsigned new_depth);
+      if (!active && new_depth == 1) begin
+        clear();
+        active = 1;
+      end
+      depth = new_depth;
+      publish();
+    endfunction
+
+    function void depth_seen(int unsigned new_depth);
+      depth = new_depth;
+      publish();
+    endfunction
+
+    function void commit_seen();
+      string why;
+      line_addr_t touched[$];
+      if (abort_required(why)) fail($sformatf("thread %0d: transaction committed although %s", id, why));
+      if (susp_abort_due != 0) fail($sformatf("thread %0d: transaction committed although %s", id, susp_abort_why));
+      if (sibling_due != 0 && cycle > sibling_request)
+        fail($sformatf("thread %0d: transaction committed in cycle %0d although %s in cycle %0d", id, cycle,
+                       sibling_why, sibling_request));
+      if (susp) fail($sformatf("thread %0d: a transaction committed while the suspended flag was set", id));
+      foreach (pending[i])
+        if (pending[i].thread == id && pending[i].txn) begin
+          pending[i].committed = 1;
+          pending[i].known_at = cycle;
+          touched.push_back(line_of(pending[i].addr));
+          if (!pending[i].drained) begin
+            pending[i].drained = 1;
+            known_drains.push_back(pending[i]);
+            other.sibling_written(pending[i]);
+          end
+        end
+      active = 0;
+      depth = 0;
+      commits++;
+      epoch++;
+      susp_abort_due = 0;
+      sibling_due = 0;
+      clear();
+      publish();
+      // Suspended loads in flight, and the other thread's loads, may now see the committed data
+      foreach (touched[i]) line_changed(touched[i], 0);
+    endfunction
+
+    function void abort_seen(cause_e cause);
+      string why;
+      line_addr_t touched[$];
+      if (!cause_allowed(cause, why))
+        fail($sformatf("thread %0d: abort with cause %s that nothing raised: %s", id, cause.name(), why));
+      aborts[cause]++;
+      last_cause = cause;
+      epoch++;
+      susp_abort_due = 0;
+      sibling_due = 0;
+      for (int i = pending.size() - 1; i >= 0; i--)
+        if (pending[i].thread == id && pending[i].txn && !pending[i].committed) begin
+          touched.push_back(line_of(pending[i].addr));
+          pending.delete(i);
+        end
+      active = 0;
+      aborting = 1;
+      depth = 0;
+      clear();
+      publish();
+      foreach (touched[i]) line_changed(touched[i], 1);
+    endfunction
+
+    function void ack_sent();
+      aborting_at_ack = aborting;
+      aborting = 0;
+      publish();
+    endfunction
+
+    // The acknowledgement on the port in the cycle just judged applies after any command in it
+    function void ack_applied();
+      if (aborting_at_ack) susp = 0;
+      aborting_at_ack = 0;
+      publish();
+    endfunction
+
+    // The legality table. A command taken in a cycle is judged against the state after the
+    // responses seen up to that cycle and before an acknowledgement in the same cycle.
+    function cmd_expect_t command_taken(txn_cmd_e cmd, bit ack_in_cycle);
+      cmd_expect_t e;
+      bit is_aborting;
+      is_aborting = aborting || (ack_in_cycle && aborting_at_ack);
+      e.cmd = cmd;
+      e.thread = id;
+      e.flag_before = susp;
+      e.active = active;
+      e.aborting = is_aborting;
+      e.cause = CAUSE_NONE;
+      e.depth = active ? depth : 0;
+      e.mode = TMODE_NONE;
+      e.abort_mode = TMODE_NONE;
+      e.err = ERR_NONE;
+      e.at = cycle;
+      case (cmd)
+        TCMD_SUSPEND:
+        if (!susp && (active || is_aborting)) begin
+          e.row = "TSUSPEND taken";
+          e.kind = TRSP_SUSPEND;
+          e.mode = TMODE_SUSPENDED;
+          e.abort_mode = TMODE_SUSPENDED;
+          susp = 1;
+          if (plain_on_write_set) plain_suspended = 1;
+          if (id == 0) count(EV_TXN_SUSPEND);
+          else count_smt(SEV_T1_TXN_SUSPEND);
+        end else begin
+          e.row = susp ? "TSUSPEND while suspended" : "TSUSPEND with no transaction";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_SUSPEND;
+        end
+        TCMD_RESUME:
+        if (susp) begin
+          e.row = "TRESUME taken";
+          e.kind = TRSP_RESUME;
+          e.mode = TMODE_RESUMED;
+          e.abort_mode = TMODE_RESUMED;
+          susp = 0;
+        end else begin
+          e.row = "TRESUME while not suspended";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_RESUME;
+        end
+        TCMD_BEGIN, TCMD_END:
+        if (susp && active) begin
+          e.row = "suspended, transaction active";
+          e.kind = TRSP_ABORT;
+          e.cause = CAUSE_ILLEGAL;
+          e.err = ERR_TXN_SUSPENDED;
+          illegal_pending = 1;
+        end else if (susp) begin
+          e.row = "suspended, no transaction";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_SUSPENDED;
+        end else if (is_aborting) begin
+          e.row = "aborting";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_ABORTING;
+        end else if (cmd == TCMD_BEGIN) begin
+          e.row = depth == MaxNest ? "TBEGIN at depth 15" : "TBEGIN";
+          e.kind = depth == MaxNest ? TRSP_ABORT : TRSP_BEGIN;
+          e.cause = depth == MaxNest ? CAUSE_NEST : CAUSE_NONE;
+          e.depth = depth == MaxNest ? 0 : (active ? depth : 0) + 1;
+        end else if (!active) begin
+          e.row = "TEND with no transaction";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_NO_BEGIN;
+        end else begin
+          e.row = depth > 1 ? "inner TEND" : "outermost TEND";
+          e.kind = depth > 1 ? TRSP_NESTED_END : TRSP_COMMIT;
+          e.depth = depth > 1 ? depth - 1 : 0;
+        end
+        default:
+        if (is_aborting) begin
+          e.row = "TABORT while aborting";
+          e.kind = TRSP_ILLEGAL;
+          e.err = ERR_TXN_ABORTING;
+        end else begin
+          e.row = "TABORT";
+          e.kind = TRSP_ABORT;
+          e.cause = CAUSE_EXPLICIT;
+          e.depth = 0;
+        end
+      endcase
+      if (e.kind inside {TRSP_ABORT, TRSP_COMMIT} && cmd != TCMD_ABORT) e.depth = 0;
+      if (e.err != ERR_NONE) count(EV_BAD_TXN);
+      e.flag_after = susp;
+      cmd_history.push_back(e);
+      trace_all_note($sformatf("thread %0d %s judged as %s: expect %s", id, cmd.name(), e.row, e.kind.name()));
+      publish();
+      return e;
+    endfunction
+
+    // ABORTS OTHERS MUST RAISE
+    // A load of the other thread met a W line of this one with nonspec. Its request reached the
+    // transaction unit with its response, so a commit decided in that cycle or later is wrong.
+    function void sibling_request_seen(int unsigned lq, longint unsigned request_epoch);
+      if (!active || aborting || request_epoch != epoch) return;
+      sibling_touched[line_of(windows[lq].addr)] = 1;
+      if (sibling_due != 0) return;
+      sibling_due = cycle + 6;
+      sibling_request = cycle;
+      sibling_why = $sformatf("the nonspec load LQ %0d of thread %0d met W line %h", lq, other.id,
+                              line_of(windows[lq].addr));
+    endfunction
+
+    // A store of the other thread is known to be in the cache. It was checked against this
+    // thread's sets at its drain, which came after it was taken and before now.
+    function void sibling_written(store_t s);
+      line_addr_t line;
+      bit broken;
+      line = line_of(s.addr);
+      if (!active || aborting || s.uncached) return;
+      broken = 0;
+      if (rset.exists(line) && retire_cycle[line] < s.cycle) broken = 1;
+      foreach (pending[i])
+        if (pending[i].thread == id && pending[i].txn && !pending[i].committed && pending[i].seq < s.seq &&
+            line_of(pending[i].addr) == line)
+          broken = 1;
+      foreach (retired_reads[i])
+        if (line_of(retired_reads[i].addr) == line && longint'(s.seq) > retired_reads[i].upto &&
+            stale_against(retired_reads[i].addr, retired_reads[i].size, retired_reads[i].data, s))
+          broken = 1;
+      if (broken && !sibling_broken.exists(line)) begin
+        sibling_broken[line] = cycle;
+        trace(line, $sformatf("thread %0d store %h is in the cache: thread %0d must abort", s.thread, s.addr, id));
+      end
+    endfunction
+
+    // Every cycle: an abort that an access must raise has come
+    function void tick();
+      if (susp_abort_due != 0 && cycle > susp_abort_due) begin
+        if (active && !aborting) fail($sformatf("thread %0d: no abort although %s", id, susp_abort_why));
+        susp_abort_due = 0;
+      end
+      if (sibling_due != 0 && cycle > sibling_due) begin
+        if (active && !aborting) fail($sformatf("thread %0d: no abort although %s", id, sibling_why));
+        sibling_due = 0;
+      end
+      foreach (sibling_broken[l])
+        if (active && !aborting && sibling_broken[l] + 8 < cycle) begin
+          fail($sformatf("thread %0d: no abort although a store of thread %0d was written into line %h of its sets",
+                         id, other.id, l));
+          sibling_broken.delete(l);
+          break;
+        end
+    endfunction
+
+    // TXN_STATUS bits that the model knows: DEPTH (outside an abort), ACTIVE, ABORTING, SUSPENDED
+    function logic [31:0] status_expected();
+      logic [31:0] v;
+      v = '0;
+      v[3:0] = active ? 4'(depth) : 4'd0;
+      v[8] = active;
+      v[9] = aborting;
+      v[10] = susp;
+      return v;
+    endfunction
+
+    // SIGNATURE
+    function bit sig_holds(line_addr_t line);
+      bit [511:0] banks[SigBanks];
+      if (sig_lines.size() == 0) return 0;
+      foreach (banks[k]) banks[k] = '0;
+      foreach (sig_lines[i]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, sig_lines[i])] = 1'b1;
+      for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  txn_thread thr[NumThreads];
+
+  function automatic txn_thread th(thread_t t);
+    if (thr[0] == null) begin
+      for (int i = 0; i < NumThreads; i++) thr[i] = new(thread_t'(i));
+      thr[0].other = thr[1];
+      thr[1].other = thr[0];
+    end
+    return thr[t];
+  endfunction
+
+  // ===========================================================================
+  // LOADS
+  // ===========================================================================
   function automatic void window_open(int unsigned lq, int unsigned port, logic [PaW-1:0] addr, size_e size,
-                                      bit txn, bit uncached, bit susp = 0, bit nonspec = 0);
+                                      bit txn, bit uncached, bit susp = 0, bit nonspec = 0, thread_t t = 0);
+    txn_thread own;
+    txn_thread sibling;
+    line_addr_t line;
+    own = th(t);
+    sibling = own.other;
+    line = line_of(addr);
+    windows[lq].thread = t;
     windows[lq].susp = susp;
     windows[lq].nonspec = nonspec;
     windows[lq].waiting = 0;
-    windows[lq].epoch = abort_epoch;
-    windows[lq].w_at_open = txn_active && write_set.exists(line_of(addr));
-    windows[lq].must_replay = susp && !uncached && txn_data_met(addr, size);
-    if (susp && nonspec && windows[lq].w_at_open) susp_conflict_possible = 1;
-    if (susp && uncached && txn_active) uncacheable_seen = 1;
+    windows[lq].epoch = own.epoch;
+    windows[lq].w_at_open = own.active && own.wset.exists(line);
+    windows[lq].must_replay = susp && !uncached && own.active && !own.aborting && own_data_met(addr, size, t);
+    windows[lq].sibling_w = !uncached && (sibling.active || sibling.aborting) && sibling.wset.exists(line);
+    windows[lq].sibling_must = !uncached && sibling.active && !sibling.aborting && known_w(line, sibling.id);
+    windows[lq].sibling_epoch = sibling.epoch;
+    if (susp && nonspec && windows[lq].w_at_open) own.susp_conflict_possible = 1;
+    if (nonspec && windows[lq].sibling_w && sibling.active) sibling.sibling_touched[line] = 1;
+    if (susp && uncached && own.active) own.uncacheable_seen = 1;
     // Both flags: logged and counted, run as a suspended plain load, and an active transaction aborts
     if (susp && txn) begin
       count(EV_BAD_TXN);
-      if (txn_active) illegal_pending = 1;
+      if (own.active) own.illegal_pending = 1;
     end
     windows[lq].open = 1;
     windows[lq].port = port;
@@ -248,9 +898,9 @@ package tn_ref_model;
     windows[lq].uncached = uncached;
     windows[lq].values.delete();
     windows[lq].start = cycle;
-    windows[lq].values.push_back(load_value(addr, size, uncached, susp));
-    trace(line_of(addr), $sformatf("LQ %0d opens %h size %0d value %h", lq, addr, size_bytes(size),
-                                   windows[lq].values[0]));
+    add_values(windows[lq].values, load_values(addr, size, uncached, susp, t));
+    trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
+                          windows[lq].values[0]));
   endfunction
 
   function automatic void window_close(int unsigned lq);
@@ -258,15 +908,45 @@ package tn_ref_model;
     windows[lq].values.delete();
   endfunction
 
-  // Called after every change of the values this core sees in a line
-  function automatic void line_changed(line_addr_t line, bit late);
-    for (int lq = 0; lq < LqDepth; lq++)
-      if (windows[lq].open && line_of(windows[lq].addr) == line)
-        add_value(windows[lq].values, load_value(windows[lq].addr, windows[lq].size, windows[lq].uncached,
-                                                 windows[lq].susp));
-    if (late)
-      foreach (suspects[i])
-        if (line_of(suspects[i].addr) == line) add_value(suspects[i].values, core_value(suspects[i].addr, suspects[i].size));
+  function automatic void drain_known(int unsigned i);
+    txn_thread sibling;
+    pending[i].drained = 1;
+    pending[i].known_at = cycle;
+    if (pending[i].uncached) return;
+    known_drains.push_back(pending[i]);
+    sibling = th(pending[i].thread).other;
+    sibling.sibling_written(pending[i]);
+  endfunction
+
+  // Which of the other thread's stores a HIT of thread t shows. A load that saw one of them
+  // shows that every older store of that thread is in the cache too (TSO).
+  function automatic void sibling_seen(int unsigned lq, logic [63:0] data);
+    index_q_t idx;
+    int lowest_match;
+    int highest_match;
+    int unsigned lowest;
+    read_upto[lq] = -1;
+    if (windows[lq].uncached) return;
+    idx = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
+    if (idx.size() == 0) return;
+    lowest = sibling_floor(idx);
+    lowest_match = -1;
+    highest_match = -1;
+    for (int k = lowest; k <= idx.size(); k++)
+      if (line_bytes(thread_line(line_of(windows[lq].addr), windows[lq].thread, windows[lq].susp, k),
+                     int'(windows[lq].addr[OffW-1:0]), windows[lq].size) == data) begin
+        if (lowest_match < 0) lowest_match = k;
+        highest_match = k;
+      end
+    if (highest_match > 0) read_upto[lq] = longint'(pending[idx[highest_match-1]].seq);
+    if (lowest_match > int'(lowest)) begin
+      longint unsigned newest;
+      newest = pending[idx[lowest_match-1]].seq;
+      for (int i = 0; i < pending.size(); i++)
+        if (pending[i].thread != windows[lq].thread && pending[i].seq <= newest && !pending[i].drained &&
+            (!pending[i].txn || pending[i].committed))
+          drain_known(i);
+    end
   endfunction
 
   // A HIT: the value must be one the window saw. An abort reaches the load pipes
@@ -275,6 +955,7 @@ package tn_ref_model;
   function automatic void load_hit(int unsigned lq, logic [63:0] data);
     suspect_t s;
     bit found;
+    read_upto[lq] = -1;
     if (!windows[lq].open) begin
       fail($sformatf("HIT for LQ %0d with no outstanding load", lq));
       return;
@@ -290,9 +971,20 @@ package tn_ref_model;
       s.seen = data;
       s.values = windows[lq].values;
       s.deadline = cycle + 4;
+      s.susp = windows[lq].susp;
+      s.thread = windows[lq].thread;
       suspects.push_back(s);
-    end
+    end else sibling_seen(lq, data);
     window_close(lq);
+  endfunction
+
+  // A HIT of thread t that lacks a store of the other thread already known to be in the cache
+  function automatic bit stale_read(logic [PaW-1:0] addr, size_e size, logic [63:0] data, thread_t t, longint upto);
+    foreach (pending[i])
+      if (sibling_visible(pending[i], t) && pending[i].drained && line_of(pending[i].addr) == line_of(addr) &&
+          longint'(pending[i].seq) > upto && stale_against(addr, size, data, pending[i]))
+        return 1;
+    return 0;
   endfunction
 
   function automatic void tick();
@@ -305,8 +997,8 @@ package tn_ref_model;
         string list;
         list = "";
         foreach (suspects[i].values[j]) list = {list, $sformatf(" %h", suspects[i].values[j])};
-        fail($sformatf("load LQ %0d addr %h size %0d returned %h, accepted:%s", suspects[i].lq, suspects[i].addr,
-                       size_bytes(suspects[i].size), suspects[i].seen, list));
+        fail($sformatf("load LQ %0d of thread %0d addr %h size %0d returned %h, accepted:%s", suspects[i].lq,
+                       suspects[i].thread, suspects[i].addr, size_bytes(suspects[i].size), suspects[i].seen, list));
         if (suspects[i].size == SIZE_8)
           foreach (image[l])
             for (int w = 0; w < 8; w++)
@@ -316,31 +1008,117 @@ package tn_ref_model;
     end
   endfunction
 
+  // A load's first answer that is not a replay
+  function automatic void first_answer(int unsigned lq, ld_kind_e kind);
+    txn_thread own;
+    own = th(windows[lq].thread);
+    if (kind == LD_MISS) windows[lq].waiting = 1;
+    if (!windows[lq].open || (windows[lq].addr & (size_bytes(windows[lq].size) - 1)) != 0) return;
+    if (windows[lq].must_replay && windows[lq].epoch == own.epoch) begin
+      checks++;
+      fail($sformatf("suspended load LQ %0d of %h met the active transaction's data and answered %s, expected REPLAY RPL_TXN",
+                     lq, windows[lq].addr, kind.name()));
+    end else if (windows[lq].sibling_must && windows[lq].sibling_epoch == own.other.epoch) begin
+      checks++;
+      fail($sformatf("LQ %0d of thread %0d read %h, a W line of thread %0d known to be in the cache, and answered %s, expected REPLAY RPL_TXN",
+                     lq, windows[lq].thread, windows[lq].addr, own.other.id, kind.name()));
+    end
+  endfunction
+
+  // Every way of the set is in the other thread's write set, so a fill for the load may be declined
+  function automatic bit sibling_fills_set(line_addr_t line, txn_thread sibling);
+    int unsigned n;
+    n = 0;
+    foreach (sibling.wset[l]) if (line_set(l) == line_set(line)) n++;
+    return n >= NumWays;
+  endfunction
+
+  function automatic void rpl_txn_check(int unsigned lq, bit nonspec);
+    line_addr_t line;
+    txn_thread own;
+    txn_thread sibling;
+    bit own_data;
+    bit sibling_data;
+    bit declined;
+    line = line_of(windows[lq].addr);
+    checks++;
+    if (!windows[lq].open) return;
+    own = th(windows[lq].thread);
+    sibling = own.other;
+    own_data = windows[lq].susp && (windows[lq].w_at_open || (own.active && own.wset.exists(line)) ||
+                                    windows[lq].must_replay || (own.active && own_data_met(windows[lq].addr,
+                                                                                            windows[lq].size,
+                                                                                            own.id)));
+    sibling_data = windows[lq].sibling_w || ((sibling.active || sibling.aborting) && sibling.wset.exists(line));
+    declined = windows[lq].waiting && sibling_fills_set(line, sibling);
+    if (!own_data && !sibling_data && !declined) begin
+      if (!windows[lq].susp && !sibling_data)
+        fail($sformatf("LQ %0d of thread %0d answered REPLAY RPL_TXN, but %h is in no write set of the other thread",
+                       lq, own.id, windows[lq].addr));
+      else fail($sformatf("suspended load LQ %0d of %h answered RPL_TXN, but its line is outside the write set", lq,
+                          windows[lq].addr));
+    end
+    if (nonspec && own_data && !sibling_data && own.active && !own.aborting && windows[lq].epoch == own.epoch) begin
+      own.susp_conflict_possible = 1;
+      if (own.susp_abort_due == 0) begin
+        own.susp_abort_due = cycle + 6;
+        own.susp_abort_why = $sformatf("the nonspec suspended load LQ %0d of %h met the transaction's data", lq,
+                                       windows[lq].addr);
+      end
+    end
+    if (nonspec && sibling_data && !declined) sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
+  endfunction
+
+  // A waiting suspended load that wakes up as a HIT on its transaction's data: the released
+  // design aborts the transaction instead of answering REPLAY
+  function automatic void susp_wakeup(int unsigned lq);
+    txn_thread own;
+    if (!windows[lq].open || !windows[lq].susp || windows[lq].uncached) return;
+    own = th(windows[lq].thread);
+    if (!own.active || own.aborting || !own_data_met(windows[lq].addr, windows[lq].size, own.id)) return;
+    if (!legacy_wakeup) begin
+      fail($sformatf("waiting suspended load LQ %0d of %h woke up as a HIT on its transaction's data, expected REPLAY RPL_TXN",
+                     lq, windows[lq].addr));
+      return;
+    end
+    if (own.susp_abort_due != 0) return;
+    own.susp_abort_due = cycle + 6;
+    own.susp_abort_why = $sformatf("the waiting suspended load LQ %0d of %h woke up on the transaction's data", lq,
+                                   windows[lq].addr);
+  endfunction
+
   // ===========================================================================
   // STORES
   // ===========================================================================
   // Returns 1 when the store is kept, 0 when the specification drops it
   function automatic bit store_accepted(st_req_t st);
     store_t s;
+    txn_thread own;
+    txn_thread sibling;
+    line_addr_t line;
+    own = th(st.thread);
+    sibling = own.other;
+    line = line_of(st.addr);
     if (st.addr[2:0] != 0 || st.be == 0) return 0;
     if (st.txn && st.susp) begin
       count(EV_BAD_TXN);
-      if (txn_active) illegal_pending = 1;
+      if (own.active) own.illegal_pending = 1;
       return 0;
     end
-    if (st.txn && !txn_active) return 0;
-    if (st.uncached && txn_active && !st.susp) begin
-      uncacheable_seen = 1;
+    if (st.txn && !own.active) return 0;
+    if (st.uncached && own.active && !st.susp) begin
+      own.uncacheable_seen = 1;
       return 0;
     end
+    s.thread = st.thread;
     s.susp = st.susp;
-    s.susp_on_w = st.susp && !st.uncached && txn_active && write_set.exists(line_of(st.addr));
-    s.epoch = abort_epoch;
+    s.susp_on_w = st.susp && !st.uncached && own.active && own.wset.exists(line);
+    s.epoch = own.epoch;
     s.maybe_dropped = 0;
-    if (s.susp_on_w) susp_conflict_possible = 1;
+    if (s.susp_on_w) own.susp_conflict_possible = 1;
     // Whether a suspended uncached store inside a transaction aborts it is left open, so both are taken
-    if (st.susp && st.uncached && txn_active) begin
-      uncacheable_seen = 1;
+    if (st.susp && st.uncached && own.active) begin
+      own.uncacheable_seen = 1;
       s.maybe_dropped = 1;
     end
     s.seq = store_seq++;
@@ -354,109 +1132,153 @@ package tn_ref_model;
     s.known_at = 0;
     s.cycle = cycle;
     pending.push_back(s);
-    trace(line_of(st.addr), $sformatf("store %h be %h data %h txn %0b", st.addr, st.be, st.data, st.txn));
-    if (st.txn) mark_write(line_of(st.addr));
+    trace(line, $sformatf("thread %0d store %h be %h data %h txn %0b", st.thread, st.addr, st.be, st.data, st.txn));
+    if (st.txn) begin
+      own.mark_write(line);
+      if (thread_has_pending(line, sibling.id)) own.sibling_touched[line] = 1;
+    end
+    if (!st.uncached && sibling.active) sibling.sibling_touched[line] = 1;
     // A plain store that meets a write-set line with a transactional store behind it may abort (conflict)
-    if (!st.txn && txn_active && write_set.exists(line_of(st.addr))) plain_on_write_set = 1;
-    if (st.txn && plain_on_write_set) txn_behind_plain = 1;
-    if (plain_on_write_set && susp_flag) plain_suspended = 1;
-    if (!st.uncached) line_changed(line_of(st.addr), 0);
+    if (!st.txn && own.active && own.wset.exists(line)) own.plain_on_write_set = 1;
+    if (st.txn && own.plain_on_write_set) own.txn_behind_plain = 1;
+    if (own.plain_on_write_set && own.susp) own.plain_suspended = 1;
+    if (!st.uncached) line_changed(line, 0);
     return 1;
   endfunction
 
-  // The store side reported idle: every cached store accepted before is in the cache
-  function automatic void stores_drained(longint unsigned before_cycle);
-    foreach (pending[i])
-      if (!pending[i].uncached && pending[i].cycle < before_cycle && !pending[i].drained) begin
-        pending[i].drained = 1;
-        pending[i].known_at = cycle;
-        if (pending[i].susp_on_w && pending[i].epoch == abort_epoch && txn_active && susp_abort_due == 0) begin
-          susp_abort_due = cycle + 6;
-          susp_abort_why = $sformatf("the suspended store to W line %h drained and the transaction did not abort",
-                                     line_of(pending[i].addr));
+  // The store side of thread t reported idle: every cached store of t accepted before is in the cache
+  function automatic void stores_drained(longint unsigned before_cycle, thread_t t = 0);
+    txn_thread own;
+    own = th(t);
+    for (int i = 0; i < pending.size(); i++)
+      if (pending[i].thread == t && !pending[i].uncached && pending[i].cycle < before_cycle && !pending[i].drained) begin
+        drain_known(i);
+        if (pending[i].susp_on_w && pending[i].epoch == own.epoch && own.active && own.susp_abort_due == 0) begin
+          own.susp_abort_due = cycle + 6;
+          own.susp_abort_why = $sformatf("the suspended store to W line %h drained and the transaction did not abort",
+                                         line_of(pending[i].addr));
         end
       end
   endfunction
 
   // Store data whose enabled bytes all differ from what the core sees now, so
   // that the drained prefix of the pending stores can be read off a line.
-  function automatic logic [63:0] fresh_store_data(logic [PaW-1:0] addr, logic [7:0] be);
+  function automatic logic [63:0] fresh_store_data(logic [PaW-1:0] addr, logic [7:0] be, thread_t t = 0);
     logic [63:0] now;
     logic [63:0] data;
-    now = core_value({addr[PaW-1:3], 3'b000}, SIZE_8);
+    now = core_value({addr[PaW-1:3], 3'b000}, SIZE_8, t);
     data = rand64();
     for (int b = 0; b < 8; b++)
       if (data[b*8+:8] == now[b*8+:8]) data[b*8+:8] = now[b*8+:8] ^ 8'h5a;
     return data;
   endfunction
 
-  function automatic bit has_pending(line_addr_t line);
-    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) return 1;
-    return 0;
-  endfunction
-
-  // Lines other than this one that hold a store older than the youngest the L2
+  // Lines other than this one that hold a store older than the youngest of its thread the L2
   // has seen. This L1 must own them, or a younger store became visible first.
-  function automatic void older_store_lines(line_addr_t line, ref line_addr_t lines[$]);
+  typedef line_addr_t line_q_t[$];
+
+  function automatic line_q_t older_store_lines(line_addr_t line);
+    line_q_t lines;
     bit listed[line_addr_t];
-    lines.delete();
     foreach (pending[i]) begin
-      if (pending[i].seq >= visible_seq) break;
+      if (pending[i].seq >= visible_seq[pending[i].thread]) continue;
       if (pending[i].uncached || (pending[i].txn && !pending[i].committed)) continue;
       if (line_of(pending[i].addr) == line || listed.exists(line_of(pending[i].addr))) continue;
       listed[line_of(pending[i].addr)] = 1;
       lines.push_back(line_of(pending[i].addr));
     end
+    return lines;
   endfunction
 
   // ===========================================================================
   // SERIALIZATION ORDER FROM THE L2
   // ===========================================================================
   // The L1 handed a line to the L2 (snoop data, WriteBack or WriteClean). It must
-  // be the image with a prefix of this core's pending stores to the line, and
-  // the prefix never includes a transactional store that has not committed.
-  function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
-    int unsigned idx[$];
+  // be the image with a prefix of each thread's pending stores to the line, and
+  // no prefix includes a transactional store that has not committed.
+  function automatic line_data_t with_prefixes(line_addr_t line, int unsigned taken[NumThreads]);
     line_data_t d;
-    int best;
-    int must;
-    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
+    int unsigned next[NumThreads];
+    d = global_line(line);
+    foreach (next[t]) next[t] = 0;
+    foreach (pending[i]) begin
+      thread_t t;
+      if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
+      t = pending[i].thread;
+      if (next[t] < taken[t]) d = apply_store(d, pending[i]);
+      next[t]++;
+    end
+    return d;
+  endfunction
+
+  function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
+    int unsigned idx[NumThreads][$];
+    int unsigned limit[NumThreads];
+    int unsigned must[NumThreads];
+    int unsigned best[NumThreads];
+    int unsigned taken[NumThreads];
+    bit found;
+    foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx[pending[i].thread].push_back(i);
     // Stores known to be in the line must be in its data, and so must every
     // store older than one the L2 has already seen (TSO). A WriteClean holds the
     // line from before a transaction's first write, and that transaction may
     // commit before the L2 takes it, so no transactional store is required there.
-    must = 0;
-    foreach (idx[k]) begin
-      if (pending[idx[k]].txn && (!pending[idx[k]].committed || what == "WriteClean")) break;
-      if ((pending[idx[k]].drained || pending[idx[k]].txn) && pending[idx[k]].known_at < left) must = k + 1;
-      if (pending[idx[k]].seq < visible_seq) must = k + 1;
+    for (int t = 0; t < NumThreads; t++) begin
+      must[t] = 0;
+      limit[t] = idx[t].size();
+      for (int k = 0; k < idx[t].size(); k++) begin
+        store_t s;
+        s = pending[idx[t][k]];
+        if (s.txn && (!s.committed || what == "WriteClean")) break;
+        if ((s.drained || s.txn) && s.known_at < left) must[t] = k + 1;
+        if (s.seq < visible_seq[t]) must[t] = k + 1;
+      end
+      for (int k = 0; k < idx[t].size(); k++)
+        if (pending[idx[t][k]].txn && !pending[idx[t][k]].committed) begin
+          limit[t] = k;
+          break;
+        end
     end
-    d = global_line(line);
-    best = (d == data) ? 0 : -1;
-    for (int k = 0; k < idx.size(); k++) begin
-      if (pending[idx[k]].txn && !pending[idx[k]].committed) break;
-      d = apply_store(d, pending[idx[k]]);
-      if (d == data) best = k + 1;
-    end
+    found = 0;
+    foreach (best[t]) best[t] = 0;
+    for (int k0 = 0; k0 <= limit[0]; k0++)
+      for (int k1 = 0; k1 <= limit[1]; k1++) begin
+        taken[0] = k0;
+        taken[1] = k1;
+        if (with_prefixes(line, taken) == data && (!found || k0 + k1 >= best[0] + best[1])) begin
+          found = 1;
+          best = taken;
+        end
+      end
     checks++;
-    if (best < 0) begin
-      d = global_line(line);
-      for (int k = 0; k < idx.size(); k++) d = apply_store(d, pending[idx[k]]);
-      if (d == data) fail($sformatf("%s of line %h carries transactional data before its commit", what, line));
+    if (!found) begin
+      foreach (taken[t]) taken[t] = idx[t].size();
+      if (with_prefixes(line, taken) == data)
+        fail($sformatf("%s of line %h carries transactional data before its commit", what, line));
       else fail($sformatf("%s of line %h matches no order of this core's stores", what, line));
       image[line] = data;
-      for (int k = idx.size() - 1; k >= 0; k--) if (!pending[idx[k]].txn) pending.delete(idx[k]);
+      for (int i = pending.size() - 1; i >= 0; i--)
+        if (!pending[i].uncached && !pending[i].txn && line_of(pending[i].addr) == line) pending.delete(i);
       line_changed(line, 0);
       return;
     end
-    if (best < must)
-      fail($sformatf("%s of line %h lacks %0d stores that had drained, committed or been passed by a younger one",
-                     what, line, must - best));
-    if (best > 0 && pending[idx[best-1]].seq >= visible_seq) visible_seq = pending[idx[best-1]].seq + 1;
-    if (best > 0) shown_lines.push_back(line);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (best[t] < must[t])
+        fail($sformatf("%s of line %h lacks %0d stores of thread %0d that had drained, committed or been passed by a younger one",
+                       what, line, must[t] - best[t], t));
+      if (best[t] > 0 && pending[idx[t][best[t]-1]].seq >= visible_seq[t])
+        visible_seq[t] = pending[idx[t][best[t]-1]].seq + 1;
+    end
+    if (best[0] + best[1] > 0) shown_lines.push_back(line);
     image[line] = data;
-    trace(line, $sformatf("%s takes %0d of %0d pending stores", what, best, idx.size()));
-    for (int k = best - 1; k >= 0; k--) pending.delete(idx[k]);
+    trace(line, $sformatf("%s takes %0d and %0d of %0d and %0d pending stores", what, best[0], best[1], idx[0].size(),
+                          idx[1].size()));
+    begin
+      int unsigned drop[$];
+      for (int t = 0; t < NumThreads; t++) for (int k = 0; k < best[t]; k++) drop.push_back(idx[t][k]);
+      drop.rsort();
+      foreach (drop[k]) pending.delete(drop[k]);
+    end
   endfunction
 
   // A poisoned line handed to the L2. Its bits are not checked, because a word of it
@@ -488,8 +1310,12 @@ package tn_ref_model;
     image[line] = d;
     trace(line, $sformatf("peer write mask %h", byte_mask));
     // A retire close to the snoop may be ordered after the snoop's check.
-    if (txn_active && read_set.exists(line) && (snooped == 0 || retire_cycle[line] + 2 < snooped))
-      isolation_broken[line] = cycle;
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_thread own;
+      own = th(thread_t'(t));
+      if (own.active && own.rset.exists(line) && (snooped == 0 || own.retire_cycle[line] + 2 < snooped))
+        own.isolation_broken[line] = cycle;
+    end
     line_changed(line, 0);
   endfunction
 
@@ -531,397 +1357,144 @@ package tn_ref_model;
   function automatic void dut_reset();
     pending.delete();
     suspects.delete();
+    known_drains.delete();
     for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
-    txn_reset();
+    for (int t = 0; t < NumThreads; t++) th(thread_t'(t)).reset();
     counts_clear();
   endfunction
 
   // ===========================================================================
   // TRANSACTIONS
   // ===========================================================================
-  function automatic void txn_reset();
-    txn_active = 0;
-    txn_aborting = 0;
-    txn_depth = 0;
-    susp_flag = 0;
-    aborting_at_ack = 0;
-    susp_abort_due = 0;
-    last_cause = CAUSE_NONE;
-    txn_clear();
+  function automatic void txn_reset(thread_t t = 0);
+    th(t).reset();
   endfunction
 
-  function automatic void txn_clear();
-    read_set.delete();
-    write_set.delete();
-    isolation_broken.delete();
-    retire_cycle.delete();
-    snoops.delete();
-    uncacheable_seen = 0;
-    noticed_retire_seen = 0;
-    plain_on_write_set = 0;
-    txn_behind_plain = 0;
-    plain_suspended = 0;
-    uncorr_seen = 0;
-    poison_seen = 0;
-    explicit_pending = 0;
-    nest_pending = 0;
-    illegal_pending = 0;
-    susp_conflict_possible = 0;
-    sig_lines.delete();
+  function automatic void retired_txn_load(line_addr_t line, thread_t t = 0);
+    th(t).retired_load(line);
   endfunction
 
-  function automatic void mark_write(line_addr_t line);
-    if (txn_active) write_set[line] = 1;
+  // A retired transactional HIT, kept to judge the other thread's later drains of its line
+  function automatic void retired_read(thread_t t, logic [PaW-1:0] addr, size_e size, logic [63:0] data,
+                                       int unsigned lq);
+    retired_read_t r;
+    txn_thread own;
+    own = th(t);
+    if (!own.active) return;
+    r.addr = addr;
+    r.size = size;
+    r.data = data;
+    r.upto = read_upto[lq];
+    r.at = cycle;
+    own.retired_reads.push_back(r);
   endfunction
 
-  function automatic void retired_txn_load(line_addr_t line);
-    if (!txn_active) return;
-    read_set[line] = 1;
-    if (!retire_cycle.exists(line)) retire_cycle[line] = cycle;
+  function automatic void noticed_retire(thread_t t = 0);
+    txn_thread own;
+    own = th(t);
+    own.noticed_retire_seen = 1;
   endfunction
 
-  // Snoops count from the cycle they are sent, because the abort they raise can
-  // reach the core before their response reaches the L2.
+  // A load's own error that raises an abort of its thread
+  function automatic void load_error_seen(thread_t t, ld_err_e err, bit txn, bit susp, bit uncached);
+    txn_thread own;
+    own = th(t);
+    if (err == LDERR_UNCACHEABLE && own.active) own.uncacheable_seen = 1;
+    if (err == LDERR_UNCACHEABLE && susp) begin
+      own.susp_uncached++;
+      own.publish();
+    end
+    if (err == LDERR_POISON && own.active && txn) own.poison_seen = 1;
+    if (err == LDERR_UNCORR && own.active && txn) own.set_uncorr(1);
+  endfunction
+
   function automatic void snoop_sent(line_addr_t line, snp_op_e op, bit evict);
-    snoop_t s;
-    if (!txn_active) return;
-    s.line = line;
-    s.op = op;
-    s.evict = evict;
-    s.sent = cycle;
-    s.answered = 0;
-    snoops.push_back(s);
+    for (int t = 0; t < NumThreads; t++) th(thread_t'(t)).snoop_sent(line, op, evict);
   endfunction
 
-  function automatic bit signature_hit(line_addr_t line);
-    bit [511:0] banks[SigBanks];
-    foreach (banks[k]) banks[k] = '0;
-    foreach (read_set[l]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, l)] = 1'b1;
-    for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
-    return 1;
+  function automatic bit signature_hit(line_addr_t line, thread_t t = 0);
+    return th(t).signature_hit(line);
   endfunction
 
-  // Lines of the write set per set, for capacity
-  function automatic bit write_set_overflows();
-    int unsigned per_set[NumSets];
-    foreach (per_set[s]) per_set[s] = 0;
-    foreach (write_set[l]) per_set[line_set(l)]++;
-    foreach (per_set[s]) if (per_set[s] >= NumWays) return 1;
-    return 0;
+  function automatic bit write_set_overflows(thread_t t = 0);
+    return th(t).write_set_overflows();
   endfunction
 
-  // Whether a cause can be justified by what the model has seen
-  function automatic bit cause_allowed(cause_e cause, output string why);
-    why = "";
-    case (cause)
-      CAUSE_EXPLICIT: return explicit_pending;
-      CAUSE_NEST: return nest_pending;
-      CAUSE_UNCACHEABLE: return uncacheable_seen;
-      CAUSE_UNCORR: return uncorr_seen;
-      CAUSE_POISON: return poison_seen;
-      CAUSE_ILLEGAL: return illegal_pending;
-      CAUSE_CONFLICT: begin
-        if (noticed_retire_seen || txn_behind_plain || plain_suspended || susp_conflict_possible) return 1;
-        foreach (windows[lq])
-          if (windows[lq].open && windows[lq].susp && windows[lq].waiting && write_set.exists(line_of(windows[lq].addr)))
-            return 1;
-        foreach (snoops[i]) begin
-          if (write_set.exists(snoops[i].line)) return 1;
-          if (snoops[i].op == SNP_INVALID && !snoops[i].evict && read_set.exists(snoops[i].line)) return 1;
-        end
-        why = "no snoop hit the read or write set";
-        return 0;
-      end
-      CAUSE_SIGNATURE: begin
-        foreach (snoops[i])
-          if (snoops[i].op == SNP_INVALID && !snoops[i].evict && signature_hit(snoops[i].line)) return 1;
-        why = "no peer SnpInvalid hit the signature of the read set";
-        return 0;
-      end
-      CAUSE_CAPACITY: begin
-        if (write_set_overflows()) return 1;
-        foreach (snoops[i])
-          if (snoops[i].op == SNP_INVALID && snoops[i].evict &&
-              (read_set.exists(snoops[i].line) || write_set.exists(snoops[i].line) || signature_hit(snoops[i].line)))
-            return 1;
-        why = "no write-set overflow and no L2 eviction of the read or write set";
-        return 0;
-      end
-      default: return 0;
-    endcase
+  function automatic void txn_begin_sent(thread_t t = 0);
+    th(t).begin_sent();
   endfunction
 
-  // A snoop or write that must have aborted the transaction
-  function automatic bit abort_required(output string why);
-    // A write serialized in the last few cycles may follow the commit decision.
-    foreach (isolation_broken[l])
-      if (isolation_broken[l] + 4 < cycle) begin
-        why = $sformatf("a peer wrote line %h of the read or write set", l);
-        return 1;
-      end
-    return 0;
+  function automatic void txn_abort_sent(thread_t t = 0);
+    th(t).abort_sent();
   endfunction
 
-  function automatic void txn_begin_sent();
-    if (txn_depth == MaxNest) nest_pending = 1;
+  function automatic void txn_begin_seen(int unsigned depth, thread_t t = 0);
+    th(t).begin_seen(depth);
   endfunction
 
-  function automatic void txn_abort_sent();
-    explicit_pending = 1;
+  function automatic void txn_depth_seen(int unsigned depth, thread_t t = 0);
+    th(t).depth_seen(depth);
   endfunction
 
-  function automatic void txn_begin_seen(int unsigned depth);
-    if (!txn_active && depth == 1) begin
-      txn_clear();
-      txn_active = 1;
-    end
-    txn_depth = depth;
+  function automatic void txn_commit_seen(thread_t t = 0);
+    th(t).commit_seen();
   endfunction
 
-  function automatic void txn_commit_seen();
-    string why;
-    line_addr_t touched[$];
-    if (abort_required(why)) fail($sformatf("transaction committed although %s", why));
-    if (susp_abort_due != 0) fail($sformatf("transaction committed although %s", susp_abort_why));
-    if (susp_flag) fail("a transaction committed while the suspended flag was set");
-    foreach (pending[i])
-      if (pending[i].txn) begin
-        pending[i].committed = 1;
-        pending[i].known_at = cycle;
-        touched.push_back(line_of(pending[i].addr));
-      end
-    txn_active = 0;
-    txn_depth = 0;
-    commits++;
-    abort_epoch++;
-    susp_abort_due = 0;
-    txn_clear();
-    // Suspended loads in flight may now see the committed data
-    foreach (touched[i]) line_changed(touched[i], 0);
+  function automatic void txn_abort_seen(cause_e cause, thread_t t = 0);
+    th(t).abort_seen(cause);
   endfunction
 
-  function automatic void txn_abort_seen(cause_e cause);
-    string why;
-    line_addr_t touched[$];
-    if (!cause_allowed(cause, why)) fail($sformatf("abort with cause %s that nothing raised: %s", cause.name(), why));
-    aborts[cause]++;
-    last_cause = cause;
-    abort_epoch++;
-    susp_abort_due = 0;
-    for (int i = pending.size() - 1; i >= 0; i--)
-      if (pending[i].txn && !pending[i].committed) begin
-        touched.push_back(line_of(pending[i].addr));
-        pending.delete(i);
-      end
-    txn_active = 0;
-    txn_aborting = 1;
-    txn_depth = 0;
-    txn_clear();
-    foreach (touched[i]) line_changed(touched[i], 1);
+  function automatic void txn_ack_sent(thread_t t = 0);
+    th(t).ack_sent();
   endfunction
 
-  function automatic void txn_ack_sent();
-    aborting_at_ack = txn_aborting;
-    txn_aborting = 0;
+  function automatic cmd_expect_t txn_command_taken(txn_cmd_e cmd, bit ack_in_cycle, thread_t t = 0);
+    return th(t).command_taken(cmd, ack_in_cycle);
+  endfunction
+
+  function automatic void txn_ack_applied(thread_t t = 0);
+    th(t).ack_applied();
+  endfunction
+
+  function automatic void susp_tick(thread_t t = 0);
+    th(t).tick();
+  endfunction
+
+  function automatic logic [31:0] status_expected(thread_t t = 0);
+    return th(t).status_expected();
+  endfunction
+
+  function automatic bit thread_active(thread_t t);
+    return th(t).active;
+  endfunction
+
+  function automatic bit thread_aborting(thread_t t);
+    return th(t).aborting;
+  endfunction
+
+  function automatic bit thread_suspended(thread_t t);
+    return th(t).susp;
+  endfunction
+
+  function automatic int unsigned thread_depth(thread_t t);
+    return th(t).depth;
+  endfunction
+
+  function automatic bit in_read_set(line_addr_t line, thread_t t);
+    txn_thread own;
+    own = th(t);
+    return own.rset.exists(line);
+  endfunction
+
+  function automatic bit in_write_set(line_addr_t line, thread_t t);
+    txn_thread own;
+    own = th(t);
+    return own.wset.exists(line);
   endfunction
 
   // ===========================================================================
-  // SUSPEND AND RESUME
+  // SNOOPS HELD ONLY THROUGH PREFETCH OR UNRETIRED LOADS
   // ===========================================================================
-  function automatic int unsigned cause_rank(cause_e cause);
-    case (cause)
-      CAUSE_UNCORR: return 0;
-      CAUSE_POISON: return 1;
-      CAUSE_CONFLICT: return 2;
-      CAUSE_SIGNATURE: return 3;
-      CAUSE_CAPACITY: return 4;
-      CAUSE_UNCACHEABLE: return 5;
-      CAUSE_NEST: return 6;
-      CAUSE_ILLEGAL: return 7;
-      CAUSE_EXPLICIT: return 8;
-      default: return 9;
-    endcase
-  endfunction
-
-  function automatic bit outranks(cause_e a, cause_e b);
-    return cause_rank(a) < cause_rank(b);
-  endfunction
-
-  // The legality table. A command taken in a cycle is judged against the state after the
-  // responses seen up to that cycle and before an acknowledgement in the same cycle.
-  function automatic cmd_expect_t txn_command_taken(txn_cmd_e cmd, bit ack_in_cycle);
-    cmd_expect_t e;
-    bit aborting;
-    aborting = txn_aborting || (ack_in_cycle && aborting_at_ack);
-    e.cmd = cmd;
-    e.flag_before = susp_flag;
-    e.active = txn_active;
-    e.aborting = aborting;
-    e.cause = CAUSE_NONE;
-    e.depth = txn_active ? txn_depth : 0;
-    e.mode = TMODE_NONE;
-    e.abort_mode = TMODE_NONE;
-    e.err = ERR_NONE;
-    e.at = cycle;
-    case (cmd)
-      TCMD_SUSPEND:
-      if (!susp_flag && (txn_active || aborting)) begin
-        e.row = "TSUSPEND taken";
-        e.kind = TRSP_SUSPEND;
-        e.mode = TMODE_SUSPENDED;
-        e.abort_mode = TMODE_SUSPENDED;
-        susp_flag = 1;
-        if (plain_on_write_set) plain_suspended = 1;
-        count(EV_TXN_SUSPEND);
-      end else begin
-        e.row = susp_flag ? "TSUSPEND while suspended" : "TSUSPEND with no transaction";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_SUSPEND;
-      end
-      TCMD_RESUME:
-      if (susp_flag) begin
-        e.row = "TRESUME taken";
-        e.kind = TRSP_RESUME;
-        e.mode = TMODE_RESUMED;
-        e.abort_mode = TMODE_RESUMED;
-        susp_flag = 0;
-      end else begin
-        e.row = "TRESUME while not suspended";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_RESUME;
-      end
-      TCMD_BEGIN, TCMD_END:
-      if (susp_flag && txn_active) begin
-        e.row = "suspended, transaction active";
-        e.kind = TRSP_ABORT;
-        e.cause = CAUSE_ILLEGAL;
-        e.err = ERR_TXN_SUSPENDED;
-        illegal_pending = 1;
-      end else if (susp_flag) begin
-        e.row = "suspended, no transaction";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_SUSPENDED;
-      end else if (aborting) begin
-        e.row = "aborting";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_ABORTING;
-      end else if (cmd == TCMD_BEGIN) begin
-        e.row = txn_depth == MaxNest ? "TBEGIN at depth 15" : "TBEGIN";
-        e.kind = txn_depth == MaxNest ? TRSP_ABORT : TRSP_BEGIN;
-        e.cause = txn_depth == MaxNest ? CAUSE_NEST : CAUSE_NONE;
-        e.depth = txn_depth == MaxNest ? 0 : (txn_active ? txn_depth : 0) + 1;
-      end else if (!txn_active) begin
-        e.row = "TEND with no transaction";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_NO_BEGIN;
-      end else begin
-        e.row = txn_depth > 1 ? "inner TEND" : "outermost TEND";
-        e.kind = txn_depth > 1 ? TRSP_NESTED_END : TRSP_COMMIT;
-        e.depth = txn_depth > 1 ? txn_depth - 1 : 0;
-      end
-      default:
-      if (aborting) begin
-        e.row = "TABORT while aborting";
-        e.kind = TRSP_ILLEGAL;
-        e.err = ERR_TXN_ABORTING;
-      end else begin
-        e.row = "TABORT";
-        e.kind = TRSP_ABORT;
-        e.cause = CAUSE_EXPLICIT;
-        e.depth = 0;
-      end
-    endcase
-    if (e.kind inside {TRSP_ABORT, TRSP_COMMIT} && cmd != TCMD_ABORT) e.depth = 0;
-    if (e.err != ERR_NONE) count(EV_BAD_TXN);
-    e.flag_after = susp_flag;
-    cmd_history.push_back(e);
-    trace_all_note($sformatf("%s judged as %s: expect %s", cmd.name(), e.row, e.kind.name()));
-    return e;
-  endfunction
-
-  function automatic void trace_all_note(string text);
-    if (trace_all) $display("[%0d] model: %s", cycle, text);
-  endfunction
-
-  // The acknowledgement on the port in the cycle just judged applies after any command in it
-  function automatic void txn_ack_applied();
-    if (aborting_at_ack) susp_flag = 0;
-    aborting_at_ack = 0;
-  endfunction
-
-  // A load's first answer that is not a replay
-  function automatic void first_answer(int unsigned lq, ld_kind_e kind);
-    if (kind == LD_MISS) windows[lq].waiting = 1;
-    if (!windows[lq].open || !windows[lq].must_replay || windows[lq].epoch != abort_epoch) return;
-    if ((windows[lq].addr & (size_bytes(windows[lq].size) - 1)) != 0) return;
-    checks++;
-    fail($sformatf("suspended load LQ %0d of %h met the active transaction's data and answered %s, expected REPLAY RPL_TXN",
-                   lq, windows[lq].addr, kind.name()));
-  endfunction
-
-  function automatic void rpl_txn_check(int unsigned lq, bit nonspec);
-    line_addr_t line;
-    line = line_of(windows[lq].addr);
-    checks++;
-    if (!windows[lq].open) return;
-    if (!windows[lq].susp) fail($sformatf("LQ %0d without susp answered REPLAY RPL_TXN", lq));
-    else if (!windows[lq].w_at_open && !(txn_active && write_set.exists(line)))
-      fail($sformatf("suspended load LQ %0d of %h answered RPL_TXN, but its line is outside the write set", lq,
-                     windows[lq].addr));
-    if (nonspec && windows[lq].susp && txn_active && !txn_aborting && windows[lq].epoch == abort_epoch) begin
-      susp_conflict_possible = 1;
-      if (susp_abort_due == 0) begin
-        susp_abort_due = cycle + 6;
-        susp_abort_why = $sformatf("the nonspec suspended load LQ %0d of %h met the transaction's data", lq,
-                                   windows[lq].addr);
-      end
-    end
-  endfunction
-
-  // A waiting suspended load cannot be replayed: a wake-up that meets the transaction's data aborts it
-  function automatic void susp_wakeup(int unsigned lq);
-    if (!windows[lq].open || !windows[lq].susp || windows[lq].uncached) return;
-    if (!txn_data_met(windows[lq].addr, windows[lq].size) || susp_abort_due != 0) return;
-    susp_abort_due = cycle + 6;
-    susp_abort_why = $sformatf("the waiting suspended load LQ %0d of %h woke up on the transaction's data", lq,
-                               windows[lq].addr);
-  endfunction
-
-  // Every cycle: an abort that a suspended access must raise has come
-  function automatic void susp_tick();
-    if (susp_abort_due != 0 && cycle > susp_abort_due) begin
-      if (txn_active && !txn_aborting) fail($sformatf("no abort although %s", susp_abort_why));
-      susp_abort_due = 0;
-    end
-  endfunction
-
-  // TXN_STATUS bits that the model knows: DEPTH (outside an abort), ACTIVE, ABORTING, SUSPENDED
-  function automatic logic [31:0] status_expected();
-    logic [31:0] v;
-    v = '0;
-    v[3:0] = txn_active ? 4'(txn_depth) : 4'd0;
-    v[8] = txn_active;
-    v[9] = txn_aborting;
-    v[10] = susp_flag;
-    return v;
-  endfunction
-
-  // ===========================================================================
-  // EVENT COUNTS
-  // ===========================================================================
-  // Every event is counted once, however many of its kind share a cycle. Events
-  // seen at the ports are counted by the error tests' monitor, and the signature
-  // events by the tests that know which lines left the cache.
-  longint unsigned ev_expected[EV_COUNT];
-
-  function automatic void count(event_e ev, int unsigned n = 1);
-    ev_expected[ev] += n;
-  endfunction
-
-  function automatic void counts_clear();
-    foreach (ev_expected[e]) ev_expected[e] = 0;
-  endfunction
-
   // Lines held only through prefetch or unretired loads, for EV_SNP_SPEC_SAFE.
   // The tests that check it report what the ports show: prefetch fills installed,
   // demand loads, loads that read a line and the retires, squashes and notices
@@ -957,30 +1530,32 @@ package tn_ref_model;
 
   // A snoop checked while the line is present or not; returns whether it counts
   function automatic bit spec_snoop(line_addr_t line, bit present);
-    if (!txn_active || !present || read_set.exists(line) || write_set.exists(line) || !spec_held(line)) return 0;
+    txn_thread own;
+    own = th(0);
+    if (!own.active || !present || own.rset.exists(line) || own.wset.exists(line) || !spec_held(line)) return 0;
     count(EV_SNP_SPEC_SAFE);
     return 1;
   endfunction
 
-  function automatic bit sig_holds(line_addr_t line);
-    bit [511:0] banks[SigBanks];
-    if (sig_lines.size() == 0) return 0;
-    foreach (banks[k]) banks[k] = '0;
-    foreach (sig_lines[i]) for (int k = 0; k < SigBanks; k++) banks[k][sig_index(k, sig_lines[i])] = 1'b1;
-    for (int k = 0; k < SigBanks; k++) if (!banks[k][sig_index(k, line)]) return 0;
-    return 1;
+  // ===========================================================================
+  // SIGNATURE
+  // ===========================================================================
+  function automatic bit sig_holds(line_addr_t line, thread_t t = 0);
+    return th(t).sig_holds(line);
   endfunction
 
   // A read-set line left the cache while the transaction ran
-  function automatic void sig_insert(line_addr_t line);
-    sig_lines.push_back(line);
+  function automatic void sig_insert(line_addr_t line, thread_t t = 0);
+    txn_thread own;
+    own = th(t);
+    own.sig_lines.push_back(line);
     count(EV_SIG_INSERT);
   endfunction
 
   // A lookup by an install or a snoop to an absent line; returns whether it hits
-  function automatic bit sig_lookup(line_addr_t line);
+  function automatic bit sig_lookup(line_addr_t line, thread_t t = 0);
     bit hit;
-    hit = sig_holds(line);
+    hit = sig_holds(line, t);
     if (hit) count(EV_SIG_HIT);
     return hit;
   endfunction

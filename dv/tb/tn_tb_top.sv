@@ -38,9 +38,12 @@ module tn_tb_top;
   txn_rsp_t                              txn_rsp;
   logic                                  txn_abort_ack;
   logic                                  st_idle_t1;
+  logic                                  txn_cmd_valid_t1;
   logic                                  txn_cmd_ready_t1;
+  txn_cmd_t                              txn_cmd_t1;
   logic                                  txn_rsp_valid_t1;
   txn_rsp_t                              txn_rsp_t1;
+  logic                                  txn_abort_ack_t1;
   logic                                  req_valid;
   fab_req_t                              req;
   logic                                  req_credit;
@@ -92,12 +95,12 @@ module tn_tb_top;
     .sq_mask_i      (sq_mask),
     .ntc_valid_o    (ntc_valid),
     .ntc_mask_o     (ntc_mask),
-    .txn_cmd_valid_i({1'b0, txn_cmd_valid}),
+    .txn_cmd_valid_i({txn_cmd_valid_t1, txn_cmd_valid}),
     .txn_cmd_ready_o({txn_cmd_ready_t1, txn_cmd_ready}),
-    .txn_cmd_i      ({txn_cmd_t'('0), txn_cmd}),
+    .txn_cmd_i      ({txn_cmd_t1, txn_cmd}),
     .txn_rsp_valid_o({txn_rsp_valid_t1, txn_rsp_valid}),
     .txn_rsp_o      ({txn_rsp_t1, txn_rsp}),
-    .txn_abort_ack_i({1'b0, txn_abort_ack}),
+    .txn_abort_ack_i({txn_abort_ack_t1, txn_abort_ack}),
     .req_valid_o    (req_valid),
     .req_o          (req),
     .req_credit_i   (req_credit),
@@ -156,6 +159,35 @@ module tn_tb_top;
     .txn_rsp_valid_i(txn_rsp_valid),
     .txn_rsp_i      (txn_rsp),
     .txn_abort_ack_o(txn_abort_ack)
+  );
+
+  // Thread 1's transaction port. Its loads and stores go through u_core.
+  tn_core_bfm #(.Thread(1)) u_core1 (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .ld_req_valid_o (),
+    .ld_req_ready_i (ld_req_ready),
+    .ld_req_o       (),
+    .ld_rsp_valid_i (ld_rsp_valid),
+    .ld_rsp_i       (ld_rsp),
+    .ld_cor_valid_i (ld_cor_valid),
+    .ld_cor_i       (ld_cor),
+    .st_req_valid_o (),
+    .st_req_ready_i (st_req_ready),
+    .st_req_o       (),
+    .st_idle_i      (st_idle_t1),
+    .ret_valid_o    (),
+    .ret_lq_id_o    (),
+    .sq_valid_o     (),
+    .sq_mask_o      (),
+    .ntc_valid_i    (ntc_valid),
+    .ntc_mask_i     (ntc_mask),
+    .txn_cmd_valid_o(txn_cmd_valid_t1),
+    .txn_cmd_ready_i(txn_cmd_ready_t1),
+    .txn_cmd_o      (txn_cmd_t1),
+    .txn_rsp_valid_i(txn_rsp_valid_t1),
+    .txn_rsp_i      (txn_rsp_t1),
+    .txn_abort_ack_o(txn_abort_ack_t1)
   );
 
   tn_l2_bfm u_l2 (
@@ -299,6 +331,13 @@ module tn_tb_top;
                      $isunknown(snp_valid), $isunknown(snp), $isunknown(rsp_valid), $isunknown(rsp),
                      $isunknown(rdat_valid), $isunknown(rdat), $isunknown(psel), $isunknown(penable),
                      $isunknown(pwrite), $isunknown(paddr), $isunknown(pwdata)));
+    if (cycle >= 2 && (!rst_n || since_release < 2) &&
+        (txn_cmd_ready_t1 !== 1'b0 || txn_rsp_valid_t1 !== 1'b0))
+      fail("a thread 1 output of the L1 is not low in reset or in the two cycles after it");
+    if (rst_n && since_release >= 2 && $isunknown({st_idle_t1, txn_cmd_ready_t1, txn_rsp_valid_t1}))
+      fail("a thread 1 control output of the L1 is unknown");
+    if (rst_n && $isunknown({txn_cmd_valid_t1, txn_cmd_t1, txn_abort_ack_t1}))
+      fail("the testbench drives an unknown thread 1 transaction input");
   end
 
 endmodule
