@@ -123,6 +123,7 @@ module tn_core_bfm
   ld_err_e     result_err[int unsigned];
   logic [63:0] result_data[int unsigned];
   bit          result_rpl_txn[int unsigned];  // the load met the transaction's data at least once
+  bit          result_woke[int unsigned];  // the load was answered after a MISS at least once
   longint unsigned result_latency[int unsigned];
 
   // STATISTICS
@@ -146,6 +147,7 @@ module tn_core_bfm
   bit          aborted_wait;
   longint unsigned ack_at;
   txn_rsp_t    txn_log[$];
+  longint unsigned txn_log_at[$];  // cycle of each response in txn_log
   int unsigned model_depth;
 
   // SUSPEND AND RESUME
@@ -285,6 +287,12 @@ module tn_core_bfm
     return n;
   endfunction
 
+  function automatic bit is_waiting(int tag);
+    int i;
+    i = lq_of_tag(tag);
+    return i >= 0 && lq[i].state == LQ_WAIT;
+  endfunction
+
   function automatic bit answered_hit(int unsigned i);
     return lq[i].state == LQ_DONE && lq[i].kind == LD_HIT;
   endfunction
@@ -337,7 +345,7 @@ module tn_core_bfm
 
   function automatic void retire_txn_read(int unsigned i);
     tn_ref_model::retired_txn_load(line_of(lq[i].addr), lq[i].thread);
-    tn_ref_model::retired_read(lq[i].thread, lq[i].addr, lq[i].size, lq[i].data, i);
+    if (!lq[i].forwarded) tn_ref_model::retired_read(lq[i].thread, lq[i].addr, lq[i].size, lq[i].data, i);
   endfunction
 
   // ===========================================================================
@@ -375,6 +383,7 @@ module tn_core_bfm
     tn_ref_model::trace(line_of(lq[i].addr), $sformatf("LQ %0d answered %s %s%s", i, r.kind.name(), r.replay.name(),
                                                      wakeup ? " after waiting" : ""));
     if (!wakeup && r.kind != LD_REPLAY) tn_ref_model::first_answer(i, r.kind);
+    if (wakeup) result_woke[lq[i].tag] = 1;
     // A waiting load may also be sent back when its replay meets a W line it may not read
     if (wakeup && r.kind != LD_HIT && r.kind != LD_ERROR && !(r.kind == LD_REPLAY && r.replay == RPL_TXN))
       fail($sformatf("waiting LQ %0d answered %s %s", i, r.kind.name(), r.replay.name()));
@@ -521,6 +530,7 @@ module tn_core_bfm
   function automatic void txn_response(txn_rsp_t r);
     bit judged;
     txn_log.push_back(r);
+    txn_log_at.push_back(cycle);
     note($sformatf("thread %0d transaction response %s cause %s depth %0d mode %s", Thread, r.kind.name(),
                    r.cause.name(), r.depth, r.mode.name()));
     judged = expect_valid && cycle == expect_edge + 1;

@@ -86,6 +86,42 @@ package tn_ref_model;
   // Stores that became known to be written into the cache, for the other thread's notices
   store_t     known_drains[$];
 
+  // Cells of the isolation table that an access of one thread reached, for the cover points
+  typedef enum logic [1:0] {
+    ISO_LOAD,
+    ISO_LOAD_NONSPEC,
+    ISO_DRAIN
+  } iso_row_e;
+
+  typedef enum logic [1:0] {
+    ISO_W,
+    ISO_R,
+    ISO_NONE
+  } iso_column_e;
+
+  typedef enum logic [1:0] {
+    ISO_PLAIN,
+    ISO_TXN,
+    ISO_SUSP
+  } iso_kind_e;
+
+  typedef struct packed {
+    iso_row_e    row;
+    iso_column_e column;
+    iso_kind_e   kind;
+  } iso_event_t;
+
+  iso_event_t iso_events[$];
+
+  function automatic void iso_seen(iso_row_e row, iso_column_e column, bit txn, bit susp);
+    iso_event_t e;
+    e.row = row;
+    e.column = column;
+    e.kind = susp ? ISO_SUSP : txn ? ISO_TXN : ISO_PLAIN;
+    iso_events.push_back(e);
+    if (iso_events.size() > 256) void'(iso_events.pop_front());
+  endfunction
+
   // Debug trace of one line, +TRACE_LINE=<hex line address>
   line_addr_t trace_line = '1;
   bit         trace_all = 0;
@@ -253,6 +289,16 @@ package tn_ref_model;
       if (!s.be[b] || byte_addr < addr || byte_addr >= addr + size_bytes(size)) continue;
       if (data[(byte_addr-addr)*8+:8] != s.data[b*8+:8]) return 1;
     end
+    return 0;
+  endfunction
+
+  // A store of one thread may have merged into an older entry of its thread that was created
+  // before `older_than`, and then drains ahead of the other thread's entries from after it
+  function automatic bit merge_possible(store_t s, longint unsigned older_than);
+    foreach (pending[i])
+      if (pending[i].thread == s.thread && pending[i].seq < older_than && pending[i].txn == s.txn &&
+          pending[i].susp == s.susp && pending[i].addr[PaW-1:5] == s.addr[PaW-1:5])
+        return 1;
     return 0;
   endfunction
 
@@ -797,7 +843,7 @@ package tn_ref_model;
       if (rset.exists(line) && retire_cycle[line] < s.cycle) broken = 1;
       foreach (pending[i])
         if (pending[i].thread == id && pending[i].txn && !pending[i].committed && pending[i].seq < s.seq &&
-            line_of(pending[i].addr) == line)
+            line_of(pending[i].addr) == line && !merge_possible(s, pending[i].seq))
           broken = 1;
       foreach (retired_reads[i])
         if (line_of(retired_reads[i].addr) == line && longint'(s.seq) > retired_reads[i].upto &&
@@ -807,6 +853,18 @@ package tn_ref_model;
         sibling_broken[line] = cycle;
         trace(line, $sformatf("thread %0d store %h is in the cache: thread %0d must abort", s.thread, s.addr, id));
       end
+    endfunction
+
+    // The column of the isolation table that a drain of the other thread found
+    function iso_column_e drain_column(store_t s);
+      line_addr_t line;
+      line = line_of(s.addr);
+      foreach (pending[i])
+        if (pending[i].thread == id && pending[i].txn && !pending[i].committed && pending[i].seq < s.seq &&
+            line_of(pending[i].addr) == line && !merge_possible(s, pending[i].seq))
+          return ISO_W;
+      if (rset.exists(line) && retire_cycle[line] < s.cycle) return ISO_R;
+      return ISO_NONE;
     endfunction
 
     // Every cycle: an abort that an access must raise has come
@@ -915,6 +973,8 @@ package tn_ref_model;
     if (pending[i].uncached) return;
     known_drains.push_back(pending[i]);
     sibling = th(pending[i].thread).other;
+    if (sibling.active && !sibling.aborting) iso_seen(ISO_DRAIN, sibling.drain_column(pending[i]), pending[i].txn,
+                                                      pending[i].susp);
     sibling.sibling_written(pending[i]);
   endfunction
 
@@ -975,6 +1035,15 @@ package tn_ref_model;
       s.thread = windows[lq].thread;
       suspects.push_back(s);
     end else sibling_seen(lq, data);
+    begin
+      txn_thread sibling;
+      line_addr_t line;
+      sibling = th(windows[lq].thread).other;
+      line = line_of(windows[lq].addr);
+      if (!windows[lq].uncached && sibling.active && !sibling.aborting && !sibling.wset.exists(line))
+        iso_seen(windows[lq].nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, sibling.rset.exists(line) ? ISO_R : ISO_NONE,
+                 windows[lq].txn, windows[lq].susp);
+    end
     window_close(lq);
   endfunction
 
@@ -1067,6 +1136,8 @@ package tn_ref_model;
       end
     end
     if (nonspec && sibling_data && !declined) sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
+    if (sibling_data && !own_data) iso_seen(nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, ISO_W, windows[lq].txn,
+                                            windows[lq].susp);
   endfunction
 
   // A waiting suspended load that wakes up as a HIT on its transaction's data: the released
