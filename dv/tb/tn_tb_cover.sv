@@ -450,6 +450,328 @@ module tn_tb_cover
   end
 
   // ===========================================================================
+  // TWO THREADS
+  // ===========================================================================
+  // Cells of the isolation table, as the reference model classed each access of one thread
+  // against the other thread's sets
+  tn_ref_model::iso_row_e    iso_row;
+  tn_ref_model::iso_column_e iso_column;
+  tn_ref_model::iso_kind_e   iso_kind;
+
+  covergroup cg_isolation;
+    cp_row: coverpoint iso_row {
+      bins load = {tn_ref_model::ISO_LOAD};
+      bins load_nonspec = {tn_ref_model::ISO_LOAD_NONSPEC};
+      bins drain = {tn_ref_model::ISO_DRAIN};
+    }
+    cp_column: coverpoint iso_column {
+      bins w_of_other = {tn_ref_model::ISO_W};
+      bins r_of_other = {tn_ref_model::ISO_R};
+      bins no_set = {tn_ref_model::ISO_NONE};
+    }
+    cp_kind: coverpoint iso_kind {
+      bins plain = {tn_ref_model::ISO_PLAIN};
+      bins txn = {tn_ref_model::ISO_TXN};
+      bins susp = {tn_ref_model::ISO_SUSP};
+    }
+    row_column: cross cp_row, cp_column;
+    kind_column: cross cp_kind, cp_column;
+  endgroup
+
+  // Rows of the table of meetings of the two threads. The drain and snoop checks and the installs
+  // happen inside the block, so their bins count the port events that bring them within a few
+  // cycles of each other (the NEAR bins), not the meeting itself.
+  typedef enum logic [5:0] {
+    MEET2_ABORT_IN_COMMIT_WAIT,
+    MEET2_COMMIT_COMMIT,
+    MEET2_COMMIT_ABORT,
+    MEET2_ABORT_ABORT,
+    MEET2_ONE_EVENT_BOTH,
+    MEET2_DECISION_RETIRE_OWN,
+    MEET2_DECISION_RETIRE_OTHER,
+    MEET2_RETIRES_ONE_LINE,
+    MEET2_STORE_NEAR_COMMIT_SET,
+    MEET2_STORE_NEAR_COMMIT_NONE,
+    MEET2_STORE_NEAR_ABORT,
+    MEET2_TXN_STORE_NEAR_OWN_ABORT,
+    MEET2_STORE_NEAR_RETIRE,
+    MEET2_STORE_NEAR_SQUASH,
+    MEET2_STORE_NEAR_LOAD,
+    MEET2_DRAINS_ONE_LINE,
+    MEET2_LOAD_C1_DECISION,
+    MEET2_LOAD_C1_AFTER_DECISION,
+    MEET2_NONSPEC_AT_DECISION,
+    MEET2_NONSPEC_AFTER_COMMIT,
+    MEET2_NONSPEC_AFTER_NEXT_BEGIN,
+    MEET2_LOADS_ONE_LINE,
+    MEET2_LOAD_C1_RETIRE,
+    MEET2_SNOOP_NEAR_DECISION,
+    MEET2_SNOOP_NEAR_RETIRE,
+    MEET2_SNOOP_NEAR_LOAD,
+    MEET2_FILL_NEAR_DECISION,
+    MEET2_CAPACITY_AT_TEND,
+    MEET2_DECLINED_FILL,
+    MEET2_COMMANDS,
+    MEET2_ACK_COMMAND,
+    MEET2_STORE_OTHER_YOUNGEST
+  } meet2_e;
+
+  meet2_e meet2;
+
+  covergroup cg_meeting2;
+    cp_row: coverpoint meet2 {
+      bins abort_in_commit_wait = {MEET2_ABORT_IN_COMMIT_WAIT};
+      bins commit_commit = {MEET2_COMMIT_COMMIT};
+      bins commit_abort = {MEET2_COMMIT_ABORT};
+      bins abort_abort = {MEET2_ABORT_ABORT};
+      bins one_event_both = {MEET2_ONE_EVENT_BOTH};
+      bins decision_retire_own = {MEET2_DECISION_RETIRE_OWN};
+      bins decision_retire_other = {MEET2_DECISION_RETIRE_OTHER};
+      bins retires_one_line = {MEET2_RETIRES_ONE_LINE};
+      bins store_near_commit_set = {MEET2_STORE_NEAR_COMMIT_SET};
+      bins store_near_commit_none = {MEET2_STORE_NEAR_COMMIT_NONE};
+      bins store_near_abort = {MEET2_STORE_NEAR_ABORT};
+      bins txn_store_near_own_abort = {MEET2_TXN_STORE_NEAR_OWN_ABORT};
+      bins store_near_retire = {MEET2_STORE_NEAR_RETIRE};
+      bins store_near_squash = {MEET2_STORE_NEAR_SQUASH};
+      bins store_near_load = {MEET2_STORE_NEAR_LOAD};
+      bins drains_one_line = {MEET2_DRAINS_ONE_LINE};
+      bins load_c1_decision = {MEET2_LOAD_C1_DECISION};
+      bins load_c1_after_decision = {MEET2_LOAD_C1_AFTER_DECISION};
+      bins nonspec_at_decision = {MEET2_NONSPEC_AT_DECISION};
+      bins nonspec_after_commit = {MEET2_NONSPEC_AFTER_COMMIT};
+      bins nonspec_after_next_begin = {MEET2_NONSPEC_AFTER_NEXT_BEGIN};
+      bins loads_one_line = {MEET2_LOADS_ONE_LINE};
+      bins load_c1_retire = {MEET2_LOAD_C1_RETIRE};
+      bins snoop_near_decision = {MEET2_SNOOP_NEAR_DECISION};
+      bins snoop_near_retire = {MEET2_SNOOP_NEAR_RETIRE};
+      bins snoop_near_load = {MEET2_SNOOP_NEAR_LOAD};
+      bins fill_near_decision = {MEET2_FILL_NEAR_DECISION};
+      bins capacity_at_tend = {MEET2_CAPACITY_AT_TEND};
+      bins declined_fill = {MEET2_DECLINED_FILL};
+      bins commands = {MEET2_COMMANDS};
+      bins ack_command = {MEET2_ACK_COMMAND};
+      bins store_other_youngest = {MEET2_STORE_OTHER_YOUNGEST};
+    }
+  endgroup
+
+  cg_isolation cov_isolation = new;
+  cg_meeting2  cov_meeting2 = new;
+
+  // PORT HISTORY
+  // Port events of both threads with the edge that sampled them, kept for eight cycles
+  typedef struct {
+    longint unsigned at;
+    thread_t         thread;
+    line_addr_t      line;
+    bit              flag;  // nonspec for loads and replays, txn for stores
+  } port_event_t;
+
+  port_event_t loads_seen[$];
+  port_event_t retires_seen[$];
+  port_event_t stores_seen[$];
+  port_event_t squashes_seen[$];
+  port_event_t snoops_seen[$];
+  port_event_t fills_seen[$];
+  port_event_t nonspec_replays[$];
+  port_event_t decisions[$];  // edge of the response; flag set for a commit
+  longint unsigned begin_at[NumThreads];
+  logic [NumThreads-1:0] tend_waiting;
+
+  function automatic void prune(ref port_event_t events[$]);
+    while (events.size() != 0 && events[0].at + 8 < tn_tb_pkg::cycle) void'(events.pop_front());
+  endfunction
+
+  function automatic line_addr_t addr_line(logic [PaW-1:0] addr);
+    return addr[PaW-1:OffW];
+  endfunction
+
+  function automatic port_event_t event_of(thread_t thread, line_addr_t line, bit flag);
+    port_event_t e;
+    e.at = tn_tb_pkg::cycle;
+    e.thread = thread;
+    e.line = line;
+    e.flag = flag;
+    return e;
+  endfunction
+
+  function automatic void meet2_sample(meet2_e row);
+    meet2 = row;
+    cov_meeting2.sample();
+  endfunction
+
+  function automatic bit in_sets(line_addr_t line, thread_t t);
+    return tn_ref_model::in_read_set(line, t) || tn_ref_model::in_write_set(line, t);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      logic [NumThreads-1:0] rsp_valid;
+      txn_rsp_t              rsp[NumThreads];
+      logic [NumThreads-1:0] cmd_taken;
+
+      // ISOLATION CELLS
+      while (tn_ref_model::iso_events.size() != 0) begin
+        tn_ref_model::iso_event_t e;
+        e = tn_ref_model::iso_events.pop_front();
+        iso_row = e.row;
+        iso_column = e.column;
+        iso_kind = e.kind;
+        cov_isolation.sample();
+      end
+
+      // PORT EVENTS OF THIS EDGE
+      rsp_valid = {tn_tb_top.txn_rsp_valid_t1, tn_tb_top.txn_rsp_valid};
+      rsp[0] = tn_tb_top.txn_rsp;
+      rsp[1] = tn_tb_top.txn_rsp_t1;
+      cmd_taken = {tn_tb_top.txn_cmd_valid_t1 && tn_tb_top.txn_cmd_ready_t1,
+                   tn_tb_top.txn_cmd_valid && tn_tb_top.txn_cmd_ready};
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p])
+          loads_seen.push_back(event_of(tn_tb_top.ld_req[p].thread, addr_line(tn_tb_top.ld_req[p].addr),
+                                        tn_tb_top.ld_req[p].nonspec));
+        if (ld_rsp_valid_i[p] && ld_rsp_i[p].kind == LD_REPLAY && ld_rsp_i[p].replay == RPL_TXN &&
+            tn_tb_top.u_core.lq[ld_rsp_i[p].lq_id].nonspec)
+          nonspec_replays.push_back(event_of(tn_tb_top.u_core.lq[ld_rsp_i[p].lq_id].thread,
+                                             addr_line(tn_tb_top.u_core.lq[ld_rsp_i[p].lq_id].addr), 1));
+      end
+      for (int r = 0; r < NumRetire; r++)
+        if (tn_tb_top.ret_valid[r])
+          retires_seen.push_back(event_of(tn_tb_top.u_core.lq[tn_tb_top.ret_lq_id[r]].thread,
+                                          addr_line(tn_tb_top.u_core.lq[tn_tb_top.ret_lq_id[r]].addr), 0));
+      if (tn_tb_top.sq_valid)
+        for (int i = 0; i < LqDepth; i++)
+          if (tn_tb_top.sq_mask[i])
+            squashes_seen.push_back(event_of(tn_tb_top.u_core.lq[i].thread, addr_line(tn_tb_top.u_core.lq[i].addr), 0));
+      if (tn_tb_top.st_req_valid && tn_tb_top.st_req_ready) begin
+        port_event_t e;
+        e = event_of(tn_tb_top.st_req.thread, addr_line(tn_tb_top.st_req.addr), tn_tb_top.st_req.txn);
+        if (stores_seen.size() != 0 && stores_seen[$].at + 1 == tn_tb_pkg::cycle && stores_seen[$].thread != e.thread)
+          meet2_sample(MEET2_STORE_OTHER_YOUNGEST);
+        foreach (stores_seen[i])
+          if (stores_seen[i].thread != e.thread && stores_seen[i].line == e.line) meet2_sample(MEET2_DRAINS_ONE_LINE);
+        foreach (loads_seen[i])
+          if (loads_seen[i].thread != e.thread && loads_seen[i].line == e.line && loads_seen[i].at + 4 >= tn_tb_pkg::cycle)
+            meet2_sample(MEET2_STORE_NEAR_LOAD);
+        foreach (retires_seen[i])
+          if (retires_seen[i].thread != e.thread && retires_seen[i].line == e.line && retires_seen[i].at + 4 >= tn_tb_pkg::cycle)
+            meet2_sample(MEET2_STORE_NEAR_RETIRE);
+        foreach (squashes_seen[i])
+          if (squashes_seen[i].thread != e.thread && squashes_seen[i].line == e.line && squashes_seen[i].at + 4 >= tn_tb_pkg::cycle)
+            meet2_sample(MEET2_STORE_NEAR_SQUASH);
+        stores_seen.push_back(e);
+      end
+      if (snp_valid_i) begin
+        snoops_seen.push_back(event_of(0, snp_i.line, 0));
+        foreach (retires_seen[i]) if (retires_seen[i].line == snp_i.line && retires_seen[i].at + 3 >= tn_tb_pkg::cycle)
+          meet2_sample(MEET2_SNOOP_NEAR_RETIRE);
+        foreach (loads_seen[i]) if (loads_seen[i].line == snp_i.line && loads_seen[i].at + 3 >= tn_tb_pkg::cycle)
+          meet2_sample(MEET2_SNOOP_NEAR_LOAD);
+      end
+      if (srsp_valid_i && srsp_i.op == SRSP_FILL_ACK) begin
+        fills_seen.push_back(event_of(0, srsp_i.line, srsp_i.installed));
+        if (!srsp_i.installed && tn_tb_top.u_core.result_woke.size() != 0)
+          foreach (tn_tb_top.u_core.lq[i])
+            if (addr_line(tn_tb_top.u_core.lq[i].addr) == srsp_i.line && tn_tb_top.u_core.lq[i].replays != 0 &&
+                !tn_tb_top.u_core.lq[i].first_rsp) begin
+              meet2_sample(MEET2_DECLINED_FILL);
+              break;
+            end
+      end
+
+      // SAME-CYCLE LOADS AND RETIRES
+      foreach (loads_seen[i])
+        foreach (loads_seen[j])
+          if (i < j && loads_seen[i].at == tn_tb_pkg::cycle && loads_seen[j].at == tn_tb_pkg::cycle &&
+              loads_seen[i].thread != loads_seen[j].thread && loads_seen[i].line == loads_seen[j].line)
+            meet2_sample(MEET2_LOADS_ONE_LINE);
+      foreach (loads_seen[i])
+        if (loads_seen[i].at + 1 == tn_tb_pkg::cycle && tn_tb_top.ret_valid != '0) begin
+          meet2_sample(MEET2_LOAD_C1_RETIRE);
+          break;
+        end
+      foreach (retires_seen[i])
+        foreach (retires_seen[j])
+          if (i < j && retires_seen[i].at == tn_tb_pkg::cycle && retires_seen[j].at == tn_tb_pkg::cycle &&
+              retires_seen[i].thread != retires_seen[j].thread && retires_seen[i].line == retires_seen[j].line)
+            meet2_sample(MEET2_RETIRES_ONE_LINE);
+
+      // COMMANDS
+      if (cmd_taken == '1) meet2_sample(MEET2_COMMANDS);
+      if ((cmd_taken[0] && tn_tb_top.txn_abort_ack_t1) || (cmd_taken[1] && tn_tb_top.txn_abort_ack))
+        meet2_sample(MEET2_ACK_COMMAND);
+      for (int t = 0; t < NumThreads; t++) begin
+        txn_cmd_e c;
+        c = t == 0 ? tn_tb_top.txn_cmd.cmd : tn_tb_top.txn_cmd_t1.cmd;
+        if (cmd_taken[t] && c == TCMD_BEGIN) begin_at[t] = tn_tb_pkg::cycle;
+        if (cmd_taken[t] && c == TCMD_END && tn_ref_model::thread_depth(thread_t'(t)) == 1) tend_waiting[t] = 1;
+      end
+
+      // DECISIONS
+      if (rsp_valid == '1 && rsp[0].kind inside {TRSP_COMMIT, TRSP_ABORT} && rsp[1].kind inside {TRSP_COMMIT, TRSP_ABORT})
+      begin
+        if (rsp[0].kind == TRSP_COMMIT && rsp[1].kind == TRSP_COMMIT) meet2_sample(MEET2_COMMIT_COMMIT);
+        else if (rsp[0].kind != rsp[1].kind) meet2_sample(MEET2_COMMIT_ABORT);
+        else begin
+          meet2_sample(MEET2_ABORT_ABORT);
+          if (rsp[0].cause != CAUSE_EXPLICIT && rsp[1].cause != CAUSE_EXPLICIT) meet2_sample(MEET2_ONE_EVENT_BOTH);
+        end
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        thread_t b;
+        b = t == 0 ? 1'b1 : 1'b0;
+        if (!rsp_valid[t] || !(rsp[t].kind inside {TRSP_COMMIT, TRSP_ABORT})) continue;
+        if (rsp[t].kind == TRSP_ABORT && tend_waiting[t]) begin
+          meet2_sample(MEET2_ABORT_IN_COMMIT_WAIT);
+          if (rsp[t].cause == CAUSE_CAPACITY) meet2_sample(MEET2_CAPACITY_AT_TEND);
+        end
+        tend_waiting[t] = 0;
+        foreach (retires_seen[i])
+          if (retires_seen[i].at + 1 == tn_tb_pkg::cycle)
+            meet2_sample(retires_seen[i].thread == t ? MEET2_DECISION_RETIRE_OWN : MEET2_DECISION_RETIRE_OTHER);
+        foreach (loads_seen[i])
+          if (loads_seen[i].thread == b && tn_ref_model::in_write_set(loads_seen[i].line, thread_t'(t))) begin
+            if (loads_seen[i].at + 2 == tn_tb_pkg::cycle) meet2_sample(MEET2_LOAD_C1_DECISION);
+            if (loads_seen[i].at + 1 == tn_tb_pkg::cycle) meet2_sample(MEET2_LOAD_C1_AFTER_DECISION);
+          end
+        foreach (nonspec_replays[i])
+          if (nonspec_replays[i].thread == b && nonspec_replays[i].at + 1 == tn_tb_pkg::cycle && rsp[t].kind == TRSP_ABORT)
+            meet2_sample(MEET2_NONSPEC_AT_DECISION);
+        foreach (stores_seen[i])
+          if (stores_seen[i].thread == b && stores_seen[i].at + 5 >= tn_tb_pkg::cycle) begin
+            if (rsp[t].kind == TRSP_COMMIT)
+              meet2_sample(in_sets(stores_seen[i].line, thread_t'(t)) ? MEET2_STORE_NEAR_COMMIT_SET :
+                           MEET2_STORE_NEAR_COMMIT_NONE);
+            else if (rsp[t].cause != CAUSE_CONFLICT) meet2_sample(MEET2_STORE_NEAR_ABORT);
+          end
+        foreach (stores_seen[i])
+          if (stores_seen[i].thread == t && stores_seen[i].flag && stores_seen[i].at + 5 >= tn_tb_pkg::cycle &&
+              rsp[t].kind == TRSP_ABORT)
+            meet2_sample(MEET2_TXN_STORE_NEAR_OWN_ABORT);
+        foreach (snoops_seen[i]) if (snoops_seen[i].at + 4 >= tn_tb_pkg::cycle) meet2_sample(MEET2_SNOOP_NEAR_DECISION);
+        foreach (fills_seen[i]) if (fills_seen[i].at + 4 >= tn_tb_pkg::cycle) meet2_sample(MEET2_FILL_NEAR_DECISION);
+        decisions.push_back(event_of(thread_t'(t), '0, rsp[t].kind == TRSP_COMMIT));
+      end
+      foreach (nonspec_replays[i])
+        if (nonspec_replays[i].at == tn_tb_pkg::cycle)
+          foreach (decisions[j])
+            if (decisions[j].thread != nonspec_replays[i].thread && decisions[j].flag && decisions[j].at <= tn_tb_pkg::cycle) begin
+              meet2_sample(MEET2_NONSPEC_AFTER_COMMIT);
+              if (begin_at[decisions[j].thread] > decisions[j].at) meet2_sample(MEET2_NONSPEC_AFTER_NEXT_BEGIN);
+            end
+
+      prune(loads_seen);
+      prune(retires_seen);
+      prune(stores_seen);
+      prune(squashes_seen);
+      prune(snoops_seen);
+      prune(fills_seen);
+      prune(nonspec_replays);
+      prune(decisions);
+    end else tend_waiting = '0;
+  end
+
+  // ===========================================================================
   // PROPERTIES
   // ===========================================================================
   // The ILLEGAL answer names the illegal-sequence cause
