@@ -21,7 +21,8 @@ file (``dv/tb/``)    contents
 ``tn_tb_err_tests``  counter, error and reset tests, and the port monitor that
                      counts events for the reference model
 ``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
-                     notices, transaction commands and the abort acknowledgement
+                     notices, transaction commands and the abort acknowledgement,
+                     one instance per thread (see Two threads)
 ``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
 ``tn_peer_agent``    three peers that read and write lines through the L2
 ``tn_apb_bfm``       register reads and writes
@@ -36,6 +37,8 @@ with a monitor of the store, REQ, RSP, RDAT and SNP ports.
 
 ``tn_tb_susp_tests`` holds the suspend and resume tests (section Suspend and
 resume tests).
+
+``tn_tb_smt_tests`` holds the two-thread tests (section Two-thread tests).
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
@@ -74,6 +77,34 @@ and with ``resume_before_ack`` it sends TRESUME first and acknowledges after
 its answer. A test can hold a command off the port until a given cycle, which
 places TSUSPEND and TRESUME against other events, and can send one more
 command while an outermost TEND waits for its commit.
+
+Two threads
+^^^^^^^^^^^
+
+The core model is instantiated once per thread. ``u_core`` (thread 0) drives
+the load ports, the store port, retire and squash, and keeps the one LQ of 64
+ids for both threads, with the thread of each entry. ``u_core1`` drives thread
+1's transaction port, and its ``load`` and ``store`` hand the access to
+``u_core`` with thread 1. Tests may also call ``u_core`` with a thread
+argument, which is 0 by default, so every single-thread test runs as before
+with the same stimulus for its seed. ``u_core`` runs thread 1's port step in
+its own clock process, right after thread 0's, so the order of the two ports'
+events in one cycle is fixed in every simulator.
+
+An id is given to one thread at a time. A retired or squashed id waits four to
+eight cycles before either thread may take it again, as before. After an abort
+a thread drops only its own transactional loads and stores. A load of either
+thread answered ``REPLAY`` with ``RPL_TXN`` is issued again with ``nonspec``
+set unless it is on a wrong path, as a core does once the load is its oldest,
+and a test can turn that off. A load that waits after a MISS may now also be
+answered ``REPLAY`` with ``RPL_TXN``. Each thread's ``st_idle_o`` bit drives
+the model's knowledge of that thread's drained stores.
+
+A load that read a line before a store of the other thread was written, and
+whose bytes lack that store, must get a notice before it retires. The model
+reports each store of one thread as it becomes known to be in the cache, and
+the core model marks such loads of the other thread, as it does for lines
+that the L2 took away.
 
 L2 model and peers
 ~~~~~~~~~~~~~~~~~~
@@ -181,6 +212,60 @@ the read set, and transactional stores the write set. The model checks:
   serialized, counting from six cycles after the line's retire;
 * an abort removes the uncommitted transactional stores, so every later load
   sees the values from before TBEGIN.
+
+Two threads
+~~~~~~~~~~~
+
+Each thread has its own transaction state in the model: read set, write set,
+signature lines, depth, suspended flag, the epoch that moves at each commit and
+abort, and the causes that it has seen. Thread 0's state is also copied into
+the package's single-thread names after each change, so the earlier tests read
+it unchanged. Every command is judged against its own thread's state.
+
+Pending stores carry their thread. A load sees every store of its own thread,
+as before. A plain, suspended or committed store of the other thread can be
+seen only once it is in the cache, and the ports show that late, so the load
+may see any prefix of those stores in that thread's order. A store of the
+other thread is known to be in the cache, and must then be seen, once its
+thread's ``st_idle_o`` bit was high two or more cycles after it was taken, once
+it committed, or once a load of this thread returned a younger store of that
+thread. The last rule is TSO of the other thread's stores as this thread sees
+them. A line that leaves for the L2 must hold a prefix of each thread's
+pending stores to it, and all prefix pairs are tried.
+
+The isolation rules of the interface specification (section Two threads) are
+checked as follows:
+
+* ``RPL_TXN`` is accepted for a load whose line was in the other thread's write
+  set when the load was taken or answered, for a suspended load that met its
+  own transaction's data, and for a load answered after a MISS whose set holds
+  eight write-set lines of the other thread (a declined fill).
+* A load whose line holds a transactional store of the other thread known to
+  be in the cache, while that transaction is active, must be answered
+  ``RPL_TXN``.
+* After ``RPL_TXN`` to a ``nonspec`` load on the other thread's write set, the
+  owner must abort within six cycles. Its request arrives with the load's
+  answer, so a ``COMMIT`` of the owner seen one cycle after that answer or later
+  fails. A request against a transaction that ended before is not required.
+* When a store of thread B becomes known to be in the cache while thread A's
+  transaction is active, A must abort within eight cycles and may not commit
+  if the line was R of A before B's store was taken, if A had an older
+  transactional store to the line, or if A retired a transactional load of the
+  line whose bytes lack B's store. The second case is skipped where B's store
+  could have merged into an older entry of B, which then drains ahead of A's.
+* A conflict abort of A is allowed once B stored to a line of A's sets or met
+  A's write set with ``nonspec``. A capacity abort is allowed when a set holds
+  eight write-set lines of the two threads together, one of them A's.
+
+A waiting suspended load that meets its own transaction's data is answered
+``REPLAY`` with ``RPL_TXN`` in the two-thread specification, and aborts only
+when it is ``nonspec``. The design on this branch still answers ``HIT`` after
+an abort, so the model accepts both outcomes unless a test clears
+``legacy_wakeup``. ``smt_wait_susp_own`` clears it and accepts only the new
+rule.
+
+The model classes each access of one thread against the other thread's sets
+for the cover points (section Cover points).
 
 Suspend and resume
 ~~~~~~~~~~~~~~~~~~
@@ -853,6 +938,165 @@ fill must also arrive while the stream takes stores, within 32 cycles on both
 sides of its last beat, so that the test cannot pass on a stream that has
 stopped.
 
+Two-thread tests
+~~~~~~~~~~~~~~~~
+
+The tests of two threads are in ``tn_tb_smt_tests``, with seeds from 401. In
+each, thread B makes the access and A is the other thread, and every directed
+case runs with A as thread 0 and as thread 1. Lines are held in E or M before
+the case starts, and the directed tests turn the prefetcher off.
+Every value goes through the model.
+
+None of these tests has run on a design that serves thread 1. On this branch
+thread 1's commands are never taken and the load-store and tag units ignore
+the thread bits, so all 28 rows fail, each at its first thread-1 command or at
+the first isolation check. The status column gives that result, with the
+first failure seen.
+
+==============================  ============================================================  ===================================
+test                            covers                                                        status on this branch
+==============================  ============================================================  ===================================
+``smt_iso_load_w``              plain, transactional and suspended wrong-path loads of B on   fails: B's load hits A's W line
+                                a W line of A get ``RPL_TXN``, A goes on and commits, and B
+                                then reads the committed data
+``smt_iso_load_w_nonspec``      the same loads with ``nonspec``: ``RPL_TXN``, A aborts        fails: ``SCNT`` not mapped
+                                (conflict), its sibling counter moves by one, and B reads
+                                the line as it was before A's transaction
+``smt_iso_load_r``              loads of B, with and without ``nonspec``, on an R line of A:  fails: thread 1 command not taken
+                                HIT and no abort; B's transactional load sets R of B, so a
+                                peer's write aborts both threads
+``smt_iso_load_none``           every kind of load of B on a line in no set of A              fails: thread 1 command not taken
+``smt_iso_load_forward``        a load of B covered by its own buffered store still gets      fails: B's load hits A's W line
+                                ``RPL_TXN`` on A's W line; the store's drain then aborts A
+``smt_iso_drain_w``             plain, transactional and suspended stores of B to a W line    fails: ``SCNT`` not mapped
+                                of A abort A (conflict) and are written to the line as it
+                                was before A's transaction; sibling counter
+``smt_iso_drain_r``             the same stores to an R line of A abort A, and A's parked     fails: no abort of A
+                                plain load of the line gets a notice
+``smt_iso_drain_none``          the same stores to a line in no set of A, with A inside and   fails: no notice
+                                outside a transaction: no abort, and A's parked load gets a
+                                notice
+``smt_sm1_drain_notice``        SM-1: A's transactional load of X is let go at 0 to 11        fails: no notice
+                                cycles after B's stores to X and Y; A must either take a
+                                notice and read X again or abort, never commit with the old
+                                X and the new Y. Plain and transactional stores of B
+``smt_sm2_store_bw``            SM-2: both threads store 8 bytes at a time to consecutive     fails: 0.315 stores per cycle
+                                addresses, taken in turn, 1,024 stores: one store per cycle
+``smt_sm2_store_bw_txn``        the same inside a transaction of each thread, lines in E      fails: thread 1 command not taken
+``smt_sm3_epoch``               SM-3: B's nonspec load of A's W line at 14 offsets around     fails: thread 1 command not taken
+                                A's TEND, with a TBEGIN queued behind the TEND. A commit is
+                                followed by a second transaction that must commit, and
+                                ``EV_STALE_CONFLICT`` moves once for every late request.
+                                Both sides of the decision must be reached
+``smt_sm4_declined_fill``       SM-4: A's transaction writes all eight ways of a set. B's     fails: ``SCNT`` not mapped
+                                wrong-path load to a ninth line is answered ``RPL_TXN``
+                                after its MISS, its fill is acknowledged as not installed
+                                and A goes on. B's nonspec load then aborts A (capacity),
+                                and so does a store of B to a tenth line
+``smt_wait_susp_own``           a suspended load waiting after a MISS meets a younger         fails: thread 0's design aborts
+                                transactional store of its own thread: ``RPL_TXN``, and an    the transaction for a wrong-path
+                                abort only for ``nonspec``                                    load
+``smt_wait_sibling_w``          loads of B waiting after a MISS on a line that A then         fails: thread 1 command not taken
+                                writes; whichever comes first after the install, each
+                                outcome is checked, and the count of each is printed
+``smt_spurious_abort``          B's wrong-path loads, loads squashed before their answer      fails: B's load hits A's W line
+                                and prefetch-training loads on lines A read or wrote, and
+                                the peers' writes to lines B touched only on wrong paths:
+                                aborts of A per access of B and per snoop
+``smt_sig_accuracy``            both threads' read sets of 128 evicted lines at once, peers   fails: thread 1 command not taken
+                                write lines never read: each thread's rate against 1.5
+                                times the Bloom rate
+``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    fails: thread 1 command not taken
+``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
+                                L2 evictions, poisoned lines and misaligned loads. Each
+                                thread stores only to its own half of a line
+``smt_reset``                   reset while both threads are inside transactions with         fails: thread 1 command not taken
+                                traffic in flight, four times. A load and a TBEGIN of each
+                                thread wait at the ports through reset, the TBEGINs are
+                                taken in one cycle, answered at depth 1, and both
+                                ``TXN_STATUS`` registers match the model
+``smt_meet_commands``           every pair of the five commands on the two ports in one       fails: thread 1 command not taken
+                                cycle, in the states none, active and suspended, each
+                                judged by the model. Two commits, a commit and an abort,
+                                and two aborts decided in one cycle. An acknowledgement of
+                                one thread and a TBEGIN of the other in one cycle
+``smt_meet_retire``             retires of both threads swept around one thread's commit      fails: thread 1 command not taken
+                                decision; retires of both threads of one line in one cycle
+``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   fails: A commits after B's store
+                                around A's TEND, TABORT, a retire, a squash and a load of     to its R line
+                                A. A line in no set never aborts A
+``smt_meet_drain_order``        drains of both threads on one line in entry order, both       fails: no abort of A
+                                ways round, and plain stores of both threads to the same
+                                bytes
+``smt_meet_load``               A's loads of B's W line swept around B's commit and abort;    fails: thread 1 command not taken
+                                loads of both threads on one line in one cycle
+``smt_meet_snoop``              a SnpInvalid and an L2 eviction of a line in both read sets   fails: thread 1 command not taken
+                                abort both threads in one cycle, each with its cause; a
+                                snoop swept around a commit
+``smt_meet_install``            a line in both read sets leaves and comes back: its install   fails: thread 1 command not taken
+                                hits both signatures, so a later peer write aborts both
+                                with cause conflict. B's store to a set full of A's W lines
+                                swept around A's TEND
+==============================  ============================================================  ===================================
+
+The meeting table of the interface specification (Two threads, Meetings of the
+two threads) maps onto these tests and onto the bins of ``cg_meeting2``
+(Cover points) as below. A drain or snoop check and an install happen inside
+the block, so their tests sweep the port events around each other and take
+either order that the table allows, and their bins count port events within a
+few cycles of each other.
+
+=====================================================  ==============================  ===============================
+row                                                    test                            bin
+=====================================================  ==============================  ===============================
+commit decision of A and an abort request for A        ``smt_meet_drain``,             ``abort_in_commit_wait``
+                                                       ``smt_sm3_epoch``,
+                                                       ``smt_meet_snoop``
+commit decisions of A and B; commit and abort; two     ``smt_meet_commands``           ``commit_commit``,
+aborts                                                                                 ``commit_abort``,
+                                                                                       ``abort_abort``
+one event aimed at both threads                        ``smt_meet_snoop``              ``one_event_both``
+decision of A and a retire of A, or of B               ``smt_meet_retire``             ``decision_retire_own``,
+                                                                                       ``decision_retire_other``
+retires of A and B of one line                         ``smt_meet_retire``             ``retires_one_line``
+drain check of B and A's commit or abort decision,     ``smt_meet_drain``              ``store_near_commit_set``,
+in that cycle or the next                                                              ``store_near_commit_none``,
+                                                                                       ``store_near_abort``
+transactional drain of B and B's abort decision        ``smt_random`` only             ``txn_store_near_own_abort``
+drain check of B and a retire, squash or load of A     ``smt_meet_drain``              ``store_near_retire``,
+                                                                                       ``store_near_squash``,
+                                                                                       ``store_near_load``
+drains of A and B on one line                          ``smt_meet_drain_order``        ``drains_one_line``
+load of A in C1 around B's decision                    ``smt_meet_load``               ``load_c1_decision``,
+                                                                                       ``load_c1_after_decision``
+nonspec request at B's decision, and after B's         ``smt_sm3_epoch``               ``nonspec_at_decision``,
+commit and next TBEGIN                                                                 ``nonspec_after_commit``,
+                                                                                       ``nonspec_after_next_begin``
+loads of A and B in C1 on one line                     ``smt_meet_load``               ``loads_one_line``
+load of A in C1 and a retire                           ``smt_random`` only             ``load_c1_retire``
+snoop check and decisions, a retire or a load          ``smt_meet_snoop``,             ``snoop_near_decision``,
+                                                       ``smt_random``                  ``snoop_near_retire``,
+                                                                                       ``snoop_near_load``
+install and A's decision                               ``smt_random`` only             ``fill_near_decision``
+install that hits both signatures                      ``smt_meet_install``            none (the lookup is internal)
+victim choice on A's W way at A's commit decision      ``smt_meet_install``            ``capacity_at_tend``
+fill of B that comes to A's W way                      ``smt_sm4_declined_fill``       ``declined_fill``
+commands of A and B; acknowledgement of A and a        ``smt_meet_commands``           ``commands``, ``ack_command``
+command of B
+store of B while an entry of A is youngest             ``smt_sm2_store_bw``            ``store_other_youngest``
+=====================================================  ==============================  ===============================
+
+Four rows have no test of their own. A drain check of B in the cycle of B's
+own commit decision cannot meet a transactional drain of B, and a retire of B
+at B's drain check is independent of it, so only the random tests reach them.
+The signature lookup of an install in one transaction that lands in the next,
+and an eviction in the cycle of a retire of the victim line, need internal
+timing that no port sweep here places. Two rows state that events never meet
+(two drain checks, or a drain and a snoop check, in one cycle, and an install
+and a drain of one set), which the ports cannot show. The uncorrectable error
+and the lost tag of the row "one event aimed at both threads" are not tested
+with two threads.
+
 Figures
 ~~~~~~~
 
@@ -890,7 +1134,20 @@ stores per cycle, 512 first to M    0.163         at least 0.111  ``store_bw_txn
 lines, L2 at 40 cycles
 cycles an install waits behind a    7             at most 7       ``store_install_stream``
 store stream
+two threads: spurious aborts per    not measured  below 0.001     ``smt_spurious_abort``
+access of the other thread and
+per snoop
+two threads: signature false        not measured  at most 0.0036  ``smt_sig_accuracy``
+positives of each thread, n = 128
+two threads: stores per cycle,      0.315         at least 1      ``smt_sm2_store_bw``
+consecutive addresses in turn
+two threads: stores per cycle,      not measured  at least 1      ``smt_sm2_store_bw_txn``
+transactional, lines in E
 ==================================  ============  ==============  ============================
+
+The two-thread figure of 0.315 stores per cycle is from this branch, whose
+design does not yet merge a store into its own thread's entry past the other
+thread's. The others need thread 1's port and were not measured.
 
 Running
 -------
@@ -1008,7 +1265,24 @@ group                  bins                                                 samp
 ``cg_srsp``            snoop response and fill acknowledgement              SRSP
 ``cg_victim``          clean victim notice, WriteBack, WriteBack with       SRSP and REQ
                        keep-sharer
+``cg_isolation``       the nine cells of the isolation table (load, nonspec  the model's class of each access
+                       load and drain against W, R and no set of the        of one thread against the other
+                       other thread), and plain, transactional and
+                       suspended accesses against each column
+``cg_meeting2``        32 rows of the meetings of the two threads (see      port events of both threads
+                       Two-thread tests)
 =====================  ===================================================  =================================
+
+``cg_isolation`` is sampled when the model decides a cell: a load's answer
+(``RPL_TXN`` for the W column, a HIT for the others) while the other thread's
+transaction is active, and a store of one thread when it becomes known to be in
+the cache. ``cg_meeting2`` keeps eight cycles of port events of both threads
+(loads taken, retires, squashes, stores taken, snoops, fill acknowledgements,
+``RPL_TXN`` answers to nonspec loads, decisions). Its exact bins need the two
+events in the cycles the table names, for example a load taken two cycles
+before a commit response, so that its C1 is the decision cycle. Its NEAR bins
+are windows of four or five cycles. No bin is hit on this branch, because
+thread 1 is not served.
 
 The line state of a snoop is the state that the L2 model granted this L1,
 refined by the ports: a response with data marks M, and a WriteBack of the line
@@ -1403,6 +1677,28 @@ Limits
   a prefetch.
 * A corrected load squashed before its correction-lane return is counted as a
   hit by the design and not by the monitor. No test squashes one.
+* The two-thread tests have not run on a design that serves thread 1, so the
+  model's two-thread rules and the tests' expectations have been checked only
+  against the specification and by reading, not against a working design.
+* Random two-thread traffic keeps each thread's stores to its own half of every
+  line. The model applies the two threads' stores to one byte in the order they
+  were taken, which is the order of their entries only when neither merged
+  into an older entry of its thread, so only ``smt_meet_drain_order`` stores
+  both threads' data to the same bytes, where no such merge is possible.
+* A load of one thread that read a line before the other thread's store was
+  written must be noticed only if it is still unretired when the store becomes
+  known to be in the cache and its bytes lack the store. A load that retires
+  earlier without a notice is caught only when it was transactional and its
+  transaction commits.
+* ``smt_wait_sibling_w`` cannot force a waiting load of B to meet A's W line,
+  because A's drain and B's replay both follow the install and their order is
+  not fixed; it checks whichever comes and prints how often each did. The
+  declined fill of ``smt_sm4_declined_fill`` is the fixed case of a waiting load
+  answered ``RPL_TXN`` because of the other thread.
+* ``EV_STALE_CONFLICT`` is checked with two threads in ``smt_sm3_epoch`` only,
+  and the two-thread counter window only for the sibling counters. Thread 1's
+  ``TXN_STATUS1`` is read in ``smt_reset``, ``smt_iso_load_w`` and
+  ``smt_meet_commands``.
 * ``counter_exact`` does not show from the ports that the install and the snoop
   looked the signature up in the same cycle. The SnpShared is swept from 13
   cycles before the fill's last beat to 18 after it, which spans the install.

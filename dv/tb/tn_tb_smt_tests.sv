@@ -701,7 +701,7 @@ module tn_tb_smt_tests
       for (int i = 0; i < PerThread / 8; i++) lines[t].push_back(make_line(140000 + 1000 * t + i / NumSets, (i + 64 * t) % NumSets));
     for (int t = 0; t < NumThreads; t++) begin
       `T.sweep(lines[t]);
-      foreach (lines[t][i])
+      for (int i = 0; i < lines[t].size(); i++)
         check(`L2.dut_of(lines[t][i]) == MESI_E, $sformatf("line %h is %s after a read with no sharer", lines[t][i],
                                                           mesi_name(`L2.dut_of(lines[t][i]))));
     end
@@ -1256,7 +1256,7 @@ module tn_tb_smt_tests
       if (in_txn) begin
         tend(t, rsp, mark);
         if (rsp.kind == TRSP_COMMIT) stats[t].commits++;
-        else begin
+        else if (rsp.kind == TRSP_ABORT && !$isunknown(rsp.cause)) begin
           stats[t].aborts++;
           if (!stats[t].causes.exists(rsp.cause)) stats[t].causes[rsp.cause] = 0;
           stats[t].causes[rsp.cause]++;
@@ -1682,7 +1682,9 @@ module tn_tb_smt_tests
 
   // Drains of the two threads on one line go in entry order. A's transactional store ahead of B's
   // store makes the line W first, so B's drain aborts A. B's store ahead of A's is written first
-  // and A commits.
+  // and A commits. Plain stores of both threads to the same bytes take effect in the order their
+  // entries were created, which the model checks on every later load. Neither thread has an
+  // older entry on that row to merge into, so the order of creation is the order taken.
   task automatic test_meet_drain_order();
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
@@ -1720,6 +1722,22 @@ module tn_tb_smt_tests
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line) + 40, kind, tag);
       end
+    for (int a = 0; a < 2; a++) begin
+      thread_t b;
+      line_addr_t line;
+      ld_kind_e kind;
+      int tag;
+      b = other(a);
+      line = make_line(250200 + a, 136 + a);
+      own_line(line);
+      st(a, addr_of(line) + 16);
+      st(b, addr_of(line) + 16);
+      fence(a, "plain stores of both threads to the same bytes");
+      fence(b, "plain stores of both threads to the same bytes");
+      for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line) + 16, kind, tag);
+      quiet();
+      `T.sweep({line});
+    end
   endtask
 
   // A's loads of B's W line at swept offsets around B's commit or abort decision. A load checked
