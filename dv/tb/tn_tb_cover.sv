@@ -670,10 +670,12 @@ module tn_tb_cover
       end
       if (srsp_valid_i && srsp_i.op == SRSP_FILL_ACK) begin
         fills_seen.push_back(event_of(0, srsp_i.line, srsp_i.installed));
-        if (!srsp_i.installed && tn_tb_top.u_core.result_woke.size() != 0)
+        // A demand fill declined: a load of the line was answered RPL_TXN after its MISS
+        if (!srsp_i.installed)
           foreach (tn_tb_top.u_core.lq[i])
-            if (addr_line(tn_tb_top.u_core.lq[i].addr) == srsp_i.line && tn_tb_top.u_core.lq[i].replays != 0 &&
-                !tn_tb_top.u_core.lq[i].first_rsp) begin
+            if (addr_line(tn_tb_top.u_core.lq[i].addr) == srsp_i.line &&
+                tn_tb_top.u_core.result_woke.exists(tn_tb_top.u_core.lq[i].tag) &&
+                tn_tb_top.u_core.result_rpl_txn.exists(tn_tb_top.u_core.lq[i].tag)) begin
               meet2_sample(MEET2_DECLINED_FILL);
               break;
             end

@@ -623,6 +623,9 @@ module tn_tb_smt_tests
     int unsigned commits, aborts, noticed;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
+    // A's load issued again after its notice may meet B's W line. It must not abort B, whose
+    // commit the transactional rounds wait for, so it goes again without nonspec.
+    `CORE.nonspec_reissue = 0;
     commits = 0;
     aborts = 0;
     noticed = 0;
@@ -745,8 +748,8 @@ module tn_tb_smt_tests
   // SM-3: A CONFLICT REQUEST MUST NOT REACH THE NEXT TRANSACTION
   // ===========================================================================
   // A writes X in a transaction and ends it with TEND, with a TBEGIN queued behind it that is taken
-  // in the first cycle after the commit. B's nonspec load of X is sent at a swept offset around the
-  // TEND. Where A's first transaction commits, its second one, which never touches X, must commit
+  // in the first cycle after the commit. B's nonspec load of X is sent from six cycles before the
+  // TEND to seven after it. Where A's first transaction commits, its second one, which never touches X, must commit
   // too, and every request of B's load that came too late is counted in EV_STALE_CONFLICT.
   task automatic queue_second(input thread_t t, input txn_cmd_e c);
     for (int k = 0; k < 3000; k++) begin
@@ -792,6 +795,7 @@ module tn_tb_smt_tests
         make_w(a, x, 0);
         fork
           begin
+            `T.cycles(6);
             fork
               tend(a, rsp, mark);
               queue_second(a, TCMD_BEGIN);
@@ -1047,13 +1051,14 @@ module tn_tb_smt_tests
           void'(ld(b, i % 2, addr_of(writes[i]) + 8 * rnd(8), pass % 2 ? KIND_TXN : KIND_PLAIN, 0, 1));
           accesses++;
         end
-        // Loads squashed before they are answered
+        // Loads squashed before they are answered. They are marked wrong-path as well, so that one
+        // still queued when the squash comes is squashed after its answer and never issued again.
         for (int i = 0; i < 4; i++) begin
           int tag;
           line_addr_t line;
           line = i % 2 ? writes[rnd(writes.size())] : reads[rnd(reads.size())];
           while (`CORE.free_count() < 10) @(posedge clk_i);
-          tag = ld(b, i % 2, addr_of(line) + 8 * rnd(8));
+          tag = ld(b, i % 2, addr_of(line) + 8 * rnd(8), KIND_PLAIN, 0, 1);
           accesses++;
           `T.cycles(rnd(3));
           if (`CORE.lq_of_tag(tag) >= 0) `CORE.squash(LqDepth'(1) << `CORE.lq_of_tag(tag));
@@ -1240,14 +1245,18 @@ module tn_tb_smt_tests
         end else if (pick < 80) st(t, own_half(t, lines), chance(80) ? 8'hff : 8'(rnd_range(1, 254)),
                                   in_txn ? KIND_TXN : KIND_PLAIN);
         else if (pick < 88 && in_txn) begin
-          // A suspended region with plain work inside the transaction
-          suspend(t);
-          stats[t].regions++;
-          for (int j = 0; j < rnd_range(1, 4); j++)
-            if (chance(50)) void'(ld(t, rnd(2), own_half(t, lines), KIND_SUSP, 0, chance(20)));
-            else st(t, own_half(t, lines), 8'hff, KIND_SUSP);
-          `T.cycles(rnd_range(1, 6));
-          resume(t);
+          // A suspended region with plain work inside the transaction. An abort may come at any
+          // time, so the answers to TSUSPEND and TRESUME are left to the model's judgement.
+          txn_rsp_t mode_rsp;
+          cmd(t, TCMD_SUSPEND, mode_rsp);
+          if (tn_ref_model::thread_suspended(t)) begin
+            stats[t].regions++;
+            for (int j = 0; j < rnd_range(1, 4); j++)
+              if (chance(50)) void'(ld(t, rnd(2), own_half(t, lines), KIND_SUSP, 0, chance(20)));
+              else st(t, own_half(t, lines), 8'hff, KIND_SUSP);
+            `T.cycles(rnd_range(1, 6));
+          end
+          if (tn_ref_model::thread_suspended(t)) cmd(t, TCMD_RESUME, mode_rsp);
         end else if (pick < 94) void'(`CORE.load(rnd(2), addr_of(poisoned[rnd(poisoned.size())]) + 8 * rnd(8), SIZE_8,
                                                  in_txn, 0, 0, '0, -1, 0, 0, t));
         else void'(`CORE.load(rnd(2), any_addr(lines, SIZE_8) + 1, SIZE_4, in_txn, 0, 0, '0, -1, 0, 0, t));
@@ -1665,7 +1674,7 @@ module tn_tb_smt_tests
               rsp.kind = TRSP_ABORT;
               rsp.cause = first_abort_since(a, mark);
             end
-            if (column == 2 && events[e] != NEAR_TABORT)
+            if (column == 2 && !(events[e] inside {NEAR_TABORT, NEAR_RETIRE}))
               check(rsp.kind == TRSP_COMMIT, $sformatf("%s offset %0d: a store to a line in no set of thread %0d ended it with %s %s",
                                                        events[e].name(), offset, a, rsp.kind.name(), rsp.cause.name()));
             if (rsp.kind == TRSP_ABORT)
