@@ -22,7 +22,7 @@ file (``dv/tb/``)    contents
                      counts events for the reference model
 ``tn_core_bfm``      load ports, correction lane, stores, retire, squash,
                      notices, transaction commands and the abort acknowledgement,
-                     one instance per thread (see Two threads)
+                     one instance per thread (see Second thread)
 ``tn_l2_bfm``        the inclusive L2 with its memory image and presence lists
 ``tn_peer_agent``    three peers that read and write lines through the L2
 ``tn_apb_bfm``       register reads and writes
@@ -78,8 +78,8 @@ its answer. A test can hold a command off the port until a given cycle, which
 places TSUSPEND and TRESUME against other events, and can send one more
 command while an outermost TEND waits for its commit.
 
-Two threads
-^^^^^^^^^^^
+Second thread
+^^^^^^^^^^^^^
 
 The core model is instantiated once per thread. ``u_core`` (thread 0) drives
 the load ports, the store port, retire and squash, and keeps the one LQ of 64
@@ -983,7 +983,7 @@ test                            covers                                          
 ``smt_sm2_store_bw``            SM-2: both threads store 8 bytes at a time to consecutive     fails: 0.315 stores per cycle
                                 addresses, taken in turn, 1,024 stores: one store per cycle
 ``smt_sm2_store_bw_txn``        the same inside a transaction of each thread, lines in E      fails: thread 1 command not taken
-``smt_sm3_epoch``               SM-3: B's nonspec load of A's W line at 14 offsets around     fails: thread 1 command not taken
+``smt_sm3_epoch``               SM-3: B's nonspec load of A's W line at 14 offsets around     fails: B's load hits A's W line
                                 A's TEND, with a TBEGIN queued behind the TEND. A commit is
                                 followed by a second transaction that must commit, and
                                 ``EV_STALE_CONFLICT`` moves once for every late request.
@@ -1023,7 +1023,7 @@ test                            covers                                          
 ``smt_meet_retire``             retires of both threads swept around one thread's commit      fails: thread 1 command not taken
                                 decision; retires of both threads of one line in one cycle
 ``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   fails: A commits after B's store
-                                around A's TEND, TABORT, a retire, a squash and a load of     to its R line
+                                around A's TEND, TABORT, a retire, a squash and a load of     to a line of its sets
                                 A. A line in no set never aborts A
 ``smt_meet_drain_order``        drains of both threads on one line in entry order, both       fails: no abort of A
                                 ways round, and plain stores of both threads to the same
