@@ -494,8 +494,8 @@ test                          covers                                            
                               during the wait gets T1's data. T2 commits or is aborted, and
                               X keeps T1's data after the abort
 ``install_snoop_stream``      the L2 model snoops 24 other lines of one set as fast as SNP    passes: 13 cycles
-                              credits allow while 12 fills arrive into the set, each with two
-                              loads waiting. Every load returns HIT within a pass of the
+                              credits allow while 12 fills arrive into the set, each with
+                              two loads waiting. Every load returns HIT within a pass of the
                               install bound, and snoop answers keep coming (see Install
                               tests)
 ``install_snoop_retry``       the same stream while M2 sends installs back with the           passes: 13 cycles
@@ -1321,9 +1321,9 @@ group                  bins                                                 samp
 ``cg_srsp``            snoop response and fill acknowledgement              SRSP
 ``cg_victim``          clean victim notice, WriteBack, WriteBack with       SRSP and REQ
                        keep-sharer
-``cg_isolation``       the nine cells of the isolation table (load, nonspec  the model's class of each access
-                       load and drain against W, R and no set of the        of one thread against the other
-                       other thread), and plain, transactional and
+``cg_isolation``       the nine cells of the isolation table (load,         the model's class of each access
+                       nonspec load and drain against W, R and no set of    of one thread against the other
+                       the other thread), and plain, transactional and
                        suspended accesses against each column
 ``cg_meeting2``        32 rows of the meetings of the two threads (see      port events of both threads
                        Two-thread tests)
