@@ -270,3 +270,43 @@ suspended drain and a snoop on one line in either order, a suspended drain to
 an R line, and a reset in mid-drain. The reviewer could not show that the
 longer S0 decision, which now waits on the S1 decision, misses the clock, and
 asked that synthesis report it.
+
+Two-thread SMT tagging
+----------------------
+
+The plan for two threads was reviewed before its RTL, by one reviewer who had
+the requirements, the whole plan and the interface and microarchitecture notes
+of the released block. Four faults were shown, and the plan and the
+specification were fixed as below.
+
+=====  ================================================  ========  ====================================================  ===========================
+id     failing case                                      severity  fix                                                   covered by
+=====  ================================================  ========  ====================================================  ===========================
+SM-1   Thread A's transactional load of X reads 0 and    high      A sibling drain is a loss of the line for the other   ``smt_sm1_drain_notice``,
+       is unretired. Thread B's plain drain of X passes            thread at its S1 check, as a snoop invalidation is.   ``smt_iso_drain_none``,
+       S1 with R_A clear. A retires the load, which                The other thread's executed entries and its loads in  ``smt_meet_retire``
+       sets R_A and frees the entry, before B writes,              C1 to C3 get notices then, and its loads of the line
+       so a notice at the write finds nothing. B's next            get notices until the cycle after the write. A
+       store to Y drains, A reads Y = 1 and commits                retire in the S1 cycle is ordered first, and a later
+       having seen B's second store without its first.             retire of a noticed transactional load aborts.
+       With a transactional drain, R_A and W_B end up
+       on one line.
+SM-2   Both threads copy memory with 8-byte stores to    high      A store merges into its own thread's youngest entry   ``smt_sm2_store_bw``,
+       consecutive addresses, and the store port                   when the flags match and the entry has not been       ``smt_sm2_store_bw_txn``
+       alternates between them. Each store finds the               offered for drain, even with younger entries of the
+       other thread's entry youngest, so nothing                   other thread. Drains keep one age order.
+       merges, four entries land on one set, the
+       same-set wait spaces their drains, and the port
+       runs at about 0.33 stores per cycle.
+SM-3   A's commit is decided in the cycle that B's       medium    An epoch bit per thread toggles at each outermost     ``smt_sm3_epoch``,
+       nonspec load of a W_A line is in C1. Its                    TBEGIN. A request raised after the cycle that read    ``make formal`` (tn_txn)
+       conflict request reaches tn_txn in C3, after                the line state carries the owner's epoch, and tn_txn
+       A's next TBEGIN has been taken, and aborts the              drops and counts a request of an older epoch.
+       new transaction, which never touched the line.
+SM-4   Thread A's transaction writes all eight ways of   medium    A demand fill takes the other thread's W way only     ``smt_sm4_declined_fill``
+       a set. A wrong-path load of thread B misses on              for a store's ownership or a nonspec waiting load.
+       that set, its fill finds only W_A ways, and A               Otherwise it is declined and acknowledged as not
+       aborts with cause capacity because of a load                installed, and its waiting loads get REPLAY with
+       that never retires.                                         ``RPL_TXN``. Issued again as nonspec, the load may
+                                                                   evict.
+=====  ================================================  ========  ====================================================  ===========================
