@@ -15,7 +15,6 @@ module tn_tb_install_tests
   localparam int unsigned HoldMax = 7;      // cycles in a row that a snoop is held
   localparam int unsigned RepairHold = 8;   // more for each tag repair in that time
   localparam int unsigned InstallM = 9;     // M1 to M6 of an install, with three stall cycles in M1
-  localparam int unsigned SnoopSpacing = 3; // snoops of one set enter S0 three cycles apart
   localparam int unsigned LoopMax = 2;      // M1 and M2 of the pass that M2 sends back
   localparam int unsigned PeerLines = 24;
 
