@@ -126,7 +126,8 @@ core, the L2 and the peer change only input registers between clocks.
    * - S0
      - Arbitration: snoop, then the entry the buffer offers. Waits while an S
        op of its set is in S1 up to its last write (S3 for a snoop, S5 for a
-       drain), or the M pipe holds the set.
+       drain), or the M pipe holds the set. A drain of the set also waits
+       while an install marks it, and a snoop while an install holds it.
    * - S1
      - Tag and state read on the effective state, conflict check (ordering
        point), abort decision, notices of an invalidating snoop. Drain result
@@ -145,7 +146,8 @@ core, the L2 and the peer change only input registers between clocks.
      - Drain answer to the buffer, WriteClean and release of its writeback
        entry reservation.
    * - M0
-     - Set interlock (S pipe first), signature lookup.
+     - Set interlock (S pipe first in a tie), signature lookup, the install's
+       mark and hold.
    * - M1
      - Victim choice on the effective state, prefetch decline.
    * - M2
@@ -267,6 +269,26 @@ The same properties as in the message model are checked, plus a progress
 check: a clock in which no stage moves, while work is pending and the L2 has
 nothing it can do, is a deadlock.
 
+Install priority
+~~~~~~~~~~~~~~~~
+
+The install at M0 marks the modelled set after each cycle in which it waits,
+and holds its snoops after a wait in which it has waited seven cycles in this
+pass, or with ``aged`` set by a pass of seven waits before M2 sent it back.
+Both are registers, so a pass that starts after M2 sends the install back
+starts without them. While the set is marked, S0 takes no drain of it, and
+while it is held, no snoop. Drains of the line of another set are not
+affected.
+
+Two ghost counters check the bounds in the model's timing. An install waits
+at M0 for at most ten cycles in a pass: a drain taken in its first cycle of
+waiting leaves S6 six cycles later, a snoop can then enter S0 before the hold
+is set, and it leaves S3 three cycles after that. The hold lasts at most seven
+cycles in a row: an aged install sets it after a drain that S0 took in the
+first cycle of the pass, which leaves S6 six cycles later. A cover must be
+reached in ``tn_pipe``, the only cut with snoops of the modelled set: an
+install holds a snoop of its set.
+
 Sizes and results
 -----------------
 
@@ -291,44 +313,51 @@ Sizes and results
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
-     - 16,212,058
-     - 85 s
+     - 20,677,604
+     - 822 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
-     - 3,543,010
-     - 14 s
+     - 3,573,178
+     - 75 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
-     - 9,811,456
-     - 47 s
+     - 9,838,848
+     - 194 s
    * - ``tn_pipe_susp``
      - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
-     - 11,666,910
-     - 52 s
+     - 11,728,962
+     - 619 s
    * - ``tn_pipe_token``
      - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
        entries of 1 store, 1 writeback entry, no loads, no peer
      - exhaustive
-     - 2,687,534
-     - 15 s
+     - 3,743,780
+     - 233 s
 
 The message model figures are from one run of ``make model`` on an 8-thread
 host shared with other jobs, and that target then took 7 min 14 s with its
 builds. The depth-bounded run counted 6,385,578 states in an earlier run of
 the same message model. We take the difference to come from the order in
 which the verifier's threads reach the bound, and have not checked it
-further. The five pipe rows are from one later run of the targets
-``run-tn_pipe`` to ``run-tn_pipe_token`` (``make -C dv/protocol``), after the
-suspended flag and the token order were added, on the same host under a load
-average of 11 to 14. The five targets took 4 min 38 s with their builds, and
-every cover was reached. Times are the verifier's own and vary with that
-load. The first three cuts reach the same states as before that change,
-because none of them has the suspended flag or meets M2 with a reservation.
+further.
+
+The five pipe rows are from the model with the install's mark and hold, on
+the same host under a load average of 30 to 80 from other jobs, and no error
+was found. ``tn_pipe_drain``, ``tn_pipe_clean`` and ``tn_pipe_token`` are runs
+of their targets (``make -C dv/protocol``) within the five-minute limit. The
+targets ``run-tn_pipe`` and ``run-tn_pipe_susp`` timed out at five minutes,
+after 19.0 and 7.8 million states, so their rows are from the same verifiers
+run by hand with a limit of 30 minutes, which finished. The limit of ``make
+model`` was therefore not met for those two cuts in these runs. Before the
+mark and hold, the same five cuts took 4 min 38 s together under a load
+average of 11 to 14 (16,212,058, 3,543,010, 9,811,456, 11,666,910 and
+2,687,534 states), so at that load the two would be expected to finish
+within the limit, but we have not run them so. Every cover was reached.
 
 The two message-model rows are from a later run of the targets
 ``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
@@ -483,8 +512,15 @@ The drain rules are left out or simplified where noted:
   are not modelled, so the fixes DD-2, DD-5 and DD-6 of the design review are
   not checked. The Upgrade lifetime is modelled only as the MSHR held until
   its grant is acknowledged.
-- The install-starvation mark (DD-4) is a fairness rule. The model has no
-  fairness or liveness check beyond the progress check, so it is not modelled.
+- The model has one M pipe op, so no repair, M1 stall, retry buffer or other
+  op of the set ahead of an install in the M pipe. An install at M0 waits
+  only on the S pipe, and the model checks the bound of that case in its own
+  timing (ten waits), not the 16 of the design. It bounds the length of a
+  hold, but not the whole wait of a snoop, so it would not see a rule that
+  held snoops one cycle at a time in every pass of an install that M2 keeps
+  sending back. That the first cycle of each pass holds nothing, which rules
+  this out, is argued in the microarchitecture note (Install priority) and
+  not checked here.
 - An install cannot reach M2 while a drain holds the modelled set, and the
   set of the other line has no installs, so M2 meets only the reservations of
   drains to the line of another set. Only ``tn_pipe_token`` reaches that
@@ -540,8 +576,11 @@ specification:
 - Data read from a W line in the cycle between a commit decision and its pulse
   is committed data. The commit decision is the serialization point of the
   whole write set.
-- The S pipe has priority over M0 at the set interlock, so a snoop never waits
-  behind an install that has not passed M0.
+- The S pipe wins a tie with M0 at the set interlock. An install that waits
+  there marks its set against new drains, and once it has waited seven cycles
+  it holds snoops of the set until it enters M0. Each pass of an install
+  starts without the mark and the hold, so a snoop can pass an install that
+  M2 has sent back.
 - A load noticed while in the load pipe returns its data. A transactional one
   aborts at retire, and a plain one is replayed by the core.
 - TBEGIN waits until the loads before it have left the load pipe.
@@ -827,6 +866,11 @@ never issues the load again is a legal run, and there is no liveness check.
 Without the replay on a live transactional store in the slot, the suspended
 load waits for that store, as a plain load does, because the model does not
 forward.
+
+The snoop hold was checked the same way. A copy of the ``tn_pipe`` cut in which
+S0 takes a snoop whatever the hold, a deliberate test bug, failed in 58 seconds
+at 138,301 states: an install waits at M0 beyond its bound. Its trace is a
+stream of peer snoops of both lines that keeps the set in the S pipe.
 
 Cases for the testbench
 -----------------------
