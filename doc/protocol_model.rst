@@ -869,8 +869,9 @@ forward.
 
 The snoop hold was checked the same way. A copy of the ``tn_pipe`` cut in which
 S0 takes a snoop whatever the hold, a deliberate test bug, failed in 58 seconds
-at 138,301 states: an install waits at M0 beyond its bound. Its trace is a
-stream of peer snoops of both lines that keeps the set in the S pipe.
+at 138,301 states: an install waits at M0 beyond its bound. In its trace a
+store drain and then a peer read and a peer write of the other line take the
+set one after the other while the install waits.
 
 Cases for the testbench
 -----------------------
