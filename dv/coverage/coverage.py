@@ -18,6 +18,8 @@ SUMMARY_LINE = re.compile(r"^\s*(\w+)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s
 SUMMARY_TITLE = "Coverage Summary:"
 FAILURE_LINE = re.compile(r"TEST FAILED|%Error|%Fatal")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+DESIGN_COVER = re.compile(r"`TN_COVER\(\s*(\w+)\s*,")
+MANGLED = (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", "."))
 
 
 # TEST LIST
@@ -118,6 +120,45 @@ def summarize(tool, path, kinds, required=True):
     for kind in missing:
         figures[kind] = (100.0, 0, 0)
     return figures
+
+
+# DESIGN COVER PROPERTIES
+def read_design_covers(root):
+    """Every TN_COVER use in rtl/, as (file, name) with the line of the macro."""
+    uses = {}
+    for path in sorted((root / "rtl").rglob("*.sv")):
+        file = str(path.relative_to(root))
+        for number, raw in enumerate(path.read_text().splitlines(), start=1):
+            for name in DESIGN_COVER.findall(raw):
+                uses[(file, name)] = number
+    return uses
+
+
+def readable(hierarchy):
+    for mangled, plain in MANGLED:
+        hierarchy = hierarchy.replace(mangled, plain)
+    return hierarchy
+
+
+def design_cover_rows(points, uses):
+    """The design cover properties of the database, each with its macro line, and the problems found."""
+    rows, problems = [], []
+    for _, fields, count in points:
+        if not fields.get("f", "").startswith("rtl/") or fields.get("t") != "user":
+            continue
+        if not fields.get("h") or not fields.get("o") or not fields.get("l"):
+            problems.append(f"a design cover point of {fields.get('f')} lacks its name, hierarchy or line")
+            continue
+        line = uses.get((fields["f"], fields["o"]), int(fields["l"]))
+        rows.append({"file": fields["f"], "line": line, "name": fields["o"], "hier": readable(fields["h"]),
+                     "count": count})
+    seen = {(row["file"], row["name"]) for row in rows}
+    for (file, name), line in sorted(uses.items()):
+        if (file, name) not in seen:
+            problems.append(f"design cover property {name} ({file}:{line}) is not in the database")
+    if not rows:
+        problems.append("no design cover property of rtl/ in the database")
+    return sorted(rows, key=lambda row: (row["file"], row["line"], row["hier"])), problems
 
 
 # EXCLUSIONS
@@ -255,7 +296,9 @@ def main():
     missed = sorted(p[1]["h"] for p in bins if p[2] == 0)
     if not bins:
         problems.append(f"no cover point of {COVER_FILE} in the database")
-    design_covers = [p for p in points if p[1].get("f", "").startswith("rtl/") and p[1].get("t") == "user"]
+    design_covers, cover_problems = design_cover_rows(points, read_design_covers(root))
+    problems.extend(cover_problems)
+    unhit = [row for row in design_covers if row["count"] == 0]
 
     # UNCOVERED RTL POINTS
     with open(out / "uncovered.txt", "w") as handle:
@@ -284,7 +327,9 @@ def main():
     for name in missed:
         lines.append(f"  missed {name}")
     lines.append(f"design cover properties (information): "
-                 f"{sum(1 for p in design_covers if p[2])} of {len(design_covers)} hit")
+                 f"{len(design_covers) - len(unhit)} of {len(design_covers)} hit")
+    for row in unhit:
+        lines.append(f"  unhit {row['hier']} ({row['file']}:{row['line']})")
     for kind in ("line", "branch"):
         if total[kind][0] < TARGET:
             problems.append(f"{kind} coverage {total[kind][0]:.1f}% is below {TARGET:.0f}%")
