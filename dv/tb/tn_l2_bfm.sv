@@ -46,6 +46,7 @@ module tn_l2_bfm
   int unsigned peer_ready_max = 8;
   bit          poison_lines[line_addr_t];
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
+  bit          hold_notice_acks = 0;  // a notice acknowledgement at the head of RSP waits
 
   localparam int unsigned CreditMax = 16;
   localparam int unsigned SnpCredits = SnpQDepth;
@@ -829,7 +830,8 @@ module tn_l2_bfm
 
     // RSP
     rsp_valid_o <= 1'b0;
-    if (rsp_queue.size() != 0 && cr_rsp != 0 && !chance(send_stall_pct)) begin
+    if (rsp_queue.size() != 0 && cr_rsp != 0 && !chance(send_stall_pct) &&
+        !(hold_notice_acks && rsp_queue[0].op == RSP_NOTICE_ACK)) begin
       fab_rsp_t r;
       r = rsp_queue.pop_front();
       rsp_valid_o <= 1'b1;
