@@ -22,4 +22,5 @@ dv/tb/tn_tb_err_tests.sv
 dv/tb/tn_tb_tests.sv
 dv/tb/tn_tb_store_tests.sv
 dv/tb/tn_tb_susp_tests.sv
+dv/tb/tn_tb_cover_tests.sv
 dv/tb/tn_tb_top.sv
