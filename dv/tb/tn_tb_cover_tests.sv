@@ -591,7 +591,7 @@ module tn_tb_cover_tests
     int unsigned aborted;
     int tag;
     bit seen;
-    txn_rsp_t rsp;
+    cause_e cause;
     `T.reg_write(RegPfCtrl, PfOff);
     `L2.send_stall_pct = 0;
     `L2.interleave = 0;
@@ -637,9 +637,9 @@ module tn_tb_cover_tests
             $sformatf("round %0d: the suspended load did not end in a HIT", round));
       `T.cycles(20);
       if (`SU.aborts_since(mark) != 0) begin
+        cause = `SU.first_abort_since(mark);
         aborted++;
-        check(`SU.first_abort_since(mark) == CAUSE_CONFLICT,
-              $sformatf("round %0d: the wake-up abort has cause %s", round, `SU.first_abort_since(mark).name()));
+        check(cause == CAUSE_CONFLICT, $sformatf("round %0d: the wake-up abort has cause %s", round, cause.name()));
       end else begin
         `SU.resume();
         `SU.tend_commit($sformatf("round %0d", round));
