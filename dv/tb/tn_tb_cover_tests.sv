@@ -145,7 +145,21 @@ module tn_tb_cover_tests
           log[12:8] inside {5'(ERR_FAB_BAD_ID), 5'(ERR_FAB_CREDIT)},
           $sformatf("ERR_LOG reads %h after the burst, expected a fabric cause", log));
     check(count >= 1 && count <= Beats + Grants, $sformatf("ERR_COUNT reads %0d after the burst", count));
-    note($sformatf("ERR_COUNT %0d after the clear, for %0d bad messages", count, Beats + Grants));
+    log_clear();
+
+    // The same burst with no clear, against ERR_COUNT
+    `T.counter(EV_BAD_FABRIC, fabric_before);
+    for (int i = 0; i < Beats; i++) `L2.inject_free_rdat(FabIdW'(16 + i % 8), 1'(i % 2), MESI_E);
+    for (int i = 0; i < Grants; i++) `L2.inject_rsp(RSP_GRANT, FabIdW'(16 + i % 8));
+    while (`L2.free_rdat.size() != 0 || `L2.raw_rsp.size() != 0) @(posedge clk_i);
+    `T.cycles(16);
+    `T.counter(EV_BAD_FABRIC, fabric_after);
+    check(fabric_after - fabric_before == Beats + Grants,
+          $sformatf("EV_BAD_FABRIC moved by %0d for %0d bad messages", fabric_after - fabric_before, Beats + Grants));
+    log_read(log, count);
+    check(log[0] && log[18:16] == 3'(FabricUnit), $sformatf("ERR_LOG reads %h after the second burst", log));
+    check(count >= 1 && count <= Beats + Grants, $sformatf("ERR_COUNT reads %0d after the second burst", count));
+    note($sformatf("ERR_COUNT %0d for %0d bad messages", count, Beats + Grants));
     log_clear();
     `T.after_bad_input();
     `T.check_log_clean();
