@@ -37,6 +37,9 @@ with a monitor of the store, REQ, RSP, RDAT and SNP ports.
 ``tn_tb_susp_tests`` holds the suspend and resume tests (section Suspend and
 resume tests).
 
+``tn_tb_cover_tests`` holds the tests written for design cover properties that
+no other test reached (section Design cover tests).
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -853,6 +856,81 @@ fill must also arrive while the stream takes stores, within 32 cycles on both
 sides of its last beat, so that the test cannot pass on a stream that has
 stopped.
 
+Design cover tests
+~~~~~~~~~~~~~~~~~~
+
+Each ``TN_COVER`` of the RTL marks a case that its designer expected. The tests
+below were written for those that ``make coverage`` found unhit (section Design
+cover properties). Every one checks its outcome through the ports, the
+registers and the model. Where the ports show whether a round reached its
+case, the test fails when none did. ``cover_promote_slot``, ``cover_stride_alloc``
+and the retire of ``cover_evict_at_retire`` cannot be seen at the ports, so only
+``make coverage`` shows that they still reach their case.
+
+==============================  ==============================================================  =======================
+test                            covers                                                          status
+==============================  ==============================================================  =======================
+``cover_fabric_errors``         48 bad RDAT beats, one a cycle, and 24 bad grants on RSP,       passes
+                                with an illegal TEND and a clear of ``ERR_LOG`` inside the
+                                burst: ``EV_BAD_FABRIC`` moves by exactly 72 and
+                                ``EV_BAD_TXN`` by one, TEND is answered ``ILLEGAL``, and the
+                                log holds a fabric cause after the clear, then the burst
+                                again with no clear (``BadInputsTogether``,
+                                ``RspAndRdatBadTogether``, ``ErrorsWaiting``,
+                                ``ErrorReportDropped``, ``ErrorsSameCycle``,
+                                ``ClearWithNewError``)
+``cover_refused_beside_good``   a ReadUnique answered S on its id, with the good answer         passes
+                                between the two refused beats: the good answer installs, the
+                                refused one counts two ``ERR_FAB_BAD_STATE`` reports, and the
+                                store is seen (``RefusedBesideGood``)
+``cover_credit_wait``           the L2 stops granting WDAT and SRSP credits; fills use up       passes
+                                SRSP and uncached stores WDAT, then uncached data, a
+                                WriteBack and snoop data wait together and the snoop
+                                response waits for its credit, and every value is right
+                                after the credits return (``WdatAllWaiting``,
+                                ``ResponseWaitsForCredit``)
+``cover_notices_full``          nine clean victims of one set while the L2 holds its notice     passes
+                                acknowledgements: eight notices, none while all eight wait,
+                                the ninth after the release (``NoticesFull``)
+``cover_wb_poison_snoop``       a dirty line from a poisoned fill is evicted with its           passes
+                                WriteBack held, and a peer read takes snoop data that carries
+                                the poison (``SnoopHitsPoisoned``)
+``cover_susp_outranked``        a transactional load of a poisoned line and a load with         passes
+                                ``txn`` and ``susp`` answered in one cycle: the abort has
+                                cause poison, and ``EV_ABT_POISON``, ``EV_ABT_SUSP`` and
+                                ``EV_BAD_TXN`` move by one while ``EV_ABT_ILLEGAL`` stays
+                                (``CoverSuspAbortOutranked``)
+``cover_pf_stop``               ``THR_HIGH`` 0 after one abort, and TBEGIN 0 to 5 cycles        passes
+                                after a burst of stride loads: no prefetch probe is counted
+                                while the transaction runs on with the stream (``Stopped``)
+``cover_stride_alloc``          64 PCs fill the stride table, then port 1 trains the PC of the  passes
+                                next replacement while port 0 trains a new PC, four times;
+                                values only (``AllocSkipsUpdatedEntry``)
+``cover_promote_slot``          a demand load on port 0 swept over 12 cycles after the          passes
+                                second beat of a next-line prefetch is released; every one
+                                returns ``HIT`` (``PromoteSlot``)
+``cover_evict_at_retire``       the retire of a held load swept over 16 cycles after the last   passes
+                                beat of the fill that evicts its line, which must be the
+                                victim in at least one round (``EvictAtRetire_C``)
+``cover_susp_wakeup``           a suspended load waits on the ReadUnique of a transactional     passes
+                                store to other bytes of its line and is woken behind 56 older
+                                loads: the transaction aborts with cause conflict and the
+                                load returns ``HIT`` with the value from before it, in at
+                                least one of four rounds (``RplTxnWaiting_C``)
+==============================  ==============================================================  =======================
+
+``cover_notices_full`` uses ``hold_notice_acks`` of the L2 model, which keeps a
+notice acknowledgement at the head of the RSP queue. ``cover_stride_alloc``
+checks only the values of its loads, because the ports do not show which
+stride entry a training wrote. The entry rule is asserted in ``tn_pf_stride``
+(``LanesWriteSameEntry``).
+
+``cover_fabric_errors`` then sends the same burst with no clear. It does not
+check ``ERR_COUNT`` exactly, because each fabric source queues two reports and
+drops the rest while its queue is full, so the count depends on the
+arbitration. The test bounds it between 1 and the number of bad messages, and
+it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
+
 Figures
 ~~~~~~~
 
@@ -926,7 +1004,9 @@ its default), it took 16 min 46 s and passed, on a machine that was running an
 equivalence check and the protocol models at the same time: packages and tool
 checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155 tests, ``elab`` 2 s,
 the ``coverage`` build 549 s and its runs 102 s, ``formal`` 64 s with its jobs
-in parallel, and ``mutants`` 94 s. The figures below are from that run.
+in parallel, and ``mutants`` 94 s. The formal and mutant figures below are
+from that run, and the coverage figures from a later ``make coverage`` (section
+Coverage, Results).
 
 Coverage
 --------
@@ -941,7 +1021,9 @@ keeps the points of ``rtl/`` less the exclusions, and counts each unit and the
 total with ``verilator_coverage --report summary``. A line figure counts
 Verilator's line points, one for each block of statements, not source lines.
 The figures go to ``build/coverage/summary.txt`` and the uncovered points to
-``uncovered.txt`` beside it.
+``uncovered.txt`` beside it. The summary also counts the design cover
+properties (the ``TN_COVER`` instances of ``rtl/``) and names every one that no
+test hit, by its hierarchical name and the line of its macro.
 
 Verilator exits 0 on a failed test, so the log decides: a test passes only with
 a ``TEST PASSED`` line, no ``TEST FAILED`` or ``%Error`` line, exit code 0 and
@@ -963,6 +1045,11 @@ The target fails when:
 * the build fails or its log holds an ``%Error`` line, or no binary is left;
 * ``verilator_coverage`` fails, a database or report line does not parse, or a
   report lacks the line or branch figure or counts no points.
+* the database holds no design cover property, one without its name, line or
+  hierarchy, or none for a ``TN_COVER`` of ``rtl/``.
+
+An unhit design cover property does not fail the target. It is listed in the
+summary and, with its reason, under Design cover properties below.
 
 Tests whose top is not ``tn_tb_top`` (the unit testbenches) do not run here.
 
@@ -1018,13 +1105,57 @@ snoop to it counts in the state that was granted. The error causes are read from
 their way to the error log inside ``tn_l1d``, because most of them show on no
 port.
 
+Design cover properties
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The 139 uses of ``TN_COVER`` in ``rtl/`` give one point each, because Verilator
+merges the instances of a generate loop into one point (``g_pipe[*]``). Before
+the tests of Design cover tests, 21 of them were unhit. Those tests reach 17.
+The four below stay unhit.
+
+===========================  ===================================  ============================================
+property                     where                                reason
+===========================  ===================================  ============================================
+``CoverStaleCapacity``       ``tn_conflict.sv:224``               cannot happen with this tag unit. M1 asks
+                                                                  for a capacity abort only while all eight
+                                                                  ways of the set are W in the commit and
+                                                                  abort view, and that view clears W in the
+                                                                  cycle in which ``ACTIVE`` falls.
+                                                                  ``CapOnlyInTxn`` in ``tn_tag_mevict``
+                                                                  asserts it in every test. No proof covers
+                                                                  it. The property is kept because
+                                                                  ``EV_STALE_CONFLICT`` counts the case
+``CounterWraps``             ``tn_regs.sv:375``                   needs 2^32 events on one counter, and a
+                                                                  write clears a counter instead of loading
+                                                                  it
+``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:498``                not reached. We swept a store that probes
+                                                                  for itself over 24 cycles around the grant
+                                                                  of another store's Upgrade. Probes looked
+                                                                  up 5 cycles after the grant reached the
+                                                                  port already found the line M, and the
+                                                                  MSHR reported completion 10 cycles after
+                                                                  it, so every probe found a live MSHR or an
+                                                                  owned line. A rewind after
+                                                                  ``DRAIN_NOT_OWNED`` or an Upgrade answered
+                                                                  with data was not tried, and the sweep was
+                                                                  not kept
+``AckBeforeData``            ``tn_wb.sv:370``                     not reached. It needs an L2 that
+                                                                  acknowledges a write it drops before the
+                                                                  write's WDAT beats arrive. The interface
+                                                                  does not order the two, but the L2 model
+                                                                  takes a write only after both beats
+===========================  ===================================  ============================================
+
 Results
 ~~~~~~~
 
-Measured by ``dv/coverage/coverage.py`` with eight jobs, on the build that
-``make coverage`` made in the clean clone of the CI run under Running (549 s),
-with two points excluded. The 145 runs took 102 s, and the four
-``random_init`` runs passed and stayed out of the merge.
+Measured by ``dv/coverage/coverage.py`` with four jobs, on the build that
+``make coverage JOBS=4`` made in this tree on a shared, heavily loaded machine
+(1,414 s), with two points excluded. The 156 runs took 512 s, and the four
+``random_init`` runs passed and stayed out of the merge. Before the tests of
+Design cover tests, the same target in this tree gave 97.7% (825/844) of lines,
+97.7% (975/998) of branches, 145 of 145 cover points and 118 of 139 design
+cover properties.
 
 ==========  ================  ================
 unit        lines             branches
@@ -1033,9 +1164,9 @@ common      100.0% (29/29)    100.0% (78/78)
 conflict    100.0% (28/28)    96.2% (25/26)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.9% (157/162)   95.0% (152/160)
-mshr        95.0% (114/120)   96.6% (170/176)
-pf          98.8% (81/82)     98.7% (77/78)
+lsu         96.9% (157/162)   95.6% (153/160)
+mshr        95.0% (114/120)   97.2% (171/176)
+pf          98.8% (81/82)     100.0% (78/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
@@ -1043,13 +1174,15 @@ tag         98.5% (194/197)   97.6% (244/250)
 top         100.0% (3/3)      no points
 txn         100.0% (44/44)    100.0% (32/32)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.7% (825/844)   97.7% (975/998)
+total       97.7% (825/844)   98.0% (978/998)
 ==========  ================  ================
 
 Both totals meet 90%, and all 145 cover points are hit, among them the rows
 of the suspend legality table and the same-cycle cases of the mode commands, and
 ``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
-tests reach through the RAM error injector. ``scrub_rewrite`` passes on this
+tests reach through the RAM error injector. 135 of the 139 design cover
+properties are hit, and the summary names the four of Design cover properties.
+``scrub_rewrite`` passes on this
 build. It failed under Verilator before the APB bus-functional model drove the
 port from one process on the falling edge, because the model then drove
 ``penable`` without ``psel`` in an access that followed another in the same
@@ -1387,7 +1520,9 @@ Limits
   so the random tests rarely exercise it.
 * No test provokes a conflict against a finished transaction
   (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
-  it.
+  it. The conflict unit counts only a capacity request met after the
+  transaction, which the tag unit never raises (``CoverStaleCapacity`` under
+  Design cover properties), so the counter cannot move.
 * Every event counter is compared with the model in ``counter_exact`` only.
   Other tests compare a few counters, some with the testbench's own counts.
   The signature events are predicted from what the tests report, and
