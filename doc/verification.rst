@@ -1280,6 +1280,11 @@ and writes a comment line with its seed before its rows. A row that leaves
 is replaced by a comment line that gives its id and the reason, so that its id
 is never given again.
 
+A draw for one feature names a revision range as well
+(``util/mutants/draw.sh SEED TOTAL SINCE [UNTIL]``). It then takes only the
+lines that ``git blame`` gives to the commits after ``SINCE`` up to ``UNTIL``
+and that still stand in the tree, and its comment line names the range.
+
 ``make mutants`` runs ``util/mutants/run.sh``. It copies the tracked files
 once, runs the tests named in the table on that copy without a fault, and then
 plants each row in a copy of its own and runs only its own test there with

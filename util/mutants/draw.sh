@@ -4,12 +4,30 @@ set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
-seed=${1:?usage: draw.sh SEED [TOTAL]}
+usage="usage: draw.sh SEED [TOTAL [SINCE [UNTIL]]]"
+seed=${1:?$usage}
 total=${2:-30}
+since=${3:-}
+until=${4:-HEAD}
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 units="lsu tag data mshr pf txn conflict wb snoop fabric regs"
 [[ $seed =~ ^[0-9]+$ ]] || { echo "SEED must be a non-negative integer, not '$seed'"; exit 1; }
 [[ $total =~ ^[1-9][0-9]*$ ]] || { echo "TOTAL must be a positive integer, not '$total'"; exit 1; }
+
+# A draw for one feature takes only the lines that the commits after SINCE, up to UNTIL, wrote
+# and that still stand. Blame needs the tree committed.
+range_commits=""
+if [ -n "$since" ]; then
+  git rev-parse --verify -q "$since^{commit}" >/dev/null || { echo "SINCE '$since' is no commit"; exit 1; }
+  git rev-parse --verify -q "$until^{commit}" >/dev/null || { echo "UNTIL '$until' is no commit"; exit 1; }
+  if [ -n "$(git status --porcelain -- rtl)" ]; then
+    echo "rtl/ has uncommitted changes; commit them before a draw with SINCE"
+    exit 1
+  fi
+  range_commits=$(mktemp)
+  git rev-list "$since..$until" > "$range_commits"
+  [ -s "$range_commits" ] || { echo "no commits in $since..$until"; exit 1; }
+fi
 
 # ROWS ALREADY DRAWN
 # A later draw never rewrites the table. It appends rows after the last id until the table
@@ -42,10 +60,20 @@ fi
 # inside the parentheses of an assertion macro that spans lines) that holds
 # one of the operators below. It is control when it decides a condition, a handshake or a state.
 candidates=$(mktemp)
-trap 'rm -f "$candidates" "$candidates".*' EXIT
+trap 'rm -f "$candidates" "$candidates".* ${range_commits:+"$range_commits"}' EXIT
 for unit in $units; do
   for file in rtl/"$unit"/*.sv; do
+    # Line numbers that the range wrote, or every line
+    written=$(mktemp)
+    if [ -n "$range_commits" ]; then
+      git blame --line-porcelain "$file" \
+        | awk 'FILENAME == ARGV[1] { mine[$1] = 1; next }
+               /^[0-9a-f]{40} [0-9]+ [0-9]+/ { if ($1 in mine) print $3 }' "$range_commits" - > "$written"
+    else
+      seq 1 "$(wc -l < "$file")" > "$written"
+    fi
     awk -v file="$file" '
+      FILENAME == ARGV[1] { wanted[$1] = 1; next }
       function balance(text,  opened, closed) {
         opened = gsub(/\(/, "(", text)
         closed = gsub(/\)/, ")", text)
@@ -58,8 +86,9 @@ for unit in $units; do
       /^\s*(input|output|logic|localparam|parameter|typedef|import|module|endmodule|function|endfunction|task|endtask|genvar|`include)\b/ { next }
       /(==|!=|&&|\|\||<[^=]| >|[^&]& |[^|]\| |\+ |- |!|~|1.b0|1.b1|.0;|.1;)/ {
         class = ($0 ~ /(^|[^a-z_])(if|else|case|unique|valid|ready|state|busy|full|empty|gnt|grant|req|ack|done|count|ptr|hit|stall|block|en)([^a-z]|$)/) ? "control" : "data"
-        printf "%s\t%d\t%s\n", file, NR, class
-      }' "$file"
+        if (FNR in wanted) printf "%s\t%d\t%s\n", file, FNR, class
+      }' "$written" "$file"
+    rm -f "$written"
   done
 done > "$candidates"
 
@@ -144,7 +173,8 @@ if [ ! -f "$table" ]; then
     printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\twaiver\n'
   } > "$table"
 else
-  printf '# Rows from M%02d on drawn by util/mutants/draw.sh with seed %s.\n' "$((last_id + 1))" "$seed" >> "$table"
+  printf '# Rows from M%02d on drawn by util/mutants/draw.sh with seed %s%s.\n' "$((last_id + 1))" "$seed" \
+    "${since:+ over the lines written by $(git rev-parse --short "$since")..$(git rev-parse --short "$until")}" >> "$table"
 fi
 cat "$candidates".rows >> "$table"
 
