@@ -8,6 +8,12 @@ asynchronous active-low reset (``rst_ni``), which is synchronized on release
 inside the block. Physical addresses are 48 bits: offset [5:0], set [12:6] and
 tag [47:13]. A line address is bits [47:6] (42 bits).
 
+The core runs two hardware threads, 0 and 1, which share the cache and its
+ports. Each thread has its own transaction: its own read set, write set,
+signature, depth, suspended flag and abort handshake. With thread 1 idle the
+block behaves as a single-thread cache on thread 0. The rules between the
+threads are in Two threads.
+
 This document says what is seen at the ports and registers. Every type named
 here is a packed struct or enum of ``tn_pkg``, and field order is as declared
 there. Internal contracts between the units are in microarchitecture.rst.
@@ -22,41 +28,48 @@ Credit pulses add one credit each.
 Core
 ~~~~
 
-=====================  =====  ===========================  ==================================
-port                   dir    type                         meaning
-=====================  =====  ===========================  ==================================
-``ld_req_valid_i[p]``  in     logic [2]                    load request on port p
-``ld_req_ready_o[p]``  out    logic [2]                    port p takes a request
-``ld_req_i[p]``        in     ``ld_req_t`` [2]             LQ id, address, size, txn,
-                                                           susp, nonspec, uncached, load PC
-``ld_rsp_valid_o[p]``  out    logic [2]                    load response, three cycles after
-                                                           the request
-``ld_rsp_o[p]``        out    ``ld_rsp_t`` [2]             LQ id, kind, replay cause, error,
-                                                           data
-``ld_cor_valid_o[p]``  out    logic [2]                    correction lane, four cycles after
-                                                           the request
-``ld_cor_o[p]``        out    ``ld_cor_t`` [2]             LQ id and corrected data
-``st_req_valid_i``     in     logic                        store request
-``st_req_ready_o``     out    logic                        the store merge buffer takes it
-``st_req_i``           in     ``st_req_t``                 8-byte aligned address, data, byte
-                                                           enables, txn, susp, uncached
-``st_idle_o``          out    logic                        no store is buffered and no
-                                                           ownership miss is outstanding
-``ret_valid_i[r]``     in     logic [2]                    retire of one load, two per cycle
-``ret_lq_id_i[r]``     in     logic [2][6]                 its LQ id
-``sq_valid_i``         in     logic                        squash
-``sq_mask_i``          in     logic [64]                   LQ ids squashed
-``ntc_valid_o``        out    logic                        invalidation notice
-``ntc_mask_o``         out    logic [64]                   LQ ids noticed
-``txn_cmd_valid_i``    in     logic                        transaction command
-``txn_cmd_ready_o``    out    logic                        command taken
-``txn_cmd_i``          in     ``txn_cmd_t``                TBEGIN, TEND, TABORT, TSUSPEND or
-                                                           TRESUME
-``txn_rsp_valid_o``    out    logic                        transaction response
-``txn_rsp_o``          out    ``txn_rsp_t``                kind, cause, depth, mode
-``txn_abort_ack_i``    in     logic                        the core has restored its
-                                                           checkpoint after an abort
-=====================  =====  ===========================  ==================================
+=======================  =====  ===========================  ==================================
+port                     dir    type                         meaning
+=======================  =====  ===========================  ==================================
+``ld_req_valid_i[p]``    in     logic [2]                    load request on port p
+``ld_req_ready_o[p]``    out    logic [2]                    port p takes a request
+``ld_req_i[p]``          in     ``ld_req_t`` [2]             LQ id, thread, address, size, txn,
+                                                             susp, nonspec, uncached, load PC
+``ld_rsp_valid_o[p]``    out    logic [2]                    load response, three cycles after
+                                                             the request
+``ld_rsp_o[p]``          out    ``ld_rsp_t`` [2]             LQ id, kind, replay cause, error,
+                                                             data
+``ld_cor_valid_o[p]``    out    logic [2]                    correction lane, four cycles after
+                                                             the request
+``ld_cor_o[p]``          out    ``ld_cor_t`` [2]             LQ id and corrected data
+``st_req_valid_i``       in     logic                        store request
+``st_req_ready_o``       out    logic                        the store merge buffer takes it
+``st_req_i``             in     ``st_req_t``                 thread, 8-byte aligned address,
+                                                             data, byte enables, txn, susp,
+                                                             uncached
+``st_idle_o[t]``         out    logic [2]                    no store of thread t is buffered
+                                                             and no ownership miss of thread t
+                                                             is outstanding
+``ret_valid_i[r]``       in     logic [2]                    retire of one load, two per cycle
+``ret_lq_id_i[r]``       in     logic [2][6]                 its LQ id
+``sq_valid_i``           in     logic                        squash
+``sq_mask_i``            in     logic [64]                   LQ ids squashed
+``ntc_valid_o``          out    logic                        invalidation notice
+``ntc_mask_o``           out    logic [64]                   LQ ids noticed
+``txn_cmd_valid_i[t]``   in     logic [2]                    transaction command of thread t
+``txn_cmd_ready_o[t]``   out    logic [2]                    command of thread t taken
+``txn_cmd_i[t]``         in     ``txn_cmd_t`` [2]            TBEGIN, TEND, TABORT, TSUSPEND or
+                                                             TRESUME
+``txn_rsp_valid_o[t]``   out    logic [2]                    transaction response to thread t
+``txn_rsp_o[t]``         out    ``txn_rsp_t`` [2]            kind, cause, depth, mode
+``txn_abort_ack_i[t]``   in     logic [2]                    thread t has restored its
+                                                             checkpoint after an abort
+=======================  =====  ===========================  ==================================
+
+Ports indexed by t come one per thread (``NumThreads`` = 2). The ``thread``
+field of ``ld_req_t`` and ``st_req_t`` is a ``thread_t`` (one bit). Retire,
+squash and notices name LQ ids and carry no thread, because the cache keeps
+the thread of every tracked LQ id (see LQ ids of two threads).
 
 Load responses, correction-lane data, notices and transaction responses have
 no ready. The core must take them in the cycle they are given.
@@ -110,20 +123,23 @@ The register map is in registers.rst.
 Loads
 -----
 
-A load names its LQ id (0 to 63), a byte address, a size of 1, 2, 4 or 8
-bytes, and flags for transactional (``txn``), suspended (``susp``),
-non-speculative (``nonspec``) and uncached. The core sets ``susp`` on every
-access of a suspended region (see Suspend and resume) and ``nonspec`` on a load
-that it issues as its oldest unretired instruction. Every accepted load gets
-exactly one response on ``ld_rsp_o`` of the same port, three cycles after it
-was accepted, unless it is held for the correction lane:
+A load names its LQ id (0 to 63), its thread, a byte address, a size of 1, 2,
+4 or 8 bytes, and flags for transactional (``txn``), suspended (``susp``),
+non-speculative (``nonspec``) and uncached. The flags describe the load's own
+thread. The core sets ``susp`` on every access of a suspended region of that
+thread (see Suspend and resume), and ``nonspec`` on a load that it issues as
+the oldest unretired instruction of that thread. Either port takes loads of
+either thread. Every accepted load gets exactly one response on ``ld_rsp_o``
+of the same port, three cycles after it was accepted, unless it is held for
+the correction lane:
 
 ============  ==============================================================
 kind          meaning
 ============  ==============================================================
 HIT           ``data`` holds the value, right-aligned and zero-extended
-MISS          the load waits inside the cache; its value will come later as
-              a HIT on the same port, with no new request from the core
+MISS          the load waits inside the cache; it is answered later on the
+              same port, with no new request from the core, by HIT, ERROR or
+              REPLAY with ``RPL_TXN`` (see Waiting loads)
 REPLAY        the core must issue the load again; ``replay`` gives the cause
 ERROR         the load failed; ``err`` gives the cause and no value comes
 ============  ==============================================================
@@ -134,10 +150,10 @@ fourth cycle, and it counts as a HIT. The array is then scrubbed. Loads behind
 it keep their three cycles, so a HIT on ``ld_rsp_o`` and a correction on
 ``ld_cor_o`` can come in the same cycle for different LQ ids.
 
-A waiting load (after MISS) returns as a HIT once its line is installed. Such
-replays go ahead of core requests, so ``ld_req_ready_o`` of the port is low in
-the cycles they use. A load whose LQ id is squashed while it waits gets no
-response.
+A waiting load (after MISS) is replayed inside the cache once its line is
+installed, and normally returns as a HIT. Such replays go ahead of core
+requests, so ``ld_req_ready_o`` of the port is low in the cycles they use. A
+load whose LQ id is squashed while it waits gets no response.
 
 Replay causes:
 
@@ -153,8 +169,12 @@ cause               condition
 ``RPL_MSHR_FULL``   a miss and no free demand MSHR
 ``RPL_MERGE_FULL``  the line's MSHR has eight waiting loads already
 ``RPL_TAG``         a tag parity error; the tag is repaired
-``RPL_TXN``         a suspended load met data written by the active
-                    transaction (see Suspended accesses)
+``RPL_TXN``         the load met data that a transaction has written and
+                    that the load may not see: a write-set line of the
+                    other thread, or, for a suspended load, data of its own
+                    thread's active transaction (see Suspended accesses and
+                    Two threads); or the fill that it waited for was
+                    declined (see Victims with two threads)
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
@@ -171,11 +191,14 @@ Load values
 
 A load returns the value of its bytes at a point between its request and its
 response in this order of events: the L2's serialization order of the line,
-combined with this core's own stores in program order. A load fully covered by
-a single buffered store entry of this core returns the bytes of that entry. A
-load that overlaps buffered stores in part is replayed until the stores have
-drained. Stores are made visible in order (TSO), so a load never sees a younger
-store of this core before an older one.
+combined with the stores of the load's own thread in program order and the
+stores of the other thread at the points where they are written into the
+cache. A load fully covered by a single buffered store entry of its own thread
+returns the bytes of that entry. A load that overlaps buffered stores of its
+own thread in part is replayed until the stores have drained. Buffered stores
+of the other thread are not seen at all (see Two threads). Stores are made
+visible in order (TSO), so a load never sees a younger store of either thread
+before an older store of the same thread.
 
 An uncached load is sent to the L2 as ReadUncached and returns its value as a
 HIT after a MISS. Uncached accesses go to the L2 in the order they were taken.
@@ -183,14 +206,20 @@ HIT after a MISS. Uncached accesses go to the L2 in the order they were taken.
 Stores
 ------
 
-The store port takes one store per cycle: an 8-byte aligned address, 64 bits
-of data and eight byte enables. A store with ``addr[2:0]`` not zero or no byte
-enable is dropped and reported (``ERR_ST_MISALIGNED``). The store merge buffer
-holds 16 entries of 32 bytes. A store merges only into the youngest entry, and
-only if its ``txn`` and ``susp`` flags both match, so store order is kept. Ownership is
-requested when a store enters, so a stream of stores to lines not held keeps up
-to 16 ownership misses in flight. Entries drain in order once their line is
-held in E or M, and several can be draining at once. A store whose line is lost
+The store port takes one store per cycle of either thread: its thread, an
+8-byte aligned address, 64 bits of data and eight byte enables. A store with
+``addr[2:0]`` not zero or no byte enable is dropped and reported
+(``ERR_ST_MISALIGNED``). The store merge buffer holds 16 entries of 32 bytes,
+shared by both threads, and each entry belongs to the thread of its stores. A
+store merges only into the youngest entry of its own thread, and only if that
+entry is on the same 32-byte row, its ``txn`` and ``susp`` flags both match,
+and the entry is neither draining nor offered for drain in that cycle.
+Younger entries of the other thread do not prevent the merge. Store order is
+kept within each thread, and neither thread sees the other's buffered stores,
+so merging past the other thread's entries keeps TSO. Ownership is requested
+when a store enters, so a stream of stores to lines not held keeps up to 16
+ownership misses in flight. Entries of both threads drain in one age order
+once their line is held in E or M, and several can be draining at once. A store whose line is lost
 before it is written is written after the line is held again, and no younger
 store of this core becomes visible before it. Stores waiting on an Upgrade go
 on as soon as its grant is installed.
@@ -204,40 +233,77 @@ one set, the first transactional store to each line held in M, and stores to
 lines not held. The drain rate notes in microarchitecture.rst
 give the rates.
 
-``st_idle_o`` is high when the buffer is empty and no ownership miss is
-outstanding. The core uses it for fences.
+These rates are for the port as a whole, whichever threads send the stores.
+Two threads that store at once, each to consecutive addresses, keep one store
+per cycle in total, because each thread merges into its own entries.
+
+``st_idle_o[t]`` is high when the buffer holds no entry of thread t and no
+ownership miss requested for an entry of thread t is outstanding. The core
+uses it for the fences of thread t, so a fence never waits for a younger or
+unrelated store of the other thread to be buffered or drained. It can wait
+while older entries of the other thread drain ahead of its own, since the
+buffer drains in one age order. Each such wait ends without any action of
+thread t (see Drain waits with two threads).
 
 Uncached stores are sent to the L2 as WriteUncached, in order with the other
-buffered stores.
+buffered stores of both threads.
 
 Retire, squash and invalidation notices
 ---------------------------------------
 
 A load is tracked by its LQ id from its request until it retires or is
 squashed. A retire frees the entry. When the load was transactional, executed
-and a transaction is active, the retire puts the line into the read set (R).
-Only retired loads put lines into the read set, so wrong-path loads never do.
+and a transaction of its thread is active, the retire puts the line into the
+read set of that thread (R0 or R1). Only retired loads put lines into a read
+set, so wrong-path loads never do.
 
 ``ntc_mask_o`` names, in one cycle, every tracked load that has read a line
 which this cache has since lost: by a snoop invalidation, by an eviction, or by
 a tag that could not be repaired. A line poisoned by an uncorrectable error
-that the S pipe found counts as lost too (see Uncorrectable errors). A load
-whose request was accepted in the same cycle as the loss or up to three cycles
-before it is included. A downgrade to S
-is not a loss. The core must issue every noticed load again before it retires
-it. Retiring a noticed transactional load that was not issued again aborts the
-transaction with cause conflict.
+that the S pipe found counts as lost too (see Uncorrectable errors), and so
+does a line that the other thread's store drain writes, for the loads of this
+thread only (see Notices from the other thread's drains). A load whose request
+was accepted in the same cycle as the loss or up to three cycles before it is
+included. A downgrade to S is not a loss. The core must issue every noticed
+load again before it retires it. Retiring a noticed transactional load that
+was not issued again aborts the transaction of its thread with cause
+conflict.
 
 The retire of an LQ id that is not tracked is reported (``ERR_RETIRE_FREE``)
 and dropped. A load issued again with the LQ id of an executed or noticed load
-executes again, which is how noticed loads are reissued. A load with the LQ id
-of a load that still waits (after MISS) is reported (``ERR_LQ_BUSY``) and
-replaces the waiting entry.
+of its own thread executes again, which is how noticed loads are reissued. A
+load with the LQ id of a load that still waits (after MISS) is reported
+(``ERR_LQ_BUSY``) and replaces the waiting entry.
+
+LQ ids of two threads
+~~~~~~~~~~~~~~~~~~~~~
+
+Both threads share the one space of 64 LQ ids. The core gives an LQ id to one
+thread at a time, and retires or squashes it before giving it to the other
+thread. The cache records the thread of each entry when a load writes it, and
+a retire, a squash or a notice of the id applies to that thread: a retire sets
+the R bit of the entry's thread, and a noticed retire aborts that thread's
+transaction.
+
+A load with the LQ id of a tracked entry (waiting, executed or noticed) of the
+other thread breaks this rule. It is reported (``ERR_LQ_BUSY``), counted in
+``EV_BAD_CORE``, and replaces the entry, which then belongs to the new load's
+thread. The old load gets no response and no notice.
 
 Transactions
 ------------
 
-Commands arrive on ``txn_cmd_*``. Nesting is flat with a depth of 0 to 15.
+Each thread has its own transaction and its own set of transaction ports.
+Commands of thread t arrive on ``txn_cmd_*[t]``, its responses leave on
+``txn_rsp_*[t]`` and its acknowledgement comes on ``txn_abort_ack_i[t]``. The
+rules of this section, Suspend and resume, and Suspended accesses hold for
+each thread on its own. In them, the transaction, the depth and the suspended
+flag are those of the thread that sends the command or the access, and a
+transactional or suspended access is one of that thread. Both threads can
+have a command taken and a response given in the same cycle, and neither
+thread's commands wait for the other's.
+
+Nesting is flat with a depth of 0 to 15.
 
 ============  ===========================================================
 command       response
@@ -251,7 +317,8 @@ TSUSPEND      ``SUSPEND`` with the depth (see Suspend and resume)
 TRESUME       ``RESUME`` with the depth (see Suspend and resume)
 ============  ===========================================================
 
-Every command taken gets exactly one response, one cycle after it is taken.
+Every command taken gets exactly one response on the same thread's port, one
+cycle after it is taken.
 The ``mode`` field of a response is ``TMODE_NONE`` except where the response
 also answers a TSUSPEND or TRESUME (see Suspend and resume).
 
@@ -260,20 +327,23 @@ at depth 0. The core acknowledges it like any other abort, and nothing else
 changes.
 
 An outermost TEND is taken at once but commits only when no transactional
-store is left in the store merge buffer, in the S pipe or waiting for
-ownership. ``txn_cmd_ready_o`` is low from the cycle after such a TEND until
-its commit or abort is decided. A conflict in the cycle of the commit decision
-wins, and the TEND gets the abort. The core sends TEND only after every older
-store has been taken on the store port, so the commit cannot overtake a
+store of its thread is left in the store merge buffer, in the S pipe or
+waiting for ownership. Stores of the other thread do not hold it back.
+``txn_cmd_ready_o[t]`` is low from the cycle after such a TEND of thread t
+until its commit or abort is decided. An abort request of any source that
+tn_txn takes for the thread in the cycle of the commit decision wins, and the
+TEND gets the abort. The core sends TEND only after every older store of the
+thread has been taken on the store port, so the commit cannot overtake a
 transactional store that the core has not yet sent.
 
 Abort
 ~~~~~
 
-An abort can be signalled at any time, by a ``txn_rsp_o`` of kind ``ABORT``
-with its cause. From then on, transactional stores are dropped and
-transactional loads run as plain loads, until the core pulses
-``txn_abort_ack_i`` after restoring its checkpoint. Commands in that window
+An abort can be signalled at any time, by a ``txn_rsp_o[t]`` of kind
+``ABORT`` with its cause. From then on, transactional stores of thread t are
+dropped and its transactional loads run as plain loads, until the core pulses
+``txn_abort_ack_i[t]`` after restoring the thread's checkpoint. The other
+thread is not affected. Commands in that window
 get ``ILLEGAL``, except TSUSPEND and TRESUME, which follow the table of Suspend
 and resume because the core may learn of an abort only after sending them.
 
@@ -290,11 +360,13 @@ code   cause               raised by
                            transactional load, a plain store to a
                            write-set line with a transactional store
                            behind it, a nonspec suspended load that met
-                           the transaction's data, or a suspended store
-                           whose drain found its line W
+                           the transaction's data, a suspended store
+                           whose drain found its line W, or an access of
+                           the other thread (see Two threads)
 0x03   signature hit       a peer's SnpInvalid hit the signature
-0x02   capacity            a write-set line must be evicted, or the L2
-                           evicts a read-set or write-set line
+0x02   capacity            a write-set line must be evicted (for a fill
+                           of either thread), or the L2 evicts a read-set
+                           or write-set line
 0x04   uncacheable         a transactional uncached load or store
 0x05   nesting overflow    TBEGIN at depth 15
 0x06   illegal sequence    see below
@@ -306,15 +378,20 @@ Commit and abort
 
 A commit makes every line written in the transaction (W) modified and visible
 at one point of the L2's serialization order: the cycle of the commit
-decision. The write set was held exclusively from each line's first
-transactional store, so no other agent can observe a part of it.
+decision. It is visible to the other thread at the same point: a load of the
+other thread accepted in the cycle of the decision or later reads the
+committed data. The write set was held exclusively from each line's first
+transactional store, so no other agent or thread can observe a part of it.
 
-An abort invalidates every W line and clears the read set and the signature.
-A W line held the pre-transaction data in the L2 or in a WriteClean, so every
-line reads as it did before TBEGIN.
+An abort invalidates every W line of the thread and clears its read set and
+its signature. A W line held the pre-transaction data in the L2 or in a
+WriteClean, so every line reads as it did before TBEGIN. The other thread's
+bits are not changed, and a commit and an abort of the two threads, or two
+commits or two aborts, can be decided in the same cycle.
 
 No data written by a transaction leaves the cache before its commit: not in a
-writeback, a snoop response or an eviction.
+writeback, a snoop response or an eviction. Nor is it returned to a load of
+the other thread (see Two threads).
 
 Illegal sequences
 ~~~~~~~~~~~~~~~~~
@@ -354,8 +431,9 @@ Suspend and resume
 
 A transaction can be suspended, so that the core runs plain code inside it (a
 trace buffer, a call that must not be rolled back, a device access), and then
-resumed. The cache keeps a suspended flag beside the depth, shown in
-``TXN_STATUS.SUSPENDED``. It follows the core's mode: a TSUSPEND that is taken
+resumed. The cache keeps a suspended flag beside the depth of each thread,
+shown in ``TXN_STATUS.SUSPENDED`` for thread 0 and ``TXN_STATUS1.SUSPENDED``
+for thread 1. It follows the core's mode: a TSUSPEND that is taken
 sets it, and TRESUME, the abort acknowledgement and reset clear it, because
 the checkpoint that the core restores after an abort is never suspended.
 
@@ -431,18 +509,17 @@ before TBEGIN and after TEND have ``susp`` clear and keep the rules of plain
 accesses, because an abort squashes them with the checkpoint.
 
 * A suspended load never returns data written by the active transaction. A
-  suspended load that hits a W line, or overlaps a live transactional store
-  buffer entry in any byte, gets ``REPLAY`` with ``RPL_TXN`` and raises no
+  suspended load that hits a W line of its thread, or overlaps a live
+  transactional store buffer entry of its thread in any byte, gets ``REPLAY`` with ``RPL_TXN`` and raises no
   abort, because it may be on a wrong path. With ``nonspec`` set, such a load
   also aborts the transaction with cause conflict, and still gets ``REPLAY``
   with ``RPL_TXN``. Issued again, it finds the W line invalid and the entry
   gone, and reads the pre-transaction value.
-* A suspended load that waits inside the cache after a MISS cannot be given a
-  REPLAY. When its wake-up meets a W line or a live transactional store buffer
-  entry, the transaction aborts with cause conflict whatever ``nonspec`` says,
-  and the load then returns the pre-transaction value as a HIT. The core can
-  avoid such aborts from wrong-path loads only by squashing them before the
-  transaction writes their line.
+* A suspended load that waits inside the cache after a MISS and whose replay
+  meets a W line or a live transactional store buffer entry of its thread is
+  answered ``REPLAY`` with ``RPL_TXN`` and is no longer tracked. The
+  transaction aborts (conflict) only when the load is ``nonspec``, as for a
+  load from the core (see Waiting loads).
 * A suspended load never sets R, so a peer's write to a line that only
   suspended loads read never aborts.
 * A suspended store is kept in its store buffer entry with its flag. A drain
@@ -470,13 +547,18 @@ forwarded by the rule of Load values, and its retire sets R too.
 A load or store with both ``txn`` and ``susp`` set is bad input. It is logged
 (``ERR_TXN_SUSPENDED``) and counted. The load runs as a suspended plain load
 and the store is dropped. An active transaction aborts with cause illegal
-sequence. ``nonspec`` on a load without ``susp`` has no effect.
+sequence. On a load without ``susp``, ``nonspec`` matters only where the load
+meets the other thread's write set (see Two threads).
 
 Conflicts
 ---------
 
-Each snoop is checked once, at its ordering point in the S pipe. While a
-transaction is active the outcome is:
+Each snoop is checked once, at its ordering point in the S pipe, against
+both threads. The table gives the outcome for each thread whose transaction
+is active, with R, W and the signature read as that thread's: R0 or R1, a W
+line owned by the thread, and the thread's own signature. A snoop that hits
+both threads aborts both in the same cycle, each with the cause of its own
+column, before the response leaves.
 
 ==========================  ============  ============  ======================  ======================
 snoop                       line R        line W        line P or unretired     absent, signature hit
@@ -493,20 +575,20 @@ eviction                    capacity      capacity
 
 The abort is taken before the response is formed, so the response sees the
 state after the abort (W lines invalid). A snoop that hits a line held only
-through prefetch or unretired loads never aborts. A SnpShared that hits a
-read-set line or the signature while a transaction is active is answered
+through prefetch or unretired loads never aborts. A SnpShared that hits the R
+bit or the signature of a thread with an active transaction is answered
 shared, so the L2 grants the peer only S and the peer's later write reaches
 this cache as a SnpInvalid.
 
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
-the line's R bit.
+the line's R bit of the retiring load's thread.
 
-The column for prefetch and unretired loads applies to a present line with R
-and W clear that is held in at least one of two ways:
+The column for prefetch and unretired loads applies to a present line with
+R0, R1 and W clear that is held in at least one of two ways:
 
 * through prefetch, when its P bit is set;
-* through unretired loads, when a tracked load has read it and has not retired,
-  been squashed or been noticed. A load has read the line when its response is
+* through unretired loads, when a tracked load of either thread has read it
+  and has not retired, been squashed or been noticed. A load has read the line when its response is
   HIT, or when its request was accepted before the cycle of the check and its
   response, still to come, will be HIT. A retire or squash in the cycle of the
   check is ordered first. A load accepted in the cycle of the check does not
@@ -524,20 +606,341 @@ such a load is unretired, it holds the line as any unretired load does.
 Signature
 ~~~~~~~~~
 
-The signature holds 2,048 bits in four banks of 512. Each bank has its own H3
-hash of the 42-bit line address to 9 bits: bit j of hash k is the parity of
-the line address ANDed with column j of matrix k. The four matrices are in
-``tn_sig_pkg``, generated from a fixed seed (signature.rst). A read-set line
-that leaves the cache is inserted. An invalidating snoop that finds the line
-absent looks it up, and so does every install while a transaction is active:
-an install that hits gets R and clears P, because a read-set line is coming
-back. The signature is cleared at every commit and abort.
+Each thread has its own signature of 2,048 bits in four banks of 512. Each
+bank has its own H3 hash of the 42-bit line address to 9 bits: bit j of hash k
+is the parity of the line address ANDed with column j of matrix k. The four
+matrices are in ``tn_sig_pkg``, generated from a fixed seed (signature.rst),
+and both signatures use them. A read-set line that leaves the cache is
+inserted into the signature of each thread whose R bit it had. An
+invalidating snoop that finds the line absent looks up both signatures. Every
+install looks up the signature of each thread whose transaction is active,
+and a hit sets that thread's R bit and clears P, because a read-set line is
+coming back. An install that hits both sets both R bits. A thread's signature
+is cleared at every commit and abort of that thread.
 
 With n distinct lines inserted, a line that was never inserted hits with
 probability (1 - (1 - 1/512)^n)^4. A signature hit on a line that was never in
 the read set is a false positive. It aborts a transaction that had no real
 conflict, and the reference model accepts it only where the signature, computed
 from the same matrices, hits.
+
+Two threads
+-----------
+
+Each line carries R0, R1 and W, and a W line also records the thread that
+owns it. Both threads can hold a line in their read sets at once. A line has
+at most one W owner, and a line in the write set of one thread is in neither
+set of the other thread, except in the cycle in which an access of the other
+thread aborts the owner.
+
+Commit and abort act on the deciding thread's bits only:
+
+* A commit of thread t turns the W lines of t into M, clears R of t and the
+  W of those lines, and clears the signature of t.
+* An abort of t invalidates the W lines of t, clears R of t and the
+  signature of t, drops the transactional entries of t from the store merge
+  buffer, and cancels a transactional drain of t that has not yet written.
+
+In the cycle after a decision of t, every check reads the state with the
+pending change of t applied, and with the state of the other thread as it
+stands. Below, B is the thread that makes an access and A is the other one.
+
+Isolation between the threads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access of B is checked against A's sets where it becomes visible to A, as
+a peer's access would be. A cached load is checked at its tag lookup, in the
+cycle after it is accepted, and again at a replay from the load tracking
+table. A store becomes visible to A when it is written into the cache, so it
+is checked at its drain, at the drain's check in the S pipe (see Notices from
+the other thread's drains for when that is). Uncached loads read no line
+state and are not checked.
+
+=========================  ============================  ===========================  ===========================
+access of B                line W, owned by A            line R of A, not W           line in no set of A
+=========================  ============================  ===========================  ===========================
+load without ``nonspec``   ``REPLAY`` with ``RPL_TXN``,  no conflict; a               no conflict
+(plain, transactional or   no abort                      transactional load of B
+suspended)                                               sets R of B at its retire
+load with ``nonspec``      ``REPLAY`` with ``RPL_TXN``;  no conflict                  no conflict
+                           A aborts (conflict)
+drain (plain,              A aborts (conflict); the      A aborts (conflict); the     no abort; the store writes
+transactional or           drain answers RETRY and,      store writes and A's loads   and A's loads of the line
+suspended)                 sent again, finds the line    of the line get notices      get notices
+                           invalid and asks for
+                           ownership
+=========================  ============================  ===========================  ===========================
+
+* ``RPL_TXN`` from this check ranks as in Loads. A load of B that its own
+  thread's buffered store covers fully is replayed all the same when the line
+  is W of A, and it is not forwarded.
+* The core sets ``nonspec`` only on a thread's oldest unretired instruction,
+  and a prefetch never aborts, so a wrong-path load of one thread never aborts
+  the other.
+* A line W of B, or a drain of B on a line W of B, follows the single-thread
+  rules of Stores and Suspended accesses. Only W owned by A takes the first
+  column.
+* A drain of B on a line with R of both threads aborts A and leaves R of B
+  set. A transactional drain of B then sets W for B. R of A is clear by then,
+  because the abort pulse comes in the cycle after the check and the write
+  comes three cycles later.
+* The abort of A and the notices belong to the drain pass that writes. A
+  drain that fails its check for a reason of its own (not owned, a parity
+  error, a clean-before-write without a free writeback entry) raises nothing
+  against A, and the pass that writes is checked again. A drain dropped by
+  B's abort after its check has still given its abort and its notices.
+* A's transaction need not be active for the notices. They keep the store
+  order of B as A sees it, with or without transactions.
+
+Loads see only the buffered stores of their own thread. Forwarding, the
+partial-overlap replay (``RPL_SMB``) and the suspended check compare the
+thread, and the buffered stores of the other thread are invisible until they
+drain, as a peer's are. Two threads' stores to the same bytes take effect in
+the order in which their entries were created, which is also the drain order.
+A store that merged into an older entry of its thread takes that entry's
+place.
+
+Notices from the other thread's drains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A drain of B that writes is a loss of its line for A at the drain's check, as
+a snoop invalidation is. The check comes after the store was taken on the
+store port and before ``st_idle_o[B]`` rises with the store drained. The
+write follows four cycles after the check.
+
+* A load of A of the line that was accepted before the check and has been or
+  will be answered HIT gets a notice, unless it retires or is squashed before
+  or in the cycle of the check. The notice is in ``ntc_mask_o`` in the cycle
+  after the check, or in the cycle after the load's response if that is
+  later.
+* A load of A of the line accepted in the cycle of the check or in the four
+  cycles after it, and answered HIT, gets a notice in the cycle after its
+  response. It returns the bytes from before or after the store (order free).
+  A replay from the load tracking table counts as accepted in the cycle in
+  which it enters the load pipe.
+* A load of A accepted later returns the stored bytes and gets no notice from
+  this drain.
+* A retire or squash of A in the cycle of the check is ordered first. A
+  retired transactional load then sets R of A, and the check sees it (middle
+  column of the table above). A retire of a noticed load in a later cycle is
+  the retire of a noticed load, which aborts A with cause conflict when the
+  load is transactional.
+* The loads of B get no notice from B's own drains.
+
+Drain waits with two threads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer drains the entries of both threads in one age order, so an entry
+that waits also holds back the younger entries of the other thread. Each wait
+ends without any command, store, commit or acknowledgement of the other
+thread:
+
+==========================================  ==================================================
+wait of an entry of B                       ended by
+==========================================  ==================================================
+ownership of its line                       the L2's answer and the install
+line with a writeback entry or an           the L2's acknowledgement
+unacknowledged victim notice
+clean-before-write without a free           a write acknowledgement, or the install that
+writeback entry, or while the M pipe        holds the token
+holds the allocation token
+uncached store at the head                  its write acknowledgement
+plain drain on a W line of B, no            B's commit. Such a store follows B's TEND in
+transactional entry of B behind, B not      program order, so the TEND has been sent and
+suspended                                   waits only for B's older transactional stores,
+                                            which have drained
+drain on a W line of A                      A's abort, decided at the drain's check
+drains behind a failed drain                the failed drain's answer
+same-set wait in the S pipe                 the older operation on the set, as in the
+                                            single-thread design
+==========================================  ==================================================
+
+A transactional entry of B that an abort of B leaves dead is freed without
+draining. Entries of A behind any of these waits drain once it ends.
+
+Waiting loads
+~~~~~~~~~~~~~
+
+A load that waits after a MISS is replayed inside the cache once its line is
+installed, and the replay is checked like a load from the core. A replay that
+meets a W line owned by the other thread, or, for a suspended load, a W line
+or a live transactional store buffer entry of its own thread, is answered
+``REPLAY`` with ``RPL_TXN`` on the load's port, and the load is no longer
+tracked. When the load was sent with ``nonspec``, the owner of the data also
+aborts (conflict). The core issues the load again. A load whose fill is
+declined (see Victims with two threads) is answered the same way, with no
+abort.
+
+After a MISS, a load therefore gets exactly one more answer: HIT (on
+``ld_rsp_o`` or on the correction lane), ERROR, or ``REPLAY`` with
+``RPL_TXN``. A squash while it waits removes that answer. This replaces the
+single-thread rule of earlier releases, in which a waiting suspended load that
+met its transaction's data aborted the transaction whatever ``nonspec`` said
+and then returned a HIT.
+
+Stale requests
+~~~~~~~~~~~~~~
+
+tn_txn keeps an epoch bit for each thread, which toggles at every outermost
+TBEGIN of that thread that is answered ``BEGIN``. Some abort requests reach
+tn_txn two cycles after the line state that raised them was read: those of a
+load, whose state is read in the cycle after it is accepted and whose request
+is raised with its response. They are:
+
+* a ``nonspec`` load of B, or its replay, that met a W line of A (aimed at A);
+* a ``nonspec`` suspended load, or its replay, that met its own thread's data;
+* a transactional load that read poison or an uncorrectable word (aimed at
+  its own thread).
+
+Such a request carries the target thread's epoch as read with the line state.
+tn_txn drops it when the target thread has no active transaction in the cycle
+it arrives, or when the epoch differs from the thread's epoch then. So a
+conflict aimed at a transaction that has ended never aborts the thread's next
+transaction. A request that arrives in the cycle of its target's commit
+decision, with the current epoch, wins over the commit.
+
+``EV_STALE_CONFLICT`` counts, besides the capacity requests against a finished
+transaction of the single-thread design, every request aimed at the other
+thread that is dropped and every request dropped for its epoch. A request of
+the load's own thread dropped because no transaction is active is not counted.
+
+All other abort requests are raised in the cycle in which their state is read
+and carry no epoch: the snoop check, the drain check, the capacity request of
+a victim choice, the retire of a noticed load, the uncached transactional
+access, the access with both ``txn`` and ``susp``, and commands. The abort of
+an uncorrectable error found by the S or M pipe uses R and W bits that every
+commit and abort of their thread clears while the operation is in flight, so
+it never reaches a finished transaction either.
+
+Victims with two threads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill belongs to the thread of the request that allocated its MSHR: a load,
+a store's ownership probe or a prefetch (the thread whose load trained it). A
+prefetch promoted by a demand load belongs to the promoting load's thread
+from then on. The victim order is given in Fills, victims and writebacks.
+Evicting a W line aborts its owner with cause capacity, and the victim is
+chosen again after the abort.
+
+A demand fill of B takes a W way of A only when it carries a store's
+ownership, or when a load waiting on it was sent with ``nonspec``, as seen at
+the victim choice. Otherwise, when the choice would come to a W way of A, the
+fill is declined. It is acknowledged with ``installed`` clear, as a declined
+prefetch is, with ``keep_sharer`` set when the line hits either signature.
+Every load waiting on it at that point is answered ``REPLAY`` with
+``RPL_TXN``. Issued again as ``nonspec``, the load misses again, and its fill
+may evict the W way. A load that joins the fill after its victim choice
+misses again when it is replayed, as for a declined prefetch. A prefetch fill
+never takes an R or W way of either thread.
+
+An eviction of a W line of A for a fill of B is counted as an abort of A
+raised by the other thread (registers.rst, Event counters).
+
+Meetings of the two threads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where requests of the two threads, or a request of one thread and an event
+aimed at both, meet in one cycle, the outcome is as below. Several writes to
+one line's state in one cycle keep the order of Meeting on one line or
+resource, and the commit and abort of each thread act on its own bits. A
+"check" is the drain's or the snoop's check in the S pipe, and a load "in
+C1" is one accepted in the cycle before.
+
+=================================================  ============================================================
+requests in one cycle                              outcome
+=================================================  ============================================================
+commit decision of A and an abort request for A    the abort wins and the TEND of A gets ``ABORT`` with the
+from any source (snoop, drain check of B,          first cause in priority order
+``nonspec`` load of B of the current epoch,
+capacity for a fill of either thread,
+uncorrectable error, lost tag, A's own loads,
+retires and drains)
+commit decisions of A and B                        both commit; each port answers ``COMMIT`` in the next cycle
+commit decision of A, abort decision of B          independent: A commits and B aborts
+abort decisions of A and B                         both abort, each with the first of its own causes; a line
+                                                   with both R bits loses both
+one event aimed at both threads (a snoop that      both abort in that cycle, each with its own cause
+hits both, an uncorrectable error or a lost tag
+on a line in the sets of both)
+commit or abort decision of A and a retire of A    the retire first: it sets R of A, which the pulse then
+                                                   clears; a noticed transactional retire is an abort request
+                                                   and wins over the commit
+commit or abort decision of A and a retire of B    independent: the retire sets R of B if B's transaction is
+                                                   active
+retires of A and B of one line                     both R bits are set
+drain check of B and A's commit decision, line W   A aborts (conflict) and its TEND gets ``ABORT``; the drain
+or R of A                                          answers RETRY (W) or writes (R)
+drain check of B and A's commit decision, line in  A commits; the drain writes and A's loads of the line get
+no set of A                                        notices
+drain check of B in the cycle after A's commit     W of A reads as M and R of A as clear: the drain writes,
+decision                                           with no abort, and A's loads of the line get notices
+drain check of B and an abort decision of A from   the check sees A's sets as before the abort: on a W line
+another source                                     the drain answers RETRY and its conflict joins A's causes
+                                                   (one abort, first cause reported); on an R line it writes
+drain check of B in the cycle after A's abort      W of A reads as invalid: the drain answers NOT_OWNED and
+decision                                           asks for ownership; R of A reads as clear: the drain
+                                                   writes, no abort
+transactional drain check of B and B's abort       the check against A stands (abort of A, notices); the
+decision                                           drain is then dropped and writes nothing
+transactional drain of B checked in the cycle      dropped at the check; nothing is raised against A and no
+after B's abort decision                           notices are given
+drain check of B and B's commit decision           no transactional drain of B can be in the S pipe; a plain
+                                                   one follows the single-thread rules
+drain check of B and a retire of A, same line      the retire first: the load gets no notice and sets R of A
+                                                   if transactional with A's transaction active; the check
+                                                   then aborts A (conflict), and the store writes
+drain check of B and a squash of A's LQ id         the squash first: no notice
+drain check of B and a retire of B                 independent; R of B raises nothing against B's drain
+drain check of B and a load of A in C1 on the      the load gets a notice if answered HIT (see Notices from
+line                                               the other thread's drains)
+drain checks of A and B, or a drain check and a    never in one cycle: the S pipe checks one operation a
+snoop check                                        cycle, and the older one on a set goes first
+drains of A and B on one line                      in entry order; the second is checked after the first has
+                                                   written, so it sees a W set by the first
+load of A in C1 on a W line of B, and B's commit   the load sees W of B: ``REPLAY`` with ``RPL_TXN``; its
+or abort decision                                  ``nonspec`` request arrives after the decision and is
+                                                   dropped (counted); issued again, it reads the committed
+                                                   data or misses
+load of A in C1 in the cycle after B's commit or   W of B reads as M (HIT with the committed data) or as
+abort decision                                     invalid (a miss)
+``nonspec`` request of A's load and B's commit     current epoch: B aborts (conflict) and its TEND gets
+decision in the cycle the request arrives          ``ABORT``
+``nonspec`` request of A's load after B's commit   older epoch: dropped, counted in ``EV_STALE_CONFLICT``
+and B's next outermost TBEGIN
+loads of A and B in C1 on one line                 each is checked on its own; one load's abort request does
+                                                   not change the other load's answer
+load of A in C1 and a retire of A or B             independent
+snoop check and commit or abort decisions of A     each thread is checked as in Conflicts; a conflict of a
+or B                                               thread wins over its own commit decision; a snoop checked
+                                                   in the cycle after a decision sees that thread's pulse
+                                                   applied
+snoop check and a retire of A or B, same line      the retire first: the snoop sees the R bit of the retiring
+                                                   load's thread
+snoop check and a load of A or B in C1             as for one thread (Meeting on one line or resource)
+install and A's commit or abort decision           an install sets R of A on a hit of A's signature only
+                                                   while A's transaction is active, so an install in the
+                                                   cycle after the decision sets none; an install in the
+                                                   decision cycle sets it and A's pulse clears it
+install whose signature lookups hit for both       both R bits are set and P is cleared
+threads
+signature lookup of an install in one              the install still sets R of A when A's new transaction is
+transaction of A, install after A has ended it     active at the install, so the line is in the new read set
+and begun the next                                 (a possible extra conflict, never a missed one)
+victim choice of a fill that comes to a W way of   the capacity request wins and A aborts, as any abort
+A, and A's commit decision                         request does; a victim choice in the cycle after the
+                                                   decision reads W of A as M and takes the way as a plain
+                                                   one
+victim choice of a fill of B that comes to a W     A aborts (capacity) if the fill carries a store's
+way of A                                           ownership or a ``nonspec`` load; otherwise the fill is
+                                                   declined (Victims with two threads)
+eviction and a retire of A of a load of the        the retire of a noticed load, as for one thread
+victim line in the cycle of the eviction
+install and a drain of B on one set                never at the same time (set interlock)
+commands of A and B                                both taken; each answered on its own port
+acknowledgement of A and a command of B            independent
+store of B while an entry of A is youngest         B merges into its own youngest entry if it can, or takes
+                                                   a new entry; it never merges into an entry of A
+=================================================  ============================================================
 
 L2 link protocol
 ----------------
@@ -657,11 +1060,14 @@ Fills, victims and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fill is installed once both beats have arrived. The fill acknowledgement is
-sent after every load that waited for the line has read it. The victim of an
-install is chosen in this order: an invalid way; a way outside the transaction
-by pseudo-LRU, prefetched lines first; a read-set way (its line goes into the
-signature); a write-set way (after a capacity abort). A prefetch never evicts a
-read-set or write-set line and is declined instead.
+sent after every load that waited for the line has read it or has been
+answered. The victim of an install is chosen in this order: an invalid way; a
+way with R0, R1 and W clear by pseudo-LRU, prefetched lines first; a read-set
+way of either thread (its line goes into the signature of each thread whose R
+bit it has); a write-set way (after a capacity abort of its owner), the fill's
+own thread's before the other thread's. A prefetch never evicts a read-set or
+write-set line and is declined instead. A demand fill is declined in one more
+case (see Victims with two threads).
 
 ======================  ========================================================
 victim                  what the L2 is told
@@ -673,6 +1079,8 @@ dirty, not R            WriteBack
 dirty, R                WriteBack with keep-sharer
 W                       never evicted without a capacity abort first
 ======================  ========================================================
+
+In this table R means R0 or R1.
 
 A transactional store to a line in M with W clear sends the line as a
 WriteClean in the same operation as the store's write, which puts the line into
@@ -690,15 +1098,17 @@ is answered by a fill acknowledgement with ``installed`` clear and
 answered with data is installed.
 
 A demand load that misses on a prefetch in flight promotes it, up to the
-install's victim choice. A promoted fill is installed like a demand fill: it is
-never declined, it may evict a read-set line, and after a capacity abort a
-write-set line.
+install's victim choice. A promoted fill is installed like a demand fill of
+the promoting load's thread: it may evict a read-set line, and after a
+capacity abort a write-set line, and it is declined only as a demand fill is
+(see Victims with two threads).
 
 Poison
 ~~~~~~
 
 A poisoned RDAT beat installs a poisoned line. A load of it returns ERROR
-(``LDERR_POISON``), and inside a transaction it aborts with cause poison. A
+(``LDERR_POISON``), and a transactional load aborts its own thread's
+transaction with cause poison. A
 poisoned or uncorrectable line that is written back or sent with a snoop
 response carries the poison bit on its WDAT beats.
 
@@ -707,6 +1117,9 @@ Meeting on one line or resource
 
 Where requests meet, the outcome is fixed as below. Where the table says the
 order is free, either order may be seen and the reference model accepts both.
+The rows hold for each thread on its own, with the transaction, the stores
+and the write set of the thread named in the row. Requests of the two threads
+that meet are in Two threads, under Meetings of the two threads.
 
 ===============================================  =========================================================
 requests                                         outcome
@@ -714,7 +1127,7 @@ requests                                         outcome
 two loads, same cycle, same row                  both read; both can HIT
 two loads, same cycle, same bank, other rows     port 1 replays (bank)
 load and S or M pipe read of the same bank       the load replays (bank)
-load and store to the same bytes                 the load sees the store when the store was accepted
+load and store of one thread to the same bytes   the load sees the store when the store was accepted
                                                  in an earlier cycle; in the same cycle the order is
                                                  free
 load and snoop invalidation of its line          the load returns the old or new value (order free);
@@ -762,14 +1175,19 @@ TSUSPEND or TRESUME during a commit wait         not taken: ``txn_cmd_ready_o`` 
                                                  the new state
 TSUSPEND or TRESUME and the acknowledgement      the command first, then the acknowledgement: the
                                                  flag is clear
-several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit
+several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit;
+                                                 the abort and commit of each thread act on that
+                                                 thread's bits only
 ===============================================  =========================================================
 
 Errors and bad input
 --------------------
 
-Every case below is logged in the error log (the first cause and its address),
-counted, and otherwise dropped or turned into an abort. None corrupts state.
+Every case below is logged in the error log (the first cause, its address and
+its thread), counted, and otherwise dropped or turned into an abort. None
+corrupts state. The thread is that of the load, store, retired entry or
+transaction command that the error belongs to, and 0 for an error that
+belongs to no thread (registers.rst, Error log).
 
 ========================================  ======================  ===========================================
 case                                      log cause               outcome
@@ -786,16 +1204,19 @@ granted state the request can't take      ``ERR_FAB_BAD_STATE``   dropped (S for
 poisoned fill                             ``ERR_POISON_FILL``     installed poisoned
 double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort as
                                                                   given below
-tag with no good copy                     ``ERR_TAG_LOST``        way invalidated with notices; abort if
-                                                                  R or W
+tag with no good copy                     ``ERR_TAG_LOST``        way invalidated with notices; every
+                                                                  thread whose R bit or W the line
+                                                                  carries aborts (uncorrectable)
 dirty line lost with its tag              ``ERR_DIRTY_LOST``      reported
 misaligned load                           ``ERR_LD_MISALIGNED``   ERROR
 misaligned store                          ``ERR_ST_MISALIGNED``   dropped
 retire of a free entry                    ``ERR_RETIRE_FREE``     dropped
-load with the LQ id of a waiting load     ``ERR_LQ_BUSY``         replaces the entry
+load with the LQ id of a waiting load,    ``ERR_LQ_BUSY``         replaces the entry
+or of any tracked load of the other
+thread
 transaction sequences                     see Illegal sequences
 ``txn`` and ``susp`` on one access        ``ERR_TXN_SUSPENDED``   see Suspended accesses
-conflict against a finished transaction   counted only            dropped
+conflict against a finished transaction   counted only            dropped (see Stale requests)
 ========================================  ======================  ===========================================
 
 Tag parity errors
@@ -823,17 +1244,20 @@ is handled the same way:
 
 * It is logged as ``ERR_ECC_UNCORR`` with the line's address and counted in
   ``EV_ECC_UNCORR``.
-* If a transaction is active and the line is in its read set (R) or write set
-  (W), the transaction aborts with cause uncorrectable (0x07). A transactional
-  store being drained into the line counts as W. A retire in the cycle in which
-  the error is found is ordered first, so it counts as R.
+* Every thread whose transaction is active and whose read set (R0 or R1) or
+  write set (W owned by the thread) holds the line aborts with cause
+  uncorrectable (0x07). Both threads abort in the same cycle when the line is
+  in the sets of both. A transactional store of a thread being drained into
+  the line counts as W of that thread. A retire in the cycle in which the
+  error is found is ordered first, so it counts as R of its thread.
 * A line that stays present is poisoned. The next load of it returns ERROR
-  (``LDERR_POISON``), and inside a transaction aborts with cause poison.
+  (``LDERR_POISON``), and a transactional load aborts its own thread's
+  transaction with cause poison.
 * Data that leaves with the line (snoop data, a WriteClean or a WriteBack)
   carries the poison bit on its WDAT beats.
 
-A plain line (neither R nor W, or no transaction active) gets no abort. The
-error is only logged and the line poisoned.
+A plain line (in no read set or write set of a thread with an active
+transaction) gets no abort. The error is only logged and the line poisoned.
 
 The abort is decided in the cycle in which the error is found. For a snoop that
 reads the line, this is the cycle in which the snoop's outcome is handed to the
@@ -865,8 +1289,8 @@ dirty victim                  evicted                            WriteBack, pois
 ============================  =================================  ====================  ==================
 
 A victim is never W (a capacity abort comes first), so only an R victim can
-abort, and only if the transaction in which it was R is still active when the
-error is found.
+abort, and only the threads whose transactions in which it was R are still
+active when the error is found.
 
 Reset
 -----
@@ -874,12 +1298,14 @@ Reset
 There is one reset domain. While ``rst_ni`` is low, and for two cycles after it
 rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
-transaction is active, the suspended flag is clear, every counter is zero and
-the registers take their reset values. RAM contents are never read before a
+transaction is active on either thread, both suspended flags are clear, both
+epoch bits are 0, every counter is zero and the registers take their reset
+values. RAM contents are never read before a
 line is valid. After release this L1 grants its initial SNP, RSP and RDAT
 credits, one pulse per cycle per channel, and accepts core requests from the
-first cycle in which ready is high. A transaction command in that first cycle
-is judged in the reset state: no transaction and the flag clear.
+first cycle in which ready is high. A transaction command of either thread in
+that first cycle is judged in the reset state: no transaction and the flag
+clear.
 
 The reset of this L1 is also the reset of the L2's port for this L1. When it is
 asserted, that port:
