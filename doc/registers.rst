@@ -22,8 +22,9 @@ offset         name              access     reset        contents
 0x000          ``CTRL``          RW         0x0000_0001  scrub enable
 0x004          ``PF_CTRL``       RW         0x0808_0443  prefetcher configuration
 0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
-0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status
+0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status of thread 0
 0x014          ``ST_STATUS``     RO         0x0000_0001  store side status
+0x018          ``TXN_STATUS1``   RO         0x0000_0000  transaction status of thread 1
 0x020          ``ERR_LOG``       RW1C       0x0000_0000  first logged error
 0x024          ``ERR_ADDR_LO``   RO         0x0000_0000  its address, bits [31:0]
 0x028          ``ERR_ADDR_HI``   RO         0x0000_0000  its address, bits [47:32]
@@ -55,16 +56,21 @@ bits     field            reset   meaning
                                   1 to 4; a write of 0 stores 1 and a write above 4
                                   stores 4
 12:8     ``THR_LOW``      4       inside a transaction, the degree drops to 1 when
-                                  more than this many of the last 16 transactions
-                                  aborted
+                                  more than this many of the thread's last 16
+                                  transactions aborted
 20:16    ``THR_HIGH``     8       inside a transaction, prefetching stops when more
-                                  than this many of the last 16 transactions aborted
+                                  than this many of the thread's last 16
+                                  transactions aborted
 28:24    ``DISTANCE``     8       strides that a stride entry at full confidence
                                   keeps proposed ahead of its last load, 1 to 31; a
                                   write of 0 stores 1. Below full confidence, and
                                   while the degree is throttled, the distance is the
                                   degree, and it is never below the degree
 =======  ===============  ======  ===================================================
+
+The thresholds act per thread. A candidate trained by a load of thread t is
+throttled when thread t is inside a transaction (suspended or not), by the
+abort history of thread t alone.
 
 Error injection
 ---------------
@@ -90,7 +96,8 @@ read. ``TAG`` follows the same rule.
 Status
 ------
 
-``TXN_STATUS`` (0x010), read-only:
+``TXN_STATUS`` (0x010) shows thread 0 and ``TXN_STATUS1`` (0x018) shows
+thread 1, with the same fields. Both are read-only:
 
 =======  ================  ===========================================================
 bits     field             meaning
@@ -108,7 +115,8 @@ bits     field             meaning
 sends TRESUME, so it may read 1 with ``ABORTING`` set and ``DEPTH`` 0.
 
 ``ST_STATUS`` (0x014), read-only: bit 0 ``IDLE`` is high when the store merge
-buffer is empty and no ownership miss is outstanding.
+buffer is empty and no ownership miss is outstanding, for both threads
+together. It is the AND of ``st_idle_o[0]`` and ``st_idle_o[1]``.
 
 Error log
 ---------
@@ -116,7 +124,10 @@ Error log
 Seven units report errors: the load-store unit, tags, MSHRs, writeback buffer,
 snoops, fabric and transactions, numbered 0 to 6 in that order. The log keeps
 the first error after it was last cleared. When several units report in the
-same cycle, the lowest number is logged and every report is counted.
+same cycle, the lowest number is logged and every report is counted. The
+transaction unit sends one report a cycle. When both threads have an error
+there in one cycle, thread 0's is reported, and thread 1's is counted only in
+``EV_BAD_TXN``.
 
 ``ERR_LOG`` (0x020):
 
@@ -127,7 +138,17 @@ bits     field         access   meaning
                                 ``ERR_COUNT``
 12:8     ``CAUSE``     RO       ``err_e`` code of the logged error
 18:16    ``SOURCE``    RO       number of the unit that reported it
+24       ``THREAD``    RO       thread of the logged error, 0 when it belongs to no thread
 =======  ============  =======  ============================================================
+
+An error belongs to the thread of the load, store, retired entry or
+transaction command that caused it: a misaligned load or store, a load with a
+busy LQ id (the new load's thread), an uncorrectable error found by a load, an
+illegal command or acknowledgement (the port's thread), a transactional or
+uncached transactional access, an access with both ``txn`` and ``susp``, and
+the retire of a noticed load (the entry's thread). Every other error belongs
+to no thread: fabric errors, poisoned fills, tag losses, lost dirty lines,
+errors found by the S and M pipes, and the retire of a free entry.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address given with the
 logged error. ``ERR_COUNT`` counts every report since the last clear and
@@ -171,82 +192,132 @@ returns the exact count. Events that reach a counter in the cycle of its
 clearing write are kept, so the counter then reads their number (1 for a
 single event).
 
-========  =====  =========================  ===============================================
-offset    index  event                      counts
-========  =====  =========================  ===============================================
-0x100     0      ``EV_LD0_HIT``             load hits on port 0
-0x104     1      ``EV_LD1_HIT``             load hits on port 1
-0x108     2      ``EV_LD0_MISS``            load misses on port 0
-0x10C     3      ``EV_LD1_MISS``            load misses on port 1
-0x110     4      ``EV_RPL_BANK``            replays: data bank busy (one per REPLAY
-                                            response, both ports counted)
-0x114     5      ``EV_RPL_INSTALL``         replays: set between eviction and install
-0x118     6      ``EV_RPL_SMB``             replays: partial store buffer overlap
-0x11C     7      ``EV_RPL_WB``              replays: writeback or notice pending
-0x120     8      ``EV_RPL_MSHR_FULL``       replays: no free MSHR
-0x124     9      ``EV_RPL_MERGE_FULL``      replays: no room to merge
-0x128     10     ``EV_RPL_TAG``             replays: tag parity error
-0x12C     11     ``EV_ST_ACCEPT``           stores taken by the store port
-0x130     12     ``EV_FILL``                line fills installed
-0x134     13     ``EV_WRITEBACK``           WriteBacks sent
-0x138     14     ``EV_WRITECLEAN``          WriteCleans sent
-0x13C     15     ``EV_SNP_SHARED``          SnpShared received
-0x140     16     ``EV_SNP_INV_PEER``        SnpInvalid from a peer
-0x144     17     ``EV_SNP_INV_EVICT``       SnpInvalid for an L2 eviction
-0x148     18     ``EV_SNP_DATA``            snoop responses with data
-0x14C     19     ``EV_TXN_BEGIN``           outermost TBEGINs
-0x150     20     ``EV_TXN_COMMIT``          commits
-0x154     21     ``EV_ABT_CONFLICT``        aborts: conflict
-0x158     22     ``EV_ABT_CAPACITY``        aborts: capacity
-0x15C     23     ``EV_ABT_SIGNATURE``       aborts: signature hit
-0x160     24     ``EV_ABT_UNCACHEABLE``     aborts: uncacheable access
-0x164     25     ``EV_ABT_NEST``            aborts: nesting overflow
-0x168     26     ``EV_ABT_ILLEGAL``         aborts: illegal sequence
-0x16C     27     ``EV_ABT_UNCORR``          aborts: uncorrectable error
-0x170     28     ``EV_ABT_POISON``          aborts: poison
-0x174     29     ``EV_ABT_EXPLICIT``        aborts: TABORT
-0x178     30     ``EV_SNP_SPEC_SAFE``       snoops checked during a transaction that
-                                            found the line held only through prefetch
-                                            or unretired loads (see below)
-0x17C     31     ``EV_SIG_INSERT``          signature inserts
-0x180     32     ``EV_SIG_HIT``             signature hits, one per lookup (a snoop
-                                            and an install can both hit in one cycle)
-0x184     33     ``EV_PF_ISSUE``            prefetch probes sent to the M pipe
-0x188     34     ``EV_PF_USEFUL``           prefetched lines later hit by a demand load
-                                            (one per line, even when both ports hit
-                                            it in the same cycle)
-0x18C     35     ``EV_ECC_CORR``            reads that found a single-bit error
-0x190     36     ``EV_ECC_UNCORR``          reads that found an uncorrectable error
-0x194     37     ``EV_TAG_REPAIR``          tag repairs
-0x198     38     ``EV_BAD_FABRIC``          bad messages and credit returns from the
-                                            fabric, one per message or return
-0x19C     39     ``EV_BAD_CORE``            bad input from the core: misaligned loads
-                                            and stores, retires of free entries and
-                                            loads with the LQ id of a waiting load
-0x1A0     40     ``EV_BAD_TXN``             illegal transaction sequences, one per
-                                            command, acknowledgement, access or
-                                            retire
-0x1A4     41     ``EV_STALE_CONFLICT``      conflicts against a finished transaction
-0x1A8     42     ``EV_NOTICE``              loads noticed: one per LQ id set in
-                                            ``ntc_mask_o``
-0x1AC     43     ``EV_TXN_SUSPEND``         legal TSUSPENDs, whether answered
-                                            ``SUSPEND`` or by the ``ABORT`` of the
-                                            same cycle
-0x1B0     44     ``EV_RPL_TXN``             replays: a suspended load met data of the
-                                            active transaction (``RPL_TXN``)
-0x1B4     45     ``EV_ABT_SUSP``            aborts decided in a cycle in which a
-                                            suspended access raised an abort cause,
-                                            whichever cause the abort reports
-========  =====  =========================  ===============================================
+========  =====  ==========================  ======  ==============================================
+offset    index  event                       thread  counts
+========  =====  ==========================  ======  ==============================================
+0x100     0      ``EV_LD0_HIT``              both    load hits on port 0
+0x104     1      ``EV_LD1_HIT``              both    load hits on port 1
+0x108     2      ``EV_LD0_MISS``             both    load misses on port 0
+0x10C     3      ``EV_LD1_MISS``             both    load misses on port 1
+0x110     4      ``EV_RPL_BANK``             both    replays: data bank busy (one per REPLAY
+                                                     response, both ports counted)
+0x114     5      ``EV_RPL_INSTALL``          both    replays: set between eviction and install
+0x118     6      ``EV_RPL_SMB``              both    replays: partial store buffer overlap
+0x11C     7      ``EV_RPL_WB``               both    replays: writeback or notice pending
+0x120     8      ``EV_RPL_MSHR_FULL``        both    replays: no free MSHR
+0x124     9      ``EV_RPL_MERGE_FULL``       both    replays: no room to merge
+0x128     10     ``EV_RPL_TAG``              both    replays: tag parity error
+0x12C     11     ``EV_ST_ACCEPT``            both    stores taken by the store port
+0x130     12     ``EV_FILL``                 both    line fills installed
+0x134     13     ``EV_WRITEBACK``            both    WriteBacks sent
+0x138     14     ``EV_WRITECLEAN``           both    WriteCleans sent
+0x13C     15     ``EV_SNP_SHARED``           both    SnpShared received
+0x140     16     ``EV_SNP_INV_PEER``         both    SnpInvalid from a peer
+0x144     17     ``EV_SNP_INV_EVICT``        both    SnpInvalid for an L2 eviction
+0x148     18     ``EV_SNP_DATA``             both    snoop responses with data
+0x14C     19     ``EV_TXN_BEGIN``            0       outermost TBEGINs
+0x150     20     ``EV_TXN_COMMIT``           0       commits
+0x154     21     ``EV_ABT_CONFLICT``         0       aborts: conflict
+0x158     22     ``EV_ABT_CAPACITY``         0       aborts: capacity
+0x15C     23     ``EV_ABT_SIGNATURE``        0       aborts: signature hit
+0x160     24     ``EV_ABT_UNCACHEABLE``      0       aborts: uncacheable access
+0x164     25     ``EV_ABT_NEST``             0       aborts: nesting overflow
+0x168     26     ``EV_ABT_ILLEGAL``          0       aborts: illegal sequence
+0x16C     27     ``EV_ABT_UNCORR``           0       aborts: uncorrectable error
+0x170     28     ``EV_ABT_POISON``           0       aborts: poison
+0x174     29     ``EV_ABT_EXPLICIT``         0       aborts: TABORT
+0x178     30     ``EV_SNP_SPEC_SAFE``        both    snoops checked during a transaction that
+                                                     found the line held only through prefetch
+                                                     or unretired loads (see below)
+0x17C     31     ``EV_SIG_INSERT``           both    signature inserts, one per signature
+                                                     written
+0x180     32     ``EV_SIG_HIT``              both    signature hits, one per lookup of one
+                                                     signature (a snoop and an install can each
+                                                     hit both signatures in one cycle)
+0x184     33     ``EV_PF_ISSUE``             both    prefetch probes sent to the M pipe
+0x188     34     ``EV_PF_USEFUL``            both    prefetched lines later hit by a demand load
+                                                     (one per line, even when both ports hit
+                                                     it in the same cycle)
+0x18C     35     ``EV_ECC_CORR``             both    reads that found a single-bit error
+0x190     36     ``EV_ECC_UNCORR``           both    reads that found an uncorrectable error
+0x194     37     ``EV_TAG_REPAIR``           both    tag repairs
+0x198     38     ``EV_BAD_FABRIC``           both    bad messages and credit returns from the
+                                                     fabric, one per message or return
+0x19C     39     ``EV_BAD_CORE``             both    bad input from the core: misaligned loads
+                                                     and stores, retires of free entries and
+                                                     loads with a busy LQ id
+0x1A0     40     ``EV_BAD_TXN``              both    illegal transaction sequences, one per
+                                                     command, acknowledgement, access or
+                                                     retire
+0x1A4     41     ``EV_STALE_CONFLICT``       both    abort requests against a finished
+                                                     transaction or of an older epoch (see
+                                                     below)
+0x1A8     42     ``EV_NOTICE``               both    loads noticed: one per LQ id set in
+                                                     ``ntc_mask_o``
+0x1AC     43     ``EV_TXN_SUSPEND``          0       legal TSUSPENDs, whether answered
+                                                     ``SUSPEND`` or by the ``ABORT`` of the
+                                                     same cycle
+0x1B0     44     ``EV_RPL_TXN``              both    replays with ``RPL_TXN`` (see below)
+0x1B4     45     ``EV_ABT_SUSP``             0       aborts decided in a cycle in which a
+                                                     suspended access raised an abort cause,
+                                                     whichever cause the abort reports
+0x1B8     46     ``EV_TXN_BEGIN_T1``         1       as ``EV_TXN_BEGIN``
+0x1BC     47     ``EV_TXN_COMMIT_T1``        1       as ``EV_TXN_COMMIT``
+0x1C0     48     ``EV_ABT_CONFLICT_T1``      1       as ``EV_ABT_CONFLICT``
+0x1C4     49     ``EV_ABT_CAPACITY_T1``      1       as ``EV_ABT_CAPACITY``
+0x1C8     50     ``EV_ABT_SIGNATURE_T1``     1       as ``EV_ABT_SIGNATURE``
+0x1CC     51     ``EV_ABT_UNCACHEABLE_T1``   1       as ``EV_ABT_UNCACHEABLE``
+0x1D0     52     ``EV_ABT_NEST_T1``          1       as ``EV_ABT_NEST``
+0x1D4     53     ``EV_ABT_ILLEGAL_T1``       1       as ``EV_ABT_ILLEGAL``
+0x1D8     54     ``EV_ABT_UNCORR_T1``        1       as ``EV_ABT_UNCORR``
+0x1DC     55     ``EV_ABT_POISON_T1``        1       as ``EV_ABT_POISON``
+0x1E0     56     ``EV_ABT_EXPLICIT_T1``      1       as ``EV_ABT_EXPLICIT``
+0x1E4     57     ``EV_TXN_SUSPEND_T1``       1       as ``EV_TXN_SUSPEND``
+0x1E8     58     ``EV_ABT_SUSP_T1``          1       as ``EV_ABT_SUSP``
+0x1EC     59     ``EV_ABT_SIBLING``          0       aborts of thread 0 raised by an access of
+                                                     thread 1 (see below)
+0x1F0     60     ``EV_ABT_SIBLING_T1``       1       aborts of thread 1 raised by an access of
+                                                     thread 0
+========  =====  ==========================  ======  ==============================================
 
-Offsets from 0x1B8 to 0x1FC are unmapped.
+Offsets from 0x1F4 to 0x1FC are unmapped.
+
+The ``thread`` column says which thread a counter counts. The transaction
+counters count one thread each. Thread 0 keeps the counters and offsets of the
+single-thread map, and thread 1 has copies from index 46 on. Every counter
+marked both counts the events of both threads together.
 
 ``EV_ABT_SUSP`` counts an abort that is also counted under its reported cause.
 The suspended accesses that raise a cause are a ``nonspec`` suspended load
 that met a write-set line or a live transactional store buffer entry, a load
 or store with both ``txn`` and ``susp`` while a transaction is active, and a
 suspended store whose drain found its line W. One abort is counted once, even
-when several of them and other causes meet in its cycle.
+when several of them and other causes meet in its cycle. Each thread's counter
+counts only accesses of its own thread.
+
+``EV_ABT_SIBLING`` and ``EV_ABT_SIBLING_T1`` count, for their thread, the
+aborts decided in a cycle in which an access of the other thread raised an
+abort cause against it, whichever cause the abort reports. Such an abort is
+also counted under that cause. The causes raised by the other thread are the
+drain check that found a line in the thread's read or write set, a
+``nonspec`` load or waiting load that met the thread's write set (when
+tn_txn takes its request, see interface.rst, Stale requests), and the
+capacity request of a fill of the other thread that evicts the thread's W
+line. A snoop, and the thread's own accesses, are not counted here. One abort
+is counted once.
+
+``EV_RPL_TXN`` counts one event per ``REPLAY`` response with ``RPL_TXN``: a
+suspended load that met its own transaction's data, a load that met the other
+thread's write set, and a load answered after a MISS because its replay met
+such data or its fill was declined. A load answered ``REPLAY`` after a MISS
+stays counted as a miss too.
+
+``EV_STALE_CONFLICT`` counts the capacity requests against a finished
+transaction, every abort request raised by a load against the other thread
+that tn_txn drops, and every load request dropped because its epoch is older
+than its thread's (interface.rst, Stale requests). A request of a load
+against its own thread that finds no transaction active is dropped without a
+count.
 
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
@@ -258,12 +329,15 @@ return. A load that returns ERROR for an uncorrectable error is counted in
 counted as a miss and is not counted again.
 
 ``EV_SNP_SPEC_SAFE`` counts one event for each snoop that is checked while a
-transaction is active and falls into the conflict table's column for lines
-held only through prefetch or unretired loads (interface.rst, Conflicts).
-SnpShared, SnpInvalid from a peer and SnpInvalid for an L2 eviction all count.
-The line is present with R and W clear, and it is prefetched (P), read by an
-unretired load, or both. A line held in both ways is counted once. Such a snoop
-never aborts. A snoop is not counted when it finds the line R or W (it aborts,
-or the line is in the read set), when it finds the line absent, or when the
-line is present with R, W and P clear and no unretired load holds it. No snoop
-is counted while no transaction is active.
+transaction of either thread is active and falls into the conflict table's
+column for lines held only through prefetch or unretired loads (interface.rst,
+Conflicts). SnpShared, SnpInvalid from a peer and SnpInvalid for an L2
+eviction all count. The line is present with R0, R1 and W clear, and it is
+prefetched (P), read by an unretired load of either thread, or both. A line
+held in several ways is counted once, even with both threads' transactions
+active. Such a snoop never aborts. A snoop is not counted when it finds the
+line R0, R1 or W (it aborts, or the line is in a read set), when it finds the
+line absent, or when the line is present with R0, R1, W and P clear and no
+unretired load holds it. No snoop is counted while neither thread has an
+active transaction. Store drains of the other thread are not snoops and are
+never counted here.
