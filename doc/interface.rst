@@ -238,7 +238,7 @@ Two threads that store at once, each to consecutive addresses, keep one store
 per cycle in total, because each thread merges into its own entries.
 
 ``st_idle_o[t]`` is high when the buffer holds no entry of thread t and no
-ownership miss requested for an entry of thread t is outstanding. The core
+ownership miss allocated for an entry of thread t is outstanding. The core
 uses it for the fences of thread t, so a fence never waits for a younger or
 unrelated store of the other thread to be buffered or drained. It can wait
 while older entries of the other thread drain ahead of its own, since the
