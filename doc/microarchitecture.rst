@@ -86,14 +86,12 @@ transactional entry on an absent line is therefore replayed at once and does
 not wait on that entry's ownership MSHR.
 
 The abort request ``susp_conflict`` is raised in C3, beside the poison and
-uncorrectable requests, for a core load with ``nonspec`` set and for every
-replay from the load tracking table. A waiting load cannot be issued again by
-the core, which already holds its MISS, and a suspended transaction cannot
-commit, so a table replay that waited for W to clear could hang the core. It
-aborts instead and is retried inside the cache like any other table replay,
-and the retry finds the line invalid. A load that has only a line held in W
-and no transactional bytes of its own is replayed all the same, because the
-state gives no byte detail.
+uncorrectable requests, for a load with ``nonspec`` set, whether it comes from
+the core or is replayed from the load tracking table. A table replay that
+meets the transaction's data is answered REPLAY with ``RPL_TXN`` and its entry
+is freed (see Two threads, Load tracking table). A load that has only a line
+held in W and no transactional bytes of its own is replayed all the same,
+because the state gives no byte detail.
 
 The table keeps ``susp`` and ``nonspec`` in each entry, so a replay after a
 fill runs with the flags of the core's request. A suspended load has
@@ -808,6 +806,295 @@ A snoop's outcome leaves S6 on ``snp_done_o`` in the cycle of the abort
 request. tn_txn decides the abort in that cycle and answers in the next, and
 the snoop's SRSP cannot leave tn_snoop before the next cycle either.
 
+Two threads
+-----------
+
+The two hardware threads share every pipe, array and queue. What is kept per
+thread is small: the transaction state in tn_txn, the R bit and W ownership of
+each line, the signature, the prefetch throttle, and a thread field in each
+request that has to know whose it is. Every contract above that reads
+``txn_i`` holds for each thread with ``txn_i[t]``, and every abort request
+port becomes one port per target thread, so tn_txn keeps its released cause
+vector and priority logic once per thread.
+
+Line state and pulses
+~~~~~~~~~~~~~~~~~~~~~
+
+``line_state_t`` holds MESI, ``r[NumThreads]``, ``w``, ``owner``, P and poison
+(8 bits a line, 8,192 flops). ``owner`` means something only while ``w`` is
+set, and writers leave it alone otherwise.
+
+tn_txn drives ``txn_o[t]`` for each thread, with its own ``commit_q`` and
+``abort_q``. Both threads can pulse in one cycle. Every reader of the
+effective state applies each pending pulse to its own thread's bits:
+
+=====================  ========================================================
+pending pulse of t     effective view
+=====================  ========================================================
+commit                 lines with ``w`` and ``owner`` = t read as M with ``w``
+                       clear; ``r[t]`` reads clear; signature t reads empty;
+                       thread t reads inactive
+abort                  lines with ``w`` and ``owner`` = t read as invalid;
+                       ``r[t]`` reads clear; signature t reads empty; thread t
+                       reads inactive
+=====================  ========================================================
+
+The other thread's bits pass through unchanged. The row select of C0 and the
+hit-way-only view of S1 work as released, with the W term now qualified by
+``owner``. A pulse of t clears ``r[t]`` on every line and ``w`` on the lines
+whose ``owner`` is t, so it still reaches one R bit and one W bit a line, as
+the single pulse of the released design did, with the owner compare in front
+of W.
+
+tn_tag_rwtrack carries ``r[NumThreads]``, ``w`` and ``owner`` down the S and
+M pipes to the uncorrectable check, and each thread's pulse clears that
+thread's bits. The check raises ``abort_o[t]`` for every thread t with
+``r[t]``, or with ``w`` and ``owner`` = t, while ``txn_i[t].active``. A
+transactional drain of thread t counts as ``w`` with ``owner`` = t from S1.
+
+Load pipes
+~~~~~~~~~~
+
+``ld_req_i.thread`` travels with the load through C0 to C3 and into its load
+tracking table entry. C1 adds one compare to the released suspended check:
+
+* ``sib_w``: the hit way is W in the effective state and its ``owner`` is not
+  the load's thread.
+* ``own_w``: W with ``owner`` equal to the load's thread. The suspended check
+  uses ``own_w`` where it used W, and ``txn_overlap`` from the store merge
+  buffer now counts only entries of the load's thread.
+
+A cached load with ``sib_w`` is answered REPLAY with ``RPL_TXN``, in the same
+priority slot as the suspended check, so it is never forwarded and never
+misses. When the load has ``nonspec`` set, C3 raises ``sib_conflict`` toward
+the owner's port of tn_txn. Both compares are one gate level beside the
+released W term.
+
+A load's C3 abort requests (``sib_conflict``, ``susp_conflict``, ``uncorr``,
+``poison``) carry ``epoch``, sampled in C1 from ``txn_i[target].epoch``,
+where the target is the owner for ``sib_conflict`` and the load's own thread
+otherwise. tn_txn drops a request whose target is inactive or whose epoch
+differs from ``epoch_q[target]`` (Epoch below). Only the load-pipe requests
+carry an epoch. The S and M pipe requests read the state of their own cycle.
+
+Forwarding, ``RPL_SMB`` and ``txn_overlap`` come from the store merge
+buffer's CAM, which now matches an entry only when its thread equals the
+load's. A load never sees the other thread's buffered bytes.
+
+Load tracking table
+~~~~~~~~~~~~~~~~~~~
+
+Each entry stores the thread of the load that wrote it. A retire sets
+``r[thread]`` on its line, and a noticed
+transactional retire raises ``noticed_retire`` on the entry's thread's port.
+A load whose LQ id names a tracked entry of the other thread raises
+``ERR_LQ_BUSY`` and ``EV_BAD_CORE`` and overwrites the entry, thread included.
+
+A replay from the table runs through C1 with the entry's ``susp``,
+``nonspec`` and thread, and it is checked like a core load. A replay answered
+REPLAY with ``RPL_TXN`` (``sib_w``, or the suspended check) frees its entry in
+C3, as a core load's REPLAY leaves none. It raises ``sib_conflict`` or
+``susp_conflict`` only when the entry's ``nonspec`` is set. Release 1.1 raised
+``susp_conflict`` on every such table replay, because a waiting load could not
+be told to replay, and a replay that waited for W to clear could hang the
+core.
+
+``slot_ready_i`` gains ``declined``. For a declined demand fill, the table
+still replays every load waiting on the slot, ahead of core requests, but
+marks the replay ``force_txn``. Such a replay skips the tag result in C1, is
+answered REPLAY with ``RPL_TXN`` in C3, frees its entry and raises no abort.
+``slot_done_o`` follows the last of them past C1 as for any slot, so the fill
+acknowledgement (``installed`` clear) leaves after the core has been told.
+``slot_nonspec_o[s]`` is high while a load with ``nonspec`` waits on slot s.
+M1 reads it for the victim choice.
+
+Notices from a sibling drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tn_tag drives ``d_loss_o`` (valid, set, way, thread of the drain) in S1 for
+every drain that S1 decides to write, and for no other result. tn_lsu then:
+
+* In the cycle of ``d_loss_o``, notices every executed entry of the other
+  thread on the line that is not noticed yet, and every load of the other
+  thread in C1 to C3 that reads the line. Retires and squashes of the same
+  cycle are applied first, as for ``s_loss_o``.
+* Keeps ``d_loss_o`` for five more cycles in a shift register
+  (``d_loss_q[1:5]``). A load of the other thread whose C1 hit matches one of
+  them (set, way) is noticed when it writes its entry in C3, whatever data it
+  read. The five cycles cover C1 in S2 to S6: the write is in S5 and a read in
+  S6 sees it, so the window ends one cycle late rather than early.
+
+The line stays present and keeps its state, so, unlike ``s_loss_o``, the
+matches do not invalidate anything and the drain's own thread is never
+noticed. ``d_loss_o`` and ``s_loss_o`` cannot come in one cycle, because both
+are S1 results. ``p_loss_o`` can, and the three are merged into one mask.
+``EV_NOTICE`` counts the merged mask as before.
+
+S pipe drain check
+~~~~~~~~~~~~~~~~~~
+
+``drain_req_o`` gains ``thread``, and ``txn_behind`` now means a younger live
+transactional entry of the same thread. S1 decides a drain in this order
+(D3, with step 3 and the abort of step 6 new):
+
+#. DROPPED, when the drain is transactional and ``txn_i[thread]`` is not
+   active (or a pulse of that thread's abort was seen in S1 to S5);
+#. CANCELLED, RETRY on a parity error, NOT_OWNED, as released;
+#. sibling W, a line W with ``owner`` not the drain's thread. RETRY, and
+   ``abort_o[owner]`` with cause conflict and ``sibling`` set;
+#. own W: the released plain and suspended rules, with the suspended flag
+   and ``txn_behind`` of the drain's thread;
+#. RETRY for a clean-before-write without an entry or the token, as released;
+#. write. When ``r`` of the other thread is set (after the retires of this
+   cycle), ``abort_o[other]`` with cause conflict and ``sibling`` set.
+   ``d_loss_o`` names the line for the other thread.
+
+So a sibling R abort and the notices happen only on the pass that writes, and
+a pass that fails for its own reasons raises nothing against the other
+thread. A drain dropped between S2 and S5 by its thread's abort keeps what its
+S1 did. The S1 decision now reads ``owner`` and the other thread's ``r`` bit
+from the row already selected for the hit way, and its new abort request
+joins tn_txn's cause vector of the owner. The latest path of the released
+block runs through the S1 compare, the drain decision and the abort decision,
+so this path is timed again first.
+
+The drain halt, epoch and rewind of D4 to D7 are unchanged. A sibling W RETRY
+halts and rewinds like any other RETRY, and its second pass finds the line
+invalid and answers NOT_OWNED.
+
+Store merge buffer
+~~~~~~~~~~~~~~~~~~
+
+Every entry keeps its ``thread``. The buffer keeps one age order for both
+threads (``head_q``, ``send_q``, ``tail_q`` as released) and, per thread, the
+index of that thread's youngest live entry (``young_q[t]``, with a valid bit).
+
+Each entry also has an offered mark. It is set in the cycle after the entry
+is first offered (``drain_req_o`` or ``unc_st_o`` valid for it), stays set
+while it drains, and is cleared when a rewind sends the entry back to owned.
+A store of thread t merges into ``young_q[t]`` when that entry is live,
+cacheable, on the same row, has the same ``txn`` and ``susp``, has the mark
+clear and is not offered in this cycle. Otherwise the store takes the tail.
+The released condition looked at the tail entry and ``send_q`` only, which is
+enough when the youngest entry is the tail. With two threads the youngest
+entry of a thread can be anywhere behind ``send_q``, and the mark saves a
+pointer-range compare on the store path.
+
+Per thread, the buffer also drives:
+
+* ``txn_busy_o[t]``: a live transactional entry of t, or a dead one in
+  flight, for t's commit;
+* ``st_idle_o[t]``: no entry of t, and no ``own_live`` MSHR whose ownership
+  request was made for an entry of t. tn_mshr records the thread of every
+  ownership MSHR at allocation, and a shared probe (``SMB_SHARE``) does not
+  change it;
+* the abort of t, seen in the cycle after the decision as released, marks
+  the transactional entries of t dead and leaves every other entry alone.
+
+Epoch
+~~~~~
+
+tn_txn keeps ``epoch_q[t]`` and flips it in the cycle in which an outermost
+TBEGIN of t is taken and answered ``BEGIN``. ``txn_o[t].epoch`` shows the
+register. A load-pipe request is dropped unless ``txn_i[target].active`` and
+its epoch equals ``epoch_q[target]`` in the cycle it arrives. A dropped
+``sib_conflict``, and a request dropped for its epoch alone, raises
+``EV_STALE_CONFLICT`` in tn_txn, so that counter now has two sources (tn_txn
+and tn_conflict). A request of the current epoch that arrives in the cycle of
+the commit decision is in the cause vector and wins, as released.
+
+One bit is enough. A request is at most two cycles old when it arrives, and
+two outermost TBEGINs of one thread are at least three cycles apart, because
+a commit or abort decision comes between them and the next TBEGIN is taken
+no earlier than the cycle after that decision.
+
+Victim choice and declined fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The install request gains the fill's ``thread`` and ``own`` (the MSHR was an
+ownership request, a ReadUnique or Upgrade of the store merge buffer). tn_mshr sets the thread at allocation (the load, the
+ownership probe, or the prefetch candidate) and moves it to the promoting
+load's thread when a demand load promotes a prefetch. The slot takes both at
+the last beat.
+
+M1 chooses the victim on the effective state, by class, and pseudo-LRU inside
+the class:
+
+#. invalid;
+#. ``r`` and ``w`` clear, P lines first;
+#. any ``r`` set, ``w`` clear;
+#. ``w`` with ``owner`` = the fill's thread;
+#. ``w`` with ``owner`` = the other thread, only for a demand fill with
+   ``own`` or ``slot_nonspec_i``.
+
+A prefetch fill stops after class 3 and is declined, as released. A demand fill
+that reaches class 5 without ``own`` and without ``slot_nonspec_i`` is
+declined the same way. Its ``keep_sharer`` is set when the line hits either
+signature, and the install sends ``inst_done_o`` with ``installed`` clear,
+from which tn_mshr raises ``slot_ready_o`` with ``declined``. A class 4 or 5
+victim raises ``cap_req_o[owner]`` and waits for that thread's capacity
+abort. After any wait M1 chooses again, so a commit of the owner in the
+meantime turns the victim into a class 2 or 3 way. ``cap_req_o`` carries
+``sibling`` when the owner is not the fill's thread, for ``EV_ABT_SIBLING``.
+
+``slot_nonspec_i`` is read in the M1 cycle of the choice. A load that joins
+later is too late, as released, and a decline it misses is answered on its
+replay by a new miss.
+
+M2 and the eviction point are unchanged. tn_conflict inserts an R victim into
+each signature whose thread has ``r`` set on it.
+
+Signatures
+~~~~~~~~~~
+
+tn_conflict holds two signatures and one set of H3 hashes. ``sig_s_req_o``
+and ``sig_m_req_o`` keep their single line, and the hash stage serves both
+banks of both signatures, so the lookup stays two stages long.
+
+* A snoop's lookup returns one hit bit per thread, and ``snp_verdict`` gives a
+  per-thread abort and cause. The response is shared when either thread has
+  an active transaction and an R or signature hit of that thread.
+  ``snp_abort_o[t]`` goes to each thread it hits, both in one cycle if both.
+* An install's lookup returns ``sig_m_hit_i[t]`` for each thread. The install
+  point sets ``r[t]`` when ``sig_m_hit_i[t]`` was seen in M1 and
+  ``txn_i[t].active`` holds at the install, and clears P when any bit is set.
+* Inserts and clears act on one thread's signature each. A victim with both
+  ``r`` bits inserts into both in one cycle.
+
+``EV_SIG_HIT`` can now reach four in a cycle (two lookups, two signatures) and
+``EV_SIG_INSERT`` two, and tn_conflict asserts those bounds.
+
+Prefetcher
+~~~~~~~~~~
+
+A training carries the load's thread. Stride entries match on PC and thread,
+so two threads at one PC train two entries. A next-line candidate takes the
+thread of the miss that proposed it, and a stride candidate that of its
+entry. tn_txn drives ``abort_hist_o[t]`` per thread, and the throttle of a
+candidate uses its thread's history and its thread's ``active`` or
+``suspended``. The registered throttle of the released design becomes one
+register per thread, read through the candidate's thread.
+
+Transaction unit
+~~~~~~~~~~~~~~~~
+
+tn_txn instantiates its released state, legality table, cause vector and
+priority once per thread, indexed by the port. The two copies share nothing
+but the error report and the event vector:
+
+* The error report takes thread 0's error when both have one in a cycle, and
+  puts the thread into ``err_o`` for ``ERR_LOG.THREAD``. Errors raised by
+  tn_lsu carry the load's, store's or entry's thread.
+* Per-thread events go to the thread's own counter index
+  (``EV_TXN_BEGIN`` or ``EV_TXN_BEGIN_T1`` and so on). ``EV_ABT_SIBLING`` of
+  a thread is raised when an abort of that thread is decided in a cycle in
+  which any of its requests had ``sibling`` set (the drain check, the
+  capacity request of the other thread's fill, or a ``sib_conflict`` that
+  passes the epoch check).
+
+``lsu_ev_i`` becomes one ``lsu_txn_ev_t`` per thread, routed by the load's,
+store's or entry's thread, or by the owner for ``sib_conflict``.
+
 Events
 ------
 
@@ -830,14 +1117,18 @@ tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     
 tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
                 uncached transactional accesses, accesses with both ``txn``
                 and ``susp``, and noticed retires
-tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  2
+tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  4
+                of both threads
 tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1
-                ``EV_ABT_SUSP``
+                ``EV_ABT_SUSP``, ``EV_ABT_SIBLING``, each in its thread's
+                counter
+tn_txn          ``EV_STALE_CONFLICT`` for dropped load-pipe requests            2
 tn_tag          fills, tag repairs, snoops by type                              1
 tn_tag          ``EV_PF_USEFUL``, one per line whose P bit a demand hit clears  2
 tn_data         ``EV_ECC_CORR`` and ``EV_ECC_UNCORR``, one per read             4
-tn_conflict     ``EV_SIG_HIT``, one per lookup that hits                        2
-tn_conflict     signature inserts, ``EV_SNP_SPEC_SAFE``, stale conflicts        1
+tn_conflict     ``EV_SIG_HIT``, one per lookup of one signature that hits       4
+tn_conflict     ``EV_SIG_INSERT``, one per signature written                    2
+tn_conflict     ``EV_SNP_SPEC_SAFE``, stale capacity requests                   1
 tn_wb           WriteBacks and WriteCleans                                      1
 tn_snoop        snoop responses with data                                       1
 tn_pf           prefetch probes                                                 1
@@ -848,7 +1139,8 @@ tn_mshr         none
 ``ev_max`` in ``tn_pkg`` gives the bound of each kind summed over the units,
 and tn_regs asserts it on its input. tn_lsu asserts that the replay counts
 together stay within the two ports, tn_data that the two ECC counts stay within
-its four readers, and tn_conflict and tn_tag assert their bounds of two.
+its four readers, tn_conflict its bounds of four and two, and tn_tag its
+bound of two.
 
 Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
 from their pipe stage registers and the prefetch probe handshake. Either way
