@@ -239,10 +239,10 @@ per cycle in total, because each thread merges into its own entries.
 
 ``st_idle_o[t]`` is high when the buffer holds no entry of thread t and no
 ownership miss allocated for an entry of thread t is outstanding. The core
-uses it for the fences of thread t, so a fence never waits for a younger or
-unrelated store of the other thread to be buffered or drained. It can wait
-while older entries of the other thread drain ahead of its own, since the
-buffer drains in one age order. Each such wait ends without any action of
+uses it for the fences of thread t, so a fence never waits for stores of the
+other thread that are younger than the last entry of thread t. It can wait
+while older entries of the other thread drain ahead of those of thread t,
+since the buffer drains in one age order. Each such wait ends without any action of
 thread t (see Drain waits with two threads).
 
 Uncached stores are sent to the L2 as WriteUncached, in order with the other
@@ -710,9 +710,9 @@ write follows four cycles after the check.
 
 * A load of A of the line that was accepted before the check and has been or
   will be answered HIT gets a notice, unless it retires or is squashed before
-  or in the cycle of the check. The notice is in ``ntc_mask_o`` in the cycle
-  after the check, or in the cycle after the load's response if that is
-  later.
+  or in the cycle of the check, or has already been noticed and not issued
+  again. The notice is in ``ntc_mask_o`` in the cycle after the check, or in
+  the cycle after the load's response if that is later.
 * A load of A of the line accepted in the cycle of the check or in the four
   cycles after it, and answered HIT, gets a notice in the cycle after its
   response. It returns the bytes from before or after the store (order free).

@@ -980,6 +980,13 @@ enough when the youngest entry is the tail. With two threads the youngest
 entry of a thread can be anywhere behind ``send_q``, and the mark saves a
 pointer-range compare on the store path.
 
+Two threads that store to consecutive addresses at once therefore fill a row
+each in four of their own stores, as one thread does, and the rates of Drain
+rate hold for the port as a whole. Without the per-thread merge, alternating
+stores would each take an entry, four entries would land on one set, and the
+same-set wait would space their drains. No test measures the two-thread rate
+yet.
+
 Per thread, the buffer also drives:
 
 * ``txn_busy_o[t]``: a live transactional entry of t, or a dead one in
