@@ -1042,7 +1042,7 @@ from which tn_mshr raises ``slot_ready_o`` with ``declined``. A class 4 or 5
 victim raises ``cap_req_o[owner]`` and waits for that thread's capacity
 abort. After any wait M1 chooses again, so a commit of the owner in the
 meantime turns the victim into a class 2 or 3 way. ``cap_req_o`` carries
-``sibling`` when the owner is not the fill's thread, for ``EV_ABT_SIBLING``.
+``sibling`` when the owner is not the fill's thread, for ``SEV_T0_ABT_SIBLING`` and ``SEV_T1_ABT_SIBLING``.
 
 ``slot_nonspec_i`` is read in the M1 cycle of the choice. A load that joins
 later is too late, as released, and a decline it misses is answered on its
@@ -1093,7 +1093,7 @@ but the error report and the event vector:
   puts the thread into ``err_o`` for ``ERR_LOG.THREAD``. Errors raised by
   tn_lsu carry the load's, store's or entry's thread.
 * Per-thread events go to the thread's own counter index
-  (``EV_TXN_BEGIN`` or ``EV_TXN_BEGIN_T1`` and so on). ``EV_ABT_SIBLING`` of
+  (``EV_TXN_BEGIN`` or ``SEV_T1_TXN_BEGIN`` and so on). The sibling counter of
   a thread is raised when an abort of that thread is decided in a cycle in
   which any of its requests had ``sibling`` set (the drain check, the
   capacity request of the other thread's fill, or a ``sib_conflict`` that
@@ -1127,7 +1127,7 @@ tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  
 tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  4
                 of both threads
 tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1
-                ``EV_ABT_SUSP``, ``EV_ABT_SIBLING``, each in its thread's
+                ``EV_ABT_SUSP``, the sibling aborts, each in its thread's
                 counter
 tn_txn          ``EV_STALE_CONFLICT`` for dropped load-pipe requests            2
 tn_tag          fills, tag repairs, snoops by type                              1

@@ -24,14 +24,15 @@ offset         name              access     reset        contents
 0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
 0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status of thread 0
 0x014          ``ST_STATUS``     RO         0x0000_0001  store side status
-0x018          ``TXN_STATUS1``   RO         0x0000_0000  transaction status of thread 1
 0x020          ``ERR_LOG``       RW1C       0x0000_0000  first logged error
 0x024          ``ERR_ADDR_LO``   RO         0x0000_0000  its address, bits [31:0]
 0x028          ``ERR_ADDR_HI``   RO         0x0000_0000  its address, bits [47:32]
 0x02C          ``ERR_COUNT``     RO         0x0000_0000  errors since the log was cleared
 0x030          ``IRQ_ENABLE``    RW         0x0000_0000  interrupt enables
 0x034          ``IRQ_STATUS``    RW1C       0x0000_0000  interrupt status
+0x040          ``TXN_STATUS1``   RO         0x0000_0000  transaction status of thread 1
 0x100 + 4 i    ``CNT[i]``        RW         0x0000_0000  event counter i (see Event counters)
+0x300 + 4 i    ``SCNT[i]``       RW         0x0000_0000  two-thread event counter i (see Event counters)
 =============  ================  =========  ===========  =====================================
 
 Control
@@ -96,7 +97,7 @@ read. ``TAG`` follows the same rule.
 Status
 ------
 
-``TXN_STATUS`` (0x010) shows thread 0 and ``TXN_STATUS1`` (0x018) shows
+``TXN_STATUS`` (0x010) shows thread 0 and ``TXN_STATUS1`` (0x040) shows
 thread 1, with the same fields. Both are read-only:
 
 =======  ================  ===========================================================
@@ -261,30 +262,40 @@ offset    index  event                       thread  counts
 0x1B4     45     ``EV_ABT_SUSP``             0       aborts decided in a cycle in which a
                                                      suspended access raised an abort cause,
                                                      whichever cause the abort reports
-0x1B8     46     ``EV_TXN_BEGIN_T1``         1       as ``EV_TXN_BEGIN``
-0x1BC     47     ``EV_TXN_COMMIT_T1``        1       as ``EV_TXN_COMMIT``
-0x1C0     48     ``EV_ABT_CONFLICT_T1``      1       as ``EV_ABT_CONFLICT``
-0x1C4     49     ``EV_ABT_CAPACITY_T1``      1       as ``EV_ABT_CAPACITY``
-0x1C8     50     ``EV_ABT_SIGNATURE_T1``     1       as ``EV_ABT_SIGNATURE``
-0x1CC     51     ``EV_ABT_UNCACHEABLE_T1``   1       as ``EV_ABT_UNCACHEABLE``
-0x1D0     52     ``EV_ABT_NEST_T1``          1       as ``EV_ABT_NEST``
-0x1D4     53     ``EV_ABT_ILLEGAL_T1``       1       as ``EV_ABT_ILLEGAL``
-0x1D8     54     ``EV_ABT_UNCORR_T1``        1       as ``EV_ABT_UNCORR``
-0x1DC     55     ``EV_ABT_POISON_T1``        1       as ``EV_ABT_POISON``
-0x1E0     56     ``EV_ABT_EXPLICIT_T1``      1       as ``EV_ABT_EXPLICIT``
-0x1E4     57     ``EV_TXN_SUSPEND_T1``       1       as ``EV_TXN_SUSPEND``
-0x1E8     58     ``EV_ABT_SUSP_T1``          1       as ``EV_ABT_SUSP``
-0x1EC     59     ``EV_ABT_SIBLING``          0       aborts of thread 0 raised by an access of
+========  =====  ==========================  ======  ==============================================
+
+Offsets from 0x1B8 to 0x1FC are unmapped.
+
+The two-thread events have a window of their own, so that the single-thread
+map keeps its size. ``SCNT[i]`` behaves as ``CNT[i]`` does.
+
+========  =====  ==========================  ======  ==============================================
+offset    index  event                       thread  counts
+========  =====  ==========================  ======  ==============================================
+0x300     0      ``SEV_T0_ABT_SIBLING``      0       aborts of thread 0 raised by an access of
                                                      thread 1 (see below)
-0x1F0     60     ``EV_ABT_SIBLING_T1``       1       aborts of thread 1 raised by an access of
+0x304     1      ``SEV_T1_TXN_BEGIN``        1       as ``EV_TXN_BEGIN``
+0x308     2      ``SEV_T1_TXN_COMMIT``       1       as ``EV_TXN_COMMIT``
+0x30C     3      ``SEV_T1_ABT_CONFLICT``     1       as ``EV_ABT_CONFLICT``
+0x310     4      ``SEV_T1_ABT_CAPACITY``     1       as ``EV_ABT_CAPACITY``
+0x314     5      ``SEV_T1_ABT_SIGNATURE``    1       as ``EV_ABT_SIGNATURE``
+0x318     6      ``SEV_T1_ABT_UNCACHEABLE``  1       as ``EV_ABT_UNCACHEABLE``
+0x31C     7      ``SEV_T1_ABT_NEST``         1       as ``EV_ABT_NEST``
+0x320     8      ``SEV_T1_ABT_ILLEGAL``      1       as ``EV_ABT_ILLEGAL``
+0x324     9      ``SEV_T1_ABT_UNCORR``       1       as ``EV_ABT_UNCORR``
+0x328     10     ``SEV_T1_ABT_POISON``       1       as ``EV_ABT_POISON``
+0x32C     11     ``SEV_T1_ABT_EXPLICIT``     1       as ``EV_ABT_EXPLICIT``
+0x330     12     ``SEV_T1_TXN_SUSPEND``      1       as ``EV_TXN_SUSPEND``
+0x334     13     ``SEV_T1_ABT_SUSP``         1       as ``EV_ABT_SUSP``
+0x338     14     ``SEV_T1_ABT_SIBLING``      1       aborts of thread 1 raised by an access of
                                                      thread 0
 ========  =====  ==========================  ======  ==============================================
 
-Offsets from 0x1F4 to 0x1FC are unmapped.
+Offsets from 0x33C to 0x3FC are unmapped.
 
 The ``thread`` column says which thread a counter counts. The transaction
 counters count one thread each. Thread 0 keeps the counters and offsets of the
-single-thread map, and thread 1 has copies from index 46 on. Every counter
+single-thread map, and thread 1 has copies in the two-thread window. Every counter
 marked both counts the events of both threads together.
 
 ``EV_ABT_SUSP`` counts an abort that is also counted under its reported cause.
@@ -295,7 +306,7 @@ suspended store whose drain found its line W. One abort is counted once, even
 when several of them and other causes meet in its cycle. Each thread's counter
 counts only accesses of its own thread.
 
-``EV_ABT_SIBLING`` and ``EV_ABT_SIBLING_T1`` count, for their thread, the
+``SEV_T0_ABT_SIBLING`` and ``SEV_T1_ABT_SIBLING`` count, for their thread, the
 aborts decided in a cycle in which an access of the other thread raised an
 abort cause against it, whichever cause the abort reports. Such an abort is
 also counted under that cause. The causes raised by the other thread are the

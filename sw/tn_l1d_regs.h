@@ -9,13 +9,13 @@
 #define TN_L1D_ERR_INJ          0x008u
 #define TN_L1D_TXN_STATUS       0x010u
 #define TN_L1D_ST_STATUS        0x014u
-#define TN_L1D_TXN_STATUS1      0x018u
 #define TN_L1D_ERR_LOG          0x020u
 #define TN_L1D_ERR_ADDR_LO      0x024u
 #define TN_L1D_ERR_ADDR_HI      0x028u
 #define TN_L1D_ERR_COUNT        0x02Cu
 #define TN_L1D_IRQ_ENABLE       0x030u
 #define TN_L1D_IRQ_STATUS       0x034u
+#define TN_L1D_TXN_STATUS1      0x040u
 
 /* CTRL */
 #define TN_L1D_CTRL_SCRUB_EN            (1u << 0)
@@ -80,6 +80,8 @@
 /* Event counters: one per event_e entry of tn_pkg, in the same order */
 #define TN_L1D_CNT_BASE                 0x100u
 #define TN_L1D_CNT(index)               (TN_L1D_CNT_BASE + 4u * (uint32_t)(index))
+#define TN_L1D_SCNT_BASE                0x300u
+#define TN_L1D_SCNT(index)              (TN_L1D_SCNT_BASE + 4u * (uint32_t)(index))
 
 enum tn_l1d_event {
     TN_L1D_EV_LD0_HIT = 0,
@@ -128,22 +130,27 @@ enum tn_l1d_event {
     TN_L1D_EV_TXN_SUSPEND = 43,
     TN_L1D_EV_RPL_TXN = 44,
     TN_L1D_EV_ABT_SUSP = 45,
-    TN_L1D_EV_TXN_BEGIN_T1 = 46,
-    TN_L1D_EV_TXN_COMMIT_T1 = 47,
-    TN_L1D_EV_ABT_CONFLICT_T1 = 48,
-    TN_L1D_EV_ABT_CAPACITY_T1 = 49,
-    TN_L1D_EV_ABT_SIGNATURE_T1 = 50,
-    TN_L1D_EV_ABT_UNCACHEABLE_T1 = 51,
-    TN_L1D_EV_ABT_NEST_T1 = 52,
-    TN_L1D_EV_ABT_ILLEGAL_T1 = 53,
-    TN_L1D_EV_ABT_UNCORR_T1 = 54,
-    TN_L1D_EV_ABT_POISON_T1 = 55,
-    TN_L1D_EV_ABT_EXPLICIT_T1 = 56,
-    TN_L1D_EV_TXN_SUSPEND_T1 = 57,
-    TN_L1D_EV_ABT_SUSP_T1 = 58,
-    TN_L1D_EV_ABT_SIBLING = 59,
-    TN_L1D_EV_ABT_SIBLING_T1 = 60,
-    TN_L1D_EV_COUNT = 61
+    TN_L1D_EV_COUNT = 46
+};
+
+/* Two-thread event counters: SCNT[i] at TN_L1D_SCNT(i) */
+enum tn_l1d_smt_event {
+    TN_L1D_SEV_T0_ABT_SIBLING = 0,
+    TN_L1D_SEV_T1_TXN_BEGIN = 1,
+    TN_L1D_SEV_T1_TXN_COMMIT = 2,
+    TN_L1D_SEV_T1_ABT_CONFLICT = 3,
+    TN_L1D_SEV_T1_ABT_CAPACITY = 4,
+    TN_L1D_SEV_T1_ABT_SIGNATURE = 5,
+    TN_L1D_SEV_T1_ABT_UNCACHEABLE = 6,
+    TN_L1D_SEV_T1_ABT_NEST = 7,
+    TN_L1D_SEV_T1_ABT_ILLEGAL = 8,
+    TN_L1D_SEV_T1_ABT_UNCORR = 9,
+    TN_L1D_SEV_T1_ABT_POISON = 10,
+    TN_L1D_SEV_T1_ABT_EXPLICIT = 11,
+    TN_L1D_SEV_T1_TXN_SUSPEND = 12,
+    TN_L1D_SEV_T1_ABT_SUSP = 13,
+    TN_L1D_SEV_T1_ABT_SIBLING = 14,
+    TN_L1D_SEV_COUNT = 15
 };
 
 #endif
