@@ -133,7 +133,8 @@ module tn_txn_props
 
   // EPOCH AND STALE REQUESTS
   // The epoch changes exactly with a BEGIN response at depth 1. A request of an older epoch,
-  // or of the other thread's load against no transaction, is dropped and counted.
+  // or of the other thread's load against no transaction, is dropped. It is counted unless it
+  // is the own thread's load against no transaction, and loads give one count a cycle.
   abort_req_t [2:0] unit_req;
   logic             outer_begin_rsp;
   logic             epoch_seen_q;
@@ -141,6 +142,9 @@ module tn_txn_props
   logic [2:0]       unit_sib;
   logic             sib_old;
   logic             sib_dropped;
+  logic             own_late;
+  logic             own_dropped;
+  logic             own_current;
   logic             only_stale;
   logic [2:0]       stale_count;
   logic [2:0]       stale_count_q;
@@ -151,11 +155,16 @@ module tn_txn_props
   assign outer_begin_rsp = rsp_valid_o && rsp_o.kind == TRSP_BEGIN && rsp_o.depth == DepthW'(1);
   assign sib_old         = lsu_ev_i.sib_epoch != epoch_q;
   assign sib_dropped     = lsu_ev_i.sib_conflict && (sib_old || !active_q);
+  assign own_late        = lsu_ev_i.uncorr || lsu_ev_i.poison || lsu_ev_i.susp_conflict;
+  assign own_dropped     = own_late && sib_old && active_q;
+  assign own_current     = active_q && own_late && !sib_old;
 
   always_comb begin
-    stale_count = 3'(sib_dropped);
-    only_stale  = !cmd_fire && (!lsu_ev_i.sib_conflict || sib_old)
-               && lsu_ev_i == lsu_txn_ev_t'{sib_conflict: lsu_ev_i.sib_conflict,
+    stale_count = 3'(sib_dropped || own_dropped);
+    only_stale  = !cmd_fire && (!(own_late || lsu_ev_i.sib_conflict) || sib_old)
+               && lsu_ev_i == lsu_txn_ev_t'{uncorr: lsu_ev_i.uncorr, poison: lsu_ev_i.poison,
+                                             susp_conflict: lsu_ev_i.susp_conflict,
+                                             sib_conflict: lsu_ev_i.sib_conflict,
                                              sib_epoch: lsu_ev_i.sib_epoch, default: 1'b0};
     for (int src = 0; src < 3; src++) begin
       unit_old[src] = unit_req[src].valid && unit_req[src].late && unit_req[src].epoch != epoch_q;
@@ -218,6 +227,7 @@ module tn_txn_props
       // Epoch and stale requests
       epoch_with_begin : assert ((epoch_q != epoch_seen_q) == outer_begin_rsp);
       stale_never_aborts : assert (!(only_stale && abort_now));
+      current_load_aborts : assert (!own_current || abort_now);
       stale_counted : assert (ev_o[EV_STALE_CONFLICT] == EvCntW'(stale_count_q));
       sibling_counted : assert (sib_ev_o == EvCntW'(sib_taken_q));
       sibling_aborts : assert (!sib_taken_q || abort_q);
@@ -264,6 +274,8 @@ module tn_txn_props
   always @(*) begin
     if (rst_ni) begin
       stale_epoch_while_active : cover (active_q && lsu_ev_i.sib_conflict && sib_old && only_stale);
+      own_stale_while_active : cover (active_q && own_late && only_stale);
+      own_current_beats_commit : cover (commit_due && own_current);
       sibling_beats_commit : cover (commit_due && lsu_ev_i.sib_conflict && !sib_old);
       second_epoch : cover (epoch_q && !active_q && epoch_seen_q);
     end

@@ -177,9 +177,14 @@ module tn_txn_thread
   // STALE REQUESTS
   // A request that arrives after the cycle that read its line state carries the epoch read
   // with it. An older epoch means that the transaction it was aimed at has ended, so it is
-  // dropped even if the next transaction is active.
-  logic sib_load_old;
+  // dropped even if the next transaction is active. Every request of a load is late, and the
+  // load-store unit gives one epoch for all of them in this thread's slot.
+  logic load_old;
+  logic uncorr_taken;
+  logic poison_taken;
+  logic susp_conflict_taken;
   logic sib_load_taken;
+  logic own_load_stale;
   logic sib_load_stale;
 
   always_comb begin
@@ -190,15 +195,23 @@ module tn_txn_thread
     end
   end
 
-  assign sib_load_old   = lsu_ev_i.sib_epoch != epoch_q;
-  assign sib_load_taken = lsu_ev_i.sib_conflict & ~sib_load_old;
-  assign sib_load_stale = lsu_ev_i.sib_conflict & (sib_load_old | ~active_q);
+  assign load_old            = lsu_ev_i.sib_epoch != epoch_q;
+  assign uncorr_taken        = lsu_ev_i.uncorr & ~load_old;
+  assign poison_taken        = lsu_ev_i.poison & ~load_old;
+  assign susp_conflict_taken = lsu_ev_i.susp_conflict & ~load_old;
+  assign sib_load_taken      = lsu_ev_i.sib_conflict & ~load_old;
+
+  // Counted as one request a cycle for each thread. The own thread's load is counted only
+  // when its epoch alone drops it, the other thread's whenever it is dropped.
+  assign own_load_stale = (lsu_ev_i.uncorr | lsu_ev_i.poison | lsu_ev_i.susp_conflict)
+                          & load_old & active_q;
+  assign sib_load_stale = lsu_ev_i.sib_conflict & (load_old | ~active_q);
 
   always_comb begin
     cause_req = '0;
-    cause_req[PrioUncorr] = lsu_ev_i.uncorr;
-    cause_req[PrioPoison] = lsu_ev_i.poison;
-    cause_req[PrioConflict] = lsu_ev_i.noticed_retire | lsu_ev_i.susp_conflict | sib_load_taken;
+    cause_req[PrioUncorr] = uncorr_taken;
+    cause_req[PrioPoison] = poison_taken;
+    cause_req[PrioConflict] = lsu_ev_i.noticed_retire | susp_conflict_taken | sib_load_taken;
     cause_req[PrioUncacheable] = lsu_ev_i.uncacheable;
     cause_req[PrioNest] = cmd_begin & at_max_depth & ~suspended_q;
     cause_req[PrioIllegal] = lsu_ev_i.susp_txn | cmd_in_susp;
@@ -406,7 +419,7 @@ module tn_txn_thread
   logic susp_raised;
 
   always_comb begin
-    susp_raised = lsu_ev_i.susp_conflict | lsu_ev_i.susp_txn;
+    susp_raised = susp_conflict_taken | lsu_ev_i.susp_txn;
     for (int unsigned src = 0; src < NumUnitAbort; src++) begin
       if (unit_abort[src].valid && unit_abort[src].susp) begin
         susp_raised = 1'b1;
@@ -433,7 +446,8 @@ module tn_txn_thread
     ev_next[EV_BAD_TXN]        = EvCntW'(cmd_bad) + EvCntW'(ack_stray);
     ev_next[EV_TXN_SUSPEND]    = EvCntW'(suspend_ok);
     ev_next[EV_ABT_SUSP]       = EvCntW'(active_q & susp_raised);
-    ev_next[EV_STALE_CONFLICT] = EvCntW'(sib_load_stale) + EvCntW'($countones(unit_old));
+    ev_next[EV_STALE_CONFLICT] = EvCntW'(own_load_stale | sib_load_stale)
+                                 + EvCntW'($countones(unit_old));
   end
 
   // REGISTERS
@@ -548,10 +562,8 @@ module tn_txn_thread
     `TN_ASSERT(RequestKnown, unit_req[src].valid |-> !$isunknown(unit_req[src]))
   end
   `TN_ASSERT_NEVER(StaleAlone,
-                   abort_now && !cmd_fire && !abort_ack_i
-                   && lsu_ev_i == lsu_txn_ev_t'{
-                       sib_conflict: 1'b1, sib_epoch: ~epoch_q, default: 1'b0
-                   }
+                   abort_now && !cmd_fire && !abort_ack_i && load_old
+                   && !lsu_ev_i.noticed_retire && !lsu_ev_i.uncacheable && !lsu_ev_i.susp_txn
                    && !snp_abort_i.valid && !cap_abort_i.valid && !tag_abort_i.valid)
 
   `TN_COVER(CoverAbortPendingEnd, abort_now && end_pending_q)
@@ -593,6 +605,8 @@ module tn_txn_thread
             sib_load_taken && active_q && end_pending_q && !smb_txn_busy_i)
   `TN_COVER(CoverStaleOldEpoch, sib_load_stale && active_q)
   `TN_COVER(CoverStaleEnded, sib_load_stale && !active_q)
+  `TN_COVER(CoverOwnStaleWhileActive, own_load_stale)
+  `TN_COVER(CoverOwnCurrentAbort, (uncorr_taken || poison_taken || susp_conflict_taken) && active_q)
   `TN_COVER(CoverSuspAbortOutranked, active_q && susp_raised && abort_cause != CAUSE_CONFLICT
                                      && abort_cause != CAUSE_ILLEGAL)
 
