@@ -319,6 +319,10 @@ TRESUME       ``RESUME`` with the depth (see Suspend and resume)
 
 Every command taken gets exactly one response on the same thread's port, one
 cycle after it is taken.
+When an abort of another source is decided for the thread in the cycle that
+its TBEGIN, TEND or TABORT is taken, the one ``ABORT`` of the next cycle
+answers the command, with the first cause in priority order (so a TABORT can
+be answered with cause conflict).
 The ``mode`` field of a response is ``TMODE_NONE`` except where the response
 also answers a TSUSPEND or TRESUME (see Suspend and resume).
 
