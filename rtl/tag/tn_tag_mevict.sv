@@ -185,6 +185,7 @@ module tn_tag_mevict
     probe_rsp_o.txn     = m1_i.txn;
     probe_rsp_o.present = m1_hit;
     probe_rsp_o.mesi    = m1_hit ? st_rd_i[m1_hit_way].mesi : MESI_I;
+    probe_rsp_o.thread  = m1_i.thread;
   end
 
   // REPAIR SOURCE

@@ -17,11 +17,9 @@ module tn_tag_mpipe
     output inst_done_t               inst_done_o,
     output fb_rd_req_t               inst_rd_o,
     input  logic       [  BeatW-1:0] inst_rd_data_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // a probe looks up its line alike for either thread
     input  probe_req_t               own_probe_i,
     output logic                     own_probe_ready_o,
     input  probe_req_t               pf_probe_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                     pf_probe_ready_o,
     output probe_rsp_t               probe_rsp_o,
     output evict_t                   evict_o,
@@ -196,6 +194,7 @@ module tn_tag_mpipe
     cand_own.line      = own_probe_i.line;
     cand_own.smb       = own_probe_i.smb;
     cand_own.txn       = own_probe_i.txn;
+    cand_own.thread    = own_probe_i.thread;
     cand_own.first     = 1'b1;
 
     cand_pf            = '0;
@@ -204,6 +203,7 @@ module tn_tag_mpipe
     cand_pf.line       = pf_probe_i.line;
     cand_pf.smb        = pf_probe_i.smb;
     cand_pf.txn        = pf_probe_i.txn;
+    cand_pf.thread     = pf_probe_i.thread;
     cand_pf.first      = 1'b1;
 
     // A repair names only its set and way
