@@ -703,8 +703,8 @@ package tn_pkg;
   } sig_req_t;
 
   // Loads of one thread that read a line while the other thread's drain of it is between its
-  // S1 check and the cycle after its write
-  localparam int unsigned SibWinDepth = 7;
+  // S1 check and S6, the cycle after its S5 write
+  localparam int unsigned SibWinDepth = 6;
 
   // Data array pipe ports
   typedef struct packed {
