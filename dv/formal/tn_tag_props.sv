@@ -36,7 +36,7 @@ module tn_tag_props
     input inst_done_t                      inst_done_o,
     input thread_mask_t                    cap_req_o,
     input logic                            cap_sibling_o,
-    input line_thr_t                       d_loss_o
+    input loss_t        [ SibWinDepth-1:0] sib_win_o
 `endif
 );
 
@@ -136,6 +136,45 @@ module tn_tag_props
     token_order : assert (!s_clean_ready || (s_token_take == !m_token_take));
     suspended_write_set : assert (!susp_write_set);
     writeback_full_take : assert (!wb_full_take);
+  end
+
+  // SIBLING DRAIN WINDOWS
+  // A drain that writes holds its line in the other thread's window from S2 to S6, the cycle
+  // after its write. Its S1 entry is the drain decision itself.
+  logic      window_s6_q;
+  thread_t   window_s6_thread_q;
+  line_ref_t window_s6_line_q;
+  logic      window_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_s6_q        <= 1'b0;
+      window_s6_thread_q <= '0;
+      window_s6_line_q   <= '0;
+    end else begin
+      window_s6_q        <= drain_wr_at[5];
+      window_s6_thread_q <= drain_thread_at[5];
+      window_s6_line_q   <= drain_line_at[5];
+    end
+  end
+
+  function automatic logic window_holds(loss_t entry, thread_t thread, line_ref_t line);
+    return entry.valid && entry.set == line.set && entry.way == line.way
+        && entry.threads == ~(thread_mask_t'(1) << thread);
+  endfunction
+
+  always_comb begin
+    window_ok = !window_s6_q || window_holds(sib_win_o[5], window_s6_thread_q, window_s6_line_q);
+    for (int k = 2; k <= 5; k++) begin
+      if (drain_wr_at[k] && !window_holds(sib_win_o[k-1], drain_thread_at[k], drain_line_at[k]))
+      begin
+        window_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    sibling_window : assert (window_ok);
   end
 `endif
 
@@ -282,9 +321,12 @@ module tn_tag_props
 `endif
 
   always @(*) begin
-    sibling_write_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling && !d_loss_o.valid);
-    sibling_read_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling && d_loss_o.valid);
-    sibling_loss_reached : cover (d_loss_o.valid && d_loss_o.thread == 1'b1);
+    sibling_write_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling
+                                         && !sib_win_o[0].valid);
+    sibling_read_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling
+                                        && sib_win_o[0].valid);
+    sibling_loss_reached : cover (sib_win_o[0].valid && sib_win_o[0].threads == 2'b01);
+    sibling_window_end_reached : cover (sib_win_o[SibWinDepth-1].valid);
     sibling_capacity_reached : cover (cap_req_o[1] && cap_sibling_o);
     sibling_declined_reached : cover (inst_done_o.valid && inst_done_o.sib_declined);
   end
@@ -351,6 +393,6 @@ bind tn_tag tn_tag_props u_props (
     .inst_done_o,
     .cap_req_o,
     .cap_sibling_o,
-    .d_loss_o
+    .sib_win_o
 `endif
 );

@@ -17,7 +17,7 @@ module tn_tag
     output loss_t                            s_loss_o,
     output loss_t                            m_loss_o,
     output loss_t                            p_loss_o,
-    output line_thr_t                        d_loss_o,
+    output loss_t           [SibWinDepth-1:0] sib_win_o,
 
     // S PIPE REQUESTERS
     input  s_snp_req_t    snp_req_i,
@@ -415,6 +415,7 @@ module tn_tag
   line_addr_t                  lost_line;
   rw_track_t                   s_rw_track;
   rw_track_t                   m_rw_track;
+  line_thr_t                   d_loss;
 
   tn_tag_spipe #(
       .NumMStages(NumMStages)
@@ -450,7 +451,7 @@ module tn_tag
       .poison_o          (s_poison),
       .ret_rset_i        (ret_rset_i),
       .s_loss_o          (s_loss_o),
-      .d_loss_o          (d_loss_o),
+      .d_loss_o          (d_loss),
       .sig_s_req_o       (sig_s_req_o),
       .snp_check_o       (snp_check_o),
       .clean_o           (clean_o),
@@ -647,6 +648,34 @@ module tn_tag
   assign p_loss_o = '{valid: s_poison.valid, set: s_poison.set, way: s_poison.way, threads: '1};
 
   // ===========================================================================
+  // SIBLING DRAIN WINDOWS
+  // ===========================================================================
+  // A drain's loss stays open for the other thread from its S1 check to S6, the cycle after its
+  // S5 write, one entry per stage. The pipe never stalls, so entry k is the drain now in S(k+1).
+  line_thr_t [SibWinDepth-1:1] d_loss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_loss_q <= '0;
+    end else begin
+      d_loss_q <= {d_loss_q[SibWinDepth-2:1], d_loss};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < SibWinDepth; k++) begin
+      line_thr_t stage;
+      stage = (k == 0) ? d_loss : d_loss_q[k];
+      sib_win_o[k] = '{
+          valid: stage.valid,
+          set: stage.set,
+          way: stage.way,
+          threads: ~(thread_mask_t'(1) << stage.thread)
+      };
+    end
+  end
+
+  // ===========================================================================
   // EVENTS
   // ===========================================================================
   always_comb begin
@@ -725,6 +754,8 @@ module tn_tag
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_lp_known
     `TN_ASSERT(LpRspKnown, lp_c1_q[p].valid |-> !$isunknown(lp_tag_rsp_o[p]))
   end
+  // One window entry for each S stage from the check to the cycle after the S5 write
+  `TN_ASSERT_INIT(SibWinToS6, SibWinDepth == 6)
   `TN_ASSERT_NEVER(PoisonWithoutError, s_poison.valid && !s_ue)
   `TN_ASSERT_NEVER(SErrorUntracked, s_ue && !s_ue_track)
   `TN_ASSERT_NEVER(MErrorUntracked, m_ue && !m_ue_track)

@@ -86,7 +86,6 @@ module tn_l1d
   loss_t                                       s_loss;
   loss_t                                       m_loss;
   loss_t                                       p_loss;
-  line_thr_t                                   d_loss;
   loss_t           [SibWinDepth-1:0]           sib_win;
   lp_rd_req_t      [NumLdPorts-1:0]            lp_rd_req;
   logic            [NumLdPorts-1:0]            lp_bank_busy;
@@ -321,31 +320,6 @@ module tn_l1d
   );
 
   // TAGS, LINE STATE AND THE S AND M PIPES
-  // A sibling drain's loss stays open for the other thread from the S1 check to the cycle
-  // after the data write, which is at most SibWinDepth cycles.
-  line_thr_t [SibWinDepth-1:1] d_loss_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      d_loss_q <= '0;
-    end else begin
-      d_loss_q <= {d_loss_q[SibWinDepth-2:1], d_loss};
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < SibWinDepth; k++) begin
-      line_thr_t stage;
-      stage = (k == 0) ? d_loss : d_loss_q[k];
-      sib_win[k] = '{
-          valid: stage.valid,
-          set: stage.set,
-          way: stage.way,
-          threads: ~(thread_mask_t'(1) << stage.thread)
-      };
-    end
-  end
-
   tn_tag u_tag (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -357,7 +331,7 @@ module tn_l1d
       .s_loss_o         (s_loss),
       .m_loss_o         (m_loss),
       .p_loss_o         (p_loss),
-      .d_loss_o         (d_loss),
+      .sib_win_o        (sib_win),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
       .snp_done_o       (snp_s_done),
