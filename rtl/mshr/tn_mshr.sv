@@ -106,7 +106,7 @@ module tn_mshr
     logic [CountW-1:0] count;      // loads waiting
     logic              installed;  // Upgrade install outcome
     thread_t           thread;     // of the allocating request, or of a promoting load
-    logic              sib_evict;  // ownership, or a nonspec load waits
+    logic              sib_evict;  // a store's ownership
   } mshr_t;
 
   typedef struct packed {
@@ -156,7 +156,6 @@ module tn_mshr
 
   // LOADS JOINING
   thread_t [NumLdPorts-1:0] join_thread;
-  logic [NumLdPorts-1:0] join_nonspec;
   logic [NumLdPorts-1:0] mjoin;
   logic [NumLdPorts-1:0][MshrIdW-1:0] mjoin_id;
   logic [NumLdPorts-1:0] sjoin;
@@ -193,7 +192,6 @@ module tn_mshr
   logic [CountW-1:0] rd_joins;
   logic rd_promoted;
   thread_t rd_promote_thread;
-  logic rd_join_nonspec;
   mshr_done_t done_q;
 
   // DATALESS RESPONSES
@@ -334,7 +332,6 @@ module tn_mshr
       .alloc_thread_o   (cam_alloc_thread),
       .alloc_sib_evict_o(cam_alloc_sib_evict),
       .join_thread_o    (join_thread),
-      .join_nonspec_o   (join_nonspec),
       .mjoin_o          (mjoin),
       .mjoin_id_o       (mjoin_id),
       .sjoin_o          (sjoin),
@@ -411,12 +408,10 @@ module tn_mshr
     rd_joins          = '0;
     rd_promoted       = 1'b0;
     rd_promote_thread = rd_mshr.thread;
-    rd_join_nonspec   = 1'b0;
     for (int p = NumLdPorts - 1; p >= 0; p--) begin
       if (mjoin[p] && mjoin_id[p] == rd_id) begin
         rd_joins        = rd_joins + 1'b1;
         rd_promoted     = 1'b1;
-        rd_join_nonspec = rd_join_nonspec || join_nonspec[p];
         if (rd_mshr.prefetch) begin
           rd_promote_thread = join_thread[p];
         end
@@ -572,7 +567,6 @@ module tn_mshr
         if (mjoin[p] && mjoin_id[p] == MshrIdW'(m)) begin
           mshr_d[m].count     = mshr_d[m].count + 1'b1;
           mshr_d[m].prefetch  = 1'b0;
-          mshr_d[m].sib_evict = mshr_d[m].sib_evict || join_nonspec[p];
           if (mshr_q[m].prefetch) begin
             mshr_d[m].thread = join_thread[p];
           end
@@ -701,7 +695,7 @@ module tn_mshr
       .conv_uncached_i (rd_mshr.op == REQ_READ_UNCACHED),
       .conv_count_i    (rd_mshr.count + rd_joins),
       .conv_thread_i   (rd_promote_thread),
-      .conv_sib_evict_i(rd_mshr.sib_evict || rd_join_nonspec),
+      .conv_sib_evict_i(rd_mshr.sib_evict),
       .hold_o          (fb_hold),
       .line_o          (fb_line),
       .join_ok_o       (fb_join_ok),
@@ -711,7 +705,6 @@ module tn_mshr
       .join_slot_i     (sjoin_slot),
       .join_promote_i  (sjoin_promote),
       .join_thread_i   (join_thread),
-      .join_nonspec_i  (join_nonspec),
       .upg_inst_valid_i(upg_inst_valid),
       .upg_inst_i      (upg_inst),
       .upg_inst_take_o (upg_inst_take),

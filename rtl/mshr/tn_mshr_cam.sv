@@ -54,7 +54,6 @@ module tn_mshr_cam
     output thread_t    [  NumAlloc-1:0]              alloc_thread_o,
     output logic       [  NumAlloc-1:0]              alloc_sib_evict_o,
     output thread_t    [NumLdPorts-1:0]              join_thread_o,
-    output logic       [NumLdPorts-1:0]              join_nonspec_o,
     output logic       [NumLdPorts-1:0]              mjoin_o,
     output logic       [NumLdPorts-1:0][MshrIdW-1:0] mjoin_id_o,
     output logic       [NumLdPorts-1:0]              sjoin_o,
@@ -359,10 +358,10 @@ module tn_mshr_cam
       alloc_word_o[p]     = req_q[p].addr[5:3];
       alloc_be_o[p]       = size_be(req_q[p].size, req_q[p].addr[2:0]);
       alloc_thread_o[p]   = req_q[p].thread;
-      // An uncached load installs nothing
-      alloc_sib_evict_o[p] = req_q[p].nonspec && cacheable[p];
+      // A nonspec load counts only while it waits, so the victim choice reads it from the
+      // load tracking table
+      alloc_sib_evict_o[p] = 1'b0;
       join_thread_o[p]    = req_q[p].thread;
-      join_nonspec_o[p]   = req_q[p].nonspec;
     end
     alloc_o[Probe]          = pr_alloc;
     alloc_id_o[Probe]       = pr_alloc_id;

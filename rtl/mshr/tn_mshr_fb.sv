@@ -36,7 +36,6 @@ module tn_mshr_fb
     input  logic       [NumLdPorts-1:0][ FbIdW-1:0] join_slot_i,
     input  logic       [NumLdPorts-1:0]             join_promote_i,
     input  thread_t    [NumLdPorts-1:0]             join_thread_i,
-    input  logic       [NumLdPorts-1:0]             join_nonspec_i,
 
     // INSTALL
     input  logic                     upg_inst_valid_i,
@@ -118,7 +117,6 @@ module tn_mshr_fb
 
   logic       [   FbDepth-1:0] promote;
   thread_t    [   FbDepth-1:0] promote_thread;
-  logic       [   FbDepth-1:0] join_sib_evict;
   logic       [   FbDepth-1:0] inst_done_hit;
   logic       [   FbDepth-1:0] inst_req_vec;
   logic       [   FbDepth-1:0] ready_req_vec;
@@ -184,7 +182,6 @@ module tn_mshr_fb
   // A promoting load gives the fill its thread, the lower port first
   always_comb begin
     promote        = '0;
-    join_sib_evict = '0;
     for (int s = 0; s < FbDepth; s++) begin
       promote_thread[s] = slot_q[s].thread;
     end
@@ -192,9 +189,6 @@ module tn_mshr_fb
       if (join_i[p] && join_promote_i[p]) begin
         promote[join_slot_i[p]]        = 1'b1;
         promote_thread[join_slot_i[p]] = join_thread_i[p];
-      end
-      if (join_i[p] && join_nonspec_i[p]) begin
-        join_sib_evict[join_slot_i[p]] = 1'b1;
       end
     end
   end
@@ -240,7 +234,7 @@ module tn_mshr_fb
         inst_q.poison    <= slot_q[inst_slot].poison;
         inst_q.prefetch  <= slot_q[inst_slot].prefetch && !promote[inst_slot];
         inst_q.thread    <= promote_thread[inst_slot];
-        inst_q.sib_evict <= slot_q[inst_slot].sib_evict || join_sib_evict[inst_slot];
+        inst_q.sib_evict <= slot_q[inst_slot].sib_evict;
       end else if (inst_conv_req) begin
         inst_q.valid     <= 1'b1;
         inst_q.kind      <= INST_FILL;
@@ -391,9 +385,6 @@ module tn_mshr_fb
         slot_d[s].prefetch = 1'b0;
         slot_d[s].thread   = promote_thread[s];
       end
-      if (join_sib_evict[s]) begin
-        slot_d[s].sib_evict = 1'b1;
-      end
 
       // install
       if (inst_from_slot && inst_slot == FbIdW'(s)) begin
@@ -517,6 +508,5 @@ module tn_mshr_fb
   `TN_COVER(FillDeclined, inst_done_i.valid && inst_done_i.sib_declined)
   `TN_COVER(DeclinedQueued, ready_q.valid && ready_declined_q)
   `TN_COVER(PromotedToThread1, promote[0] && promote_thread[0] == 1'b1)
-  `TN_COVER(NonspecJoin, join_sib_evict != '0)
 
 endmodule

@@ -157,8 +157,8 @@ module tn_tag_mevict
   // The fill's own thread's W ways go first. The other thread's W way is taken only when the
   // fill carries a store's ownership or a nonspec load, because a wrong-path load of one thread
   // must not abort the other. Any other fill that comes to it is declined. The slot's nonspec
-  // flag is read now, as its prefetch flag is, so a nonspec load that joined since the install
-  // request still counts.
+  // flag is read now, as its prefetch flag is, so only a nonspec load that still waits counts,
+  // one that joined since the install request included.
   assign m1_demand       = m1_fill_o && !m1_prefetch;
   assign m1_sib_ok       = m1_i.sib_evict || slot_nonspec_i[m1_i.slot];
   assign m1_w_victim     = m1_demand && m1_all_w && (m1_own_w || m1_sib_ok);
