@@ -995,9 +995,10 @@ module tn_tb_smt_tests
   // ===========================================================================
   // A reads eight lines and writes four in each transaction. B touches those lines only through
   // wrong-path loads, loads squashed before they are answered, and prefetches that its demand loads
-  // of the lines just below them train. B's wrong-path loads also touch other lines, which the
-  // three peers then write, as in spurious_abort. Nothing of this may abort A, so every abort of A
-  // counts against both rates.
+  // of the lines just below them train. Every second pass runs inside a transaction of B, whose
+  // loads are then transactional. B's wrong-path loads also touch 96 other lines, which the three
+  // peers then write, as in spurious_abort. Nothing of this may abort A, so every abort of A counts
+  // against both rates.
   task automatic test_spurious();
     localparam int unsigned AccessTarget = 10000;
     localparam int unsigned SnoopTarget = 10000;
@@ -1030,7 +1031,7 @@ module tn_tb_smt_tests
       for (int i = 0; i < 8; i++) reads.push_back(make_line(180000 + round, 16 * i + 1));
       for (int i = 0; i < 4; i++) writes.push_back(make_line(180000 + round, 16 * i + 9));
       for (int i = 0; i < 16; i++)
-        for (int k = 0; k < 4; k++) candidates.push_back(make_line(190000 + round, 8 * i + 2 + k));
+        for (int k = 0; k < 6; k++) candidates.push_back(make_line(190000 + round, 8 * i + 2 + k));
       foreach (writes[i]) own_line(writes[i]);
       mark = log_size(a);
       tbegin(a);
@@ -1041,14 +1042,19 @@ module tn_tb_smt_tests
 
       // B's accesses to A's lines
       for (int pass = 0; pass < 4; pass++) begin
+        access_e how;
+        int unsigned mark_b;
+        how = pass % 2 ? KIND_TXN : KIND_PLAIN;
+        mark_b = log_size(b);
+        if (how == KIND_TXN) tbegin(b);
         foreach (reads[i]) begin
           while (`CORE.free_count() < 10) @(posedge clk_i);
-          void'(ld(b, i % 2, addr_of(reads[i]) + 8 * rnd(8), KIND_PLAIN, 0, 1));
+          void'(ld(b, i % 2, addr_of(reads[i]) + 8 * rnd(8), how, 0, 1));
           accesses++;
         end
         foreach (writes[i]) begin
           while (`CORE.free_count() < 10) @(posedge clk_i);
-          void'(ld(b, i % 2, addr_of(writes[i]) + 8 * rnd(8), pass % 2 ? KIND_TXN : KIND_PLAIN, 0, 1));
+          void'(ld(b, i % 2, addr_of(writes[i]) + 8 * rnd(8), how, 0, 1));
           accesses++;
         end
         // Loads squashed before they are answered. They are marked wrong-path as well, so that one
@@ -1058,7 +1064,7 @@ module tn_tb_smt_tests
           line_addr_t line;
           line = i % 2 ? writes[rnd(writes.size())] : reads[rnd(reads.size())];
           while (`CORE.free_count() < 10) @(posedge clk_i);
-          tag = ld(b, i % 2, addr_of(line) + 8 * rnd(8), KIND_PLAIN, 0, 1);
+          tag = ld(b, i % 2, addr_of(line) + 8 * rnd(8), how, 0, 1);
           accesses++;
           `T.cycles(rnd(3));
           if (`CORE.lq_of_tag(tag) >= 0) `CORE.squash(LqDepth'(1) << `CORE.lq_of_tag(tag));
@@ -1066,10 +1072,11 @@ module tn_tb_smt_tests
         // Demand loads of the line below each of A's lines train the next-line prefetch
         foreach (reads[i]) begin
           while (`CORE.free_count() < 10) @(posedge clk_i);
-          void'(ld(b, i % 2, addr_of(reads[i] - 1), KIND_PLAIN, 0, 1));
+          void'(ld(b, i % 2, addr_of(reads[i] - 1), how, 0, 1));
           accesses++;
         end
         `T.cycles(4);
+        if (how == KIND_TXN) tend_commit(b, mark_b, "transaction of only wrong-path loads");
       end
 
       // Wrong-path loads of B to lines outside A's sets, which the peers then write
