@@ -18,11 +18,6 @@ package tn_ref_model;
   bit              uncorr_seen;
   bit              explicit_pending;
 
-  // Legal outcomes of a waiting suspended load that meets its own transaction's data. The released
-  // design answers HIT after aborting, the two-thread specification REPLAY with RPL_TXN and an abort
-  // only for nonspec. Both are taken unless a test clears this.
-  bit              legacy_wakeup = 1;
-
   typedef struct {
     txn_cmd_e          cmd;
     string             row;
@@ -234,15 +229,16 @@ package tn_ref_model;
 
   // A suspended load must replay when its bytes overlap a live transactional store of its
   // thread, or when such a store to its line is known to have drained (the line is W)
-  function automatic bit own_data_met(logic [PaW-1:0] addr, size_e size, thread_t t);
+  function automatic bit own_data_met(logic [PaW-1:0] addr, size_e size, thread_t t,
+                                      longint unsigned taken_before = cycle);
     logic [PaW-1:0] first, last;
     first = addr;
     last = addr + size_bytes(size) - 1;
     foreach (pending[i]) begin
       if (pending[i].thread != t) continue;
-      if (!pending[i].txn || pending[i].committed || pending[i].uncached || pending[i].cycle >= cycle) continue;
+      if (!pending[i].txn || pending[i].committed || pending[i].uncached || pending[i].cycle >= taken_before) continue;
       if (line_of(pending[i].addr) != line_of(addr)) continue;
-      if (pending[i].drained) return 1;
+      if (pending[i].drained && pending[i].known_at <= taken_before) return 1;
       for (int b = 0; b < 8; b++)
         if (pending[i].be[b] && pending[i].addr + b >= first && pending[i].addr + b <= last) return 1;
     end
@@ -588,7 +584,7 @@ package tn_ref_model;
           if (noticed_retire_seen || txn_behind_plain || plain_suspended || susp_conflict_possible) return 1;
           foreach (windows[lq])
             if (windows[lq].open && windows[lq].thread == id && windows[lq].susp && windows[lq].waiting &&
-                wset.exists(line_of(windows[lq].addr)) && (legacy_wakeup || windows[lq].nonspec))
+                wset.exists(line_of(windows[lq].addr)) && windows[lq].nonspec)
               return 1;
           foreach (snoops[i]) begin
             if (wset.exists(snoops[i].line)) return 1;
@@ -1140,22 +1136,17 @@ package tn_ref_model;
                                             windows[lq].susp);
   endfunction
 
-  // A waiting suspended load that wakes up as a HIT on its transaction's data: the released
-  // design aborts the transaction instead of answering REPLAY
+  // A waiting suspended load whose replay meets its transaction's data is answered REPLAY with
+  // RPL_TXN. The single-thread rule of a HIT after an abort is no longer allowed. The replay
+  // enters the load pipe three cycles before its answer, or four on the correction lane, so only
+  // stores taken before the earlier of the two must be seen.
   function automatic void susp_wakeup(int unsigned lq);
     txn_thread own;
     if (!windows[lq].open || !windows[lq].susp || windows[lq].uncached) return;
     own = th(windows[lq].thread);
-    if (!own.active || own.aborting || !own_data_met(windows[lq].addr, windows[lq].size, own.id)) return;
-    if (!legacy_wakeup) begin
-      fail($sformatf("waiting suspended load LQ %0d of %h woke up as a HIT on its transaction's data, expected REPLAY RPL_TXN",
-                     lq, windows[lq].addr));
-      return;
-    end
-    if (own.susp_abort_due != 0) return;
-    own.susp_abort_due = cycle + 6;
-    own.susp_abort_why = $sformatf("the waiting suspended load LQ %0d of %h woke up on the transaction's data", lq,
-                                   windows[lq].addr);
+    if (!own.active || own.aborting || !own_data_met(windows[lq].addr, windows[lq].size, own.id, cycle - 4)) return;
+    fail($sformatf("waiting suspended load LQ %0d of %h woke up as a HIT on its transaction's data, expected REPLAY RPL_TXN",
+                   lq, windows[lq].addr));
   endfunction
 
   // ===========================================================================

@@ -907,7 +907,6 @@ module tn_tb_smt_tests
   task automatic test_wait_susp_own();
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
-    tn_ref_model::legacy_wakeup = 0;
     `CORE.squash_delay_max = 2000;
     for (int t = 0; t < 2; t++)
       for (int nonspec = 0; nonspec < 2; nonspec++) begin
@@ -940,7 +939,6 @@ module tn_tb_smt_tests
         end
         quiet();
       end
-    tn_ref_model::legacy_wakeup = 1;
   endtask
 
   // Loads of B wait after a MISS on a line that A writes in a transaction while the fill is on its
