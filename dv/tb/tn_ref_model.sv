@@ -1457,6 +1457,11 @@ package tn_ref_model;
     own.noticed_retire_seen = 1;
   endfunction
 
+  // A test placed an uncorrectable error or a lost tag on a line in the thread's sets
+  function automatic void uncorr_allowed(thread_t t);
+    th(t).set_uncorr(1);
+  endfunction
+
   // A load's own error that raises an abort of its thread
   function automatic void load_error_seen(thread_t t, ld_err_e err, bit txn, bit susp, bit uncached);
     txn_thread own;

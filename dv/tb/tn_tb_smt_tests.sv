@@ -12,6 +12,7 @@ module tn_tb_smt_tests
 `define T tn_tb_top.u_tests
 `define ST tn_tb_top.u_store_tests
 
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
   localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
   localparam logic [ApbAddrW-1:0] RegStStatus = 12'h014;
@@ -65,6 +66,12 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_meet_load", test_meet_load())
   `TN_SMT_TEST("smt_meet_snoop", test_meet_snoop())
   `TN_SMT_TEST("smt_meet_install", test_meet_install())
+  `TN_SMT_TEST("smt_uncorr_both", test_error_both(0))
+  `TN_SMT_TEST("smt_tag_lost_both", test_error_both(1))
+  `TN_SMT_TEST("smt_meet_txn_drain_abort", test_meet_txn_drain_abort())
+  `TN_SMT_TEST("smt_meet_load_retire", test_meet_load_retire())
+  `TN_SMT_TEST("smt_meet_install_decision", test_meet_install_decision())
+  `TN_SMT_TEST("smt_meet_drain_own", test_meet_drain_own())
 
   // ===========================================================================
   // HELPERS
@@ -1918,6 +1925,402 @@ module tn_tb_smt_tests
               $sformatf("offset %0d: TEND near the other thread's fill answered %s %s", offset, rsp.kind.name(),
                         rsp.cause.name()));
         quiet();
+      end
+  endtask
+
+  // ===========================================================================
+  // ONE ERROR ON A LINE OF BOTH THREADS
+  // ===========================================================================
+  // A double-bit data error, found by a scrub, or a tag with no good copy, found by a load, on a
+  // line that is R of both threads, R of A alone or W of A alone. Every thread whose R or W the
+  // line carries aborts with cause uncorrectable, in one cycle when both do, and the other thread
+  // goes on and commits. Both threads hold a line of their own in the read set as well.
+  typedef enum int unsigned {
+    HOLD_R_BOTH,
+    HOLD_R_ONE,
+    HOLD_W_ONE
+  } hold_e;
+
+  task automatic test_error_both(input bit tag_lost);
+    hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `T.reg_write(RegCtrl, 32'h1);
+    `L2.send_stall_pct = 0;
+    `L2.grant_shared_pct = 0;
+    `CORE.allow_poison = 1;
+    `CORE.allow_uncorr = 1;
+    check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
+          $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
+                    NumTagCopies + NumBanks));
+    for (int a = 0; a < 2; a++)
+      foreach (holds[h]) begin
+        thread_t b, reader;
+        line_addr_t line;
+        line_addr_t own_r[NumThreads];
+        int unsigned set, mark[NumThreads];
+        bit holder[NumThreads];
+        logic [31:0] uncorr_before[NumThreads], uncorr_after[NumThreads];
+        logic [31:0] sibling_before[NumThreads], sibling_after[NumThreads];
+        logic [31:0] log;
+        int found, parked, tag;
+        way_t way;
+        ld_kind_e kind;
+        string what;
+        b = other(a);
+        what = $sformatf("%s %s, thread %0d", tag_lost ? "lost tag" : "uncorrectable error", holds[h].name(), a);
+        set = 40 + 4 * a + h;
+        line = make_line(300000 + 100 * int'(tag_lost) + 10 * a + h, set);
+        for (int t = 0; t < NumThreads; t++)
+          own_r[t] = make_line(300500 + 100 * int'(tag_lost) + 10 * a + h, 48 + 2 * (3 * a + h) + t);
+
+        // A clean line in E, installed last in its set
+        load_wait(a, a, addr_of(line), kind, tag);
+        check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
+        quiet();
+        found = tn_inject_pkg::way_of(set_t'(set));
+        check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
+        way = way_t'(found < 0 ? 0 : found);
+
+        // The sets of both threads
+        for (int t = 0; t < NumThreads; t++) begin
+          mark[t] = log_size(t);
+          tbegin(t);
+          make_r(t, own_r[t]);
+        end
+        holder[a] = 1;
+        holder[b] = holds[h] == HOLD_R_BOTH;
+        case (holds[h])
+          HOLD_R_BOTH: begin
+            make_r(a, line);
+            make_r(b, line);
+          end
+          HOLD_R_ONE: make_r(a, line);
+          default: make_w(a, line, 40);
+        endcase
+        parked = -1;
+        if (holds[h] != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
+        for (int t = 0; t < NumThreads; t++) begin
+          if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_before[t]);
+          else smt_counter(SEV_T1_ABT_UNCORR, uncorr_before[t]);
+          smt_counter(sibling_counter(t), sibling_before[t]);
+          if (holder[t]) tn_ref_model::uncorr_allowed(t);
+        end
+        `T.reg_write(RegErrLog, 32'h1);
+
+        // The error, and a plain load of the line that meets it: a corrected word whose scrub
+        // reads the uncorrectable one, or the lost tag itself. The other thread reads an R line,
+        // and the owner its own W line.
+        reader = holds[h] == HOLD_W_ONE ? a : b;
+        if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
+        else begin
+          tn_inject_pkg::flip_word(line, way, 1, 1);
+          tn_inject_pkg::flip_word(line, way, 2, 2);
+        end
+        while (!tn_inject_pkg::idle()) @(posedge clk_i);
+        @(posedge clk_i);
+        load_wait(reader, 1, addr_of(line) + (tag_lost ? 16 : 8), kind, tag);
+        check(kind == LD_HIT, $sformatf("%s: the load that met the error answered %s", what, kind.name()));
+
+        // Every holder aborts, the other thread commits
+        for (int t = 0; t < NumThreads; t++)
+          if (holder[t]) wait_abort(t, mark[t], CAUSE_UNCORR, what);
+        if (holder[0] && holder[1])
+          check(abort_cycle(0, mark[0]) == abort_cycle(1, mark[1]),
+                $sformatf("%s: one error aborted the threads in cycles %0d and %0d", what, abort_cycle(0, mark[0]),
+                          abort_cycle(1, mark[1])));
+        if (parked >= 0) begin
+          for (int c = 0; c < 300 && !`CORE.lq[parked].noticed; c++) @(posedge clk_i);
+          check(`CORE.lq[parked].noticed, $sformatf("%s: the executed load of the line got no notice", what));
+          unpark(parked);
+        end
+        settle_threads();
+        for (int t = 0; t < NumThreads; t++) if (!holder[t]) tend_commit(t, mark[t], what);
+        quiet();
+
+        // Counters and the error log
+        for (int t = 0; t < NumThreads; t++) begin
+          if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_after[t]);
+          else smt_counter(SEV_T1_ABT_UNCORR, uncorr_after[t]);
+          smt_counter(sibling_counter(t), sibling_after[t]);
+          check(uncorr_after[t] - uncorr_before[t] == 32'(holder[t]),
+                $sformatf("%s: uncorrectable abort counter of thread %0d moved by %0d, expected %0d", what, t,
+                          uncorr_after[t] - uncorr_before[t], holder[t]));
+          check(sibling_after[t] == sibling_before[t],
+                $sformatf("%s: sibling abort counter of thread %0d moved by %0d", what, t,
+                          sibling_after[t] - sibling_before[t]));
+        end
+        `T.reg_read(RegErrLog, log);
+        check(log[0] && log[12:8] == 5'(tag_lost ? ERR_TAG_LOST : ERR_ECC_UNCORR) && !log[24],
+              $sformatf("%s: ERR_LOG reads %h, expected %s with thread 0", what, log,
+                        tag_lost ? "ERR_TAG_LOST" : "ERR_ECC_UNCORR"));
+        `T.reg_write(RegErrLog, 32'h1);
+
+        // A line still present reads as poisoned; a lost or aborted line comes back from the L2
+        load_wait(b, 0, addr_of(line) + 24, kind, tag);
+        if (!tag_lost && holds[h] != HOLD_W_ONE)
+          check(kind == LD_ERROR && `CORE.result_err[tag] == LDERR_POISON,
+                $sformatf("%s: the next load of the line answered %s, expected ERROR LDERR_POISON", what, kind.name()));
+        else check(kind == LD_HIT, $sformatf("%s: the next load of the line answered %s", what, kind.name()));
+        quiet();
+      end
+  endtask
+
+  // ===========================================================================
+  // MEETINGS WITH A DRAIN, A RETIRE OR AN INSTALL
+  // ===========================================================================
+  // B's transactional store to an R line of A, with B's TABORT swept from the cycle the store is
+  // taken. A drain check before B's abort decision, or in its cycle, stands: A aborts (conflict)
+  // and A's parked load of the line gets a notice. A check after the decision drops the drain, so
+  // A commits and its load gets no notice. B's store is never written, which the model checks on
+  // the loads that follow.
+  task automatic test_meet_txn_drain_abort();
+    int unsigned stood, dropped;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.grant_shared_pct = 0;
+    stood = 0;
+    dropped = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 16; offset++) begin
+        thread_t b;
+        line_addr_t line;
+        int unsigned mark, mark_b;
+        int parked, tag;
+        ld_kind_e kind;
+        bit aborted;
+        b = other(a);
+        line = make_line(310000 + 20 * a + offset, 60 + offset % 4);
+        load_wait(a, a, addr_of(line) + 56, kind, tag);
+        quiet();
+        mark = log_size(a);
+        mark_b = log_size(b);
+        tbegin(a);
+        make_r(a, line);
+        park(a, addr_of(line) + 32, parked);
+        tbegin(b);
+        st(b, addr_of(line) + 32, 8'hff, KIND_TXN);
+        while (`CORE.stores_queued(b) != 0) @(posedge clk_i);
+        `T.cycles(offset);
+        tabort(b);
+        settle_threads();
+        `T.cycles(10);
+        aborted = aborts_since(a, mark) != 0;
+        if (aborted)
+          check(first_abort_since(a, mark) == CAUSE_CONFLICT, $sformatf("offset %0d: thread %0d aborted with cause %s",
+                                                                        offset, a, first_abort_since(a, mark).name()));
+        check(parked >= 0 && aborted == `CORE.lq[parked].noticed,
+              $sformatf("offset %0d: thread %0d %s, but its load of the line %s", offset, a,
+                        aborted ? "aborted" : "did not abort", aborted ? "got no notice" : "got a notice"));
+        unpark(parked);
+        if (aborted) stood++;
+        else begin
+          dropped++;
+          tend_commit(a, mark, $sformatf("offset %0d: transactional drain dropped by the other thread's abort", offset));
+        end
+        quiet();
+        for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line) + 32, kind, tag);
+        quiet();
+      end
+    note($sformatf("transactional drain near its own thread's abort: %0d checks stood, %0d drains dropped", stood,
+                   dropped));
+    check(stood != 0, "no offset let the drain check come before the abort decision of its thread");
+    check(dropped != 0, "no offset let the abort decision come before the drain check of its thread");
+  endtask
+
+  // A's load of a line accepted around the retire of a transactional load of the same line, of A
+  // or of B. The two are independent: the load reads the line, and the retire sets R of its
+  // thread, so a peer's write then aborts that thread.
+  task automatic test_meet_load_retire();
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 1;
+    for (int a = 0; a < 2; a++)
+      for (int own = 0; own < 2; own++)
+        for (int offset = 0; offset < 8; offset++) begin
+          thread_t retirer;
+          line_addr_t line;
+          int unsigned mark;
+          int held, tag;
+          longint unsigned at;
+          retirer = own ? thread_t'(a) : other(a);
+          line = make_line(320000 + 100 * a + 10 * own + offset, 64 + offset % 4);
+          own_line(line);
+          mark = log_size(retirer);
+          tbegin(retirer);
+          `CORE.park_next = 1;
+          tag = ld(retirer, retirer, addr_of(line) + 8, KIND_TXN);
+          `CORE.park_next = 0;
+          held = `CORE.lq_of_tag(tag);
+          for (int c = 0; c < 400 && !`CORE.answered_hit(held); c++) @(posedge clk_i);
+          at = cycle + 6;
+          fork
+            retire_at(held, at + offset - 3);
+            begin
+              while (cycle + 1 < at) @(posedge clk_i);
+              tag = ld(a, 0, addr_of(line) + 16, own ? KIND_TXN : KIND_PLAIN);
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT,
+                $sformatf("offset %0d: thread %0d's load near a retire of thread %0d did not end as a HIT", offset, a,
+                          retirer));
+          `T.cycles(20);
+          check(tn_ref_model::in_read_set(line, retirer), $sformatf("offset %0d: line not in the read set of thread %0d",
+                                                                    offset, retirer));
+          no_abort(retirer, mark, "a load of the line near the retire");
+          peer_write(line);
+          wait_abort(retirer, mark, CAUSE_CONFLICT, "peer write of a line retired near a load");
+          quiet();
+        end
+  endtask
+
+  // An install whose signature lookup hits A's signature, swept around A's TEND or TABORT. An
+  // install while A's transaction is active sets R of A, which the decision's pulse clears, and
+  // one after the decision sets none. Either way the line is in no set of A's next transaction,
+  // so a peer's write of it must not abort that transaction.
+  task automatic test_meet_install_decision();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int a = 0; a < 2; a++)
+      for (int decision = 0; decision < 2; decision++)
+        for (int offset = 0; offset < 16; offset++) begin
+          thread_t b;
+          line_addr_t line;
+          int unsigned set, mark, second, extra, round;
+          int watch, tag;
+          txn_rsp_t rsp;
+          longint unsigned at;
+          b = other(a);
+          round = 32 * a + 16 * decision + offset;
+          set = 68 + round % 8;
+          line = make_line(330000 + 100 * round, set);
+          own_line(line);
+          mark = log_size(a);
+          tbegin(a);
+          make_r(a, line);
+
+          // More read-set lines of the set push the line out into A's signature
+          park(a, addr_of(line) + 56, watch);
+          extra = 0;
+          while (watch >= 0 && !`CORE.lq[watch].noticed && extra < 3 * NumWays) begin
+            make_r(a, make_line(330001 + 100 * round + extra, set));
+            extra++;
+          end
+          check(watch >= 0 && `CORE.lq[watch].noticed, "the read-set line never left the cache");
+          if (watch >= 0) `CORE.squash(LqDepth'(1) << watch);
+          `T.cycles(6);
+          check(tn_ref_model::signature_hit(line, a), "the line that left is not in the model's signature");
+
+          // B's load brings the line back near A's decision
+          `L2.latency_min = 30;
+          `L2.latency_max = 30;
+          at = cycle + 60;
+          if (a == 0) `CORE.cmd_hold_until = at;
+          else `CORE1.cmd_hold_until = at;
+          fork
+            begin
+              if (decision == 0) tend(a, rsp, mark);
+              else tabort(a);
+              hold_commands(0);
+            end
+            begin
+              while (cycle + 1 < at + offset - 52) @(posedge clk_i);
+              tag = ld(b, b, addr_of(line) + 24);
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          `L2.latency_min = 15;
+          `L2.latency_max = 60;
+          if (decision == 0)
+            check(rsp.kind == TRSP_COMMIT, $sformatf("offset %0d: TEND of thread %0d near an install answered %s %s",
+                                                     offset, a, rsp.kind.name(), rsp.cause.name()));
+          settle_threads();
+          quiet();
+
+          // A's next transaction holds nothing of the line
+          second = log_size(a);
+          tbegin(a);
+          peer_write(line);
+          quiet();
+          no_abort(a, second, $sformatf("offset %0d: peer write of a line installed near the previous decision",
+                                        offset));
+          tend_commit(a, second, "transaction after an install near the decision");
+          quiet();
+        end
+  endtask
+
+  // B's own drain near a retire of B and near B's commit decision. A transactional load of B
+  // retires around the drain check of B's transactional store to the same line, and B commits.
+  // A plain store of B to its own W line, sent after the TEND, waits for the commit and then
+  // writes over the transaction's store, which both threads then read.
+  task automatic wait_tend_taken(input thread_t t);
+    for (int k = 0; k < 3000; k++) begin
+      if (t == 0 && `CORE.cmd_busy && `CORE.cmd_kind == TCMD_END && `CORE.cmd_taken) return;
+      if (t == 1 && `CORE1.cmd_busy && `CORE1.cmd_kind == TCMD_END && `CORE1.cmd_taken) return;
+      @(posedge clk_i);
+    end
+  endtask
+
+  task automatic test_meet_drain_own();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 1;
+    for (int b = 0; b < 2; b++)
+      for (int offset = 0; offset < 8; offset++) begin
+        line_addr_t line;
+        int unsigned mark;
+        int held, tag;
+        longint unsigned at;
+        line = make_line(340000 + 20 * b + offset, 76 + offset % 4);
+        own_line(line);
+        mark = log_size(b);
+        tbegin(b);
+        `CORE.park_next = 1;
+        tag = ld(b, b, addr_of(line) + 8, KIND_TXN);
+        `CORE.park_next = 0;
+        held = `CORE.lq_of_tag(tag);
+        for (int c = 0; c < 400 && !`CORE.answered_hit(held); c++) @(posedge clk_i);
+        at = cycle + 6;
+        fork
+          retire_at(held, at + offset - 2);
+          begin
+            while (cycle + 1 < at) @(posedge clk_i);
+            st(b, addr_of(line) + 24, 8'hff, KIND_TXN);
+          end
+        join
+        fence(b, "transactional store near a retire of its own thread");
+        check(tn_ref_model::in_read_set(line, thread_t'(b)), $sformatf("offset %0d: line not in the read set of thread %0d",
+                                                                       offset, b));
+        tend_commit(b, mark, $sformatf("offset %0d: drain near a retire of its own thread", offset));
+        quiet();
+      end
+    for (int b = 0; b < 2; b++)
+      for (int offset = 0; offset < 8; offset++) begin
+        line_addr_t line;
+        int unsigned mark;
+        int tag;
+        txn_rsp_t rsp;
+        ld_kind_e kind;
+        line = make_line(341000 + 20 * b + offset, 80 + offset % 4);
+        own_line(line);
+        mark = log_size(b);
+        tbegin(b);
+        make_w(b, line, 0);
+        fork
+          tend(b, rsp, mark);
+          begin
+            wait_tend_taken(b);
+            `T.cycles(offset);
+            st(b, addr_of(line), 8'hff);
+          end
+        join
+        check(rsp.kind == TRSP_COMMIT, $sformatf("offset %0d: TEND of thread %0d with a plain store behind it answered %s %s",
+                                                 offset, b, rsp.kind.name(), rsp.cause.name()));
+        fence(b, "plain store behind a TEND");
+        quiet();
+        for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line), kind, tag);
       end
   endtask
 
