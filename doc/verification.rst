@@ -257,12 +257,14 @@ checked as follows:
   A's write set with ``nonspec``. A capacity abort is allowed when a set holds
   eight write-set lines of the two threads together, one of them A's.
 
-A waiting suspended load that meets its own transaction's data is answered
-``REPLAY`` with ``RPL_TXN`` in the two-thread specification, and aborts only
-when it is ``nonspec``. The design on this branch still answers ``HIT`` after
-an abort, so the model accepts both outcomes unless a test clears
-``legacy_wakeup``. ``smt_wait_susp_own`` clears it and accepts only the new
-rule.
+A waiting suspended load whose replay meets its own transaction's data must be
+answered ``REPLAY`` with ``RPL_TXN``, and the transaction may abort for it only
+when the load is ``nonspec``. The model fails a ``HIT`` of such a load when a
+transactional store of its thread to its bytes, or one known to have drained
+into its line, was taken four or more cycles before the answer. A replay
+enters the load pipe three cycles before its answer, or four on the
+correction lane, so a store taken later may have missed the replay's check.
+The single-thread rule, a ``HIT`` after an abort, is no longer accepted.
 
 The model classes each access of one thread against the other thread's sets
 for the cover points (section Cover points).
@@ -998,96 +1000,116 @@ case runs with A as thread 0 and as thread 1. Lines are held in E or M before
 the case starts, and the directed tests turn the prefetcher off.
 Every value goes through the model.
 
-None of these tests has run on a design that serves thread 1. On this branch
-thread 1's commands are never taken and the load-store and tag units ignore
-the thread bits, so all 28 rows fail, each at its first thread-1 command or at
-the first isolation check. The status column gives that result, with the
-first failure seen.
+The status column gives the result of ``make test`` on this tree, whose design
+serves both threads. Four tests fail there, and the failure given is the first
+one seen.
 
 ==============================  ============================================================  ===================================
-test                            covers                                                        status on this branch
+test                            covers                                                        status on this tree
 ==============================  ============================================================  ===================================
-``smt_iso_load_w``              plain, transactional and suspended wrong-path loads of B on   fails: B's load hits A's W line
+``smt_iso_load_w``              plain, transactional and suspended wrong-path loads of B on   passes
                                 a W line of A get ``RPL_TXN``, A goes on and commits, and B
                                 then reads the committed data
-``smt_iso_load_w_nonspec``      the same loads with ``nonspec``: ``RPL_TXN``, A aborts        fails: ``SCNT`` not mapped
+``smt_iso_load_w_nonspec``      the same loads with ``nonspec``: ``RPL_TXN``, A aborts        passes
                                 (conflict), its sibling counter moves by one, and B reads
                                 the line as it was before A's transaction
-``smt_iso_load_r``              loads of B, with and without ``nonspec``, on an R line of A:  fails: thread 1 command not taken
+``smt_iso_load_r``              loads of B, with and without ``nonspec``, on an R line of A:  passes
                                 HIT and no abort; B's transactional load sets R of B, so a
                                 peer's write aborts both threads
-``smt_iso_load_none``           every kind of load of B on a line in no set of A              fails: thread 1 command not taken
-``smt_iso_load_forward``        a load of B covered by its own buffered store still gets      fails: B's load hits A's W line
+``smt_iso_load_none``           every kind of load of B on a line in no set of A              passes
+``smt_iso_load_forward``        a load of B covered by its own buffered store still gets      passes
                                 ``RPL_TXN`` on A's W line; the store's drain then aborts A
-``smt_iso_drain_w``             plain, transactional and suspended stores of B to a W line    fails: ``SCNT`` not mapped
+``smt_iso_drain_w``             plain, transactional and suspended stores of B to a W line    passes
                                 of A abort A (conflict) and are written to the line as it
                                 was before A's transaction; sibling counter
-``smt_iso_drain_r``             the same stores to an R line of A abort A, and A's parked     fails: no abort of A
+``smt_iso_drain_r``             the same stores to an R line of A abort A, and A's parked     passes
                                 plain load of the line gets a notice
-``smt_iso_drain_none``          the same stores to a line in no set of A, with A inside and   fails: no notice
+``smt_iso_drain_none``          the same stores to a line in no set of A, with A inside and   passes
                                 outside a transaction: no abort, and A's parked load gets a
                                 notice
-``smt_sm1_drain_notice``        SM-1: A's transactional load of X is let go at 0 to 11        fails: no notice
+``smt_sm1_drain_notice``        SM-1: A's transactional load of X is let go at 0 to 11        passes
                                 cycles after B's stores to X and Y; A must either take a
                                 notice and read X again or abort, never commit with the old
                                 X and the new Y. Plain and transactional stores of B
-``smt_sm2_store_bw``            SM-2: both threads store 8 bytes at a time to consecutive     fails: 0.315 stores per cycle
+``smt_sm2_store_bw``            SM-2: both threads store 8 bytes at a time to consecutive     passes
                                 addresses, taken in turn, 1,024 stores: one store per cycle
-``smt_sm2_store_bw_txn``        the same inside a transaction of each thread, lines in E      fails: thread 1 command not taken
-``smt_sm3_epoch``               SM-3: B's nonspec load of A's W line at 14 offsets around     fails: B's load hits A's W line
+``smt_sm2_store_bw_txn``        the same inside a transaction of each thread, lines in E      passes
+``smt_sm3_epoch``               SM-3: B's nonspec load of A's W line at 14 offsets around     passes
                                 A's TEND, with a TBEGIN queued behind the TEND. A commit is
                                 followed by a second transaction that must commit, and
                                 ``EV_STALE_CONFLICT`` moves once for every late request.
                                 Both sides of the decision must be reached
-``smt_sm4_declined_fill``       SM-4: A's transaction writes all eight ways of a set. B's     fails: ``SCNT`` not mapped
-                                wrong-path load to a ninth line is answered ``RPL_TXN``
+``smt_sm4_declined_fill``       SM-4: A's transaction writes all eight ways of a set. B's     fails: the declined fill is not
+                                wrong-path load to a ninth line is answered ``RPL_TXN``       acknowledged as not installed
                                 after its MISS, its fill is acknowledged as not installed
                                 and A goes on. B's nonspec load then aborts A (capacity),
                                 and so does a store of B to a tenth line
-``smt_wait_susp_own``           a suspended load waiting after a MISS meets a younger         fails: thread 0's design aborts
-                                transactional store of its own thread: ``RPL_TXN``, and an    the transaction for a wrong-path
-                                abort only for ``nonspec``                                    load
-``smt_wait_sibling_w``          loads of B waiting after a MISS on a line that A then         fails: thread 1 command not taken
-                                writes; whichever comes first after the install, each
-                                outcome is checked, and the count of each is printed
-``smt_spurious_abort``          B's wrong-path loads, loads squashed before their answer      fails: B's load hits A's W line
-                                and prefetch-training loads on lines A read or wrote, and
-                                the peers' writes to lines B touched only on wrong paths:
-                                aborts of A per access of B and per snoop
-``smt_sig_accuracy``            both threads' read sets of 128 evicted lines at once, peers   fails: thread 1 command not taken
-                                write lines never read: each thread's rate against 1.5
-                                times the Bloom rate
-``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    fails: thread 1 command not taken
+``smt_wait_susp_own``           a suspended load waiting after a MISS meets a younger         passes
+                                transactional store of its own thread: ``RPL_TXN``, and an
+                                abort only for ``nonspec``
+``smt_wait_sibling_w``          loads of B waiting after a MISS on a line that A then         fails: A aborts (conflict) for a
+                                writes; whichever comes first after the install, each         waiting load of B without
+                                outcome is checked, and the count of each is printed          ``nonspec``
+``smt_spurious_abort``          B's wrong-path loads (transactional ones inside a             passes
+                                transaction of B), loads squashed before their answer and
+                                prefetch-training loads on lines A read or wrote, and the
+                                peers' writes to 96 lines a round that B touched only on
+                                wrong paths: aborts of A per access of B and per snoop
+``smt_sig_accuracy``            both threads' read sets of 128 evicted lines at once, peers   passes
+                                write lines never read: each thread's rate against 1.5 times
+                                the Bloom rate
+``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    passes
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_reset``                   reset while both threads are inside transactions with         fails: thread 1 command not taken
+``smt_reset``                   reset while both threads are inside transactions with         passes
                                 traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
                                 taken in one cycle, answered at depth 1, and both
                                 ``TXN_STATUS`` registers match the model
-``smt_meet_commands``           every pair of the five commands on the two ports in one       fails: thread 1 command not taken
-                                cycle, in the states none, active and suspended, each
-                                judged by the model. Two commits, a commit and an abort,
-                                and two aborts decided in one cycle. An acknowledgement of
-                                one thread and a TBEGIN of the other in one cycle
-``smt_meet_retire``             retires of both threads swept around one thread's commit      fails: thread 1 command not taken
+``smt_meet_commands``           every pair of the five commands on the two ports in one       passes
+                                cycle, in the states none, active and suspended, each judged
+                                by the model. Two commits, a commit and an abort, and two
+                                aborts decided in one cycle. An acknowledgement of one
+                                thread and a TBEGIN of the other in one cycle
+``smt_meet_retire``             retires of both threads swept around one thread's commit      passes
                                 decision; retires of both threads of one line in one cycle
-``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   fails: A commits after B's store
-                                around A's TEND, TABORT, a retire, a squash and a load of     to a line of its sets
-                                A. A line in no set never aborts A
-``smt_meet_drain_order``        drains of both threads on one line in entry order, both       fails: no abort of A
-                                ways round, and plain stores of both threads to the same
-                                bytes
-``smt_meet_load``               A's loads of B's W line swept around B's commit and abort;    fails: thread 1 command not taken
+``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   fails: no answer to A's TABORT
+                                around A's TEND, TABORT, a retire, a squash and a load of A.
+                                A line in no set never aborts A
+``smt_meet_drain_order``        drains of both threads on one line in entry order, both ways  passes
+                                round, and plain stores of both threads to the same bytes
+``smt_meet_load``               A's loads of B's W line swept around B's commit and abort;    fails: no answer to B's TABORT
                                 loads of both threads on one line in one cycle
-``smt_meet_snoop``              a SnpInvalid and an L2 eviction of a line in both read sets   fails: thread 1 command not taken
+``smt_meet_snoop``              a SnpInvalid and an L2 eviction of a line in both read sets   passes
                                 abort both threads in one cycle, each with its cause; a
                                 snoop swept around a commit
-``smt_meet_install``            a line in both read sets leaves and comes back: its install   fails: thread 1 command not taken
-                                hits both signatures, so a later peer write aborts both
-                                with cause conflict. B's store to a set full of A's W lines
-                                swept around A's TEND
+``smt_meet_install``            a line in both read sets leaves and comes back: its install   passes
+                                hits both signatures, so a later peer write aborts both with
+                                cause conflict. B's store to a set full of A's W lines swept
+                                around A's TEND
+``smt_uncorr_both``             a double-bit error, found by a scrub, in a line that is R of  passes
+                                both threads, R of A alone or W of A alone: every thread
+                                whose R or W the line carries aborts (uncorrectable), both
+                                in one cycle, and the other commits. Abort and sibling
+                                counters, ``ERR_LOG`` with thread 0, the notice, and the
+                                poisoned line afterwards
+``smt_tag_lost_both``           the same three lines with every tag copy of the way flipped,  passes
+                                found by a load: ``ERR_TAG_LOST``, the aborts, counters and
+                                notice as above, and the line read again from the L2
+``smt_meet_txn_drain_abort``    B's transactional store to an R line of A, with B's TABORT    passes
+                                swept over 16 cycles from the store: A aborts (conflict)
+                                exactly when its parked load of the line gets a notice, and
+                                commits otherwise. Both outcomes must be reached
+``smt_meet_load_retire``        A's load of a line accepted around the retire of a            passes
+                                transactional load of A or B on the line: the load hits, and
+                                a peer's write then aborts the retiring thread
+``smt_meet_install_decision``   a line of A's signature brought back by B's load around A's   passes
+                                TEND or TABORT: A commits, and a peer's write of the line
+                                does not abort A's next transaction
+``smt_meet_drain_own``          B's transactional drain near a retire of B on its line, and   passes
+                                a plain store of B to its W line sent after its TEND: B
+                                commits, and the plain store writes over the transaction's
 ==============================  ============================================================  ===================================
 
 The meeting table of the interface specification (Two threads, Meetings of the
@@ -1106,29 +1128,34 @@ commit decision of A and an abort request for A        ``smt_meet_drain``,      
 commit decisions of A and B; commit and abort; two     ``smt_meet_commands``           ``commit_commit``,
 aborts                                                                                 ``commit_abort``,
                                                                                        ``abort_abort``
-one event aimed at both threads                        ``smt_meet_snoop``              ``one_event_both``
+one event aimed at both threads                        ``smt_meet_snoop``,             ``one_event_both``
+                                                       ``smt_uncorr_both``,
+                                                       ``smt_tag_lost_both``
 decision of A and a retire of A, or of B               ``smt_meet_retire``             ``decision_retire_own``,
                                                                                        ``decision_retire_other``
 retires of A and B of one line                         ``smt_meet_retire``             ``retires_one_line``
-drain check of B and A's commit or abort decision,     ``smt_meet_drain``              ``store_near_commit_set``,
-in that cycle or the next                                                              ``store_near_commit_none``,
+drain check of B and A's commit or abort decision, in  ``smt_meet_drain``              ``store_near_commit_set``,
+that cycle or the next                                                                 ``store_near_commit_none``,
                                                                                        ``store_near_abort``
-transactional drain of B and B's abort decision        ``smt_random`` only             ``txn_store_near_own_abort``
+transactional drain of B and B's abort decision, in    ``smt_meet_txn_drain_abort``    ``txn_store_near_own_abort``
+that cycle or the next
+drain check of B and B's commit decision               ``smt_meet_drain_own``          none
 drain check of B and a retire, squash or load of A     ``smt_meet_drain``              ``store_near_retire``,
                                                                                        ``store_near_squash``,
                                                                                        ``store_near_load``
+drain check of B and a retire of B                     ``smt_meet_drain_own``          none
 drains of A and B on one line                          ``smt_meet_drain_order``        ``drains_one_line``
 load of A in C1 around B's decision                    ``smt_meet_load``               ``load_c1_decision``,
                                                                                        ``load_c1_after_decision``
-nonspec request at B's decision, and after B's         ``smt_sm3_epoch``               ``nonspec_at_decision``,
-commit and next TBEGIN                                                                 ``nonspec_after_commit``,
+nonspec request at B's decision, and after B's commit  ``smt_sm3_epoch``               ``nonspec_at_decision``,
+and next TBEGIN                                                                        ``nonspec_after_commit``,
                                                                                        ``nonspec_after_next_begin``
 loads of A and B in C1 on one line                     ``smt_meet_load``               ``loads_one_line``
-load of A in C1 and a retire                           ``smt_random`` only             ``load_c1_retire``
+load of A in C1 and a retire of A or B                 ``smt_meet_load_retire``        ``load_c1_retire``
 snoop check and decisions, a retire or a load          ``smt_meet_snoop``,             ``snoop_near_decision``,
                                                        ``smt_random``                  ``snoop_near_retire``,
                                                                                        ``snoop_near_load``
-install and A's decision                               ``smt_random`` only             ``fill_near_decision``
+install and A's decision                               ``smt_meet_install_decision``   ``fill_near_decision``
 install that hits both signatures                      ``smt_meet_install``            none (the lookup is internal)
 victim choice on A's W way at A's commit decision      ``smt_meet_install``            ``capacity_at_tend``
 fill of B that comes to A's W way                      ``smt_sm4_declined_fill``       ``declined_fill``
@@ -1137,16 +1164,18 @@ command of B
 store of B while an entry of A is youngest             ``smt_sm2_store_bw``            ``store_other_youngest``
 =====================================================  ==============================  ===============================
 
-Four rows have no test of their own. A drain check of B in the cycle of B's
-own commit decision cannot meet a transactional drain of B, and a retire of B
-at B's drain check is independent of it, so only the random tests reach them.
-The signature lookup of an install in one transaction that lands in the next,
-and an eviction in the cycle of a retire of the victim line, need internal
-timing that no port sweep here places. Two rows state that events never meet
-(two drain checks, or a drain and a snoop check, in one cycle, and an install
-and a drain of one set), which the ports cannot show. The uncorrectable error
-and the lost tag of the row "one event aimed at both threads" are not tested
-with two threads.
+Two rows have no test of their own. The signature lookup of an install in one
+transaction that lands in the next, and an eviction in the cycle of a retire of
+the victim line, need internal timing that no port sweep here places. Two more
+rows state that events never meet (two drain checks, or a drain and a snoop
+check, in one cycle, and an install and a drain of one set), which the ports
+cannot show. Of the sources in the first row, an uncorrectable error and a lost
+tag are not swept around a commit decision. ``smt_uncorr_both`` and
+``smt_tag_lost_both`` raise them while both transactions run.
+
+``smt_meet_drain_own`` has no bin, because its events are of one thread. Its
+rows are checked by the outcome alone: B commits, and the model checks the
+data that both threads read afterwards.
 
 Figures
 ~~~~~~~
@@ -1190,20 +1219,23 @@ stream
 cycles an install sent back by M2   13            at most 18      ``install_snoop_retry``
 waits after the writeback buffer
 frees, in a snoop stream
-two threads: spurious aborts per    not measured  below 0.001     ``smt_spurious_abort``
-access of the other thread and
-per snoop
-two threads: signature false        not measured  at most 0.0036  ``smt_sig_accuracy``
-positives of each thread, n = 128
-two threads: stores per cycle,      0.315         at least 1      ``smt_sm2_store_bw``
+two threads: spurious aborts per    0 of 34,944   below 0.001     ``smt_spurious_abort``
+access of the other thread
+two threads: spurious aborts per    0 of 10,019   below 0.001     ``smt_spurious_abort``
+snoop
+two threads: signature false        0.0019,       at most 0.0036  ``smt_sig_accuracy``
+positives of threads 0 and 1,       0.0018
+n = 128
+two threads: stores per cycle,      1.000         at least 1      ``smt_sm2_store_bw``
 consecutive addresses in turn
-two threads: stores per cycle,      not measured  at least 1      ``smt_sm2_store_bw_txn``
+two threads: stores per cycle,      1.000         at least 1      ``smt_sm2_store_bw_txn``
 transactional, lines in E
 ==================================  ============  ==============  ============================
 
-The two-thread figure of 0.315 stores per cycle is from this branch, whose
-design does not yet merge a store into its own thread's entry past the other
-thread's. The others need thread 1's port and were not measured.
+``smt_spurious_abort`` stops once both counts reach 10,000, which took 182 of
+its at most 400 rounds at seed 416. In the full ``make test`` run it was
+stopped by the runner's 600 s limit after printing ``TEST PASSED``, on a
+machine whose load average was near 77. Run alone, it passed in 117 s.
 
 Running
 -------
@@ -1233,6 +1265,12 @@ its own initial process, because Verilator expands every task call in place
 and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
+
+On this tree, ``make test JOBS=3`` ran 191 tests in 22 min 18 s on a shared
+machine whose load average stayed between 35 and 77. 186 passed. The five that
+failed are the four two-thread tests whose failures the table of Two-thread
+tests gives, and ``smt_spurious_abort``, which the runner stopped at its 600 s
+limit although the simulation had printed ``TEST PASSED``.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
 its default), it took 16 min 46 s and passed, on a machine that was running an
