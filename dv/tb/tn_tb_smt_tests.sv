@@ -2116,7 +2116,8 @@ module tn_tb_smt_tests
         if (aborted) stood++;
         else begin
           dropped++;
-          tend_commit(a, mark, $sformatf("offset %0d: transactional drain dropped by the other thread's abort", offset));
+          tend_commit(a, mark, $sformatf("offset %0d: transactional drain dropped by the other thread's abort",
+                                         offset));
         end
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line) + 32, kind, tag);
@@ -2166,8 +2167,8 @@ module tn_tb_smt_tests
                 $sformatf("offset %0d: thread %0d's load near a retire of thread %0d did not end as a HIT", offset, a,
                           retirer));
           `T.cycles(20);
-          check(tn_ref_model::in_read_set(line, retirer), $sformatf("offset %0d: line not in the read set of thread %0d",
-                                                                    offset, retirer));
+          check(tn_ref_model::in_read_set(line, retirer),
+                $sformatf("offset %0d: line not in the read set of thread %0d", offset, retirer));
           no_abort(retirer, mark, "a load of the line near the retire");
           peer_write(line);
           wait_abort(retirer, mark, CAUSE_CONFLICT, "peer write of a line retired near a load");
@@ -2291,8 +2292,8 @@ module tn_tb_smt_tests
           end
         join
         fence(b, "transactional store near a retire of its own thread");
-        check(tn_ref_model::in_read_set(line, thread_t'(b)), $sformatf("offset %0d: line not in the read set of thread %0d",
-                                                                       offset, b));
+        check(tn_ref_model::in_read_set(line, thread_t'(b)),
+              $sformatf("offset %0d: line not in the read set of thread %0d", offset, b));
         tend_commit(b, mark, $sformatf("offset %0d: drain near a retire of its own thread", offset));
         quiet();
       end
@@ -2316,8 +2317,9 @@ module tn_tb_smt_tests
             st(b, addr_of(line), 8'hff);
           end
         join
-        check(rsp.kind == TRSP_COMMIT, $sformatf("offset %0d: TEND of thread %0d with a plain store behind it answered %s %s",
-                                                 offset, b, rsp.kind.name(), rsp.cause.name()));
+        check(rsp.kind == TRSP_COMMIT,
+              $sformatf("offset %0d: TEND of thread %0d with a plain store behind it answered %s %s", offset, b,
+                        rsp.kind.name(), rsp.cause.name()));
         fence(b, "plain store behind a TEND");
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line), kind, tag);
