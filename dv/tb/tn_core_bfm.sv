@@ -479,6 +479,8 @@ module tn_core_bfm
   function automatic bit answers_command(txn_rsp_t r);
     if (!cmd_busy || cmd_answered) return 0;
     if (r.kind != TRSP_ABORT) return 1;
+    // An abort decided in the cycle the command was taken answers it, whatever its cause
+    if (cmd_taken && cycle == cmd_taken_at + 1) return 1;
     case (cmd_kind)
       TCMD_END: return model_depth == 1;
       TCMD_ABORT: return r.cause == CAUSE_EXPLICIT;
