@@ -1077,10 +1077,12 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``dv/coverage/coverage.py`` with eight jobs, on the build that
-``make coverage`` made in the clean clone of the CI run under Running (549 s),
-with two points excluded. The 145 runs took 102 s, and the four
-``random_init`` runs passed and stayed out of the merge.
+Measured by ``make coverage JOBS=3`` after installs began to hold snoops, with
+two points excluded, on a machine with a load average of 20 to 50 from other
+jobs. The build took 2,767 s and the 147 runs 496 s. Every run passed, and the
+four ``random_init`` runs stayed out of the merge. The CI run under Running,
+before that change, gave the same figures except for tag (98.5% of 197 lines
+and 97.6% of 250 branches) and the totals (97.7% of 844 and of 998).
 
 ==========  ================  ================
 unit        lines             branches
@@ -1095,11 +1097,11 @@ pf          98.8% (81/82)     98.7% (77/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.5% (194/197)   97.6% (244/250)
+tag         98.5% (198/201)   97.0% (258/266)
 top         100.0% (3/3)      no points
 txn         100.0% (44/44)    100.0% (32/32)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.7% (825/844)   97.7% (975/998)
+total       97.8% (829/848)   97.5% (989/1014)
 ==========  ================  ================
 
 Both totals meet 90%, and all 145 cover points are hit, among them the rows
@@ -1213,7 +1215,11 @@ tn_lsu_pipe  abc pdr           unbounded, small package           2 s
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
 given under Running (64 s in all, with the jobs in parallel), cover task
-included. Every job except tn_fabric also has a cover task, and a cover
+included. After installs began to hold snoops, only the tn_tag job was run
+again (``make formal FORMAL_PROOFS=tn_tag JOBS=1``), on a machine with a load
+average of 30 to 50 from other jobs. It passed in 436 s, while the RTL before
+the change, run beside it, passed in 356 s. A first run under a load average
+of 50 to 80 timed out at 900 s in the induction step. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
