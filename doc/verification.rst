@@ -1538,7 +1538,7 @@ pf          98.8% (81/82)     100.0% (78/78)
 ram         100.0% (4/4)      100.0% (4/4)
 regs        100.0% (36/36)    100.0% (36/36)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.5% (194/197)   97.6% (244/250)
+tag         98.5% (198/201)   97.0% (258/266)
 top         100.0% (3/3)      no points
 txn         100.0% (44/44)    100.0% (32/32)
 wb          100.0% (27/27)    100.0% (40/40)
@@ -1658,7 +1658,11 @@ tn_lsu_pipe  abc pdr           unbounded, small package           2 s
 
 The times are the wall-clock time of each job of ``make formal`` in the CI run
 given under Running (64 s in all, with the jobs in parallel), cover task
-included. Every job except tn_fabric also has a cover task, and a cover
+included. After installs began to hold snoops, only the tn_tag job was run
+again (``make formal FORMAL_PROOFS=tn_tag JOBS=1``), on a machine with a load
+average of 30 to 50 from other jobs. It passed in 436 s, while the RTL before
+the change, run beside it, passed in 356 s. A first run under a load average
+of 50 to 80 timed out at 900 s in the induction step. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
