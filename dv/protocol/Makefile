@@ -9,7 +9,8 @@ TIMEOUT   := 300
 MSG_DEPTH := 15
 
 PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token
-RUNS := tn_msg_1line tn_msg_2line $(PIPE_RUNS)
+MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt
+RUNS := $(MSG_RUNS) $(PIPE_RUNS)
 
 .PHONY: all model clean $(addprefix run-,$(RUNS))
 
@@ -19,15 +20,36 @@ $(BUILD):
 	mkdir -p $@
 
 # MESSAGE MODEL
-# One line is checked exhaustively, two lines to a bounded depth.
-$(BUILD)/tn_msg_1line.m: tn_msg.m | $(BUILD)
-	sed 's/^  LINES: 2;/  LINES: 1;/' $< > $@
-	grep -q '^  LINES: 1;' $@
+# With one thread per L1, one line is checked exhaustively and two lines to a
+# bounded depth. Both runs leave out the liveness property, to keep the time of
+# the one-thread model, and a bounded search could not decide it. The two-thread
+# run has one line, no TSUSPEND, prefetches or L2 evictions, and no transactions
+# in the one-thread L1.
+ONE_THREAD := -e 's/^  THREADS: 2;/  THREADS: 1;/'
+ONE_KEEP    = grep -q '^  THREADS: 1;' $@
+NO_LIVE    := -e '/^liveness/,$$d'
+NO_LIVE_KEEP = ! grep -q '^liveness' $@
 
-$(BUILD)/tn_msg_1line.c: $(BUILD)/tn_msg_1line.m
+$(BUILD)/tn_msg_1line.m: tn_msg.m | $(BUILD)
+	sed $(ONE_THREAD) $(NO_LIVE) -e 's/^  LINES: 2;/  LINES: 1;/' $< > $@
+	$(ONE_KEEP) && $(NO_LIVE_KEEP) && grep -q '^  LINES: 1;' $@
+
+$(BUILD)/tn_msg_2line.m: tn_msg.m | $(BUILD)
+	sed $(ONE_THREAD) $(NO_LIVE) $< > $@
+	$(ONE_KEEP) && $(NO_LIVE_KEEP)
+
+$(BUILD)/tn_msg_smt.m: tn_msg.m | $(BUILD)
+	sed -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  SUSP: true;/  SUSP: false;/' \
+	    -e 's/^  PREFETCH: true;/  PREFETCH: false;/' -e 's/^  L2EVICT: true;/  L2EVICT: false;/' \
+	    -e 's/^  SOLOTXN: true;/  SOLOTXN: false;/' $< > $@
+	grep -q '^  THREADS: 2;' $@ && grep -q '^  LINES: 1;' $@ && grep -q '^  SUSP: false;' $@ \
+	    && grep -q '^  PREFETCH: false;' $@ && grep -q '^  L2EVICT: false;' $@ \
+	    && grep -q '^  SOLOTXN: false;' $@
+
+$(BUILD)/tn_msg_1line.c $(BUILD)/tn_msg_smt.c: $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
-$(BUILD)/tn_msg_2line.c: tn_msg.m | $(BUILD)
+$(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL

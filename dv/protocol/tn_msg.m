@@ -3,9 +3,15 @@
 const
   QDEPTH: 4;                            -- slots per in-order channel
   LINES: 2;
+  THREADS: 2;                           -- threads of the SMT L1, the other runs one
+  SUSP: true;                           -- TSUSPEND and TRESUME
+  PREFETCH: true;
+  L2EVICT: true;                        -- L2 evictions snoop the L1s
+  SOLOTXN: true;                        -- transactions in the one-thread L1
 
 type
   Cpu: scalarset(2);
+  Thread: scalarset(THREADS);
   Line: scalarset(LINES);
   Val: enum { V_OLD, V_CUR, V_SPEC };   -- data relative to the serialization order
   QIdx: 0..QDEPTH-1;
@@ -26,8 +32,9 @@ type
   -- L1 STATE
   CacheLine: record
     st: Mesi;
-    r: boolean;
+    r: array[Thread] of boolean;
     w: boolean;
+    own: Thread;                        -- W owner, undefined while W is clear
     p: boolean;
     v: Val;                             -- undefined while invalid
   end;
@@ -104,6 +111,16 @@ type
   RdatQueue: record n: QCnt; m: array[QIdx] of RdatMsg; end;
   SrspQueue: record n: QCnt; m: array[QIdx] of SrspMsg; end;
 
+  ThreadState: record
+    tx: boolean;                        -- transaction active and not aborting
+    susp: boolean;                      -- suspended flag
+    sig: array[Line] of boolean;        -- exact set at this size
+    rs: array[Line] of boolean;         -- retired reads of the transaction, ghost
+    wr: array[Line] of boolean;         -- lines the transaction wrote, ghost
+    ld: LoadEntry;
+    sq: StoreEntry;
+  end;
+
   L1: record
     line: array[Line] of CacheLine;
     mshr: array[Line] of Mshr;
@@ -115,12 +132,10 @@ type
     rsp: RspQueue;
     rdat: RdatQueue;
     srsp: SrspQueue;
-    tx: boolean;                        -- transaction active and not aborting
-    susp: boolean;                      -- suspended flag
-    sig: array[Line] of boolean;        -- exact set at this size
-    rs: array[Line] of boolean;         -- retired reads of the transaction, ghost
-    ld: LoadEntry;
-    sq: StoreEntry;
+    th: array[Thread] of ThreadState;
+    smt: boolean;                       -- both threads run
+    solo: Thread;                       -- the one thread of the other L1
+    older: Thread;                      -- older store slot while both are full
   end;
 
   -- L2 STATE
@@ -213,20 +228,25 @@ begin
   end;
 end;
 
-procedure Serialize(l: Line; writer: Cpu);
+procedure Serialize(l: Line; writer: Cpu; wt: Thread);
 begin
   for c: Cpu do
-    if cpu[c].tx & c != writer then
-      if (cpu[c].line[l].st != MI & cpu[c].line[l].r) | cpu[c].sig[l] | cpu[c].rs[l] then
-        error "write serialized while the line is in a live read set"
+    for t: Thread do
+      if cpu[c].th[t].tx & !(c = writer & t = wt) then
+        if (cpu[c].line[l].st != MI & cpu[c].line[l].r[t]) | cpu[c].th[t].sig[l]
+           | cpu[c].th[t].rs[l] then
+          error "write serialized while the line is in a live read set"
+        end;
+      end;
+      if cpu[c].th[t].ld.valid then
+        if cpu[c].th[t].ld.line = l & cpu[c].th[t].ld.ph != LD_WAIT then
+          AgeValue(cpu[c].th[t].ld.v);
+        end;
       end;
     end;
     if cpu[c].line[l].st != MI then AgeValue(cpu[c].line[l].v); end;
     if cpu[c].wb[l].valid then AgeValue(cpu[c].wb[l].v); end;
     if cpu[c].req[l].valid then AgeValue(cpu[c].req[l].v); end;
-    if cpu[c].ld.valid then
-      if cpu[c].ld.line = l & cpu[c].ld.ph != LD_WAIT then AgeValue(cpu[c].ld.v); end;
-    end;
     for i: QIdx do
       if i < cpu[c].rdat.n then
         if cpu[c].rdat.m[i].line = l then AgeValue(cpu[c].rdat.m[i].v); end;
@@ -242,30 +262,72 @@ begin
 end;
 
 -- L1 HELPERS
+function Active(c: Cpu; t: Thread): boolean;
+begin
+  if cpu[c].smt then return true; end;
+  return cpu[c].solo = t;
+end;
+
+function Owns(c: Cpu; t: Thread; l: Line): boolean;
+begin
+  if cpu[c].line[l].st = MI | !cpu[c].line[l].w then return false; end;
+  return cpu[c].line[l].own = t;
+end;
+
+-- W line of the other thread
+function OtherW(c: Cpu; t: Thread; l: Line): boolean;
+begin
+  if cpu[c].line[l].st = MI | !cpu[c].line[l].w then return false; end;
+  return cpu[c].line[l].own != t;
+end;
+
+function AnyR(c: Cpu; l: Line): boolean;
+begin
+  return exists t: Thread do cpu[c].line[l].r[t] end;
+end;
+
+procedure Notice(c: Cpu; t: Thread; l: Line);
+begin
+  if cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph = LD_EXEC then
+    if cpu[c].th[t].ld.line = l then cpu[c].th[t].ld.ph := LD_NOTICED; end;
+  end;
+end;
+
 procedure Invalidate(c: Cpu; l: Line);
 begin
   cpu[c].line[l].st := MI;
-  cpu[c].line[l].r := false;
+  for t: Thread do cpu[c].line[l].r[t] := false; end;
   cpu[c].line[l].w := false;
+  undefine cpu[c].line[l].own;
   cpu[c].line[l].p := false;
   undefine cpu[c].line[l].v;
 
   -- executed loads on a line that is lost get their notice
-  if cpu[c].ld.valid & cpu[c].ld.ph = LD_EXEC then
-    if cpu[c].ld.line = l then cpu[c].ld.ph := LD_NOTICED; end;
+  for t: Thread do Notice(c, t, l); end;
+end;
+
+procedure ClearLoad(c: Cpu; t: Thread);
+begin
+  undefine cpu[c].th[t].ld;
+  cpu[c].th[t].ld.valid := false;
+end;
+
+procedure ClearStore(c: Cpu; t: Thread);
+begin
+  undefine cpu[c].th[t].sq;
+  cpu[c].th[t].sq.valid := false;
+  undefine cpu[c].older;
+end;
+
+-- the other thread's store slot is older
+function Behind(c: Cpu; t: Thread): boolean;
+begin
+  for u: Thread do
+    if u != t & cpu[c].th[u].sq.valid then
+      if cpu[c].older = u then return true; end;
+    end;
   end;
-end;
-
-procedure ClearLoad(c: Cpu);
-begin
-  undefine cpu[c].ld;
-  cpu[c].ld.valid := false;
-end;
-
-procedure ClearStore(c: Cpu);
-begin
-  undefine cpu[c].sq;
-  cpu[c].sq.valid := false;
+  return false;
 end;
 
 procedure FreeMshr(c: Cpu; l: Line);
@@ -332,57 +394,64 @@ begin
 end;
 
 -- TRANSACTIONS
-procedure Abort(c: Cpu);
+procedure Abort(c: Cpu; t: Thread);
 begin
   for l: Line do
     if cpu[c].line[l].st != MI then
-      if cpu[c].line[l].w then
+      if Owns(c, t, l) then
         Invalidate(c, l);
       else
-        cpu[c].line[l].r := false;
+        cpu[c].line[l].r[t] := false;
       end;
     end;
-    cpu[c].sig[l] := false;
-    cpu[c].rs[l] := false;
+    cpu[c].th[t].sig[l] := false;
+    cpu[c].th[t].rs[l] := false;
+    cpu[c].th[t].wr[l] := false;
   end;
-  cpu[c].tx := false;
-  cpu[c].susp := false;
-  if cpu[c].ld.valid then
-    if cpu[c].ld.txn then ClearLoad(c); end;
+  cpu[c].th[t].tx := false;
+  cpu[c].th[t].susp := false;
+  if cpu[c].th[t].ld.valid then
+    if cpu[c].th[t].ld.txn then ClearLoad(c, t); end;
   end;
-  if cpu[c].sq.valid then
-    if cpu[c].sq.txn then ClearStore(c); end;
+  if cpu[c].th[t].sq.valid then
+    if cpu[c].th[t].sq.txn then ClearStore(c, t); end;
   end;
 end;
 
-procedure Commit(c: Cpu);
+procedure Commit(c: Cpu; t: Thread);
 begin
   for l: Line do
     if cpu[c].line[l].st != MI then
-      if cpu[c].line[l].w then
-        Serialize(l, c);
+      if Owns(c, t, l) then
+        Serialize(l, c, t);
         cpu[c].line[l].st := MM;
         cpu[c].line[l].v := V_CUR;
+        cpu[c].line[l].w := false;
+        undefine cpu[c].line[l].own;
       end;
-      cpu[c].line[l].r := false;
-      cpu[c].line[l].w := false;
+      cpu[c].line[l].r[t] := false;
     end;
-    cpu[c].sig[l] := false;
-    cpu[c].rs[l] := false;
+    cpu[c].th[t].sig[l] := false;
+    cpu[c].th[t].rs[l] := false;
+    cpu[c].th[t].wr[l] := false;
   end;
-  cpu[c].tx := false;
+  cpu[c].th[t].tx := false;
 end;
 
 -- Eviction of a present line. Returns true when a victim notice is owed.
 function Evict(c: Cpu; l: Line): boolean;
+var owner: Thread;
 begin
   if cpu[c].line[l].w then
-    -- capacity abort first; the abort itself invalidates the line
-    Abort(c);
+    -- capacity abort of the owner first; the abort itself invalidates the line
+    owner := cpu[c].line[l].own;
+    Abort(c, owner);
     return false;
   end;
-  if cpu[c].line[l].r then
-    cpu[c].sig[l] := true;
+  if AnyR(c, l) then
+    for t: Thread do
+      if cpu[c].line[l].r[t] then cpu[c].th[t].sig[l] := true; end;
+    end;
     if cpu[c].line[l].st = MM then
       SendWrite(c, l, RQ_WB, true, cpu[c].line[l].v);
     end;
@@ -415,26 +484,32 @@ begin
   return true;
 end;
 
--- Install a fill and replay the load waiting for it.
+-- Install a fill and replay the loads waiting for it. A fresh fill has no W,
+-- so no replay meets a transaction's data.
 procedure Install(c: Cpu; l: Line; v: Val; g: Mesi);
 begin
   if cpu[c].line[l].st != MI then error "fill for a line already present" end;
   cpu[c].line[l].st := g;
   cpu[c].line[l].v := v;
   cpu[c].line[l].w := false;
-  cpu[c].line[l].r := cpu[c].tx & cpu[c].sig[l];
-  cpu[c].line[l].p := cpu[c].mshr[l].kind = MK_PF & !cpu[c].line[l].r;
+  undefine cpu[c].line[l].own;
+  for t: Thread do
+    cpu[c].line[l].r[t] := cpu[c].th[t].tx & cpu[c].th[t].sig[l];
+  end;
+  cpu[c].line[l].p := cpu[c].mshr[l].kind = MK_PF & !AnyR(c, l);
 
-  if cpu[c].ld.valid then
-    if cpu[c].ld.line = l & cpu[c].ld.ph = LD_WAIT then
-      cpu[c].line[l].p := false;
-      if cpu[c].ld.txn then
-        cpu[c].ld.ph := LD_EXEC;
-        cpu[c].ld.v := v;
-      else
-        if v = V_SPEC then error "plain or suspended load replay returned transactional data" end;
-        if v != V_CUR then error "plain load replay returned a stale value" end;
-        ClearLoad(c);
+  for t: Thread do
+    if cpu[c].th[t].ld.valid then
+      if cpu[c].th[t].ld.line = l & cpu[c].th[t].ld.ph = LD_WAIT then
+        cpu[c].line[l].p := false;
+        if cpu[c].th[t].ld.txn then
+          cpu[c].th[t].ld.ph := LD_EXEC;
+          cpu[c].th[t].ld.v := v;
+        else
+          if v = V_SPEC then error "plain or suspended load replay returned transactional data" end;
+          if v != V_CUR then error "plain load replay returned a stale value" end;
+          ClearLoad(c, t);
+        end;
       end;
     end;
   end;
@@ -445,23 +520,35 @@ begin
   cpu[c].mshr[l].hasvic := false;
 end;
 
--- A suspended load meets the running transaction's data on a W line or on a
+-- A suspended load meets its own transaction's data on a W line or on a
 -- live transactional store to its line.
-function MeetsTxnData(c: Cpu; l: Line): boolean;
+function MeetsTxnData(c: Cpu; t: Thread; l: Line): boolean;
 begin
-  if !cpu[c].tx then return false; end;
-  if cpu[c].line[l].st != MI & cpu[c].line[l].w then return true; end;
-  if cpu[c].sq.valid then
-    if cpu[c].sq.txn & cpu[c].sq.line = l then return true; end;
+  if !cpu[c].th[t].tx then return false; end;
+  if Owns(c, t, l) then return true; end;
+  if cpu[c].th[t].sq.valid then
+    if cpu[c].th[t].sq.txn & cpu[c].th[t].sq.line = l then return true; end;
   end;
   return false;
 end;
 
-procedure IssueStore(c: Cpu; l: Line; txn: boolean);
+-- The value a load hit returns. Only its own transaction's data may be
+-- speculative, and that is never kept.
+procedure CheckHit(c: Cpu; t: Thread; l: Line);
 begin
-  cpu[c].sq.valid := true;
-  cpu[c].sq.line := l;
-  cpu[c].sq.txn := txn;
+  if cpu[c].line[l].v = V_SPEC & !Owns(c, t, l) then
+    error "load returned another thread's transactional data"
+  end;
+end;
+
+procedure IssueStore(c: Cpu; t: Thread; l: Line; txn: boolean);
+begin
+  cpu[c].th[t].sq.valid := true;
+  cpu[c].th[t].sq.line := l;
+  cpu[c].th[t].sq.txn := txn;
+  for u: Thread do
+    if u != t & cpu[c].th[u].sq.valid then cpu[c].older := u; end;
+  end;
   if (cpu[c].line[l].st = MI | cpu[c].line[l].st = MS) & !cpu[c].mshr[l].valid then
     if cpu[c].line[l].st = MS then AllocMshr(c, l, MK_UPG); else AllocMshr(c, l, MK_RU); end;
   end;
@@ -511,73 +598,88 @@ begin
   L2Rsp(c, l, RS_NACK);
 end;
 
-startstate
-begin
-  for c: Cpu do
-    undefine cpu[c];
-    for l: Line do
-      undefine cpu[c].line[l];
-      cpu[c].line[l].st := MI;
-      cpu[c].line[l].r := false;
-      cpu[c].line[l].w := false;
-      cpu[c].line[l].p := false;
-      FreeMshr(c, l);
-      undefine cpu[c].wb[l];
-      cpu[c].wb[l].valid := false;
-      cpu[c].nwait[l] := false;
-      cpu[c].nsend[l] := false;
-      undefine cpu[c].req[l];
-      cpu[c].req[l].valid := false;
-      cpu[c].sig[l] := false;
-      cpu[c].rs[l] := false;
+ruleset s: Cpu; t0: Thread do
+  startstate "one two-thread L1"
+  begin
+    for c: Cpu do
+      undefine cpu[c];
+      for l: Line do
+        undefine cpu[c].line[l];
+        cpu[c].line[l].st := MI;
+        for t: Thread do cpu[c].line[l].r[t] := false; end;
+        cpu[c].line[l].w := false;
+        cpu[c].line[l].p := false;
+        FreeMshr(c, l);
+        undefine cpu[c].wb[l];
+        cpu[c].wb[l].valid := false;
+        cpu[c].nwait[l] := false;
+        cpu[c].nsend[l] := false;
+        undefine cpu[c].req[l];
+        cpu[c].req[l].valid := false;
+      end;
+      cpu[c].snp.n := 0;
+      cpu[c].rsp.n := 0;
+      cpu[c].rdat.n := 0;
+      cpu[c].srsp.n := 0;
+      for t: Thread do
+        for l: Line do
+          cpu[c].th[t].sig[l] := false;
+          cpu[c].th[t].rs[l] := false;
+          cpu[c].th[t].wr[l] := false;
+        end;
+        cpu[c].th[t].tx := false;
+        cpu[c].th[t].susp := false;
+        ClearLoad(c, t);
+        ClearStore(c, t);
+      end;
+      cpu[c].smt := THREADS > 1 & c = s;
+      if !cpu[c].smt then cpu[c].solo := t0; end;
     end;
-    cpu[c].snp.n := 0;
-    cpu[c].rsp.n := 0;
-    cpu[c].rdat.n := 0;
-    cpu[c].srsp.n := 0;
-    cpu[c].tx := false;
-    cpu[c].susp := false;
-    ClearLoad(c);
-    ClearStore(c);
-  end;
-  for l: Line do
-    undefine l2[l];
-    for d: Cpu do l2[l].dir[d] := DIR_I; end;
-    l2[l].mem := V_CUR;
-    L2Idle(l);
+    for l: Line do
+      undefine l2[l];
+      for d: Cpu do l2[l].dir[d] := DIR_I; end;
+      l2[l].mem := V_CUR;
+      L2Idle(l);
+    end;
   end;
 end;
 
 -- CORE OPERATIONS
-ruleset c: Cpu; l: Line do
+ruleset c: Cpu; t: Thread; l: Line do
 
+  -- A load of the other thread's W line replays without nonspec, and nothing
+  -- changes, so only the nonspec issue is a rule.
   rule "load"
-    !cpu[c].susp & !cpu[c].ld.valid & !(cpu[c].sq.valid & cpu[c].sq.line = l)
+    Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].ld.valid
+    & !(cpu[c].th[t].sq.valid & cpu[c].th[t].sq.line = l) & !OtherW(c, t, l)
   ==>
   begin
+    alias h: cpu[c].th[t] do
     if cpu[c].line[l].st != MI then
       cpu[c].line[l].p := false;
-      if cpu[c].line[l].w then
+      CheckHit(c, t, l);
+      if Owns(c, t, l) then
         -- reads its own transactional write
-      elsif cpu[c].tx then
-        cpu[c].ld.valid := true;
-        cpu[c].ld.line := l;
-        cpu[c].ld.txn := true;
-        cpu[c].ld.ph := LD_EXEC;
-        cpu[c].ld.v := cpu[c].line[l].v;
+      elsif h.tx then
+        h.ld.valid := true;
+        h.ld.line := l;
+        h.ld.txn := true;
+        h.ld.ph := LD_EXEC;
+        h.ld.v := cpu[c].line[l].v;
       else
         if cpu[c].line[l].v != V_CUR then error "plain load hit returned a stale value" end;
       end;
     else
-      cpu[c].ld.valid := true;
-      cpu[c].ld.line := l;
-      cpu[c].ld.txn := cpu[c].tx;
-      cpu[c].ld.ph := LD_WAIT;
+      h.ld.valid := true;
+      h.ld.line := l;
+      h.ld.txn := h.tx;
+      h.ld.ph := LD_WAIT;
       if cpu[c].mshr[l].valid then
         if cpu[c].mshr[l].kind = MK_PF then cpu[c].mshr[l].kind := MK_RS; end;
       else
         AllocMshr(c, l, MK_RS);
       end;
+    end;
     end;
   end;
 
@@ -585,54 +687,73 @@ ruleset c: Cpu; l: Line do
   -- transaction's data replays (next rule). Its value is checked where it
   -- returns and not kept, because no rule reads it later.
   rule "suspended load"
-    cpu[c].susp & !cpu[c].ld.valid & !(cpu[c].sq.valid & cpu[c].sq.line = l)
-    & !MeetsTxnData(c, l)
+    Active(c, t) & cpu[c].th[t].susp & !cpu[c].th[t].ld.valid
+    & !(cpu[c].th[t].sq.valid & cpu[c].th[t].sq.line = l)
+    & !MeetsTxnData(c, t, l) & !OtherW(c, t, l)
   ==>
   begin
+    alias h: cpu[c].th[t] do
     if cpu[c].line[l].st != MI then
       cpu[c].line[l].p := false;
+      CheckHit(c, t, l);
       if cpu[c].line[l].v = V_SPEC then error "suspended load hit returned transactional data" end;
       if cpu[c].line[l].v != V_CUR then error "suspended load hit returned a stale value" end;
     else
-      cpu[c].ld.valid := true;
-      cpu[c].ld.line := l;
-      cpu[c].ld.txn := false;
-      cpu[c].ld.ph := LD_WAIT;
+      h.ld.valid := true;
+      h.ld.line := l;
+      h.ld.txn := false;
+      h.ld.ph := LD_WAIT;
       if cpu[c].mshr[l].valid then
         if cpu[c].mshr[l].kind = MK_PF then cpu[c].mshr[l].kind := MK_RS; end;
       else
         AllocMshr(c, l, MK_RS);
       end;
     end;
+    end;
   end;
 
-  -- Issued without nonspec, such a load replays and nothing changes, so only
-  -- the nonspec issue is a rule. It aborts, and the replay then finds the W
-  -- line invalid and the transactional store dropped.
-  rule "nonspec suspended load meets the transaction's data"
-    cpu[c].susp & !cpu[c].ld.valid & MeetsTxnData(c, l)
+  -- Issued without nonspec, a suspended load on its transaction's data, or any
+  -- load on the other thread's W line, replays and nothing changes, so only the
+  -- nonspec issue is a rule. It aborts the owner, and the load issued again
+  -- finds the W line invalid and the transactional store dropped.
+  rule "nonspec load meets transactional data"
+    Active(c, t) & !cpu[c].th[t].ld.valid
+    & ((cpu[c].th[t].susp & MeetsTxnData(c, t, l))
+       | (OtherW(c, t, l) & !(cpu[c].th[t].sq.valid & cpu[c].th[t].sq.line = l)))
   ==>
+  var owner: Thread;
   begin
-    Abort(c);
+    if OtherW(c, t, l) then
+      owner := cpu[c].line[l].own;
+      Abort(c, owner);
+    else
+      Abort(c, t);
+    end;
+    cover "a nonspec load aborts the other thread" THREADS < 2 | !isundefined(owner);
   end;
 
   rule "store"
-    !cpu[c].susp
-    & !cpu[c].sq.valid & !(cpu[c].ld.valid & cpu[c].ld.line = l)
+    Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].sq.valid
+    & !(cpu[c].th[t].ld.valid & cpu[c].th[t].ld.line = l)
   ==>
   begin
-    IssueStore(c, l, cpu[c].tx);
+    IssueStore(c, t, l, cpu[c].th[t].tx);
   end;
 
   rule "suspended store"
-    cpu[c].susp & !cpu[c].sq.valid & !(cpu[c].ld.valid & cpu[c].ld.line = l)
+    Active(c, t) & cpu[c].th[t].susp & !cpu[c].th[t].sq.valid
+    & !(cpu[c].th[t].ld.valid & cpu[c].th[t].ld.line = l)
   ==>
   begin
-    IssueStore(c, l, false);
+    IssueStore(c, t, l, false);
   end;
 
+end;
+
+ruleset c: Cpu; l: Line do
+
   rule "prefetch"
-    cpu[c].line[l].st = MI & !cpu[c].mshr[l].valid & !cpu[c].wb[l].valid
+    PREFETCH & cpu[c].line[l].st = MI & !cpu[c].mshr[l].valid & !cpu[c].wb[l].valid
     & !cpu[c].nwait[l]
   ==>
   begin
@@ -675,132 +796,175 @@ ruleset c: Cpu; l: Line do
     SendFillAck(c, l);
   end;
 
-
 end;
 
-ruleset c: Cpu do
+ruleset c: Cpu; t: Thread do
 
   rule "load miss allocate"
-    cpu[c].ld.valid & cpu[c].ld.ph = LD_WAIT
-    & cpu[c].line[cpu[c].ld.line].st = MI & !cpu[c].mshr[cpu[c].ld.line].valid
+    cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph = LD_WAIT
+    & cpu[c].line[cpu[c].th[t].ld.line].st = MI & !cpu[c].mshr[cpu[c].th[t].ld.line].valid
   ==>
   begin
-    AllocMshr(c, cpu[c].ld.line, MK_RS);
+    AllocMshr(c, cpu[c].th[t].ld.line, MK_RS);
   end;
 
   rule "load squash"
-    cpu[c].ld.valid & cpu[c].ld.ph != LD_WAIT
+    cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph != LD_WAIT
   ==>
   begin
-    ClearLoad(c);
+    ClearLoad(c, t);
   end;
 
   rule "load retire"
-    cpu[c].ld.valid & cpu[c].ld.txn & cpu[c].ld.ph != LD_WAIT
+    cpu[c].th[t].ld.valid & cpu[c].th[t].ld.txn & cpu[c].th[t].ld.ph != LD_WAIT
   ==>
   begin
-    if cpu[c].ld.ph = LD_NOTICED then
-      Abort(c);
+    alias h: cpu[c].th[t] do
+    if h.ld.ph = LD_NOTICED then
+      Abort(c, t);
     else
-      alias x: cpu[c].line[cpu[c].ld.line] do
+      alias x: cpu[c].line[h.ld.line] do
         if x.st = MI then error "executed load on a lost line without notice" end;
-        x.r := true;
+        if OtherW(c, t, h.ld.line) then error "retire sets R on the other thread's W line" end;
+        x.r[t] := true;
         x.p := false;
       end;
-      cpu[c].rs[cpu[c].ld.line] := true;
-      if cpu[c].ld.v != V_CUR then error "transactional load retires a value that is not current" end;
+      h.rs[h.ld.line] := true;
+      if h.ld.v != V_CUR then error "transactional load retires a value that is not current" end;
     end;
-    ClearLoad(c);
+    ClearLoad(c, t);
+    end;
   end;
 
   rule "store ownership miss"
-    cpu[c].sq.valid
-    & (cpu[c].line[cpu[c].sq.line].st = MI | cpu[c].line[cpu[c].sq.line].st = MS)
-    & !cpu[c].mshr[cpu[c].sq.line].valid
+    cpu[c].th[t].sq.valid
+    & (cpu[c].line[cpu[c].th[t].sq.line].st = MI | cpu[c].line[cpu[c].th[t].sq.line].st = MS)
+    & !cpu[c].mshr[cpu[c].th[t].sq.line].valid
   ==>
   begin
-    if cpu[c].line[cpu[c].sq.line].st = MS then
-      AllocMshr(c, cpu[c].sq.line, MK_UPG);
+    if cpu[c].line[cpu[c].th[t].sq.line].st = MS then
+      AllocMshr(c, cpu[c].th[t].sq.line, MK_UPG);
     else
-      AllocMshr(c, cpu[c].sq.line, MK_RU);
+      AllocMshr(c, cpu[c].th[t].sq.line, MK_RU);
     end;
   end;
 
+  -- The two store slots drain in age order. A drain is the other thread's
+  -- invalidating snoop: it aborts that thread on its W line (and answers
+  -- RETRY) or its R line (and writes), and its executed loads get notices.
   rule "store drain"
-    cpu[c].sq.valid
-    & (cpu[c].line[cpu[c].sq.line].st = ME | cpu[c].line[cpu[c].sq.line].st = MM)
-    & !(cpu[c].sq.txn & cpu[c].line[cpu[c].sq.line].st = MM & !cpu[c].line[cpu[c].sq.line].w
-        & (cpu[c].wb[cpu[c].sq.line].valid | cpu[c].req[cpu[c].sq.line].valid))
+    cpu[c].th[t].sq.valid & !Behind(c, t)
+    & (cpu[c].line[cpu[c].th[t].sq.line].st = ME | cpu[c].line[cpu[c].th[t].sq.line].st = MM)
+    & !(cpu[c].th[t].sq.txn & cpu[c].line[cpu[c].th[t].sq.line].st = MM
+        & !cpu[c].line[cpu[c].th[t].sq.line].w
+        & (cpu[c].wb[cpu[c].th[t].sq.line].valid | cpu[c].req[cpu[c].th[t].sq.line].valid))
   ==>
   var written: boolean;
+  var owner: Thread;
+  var metr: boolean;
+  var noticed: boolean;
   begin
     written := true;
-    alias l: cpu[c].sq.line do
+    metr := false;
+    noticed := false;
+    alias h: cpu[c].th[t] do
+    alias l: h.sq.line do
     alias x: cpu[c].line[l] do
-      if cpu[c].sq.txn then
-        if x.st = MM & !x.w then
-          -- clean before the first speculative write
-          SendWrite(c, l, RQ_WC, false, x.v);
-          x.st := ME;
-        end;
-        x.v := V_SPEC;
-        x.w := true;
-        x.p := false;
-      elsif x.w then
+      if OtherW(c, t, l) then
+        -- sent again, it finds the line invalid and asks for ownership
+        owner := x.own;
+        Abort(c, owner);
+        written := false;
+      elsif x.w & !h.sq.txn then
         -- A suspended store aborts before it writes, and then asks again for
         -- the line as it was before the transaction. Only a suspended store
-        -- gets here: a plain store from before TBEGIN holds the only store
-        -- slot until it is written, so no W line exists before it drains.
-        Abort(c);
+        -- gets here: a plain store from before TBEGIN holds its thread's only
+        -- store slot until it is written, so no W line of its own exists
+        -- before it drains.
+        Abort(c, t);
         written := false;
       else
-        -- R stays on a suspended store to a read-set line
-        Serialize(l, c);
-        x.v := V_CUR;
-        x.st := MM;
-        x.p := false;
+        for u: Thread do
+          if u != t then
+            if cpu[c].th[u].ld.valid then
+              if cpu[c].th[u].ld.line = l & cpu[c].th[u].ld.ph = LD_EXEC then noticed := true; end;
+            end;
+            Notice(c, u, l);
+            if x.r[u] then
+              metr := true;
+              Abort(c, u);
+            end;
+          end;
+        end;
+        if h.sq.txn then
+          if x.st = MM & !x.w then
+            -- clean before the first speculative write
+            SendWrite(c, l, RQ_WC, false, x.v);
+            x.st := ME;
+          end;
+          x.v := V_SPEC;
+          x.w := true;
+          x.own := t;
+          x.p := false;
+          h.wr[l] := true;
+        else
+          -- R stays on a suspended store to a read-set line
+          Serialize(l, c, t);
+          x.v := V_CUR;
+          x.st := MM;
+          x.p := false;
+        end;
       end;
     end;
     end;
-    if written then ClearStore(c); end;
+    if written then ClearStore(c, t); end;
+    end;
+    cover "a drain meets the other thread's W line" THREADS < 2 | !isundefined(owner);
+    cover "a drain aborts the other thread on its read set" THREADS < 2 | metr;
+    cover "a drain notices the other thread's executed load" THREADS < 2 | noticed;
   end;
 
   rule "tbegin"
-    !cpu[c].tx
+    Active(c, t) & !cpu[c].th[t].tx & (SOLOTXN | cpu[c].smt)
   ==>
   begin
-    cpu[c].tx := true;
+    cpu[c].th[t].tx := true;
   end;
 
   -- TEND and TBEGIN while suspended abort like TABORT and are not separate rules
   rule "tend"
-    cpu[c].tx & !cpu[c].susp
-    & !(cpu[c].sq.valid & cpu[c].sq.txn) & !(cpu[c].ld.valid & cpu[c].ld.txn)
+    cpu[c].th[t].tx & !cpu[c].th[t].susp
+    & !(cpu[c].th[t].sq.valid & cpu[c].th[t].sq.txn)
+    & !(cpu[c].th[t].ld.valid & cpu[c].th[t].ld.txn)
   ==>
   begin
-    Commit(c);
+    Commit(c, t);
   end;
 
   rule "tabort"
-    cpu[c].tx
+    cpu[c].th[t].tx
   ==>
   begin
-    Abort(c);
+    Abort(c, t);
   end;
 
   rule "tsuspend"
-    cpu[c].tx & !cpu[c].susp
+    SUSP & cpu[c].th[t].tx & !cpu[c].th[t].susp
   ==>
   begin
-    cpu[c].susp := true;
+    cpu[c].th[t].susp := true;
   end;
 
   rule "tresume"
-    cpu[c].susp
+    cpu[c].th[t].susp
   ==>
   begin
-    cpu[c].susp := false;
+    cpu[c].th[t].susp := false;
   end;
+
+end;
+
+ruleset c: Cpu do
 
   -- INCOMING CHANNELS
   rule "snoop"
@@ -809,6 +973,7 @@ ruleset c: Cpu do
   var m: SnpMsg;
   var r: SrspMsg;
   var l: Line;
+  var hit: array[Thread] of boolean;
   begin
     m := cpu[c].snp.m[0];
     PopSnp(c);
@@ -817,14 +982,15 @@ ruleset c: Cpu do
       if cpu[c].mshr[l].ph = MP_ACK then error "snoop between grant and fill acknowledgement" end;
     end;
 
-    -- conflict check, abort before the response is formed
-    if cpu[c].tx then
-      if cpu[c].line[l].st != MI & cpu[c].line[l].w then
-        Abort(c);
-      elsif m.kind = SN_INV
-            & ((cpu[c].line[l].st != MI & cpu[c].line[l].r) | cpu[c].sig[l]) then
-        Abort(c);
-      end;
+    -- conflict check of both threads, aborts before the response is formed
+    for t: Thread do
+      hit[t] := cpu[c].th[t].tx
+                & (Owns(c, t, l)
+                   | (m.kind = SN_INV
+                      & ((cpu[c].line[l].st != MI & cpu[c].line[l].r[t]) | cpu[c].th[t].sig[l])));
+    end;
+    for t: Thread do
+      if hit[t] then Abort(c, t); end;
     end;
 
     undefine r;
@@ -857,7 +1023,8 @@ ruleset c: Cpu do
           r.hasdata := true;
           r.v := cpu[c].wb[l].v;
         end;
-        r.shared := m.kind = SN_SH & cpu[c].tx & cpu[c].sig[l];
+        r.shared := m.kind = SN_SH
+                    & exists t: Thread do cpu[c].th[t].tx & cpu[c].th[t].sig[l] end;
     end;
     if r.hasdata then
       if r.v = V_SPEC then error "speculative data in a snoop response" end;
@@ -918,20 +1085,32 @@ ruleset c: Cpu do
     SendFillAck(c, m.line);
   end;
 
-  rule "prefetch fill declined"
+  -- A prefetch fill is declined when every way of the set is R or W. In the
+  -- two-thread L1, a demand read fill whose only victims are W ways of a
+  -- thread that none of its loads may abort is declined too, and its waiting
+  -- loads replay. The ways are outside the model, so any such fill may be
+  -- declined while a transaction runs.
+  rule "fill declined"
     cpu[c].rdat.n > 0
     & cpu[c].mshr[cpu[c].rdat.m[0].line].valid
-    & cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_PF
     & cpu[c].mshr[cpu[c].rdat.m[0].line].ph = MP_WAIT
+    & (cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_PF
+       | (cpu[c].smt & cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_RS
+          & exists t: Thread do cpu[c].th[t].tx end))
   ==>
   var l: Line;
   begin
     l := cpu[c].rdat.m[0].line;
+    cover "a demand fill is declined" THREADS < 2 | cpu[c].mshr[l].kind = MK_RS;
     PopRdat(c);
-    -- every way of the set is R or W
+    for t: Thread do
+      if cpu[c].th[t].ld.valid then
+        if cpu[c].th[t].ld.line = l & cpu[c].th[t].ld.ph = LD_WAIT then ClearLoad(c, t); end;
+      end;
+    end;
     cpu[c].mshr[l].ph := MP_ACK;
     cpu[c].mshr[l].installed := false;
-    cpu[c].mshr[l].keep := cpu[c].tx & cpu[c].sig[l];
+    cpu[c].mshr[l].keep := exists t: Thread do cpu[c].th[t].tx & cpu[c].th[t].sig[l] end;
     cpu[c].mshr[l].hasvic := false;
     SendFillAck(c, l);
   end;
@@ -1050,7 +1229,7 @@ ruleset l: Line do
   end;
 
   rule "L2 eviction"
-    !l2[l].busy & (exists d: Cpu do l2[l].dir[d] != DIR_I end)
+    L2EVICT & !l2[l].busy & (exists d: Cpu do l2[l].dir[d] != DIR_I end)
   ==>
   begin
     l2[l].busy := true;
@@ -1137,22 +1316,28 @@ invariant "W lines are owned"
     cpu[c].line[l].w -> (cpu[c].line[l].st = ME | cpu[c].line[l].st = MM)
   end end;
 
-invariant "prefetched lines stay outside the read set and the signature"
+invariant "prefetched lines stay outside the read sets and the signatures"
   forall l: Line do forall c: Cpu do
-    cpu[c].line[l].p -> (!cpu[c].line[l].r & !cpu[c].line[l].w & !cpu[c].sig[l])
+    cpu[c].line[l].p -> (!cpu[c].line[l].w
+                         & forall t: Thread do !cpu[c].line[l].r[t] & !cpu[c].th[t].sig[l] end)
   end end;
 
-invariant "a present line that hits the signature is in the read set"
-  forall l: Line do forall c: Cpu do
-    (cpu[c].line[l].st != MI & cpu[c].sig[l]) -> (cpu[c].line[l].r | cpu[c].line[l].w)
-  end end;
+invariant "a present line that hits a signature is in that thread's read or write set"
+  forall l: Line do forall c: Cpu do forall t: Thread do
+    (cpu[c].line[l].st != MI & cpu[c].th[t].sig[l]) -> (cpu[c].line[l].r[t] | Owns(c, t, l))
+  end end end;
 
 invariant "no transactional state outside a transaction"
-  forall c: Cpu do
-    !cpu[c].tx -> forall l: Line do
-      !cpu[c].line[l].r & !cpu[c].line[l].w & !cpu[c].sig[l]
+  forall c: Cpu do forall t: Thread do
+    !cpu[c].th[t].tx -> forall l: Line do
+      !cpu[c].line[l].r[t] & !Owns(c, t, l) & !cpu[c].th[t].sig[l]
     end
-  end;
+  end end;
+
+invariant "a thread that does not run stays idle"
+  forall c: Cpu do forall t: Thread do
+    !Active(c, t) -> (!cpu[c].th[t].tx & !cpu[c].th[t].ld.valid & !cpu[c].th[t].sq.valid)
+  end end;
 
 invariant "strong isolation: transactional data stays in its own W lines"
   forall l: Line do
@@ -1164,21 +1349,46 @@ invariant "strong isolation: transactional data stays in its own W lines"
          -> cpu[c].req[l].v != V_SPEC)
     end
   end
-  & forall c: Cpu do
-    ((cpu[c].ld.valid & cpu[c].ld.ph != LD_WAIT) -> cpu[c].ld.v != V_SPEC)
-  end
+  & forall c: Cpu do forall t: Thread do
+    ((cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph != LD_WAIT) -> cpu[c].th[t].ld.v != V_SPEC)
+  end end
   & forall c: Cpu do forall i: QIdx do
     (i < cpu[c].rdat.n -> cpu[c].rdat.m[i].v != V_SPEC)
     & ((i < cpu[c].srsp.n & cpu[c].srsp.m[i].kind = SR_SNP) ->
        (cpu[c].srsp.m[i].hasdata -> cpu[c].srsp.m[i].v != V_SPEC))
   end end;
 
+-- One W owner per line is given by the state, so only the read side is checked
+invariant "a line in one thread's write set is in no other thread's read set"
+  forall l: Line do forall c: Cpu do forall t: Thread do forall u: Thread do
+    (u != t & Owns(c, t, l))
+    -> (!cpu[c].line[l].r[u] & !cpu[c].th[u].sig[l] & !cpu[c].th[u].rs[l])
+  end end end end;
+
+invariant "a transaction's writes stay in its own W lines"
+  forall l: Line do forall c: Cpu do forall t: Thread do
+    cpu[c].th[t].wr[l] -> Owns(c, t, l)
+  end end end;
+
 invariant "a read-set line was read by a retired load or hits the signature"
-  forall l: Line do forall c: Cpu do
-    (cpu[c].line[l].st != MI & cpu[c].line[l].r) -> (cpu[c].rs[l] | cpu[c].sig[l])
-  end end;
+  forall l: Line do forall c: Cpu do forall t: Thread do
+    (cpu[c].line[l].st != MI & cpu[c].line[l].r[t]) -> (cpu[c].th[t].rs[l] | cpu[c].th[t].sig[l])
+  end end end;
 
 invariant "the suspended flag is set only in a transaction"
-  forall c: Cpu do
-    cpu[c].susp -> cpu[c].tx
+  forall c: Cpu do forall t: Thread do
+    cpu[c].th[t].susp -> cpu[c].th[t].tx
+  end end;
+
+-- Rumur's stuttering check cannot see a wait while the core can still act,
+-- so from every state a path must lead to a state with nothing outstanding.
+liveness "every access can complete and the fabric can drain"
+  (forall l: Line do !l2[l].busy end)
+  & forall c: Cpu do
+    cpu[c].snp.n = 0 & cpu[c].rsp.n = 0 & cpu[c].rdat.n = 0 & cpu[c].srsp.n = 0
+    & (forall t: Thread do !cpu[c].th[t].ld.valid & !cpu[c].th[t].sq.valid end)
+    & (forall l: Line do
+         !cpu[c].mshr[l].valid & !cpu[c].wb[l].valid & !cpu[c].req[l].valid
+         & !cpu[c].nwait[l] & !cpu[c].nsend[l]
+       end)
   end;
