@@ -8,7 +8,8 @@ LDLIBS    := -lpthread
 TIMEOUT   := 300
 MSG_DEPTH := 15
 
-PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token
+PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token tn_pipe_smt \
+             tn_pipe_smt_drain
 MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt
 RUNS := $(MSG_RUNS) $(PIPE_RUNS)
 
@@ -69,38 +70,59 @@ DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: fal
 DRAIN_KEEP = grep -q '^  LINES: 1;' $@ && grep -q '^  LOADS: false;' $@
 
 $(BUILD)/tn_pipe.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	sed $(PIPE_CUT) $(ONE_THREAD) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
 	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
 	    -e 's/^  SUSP: true;/  SUSP: false;/' $< > $@
-	$(PIPE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	$(PIPE_KEEP) && $(ONE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
 	    && grep -q '^  FAR: false;' $@ && grep -q '^  MIXED: false;' $@ \
 	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@
 
 $(BUILD)/tn_pipe_drain.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  FARTXN: true;/  FARTXN: false;/' \
+	sed $(PIPE_CUT) $(ONE_THREAD) $(DRAIN_CUT) -e 's/^  FARTXN: true;/  FARTXN: false;/' \
 	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' $< > $@
-	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  FARTXN: false;' $@ \
+	$(PIPE_KEEP) && $(ONE_KEEP) && $(DRAIN_KEEP) && grep -q '^  FARTXN: false;' $@ \
 	    && grep -q '^  SUSP: false;' $@ && grep -q '^  WBS: 1;' $@
 
 $(BUILD)/tn_pipe_clean.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	sed $(PIPE_CUT) $(ONE_THREAD) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  SUSP: true;/  SUSP: false;/' $< > $@
-	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  SUSP: false;' $@
+	$(PIPE_KEEP) && $(ONE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  SUSP: false;' $@
 
 $(BUILD)/tn_pipe_susp.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	sed $(PIPE_CUT) $(ONE_THREAD) $(DRAIN_CUT) -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  WBS: 2;/  WBS: 1;/' $< > $@
-	$(PIPE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  WBS: 1;' $@
+	$(PIPE_KEEP) && $(ONE_KEEP) && $(DRAIN_KEEP) && grep -q '^  MERGES: 1;' $@ && grep -q '^  WBS: 1;' $@
 
 $(BUILD)/tn_pipe_token.m: tn_pipe.m | $(BUILD)
-	sed $(PIPE_CUT) -e 's/^  LOADS: true;/  LOADS: false;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	sed $(PIPE_CUT) $(ONE_THREAD) -e 's/^  LOADS: true;/  LOADS: false;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
 	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
 	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
 	    -e 's/^  PEER: true;/  PEER: false;/' $< > $@
-	$(PIPE_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  MERGES: 1;' $@ \
+	$(PIPE_KEEP) && $(ONE_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  MERGES: 1;' $@ \
 	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  MIXED: false;' $@ \
 	    && grep -q '^  SUSP: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  PEER: false;' $@
+
+# Both SMT cuts have one line and no line of another set, with one MSHR, one writeback entry,
+# no prefetches, L2 evictions, TSUSPEND or plain stores inside a transaction.
+SMT_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  FAR: true;/  FAR: false;/' \
+           -e 's/^  MIXED: true;/  MIXED: false;/' -e 's/^  L2EVICT: true;/  L2EVICT: false;/' \
+           -e 's/^  WBS: 2;/  WBS: 1;/' -e 's/^  SUSP: true;/  SUSP: false;/'
+SMT_KEEP = grep -q '^  THREADS: 2;' $@ && grep -q '^  LINES: 1;' $@ && grep -q '^  FAR: false;' $@ \
+           && grep -q '^  MIXED: false;' $@ && grep -q '^  L2EVICT: false;' $@ \
+           && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@
+
+$(BUILD)/tn_pipe_smt.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(SMT_CUT) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  LOADERS: 2;/  LOADERS: 1;/' -e 's/^  STORE0: true;/  STORE0: false;/' $< > $@
+	$(PIPE_KEEP) && $(SMT_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  LOADERS: 1;' $@ && grep -q '^  STORE0: false;' $@
+
+$(BUILD)/tn_pipe_smt_drain.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(SMT_CUT) -e 's/^  LOADS: true;/  LOADS: false;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  PEER: true;/  PEER: false;/' $< > $@
+	$(PIPE_KEEP) && $(SMT_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  PEER: false;' $@
 
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<

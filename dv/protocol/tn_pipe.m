@@ -18,8 +18,12 @@ const
   HOLDAGE: 6;                           -- waits of an install before the one that holds snoops
   MWAIT: 10;                            -- waits of an install at M0 in one pass, in this model's timing
   HOLDMAX: 7;                           -- cycles in a row that snoops of the set are held
+  THREADS: 2;                           -- core threads
+  LOADERS: 2;                           -- threads that issue loads, thread 0 first
+  STORE0: true;                         -- thread 0 stores as well, with two threads
 
 type
+  Thr: 0..THREADS-1;
   LineId: scalarset(LINES);
   Way: 0..WAYS-1;
   WayOpt: 0..WAYS;                      -- WAYS means none
@@ -42,12 +46,16 @@ type
   LttState: enum { LT_FREE, LT_PIPE, LT_WAIT, LT_EXEC, LT_NOTICED };
   SlotState: enum { FB_FREE, FB_FILL, FB_FULL, FB_INSTALL, FB_REPLAY, FB_ACK };
   PeerOp: enum { PO_READ, PO_WRITE, PO_EVICT };
+  ThrSet: array[Thr] of boolean;
+  Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_RPL, EV_REQ, EV_STALE,
+                EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE };
 
   WayState: record
     tag: LineId;                        -- undefined while invalid
     st: Mesi;
-    r: boolean;
+    r: array[Thr] of boolean;
     w: boolean;
+    own: Thr;                           -- W owner, undefined while W is clear
     p: boolean;
     v: Val;
   end;
@@ -56,6 +64,7 @@ type
   SOp: record
     valid: boolean;
     kind: SKind;
+    th: Thr;                            -- thread of a drain
     far: boolean;                       -- drain to a line of another set
     line: LineId;
     txn: boolean;
@@ -69,10 +78,12 @@ type
     behind: boolean;                    -- txn_behind
     res: Result;
     token: boolean;
+    loss: boolean;                      -- a write that the other thread sees as a loss of the line
   end;
 
   Entry: record
     valid: boolean;
+    th: Thr;
     far: boolean;
     line: LineId;
     txn: boolean;
@@ -87,7 +98,7 @@ type
   MOp: record
     valid: boolean;
     stage: 0..4;
-    sighit: boolean;
+    sighit: array[Thr] of boolean;
     inplace: boolean;
     vic: WayOpt;
     upg: boolean;                       -- dataless Upgrade install
@@ -97,8 +108,15 @@ type
 
   LoadStage: record
     valid: boolean;
+    th: Thr;
     line: LineId;
     txn: boolean;
+    nonspec: boolean;
+    rpl: boolean;                       -- REPLAY with RPL_TXN
+    req: boolean;                       -- abort request to the W owner, raised in C3
+    rown: Thr;
+    repoch: boolean;                    -- owner's epoch read with the line state
+    sibspec: boolean;                   -- data of the other thread's transactional write
     replay: boolean;                    -- wake-up of the LTT entry
     hit: boolean;
     way: Way;
@@ -108,6 +126,7 @@ type
 
   Mshr: record
     valid: boolean;
+    th: Thr;                            -- thread of the allocating request
     line: LineId;
     kind: MKind;
     granted: boolean;
@@ -117,21 +136,22 @@ type
 
 var
   way: array[Way] of WayState;
-  tx: boolean;
-  pulse: Pulse;
-  sig: array[LineId] of boolean;
-  tend: boolean;                        -- outermost TEND waiting to commit
-  suspended: boolean;                   -- TSUSPEND up to TRESUME or the abort
-  rs: array[LineId] of boolean;         -- retired reads of the transaction, ghost
+  tx: array[Thr] of boolean;
+  pulse: array[Thr] of Pulse;
+  sig: array[Thr] of array[LineId] of boolean;
+  tend: array[Thr] of boolean;          -- outermost TEND waiting to commit
+  suspended: array[Thr] of boolean;     -- TSUSPEND up to TRESUME or the abort
+  rs: array[Thr] of array[LineId] of boolean;  -- retired reads of the transaction, ghost
+  tepoch: array[Thr] of boolean;        -- toggles at each TBEGIN, with two threads only
 
   -- S pipe, S0 is the arbitration of the queued requests below
   sp: array[SStage] of SOp;
   snq: record valid: boolean; kind: SKind; line: LineId; op: PeerOp; end;
   halt: boolean;                        -- halt_q
   haltepoch: boolean;                   -- undefined while halt is clear
-  tendwait: boolean;                    -- ghost, a plain drain met W under a waiting TEND
-  suspwait: boolean;                    -- ghost, a suspended drain met W in this transaction
-  fencewait: boolean;                   -- ghost, a plain drain met W while suspended
+  tendwait: array[Thr] of boolean;      -- ghost, a plain drain met W under a waiting TEND
+  suspwait: array[Thr] of boolean;      -- ghost, a suspended drain met W in this transaction
+  fencewait: array[Thr] of boolean;     -- ghost, a plain drain met W while suspended
 
   -- M pipe and the fill buffer slot it installs from
   mop: MOp;
@@ -142,6 +162,7 @@ var
   hwait: 0..HOLDMAX;                    -- ghost, cycles in a row with the hold set
   fb: record
     st: SlotState;
+    th: Thr;
     line: LineId;
     kind: MKind;
     g: Mesi;
@@ -154,20 +175,23 @@ var
   end;
   credits: 0..1;                        -- RDAT, one credit per whole response
 
-  -- load pipe C1..C3 and its tracking entry
+  -- load pipe C1..C3 and a tracking entry per thread
   lp: array[1..3] of LoadStage;
-  ltt: record st: LttState; line: LineId; txn: boolean; way: Way; v: Val; end;
-  ldin: record valid: boolean; line: LineId; txn: boolean; end;
-  retire: boolean;
+  ltt: array[Thr] of record
+    st: LttState; line: LineId; txn: boolean; nonspec: boolean; way: Way; v: Val;
+  end;
+  ldin: record valid: boolean; th: Thr; line: LineId; txn: boolean; nonspec: boolean; end;
+  retire: array[Thr] of boolean;
 
   -- store merge buffer
   smb: array[SIdx] of Entry;
   head: SIdx;
   send: SIdx;
-  stin: record valid: boolean; far: boolean; line: LineId; txn: boolean; susp: boolean; end;
+  stin: record valid: boolean; th: Thr; far: boolean; line: LineId; txn: boolean; susp: boolean; end;
   farown: boolean;                      -- line of another set held in E or M
   fardirty: boolean;                    -- that line is M
   farw: boolean;                        -- that line is W
+  farwo: Thr;                           -- its W owner, undefined while W is clear
 
   mshr: array[MIdx] of Mshr;
   wb: array[WIdx] of record
@@ -186,40 +210,56 @@ var
   gw: array[LineId] of boolean;         -- granted, fill acknowledgement pending
 
 -- EFFECTIVE STATE
-function EffTx(): boolean;
+-- Each thread has its own pulse, which applies to its own bits only.
+function EffTx(t: Thr): boolean;
 begin
-  return tx & pulse = PU_NONE;
+  return tx[t] & pulse[t] = PU_NONE;
+end;
+
+function WPulse(i: Way): Pulse;
+begin
+  if way[i].st = MI | !way[i].w then return PU_NONE; end;
+  return pulse[way[i].own];
 end;
 
 function EffSt(i: Way): Mesi;
 begin
-  if way[i].st != MI & way[i].w then
-    if pulse = PU_ABORT then return MI; end;
-    if pulse = PU_COMMIT then return MM; end;
-  end;
+  if WPulse(i) = PU_ABORT then return MI; end;
+  if WPulse(i) = PU_COMMIT then return MM; end;
   return way[i].st;
 end;
 
-function EffR(i: Way): boolean;
+function EffR(i: Way; t: Thr): boolean;
 begin
-  return way[i].st != MI & way[i].r & pulse = PU_NONE;
+  return way[i].st != MI & way[i].r[t] & pulse[t] = PU_NONE;
+end;
+
+function EffAnyR(i: Way): boolean;
+begin
+  return exists t: Thr do EffR(i, t) end;
 end;
 
 function EffW(i: Way): boolean;
 begin
-  return way[i].st != MI & way[i].w & pulse = PU_NONE;
+  return way[i].st != MI & way[i].w & WPulse(i) = PU_NONE;
+end;
+
+function EffWOf(i: Way; t: Thr): boolean;
+begin
+  if !EffW(i) then return false; end;
+  return way[i].own = t;
 end;
 
 -- Data of a W line under a pending commit is the committed value.
 function EffV(i: Way): Val;
 begin
-  if way[i].w & pulse = PU_COMMIT then return V_CUR; end;
+  if WPulse(i) = PU_COMMIT then return V_CUR; end;
   return way[i].v;
 end;
 
-function EffSig(l: LineId): boolean;
+function EffSig(t: Thr; l: LineId): boolean;
 begin
-  return sig[l] & pulse = PU_NONE;
+  return sig[t][l] & pulse[t] = PU_NONE;
 end;
 
 function Find(l: LineId): WayOpt;
@@ -250,15 +290,43 @@ begin
   end;
 end;
 
--- A peer write or a store of this L1 is serialized.
-procedure Serialize(l: LineId; own: boolean);
+function Peer(): ThrSet;
+var s: ThrSet;
 begin
-  if !own & EffTx() then
-    if rs[l] then error "peer write serialized after a retired read of the transaction" end;
-    if EffSig(l) then error "peer write serialized while the line is in the signature" end;
-    for i: Way do
-      if EffR(i) then
-        if way[i].tag = l then error "peer write serialized while the line is R" end;
+  for t: Thr do s[t] := false; end;
+  return s;
+end;
+
+function Only(w: Thr): ThrSet;
+var s: ThrSet;
+begin
+  for t: Thr do s[t] := t = w; end;
+  return s;
+end;
+
+-- A peer write, or a store or commit of a thread of this L1 (writer), is
+-- serialized. Loads of the writing thread are ordered against its stores by
+-- forwarding.
+procedure Serialize(l: LineId; writer: ThrSet);
+var peer: boolean;
+begin
+  peer := forall t: Thr do !writer[t] end;
+  for t: Thr do
+    if peer & EffTx(t) then
+      if rs[t][l] then error "peer write serialized after a retired read of the transaction" end;
+      if EffSig(t, l) then error "peer write serialized while the line is in the signature" end;
+      for i: Way do
+        if EffR(i, t) then
+          if way[i].tag = l then error "peer write serialized while the line is R" end;
+        end;
+      end;
+    elsif !writer[t] & EffTx(t) then
+      if rs[t][l] then error "other thread's write serialized after a retired read" end;
+      if EffSig(t, l) then error "other thread's write serialized while the line is in the signature" end;
+      for i: Way do
+        if EffR(i, t) then
+          if way[i].tag = l then error "other thread's write serialized while the line is R" end;
+        end;
       end;
     end;
   end;
@@ -275,15 +343,14 @@ begin
   if fb.st != FB_FREE then
     if fb.line = l then Age(fb.v); end;
   end;
-  -- loads of this core are ordered against its own stores by forwarding
-  if !own then
-    for k: 1..3 do
-      if lp[k].valid then
-        if lp[k].line = l then Age(lp[k].v); end;
-      end;
+  for k: 1..3 do
+    if lp[k].valid then
+      if lp[k].line = l & !writer[lp[k].th] then Age(lp[k].v); end;
     end;
-    if ltt.st = LT_EXEC | ltt.st = LT_NOTICED then
-      if ltt.line = l then Age(ltt.v); end;
+  end;
+  for t: Thr do
+    if ltt[t].st = LT_EXEC | ltt[t].st = LT_NOTICED then
+      if ltt[t].line = l & !writer[t] then Age(ltt[t].v); end;
     end;
   end;
   for k: SStage do
@@ -299,62 +366,69 @@ procedure InvalidateWay(i: Way);
 begin
   undefine way[i];
   way[i].st := MI;
-  way[i].r := false;
+  for t: Thr do way[i].r[t] := false; end;
   way[i].w := false;
   way[i].p := false;
 end;
 
--- A line that loses ownership notices executed loads and loads in C1..C3.
-procedure Notice(l: LineId);
+-- A line that thread t loses notices its executed loads and its loads in C1..C3.
+procedure NoticeThread(l: LineId; t: Thr);
 begin
-  if ltt.st = LT_EXEC then
-    if ltt.line = l then ltt.st := LT_NOTICED; end;
+  if ltt[t].st = LT_EXEC then
+    if ltt[t].line = l then ltt[t].st := LT_NOTICED; end;
   end;
   for k: 1..3 do
     if lp[k].valid then
-      if lp[k].line = l then lp[k].noticed := true; end;
+      if lp[k].line = l & lp[k].th = t then lp[k].noticed := true; end;
     end;
   end;
 end;
 
-procedure ApplyPulse();
+procedure Notice(l: LineId);
+begin
+  for t: Thr do NoticeThread(l, t); end;
+end;
+
+procedure ApplyPulse(t: Thr);
 begin
   for i: Way do
     if way[i].st != MI then
-      if way[i].w then
-        if pulse = PU_ABORT then
+      if way[i].w & way[i].own = t then
+        if pulse[t] = PU_ABORT then
           Notice(way[i].tag);
           InvalidateWay(i);
         else
           way[i].st := MM;
           way[i].v := V_CUR;
+          way[i].w := false;
+          undefine way[i].own;
         end;
       end;
     end;
     if way[i].st != MI then
-      way[i].r := false;
-      way[i].w := false;
+      way[i].r[t] := false;
     end;
   end;
-  if farw then
-    if pulse = PU_ABORT then
+  if farw & farwo = t then
+    if pulse[t] = PU_ABORT then
       farown := false;
       fardirty := false;
     else
       fardirty := true;
     end;
     farw := false;
+    undefine farwo;
   end;
-  for l: LineId do sig[l] := false; rs[l] := false; end;
-  tx := false;
-  suspended := false;
-  pulse := PU_NONE;
+  for l: LineId do sig[t][l] := false; rs[t][l] := false; end;
+  tx[t] := false;
+  suspended[t] := false;
+  pulse[t] := PU_NONE;
 end;
 
-procedure FreeLtt();
+procedure FreeLtt(t: Thr);
 begin
-  undefine ltt;
-  ltt.st := LT_FREE;
+  undefine ltt[t];
+  ltt[t].st := LT_FREE;
 end;
 
 procedure ClearStage(k: 1..3);
@@ -372,7 +446,7 @@ end;
 -- A transactional drain that sees no active transaction in S1 to S5 is dropped.
 procedure Drop(k: SStage);
 begin
-  if sp[k].txn & !EffTx() then
+  if sp[k].txn & !EffTx(sp[k].th) then
     if sp[k].res = RS_WRITE | sp[k].res = RS_CLEAN then sp[k].res := RS_DROPPED; end;
   end;
 end;
@@ -396,11 +470,12 @@ begin
   return EffSt(h) = ME | EffSt(h) = MM;
 end;
 
--- A transactional entry that can still write, or a dead one in flight, holds the TEND.
-function TxnBusy(): boolean;
+-- A transactional entry of the thread that can still write, or a dead one in
+-- flight, holds its TEND.
+function TxnBusy(t: Thr): boolean;
 begin
   for i: SIdx do
-    if smb[i].valid & smb[i].txn then
+    if smb[i].valid & smb[i].txn & smb[i].th = t then
       if !smb[i].dead | smb[i].draining then return true; end;
     end;
   end;
@@ -423,7 +498,8 @@ begin
   if send = old then send := head; end;
 end;
 
--- TSO: every older store is written, or dropped with its aborted transaction.
+-- TSO: every older store of the thread is written, or dropped with its
+-- aborted transaction.
 procedure CheckOrder(i: SIdx);
 begin
   for j: SIdx do
@@ -522,27 +598,88 @@ begin
 end;
 
 -- The line of another set, on the effective state
+function FarPulse(): Pulse;
+begin
+  if !farw then return PU_NONE; end;
+  return pulse[farwo];
+end;
+
 function FarOwned(): boolean;
 begin
-  return farown & !(farw & pulse = PU_ABORT);
+  return farown & FarPulse() != PU_ABORT;
 end;
 
 function FarW(): boolean;
 begin
-  return farown & farw & pulse = PU_NONE;
+  return farown & farw & FarPulse() = PU_NONE;
+end;
+
+function FarWOf(t: Thr): boolean;
+begin
+  if !FarW() then return false; end;
+  return farwo = t;
 end;
 
 function FarDirty(): boolean;
 begin
-  return farown & (fardirty | (farw & pulse = PU_COMMIT));
+  return farown & (fardirty | FarPulse() = PU_COMMIT);
+end;
+
+-- A load of thread t in C1 on line l is in the window of another thread's
+-- drain, from that drain's S1 to the cycle after its write.
+function SiblingWindow(l: LineId; t: Thr; s6: SOp): boolean;
+begin
+  for k: 2..6 do
+    if sp[k].valid & sp[k].kind = SK_DRAIN then
+      if !sp[k].far & sp[k].loss & sp[k].th != t then
+        if sp[k].line = l then return true; end;
+      end;
+    end;
+  end;
+  if s6.valid & s6.kind = SK_DRAIN then
+    if !s6.far & s6.loss & s6.th != t then
+      if s6.line = l then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- In the cycle of another thread's transactional write (S5), a load of the line
+-- reads the state from before it in C1, and the new data in C2.
+function SiblingWrite(l: LineId; t: Thr): boolean;
+begin
+  if !sp[6].valid | sp[6].kind != SK_DRAIN then return false; end;
+  if sp[6].far | !sp[6].txn | sp[6].th = t then return false; end;
+  if sp[6].res != RS_WRITE & sp[6].res != RS_CLEAN then return false; end;
+  return sp[6].line = l;
+end;
+
+function HoldsW(l: LineId; t: Thr): boolean;
+var h: WayOpt;
+begin
+  h := Find(l);
+  if h = WAYS then return false; end;
+  return EffWOf(h, t);
+end;
+
+-- another thread's entry still waits for the fill in the slot
+function OtherWaiting(l: LineId; t: Thr): boolean;
+begin
+  return exists u: Thr do u != t & ltt[u].st = LT_WAIT & ltt[u].line = l end;
+end;
+
+function LoadsIdle(): boolean;
+begin
+  return !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid
+       & (forall t: Thr do !retire[t] & ltt[t].st != LT_PIPE & ltt[t].st != LT_WAIT end);
 end;
 
 function Quiet(): boolean;
 begin
-  return !snq.valid & !mop.valid & fb.st = FB_FREE
-       & !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid & !retire
-       & ltt.st != LT_PIPE & ltt.st != LT_WAIT & WbFree() = WBS & !tend & !stin.valid
-       & pulse = PU_NONE & (forall i: MIdx do !mshr[i].valid end)
+  return !snq.valid & !mop.valid & fb.st = FB_FREE & LoadsIdle()
+       & WbFree() = WBS & !stin.valid
+       & (forall t: Thr do !tend[t] & pulse[t] = PU_NONE end)
+       & (forall i: MIdx do !mshr[i].valid end)
        & (forall k: SStage do !sp[k].valid end) & (forall i: SIdx do !smb[i].valid end);
 end;
 
@@ -576,13 +713,23 @@ end;
 startstate
 begin
   for i: Way do InvalidateWay(i); end;
-  tx := false;
-  pulse := PU_NONE;
-  tend := false;
-  suspended := false;
+  for t: Thr do
+    tx[t] := false;
+    pulse[t] := PU_NONE;
+    tend[t] := false;
+    suspended[t] := false;
+    tepoch[t] := false;
+    tendwait[t] := false;
+    suspwait[t] := false;
+    fencewait[t] := false;
+    FreeLtt(t);
+    retire[t] := false;
+    for l: LineId do
+      sig[t][l] := false;
+      rs[t][l] := false;
+    end;
+  end;
   for l: LineId do
-    sig[l] := false;
-    rs[l] := false;
     dir[l] := DIR_I;
     mem[l] := V_CUR;
     sout[l] := false;
@@ -591,9 +738,6 @@ begin
   for k: SStage do ClearS(k); end;
   halt := false;
   undefine haltepoch;
-  tendwait := false;
-  suspwait := false;
-  fencewait := false;
   undefine snq; snq.valid := false;
   undefine mop; mop.valid := false;
   installing := false;
@@ -604,9 +748,7 @@ begin
   undefine fb; fb.st := FB_FREE;
   credits := 1;
   for k: 1..3 do ClearStage(k); end;
-  FreeLtt();
   undefine ldin; ldin.valid := false;
-  retire := false;
   for i: SIdx do ClearEntry(i); end;
   head := 0;
   send := 0;
@@ -614,16 +756,18 @@ begin
   farown := true;
   fardirty := false;
   farw := false;
+  undefine farwo;
   for i: MIdx do undefine mshr[i]; mshr[i].valid := false; end;
   for i: WIdx do undefine wb[i]; wb[i].valid := false; end;
 end;
 
--- Every transactional entry is dead from the cycle after the abort decision.
-procedure AbortStores();
+-- Every transactional entry of the thread is dead from the cycle after the
+-- abort decision.
+procedure AbortStores(t: Thr);
 begin
   for i: SIdx do
     if smb[i].valid then
-      if smb[i].txn then
+      if smb[i].txn & smb[i].th = t then
         smb[i].dead := true;
         smb[i].aborted := smb[i].stores;
       end;
@@ -636,8 +780,8 @@ rule "cycle"
   !Quiet()
 ==>
 var progress: boolean;
-var abortnow: boolean;
-var commitnow: boolean;
+var abortnow: array[Thr] of boolean;
+var commitnow: array[Thr] of boolean;
 var hit: WayOpt;
 var s0: boolean;
 var next: SOp;
@@ -656,10 +800,18 @@ var rsp_data: boolean;
 var rsp_v: Val;
 var token: boolean;
 var waited: boolean;
+var found: boolean;
+var s6: SOp;
+var ld: Thr;
+var nhit: 0..THREADS;
+var seen: array[Event] of boolean;      -- events for the covers of the two-thread cases
 begin
   progress := false;
-  abortnow := false;
-  commitnow := false;
+  for v: Event do seen[v] := false; end;
+  for t: Thr do
+    abortnow[t] := false;
+    commitnow[t] := false;
+  end;
 
   -- ALLOCATION TOKEN: M2 takes it for a dirty victim while no drain in S2 to S6 holds a
   -- reservation, and a clean-before-write deciding in S1 in the same cycle then retries.
@@ -695,15 +847,26 @@ begin
     end;
   end;
 
-  -- STORE INPUT: merge only into the youngest live entry, neither in flight nor offered
+  -- STORE INPUT: merge only into the thread's youngest live entry, neither in flight nor
+  -- offered, even when the other thread has younger entries
   if stin.valid then
     count := 0;
+    found := false;
     for i: SIdx do
-      if smb[i].valid then count := count + 1; end;
+      if smb[i].valid then
+        count := count + 1;
+        if smb[i].th = stin.th then
+          if !found then
+            e := i;
+            found := true;
+          elsif Pos(i) > Pos(e) then
+            e := i;
+          end;
+        end;
+      end;
     end;
     same := false;
-    if count > 0 then
-      e := (head + count - 1) % SMBS;
+    if found then
       if smb[e].far & stin.far then same := true; end;
       if !smb[e].far & !stin.far then same := smb[e].line = stin.line; end;
       -- a store of a new transaction must not merge into a dead entry of the old one
@@ -713,9 +876,9 @@ begin
     if same then
       progress := true;
       smb[e].stores := smb[e].stores + 1;
-      if stin.txn & !EffTx() then smb[e].aborted := smb[e].aborted + 1; end;
+      if stin.txn & !EffTx(stin.th) then smb[e].aborted := smb[e].aborted + 1; end;
       for j: SIdx do
-        if j != e & smb[j].valid then smb[e].after[j] := true; end;
+        if j != e & smb[j].valid & smb[j].th = stin.th then smb[e].after[j] := true; end;
       end;
       undefine stin;
       stin.valid := false;
@@ -723,43 +886,54 @@ begin
       progress := true;
       e := (head + count) % SMBS;
       smb[e].valid := true;
+      smb[e].th := stin.th;
       smb[e].far := stin.far;
       if !stin.far then smb[e].line := stin.line; end;
       smb[e].txn := stin.txn;
       smb[e].susp := stin.susp;
-      smb[e].dead := stin.txn & !EffTx();
+      smb[e].dead := stin.txn & !EffTx(stin.th);
       smb[e].draining := false;
       smb[e].stores := 1;
       if smb[e].dead then smb[e].aborted := 1; else smb[e].aborted := 0; end;
+      -- store order is checked within each thread
       for j: SIdx do
-        smb[e].after[j] := j != e & smb[j].valid;
+        smb[e].after[j] := j != e & smb[j].valid & smb[j].th = stin.th;
       end;
       undefine stin;
       stin.valid := false;
     end;
   end;
 
-  -- RETIRE, ordered before the snoop check of the same cycle
-  if retire then
-    progress := true;
-    retire := false;
-    if ltt.st = LT_NOTICED then
-      if EffTx() & ltt.txn then abortnow := true; end;
-      FreeLtt();
-    elsif ltt.st = LT_EXEC then
-      if ltt.txn & EffTx() then
-        if ltt.v = V_OLD then error "retired transactional read is not current" end;
-        if EffSt(ltt.way) = MI then error "retire to a lost line without notice" end;
-        way[ltt.way].r := true;
-        way[ltt.way].p := false;
-        rs[ltt.line] := true;
+  -- RETIRE, ordered before the snoop check and the other thread's drain check of the same cycle
+  for t: Thr do
+    if retire[t] then
+      progress := true;
+      retire[t] := false;
+      if ltt[t].st = LT_NOTICED then
+        if EffTx(t) & ltt[t].txn then abortnow[t] := true; end;
+        FreeLtt(t);
+      elsif ltt[t].st = LT_EXEC then
+        if ltt[t].txn & EffTx(t) then
+          if ltt[t].v = V_OLD then error "retired transactional read is not current" end;
+          if EffSt(ltt[t].way) = MI then error "retire to a lost line without notice" end;
+          if EffW(ltt[t].way) & !EffWOf(ltt[t].way, t) then
+            error "retire sets R on the other thread's W line";
+          end;
+          way[ltt[t].way].r[t] := true;
+          way[ltt[t].way].p := false;
+          rs[t][ltt[t].line] := true;
+          if sp[1].valid & sp[1].kind = SK_DRAIN then
+            if !sp[1].far & sp[1].th != t & sp[1].line = ltt[t].line then seen[EV_RETIRE_FIRST] := true; end;
+          end;
+        end;
+        FreeLtt(t);
       end;
-      FreeLtt();
     end;
   end;
 
   -- S PIPE S6: drain answer, WriteClean and token release
   rewound := false;
+  s6 := sp[6];
   if sp[6].valid then
     progress := true;
     if sp[6].token & sp[6].res = RS_CLEAN then
@@ -784,9 +958,11 @@ begin
         case RS_DROPPED:
           FreeHead(false);
         case RS_NOT_OWNED, RS_RETRY, RS_RETRY_W:
-          if sp[6].res = RS_RETRY_W & tend & EffTx() then
-            if tendwait then error "a TEND and a plain store on the write set wait for each other" end;
-            tendwait := true;
+          if sp[6].res = RS_RETRY_W & tend[sp[6].th] & EffTx(sp[6].th) then
+            if tendwait[sp[6].th] then
+              error "a TEND and a plain store on the write set wait for each other";
+            end;
+            tendwait[sp[6].th] := true;
           end;
           if smb[e].dead then FreeHead(false); end;
           send := head;
@@ -820,7 +996,9 @@ begin
           if FarDirty() & !FarW() & sp[5].res != RS_CLEAN then
             error "speculative write over a dirty line";
           end;
+          if FarW() & !FarWOf(sp[5].th) then error "a drain writes the other thread's W line" end;
           farw := true;
+          farwo := sp[5].th;
         else
           if FarW() then error "plain store written into the write set" end;
           fardirty := FARTXN;
@@ -833,11 +1011,13 @@ begin
           if EffSt(hit) = MM & !EffW(hit) & sp[5].res != RS_CLEAN then
             error "speculative write over a dirty line";
           end;
+          if EffW(hit) & !EffWOf(hit, sp[5].th) then error "a drain writes the other thread's W line" end;
           way[hit].v := V_SPEC;
           way[hit].w := true;
+          way[hit].own := sp[5].th;
         else
           if EffW(hit) then error "plain store written into the write set" end;
-          Serialize(sp[5].line, true);
+          Serialize(sp[5].line, Only(sp[5].th));
           way[hit].v := V_CUR;
           way[hit].st := MM;
         end;
@@ -875,7 +1055,7 @@ begin
           rsp_shared := false;
         end;
       else
-        rsp_shared := sp[3].kind = SK_SNP_SH & EffTx() & EffSig(sp[3].line);
+        rsp_shared := sp[3].kind = SK_SNP_SH & exists t: Thr do EffTx(t) & EffSig(t, sp[3].line) end;
       end;
 
       -- L2 and peer
@@ -886,7 +1066,7 @@ begin
       end;
       if rsp_shared then dir[sp[3].line] := DIR_S; else dir[sp[3].line] := DIR_I; end;
       if sp[3].peer = PO_WRITE then
-        Serialize(sp[3].line, false);
+        Serialize(sp[3].line, Peer());
         mem[sp[3].line] := V_CUR;
       end;
       ClearS(3);
@@ -928,16 +1108,21 @@ begin
   if sp[1].valid then
     progress := true;
     if sp[1].kind = SK_DRAIN then
-      if sp[1].txn & !EffTx() then
+      alias th: sp[1].th do
+      if sp[1].txn & !EffTx(th) then
         sp[1].res := RS_DROPPED;
       elsif halt & haltepoch = sp[1].epoch then
         sp[1].res := RS_CANCELLED;
       elsif sp[1].far then
         if !FarOwned() then
           sp[1].res := RS_NOT_OWNED;
+        elsif FarW() & !FarWOf(th) then
+          -- the other thread's W line: its owner aborts, and the drain is sent again
+          sp[1].res := RS_RETRY;
+          abortnow[farwo] := true;
         elsif !sp[1].txn & FarW() then
           sp[1].res := RS_RETRY_W;
-          if sp[1].behind | sp[1].susp | suspended then abortnow := true; end;
+          if sp[1].behind | sp[1].susp | suspended[th] then abortnow[th] := true; end;
         elsif sp[1].txn & FarDirty() & !FarW() then
           if WbFar() | token | WbFree() <= Reserved() then
             sp[1].res := RS_RETRY;
@@ -954,11 +1139,16 @@ begin
           sp[1].res := RS_NOT_OWNED;
         elsif EffSt(hit) != ME & EffSt(hit) != MM then
           sp[1].res := RS_NOT_OWNED;
+        elsif EffW(hit) & !EffWOf(hit, th) then
+          -- the other thread's W line: its owner aborts, and the drain is sent again
+          sp[1].res := RS_RETRY;
+          abortnow[way[hit].own] := true;
+          seen[EV_SIB_W] := true;
         elsif !sp[1].txn & EffW(hit) then
           -- The live transactional entry behind would hold the TEND, and W would never clear.
           -- While the core is suspended, the commit needs a TRESUME that waits for this store.
           sp[1].res := RS_RETRY_W;
-          if sp[1].behind | sp[1].susp | suspended then abortnow := true; end;
+          if sp[1].behind | sp[1].susp | suspended[th] then abortnow[th] := true; end;
         elsif sp[1].txn & EffSt(hit) = MM & !EffW(hit) then
           if WbLine(sp[1].line) | token | WbFree() <= Reserved() then
             sp[1].res := RS_RETRY;
@@ -969,20 +1159,36 @@ begin
         else
           sp[1].res := RS_WRITE;
         end;
+
+        -- a write is a loss of the line for the other thread: R aborts, loads get notices
+        if sp[1].res = RS_WRITE | sp[1].res = RS_CLEAN then
+          sp[1].loss := THREADS > 1;
+          for t: Thr do
+            if t != th then
+              if EffTx(t) & EffR(hit, t) then
+                abortnow[t] := true;
+                seen[EV_SIB_R] := true;
+              end;
+              if ltt[t].st = LT_EXEC & ltt[t].line = sp[1].line then seen[EV_SIB_NOTICE] := true; end;
+              NoticeThread(sp[1].line, t);
+            end;
+          end;
+        end;
       end;
 
       if sp[1].res = RS_RETRY_W & sp[1].susp then
-        if suspwait then error "a suspended store waits on the write set" end;
-        suspwait := true;
+        if suspwait[th] then error "a suspended store waits on the write set" end;
+        suspwait[th] := true;
       end;
-      if sp[1].res = RS_RETRY_W & !sp[1].susp & suspended then
-        if fencewait then error "a plain store ahead of TRESUME waits on the write set" end;
-        fencewait := true;
+      if sp[1].res = RS_RETRY_W & !sp[1].susp & suspended[th] then
+        if fencewait[th] then error "a plain store ahead of TRESUME waits on the write set" end;
+        fencewait[th] := true;
       end;
       cover "a plain drain meets a W line while the core is suspended"
-        !SUSP | (sp[1].res = RS_RETRY_W & !sp[1].susp & suspended);
+        !SUSP | (sp[1].res = RS_RETRY_W & !sp[1].susp & suspended[th]);
       cover "a clean-before-write in S1 meets M2 taking the token"
         !FAR | !FARTXN | LINES < 2 | (token & sp[1].far & sp[1].res = RS_RETRY & !WbFar());
+      end;
 
       if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
         halt := true;
@@ -992,17 +1198,24 @@ begin
         undefine haltepoch;
       end;
     else
+      -- each thread is checked on its own bits, and both can abort in this cycle
       hit := Find(sp[1].line);
-      if EffTx() & (sp[1].kind = SK_SNP_SH | sp[1].kind = SK_SNP_INV) then
-        if hit != WAYS then
-          if EffW(hit) then abortnow := true; end;
-          if sp[1].kind = SK_SNP_INV & EffR(hit) then abortnow := true; end;
+      nhit := 0;
+      for t: Thr do
+        found := false;
+        if EffTx(t) then
+          if hit != WAYS then
+            if EffWOf(hit, t) then found := true; end;
+            if sp[1].kind = SK_SNP_INV & EffR(hit, t) then found := true; end;
+          end;
+          if sp[1].kind = SK_SNP_INV & EffSig(t, sp[1].line) then found := true; end;
         end;
-        if sp[1].kind = SK_SNP_INV & EffSig(sp[1].line) then abortnow := true; end;
+        if found then
+          abortnow[t] := true;
+          nhit := nhit + 1;
+        end;
       end;
-
-      -- an invalidating snoop gives its notices at its ordering point
-      if sp[1].kind = SK_SNP_INV then Notice(sp[1].line); end;
+      if nhit > 1 then seen[EV_SNOOP_BOTH] := true; end;
 
       -- an invalidating snoop gives its notices at its ordering point
       if sp[1].kind = SK_SNP_INV then Notice(sp[1].line); end;
@@ -1018,6 +1231,7 @@ begin
     s0 := true;
     next.valid := true;
     next.kind := snq.kind;
+    next.loss := false;
     next.far := false;
     next.line := snq.line;
     next.peer := snq.op;
@@ -1038,6 +1252,8 @@ begin
       if rewound then error "an offer is taken in the cycle of a rewind" end;
       next.valid := true;
       next.kind := SK_DRAIN;
+      next.th := smb[e].th;
+      next.loss := false;
       next.far := smb[e].far;
       if !smb[e].far then next.line := smb[e].line; end;
       next.txn := smb[e].txn;
@@ -1047,9 +1263,10 @@ begin
       next.epoch := false;
       next.stores := smb[e].stores;
       next.behind := false;
+      -- only the thread's own entries behind hold its TEND
       for j: SIdx do
         if smb[j].valid & Pos(j) > Pos(e) then
-          if smb[j].txn & !smb[j].dead then next.behind := true; end;
+          if smb[j].txn & !smb[j].dead & smb[j].th = smb[e].th then next.behind := true; end;
         end;
       end;
       next.token := false;
@@ -1097,8 +1314,11 @@ begin
         way[m].st := fb.g;
         way[m].v := fb.v;
         way[m].w := false;
-        way[m].r := (mop.sighit | (mop.inplace & EffR(m))) & EffTx();
-        way[m].p := fb.kind = MK_PF & !way[m].r;
+        undefine way[m].own;
+        for t: Thr do
+          way[m].r[t] := (mop.sighit[t] | (mop.inplace & EffR(m, t))) & EffTx(t);
+        end;
+        way[m].p := fb.kind = MK_PF & !(exists t: Thr do way[m].r[t] end);
         undefine mop;
         mop.valid := false;
         installing := false;
@@ -1126,9 +1346,9 @@ begin
           installing := true;
           mop.stage := 3;
         elsif EffW(m) then
-          -- capacity abort first, then the victim is chosen again
+          -- capacity abort of the owner first, then the victim is chosen again
           progress := true;
-          abortnow := true;
+          abortnow[way[m].own] := true;
           mop.stage := 1;
         elsif EffSt(m) = MM & !token then
           -- no buffer entry, or a clean-before-write holds a reservation: release the set and retry from M0
@@ -1136,11 +1356,13 @@ begin
           mop.stage := 0;
         else
           progress := true;
-          if EffR(m) then sig[way[m].tag] := true; end;
+          for t: Thr do
+            if EffR(m, t) then sig[t][way[m].tag] := true; end;
+          end;
           if EffSt(m) = MM then
             if EffV(m) != V_CUR then error "writeback of old or speculative data" end;
-            WbAlloc(way[m].tag, false, EffR(m), EffV(m));
-          elsif !EffR(m) then
+            WbAlloc(way[m].tag, false, EffAnyR(m), EffV(m));
+          elsif !EffAnyR(m) then
             -- no notice while the line's Upgrade is in flight: the grant settles the listing
             mi := FindMshr(way[m].tag);
             if mi = MSHRS then
@@ -1168,15 +1390,15 @@ begin
           if m = WAYS & EffSt(i) = MI then m := i; end;
         end;
         for i: Way do
-          if m = WAYS & !EffR(i) & !EffW(i) & way[i].p then m := i; end;
+          if m = WAYS & !EffAnyR(i) & !EffW(i) & way[i].p then m := i; end;
         end;
         for i: Way do
-          if m = WAYS & !EffR(i) & !EffW(i) then m := i; end;
+          if m = WAYS & !EffAnyR(i) & !EffW(i) then m := i; end;
         end;
         if m = WAYS & fb.kind = MK_PF then
           -- a prefetch never takes an R or W way
           fb.installed := false;
-          fb.keep := EffTx() & mop.sighit;
+          fb.keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
           fb.st := FB_ACK;
           undefine mop;
           mop.valid := false;
@@ -1185,17 +1407,39 @@ begin
             if m = WAYS & !EffW(i) then m := i; end;
           end;
           for i: Way do
+            if m = WAYS & EffWOf(i, fb.th) then m := i; end;
+          end;
+          for i: Way do
             if m = WAYS then m := i; end;
           end;
-          mop.vic := m;
-          mop.stage := 2;
+          if m != WAYS & !mop.inplace & EffW(m) & !EffWOf(m, fb.th) & fb.kind = MK_RS
+             & !(exists t: Thr do
+                   ltt[t].st = LT_WAIT & ltt[t].nonspec & ltt[t].line = fb.line
+                 end) then
+            -- a load fill takes the other thread's W way only for a nonspec load: declined,
+            -- and its waiting loads replay
+            for t: Thr do
+              if ltt[t].st = LT_WAIT & ltt[t].line = fb.line then FreeLtt(t); end;
+            end;
+            seen[EV_DECLINE] := true;
+            fb.installed := false;
+            fb.keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
+            fb.st := FB_ACK;
+            undefine mop;
+            mop.valid := false;
+          else
+            mop.vic := m;
+            mop.stage := 2;
+          end;
         end;
         end;
       case 0:
         -- set interlock; the S pipe goes first in a tie
         if !sethold & !(s0 & !next.far) then
           progress := true;
-          if !mop.upg then mop.sighit := EffSig(fb.line); end;
+          if !mop.upg then
+            for t: Thr do mop.sighit[t] := EffSig(t, fb.line); end;
+          end;
           mop.aged := mop.aged | mage > HOLDAGE;
           mop.stage := 1;
         else
@@ -1250,26 +1494,49 @@ begin
   -- LOAD PIPE C3: response and tracking entry
   if lp[3].valid then
     progress := true;
-    if lp[3].hit then
-      if lp[3].txn & EffTx() then
-        ltt.st := LT_EXEC;
-        ltt.line := lp[3].line;
-        ltt.txn := true;
-        ltt.way := lp[3].way;
-        ltt.v := lp[3].v;
-        if lp[3].noticed then ltt.st := LT_NOTICED; end;
+    ld := lp[3].th;
+    if lp[3].rpl then
+      -- REPLAY with RPL_TXN. The abort request of a nonspec load is dropped when the owner's
+      -- transaction has ended since C1.
+      if lp[3].req then
+        if tepoch[lp[3].rown] = lp[3].repoch then
+          if EffTx(lp[3].rown) & !HoldsW(lp[3].line, lp[3].rown) then
+            error "a load's abort request reaches a transaction without its W line";
+          end;
+          abortnow[lp[3].rown] := true;
+          seen[EV_REQ] := true;
+        else
+          seen[EV_STALE] := true;
+        end;
+      end;
+      FreeLtt(ld);
+    elsif lp[3].hit then
+      if lp[3].sibspec & !lp[3].noticed then
+        error "a load returned the other thread's transactional data without a notice";
+      end;
+      if lp[3].txn & EffTx(ld) then
+        ltt[ld].st := LT_EXEC;
+        ltt[ld].line := lp[3].line;
+        ltt[ld].txn := true;
+        ltt[ld].way := lp[3].way;
+        ltt[ld].v := lp[3].v;
+        if lp[3].noticed then ltt[ld].st := LT_NOTICED; end;
       else
         -- a noticed plain load is replayed by the core
         if !lp[3].noticed & lp[3].v = V_OLD then error "plain load returned an old value" end;
-        FreeLtt();
+        FreeLtt(ld);
       end;
     end;
     ClearStage(3);
   end;
 
-  -- LOAD PIPE C2: data read
+  -- LOAD PIPE C2: data read, after a write of the same cycle
   if lp[2].valid then
     progress := true;
+    if lp[2].hit & SiblingWrite(lp[2].line, lp[2].th) then
+      lp[2].v := V_SPEC;
+      lp[2].sibspec := true;
+    end;
     lp[3] := lp[2];
     ClearStage(2);
   end;
@@ -1277,22 +1544,44 @@ begin
   -- LOAD PIPE C1: tag compare on the effective state
   if lp[1].valid then
     progress := true;
+    ld := lp[1].th;
     hit := Find(lp[1].line);
     lp[1].hit := false;
     if installing then
       -- set between eviction and install: replay
       if lp[1].replay then
-        ltt.st := LT_WAIT;
-        ltt.line := lp[1].line;
-        ltt.txn := lp[1].txn;
+        ltt[ld].st := LT_WAIT;
+        ltt[ld].line := lp[1].line;
+        ltt[ld].txn := lp[1].txn;
+        ltt[ld].nonspec := lp[1].nonspec;
       else
-        FreeLtt();
+        FreeLtt(ld);
       end;
+      ClearStage(1);
+    elsif hit != WAYS & EffW(hit) & !EffWOf(hit, ld) & !SiblingWrite(lp[1].line, ld) then
+      -- the other thread's W line
+      lp[1].rpl := true;
+      seen[EV_RPL] := true;
+      if lp[1].nonspec then
+        lp[1].req := true;
+        lp[1].rown := way[hit].own;
+        lp[1].repoch := tepoch[way[hit].own];
+      end;
+      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
+      lp[2] := lp[1];
       ClearStage(1);
     elsif hit != WAYS then
       lp[1].hit := true;
       lp[1].way := hit;
-      lp[1].v := EffV(hit);
+      if SiblingWrite(lp[1].line, ld) then
+        lp[1].v := V_SPEC;
+        lp[1].sibspec := true;
+      else
+        lp[1].v := EffV(hit);
+        if lp[1].v = V_SPEC & !EffWOf(hit, ld) then
+          error "a load read the other thread's transactional data";
+        end;
+      end;
       way[hit].p := false;
 
       -- a hit behind an invalidating snoop's ordering point is noticed at once
@@ -1301,65 +1590,92 @@ begin
           if sp[j].line = lp[1].line then lp[1].noticed := true; end;
         end;
       end;
-      if lp[1].replay & fb.st = FB_REPLAY then fb.st := FB_ACK; end;
+
+      -- so is a hit from the other thread's drain check up to the cycle after its write
+      if SiblingWindow(lp[1].line, ld, s6) then
+        lp[1].noticed := true;
+        seen[EV_WINDOW] := true;
+      end;
+      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
       lp[2] := lp[1];
       ClearStage(1);
     else
       -- miss, or a store to the line still waits for ownership
       mi := FindMshr(lp[1].line);
-      if lp[1].replay & fb.st = FB_REPLAY then fb.st := FB_ACK; end;
+      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
       if mi != MSHRS then
         -- promotion reaches the fill buffer slot once data has started
         if mshr[mi].kind = MK_PF then mshr[mi].kind := MK_RS; end;
         if mshr[mi].granted & mshr[mi].up = UP_NONE then
           if fb.kind = MK_PF then fb.kind := MK_RS; end;
         end;
-        ltt.st := LT_WAIT;
-        ltt.line := lp[1].line;
-        ltt.txn := lp[1].txn;
+        ltt[ld].st := LT_WAIT;
+        ltt[ld].line := lp[1].line;
+        ltt[ld].txn := lp[1].txn;
+        ltt[ld].nonspec := lp[1].nonspec;
       elsif WbLine(lp[1].line) then
-        FreeLtt();
+        FreeLtt(ld);
       elsif (fb.st != FB_FREE & fb.line = lp[1].line) then
-        FreeLtt();
+        FreeLtt(ld);
       else
         mi := MSHRS;
         for i: MIdx do
           if mi = MSHRS & !mshr[i].valid then mi := i; end;
         end;
         if mi = MSHRS then
-          FreeLtt();
+          FreeLtt(ld);
         else
           mshr[mi].valid := true;
+          mshr[mi].th := ld;
           mshr[mi].line := lp[1].line;
           mshr[mi].kind := MK_RS;
           mshr[mi].granted := false;
           mshr[mi].up := UP_NONE;
-          ltt.st := LT_WAIT;
-          ltt.line := lp[1].line;
-          ltt.txn := lp[1].txn;
+          ltt[ld].st := LT_WAIT;
+          ltt[ld].line := lp[1].line;
+          ltt[ld].txn := lp[1].txn;
+          ltt[ld].nonspec := lp[1].nonspec;
         end;
       end;
       ClearStage(1);
     end;
   end;
 
-  -- LOAD PIPE C0: the woken entry goes ahead of the core
-  if fb.st = FB_REPLAY & ltt.st = LT_WAIT & ltt.line = fb.line then
-    progress := true;
-    lp[1].valid := true;
-    lp[1].line := ltt.line;
-    lp[1].txn := ltt.txn & EffTx();
-    lp[1].replay := true;
-    lp[1].noticed := false;
-    ltt.st := LT_PIPE;
+  -- LOAD PIPE C0: a woken entry goes ahead of the core, thread 0 first
+  found := false;
+  for t: Thr do
+    if !found & fb.st = FB_REPLAY & ltt[t].st = LT_WAIT then
+      if ltt[t].line = fb.line then
+        found := true;
+        progress := true;
+        lp[1].valid := true;
+        lp[1].th := t;
+        lp[1].line := ltt[t].line;
+        lp[1].txn := ltt[t].txn & EffTx(t);
+        lp[1].nonspec := ltt[t].nonspec;
+        lp[1].rpl := false;
+        lp[1].req := false;
+        lp[1].sibspec := false;
+        lp[1].replay := true;
+        lp[1].noticed := false;
+        ltt[t].st := LT_PIPE;
+      end;
+    end;
+  end;
+  if found then
   elsif fb.st = FB_REPLAY then
     progress := true;
     fb.st := FB_ACK;
   elsif ldin.valid then
     progress := true;
     lp[1].valid := true;
+    lp[1].th := ldin.th;
     lp[1].line := ldin.line;
-    lp[1].txn := ldin.txn & EffTx();
+    lp[1].txn := ldin.txn & EffTx(ldin.th);
+    lp[1].nonspec := ldin.nonspec;
+    lp[1].rpl := false;
+    lp[1].req := false;
+    lp[1].sibspec := false;
     lp[1].replay := false;
     lp[1].noticed := false;
     undefine ldin;
@@ -1416,6 +1732,7 @@ begin
             progress := true;
             same := true;
             mshr[mi].valid := true;
+            mshr[mi].th := smb[i].th;
             mshr[mi].line := smb[i].line;
             if hit != WAYS then mshr[mi].kind := MK_UPG; else mshr[mi].kind := MK_RU; end;
             mshr[mi].granted := false;
@@ -1434,33 +1751,54 @@ begin
     end;
   end;
 
-  -- TRANSACTION DECISION, applied one cycle later
-  if pulse != PU_NONE then
-    progress := true;
-    ApplyPulse();
-  end;
-  if tend & !abortnow & EffTx() then
-    if !TxnBusy() then
+  -- TRANSACTION DECISIONS, one per thread, applied one cycle later
+  for t: Thr do
+    if pulse[t] != PU_NONE then
       progress := true;
-      commitnow := true;
-      tend := false;
+      ApplyPulse(t);
     end;
   end;
-  if abortnow & tx & pulse = PU_NONE then
-    pulse := PU_ABORT;
-    tend := false;
-    AbortStores();
-  elsif commitnow then
-    -- the commit decision is the serialization point of the write set
-    for i: Way do
-      if way[i].st != MI & way[i].w then Serialize(way[i].tag, true); end;
+  for t: Thr do
+    if tend[t] & !abortnow[t] & EffTx(t) then
+      if !TxnBusy(t) then
+        progress := true;
+        commitnow[t] := true;
+        tend[t] := false;
+      end;
     end;
-    pulse := PU_COMMIT;
+    if abortnow[t] & tx[t] & pulse[t] = PU_NONE then
+      pulse[t] := PU_ABORT;
+      tend[t] := false;
+      AbortStores(t);
+    elsif commitnow[t] then
+      -- the commit decision is the serialization point of the write set
+      for i: Way do
+        if way[i].st != MI & way[i].w then
+          if way[i].own = t then Serialize(way[i].tag, Only(t)); end;
+        end;
+      end;
+      pulse[t] := PU_COMMIT;
+    end;
+    if !tx[t] then tend[t] := false; end;
+    if !tend[t] | !EffTx(t) then tendwait[t] := false; end;
+    if !tx[t] then suspwait[t] := false; end;
+    if !suspended[t] then fencewait[t] := false; end;
   end;
-  if !tx then tend := false; end;
-  if !tend | !EffTx() then tendwait := false; end;
-  if !tx then suspwait := false; end;
-  if !suspended then fencewait := false; end;
+  if forall t: Thr do pulse[t] != PU_NONE end then seen[EV_PULSES] := true; end;
+
+  -- TWO-THREAD COVERS, each held at once with one thread or without loads
+  cover "a drain aborts the other thread's W owner" THREADS < 2 | !STORE0 | seen[EV_SIB_W];
+  cover "a drain aborts the other thread on its read set" THREADS < 2 | !LOADS | seen[EV_SIB_R];
+  cover "a drain notices the other thread's executed load" THREADS < 2 | !LOADS | seen[EV_SIB_NOTICE];
+  cover "a load in the other thread's drain window is noticed" THREADS < 2 | !LOADS | seen[EV_WINDOW];
+  cover "a load meets the other thread's W line" THREADS < 2 | !LOADS | seen[EV_RPL];
+  cover "a nonspec load aborts the W owner" THREADS < 2 | !LOADS | seen[EV_REQ];
+  cover "a stale abort request is dropped" THREADS < 2 | !LOADS | seen[EV_STALE];
+  cover "a retire goes before the other thread's drain check" THREADS < 2 | !LOADS | seen[EV_RETIRE_FIRST];
+  cover "a snoop aborts both threads"
+    THREADS < 2 | (!PEER & !L2EVICT) | ((!LOADS | LOADERS < 2) & LINES < 2) | seen[EV_SNOOP_BOTH];
+  cover "both threads have a pulse in one cycle" THREADS < 2 | seen[EV_PULSES];
+  cover "a load fill is declined" THREADS < 2 | !LOADS | LINES < 2 | seen[EV_DECLINE];
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -1468,29 +1806,36 @@ begin
 end;
 
 -- CORE
-ruleset l: LineId; t: boolean do
+-- One load of each thread is in flight. Only with two threads may a load be
+-- nonspec, because only the other thread's W line reacts to it here.
+ruleset h: Thr; l: LineId; t: boolean; n: boolean do
   rule "core load"
-    LOADS & !suspended & !ldin.valid & ltt.st = LT_FREE & !lp[1].valid & !lp[2].valid & !lp[3].valid
-    & t = EffTx()
+    LOADS & h < LOADERS & !suspended[h] & !ldin.valid & ltt[h].st = LT_FREE
+    & !(exists k: 1..3 do lp[k].valid & lp[k].th = h end)
+    & t = EffTx(h) & (n -> THREADS > 1)
   ==>
   begin
     ldin.valid := true;
+    ldin.th := h;
     ldin.line := l;
     ldin.txn := t;
-    ltt.st := LT_PIPE;
-    ltt.txn := t;
+    ldin.nonspec := n;
+    ltt[h].st := LT_PIPE;
+    ltt[h].txn := t;
   end;
 end;
 
 -- A suspended store is a plain store sent inside a transaction while suspended.
-ruleset l: LineId; t: boolean; u: boolean do
+ruleset h: Thr; l: LineId; t: boolean; u: boolean do
   rule "core store"
-    !stin.valid & (t -> (EffTx() & !tend & !suspended)) & (u -> (!t & EffTx() & suspended))
-    & ((EffTx() & suspended) -> u) & (!MIXED -> (t | u) = EffTx())
+    !stin.valid & (h = 0 & THREADS > 1 -> STORE0)
+    & (t -> (EffTx(h) & !tend[h] & !suspended[h])) & (u -> (!t & EffTx(h) & suspended[h]))
+    & ((EffTx(h) & suspended[h]) -> u) & (!MIXED -> (t | u) = EffTx(h))
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
     stin.valid := true;
+    stin.th := h;
     stin.far := false;
     stin.line := l;
     stin.txn := t;
@@ -1498,21 +1843,24 @@ ruleset l: LineId; t: boolean; u: boolean do
   end;
 end;
 
-ruleset t: boolean; u: boolean do
+ruleset h: Thr; t: boolean; u: boolean do
   rule "core store to another set"
-    FAR & !stin.valid & (t -> (FARTXN & EffTx() & !tend & !suspended))
-    & (u -> (!t & EffTx() & suspended)) & ((EffTx() & suspended) -> u) & (!MIXED -> (t | u) = EffTx())
+    FAR & !stin.valid & (h = 0 & THREADS > 1 -> STORE0)
+    & (t -> (FARTXN & EffTx(h) & !tend[h] & !suspended[h]))
+    & (u -> (!t & EffTx(h) & suspended[h])) & ((EffTx(h) & suspended[h]) -> u)
+    & (!MIXED -> (t | u) = EffTx(h))
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
   ==>
   begin
     stin.valid := true;
+    stin.th := h;
     stin.far := true;
     stin.txn := t;
     stin.susp := u;
   end;
 end;
 
-ruleset l: LineId do
+ruleset h: Thr; l: LineId do
   rule "prefetch"
     PREFETCH & Find(l) = WAYS & FindMshr(l) = MSHRS
     & !WbLine(l) & !(fb.st != FB_FREE & fb.line = l)
@@ -1525,63 +1873,70 @@ ruleset l: LineId do
       if mi = MSHRS & !mshr[i].valid then mi := i; end;
     end;
     mshr[mi].valid := true;
+    mshr[mi].th := h;
     mshr[mi].line := l;
     mshr[mi].kind := MK_PF;
     mshr[mi].granted := false;
-          mshr[mi].up := UP_NONE;
+    mshr[mi].up := UP_NONE;
   end;
 end;
 
-rule "core retire"
-  !retire & (ltt.st = LT_EXEC | ltt.st = LT_NOTICED)
-==>
-begin
-  retire := true;
-end;
+ruleset h: Thr do
+  rule "core retire"
+    !retire[h] & (ltt[h].st = LT_EXEC | ltt[h].st = LT_NOTICED)
+  ==>
+  begin
+    retire[h] := true;
+  end;
 
-rule "core squash"
-  !retire & (ltt.st = LT_EXEC | ltt.st = LT_NOTICED)
-==>
-begin
-  FreeLtt();
-end;
+  rule "core squash"
+    !retire[h] & (ltt[h].st = LT_EXEC | ltt[h].st = LT_NOTICED)
+  ==>
+  begin
+    FreeLtt(h);
+  end;
 
-rule "tbegin"
-  !tx & pulse = PU_NONE & ltt.st = LT_FREE & !ldin.valid & !stin.valid
-==>
-begin
-  tx := true;
-end;
+  rule "tbegin"
+    !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE & !(ldin.valid & ldin.th = h)
+    & !(stin.valid & stin.th = h)
+  ==>
+  begin
+    tx[h] := true;
+    if THREADS > 1 then tepoch[h] := !tepoch[h]; end;
+  end;
 
-rule "tend"
-  tx & pulse = PU_NONE & !tend & !suspended & ltt.st = LT_FREE & !ldin.valid & !retire & !stin.valid
-==>
-begin
-  tend := true;
-end;
+  rule "tend"
+    tx[h] & pulse[h] = PU_NONE & !tend[h] & !suspended[h] & ltt[h].st = LT_FREE
+    & !(ldin.valid & ldin.th = h) & !retire[h] & !(stin.valid & stin.th = h)
+  ==>
+  begin
+    tend[h] := true;
+  end;
 
-rule "tsuspend"
-  SUSP & tx & pulse = PU_NONE & !tend & !suspended
-==>
-begin
-  suspended := true;
-end;
+  rule "tsuspend"
+    SUSP & tx[h] & pulse[h] = PU_NONE & !tend[h] & !suspended[h]
+  ==>
+  begin
+    suspended[h] := true;
+  end;
 
--- The core resumes only after a fence on an idle store buffer.
-rule "tresume"
-  suspended & pulse = PU_NONE & !stin.valid & (forall i: SIdx do !smb[i].valid end)
-==>
-begin
-  suspended := false;
-  fencewait := false;
-end;
+  -- The core resumes only after a fence on its thread's idle stores.
+  rule "tresume"
+    suspended[h] & pulse[h] = PU_NONE & !(stin.valid & stin.th = h)
+    & (forall i: SIdx do !(smb[i].valid & smb[i].th = h) end)
+  ==>
+  begin
+    suspended[h] := false;
+    fencewait[h] := false;
+  end;
 
-rule "tabort"
-  tx & pulse = PU_NONE & !tend
-==>
-begin
-  pulse := PU_ABORT;
-  AbortStores();
+  rule "tabort"
+    tx[h] & pulse[h] = PU_NONE & !tend[h]
+  ==>
+  begin
+    pulse[h] := PU_ABORT;
+    AbortStores(h);
+  end;
 end;
 
 -- L2 AND PEER
@@ -1603,7 +1958,7 @@ ruleset l: LineId; o: PeerOp do
     PEER & o = PO_WRITE & dir[l] = DIR_I & !sout[l] & !gw[l]
   ==>
   begin
-    Serialize(l, false);
+    Serialize(l, Peer());
     mem[l] := V_CUR;
   end;
 end;
@@ -1612,17 +1967,18 @@ end;
 -- A snoop of a W line aborts, and the abort pulse then invalidates the line.
 rule "far line lost"
   farown & !(exists k: SStage do sp[k].valid & sp[k].far & k <= 5 end)
-  & !(farw & pulse = PU_ABORT)
+  & FarPulse() != PU_ABORT
 ==>
 begin
-  if farw & pulse = PU_NONE then
-    pulse := PU_ABORT;
-    tend := false;
-    AbortStores();
+  if FarPulse() = PU_NONE & farw then
+    pulse[farwo] := PU_ABORT;
+    tend[farwo] := false;
+    AbortStores(farwo);
   else
     farown := false;
     fardirty := false;
     farw := false;
+    undefine farwo;
   end;
 end;
 
@@ -1650,6 +2006,7 @@ ruleset i: MIdx; g: boolean do
     if g then dir[mshr[i].line] := DIR_S; else dir[mshr[i].line] := DIR_O; end;
     if fb.st != FB_FREE then error "response without a fill buffer slot" end;
     fb.st := FB_FILL;
+    fb.th := mshr[i].th;
     fb.line := mshr[i].line;
     fb.kind := mshr[i].kind;
     if g then fb.g := MS; else fb.g := ME; end;
@@ -1730,19 +2087,29 @@ invariant "W lines are owned"
   end
   & (farw -> farown);
 
-invariant "prefetched lines stay outside the read set and the signature"
+invariant "prefetched lines stay outside the read sets and the signatures"
   forall i: Way do
-    (way[i].st != MI & way[i].p) -> (!way[i].r & !way[i].w & !sig[way[i].tag])
+    (way[i].st != MI & way[i].p)
+    -> (!way[i].w & forall t: Thr do !way[i].r[t] & !sig[t][way[i].tag] end)
   end;
 
 invariant "a present line that hits the signature is in the read set"
-  forall i: Way do
-    (EffSt(i) != MI & EffSig(way[i].tag)) -> (EffR(i) | EffW(i))
-  end;
+  forall i: Way do forall t: Thr do
+    (EffSt(i) != MI & EffSig(t, way[i].tag)) -> (EffR(i, t) | EffWOf(i, t))
+  end end;
 
 invariant "no transactional state outside a transaction"
-  (!tx & pulse = PU_NONE) ->
-    ((forall i: Way do !way[i].r & !way[i].w end) & (forall l: LineId do !sig[l] end) & !farw)
+  forall t: Thr do
+    (!tx[t] & pulse[t] = PU_NONE) ->
+      ((forall i: Way do !way[i].r[t] & !(way[i].w & way[i].own = t) end)
+       & (forall l: LineId do !sig[t][l] end) & !(farw & farwo = t))
+  end;
+
+invariant "a line in one thread's write set is in no other thread's read set"
+  forall i: Way do forall t: Thr do forall u: Thr do
+    (u != t & EffWOf(i, t) & EffTx(u))
+    -> (!EffR(i, u) & !EffSig(u, way[i].tag) & !rs[u][way[i].tag])
+  end end end;
 
 -- COVERS
 -- Each cover holds at once in a cut that leaves its case out, and must be reached otherwise
