@@ -691,6 +691,15 @@ package tn_ref_model;
         fail($sformatf("thread %0d: abort with cause %s that nothing raised: %s", id, cause.name(), why));
       aborts[cause]++;
       last_cause = cause;
+      // A drain of the other thread into this thread's sets aborts it at its check, before the
+      // store shows at the ports, so the isolation cover counts such a drain here.
+      if (cause == CAUSE_CONFLICT)
+        foreach (pending[i])
+          if (pending[i].thread != id && !pending[i].drained && !pending[i].uncached) begin
+            iso_column_e column;
+            column = drain_column(pending[i]);
+            if (column != ISO_NONE) iso_seen(ISO_DRAIN, column, pending[i].txn, pending[i].susp);
+          end
       epoch++;
       susp_abort_due = 0;
       sibling_due = 0;
