@@ -24,7 +24,12 @@ module tn_mshr_fb_props
     input logic                  srsp_valid_o,
     input fab_srsp_t             srsp_o,
     input logic                  srsp_from_upg_q,
-    input logic [FbIdW-1:0]      srsp_slot_q
+    input logic [FbIdW-1:0]      srsp_slot_q,
+    input logic [NumLdPorts-1:0] join_i,
+    input logic [NumLdPorts-1:0][FbIdW-1:0] join_slot_i,
+    input logic [NumLdPorts-1:0] join_promote_i,
+    input thread_t [NumLdPorts-1:0] join_thread_i,
+    input logic [FbDepth-1:0]    slot_prefetch_o
 );
 
   localparam int unsigned OwedW = $clog2(FbDepth + 1) + 2;
@@ -121,7 +126,65 @@ module tn_mshr_fb_props
   assign declined_ack_installed = srsp_valid_o && !srsp_from_upg_q && declined_q[srsp_slot_q]
                                && srsp_o.installed;
 
+  // THREAD OF AN INSTALLING FILL
+  // M1 chooses the victim for the thread that the install request carried. Once the request
+  // is taken, the slot stays a prefetch unless a load of that thread promotes it.
+  logic    [FbDepth-1:0] inst_open_q;
+  thread_t [FbDepth-1:0] inst_thread_q;
+  thread_t [FbDepth-1:0] inst_thread;
+  logic    [FbDepth-1:0] own_promote;
+  logic    [FbDepth-1:0] own_promote_q;
+  logic    [FbDepth-1:0] other_join;
+  logic    [FbDepth-1:0] prefetch_q;
+  logic                  promoted_by_other;
+
+  always_comb begin
+    for (int s = 0; s < FbDepth; s++) begin
+      inst_thread[s] = inst_thread_q[s];
+    end
+    if (inst_req_o.valid && inst_ready_i && inst_req_o.kind == INST_FILL) begin
+      inst_thread[inst_req_o.slot] = inst_req_o.thread;
+    end
+    own_promote = '0;
+    other_join  = '0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (join_i[p] && join_promote_i[p]) begin
+        if (join_thread_i[p] == inst_thread[join_slot_i[p]]) begin
+          own_promote[join_slot_i[p]] = 1'b1;
+        end else begin
+          other_join[join_slot_i[p]] = 1'b1;
+        end
+      end
+    end
+    promoted_by_other = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (inst_open_q[s] && prefetch_q[s] && !slot_prefetch_o[s] && !own_promote_q[s]) begin
+        promoted_by_other = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_open_q   <= '0;
+      inst_thread_q <= '0;
+      own_promote_q <= '0;
+      prefetch_q    <= '0;
+    end else begin
+      inst_thread_q <= inst_thread;
+      own_promote_q <= own_promote;
+      prefetch_q    <= slot_prefetch_o;
+      if (inst_done_i.valid && inst_done_i.kind == INST_FILL) begin
+        inst_open_q[inst_done_i.slot] <= 1'b0;
+      end
+      if (inst_req_o.valid && inst_ready_i && inst_req_o.kind == INST_FILL) begin
+        inst_open_q[inst_req_o.slot] <= 1'b1;
+      end
+    end
+  end
+
   // SIMULATION
+  `TN_ASSERT_NEVER(InstallingPromotedByOther, promoted_by_other)
   `TN_ASSERT_NEVER(DeclinedFlagWrong, declined_wrong)
   `TN_ASSERT_NEVER(DeclinedAckInstalled, declined_ack_installed)
   `TN_ASSERT_NEVER(SlotTakenBusy, take_busy)
@@ -188,6 +251,7 @@ module tn_mshr_fb_props
       credit_late : assert (!(owed > 0 && !slot_free_o));
       declined_flag : assert (!declined_wrong);
       declined_ack_not_installed : assert (!declined_ack_installed);
+      installing_promoted_by_other : assert (!promoted_by_other);
     end
   end
 
@@ -197,6 +261,7 @@ module tn_mshr_fb_props
       two_owed_reached : cover (owed > 0);
       declined_freed : cover (freed[0] && declined_q[0]);
       declined_announced : cover (slot_ready_o.valid && slot_declined_o);
+      other_thread_joins_installing : cover ((other_join & inst_open_q & slot_prefetch_o) != '0);
     end
   end
 `endif

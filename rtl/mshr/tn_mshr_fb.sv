@@ -117,6 +117,9 @@ module tn_mshr_fb
 
   logic       [   FbDepth-1:0] promote;
   thread_t    [   FbDepth-1:0] promote_thread;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cover only
+  logic       [NumLdPorts-1:0] cross_join;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [   FbDepth-1:0] inst_done_hit;
   logic       [   FbDepth-1:0] inst_req_vec;
   logic       [   FbDepth-1:0] ready_req_vec;
@@ -179,16 +182,25 @@ module tn_mshr_fb
     end
   end
 
-  // A promoting load gives the fill its thread, the lower port first
+  // A promoting load gives the fill its thread, the lower port first. Once the install request
+  // has left, M1 reads the slot's prefetch flag but still chooses the victim for the thread that
+  // the request carried, so only a load of that thread promotes the slot then. A load of the
+  // other thread waits on it as a prefetch, and misses again if the prefetch is declined.
   always_comb begin
     promote        = '0;
+    cross_join     = '0;
     for (int s = 0; s < FbDepth; s++) begin
       promote_thread[s] = slot_q[s].thread;
     end
     for (int p = NumLdPorts - 1; p >= 0; p--) begin
       if (join_i[p] && join_promote_i[p]) begin
-        promote[join_slot_i[p]]        = 1'b1;
-        promote_thread[join_slot_i[p]] = join_thread_i[p];
+        if (slot_q[join_slot_i[p]].phase == SL_INSTALLING
+            && join_thread_i[p] != slot_q[join_slot_i[p]].thread) begin
+          cross_join[p] = 1'b1;
+        end else begin
+          promote[join_slot_i[p]]        = 1'b1;
+          promote_thread[join_slot_i[p]] = join_thread_i[p];
+        end
       end
     end
   end
@@ -508,5 +520,6 @@ module tn_mshr_fb
   `TN_COVER(FillDeclined, inst_done_i.valid && inst_done_i.sib_declined)
   `TN_COVER(DeclinedQueued, ready_q.valid && ready_declined_q)
   `TN_COVER(PromotedToThread1, promote[0] && promote_thread[0] == 1'b1)
+  `TN_COVER(OtherThreadJoinsInstallingPrefetch, |cross_join)
 
 endmodule
