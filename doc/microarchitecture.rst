@@ -967,9 +967,9 @@ C3, as a core load's REPLAY leaves none. It raises ``sib_conflict`` or
 be told to replay, and a replay that waited for W to clear could hang the
 core.
 
-``slot_ready_i`` gains ``declined``. For a declined demand fill, the table
-still replays every load waiting on the slot, ahead of core requests, but
-marks the replay ``force_txn``. Such a replay skips the tag result in C1, is
+``inst_done_i.sib_declined`` marks a declined demand fill. Every load waiting
+on the slot, or written to it in that cycle, is marked declined, and the table
+still replays it ahead of core requests, as ``force_txn``. Such a replay skips the tag result in C1, is
 answered REPLAY with ``RPL_TXN`` in C3, frees its entry and raises no abort.
 ``slot_done_o`` follows the last of them past C1 as for any slot, so the fill
 acknowledgement (``installed`` clear) leaves after the core has been told.
@@ -979,22 +979,26 @@ M1 reads it for the victim choice.
 Notices from a sibling drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-tn_tag drives ``d_loss_o`` (valid, set, way, thread of the drain) in S1 for
-every drain that S1 decides to write, and for no other result. tn_lsu then:
+tn_tag raises ``d_loss`` (valid, set, way, thread of the drain) in S1 for
+every drain that S1 decides to write, and for no other result, and holds it in
+a shift register for five more cycles. ``sib_win_o`` gives the six stages
+(``SibWinDepth``) to tn_lsu as ``loss_t`` entries whose thread mask names the
+other thread only. They cover C1 in S1 to S6: the write is in S5 and a read in
+S6 sees it, so the window ends one cycle late rather than early. tn_lsu treats
+every valid entry as a loss of its line for the threads it names, in every
+cycle of the window:
 
-* In the cycle of ``d_loss_o``, notices every executed entry of the other
-  thread on the line that is not noticed yet, and every load of the other
-  thread in C1 to C3 that reads the line. Retires and squashes of the same
-  cycle are applied first, as for ``s_loss_o``.
-* Keeps ``d_loss_o`` for five more cycles in a shift register
-  (``d_loss_q[1:5]``). A load of the other thread whose C1 hit matches one of
-  them (set, way) is noticed when it writes its entry in C3, whatever data it
-  read. The five cycles cover C1 in S2 to S6: the write is in S5 and a read in
-  S6 sees it, so the window ends one cycle late rather than early.
+* Every executed entry of the other thread on the line that is not noticed yet
+  is noticed in the next cycle. Retires and squashes of the same cycle are
+  applied first, as for ``s_loss_o``.
+* A load of the other thread in C1 to C3 that reads the line is noticed in the
+  cycle after its response (after the correction lane for a corrected load),
+  whatever data it read. A load already noticed on its way is not noticed
+  again.
 
 The line stays present and keeps its state, so, unlike ``s_loss_o``, the
 matches do not invalidate anything and the drain's own thread is never
-noticed. ``d_loss_o`` and ``s_loss_o`` cannot come in one cycle, because both
+noticed. ``d_loss`` and ``s_loss_o`` cannot come in one cycle, because both
 are S1 results. ``p_loss_o`` can, and the three are merged into one mask.
 ``EV_NOTICE`` counts the merged mask as before.
 
@@ -1015,7 +1019,7 @@ transactional entry of the same thread. S1 decides a drain in this order
 #. RETRY for a clean-before-write without an entry or the token, as released;
 #. write. When ``r`` of the other thread is set (after the retires of this
    cycle), ``abort_o[other]`` with cause conflict and ``sibling`` set.
-   ``d_loss_o`` names the line for the other thread.
+   ``d_loss`` names the line for the other thread.
 
 So a sibling R abort and the notices happen only on the pass that writes, and
 a pass that fails for its own reasons raises nothing against the other
@@ -1102,15 +1106,20 @@ the class:
 #. ``w`` with ``owner`` = the other thread, only for a demand fill with
    ``own`` or ``slot_nonspec_i``.
 
-A prefetch fill stops after class 3 and is declined, as released. A demand fill
-that reaches class 5 without ``own`` and without ``slot_nonspec_i`` is
-declined the same way. Its ``keep_sharer`` is set when the line hits either
+Here ``own`` is ``inst_req_i.sib_evict``, which tn_mshr sets for a store's
+ownership fill. A prefetch fill stops after class 3 and is declined, as
+released. A demand fill that reaches class 5 without ``own`` and without
+``slot_nonspec_i`` is declined the same way, and ``inst_done_o.sib_declined``
+is set. Its ``keep_sharer`` is set when the line hits either
 signature, and the install sends ``inst_done_o`` with ``installed`` clear,
-from which tn_mshr raises ``slot_ready_o`` with ``declined``. A class 4 or 5
+from which tn_mshr also raises ``slot_ready_o`` with ``declined``
+(``slot_declined_o``, which nothing reads, since tn_lsu takes the decline from
+``inst_done``). A class 4 or 5
 victim raises ``cap_req_o[owner]`` and waits for that thread's capacity
 abort. After any wait M1 chooses again, so a commit of the owner in the
 meantime turns the victim into a class 2 or 3 way. ``cap_req_o`` carries
-``sibling`` when the owner is not the fill's thread, for ``SEV_T0_ABT_SIBLING`` and ``SEV_T1_ABT_SIBLING``.
+``sibling`` (``cap_sibling_o``) when the owner is not the fill's thread, for
+``SEV_T0_ABT_SIBLING`` and ``SEV_T1_ABT_SIBLING``.
 
 ``slot_nonspec_i`` is read in the M1 cycle of the choice. A load that joins
 later is too late, as released, and a decline it misses is answered on its
