@@ -884,6 +884,8 @@ module tn_tb_smt_tests
       for (int c = 0; c < 2000 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
       check(`CORE.result_ready(tag) && met_w(tag) && `CORE.result_woke.exists(tag),
             "SM-4: the wrong-path load to a set of W lines was not answered RPL_TXN after its MISS");
+      // The acknowledgement follows the answer and waits for an SRSP credit
+      for (int c = 0; c < 200 && !`ST.ack_installed.exists(ninth); c++) @(posedge clk_i);
       check(`ST.ack_installed.exists(ninth) && !`ST.ack_installed[ninth],
             "SM-4: the declined fill was not acknowledged as not installed");
       `T.cycles(20);
@@ -983,6 +985,8 @@ module tn_tb_smt_tests
       `L2.latency_max = 60;
       foreach (tags[k]) if (met_w(tags[k]) && `CORE.result_woke.exists(tags[k])) met++;
       else hits++;
+      // A nonspec load noticed by the other thread's drain is issued again and may meet the W line then
+      `T.cycles(30);
       if (nonspec && met_w(tags[0])) wait_abort(a, mark, CAUSE_CONFLICT, "nonspec waiting load met the other thread's W");
       else begin
         `T.cycles(30);
