@@ -1004,8 +1004,7 @@ the case starts, and the directed tests turn the prefetcher off.
 Every value goes through the model.
 
 The status column gives the result of ``make test`` on this tree, whose design
-serves both threads. Four tests fail there, and the failure given is the first
-one seen.
+serves both threads.
 
 ==============================  ============================================================  ===================================
 test                            covers                                                        status on this tree
@@ -1042,17 +1041,17 @@ test                            covers                                          
                                 followed by a second transaction that must commit, and
                                 ``EV_STALE_CONFLICT`` moves once for every late request.
                                 Both sides of the decision must be reached
-``smt_sm4_declined_fill``       SM-4: A's transaction writes all eight ways of a set. B's     fails: the declined fill is not
-                                wrong-path load to a ninth line is answered ``RPL_TXN``       acknowledged as not installed
+``smt_sm4_declined_fill``       SM-4: A's transaction writes all eight ways of a set. B's     passes
+                                wrong-path load to a ninth line is answered ``RPL_TXN``
                                 after its MISS, its fill is acknowledged as not installed
                                 and A goes on. B's nonspec load then aborts A (capacity),
                                 and so does a store of B to a tenth line
 ``smt_wait_susp_own``           a suspended load waiting after a MISS meets a younger         passes
                                 transactional store of its own thread: ``RPL_TXN``, and an
                                 abort only for ``nonspec``
-``smt_wait_sibling_w``          loads of B waiting after a MISS on a line that A then         fails: A aborts (conflict) for a
-                                writes; whichever comes first after the install, each         waiting load of B without
-                                outcome is checked, and the count of each is printed          ``nonspec``
+``smt_wait_sibling_w``          loads of B waiting after a MISS on a line that A then         passes
+                                writes; whichever comes first after the install, each
+                                outcome is checked, and the count of each is printed
 ``smt_spurious_abort``          B's wrong-path loads (transactional ones inside a             passes
                                 transaction of B), loads squashed before their answer and
                                 prefetch-training loads on lines A read or wrote, and the
@@ -1077,12 +1076,12 @@ test                            covers                                          
                                 thread and a TBEGIN of the other in one cycle
 ``smt_meet_retire``             retires of both threads swept around one thread's commit      passes
                                 decision; retires of both threads of one line in one cycle
-``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   fails: no answer to A's TABORT
+``smt_meet_drain``              B's store to a W, R or free line of A swept over ten cycles   passes
                                 around A's TEND, TABORT, a retire, a squash and a load of A.
                                 A line in no set never aborts A
 ``smt_meet_drain_order``        drains of both threads on one line in entry order, both ways  passes
                                 round, and plain stores of both threads to the same bytes
-``smt_meet_load``               A's loads of B's W line swept around B's commit and abort;    fails: no answer to B's TABORT
+``smt_meet_load``               A's loads of B's W line swept around B's commit and abort;    passes
                                 loads of both threads on one line in one cycle
 ``smt_meet_snoop``              a SnpInvalid and an L2 eviction of a line in both read sets   passes
                                 abort both threads in one cycle, each with its cause; a
@@ -1457,13 +1456,13 @@ group                  bins                                                 samp
 ``cg_isolation`` is sampled when the model decides a cell: a load's answer
 (``RPL_TXN`` for the W column, a HIT for the others) while the other thread's
 transaction is active, and a store of one thread when it becomes known to be in
-the cache. ``cg_meeting2`` keeps eight cycles of port events of both threads
+the cache, or, for a drain into the other thread's sets, when that thread's
+conflict abort comes first. ``cg_meeting2`` keeps eight cycles of port events of both threads
 (loads taken, retires, squashes, stores taken, snoops, fill acknowledgements,
 ``RPL_TXN`` answers to nonspec loads, decisions). Its exact bins need the two
 events in the cycles the table names, for example a load taken two cycles
 before a commit response, so that its C1 is the decision cycle. Its NEAR bins
-are windows of four or five cycles. No bin is hit on this branch, because
-thread 1 is not served.
+are windows of four or five cycles.
 
 The line state of a snoop is the state that the L2 model granted this L1,
 refined by the ports: a response with data marks M, and a WriteBack of the line
