@@ -1113,6 +1113,9 @@ install's victim choice. A promoted fill is installed like a demand fill of
 the promoting load's thread: it may evict a read-set line, and after a
 capacity abort a write-set line, and it is declined only as a demand fill is
 (see Victims with two threads).
+Once the fill's install has been requested, only a load of the thread the
+install was requested for can still promote it. A load of the other thread
+waits on it as on a prefetch, and misses again if the prefetch is declined.
 
 Poison
 ~~~~~~
