@@ -47,7 +47,7 @@ type
   SlotState: enum { FB_FREE, FB_FILL, FB_FULL, FB_INSTALL, FB_REPLAY, FB_ACK };
   PeerOp: enum { PO_READ, PO_WRITE, PO_EVICT };
   ThrSet: array[Thr] of boolean;
-  Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_RPL, EV_REQ, EV_STALE,
+  Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_WINDOW_RPL, EV_RPL, EV_REQ, EV_STALE,
                 EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE };
 
   WayState: record
@@ -626,22 +626,21 @@ begin
 end;
 
 -- A load of thread t in C1 on line l is in the window of another thread's
--- drain, from that drain's S1 to the cycle after its write.
-function SiblingWindow(l: LineId; t: Thr; s6: SOp): boolean;
+-- drain, from that drain's S1 to the cycle after its write. With txn set, only
+-- transactional drains count.
+function InWindow(op: SOp; l: LineId; t: Thr; txn: boolean): boolean;
+begin
+  if !op.valid | op.kind != SK_DRAIN then return false; end;
+  if op.far | !op.loss | op.th = t | (txn & !op.txn) then return false; end;
+  return op.line = l;
+end;
+
+function SiblingWindow(l: LineId; t: Thr; s6: SOp; txn: boolean): boolean;
 begin
   for k: 2..6 do
-    if sp[k].valid & sp[k].kind = SK_DRAIN then
-      if !sp[k].far & sp[k].loss & sp[k].th != t then
-        if sp[k].line = l then return true; end;
-      end;
-    end;
+    if InWindow(sp[k], l, t, txn) then return true; end;
   end;
-  if s6.valid & s6.kind = SK_DRAIN then
-    if !s6.far & s6.loss & s6.th != t then
-      if s6.line = l then return true; end;
-    end;
-  end;
-  return false;
+  return InWindow(s6, l, t, txn);
 end;
 
 -- In the cycle of another thread's transactional write (S5), a load of the line
@@ -1511,9 +1510,7 @@ begin
       end;
       FreeLtt(ld);
     elsif lp[3].hit then
-      if lp[3].sibspec & !lp[3].noticed then
-        error "a load returned the other thread's transactional data without a notice";
-      end;
+      if lp[3].sibspec then error "a load returned the other thread's transactional data" end;
       if lp[3].txn & EffTx(ld) then
         ltt[ld].st := LT_EXEC;
         ltt[ld].line := lp[3].line;
@@ -1558,11 +1555,16 @@ begin
         FreeLtt(ld);
       end;
       ClearStage(1);
-    elsif hit != WAYS & EffW(hit) & !EffWOf(hit, ld) & !SiblingWrite(lp[1].line, ld) then
-      -- the other thread's W line
+    elsif hit != WAYS & ((EffW(hit) & !EffWOf(hit, ld)) | SiblingWindow(lp[1].line, ld, s6, true)) then
+      -- The other thread's W line, or a line that its transactional drain will write or has
+      -- just written. A hit there could read the new row in C2, before the state shows W.
       lp[1].rpl := true;
-      seen[EV_RPL] := true;
-      if lp[1].nonspec then
+      if EffW(hit) & !EffWOf(hit, ld) then
+        seen[EV_RPL] := true;
+      else
+        seen[EV_WINDOW_RPL] := true;
+      end;
+      if lp[1].nonspec & EffW(hit) & !EffWOf(hit, ld) then
         lp[1].req := true;
         lp[1].rown := way[hit].own;
         lp[1].repoch := tepoch[way[hit].own];
@@ -1592,7 +1594,7 @@ begin
       end;
 
       -- so is a hit from the other thread's drain check up to the cycle after its write
-      if SiblingWindow(lp[1].line, ld, s6) then
+      if SiblingWindow(lp[1].line, ld, s6, false) then
         lp[1].noticed := true;
         seen[EV_WINDOW] := true;
       end;
@@ -1792,6 +1794,8 @@ begin
   cover "a drain notices the other thread's executed load" THREADS < 2 | !LOADS | seen[EV_SIB_NOTICE];
   cover "a load in the other thread's drain window is noticed" THREADS < 2 | !LOADS | seen[EV_WINDOW];
   cover "a load meets the other thread's W line" THREADS < 2 | !LOADS | seen[EV_RPL];
+  cover "a load in the other thread's transactional drain window replays"
+    THREADS < 2 | !LOADS | seen[EV_WINDOW_RPL];
   cover "a nonspec load aborts the W owner" THREADS < 2 | !LOADS | seen[EV_REQ];
   cover "a stale abort request is dropped" THREADS < 2 | !LOADS | seen[EV_STALE];
   cover "a retire goes before the other thread's drain check" THREADS < 2 | !LOADS | seen[EV_RETIRE_FIRST];
