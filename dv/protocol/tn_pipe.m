@@ -1826,6 +1826,7 @@ ruleset h: Thr; l: LineId; t: boolean; n: boolean do
     ldin.nonspec := n;
     ltt[h].st := LT_PIPE;
     ltt[h].txn := t;
+    ltt[h].nonspec := n;
   end;
 end;
 
