@@ -15,19 +15,25 @@ module tn_m23_miter
     input logic       [   LqDepth-1:0]               sq_mask_i,
     input mshr_done_t                                mshr_done_i,
     input slot_ev_t                                  slot_ready_i,
-    input line_ref_t                                 s_loss_i,
-    input line_ref_t                                 m_loss_i,
-    input line_ref_t                                 p_loss_i,
-    input logic                                      txn_active_i
+    input inst_done_t                                inst_done_i,
+    input loss_t                                     s_loss_i,
+    input loss_t                                     m_loss_i,
+    input loss_t                                     p_loss_i,
+    input loss_t      [SibWinDepth-1:0]              sib_win_i,
+    input line_ref_t                                 snp_line_i,
+    input thread_mask_t                              txn_active_i
 );
 
   typedef struct packed {
     ltt_replay_t [NumLdPorts-1:0]           replay;
     logic [NumLdPorts-1:0]                  replay_stale;
     logic [NumLdPorts-1:0]                  wr_first;
-    line_ref_t [NumRetire-1:0]              ret_rset;
+    line_thr_t [NumRetire-1:0]              ret_rset;
     logic [NumRetire-1:0]                   noticed_retire;
+    thread_t [NumRetire-1:0]                ret_thread;
     slot_ev_t                               slot_done;
+    logic [FbDepth-1:0]                     slot_nonspec;
+    logic                                   snp_held;
     logic                                   ntc_valid;
     logic [LqDepth-1:0]                     ntc_mask;
     logic [NumRetire+NumLdPorts-1:0]        bad;
@@ -53,12 +59,18 @@ module tn_m23_miter
       .sq_mask_i       (sq_mask_i),
       .ret_rset_o      (gold.ret_rset),
       .noticed_retire_o(gold.noticed_retire),
+      .ret_thread_o    (gold.ret_thread),
       .mshr_done_i     (mshr_done_i),
       .slot_ready_i    (slot_ready_i),
       .slot_done_o     (gold.slot_done),
+      .slot_nonspec_o  (gold.slot_nonspec),
+      .inst_done_i     (inst_done_i),
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
+      .sib_win_i       (sib_win_i),
+      .snp_line_i      (snp_line_i),
+      .snp_held_o      (gold.snp_held),
       .ntc_valid_o     (gold.ntc_valid),
       .ntc_mask_o      (gold.ntc_mask),
       .txn_active_i    (txn_active_i),
@@ -82,12 +94,18 @@ module tn_m23_miter
       .sq_mask_i       (sq_mask_i),
       .ret_rset_o      (gate.ret_rset),
       .noticed_retire_o(gate.noticed_retire),
+      .ret_thread_o    (gate.ret_thread),
       .mshr_done_i     (mshr_done_i),
       .slot_ready_i    (slot_ready_i),
       .slot_done_o     (gate.slot_done),
+      .slot_nonspec_o  (gate.slot_nonspec),
+      .inst_done_i     (inst_done_i),
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
+      .sib_win_i       (sib_win_i),
+      .snp_line_i      (snp_line_i),
+      .snp_held_o      (gate.snp_held),
       .ntc_valid_o     (gate.ntc_valid),
       .ntc_mask_o      (gate.ntc_mask),
       .txn_active_i    (txn_active_i),
