@@ -1721,27 +1721,34 @@ Logs are written to ``build/formal/<unit>.log`` and counterexamples to the
 Mutants
 -------
 
-``dv/mutants/table.tsv`` holds 30 deliberate test bugs. Each row is a one-line
-fault in the RTL of a unit, and it is planted only in a copy of the tree under
-``build/mutants/``, never in the design. A row gives the file and line, the
-old and new text, the test that must fail on it and a waiver.
+``dv/mutants/table.tsv`` holds 44 deliberate test bugs from three draws. Each
+row is a one-line fault in the RTL of a unit, and it is planted only in a copy
+of the tree under ``build/mutants/``, never in the design. A row gives the
+file and line, the old and new text, the test that must fail on it and a
+waiver.
 
-The rows were drawn once by ``util/mutants/draw.sh`` with seed 20261220 and
-committed before any run. A candidate is a statement line of the units lsu,
-tag, data, mshr, pf, txn, conflict, wb, snoop, fabric and regs that holds one
-of the script's operators, and it counts as control when it decides a
-condition, a handshake or a state. ``shuf`` with a byte stream made from the
-seed orders the candidates, and the first 15 control and 15 data lines that an
-operator changes are taken.
+The first 30 rows (M01 to M30) were drawn by ``util/mutants/draw.sh`` with
+seed 20261220. A candidate is a statement line of the units lsu, tag, data,
+mshr, pf, txn, conflict, wb, snoop, fabric and regs that holds one of the
+script's operators, and it counts as control when it decides a condition, a
+handshake or a state. ``shuf`` with a byte stream made from the seed orders the
+candidates, and the first 15 control and 15 data lines that an operator changes
+are taken.
+
+Two draws for features followed, each half control and half data. Seed
+20261221 took M31 to M36 from the lines written for suspend and resume
+(976b5b0..a00e914). Seed 20261222 took M37 to M44 from the lines written since
+release 1.1, for two-thread tagging and the install priority rule
+(a00e914..3038bc0). Every draw was committed before any run.
 
 A row leaves the table only if it does not build or its line is gone, and a
 later draw only adds rows. ``util/mutants/draw.sh SEED`` run on an existing
 table appends rows after the highest id found anywhere in the table, comments
-included, until the table holds 30 rows with 15 of each class again. It skips
-lines that a row already names, refuses a seed that the table already records,
-and writes a comment line with its seed before its rows. A row that leaves
-is replaced by a comment line that gives its id and the reason, so that its id
-is never given again.
+included, until the table holds ``TOTAL`` rows (30 by default), half of each
+class. It skips lines that a row already names, refuses a seed that the table
+already records, and writes a comment line with its seed before its rows. A
+row that leaves is replaced by a comment line that gives its id and the
+reason, so that its id is never given again.
 
 A draw for one feature names a revision range as well
 (``util/mutants/draw.sh SEED TOTAL SINCE [UNTIL]``). It then takes only the
@@ -1790,13 +1797,14 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-``make mutants`` (eight jobs) took 149 s in the CI run given under Running.
+``make mutants JOBS=3`` took 680 s on a machine shared with other work. These
+figures are from that run, not from the CI run given under Running.
 
 ==================  ======
 verdict             rows
 ==================  ======
-killed              27
-proved equivalent   1
+killed              40
+proved equivalent   2
 waived              2
 ==================  ======
 
@@ -1808,6 +1816,63 @@ now names ``txn_wrong_path``, which kills it. M12, which pushes a tag repair
 from an idle S pipe that still reads a set with a parity error, is killed by
 ``tag_copy_repair``, which requires exactly one repair for each bad copy.
 
+The rows of the two feature draws and their first failures are:
+
+=====  =========================  ===========================================================
+row    test                       first failure with the row planted
+=====  =========================  ===========================================================
+M31    ``uncorr_load_poison``     a good word of the line answers HIT, not ``LDERR_POISON``
+M32    ``counter_exact``          ``EV_SIG_HIT`` reads 71 after the signature lookups, and
+                                  the model counts 64
+M33    ``susp_bad_access``        ``SuspTxnStaysTxn_A``
+M34    ``susp_bad_access``        ``EV_BAD_TXN`` moves from 2 to 20 over one store with txn
+                                  and susp, which counts once
+M35    ``susp_store_read_set``    a suspended load answers ``RPL_TXN`` for a line outside
+                                  the write set
+M36    ``susp_reset``             ``SameSetInBothPipes``
+M37    ``susp_legality``          ``ERR_LOG`` is empty after a TRESUME with no transaction
+M38    ``smoke``                  ``ReportHasCause``
+M39    ``uncorr_victim_addr``     ``ERR_ADDR`` holds the line address with its offset bits
+                                  set
+M40    ``smt_iso_drain_r``        ``SibWinNoticed_A``
+M41    ``txn_commit``             an abort with cause uncorrectable that nothing raised
+M42    none                       proved equivalent by ``dv/mutants/M42.eqy``
+M43    ``txn_explicit``           ``CommandAnswered``
+M44    ``smt_iso_drain_r``        a load answers ``RPL_TXN`` for a line in no write set of
+                                  the other thread
+=====  =========================  ===========================================================
+
+Each test was picked from those that fail with its row (the suspend tests for
+M31 to M36, the two-thread and install tests for M37 to M44, and ``smoke``),
+and a check on the faulty behaviour was preferred to a later symptom. Five
+two-thread tests fail on this tree without any fault, so they cannot kill a
+row: ``smt_sm4_declined_fill``, ``smt_wait_sibling_w``,
+``smt_spurious_abort``, ``smt_meet_load`` and ``smt_meet_drain``.
+
+M31 and M39 passed every test of ``dv/tests.tsv`` that passes without a fault,
+so each got a new test in ``dv/tb/tn_tb_mutant_tests.sv``, with its expected
+values from the interface note:
+
+* M31 keeps a load's double-bit error from poisoning the line.
+  ``uncorr_load_poison`` loads the bad word, which must answer
+  ``LDERR_UNCORR``, and then a good word of the same line, which must answer
+  ``LDERR_POISON``, because a line that stays present is poisoned.
+* M39 sets the six offset bits of the address that the M pipe logs for an
+  uncorrectable dirty victim. ``uncorr_victim_addr`` repeats the victim case
+  of ``uncorr_victim`` and requires ``ERR_ADDR`` to hold the line address with
+  those bits clear. We read "logged with the line's address" that way, since
+  ``ERR_ADDR`` holds a byte address. The other uncorrectable-error tests
+  compare only the line part of ``ERR_ADDR``, so they pass with the fault.
+  Note that the load pipes log the load's own byte address for the same
+  cause, which this reading does not allow, and no test checks that case.
+
+M32 counts every valid stage from S2 to S6 as a held writeback reservation,
+not only the clean-before-write drains. M2 then waits for the allocation token
+while any S pipe operation is in those stages, and a clean-before-write
+answers RETRY more often. Of the whole test list only ``counter_exact`` fails
+with it, beside the five tests that fail without a fault. We have not traced
+which signature lookups the fault adds.
+
 The rows that no test kills are:
 
 * M23 marks every LTT installed flag at reset. No test can see it, because a
@@ -1815,11 +1880,22 @@ The rows that no test kills are:
   slot's MSHR has reported its last beat, and that report clears the flag.
   ``dv/mutants/M23.sby`` proves the table and the planted copy equal at every
   output under that contract, at the proofs' sizes (two LQ ids and two
-  slots), with abc pdr. Without the contract the miter fails at step 3. The
+  slots), with abc pdr. Without the contract the miter fails at step 2. The
   contract is the pair of concurrent assertions ``WaitSlotBeforeDone`` and
   ``ReadyBeforeDone`` of ``dv/formal/tn_lsu_ltt_props.sv``, which run in every
   top-level test. This is a SymbiYosys proof, not eqy or mcy, because the
-  equality holds only under a contract on the inputs.
+  equality holds only under a contract on the inputs. The miter now connects
+  every port of the two-thread table. Before that, the first run on this
+  branch failed the proof at step 3.
+* M42 gives the thread of the first error report a default of one in tn_regs.
+  The default is read only under ``err_any``, in a cycle in which a report has
+  replaced it, so no output changes. ``dv/mutants/M42.eqy`` proves the unit
+  and the planted copy equivalent with eqy, by induction in every partition.
+  The default, ``err_any`` and ``irq_set`` (whose ERR bit is ``err_any``) are
+  left out of the matched points. As a free input of the log's partition,
+  ``err_any`` could be high with no report, and eqy then fails on
+  ``log_thread_q``. The equivalence checker of the flow (see ``tools/``) did not
+  read the package sources, so eqy is used, as for M24.
 * M13 resets the REQ payload to all ones while its valid is low. tn_mshr and
   tn_fabric read the payload only in a cycle that sends a request, so no output
   changes. This was found by reading the RTL and is not proved. It is waived.
@@ -1832,8 +1908,9 @@ The rows that no test kills are:
   (``make elab``), which now refuses array reads that can pass the end, was run
   on a copy with the row planted and passed it.
 
-``snoop_wb_data`` was added for M06, ``merge_limit`` for M27 and
-``pf_useful_count`` for M05.
+``snoop_wb_data`` was added for M06, ``merge_limit`` for M27,
+``pf_useful_count`` for M05, ``uncorr_load_poison`` for M31 and
+``uncorr_victim_addr`` for M39.
 
 Limits
 ------
