@@ -1343,20 +1343,18 @@ and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
-On this tree, ``make test JOBS=3`` ran 191 tests in 22 min 18 s on a shared
-machine whose load average stayed between 35 and 77. 186 passed. The five that
-failed are the four two-thread tests whose failures the table of Two-thread
-tests gives, and ``smt_spurious_abort``, which the runner stopped at its 600 s
-limit although the simulation had printed ``TEST PASSED``.
+On this tree, the ``make test`` of a ``.ci/run`` on a clean clone passed all
+204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
+was running layouts, equivalence checks and a coverage build at the same time.
 
-CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
-its default), it took 16 min 46 s and passed, on a machine that was running an
-equivalence check and the protocol models at the same time: packages and tool
-checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155 tests, ``elab`` 2 s,
-the ``coverage`` build 549 s and its runs 102 s, ``formal`` 64 s with its jobs
-in parallel, and ``mutants`` 94 s. The formal and mutant figures below are
-from that run, and the coverage figures from a later ``make coverage`` (section
-Coverage, Results).
+CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
+all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
+``test`` 148 s for 155 tests, ``elab`` 2 s, the ``coverage`` build 549 s and its
+runs 102 s, ``formal`` 64 s with its jobs in parallel, and ``mutants`` 94 s.
+The formal figures below are from ``make formal`` on this tree, the mutant
+figures from ``make mutants`` on the RTL before the last fixes (section
+Mutants), and the coverage figures from ``make coverage`` (section Coverage,
+Results).
 
 Coverage
 --------
