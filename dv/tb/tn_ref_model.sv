@@ -68,6 +68,9 @@ package tn_ref_model;
     longint unsigned epoch;
     bit              maybe_dropped;  // suspended uncached store that may have aborted the transaction
     thread_t         thread;
+    bit              other_active;  // the other thread's transaction ran when the store was taken
+    longint unsigned other_epoch;
+    logic [1:0]      other_column;  // isolation column against the other thread's sets when taken
   } store_t;
 
   line_data_t image[line_addr_t];
@@ -969,8 +972,15 @@ package tn_ref_model;
     if (pending[i].uncached) return;
     known_drains.push_back(pending[i]);
     sibling = th(pending[i].thread).other;
-    if (sibling.active && !sibling.aborting) iso_seen(ISO_DRAIN, sibling.drain_column(pending[i]), pending[i].txn,
-                                                      pending[i].susp);
+    // A drain that aborted the other thread becomes known only after that abort, so its cell is the
+    // one that the store met when it was taken
+    if (sibling.active && !sibling.aborting)
+      iso_seen(ISO_DRAIN, sibling.drain_column(pending[i]), pending[i].txn, pending[i].susp);
+    else if (pending[i].other_active && sibling.epoch == pending[i].other_epoch + 1 &&
+             sibling.last_cause == CAUSE_CONFLICT && pending[i].other_column != 2'(ISO_NONE))
+      iso_seen(ISO_DRAIN, iso_column_e'(pending[i].other_column), pending[i].txn, pending[i].susp);
+    trace(line_of(pending[i].addr), $sformatf("thread %0d store %h known in the cache", pending[i].thread,
+                                             pending[i].addr));
     sibling.sibling_written(pending[i]);
   endfunction
 
@@ -1131,7 +1141,10 @@ package tn_ref_model;
                                        windows[lq].addr);
       end
     end
-    if (nonspec && sibling_data && !declined) sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
+    // A suspended load that also met its own data may have been replayed before the other
+    // thread's store reached the line, so the other thread must abort only where its W was known.
+    if (nonspec && sibling_data && !declined && (!own_data || windows[lq].sibling_must))
+      sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
     if (sibling_data && !own_data) iso_seen(nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, ISO_W, windows[lq].txn,
                                             windows[lq].susp);
   endfunction
@@ -1183,6 +1196,9 @@ package tn_ref_model;
       own.uncacheable_seen = 1;
       s.maybe_dropped = 1;
     end
+    s.other_active = sibling.active && !sibling.aborting;
+    s.other_epoch = sibling.epoch;
+    s.other_column = '0;
     s.seq = store_seq++;
     s.addr = st.addr;
     s.data = st.data;
@@ -1193,6 +1209,7 @@ package tn_ref_model;
     s.drained = 0;
     s.known_at = 0;
     s.cycle = cycle;
+    if (s.other_active) s.other_column = sibling.drain_column(s);
     pending.push_back(s);
     trace(line, $sformatf("thread %0d store %h be %h data %h txn %0b", st.thread, st.addr, st.be, st.data, st.txn));
     if (st.txn) begin
