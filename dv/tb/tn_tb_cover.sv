@@ -759,7 +759,9 @@ module tn_tb_cover
           foreach (decisions[j])
             if (decisions[j].thread != nonspec_replays[i].thread && decisions[j].flag && decisions[j].at <= tn_tb_pkg::cycle) begin
               meet2_sample(MEET2_NONSPEC_AFTER_COMMIT);
-              if (begin_at[decisions[j].thread] > decisions[j].at) meet2_sample(MEET2_NONSPEC_AFTER_NEXT_BEGIN);
+              // The next TBEGIN can be taken in the cycle of the commit response at the earliest
+              if (begin_at[decisions[j].thread] >= decisions[j].at && begin_at[decisions[j].thread] < tn_tb_pkg::cycle)
+                meet2_sample(MEET2_NONSPEC_AFTER_NEXT_BEGIN);
             end
 
       prune(loads_seen);
