@@ -17,6 +17,7 @@ module tn_tb_smt_tests
   localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
   localparam logic [ApbAddrW-1:0] RegStStatus = 12'h014;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
   localparam logic [ApbAddrW-1:0] RegTxnStatus1 = 12'h040;
   localparam logic [ApbAddrW-1:0] RegSmtCntBase = 12'h300;
   localparam logic [31:0] PfOff = 32'h0008_0420;
@@ -72,6 +73,9 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_meet_load_retire", test_meet_load_retire())
   `TN_SMT_TEST("smt_meet_install_decision", test_meet_install_decision())
   `TN_SMT_TEST("smt_meet_drain_own", test_meet_drain_own())
+  `TN_SMT_TEST("smt_t1_commands", test_t1_commands())
+  `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
+  `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
 
   // ===========================================================================
   // HELPERS
@@ -2324,6 +2328,219 @@ module tn_tb_smt_tests
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line), kind, tag);
       end
+  endtask
+
+  // ===========================================================================
+  // THREAD 1'S COMMANDS AND LQ IDS
+  // ===========================================================================
+  // The legality table of suspend and resume on thread 1's port, as susp_legality runs it on
+  // thread 0's, then nesting to depth 15 and an acknowledgement with no abort. The model judges
+  // every command. Thread 1's errors are logged with THREAD set.
+  txn_cmd_e all_cmds[5] = '{TCMD_BEGIN, TCMD_END, TCMD_ABORT, TCMD_SUSPEND, TCMD_RESUME};
+  txn_cmd_e ack_cases[3] = '{TCMD_SUSPEND, TCMD_RESUME, TCMD_BEGIN};
+
+  task automatic expect_log(input err_e want, input bit thread, input string what);
+    logic [31:0] log;
+    logic [31:0] count;
+    `T.cycles(4);
+    `T.reg_read(RegErrLog, log);
+    `T.reg_read(RegErrCount, count);
+    if (want == ERR_NONE) check(!log[0], $sformatf("%s: ERR_LOG reads %h, expected nothing logged", what, log));
+    else begin
+      check(log[0] && log[12:8] == 5'(want) && log[24] == thread,
+            $sformatf("%s: ERR_LOG reads %h, expected %s of thread %0d", what, log, want.name(), thread));
+      check(count == 1, $sformatf("%s: ERR_COUNT reads %0d, expected 1", what, count));
+    end
+    `T.reg_write(RegErrLog, 32'h1);
+  endtask
+
+  task automatic judged1(input txn_cmd_e c, input string what);
+    txn_rsp_t rsp;
+    int unsigned earlier;
+    earlier = tn_ref_model::cmd_history.size();
+    cmd(1, c, rsp);
+    check(tn_ref_model::cmd_history.size() == earlier + 1, $sformatf("%s: %s was not judged", what, c.name()));
+    expect_log(tn_ref_model::cmd_history[tn_ref_model::cmd_history.size() - 1].err, 1, $sformatf("%s, %s", what,
+                                                                                                  c.name()));
+    status_check(1, $sformatf("%s, after %s", what, c.name()));
+  endtask
+
+  task automatic ack1_now();
+    `CORE1.ack_at = cycle;
+    `CORE1.aborted_wait = 1;
+    `T.cycles(4);
+  endtask
+
+  task automatic test_t1_commands();
+    txn_rsp_t rsp;
+    logic [31:0] bad_before, bad_after;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `T.reg_write(RegErrLog, 32'h1);
+    `CORE1.auto_ack = 0;
+    `CORE1.judge_all = 1;
+
+    // No transaction, then aborting with and without the flag
+    foreach (all_cmds[i]) if (all_cmds[i] != TCMD_BEGIN && all_cmds[i] != TCMD_ABORT) judged1(all_cmds[i], "idle");
+    judged1(TCMD_ABORT, "idle");
+    foreach (all_cmds[i]) if (all_cmds[i] != TCMD_SUSPEND) judged1(all_cmds[i], "aborting");
+    judged1(TCMD_SUSPEND, "aborting");
+    foreach (all_cmds[i]) if (all_cmds[i] != TCMD_RESUME) judged1(all_cmds[i], "aborting and suspended");
+    judged1(TCMD_RESUME, "aborting and suspended");
+    judged1(TCMD_SUSPEND, "aborting");
+    ack1_now();
+    status_check(1, "acknowledged while suspended");
+
+    // Active at depth 2, flag clear and set
+    judged1(TCMD_BEGIN, "idle");
+    judged1(TCMD_BEGIN, "active");
+    judged1(TCMD_RESUME, "active at depth 2");
+    judged1(TCMD_SUSPEND, "active at depth 2");
+    judged1(TCMD_SUSPEND, "suspended at depth 2");
+    judged1(TCMD_RESUME, "suspended at depth 2");
+    judged1(TCMD_SUSPEND, "active at depth 2");
+    judged1(TCMD_BEGIN, "suspended at depth 2");
+    judged1(TCMD_RESUME, "aborting after TBEGIN while suspended");
+    ack1_now();
+
+    // TEND and TABORT while suspended
+    judged1(TCMD_BEGIN, "idle");
+    judged1(TCMD_SUSPEND, "active at depth 1");
+    judged1(TCMD_END, "suspended at depth 1");
+    ack1_now();
+    judged1(TCMD_BEGIN, "idle");
+    judged1(TCMD_SUSPEND, "active at depth 1");
+    judged1(TCMD_ABORT, "suspended at depth 1");
+    judged1(TCMD_END, "aborting and suspended");
+    judged1(TCMD_RESUME, "aborting and suspended");
+    ack1_now();
+    judged1(TCMD_BEGIN, "idle");
+    judged1(TCMD_SUSPEND, "active at depth 1");
+    judged1(TCMD_RESUME, "suspended at depth 1");
+    judged1(TCMD_END, "active at depth 1");
+
+    // A command and the acknowledgement in one cycle
+    foreach (ack_cases[i]) begin
+      judged1(TCMD_BEGIN, "idle");
+      judged1(TCMD_ABORT, "active at depth 1");
+      if (ack_cases[i] == TCMD_RESUME) judged1(TCMD_SUSPEND, "aborting");
+      `CORE1.ack_at = cycle + 6;
+      `CORE1.cmd_hold_until = cycle + 6;
+      `CORE1.aborted_wait = 1;
+      judged1(ack_cases[i], "aborting, with the acknowledgement in the same cycle");
+      check(`CORE1.last_ack_at + 1 == `CORE1.cmd_taken_at,
+            $sformatf("%s taken in cycle %0d, acknowledgement in %0d", ack_cases[i].name(), `CORE1.cmd_taken_at,
+                      `CORE1.last_ack_at + 1));
+      `CORE1.cmd_hold_until = 0;
+      status_check(1, "after a command beside the acknowledgement");
+    end
+    settle_threads();
+    if (tn_ref_model::thread_active(1)) judged1(TCMD_ABORT, "left active");
+    if (tn_ref_model::thread_aborting(1)) ack1_now();
+    `CORE1.judge_all = 0;
+    `CORE1.auto_ack = 1;
+
+    // Nesting to depth 15; a sixteenth TBEGIN aborts with cause nesting
+    for (int d = 1; d <= MaxNest; d++) begin
+      cmd(1, TCMD_BEGIN, rsp);
+      check(rsp.kind == TRSP_BEGIN && rsp.depth == d, $sformatf("thread 1 TBEGIN to depth %0d answered %s depth %0d", d,
+                                                                rsp.kind.name(), rsp.depth));
+    end
+    cmd(1, TCMD_BEGIN, rsp);
+    check(rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_NEST, $sformatf("thread 1 TBEGIN at depth 15 answered %s %s",
+                                                                       rsp.kind.name(), rsp.cause.name()));
+    settle_threads();
+    tbegin(1);
+    cmd_expect(1, TCMD_END, TRSP_COMMIT);
+
+    // An acknowledgement with no abort outstanding
+    `T.counter(EV_BAD_TXN, bad_before);
+    `CORE1.ack_at = cycle;
+    `CORE1.aborted_wait = 1;
+    `T.cycles(6);
+    `T.counter(EV_BAD_TXN, bad_after);
+    check(bad_after == bad_before + 1, $sformatf("EV_BAD_TXN moved by %0d for thread 1's stray acknowledgement",
+                                                 bad_after - bad_before));
+    expect_log(ERR_TXN_ACK, 1, "thread 1's acknowledgement with no abort");
+    status_check(0, "after thread 1's commands");
+    status_check(1, "after thread 1's commands");
+  endtask
+
+  // A load of one thread on the LQ id of a tracked load of the other, executed or waiting after
+  // its MISS, replaces that entry and logs ERR_LQ_BUSY with the new load's thread
+  task automatic test_lq_busy_other();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int a = 0; a < 2; a++)
+      for (int waiting = 0; waiting < 2; waiting++) begin
+        thread_t b;
+        line_addr_t line;
+        logic [31:0] bad_before, bad_after;
+        int first, second, id;
+        b = other(a);
+        line = make_line(350000 + 10 * a + waiting, 84 + 2 * a + waiting);
+        if (!waiting) own_line(line);
+        `T.counter(EV_BAD_CORE, bad_before);
+        `L2.latency_min = 80;
+        `L2.latency_max = 80;
+        id = 40 + 2 * a + waiting;
+        `CORE.park_next = 1;
+        first = `CORE.load(0, addr_of(line) + 8, SIZE_8, 0, 0, 0, '0, id, 0, 0, a);
+        `CORE.park_next = 0;
+        for (int c = 0; c < 100 && !(waiting ? `CORE.is_waiting(first) : `CORE.answered_hit(id)); c++)
+          @(posedge clk_i);
+        check(waiting ? `CORE.is_waiting(first) : `CORE.answered_hit(id),
+              $sformatf("thread %0d's load on LQ %0d is not %s", a, id, waiting ? "waiting" : "executed"));
+        second = `CORE.load(1, addr_of(line) + 16, SIZE_8, 0, 0, 0, '0, id, 0, 0, b);
+        for (int c = 0; c < 400 && !`CORE.result_ready(second); c++) @(posedge clk_i);
+        check(`CORE.result_ready(second) && `CORE.result_kind[second] == LD_HIT,
+              $sformatf("thread %0d's load on the LQ id of thread %0d did not end as a HIT", b, a));
+        `L2.latency_min = 15;
+        `L2.latency_max = 60;
+        quiet();
+        `T.counter(EV_BAD_CORE, bad_after);
+        check(bad_after == bad_before + 1, $sformatf("EV_BAD_CORE moved by %0d for one busy LQ id",
+                                                     bad_after - bad_before));
+        expect_log(ERR_LQ_BUSY, b, $sformatf("thread %0d's load on a %s LQ id of thread %0d", b,
+                                             waiting ? "waiting" : "executed", a));
+      end
+  endtask
+
+  // A next-line prefetch that one thread's demand miss starts is promoted by the other thread's
+  // demand load of the prefetched line. The L2 answers after 120 cycles, so a load answered
+  // sooner has joined the prefetch. Every value goes through the model, and a later load of each
+  // thread reads the line.
+  task automatic test_pf_promote();
+    int unsigned promoted;
+    `T.reg_write(RegPfCtrl, PfOff | 32'h1);
+    `L2.latency_min = 120;
+    `L2.latency_max = 120;
+    promoted = 0;
+    for (int a = 0; a < 2; a++)
+      for (int delay = 0; delay < 8; delay++) begin
+        line_addr_t line;
+        int trainer, promoter;
+        ld_kind_e kind;
+        line = make_line(360000 + 20 * a + delay, 2 * delay);
+        trainer = ld(a, 0, addr_of(line));
+        `T.cycles(4 + 4 * delay);
+        promoter = ld(other(a), 1, addr_of(line + 1) + 8);
+        for (int c = 0; c < 600 && !(`CORE.result_ready(trainer) && `CORE.result_ready(promoter)); c++)
+          @(posedge clk_i);
+        check(`CORE.result_ready(promoter) && `CORE.result_kind[promoter] == LD_HIT,
+              $sformatf("thread %0d's load of the prefetched line did not end as a HIT", other(a)));
+        if (`CORE.result_ready(promoter) && `CORE.result_latency[promoter] < 120) promoted++;
+        quiet();
+        for (int t = 0; t < NumThreads; t++) begin
+          int tag;
+          load_wait(t, t, addr_of(line + 1) + 8 * t, kind, tag);
+          check(kind == LD_HIT, $sformatf("load of the prefetched line by thread %0d answered %s", t, kind.name()));
+        end
+      end
+    `L2.latency_min = 15;
+    `L2.latency_max = 60;
+    note($sformatf("%0d of 16 loads of the other thread joined the prefetch", promoted));
+    check(promoted != 0, "no load of the other thread joined a prefetch in flight");
   endtask
 
   function automatic bit line_present(line_addr_t line);
