@@ -247,6 +247,10 @@ checked as follows:
   owner must abort within six cycles. Its request arrives with the load's
   answer, so a ``COMMIT`` of the owner seen one cycle after that answer or later
   fails. A request against a transaction that ended before is not required.
+  A suspended load that also met its own thread's data may have been sent back
+  for that data alone, before the owner's store reached the line. For such a
+  load the owner must abort only when its transactional store to the line was
+  known to be in the cache when the load was taken.
 * When a store of thread B becomes known to be in the cache while thread A's
   transaction is active, A must abort within eight cycles and may not commit
   if the line was R of A before B's store was taken, if A had an older
@@ -1110,6 +1114,18 @@ test                            covers                                          
 ``smt_meet_drain_own``          B's transactional drain near a retire of B on its line, and   passes
                                 a plain store of B to its W line sent after its TEND: B
                                 commits, and the plain store writes over the transaction's
+``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
+                                as ``susp_legality`` runs it on thread 0's, with commands
+                                beside the acknowledgement; nesting to depth 15 and a
+                                sixteenth TBEGIN (cause nesting); an acknowledgement with no
+                                abort. ``ERR_LOG`` must name thread 1
+``smt_lq_busy_other``           a load of B on the LQ id of A's executed or waiting load      passes
+                                replaces it and logs ``ERR_LQ_BUSY`` with thread B, once in
+                                ``EV_BAD_CORE``
+``smt_pf_promote``              a next-line prefetch started by a miss of A is joined by B's  passes
+                                demand load of the prefetched line, with the L2 at 120
+                                cycles; at least one load must be answered sooner than the
+                                L2
 ==============================  ============================================================  ===================================
 
 The meeting table of the interface specification (Two threads, Meetings of the
@@ -1233,9 +1249,7 @@ transactional, lines in E
 ==================================  ============  ==============  ============================
 
 ``smt_spurious_abort`` stops once both counts reach 10,000, which took 182 of
-its at most 400 rounds at seed 416. In the full ``make test`` run it was
-stopped by the runner's 600 s limit after printing ``TEST PASSED``, on a
-machine whose load average was near 77. Run alone, it passed in 117 s.
+its at most 400 rounds at seed 416.
 
 Running
 -------
@@ -1266,18 +1280,20 @@ and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
-On this tree, ``make test JOBS=3`` ran 191 tests in 22 min 18 s on a shared
-machine whose load average stayed between 35 and 77. 186 passed. The five that
-failed are the four two-thread tests whose failures the table of Two-thread
-tests gives, and ``smt_spurious_abort``, which the runner stopped at its 600 s
-limit although the simulation had printed ``TEST PASSED``.
+On this tree, ``make test JOBS=3`` ran 194 tests in 5 min 46 s on a shared
+machine, and 190 passed. The four that failed are the two-thread tests whose
+failures the table of Two-thread tests gives. An earlier run of the same
+command, while the machine's load average was near 77, stopped
+``smt_spurious_abort`` at the runner's 600 s limit after the simulation had
+printed ``TEST PASSED``. The test takes about 110 s on its own.
 
 CI runs ``.ci/run``. On a clean clone with all eight cores (``JOBS`` left at
 its default), it took 16 min 46 s and passed, on a machine that was running an
 equivalence check and the protocol models at the same time: packages and tool
 checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155 tests, ``elab`` 2 s,
 the ``coverage`` build 549 s and its runs 102 s, ``formal`` 64 s with its jobs
-in parallel, and ``mutants`` 94 s. The figures below are from that run.
+in parallel, and ``mutants`` 94 s. The formal and mutant figures below are from
+that run.
 
 Coverage
 --------
@@ -1370,13 +1386,19 @@ group                  bins                                                 samp
 ``cg_isolation`` is sampled when the model decides a cell: a load's answer
 (``RPL_TXN`` for the W column, a HIT for the others) while the other thread's
 transaction is active, and a store of one thread when it becomes known to be in
-the cache. ``cg_meeting2`` keeps eight cycles of port events of both threads
-(loads taken, retires, squashes, stores taken, snoops, fill acknowledgements,
+the cache. A drain on a W or R line of the other thread aborts that thread
+before the store is known to be written, so such a store is counted in the
+column that it met when it was taken, provided that the other thread's next
+decision was an abort with cause conflict.
+
+``cg_meeting2`` keeps eight cycles of port events of both threads (loads
+taken, retires, squashes, stores taken, snoops, fill acknowledgements,
 ``RPL_TXN`` answers to nonspec loads, decisions). Its exact bins need the two
 events in the cycles the table names, for example a load taken two cycles
 before a commit response, so that its C1 is the decision cycle. Its NEAR bins
-are windows of four or five cycles. No bin is hit on this branch, because
-thread 1 is not served.
+are windows of four or five cycles. A TBEGIN queued behind a TEND is taken in
+the cycle of the commit response, so ``nonspec_after_next_begin`` counts a
+nonspec ``RPL_TXN`` answer after a TBEGIN taken in that cycle or later.
 
 The line state of a snoop is the state that the L2 model granted this L1,
 refined by the ports: a response with data marks M, and a WriteBack of the line
@@ -1389,40 +1411,80 @@ port.
 Results
 ~~~~~~~
 
-Measured by ``dv/coverage/coverage.py`` with eight jobs, on the build that
-``make coverage`` made in the clean clone of the CI run under Running (549 s),
-with two points excluded. The 145 runs took 102 s, and the four
-``random_init`` runs passed and stayed out of the merge.
+Measured by ``make coverage JOBS=3`` on this tree, with two points excluded.
+The build took 1,453 s and the 184 runs 421 s on a shared machine. The four
+``random_init`` runs passed and stayed out of the merge. The target failed,
+because the four two-thread tests that fail in ``make test`` fail here too,
+with the same first failures. Every other run passed.
 
-==========  ================  ================
+==========  ================  ==================
 unit        lines             branches
-==========  ================  ================
+==========  ================  ==================
 common      100.0% (29/29)    100.0% (78/78)
-conflict    100.0% (28/28)    96.2% (25/26)
+conflict    100.0% (38/38)    96.7% (29/30)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.9% (157/162)   95.0% (152/160)
-mshr        95.0% (114/120)   96.6% (170/176)
-pf          98.8% (81/82)     98.7% (77/78)
+lsu         97.4% (190/195)   95.2% (177/186)
+mshr        95.0% (115/121)   95.7% (176/184)
+pf          98.9% (89/90)     98.8% (81/82)
 ram         100.0% (4/4)      100.0% (4/4)
-regs        100.0% (36/36)    100.0% (36/36)
+regs        97.8% (44/45)     97.6% (41/42)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.5% (194/197)   97.6% (244/250)
-top         100.0% (3/3)      no points
-txn         100.0% (44/44)    100.0% (32/32)
+tag         98.6% (214/217)   97.2% (280/288)
+top         100.0% (6/6)      100.0% (4/4)
+txn         98.0% (100/102)   98.6% (69/70)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.7% (825/844)   97.7% (975/998)
-==========  ================  ================
+total       97.8% (964/986)   97.3% (1096/1126)
+==========  ================  ==================
 
-Both totals meet 90%, and all 145 cover points are hit, among them the rows
-of the suspend legality table and the same-cycle cases of the mode commands, and
-``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
-tests reach through the RAM error injector. ``scrub_rewrite`` passes on this
-build. It failed under Verilator before the APB bus-functional model drove the
-port from one process on the falling edge, because the model then drove
-``penable`` without ``psel`` in an access that followed another in the same
-cycle. ``dv/coverage/known_failures``, which the coverage run reads like the
-``known`` status of ``dv/tests.tsv``, lists no test.
+Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
+among them every bin of ``cg_isolation`` and ``cg_meeting2``. The drain cells
+of ``cg_isolation`` and ``nonspec_after_next_begin`` were missed in a first
+run on this tree, because of how they were sampled (see Cover points).
+
+In that first run ``smt_random`` also failed under Verilator, whose seed gives
+other stimulus than the simulator's. A suspended load of thread 0 overlapped
+its own transactional store on a line to which thread 1 had stored
+transactionally 40 cycles before. The load was sent back with ``RPL_TXN``,
+issued again as nonspec, and thread 0 aborted (conflict), as the rule for its
+own data requires. The model also required an abort of thread 1, counting the
+line as thread 1's W from the cycle its store was taken. That store was still
+waiting for its clean-before-write, so the model was corrected (section Two
+threads) and the test passes since.
+
+``dv/coverage/known_failures`` lists no test. The design's own cover properties
+are reported for information: 187 of 216 were reached. These two-thread ones
+were not:
+
+=================================  ==========================================================
+property                           reason
+=================================  ==========================================================
+``CoverResumeAbort``,              thread 1's copies. Thread 0's are reached by
+``CoverModeAbortSnoop``,           ``susp_su4_same_cycle``, which sweeps mode commands against
+``CoverModeAbortCapacity``,        aborts from snoops, capacity and tag losses, and which has
+``CoverModeAbortTag``,             no thread 1 version yet
+``CoverBadModeAbort``
+``CoverSuspAbortOutranked``        neither thread: a poisoned transactional load and an access
+                                   with ``txn`` and ``susp`` answered in one cycle, which no
+                                   test on this tree places
+``DeclinedQueued``,                the declined-fill path, which ``smt_sm4_declined_fill``
+``NonspecJoin``                    enters but fails at its first declined fill
+``PromotedToThread1``              ``smt_pf_promote`` joins prefetches of the other thread, but
+                                   not in the state that the property names, which the ports
+                                   do not show
+``OtherThreadLqId_C``              ``smt_lq_busy_other`` logs ``ERR_LQ_BUSY`` across the
+                                   threads for executed and waiting loads, but does not reach
+                                   the property, whose condition the ports do not show
+``EvictAtRetire_C``                an eviction in the cycle of a retire of the victim line
+                                   (see Two-thread tests)
+``SmtCounterWraps``                needs 2^32 events of one counter
+=================================  ==========================================================
+
+The single-thread properties that were not reached are ``CoverStaleCapacity``,
+``CoverClearBesideInsert``, six of the fabric unit, ``StaleMshrAnswer_C``,
+``PromoteSlot``, ``AllocSkipsUpdatedEntry``, ``CounterWraps``,
+``ClearWithNewError`` and three of the writeback buffer. No test for them was
+written here.
 
 Formal proofs
 -------------
