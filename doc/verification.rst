@@ -250,6 +250,10 @@ checked as follows:
   owner must abort within six cycles. Its request arrives with the load's
   answer, so a ``COMMIT`` of the owner seen one cycle after that answer or later
   fails. A request against a transaction that ended before is not required.
+  A suspended load that also met its own thread's data may have been sent back
+  for that data alone, before the owner's store reached the line. For such a
+  load the owner must abort only when its transactional store to the line was
+  known to be in the cache when the load was taken.
 * When a store of thread B becomes known to be in the cache while thread A's
   transaction is active, A must abort within eight cycles and may not commit
   if the line was R of A before B's store was taken, if A had an older
@@ -1112,6 +1116,18 @@ test                            covers                                          
 ``smt_meet_drain_own``          B's transactional drain near a retire of B on its line, and   passes
                                 a plain store of B to its W line sent after its TEND: B
                                 commits, and the plain store writes over the transaction's
+``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
+                                as ``susp_legality`` runs it on thread 0's, with commands
+                                beside the acknowledgement; nesting to depth 15 and a
+                                sixteenth TBEGIN (cause nesting); an acknowledgement with no
+                                abort. ``ERR_LOG`` must name thread 1
+``smt_lq_busy_other``           a load of B on the LQ id of A's executed or waiting load      passes
+                                replaces it and logs ``ERR_LQ_BUSY`` with thread B, once in
+                                ``EV_BAD_CORE``
+``smt_pf_promote``              a next-line prefetch started by a miss of A is joined by B's  passes
+                                demand load of the prefetched line, with the L2 at 120
+                                cycles; at least one load must be answered sooner than the
+                                L2
 ==============================  ============================================================  ===================================
 
 The meeting table of the interface specification (Two threads, Meetings of the
@@ -1310,9 +1326,7 @@ transactional, lines in E
 ==================================  ============  ==============  ============================
 
 ``smt_spurious_abort`` stops once both counts reach 10,000, which took 182 of
-its at most 400 rounds at seed 416. In the full ``make test`` run it was
-stopped by the runner's 600 s limit after printing ``TEST PASSED``, on a
-machine whose load average was near 77. Run alone, it passed in 117 s.
+its at most 400 rounds at seed 416.
 
 Running
 -------
@@ -1343,8 +1357,8 @@ and a single dispatching process grew to one function of 400,000 lines.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
-On this tree, the ``make test`` of a ``.ci/run`` on a clean clone passed all
-204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
+On this tree less its last four tests, the ``make test`` of a ``.ci/run`` on a
+clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
 was running layouts, equivalence checks and a coverage build at the same time.
 
 CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
@@ -1454,13 +1468,19 @@ group                  bins                                                 samp
 ``cg_isolation`` is sampled when the model decides a cell: a load's answer
 (``RPL_TXN`` for the W column, a HIT for the others) while the other thread's
 transaction is active, and a store of one thread when it becomes known to be in
-the cache, or, for a drain into the other thread's sets, when that thread's
-conflict abort comes first. ``cg_meeting2`` keeps eight cycles of port events of both threads
-(loads taken, retires, squashes, stores taken, snoops, fill acknowledgements,
+the cache. A drain on a W or R line of the other thread aborts that thread
+before the store is known to be written, so such a store is counted in the
+column that it met when it was taken, provided that the other thread's next
+decision was an abort with cause conflict.
+
+``cg_meeting2`` keeps eight cycles of port events of both threads (loads
+taken, retires, squashes, stores taken, snoops, fill acknowledgements,
 ``RPL_TXN`` answers to nonspec loads, decisions). Its exact bins need the two
 events in the cycles the table names, for example a load taken two cycles
 before a commit response, so that its C1 is the decision cycle. Its NEAR bins
-are windows of four or five cycles.
+are windows of four or five cycles. A TBEGIN queued behind a TEND is taken in
+the cycle of the commit response, so ``nonspec_after_next_begin`` counts a
+nonspec ``RPL_TXN`` answer after a TBEGIN taken in that cycle or later.
 
 The line state of a snoop is the state that the L2 model granted this L1,
 refined by the ports: a response with data marks M, and a WriteBack of the line
@@ -1514,45 +1534,44 @@ property                     where                                reason
 Results
 ~~~~~~~
 
-Measured by ``dv/coverage/coverage.py`` with four jobs, on the build that
-``make coverage JOBS=4`` made in this tree on a shared, heavily loaded machine
-(1,414 s), with two points excluded. The 156 runs took 512 s, and the four
-``random_init`` runs passed and stayed out of the merge. Before the tests of
-Design cover tests, the same target in this tree gave 97.7% (825/844) of lines,
-97.7% (975/998) of branches, 145 of 145 cover points and 118 of 139 design
-cover properties.
+Measured by ``make coverage JOBS=8`` on this tree before the last fixes of the
+testbench (the acknowledgement wait of ``smt_sm4_declined_fill``, the reissue
+of ``smt_wait_sibling_w``, and the sampling of ``nonspec_after_next_begin``)
+and before the last four two-thread tests, with two points excluded. The build
+took 1,861 s and the 194 runs 388 s on a shared, heavily loaded machine. The
+four ``random_init`` runs passed and stayed out of the merge. The target
+failed: ``smt_sm4_declined_fill`` and ``smt_wait_sibling_w`` failed there as
+in ``make test`` before their fixes, ``smt_reset`` failed (thread 1's TBEGIN
+after a reset answered ``ILLEGAL``), ``smt_random`` failed as listed in
+``dv/coverage/known_failures``, and ``nonspec_after_next_begin`` was missed.
 
-==========  ================  ================
+==========  ================  ==================
 unit        lines             branches
-==========  ================  ================
+==========  ================  ==================
 common      100.0% (29/29)    100.0% (78/78)
-conflict    100.0% (28/28)    96.2% (25/26)
+conflict    100.0% (38/38)    96.7% (29/30)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         96.9% (157/162)   95.6% (153/160)
-mshr        95.0% (114/120)   97.2% (171/176)
-pf          98.8% (81/82)     100.0% (78/78)
+lsu         97.4% (190/195)   95.7% (178/186)
+mshr        95.0% (115/121)   96.7% (176/182)
+pf          98.9% (89/90)     100.0% (82/82)
 ram         100.0% (4/4)      100.0% (4/4)
-regs        100.0% (36/36)    100.0% (36/36)
+regs        97.8% (44/45)     97.6% (41/42)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.5% (198/201)   97.0% (258/266)
+tag         98.6% (219/222)   97.3% (284/292)
 top         100.0% (3/3)      no points
-txn         100.0% (44/44)    100.0% (32/32)
+txn         98.0% (100/102)   98.6% (69/70)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.7% (825/844)   98.0% (978/998)
-==========  ================  ================
+total       97.8% (966/988)   97.7% (1098/1124)
+==========  ================  ==================
 
-Both totals meet 90%, and all 145 cover points are hit, among them the rows
-of the suspend legality table and the same-cycle cases of the mode commands, and
-``ERR_TAG_LOST``, ``ERR_DIRTY_LOST`` and ``RPL_TAG`` on port 1, which the tag
-tests reach through the RAM error injector. 135 of the 139 design cover
-properties are hit, and the summary names the four of Design cover properties.
-``scrub_rewrite`` passes on this
-build. It failed under Verilator before the APB bus-functional model drove the
-port from one process on the falling edge, because the model then drove
-``penable`` without ``psel`` in an access that followed another in the same
-cycle. ``dv/coverage/known_failures``, which the coverage run reads like the
-``known`` status of ``dv/tests.tsv``, lists no test.
+Both totals meet 90%, and 203 of the 204 cover points of ``tn_tb_cover`` are
+hit, among them every cell of ``cg_isolation``. 195 of the 220 design cover
+properties are hit, and the summary names the others. ``smt_reset`` passes in
+the simulator, and its failure in this build was not analysed. ``smt_random``
+is listed in ``dv/coverage/known_failures``. A later model change (section Two
+threads) made it pass in a coverage build of another tree, which was not
+repeated on this one.
 
 Formal proofs
 -------------
