@@ -1534,16 +1534,11 @@ property                     where                                reason
 Results
 ~~~~~~~
 
-Measured by ``make coverage JOBS=8`` on this tree before the last fixes of the
-testbench (the acknowledgement wait of ``smt_sm4_declined_fill``, the reissue
-of ``smt_wait_sibling_w``, and the sampling of ``nonspec_after_next_begin``)
-and before the last four two-thread tests, with two points excluded. The build
-took 1,861 s and the 194 runs 388 s on a shared, heavily loaded machine. The
-four ``random_init`` runs passed and stayed out of the merge. The target
-failed: ``smt_sm4_declined_fill`` and ``smt_wait_sibling_w`` failed there as
-in ``make test`` before their fixes, ``smt_reset`` failed (thread 1's TBEGIN
-after a reset answered ``ILLEGAL``), ``smt_random`` failed as listed in
-``dv/coverage/known_failures``, and ``nonspec_after_next_begin`` was missed.
+Measured by the ``make coverage`` of a ``.ci/run`` of this tree on a clean
+clone, with two points excluded. The build took 451 s and the 197 runs 256 s on
+eight jobs. The four ``random_init`` runs passed and stayed out of the merge,
+and ``smt_reset`` failed as listed in ``dv/coverage/known_failures``. The
+target passed.
 
 ==========  ================  ==================
 unit        lines             branches
@@ -1560,18 +1555,16 @@ regs        97.8% (44/45)     97.6% (41/42)
 snoop       100.0% (12/12)    100.0% (26/26)
 tag         98.6% (219/222)   97.3% (284/292)
 top         100.0% (3/3)      no points
-txn         98.0% (100/102)   98.6% (69/70)
+txn         99.0% (101/102)   98.6% (69/70)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.8% (966/988)   97.7% (1098/1124)
+total       97.9% (967/988)   97.7% (1098/1124)
 ==========  ================  ==================
 
-Both totals meet 90%, and 203 of the 204 cover points of ``tn_tb_cover`` are
-hit, among them every cell of ``cg_isolation``. 195 of the 220 design cover
-properties are hit, and the summary names the others. ``smt_reset`` passes in
-the simulator, and its failure in this build was not analysed. ``smt_random``
-is listed in ``dv/coverage/known_failures``. A later model change (section Two
-threads) made it pass in a coverage build of another tree, which was not
-repeated on this one.
+Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
+among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
+202 of the 220 design cover properties are hit, and the summary names the
+others. ``smt_reset`` passes in the simulator, and its failure in this build
+was not analysed.
 
 Formal proofs
 -------------
