@@ -12,8 +12,12 @@ There are two models in ``dv/protocol``:
   registered commit and abort pulse, with the L2 and a peer as its
   environment.
 
-``make model`` builds and runs both (``make -C dv/protocol``), the pipe model
-in five cuts. Each model is
+Both models have a constant ``THREADS``. At 2, one L1 of the message model
+and the L1 of the pipe model run two hardware threads with SMT tagging of the
+read and write sets. At 1, each model is the released one-thread model.
+
+``make model`` builds and runs both (``make -C dv/protocol``), the message
+model in three runs and the pipe model in seven cuts. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
 fails the run. Build output goes to ``build/protocol``.
@@ -111,6 +115,72 @@ holds the only slot until it is written, so it never meets a W line, and a
 store without the transactional flag that finds its line W is suspended. A
 suspended load that waits for a fill is an ordinary plain entry, because a
 fresh fill has no W and the replay is checked as for a plain load.
+
+Two threads
+~~~~~~~~~~~
+
+In the two-thread runs one L1 runs threads 0 and 1 and the other L1 runs one
+thread. The start state picks the two-thread L1, so the L1s stay a scalarset,
+and the threads are a scalarset as well. Each thread has its own transaction
+flag, suspended flag, signature, retired-read ghost, load slot and store
+slot. Each line holds R per thread, W and the thread that owns W. The two
+store slots drain in age order, so the younger one waits for the older.
+
+The isolation rules of the plan are modelled as follows, with B the accessing
+thread and A the other one:
+
+- A load of B on a W line of A replays. Without ``nonspec`` nothing changes,
+  so only the ``nonspec`` issue is a rule, and it aborts A. The same rule
+  covers the suspended load on its own transaction's data.
+- A drain of B (plain, transactional or suspended) on a W line of A aborts A
+  and answers RETRY. The store stays in its slot and asks for the line again.
+  On an R line of A it aborts A and writes. In every case that writes, an
+  executed load of A on the line gets a notice.
+- A snoop checks the R bit, W owner and signature of each thread, aborts each
+  thread that it hits, and answers a SnpShared to an absent line shared when a
+  thread with an active transaction has it in its signature.
+- An eviction puts an R line into the signature of every thread with R, and
+  aborts the owner of a W line. An install sets R for every thread with an
+  active transaction whose signature it hits.
+- A commit makes only its own thread's W lines M, and an abort invalidates
+  only them.
+- A demand read fill of the two-thread L1 may be declined while a transaction
+  runs. Its loads replay, and it is acknowledged as not installed, with
+  keep-sharer when a signature of an active transaction hits. The W ways that
+  cause the decline lie outside the model, so the model declines more often
+  than the design does.
+
+These properties are added:
+
+- no load hit, replay or suspended load returns the other thread's
+  speculative data;
+- a line in one thread's write set is in no other thread's R bits, signature
+  or retired reads;
+- a transaction's writes stay in its own W lines (a ghost of the lines that
+  each transaction wrote), so no drain overwrites the other thread's W line;
+- a write by one thread while the line is in the other thread's live read set
+  is an error, as a peer's write is. With the value checks this also shows
+  that a commit is seen by the other thread at once: after it, that thread's
+  load hits return the current value and its transactional loads retire only
+  current values;
+- no retire sets R on the other thread's W line;
+- liveness: from every state, a state with nothing outstanding can be reached
+  (no load or store in a slot, no MSHR, writeback, request or victim notice,
+  no message, and every L2 line idle). Rumur's stuttering check cannot see a
+  wait while the core still has moves, and the core always has one.
+
+Five covers must be reached in the two-thread run: a drain meets the other
+thread's W line, a drain aborts the other thread on its read set, a drain
+gives a notice to the other thread's executed load, a ``nonspec`` load aborts
+the other thread, and a demand fill is declined. Each holds at once with one
+thread.
+
+Only ``tn_msg_smt`` checks the liveness property. The one-thread runs leave it
+out to keep their time, and a depth-bounded search could not decide it.
+
+With ``THREADS`` at 1 the model is the released one. ``tn_msg_1line``, which
+sets that constant, reached 6,177,236 states and fired 51,979,360 rules,
+exactly the figures of the released model.
 
 Pipe model
 ----------
@@ -286,8 +356,80 @@ waiting leaves S6 six cycles later, a snoop can then enter S0 before the hold
 is set, and it leaves S3 three cycles after that. The hold lasts at most seven
 cycles in a row: an aged install sets it after a drain that S0 took in the
 first cycle of the pass, which leaves S6 six cycles later. A cover must be
-reached in ``tn_pipe``, the only cut with snoops of the modelled set: an
-install holds a snoop of its set.
+reached in ``tn_pipe``, the only cut with two lines and snoops of the modelled
+set: an install holds a snoop of its set.
+
+Two threads
+~~~~~~~~~~~
+
+With ``THREADS`` at 2 the core runs threads 0 and 1. Each has its own
+transaction, pulse, signature, TEND, suspended flag, TBEGIN epoch, tracking
+entry and retire, and one load in flight. Each line holds R per thread, W and
+its owner. Buffer entries, drains, MSHRs and the fill buffer slot carry their
+thread. The threads share the one load pipe of the model, which takes one
+load a cycle. The thread is a range and not a scalarset, because woken
+entries replay in thread order. The rules on top of the one-thread model are:
+
+- S1 of a drain of thread B on a W line of A aborts A and answers RETRY. On
+  B's own W line the released rules hold, and ``txn_behind`` counts only B's
+  entries.
+- A drain that S1 decides to write (WRITE or CLEAN) is a loss of the line for
+  A. S1 aborts A if the line is R for A, and gives notices to A's executed
+  entry and to A's loads in C1 to C3 for the line. A retire of the same cycle
+  is applied first.
+- A load of A that reaches C1 on the line from the drain's S1 to the cycle
+  after its write (S6) is noticed, and, when the drain is transactional,
+  replayed with ``RPL_TXN`` instead (see Counterexamples).
+- In C1, a load of A on B's W line is answered REPLAY with ``RPL_TXN``, as is a
+  woken entry at its replay. A ``nonspec`` load raises an abort request for B
+  in C3 with B's epoch read in C1. The epoch toggles at TBEGIN, and a request
+  of an older epoch is dropped.
+- Each thread's commit and abort are decided in the same cycle if they fall
+  there, and each pulse applies to its own thread's bits. Readers see each
+  thread's effective state.
+- A snoop checks each thread in S1, and both threads can abort in one cycle.
+- The install sets R for each thread whose signature hit at M0. Evicting a W
+  line aborts its owner. Among W victims the fill's own thread goes first. A
+  load fill whose victim is the other thread's W line is declined unless a
+  waiting load is ``nonspec``, and its waiting loads replay.
+- A store merges into its own thread's youngest entry under the released
+  conditions, even when the other thread has younger entries. Store order is
+  checked within each thread. TRESUME waits only for its own thread's stores.
+
+The model reads a hit's data in C1 with its tag and orders the S5 write
+before C1 of the same cycle, which hides the design's timing for a write of
+the other thread. For a transactional write of the other thread the model
+follows the design instead: in the S5 cycle a load in C1 reads the state from
+before the write, and a load in C2 reads the new row.
+
+These properties are added, each an error when it fails:
+
+- no load returns the other thread's speculative data;
+- a write by one thread, or its commit, while the line is R, in the
+  signature or read by a retired load of the other thread's live transaction;
+- a retire that sets R on the other thread's W line;
+- a drain that writes the other thread's W line;
+- an abort request of a ``nonspec`` load taken by a transaction that does not
+  hold the line in W, so a request never aborts the owner's next transaction;
+- on the effective state, a line in one thread's write set that is in the
+  other thread's read set, signature or retired reads.
+
+Twelve covers must be reached in the two-thread cuts, and each holds at once
+with one thread or in a cut that leaves its case out: a drain aborts the
+other thread's W owner, a drain aborts the other thread on its read set, a
+drain gives a notice to the other thread's executed load, a load in the
+window is noticed, a load in the window of a transactional drain replays, a
+load meets the other thread's W line, a ``nonspec`` load aborts the W owner, a
+stale abort request is dropped, a retire goes before the other thread's drain
+check, a snoop aborts both threads, both threads have a pulse in one cycle,
+and a load fill is declined. Two of them, the snoop that aborts both threads
+and the declined load fill, hold at once in both two-thread cuts, so no run
+reaches those cases (see What the models leave out).
+
+With ``THREADS`` at 1 the model is the released one. The five one-thread cuts
+reach exactly the states of the released model with the install's mark and
+hold, and so did a two-line configuration with loads and without the peer
+(1,395,016 states and 4,121,384 rules, run by hand).
 
 Sizes and results
 -----------------
@@ -301,73 +443,84 @@ Sizes and results
      - States
      - Time
    * - ``tn_msg_1line``
-     - 2 L1s, 1 line
+     - 2 L1s of 1 thread, 1 line
      - exhaustive
      - 6,177,236
-     - 90 s
+     - 298 s
    * - ``tn_msg_2line``
-     - 2 L1s, 2 lines
+     - 2 L1s of 1 thread, 2 lines
      - depth 15
-     - 6,157,928
-     - 83 s
+     - 6,349,179
+     - 161 s
+   * - ``tn_msg_smt``
+     - an L1 of 2 threads and an L1 of 1 thread without transactions, 1 line
+     - exhaustive, with liveness
+     - 1,303,580
+     - 270 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 20,677,604
-     - 822 s
+     - 269 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,573,178
-     - 75 s
+     - 30 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
      - 9,838,848
-     - 194 s
+     - 99 s
    * - ``tn_pipe_susp``
      - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
      - 11,728,962
-     - 619 s
+     - 87 s
    * - ``tn_pipe_token``
      - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
        entries of 1 store, 1 writeback entry, no loads, no peer
      - exhaustive
      - 3,743,780
-     - 233 s
+     - 32 s
+   * - ``tn_pipe_smt``
+     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback
+       entry, loads of thread 0, stores of thread 1
+     - exhaustive
+     - 3,902,080
+     - 37 s
+   * - ``tn_pipe_smt_drain``
+     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 2 buffer entries of 1 store,
+       1 writeback entry, no loads, no peer
+     - exhaustive
+     - 2,556,672
+     - 22 s
 
-The message model figures are from one run of ``make model`` on an 8-thread
-host shared with other jobs, and that target then took 7 min 14 s with its
-builds. The depth-bounded run counted 6,385,578 states in an earlier run of
-the same message model. We take the difference to come from the order in
-which the verifier's threads reach the bound, and have not checked it
-further.
+No run found an error, and every cover was reached. The times are the
+verifier's own, on an 8-thread host shared with other jobs, and they vary
+with its load.
 
-The five pipe rows are from the model with the install's mark and hold, on
-the same host under a load average of 30 to 80 from other jobs, and no error
-was found. ``tn_pipe_drain``, ``tn_pipe_clean`` and ``tn_pipe_token`` are runs
-of their targets (``make -C dv/protocol``) within the five-minute limit. The
-targets ``run-tn_pipe`` and ``run-tn_pipe_susp`` timed out at five minutes,
-after 19.0 and 7.8 million states, so their rows are from the same verifiers
-run by hand with a limit of 30 minutes, which finished. The limit of ``make
-model`` was therefore not met for those two cuts in these runs. Before the
-mark and hold, the same five cuts took 4 min 38 s together under a load
-average of 11 to 14 (16,212,058, 3,543,010, 9,811,456, 11,666,910 and
-2,687,534 states), so at that load the two would be expected to finish
-within the limit, but we have not run them so. Every cover was reached.
+Eight rows are from one run of ``make model`` after the two-thread changes.
+That target took 34 minutes with its builds, while the load average fell
+from about 70 to 13. In it ``run-tn_msg_1line`` and ``run-tn_msg_2line``
+timed out at five minutes under a load average of 35 to 45, so ``make
+model`` failed. Their rows are from a run of those two targets alone
+(``make -C dv/protocol run-tn_msg_1line run-tn_msg_2line``) right after it,
+under a load average of 16 to 24, in which both passed, the one-line
+run with two seconds to spare. ``tn_msg_smt`` passed within the limit, but
+only by 30 seconds under a load average of 50 to 70.
 
-The two message-model rows are from a later run of the targets
-``run-tn_msg_1line`` and ``run-tn_msg_2line`` alone (``make -C dv/protocol``),
-after suspend and resume were added, on the same host with a load average of
-about six. The two targets took 4 min 51 s with their builds. Two other runs
-of the same two-line model at depth 15 counted 5,813,680 states (the same
-targets) and 6,291,763 states (four threads), which we again take to come
-from the order of the threads. Under a load average near 20, the one-line run
-with four threads took 241 seconds, close to the limit. Rumur does not report
-the depth that the exhaustive run reached.
+With ``THREADS`` at 1 the one-thread rows are the released models. The
+one-line message run reached the 6,177,236 states and 51,979,360 rules of the
+released model, and the five one-thread pipe cuts reached the states of the
+released model with the install's mark and hold. The depth-bounded run
+counted 6,157,928, 6,385,578, 5,813,680 and 6,291,763 states in earlier runs
+of the released model at the same depth. We take the differences to come
+from the order in which the verifier's threads reach the bound, and have not
+checked it further. Rumur does not report the depth that the exhaustive runs
+reached.
 
 What the models leave out
 -------------------------
@@ -544,6 +697,54 @@ The drain rules are left out or simplified where noted:
   keeps M0 to M4. Parity errors, uncached entries and the drain rates are not
   modelled.
 
+The two-thread runs are cut down further:
+
+- ``tn_msg_smt`` has one line, no TSUSPEND, no prefetches, no L2 evictions,
+  and no transactions in the one-thread L1, which issues only plain loads and
+  stores. On an earlier version of the two-thread model, the full model with
+  one line passed 3.25 million states in 535 seconds with 0.13 to 0.16 million
+  queued per verifier thread, and the same without TSUSPEND, prefetches and L2
+  evictions passed 3.27 million in 555 seconds with about 0.09 million queued
+  per thread. Both timed out at 600 seconds, run by hand under a load average
+  of 40 to 70. So suspended accesses of one thread against the other thread's data,
+  prefetches into the two-thread L1, victims chosen by a fill of another
+  modelled line, and the interplay with the other L1's transactions are not
+  checked with two threads. The demand fill decline is modelled loosely (see
+  above), and the rule that only a store or a ``nonspec`` load may take the
+  other thread's W way is not modelled in the message model at all.
+- The message model's prefetch and MSHRs carry no thread, so a fill's thread
+  is not modelled there.
+- Both pipe cuts have one line and no line of another set, one MSHR, one
+  writeback entry, no prefetches, L2 evictions or TSUSPEND, and no plain
+  stores inside a transaction. ``tn_pipe_smt`` has loads of thread 0 only,
+  stores of thread 1 only and one buffer entry of one store. It checks the
+  drain and load rules of the two threads against retires, snoops of the
+  peer and both threads' pulses, but never a drain of thread 0, so no drain
+  meets the other thread's W line there. ``tn_pipe_smt_drain`` has stores of
+  both threads, two buffer entries of one store, no loads and no peer. It
+  checks a drain on the other thread's W line, the buffer's one age order
+  across the threads and both threads' pulses.
+- Larger two-thread cuts, on earlier versions of the model, did not finish
+  when run by hand under a load average of 30 to 70: loads and stores of both
+  threads with two buffer entries passed 35.5 million states in 898 seconds
+  with 0.6 to 2.2 million queued per verifier thread; the same with loads of
+  thread 0 only passed 24.5 million in 589 seconds; and ``tn_pipe_smt_drain``
+  with the peer and entries of two stores passed 19.9 million in 588 seconds
+  with about 0.4 million queued per thread. No error was found up to there.
+  ``tn_pipe_smt_drain`` with the peer and entries of one store finished in
+  382 seconds with 8,545,952 states and no error, too slow for the limit at
+  that load. On the final model, ``tn_pipe_smt`` with two lines and without
+  the peer, which would reach the declined load fill, passed 64.4 million
+  states in 598 seconds with 0.2 to 0.3 million queued per verifier thread,
+  without an error, and was stopped at 600 seconds.
+- So the merge of a store into its own thread's older entry past the other
+  thread's younger ones is not checked, and neither are the declined load
+  fill, the victim order among W ways and a snoop that aborts both threads,
+  which need two lines or two threads that read. Their covers
+  hold at once in these cuts. Suspended accesses, prefetches and the line of
+  another set are not checked with two threads.
+- The model has one load pipe, so two loads never enter C1 in one cycle.
+
 Decisions
 ---------
 
@@ -598,6 +799,30 @@ specification:
   the WriteClean, and the L2 grants its old copy.
 - A store of the current transaction does not follow a TEND, and stores enter
   the buffer ahead of the TEND that follows them.
+
+With two threads, these rules were needed as well:
+
+- A plain drain on its own thread's W line keeps the released rules, and
+  ``txn_behind`` counts only live transactional entries of the same thread,
+  because only those hold its TEND. The other thread's entries behind it wait
+  for the commit but do not hold it back.
+- A drain on the other thread's W line answers RETRY, which halts and rewinds
+  the buffer as any RETRY does.
+- A drain is a loss of the line for the other thread only when S1 decides to
+  write it (WRITE or CLEAN). A drain answered RETRY, NOT_OWNED, CANCELLED or
+  DROPPED in S1 writes nothing. A write that S2 to S5 turn into DROPPED keeps
+  its notices and its window.
+- The abort request of a ``nonspec`` load is raised in C3 and carries the
+  owner's epoch read in C1. A woken entry that meets the other thread's W line
+  at its replay is answered the same way as a load from the core.
+- Woken entries replay one a cycle, thread 0 first, and the fill
+  acknowledgement waits until no entry of either thread waits for the slot.
+- A declined load fill is acknowledged with keep-sharer when a thread with an
+  active transaction hit its signature at M0, as a declined prefetch fill is.
+- TRESUME of a thread waits only for that thread's stores, as its
+  ``st_idle_o`` bit does.
+- In the message model the two store slots of the two-thread L1 drain in age
+  order.
 
 Counterexamples and fixes
 -------------------------
@@ -687,6 +912,27 @@ Failed drain turned into DROPPED
    Rule: a failed drain keeps its result whatever comes after S1, and its
    answer rewinds as D6 says. The rules read "later stages change the result
    only to DROPPED", which also allows the failing reading.
+
+Load of a row that the other thread's transactional drain writes
+   Thread 1 holds X in E and stores to it transactionally. Its drain passes S1
+   in cycle n, where X has no R of thread 0, and writes the row and sets W in
+   S5, in cycle n+4. A plain load of X by thread 0 reaches C1 in cycle n+3. It
+   hits, and the window gives it a notice. In cycle n+4 it is in C2 and reads
+   the new row, and in cycle n+5 it returns HIT with thread 1's speculative
+   data, marked noticed. A load in C1 in cycle n+4 does the same, because the
+   state it reads there is from before the write.
+
+   The core replays the noticed load before it retires, so the value never
+   becomes architectural, but speculative data of one thread leaves the cache
+   on the other thread's load port. The plan allows this, because it lets
+   every load in the window get a notice instead of a replay. The first
+   version of the check allowed a noticed load to return such data. Made
+   strict, it failed in ``tn_pipe_smt`` at 85,455 states with the trace above.
+
+   Rule: a load of thread A whose C1 falls from the S1 of thread B's
+   transactional drain of the line to the cycle after its write is answered
+   REPLAY with ``RPL_TXN`` and raises no abort. Loads of a line that B's plain
+   drain writes keep the notice, because that data is current.
 
 The message model with suspend and resume found no counterexample, in the
 one-line run or in the two-line run to its depth. With TSUSPEND taken out of a
@@ -862,7 +1108,8 @@ test bugs and not part of the product:
 
 Each copy failed within one second. Two rules were not tried, because the
 model cannot catch their removal. Without the ``nonspec`` abort, a core that
-never issues the load again is a legal run, and there is no liveness check.
+never issues the load again is a legal run, and the one-thread runs have no
+liveness check.
 Without the replay on a live transactional store in the slot, the suspended
 load waits for that store, as a plain load does, because the model does not
 forward.
@@ -872,6 +1119,93 @@ S0 takes a snoop whatever the hold, a deliberate test bug, failed in 58 seconds
 at 138,301 states: an install waits at M0 beyond its bound. In its trace a
 store drain and then a peer read and a peer write of the other line take the
 set one after the other while the install waits.
+
+The two-thread rules were checked the same way, each removed from a copy of
+``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other
+thread's W line in S1 from a copy of ``tn_pipe_smt_drain``, and run with eight
+threads. These copies are deliberate
+test bugs and not part of the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Result
+     - States
+   * - a drain on the other thread's W line aborts its owner and answers
+       RETRY (it writes as on its own line)
+     - message
+     - a transaction's writes stay in its own W lines
+     - 7,392
+   * - a drain aborts the other thread on its read set
+     - message
+     - write serialized while the line is in a live read set
+     - 2,676
+   * - a drain gives a notice to the other thread's executed load
+     - message
+     - transactional load retires a value that is not current
+     - 1,825
+   * - a load of the other thread's W line replays
+     - message
+     - load returned another thread's transactional data
+     - 3,233
+   * - the two store slots drain in age order (each waits while the other
+       slot is full)
+     - message
+     - liveness property violated, after the full 1,303,580 states
+     - 1,303,580
+   * - S1 gives notices to the other thread's executed entry and C1 to C3
+       loads
+     - pipe
+     - other thread's write serialized after a retired read
+     - 45,026
+   * - a load in C1 in the window of the other thread's drain is noticed
+     - pipe
+     - plain load returned an old value
+     - 10,184
+   * - a load in the window of the other thread's transactional drain
+       replays (the rule of the counterexample above)
+     - pipe
+     - a load returned the other thread's transactional data
+     - 101,081
+   * - C1 replays a load on the other thread's W line
+     - pipe
+     - a load read the other thread's transactional data
+     - 39,876
+   * - S1 aborts the other thread on its read set
+     - pipe
+     - other thread's write serialized after a retired read
+     - 252,148
+   * - S1 aborts the owner of the other thread's W line and answers RETRY
+     - pipe
+     - a drain writes the other thread's W line
+     - 241,815
+   * - an abort request of an older epoch is dropped
+     - pipe
+     - a load's abort request reaches a transaction without its W line
+     - 300,426
+   * - the window includes the cycle after the write
+     - pipe
+     - no error
+     - 3,858,960
+   * - a retire is applied before the other thread's drain check in S1
+     - pipe
+     - no error
+     - 3,902,080
+
+Each copy that failed did so within two seconds, except the one with the
+store slots out of order, whose liveness failure is found only after the
+search, in 89 seconds. The stuttering check did not see that hang, because
+the core can always act. Two copies ran to the end without an error. In the
+model's timing a load that reaches C1 in the cycle after the write (S6)
+reads the state with W already set and is replayed as a load on the other
+thread's W line, and a plain drain's data is current by then, so that cycle
+of the window is not needed. A retire that comes after the drain check of
+its cycle finds its entry noticed by that check and aborts, as it does when
+it comes first, and the copy reached exactly the states of the model. Both
+rules are kept as the plan states them, and neither is needed for safety in
+the model.
 
 Cases for the testbench
 -----------------------
@@ -1002,3 +1336,56 @@ Suspended load on a live transactional store
    Expected: both loads get ``REPLAY`` with ``RPL_TXN``. Only the second
    aborts the transaction, with cause conflict. Issued again, the load waits
    for the grant and returns the data from before the transaction.
+
+Load in the write cycle of the other thread's transactional drain
+   Stimulus: hold X in E. Thread 1 starts a transaction and stores to X.
+   Thread 0 issues plain loads of X, one per run, swept so that C1 falls on
+   every cycle from two cycles before the drain's S1 to two cycles after its
+   S6.
+
+   Expected: no load returns thread 1's stored data. A load with C1 before
+   the S1 returns the old data with a notice when it is still in C1 to C3 at
+   the S1. A load with C1 from the S1 to the S6 is answered REPLAY with
+   ``RPL_TXN`` and thread 1 does not abort. Later loads are answered REPLAY
+   with ``RPL_TXN`` on the W line. After thread 1 commits, a load of thread 0
+   returns the stored data at once.
+
+Retire of one thread around the other thread's drain check
+   Stimulus: thread 0 starts a transaction and loads X transactionally (R
+   clear, not retired). Thread 1 stores X plainly. Sweep the retire of thread
+   0's load from the cycle before the drain's S1 to two cycles after its S5.
+
+   Expected: in every run thread 0 aborts with cause conflict, counted as
+   raised by the other thread, and the store is written. A retire up to the
+   S1 sets R first and the drain check aborts. A later retire finds its entry
+   noticed. Thread 0 never commits.
+
+Drain on the other thread's W line
+   Stimulus: thread 0 starts a transaction and stores to X held in E (W set).
+   Thread 1 stores to X plainly, then transactionally in a second run.
+
+   Expected: thread 0 aborts with cause conflict in the drain's S1, and the
+   drain answers RETRY. Sent again, it finds X invalid, asks for ownership and
+   writes over the data from before thread 0's transaction. A peer read of X
+   returns thread 1's data without thread 0's.
+
+Stale abort request of a nonspec load
+   Stimulus: thread 0 writes X in a transaction (W set). Thread 1 issues a
+   nonspec load of X so that its C1 falls in the cycle of thread 0's
+   outermost TEND commit decision, and thread 0 sends the next TBEGIN as
+   early as the port takes it. Sweep the TBEGIN over the cycles up to the
+   load's C3.
+
+   Expected: the load is answered REPLAY with ``RPL_TXN``. Its abort request
+   is dropped and counted in every run, and no transaction of thread 0
+   aborts. Issued again, the load returns the committed data.
+
+Both threads in one cycle
+   Stimulus: thread 0 holds X in its read set and thread 1 holds Y in its
+   write set, and both send TEND in the same cycle. In a second run both
+   threads load X transactionally and retire, and a peer writes X.
+
+   Expected: in the first run both commits are answered in the same cycle and
+   Y becomes M. In the second run the SnpInvalid aborts both threads with
+   cause conflict in one cycle, before its response leaves. No pulse of one
+   thread changes the other thread's R or W bits.

@@ -54,8 +54,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so five cuts are checked, each
-# with one MSHR and no prefetches:
+# The full configuration does not finish in time, so seven cuts are checked, each
+# with one MSHR and no prefetches. The first five run one thread:
 # - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
 # - tn_pipe_drain: one line and a line of another set taking plain stores, two
 #   entries of two stores, no loads;
@@ -63,7 +63,12 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 #   stores to the other line and two writeback entries;
 # - tn_pipe_susp: as tn_pipe_clean with one writeback entry, TSUSPEND and TRESUME;
 # - tn_pipe_token: two lines and the line of another set, one writeback entry, entries
-#   of one store, stores inside a transaction transactional, no loads and no peer.
+#   of one store, stores inside a transaction transactional, no loads and no peer;
+# - tn_pipe_smt: two threads, one line, loads of thread 0 and stores of thread 1 only,
+#   one buffer entry of one store, one writeback entry, the peer;
+# - tn_pipe_smt_drain: two threads storing, one line, two entries of one store, one
+#   writeback entry, no loads and no peer.
+# Neither two-thread cut has L2 evictions, TSUSPEND or the line of another set.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
 DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/'
@@ -103,8 +108,6 @@ $(BUILD)/tn_pipe_token.m: tn_pipe.m | $(BUILD)
 	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  MIXED: false;' $@ \
 	    && grep -q '^  SUSP: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  PEER: false;' $@
 
-# Both SMT cuts have one line and no line of another set, with one MSHR, one writeback entry,
-# no prefetches, L2 evictions, TSUSPEND or plain stores inside a transaction.
 SMT_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  FAR: true;/  FAR: false;/' \
            -e 's/^  MIXED: true;/  MIXED: false;/' -e 's/^  L2EVICT: true;/  L2EVICT: false;/' \
            -e 's/^  WBS: 2;/  WBS: 1;/' -e 's/^  SUSP: true;/  SUSP: false;/'
