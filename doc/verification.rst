@@ -1365,10 +1365,8 @@ CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
 all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
 ``test`` 148 s for 155 tests, ``elab`` 2 s, the ``coverage`` build 549 s and its
 runs 102 s, ``formal`` 64 s with its jobs in parallel, and ``mutants`` 94 s.
-The formal figures below are from ``make formal`` on this tree, the mutant
-figures from ``make mutants`` on the RTL before the last fixes (section
-Mutants), and the coverage figures from ``make coverage`` (section Coverage,
-Results).
+On this tree, ``.ci/run`` on a clean clone passed in 22 minutes on a shared
+machine, and the coverage, formal and mutant figures below are from that run.
 
 Coverage
 --------
@@ -1848,8 +1846,9 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-``make mutants JOBS=3`` took 680 s on a machine shared with other work. These
-figures are from that run, not from the CI run given under Running.
+The ``make mutants`` of the clean-clone ``.ci/run`` of this tree took 244 s on
+eight jobs and gave these figures. A run with ``JOBS=3`` on the RTL before the
+last fixes of tn_tag, tn_mshr, tn_lsu and tn_txn gave the same verdicts.
 
 ==================  ======
 verdict             rows
