@@ -337,14 +337,7 @@ module tn_tb_cover_tests
     // Evict it with its WriteBack held at the L2
     `L2.hold_writes = 1;
     `T.sweep(lines);
-    held = 0;
-    start = cycle;
-    while (!held && cycle - start < 1000) begin
-      foreach (`L2.ops[i])
-        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_BACK && line_of(`L2.ops[i].addr) == target)
-          held = 1;
-      @(posedge clk_i);
-    end
+    `T.wait_write_back(target, held);
     check(held, "no WriteBack of the poisoned line reached the L2");
 
     snoop_data = `L2.snoop_data;

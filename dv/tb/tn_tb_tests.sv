@@ -212,6 +212,19 @@ module tn_tb_tests
     end
   endtask
 
+  // Waits up to 1,000 cycles for a WriteBack of the line from this L1 to reach the L2 model
+  task automatic wait_write_back(line_addr_t line, output bit seen);
+    longint unsigned start;
+    seen = 0;
+    start = cycle;
+    while (!seen && cycle - start < 1000) begin
+      foreach (`L2.ops[i])
+        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_BACK && line_of(`L2.ops[i].addr) == line)
+          seen = 1;
+      @(posedge clk_i);
+    end
+  endtask
+
   // ===========================================================================
   // REGISTERS
   // ===========================================================================

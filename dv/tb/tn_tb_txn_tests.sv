@@ -1298,14 +1298,7 @@ module tn_tb_txn_tests
     // Evict X with its WriteBack held
     `L2.hold_writes = 1;
     `T.sweep(lines);
-    held = 0;
-    start = cycle;
-    while (!held && cycle - start < 1000) begin
-      foreach (`L2.ops[i])
-        if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == OP_WRITE_BACK && line_of(`L2.ops[i].addr) == target)
-          held = 1;
-      @(posedge clk_i);
-    end
+    `T.wait_write_back(target, held);
     check(held, "no WriteBack of X reached the L2");
 
     // Peer read while the WriteBack waits
