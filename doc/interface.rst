@@ -721,7 +721,16 @@ write follows four cycles after the check.
   cycles after it, and answered HIT, gets a notice in the cycle after its
   response. It returns the bytes from before or after the store (order free).
   A replay from the load tracking table counts as accepted in the cycle in
-  which it enters the load pipe.
+  which it enters the load pipe. This holds for B's plain and suspended
+  drains, whose data is current once written.
+* A transactional drain of B writes data that A must never read. A load of A
+  of the line whose tag lookup comes in the cycle of the check or in the five
+  cycles after it is answered ``REPLAY`` with ``RPL_TXN``, with or without
+  ``nonspec``. It raises no abort and gets no notice from this drain. Issued
+  again after that, it finds the line W of B (first column of the table
+  above). A load accepted before the check whose lookup came earlier reads
+  the bytes from before the store, and gets its notice as the first point
+  says.
 * A load of A accepted later returns the stored bytes and gets no notice from
   this drain.
 * A retire or squash of A in the cycle of the check is ordered first. A

@@ -48,6 +48,9 @@ module tn_lsu
     input  loss_t                            m_loss_i,
     input  loss_t                            p_loss_i,
     input  loss_t           [SibWinDepth-1:0] sib_win_i,   // open sibling drain windows
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [SibWinDepth-1:0] sib_win_txn_i,  // of transactional drains
+    /* verilator lint_on UNUSEDSIGNAL */
     input  line_ref_t                        snp_line_i,  // line a checked snoop found present
     output logic                             snp_held_o,  // an unretired load has read it
 

@@ -18,6 +18,7 @@ module tn_tag
     output loss_t                            m_loss_o,
     output loss_t                            p_loss_o,
     output loss_t           [SibWinDepth-1:0] sib_win_o,
+    output logic            [SibWinDepth-1:0] sib_win_txn_o,
 
     // S PIPE REQUESTERS
     input  s_snp_req_t    snp_req_i,
@@ -416,6 +417,7 @@ module tn_tag
   rw_track_t                   s_rw_track;
   rw_track_t                   m_rw_track;
   line_thr_t                   d_loss;
+  logic                        d_loss_txn;
 
   tn_tag_spipe #(
       .NumMStages(NumMStages)
@@ -452,6 +454,7 @@ module tn_tag
       .ret_rset_i        (ret_rset_i),
       .s_loss_o          (s_loss_o),
       .d_loss_o          (d_loss),
+      .d_loss_txn_o      (d_loss_txn),
       .sig_s_req_o       (sig_s_req_o),
       .snp_check_o       (snp_check_o),
       .clean_o           (clean_o),
@@ -653,14 +656,19 @@ module tn_tag
   // A drain's loss stays open for the other thread from its S1 check to S6, the cycle after its
   // S5 write, one entry per stage. The pipe never stalls, so entry k is the drain now in S(k+1).
   line_thr_t [SibWinDepth-1:1] d_loss_q;
+  logic      [SibWinDepth-1:1] d_loss_txn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_loss_q <= '0;
+      d_loss_q     <= '0;
+      d_loss_txn_q <= '0;
     end else begin
-      d_loss_q <= {d_loss_q[SibWinDepth-2:1], d_loss};
+      d_loss_q     <= {d_loss_q[SibWinDepth-2:1], d_loss};
+      d_loss_txn_q <= {d_loss_txn_q[SibWinDepth-2:1], d_loss_txn};
     end
   end
+
+  assign sib_win_txn_o = {d_loss_txn_q, d_loss_txn};
 
   always_comb begin
     for (int unsigned k = 0; k < SibWinDepth; k++) begin

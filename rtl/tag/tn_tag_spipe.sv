@@ -43,6 +43,7 @@ module tn_tag_spipe
     input  line_thr_t   [NumRetire-1:0] ret_rset_i,
     output loss_t                       s_loss_o,
     output line_thr_t                   d_loss_o,  // a drain writes: the other thread's loss
+    output logic                        d_loss_txn_o,  // and the drain is transactional
 
     // CONFLICT CHECK
     output sig_req_t     sig_s_req_o,
@@ -588,6 +589,7 @@ module tn_tag_spipe
   assign d_loss_o.set    = line_set(s1_q.line);
   assign d_loss_o.way    = s1_hit_way;
   assign d_loss_o.thread = s1_q.thread;
+  assign d_loss_txn_o    = d_loss_o.valid && s1_q.txn;
 
   // ROW-READ RULE OF S0
   // A snoop always reads its second row in S3. Only a transactional drain can read one too, and

@@ -87,6 +87,7 @@ module tn_l1d
   loss_t                                       m_loss;
   loss_t                                       p_loss;
   loss_t           [SibWinDepth-1:0]           sib_win;
+  logic            [SibWinDepth-1:0]           sib_win_txn;
   lp_rd_req_t      [NumLdPorts-1:0]            lp_rd_req;
   logic            [NumLdPorts-1:0]            lp_bank_busy;
   lp_rd_rsp_t      [NumLdPorts-1:0]            lp_rd_rsp;
@@ -287,6 +288,7 @@ module tn_l1d
       .m_loss_i         (m_loss),
       .p_loss_i         (p_loss),
       .sib_win_i        (sib_win),
+      .sib_win_txn_i    (sib_win_txn),
       .snp_line_i       (snp_line),
       .snp_held_o       (snp_held),
       .lp_rd_req_o      (lp_rd_req),
@@ -332,6 +334,7 @@ module tn_l1d
       .m_loss_o         (m_loss),
       .p_loss_o         (p_loss),
       .sib_win_o        (sib_win),
+      .sib_win_txn_o    (sib_win_txn),
       .snp_req_i        (snp_s_req),
       .snp_ready_o      (snp_s_ready),
       .snp_done_o       (snp_s_done),
