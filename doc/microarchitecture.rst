@@ -1111,10 +1111,9 @@ ownership fill. A prefetch fill stops after class 3 and is declined, as
 released. A demand fill that reaches class 5 without ``own`` and without
 ``slot_nonspec_i`` is declined the same way, and ``inst_done_o.sib_declined``
 is set. Its ``keep_sharer`` is set when the line hits either
-signature, and the install sends ``inst_done_o`` with ``installed`` clear,
-from which tn_mshr also raises ``slot_ready_o`` with ``declined``
-(``slot_declined_o``, which nothing reads, since tn_lsu takes the decline from
-``inst_done``). A class 4 or 5
+signature, and the install sends ``inst_done_o`` with ``installed`` clear.
+tn_mshr raises ``slot_ready_o`` for the slot as for any other fill, and tn_lsu
+takes the decline from ``inst_done``. A class 4 or 5
 victim raises ``cap_req_o[owner]`` and waits for that thread's capacity
 abort. After any wait M1 chooses again, so a commit of the owner in the
 meantime turns the victim into a class 2 or 3 way. ``cap_req_o`` carries

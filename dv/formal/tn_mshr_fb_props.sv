@@ -18,7 +18,6 @@ module tn_mshr_fb_props
     input inst_done_t            inst_done_i,
     input evict_t                evict_i,
     input slot_ev_t              slot_ready_o,
-    input logic                  slot_declined_o,
     input slot_ev_t              slot_done_i,
     input logic                  slot_free_o,
     input logic                  srsp_valid_o,
@@ -99,11 +98,10 @@ module tn_mshr_fb_props
   end
 
   // DECLINED FILLS
-  // A demand fill declined for the other thread's W ways is announced as declined, every other
-  // fill is not, and the acknowledgement of a declined one says that it was not installed.
+  // The acknowledgement of a demand fill declined for the other thread's W ways must say that
+  // it was not installed. The covers follow such a fill to its slot_ready_o.
   logic [FbDepth-1:0] declined_q;
   logic               declined_now;
-  logic               declined_wrong;
   logic               declined_ack_installed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,7 +120,6 @@ module tn_mshr_fb_props
   assign declined_now = declined_q[slot_ready_o.slot]
                      || (inst_done_i.valid && inst_done_i.kind == INST_FILL
                          && inst_done_i.sib_declined && inst_done_i.slot == slot_ready_o.slot);
-  assign declined_wrong = slot_ready_o.valid && (slot_declined_o != declined_now);
   assign declined_ack_installed = srsp_valid_o && !srsp_from_upg_q && declined_q[srsp_slot_q]
                                && srsp_o.installed;
 
@@ -185,12 +182,12 @@ module tn_mshr_fb_props
 
   // SIMULATION
   `TN_ASSERT_NEVER(InstallingPromotedByOther, promoted_by_other)
-  `TN_ASSERT_NEVER(DeclinedFlagWrong, declined_wrong)
   `TN_ASSERT_NEVER(DeclinedAckInstalled, declined_ack_installed)
   `TN_ASSERT_NEVER(SlotTakenBusy, take_busy)
   `TN_ASSERT_NEVER(SlotFreedEarly, freed_early != '0)
   `TN_ASSERT_NEVER(CreditTwice, owed < 0)
   `TN_ASSERT_NEVER(CreditLate, owed > 0 && !slot_free_o)
+  `TN_COVER(DeclinedQueued, slot_ready_o.valid && declined_q[slot_ready_o.slot])
 
   // PROOF
 `ifdef FORMAL
@@ -249,7 +246,6 @@ module tn_mshr_fb_props
       slot_freed_early : assert (freed_early == '0);
       credit_twice : assert (!(owed < 0));
       credit_late : assert (!(owed > 0 && !slot_free_o));
-      declined_flag : assert (!declined_wrong);
       declined_ack_not_installed : assert (!declined_ack_installed);
       installing_promoted_by_other : assert (!promoted_by_other);
     end
@@ -260,7 +256,7 @@ module tn_mshr_fb_props
       slot_freed_reached : cover (freed[0]);
       two_owed_reached : cover (owed > 0);
       declined_freed : cover (freed[0] && declined_q[0]);
-      declined_announced : cover (slot_ready_o.valid && slot_declined_o);
+      declined_announced : cover (slot_ready_o.valid && declined_now);
       other_thread_joins_installing : cover ((other_join & inst_open_q & slot_prefetch_o) != '0);
     end
   end

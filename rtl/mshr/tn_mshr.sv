@@ -16,9 +16,7 @@ module tn_mshr
     output mshr_done_t                  mshr_done_o,
     output own_done_t                   own_done_o,
     output logic       [   NumMshr-1:0] own_live_o,
-    output thread_t    [   NumMshr-1:0] own_thread_o,     // thread of each ownership miss
     output slot_ev_t                    slot_ready_o,
-    output logic                        slot_declined_o,  // with slot_ready_o
     input  slot_ev_t                    slot_done_i,
     input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
     output fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_o,
@@ -528,7 +526,6 @@ module tn_mshr
                && !(own_done_q.valid && own_done_q.mshr == MshrIdW'(m));
       own_live_o[m] = !mshr_free[m] && mshr_q[m].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}
                     && !reported;
-      own_thread_o[m] = mshr_q[m].thread;
     end
   end
 
@@ -718,7 +715,6 @@ module tn_mshr
       .evict_upgrade_i (evict_upgrade_o),
       .ntc_next_id_i   (ntc_next_id_i),
       .slot_ready_o    (slot_ready_o),
-      .slot_declined_o (slot_declined_o),
       .slot_done_i     (slot_done_i),
       .fb_rd_req_i     (fb_rd_req_i),
       .fb_rd_rsp_o     (fb_rd_rsp_o),

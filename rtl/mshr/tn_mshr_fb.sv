@@ -62,7 +62,6 @@ module tn_mshr_fb
 
     // LOAD REPLAY
     output slot_ev_t                    slot_ready_o,
-    output logic                        slot_declined_o,  // with slot_ready_o
     input  slot_ev_t                    slot_done_i,
     input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
     output fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_o,
@@ -105,7 +104,6 @@ module tn_mshr_fb
     logic              keep_sharer;
     thread_t           thread;
     logic              sib_evict;
-    logic              declined;     // demand fill left out for the other thread's W ways
     logic              vic_valid;
     line_addr_t        vic_line;
     logic [NtcIdW-1:0] vic_id;
@@ -138,7 +136,6 @@ module tn_mshr_fb
   logic       [     FbIdW-1:0] inst_slot;
 
   slot_ev_t                    ready_q;
-  logic                        ready_declined_q;
   logic                        ready_load;
   logic                        ready_direct;
   logic       [     FbIdW-1:0] ready_slot;
@@ -282,7 +279,7 @@ module tn_mshr_fb
 
   // An install that ends while no announcement is queued is announced in its own cycle and
   // skips SL_READY. The tag write is in that cycle too, so the replays read the new line. A
-  // declined demand fill is announced as declined, and its loads are answered from the
+  // declined demand fill is announced like any other, and its loads are answered from the
   // replays that follow, before the acknowledgement leaves.
   assign ready_load   = (ready_gnt != '0);
   assign ready_slot   = slot_index(ready_gnt);
@@ -290,22 +287,18 @@ module tn_mshr_fb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q          <= '0;
-      ready_declined_q <= 1'b0;
+      ready_q <= '0;
     end else begin
-      ready_q.valid    <= ready_load;
-      ready_q.slot     <= ready_slot;
-      ready_declined_q <= ready_load && slot_q[ready_slot].declined;
+      ready_q.valid <= ready_load;
+      ready_q.slot  <= ready_slot;
     end
   end
 
   always_comb begin
-    slot_ready_o    = ready_q;
-    slot_declined_o = ready_declined_q;
+    slot_ready_o = ready_q;
     if (ready_direct) begin
       slot_ready_o.valid = 1'b1;
       slot_ready_o.slot  = inst_done_i.slot;
-      slot_declined_o    = inst_done_i.sib_declined;
     end
   end
 
@@ -383,7 +376,6 @@ module tn_mshr_fb
         slot_d[s].keep_sharer = 1'b0;
         slot_d[s].thread      = conv_thread_i;
         slot_d[s].sib_evict   = conv_sib_evict_i;
-        slot_d[s].declined    = 1'b0;
         slot_d[s].vic_valid   = 1'b0;
       end
 
@@ -412,7 +404,6 @@ module tn_mshr_fb
         slot_d[s].phase       = ready_direct ? SL_REPLAY : SL_READY;
         slot_d[s].installed   = inst_done_i.installed;
         slot_d[s].keep_sharer = inst_done_i.keep_sharer;
-        slot_d[s].declined    = inst_done_i.sib_declined;
       end
 
       // replay and acknowledgement
@@ -518,7 +509,6 @@ module tn_mshr_fb
   `TN_COVER(AckWithoutWait, srsp_from_slot && ack_gnt == '0)
   `TN_COVER(ReadyQueued, inst_done_i.valid && inst_done_i.kind == INST_FILL && ready_q.valid)
   `TN_COVER(FillDeclined, inst_done_i.valid && inst_done_i.sib_declined)
-  `TN_COVER(DeclinedQueued, ready_q.valid && ready_declined_q)
   `TN_COVER(PromotedToThread1, promote[0] && promote_thread[0] == 1'b1)
   `TN_COVER(OtherThreadJoinsInstallingPrefetch, |cross_join)
 

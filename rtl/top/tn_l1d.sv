@@ -119,12 +119,6 @@ module tn_l1d
   own_done_t                                   own_done;
   logic                        [  NumMshr-1:0] own_live;
   slot_ev_t                                    slot_ready;
-  // The load-store unit attributes ownership misses to threads itself and takes a declined
-  // fill from inst_done, so these are left unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  thread_t         [   NumMshr-1:0]            own_thread;
-  logic                                        slot_declined;
-  /* verilator lint_on UNUSEDSIGNAL */
   slot_ev_t                                    slot_done;
   inst_req_t                                   inst_req;
   logic                                        inst_ready;
@@ -407,9 +401,7 @@ module tn_l1d
       .mshr_done_o    (mshr_done),
       .own_done_o     (own_done),
       .own_live_o     (own_live),
-      .own_thread_o   (own_thread),
       .slot_ready_o   (slot_ready),
-      .slot_declined_o(slot_declined),
       .slot_done_i    (slot_done),
       .fb_rd_req_i    (fb_rd_req),
       .fb_rd_rsp_o    (fb_rd_rsp),

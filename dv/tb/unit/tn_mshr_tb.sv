@@ -135,8 +135,6 @@ module tn_mshr_tb;
   mshr_done_t                          mshr_done;
   own_done_t                           own_done;
   logic         [NumMshr-1:0]          own_live;
-  thread_t      [NumMshr-1:0]          own_thread;
-  logic                                slot_declined;
   own_done_t                           own_done_due = '0;
   slot_ev_t                            slot_ready;
   slot_ev_t                            slot_done;
@@ -186,8 +184,6 @@ module tn_mshr_tb;
     .mshr_done_o    (mshr_done),
     .own_done_o     (own_done),
     .own_live_o     (own_live),
-    .own_thread_o   (own_thread),
-    .slot_declined_o(slot_declined),
     .slot_ready_o   (slot_ready),
     .slot_done_i    (slot_done),
     .fb_rd_req_i    (fb_rd_req),
@@ -1323,12 +1319,6 @@ module tn_mshr_tb;
         ntc_counter++;
         cov_notice++;
       end
-    end
-    // The bench runs one thread and never declines a demand fill
-    checks++;
-    if (slot_declined !== 1'b0) fail("slot_declined_o with no declined install");
-    for (int m = 0; m < int'(NumMshr); m++) begin
-      if (own_live[m] && own_thread[m] !== '0) fail($sformatf("ownership miss %0d names thread %0d", m, own_thread[m]));
     end
     // An Upgrade installed as M is reported the next cycle, while its MSHR is still live
     checks++;
