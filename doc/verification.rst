@@ -1508,7 +1508,7 @@ property                     where                                reason
                                                                   asserts it in every test. No proof covers
                                                                   it. The property is kept because
                                                                   ``EV_STALE_CONFLICT`` counts the case
-``CounterWraps``             ``tn_regs.sv:375``                   needs 2^32 events on one counter, and a
+``CounterWraps``             ``tn_regs.sv:421``                   needs 2^32 events on one counter, and a
                                                                   write clears a counter instead of loading
                                                                   it
 ``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:498``                not reached. We swept a store that probes

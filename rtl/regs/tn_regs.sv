@@ -49,7 +49,10 @@ module tn_regs
 
   // Counter windows 0x100 to 0x1fc and 0x300 to 0x3fc. Thread 1's status and counters are
   // placed outside the released map, whose unmapped offsets must keep answering pslverr.
+  // One bank holds both windows, with the two-thread counters after EV_COUNT.
   localparam int unsigned CntIdxW = 6;
+  localparam int unsigned NumCnt = EV_COUNT + SEV_COUNT;
+  localparam int unsigned CntSelW = $clog2(EV_COUNT + (1 << CntIdxW));
   localparam int unsigned SrcW = $clog2(NumErrSrc);
   localparam int unsigned ErrCountW = 32;
   localparam int unsigned IrqErr = 0;
@@ -95,35 +98,37 @@ module tn_regs
   assign write  = access && pwrite_i && !addr_err_q;
 
   // WRITE DECODE
-  logic                 cnt_window;
-  logic                 sev_window;
-  logic [  CntIdxW-1:0] cnt_index;
-  logic [SEV_COUNT-1:0] wr_sev;
-  logic                 wr_ctrl;
-  logic                 wr_pf_ctrl;
-  logic                 wr_err_inj;
-  logic                 wr_err_log;
-  logic                 wr_irq_enable;
-  logic                 wr_irq_status;
-  logic [ EV_COUNT-1:0] wr_cnt;
+  logic               cnt_window;
+  logic               sev_window;
+  logic [CntIdxW-1:0] cnt_index;
+  logic               cnt_mapped;
+  logic [CntSelW-1:0] cnt_sel;  // bank entry of the addressed counter
+  logic               wr_ctrl;
+  logic               wr_pf_ctrl;
+  logic               wr_err_inj;
+  logic               wr_err_log;
+  logic               wr_irq_enable;
+  logic               wr_irq_status;
+  logic [ NumCnt-1:0] wr_cnt;
 
-  assign cnt_window    = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrCntBase[ApbAddrW-1:CntIdxW+2]);
-  assign sev_window    = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrSevBase[ApbAddrW-1:CntIdxW+2]);
-  assign cnt_index     = paddr_i[CntIdxW+1:2];
+  assign cnt_window = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrCntBase[ApbAddrW-1:CntIdxW+2]);
+  assign sev_window = (paddr_i[ApbAddrW-1:CntIdxW+2] == AddrSevBase[ApbAddrW-1:CntIdxW+2]);
+  assign cnt_index = paddr_i[CntIdxW+1:2];
 
-  assign wr_ctrl       = write && paddr_i == AddrCtrl;
-  assign wr_pf_ctrl    = write && paddr_i == AddrPfCtrl;
-  assign wr_err_inj    = write && paddr_i == AddrErrInj;
-  assign wr_err_log    = write && paddr_i == AddrErrLog;
+  assign wr_ctrl = write && paddr_i == AddrCtrl;
+  assign wr_pf_ctrl = write && paddr_i == AddrPfCtrl;
+  assign wr_err_inj = write && paddr_i == AddrErrInj;
+  assign wr_err_log = write && paddr_i == AddrErrLog;
   assign wr_irq_enable = write && paddr_i == AddrIrqEnable;
   assign wr_irq_status = write && paddr_i == AddrIrqStatus;
 
-  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_wr_cnt
-    assign wr_cnt[index] = write && cnt_window && cnt_index == CntIdxW'(index);
-  end
+  // An unmapped offset of the first window would otherwise select a two-thread counter
+  assign cnt_mapped = (cnt_window && 32'(cnt_index) < EV_COUNT)
+                      || (sev_window && 32'(cnt_index) < SEV_COUNT);
+  assign cnt_sel = CntSelW'(cnt_index) + (sev_window ? CntSelW'(EV_COUNT) : '0);
 
-  for (genvar index = 0; index < SEV_COUNT; index++) begin : gen_wr_sev
-    assign wr_sev[index] = write && sev_window && cnt_index == CntIdxW'(index);
+  for (genvar index = 0; index < NumCnt; index++) begin : gen_wr_cnt
+    assign wr_cnt[index] = write && cnt_mapped && cnt_sel == CntSelW'(index);
   end
 
   // CONFIGURATION
@@ -239,20 +244,20 @@ module tn_regs
 
   // EVENT COUNTERS
   // Events are registered once here, because they arrive as a sum over every unit.
-  ev_vec_t                          ev_q;
-  logic    [EV_COUNT-1:0][CntW-1:0] cnt_q;
-  logic    [EV_COUNT-1:0][  CntW:0] cnt_sum;
-  logic    [EV_COUNT-1:0]           cnt_wrap;
+  ev_cnt_t [NumCnt-1:0]           ev_q;  // event_e, then smt_event_e
+  logic    [NumCnt-1:0][CntW-1:0] cnt_q;
+  logic    [NumCnt-1:0][  CntW:0] cnt_sum;
+  logic    [NumCnt-1:0]           cnt_wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ev_q <= '0;
     end else begin
-      ev_q <= ev_i;
+      ev_q <= {sev_i, ev_i};
     end
   end
 
-  for (genvar index = 0; index < EV_COUNT; index++) begin : gen_cnt
+  for (genvar index = 0; index < NumCnt; index++) begin : gen_cnt
     assign cnt_sum[index]  = {1'b0, cnt_q[index]} + (CntW + 1)'(ev_q[index]);
     assign cnt_wrap[index] = cnt_sum[index][CntW] && !wr_cnt[index];
 
@@ -267,36 +272,6 @@ module tn_regs
     end
   end
 
-  // SECOND COUNTER WINDOW
-  // Thread 1's transaction events and the sibling aborts of both threads, counted as above
-  sev_vec_t                           sev_q;
-  logic     [SEV_COUNT-1:0][CntW-1:0] sev_cnt_q;
-  logic     [SEV_COUNT-1:0][  CntW:0] sev_sum;
-  logic     [SEV_COUNT-1:0]           sev_wrap;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sev_q <= '0;
-    end else begin
-      sev_q <= sev_i;
-    end
-  end
-
-  for (genvar index = 0; index < SEV_COUNT; index++) begin : gen_sev_cnt
-    assign sev_sum[index]  = {1'b0, sev_cnt_q[index]} + (CntW + 1)'(sev_q[index]);
-    assign sev_wrap[index] = sev_sum[index][CntW] && !wr_sev[index];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sev_cnt_q[index] <= '0;
-      end else if (wr_sev[index]) begin
-        sev_cnt_q[index] <= CntW'(sev_q[index]);
-      end else if (sev_q[index] != '0) begin
-        sev_cnt_q[index] <= sev_sum[index][CntW-1:0];
-      end
-    end
-  end
-
   // INTERRUPT
   logic [NumIrq-1:0] irq_enable_q;
   logic [NumIrq-1:0] irq_status_q;
@@ -304,7 +279,7 @@ module tn_regs
   logic [NumIrq-1:0] irq_clear;
 
   assign irq_set[IrqErr]     = err_any;
-  assign irq_set[IrqCntWrap] = |cnt_wrap || |sev_wrap;
+  assign irq_set[IrqCntWrap] = |cnt_wrap;
   assign irq_clear           = wr_irq_status ? pwdata_i[NumIrq-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,15 +316,13 @@ module tn_regs
     addr_err = 1'b0;
     if (paddr_i[1:0] != 2'b00) begin
       addr_err = 1'b1;
-    end else if (cnt_window) begin
-      if (32'(cnt_index) < EV_COUNT) begin
-        rdata = cnt_q[cnt_index];
-      end else begin
-        addr_err = 1'b1;
-      end
-    end else if (sev_window) begin
-      if (32'(cnt_index) < SEV_COUNT) begin
-        rdata = sev_cnt_q[cnt_index];
+    end else if (cnt_window || sev_window) begin
+      if (cnt_mapped) begin
+        for (int index = 0; index < NumCnt; index++) begin
+          if (cnt_sel == CntSelW'(index)) begin
+            rdata = cnt_q[index];
+          end
+        end
       end else begin
         addr_err = 1'b1;
       end
@@ -445,13 +418,13 @@ module tn_regs
     `TN_ASSERT(SmtEventsSingle, sev_i[index] <= EvCntW'(1))
   end
   `TN_COVER(ErrorsSameCycle, err_num > 1)
-  `TN_COVER(CounterWraps, |cnt_wrap)
+  `TN_COVER(CounterWraps, |cnt_wrap[EV_COUNT-1:0])
   `TN_COVER(TwoLoadHitEvents, ev_q[EV_LD0_HIT] != '0 && ev_q[EV_LD1_HIT] != '0)
   `TN_COVER(TwoReplayEvents, ev_q[EV_RPL_BANK] > 1 || ev_q[EV_RPL_MSHR_FULL] > 1)
   `TN_COVER(TwoSignatureHits, ev_q[EV_SIG_HIT] > 1)
   `TN_COVER(SeveralNotices, ev_q[EV_NOTICE] > 1)
   `TN_COVER(ClearWithNewError, log_clear && err_any)
-  `TN_COVER(SmtCounterWraps, |sev_wrap)
+  `TN_COVER(SmtCounterWraps, |cnt_wrap[NumCnt-1:EV_COUNT])
   `TN_COVER(ThreadOneErrorLogged, err_any && err_first_thread != '0 && !log_valid_q)
 
 endmodule
