@@ -1,4 +1,5 @@
 -f dv/gate/tn_gate.f
++incdir+dv/tb
 dv/tb/tn_tb_pkg.sv
 dv/tb/tn_ram_inject.sv
 dv/tb/tn_ref_model.sv

@@ -1,4 +1,5 @@
 -f rtl/tn_l1d.f
++incdir+dv/tb
 dv/formal/tn_conflict_props.sv
 dv/formal/tn_fabric_props.sv
 dv/formal/tn_lsu_ltt_props.sv

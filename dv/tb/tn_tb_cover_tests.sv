@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_cover_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -18,28 +20,17 @@ module tn_tb_cover_tests
   localparam logic [31:0] PfStride = 32'h0808_0442;
   localparam int unsigned FabricUnit = 5;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_COVER_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_COVER_TEST("cover_fabric_errors", test_fabric_errors())
-  `TN_COVER_TEST("cover_refused_beside_good", test_refused_beside_good())
-  `TN_COVER_TEST("cover_credit_wait", test_credit_wait())
-  `TN_COVER_TEST("cover_notices_full", test_notices_full())
-  `TN_COVER_TEST("cover_wb_poison_snoop", test_wb_poison_snoop())
-  `TN_COVER_TEST("cover_susp_outranked", test_susp_outranked())
-  `TN_COVER_TEST("cover_pf_stop", test_pf_stop())
-  `TN_COVER_TEST("cover_stride_alloc", test_stride_alloc())
-  `TN_COVER_TEST("cover_promote_slot", test_promote_slot())
-  `TN_COVER_TEST("cover_evict_at_retire", test_evict_at_retire())
-  `TN_COVER_TEST("cover_susp_wakeup", test_susp_wakeup())
+  `TN_TEST("cover_fabric_errors", test_fabric_errors())
+  `TN_TEST("cover_refused_beside_good", test_refused_beside_good())
+  `TN_TEST("cover_credit_wait", test_credit_wait())
+  `TN_TEST("cover_notices_full", test_notices_full())
+  `TN_TEST("cover_wb_poison_snoop", test_wb_poison_snoop())
+  `TN_TEST("cover_susp_outranked", test_susp_outranked())
+  `TN_TEST("cover_pf_stop", test_pf_stop())
+  `TN_TEST("cover_stride_alloc", test_stride_alloc())
+  `TN_TEST("cover_promote_slot", test_promote_slot())
+  `TN_TEST("cover_evict_at_retire", test_evict_at_retire())
+  `TN_TEST("cover_susp_wakeup", test_susp_wakeup())
 
   // ===========================================================================
   // PORT MONITOR

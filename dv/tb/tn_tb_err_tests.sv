@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_err_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -19,30 +21,19 @@ module tn_tb_err_tests
   localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
   localparam logic [31:0] PfOff = 32'h0008_0420;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_ERR_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_ERR_TEST("counter_exact", test_counter_exact())
-  `TN_ERR_TEST("uncorr_scrub", test_uncorr_scrub())
-  `TN_ERR_TEST("uncorr_snoop", test_uncorr_snoop())
-  `TN_ERR_TEST("uncorr_victim", test_uncorr_victim())
-  `TN_ERR_TEST("uncorr_clean", test_uncorr_clean())
-  `TN_ERR_TEST("uncorr_drain", test_uncorr_drain())
-  `TN_ERR_TEST("uncorr_write_set", test_uncorr_write_set())
-  `TN_ERR_TEST("uncorr_plain", test_uncorr_plain())
-  `TN_ERR_TEST("tag_copy_repair", test_tag_copy_repair())
-  `TN_ERR_TEST("tag_lost_clean", test_tag_lost(0, 0))
-  `TN_ERR_TEST("tag_lost_dirty", test_tag_lost(1, 0))
-  `TN_ERR_TEST("tag_lost_txn", test_tag_lost(0, 1))
-  `TN_ERR_TEST("reset_stale_state", test_reset_stale_state())
+  `TN_TEST("counter_exact", test_counter_exact())
+  `TN_TEST("uncorr_scrub", test_uncorr_scrub())
+  `TN_TEST("uncorr_snoop", test_uncorr_snoop())
+  `TN_TEST("uncorr_victim", test_uncorr_victim())
+  `TN_TEST("uncorr_clean", test_uncorr_clean())
+  `TN_TEST("uncorr_drain", test_uncorr_drain())
+  `TN_TEST("uncorr_write_set", test_uncorr_write_set())
+  `TN_TEST("uncorr_plain", test_uncorr_plain())
+  `TN_TEST("tag_copy_repair", test_tag_copy_repair())
+  `TN_TEST("tag_lost_clean", test_tag_lost(0, 0))
+  `TN_TEST("tag_lost_dirty", test_tag_lost(1, 0))
+  `TN_TEST("tag_lost_txn", test_tag_lost(0, 1))
+  `TN_TEST("reset_stale_state", test_reset_stale_state())
 
   // ===========================================================================
   // PORT MONITOR

@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_install_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -18,19 +20,8 @@ module tn_tb_install_tests
   localparam int unsigned LoopMax = 2;      // M1 and M2 of the pass that M2 sends back
   localparam int unsigned PeerLines = 24;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_INSTALL_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_INSTALL_TEST("install_snoop_stream", test_snoop_stream())
-  `TN_INSTALL_TEST("install_snoop_retry", test_snoop_retry())
+  `TN_TEST("install_snoop_stream", test_snoop_stream())
+  `TN_TEST("install_snoop_retry", test_snoop_retry())
 
   // The snoop stream stops on this flag. It is kept here and not in a task, because Verilator
   // hands a forked process its own copy of the task's variables.

@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_mutant_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -14,19 +16,8 @@ module tn_tb_mutant_tests
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_MUTANT_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_MUTANT_TEST("uncorr_load_poison", test_uncorr_load_poison())
-  `TN_MUTANT_TEST("uncorr_victim_addr", test_uncorr_victim_addr())
+  `TN_TEST("uncorr_load_poison", test_uncorr_load_poison())
+  `TN_TEST("uncorr_victim_addr", test_uncorr_victim_addr())
 
   // ===========================================================================
   // UNCORRECTABLE LOAD

@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_smt_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -30,52 +32,41 @@ module tn_tb_smt_tests
 
   access_e kinds[3] = '{KIND_PLAIN, KIND_TXN, KIND_SUSP};
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_SMT_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_SMT_TEST("smt_iso_load_w", test_iso_load_w())
-  `TN_SMT_TEST("smt_iso_load_w_nonspec", test_iso_load_w_nonspec())
-  `TN_SMT_TEST("smt_iso_load_r", test_iso_load_r())
-  `TN_SMT_TEST("smt_iso_load_none", test_iso_load_none())
-  `TN_SMT_TEST("smt_iso_load_forward", test_iso_load_forward())
-  `TN_SMT_TEST("smt_iso_drain_w", test_iso_drain_w())
-  `TN_SMT_TEST("smt_iso_drain_r", test_iso_drain_r())
-  `TN_SMT_TEST("smt_iso_drain_none", test_iso_drain_none())
-  `TN_SMT_TEST("smt_sm1_drain_notice", test_sm1())
-  `TN_SMT_TEST("smt_sm2_store_bw", test_sm2(0))
-  `TN_SMT_TEST("smt_sm2_store_bw_txn", test_sm2(1))
-  `TN_SMT_TEST("smt_sm3_epoch", test_sm3())
-  `TN_SMT_TEST("smt_sm4_declined_fill", test_sm4())
-  `TN_SMT_TEST("smt_wait_susp_own", test_wait_susp_own())
-  `TN_SMT_TEST("smt_wait_sibling_w", test_wait_sibling_w())
-  `TN_SMT_TEST("smt_spurious_abort", test_spurious())
-  `TN_SMT_TEST("smt_sig_accuracy", test_sig_accuracy())
-  `TN_SMT_TEST("smt_random", test_random(12000))
-  `TN_SMT_TEST("smt_reset", test_reset())
-  `TN_SMT_TEST("smt_meet_commands", test_meet_commands())
-  `TN_SMT_TEST("smt_meet_retire", test_meet_retire())
-  `TN_SMT_TEST("smt_meet_drain", test_meet_drain())
-  `TN_SMT_TEST("smt_meet_drain_order", test_meet_drain_order())
-  `TN_SMT_TEST("smt_meet_load", test_meet_load())
-  `TN_SMT_TEST("smt_meet_snoop", test_meet_snoop())
-  `TN_SMT_TEST("smt_meet_install", test_meet_install())
-  `TN_SMT_TEST("smt_uncorr_both", test_error_both(0))
-  `TN_SMT_TEST("smt_tag_lost_both", test_error_both(1))
-  `TN_SMT_TEST("smt_meet_txn_drain_abort", test_meet_txn_drain_abort())
-  `TN_SMT_TEST("smt_meet_load_retire", test_meet_load_retire())
-  `TN_SMT_TEST("smt_meet_install_decision", test_meet_install_decision())
-  `TN_SMT_TEST("smt_meet_drain_own", test_meet_drain_own())
-  `TN_SMT_TEST("smt_t1_commands", test_t1_commands())
-  `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
-  `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
+  `TN_TEST("smt_iso_load_w", test_iso_load_w())
+  `TN_TEST("smt_iso_load_w_nonspec", test_iso_load_w_nonspec())
+  `TN_TEST("smt_iso_load_r", test_iso_load_r())
+  `TN_TEST("smt_iso_load_none", test_iso_load_none())
+  `TN_TEST("smt_iso_load_forward", test_iso_load_forward())
+  `TN_TEST("smt_iso_drain_w", test_iso_drain_w())
+  `TN_TEST("smt_iso_drain_r", test_iso_drain_r())
+  `TN_TEST("smt_iso_drain_none", test_iso_drain_none())
+  `TN_TEST("smt_sm1_drain_notice", test_sm1())
+  `TN_TEST("smt_sm2_store_bw", test_sm2(0))
+  `TN_TEST("smt_sm2_store_bw_txn", test_sm2(1))
+  `TN_TEST("smt_sm3_epoch", test_sm3())
+  `TN_TEST("smt_sm4_declined_fill", test_sm4())
+  `TN_TEST("smt_wait_susp_own", test_wait_susp_own())
+  `TN_TEST("smt_wait_sibling_w", test_wait_sibling_w())
+  `TN_TEST("smt_spurious_abort", test_spurious())
+  `TN_TEST("smt_sig_accuracy", test_sig_accuracy())
+  `TN_TEST("smt_random", test_random(12000))
+  `TN_TEST("smt_reset", test_reset())
+  `TN_TEST("smt_meet_commands", test_meet_commands())
+  `TN_TEST("smt_meet_retire", test_meet_retire())
+  `TN_TEST("smt_meet_drain", test_meet_drain())
+  `TN_TEST("smt_meet_drain_order", test_meet_drain_order())
+  `TN_TEST("smt_meet_load", test_meet_load())
+  `TN_TEST("smt_meet_snoop", test_meet_snoop())
+  `TN_TEST("smt_meet_install", test_meet_install())
+  `TN_TEST("smt_uncorr_both", test_error_both(0))
+  `TN_TEST("smt_tag_lost_both", test_error_both(1))
+  `TN_TEST("smt_meet_txn_drain_abort", test_meet_txn_drain_abort())
+  `TN_TEST("smt_meet_load_retire", test_meet_load_retire())
+  `TN_TEST("smt_meet_install_decision", test_meet_install_decision())
+  `TN_TEST("smt_meet_drain_own", test_meet_drain_own())
+  `TN_TEST("smt_t1_commands", test_t1_commands())
+  `TN_TEST("smt_lq_busy_other", test_lq_busy_other())
+  `TN_TEST("smt_pf_promote", test_pf_promote())
 
   // ===========================================================================
   // HELPERS

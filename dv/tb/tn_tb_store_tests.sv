@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_store_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -17,42 +19,31 @@ module tn_tb_store_tests
   localparam int unsigned OwnBound = 32;
   localparam int unsigned StreamStores = 1024;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_STORE_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_STORE_TEST("store_bw_rows", test_bw_rows())
-  `TN_STORE_TEST("store_bw_row", test_bw_row())
-  `TN_STORE_TEST("store_bw_line", test_bw_line())
-  `TN_STORE_TEST("store_bw_sequential", test_bw_sequential())
-  `TN_STORE_TEST("store_bw_mixed", test_bw_mixed())
-  `TN_STORE_TEST("store_bw_txn", test_bw_txn())
-  `TN_STORE_TEST("store_bw_txn_clean", test_bw_txn_clean())
-  `TN_STORE_TEST("drain_order_loss", test_order_loss())
-  `TN_STORE_TEST("drain_abort", test_drain_abort())
-  `TN_STORE_TEST("drain_snoop_between", test_snoop_between())
-  `TN_STORE_TEST("drain_evict", test_drain_evict())
-  `TN_STORE_TEST("store_upgrade_dataless", test_upgrade_dataless())
-  `TN_STORE_TEST("upgrade_stream", test_upgrade_stream())
-  `TN_STORE_TEST("upgrade_lost_snoop", test_upgrade_lost_snoop())
-  `TN_STORE_TEST("upgrade_lost_evict", test_upgrade_lost_evict())
-  `TN_STORE_TEST("store_plain_write_set", test_plain_write_set())
-  `TN_STORE_TEST("store_row_cross_probe", test_row_cross_probe())
-  `TN_STORE_TEST("store_probe_filling", test_probe_filling())
-  `TN_STORE_TEST("store_install_starve", test_install_starve())
-  `TN_STORE_TEST("store_clean_token", test_clean_token())
-  `TN_STORE_TEST("store_bw_txn_written", test_bw_txn_written())
-  `TN_STORE_TEST("store_txn_clean_burst", test_txn_clean_burst())
-  `TN_STORE_TEST("store_bw_txn_clean_long", test_bw_txn_clean_long())
-  `TN_STORE_TEST("store_install_stream", test_install_stream())
-  `TN_STORE_TEST("store_clean_second", test_clean_second())
+  `TN_TEST("store_bw_rows", test_bw_rows())
+  `TN_TEST("store_bw_row", test_bw_row())
+  `TN_TEST("store_bw_line", test_bw_line())
+  `TN_TEST("store_bw_sequential", test_bw_sequential())
+  `TN_TEST("store_bw_mixed", test_bw_mixed())
+  `TN_TEST("store_bw_txn", test_bw_txn())
+  `TN_TEST("store_bw_txn_clean", test_bw_txn_clean())
+  `TN_TEST("drain_order_loss", test_order_loss())
+  `TN_TEST("drain_abort", test_drain_abort())
+  `TN_TEST("drain_snoop_between", test_snoop_between())
+  `TN_TEST("drain_evict", test_drain_evict())
+  `TN_TEST("store_upgrade_dataless", test_upgrade_dataless())
+  `TN_TEST("upgrade_stream", test_upgrade_stream())
+  `TN_TEST("upgrade_lost_snoop", test_upgrade_lost_snoop())
+  `TN_TEST("upgrade_lost_evict", test_upgrade_lost_evict())
+  `TN_TEST("store_plain_write_set", test_plain_write_set())
+  `TN_TEST("store_row_cross_probe", test_row_cross_probe())
+  `TN_TEST("store_probe_filling", test_probe_filling())
+  `TN_TEST("store_install_starve", test_install_starve())
+  `TN_TEST("store_clean_token", test_clean_token())
+  `TN_TEST("store_bw_txn_written", test_bw_txn_written())
+  `TN_TEST("store_txn_clean_burst", test_txn_clean_burst())
+  `TN_TEST("store_bw_txn_clean_long", test_bw_txn_clean_long())
+  `TN_TEST("store_install_stream", test_install_stream())
+  `TN_TEST("store_clean_second", test_clean_second())
 
   // The side traffic of store_bw_mixed stops on this flag. It is kept here and not in the task,
   // because Verilator hands a process forked with join_any its own copy of the task's variables.

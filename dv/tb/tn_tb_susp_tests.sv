@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_susp_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -36,35 +38,24 @@ module tn_tb_susp_tests
     SRC_DRAIN
   } source_e;
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_SUSP_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_SUSP_TEST("susp_legality", test_legality())
-  `TN_SUSP_TEST("susp_meeting", test_meeting())
-  `TN_SUSP_TEST("susp_su1_load", test_su1_load())
-  `TN_SUSP_TEST("susp_su2_store", test_su2_store())
-  `TN_SUSP_TEST("susp_su3_forward", test_su3_forward())
-  `TN_SUSP_TEST("susp_su4_same_cycle", test_su4_same_cycle())
-  `TN_SUSP_TEST("susp_su5_ack", test_su5_ack())
-  `TN_SUSP_TEST("susp_peer_writes", test_peer_writes())
-  `TN_SUSP_TEST("susp_store_read_set", test_store_read_set())
-  `TN_SUSP_TEST("susp_early_txn_load", test_early_txn_load())
-  `TN_SUSP_TEST("susp_bad_access", test_bad_access())
-  `TN_SUSP_TEST("susp_reset", test_reset())
-  `TN_SUSP_TEST("txn_susp_random", test_susp_random())
-  `TN_SUSP_TEST("susp_plain_before_fence", test_plain_before_fence())
-  `TN_SUSP_TEST("susp_store_wclean", test_store_wclean())
-  `TN_SUSP_TEST("susp_store_rset_shared", test_store_rset_shared())
-  `TN_SUSP_TEST("susp_load_live_store", test_load_live_store())
-  `TN_SUSP_TEST("susp_uncached", test_uncached())
+  `TN_TEST("susp_legality", test_legality())
+  `TN_TEST("susp_meeting", test_meeting())
+  `TN_TEST("susp_su1_load", test_su1_load())
+  `TN_TEST("susp_su2_store", test_su2_store())
+  `TN_TEST("susp_su3_forward", test_su3_forward())
+  `TN_TEST("susp_su4_same_cycle", test_su4_same_cycle())
+  `TN_TEST("susp_su5_ack", test_su5_ack())
+  `TN_TEST("susp_peer_writes", test_peer_writes())
+  `TN_TEST("susp_store_read_set", test_store_read_set())
+  `TN_TEST("susp_early_txn_load", test_early_txn_load())
+  `TN_TEST("susp_bad_access", test_bad_access())
+  `TN_TEST("susp_reset", test_reset())
+  `TN_TEST("txn_susp_random", test_susp_random())
+  `TN_TEST("susp_plain_before_fence", test_plain_before_fence())
+  `TN_TEST("susp_store_wclean", test_store_wclean())
+  `TN_TEST("susp_store_rset_shared", test_store_rset_shared())
+  `TN_TEST("susp_load_live_store", test_load_live_store())
+  `TN_TEST("susp_uncached", test_uncached())
 
   // ===========================================================================
   // HELPERS

@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -310,17 +312,6 @@ module tn_tb_tests
   // ===========================================================================
   // DISPATCH
   // ===========================================================================
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_TEST(NAME, BODY) \
-    initial begin \
-      wait (go); \
-      if (test_name == NAME) begin \
-        claimed = 1; \
-        BODY; \
-        test_done = 1; \
-      end \
-    end
-
   `TN_TEST("smoke", test_smoke())
   `TN_TEST("hit_latency", test_hit_latency())
   `TN_TEST("merge_replays", test_merge_replays())

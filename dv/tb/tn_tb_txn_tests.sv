@@ -1,3 +1,5 @@
+`include "tn_tb_test.svh"
+
 module tn_tb_txn_tests
   import tn_pkg::*;
   import tn_tb_pkg::*;
@@ -9,55 +11,44 @@ module tn_tb_txn_tests
 `define L2 tn_tb_top.u_l2
 `define T tn_tb_top.u_tests
 
-  // One process a test, so that each test's tasks are expanded in its own process
-  `define TN_TXN_TEST(NAME, BODY) \
-    initial begin \
-      wait (`T.go); \
-      if (`T.test_name == NAME) begin \
-        `T.claimed = 1; \
-        BODY; \
-        `T.test_done = 1; \
-      end \
-    end
-
-  `TN_TXN_TEST("txn_commit", test_commit())
-  `TN_TXN_TEST("txn_nesting", test_nesting())
-  `TN_TXN_TEST("txn_explicit", test_explicit())
-  `TN_TXN_TEST("txn_conflict_read", test_conflict_read())
-  `TN_TXN_TEST("txn_conflict_write", test_conflict_write())
-  `TN_TXN_TEST("txn_capacity_fill", test_capacity_fill())
-  `TN_TXN_TEST("txn_capacity_evict", test_capacity_evict())
-  `TN_TXN_TEST("txn_signature", test_signature())
-  `TN_TXN_TEST("txn_uncacheable_load", test_uncacheable(0))
-  `TN_TXN_TEST("txn_uncacheable_store", test_uncacheable(1))
-  `TN_TXN_TEST("txn_poison", test_poison())
-  `TN_TXN_TEST("txn_uncorr_readset", test_uncorr_readset())
-  `TN_TXN_TEST("txn_illegal_no_begin", test_illegal_no_begin())
-  `TN_TXN_TEST("txn_illegal_aborting", test_illegal_aborting())
-  `TN_TXN_TEST("txn_illegal_ack", test_illegal_ack())
-  `TN_TXN_TEST("txn_illegal_no_txn", test_illegal_no_txn())
-  `TN_TXN_TEST("txn_illegal_noticed", test_illegal_noticed())
-  `TN_TXN_TEST("txn_snoop_at_tend", test_snoop_at_tend())
-  `TN_TXN_TEST("txn_pf_demand_snoop", test_pf_demand_snoop())
-  `TN_TXN_TEST("txn_wrong_path", test_wrong_path())
-  `TN_TXN_TEST("txn_random", test_random())
-  `TN_TXN_TEST("spurious_abort", test_spurious_abort())
-  `TN_TXN_TEST("sig_accuracy", test_sig_accuracy())
-  `TN_TXN_TEST("review_notice_late", test_review_notice_late())
-  `TN_TXN_TEST("review_declined_prefetch", test_review_declined_prefetch())
-  `TN_TXN_TEST("review_forwarded_load", test_review_forwarded_load())
-  `TN_TXN_TEST("review_upgrade_lost", test_review_upgrade_lost())
-  `TN_TXN_TEST("review_install_wb_wait", test_review_install_wb_wait())
-  `TN_TXN_TEST("review_rdat_interleave", test_review_rdat_interleave())
-  `TN_TXN_TEST("txn_dirty_victim", test_dirty_victim())
-  `TN_TXN_TEST("txn_abort_outside", test_abort_outside())
-  `TN_TXN_TEST("case_notice_upgrade", test_notice_upgrade())
-  `TN_TXN_TEST("case_promoted_prefetch", test_promoted_prefetch())
-  `TN_TXN_TEST("case_old_buffer_data", test_old_buffer_data())
-  `TN_TXN_TEST("case_retire_snoop_sweep", test_retire_snoop_sweep())
-  `TN_TXN_TEST("snoop_wb_data", test_snoop_wb_data())
-  `TN_TXN_TEST("merge_limit", test_merge_limit())
-  `TN_TXN_TEST("pf_useful_count", test_pf_useful_count())
+  `TN_TEST("txn_commit", test_commit())
+  `TN_TEST("txn_nesting", test_nesting())
+  `TN_TEST("txn_explicit", test_explicit())
+  `TN_TEST("txn_conflict_read", test_conflict_read())
+  `TN_TEST("txn_conflict_write", test_conflict_write())
+  `TN_TEST("txn_capacity_fill", test_capacity_fill())
+  `TN_TEST("txn_capacity_evict", test_capacity_evict())
+  `TN_TEST("txn_signature", test_signature())
+  `TN_TEST("txn_uncacheable_load", test_uncacheable(0))
+  `TN_TEST("txn_uncacheable_store", test_uncacheable(1))
+  `TN_TEST("txn_poison", test_poison())
+  `TN_TEST("txn_uncorr_readset", test_uncorr_readset())
+  `TN_TEST("txn_illegal_no_begin", test_illegal_no_begin())
+  `TN_TEST("txn_illegal_aborting", test_illegal_aborting())
+  `TN_TEST("txn_illegal_ack", test_illegal_ack())
+  `TN_TEST("txn_illegal_no_txn", test_illegal_no_txn())
+  `TN_TEST("txn_illegal_noticed", test_illegal_noticed())
+  `TN_TEST("txn_snoop_at_tend", test_snoop_at_tend())
+  `TN_TEST("txn_pf_demand_snoop", test_pf_demand_snoop())
+  `TN_TEST("txn_wrong_path", test_wrong_path())
+  `TN_TEST("txn_random", test_random())
+  `TN_TEST("spurious_abort", test_spurious_abort())
+  `TN_TEST("sig_accuracy", test_sig_accuracy())
+  `TN_TEST("review_notice_late", test_review_notice_late())
+  `TN_TEST("review_declined_prefetch", test_review_declined_prefetch())
+  `TN_TEST("review_forwarded_load", test_review_forwarded_load())
+  `TN_TEST("review_upgrade_lost", test_review_upgrade_lost())
+  `TN_TEST("review_install_wb_wait", test_review_install_wb_wait())
+  `TN_TEST("review_rdat_interleave", test_review_rdat_interleave())
+  `TN_TEST("txn_dirty_victim", test_dirty_victim())
+  `TN_TEST("txn_abort_outside", test_abort_outside())
+  `TN_TEST("case_notice_upgrade", test_notice_upgrade())
+  `TN_TEST("case_promoted_prefetch", test_promoted_prefetch())
+  `TN_TEST("case_old_buffer_data", test_old_buffer_data())
+  `TN_TEST("case_retire_snoop_sweep", test_retire_snoop_sweep())
+  `TN_TEST("snoop_wb_data", test_snoop_wb_data())
+  `TN_TEST("merge_limit", test_merge_limit())
+  `TN_TEST("pf_useful_count", test_pf_useful_count())
 
   // ===========================================================================
   // HELPERS
