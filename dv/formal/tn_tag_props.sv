@@ -9,7 +9,7 @@ module tn_tag_props
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input txn_state_t   [  NumThreads-1:0] txn_i,
+    input txn_state_t   [  NumThreads-1:0] txn_q,          // tn_tag's copy of tn_txn's state
     input evict_t                          evict_o,
     input clean_t                          clean_o,
     input logic                            m_token_take,   // M2 eviction goes ahead
@@ -27,6 +27,7 @@ module tn_tag_props
     input logic                            s_reserved
 `ifdef FORMAL
     ,
+    input txn_state_t   [  NumThreads-1:0] txn_next_i,
     input line_thr_t    [   NumRetire-1:0] ret_rset_i,
     input logic         [      StateW-1:0] state_all,      // stored state of every line
     input line_ref_t                       s1_line,        // S1 operation's set and hit way
@@ -51,8 +52,8 @@ module tn_tag_props
   logic drain_w_before_q;
   set_t drain_set_q;
 
-  assign drain_w_before = drain_state.w && !txn_i[drain_state.owner].commit_q
-                          && !txn_i[drain_state.owner].abort_q;
+  assign drain_w_before = drain_state.w && !txn_q[drain_state.owner].commit_q
+                          && !txn_q[drain_state.owner].abort_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,11 +108,11 @@ module tn_tag_props
 
   // PROOF
 `ifdef FORMAL
-  // The two transaction pulses follow the tn_txn contract
+  // The next state from tn_txn follows its contract on the two pulses
   always @(*) begin
     for (int t = 0; t < NumThreads; t++) begin
-      assume (!(txn_i[t].commit_q && txn_i[t].abort_q));
-      assume (!((txn_i[t].commit_q || txn_i[t].abort_q) && txn_i[t].active));
+      assume (!(txn_next_i[t].commit_q && txn_next_i[t].abort_q));
+      assume (!((txn_next_i[t].commit_q || txn_next_i[t].abort_q) && txn_next_i[t].active));
     end
   end
 
@@ -180,41 +181,33 @@ module tn_tag_props
 
   // THREAD ISOLATION
   // The isolate task proves that no line holds a W owner beside the other thread's R, and that a
-  // sibling drain aborts only a thread whose R or W the line carries. Both threads' transaction
-  // views are free inputs, held to tn_txn's contract: a thread's active bit falls only with its
-  // pulse, and an abort request to an active thread is decided in its cycle. Retires are held to
-  // tn_lsu's: a load never retires on a line in the other thread's write set, which it is
-  // replayed from, nor while a drain of the other thread that writes the line is between S2 and
-  // S5, because the drain's S1 loss noticed the load. The invariants are checked on one line,
-  // chosen freely at the start, which stands for every line.
+  // sibling drain aborts only a thread whose R or W the line carries. Both threads' next
+  // transaction states are free inputs, held to tn_txn's contract: a thread's active bit falls
+  // only with its pulse, and an abort request to an active thread is decided in its cycle.
+  // Retires are held to tn_lsu's: a load never retires on a line in the other thread's write
+  // set, which it is replayed from, nor while a drain of the other thread that writes the line is
+  // between S2 and S5, because the drain's S1 loss noticed the load. The invariants are checked
+  // on one line, chosen freely at the start, which stands for every line.
 `ifdef TN_TAG_ISOLATE
   thread_mask_t active;
   thread_mask_t commit;
   thread_mask_t abort;
-  thread_mask_t active_q;
-  thread_mask_t abort_req_q;
   logic         first_q;
   set_t         check_set_q;  // the sby script leaves these two without an initial value
   way_t         check_way_q;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      active[t] = txn_i[t].active;
-      commit[t] = txn_i[t].commit_q;
-      abort[t]  = txn_i[t].abort_q;
+      active[t] = txn_q[t].active;
+      commit[t] = txn_q[t].commit_q;
+      abort[t]  = txn_q[t].abort_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q    <= '0;
-      abort_req_q <= '0;
-      first_q     <= 1'b1;
+      first_q <= 1'b1;
     end else begin
-      active_q <= active;
-      for (int t = 0; t < NumThreads; t++) begin
-        abort_req_q[t] <= abort_o[t].valid && active[t];
-      end
       first_q <= 1'b0;
     end
   end
@@ -302,9 +295,10 @@ module tn_tag_props
 
   always @(*) begin
     for (int t = 0; t < NumThreads; t++) begin
-      assume (!(active_q[t] && !active[t]) || commit[t] || abort[t]);
-      assume (!(commit[t] || abort[t]) || active_q[t]);
-      assume (!abort_req_q[t] || abort[t]);
+      assume (!(active[t] && !txn_next_i[t].active) || txn_next_i[t].commit_q
+              || txn_next_i[t].abort_q);
+      assume (!(txn_next_i[t].commit_q || txn_next_i[t].abort_q) || active[t]);
+      assume (!(abort_o[t].valid && active[t]) || txn_next_i[t].abort_q);
     end
     assume (retire_ok);
     if (first_q) begin
@@ -338,7 +332,7 @@ module tn_tag_props
     token_meet_reached : cover (s_clean_ready && m_token_take);
     susp_abort_reached : cover (abort_o[0].valid && abort_o[0].susp);
     susp_read_set_reached : cover (drain_wr.valid && drain_susp && drain_state.r[0]
-                                   && txn_i[0].active);
+                                   && txn_q[0].active);
     two_cleans_reached : cover (s_token_take && s_reserved);
   end
 `endif
@@ -348,12 +342,12 @@ endmodule
 bind tn_tag tn_tag_props u_props (
     .clk_i,
     .rst_ni,
-    .txn_i,
+    .txn_q,
     .evict_o,
     .clean_o,
     .m_token_take,
     .s_token_take,
-    .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_i[u_spipe.s1_q.thread].active
+    .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_q[u_spipe.s1_q.thread].active
                  && u_spipe.s1_clean_stored && !u_spipe.s1_cancel
                  && !u_spipe.s1_perr_any && u_spipe.s1_hit && !wb_s_hit_i
                  && wb_free_count_i > u_spipe.held && !token_q),
@@ -369,6 +363,7 @@ bind tn_tag tn_tag_props u_props (
     .s_reserved
 `ifdef FORMAL
     ,
+    .txn_next_i,
     .ret_rset_i,
     .state_all({>>{u_state.state_q}}),
     .s1_line('{valid: u_spipe.s1_q.valid, set: tn_pkg::line_set(u_spipe.s1_q.line),

@@ -27,7 +27,9 @@ module tn_txn_props
     input err_rep_t                  err_o,
     input ev_vec_t                   ev_o,
     input logic                      epoch_q,
-    input ev_cnt_t                   sib_ev_o
+    input ev_cnt_t                   sib_ev_o,
+    input txn_state_t                txn_o,
+    input txn_state_t                txn_next_o
 );
 
   // Outermost TEND waiting with the stores drained, so a commit is due unless an abort comes
@@ -190,6 +192,36 @@ module tn_txn_props
     end
   end
 
+  // NEXT STATE
+  // tn_tag keeps a copy of txn_o loaded from txn_next_o, with the same reset value, and assumes
+  // the contract below of the next state.
+  txn_state_t next_q;
+  logic       next_active_falls;
+  logic       next_pulse_idle;
+  logic       next_request_missed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q <= '0;
+    end else begin
+      next_q <= txn_next_o;
+    end
+  end
+
+  assign next_active_falls   = txn_o.active && !txn_next_o.active
+                               && !txn_next_o.commit_q && !txn_next_o.abort_q;
+  assign next_pulse_idle     = (txn_next_o.commit_q || txn_next_o.abort_q) && !txn_o.active;
+  assign next_request_missed = tag_abort_i.valid && !tag_abort_i.late && txn_o.active
+                               && !txn_next_o.abort_q;
+
+  `TN_ASSERT_NEVER(NextIsCopied, txn_o != next_q)
+  `TN_ASSERT_NEVER(NextPulsesExclusive, txn_next_o.commit_q && txn_next_o.abort_q)
+  `TN_ASSERT_NEVER(NextPulseEndsActive,
+                   (txn_next_o.commit_q || txn_next_o.abort_q) && txn_next_o.active)
+  `TN_ASSERT_NEVER(NextActiveFallsWithPulse, next_active_falls)
+  `TN_ASSERT_NEVER(NextPulseOnlyActive, next_pulse_idle)
+  `TN_ASSERT_NEVER(NextTagRequestDecided, next_request_missed)
+
   // SIMULATION
   `TN_ASSERT_NEVER(PulsesExclusive, commit_q && abort_q)
   `TN_ASSERT_NEVER(PulseTwice, (commit_q || abort_q) && pulse_q)
@@ -223,6 +255,15 @@ module tn_txn_props
       abort_wins : assert (!(both_due_q && !(abort_q && !commit_q)));
 
       command_answered : assert (!answer_due_q || rsp_valid_o);
+
+      // Next state, as tn_tag copies and assumes it
+      next_is_copied : assert (txn_o == next_q);
+      next_pulses_exclusive : assert (!(txn_next_o.commit_q && txn_next_o.abort_q));
+      next_pulse_ends_active : assert (!((txn_next_o.commit_q || txn_next_o.abort_q)
+                                         && txn_next_o.active));
+      next_active_falls_with_pulse : assert (!next_active_falls);
+      next_pulse_only_active : assert (!next_pulse_idle);
+      next_tag_request_decided : assert (!next_request_missed);
 
       // Epoch and stale requests
       epoch_with_begin : assert ((epoch_q != epoch_seen_q) == outer_begin_rsp);

@@ -70,7 +70,7 @@ module tn_tag
     output dwr_req_t [1:0] dwr_req_o,
 
     // TRANSACTIONS
-    input  txn_state_t [NumThreads-1:0] txn_i,
+    input  txn_state_t [NumThreads-1:0] txn_next_i,
     output abort_req_t [NumThreads-1:0] abort_o,
 
     // CONFIGURATION AND STATUS
@@ -136,15 +136,27 @@ module tn_tag
   // ===========================================================================
   // TRANSACTION VIEW PER THREAD
   // ===========================================================================
-  thread_mask_t txn_active;
-  thread_mask_t txn_commit;
-  thread_mask_t txn_abort;
+  // tn_txn's state flops are copied here from the values that load them, so that the pulses
+  // and the active bits start at flops of this unit and not at a port. The copy must equal
+  // tn_txn's txn_o in every cycle, which tn_l1d asserts.
+  txn_state_t   [NumThreads-1:0] txn_q;
+  thread_mask_t                  txn_active;
+  thread_mask_t                  txn_commit;
+  thread_mask_t                  txn_abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txn_q <= '0;
+    end else begin
+      txn_q <= txn_next_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      txn_active[t] = txn_i[t].active;
-      txn_commit[t] = txn_i[t].commit_q;
-      txn_abort[t]  = txn_i[t].abort_q;
+      txn_active[t] = txn_q[t].active;
+      txn_commit[t] = txn_q[t].commit_q;
+      txn_abort[t]  = txn_q[t].abort_q;
     end
   end
 
@@ -480,7 +492,7 @@ module tn_tag
       .rep_push_o        (s_rep_push),
       .rpl_set_o         (rpl_set),
       .rpl_pend_i        (rpl_pend),
-      .txn_i             (txn_i),
+      .txn_i             (txn_q),
       .cfg_i             (cfg_i),
       .ev_snp_shared_o   (ev_snp_shared),
       .ev_snp_inv_peer_o (ev_snp_inv_peer),
@@ -567,7 +579,7 @@ module tn_tag
       .m0_wait_cont_o   (m0_wait_cont),
       .blk_valid_o      (blk_valid),
       .blk_set_o        (blk_set),
-      .txn_i            (txn_i),
+      .txn_i            (txn_q),
       .cfg_i            (cfg_i),
       .ev_fill_o        (ev_fill),
       .ev_repair_o      (ev_repair),

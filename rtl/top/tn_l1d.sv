@@ -68,6 +68,8 @@ module tn_l1d
     output logic                irq_o
 );
 
+  `include "tn_assert.svh"
+
   // RESET
   logic rst_n;
 
@@ -211,6 +213,7 @@ module tn_l1d
 
   // TRANSACTIONS, CONFIGURATION AND STATUS
   txn_state_t      [NumThreads-1:0]            txn;
+  txn_state_t      [NumThreads-1:0]            txn_next;
   lsu_txn_ev_t     [NumThreads-1:0]            lsu_txn_ev;
   thread_mask_t                                smb_txn_busy;
   logic            [NumThreads-1:0][HistW-1:0] abort_hist;
@@ -374,7 +377,7 @@ module tn_l1d
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
-      .txn_i            (txn),
+      .txn_next_i       (txn_next),
       .abort_o          (tag_abort),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
@@ -477,6 +480,7 @@ module tn_l1d
       .tag_abort_i   (tag_abort),
       .smb_txn_busy_i(smb_txn_busy),
       .txn_o         (txn),
+      .txn_next_o    (txn_next),
       .abort_hist_o  (abort_hist),
       .last_cause_o  (last_cause),
       .ev_o          (ev_txn),
@@ -641,5 +645,8 @@ module tn_l1d
       .last_cause_i(last_cause),
       .st_idle_i   (st_idle_o)
   );
+
+  // ASSERTIONS
+  `TN_ASSERT_CLK(TagTxnCopy, u_tag.txn_q == txn, clk_i, rst_n)
 
 endmodule

@@ -27,6 +27,7 @@ module tn_txn
 
     // STATE
     output txn_state_t [NumThreads-1:0]            txn_o,
+    output txn_state_t [NumThreads-1:0]            txn_next_o,
     output logic       [NumThreads-1:0][HistW-1:0] abort_hist_o,
     output cause_e     [NumThreads-1:0]            last_cause_o,
 
@@ -99,6 +100,7 @@ module tn_txn
         .tag_abort_i   (tag_abort_i[t]),
         .smb_txn_busy_i(smb_txn_busy_i[t]),
         .txn_o         (txn_o[t]),
+        .txn_next_o    (txn_next_o[t]),
         .abort_hist_o  (abort_hist_o[t]),
         .last_cause_o  (last_cause_o[t]),
         .ev_o          (thread_ev[t]),

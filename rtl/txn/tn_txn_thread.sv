@@ -29,6 +29,7 @@ module tn_txn_thread
 
     // STATE
     output txn_state_t             txn_o,
+    output txn_state_t             txn_next_o,  // txn_o of the next cycle
     output logic       [HistW-1:0] abort_hist_o,
     output cause_e                 last_cause_o,
 
@@ -498,6 +499,15 @@ module tn_txn_thread
           suspended: suspended_q,
           epoch: epoch_q,
           depth: depth_q
+      };
+  assign txn_next_o = '{
+          active: active_d,
+          aborting: aborting_d,
+          commit_q: commit_now,
+          abort_q: abort_now,
+          suspended: suspended_d,
+          epoch: epoch_d,
+          depth: depth_d
       };
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
