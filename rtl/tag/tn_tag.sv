@@ -698,11 +698,23 @@ module tn_tag
   // ===========================================================================
   // EVENTS
   // ===========================================================================
+  // The useful-prefetch count reads the P bits of every line at an index from the load pipes,
+  // so it is registered and reaches the counters one cycle after the others.
+  ev_cnt_t pf_useful_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_useful_q <= '0;
+    end else begin
+      pf_useful_q <= pf_useful;
+    end
+  end
+
   always_comb begin
     ev_o                   = '0;
     ev_o[EV_TAG_REPAIR]    = EvCntW'(ev_repair);
     ev_o[EV_FILL]          = EvCntW'(ev_fill);
-    ev_o[EV_PF_USEFUL]     = pf_useful;
+    ev_o[EV_PF_USEFUL]     = pf_useful_q;
     ev_o[EV_SNP_SHARED]    = EvCntW'(ev_snp_shared);
     ev_o[EV_SNP_INV_PEER]  = EvCntW'(ev_snp_inv_peer);
     ev_o[EV_SNP_INV_EVICT] = EvCntW'(ev_snp_inv_evict);
