@@ -781,11 +781,20 @@ line state and the signature change at the end of t + 1. Every reader in t + 1
 uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
-The pulses come from tn_txn's registers, but they reach tn_tag late in the
-cycle, so S1 compares its tags against the stored rows and applies the view to
-the hit way alone. Because no set holds a tag twice, the hit is then the same
-as a compare against the effective rows, except that a parity error on a W way
-that the pending abort invalidates is still reported and repaired.
+tn_tag does not read ``txn_o``. It keeps a copy of every field in its own
+flops, loaded from ``txn_next_o``, which carries the values that load tn_txn's
+registers in the same cycle, with the same reset. The copy therefore equals
+``txn_o`` in every cycle, and tn_l1d asserts that it does. Every rule here that
+names ``txn_i`` holds for this copy inside tn_tag. We moved the copy into
+tn_tag because a pulse that enters at a port starts late against the port
+budget, and its paths to the S1 compare and to the output ports missed setup in
+the layout of the unit.
+
+S1 compares its tags against the stored rows and applies the view to the hit
+way alone, which keeps the pulses off the tag compare. Because no set holds a
+tag twice, the hit is then the same as a compare against the effective rows,
+except that a parity error on a W way that the pending abort invalidates is
+still reported and repaired.
 
 A retire that reaches the load tracking table in the cycle in which
 ``m_loss_o`` names the load's line counts as the retire of a noticed load. The
@@ -1227,5 +1236,7 @@ its four readers, tn_conflict its bounds of four and two, and tn_tag its
 bound of two.
 
 Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
-from their pipe stage registers and the prefetch probe handshake. Either way
-an event reaches its counter two or three cycles after it is decided.
+from their pipe stage registers and the prefetch probe handshake. The
+exception is ``EV_PF_USEFUL``, which tn_tag registers because the count reads
+the P bits of the lines that the load pipes name at its ports. Either way an
+event reaches its counter two or three cycles after it is decided.
