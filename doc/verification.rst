@@ -1598,6 +1598,13 @@ The properties are:
 * tn_txn: ``commit_q`` and ``abort_q`` are never high together
   (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
   abort decided in the cycle of a commit wins (``CommitBeatsAbort``).
+  ``txn_next_o`` is the value of ``txn_o`` one cycle later (``NextIsCopied``),
+  and it keeps the contract that the tn_tag proof assumes of it: no two pulses
+  together and no pulse beside ``active`` (``NextPulsesExclusive``,
+  ``NextPulseEndsActive``), ``active`` falls only with a pulse and a pulse
+  comes only from an active transaction (``NextActiveFallsWithPulse``,
+  ``NextPulseOnlyActive``), and an abort request from tn_tag to an active
+  thread is decided in its cycle (``NextTagRequestDecided``).
 * tn_wb: every entry sends one REQ and then beats 0 and 1 before it frees
   (``FreedBeforeSent``, ``ReqDuplicated``, ``BeatOutOfOrder``), and every REQ
   and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
@@ -1691,11 +1698,13 @@ The assumptions are:
   Acknowledgements are left free.
 * tn_fabric's snoop unit pops the snoop queue only while it holds a snoop, and
   a fill buffer slot frees only while an accepted response holds one.
-* tn_tag sees ``commit_q`` and ``abort_q`` neither together nor while
-  ``active`` is high. Every register starts from its reset value except the
-  line state and pseudo-LRU bits, which start from any value, so that an
-  eviction from a full set falls within the depth. The tag copies start from
-  any value. No drain carries both ``txn`` and ``susp``, and the free count of
+* tn_tag reads its transaction state from its own copy, which starts from
+  reset and is loaded from ``txn_next_i``. The next state carries
+  ``commit_q`` and ``abort_q`` neither together nor with ``active`` high, and
+  the isolate task also holds it to the rest of tn_txn's contract above. Every
+  register starts from its reset value except the line state and pseudo-LRU
+  bits, which start from any value, so that an eviction from a full set falls
+  within the depth. The tag copies start from any value. No drain carries both ``txn`` and ``susp``, and the free count of
   the writeback buffer stays within its depth, matches ``wb_free_i``, and
   falls only by the entry that tn_tag took in the cycle before.
 * tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
