@@ -14,17 +14,21 @@ module tn_lsu_pipe_props
     input tag_lookup_rsp_t                  tag_rsp_i,
     input smb_match_t                       smb_match_i,
     input txn_state_t      [NumThreads-1:0] txn_i,
+    input loss_t          [SibWinDepth-1:0] sib_win_i,
+    input logic           [SibWinDepth-1:0] sib_win_txn_i,
     input logic                             rsp_valid_o,
     input ld_rsp_t                          rsp_o,
-    input logic                             cor_valid_o
+    input logic                             cor_valid_o,
+    input lsu_txn_ev_t     [NumThreads-1:0] txn_ev_o
 );
 
   // SHADOW PIPE
   // The checker follows each load from its request or table replay with its own registers. In
   // C1 it marks a cached suspended load that finds its own thread's W line or a live
-  // transactional store entry of its thread while that thread's transaction is active, and a
-  // cached load of either kind that finds a W line owned by the other thread. The pipes never
-  // stall, so a mark reaches C3 two cycles on.
+  // transactional store entry of its thread while that thread's transaction is active. Apart
+  // from that, it marks a cached load of either kind that finds a W line owned by the other
+  // thread, and one that hits a line in an open window of the other thread's transactional
+  // drain. The pipes never stall, so a mark reaches C3 two cycles on.
   logic       c1_valid_q;
   logic       c1_susp_q;
   logic       c1_cached_q;
@@ -32,9 +36,13 @@ module tn_lsu_pipe_props
   logic       c1_w_line;
   logic       c1_met;
   logic       c1_sib;
-  logic [2:0] met_q;   // C2, C3, C4
-  logic [2:0] sib_q;   // C2, C3, C4
-  logic [1:0] susp_q;  // C2, C3
+  logic       c1_window;
+  set_t       c1_set_q;
+  logic       c3_conflict;
+  logic [2:0] met_q;     // C2, C3, C4
+  logic [2:0] sib_q;     // C2, C3, C4
+  logic [2:0] window_q;  // C2, C3, C4
+  logic [1:0] susp_q;    // C2, C3
 
   assign c1_w_line = c1_valid_q && c1_cached_q && tag_rsp_i.hit && tag_rsp_i.state.w;
   assign c1_met = c1_valid_q && c1_susp_q && c1_cached_q && txn_i[c1_thread_q].active
@@ -42,22 +50,42 @@ module tn_lsu_pipe_props
                       || smb_match_i.txn_overlap);
   assign c1_sib = c1_w_line && tag_rsp_i.state.owner != c1_thread_q;
 
+  always @(*) begin
+    c1_window = 1'b0;
+    for (int w = 0; w < SibWinDepth; w++) begin
+      if (sib_win_txn_i[w] && sib_win_i[w].valid && sib_win_i[w].threads[c1_thread_q]
+          && sib_win_i[w].set == c1_set_q && sib_win_i[w].way == tag_rsp_i.way) begin
+        c1_window = 1'b1;
+      end
+    end
+    c1_window = c1_window && c1_valid_q && c1_cached_q && tag_rsp_i.hit;
+    c3_conflict = 1'b0;
+    for (int t = 0; t < NumThreads; t++) begin
+      c3_conflict = c3_conflict || txn_ev_o[t].sib_conflict || txn_ev_o[t].susp_conflict;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c1_valid_q  <= 1'b0;
       c1_susp_q   <= 1'b0;
       c1_cached_q <= 1'b0;
       c1_thread_q <= '0;
+      c1_set_q    <= '0;
       met_q       <= '0;
       sib_q       <= '0;
+      window_q    <= '0;
       susp_q      <= '0;
     end else begin
       c1_valid_q  <= replay_i.valid || (req_valid_i && req_ready_o);
       c1_susp_q   <= replay_i.valid ? replay_i.susp : req_i.susp;
       c1_cached_q <= !(replay_i.valid ? replay_i.uncached : req_i.uncached);
       c1_thread_q <= replay_i.valid ? replay_i.thread : req_i.thread;
+      c1_set_q    <= replay_i.valid ? line_set(replay_i.addr[PaW-1:OffW])
+                                    : line_set(req_i.addr[PaW-1:OffW]);
       met_q       <= {met_q[1:0], c1_met};
       sib_q       <= {sib_q[1:0], c1_sib};
+      window_q    <= {window_q[1:0], c1_window};
       susp_q      <= {susp_q[0], c1_valid_q && c1_susp_q};
     end
   end
@@ -66,6 +94,9 @@ module tn_lsu_pipe_props
   `TN_ASSERT_NEVER(SuspCorrectedTxnData, met_q[2] && cor_valid_o)
   `TN_ASSERT_NEVER(HitOtherThreadW, sib_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
   `TN_ASSERT_NEVER(CorrectedOtherThreadW, sib_q[2] && cor_valid_o)
+  `TN_ASSERT_NEVER(HitTxnWindow, window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
+  `TN_ASSERT_NEVER(CorrectedTxnWindow, window_q[2] && cor_valid_o)
+  `TN_ASSERT_NEVER(AbortTxnWindow, window_q[1] && c3_conflict)
 
   // PROOF
   // Every input is free after reset.
@@ -84,6 +115,9 @@ module tn_lsu_pipe_props
       susp_corrected_txn_data : assert (!(met_q[2] && cor_valid_o));
       hit_other_thread_w : assert (!(sib_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
       corrected_other_thread_w : assert (!(sib_q[2] && cor_valid_o));
+      hit_txn_window : assert (!(window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
+      corrected_txn_window : assert (!(window_q[2] && cor_valid_o));
+      abort_txn_window : assert (!(window_q[1] && c3_conflict));
     end
   end
 
@@ -94,6 +128,8 @@ module tn_lsu_pipe_props
       hit_reached : cover (susp_q[1] && !met_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT);
       sib_reached : cover (sib_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
                            && rsp_o.replay == RPL_TXN);
+      window_reached : cover (window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
+                              && rsp_o.replay == RPL_TXN);
     end
   end
 `endif

@@ -48,9 +48,7 @@ module tn_lsu
     input  loss_t                            m_loss_i,
     input  loss_t                            p_loss_i,
     input  loss_t           [SibWinDepth-1:0] sib_win_i,   // open sibling drain windows
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [SibWinDepth-1:0] sib_win_txn_i,  // of transactional drains
-    /* verilator lint_on UNUSEDSIGNAL */
     input  line_ref_t                        snp_line_i,  // line a checked snoop found present
     output logic                             snp_held_o,  // an unretired load has read it
 
@@ -171,6 +169,7 @@ module tn_lsu
         .m_loss_i      (m_loss_i),
         .p_loss_i      (p_loss_i),
         .sib_win_i     (sib_win_i),
+        .sib_win_txn_i (sib_win_txn_i),
         .snp_line_i    (snp_line_i),
         .snp_held_o    (pipe_held[p]),
         .train_o       (pf_train_o[p]),

@@ -58,6 +58,7 @@ module tn_lsu_pipe
     input  loss_t                        m_loss_i,
     input  loss_t                        p_loss_i,    // poisoned, written in this cycle
     input  loss_t      [SibWinDepth-1:0] sib_win_i,
+    input  logic       [SibWinDepth-1:0] sib_win_txn_i,  // the entry's drain is transactional
     input  line_ref_t                    snp_line_i,
     output logic                         snp_held_o,
 
@@ -186,6 +187,16 @@ module tn_lsu_pipe
     return hit;
   endfunction
 
+  function automatic logic win_txn_hit(loss_t [SibWinDepth-1:0] win, logic [SibWinDepth-1:0] txn,
+                                       set_t set, way_t way, thread_t thread);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < SibWinDepth; w++) begin
+      hit = hit || (txn[w] && loss_hit(win[w], set, way, thread));
+    end
+    return hit;
+  endfunction
+
   // C0
   assign req_ready_o = ready_en_i && !replay_i.valid;
 
@@ -233,6 +244,7 @@ module tn_lsu_pipe
   loss_t      m_loss_q;
   logic       c1_loss;
   logic       c1_win;
+  logic       c1_win_txn;
   set_t       c1_set;
   logic       c1_active;
   logic       c1_aborting;
@@ -264,7 +276,14 @@ module tn_lsu_pipe
   // No load sees the other thread's W line, whatever its flags. A load whose fill was declined
   // is sent back to the core at its replay in the same way.
   assign c1_sib_w   = c1_hit && tag_rsp_i.state.w && tag_rsp_i.state.owner != c1_q.thread;
-  assign c1_txn_met = c1_own_met || c1_sib_w || c1_q.declined;
+  assign c1_txn_met = c1_own_met || c1_sib_w || c1_q.declined || c1_win_txn;
+
+  // OTHER THREAD'S TRANSACTIONAL DRAIN
+  // From the check to the cycle after the write, the tag state may still be from before the
+  // write while C2 already reads the new row, so the load is replayed instead of noticed. It
+  // raises no abort. Issued again after the window, it is checked against the W line as usual.
+  assign c1_win_txn = c1_hit && win_txn_hit(sib_win_i, sib_win_txn_i, c1_set, tag_rsp_i.way,
+                                            c1_q.thread);
 
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
@@ -348,8 +367,8 @@ module tn_lsu_pipe
     end else if (c1_txn_met) begin
       c2_d.path    = PATH_REPLAY;
       c2_d.cause   = RPL_TXN;
-      c2_d.own_met = c1_own_met && !c1_q.declined;
-      c2_d.sib_met = c1_sib_w && !c1_q.declined;
+      c2_d.own_met = c1_own_met && !c1_q.declined && !c1_win_txn;
+      c2_d.sib_met = c1_sib_w && !c1_q.declined && !c1_win_txn;
     end else if (smb_match_i.overlap && !smb_match_i.forward) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_SMB;
@@ -717,10 +736,57 @@ module tn_lsu_pipe
   `TN_COVER(Declined_C, c3_live && c3_q.replay && c3_txn_met && !c3_q.own_met && !c3_q.sib_met)
   `TN_COVER(SibWinNotice_C, c1_q.valid && c1_hit && win_hit(sib_win_i, c1_set, tag_rsp_i.way,
                                                               c1_q.thread))
+  `TN_COVER(SibWinTxn_C, c1_q.valid && !c1_q.replay && c1_win_txn && !c1_q.nonspec
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWinTxnNonspec_C, c1_q.valid && !c1_q.replay && c1_win_txn && c1_q.nonspec
+            && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWinTxnWaiting_C, c1_q.valid && c1_q.replay && c1_win_txn && c2_d.cause == RPL_TXN)
+  `TN_COVER(SibWinTxnOnW_C, c1_q.valid && c1_win_txn && c1_sib_w && c1_q.nonspec)
   `TN_COVER(SuspConflict_C, txn_ev_o[c3_q.thread].susp_conflict)
   `TN_COVER(SuspTxnLoad_C, txn_ev_o[c3_q.thread].susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)
+
+`ifndef TN_ASSERT_OFF
+  // C1 met an open window of the other thread's transactional drain on the load's line. Marked
+  // from the inputs alone and carried to C3 and C4, since the pipe never stalls.
+  logic       c1_txn_window;
+  logic [2:0] txn_window_q;  // C2, C3, C4
+  logic       c3_conflict;
+
+  always_comb begin
+    c3_conflict = 1'b0;
+    for (int t = 0; t < NumThreads; t++) begin
+      c3_conflict = c3_conflict || txn_ev_o[t].sib_conflict || txn_ev_o[t].susp_conflict;
+    end
+  end
+
+  always_comb begin
+    c1_txn_window = 1'b0;
+    for (int w = 0; w < SibWinDepth; w++) begin
+      if (sib_win_txn_i[w] && sib_win_i[w].valid && sib_win_i[w].threads[c1_q.thread]
+          && sib_win_i[w].set == c1_set && sib_win_i[w].way == tag_rsp_i.way) begin
+        c1_txn_window = 1'b1;
+      end
+    end
+    c1_txn_window = c1_txn_window && c1_q.valid && !c1_q.uncached && tag_rsp_i.hit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      txn_window_q <= '0;
+    end else begin
+      txn_window_q <= {txn_window_q[1:0], c1_txn_window};
+    end
+  end
+
+  `TN_ASSERT_NEVER(SibWinTxnHit_A, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
+  `TN_ASSERT_NEVER(SibWinTxnCorrected_A, txn_window_q[2] && cor_valid_o)
+  `TN_ASSERT_NEVER(SibWinTxnNotice_A, txn_window_q[1] && c3_win_ntc)
+  `TN_ASSERT_NEVER(SibWinTxnAbort_A, txn_window_q[1] && c3_conflict)
+  `TN_COVER(SibWinTxnAnswered_C, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
+            && rsp_o.replay == RPL_TXN)
+`endif
 
 endmodule
