@@ -27,6 +27,7 @@ module tn_tb_mutant_tests
 
   `TN_MUTANT_TEST("uncorr_load_poison", test_uncorr_load_poison())
   `TN_MUTANT_TEST("uncorr_victim_addr", test_uncorr_victim_addr())
+  `TN_MUTANT_TEST("uncorr_load_addr", test_uncorr_load_addr())
 
   // ===========================================================================
   // UNCORRECTABLE LOAD
@@ -109,6 +110,55 @@ module tn_tb_mutant_tests
     `T.reg_write(RegErrLog, 32'h1);
     `L2.grant_shared_pct = 30;
     `T.wait_quiet();
+  endtask
+
+  // ===========================================================================
+  // UNCORRECTABLE LOAD ADDRESS
+  // ===========================================================================
+  // A load on each port reads a bad word at a byte offset inside the word. ERR_ADDR must hold
+  // the load's line address, which is its byte address with the six offset bits cleared.
+  task automatic test_uncorr_load_addr();
+    `ERR.uncorr_setup();
+    for (int unsigned port = 0; port < NumLdPorts; port++) begin
+      line_addr_t line;
+      way_t way;
+      int tag;
+      logic [PaW-1:0] load_addr;
+      logic [PaW-1:0] expected;
+      logic [PaW-1:0] addr;
+      logic [31:0] log;
+      logic [31:0] low;
+      logic [31:0] high;
+      string what;
+
+      what = $sformatf("load address, port %0d", port);
+      line = make_line(43800 + port, 88 + port);
+      `ERR.prepare_line(line, 0, way);
+      `ERR.inject(line, way, 2, 2);
+      `T.reg_write(RegErrLog, 32'h1);
+
+      // Bytes 20 to 23, in word 2
+      load_addr = addr_of(line) + 20;
+      expected = {load_addr[PaW-1:OffW], {OffW{1'b0}}};
+      tag = `CORE.load(port, load_addr, SIZE_4);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_ERROR && `CORE.result_err.exists(tag)
+            && `CORE.result_err[tag] == LDERR_UNCORR,
+            $sformatf("%s: the load of the bad word answered %s, expected ERROR LDERR_UNCORR", what,
+                      `CORE.result_kind[tag].name()));
+
+      // Logged address
+      `T.cycles(4);
+      `T.reg_read(RegErrLog, log);
+      `T.reg_read(RegErrAddrLo, low);
+      `T.reg_read(RegErrAddrHi, high);
+      addr = {high[15:0], low};
+      check(log[0] && log[12:8] == 5'(ERR_ECC_UNCORR),
+            $sformatf("%s: ERR_LOG reads %h, expected ERR_ECC_UNCORR", what, log));
+      check(addr == expected, $sformatf("%s: ERR_ADDR holds %h, expected %h", what, addr, expected));
+      `T.reg_write(RegErrLog, 32'h1);
+      `T.wait_quiet();
+    end
   endtask
 
 endmodule
