@@ -1265,8 +1265,9 @@ the old line of a clean-before-write, the row of a partial store (its
 read-modify-write) and a dirty victim. A double-bit error found by any of them
 is handled the same way:
 
-* It is logged as ``ERR_ECC_UNCORR`` with the line's address and counted in
-  ``EV_ECC_UNCORR``.
+* It is logged as ``ERR_ECC_UNCORR`` with the line's address, whose six offset
+  bits are zero, and counted in ``EV_ECC_UNCORR``. A load that finds it logs
+  the same address, whatever its own byte offset.
 * Every thread whose transaction is active and whose read set (R0 or R1) or
   write set (W owned by the thread) holds the line aborts with cause
   uncorrectable (0x07). Both threads abort in the same cycle when the line is

@@ -152,9 +152,11 @@ to no thread: fabric errors, poisoned fills, tag losses, lost dirty lines,
 errors found by the S and M pipes, and the retire of a free entry.
 
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address given with the
-logged error. ``ERR_COUNT`` counts every report since the last clear and
-stays at 0xFFFF_FFFF once it gets there. Reports that arrive in the cycle of
-a clear are not lost: they are logged and counted after it.
+logged error. For ``ERR_ECC_UNCORR`` it is a line address, whichever unit
+found the error (interface.rst, Uncorrectable errors). ``ERR_COUNT`` counts
+every report since the last clear and stays at 0xFFFF_FFFF once it gets
+there. Reports that arrive in the cycle of a clear are not lost: they are
+logged and counted after it.
 
 Interrupt
 ---------
