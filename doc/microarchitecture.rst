@@ -66,6 +66,11 @@ to the same row share the read.
 A load with a single-bit error gives no response in C3. It returns in C4 on the
 correction lane, and tn_lsu asks for a scrub on ``scrub_req_o``.
 
+A load with a double-bit error answers ``LDERR_UNCORR`` in C3 and reports
+``ERR_ECC_UNCORR`` on ``err_o`` with its address cut to the line (offset bits
+zero), as the S and M pipes report it. A misaligned load reports its own byte
+address.
+
 Suspended loads
 ~~~~~~~~~~~~~~~
 
@@ -1001,6 +1006,25 @@ matches do not invalidate anything and the drain's own thread is never
 noticed. ``d_loss`` and ``s_loss_o`` cannot come in one cycle, because both
 are S1 results. ``p_loss_o`` can, and the three are merged into one mask.
 ``EV_NOTICE`` counts the merged mask as before.
+
+A transactional drain writes data that the other thread must not read, and a
+notice does not keep it off the load port. A load in C1 at S4 or S5 reads the
+tag state from before the write, but its C2 reads the new row. tn_tag
+therefore marks each window entry whose drain is transactional
+(``sib_win_txn_o``, one bit per entry of ``sib_win_o``), and the load pipe
+handles such an entry apart:
+
+* A load of the other thread that hits the line in C1 while a marked entry is
+  open takes the ``RPL_TXN`` branch of the C1 decision, below ``RPL_TAG`` and
+  ``RPL_INSTALL`` and ahead of forwarding, poison and ``RPL_BANK``. It reads
+  no line, so it gets no notice from the window.
+* ``sib_met`` and ``own_met`` are cleared for it, so it raises no abort, with
+  or without ``nonspec``. Issued again after the window, it meets the W line
+  and is checked as usual.
+* A table replay is checked in the same way and frees its entry, as for any
+  ``RPL_TXN`` answer.
+* A load whose C1 came before the check read the old row in C2, and its C2 or
+  C3 match still gives it the notice of the window, as for a plain drain.
 
 S pipe drain check
 ~~~~~~~~~~~~~~~~~~

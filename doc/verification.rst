@@ -1910,11 +1910,17 @@ values from the interface note:
 * M39 sets the six offset bits of the address that the M pipe logs for an
   uncorrectable dirty victim. ``uncorr_victim_addr`` repeats the victim case
   of ``uncorr_victim`` and requires ``ERR_ADDR`` to hold the line address with
-  those bits clear. We read "logged with the line's address" that way, since
-  ``ERR_ADDR`` holds a byte address. The other uncorrectable-error tests
-  compare only the line part of ``ERR_ADDR``, so they pass with the fault.
-  Note that the load pipes log the load's own byte address for the same
-  cause, which this reading does not allow, and no test checks that case.
+  those bits clear. The interface note now says so in words. The other
+  uncorrectable-error tests compare only the line part of ``ERR_ADDR``, so
+  they pass with the fault.
+
+The load pipes logged the load's own byte address for the same cause until
+they were changed to the line address. ``uncorr_load_addr``, in the same file,
+checks them: a load of bytes 20 to 23 on each port reads a word with a
+double-bit error, must answer ``LDERR_UNCORR``, and ``ERR_ADDR`` must then
+equal the load's address with the six offset bits cleared. It fails on both
+ports with the byte address and passes with the line address. No mutant row
+is tied to it.
 
 M32 counts every valid stage from S2 to S6 as a held writeback reservation,
 not only the clean-before-write drains. M2 then waits for the allocation token
