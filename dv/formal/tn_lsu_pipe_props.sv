@@ -38,7 +38,7 @@ module tn_lsu_pipe_props
   logic       c1_sib;
   logic       c1_window;
   set_t       c1_set_q;
-  logic       c3_conflict;
+  logic       c3_sib_conflict;
   logic [2:0] met_q;     // C2, C3, C4
   logic [2:0] sib_q;     // C2, C3, C4
   logic [2:0] window_q;  // C2, C3, C4
@@ -59,9 +59,9 @@ module tn_lsu_pipe_props
       end
     end
     c1_window = c1_window && c1_valid_q && c1_cached_q && tag_rsp_i.hit;
-    c3_conflict = 1'b0;
+    c3_sib_conflict = 1'b0;
     for (int t = 0; t < NumThreads; t++) begin
-      c3_conflict = c3_conflict || txn_ev_o[t].sib_conflict || txn_ev_o[t].susp_conflict;
+      c3_sib_conflict = c3_sib_conflict || txn_ev_o[t].sib_conflict;
     end
   end
 
@@ -96,7 +96,7 @@ module tn_lsu_pipe_props
   `TN_ASSERT_NEVER(CorrectedOtherThreadW, sib_q[2] && cor_valid_o)
   `TN_ASSERT_NEVER(HitTxnWindow, window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
   `TN_ASSERT_NEVER(CorrectedTxnWindow, window_q[2] && cor_valid_o)
-  `TN_ASSERT_NEVER(AbortTxnWindow, window_q[1] && c3_conflict)
+  `TN_ASSERT_NEVER(AbortTxnWindow, window_q[1] && !sib_q[1] && c3_sib_conflict)
 
   // PROOF
   // Every input is free after reset.
@@ -117,7 +117,7 @@ module tn_lsu_pipe_props
       corrected_other_thread_w : assert (!(sib_q[2] && cor_valid_o));
       hit_txn_window : assert (!(window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
       corrected_txn_window : assert (!(window_q[2] && cor_valid_o));
-      abort_txn_window : assert (!(window_q[1] && c3_conflict));
+      abort_txn_window : assert (!(window_q[1] && !sib_q[1] && c3_sib_conflict));
     end
   end
 

@@ -280,8 +280,9 @@ module tn_lsu_pipe
 
   // OTHER THREAD'S TRANSACTIONAL DRAIN
   // From the check to the cycle after the write, the tag state may still be from before the
-  // write while C2 already reads the new row, so the load is replayed instead of noticed. It
-  // raises no abort. Issued again after the window, it is checked against the W line as usual.
+  // write while C2 already reads the new row, so the load is replayed instead of noticed. The
+  // window raises no abort. A load that already finds the W line (from S6, or after an earlier
+  // store of the same transaction) still raises the W line's conflict.
   assign c1_win_txn = c1_hit && win_txn_hit(sib_win_i, sib_win_txn_i, c1_set, tag_rsp_i.way,
                                             c1_q.thread);
 
@@ -367,8 +368,8 @@ module tn_lsu_pipe
     end else if (c1_txn_met) begin
       c2_d.path    = PATH_REPLAY;
       c2_d.cause   = RPL_TXN;
-      c2_d.own_met = c1_own_met && !c1_q.declined && !c1_win_txn;
-      c2_d.sib_met = c1_sib_w && !c1_q.declined && !c1_win_txn;
+      c2_d.own_met = c1_own_met && !c1_q.declined;
+      c2_d.sib_met = c1_sib_w && !c1_q.declined;
     end else if (smb_match_i.overlap && !smb_match_i.forward) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_SMB;
@@ -754,12 +755,13 @@ module tn_lsu_pipe
   // from the inputs alone and carried to C3 and C4, since the pipe never stalls.
   logic       c1_txn_window;
   logic [2:0] txn_window_q;  // C2, C3, C4
-  logic       c3_conflict;
+  logic [1:0] txn_window_w_q;  // C2, C3: the state read in C1 was already W of the other thread
+  logic       c3_sib_conflict;
 
   always_comb begin
-    c3_conflict = 1'b0;
+    c3_sib_conflict = 1'b0;
     for (int t = 0; t < NumThreads; t++) begin
-      c3_conflict = c3_conflict || txn_ev_o[t].sib_conflict || txn_ev_o[t].susp_conflict;
+      c3_sib_conflict = c3_sib_conflict || txn_ev_o[t].sib_conflict;
     end
   end
 
@@ -776,16 +778,19 @@ module tn_lsu_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      txn_window_q <= '0;
+      txn_window_q   <= '0;
+      txn_window_w_q <= '0;
     end else begin
-      txn_window_q <= {txn_window_q[1:0], c1_txn_window};
+      txn_window_q   <= {txn_window_q[1:0], c1_txn_window};
+      txn_window_w_q <= {txn_window_w_q[0], c1_txn_window && tag_rsp_i.state.w
+                                            && tag_rsp_i.state.owner != c1_q.thread};
     end
   end
 
   `TN_ASSERT_NEVER(SibWinTxnHit_A, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT)
   `TN_ASSERT_NEVER(SibWinTxnCorrected_A, txn_window_q[2] && cor_valid_o)
   `TN_ASSERT_NEVER(SibWinTxnNotice_A, txn_window_q[1] && c3_win_ntc)
-  `TN_ASSERT_NEVER(SibWinTxnAbort_A, txn_window_q[1] && c3_conflict)
+  `TN_ASSERT_NEVER(SibWinTxnAbort_A, txn_window_q[1] && !txn_window_w_q[1] && c3_sib_conflict)
   `TN_COVER(SibWinTxnAnswered_C, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
             && rsp_o.replay == RPL_TXN)
 `endif
