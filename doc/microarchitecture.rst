@@ -1018,9 +1018,11 @@ handles such an entry apart:
   open takes the ``RPL_TXN`` branch of the C1 decision, below ``RPL_TAG`` and
   ``RPL_INSTALL`` and ahead of forwarding, poison and ``RPL_BANK``. It reads
   no line, so it gets no notice from the window.
-* ``sib_met`` and ``own_met`` are cleared for it, so it raises no abort, with
-  or without ``nonspec``. Issued again after the window, it meets the W line
-  and is checked as usual.
+* The window itself raises no abort, with or without ``nonspec``. A load
+  whose C1 state already shows the line W of the other thread keeps
+  ``sib_met``, so with ``nonspec`` it still aborts the owner as on any W line.
+  That is the case in S6, which reads the state after the write, and for a
+  line that an earlier store of the same transaction made W.
 * A table replay is checked in the same way and frees its entry, as for any
   ``RPL_TXN`` answer.
 * A load whose C1 came before the check read the old row in C2, and its C2 or
