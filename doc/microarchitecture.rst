@@ -66,6 +66,11 @@ to the same row share the read.
 A load with a single-bit error gives no response in C3. It returns in C4 on the
 correction lane, and tn_lsu asks for a scrub on ``scrub_req_o``.
 
+A load with a double-bit error answers ``LDERR_UNCORR`` in C3 and reports
+``ERR_ECC_UNCORR`` on ``err_o`` with its address cut to the line (offset bits
+zero), as the S and M pipes report it. A misaligned load reports its own byte
+address.
+
 Suspended loads
 ~~~~~~~~~~~~~~~
 
@@ -781,11 +786,20 @@ line state and the signature change at the end of t + 1. Every reader in t + 1
 uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
-The pulses come from tn_txn's registers, but they reach tn_tag late in the
-cycle, so S1 compares its tags against the stored rows and applies the view to
-the hit way alone. Because no set holds a tag twice, the hit is then the same
-as a compare against the effective rows, except that a parity error on a W way
-that the pending abort invalidates is still reported and repaired.
+tn_tag does not read ``txn_o``. It keeps a copy of every field in its own
+flops, loaded from ``txn_next_o``, which carries the values that load tn_txn's
+registers in the same cycle, with the same reset. The copy therefore equals
+``txn_o`` in every cycle, and tn_l1d asserts that it does. Every rule here that
+names ``txn_i`` holds for this copy inside tn_tag. We moved the copy into
+tn_tag because a pulse that enters at a port starts late against the port
+budget, and its paths to the S1 compare and to the output ports missed setup in
+the layout of the unit.
+
+S1 compares its tags against the stored rows and applies the view to the hit
+way alone, which keeps the pulses off the tag compare. Because no set holds a
+tag twice, the hit is then the same as a compare against the effective rows,
+except that a parity error on a W way that the pending abort invalidates is
+still reported and repaired.
 
 A retire that reaches the load tracking table in the cycle in which
 ``m_loss_o`` names the load's line counts as the retire of a noticed load. The
@@ -1001,6 +1015,27 @@ matches do not invalidate anything and the drain's own thread is never
 noticed. ``d_loss`` and ``s_loss_o`` cannot come in one cycle, because both
 are S1 results. ``p_loss_o`` can, and the three are merged into one mask.
 ``EV_NOTICE`` counts the merged mask as before.
+
+A transactional drain writes data that the other thread must not read, and a
+notice does not keep it off the load port. A load in C1 at S4 or S5 reads the
+tag state from before the write, but its C2 reads the new row. tn_tag
+therefore marks each window entry whose drain is transactional
+(``sib_win_txn_o``, one bit per entry of ``sib_win_o``), and the load pipe
+handles such an entry apart:
+
+* A load of the other thread that hits the line in C1 while a marked entry is
+  open takes the ``RPL_TXN`` branch of the C1 decision, below ``RPL_TAG`` and
+  ``RPL_INSTALL`` and ahead of forwarding, poison and ``RPL_BANK``. It reads
+  no line, so it gets no notice from the window.
+* The window itself raises no abort, with or without ``nonspec``. A load
+  whose C1 state already shows the line W of the other thread keeps
+  ``sib_met``, so with ``nonspec`` it still aborts the owner as on any W line.
+  That is the case in S6, which reads the state after the write, and for a
+  line that an earlier store of the same transaction made W.
+* A table replay is checked in the same way and frees its entry, as for any
+  ``RPL_TXN`` answer.
+* A load whose C1 came before the check read the old row in C2, and its C2 or
+  C3 match still gives it the notice of the window, as for a plain drain.
 
 S pipe drain check
 ~~~~~~~~~~~~~~~~~~
@@ -1226,5 +1261,7 @@ its four readers, tn_conflict its bounds of four and two, and tn_tag its
 bound of two.
 
 Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
-from their pipe stage registers and the prefetch probe handshake. Either way
-an event reaches its counter two or three cycles after it is decided.
+from their pipe stage registers and the prefetch probe handshake. The
+exception is ``EV_PF_USEFUL``, which tn_tag registers because the count reads
+the P bits of the lines that the load pipes name at its ports. Either way an
+event reaches its counter two or three cycles after it is decided.
