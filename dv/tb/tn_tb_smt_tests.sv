@@ -1247,6 +1247,9 @@ module tn_tb_smt_tests
   endfunction
 
   task automatic run_thread(input thread_t t, input line_addr_t lines[$], input line_addr_t poisoned[$]);
+    // Start once the caller's last abort is acknowledged. A TBEGIN taken before the
+    // acknowledgement, or in its cycle, is answered ILLEGAL.
+    for (int c = 0; c < 2000 && tn_ref_model::thread_aborting(t); c++) @(posedge clk_i);
     while (programs_run) begin
       int unsigned mark;
       bit in_txn;
