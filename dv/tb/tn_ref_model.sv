@@ -78,6 +78,8 @@ package tn_ref_model;
   store_t     pending[$];
   longint unsigned store_seq;
   longint unsigned visible_seq[NumThreads];  // one past the youngest store of the thread the L2 has seen
+  longint unsigned visible_at[NumThreads][$];  // cycle of each raise of visible_seq
+  longint unsigned visible_was[NumThreads][$];  // visible_seq after that raise
   line_addr_t shown_lines[$];  // lines the L2 took with stores, for the L2 model's order check
   logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
 
@@ -1290,6 +1292,12 @@ package tn_ref_model;
     return d;
   endfunction
 
+  // visible_seq of thread t before cycle at
+  function automatic longint unsigned visible_before(thread_t t, longint unsigned at);
+    for (int i = visible_at[t].size() - 1; i >= 0; i--) if (visible_at[t][i] < at) return visible_was[t][i];
+    return 0;
+  endfunction
+
   function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
     int unsigned idx[NumThreads][$];
     int unsigned limit[NumThreads];
@@ -1302,7 +1310,12 @@ package tn_ref_model;
     // store older than one the L2 has already seen (TSO). A WriteClean holds the
     // line from before a transaction's first write, and that transaction may
     // commit before the L2 takes it, so no transactional store is required there.
+    // The line also stays in this L1, where an older store can be written after the
+    // WriteClean left and before the L2 sees a younger one, so a WriteClean is held
+    // only to the stores the L2 had seen when it left.
     for (int t = 0; t < NumThreads; t++) begin
+      longint unsigned seen;
+      seen = what == "WriteClean" ? visible_before(thread_t'(t), left) : visible_seq[t];
       must[t] = 0;
       limit[t] = idx[t].size();
       for (int k = 0; k < idx[t].size(); k++) begin
@@ -1310,7 +1323,7 @@ package tn_ref_model;
         s = pending[idx[t][k]];
         if (s.txn && (!s.committed || what == "WriteClean")) break;
         if ((s.drained || s.txn) && s.known_at < left) must[t] = k + 1;
-        if (s.seq < visible_seq[t]) must[t] = k + 1;
+        if (s.seq < seen) must[t] = k + 1;
       end
       for (int k = 0; k < idx[t].size(); k++)
         if (pending[idx[t][k]].txn && !pending[idx[t][k]].committed) begin
@@ -1345,8 +1358,11 @@ package tn_ref_model;
       if (best[t] < must[t])
         fail($sformatf("%s of line %h lacks %0d stores of thread %0d that had drained, committed or been passed by a younger one",
                        what, line, must[t] - best[t], t));
-      if (best[t] > 0 && pending[idx[t][best[t]-1]].seq >= visible_seq[t])
+      if (best[t] > 0 && pending[idx[t][best[t]-1]].seq >= visible_seq[t]) begin
         visible_seq[t] = pending[idx[t][best[t]-1]].seq + 1;
+        visible_at[t].push_back(cycle);
+        visible_was[t].push_back(visible_seq[t]);
+      end
     end
     if (best[0] + best[1] > 0) shown_lines.push_back(line);
     image[line] = data;
