@@ -199,7 +199,10 @@ written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
 A WriteClean is the exception to both rules. It holds the line from before the
 transaction's first write and can reach the L2 after the commit, so it need not
-hold any transactional store, committed or not.
+hold any transactional store, committed or not. The line also stays in this L1,
+where an older plain store can still be written after the WriteClean has left.
+A WriteClean is therefore held only to the stores that the L2 had seen before
+the cycle in which the L2 took it, not to those it sees before serializing it.
 
 Transactions are followed from the responses. Retired transactional loads form
 the read set, and transactional stores the write set. The model checks:
@@ -1068,11 +1071,13 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_reset``                   reset while both threads are inside transactions with         passes
-                                traffic in flight, four times. A load and a TBEGIN of each
+``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
+``_23``                         traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
                                 taken in one cycle, answered at depth 1, and both
-                                ``TXN_STATUS`` registers match the model
+                                ``TXN_STATUS`` registers match the model. The next round's
+                                programs start once the TABORTs that end a round are
+                                acknowledged
 ``smt_meet_commands``           every pair of the five commands on the two ports in one       passes
                                 cycle, in the states none, active and suspended, each judged
                                 by the model. Two commits, a commit and an abort, and two
@@ -1561,8 +1566,15 @@ total       97.9% (967/988)   97.7% (1098/1124)
 Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
 among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
 202 of the 220 design cover properties are hit, and the summary names the
-others. ``smt_reset`` passes in the simulator, and its failure in this build
-was not analysed.
+others. The failure of ``smt_reset`` in this build was a fault of the
+testbench. A round ends with a TABORT on each thread, and the next round's
+TBEGIN of thread 1 could be taken before that abort's acknowledgement or in
+its cycle, which the specification answers with ``ILLEGAL``. In the simulator,
+seeds 1 to 40 of ``smt_reset`` failed the same way at seeds 14, 30 and 34. The
+programs now start once the abort is acknowledged, and ``smt_reset`` is no
+longer listed as a known failure. Seed 23 failed in the model's check of a
+WriteClean, which was stricter than the specification (section Reference model)
+and was corrected.
 
 Formal proofs
 -------------
