@@ -257,6 +257,15 @@ package tn_ref_model;
     return 0;
   endfunction
 
+  // The other thread's transactional store to the line was known to be in the cache by this cycle
+  function automatic bit known_w_by(line_addr_t line, thread_t t, longint unsigned by);
+    foreach (pending[i])
+      if (pending[i].thread == t && pending[i].txn && !pending[i].committed && !pending[i].uncached &&
+          pending[i].drained && pending[i].known_at <= by && line_of(pending[i].addr) == line)
+        return 1;
+    return 0;
+  endfunction
+
   // A load fully covered by one pending store of its own thread is forwarded
   function automatic bit covered_by_store(logic [PaW-1:0] addr, size_e size, thread_t t = 0);
     logic [7:0] need;
@@ -1015,6 +1024,31 @@ package tn_ref_model;
     end
   endfunction
 
+  // A byte of a HIT of thread t that only an uncommitted transactional store of the other thread
+  // holds. Such data must never reach the other thread, so this fails at once, noticed or not.
+  function automatic int sibling_spec_byte(int unsigned lq, logic [63:0] data);
+    logic [PaW-1:0] first;
+    first = windows[lq].addr;
+    foreach (pending[i]) begin
+      if (pending[i].thread == windows[lq].thread || !pending[i].txn || pending[i].committed || pending[i].uncached)
+        continue;
+      if (line_of(pending[i].addr) != line_of(first)) continue;
+      for (int b = 0; b < 8; b++) begin
+        logic [PaW-1:0] byte_addr;
+        int unsigned k;
+        bit accepted;
+        byte_addr = pending[i].addr + b;
+        if (!pending[i].be[b] || byte_addr < first || byte_addr >= first + size_bytes(windows[lq].size)) continue;
+        k = int'(byte_addr - first);
+        if (data[k*8+:8] != pending[i].data[b*8+:8]) continue;
+        accepted = 0;
+        foreach (windows[lq].values[v]) if (windows[lq].values[v][k*8+:8] == data[k*8+:8]) accepted = 1;
+        if (!accepted) return i;
+      end
+    end
+    return -1;
+  endfunction
+
   // A HIT: the value must be one the window saw. An abort reaches the load pipes
   // a few cycles before its response reaches the core, so a mismatch waits four
   // cycles for an abort before it fails.
@@ -1028,6 +1062,15 @@ package tn_ref_model;
     end
     loads_checked++;
     checks++;
+    if (!windows[lq].uncached) begin
+      int spec;
+      spec = sibling_spec_byte(lq, data);
+      checks++;
+      if (spec >= 0)
+        fail($sformatf("LQ %0d of thread %0d addr %h returned %h with bytes of thread %0d's uncommitted transactional store %h data %h",
+                       lq, windows[lq].thread, windows[lq].addr, data, pending[spec].thread, pending[spec].addr,
+                       pending[spec].data));
+    end
     found = 0;
     foreach (windows[lq].values[i]) if (windows[lq].values[i] == data) found = 1;
     if (!found) begin
@@ -1143,7 +1186,11 @@ package tn_ref_model;
     end
     // A suspended load that also met its own data may have been replayed before the other
     // thread's store reached the line, so the other thread must abort only where its W was known.
-    if (nonspec && sibling_data && !declined && (!own_data || windows[lq].sibling_must))
+    // A load whose lookup falls in the six cycles from a transactional drain's check is sent back
+    // with no abort. The check comes before st_idle_o shows the store, so the abort is required
+    // only of a lookup (two cycles before the answer) five or more cycles after the store was known.
+    if (nonspec && sibling_data && !declined && (!own_data || windows[lq].sibling_must) &&
+        known_w_by(line, sibling.id, cycle - 7))
       sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
     if (sibling_data && !own_data) iso_seen(nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, ISO_W, windows[lq].txn,
                                             windows[lq].susp);

@@ -76,6 +76,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_t1_commands", test_t1_commands())
   `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
   `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
+  `TN_SMT_TEST("smt_txn_drain_window", test_txn_drain_window())
 
   // ===========================================================================
   // HELPERS
@@ -2545,6 +2546,293 @@ module tn_tb_smt_tests
     `L2.latency_max = 60;
     note($sformatf("%0d of 16 loads of the other thread joined the prefetch", promoted));
     check(promoted != 0, "no load of the other thread joined a prefetch in flight");
+  endtask
+
+  // ===========================================================================
+  // LOADS IN THE WINDOW OF THE OTHER THREAD'S DRAIN
+  // ===========================================================================
+  // Loads of A on one line, each from its request to its final answer, as the ports show them
+  typedef struct {
+    int unsigned     lq;
+    int unsigned     port;
+    bit              nonspec;
+    longint unsigned accepted;
+    bit              done;
+    ld_kind_e        kind;
+    replay_e         replay;
+    logic [63:0]     data;
+    longint unsigned answered;
+    longint unsigned noticed;  // 0 for none
+    longint unsigned left;  // retire or squash, 0 while tracked
+  } watched_t;
+
+  bit              watch_on;
+  thread_t         watch_thread;
+  line_addr_t      watch_line;
+  watched_t        watched[$];
+  longint unsigned watch_store_at;
+  bit              stream_on;
+
+  function automatic int watched_last(int unsigned lq);
+    for (int k = watched.size() - 1; k >= 0; k--) if (watched[k].lq == lq) return k;
+    return -1;
+  endfunction
+
+  function automatic void watch_answer(int unsigned lq, ld_kind_e kind, replay_e replay, logic [63:0] data);
+    int k;
+    k = watched_last(lq);
+    if (k < 0 || watched[k].done || watched[k].left != 0 || kind == LD_MISS) return;
+    watched[k].done = 1;
+    watched[k].kind = kind;
+    watched[k].replay = replay;
+    watched[k].data = data;
+    watched[k].answered = cycle;
+  endfunction
+
+  always @(posedge clk_i)
+    if (watch_on) begin
+      for (int p = 0; p < NumLdPorts; p++)
+        if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p] && tn_tb_top.ld_req[p].thread == watch_thread &&
+            line_of(tn_tb_top.ld_req[p].addr) == watch_line) begin
+          watched_t w;
+          w.lq = tn_tb_top.ld_req[p].lq_id;
+          w.port = p;
+          w.nonspec = tn_tb_top.ld_req[p].nonspec;
+          w.accepted = cycle;
+          w.done = 0;
+          w.kind = LD_MISS;
+          w.replay = RPL_NONE;
+          w.data = '0;
+          w.answered = 0;
+          w.noticed = 0;
+          w.left = 0;
+          watched.push_back(w);
+        end
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (tn_tb_top.ld_rsp_valid[p])
+          watch_answer(tn_tb_top.ld_rsp[p].lq_id, tn_tb_top.ld_rsp[p].kind, tn_tb_top.ld_rsp[p].replay,
+                       tn_tb_top.ld_rsp[p].data);
+        if (tn_tb_top.ld_cor_valid[p]) watch_answer(tn_tb_top.ld_cor[p].lq_id, LD_HIT, RPL_NONE, tn_tb_top.ld_cor[p].data);
+      end
+      if (tn_tb_top.ntc_valid)
+        for (int i = 0; i < LqDepth; i++)
+          if (tn_tb_top.ntc_mask[i]) begin
+            int k;
+            k = watched_last(i);
+            if (k >= 0 && watched[k].left == 0 && watched[k].noticed == 0) watched[k].noticed = cycle;
+          end
+      for (int r = 0; r < NumRetire; r++)
+        if (tn_tb_top.ret_valid[r]) begin
+          int k;
+          k = watched_last(tn_tb_top.ret_lq_id[r]);
+          if (k >= 0 && watched[k].left == 0) watched[k].left = cycle;
+        end
+      if (tn_tb_top.sq_valid)
+        for (int i = 0; i < LqDepth; i++)
+          if (tn_tb_top.sq_mask[i]) begin
+            int k;
+            k = watched_last(i);
+            if (k >= 0 && watched[k].left == 0) watched[k].left = cycle;
+          end
+      if (tn_tb_top.st_req_valid && tn_tb_top.st_req_ready && tn_tb_top.st_req.thread != watch_thread &&
+          line_of(tn_tb_top.st_req.addr) == watch_line && watch_store_at == 0)
+        watch_store_at = cycle;
+    end
+
+  // One load of A on each port in every cycle the port takes one, until the stream is stopped. A
+  // replayed load goes again at once with its LQ id, which keeps the port busy.
+  task automatic stream(input thread_t a, input logic [PaW-1:0] addr, input access_e how);
+    while (stream_on) begin
+      for (int p = 0; p < NumLdPorts; p++)
+        if (`CORE.issue_q[p].size() == 0 && `CORE.free_count() > 8) void'(ld(a, p, addr, how));
+      @(posedge clk_i);
+    end
+  endtask
+
+  function automatic longint unsigned decision_cycle(thread_t t, int unsigned mark);
+    for (int i = mark; i < log_size(t); i++)
+      if (log_entry(t, i).kind inside {TRSP_COMMIT, TRSP_ABORT})
+        return (t == 0 ? `CORE.txn_log_at[i] : `CORE1.txn_log_at[i]) - 1;
+    return 0;
+  endfunction
+
+  // The drain's check is not seen at the ports. Its first notice comes in the cycle after it, to
+  // the loads answered by then, so the check is taken as the cycle before the first notice.
+  // decided: the cycle of B's commit or abort decision, 0 for a plain drain.
+  function automatic void judge_window(input string what, input bit txn_drain, input longint unsigned decided,
+                                       input bit committed, input logic [63:0] old_value,
+                                       input logic [63:0] new_value, input longint unsigned abort_at);
+    longint unsigned first_notice, check_at;
+    int unsigned ahead, held_back, early_txn, window_hits, later;
+    first_notice = 0;
+    foreach (watched[k])
+      if (watched[k].noticed > watch_store_at && (first_notice == 0 || watched[k].noticed < first_notice))
+        first_notice = watched[k].noticed;
+    check(watch_store_at != 0, $sformatf("%s: the other thread's store was not seen on the store port", what));
+    check(first_notice != 0, $sformatf("%s: no load of the line got a notice from the drain", what));
+    if (first_notice == 0 || watch_store_at == 0) return;
+    check_at = first_notice - 1;
+    check(check_at > watch_store_at, $sformatf("%s: first notice in cycle %0d, but the store was taken in cycle %0d",
+                                               what, first_notice, watch_store_at));
+    ahead = 0;
+    held_back = 0;
+    early_txn = 0;
+    window_hits = 0;
+    later = 0;
+    foreach (watched[k]) begin
+      watched_t w;
+      string load;
+      longint unsigned notice_due;
+      bit before_check, in_window;
+      w = watched[k];
+      load = $sformatf("%s: LQ %0d%s accepted in cycle %0d on port %0d (check + %0d)", what, w.lq,
+                       w.nonspec ? " nonspec" : "", w.accepted, w.port, longint'(w.accepted) - longint'(check_at));
+      if (!w.done) begin
+        if (w.left == 0) fail($sformatf("%s got no final answer", load));
+        continue;
+      end
+      load = $sformatf("%s, answered %s %s %h in cycle %0d%s", load, w.kind.name(), w.replay.name(), w.data,
+                       w.answered, w.noticed != 0 ? $sformatf(", noticed in cycle %0d", w.noticed) : "");
+      if (txn_drain) begin
+        before_check = w.accepted + 1 < check_at;
+        in_window = !before_check && w.accepted < decided;
+      end else begin
+        before_check = w.accepted < check_at;
+        in_window = !before_check && w.accepted <= check_at + 4;
+      end
+      if (before_check) begin
+        ahead++;
+        if (w.kind == LD_REPLAY && w.replay == RPL_TXN) early_txn++;
+        if (w.kind != LD_HIT) continue;
+        check(w.data == old_value, $sformatf("%s, expected the bytes from before the store %h", load, old_value));
+        notice_due = w.answered + 1 > check_at + 1 ? w.answered + 1 : check_at + 1;
+        if (w.left == 0 || w.left > check_at)
+          check(w.noticed == notice_due, $sformatf("%s, expected its notice in cycle %0d", load, notice_due));
+      end else if (in_window && txn_drain) begin
+        held_back++;
+        check(w.kind == LD_REPLAY && w.replay == RPL_TXN,
+              $sformatf("%s, expected REPLAY RPL_TXN (tag lookup from the check until the decision)", load));
+        check(w.noticed == 0, $sformatf("%s, a load in the window got a notice", load));
+      end else if (in_window) begin
+        check(!(w.kind == LD_REPLAY && w.replay == RPL_TXN), $sformatf("%s, RPL_TXN on a plain drain", load));
+        if (w.kind != LD_HIT) continue;
+        window_hits++;
+        check(w.data == old_value || w.data == new_value,
+              $sformatf("%s, expected %h or %h", load, old_value, new_value));
+        check(w.noticed == w.answered + 1, $sformatf("%s, expected its notice in cycle %0d", load, w.answered + 1));
+      end else begin
+        later++;
+        check(!(w.kind == LD_REPLAY && w.replay == RPL_TXN), $sformatf("%s, RPL_TXN after the decision", load));
+        if (w.kind != LD_HIT) continue;
+        check(w.data == (committed ? new_value : old_value),
+              $sformatf("%s, expected %h", load, committed ? new_value : old_value));
+        check(w.noticed == 0, $sformatf("%s, a load accepted after the window got a notice", load));
+      end
+    end
+    if (abort_at != 0)
+      check(abort_at >= check_at + 9, $sformatf("%s: the owner's ABORT came in cycle %0d, before a lookup six cycles after the check in cycle %0d could raise it",
+                                                what, abort_at, check_at));
+    check(ahead != 0 && (txn_drain ? held_back : window_hits) != 0 && later != 0,
+          $sformatf("%s: %0d loads before the check, %0d in the window, %0d after", what, ahead,
+                    txn_drain ? held_back : window_hits, later));
+    note($sformatf("%s: store taken in cycle %0d, check in cycle %0d, %0d loads before it (%0d sent back), %0d in the window, %0d after",
+                   what, watch_store_at, check_at, ahead, early_txn, txn_drain ? held_back : window_hits, later));
+  endfunction
+
+  // B holds line X in a transaction and stores to it while A loads X on both ports in every cycle.
+  // Phases: B commits (plain loads of A); B aborts (transactional loads of A in A's transaction);
+  // A's loads go again as nonspec after RPL_TXN and abort B; a plain store of B.
+  typedef enum int unsigned {
+    DRAIN_COMMIT,
+    DRAIN_ABORT,
+    DRAIN_NONSPEC,
+    DRAIN_PLAIN
+  } drain_phase_e;
+
+  task automatic test_txn_drain_window();
+    drain_phase_e phases[4] = '{DRAIN_COMMIT, DRAIN_ABORT, DRAIN_NONSPEC, DRAIN_PLAIN};
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    foreach (phases[ph])
+      for (int a = 0; a < 2; a++)
+        for (int rep = 0; rep < 2; rep++) begin
+          thread_t b;
+          line_addr_t x;
+          logic [PaW-1:0] addr;
+          logic [63:0] old_value, new_value;
+          int unsigned mark_a, mark_b;
+          longint unsigned start, decided, abort_at;
+          txn_rsp_t rsp;
+          string what;
+          b = other(a);
+          what = $sformatf("%s thread %0d round %0d", phases[ph].name(), a, rep);
+          x = make_line(350000 + 100 * ph + 10 * a + rep, 90 + 8 * ph + 2 * a + rep);
+          addr = addr_of(x) + 8;
+          own_line(x);
+          old_value = tn_ref_model::core_value(addr, SIZE_8, a);
+          mark_a = log_size(a);
+          mark_b = log_size(b);
+          `CORE.nonspec_reissue = phases[ph] == DRAIN_NONSPEC;
+          if (phases[ph] == DRAIN_ABORT) tbegin(a);
+          if (phases[ph] != DRAIN_PLAIN) tbegin(b);
+
+          // The stream starts some cycles ahead of the store
+          watched.delete();
+          watch_thread = a;
+          watch_line = x;
+          watch_store_at = 0;
+          watch_on = 1;
+          stream_on = 1;
+          // A's transactional loads stay unretired until the drain is over, so that none puts X
+          // into A's read set ahead of the check, which would abort A
+          if (phases[ph] == DRAIN_ABORT) `CORE.park_next = 1;
+          fork
+            stream(a, addr, phases[ph] == DRAIN_ABORT ? KIND_TXN : KIND_PLAIN);
+          join_none
+          `T.cycles(6 + 3 * rep);
+          st(b, addr, 8'hff, phases[ph] == DRAIN_PLAIN ? KIND_PLAIN : KIND_TXN);
+          new_value = `CORE.store_q[`CORE.store_q.size()-1].data;
+          start = cycle;
+          while ((watch_store_at == 0 || !idle(b)) && cycle - start < 2000) @(posedge clk_i);
+          check(idle(b), $sformatf("%s: the store side of thread %0d did not go idle", what, b));
+          `T.cycles(12);
+          if (phases[ph] == DRAIN_ABORT) begin
+            `CORE.park_next = 0;
+            foreach (`CORE.lq[i]) if (`CORE.lq[i].thread == a) `CORE.lq[i].parked = 0;
+          end
+
+          // B's decision
+          abort_at = 0;
+          case (phases[ph])
+            DRAIN_COMMIT: begin
+              tend(b, rsp, mark_b);
+              check(rsp.kind == TRSP_COMMIT, $sformatf("%s: TEND of thread %0d answered %s %s", what, b,
+                                                       rsp.kind.name(), rsp.cause.name()));
+            end
+            DRAIN_ABORT: tabort(b);
+            DRAIN_NONSPEC: begin
+              wait_abort(b, mark_b, CAUSE_CONFLICT, what);
+              abort_at = abort_cycle(b, mark_b);
+            end
+            default: ;
+          endcase
+          decided = phases[ph] == DRAIN_PLAIN ? 0 : decision_cycle(b, mark_b);
+          `T.cycles(20);
+          stream_on = 0;
+          for (int c = 0; c < 3000 && `CORE.open_loads(a) != 0; c++) @(posedge clk_i);
+          `T.cycles(8);
+          watch_on = 0;
+          if (phases[ph] == DRAIN_ABORT) tend_commit(a, mark_a, what);
+          no_abort(a, mark_a, what);
+          if (phases[ph] == DRAIN_PLAIN) judge_window(what, 0, 0, 1, old_value, new_value, 0);
+          else begin
+            check(decided != 0, $sformatf("%s: no decision of thread %0d seen", what, b));
+            judge_window(what, 1, decided, phases[ph] == DRAIN_COMMIT, old_value, new_value, abort_at);
+          end
+          settle_threads();
+          quiet();
+        end
+    `CORE.nonspec_reissue = 1;
   endtask
 
   function automatic bit line_present(line_addr_t line);
