@@ -1418,10 +1418,11 @@ package tn_ref_model;
     line_changed(line, 0);
   endfunction
 
-  // A dirty line lost with its tag: the stores that had drained into it are gone
+  // A dirty line lost with its tag: the stores that had drained into it, committed ones too, are gone
   function automatic void dirty_lost(line_addr_t line);
     for (int i = pending.size() - 1; i >= 0; i--)
-      if (!pending[i].uncached && !pending[i].txn && line_of(pending[i].addr) == line) pending.delete(i);
+      if (!pending[i].uncached && (!pending[i].txn || pending[i].committed) && line_of(pending[i].addr) == line)
+        pending.delete(i);
     trace(line, "dirty data lost with its tag");
     line_changed(line, 1);
   endfunction

@@ -77,6 +77,8 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
   `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
   `TN_SMT_TEST("smt_txn_drain_window", test_txn_drain_window())
+  `TN_SMT_TEST("smt_meet_uncorr_commit", test_error_commit(0))
+  `TN_SMT_TEST("smt_meet_tag_lost_commit", test_error_commit(1))
 
   // ===========================================================================
   // HELPERS
@@ -2076,6 +2078,206 @@ module tn_tb_smt_tests
   endtask
 
   // ===========================================================================
+  // AN ERROR AROUND A COMMIT DECISION
+  // ===========================================================================
+  // A double-bit error (found by the scrub that a corrected load asks for) or a tag with no good
+  // copy (found by a load) on a line of A, with the load swept from 16 cycles before A's outermost
+  // TEND to 4 after it, while B runs a transaction of its own. Found up to the cycle of A's commit
+  // decision, the error aborts A (uncorrectable) and the TEND gets ABORT. Found later, it meets the
+  // committed line and A commits. Either way B commits, unless the line is in its read set too.
+  // The line afterwards tells the two apart: a W line that committed is poisoned (double-bit) or
+  // lost dirty with its tag, one that aborted reads its old data from the L2.
+  task automatic test_error_commit(input bit tag_lost);
+    hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
+    int unsigned round;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `T.reg_write(RegCtrl, 32'h1);
+    `L2.send_stall_pct = 0;
+    `L2.grant_shared_pct = 0;
+    `CORE.allow_poison = 1;
+    `CORE.allow_uncorr = 1;
+    check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
+          $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
+                    NumTagCopies + NumBanks));
+    round = 0;
+    for (int a = 0; a < 2; a++)
+      foreach (holds[h]) begin
+        int unsigned commits, aborts, at_decision;
+        int latest_abort, first_commit;
+        commits = 0;
+        aborts = 0;
+        at_decision = 0;
+        latest_abort = -100;
+        first_commit = 100;
+        for (int offset = -16; offset <= 4; offset++) begin
+          thread_t b, reader;
+          line_addr_t line;
+          line_addr_t own_r[NumThreads];
+          int unsigned set, mark[NumThreads];
+          bit holder[NumThreads];
+          logic [31:0] uncorr_before[NumThreads], uncorr_after[NumThreads];
+          logic [31:0] sibling_before[NumThreads], sibling_after[NumThreads];
+          logic [31:0] log, count;
+          int found, parked, tag, reader_tag;
+          longint unsigned at;
+          way_t way;
+          ld_kind_e kind;
+          txn_rsp_t rsp;
+          bit committed;
+          string what;
+          b = other(a);
+          what = $sformatf("%s %s, thread %0d, load at TEND %0d", tag_lost ? "lost tag" : "uncorrectable error",
+                           holds[h].name(), a, offset);
+          set = round % 64;
+          line = make_line(360000 + 1000 * int'(tag_lost) + round, set);
+          for (int t = 0; t < NumThreads; t++) own_r[t] = make_line(361000 + 1000 * int'(tag_lost) + 2 * round + t,
+                                                                   64 + (2 * round + t) % 64);
+          round++;
+
+          // A clean line in E, installed last in its set
+          load_wait(a, a, addr_of(line), kind, tag);
+          check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
+          quiet();
+          found = tn_inject_pkg::way_of(set_t'(set));
+          check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
+          way = way_t'(found < 0 ? 0 : found);
+
+          // Both transactions, each with a read-set line of its own
+          for (int t = 0; t < NumThreads; t++) begin
+            mark[t] = log_size(t);
+            tbegin(t);
+            make_r(t, own_r[t]);
+          end
+          holder[a] = 1;
+          holder[b] = holds[h] == HOLD_R_BOTH;
+          case (holds[h])
+            HOLD_R_BOTH: begin
+              make_r(a, line);
+              make_r(b, line);
+            end
+            HOLD_R_ONE: make_r(a, line);
+            default: make_w(a, line, 40);
+          endcase
+          parked = -1;
+          if (holds[h] != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
+          for (int t = 0; t < NumThreads; t++) begin
+            if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_before[t]);
+            else smt_counter(SEV_T1_ABT_UNCORR, uncorr_before[t]);
+            smt_counter(sibling_counter(t), sibling_before[t]);
+            if (holder[t]) tn_ref_model::uncorr_allowed(t);
+          end
+          `T.reg_write(RegErrLog, 32'h1);
+
+          // The error, then A's TEND and the load that meets the error at the offset
+          if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
+          else begin
+            tn_inject_pkg::flip_word(line, way, 1, 1);
+            tn_inject_pkg::flip_word(line, way, 2, 2);
+          end
+          while (!tn_inject_pkg::idle()) @(posedge clk_i);
+          reader = holds[h] == HOLD_W_ONE ? a : b;
+          at = cycle + 30;
+          reader_tag = -1;
+          if (a == 0) `CORE.cmd_hold_until = at;
+          else `CORE1.cmd_hold_until = at;
+          fork
+            begin
+              tend(a, rsp, mark[a]);
+              hold_commands(0);
+              // A W line that committed is M, and a lost tag then loses its data
+              if (tag_lost && holds[h] == HOLD_W_ONE && rsp.kind == TRSP_COMMIT) tn_ref_model::dirty_lost(line);
+            end
+            begin
+              longint when;
+              when = longint'(at) + longint'(offset);
+              while (longint'(cycle) + 1 < when) @(posedge clk_i);
+              reader_tag = ld(reader, 1, addr_of(line) + (tag_lost ? 16 : 8));
+            end
+          join
+          for (int c = 0; c < 3000 && !`CORE.result_ready(reader_tag); c++) @(posedge clk_i);
+          // Noticed after a corrected HIT, the load goes again and finds the poison
+          check(`CORE.result_ready(reader_tag) && (`CORE.result_kind[reader_tag] == LD_HIT ||
+                                                   (!tag_lost && `CORE.result_kind[reader_tag] == LD_ERROR &&
+                                                    `CORE.result_err[reader_tag] == LDERR_POISON)),
+                $sformatf("%s: the load that met the error did not end as a HIT or, issued again, as LDERR_POISON",
+                          what));
+          check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_UNCORR),
+                $sformatf("%s: TEND of thread %0d answered %s %s", what, a, rsp.kind.name(), rsp.cause.name()));
+          committed = rsp.kind == TRSP_COMMIT;
+          if (committed) begin
+            commits++;
+            if (offset < first_commit) first_commit = offset;
+          end else begin
+            aborts++;
+            if (offset > latest_abort) latest_abort = offset;
+            // The TEND itself answered ABORT: the error met the commit decision in its cycle
+            if (!illegal_since(a, mark[a])) at_decision++;
+          end
+
+          // B aborts only when it holds the line, and then in the cycle of the error
+          if (holder[b]) wait_abort(b, mark[b], CAUSE_UNCORR, what);
+          if (holder[b] && !committed)
+            check(abort_cycle(0, mark[0]) == abort_cycle(1, mark[1]),
+                  $sformatf("%s: one error aborted the threads in cycles %0d and %0d", what, abort_cycle(0, mark[0]),
+                            abort_cycle(1, mark[1])));
+          if (parked >= 0) begin
+            for (int c = 0; c < 300 && !`CORE.lq[parked].noticed; c++) @(posedge clk_i);
+            check(`CORE.lq[parked].noticed, $sformatf("%s: the executed load of the line got no notice", what));
+            unpark(parked);
+          end
+          settle_threads();
+          if (!holder[b]) tend_commit(b, mark[b], what);
+          quiet();
+
+          // Counters and the error log
+          for (int t = 0; t < NumThreads; t++) begin
+            bit aborted;
+            aborted = t == a ? !committed : holder[t];
+            if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_after[t]);
+            else smt_counter(SEV_T1_ABT_UNCORR, uncorr_after[t]);
+            smt_counter(sibling_counter(t), sibling_after[t]);
+            check(uncorr_after[t] - uncorr_before[t] == 32'(aborted),
+                  $sformatf("%s: uncorrectable abort counter of thread %0d moved by %0d, expected %0d", what, t,
+                            uncorr_after[t] - uncorr_before[t], aborted));
+            check(sibling_after[t] == sibling_before[t],
+                  $sformatf("%s: sibling abort counter of thread %0d moved by %0d", what, t,
+                            sibling_after[t] - sibling_before[t]));
+          end
+          // An abort before the TEND was taken makes the TEND ILLEGAL, which is reported second
+          `T.reg_read(RegErrLog, log);
+          `T.reg_read(RegErrCount, count);
+          if (tag_lost && holds[h] == HOLD_W_ONE && committed)
+            check(log[0] && log[12:8] inside {5'(ERR_TAG_LOST), 5'(ERR_DIRTY_LOST)} && !log[24] && count == 2,
+                  $sformatf("%s: ERR_LOG reads %h and ERR_COUNT %0d, expected ERR_TAG_LOST or ERR_DIRTY_LOST, thread 0, and 2 (the committed line was dirty)",
+                            what, log, count));
+          else
+            check(log[0] && log[12:8] == 5'(tag_lost ? ERR_TAG_LOST : ERR_ECC_UNCORR) && !log[24] &&
+                  count == 32'(1 + illegal_since(a, mark[a])),
+                  $sformatf("%s: ERR_LOG reads %h and ERR_COUNT %0d, expected %s, thread 0, and %0d", what, log, count,
+                            tag_lost ? "ERR_TAG_LOST" : "ERR_ECC_UNCORR", 1 + illegal_since(a, mark[a])));
+          `T.reg_write(RegErrLog, 32'h1);
+
+          // A poisoned line that stayed present, or the line from the L2
+          load_wait(b, 0, addr_of(line) + 24, kind, tag);
+          if (!tag_lost && (holds[h] != HOLD_W_ONE || committed))
+            check(kind == LD_ERROR && `CORE.result_err[tag] == LDERR_POISON,
+                  $sformatf("%s: %s, then the next load of the line answered %s, expected ERROR LDERR_POISON", what,
+                            rsp.kind.name(), kind.name()));
+          else check(kind == LD_HIT, $sformatf("%s: %s, then the next load of the line answered %s", what,
+                                               rsp.kind.name(), kind.name()));
+          quiet();
+        end
+        note($sformatf("%s %s, thread %0d: %0d commits from load offset %0d, %0d aborts up to offset %0d, %0d of them at the decision",
+                       tag_lost ? "lost tag" : "uncorrectable error", holds[h].name(), a, commits, first_commit, aborts,
+                       latest_abort, at_decision));
+        check(commits != 0 && at_decision != 0,
+              $sformatf("%s %s, thread %0d: %0d commits and %0d aborts at the decision, expected both",
+                        tag_lost ? "lost tag" : "uncorrectable error", holds[h].name(), a, commits, at_decision));
+      end
+  endtask
+
+  // ===========================================================================
   // MEETINGS WITH A DRAIN, A RETIRE OR AN INSTALL
   // ===========================================================================
   // B's transactional store to an R line of A, with B's TABORT swept from the cycle the store is
@@ -2653,6 +2855,11 @@ module tn_tb_smt_tests
     for (int i = mark; i < log_size(t); i++)
       if (log_entry(t, i).kind inside {TRSP_COMMIT, TRSP_ABORT})
         return (t == 0 ? `CORE.txn_log_at[i] : `CORE1.txn_log_at[i]) - 1;
+    return 0;
+  endfunction
+
+  function automatic bit illegal_since(thread_t t, int unsigned mark);
+    for (int i = mark; i < log_size(t); i++) if (log_entry(t, i).kind == TRSP_ILLEGAL) return 1;
     return 0;
   endfunction
 
