@@ -833,6 +833,7 @@ module tn_core_bfm
           if (lq[i].noticed) tn_ref_model::noticed_retire(lq[i].thread);
           retire_txn_read(i);
         end
+        lq[i].retired_at = cycle;
         lq[i].state = LQ_QUARANTINE;
         lq[i].free_at = cycle + 4;
       end

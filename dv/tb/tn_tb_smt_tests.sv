@@ -11,6 +11,7 @@ module tn_tb_smt_tests
 `define APB tn_tb_top.u_apb
 `define T tn_tb_top.u_tests
 `define ST tn_tb_top.u_store_tests
+`define COV tn_tb_top.u_cover_tests
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
@@ -79,6 +80,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_txn_drain_window", test_txn_drain_window())
   `TN_SMT_TEST("smt_meet_uncorr_commit", test_error_commit(0))
   `TN_SMT_TEST("smt_meet_tag_lost_commit", test_error_commit(1))
+  `TN_SMT_TEST("smt_meet_evict_retire", test_meet_evict_retire())
 
   // ===========================================================================
   // HELPERS
@@ -2535,6 +2537,94 @@ module tn_tb_smt_tests
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line), kind, tag);
       end
+  endtask
+
+  // A's transactional load of V is held unretired in A's transaction while B's miss brings in a
+  // line whose install evicts V, the least recently used way of its set. The retire is swept over
+  // the cycles after the fill's last beat. Retired before the victim choice, the load puts V into
+  // A's read set and another way goes. Retired in the cycle of the eviction, it is the retire of a
+  // noticed load and A aborts (conflict). Retired later, it was noticed first and goes again.
+  task automatic test_meet_evict_retire();
+    int unsigned victims, aborts, at_eviction;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `L2.interleave = 0;
+    victims = 0;
+    aborts = 0;
+    at_eviction = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 16; offset++) begin
+        thread_t b;
+        line_addr_t lines[$];
+        line_addr_t incoming;
+        int unsigned set, mark;
+        longint unsigned start;
+        int held, tag;
+        ld_kind_e kind;
+        txn_rsp_t rsp;
+        b = other(a);
+        set = 100 + offset % 8 + 8 * a;
+        for (int i = 0; i < NumWays; i++) lines.push_back(make_line(370000 + 100 * a + 10 * offset + i, set));
+        incoming = make_line(370000 + 100 * a + 10 * offset + NumWays, set);
+        foreach (lines[i]) load_wait(a, 0, addr_of(lines[i]), kind, tag);
+        quiet();
+
+        // The held load reads way 0, then every other way is read after it
+        watched.delete();
+        watch_thread = a;
+        watch_line = lines[0];
+        watch_on = 1;
+        mark = log_size(a);
+        tbegin(a);
+        `CORE.park_next = 1;
+        load_wait(a, 1, addr_of(lines[0]) + 16, kind, tag, KIND_TXN);
+        `CORE.park_next = 0;
+        held = `CORE.lq_of_tag(tag);
+        check(kind == LD_HIT && held >= 0, $sformatf("offset %0d: the held load answered %s", offset, kind.name()));
+        for (int i = 1; i < NumWays; i++) load_wait(a, 0, addr_of(lines[i]) + 8, kind, tag);
+
+        start = cycle;
+        tag = ld(b, 0, addr_of(incoming));
+        while (!(`COV.filled_at.exists(incoming) && `COV.filled_at[incoming] >= start) && cycle - start < 1000)
+          @(posedge clk_i);
+        `T.cycles(offset);
+        if (held >= 0) begin
+          // Let go as a core retires it: a notice that came first sends it again. A retire in the
+          // cycle of the eviction counts as the retire of a noticed load, although no notice
+          // reaches the port, so the model is told that an abort may follow.
+          if (`CORE.lq[held].noticed) unpark(held);
+          else begin
+            if (cycle <= `COV.filled_at[incoming] + 8) tn_ref_model::noticed_retire(a);
+            `CORE.retire_now(held);
+          end
+        end
+        while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+        if (aborts_since(a, mark) == 0) tend(a, rsp, mark);
+        else begin
+          rsp.kind = TRSP_ABORT;
+          rsp.cause = first_abort_since(a, mark);
+        end
+        watch_on = 0;
+        if (`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] == lines[0]) victims++;
+        if (rsp.kind == TRSP_ABORT) begin
+          aborts++;
+          // Had V joined the read set before the victim choice, another way would have left with
+          // a victim notice. A read-set victim leaves with none.
+          check(!(`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] != lines[0]),
+                $sformatf("offset %0d: thread %0d aborted, but the fill evicted %h, not the held load's line", offset,
+                          a, `COV.victim_of[incoming]));
+          if (watched.size() != 0 && watched[0].noticed == 0 && watched[0].left != 0) at_eviction++;
+        end
+        check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_CONFLICT),
+              $sformatf("offset %0d: thread %0d TEND answered %s %s", offset, a, rsp.kind.name(), rsp.cause.name()));
+        settle_threads();
+        quiet();
+      end
+    note($sformatf("%0d of 32 fills of the other thread evicted the held load's line with a victim notice, %0d transactions aborted, %0d with no notice to the retired load",
+                   victims, aborts, at_eviction));
+    check(victims != 0, "no fill of the other thread evicted the line of the held load");
+    check(at_eviction != 0, "no retire met the eviction of its line");
   endtask
 
   // ===========================================================================
