@@ -3036,7 +3036,7 @@ module tn_tb_smt_tests
                    what, watch_store_at, check_at, ahead, early_txn, txn_drain ? held_back : window_hits, later));
   endfunction
 
-  // B holds line X in a transaction and stores to it while A loads X on both ports in every cycle.
+  // B holds line X in E or M and stores to it while A loads X on both ports in every cycle.
   // Phases: B commits (plain loads of A); B aborts (transactional loads of A in A's transaction);
   // A's loads go again as nonspec after RPL_TXN and abort B; a plain store of B.
   typedef enum int unsigned {
@@ -3065,7 +3065,18 @@ module tn_tb_smt_tests
           what = $sformatf("%s thread %0d round %0d", phases[ph].name(), a, rep);
           x = make_line(350000 + 100 * ph + 10 * a + rep, 90 + 8 * ph + 2 * a + rep);
           addr = addr_of(x) + 8;
-          own_line(x);
+          // X in M (a transactional store then sends a WriteClean) or, in the second round, in E
+          if (rep == 0) own_line(x);
+          else begin
+            ld_kind_e kind;
+            int tag;
+            `L2.grant_shared_pct = 0;
+            load_wait(b, 0, addr, kind, tag);
+            `L2.grant_shared_pct = 30;
+            quiet();
+            check(`L2.dut_of(x) == MESI_E, $sformatf("%s: line %h is %s at the L2 after a load", what, x,
+                                                     mesi_name(`L2.dut_of(x))));
+          end
           old_value = tn_ref_model::core_value(addr, SIZE_8, a);
           mark_a = log_size(a);
           mark_b = log_size(b);
