@@ -250,6 +250,18 @@ checked as follows:
   owner must abort within six cycles. Its request arrives with the load's
   answer, so a ``COMMIT`` of the owner seen one cycle after that answer or later
   fails. A request against a transaction that ended before is not required.
+  A load whose tag lookup falls in the six cycles from a transactional drain's
+  check is sent back with no abort, and that check comes before ``st_idle_o``
+  shows the store. The abort is therefore required only when the owner's
+  transactional store to the line was known to be in the cache seven or more
+  cycles before the answer, which puts the lookup at least five cycles after
+  the store became known.
+* A ``HIT`` of one thread may never carry a byte of the other thread's
+  uncommitted transactional stores. Each byte of the answer that equals such a
+  store's byte and no value the load's window accepts fails the test in the
+  cycle of the answer, whether or not the load is noticed later. The value
+  check would also fail it four cycles later, but the strict check names the
+  store and allows no grace for an abort.
   A suspended load that also met its own thread's data may have been sent back
   for that data alone, before the owner's store reached the line. For such a
   load the owner must abort only when its transactional store to the line was
@@ -1116,6 +1128,23 @@ test                            covers                                          
 ``smt_meet_drain_own``          B's transactional drain near a retire of B on its line, and   passes
                                 a plain store of B to its W line sent after its TEND: B
                                 commits, and the plain store writes over the transaction's
+``smt_txn_drain_window``        B stores to X inside a transaction while A loads X on both    fails on this tree
+                                ports in every cycle, from before the store is taken until    (see below)
+                                after B's decision. A's loads are plain (B commits),
+                                transactional in A's own transaction (B aborts), or go again
+                                as ``nonspec`` after ``RPL_TXN`` (B aborts for them), and a
+                                fourth phase stores outside a transaction. Each phase runs
+                                twice for each thread as A
+``smt_meet_uncorr_commit``      a double-bit error, found by a scrub, on a line that is R of  passes
+                                both threads, R of A or W of A, with the load that meets it
+                                swept over 21 cycles around A's outermost TEND while B runs
+                                a transaction: ``ABORT`` (uncorrectable) or ``COMMIT``, the
+                                line afterwards, counters and the error log
+``smt_meet_tag_lost_commit``    the same sweep with every tag copy of the way flipped. A W    passes
+                                line that committed is then lost dirty (``ERR_DIRTY_LOST``)
+``smt_meet_evict_retire``       B's fill evicts V, whose transactional load of A is held and  passes
+                                retired at a swept cycle after the fill's last beat. A
+                                retire in the cycle of the eviction aborts A (conflict)
 ``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
                                 as ``susp_legality`` runs it on thread 0's, with commands
                                 beside the acknowledgement; nesting to depth 15 and a
@@ -1130,6 +1159,51 @@ test                            covers                                          
                                 L2
 ==============================  ============================================================  ===================================
 
+Loads in a drain window
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``smt_txn_drain_window`` records every load of A on X from the ports: the
+cycle it was accepted, its final answer, its notice and its retire or squash.
+The drain's check is not visible, but the specification puts the drain's first
+notice in the cycle after the check, to every load already answered ``HIT``.
+A loads X in every cycle, so some load is always in that state, and the test
+takes the check as the cycle before the first notice. It then judges each load
+by its cycle:
+
+=============================  =========================================  ==========================================
+load of A                      transactional drain of B                   plain drain of B
+=============================  =========================================  ==========================================
+before the check               tag lookup before the check: ``HIT`` with  accepted before the check: ``HIT`` with
+                               the old bytes, noticed in the cycle after  the old bytes, noticed in the same cycle
+                               the check or after its answer, unless it   as for a transactional drain
+                               left before the check
+window                         tag lookup from the check to B's           accepted in the check's cycle or the four
+                               decision: ``REPLAY`` with ``RPL_TXN``, no  after: ``HIT`` with the old or new bytes,
+                               notice                                     noticed in the cycle after its answer
+after                          accepted in the cycle of B's decision or   accepted later: the new bytes, no notice
+                               later: B's bytes after a commit, the old
+                               ones after an abort, no notice
+=============================  =========================================  ==========================================
+
+No answer may be ``RPL_TXN`` outside the window of a transactional drain. In
+the ``nonspec`` phase, B's ``ABORT`` must come nine or more cycles after the
+check, since a lookup in the window raises nothing and the request of a later
+one reaches the transaction unit two cycles after its lookup. In the phase
+where A's loads are transactional they are held unretired until 12 cycles
+after ``st_idle_o`` of B rises, because a load retired before the check would
+put X into A's read set, and B's drain would then abort A. Each phase runs on
+X in M, where B's store sends a WriteClean, and on X in E.
+
+On this tree the three transactional phases fail and the plain phase passes.
+Loads whose tag lookup comes in the cycle of the check or up to four cycles
+after it are answered ``HIT`` with the bytes from before the store and get a
+notice in the cycle after their answer, which is the rule before the window
+was added. A few loads in the window are answered ``RPL_BANK``, which
+``RPL_TXN`` outranks. No answer carried B's uncommitted bytes in these runs.
+The test is listed as ``pass`` because the design change for the window is
+made apart from this tree, and ``make test`` fails on it until that change is
+merged.
+
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
 (Cover points) as below. A drain or snoop check and an install happen inside
@@ -1142,7 +1216,9 @@ row                                                    test                     
 =====================================================  ==============================  ===============================
 commit decision of A and an abort request for A        ``smt_meet_drain``,             ``abort_in_commit_wait``
                                                        ``smt_sm3_epoch``,
-                                                       ``smt_meet_snoop``
+                                                       ``smt_meet_snoop``,
+                                                       ``smt_meet_uncorr_commit``,
+                                                       ``smt_meet_tag_lost_commit``
 commit decisions of A and B; commit and abort; two     ``smt_meet_commands``           ``commit_commit``,
 aborts                                                                                 ``commit_abort``,
                                                                                        ``abort_abort``
@@ -1158,8 +1234,8 @@ that cycle or the next                                                          
 transactional drain of B and B's abort decision, in    ``smt_meet_txn_drain_abort``    ``txn_store_near_own_abort``
 that cycle or the next
 drain check of B and B's commit decision               ``smt_meet_drain_own``          none
-drain check of B and a retire, squash or load of A     ``smt_meet_drain``              ``store_near_retire``,
-                                                                                       ``store_near_squash``,
+drain check of B and a retire, squash or load of A     ``smt_meet_drain``,             ``store_near_retire``,
+                                                       ``smt_txn_drain_window``        ``store_near_squash``,
                                                                                        ``store_near_load``
 drain check of B and a retire of B                     ``smt_meet_drain_own``          none
 drains of A and B on one line                          ``smt_meet_drain_order``        ``drains_one_line``
@@ -1177,19 +1253,40 @@ install and A's decision                               ``smt_meet_install_decisi
 install that hits both signatures                      ``smt_meet_install``            none (the lookup is internal)
 victim choice on A's W way at A's commit decision      ``smt_meet_install``            ``capacity_at_tend``
 fill of B that comes to A's W way                      ``smt_sm4_declined_fill``       ``declined_fill``
+eviction and a retire of A of the victim line          ``smt_meet_evict_retire``       none
 commands of A and B; acknowledgement of A and a        ``smt_meet_commands``           ``commands``, ``ack_command``
 command of B
 store of B while an entry of A is youngest             ``smt_sm2_store_bw``            ``store_other_youngest``
 =====================================================  ==============================  ===============================
 
-Two rows have no test of their own. The signature lookup of an install in one
-transaction that lands in the next, and an eviction in the cycle of a retire of
-the victim line, need internal timing that no port sweep here places. Two more
-rows state that events never meet (two drain checks, or a drain and a snoop
-check, in one cycle, and an install and a drain of one set), which the ports
-cannot show. Of the sources in the first row, an uncorrectable error and a lost
-tag are not swept around a commit decision. ``smt_uncorr_both`` and
-``smt_tag_lost_both`` raise them while both transactions run.
+One row has no test of its own: the signature lookup of an install in one
+transaction of A that lands after A has ended it and begun the next. The
+lookup cannot be seen at the ports, so a sweep of A's TEND and a queued TBEGIN
+around a fill's last beat cannot tell which rounds placed it. The outcome is a
+conflict abort of A's new transaction on a later peer write, which the model
+rejects unless it is told that the line may be in the new read set, and we have
+not added that allowance. Two more rows state that events never meet (two
+drain checks, or a drain and a snoop check, in one cycle, and an install and a
+drain of one set), which the ports cannot show.
+
+``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` move the load that
+meets the error one cycle a round. On this tree the outcome switches once. The
+aborts come up to a load issued 8 cycles before the TEND for the double-bit
+error and 3 for the lost tag, and the commits from one cycle later, with two
+rounds in each sweep where the TEND itself is answered ``ABORT``. In one of
+them the abort is decided in the cycle the TEND is taken, and in the other in
+the cycle after, which is the cycle of the commit decision, because a TEND
+with nothing to drain is answered two cycles after it is taken. Each sweep
+fails unless it reaches a commit and an ``ABORT`` that answers the TEND. An
+abort decided earlier makes the TEND ``ILLEGAL`` (``ERR_TXN_ABORTING``), which
+the tests expect as the second error report.
+
+``smt_meet_evict_retire`` does not see the eviction, so the model is told that
+a conflict abort may follow any retire within eight cycles of the fill's last
+beat. The test then checks that an aborted round left no victim notice for
+another line of the set, and fails unless some round aborts with no notice to
+the retired load, which is the retire in the cycle of the eviction. On this
+tree that is one round for each thread.
 
 ``smt_meet_drain_own`` has no bin, because its events are of one thread. Its
 rows are checked by the outcome alone: B commits, and the model checks the
@@ -2022,6 +2119,13 @@ Limits
   and the two-thread counter window only for the sibling counters. Thread 1's
   ``TXN_STATUS1`` is read in ``smt_reset``, ``smt_iso_load_w`` and
   ``smt_meet_commands``.
+* ``smt_txn_drain_window`` finds the drain's check from the first notice. A
+  design that gave that notice late would move the window later with it, and
+  the loads in between would be judged as loads before the check.
+* ``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` place the error
+  through the load that meets it, so the cycle in which the error is found is
+  known only from the aborts. A commit shows only that the error came after
+  the decision, not in which cycle.
 * ``counter_exact`` does not show from the ports that the install and the snoop
   looked the signature up in the same cycle. The SnpShared is swept from 13
   cycles before the fill's last beat to 18 after it, which spans the install.
