@@ -432,6 +432,7 @@ package tn_ref_model;
     longint unsigned sibling_broken[line_addr_t];  // the other thread's drain met the read or write set
     longint unsigned retire_cycle[line_addr_t];
     bit              sibling_touched[line_addr_t];  // the other thread stored to the line, or met it nonspec
+    bit              may_read[line_addr_t];  // an install looked the line up in the previous transaction
     retired_read_t   retired_reads[$];
     bit              uncacheable_seen;
     bit              noticed_retire_seen;
@@ -514,6 +515,7 @@ package tn_ref_model;
       sibling_broken.delete();
       retire_cycle.delete();
       sibling_touched.delete();
+      may_read.delete();
       retired_reads.delete();
       snoops.delete();
       uncacheable_seen = 0;
@@ -600,7 +602,9 @@ package tn_ref_model;
               return 1;
           foreach (snoops[i]) begin
             if (wset.exists(snoops[i].line)) return 1;
-            if (snoops[i].op == SNP_INVALID && !snoops[i].evict && rset.exists(snoops[i].line)) return 1;
+            if (snoops[i].op == SNP_INVALID && !snoops[i].evict &&
+                (rset.exists(snoops[i].line) || may_read.exists(snoops[i].line)))
+              return 1;
           end
           foreach (sibling_touched[l]) if (rset.exists(l) || wset.exists(l)) return 1;
           why = "no snoop hit the read or write set and no access of the other thread met it";
@@ -1520,6 +1524,14 @@ package tn_ref_model;
     txn_thread own;
     own = th(t);
     own.noticed_retire_seen = 1;
+  endfunction
+
+  // An install near the end of the thread's last transaction may have put the line into the read
+  // set of the one now running, which a peer's write then aborts
+  function automatic void install_may_read(line_addr_t line, thread_t t);
+    txn_thread own;
+    own = th(t);
+    own.may_read[line] = 1;
   endfunction
 
   // A test placed an uncorrectable error or a lost tag on a line in the thread's sets

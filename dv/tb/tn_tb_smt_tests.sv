@@ -81,6 +81,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_meet_uncorr_commit", test_error_commit(0))
   `TN_SMT_TEST("smt_meet_tag_lost_commit", test_error_commit(1))
   `TN_SMT_TEST("smt_meet_evict_retire", test_meet_evict_retire())
+  `TN_SMT_TEST("smt_meet_install_next", test_meet_install_next())
 
   // ===========================================================================
   // HELPERS
@@ -2464,6 +2465,100 @@ module tn_tb_smt_tests
         end
   endtask
 
+  // A line of A's signature brought back by B's load while A ends its transaction with a TBEGIN
+  // queued behind the TEND, so that the next transaction starts in the cycle after the commit
+  // decision. An install whose lookup hit in the old transaction and that lands in the new one
+  // sets R of A there, and a peer's write of the line then aborts the new transaction (conflict).
+  // The ports do not show the lookup, so the model allows that abort where the fill's last beat
+  // came within 12 cycles of the decision, and nowhere else.
+  task automatic test_meet_install_next();
+    int unsigned extra, allowed;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    extra = 0;
+    allowed = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 24; offset++) begin
+        thread_t b;
+        line_addr_t line;
+        int unsigned set, mark, second, round;
+        int watch, tag;
+        txn_rsp_t rsp;
+        longint unsigned at, decided, start;
+        longint gap;
+        b = other(a);
+        round = 24 * a + offset;
+        set = 76 + round % 8;
+        line = make_line(380000 + 100 * round, set);
+        own_line(line);
+        mark = log_size(a);
+        tbegin(a);
+        make_r(a, line);
+
+        // More read-set lines of the set push the line out into A's signature
+        park(a, addr_of(line) + 56, watch);
+        for (int k = 0; watch >= 0 && !`CORE.lq[watch].noticed && k < 3 * NumWays; k++)
+          make_r(a, make_line(380001 + 100 * round + k, set));
+        check(watch >= 0 && `CORE.lq[watch].noticed, "the read-set line never left the cache");
+        if (watch >= 0) `CORE.squash(LqDepth'(1) << watch);
+        `T.cycles(6);
+        check(tn_ref_model::signature_hit(line, a), "the line that left is not in the model's signature");
+
+        // B's load brings the line back near A's TEND, with the next TBEGIN right behind it
+        `L2.latency_min = 30;
+        `L2.latency_max = 30;
+        start = cycle;
+        at = cycle + 60;
+        if (a == 0) `CORE.cmd_hold_until = at;
+        else `CORE1.cmd_hold_until = at;
+        fork
+          begin
+            tend(a, rsp, mark);
+            hold_commands(0);
+          end
+          queue_second(a, TCMD_BEGIN);
+          begin
+            while (cycle + 1 < at + offset - 56) @(posedge clk_i);
+            tag = ld(b, b, addr_of(line) + 24);
+          end
+        join
+        for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+        `L2.latency_min = 15;
+        `L2.latency_max = 60;
+        check(rsp.kind == TRSP_COMMIT, $sformatf("offset %0d: TEND of thread %0d near an install answered %s %s",
+                                                 offset, a, rsp.kind.name(), rsp.cause.name()));
+        for (int c = 0; c < 100 && !tn_ref_model::thread_active(a); c++) @(posedge clk_i);
+        check(tn_ref_model::thread_active(a), $sformatf("offset %0d: the TBEGIN behind the TEND was not answered",
+                                                        offset));
+        second = log_size(a) - 1;
+        decided = decision_cycle(a, mark);
+        gap = `COV.filled_at.exists(line) && `COV.filled_at[line] >= start ?
+              longint'(`COV.filled_at[line]) - longint'(decided) : 1000;
+        if (gap >= -12 && gap <= 12) begin
+          tn_ref_model::install_may_read(line, a);
+          allowed++;
+        end
+        settle_threads();
+        quiet();
+
+        // The peer's write aborts the new transaction only if the install put the line into it
+        peer_write(line);
+        quiet();
+        if (aborts_since(a, second) != 0) begin
+          extra++;
+          check(first_abort_since(a, second) == CAUSE_CONFLICT,
+                $sformatf("offset %0d: the next transaction aborted with cause %s", offset,
+                          first_abort_since(a, second).name()));
+          note($sformatf("offset %0d: the install, %0d cycles from the decision, joined the next read set", offset,
+                         gap));
+        end else tend_commit(a, second, "transaction after an install near the decision");
+        settle_threads();
+        quiet();
+      end
+    note($sformatf("%0d of 48 installs joined the next transaction's read set, %0d rounds allowed it", extra,
+                   allowed));
+  endtask
+
   // B's own drain near a retire of B and near B's commit decision. A transactional load of B
   // retires around the drain check of B's transactional store to the same line, and B commits.
   // A plain store of B to its own W line, sent after the TEND, waits for the commit and then
@@ -2537,94 +2632,6 @@ module tn_tb_smt_tests
         quiet();
         for (int t = 0; t < NumThreads; t++) load_wait(t, t, addr_of(line), kind, tag);
       end
-  endtask
-
-  // A's transactional load of V is held unretired in A's transaction while B's miss brings in a
-  // line whose install evicts V, the least recently used way of its set. The retire is swept over
-  // the cycles after the fill's last beat. Retired before the victim choice, the load puts V into
-  // A's read set and another way goes. Retired in the cycle of the eviction, it is the retire of a
-  // noticed load and A aborts (conflict). Retired later, it was noticed first and goes again.
-  task automatic test_meet_evict_retire();
-    int unsigned victims, aborts, at_eviction;
-    `T.expect_clean_log = 0;
-    `T.reg_write(RegPfCtrl, PfOff);
-    `L2.send_stall_pct = 0;
-    `L2.interleave = 0;
-    victims = 0;
-    aborts = 0;
-    at_eviction = 0;
-    for (int a = 0; a < 2; a++)
-      for (int offset = 0; offset < 16; offset++) begin
-        thread_t b;
-        line_addr_t lines[$];
-        line_addr_t incoming;
-        int unsigned set, mark;
-        longint unsigned start;
-        int held, tag;
-        ld_kind_e kind;
-        txn_rsp_t rsp;
-        b = other(a);
-        set = 100 + offset % 8 + 8 * a;
-        for (int i = 0; i < NumWays; i++) lines.push_back(make_line(370000 + 100 * a + 10 * offset + i, set));
-        incoming = make_line(370000 + 100 * a + 10 * offset + NumWays, set);
-        foreach (lines[i]) load_wait(a, 0, addr_of(lines[i]), kind, tag);
-        quiet();
-
-        // The held load reads way 0, then every other way is read after it
-        watched.delete();
-        watch_thread = a;
-        watch_line = lines[0];
-        watch_on = 1;
-        mark = log_size(a);
-        tbegin(a);
-        `CORE.park_next = 1;
-        load_wait(a, 1, addr_of(lines[0]) + 16, kind, tag, KIND_TXN);
-        `CORE.park_next = 0;
-        held = `CORE.lq_of_tag(tag);
-        check(kind == LD_HIT && held >= 0, $sformatf("offset %0d: the held load answered %s", offset, kind.name()));
-        for (int i = 1; i < NumWays; i++) load_wait(a, 0, addr_of(lines[i]) + 8, kind, tag);
-
-        start = cycle;
-        tag = ld(b, 0, addr_of(incoming));
-        while (!(`COV.filled_at.exists(incoming) && `COV.filled_at[incoming] >= start) && cycle - start < 1000)
-          @(posedge clk_i);
-        `T.cycles(offset);
-        if (held >= 0) begin
-          // Let go as a core retires it: a notice that came first sends it again. A retire in the
-          // cycle of the eviction counts as the retire of a noticed load, although no notice
-          // reaches the port, so the model is told that an abort may follow.
-          if (`CORE.lq[held].noticed) unpark(held);
-          else begin
-            if (cycle <= `COV.filled_at[incoming] + 8) tn_ref_model::noticed_retire(a);
-            `CORE.retire_now(held);
-          end
-        end
-        while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
-        if (aborts_since(a, mark) == 0) tend(a, rsp, mark);
-        else begin
-          rsp.kind = TRSP_ABORT;
-          rsp.cause = first_abort_since(a, mark);
-        end
-        watch_on = 0;
-        if (`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] == lines[0]) victims++;
-        if (rsp.kind == TRSP_ABORT) begin
-          aborts++;
-          // Had V joined the read set before the victim choice, another way would have left with
-          // a victim notice. A read-set victim leaves with none.
-          check(!(`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] != lines[0]),
-                $sformatf("offset %0d: thread %0d aborted, but the fill evicted %h, not the held load's line", offset,
-                          a, `COV.victim_of[incoming]));
-          if (watched.size() != 0 && watched[0].noticed == 0 && watched[0].left != 0) at_eviction++;
-        end
-        check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_CONFLICT),
-              $sformatf("offset %0d: thread %0d TEND answered %s %s", offset, a, rsp.kind.name(), rsp.cause.name()));
-        settle_threads();
-        quiet();
-      end
-    note($sformatf("%0d of 32 fills of the other thread evicted the held load's line with a victim notice, %0d transactions aborted, %0d with no notice to the retired load",
-                   victims, aborts, at_eviction));
-    check(victims != 0, "no fill of the other thread evicted the line of the held load");
-    check(at_eviction != 0, "no retire met the eviction of its line");
   endtask
 
   // ===========================================================================
@@ -3141,6 +3148,97 @@ module tn_tb_smt_tests
           quiet();
         end
     `CORE.nonspec_reissue = 1;
+  endtask
+
+  // ===========================================================================
+  // AN EVICTION IN THE CYCLE OF A RETIRE
+  // ===========================================================================
+  // A's transactional load of V is held unretired in A's transaction while B's miss brings in a
+  // line whose install evicts V, the least recently used way of its set. The retire is swept over
+  // the cycles after the fill's last beat. Retired before the victim choice, the load puts V into
+  // A's read set and another way goes. Retired in the cycle of the eviction, it is the retire of a
+  // noticed load and A aborts (conflict). Retired later, it was noticed first and goes again.
+  task automatic test_meet_evict_retire();
+    int unsigned victims, aborts, at_eviction;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `L2.interleave = 0;
+    victims = 0;
+    aborts = 0;
+    at_eviction = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 16; offset++) begin
+        thread_t b;
+        line_addr_t lines[$];
+        line_addr_t incoming, gone;
+        int unsigned set, mark;
+        longint unsigned start;
+        int held, tag;
+        ld_kind_e kind;
+        txn_rsp_t rsp;
+        b = other(a);
+        set = 100 + offset % 8 + 8 * a;
+        for (int i = 0; i < NumWays; i++) lines.push_back(make_line(370000 + 100 * a + 10 * offset + i, set));
+        incoming = make_line(370000 + 100 * a + 10 * offset + NumWays, set);
+        foreach (lines[i]) load_wait(a, 0, addr_of(lines[i]), kind, tag);
+        quiet();
+
+        // The held load reads way 0, then every other way is read after it
+        watched.delete();
+        watch_thread = a;
+        watch_line = lines[0];
+        watch_on = 1;
+        mark = log_size(a);
+        tbegin(a);
+        `CORE.park_next = 1;
+        load_wait(a, 1, addr_of(lines[0]) + 16, kind, tag, KIND_TXN);
+        `CORE.park_next = 0;
+        held = `CORE.lq_of_tag(tag);
+        check(kind == LD_HIT && held >= 0, $sformatf("offset %0d: the held load answered %s", offset, kind.name()));
+        for (int i = 1; i < NumWays; i++) load_wait(a, 0, addr_of(lines[i]) + 8, kind, tag);
+
+        start = cycle;
+        tag = ld(b, 0, addr_of(incoming));
+        while (!(`COV.filled_at.exists(incoming) && `COV.filled_at[incoming] >= start) && cycle - start < 1000)
+          @(posedge clk_i);
+        `T.cycles(offset);
+        if (held >= 0) begin
+          // Let go as a core retires it: a notice that came first sends it again. A retire in the
+          // cycle of the eviction counts as the retire of a noticed load, although no notice
+          // reaches the port, so the model is told that an abort may follow.
+          if (`CORE.lq[held].noticed) unpark(held);
+          else begin
+            if (cycle <= `COV.filled_at[incoming] + 8) tn_ref_model::noticed_retire(a);
+            `CORE.retire_now(held);
+          end
+        end
+        while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+        if (aborts_since(a, mark) == 0) tend(a, rsp, mark);
+        else begin
+          rsp.kind = TRSP_ABORT;
+          rsp.cause = first_abort_since(a, mark);
+        end
+        watch_on = 0;
+        if (`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] == lines[0]) victims++;
+        if (rsp.kind == TRSP_ABORT) begin
+          aborts++;
+          // Had V joined the read set before the victim choice, another way would have left with
+          // a victim notice. A read-set victim leaves with none.
+          gone = `COV.victim_of.exists(incoming) ? `COV.victim_of[incoming] : lines[0];
+          check(gone == lines[0], $sformatf("offset %0d: thread %0d aborted, but the fill evicted %h, not the held load's line",
+                                            offset, a, gone));
+          if (watched.size() != 0 && watched[0].noticed == 0 && watched[0].left != 0) at_eviction++;
+        end
+        check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_CONFLICT),
+              $sformatf("offset %0d: thread %0d TEND answered %s %s", offset, a, rsp.kind.name(), rsp.cause.name()));
+        settle_threads();
+        quiet();
+      end
+    note($sformatf("%0d of 32 fills of the other thread evicted the held load's line with a victim notice, %0d transactions aborted, %0d with no notice to the retired load",
+                   victims, aborts, at_eviction));
+    check(victims != 0, "no fill of the other thread evicted the line of the held load");
+    check(at_eviction != 0, "no retire met the eviction of its line");
   endtask
 
   function automatic bit line_present(line_addr_t line);
