@@ -1145,6 +1145,11 @@ test                            covers                                          
 ``smt_meet_evict_retire``       B's fill evicts V, whose transactional load of A is held and  passes
                                 retired at a swept cycle after the fill's last beat. A
                                 retire in the cycle of the eviction aborts A (conflict)
+``smt_meet_install_next``       a line of A's signature brought back by B's load, with the    passes
+                                fill swept over 24 cycles around A's TEND and a TBEGIN queued
+                                behind it. A peer's write of the line may then abort A's new
+                                transaction (conflict), but only where the fill came near the
+                                decision
 ``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
                                 as ``susp_legality`` runs it on thread 0's, with commands
                                 beside the acknowledgement; nesting to depth 15 and a
@@ -1251,6 +1256,8 @@ snoop check and decisions, a retire or a load          ``smt_meet_snoop``,      
                                                                                        ``snoop_near_load``
 install and A's decision                               ``smt_meet_install_decision``   ``fill_near_decision``
 install that hits both signatures                      ``smt_meet_install``            none (the lookup is internal)
+signature lookup in one transaction of A, install in   ``smt_meet_install_next``       none (the lookup is internal)
+the next
 victim choice on A's W way at A's commit decision      ``smt_meet_install``            ``capacity_at_tend``
 fill of B that comes to A's W way                      ``smt_sm4_declined_fill``       ``declined_fill``
 eviction and a retire of A of the victim line          ``smt_meet_evict_retire``       none
@@ -1259,15 +1266,18 @@ command of B
 store of B while an entry of A is youngest             ``smt_sm2_store_bw``            ``store_other_youngest``
 =====================================================  ==============================  ===============================
 
-One row has no test of its own: the signature lookup of an install in one
-transaction of A that lands after A has ended it and begun the next. The
-lookup cannot be seen at the ports, so a sweep of A's TEND and a queued TBEGIN
-around a fill's last beat cannot tell which rounds placed it. The outcome is a
-conflict abort of A's new transaction on a later peer write, which the model
-rejects unless it is told that the line may be in the new read set, and we have
-not added that allowance. Two more rows state that events never meet (two
-drain checks, or a drain and a snoop check, in one cycle, and an install and a
-drain of one set), which the ports cannot show.
+Two rows state that events never meet (two drain checks, or a drain and a
+snoop check, in one cycle, and an install and a drain of one set), which the
+ports cannot show, and have no test.
+
+``smt_meet_install_next`` cannot see the install's signature lookup either.
+Where the fill's last beat comes within 12 cycles of A's commit decision, the
+test tells the model that the line may be in the read set of A's next
+transaction, and the model then accepts a conflict abort on a peer's
+SnpInvalid of it. Elsewhere such an abort fails. The test does not fail when
+no round puts the line into the next read set, because the ports do not show
+which rounds placed the lookup before the decision. On this tree 8 of its 48
+rounds did, with the last beat 3 to 6 cycles before the decision.
 
 ``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` move the load that
 meets the error one cycle a round. On this tree the outcome switches once. The
