@@ -1134,7 +1134,7 @@ test                            covers                                          
                                 transactional in A's own transaction (B aborts), or go again
                                 as ``nonspec`` after ``RPL_TXN`` (B aborts for them), and a
                                 fourth phase stores outside a transaction. Each phase runs
-                                twice for each thread as A
+                                for each thread as A, on X in M and in E
 ``smt_meet_uncorr_commit``      a double-bit error, found by a scrub, on a line that is R of  passes
                                 both threads, R of A or W of A, with the load that meets it
                                 swept over 21 cycles around A's outermost TEND while B runs
@@ -1146,10 +1146,10 @@ test                            covers                                          
                                 retired at a swept cycle after the fill's last beat. A
                                 retire in the cycle of the eviction aborts A (conflict)
 ``smt_meet_install_next``       a line of A's signature brought back by B's load, with the    passes
-                                fill swept over 24 cycles around A's TEND and a TBEGIN queued
-                                behind it. A peer's write of the line may then abort A's new
-                                transaction (conflict), but only where the fill came near the
-                                decision
+                                fill swept over 24 cycles around A's TEND and a TBEGIN
+                                queued behind it. A peer's write of the line may then abort
+                                A's new transaction (conflict), but only where the fill came
+                                near the decision
 ``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
                                 as ``susp_legality`` runs it on thread 0's, with commands
                                 beside the acknowledgement; nesting to depth 15 and a
