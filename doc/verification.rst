@@ -1207,7 +1207,8 @@ was added. A few loads in the window are answered ``RPL_BANK``, which
 ``RPL_TXN`` outranks. No answer carried B's uncommitted bytes in these runs.
 The test is listed as ``pass`` because the design change for the window is
 made apart from this tree, and ``make test`` fails on it until that change is
-merged.
+merged. ``make test`` on this tree passed 211 of its 212 tests, all but this
+one.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
