@@ -1672,6 +1672,15 @@ among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
 others. ``smt_reset`` passes in the simulator, and its failure in this build
 was not analysed.
 
+On the present tree ``make coverage`` builds and then stops at the exclusion
+check, because the first exclusion no longer finds ``default: begin`` at
+``rtl/tag/tn_tag_spipe.sv:578`` after a change to the S pipe. No figure above
+comes from this tree. We ran the five tests added with the drain window on
+that build through ``dv/coverage/coverage.py`` with no exclusions. They pass
+there as in the simulator, except ``smt_txn_drain_window``, which fails in the
+same way, and the database of ``smt_meet_evict_retire`` holds two hits of
+``EvictAtRetire_C``, one for each thread.
+
 Formal proofs
 -------------
 
