@@ -13,6 +13,7 @@ module tn_tb_smt_tests
 `define APB tn_tb_top.u_apb
 `define T tn_tb_top.u_tests
 `define ST tn_tb_top.u_store_tests
+`define COV tn_tb_top.u_cover_tests
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
@@ -67,6 +68,11 @@ module tn_tb_smt_tests
   `TN_TEST("smt_t1_commands", test_t1_commands())
   `TN_TEST("smt_lq_busy_other", test_lq_busy_other())
   `TN_TEST("smt_pf_promote", test_pf_promote())
+  `TN_TEST("smt_txn_drain_window", test_txn_drain_window())
+  `TN_TEST("smt_meet_uncorr_commit", test_error_commit(0))
+  `TN_TEST("smt_meet_tag_lost_commit", test_error_commit(1))
+  `TN_TEST("smt_meet_evict_retire", test_meet_evict_retire())
+  `TN_TEST("smt_meet_install_next", test_meet_install_next())
 
   // ===========================================================================
   // HELPERS
@@ -2069,6 +2075,206 @@ module tn_tb_smt_tests
   endtask
 
   // ===========================================================================
+  // AN ERROR AROUND A COMMIT DECISION
+  // ===========================================================================
+  // A double-bit error (found by the scrub that a corrected load asks for) or a tag with no good
+  // copy (found by a load) on a line of A, with the load swept from 16 cycles before A's outermost
+  // TEND to 4 after it, while B runs a transaction of its own. Found up to the cycle of A's commit
+  // decision, the error aborts A (uncorrectable) and the TEND gets ABORT. Found later, it meets the
+  // committed line and A commits. Either way B commits, unless the line is in its read set too.
+  // The line afterwards tells the two apart: a W line that committed is poisoned (double-bit) or
+  // lost dirty with its tag, one that aborted reads its old data from the L2.
+  task automatic test_error_commit(input bit tag_lost);
+    hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
+    int unsigned round;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `T.reg_write(RegCtrl, 32'h1);
+    `L2.send_stall_pct = 0;
+    `L2.grant_shared_pct = 0;
+    `CORE.allow_poison = 1;
+    `CORE.allow_uncorr = 1;
+    check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
+          $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
+                    NumTagCopies + NumBanks));
+    round = 0;
+    for (int a = 0; a < 2; a++)
+      foreach (holds[h]) begin
+        int unsigned commits, aborts, at_decision;
+        int latest_abort, first_commit;
+        commits = 0;
+        aborts = 0;
+        at_decision = 0;
+        latest_abort = -100;
+        first_commit = 100;
+        for (int offset = -16; offset <= 4; offset++) begin
+          thread_t b, reader;
+          line_addr_t line;
+          line_addr_t own_r[NumThreads];
+          int unsigned set, mark[NumThreads];
+          bit holder[NumThreads];
+          logic [31:0] uncorr_before[NumThreads], uncorr_after[NumThreads];
+          logic [31:0] sibling_before[NumThreads], sibling_after[NumThreads];
+          logic [31:0] log, count;
+          int found, parked, tag, reader_tag;
+          longint unsigned at;
+          way_t way;
+          ld_kind_e kind;
+          txn_rsp_t rsp;
+          bit committed;
+          string what;
+          b = other(a);
+          what = $sformatf("%s %s, thread %0d, load at TEND %0d", tag_lost ? "lost tag" : "uncorrectable error",
+                           holds[h].name(), a, offset);
+          set = round % 64;
+          line = make_line(360000 + 1000 * int'(tag_lost) + round, set);
+          for (int t = 0; t < NumThreads; t++) own_r[t] = make_line(361000 + 1000 * int'(tag_lost) + 2 * round + t,
+                                                                   64 + (2 * round + t) % 64);
+          round++;
+
+          // A clean line in E, installed last in its set
+          load_wait(a, a, addr_of(line), kind, tag);
+          check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
+          quiet();
+          found = tn_inject_pkg::way_of(set_t'(set));
+          check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
+          way = way_t'(found < 0 ? 0 : found);
+
+          // Both transactions, each with a read-set line of its own
+          for (int t = 0; t < NumThreads; t++) begin
+            mark[t] = log_size(t);
+            tbegin(t);
+            make_r(t, own_r[t]);
+          end
+          holder[a] = 1;
+          holder[b] = holds[h] == HOLD_R_BOTH;
+          case (holds[h])
+            HOLD_R_BOTH: begin
+              make_r(a, line);
+              make_r(b, line);
+            end
+            HOLD_R_ONE: make_r(a, line);
+            default: make_w(a, line, 40);
+          endcase
+          parked = -1;
+          if (holds[h] != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
+          for (int t = 0; t < NumThreads; t++) begin
+            if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_before[t]);
+            else smt_counter(SEV_T1_ABT_UNCORR, uncorr_before[t]);
+            smt_counter(sibling_counter(t), sibling_before[t]);
+            if (holder[t]) tn_ref_model::uncorr_allowed(t);
+          end
+          `T.reg_write(RegErrLog, 32'h1);
+
+          // The error, then A's TEND and the load that meets the error at the offset
+          if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
+          else begin
+            tn_inject_pkg::flip_word(line, way, 1, 1);
+            tn_inject_pkg::flip_word(line, way, 2, 2);
+          end
+          while (!tn_inject_pkg::idle()) @(posedge clk_i);
+          reader = holds[h] == HOLD_W_ONE ? a : b;
+          at = cycle + 30;
+          reader_tag = -1;
+          if (a == 0) `CORE.cmd_hold_until = at;
+          else `CORE1.cmd_hold_until = at;
+          fork
+            begin
+              tend(a, rsp, mark[a]);
+              hold_commands(0);
+              // A W line that committed is M, and a lost tag then loses its data
+              if (tag_lost && holds[h] == HOLD_W_ONE && rsp.kind == TRSP_COMMIT) tn_ref_model::dirty_lost(line);
+            end
+            begin
+              longint when;
+              when = longint'(at) + longint'(offset);
+              while (longint'(cycle) + 1 < when) @(posedge clk_i);
+              reader_tag = ld(reader, 1, addr_of(line) + (tag_lost ? 16 : 8));
+            end
+          join
+          for (int c = 0; c < 3000 && !`CORE.result_ready(reader_tag); c++) @(posedge clk_i);
+          // Noticed after a corrected HIT, the load goes again and finds the poison
+          check(`CORE.result_ready(reader_tag) && (`CORE.result_kind[reader_tag] == LD_HIT ||
+                                                   (!tag_lost && `CORE.result_kind[reader_tag] == LD_ERROR &&
+                                                    `CORE.result_err[reader_tag] == LDERR_POISON)),
+                $sformatf("%s: the load that met the error did not end as a HIT or, issued again, as LDERR_POISON",
+                          what));
+          check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_UNCORR),
+                $sformatf("%s: TEND of thread %0d answered %s %s", what, a, rsp.kind.name(), rsp.cause.name()));
+          committed = rsp.kind == TRSP_COMMIT;
+          if (committed) begin
+            commits++;
+            if (offset < first_commit) first_commit = offset;
+          end else begin
+            aborts++;
+            if (offset > latest_abort) latest_abort = offset;
+            // The TEND itself answered ABORT: the error met the commit decision in its cycle
+            if (!illegal_since(a, mark[a])) at_decision++;
+          end
+
+          // B aborts only when it holds the line, and then in the cycle of the error
+          if (holder[b]) wait_abort(b, mark[b], CAUSE_UNCORR, what);
+          if (holder[b] && !committed)
+            check(abort_cycle(0, mark[0]) == abort_cycle(1, mark[1]),
+                  $sformatf("%s: one error aborted the threads in cycles %0d and %0d", what, abort_cycle(0, mark[0]),
+                            abort_cycle(1, mark[1])));
+          if (parked >= 0) begin
+            for (int c = 0; c < 300 && !`CORE.lq[parked].noticed; c++) @(posedge clk_i);
+            check(`CORE.lq[parked].noticed, $sformatf("%s: the executed load of the line got no notice", what));
+            unpark(parked);
+          end
+          settle_threads();
+          if (!holder[b]) tend_commit(b, mark[b], what);
+          quiet();
+
+          // Counters and the error log
+          for (int t = 0; t < NumThreads; t++) begin
+            bit aborted;
+            aborted = t == a ? !committed : holder[t];
+            if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_after[t]);
+            else smt_counter(SEV_T1_ABT_UNCORR, uncorr_after[t]);
+            smt_counter(sibling_counter(t), sibling_after[t]);
+            check(uncorr_after[t] - uncorr_before[t] == 32'(aborted),
+                  $sformatf("%s: uncorrectable abort counter of thread %0d moved by %0d, expected %0d", what, t,
+                            uncorr_after[t] - uncorr_before[t], aborted));
+            check(sibling_after[t] == sibling_before[t],
+                  $sformatf("%s: sibling abort counter of thread %0d moved by %0d", what, t,
+                            sibling_after[t] - sibling_before[t]));
+          end
+          // An abort before the TEND was taken makes the TEND ILLEGAL, which is reported second
+          `T.reg_read(RegErrLog, log);
+          `T.reg_read(RegErrCount, count);
+          if (tag_lost && holds[h] == HOLD_W_ONE && committed)
+            check(log[0] && log[12:8] inside {5'(ERR_TAG_LOST), 5'(ERR_DIRTY_LOST)} && !log[24] && count == 2,
+                  $sformatf("%s: ERR_LOG reads %h and ERR_COUNT %0d, expected ERR_TAG_LOST or ERR_DIRTY_LOST, thread 0, and 2 (the committed line was dirty)",
+                            what, log, count));
+          else
+            check(log[0] && log[12:8] == 5'(tag_lost ? ERR_TAG_LOST : ERR_ECC_UNCORR) && !log[24] &&
+                  count == 32'(1 + illegal_since(a, mark[a])),
+                  $sformatf("%s: ERR_LOG reads %h and ERR_COUNT %0d, expected %s, thread 0, and %0d", what, log, count,
+                            tag_lost ? "ERR_TAG_LOST" : "ERR_ECC_UNCORR", 1 + illegal_since(a, mark[a])));
+          `T.reg_write(RegErrLog, 32'h1);
+
+          // A poisoned line that stayed present, or the line from the L2
+          load_wait(b, 0, addr_of(line) + 24, kind, tag);
+          if (!tag_lost && (holds[h] != HOLD_W_ONE || committed))
+            check(kind == LD_ERROR && `CORE.result_err[tag] == LDERR_POISON,
+                  $sformatf("%s: %s, then the next load of the line answered %s, expected ERROR LDERR_POISON", what,
+                            rsp.kind.name(), kind.name()));
+          else check(kind == LD_HIT, $sformatf("%s: %s, then the next load of the line answered %s", what,
+                                               rsp.kind.name(), kind.name()));
+          quiet();
+        end
+        note($sformatf("%s %s, thread %0d: %0d commits from load offset %0d, %0d aborts up to offset %0d, %0d of them at the decision",
+                       tag_lost ? "lost tag" : "uncorrectable error", holds[h].name(), a, commits, first_commit, aborts,
+                       latest_abort, at_decision));
+        check(commits != 0 && at_decision != 0,
+              $sformatf("%s %s, thread %0d: %0d commits and %0d aborts at the decision, expected both",
+                        tag_lost ? "lost tag" : "uncorrectable error", holds[h].name(), a, commits, at_decision));
+      end
+  endtask
+
+  // ===========================================================================
   // MEETINGS WITH A DRAIN, A RETIRE OR AN INSTALL
   // ===========================================================================
   // B's transactional store to an R line of A, with B's TABORT swept from the cycle the store is
@@ -2251,6 +2457,100 @@ module tn_tb_smt_tests
           tend_commit(a, second, "transaction after an install near the decision");
           quiet();
         end
+  endtask
+
+  // A line of A's signature brought back by B's load while A ends its transaction with a TBEGIN
+  // queued behind the TEND, so that the next transaction starts in the cycle after the commit
+  // decision. An install whose lookup hit in the old transaction and that lands in the new one
+  // sets R of A there, and a peer's write of the line then aborts the new transaction (conflict).
+  // The ports do not show the lookup, so the model allows that abort where the fill's last beat
+  // came within 12 cycles of the decision, and nowhere else.
+  task automatic test_meet_install_next();
+    int unsigned extra, allowed;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    extra = 0;
+    allowed = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 24; offset++) begin
+        thread_t b;
+        line_addr_t line;
+        int unsigned set, mark, second, round;
+        int watch, tag;
+        txn_rsp_t rsp;
+        longint unsigned at, decided, start;
+        longint gap;
+        b = other(a);
+        round = 24 * a + offset;
+        set = 76 + round % 8;
+        line = make_line(380000 + 100 * round, set);
+        own_line(line);
+        mark = log_size(a);
+        tbegin(a);
+        make_r(a, line);
+
+        // More read-set lines of the set push the line out into A's signature
+        park(a, addr_of(line) + 56, watch);
+        for (int k = 0; watch >= 0 && !`CORE.lq[watch].noticed && k < 3 * NumWays; k++)
+          make_r(a, make_line(380001 + 100 * round + k, set));
+        check(watch >= 0 && `CORE.lq[watch].noticed, "the read-set line never left the cache");
+        if (watch >= 0) `CORE.squash(LqDepth'(1) << watch);
+        `T.cycles(6);
+        check(tn_ref_model::signature_hit(line, a), "the line that left is not in the model's signature");
+
+        // B's load brings the line back near A's TEND, with the next TBEGIN right behind it
+        `L2.latency_min = 30;
+        `L2.latency_max = 30;
+        start = cycle;
+        at = cycle + 60;
+        if (a == 0) `CORE.cmd_hold_until = at;
+        else `CORE1.cmd_hold_until = at;
+        fork
+          begin
+            tend(a, rsp, mark);
+            hold_commands(0);
+          end
+          queue_second(a, TCMD_BEGIN);
+          begin
+            while (cycle + 1 < at + offset - 56) @(posedge clk_i);
+            tag = ld(b, b, addr_of(line) + 24);
+          end
+        join
+        for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+        `L2.latency_min = 15;
+        `L2.latency_max = 60;
+        check(rsp.kind == TRSP_COMMIT, $sformatf("offset %0d: TEND of thread %0d near an install answered %s %s",
+                                                 offset, a, rsp.kind.name(), rsp.cause.name()));
+        for (int c = 0; c < 100 && !tn_ref_model::thread_active(a); c++) @(posedge clk_i);
+        check(tn_ref_model::thread_active(a), $sformatf("offset %0d: the TBEGIN behind the TEND was not answered",
+                                                        offset));
+        second = log_size(a) - 1;
+        decided = decision_cycle(a, mark);
+        gap = `COV.filled_at.exists(line) && `COV.filled_at[line] >= start ?
+              longint'(`COV.filled_at[line]) - longint'(decided) : 1000;
+        if (gap >= -12 && gap <= 12) begin
+          tn_ref_model::install_may_read(line, a);
+          allowed++;
+        end
+        settle_threads();
+        quiet();
+
+        // The peer's write aborts the new transaction only if the install put the line into it
+        peer_write(line);
+        quiet();
+        if (aborts_since(a, second) != 0) begin
+          extra++;
+          check(first_abort_since(a, second) == CAUSE_CONFLICT,
+                $sformatf("offset %0d: the next transaction aborted with cause %s", offset,
+                          first_abort_since(a, second).name()));
+          note($sformatf("offset %0d: the install, %0d cycles from the decision, joined the next read set", offset,
+                         gap));
+        end else tend_commit(a, second, "transaction after an install near the decision");
+        settle_threads();
+        quiet();
+      end
+    note($sformatf("%0d of 48 installs joined the next transaction's read set, %0d rounds allowed it", extra,
+                   allowed));
   endtask
 
   // B's own drain near a retire of B and near B's commit decision. A transactional load of B
@@ -2539,6 +2839,400 @@ module tn_tb_smt_tests
     `L2.latency_max = 60;
     note($sformatf("%0d of 16 loads of the other thread joined the prefetch", promoted));
     check(promoted != 0, "no load of the other thread joined a prefetch in flight");
+  endtask
+
+  // ===========================================================================
+  // LOADS IN THE WINDOW OF THE OTHER THREAD'S DRAIN
+  // ===========================================================================
+  // Loads of A on one line, each from its request to its final answer, as the ports show them
+  typedef struct {
+    int unsigned     lq;
+    int unsigned     port;
+    bit              nonspec;
+    longint unsigned accepted;
+    bit              done;
+    ld_kind_e        kind;
+    replay_e         replay;
+    logic [63:0]     data;
+    longint unsigned answered;
+    longint unsigned noticed;  // 0 for none
+    longint unsigned left;  // retire or squash, 0 while tracked
+  } watched_t;
+
+  bit              watch_on;
+  thread_t         watch_thread;
+  line_addr_t      watch_line;
+  watched_t        watched[$];
+  longint unsigned watch_store_at;
+  bit              stream_on;
+
+  function automatic int watched_last(int unsigned lq);
+    for (int k = watched.size() - 1; k >= 0; k--) if (watched[k].lq == lq) return k;
+    return -1;
+  endfunction
+
+  function automatic void watch_answer(int unsigned lq, ld_kind_e kind, replay_e replay, logic [63:0] data);
+    int k;
+    k = watched_last(lq);
+    if (k < 0 || watched[k].done || watched[k].left != 0 || kind == LD_MISS) return;
+    watched[k].done = 1;
+    watched[k].kind = kind;
+    watched[k].replay = replay;
+    watched[k].data = data;
+    watched[k].answered = cycle;
+  endfunction
+
+  always @(posedge clk_i)
+    if (watch_on) begin
+      for (int p = 0; p < NumLdPorts; p++)
+        if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p] && tn_tb_top.ld_req[p].thread == watch_thread &&
+            line_of(tn_tb_top.ld_req[p].addr) == watch_line) begin
+          watched_t w;
+          w.lq = tn_tb_top.ld_req[p].lq_id;
+          w.port = p;
+          w.nonspec = tn_tb_top.ld_req[p].nonspec;
+          w.accepted = cycle;
+          w.done = 0;
+          w.kind = LD_MISS;
+          w.replay = RPL_NONE;
+          w.data = '0;
+          w.answered = 0;
+          w.noticed = 0;
+          w.left = 0;
+          watched.push_back(w);
+        end
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (tn_tb_top.ld_rsp_valid[p])
+          watch_answer(tn_tb_top.ld_rsp[p].lq_id, tn_tb_top.ld_rsp[p].kind, tn_tb_top.ld_rsp[p].replay,
+                       tn_tb_top.ld_rsp[p].data);
+        if (tn_tb_top.ld_cor_valid[p]) watch_answer(tn_tb_top.ld_cor[p].lq_id, LD_HIT, RPL_NONE, tn_tb_top.ld_cor[p].data);
+      end
+      if (tn_tb_top.ntc_valid)
+        for (int i = 0; i < LqDepth; i++)
+          if (tn_tb_top.ntc_mask[i]) begin
+            int k;
+            k = watched_last(i);
+            if (k >= 0 && watched[k].left == 0 && watched[k].noticed == 0) watched[k].noticed = cycle;
+          end
+      for (int r = 0; r < NumRetire; r++)
+        if (tn_tb_top.ret_valid[r]) begin
+          int k;
+          k = watched_last(tn_tb_top.ret_lq_id[r]);
+          if (k >= 0 && watched[k].left == 0) watched[k].left = cycle;
+        end
+      if (tn_tb_top.sq_valid)
+        for (int i = 0; i < LqDepth; i++)
+          if (tn_tb_top.sq_mask[i]) begin
+            int k;
+            k = watched_last(i);
+            if (k >= 0 && watched[k].left == 0) watched[k].left = cycle;
+          end
+      if (tn_tb_top.st_req_valid && tn_tb_top.st_req_ready && tn_tb_top.st_req.thread != watch_thread &&
+          line_of(tn_tb_top.st_req.addr) == watch_line && watch_store_at == 0)
+        watch_store_at = cycle;
+    end
+
+  // One load of A on each port in every cycle the port takes one, until the stream is stopped. A
+  // replayed load goes again at once with its LQ id, which keeps the port busy.
+  task automatic stream(input thread_t a, input logic [PaW-1:0] addr, input access_e how);
+    while (stream_on) begin
+      for (int p = 0; p < NumLdPorts; p++)
+        if (`CORE.issue_q[p].size() == 0 && `CORE.free_count() > 8) void'(ld(a, p, addr, how));
+      @(posedge clk_i);
+    end
+  endtask
+
+  function automatic longint unsigned decision_cycle(thread_t t, int unsigned mark);
+    for (int i = mark; i < log_size(t); i++)
+      if (log_entry(t, i).kind inside {TRSP_COMMIT, TRSP_ABORT})
+        return (t == 0 ? `CORE.txn_log_at[i] : `CORE1.txn_log_at[i]) - 1;
+    return 0;
+  endfunction
+
+  function automatic bit illegal_since(thread_t t, int unsigned mark);
+    for (int i = mark; i < log_size(t); i++) if (log_entry(t, i).kind == TRSP_ILLEGAL) return 1;
+    return 0;
+  endfunction
+
+  // The drain's check is not seen at the ports. Its first notice comes in the cycle after it, to
+  // the loads answered by then, so the check is taken as the cycle before the first notice.
+  // decided: the cycle of B's commit or abort decision, 0 for a plain drain.
+  function automatic void judge_window(input string what, input bit txn_drain, input longint unsigned decided,
+                                       input bit committed, input logic [63:0] old_value,
+                                       input logic [63:0] new_value, input longint unsigned abort_at);
+    longint unsigned first_notice, check_at;
+    int unsigned ahead, held_back, early_txn, window_hits, later;
+    first_notice = 0;
+    foreach (watched[k])
+      if (watched[k].noticed > watch_store_at && (first_notice == 0 || watched[k].noticed < first_notice))
+        first_notice = watched[k].noticed;
+    check(watch_store_at != 0, $sformatf("%s: the other thread's store was not seen on the store port", what));
+    check(first_notice != 0, $sformatf("%s: no load of the line got a notice from the drain", what));
+    if (first_notice == 0 || watch_store_at == 0) return;
+    check_at = first_notice - 1;
+    check(check_at > watch_store_at, $sformatf("%s: first notice in cycle %0d, but the store was taken in cycle %0d",
+                                               what, first_notice, watch_store_at));
+    ahead = 0;
+    held_back = 0;
+    early_txn = 0;
+    window_hits = 0;
+    later = 0;
+    foreach (watched[k]) begin
+      watched_t w;
+      string load;
+      longint unsigned notice_due;
+      bit before_check, in_window;
+      w = watched[k];
+      load = $sformatf("%s: LQ %0d%s accepted in cycle %0d on port %0d (check + %0d)", what, w.lq,
+                       w.nonspec ? " nonspec" : "", w.accepted, w.port, longint'(w.accepted) - longint'(check_at));
+      if (!w.done) begin
+        if (w.left == 0) fail($sformatf("%s got no final answer", load));
+        continue;
+      end
+      load = $sformatf("%s, answered %s %s %h in cycle %0d%s", load, w.kind.name(), w.replay.name(), w.data,
+                       w.answered, w.noticed != 0 ? $sformatf(", noticed in cycle %0d", w.noticed) : "");
+      if (txn_drain) begin
+        before_check = w.accepted + 1 < check_at;
+        in_window = !before_check && w.accepted < decided;
+      end else begin
+        before_check = w.accepted < check_at;
+        in_window = !before_check && w.accepted <= check_at + 4;
+      end
+      if (before_check) begin
+        ahead++;
+        if (w.kind == LD_REPLAY && w.replay == RPL_TXN) early_txn++;
+        if (w.kind != LD_HIT) continue;
+        check(w.data == old_value, $sformatf("%s, expected the bytes from before the store %h", load, old_value));
+        notice_due = w.answered + 1 > check_at + 1 ? w.answered + 1 : check_at + 1;
+        if (w.left == 0 || w.left > check_at)
+          check(w.noticed == notice_due, $sformatf("%s, expected its notice in cycle %0d", load, notice_due));
+      end else if (in_window && txn_drain) begin
+        held_back++;
+        check(w.kind == LD_REPLAY && w.replay == RPL_TXN,
+              $sformatf("%s, expected REPLAY RPL_TXN (tag lookup from the check until the decision)", load));
+        check(w.noticed == 0, $sformatf("%s, a load in the window got a notice", load));
+      end else if (in_window) begin
+        check(!(w.kind == LD_REPLAY && w.replay == RPL_TXN), $sformatf("%s, RPL_TXN on a plain drain", load));
+        if (w.kind != LD_HIT) continue;
+        window_hits++;
+        check(w.data == old_value || w.data == new_value,
+              $sformatf("%s, expected %h or %h", load, old_value, new_value));
+        check(w.noticed == w.answered + 1, $sformatf("%s, expected its notice in cycle %0d", load, w.answered + 1));
+      end else begin
+        later++;
+        check(!(w.kind == LD_REPLAY && w.replay == RPL_TXN), $sformatf("%s, RPL_TXN after the decision", load));
+        if (w.kind != LD_HIT) continue;
+        check(w.data == (committed ? new_value : old_value),
+              $sformatf("%s, expected %h", load, committed ? new_value : old_value));
+        check(w.noticed == 0, $sformatf("%s, a load accepted after the window got a notice", load));
+      end
+    end
+    if (abort_at != 0)
+      check(abort_at >= check_at + 9, $sformatf("%s: the owner's ABORT came in cycle %0d, before a lookup six cycles after the check in cycle %0d could raise it",
+                                                what, abort_at, check_at));
+    check(ahead != 0 && (txn_drain ? held_back : window_hits) != 0 && later != 0,
+          $sformatf("%s: %0d loads before the check, %0d in the window, %0d after", what, ahead,
+                    txn_drain ? held_back : window_hits, later));
+    note($sformatf("%s: store taken in cycle %0d, check in cycle %0d, %0d loads before it (%0d sent back), %0d in the window, %0d after",
+                   what, watch_store_at, check_at, ahead, early_txn, txn_drain ? held_back : window_hits, later));
+  endfunction
+
+  // B holds line X in E or M and stores to it while A loads X on both ports in every cycle.
+  // Phases: B commits (plain loads of A); B aborts (transactional loads of A in A's transaction);
+  // A's loads go again as nonspec after RPL_TXN and abort B; a plain store of B.
+  typedef enum int unsigned {
+    DRAIN_COMMIT,
+    DRAIN_ABORT,
+    DRAIN_NONSPEC,
+    DRAIN_PLAIN
+  } drain_phase_e;
+
+  task automatic test_txn_drain_window();
+    drain_phase_e phases[4] = '{DRAIN_COMMIT, DRAIN_ABORT, DRAIN_NONSPEC, DRAIN_PLAIN};
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    foreach (phases[ph])
+      for (int a = 0; a < 2; a++)
+        for (int rep = 0; rep < 2; rep++) begin
+          thread_t b;
+          line_addr_t x;
+          logic [PaW-1:0] addr;
+          logic [63:0] old_value, new_value;
+          int unsigned mark_a, mark_b;
+          longint unsigned start, decided, abort_at;
+          txn_rsp_t rsp;
+          string what;
+          b = other(a);
+          what = $sformatf("%s thread %0d round %0d", phases[ph].name(), a, rep);
+          x = make_line(350000 + 100 * ph + 10 * a + rep, 90 + 8 * ph + 2 * a + rep);
+          addr = addr_of(x) + 8;
+          // X in M (a transactional store then sends a WriteClean) or, in the second round, in E
+          if (rep == 0) own_line(x);
+          else begin
+            ld_kind_e kind;
+            int tag;
+            `L2.grant_shared_pct = 0;
+            load_wait(b, 0, addr, kind, tag);
+            `L2.grant_shared_pct = 30;
+            quiet();
+            check(`L2.dut_of(x) == MESI_E, $sformatf("%s: line %h is %s at the L2 after a load", what, x,
+                                                     mesi_name(`L2.dut_of(x))));
+          end
+          old_value = tn_ref_model::core_value(addr, SIZE_8, a);
+          mark_a = log_size(a);
+          mark_b = log_size(b);
+          `CORE.nonspec_reissue = phases[ph] == DRAIN_NONSPEC;
+          if (phases[ph] == DRAIN_ABORT) tbegin(a);
+          if (phases[ph] != DRAIN_PLAIN) tbegin(b);
+
+          // The stream starts some cycles ahead of the store
+          watched.delete();
+          watch_thread = a;
+          watch_line = x;
+          watch_store_at = 0;
+          watch_on = 1;
+          stream_on = 1;
+          // A's transactional loads stay unretired until the drain is over, so that none puts X
+          // into A's read set ahead of the check, which would abort A
+          if (phases[ph] == DRAIN_ABORT) `CORE.park_next = 1;
+          fork
+            stream(a, addr, phases[ph] == DRAIN_ABORT ? KIND_TXN : KIND_PLAIN);
+          join_none
+          `T.cycles(6 + 3 * rep);
+          st(b, addr, 8'hff, phases[ph] == DRAIN_PLAIN ? KIND_PLAIN : KIND_TXN);
+          new_value = `CORE.store_q[`CORE.store_q.size()-1].data;
+          start = cycle;
+          while ((watch_store_at == 0 || !idle(b)) && cycle - start < 2000) @(posedge clk_i);
+          check(idle(b), $sformatf("%s: the store side of thread %0d did not go idle", what, b));
+          `T.cycles(12);
+          if (phases[ph] == DRAIN_ABORT) begin
+            `CORE.park_next = 0;
+            foreach (`CORE.lq[i]) if (`CORE.lq[i].thread == a) `CORE.lq[i].parked = 0;
+          end
+
+          // B's decision
+          abort_at = 0;
+          case (phases[ph])
+            DRAIN_COMMIT: begin
+              tend(b, rsp, mark_b);
+              check(rsp.kind == TRSP_COMMIT, $sformatf("%s: TEND of thread %0d answered %s %s", what, b,
+                                                       rsp.kind.name(), rsp.cause.name()));
+            end
+            DRAIN_ABORT: tabort(b);
+            DRAIN_NONSPEC: begin
+              wait_abort(b, mark_b, CAUSE_CONFLICT, what);
+              abort_at = abort_cycle(b, mark_b);
+            end
+            default: ;
+          endcase
+          decided = phases[ph] == DRAIN_PLAIN ? 0 : decision_cycle(b, mark_b);
+          `T.cycles(20);
+          stream_on = 0;
+          for (int c = 0; c < 3000 && `CORE.open_loads(a) != 0; c++) @(posedge clk_i);
+          `T.cycles(8);
+          watch_on = 0;
+          if (phases[ph] == DRAIN_ABORT) tend_commit(a, mark_a, what);
+          no_abort(a, mark_a, what);
+          if (phases[ph] == DRAIN_PLAIN) judge_window(what, 0, 0, 1, old_value, new_value, 0);
+          else begin
+            check(decided != 0, $sformatf("%s: no decision of thread %0d seen", what, b));
+            judge_window(what, 1, decided, phases[ph] == DRAIN_COMMIT, old_value, new_value, abort_at);
+          end
+          settle_threads();
+          quiet();
+        end
+    `CORE.nonspec_reissue = 1;
+  endtask
+
+  // ===========================================================================
+  // AN EVICTION IN THE CYCLE OF A RETIRE
+  // ===========================================================================
+  // A's transactional load of V is held unretired in A's transaction while B's miss brings in a
+  // line whose install evicts V, the least recently used way of its set. The retire is swept over
+  // the cycles after the fill's last beat. Retired before the victim choice, the load puts V into
+  // A's read set and another way goes. Retired in the cycle of the eviction, it is the retire of a
+  // noticed load and A aborts (conflict). Retired later, it was noticed first and goes again.
+  task automatic test_meet_evict_retire();
+    int unsigned victims, aborts, at_eviction;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    `L2.interleave = 0;
+    victims = 0;
+    aborts = 0;
+    at_eviction = 0;
+    for (int a = 0; a < 2; a++)
+      for (int offset = 0; offset < 16; offset++) begin
+        thread_t b;
+        line_addr_t lines[$];
+        line_addr_t incoming, gone;
+        int unsigned set, mark;
+        longint unsigned start;
+        int held, tag;
+        ld_kind_e kind;
+        txn_rsp_t rsp;
+        b = other(a);
+        set = 100 + offset % 8 + 8 * a;
+        for (int i = 0; i < NumWays; i++) lines.push_back(make_line(370000 + 100 * a + 10 * offset + i, set));
+        incoming = make_line(370000 + 100 * a + 10 * offset + NumWays, set);
+        foreach (lines[i]) load_wait(a, 0, addr_of(lines[i]), kind, tag);
+        quiet();
+
+        // The held load reads way 0, then every other way is read after it
+        watched.delete();
+        watch_thread = a;
+        watch_line = lines[0];
+        watch_on = 1;
+        mark = log_size(a);
+        tbegin(a);
+        `CORE.park_next = 1;
+        load_wait(a, 1, addr_of(lines[0]) + 16, kind, tag, KIND_TXN);
+        `CORE.park_next = 0;
+        held = `CORE.lq_of_tag(tag);
+        check(kind == LD_HIT && held >= 0, $sformatf("offset %0d: the held load answered %s", offset, kind.name()));
+        for (int i = 1; i < NumWays; i++) load_wait(a, 0, addr_of(lines[i]) + 8, kind, tag);
+
+        start = cycle;
+        tag = ld(b, 0, addr_of(incoming));
+        while (!(`COV.filled_at.exists(incoming) && `COV.filled_at[incoming] >= start) && cycle - start < 1000)
+          @(posedge clk_i);
+        `T.cycles(offset);
+        if (held >= 0) begin
+          // Let go as a core retires it: a notice that came first sends it again. A retire in the
+          // cycle of the eviction counts as the retire of a noticed load, although no notice
+          // reaches the port, so the model is told that an abort may follow.
+          if (`CORE.lq[held].noticed) unpark(held);
+          else begin
+            if (cycle <= `COV.filled_at[incoming] + 8) tn_ref_model::noticed_retire(a);
+            `CORE.retire_now(held);
+          end
+        end
+        while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+        if (aborts_since(a, mark) == 0) tend(a, rsp, mark);
+        else begin
+          rsp.kind = TRSP_ABORT;
+          rsp.cause = first_abort_since(a, mark);
+        end
+        watch_on = 0;
+        if (`COV.victim_of.exists(incoming) && `COV.victim_of[incoming] == lines[0]) victims++;
+        if (rsp.kind == TRSP_ABORT) begin
+          aborts++;
+          // Had V joined the read set before the victim choice, another way would have left with
+          // a victim notice. A read-set victim leaves with none.
+          gone = `COV.victim_of.exists(incoming) ? `COV.victim_of[incoming] : lines[0];
+          check(gone == lines[0], $sformatf("offset %0d: thread %0d aborted, but the fill evicted %h, not the held load's line",
+                                            offset, a, gone));
+          if (watched.size() != 0 && watched[0].noticed == 0 && watched[0].left != 0) at_eviction++;
+        end
+        check(rsp.kind == TRSP_COMMIT || (rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_CONFLICT),
+              $sformatf("offset %0d: thread %0d TEND answered %s %s", offset, a, rsp.kind.name(), rsp.cause.name()));
+        settle_threads();
+        quiet();
+      end
+    note($sformatf("%0d of 32 fills of the other thread evicted the held load's line with a victim notice, %0d transactions aborted, %0d with no notice to the retired load",
+                   victims, aborts, at_eviction));
+    check(victims != 0, "no fill of the other thread evicted the line of the held load");
+    check(at_eviction != 0, "no retire met the eviction of its line");
   endtask
 
   function automatic bit line_present(line_addr_t line);
