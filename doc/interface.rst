@@ -173,8 +173,10 @@ cause               condition
                     that the load may not see: a write-set line of the
                     other thread, or, for a suspended load, data of its own
                     thread's active transaction (see Suspended accesses and
-                    Two threads); or the fill that it waited for was
-                    declined (see Victims with two threads)
+                    Two threads); or a line that the other thread's
+                    transactional drain is writing (see Notices from the
+                    other thread's drains); or the fill that it waited for
+                    was declined (see Victims with two threads)
 ==================  ==========================================================
 
 Replays are never a failure. A replayed load may give a different kind when
@@ -726,11 +728,13 @@ write follows four cycles after the check.
 * A transactional drain of B writes data that A must never read. A load of A
   of the line whose tag lookup comes in the cycle of the check or in the five
   cycles after it is answered ``REPLAY`` with ``RPL_TXN``, with or without
-  ``nonspec``. It raises no abort and gets no notice from this drain. Issued
-  again after that, it finds the line W of B (first column of the table
-  above). A load accepted before the check whose lookup came earlier reads
-  the bytes from before the store, and gets its notice as the first point
-  says.
+  ``nonspec``, and gets no notice from this drain. The window raises no
+  abort of its own. A ``nonspec`` load whose lookup already finds the line W
+  of B, because an earlier store of B's transaction wrote it or because the
+  lookup comes in the cycle after the write, aborts B as the first column of
+  the table above says. A load accepted before the check whose lookup came
+  earlier reads the bytes from before the store, and gets its notice as the
+  first point says.
 * A load of A accepted later returns the stored bytes and gets no notice from
   this drain.
 * A retire or squash of A in the cycle of the check is ordered first. A
