@@ -16,4 +16,5 @@ dv/tb/tn_tb_susp_tests.sv
 dv/tb/tn_tb_install_tests.sv
 dv/tb/tn_tb_smt_tests.sv
 dv/tb/tn_tb_cover_tests.sv
+dv/tb/tn_tb_mutant_tests.sv
 dv/tb/tn_tb_top.sv
