@@ -86,6 +86,53 @@ package tn_ref_model;
   // Stores that became known to be written into the cache, for the other thread's notices
   store_t     known_drains[$];
 
+  // Transactional stores whose drain check may still hold back the other thread's loads of the
+  // line. The check is not seen at the ports. It comes after the store was taken, and no later
+  // than the cycle before st_idle_o shows the store drained, the cycle before the commit decision,
+  // or the abort decision itself, because a drain dropped after its check keeps its window.
+  typedef struct {
+    thread_t         thread;
+    line_addr_t      line;
+    longint unsigned seq;
+    longint unsigned taken;
+    bit              closed;
+    longint unsigned last_check;  // valid once closed
+  } txn_drain_t;
+
+  txn_drain_t txn_drains[$];
+  localparam int unsigned DrainWindow = 5;  // lookups after the check that are still sent back
+
+  function automatic void txn_drain_taken(store_t s);
+    txn_drain_t d;
+    d.thread = s.thread;
+    d.line = line_of(s.addr);
+    d.seq = s.seq;
+    d.taken = s.cycle;
+    d.closed = 0;
+    d.last_check = 0;
+    txn_drains.push_back(d);
+  endfunction
+
+  // No check of the store comes after last_check. seq < 0 closes every open drain of the thread.
+  function automatic void txn_drain_close(thread_t t, longint seq, longint unsigned last_check);
+    foreach (txn_drains[i])
+      if (txn_drains[i].thread == t && !txn_drains[i].closed && (seq < 0 || txn_drains[i].seq == seq)) begin
+        txn_drains[i].closed = 1;
+        txn_drains[i].last_check = last_check;
+      end
+    for (int i = txn_drains.size() - 1; i >= 0; i--)
+      if (txn_drains[i].closed && txn_drains[i].last_check + DrainWindow + 8 < cycle) txn_drains.delete(i);
+  endfunction
+
+  // A drain of thread t on the line may have been checked up to five cycles before the lookup
+  function automatic bit txn_drain_window(line_addr_t line, thread_t t, longint unsigned lookup);
+    foreach (txn_drains[i])
+      if (txn_drains[i].thread == t && txn_drains[i].line == line && txn_drains[i].taken < lookup &&
+          (!txn_drains[i].closed || lookup <= txn_drains[i].last_check + DrainWindow))
+        return 1;
+    return 0;
+  endfunction
+
   // Cells of the isolation table that an access of one thread reached, for the cover points
   typedef enum logic [1:0] {
     ISO_LOAD,
@@ -679,6 +726,7 @@ package tn_ref_model;
         fail($sformatf("thread %0d: transaction committed in cycle %0d although %s in cycle %0d", id, cycle,
                        sibling_why, sibling_request));
       if (susp) fail($sformatf("thread %0d: a transaction committed while the suspended flag was set", id));
+      txn_drain_close(id, -1, cycle - 2);
       foreach (pending[i])
         if (pending[i].thread == id && pending[i].txn) begin
           pending[i].committed = 1;
@@ -712,6 +760,7 @@ package tn_ref_model;
       epoch++;
       susp_abort_due = 0;
       sibling_due = 0;
+      txn_drain_close(id, -1, cycle - 1);
       for (int i = pending.size() - 1; i >= 0; i--)
         if (pending[i].thread == id && pending[i].txn && !pending[i].committed) begin
           touched.push_back(line_of(pending[i].addr));
@@ -982,6 +1031,8 @@ package tn_ref_model;
 
   function automatic void drain_known(int unsigned i);
     txn_thread sibling;
+    if (pending[i].txn && !pending[i].committed)
+      txn_drain_close(pending[i].thread, longint'(pending[i].seq), cycle - 1);
     pending[i].drained = 1;
     pending[i].known_at = cycle;
     if (pending[i].uncached) return;
@@ -1157,6 +1208,8 @@ package tn_ref_model;
     return n >= NumWays;
   endfunction
 
+  // The answer comes two cycles after the tag lookup, for a load from the core and for a replay
+  // from the load tracking table alike.
   function automatic void rpl_txn_check(int unsigned lq, bit nonspec);
     line_addr_t line;
     txn_thread own;
@@ -1164,6 +1217,7 @@ package tn_ref_model;
     bit own_data;
     bit sibling_data;
     bit declined;
+    bit drain_window;
     line = line_of(windows[lq].addr);
     checks++;
     if (!windows[lq].open) return;
@@ -1175,9 +1229,10 @@ package tn_ref_model;
                                                                                             own.id)));
     sibling_data = windows[lq].sibling_w || ((sibling.active || sibling.aborting) && sibling.wset.exists(line));
     declined = windows[lq].waiting && sibling_fills_set(line, sibling);
-    if (!own_data && !sibling_data && !declined) begin
-      if (!windows[lq].susp && !sibling_data)
-        fail($sformatf("LQ %0d of thread %0d answered REPLAY RPL_TXN, but %h is in no write set of the other thread",
+    drain_window = txn_drain_window(line, sibling.id, cycle - 2);
+    if (!own_data && !sibling_data && !declined && !drain_window) begin
+      if (!windows[lq].susp)
+        fail($sformatf("LQ %0d of thread %0d answered REPLAY RPL_TXN, but %h is in no write set of the other thread and no transactional drain of it can be near",
                        lq, own.id, windows[lq].addr));
       else fail($sformatf("suspended load LQ %0d of %h answered RPL_TXN, but its line is outside the write set", lq,
                           windows[lq].addr));
@@ -1192,11 +1247,11 @@ package tn_ref_model;
     end
     // A suspended load that also met its own data may have been replayed before the other
     // thread's store reached the line, so the other thread must abort only where its W was known.
-    // A load whose lookup falls in the six cycles from a transactional drain's check is sent back
-    // with no abort. The check comes before st_idle_o shows the store, so the abort is required
-    // only of a lookup (two cycles before the answer) five or more cycles after the store was known.
+    // A lookup up to four cycles after a transactional drain's check comes before the write and
+    // raises nothing. The check comes before st_idle_o shows the store, so a lookup four or more
+    // cycles after the store was known comes after the write and must abort.
     if (nonspec && sibling_data && !declined && (!own_data || windows[lq].sibling_must) &&
-        known_w_by(line, sibling.id, cycle - 7))
+        known_w_by(line, sibling.id, cycle - 6))
       sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
     if (sibling_data && !own_data) iso_seen(nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, ISO_W, windows[lq].txn,
                                             windows[lq].susp);
@@ -1264,6 +1319,7 @@ package tn_ref_model;
     s.cycle = cycle;
     if (s.other_active) s.other_column = sibling.drain_column(s);
     pending.push_back(s);
+    if (s.txn && !s.uncached) txn_drain_taken(s);
     trace(line, $sformatf("thread %0d store %h be %h data %h txn %0b", st.thread, st.addr, st.be, st.data, st.txn));
     if (st.txn) begin
       own.mark_write(line);
@@ -1505,6 +1561,7 @@ package tn_ref_model;
     pending.delete();
     suspects.delete();
     known_drains.delete();
+    txn_drains.delete();
     for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
     for (int t = 0; t < NumThreads; t++) th(thread_t'(t)).reset();
     counts_clear();
