@@ -3001,6 +3001,7 @@ module tn_tb_smt_tests
       if (before_check) begin
         ahead++;
         if (w.kind == LD_REPLAY && w.replay == RPL_TXN) early_txn++;
+        check(!(w.kind == LD_REPLAY && w.replay == RPL_TXN), $sformatf("%s, RPL_TXN before the check", load));
         if (w.kind != LD_HIT) continue;
         check(w.data == old_value, $sformatf("%s, expected the bytes from before the store %h", load, old_value));
         notice_due = w.answered + 1 > check_at + 1 ? w.answered + 1 : check_at + 1;
@@ -3027,14 +3028,18 @@ module tn_tb_smt_tests
         check(w.noticed == 0, $sformatf("%s, a load accepted after the window got a notice", load));
       end
     end
+    // The first lookup to see W is in the cycle after the write, five cycles after the check. Its
+    // load was accepted a cycle earlier, its request reaches tn_txn with the answer two cycles
+    // after the lookup, and the ABORT follows the decision by a cycle.
     if (abort_at != 0)
-      check(abort_at >= check_at + 9, $sformatf("%s: the owner's ABORT came in cycle %0d, before a lookup six cycles after the check in cycle %0d could raise it",
+      check(abort_at >= check_at + 8, $sformatf("%s: the owner's ABORT came in cycle %0d, before a lookup five cycles after the check in cycle %0d could raise it",
                                                 what, abort_at, check_at));
     check(ahead != 0 && (txn_drain ? held_back : window_hits) != 0 && later != 0,
           $sformatf("%s: %0d loads before the check, %0d in the window, %0d after", what, ahead,
                     txn_drain ? held_back : window_hits, later));
-    note($sformatf("%s: store taken in cycle %0d, check in cycle %0d, %0d loads before it (%0d sent back), %0d in the window, %0d after",
-                   what, watch_store_at, check_at, ahead, early_txn, txn_drain ? held_back : window_hits, later));
+    note($sformatf("%s: store taken in cycle %0d, check in cycle %0d, %0d loads before it (%0d sent back), %0d in the window, %0d after%s",
+                   what, watch_store_at, check_at, ahead, early_txn, txn_drain ? held_back : window_hits, later,
+                   abort_at != 0 ? $sformatf(", ABORT in cycle %0d", abort_at) : ""));
   endfunction
 
   // B holds line X in E or M and stores to it while A loads X on both ports in every cycle.
