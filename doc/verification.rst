@@ -244,8 +244,10 @@ checked as follows:
 
 * ``RPL_TXN`` is accepted for a load whose line was in the other thread's write
   set when the load was taken or answered, for a suspended load that met its
-  own transaction's data, and for a load answered after a MISS whose set holds
-  eight write-set lines of the other thread (a declined fill).
+  own transaction's data, for a load answered after a MISS whose set holds
+  eight write-set lines of the other thread (a declined fill), and for a load
+  whose tag lookup may fall in the window of a transactional drain of the
+  other thread on its line (see below).
 * A load whose line holds a transactional store of the other thread known to
   be in the cache, while that transaction is active, must be answered
   ``RPL_TXN``.
@@ -253,12 +255,12 @@ checked as follows:
   owner must abort within six cycles. Its request arrives with the load's
   answer, so a ``COMMIT`` of the owner seen one cycle after that answer or later
   fails. A request against a transaction that ended before is not required.
-  A load whose tag lookup falls in the six cycles from a transactional drain's
-  check is sent back with no abort, and that check comes before ``st_idle_o``
-  shows the store. The abort is therefore required only when the owner's
-  transactional store to the line was known to be in the cache seven or more
-  cycles before the answer, which puts the lookup at least five cycles after
-  the store became known.
+  A lookup in a drain's window that comes before the write raises nothing.
+  The write follows the check by four cycles, and the check comes before
+  ``st_idle_o`` shows the store. The abort is therefore required only when the
+  owner's transactional store to the line was known to be in the cache six or
+  more cycles before the answer, which puts the lookup at least four cycles
+  after the store became known and so after the write.
 * A ``HIT`` of one thread may never carry a byte of the other thread's
   uncommitted transactional stores. Each byte of the answer that equals such a
   store's byte and no value the load's window accepts fails the test in the
@@ -287,6 +289,27 @@ into its line, was taken four or more cycles before the answer. A replay
 enters the load pipe three cycles before its answer, or four on the
 correction lane, so a store taken later may have missed the replay's check.
 The single-thread rule, a ``HIT`` after an abort, is no longer accepted.
+
+The window of a transactional drain covers the tag lookups in the cycle of the
+drain's check and the five cycles after it. The check is not seen at the
+ports, so the model bounds it from the port events of the store's thread:
+
+* it comes after the store was taken;
+* it comes before ``st_idle_o`` shows the store drained, so no later than the
+  cycle before;
+* it comes before the commit decision, which is the cycle before the
+  ``COMMIT`` response;
+* it comes no later than the abort decision, the cycle before the ``ABORT``
+  response. A drain dropped by that abort after its check keeps its window.
+
+The tag lookup is taken as two cycles before the answer, which holds for a
+load from the core and for a replay from the load tracking table. ``RPL_TXN``
+is accepted for a lookup from the cycle after the store was taken until five
+cycles after the latest cycle the check can have had. The bound stays after
+the owner's commit or abort has cleared its write set, which is where
+``smt_reset`` at seed 421 needs it. There, a load of thread 0 was answered
+``RPL_TXN`` with its lookup four cycles after thread 1's abort decision, on a
+line of a transactional store that thread 1 had not yet shown drained.
 
 The model classes each access of one thread against the other thread's sets
 for the cover points (section Cover points).
@@ -1079,10 +1102,10 @@ test                            covers                                          
 ``smt_sig_accuracy``            both threads' read sets of 128 evicted lines at once, peers   passes
                                 write lines never read: each thread's rate against 1.5 times
                                 the Bloom rate
-``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    passes
-``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
-                                L2 evictions, poisoned lines and misaligned loads. Each
-                                thread stores only to its own half of a line
+``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    passes, except ``_419``, which
+``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,    fails on the prefetcher's
+                                L2 evictions, poisoned lines and misaligned loads. Each       assertion
+                                thread stores only to its own half of a line                  ``ProbeRiseWhileStopped``
 ``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
 ``_23``                         traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
@@ -1133,8 +1156,8 @@ test                            covers                                          
 ``smt_meet_drain_own``          B's transactional drain near a retire of B on its line, and   passes
                                 a plain store of B to its W line sent after its TEND: B
                                 commits, and the plain store writes over the transaction's
-``smt_txn_drain_window``        B stores to X inside a transaction while A loads X on both    fails on this tree
-                                ports in every cycle, from before the store is taken until    (see below)
+``smt_txn_drain_window``        B stores to X inside a transaction while A loads X on both    passes
+                                ports in every cycle, from before the store is taken until
                                 after B's decision. A's loads are plain (B commits),
                                 transactional in A's own transaction (B aborts), or go again
                                 as ``nonspec`` after ``RPL_TXN`` (B aborts for them), and a
@@ -1195,25 +1218,60 @@ after                          accepted in the cycle of B's decision or   accept
                                ones after an abort, no notice
 =============================  =========================================  ==========================================
 
-No answer may be ``RPL_TXN`` outside the window of a transactional drain. In
-the ``nonspec`` phase, B's ``ABORT`` must come nine or more cycles after the
-check, since a lookup in the window raises nothing and the request of a later
-one reaches the transaction unit two cycles after its lookup. In the phase
-where A's loads are transactional they are held unretired until 12 cycles
-after ``st_idle_o`` of B rises, because a load retired before the check would
-put X into A's read set, and B's drain would then abort A. Each phase runs on
-X in M, where B's store sends a WriteClean, and on X in E.
+From the sixth cycle after the check until B's decision, past the window of
+the check (Reference model, Two threads), the lookup finds X as a W line of B.
+That gives the same answer, so the test judges the two together. No answer may
+be ``RPL_TXN`` before the check or after the decision.
 
-On this tree the three transactional phases fail and the plain phase passes.
-Loads whose tag lookup comes in the cycle of the check or up to four cycles
-after it are answered ``HIT`` with the bytes from before the store and get a
-notice in the cycle after their answer, which is the rule before the window
-was added. A few loads in the window are answered ``RPL_BANK``, which
-``RPL_TXN`` outranks. No answer carried B's uncommitted bytes in these runs.
-The test is listed as ``pass`` because the design change for the window is
-made apart from this tree, and ``make test`` fails on it until that change is
-merged. ``make test`` on this tree passed 211 of its 212 tests, all but this
-one.
+In the ``nonspec`` phase, B's ``ABORT`` must come eight or more cycles after
+the check. The write comes four cycles after the check, and the first lookup
+that can find X as W is in the cycle after the write. Its load was accepted
+one cycle before the lookup, its request reaches the transaction unit with its
+answer two cycles after the lookup, and the ``ABORT`` follows the decision by
+one cycle. An abort raised by a lookup in the window that does not see W
+would come in the seventh cycle after the check or earlier. In the phase where
+A's loads are transactional they are held unretired until 12 cycles after
+``st_idle_o`` of B rises, because a load retired before the check would put X
+into A's read set, and B's drain would then abort A. Each phase runs on X in
+M, where B's store sends a WriteClean, and on X in E.
+
+On this tree all four phases pass at seed 438. In the ``nonspec`` rounds the
+``ABORT`` came eight, nine, eight and nine cycles after the check. No load
+before the check was answered ``RPL_TXN``. ``make test`` on this tree passed
+214 of its 215 tests. ``smt_random_419`` fails on the assertion
+``ProbeRiseWhileStopped`` of thread 1 in the prefetcher.
+
+We checked that the checks of the model and of this test fire on wrong
+answers. Each case below is a deliberate test bug, applied to a copy of the
+testbench and run against the unchanged design. None of them is part of the
+repository.
+
+===========================================  ==============================  ===========================================
+wrong answer planted in the copy             run                             result
+===========================================  ==============================  ===========================================
+the first ``RPL_TXN`` of a load on the       ``smt_txn_drain_window``, 438   fails in the cycle of the answer: the
+word of B's uncommitted store becomes a                                      bytes of B's uncommitted store (model)
+``HIT`` with that store's bytes
+B's ``ABORT`` taken one cycle earlier, as    ``smt_txn_drain_window``, 438   fails in two of the four ``nonspec``
+from a lookup in the window before the                                       rounds, the two whose ``ABORT`` came
+write                                                                        eight cycles after the check
+the first ``HIT`` of a load with its         ``smt_txn_drain_window``, 438;  fails in both: ``RPL_TXN`` with no write
+lookup more than five cycles past the        ``smt_reset``, 421              set and no drain near (model)
+latest possible check becomes ``RPL_TXN``
+the same, with the lookup exactly six        ``smt_reset``, 14               fails (model)
+cycles past the latest possible check
+the same, with the lookup exactly five       ``smt_reset``, 14               passes
+cycles past the latest possible check
+in the test's record, the first ``HIT``      ``smt_txn_drain_window``, 438   fails: ``RPL_TXN`` before the check (test)
+after B's store was taken, with its lookup
+before the check, reads as ``RPL_TXN``
+the same answer given to the core and the    ``smt_txn_drain_window``, 438   the model accepts it (see Limits)
+model instead of the test's record
+===========================================  ==============================  ===========================================
+
+The two cases at the edge of the window fire only where such a lookup occurs.
+None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
+``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -2169,6 +2227,15 @@ Limits
 * ``smt_txn_drain_window`` finds the drain's check from the first notice. A
   design that gave that notice late would move the window later with it, and
   the loads in between would be judged as loads before the check.
+* The model cannot see a drain's check, so it accepts ``RPL_TXN`` from the
+  cycle after the other thread's transactional store was taken. A design that
+  sent a load back between the store and the check, for example while the
+  store waits for ownership, passes the model. Only ``smt_txn_drain_window``
+  fails such an answer, and only for its one store per round.
+* A conflict abort of B is allowed by the model once a ``nonspec`` load of A
+  met B's write set, even where the load's lookup was in a drain's window and
+  could not yet see W. The earliest cycle of that abort is checked only in
+  ``smt_txn_drain_window``, and only where X had no earlier store of B.
 * ``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` place the error
   through the load that meets it, so the cycle in which the error is found is
   known only from the aborts. A commit shows only that the error came after
