@@ -275,8 +275,15 @@ module tn_pf
     end
     probe_valid = offer[pick];
     probe_cand  = queue_cand[pick];
+
+    // A stopped queue off the probe port drops its head, because the flush keeps every head
+    // that is not popped and a head never offered would then rise when the stop ends.
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      queue_ready[thread] = probe_ready_i && pick == thread_t'(thread);
+      if (pick == thread_t'(thread)) begin
+        queue_ready[thread] = probe_ready_i;
+      end else begin
+        queue_ready[thread] = stop_q[thread];
+      end
     end
   end
 
