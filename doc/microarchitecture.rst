@@ -1193,6 +1193,13 @@ candidate uses its thread's history and its thread's ``active`` or
 ``suspended``. The registered throttle of the released design becomes one
 register per thread, read through the candidate's thread.
 
+Each thread has its own candidate queue, and the probe port takes the heads of
+the two queues in turn. A stop of thread t flushes queue t as the single queue
+was flushed, keeping only a head that is on the probe port and waits for
+ready. A head of queue t that is not on the port when the stop takes effect
+(because the port holds the other thread's probe) is dropped, so that no
+candidate trained before the stop is sent when the stop ends.
+
 Transaction unit
 ~~~~~~~~~~~~~~~~
 
