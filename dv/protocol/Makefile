@@ -9,7 +9,7 @@ TIMEOUT   := 300
 MSG_DEPTH := 15
 
 PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token tn_pipe_smt \
-             tn_pipe_smt_drain
+             tn_pipe_smt_drain tn_pipe_smt_merge tn_pipe_smt_fill tn_pipe_smt_snoop
 MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt
 RUNS := $(MSG_RUNS) $(PIPE_RUNS)
 
@@ -54,7 +54,7 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so seven cuts are checked, each
+# The full configuration does not finish in time, so ten cuts are checked, each
 # with one MSHR and no prefetches. The first five run one thread:
 # - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
 # - tn_pipe_drain: one line and a line of another set taking plain stores, two
@@ -67,8 +67,13 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 # - tn_pipe_smt: two threads, one line, loads of thread 0 and stores of thread 1 only,
 #   one buffer entry of one store, one writeback entry, the peer;
 # - tn_pipe_smt_drain: two threads storing, one line, two entries of one store, one
-#   writeback entry, no loads and no peer.
-# Neither two-thread cut has L2 evictions, TSUSPEND or the line of another set.
+#   writeback entry, no loads and no peer;
+# - tn_pipe_smt_merge: as tn_pipe_smt_drain with three entries of two stores, plain
+#   stores of thread 0 and transactional stores of thread 1;
+# - tn_pipe_smt_fill: two lines, plain loads and stores of thread 0, transactional stores
+#   of thread 1, one entry of one store, no peer;
+# - tn_pipe_smt_snoop: one line, loads of both threads, no stores, the peer.
+# No two-thread cut has L2 evictions, TSUSPEND or the line of another set.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
 DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/'
@@ -126,6 +131,33 @@ $(BUILD)/tn_pipe_smt_drain.m: tn_pipe.m | $(BUILD)
 	    -e 's/^  PEER: true;/  PEER: false;/' $< > $@
 	$(PIPE_KEEP) && $(SMT_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  MERGES: 1;' $@ \
 	    && grep -q '^  PEER: false;' $@
+
+$(BUILD)/tn_pipe_smt_merge.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(SMT_CUT) -e 's/^  LOADS: true;/  LOADS: false;/' -e 's/^  PEER: true;/  PEER: false;/' \
+	    -e 's/^  SMBS: 2;/  SMBS: 3;/' -e 's/^  TXN0: true;/  TXN0: false;/' \
+	    -e 's/^  PLAIN1: true;/  PLAIN1: false;/' $< > $@
+	$(PIPE_KEEP) && $(SMT_KEEP) && grep -q '^  LOADS: false;' $@ && grep -q '^  PEER: false;' $@ \
+	    && grep -q '^  SMBS: 3;' $@ && grep -q '^  MERGES: 2;' $@ && grep -q '^  STORE0: true;' $@ \
+	    && grep -q '^  TXN0: false;' $@ && grep -q '^  PLAIN1: false;' $@
+
+$(BUILD)/tn_pipe_smt_fill.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' -e 's/^  SUSP: true;/  SUSP: false;/' \
+	    -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' -e 's/^  LOADERS: 2;/  LOADERS: 1;/' \
+	    -e 's/^  PEER: true;/  PEER: false;/' -e 's/^  TXN0: true;/  TXN0: false;/' \
+	    -e 's/^  PLAIN1: true;/  PLAIN1: false;/' $< > $@
+	$(PIPE_KEEP) && grep -q '^  THREADS: 2;' $@ && grep -q '^  LINES: 2;' $@ && grep -q '^  FAR: false;' $@ \
+	    && grep -q '^  MIXED: false;' $@ && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ \
+	    && grep -q '^  SUSP: false;' $@ && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  LOADERS: 1;' $@ && grep -q '^  PEER: false;' $@ && grep -q '^  TXN0: false;' $@ \
+	    && grep -q '^  STORE0: true;' $@ && grep -q '^  PLAIN1: false;' $@
+
+$(BUILD)/tn_pipe_smt_snoop.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(SMT_CUT) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  STORES: true;/  STORES: false;/' $< > $@
+	$(PIPE_KEEP) && $(SMT_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  STORES: false;' $@ && grep -q '^  LOADERS: 2;' $@ && grep -q '^  TXN0: true;' $@ \
+	    && grep -q '^  PEER: true;' $@
 
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<

@@ -992,6 +992,7 @@ ruleset c: Cpu do
     for t: Thread do
       if hit[t] then Abort(c, t); end;
     end;
+    cover "a snoop aborts both threads" THREADS < 2 | forall t: Thread do hit[t] end;
 
     undefine r;
     r.kind := SR_SNP;

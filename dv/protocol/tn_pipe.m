@@ -20,7 +20,10 @@ const
   HOLDMAX: 7;                           -- cycles in a row that snoops of the set are held
   THREADS: 2;                           -- core threads
   LOADERS: 2;                           -- threads that issue loads, thread 0 first
+  STORES: true;                         -- core stores
   STORE0: true;                         -- thread 0 stores as well, with two threads
+  TXN0: true;                           -- thread 0 runs transactions, with two threads
+  PLAIN1: true;                         -- thread 1 sends plain and suspended stores, with two threads
 
 type
   Thr: 0..THREADS-1;
@@ -48,7 +51,8 @@ type
   PeerOp: enum { PO_READ, PO_WRITE, PO_EVICT };
   ThrSet: array[Thr] of boolean;
   Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_WINDOW_RPL, EV_RPL, EV_REQ, EV_STALE,
-                EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE };
+                EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE, EV_MERGE_PAST, EV_STORE_TAKES_W,
+                EV_NONSPEC_TAKES_W, EV_SUSP_PLAIN_W, EV_TOKEN_RETRY };
 
   WayState: record
     tag: LineId;                        -- undefined while invalid
@@ -470,6 +474,25 @@ begin
   return EffSt(h) = ME | EffSt(h) = MM;
 end;
 
+-- The entry that the store on the port must merge into: the youngest entry of its
+-- thread, live, on its line with its flags, neither in flight nor offered, with room.
+-- The other thread's entries do not count.
+function MergeOpen(j: SIdx; offered: boolean): boolean;
+begin
+  if !stin.valid | !smb[j].valid then return false; end;
+  if smb[j].th != stin.th | smb[j].far != stin.far then return false; end;
+  if !stin.far then
+    if smb[j].line != stin.line then return false; end;
+  end;
+  for k: SIdx do
+    if smb[k].valid then
+      if smb[k].th = stin.th & Pos(k) > Pos(j) then return false; end;
+    end;
+  end;
+  return smb[j].txn = stin.txn & smb[j].susp = stin.susp & !smb[j].dead & !smb[j].draining
+         & !offered & smb[j].stores < MERGES;
+end;
+
 -- A transactional entry of the thread that can still write, or a dead one in
 -- flight, holds its TEND.
 function TxnBusy(t: Thr): boolean;
@@ -667,6 +690,16 @@ begin
   return exists u: Thr do u != t & ltt[u].st = LT_WAIT & ltt[u].line = l end;
 end;
 
+function NonspecWaits(l: LineId): boolean;
+begin
+  for t: Thr do
+    if ltt[t].st = LT_WAIT & ltt[t].nonspec then
+      if ltt[t].line = l then return true; end;
+    end;
+  end;
+  return false;
+end;
+
 function LoadsIdle(): boolean;
 begin
   return !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid
@@ -803,7 +836,7 @@ var found: boolean;
 var s6: SOp;
 var ld: Thr;
 var nhit: 0..THREADS;
-var seen: array[Event] of boolean;      -- events for the covers of the two-thread cases
+var seen: array[Event] of boolean;      -- events for the covers
 begin
   progress := false;
   for v: Event do seen[v] := false; end;
@@ -872,6 +905,21 @@ begin
       same := same & smb[e].txn = stin.txn & smb[e].susp = stin.susp & !smb[e].dead & !smb[e].draining
               & !(offer & e = send) & smb[e].stores < MERGES;
     end;
+
+    -- the port's merge rule, checked apart from the choice above
+    for j: SIdx do
+      if same & j = e then
+        if !MergeOpen(j, offer & j = send) then error "a store merged into an entry that is not open" end;
+        for k: SIdx do
+          if smb[k].valid then
+            if smb[k].th != stin.th & Pos(k) > Pos(j) then seen[EV_MERGE_PAST] := true; end;
+          end;
+        end;
+      elsif MergeOpen(j, offer & j = send) then
+        error "a store passes over an open entry of its own thread";
+      end;
+    end;
+
     if same then
       progress := true;
       smb[e].stores := smb[e].stores + 1;
@@ -1183,10 +1231,8 @@ begin
         if fencewait[th] then error "a plain store ahead of TRESUME waits on the write set" end;
         fencewait[th] := true;
       end;
-      cover "a plain drain meets a W line while the core is suspended"
-        !SUSP | (sp[1].res = RS_RETRY_W & !sp[1].susp & suspended[th]);
-      cover "a clean-before-write in S1 meets M2 taking the token"
-        !FAR | !FARTXN | LINES < 2 | (token & sp[1].far & sp[1].res = RS_RETRY & !WbFar());
+      if sp[1].res = RS_RETRY_W & !sp[1].susp & suspended[th] then seen[EV_SUSP_PLAIN_W] := true; end;
+      if token & sp[1].far & sp[1].res = RS_RETRY & !WbFar() then seen[EV_TOKEN_RETRY] := true; end;
       end;
 
       if sp[1].res = RS_NOT_OWNED | sp[1].res = RS_RETRY | sp[1].res = RS_RETRY_W then
@@ -1347,6 +1393,15 @@ begin
         elsif EffW(m) then
           -- capacity abort of the owner first, then the victim is chosen again
           progress := true;
+          if way[m].own != fb.th then
+            if fb.kind = MK_RU then
+              seen[EV_STORE_TAKES_W] := true;
+            elsif NonspecWaits(fb.line) then
+              seen[EV_NONSPEC_TAKES_W] := true;
+            else
+              error "a fill without a store or a nonspec load aborts the other thread";
+            end;
+          end;
           abortnow[way[m].own] := true;
           mop.stage := 1;
         elsif EffSt(m) = MM & !token then
@@ -1788,21 +1843,39 @@ begin
   end;
   if forall t: Thr do pulse[t] != PU_NONE end then seen[EV_PULSES] := true; end;
 
-  -- TWO-THREAD COVERS, each held at once with one thread or without loads
-  cover "a drain aborts the other thread's W owner" THREADS < 2 | !STORE0 | seen[EV_SIB_W];
-  cover "a drain aborts the other thread on its read set" THREADS < 2 | !LOADS | seen[EV_SIB_R];
-  cover "a drain notices the other thread's executed load" THREADS < 2 | !LOADS | seen[EV_SIB_NOTICE];
-  cover "a load in the other thread's drain window is noticed" THREADS < 2 | !LOADS | seen[EV_WINDOW];
-  cover "a load meets the other thread's W line" THREADS < 2 | !LOADS | seen[EV_RPL];
+  -- DRAIN COVERS
+  cover "a plain drain meets a W line while the core is suspended" !SUSP | seen[EV_SUSP_PLAIN_W];
+  cover "a clean-before-write in S1 meets M2 taking the token"
+    !FAR | !FARTXN | LINES < 2 | seen[EV_TOKEN_RETRY];
+
+  -- TWO-THREAD COVERS, each held at once in a cut that leaves its case out. A read set
+  -- needs a loading thread with transactions, the noticed load in a window needs a plain
+  -- drain of the other thread, and a snoop aborts both threads only on a line that both
+  -- have read, because a W line is in no set of the other thread.
+  cover "a drain aborts the other thread's W owner" THREADS < 2 | !STORES | !STORE0 | seen[EV_SIB_W];
+  cover "a drain aborts the other thread on its read set"
+    THREADS < 2 | !STORES | !LOADS | (LOADERS < 2 & !TXN0) | seen[EV_SIB_R];
+  cover "a drain notices the other thread's executed load"
+    THREADS < 2 | !STORES | !LOADS | (LOADERS < 2 & !TXN0) | seen[EV_SIB_NOTICE];
+  cover "a load in the other thread's drain window is noticed"
+    THREADS < 2 | !STORES | !LOADS | (LOADERS < 2 & !PLAIN1) | seen[EV_WINDOW];
+  cover "a load meets the other thread's W line" THREADS < 2 | !STORES | !LOADS | seen[EV_RPL];
   cover "a load in the other thread's transactional drain window replays"
-    THREADS < 2 | !LOADS | seen[EV_WINDOW_RPL];
-  cover "a nonspec load aborts the W owner" THREADS < 2 | !LOADS | seen[EV_REQ];
-  cover "a stale abort request is dropped" THREADS < 2 | !LOADS | seen[EV_STALE];
-  cover "a retire goes before the other thread's drain check" THREADS < 2 | !LOADS | seen[EV_RETIRE_FIRST];
+    THREADS < 2 | !STORES | !LOADS | seen[EV_WINDOW_RPL];
+  cover "a nonspec load aborts the W owner" THREADS < 2 | !STORES | !LOADS | seen[EV_REQ];
+  cover "a stale abort request is dropped" THREADS < 2 | !STORES | !LOADS | seen[EV_STALE];
+  cover "a retire goes before the other thread's drain check"
+    THREADS < 2 | !STORES | !LOADS | (LOADERS < 2 & !TXN0) | seen[EV_RETIRE_FIRST];
   cover "a snoop aborts both threads"
-    THREADS < 2 | (!PEER & !L2EVICT) | ((!LOADS | LOADERS < 2) & LINES < 2) | seen[EV_SNOOP_BOTH];
-  cover "both threads have a pulse in one cycle" THREADS < 2 | seen[EV_PULSES];
-  cover "a load fill is declined" THREADS < 2 | !LOADS | LINES < 2 | seen[EV_DECLINE];
+    THREADS < 2 | (!PEER & !L2EVICT) | !LOADS | LOADERS < 2 | !TXN0 | seen[EV_SNOOP_BOTH];
+  cover "both threads have a pulse in one cycle" THREADS < 2 | !TXN0 | seen[EV_PULSES];
+  cover "a load fill is declined" THREADS < 2 | !STORES | !LOADS | LINES < 2 | seen[EV_DECLINE];
+  cover "a store merges past the other thread's younger entry"
+    THREADS < 2 | !STORES | !STORE0 | SMBS < 2 | MERGES < 2 | seen[EV_MERGE_PAST];
+  cover "a store's fill evicts the other thread's W line"
+    THREADS < 2 | !STORES | !STORE0 | LINES < 2 | seen[EV_STORE_TAKES_W];
+  cover "a nonspec load's fill evicts the other thread's W line"
+    THREADS < 2 | !STORES | !LOADS | LINES < 2 | seen[EV_NONSPEC_TAKES_W];
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -1833,7 +1906,7 @@ end;
 -- A suspended store is a plain store sent inside a transaction while suspended.
 ruleset h: Thr; l: LineId; t: boolean; u: boolean do
   rule "core store"
-    !stin.valid & (h = 0 & THREADS > 1 -> STORE0)
+    STORES & !stin.valid & (h = 0 & THREADS > 1 -> STORE0) & (h = 1 & !PLAIN1 -> t)
     & (t -> (EffTx(h) & !tend[h] & !suspended[h])) & (u -> (!t & EffTx(h) & suspended[h]))
     & ((EffTx(h) & suspended[h]) -> u) & (!MIXED -> (t | u) = EffTx(h))
     & (MERGES > 1 | exists i: SIdx do !smb[i].valid end)
@@ -1850,7 +1923,7 @@ end;
 
 ruleset h: Thr; t: boolean; u: boolean do
   rule "core store to another set"
-    FAR & !stin.valid & (h = 0 & THREADS > 1 -> STORE0)
+    FAR & STORES & !stin.valid & (h = 0 & THREADS > 1 -> STORE0) & (h = 1 & !PLAIN1 -> t)
     & (t -> (FARTXN & EffTx(h) & !tend[h] & !suspended[h]))
     & (u -> (!t & EffTx(h) & suspended[h])) & ((EffTx(h) & suspended[h]) -> u)
     & (!MIXED -> (t | u) = EffTx(h))
@@ -1902,8 +1975,8 @@ ruleset h: Thr do
   end;
 
   rule "tbegin"
-    !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE & !(ldin.valid & ldin.th = h)
-    & !(stin.valid & stin.th = h)
+    (h = 0 & THREADS > 1 -> TXN0) & !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE
+    & !(ldin.valid & ldin.th = h) & !(stin.valid & stin.th = h)
   ==>
   begin
     tx[h] := true;
