@@ -3,7 +3,7 @@
 BUILD     := ../../build/protocol
 RUMUR     ?= rumur
 CC        ?= cc
-CFLAGS    := -O2 -mcx16
+CFLAGS    := -O3 -mcx16
 LDLIBS    := -lpthread
 TIMEOUT   := 300
 MSG_DEPTH := 15
@@ -162,7 +162,9 @@ $(BUILD)/tn_pipe_smt_snoop.m: tn_pipe.m | $(BUILD)
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
-$(BUILD)/%: $(BUILD)/%.c
+# -O3 takes about 40 % less CPU time than -O2 on the one-line message run, with the
+# same states and rules.
+$(BUILD)/%: $(BUILD)/%.c Makefile
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
 
 # A violation, a deadlock, a time-out or a missing summary fails the run.
