@@ -17,8 +17,8 @@ and the L1 of the pipe model run two hardware threads with SMT tagging of the
 read and write sets. At 1, each model is the released one-thread model.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the message
-model in three runs and the pipe model in seven cuts. Each model is
-translated by rumur, compiled with ``cc -O2 -mcx16`` and run with a limit of
+model in three runs and the pipe model in ten cuts. Each model is
+translated by rumur, compiled with ``cc -O3 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
 fails the run. Build output goes to ``build/protocol``.
 
@@ -169,11 +169,16 @@ These properties are added:
   no message, and every L2 line idle). Rumur's stuttering check cannot see a
   wait while the core still has moves, and the core always has one.
 
-Five covers must be reached in the two-thread run: a drain meets the other
+Six covers must be reached in the two-thread run: a drain meets the other
 thread's W line, a drain aborts the other thread on its read set, a drain
 gives a notice to the other thread's executed load, a ``nonspec`` load aborts
-the other thread, and a demand fill is declined. Each holds at once with one
-thread.
+the other thread, a demand fill is declined, and a snoop aborts both threads.
+Each holds at once with one thread.
+
+A snoop can abort both threads only on a line that both have read (R or the
+signature of each). A line in one thread's write set is in no set of the
+other thread, which the model checks, so R of one thread and W of the other
+never meet on one line, and a snoop never aborts both threads that way.
 
 Only ``tn_msg_smt`` checks the liveness property. The one-thread runs leave it
 out to keep their time, and a depth-bounded search could not decide it.
@@ -393,8 +398,9 @@ entries replay in thread order. The rules on top of the one-thread model are:
   load fill whose victim is the other thread's W line is declined unless a
   waiting load is ``nonspec``, and its waiting loads replay.
 - A store merges into its own thread's youngest entry under the released
-  conditions, even when the other thread has younger entries. Store order is
-  checked within each thread. TRESUME waits only for its own thread's stores.
+  conditions, even when the other thread has younger entries (SM-2). Store
+  order is checked within each thread. TRESUME waits only for its own
+  thread's stores.
 
 The model reads a hit's data in C1 with its tag and orders the S5 write
 before C1 of the same cycle, which hides the design's timing for a write of
@@ -412,19 +418,30 @@ These properties are added, each an error when it fails:
 - an abort request of a ``nonspec`` load taken by a transaction that does not
   hold the line in W, so a request never aborts the owner's next transaction;
 - on the effective state, a line in one thread's write set that is in the
-  other thread's read set, signature or retired reads.
+  other thread's read set, signature or retired reads;
+- a store on the port that does not merge while its thread's youngest entry
+  could take it (live, on its line with its flags, neither in flight nor
+  offered, with room), or that merges into any other entry. This is checked
+  by a function of its own, apart from the merge choice, and it fails when
+  the other thread's younger entry stops a merge, which is the bandwidth
+  fault of SM-2;
+- a transaction aborted for capacity by a fill of the other thread that
+  carries neither a store's ownership nor a waiting ``nonspec`` load, which
+  is the fault of SM-4 (a wrong-path load that aborts the other thread).
 
-Twelve covers must be reached in the two-thread cuts, and each holds at once
+Fifteen covers must be reached in the two-thread cuts, and each holds at once
 with one thread or in a cut that leaves its case out: a drain aborts the
 other thread's W owner, a drain aborts the other thread on its read set, a
 drain gives a notice to the other thread's executed load, a load in the
 window is noticed, a load in the window of a transactional drain replays, a
 load meets the other thread's W line, a ``nonspec`` load aborts the W owner, a
 stale abort request is dropped, a retire goes before the other thread's drain
-check, a snoop aborts both threads, both threads have a pulse in one cycle,
-and a load fill is declined. Two of them, the snoop that aborts both threads
-and the declined load fill, hold at once in both two-thread cuts, so no run
-reaches those cases (see What the models leave out).
+check, a snoop aborts both threads, both threads have a pulse in one cycle, a
+load fill is declined, a store merges past the other thread's younger entry,
+a store's fill evicts the other thread's W line, and a ``nonspec`` load's fill
+evicts the other thread's W line. As in the message model, a snoop aborts
+both threads only on a line that both threads have read, so its cover needs
+a cut in which both threads load in transactions.
 
 With ``THREADS`` at 1 the model is the released one. The five one-thread cuts
 reach exactly the states of the released model with the install's mark and
@@ -446,81 +463,140 @@ Sizes and results
      - 2 L1s of 1 thread, 1 line
      - exhaustive
      - 6,177,236
-     - 298 s
+     - 250 s
    * - ``tn_msg_2line``
      - 2 L1s of 1 thread, 2 lines
      - depth 15
-     - 6,349,179
-     - 161 s
+     - 6,273,912
+     - 259 s
    * - ``tn_msg_smt``
      - an L1 of 2 threads and an L1 of 1 thread without transactions, 1 line
      - exhaustive, with liveness
      - 1,303,580
-     - 270 s
+     - 141 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 20,677,604
-     - 269 s
+     - 81 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,573,178
-     - 30 s
+     - 246 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
      - 9,838,848
-     - 99 s
+     - 292 s
    * - ``tn_pipe_susp``
      - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
      - 11,728,962
-     - 87 s
+     - 57 s
    * - ``tn_pipe_token``
      - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
        entries of 1 store, 1 writeback entry, no loads, no peer
      - exhaustive
      - 3,743,780
-     - 32 s
+     - 53 s
    * - ``tn_pipe_smt``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback
        entry, loads of thread 0, stores of thread 1
      - exhaustive
      - 3,902,080
-     - 37 s
+     - 56 s
    * - ``tn_pipe_smt_drain``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 2 buffer entries of 1 store,
        1 writeback entry, no loads, no peer
      - exhaustive
      - 2,556,672
-     - 22 s
+     - 38 s
+   * - ``tn_pipe_smt_merge``
+     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 3 buffer entries of 2 stores,
+       1 writeback entry, no loads, no peer, plain stores of thread 0,
+       transactional stores of thread 1
+     - exhaustive
+     - 1,972,624
+     - 32 s
+   * - ``tn_pipe_smt_fill``
+     - 2 threads, 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback
+       entry, no peer, plain loads and stores of thread 0, transactional
+       stores of thread 1
+     - exhaustive
+     - 2,685,108
+     - 56 s
+   * - ``tn_pipe_smt_snoop``
+     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 writeback entry, loads of
+       both threads, no stores
+     - exhaustive
+     - 1,245,096
+     - 25 s
 
-No run found an error, and every cover was reached. The times are the
-verifier's own, on an 8-thread host shared with other jobs, and they vary
-with its load.
+No run found an error, and every cover was reached in the runs that
+finished. The times are the verifier's own, on an 8-thread host shared with
+other jobs, and they vary with its load.
 
-Eight rows are from one run of ``make model`` after the two-thread changes.
-That target took 34 minutes with its builds, while the load average fell
-from about 70 to 13. In it ``run-tn_msg_1line`` and ``run-tn_msg_2line``
-timed out at five minutes under a load average of 35 to 45, so ``make
-model`` failed. Their rows are from a run of those two targets alone
-(``make -C dv/protocol run-tn_msg_1line run-tn_msg_2line``) right after it,
-under a load average of 16 to 24, in which both passed, the one-line
-run with two seconds to spare. ``tn_msg_smt`` passed within the limit, but
-only by 30 seconds under a load average of 50 to 70.
+The rows are from one run of ``make -k model``, which took 34 minutes with
+all builds up to date. The load average of the host was 16 to 24 during the
+two one-thread message runs, 21 to 49 during ``tn_msg_smt``, 53 to 93 during
+``tn_pipe``, ``tn_pipe_drain`` and ``tn_pipe_clean``, 32 to 85 during
+``tn_pipe_susp``, and 20 to 31 for the rest. ``tn_pipe``, ``tn_pipe_clean``
+and ``tn_pipe_susp`` timed out at five minutes in it, at about 7.0, 5.7 and
+11.0 million states and without an error, so ``make model`` failed. Their
+rows are from runs of those targets alone after it. In ``make -k -C
+dv/protocol run-tn_pipe run-tn_pipe_clean run-tn_pipe_susp``,
+``tn_pipe_clean`` passed in 292 seconds under a load average of 53 to 63 and
+``tn_pipe_susp`` in 57 seconds under 25 to 53, while ``tn_pipe`` timed out
+again at about 8.2 million states under 28 to 61. ``make -C dv/protocol
+run-tn_pipe`` then passed in 81 seconds under a load average of 9 to 12.
+A run of ``make model`` just before, stopped by the time-out of
+``tn_msg_2line`` at 4.8 million states under a load average of 27 to 35,
+had passed ``tn_msg_1line`` in 223 seconds.
 
 With ``THREADS`` at 1 the one-thread rows are the released models. The
 one-line message run reached the 6,177,236 states and 51,979,360 rules of the
 released model, and the five one-thread pipe cuts reached the states of the
-released model with the install's mark and hold. The depth-bounded run
-counted 6,157,928, 6,385,578, 5,813,680 and 6,291,763 states in earlier runs
-of the released model at the same depth. We take the differences to come
-from the order in which the verifier's threads reach the bound, and have not
-checked it further. Rumur does not report the depth that the exhaustive runs
+released model with the install's mark and hold. The depth-bounded
+run counted 6,349,179, 6,157,928, 6,385,578, 5,813,680 and 6,291,763 states
+in earlier runs at the same depth. We take the differences to come from the
+order in which the verifier's threads reach the bound, and have not checked
+it further. Rumur does not report the depth that the exhaustive runs
 reached.
+
+Run time of the one-thread message runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tn_msg_1line`` and ``tn_msg_2line`` come near the limit because of the
+work per state, not because their searches grew. The one-line run has the
+states and rules of the released model, and compiled with ``-O2`` it took
+768 seconds of CPU time in a run by hand (239 seconds under a load average of
+14 to 21, so about three cores on average). A profile of its first 45
+seconds with perf put about half of the samples in the verifier's reads and
+writes of the bit-packed state, about 7 % in the symmetry reduction over the
+two L1s and about a tenth in the invariants, the strong-isolation invariant
+alone 6 %. Eight verifier threads that other jobs leave about two
+and a half cores, as under a load average of 35 to 45, need five minutes for
+that.
+
+Compiled with ``-O3``, the same run took 463 seconds of CPU time (147
+seconds under a load average of 17 to 22) and reached the same 6,177,236
+states and 51,979,360 rules. A single-threaded run of the one-line model
+bounded at depth 14 (63,705 states) took 3.6 seconds of CPU time against 5.1
+with ``-O2``. ``make model`` therefore compiles every run with ``-O3``,
+which searches exactly what ``-O2`` did. The two-line run was not compared
+on its own.
+
+The gain does not reach the wall-clock time reliably. In the ``make model``
+run of the table, compiled with ``-O3``, the one-line run took 250 seconds
+under a load average of 16 to 20 and the two-line run 259 seconds under 19
+to 24, and in the run before it the two-line run timed out under 27 to 35.
+Both runs therefore stay close to the limit on a shared host. We did not cut
+them further, because a bound on the one-line run, a lower bound on the
+two-line run or fewer invariants would check less. Rumur's options that
+trade memory or trace quality for speed were not tried.
 
 What the models leave out
 -------------------------
@@ -711,38 +787,66 @@ The two-thread runs are cut down further:
   modelled line, and the interplay with the other L1's transactions are not
   checked with two threads. The demand fill decline is modelled loosely (see
   above), and the rule that only a store or a ``nonspec`` load may take the
-  other thread's W way is not modelled in the message model at all.
+  other thread's W way is not modelled in the message model at all. The pipe
+  model checks it in ``tn_pipe_smt_fill``.
 - The message model's prefetch and MSHRs carry no thread, so a fill's thread
   is not modelled there.
-- Both pipe cuts have one line and no line of another set, one MSHR, one
-  writeback entry, no prefetches, L2 evictions or TSUSPEND, and no plain
-  stores inside a transaction. ``tn_pipe_smt`` has loads of thread 0 only,
-  stores of thread 1 only and one buffer entry of one store. It checks the
-  drain and load rules of the two threads against retires, snoops of the
-  peer and both threads' pulses, but never a drain of thread 0, so no drain
-  meets the other thread's W line there. ``tn_pipe_smt_drain`` has stores of
-  both threads, two buffer entries of one store, no loads and no peer. It
-  checks a drain on the other thread's W line, the buffer's one age order
-  across the threads and both threads' pulses.
-- Larger two-thread cuts, on earlier versions of the model, did not finish
-  when run by hand under a load average of 30 to 70: loads and stores of both
+- Every two-thread pipe cut has one way, one MSHR, one writeback entry and
+  no line of another set, prefetches, L2 evictions or TSUSPEND, and no plain
+  stores inside a transaction. ``tn_pipe_smt`` has one line, loads of thread
+  0 only, stores of thread 1 only and one buffer entry of one store. It
+  checks the drain and load rules of the two threads against retires, snoops
+  of the peer and both threads' pulses, but never a drain of thread 0, so no
+  drain meets the other thread's W line there. ``tn_pipe_smt_drain`` has one
+  line, stores of both threads, two buffer entries of one store, no loads and
+  no peer. It checks a drain on the other thread's W line, the buffer's one
+  age order across the threads and both threads' pulses.
+- ``tn_pipe_smt_merge`` is ``tn_pipe_smt_drain`` with three entries of two
+  stores, so a store can merge, and a thread can hold an older entry that it
+  must not merge into. To fit the limit, thread 0 runs no transactions and
+  thread 1 stores only inside its transactions. It checks the merge of a
+  store of thread 0 into its own entry past a younger entry of thread 1, the
+  merge rule property and the order of both threads' stores through rewinds
+  and the abort of thread 1, but not a merge past the other thread's entries
+  with transactional stores on both sides.
+- ``tn_pipe_smt_fill`` has two lines, so every fill needs the one way as its
+  victim. Thread 0 issues plain loads, with or without ``nonspec``, and plain
+  stores, and runs no transactions. Thread 1 stores only inside its
+  transactions and does not load. One buffer entry of one store, no peer. It
+  checks the victim choice of a fill of thread 0 that comes to thread 1's W
+  way: the load fill declined with its loads replayed, the fill of a
+  ``nonspec`` load and the fill of a store's ownership that abort thread 1,
+  and the property of SM-4. With one way there is no choice among W ways of
+  both threads, so the rule that the fill's own thread goes first among W
+  victims is not checked, and neither is a decline with a signature hit,
+  since thread 0 has no signature.
+- ``tn_pipe_smt_snoop`` has one line, loads of both threads, no stores and
+  the peer. It checks a snoop that aborts both threads in one cycle, with
+  retires and notices of both threads, and both threads' pulses. Without
+  stores, no drain or W line meets the snoop there.
+- Larger two-thread cuts did not finish. On earlier versions of the model,
+  run by hand under a load average of 30 to 70: loads and stores of both
   threads with two buffer entries passed 35.5 million states in 898 seconds
   with 0.6 to 2.2 million queued per verifier thread; the same with loads of
   thread 0 only passed 24.5 million in 589 seconds; and ``tn_pipe_smt_drain``
   with the peer and entries of two stores passed 19.9 million in 588 seconds
-  with about 0.4 million queued per thread. No error was found up to there.
-  ``tn_pipe_smt_drain`` with the peer and entries of one store finished in
-  382 seconds with 8,545,952 states and no error, too slow for the limit at
-  that load. On the final model, ``tn_pipe_smt`` with two lines and without
-  the peer, which would reach the declined load fill, passed 64.4 million
-  states in 598 seconds with 0.2 to 0.3 million queued per verifier thread,
-  without an error, and was stopped at 600 seconds.
-- So the merge of a store into its own thread's older entry past the other
-  thread's younger ones is not checked, and neither are the declined load
-  fill, the victim order among W ways and a snoop that aborts both threads,
-  which need two lines or two threads that read. Their covers
-  hold at once in these cuts. Suspended accesses, prefetches and the line of
-  another set are not checked with two threads.
+  with about 0.4 million queued per thread. ``tn_pipe_smt_drain`` with the
+  peer and entries of one store finished in 382 seconds with 8,545,952
+  states, too slow for the limit at that load. Before the checks of SM-2
+  and SM-4 were added, ``tn_pipe_smt`` with two lines and without the peer
+  passed 64.4 million states in 598 seconds with 0.2 to 0.3 million queued
+  per verifier thread. On the present model, under a load average of 40 to
+  65, ``tn_pipe_smt_merge`` with two entries passed 14.5 million states in
+  351 seconds with transactions and plain stores in both threads, 11.3
+  million in 581 seconds without transactions of thread 0, and 2.1 million
+  in 129 seconds without plain stores of thread 1, with 0.3 million queued.
+  ``tn_pipe_smt_snoop`` with stores of thread 1 passed 5.3 million in 250
+  seconds with about 1 million queued. Each was stopped or timed out, and
+  none found an error up to there. ``tn_pipe_smt_fill`` with plain stores of
+  thread 1 finished with 3,465,936 states and no error, every cover reached,
+  in 312 seconds under a load average of about 60, over the limit.
+- Suspended accesses, prefetches, L2 evictions and the line of another set
+  are not checked with two threads.
 - The model has one load pipe, so two loads never enter C1 in one cycle.
 
 Decisions
@@ -1206,6 +1310,53 @@ its cycle finds its entry noticed by that check and aborts, as it does when
 it comes first, and the copy reached exactly the states of the model. Both
 rules are kept as the plan states them, and neither is needed for safety in
 the model.
+
+The fixes of SM-2 and SM-4, and the check of each thread by a snoop, were
+checked the same way, each removed from a copy of the cut named and run with
+eight threads. These copies are deliberate test bugs and not part of the
+product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Cut
+     - Result
+     - States
+   * - a store merges into its own thread's youngest entry past the other
+       thread's younger entries (SM-2). The copy merges only into the
+       youngest entry of either thread, when that entry is the store's own
+     - ``tn_pipe_smt_merge``
+     - a store passes over an open entry of its own thread
+     - 496
+   * - a load fill that comes to the other thread's W way is declined unless
+       a ``nonspec`` load waits (SM-4). The copy takes the way
+     - ``tn_pipe_smt_fill``
+     - a fill without a store or a ``nonspec`` load aborts the other thread
+     - 85,723
+   * - a snoop aborts every thread that it hits. The copy aborts only the
+       first
+     - ``tn_msg_smt``
+     - write serialized while the line is in a live read set
+     - 135,770
+   * - the same, in S1
+     - ``tn_pipe_smt_snoop``
+     - peer write serialized after a retired read of the transaction
+     - 424,200
+
+Each copy failed within 30 seconds, on a host with a load average of 30 to
+60. In the SM-2 copy, thread 0 stores X, which waits for ownership in entry
+0, thread 1 begins a transaction and stores X into entry 1, and thread 0
+stores X again. Entry 0 could take the store, but entry 1 is the youngest,
+so the copy gives the store a new entry. With a stream of such stores the
+buffer fills with entries of one store each, which is the bandwidth loss of
+SM-2. In the SM-4 copy, a plain load of Y by thread 0 fills the one
+way in E, and thread 1 begins a transaction and writes Y, so the way holds Y
+in W of thread 1. A plain load of X by thread 0 then misses, its fill comes
+to that way, and the copy evicts Y and aborts thread 1 for capacity. In the
+snoop copies both threads load X in transactions and retire, a peer writes
+X, and the SnpInvalid aborts only one of them, so the write is serialized
+while X is in the other thread's read set.
 
 Cases for the testbench
 -----------------------
