@@ -71,6 +71,9 @@ package tn_ref_model;
     bit              other_active;  // the other thread's transaction ran when the store was taken
     longint unsigned other_epoch;
     logic [1:0]      other_column;  // isolation column against the other thread's sets when taken
+    longint          place_lo;  // seq of the store of its thread that may have created its entry, earliest
+    longint          place_hi;  // and latest
+    bit              spent_maybe;  // the image may already hold it under a later store of the other thread
   } store_t;
 
   line_data_t image[line_addr_t];
@@ -170,24 +173,204 @@ package tn_ref_model;
     return idx;
   endfunction
 
-  // The line as a load of thread t sees it: its own stores, and the first `count` stores of
-  // the other thread that it may see. A suspended load never sees its own uncommitted
-  // transactional stores.
-  function automatic line_data_t thread_line(line_addr_t line, thread_t t, bit susp, int unsigned count);
-    line_data_t d;
+  // ===========================================================================
+  // ORDER OF THE TWO THREADS' STORES TO ONE BYTE
+  // ===========================================================================
+  // Two threads' stores to one byte take effect in the order their entries were created, and a
+  // store that merged takes the place of its entry. Whether a store merged cannot be seen at the
+  // ports, so each store keeps the range of places its entry may have (the seq of the store of its
+  // thread that created it), and loads and lines handed to the L2 narrow the range. A place
+  // moves only forward along a thread's stores.
+  int unsigned shared_stores;  // stores taken over a pending store of the other thread to one of their bytes
+  int unsigned orders_open;  // such pairs whose order was open when one of them was taken
+  int unsigned orders_fixed;  // open orders that a load or a line settled
+  int unsigned spent_marked;  // stores that a line handed to the L2 may already hold
+
+  typedef enum int unsigned {
+    ORDER_FIRST,   // a before b
+    ORDER_SECOND,  // b before a
+    ORDER_OPEN
+  } order_e;
+
+  function automatic order_e order_of(store_t a, store_t b);
+    if (a.place_hi < b.place_lo) return ORDER_FIRST;
+    if (b.place_hi < a.place_lo) return ORDER_SECOND;
+    return ORDER_OPEN;
+  endfunction
+
+  function automatic int pending_index(longint unsigned seq);
+    foreach (pending[i]) if (pending[i].seq == seq) return i;
+    return -1;
+  endfunction
+
+  function automatic void places_settle(thread_t t);
+    longint bound;
+    bit seen;
+    seen = 0;
+    for (int i = 0; i < pending.size(); i++)
+      if (pending[i].thread == t) begin
+        if (seen && pending[i].place_lo < bound) pending[i].place_lo = bound;
+        bound = pending[i].place_lo;
+        seen = 1;
+      end
+    seen = 0;
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (pending[i].thread == t) begin
+        if (seen && pending[i].place_hi > bound) pending[i].place_hi = bound;
+        bound = pending[i].place_hi;
+        seen = 1;
+        if (pending[i].place_lo > pending[i].place_hi)
+          fail($sformatf("thread %0d store %h: no place of its entry agrees with the order the loads and lines showed",
+                         t, pending[i].addr));
+      end
+  endfunction
+
+  // A load or a line showed the store with seq `first` take effect before `second`, of the other thread
+  function automatic void order_fix(longint unsigned first, longint unsigned second);
+    int a;
+    int b;
+    a = pending_index(first);
+    b = pending_index(second);
+    if (a < 0 || b < 0 || order_of(pending[a], pending[b]) == ORDER_FIRST) return;
+    if (pending[a].place_hi >= pending[b].place_hi) pending[a].place_hi = pending[b].place_hi - 1;
+    if (pending[b].place_lo <= pending[a].place_lo) pending[b].place_lo = pending[a].place_lo + 1;
+    orders_fixed++;
+    trace(line_of(pending[a].addr), $sformatf("store %0d of thread %0d placed before store %0d", first,
+                                              pending[a].thread, second));
+    places_settle(pending[a].thread);
+    places_settle(pending[b].thread);
+  endfunction
+
+  typedef index_q_t thread_lists_t[NumThreads];
+  typedef int writers_t[NumThreads][64];
+
+  // The last store of each thread among `applied` that writes each byte of the line, -1 for none
+  function automatic writers_t byte_writers(thread_lists_t applied);
+    writers_t writer;
+    foreach (writer[t, b]) writer[t][b] = -1;
+    for (int t = 0; t < NumThreads; t++)
+      foreach (applied[t][k]) begin
+        int unsigned i;
+        int unsigned base;
+        i = applied[t][k];
+        base = int'(pending[i].addr[OffW-1:0]);
+        for (int b = 0; b < 8; b++) if (pending[i].be[b]) writer[t][base+b] = i;
+      end
+    return writer;
+  endfunction
+
+  function automatic logic [7:0] store_byte(int unsigned i, int unsigned b);
+    return pending[i].data[(b-int'(pending[i].addr[OffW-1:0]))*8+:8];
+  endfunction
+
+  // Stores of thread t at the head of its stores to the line that the image may already hold
+  function automatic int unsigned spent_head(index_q_t idx);
     int unsigned n;
-    d = global_line(line);
     n = 0;
+    while (n < idx.size() && pending[idx[n]].spent_maybe) n++;
+    return n;
+  endfunction
+
+  // One way in which a load's bytes may read, with the store pairs whose order it takes
+  typedef struct {
+    logic [63:0]     value;
+    int unsigned     spent[NumThreads];  // head stores of each thread taken as held by the image
+    int unsigned     count;  // stores of the other thread seen
+    int unsigned     pairs;
+    longint unsigned first[8];
+    longint unsigned second[8];
+  } view_t;
+
+  typedef view_t view_q_t[$];
+
+  function automatic void add_views(ref view_q_t views, input line_addr_t line, input thread_lists_t applied,
+                                    input int unsigned offset, input int unsigned bytes, input int unsigned own_spent,
+                                    input int unsigned sibling_spent, input int unsigned count, input thread_t t);
+    writers_t writer;
+    line_data_t base;
+    int pair_writer[8][NumThreads];
+    int unsigned pairs;
+    base = global_line(line);
+    writer = byte_writers(applied);
+    pairs = 0;
+    for (int b = offset; b < offset + bytes; b++)
+      if (writer[0][b] >= 0 && writer[1][b] >= 0 && order_of(pending[writer[0][b]], pending[writer[1][b]]) == ORDER_OPEN) begin
+        bit listed;
+        listed = 0;
+        for (int p = 0; p < pairs; p++) if (pair_writer[p][0] == writer[0][b] && pair_writer[p][1] == writer[1][b]) listed = 1;
+        if (!listed) begin
+          pair_writer[pairs][0] = writer[0][b];
+          pair_writer[pairs][1] = writer[1][b];
+          pairs++;
+        end
+      end
+    // Bit p of the choice set: thread 0's store of pair p comes first
+    for (int choice = 0; choice < (1 << pairs); choice++) begin
+      view_t v;
+      v.value = '0;
+      for (int b = offset; b < offset + bytes; b++) begin
+        int w0;
+        int w1;
+        int last;
+        w0 = writer[0][b];
+        w1 = writer[1][b];
+        if (w0 < 0) last = w1;
+        else if (w1 < 0) last = w0;
+        else
+          case (order_of(pending[w0], pending[w1]))
+            ORDER_FIRST: last = w1;
+            ORDER_SECOND: last = w0;
+            default: begin
+              last = w0;
+              for (int p = 0; p < pairs; p++)
+                if (pair_writer[p][0] == w0 && pair_writer[p][1] == w1 && choice[p]) last = w1;
+            end
+          endcase
+        v.value[(b-offset)*8+:8] = last < 0 ? base[b*8+:8] : store_byte(last, b);
+      end
+      v.spent[t] = own_spent;
+      v.spent[!t] = sibling_spent;
+      v.count = count;
+      v.pairs = pairs;
+      for (int p = 0; p < pairs; p++) begin
+        v.first[p] = pending[pair_writer[p][choice[p] ? 0 : 1]].seq;
+        v.second[p] = pending[pair_writer[p][choice[p] ? 1 : 0]].seq;
+      end
+      views.push_back(v);
+    end
+  endfunction
+
+  // Every way a load of thread t may read its bytes now: all its own stores, the other thread's
+  // stores it may see up to any count from the ones known to be written (all of them with
+  // `all_seen`), and each head store that the image may hold taken as held or not. A suspended
+  // load never sees its own uncommitted transactional stores.
+  function automatic view_q_t load_views(logic [PaW-1:0] addr, size_e size, bit susp, thread_t t, bit all_seen = 0);
+    view_q_t views;
+    index_q_t own;
+    index_q_t sibling;
+    line_addr_t line;
+    int unsigned own_spent;
+    int unsigned sibling_spent;
+    int unsigned lowest;
+    line = line_of(addr);
     foreach (pending[i]) begin
       if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
       if (pending[i].thread == t) begin
-        if (!susp || !pending[i].txn || pending[i].committed) d = apply_store(d, pending[i]);
-      end else if (sibling_visible(pending[i], t)) begin
-        if (n < count) d = apply_store(d, pending[i]);
-        n++;
-      end
+        if (!susp || !pending[i].txn || pending[i].committed) own.push_back(i);
+      end else if (sibling_visible(pending[i], t)) sibling.push_back(i);
     end
-    return d;
+    own_spent = spent_head(own);
+    sibling_spent = spent_head(sibling);
+    lowest = all_seen ? sibling.size() : sibling_floor(sibling);
+    for (int own_first = 0; own_first <= own_spent; own_first++)
+      for (int sibling_first = 0; sibling_first <= sibling_spent; sibling_first++)
+        for (int count = sibling_first > lowest ? sibling_first : lowest; count <= sibling.size(); count++) begin
+          thread_lists_t applied;
+          for (int k = own_first; k < own.size(); k++) applied[t].push_back(own[k]);
+          for (int k = sibling_first; k < count; k++) applied[!t].push_back(sibling[k]);
+          add_views(views, line, applied, int'(addr[OffW-1:0]), size_bytes(size), own_first, sibling_first, count, t);
+        end
+    return views;
   endfunction
 
   // The other thread's stores known to be written come first in its order, so they are always seen
@@ -198,13 +381,11 @@ package tn_ref_model;
     return lowest;
   endfunction
 
-  // The line as the core must see it
-  function automatic line_data_t core_line(line_addr_t line, thread_t t = 0);
-    return thread_line(line, t, 0, pending.size());
-  endfunction
-
+  // One value the core may see, with every store seen
   function automatic logic [63:0] core_value(logic [PaW-1:0] addr, size_e size, thread_t t = 0);
-    return line_bytes(core_line(line_of(addr), t), int'(addr[OffW-1:0]), size);
+    view_q_t views;
+    views = load_views(addr, size, 0, t, 1);
+    return views[0].value;
   endfunction
 
   // Every value a load of thread t may return now
@@ -215,15 +396,49 @@ package tn_ref_model;
 
   function automatic value_q_t load_values(logic [PaW-1:0] addr, size_e size, bit uncached, bit susp, thread_t t);
     value_q_t values;
-    index_q_t idx;
+    view_q_t views;
     if (uncached) begin
       values.push_back(line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size));
       return values;
     end
-    idx = sibling_stores(line_of(addr), t);
-    for (int k = sibling_floor(idx); k <= idx.size(); k++)
-      values.push_back(line_bytes(thread_line(line_of(addr), t, susp, k), int'(addr[OffW-1:0]), size));
+    views = load_views(addr, size, susp, t);
+    foreach (views[v]) add_value(values, views[v].value);
     return values;
+  endfunction
+
+  // What the matching views of a load agree on: head stores held by the image or not, and the
+  // order of store pairs
+  function automatic void views_learnt(line_addr_t line, view_q_t matched);
+    for (int t = 0; t < NumThreads; t++) begin
+      index_q_t idx;
+      int unsigned low;
+      int unsigned high;
+      low = matched[0].spent[t];
+      high = low;
+      foreach (matched[v]) begin
+        if (matched[v].spent[t] < low) low = matched[v].spent[t];
+        if (matched[v].spent[t] > high) high = matched[v].spent[t];
+      end
+      foreach (pending[i])
+        if (pending[i].thread == t && !pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
+      for (int k = 0; k < spent_head(idx); k++) if (k >= high) pending[idx[k]].spent_maybe = 0;
+      for (int k = int'(low) - 1; k >= 0; k--) begin
+        trace(line, $sformatf("thread %0d store %h is held by the image", t, pending[idx[k]].addr));
+        pending.delete(idx[k]);
+      end
+    end
+    for (int p = 0; p < matched[0].pairs; p++) begin
+      bit agreed;
+      agreed = 1;
+      foreach (matched[v]) begin
+        bit found;
+        found = 0;
+        for (int q = 0; q < matched[v].pairs; q++)
+          if (matched[v].first[q] == matched[0].first[p] && matched[v].second[q] == matched[0].second[p]) found = 1;
+        if (!found) agreed = 0;
+      end
+      if (agreed) order_fix(matched[0].first[p], matched[0].second[p]);
+    end
   endfunction
 
   function automatic void add_values(ref logic [63:0] values[$], input value_q_t more);
@@ -280,23 +495,30 @@ package tn_ref_model;
     return 0;
   endfunction
 
-  // A load of bytes [addr, addr + size) returned data that lacks the store's bytes
+  // A load of the other thread of bytes [addr, addr + size) returned data that lacks the store's
+  // bytes. A byte that shows a store of the loading thread which may take effect after it is not
+  // stale, and neither is a store that the image may hold under a later one.
   function automatic bit stale_against(logic [PaW-1:0] addr, size_e size, logic [63:0] data, store_t s);
+    int current;
+    current = pending_index(s.seq);
+    if (current >= 0) s = pending[current];
+    if (s.spent_maybe) return 0;
     for (int b = 0; b < 8; b++) begin
       logic [PaW-1:0] byte_addr;
+      logic [7:0] value;
       byte_addr = s.addr + b;
       if (!s.be[b] || byte_addr < addr || byte_addr >= addr + size_bytes(size)) continue;
-      if (data[(byte_addr-addr)*8+:8] != s.data[b*8+:8]) return 1;
+      value = data[(byte_addr-addr)*8+:8];
+      if (value != s.data[b*8+:8] && !passed_by_reader(s, byte_addr, value)) return 1;
     end
     return 0;
   endfunction
 
-  // A store of one thread may have merged into an older entry of its thread that was created
-  // before `older_than`, and then drains ahead of the other thread's entries from after it
-  function automatic bit merge_possible(store_t s, longint unsigned older_than);
+  function automatic bit passed_by_reader(store_t s, logic [PaW-1:0] byte_addr, logic [7:0] value);
     foreach (pending[i])
-      if (pending[i].thread == s.thread && pending[i].seq < older_than && pending[i].txn == s.txn &&
-          pending[i].susp == s.susp && pending[i].addr[PaW-1:5] == s.addr[PaW-1:5])
+      if (pending[i].thread != s.thread && !pending[i].uncached && pending[i].addr[PaW-1:3] == byte_addr[PaW-1:3] &&
+          pending[i].be[byte_addr[2:0]] && pending[i].data[byte_addr[2:0]*8+:8] == value &&
+          order_of(pending[i], s) != ORDER_FIRST)
         return 1;
     return 0;
   endfunction
@@ -841,8 +1063,8 @@ package tn_ref_model;
       broken = 0;
       if (rset.exists(line) && retire_cycle[line] < s.cycle) broken = 1;
       foreach (pending[i])
-        if (pending[i].thread == id && pending[i].txn && !pending[i].committed && pending[i].seq < s.seq &&
-            line_of(pending[i].addr) == line && !merge_possible(s, pending[i].seq))
+        if (pending[i].thread == id && pending[i].txn && !pending[i].committed &&
+            line_of(pending[i].addr) == line && order_of(pending[i], s) == ORDER_FIRST)
           broken = 1;
       foreach (retired_reads[i])
         if (line_of(retired_reads[i].addr) == line && longint'(s.seq) > retired_reads[i].upto &&
@@ -859,8 +1081,8 @@ package tn_ref_model;
       line_addr_t line;
       line = line_of(s.addr);
       foreach (pending[i])
-        if (pending[i].thread == id && pending[i].txn && !pending[i].committed && pending[i].seq < s.seq &&
-            line_of(pending[i].addr) == line && !merge_possible(s, pending[i].seq))
+        if (pending[i].thread == id && pending[i].txn && !pending[i].committed &&
+            line_of(pending[i].addr) == line && order_of(pending[i], s) == ORDER_FIRST)
           return ISO_W;
       if (rset.exists(line) && retire_cycle[line] < s.cycle) return ISO_R;
       return ISO_NONE;
@@ -987,25 +1209,27 @@ package tn_ref_model;
   // Which of the other thread's stores a HIT of thread t shows. A load that saw one of them
   // shows that every older store of that thread is in the cache too (TSO).
   function automatic void sibling_seen(int unsigned lq, logic [63:0] data);
+    view_q_t views;
+    view_q_t matched;
     index_q_t idx;
-    int lowest_match;
-    int highest_match;
-    int unsigned lowest;
+    int unsigned lowest_match;
+    int unsigned highest_match;
+    line_addr_t line;
     read_upto[lq] = -1;
     if (windows[lq].uncached) return;
-    idx = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
-    if (idx.size() == 0) return;
-    lowest = sibling_floor(idx);
-    lowest_match = -1;
-    highest_match = -1;
-    for (int k = lowest; k <= idx.size(); k++)
-      if (line_bytes(thread_line(line_of(windows[lq].addr), windows[lq].thread, windows[lq].susp, k),
-                     int'(windows[lq].addr[OffW-1:0]), windows[lq].size) == data) begin
-        if (lowest_match < 0) lowest_match = k;
-        highest_match = k;
-      end
+    line = line_of(windows[lq].addr);
+    views = load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    foreach (views[v]) if (views[v].value == data) matched.push_back(views[v]);
+    if (matched.size() == 0) return;
+    idx = sibling_stores(line, windows[lq].thread);
+    lowest_match = matched[0].count;
+    highest_match = matched[0].count;
+    foreach (matched[v]) begin
+      if (matched[v].count < lowest_match) lowest_match = matched[v].count;
+      if (matched[v].count > highest_match) highest_match = matched[v].count;
+    end
     if (highest_match > 0) read_upto[lq] = longint'(pending[idx[highest_match-1]].seq);
-    if (lowest_match > int'(lowest)) begin
+    if (lowest_match > sibling_floor(idx)) begin
       longint unsigned newest;
       newest = pending[idx[lowest_match-1]].seq;
       for (int i = 0; i < pending.size(); i++)
@@ -1013,6 +1237,7 @@ package tn_ref_model;
             (!pending[i].txn || pending[i].committed))
           drain_known(i);
     end
+    views_learnt(line, matched);
   endfunction
 
   // A HIT: the value must be one the window saw. An abort reaches the load pipes
@@ -1209,6 +1434,32 @@ package tn_ref_model;
     s.drained = 0;
     s.known_at = 0;
     s.cycle = cycle;
+    s.place_lo = longint'(s.seq);
+    s.place_hi = longint'(s.seq);
+    s.spent_maybe = 0;
+    // It may merge into the youngest entry of its thread, which holds the thread's youngest store
+    for (int i = pending.size() - 1; i >= 0; i--)
+      if (pending[i].thread == st.thread) begin
+        if (!pending[i].uncached && !st.uncached && !pending[i].drained && !pending[i].committed &&
+            pending[i].addr[PaW-1:5] == st.addr[PaW-1:5] && pending[i].txn == st.txn && pending[i].susp == st.susp &&
+            (!st.txn || pending[i].epoch == s.epoch))
+          s.place_lo = pending[i].place_lo;
+        break;
+      end
+    begin
+      bit over;
+      bit open;
+      over = 0;
+      open = 0;
+      foreach (pending[i])
+        if (pending[i].thread != st.thread && !pending[i].uncached && pending[i].addr[PaW-1:3] == st.addr[PaW-1:3] &&
+            (pending[i].be & st.be) != 0) begin
+          over = 1;
+          if (order_of(pending[i], s) == ORDER_OPEN) open = 1;
+        end
+      shared_stores += over;
+      orders_open += open;
+    end
     if (s.other_active) s.other_column = sibling.drain_column(s);
     pending.push_back(s);
     trace(line, $sformatf("thread %0d store %h be %h data %h txn %0b", st.thread, st.addr, st.be, st.data, st.txn));
@@ -1253,7 +1504,8 @@ package tn_ref_model;
   endfunction
 
   // Lines other than this one that hold a store older than the youngest of its thread the L2
-  // has seen. This L1 must own them, or a younger store became visible first.
+  // has seen. This L1 must own them, or a younger store became visible first. A store that a line
+  // handed to the L2 may already hold is left out.
   typedef line_addr_t line_q_t[$];
 
   function automatic line_q_t older_store_lines(line_addr_t line);
@@ -1261,7 +1513,7 @@ package tn_ref_model;
     bit listed[line_addr_t];
     foreach (pending[i]) begin
       if (pending[i].seq >= visible_seq[pending[i].thread]) continue;
-      if (pending[i].uncached || (pending[i].txn && !pending[i].committed)) continue;
+      if (pending[i].uncached || (pending[i].txn && !pending[i].committed) || pending[i].spent_maybe) continue;
       if (line_of(pending[i].addr) == line || listed.exists(line_of(pending[i].addr))) continue;
       listed[line_of(pending[i].addr)] = 1;
       lines.push_back(line_of(pending[i].addr));
@@ -1272,31 +1524,119 @@ package tn_ref_model;
   // ===========================================================================
   // SERIALIZATION ORDER FROM THE L2
   // ===========================================================================
-  // The L1 handed a line to the L2 (snoop data, WriteBack or WriteClean). It must
-  // be the image with a prefix of each thread's pending stores to the line, and
-  // no prefix includes a transactional store that has not committed.
-  function automatic line_data_t with_prefixes(line_addr_t line, int unsigned taken[NumThreads]);
-    line_data_t d;
-    int unsigned next[NumThreads];
-    d = global_line(line);
-    foreach (next[t]) next[t] = 0;
-    foreach (pending[i]) begin
-      thread_t t;
-      if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
-      t = pending[i].thread;
-      if (next[t] < taken[t]) d = apply_store(d, pending[i]);
-      next[t]++;
+  // The L1 handed a line to the L2 (snoop data, WriteBack or WriteClean). It must be the image
+  // with each thread's stores to the line applied from after the head stores that the image may
+  // hold up to some count, in the order of their places. No count takes a transactional store
+  // that has not committed, and a store left out must take effect after every store of the other
+  // thread on its bytes that the line shows.
+  typedef struct {
+    int unsigned     count[NumThreads];
+    longint unsigned first[$];  // store pairs that this reading places, earlier one first
+    longint unsigned second[$];
+  } reading_t;
+
+  typedef reading_t reading_q_t[$];
+
+  function automatic bit place_pair(ref reading_t r, input longint unsigned first, input longint unsigned second);
+    for (int k = 0; k < r.first.size(); k++) begin
+      if (r.first[k] == second && r.second[k] == first) return 0;
+      if (r.first[k] == first && r.second[k] == second) return 1;
     end
-    return d;
+    r.first.push_back(first);
+    r.second.push_back(second);
+    return 1;
+  endfunction
+
+  function automatic bit line_reads(line_addr_t line, line_data_t data, thread_lists_t idx,
+                                    int unsigned spent[NumThreads], ref reading_t r);
+    thread_lists_t applied;
+    writers_t writer;
+    int left_out[NumThreads][64];
+    line_data_t base;
+    base = global_line(line);
+    r.first.delete();
+    r.second.delete();
+    for (int t = 0; t < NumThreads; t++) for (int k = spent[t]; k < r.count[t]; k++) applied[t].push_back(idx[t][k]);
+    writer = byte_writers(applied);
+    for (int b = 0; b < 64; b++) begin
+      logic [7:0] seen;
+      int w0;
+      int w1;
+      seen = data[b*8+:8];
+      w0 = writer[0][b];
+      w1 = writer[1][b];
+      if (w0 < 0 && w1 < 0) begin
+        if (seen != base[b*8+:8]) return 0;
+      end else if (w0 < 0 || w1 < 0) begin
+        if (seen != store_byte(w0 < 0 ? w1 : w0, b)) return 0;
+      end else
+        case (order_of(pending[w0], pending[w1]))
+          ORDER_FIRST: if (seen != store_byte(w1, b)) return 0;
+          ORDER_SECOND: if (seen != store_byte(w0, b)) return 0;
+          default:
+          if (seen == store_byte(w0, b) && seen == store_byte(w1, b)) ;
+          else if (seen == store_byte(w1, b)) begin
+            if (!place_pair(r, pending[w0].seq, pending[w1].seq)) return 0;
+          end else if (seen == store_byte(w0, b)) begin
+            if (!place_pair(r, pending[w1].seq, pending[w0].seq)) return 0;
+          end else return 0;
+        endcase
+    end
+
+    // Stores left out, against the other thread's stores that the line shows
+    foreach (left_out[t, b]) left_out[t][b] = -1;
+    for (int t = 0; t < NumThreads; t++)
+      for (int k = r.count[t]; k < idx[t].size(); k++) begin
+        int unsigned i;
+        int unsigned offset;
+        i = idx[t][k];
+        if (pending[i].txn) continue;
+        offset = int'(pending[i].addr[OffW-1:0]);
+        for (int b = 0; b < 8; b++) if (pending[i].be[b] && left_out[t][offset+b] < 0) left_out[t][offset+b] = i;
+      end
+    for (int t = 0; t < NumThreads; t++)
+      for (int b = 0; b < 64; b++) begin
+        int x;
+        int y;
+        x = left_out[t][b];
+        y = writer[t == 0 ? 1 : 0][b];
+        if (x < 0 || y < 0) continue;
+        case (order_of(pending[x], pending[y]))
+          ORDER_FIRST: return 0;
+          ORDER_OPEN: if (!place_pair(r, pending[y].seq, pending[x].seq)) return 0;
+          default: ;
+        endcase
+      end
+    return 1;
+  endfunction
+
+  function automatic reading_q_t line_readings(line_addr_t line, line_data_t data, thread_lists_t idx,
+                                               int unsigned spent[NumThreads], int unsigned lower[NumThreads],
+                                               int unsigned limit[NumThreads]);
+    reading_q_t found;
+    for (int s0 = 0; s0 <= spent[0]; s0++)
+      for (int s1 = 0; s1 <= spent[1]; s1++)
+        for (int k0 = s0 > lower[0] ? s0 : lower[0]; k0 <= limit[0]; k0++)
+          for (int k1 = s1 > lower[1] ? s1 : lower[1]; k1 <= limit[1]; k1++) begin
+            reading_t r;
+            int unsigned from[NumThreads];
+            from[0] = s0;
+            from[1] = s1;
+            r.count[0] = k0;
+            r.count[1] = k1;
+            if (line_reads(line, data, idx, from, r)) found.push_back(r);
+          end
+    return found;
   endfunction
 
   function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
-    int unsigned idx[NumThreads][$];
+    thread_lists_t idx;
     int unsigned limit[NumThreads];
     int unsigned must[NumThreads];
-    int unsigned best[NumThreads];
-    int unsigned taken[NumThreads];
-    bit found;
+    int unsigned spent[NumThreads];
+    int unsigned low[NumThreads];
+    int unsigned high[NumThreads];
+    reading_q_t found;
     foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx[pending[i].thread].push_back(i);
     // Stores known to be in the line must be in its data, and so must every
     // store older than one the L2 has already seen (TSO). A WriteClean holds the
@@ -1317,22 +1657,24 @@ package tn_ref_model;
           limit[t] = k;
           break;
         end
+      spent[t] = spent_head(idx[t]);
     end
-    found = 0;
-    foreach (best[t]) best[t] = 0;
-    for (int k0 = 0; k0 <= limit[0]; k0++)
-      for (int k1 = 0; k1 <= limit[1]; k1++) begin
-        taken[0] = k0;
-        taken[1] = k1;
-        if (with_prefixes(line, taken) == data && (!found || k0 + k1 >= best[0] + best[1])) begin
-          found = 1;
-          best = taken;
-        end
-      end
     checks++;
-    if (!found) begin
-      foreach (taken[t]) taken[t] = idx[t].size();
-      if (with_prefixes(line, taken) == data)
+    found = line_readings(line, data, idx, spent, must, limit);
+    if (found.size() == 0) begin
+      int unsigned none[NumThreads];
+      foreach (none[t]) none[t] = 0;
+      found = line_readings(line, data, idx, spent, none, limit);
+      if (found.size() != 0)
+        for (int t = 0; t < NumThreads; t++)
+          if (found[found.size()-1].count[t] < must[t])
+            fail($sformatf("%s of line %h lacks stores of thread %0d that had drained, committed or been passed by a younger one",
+                           what, line, t));
+    end
+    if (found.size() == 0) begin
+      int unsigned all[NumThreads];
+      foreach (all[t]) all[t] = idx[t].size();
+      if (line_readings(line, data, idx, spent, all, all).size() != 0)
         fail($sformatf("%s of line %h carries transactional data before its commit", what, line));
       else fail($sformatf("%s of line %h matches no order of this core's stores", what, line));
       image[line] = data;
@@ -1341,23 +1683,51 @@ package tn_ref_model;
       line_changed(line, 0);
       return;
     end
-    for (int t = 0; t < NumThreads; t++) begin
-      if (best[t] < must[t])
-        fail($sformatf("%s of line %h lacks %0d stores of thread %0d that had drained, committed or been passed by a younger one",
-                       what, line, must[t] - best[t], t));
-      if (best[t] > 0 && pending[idx[t][best[t]-1]].seq >= visible_seq[t])
-        visible_seq[t] = pending[idx[t][best[t]-1]].seq + 1;
+
+    // What every reading takes: stores below the lowest count are in the image, and those up to the
+    // highest may be
+    foreach (low[t]) begin
+      low[t] = found[0].count[t];
+      high[t] = low[t];
+      foreach (found[r]) begin
+        if (found[r].count[t] < low[t]) low[t] = found[r].count[t];
+        if (found[r].count[t] > high[t]) high[t] = found[r].count[t];
+      end
+      if (low[t] > 0 && pending[idx[t][low[t]-1]].seq >= visible_seq[t]) visible_seq[t] = pending[idx[t][low[t]-1]].seq + 1;
+      for (int k = low[t]; k < idx[t].size(); k++) begin
+        if (k < high[t] && !pending[idx[t][k]].spent_maybe) spent_marked++;
+        pending[idx[t][k]].spent_maybe = k < high[t];
+      end
     end
-    if (best[0] + best[1] > 0) shown_lines.push_back(line);
+    if (low[0] + low[1] > 0) shown_lines.push_back(line);
     image[line] = data;
-    trace(line, $sformatf("%s takes %0d and %0d of %0d and %0d pending stores", what, best[0], best[1], idx[0].size(),
-                          idx[1].size()));
+    trace(line, $sformatf("%s takes %0d to %0d and %0d to %0d of %0d and %0d pending stores in %0d readings", what,
+                          low[0], high[0], low[1], high[1], idx[0].size(), idx[1].size(), found.size()));
     begin
       int unsigned drop[$];
-      for (int t = 0; t < NumThreads; t++) for (int k = 0; k < best[t]; k++) drop.push_back(idx[t][k]);
+      longint unsigned first[$];
+      longint unsigned second[$];
+      for (int p = 0; p < found[0].first.size(); p++) begin
+        bit agreed;
+        agreed = 1;
+        foreach (found[r]) begin
+          bit listed;
+          listed = 0;
+          for (int q = 0; q < found[r].first.size(); q++)
+            if (found[r].first[q] == found[0].first[p] && found[r].second[q] == found[0].second[p]) listed = 1;
+          if (!listed) agreed = 0;
+        end
+        if (agreed) begin
+          first.push_back(found[0].first[p]);
+          second.push_back(found[0].second[p]);
+        end
+      end
+      for (int t = 0; t < NumThreads; t++) for (int k = 0; k < low[t]; k++) drop.push_back(idx[t][k]);
       drop.rsort();
       foreach (drop[k]) pending.delete(drop[k]);
+      foreach (first[p]) order_fix(first[p], second[p]);
     end
+    line_changed(line, 0);
   endfunction
 
   // A poisoned line handed to the L2. Its bits are not checked, because a word of it

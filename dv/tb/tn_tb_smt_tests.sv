@@ -59,6 +59,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_spurious_abort", test_spurious())
   `TN_SMT_TEST("smt_sig_accuracy", test_sig_accuracy())
   `TN_SMT_TEST("smt_random", test_random(12000))
+  `TN_SMT_TEST("smt_random_shared", test_random(12000, 1))
   `TN_SMT_TEST("smt_reset", test_reset())
   `TN_SMT_TEST("smt_meet_commands", test_meet_commands())
   `TN_SMT_TEST("smt_meet_retire", test_meet_retire())
@@ -1221,10 +1222,11 @@ module tn_tb_smt_tests
   // RANDOM TWO-THREAD TRAFFIC
   // ===========================================================================
   // Both threads run transactions, suspended regions and plain code on one set of shared lines
-  // while the three peers read and write them and the L2 evicts. A thread stores only to its own
-  // half of each line (thread 0 bytes 0 to 31, thread 1 bytes 32 to 63), so the order of the two
-  // threads' stores to one byte never has to be guessed, while every line is shared. Some lines
-  // are poisoned and some loads misaligned.
+  // while the three peers read and write them and the L2 evicts. Some lines are poisoned and some
+  // loads misaligned. In the first mode a thread stores only to its own half of each line (thread 0
+  // bytes 0 to 31, thread 1 bytes 32 to 63). With shared bytes both threads store anywhere, most
+  // often to four hot lines, to the row of their own last store, where a store may merge, or to the
+  // word of the other thread's last store.
   typedef struct {
     int unsigned commits;
     int unsigned aborts;
@@ -1232,16 +1234,33 @@ module tn_tb_smt_tests
     int unsigned regions;
   } program_stats_t;
 
+  localparam int unsigned HotLines = 4;
+
   program_stats_t stats[NumThreads];
   bit             programs_run;
+  bit             shared_bytes;
+  logic [PaW-1:0] last_store[NumThreads];
 
   function automatic logic [PaW-1:0] own_half(thread_t t, line_addr_t lines[$]);
     return addr_of(lines[rnd(lines.size())]) + 32 * t + 8 * rnd(4);
   endfunction
 
+  function automatic logic [PaW-1:0] store_addr(thread_t t, line_addr_t lines[$], input bit same_row = 0);
+    int unsigned pick;
+    if (!shared_bytes) return own_half(t, lines);
+    pick = rnd(100);
+    if (same_row && last_store[other(t)][PaW-1:5] == last_store[t][PaW-1:5] && chance(50))
+      last_store[t] = last_store[other(t)];
+    else if ((same_row || pick < 30) && last_store[t] != '0)
+      last_store[t] = {last_store[t][PaW-1:5], 5'(8 * rnd(4))};
+    else if (pick < 60 && last_store[other(t)] != '0) last_store[t] = last_store[other(t)];
+    else last_store[t] = addr_of(lines[chance(50) ? rnd(HotLines) : rnd(lines.size())]) + 8 * rnd(8);
+    return last_store[t];
+  endfunction
+
   function automatic logic [PaW-1:0] any_addr(line_addr_t lines[$], size_e size);
     logic [PaW-1:0] addr;
-    addr = addr_of(lines[rnd(lines.size())]);
+    addr = addr_of(lines[shared_bytes && chance(50) ? rnd(HotLines) : rnd(lines.size())]);
     addr[OffW-1:0] = OffW'(rnd(64) & ~(size_bytes(size) - 1));
     return addr;
   endfunction
@@ -1262,8 +1281,15 @@ module tn_tb_smt_tests
           size_e size;
           size = size_e'(rnd(4));
           void'(`CORE.load(rnd(2), any_addr(lines, size), size, in_txn, 0, chance(10), '0, -1, 0, 0, t));
-        end else if (pick < 80) st(t, own_half(t, lines), chance(80) ? 8'hff : 8'(rnd_range(1, 254)),
-                                  in_txn ? KIND_TXN : KIND_PLAIN);
+        end else if (pick < 80) begin
+          // With shared bytes, some stores come in bursts to one row, so that they may merge
+          int unsigned burst;
+          burst = shared_bytes && chance(40) ? rnd_range(2, 4) : 1;
+          for (int j = 0; j < burst; j++) begin
+            if (j != 0) `T.cycles(1 + rnd(2));
+            st(t, store_addr(t, lines, j != 0), chance(80) ? 8'hff : 8'(rnd_range(1, 254)), in_txn ? KIND_TXN : KIND_PLAIN);
+          end
+        end
         else if (pick < 88 && in_txn) begin
           // A suspended region with plain work inside the transaction. An abort may come at any
           // time, so the answers to TSUSPEND and TRESUME are left to the model's judgement.
@@ -1272,8 +1298,10 @@ module tn_tb_smt_tests
           if (tn_ref_model::thread_suspended(t)) begin
             stats[t].regions++;
             for (int j = 0; j < rnd_range(1, 4); j++)
-              if (chance(50)) void'(ld(t, rnd(2), own_half(t, lines), KIND_SUSP, 0, chance(20)));
-              else st(t, own_half(t, lines), 8'hff, KIND_SUSP);
+              if (chance(50))
+                void'(ld(t, rnd(2), shared_bytes ? any_addr(lines, SIZE_8) : own_half(t, lines), KIND_SUSP, 0,
+                         chance(20)));
+              else st(t, store_addr(t, lines), 8'hff, KIND_SUSP);
             `T.cycles(rnd_range(1, 6));
           end
           if (tn_ref_model::thread_suspended(t)) cmd(t, TCMD_RESUME, mode_rsp);
@@ -1297,10 +1325,12 @@ module tn_tb_smt_tests
     end
   endtask
 
-  task automatic test_random(input int unsigned run_cycles);
+  task automatic test_random(input int unsigned run_cycles, input bit shared = 0);
     line_addr_t lines[$];
     line_addr_t poisoned[$];
     line_addr_t peer_lines[$];
+    shared_bytes = shared;
+    last_store = '{default: '0};
     `T.expect_clean_log = 0;
     `CORE.allow_poison = 1;
     for (int i = 0; i < 48; i++) lines.push_back(make_line(210000 + i, (i * 7) % 24));
@@ -1343,6 +1373,12 @@ module tn_tb_smt_tests
       end
     end
     check(`L2.snoops_sent[1] != 0, "random traffic sent no SnpInvalid");
+    if (shared) begin
+      note($sformatf("%0d stores over the other thread's bytes, %0d with their order open, %0d orders settled, %0d stores maybe held by a line",
+                     tn_ref_model::shared_stores, tn_ref_model::orders_open, tn_ref_model::orders_fixed,
+                     tn_ref_model::spent_marked));
+      check(tn_ref_model::orders_open != 0, "no store met the other thread's bytes with its order open");
+    end
   endtask
 
   // ===========================================================================
