@@ -236,6 +236,38 @@ thread. The last rule is TSO of the other thread's stores as this thread sees
 them. A line that leaves for the L2 must hold a prefix of each thread's
 pending stores to it, and all prefix pairs are tried.
 
+Where both threads store to one byte, the store whose entry was created later
+takes effect last. A store that merged into an older entry of its thread takes
+that entry's place, and whether it merged depends on when that entry was
+offered to the drain, which the ports do not show. Each pending store therefore
+keeps a range of places. It starts at the store's own place, or at the range of
+its thread's previous store when that store is on the same 32-byte row with the
+same ``txn`` and ``susp`` flags (and the same transaction), and is not yet known
+to be in the cache. Two stores of the two threads whose ranges do not overlap
+are in a fixed order, and we accept either order for a pair whose ranges
+overlap (an open pair):
+
+* The values accepted for a load are built byte by byte from the last store of
+  each thread on the byte, with every open pair taken both ways.
+* A line handed to the L2 must match a prefix of each thread's stores and some
+  order of the open pairs. A store left out must take effect after every store
+  of the other thread on its bytes that the line holds, because the buffer
+  drains in entry order. Transactional stores are exempt from that rule.
+* When every reading of a load or a line that matches puts a pair in one order,
+  the two ranges are narrowed to it. A place only moves forward along a
+  thread's stores, so the narrowing carries to the stores before and after it.
+  A range that becomes empty fails the test.
+* When several prefixes of a line match, the stores between the shortest and
+  the longest may sit in the line under a later store of the other thread, or
+  may still be waiting to drain. They are kept as maybe held, and later loads
+  and lines read them either way until only one reading matches. They are left
+  out of the check that older stores sit in lines this L1 owns, and a load that
+  lacks their bytes is not taken as stale.
+
+A load that lacks the bytes of the other thread's store is not stale on a byte
+that shows a store of its own thread which may take effect after that store.
+This holds for the notices and for the retired transactional reads below.
+
 The isolation rules of the interface specification (section Two threads) are
 checked as follows:
 
@@ -258,8 +290,8 @@ checked as follows:
   transaction is active, A must abort within eight cycles and may not commit
   if the line was R of A before B's store was taken, if A had an older
   transactional store to the line, or if A retired a transactional load of the
-  line whose bytes lack B's store. The second case is skipped where B's store
-  could have merged into an older entry of B, which then drains ahead of A's.
+  line whose bytes lack B's store. The second case needs A's store to be placed
+  before B's in every order that the ranges allow.
 * A conflict abort of A is allowed once B stored to a line of A's sets or met
   A's write set with ``nonspec``. A capacity abort is allowed when a set holds
   eight write-set lines of the two threads together, one of them A's.
@@ -1068,6 +1100,14 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
+``_439``, ``_440``              anywhere in a line, half the time to four hot lines, often
+                                in bursts to one row and to the word of the other thread's
+                                last store. Loads go to the hot lines half the time. The
+                                test prints how many stores met the other thread's bytes,
+                                how many of those with their order open, and how many
+                                orders loads and lines settled, and fails when no order was
+                                open
 ``smt_reset``                   reset while both threads are inside transactions with         passes
                                 traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
@@ -2003,11 +2043,16 @@ Limits
 * The two-thread tests have not run on a design that serves thread 1, so the
   model's two-thread rules and the tests' expectations have been checked only
   against the specification and by reading, not against a working design.
-* Random two-thread traffic keeps each thread's stores to its own half of every
-  line. The model applies the two threads' stores to one byte in the order they
-  were taken, which is the order of their entries only when neither merged
-  into an older entry of its thread, so only ``smt_meet_drain_order`` stores
-  both threads' data to the same bytes, where no such merge is possible.
+* The model keeps each store's place as a range and takes the open pairs of a
+  load or a line one at a time. Two open pairs whose orders no single choice of
+  places allows together are still accepted together. A store may merge only
+  into its thread's youngest pending store that is not known to be in the
+  cache, and a merge into an entry whose transaction aborted is not told
+  apart from a merge into the store before it.
+* In ``smt_random_shared`` 219 to 409 stores a run met bytes of the other
+  thread's pending stores, 10 to 55 of them with their order open, and loads
+  and lines settled at most one order a run. Most open pairs are therefore
+  accepted either way to the end.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires

@@ -247,7 +247,7 @@ package tn_ref_model;
   // The last store of each thread among `applied` that writes each byte of the line, -1 for none
   function automatic writers_t byte_writers(thread_lists_t applied);
     writers_t writer;
-    foreach (writer[t, b]) writer[t][b] = -1;
+    for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) writer[t][b] = -1;
     for (int t = 0; t < NumThreads; t++)
       foreach (applied[t][k]) begin
         int unsigned i;
@@ -1584,7 +1584,7 @@ package tn_ref_model;
     end
 
     // Stores left out, against the other thread's stores that the line shows
-    foreach (left_out[t, b]) left_out[t][b] = -1;
+    for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) left_out[t][b] = -1;
     for (int t = 0; t < NumThreads; t++)
       for (int k = r.count[t]; k < idx[t].size(); k++) begin
         int unsigned i;
