@@ -1103,7 +1103,8 @@ test                            covers                                          
 ``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
 ``_439``, ``_440``              anywhere in a line, half the time to four hot lines, often
                                 in bursts to one row and to the word of the other thread's
-                                last store. Loads go to the hot lines half the time. The
+                                last store. 40% of the loads read the word of either
+                                thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, and how many
                                 orders loads and lines settled, and fails when no order was
@@ -2040,15 +2041,13 @@ Limits
   a prefetch.
 * A corrected load squashed before its correction-lane return is counted as a
   hit by the design and not by the monitor. No test squashes one.
-* The two-thread tests have not run on a design that serves thread 1, so the
-  model's two-thread rules and the tests' expectations have been checked only
-  against the specification and by reading, not against a working design.
 * The model keeps each store's place as a range and takes the open pairs of a
   load or a line one at a time. Two open pairs whose orders no single choice of
-  places allows together are still accepted together. A store may merge only
-  into its thread's youngest pending store that is not known to be in the
-  cache, and a merge into an entry whose transaction aborted is not told
-  apart from a merge into the store before it.
+  places allows together are still accepted together.
+* A store is allowed to take the place of its thread's youngest pending store
+  only. A transactional store that an abort dropped is no longer pending, so a
+  store behind it is allowed to take the place of the store before it, which
+  is looser than the buffer, where the dead entry may still be the youngest.
 * In ``smt_random_shared`` 219 to 409 stores a run met bytes of the other
   thread's pending stores, 10 to 55 of them with their order open, and loads
   and lines settled at most one order a run. Most open pairs are therefore

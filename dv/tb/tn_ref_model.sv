@@ -81,6 +81,8 @@ package tn_ref_model;
   store_t     pending[$];
   longint unsigned store_seq;
   longint unsigned visible_seq[NumThreads];  // one past the youngest store of the thread the L2 has seen
+  longint unsigned visible_from[NumThreads][$];  // each rise of visible_seq, and the cycle it came in
+  longint unsigned visible_at[NumThreads][$];
   line_addr_t shown_lines[$];  // lines the L2 took with stores, for the L2 model's order check
   logic [63:0] init_salt = 64'h5bd1_e995_0f1e_2d3c;
 
@@ -1629,6 +1631,14 @@ package tn_ref_model;
     return found;
   endfunction
 
+  // One past the youngest store of thread t that a line taken by the L2 before cycle `left` held
+  function automatic longint unsigned visible_before(thread_t t, longint unsigned left);
+    longint unsigned seen;
+    seen = 0;
+    for (int k = 0; k < visible_at[t].size(); k++) if (visible_at[t][k] < left) seen = visible_from[t][k];
+    return seen;
+  endfunction
+
   function automatic void dut_line(line_addr_t line, line_data_t data, string what, longint unsigned left);
     thread_lists_t idx;
     int unsigned limit[NumThreads];
@@ -1639,7 +1649,7 @@ package tn_ref_model;
     reading_q_t found;
     foreach (pending[i]) if (!pending[i].uncached && line_of(pending[i].addr) == line) idx[pending[i].thread].push_back(i);
     // Stores known to be in the line must be in its data, and so must every
-    // store older than one the L2 has already seen (TSO). A WriteClean holds the
+    // store older than one that a line taken before it showed (TSO). A WriteClean holds the
     // line from before a transaction's first write, and that transaction may
     // commit before the L2 takes it, so no transactional store is required there.
     for (int t = 0; t < NumThreads; t++) begin
@@ -1650,7 +1660,7 @@ package tn_ref_model;
         s = pending[idx[t][k]];
         if (s.txn && (!s.committed || what == "WriteClean")) break;
         if ((s.drained || s.txn) && s.known_at < left) must[t] = k + 1;
-        if (s.seq < visible_seq[t]) must[t] = k + 1;
+        if (s.seq < visible_before(t, left)) must[t] = k + 1;
       end
       for (int k = 0; k < idx[t].size(); k++)
         if (pending[idx[t][k]].txn && !pending[idx[t][k]].committed) begin
@@ -1693,7 +1703,11 @@ package tn_ref_model;
         if (found[r].count[t] < low[t]) low[t] = found[r].count[t];
         if (found[r].count[t] > high[t]) high[t] = found[r].count[t];
       end
-      if (low[t] > 0 && pending[idx[t][low[t]-1]].seq >= visible_seq[t]) visible_seq[t] = pending[idx[t][low[t]-1]].seq + 1;
+      if (low[t] > 0 && pending[idx[t][low[t]-1]].seq >= visible_seq[t]) begin
+        visible_seq[t] = pending[idx[t][low[t]-1]].seq + 1;
+        visible_from[t].push_back(visible_seq[t]);
+        visible_at[t].push_back(cycle);
+      end
       for (int k = low[t]; k < idx[t].size(); k++) begin
         if (k < high[t] && !pending[idx[t][k]].spent_maybe) spent_marked++;
         pending[idx[t][k]].spent_maybe = k < high[t];

@@ -1226,7 +1226,7 @@ module tn_tb_smt_tests
   // loads misaligned. In the first mode a thread stores only to its own half of each line (thread 0
   // bytes 0 to 31, thread 1 bytes 32 to 63). With shared bytes both threads store anywhere, most
   // often to four hot lines, to the row of their own last store, where a store may merge, or to the
-  // word of the other thread's last store.
+  // word of the other thread's last store. Loads then often read the word of either last store.
   typedef struct {
     int unsigned commits;
     int unsigned aborts;
@@ -1260,6 +1260,11 @@ module tn_tb_smt_tests
 
   function automatic logic [PaW-1:0] any_addr(line_addr_t lines[$], size_e size);
     logic [PaW-1:0] addr;
+    if (shared_bytes && chance(40) && last_store[0] != '0 && last_store[1] != '0) begin
+      addr = last_store[rnd(2)];
+      addr[2:0] = 3'(rnd(8) & ~(size_bytes(size) - 1));
+      return addr;
+    end
     addr = addr_of(lines[shared_bytes && chance(50) ? rnd(HotLines) : rnd(lines.size())]);
     addr[OffW-1:0] = OffW'(rnd(64) & ~(size_bytes(size) - 1));
     return addr;
