@@ -538,6 +538,7 @@ package tn_ref_model;
     bit              txn;
     bit              uncached;
     logic [63:0]     values[$];
+    longint          uptos[$];  // for each value, the youngest store of the other thread it may include, -1 for none
     longint unsigned start;
     bit              susp;
     bit              nonspec;
@@ -570,12 +571,36 @@ package tn_ref_model;
   suspect_t suspects[$];
   int unsigned loads_checked;
 
+  // Adds what the window's load may read now, with the youngest store of the other thread in each
+  function automatic void window_values(int unsigned lq);
+    view_q_t views;
+    index_q_t sibling;
+    if (windows[lq].uncached) begin
+      add_window_value(lq, line_bytes(global_line(line_of(windows[lq].addr)), int'(windows[lq].addr[OffW-1:0]),
+                                      windows[lq].size), -1);
+      return;
+    end
+    views = load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    sibling = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
+    foreach (views[v])
+      add_window_value(lq, views[v].value, views[v].count == 0 ? -1 : longint'(pending[sibling[views[v].count-1]].seq));
+  endfunction
+
+  function automatic void add_window_value(int unsigned lq, logic [63:0] value, longint upto);
+    foreach (windows[lq].values[i])
+      if (windows[lq].values[i] == value) begin
+        if (upto > windows[lq].uptos[i]) windows[lq].uptos[i] = upto;
+        return;
+      end
+    windows[lq].values.push_back(value);
+    windows[lq].uptos.push_back(upto);
+  endfunction
+
   // Called after every change of the values this core sees in a line
   function automatic void line_changed(line_addr_t line, bit late);
     for (int lq = 0; lq < LqDepth; lq++)
       if (windows[lq].open && line_of(windows[lq].addr) == line)
-        add_values(windows[lq].values, load_values(windows[lq].addr, windows[lq].size, windows[lq].uncached,
-                                                   windows[lq].susp, windows[lq].thread));
+        window_values(lq);
     if (late)
       foreach (suspects[i])
         if (line_of(suspects[i].addr) == line)
@@ -643,6 +668,7 @@ package tn_ref_model;
     int unsigned     depth;
     bit              rset[line_addr_t];
     bit              wset[line_addr_t];
+    longint unsigned wset_ended[line_addr_t];  // cycle in which a commit or abort took the line out of wset
     longint unsigned isolation_broken[line_addr_t];  // a peer wrote a read-set line
     longint unsigned sibling_broken[line_addr_t];  // the other thread's drain met the read or write set
     longint unsigned retire_cycle[line_addr_t];
@@ -717,8 +743,13 @@ package tn_ref_model;
       susp_abort_due = 0;
       sibling_due = 0;
       last_cause = CAUSE_NONE;
+      wset_ended.delete();
       clear();
       publish();
+    endfunction
+
+    function void wset_end();
+      foreach (wset[l]) wset_ended[l] = cycle;
     endfunction
 
     function void clear();
@@ -905,6 +936,7 @@ package tn_ref_model;
       epoch++;
       susp_abort_due = 0;
       sibling_due = 0;
+      wset_end();
       clear();
       publish();
       // Suspended loads in flight, and the other thread's loads, may now see the committed data
@@ -929,6 +961,7 @@ package tn_ref_model;
       active = 0;
       aborting = 1;
       depth = 0;
+      wset_end();
       clear();
       publish();
       foreach (touched[i]) line_changed(touched[i], 1);
@@ -1178,8 +1211,9 @@ package tn_ref_model;
     windows[lq].txn = txn;
     windows[lq].uncached = uncached;
     windows[lq].values.delete();
+    windows[lq].uptos.delete();
     windows[lq].start = cycle;
-    add_values(windows[lq].values, load_values(addr, size, uncached, susp, t));
+    window_values(lq);
     trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
                           windows[lq].values[0]));
   endfunction
@@ -1187,6 +1221,7 @@ package tn_ref_model;
   function automatic void window_close(int unsigned lq);
     windows[lq].open = 0;
     windows[lq].values.delete();
+    windows[lq].uptos.delete();
   endfunction
 
   function automatic void drain_known(int unsigned i);
@@ -1219,6 +1254,9 @@ package tn_ref_model;
     line_addr_t line;
     read_upto[lq] = -1;
     if (windows[lq].uncached) return;
+    // The value may be from earlier in the window, before a later store of the load's own thread
+    foreach (windows[lq].values[i])
+      if (windows[lq].values[i] == data && windows[lq].uptos[i] > read_upto[lq]) read_upto[lq] = windows[lq].uptos[i];
     line = line_of(windows[lq].addr);
     views = load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
     foreach (views[v]) if (views[v].value == data) matched.push_back(views[v]);
@@ -1230,7 +1268,8 @@ package tn_ref_model;
       if (matched[v].count < lowest_match) lowest_match = matched[v].count;
       if (matched[v].count > highest_match) highest_match = matched[v].count;
     end
-    if (highest_match > 0) read_upto[lq] = longint'(pending[idx[highest_match-1]].seq);
+    if (highest_match > 0 && longint'(pending[idx[highest_match-1]].seq) > read_upto[lq])
+      read_upto[lq] = longint'(pending[idx[highest_match-1]].seq);
     if (lowest_match > sibling_floor(idx)) begin
       longint unsigned newest;
       newest = pending[idx[lowest_match-1]].seq;
@@ -1351,7 +1390,10 @@ package tn_ref_model;
                                     windows[lq].must_replay || (own.active && own_data_met(windows[lq].addr,
                                                                                             windows[lq].size,
                                                                                             own.id)));
-    sibling_data = windows[lq].sibling_w || ((sibling.active || sibling.aborting) && sibling.wset.exists(line));
+    // A load checked in the cycle of the other thread's decision is answered up to two cycles after
+    // the decision's response
+    sibling_data = windows[lq].sibling_w || ((sibling.active || sibling.aborting) && sibling.wset.exists(line)) ||
+                   (sibling.wset_ended.exists(line) && cycle <= sibling.wset_ended[line] + 2);
     declined = windows[lq].waiting && sibling_fills_set(line, sibling);
     if (!own_data && !sibling_data && !declined) begin
       if (!windows[lq].susp && !sibling_data)

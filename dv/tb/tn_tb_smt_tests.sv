@@ -77,6 +77,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_t1_commands", test_t1_commands())
   `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
   `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
+  `TN_SMT_TEST("smt_susp_load_abort", test_susp_load_abort())
 
   // ===========================================================================
   // HELPERS
@@ -1384,6 +1385,105 @@ module tn_tb_smt_tests
                      tn_ref_model::spent_marked));
       check(tn_ref_model::orders_open != 0, "no store met the other thread's bytes with its order open");
     end
+  endtask
+
+  // A suspended load of the bytes of its transaction's store swept around a TRESUME or a TABORT
+  // of that thread, with the store waiting in the buffer for its line or already written (the line
+  // W). The load keeps its own susp flag, so it is sent back with RPL_TXN while the transaction
+  // runs and after an abort reads the line without the store. The model refuses the store's data.
+  task automatic test_susp_load_abort();
+    int unsigned outcomes[string];
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int t = 0; t < NumThreads; t++)
+      for (int written = 0; written < 2; written++)
+      for (int command = 0; command < 2; command++)
+        for (int offset = 0; offset < 12; offset++) begin
+          line_addr_t line;
+          longint unsigned at;
+          int tag;
+          string key;
+          line = make_line(253000 + 100 * t + 50 * written + 20 * command + offset, 140 + offset % 8);
+          if (written) own_line(line);
+          tbegin(t);
+          if (written) make_w(t, line);
+          else begin
+            `L2.latency_min = 80;
+            `L2.latency_max = 80;
+            st(t, addr_of(line), 8'hff, KIND_TXN);
+            `T.cycles(4);
+            `L2.latency_min = 15;
+            `L2.latency_max = 60;
+          end
+          suspend(t);
+          at = cycle + 8;
+          fork
+            begin
+              while (cycle + 1 < at) @(posedge clk_i);
+              tag = ld(t, t, addr_of(line), KIND_SUSP);
+            end
+            begin
+              while (cycle + 1 < at + offset - 6) @(posedge clk_i);
+              if (command == 0) tabort(t);
+              else resume(t);
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", written ? "W line" : "buffered", command == 0 ? "TABORT" : "TRESUME",
+                                                    `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+                                        : "no answer";
+          outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+          settle_threads();
+          while (tn_ref_model::thread_suspended(t)) resume(t);
+          if (tn_ref_model::thread_active(t)) tabort(t);
+          settle_threads();
+          quiet();
+        end
+
+    // The load swept across the install of the line that the store waits for, with the command
+    // one cycle before, with or after the load
+    for (int t = 0; t < NumThreads; t++)
+      for (int command = 0; command < 2; command++)
+        for (int offset = 0; offset < 24; offset++)
+          for (int skew = 0; skew < 3; skew++) begin
+            line_addr_t line;
+            longint unsigned at;
+            int tag;
+            string key;
+            line = make_line(254000 + 1000 * t + 100 * command + 4 * offset + skew, 150 + offset % 8);
+            tbegin(t);
+            `L2.latency_min = 40;
+            `L2.latency_max = 40;
+            suspend(t);
+            resume(t);
+            at = cycle + 28 + offset;
+            st(t, addr_of(line), 8'hff, KIND_TXN);
+            suspend(t);
+            fork
+              begin
+                while (cycle + 1 < at) @(posedge clk_i);
+                tag = ld(t, t, addr_of(line), KIND_SUSP);
+              end
+              begin
+                while (cycle + 1 < at + skew - 1) @(posedge clk_i);
+                if (command == 0) tabort(t);
+                else resume(t);
+              end
+            join
+            `L2.latency_min = 15;
+            `L2.latency_max = 60;
+            for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+            key = `CORE.result_ready(tag) ? $sformatf("install %s %s%s", command == 0 ? "TABORT" : "TRESUME",
+                                                      `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+                                          : "no answer";
+            outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+            settle_threads();
+            while (tn_ref_model::thread_suspended(t)) resume(t);
+            if (tn_ref_model::thread_active(t)) tabort(t);
+            settle_threads();
+            quiet();
+          end
+    foreach (outcomes[k]) note($sformatf("%s: %0d", k, outcomes[k]));
   endtask
 
   // ===========================================================================
