@@ -192,7 +192,11 @@ youngest store that the L2 has seen in any line. When the L2 takes a line that
 shows a store of this core, every older plain or committed store still pending
 must be on a line that the L2 lists this L1 as holding in E or M, because it
 cannot be visible anywhere else. It must also be in the data of its line the
-next time the L2 takes that line. A younger store that becomes visible before an
+next time the L2 takes that line, if the line that showed the younger store
+was taken before the snoop of that line was sent or its WriteBack or WriteClean
+request was taken. The L1 reads a line for the L2 some cycles before the L2
+takes it, so two lines can be taken in another order than the one they were
+read in. A younger store that becomes visible before an
 older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
 written, so ``drain_order_loss`` holds the older line away for 60 cycles.
@@ -266,7 +270,11 @@ overlap (an open pair):
 
 A load that lacks the bytes of the other thread's store is not stale on a byte
 that shows a store of its own thread which may take effect after that store.
-This holds for the notices and for the retired transactional reads below.
+This holds for the notices and for the retired transactional reads below. A
+load may return its bytes from any point of its window, and a store of its own
+thread taken meanwhile can hide the other thread's bytes by the answer, so the
+youngest store of the other thread that a load saw is taken over every value of
+its window equal to the answer.
 
 The isolation rules of the interface specification (section Two threads) are
 checked as follows:
@@ -274,7 +282,10 @@ checked as follows:
 * ``RPL_TXN`` is accepted for a load whose line was in the other thread's write
   set when the load was taken or answered, for a suspended load that met its
   own transaction's data, and for a load answered after a MISS whose set holds
-  eight write-set lines of the other thread (a declined fill).
+  eight write-set lines of the other thread (a declined fill). A load checked
+  in the cycle of the other thread's commit or abort decision still sees the
+  line W, and its answer can come two cycles after the decision's response, so
+  a line that left that write set up to two cycles before the answer counts.
 * A load whose line holds a transactional store of the other thread known to
   be in the cache, while that transaction is active, must be answered
   ``RPL_TXN``.
@@ -1100,14 +1111,14 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
-``_439``, ``_440``              anywhere in a line, half the time to four hot lines, often
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, but ``_457`` fails
+``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often
                                 in bursts to one row and to the word of the other thread's
                                 last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, and how many
-                                orders loads and lines settled, and fails when no order was
+                                orders loads and lines settled, and fails when no order was   and is listed as known
                                 open
 ``smt_reset``                   reset while both threads are inside transactions with         passes
                                 traffic in flight, four times. A load and a TBEGIN of each
@@ -1169,7 +1180,29 @@ test                            covers                                          
                                 demand load of the prefetched line, with the L2 at 120
                                 cycles; at least one load must be answered sooner than the
                                 L2
+``smt_susp_load_abort``         a suspended load of the bytes of its thread's transactional   passes
+                                store, swept around a TABORT and a TRESUME of that thread,
+                                with the store buffered, written (the line W), and waiting
+                                for an install that the load is swept across. The load must
+                                be sent back with ``RPL_TXN`` or read the line without the
+                                store, and the count of each outcome is printed
 ==============================  ============================================================  ===================================
+
+``smt_random_shared_457`` stops at the first failed check, a suspended load that
+returned its own transaction's store data, which suspended loads never see
+(interface specification, Suspend and resume). Thread 1 took a transactional
+store of 8 bytes at ``0x668fc280`` in cycle 11500, while the line was not held,
+and a TSUSPEND. Its suspended load of the same 8 bytes (LQ 56) was sent back
+with ``RPL_INSTALL`` in cycle 11517 and taken again in cycle 11518. Thread 1's
+TRESUME was answered ``ABORT`` (conflict) in cycle 11519, and the load was
+answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``). The
+specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the line
+without the store after it (``83e148753aef8ed6`` or the other thread's stores
+to it). By the specification the design is at fault. Its cause inside the
+design was not looked for. ``smt_susp_load_abort`` sweeps such a load around a
+TABORT and a TRESUME, and across the install that the store waits for, and
+has not reproduced it. Neither of its sweeps has an abort answering a TRESUME,
+or the other thread's stores waiting on the line.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
