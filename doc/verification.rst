@@ -1183,9 +1183,11 @@ test                            covers                                          
 ``smt_susp_load_abort``         a suspended load of the bytes of its thread's transactional   passes
                                 store, swept around a TABORT and a TRESUME of that thread,
                                 with the store buffered, written (the line W), and waiting
-                                for an install that the load is swept across. The load must
-                                be sent back with ``RPL_TXN`` or read the line without the
-                                store, and the count of each outcome is printed
+                                for an install that the load is swept across, and around a
+                                TRESUME that a conflict abort from the other thread's
+                                ``nonspec`` load may answer. The load must be sent back
+                                with ``RPL_TXN`` or read the line without the store, and the
+                                count of each outcome is printed
 ==============================  ============================================================  ===================================
 
 ``smt_random_shared_457`` stops at the first failed check, a suspended load that
@@ -1200,9 +1202,10 @@ specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the line
 without the store after it (``83e148753aef8ed6`` or the other thread's stores
 to it). By the specification the design is at fault. Its cause inside the
 design was not looked for. ``smt_susp_load_abort`` sweeps such a load around a
-TABORT and a TRESUME, and across the install that the store waits for, and
-has not reproduced it. Neither of its sweeps has an abort answering a TRESUME,
-or the other thread's stores waiting on the line.
+TABORT and a TRESUME, across the install that the store waits for, and around a
+TRESUME that a conflict abort answers (6 of its 60 rounds there), and has not
+reproduced it. None of its rounds has the other thread's stores waiting on the
+line, as seed 457 had.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -2081,10 +2084,18 @@ Limits
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
   is looser than the buffer, where the dead entry may still be the youngest.
-* In ``smt_random_shared`` 219 to 409 stores a run met bytes of the other
-  thread's pending stores, 10 to 55 of them with their order open, and loads
-  and lines settled at most one order a run. Most open pairs are therefore
-  accepted either way to the end.
+* In the three passing rows of ``smt_random_shared`` (``make test``), 325 to
+  381 stores a run met bytes of the other thread's pending stores, 26 to 46 of
+  them with their order open, and loads and lines settled 1 to 3 orders a run.
+  Most open pairs are therefore accepted either way to the end. The threads
+  commit 11 to 24 transactions each, against 40 to 52 in ``smt_random``,
+  because they abort each other more often.
+* A copy of the model in which every store keeps its own place (the order
+  taken) was run by hand on the three rows and failed each: on an abort it
+  required, on snoop data and on a load value. So the design does let a store
+  merge past the other thread's entries, and the ranges are needed. Seeds 441
+  to 470 of ``smt_random_shared`` were also run by hand in the simulator. 29
+  passed and 457 failed, which is the row listed as known.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires

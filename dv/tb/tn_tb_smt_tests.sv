@@ -1483,6 +1483,58 @@ module tn_tb_smt_tests
             settle_threads();
             quiet();
           end
+
+    // A TRESUME met by a conflict abort, raised by the other thread's nonspec load of a W line. The
+    // answer of the TRESUME is left to the model.
+    for (int a = 0; a < NumThreads; a++)
+      for (int offset = 0; offset < 10; offset++)
+        for (int skew = 0; skew < 3; skew++) begin
+          thread_t b;
+          line_addr_t line;
+          line_addr_t written;
+          longint unsigned at;
+          int tag;
+          txn_rsp_t rsp;
+          string key;
+          b = other(a);
+          line = make_line(256000 + 1000 * a + 4 * offset + skew, 160 + offset % 8);
+          written = make_line(256500 + 1000 * a + 4 * offset + skew, 168 + offset % 8);
+          own_line(written);
+          tbegin(a);
+          make_w(a, written);
+          `L2.latency_min = 80;
+          `L2.latency_max = 80;
+          st(a, addr_of(line), 8'hff, KIND_TXN);
+          `T.cycles(4);
+          `L2.latency_min = 15;
+          `L2.latency_max = 60;
+          suspend(a);
+          at = cycle + 10;
+          fork
+            begin
+              while (cycle + 1 < at) @(posedge clk_i);
+              tag = ld(a, a, addr_of(line), KIND_SUSP);
+            end
+            begin
+              while (cycle + 1 < at + skew - 1) @(posedge clk_i);
+              cmd(a, TCMD_RESUME, rsp);
+            end
+            begin
+              while (cycle + 1 < at + offset - 7) @(posedge clk_i);
+              void'(ld(b, b, addr_of(written) + 8, KIND_PLAIN, 1));
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          key = `CORE.result_ready(tag) ? $sformatf("TRESUME answered %s, %s%s", rsp.kind.name(),
+                                                    `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+                                        : "no answer";
+          outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+          settle_threads();
+          while (tn_ref_model::thread_suspended(a)) resume(a);
+          if (tn_ref_model::thread_active(a)) tabort(a);
+          settle_threads();
+          quiet();
+        end
     foreach (outcomes[k]) note($sformatf("%s: %0d", k, outcomes[k]));
   endtask
 
