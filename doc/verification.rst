@@ -1186,8 +1186,9 @@ test                            covers                                          
                                 for an install that the load is swept across, and around a
                                 TRESUME that a conflict abort from the other thread's
                                 ``nonspec`` load may answer. The load must be sent back
-                                with ``RPL_TXN`` or read the line without the store, and the
-                                count of each outcome is printed
+                                with ``RPL_TXN`` or read the line without the store. Each
+                                sweep must reach both sides of the abort, and an abort must
+                                answer a TRESUME at least once
 ==============================  ============================================================  ===================================
 
 ``smt_random_shared_457`` stops at the first failed check, a suspended load that

@@ -1293,7 +1293,8 @@ module tn_tb_smt_tests
           burst = shared_bytes && chance(40) ? rnd_range(2, 4) : 1;
           for (int j = 0; j < burst; j++) begin
             if (j != 0) `T.cycles(1 + rnd(2));
-            st(t, store_addr(t, lines, j != 0), chance(80) ? 8'hff : 8'(rnd_range(1, 254)), in_txn ? KIND_TXN : KIND_PLAIN);
+            st(t, store_addr(t, lines, j != 0), chance(80) ? 8'hff : 8'(rnd_range(1, 254)),
+               in_txn ? KIND_TXN : KIND_PLAIN);
           end
         end
         else if (pick < 88 && in_txn) begin
@@ -1387,58 +1388,65 @@ module tn_tb_smt_tests
     end
   endtask
 
-  // A suspended load of the bytes of its transaction's store swept around a TRESUME or a TABORT
-  // of that thread, with the store waiting in the buffer for its line or already written (the line
-  // W). The load keeps its own susp flag, so it is sent back with RPL_TXN while the transaction
-  // runs and after an abort reads the line without the store. The model refuses the store's data.
+  // ===========================================================================
+  // SUSPENDED LOADS AROUND AN ABORT
+  // ===========================================================================
+  // A suspended load of the bytes of its transaction's store, swept around a TRESUME or a TABORT
+  // of that thread. The store waits in the buffer for its line, is already written (the line W),
+  // or waits for an install that the load is swept across. A last sweep lets a conflict abort from
+  // the other thread's nonspec load meet the TRESUME. The load keeps its own susp flag, so it is
+  // sent back with RPL_TXN while the transaction runs and after an abort reads the line without
+  // the store. The model refuses the store's data.
   task automatic test_susp_load_abort();
     int unsigned outcomes[string];
+    string sides[3] = '{"buffered", "W line", "install"};
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     for (int t = 0; t < NumThreads; t++)
       for (int written = 0; written < 2; written++)
-      for (int command = 0; command < 2; command++)
-        for (int offset = 0; offset < 12; offset++) begin
-          line_addr_t line;
-          longint unsigned at;
-          int tag;
-          string key;
-          line = make_line(253000 + 100 * t + 50 * written + 20 * command + offset, 140 + offset % 8);
-          if (written) own_line(line);
-          tbegin(t);
-          if (written) make_w(t, line);
-          else begin
-            `L2.latency_min = 80;
-            `L2.latency_max = 80;
-            st(t, addr_of(line), 8'hff, KIND_TXN);
-            `T.cycles(4);
-            `L2.latency_min = 15;
-            `L2.latency_max = 60;
+        for (int command = 0; command < 2; command++)
+          for (int offset = 0; offset < 12; offset++) begin
+            line_addr_t line;
+            longint unsigned at;
+            int tag;
+            string key;
+            line = make_line(253000 + 100 * t + 50 * written + 20 * command + offset, 140 + offset % 8);
+            if (written) own_line(line);
+            tbegin(t);
+            if (written) make_w(t, line);
+            else begin
+              `L2.latency_min = 80;
+              `L2.latency_max = 80;
+              st(t, addr_of(line), 8'hff, KIND_TXN);
+              `T.cycles(4);
+              `L2.latency_min = 15;
+              `L2.latency_max = 60;
+            end
+            suspend(t);
+            at = cycle + 8;
+            fork
+              begin
+                while (cycle + 1 < at) @(posedge clk_i);
+                tag = ld(t, t, addr_of(line), KIND_SUSP);
+              end
+              begin
+                while (cycle + 1 < at + offset - 6) @(posedge clk_i);
+                if (command == 0) tabort(t);
+                else resume(t);
+              end
+            join
+            for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+            key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", written ? "W line" : "buffered",
+                                                      command == 0 ? "TABORT" : "TRESUME", `CORE.result_kind[tag].name(),
+                                                      met_w(tag) ? " after RPL_TXN" : "")
+                                          : "no answer";
+            outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+            settle_threads();
+            while (tn_ref_model::thread_suspended(t)) resume(t);
+            if (tn_ref_model::thread_active(t)) tabort(t);
+            settle_threads();
+            quiet();
           end
-          suspend(t);
-          at = cycle + 8;
-          fork
-            begin
-              while (cycle + 1 < at) @(posedge clk_i);
-              tag = ld(t, t, addr_of(line), KIND_SUSP);
-            end
-            begin
-              while (cycle + 1 < at + offset - 6) @(posedge clk_i);
-              if (command == 0) tabort(t);
-              else resume(t);
-            end
-          join
-          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
-          key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", written ? "W line" : "buffered", command == 0 ? "TABORT" : "TRESUME",
-                                                    `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
-                                        : "no answer";
-          outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
-          settle_threads();
-          while (tn_ref_model::thread_suspended(t)) resume(t);
-          if (tn_ref_model::thread_active(t)) tabort(t);
-          settle_threads();
-          quiet();
-        end
 
     // The load swept across the install of the line that the store waits for, with the command
     // one cycle before, with or after the load
@@ -1454,8 +1462,6 @@ module tn_tb_smt_tests
             tbegin(t);
             `L2.latency_min = 40;
             `L2.latency_max = 40;
-            suspend(t);
-            resume(t);
             at = cycle + 28 + offset;
             st(t, addr_of(line), 8'hff, KIND_TXN);
             suspend(t);
@@ -1536,6 +1542,16 @@ module tn_tb_smt_tests
           quiet();
         end
     foreach (outcomes[k]) note($sformatf("%s: %0d", k, outcomes[k]));
+
+    // Each sweep reached both sides of the abort, and an abort answered a TRESUME
+    foreach (sides[i])
+      for (int replayed = 0; replayed < 2; replayed++) begin
+        string key;
+        key = $sformatf("%s TABORT LD_HIT%s", sides[i], replayed ? " after RPL_TXN" : "");
+        check(outcomes.exists(key), $sformatf("no round ended as %s", key));
+      end
+    check(outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT") ||
+          outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT after RPL_TXN"), "no conflict abort answered the TRESUME");
   endtask
 
   // ===========================================================================
