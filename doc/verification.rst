@@ -1204,9 +1204,9 @@ without the store after it (``83e148753aef8ed6`` or the other thread's stores
 to it). By the specification the design is at fault. Its cause inside the
 design was not looked for. ``smt_susp_load_abort`` sweeps such a load around a
 TABORT and a TRESUME, across the install that the store waits for, and around a
-TRESUME that a conflict abort answers (6 of its 60 rounds there), and has not
-reproduced it. None of its rounds has the other thread's stores waiting on the
-line, as seed 457 had.
+TRESUME that a conflict abort answers (6 of its 60 rounds there in
+``make test``), and has not reproduced it. None of its rounds has the other
+thread's stores waiting on the line, as seed 457 had.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -1438,6 +1438,9 @@ above, so that the test reaches its ``TEST FAILED`` line.
 On this tree less its last four tests, the ``make test`` of a ``.ci/run`` on a
 clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
 was running layouts, equivalence checks and a coverage build at the same time.
+With the two threads' stores to shared bytes in the model and the tests added
+for them, ``make test JOBS=3`` passed 211 tests, and ``smt_random_shared_457``
+failed as listed as known. ``.ci/run`` was not run again on that tree.
 
 CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
 all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
