@@ -1431,7 +1431,10 @@ The Verilator build of the same testbench is:
 
 The split options keep the C++ build near two minutes. Each test body runs in
 its own initial process, because Verilator expands every task call in place
-and a single dispatching process grew to one function of 400,000 lines.
+and a single dispatching process grew to one function of 400,000 lines. The
+functions of the reference model that order the two threads' stores are static
+methods of two classes for the same reason. As package functions they were
+expanded at every call, and the largest C++ file grew from 7 MB to 34 MB.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 

@@ -205,61 +205,8 @@ package tn_ref_model;
     return -1;
   endfunction
 
-  function automatic void places_settle(thread_t t);
-    longint bound;
-    bit seen;
-    seen = 0;
-    for (int i = 0; i < pending.size(); i++)
-      if (pending[i].thread == t) begin
-        if (seen && pending[i].place_lo < bound) pending[i].place_lo = bound;
-        bound = pending[i].place_lo;
-        seen = 1;
-      end
-    seen = 0;
-    for (int i = pending.size() - 1; i >= 0; i--)
-      if (pending[i].thread == t) begin
-        if (seen && pending[i].place_hi > bound) pending[i].place_hi = bound;
-        bound = pending[i].place_hi;
-        seen = 1;
-        if (pending[i].place_lo > pending[i].place_hi)
-          fail($sformatf("thread %0d store %h: no place of its entry agrees with the order the loads and lines showed",
-                         t, pending[i].addr));
-      end
-  endfunction
-
-  // A load or a line showed the store with seq `first` take effect before `second`, of the other thread
-  function automatic void order_fix(longint unsigned first, longint unsigned second);
-    int a;
-    int b;
-    a = pending_index(first);
-    b = pending_index(second);
-    if (a < 0 || b < 0 || order_of(pending[a], pending[b]) == ORDER_FIRST) return;
-    if (pending[a].place_hi >= pending[b].place_hi) pending[a].place_hi = pending[b].place_hi - 1;
-    if (pending[b].place_lo <= pending[a].place_lo) pending[b].place_lo = pending[a].place_lo + 1;
-    orders_fixed++;
-    trace(line_of(pending[a].addr), $sformatf("store %0d of thread %0d placed before store %0d", first,
-                                              pending[a].thread, second));
-    places_settle(pending[a].thread);
-    places_settle(pending[b].thread);
-  endfunction
-
   typedef index_q_t thread_lists_t[NumThreads];
   typedef int writers_t[NumThreads][64];
-
-  // The last store of each thread among `applied` that writes each byte of the line, -1 for none
-  function automatic writers_t byte_writers(thread_lists_t applied);
-    writers_t writer;
-    for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) writer[t][b] = -1;
-    for (int t = 0; t < NumThreads; t++)
-      foreach (applied[t][k]) begin
-        int unsigned i;
-        int unsigned base;
-        i = applied[t][k];
-        base = int'(pending[i].addr[OffW-1:0]);
-        for (int b = 0; b < 8; b++) if (pending[i].be[b]) writer[t][base+b] = i;
-      end
-    return writer;
-  endfunction
 
   function automatic logic [7:0] store_byte(int unsigned i, int unsigned b);
     return pending[i].data[(b-int'(pending[i].addr[OffW-1:0]))*8+:8];
@@ -285,96 +232,6 @@ package tn_ref_model;
 
   typedef view_t view_q_t[$];
 
-  function automatic void add_views(ref view_q_t views, input line_addr_t line, input thread_lists_t applied,
-                                    input int unsigned offset, input int unsigned bytes, input int unsigned own_spent,
-                                    input int unsigned sibling_spent, input int unsigned count, input thread_t t);
-    writers_t writer;
-    line_data_t base;
-    int pair_writer[8][NumThreads];
-    int unsigned pairs;
-    base = global_line(line);
-    writer = byte_writers(applied);
-    pairs = 0;
-    for (int b = offset; b < offset + bytes; b++)
-      if (writer[0][b] >= 0 && writer[1][b] >= 0 && order_of(pending[writer[0][b]], pending[writer[1][b]]) == ORDER_OPEN) begin
-        bit listed;
-        listed = 0;
-        for (int p = 0; p < pairs; p++) if (pair_writer[p][0] == writer[0][b] && pair_writer[p][1] == writer[1][b]) listed = 1;
-        if (!listed) begin
-          pair_writer[pairs][0] = writer[0][b];
-          pair_writer[pairs][1] = writer[1][b];
-          pairs++;
-        end
-      end
-    // Bit p of the choice set: thread 0's store of pair p comes first
-    for (int choice = 0; choice < (1 << pairs); choice++) begin
-      view_t v;
-      v.value = '0;
-      for (int b = offset; b < offset + bytes; b++) begin
-        int w0;
-        int w1;
-        int last;
-        w0 = writer[0][b];
-        w1 = writer[1][b];
-        if (w0 < 0) last = w1;
-        else if (w1 < 0) last = w0;
-        else
-          case (order_of(pending[w0], pending[w1]))
-            ORDER_FIRST: last = w1;
-            ORDER_SECOND: last = w0;
-            default: begin
-              last = w0;
-              for (int p = 0; p < pairs; p++)
-                if (pair_writer[p][0] == w0 && pair_writer[p][1] == w1 && choice[p]) last = w1;
-            end
-          endcase
-        v.value[(b-offset)*8+:8] = last < 0 ? base[b*8+:8] : store_byte(last, b);
-      end
-      v.spent[t] = own_spent;
-      v.spent[!t] = sibling_spent;
-      v.count = count;
-      v.pairs = pairs;
-      for (int p = 0; p < pairs; p++) begin
-        v.first[p] = pending[pair_writer[p][choice[p] ? 0 : 1]].seq;
-        v.second[p] = pending[pair_writer[p][choice[p] ? 1 : 0]].seq;
-      end
-      views.push_back(v);
-    end
-  endfunction
-
-  // Every way a load of thread t may read its bytes now: all its own stores, the other thread's
-  // stores it may see up to any count from the ones known to be written (all of them with
-  // `all_seen`), and each head store that the image may hold taken as held or not. A suspended
-  // load never sees its own uncommitted transactional stores.
-  function automatic view_q_t load_views(logic [PaW-1:0] addr, size_e size, bit susp, thread_t t, bit all_seen = 0);
-    view_q_t views;
-    index_q_t own;
-    index_q_t sibling;
-    line_addr_t line;
-    int unsigned own_spent;
-    int unsigned sibling_spent;
-    int unsigned lowest;
-    line = line_of(addr);
-    foreach (pending[i]) begin
-      if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
-      if (pending[i].thread == t) begin
-        if (!susp || !pending[i].txn || pending[i].committed) own.push_back(i);
-      end else if (sibling_visible(pending[i], t)) sibling.push_back(i);
-    end
-    own_spent = spent_head(own);
-    sibling_spent = spent_head(sibling);
-    lowest = all_seen ? sibling.size() : sibling_floor(sibling);
-    for (int own_first = 0; own_first <= own_spent; own_first++)
-      for (int sibling_first = 0; sibling_first <= sibling_spent; sibling_first++)
-        for (int count = sibling_first > lowest ? sibling_first : lowest; count <= sibling.size(); count++) begin
-          thread_lists_t applied;
-          for (int k = own_first; k < own.size(); k++) applied[t].push_back(own[k]);
-          for (int k = sibling_first; k < count; k++) applied[!t].push_back(sibling[k]);
-          add_views(views, line, applied, int'(addr[OffW-1:0]), size_bytes(size), own_first, sibling_first, count, t);
-        end
-    return views;
-  endfunction
-
   // The other thread's stores known to be written come first in its order, so they are always seen
   function automatic int unsigned sibling_floor(index_q_t idx);
     int unsigned lowest;
@@ -383,10 +240,192 @@ package tn_ref_model;
     return lowest;
   endfunction
 
+  // Kept in a class, whose methods Verilator builds once. Expanded at every call as package
+  // functions, they made the largest C++ file of the coverage build five times larger.
+  class store_views;
+    static function void places_settle(thread_t t);
+      longint bound;
+      bit seen;
+      seen = 0;
+      for (int i = 0; i < pending.size(); i++)
+        if (pending[i].thread == t) begin
+          if (seen && pending[i].place_lo < bound) pending[i].place_lo = bound;
+          bound = pending[i].place_lo;
+          seen = 1;
+        end
+      seen = 0;
+      for (int i = pending.size() - 1; i >= 0; i--)
+        if (pending[i].thread == t) begin
+          if (seen && pending[i].place_hi > bound) pending[i].place_hi = bound;
+          bound = pending[i].place_hi;
+          seen = 1;
+          if (pending[i].place_lo > pending[i].place_hi)
+            fail($sformatf("thread %0d store %h: no place of its entry agrees with the order the loads and lines showed",
+                           t, pending[i].addr));
+        end
+    endfunction
+
+    // A load or a line showed the store with seq `first` take effect before `second`, of the other thread
+    static function void order_fix(longint unsigned first, longint unsigned second);
+      int a;
+      int b;
+      a = pending_index(first);
+      b = pending_index(second);
+      if (a < 0 || b < 0 || order_of(pending[a], pending[b]) == ORDER_FIRST) return;
+      if (pending[a].place_hi >= pending[b].place_hi) pending[a].place_hi = pending[b].place_hi - 1;
+      if (pending[b].place_lo <= pending[a].place_lo) pending[b].place_lo = pending[a].place_lo + 1;
+      orders_fixed++;
+      trace(line_of(pending[a].addr), $sformatf("store %0d of thread %0d placed before store %0d", first,
+                                                pending[a].thread, second));
+      places_settle(pending[a].thread);
+      places_settle(pending[b].thread);
+    endfunction
+
+    // The last store of each thread among `applied` that writes each byte of the line, -1 for none
+    static function writers_t byte_writers(thread_lists_t applied);
+      writers_t writer;
+      for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) writer[t][b] = -1;
+      for (int t = 0; t < NumThreads; t++)
+        foreach (applied[t][k]) begin
+          int unsigned i;
+          int unsigned base;
+          i = applied[t][k];
+          base = int'(pending[i].addr[OffW-1:0]);
+          for (int b = 0; b < 8; b++) if (pending[i].be[b]) writer[t][base+b] = i;
+        end
+      return writer;
+    endfunction
+
+    static function void add_views(ref view_q_t views, input line_addr_t line, input thread_lists_t applied,
+                                      input int unsigned offset, input int unsigned bytes, input int unsigned own_spent,
+                                      input int unsigned sibling_spent, input int unsigned count, input thread_t t);
+      writers_t writer;
+      line_data_t base;
+      int pair_writer[8][NumThreads];
+      int unsigned pairs;
+      base = global_line(line);
+      writer = byte_writers(applied);
+      pairs = 0;
+      for (int b = offset; b < offset + bytes; b++)
+        if (writer[0][b] >= 0 && writer[1][b] >= 0 && order_of(pending[writer[0][b]], pending[writer[1][b]]) == ORDER_OPEN) begin
+          bit listed;
+          listed = 0;
+          for (int p = 0; p < pairs; p++) if (pair_writer[p][0] == writer[0][b] && pair_writer[p][1] == writer[1][b]) listed = 1;
+          if (!listed) begin
+            pair_writer[pairs][0] = writer[0][b];
+            pair_writer[pairs][1] = writer[1][b];
+            pairs++;
+          end
+        end
+      // Bit p of the choice set: thread 0's store of pair p comes first
+      for (int choice = 0; choice < (1 << pairs); choice++) begin
+        view_t v;
+        v.value = '0;
+        for (int b = offset; b < offset + bytes; b++) begin
+          int w0;
+          int w1;
+          int last;
+          w0 = writer[0][b];
+          w1 = writer[1][b];
+          if (w0 < 0) last = w1;
+          else if (w1 < 0) last = w0;
+          else
+            case (order_of(pending[w0], pending[w1]))
+              ORDER_FIRST: last = w1;
+              ORDER_SECOND: last = w0;
+              default: begin
+                last = w0;
+                for (int p = 0; p < pairs; p++)
+                  if (pair_writer[p][0] == w0 && pair_writer[p][1] == w1 && choice[p]) last = w1;
+              end
+            endcase
+          v.value[(b-offset)*8+:8] = last < 0 ? base[b*8+:8] : store_byte(last, b);
+        end
+        v.spent[t] = own_spent;
+        v.spent[!t] = sibling_spent;
+        v.count = count;
+        v.pairs = pairs;
+        for (int p = 0; p < pairs; p++) begin
+          v.first[p] = pending[pair_writer[p][choice[p] ? 0 : 1]].seq;
+          v.second[p] = pending[pair_writer[p][choice[p] ? 1 : 0]].seq;
+        end
+        views.push_back(v);
+      end
+    endfunction
+
+    // Every way a load of thread t may read its bytes now: all its own stores, the other thread's
+    // stores it may see up to any count from the ones known to be written (all of them with
+    // `all_seen`), and each head store that the image may hold taken as held or not. A suspended
+    // load never sees its own uncommitted transactional stores.
+    static function view_q_t load_views(logic [PaW-1:0] addr, size_e size, bit susp, thread_t t, bit all_seen = 0);
+      view_q_t views;
+      index_q_t own;
+      index_q_t sibling;
+      line_addr_t line;
+      int unsigned own_spent;
+      int unsigned sibling_spent;
+      int unsigned lowest;
+      line = line_of(addr);
+      foreach (pending[i]) begin
+        if (pending[i].uncached || line_of(pending[i].addr) != line) continue;
+        if (pending[i].thread == t) begin
+          if (!susp || !pending[i].txn || pending[i].committed) own.push_back(i);
+        end else if (sibling_visible(pending[i], t)) sibling.push_back(i);
+      end
+      own_spent = spent_head(own);
+      sibling_spent = spent_head(sibling);
+      lowest = all_seen ? sibling.size() : sibling_floor(sibling);
+      for (int own_first = 0; own_first <= own_spent; own_first++)
+        for (int sibling_first = 0; sibling_first <= sibling_spent; sibling_first++)
+          for (int count = sibling_first > lowest ? sibling_first : lowest; count <= sibling.size(); count++) begin
+            thread_lists_t applied;
+            for (int k = own_first; k < own.size(); k++) applied[t].push_back(own[k]);
+            for (int k = sibling_first; k < count; k++) applied[!t].push_back(sibling[k]);
+            add_views(views, line, applied, int'(addr[OffW-1:0]), size_bytes(size), own_first, sibling_first, count, t);
+          end
+      return views;
+    endfunction
+
+    // What the matching views of a load agree on: head stores held by the image or not, and the
+    // order of store pairs
+    static function void views_learnt(line_addr_t line, view_q_t matched);
+      for (int t = 0; t < NumThreads; t++) begin
+        index_q_t idx;
+        int unsigned low;
+        int unsigned high;
+        low = matched[0].spent[t];
+        high = low;
+        foreach (matched[v]) begin
+          if (matched[v].spent[t] < low) low = matched[v].spent[t];
+          if (matched[v].spent[t] > high) high = matched[v].spent[t];
+        end
+        foreach (pending[i])
+          if (pending[i].thread == t && !pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
+        for (int k = 0; k < spent_head(idx); k++) if (k >= high) pending[idx[k]].spent_maybe = 0;
+        for (int k = int'(low) - 1; k >= 0; k--) begin
+          trace(line, $sformatf("thread %0d store %h is held by the image", t, pending[idx[k]].addr));
+          pending.delete(idx[k]);
+        end
+      end
+      for (int p = 0; p < matched[0].pairs; p++) begin
+        bit agreed;
+        agreed = 1;
+        foreach (matched[v]) begin
+          bit found;
+          found = 0;
+          for (int q = 0; q < matched[v].pairs; q++)
+            if (matched[v].first[q] == matched[0].first[p] && matched[v].second[q] == matched[0].second[p]) found = 1;
+          if (!found) agreed = 0;
+        end
+        if (agreed) store_views::order_fix(matched[0].first[p], matched[0].second[p]);
+      end
+    endfunction
+  endclass
+
   // One value the core may see, with every store seen
   function automatic logic [63:0] core_value(logic [PaW-1:0] addr, size_e size, thread_t t = 0);
     view_q_t views;
-    views = load_views(addr, size, 0, t, 1);
+    views = store_views::load_views(addr, size, 0, t, 1);
     return views[0].value;
   endfunction
 
@@ -403,44 +442,9 @@ package tn_ref_model;
       values.push_back(line_bytes(global_line(line_of(addr)), int'(addr[OffW-1:0]), size));
       return values;
     end
-    views = load_views(addr, size, susp, t);
+    views = store_views::load_views(addr, size, susp, t);
     foreach (views[v]) add_value(values, views[v].value);
     return values;
-  endfunction
-
-  // What the matching views of a load agree on: head stores held by the image or not, and the
-  // order of store pairs
-  function automatic void views_learnt(line_addr_t line, view_q_t matched);
-    for (int t = 0; t < NumThreads; t++) begin
-      index_q_t idx;
-      int unsigned low;
-      int unsigned high;
-      low = matched[0].spent[t];
-      high = low;
-      foreach (matched[v]) begin
-        if (matched[v].spent[t] < low) low = matched[v].spent[t];
-        if (matched[v].spent[t] > high) high = matched[v].spent[t];
-      end
-      foreach (pending[i])
-        if (pending[i].thread == t && !pending[i].uncached && line_of(pending[i].addr) == line) idx.push_back(i);
-      for (int k = 0; k < spent_head(idx); k++) if (k >= high) pending[idx[k]].spent_maybe = 0;
-      for (int k = int'(low) - 1; k >= 0; k--) begin
-        trace(line, $sformatf("thread %0d store %h is held by the image", t, pending[idx[k]].addr));
-        pending.delete(idx[k]);
-      end
-    end
-    for (int p = 0; p < matched[0].pairs; p++) begin
-      bit agreed;
-      agreed = 1;
-      foreach (matched[v]) begin
-        bit found;
-        found = 0;
-        for (int q = 0; q < matched[v].pairs; q++)
-          if (matched[v].first[q] == matched[0].first[p] && matched[v].second[q] == matched[0].second[p]) found = 1;
-        if (!found) agreed = 0;
-      end
-      if (agreed) order_fix(matched[0].first[p], matched[0].second[p]);
-    end
   endfunction
 
   function automatic void add_values(ref logic [63:0] values[$], input value_q_t more);
@@ -580,7 +584,7 @@ package tn_ref_model;
                                       windows[lq].size), -1);
       return;
     end
-    views = load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
     sibling = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
     foreach (views[v])
       add_window_value(lq, views[v].value, views[v].count == 0 ? -1 : longint'(pending[sibling[views[v].count-1]].seq));
@@ -1258,7 +1262,7 @@ package tn_ref_model;
     foreach (windows[lq].values[i])
       if (windows[lq].values[i] == data && windows[lq].uptos[i] > read_upto[lq]) read_upto[lq] = windows[lq].uptos[i];
     line = line_of(windows[lq].addr);
-    views = load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
     foreach (views[v]) if (views[v].value == data) matched.push_back(views[v]);
     if (matched.size() == 0) return;
     idx = sibling_stores(line, windows[lq].thread);
@@ -1278,7 +1282,7 @@ package tn_ref_model;
             (!pending[i].txn || pending[i].committed))
           drain_known(i);
     end
-    views_learnt(line, matched);
+    store_views::views_learnt(line, matched);
   endfunction
 
   // A HIT: the value must be one the window saw. An abort reaches the load pipes
@@ -1591,87 +1595,89 @@ package tn_ref_model;
     return 1;
   endfunction
 
-  function automatic bit line_reads(line_addr_t line, line_data_t data, thread_lists_t idx,
-                                    int unsigned spent[NumThreads], ref reading_t r);
-    thread_lists_t applied;
-    writers_t writer;
-    int left_out[NumThreads][64];
-    line_data_t base;
-    base = global_line(line);
-    r.first.delete();
-    r.second.delete();
-    for (int t = 0; t < NumThreads; t++) for (int k = spent[t]; k < r.count[t]; k++) applied[t].push_back(idx[t][k]);
-    writer = byte_writers(applied);
-    for (int b = 0; b < 64; b++) begin
-      logic [7:0] seen;
-      int w0;
-      int w1;
-      seen = data[b*8+:8];
-      w0 = writer[0][b];
-      w1 = writer[1][b];
-      if (w0 < 0 && w1 < 0) begin
-        if (seen != base[b*8+:8]) return 0;
-      end else if (w0 < 0 || w1 < 0) begin
-        if (seen != store_byte(w0 < 0 ? w1 : w0, b)) return 0;
-      end else
-        case (order_of(pending[w0], pending[w1]))
-          ORDER_FIRST: if (seen != store_byte(w1, b)) return 0;
-          ORDER_SECOND: if (seen != store_byte(w0, b)) return 0;
-          default:
-          if (seen == store_byte(w0, b) && seen == store_byte(w1, b)) ;
-          else if (seen == store_byte(w1, b)) begin
-            if (!place_pair(r, pending[w0].seq, pending[w1].seq)) return 0;
-          end else if (seen == store_byte(w0, b)) begin
-            if (!place_pair(r, pending[w1].seq, pending[w0].seq)) return 0;
-          end else return 0;
-        endcase
-    end
-
-    // Stores left out, against the other thread's stores that the line shows
-    for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) left_out[t][b] = -1;
-    for (int t = 0; t < NumThreads; t++)
-      for (int k = r.count[t]; k < idx[t].size(); k++) begin
-        int unsigned i;
-        int unsigned offset;
-        i = idx[t][k];
-        if (pending[i].txn) continue;
-        offset = int'(pending[i].addr[OffW-1:0]);
-        for (int b = 0; b < 8; b++) if (pending[i].be[b] && left_out[t][offset+b] < 0) left_out[t][offset+b] = i;
-      end
-    for (int t = 0; t < NumThreads; t++)
+  class line_views;
+    static function bit line_reads(line_addr_t line, line_data_t data, thread_lists_t idx,
+                                      int unsigned spent[NumThreads], ref reading_t r);
+      thread_lists_t applied;
+      writers_t writer;
+      int left_out[NumThreads][64];
+      line_data_t base;
+      base = global_line(line);
+      r.first.delete();
+      r.second.delete();
+      for (int t = 0; t < NumThreads; t++) for (int k = spent[t]; k < r.count[t]; k++) applied[t].push_back(idx[t][k]);
+      writer = store_views::byte_writers(applied);
       for (int b = 0; b < 64; b++) begin
-        int x;
-        int y;
-        x = left_out[t][b];
-        y = writer[t == 0 ? 1 : 0][b];
-        if (x < 0 || y < 0) continue;
-        case (order_of(pending[x], pending[y]))
-          ORDER_FIRST: return 0;
-          ORDER_OPEN: if (!place_pair(r, pending[y].seq, pending[x].seq)) return 0;
-          default: ;
-        endcase
+        logic [7:0] seen;
+        int w0;
+        int w1;
+        seen = data[b*8+:8];
+        w0 = writer[0][b];
+        w1 = writer[1][b];
+        if (w0 < 0 && w1 < 0) begin
+          if (seen != base[b*8+:8]) return 0;
+        end else if (w0 < 0 || w1 < 0) begin
+          if (seen != store_byte(w0 < 0 ? w1 : w0, b)) return 0;
+        end else
+          case (order_of(pending[w0], pending[w1]))
+            ORDER_FIRST: if (seen != store_byte(w1, b)) return 0;
+            ORDER_SECOND: if (seen != store_byte(w0, b)) return 0;
+            default:
+            if (seen == store_byte(w0, b) && seen == store_byte(w1, b)) ;
+            else if (seen == store_byte(w1, b)) begin
+              if (!place_pair(r, pending[w0].seq, pending[w1].seq)) return 0;
+            end else if (seen == store_byte(w0, b)) begin
+              if (!place_pair(r, pending[w1].seq, pending[w0].seq)) return 0;
+            end else return 0;
+          endcase
       end
-    return 1;
-  endfunction
 
-  function automatic reading_q_t line_readings(line_addr_t line, line_data_t data, thread_lists_t idx,
-                                               int unsigned spent[NumThreads], int unsigned lower[NumThreads],
-                                               int unsigned limit[NumThreads]);
-    reading_q_t found;
-    for (int s0 = 0; s0 <= spent[0]; s0++)
-      for (int s1 = 0; s1 <= spent[1]; s1++)
-        for (int k0 = s0 > lower[0] ? s0 : lower[0]; k0 <= limit[0]; k0++)
-          for (int k1 = s1 > lower[1] ? s1 : lower[1]; k1 <= limit[1]; k1++) begin
-            reading_t r;
-            int unsigned from[NumThreads];
-            from[0] = s0;
-            from[1] = s1;
-            r.count[0] = k0;
-            r.count[1] = k1;
-            if (line_reads(line, data, idx, from, r)) found.push_back(r);
-          end
-    return found;
-  endfunction
+      // Stores left out, against the other thread's stores that the line shows
+      for (int t = 0; t < NumThreads; t++) for (int b = 0; b < 64; b++) left_out[t][b] = -1;
+      for (int t = 0; t < NumThreads; t++)
+        for (int k = r.count[t]; k < idx[t].size(); k++) begin
+          int unsigned i;
+          int unsigned offset;
+          i = idx[t][k];
+          if (pending[i].txn) continue;
+          offset = int'(pending[i].addr[OffW-1:0]);
+          for (int b = 0; b < 8; b++) if (pending[i].be[b] && left_out[t][offset+b] < 0) left_out[t][offset+b] = i;
+        end
+      for (int t = 0; t < NumThreads; t++)
+        for (int b = 0; b < 64; b++) begin
+          int x;
+          int y;
+          x = left_out[t][b];
+          y = writer[t == 0 ? 1 : 0][b];
+          if (x < 0 || y < 0) continue;
+          case (order_of(pending[x], pending[y]))
+            ORDER_FIRST: return 0;
+            ORDER_OPEN: if (!place_pair(r, pending[y].seq, pending[x].seq)) return 0;
+            default: ;
+          endcase
+        end
+      return 1;
+    endfunction
+
+    static function reading_q_t line_readings(line_addr_t line, line_data_t data, thread_lists_t idx,
+                                                 int unsigned spent[NumThreads], int unsigned lower[NumThreads],
+                                                 int unsigned limit[NumThreads]);
+      reading_q_t found;
+      for (int s0 = 0; s0 <= spent[0]; s0++)
+        for (int s1 = 0; s1 <= spent[1]; s1++)
+          for (int k0 = s0 > lower[0] ? s0 : lower[0]; k0 <= limit[0]; k0++)
+            for (int k1 = s1 > lower[1] ? s1 : lower[1]; k1 <= limit[1]; k1++) begin
+              reading_t r;
+              int unsigned from[NumThreads];
+              from[0] = s0;
+              from[1] = s1;
+              r.count[0] = k0;
+              r.count[1] = k1;
+              if (line_reads(line, data, idx, from, r)) found.push_back(r);
+            end
+      return found;
+    endfunction
+  endclass
 
   // One past the youngest store of thread t that a line taken by the L2 before cycle `left` held
   function automatic longint unsigned visible_before(thread_t t, longint unsigned left);
@@ -1712,11 +1718,11 @@ package tn_ref_model;
       spent[t] = spent_head(idx[t]);
     end
     checks++;
-    found = line_readings(line, data, idx, spent, must, limit);
+    found = line_views::line_readings(line, data, idx, spent, must, limit);
     if (found.size() == 0) begin
       int unsigned none[NumThreads];
       foreach (none[t]) none[t] = 0;
-      found = line_readings(line, data, idx, spent, none, limit);
+      found = line_views::line_readings(line, data, idx, spent, none, limit);
       if (found.size() != 0)
         for (int t = 0; t < NumThreads; t++)
           if (found[found.size()-1].count[t] < must[t])
@@ -1726,7 +1732,7 @@ package tn_ref_model;
     if (found.size() == 0) begin
       int unsigned all[NumThreads];
       foreach (all[t]) all[t] = idx[t].size();
-      if (line_readings(line, data, idx, spent, all, all).size() != 0)
+      if (line_views::line_readings(line, data, idx, spent, all, all).size() != 0)
         fail($sformatf("%s of line %h carries transactional data before its commit", what, line));
       else fail($sformatf("%s of line %h matches no order of this core's stores", what, line));
       image[line] = data;
@@ -1781,7 +1787,7 @@ package tn_ref_model;
       for (int t = 0; t < NumThreads; t++) for (int k = 0; k < low[t]; k++) drop.push_back(idx[t][k]);
       drop.rsort();
       foreach (drop[k]) pending.delete(drop[k]);
-      foreach (first[p]) order_fix(first[p], second[p]);
+      foreach (first[p]) store_views::order_fix(first[p], second[p]);
     end
     line_changed(line, 0);
   endfunction
