@@ -1145,14 +1145,14 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, but ``_457`` fails
-``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often
-                                in bursts to one row and to the word of the other thread's
-                                last store. 40% of the loads read the word of either
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, except ``_440``, which
+``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often    fails and is listed as known.
+                                in bursts to one row and to the word of the other thread's    ``_457`` passes and stays listed
+                                last store. 40% of the loads read the word of either          as known
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, and how many
-                                orders loads and lines settled, and fails when no order was   and is listed as known
+                                orders loads and lines settled, and fails when no order was
                                 open
 ``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
 ``_23``                         traffic in flight, four times. A load and a TBEGIN of each
@@ -1249,22 +1249,38 @@ test                            covers                                          
                                 answer a TRESUME at least once
 ==============================  ============================================================  ===================================
 
-``smt_random_shared_457`` stops at the first failed check, a suspended load that
-returned its own transaction's store data, which suspended loads never see
-(interface specification, Suspend and resume). Thread 1 took a transactional
-store of 8 bytes at ``0x668fc280`` in cycle 11500, while the line was not held,
-and a TSUSPEND. Its suspended load of the same 8 bytes (LQ 56) was sent back
-with ``RPL_INSTALL`` in cycle 11517 and taken again in cycle 11518. Thread 1's
+Before the merge with the drain window rule, ``smt_random_shared_457`` stopped
+at the first failed check, a suspended load that returned its own
+transaction's store data, which suspended loads never see (interface
+specification, Suspend and resume). Thread 1 took a transactional store of 8
+bytes at ``0x668fc280`` in cycle 11500, while the line was not held, and a
+TSUSPEND. Its suspended load of the same 8 bytes (LQ 56) was sent back with
+``RPL_INSTALL`` in cycle 11517 and taken again in cycle 11518. Thread 1's
 TRESUME was answered ``ABORT`` (conflict) in cycle 11519, and the load was
-answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``). The
-specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the line
-without the store after it (``83e148753aef8ed6`` or the other thread's stores
-to it). By the specification the design is at fault. Its cause inside the
-design was not looked for. ``smt_susp_load_abort`` sweeps such a load around a
-TABORT and a TRESUME, across the install that the store waits for, and around a
-TRESUME that a conflict abort answers (6 of its 60 rounds there in
-``make test``), and has not reproduced it. None of its rounds has the other
-thread's stores waiting on the line, as seed 457 had.
+answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``).
+The specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the
+line without the store after it (``83e148753aef8ed6`` or the other thread's
+stores to it). By the specification the design is at fault.
+
+On this tree seed 457 passes and seed 440 fails with the same symptom. Thread 1
+began a transaction in cycle 9342 and suspended it. Its suspended load of 8
+bytes at ``0x668de070`` (LQ 39) was taken in cycle 9351 and answered ``MISS``
+in cycle 9354. After the TRESUME, thread 1 took two transactional stores to
+those bytes in cycles 9379 and 9380. The transaction was answered ``ABORT``
+(poison) in cycle 9395, and the waiting load was answered ``HIT`` in cycle
+9397 with the bytes of both stores (``19989318a8593415``), where only the line
+without them (``b3cb3ef533ae67a9``) is allowed. In both runs the load is
+answered two cycles after the abort response with data of the aborted
+transaction. We take the two for one design fault, but the cause inside the
+design was not looked for, so this is not confirmed. Both rows are listed as
+known, seed 457 because the fault behind it has not been fixed.
+
+``smt_susp_load_abort`` sweeps such a load around a TABORT and a TRESUME,
+across the install that the store waits for, and around a TRESUME that a
+conflict abort answers (6 of its 60 rounds there in ``make test``), and has
+reproduced neither case. Its store is always taken before the load, and none
+of its rounds has the other thread's stores waiting on the line, as seed 457
+had, or an abort for a poisoned line, as seed 440 had.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -1404,9 +1420,7 @@ M, where B's store sends a WriteClean, and on X in E.
 
 On this tree all four phases pass at seed 438. In the ``nonspec`` rounds the
 ``ABORT`` came eight, nine, eight and nine cycles after the check. No load
-before the check was answered ``RPL_TXN``. ``make test`` on this tree passed
-214 of its 215 tests. ``smt_random_419`` fails on the assertion
-``ProbeRiseWhileStopped`` of thread 1 in the prefetcher.
+before the check was answered ``RPL_TXN``.
 
 We checked that the checks of the model and of this test fire on wrong
 answers. Each case below is a deliberate test bug, applied to a copy of the
@@ -1610,7 +1624,11 @@ clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a
 was running layouts, equivalence checks and a coverage build at the same time.
 With the two threads' stores to shared bytes in the model and the tests added
 for them, ``make test JOBS=3`` passed 211 tests, and ``smt_random_shared_457``
-failed as listed as known. ``.ci/run`` was not run again on that tree.
+failed as listed as known. On this tree, which merges that model with the drain
+window rule, ``make test JOBS=4`` passed 219 of the 220 tests, among them
+``smt_random_shared_457``, and ``smt_random_shared_440`` failed (listed as
+known since, see Two-thread tests). ``.ci/run`` was not run again on either
+tree.
 
 CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
 all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
@@ -2289,18 +2307,32 @@ Limits
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
   is looser than the buffer, where the dead entry may still be the youngest.
-* In the three passing rows of ``smt_random_shared`` (``make test``), 325 to
-  381 stores a run met bytes of the other thread's pending stores, 26 to 46 of
-  them with their order open, and loads and lines settled 1 to 3 orders a run.
-  Most open pairs are therefore accepted either way to the end. The threads
-  commit 11 to 24 transactions each, against 40 to 52 in ``smt_random``,
-  because they abort each other more often.
+* In the three passing rows of ``smt_random_shared`` on this tree (438, 439
+  and 457 in ``make test``), 349 to 372 stores a run met bytes of the other
+  thread's pending stores, 20 to 59 of them with their order open, and loads
+  and lines settled 0 to 5 orders a run. Most open pairs are therefore accepted
+  either way to the end. The threads commit 10 to 26 transactions each,
+  against 45 to 54 in ``smt_random``, because they abort each other more
+  often.
 * A copy of the model in which every store keeps its own place (the order
-  taken) was run by hand on the three rows and failed each: on an abort it
-  required, on snoop data and on a load value. So the design does let a store
-  merge past the other thread's entries, and the ranges are needed. Seeds 441
-  to 470 of ``smt_random_shared`` were also run by hand in the simulator. 29
-  passed and 457 failed, which is the row listed as known.
+  taken) was run by hand on the three rows of the shared-byte model before
+  this merge and failed each: on an abort it required, on snoop data and on a
+  load value. So the design does let a store merge past the other thread's
+  entries, and the ranges are needed. That copy was not run on this tree.
+* Seeds 441 to 470 of ``smt_random_shared`` were run by hand in the simulator.
+  Before this merge 29 passed and 457 failed. On this tree 29 passed, 457
+  among them, and 442 failed.
+* At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
+  cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
+  transactional store, whose commit was answered in cycle 7741. In cycle 7741
+  thread 1 also took a plain store to the same bytes. The model accepts the
+  line before the commit and the line with thread 1's store, but not the
+  committed line without thread 1's store. It adds a load's values after each
+  change of its line, with every store of the load's own thread taken so far
+  applied, and it took the store before the commit in that cycle. By our
+  reading of the specification the answer is allowed and the model is too
+  strict, so seed 442 is not a row of ``dv/tests.tsv``. The model has not been
+  corrected.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires
