@@ -79,6 +79,12 @@ module tn_tb_smt_tests
   // ===========================================================================
   // HELPERS
   // ===========================================================================
+  // A conditional between two string literals is a packed value padded to the longer one, and the
+  // coverage build prints the padding as spaces, so labels are picked as strings
+  function automatic string label(bit condition, string when_true, string when_false);
+    return condition ? when_true : when_false;
+  endfunction
+
   function automatic thread_t other(thread_t t);
     return t == 0 ? 1'b1 : 1'b0;
   endfunction
@@ -1436,9 +1442,9 @@ module tn_tb_smt_tests
               end
             join
             for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
-            key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", written ? "W line" : "buffered",
-                                                      command == 0 ? "TABORT" : "TRESUME", `CORE.result_kind[tag].name(),
-                                                      met_w(tag) ? " after RPL_TXN" : "")
+            key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", label(written, "W line", "buffered"),
+                                                      label(command == 0, "TABORT", "TRESUME"),
+                                                      `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
                                           : "no answer";
             outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
             settle_threads();
@@ -1479,8 +1485,8 @@ module tn_tb_smt_tests
             `L2.latency_min = 15;
             `L2.latency_max = 60;
             for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
-            key = `CORE.result_ready(tag) ? $sformatf("install %s %s%s", command == 0 ? "TABORT" : "TRESUME",
-                                                      `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+            key = `CORE.result_ready(tag) ? $sformatf("install %s %s%s", label(command == 0, "TABORT", "TRESUME"),
+                                                      `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
                                           : "no answer";
             outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
             settle_threads();
@@ -1532,7 +1538,7 @@ module tn_tb_smt_tests
           join
           for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
           key = `CORE.result_ready(tag) ? $sformatf("TRESUME answered %s, %s%s", rsp.kind.name(),
-                                                    `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+                                                    `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
                                         : "no answer";
           outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
           settle_threads();
@@ -1547,7 +1553,7 @@ module tn_tb_smt_tests
     foreach (sides[i])
       for (int replayed = 0; replayed < 2; replayed++) begin
         string key;
-        key = $sformatf("%s TABORT LD_HIT%s", sides[i], replayed ? " after RPL_TXN" : "");
+        key = $sformatf("%s TABORT LD_HIT%s", sides[i], label(replayed != 0, " after RPL_TXN", ""));
         check(outcomes.exists(key), $sformatf("no round ended as %s", key));
       end
     check(outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT") ||
