@@ -192,8 +192,8 @@ youngest store that the L2 has seen in any line. When the L2 takes a line that
 shows a store of this core, every older plain or committed store still pending
 must be on a line that the L2 lists this L1 as holding in E or M, because it
 cannot be visible anywhere else. It must also be in the data of its line the
-next time the L2 takes that line. A younger store that becomes visible before an
-older one whose line was lost fails one of the two checks. A store written too
+next time the L2 takes that line. A younger store that becomes visible before
+an older one whose line was lost fails one of the two checks. A store written too
 early is seen only if a snoop or write takes its line before the older store is
 written, so ``drain_order_loss`` holds the older line away for 60 cycles.
 
@@ -239,6 +239,42 @@ thread. The last rule is TSO of the other thread's stores as this thread sees
 them. A line that leaves for the L2 must hold a prefix of each thread's
 pending stores to it, and all prefix pairs are tried.
 
+Where both threads store to one byte, the store whose entry was created later
+takes effect last. A store that merged into an older entry of its thread takes
+that entry's place, and whether it merged depends on when that entry was
+offered to the drain, which the ports do not show. Each pending store therefore
+keeps a range of places. It starts at the store's own place, or at the range of
+its thread's previous store when that store is on the same 32-byte row with the
+same ``txn`` and ``susp`` flags (and the same transaction), and is not yet known
+to be in the cache. Two stores of the two threads whose ranges do not overlap
+are in a fixed order, and we accept either order for a pair whose ranges
+overlap (an open pair):
+
+* The values accepted for a load are built byte by byte from the last store of
+  each thread on the byte, with every open pair taken both ways.
+* A line handed to the L2 must match a prefix of each thread's stores and some
+  order of the open pairs. A store left out must take effect after every store
+  of the other thread on its bytes that the line holds, because the buffer
+  drains in entry order. Transactional stores are exempt from that rule.
+* When every reading of a load or a line that matches puts a pair in one order,
+  the two ranges are narrowed to it. A place only moves forward along a
+  thread's stores, so the narrowing carries to the stores before and after it.
+  A range that becomes empty fails the test.
+* When several prefixes of a line match, the stores between the shortest and
+  the longest may sit in the line under a later store of the other thread, or
+  may still be waiting to drain. They are kept as maybe held, and later loads
+  and lines read them either way until only one reading matches. They are left
+  out of the check that older stores sit in lines this L1 owns, and a load that
+  lacks their bytes is not taken as stale.
+
+A load that lacks the bytes of the other thread's store is not stale on a byte
+that shows a store of its own thread which may take effect after that store.
+This holds for the notices and for the retired transactional reads below. A
+load may return its bytes from any point of its window, and a store of its own
+thread taken meanwhile can hide the other thread's bytes by the answer, so the
+youngest store of the other thread that a load saw is taken over every value of
+its window equal to the answer.
+
 The isolation rules of the interface specification (section Two threads) are
 checked as follows:
 
@@ -247,7 +283,10 @@ checked as follows:
   own transaction's data, for a load answered after a MISS whose set holds
   eight write-set lines of the other thread (a declined fill), and for a load
   whose tag lookup may fall in the window of a transactional drain of the
-  other thread on its line (see below).
+  other thread on its line (see below). A load checked in the cycle of the
+  other thread's commit or abort decision still sees the line W, and its
+  answer can come two cycles after the decision's response, so a line that
+  left that write set up to two cycles before the answer counts.
 * A load whose line holds a transactional store of the other thread known to
   be in the cache, while that transaction is active, must be answered
   ``RPL_TXN``.
@@ -275,8 +314,8 @@ checked as follows:
   transaction is active, A must abort within eight cycles and may not commit
   if the line was R of A before B's store was taken, if A had an older
   transactional store to the line, or if A retired a transactional load of the
-  line whose bytes lack B's store. The second case is skipped where B's store
-  could have merged into an older entry of B, which then drains ahead of A's.
+  line whose bytes lack B's store. The second case needs A's store to be placed
+  before B's in every order that the ranges allow.
 * A conflict abort of A is allowed once B stored to a line of A's sets or met
   A's write set with ``nonspec``. A capacity abort is allowed when a set holds
   eight write-set lines of the two threads together, one of them A's.
@@ -1102,10 +1141,19 @@ test                            covers                                          
 ``smt_sig_accuracy``            both threads' read sets of 128 evicted lines at once, peers   passes
                                 write lines never read: each thread's rate against 1.5 times
                                 the Bloom rate
-``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    passes, except ``_419``, which
-``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,    fails on the prefetcher's
-                                L2 evictions, poisoned lines and misaligned loads. Each       assertion
-                                thread stores only to its own half of a line                  ``ProbeRiseWhileStopped``
+``smt_random``, ``_419``,       both threads run transactions, suspended regions and plain    passes
+``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
+                                L2 evictions, poisoned lines and misaligned loads. Each
+                                thread stores only to its own half of a line
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, except ``_440``, which
+``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often    fails and is listed as known.
+                                in bursts to one row and to the word of the other thread's    ``_457`` passes and stays listed
+                                last store. 40% of the loads read the word of either          as known
+                                thread's last store, and half the rest a hot line. The
+                                test prints how many stores met the other thread's bytes,
+                                how many of those with their order open, and how many
+                                orders loads and lines settled, and fails when no order was
+                                open
 ``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
 ``_23``                         traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
@@ -1190,88 +1238,49 @@ test                            covers                                          
                                 demand load of the prefetched line, with the L2 at 120
                                 cycles; at least one load must be answered sooner than the
                                 L2
+``smt_susp_load_abort``         a suspended load of the bytes of its thread's transactional   passes
+                                store, swept around a TABORT and a TRESUME of that thread,
+                                with the store buffered, written (the line W), and waiting
+                                for an install that the load is swept across, and around a
+                                TRESUME that a conflict abort from the other thread's
+                                ``nonspec`` load may answer. The load must be sent back
+                                with ``RPL_TXN`` or read the line without the store. Each
+                                sweep must reach both sides of the abort, and an abort must
+                                answer a TRESUME at least once
 ==============================  ============================================================  ===================================
 
-Loads in a drain window
-^^^^^^^^^^^^^^^^^^^^^^^
+Before the merge with the drain window rule, ``smt_random_shared_457`` stopped
+at the first failed check, a suspended load that returned its own
+transaction's store data, which suspended loads never see (interface
+specification, Suspend and resume). Thread 1 took a transactional store of 8
+bytes at ``0x668fc280`` in cycle 11500, while the line was not held, and a
+TSUSPEND. Its suspended load of the same 8 bytes (LQ 56) was sent back with
+``RPL_INSTALL`` in cycle 11517 and taken again in cycle 11518. Thread 1's
+TRESUME was answered ``ABORT`` (conflict) in cycle 11519, and the load was
+answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``).
+The specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the
+line without the store after it (``83e148753aef8ed6`` or the other thread's
+stores to it). By the specification the design is at fault.
 
-``smt_txn_drain_window`` records every load of A on X from the ports: the
-cycle it was accepted, its final answer, its notice and its retire or squash.
-The drain's check is not visible, but the specification puts the drain's first
-notice in the cycle after the check, to every load already answered ``HIT``.
-A loads X in every cycle, so some load is always in that state, and the test
-takes the check as the cycle before the first notice. It then judges each load
-by its cycle:
+On this tree seed 457 passes and seed 440 fails with the same symptom. Thread 1
+began a transaction in cycle 9342 and suspended it. Its suspended load of 8
+bytes at ``0x668de070`` (LQ 39) was taken in cycle 9351 and answered ``MISS``
+in cycle 9354. After the TRESUME, thread 1 took two transactional stores to
+those bytes in cycles 9379 and 9380. The transaction was answered ``ABORT``
+(poison) in cycle 9395, and the waiting load was answered ``HIT`` in cycle
+9397 with the bytes of both stores (``19989318a8593415``), where only the line
+without them (``b3cb3ef533ae67a9``) is allowed. In both runs the load is
+answered two cycles after the abort response with data of the aborted
+transaction. We take the two for one design fault, but the cause inside the
+design was not looked for, so this is not confirmed. Both rows are listed as
+known, seed 457 because the fault behind it has not been fixed.
 
-=============================  =========================================  ==========================================
-load of A                      transactional drain of B                   plain drain of B
-=============================  =========================================  ==========================================
-before the check               tag lookup before the check: ``HIT`` with  accepted before the check: ``HIT`` with
-                               the old bytes, noticed in the cycle after  the old bytes, noticed in the same cycle
-                               the check or after its answer, unless it   as for a transactional drain
-                               left before the check
-window                         tag lookup from the check to B's           accepted in the check's cycle or the four
-                               decision: ``REPLAY`` with ``RPL_TXN``, no  after: ``HIT`` with the old or new bytes,
-                               notice                                     noticed in the cycle after its answer
-after                          accepted in the cycle of B's decision or   accepted later: the new bytes, no notice
-                               later: B's bytes after a commit, the old
-                               ones after an abort, no notice
-=============================  =========================================  ==========================================
-
-From the sixth cycle after the check until B's decision, past the window of
-the check (Reference model, Two threads), the lookup finds X as a W line of B.
-That gives the same answer, so the test judges the two together. No answer may
-be ``RPL_TXN`` before the check or after the decision.
-
-In the ``nonspec`` phase, B's ``ABORT`` must come eight or more cycles after
-the check. The write comes four cycles after the check, and the first lookup
-that can find X as W is in the cycle after the write. Its load was accepted
-one cycle before the lookup, its request reaches the transaction unit with its
-answer two cycles after the lookup, and the ``ABORT`` follows the decision by
-one cycle. An abort raised by a lookup in the window that does not see W
-would come in the seventh cycle after the check or earlier. In the phase where
-A's loads are transactional they are held unretired until 12 cycles after
-``st_idle_o`` of B rises, because a load retired before the check would put X
-into A's read set, and B's drain would then abort A. Each phase runs on X in
-M, where B's store sends a WriteClean, and on X in E.
-
-On this tree all four phases pass at seed 438. In the ``nonspec`` rounds the
-``ABORT`` came eight, nine, eight and nine cycles after the check. No load
-before the check was answered ``RPL_TXN``. ``make test`` on this tree passed
-214 of its 215 tests. ``smt_random_419`` fails on the assertion
-``ProbeRiseWhileStopped`` of thread 1 in the prefetcher.
-
-We checked that the checks of the model and of this test fire on wrong
-answers. Each case below is a deliberate test bug, applied to a copy of the
-testbench and run against the unchanged design. None of them is part of the
-repository.
-
-===========================================  ==============================  ===========================================
-wrong answer planted in the copy             run                             result
-===========================================  ==============================  ===========================================
-the first ``RPL_TXN`` of a load on the       ``smt_txn_drain_window``, 438   fails in the cycle of the answer: the
-word of B's uncommitted store becomes a                                      bytes of B's uncommitted store (model)
-``HIT`` with that store's bytes
-B's ``ABORT`` taken one cycle earlier, as    ``smt_txn_drain_window``, 438   fails in two of the four ``nonspec``
-from a lookup in the window before the                                       rounds, the two whose ``ABORT`` came
-write                                                                        eight cycles after the check
-the first ``HIT`` of a load with its         ``smt_txn_drain_window``, 438;  fails in both: ``RPL_TXN`` with no write
-lookup more than five cycles past the        ``smt_reset``, 421              set and no drain near (model)
-latest possible check becomes ``RPL_TXN``
-the same, with the lookup exactly six        ``smt_reset``, 14               fails (model)
-cycles past the latest possible check
-the same, with the lookup exactly five       ``smt_reset``, 14               passes
-cycles past the latest possible check
-in the test's record, the first ``HIT``      ``smt_txn_drain_window``, 438   fails: ``RPL_TXN`` before the check (test)
-after B's store was taken, with its lookup
-before the check, reads as ``RPL_TXN``
-the same answer given to the core and the    ``smt_txn_drain_window``, 438   the model accepts it (see Limits)
-model instead of the test's record
-===========================================  ==============================  ===========================================
-
-The two cases at the edge of the window fire only where such a lookup occurs.
-None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
-``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
+``smt_susp_load_abort`` sweeps such a load around a TABORT and a TRESUME,
+across the install that the store waits for, and around a TRESUME that a
+conflict abort answers (6 of its 60 rounds there in ``make test``), and has
+reproduced neither case. Its store is always taken before the load, and none
+of its rounds has the other thread's stores waiting on the line, as seed 457
+had, or an abort for a poisoned line, as seed 440 had.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -1365,6 +1374,85 @@ tree that is one round for each thread.
 ``smt_meet_drain_own`` has no bin, because its events are of one thread. Its
 rows are checked by the outcome alone: B commits, and the model checks the
 data that both threads read afterwards.
+
+Loads in a drain window
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``smt_txn_drain_window`` records every load of A on X from the ports: the
+cycle it was accepted, its final answer, its notice and its retire or squash.
+The drain's check is not visible, but the specification puts the drain's first
+notice in the cycle after the check, to every load already answered ``HIT``.
+A loads X in every cycle, so some load is always in that state, and the test
+takes the check as the cycle before the first notice. It then judges each load
+by its cycle:
+
+=============================  =========================================  ==========================================
+load of A                      transactional drain of B                   plain drain of B
+=============================  =========================================  ==========================================
+before the check               tag lookup before the check: ``HIT`` with  accepted before the check: ``HIT`` with
+                               the old bytes, noticed in the cycle after  the old bytes, noticed in the same cycle
+                               the check or after its answer, unless it   as for a transactional drain
+                               left before the check
+window                         tag lookup from the check to B's           accepted in the check's cycle or the four
+                               decision: ``REPLAY`` with ``RPL_TXN``, no  after: ``HIT`` with the old or new bytes,
+                               notice                                     noticed in the cycle after its answer
+after                          accepted in the cycle of B's decision or   accepted later: the new bytes, no notice
+                               later: B's bytes after a commit, the old
+                               ones after an abort, no notice
+=============================  =========================================  ==========================================
+
+From the sixth cycle after the check until B's decision, past the window of
+the check (Reference model, Two threads), the lookup finds X as a W line of B.
+That gives the same answer, so the test judges the two together. No answer may
+be ``RPL_TXN`` before the check or after the decision.
+
+In the ``nonspec`` phase, B's ``ABORT`` must come eight or more cycles after
+the check. The write comes four cycles after the check, and the first lookup
+that can find X as W is in the cycle after the write. Its load was accepted
+one cycle before the lookup, its request reaches the transaction unit with its
+answer two cycles after the lookup, and the ``ABORT`` follows the decision by
+one cycle. An abort raised by a lookup in the window that does not see W
+would come in the seventh cycle after the check or earlier. In the phase where
+A's loads are transactional they are held unretired until 12 cycles after
+``st_idle_o`` of B rises, because a load retired before the check would put X
+into A's read set, and B's drain would then abort A. Each phase runs on X in
+M, where B's store sends a WriteClean, and on X in E.
+
+On this tree all four phases pass at seed 438. In the ``nonspec`` rounds the
+``ABORT`` came eight, nine, eight and nine cycles after the check. No load
+before the check was answered ``RPL_TXN``.
+
+We checked that the checks of the model and of this test fire on wrong
+answers. Each case below is a deliberate test bug, applied to a copy of the
+testbench and run against the unchanged design. None of them is part of the
+repository.
+
+===========================================  ==============================  ===========================================
+wrong answer planted in the copy             run                             result
+===========================================  ==============================  ===========================================
+the first ``RPL_TXN`` of a load on the       ``smt_txn_drain_window``, 438   fails in the cycle of the answer: the
+word of B's uncommitted store becomes a                                      bytes of B's uncommitted store (model)
+``HIT`` with that store's bytes
+B's ``ABORT`` taken one cycle earlier, as    ``smt_txn_drain_window``, 438   fails in two of the four ``nonspec``
+from a lookup in the window before the                                       rounds, the two whose ``ABORT`` came
+write                                                                        eight cycles after the check
+the first ``HIT`` of a load with its         ``smt_txn_drain_window``, 438;  fails in both: ``RPL_TXN`` with no write
+lookup more than five cycles past the        ``smt_reset``, 421              set and no drain near (model)
+latest possible check becomes ``RPL_TXN``
+the same, with the lookup exactly six        ``smt_reset``, 14               fails (model)
+cycles past the latest possible check
+the same, with the lookup exactly five       ``smt_reset``, 14               passes
+cycles past the latest possible check
+in the test's record, the first ``HIT``      ``smt_txn_drain_window``, 438   fails: ``RPL_TXN`` before the check (test)
+after B's store was taken, with its lookup
+before the check, reads as ``RPL_TXN``
+the same answer given to the core and the    ``smt_txn_drain_window``, 438   the model accepts it (see Limits)
+model instead of the test's record
+===========================================  ==============================  ===========================================
+
+The two cases at the edge of the window fire only where such a lookup occurs.
+None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
+``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
 
 Design cover tests
 ~~~~~~~~~~~~~~~~~~
@@ -1524,13 +1612,23 @@ The Verilator build of the same testbench is:
 
 The split options keep the C++ build near two minutes. Each test body runs in
 its own initial process, because Verilator expands every task call in place
-and a single dispatching process grew to one function of 400,000 lines.
+and a single dispatching process grew to one function of 400,000 lines. The
+functions of the reference model that order the two threads' stores are static
+methods of two classes for the same reason. As package functions they were
+expanded at every call, and the largest C++ file grew from 7 MB to 34 MB.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line.
 
 On this tree less its last four tests, the ``make test`` of a ``.ci/run`` on a
 clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
 was running layouts, equivalence checks and a coverage build at the same time.
+With the two threads' stores to shared bytes in the model and the tests added
+for them, ``make test JOBS=3`` passed 211 tests, and ``smt_random_shared_457``
+failed as listed as known. On this tree, which merges that model with the drain
+window rule, ``make test JOBS=4`` passed 219 of the 220 tests, among them
+``smt_random_shared_457``, and ``smt_random_shared_440`` failed (listed as
+known since, see Two-thread tests). ``.ci/run`` was not run again on either
+tree.
 
 CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
 all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
@@ -2202,14 +2300,39 @@ Limits
   a prefetch.
 * A corrected load squashed before its correction-lane return is counted as a
   hit by the design and not by the monitor. No test squashes one.
-* The two-thread tests have not run on a design that serves thread 1, so the
-  model's two-thread rules and the tests' expectations have been checked only
-  against the specification and by reading, not against a working design.
-* Random two-thread traffic keeps each thread's stores to its own half of every
-  line. The model applies the two threads' stores to one byte in the order they
-  were taken, which is the order of their entries only when neither merged
-  into an older entry of its thread, so only ``smt_meet_drain_order`` stores
-  both threads' data to the same bytes, where no such merge is possible.
+* The model keeps each store's place as a range and takes the open pairs of a
+  load or a line one at a time. Two open pairs whose orders no single choice of
+  places allows together are still accepted together.
+* A store is allowed to take the place of its thread's youngest pending store
+  only. A transactional store that an abort dropped is no longer pending, so a
+  store behind it is allowed to take the place of the store before it, which
+  is looser than the buffer, where the dead entry may still be the youngest.
+* In the three passing rows of ``smt_random_shared`` on this tree (438, 439
+  and 457 in ``make test``), 349 to 372 stores a run met bytes of the other
+  thread's pending stores, 20 to 59 of them with their order open, and loads
+  and lines settled 0 to 5 orders a run. Most open pairs are therefore accepted
+  either way to the end. The threads commit 10 to 26 transactions each,
+  against 45 to 54 in ``smt_random``, because they abort each other more
+  often.
+* A copy of the model in which every store keeps its own place (the order
+  taken) was run by hand on the three rows of the shared-byte model before
+  this merge and failed each: on an abort it required, on snoop data and on a
+  load value. So the design does let a store merge past the other thread's
+  entries, and the ranges are needed. That copy was not run on this tree.
+* Seeds 441 to 470 of ``smt_random_shared`` were run by hand in the simulator.
+  Before this merge 29 passed and 457 failed. On this tree 29 passed, 457
+  among them, and 442 failed.
+* At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
+  cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
+  transactional store, whose commit was answered in cycle 7741. In cycle 7741
+  thread 1 also took a plain store to the same bytes. The model accepts the
+  line before the commit and the line with thread 1's store, but not the
+  committed line without thread 1's store. It adds a load's values after each
+  change of its line, with every store of the load's own thread taken so far
+  applied, and it took the store before the commit in that cycle. By our
+  reading of the specification the answer is allowed and the model is too
+  strict, so seed 442 is not a row of ``dv/tests.tsv``. The model has not been
+  corrected.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires

@@ -51,6 +51,7 @@ module tn_tb_smt_tests
   `TN_TEST("smt_spurious_abort", test_spurious())
   `TN_TEST("smt_sig_accuracy", test_sig_accuracy())
   `TN_TEST("smt_random", test_random(12000))
+  `TN_TEST("smt_random_shared", test_random(12000, 1))
   `TN_TEST("smt_reset", test_reset())
   `TN_TEST("smt_meet_commands", test_meet_commands())
   `TN_TEST("smt_meet_retire", test_meet_retire())
@@ -73,10 +74,17 @@ module tn_tb_smt_tests
   `TN_TEST("smt_meet_tag_lost_commit", test_error_commit(1))
   `TN_TEST("smt_meet_evict_retire", test_meet_evict_retire())
   `TN_TEST("smt_meet_install_next", test_meet_install_next())
+  `TN_TEST("smt_susp_load_abort", test_susp_load_abort())
 
   // ===========================================================================
   // HELPERS
   // ===========================================================================
+  // A conditional between two string literals is a packed value padded to the longer one, and the
+  // coverage build prints the padding as spaces, so labels are picked as strings
+  function automatic string label(bit condition, string when_true, string when_false);
+    return condition ? when_true : when_false;
+  endfunction
+
   function automatic thread_t other(thread_t t);
     return t == 0 ? 1'b1 : 1'b0;
   endfunction
@@ -1218,10 +1226,11 @@ module tn_tb_smt_tests
   // RANDOM TWO-THREAD TRAFFIC
   // ===========================================================================
   // Both threads run transactions, suspended regions and plain code on one set of shared lines
-  // while the three peers read and write them and the L2 evicts. A thread stores only to its own
-  // half of each line (thread 0 bytes 0 to 31, thread 1 bytes 32 to 63), so the order of the two
-  // threads' stores to one byte never has to be guessed, while every line is shared. Some lines
-  // are poisoned and some loads misaligned.
+  // while the three peers read and write them and the L2 evicts. Some lines are poisoned and some
+  // loads misaligned. In the first mode a thread stores only to its own half of each line (thread 0
+  // bytes 0 to 31, thread 1 bytes 32 to 63). With shared bytes both threads store anywhere, most
+  // often to four hot lines, to the row of their own last store, where a store may merge, or to the
+  // word of the other thread's last store. Loads then often read the word of either last store.
   typedef struct {
     int unsigned commits;
     int unsigned aborts;
@@ -1229,16 +1238,38 @@ module tn_tb_smt_tests
     int unsigned regions;
   } program_stats_t;
 
+  localparam int unsigned HotLines = 4;
+
   program_stats_t stats[NumThreads];
   bit             programs_run;
+  bit             shared_bytes;
+  logic [PaW-1:0] last_store[NumThreads];
 
   function automatic logic [PaW-1:0] own_half(thread_t t, line_addr_t lines[$]);
     return addr_of(lines[rnd(lines.size())]) + 32 * t + 8 * rnd(4);
   endfunction
 
+  function automatic logic [PaW-1:0] store_addr(thread_t t, line_addr_t lines[$], input bit same_row = 0);
+    int unsigned pick;
+    if (!shared_bytes) return own_half(t, lines);
+    pick = rnd(100);
+    if (same_row && last_store[other(t)][PaW-1:5] == last_store[t][PaW-1:5] && chance(50))
+      last_store[t] = last_store[other(t)];
+    else if ((same_row || pick < 30) && last_store[t] != '0)
+      last_store[t] = {last_store[t][PaW-1:5], 5'(8 * rnd(4))};
+    else if (pick < 60 && last_store[other(t)] != '0) last_store[t] = last_store[other(t)];
+    else last_store[t] = addr_of(lines[chance(50) ? rnd(HotLines) : rnd(lines.size())]) + 8 * rnd(8);
+    return last_store[t];
+  endfunction
+
   function automatic logic [PaW-1:0] any_addr(line_addr_t lines[$], size_e size);
     logic [PaW-1:0] addr;
-    addr = addr_of(lines[rnd(lines.size())]);
+    if (shared_bytes && chance(40) && last_store[0] != '0 && last_store[1] != '0) begin
+      addr = last_store[rnd(2)];
+      addr[2:0] = 3'(rnd(8) & ~(size_bytes(size) - 1));
+      return addr;
+    end
+    addr = addr_of(lines[shared_bytes && chance(50) ? rnd(HotLines) : rnd(lines.size())]);
     addr[OffW-1:0] = OffW'(rnd(64) & ~(size_bytes(size) - 1));
     return addr;
   endfunction
@@ -1262,8 +1293,16 @@ module tn_tb_smt_tests
           size_e size;
           size = size_e'(rnd(4));
           void'(`CORE.load(rnd(2), any_addr(lines, size), size, in_txn, 0, chance(10), '0, -1, 0, 0, t));
-        end else if (pick < 80) st(t, own_half(t, lines), chance(80) ? 8'hff : 8'(rnd_range(1, 254)),
-                                  in_txn ? KIND_TXN : KIND_PLAIN);
+        end else if (pick < 80) begin
+          // With shared bytes, some stores come in bursts to one row, so that they may merge
+          int unsigned burst;
+          burst = shared_bytes && chance(40) ? rnd_range(2, 4) : 1;
+          for (int j = 0; j < burst; j++) begin
+            if (j != 0) `T.cycles(1 + rnd(2));
+            st(t, store_addr(t, lines, j != 0), chance(80) ? 8'hff : 8'(rnd_range(1, 254)),
+               in_txn ? KIND_TXN : KIND_PLAIN);
+          end
+        end
         else if (pick < 88 && in_txn) begin
           // A suspended region with plain work inside the transaction. An abort may come at any
           // time, so the answers to TSUSPEND and TRESUME are left to the model's judgement.
@@ -1272,8 +1311,10 @@ module tn_tb_smt_tests
           if (tn_ref_model::thread_suspended(t)) begin
             stats[t].regions++;
             for (int j = 0; j < rnd_range(1, 4); j++)
-              if (chance(50)) void'(ld(t, rnd(2), own_half(t, lines), KIND_SUSP, 0, chance(20)));
-              else st(t, own_half(t, lines), 8'hff, KIND_SUSP);
+              if (chance(50))
+                void'(ld(t, rnd(2), shared_bytes ? any_addr(lines, SIZE_8) : own_half(t, lines), KIND_SUSP, 0,
+                         chance(20)));
+              else st(t, store_addr(t, lines), 8'hff, KIND_SUSP);
             `T.cycles(rnd_range(1, 6));
           end
           if (tn_ref_model::thread_suspended(t)) cmd(t, TCMD_RESUME, mode_rsp);
@@ -1297,10 +1338,12 @@ module tn_tb_smt_tests
     end
   endtask
 
-  task automatic test_random(input int unsigned run_cycles);
+  task automatic test_random(input int unsigned run_cycles, input bit shared = 0);
     line_addr_t lines[$];
     line_addr_t poisoned[$];
     line_addr_t peer_lines[$];
+    shared_bytes = shared;
+    last_store = '{default: '0};
     `T.expect_clean_log = 0;
     `CORE.allow_poison = 1;
     for (int i = 0; i < 48; i++) lines.push_back(make_line(210000 + i, (i * 7) % 24));
@@ -1343,6 +1386,178 @@ module tn_tb_smt_tests
       end
     end
     check(`L2.snoops_sent[1] != 0, "random traffic sent no SnpInvalid");
+    if (shared) begin
+      note($sformatf("%0d stores over the other thread's bytes, %0d with their order open, %0d orders settled, %0d stores maybe held by a line",
+                     tn_ref_model::shared_stores, tn_ref_model::orders_open, tn_ref_model::orders_fixed,
+                     tn_ref_model::spent_marked));
+      check(tn_ref_model::orders_open != 0, "no store met the other thread's bytes with its order open");
+    end
+  endtask
+
+  // ===========================================================================
+  // SUSPENDED LOADS AROUND AN ABORT
+  // ===========================================================================
+  // A suspended load of the bytes of its transaction's store, swept around a TRESUME or a TABORT
+  // of that thread. The store waits in the buffer for its line, is already written (the line W),
+  // or waits for an install that the load is swept across. A last sweep lets a conflict abort from
+  // the other thread's nonspec load meet the TRESUME. The load keeps its own susp flag, so it is
+  // sent back with RPL_TXN while the transaction runs and after an abort reads the line without
+  // the store. The model refuses the store's data.
+  task automatic test_susp_load_abort();
+    int unsigned outcomes[string];
+    string sides[3] = '{"buffered", "W line", "install"};
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int t = 0; t < NumThreads; t++)
+      for (int written = 0; written < 2; written++)
+        for (int command = 0; command < 2; command++)
+          for (int offset = 0; offset < 12; offset++) begin
+            line_addr_t line;
+            longint unsigned at;
+            int tag;
+            string key;
+            line = make_line(253000 + 100 * t + 50 * written + 20 * command + offset, 140 + offset % 8);
+            if (written) own_line(line);
+            tbegin(t);
+            if (written) make_w(t, line);
+            else begin
+              `L2.latency_min = 80;
+              `L2.latency_max = 80;
+              st(t, addr_of(line), 8'hff, KIND_TXN);
+              `T.cycles(4);
+              `L2.latency_min = 15;
+              `L2.latency_max = 60;
+            end
+            suspend(t);
+            at = cycle + 8;
+            fork
+              begin
+                while (cycle + 1 < at) @(posedge clk_i);
+                tag = ld(t, t, addr_of(line), KIND_SUSP);
+              end
+              begin
+                while (cycle + 1 < at + offset - 6) @(posedge clk_i);
+                if (command == 0) tabort(t);
+                else resume(t);
+              end
+            join
+            for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+            key = `CORE.result_ready(tag) ? $sformatf("%s %s %s%s", label(written, "W line", "buffered"),
+                                                      label(command == 0, "TABORT", "TRESUME"),
+                                                      `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
+                                          : "no answer";
+            outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+            settle_threads();
+            while (tn_ref_model::thread_suspended(t)) resume(t);
+            if (tn_ref_model::thread_active(t)) tabort(t);
+            settle_threads();
+            quiet();
+          end
+
+    // The load swept across the install of the line that the store waits for, with the command
+    // one cycle before, with or after the load
+    for (int t = 0; t < NumThreads; t++)
+      for (int command = 0; command < 2; command++)
+        for (int offset = 0; offset < 24; offset++)
+          for (int skew = 0; skew < 3; skew++) begin
+            line_addr_t line;
+            longint unsigned at;
+            int tag;
+            string key;
+            line = make_line(254000 + 1000 * t + 100 * command + 4 * offset + skew, 150 + offset % 8);
+            tbegin(t);
+            `L2.latency_min = 40;
+            `L2.latency_max = 40;
+            at = cycle + 28 + offset;
+            st(t, addr_of(line), 8'hff, KIND_TXN);
+            suspend(t);
+            fork
+              begin
+                while (cycle + 1 < at) @(posedge clk_i);
+                tag = ld(t, t, addr_of(line), KIND_SUSP);
+              end
+              begin
+                while (cycle + 1 < at + skew - 1) @(posedge clk_i);
+                if (command == 0) tabort(t);
+                else resume(t);
+              end
+            join
+            `L2.latency_min = 15;
+            `L2.latency_max = 60;
+            for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+            key = `CORE.result_ready(tag) ? $sformatf("install %s %s%s", label(command == 0, "TABORT", "TRESUME"),
+                                                      `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
+                                          : "no answer";
+            outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+            settle_threads();
+            while (tn_ref_model::thread_suspended(t)) resume(t);
+            if (tn_ref_model::thread_active(t)) tabort(t);
+            settle_threads();
+            quiet();
+          end
+
+    // A TRESUME met by a conflict abort, raised by the other thread's nonspec load of a W line. The
+    // answer of the TRESUME is left to the model.
+    for (int a = 0; a < NumThreads; a++)
+      for (int offset = 0; offset < 10; offset++)
+        for (int skew = 0; skew < 3; skew++) begin
+          thread_t b;
+          line_addr_t line;
+          line_addr_t written;
+          longint unsigned at;
+          int tag;
+          txn_rsp_t rsp;
+          string key;
+          b = other(a);
+          line = make_line(256000 + 1000 * a + 4 * offset + skew, 160 + offset % 8);
+          written = make_line(256500 + 1000 * a + 4 * offset + skew, 168 + offset % 8);
+          own_line(written);
+          tbegin(a);
+          make_w(a, written);
+          `L2.latency_min = 80;
+          `L2.latency_max = 80;
+          st(a, addr_of(line), 8'hff, KIND_TXN);
+          `T.cycles(4);
+          `L2.latency_min = 15;
+          `L2.latency_max = 60;
+          suspend(a);
+          at = cycle + 10;
+          fork
+            begin
+              while (cycle + 1 < at) @(posedge clk_i);
+              tag = ld(a, a, addr_of(line), KIND_SUSP);
+            end
+            begin
+              while (cycle + 1 < at + skew - 1) @(posedge clk_i);
+              cmd(a, TCMD_RESUME, rsp);
+            end
+            begin
+              while (cycle + 1 < at + offset - 7) @(posedge clk_i);
+              void'(ld(b, b, addr_of(written) + 8, KIND_PLAIN, 1));
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          key = `CORE.result_ready(tag) ? $sformatf("TRESUME answered %s, %s%s", rsp.kind.name(),
+                                                    `CORE.result_kind[tag].name(), label(met_w(tag), " after RPL_TXN", ""))
+                                        : "no answer";
+          outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+          settle_threads();
+          while (tn_ref_model::thread_suspended(a)) resume(a);
+          if (tn_ref_model::thread_active(a)) tabort(a);
+          settle_threads();
+          quiet();
+        end
+    foreach (outcomes[k]) note($sformatf("%s: %0d", k, outcomes[k]));
+
+    // Each sweep reached both sides of the abort, and an abort answered a TRESUME
+    foreach (sides[i])
+      for (int replayed = 0; replayed < 2; replayed++) begin
+        string key;
+        key = $sformatf("%s TABORT LD_HIT%s", sides[i], label(replayed != 0, " after RPL_TXN", ""));
+        check(outcomes.exists(key), $sformatf("no round ended as %s", key));
+      end
+    check(outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT") ||
+          outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT after RPL_TXN"), "no conflict abort answered the TRESUME");
   endtask
 
   // ===========================================================================
