@@ -700,6 +700,9 @@ module tn_lsu_pipe
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
   `TN_ASSERT_NEVER(SuspTxnStaysTxn_A, c1_q.valid && c1_q.susp && c1_q.txn)
+  `TN_ASSERT(SuspNoTxnEntryHit_A,
+             c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
+             |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
   `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
             && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec

@@ -85,13 +85,18 @@ module tn_lsu_smb
   assign young_entry = entry_q[merge_idx];
 
   // LOAD LOOKUPS
+  // Lookups skip the transactional entries of a thread in its abort pulse cycle as well. The
+  // entries are marked dead only in the cycle after, and a load must already see them dropped.
   logic [SmbDepth-1:0] unc_vec;
   logic [SmbDepth-1:0] txn_vec;
+  logic [SmbDepth-1:0] visible_vec;
 
   always_comb begin
     for (int e = 0; e < SmbDepth; e++) begin
-      unc_vec[e] = entry_q[e].valid && entry_q[e].uncached;
-      txn_vec[e] = entry_q[e].txn;
+      unc_vec[e]     = entry_q[e].valid && entry_q[e].uncached;
+      txn_vec[e]     = entry_q[e].txn;
+      visible_vec[e] = entry_q[e].valid && !entry_q[e].dead
+                       && !(entry_q[e].txn && txn_abort_i[entry_q[e].thread]);
     end
   end
 
@@ -102,7 +107,7 @@ module tn_lsu_smb
       for (int e = 0; e < SmbDepth; e++) begin
         logic                 same_row;
         logic [BeatBytes-1:0] common;
-        same_row = entry_q[e].valid && !entry_q[e].dead && entry_q[e].row == lookup_i[p].row
+        same_row = visible_vec[e] && entry_q[e].row == lookup_i[p].row
                    && entry_q[e].thread == lookup_i[p].thread;
         common = entry_q[e].mask & lookup_i[p].bytes;
         overlap[e] = lookup_i[p].valid && same_row && |common;
