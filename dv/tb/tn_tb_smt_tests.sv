@@ -78,6 +78,7 @@ module tn_tb_smt_tests
   `TN_SMT_TEST("smt_lq_busy_other", test_lq_busy_other())
   `TN_SMT_TEST("smt_pf_promote", test_pf_promote())
   `TN_SMT_TEST("smt_susp_load_abort", test_susp_load_abort())
+  `TN_SMT_TEST("smt_susp_load_pulse", test_susp_load_pulse())
 
   // ===========================================================================
   // HELPERS
@@ -1552,6 +1553,81 @@ module tn_tb_smt_tests
       end
     check(outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT") ||
           outcomes.exists("TRESUME answered TRSP_ABORT, LD_HIT after RPL_TXN"), "no conflict abort answered the TRESUME");
+  endtask
+
+  // ===========================================================================
+  // SUSPENDED LOAD IN THE ABORT PULSE
+  // ===========================================================================
+  // The line of a transactional store is held, but the store's entry waits in the buffer behind
+  // an older plain store to a line that is not held. The older store is of the same thread, with
+  // the other thread idle, or of the other thread, as in seed 457 of smt_random_shared. A
+  // suspended load of the stored bytes hits the line and is swept across a TABORT, so that some
+  // round looks the buffer up in the cycle after the abort decision. Before the abort the load is
+  // sent back with RPL_TXN, after it reads the line without the store, and the model refuses the
+  // store's data.
+  task automatic test_susp_load_pulse();
+    int unsigned outcomes[string];
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int t = 0; t < NumThreads; t++)
+      for (int alone = 0; alone < 2; alone++)
+        for (int offset = 0; offset < 12; offset++) begin
+          thread_t blocker;
+          line_addr_t line;
+          line_addr_t held_back;
+          longint unsigned at;
+          int tag;
+          string key;
+          blocker = alone ? t : other(t);
+          line = make_line(258000 + 100 * t + 50 * alone + offset, 170 + offset % 8);
+          held_back = make_line(258500 + 100 * t + 50 * alone + offset, 178 + offset % 8);
+          own_line(line);
+          check(`L2.dut_of(held_back) == MESI_I, $sformatf("line %h is held before the round", held_back));
+
+          `L2.latency_min = 80;
+          `L2.latency_max = 80;
+          st(blocker, addr_of(held_back), 8'hff, KIND_PLAIN);
+          `T.cycles(2);
+          tbegin(t);
+          st(t, addr_of(line), 8'hff, KIND_TXN);
+          `T.cycles(4);
+          `L2.latency_min = 15;
+          `L2.latency_max = 60;
+          suspend(t);
+
+          at = cycle + 8;
+          fork
+            begin
+              while (cycle + 1 < at) @(posedge clk_i);
+              tag = ld(t, t, addr_of(line), KIND_SUSP);
+            end
+            begin
+              while (cycle + 1 < at + offset - 6) @(posedge clk_i);
+              tabort(t);
+            end
+          join
+          for (int c = 0; c < 400 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          key = `CORE.result_ready(tag) ? $sformatf("%s %s%s", alone ? "alone" : "behind the other thread",
+                                                    `CORE.result_kind[tag].name(), met_w(tag) ? " after RPL_TXN" : "")
+                                        : "no answer";
+          outcomes[key] = outcomes.exists(key) ? outcomes[key] + 1 : 1;
+
+          settle_threads();
+          while (tn_ref_model::thread_suspended(t)) resume(t);
+          if (tn_ref_model::thread_active(t)) tabort(t);
+          settle_threads();
+          quiet();
+        end
+    foreach (outcomes[k]) note($sformatf("%s: %0d", k, outcomes[k]));
+
+    // Both sides of the abort were reached
+    for (int alone = 0; alone < 2; alone++)
+      for (int replayed = 0; replayed < 2; replayed++) begin
+        string key;
+        key = $sformatf("%s LD_HIT%s", alone ? "alone" : "behind the other thread", replayed ? " after RPL_TXN" : "");
+        check(outcomes.exists(key), $sformatf("no round ended as %s", key));
+      end
+    check(!outcomes.exists("no answer"), "a suspended load got no final answer");
   endtask
 
   // ===========================================================================
