@@ -1069,6 +1069,9 @@ Per thread, the buffer also drives:
   change it;
 * the abort of t, seen in the cycle after the decision as released, marks
   the transactional entries of t dead and leaves every other entry alone.
+  The entries are dead only from the cycle after the pulse, so the load
+  lookups skip them in the pulse cycle itself, as the tag view does for W
+  lines.
 
 Epoch
 ~~~~~

@@ -1111,14 +1111,14 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, but ``_457`` fails
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
 ``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often
                                 in bursts to one row and to the word of the other thread's
                                 last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, and how many
-                                orders loads and lines settled, and fails when no order was   and is listed as known
+                                orders loads and lines settled, and fails when no order was
                                 open
 ``smt_reset``                   reset while both threads are inside transactions with         passes
                                 traffic in flight, four times. A load and a TBEGIN of each
@@ -1189,6 +1189,13 @@ test                            covers                                          
                                 with ``RPL_TXN`` or read the line without the store. Each
                                 sweep must reach both sides of the abort, and an abort must
                                 answer a TRESUME at least once
+``smt_susp_load_pulse``         a suspended load of the bytes of its thread's transactional   passes
+                                store on a held line, swept around a TABORT, while the
+                                store's entry waits behind an older plain store to a line
+                                that is not held. The older store is of the same thread
+                                with the other thread idle, or of the other thread. The
+                                load must be sent back with ``RPL_TXN`` or read the line
+                                without the store, and both must happen in each case
 ==============================  ============================================================  ===================================
 
 ``smt_random_shared_457`` stops at the first failed check, a suspended load that
@@ -1201,12 +1208,27 @@ TRESUME was answered ``ABORT`` (conflict) in cycle 11519, and the load was
 answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``). The
 specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the line
 without the store after it (``83e148753aef8ed6`` or the other thread's stores
-to it). By the specification the design is at fault. Its cause inside the
-design was not looked for. ``smt_susp_load_abort`` sweeps such a load around a
-TABORT and a TRESUME, across the install that the store waits for, and around a
-TRESUME that a conflict abort answers (6 of its 60 rounds there in
-``make test``), and has not reproduced it. None of its rounds has the other
-thread's stores waiting on the line, as seed 457 had.
+to it).
+
+The store buffer was at fault. An abort marks the transactional entries of its
+thread dead in the cycle after its pulse, and until then the lookups of the
+load pipes still matched them. The load pipe's suspended check asks for an
+active transaction, which the pulse cycle no longer has. So the load, in C1 in
+cycle 11519 with the line present, was forwarded the dead entry's data. The
+other thread's older stores to the line kept the entry from draining, which is
+why the line was present while the entry was still buffered. The lookups now
+skip such entries in the pulse cycle, so the load reads the line as the abort
+left it. The assertion ``SuspNoTxnEntryHit_A`` of the load pipe fails when a
+suspended load that overlaps a transactional entry of its own thread is
+answered ``HIT``. It fired on seed 457 before the change.
+
+The same fault was reachable on thread 0 with thread 1 idle, so the change
+also alters thread 0 in that one cycle. ``smt_susp_load_pulse`` shows it
+without the random run. On the tree before the change it failed in the model's
+value check, in a round of thread 0 behind thread 1's store. A copy cut down
+to its rounds of thread 0 alone, with thread 1 idle, failed on
+``SuspNoTxnEntryHit_A``. ``smt_susp_load_abort`` had not found it, because none
+of its rounds holds the store's entry back on a present line.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -2102,7 +2124,7 @@ Limits
   required, on snoop data and on a load value. So the design does let a store
   merge past the other thread's entries, and the ranges are needed. Seeds 441
   to 470 of ``smt_random_shared`` were also run by hand in the simulator. 29
-  passed and 457 failed, which is the row listed as known.
+  passed and 457 failed, before the store buffer change described above.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires
