@@ -1145,10 +1145,10 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, except ``_440``, which
-``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often    fails and is listed as known.
-                                in bursts to one row and to the word of the other thread's    ``_457`` passes and stays listed
-                                last store. 40% of the loads read the word of either          as known
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
+``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often
+                                in bursts to one row and to the word of the other thread's
+                                last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, and how many
@@ -1247,6 +1247,13 @@ test                            covers                                          
                                 with ``RPL_TXN`` or read the line without the store. Each
                                 sweep must reach both sides of the abort, and an abort must
                                 answer a TRESUME at least once
+``smt_susp_load_pulse``         a suspended load of the bytes of its thread's transactional   passes
+                                store on a held line, swept around a TABORT, while the
+                                store's entry waits behind an older plain store to a line
+                                that is not held. The older store is of the same thread
+                                with the other thread idle, or of the other thread. The
+                                load must be sent back with ``RPL_TXN`` or read the line
+                                without the store, and both must happen in each case
 ==============================  ============================================================  ===================================
 
 Before the merge with the drain window rule, ``smt_random_shared_457`` stopped
@@ -1257,13 +1264,25 @@ bytes at ``0x668fc280`` in cycle 11500, while the line was not held, and a
 TSUSPEND. Its suspended load of the same 8 bytes (LQ 56) was sent back with
 ``RPL_INSTALL`` in cycle 11517 and taken again in cycle 11518. Thread 1's
 TRESUME was answered ``ABORT`` (conflict) in cycle 11519, and the load was
-answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``).
-The specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the
-line without the store after it (``83e148753aef8ed6`` or the other thread's
-stores to it). By the specification the design is at fault.
+answered ``HIT`` in cycle 11521 with the store's data (``026a45fd560988a2``). The
+specification allows ``REPLAY`` with ``RPL_TXN`` before the abort, and the line
+without the store after it (``83e148753aef8ed6`` or the other thread's stores
+to it).
 
-On this tree seed 457 passes and seed 440 fails with the same symptom. Thread 1
-began a transaction in cycle 9342 and suspended it. Its suspended load of 8
+The store buffer was at fault. An abort marks the transactional entries of its
+thread dead in the cycle after its pulse, and until then the lookups of the
+load pipes still matched them. The load pipe's suspended check asks for an
+active transaction, which the pulse cycle no longer has. So the load, in C1 in
+cycle 11519 with the line present, was forwarded the dead entry's data. The
+other thread's older stores to the line kept the entry from draining, which is
+why the line was present while the entry was still buffered. The lookups now
+skip such entries in the pulse cycle, so the load reads the line as the abort
+left it. The assertion ``SuspNoTxnEntryHit_A`` of the load pipe fails when a
+suspended load that overlaps a transactional entry of its own thread is
+answered ``HIT``. It fired on seed 457 before the change.
+
+On the merged tree before the store buffer change, seed 457 passed and seed 440
+failed with the same symptom. Thread 1 began a transaction in cycle 9342 and suspended it. Its suspended load of 8
 bytes at ``0x668de070`` (LQ 39) was taken in cycle 9351 and answered ``MISS``
 in cycle 9354. After the TRESUME, thread 1 took two transactional stores to
 those bytes in cycles 9379 and 9380. The transaction was answered ``ABORT``
@@ -1271,16 +1290,17 @@ those bytes in cycles 9379 and 9380. The transaction was answered ``ABORT``
 9397 with the bytes of both stores (``19989318a8593415``), where only the line
 without them (``b3cb3ef533ae67a9``) is allowed. In both runs the load is
 answered two cycles after the abort response with data of the aborted
-transaction. We take the two for one design fault, but the cause inside the
-design was not looked for, so this is not confirmed. Both rows are listed as
-known, seed 457 because the fault behind it has not been fixed.
+transaction. Both rows pass after the store buffer change. Seed 440 was not
+traced inside the design, so that its cause is the same is inferred from the
+change that mends it.
 
-``smt_susp_load_abort`` sweeps such a load around a TABORT and a TRESUME,
-across the install that the store waits for, and around a TRESUME that a
-conflict abort answers (6 of its 60 rounds there in ``make test``), and has
-reproduced neither case. Its store is always taken before the load, and none
-of its rounds has the other thread's stores waiting on the line, as seed 457
-had, or an abort for a poisoned line, as seed 440 had.
+The same fault was reachable on thread 0 with thread 1 idle, so the change
+also alters thread 0 in that one cycle. ``smt_susp_load_pulse`` shows it
+without the random run. On the tree before the change it failed in the model's
+value check, in a round of thread 0 behind thread 1's store. A copy cut down
+to its rounds of thread 0 alone, with thread 1 idle, failed on
+``SuspNoTxnEntryHit_A``. ``smt_susp_load_abort`` had not found it, because none
+of its rounds holds the store's entry back on a present line.
 
 The meeting table of the interface specification (Two threads, Meetings of the
 two threads) maps onto these tests and onto the bins of ``cg_meeting2``
@@ -2320,8 +2340,8 @@ Limits
   load value. So the design does let a store merge past the other thread's
   entries, and the ranges are needed. That copy was not run on this tree.
 * Seeds 441 to 470 of ``smt_random_shared`` were run by hand in the simulator.
-  Before this merge 29 passed and 457 failed. On this tree 29 passed, 457
-  among them, and 442 failed.
+  Before this merge 29 passed and 457 failed. On the merged tree before the
+  store buffer change 29 passed, 457 among them, and 442 failed.
 * At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
   cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
   transactional store, whose commit was answered in cycle 7741. In cycle 7741
