@@ -1617,7 +1617,12 @@ functions of the reference model that order the two threads' stores are static
 methods of two classes for the same reason. As package functions they were
 expanded at every call, and the largest C++ file grew from 7 MB to 34 MB.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
-above, so that the test reaches its ``TEST FAILED`` line.
+above, so that the test reaches its ``TEST FAILED`` line. A conditional between
+two string literals of different lengths is a packed value padded to the longer
+one, and Verilator prints the padding as spaces where the simulator drops it.
+A label that a test looks up again must therefore be picked as a string, or
+the lookup fails in the coverage build alone, as it did for
+``smt_susp_load_abort``.
 
 On this tree less its last four tests, the ``make test`` of a ``.ci/run`` on a
 clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
@@ -1801,11 +1806,13 @@ property                     where                                reason
 Results
 ~~~~~~~
 
-Measured by the ``make coverage`` of a ``.ci/run`` of this tree on a clean
-clone, with two points excluded. The build took 451 s and the 197 runs 256 s on
-eight jobs. The four ``random_init`` runs passed and stayed out of the merge,
-and ``smt_reset`` failed as listed in ``dv/coverage/known_failures``. The
-target passed.
+Measured by ``make coverage JOBS=4`` on this tree, in a worktree and not by
+``.ci/run`` on a clean clone, with two points excluded. The full build took
+985 s. After a change to ``smt_susp_load_abort`` it was built again in 565 s,
+and the 210 runs on that build took 456 s on four jobs. Every run passed,
+``smt_random_shared_440`` and ``_457`` among them, so
+``dv/coverage/known_failures`` lists no test. The four ``random_init`` runs
+stayed out of the merge. The target passed.
 
 ==========  ================  ==================
 unit        lines             branches
@@ -1814,40 +1821,33 @@ common      100.0% (29/29)    100.0% (78/78)
 conflict    100.0% (38/38)    96.7% (29/30)
 data        100.0% (33/33)    96.4% (27/28)
 fabric      94.0% (63/67)     100.0% (64/64)
-lsu         97.4% (190/195)   95.7% (178/186)
+lsu         97.5% (197/202)   96.9% (186/192)
 mshr        95.0% (115/121)   96.7% (176/182)
-pf          98.9% (89/90)     100.0% (82/82)
+pf          98.9% (89/90)     100.0% (84/84)
 ram         100.0% (4/4)      100.0% (4/4)
-regs        97.8% (44/45)     97.6% (41/42)
+regs        100.0% (41/41)    100.0% (38/38)
 snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.6% (219/222)   97.3% (284/292)
+tag         98.7% (221/224)   97.3% (288/296)
 top         100.0% (3/3)      no points
-txn         99.0% (101/102)   98.6% (69/70)
+txn         98.0% (100/102)   98.6% (69/70)
 wb          100.0% (27/27)    100.0% (40/40)
-total       97.9% (967/988)   97.7% (1098/1124)
+total       97.9% (972/993)   98.0% (1109/1132)
 ==========  ================  ==================
 
 Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
 among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
-202 of the 220 design cover properties are hit, and the summary names the
-others. The failure of ``smt_reset`` in this build was a fault of the
-testbench. A round ends with a TABORT on each thread, and the next round's
-TBEGIN of thread 1 could be taken before that abort's acknowledgement or in
-its cycle, which the specification answers with ``ILLEGAL``. In the simulator,
-seeds 1 to 40 of ``smt_reset`` failed the same way at seeds 14, 30 and 34. The
-programs now start once the abort is acknowledged, and ``smt_reset`` is no
-longer listed as a known failure. Seed 23 failed in the model's check of a
-WriteClean, which was stricter than the specification (section Reference model)
-and was corrected.
+208 of the 224 design cover properties are hit, and the summary names the
+others. The first build of this tree failed ``smt_susp_load_abort`` alone, on
+the padded labels described in Running.
 
-On the present tree ``make coverage`` builds and then stops at the exclusion
-check, because the first exclusion no longer finds ``default: begin`` at
-``rtl/tag/tn_tag_spipe.sv:578`` after a change to the S pipe. No figure above
-comes from this tree. We ran the five tests added with the drain window on
-that build through ``dv/coverage/coverage.py`` with no exclusions. They pass
-there as in the simulator, except ``smt_txn_drain_window``, which fails in the
-same way, and the database of ``smt_meet_evict_retire`` holds two hits of
-``EvictAtRetire_C``, one for each thread.
+An earlier coverage build failed ``smt_reset``, a fault of the testbench. A
+round ends with a TABORT on each thread, and the next round's TBEGIN of thread
+1 could be taken before that abort's acknowledgement or in its cycle, which the
+specification answers with ``ILLEGAL``. In the simulator, seeds 1 to 40 of
+``smt_reset`` failed the same way at seeds 14, 30 and 34. The programs now
+start once the abort is acknowledged. Seed 23 failed in the model's check of a
+WriteClean, which was stricter than the specification (section Reference
+model) and was corrected.
 
 Formal proofs
 -------------
