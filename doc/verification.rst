@@ -1644,23 +1644,14 @@ A label that a test looks up again must therefore be picked as a string, or
 the lookup fails in the coverage build alone, as it did for
 ``smt_susp_load_abort``.
 
-On this tree less its last four tests, the ``make test`` of a ``.ci/run`` on a
-clean clone passed all 204 tests of ``dv/tests.tsv``, none listed as known, on a shared machine that
-was running layouts, equivalence checks and a coverage build at the same time.
-With the two threads' stores to shared bytes in the model and the tests added
-for them, ``make test JOBS=3`` passed 211 tests, and ``smt_random_shared_457``
-failed as listed as known. On this tree, which merges that model with the drain
-window rule, ``make test JOBS=4`` passed 219 of the 220 tests, among them
-``smt_random_shared_457``, and ``smt_random_shared_440`` failed (listed as
-known since, see Two-thread tests). ``.ci/run`` was not run again on either
-tree.
-
-CI runs ``.ci/run``. For release 1.1 it took 16 min 46 s on a clean clone with
-all eight cores and passed: packages and tool checks about 5 s, ``lint`` 34 s,
-``test`` 148 s for 155 tests, ``elab`` 2 s, the ``coverage`` build 549 s and its
-runs 102 s, ``formal`` 64 s with its jobs in parallel, and ``mutants`` 94 s.
-On this tree, ``.ci/run`` on a clean clone passed in 22 minutes on a shared
-machine, and the coverage, formal and mutant figures below are from that run.
+On this tree, ``.ci/run`` on a clean clone passed in 19 minutes with eight
+jobs: ``lint``, ``test`` (221 tests in 3 min 9 s, none listed as known),
+``elab``, the ``coverage`` build and its 211 runs (11 min), ``formal`` (10 jobs,
+1 min 43 s) and ``mutants`` (44 rows, 2 min 54 s). The coverage, formal and
+mutant figures below are from that run. For release 1.1 it took 16 min 46 s:
+packages and tool checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155
+tests, ``elab`` 2 s, the ``coverage`` build 549 s and its runs 102 s,
+``formal`` 64 s and ``mutants`` 94 s.
 
 Coverage
 --------
@@ -1826,13 +1817,11 @@ property                     where                                reason
 Results
 ~~~~~~~
 
-Measured by ``make coverage JOBS=4`` on this tree, in a worktree and not by
-``.ci/run`` on a clean clone, with two points excluded. The full build took
-985 s. After a change to ``smt_susp_load_abort`` it was built again in 565 s,
-and the 210 runs on that build took 456 s on four jobs. Every run passed,
-``smt_random_shared_440`` and ``_457`` among them, so
-``dv/coverage/known_failures`` lists no test. The four ``random_init`` runs
-stayed out of the merge. The target passed.
+Measured by the ``make coverage`` of a ``.ci/run`` of this tree on a clean
+clone, with two points excluded. The build and the 211 runs took 11 minutes
+on eight jobs. Every run passed, ``smt_random_shared_440`` and ``_457`` among
+them, so ``dv/coverage/known_failures`` lists no test. The four
+``random_init`` runs stayed out of the merge. The target passed.
 
 ==========  ================  ==================
 unit        lines             branches
@@ -1857,8 +1846,8 @@ total       97.9% (972/993)   98.0% (1109/1132)
 Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
 among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
 208 of the 224 design cover properties are hit, and the summary names the
-others. The first build of this tree failed ``smt_susp_load_abort`` alone, on
-the padded labels described in Running.
+others. An earlier build failed ``smt_susp_load_abort`` alone, on the padded
+labels described in Running.
 
 An earlier coverage build failed ``smt_reset``, a fault of the testbench. A
 round ends with a TABORT on each thread, and the next round's TBEGIN of thread
