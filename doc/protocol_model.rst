@@ -556,6 +556,15 @@ A run of ``make model`` just before, stopped by the time-out of
 ``tn_msg_2line`` at 4.8 million states under a load average of 27 to 35,
 had passed ``tn_msg_1line`` in 223 seconds.
 
+On the final models, one ``make model`` on a quiet host (load average below
+15) passed every run in one go. The wall times were 61 s (``tn_msg_1line``),
+64 s (``tn_msg_2line``, 6,350,998 states), 55 s (``tn_msg_smt``), 68 s
+(``tn_pipe``), 10 s (``tn_pipe_drain``), 30 s (``tn_pipe_clean``), 38 s
+(``tn_pipe_susp``), 14 s (``tn_pipe_token``), 16 s (``tn_pipe_smt``), 10 s
+(``tn_pipe_smt_drain``), 8 s (``tn_pipe_smt_merge``), 12 s
+(``tn_pipe_smt_fill``) and 4 s (``tn_pipe_smt_snoop``). Every exhaustive
+run reached the state count of the table.
+
 With ``THREADS`` at 1 the one-thread rows are the released models. The
 one-line message run reached the 6,177,236 states and 51,979,360 rules of the
 released model, and the five one-thread pipe cuts reached the states of the
