@@ -2240,8 +2240,7 @@ module tn_tb_smt_tests
     HOLD_W_ONE
   } hold_e;
 
-  task automatic test_error_both(input bit tag_lost);
-    hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
+  task automatic error_test_config();
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `T.reg_write(RegCtrl, 32'h1);
@@ -2252,6 +2251,73 @@ module tn_tb_smt_tests
     check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
           $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
                     NumTagCopies + NumBanks));
+  endtask
+
+  // Both transactions, each with a read-set line of its own, and the line in E held as hold asks
+  task automatic error_round_setup(input thread_t a, input hold_e hold, input line_addr_t line,
+                                   input line_addr_t own_r[NumThreads], input int unsigned set,
+                                   input string what, output way_t way,
+                                   output int unsigned mark[NumThreads], output bit holder[NumThreads],
+                                   output int parked, output logic [31:0] uncorr_before[NumThreads],
+                                   output logic [31:0] sibling_before[NumThreads]);
+    thread_t b;
+    int found, tag;
+    ld_kind_e kind;
+    b = other(a);
+
+    // A clean line in E, installed last in its set
+    load_wait(a, a, addr_of(line), kind, tag);
+    check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
+    quiet();
+    found = tn_inject_pkg::way_of(set_t'(set));
+    check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
+    way = way_t'(found < 0 ? 0 : found);
+
+    for (int t = 0; t < NumThreads; t++) begin
+      mark[t] = log_size(t);
+      tbegin(t);
+      make_r(t, own_r[t]);
+    end
+    holder[a] = 1;
+    holder[b] = hold == HOLD_R_BOTH;
+    case (hold)
+      HOLD_R_BOTH: begin
+        make_r(a, line);
+        make_r(b, line);
+      end
+      HOLD_R_ONE: make_r(a, line);
+      default: make_w(a, line, 40);
+    endcase
+    parked = -1;
+    if (hold != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
+    abort_counters(uncorr_before, sibling_before);
+    for (int t = 0; t < NumThreads; t++) if (holder[t]) tn_ref_model::uncorr_allowed(t);
+    `T.reg_write(RegErrLog, 32'h1);
+  endtask
+
+  task automatic abort_counters(output logic [31:0] uncorr[NumThreads],
+                                output logic [31:0] sibling[NumThreads]);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr[t]);
+      else smt_counter(SEV_T1_ABT_UNCORR, uncorr[t]);
+      smt_counter(sibling_counter(t), sibling[t]);
+    end
+  endtask
+
+  // All tag copies of the way lost, or two data words with a double-bit error each
+  task automatic inject_line_error(input bit tag_lost, input line_addr_t line, input int unsigned set,
+                                   input way_t way);
+    if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
+    else begin
+      tn_inject_pkg::flip_word(line, way, 1, 1);
+      tn_inject_pkg::flip_word(line, way, 2, 2);
+    end
+    while (!tn_inject_pkg::idle()) @(posedge clk_i);
+  endtask
+
+  task automatic test_error_both(input bit tag_lost);
+    hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
+    error_test_config();
     for (int a = 0; a < 2; a++)
       foreach (holds[h]) begin
         thread_t b, reader;
@@ -2262,7 +2328,7 @@ module tn_tb_smt_tests
         logic [31:0] uncorr_before[NumThreads], uncorr_after[NumThreads];
         logic [31:0] sibling_before[NumThreads], sibling_after[NumThreads];
         logic [31:0] log;
-        int found, parked, tag;
+        int parked, tag;
         way_t way;
         ld_kind_e kind;
         string what;
@@ -2273,50 +2339,14 @@ module tn_tb_smt_tests
         for (int t = 0; t < NumThreads; t++)
           own_r[t] = make_line(300500 + 100 * int'(tag_lost) + 10 * a + h, 48 + 2 * (3 * a + h) + t);
 
-        // A clean line in E, installed last in its set
-        load_wait(a, a, addr_of(line), kind, tag);
-        check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
-        quiet();
-        found = tn_inject_pkg::way_of(set_t'(set));
-        check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
-        way = way_t'(found < 0 ? 0 : found);
-
-        // The sets of both threads
-        for (int t = 0; t < NumThreads; t++) begin
-          mark[t] = log_size(t);
-          tbegin(t);
-          make_r(t, own_r[t]);
-        end
-        holder[a] = 1;
-        holder[b] = holds[h] == HOLD_R_BOTH;
-        case (holds[h])
-          HOLD_R_BOTH: begin
-            make_r(a, line);
-            make_r(b, line);
-          end
-          HOLD_R_ONE: make_r(a, line);
-          default: make_w(a, line, 40);
-        endcase
-        parked = -1;
-        if (holds[h] != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
-        for (int t = 0; t < NumThreads; t++) begin
-          if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_before[t]);
-          else smt_counter(SEV_T1_ABT_UNCORR, uncorr_before[t]);
-          smt_counter(sibling_counter(t), sibling_before[t]);
-          if (holder[t]) tn_ref_model::uncorr_allowed(t);
-        end
-        `T.reg_write(RegErrLog, 32'h1);
+        error_round_setup(a, holds[h], line, own_r, set, what, way, mark, holder, parked, uncorr_before,
+                          sibling_before);
 
         // The error, and a plain load of the line that meets it: a corrected word whose scrub
         // reads the uncorrectable one, or the lost tag itself. The other thread reads an R line,
         // and the owner its own W line.
         reader = holds[h] == HOLD_W_ONE ? a : b;
-        if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
-        else begin
-          tn_inject_pkg::flip_word(line, way, 1, 1);
-          tn_inject_pkg::flip_word(line, way, 2, 2);
-        end
-        while (!tn_inject_pkg::idle()) @(posedge clk_i);
+        inject_line_error(tag_lost, line, set, way);
         @(posedge clk_i);
         load_wait(reader, 1, addr_of(line) + (tag_lost ? 16 : 8), kind, tag);
         check(kind == LD_HIT, $sformatf("%s: the load that met the error answered %s", what, kind.name()));
@@ -2378,16 +2408,7 @@ module tn_tb_smt_tests
   task automatic test_error_commit(input bit tag_lost);
     hold_e holds[3] = '{HOLD_R_BOTH, HOLD_R_ONE, HOLD_W_ONE};
     int unsigned round;
-    `T.expect_clean_log = 0;
-    `T.reg_write(RegPfCtrl, PfOff);
-    `T.reg_write(RegCtrl, 32'h1);
-    `L2.send_stall_pct = 0;
-    `L2.grant_shared_pct = 0;
-    `CORE.allow_poison = 1;
-    `CORE.allow_uncorr = 1;
-    check(tn_inject_pkg::injectors == NumTagCopies + NumBanks,
-          $sformatf("%0d RAM injectors found their role, expected %0d", tn_inject_pkg::injectors,
-                    NumTagCopies + NumBanks));
+    error_test_config();
     round = 0;
     for (int a = 0; a < 2; a++)
       foreach (holds[h]) begin
@@ -2407,7 +2428,7 @@ module tn_tb_smt_tests
           logic [31:0] uncorr_before[NumThreads], uncorr_after[NumThreads];
           logic [31:0] sibling_before[NumThreads], sibling_after[NumThreads];
           logic [31:0] log, count;
-          int found, parked, tag, reader_tag;
+          int parked, tag, reader_tag;
           longint unsigned at;
           way_t way;
           ld_kind_e kind;
@@ -2423,47 +2444,11 @@ module tn_tb_smt_tests
                                                                    64 + (2 * round + t) % 64);
           round++;
 
-          // A clean line in E, installed last in its set
-          load_wait(a, a, addr_of(line), kind, tag);
-          check(kind == LD_HIT, $sformatf("%s: fill of the line answered %s", what, kind.name()));
-          quiet();
-          found = tn_inject_pkg::way_of(set_t'(set));
-          check(found >= 0, $sformatf("%s: no install write seen for line %h", what, line));
-          way = way_t'(found < 0 ? 0 : found);
-
-          // Both transactions, each with a read-set line of its own
-          for (int t = 0; t < NumThreads; t++) begin
-            mark[t] = log_size(t);
-            tbegin(t);
-            make_r(t, own_r[t]);
-          end
-          holder[a] = 1;
-          holder[b] = holds[h] == HOLD_R_BOTH;
-          case (holds[h])
-            HOLD_R_BOTH: begin
-              make_r(a, line);
-              make_r(b, line);
-            end
-            HOLD_R_ONE: make_r(a, line);
-            default: make_w(a, line, 40);
-          endcase
-          parked = -1;
-          if (holds[h] != HOLD_W_ONE) park(b, addr_of(line) + 48, parked);
-          for (int t = 0; t < NumThreads; t++) begin
-            if (t == 0) `T.counter(EV_ABT_UNCORR, uncorr_before[t]);
-            else smt_counter(SEV_T1_ABT_UNCORR, uncorr_before[t]);
-            smt_counter(sibling_counter(t), sibling_before[t]);
-            if (holder[t]) tn_ref_model::uncorr_allowed(t);
-          end
-          `T.reg_write(RegErrLog, 32'h1);
+          error_round_setup(a, holds[h], line, own_r, set, what, way, mark, holder, parked, uncorr_before,
+                            sibling_before);
 
           // The error, then A's TEND and the load that meets the error at the offset
-          if (tag_lost) for (int c = 0; c < NumTagCopies; c++) tn_inject_pkg::flip_tag(c, set_t'(set), way);
-          else begin
-            tn_inject_pkg::flip_word(line, way, 1, 1);
-            tn_inject_pkg::flip_word(line, way, 2, 2);
-          end
-          while (!tn_inject_pkg::idle()) @(posedge clk_i);
+          inject_line_error(tag_lost, line, set, way);
           reader = holds[h] == HOLD_W_ONE ? a : b;
           at = cycle + 30;
           reader_tag = -1;
