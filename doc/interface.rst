@@ -799,35 +799,59 @@ Stale requests
 ~~~~~~~~~~~~~~
 
 tn_txn keeps an epoch bit for each thread, which toggles at every outermost
-TBEGIN of that thread that is answered ``BEGIN``. Some abort requests reach
-tn_txn two cycles after the line state that raised them was read: those of a
-load, whose state is read in the cycle after it is accepted and whose request
-is raised with its response. They are:
+TBEGIN of that thread that is answered ``BEGIN``. At the ports, a thread's
+epoch changes in the cycle in which its transaction port gives a ``BEGIN``
+response at depth 1. The thread is active from that cycle up to the cycle
+before its next ``COMMIT`` or ``ABORT`` response.
+
+The abort requests of a load reach tn_txn two cycles after the line state that
+raised them was read. The load pipe reads the state in the cycle after it
+accepts the load and raises the request in the cycle of the load's response on
+``ld_rsp_o``. A replay from the load tracking table raises its request in the
+cycle of its answer on ``ld_rsp_o`` in the same way. The requests are:
 
 * a ``nonspec`` load of B, or its replay, that met a W line of A (aimed at A);
 * a ``nonspec`` suspended load, or its replay, that met its own thread's data;
 * a transactional load that read poison or an uncorrectable word (aimed at
   its own thread).
 
-Such a request carries the target thread's epoch as read with the line state.
-tn_txn drops it when the target thread has no active transaction in the cycle
-it arrives, or when the epoch differs from the thread's epoch then. So a
-conflict aimed at a transaction that has ended never aborts the thread's next
-transaction. A request that arrives in the cycle of its target's commit
-decision, with the current epoch, wins over the commit.
+A load raises at most one of them. Its request carries the target thread's
+epoch of two cycles before the response. tn_txn drops the request when the
+target thread is not active in the response cycle, or when the epoch has
+changed since, which is the case exactly when the target's port gave a
+``BEGIN`` response at depth 1 in the response cycle or in the cycle before
+it. So a conflict aimed at a transaction that has ended never aborts the
+thread's next transaction. A request that arrives in the cycle of its
+target's commit decision, with the current epoch, wins over the commit.
 
-``EV_STALE_CONFLICT`` counts, besides the capacity requests against a finished
-transaction of the single-thread design, every request aimed at the other
-thread that is dropped and every request dropped for its epoch. A request of
-the load's own thread dropped because no transaction is active is not counted.
+A stale request is a dropped request of one of these two kinds:
 
-All other abort requests are raised in the cycle in which their state is read
-and carry no epoch: the snoop check, the drain check, the capacity request of
-a victim choice, the retire of a noticed load, the uncached transactional
-access, the access with both ``txn`` and ``susp``, and commands. The abort of
-an uncorrectable error found by the S or M pipe uses R and W bits that every
-commit and abort of their thread clears while the operation is in flight, so
-it never reaches a finished transaction either.
+* a request aimed at the other thread, dropped for either reason;
+* a request aimed at the load's own thread while that thread is active, and
+  dropped because the epoch has changed.
+
+A request of the load's own thread that finds the thread not active is dropped
+without a count, because the load ran in a transaction that had already ended
+when the load was answered.
+
+``EV_STALE_CONFLICT`` counts one for every stale request. The two load ports
+are counted separately, so two stale requests in one cycle add two, whether
+they are aimed at one thread or at both. The kind of request does not matter,
+and a load counts at most once for each response.
+
+The capacity request of a victim choice is the only other request that can be
+stale. One that finds its owner not active counts once, however many cycles
+the fill waits on it. The tag unit raises it only while the owner is active,
+so it is never counted in this design.
+
+All other abort requests are raised in the cycle in which their state is read,
+only while their target is active, and carry no epoch: the snoop check, the
+drain check, the lost tag, the retire of a noticed load, the uncached
+transactional access, the access with both ``txn`` and ``susp``, and
+commands. They are never stale. The abort of an uncorrectable error found by
+the S or M pipe uses R and W bits that every commit and abort of their thread
+clears while the operation is in flight, so it never reaches a finished
+transaction either.
 
 Victims with two threads
 ~~~~~~~~~~~~~~~~~~~~~~~~

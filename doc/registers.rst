@@ -325,12 +325,15 @@ thread's write set, and a load answered after a MISS because its replay met
 such data or its fill was declined. A load answered ``REPLAY`` after a MISS
 stays counted as a miss too.
 
-``EV_STALE_CONFLICT`` counts the capacity requests against a finished
-transaction, every abort request raised by a load against the other thread
-that tn_txn drops, and every load request dropped because its epoch is older
-than its thread's (interface.rst, Stale requests). A request of a load
-against its own thread that finds no transaction active is dropped without a
-count.
+``EV_STALE_CONFLICT`` counts the abort requests that are dropped because the
+transaction they were aimed at has ended (interface.rst, Stale requests).
+Every such request counts one: a load's request aimed at the other thread
+that finds that thread not active or of a newer epoch, a load's request aimed
+at its own active thread of a newer epoch, and a capacity request against a
+finished transaction (which this tag unit never raises). The two load ports
+count separately, so two stale requests in one cycle add two. A request of a
+load against its own thread that finds no transaction active is dropped
+without a count.
 
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
