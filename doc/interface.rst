@@ -815,14 +815,17 @@ cycle of its answer on ``ld_rsp_o`` in the same way. The requests are:
 * a transactional load that read poison or an uncorrectable word (aimed at
   its own thread).
 
-A load raises at most one of them. Its request carries the target thread's
-epoch of two cycles before the response. tn_txn drops the request when the
-target thread is not active in the response cycle, or when the epoch has
-changed since, which is the case exactly when the target's port gave a
-``BEGIN`` response at depth 1 in the response cycle or in the cycle before
-it. So a conflict aimed at a transaction that has ended never aborts the
-thread's next transaction. A request that arrives in the cycle of its
-target's commit decision, with the current epoch, wins over the commit.
+A load raises at most one request against each thread. It raises two only
+when it is a ``nonspec`` suspended load that met both its own thread's data
+and a W line of the other thread, and then each request is judged and counted
+on its own. A request carries the target thread's epoch of two cycles before
+the response. tn_txn drops the request when the target thread is not active
+in the response cycle, or when the epoch has changed since. The epoch has
+changed exactly when the target's port gave a ``BEGIN`` response at depth 1 in
+the response cycle or in the cycle before it. So a conflict aimed at a
+transaction that has ended never aborts the thread's next transaction. A
+request that arrives in the cycle of its target's commit decision, with the
+current epoch, wins over the commit.
 
 A stale request is a dropped request of one of these two kinds:
 
@@ -834,24 +837,25 @@ A request of the load's own thread that finds the thread not active is dropped
 without a count, because the load ran in a transaction that had already ended
 when the load was answered.
 
-``EV_STALE_CONFLICT`` counts one for every stale request. The two load ports
-are counted separately, so two stale requests in one cycle add two, whether
-they are aimed at one thread or at both. The kind of request does not matter,
-and a load counts at most once for each response.
+``EV_STALE_CONFLICT`` counts one for every stale request, so a cycle can add
+up to four: one for each load port and target thread. Two stale requests in
+one cycle add two, whether they come from the two ports or from one load aimed
+at both threads. The kind of request does not matter, and a load counts at
+most once for each thread it aims at.
 
 The capacity request of a victim choice is the only other request that can be
 stale. One that finds its owner not active counts once, however many cycles
 the fill waits on it. The tag unit raises it only while the owner is active,
 so it is never counted in this design.
 
-All other abort requests are raised in the cycle in which their state is read,
-only while their target is active, and carry no epoch: the snoop check, the
-drain check, the lost tag, the retire of a noticed load, the uncached
-transactional access, the access with both ``txn`` and ``susp``, and
-commands. They are never stale. The abort of an uncorrectable error found by
-the S or M pipe uses R and W bits that every commit and abort of their thread
-clears while the operation is in flight, so it never reaches a finished
-transaction either.
+All other abort requests are raised in the cycle in which their state is read
+and carry no epoch: the snoop check, the drain check, the lost tag, the retire
+of a noticed load, the uncached transactional access, the access with both
+``txn`` and ``susp``, and commands. They are never stale and never counted.
+The snoop check, the drain check and the lost tag are raised only while their
+target is active. The abort of an uncorrectable error found by the S or M pipe
+uses R and W bits that every commit and abort of their thread clears while the
+operation is in flight, so it never reaches a finished transaction either.
 
 Victims with two threads
 ~~~~~~~~~~~~~~~~~~~~~~~~

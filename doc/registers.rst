@@ -330,10 +330,10 @@ transaction they were aimed at has ended (interface.rst, Stale requests).
 Every such request counts one: a load's request aimed at the other thread
 that finds that thread not active or of a newer epoch, a load's request aimed
 at its own active thread of a newer epoch, and a capacity request against a
-finished transaction (which this tag unit never raises). The two load ports
-count separately, so two stale requests in one cycle add two. A request of a
-load against its own thread that finds no transaction active is dropped
-without a count.
+finished transaction (which this tag unit never raises). Each load port and
+target thread counts separately, so two stale requests in one cycle add two. A
+request of a load against its own thread that finds no transaction active is
+dropped without a count.
 
 The ECC counters count one event for every load port read and every S or M
 pipe row read that found an error, however many words of the row were bad.
