@@ -140,7 +140,6 @@ module tn_txn_props
   abort_req_t [2:0] unit_req;
   logic             outer_begin_rsp;
   logic             epoch_seen_q;
-  logic [2:0]       unit_old;
   logic [2:0]       unit_sib;
   logic             sib_old;
   logic             sib_dropped;
@@ -169,10 +168,8 @@ module tn_txn_props
                                              sib_conflict: lsu_ev_i.sib_conflict,
                                              sib_epoch: lsu_ev_i.sib_epoch, default: 1'b0};
     for (int src = 0; src < 3; src++) begin
-      unit_old[src] = unit_req[src].valid && unit_req[src].late && unit_req[src].epoch != epoch_q;
-      unit_sib[src] = unit_req[src].valid && unit_req[src].sibling && !unit_old[src];
-      stale_count   = stale_count + 3'(unit_old[src]);
-      if (unit_req[src].valid && !unit_old[src]) begin
+      unit_sib[src] = unit_req[src].valid && unit_req[src].sibling;
+      if (unit_req[src].valid) begin
         only_stale = 1'b0;
       end
     end
@@ -211,8 +208,7 @@ module tn_txn_props
   assign next_active_falls   = txn_o.active && !txn_next_o.active
                                && !txn_next_o.commit_q && !txn_next_o.abort_q;
   assign next_pulse_idle     = (txn_next_o.commit_q || txn_next_o.abort_q) && !txn_o.active;
-  assign next_request_missed = tag_abort_i.valid && !tag_abort_i.late && txn_o.active
-                               && !txn_next_o.abort_q;
+  assign next_request_missed = tag_abort_i.valid && txn_o.active && !txn_next_o.abort_q;
 
   `TN_ASSERT_NEVER(NextIsCopied, txn_o != next_q)
   `TN_ASSERT_NEVER(NextPulsesExclusive, txn_next_o.commit_q && txn_next_o.abort_q)

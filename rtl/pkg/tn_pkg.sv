@@ -248,16 +248,13 @@ package tn_pkg;
     logic [DepthW-1:0] depth;
   } txn_state_t;
 
-  // Abort requests raised by other units
-  // Abort requests raised by other units, one per target thread. A request raised after the
-  // cycle that read its line state carries the owner's epoch of that cycle.
+  // Abort requests raised by other units, one per target thread. Each is raised in the cycle
+  // that reads its line state, so none carries an epoch.
   typedef struct packed {
     logic   valid;
     cause_e cause;
     logic   susp;     // raised by a suspended access
     logic   sibling;  // raised by an access of the other thread
-    logic   late;     // epoch below is checked
-    logic   epoch;
   } abort_req_t;
 
   // Illegal-sequence and abort events raised by the load-store unit

@@ -654,8 +654,6 @@ module tn_tag
       abort_o[t].cause   = s_drain_abort[t].valid ? CAUSE_CONFLICT : CAUSE_UNCORR;
       abort_o[t].susp    = s_drain_abort[t].susp;
       abort_o[t].sibling = s_drain_abort[t].sibling;
-      abort_o[t].late    = 1'b0;
-      abort_o[t].epoch   = 1'b0;
     end
   end
 
@@ -793,6 +791,10 @@ module tn_tag
   `TN_ASSERT_NEVER(MErrorUntracked, m_ue && !m_ue_track)
   `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
   `TN_ASSERT_KNOWN(EventsKnown, ev_o)
+  // Every request reads the state of its own cycle, so it never outlives its transaction
+  for (genvar t = 0; t < NumThreads; t++) begin : g_abort_checks
+    `TN_ASSERT(AbortOnlyInTxn, abort_o[t].valid |-> txn_active[t])
+  end
   `TN_COVER(UncorrInTxnSets, |s_ue_txn)
   `TN_COVER(UncorrReadSetVictim, |m_ue_txn)
   `TN_COVER(UncorrBothThreads, &s_ue_txn)

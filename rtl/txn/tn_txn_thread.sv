@@ -169,17 +169,15 @@ module tn_txn_thread
   localparam int unsigned NumUnitAbort = 3;
 
   logic       [    NumCause-1:0] cause_req;
-  abort_req_t [NumUnitAbort-1:0] unit_req;
   abort_req_t [NumUnitAbort-1:0] unit_abort;
-  logic       [NumUnitAbort-1:0] unit_old;
 
-  assign unit_req = {tag_abort_i, cap_abort_i, snp_abort_i};
+  assign unit_abort = {tag_abort_i, cap_abort_i, snp_abort_i};
 
   // STALE REQUESTS
-  // A request that arrives after the cycle that read its line state carries the epoch read
-  // with it. An older epoch means that the transaction it was aimed at has ended, so it is
-  // dropped even if the next transaction is active. Every request of a load is late, and the
-  // load-store unit gives one epoch for all of them in this thread's slot.
+  // A load's request arrives two cycles after the cycle that read its line state and carries
+  // the epoch read with it. An older epoch means that the transaction it was aimed at has
+  // ended, so it is dropped even if the next transaction is active. The load-store unit gives
+  // one epoch for all the load requests in this thread's slot.
   logic load_old;
   logic uncorr_taken;
   logic poison_taken;
@@ -187,14 +185,6 @@ module tn_txn_thread
   logic sib_load_taken;
   logic own_load_stale;
   logic sib_load_stale;
-
-  always_comb begin
-    for (int unsigned src = 0; src < NumUnitAbort; src++) begin
-      unit_old[src] = unit_req[src].valid & unit_req[src].late & (unit_req[src].epoch != epoch_q);
-      unit_abort[src] = unit_req[src];
-      unit_abort[src].valid = unit_req[src].valid & ~unit_old[src];
-    end
-  end
 
   assign load_old            = lsu_ev_i.sib_epoch != epoch_q;
   assign uncorr_taken        = lsu_ev_i.uncorr & ~load_old;
@@ -447,8 +437,7 @@ module tn_txn_thread
     ev_next[EV_BAD_TXN]        = EvCntW'(cmd_bad) + EvCntW'(ack_stray);
     ev_next[EV_TXN_SUSPEND]    = EvCntW'(suspend_ok);
     ev_next[EV_ABT_SUSP]       = EvCntW'(active_q & susp_raised);
-    ev_next[EV_STALE_CONFLICT] = EvCntW'(own_load_stale | sib_load_stale)
-                                 + EvCntW'($countones(unit_old));
+    ev_next[EV_STALE_CONFLICT] = EvCntW'(own_load_stale | sib_load_stale);
   end
 
   // REGISTERS
@@ -538,7 +527,8 @@ module tn_txn_thread
   `TN_ASSERT(CommitAnswered, commit_q |-> rsp_valid_o && rsp_o.kind == TRSP_COMMIT)
   `TN_ASSERT(AbortHasCause, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.cause != CAUSE_NONE)
   `TN_ASSERT_ONEHOT0(OneAbortEvent, ev_o[EV_ABT_EXPLICIT:EV_ABT_CONFLICT])
-  `TN_ASSERT_NEVER(SourceWhileIdle, (snp_abort_i.valid || cap_abort_i.valid) && !active_q)
+  `TN_ASSERT_NEVER(SourceWhileIdle,
+                   (snp_abort_i.valid || cap_abort_i.valid || tag_abort_i.valid) && !active_q)
   `TN_ASSERT(AbortAtDepthZero, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.depth == '0)
 
   // Suspended flag
@@ -569,7 +559,7 @@ module tn_txn_thread
   `TN_ASSERT(SiblingCountedWithAbort, sib_ev_o != '0 |-> abort_q)
   `TN_ASSERT(SuspCountedWithAbort, ev_o[EV_ABT_SUSP] != '0 |-> abort_q)
   for (genvar src = 0; src < NumUnitAbort; src++) begin : gen_req_checks
-    `TN_ASSERT(RequestKnown, unit_req[src].valid |-> !$isunknown(unit_req[src]))
+    `TN_ASSERT(RequestKnown, unit_abort[src].valid |-> !$isunknown(unit_abort[src]))
   end
   `TN_ASSERT_NEVER(StaleAlone,
                    abort_now && !cmd_fire && !abort_ack_i && load_old
