@@ -134,39 +134,45 @@ module tn_txn_props
   end
 
   // EPOCH AND STALE REQUESTS
-  // The epoch changes exactly with a BEGIN response at depth 1. A request of an older epoch,
-  // or of the other thread's load against no transaction, is dropped. It is counted unless it
-  // is the own thread's load against no transaction, and loads give one count a cycle.
-  abort_req_t [2:0] unit_req;
-  logic             outer_begin_rsp;
-  logic             epoch_seen_q;
-  logic [2:0]       unit_sib;
-  logic             sib_old;
-  logic             sib_dropped;
-  logic             own_late;
-  logic             own_dropped;
-  logic             own_current;
-  logic             only_stale;
-  logic [2:0]       stale_count;
-  logic [2:0]       stale_count_q;
-  logic             sib_taken_q;
-  logic             abort_now_q;
+  // The epoch changes exactly with a BEGIN response at depth 1. A load request of an older
+  // epoch, or of the other thread's load against no transaction, is dropped. Each load pipe
+  // counts one unless its request is the own thread's against no transaction. The other units
+  // raise their requests with the state of their own cycle, and none of them is dropped while
+  // a transaction is active.
+  abort_req_t [           2:0] unit_req;
+  logic                        outer_begin_rsp;
+  logic                        epoch_seen_q;
+  logic       [           2:0] unit_sib;
+  logic                        sib_old;
+  logic                        own_late;
+  logic                        own_current;
+  logic                        only_stale;
+  logic       [NumLdPorts-1:0] pipe_stale;
+  logic       [           2:0] stale_count;
+  logic       [           2:0] stale_count_q;
+  logic                        sib_taken_q;
+  logic                        abort_now_q;
 
   assign unit_req        = {tag_abort_i, cap_abort_i, snp_abort_i};
   assign outer_begin_rsp = rsp_valid_o && rsp_o.kind == TRSP_BEGIN && rsp_o.depth == DepthW'(1);
   assign sib_old         = lsu_ev_i.sib_epoch != epoch_q;
-  assign sib_dropped     = lsu_ev_i.sib_conflict && (sib_old || !active_q);
   assign own_late        = lsu_ev_i.uncorr || lsu_ev_i.poison || lsu_ev_i.susp_conflict;
-  assign own_dropped     = own_late && sib_old && active_q;
   assign own_current     = active_q && own_late && !sib_old;
 
   always_comb begin
-    stale_count = 3'(sib_dropped || own_dropped);
-    only_stale  = !cmd_fire && (!(own_late || lsu_ev_i.sib_conflict) || sib_old)
-               && lsu_ev_i == lsu_txn_ev_t'{uncorr: lsu_ev_i.uncorr, poison: lsu_ev_i.poison,
-                                             susp_conflict: lsu_ev_i.susp_conflict,
-                                             sib_conflict: lsu_ev_i.sib_conflict,
-                                             sib_epoch: lsu_ev_i.sib_epoch, default: 1'b0};
+    stale_count = '0;
+    for (int pipe = 0; pipe < NumLdPorts; pipe++) begin
+      pipe_stale[pipe] = (lsu_ev_i.sib_pipes[pipe] && (sib_old || !active_q))
+                         || (lsu_ev_i.own_pipes[pipe] && sib_old && active_q);
+      stale_count = stale_count + 3'(pipe_stale[pipe]);
+    end
+    only_stale = !cmd_fire && (!(own_late || lsu_ev_i.sib_conflict) || sib_old)
+              && lsu_ev_i == lsu_txn_ev_t'{uncorr: lsu_ev_i.uncorr, poison: lsu_ev_i.poison,
+                                            susp_conflict: lsu_ev_i.susp_conflict,
+                                            sib_conflict: lsu_ev_i.sib_conflict,
+                                            sib_epoch: lsu_ev_i.sib_epoch,
+                                            own_pipes: lsu_ev_i.own_pipes,
+                                            sib_pipes: lsu_ev_i.sib_pipes, default: 1'b0};
     for (int src = 0; src < 3; src++) begin
       unit_sib[src] = unit_req[src].valid && unit_req[src].sibling;
       if (unit_req[src].valid) begin
@@ -224,6 +230,7 @@ module tn_txn_props
   `TN_ASSERT_NEVER(CommitBeatsAbort, both_due_q && !(abort_q && !commit_q))
   `TN_ASSERT_NEVER(FlagFollowsTable, suspended_q != flag_q)
   `TN_ASSERT_NEVER(ModeFollowsTable, rsp_o.mode != mode_q)
+  `TN_ASSERT_NEVER(StaleCounted, ev_o[EV_STALE_CONFLICT] != EvCntW'(stale_count_q))
 
   // PROOF
 `ifdef FORMAL
@@ -233,6 +240,13 @@ module tn_txn_props
 
   always @(*) begin
     if (init_q) assume (!rst_ni);
+  end
+
+  // The load-store unit gives one request per pipe, aimed at one thread, and marks its pipe
+  always @(*) begin
+    assume (own_late == (lsu_ev_i.own_pipes != '0));
+    assume (lsu_ev_i.sib_conflict == (lsu_ev_i.sib_pipes != '0));
+    assume ((lsu_ev_i.own_pipes & lsu_ev_i.sib_pipes) == '0);
   end
 
   // Every unit names a cause with its request
@@ -312,6 +326,9 @@ module tn_txn_props
     if (rst_ni) begin
       stale_epoch_while_active : cover (active_q && lsu_ev_i.sib_conflict && sib_old && only_stale);
       own_stale_while_active : cover (active_q && own_late && only_stale);
+      two_stale_pipes : cover (stale_count == 3'(NumLdPorts));
+      own_and_sibling_stale : cover ((pipe_stale & lsu_ev_i.own_pipes) != '0
+                                     && (pipe_stale & lsu_ev_i.sib_pipes) != '0);
       own_current_beats_commit : cover (commit_due && own_current);
       sibling_beats_commit : cover (commit_due && lsu_ev_i.sib_conflict && !sib_old);
       second_epoch : cover (epoch_q && !active_q && epoch_seen_q);

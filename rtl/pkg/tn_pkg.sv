@@ -267,7 +267,9 @@ package tn_pkg;
     logic susp_conflict;  // nonspec suspended load met the transaction's data
     logic susp_txn;  // access with both txn and susp
     logic sib_conflict;  // nonspec load of the other thread met this thread's W line
-    logic sib_epoch;  // epoch read with that line
+    logic sib_epoch;  // this thread's epoch read with the line of any load request above
+    logic [NumLdPorts-1:0] own_pipes;  // pipes whose load raised uncorr, poison or susp_conflict
+    logic [NumLdPorts-1:0] sib_pipes;  // pipes whose load raised sib_conflict
   } lsu_txn_ev_t;
 
   // ===========================================================================
@@ -886,7 +888,8 @@ package tn_pkg;
       EV_BAD_FABRIC: return NumFabChannels;
       EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
       EV_BAD_TXN: return NumRetire + NumLdPorts + 1 + 2 * NumThreads;
-      EV_STALE_CONFLICT: return NumThreads + 1;  // a load's request per thread, and capacity
+      // A load's request per pipe and thread, and capacity
+      EV_STALE_CONFLICT: return NumLdPorts * NumThreads + 1;
       EV_NOTICE: return LqDepth;
       default: return 1;
     endcase

@@ -134,6 +134,8 @@ module tn_txn
     `TN_ASSERT(ErrorThread, thread_err[t].valid |-> thread_err[t].thread == thread_t'(t))
   end
   `TN_ASSERT_ONEHOT0(OneAbortEventT1, sev_o[SEV_T1_ABT_EXPLICIT:SEV_T1_ABT_CONFLICT])
+  // Each load pipe raises at most one request a cycle against each thread
+  `TN_ASSERT(StalePerPipe, ev_o[EV_STALE_CONFLICT] <= EvCntW'(NumLdPorts * NumThreads))
   `TN_COVER(CoverBothCommit, txn_o[0].commit_q && txn_o[1].commit_q)
   `TN_COVER(CoverBothAbort, txn_o[0].abort_q && txn_o[1].abort_q)
   `TN_COVER(CoverCommitBesideAbort, txn_o[0].commit_q && txn_o[1].abort_q)

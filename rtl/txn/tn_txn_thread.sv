@@ -178,13 +178,14 @@ module tn_txn_thread
   // the epoch read with it. An older epoch means that the transaction it was aimed at has
   // ended, so it is dropped even if the next transaction is active. The load-store unit gives
   // one epoch for all the load requests in this thread's slot.
-  logic load_old;
-  logic uncorr_taken;
-  logic poison_taken;
-  logic susp_conflict_taken;
-  logic sib_load_taken;
-  logic own_load_stale;
-  logic sib_load_stale;
+  logic                  load_old;
+  logic                  uncorr_taken;
+  logic                  poison_taken;
+  logic                  susp_conflict_taken;
+  logic                  sib_load_taken;
+  logic                  own_stale;  // own thread's load requests of this cycle are stale
+  logic                  sib_stale;  // and those of the other thread's loads
+  logic [NumLdPorts-1:0] stale_pipes;
 
   assign load_old            = lsu_ev_i.sib_epoch != epoch_q;
   assign uncorr_taken        = lsu_ev_i.uncorr & ~load_old;
@@ -192,11 +193,12 @@ module tn_txn_thread
   assign susp_conflict_taken = lsu_ev_i.susp_conflict & ~load_old;
   assign sib_load_taken      = lsu_ev_i.sib_conflict & ~load_old;
 
-  // Counted as one request a cycle for each thread. The own thread's load is counted only
-  // when its epoch alone drops it, the other thread's whenever it is dropped.
-  assign own_load_stale = (lsu_ev_i.uncorr | lsu_ev_i.poison | lsu_ev_i.susp_conflict)
-                          & load_old & active_q;
-  assign sib_load_stale = lsu_ev_i.sib_conflict & (load_old | ~active_q);
+  // Counted once per load pipe. The own thread's load is counted only when its epoch alone
+  // drops it, the other thread's whenever it is dropped.
+  assign own_stale   = load_old & active_q;
+  assign sib_stale   = load_old | ~active_q;
+  assign stale_pipes = (lsu_ev_i.own_pipes & {NumLdPorts{own_stale}})
+                     | (lsu_ev_i.sib_pipes & {NumLdPorts{sib_stale}});
 
   always_comb begin
     cause_req = '0;
@@ -437,7 +439,7 @@ module tn_txn_thread
     ev_next[EV_BAD_TXN]        = EvCntW'(cmd_bad) + EvCntW'(ack_stray);
     ev_next[EV_TXN_SUSPEND]    = EvCntW'(suspend_ok);
     ev_next[EV_ABT_SUSP]       = EvCntW'(active_q & susp_raised);
-    ev_next[EV_STALE_CONFLICT] = EvCntW'(own_load_stale | sib_load_stale);
+    ev_next[EV_STALE_CONFLICT] = EvCntW'($countones(stale_pipes));
   end
 
   // REGISTERS
@@ -561,6 +563,12 @@ module tn_txn_thread
   for (genvar src = 0; src < NumUnitAbort; src++) begin : gen_req_checks
     `TN_ASSERT(RequestKnown, unit_abort[src].valid |-> !$isunknown(unit_abort[src]))
   end
+
+  // Load requests and the pipe masks that count them
+  `TN_ASSERT(OwnPipesMatch, (lsu_ev_i.uncorr || lsu_ev_i.poison || lsu_ev_i.susp_conflict)
+                            == (lsu_ev_i.own_pipes != '0))
+  `TN_ASSERT(SibPipesMatch, lsu_ev_i.sib_conflict == (lsu_ev_i.sib_pipes != '0))
+  `TN_ASSERT_NEVER(PipeOwnAndSibling, (lsu_ev_i.own_pipes & lsu_ev_i.sib_pipes) != '0)
   `TN_ASSERT_NEVER(StaleAlone,
                    abort_now && !cmd_fire && !abort_ack_i && load_old
                    && !lsu_ev_i.noticed_retire && !lsu_ev_i.uncacheable && !lsu_ev_i.susp_txn
@@ -603,9 +611,9 @@ module tn_txn_thread
   `TN_COVER(CoverResumeAck, resume_ok && ack_taken)
   `TN_COVER(CoverSiblingBeatsCommit,
             sib_load_taken && active_q && end_pending_q && !smb_txn_busy_i)
-  `TN_COVER(CoverStaleOldEpoch, sib_load_stale && active_q)
-  `TN_COVER(CoverStaleEnded, sib_load_stale && !active_q)
-  `TN_COVER(CoverOwnStaleWhileActive, own_load_stale)
+  `TN_COVER(CoverStaleOldEpoch, lsu_ev_i.sib_conflict && load_old && active_q)
+  `TN_COVER(CoverStaleEnded, lsu_ev_i.sib_conflict && !active_q)
+  `TN_COVER(CoverOwnStaleWhileActive, lsu_ev_i.own_pipes != '0 && own_stale)
   `TN_COVER(CoverOwnCurrentAbort, (uncorr_taken || poison_taken || susp_conflict_taken) && active_q)
   `TN_COVER(CoverSuspAbortOutranked, active_q && susp_raised && abort_cause != CAUSE_CONFLICT
                                      && abort_cause != CAUSE_ILLEGAL)
