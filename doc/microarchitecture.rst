@@ -953,11 +953,21 @@ the owner's port of tn_txn. Both compares are one gate level beside the
 released W term.
 
 A load's C3 abort requests (``sib_conflict``, ``susp_conflict``, ``uncorr``,
-``poison``) carry ``epoch``, sampled in C1 from ``txn_i[target].epoch``,
+``poison``) carry ``sib_epoch``, sampled in C1 from ``txn_i[target].epoch``,
 where the target is the owner for ``sib_conflict`` and the load's own thread
-otherwise. tn_txn drops a request whose target is inactive or whose epoch
+otherwise. Both pipes sample C1 in the same cycle, so one epoch per thread
+serves both. tn_txn drops a request whose target is inactive or whose epoch
 differs from ``epoch_q[target]`` (Epoch below). Only the load-pipe requests
-carry an epoch. The S and M pipe requests read the state of their own cycle.
+carry an epoch. The S and M pipe requests read the state of their own cycle,
+so ``abort_req_t`` has no epoch.
+
+tn_lsu ORs the two pipes' request bits of each thread for the abort decision.
+Beside them, ``own_pipes`` marks the pipes whose load raised ``uncorr``,
+``poison`` or ``susp_conflict`` against the thread, and ``sib_pipes`` those
+that raised ``sib_conflict``. tn_txn reads the two masks only to count stale
+requests, so they stay off the abort path. A pipe's load raises at most one
+request against each thread, and two (one against each) only when a
+``nonspec`` suspended load meets its own data and the other thread's W line.
 
 Forwarding, ``RPL_SMB`` and ``txn_overlap`` come from the store merge
 buffer's CAM, which now matches an entry only when its thread equals the
@@ -1114,9 +1124,10 @@ Epoch
 tn_txn keeps ``epoch_q[t]`` and flips it in the cycle in which an outermost
 TBEGIN of t is taken and answered ``BEGIN``. ``txn_o[t].epoch`` shows the
 register. A load-pipe request is dropped unless ``txn_i[target].active`` and
-its epoch equals ``epoch_q[target]`` in the cycle it arrives. A dropped
-``sib_conflict``, and a request dropped for its epoch alone, raises
-``EV_STALE_CONFLICT`` in tn_txn, so that counter now has two sources (tn_txn
+its epoch equals ``epoch_q[target]`` in the cycle it arrives. Each pipe of
+``sib_pipes`` whose request is dropped, and each pipe of ``own_pipes`` whose
+request is dropped for its epoch alone, adds one to ``EV_STALE_CONFLICT`` in
+tn_txn, registered with the other events. The counter has two sources (tn_txn
 and tn_conflict). A request of the current epoch that arrives in the cycle of
 the commit decision is in the cause vector and wins, as released.
 
@@ -1250,7 +1261,7 @@ tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  
 tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1
                 ``EV_ABT_SUSP``, the sibling aborts, each in its thread's
                 counter
-tn_txn          ``EV_STALE_CONFLICT`` for dropped load-pipe requests            2
+tn_txn          ``EV_STALE_CONFLICT``, one per load pipe and target thread      4
 tn_tag          fills, tag repairs, snoops by type                              1
 tn_tag          ``EV_PF_USEFUL``, one per line whose P bit a demand hit clears  2
 tn_data         ``EV_ECC_CORR`` and ``EV_ECC_UNCORR``, one per read             4
@@ -1267,8 +1278,8 @@ tn_mshr         none
 ``ev_max`` in ``tn_pkg`` gives the bound of each kind summed over the units,
 and tn_regs asserts it on its input. tn_lsu asserts that the replay counts
 together stay within the two ports, tn_data that the two ECC counts stay within
-its four readers, tn_conflict its bounds of four and two, and tn_tag its
-bound of two.
+its four readers, tn_conflict its bounds of four and two, tn_tag its bound of
+two, and tn_txn its bound of four stale requests.
 
 Most units register ``ev_o``. tn_tag and tn_pf drive it without a register,
 from their pipe stage registers and the prefetch probe handshake. The

@@ -2289,11 +2289,12 @@ Limits
 * The store-order check needs the older line to be taken by the L2 while the
   younger store is visible. Outside ``drain_order_loss`` that window is short,
   so the random tests rarely exercise it.
-* No test provokes a conflict against a finished transaction
-  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
-  it. The conflict unit counts only a capacity request met after the
-  transaction, which the tag unit never raises (``CoverStaleCapacity`` under
-  Design cover properties), so the counter cannot move.
+* With one thread, no test provokes a stale request (``EV_STALE_CONFLICT``).
+  ``txn_snoop_at_tend`` reads the counter and prints it. A single-thread stale
+  request is a capacity request met after the transaction, which the tag unit
+  never raises (``CoverStaleCapacity`` under Design cover properties), or a
+  load's own request that arrives after the next outermost TBEGIN, which no
+  test reaches.
 * Every event counter is compared with the model in ``counter_exact`` only.
   Other tests compare a few counters, some with the testbench's own counts.
   The signature events are predicted from what the tests report, and
@@ -2353,7 +2354,11 @@ Limits
   declined fill of ``smt_sm4_declined_fill`` is the fixed case of a waiting load
   answered ``RPL_TXN`` because of the other thread.
 * ``EV_STALE_CONFLICT`` is checked with two threads in ``smt_sm3_epoch`` only,
-  and the two-thread counter window only for the sibling counters. Thread 1's
+  one stale request at a time. Two stale requests in one cycle, and a
+  thread's own request dropped for an old epoch, are reached by the tn_txn
+  proof (``two_stale_pipes``, ``own_stale_while_active``) and by no
+  simulation test. The two-thread counter window is checked only for the
+  sibling counters. Thread 1's
   ``TXN_STATUS1`` is read in ``smt_reset``, ``smt_iso_load_w`` and
   ``smt_meet_commands``.
 * ``smt_txn_drain_window`` finds the drain's check from the first notice. A
