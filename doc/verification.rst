@@ -1898,7 +1898,12 @@ The properties are:
   ``NextPulseEndsActive``), ``active`` falls only with a pulse and a pulse
   comes only from an active transaction (``NextActiveFallsWithPulse``,
   ``NextPulseOnlyActive``), and an abort request from tn_tag to an active
-  thread is decided in its cycle (``NextTagRequestDecided``).
+  thread is decided in its cycle (``NextTagRequestDecided``). Each thread's
+  ``EV_STALE_CONFLICT`` count is, one cycle later, the number of load pipes
+  whose request against the thread is stale by the rule of interface.rst,
+  Stale requests (``StaleCounted``). The proof assumes that the load-store
+  unit marks each request's pipe in ``own_pipes`` or ``sib_pipes``, and its
+  covers reach two stale requests in one cycle (``two_stale_pipes``).
 * tn_wb: every entry sends one REQ and then beats 0 and 1 before it frees
   (``FreedBeforeSent``, ``ReqDuplicated``, ``BeatOutOfOrder``), and every REQ
   and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
