@@ -962,10 +962,11 @@ carry an epoch. The S and M pipe requests read the state of their own cycle,
 so ``abort_req_t`` has no epoch.
 
 tn_lsu ORs the two pipes' request bits of each thread for the abort decision.
-Beside them, ``own_pipes`` marks the pipes whose load raised ``uncorr``,
-``poison`` or ``susp_conflict`` against the thread, and ``sib_pipes`` those
-that raised ``sib_conflict``. tn_txn reads the two masks only to count stale
-requests, so they stay off the abort path. A pipe's load raises at most one
+Beside them, each pipe sets its own bit (its ``Port`` parameter) in
+``own_pipes`` when its load raised ``uncorr``, ``poison`` or
+``susp_conflict`` against the thread, and in ``sib_pipes`` when it raised
+``sib_conflict``, so the OR keeps the pipes apart. tn_txn reads the two masks
+only to count stale requests, so they stay off the abort path. A pipe's load raises at most one
 request against each thread, and two (one against each) only when a
 ``nonspec`` suspended load meets its own data and the other thread's W line.
 

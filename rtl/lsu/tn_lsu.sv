@@ -125,7 +125,9 @@ module tn_lsu
   logic        [NumLdPorts-1:0]               pipe_held;
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
-    tn_lsu_pipe u_pipe (
+    tn_lsu_pipe #(
+        .Port(p)
+    ) u_pipe (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .ready_en_i    (ready_en_q),
@@ -315,7 +317,7 @@ module tn_lsu
   // The load pipes raise their requests in C3 from state read in C1, so each thread's epoch of
   // two cycles back goes with them. One epoch per thread serves every pipe, because both pipes
   // read C1 in the same cycle. The request bits are merged for the abort decision, and the pipe
-  // masks beside them let tn_txn count two stale requests of one cycle as two.
+  // masks that the pipes set beside them let tn_txn count two stale requests of one cycle as two.
   thread_mask_t epoch_c2_q;
   thread_mask_t epoch_c3_q;
 
@@ -344,11 +346,6 @@ module tn_lsu
       txn_ev_o[t].uncacheable   = txn_ev_o[t].uncacheable || (store_own && st_uncacheable);
       txn_ev_o[t].susp_txn      = txn_ev_o[t].susp_txn || (store_own && st_susp_txn);
       txn_ev_o[t].sib_epoch     = epoch_c3_q[t];
-      for (int p = 0; p < NumLdPorts; p++) begin
-        txn_ev_o[t].own_pipes[p] = pipe_txn_ev[p][t].uncorr || pipe_txn_ev[p][t].poison
-                                   || pipe_txn_ev[p][t].susp_conflict;
-        txn_ev_o[t].sib_pipes[p] = pipe_txn_ev[p][t].sib_conflict;
-      end
     end
   end
 
@@ -475,25 +472,7 @@ module tn_lsu
 
   `TN_ASSERT(ReplayEventsPerPort_A, replay_events <= EvCntW'(NumLdPorts))
 
-  // A pipe's load is of one thread, so it raises at most one request against each thread. It
-  // raises two only when a nonspec suspended load meets its own data and the other's W line.
-  logic [NumLdPorts-1:0] error_beside_sibling;
-
-  always_comb begin
-    for (int p = 0; p < NumLdPorts; p++) begin
-      error_beside_sibling[p] = 1'b0;
-      for (int t = 0; t < NumThreads; t++) begin
-        for (int u = 0; u < NumThreads; u++) begin
-          if (t != u && pipe_txn_ev[p][t].sib_conflict
-              && (pipe_txn_ev[p][u].uncorr || pipe_txn_ev[p][u].poison)) begin
-            error_beside_sibling[p] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  `TN_ASSERT_NEVER(ErrorBesideSibling_A, error_beside_sibling != '0)
+  // A pipe's load is of one thread, so it raises at most one request against each thread
   for (genvar t = 0; t < NumThreads; t++) begin : g_request_checks
     `TN_ASSERT_NEVER(RequestOwnAndSibling_A, (txn_ev_o[t].own_pipes & txn_ev_o[t].sib_pipes) != '0)
   end

@@ -2,7 +2,9 @@
 module tn_lsu_pipe
   import tn_pkg::*;
   import tn_lsu_pkg::*;
-(
+#(
+    parameter int unsigned Port = 0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic ready_en_i,
@@ -602,7 +604,9 @@ module tn_lsu_pipe
 
   // TRANSACTION EVENTS
   // Each goes to the load's own thread, except the conflict with the other thread's W line,
-  // which goes to the owner. The epochs are added by the caller.
+  // which goes to the owner. The epochs are added by the caller. Every request also sets this
+  // pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once the
+  // caller merges them.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       logic own;
@@ -615,6 +619,9 @@ module tn_lsu_pipe
       txn_ev_o[t].susp_conflict   = own && c3_live && c3_txn_met && c3_q.own_met && c3_q.nonspec;
       txn_ev_o[t].susp_txn        = own && c3_live && c3_q.susp_txn;
       txn_ev_o[t].sib_conflict    = !own && c3_live && c3_txn_met && c3_q.sib_met && c3_q.nonspec;
+      txn_ev_o[t].own_pipes[Port] = txn_ev_o[t].uncorr || txn_ev_o[t].poison
+                                    || txn_ev_o[t].susp_conflict;
+      txn_ev_o[t].sib_pipes[Port] = txn_ev_o[t].sib_conflict;
     end
   end
 
@@ -710,6 +717,10 @@ module tn_lsu_pipe
              |-> ltt_wr_o.kind == LWR_FREE)
   `TN_ASSERT_NEVER(SibConflictOwnThread_A,
                    txn_ev_o[c3_q.thread].sib_conflict || txn_ev_o[~c3_q.thread].susp_conflict)
+  // A load raises two requests, one against each thread, only from the suspended check
+  `TN_ASSERT_NEVER(ErrorBesideSibling_A, txn_ev_o[~c3_q.thread].sib_conflict
+                   && (txn_ev_o[c3_q.thread].uncorr || txn_ev_o[c3_q.thread].poison))
+  `TN_ASSERT_INIT(PortInRange_A, Port < NumLdPorts)
   `TN_ASSERT_NEVER(MetOnlyWithTxnReplay_A, c2_q.valid && (c2_q.own_met || c2_q.sib_met)
                    && !(c2_q.path == PATH_REPLAY && c2_q.cause == RPL_TXN))
   `TN_ASSERT(WinNoticeWithHit_A,
