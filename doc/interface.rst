@@ -1028,11 +1028,16 @@ RDAT       by this L1, 8                     a fill buffer slot frees; one credi
 =========  ================================  ======================================
 
 A snoop waits in this L1 while its set is busy. A fill of the same set that has
-waited to be installed can also hold it, for at most seven cycles in a row, and
-eight more for each tag repair in that time. Snoops are taken in order, so the
-snoops behind a held one wait with it, and their SNP credits come back as late.
-A fill holds snoops only while it waits on the L1's own pipes, never while it
-waits for a writeback or notice entry, so a held snoop never waits on the L2.
+waited to be installed, or a tag repair of the set that has waited seven
+cycles, can also hold it. Together they hold a snoop for at most seven cycles
+in a row, and ten more for each tag repair in that time. A repair alone holds
+it for at most ten cycles, and a repair followed by a fill of the same set for
+at most 17. After the hold the snoop waits while the repair or fill ahead of it
+passes through the tag pipe, six cycles for a repair and up to nine for a fill.
+Snoops are taken in order, so the snoops behind a held one wait with it, and
+their SNP credits come back as late. A fill or repair holds snoops only while it
+waits on the L1's own pipes, never while it waits for a writeback or notice
+entry or any other answer of the L2, so a held snoop never waits on the L2.
 
 Rules the L2 follows
 ~~~~~~~~~~~~~~~~~~~~
@@ -1259,6 +1264,18 @@ again, so one bad entry is repaired once and counts once in
 the tag, every access through the bad copy replays again, so a load that the
 core issues again at once can get several ``RPL_TAG`` replays. A way with no
 good copy is handled as given in the table above (``ERR_TAG_LOST``).
+
+Repairs are made one at a time, in the order in which they were queued, from a
+queue of four. A repair is queued at the end of the cycle in which an access
+finds the bad entry. An entry found while the queue is full, or in a cycle in
+which another pipe queues a repair, is not queued, and a later access finds it
+again. The first repair in the queue starts by its 17th cycle as the first,
+whatever snoops, stores, scrubs and fills meet its set, and writes every copy
+six cycles after it starts, in the cycle in which ``EV_TAG_REPAIR`` counts it.
+The next repair becomes the first in the cycle after the one before it starts.
+With no other repair queued, a bad entry is therefore written by the 23rd cycle
+after the cycle in which it was found, and each repair queued ahead of it adds
+17.
 
 Uncorrectable errors
 ~~~~~~~~~~~~~~~~~~~~

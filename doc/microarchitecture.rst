@@ -690,7 +690,7 @@ the retry buffer, a new install, an ownership probe and a prefetch probe. The
 install candidate is the head of the retry buffer when that is an install, and
 otherwise the new install while the retry buffer is empty. A pass of the
 candidate runs from its first cycle as candidate to the cycle in which M0 takes
-it. In a pass the candidate waits while M0 gives a repair its slot, M1 stalls,
+it. In a pass the candidate waits while M0 is closed for a repair, M1 stalls,
 S0 to S6 or M1 to M6 hold its set, or, for an op sent back by M1, the repair of
 its set is pending. S0 wins a tie with M0 on a set.
 
@@ -722,15 +722,77 @@ entries, notice entries and the allocation token are checked in M2, after the
 hold has ended. Credits and write acknowledgements are not checked in the M pipe
 at all. While the set is held, no new op of the set enters S0, so the S pipe is
 free of the set six cycles after the hold begins, and the candidate enters M0
-in that cycle unless M0 gives a repair its slot. A snoop is therefore held
-for at most seven cycles in a row, and eight more for each repair given the slot
-meanwhile (its slot cycle and, for a repair of the set, M1 to M6 and the cycle
-after, which a retry waiting for that repair also waits out). Snoops enter
-the S pipe in order, so the snoops behind a held one wait with it. After the
-hold, the snoop waits for the install's M1 to M6 as before.
+in that cycle unless M0 is closed for a repair. After the hold, a snoop waits
+for the install's M1 to M6 as before.
 
-A pass ends within 16 cycles of waiting, and 15 more for each repair given the
-slot during it:
+Tag repairs
+   The repair queue serves its four entries in order. Its head asks for the
+   repair slot in a cycle in which neither S0 pick, S1 to S5, the M0 pick nor
+   M1 to M5 hold its set. It holds the slot in the next cycle, in which S0 and
+   M0 take nothing else, and enters M0 then unless M1 stalls. Every cycle at
+   the head in which the repair does not enter M0 is a cycle of waiting. A
+   stream of snoops of the set, or an install of the set that M2 keeps sending
+   back, would keep the set busy in every cycle, so the repair has a mark and
+   a hold of its own:
+
+   * The repair mark is set after a cycle of waiting in which the head does
+     not ask for the slot, and it stays until the repair enters M0.
+   * The repair hold is set after a cycle in which the head has the repair
+     mark (or earns it in that cycle) and has been at the head for at least
+     seven cycles. It stays until the repair enters M0.
+
+   S0 reads one mark, one hold and their set. While the head has the repair
+   mark they carry the repair's mark, hold and set, and otherwise the
+   candidate's, so S0 compares no more sets than before. The candidate keeps
+   its own mark and age meanwhile, and its mark and hold act again from the
+   cycle after the repair enters M0. While the repair hold is set, M0 is
+   closed and takes nothing but the repair. These are registers loaded from
+   the decisions of the cycle before, like the slot, so that no new term
+   reaches the S0 or M0 pick.
+
+Repair bound
+   A repair enters M0 by its 17th cycle at the head, after at most 16 cycles of
+   waiting, whatever meets its set:
+
+   * The repair mark is set by the third cycle. A head that asks in its first
+     cycle either enters M0 in its second or loses the slot, and a lost slot
+     is a cycle of waiting. The drains and scrubs of the set that S0 took
+     before the mark are past S5 by the eighth cycle.
+   * S0 can take a snoop of the set every three cycles up to the seventh. The
+     last is in S5 in the twelfth, and the head can ask in the thirteenth.
+   * M0 can take an op of the set up to the seventh cycle. It holds the set in
+     M1 to M5 for at most eight cycles, three of them stalls in M1, so it is
+     past M5 by the sixteenth. The head asks then and enters M0 in the
+     seventeenth. An install that M2 sends back meanwhile waits in the retry
+     buffer, because M0 is closed.
+   * M0 takes nothing from the eighth cycle, so M1 is empty from the twelfth
+     and no stall can take the slot after that. A slot lost to an M1 stall
+     before then is asked for again two cycles later.
+
+   A repair becomes the head in the cycle after the one ahead of it enters M0,
+   so a queued repair enters M0 within 17 cycles for itself and for each
+   repair ahead of it. A retry that waits for the repair of its set, and every
+   op behind it in the retry buffer, waits as long.
+
+   The repair hold never makes a snoop wait on the L2 either. The repair waits
+   only on the S pipe, on the op of its set in M1 to M5 and on M1 stalls, and
+   none of these waits on the L2, because M2 sends an install back rather
+   than wait for a writeback or notice entry.
+
+Held snoops
+   A snoop is held for at most seven cycles in a row, and ten more for each
+   cycle in which a repair holds the slot meanwhile. A repair holds snoops
+   from its eighth cycle at the head to its slot, ten cycles at most. When an
+   install of the same set takes the registers back, it holds snoops for up to
+   seven more cycles, the repair's M1 to M6 and its own M0 cycle. A repair
+   given the slot while the install holds costs eight (its slot cycle, and for
+   a repair of the set M1 to M6 and the cycle after, which a retry waiting for
+   that repair also waits out). Snoops enter the S pipe in order, so the
+   snoops behind a held one wait with it.
+
+A pass ends within 16 cycles of waiting, 15 more for each cycle in which a
+repair holds the slot during it, and one more for each cycle in which the mark
+and hold registers carry a repair's set:
 
 * Two ops of one set are never in M1 to M6 together, and M0 takes nothing but
   repairs ahead of the candidate, so at most one op of the set is ahead of it
@@ -750,22 +812,26 @@ slot during it:
 * A repair costs its slot cycle, seven cycles of M1 to M6 and the cycle after
   when it repairs the candidate's set, and, if the set was not held yet, one
   more S pipe op of seven cycles.
+* While the registers carry a repair's set, the candidate's mark and hold do
+  not act, and M0 is closed while the repair holds. Each such cycle counts one.
+  The S pipe ops of the candidate's set that S0 took meanwhile have left S6
+  within seven cycles of the repair's slot, which its 15 cover.
 
 ``InstallSWaitBound`` in tn_tag counts every cycle of waiting in a pass of the
-candidate, snoops included, and fails when the count passes 16 plus 15 for each
-repair slot in the pass. ``SnoopHoldBound`` in tn_tag_spipe counts the cycles in
-a row in which S0 holds a snoop, and fails when the count passes seven plus
-eight for each repair slot in that time. Both run in every simulation test.
+candidate, snoops and repairs included, and fails when the count passes 16
+plus 15 for each repair slot cycle in the pass and one for each cycle in which
+the registers carry a repair's set. ``SnoopHoldBound`` in tn_tag_spipe counts
+the cycles in a row in which S0 holds a snoop, and fails when the count passes
+seven plus ten for each repair slot cycle in that time. ``RepairWaitBound`` in
+tn_tag counts every cycle in which the head of the repair queue waits, and
+fails when a repair waits more than 16. All three run in every simulation test.
 
 The bound is per pass. A new install that waits behind the retry buffer is not
 the candidate, and its cycles there are not counted, because an install that M2
 sent back for an entry comes back to the head after every pass until the L2
 acknowledges a write or notice, which the L1 cannot bound. For the same reason
 an install that needs a writeback or notice entry lands only after the L2 has
-freed one. A retry that waits for the repair of its set also waits behind the
-repairs of other sets in the repair queue, and a repair waits for the S pipe to
-leave its set with no priority of its own. Snoops of another set can therefore
-delay it, and the count then fails.
+freed one.
 
 Data array
 ----------
