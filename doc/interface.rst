@@ -1031,8 +1031,8 @@ A snoop waits in this L1 while its set is busy. A fill of the same set that has
 waited to be installed, or a tag repair of the set that has waited seven
 cycles, can also hold it. Together they hold a snoop for at most seven cycles
 in a row, and ten more for each tag repair in that time. A repair alone holds
-it for at most ten cycles, and a repair followed by a fill of the same set for
-at most 17. After the hold the snoop waits while the repair or fill ahead of it
+it for at most ten cycles, and a repair together with a fill of the same set
+for at most 17. After the hold the snoop waits while the repair or fill ahead of it
 passes through the tag pipe, six cycles for a repair and up to nine for a fill.
 Snoops are taken in order, so the snoops behind a held one wait with it, and
 their SNP credits come back as late. A fill or repair holds snoops only while it

@@ -743,9 +743,11 @@ Tag repairs
 
    S0 reads one mark, one hold and their set. While the head has the repair
    mark they carry the repair's mark, hold and set, and otherwise the
-   candidate's, so S0 compares no more sets than before. The candidate keeps
-   its own mark and age meanwhile, and its mark and hold act again from the
-   cycle after the repair enters M0. While the repair hold is set, M0 is
+   candidate's, so S0 compares no more sets than before. A candidate of the
+   repair's set adds its own hold, so that a retry that M1 sent back for the
+   repair of its set keeps holding snoops. The candidate keeps its own mark
+   and age meanwhile, and its mark and hold act again from the cycle after the
+   repair enters M0. While the repair hold is set, M0 is
    closed and takes nothing but the repair. These are registers loaded from
    the decisions of the cycle before, like the slot, so that no new term
    reaches the S0 or M0 pick.
@@ -781,14 +783,17 @@ Repair bound
 
 Held snoops
    A snoop is held for at most seven cycles in a row, and ten more for each
-   cycle in which a repair holds the slot meanwhile. A repair holds snoops
-   from its eighth cycle at the head to its slot, ten cycles at most. When an
-   install of the same set takes the registers back, it holds snoops for up to
-   seven more cycles, the repair's M1 to M6 and its own M0 cycle. A repair
-   given the slot while the install holds costs eight (its slot cycle, and for
-   a repair of the set M1 to M6 and the cycle after, which a retry waiting for
-   that repair also waits out). Snoops enter the S pipe in order, so the
-   snoops behind a held one wait with it.
+   cycle in which a repair holds the slot meanwhile. A repair alone holds
+   snoops from its eighth cycle at the head to its slot, ten cycles at most.
+   With an install of the same set holding before or after it, a run of held
+   cycles with one repair ends within 17. The S pipe is free of the set six
+   cycles after the run begins, so the repair then waits at most for one op of
+   the set in M1 to M5 and for its slot, and the install for the repair's M1
+   to M6. A repair given the slot without a wait of its own while an install
+   holds costs eight, as before (its slot cycle, and for a repair of the set
+   M1 to M6 and the cycle after, which a retry waiting for that repair also
+   waits out). Snoops enter the S pipe in order, so the snoops behind a held
+   one wait with it.
 
 A pass ends within 16 cycles of waiting, 15 more for each cycle in which a
 repair holds the slot during it, and one more for each cycle in which the mark
