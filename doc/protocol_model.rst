@@ -17,10 +17,12 @@ and the L1 of the pipe model run two hardware threads with SMT tagging of the
 read and write sets. At 1, each model is the released one-thread model.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the message
-model in three runs and the pipe model in ten cuts. Each model is
+model in three runs and the pipe model in eleven cuts. Each model is
 translated by rumur, compiled with ``cc -O3 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
-fails the run. Build output goes to ``build/protocol``.
+fails the run. ``make model`` also runs one copy of a cut with a rule removed,
+which must fail (Checks against the review fixes). Build output goes to
+``build/protocol``.
 
 Data values
 -----------
@@ -222,7 +224,7 @@ core, the L2 and the peer change only input registers between clocks.
        entry reservation.
    * - M0
      - Set interlock (S pipe first in a tie), signature lookup, the install's
-       mark and hold.
+       mark and hold. In ``tn_pipe_repair``, the repair's slot, mark and hold.
    * - M1
      - Victim choice on the effective state, prefetch decline.
    * - M2
@@ -363,6 +365,40 @@ cycles in a row: an aged install sets it after a drain that S0 took in the
 first cycle of the pass, which leaves S6 six cycles later. A cover must be
 reached in ``tn_pipe``, the only cut with two lines and snoops of the modelled
 set: an install holds a snoop of its set.
+
+Tag repair
+~~~~~~~~~~
+
+``tn_pipe_repair`` adds one tag repair of the modelled set, queued at any
+cycle of the run. The model has no tags, so the repair is only its wait at the
+head of the queue and its pass through the M pipe. It asks for the slot in a
+cycle in which neither the S0 pick nor S1 to S5 hold the set, nor the M0 pick
+or M1 to M3, because the model's M4 is its last stage as M6 is in the design.
+It holds the slot in the next cycle, in which S0 and M0 take nothing else, and
+then passes M1 to M4, holding the set as an install does. The slot is never
+lost, because no op of another set can stall M1 in the model.
+
+The repair marks the set after a cycle of waiting in which it does not ask for
+the slot. After a wait in which it has waited seven cycles it also holds
+snoops of the set and closes M0. While it has its mark, the mark and hold that
+S0 reads are the repair's, and the install, which is always of the same set
+here, adds its own hold. The install keeps a mark of its own, which it earns
+only by a wait on the S pipe and keeps while it waits on the repair.
+
+Three more ghost checks use bounds worked out for the model's timing, with a
+capacity abort of the op ahead in M2:
+
+- the repair waits at the head for at most 13 cycles;
+- a pass of an install that meets the repair waits at most 18 cycles more
+  than the ten of a pass that does not;
+- a run of held cycles that meets the repair lasts at most five cycles more
+  than seven.
+
+The cut has no transactions, so no capacity abort. Copies of it with smaller
+bounds, run by hand, show what it reaches: the copies that allowed 10 repair
+waits, 15 install waits and 9 held cycles failed, and those that allowed 11,
+16 and 10 passed. Two covers must be reached in it: a repair holds a snoop of
+its set, and an install waits while the repair closes M0.
 
 Two threads
 ~~~~~~~~~~~
@@ -534,10 +570,18 @@ Sizes and results
      - exhaustive
      - 1,245,096
      - 25 s
+   * - ``tn_pipe_repair``
+     - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry, no
+       transactions, one tag repair
+     - exhaustive
+     - 484,912
+     - 7 s
 
 No run found an error, and every cover was reached in the runs that
 finished. The times are the verifier's own, on an 8-thread host shared with
-other jobs, and they vary with its load.
+other jobs, and they vary with its load. The ``tn_pipe_repair`` row is from
+``make -C dv/protocol run-tn_pipe_repair`` alone, under a load average of
+about 17 from other jobs. The other rows are from the runs below.
 
 The rows are from one run of ``make -k model``, which took 34 minutes with
 all builds up to date. The load average of the host was 16 to 24 during the
@@ -639,7 +683,8 @@ Both models were cut down to finish within five minutes:
   and the commit-pulse data rule) were found in that configuration.
 
 Neither model covers uncached accesses, nesting depth, abort cause values and
-their priority, ECC, poison, scrubs, tag repair, credits other than RDAT,
+their priority, ECC, poison, scrubs, tag repair beyond its wait for the set
+in ``tn_pipe_repair``, credits other than RDAT,
 reset, or more than one load in flight per core. The message model has no
 credits and one store in flight. In the pipe model there is one load pipe,
 one LTT entry, one or two writeback entries and one fill buffer slot, and the peer is
@@ -725,6 +770,17 @@ three threads, outside ``make model``. The cuts are:
   queued), and ``tn_pipe`` with suspended stores (19.9 million states). Only
   ``tn_pipe`` has loads, so a suspended drain on an R line is not checked by
   the model.
+- ``tn_pipe_repair`` is ``tn_pipe`` without transactions and with one tag
+  repair of the modelled set. Without transactions there are no read sets,
+  W lines or capacity aborts, so the repair is checked against drains,
+  snoops, loads and installs that M2 sends back for the writeback entry, but
+  not against a capacity abort in M2. With one repair a run, no repair waits
+  behind another, and the order of the queue is not modelled. No slot is lost
+  to an M1 stall. The same cut with transactions and without loads passed
+  10,861,558 states in 140 s with two verifier threads, run by hand, and
+  reached no more than 12 repair waits (a copy that allowed 12 passed in
+  186 s). It was not taken, because it would come close to the limit on a
+  loaded host.
 - ``tn_pipe_token`` keeps two lines and the line of another set, with
   transactional stores to both, one MSHR, one writeback entry, two buffer
   entries of one store, no loads, prefetches or L2 evictions, and no peer
@@ -750,8 +806,9 @@ The drain rules are left out or simplified where noted:
   are not modelled, so the fixes DD-2, DD-5 and DD-6 of the design review are
   not checked. The Upgrade lifetime is modelled only as the MSHR held until
   its grant is acknowledged.
-- The model has one M pipe op, so no repair, M1 stall, retry buffer or other
-  op of the set ahead of an install in the M pipe. An install at M0 waits
+- The model has one M pipe op, and a repair beside it only in
+  ``tn_pipe_repair``, so no M1 stall, retry buffer or other op of the set
+  ahead of an install in the M pipe. Outside that cut an install at M0 waits
   only on the S pipe, and the model checks the bound of that case in its own
   timing (ten waits), not the 16 of the design. It bounds the length of a
   hold, but not the whole wait of a snoop, so it would not see a rule that
@@ -1232,6 +1289,14 @@ S0 takes a snoop whatever the hold, a deliberate test bug, failed in 58 seconds
 at 138,301 states: an install waits at M0 beyond its bound. In its trace a
 store drain and then a peer read and a peer write of the other line take the
 set one after the other while the install waits.
+
+The repair's mark and hold are checked by ``make model`` itself. Its target
+``fail-tn_pipe_repair_nomark`` builds a copy of ``tn_pipe_repair`` in which the
+repair never marks or holds its set, a deliberate test bug, and passes only
+when the verifier stops with "a repair waits at the head beyond its bound". A
+time-out or any other error fails it. It stopped at 57,877 states in one
+second. In its trace a store drain and then the snoops of a peer read and a
+peer write take the set one after the other while the repair waits.
 
 The two-thread rules were checked the same way, each removed from a copy of
 ``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other

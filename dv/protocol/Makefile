@@ -9,13 +9,14 @@ TIMEOUT   := 300
 MSG_DEPTH := 15
 
 PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token tn_pipe_smt \
-             tn_pipe_smt_drain tn_pipe_smt_merge tn_pipe_smt_fill tn_pipe_smt_snoop
+             tn_pipe_smt_drain tn_pipe_smt_merge tn_pipe_smt_fill tn_pipe_smt_snoop tn_pipe_repair
 MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt
 RUNS := $(MSG_RUNS) $(PIPE_RUNS)
+FAIL_RUNS := tn_pipe_repair_nomark
 
-.PHONY: all model clean $(addprefix run-,$(RUNS))
+.PHONY: all model clean $(addprefix run-,$(RUNS)) $(addprefix fail-,$(FAIL_RUNS))
 
-all model: $(addprefix run-,$(RUNS))
+all model: $(addprefix run-,$(RUNS)) $(addprefix fail-,$(FAIL_RUNS))
 
 $(BUILD):
 	mkdir -p $@
@@ -73,6 +74,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 # - tn_pipe_smt_fill: two lines, plain loads and stores of thread 0, transactional stores
 #   of thread 1, one entry of one store, no peer;
 # - tn_pipe_smt_snoop: one line, loads of both threads, no stores, the peer.
+# - tn_pipe_repair: as tn_pipe with one tag repair of the modelled set at any time, and no
+#   transactions.
 # No two-thread cut has L2 evictions, TSUSPEND or the line of another set.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
@@ -159,7 +162,31 @@ $(BUILD)/tn_pipe_smt_snoop.m: tn_pipe.m | $(BUILD)
 	    && grep -q '^  STORES: false;' $@ && grep -q '^  LOADERS: 2;' $@ && grep -q '^  TXN0: true;' $@ \
 	    && grep -q '^  PEER: true;' $@
 
-$(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
+$(BUILD)/tn_pipe_repair.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(ONE_THREAD) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  TXN0: true;/  TXN0: false;/' \
+	    -e 's/^  REPAIR: false;/  REPAIR: true;/' $< > $@
+	$(PIPE_KEEP) && $(ONE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  FAR: false;' $@ && grep -q '^  MIXED: false;' $@ \
+	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@ \
+	    && grep -q '^  TXN0: false;' $@ && grep -q '^  REPAIR: true;' $@
+
+# FIX REMOVED
+# A copy of a cut with one rule taken out, a deliberate test bug, must fail with the error
+# named here, so that the cut is seen to check the rule. tn_pipe_repair_nomark leaves the
+# repair without its mark and hold.
+NOMARK := -e 's/^          rmarknew := true;/          rmarknew := false;/' \
+          -e 's/^        rholdnew := rmarknew & rage >= RHOLDAGE;/        rholdnew := false;/'
+
+$(BUILD)/tn_pipe_repair_nomark.m: $(BUILD)/tn_pipe_repair.m
+	sed $(NOMARK) $< > $@
+	test $$(diff $< $@ | grep -c '^>') -eq 2
+
+fail-tn_pipe_repair_nomark: FAIL_ERROR := a repair waits at the head beyond its bound
+
+$(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS) $(FAIL_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
 # -O3 takes about 40 % less CPU time than -O2 on the one-line message run, with the
@@ -177,6 +204,18 @@ $(addprefix run-,$(RUNS)): run-%: $(BUILD)/%
 	grep -A2 'State Space Explored' $(BUILD)/$*.log | tail -n 1; \
 	echo "   exit $$rc, wall time $$((end - start)) s"; \
 	test $$rc -eq 0 && grep -q 'No error found' $(BUILD)/$*.log
+
+# A copy with a rule removed passes only when its verifier stops on the error it names. A
+# time-out, a crash or any other error fails it.
+$(addprefix fail-,$(FAIL_RUNS)): fail-%: $(BUILD)/%
+	@echo "== $* (must fail)"
+	@start=$$(date +%s); \
+	timeout $(TIMEOUT) $< > $(BUILD)/$*.log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	grep -A2 'State Space Explored' $(BUILD)/$*.log | tail -n 1; \
+	echo "   exit $$rc, wall time $$((end - start)) s"; \
+	test $$rc -ne 0 && test $$rc -ne 124 && grep -q '1 error(s) found' $(BUILD)/$*.log \
+	    && grep -q '$(FAIL_ERROR)' $(BUILD)/$*.log
 
 clean:
 	rm -rf $(BUILD)

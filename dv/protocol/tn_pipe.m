@@ -18,11 +18,16 @@ const
   HOLDAGE: 6;                           -- waits of an install before the one that holds snoops
   MWAIT: 10;                            -- waits of an install at M0 in one pass, in this model's timing
   HOLDMAX: 7;                           -- cycles in a row that snoops of the set are held
+  REPAIR: false;                        -- one tag repair of the modelled set in a run
+  RHOLDAGE: 6;                          -- waits of a repair before the one that holds snoops
+  RWAIT: 13;                            -- waits of a repair at the head, in this model's timing
+  MREPAIR: 18;                          -- more waits of an install in a pass that meets the repair
+  HREPAIR: 5;                           -- more cycles of a snoop hold that meets the repair
   THREADS: 2;                           -- core threads
   LOADERS: 2;                           -- threads that issue loads, thread 0 first
   STORES: true;                         -- core stores
   STORE0: true;                         -- thread 0 stores as well, with two threads
-  TXN0: true;                           -- thread 0 runs transactions, with two threads
+  TXN0: true;                           -- thread 0 runs transactions
   PLAIN1: true;                         -- thread 1 sends plain and suspended stores, with two threads
 
 type
@@ -162,8 +167,21 @@ var
   installing: boolean;                  -- between eviction point and install
   mark: boolean;                        -- S0 takes no drain of the set
   hold: boolean;                        -- S0 takes no snoop of the set
-  mage: 0..MWAIT;                       -- waits of the install at M0 in this pass
-  hwait: 0..HOLDMAX;                    -- ghost, cycles in a row with the hold set
+  mage: 0..MWAIT+MREPAIR;               -- waits of the install at M0 in this pass
+  hwait: 0..HOLDMAX+HREPAIR;            -- ghost, cycles in a row with the hold set
+  imark: boolean;                       -- the install's own mark, kept while the repair marks
+  mrep: boolean;                        -- ghost, the install's pass has met the repair
+  hrep: boolean;                        -- ghost, the hold run has met the repair
+
+  -- tag repair, from its first cycle at the head of the queue to its tag write
+  rep: record
+    valid: boolean;
+    stage: 0..5;                        -- 0 waits, 1 holds the slot in M0, 2 to 5 are M1 to M4
+  end;
+  repleft: boolean;                     -- the run's repair is still to come
+  rage: 0..RWAIT;                       -- waits of the repair at the head
+  rmark: boolean;                       -- the repair's own mark
+  rhold: boolean;                       -- the repair's hold, which also closes M0
   fb: record
     st: SlotState;
     th: Thr;
@@ -700,6 +718,12 @@ begin
   return false;
 end;
 
+-- The M pipe holds the modelled set in M1 to M4
+function MBusy(): boolean;
+begin
+  return (mop.valid & mop.stage >= 1) | (rep.valid & rep.stage >= 2);
+end;
+
 function LoadsIdle(): boolean;
 begin
   return !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid
@@ -708,7 +732,7 @@ end;
 
 function Quiet(): boolean;
 begin
-  return !snq.valid & !mop.valid & fb.st = FB_FREE & LoadsIdle()
+  return !snq.valid & !mop.valid & !rep.valid & fb.st = FB_FREE & LoadsIdle()
        & WbFree() = WBS & !stin.valid
        & (forall t: Thr do !tend[t] & pulse[t] = PU_NONE end)
        & (forall i: MIdx do !mshr[i].valid end)
@@ -777,6 +801,14 @@ begin
   hold := false;
   mage := 0;
   hwait := 0;
+  imark := false;
+  mrep := false;
+  hrep := false;
+  undefine rep; rep.valid := false;
+  repleft := REPAIR;
+  rage := 0;
+  rmark := false;
+  rhold := false;
   undefine fb; fb.st := FB_FREE;
   credits := 1;
   for k: 1..3 do ClearStage(k); end;
@@ -832,6 +864,14 @@ var rsp_data: boolean;
 var rsp_v: Val;
 var token: boolean;
 var waited: boolean;
+var swait: boolean;
+var slot: boolean;
+var mhold: boolean;
+var repnow: boolean;
+var ask: boolean;
+var rmarknew: boolean;
+var rholdnew: boolean;
+var imarknew: boolean;
 var found: boolean;
 var s6: SOp;
 var ld: Thr;
@@ -863,6 +903,11 @@ begin
       end;
     end;
   end;
+
+  -- REPAIR SLOT: S0 and M0 take nothing else
+  repnow := rep.valid;
+  slot := rep.valid & rep.stage = 1;
+  mhold := mop.valid & mop.stage >= 1 & mop.stage <= 3;
 
   -- SET HOLDS: S1 to S5 for the same-set wait, S1 to S6 for M0
   setbusy := false;
@@ -1272,7 +1317,7 @@ begin
   s0 := false;
   undefine next;
   next.valid := false;
-  if snq.valid & !setbusy & !(mop.valid & mop.stage >= 1) & !hold then
+  if snq.valid & !setbusy & !MBusy() & !hold & !slot then
     s0 := true;
     next.valid := true;
     next.kind := snq.kind;
@@ -1289,9 +1334,9 @@ begin
   elsif offer then
     e := send;
     if smb[e].far then
-      s0 := !farbusy;
+      s0 := !farbusy & !slot;
     else
-      s0 := !setbusy & !(mop.valid & mop.stage >= 1) & !mark;
+      s0 := !setbusy & !MBusy() & !mark & !slot;
     end;
     if s0 then
       if rewound then error "an offer is taken in the cycle of a rewind" end;
@@ -1331,6 +1376,7 @@ begin
 
   -- M PIPE
   waited := false;
+  swait := false;
   if mop.valid then
     switch mop.stage
       case 4:
@@ -1488,8 +1534,8 @@ begin
         end;
         end;
       case 0:
-        -- set interlock; the S pipe goes first in a tie
-        if !sethold & !(s0 & !next.far) then
+        -- set interlock, the S pipe first in a tie, and M0 closed for the repair
+        if !sethold & !(s0 & !next.far) & !rhold & !slot & !(rep.valid & rep.stage >= 2) then
           progress := true;
           if !mop.upg then
             for t: Thr do mop.sighit[t] := EffSig(t, fb.line); end;
@@ -1498,6 +1544,7 @@ begin
           mop.stage := 1;
         else
           waited := true;
+          swait := sethold | (s0 & !next.far);
         end;
     end;
   elsif fb.st = FB_FULL then
@@ -1527,22 +1574,74 @@ begin
     end;
   end;
 
-  -- INSTALL PRIORITY: an install at M0 waits only on the S pipe here, so every wait marks the
-  -- set. Both registers take effect in the next cycle, and a pass sent back by M2 starts
-  -- without them.
-  mark := waited;
-  hold := waited & (mop.aged | mage >= HOLDAGE);
+  -- TAG REPAIR: the head asks for the slot when the set is in neither the S0 pick, S1 to S5,
+  -- the M0 pick nor M1 to M3. The slot is never lost here, because the model has no other set
+  -- in the M pipe to stall M1.
+  rmarknew := false;
+  rholdnew := false;
+  if rep.valid then
+    switch rep.stage
+      case 0:
+        ask := !setbusy & !(s0 & !next.far) & !mhold & !(mop.valid & mop.stage = 1);
+        if ask then
+          progress := true;
+          rep.stage := 1;
+          rmarknew := rmark;
+        else
+          rmarknew := true;
+        end;
+        rholdnew := rmarknew & rage >= RHOLDAGE;
+        if rage = RWAIT then error "a repair waits at the head beyond its bound" end;
+        rage := rage + 1;
+      case 5:
+        progress := true;
+        undefine rep;
+        rep.valid := false;
+      else
+        progress := true;
+        rep.stage := rep.stage + 1;
+        rage := 0;
+    end;
+  end;
+
+  -- INSTALL PRIORITY: the install marks its set after a wait on the S pipe and keeps the mark
+  -- while it waits. The registers take effect in the next cycle, and a pass sent back by M2
+  -- starts without them. While the repair has its mark, the registers carry the repair's, and
+  -- the install, always of the same set here, keeps its hold.
+  imarknew := waited & (swait | imark);
+  imark := imarknew;
+  rmark := rmarknew;
+  rhold := rholdnew;
+  if rmarknew then
+    mark := true;
+    hold := rholdnew | (imarknew & (mop.aged | mage >= HOLDAGE));
+  else
+    mark := imarknew;
+    hold := imarknew & (mop.aged | mage >= HOLDAGE);
+  end;
   if waited then
-    if mage = MWAIT then error "an install waits at M0 beyond its bound" end;
+    if repnow then mrep := true; end;
+    if mrep then
+      if mage = MWAIT + MREPAIR then error "an install waits at M0 beyond its bound" end;
+    else
+      if mage = MWAIT then error "an install waits at M0 beyond its bound" end;
+    end;
     mage := mage + 1;
   else
     mage := 0;
+    mrep := false;
   end;
   if hold then
-    if hwait = HOLDMAX then error "snoops of a set are held beyond their bound" end;
+    if repnow then hrep := true; end;
+    if hrep then
+      if hwait = HOLDMAX + HREPAIR then error "snoops of a set are held beyond their bound" end;
+    else
+      if hwait = HOLDMAX then error "snoops of a set are held beyond their bound" end;
+    end;
     hwait := hwait + 1;
   else
     hwait := 0;
+    hrep := false;
   end;
 
   -- LOAD PIPE C3: response and tracking entry
@@ -1975,7 +2074,7 @@ ruleset h: Thr do
   end;
 
   rule "tbegin"
-    (h = 0 & THREADS > 1 -> TXN0) & !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE
+    (h = 0 -> TXN0) & !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE
     & !(ldin.valid & ldin.th = h) & !(stin.valid & stin.th = h)
   ==>
   begin
@@ -2039,6 +2138,17 @@ ruleset l: LineId; o: PeerOp do
     Serialize(l, Peer());
     mem[l] := V_CUR;
   end;
+end;
+
+-- A lookup finds a bad tag entry in the modelled set and queues its repair.
+rule "tag parity error"
+  repleft & !rep.valid
+==>
+begin
+  rep.valid := true;
+  rep.stage := 0;
+  repleft := false;
+  rage := 0;
 end;
 
 -- The line of another set is lost to a snoop of that set, and granted again.
@@ -2209,4 +2319,10 @@ cover "a suspended drain meets a W line"
 
 cover "an install holds a snoop of its set"
   LINES < 2 | (!PEER & !L2EVICT) | (hold & snq.valid);
+
+cover "a repair holds a snoop of its set"
+  !REPAIR | LINES < 2 | (!PEER & !L2EVICT) | (rhold & snq.valid);
+
+cover "an install waits while the repair closes M0"
+  !REPAIR | (rhold & mop.valid & mop.stage = 0);
 
