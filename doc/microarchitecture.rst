@@ -735,8 +735,8 @@ Tag repairs
    back, would keep the set busy in every cycle, so the repair has a mark and
    a hold of its own:
 
-   * The repair mark is set after a cycle of waiting in which the head does
-     not ask for the slot, and it stays until the repair enters M0.
+   * The repair mark is set after the second cycle at the head, and it stays
+     until the repair enters M0.
    * The repair hold is set after a cycle in which the head has the repair
      mark (or earns it in that cycle) and has been at the head for at least
      seven cycles. It stays until the repair enters M0.
@@ -750,16 +750,16 @@ Tag repairs
    repair enters M0. While the repair hold is set, M0 is
    closed and takes nothing but the repair. These are registers loaded from
    the decisions of the cycle before, like the slot, so that no new term
-   reaches the S0 or M0 pick.
+   reaches the S0 or M0 pick. The mark and hold count cycles at the head
+   only, and do not wait on the slot decision, which comes late in the cycle
+   from both picks.
 
 Repair bound
    A repair enters M0 by its 17th cycle at the head, after at most 16 cycles of
    waiting, whatever meets its set:
 
-   * The repair mark is set by the third cycle. A head that asks in its first
-     cycle either enters M0 in its second or loses the slot, and a lost slot
-     is a cycle of waiting. The drains and scrubs of the set that S0 took
-     before the mark are past S5 by the eighth cycle.
+   * The repair mark acts from the third cycle. The drains and scrubs of the
+     set that S0 took before it are past S5 by the eighth cycle.
    * S0 can take a snoop of the set every three cycles up to the seventh. The
      last is in S5 in the twelfth, and the head can ask in the thirteenth.
    * M0 can take an op of the set up to the seventh cycle. It holds the set in
