@@ -378,9 +378,9 @@ It holds the slot in the next cycle, in which S0 and M0 take nothing else, and
 then passes M1 to M4, holding the set as an install does. The slot is never
 lost, because no op of another set can stall M1 in the model.
 
-The repair marks the set after a cycle of waiting in which it does not ask for
-the slot. After a wait in which it has waited seven cycles it also holds
-snoops of the set and closes M0. While it has its mark, the mark and hold that
+The repair marks the set after its second cycle at the head. After a wait in
+which it has waited seven cycles it also holds snoops of the set and closes
+M0. While it has its mark, the mark and hold that
 S0 reads are the repair's, and the install, which is always of the same set
 here, adds its own hold. The install keeps a mark of its own, which it earns
 only by a wait on the S pipe and keeps while it waits on the repair.
@@ -574,8 +574,8 @@ Sizes and results
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry, no
        transactions, one tag repair
      - exhaustive
-     - 484,912
-     - 7 s
+     - 488,590
+     - 9 s
 
 No run found an error, and every cover was reached in the runs that
 finished. The times are the verifier's own, on an 8-thread host shared with
@@ -1294,9 +1294,9 @@ The repair's mark and hold are checked by ``make model`` itself. Its target
 ``fail-tn_pipe_repair_nomark`` builds a copy of ``tn_pipe_repair`` in which the
 repair never marks or holds its set, a deliberate test bug, and passes only
 when the verifier stops with "a repair waits at the head beyond its bound". A
-time-out or any other error fails it. It stopped at 57,877 states in one
-second. In its trace a store drain and then the snoops of a peer read and a
-peer write take the set one after the other while the repair waits.
+time-out or any other error fails it. It stopped at 64,220 states in one
+second. In its trace a store drain, the snoop of a peer write and then an
+install take the set one after the other while the repair waits.
 
 The two-thread rules were checked the same way, each removed from a copy of
 ``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other

@@ -177,7 +177,7 @@ $(BUILD)/tn_pipe_repair.m: tn_pipe.m | $(BUILD)
 # A copy of a cut with one rule taken out, a deliberate test bug, must fail with the error
 # named here, so that the cut is seen to check the rule. tn_pipe_repair_nomark leaves the
 # repair without its mark and hold.
-NOMARK := -e 's/^          rmarknew := true;/          rmarknew := false;/' \
+NOMARK := -e 's/^        rmarknew := rage >= 1;/        rmarknew := false;/' \
           -e 's/^        rholdnew := rmarknew & rage >= RHOLDAGE;/        rholdnew := false;/'
 
 $(BUILD)/tn_pipe_repair_nomark.m: $(BUILD)/tn_pipe_repair.m

@@ -180,7 +180,6 @@ var
   end;
   repleft: boolean;                     -- the run's repair is still to come
   rage: 0..RWAIT;                       -- waits of the repair at the head
-  rmark: boolean;                       -- the repair's own mark
   rhold: boolean;                       -- the repair's hold, which also closes M0
   fb: record
     st: SlotState;
@@ -807,7 +806,6 @@ begin
   undefine rep; rep.valid := false;
   repleft := REPAIR;
   rage := 0;
-  rmark := false;
   rhold := false;
   undefine fb; fb.st := FB_FREE;
   credits := 1;
@@ -1586,10 +1584,8 @@ begin
         if ask then
           progress := true;
           rep.stage := 1;
-          rmarknew := rmark;
-        else
-          rmarknew := true;
         end;
+        rmarknew := rage >= 1;
         rholdnew := rmarknew & rage >= RHOLDAGE;
         if rage = RWAIT then error "a repair waits at the head beyond its bound" end;
         rage := rage + 1;
@@ -1610,7 +1606,6 @@ begin
   -- the install, always of the same set here, keeps its hold.
   imarknew := waited & (swait | imark);
   imark := imarknew;
-  rmark := rmarknew;
   rhold := rholdnew;
   if rmarknew then
     mark := true;
