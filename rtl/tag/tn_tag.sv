@@ -408,9 +408,11 @@ module tn_tag
   logic                        m0_mark;
   logic                        m0_hold;
   set_t                        m0_mark_set;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the install wait assertion only
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the wait assertions only
   logic                        m0_wait;
   logic                        m0_wait_cont;
+  logic                        rep_wait;
+  logic                        rep_mark;
   /* verilator lint_on UNUSEDSIGNAL */
   abort_req_t [NumThreads-1:0] s_drain_abort;
   logic                        ev_snp_shared;
@@ -577,6 +579,8 @@ module tn_tag
       .m0_mark_set_o    (m0_mark_set),
       .m0_wait_o        (m0_wait),
       .m0_wait_cont_o   (m0_wait_cont),
+      .rep_wait_o       (rep_wait),
+      .rep_mark_o       (rep_mark),
       .blk_valid_o      (blk_valid),
       .blk_set_o        (blk_set),
       .txn_i            (txn_q),
@@ -800,8 +804,9 @@ module tn_tag
 `ifndef TN_ASSERT_OFF
   // INSTALL WAIT
   // Every cycle in which the M0 install candidate waits counts, whatever it waits on, from the
-  // first cycle of its pass. A pass ends within 16 cycles, and each repair slot in it can add
-  // 15. A new install behind the retry buffer is not the candidate and is not counted.
+  // first cycle of its pass. A pass ends within 16 cycles. Each repair slot cycle in it can add
+  // 15, and each cycle in which the mark and hold carry a repair's set one more. A new install
+  // behind the retry buffer is not the candidate and is not counted.
   localparam int unsigned InstWaitMax = 16;
   localparam int unsigned RepairWaitMax = 15;
 
@@ -809,9 +814,11 @@ module tn_tag
   logic [7:0] inst_allow_q;
   logic [7:0] inst_wait_base;
   logic [7:0] inst_allow_base;
+  logic [7:0] inst_allow_add;
 
   assign inst_wait_base  = m0_wait_cont ? inst_wait_q : 8'd0;
   assign inst_allow_base = m0_wait_cont ? inst_allow_q : 8'(InstWaitMax);
+  assign inst_allow_add  = (rep_go ? 8'(RepairWaitMax) : 8'd0) + (rep_mark ? 8'd1 : 8'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -822,8 +829,8 @@ module tn_tag
       inst_allow_q <= 8'(InstWaitMax);
     end else begin
       inst_wait_q  <= (inst_wait_base == '1) ? inst_wait_base : inst_wait_base + 8'd1;
-      inst_allow_q <= (rep_go && inst_allow_base <= 8'(255 - RepairWaitMax)) ?
-                      inst_allow_base + 8'(RepairWaitMax) : inst_allow_base;
+      inst_allow_q <= (inst_allow_base <= 8'(255 - RepairWaitMax - 1)) ?
+                      inst_allow_base + inst_allow_add : inst_allow_base;
     end
   end
 

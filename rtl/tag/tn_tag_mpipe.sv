@@ -94,6 +94,8 @@ module tn_tag_mpipe
     output set_t                  m0_mark_set_o,
     output logic                  m0_wait_o,    // the install candidate waits at M0
     output logic                  m0_wait_cont_o,  // and it waited in the last cycle too
+    output logic                  rep_wait_o,   // the head of the repair queue waits
+    output logic                  rep_mark_o,   // the mark and hold carry the repair's set
     output logic [           4:0] blk_valid_o,  // sets between eviction and install
     output set_t [           4:0] blk_set_o,
 
@@ -132,6 +134,7 @@ module tn_tag_mpipe
   // ===========================================================================
   mop_t      [RtyDepth-1:0] rty_q;
   logic                     rep_go_q;
+  logic                     m0_closed_q;  // the repair holds the slot or its hold is set
   logic      [ RepIdxW-1:0] rep_idx_q;
   line_ref_t                rep_q;
   logic                     rep_enter;
@@ -225,10 +228,10 @@ module tn_tag_mpipe
   always_comb begin
     logic rty_ok;
     rty_ok = rty_q[0].valid && (!rty_q[0].parity_wait || !rty_pend_i);
-    rty_go = !rep_go_q && m1_accept && rty_ok &&
+    rty_go = !m0_closed_q && m1_accept && rty_ok &&
         m0_free(op_set(rty_q[0]), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
                 m5_q, m6_q);
-    inst_go = !rep_go_q && m1_accept && !rty_q[0].valid && cand_inst.valid && m0_free(
+    inst_go = !m0_closed_q && m1_accept && !rty_q[0].valid && cand_inst.valid && m0_free(
       op_set(
         cand_inst
       ),
@@ -243,10 +246,10 @@ module tn_tag_mpipe
       m5_q,
       m6_q
     );
-    own_go = !rep_go_q && m1_accept && !rty_q[0].valid && !inst_go && cand_own.valid &&
+    own_go = !m0_closed_q && m1_accept && !rty_q[0].valid && !inst_go && cand_own.valid &&
         m0_free(op_set(cand_own), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
                 m5_q, m6_q);
-    pf_go = !rep_go_q && m1_accept && !rty_q[0].valid && !inst_go && !own_go && cand_pf.valid
+    pf_go = !m0_closed_q && m1_accept && !rty_q[0].valid && !inst_go && !own_go && cand_pf.valid
           && m0_free(op_set(cand_pf), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q,
                      m4_q, m5_q, m6_q);
 
@@ -354,9 +357,7 @@ module tn_tag_mpipe
   logic       inst_s_wait;
   logic       mark_q;
   logic       mark_d;
-  logic       hold_q;
   logic       hold_d;
-  set_t       mark_set_q;
   logic       wait_q;
   logic       retry_q;
   logic [2:0] age_q;
@@ -388,27 +389,85 @@ module tn_tag_mpipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_q     <= 1'b0;
-      hold_q     <= 1'b0;
-      mark_set_q <= '0;
-      wait_q     <= 1'b0;
-      retry_q    <= 1'b0;
-      age_q      <= '0;
+      mark_q  <= 1'b0;
+      wait_q  <= 1'b0;
+      retry_q <= 1'b0;
+      age_q   <= '0;
     end else begin
-      mark_q     <= mark_d;
-      hold_q     <= hold_d;
-      mark_set_q <= op_set(cand);
-      wait_q     <= cand_wait;
-      retry_q    <= cand_retry;
-      age_q      <= (cand_age == 3'd7) ? cand_age : cand_age + 3'd1;
+      mark_q  <= mark_d;
+      wait_q  <= cand_wait;
+      retry_q <= cand_retry;
+      age_q   <= (cand_age == 3'd7) ? cand_age : cand_age + 3'd1;
     end
   end
 
-  assign m0_mark_o      = mark_q;
-  assign m0_hold_o      = hold_q;
-  assign m0_mark_set_o  = mark_set_q;
+  // REPAIR MARK AND HOLD
+  // A stream of snoops of its set, or an install of its set that M2 keeps sending back, would
+  // keep a repair from its slot. After two cycles at the head the repair marks its set, and
+  // after seven it also holds snoops of the set and closes M0 to everything else. The repair
+  // waits only on the S pipe, on the op of its set in M1 to M5 and on M1 stalls, none of which
+  // waits on the L2. Neither register waits on the slot decision, which comes late from the S0
+  // and M0 picks.
+  localparam logic [2:0] RepHoldAge = 3'd6;
+
+  logic       rep_wait;
+  logic       rep_mark_d;
+  logic       rep_hold_d;
+  logic       rep_mark_q;
+  logic       rep_wait_q;
+  logic [2:0] rep_age;
+  logic [2:0] rep_age_q;
+
+  // The queue is served in order, so a head that waited in the last cycle is the same repair
+  assign rep_wait   = rep_head_i.valid && !rep_enter;
+  assign rep_age    = rep_wait_q ? rep_age_q : 3'd0;
+  assign rep_mark_d = rep_wait && rep_age != 3'd0;
+  assign rep_hold_d = rep_mark_d && rep_age >= RepHoldAge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_mark_q  <= 1'b0;
+      rep_wait_q  <= 1'b0;
+      rep_age_q   <= '0;
+      m0_closed_q <= 1'b0;
+    end else begin
+      rep_mark_q  <= rep_mark_d;
+      rep_wait_q  <= rep_wait;
+      rep_age_q   <= (rep_age == 3'd7) ? rep_age : rep_age + 3'd1;
+      m0_closed_q <= rep_go_d || rep_hold_d;
+    end
+  end
+
+  // MARK AND HOLD FOR S0
+  // S0 compares one set. It carries the repair's while the repair has its mark, and the
+  // install candidate's otherwise. A candidate of the repair's set keeps holding snoops, so
+  // that a retry sent back by M1 for the repair of its set does not lose its hold to it.
+  logic s0_mark_q;
+  logic s0_hold_q;
+  set_t s0_set_q;
+  logic rep_same_set;
+
+  assign rep_same_set = rep_head_i.set == op_set(cand);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_mark_q <= 1'b0;
+      s0_hold_q <= 1'b0;
+      s0_set_q  <= '0;
+    end else begin
+      s0_mark_q <= rep_mark_d || mark_d;
+      s0_hold_q <= rep_mark_d ? rep_hold_d || (hold_d && rep_same_set) : hold_d;
+      s0_set_q  <= rep_mark_d ? rep_head_i.set : op_set(cand);
+    end
+  end
+
+  assign m0_mark_o      = s0_mark_q;
+  assign m0_hold_o      = s0_hold_q;
+  assign m0_mark_set_o  = s0_set_q;
   assign m0_wait_o      = cand_wait;
   assign m0_wait_cont_o = cand_cont;
+  assign rep_wait_o     = rep_wait;
+  assign rep_mark_o     = rep_mark_q;
 
   // ===========================================================================
   // M1 AND M2: COMPARE, VICTIM CHOICE, EVICTION POINT
@@ -712,6 +771,10 @@ module tn_tag_mpipe
   `TN_ASSERT_NEVER(RowWriteClash, m4_q.valid && m4_q.install && m5_q.valid && m5_q.install)
   `TN_ASSERT_NEVER(TwoWbAllocs, token_take_o && token_busy_i)
   `TN_ASSERT_NEVER(RepairWithoutSlot, rep_enter && !rep_go_q)
+  `TN_ASSERT(RepairHeadKept, rep_wait_q |-> rep_head_i == $past(rep_head_i))
+  `TN_COVER(RepairMarks, rep_mark_q && !s0_hold_q && rep_head_i.valid)
+  `TN_COVER(RepairHolds, rep_mark_q && s0_hold_q)
+  `TN_COVER(RepairHoldsInstall, rep_mark_q && s0_hold_q && cand_wait)
   `TN_ASSERT_ONEHOT0(OneGrant, {rep_enter, rty_go, inst_go, own_go, pf_go})
   `TN_ASSERT_KNOWN(InstReadyKnown, inst_ready_o)
   `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_o.valid)

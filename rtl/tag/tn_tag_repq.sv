@@ -1,4 +1,4 @@
-// Pending tag repairs, searched by set.
+// Pending tag repairs in the order found, searched by set.
 module tn_tag_repq
   import tn_pkg::*;
 #(
@@ -31,11 +31,12 @@ module tn_tag_repq
   `include "tn_assert.svh"
 
   line_ref_t [  Depth-1:0] entry_q;
-  logic      [  Depth-1:0] free;
+  logic      [   IdxW-1:0] head_q;
+  logic      [   IdxW-1:0] tail_q;
   logic      [NumPush-1:0] dup;
   logic                    push_valid;
+  logic                    push_take;
   line_ref_t               push;
-  logic      [   IdxW-1:0] free_idx;
 
   // PUSH SELECT
   always_comb begin
@@ -65,40 +66,30 @@ module tn_tag_repq
     end
   end
 
-  always_comb begin
-    free_idx = '0;
-    for (int e = Depth - 1; e >= 0; e--) begin
-      free[e] = !entry_q[e].valid || (pop_i && pop_idx_i == IdxW'(e));
-      if (free[e]) begin
-        free_idx = IdxW'(e);
-      end
-    end
-  end
+  // The tail is free when it is empty or pops in this cycle, which is only when the queue is
+  // full and the tail is the head
+  assign push_take = push_valid && (!entry_q[tail_q].valid || (pop_i && pop_idx_i == tail_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
     end else begin
       if (pop_i) begin
         entry_q[pop_idx_i].valid <= 1'b0;
+        head_q <= head_q + IdxW'(1);
       end
-      if (push_valid && |free) begin
-        entry_q[free_idx] <= push;
+      if (push_take) begin
+        entry_q[tail_q] <= push;
+        tail_q <= tail_q + IdxW'(1);
       end
     end
   end
 
   // HEAD
-  always_comb begin
-    head_o     = '0;
-    head_idx_o = '0;
-    for (int e = Depth - 1; e >= 0; e--) begin
-      if (entry_q[e].valid) begin
-        head_o     = entry_q[e];
-        head_idx_o = IdxW'(e);
-      end
-    end
-  end
+  assign head_o     = entry_q[head_q];
+  assign head_idx_o = head_q;
 
   // SEARCH
   always_comb begin
@@ -114,6 +105,8 @@ module tn_tag_repq
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(PopInvalid, pop_i && !entry_q[pop_idx_i].valid)
+  `TN_ASSERT_NEVER(PopNotHead, pop_i && pop_idx_i != head_q)
+  `TN_ASSERT_INIT(DepthPowerOfTwo, Depth == (1 << IdxW))
   `TN_ASSERT_KNOWN(PopKnown, pop_i)
 
 endmodule

@@ -955,11 +955,12 @@ module tn_tag_spipe
 
 `ifndef TN_ASSERT_OFF
   // SNOOP HOLD
-  // Cycles in a row in which an install's hold keeps a snoop out of S0. The S pipe is free of
-  // the set six cycles after the hold begins and the install goes then, unless M0 gives a
-  // repair its slot, which can add eight each.
+  // Cycles in a row in which the hold of an install or a repair keeps a snoop out of S0. The S
+  // pipe is free of the set six cycles after an install's hold begins and the install goes
+  // then. Each repair slot cycle can add ten, a repair's own hold up to its slot or a repair
+  // given the slot while an install holds.
   localparam int unsigned HoldMax = 7;
-  localparam int unsigned RepairHoldMax = 8;
+  localparam int unsigned RepairHoldMax = 10;
 
   logic       snp_kept;
   logic [7:0] kept_q;
