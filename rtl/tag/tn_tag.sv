@@ -836,6 +836,26 @@ module tn_tag
 
   `TN_ASSERT(InstallSWaitBound, inst_wait_q <= inst_allow_q)
   `TN_COVER(InstallSWaitFull, inst_wait_q >= 8'd13)
+
+  // REPAIR WAIT
+  // Every cycle in which the head of the repair queue does not enter M0 counts. The queue is
+  // served in order, so the cycles in a row belong to one repair, which enters by its 17th.
+  localparam int unsigned RepWaitMax = 16;
+
+  logic [4:0] rep_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_wait_q <= '0;
+    end else if (!rep_wait) begin
+      rep_wait_q <= '0;
+    end else if (rep_wait_q != '1) begin
+      rep_wait_q <= rep_wait_q + 5'd1;
+    end
+  end
+
+  `TN_ASSERT(RepairWaitBound, rep_wait_q <= 5'(RepWaitMax))
+  `TN_COVER(RepairWaitLong, rep_wait_q >= 5'd12)
   `TN_ASSERT_NEVER(HeldSetTaken, m0_hold && s0_valid && s0_set == m0_mark_set)
   `TN_ASSERT(HoldMarks, m0_hold |-> m0_mark)
 `endif
