@@ -408,9 +408,11 @@ module tn_tag
   logic                        m0_mark;
   logic                        m0_hold;
   set_t                        m0_mark_set;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the install wait assertion only
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the wait assertions only
   logic                        m0_wait;
   logic                        m0_wait_cont;
+  logic                        rep_wait;
+  logic                        rep_mark;
   /* verilator lint_on UNUSEDSIGNAL */
   abort_req_t [NumThreads-1:0] s_drain_abort;
   logic                        ev_snp_shared;
@@ -577,6 +579,8 @@ module tn_tag
       .m0_mark_set_o    (m0_mark_set),
       .m0_wait_o        (m0_wait),
       .m0_wait_cont_o   (m0_wait_cont),
+      .rep_wait_o       (rep_wait),
+      .rep_mark_o       (rep_mark),
       .blk_valid_o      (blk_valid),
       .blk_set_o        (blk_set),
       .txn_i            (txn_q),
@@ -802,8 +806,9 @@ module tn_tag
 `ifndef TN_ASSERT_OFF
   // INSTALL WAIT
   // Every cycle in which the M0 install candidate waits counts, whatever it waits on, from the
-  // first cycle of its pass. A pass ends within 16 cycles, and each repair slot in it can add
-  // 15. A new install behind the retry buffer is not the candidate and is not counted.
+  // first cycle of its pass. A pass ends within 16 cycles. Each repair slot cycle in it can add
+  // 15, and each cycle in which the mark and hold carry a repair's set one more. A new install
+  // behind the retry buffer is not the candidate and is not counted.
   localparam int unsigned InstWaitMax = 16;
   localparam int unsigned RepairWaitMax = 15;
 
@@ -811,9 +816,11 @@ module tn_tag
   logic [7:0] inst_allow_q;
   logic [7:0] inst_wait_base;
   logic [7:0] inst_allow_base;
+  logic [7:0] inst_allow_add;
 
   assign inst_wait_base  = m0_wait_cont ? inst_wait_q : 8'd0;
   assign inst_allow_base = m0_wait_cont ? inst_allow_q : 8'(InstWaitMax);
+  assign inst_allow_add  = (rep_go ? 8'(RepairWaitMax) : 8'd0) + (rep_mark ? 8'd1 : 8'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -824,13 +831,33 @@ module tn_tag
       inst_allow_q <= 8'(InstWaitMax);
     end else begin
       inst_wait_q  <= (inst_wait_base == '1) ? inst_wait_base : inst_wait_base + 8'd1;
-      inst_allow_q <= (rep_go && inst_allow_base <= 8'(255 - RepairWaitMax)) ?
-                      inst_allow_base + 8'(RepairWaitMax) : inst_allow_base;
+      inst_allow_q <= (inst_allow_base <= 8'(255 - RepairWaitMax - 1)) ?
+                      inst_allow_base + inst_allow_add : inst_allow_base;
     end
   end
 
   `TN_ASSERT(InstallSWaitBound, inst_wait_q <= inst_allow_q)
   `TN_COVER(InstallSWaitFull, inst_wait_q >= 8'd13)
+
+  // REPAIR WAIT
+  // Every cycle in which the head of the repair queue does not enter M0 counts. The queue is
+  // served in order, so the cycles in a row belong to one repair, which enters by its 17th.
+  localparam int unsigned RepWaitMax = 16;
+
+  logic [4:0] rep_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_wait_q <= '0;
+    end else if (!rep_wait) begin
+      rep_wait_q <= '0;
+    end else if (rep_wait_q != '1) begin
+      rep_wait_q <= rep_wait_q + 5'd1;
+    end
+  end
+
+  `TN_ASSERT(RepairWaitBound, rep_wait_q <= 5'(RepWaitMax))
+  `TN_COVER(RepairWaitLong, rep_wait_q >= 5'd12)
   `TN_ASSERT_NEVER(HeldSetTaken, m0_hold && s0_valid && s0_set == m0_mark_set)
   `TN_ASSERT(HoldMarks, m0_hold |-> m0_mark)
 `endif
