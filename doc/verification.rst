@@ -1225,7 +1225,7 @@ test                            covers                                          
                                 fill swept over 24 cycles around A's TEND and a TBEGIN
                                 queued behind it. A peer's write of the line may then abort
                                 A's new transaction (conflict), but only where the fill came
-                                near the decision
+                                near the decision, and at least one round must abort so
 ``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
                                 as ``susp_legality`` runs it on thread 0's, with commands
                                 beside the acknowledgement; nesting to depth 15 and a
@@ -1367,10 +1367,12 @@ ports cannot show, and have no test.
 Where the fill's last beat comes within 12 cycles of A's commit decision, the
 test tells the model that the line may be in the read set of A's next
 transaction, and the model then accepts a conflict abort on a peer's
-SnpInvalid of it. Elsewhere such an abort fails. The test does not fail when
-no round puts the line into the next read set, because the ports do not show
-which rounds placed the lookup before the decision. On this tree 8 of its 48
-rounds did, with the last beat 3 to 6 cycles before the decision.
+SnpInvalid of it. Elsewhere such an abort fails. The next transaction starts
+with an empty read set and signature and touches nothing before the peer's
+write, so its conflict abort shows at the ports that the install looked up the
+signature before the decision and set R after the next TBEGIN. The test fails
+unless at least one round aborts this way. On this tree 8 of its 48 rounds
+did, with the last beat 3 to 6 cycles before the decision.
 
 ``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` move the load that
 meets the error one cycle a round. On this tree the outcome switches once. The

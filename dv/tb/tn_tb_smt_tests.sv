@@ -2740,7 +2740,9 @@ module tn_tb_smt_tests
   // decision. An install whose lookup hit in the old transaction and that lands in the new one
   // sets R of A there, and a peer's write of the line then aborts the new transaction (conflict).
   // The ports do not show the lookup, so the model allows that abort where the fill's last beat
-  // came within 12 cycles of the decision, and nowhere else.
+  // came within 12 cycles of the decision, and nowhere else. The new read set starts empty, so
+  // that abort is the port event of a lookup before the decision with its install after it, and
+  // at least one round must show it.
   task automatic test_meet_install_next();
     int unsigned extra, allowed;
     `T.expect_clean_log = 0;
@@ -2827,6 +2829,7 @@ module tn_tb_smt_tests
       end
     note($sformatf("%0d of 48 installs joined the next transaction's read set, %0d rounds allowed it", extra,
                    allowed));
+    check(extra != 0, "no install looked the signature up before the decision and landed in the next transaction");
   endtask
 
   // B's own drain near a retire of B and near B's commit decision. A transactional load of B
