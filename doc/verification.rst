@@ -418,6 +418,54 @@ load), and the model looks each one up in a signature built from those lines
 with the matrices of ``tn_sig_pkg``. Events that a test does not cause (ECC,
 tag repairs, prefetches, bad input) are expected to stay at zero.
 
+Late abort requests
+~~~~~~~~~~~~~~~~~~~
+
+A load's abort request reaches the transaction unit in the cycle c of its
+answer on ``ld_rsp_o``, two cycles after its tag lookup. The model raises one
+for each ``REPLAY`` with ``RPL_TXN`` of a ``nonspec`` load that the other
+thread's write set explains, or, for a suspended load, its own transaction's
+data, and for each ``LDERR_POISON`` or ``LDERR_UNCORR`` answer of a
+transactional load. The target must have been active at the lookup, so a
+transaction whose ``COMMIT`` or ``ABORT`` response came by the lookup's cycle
+raised nothing. Each request is judged after the transaction responses of c,
+by the rule of the interface specification (Two threads, Stale requests):
+
+* the target is active in c and gave no ``BEGIN`` at depth 1 in c - 1 or c:
+  the request is taken, and the abort that the model required before must
+  follow, even where the commit is decided in c;
+* otherwise it is dropped. A dropped request aimed at the other thread adds
+  one to the expected ``EV_STALE_CONFLICT``, and so does one aimed at the
+  load's own thread while that thread is active. Two such requests in one
+  cycle add two.
+
+A ``nonspec`` suspended load that meets its own transaction's data and the
+other thread's W line aims a request at each thread, and each is judged on
+its own.
+
+The model used to judge a suspended load's request with the answer, before
+the transaction responses of that cycle, and so failed a commit answered in
+the cycle in which the request arrived. That request comes after the decision
+and is dropped.
+
+Where the ports do not show that a request was raised, the model counts it
+apart, and the tests that read the counter fail on it: an ``RPL_TXN`` that a
+drain window or a declined fill could also explain, a suspended load whose own
+transaction's data was not yet known when it was taken while the other
+thread's W line also explains its answer, a load answered after a MISS whose
+target's transaction changed after it was taken, and an error answer of a
+transactional load taken outside a transaction, for which the specification
+does not say whether a request is raised. The capacity request of a victim
+choice is not modelled, because the tag unit never raises one against a
+finished transaction.
+
+We checked that these counts fail on wrong values with two deliberate test
+bugs, each in a copy of the model run against the unchanged design and not
+part of the repository. A model that counts no dropped request of the load's
+own thread, and one that also counts those that find the thread not active,
+each fail ``smt_stale_own_epoch`` at seed 445, in the first round that lands
+a request in the next transaction and in the first that finds none.
+
 Where the cache chooses
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1225,7 +1273,7 @@ test                            covers                                          
                                 fill swept over 24 cycles around A's TEND and a TBEGIN
                                 queued behind it. A peer's write of the line may then abort
                                 A's new transaction (conflict), but only where the fill came
-                                near the decision, and at least one round must abort so
+                                near the decision. At least one round must abort that way
 ``smt_t1_commands``             the legality table of suspend and resume on thread 1's port,  passes
                                 as ``susp_legality`` runs it on thread 0's, with commands
                                 beside the acknowledgement; nesting to depth 15 and a
@@ -1254,6 +1302,14 @@ test                            covers                                          
                                 with the other thread idle, or of the other thread. The
                                 load must be sent back with ``RPL_TXN`` or read the line
                                 without the store, and both must happen in each case
+``smt_stale_own_epoch``         A's own ``nonspec`` suspended load of its W line, on either   passes
+                                port, swept over 12 cycles around A's outermost TEND with
+                                the next TBEGIN queued behind it. A request before the
+                                decision aborts A (conflict). One that reaches the next
+                                transaction is dropped and counted, and that transaction
+                                commits. ``EV_STALE_CONFLICT`` is checked against the model
+                                each round, and each thread must land a request in its next
+                                transaction
 ==============================  ============================================================  ===================================
 
 Before the merge with the drain window rule, ``smt_random_shared_457`` stopped
@@ -1372,7 +1428,10 @@ with an empty read set and signature and touches nothing before the peer's
 write, so its conflict abort shows at the ports that the install looked up the
 signature before the decision and set R after the next TBEGIN. The test fails
 unless at least one round aborts this way. On this tree 8 of its 48 rounds
-did, with the last beat 3 to 6 cycles before the decision.
+did, with the last beat 3 to 6 cycles before the decision. A copy of the test
+with B's load sent 40 cycles later, so that every fill came more than 12
+cycles after the decision, failed on that check with no such round, and was not
+kept.
 
 ``smt_meet_uncorr_commit`` and ``smt_meet_tag_lost_commit`` move the load that
 meets the error one cycle a round. On this tree the outcome switches once. The
@@ -2291,11 +2350,16 @@ Limits
 * The store-order check needs the older line to be taken by the L2 while the
   younger store is visible. Outside ``drain_order_loss`` that window is short,
   so the random tests rarely exercise it.
-* No test provokes a conflict against a finished transaction
-  (``EV_STALE_CONFLICT``); ``txn_snoop_at_tend`` reads the counter and prints
-  it. The conflict unit counts only a capacity request met after the
-  transaction, which the tag unit never raises (``CoverStaleCapacity`` under
-  Design cover properties), so the counter cannot move.
+* No single-thread test provokes a conflict against a finished transaction
+  (``EV_STALE_CONFLICT``). ``txn_snoop_at_tend`` reads the counter and prints
+  it. The capacity request met after the transaction is never raised by the
+  tag unit (``CoverStaleCapacity`` under Design cover properties) and is not
+  in the model.
+* The loads of ``smt_stale_own_epoch`` that land in the next transaction are
+  taken in the cycle of their own thread's TEND, although a ``nonspec`` load
+  is its thread's oldest instruction. A core would have to send the TEND while
+  that load is still outstanding. The specification gives the outcome at the
+  ports, so the test drives it there.
 * Every event counter is compared with the model in ``counter_exact`` only.
   Other tests compare a few counters, some with the testbench's own counts.
   The signature events are predicted from what the tests report, and
@@ -2354,10 +2418,12 @@ Limits
   not fixed; it checks whichever comes and prints how often each did. The
   declined fill of ``smt_sm4_declined_fill`` is the fixed case of a waiting load
   answered ``RPL_TXN`` because of the other thread.
-* ``EV_STALE_CONFLICT`` is checked with two threads in ``smt_sm3_epoch`` only,
-  and the two-thread counter window only for the sibling counters. Thread 1's
-  ``TXN_STATUS1`` is read in ``smt_reset``, ``smt_iso_load_w`` and
-  ``smt_meet_commands``.
+* ``EV_STALE_CONFLICT`` is checked in ``smt_sm3_epoch`` and
+  ``smt_stale_own_epoch`` only, and only for requests of ``nonspec`` loads. No
+  test drops the request of a transactional load that read poison or an
+  uncorrectable word. The two-thread counter window is checked only for the
+  sibling counters. Thread 1's ``TXN_STATUS1`` is read in ``smt_reset``,
+  ``smt_iso_load_w`` and ``smt_meet_commands``.
 * ``smt_txn_drain_window`` finds the drain's check from the first notice. A
   design that gave that notice late would move the window later with it, and
   the loads in between would be judged as loads before the check.

@@ -457,6 +457,7 @@ module tn_core_bfm
     endcase
     check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));
     tn_ref_model::load_error_seen(lq[i].thread, err, lq[i].txn, lq[i].susp, lq[i].uncached);
+    tn_ref_model::late_error(i, lq[i].thread, err, lq[i].txn, lq[i].susp, lq[i].uncached);
   endfunction
 
   function automatic void correction(int unsigned p, ld_cor_t c);
@@ -814,6 +815,7 @@ module tn_core_bfm
     // TRANSACTION PORTS
     port_work();
     `SIBLING.port_work();
+    tn_ref_model::late_requests();
     sibling_drains();
 
     // QUARANTINE

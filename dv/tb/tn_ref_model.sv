@@ -675,6 +675,7 @@ package tn_ref_model;
   // events by the tests that know which lines left the cache.
   longint unsigned ev_expected[EV_COUNT];
   longint unsigned sev_expected[SEV_COUNT];
+  longint unsigned stale_unsure;  // dropped requests that the ports do not show were raised
 
   function automatic void count(event_e ev, int unsigned n = 1);
     ev_expected[ev] += n;
@@ -687,6 +688,7 @@ package tn_ref_model;
   function automatic void counts_clear();
     foreach (ev_expected[e]) ev_expected[e] = 0;
     foreach (sev_expected[e]) sev_expected[e] = 0;
+    stale_unsure = 0;
   endfunction
 
   // ===========================================================================
@@ -752,6 +754,8 @@ package tn_ref_model;
     bit              susp;
     bit              aborting_at_ack;  // an abort waited for the acknowledgement now on the port
     longint unsigned epoch;  // moves at every commit and abort
+    longint unsigned begun_at;  // cycle of the last BEGIN response at depth 1
+    longint unsigned ended_at;  // cycle of the last COMMIT or ABORT response
     longint unsigned susp_abort_due;  // a suspended access must have aborted the transaction by this cycle
     string           susp_abort_why;
     longint unsigned sibling_due;  // the other thread's access must have aborted the transaction by this cycle
@@ -804,6 +808,8 @@ package tn_ref_model;
       susp_abort_due = 0;
       sibling_due = 0;
       last_cause = CAUSE_NONE;
+      begun_at = 0;
+      ended_at = 0;
       wset_ended.delete();
       clear();
       publish();
@@ -964,6 +970,7 @@ package tn_ref_model;
       if (!active && new_depth == 1) begin
         clear();
         active = 1;
+        begun_at = cycle;
       end
       depth = new_depth;
       publish();
@@ -999,6 +1006,7 @@ package tn_ref_model;
       depth = 0;
       commits++;
       epoch++;
+      ended_at = cycle;
       susp_abort_due = 0;
       sibling_due = 0;
       wset_end();
@@ -1016,6 +1024,7 @@ package tn_ref_model;
       aborts[cause]++;
       last_cause = cause;
       epoch++;
+      ended_at = cycle;
       susp_abort_due = 0;
       sibling_due = 0;
       txn_drain_close(id, -1, cycle - 1);
@@ -1242,6 +1251,128 @@ package tn_ref_model;
   endfunction
 
   // ===========================================================================
+  // LATE ABORT REQUESTS
+  // ===========================================================================
+  // A load raises its abort request in the cycle c of its answer, two cycles after its tag
+  // lookup. At the ports a thread is active from its BEGIN response at depth 1 up to the cycle
+  // before its COMMIT or ABORT response, and its epoch changes with that BEGIN. A request is
+  // dropped when its target is not active in c or gave that BEGIN in c - 1 or c. A dropped
+  // request aimed at the other thread counts in EV_STALE_CONFLICT, and one aimed at the load's
+  // own thread counts only while that thread is active. Requests are judged after the
+  // transaction responses of c.
+  typedef struct {
+    thread_t         target;
+    bit              own;
+    bit              sure;  // the answer shows that the request was raised
+    bit              must;  // the target must abort for it when it is taken
+    int unsigned     lq;
+    string           why;
+  } late_request_t;
+
+  typedef enum logic [1:0] {
+    LATE_TAKEN,
+    LATE_ENDED,  // dropped, the target was not active
+    LATE_NEXT    // dropped, the target had begun its next transaction
+  } late_fate_e;
+
+  typedef struct {
+    longint unsigned at;
+    thread_t         target;
+    bit              own;
+    bit              sure;
+    int unsigned     lq;
+    late_fate_e      fate;
+  } late_seen_t;
+
+  late_request_t   late_q[$];
+  late_seen_t      late_log[$];
+  longint unsigned late_open_at[LqDepth];
+  bit              late_w_known[LqDepth];  // the other thread's W on the line was known at acceptance
+
+  function automatic void late_open(int unsigned lq);
+    txn_thread sibling;
+    sibling = th(windows[lq].thread).other;
+    late_open_at[lq] = cycle;
+    late_w_known[lq] = !windows[lq].uncached && sibling.active && !sibling.aborting &&
+                       known_w_by(line_of(windows[lq].addr), sibling.id, cycle - 3);
+  endfunction
+
+  // Before the transaction responses of the cycle: the thread was active at the lookup
+  function automatic bit late_active_at_lookup(txn_thread t);
+    longint unsigned lookup;
+    lookup = cycle - 2;
+    if (t.begun_at == 0 || t.begun_at > lookup) return 0;
+    return !(t.ended_at >= t.begun_at && t.ended_at <= lookup);
+  endfunction
+
+  // Before the transaction responses of the cycle: the transaction of the load's acceptance
+  // still ran at its lookup
+  function automatic bit late_same_since_open(txn_thread t, int unsigned lq);
+    return late_active_at_lookup(t) && !(t.ended_at > late_open_at[lq] && t.ended_at + 2 <= cycle);
+  endfunction
+
+  function automatic void late_request(int unsigned lq, thread_t target, bit sure, bit must, string why);
+    late_request_t r;
+    r.target = target;
+    r.own = target == windows[lq].thread;
+    r.sure = sure;
+    r.must = must;
+    r.lq = lq;
+    r.why = why;
+    late_q.push_back(r);
+  endfunction
+
+  // A transactional load that read poison or an uncorrectable word aims its request at its own
+  // transaction. Whether a load taken outside a transaction raises one is not specified.
+  function automatic void late_error(int unsigned lq, thread_t t, ld_err_e err, bit txn, bit susp, bit uncached);
+    late_request_t r;
+    if (!(err inside {LDERR_POISON, LDERR_UNCORR}) || !txn || susp || uncached) return;
+    r.target = t;
+    r.own = 1;
+    r.sure = late_active_at_lookup(th(t));
+    r.must = 0;
+    r.lq = lq;
+    r.why = "";
+    late_q.push_back(r);
+  endfunction
+
+  // Called once a cycle, after both transaction ports
+  function automatic void late_requests();
+    while (late_q.size() != 0) begin
+      late_request_t r;
+      late_seen_t seen;
+      txn_thread target;
+      bit begun;
+      r = late_q.pop_front();
+      target = th(r.target);
+      begun = target.begun_at != 0 && target.begun_at + 1 >= cycle;
+      seen.at = cycle;
+      seen.target = r.target;
+      seen.own = r.own;
+      seen.sure = r.sure;
+      seen.lq = r.lq;
+      if (target.active && !begun) begin
+        seen.fate = LATE_TAKEN;
+        if (r.must && r.own) begin
+          target.susp_conflict_possible = 1;
+          if (target.susp_abort_due == 0) begin
+            target.susp_abort_due = cycle + 6;
+            target.susp_abort_why = r.why;
+          end
+        end else if (r.must) target.sibling_request_seen(r.lq, target.epoch);
+      end else begin
+        seen.fate = target.active ? LATE_NEXT : LATE_ENDED;
+        if (!r.own || target.active) begin
+          if (r.sure) count(EV_STALE_CONFLICT);
+          else stale_unsure++;
+        end
+      end
+      late_log.push_back(seen);
+      if (late_log.size() > 256) void'(late_log.pop_front());
+    end
+  endfunction
+
+  // ===========================================================================
   // LOADS
   // ===========================================================================
   function automatic void window_open(int unsigned lq, int unsigned port, logic [PaW-1:0] addr, size_e size,
@@ -1279,6 +1410,7 @@ package tn_ref_model;
     windows[lq].values.delete();
     windows[lq].uptos.delete();
     windows[lq].start = cycle;
+    late_open(lq);
     window_values(lq);
     trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
                           windows[lq].values[0]));
@@ -1486,6 +1618,7 @@ package tn_ref_model;
     bit sibling_data;
     bit declined;
     bit drain_window;
+    bit own_sure;
     line = line_of(windows[lq].addr);
     checks++;
     if (!windows[lq].open) return;
@@ -1508,22 +1641,22 @@ package tn_ref_model;
       else fail($sformatf("suspended load LQ %0d of %h answered RPL_TXN, but its line is outside the write set", lq,
                           windows[lq].addr));
     end
-    if (nonspec && own_data && !sibling_data && own.active && !own.aborting && windows[lq].epoch == own.epoch) begin
-      own.susp_conflict_possible = 1;
-      if (own.susp_abort_due == 0) begin
-        own.susp_abort_due = cycle + 6;
-        own.susp_abort_why = $sformatf("the nonspec suspended load LQ %0d of %h met the transaction's data", lq,
-                                       windows[lq].addr);
-      end
-    end
+    // A suspended load can meet its own data and the other thread's W line at once, and then
+    // aims a request at each thread
+    own_sure = late_same_since_open(own, lq) && windows[lq].must_replay;
+    if (nonspec && own_data && late_active_at_lookup(own))
+      late_request(lq, own.id, own_sure || (!sibling_data && !declined && !drain_window), own_sure || !sibling_data,
+                   $sformatf("the nonspec suspended load LQ %0d of %h met the transaction's data", lq,
+                             windows[lq].addr));
     // A suspended load that also met its own data may have been replayed before the other
     // thread's store reached the line, so the other thread must abort only where its W was known.
     // A lookup up to four cycles after a transactional drain's check comes before the write and
     // raises nothing. The check comes before st_idle_o shows the store, so a lookup four or more
     // cycles after the store was known comes after the write and must abort.
-    if (nonspec && sibling_data && !declined && (!own_data || windows[lq].sibling_must) &&
-        known_w_by(line, sibling.id, cycle - 6))
-      sibling.sibling_request_seen(lq, windows[lq].sibling_epoch);
+    if (nonspec && sibling_data && !declined && late_active_at_lookup(sibling))
+      late_request(lq, sibling.id, (late_w_known[lq] && late_same_since_open(sibling, lq)) ||
+                                   known_w_by(line, sibling.id, cycle - 6),
+                   (!own_data || windows[lq].sibling_must) && known_w_by(line, sibling.id, cycle - 6), "");
     if (sibling_data && !own_data) iso_seen(nonspec ? ISO_LOAD_NONSPEC : ISO_LOAD, ISO_W, windows[lq].txn,
                                             windows[lq].susp);
   endfunction
@@ -1981,6 +2114,7 @@ package tn_ref_model;
     suspects.delete();
     known_drains.delete();
     txn_drains.delete();
+    late_q.delete();
     for (int lq = 0; lq < LqDepth; lq++) window_close(lq);
     for (int t = 0; t < NumThreads; t++) th(thread_t'(t)).reset();
     counts_clear();

@@ -76,6 +76,7 @@ module tn_tb_smt_tests
   `TN_TEST("smt_meet_install_next", test_meet_install_next())
   `TN_TEST("smt_susp_load_abort", test_susp_load_abort())
   `TN_TEST("smt_susp_load_pulse", test_susp_load_pulse())
+  `TN_TEST("smt_stale_own_epoch", test_stale_own_epoch())
 
   // ===========================================================================
   // HELPERS
@@ -3537,5 +3538,148 @@ module tn_tb_smt_tests
   function automatic void unpark(int lq);
     if (lq >= 0) `CORE.lq[lq].parked = 0;
   endfunction
+
+  // ===========================================================================
+  // STALE REQUESTS
+  // ===========================================================================
+  // The reference model judges each load's abort request in the cycle it reaches the
+  // transaction unit and counts the dropped ones. Each round's count is compared on its own, and
+  // the model must have seen every request it counts.
+  logic [31:0]     stale_read;
+  longint unsigned stale_model;
+  longint unsigned stale_total;
+
+  task automatic stale_check(input string what, input bit first = 0);
+    logic [31:0] value;
+    longint unsigned model;
+    `T.counter(EV_STALE_CONFLICT, value);
+    model = tn_ref_model::ev_expected[EV_STALE_CONFLICT];
+    if (first) stale_total = 0;
+    else begin
+      check(value - stale_read == 32'(model - stale_model),
+            $sformatf("%s: EV_STALE_CONFLICT moved by %0d, the model counts %0d", what, value - stale_read,
+                      model - stale_model));
+      stale_total += model - stale_model;
+    end
+    check(tn_ref_model::stale_unsure == 0, $sformatf("%s: the model cannot tell whether %0d dropped requests were raised",
+                                                     what, tn_ref_model::stale_unsure));
+    stale_read = value;
+    stale_model = model;
+  endtask
+
+  // The model's judgement of the request of LQ id lq since a cycle, -1 for none
+  function automatic int late_fate(longint unsigned since, int lq);
+    int fate;
+    fate = -1;
+    foreach (tn_ref_model::late_log[i])
+      if (tn_ref_model::late_log[i].at >= since && lq >= 0 && tn_ref_model::late_log[i].lq == lq)
+        fate = int'(tn_ref_model::late_log[i].fate);
+    return fate;
+  endfunction
+
+  // An outermost TEND sent at once, whatever loads are open. An abort that came first turns the
+  // answer into that abort.
+  task automatic tend_now(input thread_t t, output txn_rsp_t rsp, input int unsigned mark);
+    cmd(t, TCMD_END, rsp);
+    if (rsp.kind == TRSP_ILLEGAL && aborts_since(t, mark) != 0) begin
+      rsp.kind = TRSP_ABORT;
+      rsp.cause = first_abort_since(t, mark);
+    end
+  endtask
+
+  // After A's TEND: a commit is followed by the queued TBEGIN, whose transaction must commit. An
+  // abort leaves the queued TBEGIN illegal or ends its transaction.
+  task automatic stale_round_end(input thread_t a, input txn_rsp_t rsp, input line_addr_t z, input string what);
+    if (rsp.kind == TRSP_COMMIT) begin
+      int unsigned second;
+      for (int c = 0; c < 100 && !tn_ref_model::thread_active(a); c++) @(posedge clk_i);
+      second = log_size(a) - 1;
+      check(log_entry(a, second).kind == TRSP_BEGIN && log_entry(a, second).depth == 1,
+            $sformatf("%s: the queued TBEGIN answered %s", what, log_entry(a, second).kind.name()));
+      st(a, addr_of(z) + 8, 8'hff, KIND_TXN);
+      `T.cycles(20);
+      tend_commit(a, second, $sformatf("%s: transaction after the commit", what));
+    end else begin
+      check(rsp.kind == TRSP_ABORT && rsp.cause == CAUSE_CONFLICT,
+            $sformatf("%s: TEND answered %s %s", what, rsp.kind.name(), rsp.cause.name()));
+      settle_threads();
+      if (tn_ref_model::thread_active(a)) tabort(a);
+    end
+    settle_threads();
+    quiet();
+  endtask
+
+  // A's own nonspec suspended load of its W line, swept over A's outermost TEND with the next
+  // TBEGIN queued behind it. Its request reaches the transaction unit two cycles after the
+  // lookup. Before the decision it aborts A, in the cycle after the decision it finds no
+  // transaction, and once the next transaction has begun it is dropped for its epoch and
+  // counted. The next transaction must commit.
+  task automatic test_stale_own_epoch();
+    int unsigned landed[NumThreads], ended[NumThreads], aborted[NumThreads], hits[NumThreads];
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    stale_check("before the rounds", 1);
+    for (int a = 0; a < 2; a++) begin
+      landed[a] = 0;
+      ended[a] = 0;
+      aborted[a] = 0;
+      hits[a] = 0;
+      for (int port = 0; port < 2; port++)
+        for (int offset = 0; offset < 12; offset++) begin
+          line_addr_t x, z;
+          int unsigned round, mark;
+          int tag, lq, fate;
+          txn_rsp_t rsp;
+          longint unsigned start;
+          string what;
+          round = 24 * a + 12 * port + offset;
+          what = $sformatf("thread %0d port %0d offset %0d", a, port, offset);
+          x = make_line(460000 + 20 * round, 90 + round % 4);
+          z = make_line(460010 + 20 * round, 94 + round % 4);
+          own_line(x);
+          own_line(z);
+          mark = log_size(a);
+          tbegin(a);
+          make_w(a, x, 0);
+          suspend(a);
+          resume(a);
+          start = cycle;
+          fork
+            begin
+              `T.cycles(6);
+              fork
+                tend_now(a, rsp, mark);
+                queue_second(a, TCMD_BEGIN);
+              join
+            end
+            begin
+              `T.cycles(offset);
+              tag = ld(a, port, addr_of(x), KIND_SUSP, 1);
+              lq = tag < 0 ? -1 : `CORE.lq_of_tag(tag);
+            end
+          join
+          for (int c = 0; c < 2000 && tag >= 0 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+          check(tag >= 0 && `CORE.result_ready(tag), $sformatf("%s: the suspended load got no final answer", what));
+          fate = late_fate(start, lq);
+          if (rsp.kind == TRSP_ABORT) begin
+            aborted[a]++;
+            check(fate == int'(tn_ref_model::LATE_TAKEN),
+                  $sformatf("%s: A aborted, but its load raised no request the model saw taken", what));
+          end else if (fate == int'(tn_ref_model::LATE_NEXT)) begin
+            landed[a]++;
+            note($sformatf("%s: the request reached the next transaction and was dropped", what));
+          end else if (fate == int'(tn_ref_model::LATE_ENDED)) ended[a]++;
+          else hits[a]++;
+          stale_round_end(thread_t'(a), rsp, z, what);
+          stale_check(what);
+        end
+      note($sformatf("thread %0d: %0d requests aborted the transaction, %0d found none, %0d landed in the next one, %0d loads read the committed line",
+                     a, aborted[a], ended[a], landed[a], hits[a]));
+      check(landed[a] != 0, $sformatf("thread %0d: no round landed the request in the next transaction", a));
+      check(aborted[a] != 0, $sformatf("thread %0d: no round sent the request before the decision", a));
+    end
+    note($sformatf("the model counted %0d stale requests", stale_total));
+  endtask
+
 
 endmodule
