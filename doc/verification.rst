@@ -1310,6 +1310,11 @@ test                            covers                                          
                                 commits. ``EV_STALE_CONFLICT`` is checked against the model
                                 each round, and each thread must land a request in its next
                                 transaction
+``smt_stale_two``               two late requests in one cycle, one on each port, swept the   fails: the counter adds
+                                same way: ``nonspec`` loads of B, of B and A, or suspended    one for two stale
+                                loads of A, on A's W line. Each round checks                  requests in one cycle
+                                ``EV_STALE_CONFLICT`` against the model, and each of the      (known issue)
+                                three kinds must count two dropped requests in one cycle
 ==============================  ============================================================  ===================================
 
 Before the merge with the drain window rule, ``smt_random_shared_457`` stopped
@@ -1395,8 +1400,8 @@ drain check of B and a retire of B                     ``smt_meet_drain_own``   
 drains of A and B on one line                          ``smt_meet_drain_order``        ``drains_one_line``
 load of A in C1 around B's decision                    ``smt_meet_load``               ``load_c1_decision``,
                                                                                        ``load_c1_after_decision``
-nonspec request at B's decision, and after B's commit  ``smt_sm3_epoch``               ``nonspec_at_decision``,
-and next TBEGIN                                                                        ``nonspec_after_commit``,
+nonspec request at B's decision, and after B's commit  ``smt_sm3_epoch``,              ``nonspec_at_decision``,
+and next TBEGIN                                        ``smt_stale_two``               ``nonspec_after_commit``,
                                                                                        ``nonspec_after_next_begin``
 loads of A and B in C1 on one line                     ``smt_meet_load``               ``loads_one_line``
 load of A in C1 and a retire of A or B                 ``smt_meet_load_retire``        ``load_c1_retire``
@@ -2418,12 +2423,12 @@ Limits
   not fixed; it checks whichever comes and prints how often each did. The
   declined fill of ``smt_sm4_declined_fill`` is the fixed case of a waiting load
   answered ``RPL_TXN`` because of the other thread.
-* ``EV_STALE_CONFLICT`` is checked in ``smt_sm3_epoch`` and
-  ``smt_stale_own_epoch`` only, and only for requests of ``nonspec`` loads. No
-  test drops the request of a transactional load that read poison or an
-  uncorrectable word. The two-thread counter window is checked only for the
-  sibling counters. Thread 1's ``TXN_STATUS1`` is read in ``smt_reset``,
-  ``smt_iso_load_w`` and ``smt_meet_commands``.
+* ``EV_STALE_CONFLICT`` is checked in ``smt_sm3_epoch``,
+  ``smt_stale_own_epoch`` and ``smt_stale_two`` only, and only for requests of
+  ``nonspec`` loads. No test drops the request of a transactional load that
+  read poison or an uncorrectable word. The two-thread counter window is
+  checked only for the sibling counters. Thread 1's ``TXN_STATUS1`` is read in
+  ``smt_reset``, ``smt_iso_load_w`` and ``smt_meet_commands``.
 * ``smt_txn_drain_window`` finds the drain's check from the first notice. A
   design that gave that notice late would move the window later with it, and
   the loads in between would be judged as loads before the check.

@@ -77,6 +77,7 @@ module tn_tb_smt_tests
   `TN_TEST("smt_susp_load_abort", test_susp_load_abort())
   `TN_TEST("smt_susp_load_pulse", test_susp_load_pulse())
   `TN_TEST("smt_stale_own_epoch", test_stale_own_epoch())
+  `TN_TEST("smt_stale_two", test_stale_two())
 
   // ===========================================================================
   // HELPERS
@@ -3577,6 +3578,27 @@ module tn_tb_smt_tests
     return fate;
   endfunction
 
+  // Cycles since a cycle in which two or more dropped requests were counted
+  function automatic int unsigned two_counted(longint unsigned since);
+    int unsigned n, per_cycle;
+    longint unsigned at;
+    n = 0;
+    per_cycle = 0;
+    at = 0;
+    foreach (tn_ref_model::late_log[i]) begin
+      tn_ref_model::late_seen_t seen;
+      seen = tn_ref_model::late_log[i];
+      if (seen.at < since || !(seen.fate == tn_ref_model::LATE_NEXT || (seen.fate == tn_ref_model::LATE_ENDED &&
+                                                                        !seen.own)))
+        continue;
+      if (seen.at != at) per_cycle = 0;
+      at = seen.at;
+      per_cycle++;
+      if (per_cycle == 2) n++;
+    end
+    return n;
+  endfunction
+
   // An outermost TEND sent at once, whatever loads are open. An abort that came first turns the
   // answer into that abort.
   task automatic tend_now(input thread_t t, output txn_rsp_t rsp, input int unsigned mark);
@@ -3681,5 +3703,71 @@ module tn_tb_smt_tests
     note($sformatf("the model counted %0d stale requests", stale_total));
   endtask
 
+  // Two late requests in one cycle, aimed at A across its TEND with the next TBEGIN queued. Both
+  // ports carry nonspec loads of A's W line, of thread B (phase 0), of B and A (phase 1), or of A
+  // (phase 2, suspended loads). Each round checks EV_STALE_CONFLICT against the model, and every
+  // phase must count two dropped requests in one cycle at least once.
+  task automatic test_stale_two();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    stale_check("before the rounds", 1);
+    for (int phase = 0; phase < 3; phase++) begin
+      int unsigned paired, aborted;
+      paired = 0;
+      aborted = 0;
+      for (int a = 0; a < 2; a++)
+        for (int offset = 0; offset < 12; offset++) begin
+          thread_t b;
+          line_addr_t x, z;
+          int unsigned round, mark;
+          int tags[NumLdPorts];
+          txn_rsp_t rsp;
+          longint unsigned start;
+          string what;
+          b = other(a);
+          round = 24 * phase + 12 * a + offset;
+          what = $sformatf("phase %0d thread %0d offset %0d", phase, a, offset);
+          x = make_line(470000 + 20 * round, 100 + round % 4);
+          z = make_line(470010 + 20 * round, 104 + round % 4);
+          own_line(x);
+          own_line(z);
+          mark = log_size(a);
+          tbegin(a);
+          make_w(a, x, 0);
+          start = cycle;
+          fork
+            begin
+              `T.cycles(6);
+              fork
+                tend_now(a, rsp, mark);
+                queue_second(a, TCMD_BEGIN);
+              join
+            end
+            begin
+              `T.cycles(offset);
+              for (int p = 0; p < NumLdPorts; p++)
+                if (phase == 0 || (phase == 1 && p == 0)) tags[p] = ld(b, p, addr_of(x), KIND_PLAIN, 1);
+                else tags[p] = ld(a, p, addr_of(x), KIND_SUSP, 1);
+            end
+          join
+          for (int p = 0; p < NumLdPorts; p++) begin
+            for (int c = 0; c < 2000 && tags[p] >= 0 && !`CORE.result_ready(tags[p]); c++) @(posedge clk_i);
+            check(tags[p] >= 0 && `CORE.result_ready(tags[p]), $sformatf("%s: the load of port %0d got no final answer",
+                                                                          what, p));
+          end
+          if (rsp.kind == TRSP_ABORT) aborted++;
+          if (two_counted(start) != 0) begin
+            paired++;
+            note($sformatf("%s: two dropped requests counted in one cycle", what));
+          end
+          stale_round_end(a, rsp, z, what);
+          stale_check(what);
+        end
+      note($sformatf("phase %0d: %0d rounds counted two dropped requests in one cycle, %0d aborted A", phase, paired,
+                     aborted));
+      check(paired != 0, $sformatf("phase %0d: no round counted two dropped requests in one cycle", phase));
+    end
+    note($sformatf("the model counted %0d stale requests", stale_total));
+  endtask
 
 endmodule
