@@ -466,6 +466,12 @@ own thread, and one that also counts those that find the thread not active,
 each fail ``smt_stale_own_epoch`` at seed 445, in the first round that lands
 a request in the next transaction and in the first that finds none.
 
+``smt_stale_own_epoch`` reaches the design cover property
+``CoverOwnStaleWhileActive`` of tn_txn on both threads. A Verilator build of
+this tree with the options of ``make coverage``, run by hand on that test
+alone at seed 445, counted two hits for each thread. ``make coverage`` itself
+was not run after the test was added.
+
 Where the cache chooses
 ~~~~~~~~~~~~~~~~~~~~~~~
 
