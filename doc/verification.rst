@@ -1316,10 +1316,10 @@ test                            covers                                          
                                 commits. ``EV_STALE_CONFLICT`` is checked against the model
                                 each round, and each thread must land a request in its next
                                 transaction
-``smt_stale_two``               two late requests in one cycle, one on each port, swept the   fails: the counter adds
-                                same way: ``nonspec`` loads of B, of B and A, or suspended    one for two stale
-                                loads of A, on A's W line. Each round checks                  requests in one cycle
-                                ``EV_STALE_CONFLICT`` against the model, and each of the      (known issue)
+``smt_stale_two``               two late requests in one cycle, one on each port, swept the   passes
+                                same way: ``nonspec`` loads of B, of B and A, or suspended
+                                loads of A, on A's W line. Each round checks
+                                ``EV_STALE_CONFLICT`` against the model, and each of the
                                 three kinds must count two dropped requests in one cycle
 ==============================  ============================================================  ===================================
 
