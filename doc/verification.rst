@@ -643,13 +643,13 @@ test                          covers                                            
                               on a tag parity error in the M pipe's copy, in three rounds.
                               No fill lands while the buffer is full, snoop answers keep
                               coming, and every load returns HIT within its bound
-``repair_snoop_stream``       a tag repair under a snoop stream on its set, in eight rounds   fails (known), see
-                              at swept offsets, the last four with a fill into another set    Repair tests
+``repair_snoop_stream``       a tag repair under a snoop stream on its set, in eight rounds   passes
+                              at swept offsets, the last four with a fill into another set
                               whose repair waits behind it. The load through the bad copy
                               hits within the repair bound, and every counter matches the
                               model
-``repair_install_sent_back``  a tag repair of a set whose fill M2 sends back while the L2     fails (known), see
-                              model holds eight WriteBacks, in eight rounds at swept          Repair tests
+``repair_install_sent_back``  a tag repair of a set whose fill M2 sends back while the L2     passes
+                              model holds eight WriteBacks, in eight rounds at swept
                               offsets. The load through the bad copy hits within the repair
                               bound before the WriteBacks are acknowledged
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
