@@ -643,11 +643,11 @@ test                          covers                                            
                               on a tag parity error in the M pipe's copy, in three rounds.
                               No fill lands while the buffer is full, snoop answers keep
                               coming, and every load returns HIT within its bound
-``repair_snoop_stream``       a tag repair under a snoop stream on its set, in eight rounds   passes
-                              at swept offsets, the last four with a fill into another set
-                              whose repair waits behind it. The load through the bad copy
-                              hits within the repair bound, and every counter matches the
-                              model
+``repair_snoop_stream``       a tag repair under a snoop stream on its set, in 12 rounds at   passes
+                              swept offsets, four with a fill into another set whose repair
+                              waits behind it and four with a fill into the stream's set.
+                              The load through the bad copy hits within the repair bound,
+                              and every counter matches the model
 ``repair_install_sent_back``  a tag repair of a set whose fill M2 sends back while the L2     passes
                               model holds eight WriteBacks, in eight rounds at swept
                               offsets. The load through the bad copy hits within the repair
@@ -1158,23 +1158,28 @@ those repairs to what the port monitor counts.
 ``repair_snoop_stream`` runs the snoop stream of ``install_snoop_stream`` on 24
 other lines of the line's set, so that S0 takes a snoop of the set every three
 cycles. The load starts at four offsets against the stream, and in every other
-round it is transactional and the transaction must commit. In the last four
-rounds a fill into another set also waits. Its set has a bad entry in tag copy
-3, so M1 sends the install back and queues a second repair behind the first.
-The load is started so that its first ``RPL_TAG`` falls from eight to five
-cycles before the fill's last beat. The fill's load must answer within the time
-that a fill into an idle set takes from its last beat (alone), two passes of 16
-cycles, the M1 and the cycle back of the first, and for each of the two repairs
-its slot (15) and its 16 cycles at the head of the queue, one for each cycle in
-which the registers carry its set. While snoops are inside the L1, the next
-snoop answer must come within the hold of the interface specification (seven
-cycles, and ten more for each repair of the round), nine cycles for the fill or
-repair ahead of it in the tag pipe, one cycle to take the next snoop and one
-for each fill acknowledgement in between. A round reaches the case when the
-first ``RPL_TAG`` came while snoops of the set were inside the L1 and the L2
-model never held an SNP credit without a snoop to send until the end of the
-wait, and in the fill rounds when that answer came no later than the fill's
-last beat and the load was still replaying at the last beat.
+round it is transactional and the transaction must commit. In rounds 4 to 7 a
+fill into another set also waits. Its set has a bad entry in tag copy 3, so M1
+sends the install back and queues a second repair behind the first. The fill's
+load must answer within the time that a fill into an idle set takes from its
+last beat (alone), two passes of 16 cycles, the M1 and the cycle back of the
+first, and for each of the two repairs its slot (15) and its 16 cycles at the
+head of the queue, one for each cycle in which the registers carry its set. In
+rounds 8 to 11 the fill goes into the stream's set and its install meets the
+waiting repair, so its load must answer within alone and one pass with one
+repair (16 + 15 + 16). In both kinds of fill round the load is started so that
+its first ``RPL_TAG`` falls from eight to five cycles before the fill's last
+beat.
+
+While snoops are inside the L1, the next snoop answer must come within the hold
+of the interface specification (seven cycles, and ten more for each repair of
+the round), nine cycles for the fill or repair ahead of it in the tag pipe, one
+cycle to take the next snoop and one for each fill acknowledgement in between. A
+round reaches the case when the first ``RPL_TAG`` came while snoops of the set
+were inside the L1 and the L2 model never held an SNP credit without a snoop to
+send until the end of the wait, and in the fill rounds when that answer came no
+later than the fill's last beat and the load was still replaying at the last
+beat.
 
 ``repair_install_sent_back`` stores to eight lines of a set and fills the
 writeback buffer with eight WriteBacks that the L2 model holds, as
@@ -1187,15 +1192,17 @@ land before that. No snoop is sent. A round reaches the case when its first
 install has been sent back at least once.
 
 Both tests fail on the design of release 1.2, which gives a waiting repair no
-priority. In every round of ``repair_snoop_stream`` the load replays until the
-stream stops, 2,033 cycles after its first ``RPL_TAG`` (4,033 in the fill
-rounds, which also wait for the fill). In the fill rounds ``InstallSWaitBound``
-fails from 21 cycles after the fill's last beat, and the fill's load answers
-4,040 cycles after it. In
-``repair_install_sent_back`` the load replays until the WriteBacks are let go,
-2,009 cycles after its first ``RPL_TAG``. Each test reports how many of its
-rounds reached the case, and fails when none did (8 of 8 and 5 of 8 on that
-design).
+priority. In the first eight rounds of ``repair_snoop_stream`` the load replays
+until the stream stops, 2,033 cycles after its first ``RPL_TAG`` (4,033 in the
+fill rounds, which also wait for the fill). In the rounds with a fill into
+another set ``InstallSWaitBound`` fails from 21 cycles after the fill's last
+beat, and the fill's load answers 4,040 cycles after it. With a fill into the
+stream's set, the install's hold of the snoops lets the repair through, and the
+last ``RPL_TAG`` comes for a load taken 25 to 29 cycles after the first, where
+24 are allowed. In ``repair_install_sent_back`` the load replays until the
+WriteBacks are let go, 2,009 cycles after its first ``RPL_TAG``. Each test
+reports how many of its rounds reached the case, and fails when none did (12 of
+12 and 5 of 8 on that design).
 
 Two-thread tests
 ~~~~~~~~~~~~~~~~
@@ -2526,6 +2533,19 @@ Limits
   through the load that meets it, so the cycle in which the error is found is
   known only from the aborts. A commit shows only that the error came after
   the decision, not in which cycle.
+* The repair tests count the repair bound from the first ``RPL_TAG`` answer,
+  which comes up to three cycles after the load found the bad entry, and allow
+  one cycle more for the load's tag read. A repair up to four cycles later than
+  the bound therefore passes. The second repair of the fill rounds of
+  ``repair_snoop_stream`` shows only through the fill's answer, whose bound
+  adds every cycle that the microarchitecture note allows two repairs and two
+  passes (110 cycles after the last beat at the measured alone time).
+* No test fills the repair queue or has two pipes find bad entries in one
+  cycle. The fills into the stream's set of ``repair_snoop_stream`` meet the
+  waiting repair, but the ports do not show whether the two held a snoop
+  together. ``repair_install_sent_back`` sends no snoop. Its count of rounds that reach
+  the case leaves out the early rounds, whose repair may have been queued
+  before the install's first pass.
 * ``counter_exact`` does not show from the ports that the install and the snoop
   looked the signature up in the same cycle. The SnpShared is swept from 13
   cycles before the fill's last beat to 18 after it, which spans the install.

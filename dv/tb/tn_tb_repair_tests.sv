@@ -24,7 +24,7 @@ module tn_tb_repair_tests
   localparam int unsigned RepairHold = 10;  // more for each tag repair in that time
   localparam int unsigned TagPipeMax = 9;  // the fill or repair ahead of a held snoop in M1 to M6
   localparam int unsigned PeerLines = 24;
-  localparam int unsigned StreamRounds = 8;
+  localparam int unsigned StreamRounds = 12;
   localparam int unsigned SentBackRounds = 8;
   localparam int unsigned WaitLimit = 2000;  // cycles a round waits for the load through the bad copy
 
@@ -211,11 +211,12 @@ module tn_tb_repair_tests
   // ===========================================================================
   // A line sits in a set with its entry bad in tag copy 0, and the L2 model snoops 24 other lines
   // of the set as fast as SNP credits allow. A port 0 load of the line queues the repair and is
-  // issued again after each RPL_TAG until the repair has written the tag. In the second half of
-  // the rounds a fill into another set also waits: its entry in tag copy 3 is bad, so M1 sends
-  // the install back and queues a second repair behind the first. The rounds sweep the start of
-  // the load against the stream and against the fill, and every other round runs the load in a
-  // transaction, which must commit.
+  // issued again after each RPL_TAG until the repair has written the tag. Rounds 4 to 7 add a
+  // fill into another set whose entry in tag copy 3 is bad, so M1 sends the install back and
+  // queues a second repair behind the first. Rounds 8 to 11 add a fill into the stream's set,
+  // whose install meets the waiting repair. The rounds sweep the start of the load against the
+  // stream and against the fill, and every other round runs the load in a transaction, which
+  // must commit.
   task automatic test_snoop_stream();
     longint unsigned fill_time, alone;
     int unsigned reached;
@@ -230,28 +231,29 @@ module tn_tb_repair_tests
       line_addr_t lines[$];
       int way, way_other, tag, fill_tag;
       int unsigned set, offset, repairs, idle_before;
-      bit with_fill, txn, here;
+      bit with_fill, same_set, txn, here;
       longint unsigned from, fill_last;
       txn_rsp_t rsp;
       logic [31:0] repairs_before, repairs_after;
 
-      with_fill = round >= StreamRounds / 2;
+      with_fill = round >= 4;
+      same_set = round >= 8;
       txn = round % 2 == 1;
-      offset = round % (StreamRounds / 2);
+      offset = round % 4;
       set = 20 + round;
       name = $sformatf("stream round %0d", round);
       line = make_line(94000 + 100 * round, set);
       other = make_line(94010 + 100 * round, set + 20);
-      fill = make_line(94020 + 100 * round, set + 20);
+      fill = make_line(94020 + 100 * round, same_set ? set : set + 20);
       for (int i = 0; i < PeerLines; i++) peers.push_back(make_line(94030 + 100 * round + i, set));
 
       place(line, way);
-      if (with_fill) place(other, way_other);
+      if (with_fill && !same_set) place(other, way_other);
       `T.wait_quiet();
       `T.counter(EV_TAG_REPAIR, repairs_before);
       `ERRT.inject_tag(line, way_t'(way), 4'b0001);
       repairs = 1;
-      if (with_fill) begin
+      if (with_fill && !same_set) begin
         `ERRT.inject_tag(other, way_t'(way_other), 4'b1000);
         repairs = 2;
       end
@@ -285,7 +287,8 @@ module tn_tb_repair_tests
                   $sformatf("%s: the load of fill %h never returned", name, fill))) begin
           longint unsigned answered, bound;
           answered = fill_answer_at;
-          bound = fill_last + alone + 2 * PassWait + SentBackM1 + 2 * (RepairWait + RepairHeadWait);
+          if (same_set) bound = fill_last + alone + PassWait + RepairWait + RepairHeadWait;
+          else bound = fill_last + alone + 2 * PassWait + SentBackM1 + 2 * (RepairWait + RepairHeadWait);
           note($sformatf("%s: fill %h last beat at %0d, answered %0d cycles later, bound %0d", name, fill, fill_last,
                          answered - fill_last, bound - fill_last));
           check(`CORE.result_kind[fill_tag] == LD_HIT, $sformatf("%s: the load of fill %h answered %s", name, fill,
@@ -296,7 +299,7 @@ module tn_tb_repair_tests
       end
       if (here) reached++;
       note($sformatf("%s: the repair %s queued under the stream%s", name, here ? "was" : "was not",
-                     with_fill ? " and ahead of the fill's repair" : ""));
+                     !with_fill ? "" : same_set ? " and met the fill's install" : " and ahead of the fill's repair"));
 
       if (txn) begin
         `TXN.tend(rsp);
@@ -311,7 +314,7 @@ module tn_tb_repair_tests
       `ERRT.compare_counters(name);
       lines.push_back(line);
       if (with_fill) begin
-        lines.push_back(other);
+        if (!same_set) lines.push_back(other);
         lines.push_back(fill);
       end
       `T.sweep({lines, peers[0:3]});
