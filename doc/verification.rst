@@ -589,6 +589,15 @@ test                          covers                                            
                               on a tag parity error in the M pipe's copy, in three rounds.
                               No fill lands while the buffer is full, snoop answers keep
                               coming, and every load returns HIT within its bound
+``repair_snoop_stream``       a tag repair under a snoop stream on its set, in 12 rounds at   fails (known), see
+                              swept offsets, four with a fill into another set whose repair   Repair tests
+                              waits behind it and four with a fill into the stream's set.
+                              The load through the bad copy hits within the repair bound,
+                              and every counter matches the model
+``repair_install_sent_back``  a tag repair of a set whose fill M2 sends back while the L2     fails (known), see
+                              model holds eight WriteBacks, in eight rounds at swept          Repair tests
+                              offsets. The load through the bad copy hits within the repair
+                              bound before the WriteBacks are acknowledged
 ``txn_commit``                read and write sets commit, peers then read the committed data  passes
 ``txn_nesting``               depth 1 to 15, nested TEND, nesting overflow                    passes
 ``txn_explicit``              TABORT at depth 2 restores the pre-transaction values           passes
@@ -1074,6 +1083,72 @@ between, since SRSP carries both. A round with a repair allows eight more. The
 rule's own assertions (``InstallSWaitBound``, ``SnoopHoldBound``) run in both.
 On the RTL before the rule, both tests fail: the first load of a fill never
 returns under the stream.
+
+Repair tests
+~~~~~~~~~~~~
+
+``dv/tb/tn_tb_repair_tests.sv`` holds the tests of the repair bound of the
+interface specification (section Tag parity errors). Each round flips one entry
+of tag copy 0 through the RAM injector and sends a port 0 load through it, which
+the core model issues again after every ``RPL_TAG``. The load finds the bad
+entry no later than its first ``RPL_TAG`` answer. No repair is queued ahead of
+its own, so the tag must be written at most 23 cycles after that answer. The
+ports do not show when a load reads its tag copy, so we allow one cycle more.
+No load taken more than 24 cycles after the first ``RPL_TAG`` may be answered
+``RPL_TAG`` again, and the load must then hit. A load that still replays after
+2,000 cycles fails the bound, and the round then stops its stimulus so that the
+test can go on. Every round checks that ``EV_TAG_REPAIR`` moved by one for each
+flipped entry, and then compares every event counter with the model, which adds
+those repairs to what the port monitor counts.
+
+``repair_snoop_stream`` runs the snoop stream of ``install_snoop_stream`` on 24
+other lines of the line's set, so that S0 takes a snoop of the set every three
+cycles. The load starts at four offsets against the stream, and in every other
+round it is transactional and the transaction must commit. In rounds 4 to 7 a
+fill into another set also waits. Its set has a bad entry in tag copy 3, so M1
+sends the install back and queues a second repair behind the first. The fill's
+load must answer within the time that a fill into an idle set takes from its
+last beat (alone), two passes of 16 cycles, the M1 and the cycle back of the
+first, and for each of the two repairs its slot (15) and its 16 cycles at the
+head of the queue, one for each cycle in which the registers carry its set. In
+rounds 8 to 11 the fill goes into the stream's set and its install meets the
+waiting repair, so its load must answer within alone and one pass with one
+repair (16 + 15 + 16). In both kinds of fill round the load is started so that
+its first ``RPL_TAG`` falls from eight to five cycles before the fill's last
+beat.
+
+While snoops are inside the L1, the next snoop answer must come within the hold
+of the interface specification (seven cycles, and ten more for each repair of
+the round), nine cycles for the fill or repair ahead of it in the tag pipe, one
+cycle to take the next snoop and one for each fill acknowledgement in between. A
+round reaches the case when the first ``RPL_TAG`` came while snoops of the set
+were inside the L1 and the L2 model never held an SNP credit without a snoop to
+send until the end of the wait, and in the fill rounds when that answer came no
+later than the fill's last beat and the load was still replaying at the last
+beat.
+
+``repair_install_sent_back`` stores to eight lines of a set and fills the
+writeback buffer with eight WriteBacks that the L2 model holds, as
+``install_snoop_retry`` does, so that M2 sends a fill into the set back on
+every pass. The load through the bad copy starts at eight offsets a cycle apart,
+from eight cycles before alone after the fill's last beat. The WriteBacks are
+let go once the load has hit, or after the 2,000 cycles, and the fill must not
+land before that. No snoop is sent. A round reaches the case when its first
+``RPL_TAG`` comes at least alone cycles after the fill's last beat, when the
+install has been sent back at least once.
+
+Both tests fail on the design of release 1.2, which gives a waiting repair no
+priority. In the first eight rounds of ``repair_snoop_stream`` the load replays
+until the stream stops, 2,033 cycles after its first ``RPL_TAG`` (4,033 in the
+fill rounds, which also wait for the fill). In the rounds with a fill into
+another set ``InstallSWaitBound`` fails from 21 cycles after the fill's last
+beat, and the fill's load answers 4,040 cycles after it. With a fill into the
+stream's set, the install's hold of the snoops lets the repair through, and the
+last ``RPL_TAG`` comes for a load taken 25 to 29 cycles after the first, where
+24 are allowed. In ``repair_install_sent_back`` the load replays until the
+WriteBacks are let go, 2,009 cycles after its first ``RPL_TAG``. Each test
+reports how many of its rounds reached the case, and fails when none did (12 of
+12 and 5 of 8 on that design).
 
 Two-thread tests
 ~~~~~~~~~~~~~~~~
@@ -2294,8 +2369,9 @@ Limits
   it. The conflict unit counts only a capacity request met after the
   transaction, which the tag unit never raises (``CoverStaleCapacity`` under
   Design cover properties), so the counter cannot move.
-* Every event counter is compared with the model in ``counter_exact`` only.
-  Other tests compare a few counters, some with the testbench's own counts.
+* Every event counter is compared with the model in ``counter_exact``,
+  ``susp_legality`` and the two ``repair_`` tests only. Other tests compare a
+  few counters, some with the testbench's own counts.
   The signature events are predicted from what the tests report, and
   ``EV_SNP_SPEC_SAFE``, ``EV_PF_ISSUE``, ``EV_PF_USEFUL`` and the ECC and tag
   counters are checked only at zero there.
@@ -2372,6 +2448,19 @@ Limits
   through the load that meets it, so the cycle in which the error is found is
   known only from the aborts. A commit shows only that the error came after
   the decision, not in which cycle.
+* The repair tests count the repair bound from the first ``RPL_TAG`` answer,
+  which comes up to three cycles after the load found the bad entry, and allow
+  one cycle more for the load's tag read. A repair up to four cycles later than
+  the bound therefore passes. The second repair of the fill rounds of
+  ``repair_snoop_stream`` shows only through the fill's answer, whose bound
+  adds every cycle that the microarchitecture note allows two repairs and two
+  passes (110 cycles after the last beat at the measured alone time).
+* No test fills the repair queue or has two pipes find bad entries in one
+  cycle. The fills into the stream's set of ``repair_snoop_stream`` meet the
+  waiting repair, but the ports do not show whether the two held a snoop
+  together. ``repair_install_sent_back`` sends no snoop. Its count of rounds that reach
+  the case leaves out the early rounds, whose repair may have been queued
+  before the install's first pass.
 * ``counter_exact`` does not show from the ports that the install and the snoop
   looked the signature up in the same cycle. The SnpShared is swept from 13
   cycles before the fill's last beat to 18 after it, which spans the install.

@@ -24,6 +24,7 @@ dv/tb/tn_tb_tests.sv
 dv/tb/tn_tb_store_tests.sv
 dv/tb/tn_tb_susp_tests.sv
 dv/tb/tn_tb_install_tests.sv
+dv/tb/tn_tb_repair_tests.sv
 dv/tb/tn_tb_smt_tests.sv
 dv/tb/tn_tb_cover_tests.sv
 dv/tb/tn_tb_mutant_tests.sv

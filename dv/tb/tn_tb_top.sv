@@ -288,6 +288,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_repair_tests u_repair_tests (
+    .clk_i(clk)
+  );
+
   tn_tb_smt_tests u_smt_tests (
     .clk_i(clk)
   );
