@@ -17,4 +17,5 @@ dv/tb/tn_tb_install_tests.sv
 dv/tb/tn_tb_smt_tests.sv
 dv/tb/tn_tb_cover_tests.sv
 dv/tb/tn_tb_mutant_tests.sv
+dv/tb/tn_tb_repair_tests.sv
 dv/tb/tn_tb_top.sv
