@@ -741,18 +741,17 @@ Tag repairs
      mark (or earns it in that cycle) and has been at the head for at least
      seven cycles. It stays until the repair enters M0.
 
-   S0 reads one mark, one hold and their set. While the head has the repair
-   mark they carry the repair's mark, hold and set, and otherwise the
-   candidate's, so S0 compares no more sets than before. A candidate of the
-   repair's set adds its own hold, so that a retry that M1 sent back for the
-   repair of its set keeps holding snoops. The candidate keeps its own mark
-   and age meanwhile, and its mark and hold act again from the cycle after the
-   repair enters M0. While the repair hold is set, M0 is
-   closed and takes nothing but the repair. These are registers loaded from
-   the decisions of the cycle before, like the slot, so that no new term
-   reaches the S0 or M0 pick. The mark and hold count cycles at the head
-   only, and do not wait on the slot decision, which comes late in the cycle
-   from both picks.
+   S0 reads one mark, one hold and their set. While the head has the repair mark
+   they carry the repair's mark, hold and set, and otherwise the candidate's, so
+   S0 compares no more sets than before. A candidate of the repair's set adds
+   its own hold, so that a retry that M1 sent back for the repair of its set
+   keeps holding snoops. The candidate keeps its own mark and age meanwhile, and
+   its mark and hold act again from the cycle after the repair enters M0. While
+   the repair hold is set, M0 is closed and takes nothing but the repair. These
+   are registers loaded from the decisions of the cycle before, like the slot,
+   so that no new term reaches the S0 or M0 pick. The mark and hold count cycles
+   at the head only, and do not wait on the slot decision, which comes late in
+   the cycle from both picks.
 
 Repair bound
    A repair enters M0 by its 17th cycle at the head, after at most 16 cycles of
@@ -818,7 +817,8 @@ and hold registers carry a repair's set:
   when it repairs the candidate's set, and, if the set was not held yet, one
   more S pipe op of seven cycles.
 * While the registers carry a repair's set, the candidate's mark and hold do
-  not act, and M0 is closed while the repair holds. Each such cycle counts one.
+  not act on another set, and M0 is closed while the repair holds. Each such
+  cycle counts one.
   The S pipe ops of the candidate's set that S0 took meanwhile have left S6
   within seven cycles of the repair's slot, which its 15 cover.
 
