@@ -581,7 +581,11 @@ No run found an error, and every cover was reached in the runs that
 finished. The times are the verifier's own, on an 8-thread host shared with
 other jobs, and they vary with its load. The ``tn_pipe_repair`` row is from
 ``make -C dv/protocol run-tn_pipe_repair`` alone, under a load average of
-about 17 from other jobs. The other rows are from the runs below.
+about 17 from other jobs. The other rows are from the runs below. With the
+repair added to the model text, ``make -C dv/protocol run-tn_pipe`` reached
+the same 20,677,604 states in 195 s under a load average of 8 to 12, after a
+first run under 17 to 24 had timed out at 300 s at 19.1 million states
+without an error. The other released cuts were not run again.
 
 The rows are from one run of ``make -k model``, which took 34 minutes with
 all builds up to date. The load average of the host was 16 to 24 during the
