@@ -1957,6 +1957,7 @@ tn_txn       abc pdr           unbounded                          5 s
 tn_wb        abc pdr           unbounded, 2 entries               3 s
 tn_fabric    abc pdr           unbounded                          9 s
 tn_tag       smtbmc yices      unbounded (induction, depth 12)    64 s
+tn_tag       smtbmc bitwuzla   repair tasks: bounded, 30 cycles   265 s
 tn_mshr_fb   abc pdr           unbounded, 2 slots                 4 s
 tn_mshr      abc bmc3          bounded, 8 cycles                  8 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                15 s
@@ -1970,13 +1971,19 @@ included. After installs began to hold snoops, only the tn_tag job was run
 again (``make formal FORMAL_PROOFS=tn_tag JOBS=1``), on a machine with a load
 average of 30 to 50 from other jobs. It passed in 436 s, while the RTL before
 the change, run beside it, passed in 356 s. A first run under a load average
-of 50 to 80 timed out at 900 s in the induction step. Every job except tn_fabric also has a cover task, and a cover
+of 50 to 80 timed out at 900 s in the induction step. The two repair tasks
+of the tn_tag job came later. With them, ``make formal FORMAL_PROOFS=tn_tag
+JOBS=1`` passed in 265 s under a load average of 11 to 13, with the job's
+five tasks run side by side (211 s for the bounded repair task and 264 s
+for its cover task). Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
 dirty eviction, a clean copy, a drain into a W line, M2 taking the token
 from such a drain in S1, an abort raised by a suspended drain, a suspended drain into an R line and two clean-before-writes
-in flight (tn_tag), a slot freed
+in flight (tn_tag, and in its repair cover task a snoop held while a tag
+repair has the mark and hold, and a repair that waits its full 16 cycles at
+the head of the queue), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
@@ -2000,7 +2007,13 @@ The assumptions are:
   bits, which start from any value, so that an eviction from a full set falls
   within the depth. The tag copies start from any value. No drain carries both ``txn`` and ``susp``, and the free count of
   the writeback buffer stays within its depth, matches ``wb_free_i``, and
-  falls only by the entry that tn_tag took in the cycle before.
+  falls only by the entry that tn_tag took in the cycle before. The two
+  repair tasks also hold tn_txn to its contract (a thread's active bit falls
+  only with its pulse, a pulse comes only to an active thread, and an abort
+  request or capacity request to an active thread aborts it in its cycle),
+  and start with no W line of a thread without a transaction. The free start
+  of the line state would otherwise allow such a line, whose capacity request
+  would stall M1 for ever.
 * tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
   load pipe this includes tag answers, store buffer matches and replays that
   no neighbour would give, which only widens the proof.
@@ -2034,6 +2047,16 @@ Limits of the proofs:
   induction step passing from step 6. ``CleanWriteSet`` compares only the set
   of the clean copy with the drain write of the cycle before, because
   ``clean_o`` carries no way.
+* The tag repair bound (``repair_wait_bound``, the formal form of
+  ``RepairWaitBound``) is bounded: the repair task checks it to a depth of 30
+  cycles from reset. Because the tag copies start from any value, a bad entry
+  can be found in the first cycles, and the check covers every repair that
+  reaches the head of the queue by step 12 to the end of its bound. The task
+  runs without the per-step check that the assumptions can still be met
+  (``--nopresat``), which took a run with that check past 15 minutes. Its cover
+  task keeps the check and reaches a repair that waits the full 16 cycles, at
+  step 18. With yices instead of bitwuzla, the bounded task had not passed
+  step 17 after nine minutes.
 * ``CommitBeatsAbort`` reads ``abort_now`` inside tn_txn to know that an abort
   was decided.
 * The writeback proof holds for two entries. A separate run proved four

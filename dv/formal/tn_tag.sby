@@ -2,6 +2,8 @@
 prove
 isolate
 reach
+repair
+repair_reach
 
 [options]
 prove: mode prove
@@ -10,15 +12,26 @@ isolate: mode prove
 isolate: depth 10
 reach: mode cover
 reach: depth 12
+repair: mode bmc
+repair: depth 30
+repair_reach: mode cover
+repair_reach: depth 30
+repair_reach: vcd_sim on
 timeout 900
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+isolate: smtbmc yices
+reach: smtbmc yices
+repair: smtbmc --nopresat bitwuzla
+repair_reach: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
 isolate: read_slang -D FORMAL -D TN_TAG_ISOLATE -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
 reach: read_slang -D FORMAL -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
+repair: read_slang -D FORMAL -D TN_TAG_REPAIR -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
+repair_reach: read_slang -D FORMAL -D TN_TAG_REPAIR -I include tn_pkg.sv tn_ram_1r1w.sv tn_tag_pkg.sv tn_tag_cmp.sv tn_tag_copies.sv tn_tag_mdata.sv tn_tag_rwtrack.sv tn_tag_mevict.sv tn_tag_mpipe.sv tn_tag_plru.sv tn_tag_repq.sv tn_tag_spipe.sv tn_tag_state.sv tn_tag_victim.sv tn_tag.sv tn_tag_props.sv --top tn_tag
 prep -top tn_tag
 # Every register starts from its reset value except the line state and pseudo-LRU bits,
 # which start from any value, so that evictions from full sets fall within the depth.

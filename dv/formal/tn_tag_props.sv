@@ -37,7 +37,12 @@ module tn_tag_props
     input inst_done_t                      inst_done_o,
     input thread_mask_t                    cap_req_o,
     input logic                            cap_sibling_o,
-    input loss_t        [ SibWinDepth-1:0] sib_win_o
+    input loss_t        [ SibWinDepth-1:0] sib_win_o,
+    input logic                            rep_wait,       // the head of the repair queue waits
+    input logic                            rep_mark,       // S0's mark and hold are the repair's
+    input logic                            m0_hold,
+    input set_t                            m0_mark_set,
+    input s_snp_req_t                      snp_req_i
 `endif
 );
 
@@ -128,7 +133,69 @@ module tn_tag_props
     assume (rst_ni);
   end
 
+  // REPAIR WAIT
+  // The repair task checks from reset, to its depth, that the head of the repair queue enters
+  // M0 by its 17th cycle there. Its tag copies start from any value, so a bad entry can be
+  // found in the first cycles. tn_txn is held to its contract: a thread's active bit falls only
+  // with its pulse, and an abort request or capacity request to an active thread is decided in
+  // its cycle. A W line of a thread without a transaction, which the free start of the line
+  // state would allow, would keep M1 stalled on its capacity request, so the first cycle has
+  // none.
+`ifdef TN_TAG_REPAIR
+  logic [4:0] repair_wait_q;
+  logic       repair_first_q;
+  logic       repair_start_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_first_q <= 1'b1;
+    end else begin
+      repair_first_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    repair_start_ok = 1'b1;
+    for (int i = 0; i < NumSets * NumWays; i++) begin
+      line_state_t line;
+      line = state_all[i*$bits(line_state_t)+:$bits(line_state_t)];
+      if (line.mesi != MESI_I && line.w && !txn_q[line.owner].active) repair_start_ok = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      assume (!(txn_q[t].active && !txn_next_i[t].active) || txn_next_i[t].commit_q
+              || txn_next_i[t].abort_q);
+      assume (!(txn_next_i[t].commit_q || txn_next_i[t].abort_q) || txn_q[t].active);
+      assume (!((abort_o[t].valid || cap_req_o[t]) && txn_q[t].active)
+              || txn_next_i[t].abort_q);
+    end
+    if (repair_first_q) begin
+      assume (repair_start_ok);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_wait_q <= '0;
+    end else if (!rep_wait) begin
+      repair_wait_q <= '0;
+    end else if (repair_wait_q != '1) begin
+      repair_wait_q <= repair_wait_q + 5'd1;
+    end
+  end
+
+  always @(*) begin
+    repair_wait_bound : assert (repair_wait_q <= 5'd16);
+    repair_hold_reached : cover (rep_mark && m0_hold && snp_req_i.valid
+                                 && line_set(snp_req_i.line) == m0_mark_set);
+    repair_wait_full_reached : cover (repair_wait_q == 5'd16);
+  end
+`endif
+
 `ifndef TN_TAG_ISOLATE
+`ifndef TN_TAG_REPAIR
   always @(*) begin
     evict_write_set : assert (!(evict_o.valid && evict_o.state.w));
     victim_write_set : assert (!(m_token_take && st_ln[1].w));
@@ -177,6 +244,7 @@ module tn_tag_props
   always @(*) begin
     sibling_window : assert (window_ok);
   end
+`endif
 `endif
 
   // THREAD ISOLATION
@@ -314,6 +382,7 @@ module tn_tag_props
   end
 `endif
 
+`ifndef TN_TAG_REPAIR
   always @(*) begin
     sibling_write_abort_reached : cover (abort_o[1].valid && abort_o[1].sibling
                                          && !sib_win_o[0].valid);
@@ -335,6 +404,7 @@ module tn_tag_props
                                    && txn_q[0].active);
     two_cleans_reached : cover (s_token_take && s_reserved);
   end
+`endif
 `endif
 
 endmodule
@@ -388,6 +458,11 @@ bind tn_tag tn_tag_props u_props (
     .inst_done_o,
     .cap_req_o,
     .cap_sibling_o,
-    .sib_win_o
+    .sib_win_o,
+    .rep_wait,
+    .rep_mark,
+    .m0_hold,
+    .m0_mark_set,
+    .snp_req_i
 `endif
 );
