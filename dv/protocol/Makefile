@@ -55,8 +55,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so ten cuts are checked, each
-# with one MSHR and no prefetches. The first five run one thread:
+# The full configuration does not finish in time, so eleven cuts are checked, each
+# with one MSHR and no prefetches. The first six run one thread:
 # - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
 # - tn_pipe_drain: one line and a line of another set taking plain stores, two
 #   entries of two stores, no loads;
@@ -65,6 +65,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 # - tn_pipe_susp: as tn_pipe_clean with one writeback entry, TSUSPEND and TRESUME;
 # - tn_pipe_token: two lines and the line of another set, one writeback entry, entries
 #   of one store, stores inside a transaction transactional, no loads and no peer;
+# - tn_pipe_repair: as tn_pipe with one tag repair of the modelled set at any time, and no
+#   transactions;
 # - tn_pipe_smt: two threads, one line, loads of thread 0 and stores of thread 1 only,
 #   one buffer entry of one store, one writeback entry, the peer;
 # - tn_pipe_smt_drain: two threads storing, one line, two entries of one store, one
@@ -74,8 +76,6 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 # - tn_pipe_smt_fill: two lines, plain loads and stores of thread 0, transactional stores
 #   of thread 1, one entry of one store, no peer;
 # - tn_pipe_smt_snoop: one line, loads of both threads, no stores, the peer.
-# - tn_pipe_repair: as tn_pipe with one tag repair of the modelled set at any time, and no
-#   transactions.
 # No two-thread cut has L2 evictions, TSUSPEND or the line of another set.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
