@@ -1146,8 +1146,8 @@ test                            covers                                          
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
 ``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
-``_439``, ``_440``, ``_457``    anywhere in a line, half the time to four hot lines, often
-                                in bursts to one row and to the word of the other thread's
+``_439``, ``_440``, ``_442``,   anywhere in a line, half the time to four hot lines, often
+``_457``                        in bursts to one row and to the word of the other thread's
                                 last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
@@ -2333,15 +2333,16 @@ Limits
   store buffer change 29 passed, 457 among them, and 442 failed.
 * At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
   cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
-  transactional store, whose commit was answered in cycle 7741. In cycle 7741
-  thread 1 also took a plain store to the same bytes. The model accepts the
-  line before the commit and the line with thread 1's store, but not the
-  committed line without thread 1's store. It adds a load's values after each
-  change of its line, with every store of the load's own thread taken so far
-  applied, and it took the store before the commit in that cycle. By our
-  reading of the specification the answer is allowed and the model is too
-  strict, so seed 442 is not a row of ``dv/tests.tsv``. The model has not been
-  corrected.
+  transactional store, whose commit was answered in cycle 7741 and so decided
+  in cycle 7740. Thread 1 took a plain store to the same bytes in cycle 7741,
+  after the load. The load is older than the store, and it was taken in the
+  cycle of the commit decision, so the committed line without the store is the
+  answer that the interface specification asks for (Commit and abort, and
+  Load values). The model was wrong. It learnt of the commit from its
+  response, a cycle after the decision, and by then it had applied the younger
+  store to every value of the load. The model now lets a load leave out the
+  stores of its own thread taken in its cycle or later, as a tail in program
+  order, and ``smt_random_shared_442`` is a row that passes.
 * A load of one thread that read a line before the other thread's store was
   written must be noticed only if it is still unretired when the store becomes
   known to be in the cache and its bytes lack the store. A load that retires

@@ -400,16 +400,21 @@ package tn_ref_model;
       end
     endfunction
 
-    // Every way a load of thread t may read its bytes now: all its own stores, the other thread's
+    // Every way a load of thread t may read its bytes now: its own stores, the other thread's
     // stores it may see up to any count from the ones known to be written (all of them with
     // `all_seen`), and each head store that the image may hold taken as held or not. A suspended
     // load never sees its own uncommitted transactional stores.
-    static function view_q_t load_views(logic [PaW-1:0] addr, size_e size, bit susp, thread_t t, bit all_seen = 0);
+    // Own stores taken in the load's cycle (`taken`) or later may be left out, as a tail in program
+    // order. A change that the model learns late, such as the other thread's commit decided in the
+    // load's cycle, is then also combined with the own stores as they stood when the load was taken.
+    static function view_q_t load_views(logic [PaW-1:0] addr, size_e size, bit susp, thread_t t, bit all_seen = 0,
+                                        longint taken = -1);
       view_q_t views;
       index_q_t own;
       index_q_t sibling;
       line_addr_t line;
       int unsigned own_spent;
+      int unsigned own_older;
       int unsigned sibling_spent;
       int unsigned lowest;
       line = line_of(addr);
@@ -420,16 +425,25 @@ package tn_ref_model;
         end else if (sibling_visible(pending[i], t)) sibling.push_back(i);
       end
       own_spent = spent_head(own);
+      own_older = own.size();
+      if (taken >= 0)
+        foreach (own[k])
+          if (longint'(pending[own[k]].cycle) >= taken) begin
+            own_older = k;
+            break;
+          end
       sibling_spent = spent_head(sibling);
       lowest = all_seen ? sibling.size() : sibling_floor(sibling);
       for (int own_first = 0; own_first <= own_spent; own_first++)
-        for (int sibling_first = 0; sibling_first <= sibling_spent; sibling_first++)
-          for (int count = sibling_first > lowest ? sibling_first : lowest; count <= sibling.size(); count++) begin
-            thread_lists_t applied;
-            for (int k = own_first; k < own.size(); k++) applied[t].push_back(own[k]);
-            for (int k = sibling_first; k < count; k++) applied[!t].push_back(sibling[k]);
-            add_views(views, line, applied, int'(addr[OffW-1:0]), size_bytes(size), own_first, sibling_first, count, t);
-          end
+        for (int own_last = own_first > own_older ? own_first : own_older; own_last <= own.size(); own_last++)
+          for (int sibling_first = 0; sibling_first <= sibling_spent; sibling_first++)
+            for (int count = sibling_first > lowest ? sibling_first : lowest; count <= sibling.size(); count++) begin
+              thread_lists_t applied;
+              for (int k = own_first; k < own_last; k++) applied[t].push_back(own[k]);
+              for (int k = sibling_first; k < count; k++) applied[!t].push_back(sibling[k]);
+              add_views(views, line, applied, int'(addr[OffW-1:0]), size_bytes(size), own_first, sibling_first, count,
+                        t);
+            end
       return views;
     endfunction
 
@@ -640,7 +654,8 @@ package tn_ref_model;
                                       windows[lq].size), -1);
       return;
     end
-    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread, 0,
+                                    longint'(windows[lq].start));
     sibling = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
     foreach (views[v])
       add_window_value(lq, views[v].value, views[v].count == 0 ? -1 : longint'(pending[sibling[views[v].count-1]].seq));
@@ -1326,7 +1341,8 @@ package tn_ref_model;
     foreach (windows[lq].values[i])
       if (windows[lq].values[i] == data && windows[lq].uptos[i] > read_upto[lq]) read_upto[lq] = windows[lq].uptos[i];
     line = line_of(windows[lq].addr);
-    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread);
+    views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread, 0,
+                                    longint'(windows[lq].start));
     foreach (views[v]) if (views[v].value == data) matched.push_back(views[v]);
     if (matched.size() == 0) return;
     idx = sibling_stores(line, windows[lq].thread);
