@@ -226,14 +226,19 @@ package tn_ref_model;
   // ORDER OF THE TWO THREADS' STORES TO ONE BYTE
   // ===========================================================================
   // Two threads' stores to one byte take effect in the order their entries were created, and a
-  // store that merged takes the place of its entry. Whether a store merged cannot be seen at the
-  // ports, so each store keeps the range of places its entry may have (the seq of the store of its
-  // thread that created it), and loads and lines handed to the L2 narrow the range. A place
-  // moves only forward along a thread's stores.
+  // store that merged takes the place of its entry (the seq of the store of its thread that
+  // created it). Whether a store merged cannot be seen at the ports. A store merges only into the
+  // entry of its thread's previous store on the same 32-byte row, so the places of a row's stores
+  // depend on that row alone. Each row keeps every choice of places (a world) that agrees with
+  // all the loads and lines seen so far, and each reading keeps the worlds in which one of its
+  // matching views holds. place_lo and place_hi of a store are its lowest and highest place over
+  // the worlds of its row.
   int unsigned shared_stores;  // stores taken over a pending store of the other thread to one of their bytes
   int unsigned orders_open;  // such pairs whose order was open when one of them was taken
-  int unsigned orders_fixed;  // open orders that a load or a line settled
+  int unsigned orders_fixed;  // open pairs that a load or a line settled
   int unsigned spent_marked;  // stores that a line handed to the L2 may already hold
+  int unsigned worlds_most;  // most worlds that one row held
+  int unsigned orders_loosened;  // stores taken out of the worlds of a row that held too many
 
   typedef enum int unsigned {
     ORDER_FIRST,   // a before b
@@ -254,6 +259,320 @@ package tn_ref_model;
 
   typedef index_q_t thread_lists_t[NumThreads];
   typedef int writers_t[NumThreads][64];
+
+  // One reading's order of store pairs: first[k] takes effect before second[k]
+  typedef struct {
+    longint unsigned first[$];
+    longint unsigned second[$];
+  } pairs_t;
+
+  typedef pairs_t pairs_q_t[$];
+  typedef logic [PaW-6:0] row_addr_t;
+  typedef longint place_q_t[$];
+
+  localparam int unsigned MaxWorlds = 4096;
+
+  class store_row;
+    longint unsigned seqs[$];  // stores of the row whose place differs between worlds
+    place_q_t        worlds[$];  // a place for each of seqs
+  endclass
+
+  store_row rows[row_addr_t];
+  place_q_t loose_places[longint unsigned];  // places of a store that left its row's worlds with several
+
+  function automatic row_addr_t row_of(logic [PaW-1:0] addr);
+    return addr[PaW-1:5];
+  endfunction
+
+  class store_orders;
+    static function int column(store_row r, longint unsigned seq);
+      foreach (r.seqs[k]) if (r.seqs[k] == seq) return k;
+      return -1;
+    endfunction
+
+    static function void dedupe(store_row r);
+      bit seen[string];
+      place_q_t kept[$];
+      foreach (r.worlds[w]) begin
+        string key;
+        place_q_t world;
+        key = "";
+        world = r.worlds[w];
+        foreach (world[k]) key = {key, $sformatf("%0d ", world[k])};
+        if (seen.exists(key)) continue;
+        seen[key] = 1;
+        kept.push_back(r.worlds[w]);
+      end
+      r.worlds = kept;
+    endfunction
+
+    // A pair of open order on one byte, or the youngest store of the other thread, which a later
+    // store may merge into
+    static function bit still_open(int i);
+      int youngest;
+      youngest = -1;
+      foreach (pending[j]) if (pending[j].thread != pending[i].thread) youngest = j;
+      foreach (pending[j]) begin
+        if (pending[j].thread == pending[i].thread || pending[j].uncached) continue;
+        if (row_of(pending[j].addr) != row_of(pending[i].addr)) continue;
+        if (j != youngest && (pending[j].addr[PaW-1:3] != pending[i].addr[PaW-1:3] ||
+                              (pending[j].be & pending[i].be) == 0))
+          continue;
+        if (order_of(pending[i], pending[j]) == ORDER_OPEN) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Places of one thread that no place of the other thread separates give every order alike, so
+    // each is replaced by the lowest of them. Later stores take a new place or copy one of these.
+    static function void canonical(row_addr_t row, store_row r);
+      bit changed;
+      changed = 1;
+      while (changed) begin
+        changed = 0;
+        for (int t = 0; t < NumThreads; t++) begin
+          longint others[$];
+          longint lowest[int];
+          int owner[$];
+          foreach (r.seqs[k]) owner.push_back(pending[pending_index(r.seqs[k])].thread);
+          foreach (r.seqs[k]) if (owner[k] != t) foreach (r.worlds[w]) others.push_back(r.worlds[w][k]);
+          foreach (pending[i])
+            if (pending[i].thread != t && !pending[i].uncached && row_of(pending[i].addr) == row &&
+                column(r, pending[i].seq) < 0) begin
+              others.push_back(pending[i].place_lo);
+              others.push_back(pending[i].place_hi);
+            end
+          others.sort();
+          foreach (r.seqs[k])
+            if (owner[k] == t)
+              foreach (r.worlds[w]) begin
+                int gap;
+                gap = gap_of(others, r.worlds[w][k]);
+                if (!lowest.exists(gap) || r.worlds[w][k] < lowest[gap]) lowest[gap] = r.worlds[w][k];
+              end
+          foreach (r.seqs[k])
+            if (owner[k] == t)
+              foreach (r.worlds[w]) begin
+                longint place;
+                place = lowest[gap_of(others, r.worlds[w][k])];
+                if (place != r.worlds[w][k]) begin
+                  r.worlds[w][k] = place;
+                  changed = 1;
+                end
+              end
+        end
+      end
+    endfunction
+
+    // How many of the sorted places lie below the place
+    static function int gap_of(longint sorted[$], longint place);
+      int low;
+      int high;
+      low = 0;
+      high = sorted.size();
+      while (low < high) begin
+        int middle;
+        middle = (low + high) / 2;
+        if (sorted[middle] < place) low = middle + 1;
+        else high = middle;
+      end
+      return low;
+    endfunction
+
+    // Ranges from the worlds. A store leaves the worlds once it is no longer pending, or once its
+    // place can change no order that a later reading may show: one place in every world, or no
+    // open pair left and not the youngest store of its thread, which a later store may merge into.
+    // A store that leaves with several places keeps them for a store that merges into it later.
+    static function void tidy(row_addr_t row);
+      store_row r;
+      bit changed;
+      if (!rows.exists(row)) return;
+      r = rows[row];
+      for (int k = r.seqs.size() - 1; k >= 0; k--)
+        if (pending_index(r.seqs[k]) < 0) begin
+          r.seqs.delete(k);
+          foreach (r.worlds[w]) r.worlds[w].delete(k);
+        end
+      canonical(row, r);
+      for (int k = r.seqs.size() - 1; k >= 0; k--) begin
+        int i;
+        i = pending_index(r.seqs[k]);
+        if (i >= 0) begin
+          longint low;
+          longint high;
+          low = r.worlds[0][k];
+          high = low;
+          foreach (r.worlds[w]) begin
+            if (r.worlds[w][k] < low) low = r.worlds[w][k];
+            if (r.worlds[w][k] > high) high = r.worlds[w][k];
+          end
+          pending[i].place_lo = low;
+          pending[i].place_hi = high;
+        end
+      end
+      changed = 1;
+      while (changed) begin
+        changed = 0;
+        for (int k = r.seqs.size() - 1; k >= 0; k--) begin
+          int i;
+          bit youngest;
+          i = pending_index(r.seqs[k]);
+          youngest = 0;
+          if (i >= 0) begin
+            youngest = 1;
+            for (int j = i + 1; j < pending.size(); j++) if (pending[j].thread == pending[i].thread) youngest = 0;
+          end
+          if (i < 0 || pending[i].place_lo == pending[i].place_hi || (!youngest && !still_open(i))) begin
+            if (i >= 0 && pending[i].place_lo != pending[i].place_hi) begin
+              bit listed[longint];
+              foreach (r.worlds[w]) listed[r.worlds[w][k]] = 1;
+              foreach (listed[place]) loose_places[r.seqs[k]].push_back(place);
+            end
+            r.seqs.delete(k);
+            foreach (r.worlds[w]) r.worlds[w].delete(k);
+            changed = 1;
+          end
+        end
+      end
+      dedupe(r);
+      if (r.seqs.size() == 0) rows.delete(row);
+    endfunction
+
+    // Store i was taken, and may have merged into the entry of store `previous` of its thread
+    static function void taken(int i, int previous);
+      row_addr_t row;
+      store_row r;
+      place_q_t grown[$];
+      int k;
+      row = row_of(pending[i].addr);
+      foreach (loose_places[seq]) if (pending_index(seq) < 0) loose_places.delete(seq);
+      if (!rows.exists(row)) begin
+        place_q_t none;
+        r = new();
+        r.worlds.push_back(none);
+        rows[row] = r;
+      end
+      r = rows[row];
+      k = column(r, pending[previous].seq);
+      // A previous store that left the worlds with several places passes on each of them, without
+      // their ties to the other stores of the row
+      foreach (r.worlds[w]) begin
+        place_q_t own;
+        place_q_t choices;
+        if (k >= 0) choices.push_back(r.worlds[w][k]);
+        else if (loose_places.exists(pending[previous].seq)) choices = loose_places[pending[previous].seq];
+        else choices.push_back(pending[previous].place_lo);
+        foreach (choices[c]) begin
+          place_q_t merged;
+          merged = r.worlds[w];
+          merged.push_back(choices[c]);
+          grown.push_back(merged);
+        end
+        own = r.worlds[w];
+        own.push_back(longint'(pending[i].seq));
+        grown.push_back(own);
+      end
+      r.seqs.push_back(pending[i].seq);
+      r.worlds = grown;
+      tidy(row);
+      if (!rows.exists(row)) return;
+      if (r.worlds.size() > worlds_most) worlds_most = r.worlds.size();
+
+      // Too many worlds: the oldest store leaves them, and its pairs no longer narrow them
+      while (r.worlds.size() > MaxWorlds) begin
+        bit listed[longint];
+        foreach (r.worlds[w]) listed[r.worlds[w][0]] = 1;
+        foreach (listed[place]) loose_places[r.seqs[0]].push_back(place);
+        r.seqs.delete(0);
+        foreach (r.worlds[w]) void'(r.worlds[w].pop_front());
+        dedupe(r);
+        orders_loosened++;
+      end
+    endfunction
+
+    // -1 where the worlds do not hold the place: the store is no longer pending, or it left the
+    // worlds with several places
+    static function longint place_in(store_row r, int w, longint unsigned seq);
+      int i;
+      int k;
+      k = column(r, seq);
+      if (k >= 0) return r.worlds[w][k];
+      i = pending_index(seq);
+      return i < 0 || loose_places.exists(seq) ? -1 : pending[i].place_lo;
+    endfunction
+
+    static function int unsigned open_pairs(row_addr_t row);
+      int unsigned n;
+      n = 0;
+      foreach (pending[i])
+        for (int j = i + 1; j < pending.size(); j++)
+          if (pending[i].thread != pending[j].thread && !pending[i].uncached && !pending[j].uncached &&
+              row_of(pending[i].addr) == row && pending[i].addr[PaW-1:3] == pending[j].addr[PaW-1:3] &&
+              (pending[i].be & pending[j].be) != 0 && order_of(pending[i], pending[j]) == ORDER_OPEN)
+            n++;
+      return n;
+    endfunction
+
+    // Keeps, in each row, the worlds in which every pair of at least one reading holds. A pair of
+    // a store that is no longer pending holds in every world.
+    static function void narrow(pairs_q_t readings, string what);
+      row_addr_t touched[$];
+      bit listed[row_addr_t];
+      foreach (readings[x])
+        foreach (readings[x].first[p]) begin
+          int i;
+          i = pending_index(readings[x].first[p]);
+          if (i < 0 || listed.exists(row_of(pending[i].addr))) continue;
+          listed[row_of(pending[i].addr)] = 1;
+          touched.push_back(row_of(pending[i].addr));
+        end
+      foreach (touched[t]) begin
+        row_addr_t row;
+        store_row r;
+        place_q_t kept[$];
+        int unsigned open_before;
+        row = touched[t];
+        tidy(row);
+        if (!rows.exists(row)) continue;
+        r = rows[row];
+        foreach (r.worlds[w]) begin
+          bit any;
+          any = 0;
+          foreach (readings[x]) begin
+            bit all;
+            all = 1;
+            foreach (readings[x].first[p]) begin
+              int i;
+              longint first;
+              longint second;
+              i = pending_index(readings[x].first[p]);
+              if (i < 0 || row_of(pending[i].addr) != row) continue;
+              first = place_in(r, w, readings[x].first[p]);
+              second = place_in(r, w, readings[x].second[p]);
+              if (first >= 0 && second >= 0 && first > second) all = 0;
+            end
+            if (all) begin
+              any = 1;
+              break;
+            end
+          end
+          if (any) kept.push_back(r.worlds[w]);
+        end
+        if (kept.size() == 0) begin
+          fail($sformatf("%s: no order of the two threads' stores to row %h agrees with it and with every load and line before",
+                         what, row));
+          rows.delete(row);
+          continue;
+        end
+        if (kept.size() == r.worlds.size()) continue;
+        open_before = open_pairs(row);
+        r.worlds = kept;
+        tidy(row);
+        orders_fixed += open_before - open_pairs(row);
+        trace_all_note($sformatf("%s leaves %0d orders of row %h", what, kept.size(), row));
+      end
+    endfunction
+  endclass
 
   function automatic logic [7:0] store_byte(int unsigned i, int unsigned b);
     return pending[i].data[(b-int'(pending[i].addr[OffW-1:0]))*8+:8];
@@ -290,44 +609,6 @@ package tn_ref_model;
   // Kept in a class, whose methods Verilator builds once. Expanded at every call as package
   // functions, they made the largest C++ file of the coverage build five times larger.
   class store_views;
-    static function void places_settle(thread_t t);
-      longint bound;
-      bit seen;
-      seen = 0;
-      for (int i = 0; i < pending.size(); i++)
-        if (pending[i].thread == t) begin
-          if (seen && pending[i].place_lo < bound) pending[i].place_lo = bound;
-          bound = pending[i].place_lo;
-          seen = 1;
-        end
-      seen = 0;
-      for (int i = pending.size() - 1; i >= 0; i--)
-        if (pending[i].thread == t) begin
-          if (seen && pending[i].place_hi > bound) pending[i].place_hi = bound;
-          bound = pending[i].place_hi;
-          seen = 1;
-          if (pending[i].place_lo > pending[i].place_hi)
-            fail($sformatf("thread %0d store %h: no place of its entry agrees with the order the loads and lines showed",
-                           t, pending[i].addr));
-        end
-    endfunction
-
-    // A load or a line showed the store with seq `first` take effect before `second`, of the other thread
-    static function void order_fix(longint unsigned first, longint unsigned second);
-      int a;
-      int b;
-      a = pending_index(first);
-      b = pending_index(second);
-      if (a < 0 || b < 0 || order_of(pending[a], pending[b]) == ORDER_FIRST) return;
-      if (pending[a].place_hi >= pending[b].place_hi) pending[a].place_hi = pending[b].place_hi - 1;
-      if (pending[b].place_lo <= pending[a].place_lo) pending[b].place_lo = pending[a].place_lo + 1;
-      orders_fixed++;
-      trace(line_of(pending[a].addr), $sformatf("store %0d of thread %0d placed before store %0d", first,
-                                                pending[a].thread, second));
-      places_settle(pending[a].thread);
-      places_settle(pending[b].thread);
-    endfunction
-
     // The last store of each thread among `applied` that writes each byte of the line, -1 for none
     static function writers_t byte_writers(thread_lists_t applied);
       writers_t writer;
@@ -447,8 +728,7 @@ package tn_ref_model;
       return views;
     endfunction
 
-    // What the matching views of a load agree on: head stores held by the image or not, and the
-    // order of store pairs
+    // What the matching views of a load agree on: head stores held by the image or not
     static function void views_learnt(line_addr_t line, view_q_t matched);
       for (int t = 0; t < NumThreads; t++) begin
         index_q_t idx;
@@ -467,18 +747,6 @@ package tn_ref_model;
           trace(line, $sformatf("thread %0d store %h is held by the image", t, pending[idx[k]].addr));
           pending.delete(idx[k]);
         end
-      end
-      for (int p = 0; p < matched[0].pairs; p++) begin
-        bit agreed;
-        agreed = 1;
-        foreach (matched[v]) begin
-          bit found;
-          found = 0;
-          for (int q = 0; q < matched[v].pairs; q++)
-            if (matched[v].first[q] == matched[0].first[p] && matched[v].second[q] == matched[0].second[p]) found = 1;
-          if (!found) agreed = 0;
-        end
-        if (agreed) store_views::order_fix(matched[0].first[p], matched[0].second[p]);
       end
     endfunction
   endclass
@@ -628,6 +896,11 @@ package tn_ref_model;
 
   window_t windows[LqDepth];
 
+  // The pair orders of every view that gave a value of the window, for the reading that its answer makes
+  logic [63:0] window_view_values[LqDepth][$];
+  pairs_t      window_view_pairs[LqDepth][$];
+  bit          window_view_keys[LqDepth][string];
+
   // Sequence number of the youngest store of the other thread that a HIT included, -1 for none
   longint          read_upto[LqDepth];
 
@@ -657,8 +930,25 @@ package tn_ref_model;
     views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread, 0,
                                     longint'(windows[lq].start));
     sibling = sibling_stores(line_of(windows[lq].addr), windows[lq].thread);
-    foreach (views[v])
+    foreach (views[v]) begin
       add_window_value(lq, views[v].value, views[v].count == 0 ? -1 : longint'(pending[sibling[views[v].count-1]].seq));
+      add_window_view(lq, views[v]);
+    end
+  endfunction
+
+  function automatic void add_window_view(int unsigned lq, view_t v);
+    pairs_t pairs;
+    string key;
+    key = $sformatf("%h", v.value);
+    for (int p = 0; p < v.pairs; p++) begin
+      pairs.first.push_back(v.first[p]);
+      pairs.second.push_back(v.second[p]);
+      key = {key, $sformatf(" %0d<%0d", v.first[p], v.second[p])};
+    end
+    if (window_view_keys[lq].exists(key)) return;
+    window_view_keys[lq][key] = 1;
+    window_view_values[lq].push_back(v.value);
+    window_view_pairs[lq].push_back(pairs);
   endfunction
 
   function automatic void add_window_value(int unsigned lq, logic [63:0] value, longint upto);
@@ -1293,6 +1583,9 @@ package tn_ref_model;
     windows[lq].uncached = uncached;
     windows[lq].values.delete();
     windows[lq].uptos.delete();
+    window_view_values[lq].delete();
+    window_view_pairs[lq].delete();
+    window_view_keys[lq].delete();
     windows[lq].start = cycle;
     window_values(lq);
     trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
@@ -1303,6 +1596,9 @@ package tn_ref_model;
     windows[lq].open = 0;
     windows[lq].values.delete();
     windows[lq].uptos.delete();
+    window_view_values[lq].delete();
+    window_view_pairs[lq].delete();
+    window_view_keys[lq].delete();
   endfunction
 
   function automatic void drain_known(int unsigned i);
@@ -1340,6 +1636,14 @@ package tn_ref_model;
     // The value may be from earlier in the window, before a later store of the load's own thread
     foreach (windows[lq].values[i])
       if (windows[lq].values[i] == data && windows[lq].uptos[i] > read_upto[lq]) read_upto[lq] = windows[lq].uptos[i];
+    begin
+      pairs_q_t readings;
+      for (int k = 0; k < window_view_values[lq].size(); k++)
+        if (window_view_values[lq][k] == data) readings.push_back(window_view_pairs[lq][k]);
+      if (readings.size() != 0)
+        store_orders::narrow(readings, $sformatf("HIT %h of LQ %0d of thread %0d at %h", data, lq, windows[lq].thread,
+                                                 windows[lq].addr));
+    end
     line = line_of(windows[lq].addr);
     views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread, 0,
                                     longint'(windows[lq].start));
@@ -1563,6 +1867,7 @@ package tn_ref_model;
   // Returns 1 when the store is kept, 0 when the specification drops it
   function automatic bit store_accepted(st_req_t st);
     store_t s;
+    int previous;
     txn_thread own;
     txn_thread sibling;
     line_addr_t line;
@@ -1608,12 +1913,15 @@ package tn_ref_model;
     s.place_hi = longint'(s.seq);
     s.spent_maybe = 0;
     // It may merge into the youngest entry of its thread, which holds the thread's youngest store
+    previous = -1;
     for (int i = pending.size() - 1; i >= 0; i--)
       if (pending[i].thread == st.thread) begin
         if (!pending[i].uncached && !st.uncached && !pending[i].drained && !pending[i].committed &&
             pending[i].addr[PaW-1:5] == st.addr[PaW-1:5] && pending[i].txn == st.txn && pending[i].susp == st.susp &&
-            (!st.txn || pending[i].epoch == s.epoch))
+            (!st.txn || pending[i].epoch == s.epoch)) begin
           s.place_lo = pending[i].place_lo;
+          previous = i;
+        end
         break;
       end
     begin
@@ -1632,6 +1940,7 @@ package tn_ref_model;
     end
     if (s.other_active) s.other_column = sibling.drain_column(s);
     pending.push_back(s);
+    if (previous >= 0) store_orders::taken(pending.size() - 1, previous);
     if (s.txn && !s.uncached) txn_drain_taken(s);
     trace(line, $sformatf("thread %0d store %h be %h data %h txn %0b", st.thread, st.addr, st.be, st.data, st.txn));
     if (st.txn) begin
@@ -1893,27 +2202,17 @@ package tn_ref_model;
                           low[0], high[0], low[1], high[1], idx[0].size(), idx[1].size(), found.size()));
     begin
       int unsigned drop[$];
-      longint unsigned first[$];
-      longint unsigned second[$];
-      for (int p = 0; p < found[0].first.size(); p++) begin
-        bit agreed;
-        agreed = 1;
-        foreach (found[r]) begin
-          bit listed;
-          listed = 0;
-          for (int q = 0; q < found[r].first.size(); q++)
-            if (found[r].first[q] == found[0].first[p] && found[r].second[q] == found[0].second[p]) listed = 1;
-          if (!listed) agreed = 0;
-        end
-        if (agreed) begin
-          first.push_back(found[0].first[p]);
-          second.push_back(found[0].second[p]);
-        end
+      pairs_q_t readings;
+      foreach (found[r]) begin
+        pairs_t pairs;
+        pairs.first = found[r].first;
+        pairs.second = found[r].second;
+        readings.push_back(pairs);
       end
+      store_orders::narrow(readings, $sformatf("%s of line %h", what, line));
       for (int t = 0; t < NumThreads; t++) for (int k = 0; k < low[t]; k++) drop.push_back(idx[t][k]);
       drop.rsort();
       foreach (drop[k]) pending.delete(drop[k]);
-      foreach (first[p]) store_views::order_fix(first[p], second[p]);
     end
     line_changed(line, 0);
   endfunction
@@ -1994,6 +2293,8 @@ package tn_ref_model;
   // Reset of this L1: its buffered stores and dirty lines are lost
   function automatic void dut_reset();
     pending.delete();
+    rows.delete();
+    loose_places.delete();
     suspects.delete();
     known_drains.delete();
     txn_drains.delete();
