@@ -334,10 +334,10 @@ package tn_ref_model;
           longint others[$];
           longint lowest[int];
           int owner[$];
-          foreach (r.seqs[k]) owner.push_back(pending[pending_index(r.seqs[k])].thread);
+          foreach (r.seqs[k]) owner.push_back(int'(pending[pending_index(r.seqs[k])].thread));
           foreach (r.seqs[k]) if (owner[k] != t) foreach (r.worlds[w]) others.push_back(r.worlds[w][k]);
           foreach (pending[i])
-            if (pending[i].thread != t && !pending[i].uncached && row_of(pending[i].addr) == row &&
+            if (int'(pending[i].thread) != t && !pending[i].uncached && row_of(pending[i].addr) == row &&
                 column(r, pending[i].seq) < 0) begin
               others.push_back(pending[i].place_lo);
               others.push_back(pending[i].place_hi);
