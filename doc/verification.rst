@@ -174,8 +174,12 @@ order. The value that this core must see is the image with every pending store
 applied. For each load the model records every value its bytes take between
 its request and its response, and the response must be one of them. A store
 accepted in the same cycle as the load is applied after the load's first value,
-so either order is accepted. A mismatch waits four cycles for an abort that was
-decided before its response reached the core.
+so either order is accepted. Every later value may also leave out the load's
+own stores taken in its cycle or later, as a tail in program order. Some
+changes reach the model a cycle after they take effect (a commit decided in the
+load's cycle is seen at its response), and they are then combined with the
+stores that had been taken when the load was. A mismatch waits four cycles for
+an abort that was decided before its response reached the core.
 
 When this L1 hands a line to the L2 (snoop data, WriteBack or WriteClean), the
 data must equal the image with a prefix of the pending stores to that line, and
@@ -242,24 +246,38 @@ pending stores to it, and all prefix pairs are tried.
 Where both threads store to one byte, the store whose entry was created later
 takes effect last. A store that merged into an older entry of its thread takes
 that entry's place, and whether it merged depends on when that entry was
-offered to the drain, which the ports do not show. Each pending store therefore
-keeps a range of places. It starts at the store's own place, or at the range of
-its thread's previous store when that store is on the same 32-byte row with the
-same ``txn`` and ``susp`` flags (and the same transaction), and is not yet known
-to be in the cache. Two stores of the two threads whose ranges do not overlap
-are in a fixed order, and we accept either order for a pair whose ranges
-overlap (an open pair):
+offered to the drain, which the ports do not show. A store can merge only into
+the entry of its thread's previous store, when that store is on the same
+32-byte row with the same ``txn`` and ``susp`` flags (and the same
+transaction) and is not yet known to be in the cache. The places of the stores
+of one row therefore depend on each other and on no other row.
 
+For each row the model keeps every choice of places (a world) that agrees with
+all the loads and lines seen so far. A pair of stores of the two threads on one
+byte is open while its order differs between worlds.
+
+* A store that can merge doubles the worlds of its row: in each, it takes the
+  place of its previous store or its own.
 * The values accepted for a load are built byte by byte from the last store of
-  each thread on the byte, with every open pair taken both ways.
+  each thread on the byte, with every open pair taken both ways. Each value
+  keeps the pair orders that gave it.
 * A line handed to the L2 must match a prefix of each thread's stores and some
   order of the open pairs. A store left out must take effect after every store
   of the other thread on its bytes that the line holds, because the buffer
   drains in entry order. Transactional stores are exempt from that rule.
-* When every reading of a load or a line that matches puts a pair in one order,
-  the two ranges are narrowed to it. A place only moves forward along a
-  thread's stores, so the narrowing carries to the stores before and after it.
-  A range that becomes empty fails the test.
+* A load's answer keeps the worlds in which the pair orders of at least one
+  value equal to the answer hold, from any point of its window. A line keeps
+  the worlds that one of its matching readings allows. A row left with no
+  world fails the test, so readings that no single order allows together fail
+  even where each of their pairs was open.
+* A store leaves the worlds once it is no longer pending, once it has one place
+  in all of them, or once it has no open pair and is not its thread's youngest
+  store (which a later store may merge into). Places of one thread that no
+  place of the other thread lies between order every pair alike, and are
+  kept as one.
+* A row that would hold more than 4,096 worlds gives up its oldest store, whose
+  pairs then narrow nothing. ``smt_random_shared`` fails when this happens.
+* The other checks read each store's lowest and highest place over the worlds.
 * When several prefixes of a line match, the stores between the shortest and
   the longest may sit in the line under a later store of the other thread, or
   may still be waiting to drain. They are kept as maybe held, and later loads
@@ -315,7 +333,7 @@ checked as follows:
   if the line was R of A before B's store was taken, if A had an older
   transactional store to the line, or if A retired a transactional load of the
   line whose bytes lack B's store. The second case needs A's store to be placed
-  before B's in every order that the ranges allow.
+  before B's in every world of its row.
 * A conflict abort of A is allowed once B stored to a line of A's sets or met
   A's write set with ``nonspec``. A capacity abort is allowed when a set holds
   eight write-set lines of the two threads together, one of them A's.
@@ -1474,6 +1492,54 @@ The two cases at the edge of the window fire only where such a lookup occurs.
 None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
 ``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
 
+Store order of the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ref_order`` and ``ref_order_2`` (top ``tn_ref_order_tb`` in ``dv/tb/unit/``)
+drive the reference model without the design. The testbench keeps a store
+buffer of its own. Each store merges into its thread's youngest entry on the
+same row or takes a new entry, entries drain one at a time in the order they
+were created, and a load returns the line with every drained entry and its own
+thread's buffered stores on top. The model is told only what the ports would
+show: each store, the idle flag of a thread whose entries have all drained,
+and each load with its value.
+
+* A chain of merges. Thread 1 stores A, B and C to one row, each able to merge
+  into the entry before it. Thread 0 stores X between A and B, and Y between
+  B and C behind a store to another line, so that Y takes its own entry. In
+  the buffer B takes a new entry and C merges into it. Two loads show C after
+  X and before Y, which only C in B's entry allows, so the model must then
+  hold B after X. A range of places for each store leaves B against X open.
+* 300 random rounds of 60 stores, drains and loads of both threads on a few
+  words of one line. After each round, every pair of stores of the two threads
+  on one byte that the model holds in one order must be in that order in the
+  buffer, so the model never drops the order that was taken.
+
+The test prints the loads, the merges, the open pairs that loads settled, the
+most worlds of one row and the stores given up at 4,096 worlds. It fails when
+no load settled an open pair. ``ref_order`` settled 136 open pairs, with at
+most 944 worlds in a row and none given up. ``ref_order_2`` settled 116 and
+gave up 10 stores in its densest rounds (see Limits).
+
+We checked that the model fails a reordering that it accepted before. The
+planted reorder is a deliberate test bug, applied to a copy of the tree: the
+testbench moves B's entry ahead of X's just before the last load of the chain,
+so that the load reads X's bytes where B's belong. To reproduce it, run in a
+copy:
+
+.. code-block:: sh
+
+   sed -i 's/^    load(0, word0 + 4, SIZE_4);$/    stores[b].place = stores[a].place;\n&/' \
+     dv/tb/unit/tn_ref_order_tb.sv
+   make test TESTS=ref_order
+
+The model fails the load four cycles later (``load LQ 0 of thread 0 addr
+0000036b00c4 size 4 returned 00000000a1358017``), before the testbench's own
+order check fails. The model that this one replaced kept a
+range of places for each store and narrowed the open pairs one at a time. Run
+on the same copy, it accepted the load, and the copy failed only on the
+testbench's check that the chain settles B after X.
+
 Design cover tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -1634,7 +1700,7 @@ The split options keep the C++ build near two minutes. Each test body runs in
 its own initial process, because Verilator expands every task call in place
 and a single dispatching process grew to one function of 400,000 lines. The
 functions of the reference model that order the two threads' stores are static
-methods of two classes for the same reason. As package functions they were
+methods of three classes for the same reason. As package functions they were
 expanded at every call, and the largest C++ file grew from 7 MB to 34 MB.
 Verilator stops at the first ``$error`` unless its error limit is raised, as
 above, so that the test reaches its ``TEST FAILED`` line. A conditional between
@@ -2309,20 +2375,27 @@ Limits
   a prefetch.
 * A corrected load squashed before its correction-lane return is counted as a
   hit by the design and not by the monitor. No test squashes one.
-* The model keeps each store's place as a range and takes the open pairs of a
-  load or a line one at a time. Two open pairs whose orders no single choice of
-  places allows together are still accepted together.
+* The worlds of each row are kept apart, so a line handed to the L2 narrows
+  its two rows one at a time, and a tie that its readings make between the two
+  rows is lost. A store that leaves the worlds with several places keeps them
+  for a store that later merges into it, without their ties to the other
+  stores of its row, and its own pairs no longer narrow the worlds. That
+  happens to a store with no open pair left, and to the oldest store of a row
+  past 4,096 worlds. ``smt_random_shared`` fails on the second, and none of its
+  rows reaches it. The random rounds of ``ref_order_2`` reach it, because
+  they keep up to 60 stores of both threads on one line.
 * A store is allowed to take the place of its thread's youngest pending store
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
   is looser than the buffer, where the dead entry may still be the youngest.
-* In the three passing rows of ``smt_random_shared`` on this tree (438, 439
-  and 457 in ``make test``), 349 to 372 stores a run met bytes of the other
-  thread's pending stores, 20 to 59 of them with their order open, and loads
-  and lines settled 0 to 5 orders a run. Most open pairs are therefore accepted
-  either way to the end. The threads commit 10 to 26 transactions each,
-  against 45 to 54 in ``smt_random``, because they abort each other more
-  often.
+* In the five rows of ``smt_random_shared`` on this tree (438, 439, 440, 442
+  and 457 in ``make test``), 349 to 421 stores a run met bytes of the other
+  thread's pending stores, 20 to 65 of them with their order open, loads and
+  lines settled 2 to 6 open pairs a run, and one row held at most 48 to 144
+  worlds. Most open pairs are therefore accepted either way to the end,
+  because few loads read both stores of a pair once both are visible. The
+  threads commit 10 to 26 transactions each, against 45 to 54 in
+  ``smt_random``, because they abort each other more often.
 * A copy of the model in which every store keeps its own place (the order
   taken) was run by hand on the three rows of the shared-byte model before
   this merge and failed each: on an abort it required, on snoop data and on a
