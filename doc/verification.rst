@@ -275,7 +275,7 @@ byte is open while its order differs between worlds.
   store (which a later store may merge into). Places of one thread that no
   place of the other thread lies between order every pair alike, and are
   kept as one.
-* A row that would hold more than 4,096 worlds gives up its oldest store, whose
+* A row that would hold more than 16,384 worlds gives up its oldest store, whose
   pairs then narrow nothing. ``smt_random_shared`` fails when this happens.
 * The other checks read each store's lowest and highest place over the worlds.
 * When several prefixes of a line match, the stores between the shortest and
@@ -1163,15 +1163,16 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
-``_439``, ``_440``, ``_442``,   anywhere in a line, half the time to four hot lines, often
-``_457``                        in bursts to one row and to the word of the other thread's
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, except
+``_439``, ``_440``, ``_442``,   anywhere in a line, half the time to four hot lines, often    ``_515`` (known, see
+``_457``, ``_501`` to ``_530``  in bursts to one row and to the word of the other thread's    Limits)
                                 last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
-                                how many of those with their order open, and how many
-                                orders loads and lines settled, and fails when no order was
-                                open
+                                how many of those with their order open, how many open
+                                pairs loads and lines settled and the most worlds of one
+                                row. It fails when no order was open, and when a row gave
+                                up a store at 16,384 worlds
 ``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
 ``_23``                         traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
@@ -1516,10 +1517,10 @@ and each load with its value.
   buffer, so the model never drops the order that was taken.
 
 The test prints the loads, the merges, the open pairs that loads settled, the
-most worlds of one row and the stores given up at 4,096 worlds. It fails when
+most worlds of one row and the stores given up at 16,384 worlds. It fails when
 no load settled an open pair. ``ref_order`` settled 136 open pairs, with at
 most 944 worlds in a row and none given up. ``ref_order_2`` settled 116 and
-gave up 10 stores in its densest rounds (see Limits).
+gave up 5 stores in its densest rounds (see Limits).
 
 We checked that the model fails a reordering that it accepted before. The
 planted reorder is a deliberate test bug, applied to a copy of the tree: the
@@ -2381,7 +2382,7 @@ Limits
   for a store that later merges into it, without their ties to the other
   stores of its row, and its own pairs no longer narrow the worlds. That
   happens to a store with no open pair left, and to the oldest store of a row
-  past 4,096 worlds. ``smt_random_shared`` fails on the second, and none of its
+  past 16,384 worlds. ``smt_random_shared`` fails on the second, and none of its
   rows reaches it. The random rounds of ``ref_order_2`` reach it, because
   they keep up to 60 stores of both threads on one line.
 * A store is allowed to take the place of its thread's youngest pending store
@@ -2404,6 +2405,21 @@ Limits
 * Seeds 441 to 470 of ``smt_random_shared`` were run by hand in the simulator.
   Before this merge 29 passed and 457 failed. On the merged tree before the
   store buffer change 29 passed, 457 among them, and 442 failed.
+* Seeds 501 to 530 of ``smt_random_shared`` are rows of ``dv/tests.tsv``, and
+  each ran in 7 to 22 s in the simulator on a shared machine. 29 pass, with 19
+  to 69 stores a run whose order with the other thread's store was open, 0 to
+  19 open pairs settled a run, and at most 12 to 3,840 worlds in one row (the
+  most at seed 516). Seed 515 fails and is listed as known. Thread 0's
+  suspended load of ``0x668a6550``, taken in cycle 7845 and answered ``MISS``,
+  was answered ``REPLAY`` with ``RPL_TXN`` after waiting, in cycle 7890. The
+  replay's lookup came two cycles earlier, in the cycle of thread 0's abort
+  decision (``ABORT`` in cycle 7889), while thread 0's transactional stores of
+  cycles 7870 to 7874 to that line were still live. That is the answer that the
+  interface specification asks for (Two threads, Waiting loads). The model
+  drops the write set at the ``ABORT`` response, and it allows the two cycles
+  after a decision only for the other thread's write set, so it fails the
+  answer. The tree before the store order change fails in the same cycle. The
+  model's check has not been corrected.
 * At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
   cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
   transactional store, whose commit was answered in cycle 7741 and so decided

@@ -270,7 +270,7 @@ package tn_ref_model;
   typedef logic [PaW-6:0] row_addr_t;
   typedef longint place_q_t[$];
 
-  localparam int unsigned MaxWorlds = 4096;
+  localparam int unsigned MaxWorlds = 16384;
 
   class store_row;
     longint unsigned seqs[$];  // stores of the row whose place differs between worlds
