@@ -254,7 +254,8 @@ of one row therefore depend on each other and on no other row.
 
 For each row the model keeps every choice of places (a world) that agrees with
 all the loads and lines seen so far. A pair of stores of the two threads on one
-byte is open while its order differs between worlds.
+byte is open while the ranges of places of the two stores over the worlds
+overlap, which holds for every pair whose order differs between worlds.
 
 * A store that can merge doubles the worlds of its row: in each, it takes the
   place of its previous store or its own.
@@ -277,7 +278,7 @@ byte is open while its order differs between worlds.
   kept as one.
 * A row that would hold more than 16,384 worlds gives up its oldest store, whose
   pairs then narrow nothing. ``smt_random_shared`` fails when this happens.
-* The other checks read each store's lowest and highest place over the worlds.
+* The other checks read the same ranges.
 * When several prefixes of a line match, the stores between the shortest and
   the longest may sit in the line under a later store of the other thread, or
   may still be waiting to drain. They are kept as maybe held, and later loads
