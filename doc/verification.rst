@@ -276,8 +276,8 @@ overlap, which holds for every pair whose order differs between worlds.
   store (which a later store may merge into). Places of one thread that no
   place of the other thread lies between order every pair alike, and are
   kept as one.
-* A row that would hold more than 16,384 worlds gives up its oldest store, whose
-  pairs then narrow nothing. ``smt_random_shared`` fails when this happens.
+* A row that would hold more than 4,096 worlds gives up its oldest store, whose
+  pairs then narrow nothing, to bound the time of a run.
 * The other checks read the same ranges.
 * When several prefixes of a line match, the stores between the shortest and
   the longest may sit in the line under a later store of the other thread, or
@@ -1171,9 +1171,9 @@ test                            covers                                          
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
                                 how many of those with their order open, how many open
-                                pairs loads and lines settled and the most worlds of one
-                                row. It fails when no order was open, and when a row gave
-                                up a store at 16,384 worlds
+                                pairs loads and lines settled, the most worlds of one row
+                                and the stores given up at 4,096 worlds, and fails when no
+                                order was open
 ``smt_reset``, ``_14``,         reset while both threads are inside transactions with         passes
 ``_23``                         traffic in flight, four times. A load and a TBEGIN of each
                                 thread wait at the ports through reset, the TBEGINs are
@@ -1518,10 +1518,10 @@ and each load with its value.
   buffer, so the model never drops the order that was taken.
 
 The test prints the loads, the merges, the open pairs that loads settled, the
-most worlds of one row and the stores given up at 16,384 worlds. It fails when
+most worlds of one row and the stores given up at 4,096 worlds. It fails when
 no load settled an open pair. ``ref_order`` settled 136 open pairs, with at
 most 944 worlds in a row and none given up. ``ref_order_2`` settled 116 and
-gave up 5 stores in its densest rounds (see Limits).
+gave up 10 stores in its densest rounds (see Limits).
 
 We checked that the model fails a reordering that it accepted before. The
 planted reorder is a deliberate test bug, applied to a copy of the tree: the

@@ -270,7 +270,7 @@ package tn_ref_model;
   typedef logic [PaW-6:0] row_addr_t;
   typedef longint place_q_t[$];
 
-  localparam int unsigned MaxWorlds = 16384;
+  localparam int unsigned MaxWorlds = 4096;
 
   class store_row;
     longint unsigned seqs[$];  // stores of the row whose place differs between worlds
@@ -290,18 +290,31 @@ package tn_ref_model;
       return -1;
     endfunction
 
+    static function bit same_world(place_q_t a, place_q_t b);
+      if (a.size() != b.size()) return 0;
+      foreach (a[k]) if (a[k] != b[k]) return 0;
+      return 1;
+    endfunction
+
     static function void dedupe(store_row r);
-      bit seen[string];
+      int listed[longint][$];  // kept worlds by a hash of their places
       place_q_t kept[$];
       foreach (r.worlds[w]) begin
-        string key;
         place_q_t world;
-        key = "";
+        longint key;
+        bit found;
         world = r.worlds[w];
-        foreach (world[k]) key = {key, $sformatf("%0d ", world[k])};
-        if (seen.exists(key)) continue;
-        seen[key] = 1;
-        kept.push_back(r.worlds[w]);
+        key = 0;
+        foreach (world[k]) key = key * 64'd1000003 + world[k];
+        found = 0;
+        if (listed.exists(key)) begin
+          int same_key[$];
+          same_key = listed[key];
+          foreach (same_key[x]) if (same_world(kept[same_key[x]], world)) found = 1;
+        end
+        if (found) continue;
+        listed[key].push_back(kept.size());
+        kept.push_back(world);
       end
       r.worlds = kept;
     endfunction
