@@ -2383,9 +2383,14 @@ Limits
   for a store that later merges into it, without their ties to the other
   stores of its row, and its own pairs no longer narrow the worlds. That
   happens to a store with no open pair left, and to the oldest store of a row
-  past 16,384 worlds. ``smt_random_shared`` fails on the second, and none of its
-  rows reaches it. The random rounds of ``ref_order_2`` reach it, because
-  they keep up to 60 stores of both threads on one line.
+  past 4,096 worlds. No row of ``smt_random_shared`` gave up a store in the
+  simulator. In the Verilator build, whose stimulus differs, ``_439`` gave up 4
+  (at most 8,064 worlds before giving up) and ``_504`` gave up 3 (5,184), and
+  ``_504`` took 239 s there. The random rounds of ``ref_order_2`` give up
+  stores, because they keep up to 60 stores of both threads on one line.
+* In the Verilator build, ``smt_random_shared_529`` fails the check that also
+  fails seed 515 in the simulator, in cycle 8860, so it is listed in
+  ``dv/coverage/known_failures``. That failure was not traced.
 * A store is allowed to take the place of its thread's youngest pending store
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
