@@ -1957,7 +1957,10 @@ package tn_ref_model;
     if (!windows[lq].open) return;
     own = th(windows[lq].thread);
     sibling = own.other;
+    // As for the other thread, a lookup in the cycle of the own thread's decision is answered up
+    // to two cycles after the decision's response
     own_data = windows[lq].susp && (windows[lq].w_at_open || (own.active && own.wset.exists(line)) ||
+                                    (own.wset_ended.exists(line) && cycle <= own.wset_ended[line] + 2) ||
                                     windows[lq].must_replay || (own.active && own_data_met(windows[lq].addr,
                                                                                             windows[lq].size,
                                                                                             own.id)));
