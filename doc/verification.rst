@@ -1293,9 +1293,9 @@ test                            covers                                          
 ``_420``                        code on 48 shared lines for 12,000 cycles, with the peers,
                                 L2 evictions, poisoned lines and misaligned loads. Each
                                 thread stores only to its own half of a line
-``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes, except
-``_439``, ``_440``, ``_442``,   anywhere in a line, half the time to four hot lines, often    ``_515`` (known, see
-``_457``, ``_501`` to ``_530``  in bursts to one row and to the word of the other thread's    Limits)
+``smt_random_shared``,          the same traffic with shared bytes: both threads store        passes
+``_439``, ``_440``, ``_442``,   anywhere in a line, half the time to four hot lines, often
+``_457``, ``_501`` to ``_530``  in bursts to one row and to the word of the other thread's
                                 last store. 40% of the loads read the word of either
                                 thread's last store, and half the rest a hot line. The
                                 test prints how many stores met the other thread's bytes,
@@ -2569,9 +2569,10 @@ Limits
   (at most 8,064 worlds before giving up) and ``_504`` gave up 3 (5,184), and
   ``_504`` took 239 s there. The random rounds of ``ref_order_2`` give up
   stores, because they keep up to 60 stores of both threads on one line.
-* In the Verilator build, ``smt_random_shared_529`` fails the check that also
-  fails seed 515 in the simulator, in cycle 8860, so it is listed in
-  ``dv/coverage/known_failures``. That failure was not traced.
+* In the Verilator build, ``smt_random_shared_529`` failed the check that
+  also failed seed 515 in the simulator, in cycle 8860, before that check was
+  corrected (below), so it is listed in ``dv/coverage/known_failures``. It was
+  not traced further.
 * A store is allowed to take the place of its thread's youngest pending store
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
@@ -2596,7 +2597,7 @@ Limits
   each ran in 7 to 22 s in the simulator on a shared machine. 29 pass, with 19
   to 69 stores a run whose order with the other thread's store was open, 0 to
   19 open pairs settled a run, and at most 12 to 3,840 worlds in one row (the
-  most at seed 516). Seed 515 fails and is listed as known. Thread 0's
+  most at seed 516). Seed 515 failed on a check of the model. Thread 0's
   suspended load of ``0x668a6550``, taken in cycle 7845 and answered ``MISS``,
   was answered ``REPLAY`` with ``RPL_TXN`` after waiting, in cycle 7890. The
   replay's lookup came two cycles earlier, in the cycle of thread 0's abort
@@ -2606,7 +2607,8 @@ Limits
   drops the write set at the ``ABORT`` response, and it allows the two cycles
   after a decision only for the other thread's write set, so it fails the
   answer. The tree before the store order change fails in the same cycle. The
-  model's check has not been corrected.
+  model now allows the two cycles after a decision for the thread's own write
+  set as well, and seed 515 passes.
 * At seed 442, thread 1's load of 4 bytes at ``0x668de060`` was taken in
   cycle 7740 and answered ``HIT`` in cycle 7743 with the bytes of thread 0's
   transactional store, whose commit was answered in cycle 7741 and so decided
