@@ -1139,6 +1139,316 @@ transaction with cause poison. A
 poisoned or uncorrectable line that is written back or sent with a snoop
 response carries the poison bit on its WDAT beats.
 
+L2-assisted read-set extension
+------------------------------
+
+The extension is specified here and is not yet built in the RTL, so
+``CTRL.RS_EXT`` is reserved and reads 0 until it is.
+
+Without the extension, a read-set line that leaves the cache goes into the
+signature of each thread whose R bit it had, and a SnpInvalid of an absent
+line aborts on a signature hit. A read set a few times the size of the cache
+fills the signature, and most such snoops then abort. With the extension, this
+L1 tells the L2 which of its threads read a line that it evicts, and the L2
+returns that on every snoop and read answer for the line. A conflict on an
+absent line is then exact, and the signature holds only the lines that could
+not be handed to the L2.
+
+What the L2 keeps is a mark: a ``thread_mask_t`` per line for this L1, with
+bit t for thread t. The L2 treats it as two opaque bits and never sees a
+thread. ``CTRL.RS_EXT`` turns the extension on for the transactions that
+begin after it is set. While it has been clear since reset, no thread leaves
+IDLE, every mark that this L1 sends is zero, and the block behaves exactly as
+without the extension. An L2 that follows the rules below then sends no mark
+either, and a mark that it did send would be bad input. The rules of the
+other sections hold unless this part, or a note in them that points here,
+says otherwise.
+
+Message fields
+~~~~~~~~~~~~~~
+
+Each mark field is a ``thread_mask_t`` (``NumThreads`` = 2 bits, bit t for
+thread t), declared last in its struct of ``tn_pkg``.
+
+=======  ================  ====  ======================================================
+channel  field             bits  meaning
+=======  ================  ====  ======================================================
+REQ      ``op``            3     ``REQ_READ_SET_CLEAR`` = 7, the ReadSetClear
+REQ      ``marks``         2     WriteBack: the victim's marks. ReadSetClear: the
+                                 threads whose marks are removed, never 0. Every other
+                                 opcode: 0
+SRSP     ``victim_marks``  2     fill acknowledgement with ``victim_valid`` set: the
+                                 marks of the victim notice, 0 for a notice without
+                                 marks. Every other message: 0
+SNP      ``marks``         2     this L1's marks of the line at the L2 when the snoop
+                                 was sent
+RSP      ``op``            2     ``RSP_CLEAR_ACK`` = 3, which acknowledges a
+                                 ReadSetClear (the code was ``RSP_RESERVED``)
+RDAT     ``marks``         2     this L1's marks of the line when the answer was
+                                 formed, equal on both beats
+=======  ================  ====  ======================================================
+
+A ReadSetClear carries id 0, address 0, byte mask 0 and keep-sharer 0. It
+takes one REQ credit, is followed by no WDAT beat, and is answered by one
+``RSP_CLEAR_ACK``, whose id this L1 ignores. A WriteBack with marks still has
+keep-sharer set. The marks of RDAT count on the answers of ReadShared,
+ReadUnique and Upgrade. On a ReadUncached answer the L2 sends 0, and this L1
+neither checks nor uses the field.
+
+Tracking states
+~~~~~~~~~~~~~~~
+
+tn_conflict keeps a tracking state for each thread. A thread in TRACK has its
+read-set victims marked at the L2. A thread that made marks removes them with
+a ReadSetClear after its transaction ends, and tracks again only after the
+L2 has acknowledged it, so that the marks of one transaction never abort the
+next.
+
+==========  ====  ==============================================================
+state       code  meaning
+==========  ====  ==============================================================
+IDLE        0     the L2 holds no mark of the thread
+TRACK       1     the thread's transaction is active and its read-set victims
+                  are marked
+CLEAR_WAIT  2     marks of the thread may remain at the L2, and no clear has been
+                  sent for them yet
+CLEAR_SENT  3     a ReadSetClear that carries the thread is in flight
+==========  ====  ==============================================================
+
+The code is what ``TXN_STATUS.RS_STATE`` and ``TXN_STATUS1.RS_STATE`` show
+(registers.rst). Beside the state, each thread keeps two bits:
+
+* ``rs_txn``: ``CTRL.RS_EXT`` as it was when the thread's last outermost
+  TBEGIN was answered ``BEGIN``.
+* ``marked``: set when a notice or WriteBack entry is allocated with the
+  thread's mark, and cleared when the thread enters TRACK.
+
+A notice or WriteBack entry allocated with the mark of thread t holds t until
+it is freed by its acknowledgement, whatever pulses come in the meantime.
+
+==========  ==========================================================  ==========
+from        event                                                       to
+==========  ==========================================================  ==========
+IDLE        an outermost TBEGIN is answered ``BEGIN`` while             TRACK
+            ``CTRL.RS_EXT`` is set
+TRACK       commit or abort pulse of the thread, ``marked`` set         CLEAR_WAIT
+TRACK       commit or abort pulse of the thread, ``marked`` clear       IDLE
+CLEAR_WAIT  a ReadSetClear that carries the thread is sent              CLEAR_SENT
+CLEAR_SENT  ``RSP_CLEAR_ACK`` is taken while the thread's transaction   TRACK
+            is active and ``rs_txn`` is set
+CLEAR_SENT  ``RSP_CLEAR_ACK`` is taken otherwise                        IDLE
+any         reset                                                       IDLE
+==========  ==========================================================  ==========
+
+Nothing else changes the state:
+
+* An outermost TBEGIN in IDLE with ``CTRL.RS_EXT`` clear, or in CLEAR_WAIT or
+  CLEAR_SENT, only records ``rs_txn``. A transaction that begins while its
+  thread is in CLEAR_WAIT or CLEAR_SENT is not tracked until the
+  acknowledgement, and its read-set victims go into its signature meanwhile.
+  A transaction never waits for the L2 to begin.
+* ``CTRL.RS_EXT`` is read only at the outermost TBEGIN. Writing it during a
+  transaction changes nothing for that transaction.
+* A thread in TRACK always has an active transaction, suspended or not,
+  because the pulse that ends the transaction also ends TRACK.
+
+Every reader sees the state with the pending commit and abort pulses applied,
+as it sees the line state. A thread therefore leaves TRACK in the cycle after
+the decision, which is the cycle of its ``COMMIT`` or ``ABORT`` response. The
+other events change the state at the end of the cycle in which they are
+taken, so a reader in that cycle still sees the state before them:
+
+* A TBEGIN taken in cycle b gives TRACK from b + 1, the cycle of its
+  ``BEGIN`` response.
+* A ReadSetClear appears on ``req_o`` in the cycle after it is taken, and its
+  threads are in CLEAR_SENT from that cycle.
+* An ``RSP_CLEAR_ACK`` on ``rsp_i`` in cycle a is taken in a + 1, and its
+  threads are in their new state from a + 2. Taken in the cycle of an
+  outermost TBEGIN of the thread, it sees that TBEGIN. Taken in the cycle of
+  the thread's commit or abort decision or of its pulse, it leaves the thread
+  in IDLE.
+
+The clear
+~~~~~~~~~
+
+A thread is ready for a clear when it is in CLEAR_WAIT and no live entry
+holds it. Only one ReadSetClear is in flight at a time. While none is, and a
+thread is ready, tn_conflict asks for one, and it carries every thread that
+is ready in the cycle in which REQ takes it. REQ sends it ahead of every other
+request of this L1, as soon as it has a credit. The clear keeps its thread
+mask until its acknowledgement, and the acknowledgement moves only the
+threads in that mask. A thread that becomes ready while a clear is in flight
+waits for the next one (RX-3).
+
+Marked victims
+~~~~~~~~~~~~~~
+
+The victim of an install is marked when, at its eviction point, it has an R
+bit set and every thread whose R bit it has is in TRACK. Its marks are those R
+bits. Both are read from the effective state.
+
+=================================  =====================================================
+victim                             what the L2 is told
+=================================  =====================================================
+clean, marked                      a victim notice with ``victim_marks`` in the fill
+                                   acknowledgement, and a notice entry holds the line
+dirty, marked                      a WriteBack with keep-sharer and ``marks``
+clean, marked, with an Upgrade of  nothing, so this L1 stays listed
+its line in flight
+clean, R, not marked               nothing, so this L1 stays listed
+dirty, R, not marked               a WriteBack with keep-sharer and no marks
+=================================  =====================================================
+
+A victim that is R and not marked, or that has an Upgrade in flight, goes
+into the signature of every thread whose R bit it has, whether that thread
+tracks or not. A line read by two threads of which only one tracks would
+otherwise be listed at the L2 only through the mark of the tracking thread,
+and that thread's clear would unlist it while the other thread still relies
+on its signature (RX-2). A marked victim goes into no signature.
+
+A marked clean victim needs a free notice entry at its eviction point, as a
+clean victim that is not R does. While all eight are taken, the install goes
+back to M0 and chooses its victim again on each pass, until an
+acknowledgement frees one. It never falls back to the signature for want of
+an entry. A marked dirty victim needs a writeback entry, as any dirty victim
+does.
+
+A commit or abort pulse of a thread between the eviction point and the
+allocation of the entry removes that thread from the marks, as it clears the
+thread's R bit. A victim left with no mark is handled as a victim that is not
+R. A notice or WriteBack carries the marks of its entry as they are when it is
+sent, so a pulse after the allocation removes the thread from the message as
+well. The entry still holds the thread for its clear.
+
+Snoop checks
+~~~~~~~~~~~~
+
+When S0 takes a snoop into the S pipe, the live notice and WriteBack entries
+of its line are searched, and the OR of their marks is carried into S1 with
+the snoop. WriteClean entries carry no marks. In S1, a thread t has a mark
+hit when t is in TRACK and either the snoop's marks or the entries' marks
+have bit t. A mark hit counts whether or not the line is present.
+
+==========================  ============================================
+snoop                       thread with a mark hit
+==========================  ============================================
+SnpShared                   no conflict, answered shared
+SnpInvalid from a peer      aborts, cause conflict
+SnpInvalid for an L2        aborts, cause capacity
+eviction
+==========================  ============================================
+
+The mark check joins the check of Conflicts in the same S1 cycle, so the
+same-cycle rules of Conflicts hold for it. A retire in that cycle is ordered
+first. A mark hit in the cycle of the outermost TEND's commit decision wins,
+and the TEND gets the abort. A snoop with mark hits of both threads aborts
+both in one cycle, each with its own cause. When a peer's SnpInvalid gives a
+thread both a mark hit and a signature hit, the cause priority reports
+conflict.
+
+A SnpShared with a mark hit is answered shared whatever the line's state, as
+a signature hit is, so the L2 keeps this L1 listed and grants the peer only
+S. Otherwise a SnpShared that the L2 sent before it applied a marked notice
+would be answered invalid, the peer would get E, and its later write would
+need no snoop of this L1 (RX-1).
+
+A snoop's mark of a thread that is not in TRACK at S1 is old. It is ignored,
+and ``EV_RSX_OLD_MARK`` counts one for each snoop that has such a mark. The
+marks of threads that are IDLE when the snoop is taken from ``snp_i`` are bad
+input, and are removed before the check (see Errors and bad input).
+
+Installs
+~~~~~~~~
+
+Every MSHR and every fill buffer slot has a bit per thread. Bit t of an MSHR
+is set at its allocation when thread t is in TRACK in that cycle, and is clear
+otherwise. The slot takes the bits at the MSHR's last beat. A commit or abort
+pulse of t clears bit t in every MSHR and slot. An Upgrade sent again as
+ReadUnique, and a prefetch that a demand load promotes, keep their bits. A
+load that misses allocates its MSHR two cycles after it is accepted, so a
+transactional load accepted after the cycle of its thread's outermost TBEGIN
+allocates with the bit set when the thread tracks. For ownership requests and
+prefetches the order against a change of the state in nearby cycles is free.
+
+An install sets the R bit of thread t and clears P, as a signature hit of t
+does, when the answer's marks have t and the slot's bit t is set at the
+install point, with pending pulses applied. An install in the cycle of t's
+commit or abort decision sets R of t, which the pulse then clears. Marks and
+a signature hit can set R together.
+
+A bit that is clear means the marks can only be old:
+
+* A request allocated in CLEAR_WAIT or CLEAR_SENT may be answered from marks
+  that the clear has not yet removed.
+* A thread in IDLE has no marks at the L2, and the line stays absent while its
+  request is in flight, so no mark of it can appear meanwhile (RX-4).
+* A request allocated in TRACK can carry only marks of the current
+  transaction, because a line with an unacknowledged notice or WriteBack gets
+  no request, and a line with an Upgrade in flight gets no notice.
+
+Marks of a thread whose bit is clear at the install point are ignored, and
+``EV_RSX_OLD_MARK`` counts one for each install that has such a mark. A
+declined fill applies no marks and counts none. A dataless Upgrade grant
+carries no marks.
+
+The marks at installs keep the two threads isolated as well. A store of thread
+B to a line that thread A read and evicted with a mark brings the line back
+with R of A, and B's drain then aborts A (see Isolation between the threads).
+
+Each commit or abort pulse of t clears bit t in the marks of every notice and
+WriteBack entry, as it does in the MSHRs and slots, so a late snoop of such a
+line never aborts the thread's next transaction. The entries still hold t
+until they are acknowledged, and t's clear waits for them.
+
+Rules the L2 follows with marks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules add to those of Rules the L2 follows, and take precedence over
+them for a line with marks of this L1.
+
+* The L2 keeps the marks of this L1 for each line. A notice or WriteBack with
+  marks ORs them into the line's marks. Only a ReadSetClear (its threads, on
+  every line), the L2's own eviction of the line and the reset of this L1
+  remove marks.
+* While a line has any mark of this L1, the L2 keeps this L1 listed, whatever
+  a notice without marks, a fill acknowledgement with ``installed`` and
+  ``keep_sharer`` clear, a WriteBack or a snoop answered invalid says, and it
+  grants a peer's read of the line only S.
+* A snoop carries the line's marks of this L1 as they are when it is sent, and
+  a read answer carries them as they are when it is formed, on both beats. The
+  L2's eviction of a marked line sends SnpInvalid with ``evict`` set and the
+  marks, and then removes them.
+* The L2 applies a notice or WriteBack with marks, and acknowledges it, only
+  once every snoop of that line that it sent to this L1 before has been
+  answered. Such a snoop therefore meets the live entry in this L1.
+* A WriteBack that the L2 drops because it has taken the line by snoop still
+  sets its marks, and is acknowledged.
+* The L2 acknowledges a ReadSetClear, after removing the marks, only once
+  every snoop that it sent to this L1 before taking the clear has been
+  answered, and every read answer that it sent to this L1 before has been
+  followed by its fill acknowledgement. RDAT and RSP are separate channels, so
+  without the second condition an answer with a mark that the clear removed
+  could arrive after ``RSP_CLEAR_ACK``, when its thread may be IDLE again, and
+  be reported as bad input.
+* The reset of this L1 removes all of its marks, with its presence.
+
+Outcomes at the ports
+~~~~~~~~~~~~~~~~~~~~~
+
+A reference model can follow each thread's state from the ports alone, with
+the cycles given under Tracking states: the ``BEGIN``, ``COMMIT`` and
+``ABORT`` responses, the ReadSetClears on ``req_o``, the ``RSP_CLEAR_ACK`` on
+``rsp_i``, and the notice and write acknowledgements of the entries that hold
+the thread. The marks that this L1 makes are seen on the fill
+acknowledgements and WriteBacks. An entry is live from its eviction point,
+which comes before its message leaves, so a snoop of the line can meet the
+entry before the port shows the notice or WriteBack. The cause then tells
+how the line left: conflict (or capacity) for a marked victim, signature hit
+for one that went into the signature. A line that a thread read and still
+holds, or that left the cache by either path, aborts that thread on a peer's
+SnpInvalid. A mark never aborts a thread that is not in TRACK, and a thread's
+marks come only from lines that it read in its current transaction.
+
 Meeting on one line or resource
 -------------------------------
 
