@@ -81,7 +81,8 @@ L2 link
 port                 dir    type              meaning
 ===================  =====  ================  =============================================
 ``req_valid_o``      out    logic             REQ message
-``req_o``            out    ``fab_req_t``     opcode, id, address, byte mask, keep-sharer
+``req_o``            out    ``fab_req_t``     opcode, id, address, byte mask, keep-sharer,
+                                              marks
 ``req_credit_i``     in     logic             REQ credit from the L2
 ``wdat_valid_o``     out    logic             WDAT beat
 ``wdat_o``           out    ``fab_wdat_t``    snoop flag, id, beat, poison, 32 bytes
@@ -91,13 +92,15 @@ port                 dir    type              meaning
 ``srsp_credit_i``    in     logic             SRSP credit from the L2
 ``snp_valid_i``      in     logic             SNP message
 ``snp_i``            in     ``fab_snp_t``     SnpShared or SnpInvalid, reason, snoop id,
-                                              line
+                                              line, marks
 ``snp_credit_o``     out    logic             SNP credit to the L2
 ``rsp_valid_i``      in     logic             RSP message
-``rsp_i``            in     ``fab_rsp_t``     Upgrade grant, write or notice acknowledgement
+``rsp_i``            in     ``fab_rsp_t``     Upgrade grant, write, notice or clear
+                                              acknowledgement
 ``rsp_credit_o``     out    logic             RSP credit to the L2
 ``rdat_valid_i``     in     logic             RDAT beat
-``rdat_i``           in     ``fab_rdat_t``    id, beat, granted state, poison, 32 bytes
+``rdat_i``           in     ``fab_rdat_t``    id, beat, granted state, poison, 32 bytes,
+                                              marks
 ``rdat_credit_o``    out    logic             RDAT credit to the L2 (one per response)
 ===================  =====  ================  =============================================
 
@@ -367,12 +370,14 @@ code   cause               raised by
                            write-set line with a transactional store
                            behind it, a nonspec suspended load that met
                            the transaction's data, a suspended store
-                           whose drain found its line W, or an access of
-                           the other thread (see Two threads)
+                           whose drain found its line W, an access of
+                           the other thread (see Two threads), or a
+                           peer's SnpInvalid with a mark hit (see
+                           L2-assisted read-set extension)
 0x03   signature hit       a peer's SnpInvalid hit the signature
 0x02   capacity            a write-set line must be evicted (for a fill
                            of either thread), or the L2 evicts a read-set
-                           or write-set line
+                           or write-set line, or a line with a mark hit
 0x04   uncacheable         a transactional uncached load or store
 0x05   nesting overflow    TBEGIN at depth 15
 0x06   illegal sequence    see below
@@ -586,6 +591,9 @@ bit or the signature of a thread with an active transaction is answered
 shared, so the L2 grants the peer only S and the peer's later write reaches
 this cache as a SnpInvalid.
 
+For a thread in TRACK, the mark check of the read-set extension joins this
+table in the same cycle (see L2-assisted read-set extension, Snoop checks).
+
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
 the line's R bit of the retiring load's thread.
 
@@ -617,12 +625,15 @@ bank has its own H3 hash of the 42-bit line address to 9 bits: bit j of hash k
 is the parity of the line address ANDed with column j of matrix k. The four
 matrices are in ``tn_sig_pkg``, generated from a fixed seed (signature.rst),
 and both signatures use them. A read-set line that leaves the cache is
-inserted into the signature of each thread whose R bit it had. An
+inserted into the signature of each thread whose R bit it had, unless it is
+marked at the L2 (see L2-assisted read-set extension, Marked victims). An
 invalidating snoop that finds the line absent looks up both signatures. Every
 install looks up the signature of each thread whose transaction is active,
 and a hit sets that thread's R bit and clears P, because a read-set line is
-coming back. An install that hits both sets both R bits. A thread's signature
-is cleared at every commit and abort of that thread.
+coming back. An install that hits both sets both R bits. An install also
+sets R from the marks of its answer (see L2-assisted read-set extension,
+Installs). A thread's signature is cleared at every commit and abort of that
+thread.
 
 With n distinct lines inserted, a line that was never inserted hits with
 probability (1 - (1 - 1/512)^n)^4. A signature hit on a line that was never in
@@ -953,6 +964,19 @@ way of A                                           ownership or a ``nonspec`` lo
 eviction and a retire of A of a load of the        the retire of a noticed load, as for one thread
 victim line in the cycle of the eviction
 install and a drain of B on one set                never at the same time (set interlock)
+R victim with R of both threads, only one in       not marked: no notice, and the line goes into both
+TRACK                                              signatures (RX-2)
+R victim with R of both threads, both in TRACK     one notice or WriteBack, marked with both threads
+clear of B in flight and a pulse of A with         A goes to CLEAR_WAIT, and the acknowledgement of B's
+marked entries unacknowledged                      clear moves only B; A's clear follows once its entries
+                                                   are acknowledged (RX-3)
+A and B ready for a clear in one cycle             one ReadSetClear carries both, and its acknowledgement
+                                                   moves both
+store of B to a line that A read and evicted       B's ownership answer carries A's mark and installs R of
+with a mark                                        A, so B's drain aborts A (conflict)
+snoop with mark hits of both threads               both abort in one cycle, each with its own cause
+answer with marks of A in TRACK and of B in IDLE   B's mark is bad and removed; A's is applied when the
+                                                   slot's bit of A is set
 commands of A and B                                both taken; each answered on its own port
 acknowledgement of A and a command of B            independent
 store of B while an entry of A is youngest         B merges into its own youngest entry if it can, or takes
@@ -982,11 +1006,13 @@ ReadUncached         8-byte word           one RDAT beat (beat = addr[5])
 WriteUncached        8-byte word, ``be``   RSP write acknowledgement
 WriteBack            line, keep-sharer     RSP write acknowledgement
 WriteClean           line                  RSP write acknowledgement
+ReadSetClear         none, thread mask     ``RSP_CLEAR_ACK`` (see L2-assisted
+                                           read-set extension)
 ===================  ====================  =====================================
 
 Ids 0 to 23 are used by reads, Upgrades and uncached accesses, and ids 24 to
-31 by WriteBack and WriteClean. An id is not reused before its answer has
-arrived. WriteUncached is followed by one WDAT beat with the same id, and
+31 by WriteBack and WriteClean. A ReadSetClear is sent with id 0 and
+holds no id. An id is not reused before its answer has arrived. WriteUncached is followed by one WDAT beat with the same id, and
 WriteBack and WriteClean by two. WDAT beats of one message may be separated by
 other beats.
 
@@ -997,17 +1023,20 @@ SRSP, from this L1:
 * a fill acknowledgement: the line filled, ``installed`` (clear for a declined
   prefetch or a lost Upgrade), ``keep_sharer``, and a victim notice
   (``victim_valid``, ``victim``, ``notice_id``) when the install evicted a
-  clean line that was not in the read set and had no Upgrade in flight.
+  clean line that was not in the read set and had no Upgrade in flight, or a
+  marked clean line with ``victim_marks`` (see L2-assisted read-set
+  extension).
 
 SNP, from the L2: SnpShared (a peer reads) or SnpInvalid, with ``evict`` set
-when the L2 evicts the line itself, and a snoop id.
+when the L2 evicts the line itself, a snoop id and this L1's marks of the
+line.
 
 RSP, from the L2: ``RSP_GRANT`` (id of an Upgrade), ``RSP_WRITE_ACK`` (id of a
-write), ``RSP_NOTICE_ACK`` (id is the notice id). ``RSP_RESERVED`` is never
-valid.
+write), ``RSP_NOTICE_ACK`` (id is the notice id), ``RSP_CLEAR_ACK`` (the
+acknowledgement of a ReadSetClear, valid only while one is in flight).
 
-RDAT, from the L2: id, beat, granted state, poison and 32 bytes. Beats of
-different ids may interleave.
+RDAT, from the L2: id, beat, granted state, poison, 32 bytes and this L1's
+marks of the line. Beats of different ids may interleave.
 
 Credits
 ~~~~~~~
@@ -1057,6 +1086,8 @@ Rules the L2 follows
   when ``installed`` is clear. One with both clear removes it.
 * A WriteBack with ``keep_sharer`` set leaves this L1 listed as a sharer (the
   line was in the read set).
+* For a line with marks of this L1, the rules of L2-assisted read-set
+  extension, Rules the L2 follows with marks, come first.
 
 Snoop responses
 ~~~~~~~~~~~~~~~
@@ -1078,7 +1109,8 @@ Data comes from the cache when the line is present with W clear, because the
 cache copy is the newest. It comes from the writeback buffer only when the line
 is absent or has just been invalidated by the snoop's own abort. A response
 says ``shared`` when the line stays present, and when the conflict check asks to
-stay listed (see Conflicts).
+stay listed (see Conflicts), which includes a SnpShared with a mark hit (see
+L2-assisted read-set extension, Snoop checks).
 
 Fills, victims and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1088,7 +1120,7 @@ sent after every load that waited for the line has read it or has been
 answered. The victim of an install is chosen in this order: an invalid way; a
 way with R0, R1 and W clear by pseudo-LRU, prefetched lines first; a read-set
 way of either thread (its line goes into the signature of each thread whose R
-bit it has); a write-set way (after a capacity abort of its owner), the fill's
+bit it has, unless it is marked); a write-set way (after a capacity abort of its owner), the fill's
 own thread's before the other thread's. A prefetch never evicts a read-set or
 write-set line and is declined instead. A demand fill is declined in one more
 case (see Victims with two threads).
@@ -1104,7 +1136,9 @@ dirty, R                WriteBack with keep-sharer
 W                       never evicted without a capacity abort first
 ======================  ========================================================
 
-In this table R means R0 or R1.
+In this table R means R0 or R1. An R victim whose threads are all in TRACK
+is marked instead, and the L2 is told as given in L2-assisted read-set
+extension, Marked victims.
 
 A transactional store to a line in M with W clear sends the line as a
 WriteClean in the same operation as the store's write, which puts the line into
@@ -1400,6 +1434,30 @@ WriteBack entry, as it does in the MSHRs and slots, so a late snoop of such a
 line never aborts the thread's next transaction. The entries still hold t
 until they are acknowledged, and t's clear waits for them.
 
+Bad marks
+~~~~~~~~~
+
+tn_fabric checks the marks of every snoop in the cycle after it is on
+``snp_i``. It checks the marks of every RDAT beat of a ReadShared, ReadUnique
+or Upgrade answer in the cycle after it is on ``rdat_i``, once the beat has
+passed the checks of Errors and bad input. A mark of a thread that is IDLE in
+that cycle is bad. It is logged as ``ERR_FAB_BAD_MARK`` (25) and removed, and
+the snoop or beat goes on with its other marks. Each such snoop or beat counts
+one in ``EV_BAD_FABRIC``. The logged address is the line address of a snoop
+(offset bits zero), and the message id for a beat, as for the other fabric
+errors.
+
+The fill buffer slot keeps the marks of an answer's first beat as they are
+after that check. When the marks of the second beat differ, the MSHR unit
+logs ``ERR_FAB_MARK_SPLIT`` (26) with the message id, ``EV_BAD_FABRIC``
+counts one, and the answer installs with no marks. Its data and state install
+as they would otherwise.
+
+Every other mark that does not count is old, not bad (see Snoop checks and
+Installs). An ``RSP_CLEAR_ACK`` taken while no clear is in flight is logged as
+``ERR_FAB_BAD_OP`` and dropped, as the reserved code was, so the released
+test of that code keeps its answer (RX-5).
+
 Rules the L2 follows with marks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1512,6 +1570,48 @@ TSUSPEND or TRESUME during a commit wait         not taken: ``txn_cmd_ready_o`` 
                                                  the new state
 TSUSPEND or TRESUME and the acknowledgement      the command first, then the acknowledgement: the
                                                  flag is clear
+snoop of a line whose marked eviction is in the  cannot meet in S1 because of the set interlock, so the
+M pipe                                           snoop is checked after the eviction and meets the new
+                                                 entry with its marks
+snoop check and the acknowledgement of a marked  the same outcome in either order: a snoop that the L2
+entry of its line                                sent before it applied the entry is answered before the
+                                                 acknowledgement, and a later one carries the marks
+snoop check with a mark hit and the outermost    a SnpInvalid wins and the TEND gets ``ABORT`` (conflict,
+TEND's commit decision                           or capacity for an L2 eviction); a SnpShared does not
+                                                 conflict, so the TEND commits
+snoop check in the cycle of the commit or abort  the thread reads as not in TRACK, so its marks are old
+pulse of a tracking thread                       and raise nothing
+snoop with old marks while a clear is in flight  the marks are ignored and counted, and a signature hit
+                                                 of a new transaction of the thread still aborts it
+snoop sent before the L2 took a ReadSetClear     answered before ``RSP_CLEAR_ACK`` (L2 rules), so its
+                                                 marks of the cleared threads are old
+``CTRL.RS_EXT`` written during a transaction     no effect on it; the next outermost TBEGIN reads the
+                                                 new value, and a TBEGIN taken in the cycle of the APB
+                                                 write reads the old one
+reset with a clear or marked entries             every thread is IDLE after reset, and the L2 port
+outstanding                                      removes every mark of this L1 and drops the
+                                                 acknowledgement in flight, so a later
+                                                 ``RSP_CLEAR_ACK`` is ``ERR_FAB_BAD_OP``
+marked clean victim with all eight notice        the install goes back to M0 and chooses again on each
+entries taken                                    pass until a notice acknowledgement frees an entry;
+                                                 nothing enters the signature meanwhile
+eviction of a marked victim and a pulse of a     the pulse removes the thread's mark from the victim,
+thread in its marks                              its entry and a message not yet sent, and a victim left
+                                                 with no mark is handled as not R
+install with marks and the commit or abort of a  an install in the decision cycle sets R, which the pulse
+thread in them                                   clears; an install in the pulse cycle or later sets
+                                                 nothing and counts the marks as old
+MSHR allocation and an outermost TBEGIN or       the allocation sees the state before the change, so its
+``RSP_CLEAR_ACK`` in the same cycle              bit stays clear
+``RSP_CLEAR_ACK`` and an outermost TBEGIN of     TRACK if ``CTRL.RS_EXT`` is set in that cycle, else IDLE
+one of its threads
+``RSP_CLEAR_ACK`` and the commit or abort        IDLE, whether it is taken in the decision cycle or in
+decision or pulse of one of its threads          the pulse cycle
+marked WriteBack and a snoop that the L2 orders  the snoop meets the entry, aborts a tracking thread
+first                                            through the marks and takes its data from the entry;
+                                                 the L2 drops the WriteBack, sets its marks and
+                                                 acknowledges it
+ReadSetClear and other requests waiting for REQ  the clear is sent first
 several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit;
                                                  the abort and commit of each thread act on that
                                                  thread's bits only
@@ -1530,14 +1630,19 @@ belongs to no thread (registers.rst, Error log).
 case                                      log cause               outcome
 ========================================  ======================  ===========================================
 RSP or RDAT id with nothing outstanding   ``ERR_FAB_BAD_ID``      dropped
-opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped (includes ``RSP_RESERVED``, a
-                                                                  grant for a non-Upgrade, an unsolicited
-                                                                  write or notice acknowledgement)
+opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped (includes code 3 with no clear in
+                                                                  flight, a grant for a non-Upgrade, an
+                                                                  unsolicited write or notice
+                                                                  acknowledgement)
 duplicate RDAT beat                       ``ERR_FAB_DUP_BEAT``    dropped
 message beyond the credits granted        ``ERR_FAB_CREDIT``      dropped
 credit return beyond 16 on a channel      ``ERR_FAB_CREDIT_RET``  ignored
 granted state the request can't take      ``ERR_FAB_BAD_STATE``   dropped (S for ReadUnique or Upgrade, any
                                                                   state but M for an Upgrade's data)
+mark of an IDLE thread on a snoop         ``ERR_FAB_BAD_MARK``    the mark is removed and the snoop handled
+mark of an IDLE thread on an RDAT beat    ``ERR_FAB_BAD_MARK``    the mark is removed and the beat taken
+beats of one answer with different marks  ``ERR_FAB_MARK_SPLIT``  installed with no marks
+old mark on a snoop or an answer          counted only            ignored (``EV_RSX_OLD_MARK``)
 poisoned fill                             ``ERR_POISON_FILL``     installed poisoned
 double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort as
                                                                   given below
@@ -1637,7 +1742,7 @@ There is one reset domain. While ``rst_ni`` is low, and for two cycles after it
 rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
 transaction is active on either thread, both suspended flags are clear, both
-epoch bits are 0, every counter is zero and the registers take their reset
+epoch bits are 0, both tracking states are IDLE with no clear in flight, every counter is zero and the registers take their reset
 values. RAM contents are never read before a
 line is valid. After release this L1 grants its initial SNP, RSP and RDAT
 credits, one pulse per cycle per channel, and accepts core requests from the
@@ -1652,6 +1757,7 @@ asserted, that port:
 * closes the snoops waiting on this L1 as answered invalid with no data;
 * forgets pending fill acknowledgements and victim notices;
 * removes this L1 from every presence list, so the L1's dirty data is lost;
+* removes every mark of this L1 (see L2-assisted read-set extension);
 * zeroes its credit counters for this L1.
 
 Each side then grants its initial credits. An access in the first cycle after
