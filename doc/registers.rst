@@ -19,7 +19,7 @@ Map
 =============  ================  =========  ===========  =====================================
 offset         name              access     reset        contents
 =============  ================  =========  ===========  =====================================
-0x000          ``CTRL``          RW         0x0000_0001  scrub enable
+0x000          ``CTRL``          RW         0x0000_0001  scrub enable, read-set extension
 0x004          ``PF_CTRL``       RW         0x0808_0443  prefetcher configuration
 0x008          ``ERR_INJ``       RW         0x0000_0000  error injection
 0x010          ``TXN_STATUS``    RO         0x0000_0000  transaction status of thread 0
@@ -44,7 +44,13 @@ Control
 bits   field         reset   meaning
 =====  ============  ======  ==========================================================
 0      ``SCRUB_EN``  1       write corrected words back after a single-bit error
+1      ``RS_EXT``    0       L2-assisted read-set extension for the transactions that
+                             begin from now on
 =====  ============  ======  ==========================================================
+
+``RS_EXT`` is read only at each thread's outermost TBEGIN, so a write during a
+transaction changes nothing for that transaction (interface.rst, L2-assisted
+read-set extension).
 
 ``PF_CTRL`` (0x004):
 
@@ -109,11 +115,18 @@ bits     field             meaning
 10       ``SUSPENDED``     the core is in a suspended region. A TSUSPEND that is taken
                            sets it, and TRESUME or the acknowledgement of an abort
                            clears it
+13:12    ``RS_STATE``      tracking state of the read-set extension: 0 IDLE, 1 TRACK,
+                           2 CLEAR_WAIT, 3 CLEAR_SENT
 23:16    ``LAST_CAUSE``    cause of the last abort (``cause_e``), 0 if none since reset
 =======  ================  ===========================================================
 
 ``SUSPENDED`` can stay set after an abort until the core acknowledges it or
 sends TRESUME, so it may read 1 with ``ABORTING`` set and ``DEPTH`` 0.
+
+``RS_STATE`` shows the state register. A commit or abort pulse changes it at
+the end of the pulse cycle, so a read in the cycle of the ``COMMIT`` or
+``ABORT`` response can still show TRACK, although every unit already treats
+the thread as out of TRACK in that cycle.
 
 ``ST_STATUS`` (0x014), read-only: bit 0 ``IDLE`` is high when the store merge
 buffer is empty and no ownership miss is outstanding, for both threads
@@ -264,9 +277,19 @@ offset    index  event                       thread  counts
 0x1B4     45     ``EV_ABT_SUSP``             0       aborts decided in a cycle in which a
                                                      suspended access raised an abort cause,
                                                      whichever cause the abort reports
+0x1B8     46     ``EV_RSX_MARKED_NOTICE``    both    fill acknowledgements sent with a marked
+                                                     victim notice
+0x1BC     47     ``EV_RSX_MARKED_WB``        both    WriteBacks sent with marks
+0x1C0     48     ``EV_RSX_CLEAR``            both    ReadSetClears sent
+0x1C4     49     ``EV_RSX_OLD_MARK``         both    snoops and installs with an old mark, one
+                                                     per snoop or install (see below)
+0x1C8     50     ``EV_RSX_MARK_INSTALL``     both    installs that set an R bit from the marks of
+                                                     their answer
+0x1CC     51     ``EV_RSX_SIG_TRACK``        both    signature inserts for a thread in TRACK, one
+                                                     per signature written
 ========  =====  ==========================  ======  ==============================================
 
-Offsets from 0x1B8 to 0x1FC are unmapped.
+Offsets from 0x1D0 to 0x1FC are unmapped.
 
 The two-thread events have a window of their own, so that the single-thread
 map keeps its size. ``SCNT[i]`` behaves as ``CNT[i]`` does.
@@ -291,9 +314,12 @@ offset    index  event                       thread  counts
 0x334     13     ``SEV_T1_ABT_SUSP``         1       as ``EV_ABT_SUSP``
 0x338     14     ``SEV_T1_ABT_SIBLING``      1       aborts of thread 1 raised by an access of
                                                      thread 0
+0x33C     15     ``SEV_T0_ABT_MARK``         0       aborts of thread 0 raised through a mark
+                                                     (see below)
+0x340     16     ``SEV_T1_ABT_MARK``         1       aborts of thread 1 raised through a mark
 ========  =====  ==========================  ======  ==============================================
 
-Offsets from 0x33C to 0x3FC are unmapped.
+Offsets from 0x344 to 0x3FC are unmapped.
 
 The ``thread`` column says which thread a counter counts. The transaction
 counters count one thread each. Thread 0 keeps the counters and offsets of the
@@ -354,3 +380,32 @@ line absent, or when the line is present with R0, R1, W and P clear and no
 unretired load holds it. No snoop is counted while neither thread has an
 active transaction. Store drains of the other thread are not snoops and are
 never counted here.
+
+The counters of the read-set extension (interface.rst, L2-assisted read-set
+extension) count as follows:
+
+* ``EV_RSX_MARKED_NOTICE`` and ``EV_RSX_MARKED_WB`` count a message when it
+  leaves with a mark. A notice or WriteBack whose marks a pulse removed before
+  it was sent is not counted. A marked WriteBack is counted in
+  ``EV_WRITEBACK`` as well.
+* ``EV_RSX_OLD_MARK`` counts a snoop, at its check, that carries a mark of a
+  thread not in TRACK, and an install whose answer carries a mark of a thread
+  whose bit in the fill buffer slot is clear. Bad marks, which are removed
+  first, are counted in ``EV_BAD_FABRIC`` and not here.
+* ``EV_RSX_MARK_INSTALL`` counts an install once when its marks set the R bit
+  of at least one thread, whether or not a signature hit sets it too.
+* ``EV_RSX_SIG_TRACK`` counts the inserts into the signature of a thread in
+  TRACK. They come from R victims that could not be marked because another
+  thread with an R bit on them was not in TRACK, or because an Upgrade of the
+  line was in flight. Each is also counted in ``EV_SIG_INSERT``.
+* ``SEV_T0_ABT_MARK`` and ``SEV_T1_ABT_MARK`` count, for their thread, the
+  aborts decided in a cycle in which a snoop's check found a mark hit of the
+  thread, whichever cause the abort reports. Such an abort is also counted
+  under its cause. One abort is counted once.
+* ``EV_BAD_FABRIC`` also counts one for each snoop or RDAT beat with the mark
+  of an IDLE thread, and one for each answer whose two beats carry different
+  marks.
+
+``ERR_FAB_BAD_MARK`` is reported by the fabric unit (source 5) and
+``ERR_FAB_MARK_SPLIT`` by the MSHR unit (source 2), which holds the first
+beat's marks. Both belong to no thread.
