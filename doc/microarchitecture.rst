@@ -1223,6 +1223,214 @@ but the error report and the event vector:
 ``lsu_ev_i`` becomes one ``lsu_txn_ev_t`` per thread, routed by the load's,
 store's or entry's thread, or by the owner for ``sib_conflict``.
 
+Read-set extension
+------------------
+
+This section places the L2-assisted read-set extension of interface.rst in the
+units. The tracking state and the clear sit in tn_conflict. Marks are made at
+the eviction point in tn_tag, kept in tn_wb's notice and WriteBack entries and
+in tn_mshr's MSHRs and fill buffer slots, checked in S1 by tn_conflict, and
+applied at the install by tn_tag. tn_fabric carries the new fields and checks
+them, and tn_regs holds ``RS_EXT``, the state fields and the counters.
+
+Tracking state and the clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tn_conflict keeps, per thread, ``rs_state_q`` (``rs_state_e``: IDLE 0, TRACK
+1, CLEAR_WAIT 2, CLEAR_SENT 3), ``rs_txn_q`` and ``marked_q``, and one
+``clear_q`` mask for the clear in flight (zero when none is). Its inputs are:
+
+=========================  =========  =========================================================
+signal                     from       meaning
+=========================  =========  =========================================================
+``txn_i[t].begin``         tn_txn     an outermost TBEGIN of t is taken and answered ``BEGIN``
+                                      (new field, high in that cycle only)
+``txn_i[t].commit_q``,     tn_txn     the pulses, as released
+``txn_i[t].abort_q``
+``cfg_i.rs_ext``           tn_regs    ``CTRL.RS_EXT`` (new field of ``cfg_t``)
+``wb_mark_alloc_i``        tn_wb      threads in the marks of an entry allocated in this cycle
+``wb_held_i``              tn_wb      per thread, some live entry holds it
+``rs_clear_gnt_i``         tn_fabric  REQ takes the ReadSetClear in this cycle
+``rs_clear_ack_i``         tn_fabric  an ``RSP_CLEAR_ACK`` passed its check in this cycle
+=========================  =========  =========================================================
+
+``rs_clear_req_o`` is valid while ``clear_q`` is zero and some thread is in
+CLEAR_WAIT with ``wb_held_i`` clear, and carries those threads. In the cycle
+of ``rs_clear_gnt_i`` the mask goes into ``clear_q`` and those threads go to
+CLEAR_SENT. At ``rs_clear_ack_i`` each thread of ``clear_q`` goes to TRACK when
+its transaction is active, with this cycle's pulse applied, and was begun with
+``rs_ext`` set (``rs_txn_q[t]``, or a ``begin`` in this cycle). The other
+threads of ``clear_q`` go to IDLE, and ``clear_q`` is cleared. ``begin`` loads
+``rs_txn_q[t]`` from ``cfg_i.rs_ext`` and moves IDLE to TRACK when it is set.
+A pulse of t moves TRACK to CLEAR_WAIT when ``marked_q[t]`` is set and to IDLE
+otherwise. No entry can be allocated with the mark of t in the pulse cycle,
+because the marks at ``evict_o`` have the pulse applied. ``marked_q[t]`` is
+set by ``wb_mark_alloc_i`` and cleared on every entry into TRACK.
+
+tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
+``rs_idle_q`` and ``clear_busy_q`` straight from flops. Each reader applies
+its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
+line state, so the pulse never enters a unit late through a port. The state
+changes only at clock edges, and a ``begin``, a grant or an acknowledgement
+is seen by the readers from the next cycle.
+
+The assertions of tn_conflict: a thread is in TRACK only while
+``txn_i[t].active``, a clear is requested only for threads that no entry
+holds, ``clear_q`` is never loaded while it is nonzero, and an acknowledgement
+changes no thread outside ``clear_q``.
+
+Victim marking in M2
+~~~~~~~~~~~~~~~~~~~~
+
+tn_tag_mevict computes the marks in M2 from the victim's effective R bits
+``rv`` and ``rs_track_q`` with the pulses applied: the victim is marked when
+``rv`` is nonzero and every thread in ``rv`` tracks, and its marks are then
+``rv``. A marked clean victim asks for ``ntc_free_i``, as a clean victim that
+is not R does, and without it the install goes back to M0 as released. The
+marks join ``evict_o`` (new field ``marks`` of ``evict_t``), and
+tn_tag_rwtrack carries them from M2 to ``evict_o`` beside the R bits, so a
+pulse on the way clears the thread's mark with its R bit. The check adds three
+gate levels to the M2 decision, on registered inputs.
+
+At ``evict_o``:
+
+* tn_wb allocates a notice entry for a clean victim that is not R or has
+  marks, unless ``evict_upgrade_o`` is high, and a WriteBack entry for a dirty
+  victim. Both take the marks.
+* tn_conflict inserts the victim into the signature of each thread in its
+  carried R bits when it has no marks, or when ``evict_upgrade_o`` is high. It
+  counts ``EV_RSX_SIG_TRACK`` for each such insert of a thread in TRACK.
+* tn_mshr records the notice for the fill acknowledgement as released.
+
+Notice and WriteBack entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each notice entry and each WriteBack entry of tn_wb gets two thread masks:
+
+* ``marks``: loaded at allocation, and cleared bit by bit by each thread's
+  pulse. The snoop search and the messages read it.
+* ``held``: loaded at allocation with the same value, and kept until the
+  entry frees at its acknowledgement. ``wb_held_o[t]`` is the OR of
+  ``held[t]`` over the live entries, and ``wb_mark_alloc_o`` names the
+  threads of an allocation in its cycle.
+
+A WriteBack leaves on REQ with the entry's ``marks`` of that cycle, and tn_wb
+counts ``EV_RSX_MARKED_WB`` when they are nonzero. tn_wb drives
+``ntc_marks_o`` (the ``marks`` of every notice entry), and tn_mshr puts the
+entry's marks into ``victim_marks`` when it sends the fill acknowledgement. A
+WriteClean entry has no marks.
+
+The snoop search is a third line query of tn_wb. ``snp_mark_query_i`` carries
+the line of the snoop that S0 may take in this cycle, and ``snp_mark_rsp_o``
+returns, in the same cycle, the OR of ``marks`` over the live notice and
+WriteBack entries of that line. No entry of the line can be allocated in that
+cycle, because the M pipe holds the set from M0 to the install and S0 takes
+no snoop of a set that the M pipe holds. An entry of the line can be freed in
+the S0 or S1 cycle only by an acknowledgement that the L2 sends after the
+snoop has been answered, or after it applied the marks that the snoop then
+carries, so the search and the snoop agree.
+
+MSHRs and fill buffer slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each MSHR gets ``rs_bit`` (a thread mask), loaded at allocation from
+``rs_track_q`` with the pulses applied, whatever the request (load, ownership
+probe, prefetch). A reissue as ReadUnique and a promotion keep it. At the last
+beat the slot takes it. Each thread's pulse clears its bit in every MSHR and
+slot.
+
+A slot also keeps ``marks``, the marks of the answer's first beat as tn_fabric
+passes it on. When the second beat's marks differ, tn_mshr reports
+``ERR_FAB_MARK_SPLIT`` with the id on its ``err_o``, counts one in
+``EV_BAD_FABRIC``, and clears the slot's marks. An uncached read's slot keeps
+no marks.
+
+The install request carries the slot's ``marks`` and ``rs_bit`` (new fields of
+``inst_req_t``). tn_tag carries both from M0 to the install point in its
+stage registers, and each thread's pulse clears that thread's ``rs_bit`` on
+the way. The install point sets ``r[t]`` when the released signature term of
+t is set or when both ``marks[t]`` and ``rs_bit[t]`` are, and clears P when
+either term is set. The new term is one gate level beside the signature term
+of the R write. tn_tag counts ``EV_RSX_MARK_INSTALL`` when the
+marks term sets a bit, and ``EV_RSX_OLD_MARK`` when ``marks & ~rs_bit`` is
+nonzero. A declined fill writes nothing and counts nothing. tn_mshr counts
+``EV_RSX_MARKED_NOTICE`` for each fill acknowledgement that leaves with
+nonzero ``victim_marks``.
+
+Snoops and the S1 check
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each snoop queue entry of tn_snoop keeps the snoop's ``marks`` as tn_fabric
+pushed them. tn_snoop drives ``snp_mark_query_o`` with the line of the snoop
+that it offers to S0, and puts the snoop's marks and tn_wb's answer
+(``entry_marks``) into ``s_req_o`` (new fields of ``s_snp_req_t``). tn_tag
+registers them into S1 with the snoop, and ``snp_check_o`` carries both to
+tn_conflict (new fields of ``s_snp_check_t``). A snoop that S0 takes again
+after a hold is searched again in that cycle.
+
+In S1, tn_conflict forms ``mark_hit[t]``, which is set when ``marks[t]`` or
+``entry_marks[t]`` is set and thread t tracks (``rs_track_q`` with the pulses
+applied). For a SnpInvalid a
+mark hit joins the released abort OR of the thread, with cause capacity when
+``evict`` is set and conflict otherwise, and ``abort_req_t`` gets a new bit
+``mark`` for the counters. For a SnpShared a mark hit sets
+``answer_shared``. ``EV_RSX_OLD_MARK`` counts a snoop with ``marks & ~track``
+nonzero. Every input of ``mark_hit`` comes from a register, so it settles
+long before the tag compare, and the check adds one AND-OR per thread into
+the released OR. The path through the S1 compare and tn_txn's abort decision
+is the latest one of the block, and it gains nothing in series.
+
+tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
+thread is decided in a cycle in which one of its requests had ``mark`` set,
+as it does for ``sibling``.
+
+Fabric
+~~~~~~
+
+* REQ: the ReadSetClear joins the REQ arbiter ahead of tn_mshr and tn_wb,
+  which keep their round robin. ``fab_req_t.marks`` takes the clear's mask,
+  or a WriteBack's marks. tn_fabric counts ``EV_RSX_CLEAR`` when the clear is
+  sent.
+* SNP: when a snoop is pushed into the snoop queue, one cycle after
+  ``snp_valid_i``, its marks of threads in ``rs_idle_q`` are removed and
+  reported as ``ERR_FAB_BAD_MARK`` with the snoop's line, through the snoop
+  error queue. A snoop beyond its credits is dropped before this check.
+* RDAT: a beat of a read that passes the released checks has its marks of
+  threads in ``rs_idle_q`` removed and reported through the RDAT error queue,
+  which then holds at most one error per beat as before. The beat goes to
+  tn_mshr with the remaining marks. Uncached reads are not checked.
+* RSP: code 3 is ``RSP_CLEAR_ACK``. After the credit check it passes when
+  ``clear_busy_q`` is set and goes to tn_conflict as ``rs_clear_ack_o``.
+  Otherwise it is ``ERR_FAB_BAD_OP``, as ``RSP_RESERVED`` was. Its id is not
+  checked.
+
+tn_regs registers ``CTRL.RS_EXT`` into ``cfg_o``, reads ``RS_STATE`` from
+``rs_state_q``, and adds the counters of registers.rst.
+
+Flops
+~~~~~
+
+================================================================  ======
+item                                                              flops
+================================================================  ======
+``rs_state_q``, ``rs_txn_q`` and ``marked_q`` of two threads      8
+``clear_q``                                                       2
+``marks`` and ``held`` of 8 notice and 8 WriteBack entries        64
+``rs_bit`` of 24 MSHRs                                            48
+``rs_bit`` and ``marks`` of 8 fill buffer slots                   32
+marks of 4 snoop queue entries, and two masks into S1             12
+marks and ``rs_bit`` from M0 to the install, marks from M2 to     about 30
+``evict_o``
+``CTRL.RS_EXT``                                                   1
+total                                                             about 200
+================================================================  ======
+
+The eight new 32-bit counters add 256 flops in tn_regs. The estimate of about
+150 made when the extension was planned counted a pending-acknowledgement
+count per thread instead of the ``held`` masks, and left out the marks in the
+slots and in the M pipe. A count would need the unpulsed marks of each entry
+anyway, to know which threads an acknowledgement releases.
+
 Events
 ------
 
@@ -1261,11 +1469,20 @@ tn_wb           WriteBacks and WriteCleans                                      
 tn_snoop        snoop responses with data                                       1
 tn_pf           prefetch probes                                                 1
 tn_fabric       ``EV_BAD_FABRIC``, one per bad message or credit return         6
-tn_mshr         none
+tn_fabric       ``EV_RSX_CLEAR``                                                1
+tn_conflict     ``EV_RSX_OLD_MARK`` for snoops                                  1
+tn_conflict     ``EV_RSX_SIG_TRACK``, one per signature written                 2
+tn_tag          ``EV_RSX_MARK_INSTALL``, ``EV_RSX_OLD_MARK`` for installs       1
+tn_wb           ``EV_RSX_MARKED_WB``                                            1
+tn_mshr         ``EV_RSX_MARKED_NOTICE``, ``EV_BAD_FABRIC`` for split marks     1
+tn_txn          ``SEV_T0_ABT_MARK`` and ``SEV_T1_ABT_MARK``, in the two-thread  1
+                window
 ==============  ==============================================================  ============
 
 ``ev_max`` in ``tn_pkg`` gives the bound of each kind summed over the units,
-and tn_regs asserts it on its input. tn_lsu asserts that the replay counts
+and tn_regs asserts it on its input. With the read-set extension the bound of
+``EV_BAD_FABRIC`` becomes 7 (six channels and the split marks of tn_mshr),
+and that of ``EV_RSX_OLD_MARK`` and ``EV_RSX_SIG_TRACK`` is 2. tn_lsu asserts that the replay counts
 together stay within the two ports, tn_data that the two ECC counts stay within
 its four readers, tn_conflict its bounds of four and two, and tn_tag its
 bound of two.
