@@ -1350,9 +1350,10 @@ does.
 A commit or abort pulse of a thread between the eviction point and the
 allocation of the entry removes that thread from the marks, as it clears the
 thread's R bit. A victim left with no mark is handled as a victim that is not
-R. A notice or WriteBack carries the marks of its entry as they are when it is
-sent, so a pulse after the allocation removes the thread from the message as
-well. The entry still holds the thread for its clear.
+R. Once the entry is allocated, its notice or WriteBack carries the marks that
+it was allocated with, even when a pulse comes before the message leaves. The
+L2 then holds a mark of a thread that is already in CLEAR_WAIT, and the
+thread's clear removes it.
 
 Snoop checks
 ~~~~~~~~~~~~
@@ -1497,12 +1498,15 @@ A reference model can follow each thread's state from the ports alone, with
 the cycles given under Tracking states: the ``BEGIN``, ``COMMIT`` and
 ``ABORT`` responses, the ReadSetClears on ``req_o``, the ``RSP_CLEAR_ACK`` on
 ``rsp_i``, and the notice and write acknowledgements of the entries that hold
-the thread. The marks that this L1 makes are seen on the fill
-acknowledgements and WriteBacks. An entry is live from its eviction point,
-which comes before its message leaves, so a snoop of the line can meet the
-entry before the port shows the notice or WriteBack. The cause then tells
-how the line left: conflict (or capacity) for a marked victim, signature hit
-for one that went into the signature. A line that a thread read and still
+the thread. The entries that hold a thread are exactly those whose fill
+acknowledgement or WriteBack carries its mark, because a message always
+carries the marks that its entry was allocated with. An entry is live from
+its eviction point, which comes before its message leaves, so a snoop of the
+line can meet the entry before the port shows the notice or WriteBack, and
+the pulse that decides between CLEAR_WAIT and IDLE can come before it too.
+The later message then shows which it was. On a peer's SnpInvalid the cause
+also tells how the line left: conflict for a marked victim, signature hit for
+one that went into the signature. A line that a thread read and still
 holds, or that left the cache by either path, aborts that thread on a peer's
 SnpInvalid. A mark never aborts a thread that is not in TRACK, and a thread's
 marks come only from lines that it read in its current transaction.
@@ -1595,9 +1599,10 @@ outstanding                                      removes every mark of this L1 a
 marked clean victim with all eight notice        the install goes back to M0 and chooses again on each
 entries taken                                    pass until a notice acknowledgement frees an entry;
                                                  nothing enters the signature meanwhile
-eviction of a marked victim and a pulse of a     the pulse removes the thread's mark from the victim,
-thread in its marks                              its entry and a message not yet sent, and a victim left
-                                                 with no mark is handled as not R
+eviction of a marked victim and a pulse of a     before the entry is allocated, the pulse removes the
+thread in its marks                              thread's mark, and a victim left with no mark is handled
+                                                 as not R; after it, the message keeps the mark and the
+                                                 thread's clear removes it at the L2
 install with marks and the commit or abort of a  an install in the decision cycle sets R, which the pulse
 thread in them                                   clears; an install in the pulse cycle or later sets
                                                  nothing and counts the marks as old

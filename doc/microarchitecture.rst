@@ -1308,16 +1308,18 @@ Notice and WriteBack entries
 Each notice entry and each WriteBack entry of tn_wb gets two thread masks:
 
 * ``marks``: loaded at allocation, and cleared bit by bit by each thread's
-  pulse. The snoop search and the messages read it.
+  pulse. Only the snoop search reads it.
 * ``held``: loaded at allocation with the same value, and kept until the
-  entry frees at its acknowledgement. ``wb_held_o[t]`` is the OR of
-  ``held[t]`` over the live entries, and ``wb_mark_alloc_o`` names the
-  threads of an allocation in its cycle.
+  entry frees at its acknowledgement. The messages carry it.
+  ``wb_held_o[t]`` is the OR of ``held[t]`` over the live entries, and
+  ``wb_mark_alloc_o`` names the threads of an allocation in its cycle.
 
-A WriteBack leaves on REQ with the entry's ``marks`` of that cycle, and tn_wb
-counts ``EV_RSX_MARKED_WB`` when they are nonzero. tn_wb drives
-``ntc_marks_o`` (the ``marks`` of every notice entry), and tn_mshr puts the
-entry's marks into ``victim_marks`` when it sends the fill acknowledgement. A
+A WriteBack leaves on REQ with the entry's ``held`` mask as its marks, and
+tn_wb counts ``EV_RSX_MARKED_WB`` when it is nonzero. tn_wb drives
+``ntc_marks_o`` (the ``held`` mask of every notice entry), and tn_mshr puts
+the entry's mask into ``victim_marks`` when it sends the fill
+acknowledgement. The messages keep the marks that a pulse cleared from
+``marks``, so that the ports show every entry that holds a thread. A
 WriteClean entry has no marks.
 
 The snoop search is a third line query of tn_wb. ``snp_mark_query_i`` carries

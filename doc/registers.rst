@@ -385,9 +385,8 @@ The counters of the read-set extension (interface.rst, L2-assisted read-set
 extension) count as follows:
 
 * ``EV_RSX_MARKED_NOTICE`` and ``EV_RSX_MARKED_WB`` count a message when it
-  leaves with a mark. A notice or WriteBack whose marks a pulse removed before
-  it was sent is not counted. A marked WriteBack is counted in
-  ``EV_WRITEBACK`` as well.
+  leaves with a mark. A marked WriteBack is counted in ``EV_WRITEBACK`` as
+  well.
 * ``EV_RSX_OLD_MARK`` counts a snoop, at its check, that carries a mark of a
   thread not in TRACK, and an install whose answer carries a mark of a thread
   whose bit in the fill buffer slot is clear. Bad marks, which are removed
