@@ -1465,14 +1465,20 @@ Rules the L2 follows with marks
 These rules add to those of Rules the L2 follows, and take precedence over
 them for a line with marks of this L1.
 
-* The L2 keeps the marks of this L1 for each line. A notice or WriteBack with
-  marks ORs them into the line's marks. Only a ReadSetClear (its threads, on
-  every line), the L2's own eviction of the line and the reset of this L1
-  remove marks.
-* While a line has any mark of this L1, the L2 keeps this L1 listed, whatever
-  a notice without marks, a fill acknowledgement with ``installed`` and
-  ``keep_sharer`` clear, a WriteBack or a snoop answered invalid says, and it
-  grants a peer's read of the line only S.
+* The L2 keeps the marks of this L1 for each line apart from its list of the
+  L1s that hold the line. A notice or WriteBack with marks ORs them into the
+  line's marks. Only a ReadSetClear (its threads, on every line), the L2's own
+  eviction of the line and the reset of this L1 remove marks.
+* The list follows the released rules, and a notice with marks removes this
+  L1 from it as one without marks does. A WriteBack with keep-sharer keeps
+  this L1 on it, marks or not.
+* The L2 sends this L1 the snoops of a line while this L1 is on the line's
+  list or the line has any mark of this L1. So a snoop answered invalid, a
+  notice, or a fill acknowledgement with ``installed`` and ``keep_sharer``
+  clear stops the snoops only for a line without marks, and a clear that
+  removes the last mark of a line that this L1 is not listed for stops them.
+* While a line has any mark of this L1, the L2 grants a peer's read of it only
+  S, so a peer's later write reaches this L1 as a SnpInvalid.
 * A snoop carries the line's marks of this L1 as they are when it is sent, and
   a read answer carries them as they are when it is formed, on both beats. The
   L2's eviction of a marked line sends SnpInvalid with ``evict`` set and the
