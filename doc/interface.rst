@@ -1485,7 +1485,8 @@ them for a line with marks of this L1.
   marks, and then removes them.
 * The L2 applies a notice or WriteBack with marks, and acknowledges it, only
   once every snoop of that line that it sent to this L1 before has been
-  answered. Such a snoop therefore meets the live entry in this L1.
+  answered. Such a snoop therefore meets the live entry in this L1. The rest
+  of a fill acknowledgement that carries such a notice is handled at once.
 * A WriteBack that the L2 drops because it has taken the line by snoop still
   sets its marks, and is acknowledged.
 * The L2 acknowledges a ReadSetClear, after removing the marks, only once

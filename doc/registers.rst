@@ -401,6 +401,8 @@ extension) count as follows:
   aborts decided in a cycle in which a snoop's check found a mark hit of the
   thread, whichever cause the abort reports. Such an abort is also counted
   under its cause. One abort is counted once.
+* A snoop with a mark hit is never counted in ``EV_SNP_SPEC_SAFE``, because
+  the line is in the read set of the thread that the mark names.
 * ``EV_BAD_FABRIC`` also counts one for each snoop or RDAT beat with the mark
   of an IDLE thread, and one for each answer whose two beats carry different
   marks.
