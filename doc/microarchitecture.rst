@@ -1372,11 +1372,10 @@ after a hold is searched again in that cycle.
 
 In S1, tn_conflict forms ``mark_hit[t]``, which is set when ``marks[t]`` or
 ``entry_marks[t]`` is set and thread t tracks (``rs_track_q`` with the pulses
-applied). For a SnpInvalid a
-mark hit joins the released abort OR of the thread, with cause capacity when
-``evict`` is set and conflict otherwise, and ``abort_req_t`` gets a new bit
-``mark`` for the counters. For a SnpShared a mark hit sets
-``answer_shared``. ``EV_RSX_OLD_MARK`` counts a snoop with ``marks & ~track``
+applied). For a SnpInvalid a mark hit joins the released abort OR of the
+thread, with cause capacity when ``evict`` is set and conflict otherwise, and
+``abort_req_t`` gets a new bit ``mark`` for the counters. For a SnpShared a
+mark hit sets ``answer_shared``. ``EV_RSX_OLD_MARK`` counts a snoop with ``marks & ~track``
 nonzero. Every input of ``mark_hit`` comes from a register, so it settles
 long before the tag compare, and the check adds one AND-OR per thread into
 the released OR. The path through the S1 compare and tn_txn's abort decision
