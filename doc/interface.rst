@@ -1489,6 +1489,9 @@ them for a line with marks of this L1.
   of a fill acknowledgement that carries such a notice is handled at once.
 * A WriteBack that the L2 drops because it has taken the line by snoop still
   sets its marks, and is acknowledged.
+* A notice or WriteBack with marks for a line that the L2 has evicted since
+  sets nothing and is acknowledged. The eviction's SnpInvalid met the live
+  entry in this L1 and aborted every thread that the marks still concern.
 * The L2 acknowledges a ReadSetClear, after removing the marks, only once
   every snoop that it sent to this L1 before taking the clear has been
   answered, and every read answer that it sent to this L1 before has been
