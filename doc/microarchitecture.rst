@@ -1408,6 +1408,18 @@ Fabric
 tn_regs registers ``CTRL.RS_EXT`` into ``cfg_o``, reads ``RS_STATE`` from
 ``rs_state_q``, and adds the counters of registers.rst.
 
+Install rate
+~~~~~~~~~~~~
+
+A marked clean victim holds a notice entry from M2 to its acknowledgement,
+about 48 cycles with the 40-cycle L2 model, as a clean victim that is not R
+does today. A tracked transaction that evicts clean read-set lines without a
+break therefore installs at most about eight lines per 48 cycles, the rate of
+release 1.2 for clean victims that are not R. Dirty read-set victims are
+bounded the same way by the eight writeback entries. No target applies inside
+such a transaction, and the rate is to be measured by the large read-set test
+when it is written.
+
 Flops
 ~~~~~
 
