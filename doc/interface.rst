@@ -1252,8 +1252,8 @@ CLEAR_SENT  3     a ReadSetClear that carries the thread is in flight
 The code is what ``TXN_STATUS.RS_STATE`` and ``TXN_STATUS1.RS_STATE`` show
 (registers.rst). Beside the state, each thread keeps two bits:
 
-* ``rs_txn``: ``CTRL.RS_EXT`` as it was when the thread's last outermost
-  TBEGIN was answered ``BEGIN``.
+* ``rs_txn``: ``CTRL.RS_EXT`` as it was in the cycle in which the thread's
+  last outermost TBEGIN that was answered ``BEGIN`` was taken.
 * ``marked``: set when a notice or WriteBack entry is allocated with the
   thread's mark, and cleared when the thread enters TRACK.
 
@@ -1263,8 +1263,8 @@ it is freed by its acknowledgement, whatever pulses come in the meantime.
 ==========  ==========================================================  ==========
 from        event                                                       to
 ==========  ==========================================================  ==========
-IDLE        an outermost TBEGIN is answered ``BEGIN`` while             TRACK
-            ``CTRL.RS_EXT`` is set
+IDLE        an outermost TBEGIN, taken while ``CTRL.RS_EXT`` is set,    TRACK
+            is answered ``BEGIN``
 TRACK       commit or abort pulse of the thread, ``marked`` set         CLEAR_WAIT
 TRACK       commit or abort pulse of the thread, ``marked`` clear       IDLE
 CLEAR_WAIT  a ReadSetClear that carries the thread is sent              CLEAR_SENT
