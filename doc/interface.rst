@@ -1314,6 +1314,15 @@ mask until its acknowledgement, and the acknowledgement moves only the
 threads in that mask. A thread that becomes ready while a clear is in flight
 waits for the next one (RX-3).
 
+Readiness is judged on the registered state. A thread becomes ready in the
+later of two cycles: the cycle after its ``COMMIT`` or ``ABORT`` response, and
+the cycle after the acknowledgement that frees its last holding entry is
+taken (a + 2 for an acknowledgement on ``rsp_i`` in cycle a). A clear in
+flight whose ``RSP_CLEAR_ACK`` is on ``rsp_i`` in cycle a lets the next one be
+taken from a + 2. With a REQ credit free, REQ takes the ReadSetClear in the
+first cycle in which a thread is ready and no clear is in flight, and it is on
+``req_o`` in the next cycle.
+
 Marked victims
 ~~~~~~~~~~~~~~
 
