@@ -1481,11 +1481,13 @@ them for a line with marks of this L1.
 * The list follows the released rules, and a notice with marks removes this
   L1 from it as one without marks does. A WriteBack with keep-sharer keeps
   this L1 on it, marks or not.
-* The L2 sends this L1 the snoops of a line while this L1 is on the line's
-  list or the line has any mark of this L1. So a snoop answered invalid, a
-  notice, or a fill acknowledgement with ``installed`` and ``keep_sharer``
-  clear stops the snoops only for a line without marks, and a clear that
-  removes the last mark of a line that this L1 is not listed for stops them.
+* The L2 sends this L1 the SnpInvalids of a line, those of its own eviction
+  included, while this L1 is on the line's list or the line has any mark of
+  this L1. So a snoop answered invalid, a notice, or a fill acknowledgement
+  with ``installed`` and ``keep_sharer`` clear stops them only for a line
+  without marks, and a clear that removes the last mark of a line that this
+  L1 is not listed for stops them. Marks change nothing about which L1 gets a
+  SnpShared, which follows the list as released.
 * While a line has any mark of this L1, the L2 grants a peer's read of it only
   S, so a peer's later write reaches this L1 as a SnpInvalid.
 * A snoop carries the line's marks of this L1 as they are when it is sent, and
