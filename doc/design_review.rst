@@ -317,40 +317,41 @@ L2-assisted read-set extension
 The plan for the read-set extension was reviewed before its specification,
 by one reviewer who had the requirements, the whole plan and the interface
 and microarchitecture notes of the released block. Five faults were shown,
-and the plan and the specification were fixed as below. Each finding is to be
-checked by a run of the extension's message model (``make model``), which is
-being written beside the specification and has not been run yet. None of the
-top-level tests of the extension has been written yet.
+and the plan and the specification were fixed as below. Each finding is
+checked by the extension's run of the message model, ``tn_msg_rsx`` in ``make
+model``, and by a copy of the model with the fix removed, which must fail.
+protocol_model.rst gives those runs. None of the top-level tests of the
+extension has been written yet.
 
 =====  ================================================  ========  ====================================================  ===========================
 id     failing case                                      severity  fix                                                   covered by
 =====  ================================================  ========  ====================================================  ===========================
-RX-1   Thread A tracks, and a clean line X with R of A   high      A SnpShared is answered shared when the snoop, or a   ``tn_msg_rsx`` (not yet
-       is evicted with a marked notice, so X is in no              live notice or WriteBack entry of its line, has the   run); top-level test not
-       signature. A peer's SnpShared of X, sent before             mark of a thread in TRACK, as for a signature hit.    written yet
+RX-1   Thread A tracks, and a clean line X with R of A   high      A SnpShared is answered shared when the snoop, or a   ``tn_msg_rsx``; top-level
+       is evicted with a marked notice, so X is in no              live notice or WriteBack entry of its line, has the   test not written yet
+       signature. A peer's SnpShared of X, sent before             mark of a thread in TRACK, as for a signature hit.
        the L2 applied the notice, carries no mark. X is            The peer then gets only S, and its write reaches
        absent and misses the signature, so the L1                  this L1 as a SnpInvalid.
        answered invalid, the peer got E and later
        wrote X with no snoop, and A committed on a
        stale read. A marked WriteBack of a dirty
        victim left the same gap.
-RX-2   X has R of A and R of B. A tracks and B is in     high      A victim is marked only when every thread whose R     ``tn_msg_rsx`` (not yet
-       CLEAR after its last transaction. The notice                bit it has is in TRACK. Otherwise it is handled as    run); top-level test not
-       marked only A, and X went into B's signature.               released: no notice, this L1 stays listed, and the    written yet
+RX-2   X has R of A and R of B. A tracks and B is in     high      A victim is marked only when every thread whose R     ``tn_msg_rsx``; top-level
+       CLEAR after its last transaction. The notice                bit it has is in TRACK. Otherwise it is handled as    test not written yet
+       marked only A, and X went into B's signature.               released: no notice, this L1 stays listed, and the
        A's clear then removed the last mark, the L2                line goes into the signature of every thread whose R
        unlisted this L1, and a peer's write of X never             bit it has.
        reached B's signature.
-RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is split into CLEAR_WAIT and CLEAR_SENT. The    ``tn_msg_rsx`` (not yet
-       marked notice unacknowledged, so A is in CLEAR              clear in flight keeps the mask of the threads that    run); top-level test not
-       and has sent nothing. B's acknowledgement moved             it carries, and its acknowledgement moves only        written yet
+RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is split into CLEAR_WAIT and CLEAR_SENT. The    ``tn_msg_rsx``; top-level
+       marked notice unacknowledged, so A is in CLEAR              clear in flight keeps the mask of the threads that    test not written yet
+       and has sent nothing. B's acknowledgement moved             it carries, and its acknowledgement moves only
        every thread in CLEAR, so A tracked again                   those.
        without a clear. A's old marks stayed at the
        L2, a peer's later write of such a line aborted
        A's next transaction, and a wrong-path load
        brought the line back with R of A.
-RX-4   A is IDLE with an active transaction, begun with  medium    The MSHR bit is set only in TRACK, moves to the fill  ``tn_msg_rsx`` (not yet
-       ``RS_EXT`` clear. The MSHR bit was set whenever             buffer slot with the fill, and is cleared by the      run); top-level test not
-       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a       written yet
+RX-4   A is IDLE with an active transaction, begun with  medium    The MSHR bit is set only in TRACK, moves to the fill  ``tn_msg_rsx``; top-level
+       ``RS_EXT`` clear. The MSHR bit was set whenever             buffer slot with the fill, and is cleared by the      test not written yet
+       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a
        of A on an answer set R of A at the install                 snoop or an answer is bad input: it is logged,
        with no report, and a peer's later write                    counted and removed.
        aborted A.
@@ -368,5 +369,5 @@ because RDAT and RSP are separate channels. Its thread can be IDLE again by
 then, and the mark would be logged as bad input although the L2 did nothing
 wrong. The L2 therefore acknowledges a clear only once every read answer that
 it sent to this L1 before has been followed by its fill acknowledgement
-(interface.rst, Rules the L2 follows with marks). The message model is to
-check this rule with the others.
+(interface.rst, Rules the L2 follows with marks). The message model checks
+this rule with the others.
