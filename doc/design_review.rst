@@ -317,11 +317,14 @@ L2-assisted read-set extension
 The plan for the read-set extension was reviewed before its specification,
 by one reviewer who had the requirements, the whole plan and the interface
 and microarchitecture notes of the released block. Five faults were shown,
-and the plan and the specification were fixed as below. Each finding is
+and the plan and the specification were fixed as below. RX-1 to RX-4 are
 checked by the extension's run of the message model, ``tn_msg_rsx`` in ``make
 model``, and by a copy of the model with the fix removed, which must fail.
-protocol_model.rst gives those runs. None of the top-level tests of the
-extension has been written yet.
+protocol_model.rst gives those runs. The model cannot check the half of RX-4
+that concerns a faulty L2, because its L2 follows the rules, nor RX-5, which
+only chooses a log code. Those halves are left to the bad-input tests of the
+L2 bus-functional model. None of the top-level tests of the extension has
+been written yet.
 
 =====  ================================================  ========  ====================================================  ===========================
 id     failing case                                      severity  fix                                                   covered by
@@ -349,10 +352,10 @@ RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is spli
        L2, a peer's later write of such a line aborted
        A's next transaction, and a wrong-path load
        brought the line back with R of A.
-RX-4   A is IDLE with an active transaction, begun with  medium    The MSHR bit is set only in TRACK, moves to the fill  ``tn_msg_rsx``; top-level
-       ``RS_EXT`` clear. The MSHR bit was set whenever             buffer slot with the fill, and is cleared by the      test not written yet
-       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a
-       of A on an answer set R of A at the install                 snoop or an answer is bad input: it is logged,
+RX-4   A is IDLE with an active transaction, begun with  medium    The MSHR bit is set only in TRACK, moves to the fill  ``tn_msg_rsx`` (the pulse
+       ``RS_EXT`` clear. The MSHR bit was set whenever             buffer slot with the fill, and is cleared by the      that clears the bit);
+       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a       top-level test not
+       of A on an answer set R of A at the install                 snoop or an answer is bad input: it is logged,        written yet
        with no report, and a peer's later write                    counted and removed.
        aborted A.
 RX-5   The released bad-opcode test sends the reserved   low       An ``RSP_CLEAR_ACK`` with no clear in flight is       ``bad_fab_op`` with
