@@ -81,7 +81,8 @@ L2 link
 port                 dir    type              meaning
 ===================  =====  ================  =============================================
 ``req_valid_o``      out    logic             REQ message
-``req_o``            out    ``fab_req_t``     opcode, id, address, byte mask, keep-sharer
+``req_o``            out    ``fab_req_t``     opcode, id, address, byte mask, keep-sharer,
+                                              marks
 ``req_credit_i``     in     logic             REQ credit from the L2
 ``wdat_valid_o``     out    logic             WDAT beat
 ``wdat_o``           out    ``fab_wdat_t``    snoop flag, id, beat, poison, 32 bytes
@@ -91,13 +92,15 @@ port                 dir    type              meaning
 ``srsp_credit_i``    in     logic             SRSP credit from the L2
 ``snp_valid_i``      in     logic             SNP message
 ``snp_i``            in     ``fab_snp_t``     SnpShared or SnpInvalid, reason, snoop id,
-                                              line
+                                              line, marks
 ``snp_credit_o``     out    logic             SNP credit to the L2
 ``rsp_valid_i``      in     logic             RSP message
-``rsp_i``            in     ``fab_rsp_t``     Upgrade grant, write or notice acknowledgement
+``rsp_i``            in     ``fab_rsp_t``     Upgrade grant, write, notice or clear
+                                              acknowledgement
 ``rsp_credit_o``     out    logic             RSP credit to the L2
 ``rdat_valid_i``     in     logic             RDAT beat
-``rdat_i``           in     ``fab_rdat_t``    id, beat, granted state, poison, 32 bytes
+``rdat_i``           in     ``fab_rdat_t``    id, beat, granted state, poison, 32 bytes,
+                                              marks
 ``rdat_credit_o``    out    logic             RDAT credit to the L2 (one per response)
 ===================  =====  ================  =============================================
 
@@ -367,12 +370,14 @@ code   cause               raised by
                            write-set line with a transactional store
                            behind it, a nonspec suspended load that met
                            the transaction's data, a suspended store
-                           whose drain found its line W, or an access of
-                           the other thread (see Two threads)
+                           whose drain found its line W, an access of
+                           the other thread (see Two threads), or a
+                           peer's SnpInvalid with a mark hit (see
+                           L2-assisted read-set extension)
 0x03   signature hit       a peer's SnpInvalid hit the signature
 0x02   capacity            a write-set line must be evicted (for a fill
                            of either thread), or the L2 evicts a read-set
-                           or write-set line
+                           or write-set line, or a line with a mark hit
 0x04   uncacheable         a transactional uncached load or store
 0x05   nesting overflow    TBEGIN at depth 15
 0x06   illegal sequence    see below
@@ -586,6 +591,9 @@ bit or the signature of a thread with an active transaction is answered
 shared, so the L2 grants the peer only S and the peer's later write reaches
 this cache as a SnpInvalid.
 
+For a thread in TRACK, the mark check of the read-set extension joins this
+table in the same cycle (see L2-assisted read-set extension, Snoop checks).
+
 A retire in the cycle of a snoop's check is ordered first, so the snoop sees
 the line's R bit of the retiring load's thread.
 
@@ -617,12 +625,15 @@ bank has its own H3 hash of the 42-bit line address to 9 bits: bit j of hash k
 is the parity of the line address ANDed with column j of matrix k. The four
 matrices are in ``tn_sig_pkg``, generated from a fixed seed (signature.rst),
 and both signatures use them. A read-set line that leaves the cache is
-inserted into the signature of each thread whose R bit it had. An
+inserted into the signature of each thread whose R bit it had, unless it is
+marked at the L2 (see L2-assisted read-set extension, Marked victims). An
 invalidating snoop that finds the line absent looks up both signatures. Every
 install looks up the signature of each thread whose transaction is active,
 and a hit sets that thread's R bit and clears P, because a read-set line is
-coming back. An install that hits both sets both R bits. A thread's signature
-is cleared at every commit and abort of that thread.
+coming back. An install that hits both sets both R bits. An install also
+sets R from the marks of its answer (see L2-assisted read-set extension,
+Installs). A thread's signature is cleared at every commit and abort of that
+thread.
 
 With n distinct lines inserted, a line that was never inserted hits with
 probability (1 - (1 - 1/512)^n)^4. A signature hit on a line that was never in
@@ -981,6 +992,19 @@ way of A                                           ownership or a ``nonspec`` lo
 eviction and a retire of A of a load of the        the retire of a noticed load, as for one thread
 victim line in the cycle of the eviction
 install and a drain of B on one set                never at the same time (set interlock)
+R victim with R of both threads, only one in       not marked: no notice, and the line goes into both
+TRACK                                              signatures (RX-2)
+R victim with R of both threads, both in TRACK     one notice or WriteBack, marked with both threads
+clear of B in flight and a pulse of A with         A goes to CLEAR_WAIT, and the acknowledgement of B's
+marked entries unacknowledged                      clear moves only B; A's clear follows once its entries
+                                                   are acknowledged (RX-3)
+A and B ready for a clear in one cycle             one ReadSetClear carries both, and its acknowledgement
+                                                   moves both
+store of B to a line that A read and evicted       B's ownership answer carries A's mark and installs R of
+with a mark                                        A, so B's drain aborts A (conflict)
+snoop with mark hits of both threads               both abort in one cycle, each with its own cause
+answer with marks of A in TRACK and of B in IDLE   B's mark is bad and removed; A's is applied when the
+                                                   slot's bit of A is set
 commands of A and B                                both taken; each answered on its own port
 acknowledgement of A and a command of B            independent
 store of B while an entry of A is youngest         B merges into its own youngest entry if it can, or takes
@@ -1010,11 +1034,13 @@ ReadUncached         8-byte word           one RDAT beat (beat = addr[5])
 WriteUncached        8-byte word, ``be``   RSP write acknowledgement
 WriteBack            line, keep-sharer     RSP write acknowledgement
 WriteClean           line                  RSP write acknowledgement
+ReadSetClear         none, thread mask     ``RSP_CLEAR_ACK`` (see L2-assisted
+                                           read-set extension)
 ===================  ====================  =====================================
 
 Ids 0 to 23 are used by reads, Upgrades and uncached accesses, and ids 24 to
-31 by WriteBack and WriteClean. An id is not reused before its answer has
-arrived. WriteUncached is followed by one WDAT beat with the same id, and
+31 by WriteBack and WriteClean. A ReadSetClear is sent with id 0 and
+holds no id. An id is not reused before its answer has arrived. WriteUncached is followed by one WDAT beat with the same id, and
 WriteBack and WriteClean by two. WDAT beats of one message may be separated by
 other beats.
 
@@ -1025,17 +1051,20 @@ SRSP, from this L1:
 * a fill acknowledgement: the line filled, ``installed`` (clear for a declined
   prefetch or a lost Upgrade), ``keep_sharer``, and a victim notice
   (``victim_valid``, ``victim``, ``notice_id``) when the install evicted a
-  clean line that was not in the read set and had no Upgrade in flight.
+  clean line that was not in the read set and had no Upgrade in flight, or a
+  marked clean line with ``victim_marks`` (see L2-assisted read-set
+  extension).
 
 SNP, from the L2: SnpShared (a peer reads) or SnpInvalid, with ``evict`` set
-when the L2 evicts the line itself, and a snoop id.
+when the L2 evicts the line itself, a snoop id and this L1's marks of the
+line.
 
 RSP, from the L2: ``RSP_GRANT`` (id of an Upgrade), ``RSP_WRITE_ACK`` (id of a
-write), ``RSP_NOTICE_ACK`` (id is the notice id). ``RSP_RESERVED`` is never
-valid.
+write), ``RSP_NOTICE_ACK`` (id is the notice id), ``RSP_CLEAR_ACK`` (the
+acknowledgement of a ReadSetClear, valid only while one is in flight).
 
-RDAT, from the L2: id, beat, granted state, poison and 32 bytes. Beats of
-different ids may interleave.
+RDAT, from the L2: id, beat, granted state, poison, 32 bytes and this L1's
+marks of the line. Beats of different ids may interleave.
 
 Credits
 ~~~~~~~
@@ -1090,6 +1119,8 @@ Rules the L2 follows
   when ``installed`` is clear. One with both clear removes it.
 * A WriteBack with ``keep_sharer`` set leaves this L1 listed as a sharer (the
   line was in the read set).
+* For a line with marks of this L1, the rules of L2-assisted read-set
+  extension, Rules the L2 follows with marks, come first.
 
 Snoop responses
 ~~~~~~~~~~~~~~~
@@ -1111,7 +1142,8 @@ Data comes from the cache when the line is present with W clear, because the
 cache copy is the newest. It comes from the writeback buffer only when the line
 is absent or has just been invalidated by the snoop's own abort. A response
 says ``shared`` when the line stays present, and when the conflict check asks to
-stay listed (see Conflicts).
+stay listed (see Conflicts), which includes a SnpShared with a mark hit (see
+L2-assisted read-set extension, Snoop checks).
 
 Fills, victims and writebacks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1121,7 +1153,7 @@ sent after every load that waited for the line has read it or has been
 answered. The victim of an install is chosen in this order: an invalid way; a
 way with R0, R1 and W clear by pseudo-LRU, prefetched lines first; a read-set
 way of either thread (its line goes into the signature of each thread whose R
-bit it has); a write-set way (after a capacity abort of its owner), the fill's
+bit it has, unless it is marked); a write-set way (after a capacity abort of its owner), the fill's
 own thread's before the other thread's. A prefetch never evicts a read-set or
 write-set line and is declined instead. A demand fill is declined in one more
 case (see Victims with two threads).
@@ -1137,7 +1169,9 @@ dirty, R                WriteBack with keep-sharer
 W                       never evicted without a capacity abort first
 ======================  ========================================================
 
-In this table R means R0 or R1.
+In this table R means R0 or R1. An R victim whose threads are all in TRACK
+is marked instead, and the L2 is told as given in L2-assisted read-set
+extension, Marked victims.
 
 A transactional store to a line in M with W clear sends the line as a
 WriteClean in the same operation as the store's write, which puts the line into
@@ -1171,6 +1205,365 @@ A poisoned RDAT beat installs a poisoned line. A load of it returns ERROR
 transaction with cause poison. A
 poisoned or uncorrectable line that is written back or sent with a snoop
 response carries the poison bit on its WDAT beats.
+
+L2-assisted read-set extension
+------------------------------
+
+The extension is specified here and is not yet built in the RTL, so
+``CTRL.RS_EXT`` is reserved and reads 0 until it is.
+
+Without the extension, a read-set line that leaves the cache goes into the
+signature of each thread whose R bit it had, and a SnpInvalid of an absent
+line aborts on a signature hit. A read set a few times the size of the cache
+fills the signature, and most such snoops then abort. With the extension, this
+L1 tells the L2 which of its threads read a line that it evicts, and the L2
+returns that on every snoop and read answer for the line. A conflict on an
+absent line is then exact, and the signature holds only the lines that could
+not be handed to the L2.
+
+What the L2 keeps is a mark: a ``thread_mask_t`` per line for this L1, with
+bit t for thread t. The L2 treats it as two opaque bits and never sees a
+thread. ``CTRL.RS_EXT`` turns the extension on for the transactions that
+begin after it is set. While it has been clear since reset, no thread leaves
+IDLE, every mark that this L1 sends is zero, and the block behaves exactly as
+without the extension. An L2 that follows the rules below then sends no mark
+either, and a mark that it did send would be bad input. The rules of the
+other sections hold unless this part, or a note in them that points here,
+says otherwise.
+
+Message fields
+~~~~~~~~~~~~~~
+
+Each mark field is a ``thread_mask_t`` (``NumThreads`` = 2 bits, bit t for
+thread t), declared last in its struct of ``tn_pkg``.
+
+=======  ================  ====  ======================================================
+channel  field             bits  meaning
+=======  ================  ====  ======================================================
+REQ      ``op``            3     ``REQ_READ_SET_CLEAR`` = 7, the ReadSetClear
+REQ      ``marks``         2     WriteBack: the victim's marks. ReadSetClear: the
+                                 threads whose marks are removed, never 0. Every other
+                                 opcode: 0
+SRSP     ``victim_marks``  2     fill acknowledgement with ``victim_valid`` set: the
+                                 marks of the victim notice, 0 for a notice without
+                                 marks. Every other message: 0
+SNP      ``marks``         2     this L1's marks of the line at the L2 when the snoop
+                                 was sent
+RSP      ``op``            2     ``RSP_CLEAR_ACK`` = 3, which acknowledges a
+                                 ReadSetClear (the code was ``RSP_RESERVED``)
+RDAT     ``marks``         2     this L1's marks of the line when the answer was
+                                 formed, equal on both beats
+=======  ================  ====  ======================================================
+
+A ReadSetClear carries id 0, address 0, byte mask 0 and keep-sharer 0. It
+takes one REQ credit, is followed by no WDAT beat, and is answered by one
+``RSP_CLEAR_ACK``, whose id this L1 ignores. A WriteBack with marks still has
+keep-sharer set. The marks of RDAT count on the answers of ReadShared,
+ReadUnique and Upgrade. On a ReadUncached answer the L2 sends 0, and this L1
+neither checks nor uses the field.
+
+Tracking states
+~~~~~~~~~~~~~~~
+
+tn_conflict keeps a tracking state for each thread. A thread in TRACK has its
+read-set victims marked at the L2. A thread that made marks removes them with
+a ReadSetClear after its transaction ends, and tracks again only after the
+L2 has acknowledged it, so that the marks of one transaction never abort the
+next.
+
+==========  ====  ==============================================================
+state       code  meaning
+==========  ====  ==============================================================
+IDLE        0     the L2 holds no mark of the thread
+TRACK       1     the thread's transaction is active and its read-set victims
+                  are marked
+CLEAR_WAIT  2     marks of the thread may remain at the L2, and no clear has been
+                  sent for them yet
+CLEAR_SENT  3     a ReadSetClear that carries the thread is in flight
+==========  ====  ==============================================================
+
+The code is what ``TXN_STATUS.RS_STATE`` and ``TXN_STATUS1.RS_STATE`` show
+(registers.rst). Beside the state, each thread keeps two bits:
+
+* ``rs_txn``: ``CTRL.RS_EXT`` as it was in the cycle in which the thread's
+  last outermost TBEGIN that was answered ``BEGIN`` was taken.
+* ``marked``: set when a notice or WriteBack entry is allocated with the
+  thread's mark, and cleared when the thread enters TRACK.
+
+A notice or WriteBack entry allocated with the mark of thread t holds t until
+it is freed by its acknowledgement, whatever pulses come in the meantime.
+
+==========  ==========================================================  ==========
+from        event                                                       to
+==========  ==========================================================  ==========
+IDLE        an outermost TBEGIN, taken while ``CTRL.RS_EXT`` is set,    TRACK
+            is answered ``BEGIN``
+TRACK       commit or abort pulse of the thread, ``marked`` set         CLEAR_WAIT
+TRACK       commit or abort pulse of the thread, ``marked`` clear       IDLE
+CLEAR_WAIT  a ReadSetClear that carries the thread is sent              CLEAR_SENT
+CLEAR_SENT  ``RSP_CLEAR_ACK`` is taken while the thread's transaction   TRACK
+            is active and ``rs_txn`` is set
+CLEAR_SENT  ``RSP_CLEAR_ACK`` is taken otherwise                        IDLE
+any         reset                                                       IDLE
+==========  ==========================================================  ==========
+
+Nothing else changes the state:
+
+* An outermost TBEGIN in IDLE with ``CTRL.RS_EXT`` clear, or in CLEAR_WAIT or
+  CLEAR_SENT, only records ``rs_txn``. A transaction that begins while its
+  thread is in CLEAR_WAIT or CLEAR_SENT is not tracked until the
+  acknowledgement, and its read-set victims go into its signature meanwhile.
+  A transaction never waits for the L2 to begin.
+* ``CTRL.RS_EXT`` is read only at the outermost TBEGIN. Writing it during a
+  transaction changes nothing for that transaction.
+* A thread in TRACK always has an active transaction, suspended or not,
+  because the pulse that ends the transaction also ends TRACK.
+
+Every reader sees the state with the pending commit and abort pulses applied,
+as it sees the line state. A thread therefore leaves TRACK in the cycle after
+the decision, which is the cycle of its ``COMMIT`` or ``ABORT`` response. The
+other events change the state at the end of the cycle in which they are
+taken, so a reader in that cycle still sees the state before them:
+
+* A TBEGIN taken in cycle b gives TRACK from b + 1, the cycle of its
+  ``BEGIN`` response.
+* A ReadSetClear appears on ``req_o`` in the cycle after it is taken, and its
+  threads are in CLEAR_SENT from that cycle.
+* An ``RSP_CLEAR_ACK`` on ``rsp_i`` in cycle a is taken in a + 1, and its
+  threads are in their new state from a + 2. Taken in the cycle of an
+  outermost TBEGIN of the thread, it sees that TBEGIN. Taken in the cycle of
+  the thread's commit or abort decision or of its pulse, it leaves the thread
+  in IDLE.
+
+The clear
+~~~~~~~~~
+
+A thread is ready for a clear when it is in CLEAR_WAIT and no live entry
+holds it. Only one ReadSetClear is in flight at a time. While none is, and a
+thread is ready, tn_conflict asks for one, and it carries every thread that
+is ready in the cycle in which REQ takes it. REQ sends it ahead of every other
+request of this L1, as soon as it has a credit. The clear keeps its thread
+mask until its acknowledgement, and the acknowledgement moves only the
+threads in that mask. A thread that becomes ready while a clear is in flight
+waits for the next one (RX-3).
+
+Readiness is judged on the registered state. A thread becomes ready in the
+later of two cycles: the cycle after its ``COMMIT`` or ``ABORT`` response, and
+the cycle after the acknowledgement that frees its last holding entry is
+taken (a + 2 for an acknowledgement on ``rsp_i`` in cycle a). A clear in
+flight whose ``RSP_CLEAR_ACK`` is on ``rsp_i`` in cycle a lets the next one be
+taken from a + 2. With a REQ credit free, REQ takes the ReadSetClear in the
+first cycle in which a thread is ready and no clear is in flight, and it is on
+``req_o`` in the next cycle.
+
+Marked victims
+~~~~~~~~~~~~~~
+
+The victim of an install is marked when, at its eviction point, it has an R
+bit set and every thread whose R bit it has is in TRACK. Its marks are those R
+bits. Both are read from the effective state.
+
+=================================  =====================================================
+victim                             what the L2 is told
+=================================  =====================================================
+clean, marked                      a victim notice with ``victim_marks`` in the fill
+                                   acknowledgement, and a notice entry holds the line
+dirty, marked                      a WriteBack with keep-sharer and ``marks``
+clean, marked, with an Upgrade of  nothing, so this L1 stays listed
+its line in flight
+clean, R, not marked               nothing, so this L1 stays listed
+dirty, R, not marked               a WriteBack with keep-sharer and no marks
+=================================  =====================================================
+
+A victim that is R and not marked, or that has an Upgrade in flight, goes
+into the signature of every thread whose R bit it has, whether that thread
+tracks or not. A line read by two threads of which only one tracks would
+otherwise be listed at the L2 only through the mark of the tracking thread,
+and that thread's clear would unlist it while the other thread still relies
+on its signature (RX-2). A marked victim goes into no signature.
+
+A marked clean victim needs a free notice entry at its eviction point, as a
+clean victim that is not R does. While all eight are taken, the install goes
+back to M0 and chooses its victim again on each pass, until an
+acknowledgement frees one. It never falls back to the signature for want of
+an entry. A marked dirty victim needs a writeback entry, as any dirty victim
+does.
+
+A commit or abort pulse of a thread between the eviction point and the
+allocation of the entry removes that thread from the marks, as it clears the
+thread's R bit. A victim left with no mark is handled as a victim that is not
+R. Once the entry is allocated, its notice or WriteBack carries the marks that
+it was allocated with, even when a pulse comes before the message leaves. The
+L2 then holds a mark of a thread that is already in CLEAR_WAIT, and the
+thread's clear removes it.
+
+Snoop checks
+~~~~~~~~~~~~
+
+When S0 takes a snoop into the S pipe, the live notice and WriteBack entries
+of its line are searched, and the OR of their marks is carried into S1 with
+the snoop. WriteClean entries carry no marks. In S1, a thread t has a mark
+hit when t is in TRACK and either the snoop's marks or the entries' marks
+have bit t. A mark hit counts whether or not the line is present.
+
+==========================  ============================================
+snoop                       thread with a mark hit
+==========================  ============================================
+SnpShared                   no conflict, answered shared
+SnpInvalid from a peer      aborts, cause conflict
+SnpInvalid for an L2        aborts, cause capacity
+eviction
+==========================  ============================================
+
+The mark check joins the check of Conflicts in the same S1 cycle, so the
+same-cycle rules of Conflicts hold for it. A retire in that cycle is ordered
+first. A mark hit in the cycle of the outermost TEND's commit decision wins,
+and the TEND gets the abort. A snoop with mark hits of both threads aborts
+both in one cycle, each with its own cause. When a peer's SnpInvalid gives a
+thread both a mark hit and a signature hit, the cause priority reports
+conflict.
+
+A SnpShared with a mark hit is answered shared whatever the line's state, as
+a signature hit is, so the L2 keeps this L1 listed and grants the peer only
+S. Otherwise a SnpShared that the L2 sent before it applied a marked notice
+would be answered invalid, the peer would get E, and its later write would
+need no snoop of this L1 (RX-1).
+
+A snoop's mark of a thread that is not in TRACK at S1 is old. It is ignored,
+and ``EV_RSX_OLD_MARK`` counts one for each snoop that has such a mark. The
+marks of threads that are IDLE when the snoop is taken from ``snp_i`` are bad
+input, and are removed before the check (see Errors and bad input).
+
+Installs
+~~~~~~~~
+
+Every MSHR and every fill buffer slot has a bit per thread. Bit t of an MSHR
+is set at its allocation when thread t is in TRACK in that cycle, and is clear
+otherwise. The slot takes the bits at the MSHR's last beat. A commit or abort
+pulse of t clears bit t in every MSHR and slot. An Upgrade sent again as
+ReadUnique, and a prefetch that a demand load promotes, keep their bits. A
+load that misses allocates its MSHR two cycles after it is accepted, so a
+transactional load accepted after the cycle of its thread's outermost TBEGIN
+allocates with the bit set when the thread tracks. For ownership requests and
+prefetches the order against a change of the state in nearby cycles is free.
+
+An install sets the R bit of thread t and clears P, as a signature hit of t
+does, when the answer's marks have t and the slot's bit t is set at the
+install point, with pending pulses applied. An install in the cycle of t's
+commit or abort decision sets R of t, which the pulse then clears. Marks and
+a signature hit can set R together.
+
+A bit that is clear means the marks can only be old:
+
+* A request allocated in CLEAR_WAIT or CLEAR_SENT may be answered from marks
+  that the clear has not yet removed.
+* A thread in IDLE has no marks at the L2, and the line stays absent while its
+  request is in flight, so no mark of it can appear meanwhile (RX-4).
+* A request allocated in TRACK can carry only marks of the current
+  transaction, because a line with an unacknowledged notice or WriteBack gets
+  no request, and a line with an Upgrade in flight gets no notice.
+
+Marks of a thread whose bit is clear at the install point are ignored, and
+``EV_RSX_OLD_MARK`` counts one for each install that has such a mark. A
+declined fill applies no marks and counts none. A dataless Upgrade grant
+carries no marks.
+
+The marks at installs keep the two threads isolated as well. A store of thread
+B to a line that thread A read and evicted with a mark brings the line back
+with R of A, and B's drain then aborts A (see Isolation between the threads).
+
+Each commit or abort pulse of t clears bit t in the marks of every notice and
+WriteBack entry, as it does in the MSHRs and slots, so a late snoop of such a
+line never aborts the thread's next transaction. The entries still hold t
+until they are acknowledged, and t's clear waits for them.
+
+Bad marks
+~~~~~~~~~
+
+tn_fabric checks the marks of every snoop in the cycle after it is on
+``snp_i``. It checks the marks of every RDAT beat of a ReadShared, ReadUnique
+or Upgrade answer in the cycle after it is on ``rdat_i``, once the beat has
+passed the checks of Errors and bad input. A mark of a thread that is IDLE in
+that cycle is bad. It is logged as ``ERR_FAB_BAD_MARK`` (25) and removed, and
+the snoop or beat goes on with its other marks. Each such snoop or beat counts
+one in ``EV_BAD_FABRIC``. The logged address is the line address of a snoop
+(offset bits zero), and the message id for a beat, as for the other fabric
+errors.
+
+The fill buffer slot keeps the marks of an answer's first beat as they are
+after that check. When the marks of the second beat differ, the MSHR unit
+logs ``ERR_FAB_MARK_SPLIT`` (26) with the message id, ``EV_BAD_FABRIC``
+counts one, and the answer installs with no marks. Its data and state install
+as they would otherwise.
+
+Every other mark that does not count is old, not bad (see Snoop checks and
+Installs). An ``RSP_CLEAR_ACK`` taken while no clear is in flight is logged as
+``ERR_FAB_BAD_OP`` and dropped, as the reserved code was, so the released
+test of that code keeps its answer (RX-5).
+
+Rules the L2 follows with marks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules add to those of Rules the L2 follows, and take precedence over
+them for a line with marks of this L1.
+
+* The L2 keeps the marks of this L1 for each line apart from its list of the
+  L1s that hold the line. A notice or WriteBack with marks ORs them into the
+  line's marks. Only a ReadSetClear (its threads, on every line), the L2's own
+  eviction of the line and the reset of this L1 remove marks.
+* The list follows the released rules, and a notice with marks removes this
+  L1 from it as one without marks does. A WriteBack with keep-sharer keeps
+  this L1 on it, marks or not.
+* The L2 sends this L1 the SnpInvalids of a line, those of its own eviction
+  included, while this L1 is on the line's list or the line has any mark of
+  this L1. So a snoop answered invalid, a notice, or a fill acknowledgement
+  with ``installed`` and ``keep_sharer`` clear stops them only for a line
+  without marks, and a clear that removes the last mark of a line that this
+  L1 is not listed for stops them. Marks change nothing about which L1 gets a
+  SnpShared, which follows the list as released.
+* While a line has any mark of this L1, the L2 grants a peer's read of it only
+  S, so a peer's later write reaches this L1 as a SnpInvalid.
+* A snoop carries the line's marks of this L1 as they are when it is sent, and
+  a read answer carries them as they are when it is formed, on both beats. The
+  L2's eviction of a marked line sends SnpInvalid with ``evict`` set and the
+  marks, and then removes them.
+* The L2 applies a notice or WriteBack with marks, and acknowledges it, only
+  once every snoop of that line that it sent to this L1 before has been
+  answered. Such a snoop therefore meets the live entry in this L1. The rest
+  of a fill acknowledgement that carries such a notice is handled at once.
+* A WriteBack that the L2 drops because it has taken the line by snoop still
+  sets its marks, and is acknowledged.
+* A notice or WriteBack with marks for a line that the L2 has evicted since
+  sets nothing and is acknowledged. The eviction's SnpInvalid met the live
+  entry in this L1 and aborted every thread that the marks still concern.
+* The L2 acknowledges a ReadSetClear, after removing the marks, only once
+  every snoop that it sent to this L1 before taking the clear has been
+  answered, and every read answer that it sent to this L1 before has been
+  followed by its fill acknowledgement. RDAT and RSP are separate channels, so
+  without the second condition an answer with a mark that the clear removed
+  could arrive after ``RSP_CLEAR_ACK``, when its thread may be IDLE again, and
+  be reported as bad input.
+* The reset of this L1 removes all of its marks, with its presence.
+
+Outcomes at the ports
+~~~~~~~~~~~~~~~~~~~~~
+
+A reference model can follow each thread's state from the ports alone, with
+the cycles given under Tracking states: the ``BEGIN``, ``COMMIT`` and
+``ABORT`` responses, the ReadSetClears on ``req_o``, the ``RSP_CLEAR_ACK`` on
+``rsp_i``, and the notice and write acknowledgements of the entries that hold
+the thread. The entries that hold a thread are exactly those whose fill
+acknowledgement or WriteBack carries its mark, because a message always
+carries the marks that its entry was allocated with. An entry is live from
+its eviction point, which comes before its message leaves, so a snoop of the
+line can meet the entry before the port shows the notice or WriteBack, and
+the pulse that decides between CLEAR_WAIT and IDLE can come before it too.
+The later message then shows which it was. On a peer's SnpInvalid the cause
+also tells how the line left: conflict for a marked victim, signature hit for
+one that went into the signature. A line that a thread read and still
+holds, or that left the cache by either path, aborts that thread on a peer's
+SnpInvalid. A mark never aborts a thread that is not in TRACK, and a thread's
+marks come only from lines that it read in its current transaction.
 
 Meeting on one line or resource
 -------------------------------
@@ -1235,6 +1628,49 @@ TSUSPEND or TRESUME during a commit wait         not taken: ``txn_cmd_ready_o`` 
                                                  the new state
 TSUSPEND or TRESUME and the acknowledgement      the command first, then the acknowledgement: the
                                                  flag is clear
+snoop of a line whose marked eviction is in the  cannot meet in S1 because of the set interlock, so the
+M pipe                                           snoop is checked after the eviction and meets the new
+                                                 entry with its marks
+snoop check and the acknowledgement of a marked  the same outcome in either order: a snoop that the L2
+entry of its line                                sent before it applied the entry is answered before the
+                                                 acknowledgement, and a later one carries the marks
+snoop check with a mark hit and the outermost    a SnpInvalid wins and the TEND gets ``ABORT`` (conflict,
+TEND's commit decision                           or capacity for an L2 eviction); a SnpShared does not
+                                                 conflict, so the TEND commits
+snoop check in the cycle of the commit or abort  the thread reads as not in TRACK, so its marks are old
+pulse of a tracking thread                       and raise nothing
+snoop with old marks while a clear is in flight  the marks are ignored and counted, and a signature hit
+                                                 of a new transaction of the thread still aborts it
+snoop sent before the L2 took a ReadSetClear     answered before ``RSP_CLEAR_ACK`` (L2 rules), so its
+                                                 marks of the cleared threads are old
+``CTRL.RS_EXT`` written during a transaction     no effect on it; the next outermost TBEGIN reads the
+                                                 new value, and a TBEGIN taken in the cycle of the APB
+                                                 write reads the old one
+reset with a clear or marked entries             every thread is IDLE after reset, and the L2 port
+outstanding                                      removes every mark of this L1 and drops the
+                                                 acknowledgement in flight, so a later
+                                                 ``RSP_CLEAR_ACK`` is ``ERR_FAB_BAD_OP``
+marked clean victim with all eight notice        the install goes back to M0 and chooses again on each
+entries taken                                    pass until a notice acknowledgement frees an entry;
+                                                 nothing enters the signature meanwhile
+eviction of a marked victim and a pulse of a     before the entry is allocated, the pulse removes the
+thread in its marks                              thread's mark, and a victim left with no mark is handled
+                                                 as not R; after it, the message keeps the mark and the
+                                                 thread's clear removes it at the L2
+install with marks and the commit or abort of a  an install in the decision cycle sets R, which the pulse
+thread in them                                   clears; an install in the pulse cycle or later sets
+                                                 nothing and counts the marks as old
+MSHR allocation and an outermost TBEGIN or       the allocation sees the state before the change, so its
+``RSP_CLEAR_ACK`` in the same cycle              bit stays clear
+``RSP_CLEAR_ACK`` and an outermost TBEGIN of     TRACK if ``CTRL.RS_EXT`` is set in that cycle, else IDLE
+one of its threads
+``RSP_CLEAR_ACK`` and the commit or abort        IDLE, whether it is taken in the decision cycle or in
+decision or pulse of one of its threads          the pulse cycle
+marked WriteBack and a snoop that the L2 orders  the snoop meets the entry, aborts a tracking thread
+first                                            through the marks and takes its data from the entry;
+                                                 the L2 drops the WriteBack, sets its marks and
+                                                 acknowledges it
+ReadSetClear and other requests waiting for REQ  the clear is sent first
 several writes to one line's state in a cycle    abort, commit, snoop, install, store, retire, load hit;
                                                  the abort and commit of each thread act on that
                                                  thread's bits only
@@ -1253,14 +1689,19 @@ belongs to no thread (registers.rst, Error log).
 case                                      log cause               outcome
 ========================================  ======================  ===========================================
 RSP or RDAT id with nothing outstanding   ``ERR_FAB_BAD_ID``      dropped
-opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped (includes ``RSP_RESERVED``, a
-                                                                  grant for a non-Upgrade, an unsolicited
-                                                                  write or notice acknowledgement)
+opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped (includes code 3 with no clear in
+                                                                  flight, a grant for a non-Upgrade, an
+                                                                  unsolicited write or notice
+                                                                  acknowledgement)
 duplicate RDAT beat                       ``ERR_FAB_DUP_BEAT``    dropped
 message beyond the credits granted        ``ERR_FAB_CREDIT``      dropped
 credit return beyond 16 on a channel      ``ERR_FAB_CREDIT_RET``  ignored
 granted state the request can't take      ``ERR_FAB_BAD_STATE``   dropped (S for ReadUnique or Upgrade, any
                                                                   state but M for an Upgrade's data)
+mark of an IDLE thread on a snoop         ``ERR_FAB_BAD_MARK``    the mark is removed and the snoop handled
+mark of an IDLE thread on an RDAT beat    ``ERR_FAB_BAD_MARK``    the mark is removed and the beat taken
+beats of one answer with different marks  ``ERR_FAB_MARK_SPLIT``  installed with no marks
+old mark on a snoop or an answer          counted only            ignored (``EV_RSX_OLD_MARK``)
 poisoned fill                             ``ERR_POISON_FILL``     installed poisoned
 double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort as
                                                                   given below
@@ -1372,7 +1813,7 @@ There is one reset domain. While ``rst_ni`` is low, and for two cycles after it
 rises (the synchronizer), every ready and every valid output is low and no
 credit is granted. Release clears every state flop: every line is invalid, no
 transaction is active on either thread, both suspended flags are clear, both
-epoch bits are 0, every counter is zero and the registers take their reset
+epoch bits are 0, both tracking states are IDLE with no clear in flight, every counter is zero and the registers take their reset
 values. RAM contents are never read before a
 line is valid. After release this L1 grants its initial SNP, RSP and RDAT
 credits, one pulse per cycle per channel, and accepts core requests from the
@@ -1387,6 +1828,7 @@ asserted, that port:
 * closes the snoops waiting on this L1 as answered invalid with no data;
 * forgets pending fill acknowledgements and victim notices;
 * removes this L1 from every presence list, so the L1's dirty data is lost;
+* removes every mark of this L1 (see L2-assisted read-set extension);
 * zeroes its credit counters for this L1.
 
 Each side then grants its initial credits. An access in the first cycle after
