@@ -8,6 +8,8 @@ const
   PREFETCH: true;
   L2EVICT: true;                        -- L2 evictions snoop the L1s
   SOLOTXN: true;                        -- transactions in the one-thread L1
+  TXSTORE: true;                        -- transactional stores
+  RSEXT: false;                         -- read-set marks at the L2
 
 type
   Cpu: scalarset(2);
@@ -23,11 +25,13 @@ type
   MshrKind: enum { MK_RS, MK_PF, MK_RU, MK_UPG };
   MshrPhase: enum { MP_HOLD, MP_WAIT, MP_ACK };
   SnpKind: enum { SN_SH, SN_INV };
-  RspKind: enum { RS_UGRANT, RS_WACK, RS_NACK };
+  RspKind: enum { RS_UGRANT, RS_WACK, RS_NACK, RS_CLEAR_ACK };
   SrspKind: enum { SR_SNP, SR_FACK, SR_NOTE };
   LoadPhase: enum { LD_WAIT, LD_EXEC, LD_NOTICED };
   BusyOp: enum { BO_RS, BO_RU, BO_UPG, BO_EVICT };
   BusyPhase: enum { BP_SNOOP, BP_ACK };
+  TrackState: enum { TK_IDLE, TK_TRACK, TK_CLEAR_WAIT, TK_CLEAR_SENT };
+  Marks: array[Thread] of boolean;
 
   -- L1 STATE
   CacheLine: record
@@ -47,12 +51,15 @@ type
     keep: boolean;
     hasvic: boolean;
     vic: Line;
+    track: Marks;                       -- threads in TRACK at allocation
   end;
 
   WbEntry: record
     valid: boolean;
     op: ReqOp;
     v: Val;
+    mark: Marks;                        -- live, cleared by the thread's pulse
+    owed: Marks;                        -- held for the clear until acknowledged
   end;
 
   ReqSlot: record
@@ -60,6 +67,7 @@ type
     op: ReqOp;
     keep: boolean;
     v: Val;                             -- WDAT value of a write
+    mark: Marks;
   end;
 
   LoadEntry: record
@@ -81,6 +89,7 @@ type
     kind: SnpKind;
     line: Line;
     evict: boolean;
+    mark: Marks;
   end;
 
   RspMsg: record
@@ -92,6 +101,7 @@ type
     line: Line;
     v: Val;
     g: Mesi;
+    mark: Marks;
   end;
 
   SrspMsg: record
@@ -104,6 +114,7 @@ type
     keep: boolean;
     hasvic: boolean;
     vic: Line;
+    mark: Marks;                        -- of the victim notice
   end;
 
   SnpQueue: record n: QCnt; m: array[QIdx] of SnpMsg; end;
@@ -119,6 +130,9 @@ type
     wr: array[Line] of boolean;         -- lines the transaction wrote, ghost
     ld: LoadEntry;
     sq: StoreEntry;
+    track: TrackState;
+    ext: boolean;                       -- RS_EXT at TBEGIN, undefined outside a transaction
+    marked: boolean;                    -- a marked entry was allocated in this transaction
   end;
 
   L1: record
@@ -127,6 +141,10 @@ type
     wb: array[Line] of WbEntry;
     nwait: array[Line] of boolean;      -- victim notice not yet acknowledged
     nsend: array[Line] of boolean;      -- notice owed in an outside fill's acknowledgement
+    nmark: array[Line] of Marks;        -- notice entry marks, live
+    nowed: array[Line] of Marks;        -- notice entry marks, held for the clear
+    rsclear: record valid: boolean; mark: Marks; end;   -- ReadSetClear in flight
+    creq: boolean;                      -- ReadSetClear in the REQ channel
     req: array[Line] of ReqSlot;        -- REQ and WDAT, sunk per line by the L2
     snp: SnpQueue;
     rsp: RspQueue;
@@ -147,11 +165,21 @@ type
     op: BusyOp;
     ph: BusyPhase;
     pend: array[Cpu] of boolean;
+    mark: array[Cpu] of Marks;
+    held: array[Cpu] of boolean;        -- marked notice waiting for a snoop response
+    gone: boolean;                      -- evicted by the L2 and not requested since
+    heldmark: array[Cpu] of Marks;
+  end;
+
+  L2Clear: record
+    busy: boolean;
+    wait: array[Line] of boolean;
   end;
 
 var
   cpu: array[Cpu] of L1;
   l2: array[Line] of L2Line;
+  l2clear: array[Cpu] of L2Clear;
 
 -- QUEUES
 procedure PushSnp(c: Cpu; m: SnpMsg);
@@ -286,6 +314,68 @@ begin
   return exists t: Thread do cpu[c].line[l].r[t] end;
 end;
 
+-- MARKS
+function AnyMark(m: Marks): boolean;
+begin
+  return exists t: Thread do m[t] end;
+end;
+
+function Tracking(c: Cpu; t: Thread): boolean;
+begin
+  return cpu[c].th[t].track = TK_TRACK;
+end;
+
+function InClear(c: Cpu; t: Thread): boolean;
+begin
+  return cpu[c].th[t].track = TK_CLEAR_WAIT | cpu[c].th[t].track = TK_CLEAR_SENT;
+end;
+
+-- live mark of t in the line's notice or WriteBack entry
+function EntryMark(c: Cpu; t: Thread; l: Line): boolean;
+begin
+  if cpu[c].nwait[l] then
+    if cpu[c].nmark[l][t] then return true; end;
+  end;
+  if cpu[c].wb[l].valid then
+    if cpu[c].wb[l].mark[t] then return true; end;
+  end;
+  return false;
+end;
+
+-- a notice or WriteBack carrying t's mark is not yet acknowledged
+function Owed(c: Cpu; t: Thread): boolean;
+begin
+  for l: Line do
+    if cpu[c].nwait[l] then
+      if cpu[c].nowed[l][t] then return true; end;
+    end;
+    if cpu[c].wb[l].valid then
+      if cpu[c].wb[l].owed[t] then return true; end;
+    end;
+  end;
+  return false;
+end;
+
+-- Commit or abort pulse of t on the tracking state, the live marks and the
+-- MSHR bits. The entries keep t in owed until their acknowledgement.
+procedure Pulse(c: Cpu; t: Thread);
+begin
+  if Tracking(c, t) then
+    if cpu[c].th[t].marked then
+      cpu[c].th[t].track := TK_CLEAR_WAIT;
+    else
+      cpu[c].th[t].track := TK_IDLE;
+    end;
+  end;
+  cpu[c].th[t].marked := false;
+  undefine cpu[c].th[t].ext;
+  for l: Line do
+    if cpu[c].nwait[l] then cpu[c].nmark[l][t] := false; end;
+    if cpu[c].wb[l].valid then cpu[c].wb[l].mark[t] := false; end;
+    if cpu[c].mshr[l].valid then cpu[c].mshr[l].track[t] := false; end;
+  end;
+end;
+
 procedure Notice(c: Cpu; t: Thread; l: Line);
 begin
   if cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph = LD_EXEC then
@@ -355,6 +445,9 @@ begin
   cpu[c].mshr[l].valid := true;
   cpu[c].mshr[l].kind := k;
   cpu[c].mshr[l].ph := MP_HOLD;
+  if RSEXT then
+    for t: Thread do cpu[c].mshr[l].track[t] := Tracking(c, t); end;
+  end;
   if !cpu[c].wb[l].valid & !cpu[c].nwait[l] & !cpu[c].req[l].valid then
     SendRequest(c, l);
   end;
@@ -371,10 +464,18 @@ begin
   cpu[c].req[l].op := op;
   cpu[c].req[l].keep := keep;
   cpu[c].req[l].v := v;
+  if RSEXT then
+    for t: Thread do
+      cpu[c].wb[l].mark[t] := false;
+      cpu[c].wb[l].owed[t] := false;
+      cpu[c].req[l].mark[t] := false;
+    end;
+  end;
 end;
 
 procedure SendFillAck(c: Cpu; l: Line);
 var m: SrspMsg;
+var track: Marks;
 begin
   undefine m;
   m.kind := SR_FACK;
@@ -382,12 +483,18 @@ begin
   m.installed := cpu[c].mshr[l].installed;
   m.keep := cpu[c].mshr[l].keep;
   m.hasvic := cpu[c].mshr[l].hasvic;
-  if m.hasvic then m.vic := cpu[c].mshr[l].vic; end;
+  if m.hasvic then
+    m.vic := cpu[c].mshr[l].vic;
+    if RSEXT then m.mark := cpu[c].nowed[m.vic]; end;
+  end;
   PushSrsp(c, m);
 
-  -- an Upgrade grant that found no S copy is reissued as ReadUnique
+  -- An Upgrade grant that found no S copy is reissued as ReadUnique. The
+  -- MSHR is the same, so it keeps the bits of its first allocation.
   if cpu[c].mshr[l].kind = MK_RU & !cpu[c].mshr[l].installed then
+    if RSEXT then track := cpu[c].mshr[l].track; end;
     AllocMshr(c, l, MK_RU);
+    if RSEXT then cpu[c].mshr[l].track := track; end;
   else
     FreeMshr(c, l);
   end;
@@ -416,6 +523,7 @@ begin
   if cpu[c].th[t].sq.valid then
     if cpu[c].th[t].sq.txn then ClearStore(c, t); end;
   end;
+  if RSEXT then Pulse(c, t); end;
 end;
 
 procedure Commit(c: Cpu; t: Thread);
@@ -436,17 +544,46 @@ begin
     cpu[c].th[t].wr[l] := false;
   end;
   cpu[c].th[t].tx := false;
+  if RSEXT then Pulse(c, t); end;
+end;
+
+-- An R victim is marked only when every thread with R on it is in TRACK, and
+-- a clean one only without an Upgrade in flight.
+function MarkVictim(c: Cpu; l: Line): boolean;
+begin
+  if !RSEXT | cpu[c].mshr[l].valid then return false; end;
+  return forall t: Thread do !cpu[c].line[l].r[t] | Tracking(c, t) end;
 end;
 
 -- Eviction of a present line. Returns true when a victim notice is owed.
 function Evict(c: Cpu; l: Line): boolean;
 var owner: Thread;
+var mark: Marks;
 begin
   if cpu[c].line[l].w then
     -- capacity abort of the owner first; the abort itself invalidates the line
     owner := cpu[c].line[l].own;
     Abort(c, owner);
     return false;
+  end;
+  if AnyR(c, l) & MarkVictim(c, l) then
+    for t: Thread do
+      mark[t] := cpu[c].line[l].r[t];
+      if mark[t] then cpu[c].th[t].marked := true; end;
+    end;
+    if cpu[c].line[l].st = MM then
+      SendWrite(c, l, RQ_WB, true, cpu[c].line[l].v);
+      cpu[c].wb[l].mark := mark;
+      cpu[c].wb[l].owed := mark;
+      cpu[c].req[l].mark := mark;
+      Invalidate(c, l);
+      return false;
+    end;
+    cpu[c].nwait[l] := true;
+    cpu[c].nmark[l] := mark;
+    cpu[c].nowed[l] := mark;
+    Invalidate(c, l);
+    return true;
   end;
   if AnyR(c, l) then
     for t: Thread do
@@ -470,6 +607,12 @@ begin
     return false;
   end;
   cpu[c].nwait[l] := true;
+  if RSEXT then
+    for t: Thread do
+      cpu[c].nmark[l][t] := false;
+      cpu[c].nowed[l][t] := false;
+    end;
+  end;
   Invalidate(c, l);
   return true;
 end;
@@ -486,8 +629,10 @@ end;
 
 -- Install a fill and replay the loads waiting for it. A fresh fill has no W,
 -- so no replay meets a transaction's data.
-procedure Install(c: Cpu; l: Line; v: Val; g: Mesi);
+procedure Install(c: Cpu; l: Line; v: Val; g: Mesi; mark: Marks);
+var applied: boolean;
 begin
+  applied := false;
   if cpu[c].line[l].st != MI then error "fill for a line already present" end;
   cpu[c].line[l].st := g;
   cpu[c].line[l].v := v;
@@ -496,6 +641,15 @@ begin
   for t: Thread do
     cpu[c].line[l].r[t] := cpu[c].th[t].tx & cpu[c].th[t].sig[l];
   end;
+  if RSEXT then
+    for t: Thread do
+      if mark[t] & cpu[c].th[t].tx & cpu[c].mshr[l].track[t] then
+        cpu[c].line[l].r[t] := true;
+        applied := true;
+      end;
+    end;
+  end;
+  cover "an install sets R from a mark" !RSEXT | applied;
   cpu[c].line[l].p := cpu[c].mshr[l].kind = MK_PF & !AnyR(c, l);
 
   for t: Thread do
@@ -518,6 +672,23 @@ begin
   cpu[c].mshr[l].installed := true;
   cpu[c].mshr[l].keep := false;
   cpu[c].mshr[l].hasvic := false;
+end;
+
+-- Marks on an answer. A mark of a thread in IDLE is bad input, and one that
+-- the install does not apply is old and ignored.
+procedure AnswerMarks(c: Cpu; l: Line; mark: Marks);
+var old: boolean;
+begin
+  old := false;
+  if RSEXT then
+    for t: Thread do
+      if mark[t] then
+        if cpu[c].th[t].track = TK_IDLE then error "an answer carries a mark of a thread in IDLE" end;
+        if !(cpu[c].th[t].tx & cpu[c].mshr[l].track[t]) then old := true; end;
+      end;
+    end;
+  end;
+  cover "an answer carries an old mark" !RSEXT | old;
 end;
 
 -- A suspended load meets its own transaction's data on a W line or on a
@@ -570,6 +741,7 @@ begin
   m.kind := k;
   m.line := l;
   m.evict := evict;
+  if RSEXT then m.mark := l2[l].mark[d]; end;
   l2[l].pend[d] := true;
   PushSnp(d, m);
 end;
@@ -581,6 +753,7 @@ begin
   m.line := l;
   m.v := l2[l].mem;
   m.g := g;
+  if RSEXT then m.mark := l2[l].mark[c]; end;
   PushRdat(c, m);
 end;
 
@@ -592,10 +765,59 @@ begin
   PushRsp(c, m);
 end;
 
-procedure L2Notice(c: Cpu; l: Line);
+function Marked(l: Line; d: Cpu): boolean;
+begin
+  if !RSEXT then return false; end;
+  return AnyMark(l2[l].mark[d]);
+end;
+
+-- marks keep an L1 listed
+function Listed(l: Line; d: Cpu): boolean;
+begin
+  return l2[l].dir[d] != DIR_I | Marked(l, d);
+end;
+
+procedure L2Mark(c: Cpu; l: Line; mark: Marks);
+begin
+  for t: Thread do
+    if mark[t] then l2[l].mark[c][t] := true; end;
+  end;
+end;
+
+procedure L2ApplyNotice(c: Cpu; l: Line; mark: Marks);
 begin
   l2[l].dir[c] := DIR_I;
+  if RSEXT & !l2[l].gone then L2Mark(c, l, mark); end;
   L2Rsp(c, l, RS_NACK);
+end;
+
+-- A marked notice waits while a snoop of its line to this L1 is unanswered.
+procedure L2Notice(c: Cpu; l: Line; mark: Marks);
+var hold: boolean;
+begin
+  hold := false;
+  if RSEXT then
+    if AnyMark(mark) & l2[l].pend[c] then hold := true; end;
+  end;
+  cover "a marked notice waits for a snoop response" !RSEXT | hold;
+  if hold then
+    l2[l].held[c] := true;
+    l2[l].heldmark[c] := mark;
+  else
+    L2ApplyNotice(c, l, mark);
+  end;
+end;
+
+procedure L2ClearDone(c: Cpu);
+var m: RspMsg;
+begin
+  if l2clear[c].busy & forall l: Line do !l2clear[c].wait[l] end then
+    undefine l2clear[c];
+    l2clear[c].busy := false;
+    undefine m;
+    m.kind := RS_CLEAR_ACK;
+    PushRsp(c, m);
+  end;
 end;
 
 ruleset s: Cpu; t0: Thread do
@@ -631,6 +853,14 @@ ruleset s: Cpu; t0: Thread do
         cpu[c].th[t].susp := false;
         ClearLoad(c, t);
         ClearStore(c, t);
+        if RSEXT then
+          cpu[c].th[t].track := TK_IDLE;
+          cpu[c].th[t].marked := false;
+        end;
+      end;
+      if RSEXT then
+        cpu[c].rsclear.valid := false;
+        cpu[c].creq := false;
       end;
       cpu[c].smt := THREADS > 1 & c = s;
       if !cpu[c].smt then cpu[c].solo := t0; end;
@@ -640,6 +870,17 @@ ruleset s: Cpu; t0: Thread do
       for d: Cpu do l2[l].dir[d] := DIR_I; end;
       l2[l].mem := V_CUR;
       L2Idle(l);
+      if RSEXT then
+        for d: Cpu do
+          for t: Thread do l2[l].mark[d][t] := false; end;
+          l2[l].held[d] := false;
+        end;
+        l2[l].gone := false;
+      end;
+    end;
+    undefine l2clear;
+    if RSEXT then
+      for d: Cpu do l2clear[d].busy := false; end;
     end;
   end;
 end;
@@ -733,7 +974,7 @@ ruleset c: Cpu; t: Thread; l: Line do
   end;
 
   rule "store"
-    Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].sq.valid
+    Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].sq.valid & (TXSTORE | !cpu[c].th[t].tx)
     & !(cpu[c].th[t].ld.valid & cpu[c].th[t].ld.line = l)
   ==>
   begin
@@ -777,6 +1018,7 @@ ruleset c: Cpu; l: Line do
     undefine m;
     m.kind := SR_NOTE;
     m.line := l;
+    if RSEXT then m.mark := cpu[c].nowed[l]; end;
     PushSrsp(c, m);
     cpu[c].nsend[l] := false;
   end;
@@ -924,11 +1166,19 @@ ruleset c: Cpu; t: Thread do
     cover "a drain notices the other thread's executed load" THREADS < 2 | noticed;
   end;
 
-  rule "tbegin"
-    Active(c, t) & !cpu[c].th[t].tx & (SOLOTXN | cpu[c].smt)
-  ==>
-  begin
-    cpu[c].th[t].tx := true;
+  -- CTRL.RS_EXT is a free choice at each TBEGIN. A thread in CLEAR starts
+  -- tracking at the clear's acknowledgement.
+  ruleset ext: boolean do
+    rule "tbegin"
+      Active(c, t) & !cpu[c].th[t].tx & (SOLOTXN | cpu[c].smt) & (RSEXT | !ext)
+    ==>
+    begin
+      cpu[c].th[t].tx := true;
+      if RSEXT then
+        cpu[c].th[t].ext := ext;
+        if ext & cpu[c].th[t].track = TK_IDLE then cpu[c].th[t].track := TK_TRACK; end;
+      end;
+    end;
   end;
 
   -- TEND and TBEGIN while suspended abort like TABORT and are not separate rules
@@ -966,6 +1216,25 @@ end;
 
 ruleset c: Cpu do
 
+  -- One clear in flight, carrying every thread in CLEAR_WAIT whose marked
+  -- notices and WriteBacks are all acknowledged.
+  rule "read-set clear"
+    RSEXT & !cpu[c].rsclear.valid
+    & exists t: Thread do cpu[c].th[t].track = TK_CLEAR_WAIT & !Owed(c, t) end
+  ==>
+  begin
+    cpu[c].rsclear.valid := true;
+    for t: Thread do
+      cpu[c].rsclear.mark[t] := cpu[c].th[t].track = TK_CLEAR_WAIT & !Owed(c, t);
+      if cpu[c].rsclear.mark[t] then cpu[c].th[t].track := TK_CLEAR_SENT; end;
+    end;
+    cpu[c].creq := true;
+  end;
+
+end;
+
+ruleset c: Cpu do
+
   -- INCOMING CHANNELS
   rule "snoop"
     cpu[c].snp.n > 0
@@ -974,6 +1243,8 @@ ruleset c: Cpu do
   var r: SrspMsg;
   var l: Line;
   var hit: array[Thread] of boolean;
+  var markhit: array[Thread] of boolean;
+  var old: boolean;
   begin
     m := cpu[c].snp.m[0];
     PopSnp(c);
@@ -982,13 +1253,33 @@ ruleset c: Cpu do
       if cpu[c].mshr[l].ph = MP_ACK then error "snoop between grant and fill acknowledgement" end;
     end;
 
+    -- marks of the snoop and of the line's live entries
+    old := false;
+    for t: Thread do
+      markhit[t] := false;
+      if RSEXT then
+        if m.mark[t] & cpu[c].th[t].track = TK_IDLE then error "a snoop carries a mark of a thread in IDLE" end;
+        if m.mark[t] & InClear(c, t) then old := true; end;
+        markhit[t] := cpu[c].th[t].tx & Tracking(c, t) & (m.mark[t] | EntryMark(c, t, l));
+        if markhit[t] & m.kind = SN_INV & !cpu[c].th[t].rs[l] then
+          error "a mark aborts a transaction that did not read the line"
+        end;
+      end;
+    end;
+    cover "a snoop carries an old mark" !RSEXT | old;
+
     -- conflict check of both threads, aborts before the response is formed
     for t: Thread do
       hit[t] := cpu[c].th[t].tx
                 & (Owns(c, t, l)
                    | (m.kind = SN_INV
-                      & ((cpu[c].line[l].st != MI & cpu[c].line[l].r[t]) | cpu[c].th[t].sig[l])));
+                      & ((cpu[c].line[l].st != MI & cpu[c].line[l].r[t]) | cpu[c].th[t].sig[l]
+                         | markhit[t])));
     end;
+    cover "a SnpInvalid aborts through a mark of an absent line"
+      !RSEXT | (m.kind = SN_INV & cpu[c].line[l].st = MI & exists t: Thread do markhit[t] end);
+    cover "a SnpInvalid aborts through a live entry"
+      !RSEXT | (m.kind = SN_INV & exists t: Thread do markhit[t] & !m.mark[t] end);
     for t: Thread do
       if hit[t] then Abort(c, t); end;
     end;
@@ -1026,6 +1317,10 @@ ruleset c: Cpu do
         end;
         r.shared := m.kind = SN_SH
                     & exists t: Thread do cpu[c].th[t].tx & cpu[c].th[t].sig[l] end;
+        -- a live mark keeps the peer at S
+        if m.kind = SN_SH & exists t: Thread do markhit[t] end then r.shared := true; end;
+        cover "a SnpShared is answered shared through a mark"
+          !RSEXT | (m.kind = SN_SH & exists t: Thread do markhit[t] end);
     end;
     if r.hasdata then
       if r.v = V_SPEC then error "speculative data in a snoop response" end;
@@ -1040,6 +1335,8 @@ ruleset c: Cpu do
   begin
     m := cpu[c].rsp.m[0];
     PopRsp(c);
+    cover "a clear acknowledgement moves both threads"
+      !RSEXT | (m.kind = RS_CLEAR_ACK & forall t: Thread do cpu[c].rsclear.mark[t] end);
     alias l: m.line do
     switch m.kind
       case RS_WACK:
@@ -1049,6 +1346,21 @@ ruleset c: Cpu do
       case RS_NACK:
         if !cpu[c].nwait[l] then error "notice acknowledgement with no notice" end;
         cpu[c].nwait[l] := false;
+        undefine cpu[c].nmark[l];
+        undefine cpu[c].nowed[l];
+      case RS_CLEAR_ACK:
+        if !cpu[c].rsclear.valid then error "clear acknowledgement with no clear in flight" end;
+        for t: Thread do
+          if cpu[c].rsclear.mark[t] then
+            if cpu[c].th[t].tx & cpu[c].th[t].ext then
+              cpu[c].th[t].track := TK_TRACK;
+            else
+              cpu[c].th[t].track := TK_IDLE;
+            end;
+          end;
+        end;
+        undefine cpu[c].rsclear;
+        cpu[c].rsclear.valid := false;
       case RS_UGRANT:
         if !cpu[c].mshr[l].valid then error "grant with no MSHR" end;
         if cpu[c].mshr[l].kind != MK_UPG | cpu[c].mshr[l].ph != MP_WAIT then
@@ -1082,7 +1394,8 @@ ruleset c: Cpu do
     if !cpu[c].mshr[m.line].valid then error "fill with no MSHR" end;
     if cpu[c].mshr[m.line].ph != MP_WAIT then error "fill for an MSHR not waiting" end;
     PopRdat(c);
-    Install(c, m.line, m.v, m.g);
+    AnswerMarks(c, m.line, m.mark);
+    Install(c, m.line, m.v, m.g, m.mark);
     SendFillAck(c, m.line);
   end;
 
@@ -1103,6 +1416,7 @@ ruleset c: Cpu do
   begin
     l := cpu[c].rdat.m[0].line;
     cover "a demand fill is declined" THREADS < 2 | cpu[c].mshr[l].kind = MK_RS;
+    AnswerMarks(c, l, cpu[c].rdat.m[0].mark);
     PopRdat(c);
     for t: Thread do
       if cpu[c].th[t].ld.valid then
@@ -1130,7 +1444,8 @@ ruleset c: Cpu do
       m := cpu[c].rdat.m[0];
       PopRdat(c);
       notice := Evict(c, o);
-      Install(c, m.line, m.v, m.g);
+      AnswerMarks(c, m.line, m.mark);
+      Install(c, m.line, m.v, m.g, m.mark);
       -- the acknowledgement carrying a notice waits for the replays
       if notice then
         cpu[c].mshr[m.line].hasvic := true;
@@ -1154,6 +1469,7 @@ ruleset c: Cpu; l: Line do
     l2[l].busy := true;
     l2[l].who := c;
     l2[l].ph := BP_SNOOP;
+    if RSEXT then l2[l].gone := false; end;
     switch cpu[c].req[l].op
       case RQ_RS: l2[l].op := BO_RS;
       case RQ_RU: l2[l].op := BO_RU;
@@ -1164,7 +1480,7 @@ ruleset c: Cpu; l: Line do
         if l2[l].op = BO_RS then
           if l2[l].dir[d] = DIR_O then L2Snoop(l, d, SN_SH, false); end;
         else
-          if l2[l].dir[d] != DIR_I then L2Snoop(l, d, SN_INV, false); end;
+          if Listed(l, d) then L2Snoop(l, d, SN_INV, false); end;
         end;
       end;
     end;
@@ -1172,13 +1488,20 @@ ruleset c: Cpu; l: Line do
     cpu[c].req[l].valid := false;
   end;
 
+  -- A write waits for an idle line, so a marked WriteBack is applied only after
+  -- every snoop of the line to this L1 has been answered.
   rule "L2 write"
-    cpu[c].req[l].valid & !l2[l].busy
-    & (cpu[c].req[l].op = RQ_WB | cpu[c].req[l].op = RQ_WC)
+    cpu[c].req[l].valid & (cpu[c].req[l].op = RQ_WB | cpu[c].req[l].op = RQ_WC)
+    & !l2[l].busy
   ==>
+  var taken: boolean;
   begin
     -- taken only from the owner, otherwise dropped and still acknowledged
-    if l2[l].dir[c] = DIR_O then
+    taken := l2[l].dir[c] = DIR_O;
+    cover "a dropped WriteBack sets its marks"
+      !RSEXT | (!taken & cpu[c].req[l].op = RQ_WB & AnyMark(cpu[c].req[l].mark));
+    if RSEXT & !l2[l].gone then L2Mark(c, l, cpu[c].req[l].mark); end;
+    if taken then
       l2[l].mem := cpu[c].req[l].v;
       if cpu[c].req[l].op = RQ_WB then
         if cpu[c].req[l].v != V_CUR then error "writeback carries a value that is not current" end;
@@ -1201,10 +1524,17 @@ ruleset l: Line do
     alias c: l2[l].who do
     switch l2[l].op
       case BO_EVICT:
-        for d: Cpu do l2[l].dir[d] := DIR_I; end;
+        for d: Cpu do
+          l2[l].dir[d] := DIR_I;
+          if RSEXT then
+            for t: Thread do l2[l].mark[d][t] := false; end;
+          end;
+        end;
+        if RSEXT then l2[l].gone := true; end;
         L2Idle(l);
       case BO_RS:
-        if exists d: Cpu do d != c & l2[l].dir[d] != DIR_I end then
+        -- a marked line is granted to a peer only in S
+        if exists d: Cpu do d != c & (l2[l].dir[d] != DIR_I | Marked(l, d)) end then
           l2[l].dir[c] := DIR_S;
           L2Fill(c, l, MS);
         else
@@ -1230,14 +1560,14 @@ ruleset l: Line do
   end;
 
   rule "L2 eviction"
-    L2EVICT & !l2[l].busy & (exists d: Cpu do l2[l].dir[d] != DIR_I end)
+    L2EVICT & !l2[l].busy & (exists d: Cpu do Listed(l, d) end)
   ==>
   begin
     l2[l].busy := true;
     l2[l].op := BO_EVICT;
     l2[l].ph := BP_SNOOP;
     for d: Cpu do
-      if l2[l].dir[d] != DIR_I then L2Snoop(l, d, SN_INV, true); end;
+      if Listed(l, d) then L2Snoop(l, d, SN_INV, true); end;
     end;
   end;
 
@@ -1269,6 +1599,9 @@ ruleset c: Cpu do
         else
           l2[l].dir[c] := DIR_I;
         end;
+        if RSEXT then
+          if l2clear[c].busy then l2clear[c].wait[l] := false; end;
+        end;
       case SR_FACK:
         if !l2[l].busy then error "fill acknowledgement with no grant" end;
         if l2[l].ph != BP_ACK | l2[l].who != c then error "fill acknowledgement with no grant" end;
@@ -1276,11 +1609,54 @@ ruleset c: Cpu do
           if m.keep then l2[l].dir[c] := DIR_S; else l2[l].dir[c] := DIR_I; end;
         end;
         L2Idle(l);
-        if m.hasvic then L2Notice(c, m.vic); end;
+        if RSEXT then
+          if l2clear[c].busy then l2clear[c].wait[l] := false; end;
+        end;
+        if m.hasvic then L2Notice(c, m.vic, m.mark); end;
       case SR_NOTE:
-        L2Notice(c, l);
+        L2Notice(c, l, m.mark);
     end;
     end;
+    cover "a clear acknowledgement waits for a snoop or a fill acknowledgement"
+      !RSEXT | (l2clear[c].busy & (exists l: Line do l2clear[c].wait[l] end));
+    if RSEXT then L2ClearDone(c); end;
+  end;
+
+  -- A clear removes the marks of its threads at once, but is acknowledged
+  -- only when no snoop to this L1 and no answer to one of its requests that
+  -- was sent before the clear is outstanding.
+  rule "L2 read-set clear"
+    RSEXT & cpu[c].creq
+  ==>
+  begin
+    if l2clear[c].busy then error "second clear in flight" end;
+    cpu[c].creq := false;
+    l2clear[c].busy := true;
+    for l: Line do
+      for t: Thread do
+        if cpu[c].rsclear.mark[t] then l2[l].mark[c][t] := false; end;
+      end;
+      l2clear[c].wait[l] := l2[l].pend[c];
+      if l2[l].busy & l2[l].ph = BP_ACK then
+        if l2[l].who = c then l2clear[c].wait[l] := true; end;
+      end;
+    end;
+    L2ClearDone(c);
+  end;
+
+end;
+
+ruleset c: Cpu; l: Line do
+
+  rule "L2 held notice"
+    RSEXT & l2[l].held[c] & !l2[l].pend[c]
+  ==>
+  var mark: Marks;
+  begin
+    mark := l2[l].heldmark[c];
+    l2[l].held[c] := false;
+    undefine l2[l].heldmark[c];
+    L2ApplyNotice(c, l, mark);
   end;
 
 end;
@@ -1381,6 +1757,35 @@ invariant "the suspended flag is set only in a transaction"
     cpu[c].th[t].susp -> cpu[c].th[t].tx
   end end;
 
+-- The tracking table holds: IDLE leaves no mark anywhere, TRACK runs a
+-- transaction, and CLEAR_SENT names the threads of the clear in flight.
+invariant "a thread in IDLE has no mark at the L2 or in an entry"
+  RSEXT -> forall c: Cpu do forall t: Thread do
+    cpu[c].th[t].track = TK_IDLE -> forall l: Line do
+      !l2[l].mark[c][t]
+      & !(l2[l].held[c] & l2[l].heldmark[c][t])
+      & !(cpu[c].nwait[l] & cpu[c].nowed[l][t])
+      & !(cpu[c].wb[l].valid & cpu[c].wb[l].owed[t])
+    end
+  end end;
+
+invariant "a thread in TRACK has an active transaction"
+  RSEXT -> forall c: Cpu do forall t: Thread do
+    Tracking(c, t) -> cpu[c].th[t].tx
+  end end;
+
+invariant "CLEAR_SENT names the threads of the clear in flight"
+  RSEXT -> forall c: Cpu do forall t: Thread do
+    (cpu[c].th[t].track = TK_CLEAR_SENT) = (cpu[c].rsclear.valid & cpu[c].rsclear.mark[t])
+  end end;
+
+invariant "a mark of a thread in TRACK names a line that its transaction read"
+  RSEXT -> forall c: Cpu do forall t: Thread do forall l: Line do
+    (Tracking(c, t)
+     & (l2[l].mark[c][t] | (l2[l].held[c] & l2[l].heldmark[c][t]) | EntryMark(c, t, l)))
+    -> cpu[c].th[t].rs[l]
+  end end end;
+
 -- Rumur's stuttering check cannot see a wait while the core can still act,
 -- so from every state a path must lead to a state with nothing outstanding.
 liveness "every access can complete and the fabric can drain"
@@ -1392,4 +1797,8 @@ liveness "every access can complete and the fabric can drain"
          !cpu[c].mshr[l].valid & !cpu[c].wb[l].valid & !cpu[c].req[l].valid
          & !cpu[c].nwait[l] & !cpu[c].nsend[l]
        end)
+    & (!RSEXT
+       | (!cpu[c].rsclear.valid & !cpu[c].creq & !l2clear[c].busy
+          & (forall t: Thread do !InClear(c, t) end)
+          & (forall l: Line do !l2[l].held[c] end)))
   end;
