@@ -10,7 +10,7 @@ MSG_DEPTH := 15
 
 PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token tn_pipe_smt \
              tn_pipe_smt_drain tn_pipe_smt_merge tn_pipe_smt_fill tn_pipe_smt_snoop
-MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt
+MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt tn_msg_rsx tn_msg_rsx_store
 RUNS := $(MSG_RUNS) $(PIPE_RUNS)
 
 .PHONY: all model clean $(addprefix run-,$(RUNS))
@@ -47,7 +47,42 @@ $(BUILD)/tn_msg_smt.m: tn_msg.m | $(BUILD)
 	    && grep -q '^  PREFETCH: false;' $@ && grep -q '^  L2EVICT: false;' $@ \
 	    && grep -q '^  SOLOTXN: false;' $@
 
-$(BUILD)/tn_msg_1line.c $(BUILD)/tn_msg_smt.c: $(BUILD)/%.c: $(BUILD)/%.m
+# The read-set extension is checked in two runs on tn_msg_smt's sizes. Neither
+# has transactional stores, loads outside a transaction or wrong-path loads in
+# the two-thread L1, declined demand fills, or evictions in the one-thread L1,
+# which only loads and stores. Lines leave the two-thread L1 only as victims of
+# fills outside the model. tn_msg_rsx has transactions of both threads at once
+# and no stores in the two-thread L1. tn_msg_rsx_store has stores in it and one
+# transaction at a time. Covers in rules that cannot fire in a run are removed:
+# a declined fill and a nonspec load on the other thread's W line in both, and
+# a dropped WriteBack in tn_msg_rsx, which has no dirty line.
+RSX_CUT := -e 's/^  RSEXT: false;/  RSEXT: true;/' -e 's/^  LINES: 2;/  LINES: 1;/' \
+           -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/' \
+           -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  SOLOTXN: true;/  SOLOTXN: false;/' \
+           -e 's/^  TXSTORE: true;/  TXSTORE: false;/' -e 's/^  SMTPLAIN: true;/  SMTPLAIN: false;/' \
+           -e 's/^  SQUASH: true;/  SQUASH: false;/' -e 's/^  DECLINE: true;/  DECLINE: false;/' \
+           -e 's/^  SOLOEVICT: true;/  SOLOEVICT: false;/' -e '/cover "a demand fill is declined"/d' \
+           -e '/cover "a nonspec load aborts the other thread"/d'
+RSX_KEEP = grep -q '^  RSEXT: true;' $@ && grep -q '^  THREADS: 2;' $@ && grep -q '^  LINES: 1;' $@ \
+           && grep -q '^  SUSP: false;' $@ && grep -q '^  PREFETCH: false;' $@ \
+           && grep -q '^  L2EVICT: false;' $@ && grep -q '^  SOLOTXN: false;' $@ \
+           && grep -q '^  TXSTORE: false;' $@ && grep -q '^  SMTPLAIN: false;' $@ \
+           && grep -q '^  SQUASH: false;' $@ && grep -q '^  DECLINE: false;' $@ \
+           && grep -q '^  SOLOEVICT: false;' $@ && grep -q '^  EXTFREE: true;' $@ \
+           && ! grep -q 'cover "a demand fill is declined"' $@ \
+           && ! grep -q 'cover "a nonspec load aborts the other thread"' $@
+
+$(BUILD)/tn_msg_rsx.m: tn_msg.m | $(BUILD)
+	sed $(RSX_CUT) -e 's/^  SMTSTORE: true;/  SMTSTORE: false;/' \
+	    -e '/cover "a dropped WriteBack sets its marks"/,+1d' $< > $@
+	$(RSX_KEEP) && grep -q '^  SMTSTORE: false;' $@ && grep -q '^  TXPAIR: true;' $@ \
+	    && ! grep -q 'cover "a dropped WriteBack sets its marks"' $@
+
+$(BUILD)/tn_msg_rsx_store.m: tn_msg.m | $(BUILD)
+	sed $(RSX_CUT) -e 's/^  TXPAIR: true;/  TXPAIR: false;/' $< > $@
+	$(RSX_KEEP) && grep -q '^  SMTSTORE: true;' $@ && grep -q '^  TXPAIR: false;' $@
+
+$(BUILD)/tn_msg_1line.c $(BUILD)/tn_msg_smt.c $(BUILD)/tn_msg_rsx.c $(BUILD)/tn_msg_rsx_store.c: $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<
 
 $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m

@@ -9,6 +9,13 @@ const
   L2EVICT: true;                        -- L2 evictions snoop the L1s
   SOLOTXN: true;                        -- transactions in the one-thread L1
   TXSTORE: true;                        -- transactional stores
+  DECLINE: true;                        -- declined demand fills in the two-thread L1
+  SMTPLAIN: true;                       -- loads outside a transaction in the two-thread L1
+  SQUASH: true;                         -- wrong-path loads
+  SOLOEVICT: true;                      -- evictions in the one-thread L1
+  SMTSTORE: true;                       -- stores in the two-thread L1
+  TXPAIR: true;                         -- transactions of both threads at once
+  EXTFREE: true;                        -- CTRL.RS_EXT free at each TBEGIN, else always set
   RSEXT: false;                         -- read-set marks at the L2
 
 type
@@ -892,6 +899,7 @@ ruleset c: Cpu; t: Thread; l: Line do
   -- changes, so only the nonspec issue is a rule.
   rule "load"
     Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].ld.valid
+    & (SMTPLAIN | cpu[c].th[t].tx | !cpu[c].smt)
     & !(cpu[c].th[t].sq.valid & cpu[c].th[t].sq.line = l) & !OtherW(c, t, l)
   ==>
   begin
@@ -970,11 +978,12 @@ ruleset c: Cpu; t: Thread; l: Line do
     else
       Abort(c, t);
     end;
-    cover "a nonspec load aborts the other thread" THREADS < 2 | !isundefined(owner);
+    cover "a nonspec load aborts the other thread" THREADS < 2 | !TXSTORE | !isundefined(owner);
   end;
 
   rule "store"
     Active(c, t) & !cpu[c].th[t].susp & !cpu[c].th[t].sq.valid & (TXSTORE | !cpu[c].th[t].tx)
+    & (SMTSTORE | !cpu[c].smt)
     & !(cpu[c].th[t].ld.valid & cpu[c].th[t].ld.line = l)
   ==>
   begin
@@ -1002,7 +1011,7 @@ ruleset c: Cpu; l: Line do
   end;
 
   rule "evict"
-    CanEvict(c, l)
+    CanEvict(c, l) & (SOLOEVICT | cpu[c].smt)
   ==>
   begin
     -- victim of a fill of a line outside the model, whose acknowledgement
@@ -1051,7 +1060,7 @@ ruleset c: Cpu; t: Thread do
   end;
 
   rule "load squash"
-    cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph != LD_WAIT
+    SQUASH & cpu[c].th[t].ld.valid & cpu[c].th[t].ld.ph != LD_WAIT
   ==>
   begin
     ClearLoad(c, t);
@@ -1161,16 +1170,18 @@ ruleset c: Cpu; t: Thread do
     end;
     if written then ClearStore(c, t); end;
     end;
-    cover "a drain meets the other thread's W line" THREADS < 2 | !isundefined(owner);
-    cover "a drain aborts the other thread on its read set" THREADS < 2 | metr;
-    cover "a drain notices the other thread's executed load" THREADS < 2 | noticed;
+    cover "a drain meets the other thread's W line" THREADS < 2 | !TXSTORE | !isundefined(owner);
+    cover "a drain aborts the other thread on its read set" THREADS < 2 | !SMTSTORE | metr;
+    cover "a drain notices the other thread's executed load" THREADS < 2 | !SMTSTORE | noticed;
   end;
 
   -- CTRL.RS_EXT is a free choice at each TBEGIN. A thread in CLEAR starts
   -- tracking at the clear's acknowledgement.
   ruleset ext: boolean do
     rule "tbegin"
-      Active(c, t) & !cpu[c].th[t].tx & (SOLOTXN | cpu[c].smt) & (RSEXT | !ext)
+      Active(c, t) & !cpu[c].th[t].tx & (SOLOTXN | cpu[c].smt)
+      & (TXPAIR | !exists u: Thread do cpu[c].th[u].tx end)
+      & ((RSEXT & (EXTFREE | ext)) | (!RSEXT & !ext))
     ==>
     begin
       cpu[c].th[t].tx := true;
@@ -1283,7 +1294,7 @@ ruleset c: Cpu do
     for t: Thread do
       if hit[t] then Abort(c, t); end;
     end;
-    cover "a snoop aborts both threads" THREADS < 2 | forall t: Thread do hit[t] end;
+    cover "a snoop aborts both threads" THREADS < 2 | !TXPAIR | forall t: Thread do hit[t] end;
 
     undefine r;
     r.kind := SR_SNP;
@@ -1409,7 +1420,7 @@ ruleset c: Cpu do
     & cpu[c].mshr[cpu[c].rdat.m[0].line].valid
     & cpu[c].mshr[cpu[c].rdat.m[0].line].ph = MP_WAIT
     & (cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_PF
-       | (cpu[c].smt & cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_RS
+       | (DECLINE & cpu[c].smt & cpu[c].mshr[cpu[c].rdat.m[0].line].kind = MK_RS
           & exists t: Thread do cpu[c].th[t].tx end))
   ==>
   var l: Line;
@@ -1499,7 +1510,7 @@ ruleset c: Cpu; l: Line do
     -- taken only from the owner, otherwise dropped and still acknowledged
     taken := l2[l].dir[c] = DIR_O;
     cover "a dropped WriteBack sets its marks"
-      !RSEXT | (!taken & cpu[c].req[l].op = RQ_WB & AnyMark(cpu[c].req[l].mark));
+      !RSEXT | !SMTSTORE | (!taken & cpu[c].req[l].op = RQ_WB & AnyMark(cpu[c].req[l].mark));
     if RSEXT & !l2[l].gone then L2Mark(c, l, cpu[c].req[l].mark); end;
     if taken then
       l2[l].mem := cpu[c].req[l].v;
