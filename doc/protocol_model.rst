@@ -17,7 +17,7 @@ and the L1 of the pipe model run two hardware threads with SMT tagging of the
 read and write sets. At 1, each model is the released one-thread model.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the message
-model in three runs and the pipe model in ten cuts. Each model is
+model in five runs and the pipe model in ten cuts. Each model is
 translated by rumur, compiled with ``cc -O3 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
 fails the run. Build output goes to ``build/protocol``.
@@ -186,6 +186,109 @@ out to keep their time, and a depth-bounded search could not decide it.
 With ``THREADS`` at 1 the model is the released one. ``tn_msg_1line``, which
 sets that constant, reached 6,177,236 states and fired 51,979,360 rules,
 exactly the figures of the released model.
+
+Read-set extension
+~~~~~~~~~~~~~~~~~~
+
+With the constant ``RSEXT`` set, the message model has the L2-assisted
+read-set extension. At ``false`` none of its state is used, and the released
+runs are unchanged: with the extension in the file, ``tn_msg_1line``
+reached exactly the 6,177,236 states and 51,979,360 rules of the released
+model.
+
+Each thread of an L1 has its tracking state (IDLE, TRACK, CLEAR_WAIT or
+CLEAR_SENT), the value of CTRL.RS_EXT taken at its TBEGIN, and a flag that a
+marked entry was allocated since it entered TRACK. CTRL.RS_EXT is a free
+choice at every TBEGIN, and every TBEGIN is outermost. Each notice entry and
+WriteBack entry has two masks:
+
+- the live marks, which the snoop check searches and which each thread's
+  pulse clears;
+- the marks it was allocated with, which its message carries and which hold
+  back that thread's clear until the entry is acknowledged.
+
+Each MSHR has a bit per thread, set at allocation for every thread in TRACK,
+cleared by that thread's pulse and kept when an Upgrade is sent again as
+ReadUnique. The L1 keeps the mask of the one clear in flight.
+
+The L1 follows the rules of the plan:
+
+- An R victim is marked when every thread with R on it is in TRACK. A clean
+  one gets a marked notice, unless an Upgrade for its line is in flight, and a
+  dirty one a WriteBack with keep-sharer and the marks. Any other R victim is
+  handled as released and goes into the signature of every thread with R.
+- A SnpInvalid aborts a thread in TRACK with an active transaction when the
+  snoop's marks or the live marks of the line's notice or WriteBack entry
+  name it. A SnpShared that meets the same never aborts and is answered
+  shared.
+- An install sets R of a thread when the answer's marks name it, the thread
+  has an active transaction and the MSHR's bit for it is set.
+- A ReadSetClear carries every thread in CLEAR_WAIT whose marked entries are
+  all acknowledged, and its acknowledgement moves only those threads.
+
+The L2 keeps the presence of each L1 (invalid, sharer, owner) as released,
+and beside it the marks of each L1 per line:
+
+- A marked notice removes presence, as any notice does, and adds its marks. A
+  marked WriteBack is taken or dropped as released and adds its marks in both
+  cases.
+- An L1 with marks on a line gets the SnpInvalid of every write by another
+  L1 and of the L2's eviction, whatever its presence. SnpShared still goes
+  only to an owner. A ReadShared of another L1 is granted only S while the
+  line has marks.
+- A marked notice that finds a snoop of its line to the same L1 unanswered is
+  held, and applied and acknowledged in a later step of its own, so the
+  grant to the peer can come before or after it. The L2 takes a write only
+  on an idle line, as released, so a marked WriteBack never finds such a
+  snoop.
+- A ReadSetClear removes the marks of its threads at once. It is acknowledged
+  once every snoop to that L1 has been answered, and every read answer to it
+  has been acknowledged, that the L2 sent before it took the clear.
+- An eviction removes the line's marks. A marked notice or WriteBack that the
+  L2 applies after it evicted the line, and before it took another request
+  for the line, adds no marks.
+
+The model has no reset, so the removal of an L1's marks at its reset is not
+checked.
+
+These properties are added:
+
+- strong isolation across an eviction: the released check that no write is
+  serialized while the line is in a live read set uses the ghost of retired
+  reads, so it also covers a line that left the cache with a mark and is in
+  no signature;
+- a SnpInvalid aborts through a mark only a transaction that retired a read of
+  the line;
+- no snoop or answer carries a mark of a thread in IDLE, and no clear
+  acknowledgement comes without a clear in flight (the L2 of the model follows
+  its rules, so each would be bad input);
+- a thread in IDLE has no mark at the L2, in a held notice or in an entry;
+- a thread in TRACK has an active transaction, and each of its marks at the
+  L2, in a held notice or in a live entry names a line that the transaction
+  read;
+- a thread is in CLEAR_SENT exactly when the clear in flight carries it;
+- for liveness, no clear is in flight, no thread is in CLEAR and no notice is
+  held.
+
+The extension is checked in two runs, both on the sizes of ``tn_msg_smt``
+with fewer moves of the core (see What the models leave out).
+``tn_msg_rsx`` runs transactions of both threads at once and has no stores
+in the two-thread L1, so its victims are clean. ``tn_msg_rsx_store`` has
+stores in the two-thread L1, so victims can be dirty and one thread's store
+can bring back a line that the other thread read, and runs one transaction
+at a time. Each run must reach these covers, except the dropped WriteBack in
+``tn_msg_rsx``:
+
+- an answer carries an old mark, and an install sets R from a mark;
+- a snoop carries an old mark;
+- a SnpInvalid aborts through the mark of an absent line, and through a
+  live entry;
+- a SnpShared is answered shared through a mark;
+- a clear acknowledgement moves both threads;
+- a dropped WriteBack sets its marks;
+- a marked notice waits for a snoop response;
+- a clear acknowledgement waits for a snoop response or a fill
+  acknowledgement.
 
 Pipe model
 ----------
@@ -474,6 +577,18 @@ Sizes and results
      - exhaustive, with liveness
      - 1,303,580
      - 141 s
+   * - ``tn_msg_rsx``
+     - as ``tn_msg_smt`` with the read-set extension, no stores in the
+       two-thread L1
+     - exhaustive, with liveness
+     - 793,461
+     - 97 s
+   * - ``tn_msg_rsx_store``
+     - as ``tn_msg_smt`` with the read-set extension, one transaction at a
+       time
+     - exhaustive, with liveness
+     - 1,317,463
+     - 69 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
@@ -798,6 +913,37 @@ The two-thread runs are cut down further:
   above), and the rule that only a store or a ``nonspec`` load may take the
   other thread's W way is not modelled in the message model at all. The pipe
   model checks it in ``tn_pipe_smt_fill``.
+- The two runs of the read-set extension cut ``tn_msg_smt`` further. In the
+  two-thread L1 there are no transactional stores, no loads outside a
+  transaction and no wrong-path loads, and no demand fill is declined. The
+  one-thread L1 loads and stores but evicts nothing, so its lines leave only
+  by snoops. ``tn_msg_rsx`` has no stores in the two-thread L1, and
+  ``tn_msg_rsx_store`` lets only one of its threads run a transaction at a
+  time. CTRL.RS_EXT stays a free choice at every TBEGIN in both.
+  Larger cuts were stopped without an error, run by hand with two verifier
+  threads under a load average of 10 to 45:
+
+  - ``tn_msg_smt`` with the extension and without transactional stores: 4.0
+    million states at 420 seconds, 0.63 million queued;
+  - the same without loads outside a transaction in the two-thread L1: 3.2
+    million states at about 410 seconds, 0.49 million queued;
+  - the same without wrong-path loads, declined fills and evictions in the
+    one-thread L1: 2.8 million states at 428 seconds, 0.28 million queued;
+  - ``tn_msg_rsx`` with wrong-path loads and evictions in the one-thread L1:
+    1.6 million states at 433 seconds, 0.2 million queued.
+
+  The third of these with CTRL.RS_EXT always set finished, at 2,010,387
+  states in 488 seconds and without an error. The free choice is kept in the
+  runs, because only with it does a transaction run in IDLE, or begin in
+  CLEAR and end before the acknowledgement moves its thread.
+
+  So neither run checks a marked victim of a line that was also written in a
+  transaction, a dirty victim read by both threads' transactions at once,
+  the extension together with suspend, prefetches or L2 evictions (and with
+  them the capacity abort through a mark, the removal of marks by an eviction
+  and the rule that a notice or WriteBack applied after an eviction sets no
+  marks), or more than one line, so no victim is chosen by a fill of a
+  modelled line and no notice rides in a modelled fill acknowledgement.
 - The message model's prefetch and MSHRs carry no thread, so a fill's thread
   is not modelled there.
 - Every two-thread pipe cut has one way, one MSHR, one writeback entry and
