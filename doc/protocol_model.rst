@@ -194,7 +194,8 @@ With the constant ``RSEXT`` set, the message model has the L2-assisted
 read-set extension. At ``false`` none of its state is used, and the released
 runs are unchanged: with the extension in the file, ``tn_msg_1line``
 reached exactly the 6,177,236 states and 51,979,360 rules of the released
-model.
+model. It was run by itself with two verifier threads and took 314 seconds,
+so it was run outside the five-minute limit of its make target.
 
 Each thread of an L1 has its tracking state (IDLE, TRACK, CLEAR_WAIT or
 CLEAR_SENT), the value of CTRL.RS_EXT taken at its TBEGIN, and a flag that a
@@ -588,7 +589,7 @@ Sizes and results
        time
      - exhaustive, with liveness
      - 1,317,463
-     - 69 s
+     - 139 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
@@ -689,6 +690,17 @@ in earlier runs at the same depth. We take the differences to come from the
 order in which the verifier's threads reach the bound, and have not checked
 it further. Rumur does not report the depth that the exhaustive runs
 reached.
+
+The two rows of the read-set extension are from ``make -C dv/protocol
+RUMUR='rumur --threads 2' run-tn_msg_rsx`` and ``run-tn_msg_rsx_store``, run
+one after the other with two verifier threads under a load average of 8 to
+15. Each run reached all of its covers and proved the liveness property.
+For the extension, only two of the other rows were run again, each directly
+with two verifier threads: ``tn_msg_1line`` reached its 6,177,236 states
+and 51,979,360 rules in 314 seconds, and ``tn_msg_smt`` its 1,303,580
+states in 170 seconds, both without an error. ``tn_msg_2line`` and the pipe
+cuts were not run, because the extension leaves the pipe model unchanged and
+the two-line run differs from the one-line run only in its bound.
 
 Run time of the one-thread message runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1193,6 +1205,20 @@ Load of a row that the other thread's transactional drain writes
    REPLAY with ``RPL_TXN`` and raises no abort. Loads of a line that B's plain
    drain writes keep the notice, because that data is current.
 
+Clear acknowledgement overtaking an old answer
+   A thread's line is marked at the L2, and the L1 asks for the line again
+   while the thread's clear is on its way. The L2 answers the request with
+   the thread's mark, then takes the clear, and every snoop that it sent
+   before has been answered, so it acknowledges. RDAT and RSP are separate
+   channels, so the acknowledgement can arrive first and move the thread to
+   IDLE. The answer then carries a mark of a thread in IDLE, which the L1
+   logs as bad input although the L2 broke no rule. The copy of the model
+   without the second half of the rule below fails this way.
+
+   Rule: the L2 acknowledges a ReadSetClear only once every snoop that it
+   sent to this L1 before taking the clear has been answered, and every read
+   answer that it sent to this L1 before has had its fill acknowledgement.
+
 The message model with suspend and resume found no counterexample, in the
 one-line run or in the two-line run to its depth. With TSUSPEND taken out of a
 copy, the one-line run reached exactly the 1,995,535 states of the model
@@ -1513,6 +1539,216 @@ snoop copies both threads load X in transactions and retire, a peer writes
 X, and the SnpInvalid aborts only one of them, so the write is serialized
 while X is in the other thread's read set.
 
+Read-set extension
+~~~~~~~~~~~~~~~~~~
+
+The rules of the read-set extension were checked the same way. Each copy
+removes one rule from ``tn_msg.m`` by sed and was run on the cut named, with
+two verifier threads and the verifier compiled with ``-O0`` or ``-O2`` to
+shorten the build. These copies are deliberate test bugs and not part of
+the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Run
+     - Result
+     - States
+   * - a marked notice is applied and acknowledged only once every snoop of
+       its line sent before to this L1 is answered. The copy applies it at
+       once
+     - ``tn_msg_rsx``
+     - write serialized while the line is in a live read set
+     - 23,670
+   * - the same for a marked WriteBack. The copy lets the L2 take a marked
+       WriteBack while such a snoop is unanswered
+     - ``tn_msg_rsx_store``
+     - write serialized while the line is in a live read set
+     - 76,170
+   * - a clear is acknowledged only once every snoop sent before to this L1
+       is answered
+     - ``tn_msg_rsx``
+     - a snoop carries a mark of a thread in IDLE
+     - 41,717
+   * - the same for every read answer sent before, up to its fill
+       acknowledgement
+     - ``tn_msg_rsx``
+     - an answer carries a mark of a thread in IDLE
+     - 39,787
+   * - a WriteBack that the L2 drops still sets its marks
+     - ``tn_msg_rsx_store``
+     - write serialized while the line is in a live read set
+     - 171,188
+   * - marks keep the L1 listed for SnpInvalid
+     - ``tn_msg_rsx``
+     - write serialized while the line is in a live read set
+     - 12,673
+   * - a marked line is granted to a peer's ReadShared only in S
+     - ``tn_msg_rsx``
+     - write serialized while the line is in a live read set
+     - 34,318
+   * - a SnpShared that meets a live marked entry is answered shared (RX-1)
+     - ``tn_msg_rsx``
+     - write serialized while the line is in a live read set
+     - 34,203
+   * - a victim is marked only when every thread with R on it is in TRACK
+       (RX-2). The copy marks it for the threads in TRACK and puts it into
+       the signature of the others
+     - ``tn_msg_rsx``
+     - write serialized while the line is in a live read set
+     - 80,059
+   * - the clear acknowledgement moves only the threads that the clear
+       carried (RX-3). The copy moves every thread in CLEAR
+     - ``tn_msg_rsx``
+     - a thread in IDLE has no mark at the L2 or in an entry
+     - 43,679
+   * - the MSHR bit of a thread is cleared by its pulse (RX-4)
+     - ``tn_msg_rsx``
+     - a read-set line was read by a retired load or hits the signature
+     - 41,101
+   * - the MSHR bit is set only in TRACK (RX-4). The copy sets it in IDLE too
+     - ``tn_msg_rsx``
+     - no error in the search; stopped in the liveness phase
+     - 878,281
+   * - a clear is sent only once every marked entry of its threads is
+       acknowledged
+     - ``tn_msg_rsx``
+     - a thread in IDLE has no mark at the L2 or in an entry
+     - 5,093
+   * - the pulse clears the thread's live marks in the notice and WriteBack
+       entries
+     - ``tn_msg_rsx``
+     - no error
+     - 793,461
+
+In the traces, T0 and T1 are the threads of the two-thread L1, X is the
+modelled line, the peer is the one-thread L1, and every TBEGIN is taken with
+CTRL.RS_EXT set unless it says otherwise. Each trace starts from empty
+caches.
+
+Notice applied before an unanswered snoop
+   T1 begins, loads X (filled in E) and retires. X is evicted clean, and
+   its notice with marks {T1} is sent. The peer stores to X, and the L2 sends
+   SnpInvalid(X) without marks. The copy applies the notice and acknowledges
+   it. The L1 frees the notice entry and then takes the snoop, which finds no
+   line, entry or mark and aborts nobody. The peer is granted X and writes it
+   while T1 is active.
+
+WriteBack taken before an unanswered snoop
+   T0 stores to X (M). T1 begins, loads X (a hit) and retires. X is evicted
+   dirty: a WriteBack with keep-sharer and marks {T1}. The peer stores to X,
+   and the L2 sends SnpInvalid(X) without marks to the owner. The copy takes
+   the WriteBack and acknowledges it, the L1 frees the entry, and the snoop
+   finds nothing and aborts nobody. The peer writes X while T1 is active.
+
+Clear acknowledged before an old snoop
+   T0 begins, loads X and retires. X is evicted clean with marks {T0}, and
+   T0 commits (CLEAR_WAIT). The L2 applies the notice and acknowledges it,
+   and T0 sends its clear (CLEAR_SENT). The peer stores to X, and the L2
+   sends SnpInvalid(X) with marks {T0}. The copy takes the clear and
+   acknowledges it at once, and the L1 takes the acknowledgement first (T0
+   IDLE). The snoop then carries the mark of a thread in IDLE. Had T0 begun a
+   tracked transaction, the snoop would have aborted it though it never read
+   X.
+
+Clear acknowledged before an old answer
+   T1 begins, loads X and retires. X is evicted clean with marks {T1}, and
+   the L2 applies the notice and acknowledges it. T1 loads X again, so an
+   MSHR is allocated with T1's bit, and then aborts (CLEAR_WAIT, bit
+   cleared). T1 sends its clear. The L2 answers the ReadShared with marks
+   {T1}, then takes the clear and, in the copy, acknowledges it at once. RDAT
+   and RSP are separate channels, so the L1 takes the acknowledgement first
+   (T1 IDLE), and the answer then carries the mark of a thread in IDLE. A
+   correct L2 would be logged as bad input.
+
+Dropped WriteBack without its marks
+   T1 stores to X (M). T0 begins, loads X and retires. X is evicted dirty: a
+   WriteBack with keep-sharer and marks {T0}. The peer reads X, and the L2
+   sends SnpShared(X) to the owner. The L1 answers shared with the data of
+   the WriteBack entry (its live mark), and the L2 lists it as a sharer and
+   grants the peer S. The peer's store sends an Upgrade. The L2 now takes the
+   WriteBack from an L1 that is no longer the owner, drops it and, in the
+   copy, sets no marks. The L1 frees the entry. The Upgrade's SnpInvalid(X)
+   carries no mark and finds nothing, and the peer writes X while T0 is
+   active.
+
+Marks that do not keep the L1 listed
+   T0 begins, loads X (E) and retires. X is evicted clean with marks {T0},
+   and the L2 applies the notice (presence removed). The peer stores to X,
+   and the copy sends no snoop to the L1, so the peer writes X while T0 is
+   active.
+
+Marked line granted E
+   As above, but the peer reads X. No L1 owns X, so no snoop is sent, and
+   the copy grants the peer E. The peer's later store writes X silently
+   while T0 is active.
+
+SnpShared answered invalid before the notice is applied (RX-1)
+   T0 begins, loads X (filled in E, so this L1 is the owner) and retires. X
+   is evicted clean and a notice with marks {T0} is owed, but has not left.
+   The peer reads X, and the L2 sends SnpShared(X) without marks to the
+   owner. The copy answers invalid, as for an absent line without a
+   signature hit, so the L2 removes the L1 and grants the peer E. The peer
+   writes X silently while T0 is active, and the notice that arrives later
+   cannot undo the grant.
+
+Line read by a tracking and an untracked thread (RX-2)
+   T0 begins, and T1 begins with CTRL.RS_EXT clear (IDLE). Both load X, one
+   fill serves both, and both retire. The copy evicts X with a notice that
+   carries marks {T0} and puts X into T1's signature. T0 commits, the L2
+   applies the notice and acknowledges it, and T0's clear removes the only
+   mark, so the L2 no longer snoops the L1 for X. The peer stores to X
+   without a snoop while X is in T1's signature.
+
+Acknowledgement that moves a thread it did not carry (RX-3)
+   T0 and T1 begin, both load X and retire. X is evicted clean with marks
+   {T0, T1}. T0 commits, the L2 applies the notice and acknowledges it, and
+   T0's clear leaves carrying T0 alone, because T1 is still in TRACK. T1
+   commits (CLEAR_WAIT). The L2 removes T0's marks and acknowledges, and the
+   copy moves T1 to IDLE as well, with its mark still at the L2.
+
+MSHR bit kept across the pulse (RX-4)
+   T0 begins, loads X and retires. X is evicted clean with marks {T0}, and
+   the L2 applies the notice and acknowledges it. T1, in a transaction begun
+   with CTRL.RS_EXT clear, loads X, and the MSHR is allocated with T0's bit
+   (T0 is in TRACK). T0 commits (CLEAR_WAIT) and begins again with
+   CTRL.RS_EXT clear. The L2 answers the ReadShared with marks {T0} before
+   T0's clear, and the install sets R of T0 in a transaction that never read
+   X.
+
+Clear sent ahead of its notice
+   T0 begins, loads X and retires. X is evicted clean with marks {T0}, and
+   the notice is owed. T0 commits (CLEAR_WAIT), and the copy sends the clear
+   at once. The L2 finds no mark to remove and acknowledges, and T0 goes to
+   IDLE while its notice, which will set marks {T0}, has not yet left.
+
+Each copy that failed did so within 35 seconds. Three did not fail:
+
+- Setting the MSHR bit in IDLE as well as in TRACK (the first plan of RX-4)
+  cannot fail against an L2 that follows its rules. No mark of a thread in
+  IDLE exists at the L2, which the model checks, and the line stays absent
+  while the request is in flight, so no answer can carry such a mark. The
+  fix guards against a faulty L2, which the model does not generate, so it
+  needs the bad-input tests of the L2 model. The copy's search ended at
+  878,281 states without an error and was stopped in the liveness phase,
+  which the ``-O0`` verifier ran too slowly. Enlarged once, with loads
+  outside a transaction in the two-thread L1 and without the liveness
+  property, it reached 1,458,016 states in 135 seconds without an error.
+- Without the pulse's clear of a thread's live marks in the notice and
+  WriteBack entries the copy reached exactly the states of the model. The
+  snoop check also needs the thread in TRACK, and a thread whose transaction
+  allocated a marked entry stays in CLEAR until that entry is acknowledged,
+  so a live entry never names a thread that tracks a later transaction. The
+  clear is kept as the plan states it, but the model does not need it.
+- RX-5 only chooses the error code of an RSP_CLEAR_ACK with no clear in
+  flight. The model treats that message as an error and its L2 never sends
+  it, so a message model cannot check the code.
+
+The L2 of the model takes a write only on an idle line, as released, so it
+cannot take a marked WriteBack while a snoop of the line to the same L1 is
+unanswered. Its copy had to let the L2 take the write on a busy line.
+
 Cases for the testbench
 -----------------------
 
@@ -1695,3 +1931,43 @@ Both threads in one cycle
    Y becomes M. In the second run the SnpInvalid aborts both threads with
    cause conflict in one cycle, before its response leaves. No pulse of one
    thread changes the other thread's R or W bits.
+
+Read-set extension
+~~~~~~~~~~~~~~~~~~
+
+Each trace in the table of the extension's deliberate test bugs (Checks
+against the review fixes) is a directed test, run with CTRL.RS_EXT set and
+the L2 model following its rules. The stimulus is the trace up to the step
+that the copy changes. The expected outcome with the rule in place is:
+
+- Notice applied before an unanswered snoop: the L2 model holds the notice
+  until the SnpInvalid is answered. The snoop meets the live notice entry,
+  and T1 aborts with cause conflict before the response leaves.
+- WriteBack taken before an unanswered snoop: the SnpInvalid meets the live
+  WriteBack entry, T1 aborts with cause conflict, and the response carries
+  the entry's data. The WriteBack is dropped afterwards and still
+  acknowledged.
+- Clear acknowledged before an old snoop: the acknowledgement waits for the
+  snoop's response. The snoop finds T0 in CLEAR_SENT, its mark is old and
+  counted, and nothing aborts or is logged.
+- Clear acknowledged before an old answer: the acknowledgement waits for the
+  fill acknowledgement. The answer's mark finds T1's MSHR bit clear and is
+  counted as old, and no bad input is logged.
+- Dropped WriteBack without its marks: the dropped WriteBack sets {T0}, the
+  Upgrade's SnpInvalid carries it, and T0 aborts with cause conflict.
+- Marks that do not keep the L1 listed, and marked line granted E: the peer
+  gets S at most, and its write reaches the L1 as a SnpInvalid with {T0},
+  which aborts T0 with cause conflict.
+- SnpShared answered invalid before the notice is applied: the SnpShared is
+  answered shared, the peer gets S, and its store's SnpInvalid aborts T0.
+- Line read by a tracking and an untracked thread: the victim gets no
+  notice, X goes into both signatures, the L1 stays listed, and the peer's
+  store aborts T1 through its signature.
+- Acknowledgement that moves a thread it did not carry: T1 stays in
+  CLEAR_WAIT, sends its own clear after T0's acknowledgement, and reaches
+  IDLE only at its own acknowledgement.
+- MSHR bit kept across the pulse: the install after T0's commit sets no R of
+  T0, the answer's mark is counted as old, and a later write of X by the
+  peer does not abort T0's new transaction.
+- Clear sent ahead of its notice: T0's clear leaves only after the notice's
+  acknowledgement.
