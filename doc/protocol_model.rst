@@ -212,7 +212,7 @@ Each MSHR has a bit per thread, set at allocation for every thread in TRACK,
 cleared by that thread's pulse and kept when an Upgrade is sent again as
 ReadUnique. The L1 keeps the mask of the one clear in flight.
 
-The L1 follows the rules of the plan:
+The L1 works as follows:
 
 - An R victim is marked when every thread with R on it is in TRACK. A clean
   one gets a marked notice, unless an Upgrade for its line is in flight, and a
@@ -243,8 +243,9 @@ and beside it the marks of each L1 per line:
   on an idle line, as released, so a marked WriteBack never finds such a
   snoop.
 - A ReadSetClear removes the marks of its threads at once. It is acknowledged
-  once every snoop to that L1 has been answered, and every read answer to it
-  has been acknowledged, that the L2 sent before it took the clear.
+  once every snoop that the L2 sent to that L1 before taking the clear has
+  been answered, and every read answer that it sent to that L1 before has had
+  its fill acknowledgement.
 - An eviction removes the line's marks. A marked notice or WriteBack that the
   L2 applies after it evicted the line, and before it took another request
   for the line, adds no marks.
@@ -699,8 +700,8 @@ For the extension, only two of the other rows were run again, each directly
 with two verifier threads: ``tn_msg_1line`` reached its 6,177,236 states
 and 51,979,360 rules in 314 seconds, and ``tn_msg_smt`` its 1,303,580
 states in 170 seconds, both without an error. ``tn_msg_2line`` and the pipe
-cuts were not run, because the extension leaves the pipe model unchanged and
-the two-line run differs from the one-line run only in its bound.
+cuts were not run again. The pipe model is unchanged, and in
+``tn_msg_2line`` the extension is off, as in ``tn_msg_1line``.
 
 Run time of the one-thread message runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1725,7 +1726,7 @@ Clear sent ahead of its notice
 
 Each copy that failed did so within 35 seconds. Three did not fail:
 
-- Setting the MSHR bit in IDLE as well as in TRACK (the first plan of RX-4)
+- Setting the MSHR bit in IDLE as well as in TRACK, the failing case of RX-4,
   cannot fail against an L2 that follows its rules. No mark of a thread in
   IDLE exists at the L2, which the model checks, and the line stays absent
   while the request is in flight, so no answer can carry such a mark. The
@@ -1740,7 +1741,7 @@ Each copy that failed did so within 35 seconds. Three did not fail:
   snoop check also needs the thread in TRACK, and a thread whose transaction
   allocated a marked entry stays in CLEAR until that entry is acknowledged,
   so a live entry never names a thread that tracks a later transaction. The
-  clear is kept as the plan states it, but the model does not need it.
+  model keeps the clear, but does not need it.
 - RX-5 only chooses the error code of an RSP_CLEAR_ACK with no clear in
   flight. The model treats that message as an error and its L2 never sends
   it, so a message model cannot check the code.
