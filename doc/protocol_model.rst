@@ -699,9 +699,11 @@ one after the other with two verifier threads under a load average of 8 to
 For the extension, only two of the other rows were run again, each directly
 with two verifier threads: ``tn_msg_1line`` reached its 6,177,236 states
 and 51,979,360 rules in 314 seconds, and ``tn_msg_smt`` its 1,303,580
-states in 170 seconds, both without an error. ``tn_msg_2line`` and the pipe
-cuts were not run again. The pipe model is unchanged, and in
-``tn_msg_2line`` the extension is off, as in ``tn_msg_1line``.
+states in 170 seconds, both without an error. ``tn_msg_2line`` counted
+6,482,812 states and 36,141,122 rules in 383 seconds without an error, above
+the earlier counts of its bounded search given above. We have not checked
+whether the two verifier threads alone explain that. The pipe cuts were not
+run again, because the pipe model is unchanged.
 
 Run time of the one-thread message runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -952,11 +954,16 @@ The two-thread runs are cut down further:
 
   So neither run checks a marked victim of a line that was also written in a
   transaction, a dirty victim read by both threads' transactions at once,
-  the extension together with suspend, prefetches or L2 evictions (and with
-  them the capacity abort through a mark, the removal of marks by an eviction
-  and the rule that a notice or WriteBack applied after an eviction sets no
-  marks), or more than one line, so no victim is chosen by a fill of a
-  modelled line and no notice rides in a modelled fill acknowledgement.
+  the extension together with suspend, prefetches or L2 evictions, or more
+  than one line, so no victim is chosen by a fill of a modelled line and no
+  notice rides in a modelled fill acknowledgement.
+
+  L2 evictions were checked once by hand, outside ``make model``:
+  ``tn_msg_rsx`` with L2 evictions and without the liveness property passed
+  4,886,491 states in 523 seconds without an error and reached every cover.
+  It runs past the five-minute limit, so it is not a make target. No cover
+  shows whether a notice or WriteBack was applied after the L2 had evicted
+  its line, so that rule may not have been reached.
 - The message model's prefetch and MSHRs carry no thread, so a fill's thread
   is not modelled there.
 - Every two-thread pipe cut has one way, one MSHR, one writeback entry and
