@@ -1999,7 +1999,7 @@ The four below stay unhit.
 ===========================  ===================================  ============================================
 property                     where                                reason
 ===========================  ===================================  ============================================
-``CoverStaleCapacity``       ``tn_conflict.sv:224``               cannot happen with this tag unit. M1 asks
+``CoverStaleCapacity``       ``tn_conflict.sv:264``               cannot happen with this tag unit. M1 asks
                                                                   for a capacity abort only while all eight
                                                                   ways of the set are W in the commit and
                                                                   abort view, and that view clears W in the
@@ -2011,7 +2011,7 @@ property                     where                                reason
 ``CounterWraps``             ``tn_regs.sv:421``                   needs 2^32 events on one counter, and a
                                                                   write clears a counter instead of loading
                                                                   it
-``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:498``                not reached. We swept a store that probes
+``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:555``                not reached. We swept a store that probes
                                                                   for itself over 24 cycles around the grant
                                                                   of another store's Upgrade. Probes looked
                                                                   up 5 cycles after the grant reached the
@@ -2032,35 +2032,36 @@ property                     where                                reason
 Results
 ~~~~~~~
 
-Measured by the ``make coverage`` of a ``.ci/run`` of this tree on a clean
-clone, with two points excluded. The build and the 211 runs took 11 minutes
-on eight jobs. Every run passed, ``smt_random_shared_440`` and ``_457`` among
-them, so ``dv/coverage/known_failures`` lists no test. The four
-``random_init`` runs stayed out of the merge. The target passed.
+Measured by ``make coverage`` on this tree with four jobs, with two points
+excluded. The build took 16 minutes and the 246 runs 11 minutes on a shared
+machine. Every run passed, so ``dv/coverage/known_failures`` lists no test. The
+four ``random_init`` runs stayed out of the merge. The target passed. The two
+load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
+parameters, so Verilator counts the lines of that module twice.
 
-==========  ================  ==================
-unit        lines             branches
-==========  ================  ==================
-common      100.0% (29/29)    100.0% (78/78)
-conflict    100.0% (38/38)    96.7% (29/30)
-data        100.0% (33/33)    96.4% (27/28)
-fabric      94.0% (63/67)     100.0% (64/64)
-lsu         97.5% (197/202)   96.9% (186/192)
-mshr        95.0% (115/121)   96.7% (176/182)
-pf          98.9% (89/90)     100.0% (84/84)
-ram         100.0% (4/4)      100.0% (4/4)
-regs        100.0% (41/41)    100.0% (38/38)
-snoop       100.0% (12/12)    100.0% (26/26)
-tag         98.7% (221/224)   97.3% (288/296)
-top         100.0% (3/3)      no points
-txn         98.0% (100/102)   98.6% (69/70)
-wb          100.0% (27/27)    100.0% (40/40)
-total       97.9% (972/993)   98.0% (1109/1132)
-==========  ================  ==================
+==========  =================  ==================
+unit        lines branches     
+==========  =================  ==================
+common      100.0% (29/29)     100.0% (78/78)
+conflict    100.0% (38/38)     96.7% (29/30)
+data        100.0% (33/33)     96.4% (27/28)
+fabric      94.0% (63/67)      100.0% (64/64)
+lsu         98.0% (251/256)    96.6% (226/234)
+mshr        95.0% (115/121)    96.7% (176/182)
+pf          98.9% (89/90)      100.0% (84/84)
+ram         100.0% (4/4)       100.0% (4/4)
+regs        100.0% (41/41)     100.0% (38/38)
+snoop       100.0% (12/12)     100.0% (26/26)
+tag         98.7% (224/227)    96.7% (296/306)
+top         100.0% (3/3)       no points
+txn         99.0% (97/98)      98.6% (69/70)
+wb          100.0% (27/27)     100.0% (40/40)
+total       98.1% (1026/1046)  97.7% (1157/1184)
+==========  =================  ==================
 
 Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
 among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
-208 of the 224 design cover properties are hit, and the summary names the
+238 of the 249 design cover properties are hit, and the summary names the
 others. An earlier build failed ``smt_susp_load_abort`` alone, on the padded
 labels described in Running.
 
@@ -2571,8 +2572,8 @@ Limits
   stores, because they keep up to 60 stores of both threads on one line.
 * In the Verilator build, ``smt_random_shared_529`` failed the check that
   also failed seed 515 in the simulator, in cycle 8860, before that check was
-  corrected (below), so it is listed in ``dv/coverage/known_failures``. It was
-  not traced further.
+  corrected (below). It passes in the coverage build of this tree and is not
+  listed in ``dv/coverage/known_failures``. It was not traced further.
 * A store is allowed to take the place of its thread's youngest pending store
   only. A transactional store that an abort dropped is no longer pending, so a
   store behind it is allowed to take the place of the store before it, which
