@@ -63,6 +63,15 @@ module tn_tb_repair_tests
       fill_answer_at = cycle;
   end
 
+  // One 8-byte load of a random word of the line, sent again each cycle until the core takes it
+  task automatic load_taken(input int unsigned port, input line_addr_t line, input bit txn, output int tag);
+    tag = -1;
+    while (tag < 0) begin
+      tag = `CORE.load(port, addr_of(line) + 8 * rnd(8), SIZE_8, txn);
+      if (tag < 0) @(posedge clk_i);
+    end
+  endtask
+
   task automatic probe_start(input int unsigned port, input line_addr_t line, input bit txn, output int tag);
     probe_tag_at.delete();
     probe_hit_at = 0;
@@ -70,22 +79,14 @@ module tn_tb_repair_tests
     probe_replays = 0;
     probe_strict = 1;
     probe_port = port;
-    tag = -1;
-    while (tag < 0) begin
-      tag = `CORE.load(port, addr_of(line) + 8 * rnd(8), SIZE_8, txn);
-      if (tag < 0) @(posedge clk_i);
-    end
+    load_taken(port, line, txn, tag);
     probe_lq = `CORE.lq_of_tag(tag);
   endtask
 
   task automatic fill_start(input int unsigned port, input line_addr_t line, input bit txn, output int tag);
     fill_answer_at = 0;
     fill_port = port;
-    tag = -1;
-    while (tag < 0) begin
-      tag = `CORE.load(port, addr_of(line) + 8 * rnd(8), SIZE_8, txn);
-      if (tag < 0) @(posedge clk_i);
-    end
+    load_taken(port, line, txn, tag);
     fill_lq = `CORE.lq_of_tag(tag);
   endtask
 
