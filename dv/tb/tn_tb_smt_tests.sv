@@ -3611,6 +3611,28 @@ module tn_tb_smt_tests
 
   // After A's TEND: a commit is followed by the queued TBEGIN, whose transaction must commit. An
   // abort leaves the queued TBEGIN illegal or ends its transaction.
+  // A round of the stale tests starts with x in A's write set and z, in a set of its own, held
+  task automatic stale_round_start(input thread_t a, input int unsigned tag_base, input int unsigned set_base,
+                                   input int unsigned round, output line_addr_t x, output line_addr_t z,
+                                   output int unsigned mark);
+    x = make_line(tag_base + 20 * round, set_base + round % 4);
+    z = make_line(tag_base + 10 + 20 * round, set_base + 4 + round % 4);
+    own_line(x);
+    own_line(z);
+    mark = log_size(a);
+    tbegin(a);
+    make_w(a, x, 0);
+  endtask
+
+  // A's outermost TEND six cycles into the round, with its next TBEGIN queued behind it
+  task automatic tend_with_next(input thread_t a, output txn_rsp_t rsp, input int unsigned mark);
+    `T.cycles(6);
+    fork
+      tend_now(a, rsp, mark);
+      queue_second(a, TCMD_BEGIN);
+    join
+  endtask
+
   task automatic stale_round_end(input thread_t a, input txn_rsp_t rsp, input line_addr_t z, input string what);
     if (rsp.kind == TRSP_COMMIT) begin
       int unsigned second;
@@ -3656,24 +3678,12 @@ module tn_tb_smt_tests
           string what;
           round = 24 * a + 12 * port + offset;
           what = $sformatf("thread %0d port %0d offset %0d", a, port, offset);
-          x = make_line(460000 + 20 * round, 90 + round % 4);
-          z = make_line(460010 + 20 * round, 94 + round % 4);
-          own_line(x);
-          own_line(z);
-          mark = log_size(a);
-          tbegin(a);
-          make_w(a, x, 0);
+          stale_round_start(a, 460000, 90, round, x, z, mark);
           suspend(a);
           resume(a);
           start = cycle;
           fork
-            begin
-              `T.cycles(6);
-              fork
-                tend_now(a, rsp, mark);
-                queue_second(a, TCMD_BEGIN);
-              join
-            end
+            tend_with_next(a, rsp, mark);
             begin
               `T.cycles(offset);
               tag = ld(a, port, addr_of(x), KIND_SUSP, 1);
@@ -3727,22 +3737,10 @@ module tn_tb_smt_tests
           b = other(a);
           round = 24 * phase + 12 * a + offset;
           what = $sformatf("phase %0d thread %0d offset %0d", phase, a, offset);
-          x = make_line(470000 + 20 * round, 100 + round % 4);
-          z = make_line(470010 + 20 * round, 104 + round % 4);
-          own_line(x);
-          own_line(z);
-          mark = log_size(a);
-          tbegin(a);
-          make_w(a, x, 0);
+          stale_round_start(a, 470000, 100, round, x, z, mark);
           start = cycle;
           fork
-            begin
-              `T.cycles(6);
-              fork
-                tend_now(a, rsp, mark);
-                queue_second(a, TCMD_BEGIN);
-              join
-            end
+            tend_with_next(a, rsp, mark);
             begin
               `T.cycles(offset);
               for (int p = 0; p < NumLdPorts; p++)
