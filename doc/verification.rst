@@ -1859,11 +1859,14 @@ A label that a test looks up again must therefore be picked as a string, or
 the lookup fails in the coverage build alone, as it did for
 ``smt_susp_load_abort``.
 
-On this tree, ``.ci/run`` on a clean clone passed in 19 minutes with eight
-jobs: ``lint``, ``test`` (221 tests in 3 min 9 s, none listed as known),
-``elab``, the ``coverage`` build and its 211 runs (11 min), ``formal`` (10 jobs,
-1 min 43 s) and ``mutants`` (44 rows, 2 min 54 s). The coverage, formal and
-mutant figures below are from that run. For release 1.1 it took 16 min 46 s:
+On this tree, ``.ci/run`` on a clean clone passed in 29 minutes with eight
+jobs, while protocol model runs took cores beside it: ``lint`` (22 s), ``test``
+(258 tests in 6 min 25 s, none listed as known), ``elab``, the ``coverage``
+build (8 min 53 s) and its 246 runs (6 min 38 s), ``formal`` (10 jobs, 3 min
+54 s) and ``mutants`` (44 rows, 2 min 38 s). The coverage results below are
+from a ``make coverage`` on this tree with four jobs, which gave the same
+figures and the same unhit design cover properties. The formal and
+mutant figures below are from the ``.ci/run``. For release 1.1 it took 16 min 46 s:
 packages and tool checks about 5 s, ``lint`` 34 s, ``test`` 148 s for 155
 tests, ``elab`` 2 s, the ``coverage`` build 549 s and its runs 102 s,
 ``formal`` 64 s and ``mutants`` 94 s.
