@@ -145,11 +145,7 @@ module tn_tb_smt_tests
       rsp.cause = first_abort_since(t, mark);
       return;
     end
-    cmd(t, TCMD_END, rsp);
-    if (rsp.kind == TRSP_ILLEGAL && aborts_since(t, mark) != 0) begin
-      rsp.kind = TRSP_ABORT;
-      rsp.cause = first_abort_since(t, mark);
-    end
+    tend_now(t, rsp, mark);
   endtask
 
   task automatic tend_commit(input thread_t t, input int unsigned mark, input string what);
@@ -3609,8 +3605,6 @@ module tn_tb_smt_tests
     end
   endtask
 
-  // After A's TEND: a commit is followed by the queued TBEGIN, whose transaction must commit. An
-  // abort leaves the queued TBEGIN illegal or ends its transaction.
   // A round of the stale tests starts with x in A's write set and z, in a set of its own, held
   task automatic stale_round_start(input thread_t a, input int unsigned tag_base, input int unsigned set_base,
                                    input int unsigned round, output line_addr_t x, output line_addr_t z,
@@ -3633,6 +3627,8 @@ module tn_tb_smt_tests
     join
   endtask
 
+  // After A's TEND: a commit is followed by the queued TBEGIN, whose transaction must commit. An
+  // abort leaves the queued TBEGIN illegal or ends its transaction.
   task automatic stale_round_end(input thread_t a, input txn_rsp_t rsp, input line_addr_t z, input string what);
     if (rsp.kind == TRSP_COMMIT) begin
       int unsigned second;
