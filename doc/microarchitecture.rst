@@ -1326,7 +1326,7 @@ tn_conflict keeps, per thread, ``rs_state_q`` (``rs_state_e``: IDLE 0, TRACK
 =========================  =========  =========================================================
 signal                     from       meaning
 =========================  =========  =========================================================
-``txn_i[t].begin``         tn_txn     an outermost TBEGIN of t is taken and answered ``BEGIN``
+``txn_i[t].outer_begin``   tn_txn     an outermost TBEGIN of t is taken and answered ``BEGIN``
                                       (new field, high in that cycle only)
 ``txn_i[t].commit_q``,     tn_txn     the pulses, as released
 ``txn_i[t].abort_q``
@@ -1342,8 +1342,8 @@ CLEAR_WAIT with ``wb_held_i`` clear, and carries those threads. In the cycle
 of ``rs_clear_gnt_i`` the mask goes into ``clear_q`` and those threads go to
 CLEAR_SENT. At ``rs_clear_ack_i`` each thread of ``clear_q`` goes to TRACK when
 its transaction is active, with this cycle's pulse applied, and was begun with
-``rs_ext`` set (``rs_txn_q[t]``, or a ``begin`` in this cycle). The other
-threads of ``clear_q`` go to IDLE, and ``clear_q`` is cleared. ``begin`` loads
+``rs_ext`` set (``rs_txn_q[t]``, or an ``outer_begin`` in this cycle). The other
+threads of ``clear_q`` go to IDLE, and ``clear_q`` is cleared. ``outer_begin`` loads
 ``rs_txn_q[t]`` from ``cfg_i.rs_ext`` and moves IDLE to TRACK when it is set.
 A pulse of t moves TRACK to CLEAR_WAIT when ``marked_q[t]`` is set and to IDLE
 otherwise. No entry can be allocated with the mark of t in the pulse cycle,
@@ -1354,7 +1354,7 @@ tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
 ``rs_idle_q`` and ``clear_busy_q`` straight from flops. Each reader applies
 its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
 line state, so the pulse never enters a unit late through a port. The state
-changes only at clock edges, and a ``begin``, a grant or an acknowledgement
+changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgement
 is seen by the readers from the next cycle.
 
 The assertions of tn_conflict: a thread is in TRACK only while

@@ -216,7 +216,15 @@ module tn_txn_props
   assign next_pulse_idle     = (txn_next_o.commit_q || txn_next_o.abort_q) && !txn_o.active;
   assign next_request_missed = tag_abort_i.valid && txn_o.active && !txn_next_o.abort_q;
 
-  `TN_ASSERT_NEVER(NextIsCopied, txn_o != next_q)
+  // txn_next_o cannot know the TBEGIN of the next cycle
+  txn_state_t txn_copied;
+
+  always_comb begin
+    txn_copied = txn_o;
+    txn_copied.outer_begin = 1'b0;
+  end
+
+  `TN_ASSERT_NEVER(NextIsCopied, txn_copied != next_q)
   `TN_ASSERT_NEVER(NextPulsesExclusive, txn_next_o.commit_q && txn_next_o.abort_q)
   `TN_ASSERT_NEVER(NextPulseEndsActive,
                    (txn_next_o.commit_q || txn_next_o.abort_q) && txn_next_o.active)

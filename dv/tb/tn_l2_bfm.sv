@@ -211,14 +211,14 @@ module tn_l2_bfm
   // BAD INPUT
   // ===========================================================================
   function automatic void inject_rsp(rsp_op_e op, logic [FabIdW-1:0] id);
-    fab_rsp_t r;
+    fab_rsp_t r = '0;
     r.op = op;
     r.id = id;
     raw_rsp.push_back(r);
   endfunction
 
   function automatic void inject_snp(snp_op_e op, line_addr_t line, int unsigned id);
-    fab_snp_t s;
+    fab_snp_t s = '0;
     s.op = op;
     s.evict = 0;
     s.id = SnpIdW'(id);
@@ -227,7 +227,7 @@ module tn_l2_bfm
   endfunction
 
   function automatic void inject_rdat(logic [FabIdW-1:0] id, logic beat, mesi_e state);
-    fab_rdat_t r;
+    fab_rdat_t r = '0;
     r.id = id;
     r.beat = beat;
     r.state = state;
@@ -237,7 +237,7 @@ module tn_l2_bfm
   endfunction
 
   function automatic void inject_free_rdat(logic [FabIdW-1:0] id, logic beat, mesi_e state);
-    fab_rdat_t r;
+    fab_rdat_t r = '0;
     r.id = id;
     r.beat = beat;
     r.state = state;
@@ -391,7 +391,7 @@ module tn_l2_bfm
       dut_state[s.victim] = MESI_I;
       log($sformatf("victim notice line %h id %0d", s.victim, s.notice_id));
       begin
-        fab_rsp_t r;
+        fab_rsp_t r = '0;
         r.op = RSP_NOTICE_ACK;
         r.id = FabIdW'(s.notice_id);
         rsp_queue.push_back(r);
@@ -403,7 +403,7 @@ module tn_l2_bfm
   // SERIALIZATION
   // ===========================================================================
   function automatic void send_snoop(int i, snp_op_e op, bit evict);
-    fab_snp_t s;
+    fab_snp_t s = '0;
     int id;
     id = -1;
     for (int k = 0; k < 64; k++) if (!snp_busy[k]) begin
@@ -433,6 +433,7 @@ module tn_l2_bfm
     job.head.poison = poison_lines.exists(line);
     job.head.beat = 0;
     job.head.data = '0;
+    job.head.marks = '0;
     job.data = line_data(line);
     job.two = 1;
     job.started = 0;
@@ -474,7 +475,7 @@ module tn_l2_bfm
       OP_UPGRADE: begin
         peer_has[line] = '0;
         if (dut_of(line) == MESI_S) begin
-          fab_rsp_t r;
+          fab_rsp_t r = '0;
           r.op = RSP_GRANT;
           r.id = ops[i].id;
           rsp_queue.push_back(r);
@@ -498,6 +499,7 @@ module tn_l2_bfm
         job.head.poison = poison_lines.exists(line);
         job.head.beat = ops[i].addr[5];
         job.head.data = '0;
+        job.head.marks = '0;
         job.data = line_data(line);
         job.two = 0;
         job.started = 0;
@@ -518,7 +520,7 @@ module tn_l2_bfm
         log($sformatf("serializes ReadUncached %h", ops[i].addr));
       end
       OP_WRITE_UNC: begin
-        fab_rsp_t r;
+        fab_rsp_t r = '0;
         line_data_t d;
         d = line_data(line);
         for (int b = 0; b < 8; b++) if (ops[i].be[b]) d[(int'(ops[i].addr[5:3])*8+b)*8+:8] = ops[i].data[b*8+:8];
@@ -531,7 +533,7 @@ module tn_l2_bfm
         log($sformatf("serializes WriteUncached %h be %h", ops[i].addr, ops[i].be));
       end
       OP_WRITE_BACK, OP_WRITE_CLEAN: begin
-        fab_rsp_t r;
+        fab_rsp_t r = '0;
         if (dut_of(line) inside {MESI_E, MESI_M}) begin
           mem[line] = ops[i].data;
           if (ops[i].poison) poison_lines[line] = 1;
@@ -818,7 +820,7 @@ module tn_l2_bfm
       if (cr_snp == 0) beyond_credit++;
       else cr_snp--;
     end else if (snp_queue.size() != 0 && cr_snp != 0 && !chance(send_stall_pct)) begin
-      fab_snp_t s;
+      fab_snp_t s = '0;
       s = snp_queue.pop_front();
       snp_valid_o <= 1'b1;
       snp_o <= s;
@@ -832,7 +834,7 @@ module tn_l2_bfm
     rsp_valid_o <= 1'b0;
     if (rsp_queue.size() != 0 && cr_rsp != 0 && !chance(send_stall_pct) &&
         !(hold_notice_acks && rsp_queue[0].op == RSP_NOTICE_ACK)) begin
-      fab_rsp_t r;
+      fab_rsp_t r = '0;
       r = rsp_queue.pop_front();
       rsp_valid_o <= 1'b1;
       rsp_o <= r;
@@ -868,7 +870,7 @@ module tn_l2_bfm
     int pick;
     int started[$];
     int fresh;
-    fab_rdat_t beat;
+    fab_rdat_t beat = '0;
     fresh = -1;
     foreach (rdat_jobs[i]) begin
       bit behind;
@@ -895,7 +897,7 @@ module tn_l2_bfm
     rdat_o <= beat;
     rdat_jobs[pick].sent++;
     if (rdat_jobs[pick].grant_after_first && rdat_jobs[pick].sent == 1) begin
-      fab_rsp_t r;
+      fab_rsp_t r = '0;
       r.op = RSP_GRANT;
       r.id = beat.id;
       raw_rsp.push_back(r);

@@ -166,7 +166,7 @@ module tn_tb_cover
       bins grant = {RSP_GRANT};
       bins write_ack = {RSP_WRITE_ACK};
       bins notice_ack = {RSP_NOTICE_ACK};
-      bins reserved = {RSP_RESERVED};
+      bins reserved = {RSP_CLEAR_ACK};
     }
   endgroup
 

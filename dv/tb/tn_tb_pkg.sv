@@ -3,6 +3,9 @@ package tn_tb_pkg;
 
   typedef logic [LineBits-1:0] line_data_t;
 
+  // RSP code 3 was reserved before the read-set extension named it
+  localparam rsp_op_e RSP_RESERVED = RSP_CLEAR_ACK;
+
   // AGENTS SEEN BY THE L2
   localparam int unsigned NumPeers = 3;
   localparam int unsigned AgentDut = 0;

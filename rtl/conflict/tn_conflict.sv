@@ -37,6 +37,19 @@ module tn_conflict
     output abort_req_t [NumThreads-1:0] snp_abort_o,
     output abort_req_t [NumThreads-1:0] cap_abort_o,
 
+    // READ-SET EXTENSION
+    input  logic                         evict_upgrade_i,  // the victim's line has an Upgrade in flight
+    input  cfg_t                         cfg_i,
+    input  thread_mask_t                 wb_mark_alloc_i,  // threads of an entry allocated now
+    input  thread_mask_t                 wb_held_i,        // threads held by a live entry
+    output thread_mask_t                 rs_clear_req_o,   // threads ready for a ReadSetClear
+    input  logic                         rs_clear_gnt_i,
+    input  logic                         rs_clear_ack_i,
+    output thread_mask_t                 rs_track_o,
+    output thread_mask_t                 rs_idle_o,
+    output logic                         clear_busy_o,
+    output rs_state_e   [NumThreads-1:0] rs_state_o,
+
     output ev_vec_t ev_o
 );
 
@@ -272,5 +285,12 @@ module tn_conflict
   `TN_COVER(CoverInsertBoth, sig_insert == '1)
   `TN_COVER(CoverInstallHitsBoth, sig_hit_m == '1)
   `TN_COVER(CoverCapacityOwner1, cap_abort_o[1].valid)
+
+  // READ-SET EXTENSION
+  assign rs_clear_req_o = '0;
+  assign rs_track_o = '0;
+  assign rs_idle_o = '1;
+  assign clear_busy_o = 1'b0;
+  assign rs_state_o = {NumThreads{RS_IDLE}};
 
 endmodule

@@ -62,6 +62,13 @@ module tn_fabric
     input  fab_wdat_t snp_wdat_i,
     output logic      snp_wdat_ready_o,
 
+    // READ-SET EXTENSION
+    input  thread_mask_t rs_idle_i,
+    input  logic         clear_busy_i,
+    input  thread_mask_t rs_clear_req_i,
+    output logic         rs_clear_gnt_o,
+    output logic         rs_clear_ack_o,
+
     output ev_vec_t  ev_o,
     output err_rep_t err_o
 );
@@ -424,5 +431,9 @@ module tn_fabric
   `TN_COVER(SnoopBeyondCredit, snp_bad)
   `TN_COVER(ReqBothWaiting, mshr_req_valid_i && wb_req_valid_i && req_avail)
   `TN_COVER(WdatAllWaiting, snp_wdat_valid_i && wb_wdat_valid_i && mshr_wdat_valid_i)
+
+  // READ-SET EXTENSION
+  assign rs_clear_gnt_o = 1'b0;
+  assign rs_clear_ack_o = 1'b0;
 
 endmodule

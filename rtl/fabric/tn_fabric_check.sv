@@ -197,7 +197,7 @@ module tn_fabric_check
       rsp_err = ERR_NONE;
     end else if (!rsp_within) begin
       rsp_err = ERR_FAB_CREDIT;
-    end else if (rsp_q.op == RSP_RESERVED) begin
+    end else if (rsp_q.op == RSP_CLEAR_ACK) begin
       rsp_err = ERR_FAB_BAD_OP;
     end else if (rsp_q.op == RSP_NOTICE_ACK) begin
       rsp_err = rsp_notice_due ? ERR_NONE : ERR_FAB_BAD_OP;

@@ -60,6 +60,11 @@ module tn_mshr
     input  fab_rsp_t  rsp_i,
     output logic      slot_free_o,
 
+    // READ-SET EXTENSION
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    input  thread_mask_t                  rs_track_i,
+    input  thread_mask_t [  NtcDepth-1:0] ntc_marks_i,
+
     // CONFIGURATION AND STATUS
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t     cfg_i,  // no configuration bit applies here

@@ -246,7 +246,16 @@ package tn_pkg;
     logic              suspended; // core in a suspended region
     logic              epoch;     // toggles at each outermost TBEGIN
     logic [DepthW-1:0] depth;
+    logic              outer_begin;  // outermost TBEGIN taken and answered BEGIN this cycle
   } txn_state_t;
+
+  // Tracking state of the read-set extension, per thread
+  typedef enum logic [1:0] {
+    RS_IDLE       = 2'd0,
+    RS_TRACK      = 2'd1,
+    RS_CLEAR_WAIT = 2'd2,
+    RS_CLEAR_SENT = 2'd3
+  } rs_state_e;
 
   // Abort requests raised by other units, one per target thread. Each is raised in the cycle
   // that reads its line state, so none carries an epoch.
@@ -255,6 +264,7 @@ package tn_pkg;
     cause_e cause;
     logic   susp;     // raised by a suspended access
     logic   sibling;  // raised by an access of the other thread
+    logic   mark;     // raised through a mark of the read-set extension
   } abort_req_t;
 
   // Illegal-sequence and abort events raised by the load-store unit
@@ -354,7 +364,8 @@ package tn_pkg;
     REQ_READ_UNCACHED  = 3'd3,
     REQ_WRITE_UNCACHED = 3'd4,
     REQ_WRITE_BACK     = 3'd5,
-    REQ_WRITE_CLEAN    = 3'd6
+    REQ_WRITE_CLEAN    = 3'd6,
+    REQ_READ_SET_CLEAR = 3'd7
   } req_op_e;
 
   typedef struct packed {
@@ -363,6 +374,7 @@ package tn_pkg;
     logic [PaW-1:0]    addr;         // line aligned, or the 8-byte word of an uncached access
     logic [7:0]        be;           // uncached accesses only
     logic              keep_sharer;  // WriteBack of a read-set victim
+    thread_mask_t      marks;        // WriteBack marks, or the threads of a ReadSetClear
   } fab_req_t;
 
   typedef struct packed {
@@ -386,9 +398,10 @@ package tn_pkg;
     line_addr_t line;  // fill acknowledgement: the line filled
     logic installed;  // fill acknowledgement: 0 for a declined prefetch or a lost upgrade
     logic keep_sharer;  // fill acknowledgement: keep this L1 listed
-    logic victim_valid;  // victim notice: a clean victim that is not R
+    logic victim_valid;  // victim notice: a clean victim that is not R, or a marked one
     line_addr_t victim;
     logic [NtcIdW-1:0] notice_id;
+    thread_mask_t victim_marks;  // marks of the victim notice
   } fab_srsp_t;
 
   typedef enum logic [0:0] {
@@ -401,13 +414,14 @@ package tn_pkg;
     logic              evict;  // L2 eviction rather than a peer
     logic [SnpIdW-1:0] id;
     line_addr_t        line;
+    thread_mask_t      marks;  // this L1's marks of the line at the L2
   } fab_snp_t;
 
   typedef enum logic [1:0] {
     RSP_GRANT      = 2'd0,  // dataless Upgrade grant
     RSP_WRITE_ACK  = 2'd1,
     RSP_NOTICE_ACK = 2'd2,  // id holds the notice id
-    RSP_RESERVED   = 2'd3
+    RSP_CLEAR_ACK  = 2'd3   // ReadSetClear done
   } rsp_op_e;
 
   typedef struct packed {
@@ -421,6 +435,7 @@ package tn_pkg;
     mesi_e             state;
     logic              poison;
     logic [BeatW-1:0]  data;
+    thread_mask_t      marks;  // this L1's marks of the line, equal on both beats
   } fab_rdat_t;
 
   // ===========================================================================
@@ -519,6 +534,8 @@ package tn_pkg;
     snp_op_e              op;
     logic                 evict;
     line_addr_t           line;
+    thread_mask_t         marks;        // marks of the snoop
+    thread_mask_t         entry_marks;  // marks of live notice and WriteBack entries of the line
   } s_snp_req_t;
 
   typedef struct packed {
@@ -617,6 +634,8 @@ package tn_pkg;
     logic               prefetch;  // install with P set, never into an R or W way
     thread_t            thread;    // thread of the request that allocated the MSHR
     logic               sib_evict; // may take the other thread's W way
+    thread_mask_t       marks;     // marks of the answer
+    thread_mask_t       rs_bit;    // threads in TRACK at the MSHR's allocation
   } inst_req_t;
 
   // Install point, or the end of a fill that could not install
@@ -641,6 +660,7 @@ package tn_pkg;
     line_state_t         state;
     logic [FbIdW-1:0]    slot;   // fill that caused it
     logic [LineBits-1:0] data;   // dirty victims
+    thread_mask_t        marks;  // marked R victim
   } evict_t;
 
   // Clean-before-first-speculative-write copy
@@ -672,6 +692,8 @@ package tn_pkg;
     logic                 present;
     way_t                 way;      // hit way, when present
     line_state_t          state;    // effective state
+    thread_mask_t         marks;        // marks of the snoop
+    thread_mask_t         entry_marks;  // marks of live notice and WriteBack entries of the line
   } s_snp_check_t;
 
   typedef struct packed {
@@ -749,6 +771,7 @@ package tn_pkg;
     logic             scrub_en;
     logic [1:0]       inj_data;     // bits to flip in word 0 of the next fill row: 0, 1 or 2
     logic             inj_tag;      // flip tag parity of copy 0 on the next install
+    logic             rs_ext;       // read-set extension for transactions begun from now on
   } cfg_t;
 
   // ===========================================================================
@@ -779,7 +802,9 @@ package tn_pkg;
     ERR_ST_MISALIGNED  = 5'd21,
     ERR_TXN_SUSPEND    = 5'd22,  // TSUSPEND with no transaction or already suspended
     ERR_TXN_RESUME     = 5'd23,  // TRESUME while not suspended
-    ERR_TXN_SUSPENDED  = 5'd24   // TBEGIN or TEND while suspended, or txn with susp
+    ERR_TXN_SUSPENDED  = 5'd24,  // TBEGIN or TEND while suspended, or txn with susp
+    ERR_FAB_BAD_MARK   = 5'd25,  // mark of an IDLE thread on a snoop or an answer
+    ERR_FAB_MARK_SPLIT = 5'd26   // beats of one answer with different marks
   } err_e;
 
   typedef struct packed {
@@ -841,6 +866,12 @@ package tn_pkg;
     EV_TXN_SUSPEND,      // TSUSPENDs taken
     EV_RPL_TXN,          // replays: suspended load met the transaction's data
     EV_ABT_SUSP,         // aborts raised by a suspended access
+    EV_RSX_MARKED_NOTICE,
+    EV_RSX_MARKED_WB,
+    EV_RSX_CLEAR,
+    EV_RSX_OLD_MARK,     // snoops and installs with an old mark
+    EV_RSX_MARK_INSTALL, // installs that set R from marks
+    EV_RSX_SIG_TRACK,    // signature inserts of a thread in TRACK
     EV_COUNT
   } event_e;
 
@@ -871,6 +902,8 @@ package tn_pkg;
     SEV_T1_TXN_SUSPEND,
     SEV_T1_ABT_SUSP,
     SEV_T1_ABT_SIBLING,     // aborts of thread 1 raised by thread 0's access
+    SEV_T0_ABT_MARK,        // aborts of thread 0 raised through a mark
+    SEV_T1_ABT_MARK,
     SEV_COUNT
   } smt_event_e;
 
@@ -883,9 +916,10 @@ package tn_pkg;
           EV_RPL_TAG, EV_RPL_TXN, EV_PF_USEFUL:
       return NumLdPorts;
       EV_SIG_HIT: return 2 * NumThreads;  // a snoop and an install lookup in each signature
-      EV_SIG_INSERT: return NumThreads;
+      EV_SIG_INSERT, EV_RSX_SIG_TRACK: return NumThreads;
+      EV_RSX_OLD_MARK: return 2;  // a snoop check and an install
       EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads
-      EV_BAD_FABRIC: return NumFabChannels;
+      EV_BAD_FABRIC: return NumFabChannels + 1;  // and split marks of an answer
       EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
       EV_BAD_TXN: return NumRetire + NumLdPorts + 1 + 2 * NumThreads;
       // A load's request per pipe and thread, and capacity

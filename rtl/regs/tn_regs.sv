@@ -23,7 +23,8 @@ module tn_regs
     input  err_rep_t     [ NumErrSrc-1:0] err_i,
     input  txn_state_t   [NumThreads-1:0] txn_i,
     input  cause_e       [NumThreads-1:0] last_cause_i,
-    input  thread_mask_t                  st_idle_i
+    input  thread_mask_t                  st_idle_i,
+    input  rs_state_e    [NumThreads-1:0] rs_state_i
 );
 
   `include "tn_assert.svh"
@@ -72,7 +73,8 @@ module tn_regs
       pf_thr_high: HistW'(8),
       scrub_en: 1'b1,
       inj_data: 2'd0,
-      inj_tag: 1'b0
+      inj_tag: 1'b0,
+      rs_ext: 1'b0
   };
 
   logic unused_inputs;

@@ -34,6 +34,10 @@ module tn_snoop
     output fab_wdat_t wdat_o,
     input  logic      wdat_ready_i,
 
+    // READ-SET EXTENSION
+    output line_query_t  mark_query_o,  // line offered to S0
+    input  thread_mask_t mark_rsp_i,    // marks of its live notice and WriteBack entries
+
     output ev_vec_t  ev_o,
     output err_rep_t err_o
 );
@@ -276,5 +280,8 @@ module tn_snoop
   `TN_COVER(SharedWhileAbsent, s_done_i.valid && !s_done_i.present && done_shared)
   `TN_COVER(AllSlotsBusy, &busy_q)
   `TN_COVER(ResponseWaitsForCredit, srsp_valid_o && !srsp_ready_i)
+
+  // READ-SET EXTENSION
+  assign mark_query_o = '0;
 
 endmodule

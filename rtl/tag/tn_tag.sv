@@ -72,6 +72,7 @@ module tn_tag
     // TRANSACTIONS
     input  txn_state_t [NumThreads-1:0] txn_next_i,
     output abort_req_t [NumThreads-1:0] abort_o,
+    input  thread_mask_t                rs_track_i,  // registered, before the pulses
 
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
@@ -658,6 +659,7 @@ module tn_tag
       abort_o[t].cause   = s_drain_abort[t].valid ? CAUSE_CONFLICT : CAUSE_UNCORR;
       abort_o[t].susp    = s_drain_abort[t].susp;
       abort_o[t].sibling = s_drain_abort[t].sibling;
+      abort_o[t].mark    = 1'b0;
     end
   end
 

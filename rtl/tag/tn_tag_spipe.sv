@@ -419,6 +419,8 @@ module tn_tag_spipe
   assign snp_check_o.present = s1_hit;
   assign snp_check_o.way     = s1_hit_way;
   assign snp_check_o.state   = s1_state;
+  assign snp_check_o.marks   = '0;
+  assign snp_check_o.entry_marks = '0;
 
   // Notices of an invalidating snoop go out now, because a retire after this cycle would
   // otherwise set R on the line before its state write in S2 and lose the conflict.

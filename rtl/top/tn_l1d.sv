@@ -227,6 +227,20 @@ module tn_l1d
   ev_vec_t                                     ev_all;
   err_rep_t        [ NumErrSrc-1:0]            err;
 
+  // READ-SET EXTENSION
+  thread_mask_t                                rs_track;
+  thread_mask_t                                rs_idle;
+  logic                                        rs_clear_busy;
+  rs_state_e       [NumThreads-1:0]            rs_state;
+  thread_mask_t                                rs_clear_req;
+  logic                                        rs_clear_gnt;
+  logic                                        rs_clear_ack;
+  thread_mask_t                                wb_mark_alloc;
+  thread_mask_t                                wb_held;
+  thread_mask_t    [  NtcDepth-1:0]            ntc_marks;
+  line_query_t                                 snp_mark_query;
+  thread_mask_t                                snp_mark_rsp;
+
   // EVENT SUM
   // Each kind has one or two source units, so the other terms are constant zero and
   // synthesis keeps at most one small adder per kind.
@@ -373,6 +387,7 @@ module tn_l1d
       .dwr_req_o        (dwr_req),
       .txn_next_i       (txn_next),
       .abort_o          (tag_abort),
+      .rs_track_i       (rs_track),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
       .err_o            (err[1])
@@ -438,6 +453,9 @@ module tn_l1d
       .rsp_valid_i    (mshr_rsp_valid),
       .rsp_i          (mshr_rsp),
       .slot_free_o    (slot_free),
+      .txn_i          (txn),
+      .rs_track_i     (rs_track),
+      .ntc_marks_i    (ntc_marks),
       .cfg_i          (cfg),
       .ev_o           (ev_mshr),
       .err_o          (err[2])
@@ -502,6 +520,17 @@ module tn_l1d
       .txn_i        (txn),
       .snp_abort_o  (snp_abort),
       .cap_abort_o  (cap_abort),
+      .evict_upgrade_i(evict_upgrade),
+      .cfg_i        (cfg),
+      .wb_mark_alloc_i(wb_mark_alloc),
+      .wb_held_i    (wb_held),
+      .rs_clear_req_o(rs_clear_req),
+      .rs_clear_gnt_i(rs_clear_gnt),
+      .rs_clear_ack_i(rs_clear_ack),
+      .rs_track_o   (rs_track),
+      .rs_idle_o    (rs_idle),
+      .clear_busy_o (rs_clear_busy),
+      .rs_state_o   (rs_state),
       .ev_o         (ev_conflict)
   );
 
@@ -532,6 +561,12 @@ module tn_l1d
       .wdat_ready_i   (wb_wdat_ready),
       .rsp_valid_i    (wb_rsp_valid),
       .rsp_i          (wb_rsp),
+      .txn_i          (txn),
+      .mark_alloc_o   (wb_mark_alloc),
+      .held_o         (wb_held),
+      .ntc_marks_o    (ntc_marks),
+      .snp_mark_query_i(snp_mark_query),
+      .snp_mark_rsp_o (snp_mark_rsp),
       .ev_o           (ev_wb),
       .err_o          (err[3])
   );
@@ -555,6 +590,8 @@ module tn_l1d
       .wdat_valid_o(snp_wdat_valid),
       .wdat_o      (snp_wdat),
       .wdat_ready_i(snp_wdat_ready),
+      .mark_query_o(snp_mark_query),
+      .mark_rsp_i  (snp_mark_rsp),
       .ev_o        (ev_snoop),
       .err_o       (err[4])
   );
@@ -612,6 +649,11 @@ module tn_l1d
       .snp_wdat_valid_i (snp_wdat_valid),
       .snp_wdat_i       (snp_wdat),
       .snp_wdat_ready_o (snp_wdat_ready),
+      .rs_idle_i        (rs_idle),
+      .clear_busy_i     (rs_clear_busy),
+      .rs_clear_req_i   (rs_clear_req),
+      .rs_clear_gnt_o   (rs_clear_gnt),
+      .rs_clear_ack_o   (rs_clear_ack),
       .ev_o             (ev_fabric),
       .err_o            (err[5])
   );
@@ -635,10 +677,23 @@ module tn_l1d
       .err_i       (err),
       .txn_i       (txn),
       .last_cause_i(last_cause),
-      .st_idle_i   (st_idle_o)
+      .st_idle_i   (st_idle_o),
+      .rs_state_i  (rs_state)
   );
 
   // ASSERTIONS
-  `TN_ASSERT_CLK(TagTxnCopy, u_tag.txn_q == txn, clk_i, rst_n)
+`ifndef TN_ASSERT_OFF
+  // The tag unit's copy comes from txn_next, which cannot know a TBEGIN of the next cycle
+  txn_state_t [NumThreads-1:0] txn_copy;
+
+  always_comb begin
+    txn_copy = txn;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      txn_copy[t].outer_begin = 1'b0;
+    end
+  end
+
+  `TN_ASSERT_CLK(TagTxnCopy, u_tag.txn_q == txn_copy, clk_i, rst_n)
+`endif
 
 endmodule

@@ -72,7 +72,7 @@ module tn_txn
   };
 
   `TN_ASSERT_INIT(TwoThreads, NumThreads == 2)
-  `TN_ASSERT_INIT(CopiesFillWindow, NumCopy + NumThreads == SEV_COUNT)
+  `TN_ASSERT_INIT(CopiesFillWindow, NumCopy + 2 * NumThreads == SEV_COUNT)
 
   // THREADS
   // Thread 1 raises only transaction events, bad sequences and stale requests
@@ -80,6 +80,7 @@ module tn_txn
   ev_vec_t  [NumThreads-1:0] thread_ev;
   /* verilator lint_on UNUSEDSIGNAL */
   ev_cnt_t  [NumThreads-1:0] thread_sib_ev;
+  ev_cnt_t  [NumThreads-1:0] thread_mark_ev;
   err_rep_t [NumThreads-1:0] thread_err;
 
   for (genvar t = 0; t < NumThreads; t++) begin : gen_thread
@@ -105,6 +106,7 @@ module tn_txn
         .last_cause_o  (last_cause_o[t]),
         .ev_o          (thread_ev[t]),
         .sib_ev_o      (thread_sib_ev[t]),
+        .mark_ev_o     (thread_mark_ev[t]),
         .err_o         (thread_err[t])
     );
   end
@@ -119,6 +121,8 @@ module tn_txn
     sev_o                     = '0;
     sev_o[SEV_T0_ABT_SIBLING] = thread_sib_ev[0];
     sev_o[SEV_T1_ABT_SIBLING] = thread_sib_ev[1];
+    sev_o[SEV_T0_ABT_MARK]    = thread_mark_ev[0];
+    sev_o[SEV_T1_ABT_MARK]    = thread_mark_ev[1];
     for (int unsigned copy = 0; copy < NumCopy; copy++) begin
       sev_o[CopySmtEvent[copy]] = thread_ev[1][CopyEvent[copy]];
     end

@@ -35,6 +35,7 @@ module tn_txn_thread
 
     output ev_vec_t  ev_o,      // in the slots of thread 0
     output ev_cnt_t  sib_ev_o,  // abort raised by the other thread
+    output ev_cnt_t  mark_ev_o, // abort decided beside a mark hit
     output err_rep_t err_o
 );
 
@@ -93,6 +94,7 @@ module tn_txn_thread
   txn_rsp_t               rsp_q;
   ev_vec_t                ev_q;
   ev_cnt_t                sib_ev_q;
+  ev_cnt_t                mark_ev_q;
   err_rep_t               err_q;
 
   logic                   active_d;
@@ -433,6 +435,18 @@ module tn_txn_thread
     end
   end
 
+  // MARK ABORTS
+  logic mark_raised;
+
+  always_comb begin
+    mark_raised = 1'b0;
+    for (int unsigned src = 0; src < NumUnitAbort; src++) begin
+      if (unit_abort[src].valid && unit_abort[src].mark) begin
+        mark_raised = 1'b1;
+      end
+    end
+  end
+
   // The load-store unit counts the illegal sequences that it raises
   always_comb begin
     ev_next                    = ev_d;
@@ -460,6 +474,7 @@ module tn_txn_thread
       rsp_q         <= '{kind: TRSP_BEGIN, cause: CAUSE_NONE, depth: '0, mode: TMODE_NONE};
       ev_q          <= '0;
       sib_ev_q      <= '0;
+      mark_ev_q     <= '0;
       err_q         <= '{valid: 1'b0, cause: ERR_NONE, addr: '0, thread: Thread};
     end else begin
       ready_q       <= 1'b1;
@@ -477,6 +492,7 @@ module tn_txn_thread
       rsp_q         <= rsp_d;
       ev_q          <= ev_next;
       sib_ev_q      <= EvCntW'(active_q & sib_raised);
+      mark_ev_q     <= EvCntW'(active_q & mark_raised);
       err_q         <= err_d;
     end
   end
@@ -489,7 +505,8 @@ module tn_txn_thread
           abort_q: abort_q,
           suspended: suspended_q,
           epoch: epoch_q,
-          depth: depth_q
+          depth: depth_q,
+          outer_begin: outer_begin
       };
   assign txn_next_o = '{
           active: active_d,
@@ -498,13 +515,15 @@ module tn_txn_thread
           abort_q: abort_now,
           suspended: suspended_d,
           epoch: epoch_d,
-          depth: depth_d
+          depth: depth_d,
+          outer_begin: 1'b0
       };
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
   assign last_cause_o = last_cause_q;
   assign ev_o = ev_q;
   assign sib_ev_o = sib_ev_q;
+  assign mark_ev_o = mark_ev_q;
   assign err_o = err_q;
 
   // ASSERTIONS
@@ -559,6 +578,7 @@ module tn_txn_thread
              epoch_q != $past(epoch_q)
              |-> rsp_valid_o && rsp_o.kind == TRSP_BEGIN && rsp_o.depth == DepthW'(1))
   `TN_ASSERT(SiblingCountedWithAbort, sib_ev_o != '0 |-> abort_q)
+  `TN_ASSERT(MarkCountedWithAbort, mark_ev_o != '0 |-> abort_q)
   `TN_ASSERT(SuspCountedWithAbort, ev_o[EV_ABT_SUSP] != '0 |-> abort_q)
   for (genvar src = 0; src < NumUnitAbort; src++) begin : gen_req_checks
     `TN_ASSERT(RequestKnown, unit_abort[src].valid |-> !$isunknown(unit_abort[src]))

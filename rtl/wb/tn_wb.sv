@@ -36,6 +36,14 @@ module tn_wb
     input  logic      rsp_valid_i,
     input  fab_rsp_t  rsp_i,
 
+    // READ-SET EXTENSION
+    input  txn_state_t   [NumThreads-1:0] txn_i,
+    output thread_mask_t                  mark_alloc_o,      // threads of an entry allocated now
+    output thread_mask_t                  held_o,            // threads held by a live entry
+    output thread_mask_t [  NtcDepth-1:0] ntc_marks_o,       // held marks of each notice entry
+    input  line_query_t                   snp_mark_query_i,
+    output thread_mask_t                  snp_mark_rsp_o,
+
     output ev_vec_t  ev_o,
     output err_rep_t err_o
 );
@@ -370,5 +378,11 @@ module tn_wb
   `TN_COVER(AckBeforeData, write_ack && !wb_sent_now[ack_idx])
   `TN_COVER(SearchHitsAllocation, wb_alloc && (srch_hit_o != '0))
   `TN_COVER(SnoopHitsPoisoned, snp_rsp_o.hit && snp_rsp_o.poison)
+
+  // READ-SET EXTENSION
+  assign mark_alloc_o = '0;
+  assign held_o = '0;
+  assign ntc_marks_o = '0;
+  assign snp_mark_rsp_o = '0;
 
 endmodule
