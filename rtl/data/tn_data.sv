@@ -37,7 +37,7 @@ module tn_data
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.pf_nextline, cfg_i.pf_stride, cfg_i.pf_degree, cfg_i.pf_distance,
-                        cfg_i.pf_thr_low, cfg_i.pf_thr_high, cfg_i.scrub_en, cfg_i.inj_tag};
+                        cfg_i.pf_thr_low, cfg_i.pf_thr_high, cfg_i.scrub_en, cfg_i.inj_tag, cfg_i.rs_ext};
 
   // PIPE READ STAGES
   prd_req_t  [NumPipes-1:0] prd_read_q;  // bank read in this cycle

@@ -37,7 +37,7 @@ module tn_pf
   assign unused_inputs = ^{txn_i[0].aborting, txn_i[0].commit_q, txn_i[0].abort_q,
                            txn_i[0].epoch, txn_i[0].depth, txn_i[1].aborting, txn_i[1].commit_q,
                            txn_i[1].abort_q, txn_i[1].epoch, txn_i[1].depth, cfg_i.scrub_en,
-                           cfg_i.inj_data, cfg_i.inj_tag};
+                           cfg_i.inj_data, cfg_i.inj_tag, cfg_i.rs_ext};
 
   // P1 TRAINING REGISTERS
   pf_train_t [NumLdPorts-1:0] train_q;
