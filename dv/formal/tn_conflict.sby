@@ -6,7 +6,7 @@ reach
 prove: mode prove
 prove: depth 2
 reach: mode cover
-reach: depth 4
+reach: depth 6
 timeout 120
 
 [engines]

@@ -9,23 +9,42 @@ module tn_conflict_props
     input txn_state_t   [NumThreads-1:0] txn_i,
     input s_snp_check_t                  snp_check_i,
     input snp_verdict_t                  snp_verdict_o,
-    input abort_req_t   [NumThreads-1:0] snp_abort_o
+    input abort_req_t   [NumThreads-1:0] snp_abort_o,
+    input thread_mask_t                  sig_s_hit,
+    input rs_state_e    [NumThreads-1:0] rs_state_q,
+    input thread_mask_t                  rs_track_q,
+    input thread_mask_t                  rs_idle_q,
+    input thread_mask_t                  clear_q,
+    input logic                          clear_busy_q,
+    input logic                          rs_clear_gnt_i,
+    input logic                          rs_clear_ack_i
 );
 
   // A present line with R0, R1 and W clear is only prefetched or read by unretired loads
   logic         spec_only;
   thread_mask_t raises;
+  thread_mask_t tracking;   // TRACK with the pending pulse applied
+  thread_mask_t own_reason; // what aborts without the read-set extension
+  thread_mask_t mark_named;
 
   assign spec_only = snp_check_i.present && snp_check_i.state.r == '0 && !snp_check_i.state.w;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      raises[thread] = snp_abort_o[thread].valid || snp_verdict_o.aborts[thread];
+      raises[thread]     = snp_abort_o[thread].valid || snp_verdict_o.aborts[thread];
+      tracking[thread]   = rs_state_q[thread] == RS_TRACK && !txn_i[thread].commit_q
+                           && !txn_i[thread].abort_q;
+      own_reason[thread] = snp_check_i.present
+                           ? snp_check_i.state.r[thread]
+                             || (snp_check_i.state.w && snp_check_i.state.owner == thread)
+                           : sig_s_hit[thread];
+      mark_named[thread] = snp_check_i.marks[thread] || snp_check_i.entry_marks[thread];
     end
   end
 
   // SIMULATION
-  `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && raises != '0)
+  `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && (raises & ~{snp_abort_o[1].mark,
+                                                               snp_abort_o[0].mark}) != '0)
 
   // PROOF
 `ifdef FORMAL
@@ -33,14 +52,59 @@ module tn_conflict_props
 
   always @(posedge clk_i) init_q <= 1'b0;
 
+  // Threads that have been in CLEAR_SENT, for the reach covers
+  thread_mask_t cleared_q = '0;
+
+  always @(posedge clk_i) cleared_q <= rst_ni ? cleared_q | clear_q : '0;
+
   always @(*) begin
     if (init_q) assume (!rst_ni);
   end
 
+  // A line with R0, R1 and W clear aborts a thread only through its mark
   always @(*) begin
     if (rst_ni) begin
-      spec_only_no_abort_t0 : assert (!(spec_only && raises[0]));
-      spec_only_no_abort_t1 : assert (!(spec_only && raises[1]));
+      spec_only_no_abort_t0 : assert (!(spec_only && raises[0] && !snp_abort_o[0].mark));
+      spec_only_no_abort_t1 : assert (!(spec_only && raises[1] && !snp_abort_o[1].mark));
+    end
+  end
+
+  // A mark never aborts a thread that is not in TRACK
+  always @(*) begin
+    if (rst_ni) begin
+      old_mark_no_abort_t0 : assert (tracking[0] || (!snp_abort_o[0].mark
+                                     && (!snp_abort_o[0].valid || own_reason[0])));
+      old_mark_no_abort_t1 : assert (tracking[1] || (!snp_abort_o[1].mark
+                                     && (!snp_abort_o[1].valid || own_reason[1])));
+    end
+  end
+
+  // A SnpInvalid that names an active thread in TRACK aborts it, with the cause of a line R
+  always @(*) begin
+    if (rst_ni && snp_check_i.valid && snp_check_i.op == SNP_INVALID) begin
+      if (mark_named[0] && tracking[0] && txn_i[0].active) begin
+        mark_aborts_t0 : assert (snp_abort_o[0].valid && snp_abort_o[0].mark
+                                 && snp_verdict_o.aborts[0]
+                                 && snp_abort_o[0].cause == (snp_check_i.evict ? CAUSE_CAPACITY
+                                                                                : CAUSE_CONFLICT));
+      end
+      if (mark_named[1] && tracking[1] && txn_i[1].active) begin
+        mark_aborts_t1 : assert (snp_abort_o[1].valid && snp_abort_o[1].mark
+                                 && snp_verdict_o.aborts[1]
+                                 && snp_abort_o[1].cause == (snp_check_i.evict ? CAUSE_CAPACITY
+                                                                                : CAUSE_CONFLICT));
+      end
+    end
+  end
+
+  // The clear in flight and the copies of the state that leave the unit
+  always @(*) begin
+    if (rst_ni) begin
+      sent_is_clear_t0 : assert ((rs_state_q[0] == RS_CLEAR_SENT) == clear_q[0]);
+      sent_is_clear_t1 : assert ((rs_state_q[1] == RS_CLEAR_SENT) == clear_q[1]);
+      busy_is_clear : assert (clear_busy_q == (clear_q != '0));
+      track_copy : assert (rs_track_q == {rs_state_q[1] == RS_TRACK, rs_state_q[0] == RS_TRACK});
+      idle_copy : assert (rs_idle_q == {rs_state_q[1] == RS_IDLE, rs_state_q[0] == RS_IDLE});
     end
   end
 
@@ -58,6 +122,13 @@ module tn_conflict_props
                                    && snp_check_i.state.owner == 1'b1 && snp_abort_o[1].valid
                                    && !snp_abort_o[0].valid && txn_i[0].active);
       both_abort : cover (snp_abort_o[0].valid && snp_abort_o[1].valid);
+      mark_abort_absent : cover (snp_abort_o[1].mark && !snp_check_i.present
+                                 && !sig_s_hit[1]);
+      mark_shared : cover (snp_verdict_o.answer_shared && snp_check_i.present
+                           && snp_check_i.state.r == '0);
+      clear_sent_both : cover (clear_q == '1);
+      track_after_clear : cover (cleared_q[0] && rs_state_q[0] == RS_TRACK);
+      idle_after_clear : cover (cleared_q[1] && rs_state_q[1] == RS_IDLE);
     end
   end
 `endif

@@ -39,7 +39,10 @@ module tn_conflict
 
     // READ-SET EXTENSION
     input  logic                         evict_upgrade_i,  // the victim's line has an Upgrade in flight
+    // Only RS_EXT is read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                         cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  thread_mask_t                 wb_mark_alloc_i,  // threads of an entry allocated now
     input  thread_mask_t                 wb_held_i,        // threads held by a live entry
     output thread_mask_t                 rs_clear_req_o,   // threads ready for a ReadSetClear
@@ -53,20 +56,146 @@ module tn_conflict
     output ev_vec_t ev_o
 );
 
+  // TRACKING STATE
+  rs_state_e [NumThreads-1:0] rs_state_q;
+  rs_state_e [NumThreads-1:0] rs_state_d;
+  rs_state_e [NumThreads-1:0] rs_state_now;  // with the pending pulse applied
+  thread_mask_t               rs_txn_q;
+  thread_mask_t               rs_txn_d;
+  thread_mask_t               marked_q;
+  thread_mask_t               marked_d;
+  thread_mask_t               rs_track_q;
+  thread_mask_t               rs_idle_q;
+  thread_mask_t               clear_q;
+  thread_mask_t               clear_d;
+  logic                       clear_busy_q;
+  thread_mask_t               active;
+  thread_mask_t               pulse;
+  thread_mask_t               track;         // TRACK with the pending pulse applied
+  thread_mask_t               outer_begin;
+  thread_mask_t               clear_ready;
+  thread_mask_t               ack_track;
+  logic                       clear_load;
+  logic                       clear_done;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      active[thread]      = txn_i[thread].active;
+      pulse[thread]       = txn_i[thread].commit_q | txn_i[thread].abort_q;
+      outer_begin[thread] = txn_i[thread].outer_begin;
+      clear_ready[thread] = rs_state_q[thread] == RS_CLEAR_WAIT;
+    end
+  end
+
+  assign track = rs_track_q & ~pulse;
+
+  // The clear
+  // A grant while a clear is in flight would lose the mask of that clear, so it loads nothing.
+  assign rs_clear_req_o = clear_busy_q ? '0 : clear_ready & ~wb_held_i;
+  assign clear_load     = rs_clear_gnt_i & (rs_clear_req_o != '0);
+  assign clear_done     = rs_clear_ack_i & clear_busy_q;
+
+  always_comb begin
+    clear_d = clear_q;
+    if (clear_done) begin
+      clear_d = '0;
+    end
+    if (clear_load) begin
+      clear_d = rs_clear_req_o;
+    end
+  end
+
+  // Per thread
+  // The pulse cycle still holds TRACK in rs_state_q, so the pulse is applied first and a
+  // TBEGIN taken in the same cycle sees IDLE or CLEAR_WAIT. An acknowledgement in the decision
+  // cycle enters TRACK, which the pulse leaves in the next cycle, as marked_q is clear by then.
+  assign ack_track = (outer_begin & {NumThreads{cfg_i.rs_ext}}) | (active & ~pulse & rs_txn_q);
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      rs_state_now[thread] = rs_state_q[thread];
+      if (rs_state_q[thread] == RS_TRACK && pulse[thread]) begin
+        rs_state_now[thread] = marked_q[thread] ? RS_CLEAR_WAIT : RS_IDLE;
+      end
+
+      rs_state_d[thread] = rs_state_now[thread];
+      unique case (rs_state_now[thread])
+        RS_IDLE: begin
+          if (outer_begin[thread] && cfg_i.rs_ext) begin
+            rs_state_d[thread] = RS_TRACK;
+          end
+        end
+        RS_CLEAR_WAIT: begin
+          if (clear_load && rs_clear_req_o[thread]) begin
+            rs_state_d[thread] = RS_CLEAR_SENT;
+          end
+        end
+        RS_CLEAR_SENT: begin
+          if (clear_done && clear_q[thread]) begin
+            rs_state_d[thread] = ack_track[thread] ? RS_TRACK : RS_IDLE;
+          end
+        end
+        default: ;
+      endcase
+
+      rs_txn_d[thread] = outer_begin[thread] ? cfg_i.rs_ext : rs_txn_q[thread];
+
+      marked_d[thread] = marked_q[thread];
+      if (rs_state_d[thread] == RS_TRACK && rs_state_now[thread] != RS_TRACK) begin
+        marked_d[thread] = 1'b0;
+      end
+      if (wb_mark_alloc_i[thread]) begin
+        marked_d[thread] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_state_q   <= {NumThreads{RS_IDLE}};
+      rs_txn_q     <= '0;
+      marked_q     <= '0;
+      rs_track_q   <= '0;
+      rs_idle_q    <= '1;
+      clear_q      <= '0;
+      clear_busy_q <= 1'b0;
+    end else begin
+      rs_state_q   <= rs_state_d;
+      rs_txn_q     <= rs_txn_d;
+      marked_q     <= marked_d;
+      clear_q      <= clear_d;
+      clear_busy_q <= clear_d != '0;
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        rs_track_q[thread] <= rs_state_d[thread] == RS_TRACK;
+        rs_idle_q[thread]  <= rs_state_d[thread] == RS_IDLE;
+      end
+    end
+  end
+
+  assign rs_track_o   = rs_track_q;
+  assign rs_idle_o    = rs_idle_q;
+  assign clear_busy_o = clear_busy_q;
+  assign rs_state_o   = rs_state_q;
+
   // SIGNATURES
-  thread_mask_t active;
+  // A marked victim stays out of the signatures unless an Upgrade of its line is in flight,
+  // because then no notice carries its marks.
   thread_mask_t sig_insert;
   thread_mask_t sig_clear;
   thread_mask_t sig_s_hit;
   thread_mask_t sig_m_hit;
+  logic         evict_unmarked;
+
+  assign evict_unmarked = (evict_i.marks == '0) | evict_upgrade_i;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      active[thread]     = txn_i[thread].active;
-      sig_insert[thread] = evict_i.valid & evict_i.state.r[thread] & txn_i[thread].active;
-      sig_clear[thread]  = txn_i[thread].commit_q | txn_i[thread].abort_q;
+      sig_insert[thread] = evict_i.valid & evict_i.state.r[thread] & txn_i[thread].active
+                         & evict_unmarked;
     end
   end
+
+  assign sig_clear = pulse;
 
   tn_conflict_sig u_sig (
       .clk_i        (clk_i),
@@ -107,6 +236,17 @@ module tn_conflict
     end
   end
 
+  // Mark check
+  // Every input of mark_hit is a flop, so the term settles well before the tag compare. It
+  // joins each abort and shared OR as its last input and adds no level behind the compare.
+  thread_mask_t mark_hit;
+  thread_mask_t mark_abort;
+  thread_mask_t snp_old_marks;
+
+  assign mark_hit      = (snp_check_i.marks | snp_check_i.entry_marks) & track & check;
+  assign mark_abort    = (snp_check_i.op == SNP_INVALID) ? mark_hit : '0;
+  assign snp_old_marks = snp_check_i.valid ? snp_check_i.marks & ~track : '0;
+
   thread_mask_t                  snp_aborts;
   cause_e       [NumThreads-1:0] snp_cause;
   thread_mask_t                  snp_shared_hit;
@@ -121,9 +261,10 @@ module tn_conflict
         if (snp_shared) begin
           snp_aborts[thread]     = line_w[thread];
           snp_cause[thread]      = line_w[thread] ? CAUSE_CONFLICT : CAUSE_NONE;
-          snp_shared_hit[thread] = ~line_w[thread] & (line_r[thread] | absent_sig_hit[thread]);
+          snp_shared_hit[thread] = ~line_w[thread]
+                                 & (line_r[thread] | absent_sig_hit[thread] | mark_hit[thread]);
         end else if (snp_peer_inv) begin
-          if (line_r[thread] || line_w[thread]) begin
+          if (line_r[thread] || line_w[thread] || mark_hit[thread]) begin
             snp_aborts[thread] = 1'b1;
             snp_cause[thread]  = CAUSE_CONFLICT;
           end else if (absent_sig_hit[thread]) begin
@@ -131,7 +272,8 @@ module tn_conflict
             snp_cause[thread]  = CAUSE_SIGNATURE;
           end
         end else if (snp_evict_inv) begin
-          if (line_r[thread] || line_w[thread] || absent_sig_hit[thread]) begin
+          if (line_r[thread] || line_w[thread] || absent_sig_hit[thread]
+              || mark_hit[thread]) begin
             snp_aborts[thread] = 1'b1;
             snp_cause[thread]  = CAUSE_CAPACITY;
           end
@@ -152,7 +294,12 @@ module tn_conflict
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      snp_abort_o[thread] = '{valid: snp_aborts[thread], cause: snp_cause[thread], default: '0};
+      snp_abort_o[thread] = '{
+          valid: snp_aborts[thread],
+          cause: snp_cause[thread],
+          mark: mark_abort[thread],
+          default: '0
+      };
     end
   end
 
@@ -197,9 +344,9 @@ module tn_conflict
   end
 
   // EVENTS
-  // A line without R and W never aborts a snoop, so a snoop that finds it through prefetch
-  // or unretired loads is counted without looking at the verdict. Inserts and hits count one
-  // per signature.
+  // A line without R and W aborts a snoop only through a mark, so a snoop that finds it
+  // through prefetch or unretired loads is counted unless it has a mark hit. Inserts and hits
+  // count one per signature.
   thread_mask_t sig_hit_s;
   thread_mask_t sig_hit_m;
   logic         spec_safe;
@@ -208,7 +355,7 @@ module tn_conflict
 
   assign sig_hit_s = check & absent_sig_hit;
   assign sig_hit_m = sig_m_valid_q ? sig_m_hit_o : '0;
-  assign spec_safe = (|check) & line_clean & (snp_check_i.state.p | snp_held_i);
+  assign spec_safe = (|check) & line_clean & (snp_check_i.state.p | snp_held_i) & (mark_hit == '0);
 
   always_comb begin
     ev_d                    = '0;
@@ -216,6 +363,8 @@ module tn_conflict
     ev_d[EV_SIG_HIT]        = EvCntW'($countones(sig_hit_s)) + EvCntW'($countones(sig_hit_m));
     ev_d[EV_SNP_SPEC_SAFE]  = EvCntW'(spec_safe);
     ev_d[EV_STALE_CONFLICT] = EvCntW'($countones(cap_stale));
+    ev_d[EV_RSX_OLD_MARK]   = EvCntW'(snp_old_marks != '0);
+    ev_d[EV_RSX_SIG_TRACK]  = EvCntW'($countones(sig_insert & track));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,9 +386,10 @@ module tn_conflict
   `TN_ASSERT(EvictKnown, evict_i.valid |-> !$isunknown({evict_i.line, evict_i.state}))
   `TN_ASSERT_KNOWN(CapReqKnown, cap_req_i)
   `TN_ASSERT_KNOWN(TxnKnown, txn_i)
-  `TN_ASSERT_NEVER(AbortAndShared, snp_verdict_o.aborts != '0 && snp_verdict_o.answer_shared)
+  `TN_ASSERT_NEVER(AbortAndShared, snp_verdict_o.aborts != '0 && snp_verdict_o.answer_shared
+                                   && mark_hit == '0)
   `TN_ASSERT_NEVER(SharedOnInvalidate, snp_verdict_o.answer_shared && snp_check_i.op == SNP_INVALID)
-  `TN_ASSERT_NEVER(PrefetchOnlyConflicts, snp_aborts != '0 && line_clean)
+  `TN_ASSERT_NEVER(PrefetchOnlyConflicts, (snp_aborts & ~mark_abort) != '0 && line_clean)
   `TN_ASSERT(HeldOnHit, snp_held_i |-> snp_check_i.valid && snp_check_i.present)
   `TN_ASSERT_NEVER(WriteSetVictim, evict_i.valid && evict_i.state.w
                                    && txn_i[evict_i.state.owner].active)
@@ -286,11 +436,70 @@ module tn_conflict
   `TN_COVER(CoverInstallHitsBoth, sig_hit_m == '1)
   `TN_COVER(CoverCapacityOwner1, cap_abort_o[1].valid)
 
-  // READ-SET EXTENSION
-  assign rs_clear_req_o = '0;
-  assign rs_track_o = '0;
-  assign rs_idle_o = '1;
-  assign clear_busy_o = 1'b0;
-  assign rs_state_o = {NumThreads{RS_IDLE}};
+  // READ-SET EXTENSION CHECKS
+  `TN_ASSERT_KNOWN(RsInputsKnown, {outer_begin, cfg_i.rs_ext, wb_mark_alloc_i, wb_held_i,
+                                   rs_clear_gnt_i, rs_clear_ack_i})
+  `TN_ASSERT(GrantOnRequest, rs_clear_gnt_i |-> rs_clear_req_o != '0)
+  `TN_ASSERT(GrantWhileIdle, rs_clear_gnt_i |-> clear_q == '0)
+  `TN_ASSERT(AckWhileBusy, rs_clear_ack_i |-> clear_q != '0)
+  `TN_ASSERT(ClearNotHeld, (rs_clear_req_o & wb_held_i) == '0)
+  `TN_ASSERT(SentNotHeld, (clear_q & wb_held_i) == '0)
+  `TN_ASSERT(BusyMatchesClear, clear_busy_q == (clear_q != '0))
+  `TN_ASSERT(MarkAllocTracked, (wb_mark_alloc_i & ~track) == '0)
+  `TN_ASSERT(EvictMarksInR, evict_i.valid |-> (evict_i.marks & ~evict_i.state.r) == '0)
+  `TN_ASSERT(EvictMarksTracked, evict_i.valid |-> (evict_i.marks & ~track) == '0)
+  `TN_ASSERT(EvictMarksValid, !evict_i.valid |-> evict_i.marks == '0)
+  `TN_ASSERT(CheckMarksKnown, snp_check_i.valid |-> !$isunknown({snp_check_i.marks,
+                                                                 snp_check_i.entry_marks}))
+  `TN_ASSERT_NEVER(MarkAbortShared, mark_abort != '0 && snp_verdict_o.answer_shared)
+  `TN_ASSERT(OldMarksBound, ev_o[EV_RSX_OLD_MARK] <= EvCntW'(1))
+  `TN_ASSERT(SigTrackBound, ev_o[EV_RSX_SIG_TRACK] <= EvCntW'(NumThreads))
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_rs_checks
+    `TN_ASSERT(TrackOnlyActive, rs_state_q[thread] == RS_TRACK && !pulse[thread]
+                                |-> txn_i[thread].active)
+    `TN_ASSERT(MarkOnlyTrack, snp_abort_o[thread].mark |-> rs_state_q[thread] == RS_TRACK
+                                                          && !pulse[thread])
+    `TN_ASSERT(MarkAborts, snp_abort_o[thread].mark |-> snp_abort_o[thread].valid)
+    `TN_ASSERT(SentMatchesClear, (rs_state_q[thread] == RS_CLEAR_SENT) == clear_q[thread])
+    `TN_ASSERT(TrackCopy, rs_track_q[thread] == (rs_state_q[thread] == RS_TRACK))
+    `TN_ASSERT(IdleCopy, rs_idle_q[thread] == (rs_state_q[thread] == RS_IDLE))
+    `TN_ASSERT(AckOnlyClear, rs_clear_ack_i && !clear_q[thread] && !pulse[thread]
+                             && !outer_begin[thread]
+                             |=> $stable(rs_state_q[thread]))
+    `TN_ASSERT(PulseLeavesTrack, rs_state_q[thread] == RS_TRACK && pulse[thread]
+                                 |=> rs_state_q[thread] != RS_TRACK || $past(outer_begin[thread]))
+
+    // Transitions
+    `TN_COVER(CoverIdleToTrack, rs_state_q[thread] == RS_IDLE && rs_state_d[thread] == RS_TRACK)
+    `TN_COVER(CoverTrackToWait, rs_state_q[thread] == RS_TRACK
+                                && rs_state_d[thread] == RS_CLEAR_WAIT)
+    `TN_COVER(CoverTrackToIdle, rs_state_q[thread] == RS_TRACK && rs_state_d[thread] == RS_IDLE)
+    `TN_COVER(CoverWaitToSent, rs_state_q[thread] == RS_CLEAR_WAIT
+                               && rs_state_d[thread] == RS_CLEAR_SENT)
+    `TN_COVER(CoverSentToTrack, rs_state_q[thread] == RS_CLEAR_SENT
+                                && rs_state_d[thread] == RS_TRACK)
+    `TN_COVER(CoverSentToIdle, rs_state_q[thread] == RS_CLEAR_SENT && rs_state_d[thread] == RS_IDLE)
+    `TN_COVER(CoverAckWithBegin, clear_done && clear_q[thread] && outer_begin[thread]
+                                 && cfg_i.rs_ext)
+    `TN_COVER(CoverAckInPulse, clear_done && clear_q[thread] && pulse[thread])
+    `TN_COVER(CoverBeginInPulse, rs_state_q[thread] == RS_TRACK && pulse[thread]
+                                 && outer_begin[thread])
+    `TN_COVER(CoverBeginWhileClearing, outer_begin[thread] && cfg_i.rs_ext
+                                       && rs_state_q[thread] inside {RS_CLEAR_WAIT, RS_CLEAR_SENT})
+    `TN_COVER(CoverWaitWhileHeld, clear_ready[thread] && wb_held_i[thread])
+    `TN_COVER(CoverMarkAbort, mark_abort[thread])
+    `TN_COVER(CoverMarkAbortAbsent, mark_abort[thread] && !snp_check_i.present)
+    `TN_COVER(CoverMarkEvictAbort, mark_abort[thread] && snp_check_i.evict)
+    `TN_COVER(CoverMarkShared, mark_hit[thread] && snp_shared)
+    `TN_COVER(CoverEntryMarkOnly, mark_hit[thread] && !snp_check_i.marks[thread])
+  end
+
+  `TN_COVER(CoverClearBoth, clear_load && rs_clear_req_o == '1)
+  `TN_COVER(CoverReadyWhileBusy, clear_busy_q && (clear_ready & ~wb_held_i) != '0)
+  `TN_COVER(CoverMarkAbortsBoth, mark_abort == '1)
+  `TN_COVER(CoverOldMark, snp_old_marks != '0)
+  `TN_COVER(CoverSigTrack, (sig_insert & track) != '0)
+  `TN_COVER(CoverMarkedUpgradeVictim, evict_i.valid && evict_i.marks != '0 && evict_upgrade_i)
 
 endmodule
