@@ -1355,12 +1355,35 @@ tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
 its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
 line state, so the pulse never enters a unit late through a port. The state
 changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgement
-is seen by the readers from the next cycle.
+is seen by the readers from the next cycle. The three outputs are flops of
+their own, loaded from the next state beside ``rs_state_q``, which adds five
+flops to the table below.
+
+``rs_state_q`` still holds TRACK in the pulse cycle, so tn_conflict applies
+the pulse to it before the other events of that cycle:
+
+* An ``outer_begin`` in the pulse cycle sees IDLE or CLEAR_WAIT, and from IDLE
+  with ``rs_ext`` set it returns to TRACK at once.
+* An acknowledgement in the decision cycle finds the transaction active and
+  moves the thread to TRACK with ``marked_q`` clear. The pulse of the next cycle
+  then moves it to IDLE. Every reader, which applies the pulse, sees IDLE from
+  the decision cycle + 1, and only ``rs_state_o`` shows TRACK in that one
+  cycle, as it does in the pulse cycle of any tracked transaction.
+
+A grant loads ``clear_q`` only while ``rs_clear_req_o`` is nonzero, so a grant
+with nothing requested, or one during a clear in flight, changes nothing.
+``wb_mark_alloc_i`` sets ``marked_q`` even in a cycle in which the thread
+enters TRACK, although the assertions below rule that cycle out.
 
 The assertions of tn_conflict: a thread is in TRACK only while
-``txn_i[t].active``, a clear is requested only for threads that no entry
-holds, ``clear_q`` is never loaded while it is nonzero, and an acknowledgement
-changes no thread outside ``clear_q``.
+``txn_i[t].active`` (the pulse cycle aside), a clear is requested only for
+threads that no entry holds and no entry holds a thread of ``clear_q``,
+``clear_q`` is never loaded while it is nonzero, an acknowledgement changes no
+thread outside ``clear_q``, and an entry is allocated and a victim is marked
+only with threads in TRACK. The states CLEAR_SENT and the bits of ``clear_q``
+agree, and the output flops agree with ``rs_state_q``. A cover point is
+placed on every transition of the table in interface.rst and on the same-cycle
+cases above.
 
 Victim marking in M2
 ~~~~~~~~~~~~~~~~~~~~
@@ -1458,8 +1481,11 @@ In S1, tn_conflict forms ``mark_hit[t]``, which is set when ``marks[t]`` or
 applied). For a SnpInvalid a mark hit joins the released abort OR of the
 thread, with cause capacity when ``evict`` is set and conflict otherwise, and
 ``abort_req_t`` gets a new bit ``mark`` for the counters. For a SnpShared a
-mark hit sets ``answer_shared``. ``EV_RSX_OLD_MARK`` counts a snoop with ``marks & ~track``
-nonzero. Every input of ``mark_hit`` comes from a register, so it settles
+mark hit sets ``answer_shared``, also when the line is W of the same thread
+and the snoop aborts it, so ``answer_shared`` and an abort can come together
+only through a mark. ``EV_RSX_OLD_MARK`` counts a checked snoop with
+``marks & ~track`` nonzero. A snoop with a mark hit is left out of
+``EV_SNP_SPEC_SAFE``. Every input of ``mark_hit`` comes from a register, so it settles
 long before the tag compare, and the check adds one AND-OR per thread into
 the released OR. The path through the S1 compare and tn_txn's abort decision
 is the latest one of the block, and it gains nothing in series.

@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 reach: mode cover
 reach: depth 6
-timeout 120
+timeout 300
 
 [engines]
 smtbmc yices

@@ -259,10 +259,12 @@ module tn_conflict
       snp_shared_hit[thread] = 1'b0;
       if (check[thread]) begin
         if (snp_shared) begin
+          // A mark hit keeps this L1 listed whatever the line's state, even when the line is
+          // W of the same thread and the snoop aborts it.
           snp_aborts[thread]     = line_w[thread];
           snp_cause[thread]      = line_w[thread] ? CAUSE_CONFLICT : CAUSE_NONE;
-          snp_shared_hit[thread] = ~line_w[thread]
-                                 & (line_r[thread] | absent_sig_hit[thread] | mark_hit[thread]);
+          snp_shared_hit[thread] = (~line_w[thread] & (line_r[thread] | absent_sig_hit[thread]))
+                                 | mark_hit[thread];
         end else if (snp_peer_inv) begin
           if (line_r[thread] || line_w[thread] || mark_hit[thread]) begin
             snp_aborts[thread] = 1'b1;
