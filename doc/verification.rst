@@ -2002,7 +2002,7 @@ The four below stay unhit.
 ===========================  ===================================  ============================================
 property                     where                                reason
 ===========================  ===================================  ============================================
-``CoverStaleCapacity``       ``tn_conflict.sv:264``               cannot happen with this tag unit. M1 asks
+``CoverStaleCapacity``       ``tn_conflict.sv:429``               cannot happen with this tag unit. M1 asks
                                                                   for a capacity abort only while all eight
                                                                   ways of the set are W in the commit and
                                                                   abort view, and that view clears W in the

@@ -3,6 +3,8 @@
 
 module tn_conflict_props
   import tn_pkg::*;
+// The unit testbench's lint leaves the assertions out, and only they read these
+/* verilator lint_off UNUSEDSIGNAL */
 (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -36,7 +38,7 @@ module tn_conflict_props
                            && !txn_i[thread].abort_q;
       own_reason[thread] = snp_check_i.present
                            ? snp_check_i.state.r[thread]
-                             || (snp_check_i.state.w && snp_check_i.state.owner == thread)
+                             || (snp_check_i.state.w && snp_check_i.state.owner == thread_t'(thread))
                            : sig_s_hit[thread];
       mark_named[thread] = snp_check_i.marks[thread] || snp_check_i.entry_marks[thread];
     end
@@ -45,6 +47,16 @@ module tn_conflict_props
   // SIMULATION
   `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && (raises & ~{snp_abort_o[1].mark,
                                                                snp_abort_o[0].mark}) != '0)
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : gen_mark_checks
+    `TN_ASSERT_NEVER(OldMarkNoAbort, !tracking[thread] && (snp_abort_o[thread].mark
+                                     || (snp_abort_o[thread].valid && !own_reason[thread])))
+    `TN_ASSERT(MarkAborts, snp_check_i.valid && snp_check_i.op == SNP_INVALID
+                           && mark_named[thread] && tracking[thread] && txn_i[thread].active
+                           |-> snp_abort_o[thread].valid && snp_abort_o[thread].mark
+                               && snp_abort_o[thread].cause == (snp_check_i.evict ? CAUSE_CAPACITY
+                                                                                  : CAUSE_CONFLICT))
+  end
 
   // PROOF
 `ifdef FORMAL
@@ -133,6 +145,7 @@ module tn_conflict_props
   end
 `endif
 
+/* verilator lint_on UNUSEDSIGNAL */
 endmodule
 
 bind tn_conflict tn_conflict_props u_props (.*);
