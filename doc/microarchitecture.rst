@@ -1485,10 +1485,17 @@ mark hit sets ``answer_shared``, also when the line is W of the same thread
 and the snoop aborts it, so ``answer_shared`` and an abort can come together
 only through a mark. ``EV_RSX_OLD_MARK`` counts a checked snoop with
 ``marks & ~track`` nonzero. A snoop with a mark hit is left out of
-``EV_SNP_SPEC_SAFE``. Every input of ``mark_hit`` comes from a register, so it settles
-long before the tag compare, and the check adds one AND-OR per thread into
-the released OR. The path through the S1 compare and tn_txn's abort decision
-is the latest one of the block, and it gains nothing in series.
+``EV_SNP_SPEC_SAFE``. Every input of ``mark_hit`` comes from a register, apart
+from the snoop's ``valid``, which gates the released terms as well. The term
+settles long before the tag compare, and the check adds one AND-OR per thread
+into the released OR. The path through the S1 compare and tn_txn's abort
+decision is the latest one of the block, and it gains nothing in series.
+
+The signature insert of an eviction is forwarded into the S1 lookup of the
+same cycle, and the insert now also reads ``evict_upgrade_i``, which tn_mshr
+forms by comparing the victim's line with every MSHR. That compare therefore
+reaches ``snp_abort_o`` through the forward, beside the hash of the victim's
+line, which was already on that path.
 
 tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
 thread is decided in a cycle in which one of its requests had ``mark`` set,
