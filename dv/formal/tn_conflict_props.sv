@@ -37,8 +37,8 @@ module tn_conflict_props
       tracking[thread]   = rs_state_q[thread] == RS_TRACK && !txn_i[thread].commit_q
                            && !txn_i[thread].abort_q;
       own_reason[thread] = snp_check_i.present
-                           ? snp_check_i.state.r[thread]
-                             || (snp_check_i.state.w && snp_check_i.state.owner == thread_t'(thread))
+                           ? snp_check_i.state.r[thread] || (snp_check_i.state.w
+                                 && snp_check_i.state.owner == thread_t'(thread))
                            : sig_s_hit[thread];
       mark_named[thread] = snp_check_i.marks[thread] || snp_check_i.entry_marks[thread];
     end

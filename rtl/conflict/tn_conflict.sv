@@ -184,14 +184,14 @@ module tn_conflict
   thread_mask_t sig_clear;
   thread_mask_t sig_s_hit;
   thread_mask_t sig_m_hit;
-  logic         evict_unmarked;
+  logic         victim_to_signature;
 
-  assign evict_unmarked = (evict_i.marks == '0) | evict_upgrade_i;
+  assign victim_to_signature = (evict_i.marks == '0) | evict_upgrade_i;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       sig_insert[thread] = evict_i.valid & evict_i.state.r[thread] & txn_i[thread].active
-                         & evict_unmarked;
+                         & victim_to_signature;
     end
   end
 
