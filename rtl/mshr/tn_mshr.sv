@@ -110,6 +110,7 @@ module tn_mshr
     logic              installed;  // Upgrade install outcome
     thread_t           thread;     // of the allocating request, or of a promoting load
     logic              sib_evict;  // a store's ownership
+    thread_mask_t      rs_bit;     // threads in TRACK at allocation, less later pulses
   } mshr_t;
 
   typedef struct packed {
@@ -237,9 +238,19 @@ module tn_mshr
   logic wdat_sent;
   logic [MshrIdW-1:0] wdat_sent_id;
 
+  // READ-SET EXTENSION
+  thread_mask_t pulse;
+  thread_mask_t alloc_rs_bit;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+  logic [NumMshr-1:0] alloc_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic split;
+  logic ack_marked;
+
   // ERRORS
   err_rep_t rd_err_q;
   err_rep_t rs_err_q;
+  err_rep_t split_err_q;
   err_rep_t err_q;
 
   function automatic logic is_cacheable_op(req_op_e op);
@@ -542,10 +553,23 @@ module tn_mshr
     end
   end
 
+  // TRACKING PULSES
+  // Every request takes the threads in TRACK, whatever its kind. A reissue as ReadUnique and a
+  // promotion keep the bits, and only pulses clear them.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+    end
+  end
+
+  assign alloc_rs_bit = rs_track_i & ~pulse;
+
   // TABLE UPDATE
   always_comb begin
     for (int m = 0; m < NumMshr; m++) begin
       mshr_d[m] = mshr_q[m];
+      mshr_d[m].rs_bit = mshr_q[m].rs_bit & ~pulse;
+      alloc_hit[m] = 1'b0;
 
       // allocation
       for (int k = 0; k < NumPick; k++) begin
@@ -560,6 +584,8 @@ module tn_mshr
           mshr_d[m].count     = CountW'(alloc[k].load);
           mshr_d[m].thread    = alloc[k].thread;
           mshr_d[m].sib_evict = alloc[k].sib_evict;
+          mshr_d[m].rs_bit    = alloc_rs_bit;
+          alloc_hit[m]        = 1'b1;
         end
       end
 
@@ -698,6 +724,11 @@ module tn_mshr
       .conv_count_i    (rd_mshr.count + rd_joins),
       .conv_thread_i   (rd_promote_thread),
       .conv_sib_evict_i(rd_mshr.sib_evict),
+      .conv_rs_bit_i   (rd_mshr.rs_bit & ~pulse),
+      .wr_marks_i      (rdat_i.marks),
+      .split_o         (split),
+      .pulse_i         (pulse),
+      .ntc_marks_i     (ntc_marks_i),
       .hold_o          (fb_hold),
       .line_o          (fb_line),
       .join_ok_o       (fb_join_ok),
@@ -734,12 +765,15 @@ module tn_mshr
   );
 
   // ERRORS
-  // A report from RSP waits a cycle behind one from RDAT, and both are logged.
+  // A report from RSP waits a cycle behind one from RDAT, and split marks wait behind both, so
+  // a poisoned last beat with split marks is logged twice. The split report names the message
+  // id, as tn_fabric's reports do.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_err_q <= '0;
-      rs_err_q <= '0;
-      err_q    <= '0;
+      rd_err_q    <= '0;
+      rs_err_q    <= '0;
+      split_err_q <= '0;
+      err_q       <= '0;
     end else begin
       rd_err_q.valid <= 1'b0;
       if (rdat_valid_i && !rd_accept) begin
@@ -771,12 +805,37 @@ module tn_mshr
         rs_err_q.addr  <= {rs_mshr.line, {OffW{1'b0}}};
       end
 
-      err_q <= rd_err_q.valid ? rd_err_q : rs_err_q;
+      if (split_err_q.valid && !rd_err_q.valid && !rs_err_q.valid) begin
+        split_err_q.valid <= 1'b0;
+      end
+      if (split) begin
+        split_err_q.valid <= 1'b1;
+        split_err_q.cause <= ERR_FAB_MARK_SPLIT;
+        split_err_q.addr  <= PaW'(rdat_i.id);
+      end
+
+      err_q <= rd_err_q.valid ? rd_err_q : rs_err_q.valid ? rs_err_q : split_err_q;
     end
   end
 
   assign err_o = err_q;
-  assign ev_o  = '0;
+
+  // EVENTS
+  ev_vec_t ev_q;
+
+  assign ack_marked = srsp_valid_o && srsp_ready_i && (srsp_o.victim_marks != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q <= '0;
+    end else begin
+      ev_q                       <= '0;
+      ev_q[EV_BAD_FABRIC]        <= EvCntW'(split);
+      ev_q[EV_RSX_MARKED_NOTICE] <= EvCntW'(ack_marked);
+    end
+  end
+
+  assign ev_o = ev_q;
 
   // ASSERTIONS
   `TN_ASSERT(UncachedOnlyDemand, unc_accept |-> pick_id[UncPick] < MshrIdW'(NumDemandMshr))
@@ -810,5 +869,16 @@ module tn_mshr
   `TN_ASSERT(OwnDoneLive, own_done_o.valid |-> own_live_o[own_done_o.mshr])
   `TN_ASSERT(OwnDoneOnce, own_done_o.valid |=> !own_live_o[$past(own_done_o.mshr)])
   `TN_COVER(VictimWithUpgrade, evict_upgrade_o)
+  for (genvar m = 0; m < NumMshr; m++) begin : g_rs_checks
+    `TN_ASSERT(RsBitOnlyFromTrack, (mshr_d[m].rs_bit & ~mshr_q[m].rs_bit & ~rs_track_i) == '0)
+    `TN_ASSERT(RsBitRisesAtAlloc, (mshr_d[m].rs_bit & ~mshr_q[m].rs_bit) != '0 |-> alloc_hit[m])
+    `TN_ASSERT(RsBitPulseClears, (mshr_d[m].rs_bit & pulse) == '0)
+  end
+  `TN_ASSERT(VictimMarksOnlyWithNotice,
+             srsp_valid_o && (srsp_o.victim_marks != '0) |-> srsp_o.victim_valid)
+  `TN_ASSERT(SplitOnlyOnCacheableRead, split |-> rd_done && is_cacheable_op(rd_mshr.op))
+  `TN_COVER(SplitAnswer, split)
+  `TN_COVER(MarkedNoticeSent, ack_marked)
+  `TN_COVER(SplitAndPoison, split && rdat_i.poison)
 
 endmodule

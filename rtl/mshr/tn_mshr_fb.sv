@@ -25,6 +25,9 @@ module tn_mshr_fb
     input  logic       [ CountW-1:0] conv_count_i,
     input  thread_t                  conv_thread_i,
     input  logic                     conv_sib_evict_i,
+    input  thread_mask_t             conv_rs_bit_i,    // pulse already applied
+    input  thread_mask_t             wr_marks_i,       // marks of the beat
+    output logic                     split_o,          // last beat's marks differ from the first's
 
     // MISS CAM VIEW AND LOADS JOINING
     output logic       [   FbDepth-1:0]             hold_o,         // line visible to the CAM
@@ -74,7 +77,11 @@ module tn_mshr_fb
     output logic      srsp_valid_o,
     output fab_srsp_t srsp_o,
     input  logic      srsp_ready_i,
-    output logic      slot_free_o
+    output logic      slot_free_o,
+
+    // READ-SET EXTENSION
+    input thread_mask_t                pulse_i,
+    input thread_mask_t [NtcDepth-1:0] ntc_marks_i
 );
 
   `include "tn_assert.svh"
@@ -107,6 +114,8 @@ module tn_mshr_fb
     logic              vic_valid;
     line_addr_t        vic_line;
     logic [NtcIdW-1:0] vic_id;
+    thread_mask_t      marks;   // of the first beat, cleared when the beats differ
+    thread_mask_t      rs_bit;
   } slot_t;
 
   slot_t                       slot_q          [FbDepth];
@@ -125,6 +134,7 @@ module tn_mshr_fb
   logic       [   FbDepth-1:0] inst_gnt;
   logic       [   FbDepth-1:0] ready_gnt;
   logic       [   FbDepth-1:0] ack_gnt;
+  thread_mask_t                conv_marks;
 
   logic                        inst_valid_q;
   inst_req_t                   inst_q;
@@ -179,6 +189,11 @@ module tn_mshr_fb
     end
   end
 
+  // MARKS
+  // An uncached read keeps no marks, and the L2 sends none on it.
+  assign split_o    = conv_i && !conv_uncached_i && (wr_marks_i != slot_q[conv_slot_i].marks);
+  assign conv_marks = (conv_uncached_i || split_o) ? '0 : slot_q[conv_slot_i].marks;
+
   // A promoting load gives the fill its thread, the lower port first. Once the install request
   // has left, M1 reads the slot's prefetch flag but still chooses the victim for the thread that
   // the request carried, so only a load of that thread promotes the slot then. A load of the
@@ -224,11 +239,14 @@ module tn_mshr_fb
   assign inst_direct     = inst_load && inst_conv_req;
   assign inst_slot       = slot_index(inst_gnt);
 
+  // A request held for inst_ready_i still loses rs_bit to a pulse.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inst_valid_q <= 1'b0;
       inst_q       <= '0;
-    end else if (inst_load) begin
+    end else if (!inst_load) begin
+      inst_q.rs_bit <= inst_q.rs_bit & ~pulse_i;
+    end else begin
       inst_valid_q <= upg_inst_valid_i || inst_slot_req || inst_conv_req;
       if (upg_inst_valid_i) begin
         inst_q       <= upg_inst_i;
@@ -244,6 +262,8 @@ module tn_mshr_fb
         inst_q.prefetch  <= slot_q[inst_slot].prefetch && !promote[inst_slot];
         inst_q.thread    <= promote_thread[inst_slot];
         inst_q.sib_evict <= slot_q[inst_slot].sib_evict;
+        inst_q.marks     <= slot_q[inst_slot].marks;
+        inst_q.rs_bit    <= slot_q[inst_slot].rs_bit & ~pulse_i;
       end else if (inst_conv_req) begin
         inst_q.valid     <= 1'b1;
         inst_q.kind      <= INST_FILL;
@@ -255,13 +275,16 @@ module tn_mshr_fb
         inst_q.prefetch  <= conv_prefetch_i;
         inst_q.thread    <= conv_thread_i;
         inst_q.sib_evict <= conv_sib_evict_i;
+        inst_q.marks     <= conv_marks;
+        inst_q.rs_bit    <= conv_rs_bit_i;
       end
     end
   end
 
   always_comb begin
-    inst_req_o       = inst_q;
-    inst_req_o.valid = inst_valid_q;
+    inst_req_o        = inst_q;
+    inst_req_o.valid  = inst_valid_q;
+    inst_req_o.rs_bit = inst_q.rs_bit & ~pulse_i;
   end
 
   assign inst_rd_data_o = data_q[inst_rd_i.slot][inst_rd_i.half];
@@ -345,6 +368,8 @@ module tn_mshr_fb
         srsp_q.victim_valid <= slot_q[ack_slot].vic_valid;
         srsp_q.victim       <= slot_q[ack_slot].vic_line;
         srsp_q.notice_id    <= slot_q[ack_slot].vic_id;
+        srsp_q.victim_marks <= slot_q[ack_slot].vic_valid ? ntc_marks_i[slot_q[ack_slot].vic_id]
+                                                          : '0;
       end
     end
   end
@@ -359,10 +384,12 @@ module tn_mshr_fb
   always_comb begin
     for (int s = 0; s < FbDepth; s++) begin
       slot_d[s] = slot_q[s];
+      slot_d[s].rs_bit = slot_q[s].rs_bit & ~pulse_i;
 
       // beats
       if (take_i && take_slot_i == FbIdW'(s)) begin
         slot_d[s].phase = SL_BEATS;
+        slot_d[s].marks = wr_marks_i;
       end
       if (conv_i && conv_slot_i == FbIdW'(s)) begin
         slot_d[s].phase       = conv_uncached_i ? SL_READY : inst_direct ? SL_INSTALLING : SL_INST;
@@ -377,6 +404,8 @@ module tn_mshr_fb
         slot_d[s].thread      = conv_thread_i;
         slot_d[s].sib_evict   = conv_sib_evict_i;
         slot_d[s].vic_valid   = 1'b0;
+        slot_d[s].marks       = conv_marks;
+        slot_d[s].rs_bit      = conv_rs_bit_i;
       end
 
       // loads joining
@@ -395,8 +424,9 @@ module tn_mshr_fb
         slot_d[s].phase = SL_INSTALLING;
       end
       if (evict_i.valid && evict_i.slot == FbIdW'(s)) begin
-        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M) && !(|evict_i.state.r)
-                              && !evict_upgrade_i;
+        // A marked clean victim gets its notice as one that is not R does
+        slot_d[s].vic_valid = (evict_i.state.mesi != MESI_M)
+                              && (!(|evict_i.state.r) || (|evict_i.marks)) && !evict_upgrade_i;
         slot_d[s].vic_line = evict_i.line;
         slot_d[s].vic_id = ntc_next_id_i;
       end
@@ -489,14 +519,34 @@ module tn_mshr_fb
   end
   for (genvar s = 0; s < FbDepth; s++) begin : g_slot_checks
     `TN_ASSERT(CountBounded, slot_q[s].count <= CountW'(MergeMax))
+    `TN_ASSERT(RsBitOnlyFromMshr, !(conv_i && conv_slot_i == FbIdW'(s))
+                                  |-> (slot_d[s].rs_bit & ~slot_q[s].rs_bit) == '0)
+    `TN_ASSERT(UncachedNoMarks, slot_q[s].phase != SL_FREE && slot_q[s].uncached
+                                |-> slot_q[s].marks == '0)
   end
   `TN_ASSERT(OwedBounded, owed_q <= OwedW'(FbDepth))
   `TN_ASSERT(DeclinedNotInstalled, inst_done_i.valid && inst_done_i.sib_declined
                                    |-> inst_done_i.kind == INST_FILL && !inst_done_i.installed)
   `TN_ASSERT(PrefetchFillStaysOwn, inst_req_o.valid && inst_req_o.kind == INST_FILL
                                    && inst_req_o.prefetch |-> !inst_req_o.sib_evict)
+  // rs_bit may fall to a pulse while the request waits, and nothing else changes
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+  inst_req_t inst_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    inst_fixed        = inst_req_o;
+    inst_fixed.rs_bit = '0;
+  end
+
   `TN_ASSERT(InstHeldUntilReady, inst_req_o.valid && !inst_ready_i |=> inst_req_o.valid && $stable
-                                 (inst_req_o))
+                                 (inst_fixed))
+  `TN_ASSERT(InstRsBitOnlyFalls, inst_req_o.valid && !inst_ready_i
+                                 |=> (inst_req_o.rs_bit & ~$past(inst_req_o.rs_bit)) == '0)
+  `TN_ASSERT(UpgradeInstNoMarks, inst_req_o.valid && inst_req_o.kind == INST_UPGRADE
+                                 |-> inst_req_o.marks == '0 && inst_req_o.rs_bit == '0)
+  `TN_ASSERT(VictimMarksWithNotice, srsp_valid_o && (srsp_o.victim_marks != '0)
+                                    |-> srsp_o.victim_valid)
   `TN_ASSERT(SrspHeldUntilReady, srsp_valid_o && !srsp_ready_i |=> srsp_valid_o && $stable(srsp_o))
   `TN_ASSERT_KNOWN(InstValidKnown, inst_req_o.valid)
   `TN_ASSERT_KNOWN(SrspValidKnown, srsp_valid_o)
@@ -511,5 +561,8 @@ module tn_mshr_fb
   `TN_COVER(FillDeclined, inst_done_i.valid && inst_done_i.sib_declined)
   `TN_COVER(PromotedToThread1, promote[0] && promote_thread[0] == 1'b1)
   `TN_COVER(OtherThreadJoinsInstallingPrefetch, |cross_join)
+  `TN_COVER(SplitMarks, split_o)
+  `TN_COVER(MarkedNoticeAck, srsp_valid_o && (srsp_o.victim_marks != '0))
+  `TN_COVER(RsBitClearedWhileWaiting, inst_req_o.valid && ((inst_q.rs_bit & pulse_i) != '0))
 
 endmodule

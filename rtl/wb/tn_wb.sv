@@ -62,10 +62,14 @@ module tn_wb
   logic       [ WbDepth-1:0]               wb_acked_q;
   line_addr_t [ WbDepth-1:0]               wb_line_q;
   logic       [ WbDepth-1:0][LineBits-1:0] wb_data_q;
+  thread_mask_t [WbDepth-1:0]              wb_marks_q;  // cleared by pulses
+  thread_mask_t [WbDepth-1:0]              wb_held_q;  // kept until the acknowledgement
 
   // NOTICE ENTRIES
   logic       [NtcDepth-1:0]               ntc_valid_q;
   line_addr_t [NtcDepth-1:0]               ntc_line_q;
+  thread_mask_t [NtcDepth-1:0]             ntc_marks_q;
+  thread_mask_t [NtcDepth-1:0]             ntc_held_q;
 
   // SEND ORDER
   // Entries leave in allocation order. The REQ pointer runs ahead of the WDAT pointer, so
@@ -89,7 +93,8 @@ module tn_wb
   // A clean victim whose line has an Upgrade in flight gets no notice and stays listed.
   // Otherwise the notice could reach the L2 after a grant with data and drop the new owner.
   assign evict_notice = evict_i.valid && (evict_i.state.mesi != MESI_M)
-                     && (evict_i.state.mesi != MESI_I) && !(|evict_i.state.r) && !evict_upgrade_i;
+                     && (evict_i.state.mesi != MESI_I)
+                     && (!(|evict_i.state.r) || (|evict_i.marks)) && !evict_upgrade_i;
   assign wb_alloc = evict_dirty || clean_i.valid;
   assign ntc_alloc = evict_notice;
   assign alloc_line = evict_i.valid ? evict_i.line : clean_i.line;
@@ -183,6 +188,7 @@ module tn_wb
     req_o.id          = FabIdW'(WbIdBase) + FabIdW'(req_idx);
     req_o.addr        = {wb_line_q[req_idx], {OffW{1'b0}}};
     req_o.keep_sharer = wb_keep_q[req_idx];
+    req_o.marks       = wb_held_q[req_idx];
   end
 
   // DATA BEATS
@@ -297,6 +303,85 @@ module tn_wb
     end
   end
 
+  // MARKS
+  // A free entry keeps zero masks, so the searches and held_o need no valid term.
+  thread_mask_t pulse;
+  thread_mask_t alloc_marks;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+    end
+  end
+
+  assign alloc_marks  = (evict_dirty || evict_notice) ? evict_i.marks : '0;
+  assign mark_alloc_o = alloc_marks;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_marks_q  <= '0;
+      wb_held_q   <= '0;
+      ntc_marks_q <= '0;
+      ntc_held_q  <= '0;
+    end else begin
+      for (int i = 0; i < WbDepth; i++) begin
+        wb_marks_q[i] <= wb_marks_q[i] & ~pulse;
+        if (wb_valid_q[i] && wb_sent_now[i] && wb_acked_now[i]) begin
+          wb_marks_q[i] <= '0;
+          wb_held_q[i]  <= '0;
+        end
+      end
+      for (int i = 0; i < NtcDepth; i++) begin
+        ntc_marks_q[i] <= ntc_marks_q[i] & ~pulse;
+      end
+      if (notice_ack) begin
+        ntc_marks_q[rsp_i.id[NtcIdW-1:0]] <= '0;
+        ntc_held_q[rsp_i.id[NtcIdW-1:0]]  <= '0;
+      end
+
+      // A WriteClean entry takes zero masks
+      if (wb_alloc) begin
+        wb_marks_q[wb_slot] <= evict_dirty ? (evict_i.marks & ~pulse) : '0;
+        wb_held_q[wb_slot]  <= evict_dirty ? evict_i.marks : '0;
+      end
+      if (ntc_alloc) begin
+        ntc_marks_q[ntc_slot] <= evict_i.marks & ~pulse;
+        ntc_held_q[ntc_slot]  <= evict_i.marks;
+      end
+    end
+  end
+
+  always_comb begin
+    held_o = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      held_o = held_o | wb_held_q[i];
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      held_o = held_o | ntc_held_q[i];
+    end
+  end
+
+  assign ntc_marks_o = ntc_held_q;
+
+  // SNOOP MARK SEARCH
+  // This feeds the S0 register through tn_snoop, so it is a bare compare and OR on flops.
+  always_comb begin
+    snp_mark_rsp_o = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      if (wb_line_q[i] == snp_mark_query_i.line) begin
+        snp_mark_rsp_o = snp_mark_rsp_o | wb_marks_q[i];
+      end
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      if (ntc_line_q[i] == snp_mark_query_i.line) begin
+        snp_mark_rsp_o = snp_mark_rsp_o | ntc_marks_q[i];
+      end
+    end
+    if (!snp_mark_query_i.valid) begin
+      snp_mark_rsp_o = '0;
+    end
+  end
+
   // EVENTS
   ev_vec_t ev_q;
 
@@ -307,6 +392,7 @@ module tn_wb
       ev_q                <= '0;
       ev_q[EV_WRITEBACK]  <= EvCntW'(req_fire && !wb_clean_q[req_idx]);
       ev_q[EV_WRITECLEAN] <= EvCntW'(req_fire && wb_clean_q[req_idx]);
+      ev_q[EV_RSX_MARKED_WB] <= EvCntW'(req_fire && !wb_clean_q[req_idx] && (req_o.marks != '0));
     end
   end
 
@@ -369,6 +455,18 @@ module tn_wb
   `TN_ASSERT(UpgradeOnlyWithEvict, evict_upgrade_i |-> evict_i.valid)
   `TN_ASSERT_KNOWN(ControlKnown, {evict_i.valid, evict_upgrade_i, clean_i.valid, rsp_valid_i,
                                   req_ready_i, wdat_ready_i})
+  `TN_ASSERT(MarksAreReadBits, evict_i.valid |-> (evict_i.marks & ~evict_i.state.r) == '0)
+  `TN_ASSERT(MarksHavePulseApplied, evict_i.valid |-> (evict_i.marks & pulse) == '0)
+  `TN_ASSERT(MarkedDirtyKeepsSharer, evict_dirty && (evict_i.marks != '0) |-> |evict_i.state.r)
+  for (genvar i = 0; i < WbDepth; i++) begin : g_wb_mark_checks
+    `TN_ASSERT(WbMarksWithinHeld, (wb_marks_q[i] & ~wb_held_q[i]) == '0)
+    `TN_ASSERT(WbFreeHoldsNone, !wb_valid_q[i] |-> wb_held_q[i] == '0)
+    `TN_ASSERT(WriteCleanHoldsNone, wb_valid_q[i] && wb_clean_q[i] |-> wb_held_q[i] == '0)
+  end
+  for (genvar i = 0; i < NtcDepth; i++) begin : g_ntc_mark_checks
+    `TN_ASSERT(NtcMarksWithinHeld, (ntc_marks_q[i] & ~ntc_held_q[i]) == '0)
+    `TN_ASSERT(NtcFreeHoldsNone, !ntc_valid_q[i] |-> ntc_held_q[i] == '0)
+  end
 
 
   // COVER
@@ -378,11 +476,9 @@ module tn_wb
   `TN_COVER(AckBeforeData, write_ack && !wb_sent_now[ack_idx])
   `TN_COVER(SearchHitsAllocation, wb_alloc && (srch_hit_o != '0))
   `TN_COVER(SnoopHitsPoisoned, snp_rsp_o.hit && snp_rsp_o.poison)
-
-  // READ-SET EXTENSION
-  assign mark_alloc_o = '0;
-  assign held_o = '0;
-  assign ntc_marks_o = '0;
-  assign snp_mark_rsp_o = '0;
+  `TN_COVER(MarkedNotice, ntc_alloc && (evict_i.marks != '0))
+  `TN_COVER(MarkedWriteBackSent, req_fire && (req_o.marks != '0))
+  `TN_COVER(MarkSearchHit, snp_mark_rsp_o != '0)
+  `TN_COVER(PulseOnHeldEntry, (held_o & pulse) != '0)
 
 endmodule
