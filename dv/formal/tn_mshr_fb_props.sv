@@ -28,7 +28,16 @@ module tn_mshr_fb_props
     input logic [NumLdPorts-1:0][FbIdW-1:0] join_slot_i,
     input logic [NumLdPorts-1:0] join_promote_i,
     input thread_t [NumLdPorts-1:0] join_thread_i,
-    input logic [FbDepth-1:0]    slot_prefetch_o
+    input logic [FbDepth-1:0]    slot_prefetch_o,
+    input logic                  conv_uncached_i,
+    input thread_mask_t          conv_rs_bit_i,
+    input logic                  wr_i,
+    input logic [FbIdW-1:0]      wr_slot_i,
+    input thread_mask_t          wr_marks_i,
+    input logic                  split_o,
+    input thread_mask_t          pulse_i,
+    input logic                  upg_ack_valid_i,
+    input fab_srsp_t             upg_ack_i
 );
 
   localparam int unsigned OwedW = $clog2(FbDepth + 1) + 2;
@@ -180,7 +189,49 @@ module tn_mshr_fb_props
     end
   end
 
+  // MARKS AND RS_BIT OF EACH SLOT
+  // The first beat's marks are kept unless the last beat's differ. rs_bit comes only from the
+  // MSHR at the last beat and then loses each pulsing thread.
+  thread_mask_t [FbDepth-1:0] first_marks_q;
+  thread_mask_t [FbDepth-1:0] inst_marks_q;
+  thread_mask_t [FbDepth-1:0] rs_bit_q;
+  logic                       split_expected;
+  logic                       inst_marks_wrong;
+  logic                       inst_rs_bit_wrong;
+  logic                       victim_marks_stray;
+
+  assign split_expected = conv_i && !conv_uncached_i && (wr_marks_i != first_marks_q[conv_slot_i]);
+  assign inst_marks_wrong = inst_req_o.valid
+                         && (inst_req_o.kind == INST_FILL ? inst_req_o.marks != inst_marks_q[inst_req_o.slot]
+                                                          : inst_req_o.marks != '0);
+  assign inst_rs_bit_wrong = inst_req_o.valid
+                          && (inst_req_o.kind == INST_FILL
+                              ? inst_req_o.rs_bit != (rs_bit_q[inst_req_o.slot] & ~pulse_i)
+                              : inst_req_o.rs_bit != '0);
+  assign victim_marks_stray = srsp_valid_o && srsp_o.victim_marks != '0
+                           && (!srsp_o.victim_valid || srsp_from_upg_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_marks_q <= '0;
+      inst_marks_q  <= '0;
+      rs_bit_q      <= '0;
+    end else begin
+      for (int s = 0; s < FbDepth; s++) rs_bit_q[s] <= rs_bit_q[s] & ~pulse_i;
+      if (take_i && wr_i && wr_slot_i == take_slot_i) first_marks_q[take_slot_i] <= wr_marks_i;
+      if (conv_i) begin
+        inst_marks_q[conv_slot_i] <= (conv_uncached_i || split_expected) ? '0
+                                     : first_marks_q[conv_slot_i];
+        rs_bit_q[conv_slot_i]     <= conv_rs_bit_i;
+      end
+    end
+  end
+
   // SIMULATION
+  `TN_ASSERT_NEVER(SplitWrong, split_o != split_expected)
+  `TN_ASSERT_NEVER(InstMarksWrong, inst_marks_wrong)
+  `TN_ASSERT_NEVER(InstRsBitWrong, inst_rs_bit_wrong)
+  `TN_ASSERT_NEVER(VictimMarksStray, victim_marks_stray)
   `TN_ASSERT_NEVER(InstallingPromotedByOther, promoted_by_other)
   `TN_ASSERT_NEVER(DeclinedAckInstalled, declined_ack_installed)
   `TN_ASSERT_NEVER(SlotTakenBusy, take_busy)
@@ -231,6 +282,12 @@ module tn_mshr_fb_props
     if (rst_ni && !init_q) begin
       assume (!take_busy);
       assume (!(upg_inst_valid_i && upg_inst_i.kind != INST_UPGRADE));
+      assume (!(upg_inst_valid_i && (upg_inst_i.marks != '0 || upg_inst_i.rs_bit != '0)));
+      assume (!(upg_ack_valid_i && (upg_ack_i.victim_valid || upg_ack_i.victim_marks != '0)));
+      assume (!(take_i && !(wr_i && wr_slot_i == take_slot_i)));
+      assume (!(conv_i && conv_uncached_i && !take_i));
+      assume (!(conv_i && !conv_uncached_i && take_i));
+      assume (!(conv_i && !(wr_i && wr_slot_i == conv_slot_i)));
       assume (!(conv_i && !beats_q[conv_slot_i] && !(take_i && take_slot_i == conv_slot_i)));
       assume (!(inst_done_i.valid && inst_done_i.kind == INST_FILL
                 && !installing_q[inst_done_i.slot]));
@@ -248,6 +305,10 @@ module tn_mshr_fb_props
       credit_late : assert (!(owed > 0 && !slot_free_o));
       declined_ack_not_installed : assert (!declined_ack_installed);
       installing_promoted_by_other : assert (!promoted_by_other);
+      split_right : assert (split_o == split_expected);
+      inst_marks_right : assert (!inst_marks_wrong);
+      inst_rs_bit_right : assert (!inst_rs_bit_wrong);
+      victim_marks_only_with_notice : assert (!victim_marks_stray);
     end
   end
 
@@ -258,6 +319,10 @@ module tn_mshr_fb_props
       declined_freed : cover (freed[0] && declined_q[0]);
       declined_announced : cover (slot_ready_o.valid && declined_now);
       other_thread_joins_installing : cover ((other_join & inst_open_q & slot_prefetch_o) != '0);
+      split_reached : cover (split_o);
+      marked_install_reached : cover (inst_req_o.valid && inst_req_o.marks != '0
+                                      && inst_req_o.rs_bit != '0);
+      marked_notice_reached : cover (srsp_valid_o && srsp_o.victim_marks != '0);
     end
   end
 `endif

@@ -24,7 +24,9 @@ module tn_mshr_props
     input inst_done_t                     inst_done_i,
     input evict_t                         evict_i,
     input slot_ev_t                       slot_ready_o,
-    input slot_ev_t                       slot_done_i
+    input slot_ev_t                       slot_done_i,
+    input txn_state_t [NumThreads-1:0]    txn_i,
+    input thread_mask_t                   rs_track_i
 );
 
   // ALLOCATIONS
@@ -121,7 +123,51 @@ module tn_mshr_props
     end
   end
 
+  // RS_BIT
+  // Each MSHR takes the threads in TRACK at its allocation, less a pulse of that cycle, and a
+  // pulse clears a bit in every MSHR and slot. mshr_done_o names the slot that took the MSHR's
+  // bits in the cycle before.
+  thread_mask_t                 pulse;
+  thread_mask_t [NumMshr-1:0]   mshr_rs_q;
+  thread_mask_t [FbDepth-1:0]   slot_rs_q;
+  thread_mask_t [FbDepth-1:0]   slot_rs;
+  logic                         inst_rs_wrong;
+  logic                         req_marks_set;
+  logic                         victim_marks_stray;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+    for (int s = 0; s < FbDepth; s++) begin
+      slot_rs[s] = slot_rs_q[s];
+      if (mshr_done_o.valid && mshr_done_o.slot == FbIdW'(s)) slot_rs[s] = mshr_rs_q[mshr_done_o.mshr];
+    end
+    inst_rs_wrong = inst_req_o.valid
+                 && (inst_req_o.kind == INST_FILL ? inst_req_o.rs_bit != (slot_rs[inst_req_o.slot] & ~pulse)
+                                                  : inst_req_o.rs_bit != '0);
+  end
+
+  assign req_marks_set      = req_valid_o && req_o.marks != '0;
+  assign victim_marks_stray = srsp_valid_o && srsp_o.victim_marks != '0 && !srsp_o.victim_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_rs_q <= '0;
+      slot_rs_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMshr; m++) begin
+        mshr_rs_q[m] <= mshr_rs_q[m] & ~pulse;
+        for (int k = 0; k < 4; k++) begin
+          if (alloc_valid[k] && alloc_id[k] == MshrIdW'(m)) mshr_rs_q[m] <= rs_track_i & ~pulse;
+        end
+      end
+      for (int s = 0; s < FbDepth; s++) slot_rs_q[s] <= slot_rs[s] & ~pulse;
+    end
+  end
+
   // SIMULATION
+  `TN_ASSERT_NEVER(InstRsBitWrong, inst_rs_wrong)
+  `TN_ASSERT_NEVER(ReqMarksSet, req_marks_set)
+  `TN_ASSERT_NEVER(VictimMarksStray, victim_marks_stray)
   `TN_ASSERT_NEVER(AllocBusyEntry, alloc_busy)
   `TN_ASSERT_NEVER(AllocTwice, alloc_twice)
   `TN_ASSERT_NEVER(ReqNamesNoMshr, req_unowned)
@@ -192,6 +238,9 @@ module tn_mshr_props
       req_again_entry : assert (!req_again);
       done_unowned_entry : assert (!done_unowned);
       freed_unanswered_entry : assert (freed_unanswered == '0);
+      inst_rs_bit_right : assert (!inst_rs_wrong);
+      req_marks_clear : assert (!req_marks_set);
+      victim_marks_only_with_notice : assert (!victim_marks_stray);
     end
   end
 
@@ -199,6 +248,8 @@ module tn_mshr_props
     if (rst_ni) begin
       mshr_freed_reached : cover (freed[0]);
       upgrade_again_reached : cover (req_fire && reqs_q[0] == 2'd1);
+      tracked_install_reached : cover (inst_req_o.valid && inst_req_o.kind == INST_FILL
+                                       && inst_req_o.rs_bit != '0);
     end
   end
 `endif
@@ -226,5 +277,7 @@ bind tn_mshr tn_mshr_props u_props (
     .inst_done_i  (inst_done_i),
     .evict_i      (evict_i),
     .slot_ready_o (slot_ready_o),
-    .slot_done_i  (slot_done_i)
+    .slot_done_i  (slot_done_i),
+    .txn_i        (txn_i),
+    .rs_track_i   (rs_track_i)
 );

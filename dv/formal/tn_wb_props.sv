@@ -16,7 +16,17 @@ module tn_wb_props
     input logic                 wdat_valid_o,
     input fab_wdat_t            wdat_o,
     input logic                 wdat_ready_i,
-    input logic [WbDepth-1:0]   wb_valid_q
+    input logic [WbDepth-1:0]   wb_valid_q,
+    input logic [NtcDepth-1:0]  ntc_valid_q,
+    input logic                 evict_upgrade_i,
+    input txn_state_t [NumThreads-1:0] txn_i,
+    input thread_mask_t         mark_alloc_o,
+    input thread_mask_t         held_o,
+    input thread_mask_t [NtcDepth-1:0] ntc_marks_o,
+    input line_query_t          snp_mark_query_i,
+    input thread_mask_t         snp_mark_rsp_o,
+    input line_addr_t [WbDepth-1:0]  wb_line_q,   // the released search compares these
+    input line_addr_t [NtcDepth-1:0] ntc_line_q
 );
 
   // ENTRY OF EACH MESSAGE
@@ -86,7 +96,106 @@ module tn_wb_props
     end
   end
 
+  // MARKS OF EACH ENTRY
+  // Recorded from evict_i at allocation, as each entry turns valid. The search masks lose a
+  // thread at its pulse, the held masks only when the entry frees. The lines are the
+  // design's own, which the released searches already use.
+  thread_mask_t                pulse;
+  logic                        evict_prev_q;
+  logic                        dirty_prev_q;
+  thread_mask_t                marks_prev_q;
+  logic         [NtcDepth-1:0] ntc_prev_q;
+  thread_mask_t [ WbDepth-1:0] wb_held;
+  thread_mask_t [ WbDepth-1:0] wb_marks;
+  thread_mask_t [ WbDepth-1:0] wb_held_q;
+  thread_mask_t [ WbDepth-1:0] wb_marks_q;
+  thread_mask_t [NtcDepth-1:0] ntc_held;
+  thread_mask_t [NtcDepth-1:0] ntc_marks;
+  thread_mask_t [NtcDepth-1:0] ntc_held_q;
+  thread_mask_t [NtcDepth-1:0] ntc_marks_q;
+  logic         [NtcDepth-1:0] ntc_alloc;
+  thread_mask_t                held_all;
+  thread_mask_t                search_all;
+  logic                        req_marks_wrong;
+  logic                        ntc_marks_wrong;
+  logic                        notice_marks;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+    for (int i = 0; i < NtcDepth; i++) ntc_alloc[i] = ntc_valid_q[i] && !ntc_prev_q[i];
+    held_all   = '0;
+    search_all = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      wb_held[i]  = wb_held_q[i];
+      wb_marks[i] = wb_marks_q[i];
+      if (alloc[i]) begin
+        wb_held[i]  = (evict_prev_q && dirty_prev_q) ? marks_prev_q : '0;
+        wb_marks[i] = wb_held[i];
+      end
+      if (wb_valid_q[i]) begin
+        held_all = held_all | wb_held[i];
+        if (wb_line_q[i] == snp_mark_query_i.line) search_all = search_all | wb_marks[i];
+      end
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      ntc_held[i]  = ntc_held_q[i];
+      ntc_marks[i] = ntc_marks_q[i];
+      if (ntc_alloc[i]) begin
+        ntc_held[i]  = marks_prev_q;
+        ntc_marks[i] = marks_prev_q;
+      end
+      if (ntc_valid_q[i]) begin
+        held_all = held_all | ntc_held[i];
+        if (ntc_line_q[i] == snp_mark_query_i.line) search_all = search_all | ntc_marks[i];
+      end
+    end
+    if (!snp_mark_query_i.valid) search_all = '0;
+    req_marks_wrong = req_valid_o
+                   && (req_o.op == REQ_WRITE_BACK ? req_o.marks != wb_held[req_entry]
+                                                  : req_o.marks != '0);
+    ntc_marks_wrong = 1'b0;
+    for (int i = 0; i < NtcDepth; i++) begin
+      if (ntc_valid_q[i] && ntc_marks_o[i] != ntc_held[i]) ntc_marks_wrong = 1'b1;
+    end
+  end
+
+  assign notice_marks = evict_i.valid && evict_i.state.mesi inside {MESI_S, MESI_E}
+                     && (!(|evict_i.state.r) || (|evict_i.marks)) && !evict_upgrade_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_prev_q  <= 1'b0;
+      dirty_prev_q  <= 1'b0;
+      marks_prev_q  <= '0;
+      ntc_prev_q    <= '0;
+      wb_held_q     <= '0;
+      wb_marks_q    <= '0;
+      ntc_held_q    <= '0;
+      ntc_marks_q   <= '0;
+    end else begin
+      evict_prev_q  <= evict_i.valid;
+      dirty_prev_q  <= evict_i.state.mesi == MESI_M;
+      marks_prev_q  <= evict_i.marks;
+      ntc_prev_q    <= ntc_valid_q;
+      for (int i = 0; i < WbDepth; i++) begin
+        wb_held_q[i]  <= wb_held[i];
+        wb_marks_q[i] <= wb_marks[i] & ~pulse;
+      end
+      for (int i = 0; i < NtcDepth; i++) begin
+        ntc_held_q[i]  <= ntc_held[i];
+        ntc_marks_q[i] <= ntc_marks[i] & ~pulse;
+      end
+    end
+  end
+
   // SIMULATION
+  `TN_ASSERT_NEVER(ReqMarksWrong, req_marks_wrong)
+  `TN_ASSERT_NEVER(NoticeMarksWrong, ntc_marks_wrong)
+  `TN_ASSERT_NEVER(HeldWrong, held_o != held_all)
+  `TN_ASSERT_NEVER(SearchWrong, snp_mark_rsp_o != search_all)
+  `TN_ASSERT_NEVER(AllocMarksWrong,
+                   mark_alloc_o != ((evict_i.valid && (evict_i.state.mesi == MESI_M || notice_marks))
+                                    ? evict_i.marks : '0))
   `TN_ASSERT_NEVER(ReqNamesEntry, req_fire && !req_named)
   `TN_ASSERT_NEVER(WdatNamesEntry, wdat_fire && !wdat_named)
   `TN_ASSERT_NEVER(FreedBeforeSent, freed_short != '0)
@@ -110,12 +219,21 @@ module tn_wb_props
 
   // tn_tag allocates only after it has seen wb_free_o or ntc_free_o at M2 or S2
   assign alloc_req  = (evict_i.valid && evict_i.state.mesi == MESI_M) || clean_i.valid;
-  assign notice_req = evict_i.valid && evict_i.state.mesi inside {MESI_S, MESI_E} && !evict_i.state.r;
+  assign notice_req = notice_marks;
 
   always @(*) begin
     if (rst_ni) begin
       assume (!(alloc_req && !wb_free_o));
       assume (!(notice_req && !ntc_free_o));
+    end
+  end
+
+  // tn_tag marks only R victims and applies the pending pulse to the marks, so no entry is
+  // allocated with a thread that pulses in that cycle
+  always @(*) begin
+    if (rst_ni && evict_i.valid) begin
+      assume ((evict_i.marks & ~evict_i.state.r) == '0);
+      assume ((evict_i.marks & pulse) == '0);
     end
   end
 
@@ -126,6 +244,13 @@ module tn_wb_props
       freed_before_sent : assert (freed_short == '0);
       req_duplicated : assert (req_again == '0);
       beat_out_of_order : assert (beat_wrong == '0);
+      req_marks_right : assert (!req_marks_wrong);
+      notice_marks_right : assert (!ntc_marks_wrong);
+      held_right : assert (held_o == held_all);
+      search_right : assert (snp_mark_rsp_o == search_all);
+      alloc_marks_right : assert (mark_alloc_o == ((evict_i.valid && (evict_i.state.mesi == MESI_M
+                                                                       || notice_marks))
+                                                   ? evict_i.marks : '0));
     end
   end
 
@@ -133,6 +258,9 @@ module tn_wb_props
     if (rst_ni) begin
       freed_reached : cover (valid_prev_q[1] && !wb_valid_q[1]);
       full_reached : cover (&wb_valid_q);
+      marked_writeback_reached : cover (req_fire && req_o.marks != '0 && (req_o.marks & ~pulse) == '0
+                                        && pulse != '0);
+      marked_search_reached : cover (snp_mark_rsp_o != '0);
     end
   end
 `endif
