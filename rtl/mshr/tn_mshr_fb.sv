@@ -521,7 +521,7 @@ module tn_mshr_fb
     `TN_ASSERT(CountBounded, slot_q[s].count <= CountW'(MergeMax))
     `TN_ASSERT(RsBitOnlyFromMshr, !(conv_i && conv_slot_i == FbIdW'(s))
                                   |-> (slot_d[s].rs_bit & ~slot_q[s].rs_bit) == '0)
-    `TN_ASSERT(UncachedNoMarks, slot_q[s].phase != SL_FREE && slot_q[s].uncached
+    `TN_ASSERT(UncachedNoMarks, !(slot_q[s].phase inside {SL_FREE, SL_BEATS}) && slot_q[s].uncached
                                 |-> slot_q[s].marks == '0)
   end
   `TN_ASSERT(OwedBounded, owed_q <= OwedW'(FbDepth))

@@ -26,6 +26,8 @@ module tn_mshr_tb;
   localparam int unsigned FreeDeadline = 12;
   localparam int unsigned OwnDeadline = 12;
   localparam int unsigned UncDoneDeadline = 12;
+  localparam int unsigned ErrDeadline = 10;
+  localparam int unsigned EventDelay = 2;  // an event is counted in one of the next two cycles
 
   localparam line_addr_t LoadBase = 42'h0A5_1230_0000;
   localparam line_addr_t StoreBase = 42'h0B6_4560_0000;
@@ -76,6 +78,10 @@ module tn_mshr_tb;
     bit               installed;
     bit               ack_seen;
     bit               reported;
+    int unsigned      alloc_cycle;  // cycle in which the design allocates the MSHR
+    thread_mask_t     marks_first;  // marks of the answer's first and second beats
+    thread_mask_t     marks_second;
+    bit               split;
   } ent_t;
 
   // One fill buffer slot as the model sees it
@@ -110,6 +116,9 @@ module tn_mshr_tb;
     int unsigned      done_cycle;
     bit               ack_seen;
     bit               reported;
+    int unsigned      alloc_cycle;  // of the MSHR it came from
+    thread_mask_t     marks;  // expected on the install request
+    thread_mask_t     victim_marks;
   } slot_t;
 
   // One answer held by the L2 model
@@ -173,6 +182,9 @@ module tn_mshr_tb;
   cfg_t                                cfg;
   ev_vec_t                             ev;
   err_rep_t                            err;
+  txn_state_t   [NumThreads-1:0]       txn;
+  thread_mask_t                        rs_track;
+  thread_mask_t [NtcDepth-1:0]         ntc_marks;
 
   tn_mshr u_mshr (
     .clk_i          (clk),
@@ -218,6 +230,9 @@ module tn_mshr_tb;
     .rsp_valid_i    (rsp_valid),
     .rsp_i          (rsp),
     .slot_free_o    (slot_free),
+    .txn_i          (txn),
+    .rs_track_i     (rs_track),
+    .ntc_marks_i    (ntc_marks),
     .cfg_i          (cfg),
     .ev_o           (ev),
     .err_o          (err)
@@ -236,6 +251,7 @@ module tn_mshr_tb;
   int unsigned wb_remove[WbEntries];  // cycle of removal, 0 while a notice awaits its ack
   int unsigned wb_changed[line_addr_t];
 
+  int unsigned wb_ntc_id[WbEntries];  // notice id of a notice entry
   logic        wb_drv_valid[WbEntries];  // what the search sees in this cycle
   line_addr_t  wb_drv_line[WbEntries];
 
@@ -275,7 +291,20 @@ module tn_mshr_tb;
   int unsigned freed_cycle[2][$];  // cycles in which demand (0) or prefetch (1) MSHRs freed
   int unsigned poison_cycle;
   int unsigned fresh_next;
-  logic [NtcIdW-1:0] ntc_counter;
+  logic [NtcIdW-1:0] ntc_counter;  // the next notice id, free unless all are live
+  bit           ntc_live[NtcDepth];  // the notice entry of that id is live in the model
+  thread_mask_t ntc_held[NtcDepth];  // its held marks, driven on ntc_marks_i
+
+  // Tracking state as driven, kept for every cycle so that an MSHR's bits can be computed from
+  // the cycle of its allocation
+  thread_mask_t track_hist[int unsigned];
+  thread_mask_t pulse_hist[int unsigned];
+
+  // Split answers and marked notices whose error report or event count is due
+  int unsigned  split_err_cycle[$];
+  int unsigned  split_err_id[$];
+  int unsigned  split_ev_due[$];
+  int unsigned  marked_ev_due[$];
 
   // Probes waiting for own_rsp_o
   bit          own_wait[SmbDepth];
@@ -304,6 +333,11 @@ module tn_mshr_tb;
   int unsigned upgrade_lost_rate;
   int unsigned grant_rate;
   int unsigned poison_rate;
+  int unsigned mark_rate;  // percent of answers with marks
+  int unsigned split_rate;  // percent of marked answers whose beats differ
+  int unsigned pulse_rate;  // percent per thread and cycle
+  int unsigned track_rate;  // percent per thread and cycle that its TRACK bit flips
+  int unsigned marked_victim_rate;  // percent of R victims that are marked
   int unsigned lat_min;
   int unsigned lat_max;
   int unsigned beat_rate;
@@ -343,6 +377,12 @@ module tn_mshr_tb;
   int unsigned cov_row_checks;  // inst_rd_data_o rows compared
   int unsigned cov_word_checks;  // fb_rd_rsp_o words compared
   int unsigned cov_pf_max;
+  int unsigned cov_split;
+  int unsigned cov_marked_notice;
+  int unsigned cov_marked_upgrade_victim;
+  int unsigned cov_marked_install;  // install requests with marks
+  int unsigned cov_rs_set;  // install requests with rs_bit set
+  int unsigned cov_rs_cleared;  // a bit set at allocation and cleared by a pulse since
 
   // ===========================================================================
   // REPORTING
@@ -439,6 +479,31 @@ module tn_mshr_tb;
     end
     fail("testbench: model entry pool exhausted");
     return 0;
+  endfunction
+
+  // The threads in TRACK at the allocation, less those that pulsed from that cycle up to now.
+  // The install request shows the bits with the pulse of its own cycle applied.
+  function automatic thread_mask_t rs_expect(int unsigned alloc, int unsigned now);
+    thread_mask_t bits = track_hist.exists(alloc) ? track_hist[alloc] : '0;
+    for (int unsigned when = alloc; when <= now; when++) begin
+      if (pulse_hist.exists(when)) bits &= ~pulse_hist[when];
+    end
+    return bits;
+  endfunction
+
+  function automatic thread_mask_t some_marks();
+    return thread_mask_t'($urandom_range((1 << NumThreads) - 1, 1));
+  endfunction
+
+  // The next free notice id, or the current one if all are live
+  function automatic void next_notice_id();
+    for (int unsigned step = 1; step <= NtcDepth; step++) begin
+      logic [NtcIdW-1:0] id = NtcIdW'(ntc_counter + step);
+      if (!ntc_live[id]) begin
+        ntc_counter = id;
+        return;
+      end
+    end
   endfunction
 
   function automatic bit wb_has(line_addr_t line);
@@ -551,6 +616,7 @@ module tn_mshr_tb;
         end
         ent = new_ent();
         ents[ent].id = int'(answer.mshr);
+        ents[ent].alloc_cycle = cycle;
         ents[ent].kind = K_UNC_LD;
         ents[ent].addr = missed.addr;
         ents[ent].line = missed.line;
@@ -670,6 +736,7 @@ module tn_mshr_tb;
       end
       ent = new_ent();
       ents[ent].id = int'(answer.mshr);
+      ents[ent].alloc_cycle = cycle;
       ents[ent].kind = K_LOAD;
       ents[ent].line = missed.line;
       ents[ent].op = REQ_READ_SHARED;
@@ -711,6 +778,7 @@ module tn_mshr_tb;
         return;
       end
       ent = new_ent();
+      ents[ent].alloc_cycle = cycle + 1;  // from the registered probe
       ents[ent].kind = K_PF;
       ents[ent].pf = 1'b1;
       ents[ent].line = probe.line;
@@ -743,6 +811,7 @@ module tn_mshr_tb;
     int ent = new_ent();
     ents[ent].id   = id;
     ents[ent].line = own_line[smb];
+    ents[ent].alloc_cycle = own_cycle[smb] + 1;
     if (own_present[smb] && own_mesi[smb] == MESI_S) begin
       ents[ent].kind = K_UPG;
       ents[ent].op   = REQ_UPGRADE;
@@ -814,6 +883,12 @@ module tn_mshr_tb;
     ents[ent].poison = 1'b0;
     ents[ent].data0  = random_beat();
     ents[ent].data1  = random_beat();
+    ents[ent].split  = 1'b0;
+    ents[ent].marks_first  = chance(mark_rate) ? some_marks() : '0;
+    ents[ent].marks_second = ents[ent].marks_first;
+    if (chance(split_rate)) ents[ent].marks_second ^= some_marks();
+    // The L2 sends none on an uncached answer, and the design must ignore any that come
+    if (ents[ent].op == REQ_READ_UNCACHED) ents[ent].marks_first = thread_mask_t'($urandom);
     case (ents[ent].op)
       REQ_READ_SHARED: ents[ent].state = chance(50) ? MESI_S : MESI_E;
       REQ_READ_UNIQUE: ents[ent].state = chance(50) ? MESI_E : MESI_M;
@@ -998,6 +1073,9 @@ module tn_mshr_tb;
     slots[slot].data1    = ents[ent].data1;
     slots[slot].moved    = cycle;
     slots[slot].waiters  = ents[ent].waiters;
+    slots[slot].alloc_cycle = ents[ent].alloc_cycle;
+    slots[slot].marks    = (!cacheable(ents[ent].kind) || ents[ent].split) ? '0
+                                                                           : ents[ent].marks_first;
     if (ents[ent].kind == K_UPG) slots[slot].kind = K_OWN;
 
     // A merge in the cycle of the last beat may miss the hand-off of the kind
@@ -1044,6 +1122,20 @@ module tn_mshr_tb;
         fail($sformatf("%s, prefetch %b, expected %b", where, request.prefetch,
                        slots[slot].prefetch));
       end
+      begin
+        thread_mask_t rs_bit = rs_expect(slots[slot].alloc_cycle, cycle);
+        if (request.marks !== slots[slot].marks) begin
+          fail($sformatf("%s, marks %b, expected %b", where, request.marks, slots[slot].marks));
+        end
+        if (request.rs_bit !== rs_bit) begin
+          fail($sformatf("%s, rs_bit %b, expected %b (TRACK %b at allocation in cycle %0d)",
+                         where, request.rs_bit, rs_bit, track_hist[slots[slot].alloc_cycle],
+                         slots[slot].alloc_cycle));
+        end
+        if (request.marks != '0) cov_marked_install++;
+        if (rs_bit != '0) cov_rs_set++;
+        if (rs_bit != track_hist[slots[slot].alloc_cycle]) cov_rs_cleared++;
+      end
     end else if (request.kind == INST_UPGRADE) begin
       int ent = find_ent_id(int'(request.mshr));
       if (ent < 0 || ents[ent].kind != K_UPG || !ents[ent].grant || ents[ent].inst_seen) begin
@@ -1055,6 +1147,10 @@ module tn_mshr_tb;
                                                          ents[ent].line));
       if (request.state != MESI_M) fail({where, ", state not M"});
       if (request.prefetch) fail({where, ", prefetch set"});
+      if (request.marks !== '0 || request.rs_bit !== '0) begin
+        fail($sformatf("%s, marks %b rs_bit %b on a dataless grant", where, request.marks,
+                       request.rs_bit));
+      end
     end else begin
       fail({where, ", unexpected kind"});
       return 1'b0;
@@ -1100,6 +1196,7 @@ module tn_mshr_tb;
                          !ents[index].installed));
         end
         if (message.victim_valid) fail({where, ", victim notice on an Upgrade"});
+        if (message.victim_marks !== '0) fail({where, ", victim marks on an Upgrade"});
         if (line_reqs.exists(message.line) && line_reqs[message.line] > 0) begin
           line_reqs[message.line]--;
         end
@@ -1131,6 +1228,13 @@ module tn_mshr_tb;
                                             || message.notice_id != slots[slot].notice_id)) begin
         fail($sformatf("%s, expected victim %h notice %0d", where, slots[slot].victim,
                        slots[slot].notice_id));
+      end
+      begin
+        thread_mask_t marks = slots[slot].victim_valid ? slots[slot].victim_marks : '0;
+        if (message.victim_marks !== marks) begin
+          fail($sformatf("%s, victim_marks %b, expected %b", where, message.victim_marks, marks));
+        end
+        if (marks != '0) marked_ev_due.push_back(cycle);
       end
       // The slot may take a new line from the next cycle
       slots[slot].ack_seen = 1'b1;
@@ -1197,6 +1301,8 @@ module tn_mshr_tb;
   logic                        plan_rsp_valid;
   fab_rsp_t                    plan_rsp;
   int                          plan_rsp_q;
+  txn_state_t [NumThreads-1:0] plan_txn_state;
+  thread_mask_t                plan_rs_track;
 
   // Requests of the last cycle, taken by a go in this one
   miss_req_t  [NumLdPorts-1:0] prev_miss_req;
@@ -1270,6 +1376,13 @@ module tn_mshr_tb;
         ents[ent].landed = 1'b1;
         ents[ent].landed_cycle = cycle;
         l2q[queue_index].used = 1'b0;
+        if (ents[ent].op != REQ_READ_UNCACHED && ents[ent].marks_first != ents[ent].marks_second) begin
+          ents[ent].split = 1'b1;
+          split_err_cycle.push_back(cycle);
+          split_err_id.push_back(ents[ent].id);
+          split_ev_due.push_back(cycle);
+          cov_split++;
+        end
       end
     end
 
@@ -1312,13 +1425,21 @@ module tn_mshr_tb;
                        evict.line, upgrade));
       end
       if (upgrade) cov_evict_upgrade++;
-      if (evict.state.mesi != MESI_M && !(|evict.state.r) && !upgrade) begin
+      // A marked clean victim gets a notice with its marks, unless an Upgrade of its line is
+      // in flight
+      if (evict.state.mesi != MESI_M && (!(|evict.state.r) || (|evict.marks)) && !upgrade) begin
         slots[slot].victim_valid = 1'b1;
         slots[slot].victim       = evict.line;
         slots[slot].notice_id    = ntc_next_id;
-        ntc_counter++;
+        slots[slot].victim_marks = evict.marks;
+        if (!ntc_live[ntc_next_id] || ntc_held[ntc_next_id] != evict.marks) begin
+          fail("testbench: notice id not reserved for the eviction");
+        end
+        next_notice_id();
         cov_notice++;
+        if (evict.marks != '0) cov_marked_notice++;
       end
+      if (upgrade && evict.marks != '0) cov_marked_upgrade_victim++;
     end
     // An Upgrade installed as M is reported the next cycle, while its MSHR is still live
     checks++;
@@ -1424,6 +1545,7 @@ module tn_mshr_tb;
         fail($sformatf("uncached store taken with %0d demand MSHRs busy", sure));
       end
       ent = new_ent();
+      ents[ent].alloc_cycle = cycle;
       ents[ent].kind    = K_UNC_ST;
       ents[ent].addr    = unc_st.addr;
       ents[ent].line    = unc_st.addr[PaW-1:OffW];
@@ -1460,19 +1582,68 @@ module tn_mshr_tb;
       end
     end
 
-    // Errors
+    // Errors: a split answer is reported with its id, anything else only for poison
     if (err.valid) begin
-      if (!(err.cause == ERR_POISON_FILL && poison_cycle + 8 >= cycle && poison_cycle != 0)) begin
+      if (err.cause == ERR_FAB_MARK_SPLIT) begin
+        if (split_err_id.size() == 0 || err.addr != PaW'(split_err_id[0]) || err.thread != 0) begin
+          fail($sformatf("err_o split marks with addr %h thread %0d, expected %s", err.addr,
+                         err.thread, split_err_id.size() == 0 ? "none"
+                                     : $sformatf("id %0d", split_err_id[0])));
+        end
+        if (split_err_id.size() > 0) begin
+          void'(split_err_id.pop_front());
+          void'(split_err_cycle.pop_front());
+        end
+      end else if (!(err.cause == ERR_POISON_FILL && poison_cycle + 8 >= cycle
+                     && poison_cycle != 0)) begin
         fail($sformatf("err_o cause %0d addr %h in legal traffic", err.cause, err.addr));
       end
     end
+
+    // Events: one EV_BAD_FABRIC per split answer and one EV_RSX_MARKED_NOTICE per fill
+    // acknowledgement with victim marks, each within EventDelay cycles, and nothing else
+    for (int unsigned kind = 0; kind < EV_COUNT; kind++) begin
+      int unsigned count = int'(ev[kind]);
+      checks++;
+      if (kind == EV_BAD_FABRIC) begin
+        take_events(split_ev_due, count, "EV_BAD_FABRIC");
+      end else if (kind == EV_RSX_MARKED_NOTICE) begin
+        take_events(marked_ev_due, count, "EV_RSX_MARKED_NOTICE");
+      end else if (count != 0) begin
+        fail($sformatf("ev_o counts %0d of event %0d", count, kind));
+      end
+    end
   endtask
+
+  function automatic void take_events(ref int unsigned due[$], input int unsigned count,
+                                      input string name);
+    for (int unsigned index = 0; index < count; index++) begin
+      if (due.size() == 0 || due[0] >= cycle) begin
+        fail($sformatf("%s counted with nothing due", name));
+        return;
+      end
+      void'(due.pop_front());
+    end
+  endfunction
 
   // Anything that should have happened by now
   task automatic check_deadlines();
     int unsigned demand;
     int unsigned prefetch;
     int unsigned first_beats;
+    if (split_err_cycle.size() > 0 && split_err_cycle[0] + ErrDeadline < cycle) begin
+      fail($sformatf("no ERR_FAB_MARK_SPLIT for the answer of id %0d", split_err_id[0]));
+      void'(split_err_cycle.pop_front());
+      void'(split_err_id.pop_front());
+    end
+    if (split_ev_due.size() > 0 && split_ev_due[0] + EventDelay < cycle) begin
+      fail("no EV_BAD_FABRIC for a split answer");
+      void'(split_ev_due.pop_front());
+    end
+    if (marked_ev_due.size() > 0 && marked_ev_due[0] + EventDelay < cycle) begin
+      fail("no EV_RSX_MARKED_NOTICE for a fill acknowledgement with victim marks");
+      void'(marked_ev_due.pop_front());
+    end
     demand = 0;
     prefetch = 0;
     first_beats = 0;
@@ -1625,6 +1796,7 @@ module tn_mshr_tb;
       plan_rdat.state      = ents[ent].state;
       plan_rdat.poison     = chance(poison_rate);
       plan_rdat.data       = beat == 1 ? ents[ent].data1 : ents[ent].data0;
+      plan_rdat.marks      = l2q[pick].sent == 0 ? ents[ent].marks_first : ents[ent].marks_second;
       if (plan_rdat.poison) ents[ent].poison = 1'b1;
     end
 
@@ -1708,8 +1880,10 @@ module tn_mshr_tb;
       if (wb_valid[entry] && wb_remove[entry] != 0 && wb_remove[entry] <= cycle) begin
         wb_valid[entry] = 1'b0;
         wb_changed[wb_line[entry]] = cycle + 1;
+        if (wb_notice[entry]) ntc_live[wb_ntc_id[entry]] = 1'b0;
       end
     end
+    if (ntc_live[ntc_counter]) next_notice_id();
   endfunction
 
   // M pipe: row reads held two cycles each, an optional eviction, then inst_done
@@ -1741,6 +1915,8 @@ module tn_mshr_tb;
       victim = pick_upgrade_victim(victim, found, upgrade_line);
       if (found) begin
         int unsigned kind = upgrade_line ? 0 : $urandom_range(99, 0);
+        // A notice needs a free id, as tn_wb's ntc_free_o would ask
+        if (ntc_live[ntc_counter] && kind < 65) kind = 65;
         plan_evict.valid = 1'b1;
         plan_evict.line  = victim;
         plan_evict.set   = victim[SetW-1:0];
@@ -1748,18 +1924,29 @@ module tn_mshr_tb;
         plan_evict.slot  = FbIdW'(m_target);
         plan_evict.data  = {random_beat(), random_beat()};
         if (upgrade_line) begin
-          // No notice entry: tn_wb sees evict_upgrade_o
+          // No notice entry: tn_wb sees evict_upgrade_o, marked or not
           plan_evict.state.mesi = MESI_S;
+          if (chance(marked_victim_rate)) begin
+            plan_evict.state.r = some_marks();
+            plan_evict.marks   = plan_evict.state.r;
+          end
         end else if (kind < 50) begin
           plan_evict.state.mesi = chance(50) ? MESI_S : MESI_E;
           plan_evict.state.p = chance(30);
-          void'(wb_add(victim, 1'b1));
+          if (kind >= 50 - marked_victim_rate / 2) begin
+            plan_evict.state.r = some_marks();
+            plan_evict.marks   = plan_evict.state.r;
+          end
+          wb_ntc_id[wb_add(victim, 1'b1)] = int'(ntc_counter);
+          ntc_live[ntc_counter] = 1'b1;
+          ntc_held[ntc_counter] = plan_evict.marks;
         end else if (kind < 65) begin
           plan_evict.state.mesi = chance(50) ? MESI_S : MESI_E;
           plan_evict.state.r = 2'b01;
         end else begin
           plan_evict.state.mesi = MESI_M;
           plan_evict.state.r = {1'b0, chance(30)};
+          if (chance(marked_victim_rate)) plan_evict.marks = plan_evict.state.r;
           void'(wb_add(victim, 1'b0));
         end
       end
@@ -1925,7 +2112,21 @@ module tn_mshr_tb;
     plan_unc_st.uncached = 1'b1;
   endfunction
 
+  // Pulses and TRACK bits change at random, independently of each other: the MSHR unit only
+  // takes the bits at allocation and clears them at each pulse
+  function automatic void plan_txn();
+    plan_txn_state = '0;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (chance(pulse_rate)) begin
+        if (chance(50)) plan_txn_state[thread].commit_q = 1'b1;
+        else plan_txn_state[thread].abort_q = 1'b1;
+      end
+      if (chance(track_rate)) plan_rs_track[thread] = !plan_rs_track[thread];
+    end
+  endfunction
+
   function automatic void plan_cycle();
+    plan_txn();
     plan_l2();
     plan_wb();
     plan_m_pipe();
@@ -1969,6 +2170,20 @@ module tn_mshr_tb;
       rdat         = plan_rdat;
       rsp_valid    = plan_rsp_valid;
       rsp          = plan_rsp;
+      txn          = plan_txn_state;
+      rs_track     = plan_rs_track;
+      for (int unsigned id = 0; id < NtcDepth; id++) begin
+        ntc_marks[id] = ntc_live[id] ? ntc_held[id] : thread_mask_t'($urandom);
+      end
+      begin
+        thread_mask_t pulse;
+        pulse = '0;
+        for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+          pulse[thread] = txn[thread].commit_q || txn[thread].abort_q;
+        end
+        track_hist[cycle] = rs_track;
+        pulse_hist[cycle] = pulse;
+      end
       #1;
       observe();
       check_deadlines();
@@ -2075,6 +2290,11 @@ module tn_mshr_tb;
     upgrade_lost_rate = 25;
     grant_rate        = 70;
     poison_rate       = 3;
+    mark_rate         = 30;
+    split_rate        = 5;
+    pulse_rate        = 1;
+    track_rate        = 2;
+    marked_victim_rate = 30;
     lat_min           = 2;
     lat_max           = 40;
     beat_rate         = 85;
@@ -2234,6 +2454,52 @@ module tn_mshr_tb;
     evict_rate = 50;
   endtask
 
+  // Answers with marks, some split, installs of MSHRs allocated while threads track and pulse,
+  // and marked victims with and without an Upgrade of their line in flight
+  task automatic case_marks();
+    mark_rate          = 80;
+    split_rate         = 30;
+    pulse_rate         = 4;
+    track_rate         = 8;
+    marked_victim_rate = 100;
+    evict_rate         = 100;
+    for (int unsigned index = 0; index < 24; index++) begin
+      miss_pair(fresh_line(), 1'b1, fresh_line(), index % 3 == 0);
+      if (index % 4 == 1) pf_probe(fresh_line(), 1'b0);
+      if (index % 6 == 2) own_probe(fresh_line(), 1'b0, MESI_I);
+      idle(4);
+    end
+    drain("marks");
+
+    // A marked S copy of an Upgrade in flight is evicted: no notice and no victim marks
+    begin
+      int unsigned waited = 0;
+      int unsigned seen = cov_marked_upgrade_victim;
+      grant_rate = 100;
+      upgrade_lost_rate = 0;
+      l2_hold_upgrade = 1'b1;
+      own_probe(fresh_line(), 1'b1, MESI_S);
+      idle(20);
+      victim_upgrade_rate = 100;
+      miss(fresh_line());
+      while (cov_marked_upgrade_victim == seen && waited < 400) begin
+        step();
+        waited++;
+      end
+      victim_upgrade_rate = 10;
+      l2_hold_upgrade = 1'b0;
+      drain("marked upgrade victim");
+      grant_rate = 70;
+      upgrade_lost_rate = 25;
+    end
+    evict_rate = 50;
+    mark_rate          = 30;
+    split_rate         = 5;
+    pulse_rate         = 1;
+    track_rate         = 2;
+    marked_victim_rate = 30;
+  endtask
+
   // Upgrades granted, lost and answered with data
   task automatic case_upgrade();
     grant_rate = 100;
@@ -2322,6 +2588,10 @@ module tn_mshr_tb;
     checks = 0;
     credits = RdatCredits;
     ntc_counter = '0;
+    foreach (ntc_live[index]) begin
+      ntc_live[index] = 1'b0;
+      ntc_held[index] = '0;
+    end
     poison_cycle = 0;
     fresh_next = 0;
     set_defaults();
@@ -2356,6 +2626,11 @@ module tn_mshr_tb;
     rsp_valid = 1'b0;
     rsp = '0;
     cfg = '0;
+    txn = '0;
+    rs_track = '0;
+    ntc_marks = '0;
+    plan_txn_state = '0;
+    plan_rs_track = '0;
     plan_miss_req = '0;
     plan_go = '0;
     plan_fb_rd = '0;
@@ -2392,6 +2667,7 @@ module tn_mshr_tb;
       case_upgrade();
       case_upgrade_victim();
       case_uncached();
+      case_marks();
     end else if (mode == "credits") begin
       case_credits();
       case_credits();
@@ -2433,6 +2709,10 @@ module tn_mshr_tb;
              cov_no_credit);
     $display("cover: slot limit %0d, replays of a just-installed line %0d, late joins %0d, Upgrade victims %0d",
              cov_slot_full, cov_installed_replay, cov_late_join, cov_evict_upgrade);
+    $display("cover: split answers %0d, marked notices %0d, marked Upgrade victims %0d",
+             cov_split, cov_marked_notice, cov_marked_upgrade_victim);
+    $display("cover: installs with marks %0d, with rs_bit %0d, with a bit cleared by a pulse %0d",
+             cov_marked_install, cov_rs_set, cov_rs_cleared);
 
     if (mode == "directed") begin
       for (int unsigned result = 0; result < 6; result++) begin
@@ -2440,6 +2720,10 @@ module tn_mshr_tb;
       end
       if (cov_slot_full == 0 || cov_late_join == 0 || cov_evict_upgrade == 0) begin
         fail("coverage: a slot limit, late join or Upgrade victim case did not happen");
+      end
+      if (cov_split == 0 || cov_marked_notice == 0 || cov_marked_upgrade_victim == 0
+          || cov_marked_install == 0 || cov_rs_set == 0 || cov_rs_cleared == 0) begin
+        fail("coverage: the marks case did not reach a split, marked victim or tracked install");
       end
       if (cov_promoted == 0 || cov_pf_dropped_full == 0 || cov_declined == 0 || cov_notice == 0
           || cov_upg_grant == 0 || cov_upg_lost == 0 || cov_upg_data == 0 || cov_own_held == 0
