@@ -1405,6 +1405,11 @@ acknowledgement. The messages keep the marks that a pulse cleared from
 ``marks``, so that the ports show every entry that holds a thread. A
 WriteClean entry has no marks.
 
+A free entry keeps both masks at zero, so ``wb_held_o``, ``ntc_marks_o`` and
+the snoop search need no valid term. The marks at ``evict_i`` never name a
+thread that pulses in that cycle, which tn_wb asserts, and it still clears
+such a thread from the new entry's ``marks``.
+
 The snoop search is a third line query of tn_wb. ``snp_mark_query_i`` carries
 the line of the snoop that S0 may take in this cycle, and ``snp_mark_rsp_o``
 returns, in the same cycle, the OR of ``marks`` over the live notice and
@@ -1429,6 +1434,21 @@ passes it on. When the second beat's marks differ, tn_mshr reports
 ``ERR_FAB_MARK_SPLIT`` with the id on its ``err_o``, counts one in
 ``EV_BAD_FABRIC``, and clears the slot's marks. An uncached read's slot keeps
 no marks.
+
+The slot takes the marks with the first beat that reserves it, and the last
+beat compares its own against them when it converts the MSHR. The split
+report keeps only the MSHR id. It waits behind a report of RDAT and one of
+RSP, so a poisoned last beat with split marks gives two reports, the
+poisoned fill first.
+
+The install request register in the fill buffer keeps clearing ``rs_bit`` at
+each pulse while it waits for ``inst_ready_i``, and ``inst_req_o.rs_bit`` has
+the pulse of its own cycle applied. Nothing else of a waiting request
+changes. A dataless Upgrade grant carries neither marks nor ``rs_bit``.
+
+``victim_marks`` is read from ``ntc_marks_i`` when the fill acknowledgement
+is loaded into the SRSP register. The notice entry is live then, because the
+L2 can acknowledge the notice only after it has the fill acknowledgement.
 
 The install request carries the slot's ``marks`` and ``rs_bit`` (new fields of
 ``inst_req_t``). tn_tag carries both from M0 to the install point in its

@@ -250,7 +250,9 @@ module tn_mshr
   // ERRORS
   err_rep_t rd_err_q;
   err_rep_t rs_err_q;
-  err_rep_t split_err_q;
+  logic split_err_q;  // split marks, reported with the id below
+  logic [MshrIdW-1:0] split_id_q;
+  err_rep_t split_err;
   err_rep_t err_q;
 
   function automatic logic is_cacheable_op(req_op_e op);
@@ -772,7 +774,8 @@ module tn_mshr
     if (!rst_ni) begin
       rd_err_q    <= '0;
       rs_err_q    <= '0;
-      split_err_q <= '0;
+      split_err_q <= 1'b0;
+      split_id_q  <= '0;
       err_q       <= '0;
     end else begin
       rd_err_q.valid <= 1'b0;
@@ -805,17 +808,23 @@ module tn_mshr
         rs_err_q.addr  <= {rs_mshr.line, {OffW{1'b0}}};
       end
 
-      if (split_err_q.valid && !rd_err_q.valid && !rs_err_q.valid) begin
-        split_err_q.valid <= 1'b0;
+      if (split_err_q && !rd_err_q.valid && !rs_err_q.valid) begin
+        split_err_q <= 1'b0;
       end
       if (split) begin
-        split_err_q.valid <= 1'b1;
-        split_err_q.cause <= ERR_FAB_MARK_SPLIT;
-        split_err_q.addr  <= PaW'(rdat_i.id);
+        split_err_q <= 1'b1;
+        split_id_q  <= rd_id;
       end
 
-      err_q <= rd_err_q.valid ? rd_err_q : rs_err_q.valid ? rs_err_q : split_err_q;
+      err_q <= rd_err_q.valid ? rd_err_q : rs_err_q.valid ? rs_err_q : split_err;
     end
+  end
+
+  always_comb begin
+    split_err       = '0;
+    split_err.valid = split_err_q;
+    split_err.cause = ERR_FAB_MARK_SPLIT;
+    split_err.addr  = PaW'(split_id_q);
   end
 
   assign err_o = err_q;

@@ -306,7 +306,6 @@ module tn_wb
   // MARKS
   // A free entry keeps zero masks, so the searches and held_o need no valid term.
   thread_mask_t pulse;
-  thread_mask_t alloc_marks;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
@@ -314,8 +313,7 @@ module tn_wb
     end
   end
 
-  assign alloc_marks  = (evict_dirty || evict_notice) ? evict_i.marks : '0;
-  assign mark_alloc_o = alloc_marks;
+  assign mark_alloc_o = (evict_dirty || evict_notice) ? evict_i.marks : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -457,7 +455,6 @@ module tn_wb
                                   req_ready_i, wdat_ready_i})
   `TN_ASSERT(MarksAreReadBits, evict_i.valid |-> (evict_i.marks & ~evict_i.state.r) == '0)
   `TN_ASSERT(MarksHavePulseApplied, evict_i.valid |-> (evict_i.marks & pulse) == '0)
-  `TN_ASSERT(MarkedDirtyKeepsSharer, evict_dirty && (evict_i.marks != '0) |-> |evict_i.state.r)
   for (genvar i = 0; i < WbDepth; i++) begin : g_wb_mark_checks
     `TN_ASSERT(WbMarksWithinHeld, (wb_marks_q[i] & ~wb_held_q[i]) == '0)
     `TN_ASSERT(WbFreeHoldsNone, !wb_valid_q[i] |-> wb_held_q[i] == '0)
