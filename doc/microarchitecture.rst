@@ -1439,7 +1439,8 @@ The slot takes the marks with the first beat that reserves it, and the last
 beat compares its own against them when it converts the MSHR. The split
 report keeps only the MSHR id. It waits behind a report of RDAT and one of
 RSP, so a poisoned last beat with split marks gives two reports, the
-poisoned fill first.
+poisoned fill first. A split that comes while an earlier one still waits
+replaces it in the log, and ``EV_BAD_FABRIC`` still counts both.
 
 The install request register in the fill buffer keeps clearing ``rs_bit`` at
 each pulse while it waits for ``inst_ready_i``, and ``inst_req_o.rs_bit`` has
