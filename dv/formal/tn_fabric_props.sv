@@ -63,7 +63,24 @@ module tn_fabric_props
     input logic snp_q_valid_o,
     input logic snp_q_pop_i,
     input logic slot_free_i,
-    input logic rdat_reserve  // accepted response that holds a fill buffer slot
+    input logic rdat_reserve,  // accepted response that holds a fill buffer slot
+
+    input logic         req_valid_o,
+    input fab_req_t     req_o,
+    input thread_mask_t rs_clear_req_i,
+    input logic         clear_busy_i,
+    input logic         rs_clear_gnt_o,
+    input logic         rs_clear_ack_o,
+
+    input thread_mask_t rs_idle_i,
+    input logic         mshr_rdat_valid_o,
+    input fab_rdat_t    mshr_rdat_o,
+    input logic         mshr_rsp_valid_o,
+    input logic         wb_rsp_valid_o,
+    input logic         rdat_read,  // the beat answers a ReadShared, ReadUnique or Upgrade
+    input logic         snp_push,
+    input fab_snp_t     snp_pushed,
+    input ev_vec_t      ev_o
 );
 
   // Fill buffer slots held by accepted responses
@@ -74,6 +91,24 @@ module tn_fabric_props
       slots_q <= '0;
     end else begin
       slots_q <= slots_q + CreditW'(rdat_reserve) - CreditW'(slot_free_i);
+    end
+  end
+
+  // The conflict unit's clear in flight: loaded at the grant, emptied by the acknowledgement
+  thread_mask_t clear_q;
+  thread_mask_t granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q   <= '0;
+      granted_q <= '0;
+    end else begin
+      if (rs_clear_gnt_o) begin
+        clear_q <= rs_clear_req_i;
+      end else if (rs_clear_ack_o) begin
+        clear_q <= '0;
+      end
+      granted_q <= rs_clear_gnt_o ? rs_clear_req_i : '0;
     end
   end
 
@@ -94,6 +129,31 @@ module tn_fabric_props
     if (rst_ni) begin
       assume (!(snp_q_pop_i && !snp_q_valid_o));
       assume (!(slot_free_i && slots_q == '0));
+      assume (clear_busy_i == (clear_q != '0));
+      assume (!((rs_clear_req_i != '0) && clear_busy_i));
+    end
+  end
+
+  // A clear goes out with the threads of its grant, and only one is in flight
+  always @(*) begin
+    if (rst_ni) begin
+      clear_only_idle : assert (!(rs_clear_gnt_o && (clear_q != '0)));
+      clear_ack_in_flight : assert (!(rs_clear_ack_o && (clear_q == '0)));
+      clear_message : assert (!(granted_q != '0) || (req_valid_o && req_o.op == REQ_READ_SET_CLEAR
+                                                     && req_o.marks == granted_q
+                                                     && req_o.id == '0 && req_o.addr == '0
+                                                     && req_o.be == '0 && !req_o.keep_sharer));
+      clear_ack_not_routed : assert (!(rs_clear_ack_o && (mshr_rsp_valid_o || wb_rsp_valid_o)));
+    end
+  end
+
+  // No mark of an IDLE thread goes on, and only read answers carry marks
+  always @(*) begin
+    if (rst_ni) begin
+      rdat_no_bad_mark : assert (!(mshr_rdat_valid_o && ((mshr_rdat_o.marks & rs_idle_i) != '0)));
+      rdat_marks_on_reads : assert (!(mshr_rdat_valid_o && (mshr_rdat_o.marks != '0) && !rdat_read));
+      snoop_no_bad_mark : assert (!(snp_push && ((snp_pushed.marks & rs_idle_i) != '0)));
+      bad_fabric_within_channels : assert (ev_o[EV_BAD_FABRIC] <= EvCntW'(NumFabChannels));
     end
   end
 `endif
@@ -123,5 +183,20 @@ bind tn_fabric tn_fabric_props u_props (
     .snp_q_valid_o,
     .snp_q_pop_i,
     .slot_free_i,
-    .rdat_reserve(u_check.rdat_charged && u_check.rdat_accept)
+    .rdat_reserve(u_check.rdat_charged && u_check.rdat_accept),
+    .req_valid_o,
+    .req_o,
+    .rs_clear_req_i,
+    .clear_busy_i,
+    .rs_clear_gnt_o,
+    .rs_clear_ack_o,
+    .rs_idle_i,
+    .mshr_rdat_valid_o,
+    .mshr_rdat_o,
+    .mshr_rsp_valid_o,
+    .wb_rsp_valid_o,
+    .rdat_read(u_check.rdat_two_beats),
+    .snp_push,
+    .snp_pushed(snp_checked),
+    .ev_o
 );

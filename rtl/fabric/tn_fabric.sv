@@ -79,13 +79,17 @@ module tn_fabric
   localparam int unsigned SnpCountW = $clog2(SnpQDepth + 1);
 
   // REQ
-  // Round robin between the MSHRs (requester 0) and the writeback buffer (requester 1).
+  // A ReadSetClear goes first. Round robin between the MSHRs (requester 0) and the writeback
+  // buffer (requester 1) for the rest.
   logic           req_avail;
   logic           req_overflow;
   logic           req_fire;
   logic           req_valid_q;
   fab_req_t       req_q;
   fab_req_t       req_pick;
+  fab_req_t       clear_msg;
+  logic           clear_pick;
+  logic           clear_sent_q;
   logic     [1:0] req_gnt;
 
   tn_fabric_credit #(
@@ -105,14 +109,31 @@ module tn_fabric
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   ({wb_req_valid_i, mshr_req_valid_i}),
-      .accept_i(req_fire),
+      .accept_i(req_fire && !clear_pick),
       .gnt_o   (req_gnt)
   );
 
-  assign mshr_req_ready_o = req_avail && req_gnt[0];
-  assign wb_req_ready_o   = req_avail && req_gnt[1];
-  assign req_fire         = req_avail && (req_gnt != '0);
-  assign req_pick         = req_gnt[1] ? wb_req_i : mshr_req_i;
+  always_comb begin
+    clear_msg       = '0;
+    clear_msg.op    = REQ_READ_SET_CLEAR;
+    clear_msg.marks = rs_clear_req_i;
+  end
+
+  assign clear_pick       = req_avail && (rs_clear_req_i != '0);
+  assign mshr_req_ready_o = req_avail && !clear_pick && req_gnt[0];
+  assign wb_req_ready_o   = req_avail && !clear_pick && req_gnt[1];
+  assign req_fire         = req_avail && (clear_pick || (req_gnt != '0));
+  assign rs_clear_gnt_o   = clear_pick;
+
+  always_comb begin
+    if (clear_pick) begin
+      req_pick = clear_msg;
+    end else if (req_gnt[1]) begin
+      req_pick = wb_req_i;
+    end else begin
+      req_pick = mshr_req_i;
+    end
+  end
 
   // WDAT
   logic      wdat_avail;
@@ -176,10 +197,12 @@ module tn_fabric
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q  <= 1'b0;
+      clear_sent_q <= 1'b0;
       wdat_valid_q <= 1'b0;
       srsp_valid_q <= 1'b0;
     end else begin
       req_valid_q  <= req_fire;
+      clear_sent_q <= clear_pick;
       wdat_valid_q <= wdat_fire;
       srsp_valid_q <= srsp_fire;
     end
@@ -213,6 +236,8 @@ module tn_fabric
   logic     [SnpCountW-1:0] snp_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     snp_push;
+  fab_snp_t                 snp_checked;
+  thread_mask_t             snp_bad_marks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +266,15 @@ module tn_fabric
 
   assign snp_push = snp_valid_q && snp_within;
 
+  // Marks of IDLE threads are bad input. They are removed here, so the S1 check never
+  // sees them.
+  assign snp_bad_marks = snp_push ? (snp_q.marks & rs_idle_i) : '0;
+
+  always_comb begin
+    snp_checked       = snp_q;
+    snp_checked.marks = snp_q.marks & ~rs_idle_i;
+  end
+
   tn_fifo #(
       .Width($bits(fab_snp_t)),
       .Depth(SnpQDepth)
@@ -249,7 +283,7 @@ module tn_fabric
       .rst_ni      (rst_ni),
       .push_valid_i(snp_push),
       .push_ready_o(snp_push_ready),
-      .push_data_i (snp_q),
+      .push_data_i (snp_checked),
       .pop_valid_o (snp_q_valid_o),
       .pop_ready_i (snp_q_pop_i),
       .pop_data_o  (snp_q_o),
@@ -274,7 +308,7 @@ module tn_fabric
       .rdat_valid_i     (rdat_valid_i),
       .rdat_i           (rdat_i),
       .rdat_credit_o    (rdat_credit_o),
-      .req_sent_i       (req_fire),
+      .req_sent_i       (req_fire && !clear_pick),
       .req_sent_op_i    (req_pick.op),
       .req_sent_id_i    (req_pick.id),
       .req_sent_beat_i  (req_pick.addr[OffW-1]),
@@ -287,6 +321,9 @@ module tn_fabric
       .wb_rsp_valid_o   (wb_rsp_valid_o),
       .wb_rsp_o         (wb_rsp_o),
       .slot_free_i      (slot_free_i),
+      .rs_idle_i        (rs_idle_i),
+      .clear_busy_i     (clear_busy_i),
+      .clear_ack_o      (rs_clear_ack_o),
       .rsp_err_o        (rsp_err),
       .rsp_err_id_o     (rsp_err_id),
       .rdat_err_o       (rdat_err),
@@ -295,7 +332,8 @@ module tn_fabric
 
   // ERROR REPORT
   // The address field carries the message id, or the snoop id for a snoop beyond its
-  // credits, because an answer that fails its check has no line of its own. Each source
+  // credits, because an answer that fails its check has no line of its own. A bad mark on
+  // a snoop that was taken gives the snoop's line instead. Each source
   // queues its errors and the sources take turns on err_o, so errors that meet in one cycle
   // are all reported. A source whose queue is full drops the report but still counts.
   localparam int unsigned ErrSources = 4;  // RDAT, RSP, SNP, credit returns
@@ -304,6 +342,7 @@ module tn_fabric
   localparam int unsigned ErrCountW = $clog2(ErrQDepth + 1);
 
   logic                                     snp_bad;
+  logic                                     snp_bad_mark;
   logic     [           5:0]                bad_vec;
   err_rep_t [ErrSources-1:0]                err_new;
   logic     [ErrSources-1:0]                err_req;
@@ -317,9 +356,17 @@ module tn_fabric
   err_rep_t                                 err_q;
   ev_cnt_t                                  ev_bad_q;
 
-  assign snp_bad = snp_valid_q && !snp_within;
-  assign bad_vec = {
-    req_overflow, wdat_overflow, srsp_overflow, snp_bad, rsp_err != ERR_NONE, rdat_err != ERR_NONE
+  // A snoop beyond its credits is dropped before its marks are checked, so each channel still
+  // counts at most one bad input a cycle.
+  assign snp_bad      = snp_valid_q && !snp_within;
+  assign snp_bad_mark = snp_bad_marks != '0;
+  assign bad_vec      = {
+    req_overflow,
+    wdat_overflow,
+    srsp_overflow,
+    snp_bad || snp_bad_mark,
+    rsp_err != ERR_NONE,
+    rdat_err != ERR_NONE
   };
 
   always_comb begin
@@ -330,9 +377,9 @@ module tn_fabric
     err_new[1].valid = (rsp_err != ERR_NONE);
     err_new[1].cause = rsp_err;
     err_new[1].addr  = PaW'(rsp_err_id);
-    err_new[2].valid = snp_bad;
-    err_new[2].cause = ERR_FAB_CREDIT;
-    err_new[2].addr  = PaW'(snp_q.id);
+    err_new[2].valid = snp_bad || snp_bad_mark;
+    err_new[2].cause = snp_bad ? ERR_FAB_CREDIT : ERR_FAB_BAD_MARK;
+    err_new[2].addr  = snp_bad ? PaW'(snp_q.id) : {snp_q.line, OffW'(0)};
     err_new[3].valid = req_overflow || wdat_overflow || srsp_overflow;
     err_new[3].cause = ERR_FAB_CREDIT_RET;
   end
@@ -393,6 +440,7 @@ module tn_fabric
   always_comb begin
     ev_o                = '0;
     ev_o[EV_BAD_FABRIC] = ev_bad_q;
+    ev_o[EV_RSX_CLEAR]  = EvCntW'(clear_sent_q);
   end
 
   assign err_o = err_q;
@@ -415,11 +463,20 @@ module tn_fabric
   `TN_ASSERT(MshrSrspIsFillAck, mshr_srsp_valid_i |-> (mshr_srsp_i.op == SRSP_FILL_ACK))
   `TN_ASSERT(WbReqIdRange, wb_req_valid_i |-> (wb_req_i.id >= FabIdW'(WbIdBase)))
   `TN_ASSERT(MshrReqIdRange, mshr_req_valid_i |-> (mshr_req_i.id < FabIdW'(NumMshr)))
+  `TN_ASSERT_NEVER(ClearWhileInFlight, rs_clear_gnt_o && clear_busy_i)
+  `TN_ASSERT_NEVER(ClearAckWithGrant, rs_clear_gnt_o && rs_clear_ack_o)
+  `TN_ASSERT(ClearSentNextCycle, rs_clear_gnt_o |=> req_valid_o && (req_o.op == REQ_READ_SET_CLEAR))
+  `TN_ASSERT(ClearHasThreads, req_valid_o && (req_o.op == REQ_READ_SET_CLEAR) |-> req_o.marks != '0)
+  `TN_ASSERT(ReqMarksOnlyWriteBackOrClear, req_valid_o && (req_o.marks != '0)
+                                           |-> (req_o.op inside {REQ_WRITE_BACK, REQ_READ_SET_CLEAR}))
+  `TN_ASSERT_NEVER(ClearFromUnit, (mshr_req_valid_i && (mshr_req_i.op == REQ_READ_SET_CLEAR))
+                                  || (wb_req_valid_i && (wb_req_i.op == REQ_READ_SET_CLEAR)))
+  `TN_ASSERT_NEVER(BadMarkQueued, snp_push && ((snp_checked.marks & rs_idle_i) != '0))
   `TN_ASSERT_KNOWN(ValidsKnown, {mshr_req_valid_i, wb_req_valid_i, mshr_wdat_valid_i,
                                  wb_wdat_valid_i, snp_wdat_valid_i, mshr_srsp_valid_i,
                                  snp_srsp_valid_i, snp_q_pop_i, slot_free_i, req_credit_i,
                                  wdat_credit_i, srsp_credit_i, snp_valid_i, rsp_valid_i,
-                                 rdat_valid_i})
+                                 rdat_valid_i, clear_busy_i, rs_clear_req_i, rs_idle_i})
 
   // COVER
   `TN_COVER(BadInputsTogether, ev_bad_q > EvCntW'(1))
@@ -431,9 +488,11 @@ module tn_fabric
   `TN_COVER(SnoopBeyondCredit, snp_bad)
   `TN_COVER(ReqBothWaiting, mshr_req_valid_i && wb_req_valid_i && req_avail)
   `TN_COVER(WdatAllWaiting, snp_wdat_valid_i && wb_wdat_valid_i && mshr_wdat_valid_i)
-
-  // READ-SET EXTENSION
-  assign rs_clear_gnt_o = 1'b0;
-  assign rs_clear_ack_o = 1'b0;
+  `TN_COVER(ClearSent, clear_sent_q)
+  `TN_COVER(ClearAheadOfUnits, clear_pick && (mshr_req_valid_i || wb_req_valid_i))
+  `TN_COVER(ClearWaitsForCredit, (rs_clear_req_i != '0) && !req_avail)
+  `TN_COVER(SnoopBadMark, snp_bad_mark)
+  `TN_COVER(SnoopBadAndGoodMark, snp_bad_mark && (snp_checked.marks != '0))
+  `TN_COVER(SnoopAndRdatBadMark, snp_bad_mark && (rdat_err == ERR_FAB_BAD_MARK))
 
 endmodule

@@ -30,6 +30,11 @@ module tn_fabric_check
     output fab_rsp_t  wb_rsp_o,
     input  logic      slot_free_i,
 
+    // READ-SET EXTENSION
+    input  thread_mask_t rs_idle_i,
+    input  logic         clear_busy_i,
+    output logic         clear_ack_o,
+
     // BAD INPUT
     output err_e              rsp_err_o,
     output logic [FabIdW-1:0] rsp_err_id_o,
@@ -174,6 +179,14 @@ module tn_fabric_check
   assign rdat_refund = rdat_charged && rdat_within && !rdat_accept;
   assign rdat_last   = (rdat_kind == KIND_READ_UNC) || rdat_other_seen;
 
+  // RDAT MARKS
+  // Only a beat that is taken is checked, so a channel still reports one error per beat.
+  thread_mask_t rdat_marks;
+  thread_mask_t rdat_bad_marks;
+
+  assign rdat_marks     = rdat_two_beats ? rdat_q.marks : '0;
+  assign rdat_bad_marks = rdat_accept ? (rdat_marks & rs_idle_i) : '0;
+
   // RSP CHECK
   kind_e rsp_kind;
   logic  rsp_started;
@@ -181,6 +194,7 @@ module tn_fabric_check
   logic  rsp_accept;
   logic  rsp_to_wb;
   logic  rsp_meets_rdat;
+  logic  rsp_clear_ack;
   err_e  rsp_err;
 
   assign rsp_kind       = kind_q[rsp_q.id];
@@ -198,7 +212,7 @@ module tn_fabric_check
     end else if (!rsp_within) begin
       rsp_err = ERR_FAB_CREDIT;
     end else if (rsp_q.op == RSP_CLEAR_ACK) begin
-      rsp_err = ERR_FAB_BAD_OP;
+      rsp_err = clear_busy_i ? ERR_NONE : ERR_FAB_BAD_OP;
     end else if (rsp_q.op == RSP_NOTICE_ACK) begin
       rsp_err = rsp_notice_due ? ERR_NONE : ERR_FAB_BAD_OP;
     end else if (rsp_kind == KIND_NONE) begin
@@ -213,19 +227,25 @@ module tn_fabric_check
   end
 
   assign rsp_accept        = rsp_valid_q && (rsp_err == ERR_NONE);
+  assign rsp_clear_ack     = rsp_accept && (rsp_q.op == RSP_CLEAR_ACK);
   assign rsp_to_wb         = (rsp_q.op == RSP_NOTICE_ACK) || (rsp_q.id >= FabIdW'(WbIdBase));
 
   // ROUTING
+  always_comb begin
+    mshr_rdat_o       = rdat_q;
+    mshr_rdat_o.marks = rdat_marks & ~rs_idle_i;
+  end
+
   assign mshr_rdat_valid_o = rdat_accept;
-  assign mshr_rdat_o       = rdat_q;
-  assign mshr_rsp_valid_o  = rsp_accept && !rsp_to_wb;
+  assign mshr_rsp_valid_o  = rsp_accept && !rsp_to_wb && !rsp_clear_ack;
   assign mshr_rsp_o        = rsp_q;
-  assign wb_rsp_valid_o    = rsp_accept && rsp_to_wb;
+  assign wb_rsp_valid_o    = rsp_accept && rsp_to_wb && !rsp_clear_ack;
   assign wb_rsp_o          = rsp_q;
+  assign clear_ack_o       = rsp_clear_ack;
 
   assign rsp_err_o         = rsp_err;
   assign rsp_err_id_o      = rsp_q.id;
-  assign rdat_err_o        = rdat_err;
+  assign rdat_err_o        = (rdat_bad_marks != '0) ? ERR_FAB_BAD_MARK : rdat_err;
   assign rdat_err_id_o     = rdat_q.id;
 
   // TABLE UPDATE
@@ -276,7 +296,7 @@ module tn_fabric_check
         end
       end
 
-      if (rsp_accept && (rsp_q.op != RSP_NOTICE_ACK)) begin
+      if (rsp_accept && !(rsp_q.op inside {RSP_NOTICE_ACK, RSP_CLEAR_ACK})) begin
         kind_q[rsp_q.id] <= KIND_NONE;
       end
 
@@ -320,5 +340,17 @@ module tn_fabric_check
   `TN_COVER(RdatRefund, rdat_refund)
   `TN_COVER(NoticeAcknowledged, rsp_accept && (rsp_q.op == RSP_NOTICE_ACK))
   `TN_ASSERT(RspKnown, rsp_valid_q |-> !$isunknown(rsp_q))
+  `TN_ASSERT(ClearAckOnlyInFlight, clear_ack_o |-> clear_busy_i)
+  `TN_ASSERT_NEVER(ClearAckRouted, clear_ack_o && (mshr_rsp_valid_o || wb_rsp_valid_o))
+  `TN_ASSERT_NEVER(BadMarkToMshr, mshr_rdat_valid_o && ((mshr_rdat_o.marks & rs_idle_i) != '0))
+  `TN_ASSERT(MarksOnlyOnReads,
+             mshr_rdat_valid_o && (mshr_rdat_o.marks != '0) |-> rdat_two_beats)
+  `TN_COVER(ClearAcknowledged, clear_ack_o)
+  `TN_COVER(ClearAckNotInFlight, rsp_valid_q && rsp_within && (rsp_q.op == RSP_CLEAR_ACK)
+                                 && !clear_busy_i)
+  `TN_COVER(RdatBadMark, rdat_bad_marks != '0)
+  `TN_COVER(RdatBadAndGoodMark, (rdat_bad_marks != '0) && (mshr_rdat_o.marks != '0))
+  `TN_COVER(UncachedReadWithMarks, rdat_accept && (rdat_kind == KIND_READ_UNC)
+                                   && (rdat_q.marks != '0))
 
 endmodule

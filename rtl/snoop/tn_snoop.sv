@@ -65,14 +65,21 @@ module tn_snoop
 
   assign free_onehot = ~busy_q & (busy_q + 1'b1);
 
+  // The writeback buffer answers the mark search in the same cycle. Its answer goes into S0
+  // unregistered, so nothing else may join this path.
   always_comb begin
-    s_req_o       = '0;
-    s_req_o.valid = snp_valid_i && (free_onehot != '0);
-    s_req_o.slot  = free_onehot;
-    s_req_o.op    = snp_i.op;
-    s_req_o.evict = snp_i.evict;
-    s_req_o.line  = snp_i.line;
+    s_req_o             = '0;
+    s_req_o.valid       = snp_valid_i && (free_onehot != '0);
+    s_req_o.slot        = free_onehot;
+    s_req_o.op          = snp_i.op;
+    s_req_o.evict       = snp_i.evict;
+    s_req_o.line        = snp_i.line;
+    s_req_o.marks       = snp_i.marks;
+    s_req_o.entry_marks = mark_rsp_i;
   end
+
+  assign mark_query_o.valid = s_req_o.valid;
+  assign mark_query_o.line  = snp_i.line;
 
   assign issue     = s_req_o.valid && s_ready_i;
   assign snp_pop_o = issue;
@@ -280,8 +287,7 @@ module tn_snoop
   `TN_COVER(SharedWhileAbsent, s_done_i.valid && !s_done_i.present && done_shared)
   `TN_COVER(AllSlotsBusy, &busy_q)
   `TN_COVER(ResponseWaitsForCredit, srsp_valid_o && !srsp_ready_i)
-
-  // READ-SET EXTENSION
-  assign mark_query_o = '0;
+  `TN_COVER(SnoopWithMarks, issue && (snp_i.marks != '0))
+  `TN_COVER(SnoopMeetsMarkedEntry, issue && (mark_rsp_i != '0))
 
 endmodule
