@@ -19,6 +19,7 @@
 
 /* CTRL */
 #define TN_L1D_CTRL_SCRUB_EN            (1u << 0)
+#define TN_L1D_CTRL_RS_EXT              (1u << 1)
 
 /* PF_CTRL */
 #define TN_L1D_PF_CTRL_NEXTLINE         (1u << 0)
@@ -47,8 +48,16 @@
 #define TN_L1D_TXN_STATUS_ACTIVE        (1u << 8)
 #define TN_L1D_TXN_STATUS_ABORTING      (1u << 9)
 #define TN_L1D_TXN_STATUS_SUSPENDED     (1u << 10)
+#define TN_L1D_TXN_STATUS_RS_STATE_SHIFT 12
+#define TN_L1D_TXN_STATUS_RS_STATE_MASK (0x3u << TN_L1D_TXN_STATUS_RS_STATE_SHIFT)
 #define TN_L1D_TXN_STATUS_CAUSE_SHIFT   16
 #define TN_L1D_TXN_STATUS_CAUSE_MASK    (0xFFu << TN_L1D_TXN_STATUS_CAUSE_SHIFT)
+
+/* TXN_STATUS.RS_STATE values */
+#define TN_L1D_RS_IDLE                  0u
+#define TN_L1D_RS_TRACK                 1u
+#define TN_L1D_RS_CLEAR_WAIT            2u
+#define TN_L1D_RS_CLEAR_SENT            3u
 
 /* ST_STATUS */
 #define TN_L1D_ST_STATUS_IDLE           (1u << 0)
@@ -130,7 +139,13 @@ enum tn_l1d_event {
     TN_L1D_EV_TXN_SUSPEND = 43,
     TN_L1D_EV_RPL_TXN = 44,
     TN_L1D_EV_ABT_SUSP = 45,
-    TN_L1D_EV_COUNT = 46
+    TN_L1D_EV_RSX_MARKED_NOTICE = 46,
+    TN_L1D_EV_RSX_MARKED_WB = 47,
+    TN_L1D_EV_RSX_CLEAR = 48,
+    TN_L1D_EV_RSX_OLD_MARK = 49,
+    TN_L1D_EV_RSX_MARK_INSTALL = 50,
+    TN_L1D_EV_RSX_SIG_TRACK = 51,
+    TN_L1D_EV_COUNT = 52
 };
 
 /* Two-thread event counters: SCNT[i] at TN_L1D_SCNT(i) */
@@ -150,7 +165,9 @@ enum tn_l1d_smt_event {
     TN_L1D_SEV_T1_TXN_SUSPEND = 12,
     TN_L1D_SEV_T1_ABT_SUSP = 13,
     TN_L1D_SEV_T1_ABT_SIBLING = 14,
-    TN_L1D_SEV_COUNT = 15
+    TN_L1D_SEV_T0_ABT_MARK = 15,
+    TN_L1D_SEV_T1_ABT_MARK = 16,
+    TN_L1D_SEV_COUNT = 17
 };
 
 #endif

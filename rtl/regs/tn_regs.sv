@@ -152,6 +152,7 @@ module tn_regs
     end else begin
       if (wr_ctrl) begin
         cfg_q.scrub_en <= pwdata_i[0];
+        cfg_q.rs_ext   <= pwdata_i[1];
       end
       if (wr_pf_ctrl) begin
         cfg_q.pf_nextline <= pwdata_i[0];
@@ -301,13 +302,14 @@ module tn_regs
   // READ MUX
   // The pulses and the epoch are not shown
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic data_t txn_status(txn_state_t txn, cause_e last_cause);
+  function automatic data_t txn_status(txn_state_t txn, cause_e last_cause, rs_state_e rs_state);
     data_t status;
     status             = '0;
     status[DepthW-1:0] = txn.depth;
     status[8]          = txn.active;
     status[9]          = txn.aborting;
     status[10]         = txn.suspended;
+    status[13:12]      = rs_state;
     status[16+:CauseW] = last_cause;
     return status;
   endfunction
@@ -332,6 +334,7 @@ module tn_regs
       unique case (paddr_i)
         AddrCtrl: begin
           rdata[0] = cfg_q.scrub_en;
+          rdata[1] = cfg_q.rs_ext;
         end
         AddrPfCtrl: begin
           rdata[0]           = cfg_q.pf_nextline;
@@ -346,10 +349,10 @@ module tn_regs
           rdata[4]   = cfg_q.inj_tag;
         end
         AddrTxnStatus: begin
-          rdata = txn_status(txn_i[0], last_cause_i[0]);
+          rdata = txn_status(txn_i[0], last_cause_i[0], rs_state_i[0]);
         end
         AddrTxnStatus1: begin
-          rdata = txn_status(txn_i[1], last_cause_i[1]);
+          rdata = txn_status(txn_i[1], last_cause_i[1], rs_state_i[1]);
         end
         AddrStStatus: begin
           rdata[0] = &st_idle_i;
