@@ -1472,9 +1472,11 @@ Fabric
 ~~~~~~
 
 * REQ: the ReadSetClear joins the REQ arbiter ahead of tn_mshr and tn_wb,
-  which keep their round robin. ``fab_req_t.marks`` takes the clear's mask,
-  or a WriteBack's marks. tn_fabric counts ``EV_RSX_CLEAR`` when the clear is
-  sent.
+  which keep their round robin. The round robin does not move in a cycle that
+  the clear wins. ``fab_req_t.marks`` takes the clear's mask, or a
+  WriteBack's marks. The clear is not entered in tn_fabric_check's table of
+  requests, because its id 0 belongs to MSHR 0. tn_fabric counts
+  ``EV_RSX_CLEAR`` in the cycle in which the clear is on ``req_o``.
 * SNP: when a snoop is pushed into the snoop queue, one cycle after
   ``snp_valid_i``, its marks of threads in ``rs_idle_q`` are removed and
   reported as ``ERR_FAB_BAD_MARK`` with the snoop's line, through the snoop
@@ -1486,7 +1488,14 @@ Fabric
 * RSP: code 3 is ``RSP_CLEAR_ACK``. After the credit check it passes when
   ``clear_busy_q`` is set and goes to tn_conflict as ``rs_clear_ack_o``.
   Otherwise it is ``ERR_FAB_BAD_OP``, as ``RSP_RESERVED`` was. Its id is not
-  checked.
+  checked, and it goes neither to tn_mshr nor to tn_wb nor into the table.
+
+A bad mark shares its channel's place in ``EV_BAD_FABRIC`` with the
+channel's other bad input, because a snoop beyond its credits and a beat
+that fails a released check are dropped before their marks are looked at.
+tn_fabric therefore counts at most six a cycle, and the seventh of
+``ev_max`` is the split marks of tn_mshr. The RDAT marks are checked in
+tn_fabric_check, which takes ``rs_idle_q`` and ``clear_busy_q`` for this.
 
 tn_regs registers ``CTRL.RS_EXT`` into ``cfg_o``, reads ``RS_STATE`` from
 ``rs_state_q``, and adds the counters of registers.rst.
