@@ -420,6 +420,8 @@ module tn_tag
   logic                        ev_snp_inv_peer;
   logic                        ev_snp_inv_evict;
   logic                        ev_fill;
+  logic                        ev_mark_install;
+  logic                        ev_old_mark;
   logic                        ev_repair;
   logic                        s_ue;
   line_addr_t                  s_ue_line;
@@ -472,6 +474,9 @@ module tn_tag
       .d_loss_txn_o      (d_loss_txn),
       .sig_s_req_o       (sig_s_req_o),
       .snp_check_o       (snp_check_o),
+      .evict_valid_i     (evict_o.valid),
+      .evict_line_i      (evict_o.line),
+      .evict_marks_i     (evict_o.marks),
       .clean_o           (clean_o),
       .wb_s_query_o      (wb_s_query_o),
       .wb_s_hit_i        (wb_s_hit_i),
@@ -586,7 +591,10 @@ module tn_tag
       .blk_set_o        (blk_set),
       .txn_i            (txn_q),
       .cfg_i            (cfg_i),
+      .rs_track_i       (rs_track_i),
       .ev_fill_o        (ev_fill),
+      .ev_mark_install_o(ev_mark_install),
+      .ev_old_mark_o    (ev_old_mark),
       .ev_repair_o      (ev_repair),
       .lost_o           (lost),
       .dirty_lost_o     (dirty_lost),
@@ -722,6 +730,8 @@ module tn_tag
     ev_o[EV_SNP_SHARED]    = EvCntW'(ev_snp_shared);
     ev_o[EV_SNP_INV_PEER]  = EvCntW'(ev_snp_inv_peer);
     ev_o[EV_SNP_INV_EVICT] = EvCntW'(ev_snp_inv_evict);
+    ev_o[EV_RSX_MARK_INSTALL] = EvCntW'(ev_mark_install);
+    ev_o[EV_RSX_OLD_MARK]  = EvCntW'(ev_old_mark);
   end
 
   // ===========================================================================

@@ -19,6 +19,7 @@ module tn_tag_mdata
     input line_addr_t              vline_i,
     input way_t                    vway_i,
     input line_state_t             vstate_i,
+    input thread_mask_t            vmarks_i,
     input logic        [FbIdW-1:0] slot_i,
 
     // FILL BUFFER AND DATA ARRAY
@@ -114,6 +115,7 @@ module tn_tag_mdata
     evict_o.state        = vstate_i;
     evict_o.state.poison = vstate_i.poison || ue_o;
     evict_o.slot         = slot_i;
+    evict_o.marks        = vmarks_i;
     evict_o.data         = dirty_i ? {prd_rsp_i.data, vrow0_q.data} : '0;
   end
 

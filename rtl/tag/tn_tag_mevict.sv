@@ -57,6 +57,7 @@ module tn_tag_mevict
     /* verilator lint_off UNUSEDSIGNAL */  // only the active bits are used
     input  txn_state_t   [NumThreads-1:0] txn_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  thread_mask_t                  rs_track_i,   // registered, before the pulses
     output logic                          lost_o,
     output logic                          dirty_lost_o,
     output thread_mask_t                  txn_lost_o,   // threads whose R or W the lost line had
@@ -262,11 +263,14 @@ module tn_tag_mevict
   // ===========================================================================
   // M2: EVICTION POINT
   // ===========================================================================
-  logic m2_evict;
-  logic m2_alloc;
-  logic m2_dirty;
-  logic m2_ok;
-  logic m2_go;
+  logic         m2_evict;
+  logic         m2_alloc;
+  logic         m2_dirty;
+  logic         m2_ok;
+  logic         m2_go;
+  thread_mask_t m2_track;
+  thread_mask_t m2_untracked;
+  thread_mask_t m2_marks;
 
   assign m2_evict = m2_i.valid && m2_i.install && m2_i.evict;
 
@@ -274,9 +278,22 @@ module tn_tag_mevict
   assign st_ln_ref_o.set = op_set(m2_i);
   assign st_ln_ref_o.way = m2_i.way;
 
-  // A clean R victim needs no entry, its line goes to the signature
+  // VICTIM MARKS
+  // A victim whose R bits all belong to tracking threads is marked with them. A clean victim
+  // with an R bit of a thread that does not track needs no entry, its line goes to the
+  // signature. The empty R set counts as marked here, so the entry check stays one AND from
+  // the released one.
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      m2_track[t] = rs_track_i[t] && !txn_i[t].commit_q && !txn_i[t].abort_q;
+    end
+  end
+
+  assign m2_untracked = st_ln_i.r & ~m2_track;
+  assign m2_marks     = (m2_untracked == '0) ? st_ln_i.r : '0;
+
   assign m2_dirty = st_ln_i.mesi == MESI_M;
-  assign m2_alloc = m2_dirty || !(|st_ln_i.r);
+  assign m2_alloc = m2_dirty || m2_untracked == '0;
 
   assign wb_m_query_o.valid = m2_evict;
   assign wb_m_query_o.line = {m2_i.vtag, op_set(m2_i)};
@@ -313,6 +330,7 @@ module tn_tag_mevict
     m3_o.vstate = st_ln_i;
     m3_o.dirty  = m2_evict && m2_dirty;
     m3_o.token  = m2_go;
+    m3_o.vmarks = m2_evict ? m2_marks : '0;
   end
 
   // ASSERTIONS
@@ -325,5 +343,10 @@ module tn_tag_mevict
   end
   `TN_COVER(SiblingWriteSetVictim, m1_w_victim && !m1_own_w)
   `TN_COVER(SiblingFillDeclined, m2_o.valid && m2_o.declined)
+  `TN_ASSERT_NEVER(MarkWithoutTrack, m3_o.valid && |(m3_o.vmarks & ~m2_track))
+  `TN_ASSERT_NEVER(MarkWithoutRead, m3_o.valid && |(m3_o.vmarks & ~st_ln_i.r))
+  `TN_COVER(MarkedVictim, m2_go && m2_marks != '0)
+  `TN_COVER(MarkedDirtyVictim, m2_go && m2_dirty && m2_marks != '0)
+  `TN_COVER(MarkedVictimNoNotice, m2_retry_o && !m2_dirty && m2_marks != '0 && !ntc_free_i)
 
 endmodule

@@ -104,7 +104,10 @@ module tn_tag_mpipe
     input  txn_state_t   [NumThreads-1:0] txn_i,
     input  cfg_t                          cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  thread_mask_t                  rs_track_i,  // registered, before the pulses
     output logic                          ev_fill_o,
+    output logic                          ev_mark_install_o,
+    output logic                          ev_old_mark_o,
     output logic                          ev_repair_o,
     output logic                          lost_o,
     output logic                          dirty_lost_o,
@@ -122,6 +125,7 @@ module tn_tag_mpipe
   mop_t m1_q, m2_q, m3_q, m4_q, m5_q, m6_q;
   mop_t m1_d, m2_d, m3_d;
   mop_t                     m0;
+  thread_mask_t             pulse;
 
   logic                     m1_stall;
   logic                     m1_accept;
@@ -147,6 +151,12 @@ module tn_tag_mpipe
   mop_t                     cand_pf;
   mop_t                     cand_rep;
   logic                     cand_aged;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+    end
+  end
 
   function automatic logic m0_free(set_t set, logic [1:0] s0_valid, set_t [1:0] s0_set,
                                    logic [6:1] s_valid, set_t [6:1] s_set, mop_t m1, mop_t m2,
@@ -189,6 +199,8 @@ module tn_tag_mpipe
     cand_inst.prefetch = inst_req_i.prefetch;
     cand_inst.thread    = inst_req_i.thread;
     cand_inst.sib_evict = inst_req_i.sib_evict;
+    cand_inst.marks     = (inst_req_i.kind == INST_UPGRADE) ? '0 : inst_req_i.marks;
+    cand_inst.rs_bit    = inst_req_i.rs_bit;
     cand_inst.first     = 1'b1;
 
     cand_own           = '0;
@@ -511,6 +523,7 @@ module tn_tag_mpipe
       .s_valid_i      (s_valid_i),
       .s_set_i        (s_set_i),
       .txn_i          (txn_i),
+      .rs_track_i     (rs_track_i),
       .lost_o         (lost_o),
       .dirty_lost_o   (dirty_lost_o),
       .txn_lost_o     (txn_lost_o),
@@ -545,6 +558,7 @@ module tn_tag_mpipe
       .vline_i       (m5_evict ? {m5_q.vtag, op_set(m5_q)} : {m3_q.vtag, op_set(m3_q)}),
       .vway_i        (m5_evict ? m5_q.way : m3_q.way),
       .vstate_i      (m5_evict ? m5_q.vstate : m3_q.vstate),
+      .vmarks_i      ((m5_evict ? m5_q.vmarks : m3_q.vmarks) & ~pulse),
       .slot_i        (m5_evict ? m5_q.slot : m3_q.slot),
       .inst_rd_o     (inst_rd_o),
       .inst_rd_data_i(inst_rd_data_i),
@@ -568,6 +582,9 @@ module tn_tag_mpipe
   logic         m6_install;
   thread_mask_t m6_active;
   thread_mask_t m6_rset;
+  thread_mask_t m6_rs_bit;
+  thread_mask_t m6_mark_rset;
+  thread_mask_t m6_old_marks;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -579,6 +596,11 @@ module tn_tag_mpipe
   // A signature hit counts only for a thread whose transaction is still live now
   assign m6_rset             = m6_q.sig_hit & m6_active;
 
+  // Marks of the answer set R only for threads whose bit survived every pulse up to now
+  assign m6_rs_bit           = m6_q.rs_bit & ~pulse;
+  assign m6_mark_rset        = m6_q.marks & m6_rs_bit;
+  assign m6_old_marks        = m6_q.marks & ~m6_rs_bit;
+
   assign tag_wr_en_o         = m6_install || (m6_q.valid && m6_q.fix);
   assign tag_wr_set_o        = op_set(m6_q);
   assign tag_wr_way_o        = m6_q.way;
@@ -589,10 +611,10 @@ module tn_tag_mpipe
   assign inst_wr_o.set       = op_set(m6_q);
   assign inst_wr_o.way       = m6_q.way;
   assign inst_state_o.mesi   = m6_q.grant;
-  assign inst_state_o.r      = m6_rset;
+  assign inst_state_o.r      = m6_rset | m6_mark_rset;
   assign inst_state_o.w      = 1'b0;
   assign inst_state_o.owner  = '0;
-  assign inst_state_o.p      = m6_q.prefetch && !(|m6_rset);
+  assign inst_state_o.p      = m6_q.prefetch && !(|(m6_rset | m6_mark_rset));
   assign inst_state_o.poison = m6_q.poison;
 
   assign upg_wr_o.valid      = m6_q.valid && m6_q.upgrade;
@@ -614,7 +636,9 @@ module tn_tag_mpipe
     inst_done_o.way          = m6_q.way;
   end
 
-  assign ev_fill_o   = m6_install;
+  assign ev_fill_o         = m6_install;
+  assign ev_mark_install_o = m6_install && |m6_mark_rset;
+  assign ev_old_mark_o     = m6_install && |m6_old_marks;
   assign ev_repair_o = m6_q.valid && m6_q.fix;
 
   // One flipped copy per rising edge of the injection bit
@@ -668,12 +692,12 @@ module tn_tag_mpipe
       m5_q <= '0;
       m6_q <= '0;
     end else begin
-      m1_q <= m1_stall ? m1_d : m0;
-      m2_q <= m2_d;
-      m3_q <= m3_d;
-      m4_q <= m3_q;
-      m5_q <= m4_q;
-      m6_q <= m5_q;
+      m1_q <= op_pulse(m1_stall ? m1_d : m0, pulse);
+      m2_q <= op_pulse(m2_d, pulse);
+      m3_q <= op_pulse(m3_d, pulse);
+      m4_q <= op_pulse(m3_q, pulse);
+      m5_q <= op_pulse(m4_q, pulse);
+      m6_q <= op_pulse(m5_q, pulse);
     end
   end
 
@@ -712,6 +736,9 @@ module tn_tag_mpipe
             break;
           end
         end
+      end
+      for (int unsigned e = 0; e < RtyDepth; e++) begin
+        next[e] = op_pulse(next[e], pulse);
       end
       rty_q <= next;
     end
@@ -786,6 +813,16 @@ module tn_tag_mpipe
   `TN_ASSERT_NEVER(DeclinedInstalled, inst_done_o.valid && inst_done_o.sib_declined
                    && (inst_done_o.installed || m6_q.prefetch || m6_q.ikind != INST_FILL))
   `TN_COVER(InstallBothReadSets, inst_wr_o.valid && &inst_state_o.r)
+  `TN_ASSERT_NEVER(ReadSetFromMarksWithoutBit,
+                   inst_wr_o.valid && |(inst_state_o.r & ~m6_rset & ~m6_rs_bit))
+  `TN_ASSERT_NEVER(UpgradeWithMarks, m6_q.valid && m6_q.kind == MOP_INST
+                   && m6_q.ikind == INST_UPGRADE && |m6_q.marks)
+  `TN_ASSERT_NEVER(EvictMarksOutsideReadSet, evict_o.valid && |(evict_o.marks & ~evict_o.state.r))
+  `TN_COVER(InstallReadSetFromMarks, ev_mark_install_o)
+  `TN_COVER(InstallOldMarks, ev_old_mark_o)
+  `TN_COVER(InstallMarksAndSignature, inst_wr_o.valid && |(m6_mark_rset & m6_rset))
+  `TN_COVER(MarkedEvictCutByPulse, (m5_evict ? |m5_q.vmarks : m3_evict && |m3_q.vmarks)
+            && evict_o.marks == '0)
   `TN_COVER(TagLost, lost_o)
 
 endmodule

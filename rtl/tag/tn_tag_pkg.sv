@@ -27,6 +27,9 @@ package tn_tag_pkg;
     logic                 first;        // first cycle in M1
     logic                 aged;         // an install that waited seven cycles in an M0 pass
     thread_mask_t         sig_hit;
+    thread_mask_t         marks;        // marks of the answer
+    thread_mask_t         rs_bit;       // threads tracking at the MSHR's allocation
+    thread_mask_t         vmarks;       // marks of the victim, from M2
     way_t                 way;
     logic                 install;
     logic                 upgrade;
@@ -47,6 +50,15 @@ package tn_tag_pkg;
     return line_set(op.line);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A pulse clears its thread from the tracking bits and victim marks that an op carries
+  function automatic mop_t op_pulse(mop_t op, thread_mask_t pulse);
+    mop_t next;
+    next        = op;
+    next.rs_bit = op.rs_bit & ~pulse;
+    next.vmarks = op.vmarks & ~pulse;
+    return next;
+  endfunction
 
   // A line as every reader sees it in the cycle of registered commit or abort pulses. Each
   // thread's pulse acts on its own R bit, and on W only where that thread owns the line.

@@ -48,6 +48,9 @@ module tn_tag_spipe
     // CONFLICT CHECK
     output sig_req_t     sig_s_req_o,
     output s_snp_check_t snp_check_o,
+    input  logic         evict_valid_i,  // M pipe eviction, for the marks of replayed snoops
+    input  line_addr_t   evict_line_i,
+    input  thread_mask_t evict_marks_i,
 
     // WRITEBACK BUFFER
     output clean_t                clean_o,
@@ -112,6 +115,8 @@ module tn_tag_spipe
     logic [SnpQDepth-1:0] slot;
     snp_op_e              snp_op;
     logic                 evict;
+    thread_mask_t         marks;        // marks of the snoop
+    thread_mask_t         entry_marks;  // marks of the line's notice and WriteBack entries
     logic [SmbIdW-1:0]    smb;
     logic                 txn;
     logic                 susp;     // suspended store
@@ -208,6 +213,8 @@ module tn_tag_spipe
     op.slot   = req.slot;
     op.snp_op = req.op;
     op.evict  = req.evict;
+    op.marks  = req.marks;
+    op.entry_marks = req.entry_marks;
     return op;
   endfunction
 
@@ -419,8 +426,8 @@ module tn_tag_spipe
   assign snp_check_o.present = s1_hit;
   assign snp_check_o.way     = s1_hit_way;
   assign snp_check_o.state   = s1_state;
-  assign snp_check_o.marks   = '0;
-  assign snp_check_o.entry_marks = '0;
+  assign snp_check_o.marks   = s1_q.marks;
+  assign snp_check_o.entry_marks = s1_q.entry_marks;
 
   // Notices of an invalidating snoop go out now, because a retire after this cycle would
   // otherwise set R on the line before its state write in S2 and lose the conflict.
@@ -853,6 +860,9 @@ module tn_tag_spipe
   end
 
   // REPLAY BUFFER
+  // A replayed snoop keeps the marks of its first take, and an eviction of its line while it
+  // waits adds the victim's marks. The search of tn_wb serves only the snoop queue's head, and
+  // the L2 holds back the acknowledgement of a marked entry until this snoop is answered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rpl_q <= '0;
@@ -871,10 +881,17 @@ module tn_tag_spipe
         entry.op    = s1_q.snp_op;
         entry.evict = s1_q.evict;
         entry.line  = s1_q.line;
+        entry.marks = s1_q.marks;
+        entry.entry_marks = s1_q.entry_marks;
         if (!next[0].valid) begin
           next[0] = entry;
         end else begin
           next[1] = entry;
+        end
+      end
+      for (int unsigned e = 0; e < NumRpl; e++) begin
+        if (evict_valid_i && next[e].valid && next[e].line == evict_line_i) begin
+          next[e].entry_marks = next[e].entry_marks | evict_marks_i;
         end
       end
       rpl_q <= next;
@@ -954,6 +971,8 @@ module tn_tag_spipe
   `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
             && s2_q.txn && s2_q.act)
   `TN_COVER(SnoopReplayed, rpl_push)
+  `TN_COVER(SnoopWithMarks, snp_check_o.valid && |(snp_check_o.marks | snp_check_o.entry_marks))
+  `TN_COVER(ReplayedLineEvicted, evict_valid_i && rpl_q[0].valid && rpl_q[0].line == evict_line_i)
 
 `ifndef TN_ASSERT_OFF
   // SNOOP HOLD
