@@ -1370,10 +1370,17 @@ tn_tag_mevict computes the marks in M2 from the victim's effective R bits
 ``rv`` is nonzero and every thread in ``rv`` tracks, and its marks are then
 ``rv``. A marked clean victim asks for ``ntc_free_i``, as a clean victim that
 is not R does, and without it the install goes back to M0 as released. The
-marks join ``evict_o`` (new field ``marks`` of ``evict_t``), and
-tn_tag_rwtrack carries them from M2 to ``evict_o`` beside the R bits, so a
-pulse on the way clears the thread's mark with its R bit. The check adds three
-gate levels to the M2 decision, on registered inputs.
+marks join ``evict_o`` (new field ``marks`` of ``evict_t``). They ride the M
+pipe's stage registers from M3 to ``evict_o`` (field ``vmarks`` of ``mop_t``),
+and every stage load and ``evict_o`` itself clear the thread of a pending
+pulse, so a pulse on the way removes the thread's mark as it removes its R
+bit. tn_tag_rwtrack follows only dirty victims from M3 to M5, while a clean
+victim leaves in M3, so it does not carry them.
+
+The entry check needs no separate test for an empty R set. A clean victim
+needs an entry when ``rv & ~track`` is zero, which holds both for a victim
+that is not R and for a marked one, so the check adds one AND level to the
+released one, on registered inputs.
 
 At ``evict_o``:
 
@@ -1453,6 +1460,20 @@ registers them into S1 with the snoop, and ``snp_check_o`` carries both to
 tn_conflict (new fields of ``s_snp_check_t``). A snoop that S0 takes again
 after a hold is searched again in that cycle.
 
+A snoop that meets a tag parity error in S1 waits in the S pipe's replay
+buffer for the repair of its set, and S0 takes it from there, not from
+tn_snoop, so no new search is made. The replay entry keeps both masks of the
+first take, and an ``evict_o`` of its line while it waits ORs the victim's
+marks into its ``entry_marks``. Without that, an install that evicts the line
+during the wait would leave a marked entry that the replayed snoop does not
+see, and the line is in no signature. A bit kept from the first take cannot
+be stale, because the entry that gave it cannot be acknowledged before the
+snoop is answered. tn_tag cannot see ``evict_upgrade_o``, so a clean victim
+whose line has an Upgrade in flight adds its marks too, although it gets no
+entry. It goes into the signature of the same threads, so the snoop still
+aborts them, but a peer's SnpInvalid then reports cause conflict where the
+interface gives signature hit, and the counters differ.
+
 In S1, tn_conflict forms ``mark_hit[t]``, which is set when ``marks[t]`` or
 ``entry_marks[t]`` is set and thread t tracks (``rs_track_q`` with the pulses
 applied). For a SnpInvalid a mark hit joins the released abort OR of the
@@ -1467,6 +1488,28 @@ is the latest one of the block, and it gains nothing in series.
 tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
 thread is decided in a cycle in which one of its requests had ``mark`` set,
 as it does for ``sibling``.
+
+S1 timing
+~~~~~~~~~
+
+The S pipe reads its row of line state in S0. tn_tag_state registers the row
+of the set that S0 takes, with the writes of that cycle applied, as it does
+for the load ports, so the S1 tag compare and ``snp_check_o`` start at
+registers and no longer wait for the 128-set read. Both mark masks come
+straight from the S1 stage register. The row register holds exactly what
+``state_q`` holds for that set in S1, which an assertion checks.
+
+The layout estimate of ``make synth`` met the clock with 8 ps to spare on the
+release tree and with 64 ps on this branch before the change. After it, the
+estimate is 7 ps. The worst path now runs from the M2 set through the M2 line
+read and ``m_loss_o`` into tn_lsu's notice logic, which the change does not
+touch, followed by the new S0 row reads at 18 to 27 ps. No path from the S1
+register is among the four worst. The release tree and this branch before
+the change differ only in tied-off ports, yet their estimates differ by 56 ps,
+so a difference of that size between two runs means little.
+On this branch the extension's inputs are tied off, and synthesis drops the
+mark logic, so these figures hold neither the marks of the tag unit nor the
+mark check of tn_conflict.
 
 Fabric
 ~~~~~~

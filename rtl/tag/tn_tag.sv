@@ -87,8 +87,6 @@ module tn_tag
   localparam int unsigned RepIdxW = $clog2(RepDepth);
   localparam int unsigned RdS = 2;
   localparam int unsigned RdM = 3;
-  localparam int unsigned StRdS = 0;
-  localparam int unsigned StRdM = 1;
 
   // ===========================================================================
   // TAG COPIES
@@ -164,9 +162,10 @@ module tn_tag
   // ===========================================================================
   // LINE STATE AND PSEUDO-LRU
   // ===========================================================================
-  set_t        [           1:0]              st_rd_set;
-  line_state_t [           1:0][NumWays-1:0] st_rd;
-  line_state_t [           1:0][NumWays-1:0] st_raw;
+  set_t        [           0:0]              st_rd_set;
+  line_state_t [           0:0][NumWays-1:0] st_rd;
+  set_t                                      s_row_set;
+  line_state_t [     NumWays-1:0]            s_row;
   logic        [NumLdPorts-1:0]              lp_st_rd_en;
   set_t        [NumLdPorts-1:0]              lp_st_rd_set;
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_st_rd;
@@ -189,7 +188,7 @@ module tn_tag
   logic        [     PlruW-1:0]              plru_bits;
 
   tn_tag_state #(
-      .NumSetRd (2),
+      .NumSetRd (1),
       .NumLineRd(2)
   ) u_state (
       .clk_i         (clk_i),
@@ -199,7 +198,8 @@ module tn_tag
       .active_i      (txn_active),
       .rd_set_i      (st_rd_set),
       .rd_state_o    (st_rd),
-      .rd_raw_o      (st_raw),
+      .s_rd_set_i    (s_row_set),
+      .s_rd_raw_o    (s_row),
       .ln_ref_i      (st_ln_ref),
       .ln_state_o    (st_ln),
       .lp_rd_en_i    (lp_st_rd_en),
@@ -457,8 +457,8 @@ module tn_tag
       .tag_rd_en_o       (s_tag_rd_en),
       .tag_rd_set_o      (s_tag_rd_set),
       .tag_row_i         (tag_row[RdS]),
-      .st_rd_set_o       (st_rd_set[StRdS]),
-      .st_rd_i           (st_raw[StRdS]),
+      .st_rd_set_o       (s_row_set),
+      .st_rd_i           (s_row),
       .st_ln_ref_o       (st_ln_ref[0]),
       .st_ln_i           (st_ln[0]),
       .snp_wr_o          (snp_wr),
@@ -552,8 +552,8 @@ module tn_tag
       .tag_wr_way_o     (tag_wr_way),
       .tag_wr_entry_o   (tag_wr_entry),
       .tag_wr_flip0_o   (tag_wr_flip0),
-      .st_rd_set_o      (st_rd_set[StRdM]),
-      .st_rd_i          (st_rd[StRdM]),
+      .st_rd_set_o      (st_rd_set[0]),
+      .st_rd_i          (st_rd[0]),
       .st_ln_ref_o      (st_ln_ref[1]),
       .st_ln_i          (st_ln[1]),
       .inval_wr_o       (inval_wr),

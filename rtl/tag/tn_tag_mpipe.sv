@@ -596,9 +596,10 @@ module tn_tag_mpipe
   // A signature hit counts only for a thread whose transaction is still live now
   assign m6_rset             = m6_q.sig_hit & m6_active;
 
-  // Marks of the answer set R only for threads whose bit survived every pulse up to now
+  // Marks of the answer set R only for threads whose bit survived every pulse up to now. Such a
+  // thread is always active, and the active term keeps a wrong bit from the MSHRs off the state.
   assign m6_rs_bit           = m6_q.rs_bit & ~pulse;
-  assign m6_mark_rset        = m6_q.marks & m6_rs_bit;
+  assign m6_mark_rset        = m6_q.marks & m6_rs_bit & m6_active;
   assign m6_old_marks        = m6_q.marks & ~m6_rs_bit;
 
   assign tag_wr_en_o         = m6_install || (m6_q.valid && m6_q.fix);
@@ -815,8 +816,6 @@ module tn_tag_mpipe
   `TN_COVER(InstallBothReadSets, inst_wr_o.valid && &inst_state_o.r)
   `TN_ASSERT_NEVER(ReadSetFromMarksWithoutBit,
                    inst_wr_o.valid && |(inst_state_o.r & ~m6_rset & ~m6_rs_bit))
-  `TN_ASSERT_NEVER(UpgradeWithMarks, m6_q.valid && m6_q.kind == MOP_INST
-                   && m6_q.ikind == INST_UPGRADE && |m6_q.marks)
   `TN_ASSERT_NEVER(EvictMarksOutsideReadSet, evict_o.valid && |(evict_o.marks & ~evict_o.state.r))
   `TN_COVER(InstallReadSetFromMarks, ev_mark_install_o)
   `TN_COVER(InstallOldMarks, ev_old_mark_o)

@@ -29,8 +29,8 @@ module tn_tag_spipe
     input  logic [TagRowW-1:0] tag_row_i,
 
     // LINE STATE
-    output set_t                        st_rd_set_o,
-    input  line_state_t [  NumWays-1:0] st_rd_i,  // stored rows, without the pulse view
+    output set_t                        st_rd_set_o,  // S0
+    input  line_state_t [  NumWays-1:0] st_rd_i,      // S1 stored rows, without the pulse view
     output line_ref_t                   st_ln_ref_o,
     input  line_state_t                 st_ln_i,
     output line_ref_t                   snp_wr_o,
@@ -330,6 +330,7 @@ module tn_tag_spipe
 
   assign tag_rd_en_o       = s0.valid;
   assign tag_rd_set_o      = line_set(s0.line);
+  assign st_rd_set_o       = line_set(s0.line);
 
   assign sig_s_req_o.valid = s0.valid && s0.kind == SOP_SNOOP;
   assign sig_s_req_o.line  = s0.line;
@@ -366,8 +367,6 @@ module tn_tag_spipe
   logic                      s1_own_w;
   logic                      s1_sib_w;
   logic                      s1_clean_stored;  // the stored row calls for a clean-before-write
-
-  assign st_rd_set_o = line_set(s1_q.line);
 
   // The tag compare works on the stored rows, and the pulse view of tn_txn's commit and abort is
   // applied to the hit way alone. The pulses arrive late in the cycle, and a W line that the

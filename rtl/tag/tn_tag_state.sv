@@ -3,7 +3,7 @@ module tn_tag_state
   import tn_pkg::*;
   import tn_tag_pkg::*;
 #(
-    parameter int unsigned NumSetRd  = 2,
+    parameter int unsigned NumSetRd  = 1,
     parameter int unsigned NumLineRd = 2
 ) (
     input logic clk_i,
@@ -17,7 +17,8 @@ module tn_tag_state
     // READS
     input  set_t        [  NumSetRd-1:0]              rd_set_i,
     output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_state_o,
-    output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_raw_o,     // without the pulse view
+    input  set_t                                      s_rd_set_i,    // S0
+    output line_state_t [   NumWays-1:0]              s_rd_raw_o,    // S1, without the pulse view
     input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,
     output line_state_t [ NumLineRd-1:0]              ln_state_o,
     input  logic        [NumLdPorts-1:0]              lp_rd_en_i,    // C0
@@ -183,8 +184,7 @@ module tn_tag_state
   always_comb begin
     for (int unsigned k = 0; k < NumSetRd; k++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        rd_raw_o[k][w]   = state_q[rd_set_i[k]][w];
-        rd_state_o[k][w] = eff_view(rd_raw_o[k][w], commit_i, abort_i);
+        rd_state_o[k][w] = eff_view(state_q[rd_set_i[k]][w], commit_i, abort_i);
       end
     end
     for (int unsigned k = 0; k < NumLineRd; k++) begin
@@ -234,6 +234,35 @@ module tn_tag_state
       end
     end
   end
+
+  // S PIPE READ
+  // The S pipe's row is registered at S0 in the same way, so that the S1 tag compare and the
+  // snoop check start at a register. The row is what state_q holds in S1, before the pulses of
+  // that cycle, because the S1 check applies them to the hit way alone.
+  line_state_t [NumWays-1:0] s_row_d;
+  line_state_t [NumWays-1:0] s_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  set_t                      s_rd_set_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      s_row_d[w] = line_next(eff_view(state_q[s_rd_set_i][w], commit_i, abort_i), writes,
+                             s_rd_set_i, way_t'(w));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_row_q    <= '{default: StateInvalid};
+      s_rd_set_q <= '0;
+    end else begin
+      s_row_q    <= s_row_d;
+      s_rd_set_q <= s_rd_set_i;
+    end
+  end
+
+  assign s_rd_raw_o = s_row_q;
 
   // USEFUL PREFETCHES
   // Both ports hitting one prefetched line in a cycle make one useful prefetch
@@ -291,5 +320,6 @@ module tn_tag_state
   for (genvar k = 0; k < NumLdPorts; k++) begin : g_lp_assert
     `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_q[lp_rd_set_q[k]])
   end
+  `TN_ASSERT_NEVER(SRowStale, s_row_q != state_q[s_rd_set_q])
 
 endmodule
