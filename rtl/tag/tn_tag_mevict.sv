@@ -54,7 +54,7 @@ module tn_tag_mevict
     input set_t [6:1] s_set_i,
 
     // TRANSACTIONS AND STATUS
-    /* verilator lint_off UNUSEDSIGNAL */  // only the active bits are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only the active bits and the pulses are used
     input  txn_state_t   [NumThreads-1:0] txn_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  thread_mask_t                  rs_track_i,   // registered, before the pulses
@@ -281,8 +281,8 @@ module tn_tag_mevict
   // VICTIM MARKS
   // A victim whose R bits all belong to tracking threads is marked with them. A clean victim
   // with an R bit of a thread that does not track needs no entry, its line goes to the
-  // signature. The empty R set counts as marked here, so the entry check stays one AND from
-  // the released one.
+  // signature. A victim that is not R passes the same test, so the entry check is one AND
+  // away from the released one.
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       m2_track[t] = rs_track_i[t] && !txn_i[t].commit_q && !txn_i[t].abort_q;
