@@ -1505,7 +1505,8 @@ estimate is 7 ps. The worst path now runs from the M2 set through the M2 line
 read and ``m_loss_o`` into tn_lsu's notice logic, which the change does not
 touch, followed by the new S0 row reads at 18 to 27 ps. No path from the S1
 register is among the four worst. The release tree and this branch before
-the change differ only in tied-off ports, yet their estimates differ by 56 ps,
+the change, which adds the extension's fields, ports and counters with the
+new outputs held at their released values, differ by 56 ps in the estimate,
 so a difference of that size between two runs means little.
 On this branch the extension's inputs are tied off, and synthesis drops the
 mark logic, so these figures hold neither the marks of the tag unit nor the
