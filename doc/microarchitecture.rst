@@ -1500,17 +1500,17 @@ straight from the S1 stage register. The row register holds exactly what
 ``state_q`` holds for that set in S1, which an assertion checks.
 
 The layout estimate of ``make synth`` met the clock with 8 ps to spare on the
-release tree and with 64 ps on this branch before the change. After it, the
-estimate is 7 ps. The worst path now runs from the M2 set through the M2 line
-read and ``m_loss_o`` into tn_lsu's notice logic, which the change does not
-touch, followed by the new S0 row reads at 18 to 27 ps. No path from the S1
-register is among the four worst. The release tree and this branch before
-the change, which adds the extension's fields, ports and counters with the
-new outputs held at their released values, differ by 56 ps in the estimate,
-so a difference of that size between two runs means little.
-On this branch the extension's inputs are tied off, and synthesis drops the
-mark logic, so these figures hold neither the marks of the tag unit nor the
-mark check of tn_conflict.
+release tree, and with 64 ps on the tree just before the change, which adds
+the extension's fields, ports and counters with the new outputs held at their
+released values. After the change the estimate is 7 ps. The worst path then
+runs from the M2 set through the M2 line read and ``m_loss_o`` into tn_lsu's
+notice logic, which the change does not touch, and the new S0 row reads
+follow at 18 to 27 ps. No path from the S1 register is among the four worst.
+The two trees before the change differ by 56 ps without a change on these
+paths, so a difference of that size between two runs means little. When
+these figures were taken, the units that feed the marks to tn_tag still held
+them at zero, so synthesis dropped the mark logic, and the figures include
+neither the marks of the tag unit nor the mark check of tn_conflict.
 
 Fabric
 ~~~~~~
