@@ -1355,12 +1355,35 @@ tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
 its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
 line state, so the pulse never enters a unit late through a port. The state
 changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgement
-is seen by the readers from the next cycle.
+is seen by the readers from the next cycle. The three outputs are flops of
+their own, loaded from the next state beside ``rs_state_q``, which adds five
+flops to the table below.
+
+``rs_state_q`` still holds TRACK in the pulse cycle, so tn_conflict applies
+the pulse to it before the other events of that cycle:
+
+* An ``outer_begin`` in the pulse cycle sees IDLE or CLEAR_WAIT, and from IDLE
+  with ``rs_ext`` set it returns to TRACK at once.
+* An acknowledgement in the decision cycle finds the transaction active and
+  moves the thread to TRACK with ``marked_q`` clear. The pulse of the next cycle
+  then moves it to IDLE. Every reader, which applies the pulse, sees IDLE from
+  the decision cycle + 1, and only ``rs_state_o`` shows TRACK in that one
+  cycle, as it does in the pulse cycle of any tracked transaction.
+
+A grant loads ``clear_q`` only while ``rs_clear_req_o`` is nonzero, so a grant
+with nothing requested, or one during a clear in flight, changes nothing.
+``wb_mark_alloc_i`` sets ``marked_q`` even in a cycle in which the thread
+enters TRACK, although the assertions below rule that cycle out.
 
 The assertions of tn_conflict: a thread is in TRACK only while
-``txn_i[t].active``, a clear is requested only for threads that no entry
-holds, ``clear_q`` is never loaded while it is nonzero, and an acknowledgement
-changes no thread outside ``clear_q``.
+``txn_i[t].active`` (the pulse cycle aside), a clear is requested only for
+threads that no entry holds and no entry holds a thread of ``clear_q``,
+``clear_q`` is never loaded while it is nonzero, an acknowledgement changes no
+thread outside ``clear_q``, and an entry is allocated and a victim is marked
+only with threads in TRACK. The states CLEAR_SENT and the bits of ``clear_q``
+agree, and the output flops agree with ``rs_state_q``. A cover point is
+placed on every transition of the table in interface.rst and on the same-cycle
+cases above.
 
 Victim marking in M2
 ~~~~~~~~~~~~~~~~~~~~
@@ -1370,10 +1393,17 @@ tn_tag_mevict computes the marks in M2 from the victim's effective R bits
 ``rv`` is nonzero and every thread in ``rv`` tracks, and its marks are then
 ``rv``. A marked clean victim asks for ``ntc_free_i``, as a clean victim that
 is not R does, and without it the install goes back to M0 as released. The
-marks join ``evict_o`` (new field ``marks`` of ``evict_t``), and
-tn_tag_rwtrack carries them from M2 to ``evict_o`` beside the R bits, so a
-pulse on the way clears the thread's mark with its R bit. The check adds three
-gate levels to the M2 decision, on registered inputs.
+marks join ``evict_o`` (new field ``marks`` of ``evict_t``). They ride the M
+pipe's stage registers from M3 to ``evict_o`` (field ``vmarks`` of ``mop_t``),
+and every stage load and ``evict_o`` itself clear the thread of a pending
+pulse, so a pulse on the way removes the thread's mark as it removes its R
+bit. tn_tag_rwtrack follows only dirty victims from M3 to M5, while a clean
+victim leaves in M3, so it does not carry them.
+
+The entry check needs no separate test for an empty R set. A clean victim
+needs an entry when ``rv & ~track`` is zero, which holds both for a victim
+that is not R and for a marked one, so the check adds one AND level to the
+released one, on registered inputs.
 
 At ``evict_o``:
 
@@ -1405,6 +1435,11 @@ acknowledgement. The messages keep the marks that a pulse cleared from
 ``marks``, so that the ports show every entry that holds a thread. A
 WriteClean entry has no marks.
 
+A free entry keeps both masks at zero, so ``wb_held_o``, ``ntc_marks_o`` and
+the snoop search need no valid term. The marks at ``evict_i`` never name a
+thread that pulses in that cycle, which tn_wb asserts, and it still clears
+such a thread from the new entry's ``marks``.
+
 The snoop search is a third line query of tn_wb. ``snp_mark_query_i`` carries
 the line of the snoop that S0 may take in this cycle, and ``snp_mark_rsp_o``
 returns, in the same cycle, the OR of ``marks`` over the live notice and
@@ -1430,6 +1465,22 @@ passes it on. When the second beat's marks differ, tn_mshr reports
 ``EV_BAD_FABRIC``, and clears the slot's marks. An uncached read's slot keeps
 no marks.
 
+The slot takes the marks with the first beat that reserves it, and the last
+beat compares its own against them when it converts the MSHR. The split
+report keeps only the MSHR id. It waits behind a report of RDAT and one of
+RSP, so a poisoned last beat with split marks gives two reports, the
+poisoned fill first. A split that comes while an earlier one still waits
+replaces it in the log, and ``EV_BAD_FABRIC`` still counts both.
+
+The install request register in the fill buffer keeps clearing ``rs_bit`` at
+each pulse while it waits for ``inst_ready_i``, and ``inst_req_o.rs_bit`` has
+the pulse of its own cycle applied. Nothing else of a waiting request
+changes. A dataless Upgrade grant carries neither marks nor ``rs_bit``.
+
+``victim_marks`` is read from ``ntc_marks_i`` when the fill acknowledgement
+is loaded into the SRSP register. The notice entry is live then, because the
+L2 can acknowledge the notice only after it has the fill acknowledgement.
+
 The install request carries the slot's ``marks`` and ``rs_bit`` (new fields of
 ``inst_req_t``). tn_tag carries both from M0 to the install point in its
 stage registers, and each thread's pulse clears that thread's ``rs_bit`` on
@@ -1453,28 +1504,77 @@ registers them into S1 with the snoop, and ``snp_check_o`` carries both to
 tn_conflict (new fields of ``s_snp_check_t``). A snoop that S0 takes again
 after a hold is searched again in that cycle.
 
+A snoop that meets a tag parity error in S1 waits in the S pipe's replay
+buffer for the repair of its set, and S0 takes it from there, not from
+tn_snoop, so no new search is made. The replay entry keeps both masks of the
+first take, and an ``evict_o`` of its line while it waits ORs the victim's
+marks into its ``entry_marks``. Without that, an install that evicts the line
+during the wait would leave a marked entry that the replayed snoop does not
+see, and the line is in no signature. A bit kept from the first take cannot
+be stale, because the entry that gave it cannot be acknowledged before the
+snoop is answered. tn_tag cannot see ``evict_upgrade_o``, so a clean victim
+whose line has an Upgrade in flight adds its marks too, although it gets no
+entry. It goes into the signature of the same threads, so the snoop still
+aborts them, but a peer's SnpInvalid then reports cause conflict where the
+interface gives signature hit, and the counters differ.
+
 In S1, tn_conflict forms ``mark_hit[t]``, which is set when ``marks[t]`` or
 ``entry_marks[t]`` is set and thread t tracks (``rs_track_q`` with the pulses
 applied). For a SnpInvalid a mark hit joins the released abort OR of the
 thread, with cause capacity when ``evict`` is set and conflict otherwise, and
 ``abort_req_t`` gets a new bit ``mark`` for the counters. For a SnpShared a
-mark hit sets ``answer_shared``. ``EV_RSX_OLD_MARK`` counts a snoop with ``marks & ~track``
-nonzero. Every input of ``mark_hit`` comes from a register, so it settles
-long before the tag compare, and the check adds one AND-OR per thread into
-the released OR. The path through the S1 compare and tn_txn's abort decision
-is the latest one of the block, and it gains nothing in series.
+mark hit sets ``answer_shared``, also when the line is W of the same thread
+and the snoop aborts it, so ``answer_shared`` and an abort can come together
+only through a mark. ``EV_RSX_OLD_MARK`` counts a checked snoop with
+``marks & ~track`` nonzero. A snoop with a mark hit is left out of
+``EV_SNP_SPEC_SAFE``. Every input of ``mark_hit`` comes from a register, apart
+from the snoop's ``valid``, which gates the released terms as well. The term
+settles long before the tag compare, and the check adds one AND-OR per thread
+into the released OR. The path through the S1 compare and tn_txn's abort
+decision is the latest one of the block, and it gains nothing in series.
+
+The signature insert of an eviction is forwarded into the S1 lookup of the
+same cycle, and the insert now also reads ``evict_upgrade_i``, which tn_mshr
+forms by comparing the victim's line with every MSHR. That compare therefore
+reaches ``snp_abort_o`` through the forward, beside the hash of the victim's
+line, which was already on that path.
 
 tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
 thread is decided in a cycle in which one of its requests had ``mark`` set,
 as it does for ``sibling``.
 
+S1 timing
+~~~~~~~~~
+
+The S pipe reads its row of line state in S0. tn_tag_state registers the row
+of the set that S0 takes, with the writes of that cycle applied, as it does
+for the load ports, so the S1 tag compare and ``snp_check_o`` start at
+registers and no longer wait for the 128-set read. Both mark masks come
+straight from the S1 stage register. The row register holds exactly what
+``state_q`` holds for that set in S1, which an assertion checks.
+
+The layout estimate of ``make synth`` met the clock with 8 ps to spare on the
+release tree, and with 64 ps on the tree just before the change, which adds
+the extension's fields, ports and counters with the new outputs held at their
+released values. After the change the estimate is 7 ps. The worst path then
+runs from the M2 set through the M2 line read and ``m_loss_o`` into tn_lsu's
+notice logic, which the change does not touch, and the new S0 row reads
+follow at 18 to 27 ps. No path from the S1 register is among the four worst.
+The two trees before the change differ by 56 ps without a change on these
+paths, so a difference of that size between two runs means little. When
+these figures were taken, the units that feed the marks to tn_tag still held
+them at zero, so synthesis dropped the mark logic, and the figures include
+neither the marks of the tag unit nor the mark check of tn_conflict.
+
 Fabric
 ~~~~~~
 
 * REQ: the ReadSetClear joins the REQ arbiter ahead of tn_mshr and tn_wb,
-  which keep their round robin. ``fab_req_t.marks`` takes the clear's mask,
-  or a WriteBack's marks. tn_fabric counts ``EV_RSX_CLEAR`` when the clear is
-  sent.
+  which keep their round robin. The round robin does not move in a cycle that
+  the clear wins. ``fab_req_t.marks`` takes the clear's mask, or a
+  WriteBack's marks. The clear is not entered in tn_fabric_check's table of
+  requests, because its id 0 belongs to MSHR 0. tn_fabric counts
+  ``EV_RSX_CLEAR`` in the cycle in which the clear is on ``req_o``.
 * SNP: when a snoop is pushed into the snoop queue, one cycle after
   ``snp_valid_i``, its marks of threads in ``rs_idle_q`` are removed and
   reported as ``ERR_FAB_BAD_MARK`` with the snoop's line, through the snoop
@@ -1486,7 +1586,14 @@ Fabric
 * RSP: code 3 is ``RSP_CLEAR_ACK``. After the credit check it passes when
   ``clear_busy_q`` is set and goes to tn_conflict as ``rs_clear_ack_o``.
   Otherwise it is ``ERR_FAB_BAD_OP``, as ``RSP_RESERVED`` was. Its id is not
-  checked.
+  checked, and it goes neither to tn_mshr nor to tn_wb nor into the table.
+
+A bad mark shares its channel's place in ``EV_BAD_FABRIC`` with the
+channel's other bad input, because a snoop beyond its credits and a beat
+that fails a released check are dropped before their marks are looked at.
+tn_fabric therefore counts at most six a cycle, and the seventh of
+``ev_max`` is the split marks of tn_mshr. The RDAT marks are checked in
+tn_fabric_check, which takes ``rs_idle_q`` and ``clear_busy_q`` for this.
 
 tn_regs registers ``CTRL.RS_EXT`` into ``cfg_o``, reads ``RS_STATE`` from
 ``rs_state_q``, and adds the counters of registers.rst.

@@ -6,8 +6,8 @@ reach
 prove: mode prove
 prove: depth 2
 reach: mode cover
-reach: depth 4
-timeout 120
+reach: depth 6
+timeout 300
 
 [engines]
 smtbmc yices
