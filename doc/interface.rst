@@ -1209,9 +1209,6 @@ response carries the poison bit on its WDAT beats.
 L2-assisted read-set extension
 ------------------------------
 
-The extension is specified here and is not yet built in the RTL, so
-``CTRL.RS_EXT`` is reserved and reads 0 until it is.
-
 Without the extension, a read-set line that leaves the cache goes into the
 signature of each thread whose R bit it had, and a SnpInvalid of an absent
 line aborts on a signature hit. A read set a few times the size of the cache

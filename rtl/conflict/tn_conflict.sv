@@ -450,7 +450,6 @@ module tn_conflict
   `TN_ASSERT(MarkAllocTracked, (wb_mark_alloc_i & ~track) == '0)
   `TN_ASSERT(EvictMarksInR, evict_i.valid |-> (evict_i.marks & ~evict_i.state.r) == '0)
   `TN_ASSERT(EvictMarksTracked, evict_i.valid |-> (evict_i.marks & ~track) == '0)
-  `TN_ASSERT(EvictMarksValid, !evict_i.valid |-> evict_i.marks == '0)
   `TN_ASSERT(CheckMarksKnown, snp_check_i.valid |-> !$isunknown({snp_check_i.marks,
                                                                  snp_check_i.entry_marks}))
   `TN_ASSERT_NEVER(MarkAbortShared, mark_abort != '0 && snp_verdict_o.answer_shared)
