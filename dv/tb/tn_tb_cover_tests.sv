@@ -197,6 +197,7 @@ module tn_tb_cover_tests
     refused.state = MESI_S;
     refused.poison = 1'b0;
     refused.data = {4{64'hbad0_bad0_bad0_bad0}};
+    refused.marks = '0;
     `L2.dup_rdat.push_back(refused);
     `T.cycles(6);
     `L2.hold_second_beats = 0;
