@@ -275,7 +275,7 @@ module tn_txn_props
       command_answered : assert (!answer_due_q || rsp_valid_o);
 
       // Next state, as tn_tag copies and assumes it
-      next_is_copied : assert (txn_o == next_q);
+      next_is_copied : assert (txn_copied == next_q);
       next_pulses_exclusive : assert (!(txn_next_o.commit_q && txn_next_o.abort_q));
       next_pulse_ends_active : assert (!((txn_next_o.commit_q || txn_next_o.abort_q)
                                          && txn_next_o.active));
