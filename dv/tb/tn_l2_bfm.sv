@@ -48,6 +48,20 @@ module tn_l2_bfm
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
   bit          hold_notice_acks = 0;  // a notice acknowledgement at the head of RSP waits
 
+  // MARK KNOBS
+  bit           early_marked_apply = 0;  // marked notices and WriteBacks skip the wait for earlier snoops
+  bit           early_clear_ack = 0;  // RSP_CLEAR_ACK as soon as the clear is taken
+  bit           drop_dropped_marks = 0;  // a WriteBack dropped after a snoop sets no marks
+  bit           peer_e_when_marked = 0;  // a peer read of a marked, unlisted line is granted E
+  bit           skip_marked_snoops = 0;  // no SnpInvalid for a marked line this L1 is not listed for
+  thread_mask_t snoop_marks_next = '0;  // added to the next snoop sent
+  thread_mask_t answer_marks_next = '0;  // added to the next read answer formed
+  thread_mask_t split_marks_next = '0;  // flips marks on the second beat of the next answer
+  bit           hold_snoops = 0;  // serialized snoops stay queued
+  bit           hold_snoop_answers = 0;  // answered snoops stay open at the L2
+  bit           hold_marked_apply = 0;  // marked notices and WriteBacks wait, without holding their line
+  bit           hold_clear_acks = 0;
+
   localparam int unsigned CreditMax = 16;
   localparam int unsigned SnpCredits = SnpQDepth;
   localparam int unsigned RspCredits = RspQDepth;
@@ -77,6 +91,8 @@ module tn_l2_bfm
     bit              snp_shared;
     bit              snp_answered;
     int unsigned     snp_beats;
+    thread_mask_t    marks;  // WriteBack marks
+    longint unsigned formed;  // cycle the read answer was formed
   } op_t;
 
   typedef struct {
@@ -89,7 +105,15 @@ module tn_l2_bfm
     bit              bad;  // answer that the L1 must drop; its id stays busy
     longint unsigned hold_until;  // second beat not before this cycle
     bit              grant_after_first;
+    thread_mask_t    split;  // marks of the second beat differ by these
   } rdat_job_t;
+
+  typedef struct {
+    line_addr_t      line;
+    thread_mask_t    marks;
+    logic [NtcIdW-1:0] id;
+    longint unsigned taken;
+  } marked_notice_t;
 
   // ===========================================================================
   // STATE
@@ -127,6 +151,19 @@ module tn_l2_bfm
   bit          snoop_shared_for[line_addr_t];  // shared flag of the last snoop response
   line_addr_t  last_kept_line;
 
+  // MARKS OF THIS L1
+  thread_mask_t   marks[line_addr_t];
+  bit             evicted[line_addr_t];  // evicted by the L2 since the last read answer to this L1
+  int unsigned    peer_owner[line_addr_t];  // peer granted E, or M by its write
+  bit             peer_dirty[line_addr_t];
+  marked_notice_t marked_notices[$];  // waiting for earlier snoops of their line
+  thread_mask_t   notice_marks[8];
+  thread_mask_t   wb_marks[32];
+  bit             clear_busy;  // taken, acknowledgement not yet sent
+  bit             clear_ack_queued;
+  thread_mask_t   clear_threads;
+  longint unsigned clear_taken;
+
   int unsigned give_req, give_wdat, give_srsp;
   int unsigned out_req, out_wdat, out_srsp;
   int unsigned cr_snp, cr_rsp, cr_rdat;
@@ -144,6 +181,10 @@ module tn_l2_bfm
   int unsigned upgrades_lost, declined, declined_kept;
   int unsigned writebacks_taken;
   int unsigned writes_dropped;
+  int unsigned clears_seen, clear_acks_sent, clear_acks_injected;
+  int unsigned marked_notices_seen, marked_writebacks_seen;
+  int unsigned marks_set_dropped, marks_after_evict;
+  int unsigned marked_snoops_sent, marked_answers_sent, marked_evictions, marked_peer_reads;
   bit          log_order = 0;
 
   initial begin
@@ -165,6 +206,154 @@ module tn_l2_bfm
 
   function automatic bit dut_listed(line_addr_t line);
     return dut_of(line) != MESI_I;
+  endfunction
+
+  // ===========================================================================
+  // MARKS
+  // ===========================================================================
+  function automatic thread_mask_t marks_of(line_addr_t line);
+    return marks.exists(line) ? marks[line] : '0;
+  endfunction
+
+  function automatic void add_marks(line_addr_t line, thread_mask_t more);
+    if (more == 0) return;
+    marks[line] = marks_of(line) | more;
+    log($sformatf("marks line %h now %b", line, marks[line]));
+  endfunction
+
+  function automatic void plant_marks(line_addr_t line, thread_mask_t more);
+    add_marks(line, more);
+  endfunction
+
+  // The L2 drops the line, so it keeps no mark of it
+  function automatic void evict_marks(line_addr_t line);
+    if (marks.exists(line)) begin
+      marked_evictions++;
+      log($sformatf("eviction removes marks %b of line %h", marks[line], line));
+      marks.delete(line);
+    end
+    evicted[line] = 1;
+  endfunction
+
+  function automatic int unsigned evict(line_addr_t line);
+    return submit(OP_EVICT, 0, line, '0, '0);
+  endfunction
+
+  function automatic void release_snoops();
+    hold_snoops = 0;
+  endfunction
+
+  function automatic void release_snoop_answers();
+    hold_snoop_answers = 0;
+  endfunction
+
+  function automatic mesi_e peer_state(int unsigned agent, line_addr_t line);
+    if (!peer_has.exists(line) || !peer_has[line][agent]) return MESI_I;
+    if (peer_owner.exists(line) && peer_owner[line] == agent) return peer_dirty.exists(line) ? MESI_M : MESI_E;
+    return MESI_S;
+  endfunction
+
+  function automatic bit clear_in_flight();
+    return clear_busy;
+  endfunction
+
+  function automatic int unsigned marked_notices_pending();
+    return marked_notices.size();
+  endfunction
+
+  // A snoop of the line sent to this L1 before the given cycle and still open
+  function automatic bit snoop_open_before(longint unsigned limit, bit any_line, line_addr_t line);
+    foreach (ops[i])
+      if (ops[i].state == ST_SNOOP && ops[i].snp_sent != 0 && ops[i].snp_sent < limit &&
+          (any_line || line_of(ops[i].addr) == line))
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic void apply_notice(line_addr_t line, thread_mask_t notice_marks_in, logic [NtcIdW-1:0] id);
+    fab_rsp_t r = '0;
+    if (dut_of(line) inside {MESI_E, MESI_M}) begin
+      // The L2 granted E or M and takes the notice as a clean drop.
+      log($sformatf("notice for owned line %h", line));
+    end
+    dut_state[line] = MESI_I;
+    if (notice_marks_in != 0) begin
+      if (evicted.exists(line)) marks_after_evict++;
+      else add_marks(line, notice_marks_in);
+    end
+    log($sformatf("victim notice line %h id %0d marks %b", line, id, notice_marks_in));
+    r.op = RSP_NOTICE_ACK;
+    r.id = FabIdW'(id);
+    rsp_queue.push_back(r);
+  endfunction
+
+  // Marked notices wait for the snoops of their line sent before them, and the
+  // clear waits for every earlier snoop and for the fill acknowledgements of
+  // every answer formed before it.
+  function automatic void settle_marks();
+    for (int k = 0; k < marked_notices.size() && !hold_marked_apply; k++)
+      if (!snoop_open_before(marked_notices[k].taken, 0, marked_notices[k].line)) begin
+        apply_notice(marked_notices[k].line, marked_notices[k].marks, marked_notices[k].id);
+        marked_notices.delete(k);
+        k--;
+      end
+    if (clear_busy && !clear_ack_queued && !hold_clear_acks) begin
+      bit wait_fill;
+      wait_fill = 0;
+      foreach (ops[i])
+        if (ops[i].state == ST_FILL_ACK && ops[i].agent == AgentDut && ops[i].formed < clear_taken) wait_fill = 1;
+      if (!wait_fill && !snoop_open_before(clear_taken, 1, '0)) queue_clear_ack();
+    end
+  endfunction
+
+  function automatic void queue_clear_ack();
+    fab_rsp_t r = '0;
+    r.op = RSP_CLEAR_ACK;
+    r.id = '0;
+    rsp_queue.push_back(r);
+    clear_ack_queued = 1;
+    log($sformatf("clear of threads %b acknowledged", clear_threads));
+  endfunction
+
+  function automatic void take_clear(fab_req_t r);
+    if (!quiet_checks) begin
+      if (r.marks == 0) fail("ReadSetClear with no thread");
+      if (r.id != 0 || r.addr != 0 || r.be != 0 || r.keep_sharer)
+        fail($sformatf("ReadSetClear with id %0d, address %h, be %h, keep-sharer %0b", r.id, r.addr, r.be,
+                       r.keep_sharer));
+      if (clear_busy) fail("ReadSetClear while another is in flight");
+      foreach (notice_busy[k])
+        if (notice_busy[k] && (notice_marks[k] & r.marks) != 0)
+          fail($sformatf("ReadSetClear of threads %b before the acknowledgement of marked notice %0d (line %h)",
+                         r.marks, k, notice_line[k]));
+      foreach (id_busy[k])
+        if (id_busy[k] && k >= WbIdBase && (wb_marks[k] & r.marks) != 0)
+          fail($sformatf("ReadSetClear of threads %b before the acknowledgement of marked WriteBack id %0d",
+                         r.marks, k));
+    end
+    clears_seen++;
+    foreach (marks[line]) begin
+      marks[line] &= ~r.marks;
+    end
+    begin
+      line_addr_t empty[$];
+      foreach (marks[line]) if (marks[line] == 0) empty.push_back(line);
+      foreach (empty[k]) marks.delete(empty[k]);
+    end
+    clear_busy = 1;
+    clear_ack_queued = 0;
+    clear_threads = r.marks;
+    clear_taken = cycle;
+    log($sformatf("takes ReadSetClear of threads %b", r.marks));
+    if (early_clear_ack) queue_clear_ack();
+  endfunction
+
+  function automatic void inject_clear_ack();
+    fab_rsp_t r = '0;
+    r.op = RSP_CLEAR_ACK;
+    r.id = '0;
+    raw_rsp.push_back(r);
+    clear_acks_injected++;
   endfunction
 
   // ===========================================================================
@@ -194,6 +383,8 @@ module tn_l2_bfm
     op.snp_beats = 0;
     op.snp_id = 0;
     op.snp_sent = 0;
+    op.marks = '0;
+    op.formed = 0;
     ops.push_back(op);
     return op.tag;
   endfunction
@@ -258,6 +449,10 @@ module tn_l2_bfm
     if (out_req == 0) fail($sformatf("REQ %s id %0d sent with no credit", r.op.name(), r.id));
     else out_req--;
     give_req++;
+    if (r.op == REQ_READ_SET_CLEAR) begin
+      take_clear(r);
+      return;
+    end
     reads_seen++;
     op.tag = next_tag++;
     op.agent = AgentDut;
@@ -276,6 +471,8 @@ module tn_l2_bfm
     op.snp_beats = 0;
     op.snp_id = 0;
     op.snp_sent = 0;
+    op.marks = r.marks;
+    op.formed = 0;
     op.ready = cycle + rnd_range(latency_min, latency_max);
     op.taken = cycle;
     case (r.op)
@@ -306,9 +503,15 @@ module tn_l2_bfm
       if (notice_busy[k] && notice_line[k] == line_of(r.addr) &&
           r.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})
         fail($sformatf("%s for line %h before its victim notice was acknowledged", r.op.name(), line_of(r.addr)));
+    if (r.marks != 0 && !quiet_checks) begin
+      if (r.op != REQ_WRITE_BACK) fail($sformatf("%s id %0d carries marks %b", r.op.name(), r.id, r.marks));
+      else if (!r.keep_sharer) fail($sformatf("WriteBack id %0d with marks %b and no keep-sharer", r.id, r.marks));
+    end
     if (r.op == REQ_WRITE_BACK) writebacks_taken++;
+    if (r.op == REQ_WRITE_BACK && r.marks != 0) marked_writebacks_seen++;
     if (id_busy[r.id]) fail($sformatf("REQ id %0d reused before its answer", r.id));
     id_busy[r.id] = 1;
+    wb_marks[r.id] = r.op == REQ_WRITE_BACK ? r.marks : '0;
     log($sformatf("takes %s id %0d line %h", r.op.name(), r.id, line_of(r.addr)));
     ops.push_back(op);
   endfunction
@@ -348,6 +551,8 @@ module tn_l2_bfm
       fill_ack(s);
       return;
     end
+    if (s.victim_marks != 0 && !quiet_checks)
+      fail($sformatf("snoop response for snoop id %0d carries victim marks %b", s.snp_id, s.victim_marks));
     foreach (ops[i])
       if (ops[i].state == ST_SNOOP && ops[i].snp_id == s.snp_id && !ops[i].snp_answered && ops[i].snp_sent != 0) begin
         ops[i].snp_answered = 1;
@@ -384,18 +589,20 @@ module tn_l2_bfm
       if (notice_busy[s.notice_id]) fail($sformatf("victim notice id %0d reused before its acknowledgement", s.notice_id));
       notice_busy[s.notice_id] = 1;
       notice_line[s.notice_id] = s.victim;
-      if (dut_of(s.victim) inside {MESI_E, MESI_M}) begin
-        // The L2 granted E or M and takes the notice as a clean drop.
-        log($sformatf("notice for owned line %h", s.victim));
-      end
-      dut_state[s.victim] = MESI_I;
-      log($sformatf("victim notice line %h id %0d", s.victim, s.notice_id));
-      begin
-        fab_rsp_t r = '0;
-        r.op = RSP_NOTICE_ACK;
-        r.id = FabIdW'(s.notice_id);
-        rsp_queue.push_back(r);
-      end
+      notice_marks[s.notice_id] = s.victim_marks;
+      if (s.victim_marks != 0) marked_notices_seen++;
+      if (s.victim_marks != 0 && !early_marked_apply) begin
+        marked_notice_t n;
+        n.line = s.victim;
+        n.marks = s.victim_marks;
+        n.id = s.notice_id;
+        n.taken = cycle;
+        marked_notices.push_back(n);
+        log($sformatf("marked notice line %h id %0d waits for earlier snoops", s.victim, s.notice_id));
+      end else apply_notice(s.victim, s.victim_marks, s.notice_id);
+    end else if (s.victim_marks != 0 && !quiet_checks) begin
+      fail($sformatf("fill acknowledgement of line %h carries victim marks %b with no notice", s.line,
+                     s.victim_marks));
     end
   endfunction
 
@@ -433,13 +640,19 @@ module tn_l2_bfm
     job.head.poison = poison_lines.exists(line);
     job.head.beat = 0;
     job.head.data = '0;
-    job.head.marks = '0;
+    job.head.marks = marks_of(line) | answer_marks_next;
     job.data = line_data(line);
     job.two = 1;
     job.started = 0;
     job.sent = 0;
     job.first_beat = chance(25);
     job.bad = 0;
+    job.split = split_marks_next;
+    answer_marks_next = '0;
+    split_marks_next = '0;
+    if (job.head.marks != 0) marked_answers_sent++;
+    ops[i].formed = cycle;
+    evicted.delete(line);
     rdat_jobs.push_back(job);
     if (tn_ref_model::global_line(line) != job.data)
       fail($sformatf("the L2 image of line %h differs from the reference model", line));
@@ -447,7 +660,14 @@ module tn_l2_bfm
 
   function automatic void start_op(int i);
     line_addr_t line;
+    bit silent_write;
     line = line_of(ops[i].addr);
+    silent_write = peer_e_when_marked && ops[i].kind == OP_PEER_WRITE && peer_owner.exists(line) &&
+                   peer_owner[line] == ops[i].agent;
+    if (ops[i].agent == AgentDut && ops[i].kind inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE}) begin
+      peer_owner.delete(line);
+      peer_dirty.delete(line);
+    end
     case (ops[i].kind)
       OP_READ_SHARED: begin
         mesi_e grant;
@@ -480,6 +700,7 @@ module tn_l2_bfm
           r.id = ops[i].id;
           rsp_queue.push_back(r);
           upgrades_granted++;
+          ops[i].formed = cycle;
         end else begin
           queue_fill(i, MESI_M);
           upgrades_with_data++;
@@ -506,6 +727,7 @@ module tn_l2_bfm
         job.sent = 0;
         job.first_beat = ops[i].addr[5];
         job.bad = 0;
+        job.split = '0;
         if (wrong_unc_beat_next) begin
           rdat_job_t wrong;
           wrong_unc_beat_next = 0;
@@ -534,7 +756,9 @@ module tn_l2_bfm
       end
       OP_WRITE_BACK, OP_WRITE_CLEAN: begin
         fab_rsp_t r = '0;
-        if (dut_of(line) inside {MESI_E, MESI_M}) begin
+        bit dropped;
+        dropped = !(dut_of(line) inside {MESI_E, MESI_M});
+        if (!dropped) begin
           mem[line] = ops[i].data;
           if (ops[i].poison) poison_lines[line] = 1;
           if (ops[i].poison)
@@ -554,6 +778,15 @@ module tn_l2_bfm
         end else begin
           writes_dropped++;
         end
+
+        // A dropped WriteBack still sets its marks, unless the line was evicted since
+        if (ops[i].marks != 0) begin
+          if (evicted.exists(line)) marks_after_evict++;
+          else if (!(dropped && drop_dropped_marks)) begin
+            add_marks(line, ops[i].marks);
+            if (dropped) marks_set_dropped++;
+          end
+        end
         if (ops[i].kind == OP_WRITE_BACK) writebacks_seen++;
         else writecleans_seen++;
         r.op = RSP_WRITE_ACK;
@@ -569,11 +802,15 @@ module tn_l2_bfm
         else finish_peer(i);
       end
       OP_PEER_WRITE: begin
-        if (dut_listed(line) || snoop_unlisted) send_snoop(i, SNP_INVALID, 0);
+        if (dut_listed(line) || snoop_unlisted || (marks_of(line) != 0 && !skip_marked_snoops && !silent_write))
+          send_snoop(i, SNP_INVALID, 0);
         else finish_peer(i);
       end
       OP_EVICT: begin
-        send_snoop(i, SNP_INVALID, 1);
+        if (skip_marked_snoops && marks_of(line) != 0 && !dut_listed(line)) begin
+          evict_marks(line);
+          finish_peer(i);
+        end else send_snoop(i, SNP_INVALID, 1);
       end
       default: ;
     endcase
@@ -603,6 +840,14 @@ module tn_l2_bfm
     case (ops[i].kind)
       OP_PEER_READ: begin
         if (!peer_has.exists(line)) peer_has[line] = '0;
+        // Only S while marked, so the peer's write snoops this L1 again
+        if (marks_of(line) != 0) marked_peer_reads++;
+        if (!peer_owner.exists(line) || peer_owner[line] != ops[i].agent) begin
+          peer_dirty.delete(line);
+          if (!dut_listed(line) && peer_has[line] == 0 && (marks_of(line) == 0 || peer_e_when_marked))
+            peer_owner[line] = ops[i].agent;
+          else peer_owner.delete(line);
+        end
         peer_has[line][ops[i].agent] = 1'b1;
       end
       OP_PEER_WRITE: begin
@@ -613,11 +858,15 @@ module tn_l2_bfm
         if (poison_lines.exists(line) && ops[i].mask == '1) poison_lines.delete(line);
         peer_has[line] = '0;
         peer_has[line][ops[i].agent] = 1'b1;
+        peer_owner[line] = ops[i].agent;
+        peer_dirty[line] = 1;
         tn_ref_model::peer_write(line, ops[i].mask, ops[i].data, ops[i].state == ST_SNOOP ? ops[i].snp_sent : 0);
         log($sformatf("serializes peer %0d write line %h", ops[i].agent, line));
       end
       OP_EVICT: begin
         peer_has[line] = '0;
+        peer_owner.delete(line);
+        peer_dirty.delete(line);
       end
       default: ;
     endcase
@@ -630,10 +879,12 @@ module tn_l2_bfm
 
     // Ops in progress hold their line
     foreach (ops[i]) begin
-      if (ops[i].state == ST_SNOOP && ops[i].snp_answered && (!ops[i].snp_data || ops[i].snp_beats == 2))
+      if (ops[i].state == ST_SNOOP && ops[i].snp_answered && (!ops[i].snp_data || ops[i].snp_beats == 2) &&
+          !hold_snoop_answers)
         finish_peer(i);
       if (ops[i].state inside {ST_SNOOP, ST_FILL_ACK}) busy[line_of(ops[i].addr)] = 1;
     end
+    settle_marks();
 
     // Ops whose time has come start in arrival order, one at a time per line
     uncached_blocked = 0;
@@ -643,13 +894,15 @@ module tn_l2_bfm
       line = line_of(ops[i].addr);
       if (ops[i].state != ST_WAIT) continue;
       if (hold_writes && ops[i].agent == AgentDut && ops[i].kind inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) continue;
+      if (hold_marked_apply && ops[i].kind == OP_WRITE_BACK && ops[i].marks != 0) continue;
       if (ops[i].kind inside {OP_READ_UNC, OP_WRITE_UNC}) begin
         // Uncached accesses keep the order in which they arrived
         go = !uncached_blocked;
         uncached_blocked = 1;
       end else go = 1;
       if (ops[i].ready > cycle) continue;
-      go = go && ops[i].beats == ops[i].beats_needed && !busy.exists(line);
+      go = go && ops[i].beats == ops[i].beats_needed &&
+           (!busy.exists(line) || (early_marked_apply && ops[i].kind == OP_WRITE_BACK && ops[i].marks != 0));
       if (go) start_op(i);
       busy[line] = 1;
     end
@@ -697,6 +950,11 @@ module tn_l2_bfm
       end
     end
     dut_state.delete();
+    marks.delete();
+    evicted.delete();
+    marked_notices.delete();
+    clear_busy = 0;
+    clear_ack_queued = 0;
     snp_queue.delete();
     rsp_queue.delete();
     raw_rsp.delete();
@@ -773,6 +1031,7 @@ module tn_l2_bfm
     if (evict_pct != 0 && rnd(1000) < evict_pct && dut_state.size() != 0) begin
       line_addr_t lines[$];
       foreach (dut_state[l]) if (dut_state[l] != MESI_I) lines.push_back(l);
+      foreach (marks[l]) if (dut_of(l) == MESI_I) lines.push_back(l);
       if (lines.size() != 0) void'(submit(OP_EVICT, 0, lines[rnd(lines.size())], '0, '0));
     end
 
@@ -813,15 +1072,22 @@ module tn_l2_bfm
     // SNP
     snp_valid_o <= 1'b0;
     if (raw_snp.size() != 0) begin
+      fab_snp_t s = '0;
+      s = raw_snp.pop_front();
+      s.marks |= snoop_marks_next;
+      snoop_marks_next = '0;
       snp_valid_o <= 1'b1;
-      snp_o <= raw_snp[0];
-      tn_ref_model::snoop_sent(raw_snp[0].line, raw_snp[0].op, raw_snp[0].evict);
-      void'(raw_snp.pop_front());
+      snp_o <= s;
+      tn_ref_model::snoop_sent(s.line, s.op, s.evict);
       if (cr_snp == 0) beyond_credit++;
       else cr_snp--;
-    end else if (snp_queue.size() != 0 && cr_snp != 0 && !chance(send_stall_pct)) begin
+    end else if (snp_queue.size() != 0 && cr_snp != 0 && !hold_snoops && !chance(send_stall_pct)) begin
       fab_snp_t s = '0;
       s = snp_queue.pop_front();
+      s.marks = marks_of(s.line) | snoop_marks_next;
+      snoop_marks_next = '0;
+      if (s.marks != 0) marked_snoops_sent++;
+      if (s.evict) evict_marks(s.line);
       snp_valid_o <= 1'b1;
       snp_o <= s;
       cr_snp--;
@@ -840,6 +1106,11 @@ module tn_l2_bfm
       rsp_o <= r;
       cr_rsp--;
       if (r.op == RSP_NOTICE_ACK) notice_busy[r.id[NtcIdW-1:0]] = 0;
+      if (r.op == RSP_CLEAR_ACK) begin
+        clear_busy = 0;
+        clear_ack_queued = 0;
+        clear_acks_sent++;
+      end
       if (r.op inside {RSP_WRITE_ACK, RSP_GRANT}) answer_left(r.id);
     end else if (raw_rsp.size() != 0 && cr_rsp != 0) begin
       rsp_valid_o <= 1'b1;
@@ -893,6 +1164,7 @@ module tn_l2_bfm
     beat = rdat_jobs[pick].head;
     if (rdat_jobs[pick].two) beat.beat = rdat_jobs[pick].first_beat ^ (rdat_jobs[pick].sent == 1);
     beat.data = rdat_jobs[pick].data[beat.beat*BeatW+:BeatW];
+    if (rdat_jobs[pick].sent == 1) beat.marks ^= rdat_jobs[pick].split;
     rdat_valid_o <= 1'b1;
     rdat_o <= beat;
     rdat_jobs[pick].sent++;
