@@ -395,7 +395,7 @@ module tn_l2_bfm
 
   // Ops still working on lines, for tests that wait for quiet
   function automatic int unsigned busy_ops();
-    return ops.size() + snp_queue.size() + rsp_queue.size() + rdat_jobs.size();
+    return ops.size() + snp_queue.size() + rsp_queue.size() + rdat_jobs.size() + marked_notices.size() + clear_busy;
   endfunction
 
   // ===========================================================================

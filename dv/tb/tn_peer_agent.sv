@@ -16,6 +16,7 @@ module tn_peer_agent
   int unsigned evict_share = 0;  // share of operations that are L2 evictions
   line_addr_t  lines[$];  // lines this peer may touch
   int unsigned max_ops = 0;  // 0 is no limit
+  int unsigned marked_share = 0;  // share of operations on lines that carry marks of the L1
 
   int unsigned issued;
   int unsigned writes;
@@ -23,6 +24,15 @@ module tn_peer_agent
   int unsigned evictions;
   int unsigned open_tags[$];
   line_addr_t  txn_lines[$];
+
+  function automatic line_addr_t pick_line();
+    line_addr_t marked[$];
+    if (marked_share != 0 && rnd(100) < marked_share) begin
+      foreach (tn_tb_top.u_l2.marks[line]) marked.push_back(line);
+      if (marked.size() != 0) return marked[rnd(marked.size())];
+    end
+    return lines[rnd(lines.size())];
+  endfunction
 
   function automatic void one_op(line_addr_t line, bit write);
     logic [63:0] mask;
@@ -49,7 +59,7 @@ module tn_peer_agent
     int unsigned n;
     txn_lines.delete();
     n = rnd_range(2, 4);
-    for (int k = 0; k < n; k++) txn_lines.push_back(lines[rnd(lines.size())]);
+    for (int k = 0; k < n; k++) txn_lines.push_back(pick_line());
     foreach (txn_lines[k]) one_op(txn_lines[k], 0);
     foreach (txn_lines[k]) if (chance(write_pct)) one_op(txn_lines[k], 1);
   endfunction
@@ -60,7 +70,7 @@ module tn_peer_agent
     if (enable && lines.size() != 0 && open_tags.size() < 4 && (max_ops == 0 || issued < max_ops) &&
         chance(op_pct)) begin
       if (chance(txn_pct)) start_txn();
-      else one_op(lines[rnd(lines.size())], chance(write_pct));
+      else one_op(pick_line(), chance(write_pct));
     end
   end
 
