@@ -1010,6 +1010,170 @@ package tn_ref_model;
   endfunction
 
   // ===========================================================================
+  // READ-SET EXTENSION: STATE FOLLOWED FROM THE PORTS
+  // ===========================================================================
+  // An entry is live from its eviction point, before its message leaves, so a pulse can come
+  // first. Each thread then keeps every reading of its state that the ports still allow, and a
+  // later message, clear or acknowledgement removes the readings that it contradicts.
+  localparam int unsigned RsClearSlack = 3;    // cycles a due clear may trail the first cycle it could be taken
+  localparam int unsigned RsAllocWindow = 64;  // cycles an MSHR may be allocated before its request leaves
+
+  typedef struct {
+    rs_state_e       state;
+    bit              marked;
+    bit              unseen;  // CLEAR_WAIT with a marked entry whose message has not left yet
+    longint unsigned pulse_at;
+    longint unsigned due_at;  // first cycle a clear carrying the thread could be taken, 0 for none
+  } rs_reading_t;
+  typedef rs_reading_t rs_reading_q_t[$];
+
+  typedef struct {
+    bit                notice;
+    logic [FabIdW-1:0] id;
+    line_addr_t        line;
+    thread_mask_t      marks;
+    longint unsigned   at;
+  } rs_entry_t;
+
+  typedef struct {
+    err_e            err;
+    logic [PaW-1:0]  addr;
+    longint unsigned at;
+  } rsx_error_t;
+
+  typedef struct {
+    bit              valid;
+    snp_op_e         op;
+    bit              evict;
+    line_addr_t      line;
+    thread_mask_t    marks;     // bad marks removed
+    thread_mask_t    hit_sure;  // mark hits of threads in TRACK in every reading
+    thread_mask_t    old_sure;  // marks of threads out of TRACK in every reading
+    longint unsigned at;        // cycle on snp_i
+    longint unsigned epoch[NumThreads];
+  } rs_snoop_t;
+
+  rs_reading_q_t   rs_read[NumThreads];
+  bit              rs_ext_ctrl;
+  bit              rs_ext_ever;
+  bit              rs_txn[NumThreads];
+  bit              rs_begin_ctrl[NumThreads];
+  bit              rs_active[NumThreads];
+  longint unsigned rs_epoch[NumThreads];
+  longint unsigned rs_pulse_at[NumThreads];
+  longint unsigned rs_freed_at[NumThreads];  // two cycles after the acknowledgement that freed an entry holding the thread
+  rs_entry_t       rs_entries[$];
+  bit              rs_clear_busy;
+  thread_mask_t    rs_clear_threads;
+  longint unsigned rs_clear_free_from;
+  bit              rs_ack_pending;
+  longint unsigned rs_ack_at;
+  int              rs_req_credits;
+  longint unsigned rs_last_maybe_track[NumThreads];
+  longint unsigned rs_sure_track_since[NumThreads];  // 0 while some reading is out of TRACK
+  bit              rs_ever_track;
+  logic [3:0]      rs_state_hist[NumThreads][4];  // states allowed in the last four cycles, newest first
+  rs_snoop_t       rs_snoops[1 << SnpIdW];
+  req_op_e         rs_req_op[1 << FabIdW];
+  line_addr_t      rs_req_line[1 << FabIdW];
+  longint unsigned rs_req_at[1 << FabIdW];
+  bit              rs_beat_seen[1 << FabIdW];
+  thread_mask_t    rs_beat_marks[1 << FabIdW];
+  thread_mask_t    rs_fill_marks[line_addr_t];
+  longint unsigned rs_fill_req_at[line_addr_t];
+  longint unsigned rs_abort_due[NumThreads];
+  cause_e          rs_abort_cause[NumThreads];
+  string           rs_abort_why[NumThreads];
+  longint unsigned rsx_bad_unsure;  // snoops and beats whose mark may be bad or old
+  thread_mask_t    l2_marks[line_addr_t];
+
+  // Bounds of the counters the ports do not fix
+  longint unsigned rsx_min[EV_COUNT];
+  longint unsigned rsx_max[EV_COUNT];
+  longint unsigned rsx_smt_min[SEV_COUNT];
+  longint unsigned rsx_smt_max[SEV_COUNT];
+  rsx_error_t      rsx_errors[$];
+
+  // STATE QUERIES
+  function automatic logic [3:0] rs_states_now(thread_t t);
+    logic [3:0] m;
+    m = '0;
+    for (int i = 0; i < rs_read[t].size(); i++) m[rs_read[t][i].state] = 1'b1;
+    if (rs_read[t].size() == 0) m[RS_IDLE] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic rs_state_e rs_state(thread_t t);
+    return rs_read[t].size() == 0 ? RS_IDLE : rs_read[t][0].state;
+  endfunction
+
+  function automatic bit rs_state_possible(thread_t t, rs_state_e s);
+    return rs_states_now(t)[s];
+  endfunction
+
+  function automatic bit rs_state_known(thread_t t);
+    return $countones(rs_states_now(t)) == 1;
+  endfunction
+
+  function automatic bit rs_marked(thread_t t);
+    if (rs_read[t].size() == 0) return 0;
+    for (int i = 0; i < rs_read[t].size(); i++) if (!rs_read[t][i].marked || rs_read[t][i].state != RS_TRACK) return 0;
+    return 1;
+  endfunction
+
+  function automatic thread_mask_t rs_clear_mask();
+    return rs_clear_busy ? rs_clear_threads : '0;
+  endfunction
+
+  function automatic bit rs_any_track(thread_t t);
+    return rs_states_now(t)[RS_TRACK];
+  endfunction
+
+  function automatic bit rs_all_track(thread_t t);
+    return rs_states_now(t) == 4'b0010;
+  endfunction
+
+  function automatic bit rs_all_idle(thread_t t);
+    return rs_states_now(t) == 4'b0001;
+  endfunction
+
+  function automatic bit rs_holds(thread_t t);
+    foreach (rs_entries[i]) if (rs_entries[i].marks[t]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit rs_ready(thread_t t, rs_reading_t r, longint unsigned at);
+    return r.state == RS_CLEAR_WAIT && !r.unseen && !rs_holds(t) && rs_freed_at[t] <= at && r.pulse_at + 1 <= at;
+  endfunction
+
+  // Readings that state the same thing are kept once
+  function automatic void rs_dedupe(thread_t t);
+    for (int i = rs_read[t].size() - 1; i > 0; i--)
+      for (int j = 0; j < i; j++)
+        if (rs_read[t][i].state == rs_read[t][j].state && rs_read[t][i].marked == rs_read[t][j].marked &&
+            rs_read[t][i].unseen == rs_read[t][j].unseen && rs_read[t][i].pulse_at == rs_read[t][j].pulse_at) begin
+          if (rs_read[t][i].due_at != 0 && (rs_read[t][j].due_at == 0 || rs_read[t][i].due_at < rs_read[t][j].due_at))
+            rs_read[t][j].due_at = rs_read[t][i].due_at;
+          rs_read[t].delete(i);
+          break;
+        end
+  endfunction
+
+  // Keeps the readings that allow what the port showed; when none does, the failure is reported
+  // and the thread goes on from the state the port implies.
+  function automatic void rs_keep(thread_t t, rs_reading_q_t kept, rs_state_e fallback, string what);
+    rs_reading_t r;
+    if (kept.size() != 0) begin
+      rs_read[t] = kept;
+      rs_dedupe(t);
+      return;
+    end
+    fail($sformatf("thread %0d, tracking state %0b (bit per state): %s", t, rs_states_now(t), what));
+    r = '{state: fallback, marked: fallback == RS_CLEAR_WAIT, unseen: 0, pulse_at: rs_pulse_at[t], due_at: 0};
+    rs_read[t] = {r};
+  endfunction
+
+  // ===========================================================================
   // ONE THREAD'S TRANSACTION
   // ===========================================================================
   function automatic int unsigned cause_rank(cause_e cause);
@@ -1082,6 +1246,11 @@ package tn_ref_model;
     cause_e          last_cause;
     int unsigned     susp_uncached;
     snoop_t          snoops[$];
+    bit              rsx_now[line_addr_t];     // lines read since the last outermost BEGIN
+    bit              rsx_before[line_addr_t];  // lines read in the transaction before
+    bit              mark_inv[line_addr_t];    // peer SnpInvalids with a possible mark hit
+    bit              mark_evict[line_addr_t];  // L2 evictions with a possible mark hit
+    bit              rsx_terms = 1;
 
     function new(thread_t thread);
       id = thread;
@@ -1164,6 +1333,7 @@ package tn_ref_model;
 
     function void add_read(line_addr_t line);
       rset[line] = 1;
+      rsx_now[line] = 1;
       if (id == 0) read_set[line] = 1;
       if (!retire_cycle.exists(line)) retire_cycle[line] = cycle;
     endfunction
@@ -1237,6 +1407,7 @@ package tn_ref_model;
               return 1;
           end
           foreach (sibling_touched[l]) if (rset.exists(l) || wset.exists(l)) return 1;
+          if (rsx_terms) foreach (mark_inv[l]) if (mark_line_read(l)) return 1;
           why = "no snoop hit the read or write set and no access of the other thread met it";
           return 0;
         end
@@ -1252,11 +1423,41 @@ package tn_ref_model;
             if (snoops[i].op == SNP_INVALID && snoops[i].evict &&
                 (rset.exists(snoops[i].line) || wset.exists(snoops[i].line) || signature_hit(snoops[i].line)))
               return 1;
+          if (rsx_terms) foreach (mark_evict[l]) if (mark_line_read(l)) return 1;
           why = "no write-set overflow and no L2 eviction of the read or write set";
           return 0;
         end
         default: return 0;
       endcase
+    endfunction
+
+    // A line that a mark can name: read in this transaction, or set R by a signature hit
+    function bit mark_line_read(line_addr_t line);
+      return rset.exists(line) || may_read.exists(line) || sig_holds(line) || signature_hit(line);
+    endfunction
+
+    function void rsx_begin();
+      rsx_before = rsx_now;
+      rsx_now.delete();
+      mark_inv.delete();
+      mark_evict.delete();
+    endfunction
+
+    // An abort that only a mark hit explains was raised through a mark
+    function void mark_abort(cause_e cause);
+      string unused;
+      bit plain;
+      bit with_marks;
+      smt_event_e ev;
+      if (!(cause inside {CAUSE_CONFLICT, CAUSE_CAPACITY})) return;
+      ev = id == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK;
+      with_marks = cause_allowed(cause, unused);
+      rsx_terms = 0;
+      plain = cause_allowed(cause, unused);
+      rsx_terms = 1;
+      if (plain || !with_marks) return;
+      rsx_smt_min[ev]++;
+      if (rsx_smt_max[ev] < rsx_smt_min[ev]) rsx_smt_max[ev] = rsx_smt_min[ev];
     endfunction
 
     // A snoop or write that must have aborted the transaction
@@ -1337,6 +1538,7 @@ package tn_ref_model;
     function void abort_seen(cause_e cause);
       string why;
       line_addr_t touched[$];
+      mark_abort(cause);
       if (!cause_allowed(cause, why))
         fail($sformatf("thread %0d: abort with cause %s that nothing raised: %s", id, cause.name(), why));
       aborts[cause]++;
@@ -1535,7 +1737,8 @@ package tn_ref_model;
         end
     endfunction
 
-    // TXN_STATUS bits that the model knows: DEPTH (outside an abort), ACTIVE, ABORTING, SUSPENDED
+    // TXN_STATUS bits that the model knows: DEPTH (outside an abort), ACTIVE, ABORTING, SUSPENDED, and
+    // RS_STATE when the ports leave one reading
     function logic [31:0] status_expected();
       logic [31:0] v;
       v = '0;
@@ -1543,6 +1746,7 @@ package tn_ref_model;
       v[8] = active;
       v[9] = aborting;
       v[10] = susp;
+      v[13:12] = rs_state(id);
       return v;
     endfunction
 
@@ -2661,6 +2865,565 @@ package tn_ref_model;
     hit = sig_holds(line, t);
     if (hit) count(EV_SIG_HIT);
     return hit;
+  endfunction
+
+  // ===========================================================================
+  // READ-SET EXTENSION: EVENTS AT THE PORTS
+  // ===========================================================================
+  // The monitor calls these once a cycle in this order: commands taken, the CTRL write,
+  // transaction responses, rsx_clear_acked, RSP, SRSP, REQ, the snoop and RDAT beat of the
+  // previous cycle, the REQ credit and rsx_tick.
+  function automatic void rsx_reset();
+    rs_reading_t idle;
+    idle = '{state: RS_IDLE, marked: 0, unseen: 0, pulse_at: 0, due_at: 0};
+    for (int t = 0; t < NumThreads; t++) begin
+      rs_read[t] = {idle};
+      rs_txn[t] = 0;
+      rs_begin_ctrl[t] = 0;
+      rs_active[t] = 0;
+      rs_pulse_at[t] = 0;
+      rs_freed_at[t] = 0;
+      rs_last_maybe_track[t] = 0;
+      rs_sure_track_since[t] = 0;
+      rs_abort_due[t] = 0;
+      for (int k = 0; k < 4; k++) rs_state_hist[t][k] = 4'b0001;
+    end
+    rs_ext_ctrl = 0;
+    rs_entries.delete();
+    rs_clear_busy = 0;
+    rs_clear_threads = '0;
+    rs_clear_free_from = 0;
+    rs_ack_pending = 0;
+    rs_req_credits = 0;
+    foreach (rs_snoops[i]) rs_snoops[i].valid = 0;
+    foreach (rs_beat_seen[i]) rs_beat_seen[i] = 0;
+    rs_fill_marks.delete();
+    rs_fill_req_at.delete();
+    l2_marks.delete();
+  endfunction
+
+  // CONTROL AND TRANSACTION PORTS
+  function automatic void rsx_ctrl_written(bit rs_ext);
+    rs_ext_ctrl = rs_ext;
+    if (rs_ext) rs_ext_ever = 1;
+  endfunction
+
+  function automatic void rsx_command_taken(thread_t t, txn_cmd_e cmd);
+    if (cmd == TCMD_BEGIN) rs_begin_ctrl[t] = rs_ext_ctrl;
+  endfunction
+
+  function automatic void rsx_response(thread_t t, txn_rsp_t rsp);
+    rs_reading_q_t kept;
+    case (rsp.kind)
+      TRSP_BEGIN:
+      if (rsp.depth == 1 && !rs_active[t]) begin
+        rs_active[t] = 1;
+        rs_txn[t] = rs_begin_ctrl[t];
+        th(t).rsx_begin();
+        for (int i = 0; i < rs_read[t].size(); i++)
+          if (rs_read[t][i].state == RS_IDLE && rs_txn[t]) begin
+            rs_read[t][i].state = RS_TRACK;
+            rs_read[t][i].marked = 0;
+          end
+        rs_dedupe(t);
+      end
+      TRSP_COMMIT, TRSP_ABORT: begin
+        if (rsp.kind == TRSP_COMMIT && rs_abort_due[t] != 0)
+          fail($sformatf("thread %0d: transaction committed although %s", t, rs_abort_why[t]));
+        if (rsp.kind == TRSP_ABORT && rs_abort_due[t] != 0 && rsp.cause != rs_abort_cause[t] &&
+            !outranks(rsp.cause, rs_abort_cause[t]))
+          fail($sformatf("thread %0d: abort with cause %s although %s, which gives %s", t, rsp.cause.name(),
+                         rs_abort_why[t], rs_abort_cause[t].name()));
+        rs_abort_due[t] = 0;
+        rs_active[t] = 0;
+        rs_epoch[t]++;
+        rs_pulse_at[t] = cycle;
+        for (int i = 0; i < rs_read[t].size(); i++) begin
+          rs_reading_t r;
+          r = rs_read[t][i];
+          if (r.state != RS_TRACK) begin
+            kept.push_back(r);
+            continue;
+          end
+          r.pulse_at = cycle;
+          r.due_at = 0;
+          r.state = RS_CLEAR_WAIT;
+          r.unseen = !r.marked;
+          kept.push_back(r);
+          if (!r.marked) begin
+            r.state = RS_IDLE;
+            r.unseen = 0;
+            kept.push_back(r);
+          end
+        end
+        rs_read[t] = kept;
+        rs_dedupe(t);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A read of TXN_STATUS or TXN_STATUS1. The register can trail the effective state by the
+  // pulse cycle, and the read data by one more, so the last four cycles are allowed.
+  function automatic bit rs_status_ok(thread_t t, logic [31:0] value, output string why);
+    logic [3:0] allowed;
+    allowed = '0;
+    for (int k = 0; k < 4; k++) allowed |= rs_state_hist[t][k];
+    allowed |= rs_states_now(t);
+    why = "";
+    if (allowed[value[13:12]]) return 1;
+    why = $sformatf("RS_STATE of thread %0d reads %0d, the model allows %04b (bit per state)", t, value[13:12],
+                    allowed);
+    return 0;
+  endfunction
+
+  function automatic void rsx_status_read(thread_t t, logic [31:0] value);
+    string why;
+    check(rs_status_ok(t, value, why), why);
+  endfunction
+
+  // MESSAGES OF THIS L1
+  function automatic bit rs_line_read(thread_t t, line_addr_t line);
+    txn_thread own;
+    own = th(t);
+    return own.rsx_now.exists(line) || own.rsx_before.exists(line) || own.rset.exists(line) ||
+           own.may_read.exists(line) || own.sig_holds(line) || own.signature_hit(line);
+  endfunction
+
+  function automatic void rs_marked_message(bit notice, logic [FabIdW-1:0] id, line_addr_t line, thread_mask_t marks,
+                                            string what);
+    rs_entry_t e;
+    if (!rs_ext_ever) fail($sformatf("%s for line %h carries marks %b with CTRL.RS_EXT clear since reset", what, line,
+                                     marks));
+    for (int t = 0; t < NumThreads; t++) begin
+      rs_reading_q_t kept;
+      if (!marks[t]) continue;
+      if (!rs_line_read(thread_t'(t), line))
+        fail($sformatf("%s marks thread %0d for line %h, which the thread did not read in its transaction", what, t,
+                       line));
+      for (int i = 0; i < rs_read[t].size(); i++) begin
+        rs_reading_t r;
+        r = rs_read[t][i];
+        if (r.state == RS_TRACK) r.marked = 1;
+        else if (r.state == RS_CLEAR_WAIT) r.unseen = 0;
+        else continue;
+        kept.push_back(r);
+      end
+      rs_keep(thread_t'(t), kept, RS_CLEAR_WAIT,
+              $sformatf("%s for line %h marks the thread, which was not in TRACK at the eviction", what, line));
+    end
+    e.notice = notice;
+    e.id = id;
+    e.line = line;
+    e.marks = marks;
+    e.at = cycle;
+    rs_entries.push_back(e);
+  endfunction
+
+  function automatic void rs_clear_sent(fab_req_t req);
+    thread_mask_t mask;
+    mask = req.marks;
+    if (req.id != '0 || req.addr != '0 || req.be != '0 || req.keep_sharer)
+      fail($sformatf("ReadSetClear with id %0d, address %h, byte mask %h, keep-sharer %0b", req.id, req.addr, req.be,
+                     req.keep_sharer));
+    if (mask == '0) fail("ReadSetClear with an empty thread mask");
+    if (rs_clear_busy) fail($sformatf("ReadSetClear %b sent while clear %b is in flight", mask, rs_clear_threads));
+    else if (cycle - 1 < rs_clear_free_from)
+      fail($sformatf("ReadSetClear taken in cycle %0d, before cycle %0d after the last acknowledgement", cycle - 1,
+                     rs_clear_free_from));
+    for (int t = 0; t < NumThreads; t++) begin
+      rs_reading_q_t kept;
+      for (int i = 0; i < rs_read[t].size(); i++) begin
+        rs_reading_t r;
+        r = rs_read[t][i];
+        if (rs_ready(thread_t'(t), r, cycle - 1) != mask[t]) continue;
+        if (mask[t]) begin
+          r.state = RS_CLEAR_SENT;
+          r.due_at = 0;
+        end
+        kept.push_back(r);
+      end
+      rs_keep(thread_t'(t), kept, mask[t] ? RS_CLEAR_SENT : rs_state(thread_t'(t)),
+              mask[t] ? "a ReadSetClear carries the thread, which was not ready for it" :
+                        "a ReadSetClear leaves out the thread, which was ready for it");
+    end
+    rs_clear_busy = 1;
+    rs_clear_threads = mask;
+    count(EV_RSX_CLEAR);
+  endfunction
+
+  function automatic void rsx_req_sent(fab_req_t req);
+    rs_req_credits--;
+    if (req.op == REQ_READ_SET_CLEAR) begin
+      rs_clear_sent(req);
+      return;
+    end
+    if (req.op == REQ_WRITE_BACK && req.marks != '0) begin
+      if (!req.keep_sharer) fail($sformatf("WriteBack of line %h with marks %b and keep-sharer clear",
+                                           line_of(req.addr), req.marks));
+      rs_marked_message(0, req.id, line_of(req.addr), req.marks, "WriteBack");
+      count(EV_RSX_MARKED_WB);
+    end else if (req.marks != '0)
+      fail($sformatf("%s of %h carries marks %b", req.op.name(), req.addr, req.marks));
+    rs_req_op[req.id] = req.op;
+    rs_req_line[req.id] = line_of(req.addr);
+    rs_req_at[req.id] = cycle;
+    rs_beat_seen[req.id] = 0;
+  endfunction
+
+  function automatic void rsx_req_credit();
+    rs_req_credits++;
+  endfunction
+
+  // Install of an answer whose marks came on RDAT. The MSHR bit of a thread is set only when
+  // the thread was in TRACK at the allocation, which the ports place no later than the request.
+  function automatic void rs_install(line_addr_t line, bit installed);
+    thread_mask_t marks;
+    longint unsigned from;
+    bit sure_set;
+    bit maybe_set;
+    bit sure_old;
+    bit maybe_old;
+    if (!rs_fill_marks.exists(line)) return;
+    marks = rs_fill_marks[line];
+    from = rs_fill_req_at[line] > RsAllocWindow ? rs_fill_req_at[line] - RsAllocWindow : 0;
+    rs_fill_marks.delete(line);
+    rs_fill_req_at.delete(line);
+    if (!installed || marks == '0) return;
+    sure_set = 0;
+    maybe_set = 0;
+    sure_old = 0;
+    maybe_old = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      bit sure;
+      bit maybe;
+      if (!marks[t]) continue;
+      sure = rs_sure_track_since[t] != 0 && rs_sure_track_since[t] <= from;
+      maybe = rs_last_maybe_track[t] >= from && rs_last_maybe_track[t] != 0;
+      sure_set |= sure;
+      maybe_set |= maybe;
+      sure_old |= !maybe;
+      maybe_old |= !sure;
+      if (maybe) install_may_read(line, thread_t'(t));
+    end
+    if (sure_set) rsx_min[EV_RSX_MARK_INSTALL]++;
+    if (maybe_set) rsx_max[EV_RSX_MARK_INSTALL]++;
+    if (sure_old) rsx_min[EV_RSX_OLD_MARK]++;
+    if (maybe_old) rsx_max[EV_RSX_OLD_MARK]++;
+  endfunction
+
+  // A snoop answered. A SnpInvalid whose check surely found a mark hit aborts the thread at
+  // that check, which comes before the answer.
+  function automatic void rs_snoop_answered(fab_srsp_t srsp);
+    rs_snoop_t s;
+    thread_mask_t through;
+    s = rs_snoops[srsp.snp_id];
+    if (!s.valid) return;
+    rs_snoops[srsp.snp_id].valid = 0;
+    through = '0;
+    for (int t = 0; t < NumThreads; t++)
+      through[t] = s.hit_sure[t] && rs_epoch[t] == s.epoch[t] && rs_sure_track_since[t] != 0 &&
+                   rs_sure_track_since[t] <= s.at + 1;
+    if (s.op == SNP_SHARED && through != '0 && !srsp.shared)
+      fail($sformatf("SnpShared of line %h with a mark hit of threads %b answered not shared", s.line, through));
+    if (s.op == SNP_INVALID)
+      for (int t = 0; t < NumThreads; t++)
+        if (through[t] && rs_abort_due[t] == 0) begin
+          rs_abort_due[t] = cycle + 2;
+          rs_abort_cause[t] = s.evict ? CAUSE_CAPACITY : CAUSE_CONFLICT;
+          rs_abort_why[t] = $sformatf("%s of line %h on snp_i in cycle %0d had a mark hit", s.evict ?
+                                      "the L2's eviction SnpInvalid" : "a peer's SnpInvalid", s.line, s.at);
+        end
+    begin
+      bit sure_old;
+      sure_old = 0;
+      for (int t = 0; t < NumThreads; t++)
+        if (s.old_sure[t] && rs_last_maybe_track[t] <= s.at) sure_old = 1;
+      if (sure_old) rsx_min[EV_RSX_OLD_MARK]++;
+      if ((s.marks & ~through) != '0) rsx_max[EV_RSX_OLD_MARK]++;
+    end
+  endfunction
+
+  function automatic void rsx_srsp_sent(fab_srsp_t srsp);
+    if (srsp.op == SRSP_SNOOP) begin
+      if (srsp.victim_marks != '0) fail($sformatf("snoop response %0d carries victim marks", srsp.snp_id));
+      rs_snoop_answered(srsp);
+      return;
+    end
+    rs_install(srsp.line, srsp.installed);
+    if (!srsp.victim_valid) begin
+      if (srsp.victim_marks != '0)
+        fail($sformatf("fill acknowledgement of %h carries victim marks %b without a victim", srsp.line,
+                       srsp.victim_marks));
+      return;
+    end
+    if (srsp.victim_marks == '0) return;
+    rs_marked_message(1, FabIdW'(srsp.notice_id), srsp.victim, srsp.victim_marks, "victim notice");
+    count(EV_RSX_MARKED_NOTICE);
+  endfunction
+
+  // MESSAGES OF THE L2
+  function automatic void rs_entry_freed(bit notice, logic [FabIdW-1:0] id);
+    foreach (rs_entries[i])
+      if (rs_entries[i].notice == notice && rs_entries[i].id == id) begin
+        for (int t = 0; t < NumThreads; t++)
+          if (rs_entries[i].marks[t] && rs_freed_at[t] < cycle + 2) rs_freed_at[t] = cycle + 2;
+        rs_entries.delete(i);
+        return;
+      end
+  endfunction
+
+  function automatic void rsx_rsp_taken(fab_rsp_t rsp);
+    case (rsp.op)
+      RSP_NOTICE_ACK: rs_entry_freed(1, rsp.id);
+      RSP_WRITE_ACK: rs_entry_freed(0, rsp.id);
+      RSP_CLEAR_ACK: begin
+        rsx_error_t e;
+        if (rs_clear_busy && !rs_ack_pending) begin
+          rs_clear_busy = 0;
+          rs_ack_pending = 1;
+          rs_ack_at = cycle;
+          rs_clear_free_from = cycle + 2;
+          return;
+        end
+        // The test that sends it counts the bad opcode, as for the other codes.
+        e = '{err: ERR_FAB_BAD_OP, addr: PaW'(rsp.id), at: cycle};
+        rsx_errors.push_back(e);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The thread's marks that are bad in the cycle after the message was on its port
+  function automatic thread_mask_t rs_bad(thread_mask_t marks, output bit unsure);
+    thread_mask_t bad;
+    bad = '0;
+    unsure = 0;
+    for (int t = 0; t < NumThreads; t++)
+      if (marks[t]) begin
+        if (rs_all_idle(thread_t'(t))) bad[t] = 1'b1;
+        else if (rs_state_possible(thread_t'(t), RS_IDLE)) unsure = 1;
+      end
+    return bad;
+  endfunction
+
+  // A snoop on snp_i in the previous cycle
+  function automatic void rsx_snoop_seen(fab_snp_t snp);
+    rs_snoop_t s;
+    thread_mask_t bad;
+    thread_mask_t entry_marks;
+    thread_mask_t hits;
+    bit unsure;
+    bad = rs_bad(snp.marks, unsure);
+    if (unsure) rsx_bad_unsure++;
+    if (bad != '0) begin
+      rsx_error_t e;
+      count(EV_BAD_FABRIC);
+      e = '{err: ERR_FAB_BAD_MARK, addr: {snp.line, {OffW{1'b0}}}, at: cycle};
+      rsx_errors.push_back(e);
+    end
+    entry_marks = '0;
+    foreach (rs_entries[i])
+      if (rs_entries[i].line == snp.line)
+        for (int t = 0; t < NumThreads; t++)
+          if (rs_entries[i].marks[t] && rs_entries[i].at > rs_pulse_at[t]) entry_marks[t] = 1'b1;
+    s.valid = 1;
+    s.op = snp.op;
+    s.evict = snp.evict;
+    s.line = snp.line;
+    s.marks = snp.marks & ~bad;
+    s.at = cycle - 1;
+    hits = s.marks | entry_marks;
+    s.hit_sure = '0;
+    s.old_sure = '0;
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_thread own;
+      own = th(thread_t'(t));
+      s.epoch[t] = rs_epoch[t];
+      if (hits[t] && rs_all_track(thread_t'(t))) s.hit_sure[t] = 1'b1;
+      if (s.marks[t] && !rs_any_track(thread_t'(t)) && !rs_state_possible(thread_t'(t), RS_IDLE))
+        s.old_sure[t] = 1'b1;
+      if (rs_any_track(thread_t'(t)) && (hits[t] || own.rset.exists(snp.line))) begin
+        rsx_smt_max[t == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK]++;
+        if (snp.op == SNP_INVALID && hits[t]) begin
+          if (snp.evict) own.mark_evict[snp.line] = 1;
+          else own.mark_inv[snp.line] = 1;
+        end
+      end
+    end
+    rs_snoops[snp.id] = s;
+  endfunction
+
+  // An RDAT beat on rdat_i in the previous cycle
+  function automatic void rsx_rdat_seen(fab_rdat_t rdat);
+    thread_mask_t bad;
+    thread_mask_t marks;
+    bit unsure;
+    if (!(rs_req_op[rdat.id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+    bad = rs_bad(rdat.marks, unsure);
+    if (unsure) rsx_bad_unsure++;
+    if (bad != '0) begin
+      rsx_error_t e;
+      count(EV_BAD_FABRIC);
+      e = '{err: ERR_FAB_BAD_MARK, addr: PaW'(rdat.id), at: cycle};
+      rsx_errors.push_back(e);
+    end
+    marks = rdat.marks & ~bad;
+    if (!rs_beat_seen[rdat.id]) begin
+      rs_beat_seen[rdat.id] = 1;
+      rs_beat_marks[rdat.id] = marks;
+      return;
+    end
+    rs_beat_seen[rdat.id] = 0;
+    if (marks != rs_beat_marks[rdat.id]) begin
+      rsx_error_t e;
+      count(EV_BAD_FABRIC);
+      e = '{err: ERR_FAB_MARK_SPLIT, addr: PaW'(rdat.id), at: cycle};
+      rsx_errors.push_back(e);
+      marks = '0;
+    end
+    rs_fill_marks[rs_req_line[rdat.id]] = marks;
+    rs_fill_req_at[rs_req_line[rdat.id]] = rs_req_at[rdat.id];
+  endfunction
+
+  // An acknowledgement taken in the previous cycle moves its threads now, after this cycle's
+  // transaction responses, which show a TBEGIN or a decision in the cycle it was taken.
+  function automatic void rsx_clear_acked();
+    if (rs_ack_pending && cycle == rs_ack_at + 2) begin
+      rs_ack_pending = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        rs_reading_q_t kept;
+        if (!rs_clear_threads[t]) continue;
+        for (int i = 0; i < rs_read[t].size(); i++) begin
+          rs_reading_t r;
+          r = rs_read[t][i];
+          if (r.state != RS_CLEAR_SENT) continue;
+          if (rs_pulse_at[t] + 1 >= cycle || !rs_active[t] || !rs_txn[t]) r.state = RS_IDLE;
+          else begin
+            r.state = RS_TRACK;
+            r.marked = 0;
+          end
+          kept.push_back(r);
+        end
+        rs_keep(thread_t'(t), kept, RS_IDLE, "RSP_CLEAR_ACK for a thread that was not in CLEAR_SENT");
+      end
+      rs_clear_threads = '0;
+    end
+  endfunction
+
+  // END OF CYCLE
+  function automatic void rsx_tick();
+    // Clears that are due
+    for (int t = 0; t < NumThreads; t++) begin
+      rs_reading_q_t kept;
+      longint unsigned late;
+      late = 0;
+      for (int i = 0; i < rs_read[t].size(); i++) begin
+        rs_reading_t r;
+        r = rs_read[t][i];
+        if (r.due_at == 0 && rs_ready(thread_t'(t), r, cycle) && !rs_clear_busy && !rs_ack_pending &&
+            cycle >= rs_clear_free_from && rs_req_credits > 0)
+          r.due_at = cycle;
+        if (r.due_at != 0 && cycle > r.due_at + 1 + RsClearSlack) begin
+          late = r.due_at;
+          continue;
+        end
+        kept.push_back(r);
+      end
+      if (late != 0)
+        rs_keep(thread_t'(t), kept, RS_CLEAR_SENT,
+                $sformatf("ready for a clear with a REQ credit from cycle %0d, and no ReadSetClear came", late));
+      else rs_read[t] = kept;
+    end
+
+    // Aborts that a mark hit must have raised
+    for (int t = 0; t < NumThreads; t++)
+      if (rs_abort_due[t] != 0 && cycle > rs_abort_due[t]) begin
+        fail($sformatf("thread %0d: no abort although %s", t, rs_abort_why[t]));
+        rs_abort_due[t] = 0;
+      end
+
+    // History for the register reads and the install bounds
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int k = 3; k > 0; k--) rs_state_hist[t][k] = rs_state_hist[t][k-1];
+      rs_state_hist[t][0] = rs_states_now(thread_t'(t));
+      if (rs_any_track(thread_t'(t))) begin
+        rs_last_maybe_track[t] = cycle;
+        rs_ever_track = 1;
+      end
+      if (!rs_all_track(thread_t'(t))) rs_sure_track_since[t] = 0;
+      else if (rs_sure_track_since[t] == 0) rs_sure_track_since[t] = cycle;
+    end
+  endfunction
+
+  // CALLS OF THE L2 MODEL
+  function automatic void l2_marks_set(line_addr_t line, thread_mask_t marks);
+    l2_marks[line] = (l2_marks.exists(line) ? l2_marks[line] : '0) | marks;
+  endfunction
+
+  function automatic void l2_marks_removed(line_addr_t line, thread_mask_t marks, string why);
+    if (!l2_marks.exists(line)) return;
+    l2_marks[line] &= ~marks;
+    if (l2_marks[line] == '0) l2_marks.delete(line);
+    trace(line, $sformatf("L2 removed marks %b (%s)", marks, why));
+  endfunction
+
+  function automatic void l2_clear_taken(thread_mask_t threads);
+    if (threads != rs_clear_threads)
+      fail($sformatf("the L2 took a ReadSetClear of %b while the port showed %b", threads, rs_clear_threads));
+  endfunction
+
+  function automatic void l2_clear_acked(thread_mask_t threads);
+    line_addr_t gone[$];
+    foreach (l2_marks[l]) begin
+      l2_marks[l] &= ~threads;
+      if (l2_marks[l] == '0) gone.push_back(l);
+    end
+    foreach (gone[i]) l2_marks.delete(gone[i]);
+  endfunction
+
+  // COUNTERS
+  // EV_RSX_MARKED_NOTICE, EV_RSX_MARKED_WB and EV_RSX_CLEAR are fixed by the ports and go into
+  // ev_expected. The others depend on cycles that the ports do not show (the snoop check, the
+  // MSHR allocation, the signature inserts) and are checked against bounds. EV_RSX_SIG_TRACK
+  // has no upper bound once a thread has been in TRACK, because a clean R victim that goes into
+  // the signature leaves no trace at the ports.
+  function automatic bit rsx_counter_ok(event_e ev, logic [31:0] value, output string why);
+    longint unsigned low;
+    longint unsigned high;
+    why = "";
+    case (ev)
+      EV_RSX_OLD_MARK, EV_RSX_MARK_INSTALL: begin
+        low = rsx_min[ev];
+        high = rsx_max[ev];
+      end
+      EV_RSX_SIG_TRACK: begin
+        low = 0;
+        high = rs_ever_track ? 64'hffff_ffff : 0;
+      end
+      default: begin
+        low = ev_expected[ev];
+        high = ev_expected[ev] + (ev == EV_BAD_FABRIC ? rsx_bad_unsure : 0);
+      end
+    endcase
+    if (value >= low && value <= high) return 1;
+    why = $sformatf("%s reads %0d, the model allows %0d to %0d", ev.name(), value, low, high);
+    return 0;
+  endfunction
+
+  function automatic bit rsx_smt_counter_ok(smt_event_e ev, logic [31:0] value, output string why);
+    longint unsigned low;
+    longint unsigned high;
+    why = "";
+    low = sev_expected[ev];
+    high = sev_expected[ev];
+    if (ev inside {SEV_T0_ABT_MARK, SEV_T1_ABT_MARK}) begin
+      low = rsx_smt_min[ev];
+      high = rsx_smt_max[ev];
+    end
+    if (value >= low && value <= high) return 1;
+    why = $sformatf("%s reads %0d, the model allows %0d to %0d", ev.name(), value, low, high);
+    return 0;
   endfunction
 
 endpackage

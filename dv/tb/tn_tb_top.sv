@@ -263,6 +263,34 @@ module tn_tb_top;
     .err_i          (u_dut.err)
   );
 
+  tn_rsx_monitor u_rsx_monitor (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .txn_cmd_valid_i({txn_cmd_valid_t1, txn_cmd_valid}),
+    .txn_cmd_ready_i({txn_cmd_ready_t1, txn_cmd_ready}),
+    .txn_cmd_i      ({txn_cmd_t1, txn_cmd}),
+    .txn_rsp_valid_i({txn_rsp_valid_t1, txn_rsp_valid}),
+    .txn_rsp_i      ({txn_rsp_t1, txn_rsp}),
+    .req_valid_i    (req_valid),
+    .req_i          (req),
+    .req_credit_i   (req_credit),
+    .srsp_valid_i   (srsp_valid),
+    .srsp_i         (srsp),
+    .snp_valid_i    (snp_valid),
+    .snp_i          (snp),
+    .rsp_valid_i    (rsp_valid),
+    .rsp_i          (rsp),
+    .rdat_valid_i   (rdat_valid),
+    .rdat_i         (rdat),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .prdata_i       (prdata),
+    .pready_i       (pready)
+  );
+
   tn_tb_txn_tests u_txn_tests (
     .clk_i(clk)
   );
