@@ -146,6 +146,8 @@ module tn_tb_cover
       bins st_misaligned = {ERR_ST_MISALIGNED};
       bins retire_free = {ERR_RETIRE_FREE};
       bins lq_busy = {ERR_LQ_BUSY};
+      bins fab_bad_mark = {ERR_FAB_BAD_MARK};
+      bins fab_mark_split = {ERR_FAB_MARK_SPLIT};
     }
   endgroup
 
@@ -158,6 +160,7 @@ module tn_tb_cover
       bins write_uncached = {REQ_WRITE_UNCACHED};
       bins write_back = {REQ_WRITE_BACK};
       bins write_clean = {REQ_WRITE_CLEAN};
+      bins read_set_clear = {REQ_READ_SET_CLEAR};
     }
   endgroup
 
@@ -166,7 +169,7 @@ module tn_tb_cover
       bins grant = {RSP_GRANT};
       bins write_ack = {RSP_WRITE_ACK};
       bins notice_ack = {RSP_NOTICE_ACK};
-      bins reserved = {RSP_CLEAR_ACK};
+      bins clear_ack = {RSP_CLEAR_ACK};
     }
   endgroup
 
@@ -774,6 +777,135 @@ module tn_tb_cover
       prune(decisions);
     end else tend_waiting = '0;
   end
+
+  // ===========================================================================
+  // READ-SET EXTENSION
+  // ===========================================================================
+  // Tracking moves of each thread, from the state the reference model follows at the ports
+  typedef enum logic [3:0] {
+    RS_MOVE_IDLE_TRACK,
+    RS_MOVE_TRACK_CLEAR_WAIT,
+    RS_MOVE_TRACK_IDLE,
+    RS_MOVE_CLEAR_WAIT_SENT,
+    RS_MOVE_SENT_TRACK,
+    RS_MOVE_SENT_IDLE,
+    RS_MOVE_RESET_TRACK,
+    RS_MOVE_RESET_CLEAR_WAIT,
+    RS_MOVE_RESET_CLEAR_SENT,
+    RS_MOVE_OTHER
+  } rs_move_e;
+
+  rs_move_e  rs_move;
+  logic      rs_thread;
+  rs_state_e rs_last[NumThreads];
+
+  covergroup cg_rs_move;
+    cp_thread: coverpoint rs_thread {bins thread[] = {0, 1};}
+    cp_move: coverpoint rs_move {
+      bins idle_track = {RS_MOVE_IDLE_TRACK};
+      bins track_clear_wait = {RS_MOVE_TRACK_CLEAR_WAIT};
+      bins track_idle = {RS_MOVE_TRACK_IDLE};
+      bins clear_wait_sent = {RS_MOVE_CLEAR_WAIT_SENT};
+      bins sent_track = {RS_MOVE_SENT_TRACK};
+      bins sent_idle = {RS_MOVE_SENT_IDLE};
+      bins reset_track = {RS_MOVE_RESET_TRACK};
+      bins reset_clear_wait = {RS_MOVE_RESET_CLEAR_WAIT};
+      bins reset_clear_sent = {RS_MOVE_RESET_CLEAR_SENT};
+      illegal_bins other = {RS_MOVE_OTHER};
+    }
+    thread_move: cross cp_thread, cp_move;
+  endgroup
+
+  cg_rs_move cov_rs_move = new;
+
+  function automatic rs_move_e move_of(rs_state_e from, rs_state_e to);
+    case ({from, to})
+      {RS_IDLE, RS_TRACK}: return RS_MOVE_IDLE_TRACK;
+      {RS_TRACK, RS_CLEAR_WAIT}: return RS_MOVE_TRACK_CLEAR_WAIT;
+      {RS_TRACK, RS_IDLE}: return RS_MOVE_TRACK_IDLE;
+      {RS_CLEAR_WAIT, RS_CLEAR_SENT}: return RS_MOVE_CLEAR_WAIT_SENT;
+      {RS_CLEAR_SENT, RS_TRACK}: return RS_MOVE_SENT_TRACK;
+      {RS_CLEAR_SENT, RS_IDLE}: return RS_MOVE_SENT_IDLE;
+      default: return RS_MOVE_OTHER;
+    endcase
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        rs_thread = t[0];
+        if (rs_last[t] != RS_IDLE) begin
+          rs_move = rs_last[t] == RS_TRACK ? RS_MOVE_RESET_TRACK :
+                    rs_last[t] == RS_CLEAR_WAIT ? RS_MOVE_RESET_CLEAR_WAIT : RS_MOVE_RESET_CLEAR_SENT;
+          cov_rs_move.sample();
+        end
+        rs_last[t] = RS_IDLE;
+      end
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        rs_state_e now;
+        now = tn_ref_model::rs_state(t);
+        if (now != rs_last[t] && tn_ref_model::rs_state_known(t)) begin
+          rs_thread = t[0];
+          rs_move = move_of(rs_last[t], now);
+          cov_rs_move.sample();
+          rs_last[t] = now;
+        end
+      end
+    end
+  end
+
+  // Marks at the ports
+  ClearOneThread: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.op == REQ_READ_SET_CLEAR && $onehot(req_i.marks));
+  ClearBothThreads: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.op == REQ_READ_SET_CLEAR && req_i.marks == 2'b11);
+  MarkedWriteBack: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && req_i.op == REQ_WRITE_BACK && req_i.marks != '0);
+  MarkedNotice: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    srsp_valid_i && srsp_i.op == SRSP_FILL_ACK && srsp_i.victim_valid && srsp_i.victim_marks != '0);
+  MarkedNoticeBoth: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    srsp_valid_i && srsp_i.op == SRSP_FILL_ACK && srsp_i.victim_valid && srsp_i.victim_marks == 2'b11);
+  SnpSharedMarked: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_valid_i && snp_i.op == SNP_SHARED && snp_i.marks != '0);
+  SnpInvalidMarked: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_valid_i && snp_i.op == SNP_INVALID && !snp_i.evict && snp_i.marks != '0);
+  SnpEvictMarked: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_valid_i && snp_i.op == SNP_INVALID && snp_i.evict && snp_i.marks != '0);
+  AnswerMarked: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tn_tb_top.rdat_valid && tn_tb_top.rdat.marks != '0);
+  ClearAck: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i && rsp_i.op == RSP_CLEAR_ACK);
+
+  // Cases of the extension's directed tests, by their index in case_e of tn_tb_rsx_tests
+  RsxRx1Clean: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[0]);
+  RsxRx1Dirty: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[1]);
+  RsxRx2: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[2]);
+  RsxRx3: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[3]);
+  RsxRx4: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[4]);
+  RsxRx5: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[5]);
+  RsxInvBefore: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[6]);
+  RsxInvNear: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[7]);
+  RsxInvAfter: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[8]);
+  RsxInvAcked: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[9]);
+  RsxOldMarkClear: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[10]);
+  RsxSigNewTxn: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[11]);
+  RsxL2Evict: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[12]);
+  RsxSiblingInstall: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[13]);
+  RsxRsExtSetLate: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[14]);
+  RsxRsExtClearLate: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[15]);
+  RsxDecisionInv: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[16]);
+  RsxDecisionShared: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[17]);
+  RsxSuspended: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[18]);
+  RsxNoticesFull: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[19]);
+  RsxReset: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[20]);
+  RsxBadSnoop: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[21]);
+  RsxBadAnswer: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[22]);
+  RsxSplit: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[23]);
+  RsxUnsolicitedAck: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[24]);
+  RsxLarge: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[25]);
+  RsxRandom: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[26]);
+  RsxSpurious: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[27]);
 
   // ===========================================================================
   // PROPERTIES

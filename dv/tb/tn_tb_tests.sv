@@ -1314,9 +1314,13 @@ module tn_tb_tests
 
     // Field masks and write rules
     reg_write(RegCtrl, 32'hffff_ffff);
-    reg_expect(RegCtrl, 32'h0000_0001, "CTRL written with ones");
+    reg_expect(RegCtrl, 32'h0000_0003, "CTRL written with ones");
     reg_write(RegCtrl, 32'hffff_fffe);
-    reg_expect(RegCtrl, 32'h0, "CTRL written with SCRUB_EN clear");
+    reg_expect(RegCtrl, 32'h0000_0002, "CTRL written with SCRUB_EN clear");
+    reg_write(RegCtrl, 32'h0000_0002);
+    reg_expect(RegCtrl, 32'h0000_0002, "CTRL written with RS_EXT alone");
+    reg_write(RegCtrl, 32'hffff_fffd);
+    reg_expect(RegCtrl, 32'h0000_0001, "CTRL written with RS_EXT clear");
     reg_write(RegCtrl, 32'h1);
     reg_write(RegPfCtrl, 32'hffff_ffff);
     reg_expect(RegPfCtrl, 32'h1f1f_1f43, "PF_CTRL written with ones (DEGREE 7 stores 4)");
@@ -1361,7 +1365,7 @@ module tn_tb_tests
     check(value == 0, $sformatf("EV_LD0_HIT reads %0d after a clearing write", value));
 
     // Unmapped, past the last counter, and misaligned
-    bad = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h0fc, 12'h1b8, 12'h1fc, 12'h200, 12'hffc,
+    bad = '{12'h00c, 12'h018, 12'h01c, 12'h038, 12'h0fc, 12'h1d0, 12'h1fc, 12'h200, 12'hffc,
             12'h001, 12'h002, 12'h003, 12'h036, 12'h101};
     load_wait(0, addr_of(line), SIZE_8, kind, data);
     foreach (bad[i]) begin

@@ -1,0 +1,1274 @@
+`include "tn_tb_test.svh"
+
+module tn_tb_rsx_tests
+  import tn_pkg::*;
+  import tn_tb_pkg::*;
+(
+  input logic clk_i
+);
+
+`define CORE tn_tb_top.u_core
+`define CORE1 tn_tb_top.u_core1
+`define L2 tn_tb_top.u_l2
+`define APB tn_tb_top.u_apb
+`define T tn_tb_top.u_tests
+`define TXN tn_tb_top.u_txn_tests
+`define SMT tn_tb_top.u_smt_tests
+
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegTxnStatus1 = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegSmtCntBase = 12'h300;
+  localparam logic [31:0] CtrlRsExt = 32'h0000_0003;  // SCRUB_EN and RS_EXT
+  localparam logic [31:0] CtrlPlain = 32'h0000_0001;
+  localparam logic [31:0] PfOff = 32'h0008_0420;
+  localparam int unsigned WaitLimit = 4000;
+
+  // Cases each test must reach, also read by the cover points
+  typedef enum int unsigned {
+    CASE_RX1_CLEAN,
+    CASE_RX1_DIRTY,
+    CASE_RX2,
+    CASE_RX3,
+    CASE_RX4,
+    CASE_RX5,
+    CASE_INV_BEFORE,
+    CASE_INV_NEAR,
+    CASE_INV_AFTER,
+    CASE_INV_ACKED,
+    CASE_OLD_MARK_CLEAR,
+    CASE_SIG_NEW_TXN,
+    CASE_L2_EVICT,
+    CASE_SIBLING_INSTALL,
+    CASE_RS_EXT_SET_LATE,
+    CASE_RS_EXT_CLEAR_LATE,
+    CASE_DECISION_INV,
+    CASE_DECISION_SHARED,
+    CASE_SUSPENDED,
+    CASE_NOTICES_FULL,
+    CASE_RESET,
+    CASE_BAD_SNOOP,
+    CASE_BAD_ANSWER,
+    CASE_SPLIT,
+    CASE_UNSOLICITED_ACK,
+    CASE_LARGE,
+    CASE_RANDOM,
+    CASE_SPURIOUS,
+    CASE_COUNT
+  } case_e;
+
+  logic [CASE_COUNT-1:0] reached = '0;
+
+  `TN_TEST("rsx_rx1_snp_shared", test_rx1())
+  `TN_TEST("rsx_rx2_two_readers", test_rx2())
+  `TN_TEST("rsx_rx3_clear_overlap", test_rx3())
+  `TN_TEST("rsx_rx4_idle_mark", test_rx4())
+  `TN_TEST("rsx_rx5_clear_ack_bad_op", test_rx5())
+  `TN_TEST("rsx_snp_inv_eviction", test_snp_inv_eviction())
+  `TN_TEST("rsx_commit_old_marks", test_commit_old_marks())
+  `TN_TEST("rsx_l2_evict", test_l2_evict())
+  `TN_TEST("rsx_sibling_store", test_sibling_store())
+  `TN_TEST("rsx_ctrl_mid_txn", test_ctrl_mid_txn())
+  `TN_TEST("rsx_decision_snoop", test_decision_snoop())
+  `TN_TEST("rsx_suspend", test_suspend())
+  `TN_TEST("rsx_notices_full", test_notices_full())
+  `TN_TEST("rsx_reset", test_reset())
+  `TN_TEST("rsx_bad_input", test_bad_input())
+  `TN_TEST("rsx_large_read_set", test_large_read_set())
+  `TN_TEST("rsx_random", test_random())
+  `TN_TEST("spurious_abort_rsx", test_spurious(0))
+  `TN_TEST("smt_spurious_abort_rsx", test_spurious(1))
+
+  // ===========================================================================
+  // PORT RECORD
+  // ===========================================================================
+  typedef struct {
+    longint unsigned   at;
+    line_addr_t        line;
+    thread_mask_t      marks;
+    logic [FabIdW-1:0] id;  // notice id, or the WriteBack's id
+    bit                keep;
+  } marked_t;
+
+  typedef struct {
+    longint unsigned at;
+    fab_snp_t        snp;
+  } snoop_in_t;
+
+  typedef struct {
+    longint unsigned   at;
+    logic [SnpIdW-1:0] id;
+    bit                shared;
+  } snoop_out_t;
+
+  typedef struct {
+    longint unsigned at;
+    fab_srsp_t       ack;
+  } fill_ack_t;
+
+  marked_t         marked_notices[$];
+  marked_t         marked_writebacks[$];
+  fill_ack_t       fill_acks[$];
+  snoop_in_t       snoops_in[$];
+  snoop_out_t      snoops_out[$];
+  longint unsigned clear_at[$];
+  thread_mask_t    clear_masks[$];
+  longint unsigned clear_ack_at[$];
+  longint unsigned notice_ack_at[int unsigned];  // by notice id, the last acknowledgement
+  longint unsigned write_ack_at[int unsigned];  // by WriteBack id, the last acknowledgement
+  longint unsigned last_beat_at[line_addr_t];  // second RDAT beat of each read answer
+  logic [PaW-1:0]  read_addr[int unsigned];  // line of each read id in flight
+  int unsigned     fills_seen;
+
+  always @(posedge clk_i) begin
+    if (tn_tb_top.rst_n) begin
+      if (tn_tb_top.req_valid) begin
+        fab_req_t r;
+        r = tn_tb_top.req;
+        if (r.op == REQ_READ_SET_CLEAR) begin
+          clear_at.push_back(cycle);
+          clear_masks.push_back(r.marks);
+        end else if (r.op == REQ_WRITE_BACK && r.marks != '0)
+          marked_writebacks.push_back('{cycle, line_of(r.addr), r.marks, r.id, r.keep_sharer});
+        if (r.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE}) read_addr[int'(r.id)] = r.addr;
+      end
+      if (tn_tb_top.srsp_valid) begin
+        fab_srsp_t s;
+        s = tn_tb_top.srsp;
+        if (s.op == SRSP_FILL_ACK) begin
+          fill_acks.push_back('{cycle, s});
+          if (s.victim_valid && s.victim_marks != '0)
+            marked_notices.push_back('{cycle, s.victim, s.victim_marks, FabIdW'(s.notice_id), 1'b0});
+        end else snoops_out.push_back('{cycle, s.snp_id, s.shared});
+      end
+      if (tn_tb_top.snp_valid) snoops_in.push_back('{cycle, tn_tb_top.snp});
+      if (tn_tb_top.rsp_valid) begin
+        case (tn_tb_top.rsp.op)
+          RSP_CLEAR_ACK: clear_ack_at.push_back(cycle);
+          RSP_NOTICE_ACK: notice_ack_at[int'(tn_tb_top.rsp.id)] = cycle;
+          RSP_WRITE_ACK: write_ack_at[int'(tn_tb_top.rsp.id)] = cycle;
+          default: ;
+        endcase
+      end
+      if (tn_tb_top.rdat_valid && tn_tb_top.rdat.beat && read_addr.exists(int'(tn_tb_top.rdat.id))) begin
+        last_beat_at[line_of(read_addr[int'(tn_tb_top.rdat.id)])] = cycle;
+        fills_seen++;
+      end
+    end
+  end
+
+  function automatic int find_marked(ref marked_t q[$], input line_addr_t line, input longint unsigned from);
+    for (int i = q.size() - 1; i >= 0; i--) if (q[i].line == line && q[i].at >= from) return i;
+    return -1;
+  endfunction
+
+  // The entry of a marked message has been freed by its acknowledgement
+  function automatic bit entry_acked(marked_t m, bit writeback);
+    if (writeback) return write_ack_at.exists(int'(m.id)) && write_ack_at[int'(m.id)] > m.at;
+    return notice_ack_at.exists(int'(m.id)) && notice_ack_at[int'(m.id)] > m.at;
+  endfunction
+
+  function automatic int snoop_of(line_addr_t line, longint unsigned from);
+    foreach (snoops_in[i]) if (snoops_in[i].snp.line == line && snoops_in[i].at >= from) return i;
+    return -1;
+  endfunction
+
+  function automatic int answer_of(int snoop);
+    if (snoop < 0) return -1;
+    foreach (snoops_out[i])
+      if (snoops_out[i].id == snoops_in[snoop].snp.id && snoops_out[i].at > snoops_in[snoop].at) return i;
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // HELPERS
+  // ===========================================================================
+  function automatic void reach(case_e c, bit ok, string what);
+    check(ok, $sformatf("%s: case not reached", what));
+    if (ok) reached[c] = 1'b1;
+  endfunction
+
+  task automatic rs_ext(input bit on);
+    `T.reg_write(RegCtrl, on ? CtrlRsExt : CtrlPlain);
+  endtask
+
+  task automatic rs_register(input thread_t t, output rs_state_e state);
+    logic [31:0] value;
+    `T.reg_read(t == 0 ? RegTxnStatus : RegTxnStatus1, value);
+    state = rs_state_e'(value[13:12]);
+  endtask
+
+  // The state the test expects from the rules, against the register and the reference model
+  task automatic expect_rs(input thread_t t, input rs_state_e want, input string what);
+    rs_state_e seen;
+    `T.cycles(2);
+    rs_register(t, seen);
+    check(seen == want, $sformatf("%s: RS_STATE of thread %0d reads %s, expected %s", what, t, seen.name(),
+                                  want.name()));
+    check(tn_ref_model::rs_state_possible(t, want), $sformatf("%s: the model holds thread %0d in %s, expected %s",
+                                                              what, t, tn_ref_model::rs_state(t).name(), want.name()));
+  endtask
+
+  task automatic wait_rs(input thread_t t, input rs_state_e want, input string what,
+                         input int unsigned timeout = WaitLimit);
+    rs_state_e seen;
+    longint unsigned start;
+    start = cycle;
+    rs_register(t, seen);
+    while (seen != want && cycle - start < timeout) begin
+      `T.cycles(4);
+      rs_register(t, seen);
+    end
+    check(seen == want, $sformatf("%s: RS_STATE of thread %0d still %s after %0d cycles, expected %s", what, t,
+                                  seen.name(), timeout, want.name()));
+  endtask
+
+  task automatic counter(input event_e ev, output logic [31:0] value);
+    `T.counter(ev, value);
+  endtask
+
+  task automatic mark_aborts(input thread_t t, output logic [31:0] value);
+    `SMT.smt_counter(t == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK, value);
+  endtask
+
+  task automatic tbegin(input thread_t t);
+    `SMT.tbegin(t);
+  endtask
+
+  task automatic tabort(input thread_t t);
+    `SMT.tabort(t);
+    for (int c = 0; c < 2000 && tn_ref_model::thread_aborting(t); c++) @(posedge clk_i);
+  endtask
+
+  task automatic wait_abort(input thread_t t, input int unsigned mark, input cause_e cause, input string what);
+    `SMT.wait_abort(t, mark, cause, what);
+    for (int c = 0; c < 2000 && tn_ref_model::thread_aborting(t); c++) @(posedge clk_i);
+  endtask
+
+  function automatic int unsigned log_mark(thread_t t);
+    return `SMT.log_size(t);
+  endfunction
+
+  function automatic int ld(input thread_t t, input int unsigned port, input logic [PaW-1:0] addr, input bit txn = 0,
+                            input bit susp = 0);
+    return `CORE.load(port, addr, SIZE_8, txn, 0, 0, '0, -1, susp, 0, t);
+  endfunction
+
+  // One 8-byte load, sent again until the core takes it, then its final answer, which must be a HIT
+  task automatic load_hit(input thread_t t, input line_addr_t line, input bit txn, input string what,
+                          input bit susp = 0);
+    int tag;
+    longint unsigned start;
+    start = cycle;
+    tag = -1;
+    while (tag < 0 && cycle - start < WaitLimit) begin
+      tag = ld(t, t, addr_of(line) + 8, txn, susp);
+      if (tag < 0) @(posedge clk_i);
+    end
+    while (tag >= 0 && !`CORE.result_ready(tag) && cycle - start < WaitLimit) @(posedge clk_i);
+    check(tag >= 0 && `CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT,
+          $sformatf("%s: load of %h by thread %0d (txn %0b susp %0b) did not end as a HIT", what, line, t, txn, susp));
+  endtask
+
+  task automatic load_txn(input thread_t t, input line_addr_t line, input string what);
+    load_hit(t, line, 1, what);
+  endtask
+
+  task automatic load_plain(input thread_t t, input line_addr_t line, input string what);
+    load_hit(t, line, 0, what);
+  endtask
+
+  task automatic setup();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    rs_ext(1);
+  endtask
+
+  // A set that holds x with R of thread t and seven lines W of t. The next install into the set
+  // therefore evicts x, the only read-set way. With dirty set, x is M before the transaction, so
+  // its eviction is a WriteBack. The caller has begun the transaction.
+  task automatic prepare_set(input thread_t t, input int unsigned base, input int unsigned set, input bit dirty,
+                             output line_addr_t x, output line_addr_t next);
+    x = make_line(base, set);
+    next = make_line(base + 8, set);
+    `SMT.make_r(t, x);
+    for (int i = 1; i < NumWays; i++) `SMT.make_w(t, make_line(base + i, set));
+  endtask
+
+  // The transactional load of next evicts x; returns the index of its marked message
+  task automatic evict_marked(input thread_t t, input line_addr_t x, input line_addr_t next, input bit dirty,
+                              input string what, output int index, input bit wait_load = 1);
+    longint unsigned start;
+    start = cycle;
+    if (wait_load) load_txn(t, next, what);
+    else void'(ld(t, t, addr_of(next), 1));
+    index = -1;
+    while (index < 0 && cycle - start < WaitLimit) begin
+      @(posedge clk_i);
+      index = dirty ? find_marked(marked_writebacks, x, start) : find_marked(marked_notices, x, start);
+    end
+    if (!holds(index >= 0, $sformatf("%s: no marked %s of %h", what, dirty ? "WriteBack" : "notice", x))) return;
+    if (dirty) begin
+      check(marked_writebacks[index].marks == thread_mask_t'(1 << t),
+            $sformatf("%s: WriteBack of %h carries marks %b", what, x, marked_writebacks[index].marks));
+      check(marked_writebacks[index].keep, $sformatf("%s: marked WriteBack of %h without keep-sharer", what, x));
+    end else
+      check(marked_notices[index].marks == thread_mask_t'(1 << t),
+            $sformatf("%s: notice of %h carries marks %b", what, x, marked_notices[index].marks));
+  endtask
+
+  task automatic wait_entry_acked(input int index, input bit dirty, input string what);
+    longint unsigned start;
+    start = cycle;
+    if (index < 0) return;
+    while (!entry_acked(dirty ? marked_writebacks[index] : marked_notices[index], dirty) &&
+           cycle - start < WaitLimit)
+      @(posedge clk_i);
+    check(entry_acked(dirty ? marked_writebacks[index] : marked_notices[index], dirty),
+          $sformatf("%s: the marked entry was never acknowledged", what));
+  endtask
+
+  function automatic bit holds(bit ok, string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  task automatic peer_write(input line_addr_t line, output int unsigned tag, input int unsigned delay = 0);
+    tag = `L2.submit(OP_PEER_WRITE, 1, line, '1, rand_line());
+    if (delay != 0) `L2.ops[`L2.ops.size() - 1].ready = cycle + delay;
+  endtask
+
+  task automatic op_wait(input int unsigned tag, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (!`L2.op_done(tag) && cycle - start < WaitLimit) @(posedge clk_i);
+    check(`L2.op_done(tag), $sformatf("%s: the L2 operation did not finish", what));
+  endtask
+
+  task automatic quiet();
+    `SMT.quiet();
+  endtask
+
+  // ===========================================================================
+  // RX-1: SNPSHARED BEFORE THE L2 APPLIES A MARKED ENTRY
+  // ===========================================================================
+  // The L2 holds the marked notice (or WriteBack) of x unapplied while a peer reads x, so the
+  // SnpShared carries no mark and x is absent. The live entry still holds the mark, so the answer
+  // is shared, the peer gets S, and its later write reaches this L1 and aborts the reader.
+  task automatic test_rx1();
+    setup();
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      line_addr_t x, next;
+      int index;
+      int unsigned mark, tag;
+      int snoop, answer;
+      longint unsigned from;
+      string what;
+      what = dirty ? "RX-1 dirty victim" : "RX-1 clean victim";
+      if (dirty) `SMT.own_line(make_line(400000 + 100 * dirty, 10 + dirty));
+      mark = log_mark(0);
+      tbegin(0);
+      expect_rs(0, RS_TRACK, what);
+      prepare_set(0, 400000 + 100 * dirty, 10 + dirty, dirty, x, next);
+      `L2.hold_marked_apply = 1;
+      evict_marked(0, x, next, dirty, what, index);
+      from = cycle;
+      tag = `L2.submit(OP_PEER_READ, 1, x, '0, '0);
+      for (int c = 0; c < WaitLimit && answer_of(snoop_of(x, from)) < 0; c++) @(posedge clk_i);
+      snoop = snoop_of(x, from);
+      answer = answer_of(snoop);
+      if (holds(answer >= 0, $sformatf("%s: no SnpShared of %h reached this L1", what, x))) begin
+        check(snoops_in[snoop].snp.op == SNP_SHARED, $sformatf("%s: the peer read sent %s", what,
+                                                               snoops_in[snoop].snp.op.name()));
+        check(snoops_out[answer].shared, $sformatf("%s: SnpShared of the evicted line answered invalid", what));
+        reach(dirty ? CASE_RX1_DIRTY : CASE_RX1_CLEAN,
+              snoops_in[snoop].snp.marks == '0 && index >= 0 &&
+              !entry_acked(dirty ? marked_writebacks[index] : marked_notices[index], dirty), what);
+      end
+      `SMT.no_abort(0, mark, what);
+      `L2.hold_marked_apply = 0;
+      op_wait(tag, what);
+      check(`L2.peer_state(1, x) == MESI_S, $sformatf("%s: the peer holds %h in %s, expected S", what, x,
+                                                      mesi_name(`L2.peer_state(1, x))));
+      wait_entry_acked(index, dirty, what);
+      check(`L2.marks_of(x) == 2'b01, $sformatf("%s: the L2 holds marks %b of %h", what, `L2.marks_of(x), x));
+      peer_write(x, tag);
+      wait_abort(0, mark, CAUSE_CONFLICT, what);
+      wait_rs(0, RS_IDLE, what);
+      check(clear_masks.size() == dirty + 1 && clear_masks[dirty] == 2'b01,
+            $sformatf("%s: %0d clears sent, the last with mask %b", what, clear_masks.size(),
+                      clear_masks.size() ? clear_masks[clear_masks.size()-1] : 2'b00));
+      quiet();
+    end
+  endtask
+
+  // ===========================================================================
+  // RX-2: A LINE READ BY TWO THREADS, ONE TRACKING
+  // ===========================================================================
+  // Thread 1 begins with RS_EXT clear and stays IDLE, thread 0 tracks. x is R of both, so its
+  // eviction is not marked: no notice, this L1 stays listed, and x enters both signatures. A
+  // peer's write then aborts both threads on their signatures.
+  task automatic test_rx2();
+    line_addr_t x, next;
+    logic [31:0] sig_before, sig_after, track_before, track_after, marked_before, marked_after;
+    int unsigned mark0, mark1, tag;
+    longint unsigned from;
+    setup();
+    rs_ext(0);
+    mark1 = log_mark(1);
+    tbegin(1);
+    rs_ext(1);
+    mark0 = log_mark(0);
+    tbegin(0);
+    expect_rs(0, RS_TRACK, "RX-2");
+    expect_rs(1, RS_IDLE, "RX-2");
+    x = make_line(410000, 20);
+    next = make_line(410008, 20);
+    `SMT.make_r(1, x);
+    `SMT.make_r(0, x);
+    for (int i = 1; i < NumWays; i++) `SMT.make_w(0, make_line(410000 + i, 20));
+    counter(EV_SIG_INSERT, sig_before);
+    counter(EV_RSX_SIG_TRACK, track_before);
+    counter(EV_RSX_MARKED_NOTICE, marked_before);
+    from = cycle;
+    load_txn(0, next, "RX-2");
+    `T.cycles(20);
+    counter(EV_SIG_INSERT, sig_after);
+    counter(EV_RSX_SIG_TRACK, track_after);
+    counter(EV_RSX_MARKED_NOTICE, marked_after);
+    foreach (fill_acks[i])
+      if (fill_acks[i].at >= from && fill_acks[i].ack.line == next)
+        check(!fill_acks[i].ack.victim_valid, $sformatf("RX-2: fill of %h sent a notice of %h", next,
+                                                         fill_acks[i].ack.victim));
+    check(sig_after - sig_before == 2, $sformatf("RX-2: EV_SIG_INSERT moved by %0d, expected 2", sig_after - sig_before));
+    check(track_after - track_before == 1, $sformatf("RX-2: EV_RSX_SIG_TRACK moved by %0d, expected 1",
+                                                      track_after - track_before));
+    check(marked_after == marked_before, "RX-2: a marked notice was sent");
+    check(`L2.dut_listed(x), $sformatf("RX-2: this L1 is no longer listed for %h", x));
+    check(`L2.marks_of(x) == '0, $sformatf("RX-2: the L2 holds marks %b of %h", `L2.marks_of(x), x));
+    reach(CASE_RX2, sig_after - sig_before == 2 && `L2.dut_listed(x) && tn_ref_model::sig_holds(x, 0) &&
+          tn_ref_model::sig_holds(x, 1), "RX-2");
+    peer_write(x, tag);
+    wait_abort(0, mark0, CAUSE_SIGNATURE, "RX-2");
+    wait_abort(1, mark1, CAUSE_SIGNATURE, "RX-2");
+    wait_rs(0, RS_IDLE, "RX-2");
+    check(clear_masks.size() == 0, $sformatf("RX-2: %0d clears sent with no marked entry", clear_masks.size()));
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // RX-3: TWO THREADS' CLEARS
+  // ===========================================================================
+  // Thread 1's clear is held in flight while thread 0 aborts with its marked notice still
+  // unacknowledged. The first acknowledgement moves thread 1 only, and thread 0 sends its own
+  // clear afterwards.
+  task automatic test_rx3();
+    line_addr_t x0, next0, x1, next1;
+    int index0, index1;
+    int unsigned clears_before;
+    setup();
+
+    // Thread 1's clear in flight
+    `L2.hold_clear_acks = 1;
+    tbegin(1);
+    prepare_set(1, 420000, 30, 0, x1, next1);
+    evict_marked(1, x1, next1, 0, "RX-3 thread 1", index1);
+    wait_entry_acked(index1, 0, "RX-3 thread 1");
+    tabort(1);
+    wait_rs(1, RS_CLEAR_SENT, "RX-3 thread 1 clear");
+    check(clear_masks.size() == 1 && clear_masks[0] == 2'b10,
+          $sformatf("RX-3: first clear mask %b, expected thread 1 only", clear_masks.size() ? clear_masks[0] : 2'b00));
+
+    // Thread 0 aborts with its marked notice unacknowledged
+    `L2.hold_notice_acks = 1;
+    tbegin(0);
+    prepare_set(0, 421000, 31, 0, x0, next0);
+    evict_marked(0, x0, next0, 0, "RX-3 thread 0", index0);
+    tabort(0);
+    expect_rs(0, RS_CLEAR_WAIT, "RX-3 thread 0 with its notice unacknowledged");
+    expect_rs(1, RS_CLEAR_SENT, "RX-3 thread 1 with its clear held");
+    `L2.hold_notice_acks = 0;
+    wait_entry_acked(index0, 0, "RX-3 thread 0");
+    `T.cycles(30);
+    check(clear_masks.size() == 1, "RX-3: a second clear went out while the first was in flight");
+    expect_rs(0, RS_CLEAR_WAIT, "RX-3 thread 0 ready behind the clear in flight");
+
+    // One acknowledgement, then hold the next
+    clears_before = clear_ack_at.size();
+    `L2.hold_clear_acks = 0;
+    for (int c = 0; c < WaitLimit && clear_ack_at.size() == clears_before; c++) @(posedge clk_i);
+    `L2.hold_clear_acks = 1;
+    for (int c = 0; c < WaitLimit && clear_masks.size() < 2; c++) @(posedge clk_i);
+    expect_rs(1, RS_IDLE, "RX-3 thread 1 after its acknowledgement");
+    expect_rs(0, RS_CLEAR_SENT, "RX-3 thread 0 after thread 1's acknowledgement");
+    reach(CASE_RX3, clear_masks.size() == 2 && clear_masks[1] == 2'b01, "RX-3 second clear of thread 0 alone");
+    `L2.hold_clear_acks = 0;
+    wait_rs(0, RS_IDLE, "RX-3 thread 0 after its acknowledgement");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // RX-4: A MARK OF AN IDLE THREAD ON AN ANSWER
+  // ===========================================================================
+  // Thread 0 runs a transaction begun with RS_EXT clear, so it stays IDLE. A plain load of
+  // thread 1 brings in y with a mark of thread 0, which is bad input: it is reported and removed,
+  // y does not enter thread 0's read set, and a peer's write of y does not abort thread 0.
+  task automatic test_rx4();
+    line_addr_t y;
+    logic [31:0] bad_before, bad_after;
+    int unsigned mark, tag;
+    txn_rsp_t rsp;
+    setup();
+    rs_ext(0);
+    mark = log_mark(0);
+    tbegin(0);
+    rs_ext(1);
+    expect_rs(0, RS_IDLE, "RX-4");
+    y = make_line(430000, 40);
+    counter(EV_BAD_FABRIC, bad_before);
+    `L2.answer_marks_next = 2'b01;
+    load_plain(1, y, "RX-4");
+    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, bad_before);
+    counter(EV_BAD_FABRIC, bad_after);
+    check(bad_after - bad_before == 2, $sformatf("RX-4: EV_BAD_FABRIC moved by %0d for one answer, expected 2 (one per beat)",
+                                                 bad_after - bad_before));
+    check(!tn_ref_model::in_read_set(y, 0), "RX-4: the model put y into thread 0's read set");
+    peer_write(y, tag);
+    op_wait(tag, "RX-4");
+    `T.cycles(20);
+    `SMT.no_abort(0, mark, "RX-4");
+    reach(CASE_RX4, `SMT.aborts_since(0, mark) == 0 && bad_after != bad_before, "RX-4");
+    `SMT.tend_now(0, rsp, mark);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("RX-4: TEND answered %s", rsp.kind.name()));
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // RX-5: UNSOLICITED RSP_CLEAR_ACK
+  // ===========================================================================
+  task automatic test_rx5();
+    logic [31:0] prior;
+    setup();
+    counter(EV_BAD_FABRIC, prior);
+    check(!`L2.clear_in_flight(), "RX-5: a clear is in flight before the test");
+    `L2.inject_clear_ack();
+    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    reach(CASE_RX5, clear_masks.size() == 0 && clear_ack_at.size() == 1, "RX-5");
+    expect_rs(0, RS_IDLE, "RX-5");
+    expect_rs(1, RS_IDLE, "RX-5");
+    `T.after_bad_input();
+    `T.check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // SNPINVALID AROUND A MARKED EVICTION
+  // ===========================================================================
+  // A peer's write of x lands before the eviction, near it, between the notice and its
+  // acknowledgement, and after the acknowledgement. Each aborts thread 0 with cause conflict,
+  // through R, the live entry or the L2's marks.
+  task automatic test_snp_inv_eviction();
+    int unsigned seen[4];
+    string names[4] = '{"before", "near", "after", "acked"};
+    setup();
+    `L2.latency_min = 20;
+    `L2.latency_max = 20;
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 20; round++) begin
+      line_addr_t x, next;
+      int index;
+      int unsigned mark, tag, phase;
+      int snoop;
+      logic [31:0] marks_before, marks_after;
+      longint unsigned from;
+      phase = round < 2 ? 0 : round < 16 ? 1 : round < 18 ? 2 : 3;
+      mark = log_mark(0);
+      tbegin(0);
+      prepare_set(0, 440000 + 20 * round, round % 64, 0, x, next);
+      mark_aborts(0, marks_before);
+      from = cycle;
+      case (phase)
+        0: peer_write(x, tag);
+        1: begin
+          // Swept across the fill of next, 20 cycles in the L2 model
+          peer_write(x, tag, 14 + round);
+          void'(ld(0, 0, addr_of(next), 1));
+        end
+        2: begin
+          `L2.hold_notice_acks = 1;
+          evict_marked(0, x, next, 0, "SnpInvalid after the eviction", index);
+          peer_write(x, tag);
+        end
+        default: begin
+          evict_marked(0, x, next, 0, "SnpInvalid after the acknowledgement", index);
+          wait_entry_acked(index, 0, "SnpInvalid after the acknowledgement");
+          peer_write(x, tag);
+        end
+      endcase
+      wait_abort(0, mark, CAUSE_CONFLICT, $sformatf("SnpInvalid %s round %0d", names[phase], round));
+      `L2.hold_notice_acks = 0;
+      op_wait(tag, "SnpInvalid round");
+      snoop = snoop_of(x, from);
+      index = find_marked(marked_notices, x, from);
+      if (snoop >= 0) begin
+        int unsigned kind;
+        longint unsigned at;
+        at = snoops_in[snoop].at;
+        // The ports do not show the install, so near means after the fill's last beat and no later
+        // than the fill acknowledgement that carries the notice
+        if (index < 0 || !last_beat_at.exists(next) || at <= last_beat_at[next]) kind = 0;
+        else if (at <= marked_notices[index].at) kind = 1;
+        else if (!entry_acked(marked_notices[index], 0) || at <= notice_ack_at[int'(marked_notices[index].id)])
+          kind = 2;
+        else kind = 3;
+        if (kind == 3)
+          check(snoops_in[snoop].snp.marks == 2'b01,
+                $sformatf("SnpInvalid after the acknowledgement carries marks %b", snoops_in[snoop].snp.marks));
+        seen[kind]++;
+        mark_aborts(0, marks_after);
+        if (kind >= 2)
+          check(marks_after == marks_before + 1, $sformatf("SnpInvalid %s: SEV_T0_ABT_MARK moved by %0d, expected 1",
+                                                            names[kind], marks_after - marks_before));
+      end
+      quiet();
+      wait_rs(0, RS_IDLE, "SnpInvalid round");
+    end
+    note($sformatf("SnpInvalid of the evicted line: %0d before, %0d near, %0d after the notice, %0d after its acknowledgement",
+                   seen[0], seen[1], seen[2], seen[3]));
+    reach(CASE_INV_BEFORE, seen[0] != 0, "SnpInvalid before the eviction");
+    reach(CASE_INV_NEAR, seen[1] != 0, "SnpInvalid between the install and the notice");
+    reach(CASE_INV_AFTER, seen[2] != 0, "SnpInvalid before the notice acknowledgement");
+    reach(CASE_INV_ACKED, seen[3] != 0, "SnpInvalid after the notice acknowledgement");
+  endtask
+
+  // ===========================================================================
+  // COMMIT, THEN TBEGIN DURING THE CLEAR
+  // ===========================================================================
+  // Thread 0 commits with a marked notice and begins again at once, while its clear is held in
+  // flight. A snoop that still carries the old mark is ignored and counted. The new transaction
+  // is not tracked, so its read-set victim enters the signature, and a peer's write of that line
+  // still aborts it.
+  task automatic test_commit_old_marks();
+    line_addr_t x, next, y, next_y;
+    int index;
+    int unsigned mark, tag;
+    logic [31:0] old_before, old_after, sig_before, sig_after;
+    txn_rsp_t rsp;
+    setup();
+    `L2.hold_clear_acks = 1;
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 450000, 50, 0, x, next);
+    evict_marked(0, x, next, 0, "old marks", index);
+    wait_entry_acked(index, 0, "old marks");
+    `SMT.tend(0, rsp, mark);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("old marks: TEND answered %s", rsp.kind.name()));
+    mark = log_mark(0);
+    tbegin(0);
+    wait_rs(0, RS_CLEAR_SENT, "old marks, new transaction");
+
+    // A snoop with the old mark. The L2 may already have removed it, so the model is told to snoop
+    // this L1 and to send the mark.
+    counter(EV_RSX_OLD_MARK, old_before);
+    `L2.snoop_unlisted = 1;
+    `L2.snoop_marks_next = 2'b01;
+    peer_write(x, tag);
+    op_wait(tag, "old marks");
+    `L2.snoop_unlisted = 0;
+    `T.cycles(10);
+    counter(EV_RSX_OLD_MARK, old_after);
+    `SMT.no_abort(0, mark, "old mark during the clear");
+    reach(CASE_OLD_MARK_CLEAR, old_after == old_before + 1, "old mark during the clear");
+
+    // The new transaction's victim goes into its signature
+    y = make_line(451000, 51);
+    for (int i = 1; i < NumWays; i++) `SMT.make_w(0, make_line(451000 + i, 51));
+    `SMT.make_r(0, y);
+    next_y = make_line(451008, 51);
+    counter(EV_SIG_INSERT, sig_before);
+    load_txn(0, next_y, "old marks, new victim");
+    `T.cycles(10);
+    counter(EV_SIG_INSERT, sig_after);
+    check(sig_after == sig_before + 1, $sformatf("old marks: EV_SIG_INSERT moved by %0d, expected 1",
+                                                 sig_after - sig_before));
+    peer_write(y, tag);
+    wait_abort(0, mark, CAUSE_SIGNATURE, "signature hit during the clear");
+    reach(CASE_SIG_NEW_TXN, sig_after == sig_before + 1 && `SMT.first_abort_since(0, mark) == CAUSE_SIGNATURE,
+          "signature hit of the new transaction");
+    `L2.hold_clear_acks = 0;
+    wait_rs(0, RS_IDLE, "old marks, end");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // L2 EVICTION OF A MARKED LINE
+  // ===========================================================================
+  task automatic test_l2_evict();
+    line_addr_t x, next;
+    int index;
+    int unsigned mark, tag;
+    logic [31:0] marks_before, marks_after;
+    longint unsigned from;
+    int snoop;
+    setup();
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 460000, 60, 0, x, next);
+    evict_marked(0, x, next, 0, "L2 eviction", index);
+    wait_entry_acked(index, 0, "L2 eviction");
+    mark_aborts(0, marks_before);
+    from = cycle;
+    tag = `L2.submit(OP_EVICT, 0, x, '0, '0);
+    wait_abort(0, mark, CAUSE_CAPACITY, "L2 eviction of a marked line");
+    op_wait(tag, "L2 eviction");
+    mark_aborts(0, marks_after);
+    snoop = snoop_of(x, from);
+    check(marks_after == marks_before + 1, "L2 eviction: SEV_T0_ABT_MARK did not count the abort");
+    reach(CASE_L2_EVICT, snoop >= 0 && snoops_in[snoop].snp.evict && snoops_in[snoop].snp.marks == 2'b01 &&
+          `SMT.first_abort_since(0, mark) == CAUSE_CAPACITY, "L2 eviction of a marked line");
+    check(`L2.marks_of(x) == '0, "L2 eviction: the marks stay at the L2");
+    wait_rs(0, RS_IDLE, "L2 eviction");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // THE OTHER THREAD'S STORE TO A MARKED LINE
+  // ===========================================================================
+  // Thread 1 stores to x after thread 0 evicted it with a mark. The ReadUnique answer carries the
+  // mark, the install sets R of thread 0, and the drain of thread 1's store aborts thread 0.
+  task automatic test_sibling_store();
+    line_addr_t x, next;
+    int index;
+    int unsigned mark;
+    logic [31:0] install_before, install_after, sibling_before, sibling_after;
+    setup();
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 470000, 70, 0, x, next);
+    evict_marked(0, x, next, 0, "sibling store", index);
+    wait_entry_acked(index, 0, "sibling store");
+    counter(EV_RSX_MARK_INSTALL, install_before);
+    `SMT.smt_counter(SEV_T0_ABT_SIBLING, sibling_before);
+    // A second set, so that the install of x does not evict the W lines of thread 0
+    `SMT.st(1, addr_of(x) + 24);
+    wait_abort(0, mark, CAUSE_CONFLICT, "sibling store");
+    `SMT.fence(1, "sibling store");
+    counter(EV_RSX_MARK_INSTALL, install_after);
+    `SMT.smt_counter(SEV_T0_ABT_SIBLING, sibling_after);
+    check(install_after == install_before + 1, $sformatf("sibling store: EV_RSX_MARK_INSTALL moved by %0d, expected 1",
+                                                         install_after - install_before));
+    check(sibling_after == sibling_before + 1, "sibling store: SEV_T0_ABT_SIBLING did not count the abort");
+    reach(CASE_SIBLING_INSTALL, install_after == install_before + 1 && sibling_after == sibling_before + 1,
+          "sibling store");
+    wait_rs(0, RS_IDLE, "sibling store");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // CTRL.RS_EXT WRITTEN DURING A TRANSACTION
+  // ===========================================================================
+  task automatic test_ctrl_mid_txn();
+    setup();
+    for (int late = 0; late < 2; late++) begin
+      line_addr_t x, next;
+      int unsigned mark;
+      logic [31:0] sig_before, sig_after, marked_before, marked_after;
+      txn_rsp_t rsp;
+      bit begin_on;
+      string what;
+      begin_on = late == 1;
+      what = begin_on ? "RS_EXT cleared in the transaction" : "RS_EXT set in the transaction";
+      rs_ext(begin_on);
+      mark = log_mark(0);
+      tbegin(0);
+      rs_ext(!begin_on);
+      expect_rs(0, begin_on ? RS_TRACK : RS_IDLE, what);
+      prepare_set(0, 480000 + 100 * late, 80 + late, 0, x, next);
+      counter(EV_SIG_INSERT, sig_before);
+      counter(EV_RSX_MARKED_NOTICE, marked_before);
+      load_txn(0, next, what);
+      `T.cycles(20);
+      counter(EV_SIG_INSERT, sig_after);
+      counter(EV_RSX_MARKED_NOTICE, marked_after);
+      check(sig_after - sig_before == (begin_on ? 0 : 1), $sformatf("%s: EV_SIG_INSERT moved by %0d", what,
+                                                                    sig_after - sig_before));
+      check(marked_after - marked_before == (begin_on ? 1 : 0), $sformatf("%s: EV_RSX_MARKED_NOTICE moved by %0d",
+                                                                          what, marked_after - marked_before));
+      reach(begin_on ? CASE_RS_EXT_CLEAR_LATE : CASE_RS_EXT_SET_LATE,
+            sig_after - sig_before == (begin_on ? 0 : 1), what);
+      `SMT.tend(0, rsp, mark);
+      check(rsp.kind == TRSP_COMMIT, $sformatf("%s: TEND answered %s", what, rsp.kind.name()));
+      quiet();
+      wait_rs(0, RS_IDLE, what);
+
+      // The next outermost TBEGIN reads the new value
+      mark = log_mark(0);
+      tbegin(0);
+      expect_rs(0, begin_on ? RS_IDLE : RS_TRACK, $sformatf("%s, next transaction", what));
+      `SMT.tend(0, rsp, mark);
+      quiet();
+    end
+  endtask
+
+  // ===========================================================================
+  // MARK HIT IN THE CYCLE OF THE COMMIT DECISION
+  // ===========================================================================
+  // The snoop of the evicted line is released across the outermost TEND. A SnpInvalid whose
+  // check comes no later than the decision aborts (the abort wins), a later one finds the thread
+  // out of TRACK and its mark old. A SnpShared never stops the commit.
+  task automatic test_decision_snoop();
+    int unsigned aborts_at[int];
+    int unsigned commits_at[int];
+    int unsigned shared_commits;
+    setup();
+    `L2.send_stall_pct = 0;
+    shared_commits = 0;
+    for (int round = 0; round < 24; round++) begin
+      line_addr_t x, next;
+      int index;
+      int unsigned mark, tag;
+      bit invalid;
+      int delay;
+      int snoop;
+      txn_rsp_t rsp;
+      longint unsigned from, decided;
+      invalid = round < 16;
+      delay = round % 8;
+      // For SnpShared x leaves dirty, so the marked WriteBack keeps this L1 listed and the peer's
+      // read snoops it
+      if (!invalid) `SMT.own_line(make_line(490000 + 20 * round, round % 64));
+      mark = log_mark(0);
+      tbegin(0);
+      prepare_set(0, 490000 + 20 * round, round % 64, !invalid, x, next);
+      evict_marked(0, x, next, !invalid, "decision", index);
+      wait_entry_acked(index, !invalid, "decision");
+      `L2.hold_snoops = 1;
+      from = cycle;
+      if (invalid) peer_write(x, tag);
+      else tag = `L2.submit(OP_PEER_READ, 1, x, '0, '0);
+      `T.cycles(12);
+      fork
+        `SMT.tend_now(0, rsp, mark);
+        begin
+          `T.cycles(delay);
+          `L2.release_snoops();
+        end
+      join
+      decided = 0;
+      for (int i = mark; i < `CORE.txn_log.size() && decided == 0; i++)
+        if (`CORE.txn_log[i].kind inside {TRSP_COMMIT, TRSP_ABORT}) decided = `CORE.txn_log_at[i] - 1;
+      op_wait(tag, "decision");
+      snoop = snoop_of(x, from);
+      if (snoop < 0) begin
+        fail("decision: the snoop never reached this L1");
+        continue;
+      end
+      if (invalid) begin
+        int offset;
+        offset = int'(snoops_in[snoop].at) - int'(decided);
+        if (rsp.kind == TRSP_ABORT) begin
+          check(rsp.cause == CAUSE_CONFLICT, $sformatf("decision: abort cause %s", rsp.cause.name()));
+          aborts_at[offset] = aborts_at.exists(offset) ? aborts_at[offset] + 1 : 1;
+        end else commits_at[offset] = commits_at.exists(offset) ? commits_at[offset] + 1 : 1;
+      end else begin
+        check(rsp.kind == TRSP_COMMIT, $sformatf("decision: SnpShared with a mark stopped the commit (%s %s)",
+                                                 rsp.kind.name(), rsp.cause.name()));
+        if (rsp.kind == TRSP_COMMIT && snoops_in[snoop].snp.marks == 2'b01) shared_commits++;
+      end
+      quiet();
+      wait_rs(0, RS_IDLE, "decision round");
+    end
+
+    // Aborts for snoops that arrive early, commits for late ones, and no overlap
+    begin
+      int latest_abort, earliest_commit;
+      latest_abort = -1000;
+      earliest_commit = 1000;
+      foreach (aborts_at[o]) begin
+        note($sformatf("decision: SnpInvalid %0d cycles from the decision aborted %0d times", o, aborts_at[o]));
+        if (o > latest_abort) latest_abort = o;
+      end
+      foreach (commits_at[o]) begin
+        note($sformatf("decision: SnpInvalid %0d cycles from the decision let %0d commits through", o, commits_at[o]));
+        if (o < earliest_commit) earliest_commit = o;
+      end
+      check(latest_abort < earliest_commit, $sformatf("decision: an abort at offset %0d after a commit at offset %0d",
+                                                      latest_abort, earliest_commit));
+      reach(CASE_DECISION_INV, aborts_at.size() != 0 && commits_at.size() != 0, "SnpInvalid across the decision");
+      reach(CASE_DECISION_SHARED, shared_commits != 0, "SnpShared with a mark across the decision");
+    end
+  endtask
+
+  // ===========================================================================
+  // SUSPEND AND RESUME WITH MARKS
+  // ===========================================================================
+  // Suspended loads fill the set of x while thread 0 is suspended. The thread stays in TRACK, so
+  // x leaves with a mark, and a peer's write after TRESUME aborts it through the mark.
+  task automatic test_suspend();
+    line_addr_t x, next;
+    int index;
+    int unsigned mark, tag;
+    logic [31:0] marks_before, marks_after;
+    setup();
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 500000, 90, 0, x, next);
+    `SMT.suspend(0);
+    expect_rs(0, RS_TRACK, "suspended");
+    load_hit(0, next, 0, "suspended", 1);
+    index = find_marked(marked_notices, x, 0);
+    for (int c = 0; c < WaitLimit && index < 0; c++) begin
+      @(posedge clk_i);
+      index = find_marked(marked_notices, x, 0);
+    end
+    check(index >= 0, "suspended: the eviction of x sent no marked notice");
+    wait_entry_acked(index, 0, "suspended");
+    `SMT.resume(0);
+    expect_rs(0, RS_TRACK, "resumed");
+    mark_aborts(0, marks_before);
+    peer_write(x, tag);
+    wait_abort(0, mark, CAUSE_CONFLICT, "suspended and resumed");
+    mark_aborts(0, marks_after);
+    reach(CASE_SUSPENDED, index >= 0 && marks_after == marks_before + 1, "marks across suspend and resume");
+    wait_rs(0, RS_IDLE, "suspended");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // EVERY NOTICE ENTRY TAKEN
+  // ===========================================================================
+  // Eight clean victims that are not R take the notice entries, whose acknowledgements are held.
+  // The install that must evict the marked x then waits, with no signature insert, until an
+  // acknowledgement frees an entry.
+  task automatic test_notices_full();
+    line_addr_t x, next;
+    int index;
+    int unsigned mark, notices_before;
+    logic [31:0] sig_before, sig_after;
+    int tag;
+    longint unsigned held_from, released_at;
+    setup();
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 510000, 100, 0, x, next);
+    `L2.hold_notice_acks = 1;
+    notices_before = `L2.notices_seen;
+    for (int i = 0; i < 2 * NumWays; i++) load_plain(1, make_line(511000 + i, 101), "notices full");
+    for (int c = 0; c < WaitLimit && `L2.notices_seen - notices_before < NumWays; c++) @(posedge clk_i);
+    check(`L2.notices_seen - notices_before == NumWays, $sformatf("notices full: %0d notices held, expected %0d",
+                                                                  `L2.notices_seen - notices_before, NumWays));
+    counter(EV_SIG_INSERT, sig_before);
+    held_from = cycle;
+    tag = ld(0, 0, addr_of(next), 1);
+    `T.cycles(300);
+    check(!`CORE.result_ready(tag) || `CORE.result_kind[tag] != LD_HIT,
+          "notices full: the install went ahead with every notice entry taken");
+    check(find_marked(marked_notices, x, held_from) < 0, "notices full: a marked notice left with no entry free");
+    counter(EV_SIG_INSERT, sig_after);
+    check(sig_after == sig_before, "notices full: the waiting install inserted into the signature");
+    released_at = cycle;
+    `L2.hold_notice_acks = 0;
+    index = -1;
+    for (int c = 0; c < WaitLimit && index < 0; c++) begin
+      @(posedge clk_i);
+      index = find_marked(marked_notices, x, held_from);
+    end
+    reach(CASE_NOTICES_FULL, index >= 0 && marked_notices[index].at > released_at && sig_after == sig_before,
+          "marked victim with every notice entry taken");
+    for (int c = 0; c < WaitLimit && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+    check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, "notices full: the waiting load never hit");
+    `SMT.no_abort(0, mark, "notices full");
+    tabort(0);
+    wait_rs(0, RS_IDLE, "notices full");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // RESET WITH MARKS AND CLEARS OUTSTANDING
+  // ===========================================================================
+  task automatic test_reset();
+    line_addr_t x0, next0, x1, next1;
+    int index0, index1;
+    int tags[NumThreads];
+    logic [31:0] prior;
+    setup();
+
+    // Thread 1's clear held in flight, thread 0 tracking with a marked notice unacknowledged
+    `L2.hold_clear_acks = 1;
+    tbegin(1);
+    prepare_set(1, 520000, 110, 0, x1, next1);
+    evict_marked(1, x1, next1, 0, "reset, thread 1", index1);
+    wait_entry_acked(index1, 0, "reset, thread 1");
+    tabort(1);
+    wait_rs(1, RS_CLEAR_SENT, "reset, thread 1");
+    `L2.hold_notice_acks = 1;
+    tbegin(0);
+    prepare_set(0, 521000, 111, 0, x0, next0);
+    evict_marked(0, x0, next0, 0, "reset, thread 0", index0);
+    expect_rs(0, RS_TRACK, "reset, thread 0 before reset");
+
+    // Reset with traffic on its way, and a load in the first cycle after it
+    void'(ld(0, 0, addr_of(make_line(522000, 112)), 1));
+    @(negedge clk_i);
+    `T.rst_no = 1'b0;
+    tn_ref_model::dut_reset();
+    `L2.hold_clear_acks = 0;
+    `L2.hold_notice_acks = 0;
+    `T.cycles(3);
+    for (int t = 0; t < NumThreads; t++) tags[t] = ld(t, t, addr_of(make_line(523000 + t, 113)) + 8 * t);
+    @(negedge clk_i);
+    `T.rst_no = 1'b1;
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < WaitLimit && !`CORE.result_ready(tags[t]); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tags[t]) && `CORE.result_kind[tags[t]] == LD_HIT,
+            $sformatf("reset: the load of thread %0d in the first cycle after reset did not end as a HIT", t));
+    end
+    `T.wait_link();
+    expect_rs(0, RS_IDLE, "after reset");
+    expect_rs(1, RS_IDLE, "after reset");
+    check(`L2.marks_of(x0) == '0 && `L2.marks_of(x1) == '0, "reset: the L2 kept marks of this L1");
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.inject_clear_ack();
+    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    reach(CASE_RESET, `CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]), "reset with marks outstanding");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // BAD INPUT
+  // ===========================================================================
+  task automatic test_bad_input();
+    line_addr_t held, x, next;
+    logic [31:0] prior, installs_before, installs_after;
+    int unsigned mark, tag;
+    int index;
+    setup();
+
+    // A snoop with the mark of an IDLE thread
+    held = make_line(530000, 120);
+    load_plain(0, held, "bad mark on a snoop");
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.snoop_marks_next = 2'b10;
+    tag = `L2.submit(OP_PEER_READ, 1, held, '0, '0);
+    op_wait(tag, "bad mark on a snoop");
+    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, prior);
+    reach(CASE_BAD_SNOOP, snoop_of(held, 0) >= 0 && snoops_in[snoop_of(held, 0)].snp.marks == 2'b10,
+          "bad mark on a snoop");
+
+    // An answer with the mark of an IDLE thread
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.answer_marks_next = 2'b01;
+    load_plain(0, make_line(530001, 121), "bad mark on an answer");
+    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, prior);
+    reach(CASE_BAD_ANSWER, 1'b1, "bad mark on an answer");
+
+    // Beats of one answer with different marks, thread 0 tracking
+    mark = log_mark(0);
+    tbegin(0);
+    prepare_set(0, 531000, 122, 0, x, next);
+    evict_marked(0, x, next, 0, "split marks", index);
+    wait_entry_acked(index, 0, "split marks");
+    `T.counter(EV_BAD_FABRIC, prior);
+    `T.counter(EV_RSX_MARK_INSTALL, installs_before);
+    `L2.split_marks_next = 2'b01;
+    load_plain(1, x, "split marks");
+    `T.expect_logged(ERR_FAB_MARK_SPLIT, EV_BAD_FABRIC, prior);
+    `T.counter(EV_RSX_MARK_INSTALL, installs_after);
+    check(installs_after == installs_before, "split marks: the answer set R from its marks");
+    check(!tn_ref_model::in_read_set(x, 0), "split marks: the model put x back into the read set");
+    reach(CASE_SPLIT, installs_after == installs_before, "split marks");
+    tabort(0);
+    wait_rs(0, RS_IDLE, "split marks");
+
+    // RSP_CLEAR_ACK with no clear in flight
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.inject_clear_ack();
+    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    reach(CASE_UNSOLICITED_ACK, !`L2.clear_in_flight(), "unsolicited clear acknowledgement");
+    `T.after_bad_input();
+    `T.check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // LARGE READ SET
+  // ===========================================================================
+  // One transaction of thread 0 reads 4,096 lines, four times the cache, over sets 0 to 119.
+  // Sixteen lines of sets 120 to 127 are read before it and stay listed. Peers write those
+  // throughout (no abort), and write an already evicted read-set line once in each of the first
+  // three attempts (abort, conflict). The transaction starts again after each abort and reads
+  // on from where the aborted attempt stopped; the last attempt reads the whole set.
+  task automatic test_large_read_set();
+    localparam int unsigned Lines = 4 * 1024;
+    localparam int unsigned ReadSets = 120;
+    int unsigned stop_at[3] = '{1500, 2500, 3500};
+    line_addr_t reads[$];
+    line_addr_t bystanders[$];
+    logic [31:0] sig_start, sig_end, track_start, track_end, conflict_start, conflict_end;
+    int unsigned aborts, bystander_writes, attempt;
+    longint unsigned window_start, window_fills;
+    real install_rate;
+    setup();
+    `L2.send_stall_pct = 0;
+    `L2.latency_min = 15;
+    `L2.latency_max = 30;
+    `CORE.retire_min = 1;
+    `CORE.retire_max = 4;
+    for (int i = 0; i < Lines; i++) reads.push_back(make_line(600000 + i / ReadSets, i % ReadSets));
+    for (int i = 0; i < 16; i++) bystanders.push_back(make_line(700000 + i / 8, ReadSets + i % 8));
+    foreach (bystanders[i]) load_plain(1, bystanders[i], "large read set, bystanders");
+    quiet();
+    counter(EV_SIG_INSERT, sig_start);
+    counter(EV_RSX_SIG_TRACK, track_start);
+    counter(EV_ABT_CONFLICT, conflict_start);
+    aborts = 0;
+    bystander_writes = 0;
+    window_start = 0;
+    window_fills = 0;
+    for (attempt = 0; attempt < 4; attempt++) begin
+      int unsigned mark, tag, stop;
+      bit aborted;
+      txn_rsp_t rsp;
+      stop = attempt < 3 ? stop_at[attempt] : Lines;
+      wait_rs(0, RS_IDLE, "large read set, start of an attempt", 20000);
+      mark = log_mark(0);
+      tbegin(0);
+      aborted = 0;
+      for (int i = 0; i < Lines && !aborted; i++) begin
+        while (`CORE.free_count() < 8) @(posedge clk_i);
+        void'(`CORE.load(i % 2, addr_of(reads[i]) + 8 * (i % 8), SIZE_8, 1));
+        if (attempt == 3 && i == 2 * 1024) begin
+          window_start = cycle;
+          window_fills = fills_seen;
+        end
+        // A written bystander is read again by thread 1 before its next write
+        if (i % 64 == 32) begin
+          line_addr_t b;
+          b = bystanders[(i / 64) % bystanders.size()];
+          if (`L2.dut_listed(b)) begin
+            void'(`L2.submit(OP_PEER_WRITE, 1 + i % 3, b, '1, rand_line()));
+            bystander_writes++;
+          end else void'(ld(1, i % 2, addr_of(b), 0));
+        end
+        if (i == stop && attempt < 3) begin
+          line_addr_t target;
+          target = reads[stop - 1100];
+          check(`L2.marks_of(target) == 2'b01 || tn_ref_model::in_read_set(target, 0),
+                $sformatf("large read set: %h is neither marked nor held", target));
+          tag = `L2.submit(OP_PEER_WRITE, 2, target, '1, rand_line());
+          wait_abort(0, mark, CAUSE_CONFLICT, $sformatf("large read set, attempt %0d", attempt));
+          aborted = 1;
+          aborts++;
+        end
+        if (`SMT.aborts_since(0, mark) != 0 && !aborted) begin
+          fail($sformatf("large read set: attempt %0d aborted with cause %s at line %0d", attempt,
+                         `SMT.first_abort_since(0, mark).name(), i));
+          aborted = 1;
+        end
+      end
+      if (!aborted) begin
+        for (int c = 0; c < 20000 && `CORE.open_loads(0) != 0; c++) @(posedge clk_i);
+        install_rate = real'(fills_seen - window_fills) / real'(cycle - window_start);
+        `SMT.tend(0, rsp, mark);
+        check(rsp.kind == TRSP_COMMIT, $sformatf("large read set: the full attempt answered %s %s", rsp.kind.name(),
+                                                 rsp.cause.name()));
+      end
+      quiet();
+    end
+    `T.stop_peers();
+    quiet();
+    counter(EV_SIG_INSERT, sig_end);
+    counter(EV_RSX_SIG_TRACK, track_end);
+    counter(EV_ABT_CONFLICT, conflict_end);
+    note($sformatf("large read set: %0d lines, %0d aborts (EV_ABT_CONFLICT %0d), %0d bystander writes",
+                   Lines, aborts, conflict_end - conflict_start, bystander_writes));
+    note($sformatf("large read set: EV_SIG_INSERT %0d, EV_RSX_SIG_TRACK %0d", sig_end - sig_start,
+                   track_end - track_start));
+    note($sformatf("large read set: %0.3f lines installed per cycle while evicting read-set lines",
+                   install_rate));
+    check(conflict_end - conflict_start == 3, $sformatf("large read set: %0d conflict aborts, expected 3",
+                                                        conflict_end - conflict_start));
+    check(sig_end == sig_start, $sformatf("large read set: %0d signature inserts with every victim marked",
+                                          sig_end - sig_start));
+    reach(CASE_LARGE, aborts == 3 && bystander_writes != 0 && marked_notices.size() >= Lines - 1024,
+          "large read set");
+  endtask
+
+  // ===========================================================================
+  // RANDOM RUNS
+  // ===========================================================================
+  // The released two-thread program runs over lines packed into few sets, so that read-set lines
+  // are evicted with marks while the three peers read and write them.
+  task automatic test_random();
+    line_addr_t lines[$];
+    line_addr_t poisoned[$];
+    line_addr_t peer_lines[$];
+    setup();
+    `SMT.shared_bytes = 0;
+    `SMT.last_store = '{default: '0};
+    `CORE.allow_poison = 1;
+    for (int i = 0; i < 40; i++) lines.push_back(make_line(800000 + i, i < 32 ? 130 + i % 2 : 132 + i % 4));
+    for (int i = 0; i < 4; i++) begin
+      poisoned.push_back(make_line(801000 + i, 140 + i));
+      `L2.poison_lines[poisoned[i]] = 1;
+    end
+    for (int i = 0; i < 40; i += 3) peer_lines.push_back(lines[i]);
+    `T.start_peers(peer_lines, 2, 50, 30);
+    `L2.evict_pct = 1;
+    for (int t = 0; t < NumThreads; t++) begin
+      `SMT.stats[t].commits = 0;
+      `SMT.stats[t].aborts = 0;
+      `SMT.stats[t].regions = 0;
+    end
+    `SMT.programs_run = 1;
+    fork
+      `SMT.run_thread(0, lines, poisoned);
+      `SMT.run_thread(1, lines, poisoned);
+      begin
+        `T.cycles(12000);
+        `SMT.programs_run = 0;
+      end
+    join
+    `T.stop_peers();
+    `L2.evict_pct = 0;
+    `SMT.quiet(40000);
+    for (int t = 0; t < NumThreads; t++) begin
+      note($sformatf("thread %0d: %0d commits, %0d aborts", t, `SMT.stats[t].commits, `SMT.stats[t].aborts));
+      check(`SMT.stats[t].commits != 0, $sformatf("no transaction of thread %0d committed", t));
+      wait_rs(thread_t'(t), RS_IDLE, "random, end");
+    end
+    note($sformatf("random: %0d marked notices, %0d marked WriteBacks, %0d clears", marked_notices.size(),
+                   marked_writebacks.size(), clear_masks.size()));
+    reach(CASE_RANDOM, marked_notices.size() + marked_writebacks.size() != 0 && clear_masks.size() != 0 &&
+          clear_ack_at.size() == clear_masks.size(), "random with marks");
+  endtask
+
+  // ===========================================================================
+  // SPURIOUS ABORTS
+  // ===========================================================================
+  // The released measurements with RS_EXT set. The check that the threads tracked runs
+  // alongside, from the model's state.
+  int unsigned track_cycles[NumThreads];
+
+  task automatic test_spurious(input bit two_threads);
+    bit running;
+    rs_ext(1);
+    running = 1;
+    fork
+      begin
+        if (two_threads) `SMT.test_spurious();
+        else `TXN.test_spurious_abort();
+        running = 0;
+      end
+      while (running) begin
+        @(posedge clk_i);
+        for (int t = 0; t < NumThreads; t++) if (tn_ref_model::rs_state(t) == RS_TRACK) track_cycles[t]++;
+      end
+    join
+    note($sformatf("spurious aborts with RS_EXT: thread 0 tracked %0d cycles, thread 1 %0d", track_cycles[0],
+                   track_cycles[1]));
+    reach(CASE_SPURIOUS, track_cycles[0] != 0 && (!two_threads || track_cycles[1] != 0),
+          "spurious aborts with the threads tracking");
+  endtask
+
+endmodule
