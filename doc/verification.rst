@@ -27,6 +27,8 @@ file (``dv/tb/``)    contents
 ``tn_peer_agent``    three peers that read and write lines through the L2
 ``tn_apb_bfm``       register reads and writes
 ``tn_ref_model``     the reference model (a package)
+``tn_rsx_monitor``   the port monitor that feeds the model for the read-set
+                     extension (see Read-set extension)
 ``tn_tb_pkg``        the seeded generator, address helpers, the signature hash
 ``tn_tb_cover``      the cover points of the test plan (see Coverage)
 ``tn_ram_inject``    bit flips in the tag and data RAMs (see Error injection)
@@ -502,6 +504,104 @@ which contains every set the cache can hold. A replay is never a failure,
 except where a directed test asks for a cause. A retire that meets its own
 notice in one cycle is treated as a retire of a noticed load, because the core
 cannot react to a notice in the cycle it is given.
+
+Read-set extension
+~~~~~~~~~~~~~~~~~~
+
+``tn_rsx_monitor`` watches the transaction ports, APB, REQ, SRSP, SNP, RSP and
+RDAT, and calls the model once a cycle. The model follows each thread's
+tracking state, ``rs_txn`` and ``marked`` from the ports alone, with the cycles
+of the interface specification (L2-assisted read-set extension, Tracking states
+and The clear). ``CTRL.RS_EXT`` is taken from the APB writes, and a TBEGIN reads
+the value from before a write in its own cycle. An entry holds the threads named
+by the marks of its notice or WriteBack from that message until its
+acknowledgement.
+
+An entry is live from its eviction point, before its message leaves, so a pulse
+can come before the message. A pulse of a thread in TRACK whose marked message
+has not been seen therefore leaves two readings: IDLE, and CLEAR_WAIT with an
+entry still to show. Every later message, clear and acknowledgement removes the
+readings that it contradicts, and a check fails only when no reading is left.
+``rs_state(t)`` returns the first reading and ``rs_state_possible(t, s)`` tells
+whether a state is still allowed.
+
+The model checks:
+
+* a ReadSetClear carries id 0, address 0, byte mask 0, keep-sharer 0 and a
+  thread mask that is not 0. It is never sent while another is in flight or
+  before the second cycle after the last ``RSP_CLEAR_ACK``, and it carries
+  every thread that was ready in the cycle it was taken and no other;
+* a thread that is ready with a REQ credit and no clear in flight is carried by
+  a ReadSetClear within four cycles (the specification's one cycle, plus three
+  for the credit count that the monitor rebuilds from the port);
+* a notice or WriteBack marks only threads that were in TRACK at the eviction
+  (still in TRACK, or in a CLEAR_WAIT reading that waits for the entry), only
+  lines that the thread read in this or the previous transaction or that its
+  signature holds, and never while ``CTRL.RS_EXT`` has been clear since reset. A
+  marked WriteBack has keep-sharer set, and no other message carries marks;
+* ``RS_STATE`` in every APB read of ``TXN_STATUS`` and ``TXN_STATUS1`` is a
+  state that the model allowed in that cycle or the three before it, because
+  the register trails the pulse by a cycle;
+* a peer's SnpInvalid whose marks, or a live marked entry of its line, name a
+  thread that is in TRACK in every reading aborts that thread within two
+  cycles of the snoop response, with cause conflict (capacity for an L2
+  eviction) or a cause that ranks above it, unless the thread committed or
+  aborted before the response. A SnpShared with such a hit is answered shared;
+* an abort with cause conflict or capacity may also be explained by a SnpInvalid
+  with a possible mark hit on a line that the thread read or that its signature
+  holds. A mark of a thread out of TRACK explains nothing.
+
+Bad input is predicted where it is sure. A snoop or RDAT beat with the mark of
+a thread that is IDLE in every reading in the cycle after it counts one in
+``EV_BAD_FABRIC`` and adds ``ERR_FAB_BAD_MARK`` to ``rsx_errors``. Two beats with
+different marks count one and add ``ERR_FAB_MARK_SPLIT``, and the answer then
+installs with no marks. An ``RSP_CLEAR_ACK`` with no clear in flight adds
+``ERR_FAB_BAD_OP``, and the test that sends it counts the event, as for the
+other bad opcodes. An install with marks of a thread that may be in TRACK puts
+the line among the thread's lines that a peer's write may abort.
+
+``EV_RSX_MARKED_NOTICE``, ``EV_RSX_MARKED_WB`` and ``EV_RSX_CLEAR`` are exact and
+go into the expected counts. The others depend on cycles that the ports do not
+show, and ``rsx_counter_ok`` and ``rsx_smt_counter_ok`` check them against
+bounds:
+
+=========================  ====================================  ========================================
+counter                    lower bound                           upper bound
+=========================  ====================================  ========================================
+``EV_RSX_OLD_MARK``        snoops and installs with the mark of  snoops and installs with a mark that is
+                           a thread out of TRACK, and not IDLE,  not of a thread in TRACK in every
+                           over the whole window                 reading over the whole window
+``EV_RSX_MARK_INSTALL``    installs with the mark of a thread    installs with the mark of a thread that
+                           in TRACK from 64 cycles before the    may have been in TRACK since then
+                           request to the fill acknowledgement
+``EV_RSX_SIG_TRACK``       0                                     0 until a thread may have been in TRACK,
+                                                                 then none
+``SEV_T0_ABT_MARK``,       aborts that only a mark hit           snoops with a possible mark hit, or of
+``SEV_T1_ABT_MARK``        explains                              a read-set line whose entry may not have
+                                                                 shown its message yet
+``EV_BAD_FABRIC``          the sure bad marks and split answers  the same, plus marks of a thread that
+                                                                 may be IDLE
+=========================  ====================================  ========================================
+
+The model cannot predict from the ports:
+
+* the cycle of a snoop's check in S1, which can be held, so a mark hit is
+  required only when the thread stays in TRACK from the snoop to its response;
+* the cycle of an MSHR allocation, so the install bit is taken as sure only
+  when the thread was in TRACK from 64 cycles before the request;
+* a clean R victim that goes into the signature, which leaves no trace at the
+  ports, so ``EV_RSX_SIG_TRACK`` has no upper bound once a thread has tracked;
+* which reading is right while a thread has two, so ``RS_STATE`` reads are then
+  checked against both.
+
+The L2 model may call ``l2_marks_set``, ``l2_marks_removed``, ``l2_clear_taken``
+and ``l2_clear_acked``. The model keeps the L2's marks from them for traces and
+tests, and checks that the clear the L2 took is the one on ``req_o``. Its
+predictions do not depend on these calls.
+
+With ``CTRL.RS_EXT`` clear since reset every thread stays IDLE in one reading,
+``RS_STATE`` is expected to read 0, any mark on a message of this L1 fails, and
+the model predicts exactly as before.
 
 Tests
 -----
