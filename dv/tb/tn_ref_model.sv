@@ -1086,6 +1086,10 @@ package tn_ref_model;
   string           rs_abort_why[NumThreads];
   longint unsigned rsx_bad_unsure;  // snoops and beats whose mark may be bad or old
   thread_mask_t    l2_marks[line_addr_t];
+  thread_mask_t    rs_last_clear;
+  thread_mask_t    l2_clear_mask;  // a clear the L2 model took, compared a cycle later
+  longint unsigned l2_clear_at;
+  bit              l2_clear_pending;
 
   // Bounds of the counters the ports do not fix
   longint unsigned rsx_min[EV_COUNT];
@@ -2892,6 +2896,8 @@ package tn_ref_model;
     rs_entries.delete();
     rs_clear_busy = 0;
     rs_clear_threads = '0;
+    rs_last_clear = '0;
+    l2_clear_pending = 0;
     rs_clear_free_from = 0;
     rs_ack_pending = 0;
     rs_req_credits = 0;
@@ -3049,6 +3055,7 @@ package tn_ref_model;
     end
     rs_clear_busy = 1;
     rs_clear_threads = mask;
+    rs_last_clear = mask;
     count(EV_RSX_CLEAR);
   endfunction
 
@@ -3313,6 +3320,12 @@ package tn_ref_model;
 
   // END OF CYCLE
   function automatic void rsx_tick();
+    if (l2_clear_pending && cycle > l2_clear_at) begin
+      l2_clear_pending = 0;
+      if (l2_clear_mask != rs_last_clear)
+        fail($sformatf("the L2 took a ReadSetClear of %b while the port showed %b", l2_clear_mask, rs_last_clear));
+    end
+
     // Clears that are due
     for (int t = 0; t < NumThreads; t++) begin
       rs_reading_q_t kept;
@@ -3368,9 +3381,11 @@ package tn_ref_model;
     trace(line, $sformatf("L2 removed marks %b (%s)", marks, why));
   endfunction
 
+  // The L2 model and the monitor run on the same edge, so the comparison waits for the next cycle
   function automatic void l2_clear_taken(thread_mask_t threads);
-    if (threads != rs_clear_threads)
-      fail($sformatf("the L2 took a ReadSetClear of %b while the port showed %b", threads, rs_clear_threads));
+    l2_clear_mask = threads;
+    l2_clear_at = cycle;
+    l2_clear_pending = 1;
   endfunction
 
   function automatic void l2_clear_acked(thread_mask_t threads);
