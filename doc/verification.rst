@@ -522,6 +522,9 @@ can come before the message. A pulse of a thread in TRACK whose marked message
 has not been seen therefore leaves two readings: IDLE, and CLEAR_WAIT with an
 entry still to show. Every later message, clear and acknowledgement removes the
 readings that it contradicts, and a check fails only when no reading is left.
+The CLEAR_WAIT reading is dropped when no marked message of the thread has come
+256 cycles after the pulse, so an entry whose message waits longer would be
+reported as a mark of a thread out of TRACK.
 ``rs_state(t)`` returns the first reading and ``rs_state_possible(t, s)`` tells
 whether a state is still allowed.
 

@@ -1017,6 +1017,7 @@ package tn_ref_model;
   // later message, clear or acknowledgement removes the readings that it contradicts.
   localparam int unsigned RsClearSlack = 3;    // cycles a due clear may trail the first cycle it could be taken
   localparam int unsigned RsAllocWindow = 64;  // cycles an MSHR may be allocated before its request leaves
+  localparam int unsigned RsUnseenLimit = 256; // cycles a marked entry may wait to send its message
 
   typedef struct {
     rs_state_e       state;
@@ -1077,7 +1078,7 @@ package tn_ref_model;
   req_op_e         rs_req_op[1 << FabIdW];
   line_addr_t      rs_req_line[1 << FabIdW];
   longint unsigned rs_req_at[1 << FabIdW];
-  bit              rs_beat_seen[1 << FabIdW];
+  logic [1:0]      rs_beat_seen[1 << FabIdW];  // beats of the answer taken so far
   thread_mask_t    rs_beat_marks[1 << FabIdW];
   thread_mask_t    rs_fill_marks[line_addr_t];
   longint unsigned rs_fill_req_at[line_addr_t];
@@ -2902,7 +2903,8 @@ package tn_ref_model;
     rs_ack_pending = 0;
     rs_req_credits = 0;
     foreach (rs_snoops[i]) rs_snoops[i].valid = 0;
-    foreach (rs_beat_seen[i]) rs_beat_seen[i] = 0;
+    foreach (rs_beat_seen[i]) rs_beat_seen[i] = '0;
+    foreach (rs_req_op[i]) rs_req_op[i] = REQ_READ_SET_CLEAR;
     rs_fill_marks.delete();
     rs_fill_req_at.delete();
     l2_marks.delete();
@@ -2953,14 +2955,13 @@ package tn_ref_model;
           end
           r.pulse_at = cycle;
           r.due_at = 0;
+          if (!r.marked) begin
+            r.state = RS_IDLE;
+            kept.push_back(r);
+          end
           r.state = RS_CLEAR_WAIT;
           r.unseen = !r.marked;
           kept.push_back(r);
-          if (!r.marked) begin
-            r.state = RS_IDLE;
-            r.unseen = 0;
-            kept.push_back(r);
-          end
         end
         rs_read[t] = kept;
         rs_dedupe(t);
@@ -3075,7 +3076,7 @@ package tn_ref_model;
     rs_req_op[req.id] = req.op;
     rs_req_line[req.id] = line_of(req.addr);
     rs_req_at[req.id] = cycle;
-    rs_beat_seen[req.id] = 0;
+    rs_beat_seen[req.id] = '0;
   endfunction
 
   function automatic void rsx_req_credit();
@@ -3182,6 +3183,7 @@ package tn_ref_model;
 
   function automatic void rsx_rsp_taken(fab_rsp_t rsp);
     case (rsp.op)
+      RSP_GRANT: rs_req_op[rsp.id] = REQ_READ_SET_CLEAR;
       RSP_NOTICE_ACK: rs_entry_freed(1, rsp.id);
       RSP_WRITE_ACK: rs_entry_freed(0, rsp.id);
       RSP_CLEAR_ACK: begin
@@ -3261,12 +3263,14 @@ package tn_ref_model;
     rs_snoops[snp.id] = s;
   endfunction
 
-  // An RDAT beat on rdat_i in the previous cycle
+  // An RDAT beat on rdat_i in the previous cycle. A duplicate beat, or a beat of an id with
+  // no read outstanding, is dropped by the L1 and ignored here.
   function automatic void rsx_rdat_seen(fab_rdat_t rdat);
     thread_mask_t bad;
     thread_mask_t marks;
     bit unsure;
     if (!(rs_req_op[rdat.id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
+    if (rs_beat_seen[rdat.id][rdat.beat]) return;
     bad = rs_bad(rdat.marks, unsure);
     if (unsure) rsx_bad_unsure++;
     if (bad != '0) begin
@@ -3276,12 +3280,13 @@ package tn_ref_model;
       rsx_errors.push_back(e);
     end
     marks = rdat.marks & ~bad;
-    if (!rs_beat_seen[rdat.id]) begin
-      rs_beat_seen[rdat.id] = 1;
+    if (rs_beat_seen[rdat.id] == '0) begin
+      rs_beat_seen[rdat.id][rdat.beat] = 1'b1;
       rs_beat_marks[rdat.id] = marks;
       return;
     end
-    rs_beat_seen[rdat.id] = 0;
+    rs_beat_seen[rdat.id] = '0;
+    rs_req_op[rdat.id] = REQ_READ_SET_CLEAR;
     if (marks != rs_beat_marks[rdat.id]) begin
       rsx_error_t e;
       count(EV_BAD_FABRIC);
@@ -3337,6 +3342,8 @@ package tn_ref_model;
         if (r.due_at == 0 && rs_ready(thread_t'(t), r, cycle) && !rs_clear_busy && !rs_ack_pending &&
             cycle >= rs_clear_free_from && rs_req_credits > 0)
           r.due_at = cycle;
+        // Without a message by then, no entry was waiting when the pulse came
+        if (r.unseen && cycle > r.pulse_at + RsUnseenLimit && rs_read[t].size() > 1) continue;
         if (r.due_at != 0 && cycle > r.due_at + 1 + RsClearSlack) begin
           late = r.due_at;
           continue;
