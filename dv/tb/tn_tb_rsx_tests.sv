@@ -280,9 +280,13 @@ module tn_tb_rsx_tests
     load_hit(t, line, 0, what);
   endtask
 
+  // Reads are granted E, and a peer's read snoops an S copy too, so that the snoops the tests
+  // aim at a line are sent whatever state it was granted
   task automatic setup();
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
+    `L2.grant_shared_pct = 0;
+    `L2.snoop_s_pct = 100;
     rs_ext(1);
   endtask
 
@@ -1095,13 +1099,13 @@ module tn_tb_rsx_tests
   // ===========================================================================
   // One transaction of thread 0 reads 4,096 lines, four times the cache, over sets 0 to 119.
   // Sixteen lines of sets 120 to 127 are read before it and stay listed. Peers write those
-  // throughout (no abort), and write an already evicted read-set line once in each of the first
-  // three attempts (abort, conflict). The transaction starts again after each abort and reads
-  // on from where the aborted attempt stopped; the last attempt reads the whole set.
+  // throughout (no abort). In each of the first three attempts, once 1,100 lines are read, a
+  // peer writes one of the first lines read, which has usually left the cache with its mark by
+  // then (abort, conflict). The transaction then starts again from its first line, and the fourth
+  // attempt reads all 4,096.
   task automatic test_large_read_set();
     localparam int unsigned Lines = 4 * 1024;
     localparam int unsigned ReadSets = 120;
-    int unsigned stop_at[3] = '{1500, 2500, 3500};
     line_addr_t reads[$];
     line_addr_t bystanders[$];
     logic [31:0] sig_start, sig_end, track_start, track_end, conflict_start, conflict_end;
@@ -1129,7 +1133,7 @@ module tn_tb_rsx_tests
       int unsigned mark, tag, stop;
       bit aborted;
       txn_rsp_t rsp;
-      stop = attempt < 3 ? stop_at[attempt] : Lines;
+      stop = attempt < 3 ? 1100 : Lines;
       wait_rs(0, RS_IDLE, "large read set, start of an attempt", 20000);
       mark = log_mark(0);
       tbegin(0);
@@ -1152,7 +1156,7 @@ module tn_tb_rsx_tests
         end
         if (i == stop && attempt < 3) begin
           line_addr_t target;
-          target = reads[stop - 1100];
+          target = reads[attempt];
           check(`L2.marks_of(target) == 2'b01 || tn_ref_model::in_read_set(target, 0),
                 $sformatf("large read set: %h is neither marked nor held", target));
           tag = `L2.submit(OP_PEER_WRITE, 2, target, '1, rand_line());
