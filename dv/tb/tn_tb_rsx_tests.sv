@@ -25,6 +25,7 @@ module tn_tb_rsx_tests
   localparam logic [31:0] CtrlPlain = 32'h0000_0001;
   localparam logic [31:0] PfOff = 32'h0008_0420;
   localparam int unsigned WaitLimit = 4000;
+  localparam int unsigned NoticeEntries = 8;
 
   // Cases each test must reach, also read by the cover points
   typedef enum int unsigned {
@@ -291,9 +292,9 @@ module tn_tb_rsx_tests
   endtask
 
   // A set that holds x with R of thread t and seven lines W of t. The next install into the set
-  // therefore evicts x, the only read-set way. With dirty set, x is M before the transaction, so
-  // its eviction is a WriteBack. The caller has begun the transaction.
-  task automatic prepare_set(input thread_t t, input int unsigned base, input int unsigned set, input bit dirty,
+  // therefore evicts x, the only read-set way. The caller has begun the transaction, and has made
+  // x M before it when the eviction must be a WriteBack.
+  task automatic prepare_set(input thread_t t, input int unsigned base, input int unsigned set,
                              output line_addr_t x, output line_addr_t next);
     x = make_line(base, set);
     next = make_line(base + 8, set);
@@ -303,11 +304,10 @@ module tn_tb_rsx_tests
 
   // The transactional load of next evicts x; returns the index of its marked message
   task automatic evict_marked(input thread_t t, input line_addr_t x, input line_addr_t next, input bit dirty,
-                              input string what, output int index, input bit wait_load = 1);
+                              input string what, output int index);
     longint unsigned start;
     start = cycle;
-    if (wait_load) load_txn(t, next, what);
-    else void'(ld(t, t, addr_of(next), 1));
+    load_txn(t, next, what);
     index = -1;
     while (index < 0 && cycle - start < WaitLimit) begin
       @(posedge clk_i);
@@ -375,7 +375,7 @@ module tn_tb_rsx_tests
       mark = log_mark(0);
       tbegin(0);
       expect_rs(0, RS_TRACK, what);
-      prepare_set(0, 400000 + 100 * dirty, 10 + dirty, dirty, x, next);
+      prepare_set(0, 400000 + 100 * dirty, 10 + dirty, x, next);
       `L2.hold_marked_apply = 1;
       evict_marked(0, x, next, dirty, what, index);
       from = cycle;
@@ -477,7 +477,7 @@ module tn_tb_rsx_tests
     // Thread 1's clear in flight
     `L2.hold_clear_acks = 1;
     tbegin(1);
-    prepare_set(1, 420000, 30, 0, x1, next1);
+    prepare_set(1, 420000, 30, x1, next1);
     evict_marked(1, x1, next1, 0, "RX-3 thread 1", index1);
     wait_entry_acked(index1, 0, "RX-3 thread 1");
     tabort(1);
@@ -488,7 +488,7 @@ module tn_tb_rsx_tests
     // Thread 0 aborts with its marked notice unacknowledged
     `L2.hold_notice_acks = 1;
     tbegin(0);
-    prepare_set(0, 421000, 31, 0, x0, next0);
+    prepare_set(0, 421000, 31, x0, next0);
     evict_marked(0, x0, next0, 0, "RX-3 thread 0", index0);
     tabort(0);
     expect_rs(0, RS_CLEAR_WAIT, "RX-3 thread 0 with its notice unacknowledged");
@@ -589,7 +589,7 @@ module tn_tb_rsx_tests
       phase = round < 2 ? 0 : round < 16 ? 1 : round < 18 ? 2 : 3;
       mark = log_mark(0);
       tbegin(0);
-      prepare_set(0, 440000 + 20 * round, round % 64, 0, x, next);
+      prepare_set(0, 440000 + 20 * round, round % 64, x, next);
       mark_aborts(0, marks_before);
       from = cycle;
       case (phase)
@@ -663,7 +663,7 @@ module tn_tb_rsx_tests
     `L2.hold_clear_acks = 1;
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 450000, 50, 0, x, next);
+    prepare_set(0, 450000, 50, x, next);
     evict_marked(0, x, next, 0, "old marks", index);
     wait_entry_acked(index, 0, "old marks");
     `SMT.tend(0, rsp, mark);
@@ -718,7 +718,7 @@ module tn_tb_rsx_tests
     setup();
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 460000, 60, 0, x, next);
+    prepare_set(0, 460000, 60, x, next);
     evict_marked(0, x, next, 0, "L2 eviction", index);
     wait_entry_acked(index, 0, "L2 eviction");
     mark_aborts(0, marks_before);
@@ -749,12 +749,11 @@ module tn_tb_rsx_tests
     setup();
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 470000, 70, 0, x, next);
+    prepare_set(0, 470000, 70, x, next);
     evict_marked(0, x, next, 0, "sibling store", index);
     wait_entry_acked(index, 0, "sibling store");
     counter(EV_RSX_MARK_INSTALL, install_before);
     `SMT.smt_counter(SEV_T0_ABT_SIBLING, sibling_before);
-    // A second set, so that the install of x does not evict the W lines of thread 0
     `SMT.st(1, addr_of(x) + 24);
     wait_abort(0, mark, CAUSE_CONFLICT, "sibling store");
     `SMT.fence(1, "sibling store");
@@ -788,7 +787,7 @@ module tn_tb_rsx_tests
       tbegin(0);
       rs_ext(!begin_on);
       expect_rs(0, begin_on ? RS_TRACK : RS_IDLE, what);
-      prepare_set(0, 480000 + 100 * late, 80 + late, 0, x, next);
+      prepare_set(0, 480000 + 100 * late, 80 + late, x, next);
       counter(EV_SIG_INSERT, sig_before);
       counter(EV_RSX_MARKED_NOTICE, marked_before);
       load_txn(0, next, what);
@@ -844,7 +843,7 @@ module tn_tb_rsx_tests
       if (!invalid) `SMT.own_line(make_line(490000 + 20 * round, round % 64));
       mark = log_mark(0);
       tbegin(0);
-      prepare_set(0, 490000 + 20 * round, round % 64, !invalid, x, next);
+      prepare_set(0, 490000 + 20 * round, round % 64, x, next);
       evict_marked(0, x, next, !invalid, "decision", index);
       wait_entry_acked(index, !invalid, "decision");
       `L2.hold_snoops = 1;
@@ -917,7 +916,7 @@ module tn_tb_rsx_tests
     setup();
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 500000, 90, 0, x, next);
+    prepare_set(0, 500000, 90, x, next);
     `SMT.suspend(0);
     expect_rs(0, RS_TRACK, "suspended");
     load_hit(0, next, 0, "suspended", 1);
@@ -955,13 +954,13 @@ module tn_tb_rsx_tests
     setup();
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 510000, 100, 0, x, next);
+    prepare_set(0, 510000, 100, x, next);
     `L2.hold_notice_acks = 1;
     notices_before = `L2.notices_seen;
-    for (int i = 0; i < 2 * NumWays; i++) load_plain(1, make_line(511000 + i, 101), "notices full");
-    for (int c = 0; c < WaitLimit && `L2.notices_seen - notices_before < NumWays; c++) @(posedge clk_i);
-    check(`L2.notices_seen - notices_before == NumWays, $sformatf("notices full: %0d notices held, expected %0d",
-                                                                  `L2.notices_seen - notices_before, NumWays));
+    for (int i = 0; i < NumWays + NoticeEntries; i++) load_plain(1, make_line(511000 + i, 101), "notices full");
+    for (int c = 0; c < WaitLimit && `L2.notices_seen - notices_before < NoticeEntries; c++) @(posedge clk_i);
+    check(`L2.notices_seen - notices_before == NoticeEntries,
+          $sformatf("notices full: %0d notices held, expected %0d", `L2.notices_seen - notices_before, NoticeEntries));
     counter(EV_SIG_INSERT, sig_before);
     held_from = cycle;
     tag = ld(0, 0, addr_of(next), 1);
@@ -1001,14 +1000,14 @@ module tn_tb_rsx_tests
     // Thread 1's clear held in flight, thread 0 tracking with a marked notice unacknowledged
     `L2.hold_clear_acks = 1;
     tbegin(1);
-    prepare_set(1, 520000, 110, 0, x1, next1);
+    prepare_set(1, 520000, 110, x1, next1);
     evict_marked(1, x1, next1, 0, "reset, thread 1", index1);
     wait_entry_acked(index1, 0, "reset, thread 1");
     tabort(1);
     wait_rs(1, RS_CLEAR_SENT, "reset, thread 1");
     `L2.hold_notice_acks = 1;
     tbegin(0);
-    prepare_set(0, 521000, 111, 0, x0, next0);
+    prepare_set(0, 521000, 111, x0, next0);
     evict_marked(0, x0, next0, 0, "reset, thread 0", index0);
     expect_rs(0, RS_TRACK, "reset, thread 0 before reset");
 
@@ -1070,7 +1069,7 @@ module tn_tb_rsx_tests
     // Beats of one answer with different marks, thread 0 tracking
     mark = log_mark(0);
     tbegin(0);
-    prepare_set(0, 531000, 122, 0, x, next);
+    prepare_set(0, 531000, 122, x, next);
     evict_marked(0, x, next, 0, "split marks", index);
     wait_entry_acked(index, 0, "split marks");
     `T.counter(EV_BAD_FABRIC, prior);
