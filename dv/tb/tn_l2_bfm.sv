@@ -218,6 +218,7 @@ module tn_l2_bfm
   function automatic void add_marks(line_addr_t line, thread_mask_t more);
     if (more == 0) return;
     marks[line] = marks_of(line) | more;
+    tn_ref_model::l2_marks_set(line, more);
     log($sformatf("marks line %h now %b", line, marks[line]));
   endfunction
 
@@ -230,6 +231,7 @@ module tn_l2_bfm
     if (marks.exists(line)) begin
       marked_evictions++;
       log($sformatf("eviction removes marks %b of line %h", marks[line], line));
+      tn_ref_model::l2_marks_removed(line, marks[line], "evict");
       marks.delete(line);
     end
     evicted[line] = 1;
@@ -332,12 +334,15 @@ module tn_l2_bfm
                          r.marks, k));
     end
     clears_seen++;
-    foreach (marks[line]) begin
-      marks[line] &= ~r.marks;
-    end
+    tn_ref_model::l2_clear_taken(r.marks);
     begin
       line_addr_t empty[$];
-      foreach (marks[line]) if (marks[line] == 0) empty.push_back(line);
+      foreach (marks[line])
+        if ((marks[line] & r.marks) != 0) begin
+          tn_ref_model::l2_marks_removed(line, marks[line] & r.marks, "clear");
+          marks[line] &= ~r.marks;
+          if (marks[line] == 0) empty.push_back(line);
+        end
       foreach (empty[k]) marks.delete(empty[k]);
     end
     clear_busy = 1;
@@ -950,6 +955,7 @@ module tn_l2_bfm
       end
     end
     dut_state.delete();
+    foreach (marks[line]) tn_ref_model::l2_marks_removed(line, marks[line], "reset");
     marks.delete();
     evicted.delete();
     marked_notices.delete();
@@ -1110,6 +1116,7 @@ module tn_l2_bfm
         clear_busy = 0;
         clear_ack_queued = 0;
         clear_acks_sent++;
+        tn_ref_model::l2_clear_acked(clear_threads);
       end
       if (r.op inside {RSP_WRITE_ACK, RSP_GRANT}) answer_left(r.id);
     end else if (raw_rsp.size() != 0 && cr_rsp != 0) begin
