@@ -1113,7 +1113,9 @@ package tn_ref_model;
   endfunction
 
   function automatic bit rs_state_possible(thread_t t, rs_state_e s);
-    return rs_states_now(t)[s];
+    logic [3:0] m;
+    m = rs_states_now(t);
+    return m[s];
   endfunction
 
   function automatic bit rs_state_known(thread_t t);
@@ -1131,7 +1133,9 @@ package tn_ref_model;
   endfunction
 
   function automatic bit rs_any_track(thread_t t);
-    return rs_states_now(t)[RS_TRACK];
+    logic [3:0] m;
+    m = rs_states_now(t);
+    return m[RS_TRACK];
   endfunction
 
   function automatic bit rs_all_track(thread_t t);
