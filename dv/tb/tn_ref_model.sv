@@ -2898,6 +2898,7 @@ package tn_ref_model;
       for (int k = 0; k < 4; k++) rs_state_hist[t][k] = 4'b0001;
     end
     rs_ext_ctrl = 0;
+    rs_ext_ever = 0;
     rs_entries.delete();
     rs_clear_busy = 0;
     rs_clear_threads = '0;
