@@ -204,12 +204,14 @@ module tn_tb_rsx_tests
   // The state the test expects from the rules, against the register and the reference model
   task automatic expect_rs(input thread_t t, input rs_state_e want, input string what);
     rs_state_e seen;
+    rs_state_e model;
     `T.cycles(2);
     rs_register(t, seen);
+    model = tn_ref_model::rs_state(t);
     check(seen == want, $sformatf("%s: RS_STATE of thread %0d reads %s, expected %s", what, t, seen.name(),
                                   want.name()));
     check(tn_ref_model::rs_state_possible(t, want), $sformatf("%s: the model holds thread %0d in %s, expected %s",
-                                                              what, t, tn_ref_model::rs_state(t).name(), want.name()));
+                                                              what, t, model.name(), want.name()));
   endtask
 
   task automatic wait_rs(input thread_t t, input rs_state_e want, input string what,
@@ -1164,8 +1166,9 @@ module tn_tb_rsx_tests
           aborts++;
         end
         if (`SMT.aborts_since(0, mark) != 0 && !aborted) begin
-          fail($sformatf("large read set: attempt %0d aborted with cause %s at line %0d", attempt,
-                         `SMT.first_abort_since(0, mark).name(), i));
+          cause_e cause;
+          cause = `SMT.first_abort_since(0, mark);
+          fail($sformatf("large read set: attempt %0d aborted with cause %s at line %0d", attempt, cause.name(), i));
           aborted = 1;
         end
       end
