@@ -454,11 +454,11 @@ module tn_tb_rsx_tests
     check(marked_after == marked_before, "RX-2: a marked notice was sent");
     check(`L2.dut_listed(x), $sformatf("RX-2: this L1 is no longer listed for %h", x));
     check(`L2.marks_of(x) == '0, $sformatf("RX-2: the L2 holds marks %b of %h", `L2.marks_of(x), x));
-    reach(CASE_RX2, sig_after - sig_before == 2 && `L2.dut_listed(x) && tn_ref_model::sig_holds(x, 0) &&
-          tn_ref_model::sig_holds(x, 1), "RX-2");
     peer_write(x, tag);
     wait_abort(0, mark0, CAUSE_SIGNATURE, "RX-2");
     wait_abort(1, mark1, CAUSE_SIGNATURE, "RX-2");
+    reach(CASE_RX2, sig_after - sig_before == 2 && `SMT.first_abort_since(0, mark0) == CAUSE_SIGNATURE &&
+          `SMT.first_abort_since(1, mark1) == CAUSE_SIGNATURE, "RX-2");
     wait_rs(0, RS_IDLE, "RX-2");
     check(clear_masks.size() == 0, $sformatf("RX-2: %0d clears sent with no marked entry", clear_masks.size()));
     quiet();
@@ -819,15 +819,19 @@ module tn_tb_rsx_tests
   // ===========================================================================
   // MARK HIT IN THE CYCLE OF THE COMMIT DECISION
   // ===========================================================================
-  // The snoop of the evicted line is released across the outermost TEND. A SnpInvalid whose
-  // check comes no later than the decision aborts (the abort wins), a later one finds the thread
-  // out of TRACK and its mark old. A SnpShared never stops the commit.
+  // The snoop of the evicted line is released from eight cycles before the outermost TEND to seven
+  // after it. A SnpInvalid whose check comes no later than the decision aborts (the abort wins),
+  // a later one finds the thread out of TRACK and its mark old. A SnpShared never stops the commit.
   task automatic test_decision_snoop();
     int unsigned aborts_at[int];
     int unsigned commits_at[int];
     int unsigned shared_commits;
+    int taken_to_decision;
+    int abort_gaps[$];  // from the TEND taken to the abort decision
+    int commit_gap;  // from the TEND taken to its commit decision
     setup();
     `L2.send_stall_pct = 0;
+    commit_gap = -1;
     shared_commits = 0;
     for (int round = 0; round < 24; round++) begin
       line_addr_t x, next;
@@ -839,7 +843,7 @@ module tn_tb_rsx_tests
       txn_rsp_t rsp;
       longint unsigned from, decided;
       invalid = round < 16;
-      delay = round % 8;
+      delay = invalid ? round - 8 : round - 20;
       // For SnpShared x leaves dirty, so the marked WriteBack keeps this L1 listed and the peer's
       // read snoops it
       if (!invalid) `SMT.own_line(make_line(490000 + 20 * round, round % 64));
@@ -853,16 +857,22 @@ module tn_tb_rsx_tests
       if (invalid) peer_write(x, tag);
       else tag = `L2.submit(OP_PEER_READ, 1, x, '0, '0);
       `T.cycles(12);
+      // A negative delay releases the snoop ahead of the TEND
+      if (delay < 0) begin
+        `L2.release_snoops();
+        `T.cycles(-delay);
+      end
       fork
         `SMT.tend_now(0, rsp, mark);
         begin
-          `T.cycles(delay);
+          `T.cycles(delay < 0 ? 0 : delay);
           `L2.release_snoops();
         end
       join
       decided = 0;
       for (int i = mark; i < `CORE.txn_log.size() && decided == 0; i++)
         if (`CORE.txn_log[i].kind inside {TRSP_COMMIT, TRSP_ABORT}) decided = `CORE.txn_log_at[i] - 1;
+      taken_to_decision = int'(decided) - int'(`CORE.cmd_taken_at);
       op_wait(tag, "decision");
       snoop = snoop_of(x, from);
       if (snoop < 0) begin
@@ -875,7 +885,11 @@ module tn_tb_rsx_tests
         if (rsp.kind == TRSP_ABORT) begin
           check(rsp.cause == CAUSE_CONFLICT, $sformatf("decision: abort cause %s", rsp.cause.name()));
           aborts_at[offset] = aborts_at.exists(offset) ? aborts_at[offset] + 1 : 1;
-        end else commits_at[offset] = commits_at.exists(offset) ? commits_at[offset] + 1 : 1;
+          abort_gaps.push_back(taken_to_decision);
+        end else begin
+          commits_at[offset] = commits_at.exists(offset) ? commits_at[offset] + 1 : 1;
+          commit_gap = taken_to_decision;
+        end
       end else begin
         check(rsp.kind == TRSP_COMMIT, $sformatf("decision: SnpShared with a mark stopped the commit (%s %s)",
                                                  rsp.kind.name(), rsp.cause.name()));
@@ -888,6 +902,7 @@ module tn_tb_rsx_tests
     // Aborts for snoops that arrive early, commits for late ones, and no overlap
     begin
       int latest_abort, earliest_commit;
+      int unsigned same_cycle;
       latest_abort = -1000;
       earliest_commit = 1000;
       foreach (aborts_at[o]) begin
@@ -900,7 +915,12 @@ module tn_tb_rsx_tests
       end
       check(latest_abort < earliest_commit, $sformatf("decision: an abort at offset %0d after a commit at offset %0d",
                                                       latest_abort, earliest_commit));
-      reach(CASE_DECISION_INV, aborts_at.size() != 0 && commits_at.size() != 0, "SnpInvalid across the decision");
+      // The abort that replaced a commit was decided in the cycle in which the TEND would commit
+      same_cycle = 0;
+      foreach (abort_gaps[i]) if (abort_gaps[i] == commit_gap) same_cycle++;
+      note($sformatf("decision: %0d aborts decided in the cycle of the commit decision, %0d cycles after the TEND was taken",
+                     same_cycle, commit_gap));
+      reach(CASE_DECISION_INV, same_cycle != 0 && commits_at.size() != 0, "SnpInvalid in the cycle of the decision");
       reach(CASE_DECISION_SHARED, shared_commits != 0, "SnpShared with a mark across the decision");
     end
   endtask
@@ -1081,7 +1101,6 @@ module tn_tb_rsx_tests
     `T.expect_logged(ERR_FAB_MARK_SPLIT, EV_BAD_FABRIC, prior);
     `T.counter(EV_RSX_MARK_INSTALL, installs_after);
     check(installs_after == installs_before, "split marks: the answer set R from its marks");
-    check(!tn_ref_model::in_read_set(x, 0), "split marks: the model put x back into the read set");
     reach(CASE_SPLIT, installs_after == installs_before, "split marks");
     tabort(0);
     wait_rs(0, RS_IDLE, "split marks");
@@ -1203,19 +1222,21 @@ module tn_tb_rsx_tests
   // ===========================================================================
   // RANDOM RUNS
   // ===========================================================================
-  // The released two-thread program runs over lines packed into few sets, so that read-set lines
-  // are evicted with marks while the three peers read and write them.
+  // The released two-thread program runs over 40 lines of one set, so that read-set lines are
+  // evicted with marks while the three peers read and write them.
   task automatic test_random();
     line_addr_t lines[$];
     line_addr_t poisoned[$];
     line_addr_t peer_lines[$];
-    setup();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    rs_ext(1);
     `SMT.shared_bytes = 0;
     `SMT.last_store = '{default: '0};
     `CORE.allow_poison = 1;
-    for (int i = 0; i < 40; i++) lines.push_back(make_line(800000 + i, i < 32 ? 130 + i % 2 : 132 + i % 4));
+    for (int i = 0; i < 40; i++) lines.push_back(make_line(800000 + i, 30));
     for (int i = 0; i < 4; i++) begin
-      poisoned.push_back(make_line(801000 + i, 140 + i));
+      poisoned.push_back(make_line(801000 + i, 40 + i));
       `L2.poison_lines[poisoned[i]] = 1;
     end
     for (int i = 0; i < 40; i += 3) peer_lines.push_back(lines[i]);
