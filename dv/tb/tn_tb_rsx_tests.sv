@@ -1121,8 +1121,8 @@ module tn_tb_rsx_tests
   // Sixteen lines of sets 120 to 127 are read before it and stay listed. Peers write those
   // throughout (no abort). In each of the first three attempts, once 1,100 lines are read, a
   // peer writes one of the first lines read, which has usually left the cache with its mark by
-  // then (abort, conflict). The transaction then starts again from its first line, and the fourth
-  // attempt reads all 4,096.
+  // then (abort, conflict). The transaction starts again from its first line after every abort,
+  // and once the three writes are done an attempt must read all 4,096 lines and commit.
   task automatic test_large_read_set();
     localparam int unsigned Lines = 4 * 1024;
     localparam int unsigned ReadSets = 120;
