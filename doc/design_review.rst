@@ -322,15 +322,16 @@ checked by the extension's run of the message model, ``tn_msg_rsx`` in ``make
 model``, and by a copy of the model with the fix removed, which must fail.
 protocol_model.rst gives those runs. The model cannot check the half of RX-4
 that concerns a faulty L2, because its L2 follows the rules, nor RX-5, which
-only chooses a log code. Those halves are left to the bad-input tests of the
-L2 bus-functional model. None of the top-level tests of the extension has
-been written yet.
+only chooses a log code. Those halves are checked by top-level tests with the
+L2 bus-functional model told to send the bad input. Each finding also has a
+top-level test of its own, with the extension on and every outcome checked by
+the reference model.
 
 =====  ================================================  ========  ====================================================  ===========================
 id     failing case                                      severity  fix                                                   covered by
 =====  ================================================  ========  ====================================================  ===========================
-RX-1   Thread A tracks, and a clean line X with R of A   high      A SnpShared is answered shared when the snoop, or a   ``tn_msg_rsx``; top-level
-       is evicted with a marked notice, so X is in no              live notice or WriteBack entry of its line, has the   test not written yet
+RX-1   Thread A tracks, and a clean line X with R of A   high      A SnpShared is answered shared when the snoop, or a   ``tn_msg_rsx``;
+       is evicted with a marked notice, so X is in no              live notice or WriteBack entry of its line, has the   ``rsx_rx1_snp_shared``
        signature. A peer's SnpShared of X, sent before             mark of a thread in TRACK, as for a signature hit.
        the L2 applied the notice, carries no mark. X is            The peer then gets only S, and its write reaches
        absent and misses the signature, so the L1                  this L1 as a SnpInvalid.
@@ -338,14 +339,14 @@ RX-1   Thread A tracks, and a clean line X with R of A   high      A SnpShared i
        wrote X with no snoop, and A committed on a
        stale read. A marked WriteBack of a dirty
        victim left the same gap.
-RX-2   X has R of A and R of B. A tracks and B is in     high      A victim is marked only when every thread whose R     ``tn_msg_rsx``; top-level
-       CLEAR after its last transaction. The notice                bit it has is in TRACK. Otherwise it is handled as    test not written yet
+RX-2   X has R of A and R of B. A tracks and B is in     high      A victim is marked only when every thread whose R     ``tn_msg_rsx``;
+       CLEAR after its last transaction. The notice                bit it has is in TRACK. Otherwise it is handled as    ``rsx_rx2_two_readers``
        marked only A, and X went into B's signature.               released: no notice, this L1 stays listed, and the
        A's clear then removed the last mark, the L2                line goes into the signature of every thread whose R
        unlisted this L1, and a peer's write of X never             bit it has.
        reached B's signature.
-RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is split into CLEAR_WAIT and CLEAR_SENT. The    ``tn_msg_rsx``; top-level
-       marked notice unacknowledged, so A is in CLEAR              clear in flight keeps the mask of the threads that    test not written yet
+RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is split into CLEAR_WAIT and CLEAR_SENT. The    ``tn_msg_rsx``;
+       marked notice unacknowledged, so A is in CLEAR              clear in flight keeps the mask of the threads that    ``rsx_rx3_clear_overlap``
        and has sent nothing. B's acknowledgement moved             it carries, and its acknowledgement moves only
        every thread in CLEAR, so A tracked again                   those.
        without a clear. A's old marks stayed at the
@@ -354,15 +355,15 @@ RX-3   B's clear is in flight when A aborts with a       medium    CLEAR is spli
        brought the line back with R of A.
 RX-4   A is IDLE with an active transaction, begun with  medium    The MSHR bit is set only in TRACK, moves to the fill  ``tn_msg_rsx`` (the pulse
        ``RS_EXT`` clear. The MSHR bit was set whenever             buffer slot with the fill, and is cleared by the      that clears the bit);
-       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a       top-level test not
-       of A on an answer set R of A at the install                 snoop or an answer is bad input: it is logged,        written yet
+       a thread was not in CLEAR, so a faulty L2's mark            thread's pulse. A mark of a thread in IDLE on a       ``rsx_rx4_idle_mark``
+       of A on an answer set R of A at the install                 snoop or an answer is bad input: it is logged,
        with no report, and a peer's later write                    counted and removed.
        aborted A.
 RX-5   The released bad-opcode test sends the reserved   low       An ``RSP_CLEAR_ACK`` with no clear in flight is       ``bad_fab_op`` with
-       RSP code and expects ``ERR_FAB_BAD_OP``. The                logged as ``ERR_FAB_BAD_OP``.                         ``RS_EXT`` clear, unchanged
-       first proposal gave that code to                                                                                  (not run here); the
-       ``RSP_CLEAR_ACK`` with an error cause of its own                                                                  unsolicited-acknowledgement
-       when no clear is in flight, so the test would                                                                     test is not written yet
+       RSP code and expects ``ERR_FAB_BAD_OP``. The                logged as ``ERR_FAB_BAD_OP``.                         ``RS_EXT`` clear, unchanged;
+       first proposal gave that code to                                                                                  ``rsx_rx5_clear_ack_bad_op``
+       ``RSP_CLEAR_ACK`` with an error cause of its own
+       when no clear is in flight, so the test would
        fail with the extension off.
 =====  ================================================  ========  ====================================================  ===========================
 
