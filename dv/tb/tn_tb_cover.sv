@@ -906,6 +906,7 @@ module tn_tb_cover
   RsxLarge: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[25]);
   RsxRandom: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[26]);
   RsxSpurious: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[27]);
+  RsxClearCredit: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[28]);
 
   // ===========================================================================
   // PROPERTIES

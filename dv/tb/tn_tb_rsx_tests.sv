@@ -57,6 +57,7 @@ module tn_tb_rsx_tests
     CASE_LARGE,
     CASE_RANDOM,
     CASE_SPURIOUS,
+    CASE_CLEAR_CREDIT,
     CASE_COUNT
   } case_e;
 
@@ -65,6 +66,7 @@ module tn_tb_rsx_tests
   `TN_TEST("rsx_rx1_snp_shared", test_rx1())
   `TN_TEST("rsx_rx2_two_readers", test_rx2())
   `TN_TEST("rsx_rx3_clear_overlap", test_rx3())
+  `TN_TEST("rsx_clear_credit", test_clear_credit())
   `TN_TEST("rsx_rx4_idle_mark", test_rx4())
   `TN_TEST("rsx_rx5_clear_ack_bad_op", test_rx5())
   `TN_TEST("rsx_snp_inv_eviction", test_snp_inv_eviction())
@@ -512,6 +514,51 @@ module tn_tb_rsx_tests
     reach(CASE_RX3, clear_masks.size() == 2 && clear_masks[1] == 2'b01, "RX-3 second clear of thread 0 alone");
     `L2.hold_clear_acks = 0;
     wait_rs(0, RS_IDLE, "RX-3 thread 0 after its acknowledgement");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // A CLEAR WAITING FOR A REQ CREDIT
+  // ===========================================================================
+  // Thread 1's misses take every REQ credit while the L2 grants none back, and thread 0 then
+  // aborts with its marked notice acknowledged. Thread 0 is ready for its clear but stays in
+  // CLEAR_WAIT, with nothing on REQ, until a credit comes back.
+  task automatic test_clear_credit();
+    line_addr_t x, next;
+    int index;
+    int tag;
+    int unsigned clears_before;
+    int unsigned sent;
+    longint unsigned start;
+    setup();
+    tbegin(0);
+    prepare_set(0, 430000, 33, x, next);
+    evict_marked(0, x, next, 0, "clear credit", index);
+    wait_entry_acked(index, 0, "clear credit");
+
+    // Plain misses of thread 1 take the REQ credits
+    `L2.req_stall_pct = 100;
+    sent = 0;
+    start = cycle;
+    while (sent < 2 * NumDemandMshr && cycle - start < WaitLimit) begin
+      tag = ld(1, 1, addr_of(make_line(431000 + sent, 40 + sent % 64)));
+      if (tag >= 0) sent++;
+      @(posedge clk_i);
+    end
+    `T.cycles(40);
+
+    clears_before = clear_masks.size();
+    tabort(0);
+    `T.cycles(30);
+    expect_rs(0, RS_CLEAR_WAIT, "clear credit: ready with no REQ credit");
+    check(clear_masks.size() == clears_before, "clear credit: a ReadSetClear went out with no REQ credit");
+    reach(CASE_CLEAR_CREDIT, clear_masks.size() == clears_before && sent == 2 * NumDemandMshr,
+          "clear waiting for a REQ credit");
+
+    `L2.req_stall_pct = 20;
+    wait_rs(0, RS_IDLE, "clear credit: after the credits come back");
+    check(clear_masks.size() == clears_before + 1 && clear_masks[clears_before] == 2'b01,
+          "clear credit: the clear of thread 0 was not sent once a credit came back");
     quiet();
   endtask
 
