@@ -503,7 +503,12 @@ is accepted when the snooped line hits the signature of the whole read set,
 which contains every set the cache can hold. A replay is never a failure,
 except where a directed test asks for a cause. A retire that meets its own
 notice in one cycle is treated as a retire of a noticed load, because the core
-cannot react to a notice in the cycle it is given.
+cannot react to a notice in the cycle it is given. So is a notice in the cycle
+after the retire. An eviction in the retire's own cycle is ordered first (see
+the interface specification, Meetings of the two threads) and gives its notice
+a cycle later. The model cannot tell such a notice from one that a snoop or a
+drain would wrongly give a load retired in the cycle of its check, so an abort
+that came from such a notice would be accepted.
 
 Read-set extension
 ~~~~~~~~~~~~~~~~~~

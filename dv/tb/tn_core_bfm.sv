@@ -330,6 +330,13 @@ module tn_core_bfm
     return n + store_q.size();
   endfunction
 
+  // Neither retired nor squashed
+  function automatic bit tag_open(int tag);
+    int i;
+    i = lq_of_tag(tag);
+    return i >= 0 && lq[i].state inside {LQ_QUEUED, LQ_FLIGHT, LQ_WAIT, LQ_DONE};
+  endfunction
+
   function automatic int lq_of_tag(int tag);
     foreach (lq[i]) if (lq[i].state != LQ_FREE && lq[i].tag == tag) return i;
     return -1;
@@ -794,11 +801,13 @@ module tn_core_bfm
         if (ntc_mask_i[i]) begin
           notices++;
           if (lq[i].state inside {LQ_FLIGHT, LQ_WAIT, LQ_DONE}) lq[i].noticed = 1;
-          else if (lq[i].state == LQ_QUARANTINE && lq[i].txn && cycle <= lq[i].retired_at + 1) begin
-            // The notice met the retire on the port, so the core could not issue it again.
+          else if (lq[i].state == LQ_QUARANTINE && lq[i].txn && cycle <= lq[i].retired_at + 2) begin
+            // The notice met the retire on the port, or came in the cycle after it from an eviction
+            // in the retire's own cycle, which orders the eviction first. Either way the core could
+            // not issue the load again.
             retire_races++;
             tn_ref_model::noticed_retire(lq[i].thread);
-            note($sformatf("notice of LQ %0d in the cycle of its retire", i));
+            note($sformatf("notice of LQ %0d %0d cycles after its retire was driven", i, cycle - lq[i].retired_at));
           end
           else if (lq[i].state == LQ_FREE) fail($sformatf("notice for LQ %0d that is not tracked", i));
         end
