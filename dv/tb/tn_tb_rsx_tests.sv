@@ -1122,7 +1122,8 @@ module tn_tb_rsx_tests
   // throughout (no abort). In each of the first three attempts, once 1,100 lines are read, a
   // peer writes one of the first lines read, which has usually left the cache with its mark by
   // then (abort, conflict). The transaction starts again from its first line after every abort,
-  // and once the three writes are done an attempt must read all 4,096 lines and commit.
+  // and once the three writes are done an attempt must read all 4,096 lines and commit. A line is
+  // read only once the load of the line before it in its set has retired.
   task automatic test_large_read_set();
     localparam int unsigned Lines = 4 * 1024;
     localparam int unsigned ReadSets = 120;
@@ -1130,6 +1131,7 @@ module tn_tb_rsx_tests
     line_addr_t bystanders[$];
     logic [31:0] sig_start, sig_end, track_start, track_end, conflict_start, conflict_end;
     int unsigned planned, other_aborts, other_conflicts, bystander_writes, attempt;
+    int tags[Lines];
     bit done;
     longint unsigned window_start, window_fills, window_cycles, window_total;
     real install_rate;
@@ -1166,8 +1168,10 @@ module tn_tb_rsx_tests
       tbegin(0);
       aborted = 0;
       for (int i = 0; i < Lines && !aborted; i++) begin
-        while (`CORE.free_count() < 8) @(posedge clk_i);
-        void'(`CORE.load(i % 2, addr_of(reads[i]) + 8 * (i % 8), SIZE_8, 1));
+        // A fill prefers a victim that is not R, so it would evict the line of an unretired load of
+        // the same set, and a retire that meets that eviction aborts the transaction.
+        while (`CORE.free_count() < 8 || (i >= ReadSets && `CORE.tag_open(tags[i - ReadSets]))) @(posedge clk_i);
+        tags[i] = `CORE.load(i % 2, addr_of(reads[i]) + 8 * (i % 8), SIZE_8, 1);
         if (i == 1100) begin
           window_start = cycle;
           window_fills = fills_seen;
@@ -1193,8 +1197,7 @@ module tn_tb_rsx_tests
         end
 
         // Any other abort must have a cause that the reference model accepts, which it checks on
-        // its own. A load noticed in the cycle of its retire is one, because the fills evict lines
-        // that only unretired loads hold before any read-set line.
+        // its own. A load noticed in the cycle of its retire or the cycle after is one.
         if (`SMT.aborts_since(0, mark) != 0 && !aborted) begin
           cause_e cause;
           cause = `SMT.first_abort_since(0, mark);
