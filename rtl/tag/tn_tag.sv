@@ -398,8 +398,8 @@ module tn_tag
   logic                        s0_valid;
   set_t                        s0_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [           1:0] s0_may_valid;
-  set_t       [           1:0] s0_may_set;
+  logic       [1:0][      3:0] s0_pick;
+  set_t       [           3:0] s0_cand_set;
   logic       [           6:1] s_valid;
   set_t       [           6:1] s_set;
   logic       [NumMStages-1:0] m_valid;
@@ -493,8 +493,8 @@ module tn_tag
       .rep_go_i          (rep_go),
       .s0_valid_o        (s0_valid),
       .s0_set_o          (s0_set),
-      .s0_may_valid_o    (s0_may_valid),
-      .s0_may_set_o      (s0_may_set),
+      .s0_pick_o         (s0_pick),
+      .s0_cand_set_o     (s0_cand_set),
       .s_valid_o         (s_valid),
       .s_set_o           (s_set),
       .rep_push_o        (s_rep_push),
@@ -572,8 +572,8 @@ module tn_tag
       .rep_flight_o     (rep_flight),
       .rty_set_o        (rty_set),
       .rty_pend_i       (rep_query_hit[1]),
-      .s0_valid_i       (s0_may_valid),
-      .s0_set_i         (s0_may_set),
+      .s0_pick_i        (s0_pick),
+      .s0_cand_set_i    (s0_cand_set),
       .s_valid_i        (s_valid),
       .s_set_i          (s_set),
       .m_valid_o        (m_valid),

@@ -81,8 +81,8 @@ module tn_tag_mpipe
     input  logic                       rty_pend_i,
 
     // INTERLOCKS
-    input  logic [           1:0] s0_valid_i,  // either S0 pick may take the set
-    input  set_t [           1:0] s0_set_i,
+    input  logic [1:0][      3:0] s0_pick_i,   // either S0 pick may take the set
+    input  set_t [           3:0] s0_cand_set_i,
     input  logic [           6:1] s_valid_i,
     input  set_t [           6:1] s_set_i,
     output logic [NumMStages-1:0] m_valid_o,
@@ -158,11 +158,23 @@ module tn_tag_mpipe
     end
   end
 
-  function automatic logic m0_free(set_t set, logic [1:0] s0_valid, set_t [1:0] s0_set,
+  // S0 may take the set
+  function automatic logic s0_takes(set_t set, logic [1:0][3:0] pick, set_t [3:0] cand_set);
+    logic taken;
+    taken = 1'b0;
+    for (int unsigned c = 0; c < 4; c++) begin
+      if ((pick[0][c] || pick[1][c]) && cand_set[c] == set) begin
+        taken = 1'b1;
+      end
+    end
+    return taken;
+  endfunction
+
+  function automatic logic m0_free(set_t set, logic [1:0][3:0] s0_pick, set_t [3:0] s0_cand_set,
                                    logic [6:1] s_valid, set_t [6:1] s_set, mop_t m1, mop_t m2,
                                    mop_t m3, mop_t m4, mop_t m5, mop_t m6);
     logic free;
-    free = !(s0_valid[0] && s0_set[0] == set) && !(s0_valid[1] && s0_set[1] == set);
+    free = !s0_takes(set, s0_pick, s0_cand_set);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid[k] && s_set[k] == set) begin
         free = 1'b0;
@@ -234,21 +246,21 @@ module tn_tag_mpipe
 
   // A repair was promised M0 and every tag read port for this cycle
   assign rep_enter = rep_go_q && rep_q.valid && m1_accept && m0_free(
-      rep_q.set, s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q, m5_q, m6_q
+      rep_q.set, s0_pick_i, s0_cand_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q, m5_q, m6_q
   );
 
   always_comb begin
     logic rty_ok;
     rty_ok = rty_q[0].valid && (!rty_q[0].parity_wait || !rty_pend_i);
     rty_go = !m0_closed_q && m1_accept && rty_ok &&
-        m0_free(op_set(rty_q[0]), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
-                m5_q, m6_q);
+        m0_free(op_set(rty_q[0]), s0_pick_i, s0_cand_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q,
+                m4_q, m5_q, m6_q);
     inst_go = !m0_closed_q && m1_accept && !rty_q[0].valid && cand_inst.valid && m0_free(
       op_set(
         cand_inst
       ),
-      s0_valid_i,
-      s0_set_i,
+      s0_pick_i,
+      s0_cand_set_i,
       s_valid_i,
       s_set_i,
       m1_q,
@@ -259,11 +271,11 @@ module tn_tag_mpipe
       m6_q
     );
     own_go = !m0_closed_q && m1_accept && !rty_q[0].valid && !inst_go && cand_own.valid &&
-        m0_free(op_set(cand_own), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q, m4_q,
-                m5_q, m6_q);
+        m0_free(op_set(cand_own), s0_pick_i, s0_cand_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q,
+                m4_q, m5_q, m6_q);
     pf_go = !m0_closed_q && m1_accept && !rty_q[0].valid && !inst_go && !own_go && cand_pf.valid
-          && m0_free(op_set(cand_pf), s0_valid_i, s0_set_i, s_valid_i, s_set_i, m1_q, m2_q, m3_q,
-                     m4_q, m5_q, m6_q);
+          && m0_free(op_set(cand_pf), s0_pick_i, s0_cand_set_i, s_valid_i, s_set_i, m1_q, m2_q,
+                     m3_q, m4_q, m5_q, m6_q);
 
     m0 = '0;
     if (rep_enter) begin
@@ -310,7 +322,7 @@ module tn_tag_mpipe
     set_t set;
     set = rep_head_i.set;
     rep_go_d = rep_head_i.valid && !rep_go_q
-             && !(s0_valid_i[0] && s0_set_i[0] == set) && !(s0_valid_i[1] && s0_set_i[1] == set)
+             && !s0_takes(set, s0_pick_i, s0_cand_set_i)
              && !(m0.valid && op_set(m0) == set);
     for (int unsigned k = 1; k <= 5; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
@@ -389,7 +401,7 @@ module tn_tag_mpipe
   always_comb begin
     set_t set;
     set = op_set(cand);
-    inst_s_wait = (s0_valid_i[0] && s0_set_i[0] == set) || (s0_valid_i[1] && s0_set_i[1] == set);
+    inst_s_wait = s0_takes(set, s0_pick_i, s0_cand_set_i);
     for (int unsigned k = 1; k <= 6; k++) begin
       if (s_valid_i[k] && s_set_i[k] == set) begin
         inst_s_wait = 1'b1;

@@ -73,8 +73,8 @@ module tn_tag_spipe
     input  logic                  rep_go_i,
     output logic                  s0_valid_o,
     output set_t                  s0_set_o,
-    output logic [1:0]            s0_may_valid_o,  // S0 picks without and with an S3 read ahead
-    output set_t [1:0]            s0_may_set_o,
+    output logic [1:0][3:0]       s0_pick_o,       // each S0 pick, by candidate
+    output set_t [3:0]            s0_cand_set_o,   // replay, snoop, scrub, drain
     output logic [           6:1] s_valid_o,
     output set_t [           6:1] s_set_o,
 
@@ -338,10 +338,14 @@ module tn_tag_spipe
   assign s0_valid_o        = s0.valid;
   assign s0_set_o          = line_set(s0.line);
 
-  for (genvar rd = 0; rd < 2; rd++) begin : g_s0_may
-    assign s0_may_valid_o[rd] = s0_by[rd].valid;
-    assign s0_may_set_o[rd]   = line_set(s0_by[rd].line);
+  // The M pipe compares each candidate's own set and is given the picks, so that the pick mux
+  // is not in series with M0. At most one candidate is picked in each S0 pick.
+  for (genvar rd = 0; rd < 2; rd++) begin : g_s0_pick
+    assign s0_pick_o[rd] = {ok_drain_by[rd], ok_scrub_by[rd], ok_snp_by[rd], ok_rpl_by[rd]};
   end
+
+  assign s0_cand_set_o = {line_set(cand_drain.line), line_set(cand_scrub.line),
+                          line_set(cand_snp.line), line_set(cand_rpl.line)};
 
   for (genvar k = 1; k <= 6; k++) begin : g_stage_out
     assign s_valid_o[k] = stage[k].valid;
