@@ -1566,6 +1566,16 @@ these figures were taken, the units that feed the marks to tn_tag still held
 them at zero, so synthesis dropped the mark logic, and the figures include
 neither the marks of the tag unit nor the mark check of tn_conflict.
 
+With the row read in S0, the unit layout of ``make pnr-unit UNIT=tn_tag``
+missed its port budget by 28.1 ps (WC setup) on the path from a set bit of
+``snp_req_i`` through the S0 pick and the M0 pick to ``sig_m_req_o``. The M
+pipe now compares each M0 candidate with the own sets of the four S0
+candidates and takes the pick bits of both S0 picks from tn_tag_spipe, so the
+pick mux no longer lies in series with M0. At most one candidate wins each
+pick, so M0 waits in the same cycles as before. After the change ``make synth``
+meets the clock with 18 ps beyond the block's setup margin (FLOW-040), and the
+S1 to ``s_row_q`` paths with 31 ps.
+
 Fabric
 ~~~~~~
 
