@@ -1576,6 +1576,11 @@ pick, so M0 waits in the same cycles as before. After the change ``make synth``
 meets the clock with 18 ps beyond the block's setup margin (FLOW-040), and the
 S1 to ``s_row_q`` paths with 31 ps.
 
+The unit layout still fails after the change. ``make pnr-unit UNIT=tn_tag``
+gives -91.3 ps WC setup slack, on the path from ``snp_req_i`` to ``s_row_q``
+(the S0 set into the row read), and S2 to ``prd_req_o`` fails by 41.7 ps. The
+path to ``sig_m_req_o`` is no longer among the reported ones.
+
 Fabric
 ~~~~~~
 
