@@ -18,4 +18,6 @@ dv/tb/tn_tb_smt_tests.sv
 dv/tb/tn_tb_cover_tests.sv
 dv/tb/tn_tb_mutant_tests.sv
 dv/tb/tn_tb_repair_tests.sv
+dv/tb/tn_tb_rsx_tests.sv
+dv/tb/tn_rsx_monitor.sv
 dv/tb/tn_tb_top.sv
