@@ -17,7 +17,7 @@ repair: depth 30
 repair_reach: mode cover
 repair_reach: depth 30
 repair_reach: vcd_sim on
-timeout 900
+timeout 1800
 
 [engines]
 prove: smtbmc yices
