@@ -1632,15 +1632,17 @@ Flops
 item                                                              flops
 ================================================================  ======
 ``rs_state_q``, ``rs_txn_q`` and ``marked_q`` of two threads      8
+``rs_track_q``, ``rs_idle_q`` and ``clear_busy_q``                5
 ``clear_q``                                                       2
 ``marks`` and ``held`` of 8 notice and 8 WriteBack entries        64
 ``rs_bit`` of 24 MSHRs                                            48
 ``rs_bit`` and ``marks`` of 8 fill buffer slots                   32
+the install request register and the split-marks report           10
 marks of 4 snoop queue entries, and two masks into S1             12
-marks and ``rs_bit`` from M0 to the install, marks from M2 to     about 30
-``evict_o``
+marks and ``rs_bit`` in the M pipe stages and the retry buffer,   about 46
+and victim marks
 ``CTRL.RS_EXT``                                                   1
-total                                                             about 200
+total                                                             about 230
 ================================================================  ======
 
 The eight new 32-bit counters add 256 flops in tn_regs. The estimate of about
