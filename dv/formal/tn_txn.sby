@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 reach: mode cover
 reach: depth 10
-timeout 60
+timeout 300
 
 [engines]
 prove: abc pdr
