@@ -169,8 +169,10 @@ module tn_tag
   logic        [NumLdPorts-1:0]              lp_st_rd_en;
   set_t        [NumLdPorts-1:0]              lp_st_rd_set;
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_st_rd;
-  line_ref_t   [           1:0]              st_ln_ref;
-  line_state_t [           1:0]              st_ln;
+  line_ref_t                                 s2_ln_ref;
+  line_state_t                               s2_ln;
+  line_ref_t   [           0:0]              st_ln_ref;
+  line_state_t [           0:0]              st_ln;
   line_ref_t                                 snp_wr;
   mesi_e                                     snp_mesi;
   line_ref_t                                 drain_wr;
@@ -189,7 +191,7 @@ module tn_tag
 
   tn_tag_state #(
       .NumSetRd (1),
-      .NumLineRd(2)
+      .NumLineRd(1)
   ) u_state (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -200,6 +202,8 @@ module tn_tag
       .rd_state_o    (st_rd),
       .s_rd_set_i    (s_row_set),
       .s_rd_raw_o    (s_row),
+      .s2_ref_i      (s2_ln_ref),
+      .s2_state_o    (s2_ln),
       .ln_ref_i      (st_ln_ref),
       .ln_state_o    (st_ln),
       .lp_rd_en_i    (lp_st_rd_en),
@@ -459,8 +463,8 @@ module tn_tag
       .tag_row_i         (tag_row[RdS]),
       .st_rd_set_o       (s_row_set),
       .st_rd_i           (s_row),
-      .st_ln_ref_o       (st_ln_ref[0]),
-      .st_ln_i           (st_ln[0]),
+      .st_ln_ref_o       (s2_ln_ref),
+      .st_ln_i           (s2_ln),
       .snp_wr_o          (snp_wr),
       .snp_mesi_o        (snp_mesi),
       .drain_wr_o        (drain_wr),
@@ -554,8 +558,8 @@ module tn_tag
       .tag_wr_flip0_o   (tag_wr_flip0),
       .st_rd_set_o      (st_rd_set[0]),
       .st_rd_i          (st_rd[0]),
-      .st_ln_ref_o      (st_ln_ref[1]),
-      .st_ln_i          (st_ln[1]),
+      .st_ln_ref_o      (st_ln_ref[0]),
+      .st_ln_i          (st_ln[0]),
       .inval_wr_o       (inval_wr),
       .inst_wr_o        (inst_wr),
       .inst_state_o     (inst_state),

@@ -31,8 +31,7 @@ module tn_tag_mevict
 
     // TAG COPIES, LINE STATE AND PSEUDO-LRU
     input  logic        [NumTagCopies-1:0][TagRowW-1:0] tag_row_i,
-    output set_t                                        st_rd_set_o,
-    input  line_state_t [     NumWays-1:0]              st_rd_i,
+    input  line_state_t [     NumWays-1:0]              st_rd_i,         // row of the M1 set
     output line_ref_t                                   st_ln_ref_o,
     input  line_state_t                                 st_ln_i,
     output set_t                                        plru_rd_set_o,
@@ -92,7 +91,6 @@ module tn_tag_mevict
   thread_mask_t       m1_active;
   logic               m1_bank_busy;
 
-  assign st_rd_set_o   = op_set(m1_i);
   assign plru_rd_set_o = op_set(m1_i);
 
   always_comb begin

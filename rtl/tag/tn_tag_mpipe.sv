@@ -307,9 +307,12 @@ module tn_tag_mpipe
   // Copy 3 is read again while M1 waits, so its row is there when M1 moves on
   assign tag_rd_en_o       = (m0.valid && m0.kind != MOP_REPAIR) || (m1_q.valid && m1_stall);
   assign tag_rd_set_o      = m1_stall ? op_set(m1_q) : op_set(m0);
+  assign st_rd_set_o       = tag_rd_set_o;
 
   assign sig_m_req_o.valid = m0.valid && m0.kind == MOP_INST && m0.ikind != INST_UPGRADE;
-  assign sig_m_req_o.line  = m0.line;
+  // The line does not wait for the M0 pick, because an install in M0 is either the retry at the
+  // head or the MSHR's request behind an empty retry queue
+  assign sig_m_req_o.line  = rty_q[0].valid ? rty_q[0].line : cand_inst.line;
 
   assign rty_set_o         = op_set(rty_q[0]);
 
@@ -517,7 +520,6 @@ module tn_tag_mpipe
       .cap_req_o      (cap_req_o),
       .cap_sibling_o  (cap_sibling_o),
       .tag_row_i      (tag_row_i),
-      .st_rd_set_o    (st_rd_set_o),
       .st_rd_i        (st_rd_i),
       .st_ln_ref_o    (st_ln_ref_o),
       .st_ln_i        (st_ln_i),
@@ -806,6 +808,8 @@ module tn_tag_mpipe
   };
 
   // ASSERTIONS
+  `TN_ASSERT_NEVER(SigLineNotM0, sig_m_req_o.valid && sig_m_req_o.line != m0.line)
+  `TN_ASSERT(M1RowOfItsSet, 1'b1 |=> !m1_q.valid || op_set(m1_q) == $past(st_rd_set_o))
   `TN_ASSERT_NEVER(RetryOverflow, (m1_retry || m2_retry) && rty_q[RtyDepth-1].valid)
   `TN_ASSERT_NEVER(RowReadClash, m3_d.valid && m3_d.dirty && m3_q.valid && m3_q.dirty)
   `TN_ASSERT_NEVER(RowWriteClash, m4_q.valid && m4_q.install && m5_q.valid && m5_q.install)

@@ -4,7 +4,7 @@ module tn_tag_state
   import tn_tag_pkg::*;
 #(
     parameter int unsigned NumSetRd  = 1,
-    parameter int unsigned NumLineRd = 2
+    parameter int unsigned NumLineRd = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,10 +15,14 @@ module tn_tag_state
     input thread_mask_t active_i,
 
     // READS
-    input  set_t        [  NumSetRd-1:0]              rd_set_i,
-    output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_state_o,
+    input  set_t        [  NumSetRd-1:0]              rd_set_i,      // M0
+    output line_state_t [  NumSetRd-1:0][NumWays-1:0] rd_state_o,    // M1
     input  set_t                                      s_rd_set_i,    // S0
     output line_state_t [   NumWays-1:0]              s_rd_raw_o,    // S1, without the pulse view
+    /* verilator lint_off UNUSEDSIGNAL */  // valid and set are read by the assertions only
+    input  line_ref_t                                 s2_ref_i,      // S2, in the S1 set before
+    /* verilator lint_on UNUSEDSIGNAL */
+    output line_state_t                               s2_state_o,    // S2, with the pulse view
     input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,
     output line_state_t [ NumLineRd-1:0]              ln_state_o,
     input  logic        [NumLdPorts-1:0]              lp_rd_en_i,    // C0
@@ -180,11 +184,34 @@ module tn_tag_state
     end
   end
 
+  // M PIPE READS
+  // The set is given in M0, and the row is registered from state_d, so that M1's tag compare,
+  // victim choice and probe answer start at a register. The M0 set comes out of the M0 pick,
+  // after the writes and pulses that state_d applies.
+  line_state_t [NumSetRd-1:0][NumWays-1:0] m_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  set_t        [NumSetRd-1:0]              m_rd_set_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumSetRd; k++) begin
+        m_row_q[k] <= '{default: StateInvalid};
+      end
+      m_rd_set_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumSetRd; k++) begin
+        m_row_q[k] <= state_d[rd_set_i[k]];
+      end
+      m_rd_set_q <= rd_set_i;
+    end
+  end
+
   // READ PORTS
   always_comb begin
     for (int unsigned k = 0; k < NumSetRd; k++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        rd_state_o[k][w] = eff_view(state_q[rd_set_i[k]][w], commit_i, abort_i);
+        rd_state_o[k][w] = eff_view(m_row_q[k][w], commit_i, abort_i);
       end
     end
     for (int unsigned k = 0; k < NumLineRd; k++) begin
@@ -235,34 +262,47 @@ module tn_tag_state
     end
   end
 
-  // S PIPE READ
-  // The S pipe's row is registered at S0 in the same way, so that the S1 tag compare and the
-  // snoop check start at a register. The row is what state_q holds in S1, before the pulses of
-  // that cycle, because the S1 check applies them to the hit way alone.
-  line_state_t [NumWays-1:0] s_row_d;
+  // S PIPE READS
+  // The S pipe's row is registered at S0, so that the S1 tag compare and the snoop check start
+  // at a register. The row is what state_q holds in S1, before the pulses of that cycle, because
+  // the S1 check applies them to the hit way alone. Unlike the load ports, the row is taken from
+  // state_d: the S0 set comes out of the S0 pick, late in the cycle, well after the writes and
+  // pulses that state_d applies, so applying them after the set mux would only lengthen the path.
   line_state_t [NumWays-1:0] s_row_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
   set_t                      s_rd_set_q;
+
+  // The row moves on to S2 with the writes and pulses of S1 applied, which is what state_q holds
+  // in S2 for the set of S1. The S2 line read then selects a way of a register instead of one of
+  // the 1,024 lines behind the S2 set and way.
+  line_state_t [NumWays-1:0] s2_row_d;
+  line_state_t [NumWays-1:0] s2_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  set_t                      s2_rd_set_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
-      s_row_d[w] = line_next(eff_view(state_q[s_rd_set_i][w], commit_i, abort_i), writes,
-                             s_rd_set_i, way_t'(w));
+      s2_row_d[w] = line_next(eff_view(s_row_q[w], commit_i, abort_i), writes, s_rd_set_q,
+                              way_t'(w));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s_row_q    <= '{default: StateInvalid};
-      s_rd_set_q <= '0;
+      s_row_q     <= '{default: StateInvalid};
+      s_rd_set_q  <= '0;
+      s2_row_q    <= '{default: StateInvalid};
+      s2_rd_set_q <= '0;
     end else begin
-      s_row_q    <= s_row_d;
-      s_rd_set_q <= s_rd_set_i;
+      s_row_q     <= state_d[s_rd_set_i];
+      s_rd_set_q  <= s_rd_set_i;
+      s2_row_q    <= s2_row_d;
+      s2_rd_set_q <= s_rd_set_q;
     end
   end
 
   assign s_rd_raw_o = s_row_q;
+  assign s2_state_o = eff_view(s2_row_q[s2_ref_i.way], commit_i, abort_i);
 
   // USEFUL PREFETCHES
   // Both ports hitting one prefetched line in a cycle make one useful prefetch
@@ -321,5 +361,10 @@ module tn_tag_state
     `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_q[lp_rd_set_q[k]])
   end
   `TN_ASSERT_NEVER(SRowStale, s_row_q != state_q[s_rd_set_q])
+  for (genvar k = 0; k < NumSetRd; k++) begin : g_m_assert
+    `TN_ASSERT_NEVER(MRowStale, m_row_q[k] != state_q[m_rd_set_q[k]])
+  end
+  `TN_ASSERT_NEVER(S2RowStale, s2_row_q != state_q[s2_rd_set_q])
+  `TN_ASSERT_NEVER(S2ReadOutsideRow, s2_ref_i.valid && s2_ref_i.set != s2_rd_set_q)
 
 endmodule
