@@ -642,8 +642,8 @@ M pipe
 ============  ===================================================================
 stage         work and ports
 ============  ===================================================================
-M0            arbitration and the set interlock; tag copy 3 read;
-              ``sig_m_req_o`` with the line of an install
+M0            arbitration and the set interlock; tag copy 3 and line state
+              row read; ``sig_m_req_o`` with the line of an install
 M1            victim choice on the effective state and pseudo-LRU;
               ``sig_m_hit_i``; ``slot_prefetch_i`` for a fill; ``probe_rsp_o``
               for a probe; ``cap_req_o`` while the victim is a W line
@@ -1543,43 +1543,40 @@ tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
 thread is decided in a cycle in which one of its requests had ``mark`` set,
 as it does for ``sibling``.
 
-S1 timing
-~~~~~~~~~
+Tag unit timing
+~~~~~~~~~~~~~~~
 
-The S pipe reads its row of line state in S0. tn_tag_state registers the row
-of the set that S0 takes, with the writes of that cycle applied, as it does
-for the load ports, so the S1 tag compare and ``snp_check_o`` start at
-registers and no longer wait for the 128-set read. Both mark masks come
-straight from the S1 stage register. The row register holds exactly what
-``state_q`` holds for that set in S1, which an assertion checks.
+Every pipe of tn_tag now reads its line state from a register. The S pipe's
+row is registered in S0 for the set that S0 takes, and the M pipe's in M0 for
+the set that M1 will hold (the M0 pick, or M1's own set while it stalls). Both
+registers load from ``state_d``, the next state of the array, so they hold
+exactly what ``state_q`` holds for their set in S1 and M1. The load ports
+still select from ``state_q`` and apply the writes to the selected row,
+because their set comes from ``ld_req_i`` early in the cycle and the late
+writes would otherwise lie in front of the set multiplexer. The S0 and M0 sets
+come out of their picks, after the writes and pulses have settled, so there
+the multiplexer is the better last step before the register.
 
-The layout estimate of ``make synth`` met the clock with 8 ps to spare on the
-release tree, and with 64 ps on the tree just before the change, which adds
-the extension's fields, ports and counters with the new outputs held at their
-released values. After the change the estimate is 7 ps. The worst path then
-runs from the M2 set through the M2 line read and ``m_loss_o`` into tn_lsu's
-notice logic, which the change does not touch, and the new S0 row reads
-follow at 18 to 27 ps. No path from the S1 register is among the four worst.
-The two trees before the change differ by 56 ps without a change on these
-paths, so a difference of that size between two runs means little. When
-these figures were taken, the units that feed the marks to tn_tag still held
-them at zero, so synthesis dropped the mark logic, and the figures include
-neither the marks of the tag unit nor the mark check of tn_conflict.
+The S row moves on to S2 with the writes and pulses of S1 applied, and the S2
+line read selects the S2 way from that register. The snoop's state write and
+the row read request on ``prd_req_o`` therefore no longer wait for a read of
+one line of 1,024. The line of ``sig_m_req_o`` is taken from the head of the
+retry queue, or from the MSHR's request when the queue is empty, because an
+install in M0 can only be one of these two. Only its valid bit waits for the
+M0 pick. Assertions check each row register against ``state_q``
+(``SRowStale``, ``S2RowStale``, ``MRowStale``), that M1's op belongs to the
+registered set, and that the line of ``sig_m_req_o`` is M0's.
 
-With the row read in S0, the unit layout of ``make pnr-unit UNIT=tn_tag``
-missed its port budget by 28.1 ps (WC setup) on the path from a set bit of
-``snp_req_i`` through the S0 pick and the M0 pick to ``sig_m_req_o``. The M
-pipe now compares each M0 candidate with the own sets of the four S0
-candidates and takes the pick bits of both S0 picks from tn_tag_spipe, so the
-pick mux no longer lies in series with M0. At most one candidate wins each
-pick, so M0 waits in the same cycles as before. After the change ``make synth``
-meets the clock with 18 ps beyond the block's setup margin (FLOW-040), and the
-S1 to ``s_row_q`` paths with 31 ps.
+We made these changes after the unit layout of ``make pnr-unit UNIT=tn_tag``
+missed setup at WC by 91.3 ps. The failing paths ran from S2 through the S2
+line read to ``prd_req_o`` (-91.3 ps), from M1 through the M1 row read and
+tag compare to ``probe_rsp_o`` (-90.8 ps), from M1 through the M0 pick to
+``sig_m_req_o`` (-49.8 ps), from ``snp_req_i`` through the S0 pick into the
+S0 row read (-41.7 ps), and into a load port's row (-11.9 ps). The release 1.2.1 layout of the unit had met setup by 28.0 ps, and
+none of these paths was changed by the extension except the S0 row read, so
+most of the loss came from the larger unit (174,761 cells against 169,696).
 
-The unit layout still fails after the change. ``make pnr-unit UNIT=tn_tag``
-gives -91.3 ps WC setup slack, on the path from ``snp_req_i`` to ``s_row_q``
-(the S0 set into the row read), and S2 to ``prd_req_o`` fails by 41.7 ps. The
-path to ``sig_m_req_o`` is no longer among the reported ones.
+LAYOUT_RESULTS
 
 Fabric
 ~~~~~~
