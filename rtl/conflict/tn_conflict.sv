@@ -33,6 +33,7 @@ module tn_conflict
     // Depth and the abort handshake do not change a conflict
     /* verilator lint_off UNUSEDSIGNAL */
     input  txn_state_t [NumThreads-1:0] txn_i,
+    input  txn_state_t [NumThreads-1:0] txn_next_i,  // txn_i of the next cycle
     /* verilator lint_on UNUSEDSIGNAL */
     output abort_req_t [NumThreads-1:0] snp_abort_o,
     output abort_req_t [NumThreads-1:0] cap_abort_o,
@@ -49,7 +50,7 @@ module tn_conflict
     input  logic                         rs_clear_gnt_i,
     input  logic                         rs_clear_ack_i,
     output thread_mask_t                 rs_track_o,
-    output thread_mask_t                 rs_idle_o,
+    output thread_mask_t                 rs_idle_o,        // IDLE with the pending pulse applied
     output logic                         clear_busy_o,
     output rs_state_e   [NumThreads-1:0] rs_state_o,
 
@@ -65,12 +66,14 @@ module tn_conflict
   thread_mask_t               marked_q;
   thread_mask_t               marked_d;
   thread_mask_t               rs_track_q;
-  thread_mask_t               rs_idle_q;
+  thread_mask_t               rs_idle_q;     // with the pending pulse applied
+  thread_mask_t               rs_idle_d;
   thread_mask_t               clear_q;
   thread_mask_t               clear_d;
   logic                       clear_busy_q;
   thread_mask_t               active;
   thread_mask_t               pulse;
+  thread_mask_t               pulse_next;
   thread_mask_t               track;         // TRACK with the pending pulse applied
   thread_mask_t               outer_begin;
   thread_mask_t               clear_ready;
@@ -82,6 +85,7 @@ module tn_conflict
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       active[thread]      = txn_i[thread].active;
       pulse[thread]       = txn_i[thread].commit_q | txn_i[thread].abort_q;
+      pulse_next[thread]  = txn_next_i[thread].commit_q | txn_next_i[thread].abort_q;
       outer_begin[thread] = txn_i[thread].outer_begin;
       clear_ready[thread] = rs_state_q[thread] == RS_CLEAR_WAIT;
     end
@@ -147,6 +151,12 @@ module tn_conflict
       if (wb_mark_alloc_i[thread]) begin
         marked_d[thread] = 1'b1;
       end
+
+      // The pulse of the next cycle comes from tn_txn's next state, so tn_fabric reads a flop
+      // that already shows the thread IDLE in its pulse cycle.
+      rs_idle_d[thread] = rs_state_d[thread] == RS_IDLE
+                          || (rs_state_d[thread] == RS_TRACK && !marked_d[thread]
+                              && pulse_next[thread]);
     end
   end
 
@@ -167,8 +177,8 @@ module tn_conflict
       clear_busy_q <= clear_d != '0;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         rs_track_q[thread] <= rs_state_d[thread] == RS_TRACK;
-        rs_idle_q[thread]  <= rs_state_d[thread] == RS_IDLE;
       end
+      rs_idle_q <= rs_idle_d;
     end
   end
 
@@ -464,7 +474,7 @@ module tn_conflict
     `TN_ASSERT(MarkAborts, snp_abort_o[thread].mark |-> snp_abort_o[thread].valid)
     `TN_ASSERT(SentMatchesClear, (rs_state_q[thread] == RS_CLEAR_SENT) == clear_q[thread])
     `TN_ASSERT(TrackCopy, rs_track_q[thread] == (rs_state_q[thread] == RS_TRACK))
-    `TN_ASSERT(IdleCopy, rs_idle_q[thread] == (rs_state_q[thread] == RS_IDLE))
+    `TN_ASSERT(IdleCopy, rs_idle_q[thread] == (rs_state_now[thread] == RS_IDLE))
     `TN_ASSERT(AckOnlyClear, rs_clear_ack_i && !clear_q[thread] && !pulse[thread]
                              && !outer_begin[thread]
                              |=> $stable(rs_state_q[thread]))
@@ -484,6 +494,8 @@ module tn_conflict
     `TN_COVER(CoverAckWithBegin, clear_done && clear_q[thread] && outer_begin[thread]
                                  && cfg_i.rs_ext)
     `TN_COVER(CoverAckInPulse, clear_done && clear_q[thread] && pulse[thread])
+    `TN_COVER(CoverIdleInPulse, rs_state_q[thread] == RS_TRACK && pulse[thread]
+                                && rs_idle_q[thread])
     `TN_COVER(CoverBeginInPulse, rs_state_q[thread] == RS_TRACK && pulse[thread]
                                  && outer_begin[thread])
     `TN_COVER(CoverBeginWhileClearing, outer_begin[thread] && cfg_i.rs_ext

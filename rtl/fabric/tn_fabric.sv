@@ -63,7 +63,7 @@ module tn_fabric
     output logic      snp_wdat_ready_o,
 
     // READ-SET EXTENSION
-    input  thread_mask_t rs_idle_i,
+    input  thread_mask_t rs_idle_i,     // with the pending pulse applied
     input  logic         clear_busy_i,
     input  thread_mask_t rs_clear_req_i,
     output logic         rs_clear_gnt_o,

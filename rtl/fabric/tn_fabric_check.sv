@@ -31,7 +31,7 @@ module tn_fabric_check
     input  logic      slot_free_i,
 
     // READ-SET EXTENSION
-    input  thread_mask_t rs_idle_i,
+    input  thread_mask_t rs_idle_i,     // with the pending pulse applied
     input  logic         clear_busy_i,
     output logic         clear_ack_o,
 
