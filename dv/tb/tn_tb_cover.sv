@@ -907,6 +907,8 @@ module tn_tb_cover
   RsxRandom: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[26]);
   RsxSpurious: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[27]);
   RsxClearCredit: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[28]);
+  RsxPulseSnoop: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[29]);
+  RsxPulseAnswer: cover property (@(posedge clk_i) tn_tb_top.u_rsx_tests.reached[30]);
 
   // ===========================================================================
   // PROPERTIES

@@ -19,6 +19,8 @@ module tn_tb_rsx_tests
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
   localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
   localparam logic [ApbAddrW-1:0] RegTxnStatus1 = 12'h040;
   localparam logic [ApbAddrW-1:0] RegSmtCntBase = 12'h300;
   localparam logic [31:0] CtrlRsExt = 32'h0000_0003;  // SCRUB_EN and RS_EXT
@@ -58,6 +60,8 @@ module tn_tb_rsx_tests
     CASE_RANDOM,
     CASE_SPURIOUS,
     CASE_CLEAR_CREDIT,
+    CASE_PULSE_SNOOP,
+    CASE_PULSE_ANSWER,
     CASE_COUNT
   } case_e;
 
@@ -79,6 +83,7 @@ module tn_tb_rsx_tests
   `TN_TEST("rsx_notices_full", test_notices_full())
   `TN_TEST("rsx_reset", test_reset())
   `TN_TEST("rsx_bad_input", test_bad_input())
+  `TN_TEST("rsx_bad_mark_pulse", test_bad_mark_pulse())
   `TN_TEST("rsx_large_read_set", test_large_read_set())
   `TN_TEST("rsx_random", test_random())
   `TN_TEST("spurious_abort_rsx", test_spurious(0))
@@ -111,11 +116,17 @@ module tn_tb_rsx_tests
     fab_srsp_t       ack;
   } fill_ack_t;
 
+  typedef struct {
+    longint unsigned at;
+    fab_rdat_t       beat;
+  } beat_in_t;
+
   marked_t         marked_notices[$];
   marked_t         marked_writebacks[$];
   fill_ack_t       fill_acks[$];
   snoop_in_t       snoops_in[$];
   snoop_out_t      snoops_out[$];
+  beat_in_t        beats_in[$];
   longint unsigned clear_at[$];
   thread_mask_t    clear_masks[$];
   longint unsigned clear_ack_at[$];
@@ -155,6 +166,7 @@ module tn_tb_rsx_tests
           default: ;
         endcase
       end
+      if (tn_tb_top.rdat_valid) beats_in.push_back('{cycle, tn_tb_top.rdat});
       if (tn_tb_top.rdat_valid && tn_tb_top.rdat.beat && read_addr.exists(int'(tn_tb_top.rdat.id))) begin
         last_beat_at[line_of(read_addr[int'(tn_tb_top.rdat.id)])] = cycle;
         fills_seen++;
@@ -1157,6 +1169,205 @@ module tn_tb_rsx_tests
     `L2.inject_clear_ack();
     `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
     reach(CASE_UNSOLICITED_ACK, !`L2.clear_in_flight(), "unsolicited clear acknowledgement");
+    `T.after_bad_input();
+    `T.check_log_clean();
+  endtask
+
+  // ===========================================================================
+  // BAD MARKS IN THE PULSE CYCLE
+  // ===========================================================================
+  // Thread 0 tracks without a marked entry, so the pulse of its TABORT or TEND takes it to IDLE.
+  // A SnpShared, or the second beat of an answer to a plain load of thread 1, carries the mark of
+  // thread 0 and is released from three cycles before the command to eight after it. Every
+  // reader sees the state with the pulse applied, so a mark checked in the pulse cycle or later
+  // is bad: logged, counted and removed. One checked earlier is the mark of a thread in TRACK.
+  // Only the first beat of the answer is free of the mark, so a second beat that keeps it splits
+  // the answer, and one whose mark is removed installs the line with no marks.
+  typedef enum int unsigned {
+    PULSE_SNOOP,
+    PULSE_ANSWER
+  } pulse_msg_e;
+
+  task automatic end_txn(input bit commit, input int unsigned mark, output txn_rsp_t rsp);
+    if (commit) `SMT.tend_now(0, rsp, mark);
+    else begin
+      `SMT.cmd(0, TCMD_ABORT, rsp);
+      for (int c = 0; c < 2000 && tn_ref_model::thread_aborting(0); c++) @(posedge clk_i);
+    end
+  endtask
+
+  // The cycle of the first COMMIT or ABORT response of thread 0 since mark, 0 if none
+  function automatic longint unsigned pulse_cycle(int unsigned mark);
+    for (int i = mark; i < `CORE.txn_log.size(); i++)
+      if (`CORE.txn_log[i].kind inside {TRSP_COMMIT, TRSP_ABORT}) return `CORE.txn_log_at[i];
+    return 0;
+  endfunction
+
+  // The cycle of the n-th RDAT beat of id on the port from cycle from, 0 if none
+  function automatic longint unsigned beat_cycle(logic [FabIdW-1:0] id, longint unsigned from, int unsigned n);
+    int unsigned seen;
+    seen = 0;
+    foreach (beats_in[i])
+      if (beats_in[i].at >= from && beats_in[i].beat.id == id) begin
+        seen++;
+        if (seen == n) return beats_in[i].at;
+      end
+    return 0;
+  endfunction
+
+  // The id of the read of line that left on REQ, -1 if none
+  function automatic int read_id(line_addr_t line);
+    foreach (read_addr[i]) if (line_of(read_addr[i]) == line) return i;
+    return -1;
+  endfunction
+
+  task automatic pulse_round(input pulse_msg_e msg, input bit commit, input int delay, input int unsigned round,
+                             output int offset);
+    line_addr_t line;
+    logic [31:0] bad_before, bad_after, old_before, old_after, log, addr_lo, addr_hi;
+    logic [PaW-1:0] want_addr;
+    int unsigned mark, tag;
+    int load_tag, id;
+    longint unsigned from, sent, pulse, start;
+    txn_rsp_t rsp;
+    bit bad;
+    string what, why;
+    what = $sformatf("%s %s, release %0d", msg == PULSE_SNOOP ? "snoop" : "answer", commit ? "TEND" : "TABORT",
+                     delay);
+    offset = -1000;
+    line = make_line(540000 + 100 * int'(msg) + round, 20 + round % 8);
+    if (msg == PULSE_SNOOP) load_plain(1, line, what);
+    `T.reg_write(RegErrLog, 32'h1);
+    counter(EV_BAD_FABRIC, bad_before);
+    counter(EV_RSX_OLD_MARK, old_before);
+    mark = log_mark(0);
+    tbegin(0);
+    expect_rs(0, RS_TRACK, what);
+    from = cycle;
+
+    // The message waits at the L2 until its release
+    if (msg == PULSE_SNOOP) begin
+      `L2.hold_snoops = 1;
+      tag = `L2.submit(OP_PEER_READ, 1, line, '0, '0);
+      `T.cycles(12);
+      `L2.snoop_marks_next = 2'b01;
+    end else begin
+      `L2.hold_second_beats = 1;
+      `L2.split_marks_next = 2'b01;
+      start = cycle;
+      load_tag = -1;
+      while (load_tag < 0 && cycle - start < WaitLimit) begin
+        load_tag = ld(1, 1, addr_of(line) + 8);
+        if (load_tag < 0) @(posedge clk_i);
+      end
+      id = -1;
+      while ((id < 0 || beat_cycle(FabIdW'(id), from, 1) == 0) && cycle - start < WaitLimit) begin
+        @(posedge clk_i);
+        id = read_id(line);
+      end
+      if (!holds(id >= 0 && beat_cycle(FabIdW'(id), from, 1) != 0, $sformatf("%s: no first beat", what))) begin
+        `L2.hold_second_beats = 0;
+        return;
+      end
+      `T.cycles(4);
+    end
+
+    // A negative delay holds the command back instead, so that both start from the same edge
+    fork
+      begin
+        `T.cycles(delay < 0 ? -delay : 0);
+        end_txn(commit, mark, rsp);
+      end
+      begin
+        `T.cycles(delay < 0 ? 0 : delay);
+        if (msg == PULSE_SNOOP) `L2.release_snoops();
+        else `L2.hold_second_beats = 0;
+      end
+    join
+    check(rsp.kind == (commit ? TRSP_COMMIT : TRSP_ABORT), $sformatf("%s: the command answered %s %s", what,
+                                                                     rsp.kind.name(), rsp.cause.name()));
+    if (msg == PULSE_SNOOP) op_wait(tag, what);
+    else begin
+      start = cycle;
+      while (!`CORE.result_ready(load_tag) && cycle - start < WaitLimit) @(posedge clk_i);
+      check(`CORE.result_ready(load_tag) && `CORE.result_kind[load_tag] == LD_HIT,
+            $sformatf("%s: the load of thread 1 did not end as a HIT", what));
+    end
+    `T.cycles(10);
+
+    // The check comes in the cycle after the message is on its port
+    if (msg == PULSE_SNOOP) begin
+      int snoop;
+      snoop = snoop_of(line, from);
+      sent = snoop >= 0 ? snoops_in[snoop].at : 0;
+      want_addr = addr_of(line);
+    end else begin
+      sent = beat_cycle(FabIdW'(id), from, 2);
+      want_addr = PaW'(id);
+    end
+    pulse = pulse_cycle(mark);
+    if (!holds(sent != 0 && pulse != 0, $sformatf("%s: the message or the pulse was not seen", what))) return;
+    offset = int'(sent + 1) - int'(pulse);
+    bad = offset >= 0;
+
+    counter(EV_BAD_FABRIC, bad_after);
+    counter(EV_RSX_OLD_MARK, old_after);
+    `T.reg_read(RegErrLog, log);
+    `T.reg_read(RegErrAddrLo, addr_lo);
+    `T.reg_read(RegErrAddrHi, addr_hi);
+    note($sformatf("%s: on the port in cycle %0d, command taken in %0d, pulse in %0d", what, sent,
+                   `CORE.cmd_taken_at, pulse));
+    what = $sformatf("%s, checked %0d cycles from the pulse", what, offset);
+    note($sformatf("%s: EV_BAD_FABRIC +%0d, EV_RSX_OLD_MARK +%0d, ERR_LOG %h", what, bad_after - bad_before,
+                   old_after - old_before, log));
+
+    // A bad mark is logged and removed. Only the snoop's mark can be checked before the pulse
+    // without an error, and the answer then splits.
+    if (bad || msg == PULSE_ANSWER) begin
+      err_e want;
+      want = bad ? ERR_FAB_BAD_MARK : ERR_FAB_MARK_SPLIT;
+      check(bad_after - bad_before == 1, $sformatf("%s: EV_BAD_FABRIC moved by %0d, expected 1", what,
+                                                   bad_after - bad_before));
+      check(log[0] && log[12:8] == 5'(want), $sformatf("%s: ERR_LOG reads %h, expected %s", what, log,
+                                                       want.name()));
+      check({addr_hi[15:0], addr_lo} == want_addr, $sformatf("%s: ERR_ADDR reads %h, expected %h", what,
+                                                             {addr_hi[15:0], addr_lo}, want_addr));
+    end else begin
+      check(bad_after == bad_before, $sformatf("%s: EV_BAD_FABRIC moved by %0d", what, bad_after - bad_before));
+      check(!log[0], $sformatf("%s: ERR_LOG reads %h", what, log));
+    end
+    if (bad)
+      check(old_after == old_before, $sformatf("%s: EV_RSX_OLD_MARK moved by %0d, so the mark was not removed", what,
+                                               old_after - old_before));
+
+    // The model's bounds, which allow both readings while a marked entry may still show
+    check(tn_ref_model::rsx_counter_ok(EV_BAD_FABRIC, bad_after, why), $sformatf("%s: %s", what, why));
+    check(tn_ref_model::rsx_counter_ok(EV_RSX_OLD_MARK, old_after, why), $sformatf("%s: %s", what, why));
+    `T.reg_write(RegErrLog, 32'h1);
+    quiet();
+    wait_rs(0, RS_IDLE, what);
+  endtask
+
+  task automatic test_bad_mark_pulse();
+    int unsigned exact[2][2];
+    int unsigned early[2][2];
+    setup();
+    `L2.send_stall_pct = 0;
+    for (int msg = 0; msg < 2; msg++)
+      for (int commit = 0; commit < 2; commit++)
+        for (int delay = -3; delay <= 8; delay++) begin
+          int offset;
+          pulse_round(pulse_msg_e'(msg), commit[0], delay, 12 * (2 * msg + commit) + delay + 3, offset);
+          if (offset == 0) exact[msg][commit]++;
+          if (offset == -1) early[msg][commit]++;
+        end
+    for (int msg = 0; msg < 2; msg++)
+      note($sformatf("%s: %0d TABORT and %0d TEND rounds checked in the pulse cycle, %0d and %0d in the cycle before",
+                     msg == 0 ? "snoop" : "answer", exact[msg][0], exact[msg][1], early[msg][0], early[msg][1]));
+    reach(CASE_PULSE_SNOOP, exact[0][0] != 0 && exact[0][1] != 0 && early[0][0] != 0 && early[0][1] != 0,
+          "snoop mark checked in the pulse cycle and in the cycle before");
+    reach(CASE_PULSE_ANSWER, exact[1][0] != 0 && exact[1][1] != 0 && early[1][0] != 0 && early[1][1] != 0,
+          "answer mark checked in the pulse cycle and in the cycle before");
     `T.after_bad_input();
     `T.check_log_clean();
   endtask
