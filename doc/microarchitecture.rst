@@ -1323,19 +1323,21 @@ tn_conflict keeps, per thread, ``rs_state_q`` (``rs_state_e``: IDLE 0, TRACK
 1, CLEAR_WAIT 2, CLEAR_SENT 3), ``rs_txn_q`` and ``marked_q``, and one
 ``clear_q`` mask for the clear in flight (zero when none is). Its inputs are:
 
-=========================  =========  =========================================================
-signal                     from       meaning
-=========================  =========  =========================================================
-``txn_i[t].outer_begin``   tn_txn     an outermost TBEGIN of t is taken and answered ``BEGIN``
-                                      (new field, high in that cycle only)
-``txn_i[t].commit_q``,     tn_txn     the pulses, as released
+============================  =========  =========================================================
+signal                        from       meaning
+============================  =========  =========================================================
+``txn_i[t].outer_begin``      tn_txn     an outermost TBEGIN of t is taken and answered ``BEGIN``
+                                         (new field, high in that cycle only)
+``txn_i[t].commit_q``,        tn_txn     the pulses, as released
 ``txn_i[t].abort_q``
-``cfg_i.rs_ext``           tn_regs    ``CTRL.RS_EXT`` (new field of ``cfg_t``)
-``wb_mark_alloc_i``        tn_wb      threads in the marks of an entry allocated in this cycle
-``wb_held_i``              tn_wb      per thread, some live entry holds it
-``rs_clear_gnt_i``         tn_fabric  REQ takes the ReadSetClear in this cycle
-``rs_clear_ack_i``         tn_fabric  an ``RSP_CLEAR_ACK`` passed its check in this cycle
-=========================  =========  =========================================================
+``txn_next_i[t].commit_q``,   tn_txn     the pulses of the next cycle (``txn_next_o``)
+``txn_next_i[t].abort_q``
+``cfg_i.rs_ext``              tn_regs    ``CTRL.RS_EXT`` (new field of ``cfg_t``)
+``wb_mark_alloc_i``           tn_wb      threads in the marks of an entry allocated in this cycle
+``wb_held_i``                 tn_wb      per thread, some live entry holds it
+``rs_clear_gnt_i``            tn_fabric  REQ takes the ReadSetClear in this cycle
+``rs_clear_ack_i``            tn_fabric  an ``RSP_CLEAR_ACK`` passed its check in this cycle
+============================  =========  =========================================================
 
 ``rs_clear_req_o`` is valid while ``clear_q`` is zero and some thread is in
 CLEAR_WAIT with ``wb_held_i`` clear, and carries those threads. In the cycle
@@ -1358,6 +1360,26 @@ changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgeme
 is seen by the readers from the next cycle. The three outputs are flops of
 their own, loaded from the next state beside ``rs_state_q``, which adds five
 flops to the table below.
+
+``rs_idle_q`` differs from the other two in that it already has the pending
+pulse applied. Its only reader is tn_fabric, which judges bad marks against
+it, and interface.rst makes a thread whose pulse leaves TRACK with
+``marked_q`` clear IDLE in the pulse cycle. tn_conflict loads ``rs_idle_q[t]``
+when the next state is IDLE, or when it is TRACK with ``marked_q`` clear in
+the next cycle and ``txn_next_i[t]`` carries a pulse. ``txn_next_i`` is
+tn_txn's ``txn_next_o``, the values that load its ``commit_q`` and
+``abort_q`` in the same cycle, which tn_tag already takes for its own copy of
+``txn_o``. So tn_fabric still reads a flop at its port, and the decision
+reaches a flop in tn_conflict through one AND-OR. Feeding the pulse of
+``txn_i`` through tn_conflict to tn_fabric instead would put a path through
+two units behind tn_txn's output. An assertion checks that ``rs_idle_q`` is
+the state with the pulse applied. An acknowledgement in the decision cycle,
+below, leaves the next state in TRACK with ``marked_q`` clear and a pulse
+due, so ``rs_idle_q`` shows IDLE from the decision cycle + 1, as every other
+reader sees it. With this change ``make pnr-unit UNIT=tn_conflict`` met timing
+with 134.3 ps of WC setup slack and 64.9 ps of WC hold slack. Only comments
+of tn_fabric changed, and ``make pnr-unit UNIT=tn_fabric`` gave the slacks and
+cell count of the release.
 
 ``rs_state_q`` still holds TRACK in the pulse cycle, so tn_conflict applies
 the pulse to it before the other events of that cycle:
@@ -1591,9 +1613,10 @@ Fabric
   requests, because its id 0 belongs to MSHR 0. tn_fabric counts
   ``EV_RSX_CLEAR`` in the cycle in which the clear is on ``req_o``.
 * SNP: when a snoop is pushed into the snoop queue, one cycle after
-  ``snp_valid_i``, its marks of threads in ``rs_idle_q`` are removed and
-  reported as ``ERR_FAB_BAD_MARK`` with the snoop's line, through the snoop
-  error queue. A snoop beyond its credits is dropped before this check.
+  ``snp_valid_i``, its marks of threads in ``rs_idle_q`` (IDLE with the
+  pending pulse applied) are removed and reported as ``ERR_FAB_BAD_MARK``
+  with the snoop's line, through the snoop error queue. A snoop beyond its
+  credits is dropped before this check.
 * RDAT: a beat of a read that passes the released checks has its marks of
   threads in ``rs_idle_q`` removed and reported through the RDAT error queue,
   which then holds at most one error per beat as before. The beat goes to
@@ -1609,6 +1632,15 @@ that fails a released check are dropped before their marks are looked at.
 tn_fabric therefore counts at most six a cycle, and the seventh of
 ``ev_max`` is the split marks of tn_mshr. The RDAT marks are checked in
 tn_fabric_check, which takes ``rs_idle_q`` and ``clear_busy_q`` for this.
+
+The later mark checks agree with this one. A mark that passes it names a
+thread that is not IDLE in the check cycle. If that thread has left TRACK by
+the time the snoop reaches S1, or the answer installs, tn_conflict or tn_tag
+counts the mark as old in ``EV_RSX_OLD_MARK``, and a removed mark is counted
+only in ``EV_BAD_FABRIC``. A bad mark is removed before the slot takes the
+marks of a first beat or compares those of a second, so when a pulse falls
+between the two checks of one answer, the beats differ and tn_mshr reports
+``ERR_FAB_MARK_SPLIT`` as for any other split.
 
 tn_regs registers ``CTRL.RS_EXT`` into ``cfg_o``, reads ``RS_STATE`` from
 ``rs_state_q``, and adds the counters of registers.rst.

@@ -568,6 +568,19 @@ installs with no marks. An ``RSP_CLEAR_ACK`` with no clear in flight adds
 other bad opcodes. An install with marks of a thread that may be in TRACK puts
 the line among the thread's lines that a peer's write may abort.
 
+The monitor passes a cycle's transaction responses to the model before the
+snoop and the beat that the L1 checks in that cycle, so a mark checked in the
+cycle of its thread's ``COMMIT`` or ``ABORT`` response is judged with the
+pulse applied. A thread that leaves TRACK with no marked message seen keeps
+its CLEAR_WAIT reading for 256 cycles, so such a mark may be bad and only
+raises the upper bound of ``EV_BAD_FABRIC``. ``rsx_bad_mark_pulse`` therefore
+takes the outcome of each round from the specification. Its thread makes no
+marked entry, so it is IDLE from its pulse cycle, and the test also checks
+that the counters stay within the model's bounds. It is the only test that
+calls ``rsx_counter_ok``, no test calls ``rsx_smt_counter_ok``, and none
+compares ``rsx_errors`` with the error log. Outside that test the bounds in
+the table below are therefore not checked.
+
 ``EV_RSX_MARKED_NOTICE``, ``EV_RSX_MARKED_WB`` and ``EV_RSX_CLEAR`` are exact and
 go into the expected counts. The others depend on cycles that the ports do not
 show, and ``rsx_counter_ok`` and ``rsx_smt_counter_ok`` check them against
@@ -2216,6 +2229,10 @@ The properties are:
 
 * tn_conflict: a snoop that finds a present line with R and W clear raises no
   abort, neither on ``snp_abort_o`` nor in the verdict (``SpecOnlyNoAbort``).
+  ``rs_idle_q`` is IDLE with the pending pulse applied (``idle_seen_copy``).
+  For this the proof assumes that the pulses of ``txn_i`` are those of
+  ``txn_next_i`` one cycle before, and none in the first cycle after reset,
+  which the tn_txn proof gives (``NextIsCopied``).
 * tn_txn: ``commit_q`` and ``abort_q`` are never high together
   (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
   abort decided in the cycle of a commit wins (``CommitBeatsAbort``).
