@@ -1797,6 +1797,160 @@ range of places for each store and narrowed the open pairs one at a time. Run
 on the same copy, it accepted the load, and the copy failed only on the
 testbench's check that the chain settles B after X.
 
+Writeback buffer unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wb_random``, ``wb_random_2`` and ``wb_directed`` (top ``tn_wb_tb`` in
+``dv/tb/unit/``) drive tn_wb on its own and check every output, each cycle,
+against a model of its WriteBack, WriteClean and notice entries. We wrote the
+testbench and its model from the microarchitecture note (M pipe,
+Clean-before-write, Notice and WriteBack entries), the interface specification
+(L2 link protocol and L2-assisted read-set extension) and the port list of
+tn_wb, without reading the unit's body. ``+mode=random`` or ``+mode=directed``
+picks the stimulus and ``+seed`` seeds it.
+
+The inputs keep the contracts that tn_wb's neighbours give it:
+
+=====================================  ==========================================================
+input                                  how the testbench drives it
+=====================================  ==========================================================
+``evict_i``, ``evict_upgrade_i``,      an M pipe model takes the allocation token in M2 for a
+``m_query_i``                          victim whose line has no entry, while an entry of the
+                                       right kind is free and no drain holds a reservation, and
+                                       evicts one to three cycles later. Victims are dirty (R or
+                                       not, marked or not), clean, clean and marked, clean R
+                                       without marks, or clean with an Upgrade in flight
+``clean_i``, ``s_query_i``             a drain reserves an entry in S1 while the token is free
+                                       and more entries are free than drains hold, and sends its
+                                       copy five cycles later, or gives the reservation back
+                                       (15% of drains)
+``srch_i``, ``snp_query_i``,           random lines of a pool of 24 lines and one line outside
+``snp_mark_query_i``                   it, in half of the cycles or more
+``req_ready_i``, ``wdat_ready_i``      random, from 3% to 100% of the cycles, set anew in each
+                                       phase of 2,500 cycles
+``rsp_valid_i``, ``rsp_i``             the L2 model acknowledges a write 2 to 88 cycles after
+                                       its last beat, or for up to 30% of writes after its REQ,
+                                       which can be before its beats. It acknowledges a notice 4
+                                       to 98 cycles after its allocation, sends one message a
+                                       cycle, and holds them all in the last 400 cycles of a
+                                       phase, so that both kinds of entry fill up
+``txn_i``                              two threads begin and end transactions, with the commit
+                                       or abort pulse in the cycle after the decision. Marks
+                                       name only threads in a transaction that do not pulse in
+                                       the cycle of the eviction
+``rst_ni``                             one to four cycles low, every 5,000 to 12,000 cycles of
+                                       the random run
+=====================================  ==========================================================
+
+The model counts an entry as live from the cycle after its allocation. A write
+frees in the cycle after its acknowledgement, or after its last WDAT beat when
+the acknowledgement came first, and a notice frees in the cycle after its
+acknowledgement. The checks are:
+
+* ``wb_free_count_o`` is eight less the live WriteBack and WriteClean entries,
+  and ``wb_free_o`` is high while it is above zero. ``ntc_free_o`` is high
+  while a notice entry is free, ``ntc_next_id_o`` then names a free one, and a
+  notice takes the id shown in the cycle of its eviction.
+* Every write sends exactly one REQ, then WDAT beats 0 and 1 with its id. The
+  REQ carries the write's opcode, the line address, keep-sharer for an R
+  victim, the held mask of a WriteBack (zero for a WriteClean) and an id of
+  24 to 31 that no other live entry has. Each beat carries the entry's data
+  and poison with ``snoop`` clear. A write not sent 2,000 cycles after its
+  allocation fails the test, and every entry must be freed within 3,000 cycles
+  once the stimulus stops.
+* ``m_hit_o`` and ``srch_hit_o`` are high for a line with any live entry, and
+  ``s_hit_o`` for a line with a live WriteBack or WriteClean entry.
+  ``snp_rsp_o`` gives that entry's data and poison, and an index that agrees
+  with its REQ id.
+* ``snp_mark_rsp_o`` is the OR of ``marks`` over the live entries of the line.
+  A pulse clears its thread's bit from the next cycle. The bit of a thread
+  that pulses in the cycle of the search is not judged, because that thread
+  no longer tracks when the snoop reaches S1.
+* ``held_o`` is the OR of the held masks of the live entries, whatever the
+  pulses, and ``ntc_marks_o`` gives each notice entry's held mask, or zero
+  for a free entry. ``mark_alloc_o`` gives the marks of a WriteBack or notice
+  allocated in the cycle, and zero for a WriteClean or a victim that takes no
+  entry.
+* ``ev_o`` counts only ``EV_WRITEBACK``, ``EV_WRITECLEAN`` and
+  ``EV_RSX_MARKED_WB``, at most one of each a cycle. Since reset, each count
+  lies between the REQs of its kind sent more than two cycles before and the
+  allocations of its kind (the marked WriteBack REQs for ``EV_RSX_MARKED_WB``).
+* ``err_o`` stays clear and no control output is unknown after reset.
+
+The watchdog ends a run that passes 300,000 cycles as a failure. A run also
+fails when it never fills either kind of entry, acknowledges no write before
+its beats, reads no snoop data or mark, sends no marked WriteBack, keeps no
+held mask past a pulse, stalls no REQ, resets no live entry or has no victim
+that takes no entry.
+
+``wb_directed`` runs seven cases: every write entry taken and one freed and
+taken again, every notice entry taken and two freed out of order, victims
+that take no entry, marks of both threads cleared by an abort and a commit
+while the held masks and the WriteBack's marks keep them, snoop data from a
+poisoned WriteBack and a WriteClean until their acknowledgements, an
+acknowledgement that comes before the WDAT beats, and 200 cycles of REQ and
+WDAT backpressure followed by a reset of a full buffer.
+
+The testbench does not check:
+
+* A query of the line that is allocated in the same cycle. The specification
+  gives that case only for the mark search, which cannot meet it.
+* ``s_hit_o`` for a line with only a notice entry, because a drained line is
+  present and a notice entry is for an absent line. The specification does
+  not say whether the S pipe query sees notices.
+* Two live entries of one line, which the M2 and S1 checks of the line rule
+  out, so the mark search ORs over one entry in practice.
+* ``req_o.be``, the answers to a query whose ``valid`` is low, and whether
+  ``req_valid_o`` stays high until it is taken. The specification does not fix
+  them for these internal ports. tn_wb's own assertions check its WDAT
+  handshake.
+* Grants and acknowledgements meant for tn_mshr, and unsolicited or repeated
+  acknowledgements. The specification gives their outcome at the L2 port
+  (``ERR_FAB_BAD_OP``, dropped) but not whether tn_fabric passes them on to
+  tn_wb.
+* Marks at ``evict_i`` that name a thread pulsing in that cycle, which the
+  contract rules out and tn_wb asserts.
+* The exact cycle of an event count within its two-cycle window.
+
+``make test TESTS="wb_*" JOBS=2`` passed the three tests in 4.9 s
+(``wb_random``, 8,299,900 checks over 100,086 cycles), 3.5 s (``wb_random_2``,
+8,217,846 checks) and 0.2 s (``wb_directed``, 38,999 checks over 478
+cycles). ``wb_random`` allocated 2,660 WriteBacks, 9,154 WriteCleans and
+4,685 notices, had no free write entry in 34,128 cycles and no free notice
+entry in 12,912, and acknowledged 259 writes before their last beat.
+
+We checked that the testbench fails on faults in tn_wb. The faults below are
+deliberate test bugs. Each was planted in a copy of ``rtl/wb/tn_wb.sv`` under
+``build/``, by replacing the first occurrence of a name after the port list
+as the table gives, and the testbench was compiled against the copy with the
+plusargs of ``wb_random`` and ``wb_directed``. Every one of them failed both
+tests.
+
+=======================================================  ===========================================
+replaced, at its first use after the port list           first failed check of ``wb_random``
+=======================================================  ===========================================
+``commit_q`` by ``abort_q``                              ``snp_mark_rsp_o`` keeps a committed mark
+``abort_q`` by ``commit_q``                              ``snp_mark_rsp_o`` keeps an aborted mark
+``REQ_WRITE_CLEAN`` by ``REQ_WRITE_BACK``                REQ opcode
+``EV_RSX_MARKED_WB`` by ``EV_RSX_MARKED_NOTICE``         an event that is not tn_wb's
+``RSP_NOTICE_ACK`` by ``RSP_GRANT``                      ``ntc_marks_o`` of an acknowledged notice
+``WbIdBase`` by ``(WbIdBase + 1)``                       WDAT beat with no REQ sent
+``req_ready_i`` by ``1'b1``                              WDAT beat with no REQ sent
+``wdat_ready_i`` by ``1'b1``                             WDAT beat 1 before beat 0
+``MESI_M`` by ``MESI_E``                                 ``wb_free_count_o``
+``evict_upgrade_i`` by ``1'b0``                          ``srch_hit_o`` for a line that has no entry
+``snp_mark_query_i`` by ``m_query_i``                    ``snp_mark_rsp_o``
+``req_o.keep_sharer`` by ``req_o.be[0]``                 REQ ``keep_sharer``
+``wdat_o.poison`` by ``wdat_o.snoop``                    WDAT ``snoop`` set
+``snp_rsp_o.data`` by ``snp_rsp_o.data[BeatW-1:0]``      ``snp_rsp_o.data``
+``ntc_next_id_o =`` by ``ntc_next_id_o = NtcIdW'(1) +``  ``ntc_marks_o`` of the wrong entry
+``wb_free_o =`` by ``wb_free_o = 1'b1 ||``               ``wb_free_o`` with no entry free
+``held_o =`` by ``held_o = thread_mask_t'(1) |``         ``held_o``
+=======================================================  ===========================================
+
+The ``MESI_M`` fault failed ``wb_directed`` on the cycle watchdog, after its
+full-buffer case waited for writes that were never made.
+
 Design cover tests
 ~~~~~~~~~~~~~~~~~~
 
