@@ -16,7 +16,7 @@ module tn_tag_props
     input logic                            s_token_take,
     input logic                            s_clean_ask,    // S1 transactional drain, entry free
     input line_state_t                     s_clean_state,  // effective state of that drain's line
-    input line_state_t  [             1:0] st_ln,
+    input line_state_t  [             0:0] st_ln,  // M2 line
     input line_ref_t                       drain_wr,
     input line_state_t                     drain_state,    // stored state of the drained line
     input logic                            drain_susp,     // the drain in S5 is a suspended store
@@ -107,7 +107,7 @@ module tn_tag_props
   `TN_ASSERT_NEVER(SuspendedWriteSet, susp_write_set)
   `TN_ASSERT_NEVER(WritebackFullTake, wb_full_take)
   `TN_ASSERT_NEVER(EvictWriteSet, evict_o.valid && evict_o.state.w)
-  `TN_ASSERT_NEVER(VictimWriteSet, m_token_take && st_ln[1].w)
+  `TN_ASSERT_NEVER(VictimWriteSet, m_token_take && st_ln[0].w)
   `TN_ASSERT_NEVER(CleanWriteSet, clean_bad)
   `TN_ASSERT_NEVER(TokenOrder, s_clean_ready && (s_token_take == m_token_take))
 
@@ -198,7 +198,7 @@ module tn_tag_props
 `ifndef TN_TAG_REPAIR
   always @(*) begin
     evict_write_set : assert (!(evict_o.valid && evict_o.state.w));
-    victim_write_set : assert (!(m_token_take && st_ln[1].w));
+    victim_write_set : assert (!(m_token_take && st_ln[0].w));
     clean_write_set : assert (!clean_bad);
     // M2 wins the token over a drain in S1, and one of the two always takes it
     token_order : assert (!s_clean_ready || (s_token_take == !m_token_take));
