@@ -1598,7 +1598,13 @@ S0 row read (-41.7 ps), and into a load port's row (-11.9 ps). The release 1.2.1
 none of these paths was changed by the extension except the S0 row read, so
 most of the loss came from the larger unit (174,761 cells against 169,696).
 
-LAYOUT_RESULTS
+After the change the unit layout meets setup by 152.8 ps at WC and
+516.2 ps at BC, with hold slacks of 18.1 ps and 23.6 ps (``make pnr-unit
+UNIT=tn_tag``). The unit has 148,725 cells instead of 174,761, mostly because
+the two reads of one line of 1,024 are gone. ``make synth`` meets the clock
+with 7 ps beyond the block's setup margin. Its worst paths run from the M
+stage registers through the S0 pick's set interlock into the S0 row read, and
+from ``ret_lq_id_i`` into the same row.
 
 Fabric
 ~~~~~~
