@@ -82,6 +82,9 @@ lint-benches:
 # UNOPTFLAT stay in build/coverage/build.log. An error line in that log fails the target even
 # where Verilator exits 0.
 COV_DIR   := $(BUILD)/coverage
+# The coverage build runs the longest tests three to four times slower than the simulator
+# (smt_spurious_abort_rsx took 587 s on a loaded machine), so its runs get a longer limit.
+COV_TIMEOUT ?= 1800
 COV_JOBS  ?= $(JOBS)
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
              --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1
@@ -96,7 +99,7 @@ coverage:
 	[ -x $(COV_DIR)/obj/Vtn_tb_top ] || { echo "coverage: no binary in $(COV_DIR)/obj"; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(COV_DIR)/build_seconds
 	python3 dv/coverage/coverage.py --binary $(COV_DIR)/obj/Vtn_tb_top --out $(COV_DIR) \
-	  --jobs $(COV_JOBS) --build-seconds $$(cat $(COV_DIR)/build_seconds)
+	  --jobs $(COV_JOBS) --timeout $(COV_TIMEOUT) --build-seconds $$(cat $(COV_DIR)/build_seconds)
 
 # FORMAL
 # One SymbiYosys job per unit, run from dv/formal, up to JOBS at a time. The jobs that need smaller sizes read a
