@@ -1602,9 +1602,11 @@ After the change the unit layout meets setup by 152.8 ps at WC and
 516.2 ps at BC, with hold slacks of 18.1 ps and 23.6 ps (``make pnr-unit
 UNIT=tn_tag``). The unit has 148,725 cells instead of 174,761, mostly because
 the two reads of one line of 1,024 are gone. ``make synth`` meets the clock
-with 7 ps beyond the block's setup margin. Its worst paths run from the M
-stage registers through the S0 pick's set interlock into the S0 row read, and
-from ``ret_lq_id_i`` into the same row.
+with 48 ps beyond the block's setup margin. Its worst paths end at the S0 row
+register, from ``ret_lq_id_i`` through the retire's R write in ``state_d``, and
+from the M2 register. A run of the tree before the bad-mark change in
+tn_conflict gave 7 ps, on the path from the M5 register through the S0 pick,
+which shows how much the estimate moves between runs.
 
 Fabric
 ~~~~~~
