@@ -2175,7 +2175,9 @@ pass here but stay out of the merged figures.
 
 The target fails when:
 
-* a test listed as ``pass`` fails here, crashes or runs past 600 s;
+* a test listed as ``pass`` fails here, crashes or runs past 1,800 s (the
+  longest test, ``smt_spurious_abort_rsx``, took 587 s in this build on a
+  loaded machine);
 * lines or branches of ``rtl/`` are under 90%;
 * a cover point of ``tn_tb_cover`` is missed;
 * an exclusion matches no point, no longer finds its text on its line, or
