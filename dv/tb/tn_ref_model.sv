@@ -1025,6 +1025,7 @@ package tn_ref_model;
     bit              unseen;  // CLEAR_WAIT with a marked entry whose message has not left yet
     longint unsigned pulse_at;
     longint unsigned due_at;  // first cycle a clear carrying the thread could be taken, 0 for none
+    longint unsigned idle_at[$];  // mark checks of unsure verdict that found this reading IDLE
   } rs_reading_t;
   typedef rs_reading_t rs_reading_q_t[$];
 
@@ -1042,6 +1043,21 @@ package tn_ref_model;
     longint unsigned at;
   } rsx_error_t;
 
+  // A mark check whose verdict waits for the thread's readings to agree. The beat fields serve
+  // the second beat of an answer, whose split also depends on the first beat's checks.
+  typedef struct {
+    longint unsigned id;
+    rsx_error_t      err;        // reported when a mark of an IDLE thread is found
+    thread_mask_t    marks;
+    thread_mask_t    sure_idle;  // marks of threads IDLE in every reading
+    longint unsigned query[NumThreads];  // ids of the readings' verdicts, 0 for none
+    bit              split;      // also compare with the first beat
+    rsx_error_t      split_err;
+    thread_mask_t    first_marks;
+    thread_mask_t    first_idle;
+    longint unsigned first_query[NumThreads];
+  } rs_check_t;
+
   typedef struct {
     bit              valid;
     snp_op_e         op;
@@ -1050,6 +1066,7 @@ package tn_ref_model;
     thread_mask_t    marks;     // bad marks removed
     thread_mask_t    hit_sure;  // mark hits of threads in TRACK in every reading
     thread_mask_t    old_sure;  // marks of threads out of TRACK in every reading
+    thread_mask_t    hit_maybe; // threads whose check may find a mark hit
     longint unsigned at;        // cycle on snp_i
     longint unsigned epoch[NumThreads];
   } rs_snoop_t;
@@ -1072,7 +1089,6 @@ package tn_ref_model;
   int              rs_req_credits;
   longint unsigned rs_last_maybe_track[NumThreads];
   longint unsigned rs_sure_track_since[NumThreads];  // 0 while some reading is out of TRACK
-  bit              rs_ever_track;
   logic [3:0]      rs_state_hist[NumThreads][4];  // states allowed in the last four cycles, newest first
   rs_snoop_t       rs_snoops[1 << SnpIdW];
   req_op_e         rs_req_op[1 << FabIdW];
@@ -1085,7 +1101,7 @@ package tn_ref_model;
   longint unsigned rs_abort_due[NumThreads];
   cause_e          rs_abort_cause[NumThreads];
   string           rs_abort_why[NumThreads];
-  longint unsigned rsx_bad_unsure;  // snoops and beats whose mark may be bad or old
+  longint unsigned rsx_bad_unsure;  // mark checks not counted yet, each of which may count one
   thread_mask_t    l2_marks[line_addr_t];
   thread_mask_t    rs_last_clear;
   thread_mask_t    l2_clear_mask;  // a clear the L2 model took, compared a cycle later
@@ -1098,6 +1114,28 @@ package tn_ref_model;
   longint unsigned rsx_smt_min[SEV_COUNT];
   longint unsigned rsx_smt_max[SEV_COUNT];
   rsx_error_t      rsx_errors[$];
+
+  // Verdicts of mark checks on threads that may be IDLE
+  longint unsigned rs_query_next;
+  int              rs_verdict[longint unsigned];  // 1 IDLE, 0 not IDLE, -1 open, -2 lost by a merge
+  rs_check_t       rs_checks[$];
+  longint unsigned rs_beat_query[1 << FabIdW][NumThreads];
+  thread_mask_t    rs_beat_idle[1 << FabIdW];
+  longint unsigned rs_beat_port_at[line_addr_t];  // cycle of an answer's second beat on rdat_i
+  thread_mask_t    rs_beat_raw[1 << FabIdW];  // first beat's marks as they came
+  longint unsigned rs_open_queries[NumThreads][$];
+  bit              rs_fill_unsure[line_addr_t];  // the answer's marks wait for a verdict
+  longint unsigned rsx_checks_lost;
+
+  // Counting inputs that the ports leave open
+  longint unsigned rs_log_cleared_at;
+  bit              rs_sig_track_open;  // a signature insert of a thread in TRACK became possible
+  longint unsigned rs_upgrade_last;    // last cycle an Upgrade was in flight
+  longint unsigned rs_mark_abort_at[NumThreads];  // cycle of the abort response judged for the mark counters
+  longint unsigned rs_abort_epoch[NumThreads];    // epoch that the abort response ended
+  bit              rs_mark_sure[NumThreads];
+  bit              rs_mark_maybe[NumThreads];
+  longint unsigned rs_mark_hit_until[NumThreads];  // last cycle an abort may follow a possible mark hit
 
   // STATE QUERIES
   function automatic logic [3:0] rs_states_now(thread_t t);
@@ -1163,9 +1201,116 @@ package tn_ref_model;
             rs_read[t][i].unseen == rs_read[t][j].unseen && rs_read[t][i].pulse_at == rs_read[t][j].pulse_at) begin
           if (rs_read[t][i].due_at != 0 && (rs_read[t][j].due_at == 0 || rs_read[t][i].due_at < rs_read[t][j].due_at))
             rs_read[t][j].due_at = rs_read[t][i].due_at;
+          rs_merge_idle(rs_read[t][j].idle_at, rs_read[t][i].idle_at);
           rs_read[t].delete(i);
           break;
         end
+  endfunction
+
+  // Two readings that merge keep the verdicts they agree on. The others can no longer be told,
+  // so their checks stay within the bounds.
+  function automatic void rs_merge_idle(ref longint unsigned kept[$], input longint unsigned gone[$]);
+    longint unsigned both[$];
+    foreach (kept[k]) begin
+      bit found;
+      found = 0;
+      foreach (gone[g]) if (gone[g] == kept[k]) found = 1;
+      if (found) both.push_back(kept[k]);
+      else rs_verdict[kept[k]] = -2;
+    end
+    foreach (gone[g]) begin
+      bit found;
+      found = 0;
+      foreach (kept[k]) if (kept[k] == gone[g]) found = 1;
+      if (!found) rs_verdict[gone[g]] = -2;
+    end
+    kept = both;
+  endfunction
+
+  // A verdict on whether thread t is IDLE now, given once its readings agree
+  function automatic longint unsigned rs_query(thread_t t);
+    longint unsigned q;
+    rs_query_next++;
+    q = rs_query_next;
+    rs_verdict[q] = -1;
+    rs_open_queries[t].push_back(q);
+    for (int i = 0; i < rs_read[t].size(); i++)
+      if (rs_read[t][i].state == RS_IDLE) rs_read[t][i].idle_at.push_back(q);
+    return q;
+  endfunction
+
+  function automatic void rs_settle(thread_t t);
+    if (rs_read[t].size() != 1 || rs_open_queries[t].size() == 0) return;
+    for (int k = 0; k < rs_read[t][0].idle_at.size(); k++)
+      if (rs_verdict[rs_read[t][0].idle_at[k]] == -1) rs_verdict[rs_read[t][0].idle_at[k]] = 1;
+    for (int k = 0; k < rs_open_queries[t].size(); k++)
+      if (rs_verdict[rs_open_queries[t][k]] == -1) rs_verdict[rs_open_queries[t][k]] = 0;
+    rs_open_queries[t].delete();
+    rs_read[t][0].idle_at.delete();
+  endfunction
+
+  function automatic int rs_verdict_of(longint unsigned q);
+    return q == 0 ? 0 : rs_verdict[q];
+  endfunction
+
+  // Errors in the order they were found
+  function automatic void rs_error(rsx_error_t e);
+    int at;
+    at = rsx_errors.size();
+    while (at > 0 && rsx_errors[at-1].at > e.at) at--;
+    rsx_errors.insert(at, e);
+  endfunction
+
+  // Checks whose verdicts have all come in are counted now
+  function automatic void rs_decide();
+    for (int t = 0; t < NumThreads; t++) rs_settle(thread_t'(t));
+    for (int i = 0; i < rs_checks.size(); i++) begin
+      rs_check_t c;
+      thread_mask_t idle;
+      thread_mask_t first_idle;
+      bit open;
+      bit lost;
+      c = rs_checks[i];
+      idle = c.sure_idle;
+      first_idle = c.first_idle;
+      open = 0;
+      lost = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        int v;
+        v = rs_verdict_of(c.query[t]);
+        open |= v == -1;
+        lost |= v == -2;
+        idle[t] |= v == 1;
+        v = c.split ? rs_verdict_of(c.first_query[t]) : 0;
+        open |= v == -1;
+        lost |= v == -2;
+        first_idle[t] |= v == 1;
+      end
+      if (open && !lost) continue;
+      rs_checks.delete(i);
+      i--;
+      if (lost) begin
+        rsx_checks_lost++;
+        continue;
+      end
+      rsx_bad_unsure--;
+      if (!c.split && (c.marks & idle) != '0) begin
+        count(EV_BAD_FABRIC);
+        rs_error(c.err);
+      end
+      if (c.split && (c.first_marks & ~first_idle) != (c.marks & ~idle)) begin
+        count(EV_BAD_FABRIC);
+        rs_error(c.split_err);
+      end
+    end
+  endfunction
+
+  // The mark checks that wait for a verdict, 0 once every check since cycle from is counted
+  function automatic int unsigned rsx_undecided(longint unsigned from = 0);
+    int unsigned n;
+    n = 0;
+    foreach (rs_checks[i]) if (rs_checks[i].err.at >= from) n++;
+    return n;
   endfunction
 
   // Keeps the readings that allow what the port showed; when none does, the failure is reported
@@ -1178,7 +1323,13 @@ package tn_ref_model;
       return;
     end
     fail($sformatf("thread %0d, tracking state %0b (bit per state): %s", t, rs_states_now(t), what));
-    r = '{state: fallback, marked: fallback == RS_CLEAR_WAIT, unseen: 0, pulse_at: rs_pulse_at[t], due_at: 0};
+    for (int k = 0; k < rs_open_queries[t].size(); k++) rs_verdict[rs_open_queries[t][k]] = -2;
+    rs_open_queries[t].delete();
+    r.state = fallback;
+    r.marked = fallback == RS_CLEAR_WAIT;
+    r.unseen = 0;
+    r.pulse_at = rs_pulse_at[t];
+    r.due_at = 0;
     rs_read[t] = {r};
   endfunction
 
@@ -1259,6 +1410,7 @@ package tn_ref_model;
     bit              rsx_before[line_addr_t];  // lines read in the transaction before
     bit              mark_inv[line_addr_t];    // peer SnpInvalids with a possible mark hit
     bit              mark_evict[line_addr_t];  // L2 evictions with a possible mark hit
+    bit              marked_gone[line_addr_t];  // lines that left with the thread's mark while it was surely in TRACK
     bit              rsx_terms = 1;
 
     function new(thread_t thread);
@@ -1410,6 +1562,7 @@ package tn_ref_model;
                 wset.exists(line_of(windows[lq].addr)) && windows[lq].nonspec)
               return 1;
           foreach (snoops[i]) begin
+            if (!rsx_terms && marked_gone.exists(snoops[i].line)) continue;
             if (wset.exists(snoops[i].line)) return 1;
             if (snoops[i].op == SNP_INVALID && !snoops[i].evict &&
                 (rset.exists(snoops[i].line) || may_read.exists(snoops[i].line)))
@@ -1429,7 +1582,7 @@ package tn_ref_model;
         CAUSE_CAPACITY: begin
           if (write_set_overflows()) return 1;
           foreach (snoops[i])
-            if (snoops[i].op == SNP_INVALID && snoops[i].evict &&
+            if (snoops[i].op == SNP_INVALID && snoops[i].evict && !(!rsx_terms && marked_gone.exists(snoops[i].line)) &&
                 (rset.exists(snoops[i].line) || wset.exists(snoops[i].line) || signature_hit(snoops[i].line)))
               return 1;
           if (rsx_terms) foreach (mark_evict[l]) if (mark_line_read(l)) return 1;
@@ -1450,23 +1603,23 @@ package tn_ref_model;
       rsx_now.delete();
       mark_inv.delete();
       mark_evict.delete();
+      marked_gone.delete();
     endfunction
 
-    // An abort that only a mark hit explains was raised through a mark
+    // An abort that only a mark hit explains was raised through a mark. Without the mark terms, a
+    // snoop of a line that left with the thread's mark explains nothing either, because every
+    // SnpInvalid of that line in the same TRACK period carries the mark or meets its entry.
     function void mark_abort(cause_e cause);
       string unused;
       bit plain;
       bit with_marks;
-      smt_event_e ev;
       if (!(cause inside {CAUSE_CONFLICT, CAUSE_CAPACITY})) return;
-      ev = id == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK;
       with_marks = cause_allowed(cause, unused);
       rsx_terms = 0;
       plain = cause_allowed(cause, unused);
       rsx_terms = 1;
       if (plain || !with_marks) return;
-      rsx_smt_min[ev]++;
-      if (rsx_smt_max[ev] < rsx_smt_min[ev]) rsx_smt_max[ev] = rsx_smt_min[ev];
+      rs_mark_abort(id, 1);
     endfunction
 
     // A snoop or write that must have aborted the transaction
@@ -2884,7 +3037,11 @@ package tn_ref_model;
   // previous cycle, the REQ credit and rsx_tick.
   function automatic void rsx_reset();
     rs_reading_t idle;
-    idle = '{state: RS_IDLE, marked: 0, unseen: 0, pulse_at: 0, due_at: 0};
+    idle.state = RS_IDLE;
+    idle.marked = 0;
+    idle.unseen = 0;
+    idle.pulse_at = 0;
+    idle.due_at = 0;
     for (int t = 0; t < NumThreads; t++) begin
       rs_read[t] = {idle};
       rs_txn[t] = 0;
@@ -2896,7 +3053,28 @@ package tn_ref_model;
       rs_sure_track_since[t] = 0;
       rs_abort_due[t] = 0;
       for (int k = 0; k < 4; k++) rs_state_hist[t][k] = 4'b0001;
+      rs_open_queries[t].delete();
+      rs_mark_abort_at[t] = 0;
+      rs_mark_sure[t] = 0;
+      rs_mark_maybe[t] = 0;
+      rs_mark_hit_until[t] = 0;
     end
+
+    // The counters and the error log restart from zero
+    foreach (rsx_min[e]) rsx_min[e] = 0;
+    foreach (rsx_max[e]) rsx_max[e] = 0;
+    foreach (rsx_smt_min[e]) rsx_smt_min[e] = 0;
+    foreach (rsx_smt_max[e]) rsx_smt_max[e] = 0;
+    rsx_errors.delete();
+    rsx_bad_unsure = 0;
+    rsx_checks_lost = 0;
+    rs_checks.delete();
+    rs_verdict.delete();
+    rs_fill_unsure.delete();
+    rs_beat_port_at.delete();
+    rs_sig_track_open = 0;
+    rs_upgrade_last = 0;
+    rs_log_cleared_at = 0;
     rs_ext_ctrl = 0;
     rs_ext_ever = 0;
     rs_entries.delete();
@@ -2947,6 +3125,13 @@ package tn_ref_model;
             !outranks(rsp.cause, rs_abort_cause[t]))
           fail($sformatf("thread %0d: abort with cause %s although %s, which gives %s", t, rsp.cause.name(),
                          rs_abort_why[t], rs_abort_cause[t].name()));
+        if (rsp.kind == TRSP_ABORT) begin
+          bit maybe;
+          rs_abort_epoch[t] = rs_epoch[t];
+          maybe = rs_mark_hit_until[t] >= cycle;
+          foreach (rs_snoops[i]) if (rs_snoops[i].valid && rs_snoops[i].hit_maybe[t]) maybe = 1;
+          rs_mark_abort(t, rs_abort_due[t] != 0, maybe);
+        end
         rs_abort_due[t] = 0;
         rs_active[t] = 0;
         rs_epoch[t]++;
@@ -3009,10 +3194,13 @@ package tn_ref_model;
                                      marks));
     for (int t = 0; t < NumThreads; t++) begin
       rs_reading_q_t kept;
+      txn_thread own;
       if (!marks[t]) continue;
+      own = th(thread_t'(t));
       if (!rs_line_read(thread_t'(t), line))
         fail($sformatf("%s marks thread %0d for line %h, which the thread did not read in its transaction", what, t,
                        line));
+      if (rs_all_track(thread_t'(t)) && rs_active[t]) own.marked_gone[line] = 1;
       for (int i = 0; i < rs_read[t].size(); i++) begin
         rs_reading_t r;
         r = rs_read[t][i];
@@ -3078,6 +3266,7 @@ package tn_ref_model;
       count(EV_RSX_MARKED_WB);
     end else if (req.marks != '0)
       fail($sformatf("%s of %h carries marks %b", req.op.name(), req.addr, req.marks));
+    if (req.op == REQ_UPGRADE) rs_upgrade_sent();
     rs_req_op[req.id] = req.op;
     rs_req_line[req.id] = line_of(req.addr);
     rs_req_at[req.id] = cycle;
@@ -3097,11 +3286,19 @@ package tn_ref_model;
     bit maybe_set;
     bit sure_old;
     bit maybe_old;
+    bit unsure;
+    longint unsigned req_at;
+    longint unsigned beat_at;
     if (!rs_fill_marks.exists(line)) return;
     marks = rs_fill_marks[line];
-    from = rs_fill_req_at[line] > RsAllocWindow ? rs_fill_req_at[line] - RsAllocWindow : 0;
+    req_at = rs_fill_req_at[line];
+    from = req_at > RsAllocWindow ? req_at - RsAllocWindow : 0;
+    unsure = rs_fill_unsure.exists(line) && rs_fill_unsure[line];
+    beat_at = rs_beat_port_at.exists(line) ? rs_beat_port_at[line] : 0;
     rs_fill_marks.delete(line);
     rs_fill_req_at.delete(line);
+    rs_fill_unsure.delete(line);
+    rs_beat_port_at.delete(line);
     if (!installed || marks == '0) return;
     sure_set = 0;
     maybe_set = 0;
@@ -3111,11 +3308,14 @@ package tn_ref_model;
       bit sure;
       bit maybe;
       if (!marks[t]) continue;
-      sure = rs_sure_track_since[t] != 0 && rs_sure_track_since[t] <= from;
+      sure = rs_sure_track_since[t] != 0 && rs_sure_track_since[t] <= from && !unsure;
       maybe = rs_last_maybe_track[t] >= from && rs_last_maybe_track[t] != 0;
+      // A pulse after the request and no later than the last beat clears the slot's bit before
+      // the install, whenever the MSHR was allocated
+      if (rs_pulse_at[t] > req_at && beat_at != 0 && rs_pulse_at[t] <= beat_at) maybe = 0;
       sure_set |= sure;
       maybe_set |= maybe;
-      sure_old |= !maybe;
+      sure_old |= !maybe && !unsure;
       maybe_old |= !sure;
       if (maybe) install_may_read(line, thread_t'(t));
     end
@@ -3134,9 +3334,16 @@ package tn_ref_model;
     if (!s.valid) return;
     rs_snoops[srsp.snp_id].valid = 0;
     through = '0;
-    for (int t = 0; t < NumThreads; t++)
+    for (int t = 0; t < NumThreads; t++) begin
       through[t] = s.hit_sure[t] && rs_epoch[t] == s.epoch[t] && rs_sure_track_since[t] != 0 &&
                    rs_sure_track_since[t] <= s.at + 1;
+      if (s.hit_maybe[t] && rs_mark_hit_until[t] < cycle + 2) rs_mark_hit_until[t] = cycle + 2;
+
+      // An abort response in the cycle of the answer came from this check, which found the hit
+      if (s.op == SNP_INVALID && s.hit_sure[t] && rs_mark_abort_at[t] == cycle && s.epoch[t] == rs_abort_epoch[t] &&
+          rs_sure_track_since[t] != 0 && rs_sure_track_since[t] <= s.at + 1)
+        rs_mark_abort(thread_t'(t), 1);
+    end
     if (s.op == SNP_SHARED && through != '0 && !srsp.shared)
       fail($sformatf("SnpShared of line %h with a mark hit of threads %b answered not shared", s.line, through));
     if (s.op == SNP_INVALID)
@@ -3164,6 +3371,11 @@ package tn_ref_model;
       return;
     end
     rs_install(srsp.line, srsp.installed);
+    for (int t = 0; t < NumThreads && srsp.installed; t++) begin
+      txn_thread own;
+      own = th(thread_t'(t));
+      own.marked_gone.delete(srsp.line);
+    end
     if (!srsp.victim_valid) begin
       if (srsp.victim_marks != '0)
         fail($sformatf("fill acknowledgement of %h carries victim marks %b without a victim", srsp.line,
@@ -3200,24 +3412,43 @@ package tn_ref_model;
           rs_clear_free_from = cycle + 2;
           return;
         end
-        // The test that sends it counts the bad opcode, as for the other codes.
         e = '{err: ERR_FAB_BAD_OP, addr: PaW'(rsp.id), at: cycle};
-        rsx_errors.push_back(e);
+        count(EV_BAD_FABRIC);
+        rs_error(e);
       end
       default: ;
     endcase
   endfunction
 
-  // The thread's marks that are bad in the cycle after the message was on its port
-  function automatic thread_mask_t rs_bad(thread_mask_t marks, output bit unsure);
+  // The marks of threads that are IDLE in every reading in the cycle after the message was on
+  // its port. A thread that may be IDLE gets a query, answered once its readings agree, and the
+  // check is counted then.
+  function automatic thread_mask_t rs_bad(thread_mask_t marks, rsx_error_t err,
+                                          output longint unsigned query[NumThreads]);
     thread_mask_t bad;
+    rs_check_t c;
     bad = '0;
-    unsure = 0;
-    for (int t = 0; t < NumThreads; t++)
-      if (marks[t]) begin
-        if (rs_all_idle(thread_t'(t))) bad[t] = 1'b1;
-        else if (rs_state_possible(thread_t'(t), RS_IDLE)) unsure = 1;
-      end
+    for (int t = 0; t < NumThreads; t++) begin
+      query[t] = 0;
+      if (!marks[t]) continue;
+      if (rs_all_idle(thread_t'(t))) bad[t] = 1'b1;
+      else if (rs_state_possible(thread_t'(t), RS_IDLE)) query[t] = rs_query(thread_t'(t));
+    end
+    if (bad != '0) begin
+      count(EV_BAD_FABRIC);
+      rs_error(err);
+      return bad;
+    end
+    c.split = 0;
+    c.err = err;
+    c.marks = marks;
+    c.sure_idle = '0;
+    c.query = query;
+    for (int t = 0; t < NumThreads; t++) c.first_query[t] = 0;
+    if (query[0] != 0 || query[1] != 0) begin
+      rs_checks.push_back(c);
+      rsx_bad_unsure++;
+    end
     return bad;
   endfunction
 
@@ -3227,15 +3458,8 @@ package tn_ref_model;
     thread_mask_t bad;
     thread_mask_t entry_marks;
     thread_mask_t hits;
-    bit unsure;
-    bad = rs_bad(snp.marks, unsure);
-    if (unsure) rsx_bad_unsure++;
-    if (bad != '0) begin
-      rsx_error_t e;
-      count(EV_BAD_FABRIC);
-      e = '{err: ERR_FAB_BAD_MARK, addr: {snp.line, {OffW{1'b0}}}, at: cycle};
-      rsx_errors.push_back(e);
-    end
+    longint unsigned query[NumThreads];
+    bad = rs_bad(snp.marks, '{err: ERR_FAB_BAD_MARK, addr: {snp.line, {OffW{1'b0}}}, at: cycle}, query);
     entry_marks = '0;
     foreach (rs_entries[i])
       if (rs_entries[i].line == snp.line)
@@ -3257,8 +3481,9 @@ package tn_ref_model;
       if (hits[t] && rs_all_track(thread_t'(t))) s.hit_sure[t] = 1'b1;
       if (s.marks[t] && !rs_any_track(thread_t'(t)) && !rs_state_possible(thread_t'(t), RS_IDLE))
         s.old_sure[t] = 1'b1;
+      s.hit_maybe[t] = 1'b0;
       if (rs_any_track(thread_t'(t)) && (hits[t] || own.rset.exists(snp.line))) begin
-        rsx_smt_max[t == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK]++;
+        s.hit_maybe[t] = 1'b1;
         if (snp.op == SNP_INVALID && hits[t]) begin
           if (snp.evict) own.mark_evict[snp.line] = 1;
           else own.mark_inv[snp.line] = 1;
@@ -3273,30 +3498,45 @@ package tn_ref_model;
   function automatic void rsx_rdat_seen(fab_rdat_t rdat);
     thread_mask_t bad;
     thread_mask_t marks;
+    longint unsigned query[NumThreads];
     bit unsure;
+    rsx_error_t split_err;
     if (!(rs_req_op[rdat.id] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE})) return;
     if (rs_beat_seen[rdat.id][rdat.beat]) return;
-    bad = rs_bad(rdat.marks, unsure);
-    if (unsure) rsx_bad_unsure++;
-    if (bad != '0) begin
-      rsx_error_t e;
-      count(EV_BAD_FABRIC);
-      e = '{err: ERR_FAB_BAD_MARK, addr: PaW'(rdat.id), at: cycle};
-      rsx_errors.push_back(e);
-    end
+    bad = rs_bad(rdat.marks, '{err: ERR_FAB_BAD_MARK, addr: PaW'(rdat.id), at: cycle}, query);
     marks = rdat.marks & ~bad;
     if (rs_beat_seen[rdat.id] == '0) begin
       rs_beat_seen[rdat.id][rdat.beat] = 1'b1;
       rs_beat_marks[rdat.id] = marks;
+      rs_beat_raw[rdat.id] = rdat.marks;
+      rs_beat_idle[rdat.id] = bad;
+      rs_beat_query[rdat.id] = query;
       return;
     end
     rs_beat_seen[rdat.id] = '0;
     rs_req_op[rdat.id] = REQ_READ_SET_CLEAR;
-    if (marks != rs_beat_marks[rdat.id]) begin
-      rsx_error_t e;
+    rs_beat_port_at[rs_req_line[rdat.id]] = cycle - 1;
+    split_err = '{err: ERR_FAB_MARK_SPLIT, addr: PaW'(rdat.id), at: cycle};
+    unsure = 0;
+    for (int t = 0; t < NumThreads; t++) unsure |= query[t] != 0 || rs_beat_query[rdat.id][t] != 0;
+    rs_fill_unsure[rs_req_line[rdat.id]] = unsure;
+    if (unsure) begin
+      // Whether the beats split waits for the verdicts of both beats
+      rs_check_t c;
+      c.split = 1;
+      c.err = split_err;
+      c.split_err = split_err;
+      c.marks = rdat.marks;
+      c.sure_idle = bad;
+      c.query = query;
+      c.first_marks = rs_beat_raw[rdat.id];
+      c.first_idle = rs_beat_idle[rdat.id];
+      c.first_query = rs_beat_query[rdat.id];
+      rs_checks.push_back(c);
+      rsx_bad_unsure++;
+    end else if (marks != rs_beat_marks[rdat.id]) begin
       count(EV_BAD_FABRIC);
-      e = '{err: ERR_FAB_MARK_SPLIT, addr: PaW'(rdat.id), at: cycle};
-      rsx_errors.push_back(e);
+      rs_error(split_err);
       marks = '0;
     end
     rs_fill_marks[rs_req_line[rdat.id]] = marks;
@@ -3368,14 +3608,17 @@ package tn_ref_model;
         rs_abort_due[t] = 0;
       end
 
+    // Mark aborts judged in an earlier cycle, verdicts that have come in, and the inserts of a
+    // thread in TRACK that became possible
+    for (int t = 0; t < NumThreads; t++) if (cycle > rs_mark_abort_at[t]) rs_mark_apply(thread_t'(t));
+    rs_decide();
+    rs_sig_track_note();
+
     // History for the register reads and the install bounds
     for (int t = 0; t < NumThreads; t++) begin
       for (int k = 3; k > 0; k--) rs_state_hist[t][k] = rs_state_hist[t][k-1];
       rs_state_hist[t][0] = rs_states_now(thread_t'(t));
-      if (rs_any_track(thread_t'(t))) begin
-        rs_last_maybe_track[t] = cycle;
-        rs_ever_track = 1;
-      end
+      if (rs_any_track(thread_t'(t))) rs_last_maybe_track[t] = cycle;
       if (!rs_all_track(thread_t'(t))) rs_sure_track_since[t] = 0;
       else if (rs_sure_track_since[t] == 0) rs_sure_track_since[t] = cycle;
     end
@@ -3409,48 +3652,153 @@ package tn_ref_model;
     foreach (gone[i]) l2_marks.delete(gone[i]);
   endfunction
 
+  // SIGNATURE INSERTS OF A THREAD IN TRACK
+  // An R victim of a thread in TRACK goes into the signature only when another thread with its R
+  // bit is inside a transaction and not in TRACK, or when an Upgrade of the line is in flight.
+  // The Upgrade is in flight from its MSHR, which may come RsAllocWindow cycles before its
+  // request, until a few cycles after its grant.
+  function automatic void rs_sig_track_note();
+    bit any_track;
+    any_track = 0;
+    for (int t = 0; t < NumThreads; t++) any_track |= rs_any_track(thread_t'(t));
+    foreach (rs_req_op[i]) if (rs_req_op[i] == REQ_UPGRADE) rs_upgrade_last = cycle;
+    for (int t = 0; t < NumThreads; t++)
+      if (rs_any_track(thread_t'(t)) && rs_active[1-t] && !rs_all_track(thread_t'(1-t))) rs_sig_track_open = 1;
+    if (any_track && rs_upgrade_last != 0 && cycle <= rs_upgrade_last + 16) rs_sig_track_open = 1;
+  endfunction
+
+  function automatic void rs_upgrade_sent();
+    for (int t = 0; t < NumThreads; t++)
+      if (rs_last_maybe_track[t] != 0 && rs_last_maybe_track[t] + RsAllocWindow >= cycle) rs_sig_track_open = 1;
+  endfunction
+
+  // MARK ABORTS
+  // The txn monitor and this one judge an abort response in the same cycle, so their verdicts
+  // are kept apart by cycle and counted once in the next.
+  function automatic void rs_mark_abort(thread_t t, bit sure, bit maybe = 1);
+    if (rs_mark_abort_at[t] != cycle) begin
+      rs_mark_apply(t);
+      rs_mark_abort_at[t] = cycle;
+    end
+    rs_mark_sure[t] |= sure;
+    rs_mark_maybe[t] |= maybe || sure;
+  endfunction
+
+  function automatic void rs_mark_apply(thread_t t);
+    smt_event_e ev;
+    ev = t == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK;
+    if (rs_mark_sure[t]) rsx_smt_min[ev]++;
+    if (rs_mark_maybe[t]) rsx_smt_max[ev]++;
+    rs_mark_sure[t] = 0;
+    rs_mark_maybe[t] = 0;
+  endfunction
+
   // COUNTERS
   // EV_RSX_MARKED_NOTICE, EV_RSX_MARKED_WB and EV_RSX_CLEAR are fixed by the ports and go into
-  // ev_expected. The others depend on cycles that the ports do not show (the snoop check, the
-  // MSHR allocation, the signature inserts) and are checked against bounds. EV_RSX_SIG_TRACK
-  // has no upper bound once a thread has been in TRACK, because a clean R victim that goes into
-  // the signature leaves no trace at the ports.
-  function automatic bit rsx_counter_ok(event_e ev, logic [31:0] value, output string why);
-    longint unsigned low;
-    longint unsigned high;
-    why = "";
+  // ev_expected, and so do the bad marks, split answers and unsolicited clear acknowledgements of
+  // EV_BAD_FABRIC once every thread they name has one reading left. The others depend on cycles
+  // that the ports do not show (the snoop check, the MSHR allocation, the install point, the
+  // eviction point) and are checked against bounds.
+  function automatic void rsx_counter_bounds(event_e ev, output longint unsigned low, output longint unsigned high);
     case (ev)
+      // A snoop's mark is old when its thread is out of TRACK at S1, whose cycle the ports do not
+      // show. An install's mark depends on the slot's bit, set at the MSHR allocation, which the
+      // ports place only within RsAllocWindow cycles before the request.
       EV_RSX_OLD_MARK, EV_RSX_MARK_INSTALL: begin
         low = rsx_min[ev];
         high = rsx_max[ev];
       end
+      // A clean R victim that goes into the signature leaves no trace at the ports, so once such
+      // an insert is possible only the test's comparison with EV_SIG_INSERT bounds it
       EV_RSX_SIG_TRACK: begin
         low = 0;
-        high = rs_ever_track ? 64'hffff_ffff : 0;
+        high = rs_sig_track_open ? 64'hffff_ffff : 0;
+      end
+      // A check whose thread still has two readings, or whose readings merged, stays open
+      EV_BAD_FABRIC: begin
+        low = ev_expected[ev];
+        high = ev_expected[ev] + rsx_bad_unsure;
       end
       default: begin
         low = ev_expected[ev];
-        high = ev_expected[ev] + (ev == EV_BAD_FABRIC ? rsx_bad_unsure : 0);
+        high = ev_expected[ev];
       end
     endcase
+  endfunction
+
+  function automatic bit rsx_counter_ok(event_e ev, logic [31:0] value, output string why);
+    longint unsigned low;
+    longint unsigned high;
+    why = "";
+    rsx_counter_bounds(ev, low, high);
     if (value >= low && value <= high) return 1;
     why = $sformatf("%s reads %0d, the model allows %0d to %0d", ev.name(), value, low, high);
     return 0;
   endfunction
 
-  function automatic bit rsx_smt_counter_ok(smt_event_e ev, logic [31:0] value, output string why);
-    longint unsigned low;
-    longint unsigned high;
-    why = "";
+  // SEV_T0_ABT_MARK and SEV_T1_ABT_MARK: at least the aborts of a SnpInvalid whose check surely
+  // found a mark hit, or that only a mark hit explains, and at most the aborts that a snoop with a
+  // possible mark hit was in flight for. The cycle of the check is not shown at the ports.
+  function automatic void rsx_smt_counter_bounds(smt_event_e ev, output longint unsigned low,
+                                                 output longint unsigned high);
     low = sev_expected[ev];
     high = sev_expected[ev];
     if (ev inside {SEV_T0_ABT_MARK, SEV_T1_ABT_MARK}) begin
       low = rsx_smt_min[ev];
       high = rsx_smt_max[ev];
     end
+  endfunction
+
+  function automatic bit rsx_smt_counter_ok(smt_event_e ev, logic [31:0] value, output string why);
+    longint unsigned low;
+    longint unsigned high;
+    why = "";
+    rsx_smt_counter_bounds(ev, low, high);
     if (value >= low && value <= high) return 1;
     why = $sformatf("%s reads %0d, the model allows %0d to %0d", ev.name(), value, low, high);
     return 0;
+  endfunction
+
+  // Whether every count is in: no mark abort or check waits, and every thread has one reading
+  function automatic bit rsx_settled();
+    for (int t = 0; t < NumThreads; t++) if (rs_read[t].size() != 1 || rs_mark_sure[t] || rs_mark_maybe[t]) return 0;
+    return rs_checks.size() == 0;
+  endfunction
+
+  // ERROR LOG
+  localparam int unsigned ErrLogSlack = 3;  // cycles a report may take from its check to the log
+
+  function automatic void rsx_log_cleared();
+    rs_log_cleared_at = cycle;
+  endfunction
+
+  function automatic int unsigned rsx_err_source(err_e err);
+    return err == ERR_FAB_MARK_SPLIT ? 2 : 5;
+  endfunction
+
+  // The errors logged since the last clear: their number, and those that may be the logged one
+  // (the first and any found within ErrLogSlack cycles of it, which may reach the log in the same
+  // cycle). Returns 0 when a report may have met the clear or waits for a verdict.
+  function automatic bit rsx_log_expected(output int unsigned n, output rsx_error_t first[$], output string why);
+    n = 0;
+    first.delete();
+    why = "";
+    foreach (rs_checks[i])
+      if (rs_checks[i].err.at + ErrLogSlack >= rs_log_cleared_at) begin
+        why = $sformatf("the mark check of cycle %0d waits for a verdict", rs_checks[i].err.at);
+        return 0;
+      end
+    foreach (rsx_errors[i]) begin
+      if (rsx_errors[i].at < rs_log_cleared_at && rsx_errors[i].at + ErrLogSlack >= rs_log_cleared_at) begin
+        why = $sformatf("%s of cycle %0d may have reached the log with its clear in cycle %0d",
+                        rsx_errors[i].err.name(), rsx_errors[i].at, rs_log_cleared_at);
+        return 0;
+      end
+      if (rsx_errors[i].at < rs_log_cleared_at) continue;
+      n++;
+      if (first.size() == 0 || rsx_errors[i].at <= first[0].at + ErrLogSlack) first.push_back(rsx_errors[i]);
+    end
+    return 1;
   endfunction
 
 endpackage

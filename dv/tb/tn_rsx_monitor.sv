@@ -31,6 +31,7 @@ module tn_rsx_monitor
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegTxnStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegTxnStatus1 = 12'h040;
 
   // Marks are checked in the cycle after their message is on the port
@@ -55,6 +56,7 @@ module tn_rsx_monitor
       for (int t = 0; t < NumThreads; t++)
         if (txn_cmd_valid_i[t] && txn_cmd_ready_i[t]) tn_ref_model::rsx_command_taken(thread_t'(t), txn_cmd_i[t].cmd);
       if (apb_done && pwrite_i && paddr_i == RegCtrl) tn_ref_model::rsx_ctrl_written(pwdata_i[1]);
+      if (apb_done && pwrite_i && paddr_i == RegErrLog && pwdata_i[0]) tn_ref_model::rsx_log_cleared();
 
       // TRANSACTION RESPONSES
       for (int t = 0; t < NumThreads; t++)
