@@ -21,6 +21,7 @@ module tn_tb_rsx_tests
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
   localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
   localparam logic [ApbAddrW-1:0] RegTxnStatus1 = 12'h040;
   localparam logic [ApbAddrW-1:0] RegSmtCntBase = 12'h300;
   localparam logic [31:0] CtrlRsExt = 32'h0000_0003;  // SCRUB_EN and RS_EXT
@@ -28,6 +29,7 @@ module tn_tb_rsx_tests
   localparam logic [31:0] PfOff = 32'h0008_0420;
   localparam int unsigned WaitLimit = 4000;
   localparam int unsigned NoticeEntries = 8;
+  localparam int unsigned SettleWait = tn_ref_model::RsUnseenLimit + 64;  // cycles for the model's readings to agree
 
   // Cases each test must reach, also read by the cover points
   typedef enum int unsigned {
@@ -67,27 +69,30 @@ module tn_tb_rsx_tests
 
   logic [CASE_COUNT-1:0] reached = '0;
 
-  `TN_TEST("rsx_rx1_snp_shared", test_rx1())
-  `TN_TEST("rsx_rx2_two_readers", test_rx2())
-  `TN_TEST("rsx_rx3_clear_overlap", test_rx3())
-  `TN_TEST("rsx_clear_credit", test_clear_credit())
-  `TN_TEST("rsx_rx4_idle_mark", test_rx4())
-  `TN_TEST("rsx_rx5_clear_ack_bad_op", test_rx5())
-  `TN_TEST("rsx_snp_inv_eviction", test_snp_inv_eviction())
-  `TN_TEST("rsx_commit_old_marks", test_commit_old_marks())
-  `TN_TEST("rsx_l2_evict", test_l2_evict())
-  `TN_TEST("rsx_sibling_store", test_sibling_store())
-  `TN_TEST("rsx_ctrl_mid_txn", test_ctrl_mid_txn())
-  `TN_TEST("rsx_decision_snoop", test_decision_snoop())
-  `TN_TEST("rsx_suspend", test_suspend())
-  `TN_TEST("rsx_notices_full", test_notices_full())
-  `TN_TEST("rsx_reset", test_reset())
-  `TN_TEST("rsx_bad_input", test_bad_input())
-  `TN_TEST("rsx_bad_mark_pulse", test_bad_mark_pulse())
-  `TN_TEST("rsx_large_read_set", test_large_read_set())
-  `TN_TEST("rsx_random", test_random())
-  `TN_TEST("spurious_abort_rsx", test_spurious(0))
-  `TN_TEST("smt_spurious_abort_rsx", test_spurious(1))
+  // The end of every test checks the counters, and the error log where the model lists every
+  // error the test can cause. It does not list the poisoned fills and bad sequences of the
+  // released program, nor the TENDs of rsx_decision_snoop that meet the abort of a mark hit.
+  `TN_TEST("rsx_rx1_snp_shared", begin test_rx1(); check_counts(1); end)
+  `TN_TEST("rsx_rx2_two_readers", begin test_rx2(); check_counts(1); end)
+  `TN_TEST("rsx_rx3_clear_overlap", begin test_rx3(); check_counts(1); end)
+  `TN_TEST("rsx_clear_credit", begin test_clear_credit(); check_counts(1); end)
+  `TN_TEST("rsx_rx4_idle_mark", begin test_rx4(); check_counts(1); end)
+  `TN_TEST("rsx_rx5_clear_ack_bad_op", begin test_rx5(); check_counts(1); end)
+  `TN_TEST("rsx_snp_inv_eviction", begin test_snp_inv_eviction(); check_counts(1); end)
+  `TN_TEST("rsx_commit_old_marks", begin test_commit_old_marks(); check_counts(1); end)
+  `TN_TEST("rsx_l2_evict", begin test_l2_evict(); check_counts(1); end)
+  `TN_TEST("rsx_sibling_store", begin test_sibling_store(); check_counts(1); end)
+  `TN_TEST("rsx_ctrl_mid_txn", begin test_ctrl_mid_txn(); check_counts(1); end)
+  `TN_TEST("rsx_decision_snoop", begin test_decision_snoop(); check_counts(0); end)
+  `TN_TEST("rsx_suspend", begin test_suspend(); check_counts(1); end)
+  `TN_TEST("rsx_notices_full", begin test_notices_full(); check_counts(1); end)
+  `TN_TEST("rsx_reset", begin test_reset(); check_counts(1); end)
+  `TN_TEST("rsx_bad_input", begin test_bad_input(); check_counts(1); end)
+  `TN_TEST("rsx_bad_mark_pulse", begin test_bad_mark_pulse(); check_counts(1); end)
+  `TN_TEST("rsx_large_read_set", begin test_large_read_set(); check_counts(1); end)
+  `TN_TEST("rsx_random", begin test_random(); check_counts(0); end)
+  `TN_TEST("spurious_abort_rsx", begin test_spurious(0); check_counts(1); end)
+  `TN_TEST("smt_spurious_abort_rsx", begin test_spurious(1); check_counts(1); end)
 
   // ===========================================================================
   // PORT RECORD
@@ -372,6 +377,93 @@ module tn_tb_rsx_tests
   endtask
 
   // ===========================================================================
+  // COUNTERS AND ERROR LOG AGAINST THE MODEL
+  // ===========================================================================
+  // The error log against the model's errors since the last clear: whether one is logged, the
+  // logged cause, unit, thread and address, and ERR_COUNT
+  task automatic compare_log(input string what);
+    logic [31:0] log, lo, hi, count;
+    logic [PaW-1:0] addr;
+    int unsigned n;
+    tn_ref_model::rsx_error_t first[$];
+    string why, want;
+    bit match;
+    if (`CORE.retire_races != 0) begin
+      note($sformatf("%s: error log not compared, %0d loads were noticed in their retire cycle, which may log ERR_TXN_NOTICED",
+                     what, `CORE.retire_races));
+      return;
+    end
+    for (int c = 0; c < SettleWait && tn_ref_model::rsx_undecided() != 0; c++) @(posedge clk_i);
+    `T.cycles(4);
+    if (!holds(tn_ref_model::rsx_log_expected(n, first, why), $sformatf("%s: the error log cannot be judged: %s", what,
+                                                                         why)))
+      return;
+    `T.reg_read(RegErrLog, log);
+    `T.reg_read(RegErrAddrLo, lo);
+    `T.reg_read(RegErrAddrHi, hi);
+    `T.reg_read(RegErrCount, count);
+    addr = {hi[15:0], lo};
+    check(count == n, $sformatf("%s: ERR_COUNT reads %0d, the model expects %0d errors", what, count, n));
+    check(log[0] == (n != 0), $sformatf("%s: ERR_LOG reads %h, the model expects %0d errors", what, log, n));
+    if (n == 0 || !log[0]) return;
+    match = 0;
+    want = "";
+    foreach (first[i]) begin
+      if (log[12:8] == 5'(first[i].err) && log[18:16] == 3'(tn_ref_model::rsx_err_source(first[i].err)) && !log[24] &&
+          addr == first[i].addr)
+        match = 1;
+      want = {want, i == 0 ? "" : " or ", $sformatf("%s from unit %0d at %h", first[i].err.name(),
+                                                     tn_ref_model::rsx_err_source(first[i].err), first[i].addr)};
+    end
+    check(match, $sformatf("%s: ERR_LOG reads %h with address %h, the model expects %s, thread 0", what, log, addr,
+                           want));
+  endtask
+
+  // The cause the test expects is logged and agrees with the model, then the log is cleared
+  task automatic expect_logged(input err_e cause, input logic [31:0] prior, input string what);
+    compare_log(what);
+    `T.expect_logged(cause, EV_BAD_FABRIC, prior);
+  endtask
+
+  // Every counter of the read-set extension against the model, once the block is quiet and every
+  // thread's reading is settled
+  task automatic check_counts(input bit with_log);
+    event_e evs[$] = '{EV_RSX_MARKED_NOTICE, EV_RSX_MARKED_WB, EV_RSX_CLEAR, EV_RSX_OLD_MARK, EV_RSX_MARK_INSTALL,
+                       EV_RSX_SIG_TRACK, EV_BAD_FABRIC};
+    logic [31:0] value, track, inserts;
+    longint unsigned low, high;
+    string why;
+    quiet();
+    for (int c = 0; c < SettleWait && !tn_ref_model::rsx_settled(); c++) @(posedge clk_i);
+    `T.cycles(4);
+    if (!tn_ref_model::rsx_settled())
+      note($sformatf("counters: the model still holds %0d and %0d readings and %0d checks wait for a verdict",
+                     tn_ref_model::rs_read[0].size(), tn_ref_model::rs_read[1].size(), tn_ref_model::rsx_undecided()));
+    if (tn_ref_model::rsx_checks_lost != 0)
+      note($sformatf("counters: %0d mark checks lost their verdict when two readings merged", tn_ref_model::rsx_checks_lost));
+    foreach (evs[i]) begin
+      counter(evs[i], value);
+      tn_ref_model::rsx_counter_bounds(evs[i], low, high);
+      note($sformatf("counters: %s reads %0d, model %0d to %0d", evs[i].name(), value, low, high));
+      check(tn_ref_model::rsx_counter_ok(evs[i], value, why), $sformatf("counters: %s", why));
+      if (evs[i] == EV_RSX_SIG_TRACK) track = value;
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      smt_event_e ev;
+      ev = t == 0 ? SEV_T0_ABT_MARK : SEV_T1_ABT_MARK;
+      mark_aborts(thread_t'(t), value);
+      tn_ref_model::rsx_smt_counter_bounds(ev, low, high);
+      note($sformatf("counters: %s reads %0d, model %0d to %0d", ev.name(), value, low, high));
+      check(tn_ref_model::rsx_smt_counter_ok(ev, value, why), $sformatf("counters: %s", why));
+    end
+
+    // Every insert of a thread in TRACK is also an insert
+    counter(EV_SIG_INSERT, inserts);
+    check(track <= inserts, $sformatf("counters: EV_RSX_SIG_TRACK reads %0d, above EV_SIG_INSERT %0d", track, inserts));
+    if (with_log) compare_log("end of test");
+  endtask
+
+  // ===========================================================================
   // RX-1: SNPSHARED BEFORE THE L2 APPLIES A MARKED ENTRY
   // ===========================================================================
   // The L2 holds the marked notice (or WriteBack) of x unapplied while a peer reads x, so the
@@ -595,7 +687,7 @@ module tn_tb_rsx_tests
     counter(EV_BAD_FABRIC, bad_before);
     `L2.answer_marks_next = 2'b01;
     load_plain(1, y, "RX-4");
-    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, bad_before);
+    expect_logged(ERR_FAB_BAD_MARK, bad_before, "RX-4");
     counter(EV_BAD_FABRIC, bad_after);
     check(bad_after - bad_before == 2, $sformatf("RX-4: EV_BAD_FABRIC moved by %0d for one answer, expected 2 (one per beat)",
                                                  bad_after - bad_before));
@@ -619,7 +711,7 @@ module tn_tb_rsx_tests
     counter(EV_BAD_FABRIC, prior);
     check(!`L2.clear_in_flight(), "RX-5: a clear is in flight before the test");
     `L2.inject_clear_ack();
-    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_BAD_OP, prior, "RX-5");
     reach(CASE_RX5, clear_masks.size() == 0 && clear_ack_at.size() == 1, "RX-5");
     expect_rs(0, RS_IDLE, "RX-5");
     expect_rs(1, RS_IDLE, "RX-5");
@@ -1114,7 +1206,7 @@ module tn_tb_rsx_tests
     check(`L2.marks_of(x0) == '0 && `L2.marks_of(x1) == '0, "reset: the L2 kept marks of this L1");
     `T.counter(EV_BAD_FABRIC, prior);
     `L2.inject_clear_ack();
-    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_BAD_OP, prior, "reset");
     reach(CASE_RESET, `CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]), "reset with marks outstanding");
     quiet();
   endtask
@@ -1136,7 +1228,7 @@ module tn_tb_rsx_tests
     `L2.snoop_marks_next = 2'b10;
     tag = `L2.submit(OP_PEER_READ, 1, held, '0, '0);
     op_wait(tag, "bad mark on a snoop");
-    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_BAD_MARK, prior, "bad mark on a snoop");
     reach(CASE_BAD_SNOOP, snoop_of(held, 0) >= 0 && snoops_in[snoop_of(held, 0)].snp.marks == 2'b10,
           "bad mark on a snoop");
 
@@ -1144,7 +1236,7 @@ module tn_tb_rsx_tests
     `T.counter(EV_BAD_FABRIC, prior);
     `L2.answer_marks_next = 2'b01;
     load_plain(0, make_line(530001, 121), "bad mark on an answer");
-    `T.expect_logged(ERR_FAB_BAD_MARK, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_BAD_MARK, prior, "bad mark on an answer");
     reach(CASE_BAD_ANSWER, 1'b1, "bad mark on an answer");
 
     // Beats of one answer with different marks, thread 0 tracking
@@ -1157,7 +1249,7 @@ module tn_tb_rsx_tests
     `T.counter(EV_RSX_MARK_INSTALL, installs_before);
     `L2.split_marks_next = 2'b01;
     load_plain(1, x, "split marks");
-    `T.expect_logged(ERR_FAB_MARK_SPLIT, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_MARK_SPLIT, prior, "split marks");
     `T.counter(EV_RSX_MARK_INSTALL, installs_after);
     check(installs_after == installs_before, "split marks: the answer set R from its marks");
     reach(CASE_SPLIT, installs_after == installs_before, "split marks");
@@ -1167,7 +1259,7 @@ module tn_tb_rsx_tests
     // RSP_CLEAR_ACK with no clear in flight
     `T.counter(EV_BAD_FABRIC, prior);
     `L2.inject_clear_ack();
-    `T.expect_logged(ERR_FAB_BAD_OP, EV_BAD_FABRIC, prior);
+    expect_logged(ERR_FAB_BAD_OP, prior, "unsolicited clear acknowledgement");
     reach(CASE_UNSOLICITED_ACK, !`L2.clear_in_flight(), "unsolicited clear acknowledgement");
     `T.after_bad_input();
     `T.check_log_clean();
@@ -1343,6 +1435,7 @@ module tn_tb_rsx_tests
     // The model's bounds, which allow both readings while a marked entry may still show
     check(tn_ref_model::rsx_counter_ok(EV_BAD_FABRIC, bad_after, why), $sformatf("%s: %s", what, why));
     check(tn_ref_model::rsx_counter_ok(EV_RSX_OLD_MARK, old_after, why), $sformatf("%s: %s", what, why));
+    compare_log(what);
     `T.reg_write(RegErrLog, 32'h1);
     quiet();
     wait_rs(0, RS_IDLE, what);
