@@ -559,61 +559,113 @@ The model checks:
   with a possible mark hit on a line that the thread read or that its signature
   holds. A mark of a thread out of TRACK explains nothing.
 
-Bad input is predicted where it is sure. A snoop or RDAT beat with the mark of
-a thread that is IDLE in every reading in the cycle after it counts one in
-``EV_BAD_FABRIC`` and adds ``ERR_FAB_BAD_MARK`` to ``rsx_errors``. Two beats with
-different marks count one and add ``ERR_FAB_MARK_SPLIT``, and the answer then
-installs with no marks. An ``RSP_CLEAR_ACK`` with no clear in flight adds
-``ERR_FAB_BAD_OP``, and the test that sends it counts the event, as for the
-other bad opcodes. An install with marks of a thread that may be in TRACK puts
+A snoop or RDAT beat with the mark of a thread that is IDLE in the cycle after
+it counts one in ``EV_BAD_FABRIC`` and adds ``ERR_FAB_BAD_MARK`` to
+``rsx_errors``. Two beats whose marks differ once the bad ones are removed count
+one and add ``ERR_FAB_MARK_SPLIT``, and the answer then installs with no marks.
+An ``RSP_CLEAR_ACK`` with no clear in flight counts one and adds
+``ERR_FAB_BAD_OP``. An install with marks of a thread that may be in TRACK puts
 the line among the thread's lines that a peer's write may abort.
 
 The monitor passes a cycle's transaction responses to the model before the
 snoop and the beat that the L1 checks in that cycle, so a mark checked in the
 cycle of its thread's ``COMMIT`` or ``ABORT`` response is judged with the
-pulse applied. A thread that leaves TRACK with no marked message seen keeps
-its CLEAR_WAIT reading for 256 cycles, so such a mark may be bad and only
-raises the upper bound of ``EV_BAD_FABRIC``. ``rsx_bad_mark_pulse`` therefore
-takes the outcome of each round from the specification. Its thread makes no
-marked entry, so it is IDLE from its pulse cycle, and the test also checks
-that the counters stay within the model's bounds. It is the only test that
-calls ``rsx_counter_ok``, no test calls ``rsx_smt_counter_ok``, and none
-compares ``rsx_errors`` with the error log. Outside that test the bounds in
-the table below are therefore not checked.
+pulse applied. A thread that leaves TRACK with no marked message seen has an
+IDLE and a CLEAR_WAIT reading until a later message, clear or acknowledgement
+rules one out, or for 256 cycles. A mark of such a thread gets a verdict that
+waits: every IDLE reading of the thread records the check, the record goes
+with the reading through its later moves, and once the thread has one reading
+left the check is bad exactly when that reading holds the record. A split
+answer whose beats wait for verdicts is decided the same way. Only then are the
+event and the error counted, so ``EV_BAD_FABRIC`` and the error list stay exact
+for the marks of threads that may be IDLE. Two readings that merge while their
+records differ leave those checks undecided for good, and ``EV_BAD_FABRIC``
+then has their number as slack above the exact count. No test has shown such a
+merge.
 
-``EV_RSX_MARKED_NOTICE``, ``EV_RSX_MARKED_WB`` and ``EV_RSX_CLEAR`` are exact and
-go into the expected counts. The others depend on cycles that the ports do not
-show, and ``rsx_counter_ok`` and ``rsx_smt_counter_ok`` check them against
-bounds:
+Counters and the error log
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-=========================  ====================================  ========================================
-counter                    lower bound                           upper bound
-=========================  ====================================  ========================================
-``EV_RSX_OLD_MARK``        snoops and installs with the mark of  snoops and installs with a mark that is
-                           a thread out of TRACK, and not IDLE,  not of a thread in TRACK in every
-                           over the whole window                 reading over the whole window
-``EV_RSX_MARK_INSTALL``    installs with the mark of a thread    installs with the mark of a thread that
-                           in TRACK from 64 cycles before the    may have been in TRACK since then
-                           request to the fill acknowledgement
-``EV_RSX_SIG_TRACK``       0                                     0 until a thread may have been in TRACK,
-                                                                 then none
-``SEV_T0_ABT_MARK``,       aborts that only a mark hit           snoops with a possible mark hit, or of
-``SEV_T1_ABT_MARK``        explains                              a read-set line whose entry may not have
-                                                                 shown its message yet
-``EV_BAD_FABRIC``          the sure bad marks and split answers  the same, plus marks of a thread that
-                                                                 may be IDLE
-=========================  ====================================  ========================================
+Every ``rsx_`` test, ``spurious_abort_rsx`` and ``smt_spurious_abort_rsx`` ends
+with ``check_counts``. It waits until the block is quiet and every thread has
+one reading (at most 320 cycles more), reads the counters below over APB and
+checks each with ``rsx_counter_ok`` or ``rsx_smt_counter_ok``. It also checks
+that ``EV_RSX_SIG_TRACK`` is not above ``EV_SIG_INSERT``, because every insert
+of a thread in TRACK is an insert. The model's counts restart at each reset of
+the L1, as the counters do.
 
-The model cannot predict from the ports:
+These counters are exact, because the ports show every event they count:
 
-* the cycle of a snoop's check in S1, which can be held, so a mark hit is
-  required only when the thread stays in TRACK from the snoop to its response;
-* the cycle of an MSHR allocation, so the install bit is taken as sure only
-  when the thread was in TRACK from 64 cycles before the request;
-* a clean R victim that goes into the signature, which leaves no trace at the
-  ports, so ``EV_RSX_SIG_TRACK`` has no upper bound once a thread has tracked;
-* which reading is right while a thread has two, so ``RS_STATE`` reads are then
-  checked against both.
+=========================  ===========================================================
+counter                    expected count
+=========================  ===========================================================
+``EV_RSX_MARKED_NOTICE``   fill acknowledgements on SRSP with ``victim_marks`` not 0
+``EV_RSX_MARKED_WB``       WriteBacks on REQ with marks
+``EV_RSX_CLEAR``           ReadSetClears on REQ
+``EV_BAD_FABRIC``          marks of IDLE threads on snoops and RDAT beats, split
+                           answers and ``RSP_CLEAR_ACK`` with no clear in flight
+=========================  ===========================================================
+
+The others depend on cycles that the ports do not show, and are checked
+against bounds:
+
+=========================  ==============================  ==============================  ==============================
+counter                    lower bound                     upper bound                     why a bound
+=========================  ==============================  ==============================  ==============================
+``EV_RSX_OLD_MARK``        snoops with the mark of a       snoops with a mark of a thread  the cycle of a snoop's check
+                           thread out of TRACK and not     not in TRACK in every reading   in S1, and of the MSHR
+                           IDLE from the snoop on, and     from the snoop to its answer,   allocation, which the ports
+                           installs whose slot bit is      and installs with a mark of a   place only within 64 cycles
+                           surely clear                    thread that was not surely in   before the request
+                                                           TRACK from 64 cycles before
+                                                           the request
+``EV_RSX_MARK_INSTALL``    installs with the mark of a     installs with the mark of a     the cycle of the MSHR
+                           thread in TRACK from 64 cycles  thread that may have been in    allocation
+                           before the request to the fill  TRACK since then and had no
+                           acknowledgement                 pulse between the request and
+                                                           the answer's last beat
+``EV_RSX_SIG_TRACK``       0                               0 until a thread may be in      a clean R victim that goes
+                                                           TRACK while the other is in a   into the signature leaves no
+                                                           transaction and out of TRACK,   trace at the ports
+                                                           or while an Upgrade may be in
+                                                           flight, then ``EV_SIG_INSERT``
+``SEV_T0_ABT_MARK``,       aborts that a mark hit alone    aborts of the thread while a    the cycle of a snoop's check
+``SEV_T1_ABT_MARK``        explains, counting a SnpInvalid snoop with a possible mark hit
+                           of a line that left with the    of the thread was in flight
+                           thread's mark as a mark hit,
+                           and aborts that a SnpInvalid
+                           with a sure mark hit had to
+                           raise
+=========================  ==============================  ==============================  ==============================
+
+The bounds hold for these reasons:
+
+* A snoop's check in S1 can be held, so a mark hit is required only when the
+  thread stays in TRACK from the snoop to its answer, and an abort counts as a
+  mark abort only when nothing else can have ended the transaction first.
+* A slot's bit is set at the MSHR allocation, which the ports place only
+  within 64 cycles before the request. A pulse between the request and the
+  answer's last beat clears it, whenever the allocation was.
+* An Upgrade is taken as in flight from 64 cycles before its request to 16
+  cycles after its grant or answer.
+
+``check_counts`` compares the error log with the model's errors, and so does
+every step of a test that reads the log after bad input (``rsx_rx4_idle_mark``,
+``rsx_rx5_clear_ack_bad_op``, ``rsx_reset``, ``rsx_bad_input`` and each round
+of ``rsx_bad_mark_pulse``). The monitor takes the cycle of every write that
+clears the log. ``ERR_COUNT`` must equal the number of errors since the clear,
+``ERR_LOG.VALID`` must be set exactly when there are any, and the logged cause,
+unit (5 for the fabric errors, 2 for ``ERR_FAB_MARK_SPLIT``), thread (0) and
+address must be those of the first, or of one found within three cycles of it,
+because the two units report with latencies that the specification does not
+give. A report from within three cycles before a clear, or a check that still
+waits for its verdict, cannot be judged and fails the test, so the tests keep
+bad input away from their clears. The log is not compared in ``rsx_random``,
+whose released program gives poisoned fills and bad sequences, nor in
+``rsx_decision_snoop``, whose TENDs meet the abort of a mark hit and log
+``ERR_TXN_ABORTING``, because the model's list holds only the read-set
+extension's errors. It is also not compared when a load was noticed in its
+retire cycle, which may log ``ERR_TXN_NOTICED``, and the test then says so.
 
 The L2 model may call ``l2_marks_set``, ``l2_marks_removed``, ``l2_clear_taken``
 and ``l2_clear_acked``. The model keeps the L2's marks from them for traces and
@@ -2672,8 +2724,10 @@ Limits
   that load is still outstanding. The specification gives the outcome at the
   ports, so the test drives it there.
 * Every event counter is compared with the model in ``counter_exact``,
-  ``susp_legality`` and the two ``repair_`` tests only. Other tests compare a
-  few counters, some with the testbench's own counts.
+  ``susp_legality`` and the two ``repair_`` tests only. The read-set tests
+  compare the counters of the extension and ``EV_BAD_FABRIC`` at their end
+  (see Read-set extension). Other tests compare a few counters, some with the
+  testbench's own counts.
   The signature events are predicted from what the tests report, and
   ``EV_SNP_SPEC_SAFE``, ``EV_PF_ISSUE``, ``EV_PF_USEFUL`` and the ECC and tag
   counters are checked only at zero there.
