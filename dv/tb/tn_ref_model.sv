@@ -1052,6 +1052,7 @@ package tn_ref_model;
     thread_mask_t    sure_idle;  // marks of threads IDLE in every reading
     longint unsigned query[NumThreads];  // ids of the readings' verdicts, 0 for none
     bit              split;      // also compare with the first beat
+    bit              old;        // a snoop's marks counted as maybe old, taken back if every one is bad
     rsx_error_t      split_err;
     thread_mask_t    first_marks;
     thread_mask_t    first_idle;
@@ -1067,6 +1068,7 @@ package tn_ref_model;
     thread_mask_t    hit_sure;  // mark hits of threads in TRACK in every reading
     thread_mask_t    old_sure;  // marks of threads out of TRACK in every reading
     thread_mask_t    hit_maybe; // threads whose check may find a mark hit
+    longint unsigned query[NumThreads];  // verdicts on the marks of threads that may be IDLE
     longint unsigned at;        // cycle on snp_i
     longint unsigned epoch[NumThreads];
   } rs_snoop_t;
@@ -1289,6 +1291,10 @@ package tn_ref_model;
       if (open && !lost) continue;
       rs_checks.delete(i);
       i--;
+      if (c.old) begin
+        if (!lost && (c.marks & ~idle) == '0) rsx_max[EV_RSX_OLD_MARK]--;
+        continue;
+      end
       if (lost) begin
         rsx_checks_lost++;
         continue;
@@ -1305,11 +1311,41 @@ package tn_ref_model;
     end
   endfunction
 
+  // A snoop with marks that are not of a thread surely in TRACK up to its answer counts in the
+  // upper bound of EV_RSX_OLD_MARK. A bad mark is removed first and is not old, so the count is
+  // taken back once the verdicts show every such mark bad.
+  function automatic void rs_old_maybe(thread_mask_t marks, longint unsigned query[NumThreads]);
+    rs_check_t c;
+    bit pending;
+    if (marks == '0) return;
+    rsx_max[EV_RSX_OLD_MARK]++;
+    pending = 0;
+    for (int t = 0; t < NumThreads; t++)
+      if (marks[t]) begin
+        int v;
+        v = rs_verdict_of(query[t]);
+        if (query[t] == 0 || v == 0 || v == -2) return;
+        pending |= v == -1;
+      end
+    if (!pending) begin
+      rsx_max[EV_RSX_OLD_MARK]--;
+      return;
+    end
+    c.old = 1;
+    c.split = 0;
+    c.marks = marks;
+    c.sure_idle = '0;
+    c.query = query;
+    c.err = '{err: ERR_NONE, addr: '0, at: cycle};
+    for (int t = 0; t < NumThreads; t++) c.first_query[t] = 0;
+    rs_checks.push_back(c);
+  endfunction
+
   // The mark checks that wait for a verdict, 0 once every check since cycle from is counted
   function automatic int unsigned rsx_undecided(longint unsigned from = 0);
     int unsigned n;
     n = 0;
-    foreach (rs_checks[i]) if (rs_checks[i].err.at >= from) n++;
+    foreach (rs_checks[i]) if (!rs_checks[i].old && rs_checks[i].err.at >= from) n++;
     return n;
   endfunction
 
@@ -3360,7 +3396,7 @@ package tn_ref_model;
       for (int t = 0; t < NumThreads; t++)
         if (s.old_sure[t] && rs_last_maybe_track[t] <= s.at) sure_old = 1;
       if (sure_old) rsx_min[EV_RSX_OLD_MARK]++;
-      if ((s.marks & ~through) != '0) rsx_max[EV_RSX_OLD_MARK]++;
+      rs_old_maybe(s.marks & ~through, s.query);
     end
   endfunction
 
@@ -3440,6 +3476,7 @@ package tn_ref_model;
       return bad;
     end
     c.split = 0;
+    c.old = 0;
     c.err = err;
     c.marks = marks;
     c.sure_idle = '0;
@@ -3471,6 +3508,7 @@ package tn_ref_model;
     s.line = snp.line;
     s.marks = snp.marks & ~bad;
     s.at = cycle - 1;
+    s.query = query;
     hits = s.marks | entry_marks;
     s.hit_sure = '0;
     s.old_sure = '0;
@@ -3521,9 +3559,12 @@ package tn_ref_model;
     for (int t = 0; t < NumThreads; t++) unsure |= query[t] != 0 || rs_beat_query[rdat.id][t] != 0;
     rs_fill_unsure[rs_req_line[rdat.id]] = unsure;
     if (unsure) begin
-      // Whether the beats split waits for the verdicts of both beats
+      // Whether the beats split waits for the verdicts of both beats. The slot keeps the first
+      // beat's marks, and installs with none if they split.
       rs_check_t c;
+      marks = rs_beat_marks[rdat.id];
       c.split = 1;
+      c.old = 0;
       c.err = split_err;
       c.split_err = split_err;
       c.marks = rdat.marks;
@@ -3784,7 +3825,7 @@ package tn_ref_model;
     first.delete();
     why = "";
     foreach (rs_checks[i])
-      if (rs_checks[i].err.at + ErrLogSlack >= rs_log_cleared_at) begin
+      if (!rs_checks[i].old && rs_checks[i].err.at + ErrLogSlack >= rs_log_cleared_at) begin
         why = $sformatf("the mark check of cycle %0d waits for a verdict", rs_checks[i].err.at);
         return 0;
       end
