@@ -612,11 +612,12 @@ against bounds:
 =========================  ==============================  ==============================  ==============================
 counter                    lower bound                     upper bound                     why a bound
 =========================  ==============================  ==============================  ==============================
-``EV_RSX_OLD_MARK``        snoops with the mark of a       snoops with a mark of a thread  the cycle of a snoop's check
-                           thread out of TRACK and not     not in TRACK in every reading   in S1, and of the MSHR
-                           IDLE from the snoop on, and     from the snoop to its answer,   allocation, which the ports
-                           installs whose slot bit is      and installs with a mark of a   place only within 64 cycles
-                           surely clear                    thread that was not surely in   before the request
+``EV_RSX_OLD_MARK``        snoops with the mark of a       snoops with a mark that is not  the cycle of a snoop's check
+                           thread out of TRACK and not     bad, of a thread not in TRACK   in S1, and of the MSHR
+                           IDLE from the snoop on, and     in every reading from the       allocation, which the ports
+                           installs whose slot bit is      snoop to its answer, and        place only within 64 cycles
+                           surely clear                    installs with a mark of a       before the request
+                                                           thread that was not surely in
                                                            TRACK from 64 cycles before
                                                            the request
 ``EV_RSX_MARK_INSTALL``    installs with the mark of a     installs with the mark of a     the cycle of the MSHR
@@ -648,6 +649,10 @@ The bounds hold for these reasons:
   answer's last beat clears it, whenever the allocation was.
 * An Upgrade is taken as in flight from 64 cycles before its request to 16
   cycles after its grant or answer.
+
+An answer whose beats wait for verdicts installs, at most, the marks of its
+first beat, because the slot keeps those and installs none when the beats
+split.
 
 ``check_counts`` compares the error log with the model's errors, and so does
 every step of a test that reads the log after bad input (``rsx_rx4_idle_mark``,
