@@ -1203,7 +1203,7 @@ package tn_ref_model;
             rs_read[t][i].unseen == rs_read[t][j].unseen && rs_read[t][i].pulse_at == rs_read[t][j].pulse_at) begin
           if (rs_read[t][i].due_at != 0 && (rs_read[t][j].due_at == 0 || rs_read[t][i].due_at < rs_read[t][j].due_at))
             rs_read[t][j].due_at = rs_read[t][i].due_at;
-          rs_merge_idle(rs_read[t][j].idle_at, rs_read[t][i].idle_at);
+          rs_merge_idle(t, j, i);
           rs_read[t].delete(i);
           break;
         end
@@ -1211,8 +1211,12 @@ package tn_ref_model;
 
   // Two readings that merge keep the verdicts they agree on. The others can no longer be told,
   // so their checks stay within the bounds.
-  function automatic void rs_merge_idle(ref longint unsigned kept[$], input longint unsigned gone[$]);
+  function automatic void rs_merge_idle(thread_t t, int into, int from);
+    longint unsigned kept[$];
+    longint unsigned gone[$];
     longint unsigned both[$];
+    kept = rs_read[t][into].idle_at;
+    gone = rs_read[t][from].idle_at;
     foreach (kept[k]) begin
       bit found;
       found = 0;
@@ -1226,7 +1230,7 @@ package tn_ref_model;
       foreach (kept[k]) if (kept[k] == gone[g]) found = 1;
       if (!found) rs_verdict[gone[g]] = -2;
     end
-    kept = both;
+    rs_read[t][into].idle_at = both;
   endfunction
 
   // A verdict on whether thread t is IDLE now, given once its readings agree
