@@ -78,6 +78,8 @@ lint-benches:
 # The top-level testbench is built once with line, branch and user coverage, then every
 # tn_tb_top test of dv/tests.tsv runs on it. The report covers rtl/ only, less the points in
 # dv/coverage/exclusions, and fails under 90% of lines or branches or on a missed cover point.
+# The C++ build runs its own make with COV_JOBS jobs, outside any jobserver of ours, so that
+# CI's two targets at a time do not leave it one job.
 # Warnings do not stop this build: the testbench's width warnings and the tag unit's
 # UNOPTFLAT stay in build/coverage/build.log. An error line in that log fails the target even
 # where Verilator exits 0.
@@ -93,7 +95,8 @@ coverage:
 	mkdir -p $(COV_DIR)
 	@start=$$(date +%s); \
 	echo "$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj"; \
-	$(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	  $(VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tn_tb_top -f dv/tb/tn_tb.f --Mdir $(COV_DIR)/obj \
 	  -o Vtn_tb_top > $(COV_DIR)/build.log 2>&1 || { tail -30 $(COV_DIR)/build.log; exit 1; }; \
 	if grep -E '^%(Error|Fatal)' $(COV_DIR)/build.log; then echo "coverage: build errors"; exit 1; fi; \
 	[ -x $(COV_DIR)/obj/Vtn_tb_top ] || { echo "coverage: no binary in $(COV_DIR)/obj"; exit 1; }; \
