@@ -811,7 +811,6 @@ module tn_tb_cover
       bins reset_track = {RS_MOVE_RESET_TRACK};
       bins reset_clear_wait = {RS_MOVE_RESET_CLEAR_WAIT};
       bins reset_clear_sent = {RS_MOVE_RESET_CLEAR_SENT};
-      illegal_bins other = {RS_MOVE_OTHER};
     }
     thread_move: cross cp_thread, cp_move;
   endgroup
@@ -848,6 +847,10 @@ module tn_tb_cover
         if (now != rs_last[t] && tn_ref_model::rs_state_known(t)) begin
           rs_thread = t[0];
           rs_move = move_of(rs_last[t], now);
+          // A move that the tracking states do not have is an error, not a bin to reach
+          if (rs_move == RS_MOVE_OTHER)
+            $error("thread %0d moved from %s to %s, which is no move of the tracking states", t, rs_last[t].name(),
+                   now.name());
           cov_rs_move.sample();
           rs_last[t] = now;
         end

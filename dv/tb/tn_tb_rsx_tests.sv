@@ -87,6 +87,9 @@ module tn_tb_rsx_tests
   `TN_TEST("rsx_suspend", begin test_suspend(); check_counts(1); end)
   `TN_TEST("rsx_notices_full", begin test_notices_full(); check_counts(1); end)
   `TN_TEST("rsx_reset", begin test_reset(); check_counts(1); end)
+  `TN_TEST("rsx_reset_swapped", begin test_reset_swapped(); check_counts(1); end)
+  `TN_TEST("rsx_reset_clear_wait", begin test_reset_clear_wait(); check_counts(1); end)
+  `TN_TEST("rsx_clear_both", begin test_clear_both(); check_counts(1); end)
   `TN_TEST("rsx_bad_input", begin test_bad_input(); check_counts(1); end)
   `TN_TEST("rsx_bad_mark_pulse", begin test_bad_mark_pulse(); check_counts(1); end)
   `TN_TEST("rsx_large_read_set", begin test_large_read_set(); check_counts(1); end)
@@ -1208,6 +1211,114 @@ module tn_tb_rsx_tests
     `L2.inject_clear_ack();
     expect_logged(ERR_FAB_BAD_OP, prior, "reset");
     reach(CASE_RESET, `CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]), "reset with marks outstanding");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // RESET IN THE OTHER TRACKING STATES
+  // ===========================================================================
+  // The reset of rsx_reset with the threads' states swapped (thread 0 in CLEAR_SENT, thread 1 in
+  // TRACK), or with both threads in CLEAR_WAIT behind their unacknowledged marked notices
+  task automatic reset_with_marks(input string what);
+    int tags[NumThreads];
+    logic [31:0] prior;
+    @(negedge clk_i);
+    `T.rst_no = 1'b0;
+    tn_ref_model::dut_reset();
+    `L2.hold_clear_acks = 0;
+    `L2.hold_notice_acks = 0;
+    `T.cycles(3);
+    for (int t = 0; t < NumThreads; t++) tags[t] = ld(t, t, addr_of(make_line(533000 + t, 117)) + 8 * t);
+    @(negedge clk_i);
+    `T.rst_no = 1'b1;
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < WaitLimit && !`CORE.result_ready(tags[t]); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tags[t]) && `CORE.result_kind[tags[t]] == LD_HIT,
+            $sformatf("%s: the load of thread %0d in the first cycle after reset did not end as a HIT", what, t));
+    end
+    `T.wait_link();
+    expect_rs(0, RS_IDLE, {what, ", after reset"});
+    expect_rs(1, RS_IDLE, {what, ", after reset"});
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.inject_clear_ack();
+    expect_logged(ERR_FAB_BAD_OP, prior, what);
+  endtask
+
+  task automatic test_reset_swapped();
+    line_addr_t x0, next0, x1, next1;
+    int index0, index1;
+    setup();
+    `L2.hold_clear_acks = 1;
+    tbegin(0);
+    prepare_set(0, 530000, 114, x0, next0);
+    evict_marked(0, x0, next0, 0, "reset swapped, thread 0", index0);
+    wait_entry_acked(index0, 0, "reset swapped, thread 0");
+    tabort(0);
+    wait_rs(0, RS_CLEAR_SENT, "reset swapped, thread 0");
+    `L2.hold_notice_acks = 1;
+    tbegin(1);
+    prepare_set(1, 531000, 115, x1, next1);
+    evict_marked(1, x1, next1, 0, "reset swapped, thread 1", index1);
+    expect_rs(1, RS_TRACK, "reset swapped, thread 1 before reset");
+    reset_with_marks("reset swapped");
+    check(`L2.marks_of(x0) == '0 && `L2.marks_of(x1) == '0, "reset swapped: the L2 kept marks of this L1");
+    quiet();
+  endtask
+
+  // Both threads abort with their marked notices held, so each waits in CLEAR_WAIT
+  task automatic both_clear_wait(input int unsigned base, input int unsigned set, input string what,
+                                 output int index[NumThreads]);
+    line_addr_t x, next;
+    `L2.hold_notice_acks = 1;
+    for (int t = 0; t < NumThreads; t++) begin
+      tbegin(thread_t'(t));
+      prepare_set(thread_t'(t), base + 1000 * t, set + t, x, next);
+      evict_marked(thread_t'(t), x, next, 0, $sformatf("%s, thread %0d", what, t), index[t]);
+    end
+    for (int t = 0; t < NumThreads; t++) tabort(thread_t'(t));
+    for (int t = 0; t < NumThreads; t++)
+      expect_rs(thread_t'(t), RS_CLEAR_WAIT, $sformatf("%s, thread %0d with its notice held", what, t));
+  endtask
+
+  task automatic test_reset_clear_wait();
+    int index[NumThreads];
+    setup();
+    both_clear_wait(534000, 118, "reset in CLEAR_WAIT", index);
+    reset_with_marks("reset in CLEAR_WAIT");
+    quiet();
+  endtask
+
+  // Both threads become ready for their clears while plain misses of both threads hold every REQ
+  // credit, so the one clear that goes out once a credit returns carries both
+  task automatic test_clear_both();
+    int index[NumThreads];
+    int tag;
+    int unsigned clears_before, sent;
+    longint unsigned start;
+    setup();
+    both_clear_wait(536000, 120, "clear of both", index);
+    `L2.req_stall_pct = 100;
+    sent = 0;
+    start = cycle;
+    while (sent < 2 * NumDemandMshr && cycle - start < WaitLimit) begin
+      tag = ld(sent % 2, sent % 2, addr_of(make_line(538000 + sent, 40 + sent % 64)));
+      if (tag >= 0) sent++;
+      @(posedge clk_i);
+    end
+    `T.cycles(40);
+    clears_before = clear_masks.size();
+    `L2.hold_notice_acks = 0;
+    for (int t = 0; t < NumThreads; t++) wait_entry_acked(index[t], 0, $sformatf("clear of both, thread %0d", t));
+    `T.cycles(30);
+    check(clear_masks.size() == clears_before, "clear of both: a ReadSetClear went out with no REQ credit");
+    for (int t = 0; t < NumThreads; t++)
+      expect_rs(thread_t'(t), RS_CLEAR_WAIT, $sformatf("clear of both, thread %0d ready with no REQ credit", t));
+    `L2.req_stall_pct = 20;
+    for (int t = 0; t < NumThreads; t++) wait_rs(thread_t'(t), RS_IDLE, "clear of both");
+    check(clear_masks.size() == clears_before + 1 && clear_masks[clears_before] == 2'b11,
+          $sformatf("clear of both: %0d clears sent, the first with mask %b, expected one with both threads",
+                    clear_masks.size() - clears_before,
+                    clear_masks.size() > clears_before ? clear_masks[clears_before] : 2'b00));
     quiet();
   endtask
 
