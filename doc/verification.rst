@@ -583,6 +583,17 @@ records differ leave those checks undecided for good, and ``EV_BAD_FABRIC``
 then has their number as slack above the exact count. No test has shown such a
 merge.
 
+The reset tests reach every tracking state at a reset. ``rsx_reset`` resets
+with thread 0 in TRACK and thread 1 in CLEAR_SENT, ``rsx_reset_swapped`` with
+the two swapped, and ``rsx_reset_clear_wait`` with both threads in CLEAR_WAIT
+behind marked notices that the L2 holds unacknowledged. Each then checks a load
+of each thread in the first cycle after the reset, both threads in IDLE, and
+that an ``RSP_CLEAR_ACK`` is bad input. ``rsx_clear_both`` makes both threads
+ready for their clears while plain misses hold every REQ credit, and checks
+that the one ReadSetClear sent when a credit returns carries both threads. The
+cover group of tracking moves counts a move that the states do not have as an
+error.
+
 Counters and the error log
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -656,7 +667,7 @@ split.
 
 ``check_counts`` compares the error log with the model's errors, and so does
 every step of a test that reads the log after bad input (``rsx_rx4_idle_mark``,
-``rsx_rx5_clear_ack_bad_op``, ``rsx_reset``, ``rsx_bad_input`` and each round
+``rsx_rx5_clear_ack_bad_op``, the three ``rsx_reset`` tests, ``rsx_bad_input`` and each round
 of ``rsx_bad_mark_pulse``). The monitor takes the cycle of every write that
 clears the log. ``ERR_COUNT`` must equal the number of errors since the clear,
 ``ERR_LOG.VALID`` must be set exactly when there are any, and the logged cause,
