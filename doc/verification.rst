@@ -2377,6 +2377,44 @@ property                     where                                reason
                                                                   takes a write only after both beats
 ===========================  ===================================  ============================================
 
+The coverage run of the release 1.3 tree hits 280 of the 304 points. Beside
+the four above and ``CoverSuspAbortOutranked``, the points below are not
+reached by any top-level test. No test was written for them, and the unit
+testbenches, which may reach some, do not run in the coverage build.
+
+=======================================  ==============================  ===========================================
+property                                 unit                            what it needs
+=======================================  ==============================  ===========================================
+``CoverAckWithBegin``                    tn_conflict                     a clear's acknowledgement taken in the
+                                                                         cycle of the thread's outermost TBEGIN
+``CoverAckInPulse``                      tn_conflict                     the acknowledgement in the cycle of the
+                                                                         thread's commit or abort pulse
+``CoverBeginInPulse``                    tn_conflict                     an outermost TBEGIN in the pulse cycle
+``CoverMarkAbortsBoth``                  tn_conflict                     one snoop whose mark hit aborts both
+                                                                         threads
+``CoverMarkedUpgradeVictim``             tn_conflict                     a marked victim with an Upgrade in flight
+``CoverClearBesideInsert``               tn_conflict (signature)         thread 0's clear beside thread 1's insert
+``SnoopBadAndGoodMark``                  tn_fabric                       a snoop with one bad and one good mark
+``SnoopAndRdatBadMark``                  tn_fabric                       bad marks on a snoop and a beat at once
+``RdatBadAndGoodMark``                   tn_fabric                       a beat with one bad and one good mark
+``UncachedReadWithMarks``                tn_fabric                       marks on an uncached read's answer
+``SplitAndPoison``                       tn_mshr                         a split answer with poison
+``PromotedToThread1``                    tn_mshr (fill buffer)           a prefetch slot promoted by thread 1
+``OtherThreadJoinsInstallingPrefetch``   tn_mshr (fill buffer)           a thread joining the other's installing
+                                                                         prefetch
+``SmtCounterWraps``                      tn_regs                         2^32 events on a per-thread counter
+``InstallOldMarks``                      tn_tag                          an install with the marks of a thread
+                                                                         that left TRACK
+``InstallMarksAndSignature``             tn_tag                          an install whose marks meet a line of
+                                                                         the signature's read set
+``ReplayedLineEvicted``                  tn_tag                          an eviction of the line of a snoop that
+                                                                         waits in the replay buffer
+``CoverModeAbortCapacity`` (thread 1)    tn_txn                          thread 1's mode command meeting a
+                                                                         capacity abort
+``CoverBadModeAbort`` (thread 1)         tn_txn                          thread 1's bad mode command meeting an
+                                                                         abort
+=======================================  ==============================  ===========================================
+
 Results
 ~~~~~~~
 
