@@ -2405,8 +2405,9 @@ property                                 unit                            what it
 ``SmtCounterWraps``                      tn_regs                         2^32 events on a per-thread counter
 ``InstallOldMarks``                      tn_tag                          an install with the marks of a thread
                                                                          that left TRACK
-``InstallMarksAndSignature``             tn_tag                          an install whose marks meet a line of
-                                                                         the signature's read set
+``InstallMarksAndSignature``             tn_tag                          an install in M6 whose R bits from marks
+                                                                         meet its other R bits
+                                                                         (``m6_mark_rset & m6_rset``)
 ``ReplayedLineEvicted``                  tn_tag                          an eviction of the line of a snoop that
                                                                          waits in the replay buffer
 ``CoverModeAbortCapacity`` (thread 1)    tn_txn                          thread 1's mode command meeting a
