@@ -624,6 +624,24 @@ module tn_tb_rsx_tests
     quiet();
   endtask
 
+  // The L2 grants no REQ credit back while plain misses take them all, from thread 1 alone or
+  // from both threads in turn
+  task automatic take_req_credits(input int unsigned base, input bit both_threads, output int unsigned sent);
+    int tag;
+    thread_t t;
+    longint unsigned start;
+    `L2.req_stall_pct = 100;
+    sent = 0;
+    start = cycle;
+    while (sent < 2 * NumDemandMshr && cycle - start < WaitLimit) begin
+      t = both_threads ? thread_t'(sent % 2) : thread_t'(1);
+      tag = ld(t, t, addr_of(make_line(base + sent, 40 + sent % 64)));
+      if (tag >= 0) sent++;
+      @(posedge clk_i);
+    end
+    `T.cycles(40);
+  endtask
+
   // ===========================================================================
   // A CLEAR WAITING FOR A REQ CREDIT
   // ===========================================================================
@@ -633,10 +651,8 @@ module tn_tb_rsx_tests
   task automatic test_clear_credit();
     line_addr_t x, next;
     int index;
-    int tag;
     int unsigned clears_before;
     int unsigned sent;
-    longint unsigned start;
     setup();
     tbegin(0);
     prepare_set(0, 430000, 33, x, next);
@@ -644,15 +660,7 @@ module tn_tb_rsx_tests
     wait_entry_acked(index, 0, "clear credit");
 
     // Plain misses of thread 1 take the REQ credits
-    `L2.req_stall_pct = 100;
-    sent = 0;
-    start = cycle;
-    while (sent < 2 * NumDemandMshr && cycle - start < WaitLimit) begin
-      tag = ld(1, 1, addr_of(make_line(431000 + sent, 40 + sent % 64)));
-      if (tag >= 0) sent++;
-      @(posedge clk_i);
-    end
-    `T.cycles(40);
+    take_req_credits(431000, 0, sent);
 
     clears_before = clear_masks.size();
     tabort(0);
@@ -1166,11 +1174,43 @@ module tn_tb_rsx_tests
   // ===========================================================================
   // RESET WITH MARKS AND CLEARS OUTSTANDING
   // ===========================================================================
+  // A reset that releases the held acknowledgements, then a load of each thread in the first
+  // cycle after it, which must hit, and both threads IDLE
+  task automatic reset_and_load(input string what, input int unsigned base, input int unsigned set,
+                                output bit loads_done);
+    int tags[NumThreads];
+    @(negedge clk_i);
+    `T.rst_no = 1'b0;
+    tn_ref_model::dut_reset();
+    `L2.hold_clear_acks = 0;
+    `L2.hold_notice_acks = 0;
+    `T.cycles(3);
+    for (int t = 0; t < NumThreads; t++) tags[t] = ld(t, t, addr_of(make_line(base + t, set)) + 8 * t);
+    @(negedge clk_i);
+    `T.rst_no = 1'b1;
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < WaitLimit && !`CORE.result_ready(tags[t]); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tags[t]) && `CORE.result_kind[tags[t]] == LD_HIT,
+            $sformatf("%s: the load of thread %0d in the first cycle after reset did not end as a HIT", what, t));
+    end
+    loads_done = `CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]);
+    `T.wait_link();
+    expect_rs(0, RS_IDLE, {what, ", after reset"});
+    expect_rs(1, RS_IDLE, {what, ", after reset"});
+  endtask
+
+  // An RSP_CLEAR_ACK with no clear in flight is bad input
+  task automatic expect_stray_ack(input string what);
+    logic [31:0] prior;
+    `T.counter(EV_BAD_FABRIC, prior);
+    `L2.inject_clear_ack();
+    expect_logged(ERR_FAB_BAD_OP, prior, what);
+  endtask
+
   task automatic test_reset();
     line_addr_t x0, next0, x1, next1;
     int index0, index1;
-    int tags[NumThreads];
-    logic [31:0] prior;
+    bit loads_done;
     setup();
 
     // Thread 1's clear held in flight, thread 0 tracking with a marked notice unacknowledged
@@ -1189,28 +1229,10 @@ module tn_tb_rsx_tests
 
     // Reset with traffic on its way, and a load in the first cycle after it
     void'(ld(0, 0, addr_of(make_line(522000, 112)), 1));
-    @(negedge clk_i);
-    `T.rst_no = 1'b0;
-    tn_ref_model::dut_reset();
-    `L2.hold_clear_acks = 0;
-    `L2.hold_notice_acks = 0;
-    `T.cycles(3);
-    for (int t = 0; t < NumThreads; t++) tags[t] = ld(t, t, addr_of(make_line(523000 + t, 113)) + 8 * t);
-    @(negedge clk_i);
-    `T.rst_no = 1'b1;
-    for (int t = 0; t < NumThreads; t++) begin
-      for (int c = 0; c < WaitLimit && !`CORE.result_ready(tags[t]); c++) @(posedge clk_i);
-      check(`CORE.result_ready(tags[t]) && `CORE.result_kind[tags[t]] == LD_HIT,
-            $sformatf("reset: the load of thread %0d in the first cycle after reset did not end as a HIT", t));
-    end
-    `T.wait_link();
-    expect_rs(0, RS_IDLE, "after reset");
-    expect_rs(1, RS_IDLE, "after reset");
+    reset_and_load("reset", 523000, 113, loads_done);
     check(`L2.marks_of(x0) == '0 && `L2.marks_of(x1) == '0, "reset: the L2 kept marks of this L1");
-    `T.counter(EV_BAD_FABRIC, prior);
-    `L2.inject_clear_ack();
-    expect_logged(ERR_FAB_BAD_OP, prior, "reset");
-    reach(CASE_RESET, `CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]), "reset with marks outstanding");
+    expect_stray_ack("reset");
+    reach(CASE_RESET, loads_done, "reset with marks outstanding");
     quiet();
   endtask
 
@@ -1219,34 +1241,10 @@ module tn_tb_rsx_tests
   // ===========================================================================
   // The reset of rsx_reset with the threads' states swapped (thread 0 in CLEAR_SENT, thread 1 in
   // TRACK), or with both threads in CLEAR_WAIT behind their unacknowledged marked notices
-  task automatic reset_with_marks(input string what);
-    int tags[NumThreads];
-    logic [31:0] prior;
-    @(negedge clk_i);
-    `T.rst_no = 1'b0;
-    tn_ref_model::dut_reset();
-    `L2.hold_clear_acks = 0;
-    `L2.hold_notice_acks = 0;
-    `T.cycles(3);
-    for (int t = 0; t < NumThreads; t++) tags[t] = ld(t, t, addr_of(make_line(533000 + t, 117)) + 8 * t);
-    @(negedge clk_i);
-    `T.rst_no = 1'b1;
-    for (int t = 0; t < NumThreads; t++) begin
-      for (int c = 0; c < WaitLimit && !`CORE.result_ready(tags[t]); c++) @(posedge clk_i);
-      check(`CORE.result_ready(tags[t]) && `CORE.result_kind[tags[t]] == LD_HIT,
-            $sformatf("%s: the load of thread %0d in the first cycle after reset did not end as a HIT", what, t));
-    end
-    `T.wait_link();
-    expect_rs(0, RS_IDLE, {what, ", after reset"});
-    expect_rs(1, RS_IDLE, {what, ", after reset"});
-    `T.counter(EV_BAD_FABRIC, prior);
-    `L2.inject_clear_ack();
-    expect_logged(ERR_FAB_BAD_OP, prior, what);
-  endtask
-
   task automatic test_reset_swapped();
     line_addr_t x0, next0, x1, next1;
     int index0, index1;
+    bit loads_done;
     setup();
     `L2.hold_clear_acks = 1;
     tbegin(0);
@@ -1260,8 +1258,9 @@ module tn_tb_rsx_tests
     prepare_set(1, 531000, 115, x1, next1);
     evict_marked(1, x1, next1, 0, "reset swapped, thread 1", index1);
     expect_rs(1, RS_TRACK, "reset swapped, thread 1 before reset");
-    reset_with_marks("reset swapped");
+    reset_and_load("reset swapped", 533000, 117, loads_done);
     check(`L2.marks_of(x0) == '0 && `L2.marks_of(x1) == '0, "reset swapped: the L2 kept marks of this L1");
+    expect_stray_ack("reset swapped");
     quiet();
   endtask
 
@@ -1282,9 +1281,11 @@ module tn_tb_rsx_tests
 
   task automatic test_reset_clear_wait();
     int index[NumThreads];
+    bit loads_done;
     setup();
     both_clear_wait(534000, 118, "reset in CLEAR_WAIT", index);
-    reset_with_marks("reset in CLEAR_WAIT");
+    reset_and_load("reset in CLEAR_WAIT", 533000, 117, loads_done);
+    expect_stray_ack("reset in CLEAR_WAIT");
     quiet();
   endtask
 
@@ -1292,20 +1293,10 @@ module tn_tb_rsx_tests
   // credit, so the one clear that goes out once a credit returns carries both
   task automatic test_clear_both();
     int index[NumThreads];
-    int tag;
     int unsigned clears_before, sent;
-    longint unsigned start;
     setup();
     both_clear_wait(536000, 120, "clear of both", index);
-    `L2.req_stall_pct = 100;
-    sent = 0;
-    start = cycle;
-    while (sent < 2 * NumDemandMshr && cycle - start < WaitLimit) begin
-      tag = ld(sent % 2, sent % 2, addr_of(make_line(538000 + sent, 40 + sent % 64)));
-      if (tag >= 0) sent++;
-      @(posedge clk_i);
-    end
-    `T.cycles(40);
+    take_req_credits(538000, 1, sent);
     clears_before = clear_masks.size();
     `L2.hold_notice_acks = 0;
     for (int t = 0; t < NumThreads; t++) wait_entry_acked(index[t], 0, $sformatf("clear of both, thread %0d", t));
