@@ -29,5 +29,8 @@ dv/tb/tn_tb_smt_tests.sv
 dv/tb/tn_tb_cover_tests.sv
 dv/tb/tn_tb_rsx_tests.sv
 dv/tb/tn_tb_mutant_tests.sv
+dv/tb/tn_tb_ltt_tests.sv
+dv/tb/tn_tb_miss_tests.sv
+dv/tb/tn_tb_rate_tests.sv
 dv/tb/tn_rsx_monitor.sv
 dv/tb/tn_tb_top.sv

@@ -336,6 +336,18 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_ltt_tests u_ltt_tests (
+    .clk_i(clk)
+  );
+
+  tn_tb_miss_tests u_miss_tests (
+    .clk_i(clk)
+  );
+
+  tn_tb_rate_tests u_rate_tests (
+    .clk_i(clk)
+  );
+
   // ===========================================================================
   // CYCLE COUNT, WATCHDOG AND PORT CHECKS
   // ===========================================================================
