@@ -156,7 +156,9 @@ it keep their three cycles, so a HIT on ``ld_rsp_o`` and a correction on
 A waiting load (after MISS) is replayed inside the cache once its line is
 installed, and normally returns as a HIT. Such replays go ahead of core
 requests, so ``ld_req_ready_o`` of the port is low in the cycles they use. A
-load whose LQ id is squashed while it waits gets no response.
+load whose LQ id is squashed while it waits gets no response. Nor does a
+load squashed after it is taken and before its response: it gets no response
+and no correction, and raises no error report and no abort.
 
 Replay causes:
 
@@ -170,7 +172,9 @@ cause               condition
 ``RPL_WB``          the line has a writeback entry, or a victim notice that
                     the L2 has not yet acknowledged
 ``RPL_MSHR_FULL``   a miss and no free demand MSHR
-``RPL_MERGE_FULL``  the line's MSHR has eight waiting loads already
+``RPL_MERGE_FULL``  the line's MSHR has eight waiting loads already; a
+                    squashed waiting load keeps its place among the eight
+                    until the line's fill
 ``RPL_TAG``         a tag parity error; the tag is repaired
 ``RPL_TXN``         the load met data that a transaction has written and
                     that the load may not see: a write-set line of the
@@ -290,6 +294,9 @@ a retire, a squash or a notice of the id applies to that thread: a retire sets
 the R bit of the entry's thread, and a noticed retire aborts that thread's
 transaction.
 
+A load answered REPLAY leaves no entry. A load answered ERROR holds its entry
+until it retires or is squashed.
+
 A load with the LQ id of a tracked entry (waiting, executed or noticed) of the
 other thread breaks this rule. It is reported (``ERR_LQ_BUSY``), counted in
 ``EV_BAD_CORE``, and replaces the entry, which then belongs to the new load's
@@ -351,8 +358,9 @@ Abort
 An abort can be signalled at any time, by a ``txn_rsp_o[t]`` of kind
 ``ABORT`` with its cause. From then on, transactional stores of thread t are
 dropped and its transactional loads run as plain loads, until the core pulses
-``txn_abort_ack_i[t]`` after restoring the thread's checkpoint. The other
-thread is not affected. Commands in that window
+``txn_abort_ack_i[t]`` after restoring the thread's checkpoint. A
+transactional access taken in the cycle of the acknowledgement can be judged
+before or after it (the order is free). The other thread is not affected. Commands in that window
 get ``ILLEGAL``, except TSUSPEND and TRESUME, which follow the table of Suspend
 and resume because the core may learn of an abort only after sending them.
 
@@ -432,7 +440,8 @@ load or store with both ``txn`` and ``susp``          ``ERR_TXN_SUSPENDED``  loa
                                                                              sequence
 ====================================================  =====================  ============================
 
-Each is counted in the bad-input counters (``EV_BAD_TXN``), one per command,
+An ``ILLEGAL`` response carries cause 0x06 (illegal sequence). Each row is
+counted in the bad-input counters (``EV_BAD_TXN``), one per command,
 acknowledgement, access or retire. When one command fits two rows, the row
 with the suspended flag comes first: TEND while suspended during an abort is
 ``ERR_TXN_SUSPENDED``, not ``ERR_TXN_ABORTING``.
@@ -1345,7 +1354,9 @@ threads in that mask. A thread that becomes ready while a clear is in flight
 waits for the next one (RX-3).
 
 Readiness is judged on the registered state. A thread becomes ready in the
-later of two cycles: the cycle after its ``COMMIT`` or ``ABORT`` response, and
+later of two cycles: the cycle after the ``COMMIT`` or ``ABORT`` response that
+ended its TRACK (whatever transactions of the thread began and ended in
+CLEAR_WAIT since), and
 the cycle after the acknowledgement that frees its last holding entry is
 taken (a + 2 for an acknowledgement on ``rsp_i`` in cycle a). A clear in
 flight whose ``RSP_CLEAR_ACK`` is on ``rsp_i`` in cycle a lets the next one be
@@ -1685,28 +1696,41 @@ belongs to no thread (registers.rst, Error log).
 ========================================  ======================  ===========================================
 case                                      log cause               outcome
 ========================================  ======================  ===========================================
-RSP or RDAT id with nothing outstanding   ``ERR_FAB_BAD_ID``      dropped
-opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped (includes code 3 with no clear in
-                                                                  flight, a grant for a non-Upgrade, an
-                                                                  unsolicited write or notice
-                                                                  acknowledgement)
+RDAT beat, grant or write                 ``ERR_FAB_BAD_ID``      dropped
+acknowledgement whose id has nothing
+outstanding
+opcode that doesn't match the request     ``ERR_FAB_BAD_OP``      dropped
+outstanding on its id (an RDAT beat on
+the id of a write, a write
+acknowledgement on the id of a read, a
+grant for anything but an Upgrade whose
+data has not begun, an RSP message on
+the id of an RDAT beat of the same
+cycle), a notice acknowledgement with
+no notice of its id pending, and code 3
+with no clear in flight
 duplicate RDAT beat                       ``ERR_FAB_DUP_BEAT``    dropped
 message beyond the credits granted        ``ERR_FAB_CREDIT``      dropped
 credit return beyond 16 on a channel      ``ERR_FAB_CREDIT_RET``  ignored
-granted state the request can't take      ``ERR_FAB_BAD_STATE``   dropped (S for ReadUnique or Upgrade, any
-                                                                  state but M for an Upgrade's data)
+granted state the request can't take,     ``ERR_FAB_BAD_STATE``   dropped (S for ReadUnique or Upgrade, any
+each RDAT beat checked and reported on                            state but M for an Upgrade's data)
+its own
 mark of an IDLE thread on a snoop         ``ERR_FAB_BAD_MARK``    the mark is removed and the snoop handled
 mark of an IDLE thread on an RDAT beat    ``ERR_FAB_BAD_MARK``    the mark is removed and the beat taken
 beats of one answer with different marks  ``ERR_FAB_MARK_SPLIT``  installed with no marks
 old mark on a snoop or an answer          counted only            ignored (``EV_RSX_OLD_MARK``)
-poisoned fill                             ``ERR_POISON_FILL``     installed poisoned
+poisoned fill, each RDAT beat checked     ``ERR_POISON_FILL``     installed poisoned
+and reported on its own (a bad
+two-beat answer gives two reports)
 double-bit error                          ``ERR_ECC_UNCORR``      line poisoned; load ERROR; abort as
                                                                   given below
 tag with no good copy                     ``ERR_TAG_LOST``        way invalidated with notices; every
                                                                   thread whose R bit or W the line
                                                                   carries aborts (uncorrectable)
 dirty line lost with its tag              ``ERR_DIRTY_LOST``      reported
-misaligned load                           ``ERR_LD_MISALIGNED``   ERROR
+misaligned load (whether its ``txn``,      ``ERR_LD_MISALIGNED``   ERROR
+``susp`` and uncached flags also raise
+their own errors is free)
 misaligned store                          ``ERR_ST_MISALIGNED``   dropped
 retire of a free entry                    ``ERR_RETIRE_FREE``     dropped
 load with the LQ id of a waiting load,    ``ERR_LQ_BUSY``         replaces the entry

@@ -848,6 +848,10 @@ per-word single and double error flags. ``dwr_req_o[k]`` writes whole codewords
 (check bits encoded in tn_data) at the end of the cycle. tn_tag never lets the S
 and M pipes read or write the same bank in the same cycle.
 
+The data banks and the tag copies sit behind the RAM wrapper ``tn_ram_1r1w``.
+The one-port wrapper ``tn_ram_1p`` returns read data in the cycle after a
+read, and a write or idle cycle leaves ``rdata_o`` unchanged.
+
 Transactions
 ------------
 

@@ -77,7 +77,8 @@ bits     field            reset   meaning
 
 The thresholds act per thread. A candidate trained by a load of thread t is
 throttled when thread t is inside a transaction (suspended or not), by the
-abort history of thread t alone.
+abort history of thread t alone. Prefetches stay within the 4 KiB page of the
+load that trained them.
 
 Error injection
 ---------------
@@ -87,14 +88,16 @@ Error injection
 =====  ========  ======  ==============================================================
 bits   field     reset   meaning
 =====  ========  ======  ==============================================================
-1:0    ``DATA``  0       0: off; 1: flip data bit 0 of word 0 in the next M pipe row
-                         write; 2 or 3: flip data bits 0 and 1 of that word
+1:0    ``DATA``  0       0: off; 1: flip data bit 0 of word 0 of the next row that
+                         the M pipe writes; 2 or 3: flip data bits 0 and 1 of that
+                         word
 4      ``TAG``   0       flip the parity of tag copy 0 on the next install
 =====  ========  ======  ==============================================================
 
 Each injection is a one-shot. ``DATA`` arms when the field changes to a
-nonzero value and is spent by the first M pipe row write that includes word 0
-(an install beat, so the error lands in a line being filled). Writing the same
+nonzero value and is spent by the first M pipe row write (an install beat, so
+the error lands in a line being filled). Word 0 of that row is line word 0 or
+line word 4, whichever row of the install is written first. Writing the same
 value again does not re-arm it: software writes 0 and then the new value. The
 flipped bits are applied after the check bits are encoded, so a value of 1
 gives a correctable error and 2 or 3 an uncorrectable one when the word is
@@ -164,6 +167,44 @@ the retire of a noticed load (the entry's thread). Every other error belongs
 to no thread: fabric errors, poisoned fills, tag losses, lost dirty lines,
 errors found by the S and M pipes, and the retire of a free entry.
 
+``CAUSE`` holds one of these ``err_e`` codes (interface.rst, Errors and bad
+input, gives each case and its outcome):
+
+======  ========================  ==========================================================
+code    cause                     error
+======  ========================  ==========================================================
+1       ``ERR_FAB_BAD_ID``        RDAT beat, grant or write acknowledgement with nothing
+                                  outstanding on its id
+2       ``ERR_FAB_BAD_OP``        opcode that does not match the request outstanding on its
+                                  id
+3       ``ERR_FAB_DUP_BEAT``      duplicate RDAT beat
+4       ``ERR_FAB_CREDIT``        message beyond the credits granted
+5       ``ERR_FAB_CREDIT_RET``    credit return beyond 16 on a channel
+6       ``ERR_FAB_BAD_STATE``     granted state that the request cannot take
+7       ``ERR_POISON_FILL``       poisoned fill
+8       ``ERR_ECC_UNCORR``        double-bit error
+9       ``ERR_TAG_LOST``          tag with no good copy
+10      ``ERR_DIRTY_LOST``        dirty line lost with its tag
+11      ``ERR_LD_MISALIGNED``     misaligned load
+12      ``ERR_RETIRE_FREE``       retire of a free entry
+13      ``ERR_LQ_BUSY``           load with the LQ id of a waiting load, or of any tracked
+                                  load of the other thread
+14      ``ERR_TXN_NO_BEGIN``      TEND with no transaction
+15      ``ERR_TXN_NO_TXN``        transactional access with no transaction
+16      ``ERR_TXN_NOTICED``       retire of a noticed transactional load
+17      ``ERR_TXN_ACK``           acknowledgement with no abort outstanding
+18      ``ERR_TXN_ABORTING``      command between an abort and its acknowledgement
+19      ``ERR_UNC_TXN``           transactional uncached access in a transaction
+20      ``ERR_STALE_CONFLICT``    conflict against a finished transaction
+21      ``ERR_ST_MISALIGNED``     misaligned store
+22      ``ERR_TXN_SUSPEND``       TSUSPEND with no transaction or while suspended
+23      ``ERR_TXN_RESUME``        TRESUME while not suspended
+24      ``ERR_TXN_SUSPENDED``     TBEGIN or TEND while suspended, or an access with both
+                                  ``txn`` and ``susp``
+25      ``ERR_FAB_BAD_MARK``      mark of an IDLE thread on a snoop or an RDAT beat
+26      ``ERR_FAB_MARK_SPLIT``    beats of one answer with different marks
+======  ========================  ==========================================================
+
 ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the 48-bit address given with the
 logged error. For ``ERR_ECC_UNCORR`` it is a line address, whichever unit
 found the error (interface.rst, Uncorrectable errors). ``ERR_COUNT`` counts
@@ -223,8 +264,10 @@ offset    index  event                       thread  counts
 0x120     8      ``EV_RPL_MSHR_FULL``        both    replays: no free MSHR
 0x124     9      ``EV_RPL_MERGE_FULL``       both    replays: no room to merge
 0x128     10     ``EV_RPL_TAG``              both    replays: tag parity error
-0x12C     11     ``EV_ST_ACCEPT``            both    stores taken by the store port
-0x130     12     ``EV_FILL``                 both    line fills installed
+0x12C     11     ``EV_ST_ACCEPT``            both    stores that enter the store merge buffer
+                                                     (a dropped store is not counted)
+0x130     12     ``EV_FILL``                 both    line fills installed with data (a dataless
+                                                     Upgrade grant is not counted)
 0x134     13     ``EV_WRITEBACK``            both    WriteBacks sent
 0x138     14     ``EV_WRITECLEAN``           both    WriteCleans sent
 0x13C     15     ``EV_SNP_SHARED``           both    SnpShared received
