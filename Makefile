@@ -10,10 +10,11 @@ SDC      := syn/tn_l1d.sdc
 SYN_MARGIN := syn/tn_l1d_margin.sdc
 BUILD    := build
 
-# Unit testbenches that are linted with the design, as top:file-list
+# Unit testbenches and the gate-level reset check, linted with the design, as top:file-list
 LINT_BENCHES := tn_ram_tb:dv/tb/unit/tn_ram_tb.f tn_ram_tb:dv/tb/unit/tn_ram_asap7_tb.f \
                 tn_data_tb:dv/tb/unit/tn_data_tb.f tn_mshr_tb:dv/tb/unit/tn_mshr_tb.f \
-                tn_conflict_tb:dv/tb/unit/tn_conflict_tb.f tn_wb_tb:dv/tb/unit/tn_wb_tb.f
+                tn_conflict_tb:dv/tb/unit/tn_conflict_tb.f tn_wb_tb:dv/tb/unit/tn_wb_tb.f \
+                tn_gate_reset_tb:dv/gate/tn_gate_reset_lint.f
 
 # A unit testbench compiles the whole shared package and uses only its own unit's part of it,
 # so unused package parameters are waived for the benches alone.

@@ -17,9 +17,7 @@ module tn_gate_reset_tb;
   logic      [NumLdPorts-1:0]           ld_req_ready;
   ld_req_t   [NumLdPorts-1:0]           ld_req;
   logic      [NumLdPorts-1:0]           ld_rsp_valid;
-  ld_rsp_t   [NumLdPorts-1:0]           ld_rsp;
   logic      [NumLdPorts-1:0]           ld_cor_valid;
-  ld_cor_t   [NumLdPorts-1:0]           ld_cor;
   logic                                 st_req_valid;
   logic                                 st_req_ready;
   st_req_t                              st_req;
@@ -29,21 +27,16 @@ module tn_gate_reset_tb;
   logic                                 sq_valid;
   logic      [   LqDepth-1:0]           sq_mask;
   logic                                 ntc_valid;
-  logic      [   LqDepth-1:0]           ntc_mask;
   logic      [NumThreads-1:0]           txn_cmd_valid;
   logic      [NumThreads-1:0]           txn_cmd_ready;
   txn_cmd_t  [NumThreads-1:0]           txn_cmd;
   logic      [NumThreads-1:0]           txn_rsp_valid;
-  txn_rsp_t  [NumThreads-1:0]           txn_rsp;
   logic      [NumThreads-1:0]           txn_abort_ack;
   logic                                 req_valid;
-  fab_req_t                             req;
   logic                                 req_credit;
   logic                                 wdat_valid;
-  fab_wdat_t                            wdat;
   logic                                 wdat_credit;
   logic                                 srsp_valid;
-  fab_srsp_t                            srsp;
   logic                                 srsp_credit;
   logic                                 snp_valid;
   fab_snp_t                             snp;
@@ -59,10 +52,21 @@ module tn_gate_reset_tb;
   logic                                 pwrite;
   logic      [  ApbAddrW-1:0]           paddr;
   logic      [  ApbDataW-1:0]           pwdata;
-  logic      [  ApbDataW-1:0]           prdata;
   logic                                 pready;
-  logic                                 pslverr;
   logic                                 irq;
+
+  // Data outputs, left unread because the check covers control outputs only
+  /* verilator lint_off UNUSEDSIGNAL */
+  ld_rsp_t   [NumLdPorts-1:0]           ld_rsp;
+  ld_cor_t   [NumLdPorts-1:0]           ld_cor;
+  logic      [   LqDepth-1:0]           ntc_mask;
+  txn_rsp_t  [NumThreads-1:0]           txn_rsp;
+  fab_req_t                             req;
+  fab_wdat_t                            wdat;
+  fab_srsp_t                            srsp;
+  logic      [  ApbDataW-1:0]           prdata;
+  logic                                 pslverr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // IDLE INPUTS
   // Every input is known and idle; the state of the netlist starts unknown.
@@ -74,7 +78,7 @@ module tn_gate_reset_tb;
   assign ret_lq_id     = '0;
   assign sq_valid      = 1'b0;
   assign sq_mask       = '0;
-  assign txn_cmd_valid = 1'b0;
+  assign txn_cmd_valid = '0;
   assign txn_cmd       = '0;
   assign txn_abort_ack = '0;
   assign req_credit    = 1'b0;
@@ -148,29 +152,6 @@ module tn_gate_reset_tb;
     .irq_o          (irq)
   );
 
-  // CONTROL OUTPUTS
-  // Every valid, ready, credit and interrupt output, and the store idle flag
-  logic [3*NumLdPorts+12:0] control;
-
-  assign control = {
-    ld_req_ready,
-    ld_rsp_valid,
-    ld_cor_valid,
-    st_req_ready,
-    st_idle,
-    ntc_valid,
-    txn_cmd_ready,
-    txn_rsp_valid,
-    req_valid,
-    wdat_valid,
-    srsp_valid,
-    snp_credit,
-    rsp_credit,
-    rdat_credit,
-    pready,
-    irq
-  };
-
   // SEQUENCE
   int unsigned checked;
   int unsigned unknown;
@@ -186,7 +167,7 @@ module tn_gate_reset_tb;
     repeat (CheckCycles) begin
       @(negedge clk);
       checked++;
-      if ($isunknown(control)) begin
+      if (names_unknown() != "") begin
         unknown++;
         $error("cycle %0d after reset: unknown control outputs:%s", checked, names_unknown());
       end
@@ -202,6 +183,8 @@ module tn_gate_reset_tb;
     $finish;
   end
 
+  // Every valid, ready, credit and interrupt output, and the store idle flags, each checked
+  // whole, so that a port that grows is still checked in full
   function automatic string names_unknown();
     string names = "";
     if ($isunknown(ld_req_ready)) names = {names, " ld_req_ready"};
