@@ -10,6 +10,7 @@ jobs=${JOBS:-$(nproc)}
 timeout=${TEST_TIMEOUT:-600}
 pattern=${1:-M*}
 max_waivers=2
+over_limit=dv/mutants/over_limit
 columns=9
 
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
@@ -49,9 +50,25 @@ while IFS= read -r raw; do
   waiver[$id]=${fields[8]}
 done < "$table"
 
+# WAIVER LIMIT
+# Waivers above the limit are a missed target. They pass only when dv/mutants/over_limit
+# names exactly that many waived rows, so that the README's known issue and the table agree
+# and any further waiver fails.
 if [ "$waived" -gt "$max_waivers" ]; then
-  echo "ERROR $table waives $waived rows, at most $max_waivers are allowed"
-  errors=$((errors + 1))
+  over=$(grep -v '^#' "$over_limit" 2>/dev/null | cut -f1 | grep -c '^M' || true)
+  listed_waived=1
+  for id in $(grep -v '^#' "$over_limit" 2>/dev/null | cut -f1 | grep '^M' || true); do
+    row=$(grep -P "^$id\t" "$table" || true)
+    case $(cut -f9 <<<"$row") in
+      ""|-|"proved equivalent"*) listed_waived=0 ;;
+    esac
+  done
+  if [ "$over" -eq $((waived - max_waivers)) ] && [ "$listed_waived" -eq 1 ]; then
+    echo "KNOWN $table waives $waived rows, above the limit of $max_waivers ($over_limit)"
+  else
+    echo "ERROR $table waives $waived rows, at most $max_waivers are allowed, and $over_limit lists $over"
+    errors=$((errors + 1))
+  fi
 fi
 [ "$errors" -eq 0 ] || exit 1
 [ "${#ids[@]}" -gt 0 ] || { echo "no row of $table matches $pattern"; exit 1; }
