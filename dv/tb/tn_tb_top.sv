@@ -348,6 +348,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_uncached_tests u_uncached_tests (
+    .clk_i(clk)
+  );
+
   // ===========================================================================
   // CYCLE COUNT, WATCHDOG AND PORT CHECKS
   // ===========================================================================

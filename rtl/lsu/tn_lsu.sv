@@ -124,6 +124,17 @@ module tn_lsu
   logic        [NumLdPorts-1:0]               ltt_first;
   logic        [NumLdPorts-1:0]               pipe_held;
 
+  // UNCACHED ORDER
+  logic [SmbIdW:0]        unc_taken;
+  logic [SmbIdW:0]        unc_sent;
+  logic [NumLdPorts-1:0]  pipe_unc_wait;
+  logic [NumLdPorts-1:0]  pipe_unc_hold;
+  logic                   ltt_unc_wait;
+  logic                   ltt_unc_hold;
+  logic                   unc_wait;
+
+  assign unc_wait = ltt_unc_wait || |pipe_unc_wait;
+
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
     tn_lsu_pipe #(
         .Port(p)
@@ -164,6 +175,11 @@ module tn_lsu
         .smb_rd_idx_o  (smb_rd_idx[p]),
         .smb_rd_word_o (smb_rd_word[p]),
         .smb_rd_data_i (smb_rd_data[p]),
+        .unc_taken_i   (unc_taken),
+        .unc_sent_i    (unc_sent),
+        .unc_wait_i    (unc_wait),
+        .unc_wait_o    (pipe_unc_wait[p]),
+        .unc_hold_o    (pipe_unc_hold[p]),
         .txn_i         (txn_i),
         .sq_valid_i    (sq_valid_i),
         .sq_mask_i     (sq_mask_i),
@@ -213,6 +229,9 @@ module tn_lsu
       .wr_first_o      (ltt_first),
       .slot_hold_i     (slot_hold),
       .pipe_ntc_i      (pipe_ntc),
+      .unc_sent_i      (unc_sent),
+      .unc_wait_o      (ltt_unc_wait),
+      .unc_hold_o      (ltt_unc_hold),
       .ret_valid_i     (ret_valid_i),
       .ret_lq_id_i     (ret_lq_id_i),
       .sq_valid_i      (sq_valid_i),
@@ -275,6 +294,9 @@ module tn_lsu
       .unc_st_o         (unc_st_o),
       .unc_st_ready_i   (unc_st_ready_i),
       .unc_st_done_i    (unc_st_done_i),
+      .unc_hold_i       (ltt_unc_hold || |pipe_unc_hold),
+      .unc_taken_o      (unc_taken),
+      .unc_sent_o       (unc_sent),
       .txn_active_i     (txn_active),
       .txn_aborting_i   (txn_aborting),
       .txn_abort_i      (txn_abort),

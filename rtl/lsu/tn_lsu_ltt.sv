@@ -15,6 +15,11 @@ module tn_lsu_ltt
     input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
     input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
 
+    // UNCACHED ORDER
+    input  logic [SmbIdW:0] unc_sent_i,
+    output logic            unc_wait_o,  // an uncached load waits for its token
+    output logic            unc_hold_o,  // and its token is the next store's
+
     // RETIRE AND SQUASH
     input  logic      [NumRetire-1:0]            ret_valid_i,
     input  logic      [NumRetire-1:0][LqIdW-1:0] ret_lq_id_i,
@@ -79,8 +84,24 @@ module tn_lsu_ltt
   endfunction
 
   function automatic logic busy_state(ltt_state_e state);
-    return state inside {LTT_WAIT_MSHR, LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED};
+    return state inside {LTT_WAIT_MSHR, LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED, LTT_WAIT_UNC};
   endfunction
+
+  // UNCACHED ORDER
+  // A waiting uncached load is picked like a retry once the uncached stores taken before it
+  // have been sent.
+  logic [LqDepth-1:0] unc_waiting;
+  logic [LqDepth-1:0] unc_due;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      unc_waiting[i] = entry_q[i].state == LTT_WAIT_UNC;
+      unc_due[i]     = unc_waiting[i] && entry_q[i].wait_id == MshrIdW'(unc_sent_i);
+    end
+  end
+
+  assign unc_wait_o = |unc_waiting;
+  assign unc_hold_o = |unc_due;
 
   // REPLAY PICK
   // Loads woken by an install go first. Loads that must run again after an internal replay
@@ -98,7 +119,8 @@ module tn_lsu_ltt
   always_comb begin
     for (int p = 0; p < NumLdPorts; p++) begin
       for (int i = 0; i < LqDepth; i++) begin
-        ready_vec[p][i] = entry_q[i].state == LTT_READY && entry_q[i].port == p[0];
+        ready_vec[p][i] = (entry_q[i].state == LTT_READY || unc_due[i])
+                          && entry_q[i].port == p[0];
         woken_vec[p][i] = ready_vec[p][i] && entry_q[i].holds_slot;
       end
       pick[p]       = '0;
@@ -137,6 +159,7 @@ module tn_lsu_ltt
       replay_d[p].slot       = entry_q[pick[p]].wait_id[FbIdW-1:0];
       replay_d[p].holds_slot = entry_q[pick[p]].holds_slot;
       replay_d[p].declined   = entry_q[pick[p]].declined;
+      replay_d[p].unsent     = entry_q[pick[p]].state == LTT_WAIT_UNC;
     end
   end
 
@@ -404,6 +427,7 @@ module tn_lsu_ltt
             nxt.declined = cur.declined;
           end
           LWR_FREE: nxt.state = LTT_FREE;
+          LWR_WAIT_UNC: nxt.state = LTT_WAIT_UNC;
           default: begin
             // A core load replayed: the entry stays unless it was waiting
             nxt = cur;
@@ -489,7 +513,8 @@ module tn_lsu_ltt
   `TN_ASSERT_NEVER(ReplaySameEntry_A,
                    replay_d[0].valid && replay_d[1].valid && replay_d[0].lq_id == replay_d[1].lq_id)
   `TN_ASSERT_NEVER(ReplayNotReady_A,
-                   replay_d[0].valid && entry_q[replay_d[0].lq_id].state != LTT_READY)
+                   replay_d[0].valid && !(entry_q[replay_d[0].lq_id].state == LTT_READY
+                                          || unc_due[replay_d[0].lq_id]))
   `TN_ASSERT_NEVER(ReplayOtherPort_A, replay_d[1].valid && entry_q[replay_d[1].lq_id].port != 1'b1)
   `TN_ASSERT_NEVER(SlotReadyTwice_A, slot_ready_i.valid && armed_q[slot_ready_i.slot])
   `TN_ASSERT_NEVER(DoneNotArmed_A, slot_done_o.valid && !armed_q[slot_done_o.slot])
@@ -526,6 +551,8 @@ module tn_lsu_ltt
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
   end
 `endif
+  `TN_COVER(UncachedWaitReplay_C, replay_o[0].valid && replay_o[0].unsent)
+  `TN_COVER(TwoUncachedWaits_C, $countones(unc_waiting) > 1)
   `TN_COVER(TwoReplays_C, replay_o[0].valid && replay_o[1].valid)
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, |noticed_retire_o)

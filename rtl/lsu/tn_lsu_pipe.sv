@@ -52,6 +52,13 @@ module tn_lsu_pipe
     output logic        [WordSelW-1:0] smb_rd_word_o,
     input  logic        [   WordW-1:0] smb_rd_data_i,
 
+    // UNCACHED ORDER
+    input  logic [SmbIdW:0] unc_taken_i,
+    input  logic [SmbIdW:0] unc_sent_i,
+    input  logic            unc_wait_i,  // an uncached load taken earlier is not yet sent
+    output logic            unc_wait_o,
+    output logic            unc_hold_o,
+
     // TRANSACTIONS, SQUASH AND LOSSES
     input  txn_state_t [ NumThreads-1:0] txn_i,
     input  logic                         sq_valid_i,
@@ -92,6 +99,7 @@ module tn_lsu_pipe
     logic [FbIdW-1:0] slot;
     logic             holds_slot;
     logic             declined;
+    logic             unsent;
   } c1_t;
 
   typedef struct packed {
@@ -122,6 +130,9 @@ module tn_lsu_pipe
     logic              noticed;
     logic              ntc_sent;  // notice already given on the way
     logic              win_ntc;   // noticed by a sibling drain, notice after the response
+    logic              unsent;
+    logic              unc_park;  // uncached load answered MISS to wait for its token
+    logic [SmbIdW:0]   unc_token;
   } c2_t;
 
   typedef struct packed {
@@ -156,6 +167,9 @@ module tn_lsu_pipe
     logic               noticed;
     logic               ntc_sent;
     logic               win_ntc;
+    logic               unsent;
+    logic               unc_park;
+    logic [SmbIdW:0]    unc_token;
   } c3_t;
 
   typedef struct packed {
@@ -218,6 +232,7 @@ module tn_lsu_pipe
       c1_d.slot       = replay_i.slot;
       c1_d.holds_slot = replay_i.holds_slot;
       c1_d.declined   = replay_i.declined;
+      c1_d.unsent     = replay_i.unsent;
     end else begin
       c1_d.valid    = req_valid_i && req_ready_o;
       c1_d.lq_id    = req_i.lq_id;
@@ -263,7 +278,7 @@ module tn_lsu_pipe
   assign c1_active = txn_i[c1_q.thread].active;
   assign c1_aborting = txn_i[c1_q.thread].aborting;
   assign c1_exec_txn = c1_q.txn && c1_active;
-  assign c1_from_buffer = c1_q.replay && c1_q.uncached;
+  assign c1_from_buffer = c1_q.replay && c1_q.uncached && !c1_q.unsent;
   assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
 
   // SUSPENDED LOADS
@@ -348,6 +363,7 @@ module tn_lsu_pipe
     c2_d.smb_idx  = smb_match_i.idx;
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
+    c2_d.unsent   = c1_q.unsent;
 
     // Decision order: request errors, uncached, tag faults, transaction data, store buffer, hit
     if (misaligned(c1_q.addr[2:0], c1_q.size)) begin
@@ -361,6 +377,10 @@ module tn_lsu_pipe
     end else if (c1_q.uncached) begin
       c2_d.path  = smb_match_i.overlap ? PATH_REPLAY : PATH_MISS;
       c2_d.cause = smb_match_i.overlap ? RPL_SMB : RPL_NONE;
+      // A table replay is sent only once its token is due, and holds the next store
+      c2_d.unc_token = c1_q.replay ? unc_sent_i : unc_taken_i;
+      c2_d.unc_park  = !c1_q.replay && !smb_match_i.overlap
+                       && (unc_taken_i != unc_sent_i || unc_wait_i);
     end else if (tag_rsp_i.parity_err) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_TAG;
@@ -413,7 +433,7 @@ module tn_lsu_pipe
   end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
 
-  assign miss_go_o = c2_q.valid && !c2_kill && c2_q.path == PATH_MISS;
+  assign miss_go_o = c2_q.valid && !c2_kill && c2_q.path == PATH_MISS && !c2_q.unc_park;
   assign smb_rd_idx_o = c2_q.smb_idx;
   assign smb_rd_word_o = c2_q.addr[OffW-2-:WordSelW];
 
@@ -452,6 +472,9 @@ module tn_lsu_pipe
     c3_d.cause    = RPL_NONE;
     c3_d.err      = LDERR_NONE;
     c3_d.wr_kind  = LWR_EXEC;
+    c3_d.unsent   = c2_q.unsent;
+    c3_d.unc_park = c2_q.unc_park;
+    c3_d.unc_token = c2_q.unc_token;
 
     unique case (c2_q.path)
       PATH_ERROR: begin
@@ -519,6 +542,13 @@ module tn_lsu_pipe
         endcase
         if (c3_d.kind == LD_REPLAY) begin
           c3_d.wr_kind = c2_q.replay ? LWR_RETRY : LWR_KEEP;
+        end
+        // An uncached load keeps its token until it is sent
+        if (c2_q.unc_park || (c2_q.unsent && c3_d.kind == LD_REPLAY)) begin
+          c3_d.kind    = LD_MISS;
+          c3_d.cause   = RPL_NONE;
+          c3_d.wr_kind = LWR_WAIT_UNC;
+          c3_d.wait_id = MshrIdW'(c2_q.unc_token);
         end
       end
       default: ;  // PATH_FORWARD
@@ -669,6 +699,18 @@ module tn_lsu_pipe
                       || (c3_live && c3_q.line && !c3_q.noticed
                           && snp_hit(snp_line_i, c3_set, c3_q.way));
 
+  // UNCACHED ORDER
+  // A table replay holds the next uncached store from its pick (C0) to its result, and a
+  // core load from C2, as no store taken after its C1 can be sent before C2.
+  assign unc_wait_o = (replay_i.valid && replay_i.unsent) || (c1_q.valid && c1_q.unsent)
+                      || (c2_q.valid && (c2_q.unsent || c2_q.unc_park))
+                      || (c3_q.valid && (c3_q.unsent || c3_q.unc_park));
+  assign unc_hold_o = (replay_i.valid && replay_i.unsent) || (c1_q.valid && c1_q.unsent)
+                      || (c2_q.valid && (c2_q.unsent
+                                         || (c2_q.unc_park && c2_q.unc_token == unc_sent_i)))
+                      || (c3_q.valid && (c3_q.unsent
+                                         || (c3_q.unc_park && c3_q.unc_token == unc_sent_i)));
+
   // C4
   always_comb begin
     c4_d       = '0;
@@ -729,6 +771,13 @@ module tn_lsu_pipe
              c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
              |-> c3_noticed)
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
+  `TN_ASSERT_NEVER(UnsentIsUncached_A, c1_q.valid && c1_q.unsent && !(c1_q.replay && c1_q.uncached))
+  `TN_ASSERT_NEVER(ParkedGoes_A, miss_go_o && c2_q.unc_park)
+  `TN_ASSERT(ParkAnswersMiss_A,
+             c3_live && c3_q.unc_park |-> rsp_valid_o && rsp_o.kind == LD_MISS)
+  `TN_COVER(UncachedPark_C, c2_q.valid && c2_q.unc_park)
+  `TN_COVER(UncachedParkBehindLoad_C, c1_q.valid && !c1_q.replay && c1_q.uncached
+            && unc_taken_i == unc_sent_i && unc_wait_i)
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
   `TN_ASSERT_NEVER(SuspTxnStaysTxn_A, c1_q.valid && c1_q.susp && c1_q.txn)

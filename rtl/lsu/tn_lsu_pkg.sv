@@ -13,7 +13,8 @@ package tn_lsu_pkg;
     LTT_READY     = 3'd3,  // replay pending
     LTT_ISSUED    = 3'd4,  // replay in a load pipe
     LTT_EXEC      = 3'd5,
-    LTT_NOTICED   = 3'd6
+    LTT_NOTICED   = 3'd6,
+    LTT_WAIT_UNC  = 3'd7   // uncached load behind older uncached stores, token in wait_id
   } ltt_state_e;
 
   typedef struct packed {
@@ -47,6 +48,7 @@ package tn_lsu_pkg;
     logic [FbIdW-1:0] slot;
     logic             holds_slot;
     logic             declined;
+    logic             unsent;  // uncached load still to be sent to the L2
   } ltt_replay_t;
 
   typedef enum logic [2:0] {
@@ -56,7 +58,8 @@ package tn_lsu_pkg;
     LWR_WAIT_SLOT = 3'd3,
     LWR_RETRY     = 3'd4,  // table replay that must run again
     LWR_KEEP      = 3'd5,  // core load told to replay
-    LWR_FREE      = 3'd6   // table replay told to replay, no longer tracked
+    LWR_FREE      = 3'd6,  // table replay told to replay, no longer tracked
+    LWR_WAIT_UNC  = 3'd7   // uncached load waiting for its order token
   } ltt_wr_e;
 
   typedef struct packed {

@@ -38,6 +38,9 @@ module tn_lsu_smb
     output st_req_t       unc_st_o,
     input  logic          unc_st_ready_i,
     input  logic          unc_st_done_i,
+    input  logic          unc_hold_i,     // an uncached load taken before the next store waits
+    output logic [SmbIdW:0] unc_taken_o,  // uncached stores taken, modulo 2 * SmbDepth
+    output logic [SmbIdW:0] unc_sent_o,   // uncached stores sent on unc_st_o
 
     // TRANSACTIONS AND STATUS
     input  thread_mask_t txn_active_i,
@@ -85,6 +88,8 @@ module tn_lsu_smb
   assign young_entry = entry_q[merge_idx];
 
   // LOAD LOOKUPS
+  // An uncached load never forwards and is ordered behind the uncached stores by unc_taken_o,
+  // so only cached entries count as its overlaps.
   // Lookups skip the transactional entries of a thread in its abort pulse cycle as well. The
   // entries are marked dead only in the cycle after, and a load must already see them dropped.
   logic [SmbDepth-1:0] unc_vec;
@@ -114,9 +119,7 @@ module tn_lsu_smb
         covered[e]   = overlap[e] && common == lookup_i[p].bytes && !entry_q[e].uncached
                      && !lookup_i[p].uncached;
       end
-      // Uncached accesses reach the L2 in the order taken, so an uncached load also waits for
-      // every buffered uncached store, of either thread
-      match_o[p].overlap = |overlap || (lookup_i[p].valid && lookup_i[p].uncached && |unc_vec);
+      match_o[p].overlap = lookup_i[p].uncached ? |(overlap & ~unc_vec) : |overlap;
       match_o[p].forward = overlap != '0 && (overlap & (overlap - 1'b1)) == '0 && |covered;
       match_o[p].txn_overlap = |(overlap & txn_vec);
       match_o[p].idx     = '0;
@@ -275,7 +278,7 @@ module tn_lsu_smb
   end
 
   assign unc_st_valid_o    = head_live && flight_q == '0 && head_entry.uncached
-                             && head_entry.state == SMB_OWNED;
+                             && head_entry.state == SMB_OWNED && !unc_hold_i;
   assign unc_st_o.addr     = {head_entry.row, head_word, 3'b000};
   assign unc_st_o.data     = head_entry.data[head_word*WordW+:WordW];
   assign unc_st_o.be       = head_entry.mask[head_word*WordBytes+:WordBytes];
@@ -283,6 +286,15 @@ module tn_lsu_smb
   assign unc_st_o.susp     = head_entry.susp;
   assign unc_st_o.uncached = 1'b1;
   assign unc_st_o.thread   = head_entry.thread;
+
+  // UNCACHED ORDER
+  // The count of uncached stores taken is the order token of an uncached load. The load goes
+  // once the count sent reaches its token, and holds the next store until then.
+  logic [CountW-1:0] unc_taken_q;
+  logic [CountW-1:0] unc_sent_q;
+
+  assign unc_taken_o = unc_taken_q;
+  assign unc_sent_o  = unc_sent_q;
 
   // ANSWERS
   // Answers of the other epoch come from cancelled drains and are ignored.
@@ -499,6 +511,8 @@ module tn_lsu_smb
       count_q      <= '0;
       flight_q     <= '0;
       epoch_q      <= 1'b0;
+      unc_taken_q  <= '0;
+      unc_sent_q   <= '0;
     end else begin
       entry_q      <= entry_d;
       young_q      <= young_d;
@@ -509,6 +523,8 @@ module tn_lsu_smb
       count_q      <= count_d;
       flight_q     <= flight_d;
       epoch_q      <= epoch_d;
+      unc_taken_q  <= unc_taken_q + CountW'(st_alloc && st_req_i.uncached);
+      unc_sent_q   <= unc_sent_q + CountW'(unc_st_valid_o && unc_st_ready_i);
     end
   end
 
@@ -556,6 +572,9 @@ module tn_lsu_smb
   `TN_ASSERT_NEVER(UncachedDoneIdle_A,
                    unc_st_done_i && !(head_live && head_entry.state == SMB_UNC_SENT))
   `TN_ASSERT_NEVER(TxnUncachedEntry_A, st_alloc && st_exec_txn && st_req_i.uncached)
+  `TN_ASSERT_NEVER(UncachedMerge_A, st_merge && st_req_i.uncached)
+  `TN_COVER(UncachedHeld_C, unc_hold_i && head_live && head_entry.uncached
+            && head_entry.state == SMB_OWNED && flight_q == '0)
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
     `TN_ASSERT(IdleEmpty_A, st_idle_o[t] |-> !txn_busy_o[t])
     `TN_ASSERT(IdleNoEntry_A, st_idle_o[t] |-> !has_entry[t])
@@ -567,6 +586,17 @@ module tn_lsu_smb
   `TN_COVER(OtherThreadMissKeepsBusy_C, has_entry == '0 && own_miss != '0 && st_idle_o != '0)
 
 `ifndef TN_ASSERT_OFF
+  // Uncached entries not yet sent
+  logic [SmbDepth-1:0] unc_unsent;
+
+  always_comb begin
+    for (int e = 0; e < SmbDepth; e++) begin
+      unc_unsent[e] = unc_vec[e] && entry_q[e].state != SMB_UNC_SENT;
+    end
+  end
+
+  `TN_ASSERT(UncachedUnsentCount_A, unc_taken_q - unc_sent_q == CountW'($countones(unc_unsent)))
+
   // THREAD CHECKS
   // A merge goes into the youngest entry of the store's own thread, an entry never changes its
   // thread while it is held, and every live ownership miss belongs to a thread or to a probe
