@@ -207,6 +207,18 @@ before an older store of the same thread.
 
 An uncached load is sent to the L2 as ReadUncached and returns its value as a
 HIT after a MISS. Uncached accesses go to the L2 in the order they were taken.
+An uncached load is taken when it is answered MISS, and an uncached store when
+the store port accepts it. A store accepted in the same cycle as the load, or
+earlier, is taken before it.
+
+An uncached load that finds uncached stores of either thread taken before it
+and not yet sent, or an earlier uncached load not yet sent, is answered MISS
+and waits inside the cache. Its ReadUncached is sent once those stores have
+been sent, and uncached stores taken after it wait until it has been sent.
+The core sees MISS and then HIT, as for any uncached load, and the load counts
+as a miss of its port (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never replayed for the uncached stores. A load that
+overlaps a buffered cached store of its own thread is still replayed with
+``RPL_SMB``, since an uncached load never forwards.
 
 Stores
 ------

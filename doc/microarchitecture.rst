@@ -215,6 +215,30 @@ that takes the state in the cycle of the answer takes the answer.
 Uncached stores leave on ``unc_st_o``, and ``unc_st_done_i`` pulses at their
 write acknowledgement.
 
+Uncached loads are ordered against uncached stores by two counters in the
+store merge buffer, modulo 32: ``unc_taken_o`` counts the uncached stores
+taken and ``unc_sent_o`` those accepted on ``unc_st_o``. We use the contract
+below between the buffer, the load pipes and the load tracking table.
+
+* A core uncached load reads ``unc_taken_o`` in C1 as its token. If the token
+  equals ``unc_sent_o`` and no earlier uncached load is waiting, the load
+  sends its miss in C2 as before. Otherwise it is parked: no ``miss_go_o``,
+  MISS in C3, and the table entry goes to ``LTT_WAIT_UNC`` with the token in
+  ``wait_id``.
+* A parked entry is picked like a retry once ``unc_sent_o`` equals its token.
+  The replay carries ``unsent``, so it sends its miss instead of reading the
+  fill buffer. If no MSHR is free, it returns to ``LTT_WAIT_UNC``.
+* From C2 of a parked load, and from C0 of its replay, until its result in C3,
+  the load raises ``unc_hold_i`` while its token equals ``unc_sent_o``. The
+  buffer then does not offer its head uncached store. Loads are pushed ahead
+  of the uncached store in the MSHR allocation order, so a store offered in
+  the cycle of the load's C2 still follows it.
+* ``unc_sent_o`` never passes a waiting token, so at most 16 tokens are open
+  and five bits are enough. A squash frees the entry and with it the hold.
+
+Two uncached loads that wait for the same token are sent in the table's pick
+order, which is not their age order.
+
 Each entry keeps the ``susp`` flag of its store, and a store merges only into
 a youngest entry with the same ``txn`` and ``susp`` flags. ``drain_req_o.susp``
 takes the flag to the S pipe, which decides what a suspended drain does on a W

@@ -723,6 +723,11 @@ test                          covers                                            
                               against absent, S, E, M and writeback-buffer lines, snoop
                               counters
 ``uncached``                  WriteUncached and ReadUncached in order, sizes 2 to 8           passes
+``unc_load_beside_stores``    a thread polls an uncached word while thread 1 writes another   passes
+                              every 12 cycles: every poll answered HIT without ``RPL_SMB``,
+                              ReadUncached between the writes taken before and after it
+                              (``unc_load_beside_stores_both``: both threads poll, on both
+                              ports)
 ``poison``                    a poisoned fill gives ``LDERR_POISON`` and logs                 passes
                               ``ERR_POISON_FILL``, a full peer write clears it
 ``ecc_uncorr``                a double-bit injection gives ``LDERR_UNCORR``, logs             passes
