@@ -28,6 +28,8 @@ module tn_tb_miss_tests
   `TN_TEST("uncached_load_behind_stores", test_uncached_order(1, 0))
   `TN_TEST("uncached_load_behind_own_stores", test_uncached_order(0, 0))
   `TN_TEST("uncached_loads_both_ports_behind_stores", test_uncached_order(1, 1))
+  `TN_TEST("merge_after_upgrade_snoop", test_merge_after_upgrade_snoop())
+  `TN_TEST("merge_on_declined_prefetch", test_merge_on_declined_prefetch())
 
   // ===========================================================================
   // PORT MONITOR
@@ -61,6 +63,12 @@ module tn_tb_miss_tests
   longint unsigned wait_end[LqDepth];
   int unsigned     merge_full_seen;
   int unsigned     merge_full_bad;
+
+  // Snoops and fills by line
+  line_addr_t      snoop_line[64];
+  longint unsigned snoop_answered_at[line_addr_t];
+  bit              id_known[32];
+  line_addr_t      id_line[32];
 
   // Squashed loads stay counted for this long, in case the MSHR frees their slot late
   localparam int unsigned SquashGrace = 16;
@@ -165,6 +173,15 @@ module tn_tb_miss_tests
             unc_issued.push_back(u);
           end
         end
+
+      // SNOOPS AND REQS BY LINE
+      if (tn_tb_top.snp_valid) snoop_line[tn_tb_top.snp.id] = tn_tb_top.snp.line;
+      if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_SNOOP)
+        snoop_answered_at[snoop_line[tn_tb_top.srsp.snp_id]] = cycle;
+      if (tn_tb_top.req_valid) begin
+        id_known[tn_tb_top.req.id] = 1;
+        id_line[tn_tb_top.req.id] = line_of(tn_tb_top.req.addr);
+      end
 
       // UNCACHED REQS
       if (tn_tb_top.req_valid && tn_tb_top.req.op inside {REQ_READ_UNCACHED, REQ_WRITE_UNCACHED}) begin
@@ -287,6 +304,171 @@ module tn_tb_miss_tests
     check_uncached_order("uncached order");
     note($sformatf("%0d uncached stores of thread %0d, %0d RPL_SMB replays", stream_count, store_thread,
                    `CORE.replay_count[RPL_SMB]));
+  endtask
+
+  // ===========================================================================
+  // MERGES
+  // ===========================================================================
+  // The L2 model has taken the L1's request of a given kind for the line
+  task automatic wait_l2_op(input line_addr_t line, input l2_op_e kind, output bit seen);
+    longint unsigned start;
+    start = cycle;
+    seen = 0;
+    while (!seen && cycle - start < 1000) begin
+      foreach (`L2.ops[i]) if (`L2.ops[i].agent == AgentDut && `L2.ops[i].kind == kind && line_of(`L2.ops[i].addr) == line) seen = 1;
+      if (!seen) @(posedge clk_i);
+    end
+  endtask
+
+  task automatic expect_merge_counter(string what);
+    logic [31:0] value;
+    `T.counter(EV_RPL_MERGE_FULL, value);
+    check(value == merge_full_seen, $sformatf("%s: EV_RPL_MERGE_FULL reads %0d, %0d RPL_MERGE_FULL responses seen", what,
+                                              value, merge_full_seen));
+  endtask
+
+  // A load waits on the line and is answered in the end, with no RPL_MERGE_FULL on the way
+  task automatic expect_merged(input int tag, input int unsigned merge_before, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (!`CORE.result_ready(tag) && cycle - start < 2000) @(posedge clk_i);
+    check(`CORE.replay_count[RPL_MERGE_FULL] == merge_before,
+          $sformatf("%s: the load was answered RPL_MERGE_FULL %0d times", what,
+                    `CORE.replay_count[RPL_MERGE_FULL] - merge_before));
+    if (!`CORE.result_ready(tag)) begin
+      fail($sformatf("%s: the load got no final answer in 2000 cycles", what));
+      return;
+    end
+    check(`CORE.result_kind[tag] == LD_HIT && `CORE.result_woke.exists(tag),
+          $sformatf("%s: the load answered %s%s, expected a MISS and then a HIT", what,
+                    `CORE.result_kind[tag].name(), `CORE.result_woke.exists(tag) ? " after waiting" : " with no wait"));
+  endtask
+
+  // Line L is held in S and a store to it sends an Upgrade, whose answer the L2 holds. A peer
+  // write is ordered first, so the L2 invalidates L with a SnpInvalid and answers the Upgrade
+  // with data later. A load of another word of L is taken a few cycles after the snoop's answer,
+  // over six offsets, and must merge with the Upgrade.
+  task automatic test_merge_after_upgrade_snoop();
+    line_addr_t line;
+    ld_kind_e kind;
+    logic [63:0] data;
+    int tag;
+    int unsigned merge_before;
+    bit seen;
+    longint unsigned start;
+    `T.reg_write(RegPfCtrl, PfOff);
+    for (int offset = 0; offset < 6; offset++) begin
+      string what;
+      what = $sformatf("offset %0d", offset);
+      line = make_line(70000 + 8 * offset, 40 + offset);
+
+      // Line in S
+      `L2.grant_shared_pct = 100;
+      `T.load_wait(0, addr_of(line), SIZE_8, kind, data);
+      `L2.grant_shared_pct = 30;
+      `T.wait_quiet();
+      check(`L2.dut_of(line) == MESI_S, $sformatf("%s: line %h is %s at the L2, expected S", what, line,
+                                                  `L2.dut_of(line).name()));
+
+      // Upgrade held
+      `L2.latency_min = 300;
+      `L2.latency_max = 300;
+      `T.st(addr_of(line) + 8, 8'hff);
+      wait_l2_op(line, OP_UPGRADE, seen);
+      `L2.latency_min = 15;
+      `L2.latency_max = 60;
+      if (!seen) begin
+        fail($sformatf("%s: the store sent no Upgrade", what));
+        return;
+      end
+
+      // SnpInvalid ordered before the Upgrade
+      snoop_answered_at.delete(line);
+      void'(`L2.submit(OP_PEER_WRITE, 1, line, 64'hff << 16, rand_line()));
+      start = cycle;
+      while (!snoop_answered_at.exists(line) && cycle - start < 500) @(posedge clk_i);
+      if (!snoop_answered_at.exists(line)) begin
+        fail($sformatf("%s: the SnpInvalid of the peer write was not answered", what));
+        return;
+      end
+
+      `T.cycles(offset);
+      merge_before = `CORE.replay_count[RPL_MERGE_FULL];
+      tag = `CORE.load(offset % 2, addr_of(line) + 32, SIZE_8);
+      expect_merged(tag, merge_before, what);
+      `T.wait_quiet();
+    end
+    expect_merge_counter("after the rounds");
+  endtask
+
+  // Thread 0's transaction reads every way of set s. A demand miss of thread 1 on line x of set
+  // s - 1 sends a next-line prefetch of x + 1, which must be declined because every way of s is
+  // in the read set. The L2 holds the second beat of its answer and lets it go in cycle 0. A
+  // demand load of x + 1 of either thread is issued in cycle 0 to 12 and must wait on the fill
+  // and be answered in the end.
+  task automatic test_merge_on_declined_prefetch();
+    line_addr_t reads[$];
+    line_addr_t previous;
+    line_addr_t target;
+    txn_rsp_t rsp;
+    longint unsigned start;
+    int id;
+    int tag;
+    int unsigned merge_before;
+    int unsigned declined_before;
+    int unsigned round;
+    `T.reg_write(RegPfCtrl, PfNextLine);
+    `L2.send_stall_pct = 0;
+    `L2.interleave = 0;
+    declined_before = `L2.declined;
+    round = 0;
+    for (int thread = 0; thread < 2; thread++)
+      for (int offset = 0; offset <= 12; offset++) begin
+        string what;
+        int unsigned set;
+        what = $sformatf("thread %0d offset %0d", thread, offset);
+        set = 3 + 4 * round;
+        previous = make_line(71000 + 16 * round, set - 1);
+        target = previous + 1;
+        reads.delete();
+        for (int i = 0; i < NumWays; i++) reads.push_back(make_line(71000 + 16 * round + 1 + i, set));
+        round++;
+
+        `TXN.tbegin();
+        `TXN.read_set_of(reads);
+
+        // Prefetch of x + 1 with its second beat held
+        `L2.hold_second_beats = 1;
+        void'(`CORE.load(1, addr_of(previous), SIZE_8, 0, 0, 0, '0, -1, 0, 0, 1));
+        id = -1;
+        start = cycle;
+        while (id < 0 && cycle - start < 1000) begin
+          foreach (`L2.ops[i])
+            if (`L2.ops[i].agent == AgentDut && line_of(`L2.ops[i].addr) == target)
+              foreach (`L2.rdat_jobs[k])
+                if (`L2.rdat_jobs[k].head.id == `L2.ops[i].id && `L2.rdat_jobs[k].started) id = `L2.ops[i].id;
+          @(posedge clk_i);
+        end
+        if (id < 0) begin
+          `L2.hold_second_beats = 0;
+          fail($sformatf("%s: no prefetch of the next line started its answer", what));
+          return;
+        end
+        `T.cycles(4);
+        `L2.hold_second_beats = 0;
+        `T.cycles(offset);
+
+        merge_before = `CORE.replay_count[RPL_MERGE_FULL];
+        if (thread == 0) tag = `CORE.load(offset % 2, addr_of(target) + 8, SIZE_8, 1, 0, 0, '0, -1, 0, 0, 0);
+        else tag = `CORE.load(offset % 2, addr_of(target) + 8, SIZE_8, 0, 0, 0, '0, -1, 0, 0, 1);
+        expect_merged(tag, merge_before, what);
+        `T.wait_quiet();
+        `TXN.tend(rsp);
+        `T.cycles(20);
+      end
+    note($sformatf("%0d prefetch fills declined", `L2.declined - declined_before));
+    check(`L2.declined != declined_before, "no prefetch fill was declined, so the case was not reached");
+    expect_merge_counter("after the rounds");
   endtask
 
 endmodule
