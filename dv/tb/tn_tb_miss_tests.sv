@@ -30,6 +30,10 @@ module tn_tb_miss_tests
   `TN_TEST("uncached_loads_both_ports_behind_stores", test_uncached_order(1, 1))
   `TN_TEST("merge_after_upgrade_snoop", test_merge_after_upgrade_snoop())
   `TN_TEST("merge_on_declined_prefetch", test_merge_on_declined_prefetch())
+  `TN_TEST("err_count_uncorr_pair", test_err_count_uncorr_pair())
+  `TN_TEST("err_count_misaligned_pair", test_err_count_misaligned_pair())
+  `TN_TEST("err_count_misaligned_retire_free", test_err_count_misaligned_retire_free())
+  `TN_TEST("err_count_fabric_burst", test_err_count_fabric_burst())
 
   // ===========================================================================
   // PORT MONITOR
@@ -69,6 +73,11 @@ module tn_tb_miss_tests
   longint unsigned snoop_answered_at[line_addr_t];
   bit              id_known[32];
   line_addr_t      id_line[32];
+
+  // Load errors and bad fabric input by cycle
+  longint unsigned error_at[NumLdPorts];
+  int unsigned     bad_pairs;  // cycles with a bad RDAT beat and a bad RSP together
+  bit              bad_watch;
 
   // Squashed loads stay counted for this long, in case the MSHR frees their slot late
   localparam int unsigned SquashGrace = 16;
@@ -173,6 +182,11 @@ module tn_tb_miss_tests
             unc_issued.push_back(u);
           end
         end
+
+      // ERRORS
+      for (int p = 0; p < NumLdPorts; p++)
+        if (tn_tb_top.ld_rsp_valid[p] && tn_tb_top.ld_rsp[p].kind == LD_ERROR) error_at[p] = cycle;
+      if (bad_watch && tn_tb_top.rdat_valid && tn_tb_top.rsp_valid) bad_pairs++;
 
       // SNOOPS AND REQS BY LINE
       if (tn_tb_top.snp_valid) snoop_line[tn_tb_top.snp.id] = tn_tb_top.snp.line;
@@ -469,6 +483,160 @@ module tn_tb_miss_tests
     note($sformatf("%0d prefetch fills declined", `L2.declined - declined_before));
     check(`L2.declined != declined_before, "no prefetch fill was declined, so the case was not reached");
     expect_merge_counter("after the rounds");
+  endtask
+
+  // ===========================================================================
+  // ERROR COUNT
+  // ===========================================================================
+  task automatic log_clear();
+    `T.reg_write(RegErrLog, 32'h1);
+    `T.cycles(4);
+  endtask
+
+  // ERR_COUNT and the counter of the event after a step that gave a known number of reports
+  task automatic expect_count(input event_e ev, input logic [31:0] ev_before, input int unsigned reports,
+                              input string what);
+    logic [31:0] count;
+    logic [31:0] ev_now;
+    logic [31:0] log;
+    `T.cycles(8);
+    `T.reg_read(RegErrLog, log);
+    `T.reg_read(RegErrCount, count);
+    `T.counter(ev, ev_now);
+    check(log[0], $sformatf("%s: ERR_LOG reads %h, expected an error logged", what, log));
+    check(ev_now - ev_before == reports, $sformatf("%s: %s moved by %0d, expected %0d", what, ev.name(),
+                                                   ev_now - ev_before, reports));
+    check(count == reports, $sformatf("%s: ERR_COUNT reads %0d, expected %0d", what, count, reports));
+  endtask
+
+  // Fills a line through word 4 with a double-bit error planted in word 0 of the install
+  task automatic plant_uncorr(line_addr_t line);
+    ld_kind_e kind;
+    logic [63:0] data;
+    `T.reg_write(RegErrInj, 32'h0);
+    `T.reg_write(RegErrInj, 32'h2);
+    `T.load_wait(0, addr_of(line) + 32, SIZE_8, kind, data);
+    check(kind == LD_HIT, $sformatf("the fill of line %h answered %s", line, kind.name()));
+    `T.wait_quiet();
+  endtask
+
+  // Two lines hold a double-bit error in word 0, in sets of different banks. Their words are
+  // loaded on both ports in the same cycle, so two reports of ERR_ECC_UNCORR meet.
+  task automatic test_err_count_uncorr_pair();
+    line_addr_t lines[2];
+    logic [31:0] prior;
+    int tags[2];
+    bit met;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.allow_uncorr = 1;
+    `CORE.allow_poison = 1;
+    met = 0;
+    for (int attempt = 0; attempt < 4 && !met; attempt++) begin
+      string what;
+      what = $sformatf("attempt %0d", attempt);
+      for (int i = 0; i < 2; i++) begin
+        lines[i] = make_line(72000 + 4 * attempt + i, 16 * attempt + 5 * i + 1);
+        plant_uncorr(lines[i]);
+      end
+      `T.reg_write(RegErrInj, 32'h0);
+      log_clear();
+      `T.counter(EV_ECC_UNCORR, prior);
+      for (int p = 0; p < NumLdPorts; p++) tags[p] = `CORE.load(p, addr_of(lines[p]), SIZE_8);
+      while (!`CORE.result_ready(tags[0]) || !`CORE.result_ready(tags[1])) @(posedge clk_i);
+      if (`CORE.result_kind[tags[0]] != LD_ERROR || `CORE.result_kind[tags[1]] != LD_ERROR ||
+          error_at[0] != error_at[1]) begin
+        note($sformatf("%s: the loads answered %s and %s in cycles %0d and %0d, not two errors together", what,
+                       `CORE.result_kind[tags[0]].name(), `CORE.result_kind[tags[1]].name(), error_at[0],
+                       error_at[1]));
+        `T.wait_quiet();
+        continue;
+      end
+      met = 1;
+      check(`CORE.result_err[tags[0]] == LDERR_UNCORR && `CORE.result_err[tags[1]] == LDERR_UNCORR,
+            $sformatf("%s: the loads failed with %s and %s, expected LDERR_UNCORR", what,
+                      `CORE.result_err[tags[0]].name(), `CORE.result_err[tags[1]].name()));
+      expect_count(EV_ECC_UNCORR, prior, 2, what);
+    end
+    check(met, "the two uncorrectable loads never failed in the same cycle");
+    log_clear();
+    `T.wait_quiet();
+  endtask
+
+  // Two misaligned loads on both ports in one cycle
+  task automatic test_err_count_misaligned_pair();
+    logic [31:0] prior;
+    int tags[2];
+    `T.expect_clean_log = 0;
+    for (int round = 0; round < 4; round++) begin
+      string what;
+      what = $sformatf("round %0d", round);
+      log_clear();
+      `T.counter(EV_BAD_CORE, prior);
+      for (int p = 0; p < NumLdPorts; p++)
+        tags[p] = `CORE.load(p, addr_of(make_line(72100 + round, 10 * p + round)) + 1 + 2 * round, SIZE_8);
+      while (!`CORE.result_ready(tags[0]) || !`CORE.result_ready(tags[1])) @(posedge clk_i);
+      check(error_at[0] == error_at[1], $sformatf("%s: the misaligned loads failed in cycles %0d and %0d", what,
+                                                  error_at[0], error_at[1]));
+      expect_count(EV_BAD_CORE, prior, 2, what);
+    end
+    log_clear();
+  endtask
+
+  // A misaligned load, and a retire of a free LQ id swept over the cycles around its ERROR
+  // response. Every round must count both reports.
+  task automatic test_err_count_misaligned_retire_free();
+    localparam int unsigned LoadId = 5;
+    localparam int unsigned FreeId = 60;
+    logic [31:0] prior;
+    int tag;
+    `T.expect_clean_log = 0;
+    `CORE.hold_retire = 1;
+    for (int offset = 0; offset < 7; offset++) begin
+      string what;
+      what = $sformatf("retire %0d cycles after the load", offset);
+      `T.wait_quiet();
+      log_clear();
+      `T.counter(EV_BAD_CORE, prior);
+      tag = `CORE.load(offset % 2, addr_of(make_line(72200 + offset, offset)) + 4, SIZE_8, 0, 0, 0, '0, LoadId);
+      `T.cycles(offset);
+      `CORE.retire_now(FreeId);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      `CORE.retire_now(LoadId);
+      expect_count(EV_BAD_CORE, prior, 2, what);
+    end
+    `CORE.hold_retire = 0;
+    log_clear();
+  endtask
+
+  // Four RDAT beats and four write acknowledgements with ids that have nothing outstanding, one of
+  // each in every cycle for four cycles
+  task automatic test_err_count_fabric_burst();
+    logic [31:0] prior;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 3; round++) begin
+      string what;
+      what = $sformatf("round %0d", round);
+      `T.wait_quiet();
+      log_clear();
+      `T.counter(EV_BAD_FABRIC, prior);
+      bad_pairs = 0;
+      bad_watch = 1;
+      for (int i = 0; i < 4; i++) begin
+        `L2.inject_free_rdat(FabIdW'(16 + i), 1'(i % 2), MESI_E);
+        `L2.inject_rsp(RSP_WRITE_ACK, FabIdW'(20 + i));
+      end
+      while (`L2.free_rdat.size() != 0 || `L2.raw_rsp.size() != 0) @(posedge clk_i);
+      `T.cycles(2);
+      bad_watch = 0;
+      check(bad_pairs == 4, $sformatf("%s: a bad beat and a bad acknowledgement met in %0d cycles, expected 4", what,
+                                      bad_pairs));
+      expect_count(EV_BAD_FABRIC, prior, 8, what);
+    end
+    log_clear();
+    `T.after_bad_input();
   endtask
 
 endmodule
