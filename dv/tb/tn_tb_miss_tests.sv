@@ -34,6 +34,10 @@ module tn_tb_miss_tests
   `TN_TEST("err_count_misaligned_pair", test_err_count_misaligned_pair())
   `TN_TEST("err_count_misaligned_retire_free", test_err_count_misaligned_retire_free())
   `TN_TEST("err_count_fabric_burst", test_err_count_fabric_burst())
+  `TN_TEST("stride_distance_bound", test_stride_distance('{2, 3}))
+  `TN_TEST("stride_distance_bound_unit", test_stride_distance('{1}))
+  `TN_TEST("stride_distance_bound_negative", test_stride_distance('{-1, -2, -3}))
+  `TN_TEST("uncached_no_prefetch", test_uncached_no_prefetch())
 
   // ===========================================================================
   // PORT MONITOR
@@ -78,6 +82,20 @@ module tn_tb_miss_tests
   longint unsigned error_at[NumLdPorts];
   int unsigned     bad_pairs;  // cycles with a bad RDAT beat and a bad RSP together
   bit              bad_watch;
+
+  // Stride stream under watch: its PC, first line and stride, the index of its last load taken,
+  // and the farthest prefetch seen ahead of it
+  bit              stride_watch;
+  logic [PcW-1:0]  stride_pc;
+  line_addr_t      stride_base;
+  int              stride_step;
+  int              stride_last;
+  int              stride_ahead;
+  int unsigned     stride_prefetches;
+  int unsigned     stride_off_grid;
+
+  // Cacheable requests for the uncached window
+  int unsigned     cacheable_unc;
 
   // Squashed loads stay counted for this long, in case the MSHR frees their slot late
   localparam int unsigned SquashGrace = 16;
@@ -187,6 +205,31 @@ module tn_tb_miss_tests
       for (int p = 0; p < NumLdPorts; p++)
         if (tn_tb_top.ld_rsp_valid[p] && tn_tb_top.ld_rsp[p].kind == LD_ERROR) error_at[p] = cycle;
       if (bad_watch && tn_tb_top.rdat_valid && tn_tb_top.rsp_valid) bad_pairs++;
+
+      // STRIDE STREAM
+      if (stride_watch) begin
+        for (int p = 0; p < NumLdPorts; p++)
+          if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p] && tn_tb_top.ld_req[p].pc == stride_pc) begin
+            longint diff;
+            diff = longint'(line_of(tn_tb_top.ld_req[p].addr)) - longint'(stride_base);
+            if (diff / stride_step > stride_last) stride_last = int'(diff / stride_step);
+          end
+        if (tn_tb_top.req_valid && tn_tb_top.req.op == REQ_READ_SHARED) begin
+          longint diff;
+          diff = longint'(line_of(tn_tb_top.req.addr)) - longint'(stride_base);
+          if (diff % stride_step != 0) stride_off_grid++;
+          else if (diff / stride_step > stride_last) begin
+            stride_prefetches++;
+            if (int'(diff / stride_step) - stride_last > stride_ahead) stride_ahead = int'(diff / stride_step) - stride_last;
+          end
+        end
+      end
+      if (tn_tb_top.req_valid && tn_tb_top.req.addr >= UncachedBase &&
+          tn_tb_top.req.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_WRITE_BACK, REQ_WRITE_CLEAN}) begin
+        cacheable_unc++;
+        if (cacheable_unc == 1)
+          note($sformatf("%s for line %h of the uncached window", tn_tb_top.req.op.name(), line_of(tn_tb_top.req.addr)));
+      end
 
       // SNOOPS AND REQS BY LINE
       if (tn_tb_top.snp_valid) snoop_line[tn_tb_top.snp.id] = tn_tb_top.snp.line;
@@ -637,6 +680,92 @@ module tn_tb_miss_tests
     end
     log_clear();
     `T.after_bad_input();
+  endtask
+
+  // ===========================================================================
+  // PREFETCH
+  // ===========================================================================
+  function automatic logic [31:0] pf_ctrl(bit nextline, bit stride, int unsigned degree, int unsigned distance);
+    return {3'b000, 5'(distance), 3'b000, 5'd8, 3'b000, 5'd4, 1'b0, 3'(degree), 2'b00, stride, nextline};
+  endfunction
+
+  // One load PC reads 40 lines at a fixed stride, each load taken after the answer to the one
+  // before. No prefetch may be more than max(DISTANCE, DEGREE) strides ahead of the last load
+  // taken, for every degree from 1 to 4 and distance from 1 to 8. NEXTLINE is off, so every
+  // prefetch of the region comes from the stride entry.
+  task automatic test_stride_distance(int strides[$]);
+    localparam int unsigned Loads = 40;
+    int unsigned run;
+    int unsigned over;
+    `L2.grant_shared_pct = 0;
+    run = 0;
+    over = 0;
+    foreach (strides[k])
+      for (int degree = 1; degree <= 4; degree++)
+        for (int distance = 1; distance <= 8; distance++) begin
+          string what;
+          int bound;
+          what = $sformatf("stride %0d degree %0d distance %0d", strides[k], degree, distance);
+          bound = distance > degree ? distance : degree;
+          `T.reg_write(RegPfCtrl, pf_ctrl(0, 1, degree, distance));
+          stride_pc = PcW'(48'h7_0000 + 64 * run);
+          stride_step = strides[k];
+          stride_base = make_line(80000 + 8 * run, 0) + (strides[k] < 0 ? line_addr_t'(3 * Loads) : '0);
+          stride_last = -1;
+          stride_ahead = 0;
+          stride_prefetches = 0;
+          stride_off_grid = 0;
+          stride_watch = 1;
+          run++;
+          for (int i = 0; i < Loads; i++) begin
+            int tag;
+            line_addr_t line;
+            line = line_addr_t'(longint'(stride_base) + longint'(i) * longint'(strides[k]));
+            tag = `CORE.load(i % 2, addr_of(line) + 8 * (i % 8), SIZE_8, 0, 0, 0, stride_pc);
+            while (!`CORE.result_ready(tag)) @(posedge clk_i);
+          end
+          `T.wait_quiet();
+          stride_watch = 0;
+          note($sformatf("%s: %0d prefetches, farthest %0d strides ahead of the last load, bound %0d, %0d off the stride",
+                         what, stride_prefetches, stride_ahead, bound, stride_off_grid));
+          check(stride_prefetches != 0, $sformatf("%s: no prefetch on the stride, so the bound was not exercised", what));
+          if (stride_ahead > bound) over++;
+          check(stride_ahead <= bound, $sformatf("%s: a prefetch reached %0d strides ahead of the last load, bound %0d",
+                                                 what, stride_ahead, bound));
+        end
+    note($sformatf("%0d of %0d combinations went past the bound", over, run));
+  endtask
+
+  // Twenty-four uncached loads in a window that no cached access touches, twelve of them from one
+  // PC three lines apart, with PF_CTRL at its reset value. No cacheable request may name the
+  // window.
+  task automatic test_uncached_no_prefetch();
+    localparam logic [PaW-1:0] Window = UncachedBase + 48'h30_0000;
+    ld_kind_e kind;
+    logic [63:0] data;
+    logic [31:0] ctrl;
+    `T.reg_read(RegPfCtrl, ctrl);
+    check(ctrl == 32'h0808_0443, $sformatf("PF_CTRL reads %h, expected its reset value 0808_0443", ctrl));
+    cacheable_unc = 0;
+    for (int i = 0; i < 24; i++) begin
+      int tag;
+      logic [PaW-1:0] addr;
+      logic [PcW-1:0] pc;
+      if (i % 2 == 0) begin
+        addr = Window + 64 * 3 * (i / 2) + 8;
+        pc = PcW'(48'h9_0000);
+      end else begin
+        addr = Window + 48'h2000 + 64 * rnd(64) + 8 * rnd(8);
+        pc = PcW'(48'h9_1000 + 4 * i);
+      end
+      tag = `CORE.load(i % 2, addr, SIZE_8, 0, 1, 0, pc);
+      while (!`CORE.result_ready(tag)) @(posedge clk_i);
+      check(`CORE.result_kind[tag] == LD_HIT, $sformatf("uncached load %0d answered %s", i,
+                                                        `CORE.result_kind[tag].name()));
+    end
+    `T.wait_quiet();
+    check(cacheable_unc == 0, $sformatf("%0d cacheable requests named lines of memory read only uncached",
+                                        cacheable_unc));
   endtask
 
 endmodule
