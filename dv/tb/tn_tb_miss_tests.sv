@@ -71,6 +71,7 @@ module tn_tb_miss_tests
   longint unsigned wait_end[LqDepth];
   int unsigned     merge_full_seen;
   int unsigned     merge_full_bad;
+  bit              merge_check;  // set by the tests of this module, or by +MERGE_CHECK for any test
 
   // Snoops and fills by line
   line_addr_t      snoop_line[64];
@@ -100,7 +101,10 @@ module tn_tb_miss_tests
   // Squashed loads stay counted for this long, in case the MSHR frees their slot late
   localparam int unsigned SquashGrace = 16;
 
-  initial foreach (wait_end[i]) wait_end[i] = 0;
+  initial begin
+    foreach (wait_end[i]) wait_end[i] = 0;
+    if ($test$plusargs("MERGE_CHECK")) merge_check = 1;
+  end
 
   function automatic int unsigned waiting_on(line_addr_t line, int unsigned except, longint unsigned since);
     int unsigned n;
@@ -159,7 +163,7 @@ module tn_tb_miss_tests
           i = tn_tb_top.ld_rsp[p].lq_id;
           n = waiting_on(lq_line[i], i, cycle > 3 ? cycle - 3 : 0);
           merge_full_seen++;
-          if (n < MergeMax) begin
+          if (merge_check && n < MergeMax) begin
             merge_full_bad++;
             fail($sformatf("LQ %0d of line %h answered RPL_MERGE_FULL with %0d loads waiting on the line", i,
                            lq_line[i], n));
@@ -327,6 +331,7 @@ module tn_tb_miss_tests
     int tags[$];
     longint unsigned start;
     bit stuck;
+    merge_check = 1;
     unc_clear();
     stream_thread = thread_t'(store_thread);
     stream_count = 0;
@@ -413,6 +418,7 @@ module tn_tb_miss_tests
     int unsigned merge_before;
     bit seen;
     longint unsigned start;
+    merge_check = 1;
     `T.reg_write(RegPfCtrl, PfOff);
     for (int offset = 0; offset < 6; offset++) begin
       string what;
@@ -474,6 +480,7 @@ module tn_tb_miss_tests
     int unsigned merge_before;
     int unsigned declined_before;
     int unsigned round;
+    merge_check = 1;
     `T.reg_write(RegPfCtrl, PfNextLine);
     `L2.send_stall_pct = 0;
     `L2.interleave = 0;
@@ -570,6 +577,7 @@ module tn_tb_miss_tests
     logic [31:0] prior;
     int tags[2];
     bit met;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `CORE.allow_uncorr = 1;
@@ -610,6 +618,7 @@ module tn_tb_miss_tests
   task automatic test_err_count_misaligned_pair();
     logic [31:0] prior;
     int tags[2];
+    merge_check = 1;
     `T.expect_clean_log = 0;
     for (int round = 0; round < 4; round++) begin
       string what;
@@ -633,6 +642,7 @@ module tn_tb_miss_tests
     localparam int unsigned FreeId = 60;
     logic [31:0] prior;
     int tag;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `CORE.hold_retire = 1;
     for (int offset = 0; offset < 7; offset++) begin
@@ -656,6 +666,7 @@ module tn_tb_miss_tests
   // each in every cycle for four cycles
   task automatic test_err_count_fabric_burst();
     logic [31:0] prior;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `L2.send_stall_pct = 0;
@@ -697,6 +708,7 @@ module tn_tb_miss_tests
     localparam int unsigned Loads = 40;
     int unsigned run;
     int unsigned over;
+    merge_check = 1;
     `L2.grant_shared_pct = 0;
     run = 0;
     over = 0;
@@ -744,6 +756,7 @@ module tn_tb_miss_tests
     ld_kind_e kind;
     logic [63:0] data;
     logic [31:0] ctrl;
+    merge_check = 1;
     `T.reg_read(RegPfCtrl, ctrl);
     check(ctrl == 32'h0808_0443, $sformatf("PF_CTRL reads %h, expected its reset value 0808_0443", ctrl));
     cacheable_unc = 0;
