@@ -2107,6 +2107,105 @@ drops the rest while its queue is full, so the count depends on the
 arbitration. The test bounds it between 1 and the number of bad messages, and
 it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
 
+Miss, uncached and error count tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/tn_tb_miss_tests.sv`` holds the tests of uncached order, load merges,
+stride distance and error counting, with seeds from 301. Its port monitor adds
+two checks.
+
+* Uncached order. The monitor lists the uncached stores and loads in the
+  cycles the ports took them, and the ReadUncached and WriteUncached messages
+  in the order they left on REQ. A load answered ``REPLAY`` is taken again at
+  its next issue, because the specification lets the cache replay a load while
+  older stores drain. Only the issue answered ``MISS`` (or ``HIT``) counts. At
+  the end of an uncached test every message must belong to one access taken,
+  every access must have left, and two accesses taken in different cycles must
+  leave in that order. Accesses taken in the same cycle may leave in either
+  order.
+* Merge full. A ``REPLAY`` with ``RPL_MERGE_FULL`` fails unless ``MergeMax``
+  (eight) other loads of the line were waiting after a ``MISS`` within the
+  three cycles before the response. A squashed load stays counted for 16 cycles
+  after its squash. This bound is looser than the rule, which counts only loads
+  that still wait, so we do not flag a slot that the MSHR frees a few cycles
+  late. The check runs in the tests of this file, and in any other test with
+  ``+MERGE_CHECK``. It is not on by default because on this tree it fails
+  ``mixed_random``, ``mixed_random_1005``, ``mixed_random_1014`` and 31
+  ``smt_random`` tests, each with an ``RPL_MERGE_FULL`` for a line on which
+  at most three loads waited. We have not traced those to a cause.
+
+The stride tests count a ReadShared of a line on the stream's stride as a
+prefetch when no load of the stream has yet been taken for that line or a
+later one. The distance is measured in strides from the last load taken
+before the request. A prefetch proposed before a load and sent after it is
+measured against that load, so the figure can only be lower than the
+distance at the proposal. ``NEXTLINE`` is off, so that every prefetch in the
+region comes from the stride entry. Negative strides are included because
+the stride field of a stride entry is signed.
+
+The status column gives the result of ``make test`` on this tree.
+
+=============================================  ==========================================================  ================================
+test                                           covers                                                      status on this tree
+=============================================  ==========================================================  ================================
+``uncached_load_behind_stores``                thread 1 sends an uncached store every 12 cycles, and the   fails: the load is replayed with
+                                               L2 model acknowledges writes in 15 to 60 cycles, so the     ``RPL_SMB`` until the stores
+                                               store buffer always holds one. Six uncached loads of        stop (249 times in 1,000
+                                               thread 0, one after the other, must each be answered        cycles)
+                                               within 1,000 cycles of their first issue, and every
+                                               uncached access must reach the L2 in the order taken
+``uncached_load_behind_own_stores``            the same with thread 0 storing and loading                  fails, as above
+``uncached_loads_both_ports_behind_stores``    the same with two loads of thread 0, one on each port, in   fails, as above
+                                               the same cycle
+``merge_after_upgrade_snoop``                  a line in S, an Upgrade whose answer the L2 model holds     fails: the load is answered
+                                               for 300 cycles, and a peer write ordered before it. A load  ``RPL_MERGE_FULL`` about 70
+                                               of another word is taken zero to five cycles after the      times with no load waiting
+                                               SnpInvalid is answered. It must wait after a ``MISS`` and
+                                               return ``HIT`` with the value the model predicts, and
+                                               ``EV_RPL_MERGE_FULL`` must equal the ``RPL_MERGE_FULL``
+                                               responses seen (none)
+``merge_on_declined_prefetch``                 thread 0's transaction reads every way of set s, and a      fails: ``RPL_MERGE_FULL`` for
+                                               miss of thread 1 in set s - 1 sends a next-line prefetch    thread 0 at offsets 8 to 10 and
+                                               into s, which must be declined. The L2 model holds its      for thread 1 at offsets 6 to 10
+                                               second beat and lets it go. A load of the prefetched line,
+                                               of either thread, is issued 0 to 12 cycles later. It must
+                                               wait after a ``MISS`` and return ``HIT``, with no
+                                               ``RPL_MERGE_FULL``
+``err_count_uncorr_pair``                      two lines with a double-bit error in word 0, planted by     fails: ``ERR_COUNT`` reads 1
+                                               ``ERR_INJ.DATA``, in sets of different banks. Their words
+                                               are read on both ports and fail in the same cycle.
+                                               ``ERR_COUNT`` must read 2 and ``EV_ECC_UNCORR`` move by 2
+``err_count_misaligned_pair``                  two misaligned loads answered in the same cycle, four       fails: ``ERR_COUNT`` reads 1
+                                               rounds. ``ERR_COUNT`` must read 2 and ``EV_BAD_CORE`` move
+                                               by 2
+``err_count_misaligned_retire_free``           a misaligned load and a retire of a free LQ id driven 0 to  fails: ``ERR_COUNT`` reads 1
+                                               6 cycles after it, so that one retire meets the ``ERROR``   when the retire meets the
+                                               response. Every round must read 2                           response
+``err_count_fabric_burst``                     four RDAT beats and four write acknowledgements with ids    fails: ``ERR_COUNT`` reads 6
+                                               that have nothing outstanding, one of each in every cycle
+                                               for four cycles. ``ERR_COUNT`` must read 8 and
+                                               ``EV_BAD_FABRIC`` move by 8
+``stride_distance_bound``                      one load PC reads 40 lines at a stride of 2 or 3 lines,     fails: 23 of 64 combinations
+                                               each load after the answer to the one before, for every     (degree 3 and 4) reach 10 to 16
+                                               ``DEGREE`` from 1 to 4 and ``DISTANCE`` from 1 to 8. No     strides
+                                               prefetch may be more than max(``DISTANCE``, ``DEGREE``)
+                                               strides ahead of the last load
+``stride_distance_bound_unit``                 the same with a stride of one line                          passes
+``stride_distance_bound_negative``             the same with strides of -1, -2 and -3 lines                fails: 24 of 96 combinations
+                                                                                                           (strides -2 and -3) reach up to
+                                                                                                           17 strides
+``uncached_no_prefetch``                       24 uncached loads in a window that no cached access         fails: 41 ReadShared requests
+                                               touches, 12 of them from one PC three lines apart, with     for lines of the window
+                                               ``PF_CTRL`` at its reset value. No ReadShared, ReadUnique,
+                                               Upgrade, WriteBack or WriteClean may name a line of the
+                                               uncached window
+=============================================  ==========================================================  ================================
+
+The error count tests read ``ERR_COUNT`` eight cycles after the last report,
+and each round starts with a clear of the log, so no report meets a clear.
+The rsx tests that compare the error log with the model already require
+``ERR_COUNT`` to equal the model's count of errors since the clear.
+
 Figures
 ~~~~~~~
 
