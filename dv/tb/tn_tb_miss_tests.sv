@@ -9,7 +9,6 @@ module tn_tb_miss_tests
 
 `define CORE tn_tb_top.u_core
 `define L2 tn_tb_top.u_l2
-`define APB tn_tb_top.u_apb
 `define T tn_tb_top.u_tests
 `define TXN tn_tb_top.u_txn_tests
 
@@ -70,14 +69,11 @@ module tn_tb_miss_tests
   line_addr_t      wait_line[LqDepth];
   longint unsigned wait_end[LqDepth];
   int unsigned     merge_full_seen;
-  int unsigned     merge_full_bad;
   bit              merge_check;  // set by the tests of this module, or by +MERGE_CHECK for any test
 
-  // Snoops and fills by line
+  // Snoop answers by line
   line_addr_t      snoop_line[64];
   longint unsigned snoop_answered_at[line_addr_t];
-  bit              id_known[32];
-  line_addr_t      id_line[32];
 
   // Load errors and bad fabric input by cycle
   longint unsigned error_at[NumLdPorts];
@@ -164,7 +160,6 @@ module tn_tb_miss_tests
           n = waiting_on(lq_line[i], i, cycle > 3 ? cycle - 3 : 0);
           merge_full_seen++;
           if (merge_check && n < MergeMax) begin
-            merge_full_bad++;
             fail($sformatf("LQ %0d of line %h answered RPL_MERGE_FULL with %0d loads waiting on the line", i,
                            lq_line[i], n));
           end
@@ -235,14 +230,10 @@ module tn_tb_miss_tests
           note($sformatf("%s for line %h of the uncached window", tn_tb_top.req.op.name(), line_of(tn_tb_top.req.addr)));
       end
 
-      // SNOOPS AND REQS BY LINE
+      // SNOOP ANSWERS BY LINE
       if (tn_tb_top.snp_valid) snoop_line[tn_tb_top.snp.id] = tn_tb_top.snp.line;
       if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_SNOOP)
         snoop_answered_at[snoop_line[tn_tb_top.srsp.snp_id]] = cycle;
-      if (tn_tb_top.req_valid) begin
-        id_known[tn_tb_top.req.id] = 1;
-        id_line[tn_tb_top.req.id] = line_of(tn_tb_top.req.addr);
-      end
 
       // UNCACHED REQS
       if (tn_tb_top.req_valid && tn_tb_top.req.op inside {REQ_READ_UNCACHED, REQ_WRITE_UNCACHED}) begin
@@ -709,7 +700,6 @@ module tn_tb_miss_tests
     int unsigned run;
     int unsigned over;
     merge_check = 1;
-    `L2.grant_shared_pct = 0;
     run = 0;
     over = 0;
     foreach (strides[k])
