@@ -422,7 +422,7 @@ module tn_tb_miss_tests
       `L2.grant_shared_pct = 30;
       `T.wait_quiet();
       check(`L2.dut_of(line) == MESI_S, $sformatf("%s: line %h is %s at the L2, expected S", what, line,
-                                                  `L2.dut_of(line).name()));
+                                                  mesi_name(`L2.dut_of(line))));
 
       // Upgrade held
       `L2.latency_min = 300;
