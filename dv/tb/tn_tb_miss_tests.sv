@@ -352,7 +352,11 @@ module tn_tb_miss_tests
       `T.cycles(rnd(2 * StorePeriod));
     end
 
+    // The stream outruns the write acknowledgements, so wait for both threads' buffers to drain
     stream_on = 0;
+    start = cycle;
+    while (!(tn_tb_top.st_idle && tn_tb_top.st_idle_t1) && cycle - start < 20000) @(posedge clk_i);
+    check(tn_tb_top.st_idle && tn_tb_top.st_idle_t1, "the uncached stores did not drain in 20000 cycles");
     `T.wait_quiet();
     check_uncached_order("uncached order");
     note($sformatf("%0d uncached stores of thread %0d, %0d RPL_SMB replays", stream_count, store_thread,
