@@ -134,9 +134,41 @@ cycle of ``inst_done_o``, which is also the cycle of the tag write, unless an
 earlier announcement is still queued. In that case the slot waits in
 ``SL_READY`` and is announced from a register, one slot a cycle. The table then replays every
 load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
-for every ``slot_ready_i``, after the last of those replays has passed C1 (at
-once if none waited). Only then does tn_mshr send the fill acknowledgement and
-free the slot.
+for every ``slot_ready_i``, after every load that waited on the slot has read
+the line or been answered (at once if none waited). Only then does tn_mshr send
+the fill acknowledgement and free the slot.
+
+Each woken entry holds its slot from the wake-up until its replay reaches C3
+with a result. A replay sent back to run again (``RPL_BANK``, ``RPL_TAG``,
+``RPL_INSTALL``) keeps the hold, and the entry is replayed again behind the
+core's requests like any other retry. The hold ends when the entry is answered,
+retired, squashed or replaced by a new load with its LQ id, and at reset.
+
+A woken replay must not wait on anything that waits on the acknowledgement. The
+Upgrade of a store to the line is sent only after the acknowledgement, so the
+replay of a holding entry never takes ``RPL_SMB``. Every store that it meets in
+the store merge buffer was taken after the load, except the oldest overlapping
+entry when that entry covers the load, because the load was answered MISS and
+not REPLAY. The replay forwards from that oldest entry if it covers the load,
+and otherwise reads the line and leaves the younger stores out, which Load
+values allows. The buffer's lookup gives the oldest overlapping entry of the
+load's thread for this, and that is also the entry forwarded in the common case
+of a single overlap.
+
+A woken replay that finds its line gone from the cache (evicted by another
+install before the replay) misses again like a core load. It gives up the hold,
+since a retry on ``RPL_MERGE_FULL`` would wait on its own slot.
+
+A new load with the LQ id of an entry whose replay is in flight replaces the
+entry, and the replay is dropped at C3 with no response and no write. The
+replacement's own C3 write can come before, with or after the replay's C3,
+depending on the cycle in which it was taken and on its port. The table keeps
+the LQ id of each replay in C0 to C3 of each pipe, and marks it stale when a
+core load of that LQ id is in C1 of either pipe or writes its result in C3. A
+replay is stale in C3 when it was marked, when a core load of its LQ id is in
+C1 in that cycle, or when its entry is no longer ``LTT_ISSUED``. A new load
+taken in the cycle of the replay's C3 or later finds the entry answered and
+executes again.
 
 A demand load that merges into a prefetch MSHR, or joins a prefetch's slot
 before its install is done, promotes it. The MSHR hands its kind to

@@ -109,6 +109,8 @@ module tn_lsu
   logic        [NumLdPorts-1:0]               replay_stale;
   ltt_wr_t     [NumLdPorts-1:0]               ltt_wr;
   slot_ev_t    [NumLdPorts-1:0]               slot_hold;
+  logic        [NumLdPorts-1:0]               take;
+  logic        [NumLdPorts-1:0][   LqIdW-1:0] take_lq_id;
   logic        [NumLdPorts-1:0][ LqDepth-1:0] pipe_ntc;
   smb_lookup_t [NumLdPorts-1:0]               smb_lookup;
   smb_match_t  [NumLdPorts-1:0]               smb_match;
@@ -143,6 +145,8 @@ module tn_lsu
         .ltt_wr_o      (ltt_wr[p]),
         .first_i       (ltt_first[p]),
         .slot_hold_o   (slot_hold[p]),
+        .take_o        (take[p]),
+        .take_lq_id_o  (take_lq_id[p]),
         .ntc_mask_o    (pipe_ntc[p]),
         .tag_req_o     (lp_tag_req_o[p]),
         .tag_rsp_i     (lp_tag_rsp_i[p]),
@@ -212,6 +216,8 @@ module tn_lsu
       .replay_stale_o  (replay_stale),
       .wr_first_o      (ltt_first),
       .slot_hold_i     (slot_hold),
+      .take_i          (take),
+      .take_lq_id_i    (take_lq_id),
       .pipe_ntc_i      (pipe_ntc),
       .ret_valid_i     (ret_valid_i),
       .ret_lq_id_i     (ret_lq_id_i),

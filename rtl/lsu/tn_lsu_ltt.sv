@@ -13,6 +13,8 @@ module tn_lsu_ltt
     output logic        [NumLdPorts-1:0]              replay_stale_o,
     output logic        [NumLdPorts-1:0]              wr_first_o,      // first issue of the load
     input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
+    input  logic        [NumLdPorts-1:0]              take_i,          // a core load is in C1
+    input  logic        [NumLdPorts-1:0][  LqIdW-1:0] take_lq_id_i,
     input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
 
     // RETIRE AND SQUASH
@@ -94,12 +96,13 @@ module tn_lsu_ltt
   logic [NumLdPorts-1:0]              pick_valid;
   logic [NumLdPorts-1:0]              pick_retry;
   logic [NumLdPorts-1:0][HoldoffW-1:0] holdoff_d, holdoff_q;
+  logic [LqDepth-1:0] again_d, again_q;  // sent back by its replay, still holding its slot
 
   always_comb begin
     for (int p = 0; p < NumLdPorts; p++) begin
       for (int i = 0; i < LqDepth; i++) begin
         ready_vec[p][i] = entry_q[i].state == LTT_READY && entry_q[i].port == p[0];
-        woken_vec[p][i] = ready_vec[p][i] && entry_q[i].holds_slot;
+        woken_vec[p][i] = ready_vec[p][i] && entry_q[i].holds_slot && !again_q[i];
       end
       pick[p]       = '0;
       pick_retry[p] = 1'b0;
@@ -142,10 +145,50 @@ module tn_lsu_ltt
 
   assign replay_o = replay_q;
 
-  // A replay whose entry was replaced or freed on its way through the pipe is dropped
+  // STALE REPLAYS
+  // A replay whose entry was replaced or freed on its way through the pipe is dropped. A core
+  // load with the same LQ id replaces the entry, on either port, but its C3 write can come
+  // after the replay's. Each replay in flight is therefore marked from its pick on by every
+  // core load of its LQ id seen in C1 or written in C3, and in its own C3 by one in C1.
+  localparam int unsigned Stages = 4;  // C0 to C3
+
+  logic [LqDepth-1:0] taking;     // a core load of the LQ id is in C1
+  logic [LqDepth-1:0] replacing;  // or writes its result in C3
+  logic [NumLdPorts-1:0][Stages-1:0]            flight_d, flight_q;
+  logic [NumLdPorts-1:0][Stages-1:0][LqIdW-1:0] flight_id_d, flight_id_q;
+  logic [NumLdPorts-1:0][Stages-1:0]            flight_stale_d, flight_stale_q;
+
+  always_comb begin
+    taking = '0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (take_i[p]) taking[take_lq_id_i[p]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    replacing = taking;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid && !wr_i[p].replay) replacing[wr_i[p].lq_id] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumLdPorts; p++) begin
-      replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED;
+      flight_d[p][0]       = pick_valid[p];
+      flight_id_d[p][0]    = pick[p];
+      flight_stale_d[p][0] = replacing[pick[p]];
+      for (int s = 1; s < Stages; s++) begin
+        flight_d[p][s]       = flight_q[p][s-1];
+        flight_id_d[p][s]    = flight_id_q[p][s-1];
+        flight_stale_d[p][s] = flight_stale_q[p][s-1] || replacing[flight_id_q[p][s-1]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED
+                          || flight_stale_q[p][Stages-1] || taking[wr_i[p].lq_id];
     end
   end
 
@@ -157,6 +200,13 @@ module tn_lsu_ltt
   always_comb begin
     for (int p = 0; p < NumLdPorts; p++) begin
       wr_first_o[p] = !bounced_q[wr_i[p].lq_id];
+    end
+  end
+
+  always_comb begin
+    again_d = again_q;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid) again_d[wr_i[p].lq_id] = wr_i[p].kind == LWR_RETRY;
     end
   end
 
@@ -174,6 +224,8 @@ module tn_lsu_ltt
   end
 
   // SLOT DONE
+  // A woken load holds its slot until it has read the line or been answered, also through
+  // replays that send it back to run again.
   logic [FbDepth-1:0] slot_pending;
   logic [FbDepth-1:0] slot_clear;
   logic [  FbIdW-1:0] done_slot;
@@ -181,7 +233,7 @@ module tn_lsu_ltt
   always_comb begin
     slot_pending = '0;
     for (int i = 0; i < LqDepth; i++) begin
-      if (entry_q[i].state == LTT_READY && entry_q[i].holds_slot) begin
+      if (entry_q[i].state inside {LTT_READY, LTT_ISSUED} && entry_q[i].holds_slot) begin
         slot_pending[entry_q[i].wait_id[FbIdW-1:0]] = 1'b1;
       end
     end
@@ -400,8 +452,11 @@ module tn_lsu_ltt
             nxt.declined = declined && inst_done_i.slot == slot;
           end
           LWR_RETRY: begin
-            nxt.state    = LTT_READY;
-            nxt.declined = cur.declined;
+            // A load that found its line gone misses again and gives up the hold
+            nxt.state      = LTT_READY;
+            nxt.declined   = cur.declined;
+            nxt.wait_id    = cur.wait_id;
+            nxt.holds_slot = cur.holds_slot && !wr_i[p].missed;
           end
           LWR_FREE: nxt.state = LTT_FREE;
           default: begin
@@ -470,6 +525,10 @@ module tn_lsu_ltt
       installed_q <= '0;
       armed_q     <= '0;
       bounced_q   <= '0;
+      again_q     <= '0;
+      flight_q       <= '0;
+      flight_id_q    <= '0;
+      flight_stale_q <= '0;
       ntc_valid_q <= 1'b0;
       ntc_mask_q  <= '0;
     end else begin
@@ -479,6 +538,10 @@ module tn_lsu_ltt
       installed_q <= installed_d;
       armed_q     <= armed_d;
       bounced_q   <= bounced_d;
+      again_q     <= again_d;
+      flight_q       <= flight_d;
+      flight_id_q    <= flight_id_d;
+      flight_stale_q <= flight_stale_d;
       ntc_valid_q <= ntc_valid_d;
       ntc_mask_q  <= ntc_mask_d;
     end
@@ -496,6 +559,13 @@ module tn_lsu_ltt
   `TN_ASSERT_NEVER(TwoWritesOneEntry_A,
                    wr_i[0].valid && wr_i[1].valid && wr_i[0].lq_id == wr_i[1].lq_id)
   `TN_ASSERT(NoticeMaskValid_A, ntc_valid_o == |ntc_mask_o)
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_port_checks
+    `TN_ASSERT(ReplayInFlight_A,
+               wr_i[p].valid && wr_i[p].replay
+               |-> flight_q[p][Stages-1] && flight_id_q[p][Stages-1] == wr_i[p].lq_id)
+    `TN_ASSERT_NEVER(ReplacedReplayWrites_A,
+                     wr_i[p].valid && wr_i[p].replay && flight_stale_q[p][Stages-1])
+  end
   for (genvar k = 0; k < NumRetire; k++) begin : g_retire_checks
     `TN_ASSERT_NEVER(RsetWithoutTxn_A, ret_rset_o[k].valid && !txn_active_i[ret_rset_o[k].thread])
     `TN_ASSERT_NEVER(RsetSuspended_A, ret_rset_o[k].valid && entry_q[ret_lq_id_i[k]].susp)
@@ -521,6 +591,9 @@ module tn_lsu_ltt
     `TN_ASSERT(SibWinNoticed_A,
                entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && on_window && !leaving[i]
                |=> ntc_mask_o[i])
+    `TN_ASSERT(HeldSlotArmed_A,
+               entry_q[i].state inside {LTT_READY, LTT_ISSUED} && entry_q[i].holds_slot
+               |-> armed_q[entry_q[i].wait_id[FbIdW-1:0]])
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
@@ -530,6 +603,10 @@ module tn_lsu_ltt
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, |noticed_retire_o)
   `TN_COVER(EvictAtRetire_C, |ret_lost)
+  `TN_COVER(HeldRetry_C, wr_i[0].valid && wr_i[0].kind == LWR_RETRY && !wr_i[0].missed
+            && entry_q[wr_i[0].lq_id].holds_slot)
+  `TN_COVER(ReplacedInFlight_C, flight_q[0][Stages-1] && flight_stale_q[0][Stages-1]
+            && entry_q[flight_id_q[0][Stages-1]].state == LTT_ISSUED)
   `TN_COVER(DeclinedReplay_C, replay_o[0].valid && replay_o[0].declined)
   `TN_COVER(OtherThreadLqId_C, |wr_busy && wr_i[0].valid && !wr_i[0].replay
             && entry_q[wr_i[0].lq_id].state inside {LTT_EXEC, LTT_NOTICED})

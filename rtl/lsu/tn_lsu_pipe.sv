@@ -24,6 +24,8 @@ module tn_lsu_pipe
     output ltt_wr_t                   ltt_wr_o,
     input  logic                      first_i,   // the C3 load is on its first issue
     output slot_ev_t                  slot_hold_o,
+    output logic                      take_o,    // a core load is in C1
+    output logic        [  LqIdW-1:0] take_lq_id_o,
     output logic        [LqDepth-1:0] ntc_mask_o,
 
     // TAG AND DATA
@@ -153,6 +155,7 @@ module tn_lsu_pipe
     logic               poison_line;  // double-bit error read here
     ltt_wr_e            wr_kind;
     logic [MshrIdW-1:0] wait_id;
+    logic               missed;
     logic               noticed;
     logic               ntc_sent;
     logic               win_ntc;
@@ -258,6 +261,8 @@ module tn_lsu_pipe
   logic       c1_own_met;
   logic       c1_sib_w;
   logic       c1_txn_met;
+  logic       c1_past_smb;
+  logic       c1_forward;
 
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
   assign c1_active = txn_i[c1_q.thread].active;
@@ -287,6 +292,14 @@ module tn_lsu_pipe
   // store of the same transaction) still raises the W line's conflict.
   assign c1_win_txn = c1_hit && win_txn_hit(sib_win_i, sib_win_txn_i, c1_set, tag_rsp_i.way,
                                             c1_q.thread);
+
+  // WOKEN LOADS AND YOUNGER STORES
+  // A replay that holds its slot is not sent back for a partial overlap. Every store it meets
+  // was taken after the load unless the oldest overlapping entry covers it, and such a store
+  // can wait for ownership that comes only after the fill acknowledgement. The load forwards
+  // from that oldest entry when it covers, and reads the line otherwise.
+  assign c1_past_smb = c1_q.holds_slot && smb_match_i.overlap && !smb_match_i.forward;
+  assign c1_forward  = smb_match_i.forward || (c1_past_smb && smb_match_i.oldest_covers);
 
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
@@ -325,6 +338,9 @@ module tn_lsu_pipe
 
   assign slot_hold_o.valid = c1_q.valid && c1_q.holds_slot;
   assign slot_hold_o.slot = c1_q.slot;
+
+  assign take_o = c1_q.valid && !c1_q.replay;
+  assign take_lq_id_o = c1_q.lq_id;
 
   always_comb begin
     c2_d          = '0;
@@ -372,13 +388,13 @@ module tn_lsu_pipe
       c2_d.cause   = RPL_TXN;
       c2_d.own_met = c1_own_met && !c1_q.declined;
       c2_d.sib_met = c1_sib_w && !c1_q.declined;
-    end else if (smb_match_i.overlap && !smb_match_i.forward) begin
+    end else if (smb_match_i.overlap && !smb_match_i.forward && !c1_q.holds_slot) begin
       c2_d.path  = PATH_REPLAY;
       c2_d.cause = RPL_SMB;
     end else if (!c1_hit) begin
       // A covered load on an absent line waits on the line's MSHR and forwards on replay
       c2_d.path = PATH_MISS;
-    end else if (smb_match_i.forward) begin
+    end else if (c1_forward) begin
       c2_d.path = PATH_FORWARD;
       c2_d.line = 1'b1;
     end else if (tag_rsp_i.state.poison) begin
@@ -519,6 +535,7 @@ module tn_lsu_pipe
         endcase
         if (c3_d.kind == LD_REPLAY) begin
           c3_d.wr_kind = c2_q.replay ? LWR_RETRY : LWR_KEEP;
+          c3_d.missed  = c2_q.replay;
         end
       end
       default: ;  // PATH_FORWARD
@@ -577,6 +594,7 @@ module tn_lsu_pipe
   assign ltt_wr_o.way = c3_q.way;
   assign ltt_wr_o.noticed = c3_noticed;
   assign ltt_wr_o.wait_id = c3_q.wait_id;
+  assign ltt_wr_o.missed = c3_q.missed;
 
   assign pclr_o.valid = c3_live && c3_q.kind == LD_HIT && c3_q.line && c3_q.line_p;
   assign pclr_o.set = c3_set;
@@ -732,6 +750,7 @@ module tn_lsu_pipe
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
   `TN_ASSERT_NEVER(SuspTxnStaysTxn_A, c1_q.valid && c1_q.susp && c1_q.txn)
+  `TN_ASSERT_NEVER(HeldReplayStoreWait_A, c1_q.valid && c1_q.holds_slot && c2_d.cause == RPL_SMB)
   `TN_ASSERT(SuspNoTxnEntryHit_A,
              c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
              |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
@@ -761,6 +780,8 @@ module tn_lsu_pipe
   `TN_COVER(SuspConflict_C, txn_ev_o[c3_q.thread].susp_conflict)
   `TN_COVER(SuspTxnLoad_C, txn_ev_o[c3_q.thread].susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
+  `TN_COVER(WokenPastStore_C, c1_q.valid && c1_past_smb && !smb_match_i.oldest_covers)
+  `TN_COVER(WokenOldestForward_C, c1_q.valid && c1_past_smb && smb_match_i.oldest_covers)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)
 

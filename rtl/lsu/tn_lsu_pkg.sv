@@ -75,6 +75,7 @@ package tn_lsu_pkg;
     way_t               way;
     logic               noticed;
     logic [MshrIdW-1:0] wait_id;
+    logic               missed;    // table replay found its line absent
   } ltt_wr_t;
 
   // STORE MERGE BUFFER
@@ -115,7 +116,8 @@ package tn_lsu_pkg;
     logic              overlap;  // an entry of the load's thread holds bytes of the load
     logic              forward;  // exactly one such entry overlaps and it covers the load
     logic              txn_overlap;  // a live transactional entry of that thread holds some
-    logic [SmbIdW-1:0] idx;
+    logic              oldest_covers;  // the oldest such entry covers the load
+    logic [SmbIdW-1:0] idx;            // the oldest such entry
   } smb_match_t;
 
   // LOAD PIPE

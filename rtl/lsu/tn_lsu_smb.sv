@@ -120,9 +120,10 @@ module tn_lsu_smb
       match_o[p].forward = overlap != '0 && (overlap & (overlap - 1'b1)) == '0 && |covered;
       match_o[p].txn_overlap = |(overlap & txn_vec);
       match_o[p].idx     = '0;
-      for (int e = SmbDepth - 1; e >= 0; e--) begin
-        if (overlap[e]) match_o[p].idx = SmbIdW'(e);
+      for (int k = SmbDepth - 1; k >= 0; k--) begin
+        if (overlap[head_q+SmbIdW'(k)]) match_o[p].idx = head_q + SmbIdW'(k);
       end
+      match_o[p].oldest_covers = covered[match_o[p].idx];
     end
   end
 
