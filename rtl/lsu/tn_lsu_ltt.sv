@@ -187,8 +187,8 @@ module tn_lsu_ltt
 
   always_comb begin
     for (int p = 0; p < NumLdPorts; p++) begin
-      replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED
-                          || flight_stale_q[p][Stages-1] || taking[wr_i[p].lq_id];
+      replay_stale_o[p] = entry_q[wr_i[p].lq_id].state != LTT_ISSUED;
+      if (flight_stale_q[p][Stages-1] || taking[wr_i[p].lq_id]) replay_stale_o[p] = 1'b1;
     end
   end
 
