@@ -293,6 +293,10 @@ module tn_core_bfm
     return i >= 0 && lq[i].state == LQ_WAIT;
   endfunction
 
+  function automatic bit id_free(int unsigned i);
+    return lq[i].state == LQ_FREE;
+  endfunction
+
   function automatic bit answered_hit(int unsigned i);
     return lq[i].state == LQ_DONE && lq[i].kind == LD_HIT;
   endfunction
