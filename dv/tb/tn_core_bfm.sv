@@ -61,6 +61,7 @@ module tn_core_bfm
   bit          judge_all = 0;  // check every command against the model, not only TSUSPEND and TRESUME
   bit          resume_before_ack = 0;  // an abort while suspended is acted on at TRESUME, then acknowledged
   bit          nonspec_reissue = 1;  // a suspended load replayed with RPL_TXN goes again as nonspec
+  logic [LqDepth-1:0] squash_with_request = '0;  // squashed in the cycle its request is driven
   longint unsigned cmd_hold_until = 0;  // a command is not driven before this cycle
 
   // ===========================================================================
@@ -184,6 +185,7 @@ module tn_core_bfm
     store_q.delete();
     retire_q.delete();
     squash_pending = '0;
+    squash_with_request = '0;
     cmd_busy = 0;
     cmd_send = 0;
     cmd_kind = TCMD_BEGIN;
@@ -736,6 +738,7 @@ module tn_core_bfm
 
   task automatic cycle_work();
     logic [LqDepth-1:0] squash_now;
+    logic [LqDepth-1:0] with_request;
     int unsigned retired;
 
     replay_seen = '0;
@@ -759,6 +762,18 @@ module tn_core_bfm
         f.lq = i;
         f.due = cycle + 3;
         flight[p].push_back(f);
+        if (squash_with_request[i]) begin
+          squash_with_request[i] = 1'b0;
+          tn_ref_model::window_close(i);
+          void'(flight[p].pop_back());
+          result_kind[lq[i].tag] = LD_REPLAY;
+          result_err[lq[i].tag] = LDERR_NONE;
+          result_data[lq[i].tag] = '0;
+          result_latency[lq[i].tag] = 0;
+          lq[i].state = LQ_QUARANTINE;
+          lq[i].free_at = cycle + 8;
+          squashes++;
+        end
       end
 
     // RESPONSES
@@ -908,6 +923,7 @@ module tn_core_bfm
     sq_mask_o <= squash_now;
 
     // DRIVE LOADS AND STORES
+    with_request = '0;
     for (int p = 0; p < NumLdPorts; p++) begin
       if (issue_q[p].size() != 0 && !(lq[issue_q[p][0]].susp && txn_store_queued(lq[issue_q[p][0]].addr,
                                                                                   lq[issue_q[p][0]].size,
@@ -927,10 +943,15 @@ module tn_core_bfm
         ld_req_valid_o[p] <= 1'b1;
         ld_req_o[p] <= r;
         driven_lq[p] = i;
+        if (squash_with_request[i]) with_request[i] = 1'b1;
       end else begin
         ld_req_valid_o[p] <= 1'b0;
         driven_lq[p] = -1;
       end
+    end
+    if (with_request != 0) begin
+      sq_valid_o <= 1'b1;
+      sq_mask_o <= squash_now | with_request;
     end
     if (store_q.size() != 0) begin
       st_req_valid_o <= 1'b1;

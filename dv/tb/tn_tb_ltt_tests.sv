@@ -18,6 +18,8 @@ module tn_tb_ltt_tests
   localparam logic [31:0] PfOff = 32'h0008_0420;
 
   `TN_TEST("abort_notice_w_line", test_abort_notice_w_line())
+  `TN_TEST("squash_notice_snoop", test_squash_notice_snoop())
+  `TN_TEST("squash_notice_waiting", test_squash_notice_waiting())
 
   // ===========================================================================
   // PORT MONITOR
@@ -268,6 +270,163 @@ module tn_tb_ltt_tests
     let_go(9);
     let_go(10);
     quiet();
+  endtask
+
+  // ===========================================================================
+  // NO NOTICE FOR A SQUASHED LOAD
+  // ===========================================================================
+  // Fails when the LQ id is named by a notice in a cycle after its squash. A notice in the cycle
+  // of the squash itself meets it on the ports and is allowed.
+  function automatic void no_notice_after_squash(input int unsigned lq, input longint unsigned from,
+                                                 input string what);
+    longint unsigned squashed;
+    longint unsigned named;
+    squashed = 0;
+    for (int k = 0; k < squash_log[lq].size(); k++)
+      if (squashed == 0 && squash_log[lq][k] >= from) squashed = squash_log[lq][k];
+    if (!holds(squashed != 0, $sformatf("%s: LQ %0d was not squashed", what, lq))) return;
+    named = first_notice_after(lq, squashed);
+    check(named == 0 || named > squashed + 30,
+          $sformatf("%s: LQ %0d was squashed in cycle %0d and named by a notice in cycle %0d", what, lq, squashed,
+                    named));
+  endfunction
+
+  function automatic bit holds(input bit ok, input string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  task automatic set_quiet_links();
+    `L2.send_stall_pct = 0;
+    `L2.credit_stall_pct = 0;
+    `L2.req_stall_pct = 0;
+    `L2.interleave = 0;
+  endtask
+
+  task automatic squash_at(input int unsigned lq, input longint unsigned at);
+    logic [LqDepth-1:0] mask;
+    while (cycle + 1 < at) @(negedge clk_i);
+    mask = '0;
+    mask[lq] = 1'b1;
+    `CORE.squash(mask);
+  endtask
+
+  // SnpInvalid of a present line in cycle 0, a load of the line taken in cycles 0 to 3 and
+  // squashed 0 to 4 cycles after it was taken
+  task automatic test_squash_notice_snoop();
+    int unsigned reached[4][5];
+    int unsigned round;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    round = 0;
+    for (int load_at = 0; load_at < 4; load_at++)
+      for (int delay = 0; delay < 5; delay++)
+        for (int port = 0; port < 2; port++) begin
+          line_addr_t line;
+          string what;
+          int unsigned lq;
+          longint unsigned start, snooped, taken;
+          int tag;
+          what = $sformatf("load in cycle %0d, squash %0d later, port %0d", load_at, delay, port);
+          line = make_line(620000 + round, 8 + round % 64);
+          lq = 20 + round % 24;
+          round++;
+          hold_line(line, 0, what);
+          free_id(lq);
+
+          // Snoop in cycle S, load driven to be taken in S + load_at
+          @(negedge clk_i);
+          start = cycle;
+          void'(`L2.submit(OP_PEER_WRITE, 1 + port, line, '1, rand_line()));
+          `L2.ops[`L2.ops.size() - 1].ready = cycle;
+          for (int c = 0; c < load_at; c++) @(negedge clk_i);
+          `CORE.park_next = 1;
+          if (delay == 0) `CORE.squash_with_request[lq] = 1'b1;
+          tag = `CORE.load(port, addr_of(line) + 8, SIZE_8, 0, 0, 0, '0, lq);
+          `CORE.park_next = 0;
+          if (delay != 0) squash_at(lq, start + load_at + 1 + delay);
+          `T.cycles(40);
+
+          snooped = 0;
+          foreach (snoops[i]) if (snooped == 0 && snoops[i].at > start && snoops[i].line == line) snooped = snoops[i].at;
+          taken = accept_at[lq] > start ? accept_at[lq] : 0;
+          if (holds(snooped != 0 && taken != 0, $sformatf("%s: no snoop or no load seen", what)) &&
+              taken >= snooped && taken - snooped < 4) begin
+            longint unsigned squashed;
+            squashed = 0;
+            for (int k = 0; k < squash_log[lq].size(); k++)
+              if (squashed == 0 && squash_log[lq][k] >= taken) squashed = squash_log[lq][k];
+            if (squashed != 0 && squashed - taken < 5) reached[taken - snooped][squashed - taken]++;
+          end
+          no_notice_after_squash(lq, taken, what);
+          quiet();
+        end
+    for (int l = 0; l < 4; l++)
+      note($sformatf("load taken %0d cycles after the snoop: squashed 0..4 cycles later in %0d %0d %0d %0d %0d rounds",
+                     l, reached[l][0], reached[l][1], reached[l][2], reached[l][3], reached[l][4]));
+    for (int l = 0; l < 4; l++)
+      for (int d = 0; d < 5; d++)
+        check(reached[l][d] != 0, $sformatf("no round had its load %0d cycles after the snoop and its squash %0d after that",
+                                            l, d));
+  endtask
+
+  // A load misses, its line is filled and a peer's write then takes the line. The load is squashed
+  // from three cycles before to six cycles after the cycle in which it was woken in a first
+  // round, which has no squash.
+  task automatic test_squash_notice_waiting();
+    longint unsigned wake;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.latency_min = 40;
+    `L2.latency_max = 40;
+    wake = 0;
+    for (int round = 0; round < 2 * 11; round++) begin
+      line_addr_t line;
+      string what;
+      int unsigned lq, port;
+      int offset;
+      longint unsigned start, woken;
+      int tag;
+      port = round % 2;
+      offset = round / 2 - 4;
+      what = round < 2 ? $sformatf("port %0d, no squash", port) :
+                         $sformatf("port %0d, squash %0d cycles from the wake-up", port, offset);
+      line = make_line(630000 + round, 9 + round % 64);
+      lq = 20 + round % 24;
+      free_id(lq);
+      @(negedge clk_i);
+      start = cycle;
+      `CORE.park_next = 1;
+      tag = `CORE.load(port, addr_of(line) + 16, SIZE_8, 0, 0, 0, '0, lq);
+      `CORE.park_next = 0;
+      if (round >= 2) squash_at(lq, start + 1 + wake + longint'(offset));
+
+      // The peer's write queues behind the fill, so it snoops once the fill is acknowledged
+      for (int c = 0; c < 200 && `L2.dut_of(line) == MESI_I; c++) @(posedge clk_i);
+      check(`L2.dut_of(line) != MESI_I, $sformatf("%s: the fill of the line did not start", what));
+      void'(`L2.submit(OP_PEER_WRITE, 1, line, '1, rand_line()));
+      `T.cycles(150);
+      note($sformatf("%s: taken in cycle %0d, %0d answers, last in cycle %0d, %0d squashes, %0d notices", what,
+                     accept_at[lq], answers[lq].size(), answers[lq].size() ? answers[lq][$].at : 0,
+                     squash_log[lq].size(), notice_log[lq].size()));
+
+      woken = 0;
+      for (int k = 0; k < answers[lq].size(); k++)
+        if (answers[lq][k].at > accept_at[lq] + 3 && answers[lq][k].kind == LD_HIT && woken == 0)
+          woken = answers[lq][k].at;
+      if (round < 2) begin
+        check(woken != 0 && answers[lq][answers[lq].size() - 2].kind == LD_MISS,
+              $sformatf("%s: the load did not miss and wake up", what));
+        if (woken != 0) wake = woken - accept_at[lq];
+        note($sformatf("%s: woken %0d cycles after it was taken, fill acknowledged %0d, noticed %0d", what, wake,
+                       fill_acks.exists(line) ? fill_acks[line][0] - accept_at[lq] : 0,
+                       first_notice_after(lq, woken) - accept_at[lq]));
+        check(first_notice_after(lq, woken) != 0, $sformatf("%s: the woken load was not noticed when its line was taken",
+                                                            what));
+        let_go(lq);
+      end else no_notice_after_squash(lq, accept_at[lq], what);
+      quiet();
+    end
   endtask
 
 endmodule
