@@ -20,6 +20,7 @@ module tn_tb_ltt_tests
   `TN_TEST("abort_notice_w_line", test_abort_notice_w_line())
   `TN_TEST("squash_notice_snoop", test_squash_notice_snoop())
   `TN_TEST("squash_notice_waiting", test_squash_notice_waiting())
+  `TN_TEST("lq_busy_replace", test_lq_busy_replace())
 
   // ===========================================================================
   // PORT MONITOR
@@ -427,6 +428,105 @@ module tn_tb_ltt_tests
       end else no_notice_after_squash(lq, accept_at[lq], what);
       quiet();
     end
+  endtask
+
+  // ===========================================================================
+  // A LOAD THAT REPLACES A WAITING ONE
+  // ===========================================================================
+  function automatic int unsigned errors_of(err_e cause, int unsigned from);
+    int unsigned n;
+    n = 0;
+    for (int i = from; i < errors.size(); i++) if (errors[i].cause == cause) n++;
+    return n;
+  endfunction
+
+  // Thread 0's load on LQ 3 misses. A hit of thread 0 on the same LQ id is taken from eight
+  // cycles to one cycle before the wake-up that the first round measures, so that it meets the
+  // fill's beats on their way in. Only the new load may be answered, once, and ERR_LQ_BUSY is
+  // reported.
+  task automatic test_lq_busy_replace();
+    localparam int unsigned Id = 3;
+    longint unsigned wake;
+    int unsigned reached;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.latency_min = 40;
+    `L2.latency_max = 40;
+    wake = 0;
+    reached = 0;
+    for (int round = 0; round < 1 + 4 * 8; round++) begin
+      line_addr_t missed, present;
+      string what;
+      int unsigned old_port, new_port, first_error;
+      int offset;
+      longint unsigned start, taken;
+      int tag;
+      old_port = round % 2;
+      new_port = (round / 2) % 2;
+      offset = round == 0 ? 0 : -1 - (round - 1) / 4;
+      what = round == 0 ? "without a second load" :
+                          $sformatf("old load on port %0d, new on port %0d, %0d cycles before the wake-up",
+                                    old_port, new_port, -offset);
+      missed = make_line(640000 + round, 10 + round % 64);
+      present = make_line(640500 + round, 80 + round % 32);
+      hold_line(present, 0, what);
+      free_id(Id);
+      first_error = errors.size();
+
+      @(negedge clk_i);
+      start = cycle;
+      tag = `CORE.load(old_port, addr_of(missed) + 24, SIZE_8, 0, 0, 0, '0, Id);
+      if (round == 0) begin
+        for (int c = 0; c < 300 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+        check(answers[Id].size() >= 2 && answers[Id][answers[Id].size() - 2].kind == LD_MISS &&
+              answers[Id][$].kind == LD_HIT, $sformatf("%s: the load did not miss and wake up", what));
+        wake = answers[Id][$].at - accept_at[Id];
+        note($sformatf("%s: woken %0d cycles after it was taken", what, wake));
+        quiet();
+        continue;
+      end
+
+      // The new load is taken in start + 1 + wake + offset
+      while (cycle + 1 < start + 1 + wake + longint'(offset)) @(negedge clk_i);
+      tag = `CORE.load(new_port, addr_of(present) + 8, SIZE_8, 0, 0, 0, '0, Id);
+      `T.cycles(120);
+      taken = accept_at[Id];
+      if (!holds(taken > start + 3, $sformatf("%s: the new load was not taken", what))) begin
+        quiet();
+        continue;
+      end
+      begin
+        int unsigned after;
+        bit old_woken;
+        after = 0;
+        old_woken = 0;
+        foreach (answers[Id][k]) begin
+          if (answers[Id][k].at > start + 4 && answers[Id][k].at < taken) old_woken = 1;
+          if (answers[Id][k].at >= taken) after++;
+        end
+        if (old_woken) note($sformatf("%s: the old load was woken before the new one was taken in cycle %0d (%0d after the old)",
+                                      what, taken, taken - start - 1));
+        else begin
+          reached++;
+          check(after == 1, $sformatf("%s: %0d answers for LQ %0d from the cycle the new load was taken, expected 1",
+                                      what, after, Id));
+          foreach (answers[Id][k])
+            if (answers[Id][k].at >= taken)
+              check(answers[Id][k].at == taken + 3 && answers[Id][k].port == new_port &&
+                    answers[Id][k].kind == LD_HIT,
+                    $sformatf("%s: LQ %0d answered %s on port %0d in cycle %0d; the new load was taken in cycle %0d on port %0d",
+                              what, Id, answers[Id][k].kind.name(), answers[Id][k].port, answers[Id][k].at, taken,
+                              new_port));
+          check(errors_of(ERR_LQ_BUSY, first_error) == 1, $sformatf("%s: %0d ERR_LQ_BUSY reports, expected 1", what,
+                                                                  errors_of(ERR_LQ_BUSY, first_error)));
+        end
+      end
+      quiet();
+      `T.reg_write(RegErrLog, 32'h1);
+    end
+    note($sformatf("%0d of %0d rounds replaced a waiting load", reached, 4 * 8));
+    check(reached == 4 * 8, "a round did not replace a waiting load");
   endtask
 
 endmodule
