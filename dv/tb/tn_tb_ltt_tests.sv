@@ -21,6 +21,8 @@ module tn_tb_ltt_tests
   `TN_TEST("squash_notice_snoop", test_squash_notice_snoop())
   `TN_TEST("squash_notice_waiting", test_squash_notice_waiting())
   `TN_TEST("lq_busy_replace", test_lq_busy_replace())
+  `TN_TEST("fill_ack_partial_store", test_fill_ack_partial_store())
+  `TN_TEST("fill_ack_bank_replay", test_fill_ack_bank_replay())
 
   // ===========================================================================
   // PORT MONITOR
@@ -56,6 +58,11 @@ module tn_tb_ltt_tests
   snoop_seen_t     snoop_answers[$];  // line unused
   longint unsigned fill_acks[line_addr_t][$];
   err_rep_t        errors[$];
+  line_addr_t      load_line[LqDepth];
+  bit              waiting[LqDepth];  // answered MISS, no final answer yet
+  bit              watch_fill_acks;
+  int unsigned     late_answers;  // waiting loads answered after their line's fill acknowledgement
+  longint unsigned acked_at[line_addr_t];
 
   always @(posedge clk_i) begin
     if (tn_tb_top.rst_n) begin
@@ -63,13 +70,23 @@ module tn_tb_ltt_tests
         if (tn_tb_top.ld_req_valid[p] && tn_tb_top.ld_req_ready[p]) begin
           accept_at[tn_tb_top.ld_req[p].lq_id] = cycle;
           accept_port[tn_tb_top.ld_req[p].lq_id] = p;
+          load_line[tn_tb_top.ld_req[p].lq_id] = line_of(tn_tb_top.ld_req[p].addr);
+          waiting[tn_tb_top.ld_req[p].lq_id] = 1'b0;
         end
-        if (tn_tb_top.ld_rsp_valid[p])
+        if (tn_tb_top.ld_rsp_valid[p]) begin
           answers[tn_tb_top.ld_rsp[p].lq_id].push_back('{cycle, p, tn_tb_top.ld_rsp[p].kind,
                                                          tn_tb_top.ld_rsp[p].replay, tn_tb_top.ld_rsp[p].err});
-        if (tn_tb_top.ld_cor_valid[p])
+          answered_load(tn_tb_top.ld_rsp[p].lq_id, tn_tb_top.ld_rsp[p].kind == LD_MISS);
+        end
+        if (tn_tb_top.ld_cor_valid[p]) begin
           answers[tn_tb_top.ld_cor[p].lq_id].push_back('{cycle, p, LD_HIT, RPL_NONE, LDERR_NONE});
+          answered_load(tn_tb_top.ld_cor[p].lq_id, 0);
+        end
       end
+      if (tn_tb_top.sq_valid)
+        for (int i = 0; i < LqDepth; i++) if (tn_tb_top.sq_mask[i]) waiting[i] = 1'b0;
+      if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_FILL_ACK && watch_fill_acks)
+        acked_at[tn_tb_top.srsp.line] = cycle;
       if (tn_tb_top.ntc_valid)
         for (int i = 0; i < LqDepth; i++) if (tn_tb_top.ntc_mask[i]) notice_log[i].push_back(cycle);
       if (tn_tb_top.sq_valid)
@@ -89,6 +106,18 @@ module tn_tb_ltt_tests
         if (tn_tb_top.u_cover.err_i[src].valid) errors.push_back(tn_tb_top.u_cover.err_i[src]);
     end
   end
+
+  // A woken load reads its line at most two cycles before its answer, so only an answer more
+  // than two cycles after the fill acknowledgement shows that the acknowledgement came first.
+  function automatic void answered_load(int unsigned lq, bit miss);
+    if (!miss && waiting[lq] && acked_at.exists(load_line[lq]) && acked_at[load_line[lq]] > accept_at[lq] &&
+        cycle > acked_at[load_line[lq]] + 2) begin
+      late_answers++;
+      fail($sformatf("LQ %0d, answered MISS in cycle %0d, was answered in cycle %0d, after the fill acknowledgement of line %h in cycle %0d",
+                     lq, answers[lq][answers[lq].size() - 2].at, cycle, load_line[lq], acked_at[load_line[lq]]));
+    end
+    waiting[lq] = miss;
+  endfunction
 
   // ===========================================================================
   // HELPERS
@@ -527,6 +556,94 @@ module tn_tb_ltt_tests
     end
     note($sformatf("%0d of %0d rounds replaced a waiting load", reached, 4 * 8));
     check(reached == 4 * 8, "a round did not replace a waiting load");
+  endtask
+
+  // ===========================================================================
+  // FILL ACKNOWLEDGEMENT AFTER THE WAITING LOADS
+  // ===========================================================================
+  // The monitor fails when a load answered MISS gets its final answer more than two cycles after
+  // a fill acknowledgement of its line.
+
+  // A 2-byte load at offset 2 of an absent line misses, and a store to byte 3 of the line, which
+  // overlaps the load in part, is taken one to eight cycles after the load. The L2 answers S, so
+  // the store then needs an Upgrade.
+  task automatic test_fill_ack_partial_store();
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.grant_shared_pct = 100;
+    watch_fill_acks = 1;
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t line;
+      string what;
+      int unsigned port, delay;
+      int tag;
+      longint unsigned start;
+      port = round % 2;
+      delay = 1 + round / 2;
+      what = $sformatf("port %0d, store %0d cycles after the load", port, delay);
+      line = make_line(650000 + round, 12 + round % 64);
+      free_id(7);
+      @(negedge clk_i);
+      start = cycle;
+      tag = `CORE.load(port, addr_of(line) + 2, SIZE_2, 0, 0, 0, '0, 7);
+      while (cycle < start + delay) @(negedge clk_i);
+      `CORE.store(addr_of(line), `T.fresh_data(addr_of(line), 8'h08), 8'h08);
+      for (int c = 0; c < 1000 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT,
+            $sformatf("%s: the load did not end as a HIT", what));
+      check(answers[7].size() >= 2 && answers[7][0].kind == LD_MISS, $sformatf("%s: the load did not miss", what));
+      if (fill_acks.exists(line))
+        note($sformatf("%s: load taken in cycle %0d, store in %0d, fill acknowledgements in %0d, load answered in %0d",
+                       what, accept_at[7] - start, delay, fill_acks[line][0] - start, answers[7][$].at - start));
+      quiet();
+    end
+    watch_fill_acks = 0;
+    check(late_answers == 0, $sformatf("%0d waiting loads were answered after the fill acknowledgement", late_answers));
+  endtask
+
+  // Two loads wait on one line while port 0 reads another row of the same bank and partial stores
+  // drain into a third, so that the woken loads can be sent back inside the cache
+  task automatic test_fill_ack_bank_replay();
+    line_addr_t near, written;
+    ld_kind_e kind;
+    logic [63:0] data;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.latency_min = 30;
+    `L2.latency_max = 30;
+    near = make_line(660900, 16 + 5);
+    written = make_line(660901, 32 + 5);
+    hold_line(near, 0, "bank line");
+    hold_line(written, 1, "bank line");
+    watch_fill_acks = 1;
+    for (int round = 0; round < 24; round++) begin
+      line_addr_t line;
+      string what;
+      int first, second;
+      longint unsigned start;
+      what = $sformatf("round %0d", round);
+      line = make_line(660000 + round, 5 + 64 * (round % 2));
+      @(negedge clk_i);
+      start = cycle;
+      first = `CORE.load(1, addr_of(line) + 8, SIZE_8);
+      second = `CORE.load(round % 2, addr_of(line) + 40, SIZE_8);
+
+      // Port 0 and the M pipe keep the bank busy around the fill's beats
+      while (cycle < start + 28 + round % 12) @(negedge clk_i);
+      for (int c = 0; c < 24; c++) begin
+        if (`CORE.issue_q[0].size() < 2) void'(`CORE.load(0, addr_of(near) + 8 * (c % 8), SIZE_8));
+        if (c % 3 == 0) `CORE.store(addr_of(written) + 8 * (c % 8), `T.fresh_data(addr_of(written) + 8 * (c % 8), 8'h0f),
+                                   8'h0f);
+        @(negedge clk_i);
+      end
+      for (int c = 0; c < 1000 && !(`CORE.result_ready(first) && `CORE.result_ready(second)); c++) @(posedge clk_i);
+      check(`CORE.result_ready(first) && `CORE.result_ready(second) && `CORE.result_kind[first] == LD_HIT &&
+            `CORE.result_kind[second] == LD_HIT, $sformatf("%s: the two loads did not end as HITs", what));
+      quiet();
+    end
+    watch_fill_acks = 0;
+    note($sformatf("bank replays %0d", `CORE.replay_count[RPL_BANK]));
+    check(late_answers == 0, $sformatf("%0d waiting loads were answered after the fill acknowledgement", late_answers));
   endtask
 
 endmodule
