@@ -469,6 +469,7 @@ module tn_core_bfm
       default: ok = 0;
     endcase
     check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));
+    if (err == LDERR_UNCORR) tn_ref_model::uncorr_found(line);
     tn_ref_model::load_error_seen(lq[i].thread, err, lq[i].txn, lq[i].susp, lq[i].uncached);
     tn_ref_model::late_error(i, lq[i].thread, err, lq[i].txn, lq[i].susp, lq[i].uncached);
   endfunction

@@ -1425,6 +1425,7 @@ package tn_ref_model;
     bit              txn_behind_plain;    // a transactional store taken after such a plain store
     bit              plain_suspended;     // such a plain store met the suspended flag, so its drain may abort
     bit              uncorr_own;
+    longint unsigned uncorr_due;  // a double-bit error was found in a line retired into the read set
     bit              poison_seen;
     bit              explicit_own;
     bit              nest_pending;
@@ -1524,6 +1525,7 @@ package tn_ref_model;
       txn_behind_plain = 0;
       plain_suspended = 0;
       set_uncorr(0);
+      uncorr_due = 0;
       poison_seen = 0;
       set_explicit(0);
       nest_pending = 0;
@@ -1711,6 +1713,9 @@ package tn_ref_model;
         fail($sformatf("thread %0d: transaction committed in cycle %0d although %s in cycle %0d", id, cycle,
                        sibling_why, sibling_request));
       if (susp) fail($sformatf("thread %0d: a transaction committed while the suspended flag was set", id));
+      if (uncorr_due != 0 && uncorr_due + 4 < cycle)
+        fail($sformatf("thread %0d: transaction committed although a double-bit error was found in cycle %0d in a line of its read set",
+                       id, uncorr_due));
       txn_drain_close(id, -1, cycle - 2);
       foreach (pending[i])
         if (pending[i].thread == id && pending[i].txn) begin
@@ -2902,6 +2907,21 @@ package tn_ref_model;
   // A test placed an uncorrectable error or a lost tag on a line in the thread's sets
   function automatic void uncorr_allowed(thread_t t);
     th(t).set_uncorr(1);
+  endfunction
+
+  // A double-bit error found by any load aborts every active transaction that holds the line in
+  // its read or write set. A retire or a drain close to the error may be ordered either way, so
+  // only a line retired four or more cycles before requires the abort.
+  function automatic void uncorr_found(line_addr_t line);
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_thread own;
+      own = th(thread_t'(t));
+      if (!own.active || !(own.rset.exists(line) || own.wset.exists(line))) continue;
+      own.set_uncorr(1);
+      if (own.rset.exists(line) && own.retire_cycle.exists(line) && own.retire_cycle[line] + 4 <= cycle &&
+          own.uncorr_due == 0)
+        own.uncorr_due = cycle;
+    end
   endfunction
 
   // A load's own error that raises an abort of its thread

@@ -14,6 +14,7 @@ module tn_tb_ltt_tests
 `define T tn_tb_top.u_tests
 
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [31:0] PfOff = 32'h0008_0420;
 
@@ -23,6 +24,7 @@ module tn_tb_ltt_tests
   `TN_TEST("lq_busy_replace", test_lq_busy_replace())
   `TN_TEST("fill_ack_partial_store", test_fill_ack_partial_store())
   `TN_TEST("fill_ack_bank_replay", test_fill_ack_bank_replay())
+  `TN_TEST("uncorr_set_any_finder", test_uncorr_set_any_finder())
 
   // ===========================================================================
   // PORT MONITOR
@@ -644,6 +646,102 @@ module tn_tb_ltt_tests
     watch_fill_acks = 0;
     note($sformatf("bank replays %0d", `CORE.replay_count[RPL_BANK]));
     check(late_answers == 0, $sformatf("%0d waiting loads were answered after the fill acknowledgement", late_answers));
+  endtask
+
+  // ===========================================================================
+  // DOUBLE-BIT ERRORS FOUND BY A LOAD OUTSIDE THE TRANSACTION
+  // ===========================================================================
+  // ERR_INJ.DATA = 2 puts a double-bit error into word 0 of the next line filled. Thread 0 then
+  // holds the line in its read set (a retired transactional load of word 3) or in its write set
+  // (a transactional store to word 5), and a plain load of thread 0 or a load of thread 1 reads
+  // word 0. Thread 0 must abort with cause uncorrectable once the load has found the error.
+  task automatic test_uncorr_set_any_finder();
+    int unsigned reached;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.allow_uncorr = 1;
+    `CORE.allow_poison = 1;
+    reached = 0;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      string what;
+      bit in_write_set;
+      thread_t finder;
+      int unsigned mark;
+      int tag, found;
+      longint unsigned answered, start;
+      ld_kind_e kind;
+      logic [63:0] data;
+      in_write_set = round >= 2;
+      finder = thread_t'(round % 2);
+      what = $sformatf("%s line, %s", in_write_set ? "write-set" : "read-set",
+                       finder == 0 ? "plain load of thread 0" : "load of thread 1");
+      line = make_line(670000 + round, 50 + round);
+
+      // The fill of the line carries the error in word 0
+      `T.reg_write(RegErrInj, 32'h0);
+      `T.reg_write(RegErrInj, 32'h2);
+      `L2.grant_shared_pct = 0;
+      `T.load_wait(0, addr_of(line) + 8, SIZE_8, kind, data);
+      `L2.grant_shared_pct = 30;
+      check(kind == LD_HIT, $sformatf("%s: the fill load answered %s", what, kind.name()));
+      `T.reg_write(RegErrInj, 32'h0);
+      quiet();
+
+      mark = log_mark(0);
+      cmd_expect(0, TCMD_BEGIN, TRSP_BEGIN, what);
+      if (in_write_set) begin
+        store(0, addr_of(line) + 40, 8'hff, 1);
+        fence(0, what);
+        check(tn_ref_model::in_write_set(line, 0), $sformatf("%s: the line is not in the write set", what));
+      end else begin
+        `T.load_wait(0, addr_of(line) + 24, SIZE_8, kind, data, 1);
+        check(kind == LD_HIT, $sformatf("%s: the transactional load answered %s", what, kind.name()));
+        `T.cycles(40);
+        check(tn_ref_model::in_read_set(line, 0), $sformatf("%s: the line is not in the read set", what));
+      end
+      errors.delete();
+      start = cycle;
+
+      // The finder; thread 1's load of a W line of thread 0 is wrong-path, because it may be sent back
+      tag = `CORE.load(finder, addr_of(line), SIZE_8, 0, 0, finder == 1 && in_write_set, '0, -1, 0, 0, finder);
+      for (int c = 0; c < 200 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+      `T.cycles(20);
+      found = -1;
+      foreach (errors[i]) if (found < 0 && errors[i].cause == ERR_ECC_UNCORR) found = i;
+      answered = 0;
+      for (int i = 0; i < LqDepth; i++)
+        if (answers[i].size() != 0 && answers[i][$].at > start && load_line[i] == line && answers[i][$].kind == LD_ERROR)
+          answered = answers[i][$].at;
+      if (answered == 0) begin
+        note($sformatf("%s: the load was not answered ERROR (%s), so it did not read the word",
+                       what, `CORE.result_ready(tag) ? `CORE.result_kind[tag].name() : "no answer"));
+        check(finder == 1 && in_write_set, $sformatf("%s: the load of the bad word was not answered ERROR", what));
+      end else begin
+        int abort;
+        reached++;
+        check(`CORE.result_err[tag] == LDERR_UNCORR, $sformatf("%s: the load answered ERROR %s", what,
+                                                              `CORE.result_err[tag].name()));
+        check(found >= 0, $sformatf("%s: ERR_ECC_UNCORR was not reported", what));
+        abort = abort_since(0, mark);
+        if (holds(abort >= 0, $sformatf("%s: thread 0 did not abort after the load's ERROR in cycle %0d", what,
+                                        answered))) begin
+          check(txn_log[0][abort].cause == CAUSE_UNCORR, $sformatf("%s: thread 0 aborted with cause %s", what,
+                                                                 txn_log[0][abort].cause.name()));
+          check(txn_log[0][abort].at + 3 >= answered && txn_log[0][abort].at <= answered + 3,
+                $sformatf("%s: ABORT in cycle %0d, the load's ERROR in cycle %0d", what, txn_log[0][abort].at,
+                          answered));
+        end
+      end
+      if (abort_since(0, mark) < 0) begin
+        txn_rsp_t rsp;
+        cmd(0, TCMD_ABORT, rsp);
+      end
+      wait_acked(0);
+      quiet();
+      `T.reg_write(RegErrLog, 32'h1);
+    end
+    note($sformatf("%0d of 4 rounds found the error with a load", reached));
   endtask
 
 endmodule
