@@ -45,6 +45,15 @@ resume tests).
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
+``tn_tb_wake_tests`` holds two directed tests of loads woken by a fill. In
+``wake_ack_after_partial_store`` loads wait on an absent line while a store
+taken after them overlaps them in part, with and without an older store that
+covers them, and each must be answered HIT before the line's fill
+acknowledgement. In ``wake_replaced_in_flight`` a hit with the LQ id of a
+waiting load is taken one, two or three cycles after the load tracking table
+picks the waiting load's replay, on either port, and only the new load may be
+answered. This test watches the pick inside the table to place the new load.
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
