@@ -138,11 +138,16 @@ for every ``slot_ready_i``, after every load that waited on the slot has read
 the line or been answered (at once if none waited). Only then does tn_mshr send
 the fill acknowledgement and free the slot.
 
-Each woken entry holds its slot from the wake-up until its replay reaches C3
-with a result. A replay sent back to run again (``RPL_BANK``, ``RPL_TAG``,
-``RPL_INSTALL``) keeps the hold, and the entry is replayed again behind the
-core's requests like any other retry. The hold ends when the entry is answered,
-retired, squashed or replaced by a new load with its LQ id, and at reset.
+Each woken entry holds its slot from the wake-up until its replay has passed
+C1 on a path that reads the line or answers the load. C1 also decides whether
+the replay is sent back to run again (``RPL_BANK``, ``RPL_TAG``,
+``RPL_INSTALL``). Such a replay reports itself in C2 and C3 on ``rerun_o``, so
+the hold goes on through those stages and then stays in the entry, which is
+replayed again behind the core's requests like any other retry. The hold ends
+when the load is answered, retired, squashed or replaced by a new load with
+its LQ id, and at reset. Ending the hold after C1 for a replay that reads the
+line keeps the fill buffer's turnaround, and with it the streaming fill rate,
+as it was.
 
 A woken replay must not wait on anything that waits on the acknowledgement. The
 Upgrade of a store to the line is sent only after the acknowledgement, so the

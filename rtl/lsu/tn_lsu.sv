@@ -111,6 +111,7 @@ module tn_lsu
   slot_ev_t    [NumLdPorts-1:0]               slot_hold;
   logic        [NumLdPorts-1:0]               take;
   logic        [NumLdPorts-1:0][   LqIdW-1:0] take_lq_id;
+  logic        [NumLdPorts-1:0][         1:0] rerun;
   logic        [NumLdPorts-1:0][ LqDepth-1:0] pipe_ntc;
   smb_lookup_t [NumLdPorts-1:0]               smb_lookup;
   smb_match_t  [NumLdPorts-1:0]               smb_match;
@@ -147,6 +148,7 @@ module tn_lsu
         .slot_hold_o   (slot_hold[p]),
         .take_o        (take[p]),
         .take_lq_id_o  (take_lq_id[p]),
+        .rerun_o       (rerun[p]),
         .ntc_mask_o    (pipe_ntc[p]),
         .tag_req_o     (lp_tag_req_o[p]),
         .tag_rsp_i     (lp_tag_rsp_i[p]),
@@ -218,6 +220,7 @@ module tn_lsu
       .slot_hold_i     (slot_hold),
       .take_i          (take),
       .take_lq_id_i    (take_lq_id),
+      .rerun_i         (rerun),
       .pipe_ntc_i      (pipe_ntc),
       .ret_valid_i     (ret_valid_i),
       .ret_lq_id_i     (ret_lq_id_i),

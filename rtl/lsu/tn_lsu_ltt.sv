@@ -15,6 +15,7 @@ module tn_lsu_ltt
     input  slot_ev_t    [NumLdPorts-1:0]              slot_hold_i,
     input  logic        [NumLdPorts-1:0]              take_i,          // a core load is in C1
     input  logic        [NumLdPorts-1:0][  LqIdW-1:0] take_lq_id_i,
+    input  logic        [NumLdPorts-1:0][        1:0] rerun_i,         // C2, C3 replay runs again
     input  logic        [NumLdPorts-1:0][LqDepth-1:0] pipe_ntc_i,
 
     // RETIRE AND SQUASH
@@ -224,8 +225,9 @@ module tn_lsu_ltt
   end
 
   // SLOT DONE
-  // A woken load holds its slot until it has read the line or been answered, also through
-  // replays that send it back to run again.
+  // A woken load holds its slot until it has read the line or been answered. A replay that
+  // reads the line lets go after C1, as the data read starts there, and one that must run
+  // again holds on through C2 and C3 and in the entry after.
   logic [FbDepth-1:0] slot_pending;
   logic [FbDepth-1:0] slot_clear;
   logic [  FbIdW-1:0] done_slot;
@@ -233,13 +235,20 @@ module tn_lsu_ltt
   always_comb begin
     slot_pending = '0;
     for (int i = 0; i < LqDepth; i++) begin
-      if (entry_q[i].state inside {LTT_READY, LTT_ISSUED} && entry_q[i].holds_slot) begin
+      if (entry_q[i].state == LTT_READY && entry_q[i].holds_slot) begin
         slot_pending[entry_q[i].wait_id[FbIdW-1:0]] = 1'b1;
       end
     end
     for (int p = 0; p < NumLdPorts; p++) begin
       if (replay_q[p].valid && replay_q[p].holds_slot) slot_pending[replay_q[p].slot] = 1'b1;
       if (slot_hold_i[p].valid) slot_pending[slot_hold_i[p].slot] = 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        logic [LqIdW-1:0] id;
+        id = flight_id_q[p][Stages-2+s];
+        if (rerun_i[p][s] && entry_q[id].state == LTT_ISSUED && entry_q[id].holds_slot) begin
+          slot_pending[entry_q[id].wait_id[FbIdW-1:0]] = 1'b1;
+        end
+      end
     end
   end
 
@@ -565,6 +574,8 @@ module tn_lsu_ltt
                |-> flight_q[p][Stages-1] && flight_id_q[p][Stages-1] == wr_i[p].lq_id)
     `TN_ASSERT_NEVER(ReplacedReplayWrites_A,
                      wr_i[p].valid && wr_i[p].replay && flight_stale_q[p][Stages-1])
+    `TN_ASSERT(RerunInFlight_A, rerun_i[p][0] |-> flight_q[p][Stages-2])
+    `TN_ASSERT(RerunInC3_A, rerun_i[p][1] |-> flight_q[p][Stages-1])
   end
   for (genvar k = 0; k < NumRetire; k++) begin : g_retire_checks
     `TN_ASSERT_NEVER(RsetWithoutTxn_A, ret_rset_o[k].valid && !txn_active_i[ret_rset_o[k].thread])
@@ -592,7 +603,7 @@ module tn_lsu_ltt
                entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && on_window && !leaving[i]
                |=> ntc_mask_o[i])
     `TN_ASSERT(HeldSlotArmed_A,
-               entry_q[i].state inside {LTT_READY, LTT_ISSUED} && entry_q[i].holds_slot
+               entry_q[i].state == LTT_READY && entry_q[i].holds_slot
                |-> armed_q[entry_q[i].wait_id[FbIdW-1:0]])
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE

@@ -25,6 +25,7 @@ module tn_lsu_pipe
     input  logic                      first_i,   // the C3 load is on its first issue
     output slot_ev_t                  slot_hold_o,
     output logic                      take_o,    // a core load is in C1
+    output logic        [        1:0] rerun_o,   // table replay in C2, C3 that runs again
     output logic        [  LqIdW-1:0] take_lq_id_o,
     output logic        [LqDepth-1:0] ntc_mask_o,
 
@@ -341,6 +342,10 @@ module tn_lsu_pipe
 
   assign take_o = c1_q.valid && !c1_q.replay;
   assign take_lq_id_o = c1_q.lq_id;
+
+  assign rerun_o[0] = c2_q.valid && c2_q.replay && c2_q.path == PATH_REPLAY
+                      && c2_q.cause != RPL_TXN;
+  assign rerun_o[1] = c3_q.valid && c3_q.replay && c3_q.wr_kind == LWR_RETRY && !c3_q.missed;
 
   always_comb begin
     c2_d          = '0;
