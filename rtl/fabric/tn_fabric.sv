@@ -70,7 +70,7 @@ module tn_fabric
     output logic         rs_clear_ack_o,
 
     output ev_vec_t  ev_o,
-    output err_rep_t err_o
+    output err_bundle_t err_o
 );
 
   `include "tn_assert.svh"
@@ -335,7 +335,9 @@ module tn_fabric
   // credits, because an answer that fails its check has no line of its own. A bad mark on
   // a snoop that was taken gives the snoop's line instead. Each source
   // queues its errors and the sources take turns on err_o, so errors that meet in one cycle
-  // are all reported. A source whose queue is full drops the report but still counts.
+  // are all reported. A source whose queue is full drops the report, and credit returns
+  // beyond the count on several channels share one report. Both are still counted, in the
+  // cycle after they arrive, beside the report that leaves a queue then.
   localparam int unsigned ErrSources = 4;  // RDAT, RSP, SNP, credit returns
   localparam int unsigned ErrQDepth = 2;
   localparam int unsigned ErrW = $bits(err_e) + PaW;
@@ -348,12 +350,14 @@ module tn_fabric
   logic     [ErrSources-1:0]                err_req;
   logic     [ErrSources-1:0]                err_gnt;
   logic     [ErrSources-1:0][     ErrW-1:0] err_head;
-  /* verilator lint_off UNUSEDSIGNAL */  // read only by cover points
   logic     [ErrSources-1:0]                err_push_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the proof
   logic     [ErrSources-1:0][ErrCountW-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
   err_rep_t                                 err_pick;
   err_rep_t                                 err_q;
+  err_num_t                                 err_drop;
+  err_num_t                                 err_num_q;
   ev_cnt_t                                  ev_bad_q;
 
   // A snoop beyond its credits is dropped before its marks are checked, so each channel still
@@ -421,11 +425,24 @@ module tn_fabric
     end
   end
 
+  // Credit returns are counted one per channel, as EV_BAD_FABRIC counts them
+  always_comb begin
+    err_drop = err_num_t'($countones({req_overflow, wdat_overflow, srsp_overflow}));
+    if (err_new[3].valid && err_push_ready[3]) begin
+      err_drop = err_drop - err_num_t'(1);
+    end
+    for (int i = 0; i < ErrSources - 1; i++) begin
+      err_drop = err_drop + err_num_t'(err_new[i].valid && !err_push_ready[i]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q     <= '0;
+      err_num_q <= '0;
     end else begin
-      err_q <= err_pick;
+      err_q     <= err_pick;
+      err_num_q <= err_drop + err_num_t'(err_pick.valid);
     end
   end
 
@@ -443,10 +460,13 @@ module tn_fabric
     ev_o[EV_RSX_CLEAR]  = EvCntW'(clear_sent_q);
   end
 
-  assign err_o = err_q;
+  assign err_o = '{num: err_num_q, rep: err_q};
 
   // ASSERTIONS
   `TN_ASSERT_INIT(BadInputPerChannel, $bits(bad_vec) == NumFabChannels)
+  `TN_ASSERT_INIT(ErrCountFits, NumFabChannels + 1 < (1 << ErrNumW))
+  `TN_ASSERT(ErrCountWithReport, err_o.rep.valid |-> err_o.num != '0)
+  `TN_ASSERT(ErrCountsBadInput, err_drop <= err_num_t'($countones(bad_vec)))
   `TN_ASSERT_NEVER(SnoopQueueOverflow, snp_push && !snp_push_ready)
   `TN_ASSERT(SnoopsWithinQueue, snp_push |-> (snp_count < SnpCountW'(SnpQDepth)))
   `TN_ASSERT(SnoopPopHasHead, snp_q_pop_i |-> snp_q_valid_o)

@@ -86,7 +86,7 @@ module tn_lsu
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
     output ev_vec_t  ev_o,
-    output err_rep_t err_o
+    output err_bundle_t err_o
 );
 
   `include "tn_assert.svh"
@@ -404,7 +404,12 @@ module tn_lsu
   assign ev_o = ev_q;
 
   // ERRORS
+  // One report a cycle goes on to the log, and every report is counted
   err_rep_t err_d, err_q;
+  err_num_t err_num_d, err_num_q;
+
+  assign err_num_d = err_num_t'($countones({pipe_err[0].valid, pipe_err[1].valid, ltt_bad,
+                                            smb_err.valid}));
 
   always_comb begin
     if (pipe_err[0].valid) begin
@@ -422,13 +427,15 @@ module tn_lsu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q     <= '0;
+      err_num_q <= '0;
     end else begin
-      err_q <= err_d;
+      err_q     <= err_d;
+      err_num_q <= err_num_d;
     end
   end
 
-  assign err_o = err_q;
+  assign err_o = '{num: err_num_q, rep: err_q};
 
   // Configuration, the commit pulse and the depth are not used by the load and store side. Nor
   // is the suspended flag, because an access carries its own mode in susp.
@@ -446,7 +453,10 @@ module tn_lsu
   // ASSERTIONS
   `TN_ASSERT_NEVER(ReadyInReset_A, |ld_req_ready_o && !ready_en_q)
   `TN_ASSERT_NEVER(StoreReadyInReset_A, st_req_ready_o && !ready_en_q)
-  `TN_ASSERT_KNOWN(ErrKnown_A, err_o.valid)
+  `TN_ASSERT_KNOWN(ErrKnown_A, err_o.rep.valid)
+  `TN_ASSERT_INIT(ErrCountFits_A, 2 * NumLdPorts + NumRetire + 1 < (1 << ErrNumW))
+  `TN_ASSERT(LttReportIsBad_A, ltt_err.valid == (ltt_bad != '0))
+  `TN_ASSERT(ErrCountedWithReport_A, err_o.rep.valid == (err_o.num != '0))
   `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
   `TN_ASSERT(HeldLineNoticed_A, snp_held_o && s_loss_i.valid |=> ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)

@@ -70,7 +70,7 @@ module tn_mshr
     input  cfg_t     cfg_i,  // no configuration bit applies here
     /* verilator lint_on UNUSEDSIGNAL */
     output ev_vec_t  ev_o,
-    output err_rep_t err_o
+    output err_bundle_t err_o
 );
 
   `include "tn_assert.svh"
@@ -254,6 +254,9 @@ module tn_mshr
   logic [MshrIdW-1:0] split_id_q;
   err_rep_t split_err;
   err_rep_t err_q;
+  logic rs_err_drop;
+  logic split_err_drop;
+  err_num_t err_num_q;
 
   function automatic logic is_cacheable_op(req_op_e op);
     return (op == REQ_READ_SHARED) || (op == REQ_READ_UNIQUE) || (op == REQ_UPGRADE);
@@ -769,7 +772,11 @@ module tn_mshr
   // ERRORS
   // A report from RSP waits a cycle behind one from RDAT, and split marks wait behind both, so
   // a poisoned last beat with split marks is logged twice. The split report names the message
-  // id, as tn_fabric's reports do.
+  // id, as tn_fabric's reports do. A waiting report that a new one of its kind replaces is
+  // still counted, in the next cycle.
+  assign rs_err_drop    = (rs_bad_id || rs_bad_op) && rs_err_q.valid && rd_err_q.valid;
+  assign split_err_drop = split && split_err_q && (rd_err_q.valid || rs_err_q.valid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_err_q    <= '0;
@@ -777,6 +784,7 @@ module tn_mshr
       split_err_q <= 1'b0;
       split_id_q  <= '0;
       err_q       <= '0;
+      err_num_q   <= '0;
     end else begin
       rd_err_q.valid <= 1'b0;
       if (rdat_valid_i && !rd_accept) begin
@@ -817,6 +825,8 @@ module tn_mshr
       end
 
       err_q <= rd_err_q.valid ? rd_err_q : rs_err_q.valid ? rs_err_q : split_err;
+      err_num_q <= err_num_t'(rd_err_q.valid || rs_err_q.valid || split_err_q)
+                   + err_num_t'(rs_err_drop) + err_num_t'(split_err_drop);
     end
   end
 
@@ -827,7 +837,7 @@ module tn_mshr
     split_err.addr  = PaW'(split_id_q);
   end
 
-  assign err_o = err_q;
+  assign err_o = '{num: err_num_q, rep: err_q};
 
   // EVENTS
   ev_vec_t ev_q;
@@ -859,7 +869,8 @@ module tn_mshr
   `TN_ASSERT_KNOWN(UncStReadyKnown, unc_st_ready_o)
   `TN_ASSERT_KNOWN(RdatValidKnown, rdat_valid_i)
   `TN_ASSERT_KNOWN(RspValidKnown, rsp_valid_i)
-  `TN_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  `TN_ASSERT_KNOWN(ErrValidKnown, err_o.rep.valid)
+  `TN_ASSERT(ErrCountWithReport, err_o.rep.valid |-> err_o.num != '0)
   for (genvar m = 0; m < NumMshr; m++) begin : g_mshr_checks
     `TN_ASSERT(CountBounded, mshr_q[m].count <= CountW'(MergeMax))
     `TN_ASSERT(OwnershipMaySibEvict, mshr_q[m].phase != MS_FREE

@@ -815,6 +815,15 @@ package tn_pkg;
   } err_rep_t;
 
   localparam int unsigned NumErrSrc = 7;  // lsu, tag, mshr, wb, snoop, fabric, txn
+  localparam int unsigned ErrNumW = 4;
+
+  typedef logic [ErrNumW-1:0] err_num_t;
+
+  // A unit offers one report a cycle to the log and counts every report it passes on or drops
+  typedef struct packed {
+    err_num_t num;  // reports counted in this cycle, rep among them
+    err_rep_t rep;
+  } err_bundle_t;
 
   // ===========================================================================
   // EVENT COUNTERS

@@ -20,7 +20,7 @@ module tn_regs
     output cfg_t                          cfg_o,
     input  ev_vec_t                       ev_i,
     input  sev_vec_t                      sev_i,
-    input  err_rep_t     [ NumErrSrc-1:0] err_i,
+    input  err_bundle_t  [ NumErrSrc-1:0] err_i,
     input  txn_state_t   [NumThreads-1:0] txn_i,
     input  cause_e       [NumThreads-1:0] last_cause_i,
     input  thread_mask_t                  st_idle_i,
@@ -56,6 +56,7 @@ module tn_regs
   localparam int unsigned CntSelW = $clog2(EV_COUNT + (1 << CntIdxW));
   localparam int unsigned SrcW = $clog2(NumErrSrc);
   localparam int unsigned ErrCountW = 32;
+  localparam int unsigned ErrSumW = $clog2(NumErrSrc * ((1 << ErrNumW) - 1) + 1);
   localparam int unsigned IrqErr = 0;
   localparam int unsigned IrqCntWrap = 1;
   localparam int unsigned NumIrq = 2;
@@ -177,7 +178,7 @@ module tn_regs
   err_e                              err_first_cause;
   logic    [                PaW-1:0] err_first_addr;
   thread_t                           err_first_thread;
-  logic    [$clog2(NumErrSrc+1)-1:0] err_num;
+  logic    [            ErrSumW-1:0] err_num;  // reports counted in this cycle
   logic                              log_clear;
   logic                              log_valid_q;
   err_e                              log_cause_q;
@@ -195,16 +196,16 @@ module tn_regs
     err_first_thread = '0;
     err_num          = '0;
     for (int src = NumErrSrc - 1; src >= 0; src--) begin
-      if (err_i[src].valid) begin
+      if (err_i[src].rep.valid) begin
         err_any          = 1'b1;
         err_first        = SrcW'(src);
-        err_first_cause  = err_i[src].cause;
-        err_first_addr   = err_i[src].addr;
-        err_first_thread = err_i[src].thread;
+        err_first_cause  = err_i[src].rep.cause;
+        err_first_addr   = err_i[src].rep.addr;
+        err_first_thread = err_i[src].rep.thread;
       end
     end
     for (int src = 0; src < NumErrSrc; src++) begin
-      err_num = err_num + $bits(err_num)'(err_i[src].valid);
+      err_num = err_num + ErrSumW'(err_i[src].num);
     end
   end
 
@@ -281,7 +282,7 @@ module tn_regs
   logic [NumIrq-1:0] irq_set;
   logic [NumIrq-1:0] irq_clear;
 
-  assign irq_set[IrqErr]     = err_any;
+  assign irq_set[IrqErr]     = (err_num != '0);
   assign irq_set[IrqCntWrap] = |cnt_wrap;
   assign irq_clear           = wr_irq_status ? pwdata_i[NumIrq-1:0] : '0;
 
@@ -414,8 +415,11 @@ module tn_regs
   `TN_ASSERT_NEVER(ErrorOutsideAccess, pslverr_o && !(psel_i && penable_i))
   `TN_ASSERT(DegreeInRange, cfg_q.pf_degree >= DegreeMin && cfg_q.pf_degree <= DegreeMax)
   for (genvar src = 0; src < NumErrSrc; src++) begin : gen_err_assert
-    `TN_ASSERT(ReportHasCause, err_i[src].valid |-> err_i[src].cause != ERR_NONE)
+    `TN_ASSERT(ReportHasCause, err_i[src].rep.valid |-> err_i[src].rep.cause != ERR_NONE)
+    `TN_ASSERT(ReportCounted, err_i[src].rep.valid |-> err_i[src].num != '0)
   end
+  `TN_ASSERT(LoggedErrorCounted, log_valid_q |-> log_count_q != '0)
+  `TN_ASSERT_INIT(CountSumFits, ErrCountW > ErrSumW)
   for (genvar index = 0; index < EV_COUNT; index++) begin : gen_ev_assert
     `TN_ASSERT(EventsWithinBound, ev_i[index] <= EvCntW'(ev_max(event_e'(index))))
   end

@@ -77,7 +77,7 @@ module tn_tag
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
     output ev_vec_t  ev_o,
-    output err_rep_t err_o
+    output err_bundle_t err_o
 );
 
   `include "tn_assert.svh"
@@ -742,13 +742,16 @@ module tn_tag
   // ERROR REPORTS
   // ===========================================================================
   // One report per cycle. Each source holds one pending report, and a second
-  // event of the same source while it waits is not logged.
+  // event of the same source while it waits is not logged. The dropped report is
+  // still counted, in the next cycle.
   localparam int unsigned NumErr = 4;
 
   err_rep_t [NumErr-1:0] err_new;
   err_rep_t [NumErr-1:0] err_q;
   err_rep_t [NumErr-1:0] err_d;
   logic     [NumErr-1:0] err_sel;
+  logic     [NumErr-1:0] err_drop;
+  err_num_t              err_drop_q;
 
   always_comb begin
     err_new[0] = '{valid: lost, cause: ERR_TAG_LOST, addr: {lost_line, {OffW{1'b0}}}, thread: '0};
@@ -763,11 +766,13 @@ module tn_tag
       end
     end
 
-    err_d = err_q;
+    err_d    = err_q;
+    err_drop = '0;
     for (int unsigned i = 0; i < NumErr; i++) begin
       if (err_sel[i]) begin
         err_d[i].valid = 1'b0;
       end
+      err_drop[i] = err_new[i].valid && err_d[i].valid;
       if (err_new[i].valid && !err_d[i].valid) begin
         err_d[i] = err_new[i];
       end
@@ -776,16 +781,19 @@ module tn_tag
     err_o = '0;
     for (int unsigned i = 0; i < NumErr; i++) begin
       if (err_sel[i]) begin
-        err_o = err_q[i];
+        err_o.rep = err_q[i];
       end
     end
+    err_o.num = err_drop_q + err_num_t'(err_o.rep.valid);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q      <= '0;
+      err_drop_q <= '0;
     end else begin
-      err_q <= err_d;
+      err_q      <= err_d;
+      err_drop_q <= err_num_t'($countones(err_drop));
     end
   end
 
@@ -809,7 +817,9 @@ module tn_tag
   `TN_ASSERT_NEVER(PoisonWithoutError, s_poison.valid && !s_ue)
   `TN_ASSERT_NEVER(SErrorUntracked, s_ue && !s_ue_track)
   `TN_ASSERT_NEVER(MErrorUntracked, m_ue && !m_ue_track)
-  `TN_ASSERT_KNOWN(ErrKnown, err_o.valid)
+  `TN_ASSERT_KNOWN(ErrKnown, err_o.rep.valid)
+  `TN_ASSERT_INIT(ErrCountFits, NumErr + 1 < (1 << ErrNumW))
+  `TN_ASSERT(ErrCountWithReport, err_o.rep.valid |-> err_o.num != '0)
   `TN_ASSERT_KNOWN(EventsKnown, ev_o)
   // Every request reads the state of its own cycle, so it never outlives its transaction
   for (genvar t = 0; t < NumThreads; t++) begin : g_abort_checks

@@ -225,7 +225,10 @@ module tn_l1d
   ev_vec_t                                     ev_snoop;
   ev_vec_t                                     ev_fabric;
   ev_vec_t                                     ev_all;
-  err_rep_t        [ NumErrSrc-1:0]            err;
+  /* verilator lint_off UNUSEDSIGNAL */  // the testbench's cover points read every report
+  err_rep_t        [ NumErrSrc-1:0]            err;       // report offered to the log
+  /* verilator lint_on UNUSEDSIGNAL */
+  err_bundle_t     [ NumErrSrc-1:0]            err_unit;  // with the count of the cycle
 
   // READ-SET EXTENSION
   thread_mask_t                                rs_track;
@@ -329,7 +332,7 @@ module tn_l1d
       .pf_train_o       (pf_train),
       .cfg_i            (cfg),
       .ev_o             (ev_lsu),
-      .err_o            (err[0])
+      .err_o            (err_unit[0])
   );
 
   // TAGS, LINE STATE AND THE S AND M PIPES
@@ -390,7 +393,7 @@ module tn_l1d
       .rs_track_i       (rs_track),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
-      .err_o            (err[1])
+      .err_o            (err_unit[1])
   );
 
   // DATA ARRAY
@@ -458,7 +461,7 @@ module tn_l1d
       .ntc_marks_i    (ntc_marks),
       .cfg_i          (cfg),
       .ev_o           (ev_mshr),
-      .err_o          (err[2])
+      .err_o          (err_unit[2])
   );
 
   // PREFETCHER
@@ -656,8 +659,18 @@ module tn_l1d
       .rs_clear_gnt_o   (rs_clear_gnt),
       .rs_clear_ack_o   (rs_clear_ack),
       .ev_o             (ev_fabric),
-      .err_o            (err[5])
+      .err_o            (err_unit[5])
   );
+
+  // ERROR REPORTS
+  // The writeback, snoop and transaction units send at most one report a cycle
+  assign err[0] = err_unit[0].rep;
+  assign err[1] = err_unit[1].rep;
+  assign err[2] = err_unit[2].rep;
+  assign err[5] = err_unit[5].rep;
+  assign err_unit[3] = '{num: err_num_t'(err[3].valid), rep: err[3]};
+  assign err_unit[4] = '{num: err_num_t'(err[4].valid), rep: err[4]};
+  assign err_unit[6] = '{num: err_num_t'(err[6].valid), rep: err[6]};
 
   // REGISTERS
   tn_regs u_regs (
@@ -675,7 +688,7 @@ module tn_l1d
       .cfg_o       (cfg),
       .ev_i        (ev_all),
       .sev_i       (sev_txn),
-      .err_i       (err),
+      .err_i       (err_unit),
       .txn_i       (txn),
       .last_cause_i(last_cause),
       .st_idle_i   (st_idle_o),

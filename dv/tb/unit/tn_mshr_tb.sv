@@ -181,6 +181,7 @@ module tn_mshr_tb;
   logic                                slot_free;
   cfg_t                                cfg;
   ev_vec_t                             ev;
+  err_bundle_t                         err_unit;
   err_rep_t                            err;
   txn_state_t   [NumThreads-1:0]       txn;
   thread_mask_t                        rs_track;
@@ -235,8 +236,10 @@ module tn_mshr_tb;
     .ntc_marks_i    (ntc_marks),
     .cfg_i          (cfg),
     .ev_o           (ev),
-    .err_o          (err)
+    .err_o          (err_unit)
   );
+
+  assign err = err_unit.rep;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
