@@ -80,7 +80,11 @@ module tn_fabric_props
     input logic         rdat_read,  // the beat answers a ReadShared, ReadUnique or Upgrade
     input logic         snp_push,
     input fab_snp_t     snp_pushed,
-    input ev_vec_t      ev_o
+    input ev_vec_t      ev_o,
+
+    input logic         [NumFabChannels-1:0] bad_vec,     // bad input of each channel
+    input logic         [               3:0] err_queued,  // reports waiting in the queues
+    input err_bundle_t                       err_o
 );
 
   // Fill buffer slots held by accepted responses
@@ -112,9 +116,22 @@ module tn_fabric_props
     end
   end
 
+  // Reports raised and not yet counted on err_o. Each bad input raises one report, which
+  // err_o counts in the next cycle if it is dropped, or else when it leaves its queue.
+  logic [5:0] err_balance_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_balance_q <= '0;
+    end else begin
+      err_balance_q <= err_balance_q + 6'($countones(bad_vec)) - 6'(err_o.num);
+    end
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(PopWhenEmpty, snp_q_pop_i && !snp_q_valid_o)
   `TN_ASSERT_NEVER(SlotFreeWithoutFill, slot_free_i && slots_q == '0)
+  `TN_ASSERT(EveryReportCounted, err_balance_q == 6'(err_queued) + 6'(err_o.num))
 
   // PROOF
 `ifdef FORMAL
@@ -154,6 +171,7 @@ module tn_fabric_props
       rdat_marks_on_reads : assert (!(mshr_rdat_valid_o && (mshr_rdat_o.marks != '0) && !rdat_read));
       snoop_no_bad_mark : assert (!(snp_push && ((snp_pushed.marks & rs_idle_i) != '0)));
       bad_fabric_within_channels : assert (ev_o[EV_BAD_FABRIC] <= EvCntW'(NumFabChannels));
+      every_report_counted : assert (err_balance_q == 6'(err_queued) + 6'(err_o.num));
     end
   end
 `endif
@@ -198,5 +216,8 @@ bind tn_fabric tn_fabric_props u_props (
     .rdat_read(u_check.rdat_two_beats),
     .snp_push,
     .snp_pushed(snp_checked),
+    .bad_vec,
+    .err_queued(4'(err_count[0]) + 4'(err_count[1]) + 4'(err_count[2]) + 4'(err_count[3])),
+    .err_o,
     .ev_o
 );
