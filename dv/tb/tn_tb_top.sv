@@ -348,6 +348,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_errcount_tests u_errcount_tests (
+    .clk_i(clk)
+  );
+
   // ===========================================================================
   // CYCLE COUNT, WATCHDOG AND PORT CHECKS
   // ===========================================================================
