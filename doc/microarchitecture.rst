@@ -1492,7 +1492,8 @@ beat compares its own against them when it converts the MSHR. The split
 report keeps only the MSHR id. It waits behind a report of RDAT and one of
 RSP, so a poisoned last beat with split marks gives two reports, the
 poisoned fill first. A split that comes while an earlier one still waits
-replaces it in the log, and ``EV_BAD_FABRIC`` still counts both.
+replaces it in the log, and ``EV_BAD_FABRIC`` and ``ERR_COUNT`` still count
+both.
 
 The install request register in the fill buffer keeps clearing ``rs_bit`` at
 each pulse while it waits for ``inst_ready_i``, and ``inst_req_o.rs_bit`` has
@@ -1749,3 +1750,45 @@ from their pipe stage registers and the prefetch probe handshake. The
 exception is ``EV_PF_USEFUL``, which tn_tag registers because the count reads
 the P bits of the lines that the load pipes name at its ports. Either way an
 event reaches its counter two or three cycles after it is decided.
+
+Error reports
+-------------
+
+Every unit that can raise more than one error in a cycle drives ``err_o`` as an
+``err_bundle_t``. Its ``rep`` is the one report that the unit passes on to the
+log in the cycle, and ``num`` is the number of reports that the unit counts in
+that cycle: ``rep`` itself and every report that it drops. tn_regs adds the
+seven ``num`` fields to ``ERR_COUNT``, saturating, and logs the ``rep`` of the
+lowest unit number. tn_wb, tn_snoop and tn_txn send a plain ``err_rep_t``,
+at most one report a cycle, and the top gives each a ``num`` equal to its
+valid bit.
+
+A report that waits in a unit is counted when it leaves on ``rep``. A dropped
+report is counted in the cycle after the drop, so every report is counted once
+and a logged report is never left out of ``ERR_COUNT``.
+
+==========  ===============================================  ===============================================  ====
+unit        reports raised in a cycle                        passed on to the log                             most
+==========  ===============================================  ===============================================  ====
+tn_lsu      one per load pipe, two free retires and two      port 0, port 1, free retires, busy LQ ids,       7
+            busy LQ ids from the tracking table, one         store, in that order. The others are dropped.
+            misaligned store
+tn_tag      tag lost, dirty line lost, M pipe and S pipe     one pending report per source, taken in that     5
+            uncorrectable errors                             order. A second report of a source while one
+                                                             waits is dropped.
+tn_mshr     RDAT, RSP, split marks                           RDAT, then RSP, then split marks. A waiting      3
+                                                             RSP or split report that a new one replaces is
+                                                             dropped.
+tn_fabric   RDAT, RSP, SNP, one credit return per channel    a queue of two per source (RDAT, RSP, SNP,       7
+                                                             credit returns), in round robin. A report to a
+                                                             full queue is dropped, and the credit returns
+                                                             of one cycle share one queue entry.
+tn_txn      one                                              thread 0's error before thread 1's               1
+==========  ===============================================  ===============================================  ====
+
+The last column is the largest ``num`` of the unit, which ``ErrNumW`` must hold.
+Each unit asserts that a valid ``rep`` comes with a ``num`` of at least one,
+and tn_regs asserts the same at its input and that ``ERR_COUNT`` is not 0 while
+the log is valid. The fabric proof checks that the reports raised, one per bad
+input as ``EV_BAD_FABRIC`` counts them, equal those counted on ``err_o`` plus
+those still in the queues.

@@ -138,10 +138,17 @@ Error log
 Seven units report errors: the load-store unit, tags, MSHRs, writeback buffer,
 snoops, fabric and transactions, numbered 0 to 6 in that order. The log keeps
 the first error after it was last cleared. When several units report in the
-same cycle, the lowest number is logged and every report is counted. The
-transaction unit sends one report a cycle. When both threads have an error
-there in one cycle, thread 0's is reported, and thread 1's is counted only in
-``EV_BAD_TXN``.
+same cycle, the lowest number is logged and every report is counted.
+
+A unit can raise several errors in one cycle, such as uncorrectable or
+misaligned loads on both load ports, a free retire beside a load's error, or
+bad messages on several fabric channels. Each of them is a report and adds one
+to ``ERR_COUNT``, whether or not it is the one logged. A unit passes at most
+one report a cycle on to the log, in the order given in Microarchitecture,
+Error reports, and holds or drops the others. A dropped report is still
+counted. The transaction unit is the exception. It sends one report a cycle,
+and when both threads have an error there in one cycle, thread 0's is
+reported, and thread 1's is counted only in ``EV_BAD_TXN``.
 
 ``ERR_LOG`` (0x020):
 
@@ -169,7 +176,9 @@ logged error. For ``ERR_ECC_UNCORR`` it is a line address, whichever unit
 found the error (interface.rst, Uncorrectable errors). ``ERR_COUNT`` counts
 every report since the last clear and stays at 0xFFFF_FFFF once it gets
 there. Reports that arrive in the cycle of a clear are not lost: they are
-logged and counted after it.
+logged and counted after it. A held report is counted in the cycle in which
+it reaches the log or is dropped, so ``ERR_COUNT`` is never 0 while
+``ERR_LOG.VALID`` is set.
 
 Interrupt
 ---------

@@ -45,6 +45,9 @@ resume tests).
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
+``tn_tb_errcount_tests`` holds the tests of ``ERR_COUNT`` when one unit
+raises several errors in a cycle (section Error count tests).
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -2101,11 +2104,36 @@ checks only the values of its loads, because the ports do not show which
 stride entry a training wrote. The entry rule is asserted in ``tn_pf_stride``
 (``LanesWriteSameEntry``).
 
-``cover_fabric_errors`` then sends the same burst with no clear. It does not
-check ``ERR_COUNT`` exactly, because each fabric source queues two reports and
-drops the rest while its queue is full, so the count depends on the
-arbitration. The test bounds it between 1 and the number of bad messages, and
-it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
+``cover_fabric_errors`` then sends the same burst with no clear. It bounds
+``ERR_COUNT`` between 1 and the number of bad messages, and it read 72 for 72
+in ``make test``. ``EV_BAD_FABRIC`` must count every one.
+``errcount_fabric_burst`` checks the count exactly.
+
+Error count tests
+~~~~~~~~~~~~~~~~~
+
+Each test clears the log, makes one unit raise several errors in one cycle,
+and then reads ``ERR_LOG``, ``ERR_COUNT`` and the event counter of the errors.
+The expected count is the number of errors that the test caused, and the
+counter must move by the same number. Where the ports show the cycle of each
+error, the test fails when the errors did not meet.
+
+===================================  ===========================================================
+test                                 errors
+===================================  ===========================================================
+``errcount_uncorr_pair``             word 0 of two lines in different banks flipped in two
+                                     bits, then loads of both on port 0 and port 1 in one
+                                     cycle: ``ERR_COUNT`` 2, ``EV_ECC_UNCORR`` +2
+``errcount_misaligned_pair``         two misaligned loads answered ``ERROR`` in one cycle:
+                                     ``ERR_COUNT`` 2, ``EV_BAD_CORE`` +2
+``errcount_misaligned_retire_free``  a misaligned load and the retire of a free LQ id sent 0 to
+                                     6 cycles after it, so that one round meets the ``ERROR``
+                                     response: ``ERR_COUNT`` 2 and ``EV_BAD_CORE`` +2 in each
+                                     round
+``errcount_fabric_burst``            one RDAT beat and one write acknowledgement with free ids
+                                     in every cycle, 4 and then 16 of each: ``ERR_COUNT`` and
+                                     ``EV_BAD_FABRIC`` both move by 8 and then by 32
+===================================  ===========================================================
 
 Figures
 ~~~~~~~
@@ -2516,7 +2544,9 @@ The properties are:
   and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
 * tn_fabric: the REQ, WDAT and SRSP credit counts stay between 0 and 16
   (``SpendBelowZero``, ``CountAboveMax``), and the SNP, RSP and RDAT grants
-  never exceed their allowance (``GrantAboveMax``).
+  never exceed their allowance (``GrantAboveMax``). Every bad input raises one
+  report, and the reports raised so far equal those counted in ``err_o.num``
+  plus those still in the error queues (``EveryReportCounted``).
 * tn_tag: no ``evict_o`` carries W (``EvictWriteSet``), no W line is evicted
   at M2 (``VictimWriteSet``), and a ``clean_o`` copy follows, one cycle later,
   a drain write into a line of its set whose W was clear (``CleanWriteSet``).
