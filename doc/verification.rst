@@ -2199,17 +2199,17 @@ test                                           covers                           
                                                of either thread, is issued 0 to 12 cycles later. It must
                                                wait after a ``MISS`` and return ``HIT``, with no
                                                ``RPL_MERGE_FULL``
-``err_count_uncorr_pair``                      two lines with a double-bit error in word 0, planted by     fails: ``ERR_COUNT`` reads 1
+``err_count_uncorr_pair``                      two lines with a double-bit error in word 0, planted by     passes
                                                ``ERR_INJ.DATA``, in sets of different banks. Their words
                                                are read on both ports and fail in the same cycle.
                                                ``ERR_COUNT`` must read 2 and ``EV_ECC_UNCORR`` move by 2
-``err_count_misaligned_pair``                  two misaligned loads answered in the same cycle, four       fails: ``ERR_COUNT`` reads 1
+``err_count_misaligned_pair``                  two misaligned loads answered in the same cycle, four       passes
                                                rounds. ``ERR_COUNT`` must read 2 and ``EV_BAD_CORE`` move
                                                by 2
-``err_count_misaligned_retire_free``           a misaligned load and a retire of a free LQ id driven 0 to  fails: ``ERR_COUNT`` reads 1
-                                               6 cycles after it, so that one retire meets the ``ERROR``   when the retire meets the
-                                               response. Every round must read 2                           response
-``err_count_fabric_burst``                     four RDAT beats and four write acknowledgements with ids    fails: ``ERR_COUNT`` reads 6
+``err_count_misaligned_retire_free``           a misaligned load and a retire of a free LQ id driven 0 to  passes
+                                               6 cycles after it, so that one retire meets the ``ERROR``
+                                               response. Every round must read 2
+``err_count_fabric_burst``                     four RDAT beats and four write acknowledgements with ids    passes
                                                that have nothing outstanding, one of each in every cycle
                                                for four cycles. ``ERR_COUNT`` must read 8 and
                                                ``EV_BAD_FABRIC`` move by 8
