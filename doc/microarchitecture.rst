@@ -161,7 +161,9 @@ no stride at all.
 
 Each stride entry holds the last line, the stride, a 2-bit confidence, the
 number of strides already proposed past the last line (``ahead``) and the page
-offset of the farthest of them (``front``). A training proposes new lines
+offset of the farthest of them (``front``). A training that matches the stride
+moves the last line and lowers ``ahead`` by the number of strides it stepped, so
+``front`` stays ``ahead`` strides past the last line. A training proposes new lines
 continuing from ``front``, at most ``DEGREE`` of them, until ``ahead`` reaches
 the entry's distance:
 

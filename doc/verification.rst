@@ -45,6 +45,9 @@ resume tests).
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
+``tn_tb_mshrpf_tests`` holds the miss merge and prefetch distance tests (section
+Miss merge and prefetch distance tests).
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -2106,6 +2109,22 @@ check ``ERR_COUNT`` exactly, because each fabric source queues two reports and
 drops the rest while its queue is full, so the count depends on the
 arbitration. The test bounds it between 1 and the number of bad messages, and
 it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
+
+Miss merge and prefetch distance tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tn_tb_mshrpf_tests`` holds directed tests of a load that meets a line with a
+request in flight, and of how far the stride prefetcher runs ahead.
+
+``pf_stride_distance`` streams 40 loads of one PC through fresh lines for every
+``DEGREE`` from 1 to 4, every ``DISTANCE`` from 1 to 8 and strides of 1, 2, 3,
+-1, -2 and -3 lines. Each load is taken after the previous answer, once the REQ
+port has been idle for 24 cycles, so every prefetch REQ is judged against the
+load that proposed it. A ReadShared of any other line than the last load's is a
+prefetch and must lie at most max(``DISTANCE``, ``DEGREE``) strides ahead of that
+load. A stream that sends no prefetch fails. The test passes. With the
+prefetcher's ``ahead`` lowered by the step in lines instead of in strides it
+failed, and ``FrontAheadStrides`` in ``tn_pf_stride`` fired.
 
 Figures
 ~~~~~~~

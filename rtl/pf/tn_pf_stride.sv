@@ -111,6 +111,7 @@ module tn_pf_stride
     logic              behind;
     logic              crossed;
     logic [StrideW-1:0] lines;  // length of a forward step
+    logic [StrideW-1:0] strides;  // strides in a matched step
     single = delta.fit && delta.stride == state.stride;
     double = delta.fit && state.stride[StrideW-1] == state.stride[StrideW-2]
           && delta.stride == (state.stride << 1);
@@ -118,6 +119,13 @@ module tn_pf_stride
     unit = state.conf >= ConfSure && (state.stride == StrideW'(1) || state.stride == '1);
     forward = delta.fit && !delta.zero && !behind;
     lines = state.stride[StrideW-1] ? StrideW'(-delta.stride) : delta.stride;
+    if (single) begin
+      strides = StrideW'(1);
+    end else if (double) begin
+      strides = StrideW'(2);
+    end else begin
+      strides = lines;  // any other match has a unit stride
+    end
     if (state.stride[StrideW-1]) begin
       crossed = line[PageLineW-1:0] > state.line[PageLineW-1:0];
     end else begin
@@ -135,10 +143,10 @@ module tn_pf_stride
       step.state.line    = line;
       step.state.conf    = (state.conf == ConfMax) ? ConfMax : state.conf + 1'b1;
       step.state.strikes = '0;
-      if (32'(lines) >= 32'(state.ahead) || crossed) begin
+      if (32'(strides) >= 32'(state.ahead) || crossed) begin
         step.state.ahead = '0;
       end else begin
-        step.state.ahead = state.ahead - ahead_t'(lines);
+        step.state.ahead = state.ahead - ahead_t'(strides);
       end
     end else if (unit && behind) begin
       step.moved = 1'b0;
@@ -524,6 +532,11 @@ module tn_pf_stride
   `TN_ASSERT_KNOWN(TrainValidKnown, train_valid_i)
   for (genvar entry = 0; entry < PfEntries; entry++) begin : gen_entry_assert
     `TN_ASSERT(AheadInRange, entry_ahead_q[entry] <= ahead_t'(MaxDistance))
+    // ahead counts strides, so the farthest proposal lies that many strides past the line
+    `TN_ASSERT(FrontAheadStrides,
+               entry_valid_q[entry] && entry_ahead_q[entry] != '0
+               |-> entry_front_q[entry] == offset_t'(entry_line_q[entry][PageLineW-1:0]
+                   + offset_t'(entry_ahead_q[entry]) * offset_t'(entry_stride_q[entry])))
   end
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_assert
     for (genvar ahead = 1; ahead <= MaxDegree; ahead++) begin : gen_ahead_assert
