@@ -45,8 +45,8 @@ resume tests).
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
-``tn_tb_mshrpf_tests`` holds the miss merge and prefetch distance tests (section
-Miss merge and prefetch distance tests).
+``tn_tb_mshrpf_tests`` holds the stride distance test (section Prefetch distance
+test).
 
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
@@ -2110,11 +2110,8 @@ drops the rest while its queue is full, so the count depends on the
 arbitration. The test bounds it between 1 and the number of bad messages, and
 it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
 
-Miss merge and prefetch distance tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``tn_tb_mshrpf_tests`` holds directed tests of a load that meets a line with a
-request in flight, and of how far the stride prefetcher runs ahead.
+Prefetch distance test
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``pf_stride_distance`` streams 40 loads of one PC through fresh lines for every
 ``DEGREE`` from 1 to 4, every ``DISTANCE`` from 1 to 8 and strides of 1, 2, 3,
