@@ -113,12 +113,12 @@ Misses and the load tracking table
 result        meaning for the load
 ============  ===================================================================
 ALLOC         a new MSHR was taken; the load waits on it (MISS)
-MERGE         the line has an MSHR in flight; the load waits on it (MISS)
+MERGE         the line has an MSHR in flight, an Upgrade included; the load waits
+              on it (MISS)
 FILLING       the line is in the fill buffer; the load waits on the slot (MISS)
 FULL          no free demand MSHR (REPLAY, MSHR full)
-MERGE_FULL    the MSHR or its slot has ``MergeMax`` waiting loads already, or the
-              slot's line has just been installed (REPLAY; the load hits when
-              issued again)
+MERGE_FULL    the MSHR or its slot has ``MergeMax`` waiting loads already
+              (REPLAY, merge full)
 WB_WAIT       the line has a writeback entry or an unacknowledged victim notice
               (REPLAY, writeback)
 ============  ===================================================================
@@ -137,6 +137,15 @@ load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
 for every ``slot_ready_i``, after the last of those replays has passed C1 (at
 once if none waited). Only then does tn_mshr send the fill acknowledgement and
 free the slot.
+
+A load that finds a slot past its last point of joining (the cycle of the
+install's ``inst_done_o`` or later) is answered FILLING too, but the slot does
+not count it. When the slot has been announced already, the table puts the load
+straight into READY, and the replay hits or, after a declined fill, misses
+again. Only a core load holds back ``slot_done_o`` in that case. A table replay
+does not, because after a declined fill it finds the slot again on every pass
+until the acknowledgement frees it, and a few such loads could hold the slot
+forever.
 
 A demand load that merges into a prefetch MSHR, or joins a prefetch's slot
 before its install is done, promotes it. The MSHR hands its kind to
@@ -274,6 +283,18 @@ before the fill acknowledgement. The buffer takes an ``OWN_MSHR`` answer that
 names an MSHR whose bit is low, outside the cycle of its ``mshr_done_o``, as
 ``OWN_RETRY``, so the entry never waits on a completion that has already been
 reported.
+
+Loads merge into an Upgrade MSHR as into any other. A load misses on the line
+only once the S copy is gone, so the Upgrade then ends with data: the grant
+brings them, or the dataless grant finds no S copy and the ReadUnique sent
+again does. Either way the waiting loads move to the slot with the last beat.
+A load can still find an Upgrade that a dataless grant has installed, when the
+line was lost again before the fill acknowledgement left. It replays with
+``RPL_WB`` while the line has a writeback entry. Otherwise it merges, and after
+the acknowledgement the MSHR sends a ReadShared for the line under the same id,
+which does not carry the store's right to evict the other thread's W way.
+``WaitersHandedToSlot`` asserts that an MSHR is freed with waiting loads only
+by its last beat.
 
 The buffer asserts that an entry waiting on an MSHR names a live one, except in
 the cycle of that MSHR's ``mshr_done_o``, that it leaves the wait in the cycle

@@ -2432,6 +2432,15 @@ property                                 unit                            what it
                                                                          abort
 =======================================  ==============================  ===========================================
 
+The points ``MergeIntoUpgrade`` and ``LateForSlot`` (tn_mshr_cam) and
+``UpgradeReread`` (tn_mshr) were added after that run, and ``make coverage``
+has not been run since. ``merge_after_upgrade_snoop`` and
+``merge_on_declined_prefetch`` send loads on port 0 into both cases, but
+whether they hit the first two was not measured. No top-level test loses the
+line of an Upgrade installed by a dataless grant before its fill
+acknowledgement leaves, so only the ``mshr_directed`` unit test reaches
+``UpgradeReread``.
+
 Results
 ~~~~~~~
 

@@ -387,13 +387,15 @@ module tn_lsu_ltt
             end
           end
           LWR_WAIT_SLOT: begin
-            // The slot may have turned ready before the load found it
+            // The slot may have turned ready before the load found it. Only a core load holds
+            // back its done pulse then, because a table replay that misses again would find
+            // the slot once more and could hold it forever.
             if (slot_ready_i.valid && slot_ready_i.slot == slot) begin
               nxt.state = LTT_READY;
               nxt.holds_slot = 1'b1;
             end else if (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot)) begin
               nxt.state = LTT_READY;
-              nxt.holds_slot = armed_q[slot];
+              nxt.holds_slot = armed_q[slot] && !wr_i[p].replay;
             end else begin
               nxt.state = LTT_WAIT_SLOT;
             end

@@ -227,6 +227,8 @@ module tn_mshr
   logic upg_ack_take;
   logic upg_ack_sent;
   logic [MshrIdW-1:0] upg_ack_out_q;
+  logic upg_ack_joins;  // a load merges in the cycle the acknowledgement leaves
+  logic upg_reread;
   logic upg_done_hit;
   own_done_t own_done_q;
 
@@ -555,6 +557,20 @@ module tn_mshr
     end
   end
 
+  // Loads can merge into an installed Upgrade only after its line was lost again, so the line
+  // is read once more after the acknowledgement.
+  always_comb begin
+    upg_ack_joins = 1'b0;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (mjoin[p] && mjoin_id[p] == upg_ack_out_q) begin
+        upg_ack_joins = 1'b1;
+      end
+    end
+  end
+
+  assign upg_reread = upg_ack_sent && mshr_at(mshr_q, upg_ack_out_q).installed
+                      && (mshr_at(mshr_q, upg_ack_out_q).count != '0 || upg_ack_joins);
+
   // TRACKING PULSES
   // Every request takes the threads in TRACK, whatever its kind. A reissue as ReadUnique and a
   // promotion keep the bits, and only pulses clear them.
@@ -642,12 +658,17 @@ module tn_mshr
         mshr_d[m].phase = MS_UPG_ACK_OUT;
       end
       if (upg_ack_sent && upg_ack_out_q == MshrIdW'(m)) begin
-        if (mshr_q[m].installed) begin
-          mshr_d[m].phase = MS_FREE;
-        end else begin
+        if (!mshr_q[m].installed) begin
           mshr_d[m].phase = MS_QUEUED;
           mshr_d[m].op    = REQ_READ_UNIQUE;
           mshr_d[m].beats = 2'b00;
+        end else if (upg_reread) begin
+          mshr_d[m].phase     = MS_QUEUED;
+          mshr_d[m].op        = REQ_READ_SHARED;
+          mshr_d[m].beats     = 2'b00;
+          mshr_d[m].sib_evict = 1'b0;
+        end else begin
+          mshr_d[m].phase = MS_FREE;
         end
       end
     end
@@ -671,7 +692,7 @@ module tn_mshr
       push[k]    = alloc[k].valid;
       push_id[k] = alloc[k].id;
     end
-    push[PushRe]    = upg_ack_sent && !mshr_at(mshr_q, upg_ack_out_q).installed;
+    push[PushRe]    = upg_ack_sent && (!mshr_at(mshr_q, upg_ack_out_q).installed || upg_reread);
     push_id[PushRe] = upg_ack_out_q;
   end
 
@@ -850,8 +871,6 @@ module tn_mshr
   `TN_ASSERT(UncachedOnlyDemand, unc_accept |-> pick_id[UncPick] < MshrIdW'(NumDemandMshr))
   `TN_ASSERT(GrantInstallOnlyWaiting,
              upg_done_hit |-> mshr_q[inst_done_i.mshr].phase == MS_UPG_WAIT)
-  `TN_ASSERT(UpgradeNoWaiters,
-             mshr_q[upg_ack_out_q].op == REQ_UPGRADE |-> mshr_q[upg_ack_out_q].count == '0)
   `TN_ASSERT(UpgradeAckOut, upg_ack_sent |-> mshr_q[upg_ack_out_q].phase == MS_UPG_ACK_OUT)
   `TN_ASSERT(ReissueIsUpgrade, push[PushRe] |-> mshr_q[upg_ack_out_q].op == REQ_UPGRADE)
   `TN_ASSERT_KNOWN(OwnRspValidKnown, own_rsp_o.valid)
@@ -862,6 +881,10 @@ module tn_mshr
   `TN_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
   for (genvar m = 0; m < NumMshr; m++) begin : g_mshr_checks
     `TN_ASSERT(CountBounded, mshr_q[m].count <= CountW'(MergeMax))
+    // Waiting loads leave an entry only with its last beat, for the slot
+    `TN_ASSERT(WaitersHandedToSlot,
+               mshr_q[m].phase != MS_FREE && mshr_d[m].phase == MS_FREE && mshr_d[m].count != '0
+               |-> rd_done && rd_id == MshrIdW'(m))
     `TN_ASSERT(OwnershipMaySibEvict, mshr_q[m].phase != MS_FREE
                                      && mshr_q[m].op inside {REQ_READ_UNIQUE, REQ_UPGRADE}
                                      |-> mshr_q[m].sib_evict)
@@ -874,6 +897,7 @@ module tn_mshr
   end
   `TN_COVER(PromoteMshr, mjoin[0] && mshr_q[mjoin_id[0]].prefetch)
   `TN_COVER(UpgradeReissue, push[PushRe])
+  `TN_COVER(UpgradeReread, upg_reread)
   `TN_COVER(OwnDone, own_done_o.valid)
   `TN_ASSERT(OwnDoneLive, own_done_o.valid |-> own_live_o[own_done_o.mshr])
   `TN_ASSERT(OwnDoneOnce, own_done_o.valid |=> !own_live_o[$past(own_done_o.mshr)])

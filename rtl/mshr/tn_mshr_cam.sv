@@ -222,11 +222,13 @@ module tn_mshr_cam
         lp_miss_rsp_o[p].result = pick_ok ? MISS_ALLOC : MISS_FULL;
         lp_miss_rsp_o[p].mshr   = pick_id;
         ld_alloc[p]             = go[p] && pick_ok;
+      end else if (mvec != '0 && mshr_op_i[m_id] == REQ_UPGRADE && wb_hit_q[p]) begin
+        // A dataless grant installed the line, which has a writeback entry since
+        lp_miss_rsp_o[p].result = MISS_WB_WAIT;
       end else if (mvec != '0) begin
         lp_miss_rsp_o[p].mshr = m_id;
         lp_miss_rsp_o[p].slot = mshr_slot_i[m_id];
-        // No load waits on an Upgrade, because a dataless grant wakes nobody.
-        if (m_count >= CountW'(MergeMax) || mshr_op_i[m_id] == REQ_UPGRADE) begin
+        if (m_count >= CountW'(MergeMax)) begin
           lp_miss_rsp_o[p].result = MISS_MERGE_FULL;
         end else begin
           // The last beat landing now turns the wait into one on the slot.
@@ -235,15 +237,16 @@ module tn_mshr_cam
           mjoin_id_o[p]           = m_id;
         end
       end else if (svec != '0) begin
-        lp_miss_rsp_o[p].slot = s_id;
-        if (slot_join_ok_i[s_id] && s_count < CountW'(MergeMax)) begin
-          lp_miss_rsp_o[p].result = MISS_FILLING;
+        lp_miss_rsp_o[p].slot   = s_id;
+        lp_miss_rsp_o[p].result = MISS_FILLING;
+        // A load too late to join waits uncounted. The load tracking table replays it at once
+        // if the slot has been announced, and the replay hits or misses again.
+        if (slot_join_ok_i[s_id] && s_count >= CountW'(MergeMax)) begin
+          lp_miss_rsp_o[p].result = MISS_MERGE_FULL;
+        end else if (slot_join_ok_i[s_id]) begin
           sjoin_o[p]              = go[p];
           sjoin_slot_o[p]         = s_id;
           sjoin_promote_o[p]      = slot_promotable_i[s_id];
-        end else begin
-          // The slot has woken its loads already, and a new one must come back.
-          lp_miss_rsp_o[p].result = MISS_MERGE_FULL;
         end
       end else if (wb_hit_q[p]) begin
         lp_miss_rsp_o[p].result = MISS_WB_WAIT;
@@ -420,6 +423,9 @@ module tn_mshr_cam
   `TN_ASSERT_KNOWN(OwnValidKnown, own_rsp_o.valid)
   `TN_COVER(SameCycleMerge, go[1] && lp_miss_rsp_o[1].result == MISS_MERGE && same_line_q)
   `TN_COVER(FillingAtLastBeat, go[0] && fill_now_i && lp_miss_rsp_o[0].result == MISS_FILLING)
+  `TN_COVER(MergeIntoUpgrade, mjoin_o[0] && mshr_op_i[mjoin_id_o[0]] == REQ_UPGRADE)
+  `TN_COVER(LateForSlot,
+            go[0] && lp_miss_rsp_o[0].result == MISS_FILLING && !sjoin_o[0] && !mjoin_o[0])
   `TN_COVER(PromoteSlot, sjoin_o[0] && sjoin_promote_o[0])
   `TN_COVER(ProbeLosesToLoad,
             probe_q.valid && pr_busy && (pr_slot_hit == '0) && !wb_srch_hit_i[Probe])

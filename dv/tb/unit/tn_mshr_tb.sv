@@ -358,12 +358,14 @@ module tn_mshr_tb;
   int unsigned cov_declined;
   int unsigned cov_late_join;  // a declined fill with loads waiting
   int unsigned cov_slot_full;  // MERGE_FULL for a slot
-  int unsigned cov_installed_replay;  // MERGE_FULL for a line just installed
+  int unsigned cov_installed_replay;  // FILLING for a slot whose install has ended
   int unsigned cov_evict_upgrade;
   int unsigned cov_notice;
   int unsigned cov_upg_grant;
   int unsigned cov_upg_lost;
   int unsigned cov_upg_data;
+  int unsigned cov_upg_merge;  // loads merged into an Upgrade
+  int unsigned cov_upg_reread;  // installed Upgrades sent again as ReadShared
   int unsigned cov_own_held;
   int unsigned cov_own_retry;
   int unsigned cov_unc_ld;
@@ -658,6 +660,7 @@ module tn_mshr_tb;
           return;
         end
         ents[ent].waiters++;
+        if (ents[ent].kind == K_UPG) cov_upg_merge++;
         if (ents[ent].pf && !ents[ent].promoted) begin
           ents[ent].promoted = 1'b1;
           ents[ent].promote_cycle = cycle;
@@ -692,19 +695,14 @@ module tn_mshr_tb;
     end
 
     if (slot >= 0) begin
-      // Just installed: replayed, so that the load hits when issued again
+      // Past the install the load waits on the slot uncounted, and its replay hits or misses
+      // again
       if (slots[slot].inst_done) begin
-        if (answer.result == MISS_MERGE_FULL) begin
+        if (answer.result == MISS_FILLING && int'(answer.slot) == slot) begin
           cov_installed_replay++;
           return;
         end
-        if (!slots[slot].installed && answer.result == MISS_FILLING
-            && int'(answer.slot) == slot) begin
-          slots[slot].waiters++;
-          return;
-        end
-        fail($sformatf("%s, expected MERGE_FULL: the line of slot %0d has just been installed",
-                       where, slot));
+        fail($sformatf("%s, expected FILLING on slot %0d, whose install has ended", where, slot));
         return;
       end
       if (slots[slot].waiters >= MergeMax) begin
@@ -1200,7 +1198,23 @@ module tn_mshr_tb;
         if (line_reqs.exists(message.line) && line_reqs[message.line] > 0) begin
           line_reqs[message.line]--;
         end
-        if (ents[index].installed) free_ent(index);
+        // Loads that merged after the install need the line, which is read again
+        if (ents[index].installed && ents[index].waiters > 0) begin
+          ents[index].kind      = K_LOAD;
+          ents[index].op        = REQ_READ_SHARED;
+          ents[index].reissue   = 1'b1;
+          ents[index].req_seen  = 1'b0;
+          ents[index].grant     = 1'b0;
+          ents[index].inst_seen = 1'b0;
+          ents[index].inst_done = 1'b0;
+          ents[index].installed = 1'b0;
+          ents[index].ack_seen  = 1'b0;
+          ents[index].scheduled = 1'b0;
+          ents[index].made      = cycle;
+          cov_upg_reread++;
+        end else if (ents[index].installed) begin
+          free_ent(index);
+        end
         return;
       end
     end
@@ -2521,6 +2535,58 @@ module tn_mshr_tb;
     upgrade_lost_rate = 25;
   endtask
 
+  // Loads merge into Upgrades answered with data and by a dataless grant that finds no S
+  // copy. A load that meets an Upgrade installed by a dataless grant, with the fill
+  // acknowledgement held, merges too, and the line is then read again as ReadShared.
+  task automatic case_upgrade_loads();
+    line_addr_t  line;
+    int          ent;
+    int unsigned waited;
+
+    l2_hold_upgrade = 1'b1;
+    grant_rate = 0;
+    line = fresh_line();
+    own_probe(line, 1'b1, MESI_S);
+    idle(12);
+    miss(line);
+    miss_pair(line, 1'b1, line, 1'b1);
+    l2_hold_upgrade = 1'b0;
+    drain("loads on an Upgrade answered with data");
+
+    l2_hold_upgrade = 1'b1;
+    grant_rate = 100;
+    upgrade_lost_rate = 100;
+    line = fresh_line();
+    own_probe(line, 1'b1, MESI_S);
+    idle(12);
+    miss(line);
+    l2_hold_upgrade = 1'b0;
+    drain("loads on an Upgrade whose grant finds no S copy");
+
+    upgrade_lost_rate = 0;
+    line = fresh_line();
+    own_probe(line, 1'b1, MESI_S);
+    waited = 0;
+    do begin
+      step();
+      waited++;
+      ent = find_ent_line(line);
+    end while ((ent < 0 || !ents[ent].inst_seen) && waited < 400);
+    ready_rate = 0;
+    idle(12);
+    ent = find_ent_line(line);
+    if (ent < 0 || !ents[ent].installed) begin
+      fail("testbench: the Upgrade was not installed by its dataless grant");
+    end
+    miss(line);
+    miss(line);
+    ready_rate = 75;
+    drain("loads on an installed Upgrade");
+
+    grant_rate = 70;
+    upgrade_lost_rate = 25;
+  endtask
+
   // Uncached reads and writes, interleaved, some to one word
   task automatic case_uncached();
     for (int unsigned index = 0; index < 6; index++) begin
@@ -2665,6 +2731,7 @@ module tn_mshr_tb;
       case_prefetch();
       case_victims();
       case_upgrade();
+      case_upgrade_loads();
       case_upgrade_victim();
       case_uncached();
       case_marks();
@@ -2699,6 +2766,8 @@ module tn_mshr_tb;
              cov_declined);
     $display("cover: notices %0d, upgrade grants %0d lost %0d data %0d, own held %0d retry %0d",
              cov_notice, cov_upg_grant, cov_upg_lost, cov_upg_data, cov_own_held, cov_own_retry);
+    $display("cover: loads merged into Upgrades %0d, installed Upgrades read again %0d",
+             cov_upg_merge, cov_upg_reread);
     $display("cover: uncached loads %0d stores %0d, peak demand %0d prefetch %0d",
              cov_unc_ld, cov_unc_st, cov_demand_max, cov_pf_max);
     $display("cover: peak answers started %0d, peak lines with only one beat landed %0d",
@@ -2707,7 +2776,7 @@ module tn_mshr_tb;
              cov_word_checks);
     $display("cover: peak slots busy %0d, cycles with no RDAT credit %0d", cov_slots_max,
              cov_no_credit);
-    $display("cover: slot limit %0d, replays of a just-installed line %0d, late joins %0d, Upgrade victims %0d",
+    $display("cover: slot limit %0d, loads after an install %0d, late joins %0d, Upgrade victims %0d",
              cov_slot_full, cov_installed_replay, cov_late_join, cov_evict_upgrade);
     $display("cover: split answers %0d, marked notices %0d, marked Upgrade victims %0d",
              cov_split, cov_marked_notice, cov_marked_upgrade_victim);
@@ -2720,6 +2789,9 @@ module tn_mshr_tb;
       end
       if (cov_slot_full == 0 || cov_late_join == 0 || cov_evict_upgrade == 0) begin
         fail("coverage: a slot limit, late join or Upgrade victim case did not happen");
+      end
+      if (cov_upg_merge < 4 || cov_upg_reread == 0) begin
+        fail("coverage: loads did not merge into each kind of Upgrade");
       end
       if (cov_split == 0 || cov_marked_notice == 0 || cov_marked_upgrade_victim == 0
           || cov_marked_install == 0 || cov_rs_set == 0 || cov_rs_cleared == 0) begin
