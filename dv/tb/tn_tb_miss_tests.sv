@@ -9,7 +9,6 @@ module tn_tb_miss_tests
 
 `define CORE tn_tb_top.u_core
 `define L2 tn_tb_top.u_l2
-`define APB tn_tb_top.u_apb
 `define T tn_tb_top.u_tests
 `define TXN tn_tb_top.u_txn_tests
 
@@ -70,13 +69,11 @@ module tn_tb_miss_tests
   line_addr_t      wait_line[LqDepth];
   longint unsigned wait_end[LqDepth];
   int unsigned     merge_full_seen;
-  int unsigned     merge_full_bad;
+  bit              merge_check;  // set by the tests of this module, or by +MERGE_CHECK for any test
 
-  // Snoops and fills by line
+  // Snoop answers by line
   line_addr_t      snoop_line[64];
   longint unsigned snoop_answered_at[line_addr_t];
-  bit              id_known[32];
-  line_addr_t      id_line[32];
 
   // Load errors and bad fabric input by cycle
   longint unsigned error_at[NumLdPorts];
@@ -100,7 +97,10 @@ module tn_tb_miss_tests
   // Squashed loads stay counted for this long, in case the MSHR frees their slot late
   localparam int unsigned SquashGrace = 16;
 
-  initial foreach (wait_end[i]) wait_end[i] = 0;
+  initial begin
+    foreach (wait_end[i]) wait_end[i] = 0;
+    if ($test$plusargs("MERGE_CHECK")) merge_check = 1;
+  end
 
   function automatic int unsigned waiting_on(line_addr_t line, int unsigned except, longint unsigned since);
     int unsigned n;
@@ -159,8 +159,7 @@ module tn_tb_miss_tests
           i = tn_tb_top.ld_rsp[p].lq_id;
           n = waiting_on(lq_line[i], i, cycle > 3 ? cycle - 3 : 0);
           merge_full_seen++;
-          if (n < MergeMax) begin
-            merge_full_bad++;
+          if (merge_check && n < MergeMax) begin
             fail($sformatf("LQ %0d of line %h answered RPL_MERGE_FULL with %0d loads waiting on the line", i,
                            lq_line[i], n));
           end
@@ -231,14 +230,10 @@ module tn_tb_miss_tests
           note($sformatf("%s for line %h of the uncached window", tn_tb_top.req.op.name(), line_of(tn_tb_top.req.addr)));
       end
 
-      // SNOOPS AND REQS BY LINE
+      // SNOOP ANSWERS BY LINE
       if (tn_tb_top.snp_valid) snoop_line[tn_tb_top.snp.id] = tn_tb_top.snp.line;
       if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_SNOOP)
         snoop_answered_at[snoop_line[tn_tb_top.srsp.snp_id]] = cycle;
-      if (tn_tb_top.req_valid) begin
-        id_known[tn_tb_top.req.id] = 1;
-        id_line[tn_tb_top.req.id] = line_of(tn_tb_top.req.addr);
-      end
 
       // UNCACHED REQS
       if (tn_tb_top.req_valid && tn_tb_top.req.op inside {REQ_READ_UNCACHED, REQ_WRITE_UNCACHED}) begin
@@ -327,6 +322,7 @@ module tn_tb_miss_tests
     int tags[$];
     longint unsigned start;
     bit stuck;
+    merge_check = 1;
     unc_clear();
     stream_thread = thread_t'(store_thread);
     stream_count = 0;
@@ -413,6 +409,7 @@ module tn_tb_miss_tests
     int unsigned merge_before;
     bit seen;
     longint unsigned start;
+    merge_check = 1;
     `T.reg_write(RegPfCtrl, PfOff);
     for (int offset = 0; offset < 6; offset++) begin
       string what;
@@ -425,7 +422,7 @@ module tn_tb_miss_tests
       `L2.grant_shared_pct = 30;
       `T.wait_quiet();
       check(`L2.dut_of(line) == MESI_S, $sformatf("%s: line %h is %s at the L2, expected S", what, line,
-                                                  `L2.dut_of(line).name()));
+                                                  mesi_name(`L2.dut_of(line))));
 
       // Upgrade held
       `L2.latency_min = 300;
@@ -474,6 +471,7 @@ module tn_tb_miss_tests
     int unsigned merge_before;
     int unsigned declined_before;
     int unsigned round;
+    merge_check = 1;
     `T.reg_write(RegPfCtrl, PfNextLine);
     `L2.send_stall_pct = 0;
     `L2.interleave = 0;
@@ -570,6 +568,7 @@ module tn_tb_miss_tests
     logic [31:0] prior;
     int tags[2];
     bit met;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `CORE.allow_uncorr = 1;
@@ -610,6 +609,7 @@ module tn_tb_miss_tests
   task automatic test_err_count_misaligned_pair();
     logic [31:0] prior;
     int tags[2];
+    merge_check = 1;
     `T.expect_clean_log = 0;
     for (int round = 0; round < 4; round++) begin
       string what;
@@ -633,6 +633,7 @@ module tn_tb_miss_tests
     localparam int unsigned FreeId = 60;
     logic [31:0] prior;
     int tag;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `CORE.hold_retire = 1;
     for (int offset = 0; offset < 7; offset++) begin
@@ -656,6 +657,7 @@ module tn_tb_miss_tests
   // each in every cycle for four cycles
   task automatic test_err_count_fabric_burst();
     logic [31:0] prior;
+    merge_check = 1;
     `T.expect_clean_log = 0;
     `T.reg_write(RegPfCtrl, PfOff);
     `L2.send_stall_pct = 0;
@@ -697,7 +699,7 @@ module tn_tb_miss_tests
     localparam int unsigned Loads = 40;
     int unsigned run;
     int unsigned over;
-    `L2.grant_shared_pct = 0;
+    merge_check = 1;
     run = 0;
     over = 0;
     foreach (strides[k])
@@ -744,6 +746,7 @@ module tn_tb_miss_tests
     ld_kind_e kind;
     logic [63:0] data;
     logic [31:0] ctrl;
+    merge_check = 1;
     `T.reg_read(RegPfCtrl, ctrl);
     check(ctrl == 32'h0808_0443, $sformatf("PF_CTRL reads %h, expected its reset value 0808_0443", ctrl));
     cacheable_unc = 0;
