@@ -2122,6 +2122,7 @@ prefetch and must lie at most max(``DISTANCE``, ``DEGREE``) strides ahead of tha
 load. A stream that sends no prefetch fails. The test passes. With the
 prefetcher's ``ahead`` lowered by the step in lines instead of in strides it
 failed, and ``FrontAheadStrides`` in ``tn_pf_stride`` fired.
+
 Miss, uncached and error count tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
