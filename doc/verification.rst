@@ -57,6 +57,9 @@ answered. This test watches the pick inside the table to place the new load.
 ``tn_tb_errcount_tests`` holds the tests of ``ERR_COUNT`` when one unit
 raises several errors in a cycle (section Error count tests).
 
+``tn_tb_mshrpf_tests`` holds the stride distance test (section Prefetch distance
+test).
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -2149,6 +2152,19 @@ test                                 errors
                                      ``EV_BAD_FABRIC`` both move by 8 and then by 32
 ===================================  ===========================================================
 
+Prefetch distance test
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pf_stride_distance`` streams 40 loads of one PC through fresh lines for every
+``DEGREE`` from 1 to 4, every ``DISTANCE`` from 1 to 8 and strides of 1, 2, 3,
+-1, -2 and -3 lines. Each load is taken after the previous answer, once the REQ
+port has been idle for 24 cycles, so every prefetch REQ is judged against the
+load that proposed it. A ReadShared of any other line than the last load's is a
+prefetch and must lie at most max(``DISTANCE``, ``DEGREE``) strides ahead of that
+load. A stream that sends no prefetch fails. The test passes. With the
+prefetcher's ``ahead`` lowered by the step in lines instead of in strides it
+failed, and ``FrontAheadStrides`` in ``tn_pf_stride`` fired.
+
 Miss, uncached and error count tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2556,6 +2572,15 @@ property                                 unit                            what it
 ``CoverBadModeAbort`` (thread 1)         tn_txn                          thread 1's bad mode command meeting an
                                                                          abort
 =======================================  ==============================  ===========================================
+
+The points ``MergeIntoUpgrade`` and ``LateForSlot`` (tn_mshr_cam) and
+``UpgradeReread`` (tn_mshr) were added after that run, and ``make coverage``
+has not been run since. ``merge_after_upgrade_snoop`` and
+``merge_on_declined_prefetch`` send loads on port 0 into both cases, but
+whether they hit the first two was not measured. No top-level test loses the
+line of an Upgrade installed by a dataless grant before its fill
+acknowledgement leaves, so only the ``mshr_directed`` unit test reaches
+``UpgradeReread``.
 
 Results
 ~~~~~~~

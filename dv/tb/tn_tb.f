@@ -35,5 +35,6 @@ dv/tb/tn_tb_rate_tests.sv
 dv/tb/tn_tb_uncached_tests.sv
 dv/tb/tn_tb_wake_tests.sv
 dv/tb/tn_tb_errcount_tests.sv
+dv/tb/tn_tb_mshrpf_tests.sv
 dv/tb/tn_rsx_monitor.sv
 dv/tb/tn_tb_top.sv
