@@ -152,8 +152,8 @@ Prefetcher
 ----------
 
 tn_pf takes one training a cycle from each load pipe in C3 and sends one probe a
-cycle into the M pipe. Only a core load's first issue trains it, whatever the
-answer (HIT, MISS or REPLAY). The load tracking table marks an LQ id when its
+cycle into the M pipe. Only the first issue of a cached core load trains it,
+whatever the answer (HIT, MISS or REPLAY). Uncached loads never train it. The load tracking table marks an LQ id when its
 load is told to replay and clears the mark at the next other answer, at retire
 and at squash. We train this way because loads that replay while the MSHRs are
 full come back long after younger ones, and a stride table trained on them sees

@@ -75,6 +75,12 @@ bits     field            reset   meaning
                                   degree, and it is never below the degree
 =======  ===============  ======  ===================================================
 
+Only cached loads train the prefetcher. An uncached load is sent as
+ReadUncached and reads no line state, so it trains neither the next-line nor
+the stride prefetcher, and its MISS is not a demand miss for ``NEXTLINE``.
+This keeps cacheable reads away from memory that the core reads only uncached,
+where a prefetch could be a read with side effects.
+
 The thresholds act per thread. A candidate trained by a load of thread t is
 throttled when thread t is inside a transaction (suspended or not), by the
 abort history of thread t alone.

@@ -592,9 +592,10 @@ module tn_lsu_pipe
   assign scrub_o.way = c3_q.way;
   assign scrub_o.half = c3_q.addr[OffW-1];
 
-  // Every first issue of a core load trains, whatever its answer, so the prefetcher sees the
-  // program order even while the MSHRs are full.
-  assign train_o.valid = c3_live && !c3_q.replay && first_i
+  // Every first issue of a cached core load trains, whatever its answer, so the prefetcher sees
+  // the program order even while the MSHRs are full. Uncached loads never train, because a
+  // prefetch near them could read device memory.
+  assign train_o.valid = c3_live && !c3_q.replay && first_i && !c3_q.uncached
                          && (c3_q.kind == LD_HIT || c3_q.kind == LD_MISS || c3_q.kind == LD_REPLAY);
   assign train_o.pc = c3_q.pc;
   assign train_o.line = c3_q.addr[PaW-1:OffW];
@@ -735,6 +736,7 @@ module tn_lsu_pipe
   `TN_ASSERT(SuspNoTxnEntryHit_A,
              c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
              |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
+  `TN_ASSERT_NEVER(UncachedTrains_A, train_o.valid && c3_q.uncached)
   `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
             && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec
