@@ -824,13 +824,16 @@ cycle of its answer on ``ld_rsp_o`` in the same way. The requests are:
 * a ``nonspec`` load of B, or its replay, that met a W line of A (aimed at A);
 * a ``nonspec`` suspended load, or its replay, that met its own thread's data;
 * a transactional load that read poison or an uncorrectable word (aimed at
-  its own thread).
+  its own thread);
+* any load that read an uncorrectable word of a line in the read or write set
+  of a thread (aimed at each such thread, see Uncorrectable errors).
 
-A load raises at most one request against each thread. It raises two only
-when it is a ``nonspec`` suspended load that met both its own thread's data
-and a W line of the other thread, and then each request is judged and counted
-on its own. A request carries the target thread's epoch of two cycles before
-the response. tn_txn drops the request when the target thread is not active
+A load raises at most one request against each thread. It raises two when it
+is a ``nonspec`` suspended load that met both its own thread's data and a W
+line of the other thread, or when it read an uncorrectable word of a line in
+the sets of both threads. Each request is then judged and counted on its
+own. A request carries the target thread's epoch of two cycles before the
+response. tn_txn drops the request when the target thread is not active
 in the response cycle, or when the epoch has changed since. The epoch has
 changed exactly when the target's port gave a ``BEGIN`` response at depth 1 in
 the response cycle or in the cycle before it. So a conflict aimed at a
@@ -866,7 +869,10 @@ of a noticed load, the uncached transactional access, the access with both
 The snoop check, the drain check and the lost tag are raised only while their
 target is active. The abort of an uncorrectable error found by the S or M pipe
 uses R and W bits that every commit and abort of their thread clears while the
-operation is in flight, so it never reaches a finished transaction either.
+operation is in flight, so it never reaches a finished transaction either. The
+same holds for the request of a load that read an uncorrectable word of a line
+in a read or write set, which is also raised only while its target is active,
+so it is never stale.
 
 Victims with two threads
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1769,6 +1775,18 @@ is handled the same way:
 
 A plain line (in no read set or write set of a thread with an active
 transaction) gets no abort. The error is only logged and the line poisoned.
+
+A load finds the error in the cycle of its ERROR response (``LDERR_UNCORR``),
+whatever its thread and flags and on either port, and the sets are those of
+the line in that cycle. The load pipe reads R and W in the cycle after it takes
+the load and carries them to the response. A retire of the line in between, or
+in the response cycle, adds its thread, and a commit or abort in between
+removes it. A transactional store whose drain writes the line in between is
+not counted as W for that load. A transactional load also aborts its own
+thread when the line is in no set of that thread, because it read the bad
+word. A squash of the load in the cycles before its response does not stop the
+aborts of the threads whose sets hold the line, because the line is poisoned
+all the same.
 
 The abort is decided in the cycle in which the error is found. For a snoop that
 reads the line, this is the cycle in which the snoop's outcome is handed to the

@@ -71,6 +71,18 @@ A load with a double-bit error answers ``LDERR_UNCORR`` in C3 and reports
 zero), as the S and M pipes report it. A misaligned load reports its own byte
 address.
 
+The load also raises ``uncorr`` in C3 against every thread whose read or write
+set holds the line. C1 takes the threads from the effective state of the hit
+way (``r``, and ``owner`` when ``w`` is set) into ``txn_sets``, and C1 and C2
+add the thread of a retire of the same set and way (``ret_rset``) and clear a
+thread at its commit or abort pulse, as tn_tag_rwtrack does for the S and M
+pipes. C3 adds a retire of its own cycle and keeps only active threads. These
+requests set ``own_pipes`` like the load's own ``uncorr``, and since their
+target is active in C3 and has not ended a transaction since C1, tn_txn never
+drops them. No field of tn_tag is added for this. A transactional store that
+drains into the line between C1 and C3 is not added, so such a W line is not
+seen by that load.
+
 Suspended loads
 ~~~~~~~~~~~~~~~
 
@@ -1039,7 +1051,8 @@ Beside them, each pipe sets its own bit (its ``Port`` parameter) in
 ``sib_conflict``, so the OR keeps the pipes apart. tn_txn reads the two masks
 only to count stale requests, so they stay off the abort path. A pipe's load raises at most one
 request against each thread, and two (one against each) only when a
-``nonspec`` suspended load meets its own data and the other thread's W line.
+``nonspec`` suspended load meets its own data and the other thread's W line,
+or when a double-bit error is read in a line of both threads' sets.
 
 Forwarding, ``RPL_SMB`` and ``txn_overlap`` come from the store merge
 buffer's CAM, which now matches an entry only when its thread equals the

@@ -144,6 +144,7 @@ module tn_lsu
         .first_i       (ltt_first[p]),
         .slot_hold_o   (slot_hold[p]),
         .ntc_mask_o    (pipe_ntc[p]),
+        .ret_rset_i    (ret_rset_o),
         .tag_req_o     (lp_tag_req_o[p]),
         .tag_rsp_i     (lp_tag_rsp_i[p]),
         .pclr_o        (lp_pclr_o[p]),

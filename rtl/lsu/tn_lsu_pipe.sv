@@ -25,6 +25,7 @@ module tn_lsu_pipe
     input  logic                      first_i,   // the C3 load is on its first issue
     output slot_ev_t                  slot_hold_o,
     output logic        [LqDepth-1:0] ntc_mask_o,
+    input  line_thr_t   [NumRetire-1:0] ret_rset_i,
 
     // TAG AND DATA
     output tag_lookup_req_t             tag_req_o,
@@ -118,6 +119,7 @@ module tn_lsu_pipe
     logic              line;      // the load reads a line held in the cache
     way_t              way;
     logic              line_p;
+    thread_mask_t      txn_sets;  // threads whose read or write set holds the line
     logic [SmbIdW-1:0] smb_idx;
     logic              noticed;
     logic              ntc_sent;  // notice already given on the way
@@ -150,6 +152,7 @@ module tn_lsu_pipe
     logic               line;
     way_t               way;
     logic               line_p;
+    thread_mask_t       txn_sets;
     logic               poison_line;  // double-bit error read here
     ltt_wr_e            wr_kind;
     logic [MshrIdW-1:0] wait_id;
@@ -197,6 +200,36 @@ module tn_lsu_pipe
       hit = hit || (txn[w] && loss_hit(win[w], set, way, thread));
     end
     return hit;
+  endfunction
+
+  // READ AND WRITE SETS IN FLIGHT
+  // The sets read in C1 are carried to C3 as the S and M pipes carry theirs: a retire of the
+  // line adds its thread and a commit or abort clears it, so an error found in C3 never reaches
+  // a finished transaction.
+  thread_mask_t txn_active;
+  thread_mask_t txn_pulse;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_active[t] = txn_i[t].active;
+      txn_pulse[t]  = txn_i[t].commit_q || txn_i[t].abort_q;
+    end
+  end
+
+  function automatic thread_mask_t retired(line_thr_t [NumRetire-1:0] ret, set_t set, way_t way,
+                                           thread_mask_t active);
+    thread_mask_t hit;
+    hit = '0;
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret[k].valid && ret[k].set == set && ret[k].way == way && active[ret[k].thread]) begin
+        hit[ret[k].thread] = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic thread_mask_t line_sets(thread_mask_t r, logic w, thread_t owner);
+    return r | (w ? thread_mask_t'(1) << owner : '0);
   endfunction
 
   // C0
@@ -345,6 +378,9 @@ module tn_lsu_pipe
     c2_d.no_txn   = c1_q.txn && !c1_active && !c1_aborting && !c1_q.replay;
     c2_d.way      = tag_rsp_i.way;
     c2_d.line_p   = tag_rsp_i.state.p;
+    c2_d.txn_sets = (line_sets(tag_rsp_i.state.r, tag_rsp_i.state.w, tag_rsp_i.state.owner)
+                     | retired(ret_rset_i, c1_set, tag_rsp_i.way, txn_active))
+                    & txn_active & ~txn_pulse;
     c2_d.smb_idx  = smb_match_i.idx;
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
@@ -447,6 +483,8 @@ module tn_lsu_pipe
     c3_d.line     = c2_q.line;
     c3_d.way      = c2_q.way;
     c3_d.line_p   = c2_q.line_p;
+    c3_d.txn_sets = (c2_q.txn_sets | retired(ret_rset_i, c2_set, c2_q.way, txn_active))
+                    & txn_active & ~txn_pulse;
     c3_d.data     = align_word(c2_raw, c2_q.addr[2:0], c2_q.size);
     c3_d.kind     = LD_HIT;
     c3_d.cause    = RPL_NONE;
@@ -537,6 +575,7 @@ module tn_lsu_pipe
   logic c3_win_ntc;
   logic c3_noticed;
   logic c3_txn_met;
+  thread_mask_t c3_uncorr_sets;
 
   assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
   assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
@@ -550,6 +589,12 @@ module tn_lsu_pipe
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
   assign c3_win_ntc = c3_q.valid && c3_q.line && (c3_q.win_ntc || c3_win) && !c3_q.ntc_sent;
   assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
+
+  // A retire of the line in the cycle of the error is ordered first
+  assign c3_uncorr_sets = (c3_q.valid && c3_q.poison_line)
+                          ? (c3_q.txn_sets | retired(ret_rset_i, c3_set, c3_q.way, txn_active))
+                            & txn_active
+                          : '0;
 
   // The core already holds a MISS for a table replay, which answers only with data, an error or
   // RPL_TXN
@@ -605,9 +650,10 @@ module tn_lsu_pipe
 
   // TRANSACTION EVENTS
   // Each goes to the load's own thread, except the conflict with the other thread's W line,
-  // which goes to the owner. The epochs are added by the caller. Every request also sets this
-  // pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once the
-  // caller merges them.
+  // which goes to the owner, and the uncorrectable error, which goes to every thread whose read
+  // or write set holds the line. The epochs are added by the caller. Every request also sets
+  // this pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once
+  // the caller merges them.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       logic own;
@@ -615,7 +661,8 @@ module tn_lsu_pipe
       txn_ev_o[t]                 = '0;
       txn_ev_o[t].no_txn_access   = own && c3_live && c3_q.no_txn;
       txn_ev_o[t].uncacheable     = own && c3_live && c3_q.err == LDERR_UNCACHEABLE;
-      txn_ev_o[t].uncorr          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
+      txn_ev_o[t].uncorr          = (own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR)
+                                    || c3_uncorr_sets[t];
       txn_ev_o[t].poison          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
       txn_ev_o[t].susp_conflict   = own && c3_live && c3_txn_met && c3_q.own_met && c3_q.nonspec;
       txn_ev_o[t].susp_txn        = own && c3_live && c3_q.susp_txn;
@@ -737,6 +784,10 @@ module tn_lsu_pipe
              c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
              |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
   `TN_ASSERT_NEVER(UncachedTrains_A, train_o.valid && c3_q.uncached)
+  for (genvar t = 0; t < NumThreads; t++) begin : g_uncorr_checks
+    `TN_ASSERT_NEVER(UncorrOutsideTxn_A, txn_ev_o[t].uncorr && !txn_i[t].active
+                                         && !(c3_q.thread == thread_t'(t) && c3_q.exec_txn))
+  end
   `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
             && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec
@@ -809,6 +860,35 @@ module tn_lsu_pipe
   `TN_ASSERT_NEVER(SibWinTxnAbort_A, txn_window_q[1] && !txn_window_w_q[1] && c3_sib_conflict)
   `TN_COVER(SibWinTxnAnswered_C, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
             && rsp_o.replay == RPL_TXN)
+
+  // Sets of the line read in C1, with no retire added, and the threads that have ended a
+  // transaction since. A double-bit error in C3 on such a line must abort every thread whose
+  // transaction held it all along.
+  thread_mask_t [1:0] c1_sets_q;  // C2, C3
+  thread_mask_t [1:0] ended_q;    // C2, C3
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_sets_q <= '0;
+      ended_q   <= '0;
+    end else begin
+      c1_sets_q <= {c1_sets_q[0], c1_hit ? line_sets(tag_rsp_i.state.r, tag_rsp_i.state.w,
+                                                      tag_rsp_i.state.owner)
+                                         : thread_mask_t'(0)};
+      ended_q   <= {ended_q[0] | txn_pulse | ~txn_active, txn_pulse | ~txn_active};
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_uncorr_sets
+    `TN_ASSERT(UncorrSetAborts_A,
+               c3_q.valid && c3_q.poison_line && c1_sets_q[1][t] && !ended_q[1][t]
+               && txn_i[t].active |-> txn_ev_o[t].uncorr && txn_ev_o[t].own_pipes[Port])
+  end
+  `TN_COVER(UncorrSibling_C, c3_q.valid && c3_q.poison_line && txn_ev_o[~c3_q.thread].uncorr)
+  `TN_COVER(UncorrPlainOwn_C, c3_q.valid && c3_q.poison_line && !c3_q.exec_txn
+            && txn_ev_o[c3_q.thread].uncorr)
+  `TN_COVER(UncorrRetiredInFlight_C, c3_q.valid && c3_q.poison_line
+            && (c3_uncorr_sets & ~c1_sets_q[1]) != '0)
 `endif
 
 endmodule

@@ -272,7 +272,7 @@ package tn_pkg;
     logic noticed_retire;  // retire of a noticed transactional load
     logic no_txn_access;  // transactional access with no transaction
     logic uncacheable;  // transactional uncached access
-    logic uncorr;  // transactional load read an uncorrectable word
+    logic uncorr;  // uncorrectable word read in a line of this thread's sets, or by its txn load
     logic poison;  // transactional load read a poisoned line
     logic susp_conflict;  // nonspec suspended load met the transaction's data
     logic susp_txn;  // access with both txn and susp
