@@ -437,6 +437,21 @@ acknowledgement, access or retire. When one command fits two rows, the row
 with the suspended flag comes first: TEND while suspended during an abort is
 ``ERR_TXN_SUSPENDED``, not ``ERR_TXN_ABORTING``.
 
+The rows for accesses judge the ``txn`` and ``susp`` flags against the
+transaction state of the access's thread in one cycle. For a load this is the
+cycle after it is taken, in which the load pipe reads the line state, and the
+request of a load with both flags is raised in that cycle. For a store it is
+the cycle in which it is taken. The judgement is made once per access:
+
+* A load that waits after a MISS and is replayed inside the cache, from the
+  load tracking table or from the fill buffer, keeps the judgement of its first
+  issue. A load that ran as plain stays plain, so it is not answered ERROR for
+  an uncached access, joins no read set at its retire and raises no request
+  when a transaction begins while it waits. A load that ran transactionally
+  runs as plain once its transaction has ended.
+* A load that the core issues again, with the LQ id of a load that it was told
+  to replay or of a noticed load, is a new access and is judged anew.
+
 Suspend and resume
 ~~~~~~~~~~~~~~~~~~
 

@@ -88,8 +88,11 @@ Suspended loads
 
 A load with ``susp`` set is a plain load with one more check. A core load with
 both ``txn`` and ``susp`` has ``txn`` cleared in C0 and runs as a suspended
-load. It raises ``susp_txn`` on ``txn_ev_o`` in C3 and counts once in
-``EV_BAD_TXN``, never also as a transactional load without a transaction.
+load. It raises ``susp_txn`` on ``txn_ev_o`` in C1, against the state that C1
+reads, and counts once in ``EV_BAD_TXN``, never also as a transactional load
+without a transaction. A pipe can therefore raise ``susp_txn`` for its C1 load
+beside ``no_txn_access`` or ``uncacheable`` for its C3 load, and tn_lsu counts
+the two apart. A squash after C1 does not withdraw the request.
 
 While a transaction is active, C1 checks a cached suspended load against the
 transaction's data with two signals it already has: the W bit of the hit way's
@@ -113,6 +116,14 @@ because the state gives no byte detail.
 The table keeps ``susp`` and ``nonspec`` in each entry, so a replay after a
 fill runs with the flags of the core's request. A suspended load has
 ``exec_txn`` clear, so its retire never sets R, and the table asserts this.
+
+C1 of a core load's first issue judges ``txn`` against ``txn_i[thread].active``
+and gives ``exec_txn``. The entry keeps it, and every table or fill buffer
+replay takes ``exec_txn`` from the entry (``ltt_replay_t.exec_txn``) instead of
+judging ``txn`` again. C1 of a replay only clears it when the transaction is no
+longer active, so a replay can turn plain but never transactional. A reissue by
+the core, noticed loads included, comes through C0 as a new request and is
+judged anew.
 Uncached suspended loads are not checked. They read no line state, and any
 overlap with a buffered store already replays them with ``RPL_SMB``.
 
@@ -1720,9 +1731,10 @@ tn_lsu          replays by cause, one per REPLAY response                       
 tn_lsu          ``EV_NOTICE``, one per LQ id in ``ntc_mask_o``                  64
 tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     7
                 busy LQ ids)
-tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
+tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  7
                 uncached transactional accesses, accesses with both ``txn``
-                and ``susp``, and noticed retires
+                and ``susp`` (a load's in C1, beside the C3 load of its
+                pipe), and noticed retires
 tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  4
                 of both threads
 tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1

@@ -14,6 +14,9 @@ module tn_tb_judge_tests
 `define ERR tn_tb_top.u_err_tests
 
   `TN_TEST("judge_uncorr_sets", test_uncorr_sets())
+  `TN_TEST("judge_flags_uncached_begin", test_flags_uncached_begin())
+  `TN_TEST("judge_flags_miss_begin", test_flags_miss_begin())
+  `TN_TEST("judge_flags_susp_txn_begin", test_flags_susp_txn_begin())
   `TN_TEST("judge_uncached_no_train", test_uncached_no_train())
 
   // ===========================================================================
@@ -88,6 +91,113 @@ module tn_tb_judge_tests
       `SMT.quiet();
       `T.reg_write(12'h020, 32'h1);
     end
+  endtask
+
+  // ===========================================================================
+  // FLAGS JUDGED ONCE, ON THE FIRST ISSUE
+  // ===========================================================================
+  // An uncached load with txn and no transaction runs as plain. A TBEGIN while its ReadUncached is
+  // out does not make its answer an ERROR, and the new transaction goes on to commit.
+  task automatic test_flags_uncached_begin();
+    int tag;
+    int unsigned mark;
+    longint unsigned at;
+    logic [31:0] prior;
+    `T.expect_clean_log = 0;
+    `L2.send_stall_pct = 0;
+    `T.counter(EV_BAD_TXN, prior);
+    tag = `CORE.load(0, UncachedBase + 48'h3008, SIZE_8, 1, 1);
+    check(tag >= 0, "no LQ id for the uncached load");
+    while (!`CORE.is_waiting(tag) && !`CORE.result_ready(tag)) @(posedge clk_i);
+    mark = `SMT.log_size(0);
+    `SMT.tbegin(0);
+    check(!`CORE.result_ready(tag), "the uncached load was answered before the TBEGIN, so the case was not made");
+    answer_of(tag, at);
+    check(`CORE.result_kind[tag] == LD_HIT,
+          $sformatf("the uncached load with txn and no transaction answered %s %s after a TBEGIN",
+                    `CORE.result_kind[tag].name(), `CORE.result_err[tag].name()));
+    `T.cycles(20);
+    `SMT.no_abort(0, mark, "uncached load taken before the TBEGIN");
+    `SMT.tend_commit(0, mark, "uncached load taken before the TBEGIN");
+    `T.expect_logged(ERR_TXN_NO_TXN, EV_BAD_TXN, prior);
+    begin
+      logic [31:0] now;
+      `T.counter(EV_BAD_TXN, now);
+      check(now - prior == 1, $sformatf("EV_BAD_TXN moved by %0d, expected 1", now - prior));
+    end
+    `SMT.quiet();
+  endtask
+
+  // A cached load with txn and no transaction misses, and a TBEGIN comes while it waits. It runs as
+  // plain and retires outside the read set, so a peer's write of its line does not abort the new
+  // transaction.
+  task automatic test_flags_miss_begin();
+    int tag;
+    int unsigned mark;
+    longint unsigned at;
+    line_addr_t line;
+    `T.expect_clean_log = 0;
+    `T.reg_write(12'h004, 32'h0008_0420);
+    line = make_line(700200, 70);
+    tag = `CORE.load(0, addr_of(line) + 8, SIZE_8, 1);
+    check(tag >= 0, "no LQ id for the load");
+    while (!`CORE.is_waiting(tag) && !`CORE.result_ready(tag)) @(posedge clk_i);
+    check(`CORE.is_waiting(tag), "the load with txn was not answered MISS, so the case was not made");
+    mark = `SMT.log_size(0);
+    `SMT.tbegin(0);
+    check(!`CORE.result_ready(tag), "the load was answered before the TBEGIN, so the case was not made");
+    answer_of(tag, at);
+    check(`CORE.result_kind[tag] == LD_HIT, $sformatf("the waiting load answered %s",
+                                                      `CORE.result_kind[tag].name()));
+    `T.cycles(40);
+    `SMT.peer_write(line);
+    `T.cycles(200);
+    `SMT.no_abort(0, mark, "peer write of the line of a plain load retired in the transaction");
+    `SMT.tend_commit(0, mark, "peer write of the line of a plain load retired in the transaction");
+    `SMT.quiet();
+  endtask
+
+  // A load with txn and susp taken one to four cycles before thread 0's TBEGIN is judged against
+  // the state of the cycle after it is taken, before the BEGIN response, so it aborts nothing.
+  task automatic test_flags_susp_txn_begin();
+    bit gaps[int unsigned];
+    `T.expect_clean_log = 0;
+    `T.reg_write(12'h004, 32'h0008_0420);
+    for (int d = 2; d < 8; d++) begin
+      int tag;
+      int unsigned mark;
+      longint unsigned at;
+      longint unsigned load_at;
+      longint unsigned begin_at;
+      line_addr_t line;
+      txn_rsp_t rsp;
+      line = make_line(700300 + d, 80 + d);
+      ld_taken_at[0] = 0;
+      begin_taken_at = 0;
+      mark = `SMT.log_size(0);
+      fork
+        begin
+          `T.cycles(d);
+          `SMT.cmd(0, TCMD_BEGIN, rsp);
+        end
+        tag = `CORE.load(0, addr_of(line), SIZE_8, 1, 0, 0, '0, -1, 1);
+      join
+      answer_of(tag, at);
+      `T.cycles(20);
+      load_at = ld_taken_at[0];
+      begin_at = begin_taken_at;
+      note($sformatf("delay %0d: load taken in cycle %0d, TBEGIN in cycle %0d", d, load_at, begin_at));
+      check(load_at != 0 && begin_at > load_at,
+            $sformatf("delay %0d: load taken in cycle %0d, TBEGIN in cycle %0d, so the case was not made", d,
+                      load_at, begin_at));
+      gaps[int'(begin_at - load_at)] = 1;
+      `SMT.no_abort(0, mark, $sformatf("load with txn and susp taken %0d cycles before the TBEGIN",
+                                        begin_at - load_at));
+      if (`SMT.aborts_since(0, mark) == 0) `SMT.tend_commit(0, mark, $sformatf("delay %0d", d));
+      `SMT.quiet();
+      `T.reg_write(12'h020, 32'h1);
+    end
+    check(gaps.exists(1) && gaps.exists(2), "no load was taken one and two cycles before its TBEGIN");
   endtask
 
   // ===========================================================================

@@ -356,6 +356,7 @@ module tn_lsu
   ev_vec_t                  ev_q;
   logic    [NumLdPorts-1:0] ld_misaligned;
   logic    [  NumLdPorts:0] txn_bad;  // per load pipe and the store
+  logic    [NumLdPorts-1:0] susp_bad;  // C1 load of each pipe, beside its C3 load
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_ev_port
     assign ld_misaligned[p] = pipe_err[p].valid && pipe_err[p].cause == ERR_LD_MISALIGNED;
@@ -363,7 +364,13 @@ module tn_lsu
       txn_bad[p] = 1'b0;
       for (int t = 0; t < NumThreads; t++) begin
         txn_bad[p] = txn_bad[p] || pipe_txn_ev[p][t].no_txn_access
-                     || pipe_txn_ev[p][t].uncacheable || pipe_txn_ev[p][t].susp_txn;
+                     || pipe_txn_ev[p][t].uncacheable;
+      end
+    end
+    always_comb begin
+      susp_bad[p] = 1'b0;
+      for (int t = 0; t < NumThreads; t++) begin
+        susp_bad[p] = susp_bad[p] || pipe_txn_ev[p][t].susp_txn;
       end
     end
   end
@@ -378,7 +385,7 @@ module tn_lsu
     ev_d[EV_ST_ACCEPT] = EvCntW'(st_accept);
     ev_d[EV_NOTICE]    = EvCntW'($countones(ntc_mask_o));
     ev_d[EV_BAD_CORE]  = EvCntW'($countones({ld_misaligned, ltt_bad, smb_err.valid}));
-    ev_d[EV_BAD_TXN]   = EvCntW'($countones({txn_bad, noticed_retire}));
+    ev_d[EV_BAD_TXN]   = EvCntW'($countones({txn_bad, susp_bad, noticed_retire}));
     for (int p = 0; p < NumLdPorts; p++) begin
       unique case (replay_ev[p])
         RPL_BANK:       ev_d[EV_RPL_BANK] = ev_d[EV_RPL_BANK] + 1'b1;

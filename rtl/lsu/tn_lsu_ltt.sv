@@ -133,6 +133,7 @@ module tn_lsu_ltt
       replay_d[p].txn        = entry_q[pick[p]].txn;
       replay_d[p].susp       = entry_q[pick[p]].susp;
       replay_d[p].nonspec    = entry_q[pick[p]].nonspec;
+      replay_d[p].exec_txn   = entry_q[pick[p]].exec_txn;
       replay_d[p].uncached   = entry_q[pick[p]].uncached;
       replay_d[p].slot       = entry_q[pick[p]].wait_id[FbIdW-1:0];
       replay_d[p].holds_slot = entry_q[pick[p]].holds_slot;

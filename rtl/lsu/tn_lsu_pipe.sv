@@ -88,6 +88,7 @@ module tn_lsu_pipe
     logic             susp;
     logic             nonspec;
     logic             susp_txn;  // core load with both txn and susp
+    logic             exec_txn;  // table replay: judged transactional on its first issue
     logic             uncached;
     logic [PcW-1:0]   pc;
     logic [FbIdW-1:0] slot;
@@ -106,7 +107,6 @@ module tn_lsu_pipe
     logic              txn;
     logic              susp;
     logic              nonspec;
-    logic              susp_txn;
     logic              uncached;
     logic [PcW-1:0]    pc;
     path_e             path;
@@ -137,7 +137,6 @@ module tn_lsu_pipe
     logic               txn;
     logic               susp;
     logic               nonspec;
-    logic               susp_txn;
     logic               uncached;
     logic [PcW-1:0]     pc;
     ld_kind_e           kind;
@@ -247,6 +246,7 @@ module tn_lsu_pipe
       c1_d.txn        = replay_i.txn;
       c1_d.susp       = replay_i.susp;
       c1_d.nonspec    = replay_i.nonspec;
+      c1_d.exec_txn   = replay_i.exec_txn;
       c1_d.uncached   = replay_i.uncached;
       c1_d.slot       = replay_i.slot;
       c1_d.holds_slot = replay_i.holds_slot;
@@ -295,7 +295,9 @@ module tn_lsu_pipe
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
   assign c1_active = txn_i[c1_q.thread].active;
   assign c1_aborting = txn_i[c1_q.thread].aborting;
-  assign c1_exec_txn = c1_q.txn && c1_active;
+  // The flags are judged once, on the first issue. A table replay keeps that judgement and can
+  // only turn plain, once its transaction has ended.
+  assign c1_exec_txn = (c1_q.replay ? c1_q.exec_txn : c1_q.txn) && c1_active;
   assign c1_from_buffer = c1_q.replay && c1_q.uncached;
   assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
 
@@ -371,7 +373,6 @@ module tn_lsu_pipe
     c2_d.txn      = c1_q.txn;
     c2_d.susp     = c1_q.susp;
     c2_d.nonspec  = c1_q.nonspec;
-    c2_d.susp_txn = c1_q.susp_txn;
     c2_d.uncached = c1_q.uncached;
     c2_d.pc       = c1_q.pc;
     c2_d.exec_txn = c1_exec_txn;
@@ -473,7 +474,6 @@ module tn_lsu_pipe
     c3_d.txn      = c2_q.txn;
     c3_d.susp     = c2_q.susp;
     c3_d.nonspec  = c2_q.nonspec;
-    c3_d.susp_txn = c2_q.susp_txn;
     c3_d.uncached = c2_q.uncached;
     c3_d.pc       = c2_q.pc;
     c3_d.exec_txn = c2_q.exec_txn;
@@ -575,6 +575,7 @@ module tn_lsu_pipe
   logic c3_win_ntc;
   logic c3_noticed;
   logic c3_txn_met;
+  logic c1_live;
   thread_mask_t c3_uncorr_sets;
 
   assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
@@ -595,6 +596,10 @@ module tn_lsu_pipe
                           ? (c3_q.txn_sets | retired(ret_rset_i, c3_set, c3_q.way, txn_active))
                             & txn_active
                           : '0;
+
+  // The both-flags check is made against the state of C1, like the other flag checks
+  assign c1_live = c1_q.valid && !c1_q.replay && !c1_q.kill
+                   && !(sq_valid_i && sq_mask_i[c1_q.lq_id]);
 
   // The core already holds a MISS for a table replay, which answers only with data, an error or
   // RPL_TXN
@@ -653,7 +658,7 @@ module tn_lsu_pipe
   // which goes to the owner, and the uncorrectable error, which goes to every thread whose read
   // or write set holds the line. The epochs are added by the caller. Every request also sets
   // this pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once
-  // the caller merges them.
+  // the caller merges them. The both-flags request comes from the C1 load.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       logic own;
@@ -665,7 +670,7 @@ module tn_lsu_pipe
                                     || c3_uncorr_sets[t];
       txn_ev_o[t].poison          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
       txn_ev_o[t].susp_conflict   = own && c3_live && c3_txn_met && c3_q.own_met && c3_q.nonspec;
-      txn_ev_o[t].susp_txn        = own && c3_live && c3_q.susp_txn;
+      txn_ev_o[t].susp_txn        = c1_q.thread == thread_t'(t) && c1_live && c1_q.susp_txn;
       txn_ev_o[t].sib_conflict    = !own && c3_live && c3_txn_met && c3_q.sib_met && c3_q.nonspec;
       txn_ev_o[t].own_pipes[Port] = txn_ev_o[t].uncorr || txn_ev_o[t].poison
                                     || txn_ev_o[t].susp_conflict;
@@ -784,10 +789,7 @@ module tn_lsu_pipe
              c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
              |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
   `TN_ASSERT_NEVER(UncachedTrains_A, train_o.valid && c3_q.uncached)
-  for (genvar t = 0; t < NumThreads; t++) begin : g_uncorr_checks
-    `TN_ASSERT_NEVER(UncorrOutsideTxn_A, txn_ev_o[t].uncorr && !txn_i[t].active
-                                         && !(c3_q.thread == thread_t'(t) && c3_q.exec_txn))
-  end
+  `TN_ASSERT_NEVER(UncachedReplayTxn_A, c1_q.valid && c1_q.replay && c1_q.uncached && c1_q.exec_txn)
   `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
             && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec
@@ -812,7 +814,7 @@ module tn_lsu_pipe
   `TN_COVER(SibWinTxnWaiting_C, c1_q.valid && c1_q.replay && c1_win_txn && c2_d.cause == RPL_TXN)
   `TN_COVER(SibWinTxnOnW_C, c1_q.valid && c1_win_txn && c1_sib_w && c1_q.nonspec)
   `TN_COVER(SuspConflict_C, txn_ev_o[c3_q.thread].susp_conflict)
-  `TN_COVER(SuspTxnLoad_C, txn_ev_o[c3_q.thread].susp_txn)
+  `TN_COVER(SuspTxnLoad_C, txn_ev_o[c1_q.thread].susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)

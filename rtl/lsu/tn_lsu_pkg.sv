@@ -43,6 +43,7 @@ package tn_lsu_pkg;
     logic             txn;
     logic             susp;
     logic             nonspec;
+    logic             exec_txn;  // judgement of the first issue, kept for every replay
     logic             uncached;
     logic [FbIdW-1:0] slot;
     logic             holds_slot;

@@ -921,7 +921,7 @@ package tn_pkg;
       EV_ECC_CORR, EV_ECC_UNCORR: return NumLdPorts + 2;  // load ports, S and M pipe reads
       EV_BAD_FABRIC: return NumFabChannels + 1;  // and split marks of an answer
       EV_BAD_CORE: return 2 * NumLdPorts + NumRetire + 1;
-      EV_BAD_TXN: return NumRetire + NumLdPorts + 1 + 2 * NumThreads;
+      EV_BAD_TXN: return NumRetire + 2 * NumLdPorts + 1 + 2 * NumThreads;
       // A load's request per pipe and thread, and capacity
       EV_STALE_CONFLICT: return NumLdPorts * NumThreads + 1;
       EV_NOTICE: return LqDepth;
