@@ -357,7 +357,7 @@ module tn_core_bfm
   endfunction
 
   function automatic void retire_txn_read(int unsigned i);
-    tn_ref_model::retired_txn_load(line_of(lq[i].addr), lq[i].thread);
+    tn_ref_model::retired_txn_window(i, line_of(lq[i].addr), lq[i].thread);
     if (!lq[i].forwarded) tn_ref_model::retired_read(lq[i].thread, lq[i].addr, lq[i].size, lq[i].data, i);
   endfunction
 
@@ -465,7 +465,7 @@ module tn_core_bfm
       LDERR_POISON: ok = allow_poison || tn_tb_top.u_l2.poison_lines.exists(line);
       LDERR_UNCORR: ok = allow_uncorr;
       LDERR_UNCACHEABLE:
-      ok = lq[i].uncached && (tn_ref_model::thread_active(lq[i].thread) || (lq[i].txn && !lq[i].susp));
+      ok = lq[i].uncached && tn_ref_model::read_in_txn(i);
       default: ok = 0;
     endcase
     check(ok, $sformatf("load LQ %0d addr %h answered ERROR %s", i, lq[i].addr, err.name()));

@@ -899,6 +899,7 @@ package tn_ref_model;
     bit              nonspec;
     bit              must_replay;  // a suspended load that met the transaction's data
     bit              w_at_open;  // its line was in the write set when it was taken
+    bit              active_at_open;  // its thread's transaction was active when it was taken
     bit              waiting;  // answered MISS
     longint unsigned epoch;
     thread_t         thread;
@@ -2118,6 +2119,7 @@ package tn_ref_model;
     windows[lq].waiting = 0;
     windows[lq].epoch = own.epoch;
     windows[lq].w_at_open = own.active && own.wset.exists(line);
+    windows[lq].active_at_open = own.active;
     windows[lq].must_replay = susp && !uncached && own.active && !own.aborting && own_data_met(addr, size, t);
     windows[lq].sibling_w = !uncached && (sibling.active || sibling.aborting) && sibling.wset.exists(line);
     windows[lq].sibling_must = !uncached && sibling.active && !sibling.aborting && known_w(line, sibling.id);
@@ -2146,6 +2148,26 @@ package tn_ref_model;
     window_values(lq);
     trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
                           windows[lq].values[0]));
+  endfunction
+
+  // The load pipe reads the transaction state in the cycle after it takes a load, so a BEGIN
+  // response up to that cycle counts. A load that read no active transaction runs as plain, even
+  // when a transaction has begun by its answer or its retire.
+  function automatic bit read_in_txn(int unsigned lq);
+    txn_thread own;
+    own = th(windows[lq].thread);
+    if (windows[lq].active_at_open) return 1;
+    return own.begun_at != 0 && own.begun_at >= windows[lq].start && own.begun_at <= windows[lq].start + 1;
+  endfunction
+
+  // The retire of a transactional load puts its line into the read set only when the load read
+  // the transaction that is still running. A BEGIN response one cycle later than the pipe can
+  // see is taken as unsure, so the line may then be read without being required.
+  function automatic void retired_txn_window(int unsigned lq, line_addr_t line, thread_t t);
+    txn_thread own;
+    own = th(t);
+    if (read_in_txn(lq) && windows[lq].epoch == own.epoch) own.retired_load(line);
+    else if (own.active && own.begun_at == windows[lq].start + 2) own.may_read[line] = 1;
   endfunction
 
   function automatic void window_close(int unsigned lq);

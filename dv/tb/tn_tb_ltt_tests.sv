@@ -17,6 +17,7 @@ module tn_tb_ltt_tests
   localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [31:0] PfOff = 32'h0008_0420;
+  localparam logic [PaW-1:0] DeviceAddr = UncachedBase + 48'h340;
 
   `TN_TEST("abort_notice_w_line", test_abort_notice_w_line())
   `TN_TEST("squash_notice_snoop", test_squash_notice_snoop())
@@ -25,6 +26,9 @@ module tn_tb_ltt_tests
   `TN_TEST("fill_ack_partial_store", test_fill_ack_partial_store())
   `TN_TEST("fill_ack_bank_replay", test_fill_ack_bank_replay())
   `TN_TEST("uncorr_set_any_finder", test_uncorr_set_any_finder())
+  `TN_TEST("txn_flag_uncached_before_begin", test_txn_flag_uncached_before_begin())
+  `TN_TEST("txn_flag_miss_before_begin", test_txn_flag_miss_before_begin())
+  `TN_TEST("txn_susp_before_begin", test_txn_susp_before_begin())
 
   // ===========================================================================
   // PORT MONITOR
@@ -742,6 +746,173 @@ module tn_tb_ltt_tests
       `T.reg_write(RegErrLog, 32'h1);
     end
     note($sformatf("%0d of 4 rounds found the error with a load", reached));
+  endtask
+
+  // ===========================================================================
+  // TRANSACTION FLAGS JUDGED AT THE STATE READ
+  // ===========================================================================
+  function automatic int unsigned reports_of(err_e cause);
+    int unsigned n;
+    n = 0;
+    foreach (errors[i]) if (errors[i].cause == cause) n++;
+    return n;
+  endfunction
+
+  task automatic tend_commit(input string what);
+    txn_rsp_t rsp;
+    cmd(0, TCMD_END, rsp);
+    check(rsp.kind == TRSP_COMMIT, $sformatf("%s: TEND answered %s %s, expected COMMIT", what, rsp.kind.name(),
+                                             rsp.cause.name()));
+  endtask
+
+  // An uncached load with txn and no transaction is taken, answered MISS and reported. Thread 0
+  // begins a transaction while its ReadUncached is out. The load ran as plain, so it must end as
+  // a HIT with no abort, and EV_BAD_TXN counts it once.
+  task automatic test_txn_flag_uncached_before_begin();
+    logic [31:0] bad_before, bad_after;
+    int unsigned mark;
+    int tag;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.latency_min = 60;
+    `L2.latency_max = 60;
+    for (int round = 0; round < 2; round++) begin
+      string what;
+      longint unsigned begun;
+      what = $sformatf("uncached load on port %0d", round);
+      `T.counter(EV_BAD_TXN, bad_before);
+      errors.delete();
+      mark = log_mark(0);
+      tag = `CORE.load(round, DeviceAddr + 8 * round, SIZE_8, 1, 1);
+      for (int c = 0; c < 20 && !(`CORE.lq_of_tag(tag) >= 0 && `CORE.is_waiting(tag)); c++) @(posedge clk_i);
+      check(`CORE.is_waiting(tag), $sformatf("%s: the load was not answered MISS", what));
+      `T.cycles(1);
+      cmd_expect(0, TCMD_BEGIN, TRSP_BEGIN, what);
+      begun = cycle;
+      check(!`CORE.result_ready(tag), $sformatf("%s: the load was answered before the BEGIN", what));
+      for (int c = 0; c < 300 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT,
+            $sformatf("%s: the load ended as %s %s, expected a HIT", what,
+                      `CORE.result_ready(tag) ? `CORE.result_kind[tag].name() : "nothing",
+                      `CORE.result_ready(tag) ? `CORE.result_err[tag].name() : ""));
+      `T.cycles(20);
+      check(abort_since(0, mark) < 0, $sformatf("%s: the transaction begun in cycle %0d aborted with cause %s", what,
+                                                begun, abort_since(0, mark) < 0 ? "" :
+                                                txn_log[0][abort_since(0, mark)].cause.name()));
+      check(reports_of(ERR_TXN_NO_TXN) == 1 && reports_of(ERR_UNC_TXN) == 0,
+            $sformatf("%s: %0d ERR_TXN_NO_TXN and %0d ERR_UNC_TXN reports, expected one and none", what,
+                      reports_of(ERR_TXN_NO_TXN), reports_of(ERR_UNC_TXN)));
+      `T.counter(EV_BAD_TXN, bad_after);
+      check(bad_after == bad_before + 1, $sformatf("%s: EV_BAD_TXN moved by %0d, expected 1", what,
+                                                   bad_after - bad_before));
+      if (abort_since(0, mark) < 0) tend_commit(what);
+      wait_acked(0);
+      quiet();
+      `T.reg_write(RegErrLog, 32'h1);
+    end
+  endtask
+
+  // A cached load with txn and no transaction misses, thread 0 begins a transaction while it
+  // waits, and the load is answered and retired in the transaction. It ran as plain, so its line
+  // is not in the read set: a peer's write of it, or an L2 eviction, must not abort.
+  task automatic test_txn_flag_miss_before_begin();
+    int unsigned mark;
+    int tag;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    `L2.latency_min = 60;
+    `L2.latency_max = 60;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t line;
+      string what;
+      what = $sformatf("port %0d, %s", round % 2, round < 2 ? "peer write" : "L2 eviction");
+      line = make_line(680000 + round, 60 + round);
+      mark = log_mark(0);
+      tag = `CORE.load(round % 2, addr_of(line) + 16, SIZE_8, 1);
+      for (int c = 0; c < 20 && !`CORE.is_waiting(tag); c++) @(posedge clk_i);
+      check(`CORE.is_waiting(tag), $sformatf("%s: the load was not answered MISS", what));
+      `T.cycles(1);
+      cmd_expect(0, TCMD_BEGIN, TRSP_BEGIN, what);
+      check(!`CORE.result_ready(tag), $sformatf("%s: the load was answered before the BEGIN", what));
+      for (int c = 0; c < 300 && !`CORE.result_ready(tag); c++) @(posedge clk_i);
+      check(`CORE.result_ready(tag) && `CORE.result_kind[tag] == LD_HIT, $sformatf("%s: the load did not end as a HIT",
+                                                                                  what));
+      `T.cycles(40);
+      check(!`CORE.tag_open(tag), $sformatf("%s: the load did not retire", what));
+      if (round < 2) void'(`L2.submit(OP_PEER_WRITE, 1, line, '1, rand_line()));
+      else void'(`L2.evict(line));
+      `T.cycles(60);
+      check(abort_since(0, mark) < 0, $sformatf("%s: the transaction aborted with cause %s", what,
+                                                abort_since(0, mark) < 0 ? "" :
+                                                txn_log[0][abort_since(0, mark)].cause.name()));
+      if (abort_since(0, mark) < 0) tend_commit(what);
+      wait_acked(0);
+      quiet();
+      `T.reg_write(RegErrLog, 32'h1);
+    end
+  endtask
+
+  // A load with both txn and susp is taken four to one cycles before thread 0's TBEGIN. It read
+  // the state before the transaction began, so the transaction must not abort.
+  task automatic test_txn_susp_before_begin();
+    line_addr_t line;
+    int reached[5];
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    set_quiet_links();
+    line = make_line(690000, 70);
+    hold_line(line, 0, "susp");
+    foreach (reached[k]) reached[k] = 0;
+    for (int round = 0; round < 16; round++) begin
+      string what;
+      int unsigned mark, port;
+      int ahead;
+      longint unsigned hold;
+      txn_rsp_t rsp;
+      int tag;
+      port = round % 2;
+      ahead = 4 - (round / 2) % 4;
+      what = $sformatf("port %0d, load %0d cycles before TBEGIN", port, ahead);
+      mark = log_mark(0);
+      errors.delete();
+      @(negedge clk_i);
+      hold = cycle + 6;
+      `CORE.cmd_hold_until = hold;
+      fork
+        cmd(0, TCMD_BEGIN, rsp);
+        begin
+          while (cycle + ahead < hold) @(negedge clk_i);
+          tag = `CORE.load(port, addr_of(line) + 8 * (round % 8), SIZE_8, 1, 0, 0, '0, -1, 1);
+        end
+      join
+      `CORE.cmd_hold_until = 0;
+      check(rsp.kind == TRSP_BEGIN, $sformatf("%s: TBEGIN answered %s %s", what, rsp.kind.name(), rsp.cause.name()));
+      `T.cycles(30);
+      begin
+        int lq;
+        longint signed gap;
+        lq = -1;
+        for (int i = 0; i < LqDepth; i++) if (accept_at[i] > hold - 8 && load_line[i] == line) lq = i;
+        gap = lq < 0 ? 99 : longint'(cmd_taken_at[0]) - longint'(accept_at[lq]);
+        if (gap >= 1 && gap <= 4) begin
+          reached[gap]++;
+          check(abort_since(0, mark) < 0, $sformatf("%s: the load was taken %0d cycles before TBEGIN, which aborted with cause %s",
+                                                    what, gap, abort_since(0, mark) < 0 ? "" :
+                                                    txn_log[0][abort_since(0, mark)].cause.name()));
+        end else note($sformatf("%s: the load was taken %0d cycles before TBEGIN, not judged", what, gap));
+        check(reports_of(ERR_TXN_SUSPENDED) == 1, $sformatf("%s: %0d ERR_TXN_SUSPENDED reports, expected 1", what,
+                                                            reports_of(ERR_TXN_SUSPENDED)));
+      end
+      if (abort_since(0, mark) < 0) tend_commit(what);
+      wait_acked(0);
+      quiet();
+      `T.reg_write(RegErrLog, 32'h1);
+    end
+    note($sformatf("rounds with the load 1, 2, 3 and 4 cycles before TBEGIN: %0d %0d %0d %0d", reached[1], reached[2],
+                   reached[3], reached[4]));
+    for (int k = 1; k <= 4; k++) check(reached[k] != 0, $sformatf("no round had the load %0d cycles before TBEGIN", k));
   endtask
 
 endmodule
