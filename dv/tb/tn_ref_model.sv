@@ -899,6 +899,7 @@ package tn_ref_model;
     bit              nonspec;
     bit              must_replay;  // a suspended load that met the transaction's data
     bit              w_at_open;  // its line was in the write set when it was taken
+    bit              active_at_open;  // its thread's transaction was active when it was taken
     bit              waiting;  // answered MISS
     longint unsigned epoch;
     thread_t         thread;
@@ -1425,6 +1426,7 @@ package tn_ref_model;
     bit              txn_behind_plain;    // a transactional store taken after such a plain store
     bit              plain_suspended;     // such a plain store met the suspended flag, so its drain may abort
     bit              uncorr_own;
+    longint unsigned uncorr_due;  // a double-bit error was found in a line retired into the read set
     bit              poison_seen;
     bit              explicit_own;
     bit              nest_pending;
@@ -1524,6 +1526,7 @@ package tn_ref_model;
       txn_behind_plain = 0;
       plain_suspended = 0;
       set_uncorr(0);
+      uncorr_due = 0;
       poison_seen = 0;
       set_explicit(0);
       nest_pending = 0;
@@ -1711,6 +1714,9 @@ package tn_ref_model;
         fail($sformatf("thread %0d: transaction committed in cycle %0d although %s in cycle %0d", id, cycle,
                        sibling_why, sibling_request));
       if (susp) fail($sformatf("thread %0d: a transaction committed while the suspended flag was set", id));
+      if (uncorr_due != 0 && uncorr_due + 4 < cycle)
+        fail($sformatf("thread %0d: transaction committed although a double-bit error was found in cycle %0d in a line of its read set",
+                       id, uncorr_due));
       txn_drain_close(id, -1, cycle - 2);
       foreach (pending[i])
         if (pending[i].thread == id && pending[i].txn) begin
@@ -2113,6 +2119,7 @@ package tn_ref_model;
     windows[lq].waiting = 0;
     windows[lq].epoch = own.epoch;
     windows[lq].w_at_open = own.active && own.wset.exists(line);
+    windows[lq].active_at_open = own.active;
     windows[lq].must_replay = susp && !uncached && own.active && !own.aborting && own_data_met(addr, size, t);
     windows[lq].sibling_w = !uncached && (sibling.active || sibling.aborting) && sibling.wset.exists(line);
     windows[lq].sibling_must = !uncached && sibling.active && !sibling.aborting && known_w(line, sibling.id);
@@ -2141,6 +2148,26 @@ package tn_ref_model;
     window_values(lq);
     trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
                           windows[lq].values[0]));
+  endfunction
+
+  // The load pipe reads the transaction state in the cycle after it takes a load, so a BEGIN
+  // response up to that cycle counts. A load that read no active transaction runs as plain, even
+  // when a transaction has begun by its answer or its retire.
+  function automatic bit read_in_txn(int unsigned lq);
+    txn_thread own;
+    own = th(windows[lq].thread);
+    if (windows[lq].active_at_open) return 1;
+    return own.begun_at != 0 && own.begun_at >= windows[lq].start && own.begun_at <= windows[lq].start + 1;
+  endfunction
+
+  // The retire of a transactional load puts its line into the read set only when the load read
+  // the transaction that is still running. A BEGIN response one cycle later than the pipe can
+  // see is taken as unsure, so the line may then be read without being required.
+  function automatic void retired_txn_window(int unsigned lq, line_addr_t line, thread_t t);
+    txn_thread own;
+    own = th(t);
+    if (read_in_txn(lq) && windows[lq].epoch == own.epoch) own.retired_load(line);
+    else if (own.active && own.begun_at == windows[lq].start + 2) own.may_read[line] = 1;
   endfunction
 
   function automatic void window_close(int unsigned lq);
@@ -2902,6 +2929,21 @@ package tn_ref_model;
   // A test placed an uncorrectable error or a lost tag on a line in the thread's sets
   function automatic void uncorr_allowed(thread_t t);
     th(t).set_uncorr(1);
+  endfunction
+
+  // A double-bit error found by any load aborts every active transaction that holds the line in
+  // its read or write set. A retire or a drain close to the error may be ordered either way, so
+  // only a line retired four or more cycles before requires the abort.
+  function automatic void uncorr_found(line_addr_t line);
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_thread own;
+      own = th(thread_t'(t));
+      if (!own.active || !(own.rset.exists(line) || own.wset.exists(line))) continue;
+      own.set_uncorr(1);
+      if (own.rset.exists(line) && own.retire_cycle.exists(line) && own.retire_cycle[line] + 4 <= cycle &&
+          own.uncorr_due == 0)
+        own.uncorr_due = cycle;
+    end
   endfunction
 
   // A load's own error that raises an abort of its thread
