@@ -71,13 +71,28 @@ A load with a double-bit error answers ``LDERR_UNCORR`` in C3 and reports
 zero), as the S and M pipes report it. A misaligned load reports its own byte
 address.
 
+The load also raises ``uncorr`` in C3 against every thread whose read or write
+set holds the line. C1 takes the threads from the effective state of the hit
+way (``r``, and ``owner`` when ``w`` is set) into ``txn_sets``, and C1 and C2
+add the thread of a retire of the same set and way (``ret_rset``) and clear a
+thread at its commit or abort pulse, as tn_tag_rwtrack does for the S and M
+pipes. C3 adds a retire of its own cycle and keeps only active threads. These
+requests set ``own_pipes`` like the load's own ``uncorr``, and since their
+target is active in C3 and has not ended a transaction since C1, tn_txn never
+drops them. No field of tn_tag is added for this. A transactional store that
+drains into the line between C1 and C3 is not added, so such a W line is not
+seen by that load.
+
 Suspended loads
 ~~~~~~~~~~~~~~~
 
 A load with ``susp`` set is a plain load with one more check. A core load with
 both ``txn`` and ``susp`` has ``txn`` cleared in C0 and runs as a suspended
-load. It raises ``susp_txn`` on ``txn_ev_o`` in C3 and counts once in
-``EV_BAD_TXN``, never also as a transactional load without a transaction.
+load. It raises ``susp_txn`` on ``txn_ev_o`` in C1, against the state that C1
+reads, and counts once in ``EV_BAD_TXN``, never also as a transactional load
+without a transaction. A pipe can therefore raise ``susp_txn`` for its C1 load
+beside ``no_txn_access`` or ``uncacheable`` for its C3 load, and tn_lsu counts
+the two apart. A squash after C1 does not withdraw the request.
 
 While a transaction is active, C1 checks a cached suspended load against the
 transaction's data with two signals it already has: the W bit of the hit way's
@@ -101,6 +116,14 @@ because the state gives no byte detail.
 The table keeps ``susp`` and ``nonspec`` in each entry, so a replay after a
 fill runs with the flags of the core's request. A suspended load has
 ``exec_txn`` clear, so its retire never sets R, and the table asserts this.
+
+C1 of a core load's first issue judges ``txn`` against ``txn_i[thread].active``
+and gives ``exec_txn``. The entry keeps it, and every table or fill buffer
+replay takes ``exec_txn`` from the entry (``ltt_replay_t.exec_txn``) instead of
+judging ``txn`` again. C1 of a replay only clears it when the transaction is no
+longer active, so a replay can turn plain but never transactional. A reissue by
+the core, noticed loads included, comes through C0 as a new request and is
+judged anew.
 Uncached suspended loads are not checked. They read no line state, and any
 overlap with a buffered store already replays them with ``RPL_SMB``.
 
@@ -198,8 +221,8 @@ Prefetcher
 ----------
 
 tn_pf takes one training a cycle from each load pipe in C3 and sends one probe a
-cycle into the M pipe. Only a core load's first issue trains it, whatever the
-answer (HIT, MISS or REPLAY). The load tracking table marks an LQ id when its
+cycle into the M pipe. Only the first issue of a cached core load trains it,
+whatever the answer (HIT, MISS or REPLAY). Uncached loads never train it. The load tracking table marks an LQ id when its
 load is told to replay and clears the mark at the next other answer, at retire
 and at squash. We train this way because loads that replay while the MSHRs are
 full come back long after younger ones, and a stride table trained on them sees
@@ -1127,7 +1150,8 @@ Beside them, each pipe sets its own bit (its ``Port`` parameter) in
 ``sib_conflict``, so the OR keeps the pipes apart. tn_txn reads the two masks
 only to count stale requests, so they stay off the abort path. A pipe's load raises at most one
 request against each thread, and two (one against each) only when a
-``nonspec`` suspended load meets its own data and the other thread's W line.
+``nonspec`` suspended load meets its own data and the other thread's W line,
+or when a double-bit error is read in a line of both threads' sets.
 
 Forwarding, ``RPL_SMB`` and ``txn_overlap`` come from the store merge
 buffer's CAM, which now matches an entry only when its thread equals the
@@ -1796,9 +1820,10 @@ tn_lsu          replays by cause, one per REPLAY response                       
 tn_lsu          ``EV_NOTICE``, one per LQ id in ``ntc_mask_o``                  64
 tn_lsu          ``EV_BAD_CORE`` (misaligned loads and stores, free retires,     7
                 busy LQ ids)
-tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  5
+tn_lsu          ``EV_BAD_TXN`` for transactional accesses with no transaction,  7
                 uncached transactional accesses, accesses with both ``txn``
-                and ``susp``, and noticed retires
+                and ``susp`` (a load's in C1, beside the C3 load of its
+                pipe), and noticed retires
 tn_txn          ``EV_BAD_TXN`` for illegal commands and stray acknowledgements  4
                 of both threads
 tn_txn          begins, commits, aborts by cause, ``EV_TXN_SUSPEND``,           1

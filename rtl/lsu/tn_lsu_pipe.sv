@@ -28,6 +28,7 @@ module tn_lsu_pipe
     output logic        [        1:0] rerun_o,   // table replay in C2, C3 that runs again
     output logic        [  LqIdW-1:0] take_lq_id_o,
     output logic        [LqDepth-1:0] ntc_mask_o,
+    input  line_thr_t   [NumRetire-1:0] ret_rset_i,
 
     // TAG AND DATA
     output tag_lookup_req_t             tag_req_o,
@@ -97,6 +98,7 @@ module tn_lsu_pipe
     logic             susp;
     logic             nonspec;
     logic             susp_txn;  // core load with both txn and susp
+    logic             exec_txn;  // table replay: judged transactional on its first issue
     logic             uncached;
     logic [PcW-1:0]   pc;
     logic [FbIdW-1:0] slot;
@@ -116,7 +118,6 @@ module tn_lsu_pipe
     logic              txn;
     logic              susp;
     logic              nonspec;
-    logic              susp_txn;
     logic              uncached;
     logic [PcW-1:0]    pc;
     path_e             path;
@@ -129,6 +130,7 @@ module tn_lsu_pipe
     logic              line;      // the load reads a line held in the cache
     way_t              way;
     logic              line_p;
+    thread_mask_t      txn_sets;  // threads whose read or write set holds the line
     logic [SmbIdW-1:0] smb_idx;
     logic              noticed;
     logic              ntc_sent;  // notice already given on the way
@@ -149,7 +151,6 @@ module tn_lsu_pipe
     logic               txn;
     logic               susp;
     logic               nonspec;
-    logic               susp_txn;
     logic               uncached;
     logic [PcW-1:0]     pc;
     ld_kind_e           kind;
@@ -164,6 +165,7 @@ module tn_lsu_pipe
     logic               line;
     way_t               way;
     logic               line_p;
+    thread_mask_t       txn_sets;
     logic               poison_line;  // double-bit error read here
     ltt_wr_e            wr_kind;
     logic [MshrIdW-1:0] wait_id;
@@ -217,6 +219,36 @@ module tn_lsu_pipe
     return hit;
   endfunction
 
+  // READ AND WRITE SETS IN FLIGHT
+  // The sets read in C1 are carried to C3 as the S and M pipes carry theirs: a retire of the
+  // line adds its thread and a commit or abort clears it, so an error found in C3 never reaches
+  // a finished transaction.
+  thread_mask_t txn_active;
+  thread_mask_t txn_pulse;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_active[t] = txn_i[t].active;
+      txn_pulse[t]  = txn_i[t].commit_q || txn_i[t].abort_q;
+    end
+  end
+
+  function automatic thread_mask_t retired(line_thr_t [NumRetire-1:0] ret, set_t set, way_t way,
+                                           thread_mask_t active);
+    thread_mask_t hit;
+    hit = '0;
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret[k].valid && ret[k].set == set && ret[k].way == way && active[ret[k].thread]) begin
+        hit[ret[k].thread] = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic thread_mask_t line_sets(thread_mask_t r, logic w, thread_t owner);
+    return r | (w ? thread_mask_t'(1) << owner : '0);
+  endfunction
+
   // C0
   assign req_ready_o = ready_en_i && !replay_i.valid;
 
@@ -232,6 +264,7 @@ module tn_lsu_pipe
       c1_d.txn        = replay_i.txn;
       c1_d.susp       = replay_i.susp;
       c1_d.nonspec    = replay_i.nonspec;
+      c1_d.exec_txn   = replay_i.exec_txn;
       c1_d.uncached   = replay_i.uncached;
       c1_d.slot       = replay_i.slot;
       c1_d.holds_slot = replay_i.holds_slot;
@@ -283,7 +316,9 @@ module tn_lsu_pipe
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
   assign c1_active = txn_i[c1_q.thread].active;
   assign c1_aborting = txn_i[c1_q.thread].aborting;
-  assign c1_exec_txn = c1_q.txn && c1_active;
+  // The flags are judged once, on the first issue. A table replay keeps that judgement and can
+  // only turn plain, once its transaction has ended.
+  assign c1_exec_txn = (c1_q.replay ? c1_q.exec_txn : c1_q.txn) && c1_active;
   assign c1_from_buffer = c1_q.replay && c1_q.uncached && !c1_q.unsent;
   assign c1_hit = tag_rsp_i.hit && !c1_q.uncached;
 
@@ -374,13 +409,15 @@ module tn_lsu_pipe
     c2_d.txn      = c1_q.txn;
     c2_d.susp     = c1_q.susp;
     c2_d.nonspec  = c1_q.nonspec;
-    c2_d.susp_txn = c1_q.susp_txn;
     c2_d.uncached = c1_q.uncached;
     c2_d.pc       = c1_q.pc;
     c2_d.exec_txn = c1_exec_txn;
     c2_d.no_txn   = c1_q.txn && !c1_active && !c1_aborting && !c1_q.replay;
     c2_d.way      = tag_rsp_i.way;
     c2_d.line_p   = tag_rsp_i.state.p;
+    c2_d.txn_sets = (line_sets(tag_rsp_i.state.r, tag_rsp_i.state.w, tag_rsp_i.state.owner)
+                     | retired(ret_rset_i, c1_set, tag_rsp_i.way, txn_active))
+                    & txn_active & ~txn_pulse;
     c2_d.smb_idx  = smb_match_i.idx;
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
@@ -478,7 +515,6 @@ module tn_lsu_pipe
     c3_d.txn      = c2_q.txn;
     c3_d.susp     = c2_q.susp;
     c3_d.nonspec  = c2_q.nonspec;
-    c3_d.susp_txn = c2_q.susp_txn;
     c3_d.uncached = c2_q.uncached;
     c3_d.pc       = c2_q.pc;
     c3_d.exec_txn = c2_q.exec_txn;
@@ -488,6 +524,8 @@ module tn_lsu_pipe
     c3_d.line     = c2_q.line;
     c3_d.way      = c2_q.way;
     c3_d.line_p   = c2_q.line_p;
+    c3_d.txn_sets = (c2_q.txn_sets | retired(ret_rset_i, c2_set, c2_q.way, txn_active))
+                    & txn_active & ~txn_pulse;
     c3_d.data     = align_word(c2_raw, c2_q.addr[2:0], c2_q.size);
     c3_d.kind     = LD_HIT;
     c3_d.cause    = RPL_NONE;
@@ -589,6 +627,8 @@ module tn_lsu_pipe
   logic c3_win_ntc;
   logic c3_noticed;
   logic c3_txn_met;
+  logic c1_live;
+  thread_mask_t c3_uncorr_sets;
 
   assign c3_set = c3_q.addr[OffW+SetW-1:OffW];
   assign c3_live    = c3_q.valid && !c3_q.kill && !(sq_valid_i && sq_mask_i[c3_q.lq_id])
@@ -602,6 +642,16 @@ module tn_lsu_pipe
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
   assign c3_win_ntc = c3_q.valid && c3_q.line && (c3_q.win_ntc || c3_win) && !c3_q.ntc_sent;
   assign c3_txn_met = c3_q.kind == LD_REPLAY && c3_q.cause == RPL_TXN;
+
+  // A retire of the line in the cycle of the error is ordered first
+  assign c3_uncorr_sets = (c3_q.valid && c3_q.poison_line)
+                          ? (c3_q.txn_sets | retired(ret_rset_i, c3_set, c3_q.way, txn_active))
+                            & txn_active
+                          : '0;
+
+  // The both-flags check is made against the state of C1, like the other flag checks
+  assign c1_live = c1_q.valid && !c1_q.replay && !c1_q.kill
+                   && !(sq_valid_i && sq_mask_i[c1_q.lq_id]);
 
   // The core already holds a MISS for a table replay, which answers only with data, an error or
   // RPL_TXN
@@ -645,9 +695,10 @@ module tn_lsu_pipe
   assign scrub_o.way = c3_q.way;
   assign scrub_o.half = c3_q.addr[OffW-1];
 
-  // Every first issue of a core load trains, whatever its answer, so the prefetcher sees the
-  // program order even while the MSHRs are full.
-  assign train_o.valid = c3_live && !c3_q.replay && first_i
+  // Every first issue of a cached core load trains, whatever its answer, so the prefetcher sees
+  // the program order even while the MSHRs are full. Uncached loads never train, because a
+  // prefetch near them could read device memory.
+  assign train_o.valid = c3_live && !c3_q.replay && first_i && !c3_q.uncached
                          && (c3_q.kind == LD_HIT || c3_q.kind == LD_MISS || c3_q.kind == LD_REPLAY);
   assign train_o.pc = c3_q.pc;
   assign train_o.line = c3_q.addr[PaW-1:OffW];
@@ -657,9 +708,10 @@ module tn_lsu_pipe
 
   // TRANSACTION EVENTS
   // Each goes to the load's own thread, except the conflict with the other thread's W line,
-  // which goes to the owner. The epochs are added by the caller. Every request also sets this
-  // pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once the
-  // caller merges them.
+  // which goes to the owner, and the uncorrectable error, which goes to every thread whose read
+  // or write set holds the line. The epochs are added by the caller. Every request also sets
+  // this pipe's bit in its mask, so the two pipes' requests stay apart for the stale count once
+  // the caller merges them. The both-flags request comes from the C1 load.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       logic own;
@@ -667,10 +719,11 @@ module tn_lsu_pipe
       txn_ev_o[t]                 = '0;
       txn_ev_o[t].no_txn_access   = own && c3_live && c3_q.no_txn;
       txn_ev_o[t].uncacheable     = own && c3_live && c3_q.err == LDERR_UNCACHEABLE;
-      txn_ev_o[t].uncorr          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR;
+      txn_ev_o[t].uncorr          = (own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_UNCORR)
+                                    || c3_uncorr_sets[t];
       txn_ev_o[t].poison          = own && c3_live && c3_q.exec_txn && c3_q.err == LDERR_POISON;
       txn_ev_o[t].susp_conflict   = own && c3_live && c3_txn_met && c3_q.own_met && c3_q.nonspec;
-      txn_ev_o[t].susp_txn        = own && c3_live && c3_q.susp_txn;
+      txn_ev_o[t].susp_txn        = c1_q.thread == thread_t'(t) && c1_live && c1_q.susp_txn;
       txn_ev_o[t].sib_conflict    = !own && c3_live && c3_txn_met && c3_q.sib_met && c3_q.nonspec;
       txn_ev_o[t].own_pipes[Port] = txn_ev_o[t].uncorr || txn_ev_o[t].poison
                                     || txn_ev_o[t].susp_conflict;
@@ -808,6 +861,8 @@ module tn_lsu_pipe
   `TN_ASSERT(SuspNoTxnEntryHit_A,
              c1_q.valid && c1_q.susp && !c1_q.uncached && smb_match_i.txn_overlap
              |-> ##2 !(rsp_valid_o && rsp_o.kind == LD_HIT) ##1 !cor_valid_o)
+  `TN_ASSERT_NEVER(UncachedTrains_A, train_o.valid && c3_q.uncached)
+  `TN_ASSERT_NEVER(UncachedReplayTxn_A, c1_q.valid && c1_q.replay && c1_q.uncached && c1_q.exec_txn)
   `TN_COVER(RplTxnW_C, c1_q.valid && !c1_q.replay && c1_txn_w && !c1_q.nonspec
             && c2_d.cause == RPL_TXN)
   `TN_COVER(RplTxnWNonspec_C, c1_q.valid && !c1_q.replay && c1_txn_w && c1_q.nonspec
@@ -832,7 +887,7 @@ module tn_lsu_pipe
   `TN_COVER(SibWinTxnWaiting_C, c1_q.valid && c1_q.replay && c1_win_txn && c2_d.cause == RPL_TXN)
   `TN_COVER(SibWinTxnOnW_C, c1_q.valid && c1_win_txn && c1_sib_w && c1_q.nonspec)
   `TN_COVER(SuspConflict_C, txn_ev_o[c3_q.thread].susp_conflict)
-  `TN_COVER(SuspTxnLoad_C, txn_ev_o[c3_q.thread].susp_txn)
+  `TN_COVER(SuspTxnLoad_C, txn_ev_o[c1_q.thread].susp_txn)
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(WokenPastStore_C, c1_q.valid && c1_past_smb && !smb_match_i.oldest_covers)
   `TN_COVER(WokenOldestForward_C, c1_q.valid && c1_past_smb && smb_match_i.oldest_covers)
@@ -882,6 +937,35 @@ module tn_lsu_pipe
   `TN_ASSERT_NEVER(SibWinTxnAbort_A, txn_window_q[1] && !txn_window_w_q[1] && c3_sib_conflict)
   `TN_COVER(SibWinTxnAnswered_C, txn_window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
             && rsp_o.replay == RPL_TXN)
+
+  // Sets of the line read in C1, with no retire added, and the threads that have ended a
+  // transaction since. A double-bit error in C3 on such a line must abort every thread whose
+  // transaction held it all along.
+  thread_mask_t [1:0] c1_sets_q;  // C2, C3
+  thread_mask_t [1:0] ended_q;    // C2, C3
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_sets_q <= '0;
+      ended_q   <= '0;
+    end else begin
+      c1_sets_q <= {c1_sets_q[0], c1_hit ? line_sets(tag_rsp_i.state.r, tag_rsp_i.state.w,
+                                                      tag_rsp_i.state.owner)
+                                         : thread_mask_t'(0)};
+      ended_q   <= {ended_q[0] | txn_pulse | ~txn_active, txn_pulse | ~txn_active};
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_uncorr_sets
+    `TN_ASSERT(UncorrSetAborts_A,
+               c3_q.valid && c3_q.poison_line && c1_sets_q[1][t] && !ended_q[1][t]
+               && txn_i[t].active |-> txn_ev_o[t].uncorr && txn_ev_o[t].own_pipes[Port])
+  end
+  `TN_COVER(UncorrSibling_C, c3_q.valid && c3_q.poison_line && txn_ev_o[~c3_q.thread].uncorr)
+  `TN_COVER(UncorrPlainOwn_C, c3_q.valid && c3_q.poison_line && !c3_q.exec_txn
+            && txn_ev_o[c3_q.thread].uncorr)
+  `TN_COVER(UncorrRetiredInFlight_C, c3_q.valid && c3_q.poison_line
+            && (c3_uncorr_sets & ~c1_sets_q[1]) != '0)
 `endif
 
 endmodule
