@@ -280,6 +280,13 @@ of its own thread executes again, which is how noticed loads are reissued. A
 load with the LQ id of a load that still waits (after MISS) is reported
 (``ERR_LQ_BUSY``) and replaces the waiting entry.
 
+A squash takes effect in its own cycle. A load squashed in the cycle of a loss
+or earlier gets no notice for it, whether it had executed, was still in the
+load pipe or was waiting for a fill. So ``ntc_mask_o`` never names a squashed
+load in a cycle after its squash, until a new load with that LQ id is
+accepted. A notice in the cycle of the squash itself was decided before it,
+and the core ignores it.
+
 LQ ids of two threads
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -1119,6 +1119,17 @@ handles such an entry apart:
 * A load whose C1 came before the check read the old row in C2, and its C2 or
   C3 match still gives it the notice of the window, as for a plain drain.
 
+Squashed loads and notices
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table clears the squashed ids of the cycle from the merged notice mask
+after it ORs in the pipe notices, so no path can name a load squashed in the
+cycle of its loss. Each pipe stage gives its in-flight notice only for a load
+that has not been killed (``kill`` in C1 and C2, ``c3_live`` in C3). A table
+replay picked in the cycle of its squash still enters C0, so the pipe keeps
+the previous cycle's squash mask (``sq_prev_q``) and kills such a replay in
+C0 as well.
+
 S pipe drain check
 ~~~~~~~~~~~~~~~~~~
 

@@ -1,4 +1,5 @@
-// Replay bound of loads waiting in the load tracking table, bound into every tn_lsu_ltt.
+// Replay bound of loads waiting in the load tracking table and notices of squashed loads, bound
+// into every tn_lsu_ltt.
 `include "tn_assert.svh"
 
 module tn_lsu_ltt_props
@@ -19,7 +20,8 @@ module tn_lsu_ltt_props
     input logic        [   LqDepth-1:0]             sq_mask_i,
     input mshr_done_t                               mshr_done_i,
     input slot_ev_t                                 slot_ready_i,
-    input slot_ev_t                                 slot_done_o
+    input slot_ev_t                                 slot_done_o,
+    input logic        [   LqDepth-1:0]             ntc_mask_o
 );
 
   localparam int unsigned AgeW = $clog2(Bound + 2);
@@ -290,6 +292,17 @@ module tn_lsu_ltt_props
   always @(*) begin
     if (rst_ni && !init_q) begin
       replay_late : assert (late == '0);
+    end
+  end
+
+  // No notice names a load in the cycle after its squash
+  logic [LqDepth-1:0] squashed_q;
+
+  always @(posedge clk_i) squashed_q <= sq_valid_i ? sq_mask_i : '0;
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      squash_ends_notice : assert ((ntc_mask_o & squashed_q) == '0);
     end
   end
 

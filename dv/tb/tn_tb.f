@@ -32,5 +32,6 @@ dv/tb/tn_tb_mutant_tests.sv
 dv/tb/tn_tb_ltt_tests.sv
 dv/tb/tn_tb_miss_tests.sv
 dv/tb/tn_tb_rate_tests.sv
+dv/tb/tn_tb_notice_tests.sv
 dv/tb/tn_rsx_monitor.sv
 dv/tb/tn_tb_top.sv

@@ -428,9 +428,11 @@ module tn_lsu_ltt
       end
     end
 
+    // A squash of this cycle or earlier keeps the id out of the notice, whichever path noticed it
     for (int p = 0; p < NumLdPorts; p++) begin
       ntc_mask_d = ntc_mask_d | pipe_ntc_i[p];
     end
+    if (sq_valid_i) ntc_mask_d = ntc_mask_d & ~sq_mask_i;
     ntc_valid_d = |ntc_mask_d;
   end
 
@@ -521,6 +523,7 @@ module tn_lsu_ltt
     `TN_ASSERT(SibWinNoticed_A,
                entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && on_window && !leaving[i]
                |=> ntc_mask_o[i])
+    `TN_ASSERT(SquashNotNoticed_A, sq_valid_i && sq_mask_i[i] |=> !ntc_mask_o[i])
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})

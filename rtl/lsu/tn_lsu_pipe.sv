@@ -200,6 +200,10 @@ module tn_lsu_pipe
   endfunction
 
   // C0
+  // A replay picked in the cycle of its squash still leaves the table, so the squash of the
+  // cycle before C0 kills it too.
+  logic [LqDepth-1:0] sq_prev_q;
+
   assign req_ready_o = ready_en_i && !replay_i.valid;
 
   always_comb begin
@@ -231,7 +235,8 @@ module tn_lsu_pipe
       c1_d.uncached = req_i.uncached;
       c1_d.pc       = req_i.pc;
     end
-    c1_d.kill = sq_valid_i && sq_mask_i[c1_d.lq_id];
+    c1_d.kill = (sq_valid_i && sq_mask_i[c1_d.lq_id])
+                || (replay_i.valid && sq_prev_q[replay_i.lq_id]);
   end
 
   assign tag_req_o.valid = c1_d.valid && !c1_d.uncached;
@@ -640,16 +645,17 @@ module tn_lsu_pipe
 
   // IN-FLIGHT NOTICES
   // A load that read a line in a sibling drain window gets its notice in the cycle after its
-  // response, on either lane, unless a loss has already noticed it on its way.
+  // response, on either lane, unless a loss has already noticed it on its way. A squashed load
+  // gets none.
   always_comb begin
     ntc_mask_o = '0;
-    if (c1_q.valid && c1_hit && c1_loss) begin
+    if (c1_q.valid && c1_hit && c1_loss && !c2_d.kill) begin
       ntc_mask_o[c1_q.lq_id] = 1'b1;
     end
-    if (c2_q.valid && c2_q.line && c2_loss) begin
+    if (c2_q.valid && c2_q.line && c2_loss && !c2_kill) begin
       ntc_mask_o[c2_q.lq_id] = 1'b1;
     end
-    if (c3_q.valid && c3_q.line && c3_loss) begin
+    if (c3_live && c3_q.line && c3_loss) begin
       ntc_mask_o[c3_q.lq_id] = 1'b1;
     end
     if (c3_live && c3_win_ntc && !c3_q.ce) begin
@@ -687,6 +693,7 @@ module tn_lsu_pipe
     if (!rst_ni) begin
       s_loss_q <= '0;
       m_loss_q <= '0;
+      sq_prev_q <= '0;
       c1_q <= '0;
       c2_q <= '0;
       c3_q <= '0;
@@ -694,6 +701,7 @@ module tn_lsu_pipe
     end else begin
       s_loss_q <= s_loss_i;
       m_loss_q <= m_loss_i;
+      sq_prev_q <= sq_valid_i ? sq_mask_i : '0;
       c1_q <= c1_d;
       c2_q <= c2_d;
       c3_q <= c3_d;
@@ -728,6 +736,7 @@ module tn_lsu_pipe
   `TN_ASSERT(SibWinC3Noticed_A,
              c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
              |-> c3_noticed)
+  `TN_ASSERT_NEVER(NoticeKilled_A, |ntc_mask_o && sq_valid_i && |(ntc_mask_o & sq_mask_i))
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
              rsp_valid_o |-> ((rsp_o.kind == LD_REPLAY) == (rsp_o.replay != RPL_NONE)))
