@@ -267,9 +267,10 @@ which this cache has since lost: by a snoop invalidation, by an eviction, or by
 a tag that could not be repaired. A line poisoned by an uncorrectable error
 that the S pipe found counts as lost too (see Uncorrectable errors), and so
 does a line that the other thread's store drain writes, for the loads of this
-thread only (see Notices from the other thread's drains). A load whose request
-was accepted in the same cycle as the loss or up to three cycles before it is
-included. A downgrade to S is not a loss. The core must issue every noticed
+thread only (see Notices from the other thread's drains), and a W line that
+the abort of its thread invalidates (see Notices at an abort). A load whose
+request was accepted in the same cycle as the loss or up to three cycles before
+it is included. A downgrade to S is not a loss. The core must issue every noticed
 load again before it retires it. Retiring a noticed transactional load that
 was not issued again aborts the transaction of its thread with cause
 conflict.
@@ -286,6 +287,28 @@ load pipe or was waiting for a fill. So ``ntc_mask_o`` never names a squashed
 load in a cycle after its squash, until a new load with that LQ id is
 accepted. A notice in the cycle of the squash itself was decided before it,
 and the core ignores it.
+
+Notices at an abort
+~~~~~~~~~~~~~~~~~~~
+
+An abort invalidates the W lines of its thread (see Two threads), and this is
+a loss like any other. The abort rolls the core back only to its TBEGIN, so a
+load older than the TBEGIN that read such a line, before or after the line
+became W, must be issued again before it retires.
+
+* Every tracked load that has read a line which the abort invalidates, and has
+  not been noticed since, is named in ``ntc_mask_o`` in the cycle after the
+  ABORT response. In practice these are loads of the aborting thread, because
+  the other thread never reads a W line of it and is noticed by the drain
+  that made the line W.
+* A load has read the line when its response is HIT, or when its request was
+  accepted two or more cycles before the ABORT response and its response,
+  still to come, will be HIT. A load accepted later finds the line invalid.
+* A retire or squash in the cycle of the ABORT response is ordered first, and
+  the load gets no notice.
+* A transactional store that has not been written into the cache by the cycle
+  in which the abort is decided is dropped, so its line does not become W and
+  gives no notice.
 
 LQ ids of two threads
 ~~~~~~~~~~~~~~~~~~~~~
@@ -661,9 +684,10 @@ Commit and abort act on the deciding thread's bits only:
 
 * A commit of thread t turns the W lines of t into M, clears R of t and the
   W of those lines, and clears the signature of t.
-* An abort of t invalidates the W lines of t, clears R of t and the
-  signature of t, drops the transactional entries of t from the store merge
-  buffer, and cancels a transactional drain of t that has not yet written.
+* An abort of t invalidates the W lines of t (with notices, see Notices at an
+  abort), clears R of t and the signature of t, drops the transactional
+  entries of t from the store merge buffer, and cancels a transactional drain
+  of t that has not yet written.
 
 In the cycle after a decision of t, every check reads the state with the
 pending change of t applied, and with the state of the other thread as it
@@ -1791,8 +1815,9 @@ the cycle in which the error is found, together with the loads accepted in that
 cycle and the three before it. The core must issue it again, and it then sees
 the poison. A load of a line that the error's own operation invalidates (a
 SnpInvalid or an eviction) gets the notice that operation gives anyway, before
-the data is read. A W line that the abort then invalidates gives no further
-notice, as at every abort.
+the data is read. The abort then invalidates the W lines of its thread, and the
+loads that read one of them and have not been noticed get notices as at every
+abort (see Notices at an abort).
 
 ============================  =================================  ====================  ==================
 reader                        line afterwards                    data that leaves      notice

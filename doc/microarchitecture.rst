@@ -1119,6 +1119,37 @@ handles such an entry apart:
 * A load whose C1 came before the check read the old row in C2, and its C2 or
   C3 match still gives it the notice of the window, as for a plain drain.
 
+Notices at an abort
+~~~~~~~~~~~~~~~~~~~
+
+An abort pulse of thread t invalidates the W lines of t in the effective view,
+and no S or M pipe operation reports it, so tn_lsu finds the loads itself. Each
+entry of the load tracking table has ``w_line``, one bit per thread, meaning
+that the entry's line is W of that thread. The bit is set in two ways:
+
+* C1 reads the line W of t. The mask rides with the load to C3 and is written
+  into the entry.
+* The store merge buffer drives ``txn_write_o`` (line and thread) when a
+  transactional drain is answered DONE in S6, the cycle after its S5 write.
+  Every entry whose line address equals it sets the bit, and so do the loads
+  in C2 and C3 on that line. A load in C1 then already reads the line W. We
+  compare line addresses, because the buffer does not know the way, and an
+  executed entry that has not been noticed still holds its line where it read
+  it.
+
+A commit or abort pulse of t clears bit t in every entry and in the masks
+that C2 and C3 pass on. At an abort pulse of t, an executed entry whose bit t
+is set (counting a drain answered in the same cycle) is noticed as for
+``s_loss_o``, and retires and squashes of that cycle are applied first. Loads
+in C2 and C3 with bit t set are noticed from the pipe, as for the other
+losses. C1 needs no such check, because it reads the effective state, in which
+the line is already invalid, so the load misses. A drain whose S5 falls in the
+pulse cycle or later is dropped and writes nothing, so it never sets a bit.
+
+Only the aborting thread's loads can hold such a bit in practice. A load of
+the other thread never reads a W line of t, and one that read the line before
+t's drain was noticed by the drain window.
+
 Squashed loads and notices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

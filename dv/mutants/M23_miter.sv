@@ -20,8 +20,11 @@ module tn_m23_miter
     input loss_t                                     m_loss_i,
     input loss_t                                     p_loss_i,
     input loss_t      [SibWinDepth-1:0]              sib_win_i,
+    input drain_wr_t                                 txn_write_i,
     input line_ref_t                                 snp_line_i,
-    input thread_mask_t                              txn_active_i
+    input thread_mask_t                              txn_active_i,
+    input thread_mask_t                              txn_commit_i,
+    input thread_mask_t                              txn_abort_i
 );
 
   typedef struct packed {
@@ -69,11 +72,14 @@ module tn_m23_miter
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
       .sib_win_i       (sib_win_i),
+      .txn_write_i     (txn_write_i),
       .snp_line_i      (snp_line_i),
       .snp_held_o      (gold.snp_held),
       .ntc_valid_o     (gold.ntc_valid),
       .ntc_mask_o      (gold.ntc_mask),
       .txn_active_i    (txn_active_i),
+      .txn_commit_i    (txn_commit_i),
+      .txn_abort_i     (txn_abort_i),
       .bad_o           (gold.bad),
       .err_o           (gold.err)
   );
@@ -104,11 +110,14 @@ module tn_m23_miter
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
       .sib_win_i       (sib_win_i),
+      .txn_write_i     (txn_write_i),
       .snp_line_i      (snp_line_i),
       .snp_held_o      (gate.snp_held),
       .ntc_valid_o     (gate.ntc_valid),
       .ntc_mask_o      (gate.ntc_mask),
       .txn_active_i    (txn_active_i),
+      .txn_commit_i    (txn_commit_i),
+      .txn_abort_i     (txn_abort_i),
       .bad_o           (gate.bad),
       .err_o           (gate.err)
   );

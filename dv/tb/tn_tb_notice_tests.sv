@@ -15,6 +15,7 @@ module tn_tb_notice_tests
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
   localparam logic [31:0] PfOff = 32'h0008_0420;
 
+  `TN_TEST("ntc_abort_write_set", test_abort_write_set())
   `TN_TEST("ntc_squash_inflight", test_squash_inflight())
   `TN_TEST("ntc_squash_waiting", test_squash_waiting())
 
@@ -25,6 +26,7 @@ module tn_tb_notice_tests
   longint unsigned notice_at[LqDepth];
   longint unsigned squash_at[LqDepth];
   longint unsigned accept_at[LqDepth];
+  longint unsigned abort_rsp_at[NumThreads];
   int unsigned     late_notices = 0;
 
   always @(posedge clk_i) begin
@@ -47,6 +49,8 @@ module tn_tb_notice_tests
       if (tn_tb_top.sq_valid) begin
         for (int i = 0; i < LqDepth; i++) if (tn_tb_top.sq_mask[i]) squash_at[i] = tick;
       end
+      if (tn_tb_top.txn_rsp_valid && tn_tb_top.txn_rsp.kind == TRSP_ABORT) abort_rsp_at[0] = tick;
+      if (tn_tb_top.txn_rsp_valid_t1 && tn_tb_top.txn_rsp_t1.kind == TRSP_ABORT) abort_rsp_at[1] = tick;
     end
   end
 
@@ -54,6 +58,7 @@ module tn_tb_notice_tests
     foreach (notice_at[i]) notice_at[i] = 0;
     foreach (squash_at[i]) squash_at[i] = 0;
     foreach (accept_at[i]) accept_at[i] = 0;
+    foreach (abort_rsp_at[t]) abort_rsp_at[t] = 0;
     late_notices = 0;
     watch = 1;
   endtask
@@ -85,6 +90,66 @@ module tn_tb_notice_tests
     mask = '0;
     mask[lq] = 1'b1;
     `CORE.squash(mask);
+  endtask
+
+  // ABORT OF A WRITE SET
+  // A plain load of a line in E or M executes and stays unretired. Its thread's transaction then
+  // writes the line, so the line is W, and an explicit abort invalidates it. The load must be
+  // noticed in the cycle after the ABORT response, before a peer's write of the line is ordered.
+  task automatic abort_write_set(input thread_t t, input bit dirty, input int unsigned n);
+    line_addr_t line;
+    ld_kind_e kind;
+    int tag;
+    int lq;
+    int unsigned mark;
+    string what;
+    what = $sformatf("thread %0d, line in %s", t, dirty ? "M" : "E");
+    line = make_line(61000 + n, 40 + n);
+
+    `SMT.load_wait(t, 0, addr_of(line), kind, tag);
+    check(kind == LD_HIT, $sformatf("%s: the fill load answered %s", what, kind.name()));
+    if (dirty) `SMT.st(t, addr_of(line) + 56);
+    `SMT.quiet();
+    check(dirty ? `L2.dut_of(line) inside {MESI_E, MESI_M} : `L2.dut_of(line) == MESI_E,
+          $sformatf("%s: the L2 records the line as %s", what, mesi_name(`L2.dut_of(line))));
+
+    `CORE.park_next = 1;
+    `SMT.load_wait(t, t, addr_of(line) + 8, kind, tag);
+    `CORE.park_next = 0;
+    lq = `CORE.lq_of_tag(tag);
+    check(kind == LD_HIT && lq >= 0, $sformatf("%s: the parked load answered %s", what, kind.name()));
+
+    `SMT.tbegin(t);
+    `SMT.make_w(t, line, 32);
+    `T.cycles(4);
+    check(lq < 0 || notice_at[lq] == 0, $sformatf("%s: LQ %0d was noticed before the abort", what, lq));
+
+    mark = `SMT.log_size(t);
+    `SMT.tabort(t);
+    `SMT.wait_abort(t, mark, CAUSE_EXPLICIT, what);
+    `T.cycles(4);
+    check(abort_rsp_at[t] != 0, $sformatf("%s: no ABORT seen on the response port", what));
+    check(lq >= 0 && notice_at[lq] == abort_rsp_at[t] + 1,
+          $sformatf("%s: LQ %0d noticed at cycle %0d, expected %0d (the cycle after the ABORT)", what, lq,
+                    lq >= 0 ? notice_at[lq] : 0, abort_rsp_at[t] + 1));
+
+    peer_write_wait(line);
+    squash_lq(lq);
+    `T.cycles(12);
+    `SMT.quiet();
+  endtask
+
+  task automatic test_abort_write_set();
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.grant_modified_pct = 0;
+    `L2.grant_shared_pct = 0;
+    start_watch();
+    for (int t = 0; t < NumThreads; t++) begin
+      abort_write_set(thread_t'(t), 0, 2 * t);
+      abort_write_set(thread_t'(t), 1, 2 * t + 1);
+    end
+    watch = 0;
   endtask
 
   // SQUASH OF A LOAD IN FLIGHT

@@ -123,6 +123,7 @@ module tn_lsu
   err_rep_t    [NumLdPorts-1:0]               pipe_err;
   logic        [NumLdPorts-1:0]               ltt_first;
   logic        [NumLdPorts-1:0]               pipe_held;
+  drain_wr_t                                  txn_write;
 
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_pipe
     tn_lsu_pipe #(
@@ -172,6 +173,7 @@ module tn_lsu
         .p_loss_i      (p_loss_i),
         .sib_win_i     (sib_win_i),
         .sib_win_txn_i (sib_win_txn_i),
+        .txn_write_i   (txn_write),
         .snp_line_i    (snp_line_i),
         .snp_held_o    (pipe_held[p]),
         .train_o       (pf_train_o[p]),
@@ -186,12 +188,14 @@ module tn_lsu
   // TRANSACTION VIEWS
   thread_mask_t txn_active;
   thread_mask_t txn_aborting;
+  thread_mask_t txn_commit;
   thread_mask_t txn_abort;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       txn_active[t]   = txn_i[t].active;
       txn_aborting[t] = txn_i[t].aborting;
+      txn_commit[t]   = txn_i[t].commit_q;
       txn_abort[t]    = txn_i[t].abort_q;
     end
   end
@@ -229,11 +233,14 @@ module tn_lsu
       .m_loss_i        (m_loss_i),
       .p_loss_i        (p_loss_i),
       .sib_win_i       (sib_win_i),
+      .txn_write_i     (txn_write),
       .snp_line_i      (snp_line_i),
       .snp_held_o      (ltt_held),
       .ntc_valid_o     (ntc_valid_o),
       .ntc_mask_o      (ntc_mask_o),
       .txn_active_i    (txn_active),
+      .txn_commit_i    (txn_commit),
+      .txn_abort_i     (txn_abort),
       .bad_o           (ltt_bad),
       .err_o           (ltt_err)
   );
@@ -271,6 +278,7 @@ module tn_lsu
       .drain_ready_i    (drain_ready_i),
       .drain_done_i     (drain_done_i),
       .drain_halt_i     (drain_halt_i),
+      .txn_write_o      (txn_write),
       .unc_st_valid_o   (unc_st_valid_o),
       .unc_st_o         (unc_st_o),
       .unc_st_ready_i   (unc_st_ready_i),
@@ -430,16 +438,16 @@ module tn_lsu
 
   assign err_o = err_q;
 
-  // Configuration, the commit pulse and the depth are not used by the load and store side. Nor
-  // is the suspended flag, because an access carries its own mode in susp.
+  // Configuration and the depth are not used by the load and store side. Nor is the suspended
+  // flag, because an access carries its own mode in susp.
   /* verilator lint_off UNUSEDSIGNAL */
   cfg_t                                unused_cfg;
-  logic [NumThreads-1:0][DepthW+1:0] unused_txn;
+  logic [NumThreads-1:0][DepthW:0] unused_txn;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_cfg = cfg_i;
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      unused_txn[t] = {txn_i[t].commit_q, txn_i[t].suspended, txn_i[t].depth};
+      unused_txn[t] = {txn_i[t].suspended, txn_i[t].depth};
     end
   end
 

@@ -38,6 +38,7 @@ module tn_lsu_ltt
     input  loss_t                       m_loss_i,
     input  loss_t                       p_loss_i,
     input  loss_t     [SibWinDepth-1:0] sib_win_i,
+    input  drain_wr_t                   txn_write_i,
     input  line_ref_t                   snp_line_i,
     output logic                        snp_held_o,
     output logic                        ntc_valid_o,
@@ -45,6 +46,8 @@ module tn_lsu_ltt
 
     // STATUS
     input  thread_mask_t                        txn_active_i,
+    input  thread_mask_t                        txn_commit_i,
+    input  thread_mask_t                        txn_abort_i,
     output logic     [NumRetire+NumLdPorts-1:0] bad_o,
     output err_rep_t                            err_o
 );
@@ -286,6 +289,26 @@ module tn_lsu_ltt
 
   assign declined = inst_done_i.valid && inst_done_i.kind == INST_FILL && inst_done_i.sib_declined;
 
+  // WRITE SETS
+  // An executed entry keeps the threads whose W its line carries, from its read or from a
+  // transactional drain of the line since. The abort of such a thread invalidates the line, so
+  // the pulse is a loss for the entry. A commit or abort pulse ends the thread's W.
+  thread_mask_t               txn_pulse;
+  thread_mask_t [LqDepth-1:0] w_line;
+  logic         [LqDepth-1:0] abort_lost;
+
+  assign txn_pulse = txn_commit_i | txn_abort_i;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      w_line[i] = entry_q[i].w_line;
+      if (txn_write_i.valid && txn_write_i.line == entry_q[i].addr[PaW-1:OffW]) begin
+        w_line[i][txn_write_i.thread] = 1'b1;
+      end
+      abort_lost[i] = |(w_line[i] & txn_abort_i);
+    end
+  end
+
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;
   logic [   LqDepth-1:0] exec_lost;
@@ -300,7 +323,8 @@ module tn_lsu_ltt
                      && (loss_hit(s_loss_i, set, entry_q[i].way, thread)
                          || loss_hit(m_loss_i, set, entry_q[i].way, thread)
                          || loss_hit(p_loss_i, set, entry_q[i].way, thread)
-                         || win_hit(sib_win_i, set, entry_q[i].way, thread));
+                         || win_hit(sib_win_i, set, entry_q[i].way, thread)
+                         || abort_lost[i]);
     end
   end
 
@@ -310,6 +334,8 @@ module tn_lsu_ltt
     wr_busy    = '0;
 
     for (int i = 0; i < LqDepth; i++) begin
+      entry_d[i].w_line = w_line[i];
+
       // Fill progress and ownership losses
       unique case (entry_q[i].state)
         LTT_WAIT_MSHR: begin
@@ -371,11 +397,13 @@ module tn_lsu_ltt
         nxt.line_valid = 1'b0;
         nxt.declined   = 1'b0;
         nxt.port       = p[0];
+        nxt.w_line     = '0;
 
         unique case (wr_i[p].kind)
           LWR_EXEC: begin
             nxt.state      = wr_i[p].noticed ? LTT_NOTICED : LTT_EXEC;
             nxt.line_valid = 1'b1;
+            nxt.w_line     = wr_i[p].w_line;
           end
           LWR_DONE:  nxt.state = LTT_EXEC;
           LWR_WAIT_MSHR: begin
@@ -407,6 +435,7 @@ module tn_lsu_ltt
           default: begin
             // A core load replayed: the entry stays unless it was waiting
             nxt = cur;
+            nxt.w_line = w_line[wr_i[p].lq_id];
             if (wr_busy[p]) nxt.state = LTT_FREE;
           end
         endcase
@@ -426,6 +455,10 @@ module tn_lsu_ltt
       for (int i = 0; i < LqDepth; i++) begin
         if (sq_mask_i[i]) entry_d[i].state = LTT_FREE;
       end
+    end
+
+    for (int i = 0; i < LqDepth; i++) begin
+      entry_d[i].w_line = entry_d[i].w_line & ~txn_pulse;
     end
 
     // A squash of this cycle or earlier keeps the id out of the notice, whichever path noticed it
@@ -523,7 +556,14 @@ module tn_lsu_ltt
     `TN_ASSERT(SibWinNoticed_A,
                entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && on_window && !leaving[i]
                |=> ntc_mask_o[i])
+    `TN_ASSERT(AbortNoticed_A,
+               entry_q[i].state == LTT_EXEC && entry_q[i].line_valid
+               && |(entry_q[i].w_line & txn_abort_i) && !leaving[i]
+               |=> ntc_mask_o[i])
     `TN_ASSERT(SquashNotNoticed_A, sq_valid_i && sq_mask_i[i] |=> !ntc_mask_o[i])
+    for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
+      `TN_ASSERT(PulseEndsWLine_A, txn_commit_i[t] || txn_abort_i[t] |=> !entry_q[i].w_line[t])
+    end
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
@@ -533,6 +573,7 @@ module tn_lsu_ltt
   `TN_COVER(SlotDone_C, slot_done_o.valid)
   `TN_COVER(NoticedRetire_C, |noticed_retire_o)
   `TN_COVER(EvictAtRetire_C, |ret_lost)
+  `TN_COVER(AbortNotice_C, |(abort_lost & exec_lost & ~leaving))
   `TN_COVER(DeclinedReplay_C, replay_o[0].valid && replay_o[0].declined)
   `TN_COVER(OtherThreadLqId_C, |wr_busy && wr_i[0].valid && !wr_i[0].replay
             && entry_q[wr_i[0].lq_id].state inside {LTT_EXEC, LTT_NOTICED})

@@ -61,6 +61,7 @@ module tn_lsu_pipe
     input  loss_t                        p_loss_i,    // poisoned, written in this cycle
     input  loss_t      [SibWinDepth-1:0] sib_win_i,
     input  logic       [SibWinDepth-1:0] sib_win_txn_i,  // the entry's drain is transactional
+    input  drain_wr_t                    txn_write_i,
     input  line_ref_t                    snp_line_i,
     output logic                         snp_held_o,
 
@@ -122,6 +123,7 @@ module tn_lsu_pipe
     logic              noticed;
     logic              ntc_sent;  // notice already given on the way
     logic              win_ntc;   // noticed by a sibling drain, notice after the response
+    thread_mask_t      w_line;    // the line is W of these threads
   } c2_t;
 
   typedef struct packed {
@@ -156,6 +158,7 @@ module tn_lsu_pipe
     logic               noticed;
     logic               ntc_sent;
     logic               win_ntc;
+    thread_mask_t       w_line;
   } c3_t;
 
   typedef struct packed {
@@ -293,6 +296,32 @@ module tn_lsu_pipe
   assign c1_win_txn = c1_hit && win_txn_hit(sib_win_i, sib_win_txn_i, c1_set, tag_rsp_i.way,
                                             c1_q.thread);
 
+  // WRITE SETS
+  // A line W of a thread is lost at that thread's abort pulse. C1 reads the state with the pulse
+  // applied, so only C2 and C3 take it as a loss. A transactional drain is reported a cycle after
+  // its write, when C2 and C3 can hold loads that read the line before it.
+  thread_mask_t txn_abort;
+  thread_mask_t txn_pulse;
+  thread_mask_t c1_w_line;
+  thread_mask_t c2_w_line;
+  thread_mask_t c3_w_line;
+
+  function automatic thread_mask_t written(drain_wr_t wr, line_addr_t line);
+    return (wr.valid && wr.line == line) ? thread_mask_t'(1) << wr.thread : '0;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_abort[t] = txn_i[t].abort_q;
+      txn_pulse[t] = txn_i[t].abort_q || txn_i[t].commit_q;
+    end
+  end
+
+  assign c1_w_line = (c1_hit && tag_rsp_i.state.w) ? thread_mask_t'(1) << tag_rsp_i.state.owner
+                                                   : '0;
+  assign c2_w_line = c2_q.w_line | written(txn_write_i, c2_q.addr[PaW-1:OffW]);
+  assign c3_w_line = c3_q.w_line | written(txn_write_i, c3_q.addr[PaW-1:OffW]);
+
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
     c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
@@ -351,6 +380,7 @@ module tn_lsu_pipe
     c2_d.way      = tag_rsp_i.way;
     c2_d.line_p   = tag_rsp_i.state.p;
     c2_d.smb_idx  = smb_match_i.idx;
+    c2_d.w_line   = c1_w_line;
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
 
@@ -414,6 +444,7 @@ module tn_lsu_pipe
     c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way, c2_q.thread)
               || loss_hit(m_loss_i, c2_set, c2_q.way, c2_q.thread);
     c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way, c2_q.thread);
+    c2_loss = c2_loss || |(c2_w_line & txn_abort);
     c2_win  = win_hit(sib_win_i, c2_set, c2_q.way, c2_q.thread);
   end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
@@ -452,6 +483,7 @@ module tn_lsu_pipe
     c3_d.line     = c2_q.line;
     c3_d.way      = c2_q.way;
     c3_d.line_p   = c2_q.line_p;
+    c3_d.w_line   = c2_w_line & ~txn_pulse;
     c3_d.data     = align_word(c2_raw, c2_q.addr[2:0], c2_q.size);
     c3_d.kind     = LD_HIT;
     c3_d.cause    = RPL_NONE;
@@ -550,6 +582,7 @@ module tn_lsu_pipe
     c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way, c3_q.thread)
               || loss_hit(m_loss_i, c3_set, c3_q.way, c3_q.thread);
     c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way, c3_q.thread);
+    c3_loss = c3_loss || |(c3_w_line & txn_abort);
     c3_win  = win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
   end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
@@ -582,6 +615,7 @@ module tn_lsu_pipe
   assign ltt_wr_o.way = c3_q.way;
   assign ltt_wr_o.noticed = c3_noticed;
   assign ltt_wr_o.wait_id = c3_q.wait_id;
+  assign ltt_wr_o.w_line = c3_w_line & ~txn_pulse;
 
   assign pclr_o.valid = c3_live && c3_q.kind == LD_HIT && c3_q.line && c3_q.line_p;
   assign pclr_o.set = c3_set;
@@ -736,6 +770,8 @@ module tn_lsu_pipe
   `TN_ASSERT(SibWinC3Noticed_A,
              c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
              |-> c3_noticed)
+  `TN_ASSERT(AbortC3Noticed_A,
+             c3_q.valid && c3_q.line && |(c3_q.w_line & txn_abort) |-> c3_noticed)
   `TN_ASSERT_NEVER(NoticeKilled_A, |ntc_mask_o && sq_valid_i && |(ntc_mask_o & sq_mask_i))
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
   `TN_ASSERT(ReplayCauseOnlyOnReplay_A,
@@ -772,6 +808,7 @@ module tn_lsu_pipe
   `TN_COVER(CorrectionLane_C, cor_valid_o)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)
+  `TN_COVER(AbortInflightNotice_C, c3_q.valid && c3_q.line && |(c3_q.w_line & txn_abort))
 
 `ifndef TN_ASSERT_OFF
   // C1 met an open window of the other thread's transactional drain on the load's line. Marked

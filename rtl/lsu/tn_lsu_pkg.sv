@@ -32,6 +32,7 @@ package tn_lsu_pkg;
     logic               holds_slot;  // replay holds back its slot's done pulse
     logic               declined;    // its fill was declined: answer REPLAY at the replay
     logic               port;        // a waiting load answers on the port that took it
+    thread_mask_t       w_line;      // the line is W of these threads
   } ltt_entry_t;
 
   typedef struct packed {
@@ -75,7 +76,15 @@ package tn_lsu_pkg;
     way_t               way;
     logic               noticed;
     logic [MshrIdW-1:0] wait_id;
+    thread_mask_t       w_line;
   } ltt_wr_t;
+
+  // A transactional drain that wrote its line in the cycle before
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+    thread_t    thread;
+  } drain_wr_t;
 
   // STORE MERGE BUFFER
   typedef enum logic [2:0] {

@@ -30,10 +30,9 @@ module tn_lsu_smb
     input  slot_ev_t      slot_ready_i,
     output s_drain_req_t  drain_req_o,
     input  logic          drain_ready_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the index of an answer is only checked
     input  s_drain_done_t drain_done_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  drain_halt_t   drain_halt_i,
+    output drain_wr_t     txn_write_o,     // a transactional drain wrote its line
     output logic          unc_st_valid_o,
     output st_req_t       unc_st_o,
     input  logic          unc_st_ready_i,
@@ -288,6 +287,13 @@ module tn_lsu_smb
   // Answers of the other epoch come from cancelled drains and are ignored.
   assign answer = drain_done_i.valid && drain_done_i.epoch == epoch_q;
   assign rewind = answer && drain_done_i.result inside {DRAIN_NOT_OWNED, DRAIN_RETRY};
+
+  // The answer comes in S6, a cycle after the write. Only answers of the current epoch write,
+  // because every drain behind a failed one is cancelled.
+  assign txn_write_o.valid  = answer && drain_done_i.result == DRAIN_DONE
+                              && entry_q[drain_done_i.smb].txn;
+  assign txn_write_o.line   = entry_q[drain_done_i.smb].row[RowTagW-1:1];
+  assign txn_write_o.thread = entry_q[drain_done_i.smb].thread;
 
   always_comb begin
     head_pop = 1'b0;
