@@ -42,6 +42,9 @@ resume tests).
 
 ``tn_tb_smt_tests`` holds the two-thread tests (section Two-thread tests).
 
+``tn_tb_notice_tests`` holds the notice tests of the design team (section
+Notice tests).
+
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
@@ -1830,6 +1833,35 @@ The two cases at the edge of the window fire only where such a lookup occurs.
 None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
 ``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
 
+Notice tests
+~~~~~~~~~~~~
+
+The notice tests are in ``tn_tb_notice_tests``, with seeds from 3301. Their
+monitor of the load, squash, notice and transaction response ports counts its
+own cycles. While a test runs, it fails any notice of an LQ id in a cycle after
+the id was squashed, unless a load with that id was taken after the squash.
+
+========================  ============================================================  ===================================
+test                      covers                                                        status on this tree
+========================  ============================================================  ===================================
+``ntc_abort_write_set``   a plain load of a line in E, or in M after a plain store,     passes
+                          hits and stays unretired. A transactional store of its
+                          thread makes the line W, and TABORT invalidates it. The load
+                          must be noticed in the cycle after the ABORT response, before
+                          a peer's write of the line. Both threads, E and M
+``ntc_squash_inflight``   120 rounds of a peer's write of a present line, a load of     passes
+                          the line taken 0 to 9 cycles later, and its squash one to
+                          five cycles after it was taken
+``ntc_squash_waiting``    120 rounds of a load that misses, a peer's write of its line  passes
+                          6 to 30 cycles later, and the load's squash 0 to 8 cycles
+                          after that
+========================  ============================================================  ===================================
+
+``ntc_squash_waiting`` does not reach a loss of a line while a table replay of
+a squashed load is in the load pipe, because the L2 model sends the peer's
+snoop only after the fill acknowledgement, which waits for the replays. The
+tn_lsu_pipe proof covers that case (``NoticeOfDeadLoad``, see Formal proofs).
+
 Store order of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2474,8 +2506,8 @@ with the ``TN_`` macros, which runs in every top-level test because
 first five jobs below each restate a contract of the microarchitecture note.
 Those of tn_mshr_fb, tn_mshr and tn_lsu_ltt were written from the units'
 ports and their own assertions, and have not been checked against that note.
-The tn_lsu_pipe property restates the suspended-load rule of the interface
-specification.
+The tn_lsu_pipe properties restate the suspended-load rule and the squash rule
+of notices of the interface specification.
 
 tn_conflict, tn_txn and tn_fabric are proved at full size. tn_wb, tn_tag,
 tn_lsu_smb and tn_lsu_pipe read a copy of ``tn_pkg`` that ``make formal``
@@ -2545,14 +2577,18 @@ The properties are:
   of its port entered the queue twice in that time. The load's state is
   followed from the table's ports alone, and the bound is 10 cycles at the
   proof's two LQ ids and 258 at the full 64, where the assertion runs in the
-  simulator.
+  simulator. No notice names a load in the cycle after its squash
+  (``SquashEndsNotice``).
 * tn_lsu_pipe: a cached suspended load that finds, in C1 and while a
   transaction is active, a hit way with W or a live transactional store
   buffer entry (``txn_overlap``) is never answered HIT in C3
   (``SuspHitTxnData``) and gives no correction in C4
-  (``SuspCorrectedTxnData``). The checker follows each load from the pipe's
-  request and replay ports with registers of its own, and reads none of the
-  pipe's stage registers.
+  (``SuspCorrectedTxnData``). A notice from the pipe names only a load held
+  in C1 to C4 that has not been squashed since its C0, and a table replay
+  also counts as squashed when its LQ id was squashed in the cycle before its
+  C0, in which the table picked it (``NoticeOfDeadLoad``). The checker
+  follows each load from the pipe's request and replay ports with registers
+  of its own, and reads none of the pipe's stage registers.
 * tn_lsu_smb: entries leave the store merge buffer in the order they were
   taken (``FreeInOrder``), and every DONE answer that the buffer takes names
   the oldest entry it holds (``DoneInOrder``). The checker keeps its own queue
@@ -2599,8 +2635,8 @@ the head of the queue), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
-answered REPLAY with ``RPL_TXN`` and one answered HIT (tn_lsu_pipe, cover depth
-8), and a rewind with
+answered REPLAY with ``RPL_TXN``, one answered HIT and a notice of a live
+load in C3 (tn_lsu_pipe, cover depth 8), and a rewind with
 drains behind the failed one, an ignored answer of a cancelled drain and a
 DONE answer with three drains in flight (tn_lsu_smb).
 

@@ -209,8 +209,21 @@ module tn_lsu_ltt_props
                && !(mshr_done_i.valid && mshr_done_i.slot == slot_ready_i.slot);
   end
 
+  // NOTICES OF SQUASHED LOADS
+  // No notice names a load in the cycle after its squash
+  logic [LqDepth-1:0] squashed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squashed_q <= '0;
+    end else begin
+      squashed_q <= sq_valid_i ? sq_mask_i : '0;
+    end
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(ReplayLate, late != '0)
+  `TN_ASSERT_NEVER(SquashEndsNotice, (ntc_mask_o & squashed_q) != '0)
 `ifndef FORMAL
   `TN_ASSERT_NEVER(WaitSlotBeforeDone, wait_early != '0)
   `TN_ASSERT_NEVER(ReadyBeforeDone, ready_early)
@@ -294,11 +307,6 @@ module tn_lsu_ltt_props
       replay_late : assert (late == '0);
     end
   end
-
-  // No notice names a load in the cycle after its squash
-  logic [LqDepth-1:0] squashed_q;
-
-  always @(posedge clk_i) squashed_q <= sq_valid_i ? sq_mask_i : '0;
 
   always @(*) begin
     if (rst_ni && !init_q) begin

@@ -1,4 +1,5 @@
-// Isolation properties of one load pipe, bound into every tn_lsu_pipe.
+// Isolation properties and notices of squashed loads for one load pipe, bound into every
+// tn_lsu_pipe.
 `include "tn_assert.svh"
 
 module tn_lsu_pipe_props
@@ -14,6 +15,9 @@ module tn_lsu_pipe_props
     input tag_lookup_rsp_t                  tag_rsp_i,
     input smb_match_t                       smb_match_i,
     input txn_state_t      [NumThreads-1:0] txn_i,
+    input logic                             sq_valid_i,
+    input logic            [   LqDepth-1:0] sq_mask_i,
+    input logic            [   LqDepth-1:0] ntc_mask_o,
     input loss_t          [SibWinDepth-1:0] sib_win_i,
     input logic           [SibWinDepth-1:0] sib_win_txn_i,
     input logic                             rsp_valid_o,
@@ -98,6 +102,53 @@ module tn_lsu_pipe_props
   `TN_ASSERT_NEVER(CorrectedTxnWindow, window_q[2] && cor_valid_o)
   `TN_ASSERT_NEVER(AbortTxnWindow, window_q[1] && !sib_q[1] && c3_sib_conflict)
 
+  // NOTICES OF SQUASHED LOADS
+  // The checker keeps the LQ id of the load in each of C1 to C4, and marks it dead at a squash of
+  // its id from its C0 on. A table replay is also dead when its id was squashed in the cycle
+  // before C0, because the table picked it in that cycle and freed its entry. A notice may name
+  // only an id that some live stage holds.
+  typedef struct packed {
+    logic             valid;
+    logic [LqIdW-1:0] lq_id;
+    logic             dead;
+  } stage_t;
+
+  logic   [LqDepth-1:0] squash_now;
+  logic   [LqDepth-1:0] squashed_q;
+  stage_t               c0_stage;
+  stage_t [        4:1] stage_q;  // C1 to C4
+  logic   [LqDepth-1:0] live_ids;
+
+  assign squash_now = sq_valid_i ? sq_mask_i : '0;
+
+  always @(*) begin
+    c0_stage.valid = replay_i.valid || (req_valid_i && req_ready_o);
+    c0_stage.lq_id = replay_i.valid ? replay_i.lq_id : req_i.lq_id;
+    c0_stage.dead  = squash_now[c0_stage.lq_id] || (replay_i.valid && squashed_q[replay_i.lq_id]);
+    live_ids = '0;
+    for (int k = 1; k <= 4; k++) begin
+      if (stage_q[k].valid && !stage_q[k].dead && !squash_now[stage_q[k].lq_id]) begin
+        live_ids[stage_q[k].lq_id] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squashed_q <= '0;
+      stage_q    <= '0;
+    end else begin
+      squashed_q <= squash_now;
+      stage_q[1] <= c0_stage;
+      for (int k = 2; k <= 4; k++) begin
+        stage_q[k]      <= stage_q[k-1];
+        stage_q[k].dead <= stage_q[k-1].dead || squash_now[stage_q[k-1].lq_id];
+      end
+    end
+  end
+
+  `TN_ASSERT_NEVER(NoticeOfDeadLoad, (ntc_mask_o & ~live_ids) != '0)
+
   // PROOF
   // Every input is free after reset.
 `ifdef FORMAL
@@ -118,6 +169,7 @@ module tn_lsu_pipe_props
       hit_txn_window : assert (!(window_q[1] && rsp_valid_o && rsp_o.kind == LD_HIT));
       corrected_txn_window : assert (!(window_q[2] && cor_valid_o));
       abort_txn_window : assert (!(window_q[1] && !sib_q[1] && c3_sib_conflict));
+      notice_of_dead_load : assert ((ntc_mask_o & ~live_ids) == '0);
     end
   end
 
@@ -130,6 +182,7 @@ module tn_lsu_pipe_props
                            && rsp_o.replay == RPL_TXN);
       window_reached : cover (window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
                               && rsp_o.replay == RPL_TXN);
+      notice_reached : cover (stage_q[3].valid && !stage_q[3].dead && ntc_mask_o != '0);
     end
   end
 `endif
