@@ -46,6 +46,7 @@ module tn_lsu_ltt
     input  loss_t                       m_loss_i,
     input  loss_t                       p_loss_i,
     input  loss_t     [SibWinDepth-1:0] sib_win_i,
+    input  drain_wr_t                   txn_write_i,
     input  line_ref_t                   snp_line_i,
     output logic                        snp_held_o,
     output logic                        ntc_valid_o,
@@ -53,6 +54,8 @@ module tn_lsu_ltt
 
     // STATUS
     input  thread_mask_t                        txn_active_i,
+    input  thread_mask_t                        txn_commit_i,
+    input  thread_mask_t                        txn_abort_i,
     output logic     [NumRetire+NumLdPorts-1:0] bad_o,
     output err_rep_t                            err_o
 );
@@ -371,6 +374,26 @@ module tn_lsu_ltt
 
   assign declined = inst_done_i.valid && inst_done_i.kind == INST_FILL && inst_done_i.sib_declined;
 
+  // WRITE SETS
+  // An executed entry keeps the threads whose W its line carries, from its read or from a
+  // transactional drain of the line since. The abort of such a thread invalidates the line, so
+  // the pulse is a loss for the entry. A commit or abort pulse ends the thread's W.
+  thread_mask_t               txn_pulse;
+  thread_mask_t [LqDepth-1:0] w_line;
+  logic         [LqDepth-1:0] abort_lost;
+
+  assign txn_pulse = txn_commit_i | txn_abort_i;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      w_line[i] = entry_q[i].w_line;
+      if (txn_write_i.valid && txn_write_i.line == entry_q[i].addr[PaW-1:OffW]) begin
+        w_line[i][txn_write_i.thread] = 1'b1;
+      end
+      abort_lost[i] = |(w_line[i] & txn_abort_i);
+    end
+  end
+
   // ENTRY UPDATE
   logic [NumLdPorts-1:0] wr_busy;
   logic [   LqDepth-1:0] exec_lost;
@@ -385,7 +408,8 @@ module tn_lsu_ltt
                      && (loss_hit(s_loss_i, set, entry_q[i].way, thread)
                          || loss_hit(m_loss_i, set, entry_q[i].way, thread)
                          || loss_hit(p_loss_i, set, entry_q[i].way, thread)
-                         || win_hit(sib_win_i, set, entry_q[i].way, thread));
+                         || win_hit(sib_win_i, set, entry_q[i].way, thread)
+                         || abort_lost[i]);
     end
   end
 
@@ -395,6 +419,8 @@ module tn_lsu_ltt
     wr_busy    = '0;
 
     for (int i = 0; i < LqDepth; i++) begin
+      entry_d[i].w_line = w_line[i];
+
       // Fill progress and ownership losses
       unique case (entry_q[i].state)
         LTT_WAIT_MSHR: begin
@@ -456,11 +482,13 @@ module tn_lsu_ltt
         nxt.line_valid = 1'b0;
         nxt.declined   = 1'b0;
         nxt.port       = p[0];
+        nxt.w_line     = '0;
 
         unique case (wr_i[p].kind)
           LWR_EXEC: begin
             nxt.state      = wr_i[p].noticed ? LTT_NOTICED : LTT_EXEC;
             nxt.line_valid = 1'b1;
+            nxt.w_line     = wr_i[p].w_line;
           end
           LWR_DONE:  nxt.state = LTT_EXEC;
           LWR_WAIT_MSHR: begin
@@ -498,6 +526,7 @@ module tn_lsu_ltt
           default: begin
             // A core load replayed: the entry stays unless it was waiting
             nxt = cur;
+            nxt.w_line = w_line[wr_i[p].lq_id];
             if (wr_busy[p]) nxt.state = LTT_FREE;
           end
         endcase
@@ -519,9 +548,15 @@ module tn_lsu_ltt
       end
     end
 
+    for (int i = 0; i < LqDepth; i++) begin
+      entry_d[i].w_line = entry_d[i].w_line & ~txn_pulse;
+    end
+
+    // A squash of this cycle or earlier keeps the id out of the notice, whichever path noticed it
     for (int p = 0; p < NumLdPorts; p++) begin
       ntc_mask_d = ntc_mask_d | pipe_ntc_i[p];
     end
+    if (sq_valid_i) ntc_mask_d = ntc_mask_d & ~sq_mask_i;
     ntc_valid_d = |ntc_mask_d;
   end
 
@@ -633,6 +668,14 @@ module tn_lsu_ltt
     `TN_ASSERT(HeldSlotArmed_A,
                entry_q[i].state == LTT_READY && entry_q[i].holds_slot
                |-> armed_q[entry_q[i].wait_id[FbIdW-1:0]])
+    `TN_ASSERT(AbortNoticed_A,
+               entry_q[i].state == LTT_EXEC && entry_q[i].line_valid
+               && |(entry_q[i].w_line & txn_abort_i) && !leaving[i]
+               |=> ntc_mask_o[i])
+    `TN_ASSERT(SquashNotNoticed_A, sq_valid_i && sq_mask_i[i] |=> !ntc_mask_o[i])
+    for (genvar t = 0; t < NumThreads; t++) begin : g_thread_checks
+      `TN_ASSERT(PulseEndsWLine_A, txn_commit_i[t] || txn_abort_i[t] |=> !entry_q[i].w_line[t])
+    end
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
@@ -648,6 +691,7 @@ module tn_lsu_ltt
             && entry_q[wr_i[0].lq_id].holds_slot)
   `TN_COVER(ReplacedInFlight_C, flight_q[0][Stages-1] && flight_stale_q[0][Stages-1]
             && entry_q[flight_id_q[0][Stages-1]].state == LTT_ISSUED)
+  `TN_COVER(AbortNotice_C, |(abort_lost & exec_lost & ~leaving))
   `TN_COVER(DeclinedReplay_C, replay_o[0].valid && replay_o[0].declined)
   `TN_COVER(OtherThreadLqId_C, |wr_busy && wr_i[0].valid && !wr_i[0].replay
             && entry_q[wr_i[0].lq_id].state inside {LTT_EXEC, LTT_NOTICED})

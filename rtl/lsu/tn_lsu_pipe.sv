@@ -72,6 +72,7 @@ module tn_lsu_pipe
     input  loss_t                        p_loss_i,    // poisoned, written in this cycle
     input  loss_t      [SibWinDepth-1:0] sib_win_i,
     input  logic       [SibWinDepth-1:0] sib_win_txn_i,  // the entry's drain is transactional
+    input  drain_wr_t                    txn_write_i,
     input  line_ref_t                    snp_line_i,
     output logic                         snp_held_o,
 
@@ -138,6 +139,7 @@ module tn_lsu_pipe
     logic              unsent;
     logic              unc_park;  // uncached load answered MISS to wait for its token
     logic [SmbIdW:0]   unc_token;
+    thread_mask_t      w_line;    // the line is W of these threads
   } c2_t;
 
   typedef struct packed {
@@ -176,6 +178,7 @@ module tn_lsu_pipe
     logic               unsent;
     logic               unc_park;
     logic [SmbIdW:0]    unc_token;
+    thread_mask_t       w_line;
   } c3_t;
 
   typedef struct packed {
@@ -250,6 +253,10 @@ module tn_lsu_pipe
   endfunction
 
   // C0
+  // A replay picked in the cycle of its squash still leaves the table, so the squash of the
+  // cycle before C0 kills it too.
+  logic [LqDepth-1:0] sq_prev_q;
+
   assign req_ready_o = ready_en_i && !replay_i.valid;
 
   always_comb begin
@@ -283,7 +290,8 @@ module tn_lsu_pipe
       c1_d.uncached = req_i.uncached;
       c1_d.pc       = req_i.pc;
     end
-    c1_d.kill = sq_valid_i && sq_mask_i[c1_d.lq_id];
+    c1_d.kill = (sq_valid_i && sq_mask_i[c1_d.lq_id])
+                || (replay_i.valid && sq_prev_q[replay_i.lq_id]);
   end
 
   assign tag_req_o.valid = c1_d.valid && !c1_d.uncached;
@@ -352,6 +360,30 @@ module tn_lsu_pipe
   assign c1_past_smb = c1_q.holds_slot && smb_match_i.overlap && !smb_match_i.forward;
   assign c1_forward  = smb_match_i.forward || (c1_past_smb && smb_match_i.oldest_covers);
 
+  // WRITE SETS
+  // A line W of a thread is lost at that thread's abort pulse. C1 reads the state with the pulse
+  // applied, so only C2 and C3 take it as a loss. A transactional drain is reported a cycle after
+  // its write, when C2 and C3 can hold loads that read the line before it.
+  thread_mask_t txn_abort;
+  thread_mask_t c1_w_line;
+  thread_mask_t c2_w_line;
+  thread_mask_t c3_w_line;
+
+  function automatic thread_mask_t written(drain_wr_t wr, line_addr_t line);
+    return (wr.valid && wr.line == line) ? thread_mask_t'(1) << wr.thread : '0;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      txn_abort[t] = txn_i[t].abort_q;
+    end
+  end
+
+  assign c1_w_line = (c1_hit && tag_rsp_i.state.w) ? thread_mask_t'(1) << tag_rsp_i.state.owner
+                                                   : '0;
+  assign c2_w_line = c2_q.w_line | written(txn_write_i, c2_q.addr[PaW-1:OffW]);
+  assign c3_w_line = c3_q.w_line | written(txn_write_i, c3_q.addr[PaW-1:OffW]);
+
   always_comb begin
     c1_loss = loss_hit(s_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
     c1_loss = c1_loss || loss_hit(m_loss_i, c1_set, tag_rsp_i.way, c1_q.thread);
@@ -419,6 +451,7 @@ module tn_lsu_pipe
                      | retired(ret_rset_i, c1_set, tag_rsp_i.way, txn_active))
                     & txn_active & ~txn_pulse;
     c2_d.smb_idx  = smb_match_i.idx;
+    c2_d.w_line   = c1_w_line;
     c2_d.cause    = RPL_NONE;
     c2_d.err      = LDERR_NONE;
     c2_d.unsent   = c1_q.unsent;
@@ -487,6 +520,7 @@ module tn_lsu_pipe
     c2_loss = loss_hit(s_loss_i, c2_set, c2_q.way, c2_q.thread)
               || loss_hit(m_loss_i, c2_set, c2_q.way, c2_q.thread);
     c2_loss = c2_loss || loss_hit(p_loss_i, c2_set, c2_q.way, c2_q.thread);
+    c2_loss = c2_loss || |(c2_w_line & txn_abort);
     c2_win  = win_hit(sib_win_i, c2_set, c2_q.way, c2_q.thread);
   end
   assign c2_kill = c2_q.kill || (sq_valid_i && sq_mask_i[c2_q.lq_id]);
@@ -526,6 +560,7 @@ module tn_lsu_pipe
     c3_d.line_p   = c2_q.line_p;
     c3_d.txn_sets = (c2_q.txn_sets | retired(ret_rset_i, c2_set, c2_q.way, txn_active))
                     & txn_active & ~txn_pulse;
+    c3_d.w_line   = c2_w_line & ~txn_pulse;
     c3_d.data     = align_word(c2_raw, c2_q.addr[2:0], c2_q.size);
     c3_d.kind     = LD_HIT;
     c3_d.cause    = RPL_NONE;
@@ -637,6 +672,7 @@ module tn_lsu_pipe
     c3_loss = loss_hit(s_loss_i, c3_set, c3_q.way, c3_q.thread)
               || loss_hit(m_loss_i, c3_set, c3_q.way, c3_q.thread);
     c3_loss = c3_loss || loss_hit(p_loss_i, c3_set, c3_q.way, c3_q.thread);
+    c3_loss = c3_loss || |(c3_w_line & txn_abort);
     c3_win  = win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread);
   end
   assign c3_noticed = c3_q.noticed || (c3_q.valid && c3_q.line && (c3_loss || c3_win));
@@ -680,6 +716,7 @@ module tn_lsu_pipe
   assign ltt_wr_o.noticed = c3_noticed;
   assign ltt_wr_o.wait_id = c3_q.wait_id;
   assign ltt_wr_o.missed = c3_q.missed;
+  assign ltt_wr_o.w_line = c3_w_line & ~txn_pulse;
 
   assign pclr_o.valid = c3_live && c3_q.kind == LD_HIT && c3_q.line && c3_q.line_p;
   assign pclr_o.set = c3_set;
@@ -746,16 +783,17 @@ module tn_lsu_pipe
 
   // IN-FLIGHT NOTICES
   // A load that read a line in a sibling drain window gets its notice in the cycle after its
-  // response, on either lane, unless a loss has already noticed it on its way.
+  // response, on either lane, unless a loss has already noticed it on its way. A squashed load
+  // gets none.
   always_comb begin
     ntc_mask_o = '0;
-    if (c1_q.valid && c1_hit && c1_loss) begin
+    if (c1_q.valid && c1_hit && c1_loss && !c2_d.kill) begin
       ntc_mask_o[c1_q.lq_id] = 1'b1;
     end
-    if (c2_q.valid && c2_q.line && c2_loss) begin
+    if (c2_q.valid && c2_q.line && c2_loss && !c2_kill) begin
       ntc_mask_o[c2_q.lq_id] = 1'b1;
     end
-    if (c3_q.valid && c3_q.line && c3_loss) begin
+    if (c3_live && c3_q.line && c3_loss) begin
       ntc_mask_o[c3_q.lq_id] = 1'b1;
     end
     if (c3_live && c3_win_ntc && !c3_q.ce) begin
@@ -805,6 +843,7 @@ module tn_lsu_pipe
     if (!rst_ni) begin
       s_loss_q <= '0;
       m_loss_q <= '0;
+      sq_prev_q <= '0;
       c1_q <= '0;
       c2_q <= '0;
       c3_q <= '0;
@@ -812,6 +851,7 @@ module tn_lsu_pipe
     end else begin
       s_loss_q <= s_loss_i;
       m_loss_q <= m_loss_i;
+      sq_prev_q <= sq_valid_i ? sq_mask_i : '0;
       c1_q <= c1_d;
       c2_q <= c2_d;
       c3_q <= c3_d;
@@ -846,6 +886,9 @@ module tn_lsu_pipe
   `TN_ASSERT(SibWinC3Noticed_A,
              c3_q.valid && c3_q.line && win_hit(sib_win_i, c3_set, c3_q.way, c3_q.thread)
              |-> c3_noticed)
+  `TN_ASSERT(AbortC3Noticed_A,
+             c3_q.valid && c3_q.line && |(c3_q.w_line & txn_abort) |-> c3_noticed)
+  `TN_ASSERT_NEVER(NoticeKilled_A, |ntc_mask_o && sq_valid_i && |(ntc_mask_o & sq_mask_i))
   `TN_ASSERT_NEVER(BufferReadCached_A, fb_rd_req_o.valid && !c1_q.uncached)
   `TN_ASSERT_NEVER(UnsentIsUncached_A, c1_q.valid && c1_q.unsent && !(c1_q.replay && c1_q.uncached))
   `TN_ASSERT_NEVER(ParkedGoes_A, miss_go_o && c2_q.unc_park)
@@ -893,6 +936,7 @@ module tn_lsu_pipe
   `TN_COVER(WokenOldestForward_C, c1_q.valid && c1_past_smb && smb_match_i.oldest_covers)
   `TN_COVER(Forward_C, c2_q.valid && c2_q.path == PATH_FORWARD)
   `TN_COVER(InflightNotice_C, |ntc_mask_o)
+  `TN_COVER(AbortInflightNotice_C, c3_q.valid && c3_q.line && |(c3_q.w_line & txn_abort))
 
 `ifndef TN_ASSERT_OFF
   // C1 met an open window of the other thread's transactional drain on the load's line. Marked
