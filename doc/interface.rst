@@ -158,7 +158,10 @@ installed, and normally returns as a HIT. Such replays go ahead of core
 requests, so ``ld_req_ready_o`` of the port is low in the cycles they use. A
 load whose LQ id is squashed while it waits gets no response. Nor does a
 load squashed after it is taken and before its response: it gets no response
-and no correction, and raises no error report and no abort.
+and no correction, and raises no error report and no abort. The one exception
+is a load with both ``txn`` and ``susp``, whose error and request are raised in
+the cycle after it is taken (see Illegal sequences), so that a squash after
+that cycle does not withdraw them.
 
 Replay causes:
 
@@ -559,6 +562,10 @@ choice:
   log takes the first of: the command's own error, the retire of a noticed
   load, an access with both ``txn`` and ``susp``, a transactional access with
   no transaction, a stray acknowledgement, an uncached transactional access.
+  A load's error arises in the cycle of its response, three cycles after it is
+  taken, except that of a load with both ``txn`` and ``susp``, which arises in
+  the cycle after it is taken. A store's, a command's and an acknowledgement's
+  error arises in the cycle in which it is taken.
 
 The core follows three rules. It sends TEND only after every older store has
 been taken on the store port. It never forwards a transactional store to a

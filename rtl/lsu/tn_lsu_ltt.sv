@@ -269,6 +269,11 @@ module tn_lsu_ltt
     for (int p = 0; p < NumLdPorts; p++) begin
       if (replay_q[p].valid && replay_q[p].holds_slot) slot_pending[replay_q[p].slot] = 1'b1;
       if (slot_hold_i[p].valid) slot_pending[slot_hold_i[p].slot] = 1'b1;
+      // A core load that finds its slot installed takes the hold in this cycle's write
+      if (wr_i[p].valid && wr_i[p].kind == LWR_WAIT_SLOT && !wr_i[p].replay
+          && installed_q[wr_i[p].wait_id[FbIdW-1:0]]) begin
+        slot_pending[wr_i[p].wait_id[FbIdW-1:0]] = 1'b1;
+      end
       for (int s = 0; s < 2; s++) begin
         logic [LqIdW-1:0] id;
         id = flight_id_q[p][Stages-2+s];
