@@ -2124,7 +2124,8 @@ test                            covers                                          
                                 WriteBack held, and a peer read takes snoop data that carries
                                 the poison (``SnoopHitsPoisoned``)
 ``cover_susp_outranked``        a transactional load of a poisoned line and a load with         passes
-                                ``txn`` and ``susp`` answered in one cycle: the abort has
+                                ``txn`` and ``susp`` taken two cycles later, so that both
+                                requests are raised in one cycle: the abort has
                                 cause poison, and ``EV_ABT_POISON``, ``EV_ABT_SUSP`` and
                                 ``EV_BAD_TXN`` move by one while ``EV_ABT_ILLEGAL`` stays
                                 (``CoverSuspAbortOutranked``)

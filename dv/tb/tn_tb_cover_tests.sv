@@ -36,6 +36,7 @@ module tn_tb_cover_tests
   // PORT MONITOR
   // ===========================================================================
   longint unsigned both_answered_at;  // last cycle with a load response on both ports
+  longint unsigned answered_at[NumLdPorts];  // last cycle with a load response, by port
   longint unsigned req_at[line_addr_t];  // last REQ for a line
   logic [FabIdW-1:0] req_id[line_addr_t];
   req_op_e         req_op[line_addr_t];
@@ -48,6 +49,7 @@ module tn_tb_cover_tests
 
   always @(posedge clk_i) begin
     if (tn_tb_top.ld_rsp_valid == '1) both_answered_at = cycle;
+    for (int p = 0; p < NumLdPorts; p++) if (tn_tb_top.ld_rsp_valid[p]) answered_at[p] = cycle;
     for (int p = 0; p < NumLdPorts; p++)
       if (tn_tb_top.ld_rsp_valid[p] && tn_tb_top.ld_rsp[p].kind == LD_MISS) missed_at[tn_tb_top.ld_rsp[p].lq_id] = cycle;
     if (tn_tb_top.req_valid) begin
@@ -350,8 +352,9 @@ module tn_tb_cover_tests
   // SUSPENDED ACCESS OUTRANKED
   // ===========================================================================
   // A load with both txn and susp on port 1 raises an illegal-sequence abort in the cycle in
-  // which a transactional load of a poisoned line on port 0 raises poison. Poison ranks above
-  // the illegal sequence, and EV_ABT_SUSP counts the abort all the same.
+  // which a transactional load of a poisoned line on port 0 raises poison. The first raises its
+  // request in C1 and the second in C3, so the load with both flags is taken two cycles later.
+  // Poison ranks above the illegal sequence, and EV_ABT_SUSP counts the abort all the same.
   task automatic test_susp_outranked();
     line_addr_t poisoned;
     line_addr_t plain;
@@ -387,11 +390,12 @@ module tn_tb_cover_tests
       @(posedge clk_i);
       issued = cycle;
       void'(`CORE.load(0, addr_of(poisoned) + 16, SIZE_8, 1));
+      repeat (2) @(posedge clk_i);
       void'(`CORE.load(1, addr_of(plain) + 16, SIZE_8, 1, 0, 0, '0, -1, 1));
       `SU.wait_abort(mark, CAUSE_POISON, "poison beside a load with txn and susp");
       `T.wait_quiet();
-      met = both_answered_at > issued;
-      note($sformatf("try %0d: both loads answered in one cycle: %0b", tries, met));
+      met = answered_at[0] > issued && answered_at[1] == answered_at[0] + 2;
+      note($sformatf("try %0d: both requests raised in one cycle: %0b", tries, met));
 
       `T.counter(EV_ABT_SUSP, susp_after);
       `T.counter(EV_ABT_POISON, poison_after);
@@ -406,7 +410,7 @@ module tn_tb_cover_tests
       log_clear();
       tries++;
     end
-    check(met, "the two loads never reached the cache in the same cycle");
+    check(met, "the two requests were never raised in the same cycle");
   endtask
 
   // ===========================================================================
