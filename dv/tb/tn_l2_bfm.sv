@@ -47,6 +47,7 @@ module tn_l2_bfm
   bit          poison_lines[line_addr_t];
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
   bit          hold_notice_acks = 0;  // a notice acknowledgement at the head of RSP waits
+  bit          acks_at_latency = 0;  // notices and clears are answered after a latency drawn as for reads
 
   // MARK KNOBS
   bit           early_marked_apply = 0;  // marked notices and WriteBacks skip the wait for earlier snoops
@@ -113,6 +114,7 @@ module tn_l2_bfm
     thread_mask_t    marks;
     logic [NtcIdW-1:0] id;
     longint unsigned taken;
+    longint unsigned ready;  // not applied before this cycle
   } marked_notice_t;
 
   // ===========================================================================
@@ -157,12 +159,14 @@ module tn_l2_bfm
   int unsigned    peer_owner[line_addr_t];  // peer granted E, or M by its write
   bit             peer_dirty[line_addr_t];
   marked_notice_t marked_notices[$];  // waiting for earlier snoops of their line
+  marked_notice_t timed_notices[$];  // waiting for their latency, with acks_at_latency
   thread_mask_t   notice_marks[8];
   thread_mask_t   wb_marks[32];
   bit             clear_busy;  // taken, acknowledgement not yet sent
   bit             clear_ack_queued;
   thread_mask_t   clear_threads;
   longint unsigned clear_taken;
+  longint unsigned clear_ready;
 
   int unsigned give_req, give_wdat, give_srsp;
   int unsigned out_req, out_wdat, out_srsp;
@@ -293,13 +297,21 @@ module tn_l2_bfm
   // clear waits for every earlier snoop and for the fill acknowledgements of
   // every answer formed before it.
   function automatic void settle_marks();
+    for (int k = 0; k < timed_notices.size(); k++)
+      if (timed_notices[k].ready <= cycle) begin
+        if (timed_notices[k].marks == 0 || early_marked_apply)
+          apply_notice(timed_notices[k].line, timed_notices[k].marks, timed_notices[k].id);
+        else marked_notices.push_back(timed_notices[k]);
+        timed_notices.delete(k);
+        k--;
+      end
     for (int k = 0; k < marked_notices.size() && !hold_marked_apply; k++)
       if (!snoop_open_before(marked_notices[k].taken, 0, marked_notices[k].line)) begin
         apply_notice(marked_notices[k].line, marked_notices[k].marks, marked_notices[k].id);
         marked_notices.delete(k);
         k--;
       end
-    if (clear_busy && !clear_ack_queued && !hold_clear_acks) begin
+    if (clear_busy && !clear_ack_queued && !hold_clear_acks && clear_ready <= cycle) begin
       bit wait_fill;
       wait_fill = 0;
       foreach (ops[i])
@@ -349,6 +361,7 @@ module tn_l2_bfm
     clear_ack_queued = 0;
     clear_threads = r.marks;
     clear_taken = cycle;
+    clear_ready = acks_at_latency ? cycle + rnd_range(latency_min, latency_max) : 0;
     log($sformatf("takes ReadSetClear of threads %b", r.marks));
     if (early_clear_ack) queue_clear_ack();
   endfunction
@@ -400,7 +413,8 @@ module tn_l2_bfm
 
   // Ops still working on lines, for tests that wait for quiet
   function automatic int unsigned busy_ops();
-    return ops.size() + snp_queue.size() + rsp_queue.size() + rdat_jobs.size() + marked_notices.size() + clear_busy;
+    return ops.size() + snp_queue.size() + rsp_queue.size() + rdat_jobs.size() + marked_notices.size() +
+           timed_notices.size() + clear_busy;
   endfunction
 
   // ===========================================================================
@@ -596,12 +610,22 @@ module tn_l2_bfm
       notice_line[s.notice_id] = s.victim;
       notice_marks[s.notice_id] = s.victim_marks;
       if (s.victim_marks != 0) marked_notices_seen++;
-      if (s.victim_marks != 0 && !early_marked_apply) begin
+      if (acks_at_latency) begin
         marked_notice_t n;
         n.line = s.victim;
         n.marks = s.victim_marks;
         n.id = s.notice_id;
         n.taken = cycle;
+        n.ready = cycle + rnd_range(latency_min, latency_max);
+        timed_notices.push_back(n);
+        log($sformatf("notice line %h id %0d waits until cycle %0d", s.victim, s.notice_id, n.ready));
+      end else if (s.victim_marks != 0 && !early_marked_apply) begin
+        marked_notice_t n;
+        n.line = s.victim;
+        n.marks = s.victim_marks;
+        n.id = s.notice_id;
+        n.taken = cycle;
+        n.ready = 0;
         marked_notices.push_back(n);
         log($sformatf("marked notice line %h id %0d waits for earlier snoops", s.victim, s.notice_id));
       end else apply_notice(s.victim, s.victim_marks, s.notice_id);
@@ -959,6 +983,7 @@ module tn_l2_bfm
     marks.delete();
     evicted.delete();
     marked_notices.delete();
+    timed_notices.delete();
     clear_busy = 0;
     clear_ack_queued = 0;
     snp_queue.delete();
