@@ -140,6 +140,15 @@ The L2 then sends this L1 SnpShared for peer reads of E, M and some S lines, and
 SnpInvalid for peer writes. Tests add L2 evictions (SnpInvalid with ``evict``).
 For the signature test the L2 also snoops lines on which this L1 is not listed.
 
+By default the model acknowledges a victim notice in the cycle in which it
+takes the fill acknowledgement that carries it (a marked notice waits only for
+the earlier snoops of its line), and a ReadSetClear as soon as its earlier
+snoops and fills allow. The specification sets no time for either answer. With
+``acks_at_latency`` set, each notice and each clear also waits a latency drawn
+as for a read (``latency_min`` to ``latency_max``) from the cycle it was taken.
+Writes, Upgrades and uncached accesses wait that latency in either setting.
+Only the rate tests set the switch.
+
 Error injection
 ~~~~~~~~~~~~~~~
 
@@ -2107,6 +2116,96 @@ drops the rest while its queue is full, so the count depends on the
 arbitration. The test bounds it between 1 and the number of bad messages, and
 it read 48 for 72 in the simulator. ``EV_BAD_FABRIC`` must count every one.
 
+Rate tests
+~~~~~~~~~~
+
+``dv/tb/tn_tb_rate_tests.sv`` holds the tests that measure the streaming
+target past the size of the cache and the signature target on read sets whose
+line addresses form an aligned block.
+
+The stream tests issue one load to the next line on every free LQ id, as
+``stream_bw`` does, against the L2 model at 40 cycles with 20% REQ credit
+stalls and ``acks_at_latency`` set. A stream of 3,000 lines passes the 1,024
+lines of the cache, so from about line 1,024 on every install evicts a clean
+line and sends a notice. The figure is the fill bytes from the issue of load
+1,400 to the issue of load 2,900, over the cycles between them, and the test
+fails below 28.8 B per cycle. ``stream_empty_port0`` measures from load 200 to
+load 1,000, before the cache has filled, so no install there has a victim.
+
+The signature tests evict a block of 128 lines into the signature, and peers
+then write random lines that were never read, with ``snoop_unlisted`` set.
+
+======  ========================================================  ==============
+shape   read set                                                  bits that vary
+======  ========================================================  ==============
+scan    128 consecutive lines, starting at set 0, evicted by a    line [6:0]
+        scan of 1,152 consecutive lines
+set     128 consecutive tags of one set, starting at a multiple   line [13:7]
+        of 128, then eight more tags
+pages   the same line of 128 consecutive 4 KiB pages, starting    line [12:6]
+        at a multiple of 128 pages, then 16 more pages
+======  ========================================================  ==============
+
+Each round loads its lines in a transaction at an L2 latency of 6 to 10
+cycles, with at most one miss in flight per set, so that each set installs in
+load order and the pseudo-LRU evicts the block ahead of the lines loaded after
+it. The test checks that ``EV_SIG_INSERT`` moved by exactly 128 and that the
+lines loaded after the block still hit. The hit check runs in every round for
+the set and pages shapes, and in the first round only for the scan, where it
+takes 1,024 loads. A probe is a line drawn uniformly over line address bits 0
+to 40. Probes are submitted until the transaction aborts, and the abort must
+have cause signature. The testbench computes the four bank indexes of each
+probe from the matrices of ``tn_sig_pkg``. An abort must come with a probe
+whose four indexes are all in the block's index sets, and a round that sent
+such a probe and did not abort fails. Only the probes up to the first such
+probe are counted, because those behind it met an aborted transaction. The rate
+is the aborts over the probes counted, with a 95% Wilson interval, and the test
+fails above 1.5 p(128) = 0.00360.
+
+H3 is linear over GF(2), so a block of 2^7 lines that differ only in seven
+bits takes 2^r indexes in a bank, where r is the rank of that bank's matrix
+over those seven bits. With r = 7 in every bank, a uniform probe hits with
+probability (128/512)^4 = 0.00391. ``sig_aligned_exact`` computes this for each
+shape from the matrices alone. It counts the distinct indexes of each bank,
+checks the count against the rank, checks that the 36 hash columns are
+linearly independent over the probe bits (so that the four indexes of a probe
+are uniform and independent), and compares the product of the four fractions
+with the limit. The scan and pages shapes give 0.00391. The set shape gives
+0.00195, because bank 1 has rank 6 over line bits [13:7].
+
+Telling 0.00391 from 0.00360 with a one-sided 95% test and 80% power takes
+about 249,000 probes, about 970 aborts. That is 11 to 14 minutes in the
+simulator per shape, beyond the test time-out, so the listed tests stop at
+48,000 probes (``+SIG_PROBES=n`` sets the count), which keeps each under three
+minutes. At that count a design at 0.00391 fails with a probability of about
+0.86 per seed, so one run of ``sig_aligned_scan`` or ``sig_aligned_pages`` is
+not decisive on its own. ``sig_aligned_exact`` is. We ran the pages shape once
+by hand at 263,000 probes (seed 3210), outside ``make test``, and it gave
+0.00403 over 1,060 aborts, with an interval of 0.00380 to 0.00428.
+
+==================================  ============================================================  =======================
+test                                covers                                                        status
+==================================  ============================================================  =======================
+``stream_past_cache``               a one-PC stream of 3,000 lines on both load ports in turn,    fails: 9.49 B
+                                    notices and clears acknowledged at the L2's latency, figure
+                                    from line 1,400 to line 2,900 (against 28.8 B per cycle)
+``stream_past_cache_3202``          ``stream_past_cache`` at seed 3202                            fails: 9.50 B
+``stream_past_cache_port0``         ``stream_past_cache`` with every load on port 0               fails: 9.50 B
+``stream_past_cache_port0_3204``    ``stream_past_cache_port0`` at seed 3204                      fails: 9.50 B
+``stream_empty_port0``              the same stream from an empty cache, every load on port 0,    fails: 27.42 B
+                                    figure from line 200 to line 1,000
+``sig_aligned_exact``               the false-positive rate of each aligned shape for a uniform   fails: 0.00391 for scan
+                                    probe, from the hash matrices (against 1.5 p(128))            and pages
+``sig_aligned_scan``                128 consecutive lines in the signature, 48,000 probes         fails: 0.00395
+``sig_aligned_set``                 128 consecutive tags of one set in the signature, 48,000      passes: 0.00169
+                                    probes
+``sig_aligned_pages``               the same line of 128 consecutive pages in the signature,      fails: 0.00387
+                                    48,000 probes
+==================================  ============================================================  =======================
+
+The failing tests are listed as ``known`` in ``dv/tests.tsv`` and in
+``dv/coverage/known_failures``.
+
 Figures
 ~~~~~~~
 
@@ -2160,6 +2259,22 @@ two threads: stores per cycle,      1.000         at least 1      ``smt_sm2_stor
 consecutive addresses in turn
 two threads: stores per cycle,      1.000         at least 1      ``smt_sm2_store_bw_txn``
 transactional, lines in E
+streaming fill past the cache       9.49, 9.50    at least 28.8   ``stream_past_cache``,
+size, both ports, bytes per cycle                                 ``stream_past_cache_3202``
+streaming fill past the cache       9.50, 9.50    at least 28.8   ``stream_past_cache_port0``,
+size, port 0, bytes per cycle                                     ``stream_past_cache_port0_3204``
+streaming fill from an empty        27.42         at least 28.8   ``stream_empty_port0``
+cache, port 0, bytes per cycle
+signature false positives,          0.00391       at most 0.0036  ``sig_aligned_exact``
+aligned scan and pages, exact
+signature false positives,          0.00195       at most 0.0036  ``sig_aligned_exact``
+aligned set, exact
+signature false positives,          0.00395       at most 0.0036  ``sig_aligned_scan``
+aligned scan, 48,000 probes
+signature false positives,          0.00169       at most 0.0036  ``sig_aligned_set``
+aligned set, 48,000 probes
+signature false positives,          0.00387       at most 0.0036  ``sig_aligned_pages``
+aligned pages, 48,000 probes
 ==================================  ============  ==============  ============================
 
 ``smt_spurious_abort`` stops once both counts reach 10,000, which took 182 of
@@ -2421,7 +2536,7 @@ Results
 
 Measured by ``make coverage`` on this tree with four jobs, with two points
 excluded. The build took 16 minutes and the 246 runs 11 minutes on a shared
-machine. Every run passed, so ``dv/coverage/known_failures`` lists no test. The
+machine. Every run passed, and ``dv/coverage/known_failures`` then listed no test. The
 four ``random_init`` runs stayed out of the merge. The target passed. The two
 load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
 parameters, so Verilator counts the lines of that module twice.
