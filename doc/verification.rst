@@ -2174,14 +2174,22 @@ with the limit. The scan and pages shapes give 0.00391. The set shape gives
 0.00195, because bank 1 has rank 6 over line bits [13:7].
 
 Telling 0.00391 from 0.00360 with a one-sided 95% test and 80% power takes
-about 249,000 probes, about 970 aborts. That is 11 to 14 minutes in the
-simulator per shape, beyond the test time-out, so the listed tests stop at
-48,000 probes (``+SIG_PROBES=n`` sets the count), which keeps each under three
-minutes. At that count a design at 0.00391 fails with a probability of about
-0.86 per seed, so one run of ``sig_aligned_scan`` or ``sig_aligned_pages`` is
-not decisive on its own. ``sig_aligned_exact`` is. We ran the pages shape once
-by hand at 263,000 probes (seed 3210), outside ``make test``, and it gave
-0.00403 over 1,060 aborts, with an interval of 0.00380 to 0.00428.
+about 249,000 probes, about 970 aborts. At 263,000 probes a run took 9
+minutes in the simulator for the scan and 11 for the pages, so the listed tests
+stop at 48,000 probes (``+SIG_PROBES=n`` sets the count), which keeps each
+under three minutes. At that count a design at 0.00391 fails with a probability
+of about 0.86 per seed, so one run of ``sig_aligned_scan`` or
+``sig_aligned_pages`` is not decisive on its own. ``sig_aligned_exact`` is.
+We ran both shapes once by hand at 263,000 probes, outside ``make test``:
+
+=====  ====  =======  ======  =======  ==================
+shape  seed  probes   aborts  rate     95% interval
+=====  ====  =======  ======  =======  ==================
+scan   3211  263,312  993     0.00377  0.00354 to 0.00401
+pages  3210  263,001  1,060   0.00403  0.00380 to 0.00428
+=====  ====  =======  ======  =======  ==================
+
+The pages interval lies above the limit. The scan interval still holds it.
 
 ==================================  ============================================================  =======================
 test                                covers                                                        status
