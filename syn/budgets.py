@@ -356,13 +356,6 @@ set port_load {load:g}
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 create_clock -name clk_io -period $clk_period
 
-# UNIT
-# Synthesis gives current_design as a handle, which get_name turns into the name.
-set unit [current_design]
-if {{![catch {{get_name $unit}} name]}} {{
-  set unit $name
-}}
-
 # INPUTS AND OUTPUTS
 # The reset port is timed as a data input. Its paths to the asynchronous reset pins are left to
 # the router's timing, once the reset tree has been buffered.
@@ -385,6 +378,12 @@ set port_budgets {{
 SDC_TAIL = """\
 }
 
+# UNIT
+# Synthesis gives current_design as a handle, which get_name turns into the name.
+set unit [current_design]
+if {![dict exists $port_budgets $unit]} {
+  set unit [get_name $unit]
+}
 if {![dict exists $port_budgets $unit]} {
   error "no port budgets for $unit"
 }
