@@ -57,6 +57,13 @@ waiting load is taken one, two or three cycles after the load tracking table
 picks the waiting load's replay, on either port, and only the new load may be
 answered. This test watches the pick inside the table to place the new load.
 
+``tn_tb_woken_tests`` holds two directed tests of an uncached load that waits
+behind an uncached store of its own thread to the same word. Six uncached
+stores to other lines are queued ahead of that store, so the load is taken
+before the store's WriteUncached leaves. The load must be answered HIT with the
+stored data. ``woken_unc_load_own_store`` runs with no transaction and
+``woken_unc_load_own_store_susp`` runs both accesses in a suspended region.
+
 ``tn_tb_errcount_tests`` holds the tests of ``ERR_COUNT`` when one unit
 raises several errors in a cycle (section Error count tests).
 
@@ -200,6 +207,14 @@ changes reach the model a cycle after they take effect (a commit decided in the
 load's cycle is seen at its response), and they are then combined with the
 stores that had been taken when the load was. A mismatch waits four cycles for
 an abort that was decided before its response reached the core.
+
+An uncached load never forwards, so its values come from the image alone. Its
+window takes the image again at every change of its line, a WriteUncached
+included. While an uncached store of either thread that writes one of its
+bytes, taken no later than the load's request, has not reached the L2, the
+image is not a value the load may return, because its ReadUncached leaves
+after that store. A suspended uncached store that an abort may have dropped is
+left out of this rule.
 
 When this L1 hands a line to the L2 (snoop data, WriteBack or WriteClean), the
 data must equal the image with a prefix of the pending stores to that line, and

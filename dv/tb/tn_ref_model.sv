@@ -937,8 +937,9 @@ package tn_ref_model;
     view_q_t views;
     index_q_t sibling;
     if (windows[lq].uncached) begin
-      add_window_value(lq, line_bytes(global_line(line_of(windows[lq].addr)), int'(windows[lq].addr[OffW-1:0]),
-                                      windows[lq].size), -1);
+      if (!uncached_store_ahead(lq))
+        add_window_value(lq, line_bytes(global_line(line_of(windows[lq].addr)), int'(windows[lq].addr[OffW-1:0]),
+                                        windows[lq].size), -1);
       return;
     end
     views = store_views::load_views(windows[lq].addr, windows[lq].size, windows[lq].susp, windows[lq].thread, 0,
@@ -948,6 +949,21 @@ package tn_ref_model;
       add_window_value(lq, views[v].value, views[v].count == 0 ? -1 : longint'(pending[sibling[views[v].count-1]].seq));
       add_window_view(lq, views[v]);
     end
+  endfunction
+
+  // An uncached store of either thread taken by the load's request, and not yet written, that
+  // writes one of its bytes. The ReadUncached goes after it, so the image does not hold the value
+  // yet. A suspended uncached store that an abort may have dropped is left out.
+  function automatic bit uncached_store_ahead(int unsigned lq);
+    logic [PaW-1:0] first, last;
+    first = windows[lq].addr;
+    last = first + size_bytes(windows[lq].size) - 1;
+    foreach (pending[i]) begin
+      if (!pending[i].uncached || pending[i].maybe_dropped || pending[i].cycle > windows[lq].start) continue;
+      for (int b = 0; b < 8; b++)
+        if (pending[i].be[b] && pending[i].addr + b >= first && pending[i].addr + b <= last) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void add_window_view(int unsigned lq, view_t v);
@@ -2146,8 +2162,11 @@ package tn_ref_model;
     windows[lq].start = cycle;
     late_open(lq);
     window_values(lq);
-    trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
-                          windows[lq].values[0]));
+    if (windows[lq].values.size() == 0)
+      trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d behind an uncached store", lq, t, addr, size_bytes(size)));
+    else
+      trace(line, $sformatf("LQ %0d thread %0d opens %h size %0d value %h", lq, t, addr, size_bytes(size),
+                            windows[lq].values[0]));
   endfunction
 
   // The load pipe reads the transaction state in the cycle after it takes a load, so a BEGIN
@@ -2864,6 +2883,7 @@ package tn_ref_model;
                      pending[found].addr, pending[found].be, pending[found].data));
     image[line_of(addr)] = apply_store(global_line(line_of(addr)), pending[found]);
     pending.delete(found);
+    line_changed(line_of(addr), 0);
   endfunction
 
   function automatic logic [63:0] be_mask(logic [7:0] be);

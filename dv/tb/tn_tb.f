@@ -34,6 +34,7 @@ dv/tb/tn_tb_miss_tests.sv
 dv/tb/tn_tb_rate_tests.sv
 dv/tb/tn_tb_uncached_tests.sv
 dv/tb/tn_tb_wake_tests.sv
+dv/tb/tn_tb_woken_tests.sv
 dv/tb/tn_tb_errcount_tests.sv
 dv/tb/tn_tb_mshrpf_tests.sv
 dv/tb/tn_tb_judge_tests.sv

@@ -356,6 +356,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_woken_tests u_woken_tests (
+    .clk_i(clk)
+  );
+
   tn_tb_errcount_tests u_errcount_tests (
     .clk_i(clk)
   );
