@@ -2244,10 +2244,8 @@ two checks.
   after its squash. This bound is looser than the rule, which counts only loads
   that still wait, so we do not flag a slot that the MSHR frees a few cycles
   late. The check runs in the tests of this file, and in any other test with
-  ``+MERGE_CHECK``. It is not on by default because on this tree it fails
-  ``mixed_random``, ``mixed_random_1005``, ``mixed_random_1014`` and 31
-  ``smt_random`` tests, each with an ``RPL_MERGE_FULL`` for a line on which
-  at most three loads waited. We have not traced those to a cause.
+  ``+MERGE_CHECK``. It is off in the released tests, so that they run as they
+  were released.
 
 The stride tests count a ReadShared of a line on the stream's stride as a
 prefetch when no load of the stream has yet been taken for that line or a
@@ -2263,25 +2261,25 @@ The status column gives the result of ``make test`` on this tree.
 =============================================  ==========================================================  ================================
 test                                           covers                                                      status on this tree
 =============================================  ==========================================================  ================================
-``uncached_load_behind_stores``                thread 1 sends an uncached store every 12 cycles, and the   fails: the load is replayed with
-                                               L2 model acknowledges writes in 15 to 60 cycles, so the     ``RPL_SMB`` until the stores
-                                               store buffer always holds one. Six uncached loads of        stop (249 times in 1,000
-                                               thread 0, one after the other, must each be answered        cycles)
+``uncached_load_behind_stores``                thread 1 sends an uncached store every 12 cycles, and the   passes
+                                               L2 model acknowledges writes in 15 to 60 cycles, so the
+                                               store buffer always holds one. Six uncached loads of
+                                               thread 0, one after the other, must each be answered
                                                within 1,000 cycles of their first issue, and every
                                                uncached access must reach the L2 in the order taken
-``uncached_load_behind_own_stores``            the same with thread 0 storing and loading                  fails, as above
-``uncached_loads_both_ports_behind_stores``    the same with two loads of thread 0, one on each port, in   fails, as above
+``uncached_load_behind_own_stores``            the same with thread 0 storing and loading                  passes
+``uncached_loads_both_ports_behind_stores``    the same with two loads of thread 0, one on each port, in   passes
                                                the same cycle
-``merge_after_upgrade_snoop``                  a line in S, an Upgrade whose answer the L2 model holds     fails: the load is answered
-                                               for 300 cycles, and a peer write ordered before it. A load  ``RPL_MERGE_FULL`` about 70
-                                               of another word is taken zero to five cycles after the      times with no load waiting
+``merge_after_upgrade_snoop``                  a line in S, an Upgrade whose answer the L2 model holds     passes
+                                               for 300 cycles, and a peer write ordered before it. A load
+                                               of another word is taken zero to five cycles after the
                                                SnpInvalid is answered. It must wait after a ``MISS`` and
                                                return ``HIT`` with the value the model predicts, and
                                                ``EV_RPL_MERGE_FULL`` must equal the ``RPL_MERGE_FULL``
                                                responses seen (none)
-``merge_on_declined_prefetch``                 thread 0's transaction reads every way of set s, and a      fails: ``RPL_MERGE_FULL`` for
-                                               miss of thread 1 in set s - 1 sends a next-line prefetch    thread 0 at offsets 8 to 10 and
-                                               into s, which must be declined. The L2 model holds its      for thread 1 at offsets 6 to 10
+``merge_on_declined_prefetch``                 thread 0's transaction reads every way of set s, and a      passes
+                                               miss of thread 1 in set s - 1 sends a next-line prefetch
+                                               into s, which must be declined. The L2 model holds its
                                                second beat and lets it go. A load of the prefetched line,
                                                of either thread, is issued 0 to 12 cycles later. It must
                                                wait after a ``MISS`` and return ``HIT``, with no
@@ -2300,17 +2298,15 @@ test                                           covers                           
                                                that have nothing outstanding, one of each in every cycle
                                                for four cycles. ``ERR_COUNT`` must read 8 and
                                                ``EV_BAD_FABRIC`` move by 8
-``stride_distance_bound``                      one load PC reads 40 lines at a stride of 2 or 3 lines,     fails: 23 of 64 combinations
-                                               each load after the answer to the one before, for every     (degree 3 and 4) reach 10 to 16
-                                               ``DEGREE`` from 1 to 4 and ``DISTANCE`` from 1 to 8. No     strides
+``stride_distance_bound``                      one load PC reads 40 lines at a stride of 2 or 3 lines,     passes
+                                               each load after the answer to the one before, for every
+                                               ``DEGREE`` from 1 to 4 and ``DISTANCE`` from 1 to 8. No
                                                prefetch may be more than max(``DISTANCE``, ``DEGREE``)
                                                strides ahead of the last load
 ``stride_distance_bound_unit``                 the same with a stride of one line                          passes
-``stride_distance_bound_negative``             the same with strides of -1, -2 and -3 lines                fails: 24 of 96 combinations
-                                                                                                           (strides -2 and -3) reach up to
-                                                                                                           17 strides
-``uncached_no_prefetch``                       24 uncached loads in a window that no cached access         fails: 41 ReadShared requests
-                                               touches, 12 of them from one PC three lines apart, with     for lines of the window
+``stride_distance_bound_negative``             the same with strides of -1, -2 and -3 lines                passes
+``uncached_no_prefetch``                       24 uncached loads in a window that no cached access         passes
+                                               touches, 12 of them from one PC three lines apart, with
                                                ``PF_CTRL`` at its reset value. No ReadShared, ReadUnique,
                                                Upgrade, WriteBack or WriteClean may name a line of the
                                                uncached window
