@@ -45,6 +45,9 @@ resume tests).
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
+``tn_tb_ltt_tests`` holds the load tracking tests (section Load tracking tests),
+with a monitor of the load, squash, notice, transaction, SNP and SRSP ports.
+
 Every test ends by printing ``TEST PASSED`` or ``TEST FAILED: reason``, where the
 reason is the first failed check. Each measured figure is printed as
 ``FIGURE name value target``. The watchdog ends a test that runs past
@@ -81,7 +84,9 @@ suspended: by default it restores at once and acknowledges without TRESUME,
 and with ``resume_before_ack`` it sends TRESUME first and acknowledges after
 its answer. A test can hold a command off the port until a given cycle, which
 places TSUSPEND and TRESUME against other events, and can send one more
-command while an outermost TEND waits for its commit.
+command while an outermost TEND waits for its commit. A test can also squash
+a load in the same cycle as its request (``squash_with_request``), which the
+model then treats as squashed when the request is taken.
 
 Second thread
 ^^^^^^^^^^^^^
@@ -211,7 +216,14 @@ A WriteClean is therefore held only to the stores that the L2 had seen before
 the cycle in which the L2 took it, not to those it sees before serializing it.
 
 Transactions are followed from the responses. Retired transactional loads form
-the read set, and transactional stores the write set. The model checks:
+the read set, and transactional stores the write set. A load's ``txn`` flag is
+judged against the state that the load pipe reads in the cycle after it takes
+the load, as the interface specification asks (Stale requests). A
+transactional load taken with no active transaction, whose ``BEGIN`` response
+came two or more cycles after it was taken, ran as plain: its retire adds no
+read-set line and it may not be answered ``LDERR_UNCACHEABLE``. A ``BEGIN``
+exactly two cycles after the load is taken as unsure, so its line may then
+explain a conflict but is not required to. The model checks:
 
 * an abort cause is one that an observed event allows: a snoop to a read-set or
   write-set line, or a plain store to a write-set line with a transactional
@@ -222,6 +234,10 @@ the read set, and transactional stores the write set. The model checks:
   uncorrectable load, TABORT or TBEGIN at depth 15;
 * no transaction commits after a peer's write to one of its read-set lines was
   serialized, counting from six cycles after the line's retire;
+* no transaction commits more than four cycles after a load of any thread
+  answered ``LDERR_UNCORR`` for a line retired into its read set four or more
+  cycles before the answer, and any load's ``LDERR_UNCORR`` allows cause
+  uncorrectable for every active thread whose read or write set holds the line;
 * an abort removes the uncommitted transactional stores, so every later load
   sees the values from before TBEGIN.
 
@@ -1829,6 +1845,92 @@ model instead of the test's record
 The two cases at the edge of the window fire only where such a lookup occurs.
 None occurred at ``smt_reset`` seed 421, ``smt_random`` seed 418 or
 ``smt_meet_txn_drain_abort`` seed 431, which passed with either copy.
+
+Load tracking tests
+~~~~~~~~~~~~~~~~~~~
+
+The tests in ``tn_tb_ltt_tests`` cover the load tracking table's notices and
+answers, fill acknowledgements, and loads judged against the transaction state
+they read. They turn the prefetcher off, and most set the L2 model's credit and
+send stalls to zero so that cycles can be placed exactly. Each action is put on
+the ports from the falling clock edge, and each check is made on the cycles that
+the port monitor records, not on the cycles asked for.
+
+==================================  ==============================================================  =====================
+test                                checks                                                          status on this tree
+==================================  ==============================================================  =====================
+``abort_notice_w_line``             a plain load of X on LQ 9 hits and stays unretired; its thread  fails in 4 of 4
+                                    writes X in a transaction and aborts (TABORT), which            rounds
+                                    invalidates X; a peer's write of byte 8 snoops X. LQ 9 must be
+                                    noticed by the cycle of the snoop response, and a parked load
+                                    of a line outside the write set must get no notice. X in E and
+                                    in M, threads 0 and 1
+``squash_notice_snoop``             SnpInvalid of a present line in cycle 0, a load of the line     fails in 22 of 40
+                                    taken in cycles 0 to 3 and squashed 0 to 4 cycles after it was  rounds
+                                    taken, on both ports: no notice may name the LQ id after the
+                                    cycle of its squash
+``squash_notice_waiting``           a load misses, and a peer's write takes the line once it is     passes
+                                    filled; the load is squashed from three cycles before to six
+                                    cycles after its wake-up, with the same check
+``lq_busy_replace``                 thread 0's load on LQ 3 misses; a hit of thread 0 on LQ 3 is    fails in the rounds
+                                    taken one to eight cycles before the wake-up, on each pair of   one to three cycles
+                                    ports: only the new load is answered, once, three cycles        before the wake-up
+                                    after it was taken, and ``ERR_LQ_BUSY`` is reported once
+``fill_ack_partial_store``          a 2-byte load at offset 2 of an absent line on LQ 7 misses,     fails in every round
+                                    and a store to byte 3 is taken one to eight cycles later; the
+                                    L2 answers S, so an Upgrade follows. No waiting load may be
+                                    answered more than two cycles after a fill acknowledgement of
+                                    its line
+``fill_ack_bank_replay``            two loads wait on one line while port 0 reads another row of    fails in every round
+                                    the bank and partial stores drain into a third line, with the
+                                    same check
+``uncorr_set_any_finder``           ``ERR_INJ.DATA`` = 2 puts a double-bit error into word 0 of a   fails in 3 of 3
+                                    line that is then R0, or W of thread 0; a plain load of thread  rounds that read the
+                                    0 or a load of thread 1 reads word 0, is answered               word
+                                    ``LDERR_UNCORR`` and reports ``ERR_ECC_UNCORR``, and thread 0
+                                    must abort with cause uncorrectable within three cycles of the
+                                    answer
+``txn_flag_uncached_before_begin``  an uncached load with ``txn`` and no transaction is answered    fails in both rounds
+                                    MISS; TBEGIN is answered while its ReadUncached is out. The
+                                    load must end as a HIT, with no abort, one
+                                    ``ERR_TXN_NO_TXN``, no ``ERR_UNC_TXN`` and ``EV_BAD_TXN`` + 1
+``txn_flag_miss_before_begin``      a cached load with ``txn`` and no transaction misses, and       fails in 4 of 4
+                                    TBEGIN is answered while it waits; it is answered and retired   rounds
+                                    in the transaction, and a peer's write of its line or an L2
+                                    eviction must not abort
+``txn_susp_before_begin``           a load with ``txn`` and ``susp`` is taken one to four cycles    fails in the rounds
+                                    before TBEGIN: one ``ERR_TXN_SUSPENDED`` and no abort           one and two cycles
+                                                                                                    before
+==================================  ==============================================================  =====================
+
+Each of these tests is listed with status ``pass`` in ``dv/tests.tsv``,
+because it must pass once the design is mended. The status column above gives
+the result of ``make test`` on this tree, where all but ``squash_notice_waiting``
+fail.
+
+The interface specification leaves some readings open, and we chose these:
+
+* A notice for a load of a line that an abort invalidates is required by the
+  snoop response of the peer's write that follows, the latest point at which
+  the rule on lost lines can hold. The specification also says, under
+  Uncorrectable errors, that a W line which an abort invalidates gives no
+  further notice, as at every abort.
+* A squash in the same cycle as a load's request squashes that load, so it may
+  not be noticed after that cycle. A notice in the cycle of the squash meets it
+  on the ports and is allowed.
+* The fill acknowledgement may come while a woken load is between its read of
+  the line and its answer, so the check allows the answer two cycles after the
+  acknowledgement.
+* The specification gives no exact cycle for the abort of an error that a load
+  finds, so ``uncorr_set_any_finder`` allows three cycles either side of the
+  load's answer.
+* A load of thread 1 that reads a W line of thread 0 is answered ``RPL_TXN``,
+  which ranks above every error, and does not report the error. The
+  write-set round with thread 1 as the finder therefore does not reach the
+  case, and only notes the answer.
+* ``squash_notice_waiting`` does not show the fault on this tree: the line is
+  taken only after its fill acknowledgement, five cycles after the wake-up,
+  and no notice named a squashed load.
 
 Store order of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -536,7 +536,7 @@ module tn_tb_ltt_tests
         bit old_woken;
         after = 0;
         old_woken = 0;
-        foreach (answers[Id][k]) begin
+        for (int k = 0; k < answers[Id].size(); k++) begin
           if (answers[Id][k].at > start + 4 && answers[Id][k].at < taken) old_woken = 1;
           if (answers[Id][k].at >= taken) after++;
         end
@@ -546,7 +546,7 @@ module tn_tb_ltt_tests
           reached++;
           check(after == 1, $sformatf("%s: %0d answers for LQ %0d from the cycle the new load was taken, expected 1",
                                       what, after, Id));
-          foreach (answers[Id][k])
+          for (int k = 0; k < answers[Id].size(); k++)
             if (answers[Id][k].at >= taken)
               check(answers[Id][k].at == taken + 3 && answers[Id][k].port == new_port &&
                     answers[Id][k].kind == LD_HIT,
@@ -706,6 +706,9 @@ module tn_tb_ltt_tests
       end
       errors.delete();
       start = cycle;
+
+      // The abort can come before the load's ERROR, which is what tells the model of the error
+      tn_ref_model::uncorr_allowed(0);
 
       // The finder; thread 1's load of a W line of thread 0 is wrong-path, because it may be sent back
       tag = `CORE.load(finder, addr_of(line), SIZE_8, 0, 0, finder == 1 && in_write_set, '0, -1, 0, 0, finder);
