@@ -700,12 +700,12 @@ counter                    lower bound                     upper bound          
                                                            or while an Upgrade may be in
                                                            flight, then ``EV_SIG_INSERT``
 ``SEV_T0_ABT_MARK``,       aborts that a mark hit alone    aborts of the thread while a    the cycle of a snoop's check
-``SEV_T1_ABT_MARK``        explains, counting a SnpInvalid snoop with a possible mark hit
-                           of a line that left with the    of the thread was in flight
-                           thread's mark as a mark hit,
-                           and aborts that a SnpInvalid
-                           with a sure mark hit had to
-                           raise
+``SEV_T1_ABT_MARK``        explains, counting a            snoop with a possible mark hit
+                           SnpInvalid of a line that left  of the thread was in flight
+                           with the thread's mark as a
+                           mark hit, and aborts that a
+                           SnpInvalid with a sure mark
+                           hit had to raise
 =========================  ==============================  ==============================  ==============================
 
 The bounds hold for these reasons:
