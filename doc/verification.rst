@@ -1901,14 +1901,15 @@ monitor of the load, squash, notice and transaction response ports counts its
 own cycles. While a test runs, it fails any notice of an LQ id in a cycle after
 the id was squashed, unless a load with that id was taken after the squash.
 
-========================  ============================================================  ============================
+========================  ============================================================  ===================================
 test                      covers                                                        status on this tree
 ========================  ============================================================  ===================================
 ``ntc_abort_write_set``   a plain load of a line in E, or in M after a plain store,     passes
                           hits and stays unretired. A transactional store of its
-                          thread makes the line W, and TABORT invalidates it. The load
-                          must be noticed in the cycle after the ABORT response, before
-                          a peer's write of the line. Both threads, E and M
+                          thread makes the line W, and TABORT invalidates it. The
+                          load must be noticed in the cycle after the ABORT
+                          response, before a peer's write of the line. Both threads,
+                          E and M
 ``ntc_squash_inflight``   120 rounds of a peer's write of a present line, a load of     passes
                           the line taken 0 to 9 cycles later, and its squash one to
                           five cycles after it was taken
@@ -1921,7 +1922,7 @@ test                      covers                                                
 a squashed load is in the load pipe, because the L2 model sends the peer's
 snoop only after the fill acknowledgement, which waits for the replays. The
 tn_lsu_pipe proof covers that case (``NoticeOfDeadLoad``, see Formal proofs).
-=======
+
 Load tracking tests
 ~~~~~~~~~~~~~~~~~~~
 
