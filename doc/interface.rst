@@ -1266,7 +1266,10 @@ and this L1 stays listed until the grant settles it. A dataless Upgrade grant
 that finds the S copy gone (evicted, or invalidated by a snoop ordered first)
 is answered by a fill acknowledgement with ``installed`` clear and
 ``keep_sharer`` set, and the same id is sent again as ReadUnique. An Upgrade
-answered with data is installed.
+answered with data is installed. Loads that miss on a line with an Upgrade in
+flight wait on it. When the dataless grant installed the line and the line was
+lost again before the fill acknowledgement left, and loads wait on the
+Upgrade, the same id is sent again as ReadShared after that acknowledgement.
 
 A demand load that misses on a prefetch in flight promotes it, up to the
 install's victim choice. A promoted fill is installed like a demand fill of
