@@ -207,7 +207,11 @@ combined with the stores of the load's own thread in program order and the
 stores of the other thread at the points where they are written into the
 cache. A load fully covered by a single buffered store entry of its own thread
 returns the bytes of that entry. A load that overlaps buffered stores of its
-own thread in part is replayed until the stores have drained. Buffered stores
+own thread in part is replayed until the stores have drained, except a load
+woken by its line's fill after a MISS. Such a load returns the bytes of the
+oldest overlapping entry when that entry covers it, and otherwise the bytes of
+the line without the buffered stores, which were then all taken after it, so
+that it never waits on a store that waits for the fill. Buffered stores
 of the other thread are not seen at all (see Two threads). Stores are made
 visible in order (TSO), so a load never sees a younger store of either thread
 before an older store of the same thread.
@@ -223,7 +227,8 @@ and not yet sent, or an earlier uncached load not yet sent, is answered MISS
 and waits inside the cache. Its ReadUncached is sent once those stores have
 been sent, and uncached stores taken after it wait until it has been sent.
 The core sees MISS and then HIT, as for any uncached load, and the load counts
-as a miss of its port (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never replayed for the uncached stores. A load that
+as a miss of its port (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never
+replayed for the uncached stores. A load that
 overlaps a buffered cached store of its own thread is still replayed with
 ``RPL_SMB``, since an uncached load never forwards.
 
