@@ -54,29 +54,26 @@ module tn_tb_judge_tests
   // load of thread 0 or a load of thread 1 reads it. Thread 0 aborts with cause uncorrectable in
   // the cycle after the load's ERROR, and thread 1 stays outside any transaction.
   task automatic test_uncorr_sets();
-    typedef struct {
-      bit      w;
-      thread_t reader;
-    } round_t;
-    round_t rounds[3] = '{'{w: 0, reader: 0}, '{w: 0, reader: 1}, '{w: 1, reader: 0}};
+    bit      round_w[3] = '{0, 0, 1};
+    thread_t round_reader[3] = '{0, 1, 0};
     `SMT.error_test_config();
-    foreach (rounds[r]) begin
+    foreach (round_w[r]) begin
       line_addr_t line;
       way_t way;
       int unsigned mark;
       int tag;
       longint unsigned at;
       string what;
-      what = $sformatf("%s of thread 0, load of thread %0d", rounds[r].w ? "W" : "R", rounds[r].reader);
+      what = $sformatf("%s of thread 0, load of thread %0d", round_w[r] ? "W" : "R", round_reader[r]);
       line = make_line(700100 + r, 60 + r);
       `ERR.prepare_line(line, 0, way);
       mark = `SMT.log_size(0);
       `SMT.tbegin(0);
-      if (rounds[r].w) `SMT.make_w(0, line, 40);
+      if (round_w[r]) `SMT.make_w(0, line, 40);
       else `SMT.make_r(0, line);
       `ERR.inject(line, way, 0, 2);
       tn_ref_model::uncorr_allowed(0);
-      tag = `SMT.ld(rounds[r].reader, 1, addr_of(line));
+      tag = `SMT.ld(round_reader[r], 1, addr_of(line));
       check(tag >= 0, $sformatf("%s: no LQ id for the load", what));
       answer_of(tag, at);
       check(`CORE.result_kind[tag] == LD_ERROR && `CORE.result_err[tag] == LDERR_UNCORR,
