@@ -1,7 +1,7 @@
 # Reads the register block as drawn and with row M42 planted by util/mutants/prove.sh. The
 # first report's thread is a combinational default that only the planted row changes, so it is
-# kept out of the matched points, and so is the flag of any report (err_any, which stands in
-# irq_set). As a free input of the log's partition that flag could be high with no report.
+# kept out of the matched points, and so are the flag of any report (err_any) and irq_set. As a
+# free input of the log's partition that flag could be high with no report.
 [gold]
 read_slang -D SYNTHESIS -I rtl/include rtl/pkg/tn_pkg.sv rtl/regs/tn_regs.sv --top tn_regs
 prep -top tn_regs
