@@ -29,6 +29,8 @@ const
   STORE0: true;                         -- thread 0 stores as well, with two threads
   TXN0: true;                           -- thread 0 runs transactions
   PLAIN1: true;                         -- thread 1 sends plain and suspended stores, with two threads
+  TRACKPLAIN: false;                    -- plain loads are tracked to their retire, across a TBEGIN
+  SENDBACK: false;                      -- C1 can send a woken replay back to wait for its slot
 
 type
   Thr: 0..THREADS-1;
@@ -57,7 +59,7 @@ type
   ThrSet: array[Thr] of boolean;
   Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_WINDOW_RPL, EV_RPL, EV_REQ, EV_STALE,
                 EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE, EV_MERGE_PAST, EV_STORE_TAKES_W,
-                EV_NONSPEC_TAKES_W, EV_SUSP_PLAIN_W, EV_TOKEN_RETRY };
+                EV_NONSPEC_TAKES_W, EV_SUSP_PLAIN_W, EV_TOKEN_RETRY, EV_ABORT_NOTICE, EV_SENT_BACK };
 
   WayState: record
     tag: LineId;                        -- undefined while invalid
@@ -127,6 +129,7 @@ type
     repoch: boolean;                    -- owner's epoch read with the line state
     sibspec: boolean;                   -- data of the other thread's transactional write
     replay: boolean;                    -- wake-up of the LTT entry
+    back: boolean;                      -- C1 sends the wake-up back (busy bank and the like)
     hit: boolean;
     way: Way;
     v: Val;
@@ -701,6 +704,13 @@ begin
   return EffWOf(h, t);
 end;
 
+-- raw state: way i holds line l in W of thread t
+function ReadsW(i: Way; l: LineId; t: Thr): boolean;
+begin
+  if way[i].st = MI | !way[i].w then return false; end;
+  return way[i].tag = l & way[i].own = t;
+end;
+
 -- another thread's entry still waits for the fill in the slot
 function OtherWaiting(l: LineId; t: Thr): boolean;
 begin
@@ -1003,6 +1013,9 @@ begin
         if EffTx(t) & ltt[t].txn then abortnow[t] := true; end;
         FreeLtt(t);
       elsif ltt[t].st = LT_EXEC then
+        -- Raw state, because a retire in the cycle of an abort pulse is ordered before it.
+        if way[ltt[t].way].st = MI then error "retire to a lost line without notice" end;
+        if way[ltt[t].way].tag != ltt[t].line then error "retire to a lost line without notice" end;
         if ltt[t].txn & EffTx(t) then
           if ltt[t].v = V_OLD then error "retired transactional read is not current" end;
           if EffSt(ltt[t].way) = MI then error "retire to a lost line without notice" end;
@@ -1670,7 +1683,15 @@ begin
       else
         -- a noticed plain load is replayed by the core
         if !lp[3].noticed & lp[3].v = V_OLD then error "plain load returned an old value" end;
-        FreeLtt(ld);
+        if TRACKPLAIN & !lp[3].txn & !lp[3].noticed then
+          ltt[ld].st := LT_EXEC;
+          ltt[ld].line := lp[3].line;
+          ltt[ld].txn := false;
+          ltt[ld].way := lp[3].way;
+          ltt[ld].v := lp[3].v;
+        else
+          FreeLtt(ld);
+        end;
       end;
     end;
     ClearStage(3);
@@ -1720,6 +1741,12 @@ begin
       end;
       if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
       lp[2] := lp[1];
+      ClearStage(1);
+    elsif hit != WAYS & lp[1].back then
+      -- sent back: the entry waits for the slot again and keeps its hold, so the
+      -- acknowledgement waits until it has read the line or been answered
+      ltt[ld].st := LT_WAIT;
+      seen[EV_SENT_BACK] := true;
       ClearStage(1);
     elsif hit != WAYS then
       lp[1].hit := true;
@@ -1808,6 +1835,7 @@ begin
         lp[1].req := false;
         lp[1].sibspec := false;
         lp[1].replay := true;
+        lp[1].back := false;
         lp[1].noticed := false;
         ltt[t].st := LT_PIPE;
       end;
@@ -1828,6 +1856,7 @@ begin
     lp[1].req := false;
     lp[1].sibspec := false;
     lp[1].replay := false;
+    lp[1].back := false;
     lp[1].noticed := false;
     undefine ldin;
     ldin.valid := false;
@@ -1836,6 +1865,12 @@ begin
   -- FILL ACKNOWLEDGEMENT, after the last replay passed C1
   if fb.st = FB_ACK then
     progress := true;
+    for t: Thr do
+      if ltt[t].st = LT_WAIT then
+        if ltt[t].line = fb.line then error "fill acknowledged while a woken load waits for it" end;
+      end;
+    end;
+    if lp[1].valid & lp[1].replay then error "fill acknowledged while a woken load waits for it" end;
     gw[fb.line] := false;
     if !fb.installed then
       if fb.keep then dir[fb.line] := DIR_S; else dir[fb.line] := DIR_I; end;
@@ -1904,6 +1939,13 @@ begin
 
   -- TRANSACTION DECISIONS, one per thread, applied one cycle later
   for t: Thr do
+    if pulse[t] = PU_ABORT then
+      for u: Thr do
+        if ltt[u].st = LT_EXEC & !ltt[u].txn then
+          if ReadsW(ltt[u].way, ltt[u].line, t) then seen[EV_ABORT_NOTICE] := true; end;
+        end;
+      end;
+    end;
     if pulse[t] != PU_NONE then
       progress := true;
       ApplyPulse(t);
@@ -1970,6 +2012,11 @@ begin
     THREADS < 2 | !STORES | !STORE0 | LINES < 2 | seen[EV_STORE_TAKES_W];
   cover "a nonspec load's fill evicts the other thread's W line"
     THREADS < 2 | !STORES | !LOADS | LINES < 2 | seen[EV_NONSPEC_TAKES_W];
+
+  -- LOAD TRACKING COVERS
+  cover "an abort pulse notices an executed plain load"
+    !TRACKPLAIN | !LOADS | !STORES | !TXN0 | seen[EV_ABORT_NOTICE];
+  cover "a woken replay is sent back" !SENDBACK | !LOADS | seen[EV_SENT_BACK];
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -2069,7 +2116,8 @@ ruleset h: Thr do
   end;
 
   rule "tbegin"
-    (h = 0 -> TXN0) & !tx[h] & pulse[h] = PU_NONE & ltt[h].st = LT_FREE
+    (h = 0 -> TXN0) & !tx[h] & pulse[h] = PU_NONE
+    & (ltt[h].st = LT_FREE | (ltt[h].st = LT_EXEC & !ltt[h].txn) | (ltt[h].st = LT_NOTICED & !ltt[h].txn))
     & !(ldin.valid & ldin.th = h) & !(stin.valid & stin.th = h)
   ==>
   begin
@@ -2109,6 +2157,14 @@ ruleset h: Thr do
     pulse[h] := PU_ABORT;
     AbortStores(h);
   end;
+end;
+
+-- A woken replay in C1 can be sent back, as for a busy bank or a partial store overlap.
+rule "replay sent back"
+  SENDBACK & lp[1].valid & lp[1].replay & !lp[1].back
+==>
+begin
+  lp[1].back := true;
 end;
 
 -- L2 AND PEER
