@@ -17,11 +17,11 @@ and the L1 of the pipe model run two hardware threads with SMT tagging of the
 read and write sets. At 1, each model is the released one-thread model.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the message
-model in five runs and the pipe model in eleven cuts. Each model is
+model in five runs and the pipe model in twelve cuts. Each model is
 translated by rumur, compiled with ``cc -O3 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
-fails the run. ``make model`` also runs one copy of a cut with a rule removed,
-which must fail (Checks against the review fixes). Build output goes to
+fails the run. ``make model`` also runs three copies of cuts, each with a rule
+removed, which must fail (Checks against the review fixes). Build output goes to
 ``build/protocol``.
 
 Data values
@@ -505,6 +505,45 @@ waits, 15 install waits and 9 held cycles failed, and those that allowed 11,
 16 and 10 passed. Two covers must be reached in it: a repair holds a snoop of
 its set, and an install waits while the repair closes M0.
 
+Load tracking at an abort and at the fill slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two rules of the load tracking table are checked in ``tn_pipe_abort``, and
+the second also in ``tn_pipe_smt_snoop``. Both use constants that are off in
+the other cuts, so those cuts search what they searched before.
+
+The abort pulse invalidates the W lines of its thread, and this is a loss like
+any other. At the pulse, every executed entry of either thread on such a line
+is noticed, and so is every load in C1 to C3 of the line. A retire in the
+pulse cycle is applied first and gets no notice, as the interface
+specification orders it (Notices at an abort). The rule matters for a load
+that outlives the abort, which is a plain load taken before TBEGIN. So with
+``TRACKPLAIN`` set, a plain load that hits keeps its entry as an executed
+entry until the core retires or squashes it, and TBEGIN may be taken while the
+thread has such an entry. A transactional store of the new transaction can
+then make the line W, and the abort invalidates it under the plain load.
+
+The check is the one the model already made for transactional loads, now
+made for every retire of an executed entry that has not been noticed: the way
+that the load read must still hold its line. It reads the line state before
+any pending pulse, because the loss happens at the pulse and a retire in that
+cycle comes first.
+
+A woken replay can be sent back in C1 (a busy bank, a partial store overlap
+and so on). With ``SENDBACK`` set, a rule of its own may mark the woken
+replay that is about to enter C1, and C1 then sends it back when it hits and
+is not answered REPLAY with ``RPL_TXN``. The entry waits for the slot again
+and keeps its hold, so the slot stays in the replay state and the entry is
+woken again in a later cycle, thread 0 first. The acknowledgement therefore
+leaves only after every entry woken by the slot has read the line or been
+answered. The model checks this where the acknowledgement leaves: an entry
+that still waits for the slot's line, or a woken replay picked for C1, is an
+error. While the slot holds its line, no MSHR for that line can be allocated,
+so every waiting entry of the line waits for this slot.
+
+Two covers must be reached: an abort pulse notices an executed plain load
+(``tn_pipe_abort``), and a woken replay is sent back (both cuts).
+
 Two threads
 ~~~~~~~~~~~
 
@@ -599,159 +638,177 @@ Sizes and results
      - Size
      - Search
      - States
+     - Rules fired
      - Time
    * - ``tn_msg_1line``
      - 2 L1s of 1 thread, 1 line
      - exhaustive
      - 6,177,236
-     - 250 s
+     - 51,979,360
+     - 72 s
    * - ``tn_msg_2line``
      - 2 L1s of 1 thread, 2 lines
      - depth 15
-     - 6,273,912
-     - 259 s
+     - 6,272,765
+     - 31,782,241
+     - 121 s
    * - ``tn_msg_smt``
      - an L1 of 2 threads and an L1 of 1 thread without transactions, 1 line
      - exhaustive, with liveness
      - 1,303,580
-     - 141 s
+     - 9,154,626
+     - 277 s
    * - ``tn_msg_rsx``
-     - as ``tn_msg_smt`` with the read-set extension, no stores in the
-       two-thread L1
+     - as ``tn_msg_smt`` with the read-set extension, no stores in the two-
+       thread L1
      - exhaustive, with liveness
      - 793,461
-     - 97 s
+     - 5,623,431
+     - 79 s
    * - ``tn_msg_rsx_store``
      - as ``tn_msg_smt`` with the read-set extension, one transaction at a
        time
      - exhaustive, with liveness
      - 1,317,463
-     - 139 s
+     - 7,440,685
+     - 165 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 20,677,604
-     - 81 s
+     - 69,217,222
+     - 194 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,573,178
-     - 246 s
+     - 11,090,562
+     - 29 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
      - 9,838,848
-     - 292 s
+     - 33,242,476
+     - 79 s
    * - ``tn_pipe_susp``
      - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
      - 11,728,962
-     - 57 s
+     - 37,760,174
+     - 97 s
    * - ``tn_pipe_token``
      - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
        entries of 1 store, 1 writeback entry, no loads, no peer
      - exhaustive
      - 3,743,780
-     - 53 s
+     - 11,885,230
+     - 36 s
    * - ``tn_pipe_smt``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback
        entry, loads of thread 0, stores of thread 1
      - exhaustive
      - 3,902,080
-     - 56 s
+     - 13,489,832
+     - 39 s
    * - ``tn_pipe_smt_drain``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 2 buffer entries of 1 store,
        1 writeback entry, no loads, no peer
      - exhaustive
      - 2,556,672
-     - 38 s
+     - 8,546,256
+     - 22 s
    * - ``tn_pipe_smt_merge``
-     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 3 buffer entries of 2 stores,
-       1 writeback entry, no loads, no peer, plain stores of thread 0,
-       transactional stores of thread 1
+     - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 3 buffer entries of 2
+       stores, 1 writeback entry, no loads, no peer, plain stores of thread
+       0, transactional stores of thread 1
      - exhaustive
      - 1,972,624
-     - 32 s
+     - 6,064,368
+     - 18 s
    * - ``tn_pipe_smt_fill``
      - 2 threads, 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback
        entry, no peer, plain loads and stores of thread 0, transactional
        stores of thread 1
      - exhaustive
      - 2,685,108
-     - 56 s
+     - 8,753,998
+     - 27 s
    * - ``tn_pipe_smt_snoop``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 writeback entry, loads of
-       both threads, no stores
+       both threads, no stores, replays sent back
      - exhaustive
-     - 1,245,096
-     - 25 s
+     - 1,359,272
+     - 4,368,124
+     - 10 s
    * - ``tn_pipe_repair``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry, no
        transactions, one tag repair
      - exhaustive
      - 488,590
-     - 9 s
+     - 1,580,497
+     - 5 s
+   * - ``tn_pipe_abort``
+     - 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback entry,
+       plain loads tracked to their retire, replays sent back
+     - exhaustive
+     - 134,526
+     - 405,635
+     - 2 s
 
-No run found an error, and every cover was reached in the runs that
-finished. The times are the verifier's own, on an 8-thread host shared with
-other jobs, and they vary with its load. The ``tn_pipe_repair`` row is from
-``make -C dv/protocol run-tn_pipe_repair`` alone, under a load average of
-about 17 from other jobs. The other rows are from the runs below. With the
-repair added to the model text, ``make -C dv/protocol run-tn_pipe`` reached
-the same 20,677,604 states in 195 s under a load average of 8 to 12, after a
-first run under 17 to 24 had timed out at 300 s at 19.1 million states
-without an error. The other released cuts were not run again.
+The copies with a rule removed stopped on their errors as follows:
 
-The rows are from one run of ``make -k model``, which took 34 minutes with
-all builds up to date. The load average of the host was 16 to 24 during the
-two one-thread message runs, 21 to 49 during ``tn_msg_smt``, 53 to 93 during
-``tn_pipe``, ``tn_pipe_drain`` and ``tn_pipe_clean``, 32 to 85 during
-``tn_pipe_susp``, and 20 to 31 for the rest. ``tn_pipe``, ``tn_pipe_clean``
-and ``tn_pipe_susp`` timed out at five minutes in it, at about 7.0, 5.7 and
-11.0 million states and without an error, so ``make model`` failed. Their
-rows are from runs of those targets alone after it. In ``make -k -C
-dv/protocol run-tn_pipe run-tn_pipe_clean run-tn_pipe_susp``,
-``tn_pipe_clean`` passed in 292 seconds under a load average of 53 to 63 and
-``tn_pipe_susp`` in 57 seconds under 25 to 53, while ``tn_pipe`` timed out
-again at about 8.2 million states under 28 to 61. ``make -C dv/protocol
-run-tn_pipe`` then passed in 81 seconds under a load average of 9 to 12.
-A run of ``make model`` just before, stopped by the time-out of
-``tn_msg_2line`` at 4.8 million states under a load average of 27 to 35,
-had passed ``tn_msg_1line`` in 223 seconds.
+.. list-table::
+   :header-rows: 1
 
-On the final models, one ``make model`` on a quiet host (load average below
-15) passed every run in one go. The wall times were 61 s (``tn_msg_1line``),
-64 s (``tn_msg_2line``, 6,350,998 states), 55 s (``tn_msg_smt``), 68 s
-(``tn_pipe``), 10 s (``tn_pipe_drain``), 30 s (``tn_pipe_clean``), 38 s
-(``tn_pipe_susp``), 14 s (``tn_pipe_token``), 16 s (``tn_pipe_smt``), 10 s
-(``tn_pipe_smt_drain``), 8 s (``tn_pipe_smt_merge``), 12 s
-(``tn_pipe_smt_fill``) and 4 s (``tn_pipe_smt_snoop``). Every exhaustive
-run reached the state count of the table.
+   * - Copy
+     - States
+     - Rules fired
+     - Time
+   * - ``tn_pipe_repair_nomark``
+     - 138,361
+     - 373,219
+     - 0 s
+   * - ``tn_pipe_abort_nonotice``
+     - 27,679
+     - 68,136
+     - 1 s
+   * - ``tn_pipe_abort_nohold``
+     - 276
+     - 532
+     - 0 s
+
+The verifier runs eight threads, so the count at which a copy stops varies
+from run to run (``tn_pipe_abort_nonotice`` stopped at 24,243 states and
+``tn_pipe_abort_nohold`` at 358 in a run of their targets alone). The times
+are the verifier's own, on an 8-thread host shared with other jobs, and they
+vary with its load.
+
+The rows are from one run of ``make -k -j3 model`` with the two rules in the
+pipe model, which took about 16 minutes including the builds, under a
+one-minute load average of 23 to 30 for most of it. Every pipe cut passed in
+it with every cover reached, and every copy stopped on its error. ``tn_msg_1line`` and
+``tn_msg_2line`` ran at the same time as each other and timed out at five
+minutes without an error, at about 6.14 and 4.3 million states, so that
+``make model`` failed. Their rows are from ``make -C dv/protocol
+run-tn_msg_1line`` and then ``run-tn_msg_2line`` alone right after it, under a
+load average of 5 to 15. The message model is not changed by the two rules.
 
 With ``THREADS`` at 1 the one-thread rows are the released models. The
-one-line message run reached the 6,177,236 states and 51,979,360 rules of the
-released model, and the five one-thread pipe cuts reached the states of the
-released model with the install's mark and hold. The depth-bounded
-run counted 6,349,179, 6,157,928, 6,385,578, 5,813,680 and 6,291,763 states
-in earlier runs at the same depth. We take the differences to come from the
-order in which the verifier's threads reach the bound, and have not checked
-it further. Rumur does not report the depth that the exhaustive runs
-reached.
-
-The two rows of the read-set extension are from ``make -C dv/protocol
-RUMUR='rumur --threads 2' run-tn_msg_rsx`` and ``run-tn_msg_rsx_store``, run
-one after the other with two verifier threads under a load average of 8 to
-15. Each run reached all of its covers and proved the liveness property.
-For the extension, only two of the other rows were run again, each directly
-with two verifier threads: ``tn_msg_1line`` reached its 6,177,236 states
-and 51,979,360 rules in 314 seconds, and ``tn_msg_smt`` its 1,303,580
-states in 170 seconds, both without an error. ``tn_msg_2line`` counted
-6,482,812 states and 36,141,122 rules in 383 seconds without an error, above
-the earlier counts of its bounded search given above. We have not checked
-whether the two verifier threads alone explain that. The pipe cuts were not
-run again, because the pipe model is unchanged.
+one-line message run has the 6,177,236 states and 51,979,360 rules of the
+released model, and the one-thread pipe cuts other than ``tn_pipe_repair``
+and ``tn_pipe_abort`` have the states of the released model with the
+install's mark and hold.
+``TRACKPLAIN`` and ``SENDBACK`` are off in every pipe cut but
+``tn_pipe_abort`` and ``tn_pipe_smt_snoop``, and the other pipe cuts reached
+exactly the states that they reached before the two rules were added.
+``tn_pipe_smt_snoop`` had 1,245,096 states without the send-back. The
+depth-bounded run counted 6,349,179, 6,157,928, 6,385,578, 5,813,680 and
+6,291,763 states in earlier runs at the same depth. We take the differences
+to come from the order in which the verifier's threads reach the bound, and
+have not checked it further. Rumur does not report the depth that the
+exhaustive runs reached.
 
 Run time of the one-thread message runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -776,11 +833,11 @@ with ``-O2``. ``make model`` therefore compiles every run with ``-O3``,
 which searches exactly what ``-O2`` did. The two-line run was not compared
 on its own.
 
-The gain does not reach the wall-clock time reliably. In the ``make model``
-run of the table, compiled with ``-O3``, the one-line run took 250 seconds
-under a load average of 16 to 20 and the two-line run 259 seconds under 19
-to 24, and in the run before it the two-line run timed out under 27 to 35.
-Both runs therefore stay close to the limit on a shared host. We did not cut
+The gain does not reach the wall-clock time reliably. Both runs timed out in
+the ``make model`` run of the table, side by side under a load average of 23
+to 30, and passed alone in 72 and 121 seconds under 5 to 15. Earlier runs
+took 250 and 259 seconds under 16 to 24. Both runs therefore stay close to
+the limit on a shared host. We did not cut
 them further, because a bound on the one-line run, a lower bound on the
 two-line run or fewer invariants would check less. Rumur's options that
 trade memory or trace quality for speed were not tried.
@@ -819,7 +876,14 @@ Both models were cut down to finish within five minutes:
 Neither model covers uncached accesses, nesting depth, abort cause values and
 their priority, ECC, poison, scrubs, tag repair beyond its wait for the set
 in ``tn_pipe_repair``, credits other than RDAT,
-reset, or more than one load in flight per core. The message model has no
+reset, or more than one load in flight per core. Plain loads keep a tracking
+entry up to their retire only in ``tn_pipe_abort``, and woken replays are
+sent back only there and in ``tn_pipe_smt_snoop``. ``tn_pipe_abort`` has one
+thread, one line and no snoops from L2 evictions, so it checks the notices at
+an abort of the thread's own loads only, never a victim or a second line, and
+the other thread's loads only by the argument of the specification (they never
+read a W line of the aborting thread). The message model was not changed for
+these two rules and does not check them. The message model has no
 credits and one store in flight. In the pipe model there is one load pipe,
 one LTT entry, one or two writeback entries and one fill buffer slot, and the peer is
 reduced to the snoops that the L2 sends for it and a write-through of its
@@ -848,7 +912,7 @@ Suspend and resume are checked in the message model with these limits:
   cache takes every older transactional store before a suspended load of the
   same bytes (see Cases found by reasoning).
 
-The pipe model is checked in five cuts of one file (the constants at its top),
+The pipe model is checked in cuts of one file (the constants at its top),
 because the full configuration (two lines, two MSHRs, loads, two buffer
 entries with merging and the line of another set), on an earlier version of
 the drain model, passed 35.8 million states without an error and was stopped
@@ -1157,12 +1221,33 @@ With two threads, these rules were needed as well:
   at its replay is answered the same way as a load from the core.
 - Woken entries replay one a cycle, thread 0 first, and the fill
   acknowledgement waits until no entry of either thread waits for the slot.
+  An entry whose replay C1 sends back waits for the slot again, so it keeps
+  the acknowledgement back as well.
 - A declined load fill is acknowledged with keep-sharer when a thread with an
   active transaction hit its signature at M0, as a declined prefetch fill is.
 - TRESUME of a thread waits only for that thread's stores, as its
   ``st_idle_o`` bit does.
 - In the message model the two store slots of the two-thread L1 drain in age
   order.
+
+For the notices at an abort and the slot hold we decided the following:
+
+- The check at retire reads the way's state before the pending pulse, not the
+  effective state, because the specification orders a retire in the pulse
+  cycle before the abort's notices. Between the decision and the pulse the
+  line already reads as invalid, and the effective state would flag such a
+  retire.
+- A SnpInvalid in the model notices the executed loads of its line even when
+  the line is absent, where the design notices only a present line. This does
+  not hide a loss without a notice, because the core of the model may retire
+  in any cycle, so a run in which the retire comes before the snoop always
+  exists.
+- A send-back is a free choice of the environment on a woken replay that hits
+  in C1 and is not answered with ``RPL_TXN``. Its causes (banks, tag repair,
+  store overlap) are not modelled, and a replay can be sent back any number
+  of times.
+- ``TRACKPLAIN`` and ``SENDBACK`` are off in every cut except the ones named,
+  so that the other cuts keep their states and their times.
 
 Counterexamples and fixes
 -------------------------
@@ -1478,9 +1563,36 @@ The repair's mark and hold are checked by ``make model`` itself. Its target
 ``fail-tn_pipe_repair_nomark`` builds a copy of ``tn_pipe_repair`` in which the
 repair never marks or holds its set, a deliberate test bug, and passes only
 when the verifier stops with "a repair waits at the head beyond its bound". A
-time-out or any other error fails it. It stopped at 64,220 states in one
-second. In its trace a store drain, the snoop of a peer write and then an
+time-out or any other error fails it. Its figures are under Sizes and
+results. In its trace a store drain, the snoop of a peer write and then an
 install take the set one after the other while the repair waits.
+
+Two more copies of ``tn_pipe_abort``, deliberate test bugs as well, are run
+by ``make model`` in the same way:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Rule removed
+     - Error that must stop it
+   * - ``fail-tn_pipe_abort_nonotice``
+     - the abort pulse notices the loads of the W lines it invalidates
+     - retire to a lost line without notice
+   * - ``fail-tn_pipe_abort_nohold``
+     - a woken replay that C1 sends back keeps its hold on the slot (the copy
+       lets the acknowledgement go as for any other C1 outcome)
+     - fill acknowledged while a woken load waits for it
+
+Both stop within a second (see Sizes and results). In the first, the shortest
+trace is a transactional load of a line that the transaction then writes,
+TABORT, and the retire of that load, which the core of the model may still
+retire after the abort. A copy of it run by hand in which the core issues only
+plain loads, outside transactions, stopped at 7,743 states with the trace of
+the specification: a plain load hits a line in E, TBEGIN, a transactional
+store makes the line W, TABORT, and the plain load retires. In the second, a
+load misses, its fill is installed, the woken replay is sent back in C1, and
+the acknowledgement leaves while the entry waits.
 
 The two-thread rules were checked the same way, each removed from a copy of
 ``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other
