@@ -360,7 +360,8 @@ data, like a ReadUnique.
 The environment grants requests with one RDAT credit per whole response and
 one fill buffer slot. Beats arrive one at a time, the MSHR frees at its last
 beat, and the slot carries the install, the replay of the waiting load and the
-fill acknowledgement, which leaves after the replay passed C1. The L2 holds a
+fill acknowledgement, which leaves after the last woken replay passed C1
+without being sent back. The L2 holds a
 write acknowledgement while a snoop to that line is unanswered.
 
 Store drains
@@ -1592,7 +1593,12 @@ plain loads, outside transactions, stopped at 7,743 states with the trace of
 the specification: a plain load hits a line in E, TBEGIN, a transactional
 store makes the line W, TABORT, and the plain load retires. In the second, a
 load misses, its fill is installed, the woken replay is sent back in C1, and
-the acknowledgement leaves while the entry waits.
+the acknowledgement leaves while the entry waits. The check at the
+acknowledgement states the rule directly. A copy of ``tn_pipe_smt_snoop`` run
+by hand, with the hold removed and that check taken out as well, stopped at
+6,785 states with "no stage can advance", because the entry then waits for a
+slot that has gone. No value check is reached in that copy, since the model
+has no path on which such an entry reads the line later.
 
 The two-thread rules were checked the same way, each removed from a copy of
 ``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other
