@@ -158,9 +158,14 @@ module tn_tb_judge_tests
   // the state of the cycle after it is taken, before the BEGIN response, so it aborts nothing.
   task automatic test_flags_susp_txn_begin();
     bit gaps[int unsigned];
+    int unsigned wanted[4] = '{3, 1, 2, 4};
+    int unsigned offset = 1;
     `T.expect_clean_log = 0;
     `T.reg_write(12'h004, 32'h0008_0420);
-    for (int d = 2; d < 8; d++) begin
+    // The cycles from the core model's queue to the ports differ between simulators, so each
+    // round learns the offset between its delay and the gap it made, and aims the next at its gap
+    foreach (wanted[round]) begin
+      int unsigned d;
       int tag;
       int unsigned mark;
       longint unsigned at;
@@ -168,7 +173,8 @@ module tn_tb_judge_tests
       longint unsigned begin_at;
       line_addr_t line;
       txn_rsp_t rsp;
-      line = make_line(700300 + d, 80 + d);
+      d = wanted[round] + offset;
+      line = make_line(700300 + round, 80 + round);
       ld_taken_at[0] = 0;
       begin_taken_at = 0;
       mark = `SMT.log_size(0);
@@ -188,6 +194,7 @@ module tn_tb_judge_tests
             $sformatf("delay %0d: load taken in cycle %0d, TBEGIN in cycle %0d, so the case was not made", d,
                       load_at, begin_at));
       gaps[int'(begin_at - load_at)] = 1;
+      if (load_at != 0 && begin_at > load_at && d >= begin_at - load_at) offset = d - int'(begin_at - load_at);
       `SMT.no_abort(0, mark, $sformatf("load with txn and susp taken %0d cycles before the TBEGIN",
                                         begin_at - load_at));
       if (`SMT.aborts_since(0, mark) == 0) `SMT.tend_commit(0, mark, $sformatf("delay %0d", d));

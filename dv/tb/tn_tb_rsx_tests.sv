@@ -90,6 +90,8 @@ module tn_tb_rsx_tests
   `TN_TEST("rsx_reset_swapped", begin test_reset_swapped(); check_counts(1); end)
   `TN_TEST("rsx_reset_clear_wait", begin test_reset_clear_wait(); check_counts(1); end)
   `TN_TEST("rsx_clear_both", begin test_clear_both(); check_counts(1); end)
+  `TN_TEST("rsx_clear_ack_in_txn", begin test_clear_ack_in_txn(); check_counts(1); end)
+  `TN_TEST("rsx_marked_notice_both", begin test_marked_notice_both(); check_counts(1); end)
   `TN_TEST("rsx_bad_input", begin test_bad_input(); check_counts(1); end)
   `TN_TEST("rsx_bad_mark_pulse", begin test_bad_mark_pulse(); check_counts(1); end)
   `TN_TEST("rsx_large_read_set", begin test_large_read_set(); check_counts(1); end)
@@ -1286,6 +1288,66 @@ module tn_tb_rsx_tests
     both_clear_wait(534000, 118, "reset in CLEAR_WAIT", index);
     reset_and_load("reset in CLEAR_WAIT", 533000, 117, loads_done);
     expect_stray_ack("reset in CLEAR_WAIT");
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // ACKNOWLEDGEMENT OF A CLEAR DURING THE NEXT TRANSACTION
+  // ===========================================================================
+  // Each thread's clear is held while the thread begins its next transaction, so the
+  // acknowledgement is taken while that transaction is active and moves the thread from
+  // CLEAR_SENT to TRACK
+  task automatic test_clear_ack_in_txn();
+    line_addr_t x, next;
+    int index;
+    setup();
+    for (int t = 0; t < NumThreads; t++) begin
+      string what;
+      what = $sformatf("clear acknowledged in a transaction, thread %0d", t);
+      `L2.hold_clear_acks = 1;
+      tbegin(thread_t'(t));
+      prepare_set(thread_t'(t), 540000 + 1000 * t, 122 + t, x, next);
+      evict_marked(thread_t'(t), x, next, 0, what, index);
+      wait_entry_acked(index, 0, what);
+      tabort(thread_t'(t));
+      wait_rs(thread_t'(t), RS_CLEAR_SENT, what);
+      tbegin(thread_t'(t));
+      expect_rs(thread_t'(t), RS_CLEAR_SENT, $sformatf("%s, before the acknowledgement", what));
+      `L2.hold_clear_acks = 0;
+      wait_rs(thread_t'(t), RS_TRACK, $sformatf("%s, after the acknowledgement", what));
+      tabort(thread_t'(t));
+      wait_rs(thread_t'(t), RS_IDLE, $sformatf("%s, after the abort", what));
+    end
+    quiet();
+  endtask
+
+  // ===========================================================================
+  // NOTICE MARKED WITH BOTH THREADS
+  // ===========================================================================
+  // Both threads track and hold x in their read sets, and thread 0 holds the other seven ways of
+  // the set as W. Thread 0's next install evicts x, whose one notice must carry both marks.
+  task automatic test_marked_notice_both();
+    line_addr_t x, next;
+    longint unsigned start;
+    int index;
+    setup();
+    tbegin(0);
+    tbegin(1);
+    prepare_set(0, 545000, 124, x, next);
+    `SMT.make_r(1, x);
+    start = cycle;
+    load_txn(0, next, "notice of both");
+    index = -1;
+    while (index < 0 && cycle - start < WaitLimit) begin
+      @(posedge clk_i);
+      index = find_marked(marked_notices, x, start);
+    end
+    if (holds(index >= 0, $sformatf("notice of both: no marked notice of %h", x)))
+      check(marked_notices[index].marks == 2'b11,
+            $sformatf("notice of both: notice of %h carries marks %b, expected both threads", x,
+                      marked_notices[index].marks));
+    for (int t = 0; t < NumThreads; t++) tabort(thread_t'(t));
+    for (int t = 0; t < NumThreads; t++) wait_rs(thread_t'(t), RS_IDLE, $sformatf("notice of both, thread %0d", t));
     quiet();
   endtask
 
