@@ -648,9 +648,14 @@ behind marked notices that the L2 holds unacknowledged. Each then checks a load
 of each thread in the first cycle after the reset, both threads in IDLE, and
 that an ``RSP_CLEAR_ACK`` is bad input. ``rsx_clear_both`` makes both threads
 ready for their clears while plain misses hold every REQ credit, and checks
-that the one ReadSetClear sent when a credit returns carries both threads. The
-cover group of tracking moves counts a move that the states do not have as an
-error.
+that the one ReadSetClear sent when a credit returns carries both threads.
+``rsx_clear_ack_in_txn`` holds each thread's clear while the thread begins its
+next transaction, and checks that the acknowledgement moves it from CLEAR_SENT
+to TRACK. ``rsx_marked_notice_both`` evicts a line in the read sets of both
+tracking threads and checks that its one notice carries both marks. The
+released tests had reached these two cover points only through their timing.
+The cover group of tracking moves counts a move that the states do not have as
+an error.
 
 Counters and the error log
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
