@@ -2807,31 +2807,26 @@ property                     where                                reason
                                                                   takes a write only after both beats
 ===========================  ===================================  ============================================
 
-The coverage run of the release 1.3 tree hits 280 of the 304 points. Beside
-the four above and ``CoverSuspAbortOutranked``, the points below are not
-reached by any top-level test. No test was written for them, and the unit
-testbenches, which may reach some, do not run in the coverage build.
+The coverage run of this tree (the ``.ci/run`` that the README's Release status
+names) hits 301 of the 329 points. Beside the four above, the points below are
+not reached by any top-level test. No test was written for them, and the unit
+testbenches, which may reach some, do not run in the coverage build. A point of
+a generate loop is named with the instance that missed it.
 
 =======================================  ==============================  ===========================================
 property                                 unit                            what it needs
 =======================================  ==============================  ===========================================
-``CoverAckWithBegin``                    tn_conflict                     a clear's acknowledgement taken in the
-                                                                         cycle of the thread's outermost TBEGIN
 ``CoverAckInPulse``                      tn_conflict                     the acknowledgement in the cycle of the
                                                                          thread's commit or abort pulse
 ``CoverBeginInPulse``                    tn_conflict                     an outermost TBEGIN in the pulse cycle
 ``CoverMarkAbortsBoth``                  tn_conflict                     one snoop whose mark hit aborts both
                                                                          threads
-``CoverMarkedUpgradeVictim``             tn_conflict                     a marked victim with an Upgrade in flight
 ``CoverClearBesideInsert``               tn_conflict (signature)         thread 0's clear beside thread 1's insert
 ``SnoopBadAndGoodMark``                  tn_fabric                       a snoop with one bad and one good mark
 ``SnoopAndRdatBadMark``                  tn_fabric                       bad marks on a snoop and a beat at once
 ``RdatBadAndGoodMark``                   tn_fabric                       a beat with one bad and one good mark
 ``UncachedReadWithMarks``                tn_fabric                       marks on an uncached read's answer
 ``SplitAndPoison``                       tn_mshr                         a split answer with poison
-``PromotedToThread1``                    tn_mshr (fill buffer)           a prefetch slot promoted by thread 1
-``OtherThreadJoinsInstallingPrefetch``   tn_mshr (fill buffer)           a thread joining the other's installing
-                                                                         prefetch
 ``SmtCounterWraps``                      tn_regs                         2^32 events on a per-thread counter
 ``InstallOldMarks``                      tn_tag                          an install with the marks of a thread
                                                                          that left TRACK
@@ -2844,52 +2839,60 @@ property                                 unit                            what it
                                                                          capacity abort
 ``CoverBadModeAbort`` (thread 1)         tn_txn                          thread 1's bad mode command meeting an
                                                                          abort
+``CoverSuspAbortOutranked`` (thread 1)   tn_txn                          thread 1's suspended access raising an
+                                                                         abort reported under another cause
+``UncachedParkBehindLoad_C``             tn_lsu_pipe                     an uncached load that waits behind an
+                                                                         earlier waiting uncached load alone
+``SibWWaiting_C`` (port 0)               tn_lsu_pipe                     a woken load of port 0 that meets the
+                                                                         other thread's write set
+``UncorrSibling_C`` (port 0)             tn_lsu_pipe                     a double-bit error found on port 0 that
+                                                                         aborts the other thread
+``UncorrRetiredInFlight_C``              tn_lsu_pipe                     a retire of the line between C1 and C3
+                                                                         of a load that finds a double-bit error
+``UncachedHeld_C``                       tn_lsu_smb                      the next uncached store held for a
+                                                                         waiting uncached load
+``UpgradeReread``                        tn_mshr                         an Upgrade's installed line lost before
+                                                                         its acknowledgement, with loads waiting
 =======================================  ==============================  ===========================================
 
-The points ``MergeIntoUpgrade`` and ``LateForSlot`` (tn_mshr_cam) and
-``UpgradeReread`` (tn_mshr) were added after that run, and ``make coverage``
-has not been run since. ``merge_after_upgrade_snoop`` and
-``merge_on_declined_prefetch`` send loads on port 0 into both cases, but
-whether they hit the first two was not measured. No top-level test loses the
-line of an Upgrade installed by a dataless grant before its fill
-acknowledgement leaves, so only the ``mshr_directed`` unit test reaches
-``UpgradeReread``.
+No top-level test loses the line of an Upgrade installed by a dataless grant
+before its fill acknowledgement leaves, so only the ``mshr_directed`` unit test
+reaches ``UpgradeReread``. ``SibWWaiting_C`` was hit before the woken loads
+held their fill slots, and the tests no longer place that meeting on port 0.
 
 Results
 ~~~~~~~
 
-Measured by ``make coverage`` on this tree with four jobs, with two points
-excluded. The build took 16 minutes and the 246 runs 11 minutes on a shared
-machine. Every run passed, and ``dv/coverage/known_failures`` then listed no test. The
-four ``random_init`` runs stayed out of the merge. The target passed. The two
-load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
+Measured by ``make coverage`` in the ``.ci/run`` of this tree with eight jobs,
+with two points excluded. The build took 875 s and the 325 runs 931 s. Every
+run passed but the eight rate tests listed in ``dv/coverage/known_failures``.
+The four ``random_init`` runs stayed out of the merge. The target passed. The
+two load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
 parameters, so Verilator counts the lines of that module twice.
 
 ==========  =================  ==================
-unit        lines branches     
+unit        lines              branches
 ==========  =================  ==================
 common      100.0% (29/29)     100.0% (78/78)
-conflict    100.0% (38/38)     96.7% (29/30)
+conflict    100.0% (49/49)     98.3% (59/60)
 data        100.0% (33/33)     96.4% (27/28)
-fabric      94.0% (63/67)      100.0% (64/64)
-lsu         98.0% (251/256)    96.6% (226/234)
-mshr        95.0% (115/121)    96.7% (176/182)
-pf          98.9% (89/90)      100.0% (84/84)
+fabric      94.9% (74/78)      100.0% (78/78)
+lsu         99.3% (294/296)    95.1% (270/284)
+mshr        94.1% (127/135)    97.4% (187/192)
+pf          98.9% (92/93)      100.0% (84/84)
 ram         100.0% (4/4)       100.0% (4/4)
-regs        100.0% (41/41)     100.0% (38/38)
+regs        100.0% (43/43)     100.0% (38/38)
 snoop       100.0% (12/12)     100.0% (26/26)
-tag         98.7% (224/227)    96.7% (296/306)
-top         100.0% (3/3)       no points
-txn         99.0% (97/98)      98.6% (69/70)
-wb          100.0% (27/27)     100.0% (40/40)
-total       98.1% (1026/1046)  97.7% (1157/1184)
+tag         98.8% (240/243)    96.6% (309/320)
+top         100.0% (5/5)       no points
+txn         99.0% (101/102)    98.6% (73/74)
+wb          100.0% (38/38)     100.0% (62/62)
+total       98.4% (1141/1160)  97.5% (1295/1328)
 ==========  =================  ==================
 
-Both totals meet 90%, and all 204 cover points of ``tn_tb_cover`` are hit,
-among them every cell of ``cg_isolation`` and every row of ``cg_meeting2``.
-238 of the 249 design cover properties are hit, and the summary names the
-others. An earlier build failed ``smt_susp_load_abort`` alone, on the padded
-labels described in Running.
+Both totals meet 90%, and all 277 cover points of ``tn_tb_cover`` are hit.
+301 of the 329 design cover properties are hit, and the summary names the
+others (Design cover properties).
 
 An earlier coverage build failed ``smt_reset``, a fault of the testbench. A
 round ends with a TABORT on each thread, and the next round's TBEGIN of thread
