@@ -10,6 +10,7 @@ module tn_tb_errcount_tests
 `define CORE tn_tb_top.u_core
 `define L2 tn_tb_top.u_l2
 `define T tn_tb_top.u_tests
+`define ERR tn_tb_top.u_err_tests
 
   localparam logic [ApbAddrW-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrW-1:0] RegPfCtrl = 12'h004;
@@ -91,19 +92,6 @@ module tn_tb_errcount_tests
                                               now - prior, expected));
   endtask
 
-  // Loads a line into a set of its own and returns its way
-  task automatic prepare_line(input line_addr_t line, output way_t way);
-    ld_kind_e kind;
-    logic [63:0] data;
-    int found;
-    `T.load_wait(0, addr_of(line) + 56, SIZE_8, kind, data);
-    check(kind == LD_HIT, $sformatf("fill of line %h answered %s", line, kind.name()));
-    found = tn_inject_pkg::way_of(line_set(line));
-    check(found >= 0, $sformatf("no install write seen for line %h", line));
-    way = way_t'(found < 0 ? 0 : found);
-    `T.wait_quiet();
-  endtask
-
   // ===========================================================================
   // TWO UNCORRECTABLE LOADS IN ONE CYCLE
   // ===========================================================================
@@ -122,7 +110,7 @@ module tn_tb_errcount_tests
     `CORE.allow_uncorr = 1;
     lines[0] = make_line(47100, 40);
     lines[1] = make_line(47101, 41);
-    foreach (lines[i]) prepare_line(lines[i], ways[i]);
+    foreach (lines[i]) `ERR.prepare_line(lines[i], 0, ways[i]);
     foreach (lines[i]) tn_inject_pkg::flip_word(lines[i], ways[i], 0, 2);
     while (!tn_inject_pkg::idle()) @(posedge clk_i);
     @(posedge clk_i);
