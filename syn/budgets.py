@@ -22,11 +22,14 @@ PORT_LOAD = 9.2
 DRIVING_CELL = "BUFx2_ASAP7_75t_R"
 DRIVER_INPUT_SLEW = 50.0
 
-# Nets that the top builds from other nets: the event sum from every unit's events, and the
-# snoop line from the tag unit's snoop check. Every bit counts as reached from every bit.
+# Nets that the top builds from other nets: the event sum from every unit's events, the snoop
+# line from the tag unit's snoop check, and the error bundles from the units' bundles and from
+# the reports of the units that send one report a cycle. Every driven bit of the sources counts
+# as reaching every bit.
 GLUE = {
     "ev_all": lambda nets: sorted(net for net in nets if net.startswith("ev_")),
     "snp_line": lambda nets: ["snp_check"],
+    "err_unit": lambda nets: ["err", "err_unit"],
 }
 OUTSIDE = "outside"
 TOP = "tn_l1d"
@@ -130,6 +133,8 @@ class Boundary:
                 sources = GLUE[net](driven_nets)
                 for source in sources:
                     for bit in range(self.net_width[source]):
+                        if (source, bit) not in self.driver:
+                            continue
                         for receiver_bit in range(width):
                             self.receivers[(source, bit)].append((unit, port, receiver_bit))
             elif net in driven_nets:
