@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Write syn/tn_l1d.sdc with a port budget for every unit of tn_l1d.
 
-The budgets follow from the connections of rtl/top/tn_l1d.sv and from the input-to-output paths
-of each unit's netlist that syn/feedthroughs.tcl lists in syn/feedthroughs.txt (make budgets
-writes both files). Every net bit between units gets a required time at its driver. A receiver
-sees it one wire share later, so along any path from register to register the shares of the
-units and wires add up to the period.
+The budgets follow from the connections of rtl/top/tn_l1d.sv and from what syn/feedthroughs.tcl
+lists in syn/feedthroughs.txt for each unit's netlist: the input-to-output paths, and the time
+that the unit needs from the edge to each output, from each input to its registers and from
+each input bus to each output (make budgets writes both files). Every net bit between units
+gets a required time at its driver. A receiver sees it one wire share later, so along any path
+from register to register the shares of the units and wires add up to the period. Each unit's
+share is its need times one factor, the largest that lets every chain fit the period.
 """
 
 import argparse
@@ -34,6 +36,10 @@ GLUE = {
 OUTSIDE = "outside"
 TOP = "tn_l1d"
 
+# The core, the L2 and the APB master are taken to launch and capture one wire share from
+# their registers: a clock-to-output or a setup time and a port buffer.
+OUTSIDE_NEED = PERIOD * WIRE_SHARE
+
 
 class BudgetError(Exception):
     pass
@@ -55,6 +61,7 @@ def read_feedthroughs(path):
     widths = {}
     directions = {}
     paths = collections.defaultdict(set)
+    needs = Needs()
     ended = set()
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
@@ -69,11 +76,31 @@ def read_feedthroughs(path):
             starts = [bit for word in words[3:] for bit in expand(word, path, number)]
             for output in expand(words[2], path, number):
                 paths[(words[1], output)].update(starts)
+        elif words[0] in ("launch", "capture") and len(words) == 4:
+            table = needs.launch if words[0] == "launch" else needs.capture
+            for port, bit in expand(words[3], path, number):
+                table[(words[1], port, bit)] = float(words[2])
+        elif words[0] == "through" and len(words) == 5:
+            for port, bit in expand(words[3], path, number):
+                needs.through[(words[1], port, bit)][words[4]] = float(words[2])
         else:
             raise BudgetError(f"{path}:{number}: cannot read '{line}'")
     for unit in sorted({unit for unit, _ in widths} - ended):
         raise BudgetError(f"{path}: the list of {unit} has no end line")
-    return widths, directions, paths
+    for (unit, (port, bit)), starts in paths.items():
+        for start_port, _ in starts:
+            if start_port not in needs.through[(unit, port, bit)]:
+                raise BudgetError(f"{path}: {unit}.{port}[{bit}] has a path from {start_port} but no time")
+    return widths, directions, paths, needs
+
+
+class Needs:
+    """Times that each unit needs on its ports, from its own netlist."""
+
+    def __init__(self):
+        self.launch = {}
+        self.capture = {}
+        self.through = collections.defaultdict(dict)
 
 
 def expand(word, path, number):
@@ -216,34 +243,97 @@ def longest_chain(boundary, before, after):
     return units
 
 
-def budget(boundary):
+class Times:
+    """Latest arrival at each net bit and longest way on to a register, for a factor on needs."""
+
+    def __init__(self, boundary, needs, factor):
+        self.boundary = boundary
+        self.needs = needs
+        self.factor = factor
+        self.wire = PERIOD * WIRE_SHARE
+        self.arrival = {}
+        self.remaining = {}
+        self.source = {}
+
+    def launch(self, driver):
+        unit, port, bit = driver
+        if unit in (OUTSIDE, "tn_rst_sync"):
+            return self.factor * OUTSIDE_NEED
+        return self.factor * self.needs.launch.get(driver, 0.0)
+
+    def arrive(self, net_bit):
+        if net_bit in self.arrival:
+            return self.arrival[net_bit]
+        driver = self.boundary.driver[net_bit]
+        unit, port, bit = driver
+        best, source = self.launch(driver), None
+        for start_port, start_bit in self.boundary.paths.get((unit, (port, bit)), ()):
+            through = self.factor * self.needs.through[driver][start_port]
+            for net in self.boundary.feeding[(unit, start_port, start_bit)]:
+                time = self.arrive(net) + self.wire + through
+                if time > best:
+                    best, source = time, net
+        self.arrival[net_bit] = best
+        self.source[net_bit] = source
+        return best
+
+    def onward(self, net_bit):
+        if net_bit in self.remaining:
+            return self.remaining[net_bit]
+        longest = 0.0
+        for receiver in self.boundary.receivers[net_bit]:
+            unit, port, bit = receiver
+            if unit == OUTSIDE:
+                longest = max(longest, self.factor * OUTSIDE_NEED)
+                continue
+            longest = max(longest, self.factor * self.needs.capture.get(receiver, 0.0))
+            for output in self.boundary.forward.get(receiver, ()):
+                through = self.factor * self.needs.through[output][port]
+                longest = max(longest, through + self.onward(self.boundary.net_of[output]))
+        self.remaining[net_bit] = self.wire + longest
+        return self.remaining[net_bit]
+
+    def longest(self):
+        return max(self.arrive(n) + self.onward(n) for n in self.boundary.driver)
+
+    def chain(self, net_bit):
+        """Drivers along the latest way into a net bit, from the first."""
+        drivers = []
+        while net_bit is not None:
+            drivers.insert(0, self.boundary.driver[net_bit])
+            net_bit = self.source[net_bit]
+        return drivers
+
+
+def budget(boundary, needs):
     before, after = {}, {}
     for net_bit in boundary.driver:
         boundary.depth_before(net_bit, before, set())
         boundary.depth_after(net_bit, after, set())
-    wire = PERIOD * WIRE_SHARE
     hops = max(before[n] + after[n] + 1 for n in boundary.driver)
-    least = (PERIOD - hops * wire) / (hops + 1)
-    if least <= 0:
+    if Times(boundary, needs, 0.0).longest() > PERIOD:
         raise BudgetError(f"a chain of {hops} wires leaves no time for its units")
 
-    # Every segment of every chain gets at least the share of the longest chain, whether the
-    # net's time is set as early or as late as that allows, so the midpoint keeps that too.
+    # FACTOR
+    # Need times factor grows every time along a chain, so the largest factor that fits is found
+    # by halving the interval.
+    low, high = 0.0, 4.0
+    while high - low > 0.0005:
+        middle = (low + high) / 2
+        if Times(boundary, needs, middle).longest() <= PERIOD:
+            low = middle
+        else:
+            high = middle
+    times = Times(boundary, needs, low)
+
+    # Each net bit gets the midpoint between its earliest and latest required time, so every
+    # segment of every chain keeps at least its need times the factor.
     required = {}
     for net_bit in boundary.driver:
-        earliest = (before[net_bit] + 1) * least + before[net_bit] * wire
-        latest = PERIOD - wire - (after[net_bit] + 1) * least - after[net_bit] * wire
+        earliest = times.arrive(net_bit)
+        latest = PERIOD - times.onward(net_bit)
         required[net_bit] = round((earliest + latest) / 2, 1)
-
-    # SHARES
-    for net_bit, (unit, port, bit) in boundary.driver.items():
-        shares = [required[net_bit], PERIOD - wire - required[net_bit]]
-        for start_port, start_bit in boundary.paths.get((unit, (port, bit)), ()):
-            for source in boundary.feeding[(unit, start_port, start_bit)]:
-                shares.append(required[net_bit] - required[source] - wire)
-        if min(shares) < least - 0.1:
-            raise BudgetError(f"net bit {net_bit} leaves a unit {min(shares):.1f} ps")
-    return required, before, after, hops, least
+    return required, before, after, hops, low, times
 
 
 def port_delays(boundary, required, top_ports):
@@ -295,7 +385,6 @@ def port_groups(bits, port, width):
 
 def table_lines(boundary, delays):
     lines = []
-    default = round((PERIOD + PERIOD * WIRE_SHARE) / 2, 1)
     for unit in boundary.units + [TOP]:
         lines.append(f"  {unit} {{")
         for kind in ("input", "output"):
@@ -303,8 +392,7 @@ def table_lines(boundary, delays):
             for port in sorted(delays[unit][kind]):
                 width = boundary.widths[(unit, port)]
                 for value, names in port_groups(delays[unit][kind][port], port, width):
-                    if value != default:
-                        entries[value].append(names)
+                    entries[value].append(names)
             lines.append(f"    {kind} {{")
             for value in sorted(entries):
                 names = " ".join(entries[value]).split()
@@ -334,12 +422,14 @@ set clk_period {period:g}
 # share later, so a path from a register of one unit to a register of another, through any
 # number of units that pass it on without a register, uses the shares of those units and wires
 # and at most one period. The wire share pays for about 150 um of repeated wire at WC, and for
-# the adders and gates that the top puts between units.
+# the adders and gates that the top puts between units. A unit's share of a path is the time
+# that its own netlist needs for it (make budgets), times one factor for the whole block.
 {chain}
 set wire_share {wire_share}
 
 # The ports of tn_l1d are timed as if the core, the L2 and the APB master were units of their
-# own, each one wire share away, which launch from registers and capture into registers.
+# own, each one wire share away, which need one more wire share to launch from their registers
+# or to capture into them.
 
 # HOLD
 # A receiver may count on data staying {hold:.1f} ps after the edge, and every sender must hold it
@@ -371,7 +461,7 @@ set_driving_cell -lib_cell $driving_cell -pin Y \\
   -input_transition_rise $driver_input_slew -input_transition_fall $driver_input_slew $data_inputs
 set_load $port_load [all_outputs]
 
-# A net on no chain through units is split evenly between its sender and receivers.
+# Every port starts from an even split and then takes the budget of its net from the table.
 set even_delay [expr {{$clk_period * (1 + $wire_share) / 2}}]
 set_input_delay -max $even_delay -clock clk_io $data_inputs
 set_output_delay -max $even_delay -clock clk_io [all_outputs]
@@ -401,6 +491,14 @@ foreach {delay ports} [dict get $port_budgets $unit output] {
 """
 
 
+def chain_nets(times, net_bit):
+    nets = []
+    while net_bit is not None:
+        nets.insert(0, net_bit)
+        net_bit = times.source[net_bit]
+    return nets
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--top", default="rtl/top/tn_l1d.sv", type=Path)
@@ -411,27 +509,49 @@ def main():
 
     try:
         top_ports, instances = read_top(args.top)
-        widths, directions, paths = read_feedthroughs(args.feedthroughs)
+        widths, directions, paths, needs = read_feedthroughs(args.feedthroughs)
         boundary = Boundary(top_ports, instances, widths, directions, paths)
-        required, before, after, hops, least = budget(boundary)
+        required, before, after, hops, factor, times = budget(boundary, needs)
         delays = port_delays(boundary, required, top_ports)
     except BudgetError as error:
         print(f"budgets.py: {error}", file=sys.stderr)
         return 1
 
     units = ", ".join(longest_chain(boundary, before, after))
-    chain = textwrap.fill(f"The longest chain has {hops} wires ({units}), which leaves {least:.1f} ps "
-                          "to each of its units.", width=98, initial_indent="# ", subsequent_indent="# ")
-    head = SDC_HEAD.format(period=PERIOD, hops=hops, chain=chain, least=least, wire_share=WIRE_SHARE,
+    full = Times(boundary, needs, 1.0)
+    worst = max(boundary.driver, key=lambda n: (full.arrive(n) + full.onward(n), n))
+    critical = ", ".join(unit for unit, _, _ in full.chain(worst))
+    chain = textwrap.fill(f"The chain of the most wires has {hops} ({units}). Each unit's share is "
+                          f"{factor:.3f} times its need. The chain that limits that factor needs "
+                          f"{full.arrive(worst) + full.onward(worst):.0f} ps at its full needs "
+                          f"({critical}, then its receivers).",
+                          width=98, initial_indent="# ", subsequent_indent="# ")
+    head = SDC_HEAD.format(period=PERIOD, chain=chain, wire_share=WIRE_SHARE,
                            hold=PERIOD * HOLD_SHARE, hold_share=HOLD_SHARE, cell=DRIVING_CELL,
                            slew=DRIVER_INPUT_SLEW, load=PORT_LOAD)
     args.sdc.write_text(head + "\n".join(table_lines(boundary, delays)) + "\n" + SDC_TAIL)
 
     if args.summary:
         depths = collections.Counter(before[n] + after[n] for n in boundary.driver)
-        print(f"longest chain: {hops} wires, {least:.1f} ps a unit: {units}")
+        print(f"chain of the most wires: {hops} wires: {units}")
         for depth in sorted(depths):
             print(f"net bits on a chain through {depth} units: {depths[depth]}")
+        print(f"share of each unit: {factor:.3f} times its need")
+        over = sorted((n for n in boundary.driver if full.arrive(n) + full.onward(n) > PERIOD),
+                      key=lambda n: -(full.arrive(n) + full.onward(n)))
+        print(f"net bits whose chains need more than one period at full needs: {len(over)}")
+        shown = set()
+        for net_bit in over:
+            drivers = full.chain(net_bit)
+            key = tuple((unit, port) for unit, port, _ in drivers)
+            if key in shown:
+                continue
+            shown.add(key)
+            steps = " -> ".join(f"{unit}.{port}[{bit}] {full.arrive(net):.0f}"
+                                for (unit, port, bit), net in zip(drivers, chain_nets(full, net_bit)))
+            print(f"  {full.arrive(net_bit) + full.onward(net_bit):.0f} ps: {steps}")
+            if len(shown) == 20:
+                break
     return 0
 
 
