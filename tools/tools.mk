@@ -145,9 +145,8 @@ tool-versions:
 
 # PORT BUDGETS
 # Each unit of PNR_UNITS is synthesized alone under the present SDC, syn/feedthroughs.tcl lists
-# its paths from inputs to outputs in OpenSTA, and syn/budgets.py writes syn/tn_l1d.sdc from that
-# list. The syntheses go to build/budgets/<unit>/.
-STA          ?= sta
+# its paths from inputs to outputs and the times it needs on its ports in laypnr, and
+# syn/budgets.py writes syn/tn_l1d.sdc from that list. The syntheses go to build/budgets/<unit>/.
 BUDGET_BUILD := $(BUILD)/budgets
 BUDGET_LIST   = $(CURDIR)/$(BUDGET_BUILD)/feedthroughs.txt
 
@@ -167,7 +166,7 @@ budgets:
 	    $(PNR_CORES) > $(BUDGET_BUILD)/$$unit/synth.log 2>&1 || { \
 	    echo "budgets: $$unit: synthesis failed (see $(BUDGET_BUILD)/$$unit/synth.log)"; exit 1; }; \
 	  UNIT=$$unit NETLIST=$(BUDGET_BUILD)/$$unit/$$unit.v PLATFORM_DIR=$(PLATFORM_DIR) FEEDTHROUGH_FILE=$(BUDGET_LIST) \
-	    $(STA) -no_splash -exit syn/feedthroughs.tcl > $(BUDGET_BUILD)/$$unit/feedthroughs.log 2>&1; \
+	    $(LAYPNR) -no_splash -exit syn/feedthroughs.tcl > $(BUDGET_BUILD)/$$unit/feedthroughs.log 2>&1; \
 	  tail -1 $(BUDGET_LIST) | grep -qx "end $$unit" || { \
 	    echo "budgets: $$unit: no path list (see $(BUDGET_BUILD)/$$unit/feedthroughs.log)"; exit 1; }; \
 	done
