@@ -326,13 +326,35 @@ def budget(boundary, needs):
             high = middle
     times = Times(boundary, needs, low)
 
-    # Each net bit gets the midpoint between its earliest and latest required time, so every
-    # segment of every chain keeps at least its need times the factor.
+    # SLACK
+    # A chain that needs less than the period passes the rest on to its units in proportion to
+    # their needs. Each net bit's required time lies between its earliest and latest one at the
+    # position of its arrival along its longest chain at full needs. That position never falls
+    # from a unit's input to its output, so every segment keeps at least its need times the factor.
+    full = Times(boundary, needs, 1.0)
     required = {}
     for net_bit in boundary.driver:
         earliest = times.arrive(net_bit)
         latest = PERIOD - times.onward(net_bit)
-        required[net_bit] = round((earliest + latest) / 2, 1)
+        before_need = full.arrive(net_bit)
+        position = before_need / (before_need + full.onward(net_bit))
+        required[net_bit] = round(earliest + position * (latest - earliest), 1)
+
+    # CHECK
+    wire = PERIOD * WIRE_SHARE
+    for net_bit, driver in boundary.driver.items():
+        unit, port, bit = driver
+        shares = [(required[net_bit] - times.launch(driver), "its launch")]
+        for start_port, start_bit in boundary.paths.get((unit, (port, bit)), ()):
+            through = low * needs.through[driver][start_port]
+            for source in boundary.feeding[(unit, start_port, start_bit)]:
+                shares.append((required[net_bit] - required[source] - wire - through, start_port))
+        for receiver in boundary.receivers[net_bit]:
+            need = OUTSIDE_NEED if receiver[0] == OUTSIDE else needs.capture.get(receiver, 0.0)
+            shares.append((PERIOD - wire - required[net_bit] - low * need, f"{receiver[0]}.{receiver[1]}"))
+        spare, where = min(shares)
+        if spare < -0.2:
+            raise BudgetError(f"net bit {net_bit} leaves {where} {spare:.1f} ps short of its need")
     return required, before, after, hops, low, times
 
 

@@ -109,17 +109,21 @@ if {[info exists outputs]} {
 }
 
 # TIMES
-# Every input arrives at the edge and every output is needed by the next one, with the port
-# load of the budgets. The netlist's high-fanout nets get the buffers and sizes that the layout
-# would give them first, without wires. A launch is the latest arrival at an output from a
-# register, a capture the longest path from an input to a register, a through time the longest
-# path from an input bus to an output.
+# Every input arrives at the edge and every output is needed by the next one, with the drivers
+# and loads of the budgets. The netlist first gets the port buffers, and the buffers and sizes
+# on high-fanout nets, that the layout would give it, without wires. A launch is the latest
+# arrival at an output from a register, a capture the longest path from an input to a
+# register, a through time the longest path from an input bus to an output.
 set period 2604
 create_clock -name clk_i -period $period [get_ports clk_i]
 set data_inputs [array names is_input]
 set_input_delay 0 -clock clk_i [get_ports $data_inputs]
 set_output_delay 0 -clock clk_i [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y -input_transition_rise 50 \
+  -input_transition_fall 50 [get_ports $data_inputs]
 set_load 9.2 [all_outputs]
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+buffer_ports
 repair_design -pre_placement
 
 set_false_path -from [get_ports $data_inputs]
