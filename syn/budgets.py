@@ -483,6 +483,11 @@ set_driving_cell -lib_cell $driving_cell -pin Y \\
   -input_transition_rise $driver_input_slew -input_transition_fall $driver_input_slew $data_inputs
 set_load $port_load [all_outputs]
 
+# An output reached from an input through logic alone changes no sooner than that input, which
+# its sender holds for the hold share, so such a path needs no hold check here. The check would
+# also launch it at the earliest latency of clk_io and capture it at the latest one.
+set_false_path -hold -from $data_inputs -to [all_outputs]
+
 # Every port starts from an even split and then takes the budget of its net from the table.
 set even_delay [expr {{$clk_period * (1 + $wire_share) / 2}}]
 set_input_delay -max $even_delay -clock clk_io $data_inputs
