@@ -1484,8 +1484,6 @@ signal                        from       meaning
                                          (new field, high in that cycle only)
 ``txn_i[t].commit_q``,        tn_txn     the pulses, as released
 ``txn_i[t].abort_q``
-``txn_next_i[t].commit_q``,   tn_txn     the pulses of the next cycle (``txn_next_o``)
-``txn_next_i[t].abort_q``
 ``cfg_i.rs_ext``              tn_regs    ``CTRL.RS_EXT`` (new field of ``cfg_t``)
 ``wb_mark_alloc_i``           tn_wb      threads in the marks of an entry allocated in this cycle
 ``wb_held_i``                 tn_wb      per thread, some live entry holds it
@@ -1506,34 +1504,30 @@ otherwise. No entry can be allocated with the mark of t in the pulse cycle,
 because the marks at ``evict_o`` have the pulse applied. ``marked_q[t]`` is
 set by ``wb_mark_alloc_i`` and cleared on every entry into TRACK.
 
-tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
-``rs_idle_q`` and ``clear_busy_q`` straight from flops. Each reader applies
-its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
-line state, so the pulse never enters a unit late through a port. The state
-changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgement
-is seen by the readers from the next cycle. The three outputs are flops of
-their own, loaded from the next state beside ``rs_state_q``, which adds five
-flops to the table below.
+tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK) and
+``clear_busy_q`` straight from flops. Each reader applies its own copy of the
+pending pulse to ``rs_track_q``, as tn_tag does for the line state, so the
+pulse never enters a unit late through a port. The state changes only at clock
+edges, and an ``outer_begin``, a grant or an acknowledgement is seen by the
+readers from the next cycle. ``rs_track_q``, ``rs_idle_q`` (per thread,
+``rs_state_q`` is IDLE) and ``clear_busy_q`` are flops of their own, loaded
+from the next state beside ``rs_state_q``, which adds five flops to the table
+below.
 
-``rs_idle_q`` differs from the other two in that it already has the pending
-pulse applied. Its only reader is tn_fabric, which judges bad marks against
-it, and interface.rst makes a thread whose pulse leaves TRACK with
-``marked_q`` clear IDLE in the pulse cycle. tn_conflict loads ``rs_idle_q[t]``
-when the next state is IDLE, or when it is TRACK with ``marked_q`` clear in
-the next cycle and ``txn_next_i[t]`` carries a pulse. ``txn_next_i`` is
-tn_txn's ``txn_next_o``, the values that load its ``commit_q`` and
-``abort_q`` in the same cycle, which tn_tag already takes for its own copy of
-``txn_o``. So tn_fabric still reads a flop at its port, and the decision
-reaches a flop in tn_conflict through one AND-OR. Feeding the pulse of
-``txn_i`` through tn_conflict to tn_fabric instead would put a path through
-two units behind tn_txn's output. An assertion checks that ``rs_idle_q`` is
-the state with the pulse applied. An acknowledgement in the decision cycle,
-below, leaves the next state in TRACK with ``marked_q`` clear and a pulse
-due, so ``rs_idle_q`` shows IDLE from the decision cycle + 1, as every other
-reader sees it. With this change ``make pnr-unit UNIT=tn_conflict`` met timing
-with 134.3 ps of WC setup slack and 64.9 ps of WC hold slack. Only comments
-of tn_fabric changed, and ``make pnr-unit UNIT=tn_fabric`` gave the slacks and
-cell count of the release.
+``rs_idle_o`` is the one output with the pending pulse applied. Its only
+reader is tn_fabric, which judges bad marks against it, and interface.rst
+makes a thread whose pulse leaves TRACK with ``marked_q`` clear IDLE in the
+pulse cycle. tn_conflict drives ``rs_idle_o[t]`` high when ``rs_idle_q[t]`` is
+set, or when ``rs_track_q[t]`` is set, ``marked_q[t]`` is clear and
+``txn_i[t]`` carries a pulse. Every input of this AND-OR is a flop, so the
+decision of a cycle reaches no flop of tn_conflict, and the path from
+tn_txn's pulse flops through tn_conflict and tn_fabric to tn_mshr passes two
+units. An assertion checks that ``rs_idle_o`` is the state with the pulse
+applied. An acknowledgement in the decision cycle, below, leaves the state in
+TRACK with ``marked_q`` clear when the pulse comes, so ``rs_idle_o`` shows IDLE
+from the decision cycle + 1, as every other reader sees it. The layouts of
+tn_conflict and tn_fabric (``make pnr-unit``) have not been run with
+``rs_idle_o`` in this form.
 
 ``rs_state_q`` still holds TRACK in the pulse cycle, so tn_conflict applies
 the pulse to it before the other events of that cycle:
@@ -1773,12 +1767,12 @@ Fabric
   requests, because its id 0 belongs to MSHR 0. tn_fabric counts
   ``EV_RSX_CLEAR`` in the cycle in which the clear is on ``req_o``.
 * SNP: when a snoop is pushed into the snoop queue, one cycle after
-  ``snp_valid_i``, its marks of threads in ``rs_idle_q`` (IDLE with the
+  ``snp_valid_i``, its marks of threads in ``rs_idle_o`` (IDLE with the
   pending pulse applied) are removed and reported as ``ERR_FAB_BAD_MARK``
   with the snoop's line, through the snoop error queue. A snoop beyond its
   credits is dropped before this check.
 * RDAT: a beat of a read that passes the released checks has its marks of
-  threads in ``rs_idle_q`` removed and reported through the RDAT error queue,
+  threads in ``rs_idle_o`` removed and reported through the RDAT error queue,
   which then holds at most one error per beat as before. The beat goes to
   tn_mshr with the remaining marks. Uncached reads are not checked.
 * RSP: code 3 is ``RSP_CLEAR_ACK``. After the credit check it passes when
@@ -1791,7 +1785,7 @@ channel's other bad input, because a snoop beyond its credits and a beat
 that fails a released check are dropped before their marks are looked at.
 tn_fabric therefore counts at most six a cycle, and the seventh of
 ``ev_max`` is the split marks of tn_mshr. The RDAT marks are checked in
-tn_fabric_check, which takes ``rs_idle_q`` and ``clear_busy_q`` for this.
+tn_fabric_check, which takes ``rs_idle_o`` and ``clear_busy_q`` for this.
 
 The later mark checks agree with this one. A mark that passes it names a
 thread that is not IDLE in the check cycle. If that thread has left TRACK by

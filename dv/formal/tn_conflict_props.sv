@@ -9,14 +9,13 @@ module tn_conflict_props
     input logic                          clk_i,
     input logic                          rst_ni,
     input txn_state_t   [NumThreads-1:0] txn_i,
-    input txn_state_t   [NumThreads-1:0] txn_next_i,
     input s_snp_check_t                  snp_check_i,
     input snp_verdict_t                  snp_verdict_o,
     input abort_req_t   [NumThreads-1:0] snp_abort_o,
     input thread_mask_t                  sig_s_hit,
     input rs_state_e    [NumThreads-1:0] rs_state_q,
     input thread_mask_t                  rs_track_q,
-    input thread_mask_t                  rs_idle_q,
+    input thread_mask_t                  rs_idle_o,
     input thread_mask_t                  marked_q,
     input thread_mask_t                  clear_q,
     input logic                          clear_busy_q,
@@ -31,7 +30,6 @@ module tn_conflict_props
   thread_mask_t own_reason; // what aborts without the read-set extension
   thread_mask_t mark_named;
   thread_mask_t pulsing;
-  thread_mask_t pulsing_next;
   thread_mask_t idle_seen;  // IDLE with the pending pulse applied
 
   assign spec_only = snp_check_i.present && snp_check_i.state.r == '0 && !snp_check_i.state.w;
@@ -47,7 +45,6 @@ module tn_conflict_props
                            : sig_s_hit[thread];
       mark_named[thread] = snp_check_i.marks[thread] || snp_check_i.entry_marks[thread];
       pulsing[thread]      = txn_i[thread].commit_q || txn_i[thread].abort_q;
-      pulsing_next[thread] = txn_next_i[thread].commit_q || txn_next_i[thread].abort_q;
       idle_seen[thread]    = rs_state_q[thread] == RS_IDLE
                              || (rs_state_q[thread] == RS_TRACK && pulsing[thread]
                                  && !marked_q[thread]);
@@ -81,15 +78,6 @@ module tn_conflict_props
 
   always @(*) begin
     if (init_q) assume (!rst_ni);
-  end
-
-  // tn_txn registers its pulses from txn_next, and resets them
-  thread_mask_t pulsing_next_q = '0;
-
-  always @(posedge clk_i) pulsing_next_q <= rst_ni ? pulsing_next : '0;
-
-  always @(*) begin
-    if (rst_ni) assume (pulsing == pulsing_next_q);
   end
 
   // A line with R0, R1 and W clear aborts a thread only through its mark
@@ -135,7 +123,7 @@ module tn_conflict_props
       sent_is_clear_t1 : assert ((rs_state_q[1] == RS_CLEAR_SENT) == clear_q[1]);
       busy_is_clear : assert (clear_busy_q == (clear_q != '0));
       track_copy : assert (rs_track_q == {rs_state_q[1] == RS_TRACK, rs_state_q[0] == RS_TRACK});
-      idle_seen_copy : assert (rs_idle_q == idle_seen);
+      idle_seen_copy : assert (rs_idle_o == idle_seen);
     end
   end
 
@@ -160,8 +148,8 @@ module tn_conflict_props
       clear_sent_both : cover (clear_q == '1);
       track_after_clear : cover (cleared_q[0] && rs_state_q[0] == RS_TRACK);
       idle_after_clear : cover (cleared_q[1] && rs_state_q[1] == RS_IDLE);
-      idle_in_pulse : cover (rs_state_q[0] == RS_TRACK && pulsing[0] && rs_idle_q[0]);
-      wait_in_pulse : cover (rs_state_q[1] == RS_TRACK && pulsing[1] && !rs_idle_q[1]);
+      idle_in_pulse : cover (rs_state_q[0] == RS_TRACK && pulsing[0] && rs_idle_o[0]);
+      wait_in_pulse : cover (rs_state_q[1] == RS_TRACK && pulsing[1] && !rs_idle_o[1]);
     end
   end
 `endif

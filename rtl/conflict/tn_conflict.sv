@@ -33,7 +33,6 @@ module tn_conflict
     // Depth and the abort handshake do not change a conflict
     /* verilator lint_off UNUSEDSIGNAL */
     input  txn_state_t [NumThreads-1:0] txn_i,
-    input  txn_state_t [NumThreads-1:0] txn_next_i,  // txn_i of the next cycle
     /* verilator lint_on UNUSEDSIGNAL */
     output abort_req_t [NumThreads-1:0] snp_abort_o,
     output abort_req_t [NumThreads-1:0] cap_abort_o,
@@ -66,14 +65,12 @@ module tn_conflict
   thread_mask_t               marked_q;
   thread_mask_t               marked_d;
   thread_mask_t               rs_track_q;
-  thread_mask_t               rs_idle_q;     // with the pending pulse applied
-  thread_mask_t               rs_idle_d;
+  thread_mask_t               rs_idle_q;     // before the pending pulse
   thread_mask_t               clear_q;
   thread_mask_t               clear_d;
   logic                       clear_busy_q;
   thread_mask_t               active;
   thread_mask_t               pulse;
-  thread_mask_t               pulse_next;
   thread_mask_t               track;         // TRACK with the pending pulse applied
   thread_mask_t               outer_begin;
   thread_mask_t               clear_ready;
@@ -85,7 +82,6 @@ module tn_conflict
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       active[thread]      = txn_i[thread].active;
       pulse[thread]       = txn_i[thread].commit_q | txn_i[thread].abort_q;
-      pulse_next[thread]  = txn_next_i[thread].commit_q | txn_next_i[thread].abort_q;
       outer_begin[thread] = txn_i[thread].outer_begin;
       clear_ready[thread] = rs_state_q[thread] == RS_CLEAR_WAIT;
     end
@@ -151,12 +147,6 @@ module tn_conflict
       if (wb_mark_alloc_i[thread]) begin
         marked_d[thread] = 1'b1;
       end
-
-      // The pulse of the next cycle comes from tn_txn's next state, so tn_fabric reads a flop
-      // that already shows the thread IDLE in its pulse cycle.
-      rs_idle_d[thread] = rs_state_d[thread] == RS_IDLE
-                          || (rs_state_d[thread] == RS_TRACK && !marked_d[thread]
-                              && pulse_next[thread]);
     end
   end
 
@@ -177,13 +167,16 @@ module tn_conflict
       clear_busy_q <= clear_d != '0;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
         rs_track_q[thread] <= rs_state_d[thread] == RS_TRACK;
+        rs_idle_q[thread]  <= rs_state_d[thread] == RS_IDLE;
       end
-      rs_idle_q <= rs_idle_d;
     end
   end
 
+  // The pulse is applied behind the flops, from tn_txn's registered state, so no decision of
+  // this cycle reaches a flop here. A thread whose pulse ends a TRACK without marks reads IDLE
+  // in the pulse cycle.
+  assign rs_idle_o    = rs_idle_q | (rs_track_q & ~marked_q & pulse);
   assign rs_track_o   = rs_track_q;
-  assign rs_idle_o    = rs_idle_q;
   assign clear_busy_o = clear_busy_q;
   assign rs_state_o   = rs_state_q;
 
@@ -474,7 +467,8 @@ module tn_conflict
     `TN_ASSERT(MarkAborts, snp_abort_o[thread].mark |-> snp_abort_o[thread].valid)
     `TN_ASSERT(SentMatchesClear, (rs_state_q[thread] == RS_CLEAR_SENT) == clear_q[thread])
     `TN_ASSERT(TrackCopy, rs_track_q[thread] == (rs_state_q[thread] == RS_TRACK))
-    `TN_ASSERT(IdleCopy, rs_idle_q[thread] == (rs_state_now[thread] == RS_IDLE))
+    `TN_ASSERT(IdleCopy, rs_idle_q[thread] == (rs_state_q[thread] == RS_IDLE))
+    `TN_ASSERT(IdleSeen, rs_idle_o[thread] == (rs_state_now[thread] == RS_IDLE))
     `TN_ASSERT(AckOnlyClear, rs_clear_ack_i && !clear_q[thread] && !pulse[thread]
                              && !outer_begin[thread]
                              |=> $stable(rs_state_q[thread]))
@@ -495,7 +489,7 @@ module tn_conflict
                                  && cfg_i.rs_ext)
     `TN_COVER(CoverAckInPulse, clear_done && clear_q[thread] && pulse[thread])
     `TN_COVER(CoverIdleInPulse, rs_state_q[thread] == RS_TRACK && pulse[thread]
-                                && rs_idle_q[thread])
+                                && rs_idle_o[thread])
     `TN_COVER(CoverBeginInPulse, rs_state_q[thread] == RS_TRACK && pulse[thread]
                                  && outer_begin[thread])
     `TN_COVER(CoverBeginWhileClearing, outer_begin[thread] && cfg_i.rs_ext

@@ -521,7 +521,6 @@ module tn_l1d
       .cap_req_i    (cap_req),
       .cap_sibling_i(cap_sibling),
       .txn_i        (txn),
-      .txn_next_i   (txn_next),
       .snp_abort_o  (snp_abort),
       .cap_abort_o  (cap_abort),
       .evict_upgrade_i(evict_upgrade),

@@ -34,7 +34,6 @@ module tn_conflict_tb;
   thread_mask_t                     cap_req;
   logic                             cap_sibling;
   txn_state_t    [NumThreads-1:0]   txn;
-  txn_state_t    [NumThreads-1:0]   txn_next;
   abort_req_t    [NumThreads-1:0]   snp_abort;
   abort_req_t    [NumThreads-1:0]   cap_abort;
   logic                             evict_upgrade;
@@ -63,7 +62,6 @@ module tn_conflict_tb;
       .cap_req_i      (cap_req),
       .cap_sibling_i  (cap_sibling),
       .txn_i          (txn),
-      .txn_next_i     (txn_next),
       .snp_abort_o    (snp_abort),
       .cap_abort_o    (cap_abort),
       .evict_upgrade_i(evict_upgrade),
@@ -174,9 +172,6 @@ module tn_conflict_tb;
       txn[thread].commit_q    = pulse_q[thread] & commit_kind[thread];
       txn[thread].abort_q     = pulse_q[thread] & ~commit_kind[thread];
       txn[thread].outer_begin = begin_now[thread];
-      txn_next[thread]          = '0;
-      txn_next[thread].commit_q = decide_now[thread] & commit_kind[thread];
-      txn_next[thread].abort_q  = decide_now[thread] & ~commit_kind[thread];
     end
 
     if ($urandom_range(99) < 3) begin
@@ -481,7 +476,6 @@ module tn_conflict_tb;
     rs_clear_gnt = 1'b0;
     rs_clear_ack = 1'b0;
     txn         = '0;
-    txn_next    = '0;
     held_q      = '0;
     model_clear = '0;
     s_line_q    = '0;
