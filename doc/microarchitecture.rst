@@ -711,7 +711,8 @@ S0            arbitration; the set interlock against the M pipe; an operation
               write its state and data; ``sig_s_req_o`` carries a snoop's line
 S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
               which answers in the same cycle on ``snp_verdict`` and raises the
-              abort to tn_txn; a retire in this cycle is seen first;
+              abort to tn_txn and to tn_tag's copy of the transaction state; a
+              retire in this cycle is seen first;
               ``s_loss_o`` for a SnpInvalid that hits a present line; the
               result of a drain and the drain halt (``drain_halt_o``)
 S2 onwards    row reads, state write on the state after the abort view, row
@@ -969,13 +970,27 @@ uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
 tn_tag does not read ``txn_o``. It keeps a copy of every field in its own
-flops, loaded from ``txn_next_o``, which carries the values that load tn_txn's
-registers in the same cycle, with the same reset. The copy therefore equals
-``txn_o`` in every cycle, and tn_l1d asserts that it does. Every rule here that
-names ``txn_i`` holds for this copy inside tn_tag. We moved the copy into
-tn_tag because a pulse that enters at a port starts late against the port
-budget, and its paths to the S1 compare and to the output ports missed setup in
-the layout of the unit.
+flops, with the same reset, loaded from ``txn_next_o`` and from the snoop abort
+requests on ``snp_abort_o`` of tn_conflict. ``txn_next_o`` carries the values
+that would load tn_txn's registers if the snoop check of the cycle raised no
+abort. When ``snp_abort_o[t]`` is valid and the copy shows thread t active,
+tn_tag loads the aborted state instead: active and commit clear, abort and
+aborting set, depth zero and the epoch kept. tn_txn always decides that abort,
+so the copy equals ``txn_o`` in every cycle, and tn_l1d asserts that it does.
+tn_txn asserts that ``txn_next_o`` equals its next state whenever no snoop
+abort is taken, and its proof checks a model of the copy against ``txn_o``.
+Every rule here that names ``txn_i`` holds for this copy inside tn_tag.
+
+We keep the copy in tn_tag because a pulse that enters at a port starts late
+against the port budget, and its paths to the S1 compare and to the output
+ports missed setup in the layout of the unit. Reading ``txn_o`` instead would
+also put tn_txn at the head of every chain that starts at the effective state
+(the load pipe lookup, the victim marks at ``evict_o``), which ``make budgets``
+showed as one more unit on those chains. The snoop abort is kept out of
+``txn_next_o`` because the S1 check is decided late. Through tn_txn, a retire
+would reach the copy across four units (tn_lsu, tn_tag, tn_conflict and
+tn_txn). Taken from tn_conflict, it passes three, and ``make budgets`` lists
+no chain from ``ret_lq_id_i`` through more than three units.
 
 S1 compares its tags against the stored rows and applies the view to the hit
 way alone, which keeps the pulses off the tag compare. Because no set holds a

@@ -2934,15 +2934,14 @@ The properties are:
 
 * tn_conflict: a snoop that finds a present line with R and W clear raises no
   abort, neither on ``snp_abort_o`` nor in the verdict (``SpecOnlyNoAbort``).
-  ``rs_idle_q`` is IDLE with the pending pulse applied (``idle_seen_copy``).
-  For this the proof assumes that the pulses of ``txn_i`` are those of
-  ``txn_next_i`` one cycle before, and none in the first cycle after reset,
-  which the tn_txn proof gives (``NextIsCopied``).
+  ``rs_idle_o`` is IDLE with the pending pulse applied (``idle_seen_copy``).
 * tn_txn: ``commit_q`` and ``abort_q`` are never high together
   (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
   abort decided in the cycle of a commit wins (``CommitBeatsAbort``).
-  ``txn_next_o`` is the value of ``txn_o`` one cycle later (``NextIsCopied``),
-  and it keeps the contract that the tn_tag proof assumes of it: no two pulses
+  A model of tn_tag's copy, loaded from ``txn_next_o`` and forced to the
+  aborted state by a snoop abort of an active thread, equals ``txn_o`` one
+  cycle later (``NextIsCopied``), and ``txn_next_o`` keeps the contract that
+  the tn_tag proof assumes of it: no two pulses
   together and no pulse beside ``active`` (``NextPulsesExclusive``,
   ``NextPulseEndsActive``), ``active`` falls only with a pulse and a pulse
   comes only from an active transaction (``NextActiveFallsWithPulse``,
@@ -3060,7 +3059,9 @@ The assumptions are:
 * tn_fabric's snoop unit pops the snoop queue only while it holds a snoop, and
   a fill buffer slot frees only while an accepted response holds one.
 * tn_tag reads its transaction state from its own copy, which starts from
-  reset and is loaded from ``txn_next_i``. The next state carries
+  reset and is loaded from ``txn_next_i``, or with the aborted state for a
+  thread that ``snp_abort_i`` names while the copy shows it active.
+  ``snp_abort_i`` is left free. The next state carries
   ``commit_q`` and ``abort_q`` neither together nor with ``active`` high, and
   the isolate task also holds it to the rest of tn_txn's contract above. Every
   register starts from its reset value except the line state and pseudo-LRU

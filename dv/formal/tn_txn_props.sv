@@ -196,18 +196,32 @@ module tn_txn_props
   end
 
   // NEXT STATE
-  // tn_tag keeps a copy of txn_o loaded from txn_next_o, with the same reset value, and assumes
-  // the contract below of the next state.
+  // tn_tag keeps a copy of txn_o loaded from txn_next_o, with the same reset value, and forces
+  // the aborted state itself when the snoop check aborts an active thread. It assumes the
+  // contract below of txn_next_o.
   txn_state_t next_q;
+  txn_state_t next_d;
   logic       next_active_falls;
   logic       next_pulse_idle;
   logic       next_request_missed;
+
+  always_comb begin
+    next_d = txn_next_o;
+    if (snp_abort_i.valid && next_q.active) begin
+      next_d.active   = 1'b0;
+      next_d.aborting = 1'b1;
+      next_d.commit_q = 1'b0;
+      next_d.abort_q  = 1'b1;
+      next_d.epoch    = next_q.epoch;
+      next_d.depth    = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= '0;
     end else begin
-      next_q <= txn_next_o;
+      next_q <= next_d;
     end
   end
 

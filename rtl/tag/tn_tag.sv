@@ -70,7 +70,11 @@ module tn_tag
     output dwr_req_t [1:0] dwr_req_o,
 
     // TRANSACTIONS
-    input  txn_state_t [NumThreads-1:0] txn_next_i,
+    input  txn_state_t [NumThreads-1:0] txn_next_i,   // less the snoop abort of this cycle
+    // Only the valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  abort_req_t [NumThreads-1:0] snp_abort_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output abort_req_t [NumThreads-1:0] abort_o,
     input  thread_mask_t                rs_track_i,  // registered, before the pulses
 
@@ -137,17 +141,35 @@ module tn_tag
   // ===========================================================================
   // tn_txn's state flops are copied here from the values that load them, so that the pulses
   // and the active bits start at flops of this unit and not at a port. The copy must equal
-  // tn_txn's txn_o in every cycle, which tn_l1d asserts.
+  // tn_txn's txn_o in every cycle, which tn_l1d asserts. txn_next_i leaves out the snoop abort
+  // of the S1 check, which is applied here from tn_conflict's request, so the snoop check does
+  // not pass through tn_txn on its way back into this unit. Such a request always aborts an
+  // active thread.
   txn_state_t   [NumThreads-1:0] txn_q;
+  txn_state_t   [NumThreads-1:0] txn_d;
   thread_mask_t                  txn_active;
   thread_mask_t                  txn_commit;
   thread_mask_t                  txn_abort;
+
+  always_comb begin
+    txn_d = txn_next_i;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (snp_abort_i[t].valid && txn_q[t].active) begin
+        txn_d[t].active   = 1'b0;
+        txn_d[t].aborting = 1'b1;
+        txn_d[t].commit_q = 1'b0;
+        txn_d[t].abort_q  = 1'b1;
+        txn_d[t].epoch    = txn_q[t].epoch;
+        txn_d[t].depth    = '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       txn_q <= '0;
     end else begin
-      txn_q <= txn_next_i;
+      txn_q <= txn_d;
     end
   end
 

@@ -389,6 +389,7 @@ module tn_l1d
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
       .txn_next_i       (txn_next),
+      .snp_abort_i      (snp_abort),
       .abort_o          (tag_abort),
       .rs_track_i       (rs_track),
       .cfg_i            (cfg),

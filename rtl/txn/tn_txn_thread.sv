@@ -29,7 +29,7 @@ module tn_txn_thread
 
     // STATE
     output txn_state_t             txn_o,
-    output txn_state_t             txn_next_o,  // txn_o of the next cycle
+    output txn_state_t             txn_next_o,  // txn_o of the next cycle, less the snoop abort
     output logic       [HistW-1:0] abort_hist_o,
     output cause_e                 last_cause_o,
 
@@ -171,6 +171,8 @@ module tn_txn_thread
   localparam int unsigned NumUnitAbort = 3;
 
   logic       [    NumCause-1:0] cause_req;
+  logic       [    NumCause-1:0] cause_early;  // every source but the snoop check
+  logic       [    NumCause-1:0] cause_snp;
   abort_req_t [NumUnitAbort-1:0] unit_abort;
 
   assign unit_abort = {tag_abort_i, cap_abort_i, snp_abort_i};
@@ -202,27 +204,35 @@ module tn_txn_thread
   assign stale_pipes = (lsu_ev_i.own_pipes & {NumLdPorts{own_stale}})
                      | (lsu_ev_i.sib_pipes & {NumLdPorts{sib_stale}});
 
+  // The snoop check is kept apart, because it arrives last (see NEXT STATE FOR THE TAG UNIT)
   always_comb begin
-    cause_req = '0;
-    cause_req[PrioUncorr] = uncorr_taken;
-    cause_req[PrioPoison] = poison_taken;
-    cause_req[PrioConflict] = lsu_ev_i.noticed_retire | susp_conflict_taken | sib_load_taken;
-    cause_req[PrioUncacheable] = lsu_ev_i.uncacheable;
-    cause_req[PrioNest] = cmd_begin & at_max_depth & ~suspended_q;
-    cause_req[PrioIllegal] = lsu_ev_i.susp_txn | cmd_in_susp;
-    cause_req[PrioExplicit] = cmd_abort;
+    cause_early = '0;
+    cause_early[PrioUncorr] = uncorr_taken;
+    cause_early[PrioPoison] = poison_taken;
+    cause_early[PrioConflict] = lsu_ev_i.noticed_retire | susp_conflict_taken | sib_load_taken;
+    cause_early[PrioUncacheable] = lsu_ev_i.uncacheable;
+    cause_early[PrioNest] = cmd_begin & at_max_depth & ~suspended_q;
+    cause_early[PrioIllegal] = lsu_ev_i.susp_txn | cmd_in_susp;
+    cause_early[PrioExplicit] = cmd_abort;
+    cause_snp = '0;
     for (int unsigned prio = 0; prio < NumCause; prio++) begin
-      for (int unsigned src = 0; src < NumUnitAbort; src++) begin
+      for (int unsigned src = 1; src < NumUnitAbort; src++) begin
         if (unit_abort[src].valid && unit_abort[src].cause == PrioCause[prio]) begin
-          cause_req[prio] = 1'b1;
+          cause_early[prio] = 1'b1;
         end
+      end
+      if (snp_abort_i.valid && snp_abort_i.cause == PrioCause[prio]) begin
+        cause_snp[prio] = 1'b1;
       end
     end
     // Sources against no transaction are dropped here
     if (!active_q) begin
-      cause_req = '0;
+      cause_early = '0;
+      cause_snp   = '0;
     end
   end
+
+  assign cause_req = cause_early | cause_snp;
 
   // CAUSE PRIORITY
   logic   [NumCause-1:0] cause_first;
@@ -456,6 +466,42 @@ module tn_txn_thread
     ev_next[EV_STALE_CONFLICT] = EvCntW'($countones(stale_pipes));
   end
 
+  // NEXT STATE FOR THE TAG UNIT
+  // tn_tag loads its copy of txn_o from txn_next_o, which leaves out the snoop abort of the
+  // cycle, and applies that abort from snp_abort_o of tn_conflict itself. The snoop check is
+  // decided late in S1, and passing it through this unit as well would put four units in series
+  // between the retire port and the copy. A snoop abort of an active thread always wins here,
+  // so the copy only has to force the aborted state.
+  logic              abort_early;
+  logic              commit_early;
+  logic              ended_early;
+  logic              begin_taken;  // TBEGIN answered BEGIN unless an abort or commit comes
+  logic              end_nested;   // TEND answered NESTED_END, on the same terms
+  logic              active_early;
+  logic              aborting_early;
+  logic              epoch_early;
+  logic [DepthW-1:0] depth_early;
+
+  assign abort_early    = |cause_early;
+  assign commit_early   = active_q & end_pending_q & ~smb_txn_busy_i & ~abort_early;
+  assign ended_early    = abort_early | commit_early;
+  assign begin_taken    = cmd_begin & ~cmd_bad;
+  assign end_nested     = cmd_end & ~outermost & ~cmd_bad;
+  assign active_early   = ~ended_early & (active_q | begin_taken);
+  assign aborting_early = (aborting_q & ~abort_ack_i) | abort_early | cmd_idle_abort;
+  assign epoch_early    = epoch_q ^ (~ended_early & begin_taken & ~active_q);
+
+  always_comb begin
+    depth_early = depth_q;
+    if (ended_early) begin
+      depth_early = '0;
+    end else if (begin_taken) begin
+      depth_early = depth_q + DepthW'(1);
+    end else if (end_nested) begin
+      depth_early = depth_q - DepthW'(1);
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -509,13 +555,13 @@ module tn_txn_thread
           outer_begin: outer_begin
       };
   assign txn_next_o = '{
-          active: active_d,
-          aborting: aborting_d,
-          commit_q: commit_now,
-          abort_q: abort_now,
+          active: active_early,
+          aborting: aborting_early,
+          commit_q: commit_early,
+          abort_q: abort_early,
           suspended: suspended_d,
-          epoch: epoch_d,
-          depth: depth_d,
+          epoch: epoch_early,
+          depth: depth_early,
           outer_begin: 1'b0
       };
   assign rsp_valid_o = rsp_valid_q;
@@ -548,6 +594,13 @@ module tn_txn_thread
   `TN_ASSERT(CommitAnswered, commit_q |-> rsp_valid_o && rsp_o.kind == TRSP_COMMIT)
   `TN_ASSERT(AbortHasCause, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.cause != CAUSE_NONE)
   `TN_ASSERT_ONEHOT0(OneAbortEvent, ev_o[EV_ABT_EXPLICIT:EV_ABT_CONFLICT])
+  `TN_ASSERT(SnoopAbortDecided, snp_abort_i.valid && active_q |-> abort_now)
+  `TN_ASSERT(NextLessSnoop,
+             cause_snp == '0
+             |-> txn_next_o == txn_state_t'{active: active_d, aborting: aborting_d,
+                                            commit_q: commit_now, abort_q: abort_now,
+                                            suspended: suspended_d, epoch: epoch_d,
+                                            depth: depth_d, outer_begin: 1'b0})
   `TN_ASSERT_NEVER(SourceWhileIdle,
                    (snp_abort_i.valid || cap_abort_i.valid || tag_abort_i.valid) && !active_q)
   `TN_ASSERT(AbortAtDepthZero, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.depth == '0)
