@@ -1005,6 +1005,14 @@ transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
 
+The table forms the outcome of a retire for every entry before it knows which
+entry retires: whether the entry is executed with its line held, whether
+``m_loss_o`` names that line for its thread, and whether its transaction is
+still active. ``ret_rset`` and ``noticed_retire`` then only select one of these
+bits by ``ret_lq_id_i``, so the compare with ``m_loss_o`` lies in front of the
+select rather than behind it. This shortens the path from the retire port to
+the S1 check, and lengthens the one from ``m_loss_o`` by the select.
+
 Suspended flag
 ~~~~~~~~~~~~~~
 

@@ -311,31 +311,40 @@ module tn_lsu_ltt
   // An eviction in the cycle of the retire was ordered first, at the victim choice in M1, so
   // the load retires as a noticed one and its line stays out of the read set. The S pipe needs
   // no such case, because its loss comes with the snoop or drain check, which sees a retire of
-  // the same cycle first.
+  // the same cycle first. Each outcome is formed per entry, so the LQ id of a retire only
+  // selects one bit and meets no compare behind the select.
+  logic [  LqDepth-1:0] exec_line;  // executed, with its line still held
+  logic [  LqDepth-1:0] m_lost;     // and the eviction of this cycle takes that line
+  logic [  LqDepth-1:0] in_txn;     // read in a transaction that is still active
+  logic [  LqDepth-1:0] rset_now;   // a retire now sets R
+  logic [  LqDepth-1:0] ntc_now;    // a retire now is a noticed transactional one
   logic [NumRetire-1:0] ret_free;
   logic [NumRetire-1:0] ret_lost;
   logic [NumRetire-1:0] ret_noticed;
 
   always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      exec_line[i] = entry_q[i].state == LTT_EXEC && entry_q[i].line_valid;
+      m_lost[i]    = exec_line[i]
+                     && loss_hit(m_loss_i, entry_set[i], entry_q[i].way, entry_q[i].thread);
+      in_txn[i]    = entry_q[i].exec_txn && txn_active_i[entry_q[i].thread];
+      rset_now[i]  = exec_line[i] && !m_lost[i] && in_txn[i];
+      ntc_now[i]   = (entry_q[i].state == LTT_NOTICED || m_lost[i]) && in_txn[i];
+    end
+  end
+
+  always_comb begin
     for (int k = 0; k < NumRetire; k++) begin
       logic [LqIdW-1:0] idx;
-      thread_t          thread;
-      idx                 = ret_lq_id_i[k];
-      thread              = entry_q[idx].thread;
-      ret_free[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
-      ret_lost[k]         = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC
-                            && entry_q[idx].line_valid
-                            && loss_hit(m_loss_i, entry_set[idx], entry_q[idx].way, thread);
-      ret_noticed[k]      = ret_valid_i[k]
-                            && (entry_q[idx].state == LTT_NOTICED || ret_lost[k])
-                            && entry_q[idx].exec_txn && txn_active_i[thread];
-      ret_rset_o[k].valid = ret_valid_i[k] && entry_q[idx].state == LTT_EXEC && !ret_lost[k]
-                            && entry_q[idx].line_valid && entry_q[idx].exec_txn
-                            && txn_active_i[thread];
-      ret_rset_o[k].set = entry_set[idx];
-      ret_rset_o[k].way = entry_q[idx].way;
-      ret_rset_o[k].thread = thread;
-      ret_thread_o[k] = thread;
+      idx                  = ret_lq_id_i[k];
+      ret_free[k]          = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
+      ret_lost[k]          = ret_valid_i[k] && m_lost[idx];
+      ret_noticed[k]       = ret_valid_i[k] && ntc_now[idx];
+      ret_rset_o[k].valid  = ret_valid_i[k] && rset_now[idx];
+      ret_rset_o[k].set    = entry_set[idx];
+      ret_rset_o[k].way    = entry_q[idx].way;
+      ret_rset_o[k].thread = entry_q[idx].thread;
+      ret_thread_o[k]      = entry_q[idx].thread;
     end
   end
 
@@ -409,12 +418,12 @@ module tn_lsu_ltt
       thread_t thread;
       set          = entry_set[i];
       thread       = entry_q[i].thread;
-      exec_lost[i] = entry_q[i].state == LTT_EXEC && entry_q[i].line_valid
-                     && (loss_hit(s_loss_i, set, entry_q[i].way, thread)
-                         || loss_hit(m_loss_i, set, entry_q[i].way, thread)
-                         || loss_hit(p_loss_i, set, entry_q[i].way, thread)
-                         || win_hit(sib_win_i, set, entry_q[i].way, thread)
-                         || abort_lost[i]);
+      exec_lost[i] = m_lost[i]
+                     || (exec_line[i]
+                         && (loss_hit(s_loss_i, set, entry_q[i].way, thread)
+                             || loss_hit(p_loss_i, set, entry_q[i].way, thread)
+                             || win_hit(sib_win_i, set, entry_q[i].way, thread)
+                             || abort_lost[i]));
     end
   end
 
