@@ -711,7 +711,8 @@ S0            arbitration; the set interlock against the M pipe; an operation
               write its state and data; ``sig_s_req_o`` carries a snoop's line
 S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
               which answers in the same cycle on ``snp_verdict`` and raises the
-              abort to tn_txn; a retire in this cycle is seen first;
+              abort to tn_txn and to tn_tag's copy of the transaction state; a
+              retire in this cycle is seen first;
               ``s_loss_o`` for a SnpInvalid that hits a present line; the
               result of a drain and the drain halt (``drain_halt_o``)
 S2 onwards    row reads, state write on the state after the abort view, row
@@ -969,13 +970,27 @@ uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
 tn_tag does not read ``txn_o``. It keeps a copy of every field in its own
-flops, loaded from ``txn_next_o``, which carries the values that load tn_txn's
-registers in the same cycle, with the same reset. The copy therefore equals
-``txn_o`` in every cycle, and tn_l1d asserts that it does. Every rule here that
-names ``txn_i`` holds for this copy inside tn_tag. We moved the copy into
-tn_tag because a pulse that enters at a port starts late against the port
-budget, and its paths to the S1 compare and to the output ports missed setup in
-the layout of the unit.
+flops, with the same reset, loaded from ``txn_next_o`` and from the snoop abort
+requests on ``snp_abort_o`` of tn_conflict. ``txn_next_o`` carries the values
+that would load tn_txn's registers if the snoop check of the cycle raised no
+abort. When ``snp_abort_o[t]`` is valid and the copy shows thread t active,
+tn_tag loads the aborted state instead: active and commit clear, abort and
+aborting set, depth zero and the epoch kept. tn_txn always decides that abort,
+so the copy equals ``txn_o`` in every cycle, and tn_l1d asserts that it does.
+tn_txn asserts that ``txn_next_o`` equals its next state whenever no snoop
+abort is taken, and its proof checks a model of the copy against ``txn_o``.
+Every rule here that names ``txn_i`` holds for this copy inside tn_tag.
+
+We keep the copy in tn_tag because a pulse that enters at a port starts late
+against the port budget, and its paths to the S1 compare and to the output
+ports missed setup in the layout of the unit. Reading ``txn_o`` instead would
+also put tn_txn at the head of every chain that starts at the effective state
+(the load pipe lookup, the victim marks at ``evict_o``), which ``make budgets``
+showed as one more unit on those chains. The snoop abort is kept out of
+``txn_next_o`` because the S1 check is decided late. Through tn_txn, a retire
+would reach the copy across four units (tn_lsu, tn_tag, tn_conflict and
+tn_txn). Taken from tn_conflict, it passes three, and ``make budgets`` lists
+no chain from ``ret_lq_id_i`` through more than three units.
 
 S1 compares its tags against the stored rows and applies the view to the hit
 way alone, which keeps the pulses off the tag compare. Because no set holds a
@@ -989,6 +1004,14 @@ victim was chosen first, in M1, so the line does not enter the read set, a
 transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
+
+The table forms the outcome of a retire for every entry before it knows which
+entry retires: whether the entry is executed with its line held, whether
+``m_loss_o`` names that line for its thread, and whether its transaction is
+still active. ``ret_rset`` and ``noticed_retire`` then only select one of these
+bits by ``ret_lq_id_i``, so the compare with ``m_loss_o`` lies in front of the
+select rather than behind it. This shortens the path from the retire port to
+the S1 check, and lengthens the one from ``m_loss_o`` by the select.
 
 Suspended flag
 ~~~~~~~~~~~~~~
@@ -1484,8 +1507,6 @@ signal                        from       meaning
                                          (new field, high in that cycle only)
 ``txn_i[t].commit_q``,        tn_txn     the pulses, as released
 ``txn_i[t].abort_q``
-``txn_next_i[t].commit_q``,   tn_txn     the pulses of the next cycle (``txn_next_o``)
-``txn_next_i[t].abort_q``
 ``cfg_i.rs_ext``              tn_regs    ``CTRL.RS_EXT`` (new field of ``cfg_t``)
 ``wb_mark_alloc_i``           tn_wb      threads in the marks of an entry allocated in this cycle
 ``wb_held_i``                 tn_wb      per thread, some live entry holds it
@@ -1506,34 +1527,30 @@ otherwise. No entry can be allocated with the mark of t in the pulse cycle,
 because the marks at ``evict_o`` have the pulse applied. ``marked_q[t]`` is
 set by ``wb_mark_alloc_i`` and cleared on every entry into TRACK.
 
-tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK),
-``rs_idle_q`` and ``clear_busy_q`` straight from flops. Each reader applies
-its own copy of the pending pulse to ``rs_track_q``, as tn_tag does for the
-line state, so the pulse never enters a unit late through a port. The state
-changes only at clock edges, and an ``outer_begin``, a grant or an acknowledgement
-is seen by the readers from the next cycle. The three outputs are flops of
-their own, loaded from the next state beside ``rs_state_q``, which adds five
-flops to the table below.
+tn_conflict drives ``rs_track_q`` (per thread, ``rs_state_q`` is TRACK) and
+``clear_busy_q`` straight from flops. Each reader applies its own copy of the
+pending pulse to ``rs_track_q``, as tn_tag does for the line state, so the
+pulse never enters a unit late through a port. The state changes only at clock
+edges, and an ``outer_begin``, a grant or an acknowledgement is seen by the
+readers from the next cycle. ``rs_track_q``, ``rs_idle_q`` (per thread,
+``rs_state_q`` is IDLE) and ``clear_busy_q`` are flops of their own, loaded
+from the next state beside ``rs_state_q``, which adds five flops to the table
+below.
 
-``rs_idle_q`` differs from the other two in that it already has the pending
-pulse applied. Its only reader is tn_fabric, which judges bad marks against
-it, and interface.rst makes a thread whose pulse leaves TRACK with
-``marked_q`` clear IDLE in the pulse cycle. tn_conflict loads ``rs_idle_q[t]``
-when the next state is IDLE, or when it is TRACK with ``marked_q`` clear in
-the next cycle and ``txn_next_i[t]`` carries a pulse. ``txn_next_i`` is
-tn_txn's ``txn_next_o``, the values that load its ``commit_q`` and
-``abort_q`` in the same cycle, which tn_tag already takes for its own copy of
-``txn_o``. So tn_fabric still reads a flop at its port, and the decision
-reaches a flop in tn_conflict through one AND-OR. Feeding the pulse of
-``txn_i`` through tn_conflict to tn_fabric instead would put a path through
-two units behind tn_txn's output. An assertion checks that ``rs_idle_q`` is
-the state with the pulse applied. An acknowledgement in the decision cycle,
-below, leaves the next state in TRACK with ``marked_q`` clear and a pulse
-due, so ``rs_idle_q`` shows IDLE from the decision cycle + 1, as every other
-reader sees it. With this change ``make pnr-unit UNIT=tn_conflict`` met timing
-with 134.3 ps of WC setup slack and 64.9 ps of WC hold slack. Only comments
-of tn_fabric changed, and ``make pnr-unit UNIT=tn_fabric`` gave the slacks and
-cell count of the release.
+``rs_idle_o`` is the one output with the pending pulse applied. Its only
+reader is tn_fabric, which judges bad marks against it, and interface.rst
+makes a thread whose pulse leaves TRACK with ``marked_q`` clear IDLE in the
+pulse cycle. tn_conflict drives ``rs_idle_o[t]`` high when ``rs_idle_q[t]`` is
+set, or when ``rs_track_q[t]`` is set, ``marked_q[t]`` is clear and
+``txn_i[t]`` carries a pulse. Every input of this AND-OR is a flop, so the
+decision of a cycle reaches no flop of tn_conflict, and the path from
+tn_txn's pulse flops through tn_conflict and tn_fabric to tn_mshr passes two
+units. An assertion checks that ``rs_idle_o`` is the state with the pulse
+applied. An acknowledgement in the decision cycle, below, leaves the state in
+TRACK with ``marked_q`` clear when the pulse comes, so ``rs_idle_o`` shows IDLE
+from the decision cycle + 1, as every other reader sees it. The layouts of
+tn_conflict and tn_fabric (``make pnr-unit``) have not been run with
+``rs_idle_o`` in this form.
 
 ``rs_state_q`` still holds TRACK in the pulse cycle, so tn_conflict applies
 the pulse to it before the other events of that cycle:
@@ -1773,12 +1790,12 @@ Fabric
   requests, because its id 0 belongs to MSHR 0. tn_fabric counts
   ``EV_RSX_CLEAR`` in the cycle in which the clear is on ``req_o``.
 * SNP: when a snoop is pushed into the snoop queue, one cycle after
-  ``snp_valid_i``, its marks of threads in ``rs_idle_q`` (IDLE with the
+  ``snp_valid_i``, its marks of threads in ``rs_idle_o`` (IDLE with the
   pending pulse applied) are removed and reported as ``ERR_FAB_BAD_MARK``
   with the snoop's line, through the snoop error queue. A snoop beyond its
   credits is dropped before this check.
 * RDAT: a beat of a read that passes the released checks has its marks of
-  threads in ``rs_idle_q`` removed and reported through the RDAT error queue,
+  threads in ``rs_idle_o`` removed and reported through the RDAT error queue,
   which then holds at most one error per beat as before. The beat goes to
   tn_mshr with the remaining marks. Uncached reads are not checked.
 * RSP: code 3 is ``RSP_CLEAR_ACK``. After the credit check it passes when
@@ -1791,7 +1808,7 @@ channel's other bad input, because a snoop beyond its credits and a beat
 that fails a released check are dropped before their marks are looked at.
 tn_fabric therefore counts at most six a cycle, and the seventh of
 ``ev_max`` is the split marks of tn_mshr. The RDAT marks are checked in
-tn_fabric_check, which takes ``rs_idle_q`` and ``clear_busy_q`` for this.
+tn_fabric_check, which takes ``rs_idle_o`` and ``clear_busy_q`` for this.
 
 The later mark checks agree with this one. A mark that passes it names a
 thread that is not IDLE in the check cycle. If that thread has left TRACK by
