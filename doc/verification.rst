@@ -45,6 +45,9 @@ resume tests).
 ``tn_tb_notice_tests`` holds the notice tests of the design team (section
 Notice tests).
 
+``tn_tb_cycle_tests`` holds the same-cycle tests (section Same-cycle tests),
+with a monitor of the core, transaction and L2 ports.
+
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
@@ -1927,6 +1930,97 @@ test                      covers                                                
 a squashed load is in the load pipe, because the L2 model sends the peer's
 snoop only after the fill acknowledgement, which waits for the replays. The
 tn_lsu_pipe proof covers that case (``NoticeOfDeadLoad``, see Formal proofs).
+
+Same-cycle tests
+~~~~~~~~~~~~~~~~
+
+The same-cycle tests in ``tn_tb_cycle_tests`` (seeds from 3501) place two
+events a fixed number of cycles apart and sweep that distance, so that a change
+of timing inside the block that keeps the ports shows up where the two events
+meet. Every event is placed to the cycle: the snoop is held in the L2 model and
+released at a chosen cycle, a fill's second beat is held until a chosen cycle,
+and the retire, the store and the transaction command are driven at chosen
+cycles. The monitor stamps each port event with the cycle that samples it, and
+each round fails when an event is not where it was placed.
+
+The internal cycle that an event meets is not seen at the ports, so each sweep
+first takes it from a calibration round:
+
+* The snoop's check is the cycle before the ABORT that a SnpInvalid of a
+  read-set line gives. It is three cycles after ``snp_i`` on this tree.
+* The eviction is the cycle before the notice of an unretired load of the
+  victim. It is four cycles after the fill's last beat on this tree.
+
+Every later round in which the same event shows at the ports must give the same
+distance, so a sweep that has lost its aim fails. Each test counts the rounds
+at each offset and fails when an offset of -3 to +3 was never reached. The
+drain tests cannot see the drain's check, so they sweep the snoop or the fill
+over 13 cycles around the store and fail unless both orders of the drain and
+the other event are seen.
+
+=========================  ==============================================================  ==============
+test                       covers                                                          status on this
+                                                                                           tree
+=========================  ==============================================================  ==============
+``cyc_retire_snoop``       a parked transactional load of a line in E or M, its retire     passes
+                           at -3 to +3 cycles from the check of a peer's SnpInvalid,
+                           both threads. At or before the check: one ABORT (conflict) in
+                           the cycle after the check, no notice of the load, no
+                           ``ERR_TXN_NOTICED``. After it: the load noticed after the
+                           check and by its retire, one ABORT (conflict) in the cycle
+                           after the retire, ``ERR_TXN_NOTICED``. The snoop is answered
+                           not shared, with data for an M line, and no earlier than its
+                           ABORT
+``cyc_retire_evict``       a parked transactional load of the pseudo-LRU way of a full     passes
+                           set, its retire at -3 to +3 cycles from the eviction by a
+                           fill, both threads, twice. At or after the eviction: a victim
+                           notice of the line and one ABORT (conflict) in the cycle after
+                           the retire, with ``ERR_TXN_NOTICED``. Before it: no abort, no
+                           notice, no victim notice of the line, and a peer's write of
+                           the line then aborts with cause conflict while the line is
+                           present and signature hit when it left as an R victim
+``cyc_install_chain``      two fills into two full sets whose last beats are 1 to 3        passes
+                           cycles apart in either order, while the L2 model holds seven
+                           WriteBacks, seven victim notices or both. Two dirty or two
+                           clean victims: exactly one fill lands until an entry is
+                           acknowledged. A dirty and a clean victim: both land. A clean
+                           victim in S with its Upgrade in flight: no victim notice and
+                           no notice entry, so B's fill lands, and the grant is
+                           acknowledged not installed with keep-sharer and sent again as
+                           ReadUnique with the Upgrade's id
+``cyc_decision_snoop``     TEND or TABORT decided -3 to +3 cycles from the check of a      passes
+                           peer's SnpInvalid of a read-set line, present, or evicted
+                           into the signature (``CTRL.RS_EXT`` clear) or marked at the
+                           L2 (set), both threads. Before the check: COMMIT, or one
+                           ABORT (explicit). In the check cycle: one ABORT with the
+                           snoop's cause answers the command. After it: the snoop's
+                           ABORT in the cycle after the check, which also answers a
+                           TEND taken in the check cycle, and a command taken after
+                           the check is answered ``ILLEGAL``
+``cyc_drain_snoop``        a store of either thread to a line in E, and a peer's           passes
+                           SnpInvalid -4 to +8 cycles from it. A snoop first takes the
+                           clean line and the store asks for ownership again, a drain
+                           first makes the snoop answer with data; the store reaches the
+                           L2 and every later load in either order
+``cyc_drain_evict``        the same with a fill that evicts the line, -4 to +8 cycles      passes
+                           from the store. The line leaves with a victim notice and is
+                           asked for again, or leaves as a WriteBack or stays
+=========================  ==============================================================  ==============
+
+A TEND with nothing to drain is answered two cycles after it is taken, because
+its commit is decided in the cycle after it is taken (see Two-thread tests,
+``smt_meet_uncorr_commit``). ``cyc_decision_snoop`` places the TEND a cycle earlier than the
+TABORT for this, and fails a COMMIT in any other cycle.
+
+On this tree the snoop is ordered first up to a SnpInvalid three cycles after
+the store, and the eviction up to a last beat two cycles after it. These
+distances are reported by the tests and not required.
+
+The tests do not cover a retire that meets a snoop or an eviction while the
+load waits in the load tracking table, a marked victim whose entry is
+allocated in the cycle of its thread's pulse, or installs into one set back to
+back, which the set interlock keeps apart. The drain tests use plain stores
+only.
 
 Load tracking tests
 ~~~~~~~~~~~~~~~~~~~
