@@ -38,13 +38,17 @@ include tools/tools.mk
 # LINT
 lint: lint-lists lint-verilator lint-slang lint-benches
 
-# Every listed file exists, and every source under rtl/ is in the lists of its builds.
+# Every listed file exists, every source under rtl/ is in the lists of its builds, and the
+# gate-level smoke test compiles every testbench file of the RTL testbench.
 lint-lists:
 	@status=0; \
 	for list in $(SIM_LIST) $(SYN_LIST); do \
 	  for file in $$(grep -v '^[+-]' $$list); do \
 	    [ -f "$$file" ] || { echo "$$list: missing file $$file"; status=1; }; \
 	  done; \
+	done; \
+	for file in $$(grep '^dv/tb/' dv/tb/tn_tb.f); do \
+	  grep -qxF "$$file" dv/gate/tn_gate_smoke.f || { echo "dv/gate/tn_gate_smoke.f: does not list $$file"; status=1; }; \
 	done; \
 	for file in $$(find rtl -name '*.sv' | sort); do \
 	  case $$file in \
