@@ -1,5 +1,6 @@
 -f dv/gate/tn_gate.f
 +incdir+dv/tb
++define+TN_GATE_NETLIST
 dv/tb/tn_tb_pkg.sv
 dv/tb/tn_ram_inject.sv
 dv/tb/tn_ref_model.sv

@@ -138,10 +138,14 @@ module tn_tb_wake_tests
           for (int c = 0; c < 200 && !`CORE.is_waiting(old_tag); c++) @(posedge clk_i);
           check(`CORE.is_waiting(old_tag), $sformatf("%s: the old load did not wait", what));
           picked = 0;
+`ifdef TN_GATE_NETLIST
+          $fatal(1, "wake_replaced_in_flight watches the load tracking table, which a netlist lacks");
+`else
           for (int c = 0; c < 400 && picked == 0; c++) begin
             @(negedge clk_i);
             if (`LTT.pick_valid[old_port] && `LTT.pick[old_port] == 3) picked = cycle;
           end
+`endif
           check(picked != 0, $sformatf("%s: the old load was never replayed", what));
           repeat (offset) @(negedge clk_i);
           new_tag = `CORE.load(new_port, addr_of(hit_line) + 8 * offset, SIZE_8, 0, 0, 0, '0, 3);
