@@ -23,6 +23,12 @@ module tn_mshr_props
     input logic                           inst_ready_i,
     input inst_done_t                     inst_done_i,
     input evict_t                         evict_i,
+    input line_query_t                    evict_next_i,
+    input logic                           evict_upgrade_o,
+    input logic [NumMshr-1:0]             upg_live,      // entry is an Upgrade in flight
+    input line_addr_t [NumMshr-1:0]       mshr_line,
+    input req_op_e [2:0]                  cam_alloc_op,
+    input line_addr_t [2:0]               cam_alloc_line,
     input slot_ev_t                       slot_ready_o,
     input slot_ev_t                       slot_done_i,
     input txn_state_t [NumThreads-1:0]    txn_i,
@@ -230,6 +236,39 @@ module tn_mshr_props
     end
   end
 
+  // The tag unit announces each eviction a cycle ahead. No Upgrade of the victim's line is
+  // allocated in that cycle, because its probe would pass M1 while the victim's set is held.
+  line_query_t evict_next_q;
+  logic        evict_upgrade_want;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_next_q <= '0;
+    end else begin
+      evict_next_q <= evict_next_i;
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni) begin
+      assume (evict_i.valid == evict_next_q.valid);
+      assume (!evict_i.valid || evict_i.line == evict_next_q.line);
+      for (int k = 0; k < 3; k++) begin
+        assume (!(evict_next_i.valid && cam_alloc[k] && cam_alloc_op[k] == REQ_UPGRADE
+                  && cam_alloc_line[k] == evict_next_i.line));
+      end
+    end
+  end
+
+  always @(*) begin
+    evict_upgrade_want = 1'b0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (evict_i.valid && upg_live[m] && mshr_line[m] == evict_i.line) begin
+        evict_upgrade_want = 1'b1;
+      end
+    end
+  end
+
   always @(*) begin
     if (rst_ni && !init_q) begin
       alloc_busy_entry : assert (!alloc_busy);
@@ -241,6 +280,7 @@ module tn_mshr_props
       inst_rs_bit_right : assert (!inst_rs_wrong);
       req_marks_clear : assert (!req_marks_set);
       victim_marks_only_with_notice : assert (!victim_marks_stray);
+      evict_upgrade_early : assert (evict_upgrade_o == evict_upgrade_want);
     end
   end
 
@@ -257,27 +297,33 @@ module tn_mshr_props
 endmodule
 
 bind tn_mshr tn_mshr_props u_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_valid_o  (req_valid_o),
-    .req_o        (req_o),
-    .req_ready_i  (req_ready_i),
-    .mshr_done_o  (mshr_done_o),
-    .unc_st_done_o(unc_st_done_o),
-    .srsp_valid_o (srsp_valid_o),
-    .srsp_o       (srsp_o),
-    .srsp_ready_i (srsp_ready_i),
-    .mshr_free    (mshr_free),
-    .cam_alloc    (cam_alloc),
-    .cam_alloc_id (cam_alloc_id),
-    .unc_alloc    (unc_accept),
-    .unc_alloc_id (pick_id[3]),
-    .inst_req_o   (inst_req_o),
-    .inst_ready_i (inst_ready_i),
-    .inst_done_i  (inst_done_i),
-    .evict_i      (evict_i),
-    .slot_ready_o (slot_ready_o),
-    .slot_done_i  (slot_done_i),
-    .txn_i        (txn_i),
-    .rs_track_i   (rs_track_i)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_valid_o     (req_valid_o),
+    .req_o           (req_o),
+    .req_ready_i     (req_ready_i),
+    .mshr_done_o     (mshr_done_o),
+    .unc_st_done_o   (unc_st_done_o),
+    .srsp_valid_o    (srsp_valid_o),
+    .srsp_o          (srsp_o),
+    .srsp_ready_i    (srsp_ready_i),
+    .mshr_free       (mshr_free),
+    .cam_alloc       (cam_alloc),
+    .cam_alloc_id    (cam_alloc_id),
+    .unc_alloc       (unc_accept),
+    .unc_alloc_id    (pick_id[3]),
+    .inst_req_o      (inst_req_o),
+    .inst_ready_i    (inst_ready_i),
+    .inst_done_i     (inst_done_i),
+    .evict_i         (evict_i),
+    .evict_next_i    (evict_next_i),
+    .evict_upgrade_o (evict_upgrade_o),
+    .upg_live        (upg_live),
+    .mshr_line       (mshr_line),
+    .cam_alloc_op    (cam_alloc_op),
+    .cam_alloc_line  (cam_alloc_line),
+    .slot_ready_o    (slot_ready_o),
+    .slot_done_i     (slot_done_i),
+    .txn_i           (txn_i),
+    .rs_track_i      (rs_track_i)
 );

@@ -21,8 +21,10 @@ module tn_tag_props
     input line_state_t                     drain_state,    // stored state of the drained line
     input logic                            drain_susp,     // the drain in S5 is a suspended store
     input s_drain_req_t                    drain_req_i,
-    input logic                            wb_free_i,
+    input logic                            wb_free_q,      // M2's register of tn_wb's flag
     input logic         [         WbIdW:0] wb_free_count_i,
+    input line_query_t                     wb_s_query_o,
+    input line_query_t                     wb_m_query_o,
     input abort_req_t   [  NumThreads-1:0] abort_o,
     input logic                            s_reserved
 `ifdef FORMAL
@@ -110,6 +112,10 @@ module tn_tag_props
   `TN_ASSERT_NEVER(VictimWriteSet, m_token_take && st_ln[0].w)
   `TN_ASSERT_NEVER(CleanWriteSet, clean_bad)
   `TN_ASSERT_NEVER(TokenOrder, s_clean_ready && (s_token_take == m_token_take))
+  `TN_ASSERT_NEVER(SQueryNoEvict,
+                   wb_s_query_o.valid && evict_o.valid && wb_s_query_o.line == evict_o.line)
+  `TN_ASSERT_NEVER(MQueryNoEvict,
+                   wb_m_query_o.valid && evict_o.valid && wb_m_query_o.line == evict_o.line)
 
   // PROOF
 `ifdef FORMAL
@@ -125,7 +131,7 @@ module tn_tag_props
   always @(*) begin
     assume (!(drain_req_i.valid && drain_req_i.txn && drain_req_i.susp));
     assume (wb_free_count_i <= (WbIdW + 1)'(WbDepth));
-    assume (wb_free_i == (wb_free_count_i != '0));
+    assume (wb_free_q == (wb_free_count_i != '0));
     assume (wb_free_count_i + wb_take_q >= wb_count_q);
   end
 
@@ -204,6 +210,11 @@ module tn_tag_props
     token_order : assert (!s_clean_ready || (s_token_take == !m_token_take));
     suspended_write_set : assert (!susp_write_set);
     writeback_full_take : assert (!wb_full_take);
+    // tn_wb leaves the eviction of the cycle out of the S1 and M1 searches
+    s_query_no_evict : assert (!(wb_s_query_o.valid && evict_o.valid
+                                 && wb_s_query_o.line == evict_o.line));
+    m_query_no_evict : assert (!(wb_m_query_o.valid && evict_o.valid
+                                 && wb_m_query_o.line == evict_o.line));
   end
 
   // SIBLING DRAIN WINDOWS
@@ -427,8 +438,10 @@ bind tn_tag tn_tag_props u_props (
     .drain_state(u_state.state_q[drain_wr.set][drain_wr.way]),
     .drain_susp(u_spipe.s5_q.susp),
     .drain_req_i,
-    .wb_free_i,
+    .wb_free_q(u_mpipe.u_mevict.wb_free_q),
     .wb_free_count_i,
+    .wb_s_query_o,
+    .wb_m_query_o,
     .abort_o,
     .s_reserved
 `ifdef FORMAL

@@ -8,8 +8,8 @@ module tn_wb_props
     input logic                 rst_ni,
     input evict_t               evict_i,
     input clean_t               clean_i,
-    input logic                 wb_free_o,
-    input logic                 ntc_free_o,
+    input logic                 wb_free_next_o,
+    input logic                 ntc_free_next_o,
     input logic                 req_valid_o,
     input fab_req_t             req_o,
     input logic                 req_ready_i,
@@ -217,14 +217,28 @@ module tn_wb_props
   // tn_tag holds one allocation token, so evict_i and clean_i never come together
   always @(*) assume (!(evict_i.valid && clean_i.valid));
 
-  // tn_tag allocates only after it has seen wb_free_o or ntc_free_o at M2 or S2
+  // tn_tag allocates only after its registers of wb_free_next_o or ntc_free_next_o have shown
+  // a free entry at M2 or S2
+  logic wb_free_seen_q;
+  logic ntc_free_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_free_seen_q  <= 1'b1;
+      ntc_free_seen_q <= 1'b1;
+    end else begin
+      wb_free_seen_q  <= wb_free_next_o;
+      ntc_free_seen_q <= ntc_free_next_o;
+    end
+  end
+
   assign alloc_req  = (evict_i.valid && evict_i.state.mesi == MESI_M) || clean_i.valid;
   assign notice_req = notice_marks;
 
   always @(*) begin
     if (rst_ni) begin
-      assume (!(alloc_req && !wb_free_o));
-      assume (!(notice_req && !ntc_free_o));
+      assume (!(alloc_req && !wb_free_seen_q));
+      assume (!(notice_req && !ntc_free_seen_q));
     end
   end
 
@@ -247,6 +261,8 @@ module tn_wb_props
       req_marks_right : assert (!req_marks_wrong);
       notice_marks_right : assert (!ntc_marks_wrong);
       held_right : assert (held_o == held_all);
+      wb_free_right : assert (wb_free_seen_q == !(&wb_valid_q));
+      ntc_free_right : assert (ntc_free_seen_q == !(&ntc_valid_q));
       search_right : assert (snp_mark_rsp_o == search_all);
       alloc_marks_right : assert (mark_alloc_o == ((evict_i.valid && (evict_i.state.mesi == MESI_M
                                                                        || notice_marks))

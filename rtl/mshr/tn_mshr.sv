@@ -36,6 +36,7 @@ module tn_mshr
     output logic       [  BeatW-1:0] inst_rd_data_o,
     input  probe_rsp_t               probe_rsp_i,
     input  evict_t                   evict_i,
+    input  line_query_t              evict_next_i,  // the line of evict_i in the next cycle
     output logic                     evict_upgrade_o,
     output logic       [FbDepth-1:0] slot_prefetch_o,
 
@@ -518,15 +519,30 @@ module tn_mshr
 
   // A clean victim whose line has an Upgrade in flight is evicted without a notice, so that
   // the notice cannot reach the L2 after the Upgrade's grant. The grant settles the listing.
+  // The line is compared a cycle ahead of evict_i, and an Upgrade that frees or is sent again
+  // as another request in that cycle drops out. The compare leaves out an Upgrade allocated in
+  // that cycle, because its probe would have passed M1 while the victim's set was held.
+  logic [NumMshr-1:0] upg_live;
+  logic [NumMshr-1:0] upg_victim_q;
+
   always_comb begin
-    evict_upgrade_o = 1'b0;
     for (int m = 0; m < NumMshr; m++) begin
-      if (evict_i.valid && mshr_cam_en[m] && mshr_q[m].op == REQ_UPGRADE
-          && mshr_q[m].line == evict_i.line) begin
-        evict_upgrade_o = 1'b1;
+      upg_live[m] = mshr_cam_en[m] && mshr_q[m].op == REQ_UPGRADE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upg_victim_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMshr; m++) begin
+        upg_victim_q[m] <= evict_next_i.valid && upg_live[m]
+                           && mshr_q[m].line == evict_next_i.line;
       end
     end
   end
+
+  assign evict_upgrade_o = |(upg_victim_q & upg_live);
 
   // OWNERSHIP COMPLETION
   // An installed Upgrade stays in the table for its fill acknowledgement, but it no longer
@@ -913,6 +929,24 @@ module tn_mshr
   `TN_ASSERT(OwnDoneLive, own_done_o.valid |-> own_live_o[own_done_o.mshr])
   `TN_ASSERT(OwnDoneOnce, own_done_o.valid |=> !own_live_o[$past(own_done_o.mshr)])
   `TN_COVER(VictimWithUpgrade, evict_upgrade_o)
+
+`ifndef TN_ASSERT_OFF
+  // The early compare gives what a compare with evict_i would give
+  logic evict_upgrade_now;
+
+  always_comb begin
+    evict_upgrade_now = 1'b0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (evict_i.valid && upg_live[m] && mshr_q[m].line == evict_i.line) begin
+        evict_upgrade_now = 1'b1;
+      end
+    end
+  end
+
+  `TN_ASSERT(EvictAnnounced, evict_i.valid |-> $past(evict_next_i.valid)
+                                           && $past(evict_next_i.line) == evict_i.line)
+  `TN_ASSERT(EvictUpgradeEarly, evict_upgrade_o == evict_upgrade_now)
+`endif
   for (genvar m = 0; m < NumMshr; m++) begin : g_rs_checks
     `TN_ASSERT(RsBitOnlyFromTrack, (mshr_d[m].rs_bit & ~mshr_q[m].rs_bit & ~rs_track_i) == '0)
     `TN_ASSERT(RsBitRisesAtAlloc, (mshr_d[m].rs_bit & ~mshr_q[m].rs_bit) != '0 |-> alloc_hit[m])

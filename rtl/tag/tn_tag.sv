@@ -45,6 +45,7 @@ module tn_tag
     output logic                     pf_probe_ready_o,
     output probe_rsp_t               probe_rsp_o,
     output evict_t                   evict_o,
+    output line_query_t              evict_next_o,     // the line of evict_o in the next cycle
 
     // CONFLICT CHECK AND SIGNATURE
     output sig_req_t     sig_s_req_o,
@@ -58,11 +59,11 @@ module tn_tag
     output clean_t                clean_o,
     output line_query_t           wb_s_query_o,
     input  logic                  wb_s_hit_i,
-    output line_query_t           wb_m_query_o,
+    output line_query_t           wb_m_query_o,     // asked in M1 for M2
     input  logic                  wb_m_hit_i,
-    input  logic                  wb_free_i,
+    input  logic                  wb_free_next_i,
     input  logic        [WbIdW:0] wb_free_count_i,
-    input  logic                  ntc_free_i,
+    input  logic                  ntc_free_next_i,
 
     // DATA ARRAY
     output prd_req_t [1:0] prd_req_o,
@@ -532,14 +533,15 @@ module tn_tag
       .pf_probe_ready_o (pf_probe_ready_o),
       .probe_rsp_o      (probe_rsp_o),
       .evict_o          (evict_o),
+      .evict_next_o     (evict_next_o),
       .sig_m_req_o      (sig_m_req_o),
       .sig_m_hit_i      (sig_m_hit_i),
       .cap_req_o        (cap_req_o),
       .cap_sibling_o    (cap_sibling_o),
       .wb_m_query_o     (wb_m_query_o),
       .wb_m_hit_i       (wb_m_hit_i),
-      .wb_free_i        (wb_free_i),
-      .ntc_free_i       (ntc_free_i),
+      .wb_free_next_i   (wb_free_next_i),
+      .ntc_free_next_i  (ntc_free_next_i),
       .token_busy_i     (token_q || s_reserved),
       .token_take_o     (m_token_take),
       .token_release_o  (m_token_release),
@@ -799,6 +801,11 @@ module tn_tag
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(CleanWithEvict, clean_o.valid && evict_o.valid)
+  // tn_wb leaves the eviction of the cycle out of the S1 and M1 searches
+  `TN_ASSERT_NEVER(SQueryMeetsEviction,
+                   wb_s_query_o.valid && evict_o.valid && wb_s_query_o.line == evict_o.line)
+  `TN_ASSERT_NEVER(MQueryMeetsEviction,
+                   wb_m_query_o.valid && evict_o.valid && wb_m_query_o.line == evict_o.line)
   `TN_ASSERT_NEVER(TokenOverlap, (s_token_take || m_token_take) && token_q)
   `TN_ASSERT_NEVER(TokenUnderReservation, m_token_take && s_reserved)
   `TN_ASSERT_NEVER(SameSetInBothPipes, s_valid[1] && m_valid[1] && s_set[1] == m_set[1])

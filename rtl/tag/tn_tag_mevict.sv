@@ -7,7 +7,7 @@ module tn_tag_mevict
     input logic rst_ni,
 
     // STAGES
-    /* verilator lint_off UNUSEDSIGNAL */  // M3 and M4 are read for their bank use only
+    /* verilator lint_off UNUSEDSIGNAL */  // M3 and M4 are read for their bank use and eviction
     input  mop_t m1_i,
     input  mop_t m2_i,
     input  mop_t m3_i,
@@ -41,12 +41,13 @@ module tn_tag_mevict
     output line_ref_t                                   rep_push_o,
 
     // WRITEBACK BUFFER
-    output line_query_t wb_m_query_o,
-    input  logic        wb_m_hit_i,
-    input  logic        wb_free_i,
-    input  logic        ntc_free_i,
+    output line_query_t wb_m_query_o,     // the victim line that M2 will check
+    input  logic        wb_m_hit_i,       // its entry in the next cycle
+    input  logic        wb_free_next_i,
+    input  logic        ntc_free_next_i,
     input  logic        token_busy_i,
     output logic        token_take_o,
+    output line_query_t evict_next_o,     // the line of evict_o in the next cycle
 
     // S PIPE BANKS
     input logic [6:1] s_valid_i,
@@ -201,6 +202,14 @@ module tn_tag_mevict
     end
   end
 
+  // WRITEBACK BUFFER SEARCH
+  // M1 asks for the victim that M2 will hold, and M2 reads the answer and the free entries
+  // from registers, so that its go waits on no input of the unit. An op that stalls or is
+  // sent back asks again, or never reaches M2. An invalid way may hold an unwritten tag, so
+  // it asks nothing.
+  assign wb_m_query_o.valid = m1_fill_o && m1_valid_ways[m1_victim];
+  assign wb_m_query_o.line  = {tag_row_i[NumTagCopies-1][m1_victim*TagEntryW+:TagW], op_set(m1_i)};
+
   // M1 RESULT
   always_comb begin
     m1_hold_o = m1_i;
@@ -293,12 +302,25 @@ module tn_tag_mevict
   assign m2_dirty = st_ln_i.mesi == MESI_M;
   assign m2_alloc = m2_dirty || m2_untracked == '0;
 
-  assign wb_m_query_o.valid = m2_evict;
-  assign wb_m_query_o.line = {m2_i.vtag, op_set(m2_i)};
+  logic m2_wb_hit_q;
+  logic wb_free_q;
+  logic ntc_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_wb_hit_q <= 1'b0;
+      wb_free_q   <= 1'b1;
+      ntc_free_q  <= 1'b1;
+    end else begin
+      m2_wb_hit_q <= wb_m_hit_i;
+      wb_free_q   <= wb_free_next_i;
+      ntc_free_q  <= ntc_free_next_i;
+    end
+  end
 
   // Every eviction holds the token to its evict_o, because tn_wb takes evict_o
   // and clean_o in different cycles even when the victim needs no entry.
-  assign m2_ok = !wb_m_hit_i && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_i : ntc_free_i));
+  assign m2_ok = !m2_wb_hit_q && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_q : ntc_free_q));
 
   // An install that cannot get its entry releases the set and starts again, unchanged
   assign m2_retry_o = m2_evict && !m2_ok;
@@ -322,6 +344,18 @@ module tn_tag_mevict
                              : '0;
   assign lost_line_o = {m2_i.vtag, op_set(m2_i)};
 
+  // A clean victim leaves in M3 and a dirty one in M5, and the token keeps them apart
+  always_comb begin
+    evict_next_o = '0;
+    if (m4_i.valid && m4_i.install && m4_i.evict && m4_i.dirty) begin
+      evict_next_o.valid = 1'b1;
+      evict_next_o.line  = {m4_i.vtag, op_set(m4_i)};
+    end else if (m2_go && !m2_dirty) begin
+      evict_next_o.valid = 1'b1;
+      evict_next_o.line  = {m2_i.vtag, op_set(m2_i)};
+    end
+  end
+
   always_comb begin
     m3_o        = m2_i;
     m3_o.valid  = m2_i.valid && !m2_retry_o;
@@ -343,8 +377,12 @@ module tn_tag_mevict
   `TN_COVER(SiblingFillDeclined, m2_o.valid && m2_o.declined)
   `TN_ASSERT_NEVER(MarkWithoutTrack, m3_o.valid && |(m3_o.vmarks & ~m2_track))
   `TN_ASSERT_NEVER(MarkWithoutRead, m3_o.valid && |(m3_o.vmarks & ~st_ln_i.r))
+  `TN_ASSERT(M2AskedInM1, m2_evict |-> $past(wb_m_query_o.valid)
+                                     && $past(wb_m_query_o.line) == {m2_i.vtag, op_set(m2_i)})
+  `TN_ASSERT_NEVER(TwoEvictionsNext, m2_go && !m2_dirty && m4_i.valid && m4_i.install
+                   && m4_i.evict && m4_i.dirty)
   `TN_COVER(MarkedVictim, m2_go && m2_marks != '0)
   `TN_COVER(MarkedDirtyVictim, m2_go && m2_dirty && m2_marks != '0)
-  `TN_COVER(MarkedVictimNoNotice, m2_retry_o && !m2_dirty && m2_marks != '0 && !ntc_free_i)
+  `TN_COVER(MarkedVictimNoNotice, m2_retry_o && !m2_dirty && m2_marks != '0 && !ntc_free_q)
 
 endmodule

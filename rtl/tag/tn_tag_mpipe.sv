@@ -33,11 +33,12 @@ module tn_tag_mpipe
     // WRITEBACK BUFFER
     output line_query_t wb_m_query_o,
     input  logic        wb_m_hit_i,
-    input  logic        wb_free_i,
-    input  logic        ntc_free_i,
+    input  logic        wb_free_next_i,
+    input  logic        ntc_free_next_i,
     input  logic        token_busy_i,
     output logic        token_take_o,
     output logic        token_release_o,
+    output line_query_t evict_next_o,
 
     // DATA ARRAY
     output prd_req_t prd_req_o,
@@ -530,10 +531,11 @@ module tn_tag_mpipe
       .rep_push_o     (rep_push_o),
       .wb_m_query_o   (wb_m_query_o),
       .wb_m_hit_i     (wb_m_hit_i),
-      .wb_free_i      (wb_free_i),
-      .ntc_free_i     (ntc_free_i),
+      .wb_free_next_i (wb_free_next_i),
+      .ntc_free_next_i(ntc_free_next_i),
       .token_busy_i   (token_busy_i),
       .token_take_o   (token_take_o),
+      .evict_next_o   (evict_next_o),
       .s_valid_i      (s_valid_i),
       .s_set_i        (s_set_i),
       .txn_i          (txn_i),
@@ -823,6 +825,9 @@ module tn_tag_mpipe
   `TN_ASSERT_KNOWN(InstReadyKnown, inst_ready_o)
   `TN_ASSERT_KNOWN(InstDoneKnown, inst_done_o.valid)
   `TN_ASSERT_KNOWN(EvictKnown, evict_o.valid)
+  `TN_ASSERT(EvictAnnounced, evict_o.valid |-> $past(evict_next_o.valid)
+                                           && $past(evict_next_o.line) == evict_o.line)
+  `TN_ASSERT(AnnouncedEvicts, evict_next_o.valid |=> evict_o.valid)
   `TN_COVER(InstallRetried, m2_retry)
   `TN_COVER(CapacityWait, cap_req_o)
   `TN_COVER(PrefetchDeclined,

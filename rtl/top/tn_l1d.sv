@@ -132,6 +132,7 @@ module tn_l1d
   logic                                        pf_probe_ready;
   probe_rsp_t                                  probe_rsp;
   evict_t                                      evict;
+  line_query_t                                 evict_next;
   logic                                        evict_upgrade;
   logic            [   FbDepth-1:0]            slot_prefetch;
 
@@ -158,9 +159,9 @@ module tn_l1d
   logic                                        wb_s_hit;
   line_query_t                                 wb_m_query;
   logic                                        wb_m_hit;
-  logic                                        wb_free;
+  logic                                        wb_free_next;
   logic        [                    WbIdW:0]   wb_free_count;
-  logic                                        ntc_free;
+  logic                                        ntc_free_next;
   logic            [    NtcIdW-1:0]            ntc_next_id;
   line_query_t     [           2:0]            wb_srch;
   logic            [           2:0]            wb_srch_hit;
@@ -371,6 +372,7 @@ module tn_l1d
       .pf_probe_ready_o (pf_probe_ready),
       .probe_rsp_o      (probe_rsp),
       .evict_o          (evict),
+      .evict_next_o     (evict_next),
       .sig_s_req_o      (sig_s_req),
       .snp_check_o      (snp_check),
       .sig_m_req_o      (sig_m_req),
@@ -382,9 +384,9 @@ module tn_l1d
       .wb_s_hit_i       (wb_s_hit),
       .wb_m_query_o     (wb_m_query),
       .wb_m_hit_i       (wb_m_hit),
-      .wb_free_i        (wb_free),
+      .wb_free_next_i   (wb_free_next),
       .wb_free_count_i  (wb_free_count),
-      .ntc_free_i       (ntc_free),
+      .ntc_free_next_i  (ntc_free_next),
       .prd_req_o        (prd_req),
       .prd_rsp_i        (prd_rsp),
       .dwr_req_o        (dwr_req),
@@ -437,6 +439,7 @@ module tn_l1d
       .inst_rd_data_o (inst_rd_data),
       .probe_rsp_i    (probe_rsp),
       .evict_i        (evict),
+      .evict_next_i   (evict_next),
       .evict_upgrade_o(evict_upgrade),
       .slot_prefetch_o(slot_prefetch),
       .wb_srch_o      (wb_srch),
@@ -545,9 +548,9 @@ module tn_l1d
       .evict_i        (evict),
       .evict_upgrade_i(evict_upgrade),
       .clean_i        (clean),
-      .wb_free_o      (wb_free),
+      .wb_free_next_o (wb_free_next),
       .wb_free_count_o(wb_free_count),
-      .ntc_free_o     (ntc_free),
+      .ntc_free_next_o(ntc_free_next),
       .ntc_next_id_o  (ntc_next_id),
       .s_query_i      (wb_s_query),
       .s_hit_o        (wb_s_hit),
@@ -708,6 +711,28 @@ module tn_l1d
   end
 
   `TN_ASSERT_CLK(TagTxnCopy, u_tag.txn_q == txn_copy, clk_i, rst_n)
+
+  // tn_wb leaves an eviction of the cycle out of its miss searches. A load that searches the
+  // victim's line then has its set blocked in C1 and never goes, and a probe is searched in
+  // the cycle after its M1, when no eviction of its set can leave.
+  logic [NumLdPorts-1:0] srch_meets_evict_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      srch_meets_evict_q <= '0;
+    end else begin
+      for (int p = 0; p < NumLdPorts; p++) begin
+        srch_meets_evict_q[p] <= wb_srch[p].valid && evict.valid && wb_srch[p].line == evict.line;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumLdPorts; p++) begin : g_srch_evict
+    `TN_ASSERT_CLK(EvictMeetsLoadSearch, !(srch_meets_evict_q[p] && lp_miss_go[p]), clk_i, rst_n)
+  end
+  `TN_ASSERT_CLK(EvictMeetsProbeSearch,
+                 !(wb_srch[2].valid && evict.valid && wb_srch[2].line == evict.line), clk_i,
+                 rst_n)
 `endif
 
 endmodule

@@ -11,16 +11,16 @@ module tn_wb
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                evict_upgrade_i,  // the victim's line has an Upgrade in flight
     input  clean_t              clean_i,
-    output logic                wb_free_o,
+    output logic                wb_free_next_o,   // a WriteBack entry is free in the next cycle
     output logic   [   WbIdW:0] wb_free_count_o,
-    output logic                ntc_free_o,
+    output logic                ntc_free_next_o,  // a notice entry is free in the next cycle
     output logic   [NtcIdW-1:0] ntc_next_id_o,
 
     // SEARCHES
     input  line_query_t       s_query_i,
     output logic              s_hit_o,
-    input  line_query_t       m_query_i,
-    output logic              m_hit_o,
+    input  line_query_t       m_query_i,        // asked a cycle ahead of its use
+    output logic              m_hit_o,          // answered for the entries of the next cycle
     input  line_query_t [2:0] srch_i,
     output logic        [2:0] srch_hit_o,
     input  line_query_t       snp_query_i,
@@ -117,28 +117,32 @@ module tn_wb
     end
   end
 
-  assign wb_free_o = !(&wb_valid_q);
-
   always_comb begin
     wb_free_count_o = '0;
     for (int i = 0; i < WbDepth; i++) begin
       wb_free_count_o = wb_free_count_o + (WbIdW + 1)'(!wb_valid_q[i]);
     end
   end
-  assign ntc_free_o    = !(&ntc_valid_q);
   assign ntc_next_id_o = ntc_slot;
 
   // SEARCHES
-  // A line being allocated in this cycle already counts as a hit, so that a miss searched
-  // in the same cycle as its eviction waits like one searched later.
+  // A WriteClean allocated now already counts, so that a miss searched in its cycle waits like
+  // one searched later. An eviction allocated now does not, which keeps evict_i and
+  // evict_upgrade_i off every answer. It never matters: S1 and M1 never hold the set of
+  // evict_i, and a load that searches its line in the eviction cycle finds its set blocked and
+  // does not go (tn_tag and tn_l1d assert both). M1 asks for the line that M2 will check and
+  // gets the entries of the next cycle.
   line_query_t [NumQueries-1:0] query;
   logic        [NumQueries-1:0] query_hit;
+  logic        [   WbDepth-1:0] wb_stays;   // valid and not freed in this cycle
+  logic        [  NtcDepth-1:0] ntc_stays;
+  logic                         m_query_hit;
 
   assign query = {srch_i, m_query_i, s_query_i};
 
   always_comb begin
     for (int q = 0; q < NumQueries; q++) begin
-      query_hit[q] = (wb_alloc || ntc_alloc) && (alloc_line == query[q].line);
+      query_hit[q] = clean_i.valid && (clean_i.line == query[q].line);
       for (int i = 0; i < WbDepth; i++) begin
         if (wb_valid_q[i] && (wb_line_q[i] == query[q].line)) begin
           query_hit[q] = 1'b1;
@@ -153,8 +157,23 @@ module tn_wb
     end
   end
 
+  always_comb begin
+    m_query_hit = clean_i.valid && (clean_i.line == m_query_i.line);
+    for (int i = 0; i < WbDepth; i++) begin
+      if (wb_stays[i] && (wb_line_q[i] == m_query_i.line)) begin
+        m_query_hit = 1'b1;
+      end
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      if (ntc_stays[i] && (ntc_line_q[i] == m_query_i.line)) begin
+        m_query_hit = 1'b1;
+      end
+    end
+    m_query_hit = m_query_hit && m_query_i.valid;
+  end
+
   assign s_hit_o    = query_hit[0];
-  assign m_hit_o    = query_hit[1];
+  assign m_hit_o    = m_query_hit;
   assign srch_hit_o = query_hit[4:2];
 
   // SNOOP DATA SOURCE
@@ -226,12 +245,35 @@ module tn_wb
   logic [WbDepth-1:0] wb_sent_now;
   logic [WbDepth-1:0] wb_acked_now;
 
+  logic [ WbDepth-1:0] wb_valid_d;
+  logic [NtcDepth-1:0] ntc_valid_d;
+
   always_comb begin
     for (int i = 0; i < WbDepth; i++) begin
       wb_sent_now[i]  = wb_sent_q[i] || (dat_done && (dat_idx == WbIdW'(i)));
       wb_acked_now[i] = wb_acked_q[i] || (write_ack && (ack_idx == WbIdW'(i)));
+      wb_stays[i]     = wb_valid_q[i] && !(wb_sent_now[i] && wb_acked_now[i]);
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      ntc_stays[i] = ntc_valid_q[i] && !(notice_ack && (rsp_i.id[NtcIdW-1:0] == NtcIdW'(i)));
     end
   end
+
+  // FREE ENTRIES OF THE NEXT CYCLE
+  // M2 reads these from a register of tn_tag, so that its go waits on no input of tn_tag.
+  always_comb begin
+    wb_valid_d  = wb_stays;
+    ntc_valid_d = ntc_stays;
+    if (wb_alloc) begin
+      wb_valid_d[wb_slot] = 1'b1;
+    end
+    if (ntc_alloc) begin
+      ntc_valid_d[ntc_slot] = 1'b1;
+    end
+  end
+
+  assign wb_free_next_o  = !(&wb_valid_d);
+  assign ntc_free_next_o = !(&ntc_valid_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,18 +286,16 @@ module tn_wb
       dat_ptr_q   <= '0;
       beat_q      <= 1'b0;
     end else begin
+      wb_valid_q  <= wb_valid_d;
+      ntc_valid_q <= ntc_valid_d;
       for (int i = 0; i < WbDepth; i++) begin
         if (wb_valid_q[i]) begin
           wb_sent_q[i]  <= wb_sent_now[i];
           wb_acked_q[i] <= wb_acked_now[i];
-          if (wb_sent_now[i] && wb_acked_now[i]) begin
-            wb_valid_q[i] <= 1'b0;
-          end
         end
       end
 
       if (wb_alloc) begin
-        wb_valid_q[wb_slot] <= 1'b1;
         wb_sent_q[wb_slot]  <= 1'b0;
         wb_acked_q[wb_slot] <= 1'b0;
         tail_q              <= tail_q + 1'b1;
@@ -270,13 +310,6 @@ module tn_wb
         if (beat_q) begin
           dat_ptr_q <= dat_ptr_q + 1'b1;
         end
-      end
-
-      if (notice_ack) begin
-        ntc_valid_q[rsp_i.id[NtcIdW-1:0]] <= 1'b0;
-      end
-      if (ntc_alloc) begin
-        ntc_valid_q[ntc_slot] <= 1'b1;
       end
     end
   end
@@ -436,6 +469,33 @@ module tn_wb
   end
 
   `TN_ASSERT_NEVER(EvictWithWriteOut, evict_i.valid && (evict_wb_match != '0))
+
+  // The M pipe's answer is the search of the next cycle's entries
+  line_query_t m_query_q;
+  logic        m_hit_q;
+  logic        m_hit_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_query_q <= '0;
+      m_hit_q   <= 1'b0;
+    end else begin
+      m_query_q <= m_query_i;
+      m_hit_q   <= m_hit_o;
+    end
+  end
+
+  always_comb begin
+    m_hit_now = 1'b0;
+    for (int i = 0; i < WbDepth; i++) begin
+      m_hit_now = m_hit_now || (wb_valid_q[i] && (wb_line_q[i] == m_query_q.line));
+    end
+    for (int i = 0; i < NtcDepth; i++) begin
+      m_hit_now = m_hit_now || (ntc_valid_q[i] && (ntc_line_q[i] == m_query_q.line));
+    end
+  end
+
+  `TN_ASSERT(MHitOfNextCycle, m_query_q.valid |-> m_hit_q == m_hit_now)
 `endif
   `TN_ASSERT(
       WriteAckNamesEntry,

@@ -160,6 +160,7 @@ module tn_mshr_tb;
   logic         [BeatW-1:0]            inst_rd_data;
   probe_rsp_t                          probe_rsp;
   evict_t                              evict;
+  line_query_t                         evict_next;
   logic                                evict_upgrade;
   logic         [FbDepth-1:0]          slot_prefetch;
   line_query_t  [2:0]                  wb_srch;
@@ -212,6 +213,7 @@ module tn_mshr_tb;
     .inst_rd_data_o (inst_rd_data),
     .probe_rsp_i    (probe_rsp),
     .evict_i        (evict),
+    .evict_next_i   (evict_next),
     .evict_upgrade_o(evict_upgrade),
     .slot_prefetch_o(slot_prefetch),
     .wb_srch_o      (wb_srch),
@@ -1309,6 +1311,7 @@ module tn_mshr_tb;
   bit                          plan_inst_rd_check;
   probe_rsp_t                  plan_probe;
   evict_t                      plan_evict;
+  line_query_t                 plan_evict_next;
   logic                        plan_req_ready;
   logic                        plan_wdat_ready;
   logic                        plan_srsp_ready;
@@ -1333,6 +1336,9 @@ module tn_mshr_tb;
   int unsigned m_step;
   int unsigned m_done_step;
   bit          m_evict;
+  bit          m_victim_found;  // chosen a cycle ahead of the eviction, as M2 announces it
+  line_addr_t  m_victim;
+  bit          m_victim_upgrade;
   bit          m_decline;
   bit          m_pf_req;  // prefetch flag of the install request taken
 
@@ -1539,6 +1545,7 @@ module tn_mshr_tb;
         m_pf_req    = !m_upgrade && inst_req.prefetch;
         m_decline   = 1'b0;
         m_evict     = 1'b0;
+        m_victim_found = 1'b0;
       end
     end
     if (slot_ready.valid) begin
@@ -1864,7 +1871,7 @@ module tn_mshr_tb;
     for (int unsigned index = 0; index < NumEnts; index++) begin
       if (l2q[index].used && l2q[index].ent == ent
           && (l2q[index].started
-              || (l2q[index].ready <= cycle + 2 && !l2_hold && !l2_hold_upgrade))) begin
+              || (l2q[index].ready <= cycle + 3 && !l2_hold && !l2_hold_upgrade))) begin
         return 1'b1;
       end
     end
@@ -1909,6 +1916,7 @@ module tn_mshr_tb;
     plan_inst_rd       = '0;
     plan_inst_rd_check = 1'b0;
     plan_evict         = '0;
+    plan_evict_next    = '0;
     plan_inst_done     = '0;
     if (!m_busy) return;
     m_step++;
@@ -1925,14 +1933,24 @@ module tn_mshr_tb;
       plan_inst_rd.half  = m_step >= 3;
       plan_inst_rd_check = m_step == 2 || m_step == 4;
     end
-    if (!m_upgrade && m_step == 5 && m_evict && wb_free_entries() > 0) begin
+    // Only this agent takes writeback entries, so an entry free now is still free next cycle
+    if (!m_upgrade && m_step == 4 && m_evict && wb_free_entries() > 0) begin
       bit         found;
       bit         upgrade_line;
       line_addr_t victim = pick_victim(found);
       victim = pick_upgrade_victim(victim, found, upgrade_line);
-      if (found) begin
+      m_victim_found   = found;
+      m_victim         = victim;
+      m_victim_upgrade = upgrade_line;
+      if (found) plan_evict_next = '{valid: 1'b1, line: victim};
+    end
+    if (!m_upgrade && m_step == 5 && m_victim_found) begin
+      bit         upgrade_line = m_victim_upgrade;
+      line_addr_t victim = m_victim;
+      m_victim_found = 1'b0;
+      begin
         int unsigned kind = upgrade_line ? 0 : $urandom_range(99, 0);
-        // A notice needs a free id, as tn_wb's ntc_free_o would ask
+        // A notice needs a free id, as the tag unit asks of tn_wb
         if (ntc_live[ntc_counter] && kind < 65) kind = 65;
         plan_evict.valid = 1'b1;
         plan_evict.line  = victim;
@@ -2016,8 +2034,14 @@ module tn_mshr_tb;
     end
   endfunction
 
+  // A victim chosen for the next cycle's eviction is not loaded, as pick_victim avoids lines
+  // that loads have touched
   function automatic line_addr_t load_line();
-    return LoadBase + line_addr_t'(3 * $urandom_range(LoadLines - 1, 0));
+    line_addr_t line;
+    do begin
+      line = LoadBase + line_addr_t'(3 * $urandom_range(LoadLines - 1, 0));
+    end while (m_victim_found && line == m_victim);
+    return line;
   endfunction
 
   function automatic miss_req_t make_miss(line_addr_t line, bit uncached);
@@ -2180,6 +2204,7 @@ module tn_mshr_tb;
       inst_rd      = plan_inst_rd;
       probe_rsp    = plan_probe;
       evict        = plan_evict;
+      evict_next   = plan_evict_next;
       req_ready    = plan_req_ready;
       wdat_ready   = plan_wdat_ready;
       srsp_ready   = plan_srsp_ready;
@@ -2686,6 +2711,7 @@ module tn_mshr_tb;
     inst_rd = '0;
     probe_rsp = '0;
     evict = '0;
+    evict_next = '0;
     ntc_next_id = '0;
     req_ready = 1'b0;
     wdat_ready = 1'b0;
@@ -2712,6 +2738,7 @@ module tn_mshr_tb;
     plan_inst_rd_check = 1'b0;
     plan_probe = '0;
     plan_evict = '0;
+    plan_evict_next = '0;
     plan_req_ready = 1'b0;
     plan_wdat_ready = 1'b0;
     plan_srsp_ready = 1'b0;

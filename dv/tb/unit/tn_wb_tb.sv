@@ -77,8 +77,10 @@ module tn_wb_tb;
   evict_t                            evict;
   logic                              evict_upgrade;
   clean_t                            clean;
-  logic                              wb_free;
+  logic                              wb_free_next;
+  logic                              wb_free;  // registered as the tag unit does
   logic         [       WbIdW:0]     wb_free_count;
+  logic                              ntc_free_next;
   logic                              ntc_free;
   logic         [    NtcIdW-1:0]     ntc_next_id;
   line_query_t                       s_query;
@@ -112,9 +114,9 @@ module tn_wb_tb;
       .evict_i         (evict),
       .evict_upgrade_i (evict_upgrade),
       .clean_i         (clean),
-      .wb_free_o       (wb_free),
+      .wb_free_next_o  (wb_free_next),
       .wb_free_count_o (wb_free_count),
-      .ntc_free_o      (ntc_free),
+      .ntc_free_next_o (ntc_free_next),
       .ntc_next_id_o   (ntc_next_id),
       .s_query_i       (s_query),
       .s_hit_o         (s_hit),
@@ -141,6 +143,16 @@ module tn_wb_tb;
       .ev_o            (ev),
       .err_o           (err)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_free  <= 1'b1;
+      ntc_free <= 1'b1;
+    end else begin
+      wb_free  <= wb_free_next;
+      ntc_free <= ntc_free_next;
+    end
+  end
 
   // ===========================================================================
   // MODEL STATE
@@ -585,6 +597,8 @@ module tn_wb_tb;
       if (chance(60)) snp_query = random_query();
       if (chance(60)) snp_mark_query = random_query();
     end
+    // M1 never holds the set of an eviction
+    if (evict.valid && m_query.line == evict.line) m_query = '0;
     if (plan_snoop) snp_query = '{valid: 1'b1, line: plan_snoop_line};
     if (plan_mark) snp_mark_query = '{valid: 1'b1, line: plan_mark_line};
     req_ready  = chance(req_ready_rate);
@@ -659,6 +673,9 @@ module tn_wb_tb;
     end
   endtask
 
+  line_query_t m_pending;  // the M pipe's query of the last cycle
+  logic        m_pending_hit;
+
   // A line query that may meet the entry allocated in this cycle is not judged
   function automatic bit judged(line_query_t query);
     return query.valid && !(alloc_kind != A_NONE && alloc_line == query.line);
@@ -680,10 +697,14 @@ module tn_wb_tb;
               $sformatf("s_hit_o is %0d for line %h", s_hit, s_query.line));
       end
     end
-    if (judged(m_query)) begin
-      any = data_entry_of(m_query.line) >= 0 || notice_of(m_query.line) >= 0;
-      check(m_hit == any, $sformatf("m_hit_o is %0d for line %h", m_hit, m_query.line));
+    // The M pipe's answer is for the entries of the next cycle
+    if (m_pending.valid) begin
+      any = data_entry_of(m_pending.line) >= 0 || notice_of(m_pending.line) >= 0;
+      check(m_pending_hit == any, $sformatf("m_hit_o was %0d for line %h", m_pending_hit,
+                                            m_pending.line));
     end
+    m_pending     = judged(m_query) ? m_query : '0;
+    m_pending_hit = m_hit;
     for (int unsigned port = 0; port < 3; port++) begin
       if (judged(srch[port])) begin
         any = data_entry_of(srch[port].line) >= 0 || notice_of(srch[port].line) >= 0;
@@ -992,6 +1013,7 @@ module tn_wb_tb;
       if (!rst_n) begin
         drive_idle();
         since_reset = 0;
+        m_pending   = '0;
       end else begin
         drive_inputs();
         #1;
