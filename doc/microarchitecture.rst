@@ -753,13 +753,17 @@ M0            arbitration and the set interlock; tag copy 3 and line state
               row read; ``sig_m_req_o`` with the line of an install
 M1            victim choice on the effective state and pseudo-LRU;
               ``sig_m_hit_i``; ``slot_prefetch_i`` for a fill; ``probe_rsp_o``
-              for a probe; ``cap_req_o`` while the victim is a W line
-M2            eviction point; ``wb_m_query_o`` must find no entry for the
-              victim and, for a dirty victim, ``wb_free_i``, or for a clean
-              victim that is not R, ``ntc_free_i``. Otherwise the set interlock
-              is released and the install retries from M0 without changing
-              anything. ``m_loss_o`` names the victim
-M3, M4        row writes from the fill buffer through ``inst_rd_o``
+              for a probe; ``cap_req_o`` while the victim is a W line;
+              ``wb_m_query_o`` with the victim's line
+M2            eviction point; the registered answer of the M1 query must show
+              no entry for the victim and, for a dirty victim, a free WriteBack
+              entry, or for a clean victim that is not R, a free notice entry.
+              Otherwise the set interlock is released and the install retries
+              from M0 without changing anything. ``m_loss_o`` names the victim.
+              ``evict_next_o`` announces the line of a clean victim's
+              ``evict_o``
+M3, M4        row writes from the fill buffer through ``inst_rd_o``;
+              ``evict_next_o`` announces a dirty victim in M4
 install       tag write to all four copies, state and pseudo-LRU write,
               ``inst_done_o``
 ============  ===================================================================
@@ -778,16 +782,75 @@ is chosen again.
 
 A clean victim whose line has an Upgrade MSHR in flight gets no notice, because
 the notice could reach the L2 after the Upgrade's grant and leave this L1 with
-the line in E while the L2 no longer lists it. tn_mshr compares ``evict_o`` with its Upgrade entries and raises
-``evict_upgrade_o`` in the same cycle. tn_wb then allocates no notice entry,
-and tn_mshr puts no notice into the fill acknowledgement. The grant settles the
-listing: a dataless grant finds no S copy and is acknowledged with keep-sharer
-and sent again as ReadUnique, and a grant with data is installed. No Upgrade
+the line in E while the L2 no longer lists it. tn_mshr raises
+``evict_upgrade_o`` in the cycle of ``evict_o`` for such a victim. tn_wb then
+allocates no notice entry, and tn_mshr puts no notice into the fill
+acknowledgement. The grant settles the listing: a dataless grant finds no S
+copy and is acknowledged with keep-sharer and sent again as ReadUnique, and a
+grant with data is installed. No Upgrade
 can be allocated for the victim's line between M2 and ``evict_o``, because its
-ownership probe would have to pass M1 of the same set. M2 still asks for
-``ntc_free_i`` for such a victim, which only delays it.
+ownership probe would have to pass M1 of the same set. M2 still asks for a
+free notice entry for such a victim, which only delays it.
 
 tn_tag lets at most one allocation into tn_wb happen per cycle.
+
+Eviction point
+~~~~~~~~~~~~~~
+
+M2 decides from registers alone. In M1, ``wb_m_query_o`` carries the line of
+the victim that M2 will hold, for every fill in M1 whether it stalls or not.
+tn_wb answers on ``m_hit_o`` for its entries of the next cycle: the live
+entries that do not free in this cycle, and a WriteClean allocated in it.
+tn_tag registers the answer beside ``wb_free_next_i`` and ``ntc_free_next_i``,
+which tn_wb forms from the next state of its valid bits, so the registers hold
+in M2 what a search and the free flags of tn_wb would give in that cycle. An
+op that stalls in M1 asks again in the next cycle, and one that M1 sends back
+never reads the answer.
+
+The M1 answer leaves out an eviction allocated in the M1 cycle. That eviction
+belongs to an op in M3 or M5, and two ops of one set are never in M1 to M6
+together, so its line is never the one asked for. ``MQueryMeetsEviction`` in
+tn_tag and ``MQueryNoEvict`` in its proof check this.
+``MHitOfNextCycle`` in tn_wb checks the answer against the entries of the next
+cycle, and the writeback buffer proof checks the two free flags.
+
+tn_wb's other searches leave the eviction of their cycle out as well, so no
+search answer waits on ``evict_i`` or ``evict_upgrade_i``:
+
+* The S1 search of a clean-before-write reads the live entries and a WriteClean
+  allocated in its cycle. S0 takes no op of a set that M1 to M6 hold, so the
+  victim of an ``evict_o`` is never the drain's line (``SQueryMeetsEviction``
+  in tn_tag, ``SQueryNoEvict`` in its proof).
+* The miss searches of the load pipes in C1 read the same. A load in C1 whose
+  line is evicted in that cycle has its set blocked (the install holds it from
+  M3), answers REPLAY with ``RPL_INSTALL`` and sends no go, so its search
+  result is never used. The probe search comes the cycle after the probe's M1,
+  when no op of its set is in M3 to M5. ``EvictMeetsLoadSearch`` and
+  ``EvictMeetsProbeSearch`` in tn_l1d assert both.
+
+tn_mshr compares the line a cycle early and drives ``evict_upgrade_o`` from
+registers. tn_tag announces each eviction on ``evict_next_o`` in the cycle
+before its ``evict_o`` (the M2 go of a clean victim, M4 of a dirty one). tn_mshr
+registers which of its live Upgrade entries hold that line, and in the
+``evict_o`` cycle keeps those that are still live Upgrades. An Upgrade that
+frees in between, or is sent again as ReadUnique or ReadShared, drops out, and
+an entry freed in one cycle is not allocated again before the next. By the
+rule above, no Upgrade allocated in between can match.
+``EvictUpgradeEarly`` in tn_mshr and in its proof compares the result with a
+compare against ``evict_i``.
+``EvictAnnounced`` in tn_tag and tn_mshr checks the announcement.
+
+With the registers, M2's go and retry, ``m_loss_o``, the token that the S1
+drain decision reads and every tn_tag output behind them wait on no input of
+tn_tag except ``rs_track_i``, which is a register of tn_conflict. The answers
+of tn_wb now wait on its acknowledgements and WDAT handshake instead, which
+come from tn_fabric and end at a register of tn_tag or tn_mshr.
+
+Before this change the longest chain of ``make budgets`` ran through eight
+wires (tn_tag, tn_mshr, tn_wb, tn_tag, tn_lsu, tn_tag, tn_conflict, tn_txn,
+tn_conflict), from ``evict_o`` through ``evict_upgrade_o``, ``m_hit_o`` and
+``m_loss_o``. After it the longest runs through six (tn_conflict, tn_tag,
+tn_lsu, tn_tag, tn_conflict, tn_txn, tn_conflict).
 
 Install priority
 ~~~~~~~~~~~~~~~~
@@ -1711,10 +1774,9 @@ into the released OR. The path through the S1 compare and tn_txn's abort
 decision is the latest one of the block, and it gains nothing in series.
 
 The signature insert of an eviction is forwarded into the S1 lookup of the
-same cycle, and the insert now also reads ``evict_upgrade_i``, which tn_mshr
-forms by comparing the victim's line with every MSHR. That compare therefore
-reaches ``snp_abort_o`` through the forward, beside the hash of the victim's
-line, which was already on that path.
+same cycle, and the insert now also reads ``evict_upgrade_i``. tn_mshr drives
+it from registers (M pipe), so only the hash of the victim's
+line reaches ``snp_abort_o`` through the forward, as before the extension.
 
 tn_txn raises ``SEV_T0_ABT_MARK`` or ``SEV_T1_ABT_MARK`` when an abort of the
 thread is decided in a cycle in which one of its requests had ``mark`` set,

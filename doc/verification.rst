@@ -2082,7 +2082,9 @@ input                                  how the testbench drives it
                                        right kind is free and no drain holds a reservation, and
                                        evicts one to three cycles later. Victims are dirty (R or
                                        not, marked or not), clean, clean and marked, clean R
-                                       without marks, or clean with an Upgrade in flight
+                                       without marks, or clean with an Upgrade in flight. A
+                                       random ``m_query_i`` never names the line of that
+                                       cycle's ``evict_i``, as M1 never does
 ``clean_i``, ``s_query_i``             a drain reserves an entry in S1 while the token is free
                                        and more entries are free than drains hold, and sends its
                                        copy five cycles later, or gives the reservation back
@@ -2110,10 +2112,11 @@ frees in the cycle after its acknowledgement, or after its last WDAT beat when
 the acknowledgement came first, and a notice frees in the cycle after its
 acknowledgement. The checks are:
 
-* ``wb_free_count_o`` is eight less the live WriteBack and WriteClean entries,
-  and ``wb_free_o`` is high while it is above zero. ``ntc_free_o`` is high
-  while a notice entry is free, ``ntc_next_id_o`` then names a free one, and a
-  notice takes the id shown in the cycle of its eviction.
+* ``wb_free_count_o`` is eight less the live WriteBack and WriteClean entries.
+  The testbench registers ``wb_free_next_o`` and ``ntc_free_next_o`` as tn_tag
+  does, and the registers are high while a write entry, or a notice entry, is
+  free. ``ntc_next_id_o`` then names a free one, and a notice takes the id
+  shown in the cycle of its eviction.
 * Every write sends exactly one REQ, then WDAT beats 0 and 1 with its id. The
   REQ carries the write's opcode, the line address, keep-sharer for an R
   victim, the held mask of a WriteBack (zero for a WriteClean) and an id of
@@ -2121,8 +2124,9 @@ acknowledgement. The checks are:
   and poison with ``snoop`` clear. A write not sent 2,000 cycles after its
   allocation fails the test, and every entry must be freed within 3,000 cycles
   once the stimulus stops.
-* ``m_hit_o`` and ``srch_hit_o`` are high for a line with any live entry, and
-  ``s_hit_o`` for a line with a live WriteBack or WriteClean entry.
+* ``srch_hit_o`` is high for a line with any live entry, and ``s_hit_o`` for a
+  line with a live WriteBack or WriteClean entry. ``m_hit_o`` is judged in the
+  next cycle, against the entries live then.
   ``snp_rsp_o`` gives that entry's data and poison, and an index that agrees
   with its REQ id.
 * ``snp_mark_rsp_o`` is the OR of ``marks`` over the live entries of the line.
@@ -2213,6 +2217,11 @@ replaced, at its first use after the port list           first failed check of `
 
 The ``MESI_M`` fault failed ``wb_directed`` on the cycle watchdog, after its
 full-buffer case waited for writes that were never made.
+
+These faults were planted in the tree before the M pipe's writeback search
+moved to M1. That change renamed ``wb_free_o`` to ``wb_free_next_o`` and took
+``evict_upgrade_i`` off ``srch_hit_o``, and the faults were not planted again in
+the present tn_wb.
 
 Design cover tests
 ~~~~~~~~~~~~~~~~~~
@@ -2956,6 +2965,11 @@ The properties are:
 * tn_wb: every entry sends one REQ and then beats 0 and 1 before it frees
   (``FreedBeforeSent``, ``ReqDuplicated``, ``BeatOutOfOrder``), and every REQ
   and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
+  ``wb_free_next_o`` and ``ntc_free_next_o`` give in each cycle whether an
+  entry of their kind is free in the next (``WbFreeRight``,
+  ``NtcFreeRight``). The M pipe's look-ahead answer ``m_hit_o`` is checked
+  only in simulation (``MHitOfNextCycle``), because its proof did not finish
+  within the job's time limit of 120 s.
 * tn_fabric: the REQ, WDAT and SRSP credit counts stay between 0 and 16
   (``SpendBelowZero``, ``CountAboveMax``), and the SNP, RSP and RDAT grants
   never exceed their allowance (``GrantAboveMax``). Every bad input raises one
@@ -2969,7 +2983,8 @@ The properties are:
   (``TokenOrder``).
   A suspended drain never writes a W line (``SuspendedWriteSet``), and no
   ``clean_o`` or dirty ``evict_o`` leaves while tn_wb has no free entry
-  (``WritebackFullTake``).
+  (``WritebackFullTake``). Neither the S1 nor the M1 writeback search names the
+  line of that cycle's ``evict_o`` (``SQueryNoEvict``, ``MQueryNoEvict``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
@@ -2982,7 +2997,11 @@ The properties are:
   its REQ was answered, by ``mshr_done_o``, by the acknowledgement of an
   uncached store or by the fill acknowledgement of its Upgrade
   (``FreedUnanswered``), and ``mshr_done_o`` names only an MSHR with its REQ
-  out (``DoneUnowned``).
+  out (``DoneUnowned``). ``evict_upgrade_o``, from the compare of the cycle
+  before, equals a compare of ``evict_i`` with the Upgrades in flight
+  (``EvictUpgradeEarly``), assuming that ``evict_next_i`` announces every
+  ``evict_i`` and that no Upgrade of the announced line is allocated in the
+  announcing cycle.
 * tn_lsu_ltt: a load that enters the replay queue, after its fill or after a
   retry, leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
   id within ``4 * LqDepth + 2`` cycles (``ReplayLate``), unless another load
@@ -3055,8 +3074,9 @@ DONE answer with three drains in flight (tn_lsu_smb).
 The assumptions are:
 
 * tn_wb gets ``evict_i`` and ``clean_i`` in different cycles, and allocates
-  only while ``wb_free_o`` (or ``ntc_free_o`` for a notice) is high.
-  Acknowledgements are left free.
+  only while a register of ``wb_free_next_o`` (or ``ntc_free_next_o`` for a
+  notice) from the cycle before is high, as tn_tag's is. Acknowledgements are
+  left free.
 * tn_fabric's snoop unit pops the snoop queue only while it holds a snoop, and
   a fill buffer slot frees only while an accepted response holds one.
 * tn_tag reads its transaction state from its own copy, which starts from
@@ -3066,8 +3086,9 @@ The assumptions are:
   register starts from its reset value except the line state and pseudo-LRU
   bits, which start from any value, so that an eviction from a full set falls
   within the depth. The tag copies start from any value. No drain carries both ``txn`` and ``susp``, and the free count of
-  the writeback buffer stays within its depth, matches ``wb_free_i``, and
-  falls only by the entry that tn_tag took in the cycle before. The two
+  the writeback buffer stays within its depth, matches the M2 register of
+  ``wb_free_next_i``, and falls only by the entry that tn_tag took in the cycle
+  before. The two
   repair tasks also hold tn_txn to its contract (a thread's active bit falls
   only with its pulse, a pulse comes only to an active thread, and an abort
   request or capacity request to an active thread aborts it in its cycle),
