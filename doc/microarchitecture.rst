@@ -844,14 +844,8 @@ compare against ``evict_i``.
 With the registers, M2's go and retry, ``m_loss_o``, the token that the S1
 drain decision reads and every tn_tag output behind them wait on no input of
 tn_tag except ``rs_track_i``, which is a register of tn_conflict. The answers
-of tn_wb now wait on its acknowledgements and WDAT handshake instead, which
-come from tn_fabric and end at a register of tn_tag or tn_mshr.
-
-Before this change the longest chain of ``make budgets`` ran through eight
-wires (tn_tag, tn_mshr, tn_wb, tn_tag, tn_lsu, tn_tag, tn_conflict, tn_txn,
-tn_conflict), from ``evict_o`` through ``evict_upgrade_o``, ``m_hit_o`` and
-``m_loss_o``. After it the longest runs through six (tn_conflict, tn_tag,
-tn_lsu, tn_tag, tn_conflict, tn_txn, tn_conflict).
+of tn_wb wait on its acknowledgements and WDAT handshake, which come from
+tn_fabric, and end at a register of tn_tag or tn_mshr.
 
 Install priority
 ~~~~~~~~~~~~~~~~
