@@ -2872,7 +2872,7 @@ port.
 Design cover properties
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The 139 uses of ``TN_COVER`` in ``rtl/`` give one point each, because Verilator
+Each use of ``TN_COVER`` in ``rtl/`` gives one point, because Verilator
 merges the instances of a generate loop into one point (``g_pipe[*]``). Before
 the tests of Design cover tests, 21 of them were unhit. Those tests reach 17.
 The four below stay unhit.
@@ -2880,7 +2880,7 @@ The four below stay unhit.
 ===========================  ===================================  ============================================
 property                     where                                reason
 ===========================  ===================================  ============================================
-``CoverStaleCapacity``       ``tn_conflict.sv:429``               cannot happen with this tag unit. M1 asks
+``CoverStaleCapacity``       ``tn_conflict.sv:432``               cannot happen with this tag unit. M1 asks
                                                                   for a capacity abort only while all eight
                                                                   ways of the set are W in the commit and
                                                                   abort view, and that view clears W in the
@@ -2889,10 +2889,10 @@ property                     where                                reason
                                                                   asserts it in every test. No proof covers
                                                                   it. The property is kept because
                                                                   ``EV_STALE_CONFLICT`` counts the case
-``CounterWraps``             ``tn_regs.sv:421``                   needs 2^32 events on one counter, and a
+``CounterWraps``             ``tn_regs.sv:430``                   needs 2^32 events on one counter, and a
                                                                   write clears a counter instead of loading
                                                                   it
-``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:555``                not reached. We swept a store that probes
+``StaleMshrAnswer_C``        ``tn_lsu_smb.sv:578``                not reached. We swept a store that probes
                                                                   for itself over 24 cycles around the grant
                                                                   of another store's Upgrade. Probes looked
                                                                   up 5 cycles after the grant reached the
@@ -2903,7 +2903,7 @@ property                     where                                reason
                                                                   ``DRAIN_NOT_OWNED`` or an Upgrade answered
                                                                   with data was not tried, and the sweep was
                                                                   not kept
-``AckBeforeData``            ``tn_wb.sv:370``                     not reached. It needs an L2 that
+``AckBeforeData``            ``tn_wb.sv:533``                     not reached. It needs an L2 that
                                                                   acknowledges a write it drops before the
                                                                   write's WDAT beats arrive. The interface
                                                                   does not order the two, but the L2 model
@@ -2967,7 +2967,7 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree with eight jobs,
-with two points excluded. The build took 875 s and the 325 runs 931 s. Every
+with two points excluded. The build took 794 s and the 331 runs 661 s. Every
 run passed but the eight rate tests listed in ``dv/coverage/known_failures``.
 The four ``random_init`` runs stayed out of the merge. The target passed. The
 two load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
@@ -2980,17 +2980,17 @@ common      100.0% (29/29)     100.0% (78/78)
 conflict    100.0% (49/49)     98.3% (59/60)
 data        100.0% (33/33)     96.4% (27/28)
 fabric      94.9% (74/78)      100.0% (78/78)
-lsu         99.3% (294/296)    95.1% (270/284)
-mshr        94.1% (127/135)    97.4% (187/192)
+lsu         99.3% (296/298)    95.1% (270/284)
+mshr        94.2% (131/139)    97.4% (189/194)
 pf          98.9% (92/93)      100.0% (84/84)
 ram         100.0% (4/4)       100.0% (4/4)
 regs        100.0% (43/43)     100.0% (38/38)
 snoop       100.0% (12/12)     100.0% (26/26)
-tag         98.8% (240/243)    96.6% (309/320)
-top         100.0% (5/5)       no points
-txn         99.0% (101/102)    98.6% (73/74)
-wb          100.0% (38/38)     100.0% (62/62)
-total       98.4% (1141/1160)  97.5% (1295/1328)
+tag         98.8% (245/248)    96.6% (315/326)
+top         100.0% (7/7)       100.0% (2/2)
+txn         99.1% (107/108)    98.8% (81/82)
+wb          100.0% (47/47)     100.0% (66/66)
+total       98.4% (1169/1188)  97.6% (1317/1350)
 ==========  =================  ==================
 
 Both totals meet 90%, and all 277 cover points of ``tn_tb_cover`` are hit.
@@ -3350,13 +3350,14 @@ assertion in every top-level test. The summary is
 Result
 ~~~~~~
 
-A ``make mutants`` of this tree with four jobs took 411 s and gave these
-figures for the 51 rows.
+A ``make mutants`` of this tree with eight jobs, in its ``.ci/run``, took
+182 s and gave these figures for the 50 rows. M20 left the table when its line
+of tn_wb was removed.
 
 ==================  ======
 verdict             rows
 ==================  ======
-killed              46
+killed              45
 proved equivalent   2
 waived              3
 ==================  ======
