@@ -158,10 +158,12 @@ installed, and normally returns as a HIT. Such replays go ahead of core
 requests, so ``ld_req_ready_o`` of the port is low in the cycles they use. A
 load whose LQ id is squashed while it waits gets no response. Nor does a
 load squashed after it is taken and before its response: it gets no response
-and no correction, and raises no error report and no abort. The one exception
-is a load with both ``txn`` and ``susp``, whose error and request are raised in
-the cycle after it is taken (see Illegal sequences), so that a squash after
-that cycle does not withdraw them.
+and no correction, and raises no error report and no abort. The exceptions
+are a load with both ``txn`` and ``susp``, whose error and request are raised
+in the cycle after it is taken (see Illegal sequences), so that a squash after
+that cycle does not withdraw them, and the aborts of a load that reads an
+uncorrectable word of a line in a read or write set, which a squash does not
+stop (see Uncorrectable errors).
 
 Replay causes:
 
@@ -218,7 +220,7 @@ before an older store of the same thread.
 
 An uncached load is sent to the L2 as ReadUncached and returns its value as a
 HIT after a MISS. Uncached accesses go to the L2 in the order they were taken.
-An uncached load is taken when it is answered MISS, and an uncached store when
+An uncached load is taken when the port accepts it, and an uncached store when
 the store port accepts it. A store accepted in the same cycle as the load, or
 earlier, is taken before it.
 
