@@ -48,6 +48,7 @@ module tn_l2_bfm
   bit          quiet_checks = 0;  // bad-input tests send what the checks would refuse
   bit          hold_notice_acks = 0;  // a notice acknowledgement at the head of RSP waits
   bit          acks_at_latency = 0;  // notices and clears are answered after a latency drawn as for reads
+  longint unsigned hold_reads[line_addr_t];  // reads of the line from this L1 are served from this cycle on
 
   // MARK KNOBS
   bit           early_marked_apply = 0;  // marked notices and WriteBacks skip the wait for earlier snoops
@@ -922,6 +923,11 @@ module tn_l2_bfm
       bit go;
       line = line_of(ops[i].addr);
       if (ops[i].state != ST_WAIT) continue;
+      if (ops[i].agent == AgentDut && ops[i].kind inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE} &&
+          hold_reads.exists(line) && cycle < hold_reads[line]) begin
+        busy[line] = 1;
+        continue;
+      end
       if (hold_writes && ops[i].agent == AgentDut && ops[i].kind inside {OP_WRITE_BACK, OP_WRITE_CLEAN}) continue;
       if (hold_marked_apply && ops[i].kind == OP_WRITE_BACK && ops[i].marks != 0) continue;
       if (ops[i].kind inside {OP_READ_UNC, OP_WRITE_UNC}) begin
