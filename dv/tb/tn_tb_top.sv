@@ -380,6 +380,10 @@ module tn_tb_top;
     .clk_i(clk)
   );
 
+  tn_tb_waiting_tests u_waiting_tests (
+    .clk_i(clk)
+  );
+
   // ===========================================================================
   // CYCLE COUNT, WATCHDOG AND PORT CHECKS
   // ===========================================================================
