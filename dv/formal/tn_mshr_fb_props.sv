@@ -7,6 +7,9 @@ module tn_mshr_fb_props
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic [FbDepth-1:0]    free_o,
+    input line_addr_t [FbDepth-1:0] line_o,
+    input line_query_t           m_query_i,
+    input logic                  m_owed_o,
     input logic                  take_i,
     input logic [FbIdW-1:0]      take_slot_i,
     input logic                  conv_i,
@@ -240,6 +243,60 @@ module tn_mshr_fb_props
   `TN_ASSERT_NEVER(CreditLate, owed > 0 && !slot_free_o)
   `TN_COVER(DeclinedQueued, slot_ready_o.valid && declined_q[slot_ready_o.slot])
 
+  // OWED ACKNOWLEDGEMENTS
+  // A slot owes its acknowledgement from the install of its line until it frees. The tag unit
+  // evicts no such line, and no install of the set of the M1 victim ends while M1 asks.
+  logic [FbDepth-1:0] ack_owed_q;
+  logic               evict_owed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_owed_q <= '0;
+    end else begin
+      for (int s = 0; s < FbDepth; s++) begin
+        if (free_o[s]) ack_owed_q[s] <= 1'b0;
+        if (inst_done_i.valid && inst_done_i.kind == INST_FILL && inst_done_i.installed
+            && inst_done_i.slot == FbIdW'(s)) begin
+          ack_owed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    evict_owed = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (evict_i.valid && ack_owed_q[s] && !free_o[s] && evict_i.line == line_o[s]) begin
+        evict_owed = 1'b1;
+      end
+    end
+  end
+
+  // The answer to the M1 query is the search of the next cycle's slots
+  line_query_t query_q;
+  logic        answer_q;
+  logic        owed_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q  <= '0;
+      answer_q <= 1'b0;
+    end else begin
+      query_q  <= m_query_i;
+      answer_q <= m_owed_o;
+    end
+  end
+
+  always_comb begin
+    owed_now = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      if (ack_owed_q[s] && !free_o[s] && line_o[s] == query_q.line) owed_now = 1'b1;
+    end
+  end
+
+  `TN_ASSERT_NEVER(OwedAnswerRight, query_q.valid && answer_q != owed_now)
+  `TN_COVER(OwedAnswerReached, query_q.valid && answer_q)
+
   // PROOF
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -292,6 +349,9 @@ module tn_mshr_fb_props
       assume (!(inst_done_i.valid && inst_done_i.kind == INST_FILL
                 && !installing_q[inst_done_i.slot]));
       assume (!(evict_i.valid && !installing_q[evict_i.slot]));
+      assume (!evict_owed);
+      assume (!(m_query_i.valid && inst_done_i.valid && inst_done_i.kind == INST_FILL
+                && line_o[inst_done_i.slot] == m_query_i.line));
       assume (!(slot_done_i.valid && !armed_q[slot_done_i.slot]));
       assume (!(inst_done_i.valid && inst_done_i.sib_declined
                 && (inst_done_i.kind != INST_FILL || inst_done_i.installed)));
@@ -309,6 +369,7 @@ module tn_mshr_fb_props
       inst_marks_right : assert (!inst_marks_wrong);
       inst_rs_bit_right : assert (!inst_rs_bit_wrong);
       victim_marks_only_with_notice : assert (!victim_marks_stray);
+      owed_answer_right : assert (!(query_q.valid && answer_q != owed_now));
     end
   end
 
@@ -323,6 +384,7 @@ module tn_mshr_fb_props
       marked_install_reached : cover (inst_req_o.valid && inst_req_o.marks != '0
                                       && inst_req_o.rs_bit != '0);
       marked_notice_reached : cover (srsp_valid_o && srsp_o.victim_marks != '0);
+      owed_answer_reached : cover (query_q.valid && answer_q);
     end
   end
 `endif

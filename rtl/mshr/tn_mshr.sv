@@ -39,6 +39,8 @@ module tn_mshr
     input  line_query_t              evict_next_i,  // the line of evict_i in the next cycle
     output logic                     evict_upgrade_o,
     output logic       [FbDepth-1:0] slot_prefetch_o,
+    input  line_query_t              m_query_i,      // the victim line of M1
+    output logic                     m_owed_o,       // its fill is owed its acknowledgement
 
     // WRITEBACK BUFFER SEARCH (load pipe 0, load pipe 1, probe)
     output line_query_t [       2:0] wb_srch_o,
@@ -792,6 +794,8 @@ module tn_mshr
       .evict_i         (evict_i),
       .evict_upgrade_i (evict_upgrade_o),
       .ntc_next_id_i   (ntc_next_id_i),
+      .m_query_i       (m_query_i),
+      .m_owed_o        (m_owed_o),
       .slot_ready_o    (slot_ready_o),
       .slot_done_i     (slot_done_i),
       .fb_rd_req_i     (fb_rd_req_i),

@@ -62,6 +62,8 @@ module tn_mshr_fb
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     evict_upgrade_i,
     input  logic       [ NtcIdW-1:0] ntc_next_id_i,
+    input  line_query_t              m_query_i,        // the victim line of M1
+    output logic                     m_owed_o,         // its acknowledgement is owed next cycle
 
     // LOAD REPLAY
     output slot_ev_t                    slot_ready_o,
@@ -381,6 +383,24 @@ module tn_mshr_fb
   assign free_by_ack  = srsp_fire && !srsp_from_upg_q;
   assign free_by_done = slot_done_i.valid && slot_q[slot_done_i.slot].uncached;
 
+  // OWED ACKNOWLEDGEMENTS
+  // An install must not evict a line whose own acknowledgement is still to be sent. The answer
+  // is for the slots of the next cycle, as M2 reads it from a register. No install of the
+  // victim's set is in the M pipe with the asking one, so no slot turns installed meanwhile.
+  logic [FbDepth-1:0] owed;       // installed, acknowledgement not yet sent
+  logic [FbDepth-1:0] owed_next;
+
+  always_comb begin
+    m_owed_o = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      owed[s] = slot_q[s].installed
+                && slot_q[s].phase inside {SL_READY, SL_REPLAY, SL_ACK, SL_ACK_OUT};
+      owed_next[s] = owed[s] && !(free_by_ack && srsp_slot_q == FbIdW'(s));
+      if (owed_next[s] && slot_q[s].line == m_query_i.line) m_owed_o = 1'b1;
+    end
+    m_owed_o = m_owed_o && m_query_i.valid;
+  end
+
   always_comb begin
     for (int s = 0; s < FbDepth; s++) begin
       slot_d[s] = slot_q[s];
@@ -523,8 +543,35 @@ module tn_mshr_fb
                                   |-> (slot_d[s].rs_bit & ~slot_q[s].rs_bit) == '0)
     `TN_ASSERT(UncachedNoMarks, !(slot_q[s].phase inside {SL_FREE, SL_BEATS}) && slot_q[s].uncached
                                 |-> slot_q[s].marks == '0)
+    `TN_ASSERT_NEVER(EvictOwedLine, evict_i.valid && owed[s] && evict_i.line == slot_q[s].line)
   end
   `TN_ASSERT(OwedBounded, owed_q <= OwedW'(FbDepth))
+
+`ifndef TN_ASSERT_OFF
+  // The M pipe's answer is the search of the next cycle's slots
+  line_query_t m_query_q;
+  logic        m_owed_q;
+  logic        m_owed_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_query_q <= '0;
+      m_owed_q  <= 1'b0;
+    end else begin
+      m_query_q <= m_query_i;
+      m_owed_q  <= m_owed_o;
+    end
+  end
+
+  always_comb begin
+    m_owed_now = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      m_owed_now = m_owed_now || (owed[s] && slot_q[s].line == m_query_q.line);
+    end
+  end
+
+  `TN_ASSERT(MOwedOfNextCycle, m_query_q.valid |-> m_owed_q == m_owed_now)
+`endif
   `TN_ASSERT(DeclinedNotInstalled, inst_done_i.valid && inst_done_i.sib_declined
                                    |-> inst_done_i.kind == INST_FILL && !inst_done_i.installed)
   `TN_ASSERT(PrefetchFillStaysOwn, inst_req_o.valid && inst_req_o.kind == INST_FILL

@@ -59,8 +59,9 @@ module tn_tag
     output clean_t                clean_o,
     output line_query_t           wb_s_query_o,
     input  logic                  wb_s_hit_i,
-    output line_query_t           wb_m_query_o,     // asked in M1 for M2
+    output line_query_t           wb_m_query_o,     // asked in M1 for M2, of tn_mshr too
     input  logic                  wb_m_hit_i,
+    input  logic                  fb_m_hit_i,       // tn_mshr's answer to wb_m_query_o
     input  logic                  wb_free_next_i,
     input  logic        [WbIdW:0] wb_free_count_i,
     input  logic                  ntc_free_next_i,
@@ -562,6 +563,7 @@ module tn_tag
       .cap_sibling_o    (cap_sibling_o),
       .wb_m_query_o     (wb_m_query_o),
       .wb_m_hit_i       (wb_m_hit_i),
+      .fb_m_hit_i       (fb_m_hit_i),
       .wb_free_next_i   (wb_free_next_i),
       .ntc_free_next_i  (ntc_free_next_i),
       .token_busy_i     (token_q || s_reserved),

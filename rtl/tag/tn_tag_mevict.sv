@@ -43,6 +43,7 @@ module tn_tag_mevict
     // WRITEBACK BUFFER
     output line_query_t wb_m_query_o,     // the victim line that M2 will check
     input  logic        wb_m_hit_i,       // its entry in the next cycle
+    input  logic        fb_m_hit_i,       // its fill acknowledgement is owed in the next cycle
     input  logic        wb_free_next_i,
     input  logic        ntc_free_next_i,
     input  logic        token_busy_i,
@@ -303,16 +304,19 @@ module tn_tag_mevict
   assign m2_alloc = m2_dirty || m2_untracked == '0;
 
   logic m2_wb_hit_q;
+  logic m2_fb_hit_q;  // the victim's woken loads may still read it
   logic wb_free_q;
   logic ntc_free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m2_wb_hit_q <= 1'b0;
+      m2_fb_hit_q <= 1'b0;
       wb_free_q   <= 1'b1;
       ntc_free_q  <= 1'b1;
     end else begin
       m2_wb_hit_q <= wb_m_hit_i;
+      m2_fb_hit_q <= fb_m_hit_i;
       wb_free_q   <= wb_free_next_i;
       ntc_free_q  <= ntc_free_next_i;
     end
@@ -320,7 +324,8 @@ module tn_tag_mevict
 
   // Every eviction holds the token to its evict_o, because tn_wb takes evict_o
   // and clean_o in different cycles even when the victim needs no entry.
-  assign m2_ok = !m2_wb_hit_q && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_q : ntc_free_q));
+  assign m2_ok = !m2_wb_hit_q && !m2_fb_hit_q && !token_busy_i
+                 && (!m2_alloc || (m2_dirty ? wb_free_q : ntc_free_q));
 
   // An install that cannot get its entry releases the set and starts again, unchanged
   assign m2_retry_o = m2_evict && !m2_ok;
@@ -384,5 +389,6 @@ module tn_tag_mevict
   `TN_COVER(MarkedVictim, m2_go && m2_marks != '0)
   `TN_COVER(MarkedDirtyVictim, m2_go && m2_dirty && m2_marks != '0)
   `TN_COVER(MarkedVictimNoNotice, m2_retry_o && !m2_dirty && m2_marks != '0 && !ntc_free_q)
+  `TN_COVER(OwedVictimRetried, m2_retry_o && m2_fb_hit_q)
 
 endmodule

@@ -33,6 +33,7 @@ module tn_tag_mpipe
     // WRITEBACK BUFFER
     output line_query_t wb_m_query_o,
     input  logic        wb_m_hit_i,
+    input  logic        fb_m_hit_i,
     input  logic        wb_free_next_i,
     input  logic        ntc_free_next_i,
     input  logic        token_busy_i,
@@ -531,6 +532,7 @@ module tn_tag_mpipe
       .rep_push_o     (rep_push_o),
       .wb_m_query_o   (wb_m_query_o),
       .wb_m_hit_i     (wb_m_hit_i),
+      .fb_m_hit_i     (fb_m_hit_i),
       .wb_free_next_i (wb_free_next_i),
       .ntc_free_next_i(ntc_free_next_i),
       .token_busy_i   (token_busy_i),

@@ -159,6 +159,7 @@ module tn_l1d
   logic                                        wb_s_hit;
   line_query_t                                 wb_m_query;
   logic                                        wb_m_hit;
+  logic                                        fb_m_hit;
   logic                                        wb_free_next;
   logic        [                    WbIdW:0]   wb_free_count;
   logic                                        ntc_free_next;
@@ -384,6 +385,7 @@ module tn_l1d
       .wb_s_hit_i       (wb_s_hit),
       .wb_m_query_o     (wb_m_query),
       .wb_m_hit_i       (wb_m_hit),
+      .fb_m_hit_i       (fb_m_hit),
       .wb_free_next_i   (wb_free_next),
       .wb_free_count_i  (wb_free_count),
       .ntc_free_next_i  (ntc_free_next),
@@ -443,6 +445,8 @@ module tn_l1d
       .evict_next_i   (evict_next),
       .evict_upgrade_o(evict_upgrade),
       .slot_prefetch_o(slot_prefetch),
+      .m_query_i      (wb_m_query),
+      .m_owed_o       (fb_m_hit),
       .wb_srch_o      (wb_srch),
       .wb_srch_hit_i  (wb_srch_hit),
       .ntc_next_id_i  (ntc_next_id),

@@ -147,6 +147,7 @@ module tn_mshr_tb;
   own_done_t                           own_done_due = '0;
   slot_ev_t                            slot_ready;
   slot_ev_t                            slot_done;
+  logic                                m_owed;      // no M1 query is modelled
   fb_rd_req_t   [NumLdPorts-1:0]       fb_rd_req;
   fb_rd_rsp_t   [NumLdPorts-1:0]       fb_rd_rsp;
   logic                                unc_st_valid;
@@ -216,6 +217,8 @@ module tn_mshr_tb;
     .evict_next_i   (evict_next),
     .evict_upgrade_o(evict_upgrade),
     .slot_prefetch_o(slot_prefetch),
+    .m_query_i      ('0),
+    .m_owed_o       (m_owed),
     .wb_srch_o      (wb_srch),
     .wb_srch_hit_i  (wb_srch_hit),
     .ntc_next_id_i  (ntc_next_id),
