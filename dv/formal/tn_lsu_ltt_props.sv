@@ -21,26 +21,34 @@ module tn_lsu_ltt_props
     input mshr_done_t                               mshr_done_i,
     input slot_ev_t                                 slot_ready_i,
     input slot_ev_t                                 slot_done_o,
+    input slot_ev_t                                 slot_acked_i,
     input logic        [   LqDepth-1:0]             ntc_mask_o
 );
 
   localparam int unsigned AgeW = $clog2(Bound + 2);
 
-  typedef enum logic [1:0] {
-    W_IDLE      = 2'd0,
-    W_WAIT_MSHR = 2'd1,
-    W_WAIT_SLOT = 2'd2,
-    W_READY     = 2'd3  // queued for replay
+  typedef enum logic [2:0] {
+    W_IDLE      = 3'd0,
+    W_WAIT_MSHR = 3'd1,
+    W_WAIT_SLOT = 3'd2,
+    W_READY     = 3'd3,  // queued for replay
+    W_WAIT_ACK  = 3'd4   // missed its slot's line, waits until the slot is freed
   } wait_e;
 
   // SLOTS SEEN FROM THE PORTS
   logic [FbDepth-1:0] installed_q;
+  logic [FbDepth-1:0] acked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       installed_q <= '0;
+      acked_q     <= '0;
     end else begin
-      if (mshr_done_i.valid) installed_q[mshr_done_i.slot] <= 1'b0;
+      if (slot_acked_i.valid) acked_q[slot_acked_i.slot] <= 1'b1;
+      if (mshr_done_i.valid) begin
+        installed_q[mshr_done_i.slot] <= 1'b0;
+        acked_q[mshr_done_i.slot]     <= 1'b0;
+      end
       if (slot_ready_i.valid) installed_q[slot_ready_i.slot] <= 1'b1;
     end
   end
@@ -70,6 +78,10 @@ module tn_lsu_ltt_props
       end
       if (state_q[i] == W_WAIT_SLOT && slot_ready_i.valid
           && slot_ready_i.slot == wait_id_q[i][FbIdW-1:0]) begin
+        state_d[i] = W_READY;
+      end
+      if (state_q[i] == W_WAIT_ACK && slot_acked_i.valid
+          && slot_acked_i.slot == wait_id_q[i][FbIdW-1:0]) begin
         state_d[i] = W_READY;
       end
     end
@@ -105,9 +117,14 @@ module tn_lsu_ltt_props
           LWR_WAIT_SLOT: begin
             port_d[id]    = p[0];
             wait_id_d[id] = wr_i[p].wait_id;
-            if ((slot_ready_i.valid && slot_ready_i.slot == slot)
-                || (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot))) begin
+            if (slot_ready_i.valid && slot_ready_i.slot == slot) begin
               state_d[id] = W_READY;
+            end else if (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot)) begin
+              state_d[id] = W_READY;
+              if (wr_i[p].replay && !acked_q[slot]
+                  && !(slot_acked_i.valid && slot_acked_i.slot == slot)) begin
+                state_d[id] = W_WAIT_ACK;
+              end
             end else begin
               state_d[id] = W_WAIT_SLOT;
             end
@@ -140,8 +157,8 @@ module tn_lsu_ltt_props
 
   // AGE AND CONTENTION
   // A load counts the cycles since it was queued. The bound is owed only while no other load
-  // of its port has been queued twice in that time, because the pick takes the lowest LQ id
-  // and a load queued again and again ahead of it can hold it back without limit.
+  // of its port has been queued twice in that time, because woken loads are taken by lowest
+  // LQ id and retries that hold a slot go first, so such a load can hold it back without limit.
   logic [LqDepth-1:0][AgeW-1:0]    age_q;
   logic [LqDepth-1:0][LqDepth-1:0] seen_q;     // loads of its port queued since
   logic [LqDepth-1:0]              contended_q;

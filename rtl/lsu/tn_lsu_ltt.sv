@@ -36,6 +36,7 @@ module tn_lsu_ltt
     input  mshr_done_t mshr_done_i,
     input  slot_ev_t   slot_ready_i,
     output slot_ev_t   slot_done_o,
+    input  slot_ev_t   slot_acked_i,    // the slot's fill acknowledgement has left
     output logic       [FbDepth-1:0] slot_nonspec_o,  // a nonspec load waits on the slot
     /* verilator lint_off UNUSEDSIGNAL */  // only the slot and the declined flag are read
     input  inst_done_t inst_done_i,
@@ -65,6 +66,8 @@ module tn_lsu_ltt
   logic [FbDepth-1:0] installed_d, installed_q;  // slot has been ready since its fill
   ltt_entry_t [LqDepth-1:0] entry_d, entry_q;
   logic [FbDepth-1:0] armed_d, armed_q;  // slot ready, done pulse owed
+  logic [FbDepth-1:0] acked_d, acked_q;  // acknowledgement sent since the last fill
+  logic [NumLdPorts-1:0] wr_acked;       // the slot of the write has been freed
   logic ntc_valid_d, ntc_valid_q;
   logic [LqDepth-1:0] ntc_mask_d, ntc_mask_q;
   set_t [LqDepth-1:0] entry_set;
@@ -112,15 +115,21 @@ module tn_lsu_ltt
   // REPLAY PICK
   // Loads woken by an install go first. Loads that must run again after an internal replay
   // leave the port to the core for a few cycles after each of them, so a full MSHR pool or a
-  // busy bank cannot starve core requests.
+  // busy bank cannot starve core requests. Retries that still hold a slot go ahead of the
+  // others, and each group is taken in turn from the LQ id after the last retry picked, so a
+  // load sent back again and again cannot keep another one waiting.
   localparam int unsigned HoldoffW = 2;
 
   logic [NumLdPorts-1:0][LqDepth-1:0] ready_vec;
   logic [NumLdPorts-1:0][LqDepth-1:0] woken_vec;
+  logic [NumLdPorts-1:0][LqDepth-1:0] held_vec;
+  logic [NumLdPorts-1:0][LqDepth-1:0] retry_vec;
+  logic [NumLdPorts-1:0][LqDepth-1:0] after_vec;   // retries from the turn on
   logic [NumLdPorts-1:0][  LqIdW-1:0] pick;
   logic [NumLdPorts-1:0]              pick_valid;
   logic [NumLdPorts-1:0]              pick_retry;
   logic [NumLdPorts-1:0][HoldoffW-1:0] holdoff_d, holdoff_q;
+  logic [NumLdPorts-1:0][  LqIdW-1:0] turn_d, turn_q;
   logic [LqDepth-1:0] again_d, again_q;  // sent back by its replay, still holding its slot
 
   always_comb begin
@@ -129,7 +138,13 @@ module tn_lsu_ltt
         ready_vec[p][i] = (entry_q[i].state == LTT_READY || unc_due[i])
                           && entry_q[i].port == p[0];
         woken_vec[p][i] = ready_vec[p][i] && entry_q[i].holds_slot && !again_q[i];
+        held_vec[p][i]  = ready_vec[p][i] && entry_q[i].holds_slot;
       end
+      retry_vec[p] = (|held_vec[p]) ? held_vec[p] : ready_vec[p];
+      for (int i = 0; i < LqDepth; i++) begin
+        after_vec[p][i] = retry_vec[p][i] && LqIdW'(i) >= turn_q[p];
+      end
+
       pick[p]       = '0;
       pick_retry[p] = 1'b0;
       if (|woken_vec[p]) begin
@@ -139,13 +154,20 @@ module tn_lsu_ltt
       end else begin
         pick_retry[p] = 1'b1;
         for (int i = LqDepth - 1; i >= 0; i--) begin
-          if (ready_vec[p][i]) pick[p] = LqIdW'(i);
+          if (retry_vec[p][i]) pick[p] = LqIdW'(i);
+        end
+        for (int i = LqDepth - 1; i >= 0; i--) begin
+          if (after_vec[p][i]) pick[p] = LqIdW'(i);
         end
       end
       pick_valid[p] = ready_en_i && (|woken_vec[p] || (|ready_vec[p] && holdoff_q[p] == '0));
 
       holdoff_d[p]  = holdoff_q[p] - HoldoffW'(holdoff_q[p] != '0);
-      if (pick_valid[p] && pick_retry[p]) holdoff_d[p] = '1;
+      turn_d[p]     = turn_q[p];
+      if (pick_valid[p] && pick_retry[p]) begin
+        holdoff_d[p] = '1;
+        turn_d[p]    = pick[p] + 1'b1;
+      end
     end
   end
 
@@ -299,11 +321,25 @@ module tn_lsu_ltt
   always_comb begin
     installed_d = installed_q;
     armed_d     = armed_q;
+    acked_d     = acked_q;
     if (slot_done_o.valid) armed_d[done_slot] = 1'b0;
-    if (mshr_done_i.valid) installed_d[mshr_done_i.slot] = 1'b0;
+    if (slot_acked_i.valid) acked_d[slot_acked_i.slot] = 1'b1;
+    if (mshr_done_i.valid) begin
+      installed_d[mshr_done_i.slot] = 1'b0;
+      acked_d[mshr_done_i.slot]     = 1'b0;
+    end
     if (slot_ready_i.valid) begin
       installed_d[slot_ready_i.slot] = 1'b1;
       armed_d[slot_ready_i.slot]     = 1'b1;
+    end
+  end
+
+  // A slot freed in the cycle of the write, or in the cycle of the miss answer before it
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      logic [FbIdW-1:0] slot;
+      slot        = wr_i[p].wait_id[FbIdW-1:0];
+      wr_acked[p] = acked_q[slot] || (slot_acked_i.valid && slot_acked_i.slot == slot);
     end
   end
 
@@ -375,7 +411,7 @@ module tn_lsu_ltt
   always_comb begin
     slot_nonspec_o = '0;
     for (int i = 0; i < LqDepth; i++) begin
-      if (entry_q[i].state == LTT_WAIT_SLOT && entry_q[i].nonspec) begin
+      if (entry_q[i].state == LTT_WAIT_SLOT && entry_q[i].nonspec && !entry_q[i].wait_ack) begin
         slot_nonspec_o[entry_q[i].wait_id[FbIdW-1:0]] = 1'b1;
       end
     end
@@ -444,7 +480,13 @@ module tn_lsu_ltt
           end
         end
         LTT_WAIT_SLOT: begin
-          if (slot_ready_i.valid && slot_ready_i.slot == entry_q[i].wait_id[FbIdW-1:0]) begin
+          if (entry_q[i].wait_ack) begin
+            if (slot_acked_i.valid && slot_acked_i.slot == entry_q[i].wait_id[FbIdW-1:0]) begin
+              entry_d[i].state    = LTT_READY;
+              entry_d[i].wait_ack = 1'b0;
+            end
+          end else if (slot_ready_i.valid
+                       && slot_ready_i.slot == entry_q[i].wait_id[FbIdW-1:0]) begin
             entry_d[i].state = LTT_READY;
             entry_d[i].holds_slot = 1'b1;
           end
@@ -493,6 +535,7 @@ module tn_lsu_ltt
         nxt.way        = wr_i[p].way;
         nxt.wait_id    = wr_i[p].wait_id;
         nxt.holds_slot = 1'b0;
+        nxt.wait_ack   = 1'b0;
         nxt.line_valid = 1'b0;
         nxt.declined   = 1'b0;
         nxt.port       = p[0];
@@ -515,13 +558,15 @@ module tn_lsu_ltt
           end
           LWR_WAIT_SLOT: begin
             // The slot may have turned ready before the load found it. Only a core load holds
-            // back its done pulse then, because a table replay that misses again would find
-            // the slot once more and could hold it forever.
+            // back its done pulse then. A table replay that finds the slot again missed a line
+            // that has left the cache or was never installed, and it gives up any hold and
+            // waits until the slot is freed, so that its next miss goes to the L2.
             if (slot_ready_i.valid && slot_ready_i.slot == slot) begin
               nxt.state = LTT_READY;
               nxt.holds_slot = 1'b1;
             end else if (installed_q[slot] && !(mshr_done_i.valid && mshr_done_i.slot == slot)) begin
-              nxt.state = LTT_READY;
+              nxt.state      = (wr_i[p].replay && !wr_acked[p]) ? LTT_WAIT_SLOT : LTT_READY;
+              nxt.wait_ack   = wr_i[p].replay && !wr_acked[p];
               nxt.holds_slot = armed_q[slot] && !wr_i[p].replay;
             end else begin
               nxt.state = LTT_WAIT_SLOT;
@@ -609,6 +654,8 @@ module tn_lsu_ltt
       holdoff_q   <= '0;
       installed_q <= '0;
       armed_q     <= '0;
+      acked_q     <= '0;
+      turn_q      <= '0;
       bounced_q   <= '0;
       again_q     <= '0;
       flight_q       <= '0;
@@ -622,6 +669,8 @@ module tn_lsu_ltt
       holdoff_q   <= holdoff_d;
       installed_q <= installed_d;
       armed_q     <= armed_d;
+      acked_q     <= acked_d;
+      turn_q      <= turn_d;
       bounced_q   <= bounced_d;
       again_q     <= again_d;
       flight_q       <= flight_d;
@@ -693,6 +742,12 @@ module tn_lsu_ltt
     `TN_ASSERT(DeclinedWaits_A,
                entry_q[i].declined && entry_q[i].state != LTT_FREE
                |-> entry_q[i].state inside {LTT_WAIT_SLOT, LTT_READY, LTT_ISSUED})
+    `TN_ASSERT(AckWaitOnlyInWait_A,
+               entry_q[i].wait_ack && entry_q[i].state != LTT_FREE
+               |-> entry_q[i].state == LTT_WAIT_SLOT && !entry_q[i].holds_slot)
+    `TN_ASSERT_NEVER(AckWaitMissed_A,
+                     entry_q[i].state == LTT_WAIT_SLOT && entry_q[i].wait_ack
+                     && acked_q[entry_q[i].wait_id[FbIdW-1:0]])
   end
 `endif
   `TN_COVER(UncachedWaitReplay_C, replay_o[0].valid && replay_o[0].unsent)
@@ -707,6 +762,10 @@ module tn_lsu_ltt
             && entry_q[flight_id_q[0][Stages-1]].state == LTT_ISSUED)
   `TN_COVER(AbortNotice_C, |(abort_lost & exec_lost & ~leaving))
   `TN_COVER(DeclinedReplay_C, replay_o[0].valid && replay_o[0].declined)
+  `TN_COVER(AckWait_C, wr_i[0].valid && wr_i[0].replay && wr_i[0].kind == LWR_WAIT_SLOT
+            && installed_q[wr_i[0].wait_id[FbIdW-1:0]] && !wr_acked[0])
+  `TN_COVER(HeldRetryFirst_C, replay_d[0].valid && pick_retry[0] && |held_vec[0]
+            && (ready_vec[0] & ~held_vec[0]) != '0)
   `TN_COVER(OtherThreadLqId_C, |wr_busy && wr_i[0].valid && !wr_i[0].replay
             && entry_q[wr_i[0].lq_id].state inside {LTT_EXEC, LTT_NOTICED})
 

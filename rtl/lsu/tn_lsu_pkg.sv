@@ -31,6 +31,7 @@ package tn_lsu_pkg;
     way_t               way;
     logic [MshrIdW-1:0] wait_id;     // MSHR, or fill buffer slot in the low bits
     logic               holds_slot;  // replay holds back its slot's done pulse
+    logic               wait_ack;    // its line left unread: waits for the slot to be freed
     logic               declined;    // its fill was declined: answer REPLAY at the replay
     logic               port;        // a waiting load answers on the port that took it
     thread_mask_t       w_line;      // the line is W of these threads

@@ -68,6 +68,7 @@ module tn_mshr_fb
     // LOAD REPLAY
     output slot_ev_t                    slot_ready_o,
     input  slot_ev_t                    slot_done_i,
+    output slot_ev_t                    slot_acked_o,    // the slot's acknowledgement has left
     input  fb_rd_req_t [NumLdPorts-1:0] fb_rd_req_i,
     output fb_rd_rsp_t [NumLdPorts-1:0] fb_rd_rsp_o,
 
@@ -383,6 +384,9 @@ module tn_mshr_fb
   assign free_by_ack  = srsp_fire && !srsp_from_upg_q;
   assign free_by_done = slot_done_i.valid && slot_q[slot_done_i.slot].uncached;
 
+  assign slot_acked_o.valid = free_by_ack;
+  assign slot_acked_o.slot  = srsp_slot_q;
+
   // OWED ACKNOWLEDGEMENTS
   // An install must not evict a line whose own acknowledgement is still to be sent. The answer
   // is for the slots of the next cycle, as M2 reads it from a register. No install of the
@@ -533,6 +537,7 @@ module tn_mshr_fb
       inst_done_i.valid && inst_done_i.kind == INST_FILL |-> slot_q[inst_done_i.slot].phase == SL_INSTALLING)
   `TN_ASSERT(EvictInstalling, evict_i.valid |-> slot_q[evict_i.slot].phase == SL_INSTALLING)
   `TN_ASSERT(SlotDoneReplaying, slot_done_i.valid |-> slot_q[slot_done_i.slot].phase == SL_REPLAY)
+  `TN_ASSERT(AckedFromSlot, slot_acked_o.valid |-> slot_q[slot_acked_o.slot].phase == SL_ACK_OUT)
   for (genvar p = 0; p < NumLdPorts; p++) begin : g_join_checks
     `TN_ASSERT(JoinOpenSlot, join_i[p] |-> join_ok_o[join_slot_i[p]])
     `TN_ASSERT(PromoteOnlyPending, join_i[p] && join_promote_i[p] |-> promotable_o[join_slot_i[p]])

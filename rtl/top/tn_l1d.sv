@@ -160,6 +160,7 @@ module tn_l1d
   line_query_t                                 wb_m_query;
   logic                                        wb_m_hit;
   logic                                        fb_m_hit;
+  slot_ev_t                                    slot_acked;
   logic                                        wb_free_next;
   logic        [                    WbIdW:0]   wb_free_count;
   logic                                        ntc_free_next;
@@ -320,6 +321,7 @@ module tn_l1d
       .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
+      .slot_acked_i     (slot_acked),
       .slot_nonspec_o   (slot_nonspec),
       .inst_done_i      (inst_done),
       .fb_rd_req_o      (fb_rd_req),
@@ -429,6 +431,7 @@ module tn_l1d
       .own_live_o     (own_live),
       .slot_ready_o   (slot_ready),
       .slot_done_i    (slot_done),
+      .slot_acked_o   (slot_acked),
       .fb_rd_req_i    (fb_rd_req),
       .fb_rd_rsp_o    (fb_rd_rsp),
       .unc_st_valid_i (unc_st_valid),

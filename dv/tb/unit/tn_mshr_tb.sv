@@ -147,6 +147,7 @@ module tn_mshr_tb;
   own_done_t                           own_done_due = '0;
   slot_ev_t                            slot_ready;
   slot_ev_t                            slot_done;
+  slot_ev_t                            slot_acked;
   logic                                m_owed;      // no M1 query is modelled
   fb_rd_req_t   [NumLdPorts-1:0]       fb_rd_req;
   fb_rd_rsp_t   [NumLdPorts-1:0]       fb_rd_rsp;
@@ -201,6 +202,7 @@ module tn_mshr_tb;
     .own_live_o     (own_live),
     .slot_ready_o   (slot_ready),
     .slot_done_i    (slot_done),
+    .slot_acked_o   (slot_acked),
     .fb_rd_req_i    (fb_rd_req),
     .fb_rd_rsp_o    (fb_rd_rsp),
     .unc_st_valid_i (unc_st_valid),
