@@ -18,16 +18,22 @@ module tn_tb_wake_tests
 
   `TN_TEST("wake_ack_after_partial_store", test_ack_after_partial_store())
   `TN_TEST("wake_replaced_in_flight", test_replaced_in_flight())
+  `TN_TEST("wake_victim_before_ack", test_victim_before_ack())
 
   // ===========================================================================
   // PORT MONITOR
   // ===========================================================================
   longint unsigned fill_ack_at[line_addr_t];
 
+  longint unsigned victim_at[line_addr_t];  // first fill acknowledgement naming it as victim
+
   always @(posedge clk_i) begin
     if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_FILL_ACK
         && !fill_ack_at.exists(tn_tb_top.srsp.line))
       fill_ack_at[tn_tb_top.srsp.line] = cycle;
+    if (tn_tb_top.srsp_valid && tn_tb_top.srsp.op == SRSP_FILL_ACK && tn_tb_top.srsp.victim_valid
+        && !victim_at.exists(tn_tb_top.srsp.victim))
+      victim_at[tn_tb_top.srsp.victim] = cycle;
   end
 
   // Cycle in which each core load of an LQ id was taken
@@ -97,6 +103,81 @@ module tn_tb_wake_tests
               $sformatf("round %0d: load %0d of %h answered in cycle %0d, after the acknowledgement in %0d",
                         round, k, line, answered[k], fill_ack_at[line]));
       end
+    end
+  endtask
+
+  // ===========================================================================
+  // VICTIM CHOSEN WHILE ITS LOADS WAIT
+  // ===========================================================================
+  // Seven ways of a set are in the read set and the eighth is empty. Eight plain loads wait on
+  // line L of the set and one on line M, whose fill comes a few cycles after L's, so that M's victim
+  // choice can only take L while L's woken loads are still replaying. Every load must be
+  // answered HIT, L's fill acknowledgement must follow all of L's answers, and no victim notice
+  // of L may leave before L's own acknowledgement. Each round delays the load of M by one more
+  // cycle.
+  task automatic test_victim_before_ack();
+    txn_rsp_t rsp;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `L2.send_stall_pct = 0;
+    for (int round = 0; round < 10; round++) begin
+      int unsigned set;
+      line_addr_t l_line, m_line;
+      int l_tags[$];
+      int m_tag;
+      longint unsigned answered[$];
+      string what;
+      set = 70 + round;
+      l_line = make_line(630000 + round, set);
+      m_line = make_line(631000 + round, set);
+      what = $sformatf("round %0d", round);
+      `L2.latency_min = 20;
+      `L2.latency_max = 20;
+
+      `CORE.txn_command(TCMD_BEGIN, rsp);
+      for (int w = 0; w < NumWays - 1; w++) begin
+        ld_kind_e kind;
+        logic [63:0] data;
+        `T.load_wait(w % 2, addr_of(make_line(632000 + 10 * round + w, set)), SIZE_8, kind, data, 1);
+        check(kind == LD_HIT, $sformatf("%s: read-set load %0d ended %s", what, w, kind.name()));
+      end
+      for (int c = 0; c < 200 && `CORE.open_loads(0) != 0; c++) @(posedge clk_i);
+      check(`CORE.open_loads(0) == 0, $sformatf("%s: the read-set loads did not retire", what));
+
+      `L2.latency_min = 30;
+      `L2.latency_max = 30;
+      for (int w = 0; w < 8; w++) begin
+        l_tags.push_back(`CORE.load(w % 2, addr_of(l_line) + 8 * w, SIZE_8, 0, 0, 0, '0, 10 + w));
+      end
+      repeat (4 + round) @(posedge clk_i);
+      m_tag = `CORE.load(0, addr_of(m_line), SIZE_8, 0, 0, 0, '0, 20);
+
+      foreach (l_tags[k]) begin
+        longint unsigned at;
+        wait_answer(l_tags[k], $sformatf("%s: load %0d of L", what, k), at);
+        answered.push_back(at);
+        check(`CORE.result_kind[l_tags[k]] == LD_HIT,
+              $sformatf("%s: load %0d of L ended %s", what, k, `CORE.result_kind[l_tags[k]].name()));
+      end
+      begin
+        longint unsigned at;
+        wait_answer(m_tag, $sformatf("%s: the load of M", what), at);
+        check(`CORE.result_kind[m_tag] == LD_HIT,
+              $sformatf("%s: the load of M ended %s", what, `CORE.result_kind[m_tag].name()));
+      end
+      `T.wait_quiet();
+      `CORE.txn_command(TCMD_END, rsp);
+      `T.wait_quiet();
+
+      check(fill_ack_at.exists(l_line), $sformatf("%s: no fill acknowledgement of L", what));
+      foreach (answered[k]) begin
+        check(!fill_ack_at.exists(l_line) || answered[k] <= fill_ack_at[l_line],
+              $sformatf("%s: load %0d of L answered in cycle %0d, after L's acknowledgement in %0d",
+                        what, k, answered[k], fill_ack_at[l_line]));
+      end
+      check(!victim_at.exists(l_line)
+            || (fill_ack_at.exists(l_line) && victim_at[l_line] > fill_ack_at[l_line]),
+            $sformatf("%s: victim notice of L in cycle %0d, before L's acknowledgement", what,
+                      victim_at.exists(l_line) ? victim_at[l_line] : 0));
     end
   endtask
 
