@@ -1243,6 +1243,20 @@ own thread's before the other thread's. A prefetch never evicts a read-set or
 write-set line and is declined instead. A demand fill is declined in one more
 case (see Victims with two threads).
 
+An install never evicts a line whose own fill acknowledgement has not been
+sent yet. It waits until that acknowledgement has left, and then chooses its
+victim again. The loads that wait for a line therefore find it when they are
+replayed, and the L2 never receives the victim notice of a line before the
+line's own fill acknowledgement.
+
+A line can still be lost before its waiting loads have read it, when the abort
+of a transaction that wrote it invalidates it (see Notices at an abort) or its
+tag cannot be repaired. Such a load does not hold the fill acknowledgement
+back. It misses again once the acknowledgement has left, so its line is
+requested from the L2 again, and it is answered from that fill. The same holds
+for a load that waited on a fill that was not installed, such as a declined
+prefetch that a load of the other thread waited on.
+
 ======================  ========================================================
 victim                  what the L2 is told
 ======================  ========================================================

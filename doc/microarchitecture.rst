@@ -149,17 +149,30 @@ WB_WAIT       the line has a writeback entry or an unacknowledged victim notice
 When port 0 and port 1 go on the same line in the same cycle, port 0 allocates
 and port 1 merges.
 
-``mshr_done_i`` pulses when an MSHR's last beat lands, naming the fill buffer
-slot that now holds the line. Every load waiting on the MSHR then waits on the
-slot. ``slot_ready_i`` pulses when the slot's line has been installed (or, for
-an uncached read, when its data is in the slot). For a fill it comes in the
-cycle of ``inst_done_o``, which is also the cycle of the tag write, unless an
-earlier announcement is still queued. In that case the slot waits in
-``SL_READY`` and is announced from a register, one slot a cycle. The table then replays every
-load waiting on the slot, ahead of core requests. ``slot_done_o`` pulses once
-for every ``slot_ready_i``, after every load that waited on the slot has read
-the line or been answered (at once if none waited). Only then does tn_mshr send
-the fill acknowledgement and free the slot.
+Four events between tn_mshr and tn_lsu follow a fill through the fill buffer,
+each naming a slot:
+
+==================  =======  ==========================================================
+port of tn_lsu      driver   pulse
+==================  =======  ==========================================================
+``mshr_done_i``     tn_mshr  an MSHR's last beat has landed in the named slot
+``slot_ready_i``    tn_mshr  the slot's line has been installed, or its uncached data
+                             is in the slot
+``slot_done_o``     tn_lsu   every load that waited on the slot has read the line or
+                             been answered
+``slot_acked_i``    tn_mshr  the slot's fill acknowledgement has left, and the slot is
+                             free
+==================  =======  ==========================================================
+
+At ``mshr_done_i`` every load waiting on the MSHR starts to wait on the slot.
+For a fill, ``slot_ready_i`` comes in the cycle of ``inst_done_o``, which is
+also the cycle of the tag write, unless an earlier announcement is still
+queued. In that case the slot waits in ``SL_READY`` and is announced from a
+register, one slot a cycle. The table then replays every load waiting on the
+slot, ahead of core requests. ``slot_done_o`` pulses once for every
+``slot_ready_i`` (at once if no load waited). Only then does tn_mshr send the
+fill acknowledgement, and ``slot_acked_i`` pulses in the cycle in which tn_fabric
+takes it from the SRSP register.
 
 Each woken entry holds its slot from the wake-up until its replay has passed
 C1 on a path that reads the line or answers the load. C1 also decides whether
@@ -172,6 +185,18 @@ its LQ id, and at reset. Ending the hold after C1 for a replay that reads the
 line keeps the fill buffer's turnaround, and with it the streaming fill rate,
 as it was.
 
+The table picks at most one replay per port and cycle:
+
+* A woken entry that has not been sent back goes first, the lowest LQ id of
+  the port.
+* Otherwise a retry is picked, once the port has been left to the core for
+  three cycles since the last retry. The retries that still hold a slot go
+  ahead of the rest. Within that group the pick takes the first entry at or
+  after the LQ id that follows the last retry picked on the port, so no entry
+  of the group is picked twice while another waits.
+
+An uncached load whose token is due counts as a retry that holds no slot.
+
 A woken replay must not wait on anything that waits on the acknowledgement. The
 Upgrade of a store to the line is sent only after the acknowledgement, so the
 replay of a holding entry never takes ``RPL_SMB``. Every store that it meets in
@@ -183,9 +208,22 @@ values allows. The buffer's lookup gives the oldest overlapping entry of the
 load's thread for this, and that is also the entry forwarded in the common case
 of a single overlap.
 
-A woken replay that finds its line gone from the cache (evicted by another
-install before the replay) misses again like a core load. It gives up the hold,
-since a retry on ``RPL_MERGE_FULL`` would wait on its own slot.
+No install evicts a line while its slot's acknowledgement is owed (see Eviction
+point), so a woken replay normally finds its line. The line can still be
+invalidated in between by the abort of a transaction that wrote it, or by a tag
+that could not be repaired. The replay then misses, and the miss CAM answers
+FILLING with the same slot, since the load is too late to join it. The table
+gives up the hold, sets ``wait_ack`` and keeps the entry in ``LTT_WAIT_SLOT``
+until ``slot_acked_i`` names the slot. The entry is then replayed as a retry,
+misses again and takes a new MSHR, so its request leaves after the
+acknowledgement. Waiting in the table avoids a loop of misses and replays that
+would take a port every few cycles until the slot frees.
+
+The table keeps a flag per slot, set at ``slot_acked_i`` and cleared at the
+slot's next ``mshr_done_i``. A replay whose slot was freed in the cycle of its
+miss answer or of its C3 write sees the flag and goes straight to READY, so no
+entry waits for an acknowledgement that has already left. ``AckWaitMissed_A``
+checks this in simulation.
 
 A new load with the LQ id of an entry whose replay is in flight replaces the
 entry, and the replay is dropped at C3 with no response and no write. The
@@ -200,12 +238,12 @@ executes again.
 
 A load that finds a slot past its last point of joining (the cycle of the
 install's ``inst_done_o`` or later) is answered FILLING too, but the slot does
-not count it. When the slot has been announced already, the table puts the load
-straight into READY, and the replay hits or, after a declined fill, misses
-again. Only a core load holds back ``slot_done_o`` in that case. A table replay
-does not, because after a declined fill it finds the slot again on every pass
-until the acknowledgement frees it, and a few such loads could hold the slot
-forever.
+not count it. When the slot has been announced already, a core load goes
+straight into READY and holds back ``slot_done_o`` while the slot is armed. Its
+replay hits, or misses again when the fill was declined or the line has been
+lost. A table replay that finds an announced slot in this way holds nothing and
+waits for ``slot_acked_i`` as above, because the slot will not bring its line
+again.
 
 A demand load that merges into a prefetch MSHR, or joins a prefetch's slot
 before its install is done, promotes it. The MSHR hands its kind to
@@ -755,10 +793,12 @@ M0            arbitration and the set interlock; tag copy 3 and line state
 M1            victim choice on the effective state and pseudo-LRU;
               ``sig_m_hit_i``; ``slot_prefetch_i`` for a fill; ``probe_rsp_o``
               for a probe; ``cap_req_o`` while the victim is a W line;
-              ``wb_m_query_o`` with the victim's line
-M2            eviction point; the registered answer of the M1 query must show
-              no entry for the victim and, for a dirty victim, a free WriteBack
-              entry, or for a clean victim that is not R, a free notice entry.
+              ``wb_m_query_o`` with the victim's line, to tn_wb and tn_mshr
+M2            eviction point; the registered answers of the M1 query must show
+              no entry for the victim, no fill buffer slot that still owes the
+              victim's fill acknowledgement and, for a dirty victim, a free
+              WriteBack entry, or for a clean victim that is not R, a free
+              notice entry.
               Otherwise the set interlock is released and the install retries
               from M0 without changing anything. ``m_loss_o`` names the victim.
               ``evict_next_o`` announces the line of a clean victim's
@@ -807,6 +847,31 @@ which tn_wb forms from the next state of its valid bits, so the registers hold
 in M2 what a search and the free flags of tn_wb would give in that cycle. An
 op that stalls in M1 asks again in the next cycle, and one that M1 sends back
 never reads the answer.
+
+tn_mshr answers the same query on ``m_owed_o``, which reaches tn_tag as
+``fb_m_hit_i``. It is high when a fill buffer slot holds the victim's line,
+was installed, and will not have sent its fill acknowledgement by the next
+cycle. Such a slot is in ``SL_READY``, ``SL_REPLAY``, ``SL_ACK`` or
+``SL_ACK_OUT`` with ``installed`` set and is not freed in the query's cycle.
+tn_tag registers the answer in tn_tag_mevict, and M2 sends the install back
+while it is set, as for a writeback entry. The install retries until the
+acknowledgement has left. No install of the victim's set is in M1 to M6 beside
+the asking one, so no slot turns installed between the query and M2. In
+simulation ``MOwedOfNextCycle`` in tn_mshr_fb checks the answer against the
+slots of the next cycle, and ``EvictOwedLine`` checks that no ``evict_o``
+names the line of a slot that still owes its acknowledgement. The fill buffer
+proof checks the answer from the ports (``OwedAnswerRight``) and assumes the
+second rule of tn_tag.
+
+The retrying install cannot hold back the acknowledgement it waits for. That
+acknowledgement waits only on the loads that hold the slot and on the SRSP
+register and its credit. A retrying install never leaves M2, so it blocks no load's set
+(``RPL_INSTALL`` comes from installs in M3 to the cycle after the tag write),
+reads no bank and takes no tag port, and a repair of its set goes ahead of it
+as for any retry. Its own slot never owes an acknowledgement, since it has not
+been installed, so two installs cannot wait on each other. The wait does hold
+the head of the retry buffer, and with it new installs and probes, until the
+woken loads have run.
 
 The M1 answer leaves out an eviction allocated in the M1 cycle. That eviction
 belongs to an op in M3 or M5, and two ops of one set are never in M1 to M6
@@ -877,7 +942,9 @@ waiting on the S pipe. It does not keep its mark or its hold. In the first cycle
 of each pass S0 can still take a snoop of the set, and the rule needs that. An
 install that M2 sends back for want of a writeback or notice entry, or because
 its victim's line has one, waits on acknowledgements from the L2, and the L2 may
-be waiting for a snoop of the set. Each pass of such an install lets one snoop
+be waiting for a snoop of the set. An install sent back because its victim's
+fill acknowledgement is owed waits on that acknowledgement, which needs an SRSP
+credit from the L2. Each pass of such an install lets one snoop
 of its set in.
 
 The hold never makes a snoop wait on the L2. At M0 a candidate waits only on the

@@ -51,7 +51,7 @@ with a monitor of the core, transaction and L2 ports.
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
-``tn_tb_wake_tests`` holds two directed tests of loads woken by a fill. In
+``tn_tb_wake_tests`` holds three directed tests of loads woken by a fill. In
 ``wake_ack_after_partial_store`` loads wait on an absent line while a store
 taken after them overlaps them in part, with and without an older store that
 covers them, and each must be answered HIT before the line's fill
@@ -59,6 +59,12 @@ acknowledgement. In ``wake_replaced_in_flight`` a hit with the LQ id of a
 waiting load is taken one, two or three cycles after the load tracking table
 picks the waiting load's replay, on either port, and only the new load may be
 answered. This test watches the pick inside the table to place the new load.
+In ``wake_victim_before_ack`` seven ways of a set are in the read set and the
+eighth is empty, eight plain loads wait on line L of the set and one on line
+M, and M's request leaves about four to thirteen cycles after L's, one cycle
+later in each round, so that M's victim choice finds only L while L's woken
+loads still replay. Every load must be answered HIT, L's fill acknowledgement
+must follow every answer of L, and no victim notice of L may come before it.
 
 ``tn_tb_woken_tests`` holds two directed tests of an uncached load that waits
 behind an uncached store of its own thread to the same word. Six uncached
@@ -3083,6 +3089,12 @@ The properties are:
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
   slots against credit pulses never goes below zero (``CreditTwice``), and a
   pulse goes out in every cycle in which it is above zero (``CreditLate``).
+  The answer ``m_owed_o`` to the M pipe's victim query, registered with the
+  query, equals a search of the slots that hold an installed line and have
+  not freed in the next cycle (``OwedAnswerRight``). The checker follows that
+  from ``inst_done_i`` and ``free_o`` alone. The proof assumes what tn_tag
+  guarantees: no ``evict_i`` names such a line, and no install of the queried
+  line ends in the cycle of the query.
 * tn_mshr: an allocation takes a free MSHR and no two allocations of a cycle
   take the same one (``AllocBusyEntry``, ``AllocTwice``). Every REQ names an
   MSHR (``ReqNamesNoMshr``), and an allocation sends one REQ, or two for an
@@ -3095,8 +3107,9 @@ The properties are:
   (``EvictUpgradeEarly``), assuming that ``evict_next_i`` announces every
   ``evict_i`` and that no Upgrade of the announced line is allocated in the
   announcing cycle.
-* tn_lsu_ltt: a load that enters the replay queue, after its fill or after a
-  retry, leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
+* tn_lsu_ltt: a load that enters the replay queue, after its fill, after a
+  retry, or after the acknowledgement of a slot that its replay found again
+  (``slot_acked_i``), leaves it by ``replay_o``, a retire, a squash or a new load of its LQ
   id within ``4 * LqDepth + 2`` cycles (``ReplayLate``), unless another load
   of its port entered the queue twice in that time. The load's state is
   followed from the table's ports alone, and the bound is 10 cycles at the
@@ -3155,8 +3168,8 @@ dirty eviction, a clean copy, a drain into a W line, M2 taking the token
 from such a drain in S1, an abort raised by a suspended drain, a suspended drain into an R line and two clean-before-writes
 in flight (tn_tag, and in its repair cover task a snoop held while a tag
 repair has the mark and hold, and a repair that waits its full 16 cycles at
-the head of the queue), a slot freed
-and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
+the head of the queue), a slot freed, a credit owed past its cycle and an
+owed acknowledgement answered to the M pipe (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
 answered REPLAY with ``RPL_TXN``, one answered HIT and a notice of a live
@@ -3254,9 +3267,11 @@ Limits of the proofs:
 * The replay bound is proved at two LQ ids. At four, the unbounded engine
   had not finished after seven minutes, and a bounded run found no failure to a
   depth of 22 cycles (bound 18), run by hand outside ``make formal``. The pick
-  takes the lowest woken LQ id of a port, so a load can be held back without
-  limit by others that are woken again and again, and the bound excludes that
-  case.
+  takes the lowest woken LQ id of a port and puts retries that hold a slot
+  ahead of the others, so a load can be held back without limit by others
+  that are queued again and again, and the bound excludes that case. Retries
+  of one group are taken in turn from the LQ id after the last one picked, but
+  no property checks that order.
 * The load pipe proof covers one pipe and the answer it gives. That tn_tag
   reports W in the effective state and that the store merge buffer raises
   ``txn_overlap`` for every live transactional entry is not proved, and no
