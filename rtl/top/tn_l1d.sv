@@ -159,6 +159,8 @@ module tn_l1d
   logic                                        wb_s_hit;
   line_query_t                                 wb_m_query;
   logic                                        wb_m_hit;
+  logic                                        fb_m_hit;
+  slot_ev_t                                    slot_acked;
   logic                                        wb_free_next;
   logic        [                    WbIdW:0]   wb_free_count;
   logic                                        ntc_free_next;
@@ -319,6 +321,7 @@ module tn_l1d
       .own_live_i       (own_live),
       .slot_ready_i     (slot_ready),
       .slot_done_o      (slot_done),
+      .slot_acked_i     (slot_acked),
       .slot_nonspec_o   (slot_nonspec),
       .inst_done_i      (inst_done),
       .fb_rd_req_o      (fb_rd_req),
@@ -384,6 +387,7 @@ module tn_l1d
       .wb_s_hit_i       (wb_s_hit),
       .wb_m_query_o     (wb_m_query),
       .wb_m_hit_i       (wb_m_hit),
+      .fb_m_hit_i       (fb_m_hit),
       .wb_free_next_i   (wb_free_next),
       .wb_free_count_i  (wb_free_count),
       .ntc_free_next_i  (ntc_free_next),
@@ -427,6 +431,7 @@ module tn_l1d
       .own_live_o     (own_live),
       .slot_ready_o   (slot_ready),
       .slot_done_i    (slot_done),
+      .slot_acked_o   (slot_acked),
       .fb_rd_req_i    (fb_rd_req),
       .fb_rd_rsp_o    (fb_rd_rsp),
       .unc_st_valid_i (unc_st_valid),
@@ -443,6 +448,8 @@ module tn_l1d
       .evict_next_i   (evict_next),
       .evict_upgrade_o(evict_upgrade),
       .slot_prefetch_o(slot_prefetch),
+      .m_query_i      (wb_m_query),
+      .m_owed_o       (fb_m_hit),
       .wb_srch_o      (wb_srch),
       .wb_srch_hit_i  (wb_srch_hit),
       .ntc_next_id_i  (ntc_next_id),
