@@ -297,15 +297,15 @@ class Times:
         return max(self.arrive(n) + self.onward(n) for n in self.boundary.driver)
 
     def chain(self, net_bit):
-        """Drivers along the latest way into a net bit, from the first."""
-        drivers = []
+        """Drivers and their net bits along the latest way into a net bit, from the first."""
+        steps = []
         while net_bit is not None:
-            drivers.insert(0, self.boundary.driver[net_bit])
+            steps.insert(0, (self.boundary.driver[net_bit], net_bit))
             net_bit = self.source[net_bit]
-        return drivers
+        return steps
 
 
-def budget(boundary, needs):
+def budget(boundary, needs, full):
     before, after = {}, {}
     for net_bit in boundary.driver:
         boundary.depth_before(net_bit, before, set())
@@ -331,7 +331,6 @@ def budget(boundary, needs):
     # their needs. Each net bit's required time lies between its earliest and latest one at the
     # position of its arrival along its longest chain at full needs. That position never falls
     # from a unit's input to its output, so every segment keeps at least its need times the factor.
-    full = Times(boundary, needs, 1.0)
     required = {}
     for net_bit in boundary.driver:
         earliest = times.arrive(net_bit)
@@ -355,7 +354,7 @@ def budget(boundary, needs):
         spare, where = min(shares)
         if spare < -0.2:
             raise BudgetError(f"net bit {net_bit} leaves {where} {spare:.1f} ps short of its need")
-    return required, before, after, hops, low, times
+    return required, before, after, hops, low
 
 
 def port_delays(boundary, required, top_ports):
@@ -518,14 +517,6 @@ foreach {delay ports} [dict get $port_budgets $unit output] {
 """
 
 
-def chain_nets(times, net_bit):
-    nets = []
-    while net_bit is not None:
-        nets.insert(0, net_bit)
-        net_bit = times.source[net_bit]
-    return nets
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--top", default="rtl/top/tn_l1d.sv", type=Path)
@@ -538,16 +529,16 @@ def main():
         top_ports, instances = read_top(args.top)
         widths, directions, paths, needs = read_feedthroughs(args.feedthroughs)
         boundary = Boundary(top_ports, instances, widths, directions, paths)
-        required, before, after, hops, factor, times = budget(boundary, needs)
+        full = Times(boundary, needs, 1.0)
+        required, before, after, hops, factor = budget(boundary, needs, full)
         delays = port_delays(boundary, required, top_ports)
     except BudgetError as error:
         print(f"budgets.py: {error}", file=sys.stderr)
         return 1
 
     units = ", ".join(longest_chain(boundary, before, after))
-    full = Times(boundary, needs, 1.0)
     worst = max(boundary.driver, key=lambda n: (full.arrive(n) + full.onward(n), n))
-    critical = ", ".join(unit for unit, _, _ in full.chain(worst))
+    critical = ", ".join(unit for (unit, _, _), _ in full.chain(worst))
     chain = textwrap.fill(f"The chain of the most wires has {hops} ({units}). Each unit's share is "
                           f"{factor:.3f} times its need. The chain that limits that factor needs "
                           f"{full.arrive(worst) + full.onward(worst):.0f} ps at its full needs "
@@ -569,14 +560,14 @@ def main():
         print(f"net bits whose chains need more than one period at full needs: {len(over)}")
         shown = set()
         for net_bit in over:
-            drivers = full.chain(net_bit)
-            key = tuple((unit, port) for unit, port, _ in drivers)
+            steps = full.chain(net_bit)
+            key = tuple((unit, port) for (unit, port, _), _ in steps)
             if key in shown:
                 continue
             shown.add(key)
-            steps = " -> ".join(f"{unit}.{port}[{bit}] {full.arrive(net):.0f}"
-                                for (unit, port, bit), net in zip(drivers, chain_nets(full, net_bit)))
-            print(f"  {full.arrive(net_bit) + full.onward(net_bit):.0f} ps: {steps}")
+            text = " -> ".join(f"{unit}.{port}[{bit}] {full.arrive(net):.0f}"
+                               for (unit, port, bit), net in steps)
+            print(f"  {full.arrive(net_bit) + full.onward(net_bit):.0f} ps: {text}")
             if len(shown) == 20:
                 break
     return 0
