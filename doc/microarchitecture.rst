@@ -813,7 +813,7 @@ belongs to an op in M3 or M5, and two ops of one set are never in M1 to M6
 together, so its line is never the one asked for. ``MQueryMeetsEviction`` in
 tn_tag and ``MQueryNoEvict`` in its proof check this.
 ``MHitOfNextCycle`` in tn_wb checks the answer against the entries of the next
-cycle, and the writeback buffer proof checks the two free flags.
+cycle, and the writeback buffer proof proves it and the two free flags.
 
 tn_wb's other searches leave the eviction of their cycle out as well, so no
 search answer waits on ``evict_i`` or ``evict_upgrade_i``:

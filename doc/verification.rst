@@ -2903,7 +2903,7 @@ property                     where                                reason
                                                                   ``DRAIN_NOT_OWNED`` or an Upgrade answered
                                                                   with data was not tried, and the sweep was
                                                                   not kept
-``AckBeforeData``            ``tn_wb.sv:533``                     not reached. It needs an L2 that
+``AckBeforeData``            ``tn_wb.sv:535``                     not reached. It needs an L2 that
                                                                   acknowledges a write it drops before the
                                                                   write's WDAT beats arrive. The interface
                                                                   does not order the two, but the L2 model
@@ -3060,9 +3060,12 @@ The properties are:
   and WDAT names a writeback entry (``ReqNamesEntry``, ``WdatNamesEntry``).
   ``wb_free_next_o`` and ``ntc_free_next_o`` give in each cycle whether an
   entry of their kind is free in the next (``WbFreeRight``,
-  ``NtcFreeRight``). The M pipe's look-ahead answer ``m_hit_o`` is checked
-  only in simulation (``MHitOfNextCycle``), because its proof did not finish
-  within the job's time limit of 120 s.
+  ``NtcFreeRight``). The M pipe's look-ahead answer ``m_hit_o`` equals, one
+  cycle later, the search of that cycle's entries for the same line
+  (``MHitOfNextCycle``). Under pdr with the other properties this ran past the
+  job's time limit of 120 s, so its own task (next) proves it by induction with
+  smtbmc yices and assumes the two free flags, which the pdr task proves
+  without it.
 * tn_fabric: the REQ, WDAT and SRSP credit counts stay between 0 and 16
   (``SpendBelowZero``, ``CountAboveMax``), and the SNP, RSP and RDAT grants
   never exceed their allowance (``GrantAboveMax``). Every bad input raises one
@@ -3127,6 +3130,7 @@ unit         engine            result                             time
 tn_conflict  smtbmc yices      unbounded (induction)              6 s
 tn_txn       abc pdr           unbounded                          5 s
 tn_wb        abc pdr           unbounded, 2 entries               3 s
+tn_wb        smtbmc yices      M search task: induction, depth 2  2 s
 tn_fabric    abc pdr           unbounded                          9 s
 tn_tag       smtbmc yices      unbounded (induction, depth 12)    64 s
 tn_tag       smtbmc bitwuzla   repair tasks: bounded, 30 cycles   265 s
@@ -3143,14 +3147,17 @@ included. After installs began to hold snoops, only the tn_tag job was run
 again (``make formal FORMAL_PROOFS=tn_tag JOBS=1``), on a machine with a load
 average of 30 to 50 from other jobs. It passed in 436 s, while the RTL before
 the change, run beside it, passed in 356 s. A first run under a load average
-of 50 to 80 timed out at 900 s in the induction step. The two repair tasks
+of 50 to 80 timed out at 900 s in the induction step. The M search task of the
+tn_wb job came after that CI run, and ``make formal FORMAL_PROOFS=tn_wb JOBS=1``
+passed in 2 s with the job's three tasks side by side. The two repair tasks
 of the tn_tag job came later. With them, ``make formal FORMAL_PROOFS=tn_tag
 JOBS=1`` passed in 265 s under a load average of 11 to 13, with the job's
 five tasks run side by side (211 s for the bounded repair task and 264 s
 for its cover task). Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
-decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
+decided in one cycle (tn_txn), an entry freed, a full buffer and an M search
+answered with a hit (tn_wb), a
 dirty eviction, a clean copy, a drain into a W line, M2 taking the token
 from such a drain in S1, an abort raised by a suspended drain, a suspended drain into an R line and two clean-before-writes
 in flight (tn_tag, and in its repair cover task a snoop held while a tag
@@ -3168,8 +3175,9 @@ The assumptions are:
 
 * tn_wb gets ``evict_i`` and ``clean_i`` in different cycles, and allocates
   only while a register of ``wb_free_next_o`` (or ``ntc_free_next_o`` for a
-  notice) from the cycle before is high, as tn_tag's is. Acknowledgements are
-  left free.
+  notice) from the cycle before is high, as tn_tag's is. The M search never
+  names the line of the eviction of its cycle, which the tn_tag proof asserts
+  (``MQueryNoEvict``). Acknowledgements are left free.
 * tn_fabric's snoop unit pops the snoop queue only while it holds a snoop, and
   a fill buffer slot frees only while an accepted response holds one.
 * tn_tag reads its transaction state from its own copy, which starts from

@@ -26,7 +26,11 @@ module tn_wb_props
     input line_query_t          snp_mark_query_i,
     input thread_mask_t         snp_mark_rsp_o,
     input line_addr_t [WbDepth-1:0]  wb_line_q,   // the released search compares these
-    input line_addr_t [NtcDepth-1:0] ntc_line_q
+    input line_addr_t [NtcDepth-1:0] ntc_line_q,
+    input line_query_t          m_query_i,
+    input line_query_t          m_query_q,   // MHitOfNextCycle's own terms
+    input logic                 m_hit_q,
+    input logic                 m_hit_now
 );
 
   // ENTRY OF EACH MESSAGE
@@ -242,6 +246,14 @@ module tn_wb_props
     end
   end
 
+  // tn_tag never asks the M search for the line that it evicts in that cycle (m_query_no_evict
+  // in its proof), whose entry the answer leaves out
+  always @(*) begin
+    if (rst_ni) begin
+      assume (!(m_query_i.valid && evict_i.valid && m_query_i.line == evict_i.line));
+    end
+  end
+
   // tn_tag marks only R victims and applies the pending pulse to the marks, so no entry is
   // allocated with a thread that pulses in that cycle
   always @(*) begin
@@ -264,6 +276,7 @@ module tn_wb_props
       wb_free_right : assert (wb_free_seen_q == !(&wb_valid_q));
       ntc_free_right : assert (ntc_free_seen_q == !(&ntc_valid_q));
       search_right : assert (snp_mark_rsp_o == search_all);
+      m_hit_of_next_cycle : assert (!m_query_q.valid || m_hit_q == m_hit_now);
       alloc_marks_right : assert (mark_alloc_o == ((evict_i.valid && (evict_i.state.mesi == MESI_M
                                                                        || notice_marks))
                                                    ? evict_i.marks : '0));
@@ -277,6 +290,7 @@ module tn_wb_props
       marked_writeback_reached : cover (req_fire && req_o.marks != '0 && (req_o.marks & ~pulse) == '0
                                         && pulse != '0);
       marked_search_reached : cover (snp_mark_rsp_o != '0);
+      m_hit_reached : cover (m_query_q.valid && m_hit_q);
     end
   end
 `endif

@@ -51,7 +51,7 @@ module tn_wb
   `include "tn_assert.svh"
 
   localparam int unsigned PtrW = WbIdW + 1;
-  localparam int unsigned NumQueries = 5;  // S pipe, M pipe, three miss searches
+  localparam int unsigned NumQueries = 4;  // S pipe, three miss searches
 
   // WRITEBACK ENTRIES
   logic       [ WbDepth-1:0]               wb_valid_q;
@@ -136,45 +136,42 @@ module tn_wb
   logic        [NumQueries-1:0] query_hit;
   logic        [   WbDepth-1:0] wb_stays;   // valid and not freed in this cycle
   logic        [  NtcDepth-1:0] ntc_stays;
-  logic                         m_query_hit;
 
-  assign query = {srch_i, m_query_i, s_query_i};
-
-  always_comb begin
-    for (int q = 0; q < NumQueries; q++) begin
-      query_hit[q] = clean_i.valid && (clean_i.line == query[q].line);
-      for (int i = 0; i < WbDepth; i++) begin
-        if (wb_valid_q[i] && (wb_line_q[i] == query[q].line)) begin
-          query_hit[q] = 1'b1;
-        end
-      end
-      for (int i = 0; i < NtcDepth; i++) begin
-        if (ntc_valid_q[i] && (ntc_line_q[i] == query[q].line)) begin
-          query_hit[q] = 1'b1;
-        end
-      end
-      query_hit[q] = query_hit[q] && query[q].valid;
-    end
-  end
-
-  always_comb begin
-    m_query_hit = clean_i.valid && (clean_i.line == m_query_i.line);
+  // Call this from always_comb only. A continuous assignment would not wake on the entry
+  // lines that it reads.
+  function automatic logic line_held(line_addr_t line, logic [WbDepth-1:0] wb_mask,
+                                     logic [NtcDepth-1:0] ntc_mask);
+    line_held = 1'b0;
     for (int i = 0; i < WbDepth; i++) begin
-      if (wb_stays[i] && (wb_line_q[i] == m_query_i.line)) begin
-        m_query_hit = 1'b1;
+      if (wb_mask[i] && (wb_line_q[i] == line)) begin
+        line_held = 1'b1;
       end
     end
     for (int i = 0; i < NtcDepth; i++) begin
-      if (ntc_stays[i] && (ntc_line_q[i] == m_query_i.line)) begin
-        m_query_hit = 1'b1;
+      if (ntc_mask[i] && (ntc_line_q[i] == line)) begin
+        line_held = 1'b1;
       end
     end
-    m_query_hit = m_query_hit && m_query_i.valid;
+  endfunction
+
+  assign query = {srch_i, s_query_i};
+
+  always_comb begin
+    for (int q = 0; q < NumQueries; q++) begin
+      query_hit[q] = query[q].valid
+                  && ((clean_i.valid && (clean_i.line == query[q].line))
+                      || line_held(query[q].line, wb_valid_q, ntc_valid_q));
+    end
+  end
+
+  always_comb begin
+    m_hit_o = m_query_i.valid
+           && ((clean_i.valid && (clean_i.line == m_query_i.line))
+               || line_held(m_query_i.line, wb_stays, ntc_stays));
   end
 
   assign s_hit_o    = query_hit[0];
-  assign m_hit_o    = m_query_hit;
-  assign srch_hit_o = query_hit[4:2];
+  assign srch_hit_o = query_hit[3:1];
 
   // SNOOP DATA SOURCE
   // Only writeback entries hold data, so notice entries are not searched here.
@@ -469,8 +466,17 @@ module tn_wb
   end
 
   `TN_ASSERT_NEVER(EvictWithWriteOut, evict_i.valid && (evict_wb_match != '0))
+`endif
 
-  // The M pipe's answer is the search of the next cycle's entries
+  // The M pipe's answer is the search of the next cycle's entries. The formal job reads no
+  // assertion of this file and proves the same check in tn_wb_props, so its terms are kept there.
+`ifdef FORMAL
+  `define TN_WB_M_CHECK
+`endif
+`ifndef TN_ASSERT_OFF
+  `define TN_WB_M_CHECK
+`endif
+`ifdef TN_WB_M_CHECK
   line_query_t m_query_q;
   logic        m_hit_q;
   logic        m_hit_now;
@@ -486,17 +492,13 @@ module tn_wb
   end
 
   always_comb begin
-    m_hit_now = 1'b0;
-    for (int i = 0; i < WbDepth; i++) begin
-      m_hit_now = m_hit_now || (wb_valid_q[i] && (wb_line_q[i] == m_query_q.line));
-    end
-    for (int i = 0; i < NtcDepth; i++) begin
-      m_hit_now = m_hit_now || (ntc_valid_q[i] && (ntc_line_q[i] == m_query_q.line));
-    end
+    m_hit_now = line_held(m_query_q.line, wb_valid_q, ntc_valid_q);
   end
 
   `TN_ASSERT(MHitOfNextCycle, m_query_q.valid |-> m_hit_q == m_hit_now)
+  `undef TN_WB_M_CHECK
 `endif
+
   `TN_ASSERT(
       WriteAckNamesEntry,
       write_ack |-> (rsp_i.id >= FabIdW'(WbIdBase)) && wb_valid_q[ack_idx] && !wb_acked_q[ack_idx])
