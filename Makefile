@@ -6,6 +6,7 @@ TOP      := tn_l1d
 RESET    := rst_ni
 SIM_LIST := rtl/tn_l1d.f
 SYN_LIST := rtl/tn_l1d_asap7.f
+BENCH_LIST := dv/tb/tn_bench.f
 SDC      := syn/tn_l1d.sdc
 SYN_MARGIN := syn/tn_l1d_margin.sdc
 BUILD    := build
@@ -38,17 +39,14 @@ include tools/tools.mk
 # LINT
 lint: lint-lists lint-verilator lint-slang lint-benches
 
-# Every listed file exists, every source under rtl/ is in the lists of its builds, and the
-# gate-level smoke test compiles every testbench file of the RTL testbench.
+# Every listed file exists, and every source under rtl/ is in the lists of its builds. The
+# top-level testbench and the gate-level smoke test read the same BENCH_LIST.
 lint-lists:
 	@status=0; \
-	for list in $(SIM_LIST) $(SYN_LIST); do \
+	for list in $(SIM_LIST) $(SYN_LIST) $(BENCH_LIST); do \
 	  for file in $$(grep -v '^[+-]' $$list); do \
 	    [ -f "$$file" ] || { echo "$$list: missing file $$file"; status=1; }; \
 	  done; \
-	done; \
-	for file in $$(grep '^dv/tb/' dv/tb/tn_tb.f); do \
-	  grep -qxF "$$file" dv/gate/tn_gate_smoke.f || { echo "dv/gate/tn_gate_smoke.f: does not list $$file"; status=1; }; \
 	done; \
 	for file in $$(find rtl -name '*.sv' | sort); do \
 	  case $$file in \
