@@ -224,13 +224,16 @@ earlier, is taken before it.
 
 An uncached load that finds uncached stores of either thread taken before it
 and not yet sent, or an earlier uncached load not yet sent, is answered MISS
-and waits inside the cache. Its ReadUncached is sent once those stores have
-been sent, and uncached stores taken after it wait until it has been sent.
-The core sees MISS and then HIT, as for any uncached load, and the load counts
-as a miss of its port (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never
-replayed for the uncached stores. A load that
-overlaps a buffered cached store of its own thread is still replayed with
-``RPL_SMB``, since an uncached load never forwards.
+and waits inside the cache. Its ReadUncached is sent once those stores and
+loads have been sent, and uncached stores taken after it wait until it has
+been sent. Loads of both threads that wait at once are sent in the order they
+were taken, whatever their ports and LQ ids. Of two uncached loads accepted in
+one cycle, the one on port 0 is taken first, and a load answered REPLAY is
+taken again when the core issues it again. The core sees MISS and then HIT,
+as for any uncached load, and the load counts as a miss of its port
+(``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never replayed for the uncached
+stores. A load that overlaps a buffered cached store of its own thread is
+still replayed with ``RPL_SMB``, since an uncached load never forwards.
 
 Stores
 ------

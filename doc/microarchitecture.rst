@@ -296,9 +296,10 @@ below between the buffer, the load pipes and the load tracking table.
   sends its miss in C2 as before. Otherwise it is parked: no ``miss_go_o``,
   MISS in C3, and the table entry goes to ``LTT_WAIT_UNC`` with the token in
   ``wait_id``.
-* A parked entry is picked like a retry once ``unc_sent_o`` equals its token.
-  The replay carries ``unsent``, so it sends its miss instead of reading the
-  fill buffer. If no MSHR is free, it returns to ``LTT_WAIT_UNC``.
+* A parked entry is picked like a retry once ``unc_sent_o`` equals its token
+  and no uncached load taken before it is still open (see below). The replay
+  carries ``unsent``, so it sends its miss instead of reading the fill buffer.
+  If no MSHR is free, it returns to ``LTT_WAIT_UNC``.
 * From C2 of a parked load, and from C0 of its replay, until its result in C3,
   the load raises ``unc_hold_i`` while its token equals ``unc_sent_o``. The
   buffer then does not offer its head uncached store. Loads are pushed ahead
@@ -307,8 +308,21 @@ below between the buffer, the load pipes and the load tracking table.
 * ``unc_sent_o`` never passes a waiting token, so at most 16 tokens are open
   and five bits are enough. A squash frees the entry and with it the hold.
 
-Two uncached loads that wait for the same token are sent in the table's pick
-order, which is not their age order.
+Several loads can wait for the same token, so the table also keeps their take
+order. An entry is open from the C3 write that parks a core load until the C3
+write of the replay that sends it, or until the entry is retired, squashed or
+written by another load. A replay that comes back to ``LTT_WAIT_UNC`` keeps its
+place. One bit for each pair of entries (``later_q[i][j]``, i < j) records
+whether entry j was parked after entry i. A park makes the entry younger than
+every other, and of two parks in one cycle port 0's is older. Only the oldest open entry can be due, so at most one uncached
+load is replayed at a time and the next one is picked only after the result of
+the one before. Every parked entry whose token equals ``unc_sent_o`` raises
+``unc_hold_i``, the oldest or not.
+
+A core load parks whenever an uncached load is waiting in the table or on its
+way through a pipe (``unc_wait_i``), so it never passes an older one. Two core
+loads that are sent in one cycle go to tn_mshr's allocation order port 0
+first, as the table's order has it.
 
 Each entry keeps the ``susp`` flag of its store, and a store merges only into
 a youngest entry with the same ``txn`` and ``susp`` flags. ``drain_req_o.susp``
@@ -1245,6 +1259,8 @@ Each entry stores the thread of the load that wrote it. A retire sets
 transactional retire raises ``noticed_retire`` on the entry's thread's port.
 A load whose LQ id names a tracked entry of the other thread raises
 ``ERR_LQ_BUSY`` and ``EV_BAD_CORE`` and overwrites the entry, thread included.
+Waiting uncached loads of both threads share one take order, because uncached
+accesses go to the L2 in the order the block took them.
 
 A replay from the table runs through C1 with the entry's ``susp``,
 ``nonspec`` and thread, and it is checked like a core load. A replay answered

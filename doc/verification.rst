@@ -2479,6 +2479,13 @@ test                                           covers                           
 ``uncached_load_behind_own_stores``            the same with thread 0 storing and loading                  passes
 ``uncached_loads_both_ports_behind_stores``    the same with two loads of thread 0, one on each port, in   passes
                                                the same cycle
+``uncached_waiting_loads_in_order``            two uncached stores of thread 0 or 1 are buffered, the      passes
+                                               second behind the first's write acknowledgement. Thread 0
+                                               issues an uncached load with LQ id 40 and, 1 to 4 cycles
+                                               later, one with LQ id 4, on either port, and in two more
+                                               rounds both in one cycle, the first on port 0. Both must
+                                               wait behind the stores, and the first load's ReadUncached
+                                               must leave before the second's
 ``merge_after_upgrade_snoop``                  a line in S, an Upgrade whose answer the L2 model holds     passes
                                                for 300 cycles, and a peer write ordered before it. A load
                                                of another word is taken zero to five cycles after the
@@ -3102,7 +3109,13 @@ The properties are:
   followed from the table's ports alone, and the bound is 10 cycles at the
   proof's two LQ ids and 258 at the full 64, where the assertion runs in the
   simulator. No notice names a load in the cycle after its squash
-  (``SquashEndsNotice``).
+  (``SquashEndsNotice``). The order tasks (``order`` and ``order_reach``,
+  built with ``TN_LTT_UNC_ORDER``) also let loads park as uncached. There a
+  table replay that sends an uncached load names only a load with no unsent
+  uncached load taken before it (``UncachedOutOfOrder``), and two such replays
+  never leave in one cycle. The take order is followed from the writes at the
+  table's ports. A replay picked in the cycle in which a core load rewrites its
+  entry is not judged, because it carries the load that was replaced.
 * tn_lsu_pipe: a cached suspended load that finds, in C1 and while a
   transaction is active, a hit way with W or a live transactional store
   buffer entry (``txn_overlap``) is never answered HIT in C3
@@ -3133,6 +3146,7 @@ tn_tag       smtbmc bitwuzla   repair tasks: bounded, 30 cycles   265 s
 tn_mshr_fb   abc pdr           unbounded, 2 slots                 4 s
 tn_mshr      abc bmc3          bounded, 8 cycles                  8 s
 tn_lsu_ltt   abc pdr           unbounded, 2 LQ ids                15 s
+tn_lsu_ltt   abc pdr           order tasks: unbounded, 2 LQ ids   see below
 tn_lsu_smb   abc pdr           unbounded, 4 entries               53 s
 tn_lsu_pipe  abc pdr           unbounded, small package           2 s
 ===========  ================  =================================  ==========
@@ -3147,7 +3161,9 @@ of 50 to 80 timed out at 900 s in the induction step. The two repair tasks
 of the tn_tag job came later. With them, ``make formal FORMAL_PROOFS=tn_tag
 JOBS=1`` passed in 265 s under a load average of 11 to 13, with the job's
 five tasks run side by side (211 s for the bounded repair task and 264 s
-for its cover task). Every job except tn_fabric also has a cover task, and a cover
+for its cover task). The two order tasks of the tn_lsu_ltt job also came later.
+With them, ``make formal FORMAL_PROOFS=tn_lsu_ltt JOBS=1`` passed in 13 s.
+Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
@@ -3158,7 +3174,9 @@ repair has the mark and hold, and a repair that waits its full 16 cycles at
 the head of the queue), a slot freed
 and a credit owed past its cycle (tn_mshr_fb), an MSHR freed and a second
 request from one allocation (tn_mshr), a woken load replayed and a load
-queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), a suspended load
+queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), an uncached load
+sent after an older one and two loads parked in one cycle (tn_lsu_ltt order
+cover task, depth 20), a suspended load
 answered REPLAY with ``RPL_TXN``, one answered HIT and a notice of a live
 load in C3 (tn_lsu_pipe, cover depth 8), and a rewind with
 drains behind the failed one, an ignored answer of a cancelled drain and a
@@ -3210,7 +3228,10 @@ The assumptions are:
   and ``ready_en_i`` high after reset. The result of a replay comes back once,
   on the port that ``replay_o`` used and at least two cycles later, only a
   replay can come back as a retry, and the core reuses an LQ id only after its
-  load has left the table.
+  load has left the table. The order tasks also allow the write that parks an
+  uncached load. In them a replay parks its load again only if it left the
+  table as an unsent uncached load, and the result of a stale replay never
+  comes back, as the pipe drops it.
 
 Limits of the proofs:
 
@@ -3256,7 +3277,8 @@ Limits of the proofs:
   depth of 22 cycles (bound 18), run by hand outside ``make formal``. The pick
   takes the lowest woken LQ id of a port, so a load can be held back without
   limit by others that are woken again and again, and the bound excludes that
-  case.
+  case. The order tasks assert no replay bound, because a waiting uncached load
+  is picked like a retry and can hold back the loads of its port.
 * The load pipe proof covers one pipe and the answer it gives. That tn_tag
   reports W in the effective state and that the store merge buffer raises
   ``txn_overlap`` for every live transactional entry is not proved, and no

@@ -1,5 +1,5 @@
-// Replay bound of loads waiting in the load tracking table and notices of squashed loads, bound
-// into every tn_lsu_ltt.
+// Replay bound of loads waiting in the load tracking table, order of waiting uncached loads and
+// notices of squashed loads, bound into every tn_lsu_ltt.
 `include "tn_assert.svh"
 
 module tn_lsu_ltt_props
@@ -14,6 +14,7 @@ module tn_lsu_ltt_props
     input logic                                     ready_en_i,
     input ltt_wr_t     [NumLdPorts-1:0]             wr_i,
     input ltt_replay_t [NumLdPorts-1:0]             replay_o,
+    input logic        [NumLdPorts-1:0]             replay_stale_o,
     input logic        [ NumRetire-1:0]             ret_valid_i,
     input logic        [ NumRetire-1:0][LqIdW-1:0]  ret_lq_id_i,
     input logic                                     sq_valid_i,
@@ -221,9 +222,67 @@ module tn_lsu_ltt_props
     end
   end
 
+  // UNCACHED ORDER
+  // An uncached load is taken when a core load's write parks it, and it stays unsent until a
+  // write of another kind, its retire or its squash. A load parked again by its own replay keeps
+  // its place, and of two loads parked in one cycle port 0's was taken first. A table replay
+  // that sends an uncached load may name only a load with no unsent load taken before it. A
+  // replay picked in the cycle in which a core load rewrites its entry carries the load that
+  // was replaced, which the checker no longer knows, so it is not judged.
+  logic [LqDepth-1:0]              unc_unsent_q;
+  logic [LqDepth-1:0]              unc_unsent_d;
+  logic [LqDepth-1:0][LqDepth-1:0] unc_before_q;  // [i][j]: j was taken before i
+  logic [LqDepth-1:0][LqDepth-1:0] unc_before_d;
+  logic [LqDepth-1:0]              core_wrote_q;  // by a core load in the cycle before
+  logic [NumLdPorts-1:0]           unc_park;
+  logic [NumLdPorts-1:0]           unc_early;     // a replay sends a load taken after another
+
+  always_comb begin
+    for (int p = 0; p < NumLdPorts; p++) begin
+      unc_park[p] = wr_i[p].valid && !wr_i[p].replay && wr_i[p].kind == LWR_WAIT_UNC;
+    end
+    unc_unsent_d = unc_unsent_q;
+    unc_before_d = unc_before_q;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (wr_i[p].valid && wr_i[p].kind != LWR_WAIT_UNC) unc_unsent_d[wr_i[p].lq_id] = 1'b0;
+    end
+    for (int p = 0; p < NumLdPorts; p++) begin
+      if (unc_park[p]) begin
+        unc_unsent_d[wr_i[p].lq_id] = 1'b1;
+        unc_before_d[wr_i[p].lq_id] = unc_unsent_q;
+        for (int i = 0; i < LqDepth; i++) unc_before_d[i][wr_i[p].lq_id] = 1'b0;
+      end
+    end
+    if (unc_park[0] && unc_park[1]) unc_before_d[wr_i[1].lq_id][wr_i[0].lq_id] = 1'b1;
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) unc_unsent_d[ret_lq_id_i[k]] = 1'b0;
+    end
+    if (sq_valid_i) unc_unsent_d = unc_unsent_d & ~sq_mask_i;
+    for (int p = 0; p < NumLdPorts; p++) begin
+      unc_early[p] = replay_o[p].valid && replay_o[p].unsent && !core_wrote_q[replay_o[p].lq_id]
+                     && (unc_before_q[replay_o[p].lq_id] & unc_unsent_q) != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unc_unsent_q <= '0;
+      unc_before_q <= '0;
+      core_wrote_q <= '0;
+    end else begin
+      unc_unsent_q <= unc_unsent_d;
+      unc_before_q <= unc_before_d;
+      core_wrote_q <= '0;
+      for (int p = 0; p < NumLdPorts; p++) begin
+        if (wr_i[p].valid && !wr_i[p].replay) core_wrote_q[wr_i[p].lq_id] <= 1'b1;
+      end
+    end
+  end
+
   // SIMULATION
   `TN_ASSERT_NEVER(ReplayLate, late != '0)
   `TN_ASSERT_NEVER(SquashEndsNotice, (ntc_mask_o & squashed_q) != '0)
+  `TN_ASSERT_NEVER(UncachedOutOfOrder, unc_early != '0)
 `ifndef FORMAL
   `TN_ASSERT_NEVER(WaitSlotBeforeDone, wait_early != '0)
   `TN_ASSERT_NEVER(ReadyBeforeDone, ready_early)
@@ -243,18 +302,22 @@ module tn_lsu_ltt_props
   // once, on the port that replay_o used, at least two cycles later. Only a table replay can
   // ask to run again or be sent back to the core, and the core reuses an LQ id only after its
   // load has left the table. The fill buffer readies a slot once per fill, and ready_en_i rises
-  // after reset and stays high.
+  // after reset and stays high. Uncached loads wait only in the order task
+  // (TN_LTT_UNC_ORDER). There a table replay can park its load again only if it left the
+  // table as an unsent uncached load, and the pipe drops the result of a stale replay.
   logic [FbDepth-1:0] armed_q;
   logic [LqDepth-1:0] in_pipe_q;
   logic [LqDepth-1:0] in_pipe_port_q;
   logic [LqDepth-1:0] in_pipe_new_q;
+  logic [LqDepth-1:0] in_pipe_unsent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q        <= '0;
-      in_pipe_q      <= '0;
-      in_pipe_port_q <= '0;
-      in_pipe_new_q  <= '0;
+      armed_q          <= '0;
+      in_pipe_q        <= '0;
+      in_pipe_port_q   <= '0;
+      in_pipe_new_q    <= '0;
+      in_pipe_unsent_q <= '0;
     end else begin
       if (slot_done_o.valid) armed_q[slot_done_o.slot] <= 1'b0;
       if (slot_ready_i.valid) armed_q[slot_ready_i.slot] <= 1'b1;
@@ -264,9 +327,10 @@ module tn_lsu_ltt_props
       end
       for (int p = 0; p < NumLdPorts; p++) begin
         if (replay_o[p].valid) begin
-          in_pipe_q[replay_o[p].lq_id]      <= 1'b1;
-          in_pipe_port_q[replay_o[p].lq_id] <= p[0];
-          in_pipe_new_q[replay_o[p].lq_id]  <= 1'b1;
+          in_pipe_q[replay_o[p].lq_id]        <= 1'b1;
+          in_pipe_port_q[replay_o[p].lq_id]   <= p[0];
+          in_pipe_new_q[replay_o[p].lq_id]    <= 1'b1;
+          in_pipe_unsent_q[replay_o[p].lq_id] <= replay_o[p].unsent;
         end
       end
     end
@@ -296,15 +360,33 @@ module tn_lsu_ltt_props
           assume (!(replay_o[0].valid && replay_o[0].lq_id == wr_i[p].lq_id));
           assume (!(replay_o[1].valid && replay_o[1].lq_id == wr_i[p].lq_id));
         end
+`ifdef TN_LTT_UNC_ORDER
+        if (wr_i[p].replay && wr_i[p].kind == LWR_WAIT_UNC) begin
+          assume (in_pipe_unsent_q[wr_i[p].lq_id]);
+        end
+        if (wr_i[p].replay) assume (!replay_stale_o[p]);
+`else
         assume (wr_i[p].kind inside {LWR_EXEC, LWR_DONE, LWR_WAIT_MSHR, LWR_WAIT_SLOT, LWR_RETRY,
                                      LWR_KEEP, LWR_FREE});
+`endif
       end
     end
   end
 
+  // A waiting uncached load is picked like a retry, so the replay bound is proved without them
+`ifndef TN_LTT_UNC_ORDER
   always @(*) begin
     if (rst_ni && !init_q) begin
       replay_late : assert (late == '0);
+    end
+  end
+`endif
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      uncached_in_order : assert (unc_early == '0);
+      uncached_one_at_once : assert (!(replay_o[0].valid && replay_o[0].unsent
+                                       && replay_o[1].valid && replay_o[1].unsent));
     end
   end
 
@@ -318,6 +400,11 @@ module tn_lsu_ltt_props
     if (rst_ni) begin
       woken_replayed : cover (replay_o[0].valid && replay_o[0].holds_slot);
       waited_long : cover (state_q[LqDepth-1] == W_READY && age_q[LqDepth-1] > AgeW'(LqDepth));
+`ifdef TN_LTT_UNC_ORDER
+      uncached_after_older : cover (replay_o[0].valid && replay_o[0].unsent
+                                    && unc_before_q[replay_o[0].lq_id] != '0);
+      uncached_parked_together : cover (unc_park[0] && unc_park[1]);
+`endif
     end
   end
 `endif

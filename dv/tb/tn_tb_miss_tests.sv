@@ -27,6 +27,7 @@ module tn_tb_miss_tests
   `TN_TEST("uncached_load_behind_stores", test_uncached_order(1, 0))
   `TN_TEST("uncached_load_behind_own_stores", test_uncached_order(0, 0))
   `TN_TEST("uncached_loads_both_ports_behind_stores", test_uncached_order(1, 1))
+  `TN_TEST("uncached_waiting_loads_in_order", test_uncached_waiting_order())
   `TN_TEST("merge_after_upgrade_snoop", test_merge_after_upgrade_snoop())
   `TN_TEST("merge_on_declined_prefetch", test_merge_on_declined_prefetch())
   `TN_TEST("err_count_uncorr_pair", test_err_count_uncorr_pair())
@@ -361,6 +362,87 @@ module tn_tb_miss_tests
     check_uncached_order("uncached order");
     note($sformatf("%0d uncached stores of thread %0d, %0d RPL_SMB replays", stream_count, store_thread,
                    `CORE.replay_count[RPL_SMB]));
+  endtask
+
+  function automatic bit holds(bit ok, string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  // The first ReadUncached REQ of a word in the log, or -1
+  function automatic int read_index(logic [PaW-1:0] addr);
+    foreach (unc_req_log[r]) if (unc_req_log[r].load && unc_req_log[r].addr == addr) return r;
+    return -1;
+  endfunction
+
+  // The cycle in which the port took the uncached load of a word, or 0
+  function automatic longint unsigned load_taken_at(logic [PaW-1:0] addr);
+    foreach (unc_taken[k]) if (unc_taken[k].load && unc_taken[k].addr == addr) return unc_taken[k].at;
+    return 0;
+  endfunction
+
+  // Two uncached stores of one thread are buffered, the second behind the first's write
+  // acknowledgement. Thread 0 then issues an uncached load A with LQ id 40 and, 0 to 4 cycles
+  // later, a load B with LQ id 4. Both wait behind the stores, and A's ReadUncached must leave
+  // first, also when both are taken in one cycle, A on port 0 and B on port 1.
+  task automatic test_uncached_waiting_order();
+    localparam int unsigned Rounds = 10;
+    localparam int unsigned FirstId = 40;
+    localparam int unsigned SecondId = 4;
+    merge_check = 1;
+    for (int round = 0; round < Rounds; round++) begin
+      thread_t store_thread;
+      int unsigned gap, port_a, port_b;
+      logic [PaW-1:0] addr_a, addr_b;
+      int tag_a, tag_b;
+      int read_a, read_b;
+      longint unsigned start, taken_a, taken_b;
+      string what;
+      store_thread = thread_t'(round % 2);
+      gap = round < 8 ? 1 + round / 2 : 0;
+      port_a = round < 8 ? (round / 2) % 2 : 0;
+      port_b = round < 8 ? round % 2 : 1;
+      addr_a = LoadBase + 48'h4000 + 16 * round;
+      addr_b = addr_a + 8;
+      what = $sformatf("round %0d (stores of thread %0d, B %0d cycles after A, ports %0d and %0d)", round,
+                       store_thread, gap, port_a, port_b);
+      `T.wait_quiet();
+      unc_clear();
+
+      for (int k = 0; k < 2; k++) begin
+        logic [PaW-1:0] addr;
+        addr = StoreBase + 48'h8000 + 64 * (2 * round + k);
+        `CORE.store(addr, `T.fresh_data(addr, 8'hff), 8'hff, 0, 1, 0, store_thread);
+      end
+      start = cycle;
+      while (unc_req_log.size() == 0 && cycle - start < 200) @(posedge clk_i);
+      if (!holds(unc_req_log.size() != 0, $sformatf("%s: the first uncached store was not sent", what))) break;
+
+      tag_a = `CORE.load(port_a, addr_a, SIZE_8, 0, 1, 0, '0, FirstId, 0, 0, 0);
+      if (gap != 0) `T.cycles(gap);
+      tag_b = `CORE.load(port_b, addr_b, SIZE_8, 0, 1, 0, '0, SecondId, 0, 0, 0);
+      start = cycle;
+      while (!(`CORE.result_ready(tag_a) && `CORE.result_ready(tag_b)) && cycle - start < UncachedBound)
+        @(posedge clk_i);
+      if (!holds(`CORE.result_ready(tag_a) && `CORE.result_ready(tag_b),
+                 $sformatf("%s: the loads were not answered in %0d cycles", what, UncachedBound))) break;
+      check(`CORE.result_kind[tag_a] == LD_HIT && `CORE.result_kind[tag_b] == LD_HIT,
+            $sformatf("%s: the loads answered %s and %s", what, `CORE.result_kind[tag_a].name(),
+                      `CORE.result_kind[tag_b].name()));
+      while (!(tn_tb_top.st_idle && tn_tb_top.st_idle_t1) && cycle - start < 4000) @(posedge clk_i);
+      `T.wait_quiet();
+
+      taken_a = load_taken_at(addr_a);
+      taken_b = load_taken_at(addr_b);
+      check(taken_a != 0 && taken_b == taken_a + gap,
+            $sformatf("%s: the ports took the loads in cycles %0d and %0d", what, taken_a, taken_b));
+      read_a = read_index(addr_a);
+      read_b = read_index(addr_b);
+      check(read_a >= 2 && read_b >= 2, $sformatf("%s: the ReadUncached REQs are number %0d and %0d, not behind both stores",
+                                                  what, read_a, read_b));
+      check(read_a < read_b, $sformatf("%s: the ReadUncached of B left before that of A", what));
+      check_uncached_order(what);
+    end
   endtask
 
   // ===========================================================================

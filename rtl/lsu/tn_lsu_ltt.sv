@@ -95,19 +95,84 @@ module tn_lsu_ltt
 
   // UNCACHED ORDER
   // A waiting uncached load is picked like a retry once the uncached stores taken before it
-  // have been sent.
-  logic [LqDepth-1:0] unc_waiting;
-  logic [LqDepth-1:0] unc_due;
+  // have been sent and every uncached load taken before it has left. A load stays open from its
+  // park until the result of the replay that sends it, so one sent back by a full MSHR pool
+  // keeps its place. Of two parks in one cycle, port 0's is the older.
+  logic [LqDepth-1:0]              unc_waiting;
+  logic [LqDepth-1:0]              unc_at_token;  // its stores have been sent
+  logic [LqDepth-1:0]              unc_oldest;
+  logic [LqDepth-1:0]              unc_due;
+  logic [LqDepth-1:0]              unc_open_d, unc_open_q;
+  logic [LqDepth-1:0][LqDepth-1:0] later_d, later_q;  // [i][j], i < j: j parked after i
+  logic [LqDepth-1:0][LqDepth-1:0] taken_before;      // [i][j]: j parked before i
 
   always_comb begin
     for (int i = 0; i < LqDepth; i++) begin
-      unc_waiting[i] = entry_q[i].state == LTT_WAIT_UNC;
-      unc_due[i]     = unc_waiting[i] && entry_q[i].wait_id == MshrIdW'(unc_sent_i);
+      for (int j = 0; j < LqDepth; j++) begin
+        if (j < i) taken_before[i][j] = later_q[j][i];
+        else if (j > i) taken_before[i][j] = !later_q[i][j];
+        else taken_before[i][j] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      unc_waiting[i]  = entry_q[i].state == LTT_WAIT_UNC;
+      unc_at_token[i] = unc_waiting[i] && entry_q[i].wait_id == MshrIdW'(unc_sent_i);
+      unc_oldest[i]   = (taken_before[i] & unc_open_q) == '0;
+      unc_due[i]      = unc_at_token[i] && unc_oldest[i];
     end
   end
 
   assign unc_wait_o = |unc_waiting;
-  assign unc_hold_o = |unc_due;
+  assign unc_hold_o = |unc_at_token;
+
+  always_comb begin
+    unc_open_d = unc_open_q;
+    later_d    = later_q;
+
+    for (int p = 0; p < NumLdPorts; p++) begin
+      logic [LqIdW-1:0] id;
+      id = wr_i[p].lq_id;
+      if (wr_i[p].valid && wr_i[p].kind != LWR_WAIT_UNC) begin
+        unc_open_d[id] = 1'b0;
+      end else if (wr_i[p].valid && !wr_i[p].replay) begin
+        unc_open_d[id] = 1'b1;
+        for (int k = 0; k < LqDepth; k++) begin
+          if (k < int'(id)) later_d[k][id] = 1'b1;
+          if (k > int'(id)) later_d[id][k] = 1'b0;
+        end
+      end
+    end
+
+    for (int k = 0; k < NumRetire; k++) begin
+      if (ret_valid_i[k]) unc_open_d[ret_lq_id_i[k]] = 1'b0;
+    end
+    if (sq_valid_i) unc_open_d = unc_open_d & ~sq_mask_i;
+
+    // Only the pairs above the diagonal are kept
+    for (int i = 0; i < LqDepth; i++) begin
+      for (int j = 0; j <= i; j++) later_d[i][j] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unc_open_q <= '0;
+      later_q    <= '0;
+    end else begin
+      unc_open_q <= unc_open_d;
+      later_q    <= later_d;
+    end
+  end
+
+  `TN_ASSERT_ONEHOT0(OneUncachedDue_A, unc_due)
+  `TN_ASSERT_NEVER(WaitingNotOpen_A, (unc_waiting & ~unc_open_q) != '0)
+  for (genvar i = 0; i < LqDepth; i++) begin : g_unc_checks
+    `TN_ASSERT(OpenEntryBusy_A,
+               unc_open_q[i] |-> entry_q[i].state inside {LTT_WAIT_UNC, LTT_ISSUED})
+  end
 
   // REPLAY PICK
   // Loads woken by an install go first. Loads that must run again after an internal replay
