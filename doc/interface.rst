@@ -1877,9 +1877,10 @@ A plain line (in no read set or write set of a thread with an active
 transaction) gets no abort. The error is only logged and the line poisoned.
 
 A load finds the error in the cycle of its ERROR response (``LDERR_UNCORR``),
-whatever its thread and flags and on either port, and the sets are those of
-the line in that cycle. The load pipe reads R and W in the cycle after it takes
-the load and carries them to the response. A retire of the line in between, or
+whatever its thread and flags and on either port, and also when it waited
+after MISS and was woken by the install. The sets are those of the line in
+that cycle. The load pipe reads R and W in the cycle after it takes
+the load, or the replay of a woken load, and carries them to the response. A retire of the line in between, or
 in the response cycle, adds its thread, and a commit or abort in between
 removes it. A transactional store whose drain writes the line in between is
 not counted as W for that load. A transactional load also aborts its own

@@ -69,7 +69,10 @@ correction lane, and tn_lsu asks for a scrub on ``scrub_req_o``.
 A load with a double-bit error answers ``LDERR_UNCORR`` in C3 and reports
 ``ERR_ECC_UNCORR`` on ``err_o`` with its address cut to the line (offset bits
 zero), as the S and M pipes report it. A misaligned load reports its own byte
-address.
+address. The report goes with the ERROR response, whether the load came from
+the core or is a replay from the table, so every load is reported once. A
+replay that must run again has no error, and a squashed or stale load has no
+response and no report.
 
 The load also raises ``uncorr`` in C3 against every thread whose read or write
 set holds the line. C1 takes the threads from the effective state of the hit

@@ -173,7 +173,8 @@ bits     field         access   meaning
 
 An error belongs to the thread of the load, store, retired entry or
 transaction command that caused it: a misaligned load or store, a load with a
-busy LQ id (the new load's thread), an uncorrectable error found by a load, an
+busy LQ id (the new load's thread), an uncorrectable error found by a load
+(also a load woken after MISS), an
 illegal command or acknowledgement (the port's thread), a transactional or
 uncached transactional access, an access with both ``txn`` and ``susp``, and
 the retire of a noticed load (the entry's thread). Every other error belongs

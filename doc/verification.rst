@@ -2514,6 +2514,14 @@ test                                           covers                           
                                                that have nothing outstanding, one of each in every cycle
                                                for four cycles. ``ERR_COUNT`` must read 8 and
                                                ``EV_BAD_FABRIC`` move by 8
+``woken_uncorr_logged``                        ``ERR_INJ.DATA`` = 2 and loads of words 0 and 4 of an       passes
+                                               absent line, by thread 0 or 1 on both ports in one cycle.
+                                               Both must wait after ``MISS``, and the load of word 0 must
+                                               fail with ``LDERR_UNCORR`` when the install wakes it.
+                                               ``ERR_LOG`` must hold ``ERR_ECC_UNCORR`` from the
+                                               load-store unit with the load's thread and the line's
+                                               address, ``ERR_COUNT`` must read 1, ``EV_ECC_UNCORR``
+                                               move by 1 and ``IRQ_STATUS.ERR`` be set
 ``stride_distance_bound``                      one load PC reads 40 lines at a stride of 2 or 3 lines,     passes
                                                each load after the answer to the one before, for every
                                                ``DEGREE`` from 1 to 4 and ``DISTANCE`` from 1 to 8. No
@@ -3123,9 +3131,13 @@ The properties are:
   (``SuspCorrectedTxnData``). A notice from the pipe names only a load held
   in C1 to C4 that has not been squashed since its C0, and a table replay
   also counts as squashed when its LQ id was squashed in the cycle before its
-  C0, in which the table picked it (``NoticeOfDeadLoad``). The checker
-  follows each load from the pipe's request and replay ports with registers
-  of its own, and reads none of the pipe's stage registers.
+  C0, in which the table picked it (``NoticeOfDeadLoad``). A load reports
+  ``ERR_ECC_UNCORR`` or ``ERR_LD_MISALIGNED`` on ``err_o`` exactly in the
+  cycle of its ERROR response with ``LDERR_UNCORR`` or ``LDERR_MISALIGNED``,
+  whether the core or the table sent it (``ErrorWithAnswer``,
+  ``ErrorCause``). The checker follows each load from the pipe's request and
+  replay ports with registers of its own, and reads none of the pipe's stage
+  registers.
 * tn_lsu_smb: entries leave the store merge buffer in the order they were
   taken (``FreeInOrder``), and every DONE answer that the buffer takes names
   the oldest entry it holds (``DoneInOrder``). The checker keeps its own queue
@@ -3177,8 +3189,8 @@ request from one allocation (tn_mshr), a woken load replayed and a load
 queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), an uncached load
 sent after an older one and two loads parked in one cycle (tn_lsu_ltt order
 cover task, depth 20), a suspended load
-answered REPLAY with ``RPL_TXN``, one answered HIT and a notice of a live
-load in C3 (tn_lsu_pipe, cover depth 8), and a rewind with
+answered REPLAY with ``RPL_TXN``, one answered HIT, a notice of a live
+load in C3 and a table replay that reports a double-bit error (tn_lsu_pipe, cover depth 8), and a rewind with
 drains behind the failed one, an ignored answer of a cancelled drain and a
 DONE answer with three drains in flight (tn_lsu_smb).
 

@@ -1,5 +1,5 @@
-// Isolation properties and notices of squashed loads for one load pipe, bound into every
-// tn_lsu_pipe.
+// Isolation properties, error reports and notices of squashed loads for one load pipe, bound
+// into every tn_lsu_pipe.
 `include "tn_assert.svh"
 
 module tn_lsu_pipe_props
@@ -23,7 +23,8 @@ module tn_lsu_pipe_props
     input logic                             rsp_valid_o,
     input ld_rsp_t                          rsp_o,
     input logic                             cor_valid_o,
-    input lsu_txn_ev_t     [NumThreads-1:0] txn_ev_o
+    input lsu_txn_ev_t     [NumThreads-1:0] txn_ev_o,
+    input err_rep_t                         err_o
 );
 
   // SHADOW PIPE
@@ -149,6 +150,30 @@ module tn_lsu_pipe_props
 
   `TN_ASSERT_NEVER(NoticeOfDeadLoad, (ntc_mask_o & ~live_ids) != '0)
 
+  // ERROR REPORTS
+  // A load answered ERROR for a double-bit error or a misaligned address reports it in the cycle
+  // of that answer, whether the core or the table sent it, and nothing else reports. A load is
+  // answered once, so it reports once.
+  logic       err_answer;
+  logic       err_cause_ok;
+  logic [3:1] from_table_q;  // C1 to C3 hold a table replay
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      from_table_q <= '0;
+    end else begin
+      from_table_q <= {from_table_q[2:1], replay_i.valid};
+    end
+  end
+
+  assign err_answer = rsp_valid_o && rsp_o.kind == LD_ERROR
+                      && rsp_o.err inside {LDERR_MISALIGNED, LDERR_UNCORR};
+  assign err_cause_ok = err_o.cause == (rsp_o.err == LDERR_UNCORR ? ERR_ECC_UNCORR
+                                                                  : ERR_LD_MISALIGNED);
+
+  `TN_ASSERT(ErrorWithAnswer, err_o.valid == err_answer)
+  `TN_ASSERT(ErrorCause, err_o.valid |-> err_cause_ok)
+
   // PROOF
   // Every input is free after reset.
 `ifdef FORMAL
@@ -170,6 +195,8 @@ module tn_lsu_pipe_props
       corrected_txn_window : assert (!(window_q[2] && cor_valid_o));
       abort_txn_window : assert (!(window_q[1] && !sib_q[1] && c3_sib_conflict));
       notice_of_dead_load : assert ((ntc_mask_o & ~live_ids) == '0);
+      error_with_answer : assert (err_o.valid == err_answer);
+      error_cause : assert (!err_o.valid || err_cause_ok);
     end
   end
 
@@ -183,6 +210,8 @@ module tn_lsu_pipe_props
       window_reached : cover (window_q[1] && rsp_valid_o && rsp_o.kind == LD_REPLAY
                               && rsp_o.replay == RPL_TXN);
       notice_reached : cover (stage_q[3].valid && !stage_q[3].dead && ntc_mask_o != '0);
+      replay_uncorr_reported : cover (err_o.valid && err_o.cause == ERR_ECC_UNCORR
+                                      && from_table_q[3]);
     end
   end
 `endif

@@ -16,6 +16,9 @@ module tn_tb_miss_tests
   localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h034;
   localparam logic [31:0] PfOff = 32'h0008_0420;
   localparam logic [31:0] PfNextLine = 32'h0008_0421;
 
@@ -34,6 +37,7 @@ module tn_tb_miss_tests
   `TN_TEST("err_count_misaligned_pair", test_err_count_misaligned_pair())
   `TN_TEST("err_count_misaligned_retire_free", test_err_count_misaligned_retire_free())
   `TN_TEST("err_count_fabric_burst", test_err_count_fabric_burst())
+  `TN_TEST("woken_uncorr_logged", test_woken_uncorr_logged())
   `TN_TEST("stride_distance_bound", test_stride_distance('{2, 3}))
   `TN_TEST("stride_distance_bound_unit", test_stride_distance('{1}))
   `TN_TEST("stride_distance_bound_negative", test_stride_distance('{-1, -2, -3}))
@@ -688,6 +692,70 @@ module tn_tb_miss_tests
     end
     check(met, "the two uncorrectable loads never failed in the same cycle");
     log_clear();
+    `T.wait_quiet();
+  endtask
+
+  // ERR_INJ.DATA = 2 puts a double-bit error into word 0 of the next line filled. Loads of words 0
+  // and 4 of an absent line, by thread 0 or 1 on both ports in one cycle, are answered MISS, and
+  // the one of word 0 fails with LDERR_UNCORR when the install wakes it. Its error must be
+  // logged as ERR_ECC_UNCORR with the line's address, counted once in ERR_COUNT and
+  // EV_ECC_UNCORR, and raise IRQ_STATUS.ERR.
+  task automatic test_woken_uncorr_logged();
+    localparam int unsigned Rounds = 4;
+    merge_check = 1;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.allow_uncorr = 1;
+    `CORE.allow_poison = 1;
+    for (int round = 0; round < Rounds; round++) begin
+      line_addr_t line;
+      thread_t thread;
+      int unsigned bad_port;
+      int tags[NumLdPorts];
+      logic [31:0] prior, log, lo, hi, irq;
+      bit waited;
+      longint unsigned start;
+      string what;
+      thread = thread_t'(round % 2);
+      bad_port = round / 2;
+      line = make_line(72400 + round, 20 + 3 * round);
+      what = $sformatf("round %0d (thread %0d, word 0 on port %0d)", round, thread, bad_port);
+
+      `T.wait_quiet();
+      `T.reg_write(RegErrInj, 32'h0);
+      `T.reg_write(RegErrInj, 32'h2);
+      log_clear();
+      `T.reg_write(RegIrqStatus, 32'hffff_ffff);
+      `T.counter(EV_ECC_UNCORR, prior);
+      for (int p = 0; p < NumLdPorts; p++)
+        tags[p] = `CORE.load(p, addr_of(line) + (p == bad_port ? 0 : 32), SIZE_8, 0, 0, 0, '0, -1, 0, 0, thread);
+      waited = 0;
+      start = cycle;
+      while (!(`CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1])) && cycle - start < 1000) begin
+        if (`CORE.is_waiting(tags[0]) && `CORE.is_waiting(tags[1])) waited = 1;
+        @(posedge clk_i);
+      end
+      `T.reg_write(RegErrInj, 32'h0);
+      if (!holds(`CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]),
+                 $sformatf("%s: the loads were not answered in 1000 cycles", what))) break;
+      check(waited, $sformatf("%s: the loads did not both wait after MISS", what));
+      check(`CORE.result_kind[tags[bad_port]] == LD_ERROR && `CORE.result_err[tags[bad_port]] == LDERR_UNCORR,
+            $sformatf("%s: the load of word 0 answered %s %s", what, `CORE.result_kind[tags[bad_port]].name(),
+                      `CORE.result_err[tags[bad_port]].name()));
+      expect_count(EV_ECC_UNCORR, prior, 1, what);
+      `T.reg_read(RegErrLog, log);
+      `T.reg_read(RegErrAddrLo, lo);
+      `T.reg_read(RegErrAddrHi, hi);
+      `T.reg_read(RegIrqStatus, irq);
+      check(log[12:8] == 5'(ERR_ECC_UNCORR) && log[18:16] == 3'd0 && log[24] == thread,
+            $sformatf("%s: ERR_LOG reads %h, expected ERR_ECC_UNCORR from the load-store unit, thread %0d", what,
+                      log, thread));
+      check({hi[15:0], lo} == addr_of(line), $sformatf("%s: ERR_ADDR reads %h, expected the line address %h", what,
+                                                       {hi[15:0], lo}, addr_of(line)));
+      check(irq[0], $sformatf("%s: IRQ_STATUS reads %h, ERR clear", what, irq));
+    end
+    log_clear();
+    `T.reg_write(RegIrqStatus, 32'hffff_ffff);
     `T.wait_quiet();
   endtask
 

@@ -774,8 +774,7 @@ module tn_lsu_pipe
   assign replay_ev_o = (c3_live && c3_q.kind == LD_REPLAY && (!c3_q.replay || c3_txn_met))
                        ? c3_q.cause : RPL_NONE;
 
-  assign err_o.valid = c3_live && !c3_q.replay
-                       && (c3_q.err == LDERR_MISALIGNED || c3_q.err == LDERR_UNCORR);
+  assign err_o.valid = c3_live && (c3_q.err == LDERR_MISALIGNED || c3_q.err == LDERR_UNCORR);
   assign err_o.cause = (c3_q.err == LDERR_UNCORR) ? ERR_ECC_UNCORR : ERR_LD_MISALIGNED;
   assign err_o.addr = (c3_q.err == LDERR_UNCORR) ? {c3_q.addr[PaW-1:OffW], {OffW{1'b0}}}
                                                  : c3_q.addr;
