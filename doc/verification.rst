@@ -2446,7 +2446,8 @@ two checks.
   the end of an uncached test every message must belong to one access taken,
   every access must have left, and two accesses taken in different cycles must
   leave in that order. Accesses taken in the same cycle may leave in either
-  order.
+  order for this check. ``uncached_waiting_loads_in_order`` checks on its own
+  that of two loads taken in one cycle, port 0's leaves first.
 * Merge full. A ``REPLAY`` with ``RPL_MERGE_FULL`` fails unless ``MergeMax``
   (eight) other loads of the line were waiting after a ``MISS`` within the
   three cycles before the response. A squashed load stays counted for 16 cycles
