@@ -226,13 +226,16 @@ earlier, is taken before it.
 
 An uncached load that finds uncached stores of either thread taken before it
 and not yet sent, or an earlier uncached load not yet sent, is answered MISS
-and waits inside the cache. Its ReadUncached is sent once those stores have
-been sent, and uncached stores taken after it wait until it has been sent.
-The core sees MISS and then HIT, as for any uncached load, and the load counts
-as a miss of its port (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never
-replayed for the uncached stores. A load that
-overlaps a buffered cached store of its own thread is still replayed with
-``RPL_SMB``, since an uncached load never forwards.
+and waits inside the cache. Its ReadUncached is sent once those stores and
+loads have been sent, and uncached stores taken after it wait until it has
+been sent. Loads of both threads that wait at once are sent in the order they
+were taken, whatever their ports and LQ ids. Of two uncached loads accepted in
+one cycle, the one on port 0 is taken first, and a load answered REPLAY is
+taken again when the core issues it again. The core sees MISS and then HIT,
+as for any uncached load, and the load counts as a miss of its port
+(``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never replayed for the uncached
+stores. A load that overlaps a buffered cached store of its own thread is
+still replayed with ``RPL_SMB``, since an uncached load never forwards.
 
 Stores
 ------
@@ -1890,9 +1893,10 @@ A plain line (in no read set or write set of a thread with an active
 transaction) gets no abort. The error is only logged and the line poisoned.
 
 A load finds the error in the cycle of its ERROR response (``LDERR_UNCORR``),
-whatever its thread and flags and on either port, and the sets are those of
-the line in that cycle. The load pipe reads R and W in the cycle after it takes
-the load and carries them to the response. A retire of the line in between, or
+whatever its thread and flags and on either port, and also when it waited
+after MISS and was woken by the install. The sets are those of the line in
+that cycle. The load pipe reads R and W in the cycle after it takes
+the load, or the replay of a woken load, and carries them to the response. A retire of the line in between, or
 in the response cycle, adds its thread, and a commit or abort in between
 removes it. A transactional store whose drain writes the line in between is
 not counted as W for that load. A transactional load also aborts its own

@@ -16,6 +16,9 @@ module tn_tb_miss_tests
   localparam logic [ApbAddrW-1:0] RegErrInj = 12'h008;
   localparam logic [ApbAddrW-1:0] RegErrLog = 12'h020;
   localparam logic [ApbAddrW-1:0] RegErrCount = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h034;
   localparam logic [31:0] PfOff = 32'h0008_0420;
   localparam logic [31:0] PfNextLine = 32'h0008_0421;
 
@@ -27,12 +30,14 @@ module tn_tb_miss_tests
   `TN_TEST("uncached_load_behind_stores", test_uncached_order(1, 0))
   `TN_TEST("uncached_load_behind_own_stores", test_uncached_order(0, 0))
   `TN_TEST("uncached_loads_both_ports_behind_stores", test_uncached_order(1, 1))
+  `TN_TEST("uncached_waiting_loads_in_order", test_uncached_waiting_order())
   `TN_TEST("merge_after_upgrade_snoop", test_merge_after_upgrade_snoop())
   `TN_TEST("merge_on_declined_prefetch", test_merge_on_declined_prefetch())
   `TN_TEST("err_count_uncorr_pair", test_err_count_uncorr_pair())
   `TN_TEST("err_count_misaligned_pair", test_err_count_misaligned_pair())
   `TN_TEST("err_count_misaligned_retire_free", test_err_count_misaligned_retire_free())
   `TN_TEST("err_count_fabric_burst", test_err_count_fabric_burst())
+  `TN_TEST("woken_uncorr_logged", test_woken_uncorr_logged())
   `TN_TEST("stride_distance_bound", test_stride_distance('{2, 3}))
   `TN_TEST("stride_distance_bound_unit", test_stride_distance('{1}))
   `TN_TEST("stride_distance_bound_negative", test_stride_distance('{-1, -2, -3}))
@@ -363,6 +368,87 @@ module tn_tb_miss_tests
                    `CORE.replay_count[RPL_SMB]));
   endtask
 
+  function automatic bit holds(bit ok, string reason);
+    check(ok, reason);
+    return ok;
+  endfunction
+
+  // The first ReadUncached REQ of a word in the log, or -1
+  function automatic int read_index(logic [PaW-1:0] addr);
+    foreach (unc_req_log[r]) if (unc_req_log[r].load && unc_req_log[r].addr == addr) return r;
+    return -1;
+  endfunction
+
+  // The cycle in which the port took the uncached load of a word, or 0
+  function automatic longint unsigned load_taken_at(logic [PaW-1:0] addr);
+    foreach (unc_taken[k]) if (unc_taken[k].load && unc_taken[k].addr == addr) return unc_taken[k].at;
+    return 0;
+  endfunction
+
+  // Two uncached stores of one thread are buffered, the second behind the first's write
+  // acknowledgement. Thread 0 then issues an uncached load A with LQ id 40 and, 0 to 4 cycles
+  // later, a load B with LQ id 4. Both wait behind the stores, and A's ReadUncached must leave
+  // first, also when both are taken in one cycle, A on port 0 and B on port 1.
+  task automatic test_uncached_waiting_order();
+    localparam int unsigned Rounds = 10;
+    localparam int unsigned FirstId = 40;
+    localparam int unsigned SecondId = 4;
+    merge_check = 1;
+    for (int round = 0; round < Rounds; round++) begin
+      thread_t store_thread;
+      int unsigned gap, port_a, port_b;
+      logic [PaW-1:0] addr_a, addr_b;
+      int tag_a, tag_b;
+      int read_a, read_b;
+      longint unsigned start, taken_a, taken_b;
+      string what;
+      store_thread = thread_t'(round % 2);
+      gap = round < 8 ? 1 + round / 2 : 0;
+      port_a = round < 8 ? (round / 2) % 2 : 0;
+      port_b = round < 8 ? round % 2 : 1;
+      addr_a = LoadBase + 48'h4000 + 16 * round;
+      addr_b = addr_a + 8;
+      what = $sformatf("round %0d (stores of thread %0d, B %0d cycles after A, ports %0d and %0d)", round,
+                       store_thread, gap, port_a, port_b);
+      `T.wait_quiet();
+      unc_clear();
+
+      for (int k = 0; k < 2; k++) begin
+        logic [PaW-1:0] addr;
+        addr = StoreBase + 48'h8000 + 64 * (2 * round + k);
+        `CORE.store(addr, `T.fresh_data(addr, 8'hff), 8'hff, 0, 1, 0, store_thread);
+      end
+      start = cycle;
+      while (unc_req_log.size() == 0 && cycle - start < 200) @(posedge clk_i);
+      if (!holds(unc_req_log.size() != 0, $sformatf("%s: the first uncached store was not sent", what))) break;
+
+      tag_a = `CORE.load(port_a, addr_a, SIZE_8, 0, 1, 0, '0, FirstId, 0, 0, 0);
+      if (gap != 0) `T.cycles(gap);
+      tag_b = `CORE.load(port_b, addr_b, SIZE_8, 0, 1, 0, '0, SecondId, 0, 0, 0);
+      start = cycle;
+      while (!(`CORE.result_ready(tag_a) && `CORE.result_ready(tag_b)) && cycle - start < UncachedBound)
+        @(posedge clk_i);
+      if (!holds(`CORE.result_ready(tag_a) && `CORE.result_ready(tag_b),
+                 $sformatf("%s: the loads were not answered in %0d cycles", what, UncachedBound))) break;
+      check(`CORE.result_kind[tag_a] == LD_HIT && `CORE.result_kind[tag_b] == LD_HIT,
+            $sformatf("%s: the loads answered %s and %s", what, `CORE.result_kind[tag_a].name(),
+                      `CORE.result_kind[tag_b].name()));
+      while (!(tn_tb_top.st_idle && tn_tb_top.st_idle_t1) && cycle - start < 4000) @(posedge clk_i);
+      `T.wait_quiet();
+
+      taken_a = load_taken_at(addr_a);
+      taken_b = load_taken_at(addr_b);
+      check(taken_a != 0 && taken_b == taken_a + gap,
+            $sformatf("%s: the ports took the loads in cycles %0d and %0d", what, taken_a, taken_b));
+      read_a = read_index(addr_a);
+      read_b = read_index(addr_b);
+      check(read_a >= 2 && read_b >= 2, $sformatf("%s: the ReadUncached REQs are number %0d and %0d, not behind both stores",
+                                                  what, read_a, read_b));
+      check(read_a < read_b, $sformatf("%s: the ReadUncached of B left before that of A", what));
+      check_uncached_order(what);
+    end
+  endtask
+
   // ===========================================================================
   // MERGES
   // ===========================================================================
@@ -606,6 +692,70 @@ module tn_tb_miss_tests
     end
     check(met, "the two uncorrectable loads never failed in the same cycle");
     log_clear();
+    `T.wait_quiet();
+  endtask
+
+  // ERR_INJ.DATA = 2 puts a double-bit error into word 0 of the next line filled. Loads of words 0
+  // and 4 of an absent line, by thread 0 or 1 on both ports in one cycle, are answered MISS, and
+  // the one of word 0 fails with LDERR_UNCORR when the install wakes it. Its error must be
+  // logged as ERR_ECC_UNCORR with the line's address, counted once in ERR_COUNT and
+  // EV_ECC_UNCORR, and raise IRQ_STATUS.ERR.
+  task automatic test_woken_uncorr_logged();
+    localparam int unsigned Rounds = 4;
+    merge_check = 1;
+    `T.expect_clean_log = 0;
+    `T.reg_write(RegPfCtrl, PfOff);
+    `CORE.allow_uncorr = 1;
+    `CORE.allow_poison = 1;
+    for (int round = 0; round < Rounds; round++) begin
+      line_addr_t line;
+      thread_t thread;
+      int unsigned bad_port;
+      int tags[NumLdPorts];
+      logic [31:0] prior, log, lo, hi, irq;
+      bit waited;
+      longint unsigned start;
+      string what;
+      thread = thread_t'(round % 2);
+      bad_port = round / 2;
+      line = make_line(72400 + round, 20 + 3 * round);
+      what = $sformatf("round %0d (thread %0d, word 0 on port %0d)", round, thread, bad_port);
+
+      `T.wait_quiet();
+      `T.reg_write(RegErrInj, 32'h0);
+      `T.reg_write(RegErrInj, 32'h2);
+      log_clear();
+      `T.reg_write(RegIrqStatus, 32'hffff_ffff);
+      `T.counter(EV_ECC_UNCORR, prior);
+      for (int p = 0; p < NumLdPorts; p++)
+        tags[p] = `CORE.load(p, addr_of(line) + (p == bad_port ? 0 : 32), SIZE_8, 0, 0, 0, '0, -1, 0, 0, thread);
+      waited = 0;
+      start = cycle;
+      while (!(`CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1])) && cycle - start < 1000) begin
+        if (`CORE.is_waiting(tags[0]) && `CORE.is_waiting(tags[1])) waited = 1;
+        @(posedge clk_i);
+      end
+      `T.reg_write(RegErrInj, 32'h0);
+      if (!holds(`CORE.result_ready(tags[0]) && `CORE.result_ready(tags[1]),
+                 $sformatf("%s: the loads were not answered in 1000 cycles", what))) break;
+      check(waited, $sformatf("%s: the loads did not both wait after MISS", what));
+      check(`CORE.result_kind[tags[bad_port]] == LD_ERROR && `CORE.result_err[tags[bad_port]] == LDERR_UNCORR,
+            $sformatf("%s: the load of word 0 answered %s %s", what, `CORE.result_kind[tags[bad_port]].name(),
+                      `CORE.result_err[tags[bad_port]].name()));
+      expect_count(EV_ECC_UNCORR, prior, 1, what);
+      `T.reg_read(RegErrLog, log);
+      `T.reg_read(RegErrAddrLo, lo);
+      `T.reg_read(RegErrAddrHi, hi);
+      `T.reg_read(RegIrqStatus, irq);
+      check(log[12:8] == 5'(ERR_ECC_UNCORR) && log[18:16] == 3'd0 && log[24] == thread,
+            $sformatf("%s: ERR_LOG reads %h, expected ERR_ECC_UNCORR from the load-store unit, thread %0d", what,
+                      log, thread));
+      check({hi[15:0], lo} == addr_of(line), $sformatf("%s: ERR_ADDR reads %h, expected the line address %h", what,
+                                                       {hi[15:0], lo}, addr_of(line)));
+      check(irq[0], $sformatf("%s: IRQ_STATUS reads %h, ERR clear", what, irq));
+    end
+    log_clear();
+    `T.reg_write(RegIrqStatus, 32'hffff_ffff);
     `T.wait_quiet();
   endtask
 
