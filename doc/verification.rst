@@ -3160,7 +3160,11 @@ of 50 to 80 timed out at 900 s in the induction step. The two repair tasks
 of the tn_tag job came later. With them, ``make formal FORMAL_PROOFS=tn_tag
 JOBS=1`` passed in 265 s under a load average of 11 to 13, with the job's
 five tasks run side by side (211 s for the bounded repair task and 264 s
-for its cover task). Every job except tn_fabric also has a cover task, and a cover
+for its cover task). After the fill buffer began to answer the M pipe's victim
+query, ``make formal FORMAL_PROOFS='tn_lsu_ltt tn_mshr tn_mshr_fb' JOBS=2``
+passed with tn_lsu_ltt in 42 s, tn_mshr in 14 s and tn_mshr_fb in 41 s, and
+``make formal FORMAL_PROOFS=tn_tag JOBS=1`` passed in 335 s, on a machine
+shared with other jobs. Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
 decided in one cycle (tn_txn), an entry freed and a full buffer (tn_wb), a
