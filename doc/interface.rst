@@ -232,8 +232,11 @@ one cycle, the one on port 0 is taken first, and a load answered REPLAY is
 taken again when the core issues it again. The core sees MISS and then HIT,
 as for any uncached load, and the load counts as a miss of its port
 (``EV_LD0_MISS`` or ``EV_LD1_MISS``). It is never replayed for the uncached
-stores. A load that overlaps a buffered cached store of its own thread is
-still replayed with ``RPL_SMB``, since an uncached load never forwards.
+stores. A load that overlaps a buffered cached store of its own thread when
+the core issues it is still replayed with ``RPL_SMB``, since an uncached load
+never forwards. A waiting load can meet only cached stores taken after it, so
+it keeps its place and its ReadUncached is sent in its turn, whatever cached
+stores of its thread it overlaps by then.
 
 Stores
 ------

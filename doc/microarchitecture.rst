@@ -302,7 +302,10 @@ below between the buffer, the load pipes and the load tracking table.
 * A parked entry is picked like a retry once ``unc_sent_o`` equals its token
   and no uncached load taken before it is still open (see below). The replay
   carries ``unsent``, so it sends its miss instead of reading the fill buffer.
-  If no MSHR is free, it returns to ``LTT_WAIT_UNC``.
+  If no MSHR is free, it returns to ``LTT_WAIT_UNC``. C1 ignores an overlap
+  with cached store buffer entries for it, because they were all taken after
+  the load. Waiting for such an entry could deadlock, since the entry can sit
+  behind the uncached store that the load holds.
 * From C2 of a parked load, and from C0 of its replay, until its result in C3,
   the load raises ``unc_hold_i`` while its token equals ``unc_sent_o``. The
   buffer then does not offer its head uncached store. Loads are pushed ahead

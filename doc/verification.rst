@@ -794,6 +794,14 @@ test                          covers                                            
                               ReadUncached between the writes taken before and after it
                               (``unc_load_beside_stores_both``: both threads poll, on both
                               ports)
+``unc_waiting_own_store``     thread 0 buffers two uncached stores, the second behind the     passes
+                              first's write acknowledgement (L2 latency 60 to 80 cycles),
+                              and an uncached load that waits. After its ``MISS``, with one
+                              more uncached store between in two of the four rounds, a
+                              cached store of thread 0 writes half of the word. The load
+                              must return ``HIT`` with the reference model's word, and its
+                              one ReadUncached must leave after both earlier WriteUncached,
+                              before the later one and before the cached store can drain
 ``poison``                    a poisoned fill gives ``LDERR_POISON`` and logs                 passes
                               ``ERR_POISON_FILL``, a full peer write clears it
 ``ecc_uncorr``                a double-bit injection gives ``LDERR_UNCORR``, logs             passes
@@ -3136,7 +3144,9 @@ The properties are:
   ``ERR_ECC_UNCORR`` or ``ERR_LD_MISALIGNED`` on ``err_o`` exactly in the
   cycle of its ERROR response with ``LDERR_UNCORR`` or ``LDERR_MISALIGNED``,
   whether the core or the table sent it (``ErrorWithAnswer``,
-  ``ErrorCause``). The checker follows each load from the pipe's request and
+  ``ErrorCause``). A table replay marked ``unsent`` leaves C3 sent, parked
+  again or answered, never as a retry or sent back to the core
+  (``UnsentNotRetried``). The checker follows each load from the pipe's request and
   replay ports with registers of its own, and reads none of the pipe's stage
   registers.
 * tn_lsu_smb: entries leave the store merge buffer in the order they were
@@ -3176,6 +3186,8 @@ JOBS=1`` passed in 265 s under a load average of 11 to 13, with the job's
 five tasks run side by side (211 s for the bounded repair task and 264 s
 for its cover task). The two order tasks of the tn_lsu_ltt job also came later.
 With them, ``make formal FORMAL_PROOFS=tn_lsu_ltt JOBS=1`` passed in 13 s.
+With ``UnsentNotRetried``, ``make formal FORMAL_PROOFS=tn_lsu_pipe JOBS=1``
+passed in 4 s.
 Every job except tn_fabric also has a cover task, and a cover
 that is not reached fails the target: a prefetched line checked by a peer
 SnpInvalid and a W line that aborts (tn_conflict), a commit and an abort
@@ -3191,7 +3203,8 @@ queued for longer than ``LqDepth`` cycles (tn_lsu_ltt), an uncached load
 sent after an older one and two loads parked in one cycle (tn_lsu_ltt order
 cover task, depth 20), a suspended load
 answered REPLAY with ``RPL_TXN``, one answered HIT, a notice of a live
-load in C3 and a table replay that reports a double-bit error (tn_lsu_pipe, cover depth 8), and a rewind with
+load in C3, a table replay that reports a double-bit error and an unsent
+replay that meets a store buffer overlap and is sent (tn_lsu_pipe, cover depth 8), and a rewind with
 drains behind the failed one, an ignored answer of a cancelled drain and a
 DONE answer with three drains in flight (tn_lsu_smb).
 
@@ -3223,7 +3236,9 @@ The assumptions are:
   would stall M1 for ever.
 * tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
   load pipe this includes tag answers, store buffer matches and replays that
-  no neighbour would give, which only widens the proof.
+  no neighbour would give, which only widens the proof. The one exception is
+  that a replay marked ``unsent`` is uncached, because the table marks only a
+  parked uncached load.
 * tn_lsu_smb sees a model of the S pipe instead of tn_tag: a queue of up to
   seven drains taken, answered in the order taken. An answer may be any result
   except that a drain behind a failed drain of its epoch is cancelled (or

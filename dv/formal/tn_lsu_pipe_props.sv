@@ -24,7 +24,8 @@ module tn_lsu_pipe_props
     input ld_rsp_t                          rsp_o,
     input logic                             cor_valid_o,
     input lsu_txn_ev_t     [NumThreads-1:0] txn_ev_o,
-    input err_rep_t                         err_o
+    input err_rep_t                         err_o,
+    input ltt_wr_t                          ltt_wr_o
 );
 
   // SHADOW PIPE
@@ -174,8 +175,31 @@ module tn_lsu_pipe_props
   `TN_ASSERT(ErrorWithAnswer, err_o.valid == err_answer)
   `TN_ASSERT(ErrorCause, err_o.valid |-> err_cause_ok)
 
+  // UNSENT REPLAYS
+  // A table replay of an uncached load that is not yet sent leaves C3 sent, parked again or
+  // answered. As a plain retry it would read the fill buffer slot named by its token.
+  logic [3:1] unsent_q;     // C1 to C3 hold an unsent replay
+  logic [3:2] unsent_smb_q;  // that met a store buffer overlap in C1
+  logic       unsent_kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q     <= '0;
+      unsent_smb_q <= '0;
+    end else begin
+      unsent_q     <= {unsent_q[2:1], replay_i.valid && replay_i.unsent};
+      unsent_smb_q <= {unsent_smb_q[2], unsent_q[1] && smb_match_i.overlap};
+    end
+  end
+
+  assign unsent_kept = !(unsent_q[3] && ltt_wr_o.valid)
+                       || ltt_wr_o.kind inside {LWR_WAIT_MSHR, LWR_WAIT_SLOT, LWR_WAIT_UNC, LWR_DONE};
+
+  `TN_ASSERT(UnsentNotRetried, unsent_kept)
+
   // PROOF
-  // Every input is free after reset.
+  // Every input is free after reset, except that a table replay marked unsent is uncached, as
+  // only a parked uncached load is.
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -183,6 +207,7 @@ module tn_lsu_pipe_props
 
   always @(*) begin
     if (init_q) assume (!rst_ni);
+    if (replay_i.valid && replay_i.unsent) assume (replay_i.uncached);
   end
 
   always @(*) begin
@@ -197,6 +222,7 @@ module tn_lsu_pipe_props
       notice_of_dead_load : assert ((ntc_mask_o & ~live_ids) == '0);
       error_with_answer : assert (err_o.valid == err_answer);
       error_cause : assert (!err_o.valid || err_cause_ok);
+      unsent_not_retried : assert (unsent_kept);
     end
   end
 
@@ -212,6 +238,8 @@ module tn_lsu_pipe_props
       notice_reached : cover (stage_q[3].valid && !stage_q[3].dead && ntc_mask_o != '0);
       replay_uncorr_reported : cover (err_o.valid && err_o.cause == ERR_ECC_UNCORR
                                       && from_table_q[3]);
+      unsent_met_store : cover (unsent_smb_q[3] && ltt_wr_o.valid
+                                && ltt_wr_o.kind == LWR_WAIT_MSHR);
     end
   end
 `endif

@@ -320,6 +320,7 @@ module tn_lsu_pipe
   logic       c1_txn_met;
   logic       c1_past_smb;
   logic       c1_forward;
+  logic       c1_unc_smb;
 
   assign c1_set = c1_q.addr[OffW+SetW-1:OffW];
   assign c1_active = txn_i[c1_q.thread].active;
@@ -359,6 +360,13 @@ module tn_lsu_pipe
   // from that oldest entry when it covers, and reads the line otherwise.
   assign c1_past_smb = c1_q.holds_slot && smb_match_i.overlap && !smb_match_i.forward;
   assign c1_forward  = smb_match_i.forward || (c1_past_smb && smb_match_i.oldest_covers);
+
+  // WAITING UNCACHED LOADS
+  // A core uncached load that overlaps a cached store of its thread is replayed, never parked,
+  // so every such store that a waiting load meets was taken after it and the load is sent at its
+  // token. Waiting for the store to drain could deadlock, because the load holds the next
+  // uncached store and the cached store can sit behind that one in the buffer.
+  assign c1_unc_smb = smb_match_i.overlap && !c1_q.unsent;
 
   // WRITE SETS
   // A line W of a thread is lost at that thread's abort pulse. C1 reads the state with the pulse
@@ -466,8 +474,8 @@ module tn_lsu_pipe
     end else if (c1_from_buffer) begin
       c2_d.path = PATH_BUFFER;
     end else if (c1_q.uncached) begin
-      c2_d.path  = smb_match_i.overlap ? PATH_REPLAY : PATH_MISS;
-      c2_d.cause = smb_match_i.overlap ? RPL_SMB : RPL_NONE;
+      c2_d.path  = c1_unc_smb ? PATH_REPLAY : PATH_MISS;
+      c2_d.cause = c1_unc_smb ? RPL_SMB : RPL_NONE;
       // A table replay is sent only once its token is due, and holds the next store
       c2_d.unc_token = c1_q.replay ? unc_sent_i : unc_taken_i;
       c2_d.unc_park  = !c1_q.replay && !smb_match_i.overlap
