@@ -841,10 +841,39 @@ rule above, no Upgrade allocated in between can match.
 compare against ``evict_i``.
 ``EvictAnnounced`` in tn_tag and tn_mshr checks the announcement.
 
-With the registers, M2's go and retry, ``m_loss_o``, the token that the S1
-drain decision reads and every tn_tag output behind them wait on no input of
-tn_tag except ``rs_track_i``, which is a register of tn_conflict. The answers
-of tn_wb wait on its acknowledgements and WDAT handshake, which come from
+M1 also decides M2's go and registers it. It takes the next value of every
+term of M2's check, so the flops hold in M2 what the check gives from M2's own
+registers:
+
+==========================================  ==================================================
+M2's check reads                            M1 forms it from
+==========================================  ==================================================
+the op (valid, install, evict)              the op that M1 passes on
+the line's state                            the M1 row with the writes and pulses of M1
+                                            applied, at the way chosen for M2
+``rs_track_q`` (tn_tag's copy)              ``rs_track_next_i``
+``m2_wb_hit_q``, ``wb_free_q``,             ``wb_m_hit_i``, ``wb_free_next_i``,
+``ntc_free_q``                              ``ntc_free_next_i``
+the token and the reservations of S2 to S6  the token's next value and the reservations that
+                                            S2 to S6 will hold (``reserved_next_o``)
+==========================================  ==================================================
+
+The pulses of M2 are the one term that M1 cannot know in time, because they
+follow from tn_txn's decision and the S1 snoop abort of the M1 cycle. They
+matter only for a clean victim when no notice entry is free: it goes while
+some thread that does not track keeps its R bit, and a pulse of that thread
+clears the bit, so the victim then needs an entry. M1 registers whether the
+go is sure, whether it waits on the pulses, and the untracked R bits, and M2
+ends the decision with one AND-OR on its own copy of the pulses. The victim
+of an eviction is never in a write set (``EvictFromWriteSet``), so no pulse
+changes its MESI state, and the dirty test needs no pulse.
+
+M2's go and retry, ``m_loss_o``, the state write, the token that the S1 drain
+decision reads, ``evict_next_o`` and the victim's row read on ``prd_req_o``
+therefore start at flops of M2 with at most that AND-OR in front.
+``GoDecidedAhead`` checks the go against M2's check in every cycle, so a term
+added to the check must also be given its next value in M1. The answers of
+tn_wb wait on its acknowledgements and WDAT handshake, which come from
 tn_fabric, and end at a register of tn_tag or tn_mshr.
 
 Install priority
@@ -1594,6 +1623,13 @@ readers from the next cycle. ``rs_track_q``, ``rs_idle_q`` (per thread,
 from the next state beside ``rs_state_q``, which adds five flops to the table
 below.
 
+tn_conflict also drives ``rs_track_next_o``, the value that ``rs_track_q``
+loads at the next edge. Its one reader is tn_tag, which registers it into a
+copy of ``rs_track_q`` for M2 (Tag unit timing). ``TagTrackCopy`` in tn_l1d
+checks that the copy equals ``rs_track_o`` in every cycle. The path runs from
+tn_txn's ``outer_begin`` and tn_fabric's acknowledgement through the next
+state of tn_conflict into that flop.
+
 ``rs_idle_o`` is the one output with the pending pulse applied. Its only
 reader is tn_fabric, which judges bad marks against it, and interface.rst
 makes a thread whose pulse leaves TRACK with ``marked_q`` clear IDLE in the
@@ -1835,6 +1871,56 @@ register, from ``ret_lq_id_i`` through the retire's R write in ``state_d``, and
 from the M2 register. A run of the tree before the bad-mark change in
 tn_conflict gave 7 ps, on the path from the M5 register through the S0 pick,
 which shows how much the estimate moves between runs.
+
+M2 reads its line from a register as well. In M1, ``st_ln_ref_next_o`` names
+the set of M1 and the way that M2 will hold (the victim, the hit way of an
+Upgrade or the repair's way), for every op in M1, whether it moves on or not.
+tn_tag_state applies the writes and pulses of M1 to the M row, selects that
+way last, because it comes late from the victim choice, and registers the
+line. The register holds what ``state_q`` holds for M2's line, which M2 used
+to read from one line of 1,024 behind its set and way. M2 applies its pulses
+to it for the victim marks, ``evict_o`` and the lost tag, as before.
+
+tn_tag keeps a copy of tn_conflict's ``rs_track_q``, loaded from
+``rs_track_next_o``, as it keeps one of tn_txn's state. With the line
+register and the copy, M1 decides M2's go from the next values of everything
+M2 checks (Eviction point), and ``m_loss_o`` leaves the unit from a flop
+through one AND-OR. M1 does not apply the pulses of M2, because they come from
+``txn_next_i`` and ``snp_abort_i``, which end the longest chains between the
+units (a retire's R bit through the S1 check and tn_txn back into tn_tag's
+copy). M2 reads them from a copy of its own, so the decision does not wait on
+the fanout of the pulse flops. The S pipe gives M2 its reservations as an OR
+of the stages, not as a test of the count that S1 compares with the free
+entries.
+
+Assertions tie the early values to the late ones:
+
+=====================  ============================================================
+assertion              check
+=====================  ============================================================
+``MLineStale``         the line register equals ``state_q`` at its set and way
+``MLineLate``          M2's view equals the view of the array read at M2's set and
+                       way, which M2 used before
+``MLineOutsideRow``    M1's line lies in the registered M row
+``M2LineFromM1``       M2's set and way are those that M1 named
+``ReservedAhead``      the next reservations equal those of the next cycle
+``PulseCopy``          M2's copy of the pulses equals the pulses
+``UntrackedOfView``    the untracked threads equal the rule with the pulses applied
+``EvictFromWriteSet``  no victim that M1 passes on for eviction is in a write set
+``GoDecidedAhead``     the registered go equals M2's own check
+``LossIsStateWrite``   ``m_loss_o`` is valid exactly with M2's state write
+``LossLine``           and then names its set and way
+``TagTrackCopy``       tn_tag's copy equals ``rs_track_o`` (in tn_l1d)
+=====================  ============================================================
+
+``make budgets``, run from the committed ``syn/tn_l1d.sdc``, gives tn_tag's
+``m_loss_o`` 200 ps from the edge to the port instead of 1,020 ps, and the
+factor of the block goes from 0.707 to 0.962. The limiting chain is now the
+retire itself: ``m_loss_o`` into tn_lsu's ``ret_rset_o`` (655 ps), the S1 check
+to ``abort_o`` (830 ps), and tn_txn's ``txn_next_o`` back into tn_tag's copy.
+``make synth`` still meets the clock, with 15 ps beyond the block's setup
+margin, and its worst path now runs from the pulse flops through M1's victim
+choice into the register of M2's go.
 
 Fabric
 ~~~~~~

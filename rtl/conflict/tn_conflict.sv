@@ -49,6 +49,7 @@ module tn_conflict
     input  logic                         rs_clear_gnt_i,
     input  logic                         rs_clear_ack_i,
     output thread_mask_t                 rs_track_o,
+    output thread_mask_t                 rs_track_next_o,  // rs_track_o of the next cycle
     output thread_mask_t                 rs_idle_o,        // IDLE with the pending pulse applied
     output logic                         clear_busy_o,
     output rs_state_e   [NumThreads-1:0] rs_state_o,
@@ -65,6 +66,7 @@ module tn_conflict
   thread_mask_t               marked_q;
   thread_mask_t               marked_d;
   thread_mask_t               rs_track_q;
+  thread_mask_t               rs_track_d;
   thread_mask_t               rs_idle_q;     // before the pending pulse
   thread_mask_t               clear_q;
   thread_mask_t               clear_d;
@@ -150,6 +152,12 @@ module tn_conflict
     end
   end
 
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      rs_track_d[thread] = rs_state_d[thread] == RS_TRACK;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_state_q   <= {NumThreads{RS_IDLE}};
@@ -165,8 +173,8 @@ module tn_conflict
       marked_q     <= marked_d;
       clear_q      <= clear_d;
       clear_busy_q <= clear_d != '0;
+      rs_track_q   <= rs_track_d;
       for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        rs_track_q[thread] <= rs_state_d[thread] == RS_TRACK;
         rs_idle_q[thread]  <= rs_state_d[thread] == RS_IDLE;
       end
     end
@@ -177,6 +185,7 @@ module tn_conflict
   // in the pulse cycle.
   assign rs_idle_o    = rs_idle_q | (rs_track_q & ~marked_q & pulse);
   assign rs_track_o   = rs_track_q;
+  assign rs_track_next_o = rs_track_d;
   assign clear_busy_o = clear_busy_q;
   assign rs_state_o   = rs_state_q;
 

@@ -77,7 +77,7 @@ module tn_tag
     input  abort_req_t [NumThreads-1:0] snp_abort_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output abort_req_t [NumThreads-1:0] abort_o,
-    input  thread_mask_t                rs_track_i,  // registered, before the pulses
+    input  thread_mask_t                rs_track_next_i,  // tn_conflict's next rs_track_q
 
     // CONFIGURATION AND STATUS
     input  cfg_t     cfg_i,
@@ -151,6 +151,7 @@ module tn_tag
   thread_mask_t                  txn_active;
   thread_mask_t                  txn_commit;
   thread_mask_t                  txn_abort;
+  thread_mask_t                  txn_pulse_next;
 
   always_comb begin
     txn_d = txn_next_i;
@@ -174,11 +175,24 @@ module tn_tag
     end
   end
 
+  // tn_conflict's tracking flops are copied the same way, so that M2's eviction decision
+  // starts at flops of this unit alone. tn_l1d asserts that the copy equals rs_track_o.
+  thread_mask_t rs_track_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_track_q <= '0;
+    end else begin
+      rs_track_q <= rs_track_next_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       txn_active[t] = txn_q[t].active;
       txn_commit[t] = txn_q[t].commit_q;
       txn_abort[t]  = txn_q[t].abort_q;
+      txn_pulse_next[t] = txn_d[t].commit_q || txn_d[t].abort_q;
     end
   end
 
@@ -194,7 +208,9 @@ module tn_tag
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_st_rd;
   line_ref_t                                 s2_ln_ref;
   line_state_t                               s2_ln;
+  line_ref_t   [           0:0]              st_ln_ref_next;
   line_ref_t   [           0:0]              st_ln_ref;
+  line_state_t [           0:0]              st_ln_next;
   line_state_t [           0:0]              st_ln;
   line_ref_t                                 snp_wr;
   mesi_e                                     snp_mesi;
@@ -227,7 +243,9 @@ module tn_tag
       .s_rd_raw_o    (s_row),
       .s2_ref_i      (s2_ln_ref),
       .s2_state_o    (s2_ln),
+      .ln_ref_next_i (st_ln_ref_next),
       .ln_ref_i      (st_ln_ref),
+      .ln_state_next_o(st_ln_next),
       .ln_state_o    (st_ln),
       .lp_rd_en_i    (lp_st_rd_en),
       .lp_rd_set_i   (lp_st_rd_set),
@@ -403,17 +421,19 @@ module tn_tag
   /* verilator lint_off UNUSEDSIGNAL */
   logic s_token_take;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic token_d;
   logic s_reserved;
+  logic s_reserved_next;
   logic m_token_take;
   logic m_token_release;
+
+  assign token_d = m_token_take || (token_q && !m_token_release);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= 1'b0;
-    end else if (m_token_take) begin
-      token_q <= 1'b1;
-    end else if (m_token_release) begin
-      token_q <= 1'b0;
+    end else begin
+      token_q <= token_d;
     end
   end
 
@@ -511,6 +531,7 @@ module tn_tag
       .token_busy_i      (token_q || m_token_take),
       .token_take_o      (s_token_take),
       .reserved_o        (s_reserved),
+      .reserved_next_o   (s_reserved_next),
       .prd_req_o         (prd_req_o[0]),
       .prd_rsp_i         (prd_rsp_i[0]),
       .dwr_req_o         (dwr_req_o[0]),
@@ -565,6 +586,7 @@ module tn_tag
       .wb_free_next_i   (wb_free_next_i),
       .ntc_free_next_i  (ntc_free_next_i),
       .token_busy_i     (token_q || s_reserved),
+      .token_busy_next_i(token_d || s_reserved_next),
       .token_take_o     (m_token_take),
       .token_release_o  (m_token_release),
       .prd_req_o        (prd_req_o[1]),
@@ -582,7 +604,9 @@ module tn_tag
       .tag_wr_flip0_o   (tag_wr_flip0),
       .st_rd_set_o      (st_rd_set[0]),
       .st_rd_i          (st_rd[0]),
+      .st_ln_ref_next_o (st_ln_ref_next[0]),
       .st_ln_ref_o      (st_ln_ref[0]),
+      .st_ln_next_i     (st_ln_next[0]),
       .st_ln_i          (st_ln[0]),
       .inval_wr_o       (inval_wr),
       .inst_wr_o        (inst_wr),
@@ -619,7 +643,9 @@ module tn_tag
       .blk_set_o        (blk_set),
       .txn_i            (txn_q),
       .cfg_i            (cfg_i),
-      .rs_track_i       (rs_track_i),
+      .rs_track_i       (rs_track_q),
+      .rs_track_next_i  (rs_track_next_i),
+      .pulse_next_i     (txn_pulse_next),
       .ev_fill_o        (ev_fill),
       .ev_mark_install_o(ev_mark_install),
       .ev_old_mark_o    (ev_old_mark),

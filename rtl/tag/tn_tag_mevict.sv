@@ -32,8 +32,12 @@ module tn_tag_mevict
     // TAG COPIES, LINE STATE AND PSEUDO-LRU
     input  logic        [NumTagCopies-1:0][TagRowW-1:0] tag_row_i,
     input  line_state_t [     NumWays-1:0]              st_rd_i,         // row of the M1 set
+    output line_ref_t                                   st_ln_ref_next_o, // the line of M2, in M1
     output line_ref_t                                   st_ln_ref_o,
-    input  line_state_t                                 st_ln_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // M1 reads only MESI and R
+    input  line_state_t                                 st_ln_next_i,    // M2's line, in M1
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  line_state_t                                 st_ln_i,         // with the pulse view
     output set_t                                        plru_rd_set_o,
     input  logic        [       PlruW-1:0]              plru_bits_i,
     output line_ref_t                                   inval_wr_o,
@@ -46,6 +50,7 @@ module tn_tag_mevict
     input  logic        wb_free_next_i,
     input  logic        ntc_free_next_i,
     input  logic        token_busy_i,
+    input  logic        token_busy_next_i,
     output logic        token_take_o,
     output line_query_t evict_next_o,     // the line of evict_o in the next cycle
 
@@ -58,6 +63,8 @@ module tn_tag_mevict
     input  txn_state_t   [NumThreads-1:0] txn_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  thread_mask_t                  rs_track_i,   // registered, before the pulses
+    input  thread_mask_t                  rs_track_next_i,
+    input  thread_mask_t                  pulse_next_i,  // the pulses of the next cycle
     output logic                          lost_o,
     output logic                          dirty_lost_o,
     output thread_mask_t                  txn_lost_o,   // threads whose R or W the lost line had
@@ -210,6 +217,12 @@ module tn_tag_mevict
   assign wb_m_query_o.valid = m1_fill_o && m1_valid_ways[m1_victim];
   assign wb_m_query_o.line  = {tag_row_i[NumTagCopies-1][m1_victim*TagEntryW+:TagW], op_set(m1_i)};
 
+  // M2 LINE
+  // M2's line is registered in M1, with the writes of M1 applied
+  assign st_ln_ref_next_o.valid = m1_i.valid;
+  assign st_ln_ref_next_o.set   = op_set(m1_i);
+  assign st_ln_ref_next_o.way   = m2_o.way;
+
   // M1 RESULT
   always_comb begin
     m1_hold_o = m1_i;
@@ -267,15 +280,68 @@ module tn_tag_mevict
     end
   end
 
+  // M2'S GO, ONE CYCLE AHEAD
+  // M1 decides M2's go from the next values of everything that M2's check reads, so that
+  // m_loss_o, the state write and the token leave M2 from flops. Every term of m2_ok has its next
+  // value here, and GoDecidedAhead checks that the two agree. The pulses of M2 come last: a clean
+  // victim without a free notice entry goes only while a thread that does not track keeps its R
+  // bit, so that part waits for M2's own copy of the pulses. The victim of an eviction is never
+  // in a write set, so no pulse changes its MESI state.
+  logic         next_dirty;
+  logic         next_evict;
+  logic         next_sure;
+  logic         m2_sure_q;      // goes whatever the pulses of M2
+  logic         m2_loss_q;      // the same, or a lost tag
+  thread_mask_t m2_cond_q;      // goes unless each of these threads has a pulse
+  thread_mask_t m2_pulse_q;     // copy of the pulses for M2 alone
+  logic         m2_cond_go;
+  set_t         m2_loss_set_q;
+  way_t         m2_loss_way_q;
+
+  assign next_dirty = st_ln_next_i.mesi == MESI_M;
+  assign next_evict = m2_o.valid && m2_o.install && m2_o.evict
+                    && !wb_m_hit_i && !token_busy_next_i;
+  assign next_sure  = next_evict && (next_dirty ? wb_free_next_i : ntc_free_next_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_sure_q  <= 1'b0;
+      m2_loss_q  <= 1'b0;
+      m2_cond_q  <= '0;
+      m2_pulse_q <= '0;
+    end else begin
+      m2_sure_q  <= next_sure;
+      m2_loss_q  <= next_sure || (m2_o.valid && m2_o.lost);
+      m2_cond_q  <= (next_evict && !next_dirty && !ntc_free_next_i)
+                  ? st_ln_next_i.r & ~rs_track_next_i : '0;
+      m2_pulse_q <= pulse_next_i;
+    end
+  end
+
+  assign m2_cond_go = (m2_cond_q & ~m2_pulse_q) != '0;
+
+  // m_loss_o takes its line from flops of its own, loaded with each op that enters M2, because
+  // the stage register's set and way fan out widely. They hold the last line while M2 is empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2_loss_set_q <= '0;
+      m2_loss_way_q <= '0;
+    end else if (m2_o.valid) begin
+      m2_loss_set_q <= op_set(m2_o);
+      m2_loss_way_q <= m2_o.way;
+    end
+  end
+
   // ===========================================================================
   // M2: EVICTION POINT
   // ===========================================================================
   logic         m2_evict;
   logic         m2_alloc;
   logic         m2_dirty;
+  /* verilator lint_off UNUSEDSIGNAL */  // M2's own check, read by the assertion only
   logic         m2_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         m2_go;
-  thread_mask_t m2_track;
   thread_mask_t m2_untracked;
   thread_mask_t m2_marks;
 
@@ -289,14 +355,10 @@ module tn_tag_mevict
   // A victim whose R bits all belong to tracking threads is marked with them. A clean victim
   // with an R bit of a thread that does not track needs no entry, its line goes to the
   // signature. A victim that is not R passes the same test, so the entry check is one AND
-  // away from the released one.
-  always_comb begin
-    for (int unsigned t = 0; t < NumThreads; t++) begin
-      m2_track[t] = rs_track_i[t] && !txn_i[t].commit_q && !txn_i[t].abort_q;
-    end
-  end
-
-  assign m2_untracked = st_ln_i.r & ~m2_track;
+  // away from the released one. The line's view already has the pulses of this cycle applied,
+  // so a pulsed thread has no R bit left to test, and the tracking flags are read without the
+  // pulses to keep the decision off the pulse flops' fanout.
+  assign m2_untracked = st_ln_i.r & ~rs_track_i;
   assign m2_marks     = (m2_untracked == '0) ? st_ln_i.r : '0;
 
   assign m2_dirty = st_ln_i.mesi == MESI_M;
@@ -323,8 +385,8 @@ module tn_tag_mevict
   assign m2_ok = !m2_wb_hit_q && !token_busy_i && (!m2_alloc || (m2_dirty ? wb_free_q : ntc_free_q));
 
   // An install that cannot get its entry releases the set and starts again, unchanged
-  assign m2_retry_o = m2_evict && !m2_ok;
-  assign m2_go = m2_evict && m2_ok;
+  assign m2_go = m2_sure_q || m2_cond_go;
+  assign m2_retry_o = m2_evict && !m2_go;
 
   assign token_take_o = m2_go;
 
@@ -332,9 +394,9 @@ module tn_tag_mevict
   assign inval_wr_o.set = op_set(m2_i);
   assign inval_wr_o.way = m2_i.way;
   assign m_loss_o = '{
-          valid: inval_wr_o.valid,
-          set: inval_wr_o.set,
-          way: inval_wr_o.way,
+          valid: m2_loss_q || m2_cond_go,
+          set: m2_loss_set_q,
+          way: m2_loss_way_q,
           threads: '1
       };
 
@@ -366,6 +428,18 @@ module tn_tag_mevict
   end
 
   // ASSERTIONS
+`ifndef TN_ASSERT_OFF
+  thread_mask_t m2_pulse;
+  thread_mask_t m2_track;  // tracking threads with the pulses applied
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      m2_pulse[t] = txn_i[t].commit_q || txn_i[t].abort_q;
+      m2_track[t] = rs_track_i[t] && !m2_pulse[t];
+    end
+  end
+`endif
+
   `TN_ASSERT_NEVER(FillLinePresent, m1_fill_o && !m1_perr_any && m1_hit)
   `TN_ASSERT_NEVER(WriteSetVictim, m2_go && st_ln_i.w)
   `TN_ASSERT_NEVER(WriteSetLeavesM1, m2_o.valid && m2_o.install && m2_o.evict && m2_o.vstate.w)
@@ -375,8 +449,18 @@ module tn_tag_mevict
   end
   `TN_COVER(SiblingWriteSetVictim, m1_w_victim && !m1_own_w)
   `TN_COVER(SiblingFillDeclined, m2_o.valid && m2_o.declined)
+  `TN_ASSERT_NEVER(UntrackedOfView, m2_untracked != (st_ln_i.r & ~m2_track))
   `TN_ASSERT_NEVER(MarkWithoutTrack, m3_o.valid && |(m3_o.vmarks & ~m2_track))
   `TN_ASSERT_NEVER(MarkWithoutRead, m3_o.valid && |(m3_o.vmarks & ~st_ln_i.r))
+  `TN_ASSERT(M2LineFromM1, m2_i.valid |-> $past(st_ln_ref_next_o.valid)
+                                         && $past(st_ln_ref_next_o.set) == op_set(m2_i)
+                                         && $past(st_ln_ref_next_o.way) == m2_i.way)
+  `TN_ASSERT_NEVER(GoDecidedAhead, m2_go != (m2_evict && m2_ok))
+  `TN_ASSERT_NEVER(LossIsStateWrite, m_loss_o.valid != inval_wr_o.valid)
+  `TN_ASSERT_NEVER(LossLine, m_loss_o.valid
+                   && (m_loss_o.set != inval_wr_o.set || m_loss_o.way != inval_wr_o.way))
+  `TN_ASSERT_NEVER(EvictFromWriteSet, m2_o.valid && m2_o.install && m2_o.evict && st_ln_next_i.w)
+  `TN_ASSERT_NEVER(PulseCopy, m2_pulse_q != m2_pulse)
   `TN_ASSERT(M2AskedInM1, m2_evict |-> $past(wb_m_query_o.valid)
                                      && $past(wb_m_query_o.line) == {m2_i.vtag, op_set(m2_i)})
   `TN_ASSERT_NEVER(TwoEvictionsNext, m2_go && !m2_dirty && m4_i.valid && m4_i.install

@@ -60,6 +60,7 @@ module tn_tag_spipe
     input  logic                  token_busy_i,     // held by the M pipe
     output logic                  token_take_o,     // a clean-before-write reserves an entry
     output logic                  reserved_o,       // a drain in S2 to S6 holds a reservation
+    output logic                  reserved_next_o,  // reserved_o of the next cycle
 
     // DATA ARRAY
     output prd_req_t prd_req_o,
@@ -508,7 +509,17 @@ module tn_tag_spipe
     end
   end
 
-  assign reserved_o = held != '0;
+  // M1 decides M2's eviction from the reservations of the next cycle
+  always_comb begin
+    sop_t [6:2] next;
+    next            = {s6_d, s5_d, s4_d, s3_d, s2_d};
+    reserved_o      = 1'b0;
+    reserved_next_o = 1'b0;
+    for (int unsigned k = 2; k <= 6; k++) begin
+      reserved_o      = reserved_o || (stage[k].valid && stage[k].token);
+      reserved_next_o = reserved_next_o || (next[k].valid && next[k].token);
+    end
+  end
 
   always_comb begin
     s2_d          = s1_q;
@@ -1011,6 +1022,7 @@ module tn_tag_spipe
 
   `TN_ASSERT(SnoopHoldBound, kept_q <= kept_allow_q)
   `TN_ASSERT_NEVER(SnoopOnHeldSet, snp_ready_o && snp_held)
+  `TN_ASSERT(ReservedAhead, 1'b1 |=> reserved_o == $past(reserved_next_o))
   `TN_COVER(SnoopHeld, snp_kept)
   `TN_COVER(SnoopHeldFull, kept_q == 8'(HoldMax))
 `endif

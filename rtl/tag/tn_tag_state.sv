@@ -23,8 +23,12 @@ module tn_tag_state
     input  line_ref_t                                 s2_ref_i,      // S2, in the S1 set before
     /* verilator lint_on UNUSEDSIGNAL */
     output line_state_t                               s2_state_o,    // S2, with the pulse view
-    input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,
-    output line_state_t [ NumLineRd-1:0]              ln_state_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the way of M1 is read outside the assertions
+    input  line_ref_t   [ NumLineRd-1:0]              ln_ref_next_i, // M1, the line of M2
+    input  line_ref_t   [ NumLineRd-1:0]              ln_ref_i,      // M2
+    /* verilator lint_on UNUSEDSIGNAL */
+    output line_state_t [ NumLineRd-1:0]              ln_state_next_o,  // M1, without M2's pulses
+    output line_state_t [ NumLineRd-1:0]              ln_state_o,    // M2, with the pulse view
     input  logic        [NumLdPorts-1:0]              lp_rd_en_i,    // C0
     input  set_t        [NumLdPorts-1:0]              lp_rd_set_i,   // C0
     output line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_rd_state_o, // C1
@@ -189,9 +193,7 @@ module tn_tag_state
   // victim choice and probe answer start at a register. The M0 set comes out of the M0 pick,
   // after the writes and pulses that state_d applies.
   line_state_t [NumSetRd-1:0][NumWays-1:0] m_row_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
   set_t        [NumSetRd-1:0]              m_rd_set_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,6 +209,47 @@ module tn_tag_state
     end
   end
 
+  // M2 LINE READS
+  // Line read k takes the row of set read k with the writes and pulses of M1 applied, and
+  // registers the way that M1 chose for M2. The register then holds what state_q holds in M2 for
+  // that line, so that M2 reads it without a read of one line of 1,024 behind its set and way.
+  // The way comes late from the victim choice, so the row is formed first.
+  line_state_t [NumSetRd-1:0][NumWays-1:0] m_row_next;
+  line_state_t [NumLineRd-1:0]             ln_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the assertions only
+  set_t        [NumLineRd-1:0]             ln_set_q;
+  way_t        [NumLineRd-1:0]             ln_way_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSetRd; k++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        m_row_next[k][w] = line_next(eff_view(m_row_q[k][w], commit_i, abort_i), writes,
+                                     m_rd_set_q[k], way_t'(w));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumLineRd; k++) begin
+      ln_state_next_o[k] = m_row_next[k][ln_ref_next_i[k].way];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ln_q     <= '{default: StateInvalid};
+      ln_set_q <= '0;
+      ln_way_q <= '0;
+    end else begin
+      ln_q <= ln_state_next_o;
+      for (int unsigned k = 0; k < NumLineRd; k++) begin
+        ln_set_q[k] <= m_rd_set_q[k];
+        ln_way_q[k] <= ln_ref_next_i[k].way;
+      end
+    end
+  end
+
   // READ PORTS
   always_comb begin
     for (int unsigned k = 0; k < NumSetRd; k++) begin
@@ -214,8 +257,11 @@ module tn_tag_state
         rd_state_o[k][w] = eff_view(m_row_q[k][w], commit_i, abort_i);
       end
     end
+  end
+
+  always_comb begin
     for (int unsigned k = 0; k < NumLineRd; k++) begin
-      ln_state_o[k] = eff_view(state_q[ln_ref_i[k].set][ln_ref_i[k].way], commit_i, abort_i);
+      ln_state_o[k] = eff_view(ln_q[k], commit_i, abort_i);
     end
   end
 
@@ -365,6 +411,14 @@ module tn_tag_state
     `TN_ASSERT_NEVER(MRowStale, m_row_q[k] != state_q[m_rd_set_q[k]])
   end
   `TN_ASSERT_NEVER(S2RowStale, s2_row_q != state_q[s2_rd_set_q])
+  `TN_ASSERT_INIT(LineReadsFollowRows, NumLineRd <= NumSetRd)
+  for (genvar k = 0; k < NumLineRd; k++) begin : g_ln_assert
+    `TN_ASSERT_NEVER(MLineOutsideRow,
+                     ln_ref_next_i[k].valid && ln_ref_next_i[k].set != m_rd_set_q[k])
+    `TN_ASSERT_NEVER(MLineStale, ln_q[k] != state_q[ln_set_q[k]][ln_way_q[k]])
+    `TN_ASSERT_NEVER(MLineLate, ln_ref_i[k].valid && ln_state_o[k] != eff_view(
+                     state_q[ln_ref_i[k].set][ln_ref_i[k].way], commit_i, abort_i))
+  end
   `TN_ASSERT_NEVER(S2ReadOutsideRow, s2_ref_i.valid && s2_ref_i.set != s2_rd_set_q)
 
 endmodule

@@ -233,6 +233,7 @@ module tn_l1d
 
   // READ-SET EXTENSION
   thread_mask_t                                rs_track;
+  thread_mask_t                                rs_track_next;
   thread_mask_t                                rs_idle;
   logic                                        rs_clear_busy;
   rs_state_e       [NumThreads-1:0]            rs_state;
@@ -393,7 +394,7 @@ module tn_l1d
       .txn_next_i       (txn_next),
       .snp_abort_i      (snp_abort),
       .abort_o          (tag_abort),
-      .rs_track_i       (rs_track),
+      .rs_track_next_i  (rs_track_next),
       .cfg_i            (cfg),
       .ev_o             (ev_tag),
       .err_o            (err_unit[1])
@@ -535,6 +536,7 @@ module tn_l1d
       .rs_clear_gnt_i(rs_clear_gnt),
       .rs_clear_ack_i(rs_clear_ack),
       .rs_track_o   (rs_track),
+      .rs_track_next_o(rs_track_next),
       .rs_idle_o    (rs_idle),
       .clear_busy_o (rs_clear_busy),
       .rs_state_o   (rs_state),
@@ -711,6 +713,7 @@ module tn_l1d
   end
 
   `TN_ASSERT_CLK(TagTxnCopy, u_tag.txn_q == txn_copy, clk_i, rst_n)
+  `TN_ASSERT_CLK(TagTrackCopy, u_tag.rs_track_q == rs_track, clk_i, rst_n)
 
   // tn_wb leaves an eviction of the cycle out of its miss searches. A load that searches the
   // victim's line then has its set blocked in C1 and never goes, and a probe is searched in

@@ -44,6 +44,8 @@ module tn_conflict_tb;
   logic                             rs_clear_gnt;
   logic                             rs_clear_ack;
   thread_mask_t                     rs_track;
+  thread_mask_t                     rs_track_next;
+  thread_mask_t                     track_next_q;     // rs_track_next_o at the last edge
   thread_mask_t                     rs_idle;
   logic                             clear_busy;
   rs_state_e     [NumThreads-1:0]   rs_state;
@@ -72,6 +74,7 @@ module tn_conflict_tb;
       .rs_clear_gnt_i (rs_clear_gnt),
       .rs_clear_ack_i (rs_clear_ack),
       .rs_track_o     (rs_track),
+      .rs_track_next_o(rs_track_next),
       .rs_idle_o      (rs_idle),
       .clear_busy_o   (clear_busy),
       .rs_state_o     (rs_state),
@@ -266,6 +269,8 @@ module tn_conflict_tb;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       expect_eq($sformatf("rs_track_o[%0d] with the pulse applied", thread),
                 rs_track[thread] & ~pulse_q[thread], tracking(thread));
+      expect_eq($sformatf("rs_track_next_o[%0d] of the last cycle", thread), track_next_q[thread],
+                rs_track[thread]);
       if (!(pulse_q[thread] && rs_state[thread] == RS_TRACK)) begin
         expect_eq($sformatf("rs_state_o[%0d]", thread), rs_state[thread], view[thread]);
       end
@@ -498,6 +503,8 @@ module tn_conflict_tb;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    #1;
+    track_next_q = rs_track_next;
 
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
@@ -511,6 +518,7 @@ module tn_conflict_tb;
                               && active_q[thread] && model_txn[thread] && !decide_now[thread];
         seen_mark_aborts   += snp_abort[thread].mark;
       end
+      track_next_q = rs_track_next;
       step_model();
     end
 
