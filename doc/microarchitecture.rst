@@ -868,9 +868,11 @@ ends the decision with one AND-OR on its own copy of the pulses. The victim
 of an eviction is never in a write set (``EvictFromWriteSet``), so no pulse
 changes its MESI state, and the dirty test needs no pulse.
 
-M2's go and retry, ``m_loss_o``, the state write, the token that the S1 drain
-decision reads, ``evict_next_o`` and the victim's row read on ``prd_req_o``
-therefore start at flops of M2 with at most that AND-OR in front.
+M2's go and retry, ``m_loss_o``, the state write and the token that the S1
+drain decision reads therefore start at flops of M2 with at most that AND-OR
+in front. ``evict_next_o`` and the victim's row read on ``prd_req_o`` add the
+dirty test of the registered line, and ``make budgets`` gives them about 615
+to 640 ps from the edge, against 1,235 to 1,280 ps before.
 ``GoDecidedAhead`` checks the go against M2's check in every cycle, so a term
 added to the check must also be given its next value in M1. The answers of
 tn_wb wait on its acknowledgements and WDAT handshake, which come from
@@ -1889,9 +1891,9 @@ through one AND-OR. M1 does not apply the pulses of M2, because they come from
 ``txn_next_i`` and ``snp_abort_i``, which end the longest chains between the
 units (a retire's R bit through the S1 check and tn_txn back into tn_tag's
 copy). M2 reads them from a copy of its own, so the decision does not wait on
-the fanout of the pulse flops. The S pipe gives M2 its reservations as an OR
-of the stages, not as a test of the count that S1 compares with the free
-entries.
+the fanout of the pulse flops. The S pipe gives M1 the reservations of the
+next cycle as an OR over the next values of S2 to S6 (``reserved_next_o``),
+beside the count of the current ones that S1 compares with the free entries.
 
 Assertions tie the early values to the late ones:
 

@@ -509,14 +509,14 @@ module tn_tag_spipe
     end
   end
 
+  assign reserved_o = held != '0;
+
   // M1 decides M2's eviction from the reservations of the next cycle
   always_comb begin
     sop_t [6:2] next;
     next            = {s6_d, s5_d, s4_d, s3_d, s2_d};
-    reserved_o      = 1'b0;
     reserved_next_o = 1'b0;
     for (int unsigned k = 2; k <= 6; k++) begin
-      reserved_o      = reserved_o || (stage[k].valid && stage[k].token);
       reserved_next_o = reserved_next_o || (next[k].valid && next[k].token);
     end
   end
