@@ -755,7 +755,8 @@ M0            arbitration and the set interlock; tag copy 3 and line state
 M1            victim choice on the effective state and pseudo-LRU;
               ``sig_m_hit_i``; ``slot_prefetch_i`` for a fill; ``probe_rsp_o``
               for a probe; ``cap_req_o`` while the victim is a W line;
-              ``wb_m_query_o`` with the victim's line
+              ``wb_m_query_o`` with the victim's line; M2's go, formed from the
+              next values of M2's check and registered (Eviction point)
 M2            eviction point; the registered answer of the M1 query must show
               no entry for the victim and, for a dirty victim, a free WriteBack
               entry, or for a clean victim that is not R, a free notice entry.
