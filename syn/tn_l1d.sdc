@@ -11,9 +11,9 @@ set clk_period 2604
 # and at most one period. The wire share pays for about 150 um of repeated wire at WC, and for
 # the adders and gates that the top puts between units. A unit's share of a path is the time
 # that its own netlist needs for it (make budgets), times one factor for the whole block.
-# The chain of the most wires has 5 (tn_conflict, tn_tag, tn_lsu, tn_tag, tn_txn, tn_tag). Each
-# unit's share is 0.685 times its need. The chain that limits that factor needs 3561 ps at its
-# full needs (tn_tag, tn_lsu, tn_tag, then its receivers).
+# The chain of the most wires has 4 (tn_tag, tn_wb, tn_tag, tn_lsu, tn_conflict). Each unit's
+# share is 0.982 times its need. The chain that limits that factor needs 2641 ps at its full needs
+# (tn_tag, then its receivers).
 set wire_share 0.05
 
 # The ports of tn_l1d are timed as if the core, the L2 and the APB master were units of their
@@ -64,779 +64,820 @@ set_output_delay -max $even_delay -clock clk_io [all_outputs]
 set port_budgets {
   tn_conflict {
     input {
-      303.3 {
+      321.3 {
         txn_i\[7\] txn_i\[18\]
       }
-      358.3 {
-        txn_i\[21\]
-      }
-      379.2 {
+      398.7 {
         txn_i\[10\]
       }
-      404.1 {
+      404.0 {
         cfg_i\[4\]
       }
-      434.7 {
-        txn_i\[19\]
+      408.3 {
+        txn_i\[21\]
       }
-      448.1 {
+      419.7 {
         txn_i\[8\]
       }
-      483.5 {
-        wb_held_i\[0\]
+      435.9 {
+        txn_i\[19\]
       }
-      485.5 {
-        wb_held_i\[1\]
-      }
-      519.0 {
-        snp_check_i\[0\] snp_check_i\[2\]
-      }
-      524.5 {
-        snp_check_i\[1\] snp_check_i\[3\]
-      }
-      527.0 {
+      484.6 {
         evict_i\[577\]
       }
-      548.3 {
-        snp_check_i\[24\] snp_check_i\[26\] snp_check_i\[29\] snp_check_i\[36\]
+      508.2 {
+        snp_check_i\[3\]
       }
-      558.1 {
-        snp_check_i\[59\]
+      510.3 {
+        wb_held_i\[0\]
       }
-      558.8 {
-        snp_check_i\[25\] snp_check_i\[27\] snp_check_i\[28\] snp_check_i\[30\] snp_check_i\[32\]
-        snp_check_i\[35\] snp_check_i\[39\] snp_check_i\[41\] snp_check_i\[42\] snp_check_i\[45\]
-        snp_check_i\[48\] snp_check_i\[52\] snp_check_i\[55\] snp_check_i\[57\] snp_check_i\[60\]
-        snp_check_i\[61\] snp_check_i\[63\]
+      518.2 {
+        snp_check_i\[1\]
       }
-      569.2 {
-        snp_check_i\[34\] snp_check_i\[37\] snp_check_i\[38\] snp_check_i\[46\] snp_check_i\[49\]
-        snp_check_i\[50\] snp_check_i\[51\] snp_check_i\[53\] snp_check_i\[62\]
+      524.5 {
+        wb_held_i\[1\]
       }
-      579.5 {
-        snp_check_i\[23\] snp_check_i\[47\]
+      526.2 {
+        snp_check_i\[2\]
       }
-      585.4 {
+      536.6 {
+        snp_check_i\[0\]
+      }
+      547.8 {
         snp_check_i\[58\]
       }
-      599.8 {
-        snp_check_i\[31\]
+      557.5 {
+        snp_check_i\[59\]
       }
-      609.8 {
-        snp_check_i\[33\] snp_check_i\[40\] snp_check_i\[43\] snp_check_i\[44\]
+      565.4 {
+        snp_check_i\[26\] snp_check_i\[34\] snp_check_i\[38\] snp_check_i\[44\] snp_check_i\[51\]
+        snp_check_i\[60\] snp_check_i\[61\] snp_check_i\[62\] snp_check_i\[63\]
       }
-      614.9 {
-        evict_i\[522\]
+      576.0 {
+        snp_check_i\[25\] snp_check_i\[28\] snp_check_i\[29\] snp_check_i\[31\] snp_check_i\[36\]
+        snp_check_i\[37\] snp_check_i\[39\] snp_check_i\[41\] snp_check_i\[42\] snp_check_i\[43\]
+        snp_check_i\[45\] snp_check_i\[46\] snp_check_i\[47\] snp_check_i\[48\] snp_check_i\[49\]
+        snp_check_i\[50\] snp_check_i\[52\] snp_check_i\[53\] snp_check_i\[54\] snp_check_i\[55\]
+        snp_check_i\[56\] snp_check_i\[57\]
       }
-      619.7 {
-        cfg_i\[11\] snp_check_i\[54\] snp_check_i\[56\]
+      586.5 {
+        snp_check_i\[23\] snp_check_i\[27\] snp_check_i\[30\] snp_check_i\[35\]
       }
-      619.8 {
-        evict_i\[546\] evict_i\[558\] evict_i\[572\]
+      587.4 {
+        evict_i\[522\] evict_i\[546\]
       }
-      622.4 {
-        cfg_i\[10\]
+      597.6 {
+        evict_i\[543\] evict_i\[547\] evict_i\[552\] evict_i\[553\] evict_i\[557\] evict_i\[560\]
+        evict_i\[566\] evict_i\[569\] evict_i\[572\] evict_i\[573\] evict_i\[576\]
       }
-      624.7 {
-        evict_i\[1\]
+      602.7 {
+        evict_i\[549\] evict_i\[554\] evict_i\[555\] evict_i\[556\]
       }
-      629.5 {
-        snp_check_i\[16\] snp_check_i\[18\] snp_check_i\[19\] snp_check_i\[21\]
-      }
-      629.6 {
-        evict_i\[560\]
-      }
-      635.8 {
+      607.4 {
         evict_i\[521\]
       }
-      639.3 {
-        evict_i\[550\] evict_i\[561\] evict_i\[567\] evict_i\[570\]
+      612.9 {
+        evict_i\[542\] evict_i\[545\] evict_i\[548\] evict_i\[559\] evict_i\[567\] evict_i\[568\]
+        evict_i\[571\] evict_i\[574\]
       }
-      644.2 {
-        evict_i\[551\] evict_i\[556\] evict_i\[557\] evict_i\[559\] evict_i\[562\] evict_i\[569\]
+      617.4 {
+        snp_check_i\[24\] snp_check_i\[33\] snp_check_i\[40\]
       }
-      644.7 {
-        txn_i\[20\]
+      617.9 {
+        evict_i\[0\] evict_i\[1\] evict_i\[570\]
       }
-      645.5 {
-        cfg_i\[12\]
+      622.9 {
+        evict_i\[544\] evict_i\[550\] evict_i\[558\] evict_i\[561\] evict_i\[562\] evict_i\[563\]
+        evict_i\[565\] evict_i\[575\]
       }
-      649.0 {
-        evict_i\[542\] evict_i\[543\] evict_i\[544\] evict_i\[545\] evict_i\[547\] evict_i\[548\]
-        evict_i\[549\] evict_i\[552\] evict_i\[553\] evict_i\[554\] evict_i\[555\] evict_i\[563\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[568\] evict_i\[571\] evict_i\[573\]
-        evict_i\[574\] evict_i\[575\] evict_i\[576\]
-      }
-      654.9 {
-        txn_i\[9\]
-      }
-      658.4 {
-        snp_check_i\[17\] snp_check_i\[20\]
-      }
-      663.3 {
-        evict_i\[0\]
-      }
-      668.0 {
-        evict_i\[536\]
-      }
-      672.7 {
-        evict_i\[538\] evict_i\[540\] evict_i\[541\]
-      }
-      677.3 {
-        evict_i\[535\] evict_i\[537\] evict_i\[539\]
-      }
-      678.6 {
+      624.3 {
         evict_i\[524\]
       }
-      685.9 {
-        cfg_i\[13\]
+      627.5 {
+        snp_check_i\[32\]
       }
-      704.8 {
-        snp_check_i\[22\]
-      }
-      706.1 {
+      629.7 {
         evict_i\[523\]
       }
-      714.0 {
-        cfg_i\[14\]
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
       }
-      800.3 {
-        cfg_i\[22\]
+      632.8 {
+        evict_i\[564\]
       }
-      804.5 {
-        txn_i\[17\]
+      637.5 {
+        snp_check_i\[22\]
       }
-      818.8 {
-        txn_i\[6\]
+      637.8 {
+        evict_i\[551\]
       }
-      823.2 {
-        cfg_i\[21\]
+      649.9 {
+        txn_i\[9\]
       }
-      829.0 {
-        cfg_i\[20\]
+      652.4 {
+        evict_i\[541\]
       }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\]
+      653.3 {
+        cfg_i\[12\]
       }
-      847.2 {
-        rst_ni
+      657.3 {
+        evict_i\[536\]
       }
-      856.1 {
+      662.1 {
+        evict_i\[535\] evict_i\[537\] evict_i\[538\] evict_i\[540\]
+      }
+      666.9 {
+        evict_i\[539\]
+      }
+      675.5 {
         cfg_i\[0\]
       }
-      868.4 {
+      681.4 {
+        txn_i\[20\]
+      }
+      694.3 {
+        cfg_i\[13\]
+      }
+      695.6 {
+        snp_check_i\[17\]
+      }
+      726.6 {
+        cfg_i\[14\]
+      }
+      732.6 {
+        snp_check_i\[16\] snp_check_i\[19\]
+      }
+      741.6 {
+        snp_check_i\[18\]
+      }
+      750.6 {
+        snp_check_i\[20\]
+      }
+      795.5 {
+        cfg_i\[20\]
+      }
+      810.4 {
+        cfg_i\[21\]
+      }
+      833.6 {
+        txn_i\[6\]
+      }
+      834.2 {
+        cfg_i\[22\]
+      }
+      858.1 {
+        rst_ni
+      }
+      879.3 {
         cfg_i\[17\]
       }
-      884.1 {
+      883.1 {
+        txn_i\[17\]
+      }
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      894.5 {
         evict_upgrade_i
       }
-      901.1 {
+      898.9 {
+        snp_check_i\[21\]
+      }
+      930.5 {
         cfg_i\[16\]
       }
-      939.3 {
+      937.3 {
         cfg_i\[15\]
       }
-      946.4 {
-        cfg_i\[6\]
-      }
-      953.7 {
-        cfg_i\[7\]
-      }
-      961.1 {
-        cfg_i\[5\]
-      }
-      976.4 {
+      956.6 {
         cfg_i\[2\]
       }
-      1000.3 {
+      958.8 {
+        cfg_i\[6\]
+      }
+      966.2 {
+        cfg_i\[7\]
+      }
+      973.7 {
+        cfg_i\[5\]
+      }
+      1013.5 {
         cfg_i\[8\]
       }
-      1043.4 {
+      1023.4 {
         cfg_i\[3\]
       }
-      1046.7 {
-        sig_m_req_i\[10\]
-      }
-      1047.1 {
-        cfg_i\[9\]
-      }
-      1049.9 {
-        sig_m_req_i\[12\]
-      }
-      1050.4 {
-        sig_m_req_i\[28\]
-      }
-      1057.2 {
-        sig_m_req_i\[38\]
-      }
-      1069.0 {
-        sig_m_req_i\[33\]
-      }
-      1119.9 {
-        sig_m_req_i\[23\]
-      }
-      1121.3 {
-        sig_m_req_i\[25\] sig_m_req_i\[29\]
-      }
-      1124.1 {
-        sig_m_req_i\[17\]
-      }
-      1125.6 {
-        sig_m_req_i\[21\] sig_m_req_i\[37\]
-      }
-      1134.3 {
-        sig_m_req_i\[20\] sig_m_req_i\[30\]
-      }
-      1147.6 {
-        sig_m_req_i\[36\]
-      }
-      1156.6 {
-        sig_m_req_i\[19\] sig_m_req_i\[22\]
-      }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1161.2 {
-        sig_m_req_i\[13\] sig_m_req_i\[24\]
-      }
-      1162.4 {
-        sig_m_req_i\[6\]
-      }
-      1163.8 {
+      1038.2 {
         sig_m_req_i\[40\]
       }
-      1165.9 {
-        sig_m_req_i\[32\]
+      1060.9 {
+        cfg_i\[9\]
       }
-      1175.3 {
-        sig_m_req_i\[9\] sig_m_req_i\[11\] sig_m_req_i\[27\]
+      1066.6 {
+        sig_m_req_i\[17\]
       }
-      1184.9 {
-        sig_m_req_i\[8\] sig_m_req_i\[15\]
-      }
-      1189.8 {
-        sig_m_req_i\[14\]
-      }
-      1204.7 {
+      1069.7 {
         sig_m_req_i\[18\]
       }
-      1208.9 {
-        txn_i\[13\]
+      1072.8 {
+        sig_m_req_i\[14\] sig_m_req_i\[23\]
       }
-      1210.3 {
-        txn_i\[12\]
+      1076.8 {
+        sig_m_req_i\[8\]
       }
-      1214.9 {
-        sig_m_req_i\[16\] sig_m_req_i\[35\]
+      1080.9 {
+        sig_m_req_i\[29\]
       }
-      1218.9 {
-        cfg_i\[1\]
+      1085.0 {
+        sig_m_req_i\[33\]
       }
-      1220.0 {
-        sig_m_req_i\[7\] sig_m_req_i\[31\]
+      1089.1 {
+        sig_m_req_i\[28\]
       }
-      1232.1 {
-        txn_i\[4\]
+      1093.3 {
+        sig_m_req_i\[25\]
       }
-      1236.4 {
-        txn_i\[14\]
+      1097.5 {
+        sig_m_req_i\[21\]
       }
-      1247.6 {
-        txn_i\[15\]
+      1106.0 {
+        sig_m_req_i\[24\]
       }
-      1250.4 {
-        evict_i\[516\]
+      1110.3 {
+        sig_m_req_i\[32\]
       }
-      1251.7 {
-        snp_check_i\[14\]
+      1114.6 {
+        sig_m_req_i\[7\] sig_m_req_i\[13\] sig_m_req_i\[37\]
       }
-      1253.7 {
-        sig_m_req_i\[4\]
+      1120.6 {
+        sig_m_req_i\[36\]
       }
-      1253.9 {
-        sig_m_req_i\[41\]
+      1123.4 {
+        sig_m_req_i\[12\]
       }
-      1257.7 {
-        sig_m_req_i\[26\]
+      1125.1 {
+        sig_m_req_i\[27\]
       }
-      1269.1 {
-        evict_i\[514\] evict_i\[515\]
+      1127.9 {
+        sig_m_req_i\[10\] sig_m_req_i\[11\]
       }
-      1270.6 {
-        sig_m_req_i\[39\]
+      1132.4 {
+        sig_m_req_i\[19\] sig_m_req_i\[30\]
       }
-      1271.9 {
-        txn_i\[3\]
-      }
-      1272.8 {
-        snp_check_i\[64\]
-      }
-      1276.3 {
-        sig_m_req_i\[34\]
-      }
-      1279.3 {
-        snp_check_i\[13\]
-      }
-      1283.1 {
-        txn_i\[2\]
-      }
-      1310.1 {
-        snp_check_i\[12\]
-      }
-      1323.8 {
-        sig_m_req_i\[0\]
-      }
-      1325.8 {
-        sig_m_req_i\[3\]
-      }
-      1330.9 {
-        sig_m_req_i\[5\]
-      }
-      1345.9 {
-        sig_m_req_i\[2\]
-      }
-      1358.4 {
-        cfg_i\[24\] txn_i\[5\] txn_i\[16\]
-      }
-      1361.5 {
-        sig_m_req_i\[1\]
-      }
-      1367.2 {
-        cap_req_i
-      }
-      1376.4 {
-        cfg_i\[23\]
-      }
-      1463.2 {
-        snp_check_i\[6\]
-      }
-      1481.5 {
-        snp_check_i\[7\] snp_check_i\[15\]
-      }
-      1513.0 {
-        evict_i\[6\] evict_i\[9\] evict_i\[14\] evict_i\[18\] evict_i\[22\] evict_i\[33\]
-        evict_i\[34\] evict_i\[36\] evict_i\[37\] evict_i\[38\] evict_i\[51\] evict_i\[57\]
-        evict_i\[65\] evict_i\[67\] evict_i\[76\] evict_i\[80\] evict_i\[82\]
-      }
-      1532.5 {
-        snp_check_i\[10\]
-      }
-      1540.4 {
-        evict_i\[48\] evict_i\[69\] evict_i\[74\] evict_i\[83\] evict_i\[86\] evict_i\[90\]
-        evict_i\[96\] evict_i\[98\] evict_i\[105\] evict_i\[111\] evict_i\[115\] evict_i\[126\]
-        evict_i\[129\] evict_i\[138\] evict_i\[149\] evict_i\[150\] evict_i\[159\] evict_i\[161\]
-        evict_i\[172\] evict_i\[180\] evict_i\[187\] evict_i\[189\] evict_i\[200\] evict_i\[204\]
-        evict_i\[217\] evict_i\[221\] evict_i\[225\] evict_i\[234\] evict_i\[245\] evict_i\[252\]
-        evict_i\[253\] evict_i\[254\]
-      }
-      1549.3 {
-        evict_i\[93\] evict_i\[99\] evict_i\[100\] evict_i\[106\] evict_i\[114\] evict_i\[116\]
-        evict_i\[120\] evict_i\[130\] evict_i\[131\] evict_i\[132\] evict_i\[139\] evict_i\[142\]
-        evict_i\[145\] evict_i\[146\] evict_i\[148\] evict_i\[156\] evict_i\[165\] evict_i\[171\]
-        evict_i\[179\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[190\] evict_i\[198\]
-        evict_i\[214\] evict_i\[215\] evict_i\[227\] evict_i\[229\] evict_i\[257\]
-      }
-      1550.2 {
-        snp_check_i\[11\]
-      }
-      1558.0 {
-        evict_i\[20\] evict_i\[117\] evict_i\[168\] evict_i\[188\] evict_i\[239\] evict_i\[241\]
-      }
-      1567.3 {
-        snp_check_i\[4\] snp_check_i\[5\]
-      }
-      1583.4 {
-        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[7\] evict_i\[8\] evict_i\[10\]
-        evict_i\[11\] evict_i\[12\] evict_i\[13\] evict_i\[15\] evict_i\[16\] evict_i\[17\]
-        evict_i\[19\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[25\] evict_i\[26\]
-        evict_i\[27\] evict_i\[28\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\]
-        evict_i\[35\] evict_i\[39\] evict_i\[40\] evict_i\[41\] evict_i\[42\] evict_i\[43\]
-        evict_i\[44\] evict_i\[45\] evict_i\[46\] evict_i\[47\] evict_i\[49\] evict_i\[50\]
-        evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[55\] evict_i\[56\] evict_i\[58\]
-        evict_i\[59\] evict_i\[60\] evict_i\[61\] evict_i\[62\] evict_i\[63\] evict_i\[64\]
-        evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\] evict_i\[72\] evict_i\[73\]
-        evict_i\[75\] evict_i\[77\] evict_i\[78\] evict_i\[79\] evict_i\[81\] evict_i\[84\]
-        evict_i\[85\] evict_i\[87\] evict_i\[88\] evict_i\[89\] evict_i\[91\] evict_i\[92\]
-        evict_i\[94\] evict_i\[95\] evict_i\[97\] evict_i\[101\] evict_i\[102\] evict_i\[103\]
-        evict_i\[104\] evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[110\] evict_i\[112\]
-        evict_i\[113\] evict_i\[118\] evict_i\[119\] evict_i\[121\] evict_i\[122\] evict_i\[123\]
-        evict_i\[124\] evict_i\[125\] evict_i\[127\] evict_i\[128\] evict_i\[133\] evict_i\[134\]
-        evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[140\] evict_i\[141\] evict_i\[143\]
-        evict_i\[144\] evict_i\[147\] evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[154\]
-        evict_i\[155\] evict_i\[157\] evict_i\[158\] evict_i\[160\] evict_i\[162\] evict_i\[163\]
-        evict_i\[164\] evict_i\[166\] evict_i\[167\] evict_i\[169\] evict_i\[170\] evict_i\[173\]
-        evict_i\[174\] evict_i\[175\] evict_i\[176\] evict_i\[177\] evict_i\[178\] evict_i\[181\]
-        evict_i\[182\] evict_i\[186\] evict_i\[191\] evict_i\[192\] evict_i\[193\] evict_i\[194\]
-        evict_i\[195\] evict_i\[196\] evict_i\[197\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[203\] evict_i\[205\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
-        evict_i\[210\] evict_i\[211\] evict_i\[212\] evict_i\[213\] evict_i\[216\] evict_i\[218\]
-        evict_i\[219\] evict_i\[220\] evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[226\]
-        evict_i\[228\] evict_i\[230\] evict_i\[231\] evict_i\[232\] evict_i\[233\] evict_i\[235\]
-        evict_i\[236\] evict_i\[237\] evict_i\[238\] evict_i\[240\] evict_i\[242\] evict_i\[243\]
-        evict_i\[244\] evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\]
-        evict_i\[251\] evict_i\[255\] evict_i\[256\]
-      }
-      1748.9 {
-        txn_i\[0\]
-      }
-      1810.7 {
-        cap_sibling_i
-      }
-      1868.7 {
+      1138.0 {
         txn_i\[11\]
       }
-      1872.9 {
-        rs_clear_gnt_i
+      1141.5 {
+        sig_m_req_i\[35\] sig_m_req_i\[38\]
       }
-      1940.0 {
-        sig_s_req_i\[0\]
+      1146.1 {
+        sig_m_req_i\[16\]
       }
-      1946.9 {
-        sig_s_req_i\[18\]
+      1150.1 {
+        txn_i\[13\]
       }
-      1955.1 {
-        sig_s_req_i\[13\]
+      1150.8 {
+        sig_m_req_i\[20\] sig_m_req_i\[41\]
       }
-      1963.4 {
-        sig_s_req_i\[19\]
+      1165.1 {
+        sig_m_req_i\[34\]
       }
-      1971.7 {
-        sig_s_req_i\[4\]
+      1169.9 {
+        sig_m_req_i\[39\]
       }
-      1975.7 {
+      1184.7 {
+        sig_m_req_i\[9\]
+      }
+      1189.8 {
+        sig_m_req_i\[15\]
+      }
+      1194.8 {
+        sig_m_req_i\[22\]
+      }
+      1223.2 {
+        evict_i\[516\]
+      }
+      1229.1 {
+        evict_i\[515\]
+      }
+      1231.1 {
+        sig_m_req_i\[0\]
+      }
+      1235.4 {
+        cfg_i\[1\]
+      }
+      1247.0 {
+        evict_i\[514\]
+      }
+      1248.5 {
+        sig_m_req_i\[31\]
+      }
+      1259.3 {
+        sig_m_req_i\[6\]
+      }
+      1260.1 {
+        snp_check_i\[14\]
+      }
+      1263.1 {
+        txn_i\[0\]
+      }
+      1268.0 {
+        txn_i\[1\]
+      }
+      1271.5 {
+        sig_m_req_i\[26\]
+      }
+      1295.1 {
+        txn_i\[12\]
+      }
+      1300.6 {
+        sig_m_req_i\[4\]
+      }
+      1302.8 {
+        sig_m_req_i\[3\]
+      }
+      1321.3 {
+        snp_check_i\[12\]
+      }
+      1323.4 {
+        txn_i\[14\]
+      }
+      1325.9 {
+        cap_req_i\[1\]
+      }
+      1329.1 {
+        snp_check_i\[64\]
+      }
+      1336.8 {
+        sig_m_req_i\[5\]
+      }
+      1339.3 {
+        cap_req_i\[0\]
+      }
+      1342.4 {
+        sig_m_req_i\[2\]
+      }
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
+      }
+      1355.7 {
+        txn_i\[15\]
+      }
+      1360.6 {
+        txn_i\[2\]
+      }
+      1369.2 {
+        snp_check_i\[13\]
+      }
+      1376.9 {
+        cfg_i\[24\] txn_i\[5\]
+      }
+      1395.1 {
+        sig_m_req_i\[1\]
+      }
+      1395.2 {
+        cfg_i\[23\] txn_i\[16\]
+      }
+      1429.6 {
+        snp_check_i\[6\]
+      }
+      1466.6 {
+        snp_check_i\[7\]
+      }
+      1492.2 {
+        snp_check_i\[15\]
+      }
+      1533.9 {
+        evict_i\[22\] evict_i\[33\] evict_i\[46\] evict_i\[59\] evict_i\[64\] evict_i\[81\]
+        evict_i\[85\] evict_i\[86\] evict_i\[119\] evict_i\[127\] evict_i\[138\] evict_i\[155\]
+        evict_i\[172\] evict_i\[186\] evict_i\[211\] evict_i\[213\] evict_i\[231\]
+      }
+      1551.6 {
+        snp_check_i\[11\]
+      }
+      1564.1 {
+        snp_check_i\[10\]
+      }
+      1579.6 {
+        evict_i\[11\] evict_i\[12\] evict_i\[17\] evict_i\[24\] evict_i\[25\] evict_i\[28\]
+        evict_i\[30\] evict_i\[34\] evict_i\[36\] evict_i\[39\] evict_i\[41\] evict_i\[42\]
+        evict_i\[43\] evict_i\[44\] evict_i\[55\] evict_i\[56\] evict_i\[57\] evict_i\[58\]
+        evict_i\[63\] evict_i\[65\] evict_i\[67\] evict_i\[69\] evict_i\[76\] evict_i\[78\]
+        evict_i\[79\] evict_i\[80\] evict_i\[82\] evict_i\[84\] evict_i\[89\] evict_i\[94\]
+        evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[104\] evict_i\[106\]
+        evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[113\] evict_i\[114\] evict_i\[115\]
+        evict_i\[118\] evict_i\[123\] evict_i\[124\] evict_i\[126\] evict_i\[129\] evict_i\[130\]
+        evict_i\[140\] evict_i\[141\] evict_i\[142\] evict_i\[143\] evict_i\[146\] evict_i\[147\]
+        evict_i\[148\] evict_i\[150\] evict_i\[152\] evict_i\[157\] evict_i\[158\] evict_i\[160\]
+        evict_i\[161\] evict_i\[162\] evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[176\]
+        evict_i\[181\] evict_i\[187\] evict_i\[188\] evict_i\[189\] evict_i\[191\] evict_i\[192\]
+        evict_i\[193\] evict_i\[194\] evict_i\[196\] evict_i\[197\] evict_i\[198\] evict_i\[201\]
+        evict_i\[206\] evict_i\[212\] evict_i\[215\] evict_i\[217\] evict_i\[220\] evict_i\[222\]
+        evict_i\[226\] evict_i\[228\] evict_i\[232\] evict_i\[233\] evict_i\[235\] evict_i\[237\]
+        evict_i\[238\] evict_i\[242\] evict_i\[243\] evict_i\[244\] evict_i\[245\] evict_i\[246\]
+        evict_i\[250\] evict_i\[254\] evict_i\[255\] evict_i\[256\]
+      }
+      1621.9 {
+        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[6\] evict_i\[7\] evict_i\[8\]
+        evict_i\[9\] evict_i\[10\] evict_i\[13\] evict_i\[14\] evict_i\[15\] evict_i\[16\]
+        evict_i\[18\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[26\]
+        evict_i\[27\] evict_i\[29\] evict_i\[31\] evict_i\[32\] evict_i\[35\] evict_i\[37\]
+        evict_i\[38\] evict_i\[40\] evict_i\[45\] evict_i\[47\] evict_i\[48\] evict_i\[49\]
+        evict_i\[50\] evict_i\[51\] evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[60\]
+        evict_i\[61\] evict_i\[62\] evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\]
+        evict_i\[72\] evict_i\[73\] evict_i\[74\] evict_i\[75\] evict_i\[77\] evict_i\[83\]
+        evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[91\] evict_i\[92\] evict_i\[93\]
+        evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\] evict_i\[105\]
+        evict_i\[110\] evict_i\[111\] evict_i\[112\] evict_i\[116\] evict_i\[117\] evict_i\[120\]
+        evict_i\[121\] evict_i\[122\] evict_i\[125\] evict_i\[128\] evict_i\[131\] evict_i\[132\]
+        evict_i\[133\] evict_i\[134\] evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[139\]
+        evict_i\[144\] evict_i\[145\] evict_i\[149\] evict_i\[151\] evict_i\[153\] evict_i\[154\]
+        evict_i\[156\] evict_i\[159\] evict_i\[164\] evict_i\[165\] evict_i\[166\] evict_i\[169\]
+        evict_i\[170\] evict_i\[171\] evict_i\[173\] evict_i\[174\] evict_i\[175\] evict_i\[177\]
+        evict_i\[178\] evict_i\[179\] evict_i\[180\] evict_i\[182\] evict_i\[183\] evict_i\[184\]
+        evict_i\[185\] evict_i\[190\] evict_i\[195\] evict_i\[199\] evict_i\[200\] evict_i\[202\]
+        evict_i\[203\] evict_i\[204\] evict_i\[205\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
+        evict_i\[210\] evict_i\[214\] evict_i\[216\] evict_i\[218\] evict_i\[219\] evict_i\[221\]
+        evict_i\[223\] evict_i\[224\] evict_i\[225\] evict_i\[227\] evict_i\[229\] evict_i\[230\]
+        evict_i\[234\] evict_i\[236\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[247\]
+        evict_i\[248\] evict_i\[249\] evict_i\[251\] evict_i\[252\] evict_i\[253\] evict_i\[257\]
+      }
+      1647.3 {
+        snp_check_i\[4\] snp_check_i\[5\]
+      }
+      1722.5 {
         rs_clear_ack_i
       }
-      1988.6 {
-        sig_s_req_i\[9\] sig_s_req_i\[20\] sig_s_req_i\[22\] sig_s_req_i\[35\]
-      }
-      2001.5 {
-        sig_s_req_i\[16\]
-      }
-      2005.8 {
-        sig_s_req_i\[7\] sig_s_req_i\[32\] sig_s_req_i\[34\]
-      }
-      2010.2 {
-        sig_s_req_i\[27\]
-      }
-      2014.5 {
-        sig_s_req_i\[10\] sig_s_req_i\[15\] sig_s_req_i\[29\]
-      }
-      2018.9 {
-        sig_s_req_i\[12\] sig_s_req_i\[25\]
-      }
-      2019.3 {
-        snp_check_i\[8\]
-      }
-      2023.4 {
-        sig_s_req_i\[11\] sig_s_req_i\[24\] sig_s_req_i\[38\]
-      }
-      2025.0 {
-        sig_s_req_i\[6\]
-      }
-      2026.2 {
+      1765.4 {
         snp_check_i\[9\]
       }
-      2032.3 {
-        sig_s_req_i\[30\]
+      1798.3 {
+        snp_check_i\[8\]
       }
-      2036.4 {
-        sig_s_req_i\[5\]
+      1810.4 {
+        cap_sibling_i
       }
-      2036.8 {
-        sig_s_req_i\[36\]
+      1919.6 {
+        rs_clear_gnt_i
       }
-      2045.8 {
-        sig_s_req_i\[28\]
-      }
-      2048.6 {
+      2016.9 {
         sig_s_req_i\[42\]
       }
-      2050.3 {
-        sig_s_req_i\[14\] sig_s_req_i\[23\] sig_s_req_i\[33\]
+      2019.1 {
+        evict_i\[518\]
       }
-      2056.3 {
+      2021.8 {
+        sig_s_req_i\[22\]
+      }
+      2026.2 {
+        sig_s_req_i\[18\]
+      }
+      2028.9 {
+        sig_s_req_i\[9\]
+      }
+      2030.6 {
+        sig_s_req_i\[38\]
+      }
+      2035.0 {
+        sig_s_req_i\[19\]
+      }
+      2039.4 {
+        sig_s_req_i\[13\]
+      }
+      2041.4 {
+        sig_s_req_i\[6\]
+      }
+      2048.4 {
+        sig_s_req_i\[0\]
+      }
+      2051.3 {
+        sig_s_req_i\[25\]
+      }
+      2052.9 {
+        sig_s_req_i\[29\]
+      }
+      2053.7 {
+        sig_s_req_i\[4\]
+      }
+      2054.7 {
+        evict_i\[519\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      }
+      2056.1 {
+        sig_s_req_i\[5\]
+      }
+      2057.4 {
+        sig_s_req_i\[15\]
+      }
+      2062.0 {
+        sig_s_req_i\[10\] sig_s_req_i\[12\] sig_s_req_i\[20\]
+      }
+      2066.5 {
+        sig_s_req_i\[7\] sig_s_req_i\[21\] sig_s_req_i\[37\]
+      }
+      2075.7 {
+        sig_s_req_i\[11\] sig_s_req_i\[14\] sig_s_req_i\[24\] sig_s_req_i\[30\] sig_s_req_i\[32\]
+        sig_s_req_i\[33\] sig_s_req_i\[34\] sig_s_req_i\[36\]
+      }
+      2080.4 {
+        sig_s_req_i\[17\] sig_s_req_i\[28\] sig_s_req_i\[35\]
+      }
+      2085.0 {
+        sig_s_req_i\[16\]
+      }
+      2086.9 {
+        evict_i\[520\]
+      }
+      2089.7 {
+        sig_s_req_i\[40\]
+      }
+      2094.4 {
+        sig_s_req_i\[8\] sig_s_req_i\[27\]
+      }
+      2099.0 {
+        evict_i\[534\]
+      }
+      2099.5 {
         sig_s_req_i\[3\]
       }
-      2059.5 {
-        sig_s_req_i\[8\] sig_s_req_i\[17\] sig_s_req_i\[40\]
+      2103.9 {
+        sig_s_req_i\[23\]
       }
-      2063.8 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-      }
-      2064.1 {
-        sig_s_req_i\[37\]
-      }
-      2068.8 {
-        sig_s_req_i\[21\] sig_s_req_i\[31\]
-      }
-      2070.3 {
-        sig_s_req_i\[2\]
-      }
-      2073.4 {
-        sig_s_req_i\[26\]
-      }
-      2082.8 {
-        sig_s_req_i\[39\]
-      }
-      2092.1 {
+      2104.8 {
         evict_i\[529\]
       }
-      2097.1 {
+      2110.6 {
+        evict_i\[528\] evict_i\[531\] evict_i\[533\]
+      }
+      2110.7 {
+        sig_s_req_i\[39\]
+      }
+      2116.2 {
+        evict_i\[530\] evict_i\[532\]
+      }
+      2117.1 {
         sig_s_req_i\[41\]
       }
-      2097.5 {
-        evict_i\[530\] evict_i\[531\] evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      2118.3 {
+        sig_s_req_i\[26\] sig_s_req_i\[31\]
       }
-      2101.6 {
+      2128.3 {
         sig_s_req_i\[1\]
       }
-      2102.8 {
-        evict_i\[528\]
+      2138.7 {
+        sig_s_req_i\[2\]
       }
-      2140.7 {
-        evict_i\[267\] evict_i\[273\] evict_i\[330\] evict_i\[344\]
+      2188.7 {
+        evict_i\[337\]
       }
-      2142.7 {
-        evict_i\[264\] evict_i\[266\] evict_i\[272\] evict_i\[317\] evict_i\[336\] evict_i\[346\]
-        evict_i\[361\] evict_i\[404\] evict_i\[444\] evict_i\[445\]
+      2193.9 {
+        evict_i\[432\]
       }
-      2143.6 {
-        evict_i\[494\]
+      2197.1 {
+        evict_i\[357\] evict_i\[362\] evict_i\[445\]
       }
-      2144.7 {
-        evict_i\[301\] evict_i\[410\] evict_i\[429\] evict_i\[433\] evict_i\[438\] evict_i\[447\]
-        evict_i\[448\] evict_i\[451\]
+      2199.0 {
+        evict_i\[311\] evict_i\[323\] evict_i\[325\] evict_i\[330\] evict_i\[332\] evict_i\[335\]
+        evict_i\[353\] evict_i\[365\] evict_i\[370\] evict_i\[374\] evict_i\[375\] evict_i\[435\]
       }
-      2146.7 {
-        evict_i\[262\] evict_i\[263\] evict_i\[268\] evict_i\[271\] evict_i\[314\] evict_i\[315\]
-        evict_i\[316\] evict_i\[329\] evict_i\[364\] evict_i\[368\] evict_i\[394\] evict_i\[428\]
-        evict_i\[432\] evict_i\[443\] evict_i\[450\] evict_i\[498\]
+      2199.2 {
+        evict_i\[383\] evict_i\[512\]
       }
-      2147.5 {
-        evict_i\[464\]
+      2200.8 {
+        evict_i\[278\] evict_i\[302\] evict_i\[322\] evict_i\[342\] evict_i\[343\] evict_i\[345\]
+        evict_i\[350\] evict_i\[354\] evict_i\[355\] evict_i\[364\] evict_i\[367\] evict_i\[368\]
+        evict_i\[369\] evict_i\[373\] evict_i\[487\]
       }
-      2148.7 {
-        evict_i\[260\] evict_i\[265\] evict_i\[270\] evict_i\[320\] evict_i\[333\] evict_i\[335\]
-        evict_i\[360\] evict_i\[398\] evict_i\[399\] evict_i\[400\] evict_i\[403\] evict_i\[413\]
-        evict_i\[417\] evict_i\[425\] evict_i\[437\] evict_i\[466\]
+      2202.7 {
+        evict_i\[281\] evict_i\[283\] evict_i\[321\] evict_i\[347\] evict_i\[348\] evict_i\[349\]
+        evict_i\[351\] evict_i\[352\] evict_i\[363\] evict_i\[366\] evict_i\[372\] evict_i\[378\]
+        evict_i\[385\] evict_i\[447\] evict_i\[451\] evict_i\[452\] evict_i\[453\] evict_i\[484\]
       }
-      2149.9 {
-        evict_i\[414\]
+      2203.0 {
+        evict_i\[510\]
       }
-      2150.6 {
-        evict_i\[281\] evict_i\[296\] evict_i\[440\] evict_i\[452\] evict_i\[491\] evict_i\[492\]
-        evict_i\[493\] evict_i\[513\]
+      2204.5 {
+        evict_i\[258\] evict_i\[259\] evict_i\[260\] evict_i\[261\] evict_i\[279\] evict_i\[280\]
+        evict_i\[284\] evict_i\[300\] evict_i\[312\] evict_i\[313\] evict_i\[320\] evict_i\[324\]
+        evict_i\[326\] evict_i\[331\] evict_i\[356\] evict_i\[360\] evict_i\[376\] evict_i\[377\]
+        evict_i\[388\] evict_i\[411\] evict_i\[424\] evict_i\[448\]
       }
-      2152.6 {
-        evict_i\[278\] evict_i\[290\] evict_i\[291\] evict_i\[308\] evict_i\[310\] evict_i\[345\]
-        evict_i\[365\] evict_i\[483\] evict_i\[495\] evict_i\[496\] evict_i\[497\] evict_i\[502\]
-        evict_i\[503\] evict_i\[508\] evict_i\[509\]
+      2206.4 {
+        evict_i\[266\] evict_i\[268\] evict_i\[282\] evict_i\[285\] evict_i\[292\] evict_i\[298\]
+        evict_i\[309\] evict_i\[328\] evict_i\[338\] evict_i\[340\] evict_i\[341\] evict_i\[344\]
+        evict_i\[346\] evict_i\[371\] evict_i\[380\] evict_i\[384\] evict_i\[420\] evict_i\[430\]
+        evict_i\[434\] evict_i\[456\] evict_i\[462\] evict_i\[476\] evict_i\[478\] evict_i\[482\]
+        evict_i\[488\] evict_i\[489\]
       }
-      2153.2 {
-        evict_i\[283\]
+      2208.2 {
+        evict_i\[263\] evict_i\[289\] evict_i\[327\] evict_i\[329\] evict_i\[339\] evict_i\[381\]
+        evict_i\[382\] evict_i\[403\] evict_i\[404\] evict_i\[425\] evict_i\[427\] evict_i\[428\]
+        evict_i\[431\] evict_i\[437\] evict_i\[450\] evict_i\[477\] evict_i\[479\] evict_i\[480\]
+        evict_i\[490\] evict_i\[501\] evict_i\[507\]
       }
-      2153.9 {
-        evict_i\[269\] evict_i\[418\]
+      2210.0 {
+        evict_i\[262\] evict_i\[267\] evict_i\[269\] evict_i\[291\] evict_i\[304\] evict_i\[307\]
+        evict_i\[334\] evict_i\[336\] evict_i\[379\] evict_i\[386\] evict_i\[417\] evict_i\[418\]
+        evict_i\[422\] evict_i\[423\] evict_i\[426\] evict_i\[429\] evict_i\[433\] evict_i\[481\]
+        evict_i\[491\] evict_i\[493\] evict_i\[494\] evict_i\[513\]
       }
-      2154.5 {
-        evict_i\[460\] evict_i\[461\] evict_i\[470\] evict_i\[471\] evict_i\[474\] evict_i\[485\]
-        evict_i\[487\] evict_i\[488\] evict_i\[489\] evict_i\[500\] evict_i\[504\]
+      2211.8 {
+        evict_i\[264\] evict_i\[286\] evict_i\[297\] evict_i\[314\] evict_i\[333\] evict_i\[358\]
+        evict_i\[402\] evict_i\[407\] evict_i\[436\] evict_i\[438\] evict_i\[439\] evict_i\[444\]
+        evict_i\[464\] evict_i\[483\] evict_i\[485\] evict_i\[492\] evict_i\[499\] evict_i\[503\]
       }
-      2155.2 {
-        evict_i\[282\] evict_i\[295\] evict_i\[298\]
+      2213.5 {
+        evict_i\[443\]
       }
-      2155.8 {
-        evict_i\[305\] evict_i\[396\] evict_i\[397\] evict_i\[401\]
+      2213.6 {
+        evict_i\[265\] evict_i\[287\] evict_i\[293\] evict_i\[294\] evict_i\[296\] evict_i\[359\]
+        evict_i\[361\] evict_i\[387\] evict_i\[389\] evict_i\[405\] evict_i\[413\] evict_i\[414\]
+        evict_i\[421\] evict_i\[446\] evict_i\[460\] evict_i\[463\] evict_i\[465\] evict_i\[486\]
+        evict_i\[500\] evict_i\[502\] evict_i\[504\] evict_i\[505\]
       }
-      2156.4 {
-        evict_i\[276\] evict_i\[284\] evict_i\[287\] evict_i\[354\] evict_i\[458\] evict_i\[472\]
-        evict_i\[473\] evict_i\[477\] evict_i\[478\] evict_i\[479\] evict_i\[501\] evict_i\[506\]
-        evict_i\[507\] evict_i\[510\] evict_i\[511\]
+      2215.4 {
+        evict_i\[406\] evict_i\[416\] evict_i\[419\] evict_i\[506\]
       }
-      2157.2 {
-        evict_i\[259\] evict_i\[261\] evict_i\[280\] evict_i\[319\] evict_i\[331\] evict_i\[386\]
-        evict_i\[387\] evict_i\[390\] evict_i\[391\] evict_i\[393\] evict_i\[405\] evict_i\[406\]
-        evict_i\[407\] evict_i\[415\] evict_i\[435\] evict_i\[449\]
+      2217.1 {
+        evict_i\[461\] evict_i\[467\] evict_i\[468\] evict_i\[471\] evict_i\[473\] evict_i\[496\]
+        evict_i\[498\] evict_i\[511\]
       }
-      2157.7 {
-        evict_i\[441\]
+      2218.9 {
+        evict_i\[273\] evict_i\[295\] evict_i\[303\] evict_i\[306\] evict_i\[408\] evict_i\[441\]
+        evict_i\[466\] evict_i\[469\] evict_i\[470\] evict_i\[472\] evict_i\[474\] evict_i\[475\]
+        evict_i\[508\] evict_i\[509\]
       }
-      2158.3 {
-        evict_i\[340\] evict_i\[350\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[459\]
-        evict_i\[465\] evict_i\[468\] evict_i\[490\]
+      2220.6 {
+        evict_i\[271\] evict_i\[288\] evict_i\[290\] evict_i\[299\] evict_i\[305\] evict_i\[308\]
+        evict_i\[409\] evict_i\[410\] evict_i\[415\] evict_i\[454\] evict_i\[457\]
       }
-      2159.1 {
-        evict_i\[299\] evict_i\[322\] evict_i\[328\] evict_i\[347\] evict_i\[359\] evict_i\[362\]
-        evict_i\[363\] evict_i\[388\] evict_i\[389\] evict_i\[402\] evict_i\[409\] evict_i\[412\]
-        evict_i\[422\] evict_i\[423\] evict_i\[424\] evict_i\[426\] evict_i\[427\] evict_i\[430\]
-        evict_i\[434\] evict_i\[436\] evict_i\[439\] evict_i\[442\] evict_i\[446\]
+      2222.4 {
+        evict_i\[301\] evict_i\[310\] evict_i\[412\] evict_i\[455\] evict_i\[458\] evict_i\[459\]
       }
-      2159.7 {
-        evict_i\[286\] evict_i\[311\] evict_i\[369\] evict_i\[482\]
+      2224.1 {
+        evict_i\[440\] evict_i\[495\] evict_i\[497\]
       }
-      2160.2 {
-        evict_i\[277\]
+      2225.8 {
+        evict_i\[394\] evict_i\[397\] evict_i\[398\] evict_i\[399\] evict_i\[449\]
       }
-      2161.1 {
-        evict_i\[302\] evict_i\[321\] evict_i\[323\] evict_i\[324\] evict_i\[325\] evict_i\[326\]
-        evict_i\[327\] evict_i\[334\] evict_i\[337\] evict_i\[358\] evict_i\[366\] evict_i\[370\]
-        evict_i\[371\] evict_i\[379\] evict_i\[385\] evict_i\[392\] evict_i\[395\] evict_i\[408\]
-        evict_i\[411\] evict_i\[416\] evict_i\[419\] evict_i\[431\]
+      2227.5 {
+        evict_i\[274\] evict_i\[277\] evict_i\[392\] evict_i\[393\] evict_i\[395\] evict_i\[396\]
+        evict_i\[400\] evict_i\[401\]
       }
-      2161.6 {
-        evict_i\[463\] evict_i\[480\] evict_i\[486\]
+      2228.9 {
+        evict_i\[275\]
       }
-      2163.0 {
-        evict_i\[258\] evict_i\[303\] evict_i\[306\] evict_i\[332\] evict_i\[342\] evict_i\[343\]
-        evict_i\[348\] evict_i\[351\] evict_i\[352\] evict_i\[355\] evict_i\[356\] evict_i\[357\]
-        evict_i\[372\] evict_i\[376\] evict_i\[377\] evict_i\[378\] evict_i\[421\] evict_i\[499\]
+      2229.1 {
+        evict_i\[272\] evict_i\[276\]
       }
-      2163.5 {
-        evict_i\[274\] evict_i\[374\] evict_i\[462\] evict_i\[467\] evict_i\[469\] evict_i\[476\]
-        evict_i\[481\]
+      2232.5 {
+        evict_i\[315\]
       }
-      2164.9 {
-        evict_i\[293\] evict_i\[294\] evict_i\[338\] evict_i\[367\] evict_i\[375\] evict_i\[453\]
+      2234.1 {
+        evict_i\[270\] evict_i\[319\] evict_i\[390\] evict_i\[391\]
       }
-      2165.3 {
-        evict_i\[457\]
+      2235.8 {
+        evict_i\[316\] evict_i\[318\]
       }
-      2166.8 {
-        evict_i\[279\] evict_i\[288\] evict_i\[292\] evict_i\[307\] evict_i\[313\] evict_i\[373\]
-        evict_i\[380\] evict_i\[384\]
+      2237.4 {
+        evict_i\[317\] evict_i\[442\]
       }
-      2168.7 {
-        evict_i\[297\] evict_i\[312\] evict_i\[339\] evict_i\[484\] evict_i\[505\]
-      }
-      2169.1 {
-        evict_i\[475\]
-      }
-      2170.6 {
-        evict_i\[349\] evict_i\[353\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[420\]
-        evict_i\[512\]
-      }
-      2172.4 {
-        evict_i\[341\]
-      }
-      2173.0 {
-        evict_i\[275\] evict_i\[285\]
-      }
-      2179.7 {
-        evict_i\[318\]
-      }
-      2181.5 {
-        evict_i\[300\] evict_i\[304\]
-      }
-      2186.8 {
-        evict_i\[289\] evict_i\[309\]
-      }
-      2188.5 {
-        wb_mark_alloc_i\[0\]
-      }
-      2208.3 {
-        wb_mark_alloc_i\[1\]
-      }
-      2237.3 {
+      2259.8 {
         evict_i\[517\]
       }
-      2249.4 {
+      2281.2 {
+        wb_mark_alloc_i\[0\]
+      }
+      2297.4 {
         sig_m_req_i\[42\]
       }
-      2539.5 {
+      2304.7 {
+        wb_mark_alloc_i\[1\]
+      }
+      2520.5 {
         snp_held_i
       }
     }
     output {
-      140.6 {
+      154.8 {
+        snp_verdict_o\[9\]
+      }
+      156.2 {
+        snp_verdict_o\[10\]
+      }
+      156.9 {
+        snp_verdict_o\[18\]
+      }
+      157.6 {
+        snp_verdict_o\[1\]
+      }
+      159.7 {
         snp_verdict_o\[17\]
       }
-      141.4 {
-        snp_verdict_o\[1\] snp_verdict_o\[2\] snp_verdict_o\[10\]
+      160.5 {
+        snp_verdict_o\[2\]
       }
-      141.5 {
-        snp_verdict_o\[9\] snp_verdict_o\[18\]
-      }
-      224.3 {
+      287.6 {
         snp_verdict_o\[0\]
       }
-      322.8 {
-        snp_abort_o\[16\]
-      }
-      323.2 {
-        snp_abort_o\[4\]
-      }
-      324.2 {
-        snp_abort_o\[11\]
-      }
-      326.3 {
-        snp_abort_o\[3\] snp_abort_o\[15\]
-      }
-      329.4 {
-        snp_abort_o\[23\]
-      }
-      416.8 {
-        sig_m_hit_o\[1\]
-      }
-      436.1 {
+      375.8 {
         sig_m_hit_o\[0\]
       }
-      466.3 {
-        snp_abort_o\[12\]
+      377.7 {
+        sig_m_hit_o\[1\]
       }
-      474.1 {
+      393.4 {
+        rs_track_next_o\[1\]
+      }
+      430.2 {
+        rs_track_next_o\[0\]
+      }
+      431.3 {
+        snp_abort_o\[3\]
+      }
+      433.1 {
+        snp_abort_o\[15\]
+      }
+      433.9 {
+        snp_abort_o\[4\]
+      }
+      436.6 {
+        snp_abort_o\[16\]
+      }
+      445.4 {
+        snp_abort_o\[11\]
+      }
+      446.9 {
+        snp_abort_o\[23\]
+      }
+      460.2 {
         snp_abort_o\[0\]
       }
-      517.0 {
-        cap_abort_o\[1\] cap_abort_o\[13\]
+      484.2 {
+        snp_abort_o\[12\]
       }
-      585.2 {
+      510.6 {
+        cap_abort_o\[1\]
+      }
+      518.1 {
+        cap_abort_o\[13\]
+      }
+      595.0 {
         snp_verdict_o\[23\]
       }
-      998.6 {
-        cap_abort_o\[11\] cap_abort_o\[23\]
+      1037.5 {
+        cap_abort_o\[11\]
       }
-      1009.9 {
-        cap_abort_o\[4\] cap_abort_o\[16\]
+      1049.1 {
+        cap_abort_o\[23\]
       }
-      1259.7 {
-        snp_verdict_o\[21\]
+      1053.1 {
+        cap_abort_o\[4\]
       }
-      1267.9 {
-        snp_verdict_o\[22\]
+      1065.0 {
+        cap_abort_o\[16\]
       }
-      1285.2 {
-        snp_verdict_o\[19\] snp_verdict_o\[20\]
+      1257.8 {
+        snp_verdict_o\[21\] snp_verdict_o\[22\]
       }
-      1473.9 {
+      1266.9 {
+        snp_verdict_o\[19\]
+      }
+      1275.8 {
+        snp_verdict_o\[20\]
+      }
+      1443.5 {
+        rs_idle_o\[0\]
+      }
+      1456.9 {
         ev_o\[210\] ev_o\[217\] ev_o\[218\] ev_o\[224\] ev_o\[225\] ev_o\[226\] ev_o\[287\]
         ev_o\[288\] ev_o\[343\] ev_o\[357\] ev_o\[358\]
       }
-      1486.8 {
+      1545.5 {
         rs_idle_o\[1\]
       }
-      1489.6 {
-        rs_idle_o\[0\]
-      }
-      1600.4 {
-        rs_state_o\[1\]
-      }
-      1618.7 {
-        rs_state_o\[0\] rs_state_o\[2\]
-      }
-      1650.1 {
+      1553.2 {
         rs_state_o\[3\]
       }
-      1808.5 {
+      1569.0 {
+        rs_state_o\[1\]
+      }
+      1608.0 {
+        rs_state_o\[2\]
+      }
+      1618.5 {
+        rs_state_o\[0\]
+      }
+      1638.8 {
+        rs_track_o
+      }
+      1791.0 {
         rs_clear_req_o\[0\]
       }
-      1818.0 {
+      1857.5 {
         rs_clear_req_o\[1\]
       }
-      2274.7 {
+      2288.8 {
         clear_busy_o
-      }
-      2480.8 {
-        rs_track_o
       }
       2604.0 {
         cap_abort_o\[0\] cap_abort_o\[2\] cap_abort_o\[3\] cap_abort_o\[5\] cap_abort_o\[6\]
@@ -903,1510 +944,1574 @@ set port_budgets {
   }
   tn_data {
     input {
-      404.1 {
+      404.0 {
         cfg_i\[4\]
       }
-      499.1 {
-        lp_rd_req_i\[6\] lp_rd_req_i\[24\]
+      562.9 {
+        lp_rd_req_i\[6\] lp_rd_req_i\[9\]
       }
-      505.7 {
-        lp_rd_req_i\[23\]
+      570.4 {
+        lp_rd_req_i\[7\] lp_rd_req_i\[8\] lp_rd_req_i\[10\] lp_rd_req_i\[11\] lp_rd_req_i\[12\]
+        lp_rd_req_i\[22\]
       }
-      512.3 {
-        lp_rd_req_i\[7\] lp_rd_req_i\[9\] lp_rd_req_i\[22\]
+      577.8 {
+        lp_rd_req_i\[20\] lp_rd_req_i\[25\]
       }
-      518.9 {
-        lp_rd_req_i\[10\] lp_rd_req_i\[11\] lp_rd_req_i\[12\] lp_rd_req_i\[20\] lp_rd_req_i\[26\]
-      }
-      525.5 {
-        lp_rd_req_i\[8\] lp_rd_req_i\[21\] lp_rd_req_i\[25\]
-      }
-      551.2 {
+      585.2 {
         lp_rd_req_i\[2\]
       }
-      582.5 {
+      592.5 {
+        lp_rd_req_i\[23\] lp_rd_req_i\[26\]
+      }
+      599.8 {
+        lp_rd_req_i\[21\]
+      }
+      614.2 {
         lp_rd_req_i\[16\]
       }
-      619.7 {
-        cfg_i\[11\]
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
       }
-      622.4 {
-        cfg_i\[10\]
+      649.4 {
+        lp_rd_req_i\[24\]
       }
-      645.5 {
+      653.3 {
         cfg_i\[12\]
       }
-      685.9 {
-        cfg_i\[13\]
-      }
-      714.0 {
-        cfg_i\[14\]
-      }
-      716.2 {
-        dwr_req_i\[309\]
-      }
-      718.5 {
-        dwr_req_i\[307\]
-      }
-      747.3 {
-        dwr_req_i\[331\]
-      }
-      762.8 {
-        dwr_req_i\[337\]
-      }
-      773.6 {
-        dwr_req_i\[336\]
-      }
-      800.3 {
-        cfg_i\[22\]
-      }
-      811.0 {
-        dwr_req_i\[308\]
-      }
-      816.8 {
-        dwr_req_i\[397\]
-      }
-      822.0 {
-        dwr_req_i\[465\]
-      }
-      823.2 {
-        cfg_i\[21\]
-      }
-      824.6 {
-        dwr_req_i\[387\] dwr_req_i\[396\] dwr_req_i\[398\] dwr_req_i\[457\]
-      }
-      827.3 {
-        dwr_req_i\[456\]
-      }
-      829.0 {
-        cfg_i\[20\]
-      }
-      830.0 {
-        dwr_req_i\[459\]
-      }
-      831.7 {
-        dwr_req_i\[464\]
-      }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\] dwr_req_i\[455\]
-      }
-      834.4 {
-        dwr_req_i\[412\]
-      }
-      837.1 {
-        dwr_req_i\[449\]
-      }
-      838.2 {
-        dwr_req_i\[310\] dwr_req_i\[448\]
-      }
-      839.8 {
-        dwr_req_i\[304\]
-      }
-      840.9 {
-        dwr_req_i\[430\]
-      }
-      843.7 {
-        dwr_req_i\[388\] dwr_req_i\[458\]
-      }
-      845.3 {
-        dwr_req_i\[305\]
-      }
-      846.5 {
-        dwr_req_i\[334\] dwr_req_i\[450\]
-      }
-      847.2 {
-        rst_ni
-      }
-      848.1 {
-        dwr_req_i\[432\]
-      }
-      852.2 {
-        dwr_req_i\[453\] dwr_req_i\[525\]
-      }
-      853.8 {
-        dwr_req_i\[295\]
-      }
-      855.1 {
-        dwr_req_i\[433\] dwr_req_i\[522\]
-      }
-      856.1 {
+      675.5 {
         cfg_i\[0\]
       }
-      857.1 {
-        dwr_req_i\[267\] dwr_req_i\[268\]
+      694.3 {
+        cfg_i\[13\]
       }
-      858.0 {
-        dwr_req_i\[306\] dwr_req_i\[421\] dwr_req_i\[462\] dwr_req_i\[523\]
+      726.6 {
+        cfg_i\[14\]
       }
-      859.5 {
-        dwr_req_i\[329\]
+      795.5 {
+        cfg_i\[20\]
       }
-      860.9 {
-        dwr_req_i\[395\] dwr_req_i\[431\] dwr_req_i\[526\]
+      810.4 {
+        cfg_i\[21\]
       }
-      862.4 {
-        dwr_req_i\[323\] dwr_req_i\[330\]
+      814.7 {
+        dwr_req_i\[267\]
       }
-      863.8 {
-        dwr_req_i\[294\] dwr_req_i\[528\] dwr_req_i\[529\]
+      834.2 {
+        cfg_i\[22\]
       }
-      865.3 {
-        dwr_req_i\[322\] dwr_req_i\[324\] dwr_req_i\[420\]
+      858.1 {
+        rst_ni
       }
-      866.8 {
-        dwr_req_i\[293\] dwr_req_i\[339\] dwr_req_i\[413\] dwr_req_i\[423\] dwr_req_i\[438\]
-        dwr_req_i\[481\] dwr_req_i\[483\]
+      861.8 {
+        dwr_req_i\[268\]
       }
-      868.2 {
-        dwr_req_i\[303\] dwr_req_i\[389\] dwr_req_i\[518\]
+      863.5 {
+        dwr_req_i\[270\]
       }
-      868.4 {
+      879.3 {
         cfg_i\[17\]
       }
-      869.8 {
-        dwr_req_i\[338\] dwr_req_i\[435\] dwr_req_i\[516\] dwr_req_i\[517\]
+      881.7 {
+        dwr_req_i\[401\]
       }
-      872.8 {
-        dwr_req_i\[434\] dwr_req_i\[466\] dwr_req_i\[467\] dwr_req_i\[513\]
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      874.2 {
-        dwr_req_i\[302\] dwr_req_i\[327\]
+      887.3 {
+        dwr_req_i\[355\]
       }
-      875.9 {
-        dwr_req_i\[471\] dwr_req_i\[492\]
+      890.1 {
+        dwr_req_i\[397\] dwr_req_i\[400\] dwr_req_i\[531\]
       }
-      877.2 {
-        dwr_req_i\[400\] dwr_req_i\[422\] dwr_req_i\[527\]
+      894.2 {
+        dwr_req_i\[530\]
       }
-      878.9 {
-        dwr_req_i\[374\] dwr_req_i\[497\]
+      895.9 {
+        dwr_req_i\[506\]
       }
-      882.0 {
-        dwr_req_i\[451\] dwr_req_i\[452\]
+      898.8 {
+        dwr_req_i\[512\]
       }
-      883.3 {
-        dwr_req_i\[476\]
+      907.6 {
+        dwr_req_i\[402\] dwr_req_i\[403\]
       }
-      885.1 {
-        dwr_req_i\[333\] dwr_req_i\[408\] dwr_req_i\[409\] dwr_req_i\[496\]
-      }
-      886.4 {
-        dwr_req_i\[328\] dwr_req_i\[401\]
-      }
-      888.3 {
-        dwr_req_i\[491\]
-      }
-      891.5 {
-        dwr_req_i\[366\] dwr_req_i\[411\] dwr_req_i\[480\] dwr_req_i\[482\] dwr_req_i\[505\]
-        dwr_req_i\[524\]
-      }
-      892.6 {
-        dwr_req_i\[477\]
-      }
-      894.7 {
-        dwr_req_i\[399\] dwr_req_i\[419\] dwr_req_i\[519\]
-      }
-      895.8 {
-        dwr_req_i\[290\] dwr_req_i\[470\] dwr_req_i\[475\] dwr_req_i\[493\]
-      }
-      897.9 {
-        dwr_req_i\[372\] dwr_req_i\[402\] dwr_req_i\[460\] dwr_req_i\[468\] dwr_req_i\[503\]
-      }
-      901.1 {
-        cfg_i\[16\] dwr_req_i\[355\] dwr_req_i\[436\] dwr_req_i\[445\] dwr_req_i\[473\]
-        dwr_req_i\[531\]
-      }
-      902.2 {
-        dwr_req_i\[284\] dwr_req_i\[289\] dwr_req_i\[321\] dwr_req_i\[367\] dwr_req_i\[373\]
-        dwr_req_i\[520\]
-      }
-      904.4 {
-        dwr_req_i\[441\] dwr_req_i\[461\] dwr_req_i\[474\]
-      }
-      905.4 {
-        dwr_req_i\[403\] dwr_req_i\[437\] dwr_req_i\[530\]
-      }
-      907.7 {
-        dwr_req_i\[325\] dwr_req_i\[392\] dwr_req_i\[521\]
-      }
-      908.7 {
-        dwr_req_i\[285\]
-      }
-      911.0 {
-        dwr_req_i\[260\]
-      }
-      912.0 {
-        dwr_req_i\[319\] dwr_req_i\[393\]
-      }
-      914.4 {
-        dwr_req_i\[515\]
-      }
-      915.3 {
-        dwr_req_i\[490\]
-      }
-      917.8 {
-        dwr_req_i\[469\] dwr_req_i\[495\]
-      }
-      918.7 {
-        dwr_req_i\[343\] dwr_req_i\[359\]
-      }
-      921.2 {
-        dwr_req_i\[494\] dwr_req_i\[506\]
-      }
-      922.1 {
-        dwr_req_i\[282\] dwr_req_i\[342\] dwr_req_i\[358\] dwr_req_i\[424\] dwr_req_i\[425\]
-        dwr_req_i\[442\] dwr_req_i\[487\]
-      }
-      924.7 {
-        dwr_req_i\[371\] dwr_req_i\[385\] dwr_req_i\[507\] dwr_req_i\[512\]
-      }
-      925.5 {
-        dwr_req_i\[354\] dwr_req_i\[370\] dwr_req_i\[418\]
-      }
-      928.2 {
-        dwr_req_i\[381\] dwr_req_i\[390\] dwr_req_i\[391\] dwr_req_i\[439\] dwr_req_i\[444\]
-      }
-      928.9 {
-        dwr_req_i\[291\] dwr_req_i\[335\]
-      }
-      931.7 {
-        dwr_req_i\[382\]
-      }
-      932.4 {
-        dwr_req_i\[286\] dwr_req_i\[454\]
-      }
-      935.2 {
-        dwr_req_i\[362\] dwr_req_i\[365\] dwr_req_i\[463\] dwr_req_i\[485\] dwr_req_i\[502\]
-        dwr_req_i\[504\] dwr_req_i\[511\] dwr_req_i\[514\]
-      }
-      935.6 {
+      909.2 {
         dwr_req_i\[269\]
       }
-      935.9 {
-        dwr_req_i\[287\] dwr_req_i\[292\] dwr_req_i\[312\] dwr_req_i\[317\] dwr_req_i\[320\]
-        dwr_req_i\[332\] dwr_req_i\[357\] dwr_req_i\[394\] dwr_req_i\[443\]
+      913.6 {
+        dwr_req_i\[471\] dwr_req_i\[526\]
       }
-      938.8 {
-        dwr_req_i\[368\] dwr_req_i\[380\] dwr_req_i\[416\] dwr_req_i\[426\] dwr_req_i\[508\]
+      916.6 {
+        dwr_req_i\[423\]
       }
-      939.3 {
+      919.7 {
+        dwr_req_i\[398\] dwr_req_i\[420\] dwr_req_i\[520\]
+      }
+      920.6 {
+        dwr_req_i\[463\]
+      }
+      922.8 {
+        dwr_req_i\[260\] dwr_req_i\[515\] dwr_req_i\[524\]
+      }
+      923.6 {
+        dwr_req_i\[305\]
+      }
+      925.9 {
+        dwr_req_i\[336\] dwr_req_i\[486\] dwr_req_i\[513\] dwr_req_i\[527\]
+      }
+      926.7 {
+        dwr_req_i\[304\] dwr_req_i\[308\] dwr_req_i\[339\] dwr_req_i\[490\]
+      }
+      929.0 {
+        dwr_req_i\[354\] dwr_req_i\[421\] dwr_req_i\[462\]
+      }
+      929.8 {
+        dwr_req_i\[519\] dwr_req_i\[521\]
+      }
+      930.5 {
+        cfg_i\[16\]
+      }
+      932.2 {
+        dwr_req_i\[505\]
+      }
+      932.9 {
+        dwr_req_i\[334\] dwr_req_i\[396\] dwr_req_i\[422\]
+      }
+      935.4 {
+        dwr_req_i\[307\] dwr_req_i\[309\] dwr_req_i\[432\] dwr_req_i\[436\] dwr_req_i\[480\]
+      }
+      937.3 {
         cfg_i\[15\]
       }
-      939.4 {
-        dwr_req_i\[270\] dwr_req_i\[278\] dwr_req_i\[283\] dwr_req_i\[486\]
+      938.6 {
+        dwr_req_i\[337\] dwr_req_i\[435\]
       }
-      942.4 {
-        dwr_req_i\[510\]
+      941.8 {
+        dwr_req_i\[464\] dwr_req_i\[525\]
       }
-      943.0 {
-        dwr_req_i\[281\] dwr_req_i\[288\] dwr_req_i\[369\] dwr_req_i\[379\]
+      942.5 {
+        dwr_req_i\[333\] dwr_req_i\[437\]
       }
-      946.1 {
-        dwr_req_i\[417\] dwr_req_i\[488\]
+      945.1 {
+        dwr_req_i\[522\] dwr_req_i\[529\]
       }
-      946.4 {
-        cfg_i\[6\]
+      945.7 {
+        dwr_req_i\[332\]
       }
-      946.6 {
-        dwr_req_i\[378\] dwr_req_i\[384\]
+      946.9 {
+        dwr_req_i\[508\] dwr_req_i\[516\]
       }
-      949.7 {
-        dwr_req_i\[383\] dwr_req_i\[427\] dwr_req_i\[447\]
+      948.3 {
+        dwr_req_i\[430\] dwr_req_i\[465\] dwr_req_i\[494\] dwr_req_i\[496\] dwr_req_i\[528\]
       }
-      950.2 {
-        dwr_req_i\[347\]
+      951.7 {
+        dwr_req_i\[344\] dwr_req_i\[359\] dwr_req_i\[456\] dwr_req_i\[470\] dwr_req_i\[497\]
+        dwr_req_i\[504\] dwr_req_i\[518\]
       }
-      953.5 {
-        dwr_req_i\[363\]
+      952.2 {
+        dwr_req_i\[303\] dwr_req_i\[329\] dwr_req_i\[330\]
       }
-      953.7 {
-        cfg_i\[7\]
+      953.3 {
+        dwr_req_i\[507\]
       }
-      953.9 {
-        dwr_req_i\[314\] dwr_req_i\[489\]
+      955.0 {
+        dwr_req_i\[322\] dwr_req_i\[370\] dwr_req_i\[385\] dwr_req_i\[454\] dwr_req_i\[503\]
       }
-      957.6 {
-        dwr_req_i\[297\] dwr_req_i\[326\]
+      956.6 {
+        cfg_i\[2\]
       }
-      961.0 {
+      958.4 {
+        dwr_req_i\[387\] dwr_req_i\[468\] dwr_req_i\[469\] dwr_req_i\[481\]
+      }
+      958.8 {
+        cfg_i\[6\] dwr_req_i\[467\]
+      }
+      961.8 {
+        dwr_req_i\[377\] dwr_req_i\[399\] dwr_req_i\[475\]
+      }
+      962.2 {
+        dwr_req_i\[284\] dwr_req_i\[466\]
+      }
+      965.2 {
         dwr_req_i\[472\]
       }
-      961.1 {
-        cfg_i\[5\]
-      }
-      961.3 {
-        dwr_req_i\[296\] dwr_req_i\[298\] dwr_req_i\[301\] dwr_req_i\[311\] dwr_req_i\[446\]
-      }
-      965.1 {
-        dwr_req_i\[299\] dwr_req_i\[344\] dwr_req_i\[345\] dwr_req_i\[353\]
+      966.2 {
+        cfg_i\[7\]
       }
       968.6 {
-        dwr_req_i\[415\] dwr_req_i\[428\]
+        dwr_req_i\[371\] dwr_req_i\[411\]
       }
-      968.8 {
-        dwr_req_i\[340\] dwr_req_i\[341\] dwr_req_i\[352\]
+      972.1 {
+        dwr_req_i\[358\] dwr_req_i\[361\] dwr_req_i\[372\] dwr_req_i\[388\] dwr_req_i\[391\]
+        dwr_req_i\[394\] dwr_req_i\[460\]
       }
-      972.5 {
-        dwr_req_i\[414\]
+      972.4 {
+        dwr_req_i\[327\] dwr_req_i\[441\]
       }
-      972.7 {
-        dwr_req_i\[280\] dwr_req_i\[346\]
+      973.7 {
+        cfg_i\[5\]
+      }
+      975.6 {
+        dwr_req_i\[328\] dwr_req_i\[373\] dwr_req_i\[395\]
+      }
+      975.9 {
+        dwr_req_i\[446\] dwr_req_i\[487\] dwr_req_i\[502\]
       }
       976.4 {
-        cfg_i\[2\] dwr_req_i\[509\]
+        dwr_req_i\[457\]
       }
-      976.5 {
-        dwr_req_i\[501\]
+      979.2 {
+        dwr_req_i\[495\]
       }
-      980.4 {
-        dwr_req_i\[349\] dwr_req_i\[410\]
+      979.4 {
+        dwr_req_i\[295\]
       }
-      984.4 {
-        dwr_req_i\[315\] dwr_req_i\[316\] dwr_req_i\[364\] dwr_req_i\[498\] dwr_req_i\[499\]
+      979.8 {
+        dwr_req_i\[491\] dwr_req_i\[492\]
       }
-      988.3 {
-        dwr_req_i\[351\]
+      982.7 {
+        dwr_req_i\[459\]
       }
-      988.4 {
-        dwr_req_i\[429\]
+      982.9 {
+        dwr_req_i\[285\] dwr_req_i\[288\] dwr_req_i\[291\] dwr_req_i\[452\]
       }
-      992.4 {
-        dwr_req_i\[407\]
+      986.3 {
+        dwr_req_i\[331\] dwr_req_i\[389\] dwr_req_i\[453\] dwr_req_i\[455\]
       }
-      992.5 {
-        dwr_req_i\[375\] dwr_req_i\[404\] dwr_req_i\[406\] dwr_req_i\[440\]
+      986.5 {
+        dwr_req_i\[302\] dwr_req_i\[317\] dwr_req_i\[440\] dwr_req_i\[461\] dwr_req_i\[509\]
       }
-      996.6 {
-        dwr_req_i\[405\]
+      989.9 {
+        dwr_req_i\[409\] dwr_req_i\[473\] dwr_req_i\[477\]
       }
-      1000.3 {
-        cfg_i\[8\]
+      990.0 {
+        dwr_req_i\[313\] dwr_req_i\[341\] dwr_req_i\[445\]
       }
-      1000.5 {
-        dwr_req_i\[300\] dwr_req_i\[376\] dwr_req_i\[484\]
+      993.6 {
+        dwr_req_i\[335\] dwr_req_i\[338\] dwr_req_i\[352\] dwr_req_i\[374\] dwr_req_i\[406\]
+        dwr_req_i\[434\] dwr_req_i\[450\] dwr_req_i\[476\] dwr_req_i\[510\]
       }
-      1004.9 {
-        dwr_req_i\[479\]
+      997.3 {
+        dwr_req_i\[294\] dwr_req_i\[314\] dwr_req_i\[326\] dwr_req_i\[360\] dwr_req_i\[362\]
+        dwr_req_i\[408\] dwr_req_i\[447\] dwr_req_i\[514\] dwr_req_i\[523\]
       }
-      1008.8 {
-        dwr_req_i\[356\]
+      1000.9 {
+        dwr_req_i\[390\] dwr_req_i\[448\] dwr_req_i\[517\]
       }
-      1013.4 {
-        dwr_req_i\[350\]
+      1001.0 {
+        dwr_req_i\[293\] dwr_req_i\[311\]
       }
-      1021.5 {
-        dwr_req_i\[500\]
+      1004.5 {
+        dwr_req_i\[429\] dwr_req_i\[431\] dwr_req_i\[433\]
       }
-      1022.0 {
-        dwr_req_i\[478\]
+      1004.7 {
+        dwr_req_i\[310\] dwr_req_i\[319\] dwr_req_i\[482\]
       }
-      1022.6 {
-        dwr_req_i\[191\]
+      1004.8 {
+        dwr_req_i\[416\] dwr_req_i\[449\] dwr_req_i\[451\]
       }
-      1025.5 {
-        dwr_req_i\[190\]
+      1008.1 {
+        dwr_req_i\[340\]
       }
-      1025.8 {
-        dwr_req_i\[279\] dwr_req_i\[318\] dwr_req_i\[348\]
+      1008.4 {
+        dwr_req_i\[289\] dwr_req_i\[299\] dwr_req_i\[438\]
       }
-      1030.9 {
+      1008.5 {
         dwr_req_i\[386\]
       }
-      1031.3 {
-        dwr_req_i\[63\]
+      1011.8 {
+        dwr_req_i\[356\] dwr_req_i\[393\]
       }
-      1037.1 {
-        dwr_req_i\[159\]
+      1012.2 {
+        dwr_req_i\[287\] dwr_req_i\[306\] dwr_req_i\[353\] dwr_req_i\[380\] dwr_req_i\[382\]
+        dwr_req_i\[407\]
       }
-      1039.1 {
-        dwr_req_i\[313\] dwr_req_i\[360\]
+      1013.5 {
+        cfg_i\[8\]
       }
-      1040.1 {
-        dwr_req_i\[158\] dwr_req_i\[160\]
+      1015.5 {
+        dwr_req_i\[392\]
       }
-      1043.0 {
-        dwr_req_i\[62\]
+      1016.0 {
+        dwr_req_i\[318\] dwr_req_i\[324\]
       }
-      1043.4 {
+      1016.2 {
+        dwr_req_i\[439\]
+      }
+      1019.2 {
+        dwr_req_i\[346\]
+      }
+      1020.1 {
+        dwr_req_i\[474\]
+      }
+      1023.0 {
+        dwr_req_i\[378\]
+      }
+      1023.4 {
         cfg_i\[3\]
       }
-      1043.6 {
-        dwr_req_i\[276\] dwr_req_i\[361\] dwr_req_i\[377\]
+      1023.7 {
+        dwr_req_i\[320\] dwr_req_i\[321\]
       }
-      1047.1 {
-        cfg_i\[9\]
+      1024.0 {
+        dwr_req_i\[483\]
       }
-      1052.1 {
-        dwr_req_i\[38\]
+      1026.8 {
+        dwr_req_i\[367\]
       }
-      1055.1 {
-        dwr_req_i\[253\] dwr_req_i\[254\]
+      1027.6 {
+        dwr_req_i\[283\] dwr_req_i\[365\] dwr_req_i\[405\]
       }
-      1058.2 {
-        dwr_req_i\[51\] dwr_req_i\[150\]
+      1028.0 {
+        dwr_req_i\[412\] dwr_req_i\[426\]
       }
-      1059.1 {
-        dwr_req_i\[20\]
+      1030.6 {
+        dwr_req_i\[366\] dwr_req_i\[428\]
       }
-      1061.3 {
-        dwr_req_i\[50\] dwr_req_i\[148\]
+      1031.5 {
+        dwr_req_i\[323\] dwr_req_i\[368\] dwr_req_i\[383\] dwr_req_i\[511\]
       }
-      1065.1 {
-        dwr_req_i\[23\]
+      1032.0 {
+        dwr_req_i\[410\]
       }
-      1067.5 {
-        dwr_req_i\[259\]
+      1035.5 {
+        dwr_req_i\[278\] dwr_req_i\[282\] dwr_req_i\[301\] dwr_req_i\[493\]
       }
-      1068.2 {
-        dwr_req_i\[21\]
+      1036.0 {
+        dwr_req_i\[444\]
       }
-      1077.1 {
+      1038.4 {
+        dwr_req_i\[427\]
+      }
+      1039.5 {
+        dwr_req_i\[316\] dwr_req_i\[369\] dwr_req_i\[384\]
+      }
+      1040.1 {
+        dwr_req_i\[351\] dwr_req_i\[424\] dwr_req_i\[425\]
+      }
+      1042.3 {
+        dwr_req_i\[357\]
+      }
+      1042.8 {
+        dwr_req_i\[227\] dwr_req_i\[228\]
+      }
+      1043.5 {
+        dwr_req_i\[298\] dwr_req_i\[342\] dwr_req_i\[347\]
+      }
+      1045.8 {
+        dwr_req_i\[250\]
+      }
+      1047.6 {
+        dwr_req_i\[379\]
+      }
+      1050.3 {
+        dwr_req_i\[418\] dwr_req_i\[458\]
+      }
+      1051.7 {
+        dwr_req_i\[286\] dwr_req_i\[296\] dwr_req_i\[348\] dwr_req_i\[363\] dwr_req_i\[404\]
+      }
+      1051.9 {
+        dwr_req_i\[226\]
+      }
+      1054.3 {
+        dwr_req_i\[498\] dwr_req_i\[501\]
+      }
+      1054.9 {
+        dwr_req_i\[249\]
+      }
+      1055.9 {
+        dwr_req_i\[281\] dwr_req_i\[300\]
+      }
+      1056.7 {
+        dwr_req_i\[413\]
+      }
+      1058.4 {
+        dwr_req_i\[417\]
+      }
+      1060.1 {
+        dwr_req_i\[280\]
+      }
+      1060.9 {
+        cfg_i\[9\] dwr_req_i\[350\]
+      }
+      1061.1 {
+        dwr_req_i\[234\]
+      }
+      1062.5 {
+        dwr_req_i\[415\]
+      }
+      1064.2 {
+        dwr_req_i\[229\]
+      }
+      1064.3 {
+        dwr_req_i\[325\]
+      }
+      1067.4 {
+        dwr_req_i\[237\]
+      }
+      1068.5 {
+        dwr_req_i\[279\] dwr_req_i\[489\]
+      }
+      1069.5 {
+        dwr_req_i\[443\]
+      }
+      1070.6 {
         dwr_req_i\[247\]
       }
-      1077.5 {
-        dwr_req_i\[59\]
+      1070.8 {
+        dwr_req_i\[419\]
       }
-      1080.3 {
-        dwr_req_i\[37\] dwr_req_i\[188\] dwr_req_i\[248\]
+      1072.8 {
+        dwr_req_i\[297\]
       }
-      1081.3 {
-        dwr_req_i\[196\]
+      1077.0 {
+        dwr_req_i\[61\] dwr_req_i\[246\]
       }
-      1083.5 {
-        dwr_req_i\[258\]
+      1080.2 {
+        dwr_req_i\[248\] dwr_req_i\[256\]
       }
-      1086.8 {
-        dwr_req_i\[60\] dwr_req_i\[139\] dwr_req_i\[246\]
+      1081.6 {
+        dwr_req_i\[414\]
       }
-      1090.1 {
-        dwr_req_i\[161\] dwr_req_i\[185\] dwr_req_i\[186\] dwr_req_i\[228\]
+      1083.4 {
+        dwr_req_i\[128\] dwr_req_i\[129\]
+      }
+      1086.0 {
+        dwr_req_i\[345\] dwr_req_i\[376\]
+      }
+      1086.7 {
+        dwr_req_i\[257\]
+      }
+      1087.9 {
+        dwr_req_i\[343\] dwr_req_i\[484\] dwr_req_i\[485\]
+      }
+      1090.0 {
+        dwr_req_i\[62\] dwr_req_i\[145\]
+      }
+      1090.5 {
+        dwr_req_i\[276\] dwr_req_i\[375\] dwr_req_i\[381\]
+      }
+      1092.3 {
+        dwr_req_i\[479\] dwr_req_i\[488\]
       }
       1093.3 {
-        dwr_req_i\[35\]
+        dwr_req_i\[60\] dwr_req_i\[95\] dwr_req_i\[125\]
       }
-      1093.4 {
-        dwr_req_i\[224\] dwr_req_i\[232\] dwr_req_i\[243\]
+      1095.0 {
+        dwr_req_i\[292\] dwr_req_i\[312\]
       }
       1096.7 {
-        dwr_req_i\[242\]
+        dwr_req_i\[189\] dwr_req_i\[241\] dwr_req_i\[442\]
       }
-      1100.1 {
-        dwr_req_i\[162\] dwr_req_i\[166\] dwr_req_i\[173\] dwr_req_i\[176\] dwr_req_i\[181\]
-        dwr_req_i\[187\] dwr_req_i\[252\]
+      1099.5 {
+        dwr_req_i\[349\] dwr_req_i\[499\]
       }
-      1101.3 {
-        dwr_req_i\[202\]
+      1100.0 {
+        dwr_req_i\[124\] dwr_req_i\[232\]
       }
-      1103.1 {
-        dwr_req_i\[30\] dwr_req_i\[31\]
+      1103.4 {
+        dwr_req_i\[94\] dwr_req_i\[96\] dwr_req_i\[97\] dwr_req_i\[204\] dwr_req_i\[209\]
       }
-      1103.5 {
-        dwr_req_i\[171\] dwr_req_i\[179\] dwr_req_i\[214\] dwr_req_i\[251\]
+      1104.1 {
+        dwr_req_i\[364\]
       }
-      1106.9 {
-        dwr_req_i\[193\]
+      1106.8 {
+        dwr_req_i\[130\] dwr_req_i\[131\] dwr_req_i\[215\] dwr_req_i\[240\] dwr_req_i\[245\]
+        dwr_req_i\[255\]
+      }
+      1108.8 {
+        dwr_req_i\[290\] dwr_req_i\[315\]
+      }
+      1110.2 {
+        dwr_req_i\[478\] dwr_req_i\[500\]
       }
       1110.3 {
-        dwr_req_i\[36\] dwr_req_i\[192\]
-      }
-      1111.2 {
-        dwr_req_i\[272\]
+        dwr_req_i\[212\]
       }
       1113.7 {
-        dwr_req_i\[141\] dwr_req_i\[163\]
+        dwr_req_i\[4\]
       }
       1117.2 {
-        dwr_req_i\[140\] dwr_req_i\[170\] dwr_req_i\[172\] dwr_req_i\[233\] dwr_req_i\[250\]
+        dwr_req_i\[219\] dwr_req_i\[230\]
       }
       1120.7 {
-        dwr_req_i\[208\] dwr_req_i\[249\]
+        dwr_req_i\[63\] dwr_req_i\[210\] dwr_req_i\[213\] dwr_req_i\[254\] dwr_req_i\[259\]
       }
-      1124.2 {
-        dwr_req_i\[67\] dwr_req_i\[149\] dwr_req_i\[151\] dwr_req_i\[175\] dwr_req_i\[183\]
-        dwr_req_i\[184\] dwr_req_i\[241\]
-      }
-      1126.8 {
-        dwr_req_i\[33\] dwr_req_i\[34\]
+      1124.3 {
+        dwr_req_i\[99\] dwr_req_i\[239\]
       }
       1127.8 {
-        dwr_req_i\[174\] dwr_req_i\[231\]
-      }
-      1130.3 {
-        dwr_req_i\[22\] dwr_req_i\[32\]
+        dwr_req_i\[251\]
       }
       1131.4 {
-        dwr_req_i\[11\]
+        dwr_req_i\[127\] dwr_req_i\[147\] dwr_req_i\[221\] dwr_req_i\[238\]
       }
       1135.0 {
-        dwr_req_i\[218\] dwr_req_i\[221\] dwr_req_i\[223\]
+        dwr_req_i\[5\] dwr_req_i\[98\] dwr_req_i\[146\] dwr_req_i\[205\]
       }
-      1138.6 {
-        dwr_req_i\[222\]
+      1138.7 {
+        dwr_req_i\[45\]
       }
-      1140.8 {
-        dwr_req_i\[52\] dwr_req_i\[53\]
+      1142.4 {
+        dwr_req_i\[35\] dwr_req_i\[37\] dwr_req_i\[49\] dwr_req_i\[54\] dwr_req_i\[258\]
       }
-      1142.3 {
-        dwr_req_i\[66\] dwr_req_i\[138\] dwr_req_i\[145\] dwr_req_i\[219\] dwr_req_i\[220\]
-        dwr_req_i\[227\] dwr_req_i\[244\]
+      1146.0 {
+        dwr_req_i\[34\] dwr_req_i\[40\] dwr_req_i\[188\] dwr_req_i\[231\]
       }
-      1144.4 {
-        dwr_req_i\[17\]
+      1149.8 {
+        dwr_req_i\[9\] dwr_req_i\[137\] dwr_req_i\[253\]
       }
-      1145.9 {
-        dwr_req_i\[4\] dwr_req_i\[5\] dwr_req_i\[8\] dwr_req_i\[39\] dwr_req_i\[42\]
-        dwr_req_i\[137\] dwr_req_i\[165\] dwr_req_i\[189\] dwr_req_i\[226\]
+      1153.5 {
+        dwr_req_i\[27\] dwr_req_i\[67\] dwr_req_i\[211\] dwr_req_i\[222\] dwr_req_i\[225\]
       }
-      1146.6 {
-        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      1157.3 {
+        dwr_req_i\[126\] dwr_req_i\[223\]
       }
-      1147.7 {
-        dwr_req_i\[101\] dwr_req_i\[205\]
-      }
-      1148.0 {
-        dwr_req_i\[27\]
-      }
-      1149.6 {
-        dwr_req_i\[7\] dwr_req_i\[45\] dwr_req_i\[46\] dwr_req_i\[48\] dwr_req_i\[49\]
-        dwr_req_i\[65\] dwr_req_i\[164\]
-      }
-      1157.1 {
-        dwr_req_i\[127\] dwr_req_i\[256\]
-      }
-      1158.9 {
-        dwr_req_i\[15\] dwr_req_i\[54\] dwr_req_i\[56\]
-      }
-      1160.9 {
-        dwr_req_i\[6\] dwr_req_i\[125\] dwr_req_i\[178\] dwr_req_i\[257\]
-      }
-      1162.6 {
-        dwr_req_i\[14\]
-      }
-      1162.9 {
-        dwr_req_i\[84\] dwr_req_i\[117\] dwr_req_i\[123\]
-      }
-      1164.7 {
-        dwr_req_i\[64\]
-      }
-      1166.4 {
-        dwr_req_i\[18\]
-      }
-      1168.6 {
-        dwr_req_i\[195\] dwr_req_i\[234\]
-      }
-      1170.1 {
-        dwr_req_i\[98\] dwr_req_i\[99\]
-      }
-      1170.7 {
-        dwr_req_i\[207\]
-      }
-      1172.5 {
-        dwr_req_i\[113\] dwr_req_i\[245\]
-      }
-      1173.9 {
-        dwr_req_i\[55\]
-      }
-      1176.4 {
-        dwr_req_i\[126\] dwr_req_i\[255\]
-      }
-      1178.5 {
-        dwr_req_i\[121\]
-      }
-      1180.3 {
-        dwr_req_i\[112\] dwr_req_i\[212\] dwr_req_i\[213\]
-      }
-      1184.3 {
-        dwr_req_i\[9\] dwr_req_i\[103\] dwr_req_i\[229\]
-      }
-      1187.3 {
-        lp_rd_req_i\[19\]
-      }
-      1188.2 {
-        dwr_req_i\[40\] dwr_req_i\[135\] dwr_req_i\[144\] dwr_req_i\[154\] dwr_req_i\[180\]
-        dwr_req_i\[211\] dwr_req_i\[217\] dwr_req_i\[239\]
-      }
-      1188.9 {
-        lp_rd_req_i\[14\]
-      }
-      1190.5 {
-        dwr_req_i\[543\]
-      }
-      1192.3 {
-        dwr_req_i\[177\] dwr_req_i\[194\]
-      }
-      1193.4 {
-        lp_rd_req_i\[27\]
-      }
-      1194.7 {
-        dwr_req_i\[122\]
-      }
-      1196.3 {
-        dwr_req_i\[61\] dwr_req_i\[75\] dwr_req_i\[111\] dwr_req_i\[230\]
-      }
-      1196.6 {
-        dwr_req_i\[277\]
-      }
-      1197.2 {
-        dwr_req_i\[16\]
-      }
-      1199.5 {
-        lp_rd_req_i\[18\]
-      }
-      1200.4 {
-        dwr_req_i\[69\] dwr_req_i\[104\]
-      }
-      1201.1 {
-        dwr_req_i\[13\] dwr_req_i\[28\]
-      }
-      1204.5 {
-        dwr_req_i\[43\]
-      }
-      1205.2 {
-        dwr_req_i\[94\] dwr_req_i\[95\]
-      }
-      1208.7 {
-        dwr_req_i\[44\] dwr_req_i\[68\] dwr_req_i\[81\] dwr_req_i\[100\] dwr_req_i\[167\]
-        dwr_req_i\[169\] dwr_req_i\[199\] dwr_req_i\[240\]
-      }
-      1209.2 {
-        dwr_req_i\[24\] dwr_req_i\[25\]
-      }
-      1212.8 {
-        dwr_req_i\[225\]
-      }
-      1213.3 {
-        dwr_req_i\[26\] dwr_req_i\[57\] dwr_req_i\[58\]
-      }
-      1214.5 {
-        lp_rd_req_i\[17\]
-      }
-      1215.5 {
-        dwr_req_i\[197\] dwr_req_i\[201\]
-      }
-      1217.1 {
-        dwr_req_i\[47\] dwr_req_i\[85\] dwr_req_i\[235\] dwr_req_i\[236\]
-      }
-      1217.4 {
-        dwr_req_i\[12\]
-      }
-      1218.9 {
-        cfg_i\[1\]
-      }
-      1221.3 {
-        dwr_req_i\[129\] dwr_req_i\[146\] dwr_req_i\[147\]
-      }
-      1221.5 {
-        dwr_req_i\[29\]
-      }
-      1224.1 {
-        dwr_req_i\[200\]
-      }
-      1225.6 {
-        dwr_req_i\[203\] dwr_req_i\[238\]
-      }
-      1226.3 {
-        lp_rd_req_i\[4\]
-      }
-      1229.2 {
-        lp_rd_req_i\[3\] lp_rd_req_i\[5\]
-      }
-      1229.9 {
-        dwr_req_i\[102\]
-      }
-      1232.1 {
-        lp_rd_req_i\[13\]
-      }
-      1234.1 {
-        dwr_req_i\[97\]
-      }
-      1234.2 {
-        dwr_req_i\[41\] dwr_req_i\[131\] dwr_req_i\[157\] dwr_req_i\[237\]
-      }
-      1237.2 {
-        dwr_req_i\[76\] dwr_req_i\[118\] dwr_req_i\[120\] dwr_req_i\[136\]
-      }
-      1238.4 {
-        dwr_req_i\[96\]
-      }
-      1238.6 {
-        dwr_req_i\[110\] dwr_req_i\[128\]
-      }
-      1241.7 {
-        dwr_req_i\[77\] dwr_req_i\[119\]
-      }
-      1242.6 {
-        dwr_req_i\[19\]
-      }
-      1243.0 {
-        dwr_req_i\[72\] dwr_req_i\[106\] dwr_req_i\[168\] dwr_req_i\[182\]
-      }
-      1247.5 {
-        dwr_req_i\[73\] dwr_req_i\[109\] dwr_req_i\[114\] dwr_req_i\[116\] dwr_req_i\[130\]
-        dwr_req_i\[156\] dwr_req_i\[209\]
-      }
-      1248.6 {
-        lp_rd_req_i\[15\]
-      }
-      1250.7 {
-        dwr_req_i\[198\]
-      }
-      1251.2 {
-        dwr_req_i\[532\]
-      }
-      1252.0 {
-        dwr_req_i\[215\]
-      }
-      1254.7 {
-        dwr_req_i\[271\]
-      }
-      1265.7 {
-        dwr_req_i\[71\] dwr_req_i\[155\]
-      }
-      1270.3 {
-        dwr_req_i\[204\]
-      }
-      1275.0 {
-        dwr_req_i\[74\]
-      }
-      1279.7 {
+      1160.4 {
         dwr_req_i\[82\]
       }
-      1284.4 {
-        dwr_req_i\[80\]
+      1164.9 {
+        dwr_req_i\[20\] dwr_req_i\[38\] dwr_req_i\[192\] dwr_req_i\[218\]
       }
-      1288.2 {
-        dwr_req_i\[206\]
+      1165.5 {
+        dwr_req_i\[101\]
       }
-      1289.2 {
-        dwr_req_i\[90\] dwr_req_i\[115\]
+      1168.0 {
+        dwr_req_i\[277\]
       }
-      1294.0 {
-        dwr_req_i\[83\] dwr_req_i\[133\] dwr_req_i\[134\] dwr_req_i\[210\]
+      1168.8 {
+        dwr_req_i\[31\] dwr_req_i\[193\] dwr_req_i\[252\]
       }
-      1298.9 {
-        dwr_req_i\[10\] dwr_req_i\[86\] dwr_req_i\[87\] dwr_req_i\[91\]
+      1169.0 {
+        dwr_req_i\[100\]
       }
-      1303.8 {
-        dwr_req_i\[124\] dwr_req_i\[152\] dwr_req_i\[153\]
+      1172.7 {
+        dwr_req_i\[30\] dwr_req_i\[42\] dwr_req_i\[66\]
       }
-      1305.3 {
-        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
+      1174.8 {
+        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
       }
-      1306.5 {
-        dwr_req_i\[92\]
+      1176.6 {
+        dwr_req_i\[203\]
       }
-      1306.9 {
-        dwr_req_i\[265\]
-      }
-      1308.8 {
-        dwr_req_i\[88\]
-      }
-      1308.9 {
-        dwr_req_i\[534\] dwr_req_i\[536\]
-      }
-      1313.8 {
-        dwr_req_i\[142\]
-      }
-      1318.0 {
-        dwr_req_i\[533\] dwr_req_i\[535\]
-      }
-      1318.8 {
+      1179.4 {
         dwr_req_i\[70\]
       }
-      1323.9 {
-        dwr_req_i\[78\] dwr_req_i\[79\]
+      1180.5 {
+        dwr_req_i\[8\] dwr_req_i\[220\]
       }
-      1329.0 {
-        dwr_req_i\[107\]
+      1182.6 {
+        dwr_req_i\[184\]
       }
-      1334.2 {
-        dwr_req_i\[108\] dwr_req_i\[143\]
+      1186.7 {
+        dwr_req_i\[102\] dwr_req_i\[185\]
       }
-      1334.8 {
-        lp_rd_req_i\[0\] lp_rd_req_i\[1\]
+      1188.4 {
+        dwr_req_i\[83\]
       }
-      1336.0 {
+      1188.5 {
+        dwr_req_i\[52\] dwr_req_i\[136\] dwr_req_i\[158\] dwr_req_i\[168\] dwr_req_i\[202\]
+      }
+      1192.6 {
+        dwr_req_i\[48\] dwr_req_i\[133\]
+      }
+      1196.6 {
+        dwr_req_i\[36\] dwr_req_i\[166\] dwr_req_i\[199\] dwr_req_i\[214\] dwr_req_i\[242\]
+      }
+      1200.7 {
+        dwr_req_i\[21\] dwr_req_i\[92\] dwr_req_i\[93\] dwr_req_i\[148\] dwr_req_i\[162\]
+      }
+      1200.8 {
+        dwr_req_i\[123\]
+      }
+      1204.5 {
+        dwr_req_i\[121\]
+      }
+      1204.9 {
+        dwr_req_i\[6\]
+      }
+      1205.1 {
+        dwr_req_i\[91\] dwr_req_i\[106\]
+      }
+      1206.6 {
+        dwr_req_i\[81\]
+      }
+      1208.2 {
+        dwr_req_i\[118\]
+      }
+      1209.0 {
+        dwr_req_i\[14\] dwr_req_i\[17\] dwr_req_i\[33\] dwr_req_i\[39\] dwr_req_i\[46\]
+        dwr_req_i\[47\] dwr_req_i\[190\] dwr_req_i\[200\] dwr_req_i\[201\]
+      }
+      1211.5 {
+        dwr_req_i\[181\] dwr_req_i\[183\]
+      }
+      1211.9 {
+        dwr_req_i\[108\] dwr_req_i\[112\]
+      }
+      1213.2 {
+        dwr_req_i\[25\] dwr_req_i\[32\] dwr_req_i\[53\] dwr_req_i\[195\]
+      }
+      1217.5 {
+        dwr_req_i\[11\] dwr_req_i\[22\] dwr_req_i\[24\] dwr_req_i\[51\] dwr_req_i\[59\]
+        dwr_req_i\[149\] dwr_req_i\[154\] dwr_req_i\[191\] dwr_req_i\[194\] dwr_req_i\[233\]
+      }
+      1221.7 {
+        dwr_req_i\[132\] dwr_req_i\[134\] dwr_req_i\[150\] dwr_req_i\[157\] dwr_req_i\[167\]
+        dwr_req_i\[197\] dwr_req_i\[224\]
+      }
+      1226.0 {
+        dwr_req_i\[15\] dwr_req_i\[64\] dwr_req_i\[65\] dwr_req_i\[142\] dwr_req_i\[151\]
+        dwr_req_i\[173\] dwr_req_i\[174\] dwr_req_i\[176\] dwr_req_i\[196\]
+      }
+      1226.9 {
+        dwr_req_i\[69\]
+      }
+      1230.4 {
+        dwr_req_i\[141\]
+      }
+      1231.8 {
+        dwr_req_i\[90\]
+      }
+      1233.1 {
+        dwr_req_i\[186\] dwr_req_i\[187\]
+      }
+      1234.6 {
+        dwr_req_i\[120\] dwr_req_i\[122\]
+      }
+      1234.7 {
+        dwr_req_i\[179\]
+      }
+      1235.4 {
+        cfg_i\[1\]
+      }
+      1239.1 {
+        dwr_req_i\[139\] dwr_req_i\[143\] dwr_req_i\[159\] dwr_req_i\[160\] dwr_req_i\[170\]
+        dwr_req_i\[175\] dwr_req_i\[177\] dwr_req_i\[178\]
+      }
+      1239.7 {
+        dwr_req_i\[87\]
+      }
+      1243.6 {
+        dwr_req_i\[41\] dwr_req_i\[57\] dwr_req_i\[164\]
+      }
+      1247.8 {
         dwr_req_i\[264\]
       }
-      1339.4 {
-        dwr_req_i\[132\]
+      1248.0 {
+        dwr_req_i\[26\] dwr_req_i\[236\]
       }
-      1344.8 {
-        dwr_req_i\[537\]
+      1250.4 {
+        dwr_req_i\[71\]
       }
-      1345.9 {
+      1251.1 {
+        dwr_req_i\[180\]
+      }
+      1252.5 {
+        dwr_req_i\[163\]
+      }
+      1257.1 {
+        dwr_req_i\[7\]
+      }
+      1257.2 {
+        lp_rd_req_i\[0\] lp_rd_req_i\[1\]
+      }
+      1257.9 {
+        dwr_req_i\[532\]
+      }
+      1259.3 {
         dwr_req_i\[266\]
       }
-      1351.5 {
-        dwr_req_i\[93\]
+      1261.7 {
+        dwr_req_i\[138\] dwr_req_i\[243\]
       }
-      1352.7 {
-        dwr_req_i\[542\]
+      1264.1 {
+        dwr_req_i\[107\]
       }
-      1355.3 {
-        dwr_req_i\[89\]
+      1266.3 {
+        dwr_req_i\[58\] dwr_req_i\[135\] dwr_req_i\[169\] dwr_req_i\[208\]
       }
-      1358.4 {
+      1268.3 {
+        dwr_req_i\[88\] dwr_req_i\[89\]
+      }
+      1270.6 {
+        dwr_req_i\[75\] dwr_req_i\[265\]
+      }
+      1275.9 {
+        dwr_req_i\[272\]
+      }
+      1277.8 {
+        dwr_req_i\[119\]
+      }
+      1278.9 {
+        lp_rd_req_i\[3\] lp_rd_req_i\[27\]
+      }
+      1280.4 {
+        dwr_req_i\[16\] dwr_req_i\[23\]
+      }
+      1281.0 {
+        dwr_req_i\[85\]
+      }
+      1282.2 {
+        lp_rd_req_i\[19\]
+      }
+      1285.1 {
+        dwr_req_i\[172\] dwr_req_i\[198\]
+      }
+      1285.3 {
+        dwr_req_i\[84\]
+      }
+      1287.4 {
+        dwr_req_i\[68\] dwr_req_i\[116\]
+      }
+      1288.9 {
+        lp_rd_req_i\[13\] lp_rd_req_i\[17\]
+      }
+      1289.6 {
+        dwr_req_i\[103\]
+      }
+      1289.9 {
+        dwr_req_i\[10\] dwr_req_i\[153\] dwr_req_i\[235\]
+      }
+      1294.8 {
+        dwr_req_i\[43\] dwr_req_i\[161\]
+      }
+      1295.0 {
+        dwr_req_i\[76\] dwr_req_i\[77\]
+      }
+      1298.3 {
+        dwr_req_i\[104\] dwr_req_i\[105\]
+      }
+      1299.7 {
+        dwr_req_i\[156\]
+      }
+      1301.6 {
+        lp_rd_req_i\[15\]
+      }
+      1303.5 {
+        dwr_req_i\[182\]
+      }
+      1305.3 {
+        lp_rd_req_i\[18\]
+      }
+      1309.1 {
+        dwr_req_i\[117\]
+      }
+      1309.6 {
+        dwr_req_i\[50\] dwr_req_i\[56\] dwr_req_i\[155\] dwr_req_i\[244\]
+      }
+      1311.8 {
+        lp_rd_req_i\[5\]
+      }
+      1312.6 {
+        dwr_req_i\[113\]
+      }
+      1313.5 {
+        dwr_req_i\[111\]
+      }
+      1314.6 {
+        dwr_req_i\[12\] dwr_req_i\[13\] dwr_req_i\[55\] dwr_req_i\[216\] dwr_req_i\[217\]
+      }
+      1318.0 {
+        dwr_req_i\[115\]
+      }
+      1318.7 {
+        dwr_req_i\[539\] dwr_req_i\[540\] dwr_req_i\[541\] dwr_req_i\[542\]
+      }
+      1319.7 {
+        dwr_req_i\[44\] dwr_req_i\[152\]
+      }
+      1326.7 {
+        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\] dwr_req_i\[536\] dwr_req_i\[537\]
+      }
+      1329.1 {
+        lp_rd_req_i\[14\]
+      }
+      1329.9 {
+        dwr_req_i\[18\] dwr_req_i\[171\]
+      }
+      1331.6 {
+        dwr_req_i\[271\]
+      }
+      1335.1 {
+        dwr_req_i\[28\] dwr_req_i\[29\] dwr_req_i\[165\]
+      }
+      1345.5 {
+        dwr_req_i\[72\]
+      }
+      1354.3 {
+        dwr_req_i\[74\]
+      }
+      1356.3 {
+        dwr_req_i\[144\]
+      }
+      1359.2 {
+        dwr_req_i\[110\]
+      }
+      1360.7 {
+        dwr_req_i\[543\]
+      }
+      1372.8 {
+        dwr_req_i\[140\]
+      }
+      1376.9 {
         cfg_i\[24\]
       }
-      1362.7 {
-        dwr_req_i\[539\] dwr_req_i\[540\]
+      1383.2 {
+        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
       }
-      1376.4 {
-        cfg_i\[23\]
+      1383.8 {
+        dwr_req_i\[79\] dwr_req_i\[80\]
       }
-      1377.1 {
-        dwr_req_i\[105\]
+      1384.2 {
+        dwr_req_i\[109\] dwr_req_i\[114\]
       }
-      1378.9 {
-        dwr_req_i\[541\]
+      1385.0 {
+        lp_rd_req_i\[4\]
       }
-      1388.4 {
-        dwr_req_i\[216\]
-      }
-      1395.4 {
+      1385.2 {
         dwr_req_i\[538\]
       }
-      1539.5 {
-        dwr_req_i\[0\] dwr_req_i\[1\] dwr_req_i\[2\] dwr_req_i\[3\]
+      1388.5 {
+        dwr_req_i\[86\]
       }
-      2205.8 {
-        prd_req_i\[11\]
+      1389.6 {
+        dwr_req_i\[19\]
       }
-      2231.2 {
-        prd_req_i\[1\] prd_req_i\[2\] prd_req_i\[4\] prd_req_i\[5\] prd_req_i\[6\] prd_req_i\[7\]
-        prd_req_i\[8\] prd_req_i\[9\] prd_req_i\[10\]
+      1395.2 {
+        cfg_i\[23\]
       }
-      2246.0 {
-        prd_req_i\[3\]
+      1404.3 {
+        dwr_req_i\[78\]
       }
-      2256.1 {
-        prd_req_i\[0\]
+      1407.0 {
+        dwr_req_i\[207\]
       }
-      2342.5 {
+      1412.8 {
+        dwr_req_i\[206\]
+      }
+      1447.2 {
+        dwr_req_i\[73\]
+      }
+      1604.7 {
+        dwr_req_i\[3\]
+      }
+      1622.4 {
+        dwr_req_i\[2\]
+      }
+      1628.3 {
+        dwr_req_i\[0\] dwr_req_i\[1\]
+      }
+      2085.2 {
         prd_req_i\[23\]
       }
-      2351.2 {
+      2109.6 {
         prd_req_i\[12\]
       }
-      2360.5 {
-        prd_req_i\[14\] prd_req_i\[15\] prd_req_i\[16\] prd_req_i\[17\] prd_req_i\[18\]
-        prd_req_i\[19\] prd_req_i\[20\] prd_req_i\[21\] prd_req_i\[22\]
+      2135.9 {
+        prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\]
       }
-      2361.6 {
-        prd_req_i\[13\]
+      2139.4 {
+        prd_req_i\[16\] prd_req_i\[17\] prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\]
+        prd_req_i\[21\] prd_req_i\[22\]
+      }
+      2208.4 {
+        prd_req_i\[11\]
+      }
+      2234.7 {
+        prd_req_i\[4\] prd_req_i\[5\] prd_req_i\[6\] prd_req_i\[7\] prd_req_i\[8\] prd_req_i\[9\]
+      }
+      2253.9 {
+        prd_req_i\[1\] prd_req_i\[2\] prd_req_i\[3\]
+      }
+      2256.2 {
+        prd_req_i\[10\]
+      }
+      2263.0 {
+        prd_req_i\[0\]
       }
     }
     output {
-      336.3 {
+      291.8 {
         prd_rsp_o\[271\]
       }
-      341.6 {
-        prd_rsp_o\[269\]
-      }
-      347.1 {
-        prd_rsp_o\[270\]
-      }
-      352.8 {
+      295.5 {
         prd_rsp_o\[268\]
       }
-      382.0 {
-        prd_rsp_o\[3\]
+      302.0 {
+        prd_rsp_o\[269\] prd_rsp_o\[270\]
       }
-      382.5 {
-        lp_rd_rsp_o\[1\]
-      }
-      383.5 {
-        prd_rsp_o\[7\]
-      }
-      386.0 {
-        prd_rsp_o\[0\]
-      }
-      386.6 {
+      320.7 {
         prd_rsp_o\[4\]
       }
-      387.0 {
-        prd_rsp_o\[2\]
+      325.1 {
+        prd_rsp_o\[0\]
       }
-      387.6 {
-        prd_rsp_o\[6\]
+      346.0 {
+        lp_rd_rsp_o\[1\]
       }
-      388.0 {
-        prd_rsp_o\[1\]
-      }
-      389.7 {
+      357.3 {
         prd_rsp_o\[5\]
       }
-      397.7 {
+      359.5 {
         lp_rd_rsp_o\[67\]
       }
-      430.4 {
-        prd_rsp_o\[122\]
+      362.0 {
+        prd_rsp_o\[2\]
       }
-      431.7 {
-        prd_rsp_o\[123\]
+      362.8 {
+        prd_rsp_o\[6\]
       }
-      433.0 {
-        prd_rsp_o\[102\] prd_rsp_o\[124\]
+      364.1 {
+        prd_rsp_o\[1\]
       }
-      434.3 {
-        prd_rsp_o\[55\] prd_rsp_o\[103\]
+      365.2 {
+        prd_rsp_o\[3\]
       }
-      435.6 {
-        prd_rsp_o\[56\] prd_rsp_o\[88\] prd_rsp_o\[98\] prd_rsp_o\[104\] prd_rsp_o\[113\]
-        prd_rsp_o\[117\]
+      366.2 {
+        prd_rsp_o\[7\]
       }
-      436.9 {
-        prd_rsp_o\[26\] prd_rsp_o\[36\] prd_rsp_o\[40\] prd_rsp_o\[51\] prd_rsp_o\[53\]
-        prd_rsp_o\[54\] prd_rsp_o\[60\] prd_rsp_o\[120\] prd_rsp_o\[125\] prd_rsp_o\[218\]
-        prd_rsp_o\[228\] prd_rsp_o\[232\] prd_rsp_o\[243\] prd_rsp_o\[247\] prd_rsp_o\[248\]
-        prd_rsp_o\[252\]
+      400.2 {
+        prd_rsp_o\[57\]
       }
-      438.3 {
-        prd_rsp_o\[8\] prd_rsp_o\[14\] prd_rsp_o\[17\] prd_rsp_o\[20\] prd_rsp_o\[23\]
-        prd_rsp_o\[30\] prd_rsp_o\[33\] prd_rsp_o\[41\] prd_rsp_o\[45\] prd_rsp_o\[48\]
-        prd_rsp_o\[63\] prd_rsp_o\[66\] prd_rsp_o\[70\] prd_rsp_o\[71\] prd_rsp_o\[79\]
-        prd_rsp_o\[85\] prd_rsp_o\[95\] prd_rsp_o\[110\] prd_rsp_o\[118\] prd_rsp_o\[200\]
-        prd_rsp_o\[206\] prd_rsp_o\[209\] prd_rsp_o\[212\] prd_rsp_o\[215\] prd_rsp_o\[219\]
-        prd_rsp_o\[222\] prd_rsp_o\[225\] prd_rsp_o\[229\] prd_rsp_o\[233\] prd_rsp_o\[237\]
-        prd_rsp_o\[240\] prd_rsp_o\[241\] prd_rsp_o\[242\] prd_rsp_o\[244\] prd_rsp_o\[245\]
-        prd_rsp_o\[246\] prd_rsp_o\[253\] prd_rsp_o\[254\] prd_rsp_o\[255\] prd_rsp_o\[258\]
-        prd_rsp_o\[263\]
+      401.5 {
+        prd_rsp_o\[26\] prd_rsp_o\[27\] prd_rsp_o\[36\] prd_rsp_o\[37\] prd_rsp_o\[40\]
+        prd_rsp_o\[41\] prd_rsp_o\[42\] prd_rsp_o\[51\] prd_rsp_o\[52\] prd_rsp_o\[55\]
+        prd_rsp_o\[56\] prd_rsp_o\[60\] prd_rsp_o\[61\] prd_rsp_o\[62\] prd_rsp_o\[63\]
       }
-      439.6 {
-        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[27\] prd_rsp_o\[34\] prd_rsp_o\[35\]
-        prd_rsp_o\[37\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[42\] prd_rsp_o\[49\]
-        prd_rsp_o\[50\] prd_rsp_o\[52\] prd_rsp_o\[57\] prd_rsp_o\[58\] prd_rsp_o\[59\]
-        prd_rsp_o\[61\] prd_rsp_o\[62\] prd_rsp_o\[64\] prd_rsp_o\[65\] prd_rsp_o\[99\]
-        prd_rsp_o\[105\] prd_rsp_o\[119\] prd_rsp_o\[145\] prd_rsp_o\[151\] prd_rsp_o\[161\]
-        prd_rsp_o\[170\] prd_rsp_o\[176\] prd_rsp_o\[185\] prd_rsp_o\[190\] prd_rsp_o\[191\]
-        prd_rsp_o\[207\] prd_rsp_o\[208\] prd_rsp_o\[213\] prd_rsp_o\[214\] prd_rsp_o\[216\]
-        prd_rsp_o\[217\] prd_rsp_o\[223\] prd_rsp_o\[224\] prd_rsp_o\[226\] prd_rsp_o\[227\]
-        prd_rsp_o\[230\] prd_rsp_o\[231\] prd_rsp_o\[234\] prd_rsp_o\[238\] prd_rsp_o\[239\]
-        prd_rsp_o\[249\] prd_rsp_o\[250\] prd_rsp_o\[251\] prd_rsp_o\[256\] prd_rsp_o\[257\]
-        prd_rsp_o\[262\]
+      402.8 {
+        prd_rsp_o\[25\] prd_rsp_o\[35\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[49\]
+        prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\] prd_rsp_o\[58\] prd_rsp_o\[59\]
       }
-      441.0 {
-        prd_rsp_o\[12\] prd_rsp_o\[15\] prd_rsp_o\[16\] prd_rsp_o\[18\] prd_rsp_o\[21\]
-        prd_rsp_o\[22\] prd_rsp_o\[28\] prd_rsp_o\[31\] prd_rsp_o\[32\] prd_rsp_o\[43\]
-        prd_rsp_o\[46\] prd_rsp_o\[47\] prd_rsp_o\[89\] prd_rsp_o\[114\] prd_rsp_o\[126\]
-        prd_rsp_o\[127\] prd_rsp_o\[192\] prd_rsp_o\[193\] prd_rsp_o\[198\] prd_rsp_o\[204\]
-        prd_rsp_o\[210\] prd_rsp_o\[220\] prd_rsp_o\[235\]
+      404.2 {
+        prd_rsp_o\[14\] prd_rsp_o\[16\] prd_rsp_o\[20\] prd_rsp_o\[21\] prd_rsp_o\[22\]
+        prd_rsp_o\[24\] prd_rsp_o\[30\] prd_rsp_o\[32\] prd_rsp_o\[34\] prd_rsp_o\[45\]
+        prd_rsp_o\[46\] prd_rsp_o\[47\]
       }
-      442.3 {
-        prd_rsp_o\[72\] prd_rsp_o\[76\] prd_rsp_o\[78\] prd_rsp_o\[80\] prd_rsp_o\[82\]
-        prd_rsp_o\[84\] prd_rsp_o\[86\] prd_rsp_o\[90\] prd_rsp_o\[92\] prd_rsp_o\[94\]
-        prd_rsp_o\[96\] prd_rsp_o\[100\] prd_rsp_o\[106\] prd_rsp_o\[107\] prd_rsp_o\[109\]
-        prd_rsp_o\[111\] prd_rsp_o\[115\] prd_rsp_o\[121\] prd_rsp_o\[128\] prd_rsp_o\[129\]
-        prd_rsp_o\[130\] prd_rsp_o\[134\] prd_rsp_o\[135\] prd_rsp_o\[162\] prd_rsp_o\[163\]
-        prd_rsp_o\[167\] prd_rsp_o\[178\] prd_rsp_o\[181\]
+      405.5 {
+        prd_rsp_o\[8\] prd_rsp_o\[12\] prd_rsp_o\[13\] prd_rsp_o\[15\] prd_rsp_o\[18\]
+        prd_rsp_o\[19\] prd_rsp_o\[28\] prd_rsp_o\[29\] prd_rsp_o\[31\] prd_rsp_o\[43\]
+        prd_rsp_o\[44\] prd_rsp_o\[64\] prd_rsp_o\[65\] prd_rsp_o\[66\] prd_rsp_o\[70\]
+        prd_rsp_o\[71\]
       }
-      443.7 {
-        prd_rsp_o\[81\] prd_rsp_o\[87\] prd_rsp_o\[97\] prd_rsp_o\[101\] prd_rsp_o\[112\]
-        prd_rsp_o\[116\] prd_rsp_o\[152\] prd_rsp_o\[153\] prd_rsp_o\[166\] prd_rsp_o\[171\]
-        prd_rsp_o\[177\] prd_rsp_o\[182\] prd_rsp_o\[186\] prd_rsp_o\[187\]
+      412.4 {
+        prd_rsp_o\[23\] prd_rsp_o\[69\]
       }
-      445.1 {
-        prd_rsp_o\[91\] prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[154\] prd_rsp_o\[156\]
+      413.9 {
+        prd_rsp_o\[9\] prd_rsp_o\[17\] prd_rsp_o\[33\] prd_rsp_o\[48\] prd_rsp_o\[67\]
+        prd_rsp_o\[68\]
+      }
+      415.3 {
+        prd_rsp_o\[10\] prd_rsp_o\[11\]
+      }
+      422.5 {
+        prd_rsp_o\[87\] prd_rsp_o\[104\] prd_rsp_o\[112\]
+      }
+      424.0 {
+        prd_rsp_o\[81\] prd_rsp_o\[90\] prd_rsp_o\[97\] prd_rsp_o\[100\] prd_rsp_o\[106\]
+        prd_rsp_o\[115\] prd_rsp_o\[119\] prd_rsp_o\[121\] prd_rsp_o\[124\] prd_rsp_o\[126\]
+        prd_rsp_o\[127\] prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[134\] prd_rsp_o\[154\]
         prd_rsp_o\[164\] prd_rsp_o\[168\] prd_rsp_o\[179\] prd_rsp_o\[183\] prd_rsp_o\[188\]
       }
-      446.4 {
-        prd_rsp_o\[142\] prd_rsp_o\[148\] prd_rsp_o\[155\] prd_rsp_o\[158\] prd_rsp_o\[165\]
-        prd_rsp_o\[169\] prd_rsp_o\[173\] prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[189\]
+      425.5 {
+        prd_rsp_o\[88\] prd_rsp_o\[89\] prd_rsp_o\[91\] prd_rsp_o\[92\] prd_rsp_o\[94\]
+        prd_rsp_o\[95\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[101\] prd_rsp_o\[103\]
+        prd_rsp_o\[105\] prd_rsp_o\[113\] prd_rsp_o\[114\] prd_rsp_o\[116\] prd_rsp_o\[117\]
+        prd_rsp_o\[118\] prd_rsp_o\[120\] prd_rsp_o\[122\] prd_rsp_o\[123\] prd_rsp_o\[125\]
+        prd_rsp_o\[131\] prd_rsp_o\[132\] prd_rsp_o\[133\] prd_rsp_o\[180\] prd_rsp_o\[184\]
       }
-      447.8 {
-        prd_rsp_o\[83\] prd_rsp_o\[133\] prd_rsp_o\[136\] prd_rsp_o\[194\] prd_rsp_o\[199\]
-        prd_rsp_o\[205\] prd_rsp_o\[211\] prd_rsp_o\[221\] prd_rsp_o\[236\]
+      427.0 {
+        prd_rsp_o\[72\] prd_rsp_o\[80\] prd_rsp_o\[84\] prd_rsp_o\[86\] prd_rsp_o\[93\]
+        prd_rsp_o\[96\] prd_rsp_o\[102\] prd_rsp_o\[107\] prd_rsp_o\[109\] prd_rsp_o\[110\]
+        prd_rsp_o\[111\] prd_rsp_o\[130\] prd_rsp_o\[135\] prd_rsp_o\[136\] prd_rsp_o\[142\]
+        prd_rsp_o\[145\] prd_rsp_o\[148\] prd_rsp_o\[151\] prd_rsp_o\[152\] prd_rsp_o\[153\]
+        prd_rsp_o\[155\] prd_rsp_o\[158\] prd_rsp_o\[161\] prd_rsp_o\[162\] prd_rsp_o\[163\]
+        prd_rsp_o\[165\] prd_rsp_o\[166\] prd_rsp_o\[167\] prd_rsp_o\[169\] prd_rsp_o\[173\]
+        prd_rsp_o\[176\] prd_rsp_o\[177\] prd_rsp_o\[178\] prd_rsp_o\[181\] prd_rsp_o\[182\]
+        prd_rsp_o\[186\] prd_rsp_o\[187\] prd_rsp_o\[189\] prd_rsp_o\[193\] prd_rsp_o\[198\]
+        prd_rsp_o\[199\]
       }
-      449.3 {
-        prd_rsp_o\[10\] prd_rsp_o\[11\] prd_rsp_o\[13\] prd_rsp_o\[19\] prd_rsp_o\[29\]
-        prd_rsp_o\[44\] prd_rsp_o\[68\] prd_rsp_o\[69\] prd_rsp_o\[74\] prd_rsp_o\[77\]
-        prd_rsp_o\[93\] prd_rsp_o\[108\] prd_rsp_o\[132\] prd_rsp_o\[143\] prd_rsp_o\[144\]
-        prd_rsp_o\[149\] prd_rsp_o\[150\] prd_rsp_o\[159\] prd_rsp_o\[160\] prd_rsp_o\[174\]
-        prd_rsp_o\[175\] prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[260\] prd_rsp_o\[261\]
+      428.5 {
+        prd_rsp_o\[73\] prd_rsp_o\[74\] prd_rsp_o\[75\] prd_rsp_o\[76\] prd_rsp_o\[78\]
+        prd_rsp_o\[79\] prd_rsp_o\[82\] prd_rsp_o\[85\] prd_rsp_o\[108\] prd_rsp_o\[143\]
+        prd_rsp_o\[144\] prd_rsp_o\[149\] prd_rsp_o\[150\] prd_rsp_o\[159\] prd_rsp_o\[160\]
+        prd_rsp_o\[170\] prd_rsp_o\[174\] prd_rsp_o\[175\] prd_rsp_o\[185\] prd_rsp_o\[190\]
+        prd_rsp_o\[191\] prd_rsp_o\[192\] prd_rsp_o\[194\] prd_rsp_o\[258\]
       }
-      450.7 {
-        prd_rsp_o\[9\] prd_rsp_o\[67\] prd_rsp_o\[138\] prd_rsp_o\[139\] prd_rsp_o\[196\]
-        prd_rsp_o\[197\] prd_rsp_o\[201\] prd_rsp_o\[259\]
+      430.0 {
+        prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[156\] prd_rsp_o\[171\] prd_rsp_o\[195\]
+        prd_rsp_o\[196\] prd_rsp_o\[197\] prd_rsp_o\[210\] prd_rsp_o\[212\] prd_rsp_o\[213\]
+        prd_rsp_o\[214\] prd_rsp_o\[215\] prd_rsp_o\[216\] prd_rsp_o\[217\] prd_rsp_o\[218\]
+        prd_rsp_o\[219\] prd_rsp_o\[259\] prd_rsp_o\[260\] prd_rsp_o\[261\]
       }
-      452.1 {
-        prd_rsp_o\[75\] prd_rsp_o\[131\]
+      431.6 {
+        prd_rsp_o\[83\] prd_rsp_o\[147\] prd_rsp_o\[204\] prd_rsp_o\[206\] prd_rsp_o\[207\]
+        prd_rsp_o\[208\] prd_rsp_o\[209\] prd_rsp_o\[211\] prd_rsp_o\[227\] prd_rsp_o\[232\]
+        prd_rsp_o\[256\] prd_rsp_o\[257\]
       }
-      453.5 {
-        prd_rsp_o\[73\]
+      433.1 {
+        prd_rsp_o\[77\] prd_rsp_o\[137\] prd_rsp_o\[138\] prd_rsp_o\[139\] prd_rsp_o\[141\]
+        prd_rsp_o\[157\] prd_rsp_o\[172\] prd_rsp_o\[200\] prd_rsp_o\[205\] prd_rsp_o\[220\]
+        prd_rsp_o\[221\] prd_rsp_o\[222\] prd_rsp_o\[223\] prd_rsp_o\[224\] prd_rsp_o\[225\]
+        prd_rsp_o\[226\] prd_rsp_o\[228\] prd_rsp_o\[229\] prd_rsp_o\[230\] prd_rsp_o\[231\]
+        prd_rsp_o\[233\] prd_rsp_o\[235\] prd_rsp_o\[236\] prd_rsp_o\[237\] prd_rsp_o\[238\]
+        prd_rsp_o\[239\] prd_rsp_o\[240\] prd_rsp_o\[241\] prd_rsp_o\[242\] prd_rsp_o\[243\]
+        prd_rsp_o\[244\] prd_rsp_o\[245\] prd_rsp_o\[247\] prd_rsp_o\[248\] prd_rsp_o\[262\]
+        prd_rsp_o\[263\]
       }
-      455.0 {
-        prd_rsp_o\[141\]
+      434.7 {
+        prd_rsp_o\[201\] prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[246\] prd_rsp_o\[250\]
+        prd_rsp_o\[251\] prd_rsp_o\[252\] prd_rsp_o\[253\]
       }
-      456.4 {
-        prd_rsp_o\[137\] prd_rsp_o\[147\] prd_rsp_o\[157\] prd_rsp_o\[172\]
+      436.2 {
+        prd_rsp_o\[234\] prd_rsp_o\[249\] prd_rsp_o\[254\] prd_rsp_o\[255\]
       }
-      457.9 {
-        prd_rsp_o\[195\]
-      }
-      483.9 {
-        lp_rd_rsp_o\[0\]
-      }
-      564.8 {
+      473.6 {
         lp_rd_rsp_o\[66\]
       }
-      861.3 {
-        lp_bank_busy_o\[1\]
+      474.9 {
+        lp_rd_rsp_o\[0\]
       }
-      890.2 {
-        lp_bank_busy_o\[0\]
-      }
-      910.0 {
+      793.9 {
         lp_rd_rsp_o\[6\]
       }
-      919.3 {
-        lp_rd_rsp_o\[81\]
+      798.5 {
+        lp_rd_rsp_o\[7\]
       }
-      924.2 {
-        lp_rd_rsp_o\[21\] lp_rd_rsp_o\[22\]
+      798.9 {
+        lp_bank_busy_o\[1\]
       }
-      928.6 {
-        lp_rd_rsp_o\[95\]
+      809.1 {
+        lp_rd_rsp_o\[3\]
       }
-      929.1 {
-        lp_rd_rsp_o\[18\]
-      }
-      930.3 {
+      819.5 {
         lp_rd_rsp_o\[11\]
       }
-      934.1 {
-        lp_rd_rsp_o\[3\] lp_rd_rsp_o\[5\] lp_rd_rsp_o\[19\] lp_rd_rsp_o\[85\]
+      832.7 {
+        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[4\] lp_rd_rsp_o\[8\]
       }
-      938.4 {
-        lp_rd_rsp_o\[27\]
-      }
-      939.2 {
-        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[4\] lp_rd_rsp_o\[8\] lp_rd_rsp_o\[83\]
-      }
-      943.4 {
-        lp_rd_rsp_o\[20\] lp_rd_rsp_o\[96\]
-      }
-      944.3 {
-        lp_rd_rsp_o\[7\] lp_rd_rsp_o\[89\]
-      }
-      948.5 {
-        lp_rd_rsp_o\[29\] lp_rd_rsp_o\[31\] lp_rd_rsp_o\[108\]
-      }
-      949.4 {
-        lp_rd_rsp_o\[90\] lp_rd_rsp_o\[91\]
-      }
-      952.7 {
-        lp_rd_rsp_o\[71\] lp_rd_rsp_o\[101\]
-      }
-      953.6 {
-        lp_rd_rsp_o\[94\]
-      }
-      954.6 {
-        lp_rd_rsp_o\[23\]
-      }
-      955.7 {
-        lp_rd_rsp_o\[110\]
-      }
-      956.7 {
-        lp_rd_rsp_o\[15\] lp_rd_rsp_o\[98\]
-      }
-      956.8 {
-        lp_rd_rsp_o\[14\]
-      }
-      958.8 {
-        lp_rd_rsp_o\[24\] lp_rd_rsp_o\[30\] lp_rd_rsp_o\[99\]
-      }
-      959.6 {
-        lp_rd_rsp_o\[102\]
-      }
-      959.9 {
+      848.3 {
         lp_rd_rsp_o\[9\]
       }
-      962.9 {
-        lp_rd_rsp_o\[48\]
+      864.6 {
+        lp_rd_rsp_o\[15\]
       }
-      964.1 {
-        lp_rd_rsp_o\[28\] lp_rd_rsp_o\[32\] lp_rd_rsp_o\[88\] lp_rd_rsp_o\[97\]
+      869.9 {
+        lp_rd_rsp_o\[28\]
       }
-      968.4 {
-        lp_rd_rsp_o\[68\]
-      }
-      973.4 {
-        lp_rd_rsp_o\[69\] lp_rd_rsp_o\[70\] lp_rd_rsp_o\[84\]
-      }
-      974.7 {
-        lp_rd_rsp_o\[25\] lp_rd_rsp_o\[33\] lp_rd_rsp_o\[86\] lp_rd_rsp_o\[87\]
-      }
-      976.1 {
-        lp_rd_rsp_o\[80\]
-      }
-      981.1 {
-        lp_rd_rsp_o\[34\]
-      }
-      982.6 {
-        lp_rd_rsp_o\[10\]
-      }
-      984.9 {
-        lp_rd_rsp_o\[39\] lp_rd_rsp_o\[44\]
-      }
-      987.9 {
-        lp_rd_rsp_o\[12\]
-      }
-      990.1 {
-        lp_rd_rsp_o\[36\]
-      }
-      990.6 {
-        lp_rd_rsp_o\[105\]
-      }
-      993.3 {
-        lp_rd_rsp_o\[17\]
-      }
-      993.7 {
-        lp_rd_rsp_o\[93\]
-      }
-      995.4 {
-        lp_rd_rsp_o\[49\]
-      }
-      995.7 {
+      879.5 {
         lp_rd_rsp_o\[100\]
       }
-      997.3 {
-        lp_rd_rsp_o\[124\]
+      879.7 {
+        lp_rd_rsp_o\[31\]
       }
-      998.8 {
-        lp_rd_rsp_o\[13\] lp_rd_rsp_o\[78\] lp_rd_rsp_o\[79\]
+      884.1 {
+        lp_rd_rsp_o\[91\]
       }
-      1000.7 {
-        lp_rd_rsp_o\[40\] lp_rd_rsp_o\[42\]
+      884.6 {
+        lp_rd_rsp_o\[34\] lp_rd_rsp_o\[81\]
       }
-      1002.5 {
-        lp_rd_rsp_o\[37\]
+      889.0 {
+        lp_rd_rsp_o\[71\] lp_rd_rsp_o\[88\]
       }
-      1004.4 {
+      890.0 {
+        lp_rd_rsp_o\[20\]
+      }
+      893.9 {
+        lp_rd_rsp_o\[19\] lp_rd_rsp_o\[69\] lp_rd_rsp_o\[89\]
+      }
+      894.3 {
+        lp_rd_rsp_o\[74\]
+      }
+      894.7 {
+        lp_rd_rsp_o\[25\]
+      }
+      894.8 {
+        lp_bank_busy_o\[0\]
+      }
+      895.1 {
+        lp_rd_rsp_o\[23\]
+      }
+      898.8 {
+        lp_rd_rsp_o\[68\] lp_rd_rsp_o\[73\]
+      }
+      899.8 {
         lp_rd_rsp_o\[16\]
       }
-      1007.5 {
-        lp_rd_rsp_o\[116\] prd_rsp_o\[303\] prd_rsp_o\[323\]
+      903.8 {
+        lp_rd_rsp_o\[96\]
       }
-      1008.0 {
-        lp_rd_rsp_o\[35\]
+      905.0 {
+        lp_rd_rsp_o\[30\]
       }
-      1009.0 {
-        lp_rd_rsp_o\[92\]
+      907.6 {
+        lp_rd_rsp_o\[36\]
       }
-      1011.1 {
-        lp_rd_rsp_o\[129\]
+      908.2 {
+        lp_rd_rsp_o\[27\]
       }
-      1011.5 {
-        lp_rd_rsp_o\[103\]
+      908.4 {
+        prd_rsp_o\[456\]
       }
-      1012.6 {
-        lp_rd_rsp_o\[26\]
+      910.3 {
+        lp_rd_rsp_o\[17\] lp_rd_rsp_o\[24\] lp_rd_rsp_o\[32\]
       }
-      1014.5 {
-        lp_rd_rsp_o\[127\]
+      911.0 {
+        lp_rd_rsp_o\[12\]
       }
-      1015.0 {
-        lp_rd_rsp_o\[73\] lp_rd_rsp_o\[74\]
+      913.3 {
+        lp_rd_rsp_o\[85\] lp_rd_rsp_o\[93\]
       }
-      1016.4 {
-        lp_rd_rsp_o\[50\] lp_rd_rsp_o\[107\] lp_rd_rsp_o\[117\]
+      914.0 {
+        lp_rd_rsp_o\[87\]
       }
-      1017.2 {
-        prd_rsp_o\[314\] prd_rsp_o\[318\]
+      914.4 {
+        prd_rsp_o\[333\]
       }
-      1018.4 {
-        prd_rsp_o\[289\] prd_rsp_o\[299\]
+      915.6 {
+        lp_rd_rsp_o\[14\] lp_rd_rsp_o\[33\] lp_rd_rsp_o\[37\]
       }
-      1020.5 {
-        lp_rd_rsp_o\[72\] prd_rsp_o\[332\]
+      916.4 {
+        lp_rd_rsp_o\[5\]
       }
-      1022.1 {
-        lp_rd_rsp_o\[122\]
+      916.9 {
+        prd_rsp_o\[331\]
       }
-      1023.6 {
-        lp_rd_rsp_o\[111\]
+      917.4 {
+        prd_rsp_o\[329\]
       }
-      1026.0 {
-        lp_rd_rsp_o\[75\]
+      919.9 {
+        prd_rsp_o\[330\] prd_rsp_o\[332\]
       }
-      1028.2 {
-        lp_rd_rsp_o\[77\]
+      920.0 {
+        lp_rd_rsp_o\[102\] lp_rd_rsp_o\[109\]
       }
-      1028.3 {
-        lp_rd_rsp_o\[45\]
+      920.9 {
+        lp_rd_rsp_o\[22\]
       }
-      1032.2 {
-        lp_rd_rsp_o\[119\]
+      923.0 {
+        prd_rsp_o\[284\] prd_rsp_o\[404\] prd_rsp_o\[405\]
       }
-      1032.6 {
-        prd_rsp_o\[489\]
+      923.5 {
+        lp_rd_rsp_o\[84\]
       }
-      1033.8 {
-        prd_rsp_o\[355\]
+      924.4 {
+        lp_rd_rsp_o\[70\] lp_rd_rsp_o\[86\]
       }
-      1036.5 {
-        lp_rd_rsp_o\[46\]
+      925.5 {
+        prd_rsp_o\[289\]
       }
-      1037.2 {
-        prd_rsp_o\[363\] prd_rsp_o\[367\] prd_rsp_o\[395\] prd_rsp_o\[396\] prd_rsp_o\[397\]
-        prd_rsp_o\[434\] prd_rsp_o\[526\]
+      926.6 {
+        prd_rsp_o\[410\]
       }
-      1038.1 {
-        lp_rd_rsp_o\[41\] lp_rd_rsp_o\[76\] lp_rd_rsp_o\[114\]
-      }
-      1039.4 {
-        prd_rsp_o\[471\]
-      }
-      1040.2 {
-        lp_rd_rsp_o\[131\]
-      }
-      1040.6 {
-        prd_rsp_o\[311\] prd_rsp_o\[326\] prd_rsp_o\[353\] prd_rsp_o\[498\] prd_rsp_o\[519\]
-      }
-      1041.5 {
-        prd_rsp_o\[291\]
-      }
-      1042.5 {
-        lp_rd_rsp_o\[55\] lp_rd_rsp_o\[104\]
-      }
-      1042.8 {
-        prd_rsp_o\[288\] prd_rsp_o\[388\] prd_rsp_o\[476\] prd_rsp_o\[481\] prd_rsp_o\[483\]
-        prd_rsp_o\[490\] prd_rsp_o\[495\]
-      }
-      1043.0 {
-        lp_rd_rsp_o\[82\]
-      }
-      1044.1 {
-        prd_rsp_o\[293\] prd_rsp_o\[302\] prd_rsp_o\[306\] prd_rsp_o\[321\] prd_rsp_o\[327\]
-        prd_rsp_o\[387\] prd_rsp_o\[394\] prd_rsp_o\[398\]
-      }
-      1044.9 {
-        prd_rsp_o\[354\] prd_rsp_o\[364\] prd_rsp_o\[468\] prd_rsp_o\[469\] prd_rsp_o\[470\]
-        prd_rsp_o\[473\] prd_rsp_o\[479\] prd_rsp_o\[482\] prd_rsp_o\[504\]
-      }
-      1045.4 {
-        lp_rd_rsp_o\[60\] lp_rd_rsp_o\[126\]
-      }
-      1046.2 {
-        prd_rsp_o\[477\] prd_rsp_o\[494\] prd_rsp_o\[500\]
-      }
-      1046.7 {
-        lp_rd_rsp_o\[106\]
-      }
-      1047.6 {
-        prd_rsp_o\[307\] prd_rsp_o\[308\] prd_rsp_o\[352\] prd_rsp_o\[381\] prd_rsp_o\[389\]
-        prd_rsp_o\[467\]
-      }
-      1048.3 {
-        prd_rsp_o\[290\] prd_rsp_o\[298\] prd_rsp_o\[301\] prd_rsp_o\[368\] prd_rsp_o\[472\]
-        prd_rsp_o\[486\] prd_rsp_o\[487\] prd_rsp_o\[491\] prd_rsp_o\[492\] prd_rsp_o\[493\]
-        prd_rsp_o\[515\] prd_rsp_o\[520\] prd_rsp_o\[521\] prd_rsp_o\[524\] prd_rsp_o\[525\]
-      }
-      1049.7 {
-        lp_rd_rsp_o\[109\] prd_rsp_o\[300\] prd_rsp_o\[325\] prd_rsp_o\[383\] prd_rsp_o\[496\]
-      }
-      1051.1 {
-        prd_rsp_o\[272\] prd_rsp_o\[317\] prd_rsp_o\[320\] prd_rsp_o\[346\] prd_rsp_o\[356\]
-        prd_rsp_o\[357\] prd_rsp_o\[362\] prd_rsp_o\[365\] prd_rsp_o\[366\] prd_rsp_o\[369\]
-        prd_rsp_o\[370\] prd_rsp_o\[371\] prd_rsp_o\[386\] prd_rsp_o\[390\] prd_rsp_o\[391\]
-        prd_rsp_o\[392\] prd_rsp_o\[435\] prd_rsp_o\[513\]
-      }
-      1051.8 {
-        prd_rsp_o\[474\] prd_rsp_o\[475\] prd_rsp_o\[484\] prd_rsp_o\[485\] prd_rsp_o\[488\]
-        prd_rsp_o\[499\] prd_rsp_o\[501\] prd_rsp_o\[502\] prd_rsp_o\[503\] prd_rsp_o\[514\]
-        prd_rsp_o\[518\]
-      }
-      1053.0 {
-        lp_rd_rsp_o\[112\]
-      }
-      1053.2 {
-        prd_rsp_o\[455\]
-      }
-      1054.6 {
-        prd_rsp_o\[316\] prd_rsp_o\[335\] prd_rsp_o\[337\] prd_rsp_o\[338\] prd_rsp_o\[339\]
-        prd_rsp_o\[340\] prd_rsp_o\[341\] prd_rsp_o\[348\] prd_rsp_o\[351\] prd_rsp_o\[372\]
-        prd_rsp_o\[380\] prd_rsp_o\[384\] prd_rsp_o\[385\] prd_rsp_o\[393\] prd_rsp_o\[399\]
-        prd_rsp_o\[406\] prd_rsp_o\[409\] prd_rsp_o\[422\] prd_rsp_o\[425\] prd_rsp_o\[430\]
-        prd_rsp_o\[433\] prd_rsp_o\[445\]
-      }
-      1055.0 {
-        lp_rd_rsp_o\[47\] lp_rd_rsp_o\[120\]
-      }
-      1055.2 {
-        prd_rsp_o\[292\] prd_rsp_o\[304\] prd_rsp_o\[305\] prd_rsp_o\[322\] prd_rsp_o\[324\]
-        prd_rsp_o\[359\] prd_rsp_o\[379\] prd_rsp_o\[497\] prd_rsp_o\[509\] prd_rsp_o\[510\]
-        prd_rsp_o\[511\] prd_rsp_o\[516\] prd_rsp_o\[517\] prd_rsp_o\[522\] prd_rsp_o\[523\]
-      }
-      1055.6 {
-        lp_rd_rsp_o\[58\]
-      }
-      1055.8 {
-        lp_rd_rsp_o\[52\] lp_rd_rsp_o\[53\] lp_rd_rsp_o\[64\]
-      }
-      1056.7 {
-        prd_rsp_o\[319\] prd_rsp_o\[410\] prd_rsp_o\[411\] prd_rsp_o\[415\]
-      }
-      1057.3 {
-        prd_rsp_o\[478\]
-      }
-      1058.1 {
-        prd_rsp_o\[313\] prd_rsp_o\[336\] prd_rsp_o\[342\] prd_rsp_o\[361\] prd_rsp_o\[373\]
-        prd_rsp_o\[376\] prd_rsp_o\[377\] prd_rsp_o\[402\] prd_rsp_o\[403\] prd_rsp_o\[416\]
-        prd_rsp_o\[423\] prd_rsp_o\[426\] prd_rsp_o\[436\] prd_rsp_o\[437\] prd_rsp_o\[438\]
-        prd_rsp_o\[440\] prd_rsp_o\[441\] prd_rsp_o\[444\] prd_rsp_o\[448\] prd_rsp_o\[450\]
-        prd_rsp_o\[453\] prd_rsp_o\[456\] prd_rsp_o\[460\]
-      }
-      1058.7 {
-        prd_rsp_o\[295\] prd_rsp_o\[310\] prd_rsp_o\[454\] prd_rsp_o\[466\] prd_rsp_o\[505\]
-        prd_rsp_o\[506\] prd_rsp_o\[507\] prd_rsp_o\[527\]
-      }
-      1060.2 {
-        prd_rsp_o\[283\] prd_rsp_o\[432\]
-      }
-      1060.7 {
-        lp_rd_rsp_o\[38\]
-      }
-      1061.2 {
-        lp_rd_rsp_o\[56\] lp_rd_rsp_o\[59\] lp_rd_rsp_o\[61\]
-      }
-      1061.7 {
-        prd_rsp_o\[273\] prd_rsp_o\[275\] prd_rsp_o\[294\] prd_rsp_o\[333\] prd_rsp_o\[345\]
-        prd_rsp_o\[400\] prd_rsp_o\[401\] prd_rsp_o\[404\] prd_rsp_o\[405\] prd_rsp_o\[407\]
-        prd_rsp_o\[419\] prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[429\] prd_rsp_o\[449\]
+      929.7 {
+        lp_rd_rsp_o\[72\] prd_rsp_o\[408\] prd_rsp_o\[411\] prd_rsp_o\[412\] prd_rsp_o\[413\]
         prd_rsp_o\[463\]
       }
-      1062.2 {
-        prd_rsp_o\[274\] prd_rsp_o\[279\] prd_rsp_o\[284\] prd_rsp_o\[334\] prd_rsp_o\[347\]
-        prd_rsp_o\[349\] prd_rsp_o\[374\] prd_rsp_o\[412\] prd_rsp_o\[413\] prd_rsp_o\[414\]
-        prd_rsp_o\[417\] prd_rsp_o\[427\] prd_rsp_o\[431\] prd_rsp_o\[439\] prd_rsp_o\[451\]
-        prd_rsp_o\[480\]
+      930.8 {
+        lp_rd_rsp_o\[112\]
       }
-      1063.7 {
-        lp_rd_rsp_o\[43\]
+      931.0 {
+        prd_rsp_o\[457\]
       }
-      1063.8 {
-        lp_rd_rsp_o\[51\]
+      931.8 {
+        lp_rd_rsp_o\[13\] lp_rd_rsp_o\[82\]
       }
-      1064.2 {
-        prd_rsp_o\[508\]
+      932.2 {
+        prd_rsp_o\[286\] prd_rsp_o\[290\]
       }
-      1065.3 {
-        prd_rsp_o\[296\] prd_rsp_o\[309\] prd_rsp_o\[312\]
+      932.9 {
+        lp_rd_rsp_o\[39\]
       }
-      1065.8 {
-        prd_rsp_o\[276\] prd_rsp_o\[277\] prd_rsp_o\[282\] prd_rsp_o\[285\] prd_rsp_o\[328\]
-        prd_rsp_o\[329\] prd_rsp_o\[330\] prd_rsp_o\[343\] prd_rsp_o\[378\] prd_rsp_o\[382\]
-        prd_rsp_o\[408\] prd_rsp_o\[442\] prd_rsp_o\[446\] prd_rsp_o\[457\] prd_rsp_o\[464\]
-        prd_rsp_o\[512\]
+      934.0 {
+        lp_rd_rsp_o\[98\]
       }
-      1066.5 {
-        lp_rd_rsp_o\[57\] lp_rd_rsp_o\[65\] lp_rd_rsp_o\[125\]
+      934.8 {
+        lp_rd_rsp_o\[106\]
       }
-      1067.3 {
-        prd_rsp_o\[428\]
+      935.1 {
+        lp_rd_rsp_o\[21\] lp_rd_rsp_o\[90\]
       }
-      1068.9 {
-        prd_rsp_o\[297\]
+      935.3 {
+        prd_rsp_o\[288\] prd_rsp_o\[291\] prd_rsp_o\[406\] prd_rsp_o\[407\] prd_rsp_o\[409\]
+        prd_rsp_o\[414\] prd_rsp_o\[415\]
       }
-      1069.3 {
-        lp_rd_rsp_o\[115\] prd_rsp_o\[315\] prd_rsp_o\[424\] prd_rsp_o\[443\] prd_rsp_o\[447\]
-        prd_rsp_o\[452\] prd_rsp_o\[461\] prd_rsp_o\[462\] prd_rsp_o\[465\]
+      939.1 {
+        prd_rsp_o\[304\] prd_rsp_o\[313\] prd_rsp_o\[468\] prd_rsp_o\[471\]
       }
-      1072.9 {
-        prd_rsp_o\[278\] prd_rsp_o\[280\] prd_rsp_o\[286\] prd_rsp_o\[331\] prd_rsp_o\[350\]
-        prd_rsp_o\[360\] prd_rsp_o\[375\] prd_rsp_o\[418\] prd_rsp_o\[458\] prd_rsp_o\[459\]
+      939.3 {
+        lp_rd_rsp_o\[29\] lp_rd_rsp_o\[94\] lp_rd_rsp_o\[95\]
       }
-      1076.5 {
-        prd_rsp_o\[281\] prd_rsp_o\[287\] prd_rsp_o\[344\] prd_rsp_o\[358\]
+      939.8 {
+        lp_rd_rsp_o\[103\]
       }
-      1083.0 {
-        lp_rd_rsp_o\[113\]
+      940.5 {
+        lp_rd_rsp_o\[75\]
       }
-      1086.0 {
-        lp_rd_rsp_o\[121\]
+      941.5 {
+        prd_rsp_o\[454\] prd_rsp_o\[509\] prd_rsp_o\[511\]
       }
-      1088.0 {
-        lp_rd_rsp_o\[63\]
+      942.2 {
+        prd_rsp_o\[287\] prd_rsp_o\[309\] prd_rsp_o\[422\] prd_rsp_o\[483\]
       }
-      1094.2 {
-        lp_rd_rsp_o\[62\] lp_rd_rsp_o\[118\]
+      943.4 {
+        lp_rd_rsp_o\[110\]
       }
-      1095.9 {
-        lp_rd_rsp_o\[130\]
+      944.7 {
+        lp_rd_rsp_o\[99\] prd_rsp_o\[315\] prd_rsp_o\[324\] prd_rsp_o\[426\] prd_rsp_o\[469\]
+        prd_rsp_o\[472\] prd_rsp_o\[473\]
       }
-      1100.0 {
-        lp_rd_rsp_o\[54\] lp_rd_rsp_o\[123\]
+      944.9 {
+        lp_rd_rsp_o\[44\]
       }
-      1111.6 {
+      945.4 {
+        prd_rsp_o\[481\] prd_rsp_o\[482\] prd_rsp_o\[485\] prd_rsp_o\[487\] prd_rsp_o\[512\]
+        prd_rsp_o\[525\]
+      }
+      946.0 {
+        lp_rd_rsp_o\[111\]
+      }
+      947.9 {
+        prd_rsp_o\[285\] prd_rsp_o\[302\] prd_rsp_o\[319\] prd_rsp_o\[322\] prd_rsp_o\[423\]
+        prd_rsp_o\[424\] prd_rsp_o\[429\]
+      }
+      948.7 {
+        prd_rsp_o\[420\] prd_rsp_o\[430\] prd_rsp_o\[433\] prd_rsp_o\[520\]
+      }
+      951.1 {
+        prd_rsp_o\[317\] prd_rsp_o\[320\] prd_rsp_o\[455\] prd_rsp_o\[480\] prd_rsp_o\[484\]
+        prd_rsp_o\[486\] prd_rsp_o\[488\] prd_rsp_o\[489\] prd_rsp_o\[522\] prd_rsp_o\[523\]
+      }
+      951.9 {
+        prd_rsp_o\[427\] prd_rsp_o\[428\] prd_rsp_o\[514\] prd_rsp_o\[516\]
+      }
+      953.8 {
+        lp_rd_rsp_o\[124\]
+      }
+      954.3 {
+        prd_rsp_o\[475\] prd_rsp_o\[510\]
+      }
+      955.2 {
+        lp_rd_rsp_o\[115\] prd_rsp_o\[278\] prd_rsp_o\[300\] prd_rsp_o\[311\] prd_rsp_o\[328\]
+        prd_rsp_o\[372\] prd_rsp_o\[416\] prd_rsp_o\[458\] prd_rsp_o\[513\]
+      }
+      955.6 {
+        lp_rd_rsp_o\[97\]
+      }
+      956.7 {
+        prd_rsp_o\[524\]
+      }
+      958.1 {
+        lp_rd_rsp_o\[83\]
+      }
+      958.5 {
+        prd_rsp_o\[276\] prd_rsp_o\[281\] prd_rsp_o\[348\] prd_rsp_o\[350\] prd_rsp_o\[393\]
+        prd_rsp_o\[400\] prd_rsp_o\[431\] prd_rsp_o\[432\] prd_rsp_o\[437\] prd_rsp_o\[505\]
+        prd_rsp_o\[507\] prd_rsp_o\[508\]
+      }
+      960.8 {
+        prd_rsp_o\[279\] prd_rsp_o\[301\] prd_rsp_o\[307\] prd_rsp_o\[308\] prd_rsp_o\[310\]
+        prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[401\] prd_rsp_o\[403\] prd_rsp_o\[419\]
+        prd_rsp_o\[435\] prd_rsp_o\[460\] prd_rsp_o\[474\] prd_rsp_o\[477\] prd_rsp_o\[479\]
+        prd_rsp_o\[500\] prd_rsp_o\[518\] prd_rsp_o\[519\]
+      }
+      961.8 {
+        prd_rsp_o\[303\] prd_rsp_o\[396\] prd_rsp_o\[417\] prd_rsp_o\[418\] prd_rsp_o\[442\]
+        prd_rsp_o\[451\] prd_rsp_o\[464\] prd_rsp_o\[515\]
+      }
+      963.5 {
+        lp_rd_rsp_o\[76\]
+      }
+      964.1 {
+        prd_rsp_o\[347\] prd_rsp_o\[421\] prd_rsp_o\[450\] prd_rsp_o\[452\] prd_rsp_o\[453\]
+        prd_rsp_o\[478\] prd_rsp_o\[497\] prd_rsp_o\[499\] prd_rsp_o\[506\] prd_rsp_o\[517\]
+      }
+      965.1 {
+        prd_rsp_o\[280\] prd_rsp_o\[282\] prd_rsp_o\[306\] prd_rsp_o\[312\] prd_rsp_o\[352\]
+        prd_rsp_o\[354\] prd_rsp_o\[355\] prd_rsp_o\[385\] prd_rsp_o\[394\] prd_rsp_o\[476\]
+        prd_rsp_o\[490\] prd_rsp_o\[492\] prd_rsp_o\[496\] prd_rsp_o\[502\] prd_rsp_o\[503\]
+      }
+      966.2 {
+        lp_rd_rsp_o\[104\] lp_rd_rsp_o\[127\]
+      }
+      967.4 {
+        prd_rsp_o\[283\] prd_rsp_o\[305\] prd_rsp_o\[318\] prd_rsp_o\[321\] prd_rsp_o\[436\]
+        prd_rsp_o\[440\] prd_rsp_o\[443\] prd_rsp_o\[447\] prd_rsp_o\[495\] prd_rsp_o\[527\]
+      }
+      968.5 {
+        prd_rsp_o\[272\] prd_rsp_o\[273\] prd_rsp_o\[275\] prd_rsp_o\[294\] prd_rsp_o\[298\]
+        prd_rsp_o\[314\] prd_rsp_o\[326\] prd_rsp_o\[327\] prd_rsp_o\[334\] prd_rsp_o\[370\]
+        prd_rsp_o\[374\] prd_rsp_o\[425\] prd_rsp_o\[438\] prd_rsp_o\[462\]
+      }
+      969.0 {
+        lp_rd_rsp_o\[77\] lp_rd_rsp_o\[78\]
+      }
+      970.8 {
+        prd_rsp_o\[277\] prd_rsp_o\[341\] prd_rsp_o\[343\] prd_rsp_o\[353\] prd_rsp_o\[395\]
+        prd_rsp_o\[397\] prd_rsp_o\[439\] prd_rsp_o\[441\] prd_rsp_o\[445\] prd_rsp_o\[491\]
+        prd_rsp_o\[493\] prd_rsp_o\[494\] prd_rsp_o\[504\] prd_rsp_o\[521\] prd_rsp_o\[526\]
+      }
+      971.8 {
+        prd_rsp_o\[295\] prd_rsp_o\[335\] prd_rsp_o\[377\] prd_rsp_o\[399\] prd_rsp_o\[461\]
+        prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[498\]
+      }
+      972.8 {
+        lp_rd_rsp_o\[45\]
+      }
+      973.1 {
+        prd_rsp_o\[446\]
+      }
+      974.2 {
+        prd_rsp_o\[296\] prd_rsp_o\[299\] prd_rsp_o\[323\] prd_rsp_o\[342\] prd_rsp_o\[358\]
+        prd_rsp_o\[360\] prd_rsp_o\[398\] prd_rsp_o\[434\] prd_rsp_o\[444\] prd_rsp_o\[448\]
+        prd_rsp_o\[470\]
+      }
+      975.2 {
+        prd_rsp_o\[292\] prd_rsp_o\[316\] prd_rsp_o\[356\] prd_rsp_o\[359\] prd_rsp_o\[364\]
+        prd_rsp_o\[378\] prd_rsp_o\[383\] prd_rsp_o\[501\]
+      }
+      975.4 {
+        prd_rsp_o\[351\]
+      }
+      976.5 {
+        lp_rd_rsp_o\[105\]
+      }
+      977.5 {
+        prd_rsp_o\[274\] prd_rsp_o\[293\] prd_rsp_o\[338\] prd_rsp_o\[340\] prd_rsp_o\[345\]
+        prd_rsp_o\[390\] prd_rsp_o\[391\] prd_rsp_o\[402\]
+      }
+      978.3 {
+        lp_rd_rsp_o\[41\]
+      }
+      978.7 {
+        prd_rsp_o\[325\] prd_rsp_o\[337\] prd_rsp_o\[339\] prd_rsp_o\[346\] prd_rsp_o\[349\]
+        prd_rsp_o\[367\] prd_rsp_o\[379\] prd_rsp_o\[384\] prd_rsp_o\[388\] prd_rsp_o\[389\]
+      }
+      979.9 {
+        lp_rd_rsp_o\[26\]
+      }
+      981.0 {
+        prd_rsp_o\[297\] prd_rsp_o\[361\] prd_rsp_o\[362\] prd_rsp_o\[363\] prd_rsp_o\[365\]
+        prd_rsp_o\[366\] prd_rsp_o\[380\] prd_rsp_o\[386\] prd_rsp_o\[392\] prd_rsp_o\[465\]
+      }
+      982.1 {
+        prd_rsp_o\[371\] prd_rsp_o\[376\] prd_rsp_o\[459\]
+      }
+      983.4 {
+        lp_rd_rsp_o\[116\]
+      }
+      983.6 {
+        lp_rd_rsp_o\[114\]
+      }
+      984.4 {
+        prd_rsp_o\[336\] prd_rsp_o\[357\] prd_rsp_o\[368\] prd_rsp_o\[369\] prd_rsp_o\[381\]
+        prd_rsp_o\[382\] prd_rsp_o\[387\]
+      }
+      985.9 {
+        lp_rd_rsp_o\[79\]
+      }
+      986.7 {
+        lp_rd_rsp_o\[113\] lp_rd_rsp_o\[118\]
+      }
+      987.9 {
+        prd_rsp_o\[344\] prd_rsp_o\[449\]
+      }
+      989.0 {
+        lp_rd_rsp_o\[35\]
+      }
+      990.4 {
+        lp_rd_rsp_o\[53\]
+      }
+      993.1 {
+        lp_rd_rsp_o\[107\]
+      }
+      994.5 {
+        lp_rd_rsp_o\[101\]
+      }
+      997.0 {
+        lp_rd_rsp_o\[59\]
+      }
+      997.4 {
+        lp_rd_rsp_o\[80\]
+      }
+      1002.2 {
+        lp_rd_rsp_o\[61\]
+      }
+      1004.4 {
+        lp_rd_rsp_o\[40\] lp_rd_rsp_o\[48\]
+      }
+      1005.5 {
+        lp_rd_rsp_o\[125\]
+      }
+      1006.6 {
+        lp_rd_rsp_o\[38\]
+      }
+      1008.8 {
+        lp_rd_rsp_o\[43\] lp_rd_rsp_o\[58\] lp_rd_rsp_o\[117\]
+      }
+      1011.4 {
+        lp_rd_rsp_o\[119\]
+      }
+      1016.6 {
+        lp_rd_rsp_o\[129\]
+      }
+      1018.9 {
+        lp_rd_rsp_o\[46\]
+      }
+      1019.5 {
+        lp_rd_rsp_o\[120\]
+      }
+      1020.1 {
+        lp_rd_rsp_o\[108\]
+      }
+      1021.8 {
         lp_rd_rsp_o\[128\]
       }
-      1473.9 {
+      1023.2 {
+        lp_rd_rsp_o\[18\]
+      }
+      1024.7 {
+        lp_rd_rsp_o\[51\] lp_rd_rsp_o\[52\]
+      }
+      1026.3 {
+        lp_rd_rsp_o\[50\] lp_rd_rsp_o\[92\]
+      }
+      1031.9 {
+        lp_rd_rsp_o\[49\]
+      }
+      1032.5 {
+        lp_rd_rsp_o\[42\] lp_rd_rsp_o\[63\]
+      }
+      1035.0 {
+        lp_rd_rsp_o\[126\]
+      }
+      1035.3 {
+        lp_rd_rsp_o\[130\]
+      }
+      1035.4 {
+        lp_rd_rsp_o\[54\]
+      }
+      1043.3 {
+        lp_rd_rsp_o\[10\]
+      }
+      1046.1 {
+        lp_rd_rsp_o\[121\]
+      }
+      1048.8 {
+        lp_rd_rsp_o\[131\]
+      }
+      1054.4 {
+        lp_rd_rsp_o\[60\]
+      }
+      1063.1 {
+        lp_rd_rsp_o\[122\]
+      }
+      1065.7 {
+        lp_rd_rsp_o\[62\]
+      }
+      1074.8 {
+        lp_rd_rsp_o\[123\]
+      }
+      1085.5 {
+        lp_rd_rsp_o\[47\]
+      }
+      1104.3 {
+        lp_rd_rsp_o\[55\]
+      }
+      1108.3 {
+        lp_rd_rsp_o\[64\]
+      }
+      1115.8 {
+        lp_rd_rsp_o\[56\]
+      }
+      1125.2 {
+        lp_rd_rsp_o\[65\]
+      }
+      1144.2 {
+        lp_rd_rsp_o\[57\]
+      }
+      1429.7 {
+        prd_rsp_o\[264\] prd_rsp_o\[265\]
+      }
+      1436.2 {
+        prd_rsp_o\[266\]
+      }
+      1439.5 {
+        prd_rsp_o\[267\]
+      }
+      1456.9 {
         ev_o\[245\] ev_o\[246\] ev_o\[247\] ev_o\[252\] ev_o\[253\] ev_o\[254\]
       }
-      1493.2 {
-        prd_rsp_o\[266\] prd_rsp_o\[267\]
-      }
-      1503.0 {
-        prd_rsp_o\[265\]
-      }
-      1509.6 {
-        prd_rsp_o\[264\]
-      }
-      1686.8 {
+      1684.3 {
         lp_cor_data_o\[0\] lp_cor_data_o\[1\] lp_cor_data_o\[2\] lp_cor_data_o\[3\]
         lp_cor_data_o\[4\] lp_cor_data_o\[5\] lp_cor_data_o\[6\] lp_cor_data_o\[7\]
         lp_cor_data_o\[64\] lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\]
         lp_cor_data_o\[68\] lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\]
       }
-      1710.3 {
-        lp_cor_data_o\[74\] lp_cor_data_o\[78\]
+      1686.2 {
+        lp_cor_data_o\[38\] lp_cor_data_o\[39\]
       }
-      1719.6 {
-        lp_cor_data_o\[32\] lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\]
-        lp_cor_data_o\[36\] lp_cor_data_o\[37\] lp_cor_data_o\[38\] lp_cor_data_o\[39\]
-        lp_cor_data_o\[96\] lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\]
-        lp_cor_data_o\[100\] lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\]
-      }
-      1730.0 {
+      1706.2 {
         lp_cor_data_o\[8\] lp_cor_data_o\[9\] lp_cor_data_o\[10\] lp_cor_data_o\[11\]
-        lp_cor_data_o\[12\] lp_cor_data_o\[13\] lp_cor_data_o\[14\] lp_cor_data_o\[15\]
-        lp_cor_data_o\[72\] lp_cor_data_o\[73\] lp_cor_data_o\[75\] lp_cor_data_o\[76\]
-        lp_cor_data_o\[77\] lp_cor_data_o\[79\]
+        lp_cor_data_o\[12\] lp_cor_data_o\[13\] lp_cor_data_o\[14\] lp_cor_data_o\[32\]
+        lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\] lp_cor_data_o\[36\]
+        lp_cor_data_o\[37\] lp_cor_data_o\[72\] lp_cor_data_o\[73\] lp_cor_data_o\[74\]
+        lp_cor_data_o\[76\] lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[96\]
+        lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\] lp_cor_data_o\[100\]
+        lp_cor_data_o\[101\] lp_cor_data_o\[102\]
       }
-      1740.1 {
+      1707.3 {
+        lp_cor_data_o\[46\]
+      }
+      1716.8 {
+        lp_cor_data_o\[15\] lp_cor_data_o\[47\] lp_cor_data_o\[75\] lp_cor_data_o\[79\]
+        lp_cor_data_o\[107\] lp_cor_data_o\[111\]
+      }
+      1727.1 {
         lp_cor_data_o\[40\] lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\]
-        lp_cor_data_o\[44\] lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\]
-        lp_cor_data_o\[104\] lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[107\]
-        lp_cor_data_o\[108\] lp_cor_data_o\[109\] lp_cor_data_o\[110\] lp_cor_data_o\[111\]
+        lp_cor_data_o\[44\] lp_cor_data_o\[45\] lp_cor_data_o\[103\] lp_cor_data_o\[104\]
+        lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[108\] lp_cor_data_o\[109\]
+        lp_cor_data_o\[110\]
       }
-      1787.6 {
-        lp_cor_data_o\[16\] lp_cor_data_o\[80\] lp_cor_data_o\[86\]
+      1765.1 {
+        lp_cor_data_o\[115\]
       }
-      1796.5 {
-        lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[19\] lp_cor_data_o\[20\]
-        lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[23\] lp_cor_data_o\[48\]
+      1766.0 {
+        lp_cor_data_o\[81\]
+      }
+      1775.2 {
+        lp_cor_data_o\[23\] lp_cor_data_o\[83\] lp_cor_data_o\[87\] lp_cor_data_o\[113\]
+      }
+      1782.8 {
+        lp_cor_data_o\[30\] lp_cor_data_o\[57\]
+      }
+      1784.3 {
+        lp_cor_data_o\[16\] lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[19\]
+        lp_cor_data_o\[20\] lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[48\]
         lp_cor_data_o\[49\] lp_cor_data_o\[50\] lp_cor_data_o\[51\] lp_cor_data_o\[52\]
-        lp_cor_data_o\[53\] lp_cor_data_o\[54\] lp_cor_data_o\[55\] lp_cor_data_o\[81\]
-        lp_cor_data_o\[82\] lp_cor_data_o\[83\] lp_cor_data_o\[84\] lp_cor_data_o\[85\]
-        lp_cor_data_o\[87\] lp_cor_data_o\[112\] lp_cor_data_o\[113\] lp_cor_data_o\[114\]
-        lp_cor_data_o\[115\] lp_cor_data_o\[116\] lp_cor_data_o\[117\] lp_cor_data_o\[118\]
+        lp_cor_data_o\[53\] lp_cor_data_o\[54\] lp_cor_data_o\[55\] lp_cor_data_o\[80\]
+        lp_cor_data_o\[82\] lp_cor_data_o\[86\] lp_cor_data_o\[112\] lp_cor_data_o\[114\]
+        lp_cor_data_o\[116\] lp_cor_data_o\[117\] lp_cor_data_o\[118\] lp_cor_data_o\[119\]
       }
-      1805.1 {
-        lp_cor_data_o\[119\]
+      1791.3 {
+        lp_cor_data_o\[31\]
       }
-      1813.6 {
+      1793.1 {
+        lp_cor_data_o\[84\] lp_cor_data_o\[85\] lp_cor_data_o\[92\] lp_cor_data_o\[94\]
+      }
+      1801.7 {
         lp_cor_data_o\[24\] lp_cor_data_o\[25\] lp_cor_data_o\[26\] lp_cor_data_o\[27\]
-        lp_cor_data_o\[28\] lp_cor_data_o\[29\] lp_cor_data_o\[30\] lp_cor_data_o\[31\]
-        lp_cor_data_o\[57\] lp_cor_data_o\[58\] lp_cor_data_o\[59\] lp_cor_data_o\[60\]
-        lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[88\] lp_cor_data_o\[89\]
-        lp_cor_data_o\[90\] lp_cor_data_o\[91\] lp_cor_data_o\[92\] lp_cor_data_o\[93\]
-        lp_cor_data_o\[94\] lp_cor_data_o\[95\] lp_cor_data_o\[121\] lp_cor_data_o\[122\]
-        lp_cor_data_o\[123\] lp_cor_data_o\[124\] lp_cor_data_o\[125\]
+        lp_cor_data_o\[28\] lp_cor_data_o\[29\] lp_cor_data_o\[58\] lp_cor_data_o\[61\]
+        lp_cor_data_o\[88\] lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[93\]
+        lp_cor_data_o\[122\] lp_cor_data_o\[124\] lp_cor_data_o\[126\]
       }
-      1821.9 {
-        lp_cor_data_o\[56\] lp_cor_data_o\[63\] lp_cor_data_o\[120\] lp_cor_data_o\[126\]
-        lp_cor_data_o\[127\]
+      1810.1 {
+        lp_cor_data_o\[56\] lp_cor_data_o\[59\] lp_cor_data_o\[60\] lp_cor_data_o\[62\]
+        lp_cor_data_o\[63\] lp_cor_data_o\[91\] lp_cor_data_o\[95\] lp_cor_data_o\[120\]
+        lp_cor_data_o\[121\] lp_cor_data_o\[123\] lp_cor_data_o\[127\]
+      }
+      1818.4 {
+        lp_cor_data_o\[125\]
       }
       2604.0 {
         ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\] ev_o\[8\]
@@ -2492,1008 +2597,916 @@ set port_budgets {
         wb_req_i\[13\] wb_req_i\[14\] wb_req_i\[15\] wb_req_i\[16\] wb_req_i\[62\] wb_req_i\[63\]
         wb_req_i\[66\] wb_wdat_i\[261\] wb_wdat_i\[262\] wb_wdat_i\[263\] wb_wdat_i\[264\]
       }
-      405.0 {
+      431.4 {
         mshr_req_valid_i
       }
-      459.5 {
+      445.4 {
         clear_busy_i
       }
-      534.5 {
-        snp_wdat_valid_i
-      }
-      549.7 {
-        srsp_credit_i
-      }
-      562.0 {
+      483.9 {
         snp_srsp_valid_i
       }
-      577.9 {
-        req_credit_i wdat_credit_i
+      553.5 {
+        snp_wdat_valid_i
       }
-      590.2 {
-        rdat_valid_i
+      587.7 {
+        srsp_credit_i
       }
-      628.6 {
-        wb_req_valid_i
+      597.2 {
+        rdat_valid_i req_credit_i
       }
-      652.2 {
-        mshr_srsp_valid_i
+      600.4 {
+        wdat_credit_i
       }
-      652.8 {
+      650.4 {
         mshr_req_i\[64\] mshr_req_i\[66\]
       }
-      656.2 {
+      653.1 {
+        wb_req_valid_i
+      }
+      653.8 {
         mshr_req_i\[65\]
       }
-      715.2 {
+      719.1 {
+        mshr_srsp_valid_i
+      }
+      724.1 {
         snp_valid_i
       }
-      731.0 {
-        mshr_req_i\[63\]
-      }
-      775.1 {
-        mshr_req_i\[59\]
-      }
-      779.3 {
+      767.9 {
         mshr_req_i\[60\]
       }
-      820.9 {
+      784.8 {
+        mshr_req_i\[59\]
+      }
+      784.9 {
+        mshr_req_i\[63\]
+      }
+      843.7 {
         mshr_req_i\[16\]
       }
-      847.2 {
+      858.1 {
         rst_ni
       }
-      849.7 {
+      858.5 {
         mshr_req_i\[62\]
       }
-      870.4 {
-        wb_wdat_valid_i
-      }
-      872.4 {
+      865.7 {
         mshr_req_i\[61\]
       }
-      901.3 {
-        mshr_srsp_i\[4\]
-      }
-      916.2 {
+      876.7 {
         rs_clear_req_i\[1\]
       }
-      925.7 {
-        rs_clear_req_i\[0\]
+      886.8 {
+        mshr_srsp_i\[4\]
       }
-      940.6 {
+      905.2 {
+        wb_wdat_valid_i
+      }
+      905.4 {
         mshr_srsp_i\[100\]
       }
-      943.3 {
-        rsp_valid_i
-      }
-      949.0 {
-        mshr_srsp_i\[2\]
-      }
-      950.0 {
+      915.3 {
         mshr_srsp_i\[47\]
       }
-      984.2 {
-        mshr_srsp_i\[3\]
+      943.2 {
+        rs_clear_req_i\[0\]
       }
-      1082.5 {
+      955.6 {
+        rsp_valid_i
+      }
+      962.4 {
+        mshr_srsp_i\[2\] mshr_srsp_i\[3\]
+      }
+      1096.9 {
         rdat_i rsp_i snp_i
       }
-      1175.1 {
-        mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\] mshr_req_i\[8\]
-        mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\] mshr_req_i\[17\]
-        mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\] mshr_req_i\[22\]
-        mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\] mshr_req_i\[27\]
-        mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\] mshr_req_i\[32\]
-        mshr_req_i\[33\] mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[36\] mshr_req_i\[37\]
-        mshr_req_i\[38\] mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[41\] mshr_req_i\[42\]
-        mshr_req_i\[43\] mshr_req_i\[44\] mshr_req_i\[45\] mshr_req_i\[46\] mshr_req_i\[47\]
-        mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\] mshr_req_i\[52\]
-        mshr_req_i\[53\] mshr_req_i\[54\] mshr_srsp_i\[49\]
-      }
-      1181.1 {
-        mshr_req_i\[55\] mshr_req_i\[56\] mshr_req_i\[57\]
-      }
-      1194.8 {
-        mshr_req_i\[3\] mshr_req_i\[58\] mshr_srsp_i\[48\] mshr_srsp_i\[51\]
-      }
-      1200.3 {
-        mshr_srsp_i\[7\] mshr_srsp_i\[14\] mshr_srsp_i\[19\]
-      }
-      1214.0 {
-        mshr_srsp_i\[0\] mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[8\]
-        mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\] mshr_srsp_i\[13\]
-        mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\] mshr_srsp_i\[18\] mshr_srsp_i\[20\]
-        mshr_srsp_i\[21\] mshr_srsp_i\[22\] mshr_srsp_i\[23\] mshr_srsp_i\[24\] mshr_srsp_i\[25\]
-        mshr_srsp_i\[26\] mshr_srsp_i\[27\] mshr_srsp_i\[28\] mshr_srsp_i\[29\] mshr_srsp_i\[30\]
-        mshr_srsp_i\[31\] mshr_srsp_i\[32\] mshr_srsp_i\[33\] mshr_srsp_i\[34\] mshr_srsp_i\[35\]
-        mshr_srsp_i\[36\] mshr_srsp_i\[37\] mshr_srsp_i\[38\] mshr_srsp_i\[39\] mshr_srsp_i\[40\]
-        mshr_srsp_i\[41\] mshr_srsp_i\[42\] mshr_srsp_i\[43\] mshr_srsp_i\[44\] mshr_srsp_i\[45\]
-        mshr_srsp_i\[46\] mshr_srsp_i\[50\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\]
-        mshr_srsp_i\[55\] mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\]
-        mshr_srsp_i\[60\] mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[63\] mshr_srsp_i\[64\]
-        mshr_srsp_i\[65\] mshr_srsp_i\[66\] mshr_srsp_i\[67\] mshr_srsp_i\[68\] mshr_srsp_i\[69\]
-        mshr_srsp_i\[70\] mshr_srsp_i\[71\] mshr_srsp_i\[72\] mshr_srsp_i\[73\] mshr_srsp_i\[74\]
-        mshr_srsp_i\[75\] mshr_srsp_i\[76\] mshr_srsp_i\[77\] mshr_srsp_i\[78\] mshr_srsp_i\[79\]
-        mshr_srsp_i\[80\] mshr_srsp_i\[81\] mshr_srsp_i\[82\] mshr_srsp_i\[83\] mshr_srsp_i\[84\]
-        mshr_srsp_i\[85\] mshr_srsp_i\[86\] mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\]
-        mshr_srsp_i\[90\] mshr_srsp_i\[91\]
-      }
-      1244.6 {
-        rs_idle_i\[0\]
-      }
-      1247.4 {
+      1188.7 {
         rs_idle_i\[1\]
       }
-      1274.9 {
-        snp_wdat_i\[257\] wb_wdat_i\[257\]
+      1190.9 {
+        mshr_req_i\[3\] mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\]
+        mshr_req_i\[8\] mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\]
+        mshr_req_i\[17\] mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\]
+        mshr_req_i\[22\] mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\]
+        mshr_req_i\[27\] mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\]
+        mshr_req_i\[32\] mshr_req_i\[33\] mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[36\]
+        mshr_req_i\[37\] mshr_req_i\[38\] mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[41\]
+        mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\] mshr_req_i\[45\] mshr_req_i\[46\]
+        mshr_req_i\[47\] mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\]
+        mshr_req_i\[52\] mshr_req_i\[53\] mshr_req_i\[54\] mshr_req_i\[55\] mshr_req_i\[56\]
+        mshr_req_i\[57\] mshr_req_i\[58\] mshr_srsp_i\[49\]
       }
-      1322.7 {
-        mshr_wdat_valid_i
+      1210.9 {
+        mshr_srsp_i\[0\] mshr_srsp_i\[48\] mshr_srsp_i\[61\]
       }
-      1339.6 {
+      1230.4 {
+        mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\] mshr_srsp_i\[8\]
+        mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\] mshr_srsp_i\[13\]
+        mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\] mshr_srsp_i\[18\]
+        mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\] mshr_srsp_i\[23\]
+        mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\] mshr_srsp_i\[28\]
+        mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\] mshr_srsp_i\[33\]
+        mshr_srsp_i\[34\] mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\] mshr_srsp_i\[38\]
+        mshr_srsp_i\[39\] mshr_srsp_i\[40\] mshr_srsp_i\[41\] mshr_srsp_i\[42\] mshr_srsp_i\[43\]
+        mshr_srsp_i\[44\] mshr_srsp_i\[45\] mshr_srsp_i\[46\] mshr_srsp_i\[50\] mshr_srsp_i\[51\]
+        mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\] mshr_srsp_i\[55\] mshr_srsp_i\[56\]
+        mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\] mshr_srsp_i\[60\] mshr_srsp_i\[62\]
+        mshr_srsp_i\[63\] mshr_srsp_i\[64\] mshr_srsp_i\[65\] mshr_srsp_i\[66\] mshr_srsp_i\[67\]
+        mshr_srsp_i\[68\] mshr_srsp_i\[69\] mshr_srsp_i\[70\] mshr_srsp_i\[71\] mshr_srsp_i\[72\]
+        mshr_srsp_i\[73\] mshr_srsp_i\[74\] mshr_srsp_i\[75\] mshr_srsp_i\[76\] mshr_srsp_i\[77\]
+        mshr_srsp_i\[78\] mshr_srsp_i\[79\] mshr_srsp_i\[80\] mshr_srsp_i\[81\] mshr_srsp_i\[82\]
+        mshr_srsp_i\[83\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\] mshr_srsp_i\[87\]
+        mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[90\] mshr_srsp_i\[91\]
+      }
+      1290.7 {
+        rs_idle_i\[0\]
+      }
+      1292.2 {
+        wb_wdat_i\[257\]
+      }
+      1335.4 {
         wb_req_i\[60\]
       }
-      1387.7 {
+      1336.7 {
+        snp_wdat_i\[257\]
+      }
+      1395.0 {
         wb_req_i\[59\]
       }
-      1398.9 {
+      1405.3 {
         wb_req_i\[61\]
       }
-      1573.4 {
+      1549.1 {
+        mshr_wdat_valid_i
+      }
+      1575.4 {
         wb_req_i\[64\]
       }
-      1594.6 {
+      1596.9 {
         wb_req_i\[65\]
       }
-      1821.7 {
-        wb_wdat_i\[259\]
-      }
-      1832.9 {
-        snp_wdat_i\[256\] wb_wdat_i\[258\]
-      }
-      1870.1 {
-        snp_wdat_i\[258\] snp_wdat_i\[259\] snp_wdat_i\[260\] snp_wdat_i\[261\] wb_wdat_i\[260\]
-      }
-      1890.7 {
-        snp_srsp_i\[93\]
-      }
-      1905.5 {
+      1767.2 {
         mshr_wdat_i\[260\]
       }
-      1911.1 {
-        mshr_wdat_i\[258\]
+      1841.4 {
+        wb_wdat_i\[259\]
       }
-      1911.9 {
+      1853.0 {
+        snp_wdat_i\[256\]
+      }
+      1858.6 {
+        wb_wdat_i\[258\]
+      }
+      1869.6 {
+        snp_wdat_i\[260\]
+      }
+      1880.6 {
+        snp_wdat_i\[258\]
+      }
+      1891.2 {
+        snp_wdat_i\[261\]
+      }
+      1896.4 {
+        snp_wdat_i\[259\]
+      }
+      1901.9 {
+        mshr_wdat_i\[257\]
+      }
+      1917.3 {
+        snp_srsp_i\[93\]
+      }
+      1928.2 {
         snp_srsp_i\[92\]
       }
-      1916.6 {
-        mshr_wdat_i\[259\]
+      1938.0 {
+        mshr_wdat_i\[258\] mshr_wdat_i\[259\]
       }
-      1927.4 {
+      1949.1 {
         mshr_wdat_i\[261\]
       }
-      1932.1 {
+      1959.3 {
         snp_srsp_i\[94\] snp_srsp_i\[95\] snp_srsp_i\[96\] snp_srsp_i\[97\] snp_srsp_i\[98\]
         snp_srsp_i\[99\]
       }
-      1940.9 {
-        mshr_wdat_i\[257\]
+      1973.3 {
+        snp_wdat_i\[262\]
       }
-      1946.4 {
-        mshr_wdat_i\[192\] mshr_wdat_i\[193\] mshr_wdat_i\[194\] mshr_wdat_i\[195\]
-        mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[199\] mshr_wdat_i\[200\]
-        mshr_wdat_i\[202\] mshr_wdat_i\[203\] mshr_wdat_i\[210\] mshr_wdat_i\[211\]
-        mshr_wdat_i\[212\] mshr_wdat_i\[213\] mshr_wdat_i\[215\] mshr_wdat_i\[216\]
-        mshr_wdat_i\[217\] mshr_wdat_i\[219\] mshr_wdat_i\[220\] mshr_wdat_i\[222\]
-        mshr_wdat_i\[226\] mshr_wdat_i\[228\] mshr_wdat_i\[229\] mshr_wdat_i\[230\]
-        mshr_wdat_i\[231\] mshr_wdat_i\[232\] mshr_wdat_i\[234\] mshr_wdat_i\[235\]
-        mshr_wdat_i\[236\] mshr_wdat_i\[237\] mshr_wdat_i\[238\] mshr_wdat_i\[239\]
-        mshr_wdat_i\[240\] mshr_wdat_i\[241\] mshr_wdat_i\[242\] mshr_wdat_i\[243\]
-        mshr_wdat_i\[244\] mshr_wdat_i\[245\] mshr_wdat_i\[246\] mshr_wdat_i\[247\]
-        mshr_wdat_i\[248\] mshr_wdat_i\[249\] mshr_wdat_i\[250\] mshr_wdat_i\[251\]
+      1985.6 {
+        wb_wdat_i\[260\]
+      }
+      1986.2 {
+        mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[3\] mshr_wdat_i\[4\]
+        mshr_wdat_i\[5\] mshr_wdat_i\[6\] mshr_wdat_i\[7\] mshr_wdat_i\[8\] mshr_wdat_i\[9\]
+        mshr_wdat_i\[11\] mshr_wdat_i\[12\] mshr_wdat_i\[13\] mshr_wdat_i\[14\] mshr_wdat_i\[15\]
+        mshr_wdat_i\[16\] mshr_wdat_i\[17\] mshr_wdat_i\[18\] mshr_wdat_i\[19\] mshr_wdat_i\[20\]
+        mshr_wdat_i\[21\] mshr_wdat_i\[22\] mshr_wdat_i\[23\] mshr_wdat_i\[24\] mshr_wdat_i\[29\]
+        mshr_wdat_i\[32\] mshr_wdat_i\[35\] mshr_wdat_i\[36\] mshr_wdat_i\[37\] mshr_wdat_i\[38\]
+        mshr_wdat_i\[39\] mshr_wdat_i\[40\] mshr_wdat_i\[41\] mshr_wdat_i\[42\] mshr_wdat_i\[43\]
+        mshr_wdat_i\[47\] mshr_wdat_i\[48\] mshr_wdat_i\[49\] mshr_wdat_i\[51\] mshr_wdat_i\[52\]
+        mshr_wdat_i\[54\] mshr_wdat_i\[55\] mshr_wdat_i\[56\] mshr_wdat_i\[57\] mshr_wdat_i\[58\]
+        mshr_wdat_i\[59\] mshr_wdat_i\[60\] mshr_wdat_i\[61\] mshr_wdat_i\[63\] mshr_wdat_i\[65\]
+        mshr_wdat_i\[66\] mshr_wdat_i\[67\] mshr_wdat_i\[68\] mshr_wdat_i\[69\] mshr_wdat_i\[70\]
+        mshr_wdat_i\[71\] mshr_wdat_i\[72\] mshr_wdat_i\[73\] mshr_wdat_i\[74\] mshr_wdat_i\[75\]
+        mshr_wdat_i\[76\] mshr_wdat_i\[77\] mshr_wdat_i\[78\] mshr_wdat_i\[79\] mshr_wdat_i\[80\]
+        mshr_wdat_i\[81\] mshr_wdat_i\[82\] mshr_wdat_i\[83\] mshr_wdat_i\[85\] mshr_wdat_i\[86\]
+        mshr_wdat_i\[87\] mshr_wdat_i\[89\] mshr_wdat_i\[90\] mshr_wdat_i\[92\] mshr_wdat_i\[94\]
+        mshr_wdat_i\[95\] mshr_wdat_i\[96\] mshr_wdat_i\[97\] mshr_wdat_i\[98\] mshr_wdat_i\[99\]
+        mshr_wdat_i\[100\] mshr_wdat_i\[102\] mshr_wdat_i\[103\] mshr_wdat_i\[104\]
+        mshr_wdat_i\[105\] mshr_wdat_i\[106\] mshr_wdat_i\[107\] mshr_wdat_i\[108\]
+        mshr_wdat_i\[109\] mshr_wdat_i\[110\] mshr_wdat_i\[112\] mshr_wdat_i\[113\]
+        mshr_wdat_i\[114\] mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\]
+        mshr_wdat_i\[119\] mshr_wdat_i\[124\] mshr_wdat_i\[125\] mshr_wdat_i\[126\]
+        mshr_wdat_i\[127\] mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\]
+        mshr_wdat_i\[132\] mshr_wdat_i\[133\] mshr_wdat_i\[134\] mshr_wdat_i\[135\]
+        mshr_wdat_i\[136\] mshr_wdat_i\[138\] mshr_wdat_i\[139\] mshr_wdat_i\[141\]
+        mshr_wdat_i\[142\] mshr_wdat_i\[144\] mshr_wdat_i\[145\] mshr_wdat_i\[146\]
+        mshr_wdat_i\[148\] mshr_wdat_i\[149\] mshr_wdat_i\[150\] mshr_wdat_i\[151\]
+        mshr_wdat_i\[153\] mshr_wdat_i\[154\] mshr_wdat_i\[157\] mshr_wdat_i\[160\]
+        mshr_wdat_i\[161\] mshr_wdat_i\[162\] mshr_wdat_i\[163\] mshr_wdat_i\[166\]
+        mshr_wdat_i\[168\] mshr_wdat_i\[169\] mshr_wdat_i\[170\] mshr_wdat_i\[171\]
+        mshr_wdat_i\[172\] mshr_wdat_i\[173\] mshr_wdat_i\[174\] mshr_wdat_i\[175\]
+        mshr_wdat_i\[176\] mshr_wdat_i\[177\] mshr_wdat_i\[178\] mshr_wdat_i\[179\]
+        mshr_wdat_i\[180\] mshr_wdat_i\[181\] mshr_wdat_i\[182\] mshr_wdat_i\[183\]
+        mshr_wdat_i\[184\] mshr_wdat_i\[185\] mshr_wdat_i\[186\] mshr_wdat_i\[189\]
+        mshr_wdat_i\[194\] mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[198\]
+        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[202\]
+        mshr_wdat_i\[203\] mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[207\]
+        mshr_wdat_i\[208\] mshr_wdat_i\[209\] mshr_wdat_i\[210\] mshr_wdat_i\[211\]
+        mshr_wdat_i\[212\] mshr_wdat_i\[213\] mshr_wdat_i\[214\] mshr_wdat_i\[215\]
+        mshr_wdat_i\[216\] mshr_wdat_i\[217\] mshr_wdat_i\[218\] mshr_wdat_i\[219\]
+        mshr_wdat_i\[220\] mshr_wdat_i\[221\] mshr_wdat_i\[222\] mshr_wdat_i\[223\]
+        mshr_wdat_i\[224\] mshr_wdat_i\[225\] mshr_wdat_i\[227\] mshr_wdat_i\[228\]
+        mshr_wdat_i\[229\] mshr_wdat_i\[230\] mshr_wdat_i\[231\] mshr_wdat_i\[232\]
+        mshr_wdat_i\[233\] mshr_wdat_i\[234\] mshr_wdat_i\[235\] mshr_wdat_i\[236\]
+        mshr_wdat_i\[237\] mshr_wdat_i\[238\] mshr_wdat_i\[239\] mshr_wdat_i\[240\]
+        mshr_wdat_i\[241\] mshr_wdat_i\[242\] mshr_wdat_i\[243\] mshr_wdat_i\[245\]
+        mshr_wdat_i\[247\] mshr_wdat_i\[248\] mshr_wdat_i\[250\] mshr_wdat_i\[251\]
         mshr_wdat_i\[252\] mshr_wdat_i\[253\] mshr_wdat_i\[254\] mshr_wdat_i\[255\]
       }
-      1954.5 {
-        mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[3\] mshr_wdat_i\[4\]
-        mshr_wdat_i\[5\] mshr_wdat_i\[8\] mshr_wdat_i\[9\] mshr_wdat_i\[10\] mshr_wdat_i\[11\]
-        mshr_wdat_i\[12\] mshr_wdat_i\[13\] mshr_wdat_i\[15\] mshr_wdat_i\[16\] mshr_wdat_i\[18\]
-        mshr_wdat_i\[21\] mshr_wdat_i\[24\] mshr_wdat_i\[25\] mshr_wdat_i\[26\] mshr_wdat_i\[27\]
-        mshr_wdat_i\[28\] mshr_wdat_i\[29\] mshr_wdat_i\[30\] mshr_wdat_i\[31\] mshr_wdat_i\[32\]
-        mshr_wdat_i\[33\] mshr_wdat_i\[34\] mshr_wdat_i\[36\] mshr_wdat_i\[37\] mshr_wdat_i\[38\]
-        mshr_wdat_i\[39\] mshr_wdat_i\[40\] mshr_wdat_i\[41\] mshr_wdat_i\[42\] mshr_wdat_i\[43\]
-        mshr_wdat_i\[44\] mshr_wdat_i\[45\] mshr_wdat_i\[46\] mshr_wdat_i\[47\] mshr_wdat_i\[48\]
-        mshr_wdat_i\[49\] mshr_wdat_i\[50\] mshr_wdat_i\[51\] mshr_wdat_i\[52\] mshr_wdat_i\[54\]
-        mshr_wdat_i\[56\] mshr_wdat_i\[58\] mshr_wdat_i\[59\] mshr_wdat_i\[61\] mshr_wdat_i\[63\]
-        mshr_wdat_i\[66\] mshr_wdat_i\[67\] mshr_wdat_i\[68\] mshr_wdat_i\[71\] mshr_wdat_i\[72\]
-        mshr_wdat_i\[74\] mshr_wdat_i\[76\] mshr_wdat_i\[78\] mshr_wdat_i\[79\] mshr_wdat_i\[80\]
-        mshr_wdat_i\[81\] mshr_wdat_i\[82\] mshr_wdat_i\[84\] mshr_wdat_i\[85\] mshr_wdat_i\[86\]
-        mshr_wdat_i\[88\] mshr_wdat_i\[90\] mshr_wdat_i\[92\] mshr_wdat_i\[94\] mshr_wdat_i\[95\]
-        mshr_wdat_i\[97\] mshr_wdat_i\[98\] mshr_wdat_i\[99\] mshr_wdat_i\[100\] mshr_wdat_i\[102\]
-        mshr_wdat_i\[104\] mshr_wdat_i\[105\] mshr_wdat_i\[108\] mshr_wdat_i\[109\]
-        mshr_wdat_i\[111\] mshr_wdat_i\[112\] mshr_wdat_i\[113\] mshr_wdat_i\[114\]
-        mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\] mshr_wdat_i\[118\]
-        mshr_wdat_i\[119\] mshr_wdat_i\[120\] mshr_wdat_i\[123\] mshr_wdat_i\[125\]
-        mshr_wdat_i\[126\] mshr_wdat_i\[127\] mshr_wdat_i\[131\] mshr_wdat_i\[132\]
-        mshr_wdat_i\[133\] mshr_wdat_i\[134\] mshr_wdat_i\[135\] mshr_wdat_i\[136\]
-        mshr_wdat_i\[137\] mshr_wdat_i\[138\] mshr_wdat_i\[139\] mshr_wdat_i\[140\]
-        mshr_wdat_i\[141\] mshr_wdat_i\[144\] mshr_wdat_i\[145\] mshr_wdat_i\[146\]
-        mshr_wdat_i\[147\] mshr_wdat_i\[148\] mshr_wdat_i\[149\] mshr_wdat_i\[151\]
-        mshr_wdat_i\[155\] mshr_wdat_i\[157\] mshr_wdat_i\[158\] mshr_wdat_i\[160\]
-        mshr_wdat_i\[161\] mshr_wdat_i\[163\] mshr_wdat_i\[164\] mshr_wdat_i\[165\]
-        mshr_wdat_i\[166\] mshr_wdat_i\[167\] mshr_wdat_i\[168\] mshr_wdat_i\[169\]
-        mshr_wdat_i\[170\] mshr_wdat_i\[171\] mshr_wdat_i\[172\] mshr_wdat_i\[173\]
-        mshr_wdat_i\[174\] mshr_wdat_i\[175\] mshr_wdat_i\[176\] mshr_wdat_i\[177\]
-        mshr_wdat_i\[178\] mshr_wdat_i\[179\] mshr_wdat_i\[180\] mshr_wdat_i\[181\]
-        mshr_wdat_i\[182\] mshr_wdat_i\[183\] mshr_wdat_i\[184\] mshr_wdat_i\[185\]
-        mshr_wdat_i\[187\] mshr_wdat_i\[188\] mshr_wdat_i\[190\]
+      1988.1 {
+        snp_wdat_i\[263\]
       }
-      1956.5 {
-        mshr_wdat_i\[198\] mshr_wdat_i\[201\] mshr_wdat_i\[204\] mshr_wdat_i\[205\]
-        mshr_wdat_i\[206\] mshr_wdat_i\[207\] mshr_wdat_i\[208\] mshr_wdat_i\[209\]
-        mshr_wdat_i\[214\] mshr_wdat_i\[218\] mshr_wdat_i\[221\] mshr_wdat_i\[223\]
-        mshr_wdat_i\[224\] mshr_wdat_i\[225\] mshr_wdat_i\[227\] mshr_wdat_i\[233\]
+      1996.2 {
+        mshr_wdat_i\[10\] mshr_wdat_i\[25\] mshr_wdat_i\[26\] mshr_wdat_i\[27\] mshr_wdat_i\[28\]
+        mshr_wdat_i\[30\] mshr_wdat_i\[31\] mshr_wdat_i\[33\] mshr_wdat_i\[34\] mshr_wdat_i\[44\]
+        mshr_wdat_i\[45\] mshr_wdat_i\[46\] mshr_wdat_i\[50\] mshr_wdat_i\[53\] mshr_wdat_i\[62\]
+        mshr_wdat_i\[64\] mshr_wdat_i\[84\] mshr_wdat_i\[88\] mshr_wdat_i\[91\] mshr_wdat_i\[93\]
+        mshr_wdat_i\[101\] mshr_wdat_i\[111\] mshr_wdat_i\[118\] mshr_wdat_i\[120\]
+        mshr_wdat_i\[121\] mshr_wdat_i\[122\] mshr_wdat_i\[123\] mshr_wdat_i\[131\]
+        mshr_wdat_i\[137\] mshr_wdat_i\[140\] mshr_wdat_i\[143\] mshr_wdat_i\[147\]
+        mshr_wdat_i\[152\] mshr_wdat_i\[155\] mshr_wdat_i\[156\] mshr_wdat_i\[158\]
+        mshr_wdat_i\[159\] mshr_wdat_i\[164\] mshr_wdat_i\[165\] mshr_wdat_i\[167\]
+        mshr_wdat_i\[187\] mshr_wdat_i\[188\] mshr_wdat_i\[190\] mshr_wdat_i\[191\]
+        mshr_wdat_i\[192\] mshr_wdat_i\[193\] mshr_wdat_i\[195\] mshr_wdat_i\[206\]
+        mshr_wdat_i\[226\] mshr_wdat_i\[244\] mshr_wdat_i\[246\] mshr_wdat_i\[249\]
       }
-      1960.4 {
-        snp_wdat_i\[262\] snp_wdat_i\[263\]
+      2048.9 {
+        snp_wdat_i\[159\]
       }
-      1964.5 {
-        mshr_wdat_i\[6\] mshr_wdat_i\[7\] mshr_wdat_i\[14\] mshr_wdat_i\[17\] mshr_wdat_i\[19\]
-        mshr_wdat_i\[20\] mshr_wdat_i\[22\] mshr_wdat_i\[23\] mshr_wdat_i\[35\] mshr_wdat_i\[53\]
-        mshr_wdat_i\[55\] mshr_wdat_i\[57\] mshr_wdat_i\[60\] mshr_wdat_i\[62\] mshr_wdat_i\[65\]
-        mshr_wdat_i\[69\] mshr_wdat_i\[70\] mshr_wdat_i\[73\] mshr_wdat_i\[75\] mshr_wdat_i\[77\]
-        mshr_wdat_i\[83\] mshr_wdat_i\[87\] mshr_wdat_i\[89\] mshr_wdat_i\[91\] mshr_wdat_i\[93\]
-        mshr_wdat_i\[96\] mshr_wdat_i\[101\] mshr_wdat_i\[103\] mshr_wdat_i\[106\]
-        mshr_wdat_i\[107\] mshr_wdat_i\[110\] mshr_wdat_i\[121\] mshr_wdat_i\[122\]
-        mshr_wdat_i\[124\] mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\]
-        mshr_wdat_i\[142\] mshr_wdat_i\[143\] mshr_wdat_i\[159\] mshr_wdat_i\[162\]
-        mshr_wdat_i\[186\] mshr_wdat_i\[189\]
+      2056.1 {
+        snp_wdat_i\[186\]
       }
-      2007.7 {
-        snp_wdat_i\[31\]
+      2062.5 {
+        snp_wdat_i\[151\] snp_wdat_i\[153\] snp_wdat_i\[154\] snp_wdat_i\[157\] snp_wdat_i\[160\]
+        snp_wdat_i\[189\] snp_wdat_i\[194\]
       }
-      2010.2 {
-        snp_wdat_i\[7\] snp_wdat_i\[11\]
+      2065.4 {
+        snp_wdat_i\[156\] snp_wdat_i\[188\] snp_wdat_i\[190\] snp_wdat_i\[191\]
       }
-      2014.4 {
-        snp_wdat_i\[1\] snp_wdat_i\[2\] snp_wdat_i\[10\] snp_wdat_i\[24\]
-      }
-      2021.0 {
-        snp_wdat_i\[4\] snp_wdat_i\[8\] snp_wdat_i\[26\] snp_wdat_i\[28\] snp_wdat_i\[30\]
-        snp_wdat_i\[255\]
-      }
-      2023.7 {
-        snp_wdat_i\[0\] snp_wdat_i\[6\]
-      }
-      2027.4 {
-        snp_wdat_i\[25\] snp_wdat_i\[245\] snp_wdat_i\[247\] snp_wdat_i\[249\] snp_wdat_i\[252\]
-        snp_wdat_i\[254\]
-      }
-      2030.2 {
-        snp_wdat_i\[27\] snp_wdat_i\[32\]
-      }
-      2033.0 {
-        snp_wdat_i\[5\] snp_wdat_i\[9\]
-      }
-      2036.6 {
-        snp_wdat_i\[246\] snp_wdat_i\[248\] snp_wdat_i\[250\] snp_wdat_i\[251\]
-      }
-      2037.5 {
-        mshr_wdat_i\[64\] mshr_wdat_i\[156\]
-      }
-      2039.5 {
-        snp_wdat_i\[3\] snp_wdat_i\[29\]
-      }
-      2048.3 {
+      2065.5 {
         wb_wdat_i\[256\]
       }
-      2055.0 {
-        snp_wdat_i\[13\] snp_wdat_i\[15\] snp_wdat_i\[16\] snp_wdat_i\[18\] snp_wdat_i\[21\]
+      2068.8 {
+        snp_wdat_i\[253\]
       }
-      2059.4 {
-        mshr_wdat_i\[150\] mshr_wdat_i\[152\] mshr_wdat_i\[153\] mshr_wdat_i\[154\]
-        mshr_wdat_i\[191\]
+      2071.8 {
+        snp_wdat_i\[152\] snp_wdat_i\[155\] snp_wdat_i\[158\] snp_wdat_i\[187\] snp_wdat_i\[192\]
+        snp_wdat_i\[193\] snp_wdat_i\[195\]
       }
-      2064.0 {
-        snp_wdat_i\[14\] snp_wdat_i\[17\] snp_wdat_i\[20\] snp_wdat_i\[22\] snp_wdat_i\[23\]
-      }
-      2072.9 {
-        snp_wdat_i\[19\]
-      }
-      2091.3 {
-        wb_req_i\[20\] wb_req_i\[27\] wb_req_i\[33\]
-      }
-      2094.3 {
-        wb_req_i\[25\] wb_req_i\[26\] wb_req_i\[28\] wb_req_i\[31\] wb_req_i\[36\] wb_req_i\[37\]
-        wb_req_i\[38\] wb_req_i\[40\] wb_req_i\[46\] wb_req_i\[50\] wb_req_i\[53\] wb_req_i\[54\]
-      }
-      2094.4 {
-        snp_wdat_i\[244\]
-      }
-      2097.4 {
-        wb_req_i\[17\] wb_req_i\[18\] wb_req_i\[19\] wb_req_i\[21\] wb_req_i\[22\] wb_req_i\[23\]
-        wb_req_i\[24\] wb_req_i\[29\] wb_req_i\[30\] wb_req_i\[32\] wb_req_i\[34\] wb_req_i\[35\]
-        wb_req_i\[39\] wb_req_i\[41\] wb_req_i\[42\] wb_req_i\[43\] wb_req_i\[44\] wb_req_i\[45\]
-        wb_req_i\[47\] wb_req_i\[48\] wb_req_i\[49\] wb_req_i\[51\] wb_req_i\[52\] wb_req_i\[57\]
-        wb_req_i\[58\]
-      }
-      2098.9 {
-        snp_wdat_i\[174\]
-      }
-      2100.5 {
-        snp_wdat_i\[12\]
-      }
-      2101.4 {
-        snp_wdat_i\[84\] snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[113\] snp_wdat_i\[115\]
-        snp_wdat_i\[118\] snp_wdat_i\[119\] snp_wdat_i\[120\] snp_wdat_i\[123\] snp_wdat_i\[125\]
-        snp_wdat_i\[131\] snp_wdat_i\[133\] snp_wdat_i\[134\] snp_wdat_i\[140\] snp_wdat_i\[141\]
-        snp_wdat_i\[147\] snp_wdat_i\[149\] snp_wdat_i\[150\] snp_wdat_i\[152\] snp_wdat_i\[154\]
-        snp_wdat_i\[155\] snp_wdat_i\[157\] snp_wdat_i\[160\] snp_wdat_i\[164\] snp_wdat_i\[165\]
-        snp_wdat_i\[167\] snp_wdat_i\[171\] snp_wdat_i\[173\] snp_wdat_i\[176\] snp_wdat_i\[179\]
-        snp_wdat_i\[180\] snp_wdat_i\[182\] snp_wdat_i\[185\] snp_wdat_i\[187\] snp_wdat_i\[188\]
-        snp_wdat_i\[190\] snp_wdat_i\[191\] snp_wdat_i\[193\] snp_wdat_i\[194\] snp_wdat_i\[195\]
-      }
-      2103.1 {
-        snp_wdat_i\[43\]
-      }
-      2104.3 {
-        wb_req_i\[56\]
-      }
-      2106.2 {
-        wb_req_i\[2\]
-      }
-      2107.3 {
-        wb_req_i\[55\]
+      2107.1 {
+        snp_wdat_i\[0\] snp_wdat_i\[2\] snp_wdat_i\[4\] snp_wdat_i\[6\] snp_wdat_i\[12\]
+        snp_wdat_i\[13\] snp_wdat_i\[16\] snp_wdat_i\[18\] snp_wdat_i\[22\] snp_wdat_i\[29\]
+        snp_wdat_i\[32\] snp_wdat_i\[247\] snp_wdat_i\[248\]
       }
       2109.9 {
-        snp_wdat_i\[79\] snp_wdat_i\[108\] snp_wdat_i\[153\] snp_wdat_i\[159\]
+        snp_wdat_i\[8\] snp_wdat_i\[245\] snp_wdat_i\[250\] snp_wdat_i\[251\] snp_wdat_i\[252\]
+        snp_wdat_i\[254\] snp_wdat_i\[255\]
       }
-      2113.8 {
-        snp_wdat_i\[88\] snp_wdat_i\[192\]
+      2116.0 {
+        snp_wdat_i\[10\] snp_wdat_i\[25\] snp_wdat_i\[28\] snp_wdat_i\[30\] snp_wdat_i\[33\]
+        snp_wdat_i\[246\] snp_wdat_i\[249\]
       }
-      2116.2 {
-        snp_wdat_i\[127\]
-      }
-      2118.4 {
-        snp_wdat_i\[91\] snp_wdat_i\[100\] snp_wdat_i\[151\] snp_wdat_i\[158\] snp_wdat_i\[186\]
-        snp_wdat_i\[226\]
-      }
-      2127.6 {
-        snp_wdat_i\[34\]
-      }
-      2130.3 {
-        wb_wdat_i\[66\] wb_wdat_i\[170\]
-      }
-      2130.5 {
-        snp_wdat_i\[106\]
-      }
-      2132.5 {
-        wb_wdat_i\[78\] wb_wdat_i\[163\] wb_wdat_i\[166\] wb_wdat_i\[172\] wb_wdat_i\[184\]
-        wb_wdat_i\[196\] wb_wdat_i\[197\] wb_wdat_i\[199\] wb_wdat_i\[202\] wb_wdat_i\[229\]
-        wb_wdat_i\[230\] wb_wdat_i\[232\] wb_wdat_i\[235\] wb_wdat_i\[238\] wb_wdat_i\[239\]
-        wb_wdat_i\[240\] wb_wdat_i\[243\]
-      }
-      2133.4 {
-        snp_wdat_i\[33\] snp_wdat_i\[253\]
-      }
-      2134.8 {
-        wb_wdat_i\[38\] wb_wdat_i\[39\] wb_wdat_i\[41\] wb_wdat_i\[42\] wb_wdat_i\[67\]
-        wb_wdat_i\[71\] wb_wdat_i\[72\] wb_wdat_i\[76\] wb_wdat_i\[80\] wb_wdat_i\[85\]
-        wb_wdat_i\[86\] wb_wdat_i\[161\] wb_wdat_i\[168\] wb_wdat_i\[169\] wb_wdat_i\[175\]
-        wb_wdat_i\[177\] wb_wdat_i\[178\] wb_wdat_i\[181\] wb_wdat_i\[237\]
-      }
-      2136.5 {
+      2117.1 {
         slot_free_i
       }
-      2139.3 {
-        wb_wdat_i\[253\]
+      2118.7 {
+        snp_wdat_i\[26\] snp_wdat_i\[27\] snp_wdat_i\[31\]
       }
-      2140.7 {
-        wb_wdat_i\[87\] wb_wdat_i\[162\] wb_wdat_i\[191\] wb_wdat_i\[198\] wb_wdat_i\[201\]
-        wb_wdat_i\[205\] wb_wdat_i\[233\]
+      2124.0 {
+        wb_req_i\[17\] wb_req_i\[18\] wb_req_i\[19\] wb_req_i\[20\] wb_req_i\[21\] wb_req_i\[22\]
+        wb_req_i\[23\] wb_req_i\[24\] wb_req_i\[25\] wb_req_i\[26\] wb_req_i\[27\] wb_req_i\[28\]
+        wb_req_i\[29\] wb_req_i\[30\] wb_req_i\[31\] wb_req_i\[32\] wb_req_i\[33\] wb_req_i\[34\]
+        wb_req_i\[35\] wb_req_i\[36\] wb_req_i\[37\] wb_req_i\[38\] wb_req_i\[39\] wb_req_i\[40\]
+        wb_req_i\[41\] wb_req_i\[42\] wb_req_i\[43\] wb_req_i\[44\] wb_req_i\[45\] wb_req_i\[46\]
+        wb_req_i\[47\] wb_req_i\[48\] wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\]
+        wb_req_i\[53\] wb_req_i\[54\] wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
       }
-      2142.9 {
-        wb_wdat_i\[69\] wb_wdat_i\[70\] wb_wdat_i\[75\] wb_wdat_i\[83\] wb_wdat_i\[89\]
+      2124.9 {
+        snp_wdat_i\[3\] snp_wdat_i\[5\] snp_wdat_i\[7\] snp_wdat_i\[11\] snp_wdat_i\[14\]
+        snp_wdat_i\[17\] snp_wdat_i\[21\] snp_wdat_i\[23\]
       }
-      2151.1 {
-        wb_wdat_i\[34\] wb_wdat_i\[36\] wb_wdat_i\[37\] wb_wdat_i\[40\]
+      2127.6 {
+        snp_wdat_i\[1\] snp_wdat_i\[9\] snp_wdat_i\[15\] snp_wdat_i\[19\] snp_wdat_i\[20\]
+        snp_wdat_i\[24\]
       }
-      2159.9 {
-        wb_req_i\[1\]
+      2128.6 {
+        snp_wdat_i\[54\] snp_wdat_i\[55\] snp_wdat_i\[79\] snp_wdat_i\[134\] snp_wdat_i\[217\]
       }
-      2168.6 {
-        wb_wdat_i\[68\] wb_wdat_i\[74\] wb_wdat_i\[81\] wb_wdat_i\[82\] wb_wdat_i\[183\]
-        wb_wdat_i\[200\] wb_wdat_i\[203\] wb_wdat_i\[231\] wb_wdat_i\[234\] wb_wdat_i\[236\]
-        wb_wdat_i\[241\] wb_wdat_i\[242\]
+      2137.2 {
+        snp_wdat_i\[34\] snp_wdat_i\[44\] snp_wdat_i\[45\] snp_wdat_i\[46\] snp_wdat_i\[50\]
+        snp_wdat_i\[53\] snp_wdat_i\[62\] snp_wdat_i\[84\] snp_wdat_i\[101\] snp_wdat_i\[111\]
+        snp_wdat_i\[120\] snp_wdat_i\[121\] snp_wdat_i\[122\] snp_wdat_i\[140\] snp_wdat_i\[143\]
+        snp_wdat_i\[206\]
       }
-      2172.8 {
-        wb_req_i\[0\]
+      2141.3 {
+        snp_wdat_i\[95\] snp_wdat_i\[100\] snp_wdat_i\[106\] snp_wdat_i\[108\] snp_wdat_i\[113\]
+        snp_wdat_i\[115\] snp_wdat_i\[125\] snp_wdat_i\[127\] snp_wdat_i\[130\] snp_wdat_i\[132\]
+        snp_wdat_i\[133\] snp_wdat_i\[135\] snp_wdat_i\[139\] snp_wdat_i\[141\] snp_wdat_i\[148\]
+        snp_wdat_i\[150\] snp_wdat_i\[171\] snp_wdat_i\[173\] snp_wdat_i\[176\] snp_wdat_i\[179\]
+        snp_wdat_i\[180\] snp_wdat_i\[182\] snp_wdat_i\[185\] snp_wdat_i\[209\]
       }
-      2175.2 {
+      2143.7 {
+        snp_wdat_i\[43\] snp_wdat_i\[51\] snp_wdat_i\[65\] snp_wdat_i\[96\] snp_wdat_i\[103\]
+        snp_wdat_i\[107\] snp_wdat_i\[112\] snp_wdat_i\[119\] snp_wdat_i\[124\] snp_wdat_i\[128\]
+        snp_wdat_i\[149\] snp_wdat_i\[174\]
+      }
+      2147.7 {
+        wb_req_i\[2\]
+      }
+      2149.8 {
+        snp_wdat_i\[91\] snp_wdat_i\[118\] snp_wdat_i\[123\] snp_wdat_i\[147\] snp_wdat_i\[165\]
+        snp_wdat_i\[167\] snp_wdat_i\[226\] snp_wdat_i\[244\]
+      }
+      2152.2 {
+        snp_wdat_i\[64\] snp_wdat_i\[88\] snp_wdat_i\[93\] snp_wdat_i\[131\] snp_wdat_i\[137\]
+        snp_wdat_i\[164\]
+      }
+      2158.1 {
+        wb_wdat_i\[168\] wb_wdat_i\[201\]
+      }
+      2160.5 {
+        wb_wdat_i\[59\] wb_wdat_i\[67\] wb_wdat_i\[86\] wb_wdat_i\[94\] wb_wdat_i\[145\]
+        wb_wdat_i\[197\] wb_wdat_i\[238\]
+      }
+      2162.8 {
+        wb_wdat_i\[42\] wb_wdat_i\[49\] wb_wdat_i\[52\] wb_wdat_i\[56\] wb_wdat_i\[63\]
+        wb_wdat_i\[66\] wb_wdat_i\[68\] wb_wdat_i\[69\] wb_wdat_i\[70\] wb_wdat_i\[71\]
+        wb_wdat_i\[72\] wb_wdat_i\[73\] wb_wdat_i\[74\] wb_wdat_i\[75\] wb_wdat_i\[82\]
+        wb_wdat_i\[85\] wb_wdat_i\[89\] wb_wdat_i\[99\] wb_wdat_i\[126\] wb_wdat_i\[142\]
+        wb_wdat_i\[161\] wb_wdat_i\[166\] wb_wdat_i\[169\] wb_wdat_i\[170\] wb_wdat_i\[175\]
+        wb_wdat_i\[214\] wb_wdat_i\[215\] wb_wdat_i\[225\] wb_wdat_i\[227\] wb_wdat_i\[228\]
+        wb_wdat_i\[236\] wb_wdat_i\[243\]
+      }
+      2165.1 {
+        wb_wdat_i\[36\] wb_wdat_i\[38\] wb_wdat_i\[40\] wb_wdat_i\[47\] wb_wdat_i\[48\]
+        wb_wdat_i\[57\] wb_wdat_i\[58\] wb_wdat_i\[80\] wb_wdat_i\[90\] wb_wdat_i\[136\]
+        wb_wdat_i\[184\] wb_wdat_i\[202\] wb_wdat_i\[205\] wb_wdat_i\[213\] wb_wdat_i\[216\]
+        wb_wdat_i\[220\] wb_wdat_i\[221\] wb_wdat_i\[223\] wb_wdat_i\[231\] wb_wdat_i\[232\]
+        wb_wdat_i\[234\] wb_wdat_i\[235\] wb_wdat_i\[239\] wb_wdat_i\[242\]
+      }
+      2166.2 {
         snp_q_pop_i
       }
-      2176.4 {
-        wb_wdat_i\[35\] wb_wdat_i\[73\] wb_wdat_i\[77\] wb_wdat_i\[204\]
+      2166.5 {
+        wb_wdat_i\[203\]
       }
-      2180.2 {
-        snp_wdat_i\[128\] snp_wdat_i\[189\]
+      2169.3 {
+        snp_wdat_i\[161\] snp_wdat_i\[196\]
       }
-      2180.3 {
-        wb_wdat_i\[58\] wb_wdat_i\[59\] wb_wdat_i\[215\]
+      2171.0 {
+        wb_wdat_i\[78\] wb_wdat_i\[104\] wb_wdat_i\[162\] wb_wdat_i\[208\] wb_wdat_i\[212\]
       }
-      2182.2 {
-        wb_wdat_i\[90\] wb_wdat_i\[98\] wb_wdat_i\[99\] wb_wdat_i\[145\] wb_wdat_i\[222\]
+      2171.9 {
+        wb_wdat_i\[41\] wb_wdat_i\[178\] wb_wdat_i\[233\]
       }
-      2184.2 {
-        wb_wdat_i\[33\]
+      2173.3 {
+        wb_wdat_i\[144\] wb_wdat_i\[172\]
+      }
+      2180.0 {
+        wb_wdat_i\[183\]
+      }
+      2180.6 {
+        wb_wdat_i\[39\] wb_wdat_i\[92\] wb_wdat_i\[97\] wb_wdat_i\[109\] wb_wdat_i\[116\]
+        wb_wdat_i\[117\] wb_wdat_i\[146\] wb_wdat_i\[163\] wb_wdat_i\[181\] wb_wdat_i\[229\]
+        wb_wdat_i\[240\]
       }
       2184.9 {
-        snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[38\] snp_wdat_i\[39\] snp_wdat_i\[41\]
-        snp_wdat_i\[42\] snp_wdat_i\[44\] snp_wdat_i\[45\] snp_wdat_i\[46\] snp_wdat_i\[236\]
-        snp_wdat_i\[238\] snp_wdat_i\[241\]
+        wb_wdat_i\[60\] wb_wdat_i\[61\] wb_wdat_i\[76\] wb_wdat_i\[77\] wb_wdat_i\[87\]
+        wb_wdat_i\[98\] wb_wdat_i\[102\] wb_wdat_i\[105\] wb_wdat_i\[110\] wb_wdat_i\[114\]
+        wb_wdat_i\[138\] wb_wdat_i\[196\] wb_wdat_i\[198\] wb_wdat_i\[199\] wb_wdat_i\[200\]
+        wb_wdat_i\[204\] wb_wdat_i\[210\] wb_wdat_i\[211\] wb_wdat_i\[218\] wb_wdat_i\[219\]
+        wb_wdat_i\[230\] wb_wdat_i\[237\] wb_wdat_i\[241\]
       }
-      2185.9 {
-        wb_wdat_i\[212\]
+      2185.1 {
+        wb_req_i\[0\]
       }
-      2187.8 {
-        wb_wdat_i\[49\] wb_wdat_i\[105\] wb_wdat_i\[114\] wb_wdat_i\[116\] wb_wdat_i\[210\]
-        wb_wdat_i\[211\] wb_wdat_i\[213\] wb_wdat_i\[216\] wb_wdat_i\[220\] wb_wdat_i\[228\]
+      2188.7 {
+        wb_wdat_i\[35\]
       }
-      2187.9 {
-        wb_wdat_i\[60\]
+      2193.0 {
+        wb_wdat_i\[81\] wb_wdat_i\[129\]
       }
-      2189.4 {
-        snp_wdat_i\[64\]
+      2198.5 {
+        wb_req_i\[1\]
       }
-      2189.6 {
-        wb_wdat_i\[104\]
-      }
-      2189.8 {
-        wb_wdat_i\[129\] wb_wdat_i\[154\] wb_wdat_i\[218\]
-      }
-      2191.4 {
-        wb_wdat_i\[45\] wb_wdat_i\[47\] wb_wdat_i\[48\] wb_wdat_i\[52\] wb_wdat_i\[56\]
-        wb_wdat_i\[61\] wb_wdat_i\[63\] wb_wdat_i\[92\] wb_wdat_i\[94\] wb_wdat_i\[97\]
-        wb_wdat_i\[102\] wb_wdat_i\[117\] wb_wdat_i\[126\] wb_wdat_i\[136\] wb_wdat_i\[138\]
-        wb_wdat_i\[146\]
-      }
-      2195.0 {
-        wb_wdat_i\[109\] wb_wdat_i\[219\]
-      }
-      2195.3 {
-        wb_wdat_i\[207\] wb_wdat_i\[208\] wb_wdat_i\[221\] wb_wdat_i\[223\] wb_wdat_i\[224\]
-        wb_wdat_i\[225\] wb_wdat_i\[227\]
-      }
-      2196.4 {
-        snp_wdat_i\[117\] snp_wdat_i\[218\]
-      }
-      2196.8 {
-        wb_wdat_i\[144\]
-      }
-      2197.1 {
-        wb_wdat_i\[110\]
-      }
-      2198.6 {
-        snp_wdat_i\[47\] snp_wdat_i\[48\] snp_wdat_i\[49\] snp_wdat_i\[50\] snp_wdat_i\[51\]
-        snp_wdat_i\[52\] snp_wdat_i\[53\] snp_wdat_i\[54\] snp_wdat_i\[55\] snp_wdat_i\[56\]
-        snp_wdat_i\[58\] snp_wdat_i\[59\] snp_wdat_i\[60\] snp_wdat_i\[61\] snp_wdat_i\[62\]
-        snp_wdat_i\[63\] snp_wdat_i\[65\] snp_wdat_i\[66\] snp_wdat_i\[67\] snp_wdat_i\[68\]
-        snp_wdat_i\[69\] snp_wdat_i\[70\] snp_wdat_i\[72\] snp_wdat_i\[73\] snp_wdat_i\[74\]
-        snp_wdat_i\[75\] snp_wdat_i\[76\] snp_wdat_i\[77\] snp_wdat_i\[78\] snp_wdat_i\[80\]
-        snp_wdat_i\[81\] snp_wdat_i\[82\] snp_wdat_i\[83\] snp_wdat_i\[86\] snp_wdat_i\[87\]
-        snp_wdat_i\[89\] snp_wdat_i\[90\] snp_wdat_i\[92\] snp_wdat_i\[93\] snp_wdat_i\[94\]
-        snp_wdat_i\[95\] snp_wdat_i\[96\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[101\]
-        snp_wdat_i\[102\] snp_wdat_i\[103\] snp_wdat_i\[104\] snp_wdat_i\[105\] snp_wdat_i\[107\]
-        snp_wdat_i\[109\] snp_wdat_i\[110\] snp_wdat_i\[114\] snp_wdat_i\[116\] snp_wdat_i\[121\]
-        snp_wdat_i\[122\] snp_wdat_i\[124\] snp_wdat_i\[126\] snp_wdat_i\[129\] snp_wdat_i\[130\]
-        snp_wdat_i\[132\] snp_wdat_i\[135\] snp_wdat_i\[136\] snp_wdat_i\[137\] snp_wdat_i\[138\]
-        snp_wdat_i\[139\] snp_wdat_i\[143\] snp_wdat_i\[144\] snp_wdat_i\[145\] snp_wdat_i\[146\]
-        snp_wdat_i\[148\] snp_wdat_i\[161\] snp_wdat_i\[163\] snp_wdat_i\[169\] snp_wdat_i\[170\]
-        snp_wdat_i\[172\] snp_wdat_i\[175\] snp_wdat_i\[177\] snp_wdat_i\[178\] snp_wdat_i\[181\]
-        snp_wdat_i\[184\] snp_wdat_i\[196\] snp_wdat_i\[197\] snp_wdat_i\[198\] snp_wdat_i\[199\]
-        snp_wdat_i\[200\] snp_wdat_i\[201\] snp_wdat_i\[202\] snp_wdat_i\[203\] snp_wdat_i\[204\]
-        snp_wdat_i\[205\] snp_wdat_i\[206\] snp_wdat_i\[207\] snp_wdat_i\[208\] snp_wdat_i\[209\]
-        snp_wdat_i\[210\] snp_wdat_i\[212\] snp_wdat_i\[213\] snp_wdat_i\[215\] snp_wdat_i\[217\]
-        snp_wdat_i\[219\] snp_wdat_i\[220\] snp_wdat_i\[221\] snp_wdat_i\[223\] snp_wdat_i\[224\]
-        snp_wdat_i\[227\] snp_wdat_i\[229\] snp_wdat_i\[230\] snp_wdat_i\[231\] wb_wdat_i\[95\]
-        wb_wdat_i\[135\] wb_wdat_i\[217\]
-      }
-      2198.9 {
-        wb_wdat_i\[62\] wb_wdat_i\[65\] wb_wdat_i\[93\] wb_wdat_i\[96\] wb_wdat_i\[103\]
-        wb_wdat_i\[107\] wb_wdat_i\[121\] wb_wdat_i\[122\] wb_wdat_i\[124\] wb_wdat_i\[130\]
-        wb_wdat_i\[142\] wb_wdat_i\[143\] wb_wdat_i\[150\]
-      }
-      2200.4 {
-        snp_wdat_i\[156\]
-      }
-      2202.5 {
-        wb_wdat_i\[55\] wb_wdat_i\[57\] wb_wdat_i\[214\]
-      }
-      2203.8 {
-        wb_wdat_i\[54\] wb_wdat_i\[148\]
-      }
-      2204.7 {
-        wb_wdat_i\[51\]
-      }
-      2205.6 {
-        wb_wdat_i\[132\] wb_wdat_i\[137\] wb_wdat_i\[139\]
-      }
-      2206.0 {
-        wb_wdat_i\[206\] wb_wdat_i\[209\]
-      }
-      2206.5 {
-        wb_wdat_i\[44\] wb_wdat_i\[153\]
-      }
-      2209.5 {
-        snp_wdat_i\[37\] snp_wdat_i\[40\] snp_wdat_i\[57\] snp_wdat_i\[71\] snp_wdat_i\[85\]
-        snp_wdat_i\[99\] snp_wdat_i\[142\] snp_wdat_i\[162\] snp_wdat_i\[166\] snp_wdat_i\[168\]
-        snp_wdat_i\[211\] snp_wdat_i\[214\] snp_wdat_i\[216\] snp_wdat_i\[222\] snp_wdat_i\[225\]
-        snp_wdat_i\[228\] snp_wdat_i\[232\] snp_wdat_i\[233\] snp_wdat_i\[234\] snp_wdat_i\[235\]
-        snp_wdat_i\[237\] snp_wdat_i\[239\] snp_wdat_i\[240\] snp_wdat_i\[242\] snp_wdat_i\[243\]
-      }
-      2210.0 {
-        wb_wdat_i\[46\]
-      }
-      2211.6 {
-        snp_wdat_i\[183\]
-      }
-      2212.9 {
-        wb_wdat_i\[53\] wb_wdat_i\[101\] wb_wdat_i\[152\]
-      }
-      2213.5 {
-        wb_wdat_i\[156\]
+      2211.2 {
+        snp_wdat_i\[240\]
       }
       2217.0 {
-        wb_wdat_i\[189\]
+        wb_wdat_i\[37\] wb_wdat_i\[207\]
       }
-      2218.6 {
-        wb_wdat_i\[64\]
+      2224.7 {
+        wb_wdat_i\[83\] wb_wdat_i\[177\] wb_wdat_i\[222\] wb_wdat_i\[224\]
       }
-      2220.3 {
-        wb_wdat_i\[50\]
+      2227.6 {
+        snp_wdat_i\[36\] snp_wdat_i\[37\] snp_wdat_i\[38\] snp_wdat_i\[41\] snp_wdat_i\[42\]
+        snp_wdat_i\[48\] snp_wdat_i\[49\] snp_wdat_i\[52\] snp_wdat_i\[58\] snp_wdat_i\[59\]
+        snp_wdat_i\[60\] snp_wdat_i\[61\] snp_wdat_i\[63\] snp_wdat_i\[66\] snp_wdat_i\[67\]
+        snp_wdat_i\[69\] snp_wdat_i\[72\] snp_wdat_i\[73\] snp_wdat_i\[74\] snp_wdat_i\[75\]
+        snp_wdat_i\[76\] snp_wdat_i\[77\] snp_wdat_i\[80\] snp_wdat_i\[82\] snp_wdat_i\[85\]
+        snp_wdat_i\[86\] snp_wdat_i\[89\] snp_wdat_i\[92\] snp_wdat_i\[98\] snp_wdat_i\[114\]
+        snp_wdat_i\[163\] snp_wdat_i\[166\] snp_wdat_i\[169\] snp_wdat_i\[178\] snp_wdat_i\[181\]
+        snp_wdat_i\[197\] snp_wdat_i\[198\] snp_wdat_i\[199\] snp_wdat_i\[200\] snp_wdat_i\[207\]
+        snp_wdat_i\[241\] snp_wdat_i\[243\]
       }
-      2223.9 {
-        wb_wdat_i\[2\] wb_wdat_i\[4\] wb_wdat_i\[15\] wb_wdat_i\[23\] wb_wdat_i\[179\]
+      2229.9 {
+        snp_wdat_i\[216\] snp_wdat_i\[218\] snp_wdat_i\[237\]
       }
-      2225.9 {
-        wb_wdat_i\[1\] wb_wdat_i\[3\] wb_wdat_i\[5\] wb_wdat_i\[6\] wb_wdat_i\[7\] wb_wdat_i\[8\]
-        wb_wdat_i\[9\] wb_wdat_i\[12\] wb_wdat_i\[13\] wb_wdat_i\[16\] wb_wdat_i\[17\]
-        wb_wdat_i\[18\] wb_wdat_i\[30\] wb_wdat_i\[167\] wb_wdat_i\[171\] wb_wdat_i\[173\]
-        wb_wdat_i\[176\] wb_wdat_i\[182\] wb_wdat_i\[187\] wb_wdat_i\[188\] wb_wdat_i\[192\]
-        wb_wdat_i\[245\] wb_wdat_i\[247\] wb_wdat_i\[252\] wb_wdat_i\[254\] wb_wdat_i\[255\]
+      2236.5 {
+        snp_wdat_i\[219\] snp_wdat_i\[223\] snp_wdat_i\[225\]
       }
-      2227.8 {
-        wb_wdat_i\[20\] wb_wdat_i\[25\] wb_wdat_i\[28\] wb_wdat_i\[29\] wb_wdat_i\[31\]
-        wb_wdat_i\[88\] wb_wdat_i\[160\] wb_wdat_i\[164\] wb_wdat_i\[180\] wb_wdat_i\[193\]
-        wb_wdat_i\[195\]
+      2237.1 {
+        snp_wdat_i\[35\] snp_wdat_i\[78\] snp_wdat_i\[83\] snp_wdat_i\[104\] snp_wdat_i\[129\]
+        snp_wdat_i\[172\] snp_wdat_i\[212\]
       }
-      2231.7 {
-        wb_wdat_i\[249\]
+      2238.7 {
+        snp_wdat_i\[90\] snp_wdat_i\[94\] snp_wdat_i\[99\] snp_wdat_i\[105\] snp_wdat_i\[109\]
+        snp_wdat_i\[126\] snp_wdat_i\[138\] snp_wdat_i\[142\] snp_wdat_i\[145\] snp_wdat_i\[146\]
+        snp_wdat_i\[170\] snp_wdat_i\[201\] snp_wdat_i\[202\] snp_wdat_i\[204\] snp_wdat_i\[205\]
+        snp_wdat_i\[210\] snp_wdat_i\[211\] snp_wdat_i\[214\] snp_wdat_i\[215\] snp_wdat_i\[220\]
+        snp_wdat_i\[221\] snp_wdat_i\[227\] snp_wdat_i\[228\] snp_wdat_i\[230\] snp_wdat_i\[231\]
+        snp_wdat_i\[232\] snp_wdat_i\[233\] snp_wdat_i\[235\] snp_wdat_i\[236\] snp_wdat_i\[238\]
+        snp_wdat_i\[239\] snp_wdat_i\[242\]
       }
-      2233.6 {
-        wb_wdat_i\[26\]
+      2240.9 {
+        snp_wdat_i\[39\] snp_wdat_i\[40\] snp_wdat_i\[47\] snp_wdat_i\[56\] snp_wdat_i\[57\]
+        snp_wdat_i\[68\] snp_wdat_i\[70\] snp_wdat_i\[71\] snp_wdat_i\[87\] snp_wdat_i\[97\]
+        snp_wdat_i\[102\] snp_wdat_i\[110\] snp_wdat_i\[116\] snp_wdat_i\[117\] snp_wdat_i\[136\]
+        snp_wdat_i\[168\] snp_wdat_i\[175\] snp_wdat_i\[184\] snp_wdat_i\[213\] snp_wdat_i\[229\]
+        snp_wdat_i\[234\]
       }
-      2234.8 {
-        wb_wdat_i\[11\] wb_wdat_i\[186\] wb_wdat_i\[194\] wb_wdat_i\[246\] wb_wdat_i\[248\]
-        wb_wdat_i\[251\]
+      2245.9 {
+        snp_wdat_i\[222\]
       }
-      2236.7 {
-        wb_wdat_i\[27\] wb_wdat_i\[32\] wb_wdat_i\[79\] wb_wdat_i\[244\] wb_wdat_i\[250\]
+      2248.0 {
+        snp_wdat_i\[144\] snp_wdat_i\[162\] snp_wdat_i\[177\] snp_wdat_i\[208\] snp_wdat_i\[224\]
       }
-      2238.6 {
-        wb_wdat_i\[0\]
+      2250.2 {
+        snp_wdat_i\[81\] snp_wdat_i\[183\] snp_wdat_i\[203\]
       }
-      2239.3 {
-        wb_wdat_i\[190\]
+      2253.5 {
+        wb_wdat_i\[7\] wb_wdat_i\[55\] wb_wdat_i\[62\] wb_wdat_i\[119\] wb_wdat_i\[179\]
       }
-      2241.2 {
-        wb_wdat_i\[10\]
+      2255.5 {
+        wb_wdat_i\[0\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[5\] wb_wdat_i\[6\] wb_wdat_i\[8\]
+        wb_wdat_i\[9\] wb_wdat_i\[12\] wb_wdat_i\[13\] wb_wdat_i\[16\] wb_wdat_i\[26\]
+        wb_wdat_i\[118\] wb_wdat_i\[209\] wb_wdat_i\[247\]
       }
-      2257.3 {
-        wb_wdat_i\[14\] wb_wdat_i\[21\] wb_wdat_i\[22\] wb_wdat_i\[24\] wb_wdat_i\[84\]
-        wb_wdat_i\[165\] wb_wdat_i\[174\] wb_wdat_i\[185\]
+      2257.5 {
+        wb_wdat_i\[4\] wb_wdat_i\[20\] wb_wdat_i\[22\] wb_wdat_i\[23\] wb_wdat_i\[27\]
+        wb_wdat_i\[29\] wb_wdat_i\[31\] wb_wdat_i\[34\] wb_wdat_i\[43\] wb_wdat_i\[45\]
+        wb_wdat_i\[54\] wb_wdat_i\[64\] wb_wdat_i\[65\] wb_wdat_i\[84\] wb_wdat_i\[101\]
+        wb_wdat_i\[108\] wb_wdat_i\[111\] wb_wdat_i\[112\] wb_wdat_i\[113\] wb_wdat_i\[121\]
+        wb_wdat_i\[125\] wb_wdat_i\[130\] wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[134\]
+        wb_wdat_i\[139\] wb_wdat_i\[140\] wb_wdat_i\[150\] wb_wdat_i\[154\] wb_wdat_i\[155\]
+        wb_wdat_i\[156\] wb_wdat_i\[164\] wb_wdat_i\[174\] wb_wdat_i\[185\] wb_wdat_i\[186\]
+        wb_wdat_i\[187\] wb_wdat_i\[193\] wb_wdat_i\[194\] wb_wdat_i\[217\] wb_wdat_i\[245\]
       }
-      2265.7 {
-        wb_wdat_i\[19\]
+      2259.5 {
+        wb_wdat_i\[28\] wb_wdat_i\[30\] wb_wdat_i\[44\] wb_wdat_i\[50\] wb_wdat_i\[53\]
+        wb_wdat_i\[79\] wb_wdat_i\[96\] wb_wdat_i\[103\] wb_wdat_i\[106\] wb_wdat_i\[107\]
+        wb_wdat_i\[115\] wb_wdat_i\[124\] wb_wdat_i\[128\] wb_wdat_i\[137\] wb_wdat_i\[148\]
+        wb_wdat_i\[149\] wb_wdat_i\[153\] wb_wdat_i\[167\] wb_wdat_i\[171\] wb_wdat_i\[188\]
+        wb_wdat_i\[190\] wb_wdat_i\[226\] wb_wdat_i\[249\] wb_wdat_i\[250\] wb_wdat_i\[253\]
+        wb_wdat_i\[255\]
       }
-      2267.3 {
-        wb_wdat_i\[131\]
+      2265.4 {
+        wb_wdat_i\[11\] wb_wdat_i\[21\]
       }
-      2269.0 {
-        wb_wdat_i\[127\] wb_wdat_i\[133\] wb_wdat_i\[147\]
+      2273.1 {
+        wb_wdat_i\[15\] wb_wdat_i\[17\] wb_wdat_i\[46\] wb_wdat_i\[51\] wb_wdat_i\[120\]
+        wb_wdat_i\[141\] wb_wdat_i\[152\] wb_wdat_i\[165\] wb_wdat_i\[191\] wb_wdat_i\[206\]
+        wb_wdat_i\[244\] wb_wdat_i\[246\] wb_wdat_i\[254\]
       }
-      2272.1 {
-        wb_wdat_i\[128\]
+      2276.8 {
+        wb_wdat_i\[1\] wb_wdat_i\[10\] wb_wdat_i\[14\] wb_wdat_i\[18\] wb_wdat_i\[19\]
+        wb_wdat_i\[24\] wb_wdat_i\[25\] wb_wdat_i\[32\] wb_wdat_i\[33\] wb_wdat_i\[88\]
+        wb_wdat_i\[91\] wb_wdat_i\[93\] wb_wdat_i\[100\] wb_wdat_i\[122\] wb_wdat_i\[127\]
+        wb_wdat_i\[133\] wb_wdat_i\[135\] wb_wdat_i\[147\] wb_wdat_i\[151\] wb_wdat_i\[157\]
+        wb_wdat_i\[158\] wb_wdat_i\[159\] wb_wdat_i\[160\] wb_wdat_i\[173\] wb_wdat_i\[176\]
+        wb_wdat_i\[182\] wb_wdat_i\[189\] wb_wdat_i\[192\] wb_wdat_i\[195\] wb_wdat_i\[251\]
       }
-      2273.8 {
-        wb_wdat_i\[155\]
+      2301.3 {
+        wb_wdat_i\[123\] wb_wdat_i\[143\] wb_wdat_i\[248\]
       }
-      2275.4 {
-        wb_wdat_i\[113\]
-      }
-      2277.0 {
-        wb_wdat_i\[115\] wb_wdat_i\[118\] wb_wdat_i\[119\] wb_wdat_i\[120\] wb_wdat_i\[123\]
-        wb_wdat_i\[125\] wb_wdat_i\[134\] wb_wdat_i\[140\] wb_wdat_i\[141\] wb_wdat_i\[149\]
-        wb_wdat_i\[151\] wb_wdat_i\[157\] wb_wdat_i\[159\]
-      }
-      2280.1 {
-        wb_wdat_i\[112\]
-      }
-      2281.6 {
-        wb_wdat_i\[100\] wb_wdat_i\[111\]
-      }
-      2283.2 {
-        wb_wdat_i\[43\] wb_wdat_i\[226\]
-      }
-      2283.6 {
-        wb_wdat_i\[106\]
-      }
-      2285.1 {
-        wb_wdat_i\[91\] wb_wdat_i\[108\]
-      }
-      2289.2 {
-        wb_wdat_i\[158\]
+      2304.6 {
+        wb_wdat_i\[95\] wb_wdat_i\[180\] wb_wdat_i\[252\]
       }
     }
     output {
-      653.1 {
+      618.0 {
         wb_rsp_o\[4\]
       }
-      674.2 {
+      660.6 {
         wb_req_ready_o
       }
-      758.5 {
-        rs_clear_ack_o
-      }
-      861.3 {
+      814.6 {
         rs_clear_gnt_o
       }
-      942.4 {
+      905.1 {
         wb_rsp_o\[3\]
       }
-      965.0 {
-        mshr_rdat_o\[0\] mshr_rdat_o\[1\]
-      }
-      969.8 {
+      960.2 {
         snp_q_o\[44\] snp_q_o\[45\] snp_q_o\[46\] snp_q_o\[47\] snp_q_o\[48\] snp_q_o\[49\]
       }
-      1127.2 {
+      1011.7 {
+        rs_clear_ack_o
+      }
+      1015.7 {
+        mshr_rdat_o\[0\]
+      }
+      1087.6 {
+        mshr_rdat_o\[1\]
+      }
+      1106.4 {
         mshr_rsp_valid_o
       }
-      1128.5 {
-        mshr_req_ready_o
-      }
-      1143.7 {
-        mshr_wdat_ready_o
-      }
-      1205.6 {
+      1114.0 {
         wb_rsp_valid_o
       }
-      1388.6 {
-        snp_q_o\[0\] snp_q_o\[1\] snp_q_o\[50\]
+      1114.2 {
+        mshr_req_ready_o
       }
-      1405.4 {
+      1245.0 {
+        mshr_wdat_ready_o
+      }
+      1367.5 {
+        snp_q_o\[50\]
+      }
+      1375.8 {
+        snp_q_o\[0\] snp_q_o\[1\]
+      }
+      1400.6 {
         mshr_rdat_valid_o
       }
-      1437.2 {
+      1417.5 {
         snp_q_o\[51\]
       }
-      1458.5 {
+      1425.9 {
         snp_wdat_ready_o
       }
-      1473.9 {
+      1456.9 {
         ev_o\[266\] ev_o\[267\] ev_o\[268\] ev_o\[336\]
       }
-      1502.4 {
-        wb_wdat_ready_o
-      }
-      1552.3 {
-        mshr_srsp_ready_o
-      }
-      1556.5 {
+      1540.6 {
         rsp_credit_o
       }
-      1591.7 {
+      1547.9 {
+        wb_wdat_ready_o
+      }
+      1576.4 {
         rdat_credit_o snp_credit_o
       }
-      1631.5 {
+      1588.2 {
         snp_srsp_ready_o
       }
-      1655.2 {
+      1640.9 {
         mshr_rdat_o\[2\] mshr_rdat_o\[3\] mshr_rdat_o\[4\] mshr_rdat_o\[5\] mshr_rdat_o\[6\]
         mshr_rdat_o\[7\] mshr_rdat_o\[8\] mshr_rdat_o\[9\] mshr_rdat_o\[10\] mshr_rdat_o\[11\]
-        mshr_rdat_o\[12\] mshr_rdat_o\[13\] mshr_rdat_o\[14\] mshr_rdat_o\[15\] mshr_rdat_o\[16\]
-        mshr_rdat_o\[17\] mshr_rdat_o\[18\] mshr_rdat_o\[19\] mshr_rdat_o\[20\] mshr_rdat_o\[21\]
-        mshr_rdat_o\[22\] mshr_rdat_o\[23\] mshr_rdat_o\[24\] mshr_rdat_o\[25\] mshr_rdat_o\[26\]
-        mshr_rdat_o\[27\] mshr_rdat_o\[28\] mshr_rdat_o\[29\] mshr_rdat_o\[30\] mshr_rdat_o\[31\]
-        mshr_rdat_o\[32\] mshr_rdat_o\[33\] mshr_rdat_o\[34\] mshr_rdat_o\[35\] mshr_rdat_o\[36\]
-        mshr_rdat_o\[37\] mshr_rdat_o\[38\] mshr_rdat_o\[39\] mshr_rdat_o\[41\] mshr_rdat_o\[43\]
-        mshr_rdat_o\[44\] mshr_rdat_o\[45\] mshr_rdat_o\[46\] mshr_rdat_o\[47\] mshr_rdat_o\[48\]
-        mshr_rdat_o\[49\] mshr_rdat_o\[50\] mshr_rdat_o\[51\] mshr_rdat_o\[52\] mshr_rdat_o\[53\]
-        mshr_rdat_o\[54\] mshr_rdat_o\[55\] mshr_rdat_o\[56\] mshr_rdat_o\[57\] mshr_rdat_o\[58\]
-        mshr_rdat_o\[59\] mshr_rdat_o\[60\] mshr_rdat_o\[61\] mshr_rdat_o\[62\] mshr_rdat_o\[63\]
-        mshr_rdat_o\[64\] mshr_rdat_o\[65\] mshr_rdat_o\[66\] mshr_rdat_o\[67\] mshr_rdat_o\[68\]
-        mshr_rdat_o\[69\] mshr_rdat_o\[70\] mshr_rdat_o\[71\] mshr_rdat_o\[72\] mshr_rdat_o\[73\]
-        mshr_rdat_o\[74\] mshr_rdat_o\[75\] mshr_rdat_o\[76\] mshr_rdat_o\[77\] mshr_rdat_o\[78\]
-        mshr_rdat_o\[79\] mshr_rdat_o\[80\] mshr_rdat_o\[81\] mshr_rdat_o\[82\] mshr_rdat_o\[83\]
-        mshr_rdat_o\[84\] mshr_rdat_o\[87\] mshr_rdat_o\[88\] mshr_rdat_o\[89\] mshr_rdat_o\[90\]
-        mshr_rdat_o\[91\] mshr_rdat_o\[92\] mshr_rdat_o\[93\] mshr_rdat_o\[95\] mshr_rdat_o\[97\]
-        mshr_rdat_o\[99\] mshr_rdat_o\[100\] mshr_rdat_o\[101\] mshr_rdat_o\[103\]
-        mshr_rdat_o\[104\] mshr_rdat_o\[106\] mshr_rdat_o\[110\] mshr_rdat_o\[112\]
-        mshr_rdat_o\[116\] mshr_rdat_o\[124\] mshr_rdat_o\[125\] mshr_rdat_o\[127\]
-        mshr_rdat_o\[128\] mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\]
-        mshr_rdat_o\[134\] mshr_rdat_o\[136\] mshr_rdat_o\[137\] mshr_rdat_o\[138\]
-        mshr_rdat_o\[139\] mshr_rdat_o\[142\] mshr_rdat_o\[143\] mshr_rdat_o\[145\]
-        mshr_rdat_o\[148\] mshr_rdat_o\[151\] mshr_rdat_o\[152\] mshr_rdat_o\[153\]
-        mshr_rdat_o\[154\] mshr_rdat_o\[155\] mshr_rdat_o\[156\] mshr_rdat_o\[157\]
-        mshr_rdat_o\[160\] mshr_rdat_o\[161\] mshr_rdat_o\[163\] mshr_rdat_o\[164\]
-        mshr_rdat_o\[165\] mshr_rdat_o\[167\] mshr_rdat_o\[168\] mshr_rdat_o\[170\]
-        mshr_rdat_o\[173\] mshr_rdat_o\[174\] mshr_rdat_o\[176\] mshr_rdat_o\[180\]
-        mshr_rdat_o\[188\] mshr_rdat_o\[189\] mshr_rdat_o\[191\] mshr_rdat_o\[192\]
-        mshr_rdat_o\[195\] mshr_rdat_o\[196\] mshr_rdat_o\[198\] mshr_rdat_o\[200\]
-        mshr_rdat_o\[201\] mshr_rdat_o\[202\] mshr_rdat_o\[203\] mshr_rdat_o\[206\]
-        mshr_rdat_o\[207\] mshr_rdat_o\[209\] mshr_rdat_o\[210\] mshr_rdat_o\[212\]
+        mshr_rdat_o\[12\] mshr_rdat_o\[13\] mshr_rdat_o\[14\] mshr_rdat_o\[16\] mshr_rdat_o\[17\]
+        mshr_rdat_o\[18\] mshr_rdat_o\[19\] mshr_rdat_o\[20\] mshr_rdat_o\[21\] mshr_rdat_o\[22\]
+        mshr_rdat_o\[23\] mshr_rdat_o\[24\] mshr_rdat_o\[25\] mshr_rdat_o\[26\] mshr_rdat_o\[27\]
+        mshr_rdat_o\[28\] mshr_rdat_o\[29\] mshr_rdat_o\[30\] mshr_rdat_o\[31\] mshr_rdat_o\[32\]
+        mshr_rdat_o\[33\] mshr_rdat_o\[34\] mshr_rdat_o\[35\] mshr_rdat_o\[36\] mshr_rdat_o\[37\]
+        mshr_rdat_o\[38\] mshr_rdat_o\[39\] mshr_rdat_o\[40\] mshr_rdat_o\[41\] mshr_rdat_o\[42\]
+        mshr_rdat_o\[43\] mshr_rdat_o\[44\] mshr_rdat_o\[45\] mshr_rdat_o\[46\] mshr_rdat_o\[47\]
+        mshr_rdat_o\[48\] mshr_rdat_o\[49\] mshr_rdat_o\[50\] mshr_rdat_o\[51\] mshr_rdat_o\[52\]
+        mshr_rdat_o\[53\] mshr_rdat_o\[54\] mshr_rdat_o\[55\] mshr_rdat_o\[56\] mshr_rdat_o\[57\]
+        mshr_rdat_o\[58\] mshr_rdat_o\[59\] mshr_rdat_o\[60\] mshr_rdat_o\[61\] mshr_rdat_o\[62\]
+        mshr_rdat_o\[63\] mshr_rdat_o\[64\] mshr_rdat_o\[65\] mshr_rdat_o\[66\] mshr_rdat_o\[67\]
+        mshr_rdat_o\[68\] mshr_rdat_o\[69\] mshr_rdat_o\[70\] mshr_rdat_o\[71\] mshr_rdat_o\[72\]
+        mshr_rdat_o\[73\] mshr_rdat_o\[74\] mshr_rdat_o\[75\] mshr_rdat_o\[76\] mshr_rdat_o\[77\]
+        mshr_rdat_o\[78\] mshr_rdat_o\[79\] mshr_rdat_o\[80\] mshr_rdat_o\[81\] mshr_rdat_o\[82\]
+        mshr_rdat_o\[83\] mshr_rdat_o\[84\] mshr_rdat_o\[85\] mshr_rdat_o\[86\] mshr_rdat_o\[87\]
+        mshr_rdat_o\[88\] mshr_rdat_o\[89\] mshr_rdat_o\[90\] mshr_rdat_o\[91\] mshr_rdat_o\[92\]
+        mshr_rdat_o\[93\] mshr_rdat_o\[94\] mshr_rdat_o\[95\] mshr_rdat_o\[96\] mshr_rdat_o\[97\]
+        mshr_rdat_o\[98\] mshr_rdat_o\[99\] mshr_rdat_o\[100\] mshr_rdat_o\[101\] mshr_rdat_o\[102\]
+        mshr_rdat_o\[103\] mshr_rdat_o\[104\] mshr_rdat_o\[105\] mshr_rdat_o\[106\]
+        mshr_rdat_o\[107\] mshr_rdat_o\[108\] mshr_rdat_o\[109\] mshr_rdat_o\[110\]
+        mshr_rdat_o\[111\] mshr_rdat_o\[112\] mshr_rdat_o\[113\] mshr_rdat_o\[114\]
+        mshr_rdat_o\[115\] mshr_rdat_o\[116\] mshr_rdat_o\[117\] mshr_rdat_o\[118\]
+        mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\] mshr_rdat_o\[122\]
+        mshr_rdat_o\[123\] mshr_rdat_o\[124\] mshr_rdat_o\[125\] mshr_rdat_o\[126\]
+        mshr_rdat_o\[127\] mshr_rdat_o\[128\] mshr_rdat_o\[129\] mshr_rdat_o\[130\]
+        mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\] mshr_rdat_o\[134\]
+        mshr_rdat_o\[135\] mshr_rdat_o\[136\] mshr_rdat_o\[137\] mshr_rdat_o\[138\]
+        mshr_rdat_o\[139\] mshr_rdat_o\[140\] mshr_rdat_o\[141\] mshr_rdat_o\[142\]
+        mshr_rdat_o\[143\] mshr_rdat_o\[144\] mshr_rdat_o\[145\] mshr_rdat_o\[146\]
+        mshr_rdat_o\[147\] mshr_rdat_o\[148\] mshr_rdat_o\[149\] mshr_rdat_o\[150\]
+        mshr_rdat_o\[151\] mshr_rdat_o\[152\] mshr_rdat_o\[153\] mshr_rdat_o\[154\]
+        mshr_rdat_o\[155\] mshr_rdat_o\[156\] mshr_rdat_o\[157\] mshr_rdat_o\[158\]
+        mshr_rdat_o\[159\] mshr_rdat_o\[160\] mshr_rdat_o\[161\] mshr_rdat_o\[162\]
+        mshr_rdat_o\[163\] mshr_rdat_o\[164\] mshr_rdat_o\[165\] mshr_rdat_o\[166\]
+        mshr_rdat_o\[167\] mshr_rdat_o\[168\] mshr_rdat_o\[169\] mshr_rdat_o\[170\]
+        mshr_rdat_o\[171\] mshr_rdat_o\[172\] mshr_rdat_o\[173\] mshr_rdat_o\[174\]
+        mshr_rdat_o\[175\] mshr_rdat_o\[176\] mshr_rdat_o\[177\] mshr_rdat_o\[178\]
+        mshr_rdat_o\[179\] mshr_rdat_o\[180\] mshr_rdat_o\[181\] mshr_rdat_o\[182\]
+        mshr_rdat_o\[183\] mshr_rdat_o\[184\] mshr_rdat_o\[185\] mshr_rdat_o\[186\]
+        mshr_rdat_o\[187\] mshr_rdat_o\[188\] mshr_rdat_o\[189\] mshr_rdat_o\[190\]
+        mshr_rdat_o\[191\] mshr_rdat_o\[192\] mshr_rdat_o\[193\] mshr_rdat_o\[194\]
+        mshr_rdat_o\[195\] mshr_rdat_o\[196\] mshr_rdat_o\[197\] mshr_rdat_o\[198\]
+        mshr_rdat_o\[199\] mshr_rdat_o\[200\] mshr_rdat_o\[201\] mshr_rdat_o\[202\]
+        mshr_rdat_o\[203\] mshr_rdat_o\[204\] mshr_rdat_o\[205\] mshr_rdat_o\[206\]
+        mshr_rdat_o\[207\] mshr_rdat_o\[208\] mshr_rdat_o\[209\] mshr_rdat_o\[210\]
+        mshr_rdat_o\[211\] mshr_rdat_o\[212\] mshr_rdat_o\[213\] mshr_rdat_o\[214\]
         mshr_rdat_o\[215\] mshr_rdat_o\[216\] mshr_rdat_o\[217\] mshr_rdat_o\[218\]
-        mshr_rdat_o\[219\] mshr_rdat_o\[220\] mshr_rdat_o\[221\] mshr_rdat_o\[225\]
-        mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\] mshr_rdat_o\[231\]
-        mshr_rdat_o\[232\] mshr_rdat_o\[234\] mshr_rdat_o\[237\] mshr_rdat_o\[238\]
-        mshr_rdat_o\[240\] mshr_rdat_o\[244\] mshr_rdat_o\[252\] mshr_rdat_o\[253\]
+        mshr_rdat_o\[219\] mshr_rdat_o\[220\] mshr_rdat_o\[221\] mshr_rdat_o\[222\]
+        mshr_rdat_o\[223\] mshr_rdat_o\[224\] mshr_rdat_o\[225\] mshr_rdat_o\[226\]
+        mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\] mshr_rdat_o\[230\]
+        mshr_rdat_o\[231\] mshr_rdat_o\[232\] mshr_rdat_o\[233\] mshr_rdat_o\[234\]
+        mshr_rdat_o\[235\] mshr_rdat_o\[236\] mshr_rdat_o\[237\] mshr_rdat_o\[238\]
+        mshr_rdat_o\[239\] mshr_rdat_o\[240\] mshr_rdat_o\[241\] mshr_rdat_o\[242\]
+        mshr_rdat_o\[243\] mshr_rdat_o\[244\] mshr_rdat_o\[245\] mshr_rdat_o\[246\]
+        mshr_rdat_o\[247\] mshr_rdat_o\[248\] mshr_rdat_o\[249\] mshr_rdat_o\[250\]
+        mshr_rdat_o\[251\] mshr_rdat_o\[252\] mshr_rdat_o\[253\] mshr_rdat_o\[254\]
         mshr_rdat_o\[255\] mshr_rdat_o\[256\] mshr_rdat_o\[257\]
       }
-      1666.8 {
-        mshr_rdat_o\[40\] mshr_rdat_o\[42\] mshr_rdat_o\[85\] mshr_rdat_o\[86\] mshr_rdat_o\[94\]
-        mshr_rdat_o\[96\] mshr_rdat_o\[98\] mshr_rdat_o\[102\] mshr_rdat_o\[105\] mshr_rdat_o\[107\]
-        mshr_rdat_o\[108\] mshr_rdat_o\[109\] mshr_rdat_o\[111\] mshr_rdat_o\[113\]
-        mshr_rdat_o\[114\] mshr_rdat_o\[115\] mshr_rdat_o\[117\] mshr_rdat_o\[118\]
-        mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\] mshr_rdat_o\[122\]
-        mshr_rdat_o\[123\] mshr_rdat_o\[126\] mshr_rdat_o\[129\] mshr_rdat_o\[130\]
-        mshr_rdat_o\[135\] mshr_rdat_o\[140\] mshr_rdat_o\[141\] mshr_rdat_o\[144\]
-        mshr_rdat_o\[146\] mshr_rdat_o\[147\] mshr_rdat_o\[149\] mshr_rdat_o\[150\]
-        mshr_rdat_o\[158\] mshr_rdat_o\[159\] mshr_rdat_o\[162\] mshr_rdat_o\[166\]
-        mshr_rdat_o\[169\] mshr_rdat_o\[171\] mshr_rdat_o\[172\] mshr_rdat_o\[175\]
-        mshr_rdat_o\[177\] mshr_rdat_o\[178\] mshr_rdat_o\[179\] mshr_rdat_o\[181\]
-        mshr_rdat_o\[182\] mshr_rdat_o\[183\] mshr_rdat_o\[184\] mshr_rdat_o\[185\]
-        mshr_rdat_o\[186\] mshr_rdat_o\[187\] mshr_rdat_o\[190\] mshr_rdat_o\[193\]
-        mshr_rdat_o\[194\] mshr_rdat_o\[197\] mshr_rdat_o\[199\] mshr_rdat_o\[204\]
-        mshr_rdat_o\[205\] mshr_rdat_o\[208\] mshr_rdat_o\[211\] mshr_rdat_o\[213\]
-        mshr_rdat_o\[214\] mshr_rdat_o\[222\] mshr_rdat_o\[223\] mshr_rdat_o\[224\]
-        mshr_rdat_o\[226\] mshr_rdat_o\[230\] mshr_rdat_o\[233\] mshr_rdat_o\[235\]
-        mshr_rdat_o\[236\] mshr_rdat_o\[239\] mshr_rdat_o\[241\] mshr_rdat_o\[242\]
-        mshr_rdat_o\[243\] mshr_rdat_o\[245\] mshr_rdat_o\[246\] mshr_rdat_o\[247\]
-        mshr_rdat_o\[248\] mshr_rdat_o\[249\] mshr_rdat_o\[250\] mshr_rdat_o\[251\]
-        mshr_rdat_o\[254\]
+      1652.6 {
+        mshr_rdat_o\[15\]
       }
-      1667.2 {
+      1653.1 {
         req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
-        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
-        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\]
-        req_o\[35\] req_o\[36\] req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\]
-        req_o\[42\] req_o\[43\] req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\]
-        req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_o\[56\] req_o\[58\] req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\]
-        srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[15\]
-        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\]
-        srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\]
-        srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\]
-        srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\]
-        srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\]
-        srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\]
-        srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\]
-        srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\]
-        srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\]
-        srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\]
-        srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[6\] wdat_o\[7\]
-        wdat_o\[14\] wdat_o\[17\] wdat_o\[20\] wdat_o\[22\] wdat_o\[23\] wdat_o\[35\] wdat_o\[53\]
-        wdat_o\[55\] wdat_o\[57\] wdat_o\[60\] wdat_o\[62\] wdat_o\[65\] wdat_o\[69\] wdat_o\[70\]
-        wdat_o\[73\] wdat_o\[75\] wdat_o\[77\] wdat_o\[83\] wdat_o\[87\] wdat_o\[89\] wdat_o\[93\]
-        wdat_o\[96\] wdat_o\[101\] wdat_o\[103\] wdat_o\[107\] wdat_o\[110\] wdat_o\[121\]
-        wdat_o\[122\] wdat_o\[124\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[142\]
-        wdat_o\[143\] wdat_o\[153\] wdat_o\[159\] wdat_o\[162\] wdat_o\[186\] wdat_o\[189\]
-        wdat_o\[198\] wdat_o\[201\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\]
-        wdat_o\[208\] wdat_o\[209\] wdat_o\[214\] wdat_o\[218\] wdat_o\[221\] wdat_o\[223\]
-        wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[233\] wdat_o\[261\] wdat_o\[264\]
-        wdat_valid_o
+        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
+        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\]
+        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\]
+        req_o\[58\] req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\]
+        srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\]
+        srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\]
+        srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\]
+        srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\]
+        srsp_o\[36\] srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\]
+        srsp_o\[43\] srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\]
+        srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\]
+        srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\]
+        srsp_o\[65\] srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\]
+        srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\]
+        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\]
+        srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o
+        wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[30\] wdat_o\[31\] wdat_o\[33\]
+        wdat_o\[34\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[53\] wdat_o\[62\] wdat_o\[64\]
+        wdat_o\[84\] wdat_o\[88\] wdat_o\[91\] wdat_o\[93\] wdat_o\[101\] wdat_o\[111\]
+        wdat_o\[118\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[131\] wdat_o\[140\]
+        wdat_o\[143\] wdat_o\[147\] wdat_o\[152\] wdat_o\[155\] wdat_o\[156\] wdat_o\[158\]
+        wdat_o\[159\] wdat_o\[164\] wdat_o\[165\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\]
+        wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[195\] wdat_o\[206\] wdat_o\[226\]
+        wdat_o\[244\] wdat_o\[246\] wdat_o\[249\] wdat_o\[261\] wdat_valid_o
       }
-      1687.3 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[57\]
-        req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\] req_o\[64\] req_o\[65\]
-        req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[7\] srsp_o\[14\] srsp_o\[19\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\]
-        wdat_o\[13\] wdat_o\[15\] wdat_o\[16\] wdat_o\[18\] wdat_o\[19\] wdat_o\[21\] wdat_o\[24\]
-        wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\]
-        wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
-        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[54\]
-        wdat_o\[56\] wdat_o\[58\] wdat_o\[59\] wdat_o\[61\] wdat_o\[63\] wdat_o\[64\] wdat_o\[66\]
-        wdat_o\[67\] wdat_o\[68\] wdat_o\[71\] wdat_o\[72\] wdat_o\[74\] wdat_o\[76\] wdat_o\[78\]
-        wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\]
-        wdat_o\[88\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[94\] wdat_o\[95\] wdat_o\[97\]
-        wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\]
-        wdat_o\[106\] wdat_o\[108\] wdat_o\[109\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[123\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\] wdat_o\[131\]
+      1673.4 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[17\]
+        req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\]
+        req_o\[25\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\] req_o\[64\]
+        req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\] srsp_o\[92\]
+        srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
+        srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\]
+        wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\]
+        wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\]
+        wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[29\] wdat_o\[32\]
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
+        wdat_o\[42\] wdat_o\[43\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\]
+        wdat_o\[52\] wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\]
+        wdat_o\[60\] wdat_o\[61\] wdat_o\[63\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
+        wdat_o\[83\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\]
+        wdat_o\[94\] wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\]
+        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
+        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
+        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[119\] wdat_o\[120\] wdat_o\[124\]
+        wdat_o\[125\] wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\]
         wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
-        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[144\] wdat_o\[145\]
-        wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
-        wdat_o\[152\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
-        wdat_o\[160\] wdat_o\[161\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\]
-        wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\] wdat_o\[172\]
-        wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\] wdat_o\[178\]
-        wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\] wdat_o\[184\]
-        wdat_o\[185\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\]
-        wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[199\]
-        wdat_o\[200\] wdat_o\[202\] wdat_o\[203\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[219\] wdat_o\[220\]
-        wdat_o\[222\] wdat_o\[226\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[231\]
-        wdat_o\[232\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\]
-        wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\]
-        wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
-        wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\] wdat_o\[256\]
-        wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\] wdat_o\[263\]
+        wdat_o\[138\] wdat_o\[139\] wdat_o\[141\] wdat_o\[142\] wdat_o\[144\] wdat_o\[145\]
+        wdat_o\[146\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\] wdat_o\[153\]
+        wdat_o\[154\] wdat_o\[157\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\]
+        wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\]
+        wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\]
+        wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[189\] wdat_o\[194\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\]
+        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
+        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\]
+        wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\]
+        wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\]
+        wdat_o\[263\] wdat_o\[264\]
       }
-      1873.9 {
+      1725.3 {
+        mshr_srsp_ready_o
+      }
+      1843.7 {
         wb_rsp_o\[2\]
       }
-      1926.4 {
+      1905.0 {
         mshr_rsp_o\[4\]
       }
-      1976.8 {
+      1963.5 {
         wb_rsp_o\[1\]
       }
-      1985.9 {
-        wb_rsp_o\[0\]
-      }
-      2023.2 {
-        wb_rsp_o\[6\]
-      }
-      2028.5 {
-        mshr_rsp_o\[6\]
-      }
-      2041.9 {
-        mshr_rsp_o\[2\]
-      }
-      2042.4 {
-        wb_rsp_o\[5\]
-      }
-      2043.7 {
+      2003.7 {
         mshr_rdat_o\[266\]
       }
-      2055.9 {
-        mshr_rsp_o\[5\]
+      2011.1 {
+        mshr_rsp_o\[2\]
       }
-      2094.9 {
+      2019.7 {
+        wb_rsp_o\[0\]
+      }
+      2039.1 {
+        wb_rsp_o\[6\]
+      }
+      2065.9 {
         mshr_rdat_o\[258\]
       }
-      2097.4 {
+      2069.0 {
+        wb_rsp_o\[5\]
+      }
+      2070.4 {
+        mshr_rsp_o\[6\]
+      }
+      2083.4 {
         snp_q_o\[41\]
       }
-      2098.7 {
-        snp_q_o\[43\]
+      2084.7 {
+        snp_q_o\[28\] snp_q_o\[33\]
       }
-      2101.4 {
-        snp_q_o\[33\]
-      }
-      2105.3 {
-        snp_q_o\[28\]
-      }
-      2106.7 {
-        snp_q_o\[25\] snp_q_o\[35\]
-      }
-      2109.3 {
+      2092.5 {
         snp_q_o\[42\]
       }
-      2113.1 {
-        snp_q_o\[30\]
-      }
-      2114.3 {
-        snp_q_o\[40\]
-      }
-      2115.7 {
-        snp_q_o\[38\]
-      }
-      2116.9 {
-        snp_q_o\[32\]
-      }
-      2119.4 {
-        snp_q_o\[13\]
-      }
-      2120.5 {
+      2093.8 {
         snp_q_o\[18\]
       }
-      2124.4 {
-        snp_q_o\[9\] snp_q_o\[34\] snp_q_o\[36\]
+      2093.9 {
+        snp_q_o\[25\]
       }
-      2127.8 {
-        snp_q_o\[23\]
+      2096.3 {
+        snp_q_o\[16\] snp_q_o\[32\] snp_q_o\[38\]
       }
-      2129.1 {
-        snp_q_o\[39\]
-      }
-      2130.3 {
-        snp_q_o\[10\] snp_q_o\[19\]
-      }
-      2132.8 {
-        snp_q_o\[16\]
-      }
-      2134.5 {
-        mshr_rsp_o\[1\]
-      }
-      2136.2 {
-        snp_q_o\[14\]
-      }
-      2142.6 {
-        snp_q_o\[17\]
-      }
-      2143.8 {
+      2096.4 {
         snp_q_o\[29\]
       }
-      2144.5 {
-        snp_q_o\[22\]
+      2098.2 {
+        snp_q_o\[43\]
       }
-      2148.9 {
-        mshr_rsp_o\[0\]
+      2100.2 {
+        snp_q_o\[19\]
       }
-      2149.6 {
-        snp_q_o\[11\] snp_q_o\[24\]
+      2101.5 {
+        snp_q_o\[35\]
       }
-      2153.1 {
-        snp_q_o\[12\] snp_q_o\[31\]
+      2105.2 {
+        snp_q_o\[14\]
       }
-      2156.4 {
-        snp_q_o\[21\]
+      2105.3 {
+        mshr_rsp_o\[5\]
       }
-      2158.7 {
-        snp_q_o\[15\]
-      }
-      2160.0 {
+      2105.4 {
         snp_q_o\[37\]
       }
-      2160.9 {
-        snp_q_o\[20\]
+      2107.0 {
+        snp_q_o\[10\]
       }
-      2161.3 {
+      2107.6 {
+        snp_q_o\[31\]
+      }
+      2109.1 {
+        snp_q_o\[39\]
+      }
+      2110.7 {
+        snp_q_o\[30\]
+      }
+      2110.9 {
+        snp_q_o\[24\]
+      }
+      2111.9 {
+        snp_q_o\[13\] snp_q_o\[34\] snp_q_o\[36\]
+      }
+      2113.6 {
+        snp_q_o\[40\]
+      }
+      2114.3 {
+        mshr_rsp_o\[1\]
+      }
+      2114.4 {
+        snp_q_o\[23\]
+      }
+      2117.2 {
         snp_q_o\[26\]
       }
-      2162.5 {
+      2119.6 {
+        snp_q_o\[9\]
+      }
+      2119.9 {
+        snp_q_o\[20\]
+      }
+      2120.8 {
+        snp_q_o\[12\] snp_q_o\[22\]
+      }
+      2122.0 {
+        snp_q_o\[17\]
+      }
+      2123.2 {
         snp_q_o\[27\]
       }
-      2171.9 {
+      2126.7 {
+        snp_q_o\[15\]
+      }
+      2127.9 {
+        snp_q_o\[21\]
+      }
+      2129.1 {
+        snp_q_o\[11\]
+      }
+      2144.3 {
         mshr_rsp_o\[3\]
       }
-      2196.4 {
+      2154.8 {
+        mshr_rsp_o\[0\]
+      }
+      2208.5 {
+        mshr_rdat_o\[263\]
+      }
+      2209.4 {
+        mshr_rdat_o\[262\]
+      }
+      2218.1 {
         snp_q_o\[2\]
       }
-      2201.2 {
-        snp_q_o\[3\] snp_q_o\[4\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[7\]
+      2220.9 {
+        snp_q_o\[5\]
       }
-      2220.6 {
+      2223.4 {
+        snp_q_o\[6\] snp_q_o\[7\]
+      }
+      2229.4 {
         snp_q_o\[8\]
       }
-      2249.2 {
-        mshr_rdat_o\[262\] mshr_rdat_o\[263\]
+      2236.1 {
+        snp_q_o\[3\]
       }
-      2262.2 {
+      2238.6 {
+        snp_q_o\[4\]
+      }
+      2243.3 {
         mshr_rdat_o\[261\]
       }
-      2309.2 {
-        mshr_rdat_o\[264\] mshr_rdat_o\[265\]
+      2251.1 {
+        mshr_rdat_o\[265\]
       }
-      2321.0 {
-        err_o\[53\]
+      2264.7 {
+        mshr_rdat_o\[264\]
       }
-      2344.0 {
-        mshr_rdat_o\[259\] mshr_rdat_o\[260\]
+      2323.7 {
+        mshr_rdat_o\[260\]
       }
-      2349.3 {
-        err_o\[52\]
-      }
-      2356.0 {
+      2333.1 {
         snp_q_valid_o
       }
-      2363.7 {
+      2334.9 {
+        err_o\[53\]
+      }
+      2339.0 {
+        mshr_rdat_o\[259\]
+      }
+      2362.0 {
+        err_o\[52\]
+      }
+      2375.8 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
         err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\]
         err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\]
@@ -3562,807 +3575,928 @@ set port_budgets {
       130.2 {
         m_loss_i\[0\] m_loss_i\[1\] p_loss_i\[0\] p_loss_i\[1\] s_loss_i\[0\] s_loss_i\[1\]
       }
-      253.8 {
-        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
-        ret_lq_id_i\[11\]
-      }
-      257.2 {
+      273.0 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      263.6 {
+      276.1 {
+        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
+        ret_lq_id_i\[11\]
+      }
+      285.8 {
         ret_valid_i\[0\]
       }
-      275.2 {
-        ret_valid_i\[1\]
+      291.7 {
+        ld_req_i\[170\]
       }
-      287.4 {
-        m_loss_i\[2\] m_loss_i\[3\] m_loss_i\[4\]
-      }
-      289.2 {
-        ld_req_i\[172\]
-      }
-      289.6 {
-        ld_req_i\[64\]
-      }
-      289.9 {
-        ld_req_i\[174\]
-      }
-      290.3 {
-        ld_req_i\[65\] ld_req_i\[170\]
-      }
-      290.7 {
+      292.1 {
         ld_req_i\[171\]
       }
-      291.1 {
-        ld_req_i\[62\] ld_req_i\[173\]
+      292.9 {
+        ret_valid_i\[1\]
       }
-      291.5 {
+      294.0 {
+        ld_req_i\[61\]
+      }
+      294.4 {
+        ld_req_i\[62\]
+      }
+      295.2 {
         ld_req_i\[63\]
       }
-      291.6 {
-        m_loss_i\[5\] m_loss_i\[6\]
+      296.9 {
+        ld_req_i\[173\] m_loss_i\[5\] m_loss_i\[6\] m_loss_i\[7\] m_loss_i\[8\] m_loss_i\[9\]
+        m_loss_i\[10\] m_loss_i\[11\]
       }
-      291.9 {
-        ld_req_i\[61\] ld_req_i\[175\] sq_mask_i
+      297.3 {
+        ld_req_i\[64\]
       }
-      292.7 {
+      297.7 {
+        ld_req_i\[172\]
+      }
+      301.1 {
         ld_req_i\[66\]
       }
-      295.8 {
-        m_loss_i\[7\]
+      301.7 {
+        m_loss_i\[2\] m_loss_i\[3\] m_loss_i\[4\]
       }
-      300.0 {
-        m_loss_i\[8\]
+      301.9 {
+        ld_req_i\[65\]
       }
-      303.3 {
-        txn_i\[7\] txn_i\[18\]
+      305.5 {
+        ld_req_i\[175\]
       }
-      305.3 {
-        ld_req_i\[176\]
+      306.0 {
+        ld_req_i\[174\]
       }
-      306.2 {
-        sq_valid_i
+      308.1 {
+        sq_mask_i
       }
-      311.6 {
+      314.6 {
         ld_req_i\[67\]
       }
-      314.5 {
-        drain_halt_i\[1\]
-      }
-      316.5 {
-        m_loss_i\[10\]
-      }
-      319.7 {
-        drain_halt_i\[0\]
-      }
-      320.6 {
-        m_loss_i\[11\]
+      321.3 {
+        txn_i\[7\] txn_i\[18\]
       }
       324.6 {
-        m_loss_i\[9\]
-      }
-      326.8 {
-        drain_done_i\[7\]
+        ld_req_i\[176\]
       }
       327.3 {
-        drain_done_i\[4\] drain_done_i\[5\] drain_done_i\[6\]
+        sq_valid_i
       }
-      340.3 {
+      336.2 {
+        drain_halt_i
+      }
+      340.0 {
+        m_loss_i\[12\]
+      }
+      353.0 {
+        drain_done_i\[4\]
+      }
+      353.6 {
+        drain_done_i\[5\]
+      }
+      354.5 {
+        st_req_i\[0\]
+      }
+      355.5 {
+        drain_done_i\[7\]
+      }
+      358.0 {
+        drain_done_i\[6\]
+      }
+      362.1 {
         sib_win_i\[66\]
       }
-      346.9 {
+      362.5 {
+        st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\] st_req_i\[7\]
+        st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\] st_req_i\[77\]
+        st_req_i\[78\]
+      }
+      366.5 {
+        st_req_i\[1\]
+      }
+      369.4 {
         sib_win_i\[67\] sib_win_i\[68\] sib_win_i\[69\] sib_win_i\[77\]
       }
-      350.6 {
-        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
-        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
-        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
-      }
-      353.5 {
-        sib_win_i\[14\] sib_win_i\[27\] sib_win_i\[40\]
-      }
-      358.3 {
-        txn_i\[21\]
-      }
-      360.1 {
-        sib_win_i\[15\] sib_win_i\[16\] sib_win_i\[17\] sib_win_i\[25\] sib_win_i\[28\]
-        sib_win_i\[29\] sib_win_i\[30\] sib_win_i\[38\] sib_win_i\[41\] sib_win_i\[42\]
-        sib_win_i\[43\] sib_win_i\[51\] sib_win_i\[53\] sib_win_i\[54\] sib_win_i\[55\]
-        sib_win_i\[56\] sib_win_i\[64\] sib_win_i\[65\]
-      }
-      367.0 {
+      369.6 {
         inst_done_i\[56\]
       }
-      367.5 {
-        drain_done_i\[3\] inst_done_i\[55\]
+      370.3 {
+        inst_done_i\[55\]
       }
-      368.7 {
-        inst_done_i\[53\]
-      }
-      369.6 {
+      374.8 {
         inst_done_i\[54\]
       }
-      376.6 {
+      379.5 {
+        inst_done_i\[53\]
+      }
+      383.7 {
+        sib_win_i\[14\] sib_win_i\[15\] sib_win_i\[16\] sib_win_i\[17\] sib_win_i\[25\]
+        sib_win_i\[27\] sib_win_i\[28\] sib_win_i\[29\] sib_win_i\[30\] sib_win_i\[38\]
+        sib_win_i\[40\] sib_win_i\[41\] sib_win_i\[42\] sib_win_i\[43\] sib_win_i\[51\]
+        sib_win_i\[54\] sib_win_i\[55\] sib_win_i\[56\] sib_win_i\[64\] sib_win_i\[65\]
+      }
+      390.2 {
         st_req_valid_i
       }
-      379.2 {
-        txn_i\[10\]
-      }
-      381.4 {
-        own_rsp_i\[2\]
-      }
-      385.9 {
-        sib_win_i\[13\] sib_win_i\[26\] sib_win_i\[39\]
-      }
-      390.8 {
+      394.7 {
         own_rsp_i\[8\]
       }
-      392.6 {
-        own_rsp_i\[0\] own_rsp_i\[9\] own_rsp_i\[10\]
+      398.0 {
+        sib_win_i\[53\]
       }
-      393.5 {
-        own_rsp_i\[1\] own_rsp_i\[4\]
+      398.4 {
+        own_rsp_i\[0\]
       }
-      395.3 {
-        own_rsp_i\[3\]
+      398.7 {
+        txn_i\[10\]
       }
-      400.0 {
-        own_rsp_i\[7\]
+      399.3 {
+        own_rsp_i\[1\]
       }
-      402.3 {
-        s_loss_i\[5\]
+      401.2 {
+        own_rsp_i\[2\]
       }
-      404.1 {
+      402.1 {
+        drain_done_i\[3\] own_rsp_i\[4\]
+      }
+      404.0 {
         cfg_i\[4\]
       }
-      404.9 {
-        sib_win_i\[1\] sib_win_i\[71\] sib_win_i\[76\]
+      405.0 {
+        own_rsp_i\[3\] sib_win_i\[13\] sib_win_i\[26\] sib_win_i\[39\]
       }
-      409.5 {
-        mshr_done_i\[8\]
+      406.9 {
+        own_rsp_i\[9\] own_rsp_i\[10\]
       }
-      411.1 {
-        sib_win_i\[75\]
+      408.3 {
+        txn_i\[21\]
       }
-      411.5 {
-        s_loss_i\[8\]
-      }
-      414.1 {
-        s_loss_i\[7\] s_loss_i\[10\]
-      }
-      417.4 {
-        sib_win_i\[5\] sib_win_i\[7\] sib_win_i\[8\] sib_win_i\[10\] sib_win_i\[73\]
-      }
-      423.6 {
-        sib_win_i\[74\]
-      }
-      424.9 {
-        mshr_done_i\[5\]
-      }
-      427.0 {
-        own_rsp_i\[5\]
-      }
-      430.5 {
-        own_rsp_i\[6\]
-      }
-      434.7 {
-        txn_i\[19\]
-      }
-      434.9 {
-        s_loss_i\[9\]
-      }
-      435.8 {
-        sib_win_i\[6\] sib_win_i\[9\]
-      }
-      436.7 {
-        mshr_done_i\[6\]
-      }
-      437.4 {
-        p_loss_i\[11\]
-      }
-      438.4 {
-        p_loss_i\[10\]
-      }
-      439.6 {
-        s_loss_i\[6\]
-      }
-      441.9 {
-        sib_win_i\[70\]
-      }
-      447.1 {
-        p_loss_i\[6\]
-      }
-      448.1 {
+      419.7 {
         txn_i\[8\]
       }
-      450.5 {
-        p_loss_i\[8\]
+      430.0 {
+        mshr_done_i\[8\]
       }
-      460.0 {
-        sib_win_i\[72\]
+      431.5 {
+        own_rsp_i\[7\]
       }
-      460.6 {
-        p_loss_i\[9\]
+      432.7 {
+        sib_win_i\[76\]
       }
-      461.9 {
-        sib_win_txn_i\[5\]
+      435.9 {
+        txn_i\[19\]
       }
-      465.2 {
-        drain_done_i\[0\]
+      438.3 {
+        mshr_done_i\[6\]
       }
-      465.9 {
-        sib_win_i\[11\] sib_win_i\[52\]
+      439.3 {
+        mshr_done_i\[5\]
       }
-      468.8 {
-        st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+      439.6 {
+        sib_win_i\[70\] sib_win_i\[72\] sib_win_i\[73\] sib_win_i\[74\]
       }
-      470.6 {
-        st_req_i\[85\] st_req_i\[87\] st_req_i\[89\] st_req_i\[94\]
+      440.3 {
+        sib_win_i\[11\]
       }
-      472.3 {
-        st_req_i\[86\] st_req_i\[90\] st_req_i\[91\]
+      446.4 {
+        sib_win_i\[1\] sib_win_i\[75\]
       }
-      473.0 {
-        drain_done_i\[1\]
-      }
-      474.1 {
-        st_req_i\[92\] st_req_i\[97\] st_req_i\[99\] st_req_i\[100\] st_req_i\[111\] st_req_i\[112\]
-      }
-      475.9 {
-        st_req_i\[81\] st_req_i\[82\] st_req_i\[98\] st_req_i\[109\] st_req_i\[110\]
-      }
-      478.1 {
-        own_rsp_i\[11\]
-      }
-      481.0 {
-        sib_win_txn_i\[1\] sib_win_txn_i\[2\] sib_win_txn_i\[3\] sib_win_txn_i\[4\]
-      }
-      483.6 {
-        sib_win_i\[47\]
-      }
-      485.1 {
-        st_req_i\[113\] st_req_i\[114\] st_req_i\[116\]
-      }
-      486.9 {
-        st_req_i\[83\] st_req_i\[84\] st_req_i\[115\] st_req_i\[121\] st_req_i\[122\]
-        st_req_i\[123\]
-      }
-      487.5 {
-        own_done_i\[4\]
-      }
-      488.0 {
-        drain_done_i\[2\]
-      }
-      488.8 {
+      448.5 {
         p_loss_i\[5\]
       }
-      488.9 {
-        st_req_i\[106\]
+      450.0 {
+        own_rsp_i\[5\]
       }
-      489.4 {
-        sib_win_i\[35\]
-      }
-      490.3 {
-        mshr_done_i\[3\]
-      }
-      490.8 {
-        st_req_i\[105\] st_req_i\[107\] st_req_i\[108\] st_req_i\[117\] st_req_i\[118\]
-        st_req_i\[119\] st_req_i\[120\]
-      }
-      490.9 {
-        drain_done_i\[8\]
-      }
-      495.1 {
-        s_loss_i\[11\]
-      }
-      495.2 {
-        sib_win_i\[0\] sib_win_i\[58\]
-      }
-      496.7 {
-        st_req_i\[101\] st_req_i\[102\] st_req_i\[103\] st_req_i\[104\]
-      }
-      497.7 {
-        own_done_i\[2\] own_done_i\[3\]
-      }
-      501.0 {
-        sib_win_i\[45\] sib_win_i\[49\] sib_win_i\[57\]
-      }
-      504.1 {
-        own_done_i\[5\]
-      }
-      506.7 {
-        sib_win_i\[32\] sib_win_i\[36\] sib_win_i\[48\]
-      }
-      507.6 {
-        p_loss_i\[7\]
-      }
-      512.4 {
-        sib_win_i\[34\] sib_win_i\[62\]
-      }
-      521.9 {
+      450.5 {
         inst_done_i\[57\]
       }
-      523.8 {
-        sib_win_i\[37\] sib_win_i\[46\] sib_win_i\[61\]
+      451.3 {
+        own_rsp_i\[6\]
       }
-      525.1 {
+      455.4 {
+        p_loss_i\[11\]
+      }
+      456.5 {
+        p_loss_i\[7\] p_loss_i\[8\]
+      }
+      458.9 {
+        st_req_i\[97\] st_req_i\[99\]
+      }
+      459.8 {
+        s_loss_i\[11\]
+      }
+      460.1 {
+        p_loss_i\[9\]
+      }
+      460.6 {
+        st_req_i\[98\] st_req_i\[100\]
+      }
+      463.5 {
+        p_loss_i\[10\]
+      }
+      465.5 {
+        st_req_i\[84\]
+      }
+      466.5 {
+        sib_win_i\[19\] sib_win_i\[22\] sib_win_i\[52\]
+      }
+      467.1 {
+        st_req_i\[81\] st_req_i\[82\] st_req_i\[83\]
+      }
+      468.8 {
+        st_req_i\[91\] st_req_i\[92\]
+      }
+      470.5 {
+        st_req_i\[109\] st_req_i\[111\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
+      }
+      471.5 {
+        drain_done_i\[2\]
+      }
+      472.2 {
+        st_req_i\[110\]
+      }
+      473.2 {
+        sib_win_i\[57\]
+      }
+      474.0 {
+        st_req_i\[87\] st_req_i\[88\] st_req_i\[102\] st_req_i\[105\] st_req_i\[107\]
+        st_req_i\[108\] st_req_i\[112\] st_req_i\[113\] st_req_i\[114\] st_req_i\[116\]
+      }
+      475.7 {
+        st_req_i\[101\] st_req_i\[104\] st_req_i\[106\] st_req_i\[115\] st_req_i\[117\]
+        st_req_i\[118\] st_req_i\[119\] st_req_i\[120\]
+      }
+      477.5 {
+        st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[103\]
+      }
+      479.3 {
+        st_req_i\[95\]
+      }
+      479.7 {
+        sib_win_i\[20\] sib_win_i\[23\]
+      }
+      481.1 {
+        st_req_i\[90\]
+      }
+      482.9 {
+        st_req_i\[89\]
+      }
+      484.8 {
+        st_req_i\[85\]
+      }
+      486.2 {
+        sib_win_txn_i\[5\]
+      }
+      486.3 {
+        sib_win_i\[6\] sib_win_i\[71\]
+      }
+      488.5 {
+        st_req_i\[86\]
+      }
+      492.8 {
+        sib_win_i\[18\] sib_win_i\[60\]
+      }
+      493.2 {
+        own_rsp_i\[11\] unc_st_done_i
+      }
+      496.8 {
+        s_loss_i\[6\]
+      }
+      499.3 {
+        sib_win_i\[21\] sib_win_i\[24\] sib_win_i\[58\]
+      }
+      503.1 {
+        drain_done_i\[0\] drain_done_i\[1\]
+      }
+      506.5 {
+        sib_win_txn_i\[1\] sib_win_txn_i\[2\] sib_win_txn_i\[3\] sib_win_txn_i\[4\]
+      }
+      506.6 {
         mshr_done_i\[4\]
       }
-      529.4 {
-        sib_win_i\[44\] sib_win_i\[50\] sib_win_i\[63\]
+      509.8 {
+        own_done_i\[4\]
       }
-      529.8 {
-        p_loss_i\[4\]
+      512.2 {
+        sib_win_i\[0\] sib_win_i\[5\] sib_win_i\[8\] sib_win_i\[61\] sib_win_i\[63\]
       }
-      535.0 {
-        sib_win_i\[59\] sib_win_i\[60\]
+      515.0 {
+        mshr_done_i\[3\]
       }
-      540.5 {
-        sib_win_i\[22\]
+      518.5 {
+        sib_win_i\[7\] sib_win_i\[46\] sib_win_i\[47\] sib_win_i\[49\] sib_win_i\[62\]
       }
-      543.5 {
-        unc_st_done_i
-      }
-      546.0 {
-        sib_win_i\[19\] sib_win_i\[23\] sib_win_i\[31\]
-      }
-      549.9 {
-        p_loss_i\[3\]
-      }
-      551.5 {
-        sib_win_i\[18\] sib_win_i\[24\] sib_win_i\[33\]
-      }
-      552.8 {
-        p_loss_i\[2\]
-      }
-      564.8 {
-        ld_req_i\[49\] ld_req_i\[158\]
-      }
-      567.2 {
-        own_done_i\[0\]
-      }
-      572.0 {
-        st_req_i\[79\] st_req_i\[80\]
-      }
-      573.4 {
-        mshr_done_i\[7\]
-      }
-      578.9 {
-        mshr_done_i\[0\]
-      }
-      585.9 {
-        ld_req_valid_i
-      }
-      587.8 {
+      520.4 {
         inst_done_i\[3\]
       }
-      589.2 {
-        sib_win_i\[21\]
+      524.9 {
+        sib_win_i\[9\] sib_win_i\[35\] sib_win_i\[45\]
       }
-      594.5 {
-        sib_win_i\[20\]
+      528.7 {
+        own_done_i\[2\]
       }
-      595.0 {
-        mshr_done_i\[1\]
+      529.1 {
+        s_loss_i\[5\]
       }
-      596.1 {
-        own_done_i\[1\]
+      530.4 {
+        own_done_i\[3\]
+      }
+      531.2 {
+        sib_win_i\[59\]
+      }
+      531.9 {
+        p_loss_i\[6\]
+      }
+      537.4 {
+        sib_win_i\[32\] sib_win_i\[36\] sib_win_i\[37\] sib_win_i\[44\] sib_win_i\[48\]
+        sib_win_i\[50\]
+      }
+      539.7 {
+        own_done_i\[5\]
+      }
+      543.7 {
+        sib_win_i\[34\]
+      }
+      545.1 {
+        slot_acked_i\[2\]
+      }
+      545.7 {
+        s_loss_i\[8\]
+      }
+      549.8 {
+        sib_win_i\[31\]
+      }
+      553.7 {
+        drain_done_i\[8\]
+      }
+      554.7 {
+        s_loss_i\[7\]
+      }
+      556.0 {
+        sib_win_i\[33\]
+      }
+      562.2 {
+        p_loss_i\[3\]
+      }
+      563.8 {
+        p_loss_i\[4\]
+      }
+      566.7 {
+        s_loss_i\[9\]
+      }
+      567.1 {
+        st_req_i\[80\]
+      }
+      567.8 {
+        mshr_done_i\[7\]
+      }
+      569.0 {
+        slot_acked_i\[1\]
+      }
+      569.9 {
+        st_req_i\[79\]
+      }
+      571.6 {
+        p_loss_i\[2\]
+      }
+      578.1 {
+        ld_req_i\[49\] ld_req_i\[158\]
+      }
+      578.6 {
+        ld_req_i\[215\]
+      }
+      594.0 {
+        ld_req_i\[216\] ld_req_i\[217\]
       }
       599.9 {
+        ld_req_valid_i
+      }
+      605.1 {
+        own_done_i\[0\]
+      }
+      611.5 {
+        slot_acked_i\[0\]
+      }
+      626.9 {
+        mshr_done_i\[0\]
+      }
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
+      }
+      632.2 {
+        own_done_i\[1\]
+      }
+      633.0 {
+        sib_win_i\[10\]
+      }
+      635.5 {
         ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
       }
-      613.5 {
-        ld_req_i\[215\] ld_req_i\[216\] ld_req_i\[217\]
+      639.4 {
+        mshr_done_i\[1\]
       }
-      619.7 {
-        cfg_i\[11\]
-      }
-      622.4 {
-        cfg_i\[10\]
-      }
-      644.7 {
-        txn_i\[20\]
-      }
-      645.5 {
-        cfg_i\[12\]
-      }
-      654.2 {
-        own_live_i\[18\]
-      }
-      654.9 {
+      649.9 {
         txn_i\[9\]
       }
-      659.8 {
-        own_live_i\[16\]
+      653.3 {
+        cfg_i\[12\]
       }
-      665.4 {
-        own_live_i\[17\]
+      663.4 {
+        s_loss_i\[10\]
       }
-      674.3 {
-        own_live_i\[19\]
+      675.5 {
+        cfg_i\[0\]
       }
-      685.9 {
+      676.2 {
+        ld_req_i\[214\]
+      }
+      681.4 {
+        txn_i\[20\]
+      }
+      694.3 {
         cfg_i\[13\]
       }
-      689.2 {
-        own_live_i\[23\]
+      708.1 {
+        ld_req_i\[70\] ld_req_i\[73\] ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[79\]
+        ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[85\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\]
+        ld_req_i\[91\] ld_req_i\[92\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\]
+        ld_req_i\[101\] ld_req_i\[102\]
       }
-      690.9 {
-        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
-        ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
-        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
-        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
-        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
+      713.1 {
+        ld_req_i\[81\] ld_req_i\[84\] ld_req_i\[93\]
+      }
+      713.8 {
+        ld_req_i\[213\]
+      }
+      718.2 {
+        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[77\] ld_req_i\[78\]
+        ld_req_i\[80\] ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[94\] ld_req_i\[96\] ld_req_i\[100\]
         ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[180\] ld_req_i\[181\]
         ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\] ld_req_i\[185\] ld_req_i\[186\]
         ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[190\] ld_req_i\[191\]
-        ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\] ld_req_i\[195\] ld_req_i\[196\]
-        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[201\]
-        ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[206\]
-        ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\] ld_req_i\[210\] ld_req_i\[211\]
+        ld_req_i\[192\] ld_req_i\[194\] ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[198\]
+        ld_req_i\[201\] ld_req_i\[203\] ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\]
+        ld_req_i\[208\] ld_req_i\[209\] ld_req_i\[210\]
       }
-      694.2 {
-        own_live_i\[21\] own_live_i\[22\]
+      719.4 {
+        own_live_i\[23\]
       }
-      695.4 {
-        ld_req_i\[105\]
+      723.3 {
+        ld_req_i\[193\] ld_req_i\[197\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[204\] ld_req_i\[211\]
       }
-      700.2 {
-        ld_req_i\[214\]
+      725.8 {
+        inst_done_i\[48\]
       }
-      703.4 {
-        own_live_i\[2\]
-      }
-      709.1 {
-        own_live_i\[20\]
-      }
-      711.1 {
-        own_live_i\[8\]
-      }
-      712.5 {
-        inst_done_i\[52\]
-      }
-      714.0 {
+      726.6 {
         cfg_i\[14\]
       }
-      723.5 {
-        own_live_i\[15\]
+      726.9 {
+        own_live_i\[17\]
       }
-      734.7 {
-        own_live_i\[14\]
-      }
-      735.4 {
-        mshr_done_i\[2\]
-      }
-      738.7 {
-        own_live_i\[1\]
-      }
-      739.1 {
-        own_live_i\[5\]
-      }
-      742.0 {
-        ld_req_i\[104\]
-      }
-      742.3 {
-        own_live_i\[7\]
-      }
-      749.6 {
-        own_live_i\[10\] own_live_i\[13\]
-      }
-      749.9 {
-        own_live_i\[4\]
-      }
-      752.2 {
-        own_live_i\[3\]
-      }
-      754.0 {
-        own_live_i\[6\]
-      }
-      755.1 {
+      730.4 {
         inst_done_i\[49\]
       }
-      758.3 {
-        own_live_i\[12\]
+      734.7 {
+        ld_req_i\[105\]
       }
-      759.1 {
+      743.4 {
+        own_live_i\[18\]
+      }
+      744.6 {
+        inst_done_i\[52\]
+      }
+      757.8 {
+        own_live_i\[16\] own_live_i\[19\]
+      }
+      766.3 {
+        own_live_i\[22\]
+      }
+      771.1 {
+        own_live_i\[20\]
+      }
+      778.2 {
         p_loss_i\[12\]
       }
-      765.4 {
-        inst_done_i\[48\] inst_done_i\[50\]
+      780.4 {
+        inst_done_i\[50\]
       }
-      776.1 {
-        inst_done_i\[51\]
+      785.3 {
+        own_live_i\[21\]
       }
-      781.0 {
-        own_live_i\[9\]
+      787.1 {
+        own_live_i\[5\]
       }
-      784.0 {
-        ld_req_i\[213\]
+      789.6 {
+        own_live_i\[6\]
       }
-      790.4 {
-        own_live_i\[11\]
+      790.0 {
+        own_live_i\[2\]
       }
-      800.3 {
-        cfg_i\[22\]
+      794.8 {
+        own_live_i\[4\]
       }
-      804.5 {
-        txn_i\[17\]
-      }
-      813.0 {
-        own_live_i\[0\]
-      }
-      818.8 {
-        txn_i\[6\]
-      }
-      823.2 {
-        cfg_i\[21\]
-      }
-      829.0 {
+      795.5 {
         cfg_i\[20\]
       }
-      829.1 {
-        m_loss_i\[12\]
+      797.1 {
+        inst_done_i\[51\]
       }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\]
+      800.4 {
+        ld_req_i\[104\]
       }
-      839.6 {
-        st_req_i\[12\] st_req_i\[13\] st_req_i\[14\] st_req_i\[15\] st_req_i\[16\] st_req_i\[17\]
-        st_req_i\[18\] st_req_i\[19\] st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[26\]
-        st_req_i\[27\] st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\] st_req_i\[32\]
-        st_req_i\[33\] st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\]
-        st_req_i\[39\] st_req_i\[40\] st_req_i\[41\] st_req_i\[42\] st_req_i\[43\] st_req_i\[44\]
-        st_req_i\[45\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
-        st_req_i\[58\] st_req_i\[59\] st_req_i\[62\] st_req_i\[65\] st_req_i\[68\] st_req_i\[72\]
+      802.4 {
+        own_live_i\[13\]
       }
-      847.2 {
-        ld_req_i\[103\] rst_ni st_req_i\[20\] st_req_i\[24\] st_req_i\[25\] st_req_i\[49\]
-        st_req_i\[52\] st_req_i\[53\] st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\]
-        st_req_i\[60\] st_req_i\[61\] st_req_i\[63\] st_req_i\[64\] st_req_i\[66\] st_req_i\[67\]
-        st_req_i\[69\] st_req_i\[70\] st_req_i\[71\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
+      803.9 {
+        own_live_i\[15\]
       }
-      849.4 {
-        fb_rd_rsp_i\[114\]
+      804.6 {
+        mshr_done_i\[2\]
       }
-      856.1 {
-        cfg_i\[0\]
-      }
-      862.2 {
-        fb_rd_rsp_i\[125\]
-      }
-      863.0 {
+      807.1 {
         ld_req_i\[212\]
       }
-      868.4 {
+      810.4 {
+        cfg_i\[21\]
+      }
+      812.8 {
+        own_live_i\[12\]
+      }
+      819.1 {
+        own_live_i\[8\]
+      }
+      819.3 {
+        fb_rd_rsp_i\[51\]
+      }
+      822.6 {
+        own_live_i\[3\]
+      }
+      826.3 {
+        own_live_i\[1\]
+      }
+      828.1 {
+        st_req_i\[59\]
+      }
+      831.3 {
+        own_live_i\[10\]
+      }
+      833.6 {
+        txn_i\[6\]
+      }
+      834.2 {
+        cfg_i\[22\]
+      }
+      835.3 {
+        st_req_i\[28\] st_req_i\[34\] st_req_i\[42\] st_req_i\[51\] st_req_i\[52\] st_req_i\[58\]
+        st_req_i\[63\] st_req_i\[65\] st_req_i\[66\] st_req_i\[69\] st_req_i\[70\] st_req_i\[74\]
+      }
+      835.5 {
+        fb_rd_rsp_i\[59\] fb_rd_rsp_i\[61\]
+      }
+      838.0 {
+        own_live_i\[7\]
+      }
+      840.5 {
+        own_live_i\[11\]
+      }
+      841.5 {
+        fb_rd_rsp_i\[55\] fb_rd_rsp_i\[56\] fb_rd_rsp_i\[62\]
+      }
+      842.7 {
+        st_req_i\[14\] st_req_i\[15\] st_req_i\[19\] st_req_i\[20\] st_req_i\[21\] st_req_i\[26\]
+        st_req_i\[36\] st_req_i\[43\] st_req_i\[44\] st_req_i\[45\] st_req_i\[46\] st_req_i\[47\]
+        st_req_i\[48\] st_req_i\[49\] st_req_i\[50\] st_req_i\[53\] st_req_i\[54\] st_req_i\[55\]
+        st_req_i\[56\] st_req_i\[57\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[64\]
+        st_req_i\[67\] st_req_i\[68\] st_req_i\[71\] st_req_i\[72\] st_req_i\[73\] st_req_i\[75\]
+      }
+      847.7 {
+        fb_rd_rsp_i\[122\]
+      }
+      850.3 {
+        ld_req_i\[103\] st_req_i\[22\] st_req_i\[23\] st_req_i\[24\] st_req_i\[25\] st_req_i\[29\]
+        st_req_i\[30\] st_req_i\[31\] st_req_i\[32\] st_req_i\[33\] st_req_i\[35\] st_req_i\[38\]
+        st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+      }
+      858.1 {
+        rst_ni st_req_i\[12\] st_req_i\[13\] st_req_i\[16\] st_req_i\[27\]
+      }
+      863.8 {
+        fb_rd_rsp_i\[63\] fb_rd_rsp_i\[64\]
+      }
+      874.0 {
+        st_req_i\[17\] st_req_i\[18\]
+      }
+      876.5 {
+        fb_rd_rsp_i\[54\]
+      }
+      879.3 {
         cfg_i\[17\]
       }
-      868.8 {
-        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[127\]
+      880.0 {
+        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[46\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[125\]
       }
-      872.2 {
-        sib_win_i\[4\]
+      880.1 {
+        own_live_i\[9\]
       }
-      875.1 {
-        lp_tag_rsp_i\[25\]
+      883.1 {
+        txn_i\[17\]
       }
-      875.5 {
-        fb_rd_rsp_i\[118\] fb_rd_rsp_i\[122\] fb_rd_rsp_i\[128\]
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      881.5 {
-        lp_tag_rsp_i\[26\]
+      886.8 {
+        fb_rd_rsp_i\[53\]
       }
-      882.4 {
-        fb_rd_rsp_i\[58\] fb_rd_rsp_i\[123\] fb_rd_rsp_i\[124\]
+      889.7 {
+        fb_rd_rsp_i\[52\]
       }
-      889.3 {
-        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[91\] fb_rd_rsp_i\[117\] fb_rd_rsp_i\[121\] fb_rd_rsp_i\[129\]
+      896.5 {
+        fb_rd_rsp_i\[57\]
       }
-      894.1 {
-        lp_tag_rsp_i\[27\]
+      897.8 {
+        own_live_i\[0\]
       }
-      895.5 {
-        sib_win_i\[3\]
+      898.0 {
+        fb_rd_rsp_i\[25\]
       }
-      896.4 {
-        fb_rd_rsp_i\[50\] fb_rd_rsp_i\[51\] fb_rd_rsp_i\[53\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[55\]
-        fb_rd_rsp_i\[56\] fb_rd_rsp_i\[59\] fb_rd_rsp_i\[60\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[63\]
-        fb_rd_rsp_i\[64\] fb_rd_rsp_i\[102\] fb_rd_rsp_i\[110\] fb_rd_rsp_i\[111\]
-        fb_rd_rsp_i\[113\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[120\]
-        fb_rd_rsp_i\[126\]
+      899.4 {
+        st_req_i\[37\]
       }
-      898.8 {
-        fb_rd_rsp_i\[62\]
+      900.8 {
+        fb_rd_rsp_i\[41\] fb_rd_rsp_i\[118\] fb_rd_rsp_i\[123\] fb_rd_rsp_i\[128\]
       }
-      901.1 {
-        cfg_i\[16\]
+      905.3 {
+        own_live_i\[14\]
       }
-      903.6 {
-        fb_rd_rsp_i\[90\] fb_rd_rsp_i\[96\]
+      908.0 {
+        fb_rd_rsp_i\[117\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[121\] fb_rd_rsp_i\[126\]
+        fb_rd_rsp_i\[127\] fb_rd_rsp_i\[129\]
       }
-      907.2 {
-        lp_tag_rsp_i\[11\]
+      910.4 {
+        fb_rd_rsp_i\[50\]
       }
-      910.7 {
-        lp_tag_rsp_i\[10\] lp_tag_rsp_i\[12\]
+      915.8 {
+        lp_cor_data_i\[125\]
       }
-      911.0 {
-        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[45\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[82\] fb_rd_rsp_i\[99\]
-        fb_rd_rsp_i\[109\]
-      }
-      912.3 {
-        lp_cor_data_i\[56\] lp_cor_data_i\[63\] lp_cor_data_i\[120\] lp_cor_data_i\[126\]
-        lp_cor_data_i\[127\]
-      }
-      918.5 {
-        fb_rd_rsp_i\[24\] fb_rd_rsp_i\[25\] fb_rd_rsp_i\[26\] fb_rd_rsp_i\[29\] fb_rd_rsp_i\[30\]
-        fb_rd_rsp_i\[31\] fb_rd_rsp_i\[75\] fb_rd_rsp_i\[94\] fb_rd_rsp_i\[95\] fb_rd_rsp_i\[97\]
-        fb_rd_rsp_i\[106\]
-      }
-      919.0 {
-        lp_tag_rsp_i\[24\]
+      917.6 {
+        fb_rd_rsp_i\[33\]
       }
       920.6 {
+        fb_rd_rsp_i\[15\] fb_rd_rsp_i\[37\]
+      }
+      922.8 {
+        fb_rd_rsp_i\[45\]
+      }
+      923.3 {
+        sib_win_i\[4\]
+      }
+      924.1 {
+        lp_cor_data_i\[56\] lp_cor_data_i\[59\] lp_cor_data_i\[60\] lp_cor_data_i\[62\]
+        lp_cor_data_i\[63\] lp_cor_data_i\[91\] lp_cor_data_i\[95\] lp_cor_data_i\[120\]
+        lp_cor_data_i\[121\] lp_cor_data_i\[123\] lp_cor_data_i\[127\]
+      }
+      930.4 {
+        fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[47\]
+        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[91\] fb_rd_rsp_i\[95\] fb_rd_rsp_i\[111\]
+        fb_rd_rsp_i\[116\]
+      }
+      930.5 {
+        cfg_i\[16\]
+      }
+      932.3 {
+        fb_rd_rsp_i\[9\] fb_rd_rsp_i\[43\]
+      }
+      932.5 {
         lp_cor_data_i\[24\] lp_cor_data_i\[25\] lp_cor_data_i\[26\] lp_cor_data_i\[27\]
-        lp_cor_data_i\[28\] lp_cor_data_i\[29\] lp_cor_data_i\[30\] lp_cor_data_i\[31\]
-        lp_cor_data_i\[57\] lp_cor_data_i\[58\] lp_cor_data_i\[59\] lp_cor_data_i\[60\]
-        lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[88\] lp_cor_data_i\[89\]
-        lp_cor_data_i\[90\] lp_cor_data_i\[91\] lp_cor_data_i\[92\] lp_cor_data_i\[93\]
-        lp_cor_data_i\[94\] lp_cor_data_i\[95\] lp_cor_data_i\[121\] lp_cor_data_i\[122\]
-        lp_cor_data_i\[123\] lp_cor_data_i\[124\] lp_cor_data_i\[125\]
+        lp_cor_data_i\[28\] lp_cor_data_i\[29\] lp_cor_data_i\[58\] lp_cor_data_i\[61\]
+        lp_cor_data_i\[88\] lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[93\]
+        lp_cor_data_i\[122\] lp_cor_data_i\[124\] lp_cor_data_i\[126\]
       }
-      921.9 {
-        sib_win_i\[2\]
-      }
-      926.2 {
-        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[18\] fb_rd_rsp_i\[19\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[22\]
-        fb_rd_rsp_i\[23\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[78\] fb_rd_rsp_i\[79\] fb_rd_rsp_i\[81\]
-        fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[87\]
-        fb_rd_rsp_i\[88\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[92\] fb_rd_rsp_i\[93\] fb_rd_rsp_i\[107\]
-      }
-      929.1 {
-        lp_cor_data_i\[119\]
-      }
-      931.9 {
-        lp_tag_rsp_i\[0\]
-      }
-      934.0 {
-        fb_rd_rsp_i\[37\] fb_rd_rsp_i\[40\] fb_rd_rsp_i\[46\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[104\]
-        fb_rd_rsp_i\[105\] fb_rd_rsp_i\[108\] fb_rd_rsp_i\[112\]
-      }
-      937.7 {
-        lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[19\] lp_cor_data_i\[20\]
-        lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[23\] lp_cor_data_i\[48\]
-        lp_cor_data_i\[49\] lp_cor_data_i\[50\] lp_cor_data_i\[51\] lp_cor_data_i\[52\]
-        lp_cor_data_i\[53\] lp_cor_data_i\[54\] lp_cor_data_i\[55\] lp_cor_data_i\[81\]
-        lp_cor_data_i\[82\] lp_cor_data_i\[83\] lp_cor_data_i\[84\] lp_cor_data_i\[85\]
-        lp_cor_data_i\[87\] lp_cor_data_i\[112\] lp_cor_data_i\[113\] lp_cor_data_i\[114\]
-        lp_cor_data_i\[115\] lp_cor_data_i\[116\] lp_cor_data_i\[117\] lp_cor_data_i\[118\]
-      }
-      939.3 {
+      937.3 {
         cfg_i\[15\]
       }
-      941.9 {
-        fb_rd_rsp_i\[10\] fb_rd_rsp_i\[21\] fb_rd_rsp_i\[28\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[36\]
-        fb_rd_rsp_i\[66\] fb_rd_rsp_i\[74\] fb_rd_rsp_i\[98\]
+      938.2 {
+        fb_rd_rsp_i\[16\] fb_rd_rsp_i\[18\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[87\] fb_rd_rsp_i\[88\]
+        fb_rd_rsp_i\[89\] fb_rd_rsp_i\[94\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[97\]
       }
-      945.0 {
-        lp_tag_rsp_i\[13\]
+      939.9 {
+        fb_rd_rsp_i\[58\] fb_rd_rsp_i\[60\]
       }
-      945.8 {
-        lp_tag_rsp_i\[14\]
+      941.1 {
+        lp_cor_data_i\[84\] lp_cor_data_i\[85\] lp_cor_data_i\[92\] lp_cor_data_i\[94\]
       }
-      946.4 {
-        cfg_i\[6\]
+      941.4 {
+        fb_rd_rsp_i\[120\] fb_rd_rsp_i\[124\]
       }
-      946.6 {
-        lp_cor_data_i\[16\] lp_cor_data_i\[80\] lp_cor_data_i\[86\]
+      942.9 {
+        lp_cor_data_i\[31\]
       }
-      950.0 {
-        fb_rd_rsp_i\[13\] fb_rd_rsp_i\[34\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[70\] fb_rd_rsp_i\[71\]
-        fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
+      946.1 {
+        fb_rd_rsp_i\[107\] fb_rd_rsp_i\[109\]
       }
-      953.7 {
-        cfg_i\[7\]
+      947.6 {
+        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[28\] fb_rd_rsp_i\[31\]
       }
-      958.3 {
-        fb_rd_rsp_i\[35\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\] fb_rd_rsp_i\[41\] fb_rd_rsp_i\[44\]
-        fb_rd_rsp_i\[65\] fb_rd_rsp_i\[80\] fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\]
+      949.9 {
+        lp_cor_data_i\[16\] lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[19\]
+        lp_cor_data_i\[20\] lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[48\]
+        lp_cor_data_i\[49\] lp_cor_data_i\[50\] lp_cor_data_i\[51\] lp_cor_data_i\[52\]
+        lp_cor_data_i\[53\] lp_cor_data_i\[54\] lp_cor_data_i\[55\] lp_cor_data_i\[80\]
+        lp_cor_data_i\[82\] lp_cor_data_i\[86\] lp_cor_data_i\[112\] lp_cor_data_i\[114\]
+        lp_cor_data_i\[116\] lp_cor_data_i\[117\] lp_cor_data_i\[118\] lp_cor_data_i\[119\]
       }
-      961.1 {
-        cfg_i\[5\]
+      951.4 {
+        lp_cor_data_i\[30\] lp_cor_data_i\[57\]
       }
-      966.8 {
-        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[48\]
+      954.2 {
+        fb_rd_rsp_i\[20\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[26\] fb_rd_rsp_i\[29\] fb_rd_rsp_i\[30\]
+        fb_rd_rsp_i\[36\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[102\]
       }
-      975.4 {
-        fb_rd_rsp_i\[9\] fb_rd_rsp_i\[12\] fb_rd_rsp_i\[14\]
+      955.4 {
+        fb_rd_rsp_i\[39\] fb_rd_rsp_i\[93\]
       }
-      976.4 {
+      956.6 {
         cfg_i\[2\]
       }
-      984.2 {
-        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[15\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[47\] fb_rd_rsp_i\[76\]
-        fb_rd_rsp_i\[77\]
+      958.8 {
+        cfg_i\[6\]
       }
-      993.2 {
-        fb_rd_rsp_i\[68\] fb_rd_rsp_i\[69\]
+      959.0 {
+        lp_cor_data_i\[23\] lp_cor_data_i\[83\] lp_cor_data_i\[87\] lp_cor_data_i\[113\]
       }
-      994.1 {
+      962.4 {
+        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[19\] fb_rd_rsp_i\[79\]
+      }
+      964.4 {
+        fb_rd_rsp_i\[48\] fb_rd_rsp_i\[114\]
+      }
+      966.2 {
+        cfg_i\[7\]
+      }
+      968.2 {
+        lp_cor_data_i\[81\]
+      }
+      968.7 {
+        lp_tag_rsp_i\[10\]
+      }
+      969.1 {
+        lp_cor_data_i\[115\]
+      }
+      970.0 {
+        fb_rd_rsp_i\[14\]
+      }
+      970.8 {
+        fb_rd_rsp_i\[113\]
+      }
+      971.6 {
+        fb_rd_rsp_i\[27\] fb_rd_rsp_i\[34\]
+      }
+      972.3 {
+        fb_rd_rsp_i\[40\] fb_rd_rsp_i\[82\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[90\]
+        fb_rd_rsp_i\[92\]
+      }
+      972.8 {
+        lp_tag_rsp_i\[26\]
+      }
+      973.7 {
+        cfg_i\[5\]
+      }
+      976.8 {
+        sib_win_i\[2\]
+      }
+      978.8 {
+        fb_rd_rsp_i\[3\]
+      }
+      979.4 {
+        fb_rd_rsp_i\[101\] fb_rd_rsp_i\[105\]
+      }
+      979.9 {
+        fb_rd_rsp_i\[13\] fb_rd_rsp_i\[21\]
+      }
+      980.4 {
+        fb_rd_rsp_i\[106\]
+      }
+      980.9 {
+        lp_tag_rsp_i\[24\]
+      }
+      986.8 {
+        lp_tag_rsp_i\[27\]
+      }
+      988.1 {
+        fb_rd_rsp_i\[75\] fb_rd_rsp_i\[81\]
+      }
+      988.7 {
+        fb_rd_rsp_i\[112\]
+      }
+      994.8 {
+        lp_tag_rsp_i\[25\]
+      }
+      997.1 {
+        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[8\] fb_rd_rsp_i\[12\] fb_rd_rsp_i\[44\]
+        fb_rd_rsp_i\[74\] fb_rd_rsp_i\[76\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[103\]
+      }
+      998.8 {
+        lp_tag_rsp_i\[13\]
+      }
+      1005.7 {
+        fb_rd_rsp_i\[98\] fb_rd_rsp_i\[100\]
+      }
+      1006.2 {
+        fb_rd_rsp_i\[35\]
+      }
+      1007.1 {
         lp_cor_data_i\[40\] lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\]
-        lp_cor_data_i\[44\] lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\]
-        lp_cor_data_i\[104\] lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[107\]
-        lp_cor_data_i\[108\] lp_cor_data_i\[109\] lp_cor_data_i\[110\] lp_cor_data_i\[111\]
+        lp_cor_data_i\[44\] lp_cor_data_i\[45\] lp_cor_data_i\[103\] lp_cor_data_i\[104\]
+        lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[108\] lp_cor_data_i\[109\]
+        lp_cor_data_i\[110\]
       }
-      998.0 {
-        s_loss_i\[4\]
+      1008.6 {
+        lp_tag_rsp_i\[12\]
       }
-      1000.3 {
+      1013.5 {
         cfg_i\[8\]
       }
-      1002.3 {
-        fb_rd_rsp_i\[5\]
+      1013.8 {
+        s_loss_i\[4\]
       }
-      1004.2 {
-        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
-        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
-        lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[75\] lp_cor_data_i\[76\]
-        lp_cor_data_i\[77\] lp_cor_data_i\[79\]
+      1014.4 {
+        fb_rd_rsp_i\[104\] fb_rd_rsp_i\[110\]
       }
-      1011.7 {
-        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[6\]
-        fb_rd_rsp_i\[7\] fb_rd_rsp_i\[8\]
+      1017.4 {
+        lp_cor_data_i\[15\] lp_cor_data_i\[47\] lp_cor_data_i\[75\] lp_cor_data_i\[79\]
+        lp_cor_data_i\[107\] lp_cor_data_i\[111\]
       }
-      1014.6 {
-        lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
-        lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
-        lp_cor_data_i\[96\] lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\]
-        lp_cor_data_i\[100\] lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\]
+      1019.6 {
+        sib_win_i\[3\]
       }
-      1019.1 {
-        ld_req_i\[51\] ld_req_i\[160\]
-      }
-      1023.9 {
-        lp_cor_data_i\[74\] lp_cor_data_i\[78\]
-      }
-      1043.4 {
+      1023.4 {
         cfg_i\[3\]
       }
-      1043.5 {
-        ld_req_i\[54\] ld_req_i\[57\]
+      1024.2 {
+        fb_rd_rsp_i\[10\]
       }
-      1047.1 {
-        cfg_i\[9\]
+      1025.0 {
+        fb_rd_rsp_i\[66\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[69\] fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\]
+        fb_rd_rsp_i\[73\]
       }
-      1047.4 {
+      1026.9 {
+        lp_cor_data_i\[46\]
+      }
+      1028.0 {
+        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
+        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[32\]
+        lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\] lp_cor_data_i\[36\]
+        lp_cor_data_i\[37\] lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[74\]
+        lp_cor_data_i\[76\] lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[96\]
+        lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\] lp_cor_data_i\[100\]
+        lp_cor_data_i\[101\] lp_cor_data_i\[102\]
+      }
+      1032.5 {
+        fb_rd_rsp_i\[78\] fb_rd_rsp_i\[80\] fb_rd_rsp_i\[108\]
+      }
+      1032.6 {
+        ld_req_i\[51\] ld_req_i\[160\]
+      }
+      1034.7 {
+        fb_rd_rsp_i\[0\]
+      }
+      1040.2 {
+        lp_tag_rsp_i\[0\] lp_tag_rsp_i\[14\]
+      }
+      1043.2 {
+        fb_rd_rsp_i\[5\]
+      }
+      1044.7 {
+        fb_rd_rsp_i\[6\]
+      }
+      1048.0 {
+        lp_cor_data_i\[38\] lp_cor_data_i\[39\]
+      }
+      1049.9 {
         lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
         lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
         lp_cor_data_i\[64\] lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\]
         lp_cor_data_i\[68\] lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\]
       }
-      1050.9 {
-        s_loss_i\[3\]
+      1060.9 {
+        cfg_i\[9\] fb_rd_rsp_i\[68\] fb_rd_rsp_i\[70\]
       }
-      1056.1 {
+      1063.0 {
+        fb_rd_rsp_i\[4\] fb_rd_rsp_i\[7\]
+      }
+      1070.1 {
         ld_req_i\[52\] ld_req_i\[161\]
       }
-      1069.1 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[58\]
-        ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\] ld_req_i\[162\]
-        ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\] ld_req_i\[167\]
-        ld_req_i\[168\] ld_req_i\[169\]
+      1083.3 {
+        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
+        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
+        ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
+        ld_req_i\[167\] ld_req_i\[169\]
       }
-      1069.5 {
-        lp_tag_rsp_i\[15\]
-      }
-      1072.5 {
-        fb_rd_rsp_i\[0\]
-      }
-      1081.9 {
-        s_loss_i\[2\]
-      }
-      1082.5 {
+      1096.9 {
         ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
         ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
         ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
@@ -4380,1151 +4514,1214 @@ set port_budgets {
         ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\] ld_req_i\[144\]
         ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\] ld_req_i\[149\]
         ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\] ld_req_i\[154\]
-        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\]
+        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] ld_req_i\[168\]
       }
-      1100.5 {
-        lp_tag_rsp_i\[1\]
+      1097.3 {
+        lp_tag_rsp_i\[11\]
       }
-      1115.5 {
-        inst_done_i\[4\]
+      1097.8 {
+        fb_rd_rsp_i\[65\]
       }
-      1121.9 {
-        inst_done_i\[5\]
+      1109.4 {
+        slot_ready_i\[0\] slot_ready_i\[2\]
       }
-      1145.8 {
-        slot_ready_i\[0\] slot_ready_i\[1\] slot_ready_i\[2\]
-      }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1166.0 {
+      1113.8 {
         slot_ready_i\[3\]
       }
-      1208.9 {
-        txn_i\[13\]
+      1115.7 {
+        slot_ready_i\[1\]
       }
-      1210.3 {
-        txn_i\[12\]
+      1130.3 {
+        inst_done_i\[4\]
       }
-      1218.9 {
-        cfg_i\[1\]
+      1136.9 {
+        inst_done_i\[5\]
       }
-      1220.7 {
-        sib_win_i\[12\]
-      }
-      1232.1 {
-        txn_i\[4\]
-      }
-      1236.4 {
-        txn_i\[14\]
-      }
-      1247.6 {
-        txn_i\[15\]
-      }
-      1271.9 {
-        txn_i\[3\]
-      }
-      1278.8 {
-        lp_tag_rsp_i\[18\]
-      }
-      1283.1 {
-        txn_i\[2\]
-      }
-      1284.8 {
-        lp_tag_rsp_i\[16\] lp_tag_rsp_i\[19\]
-      }
-      1302.3 {
-        lp_tag_rsp_i\[2\] lp_tag_rsp_i\[4\]
-      }
-      1308.0 {
-        lp_tag_rsp_i\[5\]
-      }
-      1358.4 {
-        cfg_i\[24\] txn_i\[5\] txn_i\[16\]
-      }
-      1376.4 {
-        cfg_i\[23\]
-      }
-      1509.7 {
-        s_loss_i\[12\]
-      }
-      1557.1 {
-        sib_win_txn_i\[0\]
-      }
-      1596.7 {
-        unc_st_ready_i
-      }
-      1599.8 {
-        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
-      }
-      1617.4 {
-        inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
-        inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
-        inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
-        inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
-        inst_done_i\[46\]
-      }
-      1622.6 {
-        lp_rd_rsp_i\[128\]
-      }
-      1634.2 {
-        lp_rd_rsp_i\[54\] lp_rd_rsp_i\[123\]
-      }
-      1634.5 {
-        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
-        inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
-      }
-      1638.3 {
-        lp_rd_rsp_i\[130\]
-      }
-      1640.0 {
-        lp_rd_rsp_i\[62\] lp_rd_rsp_i\[118\]
-      }
-      1646.2 {
-        lp_rd_rsp_i\[63\]
-      }
-      1648.2 {
-        lp_rd_rsp_i\[121\]
-      }
-      1651.2 {
-        lp_rd_rsp_i\[113\]
-      }
-      1664.9 {
-        lp_rd_rsp_i\[115\]
-      }
-      1667.1 {
-        inst_done_i\[7\] inst_done_i\[12\]
-      }
-      1667.7 {
-        lp_rd_rsp_i\[57\] lp_rd_rsp_i\[65\] lp_rd_rsp_i\[125\]
-      }
-      1670.4 {
-        lp_rd_rsp_i\[51\]
-      }
-      1670.5 {
-        lp_rd_rsp_i\[43\]
-      }
-      1673.0 {
-        lp_rd_rsp_i\[56\] lp_rd_rsp_i\[59\] lp_rd_rsp_i\[61\]
-      }
-      1673.5 {
-        lp_rd_rsp_i\[38\]
-      }
-      1678.4 {
-        lp_rd_rsp_i\[52\] lp_rd_rsp_i\[53\] lp_rd_rsp_i\[64\]
-      }
-      1678.6 {
-        lp_rd_rsp_i\[58\]
-      }
-      1679.2 {
-        lp_rd_rsp_i\[47\] lp_rd_rsp_i\[120\]
-      }
-      1681.2 {
-        lp_rd_rsp_i\[112\]
-      }
-      1684.5 {
-        lp_rd_rsp_i\[109\]
-      }
-      1687.5 {
-        lp_rd_rsp_i\[106\]
-      }
-      1688.8 {
-        lp_rd_rsp_i\[60\] lp_rd_rsp_i\[126\]
-      }
-      1691.2 {
-        lp_rd_rsp_i\[82\]
-      }
-      1691.7 {
-        lp_rd_rsp_i\[55\] lp_rd_rsp_i\[104\]
-      }
-      1694.0 {
-        lp_rd_rsp_i\[131\]
-      }
-      1696.1 {
-        lp_rd_rsp_i\[41\] lp_rd_rsp_i\[76\] lp_rd_rsp_i\[114\]
-      }
-      1697.7 {
-        lp_rd_rsp_i\[46\]
-      }
-      1702.0 {
-        lp_rd_rsp_i\[119\]
-      }
-      1705.9 {
-        lp_rd_rsp_i\[45\]
-      }
-      1706.0 {
-        lp_rd_rsp_i\[77\]
-      }
-      1708.2 {
-        lp_rd_rsp_i\[75\]
-      }
-      1710.6 {
-        lp_rd_rsp_i\[111\]
-      }
-      1712.1 {
-        lp_rd_rsp_i\[122\]
-      }
-      1713.7 {
-        lp_rd_rsp_i\[72\]
-      }
-      1717.8 {
-        lp_rd_rsp_i\[50\] lp_rd_rsp_i\[107\] lp_rd_rsp_i\[117\]
-      }
-      1719.2 {
-        lp_rd_rsp_i\[73\] lp_rd_rsp_i\[74\]
-      }
-      1719.7 {
-        lp_rd_rsp_i\[127\]
-      }
-      1721.6 {
-        lp_rd_rsp_i\[26\]
-      }
-      1722.7 {
-        lp_rd_rsp_i\[103\]
-      }
-      1723.1 {
-        lp_rd_rsp_i\[129\]
-      }
-      1725.2 {
-        lp_rd_rsp_i\[92\]
-      }
-      1726.2 {
-        lp_rd_rsp_i\[35\]
-      }
-      1726.7 {
-        lp_rd_rsp_i\[116\]
-      }
-      1729.8 {
-        lp_rd_rsp_i\[16\]
-      }
-      1731.7 {
-        lp_rd_rsp_i\[37\]
-      }
-      1733.5 {
-        lp_rd_rsp_i\[40\] lp_rd_rsp_i\[42\]
-      }
-      1735.4 {
-        lp_rd_rsp_i\[13\] lp_rd_rsp_i\[78\] lp_rd_rsp_i\[79\]
-      }
-      1736.9 {
-        lp_rd_rsp_i\[124\]
-      }
-      1738.5 {
-        lp_rd_rsp_i\[100\]
-      }
-      1738.8 {
-        lp_rd_rsp_i\[49\]
-      }
-      1740.3 {
-        inst_done_i\[11\]
-      }
-      1740.5 {
-        lp_rd_rsp_i\[93\]
-      }
-      1740.9 {
-        lp_rd_rsp_i\[17\]
-      }
-      1743.6 {
-        lp_rd_rsp_i\[105\]
-      }
-      1744.1 {
-        lp_rd_rsp_i\[36\]
-      }
-      1746.3 {
-        lp_rd_rsp_i\[12\]
-      }
-      1748.9 {
-        txn_i\[0\]
-      }
-      1749.3 {
-        lp_rd_rsp_i\[39\] lp_rd_rsp_i\[44\]
-      }
-      1751.6 {
-        lp_rd_rsp_i\[10\]
-      }
-      1753.1 {
-        lp_rd_rsp_i\[34\]
-      }
-      1758.1 {
-        lp_rd_rsp_i\[80\]
-      }
-      1759.5 {
-        lp_rd_rsp_i\[25\] lp_rd_rsp_i\[33\] lp_rd_rsp_i\[86\] lp_rd_rsp_i\[87\]
-      }
-      1760.8 {
-        lp_rd_rsp_i\[69\] lp_rd_rsp_i\[70\] lp_rd_rsp_i\[84\]
-      }
-      1765.8 {
-        lp_rd_rsp_i\[68\]
-      }
-      1770.1 {
-        lp_rd_rsp_i\[28\] lp_rd_rsp_i\[32\] lp_rd_rsp_i\[88\] lp_rd_rsp_i\[97\]
-      }
-      1771.3 {
-        lp_rd_rsp_i\[48\]
-      }
-      1774.3 {
-        lp_rd_rsp_i\[9\]
-      }
-      1774.6 {
-        lp_rd_rsp_i\[102\]
-      }
-      1775.4 {
-        lp_rd_rsp_i\[24\] lp_rd_rsp_i\[30\] lp_rd_rsp_i\[99\]
-      }
-      1777.4 {
-        lp_rd_rsp_i\[14\]
-      }
-      1777.5 {
-        lp_rd_rsp_i\[15\] lp_rd_rsp_i\[98\]
-      }
-      1778.5 {
-        lp_rd_rsp_i\[110\]
-      }
-      1779.6 {
-        lp_rd_rsp_i\[23\]
-      }
-      1780.6 {
-        lp_rd_rsp_i\[94\]
-      }
-      1781.5 {
-        lp_rd_rsp_i\[71\] lp_rd_rsp_i\[101\]
-      }
-      1784.8 {
-        lp_rd_rsp_i\[90\] lp_rd_rsp_i\[91\]
-      }
-      1785.7 {
-        lp_rd_rsp_i\[29\] lp_rd_rsp_i\[31\] lp_rd_rsp_i\[108\]
-      }
-      1789.9 {
-        lp_rd_rsp_i\[7\] lp_rd_rsp_i\[89\]
-      }
-      1790.8 {
-        lp_rd_rsp_i\[20\] lp_rd_rsp_i\[96\]
-      }
-      1795.0 {
-        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[4\] lp_rd_rsp_i\[8\] lp_rd_rsp_i\[83\]
-      }
-      1795.8 {
-        lp_rd_rsp_i\[27\]
-      }
-      1800.1 {
-        lp_rd_rsp_i\[3\] lp_rd_rsp_i\[5\] lp_rd_rsp_i\[19\] lp_rd_rsp_i\[85\]
-      }
-      1803.9 {
-        lp_miss_rsp_i\[7\] lp_rd_rsp_i\[11\]
-      }
-      1805.1 {
-        lp_rd_rsp_i\[18\]
-      }
-      1805.6 {
-        lp_rd_rsp_i\[95\]
-      }
-      1810.0 {
-        lp_rd_rsp_i\[21\] lp_rd_rsp_i\[22\]
-      }
-      1814.9 {
-        lp_rd_rsp_i\[81\]
-      }
-      1815.5 {
-        inst_done_i\[8\]
-      }
-      1824.2 {
-        lp_rd_rsp_i\[6\]
-      }
-      1844.0 {
-        lp_bank_busy_i\[0\]
-      }
-      1868.7 {
+      1138.0 {
         txn_i\[11\]
       }
-      1872.9 {
-        lp_bank_busy_i\[1\]
+      1146.6 {
+        lp_tag_rsp_i\[1\]
       }
-      1881.1 {
-        own_probe_ready_i
+      1150.1 {
+        txn_i\[13\]
       }
-      1887.0 {
-        drain_ready_i
+      1154.3 {
+        s_loss_i\[2\]
       }
-      1908.4 {
-        inst_done_i\[1\]
+      1167.1 {
+        lp_tag_rsp_i\[15\]
       }
-      1916.3 {
-        lp_miss_rsp_i\[6\]
+      1176.4 {
+        s_loss_i\[3\]
       }
-      1943.0 {
-        lp_miss_rsp_i\[5\]
+      1235.4 {
+        cfg_i\[1\]
       }
-      1948.2 {
-        lp_miss_rsp_i\[4\]
+      1263.1 {
+        txn_i\[0\]
       }
-      1960.1 {
-        inst_done_i\[2\]
+      1265.6 {
+        lp_tag_rsp_i\[5\]
       }
-      1996.0 {
-        lp_miss_rsp_i\[3\]
+      1268.0 {
+        txn_i\[1\]
       }
-      2004.3 {
-        lp_miss_rsp_i\[19\]
+      1272.7 {
+        lp_tag_rsp_i\[19\]
       }
-      2005.4 {
-        inst_done_i\[10\]
+      1275.0 {
+        sib_win_i\[12\]
       }
-      2007.5 {
-        lp_miss_rsp_i\[15\]
+      1276.2 {
+        lp_tag_rsp_i\[4\]
       }
-      2008.4 {
-        lp_miss_rsp_i\[16\]
+      1279.7 {
+        lp_tag_rsp_i\[18\]
       }
-      2012.4 {
-        inst_done_i\[6\]
+      1283.2 {
+        lp_tag_rsp_i\[2\]
       }
-      2026.1 {
-        inst_done_i\[9\]
+      1293.5 {
+        lp_tag_rsp_i\[16\]
       }
-      2026.2 {
+      1295.1 {
+        txn_i\[12\]
+      }
+      1323.4 {
+        txn_i\[14\]
+      }
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
+      }
+      1355.7 {
+        txn_i\[15\]
+      }
+      1360.6 {
+        txn_i\[2\]
+      }
+      1376.9 {
+        cfg_i\[24\] txn_i\[5\]
+      }
+      1395.2 {
+        cfg_i\[23\] txn_i\[16\]
+      }
+      1482.1 {
+        s_loss_i\[12\]
+      }
+      1489.9 {
+        slot_acked_i\[3\]
+      }
+      1590.0 {
+        lp_rd_rsp_i\[57\]
+      }
+      1603.5 {
+        inst_done_i\[28\] inst_done_i\[29\]
+      }
+      1609.0 {
+        lp_rd_rsp_i\[65\]
+      }
+      1618.4 {
+        lp_rd_rsp_i\[56\]
+      }
+      1622.0 {
+        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[40\] inst_done_i\[41\]
+        inst_done_i\[42\] inst_done_i\[47\]
+      }
+      1625.9 {
+        lp_rd_rsp_i\[64\]
+      }
+      1629.9 {
+        lp_rd_rsp_i\[55\] sib_win_txn_i\[0\]
+      }
+      1635.0 {
+        unc_st_ready_i
+      }
+      1639.9 {
+        inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
+        inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
+        inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\] inst_done_i\[39\]
+        inst_done_i\[43\] inst_done_i\[45\] inst_done_i\[46\]
+      }
+      1648.7 {
+        lp_rd_rsp_i\[47\]
+      }
+      1657.2 {
+        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
+        inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[44\]
+      }
+      1659.4 {
+        lp_rd_rsp_i\[123\]
+      }
+      1668.5 {
+        lp_rd_rsp_i\[62\]
+      }
+      1671.1 {
+        lp_rd_rsp_i\[122\]
+      }
+      1679.8 {
+        lp_rd_rsp_i\[60\]
+      }
+      1685.4 {
+        lp_rd_rsp_i\[131\]
+      }
+      1688.1 {
+        lp_rd_rsp_i\[121\]
+      }
+      1690.9 {
+        lp_rd_rsp_i\[10\]
+      }
+      1698.8 {
+        lp_rd_rsp_i\[54\]
+      }
+      1698.9 {
+        lp_rd_rsp_i\[130\]
+      }
+      1699.2 {
+        lp_rd_rsp_i\[126\]
+      }
+      1701.7 {
+        lp_rd_rsp_i\[42\] lp_rd_rsp_i\[63\]
+      }
+      1702.3 {
+        lp_rd_rsp_i\[49\]
+      }
+      1707.9 {
+        lp_rd_rsp_i\[50\] lp_rd_rsp_i\[92\]
+      }
+      1709.5 {
+        lp_rd_rsp_i\[51\] lp_rd_rsp_i\[52\]
+      }
+      1711.0 {
+        lp_rd_rsp_i\[18\]
+      }
+      1712.4 {
+        lp_rd_rsp_i\[128\]
+      }
+      1714.1 {
+        lp_rd_rsp_i\[108\]
+      }
+      1714.7 {
+        lp_rd_rsp_i\[120\]
+      }
+      1715.3 {
+        lp_rd_rsp_i\[46\]
+      }
+      1717.6 {
+        lp_rd_rsp_i\[129\]
+      }
+      1722.8 {
+        lp_rd_rsp_i\[119\]
+      }
+      1725.4 {
+        lp_rd_rsp_i\[43\] lp_rd_rsp_i\[58\] lp_rd_rsp_i\[117\]
+      }
+      1727.6 {
+        lp_rd_rsp_i\[38\]
+      }
+      1728.7 {
+        lp_rd_rsp_i\[125\]
+      }
+      1729.8 {
+        lp_rd_rsp_i\[40\] lp_rd_rsp_i\[48\]
+      }
+      1732.0 {
+        lp_rd_rsp_i\[61\]
+      }
+      1736.8 {
+        lp_rd_rsp_i\[80\]
+      }
+      1737.2 {
+        lp_rd_rsp_i\[59\]
+      }
+      1739.7 {
+        lp_rd_rsp_i\[101\]
+      }
+      1741.1 {
+        lp_rd_rsp_i\[107\]
+      }
+      1743.8 {
+        lp_rd_rsp_i\[53\]
+      }
+      1745.2 {
+        lp_rd_rsp_i\[35\]
+      }
+      1747.5 {
+        lp_rd_rsp_i\[113\] lp_rd_rsp_i\[118\]
+      }
+      1748.3 {
+        lp_rd_rsp_i\[79\]
+      }
+      1750.6 {
+        lp_rd_rsp_i\[114\]
+      }
+      1750.8 {
+        lp_rd_rsp_i\[116\]
+      }
+      1754.3 {
+        lp_rd_rsp_i\[26\]
+      }
+      1755.9 {
+        lp_rd_rsp_i\[41\]
+      }
+      1757.7 {
+        lp_rd_rsp_i\[105\]
+      }
+      1761.4 {
+        lp_rd_rsp_i\[45\]
+      }
+      1765.2 {
+        lp_rd_rsp_i\[77\] lp_rd_rsp_i\[78\]
+      }
+      1768.0 {
+        lp_rd_rsp_i\[104\] lp_rd_rsp_i\[127\]
+      }
+      1770.7 {
+        lp_rd_rsp_i\[76\]
+      }
+      1776.1 {
+        lp_rd_rsp_i\[83\]
+      }
+      1778.6 {
+        lp_rd_rsp_i\[97\]
+      }
+      1779.0 {
+        lp_rd_rsp_i\[115\]
+      }
+      1780.4 {
+        lp_rd_rsp_i\[124\]
+      }
+      1788.2 {
+        lp_rd_rsp_i\[111\]
+      }
+      1789.3 {
+        lp_rd_rsp_i\[44\]
+      }
+      1789.5 {
+        lp_rd_rsp_i\[99\]
+      }
+      1790.8 {
+        lp_rd_rsp_i\[110\]
+      }
+      1793.7 {
+        lp_rd_rsp_i\[75\]
+      }
+      1794.4 {
+        lp_rd_rsp_i\[103\]
+      }
+      1794.9 {
+        lp_rd_rsp_i\[29\] lp_rd_rsp_i\[94\] lp_rd_rsp_i\[95\]
+      }
+      1798.3 {
         snp_line_i
       }
-      2029.5 {
+      1799.1 {
+        lp_rd_rsp_i\[21\] lp_rd_rsp_i\[90\]
+      }
+      1799.4 {
+        lp_rd_rsp_i\[106\]
+      }
+      1800.2 {
+        lp_rd_rsp_i\[98\]
+      }
+      1801.3 {
+        lp_rd_rsp_i\[39\]
+      }
+      1802.4 {
+        lp_rd_rsp_i\[13\] lp_rd_rsp_i\[82\]
+      }
+      1803.4 {
+        lp_rd_rsp_i\[112\]
+      }
+      1804.5 {
+        lp_rd_rsp_i\[72\]
+      }
+      1809.8 {
+        lp_rd_rsp_i\[70\] lp_rd_rsp_i\[86\]
+      }
+      1810.7 {
+        lp_rd_rsp_i\[84\]
+      }
+      1813.3 {
+        lp_rd_rsp_i\[22\]
+      }
+      1814.2 {
+        lp_rd_rsp_i\[102\] lp_rd_rsp_i\[109\]
+      }
+      1816.9 {
+        inst_done_i\[7\]
+      }
+      1817.8 {
+        lp_rd_rsp_i\[5\]
+      }
+      1818.6 {
+        lp_rd_rsp_i\[14\] lp_rd_rsp_i\[33\] lp_rd_rsp_i\[37\]
+      }
+      1820.2 {
+        lp_rd_rsp_i\[87\]
+      }
+      1820.9 {
+        lp_rd_rsp_i\[85\] lp_rd_rsp_i\[93\]
+      }
+      1823.2 {
+        lp_rd_rsp_i\[12\]
+      }
+      1823.9 {
+        lp_rd_rsp_i\[17\] lp_rd_rsp_i\[24\] lp_rd_rsp_i\[32\]
+      }
+      1826.0 {
+        lp_rd_rsp_i\[27\]
+      }
+      1826.6 {
+        lp_rd_rsp_i\[36\]
+      }
+      1829.1 {
+        inst_done_i\[10\]
+      }
+      1829.2 {
+        lp_rd_rsp_i\[30\]
+      }
+      1830.4 {
+        lp_rd_rsp_i\[96\]
+      }
+      1834.4 {
+        lp_rd_rsp_i\[16\]
+      }
+      1835.4 {
+        lp_rd_rsp_i\[68\] lp_rd_rsp_i\[73\]
+      }
+      1839.1 {
+        lp_rd_rsp_i\[23\]
+      }
+      1839.4 {
+        lp_bank_busy_i\[0\]
+      }
+      1839.5 {
+        lp_rd_rsp_i\[25\]
+      }
+      1839.9 {
+        lp_rd_rsp_i\[74\]
+      }
+      1840.3 {
+        lp_rd_rsp_i\[19\] lp_rd_rsp_i\[69\] lp_rd_rsp_i\[89\]
+      }
+      1841.0 {
+        inst_done_i\[9\]
+      }
+      1844.2 {
+        lp_rd_rsp_i\[20\]
+      }
+      1845.2 {
+        lp_rd_rsp_i\[71\] lp_rd_rsp_i\[88\]
+      }
+      1849.6 {
+        lp_rd_rsp_i\[34\] lp_rd_rsp_i\[81\]
+      }
+      1850.1 {
+        lp_rd_rsp_i\[91\]
+      }
+      1854.5 {
+        lp_rd_rsp_i\[31\]
+      }
+      1854.7 {
+        lp_rd_rsp_i\[100\]
+      }
+      1864.3 {
+        lp_rd_rsp_i\[28\]
+      }
+      1869.6 {
+        lp_rd_rsp_i\[15\]
+      }
+      1874.8 {
+        inst_done_i\[8\]
+      }
+      1885.5 {
+        inst_done_i\[6\]
+      }
+      1885.9 {
+        lp_rd_rsp_i\[9\]
+      }
+      1901.5 {
+        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[4\] lp_rd_rsp_i\[8\]
+      }
+      1914.7 {
+        lp_rd_rsp_i\[11\]
+      }
+      1925.1 {
+        lp_rd_rsp_i\[3\]
+      }
+      1935.3 {
+        lp_bank_busy_i\[1\]
+      }
+      1935.7 {
+        lp_rd_rsp_i\[7\]
+      }
+      1940.3 {
+        lp_rd_rsp_i\[6\]
+      }
+      1973.4 {
+        drain_ready_i
+      }
+      1978.1 {
+        own_probe_ready_i
+      }
+      1987.7 {
+        inst_done_i\[2\]
+      }
+      1990.5 {
+        lp_miss_rsp_i\[4\]
+      }
+      1995.5 {
         lp_miss_rsp_i\[18\]
       }
-      2031.1 {
-        lp_miss_rsp_i\[8\]
+      2024.2 {
+        lp_miss_rsp_i\[7\]
       }
-      2039.1 {
-        inst_done_i\[0\]
-      }
-      2050.3 {
-        lp_miss_rsp_i\[9\]
-      }
-      2058.2 {
+      2031.5 {
         lp_miss_rsp_i\[17\]
       }
-      2058.3 {
+      2031.8 {
+        lp_miss_rsp_i\[6\]
+      }
+      2033.9 {
+        lp_miss_rsp_i\[15\]
+      }
+      2043.8 {
+        lp_miss_rsp_i\[16\]
+      }
+      2045.0 {
+        lp_miss_rsp_i\[3\]
+      }
+      2047.4 {
+        lp_miss_rsp_i\[5\]
+      }
+      2047.9 {
+        inst_done_i\[0\] inst_done_i\[1\]
+      }
+      2054.3 {
+        lp_miss_rsp_i\[8\]
+      }
+      2057.5 {
         scrub_ready_i
       }
-      2066.6 {
+      2066.0 {
+        lp_miss_rsp_i\[9\]
+      }
+      2086.9 {
+        inst_done_i\[11\]
+      }
+      2091.9 {
         lp_miss_rsp_i\[14\]
       }
-      2088.5 {
+      2092.3 {
+        lp_miss_rsp_i\[19\]
+      }
+      2131.3 {
         lp_miss_rsp_i\[20\]
       }
-      2113.6 {
+      2137.8 {
+        inst_done_i\[12\]
+      }
+      2142.7 {
         lp_miss_rsp_i\[21\]
       }
-      2169.4 {
-        lp_rd_rsp_i\[66\]
-      }
-      2173.4 {
+      2223.6 {
         lp_miss_rsp_i\[10\]
       }
-      2223.9 {
+      2240.1 {
         lp_miss_rsp_i\[0\] lp_miss_rsp_i\[1\]
       }
-      2237.3 {
-        lp_miss_rsp_i\[2\]
+      2244.4 {
+        lp_tag_rsp_i\[6\] lp_tag_rsp_i\[7\]
       }
-      2250.3 {
-        lp_rd_rsp_i\[0\]
-      }
-      2254.2 {
-        lp_miss_rsp_i\[12\]
-      }
-      2257.5 {
+      2246.5 {
         lp_tag_rsp_i\[21\]
       }
-      2264.5 {
-        lp_miss_rsp_i\[13\]
+      2254.1 {
+        lp_miss_rsp_i\[2\]
       }
-      2270.5 {
+      2256.6 {
         lp_tag_rsp_i\[20\]
       }
-      2273.7 {
-        lp_tag_rsp_i\[6\]
+      2259.3 {
+        lp_rd_rsp_i\[0\]
       }
-      2276.7 {
-        lp_tag_rsp_i\[7\]
+      2260.6 {
+        lp_rd_rsp_i\[66\]
       }
-      2318.3 {
-        lp_tag_rsp_i\[17\]
+      2293.9 {
+        lp_miss_rsp_i\[12\]
       }
-      2323.9 {
+      2305.4 {
         lp_tag_rsp_i\[3\]
       }
-      2326.8 {
-        lp_miss_rsp_i\[11\]
+      2317.9 {
+        lp_tag_rsp_i\[17\]
       }
-      2336.5 {
+      2335.9 {
+        lp_miss_rsp_i\[11\] lp_miss_rsp_i\[13\]
+      }
+      2374.7 {
         lp_rd_rsp_i\[67\]
       }
-      2351.7 {
+      2388.2 {
         lp_rd_rsp_i\[1\]
       }
-      2420.8 {
-        lp_tag_rsp_i\[23\]
-      }
-      2429.4 {
-        lp_tag_rsp_i\[9\]
-      }
-      2430.5 {
+      2418.3 {
         lp_tag_rsp_i\[8\]
       }
-      2438.5 {
+      2424.0 {
+        lp_tag_rsp_i\[9\]
+      }
+      2426.8 {
         lp_tag_rsp_i\[22\]
+      }
+      2437.4 {
+        lp_tag_rsp_i\[23\]
       }
     }
     output {
-      194.7 {
+      213.7 {
         snp_held_o
       }
-      355.7 {
-        txn_ev_o\[16\]
-      }
-      360.5 {
-        txn_ev_o\[15\]
-      }
-      374.3 {
-        txn_ev_o\[3\]
-      }
-      376.4 {
-        txn_ev_o\[2\]
-      }
-      406.3 {
-        unc_st_o\[49\] unc_st_o\[72\]
-      }
-      410.9 {
-        unc_st_o\[36\]
-      }
-      412.1 {
-        unc_st_o\[41\] unc_st_o\[48\]
-      }
-      413.3 {
-        unc_st_o\[12\] unc_st_o\[22\]
-      }
-      414.5 {
-        unc_st_o\[13\] unc_st_o\[17\] unc_st_o\[18\] unc_st_o\[21\] unc_st_o\[24\] unc_st_o\[26\]
-        unc_st_o\[31\] unc_st_o\[33\]
-      }
-      415.8 {
-        unc_st_o\[16\] unc_st_o\[19\] unc_st_o\[27\] unc_st_o\[58\]
-      }
-      417.0 {
-        unc_st_o\[42\] unc_st_o\[53\] unc_st_o\[56\]
-      }
-      418.2 {
-        unc_st_o\[63\]
-      }
-      419.4 {
-        unc_st_o\[44\]
-      }
-      420.4 {
-        lp_miss_req_o\[156\] unc_st_o\[32\]
-      }
-      420.7 {
-        unc_st_o\[14\] unc_st_o\[30\]
-      }
-      421.6 {
-        unc_st_o\[25\]
-      }
-      421.9 {
-        unc_st_o\[43\] unc_st_o\[46\]
-      }
-      423.2 {
-        unc_st_o\[23\] unc_st_o\[50\] unc_st_o\[55\] unc_st_o\[57\] unc_st_o\[67\]
-      }
-      425.7 {
-        unc_st_o\[52\] unc_st_o\[54\] unc_st_o\[66\]
-      }
-      427.0 {
-        unc_st_o\[38\] unc_st_o\[75\]
-      }
-      428.6 {
-        unc_st_o\[34\]
-      }
-      429.9 {
-        unc_st_o\[51\] unc_st_o\[65\] unc_st_o\[71\]
-      }
-      430.4 {
-        unc_st_o\[73\]
-      }
-      432.4 {
-        unc_st_o\[61\] unc_st_o\[68\] unc_st_o\[69\]
-      }
-      433.0 {
-        unc_st_o\[47\]
-      }
-      435.0 {
-        unc_st_o\[29\]
-      }
-      436.2 {
-        unc_st_o\[39\] unc_st_o\[70\]
-      }
-      436.9 {
-        unc_st_o\[45\]
-      }
-      437.5 {
-        unc_st_o\[62\]
-      }
-      438.1 {
-        unc_st_o\[74\]
-      }
-      438.9 {
-        unc_st_o\[20\]
-      }
-      440.2 {
-        unc_st_o\[40\]
-      }
-      440.7 {
-        unc_st_o\[35\]
-      }
-      442.8 {
-        unc_st_o\[28\]
-      }
-      444.6 {
-        unc_st_o\[64\]
-      }
-      448.7 {
-        unc_st_o\[60\]
-      }
-      449.0 {
-        pf_train_o\[187\]
-      }
-      464.5 {
-        lp_miss_req_o\[53\]
-      }
-      472.9 {
-        pf_train_o\[93\]
-      }
-      532.1 {
-        unc_st_o\[15\]
-      }
-      540.4 {
+      357.0 {
         drain_req_o\[2\]
       }
-      542.7 {
+      369.6 {
+        unc_st_o\[56\]
+      }
+      375.4 {
+        unc_st_o\[17\] unc_st_o\[49\] unc_st_o\[51\] unc_st_o\[55\]
+      }
+      376.6 {
+        unc_st_o\[12\] unc_st_o\[18\] unc_st_o\[26\]
+      }
+      377.8 {
+        unc_st_o\[47\]
+      }
+      379.0 {
+        unc_st_o\[19\] unc_st_o\[27\] unc_st_o\[35\] unc_st_o\[42\] unc_st_o\[50\] unc_st_o\[52\]
+        unc_st_o\[57\]
+      }
+      380.2 {
+        unc_st_o\[43\] unc_st_o\[48\] unc_st_o\[53\]
+      }
+      381.5 {
+        unc_st_o\[15\] unc_st_o\[16\] unc_st_o\[20\] unc_st_o\[21\] unc_st_o\[22\] unc_st_o\[25\]
+        unc_st_o\[29\] unc_st_o\[30\] unc_st_o\[31\] unc_st_o\[32\] unc_st_o\[33\] unc_st_o\[37\]
+        unc_st_o\[38\] unc_st_o\[39\] unc_st_o\[40\] unc_st_o\[45\]
+      }
+      383.9 {
+        unc_st_o\[24\] unc_st_o\[44\] unc_st_o\[54\] unc_st_o\[71\]
+      }
+      385.2 {
+        unc_st_o\[13\] unc_st_o\[23\] unc_st_o\[34\] unc_st_o\[60\] unc_st_o\[62\] unc_st_o\[63\]
+        unc_st_o\[66\] unc_st_o\[75\]
+      }
+      386.4 {
+        unc_st_o\[28\] unc_st_o\[64\] unc_st_o\[65\] unc_st_o\[68\] unc_st_o\[69\] unc_st_o\[70\]
+        unc_st_o\[72\] unc_st_o\[73\] unc_st_o\[74\]
+      }
+      387.7 {
+        unc_st_o\[58\] unc_st_o\[61\] unc_st_o\[67\]
+      }
+      388.6 {
+        unc_st_o\[41\]
+      }
+      390.3 {
+        unc_st_o\[46\]
+      }
+      414.8 {
+        lp_miss_req_o\[53\]
+      }
+      422.5 {
+        lp_miss_req_o\[156\]
+      }
+      438.2 {
+        pf_train_o\[187\]
+      }
+      439.3 {
         unc_st_o\[2\]
       }
-      542.8 {
-        unc_st_o\[37\] unc_st_o\[59\]
+      448.0 {
+        pf_train_o\[93\]
       }
-      545.0 {
-        own_probe_o\[0\]
+      456.4 {
+        unc_st_o\[14\]
       }
-      551.7 {
-        own_probe_o\[34\] own_probe_o\[36\] own_probe_o\[42\]
+      465.4 {
+        unc_st_o\[36\]
       }
-      554.0 {
-        own_probe_o\[13\] own_probe_o\[14\] own_probe_o\[15\] own_probe_o\[16\] own_probe_o\[17\]
-        own_probe_o\[18\] own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[22\] own_probe_o\[23\]
-        own_probe_o\[24\] own_probe_o\[25\] own_probe_o\[26\] own_probe_o\[27\] own_probe_o\[28\]
-        own_probe_o\[29\] own_probe_o\[30\] own_probe_o\[31\] own_probe_o\[32\] own_probe_o\[33\]
-        own_probe_o\[35\] own_probe_o\[38\] own_probe_o\[39\] own_probe_o\[40\] own_probe_o\[41\]
-        own_probe_o\[43\] own_probe_o\[44\] own_probe_o\[45\] own_probe_o\[46\] own_probe_o\[47\]
+      476.6 {
+        unc_st_o\[59\]
       }
-      563.0 {
-        own_probe_o\[21\]
-      }
-      564.4 {
-        unc_st_o\[7\]
-      }
-      565.6 {
-        txn_ev_o\[11\]
-      }
-      572.6 {
-        ld_rsp_valid_o\[0\]
-      }
-      572.7 {
-        unc_st_o\[5\]
-      }
-      588.0 {
-        own_probe_o\[37\]
-      }
-      596.7 {
-        unc_st_o\[11\]
-      }
-      597.2 {
-        txn_ev_o\[13\]
-      }
-      609.2 {
-        ld_rsp_valid_o\[1\]
-      }
-      616.1 {
-        txn_ev_o\[24\]
-      }
-      621.0 {
-        unc_st_o\[4\] unc_st_o\[6\] unc_st_o\[8\] unc_st_o\[9\]
-      }
-      624.2 {
-        txn_ev_o\[0\]
-      }
-      637.6 {
-        unc_st_o\[10\]
-      }
-      641.3 {
-        drain_req_o\[173\] own_probe_o\[1\]
-      }
-      643.5 {
-        txn_ev_o\[14\]
-      }
-      645.1 {
-        unc_st_o\[79\]
-      }
-      658.8 {
-        unc_st_o\[80\]
-      }
-      661.1 {
-        drain_req_o\[125\] drain_req_o\[213\]
-      }
-      664.5 {
-        drain_req_o\[109\] drain_req_o\[117\] drain_req_o\[133\] drain_req_o\[149\]
-        drain_req_o\[157\] drain_req_o\[189\] drain_req_o\[197\] drain_req_o\[205\]
-        drain_req_o\[222\]
-      }
-      667.9 {
-        drain_req_o\[129\] drain_req_o\[141\] drain_req_o\[207\]
-      }
-      671.4 {
-        drain_req_o\[181\]
-      }
-      671.6 {
-        txn_ev_o\[1\]
-      }
-      678.6 {
-        drain_req_o\[47\] drain_req_o\[49\] drain_req_o\[56\] drain_req_o\[59\] drain_req_o\[62\]
-        drain_req_o\[63\] drain_req_o\[69\] drain_req_o\[71\] drain_req_o\[73\] drain_req_o\[81\]
-        drain_req_o\[84\] drain_req_o\[88\] drain_req_o\[89\] drain_req_o\[92\] drain_req_o\[104\]
-        drain_req_o\[116\] drain_req_o\[134\] drain_req_o\[135\] drain_req_o\[136\]
-        drain_req_o\[137\] drain_req_o\[138\] drain_req_o\[142\] drain_req_o\[147\]
-        drain_req_o\[174\] drain_req_o\[176\] drain_req_o\[188\] drain_req_o\[190\]
-        drain_req_o\[191\] drain_req_o\[192\] drain_req_o\[193\] drain_req_o\[195\]
-        drain_req_o\[208\] drain_req_o\[211\] drain_req_o\[214\] drain_req_o\[216\]
-        drain_req_o\[224\] drain_req_o\[226\] drain_req_o\[228\] drain_req_o\[236\]
-        drain_req_o\[238\] drain_req_o\[239\] drain_req_o\[242\] drain_req_o\[246\]
-        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[250\] drain_req_o\[253\]
-        drain_req_o\[260\] drain_req_o\[265\] drain_req_o\[271\] drain_req_o\[275\]
-        drain_req_o\[276\] drain_req_o\[285\] drain_req_o\[286\] drain_req_o\[288\]
-        drain_req_o\[290\] drain_req_o\[291\] drain_req_o\[293\]
-      }
-      682.2 {
-        drain_req_o\[43\] drain_req_o\[106\] drain_req_o\[108\] drain_req_o\[122\]
-        drain_req_o\[166\] drain_req_o\[182\] drain_req_o\[184\] drain_req_o\[186\]
-        drain_req_o\[187\] drain_req_o\[223\] drain_req_o\[227\] drain_req_o\[230\]
-        drain_req_o\[231\] drain_req_o\[287\] drain_req_o\[289\]
-      }
-      684.9 {
+      514.9 {
         st_idle_o\[1\]
       }
-      685.9 {
-        drain_req_o\[38\] drain_req_o\[39\] drain_req_o\[42\] drain_req_o\[44\] drain_req_o\[95\]
-        drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[98\] drain_req_o\[99\] drain_req_o\[100\]
-        drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[107\] drain_req_o\[162\]
-        drain_req_o\[163\] drain_req_o\[167\] drain_req_o\[171\] drain_req_o\[172\]
-        drain_req_o\[185\] drain_req_o\[245\] drain_req_o\[251\]
+      523.0 {
+        own_probe_o\[24\]
       }
-      689.6 {
-        drain_req_o\[37\] drain_req_o\[51\] drain_req_o\[53\] drain_req_o\[55\] drain_req_o\[57\]
-        drain_req_o\[60\] drain_req_o\[65\] drain_req_o\[66\] drain_req_o\[70\] drain_req_o\[72\]
-        drain_req_o\[74\] drain_req_o\[75\] drain_req_o\[77\] drain_req_o\[80\] drain_req_o\[86\]
-        drain_req_o\[93\] drain_req_o\[101\] drain_req_o\[105\] drain_req_o\[110\]
-        drain_req_o\[114\] drain_req_o\[119\] drain_req_o\[124\] drain_req_o\[130\]
-        drain_req_o\[139\] drain_req_o\[144\] drain_req_o\[145\] drain_req_o\[146\]
-        drain_req_o\[148\] drain_req_o\[151\] drain_req_o\[164\] drain_req_o\[165\]
-        drain_req_o\[169\] drain_req_o\[179\] drain_req_o\[194\] drain_req_o\[198\]
-        drain_req_o\[199\] drain_req_o\[200\] drain_req_o\[201\] drain_req_o\[202\]
-        drain_req_o\[203\] drain_req_o\[206\] drain_req_o\[209\] drain_req_o\[210\]
-        drain_req_o\[212\] drain_req_o\[217\] drain_req_o\[218\] drain_req_o\[229\]
-        drain_req_o\[234\] drain_req_o\[235\] drain_req_o\[247\] drain_req_o\[257\]
-        drain_req_o\[261\] drain_req_o\[262\] drain_req_o\[263\] drain_req_o\[264\]
-        drain_req_o\[266\] drain_req_o\[267\] drain_req_o\[269\] drain_req_o\[270\]
-        drain_req_o\[272\] drain_req_o\[273\] drain_req_o\[274\] drain_req_o\[280\]
-        drain_req_o\[292\]
+      537.4 {
+        unc_st_o\[11\]
       }
-      693.3 {
-        drain_req_o\[40\] drain_req_o\[54\] drain_req_o\[58\] drain_req_o\[78\] drain_req_o\[79\]
-        drain_req_o\[94\] drain_req_o\[118\] drain_req_o\[121\] drain_req_o\[123\]
-        drain_req_o\[126\] drain_req_o\[127\] drain_req_o\[168\] drain_req_o\[183\]
-        drain_req_o\[225\] drain_req_o\[252\]
+      539.4 {
+        txn_ev_o\[3\]
       }
-      695.9 {
+      542.4 {
+        unc_st_o\[5\]
+      }
+      543.0 {
+        txn_ev_o\[2\]
+      }
+      545.5 {
+        unc_st_o\[7\]
+      }
+      547.9 {
         st_idle_o\[0\]
       }
-      697.1 {
-        drain_req_o\[67\] drain_req_o\[120\] drain_req_o\[170\] drain_req_o\[232\]
-        drain_req_o\[255\] drain_req_o\[259\]
+      550.3 {
+        unc_st_o\[8\] unc_st_o\[9\] unc_st_o\[10\]
       }
-      700.9 {
-        drain_req_o\[48\] drain_req_o\[50\] drain_req_o\[52\] drain_req_o\[254\] drain_req_o\[282\]
-        drain_req_o\[284\]
+      550.4 {
+        own_probe_o\[1\]
       }
-      704.8 {
-        drain_req_o\[76\] drain_req_o\[91\] drain_req_o\[112\] drain_req_o\[113\] drain_req_o\[115\]
-        drain_req_o\[131\] drain_req_o\[143\] drain_req_o\[158\] drain_req_o\[159\]
-        drain_req_o\[160\] drain_req_o\[177\] drain_req_o\[241\] drain_req_o\[243\]
-        drain_req_o\[244\] drain_req_o\[268\] drain_req_o\[278\] drain_req_o\[279\]
-        drain_req_o\[281\] drain_req_o\[283\]
+      552.3 {
+        own_probe_o\[13\] own_probe_o\[15\] own_probe_o\[16\] own_probe_o\[17\] own_probe_o\[18\]
+        own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[21\] own_probe_o\[23\] own_probe_o\[25\]
+        own_probe_o\[28\] own_probe_o\[29\] own_probe_o\[30\] own_probe_o\[31\] own_probe_o\[32\]
+        own_probe_o\[34\] own_probe_o\[35\] own_probe_o\[36\] own_probe_o\[37\] own_probe_o\[38\]
+        own_probe_o\[39\] own_probe_o\[40\] own_probe_o\[41\] own_probe_o\[43\] own_probe_o\[45\]
+        own_probe_o\[47\]
       }
-      708.7 {
-        drain_req_o\[0\] drain_req_o\[45\] drain_req_o\[46\]
+      555.2 {
+        ld_rsp_valid_o\[1\]
       }
-      712.7 {
-        drain_req_o\[41\] drain_req_o\[61\] drain_req_o\[64\] drain_req_o\[68\] drain_req_o\[87\]
-        drain_req_o\[90\] drain_req_o\[111\] drain_req_o\[128\] drain_req_o\[132\]
-        drain_req_o\[140\] drain_req_o\[150\] drain_req_o\[152\] drain_req_o\[153\]
-        drain_req_o\[154\] drain_req_o\[155\] drain_req_o\[156\] drain_req_o\[161\]
-        drain_req_o\[175\] drain_req_o\[178\] drain_req_o\[180\] drain_req_o\[196\]
-        drain_req_o\[204\] drain_req_o\[215\] drain_req_o\[219\] drain_req_o\[220\]
-        drain_req_o\[221\] drain_req_o\[237\] drain_req_o\[240\]
+      559.4 {
+        unc_st_o\[4\] unc_st_o\[6\]
       }
-      716.7 {
-        drain_req_o\[83\] drain_req_o\[85\] drain_req_o\[233\] drain_req_o\[256\]
+      562.9 {
+        own_probe_o\[0\]
+      }
+      568.3 {
+        own_probe_o\[26\]
+      }
+      569.0 {
+        ld_rsp_valid_o\[0\]
+      }
+      571.0 {
+        own_probe_o\[14\] own_probe_o\[22\] own_probe_o\[44\] own_probe_o\[46\]
+      }
+      573.8 {
+        own_probe_o\[27\] own_probe_o\[42\]
+      }
+      574.5 {
+        txn_ev_o\[16\]
+      }
+      576.6 {
+        own_probe_o\[33\]
+      }
+      581.1 {
+        txn_ev_o\[15\]
+      }
+      612.8 {
+        unc_st_o\[79\]
+      }
+      615.5 {
+        unc_st_o\[80\]
+      }
+      631.7 {
+        drain_req_o\[251\]
+      }
+      642.3 {
+        drain_req_o\[38\] drain_req_o\[96\] drain_req_o\[142\]
+      }
+      645.8 {
+        drain_req_o\[181\]
+      }
+      649.5 {
+        drain_req_o\[53\] drain_req_o\[136\] drain_req_o\[199\] drain_req_o\[214\]
+      }
+      650.5 {
+        txn_ev_o\[1\]
+      }
+      653.0 {
+        txn_ev_o\[11\]
+      }
+      653.2 {
+        drain_req_o\[46\] drain_req_o\[68\] drain_req_o\[74\] drain_req_o\[94\] drain_req_o\[116\]
+        drain_req_o\[117\] drain_req_o\[158\] drain_req_o\[160\] drain_req_o\[180\]
+        drain_req_o\[196\] drain_req_o\[222\] drain_req_o\[224\] drain_req_o\[238\]
+        drain_req_o\[244\] drain_req_o\[252\] drain_req_o\[282\] drain_req_o\[286\]
+      }
+      656.9 {
+        drain_req_o\[52\] drain_req_o\[101\] drain_req_o\[197\] drain_req_o\[203\]
+        drain_req_o\[229\] drain_req_o\[231\] drain_req_o\[261\] drain_req_o\[263\]
+      }
+      660.6 {
+        drain_req_o\[41\] drain_req_o\[44\] drain_req_o\[48\] drain_req_o\[55\] drain_req_o\[58\]
+        drain_req_o\[59\] drain_req_o\[62\] drain_req_o\[72\] drain_req_o\[76\] drain_req_o\[99\]
+        drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[105\] drain_req_o\[119\]
+        drain_req_o\[120\] drain_req_o\[133\] drain_req_o\[138\] drain_req_o\[139\]
+        drain_req_o\[144\] drain_req_o\[157\] drain_req_o\[164\] drain_req_o\[165\]
+        drain_req_o\[167\] drain_req_o\[169\] drain_req_o\[171\] drain_req_o\[172\]
+        drain_req_o\[178\] drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[193\]
+        drain_req_o\[200\] drain_req_o\[201\] drain_req_o\[202\] drain_req_o\[225\]
+        drain_req_o\[228\] drain_req_o\[232\] drain_req_o\[236\] drain_req_o\[240\]
+        drain_req_o\[246\] drain_req_o\[247\] drain_req_o\[268\] drain_req_o\[288\]
+      }
+      664.4 {
+        drain_req_o\[37\] drain_req_o\[40\] drain_req_o\[42\] drain_req_o\[43\] drain_req_o\[45\]
+        drain_req_o\[54\] drain_req_o\[60\] drain_req_o\[66\] drain_req_o\[70\] drain_req_o\[88\]
+        drain_req_o\[104\] drain_req_o\[106\] drain_req_o\[107\] drain_req_o\[108\]
+        drain_req_o\[124\] drain_req_o\[134\] drain_req_o\[137\] drain_req_o\[140\]
+        drain_req_o\[150\] drain_req_o\[170\] drain_req_o\[188\] drain_req_o\[190\]
+        drain_req_o\[192\] drain_req_o\[198\] drain_req_o\[204\] drain_req_o\[208\]
+        drain_req_o\[216\] drain_req_o\[233\] drain_req_o\[234\] drain_req_o\[235\]
+        drain_req_o\[241\] drain_req_o\[262\] drain_req_o\[264\] drain_req_o\[266\]
+        drain_req_o\[274\]
+      }
+      668.3 {
+        drain_req_o\[47\] drain_req_o\[51\] drain_req_o\[69\] drain_req_o\[71\] drain_req_o\[73\]
+        drain_req_o\[75\] drain_req_o\[89\] drain_req_o\[90\] drain_req_o\[115\] drain_req_o\[123\]
+        drain_req_o\[125\] drain_req_o\[129\] drain_req_o\[130\] drain_req_o\[132\]
+        drain_req_o\[135\] drain_req_o\[151\] drain_req_o\[152\] drain_req_o\[155\]
+        drain_req_o\[163\] drain_req_o\[179\] drain_req_o\[191\] drain_req_o\[194\]
+        drain_req_o\[217\] drain_req_o\[255\] drain_req_o\[287\]
+      }
+      672.2 {
+        drain_req_o\[39\] drain_req_o\[166\] drain_req_o\[177\] drain_req_o\[230\]
+      }
+      674.0 {
+        txn_ev_o\[24\]
+      }
+      676.1 {
+        drain_req_o\[49\] drain_req_o\[50\] drain_req_o\[57\] drain_req_o\[61\] drain_req_o\[64\]
+        drain_req_o\[82\] drain_req_o\[92\] drain_req_o\[93\] drain_req_o\[95\] drain_req_o\[100\]
+        drain_req_o\[110\] drain_req_o\[113\] drain_req_o\[118\] drain_req_o\[126\]
+        drain_req_o\[128\] drain_req_o\[146\] drain_req_o\[154\] drain_req_o\[156\]
+        drain_req_o\[174\] drain_req_o\[176\] drain_req_o\[189\] drain_req_o\[210\]
+        drain_req_o\[220\] drain_req_o\[237\] drain_req_o\[249\] drain_req_o\[253\]
+        drain_req_o\[254\] drain_req_o\[257\] drain_req_o\[258\] drain_req_o\[265\]
+        drain_req_o\[279\] drain_req_o\[280\] drain_req_o\[289\]
+      }
+      677.1 {
+        txn_ev_o\[0\]
+      }
+      680.1 {
+        drain_req_o\[56\] drain_req_o\[85\] drain_req_o\[98\] drain_req_o\[109\] drain_req_o\[112\]
+        drain_req_o\[114\] drain_req_o\[122\] drain_req_o\[159\] drain_req_o\[162\]
+        drain_req_o\[184\] drain_req_o\[186\] drain_req_o\[187\] drain_req_o\[223\]
+        drain_req_o\[227\] drain_req_o\[243\] drain_req_o\[245\] drain_req_o\[267\]
+      }
+      684.1 {
+        drain_req_o\[111\] drain_req_o\[175\] drain_req_o\[185\] drain_req_o\[205\]
+        drain_req_o\[218\] drain_req_o\[259\]
+      }
+      688.2 {
+        drain_req_o\[3\] drain_req_o\[256\] drain_req_o\[260\] drain_req_o\[284\]
+      }
+      692.4 {
+        drain_req_o\[226\] drain_req_o\[242\] drain_req_o\[248\] drain_req_o\[250\]
+        drain_req_o\[290\] drain_req_o\[292\]
+      }
+      700.8 {
+        drain_req_o\[77\] drain_req_o\[79\] drain_req_o\[143\] drain_req_o\[148\]
+      }
+      705.1 {
+        drain_req_o\[78\] drain_req_o\[81\] drain_req_o\[84\] drain_req_o\[141\] drain_req_o\[145\]
+        drain_req_o\[206\] drain_req_o\[207\] drain_req_o\[209\] drain_req_o\[271\]
+        drain_req_o\[273\]
+      }
+      707.7 {
+        lp_miss_req_o\[42\]
+      }
+      713.8 {
+        drain_req_o\[86\] drain_req_o\[168\]
+      }
+      715.1 {
+        lp_miss_req_o\[48\] lp_miss_req_o\[50\] lp_miss_req_o\[149\]
+      }
+      718.0 {
+        ld_cor_valid_o\[1\]
+      }
+      718.2 {
+        drain_req_o\[80\] drain_req_o\[272\]
+      }
+      718.9 {
+        txn_ev_o\[13\]
       }
       721.8 {
-        lp_miss_req_o\[145\]
+        ld_cor_valid_o\[0\]
       }
-      724.9 {
-        drain_req_o\[258\] drain_req_o\[277\]
+      722.7 {
+        drain_req_o\[212\] drain_req_o\[269\] drain_req_o\[270\] drain_req_o\[276\]
+        lp_miss_req_o\[148\] lp_miss_req_o\[153\]
       }
-      728.8 {
-        lp_miss_req_o\[49\]
+      725.5 {
+        drain_req_o\[293\]
       }
-      729.1 {
-        drain_req_o\[82\]
+      730.5 {
+        lp_miss_req_o\[151\]
       }
-      733.9 {
-        txn_ev_o\[22\]
+      731.9 {
+        drain_req_o\[63\] drain_req_o\[65\] drain_req_o\[67\] drain_req_o\[83\] drain_req_o\[87\]
+        drain_req_o\[91\] drain_req_o\[97\] drain_req_o\[121\] drain_req_o\[127\] drain_req_o\[131\]
+        drain_req_o\[147\] drain_req_o\[149\] drain_req_o\[153\] drain_req_o\[161\]
+        drain_req_o\[173\] drain_req_o\[195\] drain_req_o\[211\] drain_req_o\[213\]
+        drain_req_o\[215\] drain_req_o\[219\] drain_req_o\[221\] drain_req_o\[239\]
+        drain_req_o\[275\] drain_req_o\[277\] drain_req_o\[278\] drain_req_o\[281\]
+        drain_req_o\[283\] drain_req_o\[285\] drain_req_o\[291\]
       }
-      735.9 {
-        lp_miss_req_o\[48\] lp_miss_req_o\[148\]
+      736.6 {
+        drain_req_o\[0\]
       }
-      739.1 {
-        ld_cor_valid_o
+      738.4 {
+        lp_miss_req_o\[44\]
       }
-      741.1 {
-        txn_ev_o\[25\]
+      744.4 {
+        txn_ev_o\[14\]
       }
-      743.2 {
-        lp_miss_req_o\[42\] lp_miss_req_o\[43\] lp_miss_req_o\[45\] lp_miss_req_o\[51\]
+      746.5 {
+        lp_miss_req_o\[22\] lp_miss_req_o\[37\] lp_miss_req_o\[41\]
       }
-      746.3 {
-        drain_req_o\[3\]
+      754.7 {
+        lp_miss_req_o\[20\] lp_miss_req_o\[21\] lp_miss_req_o\[28\] lp_miss_req_o\[34\]
+        lp_miss_req_o\[39\] lp_miss_req_o\[43\] lp_miss_req_o\[46\] lp_miss_req_o\[47\]
+        lp_miss_req_o\[49\] lp_miss_req_o\[51\] lp_miss_req_o\[114\]
       }
-      750.7 {
-        lp_miss_req_o\[37\] lp_miss_req_o\[40\] lp_miss_req_o\[41\] lp_miss_req_o\[50\]
-      }
-      753.6 {
-        txn_ev_o\[9\]
-      }
-      758.3 {
-        lp_miss_req_o\[44\] lp_miss_req_o\[141\]
-      }
-      760.9 {
-        txn_ev_o\[12\]
-      }
-      766.1 {
-        lp_miss_req_o\[135\] lp_miss_req_o\[144\] lp_miss_req_o\[147\]
-      }
-      782.2 {
-        lp_miss_req_o\[46\] lp_miss_req_o\[133\] lp_miss_req_o\[139\] lp_miss_req_o\[146\]
-        lp_miss_req_o\[149\] lp_miss_req_o\[151\] lp_miss_req_o\[153\] lp_miss_req_o\[154\]
-      }
-      790.6 {
-        lp_miss_req_o\[47\] lp_miss_req_o\[126\] lp_miss_req_o\[137\] lp_miss_req_o\[152\]
-      }
-      799.1 {
-        lp_miss_req_o\[18\] lp_miss_req_o\[20\] lp_miss_req_o\[21\] lp_miss_req_o\[22\]
-        lp_miss_req_o\[23\] lp_miss_req_o\[24\] lp_miss_req_o\[25\] lp_miss_req_o\[26\]
-        lp_miss_req_o\[27\] lp_miss_req_o\[28\] lp_miss_req_o\[29\] lp_miss_req_o\[30\]
-        lp_miss_req_o\[31\] lp_miss_req_o\[32\] lp_miss_req_o\[33\] lp_miss_req_o\[34\]
-        lp_miss_req_o\[35\] lp_miss_req_o\[36\] lp_miss_req_o\[39\] lp_miss_req_o\[121\]
-        lp_miss_req_o\[125\] lp_miss_req_o\[140\] lp_miss_req_o\[142\]
-      }
-      807.8 {
-        lp_miss_req_o\[130\] lp_miss_req_o\[138\] lp_miss_req_o\[143\] lp_miss_req_o\[150\]
-      }
-      813.9 {
+      755.9 {
         own_probe_o\[2\]
       }
-      816.7 {
-        lp_miss_req_o\[123\] lp_miss_req_o\[124\] lp_miss_req_o\[127\] lp_miss_req_o\[129\]
-        lp_miss_req_o\[134\] lp_miss_req_o\[136\]
+      763.2 {
+        lp_miss_req_o\[27\] lp_miss_req_o\[30\] lp_miss_req_o\[32\] lp_miss_req_o\[141\]
+        lp_miss_req_o\[142\]
       }
-      825.8 {
-        lp_miss_req_o\[38\]
+      771.8 {
+        lp_miss_req_o\[33\] lp_miss_req_o\[35\] lp_miss_req_o\[36\] lp_miss_req_o\[38\]
+        lp_miss_req_o\[120\] lp_miss_req_o\[121\] lp_miss_req_o\[123\] lp_miss_req_o\[124\]
+        lp_miss_req_o\[125\] lp_miss_req_o\[127\] lp_miss_req_o\[129\] lp_miss_req_o\[130\]
+        lp_miss_req_o\[131\] lp_miss_req_o\[132\] lp_miss_req_o\[133\] lp_miss_req_o\[134\]
+        lp_miss_req_o\[135\] lp_miss_req_o\[136\] lp_miss_req_o\[137\] lp_miss_req_o\[138\]
+        lp_miss_req_o\[139\] lp_miss_req_o\[140\] lp_miss_req_o\[154\]
       }
-      830.1 {
+      776.3 {
         own_probe_o\[4\]
       }
-      835.2 {
-        lp_miss_req_o\[122\] lp_miss_req_o\[128\] lp_miss_req_o\[131\]
+      780.6 {
+        lp_miss_req_o\[23\] lp_miss_req_o\[26\] lp_miss_req_o\[31\] lp_miss_req_o\[45\]
+        lp_miss_req_o\[143\] lp_miss_req_o\[145\] lp_miss_req_o\[150\] lp_miss_req_o\[152\]
       }
-      835.7 {
-        own_probe_o\[3\]
+      789.7 {
+        lp_miss_req_o\[17\] lp_miss_req_o\[24\] lp_miss_req_o\[25\] lp_miss_req_o\[29\]
+        lp_miss_req_o\[146\] lp_miss_req_o\[147\]
       }
-      844.7 {
-        lp_miss_req_o\[120\] lp_miss_req_o\[132\]
+      799.0 {
+        lp_miss_req_o\[18\] lp_miss_req_o\[144\]
       }
-      854.5 {
-        lp_miss_req_o\[16\]
+      818.1 {
+        lp_miss_req_o\[19\] lp_miss_req_o\[113\] lp_miss_req_o\[116\] lp_miss_req_o\[118\]
       }
-      860.1 {
-        lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[2\] lp_tag_req_o\[3\] lp_tag_req_o\[4\]
-        lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\] lp_tag_req_o\[9\]
-        lp_tag_req_o\[10\] lp_tag_req_o\[11\] lp_tag_req_o\[12\] lp_tag_req_o\[13\]
-        lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[16\] lp_tag_req_o\[17\]
-        lp_tag_req_o\[18\] lp_tag_req_o\[19\] lp_tag_req_o\[20\] lp_tag_req_o\[21\]
-        lp_tag_req_o\[22\] lp_tag_req_o\[23\] lp_tag_req_o\[24\] lp_tag_req_o\[25\]
-        lp_tag_req_o\[26\] lp_tag_req_o\[27\] lp_tag_req_o\[28\] lp_tag_req_o\[29\]
-        lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\] lp_tag_req_o\[33\]
-        lp_tag_req_o\[34\] lp_tag_req_o\[43\] lp_tag_req_o\[44\] lp_tag_req_o\[45\]
-        lp_tag_req_o\[46\] lp_tag_req_o\[47\] lp_tag_req_o\[48\] lp_tag_req_o\[49\]
-        lp_tag_req_o\[50\] lp_tag_req_o\[51\] lp_tag_req_o\[52\] lp_tag_req_o\[53\]
-        lp_tag_req_o\[54\] lp_tag_req_o\[55\] lp_tag_req_o\[56\] lp_tag_req_o\[57\]
-        lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[60\] lp_tag_req_o\[61\]
-        lp_tag_req_o\[62\] lp_tag_req_o\[63\] lp_tag_req_o\[64\] lp_tag_req_o\[65\]
-        lp_tag_req_o\[66\] lp_tag_req_o\[67\] lp_tag_req_o\[68\] lp_tag_req_o\[69\]
-        lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[72\] lp_tag_req_o\[73\]
-        lp_tag_req_o\[74\] lp_tag_req_o\[75\] lp_tag_req_o\[76\] lp_tag_req_o\[77\]
-      }
-      864.6 {
-        lp_miss_req_o\[12\] lp_miss_req_o\[13\] lp_miss_req_o\[115\] lp_miss_req_o\[116\]
-        lp_miss_req_o\[117\] lp_miss_req_o\[118\]
-      }
-      874.8 {
-        lp_miss_req_o\[10\] lp_miss_req_o\[11\] lp_miss_req_o\[15\] lp_miss_req_o\[17\]
-        lp_miss_req_o\[19\]
-      }
-      885.4 {
-        lp_miss_req_o\[113\] lp_miss_req_o\[119\]
-      }
-      890.4 {
+      818.3 {
         unc_st_o\[81\]
       }
-      896.2 {
-        lp_miss_req_o\[114\]
+      820.5 {
+        own_probe_o\[3\]
       }
-      905.3 {
-        unc_st_o\[0\]
+      828.1 {
+        lp_miss_req_o\[40\]
       }
-      907.3 {
-        lp_miss_req_o\[14\]
+      828.6 {
+        unc_st_o\[100\]
       }
-      909.0 {
+      837.4 {
+        unc_st_o\[99\]
+      }
+      837.9 {
+        unc_st_o\[83\] unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[87\] unc_st_o\[88\] unc_st_o\[89\]
+        unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\] unc_st_o\[94\] unc_st_o\[95\]
+        unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[101\] unc_st_o\[102\] unc_st_o\[103\]
+        unc_st_o\[104\] unc_st_o\[105\] unc_st_o\[106\] unc_st_o\[107\] unc_st_o\[108\]
+        unc_st_o\[109\] unc_st_o\[110\] unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\]
+        unc_st_o\[115\] unc_st_o\[116\] unc_st_o\[117\] unc_st_o\[118\] unc_st_o\[119\]
+        unc_st_o\[120\] unc_st_o\[121\] unc_st_o\[122\] unc_st_o\[123\]
+      }
+      838.3 {
+        lp_miss_req_o\[117\] lp_miss_req_o\[128\]
+      }
+      838.4 {
         own_probe_o\[5\]
       }
-      927.0 {
-        pf_train_o\[3\] pf_train_o\[99\]
+      846.6 {
+        lp_tag_req_o\[2\] lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\]
+        lp_tag_req_o\[11\] lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[17\]
+        lp_tag_req_o\[20\] lp_tag_req_o\[21\] lp_tag_req_o\[22\] lp_tag_req_o\[23\]
+        lp_tag_req_o\[24\] lp_tag_req_o\[27\] lp_tag_req_o\[29\] lp_tag_req_o\[30\]
+        lp_tag_req_o\[31\] lp_tag_req_o\[33\] lp_tag_req_o\[34\]
       }
-      935.1 {
-        pf_train_o\[4\] pf_train_o\[5\] pf_train_o\[6\] pf_train_o\[8\] pf_train_o\[9\]
-        pf_train_o\[98\] pf_train_o\[101\] pf_train_o\[102\]
+      846.8 {
+        unc_st_o\[82\] unc_st_o\[86\] unc_st_o\[111\]
       }
-      943.4 {
-        pf_train_o\[7\] pf_train_o\[97\] pf_train_o\[103\]
+      848.7 {
+        lp_miss_req_o\[11\] lp_miss_req_o\[12\] lp_miss_req_o\[13\] lp_miss_req_o\[15\]
+        lp_miss_req_o\[16\] lp_miss_req_o\[115\] lp_miss_req_o\[119\] lp_miss_req_o\[122\]
+        lp_miss_req_o\[126\]
       }
-      951.8 {
-        pf_train_o\[100\]
+      853.8 {
+        lp_tag_req_o\[13\] lp_tag_req_o\[16\] lp_tag_req_o\[25\]
       }
-      960.4 {
-        lp_miss_req_o\[7\] lp_miss_req_o\[8\]
+      859.4 {
+        lp_miss_req_o\[10\] lp_miss_req_o\[14\]
       }
-      966.5 {
-        unc_st_o\[82\]
+      861.2 {
+        lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[3\] lp_tag_req_o\[4\] lp_tag_req_o\[9\]
+        lp_tag_req_o\[10\] lp_tag_req_o\[12\] lp_tag_req_o\[18\] lp_tag_req_o\[19\]
+        lp_tag_req_o\[26\] lp_tag_req_o\[28\] lp_tag_req_o\[32\] lp_tag_req_o\[43\]
+        lp_tag_req_o\[44\] lp_tag_req_o\[45\] lp_tag_req_o\[46\] lp_tag_req_o\[47\]
+        lp_tag_req_o\[48\] lp_tag_req_o\[49\] lp_tag_req_o\[50\] lp_tag_req_o\[51\]
+        lp_tag_req_o\[52\] lp_tag_req_o\[53\] lp_tag_req_o\[54\] lp_tag_req_o\[55\]
+        lp_tag_req_o\[56\] lp_tag_req_o\[57\] lp_tag_req_o\[58\] lp_tag_req_o\[60\]
+        lp_tag_req_o\[61\] lp_tag_req_o\[62\] lp_tag_req_o\[64\] lp_tag_req_o\[67\]
+        lp_tag_req_o\[69\] lp_tag_req_o\[71\] lp_tag_req_o\[72\] lp_tag_req_o\[73\]
+        lp_tag_req_o\[74\] lp_tag_req_o\[75\] lp_tag_req_o\[76\]
       }
-      987.2 {
-        lp_miss_req_o\[112\]
+      868.8 {
+        lp_tag_req_o\[59\] lp_tag_req_o\[63\] lp_tag_req_o\[65\] lp_tag_req_o\[66\]
+        lp_tag_req_o\[68\] lp_tag_req_o\[70\] lp_tag_req_o\[77\]
       }
-      994.7 {
-        unc_st_o\[83\] unc_st_o\[92\] unc_st_o\[93\] unc_st_o\[97\] unc_st_o\[100\] unc_st_o\[101\]
-        unc_st_o\[102\] unc_st_o\[104\] unc_st_o\[111\] unc_st_o\[113\] unc_st_o\[115\]
-        unc_st_o\[117\] unc_st_o\[119\] unc_st_o\[120\] unc_st_o\[121\]
+      893.6 {
+        pf_train_o\[99\]
       }
-      1000.6 {
-        unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[94\] unc_st_o\[98\] unc_st_o\[99\] unc_st_o\[105\]
-        unc_st_o\[106\] unc_st_o\[107\] unc_st_o\[112\] unc_st_o\[122\] unc_st_o\[123\]
+      901.7 {
+        pf_train_o\[3\] pf_train_o\[4\] pf_train_o\[8\] pf_train_o\[100\] pf_train_o\[101\]
       }
-      1005.9 {
-        pf_train_o\[0\]
+      909.9 {
+        pf_train_o\[5\] pf_train_o\[6\] pf_train_o\[7\] pf_train_o\[97\] pf_train_o\[98\]
+        pf_train_o\[102\] pf_train_o\[103\]
       }
-      1006.5 {
-        unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[86\] unc_st_o\[87\] unc_st_o\[88\] unc_st_o\[89\]
-        unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[103\] unc_st_o\[108\] unc_st_o\[109\]
-        unc_st_o\[110\] unc_st_o\[114\] unc_st_o\[116\] unc_st_o\[118\]
+      918.3 {
+        pf_train_o\[9\]
       }
-      1025.4 {
-        pf_train_o\[94\]
+      944.4 {
+        unc_st_o\[0\]
       }
-      1035.5 {
-        lp_miss_req_o\[9\] lp_miss_req_o\[111\]
+      972.2 {
+        lp_miss_req_o\[111\]
       }
-      1067.1 {
-        lp_miss_req_o\[160\]
-      }
-      1083.2 {
-        lp_miss_req_o\[159\]
-      }
-      1088.9 {
-        lp_miss_req_o\[110\]
-      }
-      1089.8 {
-        txn_ev_o\[18\]
-      }
-      1093.1 {
-        lp_tag_req_o\[42\] lp_tag_req_o\[85\]
-      }
-      1095.3 {
-        txn_ev_o\[20\] txn_ev_o\[21\] txn_ev_o\[23\]
-      }
-      1099.7 {
-        lp_miss_req_o\[54\] lp_miss_req_o\[55\] lp_miss_req_o\[56\] lp_miss_req_o\[57\]
-        lp_miss_req_o\[58\] lp_miss_req_o\[59\] lp_miss_req_o\[157\] lp_miss_req_o\[158\]
-        lp_miss_req_o\[161\] lp_miss_req_o\[162\]
-      }
-      1111.6 {
-        txn_ev_o\[5\]
-      }
-      1122.8 {
-        txn_ev_o\[7\] txn_ev_o\[8\]
-      }
-      1123.8 {
-        lp_miss_req_o\[104\]
-      }
-      1137.2 {
-        txn_ev_o\[10\]
-      }
-      1144.9 {
-        slot_done_o\[2\]
-      }
-      1148.4 {
-        lp_miss_req_o\[1\] lp_miss_req_o\[6\]
-      }
-      1158.0 {
-        slot_done_o\[0\]
-      }
-      1160.7 {
-        slot_done_o\[3\]
-      }
-      1174.2 {
-        lp_miss_req_o\[108\]
-      }
-      1185.1 {
-        slot_done_o\[1\]
-      }
-      1187.5 {
-        lp_miss_req_o\[109\]
-      }
-      1190.9 {
-        lp_miss_req_o\[0\] lp_miss_req_o\[103\]
-      }
-      1200.9 {
-        ld_cor_o\[66\] ld_cor_o\[136\]
-      }
-      1211.1 {
-        ld_req_ready_o\[0\]
-      }
-      1215.1 {
-        pf_train_o\[96\]
-      }
-      1221.4 {
+      976.5 {
         st_req_ready_o
       }
-      1225.1 {
-        lp_pclr_o\[10\]
+      981.8 {
+        lp_miss_req_o\[110\]
       }
-      1229.4 {
-        lp_miss_req_o\[5\] lp_miss_req_o\[107\]
+      991.6 {
+        pf_train_o\[0\] pf_train_o\[94\]
       }
-      1244.1 {
-        lp_miss_req_o\[2\] pf_train_o\[2\]
+      1011.8 {
+        lp_miss_req_o\[112\]
       }
-      1259.1 {
-        lp_miss_req_o\[106\]
+      1012.9 {
+        lp_miss_req_o\[54\] lp_miss_req_o\[55\] lp_miss_req_o\[157\] lp_miss_req_o\[158\]
       }
-      1264.7 {
-        ld_req_ready_o\[1\]
+      1031.9 {
+        txn_ev_o\[22\]
       }
-      1274.5 {
-        lp_miss_req_o\[4\]
+      1043.6 {
+        lp_miss_req_o\[7\] lp_miss_req_o\[8\]
       }
-      1277.2 {
-        txn_ev_o\[19\]
+      1046.2 {
+        txn_ev_o\[9\]
       }
-      1290.3 {
-        lp_miss_req_o\[3\] lp_miss_req_o\[105\] pf_train_o\[19\] pf_train_o\[38\] pf_train_o\[39\]
+      1066.0 {
+        lp_miss_req_o\[9\]
       }
-      1294.6 {
-        drain_req_o\[339\]
+      1077.0 {
+        lp_miss_req_o\[56\] lp_miss_req_o\[57\] lp_miss_req_o\[58\] lp_miss_req_o\[59\]
+        lp_miss_req_o\[159\] lp_miss_req_o\[160\] lp_miss_req_o\[161\] lp_miss_req_o\[162\]
       }
-      1295.2 {
-        ret_rset_o\[11\]
+      1077.8 {
+        txn_ev_o\[25\]
       }
-      1296.8 {
-        ret_rset_o\[23\]
+      1086.6 {
+        lp_tag_req_o\[42\] lp_tag_req_o\[85\]
       }
-      1298.3 {
-        txn_ev_o\[6\]
+      1112.9 {
+        txn_ev_o\[12\]
       }
-      1306.5 {
-        pf_train_o\[11\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[17\] pf_train_o\[23\]
-        pf_train_o\[25\] pf_train_o\[27\] pf_train_o\[35\] pf_train_o\[104\] pf_train_o\[105\]
-        pf_train_o\[106\] pf_train_o\[108\] pf_train_o\[109\] pf_train_o\[110\] pf_train_o\[111\]
-        pf_train_o\[112\] pf_train_o\[114\] pf_train_o\[118\] pf_train_o\[121\] pf_train_o\[123\]
-        pf_train_o\[130\] pf_train_o\[132\] pf_train_o\[133\] pf_train_o\[135\] pf_train_o\[138\]
+      1118.9 {
+        slot_done_o\[2\]
       }
-      1309.0 {
+      1121.7 {
+        slot_done_o\[0\]
+      }
+      1126.4 {
+        lp_miss_req_o\[104\]
+      }
+      1130.0 {
+        slot_done_o\[1\]
+      }
+      1138.5 {
+        txn_ev_o\[20\]
+      }
+      1141.3 {
+        slot_done_o\[3\]
+      }
+      1149.8 {
+        ld_cor_o\[68\] ld_req_ready_o\[1\]
+      }
+      1152.6 {
+        lp_miss_req_o\[1\] lp_miss_req_o\[5\]
+      }
+      1169.6 {
+        ld_cor_o\[66\] ld_cor_o\[136\] ld_req_ready_o\[0\] lp_miss_req_o\[0\] lp_miss_req_o\[103\]
+      }
+      1176.5 {
+        txn_ev_o\[5\]
+      }
+      1177.6 {
+        txn_ev_o\[21\]
+      }
+      1179.8 {
+        txn_ev_o\[8\]
+      }
+      1184.4 {
+        txn_ev_o\[23\]
+      }
+      1194.1 {
+        lp_miss_req_o\[4\] lp_miss_req_o\[108\] pf_train_o\[2\]
+      }
+      1194.7 {
+        txn_ev_o\[18\]
+      }
+      1200.0 {
+        txn_ev_o\[10\]
+      }
+      1200.5 {
+        ld_cor_o\[69\]
+      }
+      1208.6 {
+        lp_miss_req_o\[6\] lp_miss_req_o\[109\]
+      }
+      1217.5 {
+        txn_ev_o\[7\]
+      }
+      1223.5 {
+        pf_train_o\[96\]
+      }
+      1225.4 {
         lp_pclr_o\[21\]
       }
-      1323.1 {
-        drain_req_o\[337\] drain_req_o\[338\]
+      1238.8 {
+        lp_miss_req_o\[3\] lp_miss_req_o\[106\]
       }
-      1323.2 {
-        pf_train_o\[1\] pf_train_o\[10\] pf_train_o\[13\] pf_train_o\[14\] pf_train_o\[16\]
-        pf_train_o\[18\] pf_train_o\[20\] pf_train_o\[21\] pf_train_o\[22\] pf_train_o\[24\]
-        pf_train_o\[26\] pf_train_o\[29\] pf_train_o\[30\] pf_train_o\[31\] pf_train_o\[32\]
-        pf_train_o\[37\] pf_train_o\[40\] pf_train_o\[42\] pf_train_o\[95\] pf_train_o\[107\]
-        pf_train_o\[116\] pf_train_o\[119\] pf_train_o\[120\] pf_train_o\[122\] pf_train_o\[124\]
-        pf_train_o\[125\] pf_train_o\[126\] pf_train_o\[127\] pf_train_o\[129\] pf_train_o\[131\]
-        pf_train_o\[137\]
+      1245.2 {
+        lp_pclr_o\[10\]
       }
-      1338.2 {
-        smb_txn_busy_o\[1\]
+      1247.2 {
+        drain_req_o\[336\] drain_req_o\[339\]
       }
-      1340.3 {
-        pf_train_o\[28\] pf_train_o\[33\] pf_train_o\[34\] pf_train_o\[36\] pf_train_o\[41\]
-        pf_train_o\[43\] pf_train_o\[44\] pf_train_o\[113\] pf_train_o\[115\] pf_train_o\[117\]
-        pf_train_o\[128\] pf_train_o\[134\] pf_train_o\[136\]
+      1254.4 {
+        lp_miss_req_o\[2\]
       }
-      1352.9 {
-        drain_req_o\[336\]
+      1267.7 {
+        ld_rsp_o\[156\]
       }
-      1364.6 {
-        smb_txn_busy_o\[0\]
+      1270.5 {
+        lp_miss_req_o\[107\] pf_train_o\[11\] pf_train_o\[12\] pf_train_o\[13\] pf_train_o\[14\]
+        pf_train_o\[15\] pf_train_o\[16\] pf_train_o\[18\] pf_train_o\[19\] pf_train_o\[22\]
+        pf_train_o\[23\] pf_train_o\[24\] pf_train_o\[25\] pf_train_o\[26\] pf_train_o\[27\]
+        pf_train_o\[29\] pf_train_o\[30\] pf_train_o\[34\] pf_train_o\[35\] pf_train_o\[37\]
+        pf_train_o\[38\] pf_train_o\[39\] pf_train_o\[41\]
       }
-      1374.7 {
-        ld_rsp_o\[157\]
+      1286.9 {
+        pf_train_o\[10\] pf_train_o\[17\] pf_train_o\[20\] pf_train_o\[21\] pf_train_o\[28\]
+        pf_train_o\[32\] pf_train_o\[33\] pf_train_o\[36\] pf_train_o\[40\] pf_train_o\[42\]
+        pf_train_o\[43\] pf_train_o\[44\] pf_train_o\[116\] pf_train_o\[136\]
       }
-      1384.1 {
-        drain_req_o\[1\]
+      1291.8 {
+        ld_rsp_o\[78\]
       }
-      1399.4 {
-        lp_rd_req_o\[0\] lp_rd_req_o\[1\]
+      1303.8 {
+        lp_miss_req_o\[105\] pf_train_o\[1\] pf_train_o\[31\] pf_train_o\[104\] pf_train_o\[105\]
+        pf_train_o\[106\] pf_train_o\[107\] pf_train_o\[108\] pf_train_o\[109\] pf_train_o\[110\]
+        pf_train_o\[111\] pf_train_o\[112\] pf_train_o\[113\] pf_train_o\[114\] pf_train_o\[115\]
+        pf_train_o\[117\] pf_train_o\[118\] pf_train_o\[119\] pf_train_o\[120\] pf_train_o\[121\]
+        pf_train_o\[122\] pf_train_o\[123\] pf_train_o\[124\] pf_train_o\[125\] pf_train_o\[126\]
+        pf_train_o\[127\] pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[130\] pf_train_o\[131\]
+        pf_train_o\[132\] pf_train_o\[133\] pf_train_o\[134\] pf_train_o\[137\] pf_train_o\[138\]
       }
-      1401.9 {
-        ld_cor_o\[67\] ld_cor_o\[137\] ld_rsp_o\[156\]
+      1304.1 {
+        ld_cor_o\[67\] ld_cor_o\[137\]
       }
-      1430.3 {
+      1315.7 {
+        txn_ev_o\[19\]
+      }
+      1316.8 {
+        ld_rsp_o\[77\]
+      }
+      1321.2 {
+        pf_train_o\[95\] pf_train_o\[135\]
+      }
+      1329.7 {
         ld_cor_o\[138\]
       }
-      1444.9 {
-        ld_cor_o\[68\] ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[154\] ld_rsp_o\[155\]
+      1336.4 {
+        txn_ev_o\[6\]
       }
-      1450.4 {
-        unc_st_valid_o
+      1342.8 {
+        ld_rsp_o\[157\]
       }
-      1459.8 {
-        ld_cor_o\[69\] ld_rsp_o\[146\] ld_rsp_o\[147\]
+      1349.2 {
+        lp_rd_req_o\[4\]
       }
-      1473.9 {
+      1349.6 {
+        drain_req_o\[1\] drain_req_o\[337\] drain_req_o\[338\]
+      }
+      1356.2 {
+        ld_rsp_o\[154\]
+      }
+      1369.8 {
+        ld_rsp_o\[153\]
+      }
+      1383.8 {
+        ld_cor_o\[139\] ld_rsp_o\[76\]
+      }
+      1390.6 {
+        smb_txn_busy_o\[0\]
+      }
+      1405.1 {
+        lp_rd_req_o\[14\]
+      }
+      1412.5 {
+        ld_rsp_o\[75\] ld_rsp_o\[155\]
+      }
+      1422.4 {
+        lp_rd_req_o\[5\]
+      }
+      1427.4 {
+        ld_rsp_o\[74\] ld_rsp_o\[146\] ld_rsp_o\[147\] ld_rsp_o\[152\]
+      }
+      1428.9 {
+        lp_rd_req_o\[18\]
+      }
+      1432.6 {
+        lp_rd_req_o\[15\] unc_st_valid_o
+      }
+      1441.2 {
+        smb_txn_busy_o\[1\]
+      }
+      1442.5 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[73\]
+      }
+      1445.3 {
+        lp_rd_req_o\[13\] lp_rd_req_o\[17\]
+      }
+      1452.0 {
+        lp_rd_req_o\[19\]
+      }
+      1455.3 {
+        lp_rd_req_o\[3\] lp_rd_req_o\[27\]
+      }
+      1456.9 {
         ev_o\[0\] ev_o\[7\] ev_o\[14\] ev_o\[21\] ev_o\[28\] ev_o\[29\] ev_o\[35\] ev_o\[36\]
         ev_o\[42\] ev_o\[43\] ev_o\[49\] ev_o\[50\] ev_o\[56\] ev_o\[57\] ev_o\[63\] ev_o\[64\]
         ev_o\[70\] ev_o\[71\] ev_o\[77\] ev_o\[273\] ev_o\[274\] ev_o\[275\] ev_o\[280\] ev_o\[281\]
@@ -5550,67 +5747,42 @@ set port_budgets {
         pf_train_o\[179\] pf_train_o\[180\] pf_train_o\[181\] pf_train_o\[182\] pf_train_o\[183\]
         pf_train_o\[184\] pf_train_o\[185\] pf_train_o\[186\]
       }
-      1475.0 {
-        ld_cor_o\[139\] ld_rsp_o\[153\]
+      1473.8 {
+        ld_rsp_o\[65\]
       }
-      1485.6 {
-        lp_rd_req_o\[15\]
+      1477.0 {
+        lp_rd_req_o\[0\] lp_rd_req_o\[1\]
       }
-      1490.6 {
-        ld_rsp_o\[74\] ld_rsp_o\[77\]
-      }
-      1502.1 {
-        lp_rd_req_o\[13\]
-      }
-      1505.0 {
-        lp_rd_req_o\[3\] lp_rd_req_o\[5\]
+      1490.0 {
+        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[71\]
       }
       1506.5 {
-        ld_rsp_o\[65\] ld_rsp_o\[70\] ld_rsp_o\[149\] ld_rsp_o\[150\]
+        ld_rsp_o\[72\] ld_rsp_o\[144\] ld_rsp_o\[149\]
       }
-      1507.9 {
-        lp_rd_req_o\[4\]
-      }
-      1519.7 {
-        lp_rd_req_o\[17\]
-      }
-      1522.6 {
-        lp_miss_go_o\[1\]
-      }
-      1522.8 {
-        ld_rsp_o\[71\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[76\] ld_rsp_o\[78\] ld_rsp_o\[143\]
-        ld_rsp_o\[148\]
-      }
-      1525.4 {
+      1509.1 {
         scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
       }
-      1534.7 {
-        lp_rd_req_o\[18\]
+      1523.4 {
+        ld_rsp_o\[150\] ld_rsp_o\[151\]
       }
-      1539.4 {
-        ld_rsp_o\[72\] ld_rsp_o\[144\] ld_rsp_o\[145\] ld_rsp_o\[151\] ld_rsp_o\[152\]
+      1528.5 {
+        lp_miss_go_o\[1\]
+      }
+      1540.6 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[70\]
+        ntc_mask_o\[63\]
+      }
+      1550.7 {
         scrub_req_o\[0\]
       }
-      1540.8 {
-        lp_rd_req_o\[27\]
+      1558.3 {
+        ld_rsp_o\[69\] ld_rsp_o\[143\] ld_rsp_o\[145\] ld_rsp_o\[148\] ntc_mask_o\[0\]
+        ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\]
+        ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\]
+        ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\]
+        ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1545.3 {
-        lp_rd_req_o\[14\]
-      }
-      1546.9 {
-        lp_rd_req_o\[19\]
-      }
-      1556.5 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ntc_mask_o\[63\]
-      }
-      1573.9 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
-      }
-      1591.7 {
+      1576.4 {
         ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
         ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
         ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
@@ -5621,10 +5793,19 @@ set port_budgets {
         ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
         ntc_mask_o\[61\] ntc_mask_o\[62\]
       }
-      1594.4 {
+      1584.9 {
+        fb_rd_req_o\[13\]
+      }
+      1602.2 {
         lp_miss_go_o\[0\]
       }
-      1667.2 {
+      1629.4 {
+        ret_rset_o\[23\]
+      }
+      1642.3 {
+        ret_rset_o\[11\]
+      }
+      1653.1 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -5671,680 +5852,672 @@ set port_budgets {
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
       }
-      1757.7 {
-        own_probe_o\[8\]
-      }
-      1761.5 {
-        own_probe_o\[10\] own_probe_o\[11\] own_probe_o\[12\]
-      }
-      1773.3 {
-        own_probe_o\[6\] own_probe_o\[7\] own_probe_o\[9\]
-      }
-      1782.0 {
-        drain_req_o\[308\]
-      }
-      1784.0 {
-        lp_poison_o\[16\]
-      }
-      1795.9 {
-        drain_req_o\[306\]
-      }
-      1799.0 {
-        lp_poison_o\[15\]
-      }
-      1802.5 {
-        lp_poison_o\[4\]
-      }
-      1803.2 {
-        lp_poison_o\[14\]
-      }
-      1808.3 {
-        fb_rd_req_o\[1\]
-      }
-      1814.6 {
-        lp_poison_o\[17\]
-      }
-      1815.5 {
-        lp_poison_o\[3\]
-      }
-      1818.3 {
-        drain_req_o\[301\]
-      }
-      1823.1 {
-        lp_poison_o\[6\]
-      }
-      1826.5 {
-        lp_poison_o\[5\]
-      }
-      1833.1 {
-        lp_poison_o\[18\] lp_poison_o\[19\]
-      }
-      1836.4 {
-        ret_rset_o\[0\] ret_rset_o\[17\]
-      }
-      1839.9 {
-        ret_rset_o\[22\]
-      }
-      1842.3 {
-        drain_req_o\[333\]
-      }
-      1843.5 {
-        ret_rset_o\[1\] ret_rset_o\[4\] ret_rset_o\[15\]
-      }
-      1845.0 {
-        drain_req_o\[305\]
-      }
-      1846.4 {
+      1671.5 {
         fb_rd_req_o\[2\]
       }
-      1847.0 {
-        ret_rset_o\[5\]
+      1705.9 {
+        own_probe_o\[9\] own_probe_o\[11\]
       }
-      1850.3 {
-        lp_poison_o\[20\]
+      1714.3 {
+        own_probe_o\[6\]
       }
-      1851.2 {
-        drain_req_o\[303\]
+      1716.7 {
+        own_probe_o\[10\]
       }
-      1852.8 {
-        drain_req_o\[315\]
+      1720.6 {
+        own_probe_o\[8\]
       }
-      1854.2 {
-        ret_rset_o\[7\] ret_rset_o\[12\]
-      }
-      1857.8 {
-        ret_rset_o\[3\] ret_rset_o\[6\] ret_rset_o\[13\]
-      }
-      1858.7 {
-        drain_req_o\[310\]
-      }
-      1860.5 {
-        drain_req_o\[317\]
-      }
-      1861.4 {
-        lp_poison_o\[9\] ret_rset_o\[2\] ret_rset_o\[14\]
-      }
-      1863.7 {
-        fb_rd_req_o\[7\]
-      }
-      1864.4 {
-        lp_poison_o\[8\]
-      }
-      1867.4 {
-        drain_req_o\[340\]
-      }
-      1868.7 {
-        ret_rset_o\[19\]
-      }
-      1868.8 {
-        lp_poison_o\[7\]
-      }
-      1871.3 {
-        drain_req_o\[325\]
-      }
-      1874.1 {
-        drain_req_o\[307\]
-      }
-      1875.1 {
-        drain_req_o\[36\] drain_req_o\[311\]
-      }
-      1876.0 {
-        ret_rset_o\[18\]
-      }
-      1876.4 {
-        lp_poison_o\[2\]
-      }
-      1878.9 {
-        drain_req_o\[16\]
-      }
-      1879.7 {
-        ret_rset_o\[9\] ret_rset_o\[21\]
-      }
-      1882.8 {
-        drain_req_o\[19\]
-      }
-      1883.4 {
-        ret_rset_o\[10\]
-      }
-      1884.5 {
-        drain_req_o\[323\]
-      }
-      1886.7 {
-        drain_req_o\[34\]
-      }
-      1886.9 {
-        lp_poison_o\[0\]
-      }
-      1887.1 {
-        ret_rset_o\[16\]
-      }
-      1889.3 {
-        drain_req_o\[334\]
-      }
-      1889.8 {
-        lp_poison_o\[11\] lp_poison_o\[12\]
-      }
-      1890.6 {
-        drain_req_o\[17\]
-      }
-      1890.8 {
-        ret_rset_o\[8\] ret_rset_o\[20\]
-      }
-      1891.6 {
-        lp_poison_o\[1\]
-      }
-      1894.5 {
-        drain_req_o\[4\] drain_req_o\[14\] drain_req_o\[15\] drain_req_o\[18\] drain_req_o\[20\]
-        drain_req_o\[22\] drain_req_o\[23\] drain_req_o\[24\] drain_req_o\[26\] drain_req_o\[28\]
-        drain_req_o\[30\] drain_req_o\[31\]
-      }
-      1897.2 {
-        drain_req_o\[328\]
-      }
-      1897.4 {
-        lp_poison_o\[13\]
-      }
-      1898.4 {
-        drain_req_o\[33\]
-      }
-      1899.3 {
-        drain_req_o\[318\]
-      }
-      1901.1 {
-        drain_req_o\[319\]
-      }
-      1902.2 {
-        lp_pclr_o\[6\]
-      }
-      1902.4 {
-        drain_req_o\[21\] drain_req_o\[25\] drain_req_o\[27\]
-      }
-      1902.9 {
-        drain_req_o\[309\]
-      }
-      1905.1 {
-        fb_rd_req_o\[9\]
-      }
-      1906.3 {
-        drain_req_o\[300\]
-      }
-      1910.3 {
-        drain_req_o\[35\] drain_req_o\[298\]
-      }
-      1911.7 {
-        lp_pclr_o\[16\]
-      }
-      1914.3 {
-        drain_req_o\[297\]
-      }
-      1916.5 {
-        fb_rd_req_o\[8\]
-      }
-      1921.4 {
-        drain_req_o\[312\]
-      }
-      1922.7 {
-        drain_req_o\[316\]
-      }
-      1923.4 {
-        drain_req_o\[321\]
-      }
-      1926.4 {
-        drain_req_o\[13\] drain_req_o\[29\] drain_req_o\[32\] drain_req_o\[299\]
-      }
-      1929.0 {
-        fb_rd_req_o\[6\]
-      }
-      1930.2 {
-        lp_pclr_o\[19\]
-      }
-      1930.5 {
-        drain_req_o\[7\]
-      }
-      1932.8 {
-        lp_pclr_o\[4\] lp_pclr_o\[18\]
-      }
-      1933.3 {
-        lp_pclr_o\[3\]
-      }
-      1933.5 {
+      1727.0 {
         drain_req_o\[335\]
       }
-      1937.9 {
-        slot_nonspec_o\[1\]
+      1740.8 {
+        own_probe_o\[12\]
       }
-      1941.2 {
-        drain_req_o\[331\]
+      1744.8 {
+        own_probe_o\[7\]
       }
-      1942.2 {
-        slot_nonspec_o\[2\]
+      1755.0 {
+        drain_req_o\[333\]
       }
-      1942.8 {
-        drain_req_o\[8\] drain_req_o\[12\]
+      1761.1 {
+        drain_req_o\[325\]
       }
-      1943.0 {
-        drain_req_o\[302\]
+      1764.8 {
+        drain_req_o\[334\]
       }
-      1943.3 {
-        lp_pclr_o\[9\] lp_pclr_o\[15\]
+      1771.6 {
+        drain_req_o\[317\]
       }
-      1946.9 {
-        fb_rd_req_o\[0\]
-      }
-      1948.3 {
+      1777.4 {
         drain_req_o\[322\]
       }
-      1950.8 {
-        lp_pclr_o\[20\]
+      1779.3 {
+        drain_req_o\[324\] drain_req_o\[326\] drain_req_o\[327\] drain_req_o\[330\]
       }
-      1951.1 {
-        drain_req_o\[5\]
+      1779.6 {
+        drain_req_o\[310\]
       }
-      1951.6 {
-        drain_req_o\[327\]
+      1781.6 {
+        drain_req_o\[311\]
       }
-      1952.0 {
-        drain_req_o\[332\]
+      1783.3 {
+        drain_req_o\[331\]
       }
-      1953.5 {
-        lp_pclr_o\[8\] lp_pclr_o\[14\]
+      1783.6 {
+        drain_req_o\[308\] drain_req_o\[318\]
       }
-      1955.3 {
-        drain_req_o\[6\]
+      1785.2 {
+        drain_req_o\[306\] drain_req_o\[314\]
       }
-      1956.8 {
-        drain_req_o\[330\]
+      1787.2 {
+        drain_req_o\[319\] ret_rset_o\[2\]
       }
-      1959.6 {
-        slot_nonspec_o\[3\] slot_nonspec_o\[5\]
+      1787.6 {
+        drain_req_o\[315\]
       }
-      1960.4 {
-        drain_req_o\[304\]
+      1791.1 {
+        ret_rset_o\[0\]
       }
-      1963.2 {
-        drain_req_o\[320\]
+      1791.8 {
+        drain_req_o\[301\]
       }
-      1963.4 {
-        lp_pclr_o\[17\]
-      }
-      1963.7 {
-        drain_req_o\[9\] drain_req_o\[10\] drain_req_o\[11\] drain_req_o\[326\]
-      }
-      1964.1 {
-        slot_nonspec_o\[0\] slot_nonspec_o\[4\]
-      }
-      1970.4 {
-        drain_req_o\[314\]
-      }
-      1973.6 {
-        drain_req_o\[324\]
-      }
-      1975.3 {
+      1794.6 {
         drain_req_o\[329\]
       }
-      1980.1 {
-        drain_req_o\[313\]
+      1796.6 {
+        drain_req_o\[328\]
       }
-      1982.0 {
-        slot_nonspec_o\[6\]
+      1796.7 {
+        lp_poison_o\[4\]
       }
-      1982.2 {
-        lp_pclr_o\[7\]
+      1797.4 {
+        drain_req_o\[321\]
       }
-      1986.5 {
-        slot_nonspec_o\[7\]
+      1797.5 {
+        lp_poison_o\[5\]
       }
-      1999.7 {
-        fb_rd_req_o\[13\]
+      1798.7 {
+        drain_req_o\[332\]
       }
-      2008.5 {
-        lp_pclr_o\[5\]
+      1800.2 {
+        lp_poison_o\[3\] lp_poison_o\[18\]
       }
-      2012.2 {
-        lp_tag_req_o\[41\]
+      1800.9 {
+        drain_req_o\[305\]
       }
-      2022.6 {
-        own_probe_o\[48\]
+      1801.0 {
+        lp_poison_o\[6\]
       }
-      2031.3 {
-        lp_tag_req_o\[84\]
+      1802.8 {
+        ret_rset_o\[3\]
       }
-      2033.9 {
-        lp_miss_req_o\[195\]
+      1806.1 {
+        lp_poison_o\[16\]
       }
-      2039.5 {
-        lp_pclr_o\[11\]
+      1806.7 {
+        ret_rset_o\[8\] ret_rset_o\[9\]
       }
-      2043.7 {
-        lp_miss_req_o\[198\]
+      1807.0 {
+        lp_poison_o\[17\]
       }
-      2045.2 {
-        fb_rd_req_o\[4\]
+      1810.6 {
+        drain_req_o\[323\] ret_rset_o\[15\] ret_rset_o\[18\] ret_rset_o\[19\]
       }
-      2047.6 {
+      1811.1 {
+        drain_req_o\[304\]
+      }
+      1811.9 {
+        drain_req_o\[307\]
+      }
+      1814.6 {
+        ret_rset_o\[1\] ret_rset_o\[5\] ret_rset_o\[12\] ret_rset_o\[16\] ret_rset_o\[20\]
+        ret_rset_o\[22\]
+      }
+      1815.0 {
+        drain_req_o\[9\]
+      }
+      1817.4 {
+        drain_req_o\[309\]
+      }
+      1818.1 {
+        drain_req_o\[313\] lp_poison_o\[14\] lp_poison_o\[15\]
+      }
+      1818.6 {
+        ret_rset_o\[10\] ret_rset_o\[13\]
+      }
+      1819.1 {
+        drain_req_o\[23\] drain_req_o\[24\] drain_req_o\[36\]
+      }
+      1819.9 {
+        fb_rd_req_o\[8\]
+      }
+      1822.5 {
+        drain_req_o\[303\]
+      }
+      1822.6 {
+        ret_rset_o\[4\] ret_rset_o\[6\] ret_rset_o\[7\] ret_rset_o\[17\]
+      }
+      1826.2 {
+        drain_req_o\[312\]
+      }
+      1826.6 {
+        ret_rset_o\[14\] ret_rset_o\[21\]
+      }
+      1826.9 {
+        lp_poison_o\[8\]
+      }
+      1827.2 {
+        drain_req_o\[32\]
+      }
+      1834.5 {
+        lp_poison_o\[7\] lp_poison_o\[19\]
+      }
+      1835.5 {
+        drain_req_o\[6\] drain_req_o\[12\] drain_req_o\[340\]
+      }
+      1838.3 {
+        lp_pclr_o\[16\]
+      }
+      1840.3 {
+        fb_rd_req_o\[6\]
+      }
+      1842.1 {
+        lp_poison_o\[9\]
+      }
+      1842.7 {
+        drain_req_o\[302\]
+      }
+      1843.8 {
+        drain_req_o\[30\]
+      }
+      1844.0 {
+        lp_poison_o\[20\]
+      }
+      1856.4 {
+        drain_req_o\[15\] drain_req_o\[26\] drain_req_o\[27\] drain_req_o\[28\]
+      }
+      1860.6 {
+        drain_req_o\[7\] drain_req_o\[17\]
+      }
+      1860.8 {
+        fb_rd_req_o\[9\]
+      }
+      1864.0 {
+        lp_pclr_o\[20\]
+      }
+      1864.9 {
+        drain_req_o\[4\] drain_req_o\[10\] drain_req_o\[11\] drain_req_o\[14\] drain_req_o\[20\]
+        drain_req_o\[31\]
+      }
+      1867.2 {
+        lp_pclr_o\[19\]
+      }
+      1869.1 {
+        drain_req_o\[8\]
+      }
+      1870.0 {
+        lp_pclr_o\[18\]
+      }
+      1871.4 {
+        lp_poison_o\[12\] lp_poison_o\[13\]
+      }
+      1873.1 {
+        drain_req_o\[297\]
+      }
+      1874.2 {
         drain_req_o\[296\]
       }
-      2049.6 {
-        lp_poison_o\[21\]
+      1874.7 {
+        drain_req_o\[298\]
       }
-      2050.0 {
-        fb_rd_req_o\[11\]
+      1874.8 {
+        lp_pclr_o\[3\]
       }
-      2052.2 {
-        drain_req_o\[294\]
+      1875.4 {
+        drain_req_o\[300\]
       }
-      2054.5 {
-        lp_miss_req_o\[99\]
+      1877.8 {
+        lp_pclr_o\[8\] lp_pclr_o\[17\]
       }
-      2054.9 {
-        lp_pclr_o\[12\]
+      1878.3 {
+        lp_pclr_o\[9\]
       }
-      2058.5 {
-        lp_miss_req_o\[98\]
+      1880.8 {
+        lp_poison_o\[11\]
       }
-      2059.6 {
-        lp_miss_req_o\[191\]
+      1882.1 {
+        drain_req_o\[5\]
       }
-      2060.4 {
-        lp_pclr_o\[13\]
-      }
-      2061.7 {
-        fb_rd_req_o\[3\]
-      }
-      2065.5 {
-        lp_miss_req_o\[194\]
-      }
-      2065.8 {
-        lp_miss_req_o\[92\] lp_miss_req_o\[95\] lp_miss_req_o\[101\]
-      }
-      2066.2 {
+      1883.2 {
         drain_req_o\[295\]
       }
-      2067.2 {
-        lp_miss_req_o\[185\] lp_miss_req_o\[197\]
+      1885.7 {
+        lp_pclr_o\[6\]
       }
-      2067.4 {
-        lp_miss_req_o\[93\]
+      1886.8 {
+        lp_pclr_o\[4\]
       }
-      2069.8 {
-        lp_miss_req_o\[199\]
+      1888.6 {
+        own_probe_o\[48\]
       }
-      2071.5 {
-        lp_miss_req_o\[87\] lp_miss_req_o\[100\] lp_miss_req_o\[203\]
+      1891.2 {
+        fb_rd_req_o\[1\]
       }
-      2072.9 {
-        fb_rd_req_o\[10\]
+      1894.6 {
+        fb_rd_req_o\[7\]
       }
-      2073.1 {
-        lp_miss_req_o\[90\] lp_miss_req_o\[91\] lp_miss_req_o\[196\]
+      1895.0 {
+        drain_req_o\[299\]
       }
-      2077.3 {
+      1904.1 {
+        drain_req_o\[29\]
+      }
+      1905.9 {
+        drain_req_o\[320\]
+      }
+      1906.1 {
+        fb_rd_req_o\[0\]
+      }
+      1908.5 {
+        drain_req_o\[22\] drain_req_o\[33\]
+      }
+      1913.0 {
+        drain_req_o\[16\] drain_req_o\[18\]
+      }
+      1917.5 {
+        drain_req_o\[25\] drain_req_o\[35\]
+      }
+      1922.0 {
+        drain_req_o\[34\]
+      }
+      1925.4 {
+        lp_poison_o\[1\]
+      }
+      1926.6 {
+        drain_req_o\[13\]
+      }
+      1931.3 {
+        lp_poison_o\[2\]
+      }
+      1934.1 {
+        lp_poison_o\[0\]
+      }
+      1935.7 {
+        drain_req_o\[19\]
+      }
+      1944.9 {
+        drain_req_o\[21\]
+      }
+      1958.6 {
+        lp_pclr_o\[15\]
+      }
+      1958.8 {
+        slot_nonspec_o\[1\]
+      }
+      1967.5 {
+        drain_req_o\[316\]
+      }
+      1970.5 {
+        lp_pclr_o\[14\]
+      }
+      1978.7 {
+        slot_nonspec_o\[5\]
+      }
+      1983.3 {
+        slot_nonspec_o\[2\]
+      }
+      1983.8 {
+        lp_pclr_o\[7\]
+      }
+      1989.8 {
+        lp_miss_req_o\[92\]
+      }
+      1996.0 {
+        lp_miss_req_o\[98\] lp_miss_req_o\[100\]
+      }
+      1998.3 {
+        slot_nonspec_o\[4\]
+      }
+      1999.5 {
+        lp_pclr_o\[5\]
+      }
+      2001.2 {
+        slot_nonspec_o\[7\]
+      }
+      2004.6 {
+        slot_nonspec_o\[6\]
+      }
+      2009.6 {
+        slot_nonspec_o\[3\]
+      }
+      2015.1 {
         lp_miss_req_o\[94\]
       }
-      2077.5 {
-        lp_miss_req_o\[183\] lp_miss_req_o\[201\] lp_miss_req_o\[204\]
+      2019.5 {
+        slot_nonspec_o\[0\]
       }
-      2078.1 {
-        lp_tag_req_o\[35\]
+      2020.1 {
+        lp_miss_req_o\[199\]
       }
-      2080.5 {
-        lp_tag_req_o\[36\]
+      2021.5 {
+        lp_miss_req_o\[87\] lp_miss_req_o\[91\]
       }
-      2080.7 {
-        lp_miss_req_o\[189\]
+      2023.9 {
+        lp_pclr_o\[12\]
       }
-      2082.0 {
-        lp_tag_req_o\[40\]
-      }
-      2083.5 {
-        lp_miss_req_o\[176\] lp_miss_req_o\[187\] lp_miss_req_o\[190\] lp_miss_req_o\[202\]
-      }
-      2084.0 {
-        lp_tag_req_o\[82\]
-      }
-      2084.3 {
-        lp_tag_req_o\[83\]
-      }
-      2085.1 {
-        lp_miss_req_o\[171\] lp_miss_req_o\[192\]
-      }
-      2085.2 {
-        lp_tag_req_o\[38\]
-      }
-      2085.5 {
-        lp_tag_req_o\[37\]
-      }
-      2086.7 {
-        lp_tag_req_o\[81\]
-      }
-      2087.8 {
-        lp_tag_req_o\[79\]
-      }
-      2089.0 {
-        lp_tag_req_o\[39\] lp_tag_req_o\[78\]
-      }
-      2089.6 {
-        lp_miss_req_o\[175\] lp_miss_req_o\[193\]
-      }
-      2092.4 {
-        lp_tag_req_o\[80\]
-      }
-      2094.7 {
+      2025.2 {
         lp_miss_req_o\[96\]
       }
-      2095.7 {
-        lp_miss_req_o\[179\]
+      2025.9 {
+        lp_pclr_o\[13\]
       }
-      2098.8 {
-        lp_miss_req_o\[180\] lp_miss_req_o\[200\]
+      2026.2 {
+        lp_miss_req_o\[84\] lp_miss_req_o\[198\]
       }
-      2100.2 {
-        lp_miss_req_o\[188\]
+      2027.9 {
+        drain_req_o\[294\] lp_miss_req_o\[203\]
       }
-      2101.1 {
-        lp_poison_o\[10\]
+      2028.0 {
+        lp_miss_req_o\[70\] lp_miss_req_o\[71\] lp_miss_req_o\[72\] lp_miss_req_o\[78\]
+        lp_miss_req_o\[80\] lp_miss_req_o\[89\] lp_miss_req_o\[97\] lp_miss_req_o\[99\]
+        lp_miss_req_o\[101\]
       }
-      2101.8 {
-        lp_miss_req_o\[177\] lp_miss_req_o\[184\] lp_miss_req_o\[186\]
+      2029.9 {
+        lp_miss_req_o\[93\]
       }
-      2103.4 {
-        lp_miss_req_o\[173\] lp_miss_req_o\[174\]
+      2034.1 {
+        lp_miss_req_o\[201\]
       }
-      2103.6 {
-        lp_miss_req_o\[97\]
+      2034.5 {
+        lp_miss_req_o\[77\] lp_miss_req_o\[82\] lp_miss_req_o\[85\]
       }
-      2105.0 {
-        lp_miss_req_o\[77\]
+      2040.1 {
+        lp_pclr_o\[11\]
       }
-      2106.5 {
-        lp_miss_req_o\[68\] lp_miss_req_o\[71\] lp_miss_req_o\[73\] lp_miss_req_o\[74\]
-        lp_miss_req_o\[76\] lp_miss_req_o\[80\] lp_miss_req_o\[81\] lp_miss_req_o\[82\]
-        lp_miss_req_o\[83\] lp_miss_req_o\[84\]
+      2041.1 {
+        lp_miss_req_o\[76\] lp_miss_req_o\[88\] lp_miss_req_o\[95\] lp_tag_req_o\[84\]
       }
-      2108.0 {
-        lp_miss_req_o\[72\] lp_miss_req_o\[75\] lp_miss_req_o\[79\] lp_miss_req_o\[85\]
+      2041.8 {
+        lp_tag_req_o\[41\]
       }
-      2112.5 {
-        lp_miss_req_o\[78\] lp_miss_req_o\[86\]
+      2042.9 {
+        lp_miss_req_o\[83\] lp_miss_req_o\[86\]
       }
-      2113.9 {
-        lp_miss_req_o\[70\] lp_miss_req_o\[89\]
+      2047.7 {
+        lp_miss_req_o\[81\]
       }
-      2114.2 {
-        lp_miss_req_o\[172\]
+      2049.5 {
+        lp_miss_req_o\[73\]
       }
-      2120.5 {
-        lp_miss_req_o\[170\] lp_miss_req_o\[182\]
+      2054.3 {
+        lp_miss_req_o\[67\] lp_miss_req_o\[79\]
       }
-      2122.0 {
-        lp_miss_req_o\[178\] lp_miss_req_o\[181\]
+      2056.1 {
+        lp_miss_req_o\[74\]
       }
-      2124.5 {
-        lp_miss_req_o\[88\]
+      2056.4 {
+        lp_poison_o\[21\]
       }
-      2136.1 {
-        lp_pclr_o\[2\]
+      2057.4 {
+        lp_miss_req_o\[192\]
       }
-      2142.7 {
-        lp_pclr_o\[0\]
+      2059.1 {
+        lp_miss_req_o\[191\] lp_miss_req_o\[204\]
       }
-      2151.7 {
-        lp_rd_req_o\[16\]
+      2061.0 {
+        lp_miss_req_o\[75\]
       }
-      2151.8 {
-        fb_rd_req_o\[5\]
+      2062.1 {
+        lp_miss_req_o\[179\] lp_miss_req_o\[188\]
       }
-      2153.9 {
-        lp_pclr_o\[1\]
+      2062.8 {
+        lp_miss_req_o\[68\]
       }
-      2155.2 {
-        lp_miss_req_o\[67\] lp_miss_req_o\[102\]
+      2063.8 {
+        lp_miss_req_o\[170\] lp_miss_req_o\[171\] lp_miss_req_o\[173\] lp_miss_req_o\[174\]
+        lp_miss_req_o\[177\] lp_miss_req_o\[180\] lp_miss_req_o\[181\] lp_miss_req_o\[182\]
+        lp_miss_req_o\[187\] lp_miss_req_o\[190\] lp_miss_req_o\[193\]
       }
-      2156.5 {
+      2065.5 {
+        lp_miss_req_o\[183\] lp_miss_req_o\[184\] lp_miss_req_o\[185\] lp_miss_req_o\[186\]
+      }
+      2070.2 {
+        lp_miss_req_o\[175\] lp_miss_req_o\[189\] lp_miss_req_o\[195\] lp_miss_req_o\[200\]
+        lp_miss_req_o\[202\]
+      }
+      2075.6 {
+        fb_rd_req_o\[11\]
+      }
+      2076.3 {
         lp_miss_req_o\[69\]
       }
-      2159.1 {
-        lp_miss_req_o\[205\]
+      2076.7 {
+        lp_miss_req_o\[196\]
       }
-      2161.3 {
-        fb_rd_req_o\[12\]
+      2081.4 {
+        lp_tag_req_o\[82\]
       }
-      2165.4 {
-        lp_miss_req_o\[166\] lp_miss_req_o\[168\]
+      2082.8 {
+        lp_tag_req_o\[83\]
       }
-      2166.8 {
-        lp_miss_req_o\[167\]
+      2083.1 {
+        lp_miss_req_o\[90\] lp_miss_req_o\[194\] lp_miss_req_o\[197\]
       }
-      2168.2 {
-        lp_miss_req_o\[165\]
+      2084.8 {
+        lp_rd_req_o\[24\]
       }
-      2171.9 {
-        txn_ev_o\[17\]
-      }
-      2174.0 {
-        lp_miss_req_o\[66\]
-      }
-      2178.6 {
-        lp_miss_req_o\[169\]
-      }
-      2179.1 {
-        lp_miss_req_o\[63\]
-      }
-      2180.0 {
-        lp_miss_req_o\[163\]
-      }
-      2181.7 {
-        lp_miss_req_o\[62\]
-      }
-      2183.0 {
-        lp_rd_req_o\[2\]
-      }
-      2186.2 {
-        txn_ev_o\[4\]
-      }
-      2186.5 {
-        lp_miss_req_o\[155\]
-      }
-      2186.8 {
-        lp_miss_req_o\[65\]
-      }
-      2188.0 {
+      2086.4 {
         lp_miss_req_o\[164\]
       }
-      2189.4 {
-        lp_miss_req_o\[60\] lp_miss_req_o\[61\]
+      2091.9 {
+        fb_rd_req_o\[10\]
       }
-      2201.4 {
-        lp_miss_req_o\[52\]
+      2093.3 {
+        lp_tag_req_o\[39\]
       }
-      2208.7 {
-        lp_miss_req_o\[64\] lp_rd_req_o\[8\] lp_rd_req_o\[21\] lp_rd_req_o\[25\]
+      2095.0 {
+        lp_miss_req_o\[205\]
       }
-      2215.3 {
-        lp_rd_req_o\[10\] lp_rd_req_o\[11\] lp_rd_req_o\[12\] lp_rd_req_o\[20\] lp_rd_req_o\[26\]
+      2095.9 {
+        lp_tag_req_o\[40\]
       }
-      2221.9 {
-        lp_rd_req_o\[7\] lp_rd_req_o\[9\] lp_rd_req_o\[22\]
+      2096.8 {
+        fb_rd_req_o\[4\]
       }
-      2228.5 {
-        lp_rd_req_o\[23\]
+      2099.7 {
+        fb_rd_req_o\[3\]
       }
-      2235.1 {
-        lp_rd_req_o\[6\] lp_rd_req_o\[24\]
+      2105.9 {
+        lp_tag_req_o\[80\]
       }
-      2348.7 {
-        scrub_req_o\[43\]
+      2107.1 {
+        lp_tag_req_o\[38\]
       }
-      2350.3 {
-        scrub_req_o\[30\]
+      2108.4 {
+        lp_tag_req_o\[81\]
       }
-      2351.1 {
-        scrub_req_o\[25\] scrub_req_o\[35\]
+      2113.2 {
+        lp_tag_req_o\[37\]
       }
-      2351.9 {
-        scrub_req_o\[41\]
+      2115.5 {
+        lp_miss_req_o\[52\] lp_miss_req_o\[102\] lp_tag_req_o\[36\]
       }
-      2352.6 {
-        scrub_req_o\[12\] scrub_req_o\[21\] scrub_req_o\[44\]
+      2116.2 {
+        lp_miss_req_o\[172\] lp_miss_req_o\[176\] lp_miss_req_o\[178\]
       }
-      2353.5 {
+      2116.7 {
+        lp_tag_req_o\[35\]
+      }
+      2119.5 {
+        lp_poison_o\[10\]
+      }
+      2120.0 {
+        lp_rd_req_o\[16\]
+      }
+      2122.5 {
+        lp_tag_req_o\[79\]
+      }
+      2123.7 {
+        lp_tag_req_o\[78\]
+      }
+      2129.5 {
+        lp_pclr_o\[1\]
+      }
+      2129.7 {
+        lp_miss_req_o\[163\]
+      }
+      2130.4 {
+        lp_miss_req_o\[65\]
+      }
+      2131.2 {
+        lp_miss_req_o\[166\] lp_miss_req_o\[168\]
+      }
+      2132.0 {
+        lp_miss_req_o\[61\] lp_miss_req_o\[62\] lp_miss_req_o\[66\]
+      }
+      2133.6 {
+        lp_miss_req_o\[63\]
+      }
+      2134.4 {
+        lp_rd_req_o\[21\]
+      }
+      2136.7 {
+        lp_miss_req_o\[155\]
+      }
+      2137.6 {
+        lp_miss_req_o\[60\]
+      }
+      2138.0 {
+        lp_pclr_o\[0\] lp_pclr_o\[2\]
+      }
+      2140.0 {
+        fb_rd_req_o\[12\]
+      }
+      2140.7 {
+        lp_miss_req_o\[64\]
+      }
+      2141.7 {
+        lp_rd_req_o\[23\] lp_rd_req_o\[26\]
+      }
+      2144.9 {
+        lp_miss_req_o\[167\]
+      }
+      2148.8 {
+        lp_miss_req_o\[169\]
+      }
+      2149.0 {
+        lp_rd_req_o\[2\]
+      }
+      2153.2 {
+        lp_miss_req_o\[165\]
+      }
+      2156.4 {
+        lp_rd_req_o\[20\] lp_rd_req_o\[25\]
+      }
+      2161.5 {
+        fb_rd_req_o\[5\]
+      }
+      2163.8 {
+        lp_rd_req_o\[7\] lp_rd_req_o\[8\] lp_rd_req_o\[10\] lp_rd_req_o\[11\] lp_rd_req_o\[12\]
+        lp_rd_req_o\[22\]
+      }
+      2171.3 {
+        lp_rd_req_o\[6\] lp_rd_req_o\[9\]
+      }
+      2187.2 {
+        txn_ev_o\[17\]
+      }
+      2193.7 {
+        txn_ev_o\[4\]
+      }
+      2334.0 {
         scrub_req_o\[45\]
       }
-      2354.2 {
-        scrub_req_o\[18\] scrub_req_o\[27\] scrub_req_o\[37\]
+      2334.9 {
+        scrub_req_o\[43\]
       }
-      2355.0 {
-        scrub_req_o\[32\]
+      2342.5 {
+        scrub_req_o\[30\] scrub_req_o\[35\]
       }
-      2356.5 {
-        err_o\[0\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\] err_o\[9\]
-        err_o\[10\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\]
-        err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\]
-        err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\]
-        err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\]
-        err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\]
-        err_o\[47\] err_o\[48\] err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[54\]
-        err_o\[55\] err_o\[56\] err_o\[57\] scrub_req_o\[40\]
+      2344.9 {
+        scrub_req_o\[27\]
       }
-      2357.3 {
-        scrub_req_o\[34\]
+      2346.5 {
+        scrub_req_o\[12\] scrub_req_o\[31\]
       }
-      2358.8 {
-        scrub_req_o\[15\] scrub_req_o\[28\] scrub_req_o\[42\]
+      2347.3 {
+        scrub_req_o\[44\]
       }
-      2359.5 {
-        scrub_req_o\[16\] scrub_req_o\[29\]
-      }
-      2360.2 {
-        scrub_req_o\[14\] scrub_req_o\[19\] scrub_req_o\[33\]
-      }
-      2361.0 {
-        scrub_req_o\[31\]
-      }
-      2361.7 {
-        scrub_req_o\[11\] scrub_req_o\[36\] scrub_req_o\[38\]
-      }
-      2362.4 {
+      2348.1 {
         scrub_req_o\[20\]
       }
-      2363.7 {
-        err_o\[1\] err_o\[2\] err_o\[11\] err_o\[18\] err_o\[53\]
+      2348.9 {
+        scrub_req_o\[21\] scrub_req_o\[32\] scrub_req_o\[39\]
       }
-      2364.6 {
-        scrub_req_o\[13\] scrub_req_o\[24\] scrub_req_o\[26\] scrub_req_o\[39\]
+      2349.7 {
+        scrub_req_o\[15\] scrub_req_o\[18\] scrub_req_o\[28\] scrub_req_o\[34\] scrub_req_o\[36\]
+        scrub_req_o\[37\] scrub_req_o\[38\] scrub_req_o\[40\]
       }
-      2368.8 {
-        scrub_req_o\[23\]
+      2351.2 {
+        scrub_req_o\[11\] scrub_req_o\[25\] scrub_req_o\[41\]
       }
-      2370.1 {
+      2352.0 {
+        scrub_req_o\[14\] scrub_req_o\[16\] scrub_req_o\[24\]
+      }
+      2352.8 {
+        scrub_req_o\[19\]
+      }
+      2353.5 {
+        scrub_req_o\[33\]
+      }
+      2354.3 {
+        scrub_req_o\[29\]
+      }
+      2355.8 {
         scrub_req_o\[17\]
       }
-      2371.5 {
-        scrub_req_o\[22\]
+      2356.5 {
+        scrub_req_o\[23\]
       }
-      2391.1 {
-        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[6\] scrub_req_o\[7\] scrub_req_o\[8\]
-        scrub_req_o\[9\] scrub_req_o\[10\] scrub_req_o\[46\]
+      2357.2 {
+        scrub_req_o\[42\]
+      }
+      2358.0 {
+        scrub_req_o\[13\] scrub_req_o\[22\]
+      }
+      2358.7 {
+        scrub_req_o\[26\]
+      }
+      2361.7 {
+        scrub_req_o\[46\]
+      }
+      2362.0 {
+        err_o\[1\] err_o\[2\] err_o\[3\] err_o\[5\] err_o\[6\] err_o\[17\] err_o\[36\] err_o\[37\]
+        err_o\[41\] err_o\[48\] err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[54\]
+        err_o\[55\] err_o\[56\] err_o\[57\]
+      }
+      2368.9 {
+        err_o\[0\] err_o\[4\] err_o\[7\] err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\]
+        err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[18\] err_o\[19\] err_o\[20\]
+        err_o\[21\] err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[26\] err_o\[27\]
+        err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\]
+        err_o\[35\] err_o\[38\] err_o\[39\] err_o\[40\] err_o\[42\] err_o\[43\] err_o\[44\]
+        err_o\[45\] err_o\[46\] err_o\[47\] err_o\[53\]
+      }
+      2373.2 {
+        scrub_req_o\[5\]
+      }
+      2373.8 {
+        scrub_req_o\[7\]
+      }
+      2376.9 {
+        scrub_req_o\[8\]
+      }
+      2377.5 {
+        scrub_req_o\[4\] scrub_req_o\[9\] scrub_req_o\[10\]
+      }
+      2380.4 {
+        scrub_req_o\[6\]
       }
       2604.0 {
         err_o\[58\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[8\] ev_o\[9\]
@@ -6403,2051 +6576,2174 @@ set port_budgets {
         inst_rd_i\[1\] inst_rd_i\[2\] unc_st_i\[1\] unc_st_i\[3\] unc_st_i\[76\] unc_st_i\[77\]
         unc_st_i\[78\]
       }
-      253.4 {
-        rs_track_i
-      }
-      303.3 {
+      321.3 {
         txn_i\[7\] txn_i\[18\]
       }
-      358.3 {
-        txn_i\[21\]
-      }
-      367.0 {
+      369.6 {
         inst_done_i\[56\]
       }
-      367.5 {
+      370.3 {
         inst_done_i\[55\]
       }
-      368.7 {
-        inst_done_i\[53\]
-      }
-      369.6 {
+      374.8 {
         inst_done_i\[54\]
       }
-      379.2 {
+      379.5 {
+        inst_done_i\[53\]
+      }
+      395.2 {
+        rdat_i\[259\]
+      }
+      398.7 {
         txn_i\[10\]
       }
-      390.2 {
-        rdat_i\[259\] rdat_i\[260\]
-      }
-      404.1 {
+      404.0 {
         cfg_i\[4\]
       }
-      425.0 {
-        rdat_i\[264\] rdat_i\[265\]
+      408.3 {
+        txn_i\[21\]
       }
-      434.7 {
-        txn_i\[19\]
+      410.5 {
+        rdat_i\[260\]
       }
-      448.1 {
+      419.7 {
         txn_i\[8\]
       }
-      472.0 {
-        rdat_i\[261\]
+      435.9 {
+        txn_i\[19\]
       }
-      485.0 {
-        rdat_i\[262\] rdat_i\[263\]
-      }
-      521.9 {
+      450.5 {
         inst_done_i\[57\]
       }
-      525.5 {
-        lp_miss_req_i\[64\]
+      469.5 {
+        rdat_i\[264\]
       }
-      527.0 {
+      483.1 {
+        rdat_i\[265\]
+      }
+      484.6 {
         evict_i\[577\]
       }
-      532.8 {
-        lp_miss_req_i\[52\]
+      490.9 {
+        rdat_i\[261\]
       }
-      544.8 {
-        lp_miss_req_i\[60\] lp_miss_req_i\[61\]
-      }
-      546.2 {
-        lp_miss_req_i\[164\]
-      }
-      547.4 {
-        lp_miss_req_i\[65\]
-      }
-      547.7 {
-        lp_miss_req_i\[155\]
-      }
-      552.5 {
-        lp_miss_req_i\[62\]
-      }
-      554.2 {
-        lp_miss_req_i\[163\]
-      }
-      555.1 {
-        lp_miss_req_i\[63\]
-      }
-      555.6 {
-        lp_miss_req_i\[169\]
-      }
-      560.2 {
-        lp_miss_req_i\[66\]
-      }
-      562.3 {
-        rsp_i\[3\]
-      }
-      566.0 {
-        lp_miss_req_i\[165\]
-      }
-      567.4 {
-        lp_miss_req_i\[167\]
-      }
-      568.8 {
-        lp_miss_req_i\[166\] lp_miss_req_i\[168\]
-      }
-      572.9 {
-        fb_rd_req_i\[12\]
-      }
-      575.1 {
-        lp_miss_req_i\[205\]
-      }
-      577.7 {
-        lp_miss_req_i\[69\]
-      }
-      579.0 {
-        lp_miss_req_i\[67\] lp_miss_req_i\[102\]
-      }
-      582.4 {
-        fb_rd_req_i\[5\]
-      }
-      585.3 {
-        rsp_i\[0\]
-      }
-      587.8 {
+      520.4 {
         inst_done_i\[3\]
       }
-      599.7 {
-        rsp_i\[1\]
+      524.8 {
+        rdat_i\[262\]
       }
-      609.7 {
-        lp_miss_req_i\[88\]
+      525.7 {
+        rdat_i\[263\]
       }
-      612.2 {
-        lp_miss_req_i\[178\] lp_miss_req_i\[181\]
+      572.7 {
+        fb_rd_req_i\[5\]
       }
-      613.7 {
-        lp_miss_req_i\[170\] lp_miss_req_i\[182\]
+      579.4 {
+        rsp_i\[0\]
       }
-      614.9 {
-        evict_i\[522\]
+      581.0 {
+        lp_miss_req_i\[165\]
       }
-      619.7 {
-        cfg_i\[11\]
+      585.4 {
+        lp_miss_req_i\[169\] m_query_i\[3\]
       }
-      619.8 {
-        evict_i\[546\] evict_i\[558\] evict_i\[572\]
+      587.4 {
+        evict_i\[522\] evict_i\[546\]
       }
-      620.0 {
-        lp_miss_req_i\[172\]
+      589.3 {
+        lp_miss_req_i\[167\]
       }
-      620.3 {
-        lp_miss_req_i\[70\] lp_miss_req_i\[89\]
+      589.9 {
+        rsp_i\[3\]
       }
-      621.7 {
-        lp_miss_req_i\[78\] lp_miss_req_i\[86\]
+      593.2 {
+        m_query_i\[6\]
       }
-      622.4 {
-        cfg_i\[10\]
+      593.5 {
+        lp_miss_req_i\[64\]
       }
-      624.7 {
-        evict_i\[1\]
+      594.2 {
+        fb_rd_req_i\[12\]
       }
-      626.2 {
-        lp_miss_req_i\[72\] lp_miss_req_i\[75\] lp_miss_req_i\[79\] lp_miss_req_i\[85\]
+      596.6 {
+        lp_miss_req_i\[60\]
       }
-      627.7 {
-        lp_miss_req_i\[68\] lp_miss_req_i\[71\] lp_miss_req_i\[73\] lp_miss_req_i\[74\]
-        lp_miss_req_i\[76\] lp_miss_req_i\[80\] lp_miss_req_i\[81\] lp_miss_req_i\[82\]
-        lp_miss_req_i\[83\] lp_miss_req_i\[84\]
+      597.5 {
+        lp_miss_req_i\[155\]
       }
-      629.2 {
-        lp_miss_req_i\[77\]
+      597.6 {
+        evict_i\[543\] evict_i\[547\] evict_i\[552\] evict_i\[553\] evict_i\[557\] evict_i\[560\]
+        evict_i\[566\] evict_i\[569\] evict_i\[572\] evict_i\[573\] evict_i\[576\]
       }
-      629.6 {
-        evict_i\[560\]
+      600.6 {
+        lp_miss_req_i\[63\]
       }
-      630.6 {
-        lp_miss_req_i\[97\]
+      601.0 {
+        m_query_i\[4\] m_query_i\[5\]
       }
-      630.8 {
-        lp_miss_req_i\[173\] lp_miss_req_i\[174\]
+      602.2 {
+        lp_miss_req_i\[61\] lp_miss_req_i\[62\] lp_miss_req_i\[66\]
       }
-      632.4 {
-        lp_miss_req_i\[177\] lp_miss_req_i\[184\] lp_miss_req_i\[186\]
+      602.7 {
+        evict_i\[549\] evict_i\[554\] evict_i\[555\] evict_i\[556\]
       }
-      634.0 {
-        lp_miss_req_i\[188\]
+      603.0 {
+        lp_miss_req_i\[166\] lp_miss_req_i\[168\]
       }
-      635.4 {
-        lp_miss_req_i\[180\] lp_miss_req_i\[200\]
+      603.8 {
+        lp_miss_req_i\[65\]
       }
-      635.8 {
+      604.5 {
+        lp_miss_req_i\[163\]
+      }
+      607.4 {
         evict_i\[521\]
       }
-      638.5 {
-        lp_miss_req_i\[179\]
+      608.7 {
+        m_query_i\[2\]
       }
-      639.3 {
-        evict_i\[550\] evict_i\[561\] evict_i\[567\] evict_i\[570\] rdat_i\[258\]
+      612.9 {
+        evict_i\[542\] evict_i\[545\] evict_i\[548\] evict_i\[559\] evict_i\[567\] evict_i\[568\]
+        evict_i\[571\] evict_i\[574\]
       }
-      639.5 {
-        lp_miss_req_i\[96\]
+      616.3 {
+        m_query_i\[0\] m_query_i\[1\]
       }
-      644.2 {
-        evict_i\[551\] evict_i\[556\] evict_i\[557\] evict_i\[559\] evict_i\[562\] evict_i\[569\]
+      617.9 {
+        evict_i\[0\] evict_i\[1\] evict_i\[570\]
       }
-      644.6 {
-        lp_miss_req_i\[175\] lp_miss_req_i\[193\]
+      618.0 {
+        lp_miss_req_i\[172\] lp_miss_req_i\[176\] lp_miss_req_i\[178\]
       }
-      644.7 {
-        txn_i\[20\]
+      618.7 {
+        lp_miss_req_i\[52\] lp_miss_req_i\[102\]
       }
-      645.5 {
-        cfg_i\[12\]
+      619.9 {
+        rsp_i\[1\]
       }
-      649.0 {
-        evict_i\[542\] evict_i\[543\] evict_i\[544\] evict_i\[545\] evict_i\[547\] evict_i\[548\]
-        evict_i\[549\] evict_i\[552\] evict_i\[553\] evict_i\[554\] evict_i\[555\] evict_i\[563\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[568\] evict_i\[571\] evict_i\[573\]
-        evict_i\[574\] evict_i\[575\] evict_i\[576\]
+      622.9 {
+        evict_i\[544\] evict_i\[550\] evict_i\[558\] evict_i\[561\] evict_i\[562\] evict_i\[563\]
+        evict_i\[565\] evict_i\[575\]
       }
-      649.1 {
-        lp_miss_req_i\[171\] lp_miss_req_i\[192\]
-      }
-      650.7 {
-        lp_miss_req_i\[176\] lp_miss_req_i\[187\] lp_miss_req_i\[190\] lp_miss_req_i\[202\]
-      }
-      653.5 {
-        lp_miss_req_i\[189\]
-      }
-      654.9 {
-        txn_i\[9\]
-      }
-      656.7 {
-        lp_miss_req_i\[183\] lp_miss_req_i\[201\] lp_miss_req_i\[204\]
-      }
-      656.9 {
-        lp_miss_req_i\[94\]
-      }
-      661.1 {
-        lp_miss_req_i\[90\] lp_miss_req_i\[91\] lp_miss_req_i\[196\]
-      }
-      661.3 {
-        fb_rd_req_i\[10\]
-      }
-      662.7 {
-        lp_miss_req_i\[87\] lp_miss_req_i\[100\] lp_miss_req_i\[203\]
-      }
-      663.3 {
-        evict_i\[0\]
-      }
-      664.4 {
-        lp_miss_req_i\[199\]
-      }
-      666.8 {
-        lp_miss_req_i\[93\]
-      }
-      667.0 {
-        lp_miss_req_i\[185\] lp_miss_req_i\[197\]
-      }
-      668.0 {
-        evict_i\[536\]
-      }
-      668.4 {
-        lp_miss_req_i\[92\] lp_miss_req_i\[95\] lp_miss_req_i\[101\]
-      }
-      668.7 {
-        lp_miss_req_i\[194\]
-      }
-      672.5 {
-        fb_rd_req_i\[3\]
-      }
-      672.7 {
-        evict_i\[538\] evict_i\[540\] evict_i\[541\]
-      }
-      674.6 {
-        lp_miss_req_i\[191\]
-      }
-      675.7 {
-        lp_miss_req_i\[98\]
-      }
-      677.3 {
-        evict_i\[535\] evict_i\[537\] evict_i\[539\]
-      }
-      678.3 {
-        rsp_i\[5\]
-      }
-      678.6 {
+      624.3 {
         evict_i\[524\]
       }
-      679.7 {
-        lp_miss_req_i\[99\]
+      628.9 {
+        rsp_i\[5\]
       }
-      684.2 {
-        fb_rd_req_i\[11\]
-      }
-      685.9 {
-        cfg_i\[13\]
-      }
-      689.0 {
-        fb_rd_req_i\[4\]
-      }
-      690.5 {
-        lp_miss_req_i\[198\] rdat_i\[266\]
-      }
-      692.3 {
-        rsp_i\[2\]
-      }
-      700.3 {
-        lp_miss_req_i\[195\]
-      }
-      705.7 {
-        rsp_i\[6\]
-      }
-      706.1 {
+      629.7 {
         evict_i\[523\]
       }
-      712.5 {
-        inst_done_i\[52\]
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
       }
-      714.0 {
-        cfg_i\[14\]
+      632.8 {
+        evict_i\[564\]
       }
-      734.5 {
-        fb_rd_req_i\[13\]
+      634.5 {
+        fb_rd_req_i\[3\]
       }
-      755.1 {
-        inst_done_i\[49\]
+      637.4 {
+        fb_rd_req_i\[4\]
       }
-      755.5 {
+      637.8 {
+        evict_i\[551\]
+      }
+      639.2 {
+        lp_miss_req_i\[205\]
+      }
+      642.3 {
+        fb_rd_req_i\[10\]
+      }
+      647.8 {
+        lp_miss_req_i\[164\]
+      }
+      649.9 {
+        txn_i\[9\]
+      }
+      651.1 {
+        lp_miss_req_i\[90\] lp_miss_req_i\[194\] lp_miss_req_i\[197\]
+      }
+      652.4 {
+        evict_i\[541\]
+      }
+      653.3 {
+        cfg_i\[12\]
+      }
+      654.1 {
         inst_rd_i\[0\]
       }
-      763.0 {
-        inst_rd_i\[3\] inst_rd_i\[4\] inst_rd_i\[5\]
+      657.3 {
+        evict_i\[536\]
       }
-      765.4 {
-        inst_done_i\[48\] inst_done_i\[50\]
+      657.5 {
+        lp_miss_req_i\[196\]
       }
-      776.1 {
-        inst_done_i\[51\]
+      657.9 {
+        lp_miss_req_i\[69\]
       }
-      787.3 {
-        fb_rd_req_i\[0\]
+      658.6 {
+        fb_rd_req_i\[11\]
       }
-      800.3 {
-        cfg_i\[22\]
+      662.1 {
+        evict_i\[535\] evict_i\[537\] evict_i\[538\] evict_i\[540\]
       }
-      804.5 {
-        txn_i\[17\]
+      663.8 {
+        rsp_i\[6\]
       }
-      805.2 {
-        fb_rd_req_i\[6\]
+      664.0 {
+        lp_miss_req_i\[175\] lp_miss_req_i\[189\] lp_miss_req_i\[195\] lp_miss_req_i\[200\]
+        lp_miss_req_i\[202\]
       }
-      807.8 {
-        rsp_i\[4\]
+      666.9 {
+        evict_i\[539\]
       }
-      817.7 {
-        fb_rd_req_i\[8\]
+      668.3 {
+        rdat_i\[258\]
       }
-      818.8 {
-        txn_i\[6\]
+      668.7 {
+        lp_miss_req_i\[183\] lp_miss_req_i\[184\] lp_miss_req_i\[185\] lp_miss_req_i\[186\]
       }
-      823.2 {
-        cfg_i\[21\]
+      670.4 {
+        lp_miss_req_i\[170\] lp_miss_req_i\[171\] lp_miss_req_i\[173\] lp_miss_req_i\[174\]
+        lp_miss_req_i\[177\] lp_miss_req_i\[180\] lp_miss_req_i\[181\] lp_miss_req_i\[182\]
+        lp_miss_req_i\[187\] lp_miss_req_i\[190\] lp_miss_req_i\[193\]
       }
-      829.0 {
-        cfg_i\[20\]
+      671.4 {
+        lp_miss_req_i\[68\]
       }
-      829.1 {
-        fb_rd_req_i\[9\]
+      672.1 {
+        lp_miss_req_i\[179\] lp_miss_req_i\[188\]
       }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\]
+      673.2 {
+        lp_miss_req_i\[75\]
       }
-      847.2 {
-        rst_ni
+      675.1 {
+        lp_miss_req_i\[191\] lp_miss_req_i\[204\]
       }
-      856.1 {
+      675.5 {
         cfg_i\[0\]
       }
-      868.4 {
-        cfg_i\[17\]
+      676.8 {
+        lp_miss_req_i\[192\]
       }
-      870.5 {
+      678.1 {
+        lp_miss_req_i\[74\]
+      }
+      679.9 {
+        lp_miss_req_i\[67\] lp_miss_req_i\[79\]
+      }
+      681.4 {
+        txn_i\[20\]
+      }
+      684.7 {
+        lp_miss_req_i\[73\]
+      }
+      686.5 {
+        lp_miss_req_i\[81\]
+      }
+      691.3 {
+        lp_miss_req_i\[83\] lp_miss_req_i\[86\]
+      }
+      693.1 {
+        lp_miss_req_i\[76\] lp_miss_req_i\[88\] lp_miss_req_i\[95\]
+      }
+      694.3 {
+        cfg_i\[13\]
+      }
+      699.7 {
+        lp_miss_req_i\[77\] lp_miss_req_i\[82\] lp_miss_req_i\[85\]
+      }
+      700.1 {
+        lp_miss_req_i\[201\]
+      }
+      704.3 {
+        lp_miss_req_i\[93\]
+      }
+      706.2 {
+        lp_miss_req_i\[70\] lp_miss_req_i\[71\] lp_miss_req_i\[72\] lp_miss_req_i\[78\]
+        lp_miss_req_i\[80\] lp_miss_req_i\[89\] lp_miss_req_i\[97\] lp_miss_req_i\[99\]
+        lp_miss_req_i\[101\]
+      }
+      706.3 {
+        lp_miss_req_i\[203\]
+      }
+      708.0 {
+        lp_miss_req_i\[84\] lp_miss_req_i\[198\]
+      }
+      709.0 {
+        lp_miss_req_i\[96\]
+      }
+      711.1 {
+        inst_rd_i\[3\] inst_rd_i\[5\]
+      }
+      712.7 {
+        lp_miss_req_i\[87\] lp_miss_req_i\[91\]
+      }
+      714.1 {
+        lp_miss_req_i\[199\]
+      }
+      718.9 {
+        inst_rd_i\[4\]
+      }
+      719.1 {
+        lp_miss_req_i\[94\]
+      }
+      723.1 {
+        rsp_i\[2\]
+      }
+      725.8 {
+        inst_done_i\[48\]
+      }
+      726.6 {
+        cfg_i\[14\]
+      }
+      730.4 {
+        inst_done_i\[49\]
+      }
+      730.5 {
+        rdat_i\[266\]
+      }
+      738.2 {
+        lp_miss_req_i\[98\] lp_miss_req_i\[100\]
+      }
+      744.4 {
+        lp_miss_req_i\[92\]
+      }
+      744.6 {
+        inst_done_i\[52\]
+      }
+      780.4 {
+        inst_done_i\[50\]
+      }
+      795.5 {
+        cfg_i\[20\]
+      }
+      797.1 {
+        inst_done_i\[51\]
+      }
+      810.4 {
+        cfg_i\[21\]
+      }
+      828.1 {
+        fb_rd_req_i\[0\]
+      }
+      829.2 {
+        rsp_i\[4\]
+      }
+      833.6 {
+        txn_i\[6\]
+      }
+      834.2 {
+        cfg_i\[22\]
+      }
+      839.6 {
         fb_rd_req_i\[7\]
       }
-      887.8 {
-        fb_rd_req_i\[2\]
-      }
-      901.1 {
-        cfg_i\[16\]
-      }
-      925.9 {
+      843.0 {
         fb_rd_req_i\[1\]
       }
-      939.3 {
+      858.1 {
+        rst_ni
+      }
+      873.4 {
+        fb_rd_req_i\[9\]
+      }
+      879.3 {
+        cfg_i\[17\]
+      }
+      883.1 {
+        txn_i\[17\]
+      }
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      893.9 {
+        fb_rd_req_i\[6\]
+      }
+      914.3 {
+        fb_rd_req_i\[8\]
+      }
+      930.5 {
+        cfg_i\[16\]
+      }
+      937.3 {
         cfg_i\[15\]
       }
-      946.4 {
-        cfg_i\[6\]
-      }
-      953.7 {
-        cfg_i\[7\]
-      }
-      961.1 {
-        cfg_i\[5\]
-      }
-      967.3 {
-        ntc_marks_i\[4\] ntc_marks_i\[5\]
-      }
-      975.9 {
-        ntc_marks_i\[15\]
-      }
-      976.4 {
+      956.6 {
         cfg_i\[2\]
       }
-      984.2 {
-        ntc_marks_i\[12\] ntc_marks_i\[13\] ntc_marks_i\[14\]
+      958.8 {
+        cfg_i\[6\]
       }
-      992.4 {
-        ntc_marks_i\[6\]
+      966.2 {
+        cfg_i\[7\]
       }
-      1000.3 {
-        cfg_i\[8\]
+      973.7 {
+        cfg_i\[5\]
       }
-      1000.8 {
-        ntc_marks_i\[7\]
+      979.9 {
+        ntc_marks_i\[2\] ntc_marks_i\[3\]
       }
-      1043.4 {
-        cfg_i\[3\]
-      }
-      1047.1 {
-        cfg_i\[9\]
-      }
-      1067.4 {
-        rdat_i\[40\] rdat_i\[42\] rdat_i\[85\] rdat_i\[86\] rdat_i\[94\] rdat_i\[96\] rdat_i\[98\]
-        rdat_i\[102\] rdat_i\[105\] rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[111\]
-        rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[117\] rdat_i\[118\] rdat_i\[119\]
-        rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\] rdat_i\[126\] rdat_i\[129\]
-        rdat_i\[130\] rdat_i\[135\] rdat_i\[140\] rdat_i\[141\] rdat_i\[144\] rdat_i\[146\]
-        rdat_i\[147\] rdat_i\[149\] rdat_i\[150\] rdat_i\[158\] rdat_i\[159\] rdat_i\[162\]
-        rdat_i\[166\] rdat_i\[169\] rdat_i\[171\] rdat_i\[172\] rdat_i\[175\] rdat_i\[177\]
-        rdat_i\[178\] rdat_i\[179\] rdat_i\[181\] rdat_i\[182\] rdat_i\[183\] rdat_i\[184\]
-        rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[190\] rdat_i\[193\] rdat_i\[194\]
-        rdat_i\[197\] rdat_i\[199\] rdat_i\[204\] rdat_i\[205\] rdat_i\[208\] rdat_i\[211\]
-        rdat_i\[213\] rdat_i\[214\] rdat_i\[222\] rdat_i\[223\] rdat_i\[224\] rdat_i\[226\]
-        rdat_i\[230\] rdat_i\[233\] rdat_i\[235\] rdat_i\[236\] rdat_i\[239\] rdat_i\[241\]
-        rdat_i\[242\] rdat_i\[243\] rdat_i\[245\] rdat_i\[246\] rdat_i\[247\] rdat_i\[248\]
-        rdat_i\[249\] rdat_i\[250\] rdat_i\[251\] rdat_i\[254\]
-      }
-      1069.5 {
-        ntc_marks_i\[2\]
-      }
-      1079.0 {
-        rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\] rdat_i\[8\]
-        rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\] rdat_i\[15\]
-        rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\] rdat_i\[22\]
-        rdat_i\[23\] rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\] rdat_i\[28\] rdat_i\[29\]
-        rdat_i\[30\] rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\] rdat_i\[35\] rdat_i\[36\]
-        rdat_i\[37\] rdat_i\[38\] rdat_i\[39\] rdat_i\[41\] rdat_i\[43\] rdat_i\[44\] rdat_i\[45\]
-        rdat_i\[46\] rdat_i\[47\] rdat_i\[48\] rdat_i\[49\] rdat_i\[50\] rdat_i\[51\] rdat_i\[52\]
-        rdat_i\[53\] rdat_i\[54\] rdat_i\[55\] rdat_i\[56\] rdat_i\[57\] rdat_i\[58\] rdat_i\[59\]
-        rdat_i\[60\] rdat_i\[61\] rdat_i\[62\] rdat_i\[63\] rdat_i\[64\] rdat_i\[65\] rdat_i\[66\]
-        rdat_i\[67\] rdat_i\[68\] rdat_i\[69\] rdat_i\[70\] rdat_i\[71\] rdat_i\[72\] rdat_i\[73\]
-        rdat_i\[74\] rdat_i\[75\] rdat_i\[76\] rdat_i\[77\] rdat_i\[78\] rdat_i\[79\] rdat_i\[80\]
-        rdat_i\[81\] rdat_i\[82\] rdat_i\[83\] rdat_i\[84\] rdat_i\[87\] rdat_i\[88\] rdat_i\[89\]
-        rdat_i\[90\] rdat_i\[91\] rdat_i\[92\] rdat_i\[93\] rdat_i\[95\] rdat_i\[97\] rdat_i\[99\]
-        rdat_i\[100\] rdat_i\[101\] rdat_i\[103\] rdat_i\[104\] rdat_i\[106\] rdat_i\[110\]
-        rdat_i\[112\] rdat_i\[116\] rdat_i\[124\] rdat_i\[125\] rdat_i\[127\] rdat_i\[128\]
-        rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[136\] rdat_i\[137\]
-        rdat_i\[138\] rdat_i\[139\] rdat_i\[142\] rdat_i\[143\] rdat_i\[145\] rdat_i\[148\]
-        rdat_i\[151\] rdat_i\[152\] rdat_i\[153\] rdat_i\[154\] rdat_i\[155\] rdat_i\[156\]
-        rdat_i\[157\] rdat_i\[160\] rdat_i\[161\] rdat_i\[163\] rdat_i\[164\] rdat_i\[165\]
-        rdat_i\[167\] rdat_i\[168\] rdat_i\[170\] rdat_i\[173\] rdat_i\[174\] rdat_i\[176\]
-        rdat_i\[180\] rdat_i\[188\] rdat_i\[189\] rdat_i\[191\] rdat_i\[192\] rdat_i\[195\]
-        rdat_i\[196\] rdat_i\[198\] rdat_i\[200\] rdat_i\[201\] rdat_i\[202\] rdat_i\[203\]
-        rdat_i\[206\] rdat_i\[207\] rdat_i\[209\] rdat_i\[210\] rdat_i\[212\] rdat_i\[215\]
-        rdat_i\[216\] rdat_i\[217\] rdat_i\[218\] rdat_i\[219\] rdat_i\[220\] rdat_i\[221\]
-        rdat_i\[225\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\] rdat_i\[231\] rdat_i\[232\]
-        rdat_i\[234\] rdat_i\[237\] rdat_i\[238\] rdat_i\[240\] rdat_i\[244\] rdat_i\[252\]
-        rdat_i\[253\] rdat_i\[255\] rdat_i\[256\] rdat_i\[257\]
-      }
-      1080.1 {
-        ntc_marks_i\[0\] ntc_marks_i\[1\] ntc_marks_i\[3\] ntc_marks_i\[8\] ntc_marks_i\[9\]
-      }
-      1087.4 {
-        ntc_marks_i\[11\]
-      }
-      1098.0 {
+      988.7 {
         ntc_marks_i\[10\]
       }
-      1115.5 {
-        inst_done_i\[4\]
+      997.1 {
+        ntc_marks_i\[0\] ntc_marks_i\[8\] ntc_marks_i\[9\]
       }
-      1121.9 {
-        inst_done_i\[5\]
+      1005.4 {
+        ntc_marks_i\[11\]
       }
-      1139.8 {
-        lp_miss_go_i\[0\]
-      }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1181.9 {
+      1008.9 {
         srsp_ready_i
       }
-      1208.9 {
-        txn_i\[13\]
-      }
-      1210.3 {
-        txn_i\[12\]
-      }
-      1211.6 {
-        lp_miss_go_i\[1\]
-      }
-      1218.9 {
-        cfg_i\[1\]
-      }
-      1232.1 {
-        txn_i\[4\]
-      }
-      1236.4 {
-        txn_i\[14\]
-      }
-      1247.6 {
-        txn_i\[15\]
-      }
-      1250.4 {
-        evict_i\[516\]
-      }
-      1269.1 {
-        evict_i\[514\] evict_i\[515\]
-      }
-      1271.9 {
-        txn_i\[3\]
-      }
-      1283.1 {
-        txn_i\[2\]
-      }
-      1283.8 {
-        unc_st_valid_i
-      }
-      1328.8 {
-        rdat_valid_i
-      }
-      1358.4 {
-        cfg_i\[24\] txn_i\[5\] txn_i\[16\]
-      }
-      1376.4 {
-        cfg_i\[23\]
-      }
-      1443.9 {
-        lp_miss_req_i\[3\] lp_miss_req_i\[105\] probe_rsp_i\[5\] probe_rsp_i\[6\] probe_rsp_i\[8\]
-      }
-      1459.7 {
-        lp_miss_req_i\[4\] probe_rsp_i\[7\]
-      }
-      1475.1 {
-        lp_miss_req_i\[106\] probe_rsp_i\[9\]
-      }
-      1490.1 {
-        lp_miss_req_i\[2\]
-      }
-      1504.8 {
-        lp_miss_req_i\[5\] lp_miss_req_i\[107\]
-      }
-      1513.0 {
-        evict_i\[6\] evict_i\[9\] evict_i\[14\] evict_i\[18\] evict_i\[22\] evict_i\[33\]
-        evict_i\[34\] evict_i\[36\] evict_i\[37\] evict_i\[38\] evict_i\[51\] evict_i\[57\]
-        evict_i\[65\] evict_i\[67\] evict_i\[76\] evict_i\[80\] evict_i\[82\]
-      }
-      1519.1 {
-        probe_rsp_i\[10\]
-      }
-      1533.1 {
-        probe_rsp_i\[11\]
-      }
-      1540.4 {
-        evict_i\[48\] evict_i\[69\] evict_i\[74\] evict_i\[83\] evict_i\[86\] evict_i\[90\]
-        evict_i\[96\] evict_i\[98\] evict_i\[105\] evict_i\[111\] evict_i\[115\] evict_i\[126\]
-        evict_i\[129\] evict_i\[138\] evict_i\[149\] evict_i\[150\] evict_i\[159\] evict_i\[161\]
-        evict_i\[172\] evict_i\[180\] evict_i\[187\] evict_i\[189\] evict_i\[200\] evict_i\[204\]
-        evict_i\[217\] evict_i\[221\] evict_i\[225\] evict_i\[234\] evict_i\[245\] evict_i\[252\]
-        evict_i\[253\] evict_i\[254\]
-      }
-      1543.3 {
-        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
-      }
-      1545.7 {
-        wb_srch_hit_i\[2\]
-      }
-      1546.7 {
-        lp_miss_req_i\[109\] probe_rsp_i\[12\]
-      }
-      1549.1 {
-        slot_done_i\[1\]
-      }
-      1549.3 {
-        evict_i\[93\] evict_i\[99\] evict_i\[100\] evict_i\[106\] evict_i\[114\] evict_i\[116\]
-        evict_i\[120\] evict_i\[130\] evict_i\[131\] evict_i\[132\] evict_i\[139\] evict_i\[142\]
-        evict_i\[145\] evict_i\[146\] evict_i\[148\] evict_i\[156\] evict_i\[165\] evict_i\[171\]
-        evict_i\[179\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[190\] evict_i\[198\]
-        evict_i\[214\] evict_i\[215\] evict_i\[227\] evict_i\[229\] evict_i\[257\]
-      }
-      1558.0 {
-        evict_i\[20\] evict_i\[117\] evict_i\[168\] evict_i\[188\] evict_i\[239\] evict_i\[241\]
-      }
-      1560.0 {
-        lp_miss_req_i\[108\]
-      }
-      1573.5 {
-        slot_done_i\[3\]
-      }
-      1576.2 {
-        slot_done_i\[0\]
-      }
-      1583.4 {
-        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[7\] evict_i\[8\] evict_i\[10\]
-        evict_i\[11\] evict_i\[12\] evict_i\[13\] evict_i\[15\] evict_i\[16\] evict_i\[17\]
-        evict_i\[19\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[25\] evict_i\[26\]
-        evict_i\[27\] evict_i\[28\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\]
-        evict_i\[35\] evict_i\[39\] evict_i\[40\] evict_i\[41\] evict_i\[42\] evict_i\[43\]
-        evict_i\[44\] evict_i\[45\] evict_i\[46\] evict_i\[47\] evict_i\[49\] evict_i\[50\]
-        evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[55\] evict_i\[56\] evict_i\[58\]
-        evict_i\[59\] evict_i\[60\] evict_i\[61\] evict_i\[62\] evict_i\[63\] evict_i\[64\]
-        evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\] evict_i\[72\] evict_i\[73\]
-        evict_i\[75\] evict_i\[77\] evict_i\[78\] evict_i\[79\] evict_i\[81\] evict_i\[84\]
-        evict_i\[85\] evict_i\[87\] evict_i\[88\] evict_i\[89\] evict_i\[91\] evict_i\[92\]
-        evict_i\[94\] evict_i\[95\] evict_i\[97\] evict_i\[101\] evict_i\[102\] evict_i\[103\]
-        evict_i\[104\] evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[110\] evict_i\[112\]
-        evict_i\[113\] evict_i\[118\] evict_i\[119\] evict_i\[121\] evict_i\[122\] evict_i\[123\]
-        evict_i\[124\] evict_i\[125\] evict_i\[127\] evict_i\[128\] evict_i\[133\] evict_i\[134\]
-        evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[140\] evict_i\[141\] evict_i\[143\]
-        evict_i\[144\] evict_i\[147\] evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[154\]
-        evict_i\[155\] evict_i\[157\] evict_i\[158\] evict_i\[160\] evict_i\[162\] evict_i\[163\]
-        evict_i\[164\] evict_i\[166\] evict_i\[167\] evict_i\[169\] evict_i\[170\] evict_i\[173\]
-        evict_i\[174\] evict_i\[175\] evict_i\[176\] evict_i\[177\] evict_i\[178\] evict_i\[181\]
-        evict_i\[182\] evict_i\[186\] evict_i\[191\] evict_i\[192\] evict_i\[193\] evict_i\[194\]
-        evict_i\[195\] evict_i\[196\] evict_i\[197\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[203\] evict_i\[205\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
-        evict_i\[210\] evict_i\[211\] evict_i\[212\] evict_i\[213\] evict_i\[216\] evict_i\[218\]
-        evict_i\[219\] evict_i\[220\] evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[226\]
-        evict_i\[228\] evict_i\[230\] evict_i\[231\] evict_i\[232\] evict_i\[233\] evict_i\[235\]
-        evict_i\[236\] evict_i\[237\] evict_i\[238\] evict_i\[240\] evict_i\[242\] evict_i\[243\]
-        evict_i\[244\] evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\]
-        evict_i\[251\] evict_i\[255\] evict_i\[256\]
-      }
-      1585.8 {
-        lp_miss_req_i\[1\] lp_miss_req_i\[6\]
-      }
-      1589.3 {
-        slot_done_i\[2\]
-      }
-      1590.5 {
-        wdat_ready_i
-      }
-      1598.2 {
-        probe_rsp_i\[0\] probe_rsp_i\[51\]
-      }
-      1599.8 {
-        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
-      }
-      1604.0 {
-        ntc_next_id_i\[1\]
-      }
-      1605.7 {
-        req_ready_i
-      }
-      1607.0 {
-        rsp_valid_i
-      }
-      1610.4 {
-        lp_miss_req_i\[104\] probe_rsp_i\[14\]
-      }
-      1613.5 {
-        ntc_next_id_i\[2\]
-      }
-      1617.4 {
-        inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
-        inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
-        inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
-        inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
-        inst_done_i\[46\]
-      }
-      1622.3 {
-        probe_rsp_i\[15\]
-      }
-      1633.9 {
-        probe_rsp_i\[26\]
-      }
-      1634.5 {
-        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
-        inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
-        lp_miss_req_i\[54\] lp_miss_req_i\[55\] lp_miss_req_i\[56\] lp_miss_req_i\[57\]
-        lp_miss_req_i\[58\] lp_miss_req_i\[59\] lp_miss_req_i\[157\] lp_miss_req_i\[158\]
-        lp_miss_req_i\[161\] lp_miss_req_i\[162\]
-      }
-      1645.3 {
-        lp_miss_req_i\[110\] probe_rsp_i\[17\] probe_rsp_i\[19\] probe_rsp_i\[20\] probe_rsp_i\[21\]
-        probe_rsp_i\[24\] probe_rsp_i\[27\] probe_rsp_i\[28\] probe_rsp_i\[30\] probe_rsp_i\[32\]
-        probe_rsp_i\[33\] probe_rsp_i\[34\] probe_rsp_i\[35\] probe_rsp_i\[36\] probe_rsp_i\[37\]
-        probe_rsp_i\[38\] probe_rsp_i\[39\] probe_rsp_i\[40\] probe_rsp_i\[42\] probe_rsp_i\[44\]
-        probe_rsp_i\[46\] probe_rsp_i\[47\] probe_rsp_i\[48\] probe_rsp_i\[49\] probe_rsp_i\[50\]
-      }
-      1651.0 {
-        lp_miss_req_i\[159\]
-      }
-      1656.4 {
-        probe_rsp_i\[16\] probe_rsp_i\[18\] probe_rsp_i\[22\] probe_rsp_i\[23\] probe_rsp_i\[25\]
-        probe_rsp_i\[29\] probe_rsp_i\[31\] probe_rsp_i\[41\] probe_rsp_i\[43\]
-      }
-      1667.1 {
-        inst_done_i\[7\] inst_done_i\[12\] lp_miss_req_i\[160\]
-      }
-      1667.3 {
-        probe_rsp_i\[45\]
-      }
-      1667.5 {
-        ntc_next_id_i\[0\]
-      }
-      1688.5 {
-        probe_rsp_i\[13\]
-      }
-      1697.7 {
-        probe_rsp_i\[4\]
-      }
-      1698.7 {
-        lp_miss_req_i\[9\] lp_miss_req_i\[111\]
-      }
-      1727.7 {
-        unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[86\] unc_st_i\[87\] unc_st_i\[88\] unc_st_i\[89\]
-        unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[103\] unc_st_i\[108\] unc_st_i\[109\]
-        unc_st_i\[110\] unc_st_i\[114\] unc_st_i\[116\] unc_st_i\[118\]
-      }
-      1733.6 {
-        unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[94\] unc_st_i\[98\] unc_st_i\[99\] unc_st_i\[105\]
-        unc_st_i\[106\] unc_st_i\[107\] unc_st_i\[112\] unc_st_i\[122\] unc_st_i\[123\]
-      }
-      1739.5 {
-        unc_st_i\[83\] unc_st_i\[92\] unc_st_i\[93\] unc_st_i\[97\] unc_st_i\[100\] unc_st_i\[101\]
-        unc_st_i\[102\] unc_st_i\[104\] unc_st_i\[111\] unc_st_i\[113\] unc_st_i\[115\]
-        unc_st_i\[117\] unc_st_i\[119\] unc_st_i\[120\] unc_st_i\[121\]
-      }
-      1740.3 {
-        inst_done_i\[11\]
-      }
-      1747.0 {
-        lp_miss_req_i\[112\]
-      }
-      1748.9 {
-        txn_i\[0\]
-      }
-      1767.7 {
-        unc_st_i\[82\]
-      }
-      1769.2 {
-        rdat_i\[0\] rdat_i\[1\]
-      }
-      1773.8 {
-        lp_miss_req_i\[7\] lp_miss_req_i\[8\]
-      }
-      1811.3 {
-        evict_next_i\[21\]
-      }
-      1815.5 {
-        inst_done_i\[8\]
-      }
-      1824.9 {
-        evict_next_i\[23\]
-      }
-      1826.9 {
-        lp_miss_req_i\[14\]
-      }
-      1828.9 {
-        unc_st_i\[0\]
-      }
-      1829.5 {
-        evict_next_i\[11\]
-      }
-      1831.8 {
-        evict_next_i\[2\]
-      }
-      1834.1 {
-        evict_next_i\[12\]
-      }
-      1838.0 {
-        lp_miss_req_i\[114\]
-      }
-      1838.7 {
-        evict_next_i\[36\]
-      }
-      1843.8 {
-        unc_st_i\[81\]
-      }
-      1848.8 {
-        lp_miss_req_i\[113\] lp_miss_req_i\[119\]
-      }
-      1851.4 {
-        evict_next_i\[42\]
-      }
-      1857.4 {
-        evict_next_i\[3\] evict_next_i\[9\]
-      }
-      1859.4 {
-        lp_miss_req_i\[10\] lp_miss_req_i\[11\] lp_miss_req_i\[15\] lp_miss_req_i\[17\]
-        lp_miss_req_i\[19\]
-      }
-      1866.9 {
-        evict_next_i\[15\]
-      }
-      1868.7 {
+      1013.5 {
+        cfg_i\[8\]
+      }
+      1013.9 {
+        ntc_marks_i\[1\]
+      }
+      1023.4 {
+        cfg_i\[3\]
+      }
+      1060.9 {
+        cfg_i\[9\]
+      }
+      1062.7 {
+        fb_rd_req_i\[2\]
+      }
+      1081.6 {
+        rdat_i\[15\]
+      }
+      1093.0 {
+        m_query_i\[42\]
+      }
+      1093.3 {
+        rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\] rdat_i\[8\]
+        rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\] rdat_i\[16\]
+        rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\] rdat_i\[22\] rdat_i\[23\]
+        rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\] rdat_i\[28\] rdat_i\[29\] rdat_i\[30\]
+        rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\] rdat_i\[35\] rdat_i\[36\] rdat_i\[37\]
+        rdat_i\[38\] rdat_i\[39\] rdat_i\[40\] rdat_i\[41\] rdat_i\[42\] rdat_i\[43\] rdat_i\[44\]
+        rdat_i\[45\] rdat_i\[46\] rdat_i\[47\] rdat_i\[48\] rdat_i\[49\] rdat_i\[50\] rdat_i\[51\]
+        rdat_i\[52\] rdat_i\[53\] rdat_i\[54\] rdat_i\[55\] rdat_i\[56\] rdat_i\[57\] rdat_i\[58\]
+        rdat_i\[59\] rdat_i\[60\] rdat_i\[61\] rdat_i\[62\] rdat_i\[63\] rdat_i\[64\] rdat_i\[65\]
+        rdat_i\[66\] rdat_i\[67\] rdat_i\[68\] rdat_i\[69\] rdat_i\[70\] rdat_i\[71\] rdat_i\[72\]
+        rdat_i\[73\] rdat_i\[74\] rdat_i\[75\] rdat_i\[76\] rdat_i\[77\] rdat_i\[78\] rdat_i\[79\]
+        rdat_i\[80\] rdat_i\[81\] rdat_i\[82\] rdat_i\[83\] rdat_i\[84\] rdat_i\[85\] rdat_i\[86\]
+        rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\] rdat_i\[91\] rdat_i\[92\] rdat_i\[93\]
+        rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\] rdat_i\[98\] rdat_i\[99\] rdat_i\[100\]
+        rdat_i\[101\] rdat_i\[102\] rdat_i\[103\] rdat_i\[104\] rdat_i\[105\] rdat_i\[106\]
+        rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\] rdat_i\[111\] rdat_i\[112\]
+        rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\] rdat_i\[117\] rdat_i\[118\]
+        rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\] rdat_i\[124\]
+        rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\] rdat_i\[129\] rdat_i\[130\]
+        rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[135\] rdat_i\[136\]
+        rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\] rdat_i\[141\] rdat_i\[142\]
+        rdat_i\[143\] rdat_i\[144\] rdat_i\[145\] rdat_i\[146\] rdat_i\[147\] rdat_i\[148\]
+        rdat_i\[149\] rdat_i\[150\] rdat_i\[151\] rdat_i\[152\] rdat_i\[153\] rdat_i\[154\]
+        rdat_i\[155\] rdat_i\[156\] rdat_i\[157\] rdat_i\[158\] rdat_i\[159\] rdat_i\[160\]
+        rdat_i\[161\] rdat_i\[162\] rdat_i\[163\] rdat_i\[164\] rdat_i\[165\] rdat_i\[166\]
+        rdat_i\[167\] rdat_i\[168\] rdat_i\[169\] rdat_i\[170\] rdat_i\[171\] rdat_i\[172\]
+        rdat_i\[173\] rdat_i\[174\] rdat_i\[175\] rdat_i\[176\] rdat_i\[177\] rdat_i\[178\]
+        rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[182\] rdat_i\[183\] rdat_i\[184\]
+        rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[188\] rdat_i\[189\] rdat_i\[190\]
+        rdat_i\[191\] rdat_i\[192\] rdat_i\[193\] rdat_i\[194\] rdat_i\[195\] rdat_i\[196\]
+        rdat_i\[197\] rdat_i\[198\] rdat_i\[199\] rdat_i\[200\] rdat_i\[201\] rdat_i\[202\]
+        rdat_i\[203\] rdat_i\[204\] rdat_i\[205\] rdat_i\[206\] rdat_i\[207\] rdat_i\[208\]
+        rdat_i\[209\] rdat_i\[210\] rdat_i\[211\] rdat_i\[212\] rdat_i\[213\] rdat_i\[214\]
+        rdat_i\[215\] rdat_i\[216\] rdat_i\[217\] rdat_i\[218\] rdat_i\[219\] rdat_i\[220\]
+        rdat_i\[221\] rdat_i\[222\] rdat_i\[223\] rdat_i\[224\] rdat_i\[225\] rdat_i\[226\]
+        rdat_i\[227\] rdat_i\[228\] rdat_i\[229\] rdat_i\[230\] rdat_i\[231\] rdat_i\[232\]
+        rdat_i\[233\] rdat_i\[234\] rdat_i\[235\] rdat_i\[236\] rdat_i\[237\] rdat_i\[238\]
+        rdat_i\[239\] rdat_i\[240\] rdat_i\[241\] rdat_i\[242\] rdat_i\[243\] rdat_i\[244\]
+        rdat_i\[245\] rdat_i\[246\] rdat_i\[247\] rdat_i\[248\] rdat_i\[249\] rdat_i\[250\]
+        rdat_i\[251\] rdat_i\[252\] rdat_i\[253\] rdat_i\[254\] rdat_i\[255\] rdat_i\[256\]
+        rdat_i\[257\]
+      }
+      1094.4 {
+        ntc_marks_i\[4\] ntc_marks_i\[5\] ntc_marks_i\[7\]
+      }
+      1095.4 {
+        rs_track_i
+      }
+      1101.8 {
+        ntc_marks_i\[14\] ntc_marks_i\[15\]
+      }
+      1112.6 {
+        ntc_marks_i\[12\] ntc_marks_i\[13\]
+      }
+      1130.3 {
+        inst_done_i\[4\]
+      }
+      1130.4 {
+        ntc_marks_i\[6\]
+      }
+      1132.0 {
+        lp_miss_go_i\[0\]
+      }
+      1136.9 {
+        inst_done_i\[5\]
+      }
+      1138.0 {
         txn_i\[11\]
       }
-      1869.6 {
-        lp_miss_req_i\[12\] lp_miss_req_i\[13\] lp_miss_req_i\[115\] lp_miss_req_i\[116\]
-        lp_miss_req_i\[117\] lp_miss_req_i\[118\]
+      1149.3 {
+        fb_rd_req_i\[13\]
       }
-      1871.7 {
-        evict_next_i\[28\] evict_next_i\[33\] evict_next_i\[34\] evict_next_i\[37\]
-        evict_next_i\[39\]
+      1150.1 {
+        txn_i\[13\]
       }
-      1874.0 {
+      1205.7 {
+        lp_miss_go_i\[1\]
+      }
+      1223.2 {
+        evict_i\[516\]
+      }
+      1229.1 {
+        evict_i\[515\]
+      }
+      1235.4 {
+        cfg_i\[1\]
+      }
+      1247.0 {
+        evict_i\[514\]
+      }
+      1263.1 {
+        txn_i\[0\]
+      }
+      1268.0 {
+        txn_i\[1\]
+      }
+      1295.1 {
+        txn_i\[12\]
+      }
+      1299.0 {
         evict_next_i\[0\]
       }
-      1876.5 {
-        evict_next_i\[20\] evict_next_i\[25\] evict_next_i\[29\]
+      1301.6 {
+        unc_st_valid_i
       }
-      1879.7 {
-        lp_miss_req_i\[16\]
+      1304.2 {
+        evict_next_i\[2\]
       }
-      1881.4 {
-        evict_next_i\[17\]
+      1309.4 {
+        evict_next_i\[3\]
       }
-      1889.5 {
-        lp_miss_req_i\[120\] lp_miss_req_i\[132\]
+      1313.6 {
+        evict_next_i\[4\]
       }
-      1892.8 {
-        inst_ready_i
+      1314.7 {
+        evict_next_i\[5\]
       }
-      1896.1 {
-        evict_next_i\[14\] evict_next_i\[16\]
+      1323.4 {
+        txn_i\[14\]
       }
-      1899.0 {
-        lp_miss_req_i\[122\] lp_miss_req_i\[128\] lp_miss_req_i\[131\]
+      1333.6 {
+        rdat_valid_i
       }
-      1906.0 {
-        evict_next_i\[32\]
+      1346.5 {
+        evict_next_i\[7\]
       }
-      1908.4 {
-        inst_done_i\[1\] lp_miss_req_i\[38\]
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
       }
-      1911.1 {
-        evict_next_i\[4\] evict_next_i\[7\] evict_next_i\[10\] evict_next_i\[19\] evict_next_i\[24\]
-        evict_next_i\[26\] evict_next_i\[27\] evict_next_i\[35\]
+      1355.7 {
+        txn_i\[15\]
       }
-      1916.1 {
-        evict_next_i\[30\]
+      1360.6 {
+        txn_i\[2\]
       }
-      1917.5 {
-        lp_miss_req_i\[123\] lp_miss_req_i\[124\] lp_miss_req_i\[127\] lp_miss_req_i\[129\]
-        lp_miss_req_i\[134\] lp_miss_req_i\[136\]
+      1370.0 {
+        evict_next_i\[1\]
       }
-      1926.4 {
-        lp_miss_req_i\[130\] lp_miss_req_i\[138\] lp_miss_req_i\[143\] lp_miss_req_i\[150\]
+      1376.9 {
+        cfg_i\[24\] txn_i\[5\]
       }
-      1931.4 {
-        evict_next_i\[8\] evict_next_i\[18\] evict_next_i\[22\]
+      1378.8 {
+        evict_next_i\[33\]
       }
-      1935.1 {
-        lp_miss_req_i\[18\] lp_miss_req_i\[20\] lp_miss_req_i\[21\] lp_miss_req_i\[22\]
-        lp_miss_req_i\[23\] lp_miss_req_i\[24\] lp_miss_req_i\[25\] lp_miss_req_i\[26\]
-        lp_miss_req_i\[27\] lp_miss_req_i\[28\] lp_miss_req_i\[29\] lp_miss_req_i\[30\]
-        lp_miss_req_i\[31\] lp_miss_req_i\[32\] lp_miss_req_i\[33\] lp_miss_req_i\[34\]
-        lp_miss_req_i\[35\] lp_miss_req_i\[36\] lp_miss_req_i\[39\] lp_miss_req_i\[121\]
-        lp_miss_req_i\[125\] lp_miss_req_i\[140\] lp_miss_req_i\[142\]
+      1382.0 {
+        m_query_i\[19\] m_query_i\[26\] m_query_i\[39\]
       }
-      1936.6 {
-        evict_next_i\[13\]
+      1385.1 {
+        m_query_i\[21\]
       }
-      1943.6 {
-        lp_miss_req_i\[47\] lp_miss_req_i\[126\] lp_miss_req_i\[137\] lp_miss_req_i\[152\]
+      1388.1 {
+        m_query_i\[8\] m_query_i\[17\] m_query_i\[31\] m_query_i\[37\]
       }
-      1947.0 {
-        evict_next_i\[38\] evict_next_i\[40\]
+      1391.2 {
+        m_query_i\[9\] m_query_i\[11\] m_query_i\[12\] m_query_i\[13\] m_query_i\[15\]
+        m_query_i\[16\] m_query_i\[22\] m_query_i\[27\] m_query_i\[29\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[40\] m_query_i\[41\]
       }
-      1952.0 {
-        lp_miss_req_i\[46\] lp_miss_req_i\[133\] lp_miss_req_i\[139\] lp_miss_req_i\[146\]
-        lp_miss_req_i\[149\] lp_miss_req_i\[151\] lp_miss_req_i\[153\] lp_miss_req_i\[154\]
+      1394.0 {
+        evict_next_i\[9\]
       }
-      1960.1 {
-        inst_done_i\[2\]
+      1394.2 {
+        m_query_i\[7\] m_query_i\[10\] m_query_i\[14\] m_query_i\[18\] m_query_i\[23\]
+        m_query_i\[25\] m_query_i\[28\] m_query_i\[32\] m_query_i\[35\]
       }
-      1962.8 {
-        evict_next_i\[41\]
+      1395.2 {
+        cfg_i\[23\] txn_i\[16\]
       }
-      1964.9 {
+      1397.3 {
+        m_query_i\[20\] m_query_i\[30\]
+      }
+      1399.1 {
+        evict_next_i\[29\]
+      }
+      1404.3 {
+        evict_next_i\[12\]
+      }
+      1406.3 {
+        m_query_i\[24\]
+      }
+      1409.2 {
+        m_query_i\[38\]
+      }
+      1409.5 {
+        evict_next_i\[21\]
+      }
+      1418.2 {
         evict_next_i\[6\]
       }
-      1968.1 {
-        lp_miss_req_i\[135\] lp_miss_req_i\[144\] lp_miss_req_i\[147\]
+      1420.1 {
+        evict_next_i\[34\]
       }
-      1968.2 {
+      1430.4 {
+        lp_miss_req_i\[105\]
+      }
+      1452.9 {
+        evict_next_i\[30\] evict_next_i\[40\]
+      }
+      1458.5 {
+        evict_next_i\[11\] evict_next_i\[15\]
+      }
+      1463.7 {
+        lp_miss_req_i\[107\]
+      }
+      1463.8 {
+        evict_next_i\[13\]
+      }
+      1469.9 {
+        evict_next_i\[39\]
+      }
+      1475.7 {
+        evict_next_i\[16\] evict_next_i\[18\] evict_next_i\[37\]
+      }
+      1479.8 {
+        lp_miss_req_i\[2\]
+      }
+      1485.0 {
+        evict_next_i\[42\]
+      }
+      1489.2 {
+        wdat_ready_i
+      }
+      1493.3 {
+        evict_next_i\[17\] evict_next_i\[23\] evict_next_i\[28\]
+      }
+      1495.4 {
+        lp_miss_req_i\[3\] lp_miss_req_i\[106\] probe_rsp_i\[5\] probe_rsp_i\[6\] probe_rsp_i\[7\]
+        probe_rsp_i\[8\]
+      }
+      1499.3 {
+        evict_next_i\[35\] evict_next_i\[36\]
+      }
+      1505.3 {
+        evict_next_i\[19\] evict_next_i\[27\]
+      }
+      1509.8 {
+        wb_srch_hit_i\[2\]
+      }
+      1511.4 {
+        evict_next_i\[10\] evict_next_i\[14\] evict_next_i\[25\] evict_next_i\[41\]
+      }
+      1517.5 {
+        evict_next_i\[8\] evict_next_i\[26\]
+      }
+      1525.6 {
+        lp_miss_req_i\[6\] lp_miss_req_i\[109\] probe_rsp_i\[12\]
+      }
+      1530.0 {
+        evict_next_i\[32\]
+      }
+      1533.9 {
+        evict_i\[22\] evict_i\[33\] evict_i\[46\] evict_i\[59\] evict_i\[64\] evict_i\[81\]
+        evict_i\[85\] evict_i\[86\] evict_i\[119\] evict_i\[127\] evict_i\[138\] evict_i\[155\]
+        evict_i\[172\] evict_i\[186\] evict_i\[211\] evict_i\[213\] evict_i\[231\]
+      }
+      1540.1 {
+        lp_miss_req_i\[4\] lp_miss_req_i\[108\] probe_rsp_i\[0\] probe_rsp_i\[13\] probe_rsp_i\[15\]
+      }
+      1542.6 {
+        evict_next_i\[22\]
+      }
+      1549.1 {
+        evict_next_i\[20\]
+      }
+      1554.3 {
+        probe_rsp_i\[14\]
+      }
+      1562.1 {
+        evict_next_i\[24\]
+      }
+      1564.6 {
+        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
+      }
+      1568.1 {
+        probe_rsp_i\[9\] probe_rsp_i\[10\] probe_rsp_i\[11\]
+      }
+      1579.6 {
+        evict_i\[11\] evict_i\[12\] evict_i\[17\] evict_i\[24\] evict_i\[25\] evict_i\[28\]
+        evict_i\[30\] evict_i\[34\] evict_i\[36\] evict_i\[39\] evict_i\[41\] evict_i\[42\]
+        evict_i\[43\] evict_i\[44\] evict_i\[55\] evict_i\[56\] evict_i\[57\] evict_i\[58\]
+        evict_i\[63\] evict_i\[65\] evict_i\[67\] evict_i\[69\] evict_i\[76\] evict_i\[78\]
+        evict_i\[79\] evict_i\[80\] evict_i\[82\] evict_i\[84\] evict_i\[89\] evict_i\[94\]
+        evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[104\] evict_i\[106\]
+        evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[113\] evict_i\[114\] evict_i\[115\]
+        evict_i\[118\] evict_i\[123\] evict_i\[124\] evict_i\[126\] evict_i\[129\] evict_i\[130\]
+        evict_i\[140\] evict_i\[141\] evict_i\[142\] evict_i\[143\] evict_i\[146\] evict_i\[147\]
+        evict_i\[148\] evict_i\[150\] evict_i\[152\] evict_i\[157\] evict_i\[158\] evict_i\[160\]
+        evict_i\[161\] evict_i\[162\] evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[176\]
+        evict_i\[181\] evict_i\[187\] evict_i\[188\] evict_i\[189\] evict_i\[191\] evict_i\[192\]
+        evict_i\[193\] evict_i\[194\] evict_i\[196\] evict_i\[197\] evict_i\[198\] evict_i\[201\]
+        evict_i\[206\] evict_i\[212\] evict_i\[215\] evict_i\[217\] evict_i\[220\] evict_i\[222\]
+        evict_i\[226\] evict_i\[228\] evict_i\[232\] evict_i\[233\] evict_i\[235\] evict_i\[237\]
+        evict_i\[238\] evict_i\[242\] evict_i\[243\] evict_i\[244\] evict_i\[245\] evict_i\[246\]
+        evict_i\[250\] evict_i\[254\] evict_i\[255\] evict_i\[256\]
+      }
+      1581.6 {
+        lp_miss_req_i\[1\] lp_miss_req_i\[5\]
+      }
+      1582.0 {
+        evict_next_i\[38\]
+      }
+      1588.8 {
         evict_next_i\[31\]
       }
-      1975.6 {
-        evict_next_i\[1\] evict_next_i\[5\]
+      1592.9 {
+        slot_done_i\[3\]
       }
-      1975.9 {
-        lp_miss_req_i\[44\] lp_miss_req_i\[141\]
+      1603.5 {
+        inst_done_i\[28\] inst_done_i\[29\]
       }
-      1983.5 {
-        lp_miss_req_i\[37\] lp_miss_req_i\[40\] lp_miss_req_i\[41\] lp_miss_req_i\[50\]
+      1604.2 {
+        slot_done_i\[1\]
       }
-      1991.0 {
-        lp_miss_req_i\[42\] lp_miss_req_i\[43\] lp_miss_req_i\[45\] lp_miss_req_i\[51\]
+      1607.8 {
+        lp_miss_req_i\[104\] probe_rsp_i\[51\]
       }
-      1998.3 {
-        inst_rd_i\[6\] lp_miss_req_i\[48\] lp_miss_req_i\[148\]
+      1612.5 {
+        slot_done_i\[0\]
       }
-      2005.4 {
-        inst_done_i\[10\] lp_miss_req_i\[49\]
+      1615.3 {
+        slot_done_i\[2\]
       }
-      2012.4 {
-        inst_done_i\[6\] lp_miss_req_i\[145\]
+      1620.0 {
+        req_ready_i
       }
-      2026.1 {
+      1621.9 {
+        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[6\] evict_i\[7\] evict_i\[8\]
+        evict_i\[9\] evict_i\[10\] evict_i\[13\] evict_i\[14\] evict_i\[15\] evict_i\[16\]
+        evict_i\[18\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[26\]
+        evict_i\[27\] evict_i\[29\] evict_i\[31\] evict_i\[32\] evict_i\[35\] evict_i\[37\]
+        evict_i\[38\] evict_i\[40\] evict_i\[45\] evict_i\[47\] evict_i\[48\] evict_i\[49\]
+        evict_i\[50\] evict_i\[51\] evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[60\]
+        evict_i\[61\] evict_i\[62\] evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\]
+        evict_i\[72\] evict_i\[73\] evict_i\[74\] evict_i\[75\] evict_i\[77\] evict_i\[83\]
+        evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[91\] evict_i\[92\] evict_i\[93\]
+        evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\] evict_i\[105\]
+        evict_i\[110\] evict_i\[111\] evict_i\[112\] evict_i\[116\] evict_i\[117\] evict_i\[120\]
+        evict_i\[121\] evict_i\[122\] evict_i\[125\] evict_i\[128\] evict_i\[131\] evict_i\[132\]
+        evict_i\[133\] evict_i\[134\] evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[139\]
+        evict_i\[144\] evict_i\[145\] evict_i\[149\] evict_i\[151\] evict_i\[153\] evict_i\[154\]
+        evict_i\[156\] evict_i\[159\] evict_i\[164\] evict_i\[165\] evict_i\[166\] evict_i\[169\]
+        evict_i\[170\] evict_i\[171\] evict_i\[173\] evict_i\[174\] evict_i\[175\] evict_i\[177\]
+        evict_i\[178\] evict_i\[179\] evict_i\[180\] evict_i\[182\] evict_i\[183\] evict_i\[184\]
+        evict_i\[185\] evict_i\[190\] evict_i\[195\] evict_i\[199\] evict_i\[200\] evict_i\[202\]
+        evict_i\[203\] evict_i\[204\] evict_i\[205\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
+        evict_i\[210\] evict_i\[214\] evict_i\[216\] evict_i\[218\] evict_i\[219\] evict_i\[221\]
+        evict_i\[223\] evict_i\[224\] evict_i\[225\] evict_i\[227\] evict_i\[229\] evict_i\[230\]
+        evict_i\[234\] evict_i\[236\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[247\]
+        evict_i\[248\] evict_i\[249\] evict_i\[251\] evict_i\[252\] evict_i\[253\] evict_i\[257\]
+      }
+      1622.0 {
+        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[40\] inst_done_i\[41\]
+        inst_done_i\[42\] inst_done_i\[47\]
+      }
+      1627.8 {
+        rsp_valid_i
+      }
+      1635.9 {
+        ntc_next_id_i\[0\]
+      }
+      1639.9 {
+        inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
+        inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
+        inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\] inst_done_i\[39\]
+        inst_done_i\[43\] inst_done_i\[45\] inst_done_i\[46\]
+      }
+      1644.8 {
+        probe_rsp_i\[18\] probe_rsp_i\[26\] probe_rsp_i\[42\]
+      }
+      1646.6 {
+        rdat_i\[1\]
+      }
+      1656.6 {
+        probe_rsp_i\[20\] probe_rsp_i\[21\] probe_rsp_i\[22\] probe_rsp_i\[23\] probe_rsp_i\[24\]
+        probe_rsp_i\[27\] probe_rsp_i\[30\] probe_rsp_i\[34\] probe_rsp_i\[37\] probe_rsp_i\[38\]
+        probe_rsp_i\[39\] probe_rsp_i\[44\] probe_rsp_i\[46\] probe_rsp_i\[47\] probe_rsp_i\[48\]
+      }
+      1657.2 {
+        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
+        inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[44\] lp_miss_req_i\[56\]
+        lp_miss_req_i\[57\] lp_miss_req_i\[58\] lp_miss_req_i\[59\] lp_miss_req_i\[159\]
+        lp_miss_req_i\[160\] lp_miss_req_i\[161\] lp_miss_req_i\[162\]
+      }
+      1668.2 {
+        lp_miss_req_i\[9\] probe_rsp_i\[17\] probe_rsp_i\[19\] probe_rsp_i\[25\] probe_rsp_i\[28\]
+        probe_rsp_i\[29\] probe_rsp_i\[31\] probe_rsp_i\[32\] probe_rsp_i\[33\] probe_rsp_i\[35\]
+        probe_rsp_i\[36\] probe_rsp_i\[40\] probe_rsp_i\[41\] probe_rsp_i\[45\] probe_rsp_i\[49\]
+      }
+      1679.5 {
+        probe_rsp_i\[16\] probe_rsp_i\[43\] probe_rsp_i\[50\]
+      }
+      1690.6 {
+        lp_miss_req_i\[7\] lp_miss_req_i\[8\]
+      }
+      1707.8 {
+        ntc_next_id_i\[1\]
+      }
+      1718.5 {
+        rdat_i\[0\]
+      }
+      1721.3 {
+        lp_miss_req_i\[54\] lp_miss_req_i\[55\] lp_miss_req_i\[157\] lp_miss_req_i\[158\]
+      }
+      1722.4 {
+        lp_miss_req_i\[112\]
+      }
+      1736.2 {
+        probe_rsp_i\[4\]
+      }
+      1752.4 {
+        lp_miss_req_i\[110\]
+      }
+      1762.0 {
+        lp_miss_req_i\[111\]
+      }
+      1789.8 {
+        unc_st_i\[0\]
+      }
+      1816.9 {
+        inst_done_i\[7\]
+      }
+      1829.1 {
+        inst_done_i\[10\]
+      }
+      1841.0 {
         inst_done_i\[9\]
       }
-      2039.1 {
-        inst_done_i\[0\]
+      1864.2 {
+        ntc_next_id_i\[2\]
       }
-      2063.8 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      1874.8 {
+        inst_done_i\[8\] lp_miss_req_i\[10\] lp_miss_req_i\[14\]
       }
-      2075.4 {
-        unc_st_i\[80\]
+      1885.5 {
+        inst_done_i\[6\] lp_miss_req_i\[11\] lp_miss_req_i\[12\] lp_miss_req_i\[13\]
+        lp_miss_req_i\[15\] lp_miss_req_i\[16\] lp_miss_req_i\[115\] lp_miss_req_i\[119\]
+        lp_miss_req_i\[122\] lp_miss_req_i\[126\]
       }
-      2089.1 {
-        unc_st_i\[79\]
+      1887.4 {
+        unc_st_i\[82\] unc_st_i\[86\] unc_st_i\[111\]
       }
-      2092.1 {
+      1895.9 {
+        lp_miss_req_i\[117\] lp_miss_req_i\[128\]
+      }
+      1896.3 {
+        unc_st_i\[83\] unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[87\] unc_st_i\[88\] unc_st_i\[89\]
+        unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\] unc_st_i\[94\] unc_st_i\[95\]
+        unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[101\] unc_st_i\[102\] unc_st_i\[103\]
+        unc_st_i\[104\] unc_st_i\[105\] unc_st_i\[106\] unc_st_i\[107\] unc_st_i\[108\]
+        unc_st_i\[109\] unc_st_i\[110\] unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\]
+        unc_st_i\[115\] unc_st_i\[116\] unc_st_i\[117\] unc_st_i\[118\] unc_st_i\[119\]
+        unc_st_i\[120\] unc_st_i\[121\] unc_st_i\[122\] unc_st_i\[123\]
+      }
+      1896.8 {
+        unc_st_i\[99\]
+      }
+      1905.6 {
+        unc_st_i\[100\]
+      }
+      1906.1 {
+        lp_miss_req_i\[40\]
+      }
+      1915.9 {
+        unc_st_i\[81\]
+      }
+      1916.1 {
+        lp_miss_req_i\[19\] lp_miss_req_i\[113\] lp_miss_req_i\[116\] lp_miss_req_i\[118\]
+      }
+      1935.2 {
+        lp_miss_req_i\[18\] lp_miss_req_i\[144\]
+      }
+      1944.5 {
+        lp_miss_req_i\[17\] lp_miss_req_i\[24\] lp_miss_req_i\[25\] lp_miss_req_i\[29\]
+        lp_miss_req_i\[146\] lp_miss_req_i\[147\]
+      }
+      1953.6 {
+        lp_miss_req_i\[23\] lp_miss_req_i\[26\] lp_miss_req_i\[31\] lp_miss_req_i\[45\]
+        lp_miss_req_i\[143\] lp_miss_req_i\[145\] lp_miss_req_i\[150\] lp_miss_req_i\[152\]
+      }
+      1962.4 {
+        lp_miss_req_i\[33\] lp_miss_req_i\[35\] lp_miss_req_i\[36\] lp_miss_req_i\[38\]
+        lp_miss_req_i\[120\] lp_miss_req_i\[121\] lp_miss_req_i\[123\] lp_miss_req_i\[124\]
+        lp_miss_req_i\[125\] lp_miss_req_i\[127\] lp_miss_req_i\[129\] lp_miss_req_i\[130\]
+        lp_miss_req_i\[131\] lp_miss_req_i\[132\] lp_miss_req_i\[133\] lp_miss_req_i\[134\]
+        lp_miss_req_i\[135\] lp_miss_req_i\[136\] lp_miss_req_i\[137\] lp_miss_req_i\[138\]
+        lp_miss_req_i\[139\] lp_miss_req_i\[140\] lp_miss_req_i\[154\]
+      }
+      1967.6 {
+        inst_ready_i
+      }
+      1971.0 {
+        lp_miss_req_i\[27\] lp_miss_req_i\[30\] lp_miss_req_i\[32\] lp_miss_req_i\[141\]
+        lp_miss_req_i\[142\]
+      }
+      1979.5 {
+        lp_miss_req_i\[20\] lp_miss_req_i\[21\] lp_miss_req_i\[28\] lp_miss_req_i\[34\]
+        lp_miss_req_i\[39\] lp_miss_req_i\[43\] lp_miss_req_i\[46\] lp_miss_req_i\[47\]
+        lp_miss_req_i\[49\] lp_miss_req_i\[51\] lp_miss_req_i\[114\]
+      }
+      1987.7 {
+        inst_done_i\[2\] lp_miss_req_i\[22\] lp_miss_req_i\[37\] lp_miss_req_i\[41\]
+      }
+      1995.8 {
+        lp_miss_req_i\[44\]
+      }
+      2003.7 {
+        lp_miss_req_i\[151\]
+      }
+      2011.5 {
+        lp_miss_req_i\[148\] lp_miss_req_i\[153\]
+      }
+      2019.1 {
+        evict_i\[518\] lp_miss_req_i\[48\] lp_miss_req_i\[50\] lp_miss_req_i\[149\]
+      }
+      2026.5 {
+        lp_miss_req_i\[42\]
+      }
+      2047.9 {
+        inst_done_i\[0\] inst_done_i\[1\]
+      }
+      2054.7 {
+        evict_i\[519\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      }
+      2086.9 {
+        evict_i\[520\] inst_done_i\[11\]
+      }
+      2093.0 {
+        inst_rd_i\[6\]
+      }
+      2099.0 {
+        evict_i\[534\]
+      }
+      2104.8 {
         evict_i\[529\]
       }
-      2096.6 {
-        unc_st_i\[10\]
+      2110.6 {
+        evict_i\[528\] evict_i\[531\] evict_i\[533\]
       }
-      2097.5 {
-        evict_i\[530\] evict_i\[531\] evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      2116.2 {
+        evict_i\[530\] evict_i\[532\]
       }
-      2102.8 {
-        evict_i\[528\]
+      2118.7 {
+        unc_st_i\[80\]
       }
-      2113.2 {
-        unc_st_i\[4\] unc_st_i\[6\] unc_st_i\[8\] unc_st_i\[9\]
+      2121.4 {
+        unc_st_i\[79\]
       }
-      2137.5 {
-        unc_st_i\[11\]
+      2137.8 {
+        inst_done_i\[12\]
       }
-      2140.7 {
-        evict_i\[267\] evict_i\[273\] evict_i\[330\] evict_i\[344\]
+      2174.8 {
+        unc_st_i\[4\] unc_st_i\[6\]
       }
-      2142.7 {
-        evict_i\[264\] evict_i\[266\] evict_i\[272\] evict_i\[317\] evict_i\[336\] evict_i\[346\]
-        evict_i\[361\] evict_i\[404\] evict_i\[444\] evict_i\[445\]
+      2183.9 {
+        unc_st_i\[8\] unc_st_i\[9\] unc_st_i\[10\]
       }
-      2143.6 {
-        evict_i\[494\]
+      2188.7 {
+        evict_i\[337\] unc_st_i\[7\]
       }
-      2144.7 {
-        evict_i\[301\] evict_i\[410\] evict_i\[429\] evict_i\[433\] evict_i\[438\] evict_i\[447\]
-        evict_i\[448\] evict_i\[451\]
-      }
-      2146.7 {
-        evict_i\[262\] evict_i\[263\] evict_i\[268\] evict_i\[271\] evict_i\[314\] evict_i\[315\]
-        evict_i\[316\] evict_i\[329\] evict_i\[364\] evict_i\[368\] evict_i\[394\] evict_i\[428\]
-        evict_i\[432\] evict_i\[443\] evict_i\[450\] evict_i\[498\]
-      }
-      2147.5 {
-        evict_i\[464\]
-      }
-      2148.7 {
-        evict_i\[260\] evict_i\[265\] evict_i\[270\] evict_i\[320\] evict_i\[333\] evict_i\[335\]
-        evict_i\[360\] evict_i\[398\] evict_i\[399\] evict_i\[400\] evict_i\[403\] evict_i\[413\]
-        evict_i\[417\] evict_i\[425\] evict_i\[437\] evict_i\[466\]
-      }
-      2149.9 {
-        evict_i\[414\]
-      }
-      2150.6 {
-        evict_i\[281\] evict_i\[296\] evict_i\[440\] evict_i\[452\] evict_i\[491\] evict_i\[492\]
-        evict_i\[493\] evict_i\[513\]
-      }
-      2152.6 {
-        evict_i\[278\] evict_i\[290\] evict_i\[291\] evict_i\[308\] evict_i\[310\] evict_i\[345\]
-        evict_i\[365\] evict_i\[483\] evict_i\[495\] evict_i\[496\] evict_i\[497\] evict_i\[502\]
-        evict_i\[503\] evict_i\[508\] evict_i\[509\]
-      }
-      2153.2 {
-        evict_i\[283\]
-      }
-      2153.9 {
-        evict_i\[269\] evict_i\[418\]
-      }
-      2154.5 {
-        evict_i\[460\] evict_i\[461\] evict_i\[470\] evict_i\[471\] evict_i\[474\] evict_i\[485\]
-        evict_i\[487\] evict_i\[488\] evict_i\[489\] evict_i\[500\] evict_i\[504\]
-      }
-      2155.2 {
-        evict_i\[282\] evict_i\[295\] evict_i\[298\]
-      }
-      2155.8 {
-        evict_i\[305\] evict_i\[396\] evict_i\[397\] evict_i\[401\]
-      }
-      2156.4 {
-        evict_i\[276\] evict_i\[284\] evict_i\[287\] evict_i\[354\] evict_i\[458\] evict_i\[472\]
-        evict_i\[473\] evict_i\[477\] evict_i\[478\] evict_i\[479\] evict_i\[501\] evict_i\[506\]
-        evict_i\[507\] evict_i\[510\] evict_i\[511\]
-      }
-      2157.2 {
-        evict_i\[259\] evict_i\[261\] evict_i\[280\] evict_i\[319\] evict_i\[331\] evict_i\[386\]
-        evict_i\[387\] evict_i\[390\] evict_i\[391\] evict_i\[393\] evict_i\[405\] evict_i\[406\]
-        evict_i\[407\] evict_i\[415\] evict_i\[435\] evict_i\[449\]
-      }
-      2157.7 {
-        evict_i\[441\]
-      }
-      2158.3 {
-        evict_i\[340\] evict_i\[350\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[459\]
-        evict_i\[465\] evict_i\[468\] evict_i\[490\]
-      }
-      2159.1 {
-        evict_i\[299\] evict_i\[322\] evict_i\[328\] evict_i\[347\] evict_i\[359\] evict_i\[362\]
-        evict_i\[363\] evict_i\[388\] evict_i\[389\] evict_i\[402\] evict_i\[409\] evict_i\[412\]
-        evict_i\[422\] evict_i\[423\] evict_i\[424\] evict_i\[426\] evict_i\[427\] evict_i\[430\]
-        evict_i\[434\] evict_i\[436\] evict_i\[439\] evict_i\[442\] evict_i\[446\]
-      }
-      2159.7 {
-        evict_i\[286\] evict_i\[311\] evict_i\[369\] evict_i\[482\]
-      }
-      2160.2 {
-        evict_i\[277\]
-      }
-      2161.1 {
-        evict_i\[302\] evict_i\[321\] evict_i\[323\] evict_i\[324\] evict_i\[325\] evict_i\[326\]
-        evict_i\[327\] evict_i\[334\] evict_i\[337\] evict_i\[358\] evict_i\[366\] evict_i\[370\]
-        evict_i\[371\] evict_i\[379\] evict_i\[385\] evict_i\[392\] evict_i\[395\] evict_i\[408\]
-        evict_i\[411\] evict_i\[416\] evict_i\[419\] evict_i\[431\]
-      }
-      2161.5 {
+      2191.8 {
         unc_st_i\[5\]
       }
-      2161.6 {
-        evict_i\[463\] evict_i\[480\] evict_i\[486\]
+      2193.9 {
+        evict_i\[432\]
       }
-      2163.0 {
-        evict_i\[258\] evict_i\[303\] evict_i\[306\] evict_i\[332\] evict_i\[342\] evict_i\[343\]
-        evict_i\[348\] evict_i\[351\] evict_i\[352\] evict_i\[355\] evict_i\[356\] evict_i\[357\]
-        evict_i\[372\] evict_i\[376\] evict_i\[377\] evict_i\[378\] evict_i\[421\] evict_i\[499\]
+      2196.8 {
+        unc_st_i\[11\]
       }
-      2163.5 {
-        evict_i\[274\] evict_i\[374\] evict_i\[462\] evict_i\[467\] evict_i\[469\] evict_i\[476\]
-        evict_i\[481\]
+      2197.1 {
+        evict_i\[357\] evict_i\[362\] evict_i\[445\]
       }
-      2164.9 {
-        evict_i\[293\] evict_i\[294\] evict_i\[338\] evict_i\[367\] evict_i\[375\] evict_i\[453\]
+      2199.0 {
+        evict_i\[311\] evict_i\[323\] evict_i\[325\] evict_i\[330\] evict_i\[332\] evict_i\[335\]
+        evict_i\[353\] evict_i\[365\] evict_i\[370\] evict_i\[374\] evict_i\[375\] evict_i\[435\]
       }
-      2165.3 {
-        evict_i\[457\]
+      2199.2 {
+        evict_i\[383\] evict_i\[512\]
       }
-      2166.8 {
-        evict_i\[279\] evict_i\[288\] evict_i\[292\] evict_i\[307\] evict_i\[313\] evict_i\[373\]
-        evict_i\[380\] evict_i\[384\]
+      2200.8 {
+        evict_i\[278\] evict_i\[302\] evict_i\[322\] evict_i\[342\] evict_i\[343\] evict_i\[345\]
+        evict_i\[350\] evict_i\[354\] evict_i\[355\] evict_i\[364\] evict_i\[367\] evict_i\[368\]
+        evict_i\[369\] evict_i\[373\] evict_i\[487\]
       }
-      2168.7 {
-        evict_i\[297\] evict_i\[312\] evict_i\[339\] evict_i\[484\] evict_i\[505\]
+      2202.7 {
+        evict_i\[281\] evict_i\[283\] evict_i\[321\] evict_i\[347\] evict_i\[348\] evict_i\[349\]
+        evict_i\[351\] evict_i\[352\] evict_i\[363\] evict_i\[366\] evict_i\[372\] evict_i\[378\]
+        evict_i\[385\] evict_i\[447\] evict_i\[451\] evict_i\[452\] evict_i\[453\] evict_i\[484\]
       }
-      2169.1 {
-        evict_i\[475\]
+      2203.0 {
+        evict_i\[510\]
       }
-      2169.8 {
-        unc_st_i\[7\]
+      2204.5 {
+        evict_i\[258\] evict_i\[259\] evict_i\[260\] evict_i\[261\] evict_i\[279\] evict_i\[280\]
+        evict_i\[284\] evict_i\[300\] evict_i\[312\] evict_i\[313\] evict_i\[320\] evict_i\[324\]
+        evict_i\[326\] evict_i\[331\] evict_i\[356\] evict_i\[360\] evict_i\[376\] evict_i\[377\]
+        evict_i\[388\] evict_i\[411\] evict_i\[424\] evict_i\[448\]
       }
-      2170.6 {
-        evict_i\[349\] evict_i\[353\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[420\]
-        evict_i\[512\]
+      2206.4 {
+        evict_i\[266\] evict_i\[268\] evict_i\[282\] evict_i\[285\] evict_i\[292\] evict_i\[298\]
+        evict_i\[309\] evict_i\[328\] evict_i\[338\] evict_i\[340\] evict_i\[341\] evict_i\[344\]
+        evict_i\[346\] evict_i\[371\] evict_i\[380\] evict_i\[384\] evict_i\[420\] evict_i\[430\]
+        evict_i\[434\] evict_i\[456\] evict_i\[462\] evict_i\[476\] evict_i\[478\] evict_i\[482\]
+        evict_i\[488\] evict_i\[489\]
       }
-      2172.4 {
-        evict_i\[341\]
+      2208.2 {
+        evict_i\[263\] evict_i\[289\] evict_i\[327\] evict_i\[329\] evict_i\[339\] evict_i\[381\]
+        evict_i\[382\] evict_i\[403\] evict_i\[404\] evict_i\[425\] evict_i\[427\] evict_i\[428\]
+        evict_i\[431\] evict_i\[437\] evict_i\[450\] evict_i\[477\] evict_i\[479\] evict_i\[480\]
+        evict_i\[490\] evict_i\[501\] evict_i\[507\]
       }
-      2173.0 {
-        evict_i\[275\] evict_i\[285\]
+      2210.0 {
+        evict_i\[262\] evict_i\[267\] evict_i\[269\] evict_i\[291\] evict_i\[304\] evict_i\[307\]
+        evict_i\[334\] evict_i\[336\] evict_i\[379\] evict_i\[386\] evict_i\[417\] evict_i\[418\]
+        evict_i\[422\] evict_i\[423\] evict_i\[426\] evict_i\[429\] evict_i\[433\] evict_i\[481\]
+        evict_i\[491\] evict_i\[493\] evict_i\[494\] evict_i\[513\]
       }
-      2179.7 {
-        evict_i\[318\]
+      2211.8 {
+        evict_i\[264\] evict_i\[286\] evict_i\[297\] evict_i\[314\] evict_i\[333\] evict_i\[358\]
+        evict_i\[402\] evict_i\[407\] evict_i\[436\] evict_i\[438\] evict_i\[439\] evict_i\[444\]
+        evict_i\[464\] evict_i\[483\] evict_i\[485\] evict_i\[492\] evict_i\[499\] evict_i\[503\]
       }
-      2181.5 {
-        evict_i\[300\] evict_i\[304\]
+      2213.5 {
+        evict_i\[443\]
       }
-      2186.8 {
-        evict_i\[289\] evict_i\[309\]
+      2213.6 {
+        evict_i\[265\] evict_i\[287\] evict_i\[293\] evict_i\[294\] evict_i\[296\] evict_i\[359\]
+        evict_i\[361\] evict_i\[387\] evict_i\[389\] evict_i\[405\] evict_i\[413\] evict_i\[414\]
+        evict_i\[421\] evict_i\[446\] evict_i\[460\] evict_i\[463\] evict_i\[465\] evict_i\[486\]
+        evict_i\[500\] evict_i\[502\] evict_i\[504\] evict_i\[505\]
       }
-      2191.4 {
-        unc_st_i\[37\] unc_st_i\[59\]
+      2215.4 {
+        evict_i\[406\] evict_i\[416\] evict_i\[419\] evict_i\[506\]
       }
-      2191.5 {
-        unc_st_i\[2\]
+      2217.1 {
+        evict_i\[461\] evict_i\[467\] evict_i\[468\] evict_i\[471\] evict_i\[473\] evict_i\[496\]
+        evict_i\[498\] evict_i\[511\]
       }
-      2202.1 {
-        unc_st_i\[15\]
+      2218.9 {
+        evict_i\[273\] evict_i\[295\] evict_i\[303\] evict_i\[306\] evict_i\[408\] evict_i\[441\]
+        evict_i\[466\] evict_i\[469\] evict_i\[470\] evict_i\[472\] evict_i\[474\] evict_i\[475\]
+        evict_i\[508\] evict_i\[509\]
       }
-      2220.0 {
+      2220.6 {
+        evict_i\[271\] evict_i\[288\] evict_i\[290\] evict_i\[299\] evict_i\[305\] evict_i\[308\]
+        evict_i\[409\] evict_i\[410\] evict_i\[415\] evict_i\[454\] evict_i\[457\]
+      }
+      2222.4 {
+        evict_i\[301\] evict_i\[310\] evict_i\[412\] evict_i\[455\] evict_i\[458\] evict_i\[459\]
+      }
+      2224.1 {
+        evict_i\[440\] evict_i\[495\] evict_i\[497\]
+      }
+      2225.8 {
+        evict_i\[394\] evict_i\[397\] evict_i\[398\] evict_i\[399\] evict_i\[449\]
+      }
+      2227.5 {
+        evict_i\[274\] evict_i\[277\] evict_i\[392\] evict_i\[393\] evict_i\[395\] evict_i\[396\]
+        evict_i\[400\] evict_i\[401\]
+      }
+      2228.9 {
+        evict_i\[275\]
+      }
+      2229.1 {
+        evict_i\[272\] evict_i\[276\]
+      }
+      2232.5 {
+        evict_i\[315\]
+      }
+      2234.1 {
+        evict_i\[270\] evict_i\[319\] evict_i\[390\] evict_i\[391\]
+      }
+      2235.8 {
+        evict_i\[316\] evict_i\[318\]
+      }
+      2237.4 {
+        evict_i\[317\] evict_i\[442\]
+      }
+      2257.6 {
+        unc_st_i\[59\]
+      }
+      2258.5 {
         probe_rsp_i\[3\] probe_rsp_i\[52\]
       }
-      2237.3 {
+      2259.8 {
         evict_i\[517\]
       }
-      2269.7 {
-        lp_miss_req_i\[53\]
-      }
-      2285.5 {
-        unc_st_i\[60\]
-      }
-      2289.6 {
-        unc_st_i\[64\]
-      }
-      2291.4 {
-        unc_st_i\[28\]
-      }
-      2293.5 {
-        unc_st_i\[35\]
-      }
-      2294.0 {
-        unc_st_i\[40\]
-      }
-      2295.3 {
-        unc_st_i\[20\]
-      }
-      2296.1 {
-        unc_st_i\[74\]
-      }
-      2296.7 {
-        unc_st_i\[62\]
-      }
-      2297.3 {
-        unc_st_i\[45\]
-      }
-      2298.0 {
-        unc_st_i\[39\] unc_st_i\[70\]
-      }
-      2299.2 {
-        unc_st_i\[29\]
-      }
-      2301.2 {
-        unc_st_i\[47\]
-      }
-      2301.8 {
-        unc_st_i\[61\] unc_st_i\[68\] unc_st_i\[69\]
-      }
-      2303.8 {
-        unc_st_i\[73\]
-      }
-      2304.3 {
-        unc_st_i\[51\] unc_st_i\[65\] unc_st_i\[71\]
-      }
-      2305.6 {
-        unc_st_i\[34\]
-      }
-      2307.2 {
-        unc_st_i\[38\] unc_st_i\[75\]
-      }
-      2308.5 {
-        unc_st_i\[52\] unc_st_i\[54\] unc_st_i\[66\]
-      }
-      2309.4 {
-        probe_rsp_i\[2\]
-      }
-      2311.0 {
-        unc_st_i\[23\] unc_st_i\[50\] unc_st_i\[55\] unc_st_i\[57\] unc_st_i\[67\]
-      }
-      2312.3 {
-        unc_st_i\[43\] unc_st_i\[46\]
-      }
-      2312.4 {
-        probe_rsp_i\[1\]
-      }
-      2312.6 {
-        unc_st_i\[25\]
-      }
-      2313.5 {
-        unc_st_i\[14\] unc_st_i\[30\]
-      }
-      2313.8 {
-        lp_miss_req_i\[156\] unc_st_i\[32\]
-      }
-      2314.8 {
-        unc_st_i\[44\]
-      }
-      2316.0 {
-        unc_st_i\[63\]
-      }
-      2317.2 {
-        unc_st_i\[42\] unc_st_i\[53\] unc_st_i\[56\]
-      }
-      2318.4 {
-        unc_st_i\[16\] unc_st_i\[19\] unc_st_i\[27\] unc_st_i\[58\]
-      }
-      2319.7 {
-        unc_st_i\[13\] unc_st_i\[17\] unc_st_i\[18\] unc_st_i\[21\] unc_st_i\[24\] unc_st_i\[26\]
-        unc_st_i\[31\] unc_st_i\[33\]
-      }
-      2320.9 {
-        unc_st_i\[12\] unc_st_i\[22\]
-      }
-      2322.1 {
-        unc_st_i\[41\] unc_st_i\[48\]
-      }
-      2323.3 {
+      2268.8 {
         unc_st_i\[36\]
       }
-      2327.9 {
-        unc_st_i\[49\] unc_st_i\[72\]
+      2277.8 {
+        unc_st_i\[14\]
       }
-      2367.2 {
-        wb_srch_hit_i\[1\]
+      2294.9 {
+        unc_st_i\[2\]
       }
-      2374.8 {
+      2311.7 {
+        lp_miss_req_i\[156\]
+      }
+      2316.1 {
+        probe_rsp_i\[1\]
+      }
+      2319.4 {
+        lp_miss_req_i\[53\]
+      }
+      2323.0 {
+        probe_rsp_i\[2\]
+      }
+      2343.9 {
+        unc_st_i\[46\]
+      }
+      2345.6 {
+        unc_st_i\[41\]
+      }
+      2346.5 {
+        unc_st_i\[58\] unc_st_i\[61\] unc_st_i\[67\]
+      }
+      2347.8 {
+        unc_st_i\[28\] unc_st_i\[64\] unc_st_i\[65\] unc_st_i\[68\] unc_st_i\[69\] unc_st_i\[70\]
+        unc_st_i\[72\] unc_st_i\[73\] unc_st_i\[74\]
+      }
+      2349.0 {
+        unc_st_i\[13\] unc_st_i\[23\] unc_st_i\[34\] unc_st_i\[60\] unc_st_i\[62\] unc_st_i\[63\]
+        unc_st_i\[66\] unc_st_i\[75\]
+      }
+      2350.3 {
+        unc_st_i\[24\] unc_st_i\[44\] unc_st_i\[54\] unc_st_i\[71\]
+      }
+      2352.7 {
+        unc_st_i\[15\] unc_st_i\[16\] unc_st_i\[20\] unc_st_i\[21\] unc_st_i\[22\] unc_st_i\[25\]
+        unc_st_i\[29\] unc_st_i\[30\] unc_st_i\[31\] unc_st_i\[32\] unc_st_i\[33\] unc_st_i\[37\]
+        unc_st_i\[38\] unc_st_i\[39\] unc_st_i\[40\] unc_st_i\[45\]
+      }
+      2354.0 {
+        unc_st_i\[43\] unc_st_i\[48\] unc_st_i\[53\]
+      }
+      2355.2 {
+        unc_st_i\[19\] unc_st_i\[27\] unc_st_i\[35\] unc_st_i\[42\] unc_st_i\[50\] unc_st_i\[52\]
+        unc_st_i\[57\]
+      }
+      2356.4 {
+        unc_st_i\[47\]
+      }
+      2357.6 {
+        unc_st_i\[12\] unc_st_i\[18\] unc_st_i\[26\]
+      }
+      2358.8 {
+        unc_st_i\[17\] unc_st_i\[49\] unc_st_i\[51\] unc_st_i\[55\]
+      }
+      2364.6 {
+        unc_st_i\[56\]
+      }
+      2371.2 {
         wb_srch_hit_i\[0\]
+      }
+      2384.4 {
+        wb_srch_hit_i\[1\]
       }
     }
     output {
-      407.4 {
-        lp_miss_rsp_o\[11\]
+      398.3 {
+        lp_miss_rsp_o\[11\] lp_miss_rsp_o\[13\]
       }
-      469.7 {
-        lp_miss_rsp_o\[13\]
-      }
-      480.0 {
+      440.3 {
         lp_miss_rsp_o\[12\]
       }
-      493.4 {
-        inst_rd_data_o\[19\] inst_rd_data_o\[28\] inst_rd_data_o\[42\] inst_rd_data_o\[49\]
-        inst_rd_data_o\[55\] inst_rd_data_o\[56\] inst_rd_data_o\[57\] inst_rd_data_o\[60\]
+      459.5 {
+        inst_rd_data_o\[63\]
       }
-      496.9 {
+      461.3 {
+        inst_rd_data_o\[14\] inst_rd_data_o\[56\] inst_rd_data_o\[78\] inst_rd_data_o\[82\]
+      }
+      464.9 {
+        inst_rd_data_o\[5\] inst_rd_data_o\[18\] inst_rd_data_o\[21\] inst_rd_data_o\[28\]
+        inst_rd_data_o\[50\] inst_rd_data_o\[60\] inst_rd_data_o\[69\]
+      }
+      466.7 {
+        inst_rd_data_o\[22\] inst_rd_data_o\[38\]
+      }
+      469.6 {
+        inst_rd_data_o\[150\] inst_rd_data_o\[214\] inst_rd_data_o\[230\]
+      }
+      469.8 {
+        m_owed_o
+      }
+      470.5 {
+        inst_rd_data_o\[41\] inst_rd_data_o\[49\]
+      }
+      472.3 {
+        inst_rd_data_o\[39\] inst_rd_data_o\[55\]
+      }
+      473.3 {
+        inst_rd_data_o\[85\] inst_rd_data_o\[92\] inst_rd_data_o\[102\] inst_rd_data_o\[105\]
+        inst_rd_data_o\[114\] inst_rd_data_o\[119\] inst_rd_data_o\[127\] inst_rd_data_o\[146\]
+        inst_rd_data_o\[178\] inst_rd_data_o\[184\] inst_rd_data_o\[188\] inst_rd_data_o\[213\]
+        inst_rd_data_o\[220\] inst_rd_data_o\[242\] inst_rd_data_o\[248\] inst_rd_data_o\[255\]
+      }
+      475.2 {
+        inst_rd_data_o\[86\] inst_rd_data_o\[120\] inst_rd_data_o\[166\]
+      }
+      477.0 {
+        inst_rd_data_o\[149\] inst_rd_data_o\[156\] inst_rd_data_o\[210\] inst_rd_data_o\[252\]
+      }
+      478.9 {
+        inst_rd_data_o\[124\] inst_rd_data_o\[133\] inst_rd_data_o\[169\] inst_rd_data_o\[191\]
+        inst_rd_data_o\[197\] inst_rd_data_o\[233\] inst_rd_data_o\[247\] inst_rd_data_o\[253\]
+      }
+      480.1 {
         lp_miss_rsp_o\[2\]
       }
-      500.7 {
-        inst_rd_data_o\[92\] inst_rd_data_o\[117\] inst_rd_data_o\[119\] inst_rd_data_o\[120\]
-        inst_rd_data_o\[121\] inst_rd_data_o\[124\] inst_rd_data_o\[147\] inst_rd_data_o\[156\]
-        inst_rd_data_o\[167\] inst_rd_data_o\[170\] inst_rd_data_o\[183\] inst_rd_data_o\[184\]
-        inst_rd_data_o\[185\] inst_rd_data_o\[188\] inst_rd_data_o\[191\] inst_rd_data_o\[245\]
-        inst_rd_data_o\[249\] inst_rd_data_o\[252\]
+      480.8 {
+        inst_rd_data_o\[103\] inst_rd_data_o\[113\] inst_rd_data_o\[183\]
       }
-      510.2 {
-        inst_rd_data_o\[106\] inst_rd_data_o\[113\] inst_rd_data_o\[177\] inst_rd_data_o\[181\]
-        inst_rd_data_o\[234\] inst_rd_data_o\[241\] inst_rd_data_o\[248\]
+      483.9 {
+        inst_rd_data_o\[30\]
       }
-      510.3 {
+      488.6 {
+        inst_rd_data_o\[111\]
+      }
+      490.0 {
+        inst_rd_data_o\[52\]
+      }
+      490.6 {
+        inst_rd_data_o\[231\]
+      }
+      492.6 {
+        inst_rd_data_o\[94\] inst_rd_data_o\[126\]
+      }
+      494.0 {
+        inst_rd_data_o\[4\] inst_rd_data_o\[16\] inst_rd_data_o\[42\] inst_rd_data_o\[44\]
+        inst_rd_data_o\[74\]
+      }
+      494.1 {
         lp_miss_rsp_o\[0\] lp_miss_rsp_o\[1\]
       }
-      512.2 {
-        inst_rd_data_o\[83\]
+      498.2 {
+        inst_rd_data_o\[0\] inst_rd_data_o\[2\] inst_rd_data_o\[10\] inst_rd_data_o\[36\]
+        inst_rd_data_o\[40\] inst_rd_data_o\[70\] inst_rd_data_o\[79\]
       }
-      514.1 {
-        inst_rd_data_o\[85\] inst_rd_data_o\[91\] inst_rd_data_o\[102\] inst_rd_data_o\[118\]
-        inst_rd_data_o\[129\] inst_rd_data_o\[134\] inst_rd_data_o\[137\] inst_rd_data_o\[142\]
-        inst_rd_data_o\[143\] inst_rd_data_o\[150\] inst_rd_data_o\[151\] inst_rd_data_o\[154\]
-        inst_rd_data_o\[157\] inst_rd_data_o\[163\] inst_rd_data_o\[164\] inst_rd_data_o\[173\]
-        inst_rd_data_o\[178\] inst_rd_data_o\[180\] inst_rd_data_o\[194\] inst_rd_data_o\[195\]
-        inst_rd_data_o\[205\] inst_rd_data_o\[208\] inst_rd_data_o\[219\] inst_rd_data_o\[221\]
-        inst_rd_data_o\[222\] inst_rd_data_o\[230\] inst_rd_data_o\[233\] inst_rd_data_o\[239\]
-        inst_rd_data_o\[243\] inst_rd_data_o\[247\] inst_rd_data_o\[250\]
+      500.3 {
+        inst_rd_data_o\[12\] inst_rd_data_o\[26\] inst_rd_data_o\[64\] inst_rd_data_o\[76\]
       }
-      516.1 {
-        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
-        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
-        inst_rd_data_o\[8\] inst_rd_data_o\[9\] inst_rd_data_o\[10\] inst_rd_data_o\[11\]
-        inst_rd_data_o\[12\] inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\]
-        inst_rd_data_o\[16\] inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[20\]
-        inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\] inst_rd_data_o\[24\]
-        inst_rd_data_o\[25\] inst_rd_data_o\[26\] inst_rd_data_o\[27\] inst_rd_data_o\[29\]
-        inst_rd_data_o\[30\] inst_rd_data_o\[31\] inst_rd_data_o\[32\] inst_rd_data_o\[33\]
-        inst_rd_data_o\[34\] inst_rd_data_o\[35\] inst_rd_data_o\[36\] inst_rd_data_o\[37\]
-        inst_rd_data_o\[38\] inst_rd_data_o\[39\] inst_rd_data_o\[40\] inst_rd_data_o\[41\]
-        inst_rd_data_o\[43\] inst_rd_data_o\[44\] inst_rd_data_o\[45\] inst_rd_data_o\[46\]
-        inst_rd_data_o\[47\] inst_rd_data_o\[48\] inst_rd_data_o\[50\] inst_rd_data_o\[51\]
-        inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\] inst_rd_data_o\[58\]
-        inst_rd_data_o\[59\] inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\]
-        inst_rd_data_o\[64\] inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\]
-        inst_rd_data_o\[68\] inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\]
-        inst_rd_data_o\[72\] inst_rd_data_o\[73\] inst_rd_data_o\[74\] inst_rd_data_o\[75\]
-        inst_rd_data_o\[76\] inst_rd_data_o\[77\] inst_rd_data_o\[78\] inst_rd_data_o\[79\]
-        inst_rd_data_o\[80\] inst_rd_data_o\[81\] inst_rd_data_o\[82\]
+      502.5 {
+        inst_rd_data_o\[8\] inst_rd_data_o\[9\] inst_rd_data_o\[13\] inst_rd_data_o\[15\]
+        inst_rd_data_o\[19\] inst_rd_data_o\[23\] inst_rd_data_o\[33\] inst_rd_data_o\[45\]
+        inst_rd_data_o\[48\] inst_rd_data_o\[54\] inst_rd_data_o\[59\] inst_rd_data_o\[61\]
+        inst_rd_data_o\[72\] inst_rd_data_o\[73\] inst_rd_data_o\[81\]
       }
-      518.1 {
-        inst_rd_data_o\[84\] inst_rd_data_o\[86\] inst_rd_data_o\[87\] inst_rd_data_o\[89\]
-        inst_rd_data_o\[93\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[97\]
-        inst_rd_data_o\[98\] inst_rd_data_o\[101\] inst_rd_data_o\[108\] inst_rd_data_o\[109\]
-        inst_rd_data_o\[110\] inst_rd_data_o\[111\] inst_rd_data_o\[114\] inst_rd_data_o\[115\]
-        inst_rd_data_o\[116\] inst_rd_data_o\[122\] inst_rd_data_o\[123\] inst_rd_data_o\[125\]
-        inst_rd_data_o\[126\] inst_rd_data_o\[128\] inst_rd_data_o\[130\] inst_rd_data_o\[131\]
-        inst_rd_data_o\[133\] inst_rd_data_o\[135\] inst_rd_data_o\[136\] inst_rd_data_o\[139\]
-        inst_rd_data_o\[140\] inst_rd_data_o\[141\] inst_rd_data_o\[145\] inst_rd_data_o\[146\]
-        inst_rd_data_o\[148\] inst_rd_data_o\[149\] inst_rd_data_o\[152\] inst_rd_data_o\[153\]
-        inst_rd_data_o\[155\] inst_rd_data_o\[158\] inst_rd_data_o\[160\] inst_rd_data_o\[161\]
-        inst_rd_data_o\[162\] inst_rd_data_o\[165\] inst_rd_data_o\[166\] inst_rd_data_o\[169\]
-        inst_rd_data_o\[171\] inst_rd_data_o\[172\] inst_rd_data_o\[175\] inst_rd_data_o\[176\]
-        inst_rd_data_o\[179\] inst_rd_data_o\[186\] inst_rd_data_o\[189\] inst_rd_data_o\[190\]
-        inst_rd_data_o\[192\] inst_rd_data_o\[193\] inst_rd_data_o\[196\] inst_rd_data_o\[197\]
-        inst_rd_data_o\[199\] inst_rd_data_o\[200\] inst_rd_data_o\[201\] inst_rd_data_o\[202\]
-        inst_rd_data_o\[203\] inst_rd_data_o\[204\] inst_rd_data_o\[209\] inst_rd_data_o\[214\]
-        inst_rd_data_o\[215\] inst_rd_data_o\[223\] inst_rd_data_o\[227\] inst_rd_data_o\[228\]
-        inst_rd_data_o\[229\] inst_rd_data_o\[232\] inst_rd_data_o\[235\] inst_rd_data_o\[240\]
-        inst_rd_data_o\[246\] inst_rd_data_o\[251\] inst_rd_data_o\[253\] inst_rd_data_o\[254\]
-        inst_rd_data_o\[255\]
+      502.9 {
+        inst_rd_data_o\[116\] inst_rd_data_o\[130\] inst_rd_data_o\[132\] inst_rd_data_o\[134\]
+        inst_rd_data_o\[174\] inst_rd_data_o\[180\] inst_rd_data_o\[186\] inst_rd_data_o\[196\]
+        inst_rd_data_o\[198\] inst_rd_data_o\[224\] inst_rd_data_o\[236\] inst_rd_data_o\[250\]
       }
-      520.1 {
-        inst_rd_data_o\[88\] inst_rd_data_o\[90\] inst_rd_data_o\[94\] inst_rd_data_o\[99\]
-        inst_rd_data_o\[100\] inst_rd_data_o\[103\] inst_rd_data_o\[104\] inst_rd_data_o\[105\]
-        inst_rd_data_o\[107\] inst_rd_data_o\[127\] inst_rd_data_o\[132\] inst_rd_data_o\[138\]
-        inst_rd_data_o\[144\] inst_rd_data_o\[159\] inst_rd_data_o\[168\] inst_rd_data_o\[174\]
-        inst_rd_data_o\[182\] inst_rd_data_o\[187\] inst_rd_data_o\[198\] inst_rd_data_o\[207\]
-        inst_rd_data_o\[210\] inst_rd_data_o\[211\] inst_rd_data_o\[212\] inst_rd_data_o\[213\]
-        inst_rd_data_o\[216\] inst_rd_data_o\[217\] inst_rd_data_o\[218\] inst_rd_data_o\[220\]
-        inst_rd_data_o\[224\] inst_rd_data_o\[225\] inst_rd_data_o\[226\] inst_rd_data_o\[231\]
-        inst_rd_data_o\[236\] inst_rd_data_o\[237\] inst_rd_data_o\[238\] inst_rd_data_o\[242\]
-        inst_rd_data_o\[244\]
+      504.6 {
+        inst_rd_data_o\[20\] inst_rd_data_o\[32\] inst_rd_data_o\[46\] inst_rd_data_o\[58\]
+        inst_rd_data_o\[80\]
       }
-      524.2 {
-        inst_rd_data_o\[112\] inst_rd_data_o\[206\]
+      506.8 {
+        inst_rd_data_o\[3\] inst_rd_data_o\[6\] inst_rd_data_o\[24\] inst_rd_data_o\[34\]
+        inst_rd_data_o\[53\] inst_rd_data_o\[57\] inst_rd_data_o\[62\] inst_rd_data_o\[66\]
+        inst_rd_data_o\[68\]
       }
-      560.8 {
+      507.1 {
+        inst_rd_data_o\[84\] inst_rd_data_o\[100\] inst_rd_data_o\[112\] inst_rd_data_o\[118\]
+        inst_rd_data_o\[122\] inst_rd_data_o\[142\] inst_rd_data_o\[152\] inst_rd_data_o\[160\]
+        inst_rd_data_o\[171\] inst_rd_data_o\[208\] inst_rd_data_o\[222\] inst_rd_data_o\[226\]
+        inst_rd_data_o\[229\] inst_rd_data_o\[234\] inst_rd_data_o\[235\] inst_rd_data_o\[254\]
+      }
+      508.9 {
+        inst_rd_data_o\[1\] inst_rd_data_o\[7\] inst_rd_data_o\[17\] inst_rd_data_o\[25\]
+        inst_rd_data_o\[29\] inst_rd_data_o\[31\] inst_rd_data_o\[35\] inst_rd_data_o\[37\]
+        inst_rd_data_o\[43\] inst_rd_data_o\[51\] inst_rd_data_o\[65\] inst_rd_data_o\[67\]
+        inst_rd_data_o\[71\] inst_rd_data_o\[83\]
+      }
+      509.2 {
+        inst_rd_data_o\[88\] inst_rd_data_o\[128\] inst_rd_data_o\[138\] inst_rd_data_o\[140\]
+        inst_rd_data_o\[141\] inst_rd_data_o\[144\] inst_rd_data_o\[164\] inst_rd_data_o\[170\]
+        inst_rd_data_o\[200\] inst_rd_data_o\[204\] inst_rd_data_o\[216\] inst_rd_data_o\[249\]
+      }
+      510.6 {
         lp_miss_rsp_o\[10\]
       }
-      597.7 {
-        slot_free_o
+      511.1 {
+        inst_rd_data_o\[11\] inst_rd_data_o\[27\] inst_rd_data_o\[47\] inst_rd_data_o\[75\]
       }
-      620.6 {
+      511.4 {
+        inst_rd_data_o\[93\] inst_rd_data_o\[95\] inst_rd_data_o\[107\] inst_rd_data_o\[109\]
+        inst_rd_data_o\[110\] inst_rd_data_o\[121\] inst_rd_data_o\[123\] inst_rd_data_o\[125\]
+        inst_rd_data_o\[136\] inst_rd_data_o\[139\] inst_rd_data_o\[145\] inst_rd_data_o\[153\]
+        inst_rd_data_o\[154\] inst_rd_data_o\[165\] inst_rd_data_o\[172\] inst_rd_data_o\[179\]
+        inst_rd_data_o\[181\] inst_rd_data_o\[182\] inst_rd_data_o\[187\] inst_rd_data_o\[199\]
+        inst_rd_data_o\[201\] inst_rd_data_o\[211\] inst_rd_data_o\[219\] inst_rd_data_o\[228\]
+        inst_rd_data_o\[241\] inst_rd_data_o\[243\] inst_rd_data_o\[244\] inst_rd_data_o\[246\]
+      }
+      513.6 {
+        inst_rd_data_o\[96\] inst_rd_data_o\[106\] inst_rd_data_o\[148\] inst_rd_data_o\[176\]
+        inst_rd_data_o\[202\] inst_rd_data_o\[212\] inst_rd_data_o\[238\] inst_rd_data_o\[240\]
+      }
+      515.7 {
+        inst_rd_data_o\[90\] inst_rd_data_o\[98\] inst_rd_data_o\[104\] inst_rd_data_o\[108\]
+        inst_rd_data_o\[143\] inst_rd_data_o\[147\] inst_rd_data_o\[157\] inst_rd_data_o\[158\]
+        inst_rd_data_o\[159\] inst_rd_data_o\[162\] inst_rd_data_o\[163\] inst_rd_data_o\[168\]
+        inst_rd_data_o\[190\] inst_rd_data_o\[192\] inst_rd_data_o\[194\] inst_rd_data_o\[206\]
+        inst_rd_data_o\[218\] inst_rd_data_o\[221\] inst_rd_data_o\[232\]
+      }
+      518.0 {
+        inst_rd_data_o\[87\] inst_rd_data_o\[101\] inst_rd_data_o\[129\] inst_rd_data_o\[131\]
+        inst_rd_data_o\[137\] inst_rd_data_o\[167\] inst_rd_data_o\[185\] inst_rd_data_o\[195\]
+        inst_rd_data_o\[215\] inst_rd_data_o\[217\]
+      }
+      520.1 {
+        inst_rd_data_o\[77\]
+      }
+      520.2 {
+        inst_rd_data_o\[89\] inst_rd_data_o\[91\] inst_rd_data_o\[97\] inst_rd_data_o\[99\]
+        inst_rd_data_o\[115\] inst_rd_data_o\[117\] inst_rd_data_o\[135\] inst_rd_data_o\[151\]
+        inst_rd_data_o\[155\] inst_rd_data_o\[161\] inst_rd_data_o\[173\] inst_rd_data_o\[175\]
+        inst_rd_data_o\[177\] inst_rd_data_o\[189\] inst_rd_data_o\[193\] inst_rd_data_o\[203\]
+        inst_rd_data_o\[205\] inst_rd_data_o\[207\] inst_rd_data_o\[209\] inst_rd_data_o\[223\]
+        inst_rd_data_o\[225\] inst_rd_data_o\[227\] inst_rd_data_o\[237\] inst_rd_data_o\[239\]
+        inst_rd_data_o\[245\] inst_rd_data_o\[251\]
+      }
+      591.5 {
         lp_miss_rsp_o\[21\]
       }
-      645.7 {
+      602.9 {
         lp_miss_rsp_o\[20\]
       }
-      667.6 {
-        lp_miss_rsp_o\[14\]
+      617.1 {
+        slot_free_o
       }
-      674.8 {
-        wdat_o\[150\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[191\]
-      }
-      676.0 {
-        lp_miss_rsp_o\[17\]
-      }
-      683.9 {
-        lp_miss_rsp_o\[9\]
-      }
-      696.7 {
-        wdat_o\[64\] wdat_o\[156\]
-      }
-      703.1 {
-        lp_miss_rsp_o\[8\]
-      }
-      704.7 {
-        lp_miss_rsp_o\[18\]
-      }
-      725.8 {
-        lp_miss_rsp_o\[16\]
-      }
-      726.7 {
-        lp_miss_rsp_o\[15\]
-      }
-      729.9 {
+      641.9 {
         lp_miss_rsp_o\[19\]
       }
-      738.2 {
-        lp_miss_rsp_o\[3\]
+      642.3 {
+        lp_miss_rsp_o\[14\]
       }
-      769.7 {
-        wdat_o\[6\] wdat_o\[7\] wdat_o\[14\] wdat_o\[17\] wdat_o\[19\] wdat_o\[20\] wdat_o\[22\]
-        wdat_o\[23\] wdat_o\[35\] wdat_o\[53\] wdat_o\[55\] wdat_o\[57\] wdat_o\[60\] wdat_o\[62\]
-        wdat_o\[65\] wdat_o\[69\] wdat_o\[70\] wdat_o\[73\] wdat_o\[75\] wdat_o\[77\] wdat_o\[83\]
-        wdat_o\[87\] wdat_o\[89\] wdat_o\[91\] wdat_o\[93\] wdat_o\[96\] wdat_o\[101\] wdat_o\[103\]
-        wdat_o\[106\] wdat_o\[107\] wdat_o\[110\] wdat_o\[121\] wdat_o\[122\] wdat_o\[124\]
-        wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[142\] wdat_o\[143\] wdat_o\[159\]
-        wdat_o\[162\] wdat_o\[186\] wdat_o\[189\]
+      668.2 {
+        lp_miss_rsp_o\[9\]
       }
-      777.7 {
-        wdat_o\[198\] wdat_o\[201\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\]
-        wdat_o\[208\] wdat_o\[209\] wdat_o\[214\] wdat_o\[218\] wdat_o\[221\] wdat_o\[223\]
-        wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[233\]
+      679.9 {
+        lp_miss_rsp_o\[8\]
       }
-      779.7 {
-        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[8\]
-        wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[15\] wdat_o\[16\]
-        wdat_o\[18\] wdat_o\[21\] wdat_o\[24\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\]
-        wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[36\]
-        wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\]
-        wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\]
-        wdat_o\[51\] wdat_o\[52\] wdat_o\[54\] wdat_o\[56\] wdat_o\[58\] wdat_o\[59\] wdat_o\[61\]
-        wdat_o\[63\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[71\] wdat_o\[72\] wdat_o\[74\]
-        wdat_o\[76\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[84\]
-        wdat_o\[85\] wdat_o\[86\] wdat_o\[88\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\] wdat_o\[95\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[102\] wdat_o\[104\]
-        wdat_o\[105\] wdat_o\[108\] wdat_o\[109\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[123\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\] wdat_o\[131\]
-        wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
-        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[144\] wdat_o\[145\]
-        wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[151\] wdat_o\[155\]
-        wdat_o\[157\] wdat_o\[158\] wdat_o\[160\] wdat_o\[161\] wdat_o\[163\] wdat_o\[164\]
-        wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
-        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
-        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
-        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\]
-      }
-      786.0 {
-        lp_miss_rsp_o\[4\]
-      }
-      787.8 {
-        wdat_o\[192\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\]
-        wdat_o\[199\] wdat_o\[200\] wdat_o\[202\] wdat_o\[203\] wdat_o\[210\] wdat_o\[211\]
-        wdat_o\[212\] wdat_o\[213\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[219\]
-        wdat_o\[220\] wdat_o\[222\] wdat_o\[226\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
-        wdat_o\[231\] wdat_o\[232\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\]
-        wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\]
-        wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\]
-        wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\]
-      }
-      791.2 {
+      686.8 {
         lp_miss_rsp_o\[5\]
       }
-      793.3 {
-        wdat_o\[257\]
+      689.2 {
+        lp_miss_rsp_o\[3\]
       }
-      806.8 {
-        wdat_o\[261\]
+      690.4 {
+        lp_miss_rsp_o\[16\]
       }
-      817.6 {
-        wdat_o\[259\]
+      700.3 {
+        lp_miss_rsp_o\[15\]
       }
-      817.9 {
+      702.4 {
         lp_miss_rsp_o\[6\]
       }
-      823.1 {
-        wdat_o\[258\]
+      702.7 {
+        lp_miss_rsp_o\[17\]
       }
-      828.7 {
-        wdat_o\[260\]
-      }
-      921.4 {
-        inst_req_o\[0\]
-      }
-      930.3 {
+      710.0 {
         lp_miss_rsp_o\[7\]
       }
-      932.3 {
+      738.0 {
+        wdat_o\[10\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[30\] wdat_o\[31\]
+        wdat_o\[33\] wdat_o\[34\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\] wdat_o\[53\]
+        wdat_o\[62\] wdat_o\[64\] wdat_o\[84\] wdat_o\[88\] wdat_o\[91\] wdat_o\[93\] wdat_o\[101\]
+        wdat_o\[111\] wdat_o\[118\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\]
+        wdat_o\[131\] wdat_o\[137\] wdat_o\[140\] wdat_o\[143\] wdat_o\[147\] wdat_o\[152\]
+        wdat_o\[155\] wdat_o\[156\] wdat_o\[158\] wdat_o\[159\] wdat_o\[164\] wdat_o\[165\]
+        wdat_o\[167\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\]
+        wdat_o\[193\] wdat_o\[195\] wdat_o\[206\] wdat_o\[226\] wdat_o\[244\] wdat_o\[246\]
+        wdat_o\[249\]
+      }
+      738.7 {
+        lp_miss_rsp_o\[18\]
+      }
+      743.7 {
+        lp_miss_rsp_o\[4\]
+      }
+      748.0 {
+        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\]
+        wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[14\]
+        wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\] wdat_o\[20\] wdat_o\[21\]
+        wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[29\] wdat_o\[32\] wdat_o\[35\] wdat_o\[36\]
+        wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[51\] wdat_o\[52\] wdat_o\[54\] wdat_o\[55\]
+        wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[63\]
+        wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\]
+        wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\]
+        wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[85\] wdat_o\[86\]
+        wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
+        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[102\] wdat_o\[103\]
+        wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[109\]
+        wdat_o\[110\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\] wdat_o\[115\] wdat_o\[116\]
+        wdat_o\[117\] wdat_o\[119\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\]
+        wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[132\] wdat_o\[133\] wdat_o\[134\]
+        wdat_o\[135\] wdat_o\[136\] wdat_o\[138\] wdat_o\[139\] wdat_o\[141\] wdat_o\[142\]
+        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
+        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[157\] wdat_o\[160\] wdat_o\[161\]
+        wdat_o\[162\] wdat_o\[163\] wdat_o\[166\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
+        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
+        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
+        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[189\] wdat_o\[194\]
+        wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\]
+        wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\]
+        wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\]
+        wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\]
+        wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\]
+        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\]
+        wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\]
+        wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[245\] wdat_o\[247\]
+        wdat_o\[248\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
+        wdat_o\[255\]
+      }
+      785.1 {
+        wdat_o\[261\]
+      }
+      796.2 {
+        wdat_o\[258\] wdat_o\[259\]
+      }
+      826.3 {
+        inst_req_o\[0\]
+      }
+      832.3 {
+        wdat_o\[257\]
+      }
+      921.0 {
         inst_req_o\[1\]
       }
-      1137.5 {
+      967.0 {
+        wdat_o\[260\]
+      }
+      1099.2 {
         unc_st_ready_o
       }
-      1411.5 {
+      1185.1 {
         wdat_valid_o
       }
-      1473.9 {
+      1244.3 {
+        slot_acked_o\[3\]
+      }
+      1456.9 {
         ev_o\[266\] ev_o\[322\]
       }
-      1518.8 {
-        wb_srch_o\[75\]
+      1479.4 {
+        wb_srch_o\[32\]
       }
-      1520.2 {
-        srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
-        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\]
-        srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\]
-        srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\]
-        srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\]
-        srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[50\]
-        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
-        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
-        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
-        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
-        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
-        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\]
+      1484.1 {
+        wb_srch_o\[38\] wb_srch_o\[40\]
       }
-      1531.8 {
-        wb_srch_o\[78\]
-      }
-      1533.9 {
-        srsp_o\[7\] srsp_o\[14\] srsp_o\[19\]
-      }
-      1539.4 {
-        req_o\[3\] req_o\[58\] srsp_o\[48\] srsp_o\[51\]
-      }
-      1549.5 {
-        wb_srch_o\[65\] wb_srch_o\[71\] wb_srch_o\[77\]
-      }
-      1553.1 {
-        req_o\[55\] req_o\[56\] req_o\[57\]
-      }
-      1554.0 {
-        wb_srch_o\[69\] wb_srch_o\[74\] wb_srch_o\[76\]
-      }
-      1558.5 {
-        wb_srch_o\[83\]
-      }
-      1559.1 {
-        req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\]
-        req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\]
-        req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
-        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\]
-        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
-        req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\]
-        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] srsp_o\[49\]
-      }
-      1563.0 {
-        wb_srch_o\[51\] wb_srch_o\[63\] wb_srch_o\[72\] wb_srch_o\[79\] wb_srch_o\[81\]
-        wb_srch_o\[84\]
-      }
-      1564.9 {
-        wb_srch_o\[39\]
-      }
-      1567.6 {
-        wb_srch_o\[56\] wb_srch_o\[60\] wb_srch_o\[67\] wb_srch_o\[70\] wb_srch_o\[80\]
-        wb_srch_o\[82\]
-      }
-      1568.2 {
-        slot_ready_o\[3\]
-      }
-      1569.2 {
-        wb_srch_o\[33\]
-      }
-      1572.2 {
-        wb_srch_o\[55\] wb_srch_o\[73\]
-      }
-      1573.1 {
-        inst_req_o\[57\] inst_req_o\[58\]
-      }
-      1573.6 {
-        wb_srch_o\[30\] wb_srch_o\[31\] wb_srch_o\[32\] wb_srch_o\[35\] wb_srch_o\[38\]
-        wb_srch_o\[41\]
-      }
-      1576.8 {
-        wb_srch_o\[53\] wb_srch_o\[54\] wb_srch_o\[59\]
-      }
-      1578.0 {
-        wb_srch_o\[27\] wb_srch_o\[40\]
-      }
-      1581.5 {
-        wb_srch_o\[57\] wb_srch_o\[64\] wb_srch_o\[66\]
-      }
-      1582.4 {
-        wb_srch_o\[34\]
-      }
-      1586.2 {
-        wb_srch_o\[68\]
-      }
-      1588.4 {
-        slot_ready_o\[0\] slot_ready_o\[1\] slot_ready_o\[2\]
-      }
-      1590.9 {
-        wb_srch_o\[52\] wb_srch_o\[58\] wb_srch_o\[61\]
-      }
-      1591.3 {
-        wb_srch_o\[37\]
-      }
-      1592.0 {
-        inst_req_o\[4\] inst_req_o\[7\] inst_req_o\[8\] inst_req_o\[9\]
-      }
-      1595.6 {
-        wb_srch_o\[50\] wb_srch_o\[62\]
-      }
-      1595.8 {
+      1493.5 {
         wb_srch_o\[36\]
       }
-      1600.3 {
-        wb_srch_o\[12\] wb_srch_o\[15\] wb_srch_o\[19\] wb_srch_o\[25\]
+      1498.2 {
+        wb_srch_o\[34\]
       }
-      1604.8 {
-        wb_srch_o\[8\] wb_srch_o\[10\] wb_srch_o\[11\] wb_srch_o\[13\] wb_srch_o\[14\]
-        wb_srch_o\[16\] wb_srch_o\[20\] wb_srch_o\[21\] wb_srch_o\[22\] wb_srch_o\[23\]
-        wb_srch_o\[24\] wb_srch_o\[29\]
+      1503.0 {
+        wb_srch_o\[27\] wb_srch_o\[31\] wb_srch_o\[33\]
       }
-      1609.4 {
-        wb_srch_o\[17\] wb_srch_o\[18\] wb_srch_o\[26\]
+      1503.8 {
+        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
+        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
+        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
+        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
+        srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\]
+        srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\]
+        srsp_o\[46\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\]
+        srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[62\] srsp_o\[63\]
+        srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\]
+        srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\]
+        srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\]
+        srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\]
       }
-      1611.3 {
-        inst_req_o\[2\] inst_req_o\[3\] inst_req_o\[6\] inst_req_o\[52\] inst_req_o\[53\]
-        inst_req_o\[54\] inst_req_o\[55\] inst_req_o\[56\] inst_req_o\[59\]
+      1507.8 {
+        wb_srch_o\[10\] wb_srch_o\[11\] wb_srch_o\[12\] wb_srch_o\[18\] wb_srch_o\[20\]
+        wb_srch_o\[29\] wb_srch_o\[37\] wb_srch_o\[39\] wb_srch_o\[41\]
       }
-      1618.6 {
-        wb_srch_o\[28\]
+      1512.7 {
+        wb_srch_o\[17\] wb_srch_o\[22\] wb_srch_o\[23\] wb_srch_o\[24\] wb_srch_o\[25\]
+        wb_srch_o\[26\]
       }
-      1619.8 {
-        wb_srch_o\[45\]
+      1517.6 {
+        wb_srch_o\[13\] wb_srch_o\[16\] wb_srch_o\[28\] wb_srch_o\[35\]
       }
-      1624.7 {
-        wb_srch_o\[47\]
+      1522.5 {
+        wb_srch_o\[14\] wb_srch_o\[21\]
       }
-      1629.7 {
-        wb_srch_o\[46\] wb_srch_o\[48\]
+      1523.3 {
+        srsp_o\[0\] srsp_o\[48\] srsp_o\[61\]
       }
-      1634.7 {
-        wb_srch_o\[43\] wb_srch_o\[44\]
+      1527.4 {
+        wb_srch_o\[7\] wb_srch_o\[8\] wb_srch_o\[19\]
       }
-      1637.4 {
+      1528.2 {
+        wb_srch_o\[79\] wb_srch_o\[83\]
+      }
+      1532.4 {
+        wb_srch_o\[15\]
+      }
+      1532.8 {
+        wb_srch_o\[78\] wb_srch_o\[81\]
+      }
+      1537.4 {
         wb_srch_o\[9\]
       }
-      1639.7 {
+      1542.4 {
+        wb_srch_o\[30\]
+      }
+      1543.3 {
+        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
+        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
+        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
+        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\]
+        req_o\[36\] req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\]
+        req_o\[43\] req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\]
+        req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\]
+        req_o\[57\] req_o\[58\] srsp_o\[49\]
+      }
+      1551.7 {
+        wb_srch_o\[71\] wb_srch_o\[84\]
+      }
+      1556.5 {
+        wb_srch_o\[63\] wb_srch_o\[64\] wb_srch_o\[65\] wb_srch_o\[66\] wb_srch_o\[72\]
+      }
+      1557.5 {
+        inst_req_o\[57\]
+      }
+      1561.3 {
+        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[53\] wb_srch_o\[54\] wb_srch_o\[57\]
+        wb_srch_o\[60\] wb_srch_o\[61\] wb_srch_o\[62\] wb_srch_o\[67\] wb_srch_o\[70\]
+        wb_srch_o\[73\]
+      }
+      1566.2 {
+        wb_srch_o\[44\] wb_srch_o\[55\] wb_srch_o\[59\] wb_srch_o\[68\] wb_srch_o\[69\]
+        wb_srch_o\[75\] wb_srch_o\[80\] wb_srch_o\[82\]
+      }
+      1571.0 {
+        wb_srch_o\[76\]
+      }
+      1573.4 {
+        wb_srch_o\[3\]
+      }
+      1575.9 {
+        wb_srch_o\[74\] wb_srch_o\[77\]
+      }
+      1576.7 {
+        inst_req_o\[2\] inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[7\] inst_req_o\[8\]
+        inst_req_o\[9\] inst_req_o\[52\] inst_req_o\[53\] inst_req_o\[54\] inst_req_o\[55\]
+        inst_req_o\[56\] inst_req_o\[58\]
+      }
+      1578.7 {
+        wb_srch_o\[1\] wb_srch_o\[2\] wb_srch_o\[4\] wb_srch_o\[6\]
+      }
+      1584.0 {
+        wb_srch_o\[5\]
+      }
+      1589.3 {
+        wb_srch_o\[0\]
+      }
+      1596.3 {
+        inst_req_o\[6\] inst_req_o\[59\]
+      }
+      1601.0 {
+        wb_srch_o\[52\] wb_srch_o\[56\] wb_srch_o\[58\]
+      }
+      1606.1 {
+        wb_srch_o\[46\] wb_srch_o\[48\]
+      }
+      1611.2 {
+        wb_srch_o\[43\]
+      }
+      1616.3 {
+        wb_srch_o\[45\] wb_srch_o\[47\]
+      }
+      1618.5 {
+        slot_ready_o\[1\]
+      }
+      1620.4 {
+        slot_ready_o\[3\]
+      }
+      1624.8 {
+        slot_ready_o\[0\] slot_ready_o\[2\]
+      }
+      1632.0 {
         wb_srch_o\[49\]
       }
-      1642.2 {
-        wb_srch_o\[7\]
-      }
-      1656.7 {
-        wb_srch_o\[0\] wb_srch_o\[1\] wb_srch_o\[2\] wb_srch_o\[6\]
-      }
-      1661.7 {
-        fb_rd_rsp_o\[0\]
-      }
-      1664.7 {
-        inst_req_o\[5\]
-      }
-      1666.5 {
-        wb_srch_o\[3\] wb_srch_o\[5\]
-      }
-      1671.4 {
-        wb_srch_o\[4\]
-      }
-      1681.1 {
-        wb_srch_o\[85\]
-      }
-      1696.6 {
+      1633.5 {
         wb_srch_o\[42\]
       }
-      1722.5 {
-        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[6\]
-        fb_rd_rsp_o\[7\] fb_rd_rsp_o\[8\]
+      1636.4 {
+        fb_rd_rsp_o\[65\]
       }
-      1731.9 {
+      1642.7 {
+        wb_srch_o\[85\]
+      }
+      1650.5 {
+        inst_req_o\[5\]
+      }
+      1671.2 {
+        fb_rd_rsp_o\[4\] fb_rd_rsp_o\[7\]
+      }
+      1673.3 {
+        fb_rd_rsp_o\[68\] fb_rd_rsp_o\[70\]
+      }
+      1689.5 {
+        fb_rd_rsp_o\[6\]
+      }
+      1691.0 {
         fb_rd_rsp_o\[5\]
       }
-      1741.0 {
-        fb_rd_rsp_o\[68\] fb_rd_rsp_o\[69\]
+      1699.5 {
+        fb_rd_rsp_o\[0\]
       }
-      1750.0 {
-        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[15\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[47\] fb_rd_rsp_o\[76\]
-        fb_rd_rsp_o\[77\] srsp_o\[3\]
+      1701.7 {
+        fb_rd_rsp_o\[78\] fb_rd_rsp_o\[80\] fb_rd_rsp_o\[108\]
       }
-      1758.8 {
-        fb_rd_rsp_o\[9\] fb_rd_rsp_o\[12\] fb_rd_rsp_o\[14\]
+      1709.2 {
+        fb_rd_rsp_o\[66\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[69\] fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\]
+        fb_rd_rsp_o\[73\]
       }
-      1767.4 {
-        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[48\]
+      1710.0 {
+        fb_rd_rsp_o\[10\]
       }
-      1775.9 {
-        fb_rd_rsp_o\[35\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\] fb_rd_rsp_o\[41\] fb_rd_rsp_o\[44\]
-        fb_rd_rsp_o\[65\] fb_rd_rsp_o\[80\] fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\]
+      1719.8 {
+        fb_rd_rsp_o\[104\] fb_rd_rsp_o\[110\]
       }
-      1784.2 {
-        fb_rd_rsp_o\[13\] fb_rd_rsp_o\[34\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[70\] fb_rd_rsp_o\[71\]
-        fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\] srsp_o\[47\]
+      1728.0 {
+        fb_rd_rsp_o\[35\]
       }
-      1785.2 {
-        srsp_o\[2\]
+      1728.5 {
+        fb_rd_rsp_o\[98\] fb_rd_rsp_o\[100\]
       }
-      1792.3 {
-        fb_rd_rsp_o\[10\] fb_rd_rsp_o\[21\] fb_rd_rsp_o\[28\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[36\]
-        fb_rd_rsp_o\[66\] fb_rd_rsp_o\[74\] fb_rd_rsp_o\[98\]
+      1737.1 {
+        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[8\] fb_rd_rsp_o\[12\] fb_rd_rsp_o\[44\]
+        fb_rd_rsp_o\[74\] fb_rd_rsp_o\[76\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[103\]
       }
-      1793.6 {
-        srsp_o\[100\]
+      1745.5 {
+        fb_rd_rsp_o\[112\]
       }
-      1800.2 {
-        fb_rd_rsp_o\[37\] fb_rd_rsp_o\[40\] fb_rd_rsp_o\[46\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[104\]
-        fb_rd_rsp_o\[105\] fb_rd_rsp_o\[108\] fb_rd_rsp_o\[112\]
+      1746.1 {
+        fb_rd_rsp_o\[75\] fb_rd_rsp_o\[81\]
       }
-      1808.0 {
-        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[18\] fb_rd_rsp_o\[19\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[22\]
-        fb_rd_rsp_o\[23\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[78\] fb_rd_rsp_o\[79\] fb_rd_rsp_o\[81\]
-        fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[87\]
-        fb_rd_rsp_o\[88\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[92\] fb_rd_rsp_o\[93\] fb_rd_rsp_o\[107\]
-      }
-      1815.7 {
-        fb_rd_rsp_o\[24\] fb_rd_rsp_o\[25\] fb_rd_rsp_o\[26\] fb_rd_rsp_o\[29\] fb_rd_rsp_o\[30\]
-        fb_rd_rsp_o\[31\] fb_rd_rsp_o\[75\] fb_rd_rsp_o\[94\] fb_rd_rsp_o\[95\] fb_rd_rsp_o\[97\]
+      1753.8 {
         fb_rd_rsp_o\[106\]
       }
-      1823.2 {
-        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[45\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[82\] fb_rd_rsp_o\[99\]
-        fb_rd_rsp_o\[109\]
+      1754.3 {
+        fb_rd_rsp_o\[13\] fb_rd_rsp_o\[21\]
       }
-      1830.6 {
-        fb_rd_rsp_o\[90\] fb_rd_rsp_o\[96\]
+      1754.8 {
+        fb_rd_rsp_o\[101\] fb_rd_rsp_o\[105\]
       }
-      1832.9 {
-        srsp_o\[4\]
+      1755.4 {
+        fb_rd_rsp_o\[3\]
       }
-      1835.4 {
-        fb_rd_rsp_o\[62\]
+      1761.9 {
+        fb_rd_rsp_o\[40\] fb_rd_rsp_o\[82\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[90\]
+        fb_rd_rsp_o\[92\]
       }
-      1837.8 {
-        fb_rd_rsp_o\[50\] fb_rd_rsp_o\[51\] fb_rd_rsp_o\[53\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[55\]
-        fb_rd_rsp_o\[56\] fb_rd_rsp_o\[59\] fb_rd_rsp_o\[60\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[63\]
-        fb_rd_rsp_o\[64\] fb_rd_rsp_o\[102\] fb_rd_rsp_o\[110\] fb_rd_rsp_o\[111\]
-        fb_rd_rsp_o\[113\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[120\]
-        fb_rd_rsp_o\[126\]
+      1762.6 {
+        fb_rd_rsp_o\[27\] fb_rd_rsp_o\[34\]
       }
-      1844.9 {
-        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[91\] fb_rd_rsp_o\[117\] fb_rd_rsp_o\[121\] fb_rd_rsp_o\[129\]
+      1763.4 {
+        fb_rd_rsp_o\[113\]
       }
-      1850.1 {
-        evict_upgrade_o
+      1764.2 {
+        fb_rd_rsp_o\[14\]
       }
-      1851.8 {
-        fb_rd_rsp_o\[58\] fb_rd_rsp_o\[123\] fb_rd_rsp_o\[124\]
+      1769.8 {
+        fb_rd_rsp_o\[48\] fb_rd_rsp_o\[114\]
       }
-      1858.7 {
-        fb_rd_rsp_o\[118\] fb_rd_rsp_o\[122\] fb_rd_rsp_o\[128\]
+      1771.8 {
+        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[19\] fb_rd_rsp_o\[79\] srsp_o\[2\] srsp_o\[3\]
       }
-      1861.8 {
-        req_o\[61\]
+      1778.8 {
+        fb_rd_rsp_o\[39\] fb_rd_rsp_o\[93\]
       }
-      1865.4 {
-        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[127\]
+      1780.0 {
+        fb_rd_rsp_o\[20\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[26\] fb_rd_rsp_o\[29\] fb_rd_rsp_o\[30\]
+        fb_rd_rsp_o\[36\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[102\]
       }
-      1872.0 {
-        fb_rd_rsp_o\[125\]
+      1786.6 {
+        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[28\] fb_rd_rsp_o\[31\]
       }
-      1884.5 {
-        req_o\[62\]
+      1788.1 {
+        fb_rd_rsp_o\[107\] fb_rd_rsp_o\[109\]
       }
-      1884.8 {
-        fb_rd_rsp_o\[114\]
+      1792.8 {
+        fb_rd_rsp_o\[120\] fb_rd_rsp_o\[124\]
       }
-      1913.3 {
-        req_o\[16\]
+      1794.3 {
+        fb_rd_rsp_o\[58\] fb_rd_rsp_o\[60\]
       }
-      1921.2 {
-        own_live_o\[0\]
+      1796.0 {
+        fb_rd_rsp_o\[16\] fb_rd_rsp_o\[18\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[87\] fb_rd_rsp_o\[88\]
+        fb_rd_rsp_o\[89\] fb_rd_rsp_o\[94\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[97\]
       }
-      1943.8 {
-        own_live_o\[11\]
+      1801.9 {
+        fb_rd_rsp_o\[9\] fb_rd_rsp_o\[43\]
       }
-      1953.2 {
-        own_live_o\[9\]
+      1803.8 {
+        fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[47\]
+        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[91\] fb_rd_rsp_o\[95\] fb_rd_rsp_o\[111\]
+        fb_rd_rsp_o\[116\]
       }
-      1954.9 {
-        req_o\[60\]
+      1811.4 {
+        fb_rd_rsp_o\[45\]
       }
-      1959.1 {
-        req_o\[59\]
+      1813.6 {
+        fb_rd_rsp_o\[15\] fb_rd_rsp_o\[37\]
       }
-      1975.9 {
-        own_live_o\[12\]
+      1816.6 {
+        fb_rd_rsp_o\[33\]
       }
-      1980.2 {
-        own_live_o\[6\]
+      1818.9 {
+        srsp_o\[47\]
       }
-      1982.0 {
-        own_live_o\[3\]
+      1823.8 {
+        fb_rd_rsp_o\[50\]
       }
-      1984.3 {
-        own_live_o\[4\]
+      1826.2 {
+        fb_rd_rsp_o\[117\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[121\] fb_rd_rsp_o\[126\]
+        fb_rd_rsp_o\[127\] fb_rd_rsp_o\[129\]
       }
-      1984.6 {
-        own_live_o\[10\] own_live_o\[13\]
+      1828.8 {
+        srsp_o\[100\]
       }
-      1991.9 {
-        own_live_o\[7\]
-      }
-      1995.1 {
-        own_live_o\[5\]
-      }
-      1995.5 {
-        own_live_o\[1\]
-      }
-      1998.8 {
-        mshr_done_o\[2\]
-      }
-      1999.5 {
+      1828.9 {
         own_live_o\[14\]
       }
-      2003.2 {
-        req_o\[63\]
+      1833.4 {
+        fb_rd_rsp_o\[41\] fb_rd_rsp_o\[118\] fb_rd_rsp_o\[123\] fb_rd_rsp_o\[128\]
       }
-      2010.7 {
-        own_live_o\[15\]
+      1836.2 {
+        fb_rd_rsp_o\[25\]
       }
-      2023.1 {
+      1836.4 {
+        own_live_o\[0\]
+      }
+      1837.7 {
+        fb_rd_rsp_o\[57\]
+      }
+      1839.7 {
+        evict_upgrade_o
+      }
+      1844.5 {
+        fb_rd_rsp_o\[52\]
+      }
+      1847.4 {
+        fb_rd_rsp_o\[53\] srsp_o\[4\]
+      }
+      1854.1 {
+        own_live_o\[9\]
+      }
+      1854.2 {
+        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[46\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[125\]
+      }
+      1857.7 {
+        fb_rd_rsp_o\[54\]
+      }
+      1868.5 {
+        req_o\[61\]
+      }
+      1870.4 {
+        fb_rd_rsp_o\[63\] fb_rd_rsp_o\[64\]
+      }
+      1875.7 {
+        req_o\[62\]
+      }
+      1886.5 {
+        fb_rd_rsp_o\[122\]
+      }
+      1890.5 {
+        req_o\[16\]
+      }
+      1892.7 {
+        fb_rd_rsp_o\[55\] fb_rd_rsp_o\[56\] fb_rd_rsp_o\[62\]
+      }
+      1893.7 {
+        own_live_o\[11\]
+      }
+      1896.2 {
+        own_live_o\[7\]
+      }
+      1898.7 {
+        fb_rd_rsp_o\[59\] fb_rd_rsp_o\[61\]
+      }
+      1902.9 {
+        own_live_o\[10\]
+      }
+      1907.9 {
+        own_live_o\[1\]
+      }
+      1911.6 {
+        own_live_o\[3\]
+      }
+      1914.9 {
+        fb_rd_rsp_o\[51\]
+      }
+      1915.1 {
         own_live_o\[8\]
       }
-      2025.1 {
-        own_live_o\[20\]
+      1921.4 {
+        own_live_o\[12\]
       }
-      2030.8 {
+      1929.6 {
+        mshr_done_o\[2\]
+      }
+      1930.3 {
+        own_live_o\[15\]
+      }
+      1931.8 {
+        own_live_o\[13\]
+      }
+      1939.4 {
+        own_live_o\[4\]
+      }
+      1944.2 {
         own_live_o\[2\]
       }
-      2040.0 {
-        own_live_o\[21\] own_live_o\[22\]
+      1944.6 {
+        own_live_o\[6\]
       }
-      2045.0 {
-        own_live_o\[23\]
+      1947.1 {
+        own_live_o\[5\]
       }
-      2059.9 {
-        own_live_o\[19\]
+      1948.9 {
+        own_live_o\[21\]
       }
-      2068.8 {
-        own_live_o\[17\]
+      1949.3 {
+        req_o\[63\]
       }
-      2074.4 {
-        own_live_o\[16\]
+      1949.4 {
+        req_o\[59\]
       }
-      2078.0 {
-        req_o\[65\]
+      1963.1 {
+        own_live_o\[20\]
       }
-      2080.0 {
+      1966.3 {
+        req_o\[60\]
+      }
+      1967.9 {
+        own_live_o\[22\]
+      }
+      1976.4 {
+        own_live_o\[16\] own_live_o\[19\]
+      }
+      1990.8 {
         own_live_o\[18\]
       }
-      2081.4 {
-        req_o\[64\] req_o\[66\]
+      2007.3 {
+        own_live_o\[17\]
       }
-      2082.0 {
+      2014.8 {
+        own_live_o\[23\]
+      }
+      2015.1 {
         srsp_valid_o
       }
-      2138.1 {
-        own_done_o\[1\]
+      2080.4 {
+        req_o\[65\]
       }
-      2139.2 {
+      2083.8 {
+        req_o\[64\] req_o\[66\]
+      }
+      2094.8 {
         mshr_done_o\[1\]
       }
-      2155.3 {
+      2102.0 {
+        own_done_o\[1\]
+      }
+      2107.3 {
         mshr_done_o\[0\]
       }
-      2160.8 {
-        mshr_done_o\[7\]
+      2122.7 {
+        slot_acked_o\[0\]
       }
-      2167.0 {
+      2129.1 {
         own_done_o\[0\]
       }
-      2175.2 {
-        inst_req_o\[44\]
-      }
-      2177.4 {
-        inst_req_o\[49\]
-      }
-      2183.8 {
-        inst_req_o\[51\]
-      }
-      2190.3 {
+      2162.0 {
         inst_req_o\[36\]
       }
-      2190.7 {
-        unc_st_done_o
+      2165.2 {
+        slot_acked_o\[1\]
       }
-      2204.6 {
-        inst_req_o\[17\] inst_req_o\[41\]
+      2166.4 {
+        mshr_done_o\[7\]
       }
-      2206.6 {
-        inst_req_o\[26\] inst_req_o\[45\]
+      2170.9 {
+        inst_req_o\[41\]
       }
-      2209.1 {
-        mshr_done_o\[4\]
+      2189.1 {
+        slot_acked_o\[2\]
       }
-      2210.5 {
-        inst_req_o\[28\]
+      2191.8 {
+        inst_req_o\[32\]
       }
-      2216.2 {
-        inst_req_o\[24\]
+      2193.7 {
+        inst_req_o\[25\]
       }
-      2217.5 {
-        wb_srch_o\[106\]
-      }
-      2218.0 {
-        inst_req_o\[18\] inst_req_o\[25\]
-      }
-      2218.8 {
-        inst_req_o\[50\]
-      }
-      2221.7 {
-        inst_req_o\[19\] inst_req_o\[21\] inst_req_o\[37\]
-      }
-      2225.3 {
-        inst_req_o\[42\]
-      }
-      2227.0 {
-        inst_req_o\[23\] inst_req_o\[34\]
-      }
-      2228.8 {
-        inst_req_o\[29\] inst_req_o\[32\]
-      }
-      2230.1 {
+      2194.5 {
         own_done_o\[5\]
       }
-      2232.2 {
-        inst_req_o\[46\]
+      2195.7 {
+        inst_req_o\[19\]
       }
-      2234.2 {
-        inst_req_o\[27\]
+      2201.4 {
+        inst_req_o\[49\]
       }
-      2235.9 {
-        inst_req_o\[33\]
+      2203.3 {
+        inst_req_o\[44\]
       }
-      2236.5 {
-        own_done_o\[2\] own_done_o\[3\]
+      2203.8 {
+        own_done_o\[3\]
       }
-      2237.3 {
-        inst_req_o\[30\] inst_req_o\[40\]
+      2205.5 {
+        own_done_o\[2\]
       }
-      2240.6 {
-        inst_req_o\[31\] inst_req_o\[47\]
+      2208.8 {
+        inst_req_o\[30\] inst_req_o\[51\]
       }
-      2242.2 {
-        inst_req_o\[35\] inst_req_o\[39\]
+      2210.7 {
+        inst_req_o\[26\]
       }
-      2243.9 {
+      2212.4 {
+        inst_req_o\[45\] inst_req_o\[48\]
+      }
+      2216.0 {
+        inst_req_o\[29\] inst_req_o\[40\]
+      }
+      2217.7 {
+        inst_req_o\[20\] inst_req_o\[21\]
+      }
+      2219.2 {
         mshr_done_o\[3\]
       }
-      2246.7 {
-        own_done_o\[4\]
-      }
-      2256.1 {
-        own_rsp_o\[11\]
-      }
-      2260.2 {
-        inst_req_o\[48\]
-      }
-      2262.2 {
-        inst_req_o\[43\]
-      }
-      2263.0 {
+      2219.5 {
         inst_req_o\[22\]
       }
-      2269.2 {
+      2222.9 {
+        inst_req_o\[17\] inst_req_o\[23\] inst_req_o\[47\]
+      }
+      2224.4 {
+        own_done_o\[4\]
+      }
+      2224.6 {
+        inst_req_o\[42\]
+      }
+      2226.0 {
+        inst_req_o\[37\]
+      }
+      2226.2 {
+        inst_req_o\[34\]
+      }
+      2227.6 {
+        mshr_done_o\[4\]
+      }
+      2227.7 {
+        inst_req_o\[46\]
+      }
+      2229.5 {
+        inst_req_o\[31\]
+      }
+      2231.2 {
+        inst_req_o\[35\]
+      }
+      2232.8 {
         inst_req_o\[38\]
       }
-      2270.6 {
-        inst_req_o\[20\]
+      2234.4 {
+        inst_req_o\[43\]
       }
-      2276.2 {
-        wb_srch_o\[122\]
+      2236.0 {
+        inst_req_o\[39\]
       }
-      2281.7 {
-        wb_srch_o\[114\] wb_srch_o\[115\] wb_srch_o\[125\]
+      2237.5 {
+        inst_req_o\[18\]
       }
-      2287.2 {
-        wb_srch_o\[86\] wb_srch_o\[87\] wb_srch_o\[89\] wb_srch_o\[91\] wb_srch_o\[99\]
+      2239.1 {
+        inst_req_o\[24\] inst_req_o\[33\]
       }
-      2292.8 {
-        wb_srch_o\[96\] wb_srch_o\[100\] wb_srch_o\[108\] wb_srch_o\[109\] wb_srch_o\[112\]
+      2241.0 {
+        own_rsp_o\[11\] unc_st_done_o
+      }
+      2247.1 {
+        inst_req_o\[28\]
+      }
+      2252.6 {
+        inst_req_o\[50\]
+      }
+      2255.3 {
+        inst_req_o\[27\]
+      }
+      2273.2 {
         wb_srch_o\[123\]
       }
-      2297.5 {
-        mshr_done_o\[6\]
+      2279.1 {
+        wb_srch_o\[109\] wb_srch_o\[116\] wb_srch_o\[121\] wb_srch_o\[125\] wb_srch_o\[126\]
       }
-      2298.4 {
-        wb_srch_o\[93\] wb_srch_o\[98\] wb_srch_o\[103\] wb_srch_o\[105\]
+      2281.3 {
+        inst_req_o\[61\]
       }
-      2303.7 {
+      2282.9 {
         own_rsp_o\[6\]
       }
-      2307.2 {
+      2284.2 {
         own_rsp_o\[5\]
       }
-      2309.3 {
+      2291.0 {
+        wb_srch_o\[100\]
+      }
+      2294.9 {
         mshr_done_o\[5\]
       }
-      2309.6 {
-        wb_srch_o\[92\]
+      2295.9 {
+        mshr_done_o\[6\]
       }
-      2321.0 {
-        err_o\[53\] wb_srch_o\[121\]
+      2297.0 {
+        wb_srch_o\[89\] wb_srch_o\[94\] wb_srch_o\[111\]
       }
-      2324.7 {
-        mshr_done_o\[8\]
-      }
-      2326.7 {
-        wb_srch_o\[116\]
-      }
-      2328.6 {
+      2298.3 {
         inst_req_o\[60\]
       }
-      2329.2 {
-        req_valid_o
-      }
-      2332.5 {
-        wb_srch_o\[101\] wb_srch_o\[126\]
-      }
-      2334.2 {
+      2302.7 {
         own_rsp_o\[7\]
       }
-      2338.9 {
-        own_rsp_o\[3\]
+      2302.8 {
+        req_valid_o
       }
-      2340.7 {
-        own_rsp_o\[1\] own_rsp_o\[4\]
+      2303.1 {
+        wb_srch_o\[108\]
       }
-      2341.6 {
-        own_rsp_o\[0\] own_rsp_o\[9\] own_rsp_o\[10\]
+      2304.2 {
+        mshr_done_o\[8\]
       }
-      2343.4 {
-        own_rsp_o\[8\]
+      2309.1 {
+        wb_srch_o\[103\] wb_srch_o\[104\]
       }
-      2344.1 {
-        wb_srch_o\[104\]
+      2321.4 {
+        wb_srch_o\[106\]
       }
-      2345.0 {
-        slot_prefetch_o\[4\]
+      2327.3 {
+        own_rsp_o\[9\] own_rsp_o\[10\]
       }
-      2349.3 {
-        err_o\[52\]
-      }
-      2349.9 {
-        wb_srch_o\[107\] wb_srch_o\[120\]
-      }
-      2351.5 {
-        slot_prefetch_o\[0\] slot_prefetch_o\[5\] slot_prefetch_o\[6\]
-      }
-      2352.8 {
-        own_rsp_o\[2\]
-      }
-      2356.5 {
-        err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[7\] err_o\[8\] err_o\[9\]
-        err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[15\] err_o\[17\] err_o\[18\]
-        err_o\[19\] err_o\[21\] err_o\[22\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[31\]
-        err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[38\] err_o\[39\] err_o\[40\]
-        err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\]
-        err_o\[48\] err_o\[49\] err_o\[50\] err_o\[51\] err_o\[54\] err_o\[55\] err_o\[56\]
-      }
-      2357.9 {
-        slot_prefetch_o\[1\] slot_prefetch_o\[2\] slot_prefetch_o\[3\] slot_prefetch_o\[7\]
-      }
-      2361.7 {
+      2327.5 {
         wb_srch_o\[97\]
       }
-      2363.5 {
-        inst_req_o\[12\] inst_req_o\[13\] inst_req_o\[14\] inst_req_o\[15\] inst_req_o\[16\]
+      2329.2 {
+        own_rsp_o\[3\]
       }
-      2363.7 {
-        err_o\[14\] err_o\[16\] err_o\[20\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[29\]
-        err_o\[30\] err_o\[32\] err_o\[37\]
+      2332.1 {
+        own_rsp_o\[4\]
       }
-      2367.6 {
-        wb_srch_o\[94\] wb_srch_o\[95\] wb_srch_o\[111\]
+      2333.0 {
+        own_rsp_o\[2\]
       }
-      2370.1 {
-        inst_req_o\[10\] inst_req_o\[11\] inst_req_o\[61\]
+      2334.9 {
+        err_o\[53\] own_rsp_o\[1\]
       }
-      2373.6 {
-        wb_srch_o\[88\] wb_srch_o\[90\] wb_srch_o\[102\] wb_srch_o\[110\] wb_srch_o\[117\]
-        wb_srch_o\[118\]
+      2335.8 {
+        own_rsp_o\[0\]
       }
-      2379.6 {
-        wb_srch_o\[113\] wb_srch_o\[119\] wb_srch_o\[124\] wb_srch_o\[127\]
+      2339.5 {
+        own_rsp_o\[8\]
       }
-      2385.6 {
+      2339.9 {
+        wb_srch_o\[110\] wb_srch_o\[118\]
+      }
+      2345.4 {
+        inst_req_o\[11\]
+      }
+      2346.2 {
+        inst_req_o\[13\] wb_srch_o\[122\]
+      }
+      2347.0 {
+        inst_req_o\[16\]
+      }
+      2348.3 {
+        slot_prefetch_o\[4\]
+      }
+      2350.0 {
+        inst_req_o\[10\] inst_req_o\[14\]
+      }
+      2350.4 {
+        slot_prefetch_o\[2\] slot_prefetch_o\[3\] slot_prefetch_o\[5\]
+      }
+      2350.8 {
+        inst_req_o\[15\]
+      }
+      2352.5 {
+        inst_req_o\[12\] wb_srch_o\[93\] wb_srch_o\[99\] wb_srch_o\[105\] wb_srch_o\[113\]
+        wb_srch_o\[117\] wb_srch_o\[120\] wb_srch_o\[124\]
+      }
+      2354.9 {
+        slot_prefetch_o\[0\] slot_prefetch_o\[1\] slot_prefetch_o\[6\]
+      }
+      2357.6 {
+        slot_prefetch_o\[7\]
+      }
+      2358.8 {
+        wb_srch_o\[86\] wb_srch_o\[87\] wb_srch_o\[88\] wb_srch_o\[90\] wb_srch_o\[91\]
+        wb_srch_o\[92\] wb_srch_o\[95\] wb_srch_o\[96\] wb_srch_o\[98\] wb_srch_o\[101\]
+        wb_srch_o\[102\] wb_srch_o\[115\] wb_srch_o\[127\]
+      }
+      2362.0 {
+        err_o\[52\]
+      }
+      2365.2 {
+        wb_srch_o\[107\] wb_srch_o\[112\] wb_srch_o\[114\] wb_srch_o\[119\]
+      }
+      2368.9 {
+        err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[7\] err_o\[8\] err_o\[9\]
+        err_o\[10\] err_o\[11\] err_o\[12\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\]
+        err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[23\] err_o\[24\] err_o\[25\]
+        err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\]
+        err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\]
+        err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\] err_o\[45\] err_o\[47\]
+        err_o\[48\] err_o\[51\] err_o\[54\] err_o\[55\] err_o\[56\]
+      }
+      2375.8 {
+        err_o\[13\] err_o\[22\] err_o\[46\] err_o\[49\] err_o\[50\]
+      }
+      2378.0 {
         wb_srch_o\[128\]
       }
       2604.0 {
@@ -8509,127 +8805,118 @@ set port_budgets {
   }
   tn_pf {
     input {
-      303.3 {
+      321.3 {
         txn_i\[7\] txn_i\[18\]
       }
-      358.3 {
-        txn_i\[21\]
-      }
-      379.2 {
+      398.7 {
         txn_i\[10\]
       }
-      404.1 {
+      404.0 {
         cfg_i\[4\]
       }
-      434.7 {
-        txn_i\[19\]
+      408.3 {
+        txn_i\[21\]
       }
-      448.1 {
+      419.7 {
         txn_i\[8\]
       }
-      619.7 {
-        cfg_i\[11\]
+      435.9 {
+        txn_i\[19\]
       }
-      622.4 {
-        cfg_i\[10\]
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
       }
-      644.7 {
-        txn_i\[20\]
-      }
-      645.5 {
-        cfg_i\[12\]
-      }
-      654.9 {
+      649.9 {
         txn_i\[9\]
       }
-      685.9 {
-        cfg_i\[13\]
+      653.3 {
+        cfg_i\[12\]
       }
-      714.0 {
-        cfg_i\[14\]
-      }
-      800.3 {
-        cfg_i\[22\]
-      }
-      804.5 {
-        txn_i\[17\]
-      }
-      818.8 {
-        txn_i\[6\]
-      }
-      823.2 {
-        cfg_i\[21\]
-      }
-      829.0 {
-        cfg_i\[20\]
-      }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      847.2 {
-        rst_ni
-      }
-      856.1 {
+      675.5 {
         cfg_i\[0\]
       }
-      868.4 {
+      681.4 {
+        txn_i\[20\]
+      }
+      694.3 {
+        cfg_i\[13\]
+      }
+      726.6 {
+        cfg_i\[14\]
+      }
+      795.5 {
+        cfg_i\[20\]
+      }
+      810.4 {
+        cfg_i\[21\]
+      }
+      833.6 {
+        txn_i\[6\]
+      }
+      834.2 {
+        cfg_i\[22\]
+      }
+      858.1 {
+        rst_ni
+      }
+      879.3 {
         cfg_i\[17\]
       }
-      901.1 {
+      883.1 {
+        txn_i\[17\]
+      }
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      930.5 {
         cfg_i\[16\]
       }
-      939.3 {
+      937.3 {
         cfg_i\[15\]
       }
-      946.4 {
-        cfg_i\[6\]
-      }
-      953.7 {
-        cfg_i\[7\]
-      }
-      961.1 {
-        cfg_i\[5\]
-      }
-      976.4 {
+      956.6 {
         cfg_i\[2\]
       }
-      1000.3 {
+      958.8 {
+        cfg_i\[6\]
+      }
+      966.2 {
+        cfg_i\[7\]
+      }
+      973.7 {
+        cfg_i\[5\]
+      }
+      1013.5 {
         cfg_i\[8\]
       }
-      1043.4 {
+      1023.4 {
         cfg_i\[3\]
       }
-      1047.1 {
+      1060.9 {
         cfg_i\[9\]
       }
-      1128.6 {
-        abort_hist_i\[0\]
+      1138.0 {
+        txn_i\[11\]
       }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1169.1 {
-        abort_hist_i\[5\]
-      }
-      1208.9 {
+      1150.1 {
         txn_i\[13\]
       }
-      1210.3 {
-        txn_i\[12\]
+      1177.3 {
+        abort_hist_i\[0\]
       }
-      1218.9 {
+      1208.2 {
+        abort_hist_i\[5\]
+      }
+      1235.4 {
         cfg_i\[1\]
       }
-      1232.1 {
-        txn_i\[4\]
+      1263.1 {
+        txn_i\[0\]
       }
-      1236.4 {
-        txn_i\[14\]
+      1268.0 {
+        txn_i\[1\]
       }
-      1247.6 {
-        txn_i\[15\]
-      }
-      1260.3 {
+      1277.3 {
         train_i\[45\] train_i\[46\] train_i\[47\] train_i\[48\] train_i\[49\] train_i\[50\]
         train_i\[51\] train_i\[52\] train_i\[53\] train_i\[54\] train_i\[55\] train_i\[56\]
         train_i\[57\] train_i\[58\] train_i\[59\] train_i\[60\] train_i\[61\] train_i\[62\]
@@ -8647,142 +8934,143 @@ set port_budgets {
         train_i\[175\] train_i\[176\] train_i\[177\] train_i\[178\] train_i\[179\] train_i\[180\]
         train_i\[181\] train_i\[182\] train_i\[183\] train_i\[184\] train_i\[185\] train_i\[186\]
       }
-      1271.9 {
-        txn_i\[3\]
+      1295.1 {
+        txn_i\[12\]
       }
-      1283.1 {
-        txn_i\[2\]
-      }
-      1309.2 {
+      1309.9 {
         abort_hist_i\[1\]
       }
-      1317.7 {
+      1323.4 {
+        txn_i\[14\]
+      }
+      1351.2 {
         abort_hist_i\[6\]
       }
-      1358.4 {
-        cfg_i\[24\] txn_i\[5\] txn_i\[16\]
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
       }
-      1376.4 {
-        cfg_i\[23\]
+      1355.7 {
+        txn_i\[15\]
       }
-      1383.2 {
+      1360.6 {
+        txn_i\[2\]
+      }
+      1376.9 {
+        cfg_i\[24\] txn_i\[5\]
+      }
+      1395.2 {
+        cfg_i\[23\] txn_i\[16\]
+      }
+      1406.9 {
         abort_hist_i\[2\]
       }
-      1393.9 {
-        train_i\[28\] train_i\[33\] train_i\[34\] train_i\[36\] train_i\[41\] train_i\[43\]
-        train_i\[44\] train_i\[113\] train_i\[115\] train_i\[117\] train_i\[128\] train_i\[134\]
-        train_i\[136\]
+      1413.0 {
+        train_i\[95\] train_i\[135\]
       }
-      1411.0 {
-        train_i\[1\] train_i\[10\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[18\]
-        train_i\[20\] train_i\[21\] train_i\[22\] train_i\[24\] train_i\[26\] train_i\[29\]
-        train_i\[30\] train_i\[31\] train_i\[32\] train_i\[37\] train_i\[40\] train_i\[42\]
-        train_i\[95\] train_i\[107\] train_i\[116\] train_i\[119\] train_i\[120\] train_i\[122\]
-        train_i\[124\] train_i\[125\] train_i\[126\] train_i\[127\] train_i\[129\] train_i\[131\]
-        train_i\[137\]
+      1430.4 {
+        train_i\[1\] train_i\[31\] train_i\[104\] train_i\[105\] train_i\[106\] train_i\[107\]
+        train_i\[108\] train_i\[109\] train_i\[110\] train_i\[111\] train_i\[112\] train_i\[113\]
+        train_i\[114\] train_i\[115\] train_i\[117\] train_i\[118\] train_i\[119\] train_i\[120\]
+        train_i\[121\] train_i\[122\] train_i\[123\] train_i\[124\] train_i\[125\] train_i\[126\]
+        train_i\[127\] train_i\[128\] train_i\[129\] train_i\[130\] train_i\[131\] train_i\[132\]
+        train_i\[133\] train_i\[134\] train_i\[137\] train_i\[138\]
       }
-      1427.7 {
-        train_i\[11\] train_i\[12\] train_i\[15\] train_i\[17\] train_i\[23\] train_i\[25\]
-        train_i\[27\] train_i\[35\] train_i\[104\] train_i\[105\] train_i\[106\] train_i\[108\]
-        train_i\[109\] train_i\[110\] train_i\[111\] train_i\[112\] train_i\[114\] train_i\[118\]
-        train_i\[121\] train_i\[123\] train_i\[130\] train_i\[132\] train_i\[133\] train_i\[135\]
-        train_i\[138\]
-      }
-      1431.1 {
+      1445.9 {
         abort_hist_i\[7\]
       }
-      1443.9 {
-        train_i\[19\] train_i\[38\] train_i\[39\]
+      1447.3 {
+        train_i\[10\] train_i\[17\] train_i\[20\] train_i\[21\] train_i\[28\] train_i\[32\]
+        train_i\[33\] train_i\[36\] train_i\[40\] train_i\[42\] train_i\[43\] train_i\[44\]
+        train_i\[116\] train_i\[136\]
       }
-      1468.9 {
-        abort_hist_i\[3\]
+      1463.7 {
+        train_i\[11\] train_i\[12\] train_i\[13\] train_i\[14\] train_i\[15\] train_i\[16\]
+        train_i\[18\] train_i\[19\] train_i\[22\] train_i\[23\] train_i\[24\] train_i\[25\]
+        train_i\[26\] train_i\[27\] train_i\[29\] train_i\[30\] train_i\[34\] train_i\[35\]
+        train_i\[37\] train_i\[38\] train_i\[39\] train_i\[41\]
       }
-      1473.0 {
+      1488.3 {
         abort_hist_i\[4\]
       }
-      1477.9 {
+      1489.2 {
         abort_hist_i\[9\]
       }
-      1490.1 {
-        train_i\[2\]
+      1489.5 {
+        abort_hist_i\[3\]
       }
-      1519.1 {
+      1510.7 {
         train_i\[96\]
       }
-      1520.8 {
+      1533.3 {
         abort_hist_i\[8\]
       }
-      1708.8 {
-        train_i\[94\]
+      1540.1 {
+        train_i\[2\]
       }
-      1728.3 {
-        train_i\[0\]
+      1742.6 {
+        train_i\[0\] train_i\[94\]
       }
-      1748.9 {
-        txn_i\[0\]
+      1815.9 {
+        train_i\[9\]
       }
-      1782.4 {
-        train_i\[100\]
+      1824.3 {
+        train_i\[5\] train_i\[6\] train_i\[7\] train_i\[97\] train_i\[98\] train_i\[102\]
+        train_i\[103\]
       }
-      1790.8 {
-        train_i\[7\] train_i\[97\] train_i\[103\]
+      1832.5 {
+        train_i\[3\] train_i\[4\] train_i\[8\] train_i\[100\] train_i\[101\]
       }
-      1799.1 {
-        train_i\[4\] train_i\[5\] train_i\[6\] train_i\[8\] train_i\[9\] train_i\[98\]
-        train_i\[101\] train_i\[102\]
+      1840.6 {
+        train_i\[99\]
       }
-      1807.2 {
-        train_i\[3\] train_i\[99\]
-      }
-      1868.7 {
-        txn_i\[11\]
-      }
-      2116.7 {
+      2146.4 {
         probe_ready_i
       }
-      2261.3 {
+      2286.2 {
         train_i\[93\]
       }
-      2285.2 {
+      2296.0 {
         train_i\[187\]
       }
     }
     output {
-      272.3 {
+      243.8 {
         ev_o\[231\]
       }
-      613.7 {
-        probe_o\[38\] probe_o\[43\]
+      613.3 {
+        probe_o\[16\] probe_o\[17\] probe_o\[25\] probe_o\[26\] probe_o\[27\] probe_o\[30\]
+        probe_o\[32\] probe_o\[46\]
       }
-      616.5 {
-        probe_o\[15\] probe_o\[16\] probe_o\[20\] probe_o\[26\] probe_o\[32\] probe_o\[45\]
+      616.4 {
+        probe_o\[24\]
       }
-      636.8 {
-        probe_o\[0\] probe_o\[13\] probe_o\[14\] probe_o\[17\] probe_o\[18\] probe_o\[19\]
-        probe_o\[21\] probe_o\[22\] probe_o\[23\] probe_o\[24\] probe_o\[25\] probe_o\[27\]
-        probe_o\[28\] probe_o\[29\] probe_o\[30\] probe_o\[31\] probe_o\[33\] probe_o\[34\]
-        probe_o\[35\] probe_o\[36\] probe_o\[37\] probe_o\[39\] probe_o\[40\] probe_o\[41\]
-        probe_o\[42\] probe_o\[44\] probe_o\[46\] probe_o\[47\]
+      619.6 {
+        probe_o\[0\] probe_o\[15\] probe_o\[18\] probe_o\[21\] probe_o\[22\] probe_o\[28\]
+        probe_o\[29\] probe_o\[33\] probe_o\[35\] probe_o\[36\] probe_o\[37\] probe_o\[38\]
+        probe_o\[39\] probe_o\[40\] probe_o\[41\] probe_o\[43\] probe_o\[44\] probe_o\[47\]
       }
-      713.2 {
+      622.8 {
+        probe_o\[13\] probe_o\[19\] probe_o\[20\] probe_o\[23\] probe_o\[31\] probe_o\[34\]
+      }
+      626.0 {
+        probe_o\[14\] probe_o\[42\] probe_o\[45\]
+      }
+      701.6 {
         probe_o\[1\]
       }
-      1667.6 {
-        probe_o\[8\]
-      }
-      1695.6 {
+      1711.0 {
         probe_o\[10\]
       }
-      1699.9 {
-        probe_o\[9\]
+      1724.8 {
+        probe_o\[6\] probe_o\[12\]
       }
-      1702.0 {
-        probe_o\[6\] probe_o\[7\] probe_o\[11\]
+      1736.8 {
+        probe_o\[8\] probe_o\[9\]
       }
-      1704.1 {
-        probe_o\[12\]
+      1738.8 {
+        probe_o\[7\] probe_o\[11\]
       }
-      1809.8 {
+      1838.9 {
         probe_o\[48\]
       }
       2604.0 {
@@ -8860,277 +9148,259 @@ set port_budgets {
         sev_i\[103\] sev_i\[104\] sev_i\[106\] sev_i\[107\] sev_i\[108\] sev_i\[109\] sev_i\[110\]
         sev_i\[111\] sev_i\[113\] sev_i\[114\] sev_i\[115\] sev_i\[116\] sev_i\[117\] sev_i\[118\]
       }
-      303.3 {
+      321.3 {
         txn_i\[7\] txn_i\[18\]
       }
-      346.8 {
-        paddr_i\[8\]
+      329.4 {
+        paddr_i\[8\] paddr_i\[10\] paddr_i\[11\]
       }
-      347.5 {
-        paddr_i\[10\] paddr_i\[11\]
-      }
-      358.3 {
-        txn_i\[21\]
-      }
-      359.5 {
+      339.9 {
         paddr_i\[9\]
       }
-      364.3 {
+      345.2 {
         paddr_i\[4\]
       }
-      376.4 {
+      359.0 {
         paddr_i\[5\]
       }
-      379.2 {
-        txn_i\[10\]
-      }
-      382.9 {
-        paddr_i\[2\]
+      362.2 {
+        paddr_i\[6\] paddr_i\[7\]
       }
       383.9 {
-        paddr_i\[3\] paddr_i\[6\]
+        paddr_i\[2\] paddr_i\[3\]
       }
-      396.0 {
-        paddr_i\[7\]
+      398.7 {
+        txn_i\[10\]
       }
-      434.7 {
-        txn_i\[19\]
+      408.3 {
+        txn_i\[21\]
       }
-      448.1 {
+      419.7 {
         txn_i\[8\]
       }
-      449.4 {
-        psel_i
-      }
-      450.9 {
-        penable_i
-      }
-      462.1 {
+      423.4 {
         paddr_i\[0\] paddr_i\[1\]
       }
-      465.4 {
+      429.9 {
+        penable_i psel_i
+      }
+      435.9 {
+        txn_i\[19\]
+      }
+      442.3 {
         pwrite_i
       }
-      485.1 {
+      462.2 {
         pwdata_i\[0\]
       }
-      644.7 {
-        txn_i\[20\]
-      }
-      654.9 {
+      649.9 {
         txn_i\[9\]
       }
-      678.9 {
+      681.4 {
+        txn_i\[20\]
+      }
+      692.3 {
         err_i
       }
-      804.5 {
-        txn_i\[17\]
-      }
-      818.8 {
+      833.6 {
         txn_i\[6\]
       }
-      824.8 {
+      835.3 {
         pwdata_i\[1\]
       }
-      847.2 {
+      858.1 {
         rst_ni
       }
-      896.6 {
+      883.1 {
+        txn_i\[17\]
+      }
+      908.2 {
         pwdata_i\[28\]
       }
-      905.5 {
+      917.2 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      914.6 {
+      926.5 {
         pwdata_i\[25\]
       }
-      974.2 {
+      986.9 {
         pwdata_i\[6\]
       }
-      984.2 {
-        last_cause_i\[2\]
-      }
-      996.1 {
+      1009.1 {
         pwdata_i\[5\]
       }
-      1010.9 {
-        last_cause_i\[1\]
+      1015.5 {
+        last_cause_i\[2\]
       }
-      1011.7 {
-        last_cause_i\[11\]
-      }
-      1031.1 {
-        pwdata_i\[4\]
-      }
-      1037.5 {
-        last_cause_i\[3\]
-      }
-      1056.1 {
-        pwdata_i\[24\]
-      }
-      1061.8 {
+      1025.0 {
         last_cause_i\[8\]
       }
-      1069.1 {
+      1025.9 {
+        last_cause_i\[3\]
+      }
+      1033.6 {
+        last_cause_i\[1\]
+      }
+      1044.7 {
+        last_cause_i\[11\] pwdata_i\[4\]
+      }
+      1070.1 {
+        pwdata_i\[24\]
+      }
+      1083.3 {
         pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\] pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\]
         pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\] pwdata_i\[20\]
       }
-      1084.1 {
-        rs_state_i\[3\]
+      1115.7 {
+        rs_state_i\[0\]
       }
-      1115.5 {
-        rs_state_i\[0\] rs_state_i\[2\]
+      1126.2 {
+        rs_state_i\[2\]
       }
-      1133.8 {
-        rs_state_i\[1\]
+      1138.0 {
+        txn_i\[11\]
       }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1179.6 {
-        last_cause_i\[0\]
-      }
-      1208.8 {
-        last_cause_i\[10\]
-      }
-      1208.9 {
+      1150.1 {
         txn_i\[13\]
       }
-      1210.3 {
-        txn_i\[12\]
+      1165.2 {
+        rs_state_i\[1\]
       }
-      1232.1 {
-        txn_i\[4\]
+      1181.0 {
+        rs_state_i\[3\]
       }
-      1236.4 {
-        txn_i\[14\]
+      1182.8 {
+        last_cause_i\[9\] last_cause_i\[10\]
       }
-      1246.8 {
-        last_cause_i\[9\]
+      1244.6 {
+        last_cause_i\[0\]
       }
-      1247.6 {
-        txn_i\[15\]
+      1263.1 {
+        txn_i\[0\]
       }
-      1260.3 {
+      1268.0 {
+        txn_i\[1\]
+      }
+      1277.3 {
         sev_i\[0\] sev_i\[7\] sev_i\[21\] sev_i\[28\] sev_i\[35\] sev_i\[42\] sev_i\[49\]
         sev_i\[56\] sev_i\[63\] sev_i\[70\] sev_i\[77\] sev_i\[91\] sev_i\[98\] sev_i\[105\]
         sev_i\[112\]
       }
-      1271.9 {
-        txn_i\[3\]
+      1295.1 {
+        txn_i\[12\]
       }
-      1283.1 {
+      1323.4 {
+        txn_i\[14\]
+      }
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
+      }
+      1355.7 {
+        txn_i\[15\]
+      }
+      1360.6 {
         txn_i\[2\]
       }
-      1358.4 {
-        txn_i\[5\] txn_i\[16\]
+      1376.9 {
+        txn_i\[5\]
       }
-      1376.4 {
-        sev_i\[14\] sev_i\[84\]
+      1395.2 {
+        sev_i\[14\] sev_i\[84\] txn_i\[16\]
       }
-      1411.7 {
+      1431.1 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
-      1748.9 {
-        txn_i\[0\]
-      }
-      1868.7 {
-        txn_i\[11\]
-      }
-      2038.3 {
+      2186.3 {
         st_idle_i\[0\]
       }
-      2049.3 {
+      2219.3 {
         st_idle_i\[1\]
       }
-      2461.9 {
+      2490.4 {
         ev_i
       }
     }
     output {
-      831.5 {
+      822.0 {
         prdata_o
       }
-      1005.6 {
+      1003.9 {
         pslverr_o
       }
-      1357.8 {
+      1339.0 {
         cfg_o\[23\]
       }
-      1375.8 {
+      1357.3 {
         cfg_o\[24\]
       }
-      1506.5 {
+      1490.0 {
         irq_o
       }
-      1515.3 {
+      1498.8 {
         cfg_o\[1\]
       }
-      1609.9 {
+      1594.9 {
         pready_o
       }
-      1687.1 {
+      1673.3 {
         cfg_o\[9\]
       }
-      1690.8 {
+      1710.8 {
         cfg_o\[3\]
       }
-      1733.9 {
+      1720.7 {
         cfg_o\[8\]
       }
-      1757.8 {
-        cfg_o\[2\]
-      }
-      1773.1 {
+      1760.5 {
         cfg_o\[5\]
       }
-      1780.5 {
+      1768.0 {
         cfg_o\[7\]
       }
-      1787.8 {
+      1775.4 {
         cfg_o\[6\]
       }
-      1794.9 {
+      1777.6 {
+        cfg_o\[2\]
+      }
+      1796.9 {
         cfg_o\[15\]
       }
-      1833.1 {
+      1803.7 {
         cfg_o\[16\]
       }
-      1865.8 {
-        cfg_o\[17\]
-      }
-      1878.1 {
-        cfg_o\[0\]
-      }
-      1901.5 {
+      1848.9 {
         cfg_o\[18\] cfg_o\[19\]
       }
-      1905.2 {
-        cfg_o\[20\]
+      1854.9 {
+        cfg_o\[17\]
       }
-      1911.0 {
-        cfg_o\[21\]
-      }
-      1933.9 {
+      1900.0 {
         cfg_o\[22\]
       }
-      2020.2 {
+      1923.8 {
+        cfg_o\[21\]
+      }
+      1938.7 {
+        cfg_o\[20\]
+      }
+      2007.6 {
         cfg_o\[14\]
       }
-      2048.3 {
+      2039.9 {
         cfg_o\[13\]
       }
-      2088.7 {
+      2058.7 {
+        cfg_o\[0\]
+      }
+      2080.9 {
         cfg_o\[12\]
       }
-      2111.8 {
-        cfg_o\[10\]
+      2104.3 {
+        cfg_o\[10\] cfg_o\[11\]
       }
-      2114.5 {
-        cfg_o\[11\]
-      }
-      2330.1 {
+      2330.2 {
         cfg_o\[4\]
       }
     }
@@ -9142,756 +9412,813 @@ set port_budgets {
         verdict_i\[11\] verdict_i\[12\] verdict_i\[13\] verdict_i\[14\] verdict_i\[15\]
         verdict_i\[16\]
       }
-      311.7 {
-        s_done_i\[524\] s_done_i\[526\]
+      329.4 {
+        s_done_i\[524\] s_done_i\[525\] s_done_i\[526\]
       }
-      317.3 {
-        s_done_i\[525\]
-      }
-      324.4 {
+      331.4 {
         s_done_i\[522\]
       }
-      369.6 {
+      378.4 {
         s_done_i\[513\]
       }
-      378.2 {
+      401.1 {
         snp_valid_i
       }
-      402.4 {
+      401.2 {
         s_done_i\[527\]
       }
-      513.6 {
+      495.6 {
+        snp_i\[4\]
+      }
+      498.1 {
+        snp_i\[3\]
+      }
+      504.8 {
         snp_i\[8\]
       }
-      533.0 {
-        snp_i\[3\] snp_i\[4\] snp_i\[5\] snp_i\[6\] snp_i\[7\]
+      510.8 {
+        snp_i\[6\] snp_i\[7\]
       }
-      537.8 {
+      513.3 {
+        snp_i\[5\]
+      }
+      516.1 {
         snp_i\[2\]
       }
-      571.7 {
-        snp_i\[27\]
+      605.1 {
+        snp_i\[11\]
       }
-      572.9 {
-        snp_i\[26\]
-      }
-      573.3 {
-        snp_i\[20\]
-      }
-      574.2 {
-        snp_i\[37\]
-      }
-      575.5 {
-        snp_i\[15\]
-      }
-      577.8 {
+      606.3 {
         snp_i\[21\]
       }
-      581.1 {
-        snp_i\[12\] snp_i\[31\]
+      607.5 {
+        snp_i\[15\]
       }
-      584.6 {
-        snp_i\[11\] snp_i\[24\]
+      611.0 {
+        snp_i\[27\]
       }
-      589.7 {
-        snp_i\[22\]
-      }
-      590.4 {
-        snp_i\[29\]
-      }
-      591.6 {
+      612.2 {
         snp_i\[17\]
       }
-      598.0 {
-        snp_i\[14\]
+      613.4 {
+        snp_i\[12\] snp_i\[22\]
       }
-      601.4 {
-        snp_i\[16\]
+      614.3 {
+        snp_i\[20\]
       }
-      603.9 {
-        snp_i\[10\] snp_i\[19\]
+      614.6 {
+        snp_i\[9\]
       }
-      605.1 {
-        snp_i\[39\]
+      617.0 {
+        snp_i\[26\]
       }
-      606.4 {
+      619.8 {
         snp_i\[23\]
       }
-      609.8 {
-        snp_i\[9\] snp_i\[34\] snp_i\[36\]
-      }
-      613.7 {
-        snp_i\[18\]
-      }
-      614.8 {
-        snp_i\[13\]
-      }
-      617.3 {
-        snp_i\[32\]
-      }
-      618.5 {
-        snp_i\[38\]
-      }
-      619.9 {
+      620.6 {
         snp_i\[40\]
       }
-      621.1 {
+      622.3 {
+        snp_i\[13\] snp_i\[34\] snp_i\[36\]
+      }
+      623.3 {
+        snp_i\[24\]
+      }
+      623.5 {
         snp_i\[30\]
       }
-      624.9 {
-        snp_i\[42\]
+      625.1 {
+        snp_i\[39\]
       }
-      627.5 {
-        snp_i\[25\] snp_i\[35\]
+      626.6 {
+        snp_i\[31\]
       }
-      628.9 {
-        snp_i\[28\]
+      627.2 {
+        snp_i\[10\]
       }
-      632.8 {
-        snp_i\[33\]
+      628.8 {
+        snp_i\[37\]
       }
-      635.5 {
+      629.0 {
+        snp_i\[14\]
+      }
+      632.7 {
+        snp_i\[35\]
+      }
+      634.0 {
+        snp_i\[19\]
+      }
+      636.0 {
         snp_i\[43\]
       }
-      636.8 {
+      637.8 {
+        snp_i\[29\]
+      }
+      637.9 {
+        snp_i\[16\] snp_i\[32\] snp_i\[38\]
+      }
+      640.3 {
+        snp_i\[25\]
+      }
+      640.4 {
+        snp_i\[18\]
+      }
+      641.7 {
+        snp_i\[42\]
+      }
+      649.5 {
+        snp_i\[28\] snp_i\[33\]
+      }
+      650.8 {
         snp_i\[41\]
       }
-      847.2 {
+      858.1 {
         rst_ni
       }
-      883.7 {
+      910.4 {
         s_done_i\[523\]
       }
-      1102.7 {
+      1146.0 {
         srsp_ready_i
       }
-      1275.7 {
+      1308.3 {
         wdat_ready_i
       }
-      1297.0 {
+      1316.7 {
         snp_i\[51\]
       }
-      1345.6 {
-        snp_i\[0\] snp_i\[1\] snp_i\[50\]
+      1358.4 {
+        snp_i\[0\] snp_i\[1\]
       }
-      1449.0 {
-        verdict_i\[19\] verdict_i\[20\]
+      1366.7 {
+        snp_i\[50\]
       }
-      1466.3 {
-        verdict_i\[22\]
+      1458.4 {
+        verdict_i\[20\]
       }
-      1474.5 {
-        verdict_i\[21\]
+      1467.3 {
+        verdict_i\[19\]
       }
-      1502.3 {
+      1476.4 {
+        verdict_i\[21\] verdict_i\[22\]
+      }
+      1523.0 {
         s_done_i\[515\] s_done_i\[516\] s_done_i\[517\] s_done_i\[518\] s_done_i\[519\]
         s_done_i\[520\] s_done_i\[521\]
       }
-      1523.6 {
+      1523.5 {
         s_done_i\[512\]
       }
-      1562.8 {
+      1584.4 {
         s_done_i\[514\]
       }
-      1694.9 {
-        s_done_i\[335\] s_done_i\[415\] s_done_i\[430\]
+      1678.3 {
+        s_done_i\[86\]
       }
-      1702.5 {
-        s_done_i\[20\] s_done_i\[59\] s_done_i\[276\] s_done_i\[296\] s_done_i\[315\]
-        s_done_i\[372\] s_done_i\[403\]
+      1694.8 {
+        s_done_i\[337\] s_done_i\[342\]
       }
-      1717.3 {
-        s_done_i\[11\] s_done_i\[136\] s_done_i\[137\] s_done_i\[138\] s_done_i\[141\]
-        s_done_i\[143\] s_done_i\[154\] s_done_i\[158\] s_done_i\[159\] s_done_i\[185\]
-        s_done_i\[187\] s_done_i\[188\] s_done_i\[217\] s_done_i\[219\] s_done_i\[220\]
-        s_done_i\[223\] s_done_i\[392\] s_done_i\[393\] s_done_i\[394\] s_done_i\[397\]
-        s_done_i\[398\] s_done_i\[399\] s_done_i\[410\] s_done_i\[413\] s_done_i\[414\]
-        s_done_i\[441\] s_done_i\[443\] s_done_i\[444\] s_done_i\[473\] s_done_i\[475\]
-        s_done_i\[476\] s_done_i\[477\] s_done_i\[479\]
+      1718.5 {
+        s_done_i\[408\] s_done_i\[415\]
       }
-      1751.5 {
-        wb_rsp_i\[516\]
+      1741.2 {
+        s_done_i\[430\]
       }
-      1764.4 {
+      1769.9 {
+        s_done_i\[0\] s_done_i\[59\] s_done_i\[256\] s_done_i\[276\] s_done_i\[315\]
+      }
+      1774.0 {
         snp_i\[44\] snp_i\[45\] snp_i\[46\] snp_i\[47\] snp_i\[48\] snp_i\[49\]
       }
-      1778.7 {
-        s_done_i\[256\] s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[260\]
-        s_done_i\[261\] s_done_i\[262\] s_done_i\[263\] s_done_i\[272\] s_done_i\[273\]
-        s_done_i\[274\] s_done_i\[275\] s_done_i\[277\] s_done_i\[278\] s_done_i\[279\]
-        s_done_i\[280\] s_done_i\[282\] s_done_i\[283\] s_done_i\[284\] s_done_i\[285\]
-        s_done_i\[286\] s_done_i\[297\] s_done_i\[298\] s_done_i\[299\] s_done_i\[300\]
-        s_done_i\[301\] s_done_i\[302\] s_done_i\[303\] s_done_i\[305\] s_done_i\[308\]
-        s_done_i\[312\] s_done_i\[313\] s_done_i\[314\] s_done_i\[316\] s_done_i\[317\]
-        s_done_i\[318\] s_done_i\[319\] s_done_i\[320\] s_done_i\[321\] s_done_i\[322\]
-        s_done_i\[323\] s_done_i\[324\] s_done_i\[325\] s_done_i\[326\] s_done_i\[327\]
-        s_done_i\[328\] s_done_i\[330\] s_done_i\[332\] s_done_i\[333\] s_done_i\[344\]
-        s_done_i\[345\] s_done_i\[346\] s_done_i\[347\] s_done_i\[348\] s_done_i\[349\]
-        s_done_i\[350\] s_done_i\[351\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\]
-        s_done_i\[355\] s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\]
-        s_done_i\[360\] s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\]
-        s_done_i\[365\] s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[369\]
-        s_done_i\[370\] s_done_i\[371\] s_done_i\[373\] s_done_i\[374\] s_done_i\[375\]
+      1797.0 {
+        s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[260\] s_done_i\[261\]
+        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[266\]
+        s_done_i\[267\] s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[271\]
+        s_done_i\[272\] s_done_i\[273\] s_done_i\[274\] s_done_i\[275\] s_done_i\[277\]
+        s_done_i\[278\] s_done_i\[279\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\]
+        s_done_i\[283\] s_done_i\[284\] s_done_i\[285\] s_done_i\[287\] s_done_i\[288\]
+        s_done_i\[289\] s_done_i\[290\] s_done_i\[291\] s_done_i\[292\] s_done_i\[293\]
+        s_done_i\[294\] s_done_i\[295\] s_done_i\[296\] s_done_i\[297\] s_done_i\[298\]
+        s_done_i\[299\] s_done_i\[300\] s_done_i\[301\] s_done_i\[302\] s_done_i\[303\]
+        s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\] s_done_i\[308\]
+        s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[312\] s_done_i\[313\]
+        s_done_i\[314\] s_done_i\[316\] s_done_i\[317\] s_done_i\[318\] s_done_i\[319\]
+        s_done_i\[320\] s_done_i\[321\] s_done_i\[322\] s_done_i\[323\] s_done_i\[324\]
+        s_done_i\[325\] s_done_i\[326\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\]
+        s_done_i\[330\] s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\]
+        s_done_i\[335\] s_done_i\[336\] s_done_i\[338\] s_done_i\[339\] s_done_i\[340\]
+        s_done_i\[341\] s_done_i\[343\] s_done_i\[344\] s_done_i\[345\] s_done_i\[346\]
+        s_done_i\[347\] s_done_i\[348\] s_done_i\[349\] s_done_i\[350\] s_done_i\[351\]
         s_done_i\[376\] s_done_i\[377\] s_done_i\[378\] s_done_i\[379\] s_done_i\[380\]
-        s_done_i\[381\] s_done_i\[382\] s_done_i\[383\] s_done_i\[384\] s_done_i\[386\]
-        s_done_i\[387\] s_done_i\[388\] s_done_i\[400\] s_done_i\[401\] s_done_i\[402\]
-        s_done_i\[404\] s_done_i\[405\] s_done_i\[406\] s_done_i\[407\] s_done_i\[416\]
-        s_done_i\[417\] s_done_i\[418\] s_done_i\[419\] s_done_i\[420\] s_done_i\[421\]
-        s_done_i\[422\] s_done_i\[423\] s_done_i\[448\] s_done_i\[449\] s_done_i\[450\]
-        s_done_i\[451\] s_done_i\[452\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\]
-        s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
-        s_done_i\[493\] s_done_i\[494\] s_done_i\[495\]
+        s_done_i\[381\] s_done_i\[382\] s_done_i\[383\] s_done_i\[384\] s_done_i\[385\]
+        s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\] s_done_i\[392\]
+        s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\] s_done_i\[398\]
+        s_done_i\[399\] s_done_i\[409\] s_done_i\[410\] s_done_i\[411\] s_done_i\[412\]
+        s_done_i\[413\] s_done_i\[414\] s_done_i\[425\] s_done_i\[429\] s_done_i\[431\]
+        s_done_i\[440\]
       }
-      1785.0 {
-        s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
-        s_done_i\[6\] s_done_i\[7\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\] s_done_i\[19\]
-        s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[24\] s_done_i\[26\] s_done_i\[27\]
-        s_done_i\[28\] s_done_i\[29\] s_done_i\[30\] s_done_i\[40\] s_done_i\[41\] s_done_i\[42\]
-        s_done_i\[43\] s_done_i\[44\] s_done_i\[45\] s_done_i\[46\] s_done_i\[47\] s_done_i\[49\]
-        s_done_i\[52\] s_done_i\[56\] s_done_i\[57\] s_done_i\[58\] s_done_i\[60\] s_done_i\[61\]
-        s_done_i\[62\] s_done_i\[63\] s_done_i\[64\] s_done_i\[65\] s_done_i\[66\] s_done_i\[67\]
-        s_done_i\[68\] s_done_i\[69\] s_done_i\[70\] s_done_i\[71\] s_done_i\[72\] s_done_i\[74\]
-        s_done_i\[76\] s_done_i\[77\] s_done_i\[88\] s_done_i\[89\] s_done_i\[90\] s_done_i\[91\]
-        s_done_i\[92\] s_done_i\[93\] s_done_i\[94\] s_done_i\[95\] s_done_i\[96\] s_done_i\[97\]
-        s_done_i\[98\] s_done_i\[99\] s_done_i\[100\] s_done_i\[101\] s_done_i\[102\]
-        s_done_i\[103\] s_done_i\[104\] s_done_i\[105\] s_done_i\[106\] s_done_i\[107\]
-        s_done_i\[108\] s_done_i\[109\] s_done_i\[110\] s_done_i\[111\] s_done_i\[112\]
-        s_done_i\[113\] s_done_i\[114\] s_done_i\[115\] s_done_i\[116\] s_done_i\[117\]
-        s_done_i\[118\] s_done_i\[119\] s_done_i\[120\] s_done_i\[121\] s_done_i\[122\]
+      1803.6 {
+        s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\] s_done_i\[6\]
+        s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[10\] s_done_i\[11\] s_done_i\[12\]
+        s_done_i\[13\] s_done_i\[14\] s_done_i\[15\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\]
+        s_done_i\[19\] s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[24\]
+        s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\] s_done_i\[29\] s_done_i\[31\]
+        s_done_i\[32\] s_done_i\[33\] s_done_i\[34\] s_done_i\[35\] s_done_i\[36\] s_done_i\[37\]
+        s_done_i\[38\] s_done_i\[39\] s_done_i\[40\] s_done_i\[41\] s_done_i\[42\] s_done_i\[43\]
+        s_done_i\[44\] s_done_i\[45\] s_done_i\[46\] s_done_i\[47\] s_done_i\[48\] s_done_i\[49\]
+        s_done_i\[50\] s_done_i\[51\] s_done_i\[52\] s_done_i\[53\] s_done_i\[54\] s_done_i\[55\]
+        s_done_i\[56\] s_done_i\[57\] s_done_i\[58\] s_done_i\[60\] s_done_i\[61\] s_done_i\[62\]
+        s_done_i\[63\] s_done_i\[64\] s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\]
+        s_done_i\[69\] s_done_i\[70\] s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\]
+        s_done_i\[75\] s_done_i\[76\] s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\]
+        s_done_i\[81\] s_done_i\[82\] s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[87\]
+        s_done_i\[88\] s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[92\] s_done_i\[93\]
+        s_done_i\[94\] s_done_i\[95\] s_done_i\[120\] s_done_i\[121\] s_done_i\[122\]
         s_done_i\[123\] s_done_i\[124\] s_done_i\[125\] s_done_i\[126\] s_done_i\[127\]
-        s_done_i\[128\] s_done_i\[130\] s_done_i\[131\] s_done_i\[132\] s_done_i\[144\]
-        s_done_i\[145\] s_done_i\[146\] s_done_i\[147\] s_done_i\[148\] s_done_i\[149\]
-        s_done_i\[150\] s_done_i\[151\] s_done_i\[160\] s_done_i\[161\] s_done_i\[162\]
-        s_done_i\[163\] s_done_i\[164\] s_done_i\[165\] s_done_i\[166\] s_done_i\[167\]
-        s_done_i\[192\] s_done_i\[193\] s_done_i\[194\] s_done_i\[195\] s_done_i\[196\]
-        s_done_i\[197\] s_done_i\[198\] s_done_i\[199\] s_done_i\[232\] s_done_i\[233\]
-        s_done_i\[234\] s_done_i\[235\] s_done_i\[236\] s_done_i\[237\] s_done_i\[238\]
-        s_done_i\[239\]
+        s_done_i\[128\] s_done_i\[129\] s_done_i\[131\] s_done_i\[132\] s_done_i\[133\]
+        s_done_i\[134\] s_done_i\[135\] s_done_i\[136\] s_done_i\[137\] s_done_i\[138\]
+        s_done_i\[139\] s_done_i\[140\] s_done_i\[142\] s_done_i\[143\] s_done_i\[152\]
+        s_done_i\[153\] s_done_i\[154\] s_done_i\[155\] s_done_i\[156\] s_done_i\[157\]
+        s_done_i\[158\] s_done_i\[159\] s_done_i\[169\] s_done_i\[173\] s_done_i\[175\]
+        s_done_i\[184\] s_done_i\[438\] s_done_i\[457\] s_done_i\[499\] s_done_i\[500\]
+        s_done_i\[509\]
       }
-      1822.1 {
+      1810.0 {
+        s_done_i\[182\] s_done_i\[253\]
+      }
+      1810.3 {
         s_ready_i
       }
-      1832.8 {
-        s_done_i\[408\] s_done_i\[438\] s_done_i\[465\] s_done_i\[487\]
+      1811.6 {
+        wb_rsp_i\[516\]
       }
-      1854.9 {
-        s_done_i\[8\] s_done_i\[9\] s_done_i\[10\] s_done_i\[12\] s_done_i\[13\] s_done_i\[14\]
-        s_done_i\[15\] s_done_i\[25\] s_done_i\[31\] s_done_i\[32\] s_done_i\[33\] s_done_i\[34\]
-        s_done_i\[35\] s_done_i\[36\] s_done_i\[37\] s_done_i\[38\] s_done_i\[39\] s_done_i\[48\]
-        s_done_i\[50\] s_done_i\[51\] s_done_i\[53\] s_done_i\[54\] s_done_i\[55\] s_done_i\[73\]
-        s_done_i\[75\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\] s_done_i\[82\]
-        s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\] s_done_i\[129\]
-        s_done_i\[133\] s_done_i\[134\] s_done_i\[135\] s_done_i\[139\] s_done_i\[140\]
-        s_done_i\[142\] s_done_i\[152\] s_done_i\[153\] s_done_i\[155\] s_done_i\[156\]
-        s_done_i\[157\] s_done_i\[168\] s_done_i\[169\] s_done_i\[170\] s_done_i\[171\]
-        s_done_i\[172\] s_done_i\[173\] s_done_i\[174\] s_done_i\[175\] s_done_i\[176\]
-        s_done_i\[177\] s_done_i\[178\] s_done_i\[179\] s_done_i\[180\] s_done_i\[181\]
-        s_done_i\[182\] s_done_i\[183\] s_done_i\[184\] s_done_i\[186\] s_done_i\[189\]
-        s_done_i\[190\] s_done_i\[191\] s_done_i\[200\] s_done_i\[201\] s_done_i\[202\]
-        s_done_i\[203\] s_done_i\[204\] s_done_i\[205\] s_done_i\[206\] s_done_i\[207\]
-        s_done_i\[208\] s_done_i\[209\] s_done_i\[210\] s_done_i\[211\] s_done_i\[212\]
-        s_done_i\[213\] s_done_i\[214\] s_done_i\[215\] s_done_i\[216\] s_done_i\[218\]
-        s_done_i\[221\] s_done_i\[222\] s_done_i\[224\] s_done_i\[225\] s_done_i\[226\]
-        s_done_i\[227\] s_done_i\[228\] s_done_i\[229\] s_done_i\[230\] s_done_i\[231\]
-        s_done_i\[240\] s_done_i\[241\] s_done_i\[242\] s_done_i\[243\] s_done_i\[244\]
-        s_done_i\[245\] s_done_i\[246\] s_done_i\[247\] s_done_i\[248\] s_done_i\[249\]
-        s_done_i\[250\] s_done_i\[251\] s_done_i\[252\] s_done_i\[253\] s_done_i\[254\]
-        s_done_i\[255\] s_done_i\[264\] s_done_i\[265\] s_done_i\[266\] s_done_i\[267\]
-        s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[271\] s_done_i\[281\]
-        s_done_i\[287\] s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\]
-        s_done_i\[292\] s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[304\]
-        s_done_i\[306\] s_done_i\[307\] s_done_i\[309\] s_done_i\[310\] s_done_i\[311\]
-        s_done_i\[329\] s_done_i\[331\] s_done_i\[334\] s_done_i\[336\] s_done_i\[337\]
-        s_done_i\[338\] s_done_i\[339\] s_done_i\[340\] s_done_i\[341\] s_done_i\[342\]
-        s_done_i\[343\] s_done_i\[385\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\]
-        s_done_i\[395\] s_done_i\[396\] s_done_i\[409\] s_done_i\[411\] s_done_i\[412\]
-        s_done_i\[424\] s_done_i\[425\] s_done_i\[426\] s_done_i\[427\] s_done_i\[428\]
-        s_done_i\[429\] s_done_i\[431\] s_done_i\[432\] s_done_i\[433\] s_done_i\[434\]
-        s_done_i\[435\] s_done_i\[436\] s_done_i\[437\] s_done_i\[439\] s_done_i\[440\]
-        s_done_i\[442\] s_done_i\[445\] s_done_i\[446\] s_done_i\[447\] s_done_i\[456\]
-        s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\] s_done_i\[461\]
-        s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[466\] s_done_i\[467\]
+      1815.3 {
+        s_done_i\[451\]
+      }
+      1828.8 {
+        s_done_i\[286\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\] s_done_i\[355\]
+        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[360\]
+        s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\] s_done_i\[365\]
+        s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[369\] s_done_i\[370\]
+        s_done_i\[371\] s_done_i\[372\] s_done_i\[373\] s_done_i\[374\] s_done_i\[375\]
+        s_done_i\[386\] s_done_i\[387\] s_done_i\[397\] s_done_i\[400\] s_done_i\[401\]
+        s_done_i\[402\] s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\]
+        s_done_i\[407\] s_done_i\[416\] s_done_i\[417\] s_done_i\[418\] s_done_i\[419\]
+        s_done_i\[420\] s_done_i\[421\] s_done_i\[422\] s_done_i\[423\] s_done_i\[424\]
+        s_done_i\[426\] s_done_i\[427\] s_done_i\[428\] s_done_i\[432\] s_done_i\[433\]
+        s_done_i\[434\] s_done_i\[435\] s_done_i\[436\] s_done_i\[437\] s_done_i\[439\]
+        s_done_i\[441\] s_done_i\[442\] s_done_i\[443\] s_done_i\[444\] s_done_i\[445\]
+        s_done_i\[446\] s_done_i\[447\] s_done_i\[448\] s_done_i\[449\] s_done_i\[450\]
+        s_done_i\[452\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\] s_done_i\[456\]
+        s_done_i\[458\] s_done_i\[459\] s_done_i\[460\] s_done_i\[461\] s_done_i\[462\]
+        s_done_i\[463\] s_done_i\[464\] s_done_i\[465\] s_done_i\[466\] s_done_i\[467\]
         s_done_i\[468\] s_done_i\[469\] s_done_i\[470\] s_done_i\[471\] s_done_i\[472\]
-        s_done_i\[474\] s_done_i\[478\] s_done_i\[480\] s_done_i\[481\] s_done_i\[482\]
-        s_done_i\[483\] s_done_i\[484\] s_done_i\[485\] s_done_i\[496\] s_done_i\[497\]
-        s_done_i\[498\] s_done_i\[499\] s_done_i\[500\] s_done_i\[501\] s_done_i\[502\]
-        s_done_i\[503\] s_done_i\[504\] s_done_i\[505\] s_done_i\[506\] s_done_i\[507\]
-        s_done_i\[508\] s_done_i\[509\] s_done_i\[510\] s_done_i\[511\]
+        s_done_i\[473\] s_done_i\[474\] s_done_i\[475\] s_done_i\[476\] s_done_i\[477\]
+        s_done_i\[478\] s_done_i\[479\] s_done_i\[480\] s_done_i\[481\] s_done_i\[482\]
+        s_done_i\[483\] s_done_i\[484\] s_done_i\[485\] s_done_i\[486\] s_done_i\[487\]
+        s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
+        s_done_i\[493\] s_done_i\[494\] s_done_i\[495\] s_done_i\[496\] s_done_i\[497\]
+        s_done_i\[498\] s_done_i\[501\] s_done_i\[502\] s_done_i\[503\] s_done_i\[504\]
+        s_done_i\[505\] s_done_i\[506\] s_done_i\[507\] s_done_i\[508\] s_done_i\[510\]
+        s_done_i\[511\]
       }
-      1866.0 {
-        s_done_i\[486\]
+      1834.9 {
+        s_done_i\[30\] s_done_i\[96\] s_done_i\[97\] s_done_i\[98\] s_done_i\[99\] s_done_i\[100\]
+        s_done_i\[101\] s_done_i\[102\] s_done_i\[103\] s_done_i\[104\] s_done_i\[105\]
+        s_done_i\[106\] s_done_i\[107\] s_done_i\[108\] s_done_i\[109\] s_done_i\[110\]
+        s_done_i\[111\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\] s_done_i\[115\]
+        s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\] s_done_i\[130\]
+        s_done_i\[141\] s_done_i\[144\] s_done_i\[145\] s_done_i\[146\] s_done_i\[147\]
+        s_done_i\[148\] s_done_i\[149\] s_done_i\[150\] s_done_i\[151\] s_done_i\[160\]
+        s_done_i\[161\] s_done_i\[162\] s_done_i\[163\] s_done_i\[164\] s_done_i\[165\]
+        s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[170\] s_done_i\[171\]
+        s_done_i\[172\] s_done_i\[174\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\]
+        s_done_i\[179\] s_done_i\[180\] s_done_i\[181\] s_done_i\[183\] s_done_i\[185\]
+        s_done_i\[186\] s_done_i\[187\] s_done_i\[188\] s_done_i\[189\] s_done_i\[190\]
+        s_done_i\[191\] s_done_i\[192\] s_done_i\[193\] s_done_i\[194\] s_done_i\[195\]
+        s_done_i\[196\] s_done_i\[197\] s_done_i\[198\] s_done_i\[199\] s_done_i\[200\]
+        s_done_i\[201\] s_done_i\[202\] s_done_i\[203\] s_done_i\[204\] s_done_i\[205\]
+        s_done_i\[206\] s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[210\]
+        s_done_i\[211\] s_done_i\[212\] s_done_i\[213\] s_done_i\[214\] s_done_i\[215\]
+        s_done_i\[216\] s_done_i\[217\] s_done_i\[218\] s_done_i\[219\] s_done_i\[220\]
+        s_done_i\[221\] s_done_i\[222\] s_done_i\[223\] s_done_i\[224\] s_done_i\[225\]
+        s_done_i\[226\] s_done_i\[227\] s_done_i\[228\] s_done_i\[229\] s_done_i\[230\]
+        s_done_i\[231\] s_done_i\[232\] s_done_i\[233\] s_done_i\[234\] s_done_i\[235\]
+        s_done_i\[236\] s_done_i\[237\] s_done_i\[238\] s_done_i\[239\] s_done_i\[240\]
+        s_done_i\[241\] s_done_i\[242\] s_done_i\[243\] s_done_i\[244\] s_done_i\[245\]
+        s_done_i\[246\] s_done_i\[247\] s_done_i\[248\] s_done_i\[249\] s_done_i\[250\]
+        s_done_i\[251\] s_done_i\[252\] s_done_i\[254\] s_done_i\[255\]
       }
-      2065.5 {
-        mark_rsp_i
+      2128.9 {
+        mark_rsp_i\[1\]
       }
-      2149.0 {
+      2130.5 {
+        mark_rsp_i\[0\]
+      }
+      2139.2 {
         verdict_i\[23\]
       }
-      2363.9 {
+      2382.3 {
+        wb_rsp_i\[44\] wb_rsp_i\[48\] wb_rsp_i\[90\] wb_rsp_i\[103\] wb_rsp_i\[108\] wb_rsp_i\[139\]
+        wb_rsp_i\[150\] wb_rsp_i\[187\] wb_rsp_i\[265\] wb_rsp_i\[368\] wb_rsp_i\[412\]
+        wb_rsp_i\[458\]
+      }
+      2386.4 {
         wb_rsp_i\[512\]
       }
-      2366.9 {
-        wb_rsp_i\[19\] wb_rsp_i\[65\] wb_rsp_i\[146\] wb_rsp_i\[168\] wb_rsp_i\[230\]
-        wb_rsp_i\[253\] wb_rsp_i\[260\] wb_rsp_i\[306\] wb_rsp_i\[321\] wb_rsp_i\[426\]
+      2390.4 {
+        wb_rsp_i\[37\] wb_rsp_i\[93\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[115\] wb_rsp_i\[159\]
+        wb_rsp_i\[206\] wb_rsp_i\[213\] wb_rsp_i\[226\] wb_rsp_i\[231\] wb_rsp_i\[257\]
+        wb_rsp_i\[258\] wb_rsp_i\[269\] wb_rsp_i\[274\] wb_rsp_i\[311\] wb_rsp_i\[316\]
+        wb_rsp_i\[347\] wb_rsp_i\[408\] wb_rsp_i\[435\] wb_rsp_i\[452\] wb_rsp_i\[454\]
+        wb_rsp_i\[456\] wb_rsp_i\[460\]
       }
-      2367.8 {
-        wb_rsp_i\[171\] wb_rsp_i\[231\] wb_rsp_i\[242\] wb_rsp_i\[249\] wb_rsp_i\[258\]
-        wb_rsp_i\[262\] wb_rsp_i\[434\] wb_rsp_i\[444\] wb_rsp_i\[481\]
+      2391.3 {
+        wb_rsp_i\[8\] wb_rsp_i\[45\] wb_rsp_i\[58\] wb_rsp_i\[89\] wb_rsp_i\[160\] wb_rsp_i\[185\]
+        wb_rsp_i\[253\] wb_rsp_i\[264\] wb_rsp_i\[283\] wb_rsp_i\[335\]
       }
-      2368.6 {
-        wb_rsp_i\[2\] wb_rsp_i\[5\] wb_rsp_i\[8\] wb_rsp_i\[9\] wb_rsp_i\[13\] wb_rsp_i\[14\]
-        wb_rsp_i\[15\] wb_rsp_i\[22\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[36\] wb_rsp_i\[39\]
-        wb_rsp_i\[41\] wb_rsp_i\[43\] wb_rsp_i\[45\] wb_rsp_i\[50\] wb_rsp_i\[63\] wb_rsp_i\[64\]
-        wb_rsp_i\[66\] wb_rsp_i\[71\] wb_rsp_i\[73\] wb_rsp_i\[77\] wb_rsp_i\[78\] wb_rsp_i\[80\]
-        wb_rsp_i\[81\] wb_rsp_i\[83\] wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[88\]
-        wb_rsp_i\[89\] wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[94\] wb_rsp_i\[97\]
-        wb_rsp_i\[98\] wb_rsp_i\[103\] wb_rsp_i\[104\] wb_rsp_i\[105\] wb_rsp_i\[108\]
-        wb_rsp_i\[109\] wb_rsp_i\[110\] wb_rsp_i\[112\] wb_rsp_i\[113\] wb_rsp_i\[114\]
-        wb_rsp_i\[115\] wb_rsp_i\[117\] wb_rsp_i\[120\] wb_rsp_i\[121\] wb_rsp_i\[123\]
-        wb_rsp_i\[124\] wb_rsp_i\[128\] wb_rsp_i\[132\] wb_rsp_i\[133\] wb_rsp_i\[135\]
-        wb_rsp_i\[141\] wb_rsp_i\[142\] wb_rsp_i\[145\] wb_rsp_i\[147\] wb_rsp_i\[148\]
-        wb_rsp_i\[149\] wb_rsp_i\[151\] wb_rsp_i\[163\] wb_rsp_i\[165\] wb_rsp_i\[166\]
-        wb_rsp_i\[172\] wb_rsp_i\[174\] wb_rsp_i\[176\] wb_rsp_i\[177\] wb_rsp_i\[178\]
-        wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\] wb_rsp_i\[182\] wb_rsp_i\[185\]
-        wb_rsp_i\[186\] wb_rsp_i\[189\] wb_rsp_i\[190\] wb_rsp_i\[191\] wb_rsp_i\[196\]
-        wb_rsp_i\[197\] wb_rsp_i\[200\] wb_rsp_i\[201\] wb_rsp_i\[202\] wb_rsp_i\[203\]
-        wb_rsp_i\[207\] wb_rsp_i\[209\] wb_rsp_i\[215\] wb_rsp_i\[219\] wb_rsp_i\[220\]
-        wb_rsp_i\[221\] wb_rsp_i\[227\] wb_rsp_i\[229\] wb_rsp_i\[232\] wb_rsp_i\[234\]
-        wb_rsp_i\[236\] wb_rsp_i\[237\] wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[245\]
-        wb_rsp_i\[248\] wb_rsp_i\[251\] wb_rsp_i\[252\] wb_rsp_i\[254\] wb_rsp_i\[257\]
-        wb_rsp_i\[259\] wb_rsp_i\[261\] wb_rsp_i\[263\] wb_rsp_i\[265\] wb_rsp_i\[271\]
-        wb_rsp_i\[274\] wb_rsp_i\[275\] wb_rsp_i\[278\] wb_rsp_i\[280\] wb_rsp_i\[281\]
-        wb_rsp_i\[282\] wb_rsp_i\[283\] wb_rsp_i\[285\] wb_rsp_i\[292\] wb_rsp_i\[295\]
-        wb_rsp_i\[297\] wb_rsp_i\[299\] wb_rsp_i\[307\] wb_rsp_i\[310\] wb_rsp_i\[318\]
-        wb_rsp_i\[319\] wb_rsp_i\[320\] wb_rsp_i\[322\] wb_rsp_i\[324\] wb_rsp_i\[327\]
-        wb_rsp_i\[341\] wb_rsp_i\[344\] wb_rsp_i\[345\] wb_rsp_i\[346\] wb_rsp_i\[347\]
-        wb_rsp_i\[350\] wb_rsp_i\[351\] wb_rsp_i\[355\] wb_rsp_i\[360\] wb_rsp_i\[365\]
-        wb_rsp_i\[370\] wb_rsp_i\[373\] wb_rsp_i\[376\] wb_rsp_i\[377\] wb_rsp_i\[383\]
-        wb_rsp_i\[384\] wb_rsp_i\[387\] wb_rsp_i\[389\] wb_rsp_i\[391\] wb_rsp_i\[407\]
-        wb_rsp_i\[417\] wb_rsp_i\[420\] wb_rsp_i\[422\] wb_rsp_i\[424\] wb_rsp_i\[429\]
-        wb_rsp_i\[433\] wb_rsp_i\[435\] wb_rsp_i\[441\] wb_rsp_i\[445\] wb_rsp_i\[451\]
-        wb_rsp_i\[453\] wb_rsp_i\[457\] wb_rsp_i\[461\] wb_rsp_i\[476\] wb_rsp_i\[477\]
-        wb_rsp_i\[483\] wb_rsp_i\[488\] wb_rsp_i\[498\] wb_rsp_i\[510\]
+      2392.1 {
+        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[3\] wb_rsp_i\[5\] wb_rsp_i\[6\] wb_rsp_i\[7\]
+        wb_rsp_i\[9\] wb_rsp_i\[10\] wb_rsp_i\[11\] wb_rsp_i\[12\] wb_rsp_i\[14\] wb_rsp_i\[16\]
+        wb_rsp_i\[20\] wb_rsp_i\[22\] wb_rsp_i\[24\] wb_rsp_i\[25\] wb_rsp_i\[26\] wb_rsp_i\[27\]
+        wb_rsp_i\[28\] wb_rsp_i\[30\] wb_rsp_i\[31\] wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[35\]
+        wb_rsp_i\[38\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[42\] wb_rsp_i\[47\] wb_rsp_i\[49\]
+        wb_rsp_i\[50\] wb_rsp_i\[52\] wb_rsp_i\[53\] wb_rsp_i\[54\] wb_rsp_i\[55\] wb_rsp_i\[57\]
+        wb_rsp_i\[59\] wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[64\] wb_rsp_i\[65\]
+        wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[68\] wb_rsp_i\[70\] wb_rsp_i\[71\] wb_rsp_i\[73\]
+        wb_rsp_i\[74\] wb_rsp_i\[76\] wb_rsp_i\[77\] wb_rsp_i\[78\] wb_rsp_i\[79\] wb_rsp_i\[80\]
+        wb_rsp_i\[81\] wb_rsp_i\[82\] wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[87\] wb_rsp_i\[88\]
+        wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[94\] wb_rsp_i\[96\] wb_rsp_i\[97\] wb_rsp_i\[98\]
+        wb_rsp_i\[101\] wb_rsp_i\[102\] wb_rsp_i\[104\] wb_rsp_i\[105\] wb_rsp_i\[106\]
+        wb_rsp_i\[107\] wb_rsp_i\[109\] wb_rsp_i\[110\] wb_rsp_i\[111\] wb_rsp_i\[116\]
+        wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[119\] wb_rsp_i\[120\] wb_rsp_i\[121\]
+        wb_rsp_i\[123\] wb_rsp_i\[125\] wb_rsp_i\[126\] wb_rsp_i\[127\] wb_rsp_i\[128\]
+        wb_rsp_i\[129\] wb_rsp_i\[130\] wb_rsp_i\[131\] wb_rsp_i\[134\] wb_rsp_i\[135\]
+        wb_rsp_i\[137\] wb_rsp_i\[138\] wb_rsp_i\[142\] wb_rsp_i\[144\] wb_rsp_i\[146\]
+        wb_rsp_i\[147\] wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[157\] wb_rsp_i\[158\]
+        wb_rsp_i\[161\] wb_rsp_i\[162\] wb_rsp_i\[163\] wb_rsp_i\[165\] wb_rsp_i\[168\]
+        wb_rsp_i\[171\] wb_rsp_i\[172\] wb_rsp_i\[174\] wb_rsp_i\[176\] wb_rsp_i\[178\]
+        wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\] wb_rsp_i\[182\] wb_rsp_i\[184\]
+        wb_rsp_i\[186\] wb_rsp_i\[188\] wb_rsp_i\[189\] wb_rsp_i\[192\] wb_rsp_i\[193\]
+        wb_rsp_i\[194\] wb_rsp_i\[195\] wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[199\]
+        wb_rsp_i\[200\] wb_rsp_i\[202\] wb_rsp_i\[205\] wb_rsp_i\[208\] wb_rsp_i\[209\]
+        wb_rsp_i\[210\] wb_rsp_i\[211\] wb_rsp_i\[212\] wb_rsp_i\[214\] wb_rsp_i\[215\]
+        wb_rsp_i\[216\] wb_rsp_i\[219\] wb_rsp_i\[220\] wb_rsp_i\[221\] wb_rsp_i\[222\]
+        wb_rsp_i\[223\] wb_rsp_i\[224\] wb_rsp_i\[225\] wb_rsp_i\[227\] wb_rsp_i\[228\]
+        wb_rsp_i\[230\] wb_rsp_i\[232\] wb_rsp_i\[233\] wb_rsp_i\[234\] wb_rsp_i\[235\]
+        wb_rsp_i\[236\] wb_rsp_i\[237\] wb_rsp_i\[238\] wb_rsp_i\[239\] wb_rsp_i\[240\]
+        wb_rsp_i\[241\] wb_rsp_i\[243\] wb_rsp_i\[245\] wb_rsp_i\[246\] wb_rsp_i\[247\]
+        wb_rsp_i\[249\] wb_rsp_i\[250\] wb_rsp_i\[252\] wb_rsp_i\[254\] wb_rsp_i\[255\]
+        wb_rsp_i\[256\] wb_rsp_i\[262\] wb_rsp_i\[263\] wb_rsp_i\[266\] wb_rsp_i\[267\]
+        wb_rsp_i\[270\] wb_rsp_i\[271\] wb_rsp_i\[272\] wb_rsp_i\[273\] wb_rsp_i\[275\]
+        wb_rsp_i\[276\] wb_rsp_i\[278\] wb_rsp_i\[282\] wb_rsp_i\[284\] wb_rsp_i\[285\]
+        wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[289\] wb_rsp_i\[290\] wb_rsp_i\[293\]
+        wb_rsp_i\[295\] wb_rsp_i\[297\] wb_rsp_i\[298\] wb_rsp_i\[299\] wb_rsp_i\[301\]
+        wb_rsp_i\[302\] wb_rsp_i\[303\] wb_rsp_i\[304\] wb_rsp_i\[305\] wb_rsp_i\[306\]
+        wb_rsp_i\[307\] wb_rsp_i\[308\] wb_rsp_i\[309\] wb_rsp_i\[310\] wb_rsp_i\[312\]
+        wb_rsp_i\[313\] wb_rsp_i\[314\] wb_rsp_i\[315\] wb_rsp_i\[317\] wb_rsp_i\[319\]
+        wb_rsp_i\[320\] wb_rsp_i\[321\] wb_rsp_i\[323\] wb_rsp_i\[325\] wb_rsp_i\[328\]
+        wb_rsp_i\[330\] wb_rsp_i\[331\] wb_rsp_i\[332\] wb_rsp_i\[333\] wb_rsp_i\[334\]
+        wb_rsp_i\[337\] wb_rsp_i\[338\] wb_rsp_i\[339\] wb_rsp_i\[340\] wb_rsp_i\[341\]
+        wb_rsp_i\[345\] wb_rsp_i\[346\] wb_rsp_i\[349\] wb_rsp_i\[350\] wb_rsp_i\[352\]
+        wb_rsp_i\[353\] wb_rsp_i\[354\] wb_rsp_i\[355\] wb_rsp_i\[356\] wb_rsp_i\[357\]
+        wb_rsp_i\[358\] wb_rsp_i\[359\] wb_rsp_i\[360\] wb_rsp_i\[362\] wb_rsp_i\[364\]
+        wb_rsp_i\[365\] wb_rsp_i\[367\] wb_rsp_i\[369\] wb_rsp_i\[370\] wb_rsp_i\[372\]
+        wb_rsp_i\[373\] wb_rsp_i\[374\] wb_rsp_i\[375\] wb_rsp_i\[376\] wb_rsp_i\[377\]
+        wb_rsp_i\[379\] wb_rsp_i\[380\] wb_rsp_i\[381\] wb_rsp_i\[383\] wb_rsp_i\[384\]
+        wb_rsp_i\[385\] wb_rsp_i\[386\] wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[390\]
+        wb_rsp_i\[391\] wb_rsp_i\[392\] wb_rsp_i\[393\] wb_rsp_i\[394\] wb_rsp_i\[395\]
+        wb_rsp_i\[396\] wb_rsp_i\[397\] wb_rsp_i\[398\] wb_rsp_i\[399\] wb_rsp_i\[401\]
+        wb_rsp_i\[402\] wb_rsp_i\[406\] wb_rsp_i\[410\] wb_rsp_i\[411\] wb_rsp_i\[413\]
+        wb_rsp_i\[416\] wb_rsp_i\[417\] wb_rsp_i\[418\] wb_rsp_i\[419\] wb_rsp_i\[420\]
+        wb_rsp_i\[421\] wb_rsp_i\[423\] wb_rsp_i\[425\] wb_rsp_i\[427\] wb_rsp_i\[428\]
+        wb_rsp_i\[429\] wb_rsp_i\[430\] wb_rsp_i\[431\] wb_rsp_i\[432\] wb_rsp_i\[434\]
+        wb_rsp_i\[439\] wb_rsp_i\[441\] wb_rsp_i\[443\] wb_rsp_i\[444\] wb_rsp_i\[446\]
+        wb_rsp_i\[447\] wb_rsp_i\[450\] wb_rsp_i\[453\] wb_rsp_i\[455\] wb_rsp_i\[457\]
+        wb_rsp_i\[459\] wb_rsp_i\[461\] wb_rsp_i\[464\] wb_rsp_i\[465\] wb_rsp_i\[467\]
+        wb_rsp_i\[469\] wb_rsp_i\[470\] wb_rsp_i\[471\] wb_rsp_i\[472\] wb_rsp_i\[473\]
+        wb_rsp_i\[474\] wb_rsp_i\[476\] wb_rsp_i\[477\] wb_rsp_i\[480\] wb_rsp_i\[482\]
+        wb_rsp_i\[485\] wb_rsp_i\[486\] wb_rsp_i\[487\] wb_rsp_i\[490\] wb_rsp_i\[491\]
+        wb_rsp_i\[494\] wb_rsp_i\[495\] wb_rsp_i\[496\] wb_rsp_i\[497\] wb_rsp_i\[499\]
+        wb_rsp_i\[501\] wb_rsp_i\[502\] wb_rsp_i\[503\] wb_rsp_i\[504\] wb_rsp_i\[505\]
+        wb_rsp_i\[507\] wb_rsp_i\[508\] wb_rsp_i\[509\] wb_rsp_i\[510\] wb_rsp_i\[511\]
       }
-      2369.4 {
-        wb_rsp_i\[0\] wb_rsp_i\[3\] wb_rsp_i\[4\] wb_rsp_i\[6\] wb_rsp_i\[7\] wb_rsp_i\[11\]
-        wb_rsp_i\[12\] wb_rsp_i\[16\] wb_rsp_i\[17\] wb_rsp_i\[18\] wb_rsp_i\[20\] wb_rsp_i\[21\]
-        wb_rsp_i\[23\] wb_rsp_i\[24\] wb_rsp_i\[25\] wb_rsp_i\[28\] wb_rsp_i\[29\] wb_rsp_i\[32\]
-        wb_rsp_i\[34\] wb_rsp_i\[35\] wb_rsp_i\[37\] wb_rsp_i\[38\] wb_rsp_i\[42\] wb_rsp_i\[44\]
-        wb_rsp_i\[46\] wb_rsp_i\[47\] wb_rsp_i\[48\] wb_rsp_i\[49\] wb_rsp_i\[51\] wb_rsp_i\[52\]
-        wb_rsp_i\[54\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[57\] wb_rsp_i\[58\] wb_rsp_i\[60\]
-        wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[67\] wb_rsp_i\[68\] wb_rsp_i\[69\] wb_rsp_i\[70\]
-        wb_rsp_i\[72\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[76\] wb_rsp_i\[79\] wb_rsp_i\[82\]
-        wb_rsp_i\[87\] wb_rsp_i\[93\] wb_rsp_i\[95\] wb_rsp_i\[96\] wb_rsp_i\[99\] wb_rsp_i\[100\]
-        wb_rsp_i\[101\] wb_rsp_i\[102\] wb_rsp_i\[106\] wb_rsp_i\[107\] wb_rsp_i\[111\]
-        wb_rsp_i\[116\] wb_rsp_i\[118\] wb_rsp_i\[119\] wb_rsp_i\[122\] wb_rsp_i\[125\]
-        wb_rsp_i\[126\] wb_rsp_i\[127\] wb_rsp_i\[129\] wb_rsp_i\[130\] wb_rsp_i\[131\]
-        wb_rsp_i\[134\] wb_rsp_i\[136\] wb_rsp_i\[137\] wb_rsp_i\[138\] wb_rsp_i\[139\]
-        wb_rsp_i\[140\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[150\] wb_rsp_i\[153\]
-        wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\] wb_rsp_i\[157\] wb_rsp_i\[162\]
-        wb_rsp_i\[164\] wb_rsp_i\[167\] wb_rsp_i\[169\] wb_rsp_i\[170\] wb_rsp_i\[173\]
-        wb_rsp_i\[175\] wb_rsp_i\[183\] wb_rsp_i\[184\] wb_rsp_i\[187\] wb_rsp_i\[188\]
-        wb_rsp_i\[192\] wb_rsp_i\[193\] wb_rsp_i\[194\] wb_rsp_i\[195\] wb_rsp_i\[198\]
-        wb_rsp_i\[199\] wb_rsp_i\[204\] wb_rsp_i\[205\] wb_rsp_i\[206\] wb_rsp_i\[208\]
-        wb_rsp_i\[210\] wb_rsp_i\[211\] wb_rsp_i\[212\] wb_rsp_i\[213\] wb_rsp_i\[214\]
-        wb_rsp_i\[216\] wb_rsp_i\[217\] wb_rsp_i\[218\] wb_rsp_i\[222\] wb_rsp_i\[223\]
-        wb_rsp_i\[224\] wb_rsp_i\[225\] wb_rsp_i\[226\] wb_rsp_i\[233\] wb_rsp_i\[235\]
-        wb_rsp_i\[238\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[241\] wb_rsp_i\[246\]
-        wb_rsp_i\[247\] wb_rsp_i\[250\] wb_rsp_i\[255\] wb_rsp_i\[256\] wb_rsp_i\[264\]
-        wb_rsp_i\[266\] wb_rsp_i\[267\] wb_rsp_i\[268\] wb_rsp_i\[269\] wb_rsp_i\[270\]
-        wb_rsp_i\[272\] wb_rsp_i\[273\] wb_rsp_i\[276\] wb_rsp_i\[279\] wb_rsp_i\[284\]
-        wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[288\] wb_rsp_i\[289\] wb_rsp_i\[290\]
-        wb_rsp_i\[291\] wb_rsp_i\[296\] wb_rsp_i\[298\] wb_rsp_i\[300\] wb_rsp_i\[301\]
-        wb_rsp_i\[302\] wb_rsp_i\[303\] wb_rsp_i\[304\] wb_rsp_i\[305\] wb_rsp_i\[308\]
-        wb_rsp_i\[309\] wb_rsp_i\[311\] wb_rsp_i\[312\] wb_rsp_i\[313\] wb_rsp_i\[314\]
-        wb_rsp_i\[316\] wb_rsp_i\[317\] wb_rsp_i\[323\] wb_rsp_i\[326\] wb_rsp_i\[328\]
-        wb_rsp_i\[329\] wb_rsp_i\[330\] wb_rsp_i\[332\] wb_rsp_i\[333\] wb_rsp_i\[334\]
-        wb_rsp_i\[335\] wb_rsp_i\[336\] wb_rsp_i\[337\] wb_rsp_i\[339\] wb_rsp_i\[340\]
-        wb_rsp_i\[342\] wb_rsp_i\[343\] wb_rsp_i\[348\] wb_rsp_i\[349\] wb_rsp_i\[352\]
-        wb_rsp_i\[353\] wb_rsp_i\[354\] wb_rsp_i\[356\] wb_rsp_i\[357\] wb_rsp_i\[358\]
-        wb_rsp_i\[359\] wb_rsp_i\[361\] wb_rsp_i\[362\] wb_rsp_i\[363\] wb_rsp_i\[364\]
-        wb_rsp_i\[366\] wb_rsp_i\[367\] wb_rsp_i\[368\] wb_rsp_i\[369\] wb_rsp_i\[371\]
-        wb_rsp_i\[372\] wb_rsp_i\[375\] wb_rsp_i\[378\] wb_rsp_i\[379\] wb_rsp_i\[380\]
-        wb_rsp_i\[381\] wb_rsp_i\[382\] wb_rsp_i\[385\] wb_rsp_i\[388\] wb_rsp_i\[390\]
-        wb_rsp_i\[392\] wb_rsp_i\[393\] wb_rsp_i\[394\] wb_rsp_i\[396\] wb_rsp_i\[397\]
-        wb_rsp_i\[398\] wb_rsp_i\[399\] wb_rsp_i\[400\] wb_rsp_i\[402\] wb_rsp_i\[403\]
-        wb_rsp_i\[404\] wb_rsp_i\[405\] wb_rsp_i\[406\] wb_rsp_i\[408\] wb_rsp_i\[409\]
-        wb_rsp_i\[413\] wb_rsp_i\[414\] wb_rsp_i\[415\] wb_rsp_i\[416\] wb_rsp_i\[418\]
-        wb_rsp_i\[419\] wb_rsp_i\[421\] wb_rsp_i\[423\] wb_rsp_i\[425\] wb_rsp_i\[427\]
-        wb_rsp_i\[428\] wb_rsp_i\[430\] wb_rsp_i\[431\] wb_rsp_i\[432\] wb_rsp_i\[437\]
-        wb_rsp_i\[438\] wb_rsp_i\[440\] wb_rsp_i\[442\] wb_rsp_i\[443\] wb_rsp_i\[446\]
-        wb_rsp_i\[448\] wb_rsp_i\[449\] wb_rsp_i\[450\] wb_rsp_i\[452\] wb_rsp_i\[454\]
-        wb_rsp_i\[455\] wb_rsp_i\[456\] wb_rsp_i\[458\] wb_rsp_i\[459\] wb_rsp_i\[460\]
-        wb_rsp_i\[462\] wb_rsp_i\[463\] wb_rsp_i\[465\] wb_rsp_i\[466\] wb_rsp_i\[467\]
-        wb_rsp_i\[468\] wb_rsp_i\[469\] wb_rsp_i\[470\] wb_rsp_i\[471\] wb_rsp_i\[472\]
-        wb_rsp_i\[473\] wb_rsp_i\[474\] wb_rsp_i\[475\] wb_rsp_i\[479\] wb_rsp_i\[480\]
-        wb_rsp_i\[482\] wb_rsp_i\[484\] wb_rsp_i\[485\] wb_rsp_i\[487\] wb_rsp_i\[489\]
-        wb_rsp_i\[490\] wb_rsp_i\[491\] wb_rsp_i\[492\] wb_rsp_i\[493\] wb_rsp_i\[494\]
-        wb_rsp_i\[496\] wb_rsp_i\[497\] wb_rsp_i\[499\] wb_rsp_i\[500\] wb_rsp_i\[501\]
-        wb_rsp_i\[502\] wb_rsp_i\[503\] wb_rsp_i\[504\] wb_rsp_i\[505\] wb_rsp_i\[506\]
-        wb_rsp_i\[507\] wb_rsp_i\[508\] wb_rsp_i\[509\]
+      2393.0 {
+        wb_rsp_i\[4\] wb_rsp_i\[18\] wb_rsp_i\[21\] wb_rsp_i\[23\] wb_rsp_i\[29\] wb_rsp_i\[41\]
+        wb_rsp_i\[43\] wb_rsp_i\[46\] wb_rsp_i\[56\] wb_rsp_i\[69\] wb_rsp_i\[86\] wb_rsp_i\[95\]
+        wb_rsp_i\[112\] wb_rsp_i\[113\] wb_rsp_i\[124\] wb_rsp_i\[132\] wb_rsp_i\[136\]
+        wb_rsp_i\[140\] wb_rsp_i\[145\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[151\]
+        wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\] wb_rsp_i\[164\] wb_rsp_i\[166\]
+        wb_rsp_i\[167\] wb_rsp_i\[169\] wb_rsp_i\[170\] wb_rsp_i\[175\] wb_rsp_i\[183\]
+        wb_rsp_i\[190\] wb_rsp_i\[191\] wb_rsp_i\[201\] wb_rsp_i\[203\] wb_rsp_i\[217\]
+        wb_rsp_i\[242\] wb_rsp_i\[251\] wb_rsp_i\[259\] wb_rsp_i\[260\] wb_rsp_i\[277\]
+        wb_rsp_i\[279\] wb_rsp_i\[294\] wb_rsp_i\[296\] wb_rsp_i\[300\] wb_rsp_i\[322\]
+        wb_rsp_i\[324\] wb_rsp_i\[326\] wb_rsp_i\[336\] wb_rsp_i\[342\] wb_rsp_i\[348\]
+        wb_rsp_i\[363\] wb_rsp_i\[382\] wb_rsp_i\[400\] wb_rsp_i\[404\] wb_rsp_i\[405\]
+        wb_rsp_i\[409\] wb_rsp_i\[422\] wb_rsp_i\[424\] wb_rsp_i\[426\] wb_rsp_i\[440\]
+        wb_rsp_i\[449\] wb_rsp_i\[479\] wb_rsp_i\[483\] wb_rsp_i\[484\] wb_rsp_i\[488\]
+        wb_rsp_i\[489\] wb_rsp_i\[492\] wb_rsp_i\[498\]
       }
-      2371.9 {
-        wb_rsp_i\[1\] wb_rsp_i\[10\] wb_rsp_i\[30\] wb_rsp_i\[31\] wb_rsp_i\[33\] wb_rsp_i\[40\]
-        wb_rsp_i\[53\] wb_rsp_i\[59\] wb_rsp_i\[152\] wb_rsp_i\[158\] wb_rsp_i\[159\]
-        wb_rsp_i\[160\] wb_rsp_i\[161\] wb_rsp_i\[228\] wb_rsp_i\[277\] wb_rsp_i\[293\]
-        wb_rsp_i\[294\] wb_rsp_i\[315\] wb_rsp_i\[325\] wb_rsp_i\[331\] wb_rsp_i\[338\]
-        wb_rsp_i\[374\] wb_rsp_i\[386\] wb_rsp_i\[395\] wb_rsp_i\[401\] wb_rsp_i\[410\]
-        wb_rsp_i\[411\] wb_rsp_i\[412\] wb_rsp_i\[436\] wb_rsp_i\[439\] wb_rsp_i\[447\]
-        wb_rsp_i\[464\] wb_rsp_i\[478\] wb_rsp_i\[495\] wb_rsp_i\[511\]
+      2393.9 {
+        wb_rsp_i\[2\] wb_rsp_i\[13\] wb_rsp_i\[15\] wb_rsp_i\[17\] wb_rsp_i\[19\] wb_rsp_i\[32\]
+        wb_rsp_i\[36\] wb_rsp_i\[51\] wb_rsp_i\[60\] wb_rsp_i\[72\] wb_rsp_i\[75\] wb_rsp_i\[83\]
+        wb_rsp_i\[114\] wb_rsp_i\[122\] wb_rsp_i\[133\] wb_rsp_i\[141\] wb_rsp_i\[143\]
+        wb_rsp_i\[173\] wb_rsp_i\[177\] wb_rsp_i\[196\] wb_rsp_i\[204\] wb_rsp_i\[207\]
+        wb_rsp_i\[218\] wb_rsp_i\[229\] wb_rsp_i\[244\] wb_rsp_i\[248\] wb_rsp_i\[261\]
+        wb_rsp_i\[268\] wb_rsp_i\[280\] wb_rsp_i\[281\] wb_rsp_i\[288\] wb_rsp_i\[291\]
+        wb_rsp_i\[292\] wb_rsp_i\[318\] wb_rsp_i\[327\] wb_rsp_i\[329\] wb_rsp_i\[343\]
+        wb_rsp_i\[344\] wb_rsp_i\[351\] wb_rsp_i\[361\] wb_rsp_i\[366\] wb_rsp_i\[371\]
+        wb_rsp_i\[378\] wb_rsp_i\[389\] wb_rsp_i\[403\] wb_rsp_i\[407\] wb_rsp_i\[414\]
+        wb_rsp_i\[415\] wb_rsp_i\[433\] wb_rsp_i\[436\] wb_rsp_i\[437\] wb_rsp_i\[438\]
+        wb_rsp_i\[442\] wb_rsp_i\[445\] wb_rsp_i\[448\] wb_rsp_i\[462\] wb_rsp_i\[463\]
+        wb_rsp_i\[466\] wb_rsp_i\[468\] wb_rsp_i\[475\] wb_rsp_i\[478\] wb_rsp_i\[481\]
+        wb_rsp_i\[493\] wb_rsp_i\[500\] wb_rsp_i\[506\]
       }
-      2375.0 {
-        wb_rsp_i\[486\]
+      2396.2 {
+        wb_rsp_i\[451\]
       }
-      2460.1 {
-        wb_rsp_i\[514\] wb_rsp_i\[515\]
-      }
-      2506.5 {
-        wb_rsp_i\[513\]
-      }
-      2509.9 {
+      2446.6 {
         verdict_i\[0\]
       }
-      2592.7 {
-        verdict_i\[9\] verdict_i\[18\]
+      2495.5 {
+        wb_rsp_i\[515\]
       }
-      2592.8 {
-        verdict_i\[1\] verdict_i\[2\] verdict_i\[10\]
+      2496.4 {
+        wb_rsp_i\[514\]
       }
-      2593.6 {
+      2498.8 {
+        wb_rsp_i\[513\]
+      }
+      2573.7 {
+        verdict_i\[2\]
+      }
+      2574.5 {
         verdict_i\[17\]
+      }
+      2576.6 {
+        verdict_i\[1\]
+      }
+      2577.3 {
+        verdict_i\[18\]
+      }
+      2578.0 {
+        verdict_i\[10\]
+      }
+      2579.4 {
+        verdict_i\[9\]
       }
     }
     output {
-      344.5 {
-        s_req_o\[0\] s_req_o\[1\]
+      312.2 {
+        s_req_o\[0\]
       }
-      522.6 {
-        wdat_o\[183\]
+      313.0 {
+        s_req_o\[1\]
       }
-      524.7 {
-        wdat_o\[37\] wdat_o\[40\] wdat_o\[57\] wdat_o\[71\] wdat_o\[85\] wdat_o\[99\] wdat_o\[142\]
-        wdat_o\[162\] wdat_o\[166\] wdat_o\[168\] wdat_o\[211\] wdat_o\[214\] wdat_o\[216\]
-        wdat_o\[222\] wdat_o\[225\] wdat_o\[228\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
-        wdat_o\[235\] wdat_o\[237\] wdat_o\[239\] wdat_o\[240\] wdat_o\[242\] wdat_o\[243\]
+      484.0 {
+        wdat_o\[81\] wdat_o\[183\] wdat_o\[203\]
       }
-      533.8 {
-        wdat_o\[156\]
+      486.2 {
+        wdat_o\[144\] wdat_o\[162\] wdat_o\[177\] wdat_o\[208\] wdat_o\[224\]
       }
-      535.6 {
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
-        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
-        wdat_o\[62\] wdat_o\[63\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\]
-        wdat_o\[70\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\]
-        wdat_o\[78\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[86\] wdat_o\[87\]
-        wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[101\] wdat_o\[102\] wdat_o\[103\] wdat_o\[104\]
-        wdat_o\[105\] wdat_o\[107\] wdat_o\[109\] wdat_o\[110\] wdat_o\[114\] wdat_o\[116\]
-        wdat_o\[121\] wdat_o\[122\] wdat_o\[124\] wdat_o\[126\] wdat_o\[129\] wdat_o\[130\]
-        wdat_o\[132\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\] wdat_o\[139\]
-        wdat_o\[143\] wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[148\] wdat_o\[161\]
-        wdat_o\[163\] wdat_o\[169\] wdat_o\[170\] wdat_o\[172\] wdat_o\[175\] wdat_o\[177\]
-        wdat_o\[178\] wdat_o\[181\] wdat_o\[184\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\]
-        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\]
-        wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\]
-        wdat_o\[212\] wdat_o\[213\] wdat_o\[215\] wdat_o\[217\] wdat_o\[219\] wdat_o\[220\]
-        wdat_o\[221\] wdat_o\[223\] wdat_o\[224\] wdat_o\[227\] wdat_o\[229\] wdat_o\[230\]
-        wdat_o\[231\]
+      488.3 {
+        wdat_o\[222\]
       }
-      537.8 {
-        wdat_o\[117\] wdat_o\[218\]
+      493.3 {
+        wdat_o\[39\] wdat_o\[40\] wdat_o\[47\] wdat_o\[56\] wdat_o\[57\] wdat_o\[68\] wdat_o\[70\]
+        wdat_o\[71\] wdat_o\[87\] wdat_o\[97\] wdat_o\[102\] wdat_o\[110\] wdat_o\[116\]
+        wdat_o\[117\] wdat_o\[136\] wdat_o\[168\] wdat_o\[175\] wdat_o\[184\] wdat_o\[213\]
+        wdat_o\[229\] wdat_o\[234\]
       }
-      544.8 {
-        wdat_o\[64\]
+      495.5 {
+        wdat_o\[90\] wdat_o\[94\] wdat_o\[99\] wdat_o\[105\] wdat_o\[109\] wdat_o\[126\]
+        wdat_o\[138\] wdat_o\[142\] wdat_o\[145\] wdat_o\[146\] wdat_o\[170\] wdat_o\[201\]
+        wdat_o\[202\] wdat_o\[204\] wdat_o\[205\] wdat_o\[210\] wdat_o\[211\] wdat_o\[214\]
+        wdat_o\[215\] wdat_o\[220\] wdat_o\[221\] wdat_o\[227\] wdat_o\[228\] wdat_o\[230\]
+        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[235\] wdat_o\[236\] wdat_o\[238\]
+        wdat_o\[239\] wdat_o\[242\]
       }
-      549.3 {
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[38\] wdat_o\[39\] wdat_o\[41\] wdat_o\[42\] wdat_o\[44\]
-        wdat_o\[45\] wdat_o\[46\] wdat_o\[236\] wdat_o\[238\] wdat_o\[241\]
+      497.1 {
+        wdat_o\[35\] wdat_o\[78\] wdat_o\[83\] wdat_o\[104\] wdat_o\[129\] wdat_o\[172\]
+        wdat_o\[212\]
       }
-      554.0 {
-        wdat_o\[128\] wdat_o\[189\]
+      497.7 {
+        wdat_o\[219\] wdat_o\[223\] wdat_o\[225\]
       }
-      559.0 {
+      504.3 {
+        wdat_o\[216\] wdat_o\[218\] wdat_o\[237\]
+      }
+      506.6 {
+        wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[48\] wdat_o\[49\]
+        wdat_o\[52\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[63\] wdat_o\[66\]
+        wdat_o\[67\] wdat_o\[69\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\]
+        wdat_o\[77\] wdat_o\[80\] wdat_o\[82\] wdat_o\[85\] wdat_o\[86\] wdat_o\[89\] wdat_o\[92\]
+        wdat_o\[98\] wdat_o\[114\] wdat_o\[163\] wdat_o\[166\] wdat_o\[169\] wdat_o\[178\]
+        wdat_o\[181\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[207\]
+        wdat_o\[241\] wdat_o\[243\]
+      }
+      523.0 {
+        wdat_o\[240\]
+      }
+      564.9 {
+        wdat_o\[161\] wdat_o\[196\]
+      }
+      568.0 {
         snp_pop_o
       }
-      600.8 {
-        wdat_o\[33\] wdat_o\[253\]
+      582.0 {
+        wdat_o\[64\] wdat_o\[88\] wdat_o\[93\] wdat_o\[131\] wdat_o\[137\] wdat_o\[164\]
       }
-      603.7 {
-        wdat_o\[106\]
+      584.4 {
+        wdat_o\[91\] wdat_o\[118\] wdat_o\[123\] wdat_o\[147\] wdat_o\[165\] wdat_o\[167\]
+        wdat_o\[226\] wdat_o\[244\]
+      }
+      590.5 {
+        wdat_o\[43\] wdat_o\[51\] wdat_o\[65\] wdat_o\[96\] wdat_o\[103\] wdat_o\[107\]
+        wdat_o\[112\] wdat_o\[119\] wdat_o\[124\] wdat_o\[128\] wdat_o\[149\] wdat_o\[174\]
+      }
+      592.9 {
+        wdat_o\[95\] wdat_o\[100\] wdat_o\[106\] wdat_o\[108\] wdat_o\[113\] wdat_o\[115\]
+        wdat_o\[125\] wdat_o\[127\] wdat_o\[130\] wdat_o\[132\] wdat_o\[133\] wdat_o\[135\]
+        wdat_o\[139\] wdat_o\[141\] wdat_o\[148\] wdat_o\[150\] wdat_o\[171\] wdat_o\[173\]
+        wdat_o\[176\] wdat_o\[179\] wdat_o\[180\] wdat_o\[182\] wdat_o\[185\] wdat_o\[209\]
+      }
+      597.0 {
+        wdat_o\[34\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\] wdat_o\[53\] wdat_o\[62\]
+        wdat_o\[84\] wdat_o\[101\] wdat_o\[111\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\]
+        wdat_o\[140\] wdat_o\[143\] wdat_o\[206\]
+      }
+      605.6 {
+        wdat_o\[54\] wdat_o\[55\] wdat_o\[79\] wdat_o\[134\] wdat_o\[217\]
       }
       606.6 {
-        wdat_o\[34\]
+        wdat_o\[1\] wdat_o\[9\] wdat_o\[15\] wdat_o\[19\] wdat_o\[20\] wdat_o\[24\]
       }
-      615.8 {
-        wdat_o\[91\] wdat_o\[100\] wdat_o\[151\] wdat_o\[158\] wdat_o\[186\] wdat_o\[226\]
+      609.3 {
+        wdat_o\[3\] wdat_o\[5\] wdat_o\[7\] wdat_o\[11\] wdat_o\[14\] wdat_o\[17\] wdat_o\[21\]
+        wdat_o\[23\]
       }
-      618.0 {
-        wdat_o\[127\]
+      615.5 {
+        wdat_o\[26\] wdat_o\[27\] wdat_o\[31\]
       }
-      620.4 {
-        wdat_o\[88\] wdat_o\[192\]
+      618.2 {
+        wdat_o\[10\] wdat_o\[25\] wdat_o\[28\] wdat_o\[30\] wdat_o\[33\] wdat_o\[246\] wdat_o\[249\]
       }
       624.3 {
-        wdat_o\[79\] wdat_o\[108\] wdat_o\[153\] wdat_o\[159\]
+        wdat_o\[8\] wdat_o\[245\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[254\]
+        wdat_o\[255\]
       }
-      631.1 {
-        wdat_o\[43\]
+      627.1 {
+        wdat_o\[0\] wdat_o\[2\] wdat_o\[4\] wdat_o\[6\] wdat_o\[12\] wdat_o\[13\] wdat_o\[16\]
+        wdat_o\[18\] wdat_o\[22\] wdat_o\[29\] wdat_o\[32\] wdat_o\[247\] wdat_o\[248\]
       }
-      632.8 {
-        wdat_o\[84\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[115\] wdat_o\[118\]
-        wdat_o\[119\] wdat_o\[120\] wdat_o\[123\] wdat_o\[125\] wdat_o\[131\] wdat_o\[133\]
-        wdat_o\[134\] wdat_o\[140\] wdat_o\[141\] wdat_o\[147\] wdat_o\[149\] wdat_o\[150\]
-        wdat_o\[152\] wdat_o\[154\] wdat_o\[155\] wdat_o\[157\] wdat_o\[160\] wdat_o\[164\]
-        wdat_o\[165\] wdat_o\[167\] wdat_o\[171\] wdat_o\[173\] wdat_o\[176\] wdat_o\[179\]
-        wdat_o\[180\] wdat_o\[182\] wdat_o\[185\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\]
-        wdat_o\[191\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\]
+      662.4 {
+        wdat_o\[152\] wdat_o\[155\] wdat_o\[158\] wdat_o\[187\] wdat_o\[192\] wdat_o\[193\]
+        wdat_o\[195\]
       }
-      633.7 {
-        wdat_o\[12\]
+      665.4 {
+        wdat_o\[253\]
       }
-      635.3 {
-        wdat_o\[174\]
+      668.8 {
+        wdat_o\[156\] wdat_o\[188\] wdat_o\[190\] wdat_o\[191\]
       }
-      639.8 {
-        wdat_o\[244\]
+      671.7 {
+        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[157\] wdat_o\[160\] wdat_o\[189\]
+        wdat_o\[194\]
       }
-      661.3 {
-        wdat_o\[19\]
+      678.1 {
+        wdat_o\[186\]
       }
-      670.2 {
-        wdat_o\[14\] wdat_o\[17\] wdat_o\[20\] wdat_o\[22\] wdat_o\[23\]
-      }
-      679.2 {
-        wdat_o\[13\] wdat_o\[15\] wdat_o\[16\] wdat_o\[18\] wdat_o\[21\]
-      }
-      689.8 {
+      678.7 {
         s_req_o\[47\]
       }
-      694.7 {
-        wdat_o\[3\] wdat_o\[29\]
+      685.3 {
+        wdat_o\[159\]
       }
-      697.6 {
-        wdat_o\[246\] wdat_o\[248\] wdat_o\[250\] wdat_o\[251\]
+      707.2 {
+        s_req_o\[46\]
       }
-      701.2 {
-        wdat_o\[5\] wdat_o\[9\]
+      711.5 {
+        s_req_o\[2\] s_req_o\[3\]
       }
-      704.0 {
-        wdat_o\[27\] wdat_o\[32\]
+      746.1 {
+        wdat_o\[263\]
       }
-      706.8 {
-        wdat_o\[25\] wdat_o\[245\] wdat_o\[247\] wdat_o\[249\] wdat_o\[252\] wdat_o\[254\]
+      760.9 {
+        wdat_o\[262\]
       }
-      710.5 {
-        wdat_o\[0\] wdat_o\[6\]
-      }
-      713.2 {
-        wdat_o\[4\] wdat_o\[8\] wdat_o\[26\] wdat_o\[28\] wdat_o\[30\] wdat_o\[255\]
-      }
-      716.8 {
-        s_req_o\[2\] s_req_o\[3\] s_req_o\[46\]
-      }
-      719.8 {
-        wdat_o\[1\] wdat_o\[2\] wdat_o\[10\] wdat_o\[24\]
-      }
-      724.0 {
-        wdat_o\[7\] wdat_o\[11\]
-      }
-      726.5 {
-        wdat_o\[31\]
-      }
-      773.8 {
-        wdat_o\[262\] wdat_o\[263\]
-      }
-      802.1 {
+      774.9 {
         srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
       }
-      822.3 {
+      806.0 {
         srsp_o\[92\]
       }
-      843.5 {
+      816.9 {
         srsp_o\[93\]
       }
-      864.1 {
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[261\]
+      837.8 {
+        wdat_o\[259\]
       }
-      901.3 {
+      843.0 {
+        wdat_o\[261\]
+      }
+      853.6 {
+        wdat_o\[258\]
+      }
+      864.6 {
+        wdat_o\[260\]
+      }
+      881.2 {
         wdat_o\[256\]
       }
-      1243.0 {
+      1222.4 {
         s_req_o\[51\]
       }
-      1323.1 {
+      1289.4 {
         s_req_o\[50\]
       }
-      1352.2 {
+      1333.3 {
         s_req_o\[49\]
       }
-      1459.3 {
+      1397.5 {
         wdat_o\[257\]
       }
-      1473.9 {
+      1456.9 {
         ev_o\[126\]
       }
-      1501.5 {
+      1484.8 {
         s_req_o\[48\]
       }
-      1707.1 {
-        mark_query_o\[16\] mark_query_o\[23\] mark_query_o\[31\] mark_query_o\[33\]
-        mark_query_o\[38\] mark_query_o\[39\]
+      1713.9 {
+        mark_query_o\[14\] mark_query_o\[16\] mark_query_o\[22\] mark_query_o\[26\]
+        mark_query_o\[30\] mark_query_o\[31\] mark_query_o\[36\] mark_query_o\[40\]
       }
-      1711.5 {
-        mark_query_o\[7\] mark_query_o\[11\] mark_query_o\[26\] mark_query_o\[28\]
-        mark_query_o\[30\] mark_query_o\[32\] mark_query_o\[34\] mark_query_o\[36\]
-        mark_query_o\[40\] mark_query_o\[41\]
+      1718.5 {
+        mark_query_o\[12\] mark_query_o\[17\] mark_query_o\[23\] mark_query_o\[27\]
+        mark_query_o\[29\] mark_query_o\[33\] mark_query_o\[38\] mark_query_o\[39\]
       }
-      1724.8 {
-        mark_query_o\[12\] mark_query_o\[20\]
+      1723.0 {
+        mark_query_o\[18\] mark_query_o\[35\] mark_query_o\[37\]
       }
-      1724.9 {
-        s_req_o\[45\]
+      1727.6 {
+        mark_query_o\[8\] mark_query_o\[11\] mark_query_o\[21\] mark_query_o\[28\]
+        mark_query_o\[32\] mark_query_o\[34\]
       }
-      1727.2 {
+      1732.2 {
+        mark_query_o\[7\] mark_query_o\[9\] mark_query_o\[10\] mark_query_o\[13\] mark_query_o\[15\]
+        mark_query_o\[19\] mark_query_o\[20\] mark_query_o\[24\] mark_query_o\[25\]
+        mark_query_o\[41\]
+      }
+      1747.1 {
         s_req_o\[43\]
       }
-      1729.3 {
-        mark_query_o\[8\] mark_query_o\[9\] mark_query_o\[13\] mark_query_o\[14\] mark_query_o\[15\]
-        mark_query_o\[17\] mark_query_o\[18\] mark_query_o\[19\] mark_query_o\[21\]
-        mark_query_o\[22\] mark_query_o\[27\] mark_query_o\[37\]
+      1753.5 {
+        s_req_o\[30\] s_req_o\[35\]
       }
-      1733.8 {
-        mark_query_o\[0\] s_req_o\[35\]
+      1758.5 {
+        s_req_o\[45\]
       }
-      1736.0 {
-        s_req_o\[30\]
+      1764.3 {
+        s_req_o\[27\]
       }
-      1738.3 {
-        mark_query_o\[1\] mark_query_o\[2\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[5\]
-        mark_query_o\[10\] mark_query_o\[29\] mark_query_o\[35\]
+      1766.2 {
+        s_req_o\[44\]
       }
-      1742.5 {
-        s_req_o\[27\] s_req_o\[37\] s_req_o\[44\]
-      }
-      1747.5 {
-        mark_query_o\[24\] mark_query_o\[25\]
-      }
-      1748.9 {
-        s_req_o\[32\]
-      }
-      1753.1 {
-        s_req_o\[40\]
-      }
-      1755.1 {
-        s_req_o\[42\]
-      }
-      1755.2 {
-        s_req_o\[34\]
-      }
-      1755.8 {
-        s_req_o\[25\]
-      }
-      1756.7 {
-        mark_query_o\[6\]
-      }
-      1758.0 {
-        s_req_o\[41\]
-      }
-      1759.4 {
-        s_req_o\[15\]
-      }
-      1760.1 {
-        s_req_o\[12\] s_req_o\[21\]
-      }
-      1764.4 {
-        s_req_o\[18\]
-      }
-      1765.3 {
+      1768.3 {
         s_req_o\[20\]
       }
-      1767.6 {
-        s_req_o\[11\] s_req_o\[36\] s_req_o\[38\]
-      }
-      1774.5 {
-        s_req_o\[16\]
-      }
-      1780.9 {
-        s_req_o\[19\]
-      }
-      1782.9 {
+      1768.5 {
         s_req_o\[31\]
       }
-      1788.5 {
-        s_req_o\[24\]
+      1772.4 {
+        s_req_o\[18\] s_req_o\[34\] s_req_o\[40\]
       }
-      1789.7 {
-        s_req_o\[14\] s_req_o\[33\]
+      1774.8 {
+        s_req_o\[21\]
       }
-      1792.8 {
-        s_req_o\[13\] s_req_o\[26\]
+      1776.8 {
+        s_req_o\[37\]
       }
-      1794.6 {
-        s_req_o\[28\]
+      1777.4 {
+        s_req_o\[12\]
       }
-      1796.6 {
-        s_req_o\[29\]
-      }
-      1801.5 {
+      1779.2 {
         s_req_o\[39\]
       }
-      1804.4 {
-        s_req_o\[23\]
+      1779.7 {
+        mark_query_o\[3\]
       }
-      1808.2 {
-        s_req_o\[17\]
+      1782.9 {
+        s_req_o\[16\]
       }
-      1811.9 {
-        s_req_o\[22\]
+      1783.6 {
+        s_req_o\[32\]
       }
-      1838.6 {
-        wb_query_o\[3\] wb_query_o\[4\] wb_query_o\[5\] wb_query_o\[7\] wb_query_o\[10\]
-        wb_query_o\[14\] wb_query_o\[30\] wb_query_o\[31\]
+      1784.6 {
+        mark_query_o\[0\] mark_query_o\[4\] mark_query_o\[5\] mark_query_o\[6\]
       }
-      1842.9 {
+      1785.3 {
+        s_req_o\[41\]
+      }
+      1785.6 {
+        s_req_o\[15\] s_req_o\[36\] s_req_o\[38\]
+      }
+      1786.9 {
+        s_req_o\[33\]
+      }
+      1789.7 {
+        s_req_o\[25\]
+      }
+      1790.1 {
+        s_req_o\[28\]
+      }
+      1794.1 {
+        s_req_o\[11\]
+      }
+      1794.5 {
+        mark_query_o\[1\] mark_query_o\[2\]
+      }
+      1794.8 {
         wb_query_o\[42\]
       }
-      1851.5 {
-        wb_query_o\[40\] wb_query_o\[41\]
+      1796.1 {
+        s_req_o\[14\] s_req_o\[24\]
       }
-      1860.2 {
-        wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[9\] wb_query_o\[11\] wb_query_o\[12\]
-        wb_query_o\[13\] wb_query_o\[15\] wb_query_o\[16\] wb_query_o\[17\] wb_query_o\[18\]
-        wb_query_o\[19\] wb_query_o\[20\] wb_query_o\[21\] wb_query_o\[22\] wb_query_o\[23\]
-        wb_query_o\[24\] wb_query_o\[25\] wb_query_o\[26\] wb_query_o\[27\] wb_query_o\[28\]
-        wb_query_o\[29\] wb_query_o\[32\] wb_query_o\[39\]
+      1796.3 {
+        s_req_o\[26\]
       }
-      1865.9 {
+      1796.8 {
+        s_req_o\[42\]
+      }
+      1798.1 {
+        s_req_o\[19\]
+      }
+      1800.1 {
+        s_req_o\[29\]
+      }
+      1803.1 {
+        s_req_o\[22\]
+      }
+      1806.0 {
+        s_req_o\[17\]
+      }
+      1807.9 {
+        s_req_o\[23\]
+      }
+      1809.9 {
+        s_req_o\[13\]
+      }
+      1830.3 {
+        wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[3\] wb_query_o\[4\] wb_query_o\[5\]
+        wb_query_o\[6\] wb_query_o\[7\] wb_query_o\[9\] wb_query_o\[11\] wb_query_o\[12\]
+        wb_query_o\[13\] wb_query_o\[14\] wb_query_o\[15\] wb_query_o\[19\] wb_query_o\[23\]
+        wb_query_o\[36\] wb_query_o\[39\]
+      }
+      1834.8 {
+        wb_query_o\[29\]
+      }
+      1848.5 {
+        wb_query_o\[8\] wb_query_o\[17\] wb_query_o\[21\] wb_query_o\[24\] wb_query_o\[27\]
+        wb_query_o\[33\]
+      }
+      1853.1 {
+        wb_query_o\[0\] wb_query_o\[10\] wb_query_o\[16\] wb_query_o\[18\] wb_query_o\[20\]
+        wb_query_o\[22\] wb_query_o\[25\] wb_query_o\[26\] wb_query_o\[28\] wb_query_o\[31\]
+        wb_query_o\[32\] wb_query_o\[34\] wb_query_o\[35\] wb_query_o\[37\] wb_query_o\[38\]
+        wb_query_o\[40\]
+      }
+      1857.8 {
+        wb_query_o\[30\] wb_query_o\[41\]
+      }
+      1883.1 {
         mark_query_o\[42\]
       }
-      1868.1 {
+      1914.0 {
         s_req_o\[4\]
       }
-      1869.0 {
-        wb_query_o\[0\] wb_query_o\[33\] wb_query_o\[34\] wb_query_o\[35\] wb_query_o\[36\]
-        wb_query_o\[37\] wb_query_o\[38\]
+      1923.5 {
+        s_req_o\[8\] s_req_o\[9\]
       }
-      1872.2 {
-        s_req_o\[5\] s_req_o\[6\] s_req_o\[7\] s_req_o\[8\] s_req_o\[9\]
+      1923.7 {
+        s_req_o\[7\]
       }
-      1882.4 {
-        wb_query_o\[1\] wb_query_o\[2\]
-      }
-      1889.0 {
+      1934.2 {
         s_req_o\[10\]
       }
-      2010.9 {
+      1936.9 {
+        s_req_o\[5\]
+      }
+      1941.4 {
+        s_req_o\[6\]
+      }
+      2006.9 {
         s_req_o\[52\]
       }
-      2172.2 {
-        srsp_valid_o
-      }
-      2199.7 {
+      2180.7 {
         wdat_valid_o
+      }
+      2250.3 {
+        srsp_valid_o
       }
       2604.0 {
         err_o ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\]
@@ -9970,3742 +10297,3887 @@ set port_budgets {
         snp_abort_i\[18\] snp_abort_i\[19\] snp_abort_i\[20\] snp_abort_i\[21\] snp_abort_i\[22\]
         txn_next_i\[0\] txn_next_i\[11\]
       }
-      253.4 {
-        rs_track_i
+      353.8 {
+        scrub_req_i\[6\]
       }
-      343.1 {
-        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[6\] scrub_req_i\[7\] scrub_req_i\[8\]
-        scrub_req_i\[9\] scrub_req_i\[10\] scrub_req_i\[46\]
+      356.7 {
+        scrub_req_i\[4\] scrub_req_i\[9\] scrub_req_i\[10\]
       }
-      362.7 {
-        scrub_req_i\[22\]
+      357.3 {
+        scrub_req_i\[8\]
       }
-      364.1 {
-        inst_req_i\[10\] inst_req_i\[11\] inst_req_i\[61\] scrub_req_i\[17\]
+      360.4 {
+        scrub_req_i\[7\]
       }
-      365.4 {
-        scrub_req_i\[23\]
-      }
-      369.6 {
-        scrub_req_i\[13\] scrub_req_i\[24\] scrub_req_i\[26\] scrub_req_i\[39\]
-      }
-      370.7 {
-        inst_req_i\[12\] inst_req_i\[13\] inst_req_i\[14\] inst_req_i\[15\] inst_req_i\[16\]
-      }
-      371.8 {
-        scrub_req_i\[20\]
+      361.0 {
+        scrub_req_i\[5\]
       }
       372.5 {
-        scrub_req_i\[11\] scrub_req_i\[36\] scrub_req_i\[38\]
+        scrub_req_i\[46\]
       }
-      373.2 {
-        scrub_req_i\[31\]
+      375.5 {
+        scrub_req_i\[26\]
       }
-      374.0 {
-        scrub_req_i\[14\] scrub_req_i\[19\] scrub_req_i\[33\]
+      376.2 {
+        scrub_req_i\[13\] scrub_req_i\[22\]
       }
-      374.7 {
-        scrub_req_i\[16\] scrub_req_i\[29\]
+      376.6 {
+        slot_prefetch_i\[7\]
       }
-      375.4 {
-        scrub_req_i\[15\] scrub_req_i\[28\] scrub_req_i\[42\]
-      }
-      376.3 {
-        slot_prefetch_i\[1\] slot_prefetch_i\[2\] slot_prefetch_i\[3\] slot_prefetch_i\[7\]
-      }
-      376.9 {
-        scrub_req_i\[34\]
+      377.0 {
+        scrub_req_i\[42\]
       }
       377.7 {
-        scrub_req_i\[40\]
+        scrub_req_i\[23\]
       }
-      379.2 {
-        scrub_req_i\[32\]
+      378.4 {
+        scrub_req_i\[17\]
       }
-      380.0 {
-        scrub_req_i\[18\] scrub_req_i\[27\] scrub_req_i\[37\]
+      379.3 {
+        slot_prefetch_i\[0\] slot_prefetch_i\[1\] slot_prefetch_i\[6\]
+      }
+      379.9 {
+        scrub_req_i\[29\]
       }
       380.7 {
-        scrub_req_i\[45\]
+        scrub_req_i\[33\]
       }
-      381.6 {
-        scrub_req_i\[12\] scrub_req_i\[21\] scrub_req_i\[44\]
+      381.4 {
+        scrub_req_i\[19\]
       }
-      382.3 {
-        scrub_req_i\[41\]
+      381.7 {
+        inst_req_i\[12\]
       }
-      382.7 {
-        slot_prefetch_i\[0\] slot_prefetch_i\[5\] slot_prefetch_i\[6\]
+      382.2 {
+        scrub_req_i\[14\] scrub_req_i\[16\] scrub_req_i\[24\]
       }
-      383.1 {
-        scrub_req_i\[25\] scrub_req_i\[35\]
+      383.0 {
+        scrub_req_i\[11\] scrub_req_i\[25\] scrub_req_i\[41\]
       }
-      383.9 {
-        scrub_req_i\[30\]
+      383.4 {
+        inst_req_i\[15\]
       }
-      385.5 {
-        scrub_req_i\[43\]
+      383.8 {
+        slot_prefetch_i\[2\] slot_prefetch_i\[3\] slot_prefetch_i\[5\]
       }
-      389.2 {
+      384.2 {
+        inst_req_i\[10\] inst_req_i\[14\]
+      }
+      384.5 {
+        scrub_req_i\[15\] scrub_req_i\[18\] scrub_req_i\[28\] scrub_req_i\[34\] scrub_req_i\[36\]
+        scrub_req_i\[37\] scrub_req_i\[38\] scrub_req_i\[40\]
+      }
+      385.3 {
+        scrub_req_i\[21\] scrub_req_i\[32\] scrub_req_i\[39\]
+      }
+      385.9 {
         slot_prefetch_i\[4\]
       }
-      404.1 {
+      386.1 {
+        scrub_req_i\[20\]
+      }
+      386.9 {
+        scrub_req_i\[44\]
+      }
+      387.2 {
+        inst_req_i\[16\]
+      }
+      387.7 {
+        scrub_req_i\[12\] scrub_req_i\[31\]
+      }
+      388.0 {
+        inst_req_i\[13\]
+      }
+      388.8 {
+        inst_req_i\[11\]
+      }
+      389.3 {
+        scrub_req_i\[27\]
+      }
+      391.7 {
+        scrub_req_i\[30\] scrub_req_i\[35\]
+      }
+      399.3 {
+        scrub_req_i\[43\]
+      }
+      400.2 {
+        scrub_req_i\[45\]
+      }
+      404.0 {
         cfg_i\[4\]
       }
-      405.6 {
+      435.9 {
         inst_req_i\[60\]
       }
-      463.6 {
-        inst_req_i\[20\]
+      452.9 {
+        inst_req_i\[61\]
       }
-      465.0 {
-        inst_req_i\[38\]
+      456.8 {
+        wb_free_count_i\[3\]
       }
-      471.2 {
-        inst_req_i\[22\]
+      475.7 {
+        wb_free_count_i\[0\]
       }
-      472.0 {
-        inst_req_i\[43\]
-      }
-      474.0 {
-        inst_req_i\[48\]
-      }
-      488.2 {
-        wb_free_count_i\[0\] wb_free_count_i\[3\]
-      }
-      492.0 {
-        inst_req_i\[35\] inst_req_i\[39\]
-      }
-      493.6 {
-        inst_req_i\[31\] inst_req_i\[47\]
-      }
-      496.9 {
-        inst_req_i\[30\] inst_req_i\[40\]
-      }
-      498.3 {
-        inst_req_i\[33\]
-      }
-      500.0 {
+      478.9 {
         inst_req_i\[27\]
       }
-      502.0 {
-        inst_req_i\[46\]
-      }
-      505.4 {
-        inst_req_i\[29\] inst_req_i\[32\]
-      }
-      507.2 {
-        inst_req_i\[23\] inst_req_i\[34\]
-      }
-      508.9 {
-        inst_req_i\[42\]
-      }
-      512.5 {
-        inst_req_i\[19\] inst_req_i\[21\] inst_req_i\[37\]
-      }
-      514.6 {
-        wb_free_count_i\[2\]
-      }
-      515.4 {
+      481.6 {
         inst_req_i\[50\]
       }
-      516.2 {
-        inst_req_i\[18\] inst_req_i\[25\]
-      }
-      518.0 {
-        inst_req_i\[24\]
-      }
-      523.7 {
+      487.1 {
         inst_req_i\[28\]
       }
-      527.6 {
-        inst_req_i\[26\] inst_req_i\[45\]
+      494.2 {
+        wb_free_count_i\[2\]
       }
-      529.6 {
-        inst_req_i\[17\] inst_req_i\[41\]
+      495.1 {
+        inst_req_i\[24\] inst_req_i\[33\]
       }
-      531.7 {
-        wb_free_count_i\[1\]
+      496.7 {
+        inst_req_i\[18\]
       }
-      543.9 {
-        inst_req_i\[36\]
+      498.2 {
+        inst_req_i\[39\]
       }
-      550.4 {
-        inst_req_i\[51\]
+      499.8 {
+        inst_req_i\[43\]
       }
-      556.8 {
-        inst_req_i\[49\]
+      501.4 {
+        inst_req_i\[38\]
       }
-      559.0 {
+      503.0 {
+        inst_req_i\[35\]
+      }
+      504.7 {
+        inst_req_i\[31\]
+      }
+      506.5 {
+        inst_req_i\[46\]
+      }
+      508.0 {
+        inst_req_i\[34\] wb_free_count_i\[1\]
+      }
+      508.2 {
+        inst_req_i\[37\]
+      }
+      509.6 {
+        inst_req_i\[42\]
+      }
+      511.3 {
+        inst_req_i\[17\] inst_req_i\[23\] inst_req_i\[47\]
+      }
+      514.7 {
+        inst_req_i\[22\]
+      }
+      516.5 {
+        inst_req_i\[20\] inst_req_i\[21\]
+      }
+      518.2 {
+        inst_req_i\[29\] inst_req_i\[40\]
+      }
+      521.8 {
+        inst_req_i\[45\] inst_req_i\[48\]
+      }
+      523.5 {
+        inst_req_i\[26\]
+      }
+      525.4 {
+        inst_req_i\[30\] inst_req_i\[51\]
+      }
+      530.9 {
         inst_req_i\[44\]
       }
-      580.3 {
+      532.8 {
+        inst_req_i\[49\]
+      }
+      538.5 {
+        inst_req_i\[19\]
+      }
+      540.5 {
+        inst_req_i\[25\]
+      }
+      542.4 {
+        inst_req_i\[32\]
+      }
+      563.3 {
+        inst_req_i\[41\]
+      }
+      572.2 {
+        inst_req_i\[36\]
+      }
+      596.2 {
+        lp_pclr_i\[0\] lp_pclr_i\[2\]
+      }
+      604.7 {
         lp_pclr_i\[1\]
       }
-      591.5 {
-        lp_pclr_i\[0\]
+      610.5 {
+        lp_tag_req_i\[78\]
       }
-      598.1 {
-        lp_pclr_i\[2\]
-      }
-      619.7 {
-        cfg_i\[11\]
-      }
-      622.4 {
-        cfg_i\[10\]
-      }
-      633.1 {
-        lp_poison_i\[10\]
-      }
-      641.8 {
-        lp_tag_req_i\[80\]
-      }
-      645.2 {
-        lp_tag_req_i\[39\] lp_tag_req_i\[78\]
-      }
-      645.5 {
-        cfg_i\[12\]
-      }
-      646.4 {
+      611.7 {
         lp_tag_req_i\[79\]
       }
-      647.5 {
-        lp_tag_req_i\[81\]
+      614.7 {
+        lp_poison_i\[10\]
       }
-      648.7 {
-        lp_tag_req_i\[37\]
-      }
-      649.0 {
-        lp_tag_req_i\[38\]
-      }
-      649.9 {
-        lp_tag_req_i\[83\]
-      }
-      650.2 {
-        lp_tag_req_i\[82\]
-      }
-      652.2 {
-        lp_tag_req_i\[40\]
-      }
-      653.7 {
-        lp_tag_req_i\[36\]
-      }
-      656.1 {
+      617.5 {
         lp_tag_req_i\[35\]
       }
-      668.0 {
-        drain_req_i\[295\]
+      618.7 {
+        lp_tag_req_i\[36\]
       }
-      673.8 {
-        lp_pclr_i\[13\]
+      621.0 {
+        lp_tag_req_i\[37\]
       }
-      679.3 {
-        lp_pclr_i\[12\]
+      625.8 {
+        lp_tag_req_i\[81\]
       }
-      682.0 {
-        drain_req_i\[294\]
+      627.1 {
+        lp_tag_req_i\[38\]
       }
-      684.6 {
-        lp_poison_i\[21\]
+      628.3 {
+        lp_tag_req_i\[80\]
       }
-      685.9 {
-        cfg_i\[13\]
+      629.9 {
+        cfg_i\[10\] cfg_i\[11\]
       }
-      686.6 {
-        drain_req_i\[296\]
+      638.3 {
+        lp_tag_req_i\[40\]
       }
-      694.7 {
-        lp_pclr_i\[11\]
+      640.9 {
+        lp_tag_req_i\[39\]
       }
-      702.9 {
-        lp_tag_req_i\[84\]
+      651.4 {
+        lp_tag_req_i\[83\]
       }
-      711.6 {
-        own_probe_i\[48\]
+      652.8 {
+        lp_tag_req_i\[82\]
       }
-      714.0 {
-        cfg_i\[14\]
+      653.3 {
+        cfg_i\[12\]
       }
-      722.0 {
-        lp_tag_req_i\[41\]
-      }
-      723.3 {
-        snp_req_i\[52\]
-      }
-      725.7 {
-        lp_pclr_i\[5\]
-      }
-      747.7 {
-        slot_nonspec_i\[7\]
-      }
-      752.0 {
-        lp_pclr_i\[7\]
-      }
-      752.2 {
-        slot_nonspec_i\[6\]
-      }
-      754.1 {
-        drain_req_i\[313\]
-      }
-      758.9 {
-        drain_req_i\[329\]
-      }
-      760.6 {
-        drain_req_i\[324\]
-      }
-      763.8 {
-        drain_req_i\[314\]
-      }
-      770.1 {
-        slot_nonspec_i\[0\] slot_nonspec_i\[4\]
-      }
-      770.5 {
-        drain_req_i\[9\] drain_req_i\[10\] drain_req_i\[11\] drain_req_i\[326\]
-      }
-      770.8 {
-        lp_pclr_i\[17\]
-      }
-      771.0 {
-        drain_req_i\[320\]
-      }
-      773.8 {
-        drain_req_i\[304\]
-      }
-      774.6 {
-        slot_nonspec_i\[3\] slot_nonspec_i\[5\]
-      }
-      777.4 {
-        drain_req_i\[330\]
-      }
-      778.9 {
-        drain_req_i\[6\]
-      }
-      780.7 {
-        lp_pclr_i\[8\] lp_pclr_i\[14\]
-      }
-      782.2 {
-        drain_req_i\[332\]
-      }
-      782.6 {
-        drain_req_i\[327\]
-      }
-      783.1 {
-        drain_req_i\[5\]
-      }
-      783.4 {
-        lp_pclr_i\[20\]
-      }
-      785.9 {
-        drain_req_i\[322\]
-      }
-      790.9 {
-        lp_pclr_i\[9\] lp_pclr_i\[15\]
-      }
-      791.2 {
-        drain_req_i\[302\]
-      }
-      791.4 {
-        drain_req_i\[8\] drain_req_i\[12\]
-      }
-      792.0 {
-        slot_nonspec_i\[2\]
-      }
-      793.0 {
-        drain_req_i\[331\]
-      }
-      796.3 {
-        slot_nonspec_i\[1\]
-      }
-      800.3 {
-        cfg_i\[22\]
-      }
-      800.7 {
-        drain_req_i\[335\]
-      }
-      800.9 {
-        lp_pclr_i\[3\]
-      }
-      801.4 {
-        lp_pclr_i\[4\] lp_pclr_i\[18\]
-      }
-      803.7 {
-        drain_req_i\[7\]
-      }
-      804.0 {
-        lp_pclr_i\[19\]
-      }
-      807.8 {
-        drain_req_i\[13\] drain_req_i\[29\] drain_req_i\[32\] drain_req_i\[299\]
-      }
-      810.8 {
-        drain_req_i\[321\]
-      }
-      811.5 {
-        drain_req_i\[316\]
-      }
-      812.8 {
-        drain_req_i\[312\]
-      }
-      819.9 {
-        drain_req_i\[297\]
-      }
-      822.5 {
-        lp_pclr_i\[16\]
-      }
-      823.2 {
-        cfg_i\[21\]
-      }
-      823.9 {
-        drain_req_i\[35\] drain_req_i\[298\]
-      }
-      827.9 {
-        drain_req_i\[300\]
-      }
-      829.0 {
-        cfg_i\[20\]
-      }
-      831.3 {
-        drain_req_i\[309\]
-      }
-      831.8 {
-        drain_req_i\[21\] drain_req_i\[25\] drain_req_i\[27\]
-      }
-      832.0 {
-        lp_pclr_i\[6\]
-      }
-      832.7 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      833.1 {
-        drain_req_i\[319\]
-      }
-      834.9 {
-        drain_req_i\[318\]
-      }
-      835.8 {
-        drain_req_i\[33\]
-      }
-      836.8 {
-        lp_poison_i\[13\]
-      }
-      837.0 {
-        drain_req_i\[328\]
-      }
-      839.7 {
-        drain_req_i\[4\] drain_req_i\[14\] drain_req_i\[15\] drain_req_i\[18\] drain_req_i\[20\]
-        drain_req_i\[22\] drain_req_i\[23\] drain_req_i\[24\] drain_req_i\[26\] drain_req_i\[28\]
-        drain_req_i\[30\] drain_req_i\[31\]
-      }
-      842.6 {
-        lp_poison_i\[1\]
-      }
-      843.4 {
-        ret_rset_i\[8\] ret_rset_i\[20\]
-      }
-      843.6 {
-        drain_req_i\[17\]
-      }
-      844.4 {
-        lp_poison_i\[11\] lp_poison_i\[12\]
-      }
-      844.9 {
-        drain_req_i\[334\]
-      }
-      845.2 {
-        snp_req_i\[10\]
-      }
-      847.1 {
-        ret_rset_i\[16\]
-      }
-      847.2 {
-        rst_ni
-      }
-      847.3 {
-        lp_poison_i\[0\]
-      }
-      847.5 {
-        drain_req_i\[34\]
-      }
-      849.7 {
-        drain_req_i\[323\]
-      }
-      850.8 {
-        ret_rset_i\[10\]
-      }
-      851.4 {
-        drain_req_i\[19\]
-      }
-      854.5 {
-        ret_rset_i\[9\] ret_rset_i\[21\]
-      }
-      855.3 {
-        drain_req_i\[16\]
-      }
-      856.1 {
+      675.5 {
         cfg_i\[0\]
       }
-      857.8 {
+      677.8 {
+        lp_poison_i\[21\]
+      }
+      692.4 {
+        lp_tag_req_i\[41\]
+      }
+      693.1 {
+        lp_tag_req_i\[84\]
+      }
+      694.1 {
+        lp_pclr_i\[11\]
+      }
+      694.3 {
+        cfg_i\[13\]
+      }
+      706.3 {
+        drain_req_i\[294\]
+      }
+      708.3 {
+        lp_pclr_i\[13\]
+      }
+      710.3 {
+        lp_pclr_i\[12\]
+      }
+      714.7 {
+        slot_nonspec_i\[0\]
+      }
+      724.6 {
+        slot_nonspec_i\[3\]
+      }
+      726.6 {
+        cfg_i\[14\]
+      }
+      727.3 {
+        snp_req_i\[52\]
+      }
+      729.6 {
+        slot_nonspec_i\[6\]
+      }
+      733.0 {
+        slot_nonspec_i\[7\]
+      }
+      734.7 {
+        lp_pclr_i\[5\]
+      }
+      735.9 {
+        slot_nonspec_i\[4\]
+      }
+      750.4 {
+        lp_pclr_i\[7\]
+      }
+      750.9 {
+        slot_nonspec_i\[2\]
+      }
+      755.5 {
+        slot_nonspec_i\[5\]
+      }
+      763.7 {
+        lp_pclr_i\[14\]
+      }
+      766.7 {
+        drain_req_i\[316\]
+      }
+      775.4 {
+        slot_nonspec_i\[1\]
+      }
+      775.6 {
+        lp_pclr_i\[15\]
+      }
+      789.3 {
+        drain_req_i\[21\]
+      }
+      792.8 {
+        snp_req_i\[6\]
+      }
+      795.5 {
+        cfg_i\[20\]
+      }
+      797.3 {
+        snp_req_i\[5\]
+      }
+      798.5 {
+        drain_req_i\[19\]
+      }
+      800.0 {
+        snp_req_i\[10\]
+      }
+      800.1 {
+        lp_poison_i\[0\]
+      }
+      802.9 {
         lp_poison_i\[2\]
       }
-      858.2 {
-        ret_rset_i\[18\]
+      807.6 {
+        drain_req_i\[13\]
       }
-      859.1 {
-        drain_req_i\[36\] drain_req_i\[311\]
+      808.8 {
+        lp_poison_i\[1\]
       }
-      860.1 {
-        drain_req_i\[307\]
+      810.4 {
+        cfg_i\[21\]
       }
-      862.0 {
-        snp_req_i\[5\] snp_req_i\[6\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[9\]
+      810.5 {
+        snp_req_i\[7\]
       }
-      862.9 {
-        drain_req_i\[325\]
+      810.7 {
+        snp_req_i\[8\] snp_req_i\[9\]
       }
-      865.4 {
-        lp_poison_i\[7\]
+      812.2 {
+        drain_req_i\[34\]
       }
-      865.5 {
-        ret_rset_i\[19\]
+      816.7 {
+        drain_req_i\[25\] drain_req_i\[35\]
       }
-      866.1 {
+      820.2 {
         snp_req_i\[4\]
       }
-      866.8 {
-        drain_req_i\[340\]
+      821.2 {
+        drain_req_i\[16\] drain_req_i\[18\]
       }
-      868.4 {
+      825.7 {
+        drain_req_i\[22\] drain_req_i\[33\]
+      }
+      828.3 {
+        drain_req_i\[320\]
+      }
+      830.1 {
+        drain_req_i\[29\]
+      }
+      834.2 {
+        cfg_i\[22\]
+      }
+      839.2 {
+        drain_req_i\[299\]
+      }
+      845.6 {
+        own_probe_i\[48\]
+      }
+      847.4 {
+        lp_pclr_i\[4\]
+      }
+      848.5 {
+        lp_pclr_i\[6\]
+      }
+      851.0 {
+        drain_req_i\[295\]
+      }
+      852.1 {
+        drain_req_i\[5\]
+      }
+      853.4 {
+        lp_poison_i\[11\]
+      }
+      855.9 {
+        lp_pclr_i\[9\]
+      }
+      856.4 {
+        lp_pclr_i\[8\] lp_pclr_i\[17\]
+      }
+      858.1 {
+        rst_ni
+      }
+      858.8 {
+        drain_req_i\[300\]
+      }
+      859.4 {
+        lp_pclr_i\[3\]
+      }
+      859.5 {
+        drain_req_i\[298\]
+      }
+      860.0 {
+        drain_req_i\[296\]
+      }
+      861.1 {
+        drain_req_i\[297\]
+      }
+      862.8 {
+        lp_poison_i\[12\] lp_poison_i\[13\]
+      }
+      864.2 {
+        lp_pclr_i\[18\]
+      }
+      865.1 {
+        drain_req_i\[8\]
+      }
+      867.0 {
+        lp_pclr_i\[19\]
+      }
+      869.3 {
+        drain_req_i\[4\] drain_req_i\[10\] drain_req_i\[11\] drain_req_i\[14\] drain_req_i\[20\]
+        drain_req_i\[31\]
+      }
+      870.2 {
+        lp_pclr_i\[20\]
+      }
+      873.6 {
+        drain_req_i\[7\] drain_req_i\[17\]
+      }
+      877.8 {
+        drain_req_i\[15\] drain_req_i\[26\] drain_req_i\[27\] drain_req_i\[28\]
+      }
+      879.3 {
         cfg_i\[17\]
       }
-      869.8 {
-        lp_poison_i\[8\]
+      885.3 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      872.8 {
-        lp_poison_i\[9\] ret_rset_i\[2\] ret_rset_i\[14\]
-      }
-      873.7 {
-        drain_req_i\[317\]
-      }
-      875.5 {
-        drain_req_i\[310\]
-      }
-      876.4 {
-        ret_rset_i\[3\] ret_rset_i\[6\] ret_rset_i\[13\]
-      }
-      880.0 {
-        ret_rset_i\[7\] ret_rset_i\[12\]
-      }
-      881.4 {
-        drain_req_i\[315\]
-      }
-      883.0 {
-        drain_req_i\[303\]
-      }
-      883.9 {
+      890.2 {
         lp_poison_i\[20\]
       }
-      887.2 {
-        ret_rset_i\[5\]
+      890.4 {
+        drain_req_i\[30\]
       }
-      889.2 {
-        drain_req_i\[305\]
+      891.5 {
+        drain_req_i\[302\]
       }
-      890.7 {
-        ret_rset_i\[1\] ret_rset_i\[4\] ret_rset_i\[15\]
+      892.1 {
+        lp_poison_i\[9\]
       }
-      891.9 {
-        drain_req_i\[333\]
-      }
-      894.3 {
-        ret_rset_i\[22\]
-      }
-      897.8 {
-        ret_rset_i\[0\] ret_rset_i\[17\]
-      }
-      901.1 {
-        cfg_i\[16\] lp_poison_i\[18\] lp_poison_i\[19\]
-      }
-      907.7 {
-        lp_poison_i\[5\]
-      }
-      911.1 {
-        lp_poison_i\[6\]
-      }
-      915.9 {
-        drain_req_i\[301\]
-      }
-      918.7 {
-        lp_poison_i\[3\]
-      }
-      919.6 {
-        lp_poison_i\[17\]
-      }
-      922.3 {
-        snp_req_i\[22\]
-      }
-      922.6 {
-        wb_s_hit_i
-      }
-      924.4 {
+      895.3 {
         pf_probe_i\[48\]
       }
-      926.0 {
-        snp_req_i\[17\]
+      895.9 {
+        lp_pclr_i\[16\]
       }
-      929.8 {
+      898.7 {
+        drain_req_i\[6\] drain_req_i\[12\] drain_req_i\[340\]
+      }
+      899.7 {
+        lp_poison_i\[7\] lp_poison_i\[19\]
+      }
+      907.0 {
+        drain_req_i\[32\]
+      }
+      907.3 {
+        lp_poison_i\[8\]
+      }
+      907.6 {
+        ret_rset_i\[14\] ret_rset_i\[21\]
+      }
+      908.0 {
+        drain_req_i\[312\]
+      }
+      911.6 {
+        ret_rset_i\[4\] ret_rset_i\[6\] ret_rset_i\[7\] ret_rset_i\[17\]
+      }
+      911.7 {
+        drain_req_i\[303\]
+      }
+      915.1 {
+        drain_req_i\[23\] drain_req_i\[24\] drain_req_i\[36\]
+      }
+      915.6 {
+        ret_rset_i\[10\] ret_rset_i\[13\]
+      }
+      916.1 {
+        drain_req_i\[313\] lp_poison_i\[14\] lp_poison_i\[15\]
+      }
+      916.8 {
+        drain_req_i\[309\]
+      }
+      919.2 {
+        drain_req_i\[9\]
+      }
+      919.6 {
+        ret_rset_i\[1\] ret_rset_i\[5\] ret_rset_i\[12\] ret_rset_i\[16\] ret_rset_i\[20\]
+        ret_rset_i\[22\]
+      }
+      922.3 {
+        drain_req_i\[307\]
+      }
+      923.1 {
+        drain_req_i\[304\]
+      }
+      923.6 {
+        drain_req_i\[323\] ret_rset_i\[15\] ret_rset_i\[18\] ret_rset_i\[19\]
+      }
+      924.3 {
+        snp_req_i\[13\]
+      }
+      926.3 {
         snp_req_i\[23\]
       }
-      931.0 {
-        lp_poison_i\[14\]
+      927.2 {
+        lp_poison_i\[17\]
       }
-      931.7 {
-        lp_poison_i\[4\]
+      927.5 {
+        ret_rset_i\[8\] ret_rset_i\[9\]
       }
-      932.7 {
-        snp_req_i\[39\]
-      }
-      935.2 {
-        lp_poison_i\[15\]
-      }
-      937.6 {
-        snp_req_i\[29\]
-      }
-      938.3 {
-        drain_req_i\[306\]
-      }
-      939.3 {
-        cfg_i\[15\]
-      }
-      939.6 {
-        snp_req_i\[28\]
-      }
-      941.4 {
-        snp_req_i\[13\] snp_req_i\[26\]
-      }
-      944.5 {
-        snp_req_i\[14\] snp_req_i\[33\]
-      }
-      945.7 {
-        snp_req_i\[24\]
-      }
-      946.4 {
-        cfg_i\[6\]
-      }
-      950.2 {
+      928.1 {
         lp_poison_i\[16\]
       }
-      951.3 {
-        snp_req_i\[31\]
+      928.2 {
+        snp_req_i\[17\]
       }
-      952.2 {
-        drain_req_i\[308\]
+      930.5 {
+        cfg_i\[16\]
       }
-      953.3 {
+      931.1 {
+        snp_req_i\[22\]
+      }
+      931.4 {
+        ret_rset_i\[3\]
+      }
+      933.2 {
+        lp_poison_i\[6\]
+      }
+      933.3 {
+        drain_req_i\[305\]
+      }
+      934.0 {
+        lp_poison_i\[3\] lp_poison_i\[18\]
+      }
+      934.1 {
+        snp_req_i\[29\]
+      }
+      935.5 {
+        drain_req_i\[332\]
+      }
+      936.1 {
         snp_req_i\[19\]
       }
-      953.7 {
-        cfg_i\[7\]
+      936.7 {
+        lp_poison_i\[5\]
       }
-      959.7 {
-        snp_req_i\[16\]
+      936.8 {
+        drain_req_i\[321\]
       }
-      960.9 {
-        own_probe_i\[6\] own_probe_i\[7\] own_probe_i\[9\]
+      937.3 {
+        cfg_i\[15\]
       }
-      961.1 {
-        cfg_i\[5\]
-      }
-      966.6 {
-        snp_req_i\[11\] snp_req_i\[36\] snp_req_i\[38\]
-      }
-      968.9 {
-        snp_req_i\[20\]
-      }
-      969.8 {
-        snp_req_i\[18\]
-      }
-      972.7 {
-        own_probe_i\[10\] own_probe_i\[11\] own_probe_i\[12\]
-      }
-      974.1 {
-        snp_req_i\[12\] snp_req_i\[21\]
-      }
-      974.8 {
-        snp_req_i\[15\]
-      }
-      976.2 {
-        snp_req_i\[41\]
-      }
-      976.4 {
-        cfg_i\[2\]
-      }
-      976.5 {
-        own_probe_i\[8\]
-      }
-      978.4 {
-        snp_req_i\[25\]
-      }
-      979.0 {
-        snp_req_i\[34\]
-      }
-      979.1 {
+      937.4 {
         snp_req_i\[42\]
       }
-      981.1 {
-        snp_req_i\[40\]
+      937.5 {
+        lp_poison_i\[4\]
       }
-      985.3 {
-        snp_req_i\[32\]
+      937.6 {
+        drain_req_i\[328\]
       }
-      991.7 {
-        snp_req_i\[27\] snp_req_i\[37\] snp_req_i\[44\]
+      937.9 {
+        snp_req_i\[26\]
       }
-      998.2 {
-        snp_req_i\[30\]
+      938.1 {
+        snp_req_i\[14\] snp_req_i\[24\]
       }
-      1000.3 {
-        cfg_i\[8\]
+      939.6 {
+        drain_req_i\[329\]
       }
-      1000.4 {
-        snp_req_i\[35\]
+      940.1 {
+        snp_req_i\[11\]
       }
-      1007.0 {
-        snp_req_i\[43\]
+      942.4 {
+        drain_req_i\[301\]
       }
-      1009.3 {
+      943.1 {
+        ret_rset_i\[0\]
+      }
+      944.1 {
+        snp_req_i\[28\]
+      }
+      944.5 {
+        snp_req_i\[25\]
+      }
+      946.6 {
+        drain_req_i\[315\]
+      }
+      947.0 {
+        drain_req_i\[319\] ret_rset_i\[2\]
+      }
+      947.3 {
+        snp_req_i\[33\]
+      }
+      948.6 {
+        snp_req_i\[15\] snp_req_i\[36\] snp_req_i\[38\]
+      }
+      948.9 {
+        snp_req_i\[41\]
+      }
+      949.0 {
+        drain_req_i\[306\] drain_req_i\[314\]
+      }
+      950.6 {
+        drain_req_i\[308\] drain_req_i\[318\] snp_req_i\[32\]
+      }
+      950.9 {
+        drain_req_i\[331\]
+      }
+      951.3 {
+        snp_req_i\[16\]
+      }
+      952.6 {
+        drain_req_i\[311\]
+      }
+      954.6 {
+        drain_req_i\[310\]
+      }
+      954.9 {
+        drain_req_i\[324\] drain_req_i\[326\] drain_req_i\[327\] drain_req_i\[330\]
+      }
+      955.0 {
+        snp_req_i\[39\]
+      }
+      956.6 {
+        cfg_i\[2\]
+      }
+      956.8 {
+        drain_req_i\[322\] snp_req_i\[12\]
+      }
+      957.4 {
+        snp_req_i\[37\]
+      }
+      958.8 {
+        cfg_i\[6\]
+      }
+      959.4 {
+        snp_req_i\[21\]
+      }
+      961.8 {
+        snp_req_i\[18\] snp_req_i\[34\] snp_req_i\[40\]
+      }
+      962.6 {
+        drain_req_i\[317\]
+      }
+      965.7 {
+        snp_req_i\[31\]
+      }
+      965.9 {
+        snp_req_i\[20\]
+      }
+      966.2 {
+        cfg_i\[7\]
+      }
+      968.0 {
+        snp_req_i\[44\]
+      }
+      969.4 {
+        drain_req_i\[334\]
+      }
+      969.9 {
+        snp_req_i\[27\]
+      }
+      973.1 {
+        drain_req_i\[325\]
+      }
+      973.7 {
+        cfg_i\[5\]
+      }
+      975.7 {
         snp_req_i\[45\]
       }
-      1030.1 {
-        pf_probe_i\[12\]
+      979.2 {
+        drain_req_i\[333\]
       }
-      1032.2 {
-        pf_probe_i\[6\] pf_probe_i\[7\] pf_probe_i\[11\]
+      980.7 {
+        snp_req_i\[30\] snp_req_i\[35\]
       }
-      1034.3 {
-        pf_probe_i\[9\]
+      987.1 {
+        snp_req_i\[43\]
       }
-      1038.6 {
+      989.4 {
+        own_probe_i\[7\]
+      }
+      993.4 {
+        own_probe_i\[12\]
+      }
+      995.4 {
+        pf_probe_i\[7\] pf_probe_i\[11\]
+      }
+      997.4 {
+        pf_probe_i\[8\] pf_probe_i\[9\]
+      }
+      1007.2 {
+        drain_req_i\[335\]
+      }
+      1009.4 {
+        pf_probe_i\[6\] pf_probe_i\[12\]
+      }
+      1013.5 {
+        cfg_i\[8\]
+      }
+      1013.6 {
+        own_probe_i\[8\]
+      }
+      1017.5 {
+        own_probe_i\[10\]
+      }
+      1019.9 {
+        own_probe_i\[6\]
+      }
+      1023.2 {
         pf_probe_i\[10\]
       }
-      1043.4 {
+      1023.4 {
         cfg_i\[3\]
       }
-      1047.1 {
+      1028.3 {
+        own_probe_i\[9\] own_probe_i\[11\]
+      }
+      1036.7 {
+        wb_s_hit_i
+      }
+      1060.9 {
         cfg_i\[9\]
       }
-      1066.6 {
-        pf_probe_i\[8\]
-      }
-      1069.5 {
+      1083.7 {
         inst_req_i\[5\]
       }
-      1122.9 {
-        inst_req_i\[2\] inst_req_i\[3\] inst_req_i\[6\] inst_req_i\[52\] inst_req_i\[53\]
-        inst_req_i\[54\] inst_req_i\[55\] inst_req_i\[56\] inst_req_i\[59\]
-      }
-      1142.2 {
-        inst_req_i\[4\] inst_req_i\[7\] inst_req_i\[8\] inst_req_i\[9\]
-      }
-      1161.1 {
-        inst_req_i\[57\] inst_req_i\[58\]
-      }
-      1194.8 {
-        scrub_req_i\[0\]
-      }
-      1208.8 {
-        scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
-      }
-      1218.9 {
-        cfg_i\[1\]
-      }
-      1224.6 {
-        prd_rsp_i\[264\]
-      }
-      1231.2 {
-        prd_rsp_i\[265\]
-      }
-      1232.7 {
-        snp_req_i\[48\]
-      }
-      1241.0 {
-        prd_rsp_i\[266\] prd_rsp_i\[267\]
-      }
-      1350.1 {
-        drain_req_i\[1\]
-      }
-      1358.4 {
-        cfg_i\[24\]
-      }
-      1376.4 {
-        cfg_i\[23\]
-      }
-      1381.3 {
-        drain_req_i\[336\]
-      }
-      1382.0 {
-        snp_req_i\[49\]
-      }
-      1411.1 {
-        drain_req_i\[337\] drain_req_i\[338\] snp_req_i\[50\]
-      }
-      1425.2 {
-        lp_pclr_i\[21\]
-      }
-      1437.4 {
-        ret_rset_i\[23\]
-      }
-      1439.0 {
+      1091.9 {
         ret_rset_i\[11\]
       }
-      1439.6 {
-        drain_req_i\[339\]
+      1104.8 {
+        ret_rset_i\[23\]
       }
-      1491.2 {
-        snp_req_i\[51\]
+      1137.9 {
+        inst_req_i\[6\] inst_req_i\[59\]
       }
-      1509.1 {
+      1157.5 {
+        inst_req_i\[2\] inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[7\] inst_req_i\[8\]
+        inst_req_i\[9\] inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\] inst_req_i\[55\]
+        inst_req_i\[56\] inst_req_i\[58\]
+      }
+      1176.7 {
+        inst_req_i\[57\]
+      }
+      1183.5 {
+        scrub_req_i\[0\]
+      }
+      1225.1 {
+        scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
+      }
+      1235.4 {
+        cfg_i\[1\]
+      }
+      1249.4 {
+        snp_req_i\[48\]
+      }
+      1294.7 {
+        prd_rsp_i\[267\]
+      }
+      1298.0 {
+        prd_rsp_i\[266\]
+      }
+      1304.5 {
+        prd_rsp_i\[264\] prd_rsp_i\[265\]
+      }
+      1376.9 {
+        cfg_i\[24\]
+      }
+      1384.6 {
+        drain_req_i\[1\] drain_req_i\[337\] drain_req_i\[338\]
+      }
+      1395.2 {
+        cfg_i\[23\]
+      }
+      1400.9 {
+        snp_req_i\[49\]
+      }
+      1444.8 {
+        snp_req_i\[50\]
+      }
+      1487.0 {
+        drain_req_i\[336\] drain_req_i\[339\]
+      }
+      1489.0 {
         lp_pclr_i\[10\]
       }
-      1641.1 {
+      1508.8 {
+        lp_pclr_i\[21\]
+      }
+      1511.8 {
+        snp_req_i\[51\]
+      }
+      1647.6 {
         lp_tag_req_i\[42\] lp_tag_req_i\[85\]
       }
-      1657.7 {
-        prd_rsp_i\[281\] prd_rsp_i\[287\] prd_rsp_i\[344\] prd_rsp_i\[358\]
+      1746.3 {
+        prd_rsp_i\[344\] prd_rsp_i\[449\]
       }
-      1661.3 {
-        prd_rsp_i\[278\] prd_rsp_i\[280\] prd_rsp_i\[286\] prd_rsp_i\[331\] prd_rsp_i\[350\]
-        prd_rsp_i\[360\] prd_rsp_i\[375\] prd_rsp_i\[418\] prd_rsp_i\[458\] prd_rsp_i\[459\]
+      1749.8 {
+        prd_rsp_i\[336\] prd_rsp_i\[357\] prd_rsp_i\[368\] prd_rsp_i\[369\] prd_rsp_i\[381\]
+        prd_rsp_i\[382\] prd_rsp_i\[387\]
       }
-      1664.9 {
-        prd_rsp_i\[315\] prd_rsp_i\[424\] prd_rsp_i\[443\] prd_rsp_i\[447\] prd_rsp_i\[452\]
-        prd_rsp_i\[461\] prd_rsp_i\[462\] prd_rsp_i\[465\]
+      1752.1 {
+        prd_rsp_i\[371\] prd_rsp_i\[376\] prd_rsp_i\[459\]
       }
-      1665.3 {
-        prd_rsp_i\[297\]
+      1753.2 {
+        prd_rsp_i\[297\] prd_rsp_i\[361\] prd_rsp_i\[362\] prd_rsp_i\[363\] prd_rsp_i\[365\]
+        prd_rsp_i\[366\] prd_rsp_i\[380\] prd_rsp_i\[386\] prd_rsp_i\[392\] prd_rsp_i\[465\]
       }
-      1666.9 {
-        prd_rsp_i\[428\]
+      1755.5 {
+        prd_rsp_i\[325\] prd_rsp_i\[337\] prd_rsp_i\[339\] prd_rsp_i\[346\] prd_rsp_i\[349\]
+        prd_rsp_i\[367\] prd_rsp_i\[379\] prd_rsp_i\[384\] prd_rsp_i\[388\] prd_rsp_i\[389\]
       }
-      1668.4 {
-        prd_rsp_i\[276\] prd_rsp_i\[277\] prd_rsp_i\[282\] prd_rsp_i\[285\] prd_rsp_i\[328\]
-        prd_rsp_i\[329\] prd_rsp_i\[330\] prd_rsp_i\[343\] prd_rsp_i\[378\] prd_rsp_i\[382\]
-        prd_rsp_i\[408\] prd_rsp_i\[442\] prd_rsp_i\[446\] prd_rsp_i\[457\] prd_rsp_i\[464\]
-        prd_rsp_i\[512\]
+      1756.7 {
+        prd_rsp_i\[274\] prd_rsp_i\[293\] prd_rsp_i\[338\] prd_rsp_i\[340\] prd_rsp_i\[345\]
+        prd_rsp_i\[390\] prd_rsp_i\[391\] prd_rsp_i\[402\]
       }
-      1668.9 {
-        prd_rsp_i\[296\] prd_rsp_i\[309\] prd_rsp_i\[312\]
+      1758.8 {
+        prd_rsp_i\[351\]
       }
-      1670.0 {
-        prd_rsp_i\[508\]
+      1759.0 {
+        prd_rsp_i\[292\] prd_rsp_i\[316\] prd_rsp_i\[356\] prd_rsp_i\[359\] prd_rsp_i\[364\]
+        prd_rsp_i\[378\] prd_rsp_i\[383\] prd_rsp_i\[501\]
       }
-      1672.0 {
-        prd_rsp_i\[274\] prd_rsp_i\[279\] prd_rsp_i\[284\] prd_rsp_i\[334\] prd_rsp_i\[347\]
-        prd_rsp_i\[349\] prd_rsp_i\[374\] prd_rsp_i\[412\] prd_rsp_i\[413\] prd_rsp_i\[414\]
-        prd_rsp_i\[417\] prd_rsp_i\[427\] prd_rsp_i\[431\] prd_rsp_i\[439\] prd_rsp_i\[451\]
-        prd_rsp_i\[480\]
+      1760.0 {
+        prd_rsp_i\[296\] prd_rsp_i\[299\] prd_rsp_i\[323\] prd_rsp_i\[342\] prd_rsp_i\[358\]
+        prd_rsp_i\[360\] prd_rsp_i\[398\] prd_rsp_i\[434\] prd_rsp_i\[444\] prd_rsp_i\[448\]
+        prd_rsp_i\[470\]
       }
-      1672.5 {
-        prd_rsp_i\[273\] prd_rsp_i\[275\] prd_rsp_i\[294\] prd_rsp_i\[333\] prd_rsp_i\[345\]
-        prd_rsp_i\[400\] prd_rsp_i\[401\] prd_rsp_i\[404\] prd_rsp_i\[405\] prd_rsp_i\[407\]
-        prd_rsp_i\[419\] prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[429\] prd_rsp_i\[449\]
-        prd_rsp_i\[463\]
+      1761.1 {
+        prd_rsp_i\[446\]
       }
-      1674.0 {
-        prd_rsp_i\[283\] prd_rsp_i\[432\]
+      1762.4 {
+        prd_rsp_i\[295\] prd_rsp_i\[335\] prd_rsp_i\[377\] prd_rsp_i\[399\] prd_rsp_i\[461\]
+        prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[498\]
       }
-      1675.5 {
-        prd_rsp_i\[295\] prd_rsp_i\[310\] prd_rsp_i\[454\] prd_rsp_i\[466\] prd_rsp_i\[505\]
-        prd_rsp_i\[506\] prd_rsp_i\[507\] prd_rsp_i\[527\]
+      1763.4 {
+        prd_rsp_i\[277\] prd_rsp_i\[341\] prd_rsp_i\[343\] prd_rsp_i\[353\] prd_rsp_i\[395\]
+        prd_rsp_i\[397\] prd_rsp_i\[439\] prd_rsp_i\[441\] prd_rsp_i\[445\] prd_rsp_i\[491\]
+        prd_rsp_i\[493\] prd_rsp_i\[494\] prd_rsp_i\[504\] prd_rsp_i\[521\] prd_rsp_i\[526\]
       }
-      1676.1 {
-        prd_rsp_i\[313\] prd_rsp_i\[336\] prd_rsp_i\[342\] prd_rsp_i\[361\] prd_rsp_i\[373\]
-        prd_rsp_i\[376\] prd_rsp_i\[377\] prd_rsp_i\[402\] prd_rsp_i\[403\] prd_rsp_i\[416\]
-        prd_rsp_i\[423\] prd_rsp_i\[426\] prd_rsp_i\[436\] prd_rsp_i\[437\] prd_rsp_i\[438\]
-        prd_rsp_i\[440\] prd_rsp_i\[441\] prd_rsp_i\[444\] prd_rsp_i\[448\] prd_rsp_i\[450\]
-        prd_rsp_i\[453\] prd_rsp_i\[456\] prd_rsp_i\[460\]
+      1765.7 {
+        prd_rsp_i\[272\] prd_rsp_i\[273\] prd_rsp_i\[275\] prd_rsp_i\[294\] prd_rsp_i\[298\]
+        prd_rsp_i\[314\] prd_rsp_i\[326\] prd_rsp_i\[327\] prd_rsp_i\[334\] prd_rsp_i\[370\]
+        prd_rsp_i\[374\] prd_rsp_i\[425\] prd_rsp_i\[438\] prd_rsp_i\[462\]
       }
-      1676.9 {
-        prd_rsp_i\[478\]
+      1766.8 {
+        prd_rsp_i\[283\] prd_rsp_i\[305\] prd_rsp_i\[318\] prd_rsp_i\[321\] prd_rsp_i\[436\]
+        prd_rsp_i\[440\] prd_rsp_i\[443\] prd_rsp_i\[447\] prd_rsp_i\[495\] prd_rsp_i\[527\]
       }
-      1677.5 {
-        prd_rsp_i\[319\] prd_rsp_i\[410\] prd_rsp_i\[411\] prd_rsp_i\[415\]
+      1769.1 {
+        prd_rsp_i\[280\] prd_rsp_i\[282\] prd_rsp_i\[306\] prd_rsp_i\[312\] prd_rsp_i\[352\]
+        prd_rsp_i\[354\] prd_rsp_i\[355\] prd_rsp_i\[385\] prd_rsp_i\[394\] prd_rsp_i\[476\]
+        prd_rsp_i\[490\] prd_rsp_i\[492\] prd_rsp_i\[496\] prd_rsp_i\[502\] prd_rsp_i\[503\]
       }
-      1679.0 {
-        prd_rsp_i\[292\] prd_rsp_i\[304\] prd_rsp_i\[305\] prd_rsp_i\[322\] prd_rsp_i\[324\]
-        prd_rsp_i\[359\] prd_rsp_i\[379\] prd_rsp_i\[497\] prd_rsp_i\[509\] prd_rsp_i\[510\]
-        prd_rsp_i\[511\] prd_rsp_i\[516\] prd_rsp_i\[517\] prd_rsp_i\[522\] prd_rsp_i\[523\]
+      1770.1 {
+        prd_rsp_i\[347\] prd_rsp_i\[421\] prd_rsp_i\[450\] prd_rsp_i\[452\] prd_rsp_i\[453\]
+        prd_rsp_i\[478\] prd_rsp_i\[497\] prd_rsp_i\[499\] prd_rsp_i\[506\] prd_rsp_i\[517\]
       }
-      1679.6 {
-        prd_rsp_i\[316\] prd_rsp_i\[335\] prd_rsp_i\[337\] prd_rsp_i\[338\] prd_rsp_i\[339\]
-        prd_rsp_i\[340\] prd_rsp_i\[341\] prd_rsp_i\[348\] prd_rsp_i\[351\] prd_rsp_i\[372\]
-        prd_rsp_i\[380\] prd_rsp_i\[384\] prd_rsp_i\[385\] prd_rsp_i\[393\] prd_rsp_i\[399\]
-        prd_rsp_i\[406\] prd_rsp_i\[409\] prd_rsp_i\[422\] prd_rsp_i\[425\] prd_rsp_i\[430\]
-        prd_rsp_i\[433\] prd_rsp_i\[445\]
+      1772.4 {
+        prd_rsp_i\[303\] prd_rsp_i\[396\] prd_rsp_i\[417\] prd_rsp_i\[418\] prd_rsp_i\[442\]
+        prd_rsp_i\[451\] prd_rsp_i\[464\] prd_rsp_i\[515\]
       }
-      1681.0 {
-        prd_rsp_i\[455\]
+      1773.4 {
+        prd_rsp_i\[279\] prd_rsp_i\[301\] prd_rsp_i\[307\] prd_rsp_i\[308\] prd_rsp_i\[310\]
+        prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[401\] prd_rsp_i\[403\] prd_rsp_i\[419\]
+        prd_rsp_i\[435\] prd_rsp_i\[460\] prd_rsp_i\[474\] prd_rsp_i\[477\] prd_rsp_i\[479\]
+        prd_rsp_i\[500\] prd_rsp_i\[518\] prd_rsp_i\[519\]
       }
-      1682.4 {
-        prd_rsp_i\[474\] prd_rsp_i\[475\] prd_rsp_i\[484\] prd_rsp_i\[485\] prd_rsp_i\[488\]
-        prd_rsp_i\[499\] prd_rsp_i\[501\] prd_rsp_i\[502\] prd_rsp_i\[503\] prd_rsp_i\[514\]
-        prd_rsp_i\[518\]
+      1775.7 {
+        prd_rsp_i\[276\] prd_rsp_i\[281\] prd_rsp_i\[348\] prd_rsp_i\[350\] prd_rsp_i\[393\]
+        prd_rsp_i\[400\] prd_rsp_i\[431\] prd_rsp_i\[432\] prd_rsp_i\[437\] prd_rsp_i\[505\]
+        prd_rsp_i\[507\] prd_rsp_i\[508\]
       }
-      1683.1 {
-        prd_rsp_i\[272\] prd_rsp_i\[317\] prd_rsp_i\[320\] prd_rsp_i\[346\] prd_rsp_i\[356\]
-        prd_rsp_i\[357\] prd_rsp_i\[362\] prd_rsp_i\[365\] prd_rsp_i\[366\] prd_rsp_i\[369\]
-        prd_rsp_i\[370\] prd_rsp_i\[371\] prd_rsp_i\[386\] prd_rsp_i\[390\] prd_rsp_i\[391\]
-        prd_rsp_i\[392\] prd_rsp_i\[435\] prd_rsp_i\[513\]
+      1777.5 {
+        prd_rsp_i\[524\]
       }
-      1684.5 {
-        prd_rsp_i\[300\] prd_rsp_i\[325\] prd_rsp_i\[383\] prd_rsp_i\[496\]
+      1779.0 {
+        prd_rsp_i\[278\] prd_rsp_i\[300\] prd_rsp_i\[311\] prd_rsp_i\[328\] prd_rsp_i\[372\]
+        prd_rsp_i\[416\] prd_rsp_i\[458\] prd_rsp_i\[513\]
       }
-      1685.9 {
-        prd_rsp_i\[290\] prd_rsp_i\[298\] prd_rsp_i\[301\] prd_rsp_i\[368\] prd_rsp_i\[472\]
-        prd_rsp_i\[486\] prd_rsp_i\[487\] prd_rsp_i\[491\] prd_rsp_i\[492\] prd_rsp_i\[493\]
-        prd_rsp_i\[515\] prd_rsp_i\[520\] prd_rsp_i\[521\] prd_rsp_i\[524\] prd_rsp_i\[525\]
+      1779.9 {
+        prd_rsp_i\[475\] prd_rsp_i\[510\]
       }
-      1686.6 {
-        prd_rsp_i\[307\] prd_rsp_i\[308\] prd_rsp_i\[352\] prd_rsp_i\[381\] prd_rsp_i\[389\]
-        prd_rsp_i\[467\]
+      1782.3 {
+        prd_rsp_i\[427\] prd_rsp_i\[428\] prd_rsp_i\[514\] prd_rsp_i\[516\]
       }
-      1688.0 {
-        prd_rsp_i\[477\] prd_rsp_i\[494\] prd_rsp_i\[500\]
+      1783.1 {
+        prd_rsp_i\[317\] prd_rsp_i\[320\] prd_rsp_i\[455\] prd_rsp_i\[480\] prd_rsp_i\[484\]
+        prd_rsp_i\[486\] prd_rsp_i\[488\] prd_rsp_i\[489\] prd_rsp_i\[522\] prd_rsp_i\[523\]
       }
-      1689.3 {
-        prd_rsp_i\[354\] prd_rsp_i\[364\] prd_rsp_i\[468\] prd_rsp_i\[469\] prd_rsp_i\[470\]
-        prd_rsp_i\[473\] prd_rsp_i\[479\] prd_rsp_i\[482\] prd_rsp_i\[504\]
+      1785.5 {
+        prd_rsp_i\[420\] prd_rsp_i\[430\] prd_rsp_i\[433\] prd_rsp_i\[520\]
       }
-      1690.1 {
-        prd_rsp_i\[293\] prd_rsp_i\[302\] prd_rsp_i\[306\] prd_rsp_i\[321\] prd_rsp_i\[327\]
-        prd_rsp_i\[387\] prd_rsp_i\[394\] prd_rsp_i\[398\]
+      1786.3 {
+        prd_rsp_i\[285\] prd_rsp_i\[302\] prd_rsp_i\[319\] prd_rsp_i\[322\] prd_rsp_i\[423\]
+        prd_rsp_i\[424\] prd_rsp_i\[429\]
       }
-      1691.4 {
-        prd_rsp_i\[288\] prd_rsp_i\[388\] prd_rsp_i\[476\] prd_rsp_i\[481\] prd_rsp_i\[483\]
-        prd_rsp_i\[490\] prd_rsp_i\[495\]
+      1788.8 {
+        prd_rsp_i\[481\] prd_rsp_i\[482\] prd_rsp_i\[485\] prd_rsp_i\[487\] prd_rsp_i\[512\]
+        prd_rsp_i\[525\]
       }
-      1692.7 {
-        prd_rsp_i\[291\]
+      1789.5 {
+        prd_rsp_i\[315\] prd_rsp_i\[324\] prd_rsp_i\[426\] prd_rsp_i\[469\] prd_rsp_i\[472\]
+        prd_rsp_i\[473\]
       }
-      1693.6 {
-        prd_rsp_i\[311\] prd_rsp_i\[326\] prd_rsp_i\[353\] prd_rsp_i\[498\] prd_rsp_i\[519\]
+      1792.0 {
+        prd_rsp_i\[287\] prd_rsp_i\[309\] prd_rsp_i\[422\] prd_rsp_i\[483\]
       }
-      1694.8 {
-        prd_rsp_i\[471\]
+      1792.7 {
+        prd_rsp_i\[454\] prd_rsp_i\[509\] prd_rsp_i\[511\]
       }
-      1697.0 {
-        prd_rsp_i\[363\] prd_rsp_i\[367\] prd_rsp_i\[395\] prd_rsp_i\[396\] prd_rsp_i\[397\]
-        prd_rsp_i\[434\] prd_rsp_i\[526\]
+      1795.1 {
+        prd_rsp_i\[304\] prd_rsp_i\[313\] prd_rsp_i\[468\] prd_rsp_i\[471\]
       }
-      1700.4 {
-        prd_rsp_i\[355\]
+      1798.9 {
+        prd_rsp_i\[288\] prd_rsp_i\[291\] prd_rsp_i\[406\] prd_rsp_i\[407\] prd_rsp_i\[409\]
+        prd_rsp_i\[414\] prd_rsp_i\[415\]
       }
-      1701.6 {
-        prd_rsp_i\[489\]
+      1802.0 {
+        prd_rsp_i\[286\] prd_rsp_i\[290\]
       }
-      1713.7 {
-        prd_rsp_i\[332\]
+      1803.2 {
+        prd_rsp_i\[457\]
       }
-      1715.8 {
-        prd_rsp_i\[289\] prd_rsp_i\[299\]
+      1804.5 {
+        prd_rsp_i\[408\] prd_rsp_i\[411\] prd_rsp_i\[412\] prd_rsp_i\[413\] prd_rsp_i\[463\]
       }
-      1717.0 {
-        prd_rsp_i\[314\] prd_rsp_i\[318\]
+      1807.6 {
+        prd_rsp_i\[410\]
       }
-      1726.7 {
-        prd_rsp_i\[303\] prd_rsp_i\[323\]
+      1808.7 {
+        prd_rsp_i\[289\]
       }
-      1801.9 {
+      1811.2 {
+        prd_rsp_i\[284\] prd_rsp_i\[404\] prd_rsp_i\[405\]
+      }
+      1813.2 {
         inst_req_i\[1\]
       }
-      1812.8 {
-        inst_req_i\[0\]
+      1814.3 {
+        prd_rsp_i\[330\] prd_rsp_i\[332\]
       }
-      1825.2 {
+      1816.8 {
+        prd_rsp_i\[329\]
+      }
+      1817.3 {
+        prd_rsp_i\[331\]
+      }
+      1819.8 {
+        prd_rsp_i\[333\]
+      }
+      1825.8 {
+        prd_rsp_i\[456\]
+      }
+      1865.4 {
+        lp_tag_req_i\[59\] lp_tag_req_i\[63\] lp_tag_req_i\[65\] lp_tag_req_i\[66\]
+        lp_tag_req_i\[68\] lp_tag_req_i\[70\] lp_tag_req_i\[77\]
+      }
+      1873.0 {
+        lp_tag_req_i\[0\] lp_tag_req_i\[1\] lp_tag_req_i\[3\] lp_tag_req_i\[4\] lp_tag_req_i\[9\]
+        lp_tag_req_i\[10\] lp_tag_req_i\[12\] lp_tag_req_i\[18\] lp_tag_req_i\[19\]
+        lp_tag_req_i\[26\] lp_tag_req_i\[28\] lp_tag_req_i\[32\] lp_tag_req_i\[43\]
+        lp_tag_req_i\[44\] lp_tag_req_i\[45\] lp_tag_req_i\[46\] lp_tag_req_i\[47\]
+        lp_tag_req_i\[48\] lp_tag_req_i\[49\] lp_tag_req_i\[50\] lp_tag_req_i\[51\]
+        lp_tag_req_i\[52\] lp_tag_req_i\[53\] lp_tag_req_i\[54\] lp_tag_req_i\[55\]
+        lp_tag_req_i\[56\] lp_tag_req_i\[57\] lp_tag_req_i\[58\] lp_tag_req_i\[60\]
+        lp_tag_req_i\[61\] lp_tag_req_i\[62\] lp_tag_req_i\[64\] lp_tag_req_i\[67\]
+        lp_tag_req_i\[69\] lp_tag_req_i\[71\] lp_tag_req_i\[72\] lp_tag_req_i\[73\]
+        lp_tag_req_i\[74\] lp_tag_req_i\[75\] lp_tag_req_i\[76\]
+      }
+      1880.4 {
+        lp_tag_req_i\[13\] lp_tag_req_i\[16\] lp_tag_req_i\[25\]
+      }
+      1887.6 {
+        lp_tag_req_i\[2\] lp_tag_req_i\[5\] lp_tag_req_i\[6\] lp_tag_req_i\[7\] lp_tag_req_i\[8\]
+        lp_tag_req_i\[11\] lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[17\]
+        lp_tag_req_i\[20\] lp_tag_req_i\[21\] lp_tag_req_i\[22\] lp_tag_req_i\[23\]
+        lp_tag_req_i\[24\] lp_tag_req_i\[27\] lp_tag_req_i\[29\] lp_tag_req_i\[30\]
+        lp_tag_req_i\[31\] lp_tag_req_i\[33\] lp_tag_req_i\[34\]
+      }
+      1895.8 {
         own_probe_i\[5\]
       }
-      1874.1 {
-        lp_tag_req_i\[0\] lp_tag_req_i\[1\] lp_tag_req_i\[2\] lp_tag_req_i\[3\] lp_tag_req_i\[4\]
-        lp_tag_req_i\[5\] lp_tag_req_i\[6\] lp_tag_req_i\[7\] lp_tag_req_i\[8\] lp_tag_req_i\[9\]
-        lp_tag_req_i\[10\] lp_tag_req_i\[11\] lp_tag_req_i\[12\] lp_tag_req_i\[13\]
-        lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[16\] lp_tag_req_i\[17\]
-        lp_tag_req_i\[18\] lp_tag_req_i\[19\] lp_tag_req_i\[20\] lp_tag_req_i\[21\]
-        lp_tag_req_i\[22\] lp_tag_req_i\[23\] lp_tag_req_i\[24\] lp_tag_req_i\[25\]
-        lp_tag_req_i\[26\] lp_tag_req_i\[27\] lp_tag_req_i\[28\] lp_tag_req_i\[29\]
-        lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\] lp_tag_req_i\[33\]
-        lp_tag_req_i\[34\] lp_tag_req_i\[43\] lp_tag_req_i\[44\] lp_tag_req_i\[45\]
-        lp_tag_req_i\[46\] lp_tag_req_i\[47\] lp_tag_req_i\[48\] lp_tag_req_i\[49\]
-        lp_tag_req_i\[50\] lp_tag_req_i\[51\] lp_tag_req_i\[52\] lp_tag_req_i\[53\]
-        lp_tag_req_i\[54\] lp_tag_req_i\[55\] lp_tag_req_i\[56\] lp_tag_req_i\[57\]
-        lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[60\] lp_tag_req_i\[61\]
-        lp_tag_req_i\[62\] lp_tag_req_i\[63\] lp_tag_req_i\[64\] lp_tag_req_i\[65\]
-        lp_tag_req_i\[66\] lp_tag_req_i\[67\] lp_tag_req_i\[68\] lp_tag_req_i\[69\]
-        lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[72\] lp_tag_req_i\[73\]
-        lp_tag_req_i\[74\] lp_tag_req_i\[75\] lp_tag_req_i\[76\] lp_tag_req_i\[77\]
+      1907.9 {
+        inst_req_i\[0\]
       }
-      1898.5 {
+      1913.7 {
         own_probe_i\[3\]
       }
-      1904.1 {
+      1957.9 {
         own_probe_i\[4\]
       }
-      1920.3 {
+      1978.3 {
         own_probe_i\[2\]
       }
-      1987.9 {
-        drain_req_i\[3\]
+      1997.6 {
+        drain_req_i\[0\]
       }
-      2005.1 {
-        drain_req_i\[82\]
+      2002.3 {
+        drain_req_i\[63\] drain_req_i\[65\] drain_req_i\[67\] drain_req_i\[83\] drain_req_i\[87\]
+        drain_req_i\[91\] drain_req_i\[97\] drain_req_i\[121\] drain_req_i\[127\] drain_req_i\[131\]
+        drain_req_i\[147\] drain_req_i\[149\] drain_req_i\[153\] drain_req_i\[161\]
+        drain_req_i\[173\] drain_req_i\[195\] drain_req_i\[211\] drain_req_i\[213\]
+        drain_req_i\[215\] drain_req_i\[219\] drain_req_i\[221\] drain_req_i\[239\]
+        drain_req_i\[275\] drain_req_i\[277\] drain_req_i\[278\] drain_req_i\[281\]
+        drain_req_i\[283\] drain_req_i\[285\] drain_req_i\[291\]
       }
-      2009.3 {
-        drain_req_i\[258\] drain_req_i\[277\]
+      2008.7 {
+        drain_req_i\[293\]
       }
-      2017.4 {
-        snp_req_i\[2\] snp_req_i\[3\] snp_req_i\[46\]
+      2011.5 {
+        drain_req_i\[212\] drain_req_i\[269\] drain_req_i\[270\] drain_req_i\[276\]
       }
-      2017.5 {
-        drain_req_i\[83\] drain_req_i\[85\] drain_req_i\[233\] drain_req_i\[256\]
+      2016.0 {
+        drain_req_i\[80\] drain_req_i\[272\]
       }
-      2021.0 {
+      2020.4 {
+        drain_req_i\[86\] drain_req_i\[168\]
+      }
+      2022.7 {
+        snp_req_i\[2\] snp_req_i\[3\]
+      }
+      2027.0 {
+        snp_req_i\[46\]
+      }
+      2029.1 {
+        drain_req_i\[78\] drain_req_i\[81\] drain_req_i\[84\] drain_req_i\[141\] drain_req_i\[145\]
+        drain_req_i\[206\] drain_req_i\[207\] drain_req_i\[209\] drain_req_i\[271\]
+        drain_req_i\[273\]
+      }
+      2032.6 {
         pf_probe_i\[1\]
       }
-      2021.5 {
-        drain_req_i\[41\] drain_req_i\[61\] drain_req_i\[64\] drain_req_i\[68\] drain_req_i\[87\]
-        drain_req_i\[90\] drain_req_i\[111\] drain_req_i\[128\] drain_req_i\[132\]
-        drain_req_i\[140\] drain_req_i\[150\] drain_req_i\[152\] drain_req_i\[153\]
-        drain_req_i\[154\] drain_req_i\[155\] drain_req_i\[156\] drain_req_i\[161\]
-        drain_req_i\[175\] drain_req_i\[178\] drain_req_i\[180\] drain_req_i\[196\]
-        drain_req_i\[204\] drain_req_i\[215\] drain_req_i\[219\] drain_req_i\[220\]
-        drain_req_i\[221\] drain_req_i\[237\] drain_req_i\[240\]
+      2033.4 {
+        drain_req_i\[77\] drain_req_i\[79\] drain_req_i\[143\] drain_req_i\[148\]
       }
-      2025.5 {
-        drain_req_i\[0\] drain_req_i\[45\] drain_req_i\[46\]
+      2041.8 {
+        drain_req_i\[226\] drain_req_i\[242\] drain_req_i\[248\] drain_req_i\[250\]
+        drain_req_i\[290\] drain_req_i\[292\]
       }
-      2029.4 {
-        drain_req_i\[76\] drain_req_i\[91\] drain_req_i\[112\] drain_req_i\[113\] drain_req_i\[115\]
-        drain_req_i\[131\] drain_req_i\[143\] drain_req_i\[158\] drain_req_i\[159\]
-        drain_req_i\[160\] drain_req_i\[177\] drain_req_i\[241\] drain_req_i\[243\]
-        drain_req_i\[244\] drain_req_i\[268\] drain_req_i\[278\] drain_req_i\[279\]
-        drain_req_i\[281\] drain_req_i\[283\]
+      2046.0 {
+        drain_req_i\[3\] drain_req_i\[256\] drain_req_i\[260\] drain_req_i\[284\]
       }
-      2033.3 {
-        drain_req_i\[48\] drain_req_i\[50\] drain_req_i\[52\] drain_req_i\[254\] drain_req_i\[282\]
-        drain_req_i\[284\]
+      2050.1 {
+        drain_req_i\[111\] drain_req_i\[175\] drain_req_i\[185\] drain_req_i\[205\]
+        drain_req_i\[218\] drain_req_i\[259\]
       }
-      2037.1 {
-        drain_req_i\[67\] drain_req_i\[120\] drain_req_i\[170\] drain_req_i\[232\]
-        drain_req_i\[255\] drain_req_i\[259\]
+      2054.1 {
+        drain_req_i\[56\] drain_req_i\[85\] drain_req_i\[98\] drain_req_i\[109\] drain_req_i\[112\]
+        drain_req_i\[114\] drain_req_i\[122\] drain_req_i\[159\] drain_req_i\[162\]
+        drain_req_i\[184\] drain_req_i\[186\] drain_req_i\[187\] drain_req_i\[223\]
+        drain_req_i\[227\] drain_req_i\[243\] drain_req_i\[245\] drain_req_i\[267\]
       }
-      2040.9 {
-        drain_req_i\[40\] drain_req_i\[54\] drain_req_i\[58\] drain_req_i\[78\] drain_req_i\[79\]
-        drain_req_i\[94\] drain_req_i\[118\] drain_req_i\[121\] drain_req_i\[123\]
-        drain_req_i\[126\] drain_req_i\[127\] drain_req_i\[168\] drain_req_i\[183\]
-        drain_req_i\[225\] drain_req_i\[252\]
-      }
-      2044.4 {
+      2055.5 {
         snp_req_i\[47\]
       }
-      2044.6 {
-        drain_req_i\[37\] drain_req_i\[51\] drain_req_i\[53\] drain_req_i\[55\] drain_req_i\[57\]
-        drain_req_i\[60\] drain_req_i\[65\] drain_req_i\[66\] drain_req_i\[70\] drain_req_i\[72\]
-        drain_req_i\[74\] drain_req_i\[75\] drain_req_i\[77\] drain_req_i\[80\] drain_req_i\[86\]
-        drain_req_i\[93\] drain_req_i\[101\] drain_req_i\[105\] drain_req_i\[110\]
-        drain_req_i\[114\] drain_req_i\[119\] drain_req_i\[124\] drain_req_i\[130\]
-        drain_req_i\[139\] drain_req_i\[144\] drain_req_i\[145\] drain_req_i\[146\]
-        drain_req_i\[148\] drain_req_i\[151\] drain_req_i\[164\] drain_req_i\[165\]
-        drain_req_i\[169\] drain_req_i\[179\] drain_req_i\[194\] drain_req_i\[198\]
-        drain_req_i\[199\] drain_req_i\[200\] drain_req_i\[201\] drain_req_i\[202\]
-        drain_req_i\[203\] drain_req_i\[206\] drain_req_i\[209\] drain_req_i\[210\]
-        drain_req_i\[212\] drain_req_i\[217\] drain_req_i\[218\] drain_req_i\[229\]
-        drain_req_i\[234\] drain_req_i\[235\] drain_req_i\[247\] drain_req_i\[257\]
-        drain_req_i\[261\] drain_req_i\[262\] drain_req_i\[263\] drain_req_i\[264\]
-        drain_req_i\[266\] drain_req_i\[267\] drain_req_i\[269\] drain_req_i\[270\]
-        drain_req_i\[272\] drain_req_i\[273\] drain_req_i\[274\] drain_req_i\[280\]
-        drain_req_i\[292\]
+      2058.1 {
+        drain_req_i\[49\] drain_req_i\[50\] drain_req_i\[57\] drain_req_i\[61\] drain_req_i\[64\]
+        drain_req_i\[82\] drain_req_i\[92\] drain_req_i\[93\] drain_req_i\[95\] drain_req_i\[100\]
+        drain_req_i\[110\] drain_req_i\[113\] drain_req_i\[118\] drain_req_i\[126\]
+        drain_req_i\[128\] drain_req_i\[146\] drain_req_i\[154\] drain_req_i\[156\]
+        drain_req_i\[174\] drain_req_i\[176\] drain_req_i\[189\] drain_req_i\[210\]
+        drain_req_i\[220\] drain_req_i\[237\] drain_req_i\[249\] drain_req_i\[253\]
+        drain_req_i\[254\] drain_req_i\[257\] drain_req_i\[258\] drain_req_i\[265\]
+        drain_req_i\[279\] drain_req_i\[280\] drain_req_i\[289\]
       }
-      2048.3 {
-        drain_req_i\[38\] drain_req_i\[39\] drain_req_i\[42\] drain_req_i\[44\] drain_req_i\[95\]
-        drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[98\] drain_req_i\[99\] drain_req_i\[100\]
-        drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[107\] drain_req_i\[162\]
-        drain_req_i\[163\] drain_req_i\[167\] drain_req_i\[171\] drain_req_i\[172\]
-        drain_req_i\[185\] drain_req_i\[245\] drain_req_i\[251\]
+      2062.0 {
+        drain_req_i\[39\] drain_req_i\[166\] drain_req_i\[177\] drain_req_i\[230\]
       }
-      2052.0 {
-        drain_req_i\[43\] drain_req_i\[106\] drain_req_i\[108\] drain_req_i\[122\]
-        drain_req_i\[166\] drain_req_i\[182\] drain_req_i\[184\] drain_req_i\[186\]
-        drain_req_i\[187\] drain_req_i\[223\] drain_req_i\[227\] drain_req_i\[230\]
-        drain_req_i\[231\] drain_req_i\[287\] drain_req_i\[289\]
+      2065.9 {
+        drain_req_i\[47\] drain_req_i\[51\] drain_req_i\[69\] drain_req_i\[71\] drain_req_i\[73\]
+        drain_req_i\[75\] drain_req_i\[89\] drain_req_i\[90\] drain_req_i\[115\] drain_req_i\[123\]
+        drain_req_i\[125\] drain_req_i\[129\] drain_req_i\[130\] drain_req_i\[132\]
+        drain_req_i\[135\] drain_req_i\[151\] drain_req_i\[152\] drain_req_i\[155\]
+        drain_req_i\[163\] drain_req_i\[179\] drain_req_i\[191\] drain_req_i\[194\]
+        drain_req_i\[217\] drain_req_i\[255\] drain_req_i\[287\]
       }
-      2055.6 {
-        drain_req_i\[47\] drain_req_i\[49\] drain_req_i\[56\] drain_req_i\[59\] drain_req_i\[62\]
-        drain_req_i\[63\] drain_req_i\[69\] drain_req_i\[71\] drain_req_i\[73\] drain_req_i\[81\]
-        drain_req_i\[84\] drain_req_i\[88\] drain_req_i\[89\] drain_req_i\[92\] drain_req_i\[104\]
-        drain_req_i\[116\] drain_req_i\[134\] drain_req_i\[135\] drain_req_i\[136\]
-        drain_req_i\[137\] drain_req_i\[138\] drain_req_i\[142\] drain_req_i\[147\]
-        drain_req_i\[174\] drain_req_i\[176\] drain_req_i\[188\] drain_req_i\[190\]
-        drain_req_i\[191\] drain_req_i\[192\] drain_req_i\[193\] drain_req_i\[195\]
-        drain_req_i\[208\] drain_req_i\[211\] drain_req_i\[214\] drain_req_i\[216\]
-        drain_req_i\[224\] drain_req_i\[226\] drain_req_i\[228\] drain_req_i\[236\]
-        drain_req_i\[238\] drain_req_i\[239\] drain_req_i\[242\] drain_req_i\[246\]
-        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[250\] drain_req_i\[253\]
-        drain_req_i\[260\] drain_req_i\[265\] drain_req_i\[271\] drain_req_i\[275\]
-        drain_req_i\[276\] drain_req_i\[285\] drain_req_i\[286\] drain_req_i\[288\]
-        drain_req_i\[290\] drain_req_i\[291\] drain_req_i\[293\]
+      2069.8 {
+        drain_req_i\[37\] drain_req_i\[40\] drain_req_i\[42\] drain_req_i\[43\] drain_req_i\[45\]
+        drain_req_i\[54\] drain_req_i\[60\] drain_req_i\[66\] drain_req_i\[70\] drain_req_i\[88\]
+        drain_req_i\[104\] drain_req_i\[106\] drain_req_i\[107\] drain_req_i\[108\]
+        drain_req_i\[124\] drain_req_i\[134\] drain_req_i\[137\] drain_req_i\[140\]
+        drain_req_i\[150\] drain_req_i\[170\] drain_req_i\[188\] drain_req_i\[190\]
+        drain_req_i\[192\] drain_req_i\[198\] drain_req_i\[204\] drain_req_i\[208\]
+        drain_req_i\[216\] drain_req_i\[233\] drain_req_i\[234\] drain_req_i\[235\]
+        drain_req_i\[241\] drain_req_i\[262\] drain_req_i\[264\] drain_req_i\[266\]
+        drain_req_i\[274\]
       }
-      2062.8 {
+      2073.6 {
+        drain_req_i\[41\] drain_req_i\[44\] drain_req_i\[48\] drain_req_i\[55\] drain_req_i\[58\]
+        drain_req_i\[59\] drain_req_i\[62\] drain_req_i\[72\] drain_req_i\[76\] drain_req_i\[99\]
+        drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[105\] drain_req_i\[119\]
+        drain_req_i\[120\] drain_req_i\[133\] drain_req_i\[138\] drain_req_i\[139\]
+        drain_req_i\[144\] drain_req_i\[157\] drain_req_i\[164\] drain_req_i\[165\]
+        drain_req_i\[167\] drain_req_i\[169\] drain_req_i\[171\] drain_req_i\[172\]
+        drain_req_i\[178\] drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[193\]
+        drain_req_i\[200\] drain_req_i\[201\] drain_req_i\[202\] drain_req_i\[225\]
+        drain_req_i\[228\] drain_req_i\[232\] drain_req_i\[236\] drain_req_i\[240\]
+        drain_req_i\[246\] drain_req_i\[247\] drain_req_i\[268\] drain_req_i\[288\]
+      }
+      2077.3 {
+        drain_req_i\[52\] drain_req_i\[101\] drain_req_i\[197\] drain_req_i\[203\]
+        drain_req_i\[229\] drain_req_i\[231\] drain_req_i\[261\] drain_req_i\[263\]
+      }
+      2081.0 {
+        drain_req_i\[46\] drain_req_i\[68\] drain_req_i\[74\] drain_req_i\[94\] drain_req_i\[116\]
+        drain_req_i\[117\] drain_req_i\[158\] drain_req_i\[160\] drain_req_i\[180\]
+        drain_req_i\[196\] drain_req_i\[222\] drain_req_i\[224\] drain_req_i\[238\]
+        drain_req_i\[244\] drain_req_i\[252\] drain_req_i\[282\] drain_req_i\[286\]
+      }
+      2084.7 {
+        drain_req_i\[53\] drain_req_i\[136\] drain_req_i\[199\] drain_req_i\[214\]
+      }
+      2088.4 {
         drain_req_i\[181\]
       }
-      2066.3 {
-        drain_req_i\[129\] drain_req_i\[141\] drain_req_i\[207\]
+      2091.9 {
+        drain_req_i\[38\] drain_req_i\[96\] drain_req_i\[142\]
       }
-      2069.7 {
-        drain_req_i\[109\] drain_req_i\[117\] drain_req_i\[133\] drain_req_i\[149\]
-        drain_req_i\[157\] drain_req_i\[189\] drain_req_i\[197\] drain_req_i\[205\]
-        drain_req_i\[222\]
-      }
-      2073.1 {
-        drain_req_i\[125\] drain_req_i\[213\]
-      }
-      2078.7 {
+      2094.5 {
         txn_next_i\[6\]
       }
-      2082.6 {
+      2102.5 {
+        drain_req_i\[251\]
+      }
+      2102.6 {
         txn_next_i\[17\]
       }
-      2092.9 {
-        drain_req_i\[173\] own_probe_i\[1\]
+      2108.2 {
+        pf_probe_i\[14\] pf_probe_i\[42\] pf_probe_i\[45\]
       }
-      2097.4 {
-        pf_probe_i\[0\] pf_probe_i\[13\] pf_probe_i\[14\] pf_probe_i\[17\] pf_probe_i\[18\]
-        pf_probe_i\[19\] pf_probe_i\[21\] pf_probe_i\[22\] pf_probe_i\[23\] pf_probe_i\[24\]
-        pf_probe_i\[25\] pf_probe_i\[27\] pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\]
-        pf_probe_i\[31\] pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[35\] pf_probe_i\[36\]
-        pf_probe_i\[37\] pf_probe_i\[39\] pf_probe_i\[40\] pf_probe_i\[41\] pf_probe_i\[42\]
-        pf_probe_i\[44\] pf_probe_i\[46\] pf_probe_i\[47\]
+      2111.4 {
+        pf_probe_i\[13\] pf_probe_i\[19\] pf_probe_i\[20\] pf_probe_i\[23\] pf_probe_i\[31\]
+        pf_probe_i\[34\]
       }
-      2117.7 {
-        pf_probe_i\[15\] pf_probe_i\[16\] pf_probe_i\[20\] pf_probe_i\[26\] pf_probe_i\[32\]
-        pf_probe_i\[45\]
+      2114.6 {
+        pf_probe_i\[0\] pf_probe_i\[15\] pf_probe_i\[18\] pf_probe_i\[21\] pf_probe_i\[22\]
+        pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[33\] pf_probe_i\[35\] pf_probe_i\[36\]
+        pf_probe_i\[37\] pf_probe_i\[38\] pf_probe_i\[39\] pf_probe_i\[40\] pf_probe_i\[41\]
+        pf_probe_i\[43\] pf_probe_i\[44\] pf_probe_i\[47\]
       }
-      2120.5 {
-        pf_probe_i\[38\] pf_probe_i\[43\]
+      2117.8 {
+        pf_probe_i\[24\]
       }
-      2146.2 {
-        own_probe_i\[37\]
+      2120.9 {
+        pf_probe_i\[16\] pf_probe_i\[17\] pf_probe_i\[25\] pf_probe_i\[26\] pf_probe_i\[27\]
+        pf_probe_i\[30\] pf_probe_i\[32\] pf_probe_i\[46\]
       }
-      2171.2 {
-        own_probe_i\[21\]
+      2157.6 {
+        own_probe_i\[33\]
       }
-      2180.2 {
-        own_probe_i\[13\] own_probe_i\[14\] own_probe_i\[15\] own_probe_i\[16\] own_probe_i\[17\]
-        own_probe_i\[18\] own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[22\] own_probe_i\[23\]
-        own_probe_i\[24\] own_probe_i\[25\] own_probe_i\[26\] own_probe_i\[27\] own_probe_i\[28\]
-        own_probe_i\[29\] own_probe_i\[30\] own_probe_i\[31\] own_probe_i\[32\] own_probe_i\[33\]
-        own_probe_i\[35\] own_probe_i\[38\] own_probe_i\[39\] own_probe_i\[40\] own_probe_i\[41\]
-        own_probe_i\[43\] own_probe_i\[44\] own_probe_i\[45\] own_probe_i\[46\] own_probe_i\[47\]
+      2160.4 {
+        own_probe_i\[27\] own_probe_i\[42\]
       }
-      2182.5 {
-        own_probe_i\[34\] own_probe_i\[36\] own_probe_i\[42\]
+      2163.2 {
+        own_probe_i\[14\] own_probe_i\[22\] own_probe_i\[44\] own_probe_i\[46\]
       }
-      2189.2 {
+      2165.9 {
+        own_probe_i\[26\]
+      }
+      2171.3 {
         own_probe_i\[0\]
       }
-      2193.8 {
-        drain_req_i\[2\]
+      2181.9 {
+        own_probe_i\[13\] own_probe_i\[15\] own_probe_i\[16\] own_probe_i\[17\] own_probe_i\[18\]
+        own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[21\] own_probe_i\[23\] own_probe_i\[25\]
+        own_probe_i\[28\] own_probe_i\[29\] own_probe_i\[30\] own_probe_i\[31\] own_probe_i\[32\]
+        own_probe_i\[34\] own_probe_i\[35\] own_probe_i\[36\] own_probe_i\[37\] own_probe_i\[38\]
+        own_probe_i\[39\] own_probe_i\[40\] own_probe_i\[41\] own_probe_i\[43\] own_probe_i\[45\]
+        own_probe_i\[47\]
       }
-      2210.0 {
-        inst_rd_data_i\[112\] inst_rd_data_i\[206\]
+      2183.8 {
+        own_probe_i\[1\]
+      }
+      2211.2 {
+        own_probe_i\[24\]
+      }
+      2214.0 {
+        inst_rd_data_i\[89\] inst_rd_data_i\[91\] inst_rd_data_i\[97\] inst_rd_data_i\[99\]
+        inst_rd_data_i\[115\] inst_rd_data_i\[117\] inst_rd_data_i\[135\] inst_rd_data_i\[151\]
+        inst_rd_data_i\[155\] inst_rd_data_i\[161\] inst_rd_data_i\[173\] inst_rd_data_i\[175\]
+        inst_rd_data_i\[177\] inst_rd_data_i\[189\] inst_rd_data_i\[193\] inst_rd_data_i\[203\]
+        inst_rd_data_i\[205\] inst_rd_data_i\[207\] inst_rd_data_i\[209\] inst_rd_data_i\[223\]
+        inst_rd_data_i\[225\] inst_rd_data_i\[227\] inst_rd_data_i\[237\] inst_rd_data_i\[239\]
+        inst_rd_data_i\[245\] inst_rd_data_i\[251\]
       }
       2214.1 {
-        inst_rd_data_i\[88\] inst_rd_data_i\[90\] inst_rd_data_i\[94\] inst_rd_data_i\[99\]
-        inst_rd_data_i\[100\] inst_rd_data_i\[103\] inst_rd_data_i\[104\] inst_rd_data_i\[105\]
-        inst_rd_data_i\[107\] inst_rd_data_i\[127\] inst_rd_data_i\[132\] inst_rd_data_i\[138\]
-        inst_rd_data_i\[144\] inst_rd_data_i\[159\] inst_rd_data_i\[168\] inst_rd_data_i\[174\]
-        inst_rd_data_i\[182\] inst_rd_data_i\[187\] inst_rd_data_i\[198\] inst_rd_data_i\[207\]
-        inst_rd_data_i\[210\] inst_rd_data_i\[211\] inst_rd_data_i\[212\] inst_rd_data_i\[213\]
-        inst_rd_data_i\[216\] inst_rd_data_i\[217\] inst_rd_data_i\[218\] inst_rd_data_i\[220\]
-        inst_rd_data_i\[224\] inst_rd_data_i\[225\] inst_rd_data_i\[226\] inst_rd_data_i\[231\]
-        inst_rd_data_i\[236\] inst_rd_data_i\[237\] inst_rd_data_i\[238\] inst_rd_data_i\[242\]
-        inst_rd_data_i\[244\]
+        inst_rd_data_i\[77\]
       }
-      2216.1 {
-        inst_rd_data_i\[84\] inst_rd_data_i\[86\] inst_rd_data_i\[87\] inst_rd_data_i\[89\]
-        inst_rd_data_i\[93\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[97\]
-        inst_rd_data_i\[98\] inst_rd_data_i\[101\] inst_rd_data_i\[108\] inst_rd_data_i\[109\]
-        inst_rd_data_i\[110\] inst_rd_data_i\[111\] inst_rd_data_i\[114\] inst_rd_data_i\[115\]
-        inst_rd_data_i\[116\] inst_rd_data_i\[122\] inst_rd_data_i\[123\] inst_rd_data_i\[125\]
-        inst_rd_data_i\[126\] inst_rd_data_i\[128\] inst_rd_data_i\[130\] inst_rd_data_i\[131\]
-        inst_rd_data_i\[133\] inst_rd_data_i\[135\] inst_rd_data_i\[136\] inst_rd_data_i\[139\]
-        inst_rd_data_i\[140\] inst_rd_data_i\[141\] inst_rd_data_i\[145\] inst_rd_data_i\[146\]
-        inst_rd_data_i\[148\] inst_rd_data_i\[149\] inst_rd_data_i\[152\] inst_rd_data_i\[153\]
-        inst_rd_data_i\[155\] inst_rd_data_i\[158\] inst_rd_data_i\[160\] inst_rd_data_i\[161\]
-        inst_rd_data_i\[162\] inst_rd_data_i\[165\] inst_rd_data_i\[166\] inst_rd_data_i\[169\]
-        inst_rd_data_i\[171\] inst_rd_data_i\[172\] inst_rd_data_i\[175\] inst_rd_data_i\[176\]
-        inst_rd_data_i\[179\] inst_rd_data_i\[186\] inst_rd_data_i\[189\] inst_rd_data_i\[190\]
-        inst_rd_data_i\[192\] inst_rd_data_i\[193\] inst_rd_data_i\[196\] inst_rd_data_i\[197\]
-        inst_rd_data_i\[199\] inst_rd_data_i\[200\] inst_rd_data_i\[201\] inst_rd_data_i\[202\]
-        inst_rd_data_i\[203\] inst_rd_data_i\[204\] inst_rd_data_i\[209\] inst_rd_data_i\[214\]
-        inst_rd_data_i\[215\] inst_rd_data_i\[223\] inst_rd_data_i\[227\] inst_rd_data_i\[228\]
-        inst_rd_data_i\[229\] inst_rd_data_i\[232\] inst_rd_data_i\[235\] inst_rd_data_i\[240\]
-        inst_rd_data_i\[246\] inst_rd_data_i\[251\] inst_rd_data_i\[253\] inst_rd_data_i\[254\]
-        inst_rd_data_i\[255\]
+      2216.2 {
+        inst_rd_data_i\[87\] inst_rd_data_i\[101\] inst_rd_data_i\[129\] inst_rd_data_i\[131\]
+        inst_rd_data_i\[137\] inst_rd_data_i\[167\] inst_rd_data_i\[185\] inst_rd_data_i\[195\]
+        inst_rd_data_i\[215\] inst_rd_data_i\[217\]
       }
-      2218.1 {
-        inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
-        inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[6\] inst_rd_data_i\[7\]
-        inst_rd_data_i\[8\] inst_rd_data_i\[9\] inst_rd_data_i\[10\] inst_rd_data_i\[11\]
-        inst_rd_data_i\[12\] inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\]
-        inst_rd_data_i\[16\] inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[20\]
-        inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\] inst_rd_data_i\[24\]
-        inst_rd_data_i\[25\] inst_rd_data_i\[26\] inst_rd_data_i\[27\] inst_rd_data_i\[29\]
-        inst_rd_data_i\[30\] inst_rd_data_i\[31\] inst_rd_data_i\[32\] inst_rd_data_i\[33\]
-        inst_rd_data_i\[34\] inst_rd_data_i\[35\] inst_rd_data_i\[36\] inst_rd_data_i\[37\]
-        inst_rd_data_i\[38\] inst_rd_data_i\[39\] inst_rd_data_i\[40\] inst_rd_data_i\[41\]
-        inst_rd_data_i\[43\] inst_rd_data_i\[44\] inst_rd_data_i\[45\] inst_rd_data_i\[46\]
-        inst_rd_data_i\[47\] inst_rd_data_i\[48\] inst_rd_data_i\[50\] inst_rd_data_i\[51\]
-        inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\] inst_rd_data_i\[58\]
-        inst_rd_data_i\[59\] inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\]
-        inst_rd_data_i\[64\] inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\]
-        inst_rd_data_i\[68\] inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\]
-        inst_rd_data_i\[72\] inst_rd_data_i\[73\] inst_rd_data_i\[74\] inst_rd_data_i\[75\]
-        inst_rd_data_i\[76\] inst_rd_data_i\[77\] inst_rd_data_i\[78\] inst_rd_data_i\[79\]
-        inst_rd_data_i\[80\] inst_rd_data_i\[81\] inst_rd_data_i\[82\]
+      2218.5 {
+        inst_rd_data_i\[90\] inst_rd_data_i\[98\] inst_rd_data_i\[104\] inst_rd_data_i\[108\]
+        inst_rd_data_i\[143\] inst_rd_data_i\[147\] inst_rd_data_i\[157\] inst_rd_data_i\[158\]
+        inst_rd_data_i\[159\] inst_rd_data_i\[162\] inst_rd_data_i\[163\] inst_rd_data_i\[168\]
+        inst_rd_data_i\[190\] inst_rd_data_i\[192\] inst_rd_data_i\[194\] inst_rd_data_i\[206\]
+        inst_rd_data_i\[218\] inst_rd_data_i\[221\] inst_rd_data_i\[232\]
       }
-      2220.1 {
-        inst_rd_data_i\[85\] inst_rd_data_i\[91\] inst_rd_data_i\[102\] inst_rd_data_i\[118\]
-        inst_rd_data_i\[129\] inst_rd_data_i\[134\] inst_rd_data_i\[137\] inst_rd_data_i\[142\]
-        inst_rd_data_i\[143\] inst_rd_data_i\[150\] inst_rd_data_i\[151\] inst_rd_data_i\[154\]
-        inst_rd_data_i\[157\] inst_rd_data_i\[163\] inst_rd_data_i\[164\] inst_rd_data_i\[173\]
-        inst_rd_data_i\[178\] inst_rd_data_i\[180\] inst_rd_data_i\[194\] inst_rd_data_i\[195\]
-        inst_rd_data_i\[205\] inst_rd_data_i\[208\] inst_rd_data_i\[219\] inst_rd_data_i\[221\]
-        inst_rd_data_i\[222\] inst_rd_data_i\[230\] inst_rd_data_i\[233\] inst_rd_data_i\[239\]
-        inst_rd_data_i\[243\] inst_rd_data_i\[247\] inst_rd_data_i\[250\]
+      2220.6 {
+        inst_rd_data_i\[96\] inst_rd_data_i\[106\] inst_rd_data_i\[148\] inst_rd_data_i\[176\]
+        inst_rd_data_i\[202\] inst_rd_data_i\[212\] inst_rd_data_i\[238\] inst_rd_data_i\[240\]
       }
-      2222.0 {
-        inst_rd_data_i\[83\]
+      2222.8 {
+        inst_rd_data_i\[93\] inst_rd_data_i\[95\] inst_rd_data_i\[107\] inst_rd_data_i\[109\]
+        inst_rd_data_i\[110\] inst_rd_data_i\[121\] inst_rd_data_i\[123\] inst_rd_data_i\[125\]
+        inst_rd_data_i\[136\] inst_rd_data_i\[139\] inst_rd_data_i\[145\] inst_rd_data_i\[153\]
+        inst_rd_data_i\[154\] inst_rd_data_i\[165\] inst_rd_data_i\[172\] inst_rd_data_i\[179\]
+        inst_rd_data_i\[181\] inst_rd_data_i\[182\] inst_rd_data_i\[187\] inst_rd_data_i\[199\]
+        inst_rd_data_i\[201\] inst_rd_data_i\[211\] inst_rd_data_i\[219\] inst_rd_data_i\[228\]
+        inst_rd_data_i\[241\] inst_rd_data_i\[243\] inst_rd_data_i\[244\] inst_rd_data_i\[246\]
       }
-      2224.0 {
-        inst_rd_data_i\[106\] inst_rd_data_i\[113\] inst_rd_data_i\[177\] inst_rd_data_i\[181\]
-        inst_rd_data_i\[234\] inst_rd_data_i\[241\] inst_rd_data_i\[248\]
+      2223.1 {
+        inst_rd_data_i\[11\] inst_rd_data_i\[27\] inst_rd_data_i\[47\] inst_rd_data_i\[75\]
       }
-      2233.5 {
-        inst_rd_data_i\[92\] inst_rd_data_i\[117\] inst_rd_data_i\[119\] inst_rd_data_i\[120\]
-        inst_rd_data_i\[121\] inst_rd_data_i\[124\] inst_rd_data_i\[147\] inst_rd_data_i\[156\]
-        inst_rd_data_i\[167\] inst_rd_data_i\[170\] inst_rd_data_i\[183\] inst_rd_data_i\[184\]
-        inst_rd_data_i\[185\] inst_rd_data_i\[188\] inst_rd_data_i\[191\] inst_rd_data_i\[245\]
-        inst_rd_data_i\[249\] inst_rd_data_i\[252\]
+      2225.0 {
+        inst_rd_data_i\[88\] inst_rd_data_i\[128\] inst_rd_data_i\[138\] inst_rd_data_i\[140\]
+        inst_rd_data_i\[141\] inst_rd_data_i\[144\] inst_rd_data_i\[164\] inst_rd_data_i\[170\]
+        inst_rd_data_i\[200\] inst_rd_data_i\[204\] inst_rd_data_i\[216\] inst_rd_data_i\[249\]
       }
-      2240.8 {
-        inst_rd_data_i\[19\] inst_rd_data_i\[28\] inst_rd_data_i\[42\] inst_rd_data_i\[49\]
-        inst_rd_data_i\[55\] inst_rd_data_i\[56\] inst_rd_data_i\[57\] inst_rd_data_i\[60\]
+      2225.3 {
+        inst_rd_data_i\[1\] inst_rd_data_i\[7\] inst_rd_data_i\[17\] inst_rd_data_i\[25\]
+        inst_rd_data_i\[29\] inst_rd_data_i\[31\] inst_rd_data_i\[35\] inst_rd_data_i\[37\]
+        inst_rd_data_i\[43\] inst_rd_data_i\[51\] inst_rd_data_i\[65\] inst_rd_data_i\[67\]
+        inst_rd_data_i\[71\] inst_rd_data_i\[83\]
       }
-      2260.1 {
-        snp_abort_i\[0\]
+      2227.1 {
+        inst_rd_data_i\[84\] inst_rd_data_i\[100\] inst_rd_data_i\[112\] inst_rd_data_i\[118\]
+        inst_rd_data_i\[122\] inst_rd_data_i\[142\] inst_rd_data_i\[152\] inst_rd_data_i\[160\]
+        inst_rd_data_i\[171\] inst_rd_data_i\[208\] inst_rd_data_i\[222\] inst_rd_data_i\[226\]
+        inst_rd_data_i\[229\] inst_rd_data_i\[234\] inst_rd_data_i\[235\] inst_rd_data_i\[254\]
       }
-      2267.9 {
+      2227.4 {
+        inst_rd_data_i\[3\] inst_rd_data_i\[6\] inst_rd_data_i\[24\] inst_rd_data_i\[34\]
+        inst_rd_data_i\[53\] inst_rd_data_i\[57\] inst_rd_data_i\[62\] inst_rd_data_i\[66\]
+        inst_rd_data_i\[68\]
+      }
+      2229.6 {
+        inst_rd_data_i\[20\] inst_rd_data_i\[32\] inst_rd_data_i\[46\] inst_rd_data_i\[58\]
+        inst_rd_data_i\[80\]
+      }
+      2231.3 {
+        inst_rd_data_i\[116\] inst_rd_data_i\[130\] inst_rd_data_i\[132\] inst_rd_data_i\[134\]
+        inst_rd_data_i\[174\] inst_rd_data_i\[180\] inst_rd_data_i\[186\] inst_rd_data_i\[196\]
+        inst_rd_data_i\[198\] inst_rd_data_i\[224\] inst_rd_data_i\[236\] inst_rd_data_i\[250\]
+      }
+      2231.7 {
+        inst_rd_data_i\[8\] inst_rd_data_i\[9\] inst_rd_data_i\[13\] inst_rd_data_i\[15\]
+        inst_rd_data_i\[19\] inst_rd_data_i\[23\] inst_rd_data_i\[33\] inst_rd_data_i\[45\]
+        inst_rd_data_i\[48\] inst_rd_data_i\[54\] inst_rd_data_i\[59\] inst_rd_data_i\[61\]
+        inst_rd_data_i\[72\] inst_rd_data_i\[73\] inst_rd_data_i\[81\]
+      }
+      2233.9 {
+        inst_rd_data_i\[12\] inst_rd_data_i\[26\] inst_rd_data_i\[64\] inst_rd_data_i\[76\]
+      }
+      2236.0 {
+        inst_rd_data_i\[0\] inst_rd_data_i\[2\] inst_rd_data_i\[10\] inst_rd_data_i\[36\]
+        inst_rd_data_i\[40\] inst_rd_data_i\[70\] inst_rd_data_i\[79\]
+      }
+      2240.2 {
+        inst_rd_data_i\[4\] inst_rd_data_i\[16\] inst_rd_data_i\[42\] inst_rd_data_i\[44\]
+        inst_rd_data_i\[74\]
+      }
+      2241.6 {
+        inst_rd_data_i\[94\] inst_rd_data_i\[126\]
+      }
+      2243.6 {
+        inst_rd_data_i\[231\]
+      }
+      2244.2 {
+        inst_rd_data_i\[52\]
+      }
+      2245.6 {
+        inst_rd_data_i\[111\]
+      }
+      2250.0 {
         snp_abort_i\[12\]
       }
-      2276.3 {
-        prd_rsp_i\[195\]
+      2250.3 {
+        inst_rd_data_i\[30\]
       }
-      2277.8 {
-        prd_rsp_i\[137\] prd_rsp_i\[147\] prd_rsp_i\[157\] prd_rsp_i\[172\]
+      2253.4 {
+        inst_rd_data_i\[103\] inst_rd_data_i\[113\] inst_rd_data_i\[183\]
       }
-      2279.2 {
-        prd_rsp_i\[141\]
+      2255.3 {
+        inst_rd_data_i\[124\] inst_rd_data_i\[133\] inst_rd_data_i\[169\] inst_rd_data_i\[191\]
+        inst_rd_data_i\[197\] inst_rd_data_i\[233\] inst_rd_data_i\[247\] inst_rd_data_i\[253\]
       }
-      2280.7 {
-        prd_rsp_i\[73\]
+      2257.2 {
+        inst_rd_data_i\[149\] inst_rd_data_i\[156\] inst_rd_data_i\[210\] inst_rd_data_i\[252\]
       }
-      2282.1 {
-        prd_rsp_i\[75\] prd_rsp_i\[131\]
+      2259.0 {
+        inst_rd_data_i\[86\] inst_rd_data_i\[120\] inst_rd_data_i\[166\]
       }
-      2283.5 {
-        prd_rsp_i\[9\] prd_rsp_i\[67\] prd_rsp_i\[138\] prd_rsp_i\[139\] prd_rsp_i\[196\]
-        prd_rsp_i\[197\] prd_rsp_i\[201\] prd_rsp_i\[259\]
+      2260.9 {
+        inst_rd_data_i\[85\] inst_rd_data_i\[92\] inst_rd_data_i\[102\] inst_rd_data_i\[105\]
+        inst_rd_data_i\[114\] inst_rd_data_i\[119\] inst_rd_data_i\[127\] inst_rd_data_i\[146\]
+        inst_rd_data_i\[178\] inst_rd_data_i\[184\] inst_rd_data_i\[188\] inst_rd_data_i\[213\]
+        inst_rd_data_i\[220\] inst_rd_data_i\[242\] inst_rd_data_i\[248\] inst_rd_data_i\[255\]
       }
-      2284.9 {
-        prd_rsp_i\[10\] prd_rsp_i\[11\] prd_rsp_i\[13\] prd_rsp_i\[19\] prd_rsp_i\[29\]
-        prd_rsp_i\[44\] prd_rsp_i\[68\] prd_rsp_i\[69\] prd_rsp_i\[74\] prd_rsp_i\[77\]
-        prd_rsp_i\[93\] prd_rsp_i\[108\] prd_rsp_i\[132\] prd_rsp_i\[143\] prd_rsp_i\[144\]
-        prd_rsp_i\[149\] prd_rsp_i\[150\] prd_rsp_i\[159\] prd_rsp_i\[160\] prd_rsp_i\[174\]
-        prd_rsp_i\[175\] prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[260\] prd_rsp_i\[261\]
+      2261.9 {
+        inst_rd_data_i\[39\] inst_rd_data_i\[55\]
       }
-      2286.4 {
-        prd_rsp_i\[83\] prd_rsp_i\[133\] prd_rsp_i\[136\] prd_rsp_i\[194\] prd_rsp_i\[199\]
-        prd_rsp_i\[205\] prd_rsp_i\[211\] prd_rsp_i\[221\] prd_rsp_i\[236\]
+      2263.7 {
+        inst_rd_data_i\[41\] inst_rd_data_i\[49\]
       }
-      2287.8 {
-        prd_rsp_i\[142\] prd_rsp_i\[148\] prd_rsp_i\[155\] prd_rsp_i\[158\] prd_rsp_i\[165\]
-        prd_rsp_i\[169\] prd_rsp_i\[173\] prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[189\]
+      2264.4 {
+        fb_m_hit_i
       }
-      2289.1 {
-        prd_rsp_i\[91\] prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[154\] prd_rsp_i\[156\]
-        prd_rsp_i\[164\] prd_rsp_i\[168\] prd_rsp_i\[179\] prd_rsp_i\[183\] prd_rsp_i\[188\]
+      2264.6 {
+        inst_rd_data_i\[150\] inst_rd_data_i\[214\] inst_rd_data_i\[230\]
       }
-      2290.5 {
-        prd_rsp_i\[81\] prd_rsp_i\[87\] prd_rsp_i\[97\] prd_rsp_i\[101\] prd_rsp_i\[112\]
-        prd_rsp_i\[116\] prd_rsp_i\[152\] prd_rsp_i\[153\] prd_rsp_i\[166\] prd_rsp_i\[171\]
-        prd_rsp_i\[177\] prd_rsp_i\[182\] prd_rsp_i\[186\] prd_rsp_i\[187\]
+      2267.5 {
+        inst_rd_data_i\[22\] inst_rd_data_i\[38\]
       }
-      2291.9 {
-        prd_rsp_i\[72\] prd_rsp_i\[76\] prd_rsp_i\[78\] prd_rsp_i\[80\] prd_rsp_i\[82\]
-        prd_rsp_i\[84\] prd_rsp_i\[86\] prd_rsp_i\[90\] prd_rsp_i\[92\] prd_rsp_i\[94\]
-        prd_rsp_i\[96\] prd_rsp_i\[100\] prd_rsp_i\[106\] prd_rsp_i\[107\] prd_rsp_i\[109\]
-        prd_rsp_i\[111\] prd_rsp_i\[115\] prd_rsp_i\[121\] prd_rsp_i\[128\] prd_rsp_i\[129\]
-        prd_rsp_i\[130\] prd_rsp_i\[134\] prd_rsp_i\[135\] prd_rsp_i\[162\] prd_rsp_i\[163\]
-        prd_rsp_i\[167\] prd_rsp_i\[178\] prd_rsp_i\[181\]
+      2269.3 {
+        inst_rd_data_i\[5\] inst_rd_data_i\[18\] inst_rd_data_i\[21\] inst_rd_data_i\[28\]
+        inst_rd_data_i\[50\] inst_rd_data_i\[60\] inst_rd_data_i\[69\]
       }
-      2293.2 {
-        prd_rsp_i\[12\] prd_rsp_i\[15\] prd_rsp_i\[16\] prd_rsp_i\[18\] prd_rsp_i\[21\]
-        prd_rsp_i\[22\] prd_rsp_i\[28\] prd_rsp_i\[31\] prd_rsp_i\[32\] prd_rsp_i\[43\]
-        prd_rsp_i\[46\] prd_rsp_i\[47\] prd_rsp_i\[89\] prd_rsp_i\[114\] prd_rsp_i\[126\]
-        prd_rsp_i\[127\] prd_rsp_i\[192\] prd_rsp_i\[193\] prd_rsp_i\[198\] prd_rsp_i\[204\]
-        prd_rsp_i\[210\] prd_rsp_i\[220\] prd_rsp_i\[235\]
+      2272.9 {
+        inst_rd_data_i\[14\] inst_rd_data_i\[56\] inst_rd_data_i\[78\] inst_rd_data_i\[82\]
       }
-      2294.6 {
-        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[27\] prd_rsp_i\[34\] prd_rsp_i\[35\]
-        prd_rsp_i\[37\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[42\] prd_rsp_i\[49\]
-        prd_rsp_i\[50\] prd_rsp_i\[52\] prd_rsp_i\[57\] prd_rsp_i\[58\] prd_rsp_i\[59\]
-        prd_rsp_i\[61\] prd_rsp_i\[62\] prd_rsp_i\[64\] prd_rsp_i\[65\] prd_rsp_i\[99\]
-        prd_rsp_i\[105\] prd_rsp_i\[119\] prd_rsp_i\[145\] prd_rsp_i\[151\] prd_rsp_i\[161\]
-        prd_rsp_i\[170\] prd_rsp_i\[176\] prd_rsp_i\[185\] prd_rsp_i\[190\] prd_rsp_i\[191\]
-        prd_rsp_i\[207\] prd_rsp_i\[208\] prd_rsp_i\[213\] prd_rsp_i\[214\] prd_rsp_i\[216\]
-        prd_rsp_i\[217\] prd_rsp_i\[223\] prd_rsp_i\[224\] prd_rsp_i\[226\] prd_rsp_i\[227\]
-        prd_rsp_i\[230\] prd_rsp_i\[231\] prd_rsp_i\[234\] prd_rsp_i\[238\] prd_rsp_i\[239\]
-        prd_rsp_i\[249\] prd_rsp_i\[250\] prd_rsp_i\[251\] prd_rsp_i\[256\] prd_rsp_i\[257\]
-        prd_rsp_i\[262\]
+      2274.0 {
+        snp_abort_i\[0\]
       }
-      2295.9 {
-        prd_rsp_i\[8\] prd_rsp_i\[14\] prd_rsp_i\[17\] prd_rsp_i\[20\] prd_rsp_i\[23\]
-        prd_rsp_i\[30\] prd_rsp_i\[33\] prd_rsp_i\[41\] prd_rsp_i\[45\] prd_rsp_i\[48\]
-        prd_rsp_i\[63\] prd_rsp_i\[66\] prd_rsp_i\[70\] prd_rsp_i\[71\] prd_rsp_i\[79\]
-        prd_rsp_i\[85\] prd_rsp_i\[95\] prd_rsp_i\[110\] prd_rsp_i\[118\] prd_rsp_i\[200\]
-        prd_rsp_i\[206\] prd_rsp_i\[209\] prd_rsp_i\[212\] prd_rsp_i\[215\] prd_rsp_i\[219\]
-        prd_rsp_i\[222\] prd_rsp_i\[225\] prd_rsp_i\[229\] prd_rsp_i\[233\] prd_rsp_i\[237\]
-        prd_rsp_i\[240\] prd_rsp_i\[241\] prd_rsp_i\[242\] prd_rsp_i\[244\] prd_rsp_i\[245\]
-        prd_rsp_i\[246\] prd_rsp_i\[253\] prd_rsp_i\[254\] prd_rsp_i\[255\] prd_rsp_i\[258\]
-        prd_rsp_i\[263\]
+      2274.7 {
+        inst_rd_data_i\[63\]
       }
-      2297.3 {
-        prd_rsp_i\[26\] prd_rsp_i\[36\] prd_rsp_i\[40\] prd_rsp_i\[51\] prd_rsp_i\[53\]
-        prd_rsp_i\[54\] prd_rsp_i\[60\] prd_rsp_i\[120\] prd_rsp_i\[125\] prd_rsp_i\[218\]
-        prd_rsp_i\[228\] prd_rsp_i\[232\] prd_rsp_i\[243\] prd_rsp_i\[247\] prd_rsp_i\[248\]
-        prd_rsp_i\[252\]
-      }
-      2298.1 {
-        sig_m_hit_i\[0\]
-      }
-      2298.6 {
-        prd_rsp_i\[56\] prd_rsp_i\[88\] prd_rsp_i\[98\] prd_rsp_i\[104\] prd_rsp_i\[113\]
-        prd_rsp_i\[117\]
-      }
-      2299.9 {
-        prd_rsp_i\[55\] prd_rsp_i\[103\]
-      }
-      2301.2 {
-        prd_rsp_i\[102\] prd_rsp_i\[124\]
-      }
-      2302.5 {
-        prd_rsp_i\[123\]
-      }
-      2303.8 {
-        prd_rsp_i\[122\]
-      }
-      2317.4 {
-        sig_m_hit_i\[1\]
-      }
-      2322.4 {
-        txn_next_i\[16\]
-      }
-      2324.5 {
-        txn_next_i\[5\]
-      }
-      2344.5 {
-        prd_rsp_i\[5\]
-      }
-      2346.2 {
-        prd_rsp_i\[1\]
-      }
-      2346.6 {
-        prd_rsp_i\[6\]
-      }
-      2347.2 {
-        prd_rsp_i\[2\]
-      }
-      2347.6 {
-        prd_rsp_i\[4\]
-      }
-      2348.2 {
-        prd_rsp_i\[0\]
-      }
-      2350.7 {
-        prd_rsp_i\[7\]
-      }
-      2352.2 {
-        prd_rsp_i\[3\]
-      }
-      2381.4 {
-        prd_rsp_i\[268\]
-      }
-      2387.1 {
-        prd_rsp_i\[270\]
-      }
-      2389.7 {
-        snp_req_i\[0\] snp_req_i\[1\]
-      }
-      2392.6 {
-        prd_rsp_i\[269\]
-      }
-      2397.9 {
-        prd_rsp_i\[271\]
-      }
-      2403.4 {
-        ntc_free_next_i
-      }
-      2404.8 {
+      2287.3 {
         snp_abort_i\[23\]
       }
-      2407.9 {
-        snp_abort_i\[3\] snp_abort_i\[15\]
-      }
-      2410.0 {
+      2288.8 {
         snp_abort_i\[11\]
       }
-      2411.0 {
-        snp_abort_i\[4\]
-      }
-      2411.4 {
+      2297.6 {
         snp_abort_i\[16\]
       }
-      2426.0 {
+      2298.0 {
+        prd_rsp_i\[234\] prd_rsp_i\[249\] prd_rsp_i\[254\] prd_rsp_i\[255\]
+      }
+      2299.5 {
+        prd_rsp_i\[201\] prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[246\] prd_rsp_i\[250\]
+        prd_rsp_i\[251\] prd_rsp_i\[252\] prd_rsp_i\[253\]
+      }
+      2300.3 {
+        snp_abort_i\[4\]
+      }
+      2301.1 {
+        prd_rsp_i\[77\] prd_rsp_i\[137\] prd_rsp_i\[138\] prd_rsp_i\[139\] prd_rsp_i\[141\]
+        prd_rsp_i\[157\] prd_rsp_i\[172\] prd_rsp_i\[200\] prd_rsp_i\[205\] prd_rsp_i\[220\]
+        prd_rsp_i\[221\] prd_rsp_i\[222\] prd_rsp_i\[223\] prd_rsp_i\[224\] prd_rsp_i\[225\]
+        prd_rsp_i\[226\] prd_rsp_i\[228\] prd_rsp_i\[229\] prd_rsp_i\[230\] prd_rsp_i\[231\]
+        prd_rsp_i\[233\] prd_rsp_i\[235\] prd_rsp_i\[236\] prd_rsp_i\[237\] prd_rsp_i\[238\]
+        prd_rsp_i\[239\] prd_rsp_i\[240\] prd_rsp_i\[241\] prd_rsp_i\[242\] prd_rsp_i\[243\]
+        prd_rsp_i\[244\] prd_rsp_i\[245\] prd_rsp_i\[247\] prd_rsp_i\[248\] prd_rsp_i\[262\]
+        prd_rsp_i\[263\] snp_abort_i\[15\]
+      }
+      2302.6 {
+        prd_rsp_i\[83\] prd_rsp_i\[147\] prd_rsp_i\[204\] prd_rsp_i\[206\] prd_rsp_i\[207\]
+        prd_rsp_i\[208\] prd_rsp_i\[209\] prd_rsp_i\[211\] prd_rsp_i\[227\] prd_rsp_i\[232\]
+        prd_rsp_i\[256\] prd_rsp_i\[257\]
+      }
+      2302.9 {
+        snp_abort_i\[3\]
+      }
+      2304.0 {
+        rs_track_next_i\[0\]
+      }
+      2304.2 {
+        prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[156\] prd_rsp_i\[171\] prd_rsp_i\[195\]
+        prd_rsp_i\[196\] prd_rsp_i\[197\] prd_rsp_i\[210\] prd_rsp_i\[212\] prd_rsp_i\[213\]
+        prd_rsp_i\[214\] prd_rsp_i\[215\] prd_rsp_i\[216\] prd_rsp_i\[217\] prd_rsp_i\[218\]
+        prd_rsp_i\[219\] prd_rsp_i\[259\] prd_rsp_i\[260\] prd_rsp_i\[261\]
+      }
+      2305.7 {
+        prd_rsp_i\[73\] prd_rsp_i\[74\] prd_rsp_i\[75\] prd_rsp_i\[76\] prd_rsp_i\[78\]
+        prd_rsp_i\[79\] prd_rsp_i\[82\] prd_rsp_i\[85\] prd_rsp_i\[108\] prd_rsp_i\[143\]
+        prd_rsp_i\[144\] prd_rsp_i\[149\] prd_rsp_i\[150\] prd_rsp_i\[159\] prd_rsp_i\[160\]
+        prd_rsp_i\[170\] prd_rsp_i\[174\] prd_rsp_i\[175\] prd_rsp_i\[185\] prd_rsp_i\[190\]
+        prd_rsp_i\[191\] prd_rsp_i\[192\] prd_rsp_i\[194\] prd_rsp_i\[258\]
+      }
+      2307.2 {
+        prd_rsp_i\[72\] prd_rsp_i\[80\] prd_rsp_i\[84\] prd_rsp_i\[86\] prd_rsp_i\[93\]
+        prd_rsp_i\[96\] prd_rsp_i\[102\] prd_rsp_i\[107\] prd_rsp_i\[109\] prd_rsp_i\[110\]
+        prd_rsp_i\[111\] prd_rsp_i\[130\] prd_rsp_i\[135\] prd_rsp_i\[136\] prd_rsp_i\[142\]
+        prd_rsp_i\[145\] prd_rsp_i\[148\] prd_rsp_i\[151\] prd_rsp_i\[152\] prd_rsp_i\[153\]
+        prd_rsp_i\[155\] prd_rsp_i\[158\] prd_rsp_i\[161\] prd_rsp_i\[162\] prd_rsp_i\[163\]
+        prd_rsp_i\[165\] prd_rsp_i\[166\] prd_rsp_i\[167\] prd_rsp_i\[169\] prd_rsp_i\[173\]
+        prd_rsp_i\[176\] prd_rsp_i\[177\] prd_rsp_i\[178\] prd_rsp_i\[181\] prd_rsp_i\[182\]
+        prd_rsp_i\[186\] prd_rsp_i\[187\] prd_rsp_i\[189\] prd_rsp_i\[193\] prd_rsp_i\[198\]
+        prd_rsp_i\[199\]
+      }
+      2308.7 {
+        prd_rsp_i\[88\] prd_rsp_i\[89\] prd_rsp_i\[91\] prd_rsp_i\[92\] prd_rsp_i\[94\]
+        prd_rsp_i\[95\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[101\] prd_rsp_i\[103\]
+        prd_rsp_i\[105\] prd_rsp_i\[113\] prd_rsp_i\[114\] prd_rsp_i\[116\] prd_rsp_i\[117\]
+        prd_rsp_i\[118\] prd_rsp_i\[120\] prd_rsp_i\[122\] prd_rsp_i\[123\] prd_rsp_i\[125\]
+        prd_rsp_i\[131\] prd_rsp_i\[132\] prd_rsp_i\[133\] prd_rsp_i\[180\] prd_rsp_i\[184\]
+      }
+      2310.2 {
+        prd_rsp_i\[81\] prd_rsp_i\[90\] prd_rsp_i\[97\] prd_rsp_i\[100\] prd_rsp_i\[106\]
+        prd_rsp_i\[115\] prd_rsp_i\[119\] prd_rsp_i\[121\] prd_rsp_i\[124\] prd_rsp_i\[126\]
+        prd_rsp_i\[127\] prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[134\] prd_rsp_i\[154\]
+        prd_rsp_i\[164\] prd_rsp_i\[168\] prd_rsp_i\[179\] prd_rsp_i\[183\] prd_rsp_i\[188\]
+      }
+      2311.7 {
+        prd_rsp_i\[87\] prd_rsp_i\[104\] prd_rsp_i\[112\]
+      }
+      2318.9 {
+        prd_rsp_i\[10\] prd_rsp_i\[11\]
+      }
+      2320.3 {
+        prd_rsp_i\[9\] prd_rsp_i\[17\] prd_rsp_i\[33\] prd_rsp_i\[48\] prd_rsp_i\[67\]
+        prd_rsp_i\[68\]
+      }
+      2321.8 {
+        prd_rsp_i\[23\] prd_rsp_i\[69\]
+      }
+      2328.7 {
+        prd_rsp_i\[8\] prd_rsp_i\[12\] prd_rsp_i\[13\] prd_rsp_i\[15\] prd_rsp_i\[18\]
+        prd_rsp_i\[19\] prd_rsp_i\[28\] prd_rsp_i\[29\] prd_rsp_i\[31\] prd_rsp_i\[43\]
+        prd_rsp_i\[44\] prd_rsp_i\[64\] prd_rsp_i\[65\] prd_rsp_i\[66\] prd_rsp_i\[70\]
+        prd_rsp_i\[71\]
+      }
+      2329.1 {
         wb_free_next_i
       }
-      2474.2 {
+      2330.0 {
+        prd_rsp_i\[14\] prd_rsp_i\[16\] prd_rsp_i\[20\] prd_rsp_i\[21\] prd_rsp_i\[22\]
+        prd_rsp_i\[24\] prd_rsp_i\[30\] prd_rsp_i\[32\] prd_rsp_i\[34\] prd_rsp_i\[45\]
+        prd_rsp_i\[46\] prd_rsp_i\[47\]
+      }
+      2331.4 {
+        prd_rsp_i\[25\] prd_rsp_i\[35\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[49\]
+        prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\] prd_rsp_i\[58\] prd_rsp_i\[59\]
+      }
+      2332.7 {
+        prd_rsp_i\[26\] prd_rsp_i\[27\] prd_rsp_i\[36\] prd_rsp_i\[37\] prd_rsp_i\[40\]
+        prd_rsp_i\[41\] prd_rsp_i\[42\] prd_rsp_i\[51\] prd_rsp_i\[52\] prd_rsp_i\[55\]
+        prd_rsp_i\[56\] prd_rsp_i\[60\] prd_rsp_i\[61\] prd_rsp_i\[62\] prd_rsp_i\[63\]
+      }
+      2334.0 {
+        prd_rsp_i\[57\]
+      }
+      2340.8 {
+        rs_track_next_i\[1\]
+      }
+      2351.8 {
+        ntc_free_next_i
+      }
+      2356.1 {
+        txn_next_i\[16\]
+      }
+      2356.5 {
+        sig_m_hit_i\[1\]
+      }
+      2358.4 {
+        sig_m_hit_i\[0\]
+      }
+      2364.3 {
+        txn_next_i\[5\]
+      }
+      2368.0 {
+        prd_rsp_i\[7\]
+      }
+      2369.0 {
+        prd_rsp_i\[3\]
+      }
+      2370.1 {
+        prd_rsp_i\[1\]
+      }
+      2371.4 {
+        prd_rsp_i\[6\]
+      }
+      2372.2 {
+        prd_rsp_i\[2\]
+      }
+      2376.9 {
+        prd_rsp_i\[5\]
+      }
+      2377.2 {
+        drain_req_i\[2\]
+      }
+      2409.1 {
+        prd_rsp_i\[0\]
+      }
+      2413.5 {
+        prd_rsp_i\[4\]
+      }
+      2421.2 {
+        snp_req_i\[1\]
+      }
+      2422.0 {
+        snp_req_i\[0\]
+      }
+      2432.2 {
+        prd_rsp_i\[269\] prd_rsp_i\[270\]
+      }
+      2437.6 {
         wb_m_hit_i
       }
-      2539.9 {
-        txn_next_i\[8\] txn_next_i\[10\]
+      2438.7 {
+        prd_rsp_i\[268\]
       }
-      2542.1 {
+      2442.4 {
+        prd_rsp_i\[271\]
+      }
+      2493.5 {
         txn_next_i\[19\]
       }
-      2542.3 {
-        txn_next_i\[21\]
-      }
-      2542.8 {
-        txn_next_i\[7\]
-      }
-      2544.5 {
+      2501.6 {
         txn_next_i\[18\]
       }
-      2600.1 {
-        txn_next_i\[1\] txn_next_i\[2\] txn_next_i\[4\]
+      2502.5 {
+        txn_next_i\[8\]
       }
-      2600.9 {
+      2503.9 {
+        txn_next_i\[10\]
+      }
+      2505.4 {
+        txn_next_i\[7\]
+      }
+      2506.6 {
+        txn_next_i\[21\]
+      }
+      2590.6 {
         txn_next_i\[9\]
       }
-      2601.0 {
-        txn_next_i\[3\]
+      2590.9 {
+        txn_next_i\[1\] txn_next_i\[3\]
       }
-      2601.3 {
-        txn_next_i\[12\] txn_next_i\[14\]
+      2591.2 {
+        txn_next_i\[2\] txn_next_i\[4\] txn_next_i\[20\]
       }
-      2602.1 {
-        txn_next_i\[13\] txn_next_i\[15\]
-      }
-      2603.1 {
-        txn_next_i\[20\]
+      2593.8 {
+        txn_next_i\[12\] txn_next_i\[13\] txn_next_i\[14\] txn_next_i\[15\]
       }
     }
     output {
-      228.8 {
-        abort_o\[1\] abort_o\[13\]
-      }
-      295.7 {
-        lp_tag_rsp_o\[22\]
-      }
-      303.7 {
-        lp_tag_rsp_o\[8\]
-      }
-      304.8 {
-        lp_tag_rsp_o\[9\]
-      }
-      313.4 {
+      296.8 {
         lp_tag_rsp_o\[23\]
       }
-      372.6 {
-        prd_req_o\[13\]
+      307.4 {
+        lp_tag_rsp_o\[22\]
       }
-      373.7 {
-        prd_req_o\[14\] prd_req_o\[15\] prd_req_o\[16\] prd_req_o\[17\] prd_req_o\[18\]
-        prd_req_o\[19\] prd_req_o\[20\] prd_req_o\[21\] prd_req_o\[22\]
+      308.4 {
+        abort_o\[1\] abort_o\[13\]
       }
-      383.0 {
-        prd_req_o\[12\]
+      310.2 {
+        lp_tag_rsp_o\[9\]
       }
-      391.7 {
-        prd_req_o\[23\]
+      315.9 {
+        lp_tag_rsp_o\[8\]
       }
-      410.3 {
-        lp_tag_rsp_o\[3\]
-      }
-      415.9 {
-        lp_tag_rsp_o\[17\]
-      }
-      421.8 {
-        probe_rsp_o\[1\]
-      }
-      424.8 {
+      411.2 {
         probe_rsp_o\[2\]
       }
-      457.5 {
-        lp_tag_rsp_o\[7\]
+      416.3 {
+        lp_tag_rsp_o\[17\]
       }
-      460.5 {
-        lp_tag_rsp_o\[6\]
+      418.1 {
+        probe_rsp_o\[1\]
       }
-      462.6 {
-        abort_o\[2\] abort_o\[14\]
+      428.8 {
+        lp_tag_rsp_o\[3\]
       }
-      463.7 {
-        lp_tag_rsp_o\[20\]
-      }
-      476.7 {
-        lp_tag_rsp_o\[21\]
-      }
-      478.1 {
-        prd_req_o\[0\]
-      }
-      484.8 {
+      436.8 {
         sig_m_req_o\[42\]
       }
-      488.2 {
-        prd_req_o\[3\]
+      448.9 {
+        abort_o\[2\]
       }
-      496.9 {
+      456.7 {
+        abort_o\[14\]
+      }
+      471.2 {
+        ev_o\[112\] ev_o\[119\] prd_req_o\[0\]
+      }
+      474.4 {
         evict_o\[517\]
       }
-      503.0 {
-        prd_req_o\[1\] prd_req_o\[2\] prd_req_o\[4\] prd_req_o\[5\] prd_req_o\[6\] prd_req_o\[7\]
-        prd_req_o\[8\] prd_req_o\[9\] prd_req_o\[10\]
-      }
-      514.2 {
+      475.7 {
         probe_rsp_o\[3\] probe_rsp_o\[52\]
       }
-      528.4 {
-        prd_req_o\[11\]
+      477.6 {
+        lp_tag_rsp_o\[20\]
       }
-      530.8 {
-        ev_o\[112\] ev_o\[119\]
+      478.0 {
+        prd_req_o\[10\]
       }
-      546.1 {
+      480.3 {
+        prd_req_o\[1\] prd_req_o\[2\] prd_req_o\[3\]
+      }
+      487.3 {
         ev_o\[105\]
       }
-      547.4 {
-        evict_o\[289\] evict_o\[309\]
+      487.7 {
+        lp_tag_rsp_o\[21\]
       }
-      552.7 {
-        evict_o\[300\] evict_o\[304\]
+      489.8 {
+        lp_tag_rsp_o\[6\] lp_tag_rsp_o\[7\]
       }
-      554.5 {
-        evict_o\[318\]
+      496.8 {
+        evict_o\[317\] evict_o\[442\]
       }
-      561.2 {
-        evict_o\[275\] evict_o\[285\]
+      498.4 {
+        evict_o\[316\] evict_o\[318\]
       }
-      561.8 {
-        evict_o\[341\]
+      499.5 {
+        prd_req_o\[4\] prd_req_o\[5\] prd_req_o\[6\] prd_req_o\[7\] prd_req_o\[8\] prd_req_o\[9\]
       }
-      563.6 {
-        evict_o\[349\] evict_o\[353\] evict_o\[381\] evict_o\[382\] evict_o\[383\] evict_o\[420\]
-        evict_o\[512\]
+      500.1 {
+        evict_o\[270\] evict_o\[319\] evict_o\[390\] evict_o\[391\]
       }
-      565.1 {
-        evict_o\[475\]
+      501.7 {
+        evict_o\[315\]
       }
-      565.5 {
-        evict_o\[297\] evict_o\[312\] evict_o\[339\] evict_o\[484\] evict_o\[505\]
+      505.1 {
+        evict_o\[272\] evict_o\[276\]
       }
-      567.4 {
-        evict_o\[279\] evict_o\[288\] evict_o\[292\] evict_o\[307\] evict_o\[313\] evict_o\[373\]
-        evict_o\[380\] evict_o\[384\]
+      505.3 {
+        evict_o\[275\]
       }
-      568.9 {
-        evict_o\[457\]
+      506.7 {
+        evict_o\[274\] evict_o\[277\] evict_o\[392\] evict_o\[393\] evict_o\[395\] evict_o\[396\]
+        evict_o\[400\] evict_o\[401\]
       }
-      569.3 {
-        evict_o\[293\] evict_o\[294\] evict_o\[338\] evict_o\[367\] evict_o\[375\] evict_o\[453\]
+      508.4 {
+        evict_o\[394\] evict_o\[397\] evict_o\[398\] evict_o\[399\] evict_o\[449\]
       }
-      570.7 {
-        evict_o\[274\] evict_o\[374\] evict_o\[462\] evict_o\[467\] evict_o\[469\] evict_o\[476\]
-        evict_o\[481\]
+      510.1 {
+        evict_o\[440\] evict_o\[495\] evict_o\[497\]
       }
-      571.2 {
-        evict_o\[258\] evict_o\[303\] evict_o\[306\] evict_o\[332\] evict_o\[342\] evict_o\[343\]
-        evict_o\[348\] evict_o\[351\] evict_o\[352\] evict_o\[355\] evict_o\[356\] evict_o\[357\]
-        evict_o\[372\] evict_o\[376\] evict_o\[377\] evict_o\[378\] evict_o\[421\] evict_o\[499\]
+      511.8 {
+        evict_o\[301\] evict_o\[310\] evict_o\[412\] evict_o\[455\] evict_o\[458\] evict_o\[459\]
       }
-      572.6 {
-        evict_o\[463\] evict_o\[480\] evict_o\[486\]
+      513.6 {
+        evict_o\[271\] evict_o\[288\] evict_o\[290\] evict_o\[299\] evict_o\[305\] evict_o\[308\]
+        evict_o\[409\] evict_o\[410\] evict_o\[415\] evict_o\[454\] evict_o\[457\]
       }
-      573.1 {
-        evict_o\[302\] evict_o\[321\] evict_o\[323\] evict_o\[324\] evict_o\[325\] evict_o\[326\]
-        evict_o\[327\] evict_o\[334\] evict_o\[337\] evict_o\[358\] evict_o\[366\] evict_o\[370\]
-        evict_o\[371\] evict_o\[379\] evict_o\[385\] evict_o\[392\] evict_o\[395\] evict_o\[408\]
-        evict_o\[411\] evict_o\[416\] evict_o\[419\] evict_o\[431\]
+      515.3 {
+        evict_o\[273\] evict_o\[295\] evict_o\[303\] evict_o\[306\] evict_o\[408\] evict_o\[441\]
+        evict_o\[466\] evict_o\[469\] evict_o\[470\] evict_o\[472\] evict_o\[474\] evict_o\[475\]
+        evict_o\[508\] evict_o\[509\]
       }
-      574.0 {
-        evict_o\[277\]
+      517.1 {
+        evict_o\[461\] evict_o\[467\] evict_o\[468\] evict_o\[471\] evict_o\[473\] evict_o\[496\]
+        evict_o\[498\] evict_o\[511\]
       }
-      574.5 {
-        evict_o\[286\] evict_o\[311\] evict_o\[369\] evict_o\[482\]
+      518.8 {
+        evict_o\[406\] evict_o\[416\] evict_o\[419\] evict_o\[506\]
       }
-      575.1 {
-        evict_o\[299\] evict_o\[322\] evict_o\[328\] evict_o\[347\] evict_o\[359\] evict_o\[362\]
-        evict_o\[363\] evict_o\[388\] evict_o\[389\] evict_o\[402\] evict_o\[409\] evict_o\[412\]
-        evict_o\[422\] evict_o\[423\] evict_o\[424\] evict_o\[426\] evict_o\[427\] evict_o\[430\]
-        evict_o\[434\] evict_o\[436\] evict_o\[439\] evict_o\[442\] evict_o\[446\]
+      520.6 {
+        evict_o\[265\] evict_o\[287\] evict_o\[293\] evict_o\[294\] evict_o\[296\] evict_o\[359\]
+        evict_o\[361\] evict_o\[387\] evict_o\[389\] evict_o\[405\] evict_o\[413\] evict_o\[414\]
+        evict_o\[421\] evict_o\[446\] evict_o\[460\] evict_o\[463\] evict_o\[465\] evict_o\[486\]
+        evict_o\[500\] evict_o\[502\] evict_o\[504\] evict_o\[505\]
       }
-      575.9 {
-        evict_o\[340\] evict_o\[350\] evict_o\[454\] evict_o\[455\] evict_o\[456\] evict_o\[459\]
-        evict_o\[465\] evict_o\[468\] evict_o\[490\]
+      520.7 {
+        evict_o\[443\]
       }
-      576.5 {
-        evict_o\[441\]
+      522.4 {
+        evict_o\[264\] evict_o\[286\] evict_o\[297\] evict_o\[314\] evict_o\[333\] evict_o\[358\]
+        evict_o\[402\] evict_o\[407\] evict_o\[436\] evict_o\[438\] evict_o\[439\] evict_o\[444\]
+        evict_o\[464\] evict_o\[483\] evict_o\[485\] evict_o\[492\] evict_o\[499\] evict_o\[503\]
       }
-      577.0 {
-        evict_o\[259\] evict_o\[261\] evict_o\[280\] evict_o\[319\] evict_o\[331\] evict_o\[386\]
-        evict_o\[387\] evict_o\[390\] evict_o\[391\] evict_o\[393\] evict_o\[405\] evict_o\[406\]
-        evict_o\[407\] evict_o\[415\] evict_o\[435\] evict_o\[449\]
+      524.2 {
+        evict_o\[262\] evict_o\[267\] evict_o\[269\] evict_o\[291\] evict_o\[304\] evict_o\[307\]
+        evict_o\[334\] evict_o\[336\] evict_o\[379\] evict_o\[386\] evict_o\[417\] evict_o\[418\]
+        evict_o\[422\] evict_o\[423\] evict_o\[426\] evict_o\[429\] evict_o\[433\] evict_o\[481\]
+        evict_o\[491\] evict_o\[493\] evict_o\[494\] evict_o\[513\]
       }
-      577.8 {
-        evict_o\[276\] evict_o\[284\] evict_o\[287\] evict_o\[354\] evict_o\[458\] evict_o\[472\]
-        evict_o\[473\] evict_o\[477\] evict_o\[478\] evict_o\[479\] evict_o\[501\] evict_o\[506\]
-        evict_o\[507\] evict_o\[510\] evict_o\[511\]
+      525.8 {
+        prd_req_o\[11\]
       }
-      578.4 {
-        evict_o\[305\] evict_o\[396\] evict_o\[397\] evict_o\[401\]
+      526.0 {
+        evict_o\[263\] evict_o\[289\] evict_o\[327\] evict_o\[329\] evict_o\[339\] evict_o\[381\]
+        evict_o\[382\] evict_o\[403\] evict_o\[404\] evict_o\[425\] evict_o\[427\] evict_o\[428\]
+        evict_o\[431\] evict_o\[437\] evict_o\[450\] evict_o\[477\] evict_o\[479\] evict_o\[480\]
+        evict_o\[490\] evict_o\[501\] evict_o\[507\]
       }
-      579.0 {
-        evict_o\[282\] evict_o\[295\] evict_o\[298\]
+      527.8 {
+        evict_o\[266\] evict_o\[268\] evict_o\[282\] evict_o\[285\] evict_o\[292\] evict_o\[298\]
+        evict_o\[309\] evict_o\[328\] evict_o\[338\] evict_o\[340\] evict_o\[341\] evict_o\[344\]
+        evict_o\[346\] evict_o\[371\] evict_o\[380\] evict_o\[384\] evict_o\[420\] evict_o\[430\]
+        evict_o\[434\] evict_o\[456\] evict_o\[462\] evict_o\[476\] evict_o\[478\] evict_o\[482\]
+        evict_o\[488\] evict_o\[489\]
       }
-      579.7 {
-        evict_o\[460\] evict_o\[461\] evict_o\[470\] evict_o\[471\] evict_o\[474\] evict_o\[485\]
-        evict_o\[487\] evict_o\[488\] evict_o\[489\] evict_o\[500\] evict_o\[504\]
+      529.7 {
+        evict_o\[258\] evict_o\[259\] evict_o\[260\] evict_o\[261\] evict_o\[279\] evict_o\[280\]
+        evict_o\[284\] evict_o\[300\] evict_o\[312\] evict_o\[313\] evict_o\[320\] evict_o\[324\]
+        evict_o\[326\] evict_o\[331\] evict_o\[356\] evict_o\[360\] evict_o\[376\] evict_o\[377\]
+        evict_o\[388\] evict_o\[411\] evict_o\[424\] evict_o\[448\]
       }
-      580.3 {
-        evict_o\[269\] evict_o\[418\]
+      531.2 {
+        evict_o\[510\]
       }
-      581.0 {
-        evict_o\[283\]
+      531.5 {
+        evict_o\[281\] evict_o\[283\] evict_o\[321\] evict_o\[347\] evict_o\[348\] evict_o\[349\]
+        evict_o\[351\] evict_o\[352\] evict_o\[363\] evict_o\[366\] evict_o\[372\] evict_o\[378\]
+        evict_o\[385\] evict_o\[447\] evict_o\[451\] evict_o\[452\] evict_o\[453\] evict_o\[484\]
       }
-      581.6 {
-        evict_o\[278\] evict_o\[290\] evict_o\[291\] evict_o\[308\] evict_o\[310\] evict_o\[345\]
-        evict_o\[365\] evict_o\[483\] evict_o\[495\] evict_o\[496\] evict_o\[497\] evict_o\[502\]
-        evict_o\[503\] evict_o\[508\] evict_o\[509\]
+      533.4 {
+        evict_o\[278\] evict_o\[302\] evict_o\[322\] evict_o\[342\] evict_o\[343\] evict_o\[345\]
+        evict_o\[350\] evict_o\[354\] evict_o\[355\] evict_o\[364\] evict_o\[367\] evict_o\[368\]
+        evict_o\[369\] evict_o\[373\] evict_o\[487\]
       }
-      583.6 {
-        evict_o\[281\] evict_o\[296\] evict_o\[440\] evict_o\[452\] evict_o\[491\] evict_o\[492\]
-        evict_o\[493\] evict_o\[513\]
+      535.0 {
+        evict_o\[383\] evict_o\[512\]
       }
-      584.3 {
-        evict_o\[414\]
+      535.2 {
+        evict_o\[311\] evict_o\[323\] evict_o\[325\] evict_o\[330\] evict_o\[332\] evict_o\[335\]
+        evict_o\[353\] evict_o\[365\] evict_o\[370\] evict_o\[374\] evict_o\[375\] evict_o\[435\]
       }
-      585.5 {
-        evict_o\[260\] evict_o\[265\] evict_o\[270\] evict_o\[320\] evict_o\[333\] evict_o\[335\]
-        evict_o\[360\] evict_o\[398\] evict_o\[399\] evict_o\[400\] evict_o\[403\] evict_o\[413\]
-        evict_o\[417\] evict_o\[425\] evict_o\[437\] evict_o\[466\]
+      537.1 {
+        evict_o\[357\] evict_o\[362\] evict_o\[445\]
       }
-      586.7 {
-        evict_o\[464\]
+      540.3 {
+        evict_o\[432\]
       }
-      587.5 {
-        evict_o\[262\] evict_o\[263\] evict_o\[268\] evict_o\[271\] evict_o\[314\] evict_o\[315\]
-        evict_o\[316\] evict_o\[329\] evict_o\[364\] evict_o\[368\] evict_o\[394\] evict_o\[428\]
-        evict_o\[432\] evict_o\[443\] evict_o\[450\] evict_o\[498\]
+      545.5 {
+        evict_o\[337\]
       }
-      589.4 {
-        abort_o\[17\]
-      }
-      589.5 {
-        evict_o\[301\] evict_o\[410\] evict_o\[429\] evict_o\[433\] evict_o\[438\] evict_o\[447\]
-        evict_o\[448\] evict_o\[451\]
-      }
-      590.4 {
-        abort_o\[5\]
-      }
-      590.6 {
-        evict_o\[494\]
-      }
-      591.5 {
-        abort_o\[23\] evict_o\[264\] evict_o\[266\] evict_o\[272\] evict_o\[317\] evict_o\[336\]
-        evict_o\[346\] evict_o\[361\] evict_o\[404\] evict_o\[444\] evict_o\[445\]
-      }
-      592.5 {
-        abort_o\[11\]
-      }
-      592.9 {
-        abort_o\[16\]
-      }
-      593.3 {
-        abort_o\[4\]
-      }
-      593.5 {
-        evict_o\[267\] evict_o\[273\] evict_o\[330\] evict_o\[344\]
-      }
-      617.5 {
+      587.8 {
         pf_probe_ready_o
       }
-      631.4 {
-        evict_o\[528\]
+      594.8 {
+        prd_req_o\[16\] prd_req_o\[17\] prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\]
+        prd_req_o\[21\] prd_req_o\[22\]
       }
-      632.6 {
-        sig_s_req_o\[1\]
-      }
-      636.7 {
-        evict_o\[530\] evict_o\[531\] evict_o\[532\] evict_o\[533\] evict_o\[534\]
-      }
-      637.1 {
-        sig_s_req_o\[41\]
-      }
-      642.1 {
-        evict_o\[529\]
-      }
-      651.4 {
-        sig_s_req_o\[39\]
-      }
-      660.8 {
-        sig_s_req_o\[26\]
-      }
-      663.9 {
+      595.5 {
         sig_s_req_o\[2\]
       }
-      665.4 {
-        sig_s_req_o\[21\] sig_s_req_o\[31\]
+      596.4 {
+        inst_done_o\[12\]
       }
-      670.1 {
-        sig_s_req_o\[37\]
+      598.3 {
+        prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\]
       }
-      670.4 {
-        evict_o\[518\] evict_o\[519\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
+      605.9 {
+        sig_s_req_o\[1\]
       }
-      674.7 {
-        sig_s_req_o\[8\] sig_s_req_o\[17\] sig_s_req_o\[40\]
+      615.9 {
+        sig_s_req_o\[26\] sig_s_req_o\[31\]
       }
-      675.9 {
-        scrub_ready_o
+      617.1 {
+        sig_s_req_o\[41\]
       }
-      677.9 {
+      618.0 {
+        evict_o\[530\] evict_o\[532\]
+      }
+      623.5 {
+        sig_s_req_o\[39\]
+      }
+      623.6 {
+        evict_o\[528\] evict_o\[531\] evict_o\[533\]
+      }
+      624.6 {
+        prd_req_o\[12\]
+      }
+      629.4 {
+        evict_o\[529\]
+      }
+      630.3 {
+        sig_s_req_o\[23\]
+      }
+      634.7 {
         sig_s_req_o\[3\]
       }
-      683.9 {
-        sig_s_req_o\[14\] sig_s_req_o\[23\] sig_s_req_o\[33\]
+      635.2 {
+        evict_o\[534\]
       }
-      685.6 {
-        sig_s_req_o\[42\]
+      639.8 {
+        sig_s_req_o\[8\] sig_s_req_o\[27\]
       }
-      688.4 {
-        sig_s_req_o\[28\]
-      }
-      695.1 {
-        inst_done_o\[0\]
-      }
-      697.4 {
-        sig_s_req_o\[36\]
-      }
-      697.8 {
-        sig_s_req_o\[5\]
-      }
-      701.9 {
-        sig_s_req_o\[30\]
-      }
-      708.0 {
-        snp_check_o\[9\]
-      }
-      708.1 {
-        inst_done_o\[9\]
-      }
-      709.2 {
-        sig_s_req_o\[6\]
-      }
-      710.8 {
-        sig_s_req_o\[11\] sig_s_req_o\[24\] sig_s_req_o\[38\]
-      }
-      714.9 {
-        snp_check_o\[8\]
-      }
-      715.3 {
-        sig_s_req_o\[12\] sig_s_req_o\[25\]
-      }
-      719.7 {
-        sig_s_req_o\[10\] sig_s_req_o\[15\] sig_s_req_o\[29\]
-      }
-      721.8 {
-        inst_done_o\[6\]
-      }
-      724.0 {
-        sig_s_req_o\[27\]
-      }
-      728.4 {
-        sig_s_req_o\[7\] sig_s_req_o\[32\] sig_s_req_o\[34\]
-      }
-      728.8 {
-        inst_done_o\[10\]
-      }
-      732.7 {
-        sig_s_req_o\[16\]
-      }
-      735.9 {
+      641.2 {
         inst_rd_o\[6\]
       }
-      745.6 {
-        sig_s_req_o\[9\] sig_s_req_o\[20\] sig_s_req_o\[22\] sig_s_req_o\[35\]
+      644.5 {
+        sig_s_req_o\[40\]
       }
-      758.6 {
-        evict_next_o\[1\] evict_next_o\[5\]
+      647.3 {
+        evict_o\[520\] inst_done_o\[11\]
       }
-      762.5 {
+      649.0 {
+        prd_req_o\[23\]
+      }
+      649.2 {
+        sig_s_req_o\[16\]
+      }
+      653.8 {
+        sig_s_req_o\[17\] sig_s_req_o\[28\] sig_s_req_o\[35\]
+      }
+      658.5 {
+        sig_s_req_o\[11\] sig_s_req_o\[14\] sig_s_req_o\[24\] sig_s_req_o\[30\] sig_s_req_o\[32\]
+        sig_s_req_o\[33\] sig_s_req_o\[34\] sig_s_req_o\[36\]
+      }
+      667.7 {
+        sig_s_req_o\[7\] sig_s_req_o\[21\] sig_s_req_o\[37\]
+      }
+      672.2 {
+        sig_s_req_o\[10\] sig_s_req_o\[12\] sig_s_req_o\[20\]
+      }
+      676.7 {
+        scrub_ready_o
+      }
+      676.8 {
+        sig_s_req_o\[15\]
+      }
+      678.1 {
+        sig_s_req_o\[5\]
+      }
+      679.5 {
+        evict_o\[519\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
+      }
+      680.5 {
         sig_s_req_o\[4\]
       }
-      766.0 {
-        evict_next_o\[31\]
+      681.3 {
+        sig_s_req_o\[29\]
       }
-      769.3 {
-        evict_next_o\[6\]
+      682.9 {
+        sig_s_req_o\[25\]
       }
-      770.8 {
-        sig_s_req_o\[19\]
-      }
-      771.4 {
-        evict_next_o\[41\]
-      }
-      774.1 {
-        inst_done_o\[2\]
-      }
-      779.1 {
-        sig_s_req_o\[13\]
-      }
-      787.2 {
-        evict_next_o\[38\] evict_next_o\[40\]
-      }
-      787.3 {
-        sig_s_req_o\[18\]
-      }
-      794.2 {
+      685.8 {
         sig_s_req_o\[0\]
       }
-      796.6 {
+      686.3 {
+        inst_done_o\[0\] inst_done_o\[1\]
+      }
+      692.8 {
+        sig_s_req_o\[6\]
+      }
+      694.8 {
+        sig_s_req_o\[13\]
+      }
+      699.2 {
+        sig_s_req_o\[19\]
+      }
+      703.6 {
+        sig_s_req_o\[38\]
+      }
+      705.3 {
+        sig_s_req_o\[9\]
+      }
+      708.0 {
+        sig_s_req_o\[18\]
+      }
+      712.4 {
+        sig_s_req_o\[22\]
+      }
+      715.1 {
+        evict_o\[518\]
+      }
+      717.3 {
+        sig_s_req_o\[42\]
+      }
+      724.5 {
         ev_o\[343\]
       }
-      797.6 {
-        evict_next_o\[13\]
+      746.5 {
+        inst_done_o\[2\]
       }
-      802.8 {
-        evict_next_o\[8\] evict_next_o\[18\] evict_next_o\[22\]
-      }
-      818.1 {
-        evict_next_o\[30\]
-      }
-      823.1 {
-        evict_next_o\[4\] evict_next_o\[7\] evict_next_o\[10\] evict_next_o\[19\] evict_next_o\[24\]
-        evict_next_o\[26\] evict_next_o\[27\] evict_next_o\[35\]
-      }
-      825.8 {
-        inst_done_o\[1\]
-      }
-      827.0 {
-        ev_o\[350\]
-      }
-      828.2 {
-        evict_next_o\[32\]
-      }
-      838.1 {
-        evict_next_o\[14\] evict_next_o\[16\]
-      }
-      841.4 {
-        inst_ready_o
-      }
-      847.2 {
-        drain_ready_o
-      }
-      852.8 {
-        evict_next_o\[17\]
-      }
-      853.1 {
+      756.1 {
         own_probe_ready_o
       }
-      857.7 {
-        evict_next_o\[20\] evict_next_o\[25\] evict_next_o\[29\]
+      760.8 {
+        drain_ready_o
       }
-      860.2 {
-        evict_next_o\[0\]
+      766.6 {
+        inst_ready_o
       }
-      862.5 {
-        evict_next_o\[28\] evict_next_o\[33\] evict_next_o\[34\] evict_next_o\[37\]
-        evict_next_o\[39\]
+      787.5 {
+        ev_o\[350\]
       }
-      867.3 {
-        evict_next_o\[15\]
+      812.7 {
+        abort_o\[5\]
       }
-      868.2 {
-        snp_done_o\[486\]
+      813.4 {
+        abort_o\[17\]
       }
-      876.8 {
-        evict_next_o\[3\] evict_next_o\[9\]
+      815.9 {
+        abort_o\[11\]
       }
-      879.3 {
-        snp_done_o\[8\] snp_done_o\[9\] snp_done_o\[10\] snp_done_o\[12\] snp_done_o\[13\]
-        snp_done_o\[14\] snp_done_o\[15\] snp_done_o\[25\] snp_done_o\[31\] snp_done_o\[32\]
-        snp_done_o\[33\] snp_done_o\[34\] snp_done_o\[35\] snp_done_o\[36\] snp_done_o\[37\]
-        snp_done_o\[38\] snp_done_o\[39\] snp_done_o\[48\] snp_done_o\[50\] snp_done_o\[51\]
-        snp_done_o\[53\] snp_done_o\[54\] snp_done_o\[55\] snp_done_o\[73\] snp_done_o\[75\]
-        snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\] snp_done_o\[82\]
-        snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\] snp_done_o\[87\]
-        snp_done_o\[129\] snp_done_o\[133\] snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[139\]
-        snp_done_o\[140\] snp_done_o\[142\] snp_done_o\[152\] snp_done_o\[153\] snp_done_o\[155\]
-        snp_done_o\[156\] snp_done_o\[157\] snp_done_o\[168\] snp_done_o\[169\] snp_done_o\[170\]
-        snp_done_o\[171\] snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[175\]
-        snp_done_o\[176\] snp_done_o\[177\] snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\]
-        snp_done_o\[181\] snp_done_o\[182\] snp_done_o\[183\] snp_done_o\[184\] snp_done_o\[186\]
-        snp_done_o\[189\] snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[200\] snp_done_o\[201\]
-        snp_done_o\[202\] snp_done_o\[203\] snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\]
-        snp_done_o\[207\] snp_done_o\[208\] snp_done_o\[209\] snp_done_o\[210\] snp_done_o\[211\]
-        snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\] snp_done_o\[215\] snp_done_o\[216\]
-        snp_done_o\[218\] snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[224\] snp_done_o\[225\]
-        snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\]
-        snp_done_o\[231\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[243\]
-        snp_done_o\[244\] snp_done_o\[245\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[248\]
-        snp_done_o\[249\] snp_done_o\[250\] snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[253\]
-        snp_done_o\[254\] snp_done_o\[255\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[266\]
-        snp_done_o\[267\] snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[271\]
-        snp_done_o\[281\] snp_done_o\[287\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\]
-        snp_done_o\[291\] snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\]
-        snp_done_o\[304\] snp_done_o\[306\] snp_done_o\[307\] snp_done_o\[309\] snp_done_o\[310\]
-        snp_done_o\[311\] snp_done_o\[329\] snp_done_o\[331\] snp_done_o\[334\] snp_done_o\[336\]
-        snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\] snp_done_o\[341\]
-        snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[385\] snp_done_o\[389\] snp_done_o\[390\]
-        snp_done_o\[391\] snp_done_o\[395\] snp_done_o\[396\] snp_done_o\[409\] snp_done_o\[411\]
-        snp_done_o\[412\] snp_done_o\[424\] snp_done_o\[425\] snp_done_o\[426\] snp_done_o\[427\]
-        snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[431\] snp_done_o\[432\] snp_done_o\[433\]
-        snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\] snp_done_o\[437\] snp_done_o\[439\]
-        snp_done_o\[440\] snp_done_o\[442\] snp_done_o\[445\] snp_done_o\[446\] snp_done_o\[447\]
-        snp_done_o\[456\] snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\]
-        snp_done_o\[461\] snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[466\]
-        snp_done_o\[467\] snp_done_o\[468\] snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[471\]
-        snp_done_o\[472\] snp_done_o\[474\] snp_done_o\[478\] snp_done_o\[480\] snp_done_o\[481\]
-        snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[496\]
-        snp_done_o\[497\] snp_done_o\[498\] snp_done_o\[499\] snp_done_o\[500\] snp_done_o\[501\]
-        snp_done_o\[502\] snp_done_o\[503\] snp_done_o\[504\] snp_done_o\[505\] snp_done_o\[506\]
-        snp_done_o\[507\] snp_done_o\[508\] snp_done_o\[509\] snp_done_o\[510\] snp_done_o\[511\]
+      818.2 {
+        abort_o\[23\]
       }
-      882.8 {
-        evict_next_o\[42\]
+      819.2 {
+        abort_o\[4\]
       }
-      895.5 {
-        evict_next_o\[36\]
+      819.8 {
+        abort_o\[16\]
       }
-      900.1 {
-        evict_next_o\[12\]
+      848.7 {
+        inst_done_o\[6\]
       }
-      901.4 {
-        snp_done_o\[408\] snp_done_o\[438\] snp_done_o\[465\] snp_done_o\[487\]
-      }
-      902.4 {
-        evict_next_o\[2\]
-      }
-      904.7 {
-        evict_next_o\[11\]
-      }
-      909.3 {
-        evict_next_o\[23\]
-      }
-      912.1 {
-        snp_ready_o
-      }
-      918.7 {
+      859.4 {
         inst_done_o\[8\]
       }
-      922.9 {
-        evict_next_o\[21\]
+      893.2 {
+        inst_done_o\[9\]
       }
-      923.5 {
+      899.3 {
+        snp_done_o\[30\] snp_done_o\[96\] snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[99\]
+        snp_done_o\[100\] snp_done_o\[101\] snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[104\]
+        snp_done_o\[105\] snp_done_o\[106\] snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[109\]
+        snp_done_o\[110\] snp_done_o\[111\] snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\]
+        snp_done_o\[115\] snp_done_o\[116\] snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\]
+        snp_done_o\[130\] snp_done_o\[141\] snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\]
+        snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\]
+        snp_done_o\[160\] snp_done_o\[161\] snp_done_o\[162\] snp_done_o\[163\] snp_done_o\[164\]
+        snp_done_o\[165\] snp_done_o\[166\] snp_done_o\[167\] snp_done_o\[168\] snp_done_o\[170\]
+        snp_done_o\[171\] snp_done_o\[172\] snp_done_o\[174\] snp_done_o\[176\] snp_done_o\[177\]
+        snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\] snp_done_o\[183\]
+        snp_done_o\[185\] snp_done_o\[186\] snp_done_o\[187\] snp_done_o\[188\] snp_done_o\[189\]
+        snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[192\] snp_done_o\[193\] snp_done_o\[194\]
+        snp_done_o\[195\] snp_done_o\[196\] snp_done_o\[197\] snp_done_o\[198\] snp_done_o\[199\]
+        snp_done_o\[200\] snp_done_o\[201\] snp_done_o\[202\] snp_done_o\[203\] snp_done_o\[204\]
+        snp_done_o\[205\] snp_done_o\[206\] snp_done_o\[207\] snp_done_o\[208\] snp_done_o\[209\]
+        snp_done_o\[210\] snp_done_o\[211\] snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\]
+        snp_done_o\[215\] snp_done_o\[216\] snp_done_o\[217\] snp_done_o\[218\] snp_done_o\[219\]
+        snp_done_o\[220\] snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[223\] snp_done_o\[224\]
+        snp_done_o\[225\] snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\]
+        snp_done_o\[230\] snp_done_o\[231\] snp_done_o\[232\] snp_done_o\[233\] snp_done_o\[234\]
+        snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\] snp_done_o\[238\] snp_done_o\[239\]
+        snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[243\] snp_done_o\[244\]
+        snp_done_o\[245\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[248\] snp_done_o\[249\]
+        snp_done_o\[250\] snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[254\] snp_done_o\[255\]
+      }
+      905.1 {
+        inst_done_o\[10\]
+      }
+      905.4 {
+        snp_done_o\[286\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\] snp_done_o\[355\]
+        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[360\]
+        snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\] snp_done_o\[365\]
+        snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[369\] snp_done_o\[370\]
+        snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\] snp_done_o\[374\] snp_done_o\[375\]
+        snp_done_o\[386\] snp_done_o\[387\] snp_done_o\[397\] snp_done_o\[400\] snp_done_o\[401\]
+        snp_done_o\[402\] snp_done_o\[403\] snp_done_o\[404\] snp_done_o\[405\] snp_done_o\[406\]
+        snp_done_o\[407\] snp_done_o\[416\] snp_done_o\[417\] snp_done_o\[418\] snp_done_o\[419\]
+        snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\] snp_done_o\[423\] snp_done_o\[424\]
+        snp_done_o\[426\] snp_done_o\[427\] snp_done_o\[428\] snp_done_o\[432\] snp_done_o\[433\]
+        snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\] snp_done_o\[437\] snp_done_o\[439\]
+        snp_done_o\[441\] snp_done_o\[442\] snp_done_o\[443\] snp_done_o\[444\] snp_done_o\[445\]
+        snp_done_o\[446\] snp_done_o\[447\] snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\]
+        snp_done_o\[452\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\] snp_done_o\[456\]
+        snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\] snp_done_o\[461\] snp_done_o\[462\]
+        snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\] snp_done_o\[466\] snp_done_o\[467\]
+        snp_done_o\[468\] snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[471\] snp_done_o\[472\]
+        snp_done_o\[473\] snp_done_o\[474\] snp_done_o\[475\] snp_done_o\[476\] snp_done_o\[477\]
+        snp_done_o\[478\] snp_done_o\[479\] snp_done_o\[480\] snp_done_o\[481\] snp_done_o\[482\]
+        snp_done_o\[483\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[486\] snp_done_o\[487\]
+        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
+        snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\] snp_done_o\[496\] snp_done_o\[497\]
+        snp_done_o\[498\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[503\] snp_done_o\[504\]
+        snp_done_o\[505\] snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[508\] snp_done_o\[510\]
+        snp_done_o\[511\]
+      }
+      917.3 {
+        inst_done_o\[7\]
+      }
+      918.9 {
+        snp_done_o\[451\]
+      }
+      923.8 {
         cap_sibling_o
       }
-      949.2 {
-        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
-        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[16\] snp_done_o\[17\]
-        snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[21\] snp_done_o\[22\] snp_done_o\[23\]
-        snp_done_o\[24\] snp_done_o\[26\] snp_done_o\[27\] snp_done_o\[28\] snp_done_o\[29\]
-        snp_done_o\[30\] snp_done_o\[40\] snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\]
-        snp_done_o\[44\] snp_done_o\[45\] snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[49\]
-        snp_done_o\[52\] snp_done_o\[56\] snp_done_o\[57\] snp_done_o\[58\] snp_done_o\[60\]
-        snp_done_o\[61\] snp_done_o\[62\] snp_done_o\[63\] snp_done_o\[64\] snp_done_o\[65\]
-        snp_done_o\[66\] snp_done_o\[67\] snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\]
-        snp_done_o\[71\] snp_done_o\[72\] snp_done_o\[74\] snp_done_o\[76\] snp_done_o\[77\]
-        snp_done_o\[88\] snp_done_o\[89\] snp_done_o\[90\] snp_done_o\[91\] snp_done_o\[92\]
-        snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\] snp_done_o\[96\] snp_done_o\[97\]
-        snp_done_o\[98\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\] snp_done_o\[102\]
-        snp_done_o\[103\] snp_done_o\[104\] snp_done_o\[105\] snp_done_o\[106\] snp_done_o\[107\]
-        snp_done_o\[108\] snp_done_o\[109\] snp_done_o\[110\] snp_done_o\[111\] snp_done_o\[112\]
-        snp_done_o\[113\] snp_done_o\[114\] snp_done_o\[115\] snp_done_o\[116\] snp_done_o\[117\]
-        snp_done_o\[118\] snp_done_o\[119\] snp_done_o\[120\] snp_done_o\[121\] snp_done_o\[122\]
+      923.9 {
+        snp_ready_o
+      }
+      924.2 {
+        snp_done_o\[182\] snp_done_o\[253\]
+      }
+      930.6 {
+        snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\] snp_done_o\[5\]
+        snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\] snp_done_o\[10\]
+        snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\] snp_done_o\[15\]
+        snp_done_o\[16\] snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\]
+        snp_done_o\[21\] snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[24\] snp_done_o\[25\]
+        snp_done_o\[26\] snp_done_o\[27\] snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[31\]
+        snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\] snp_done_o\[35\] snp_done_o\[36\]
+        snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\] snp_done_o\[40\] snp_done_o\[41\]
+        snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\] snp_done_o\[45\] snp_done_o\[46\]
+        snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\] snp_done_o\[50\] snp_done_o\[51\]
+        snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\] snp_done_o\[55\] snp_done_o\[56\]
+        snp_done_o\[57\] snp_done_o\[58\] snp_done_o\[60\] snp_done_o\[61\] snp_done_o\[62\]
+        snp_done_o\[63\] snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\] snp_done_o\[67\]
+        snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\] snp_done_o\[72\]
+        snp_done_o\[73\] snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\] snp_done_o\[77\]
+        snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\] snp_done_o\[82\]
+        snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[87\] snp_done_o\[88\]
+        snp_done_o\[89\] snp_done_o\[90\] snp_done_o\[91\] snp_done_o\[92\] snp_done_o\[93\]
+        snp_done_o\[94\] snp_done_o\[95\] snp_done_o\[120\] snp_done_o\[121\] snp_done_o\[122\]
         snp_done_o\[123\] snp_done_o\[124\] snp_done_o\[125\] snp_done_o\[126\] snp_done_o\[127\]
-        snp_done_o\[128\] snp_done_o\[130\] snp_done_o\[131\] snp_done_o\[132\] snp_done_o\[144\]
-        snp_done_o\[145\] snp_done_o\[146\] snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\]
-        snp_done_o\[150\] snp_done_o\[151\] snp_done_o\[160\] snp_done_o\[161\] snp_done_o\[162\]
-        snp_done_o\[163\] snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\] snp_done_o\[167\]
-        snp_done_o\[192\] snp_done_o\[193\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[196\]
-        snp_done_o\[197\] snp_done_o\[198\] snp_done_o\[199\] snp_done_o\[232\] snp_done_o\[233\]
-        snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\] snp_done_o\[238\]
-        snp_done_o\[239\]
+        snp_done_o\[128\] snp_done_o\[129\] snp_done_o\[131\] snp_done_o\[132\] snp_done_o\[133\]
+        snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\] snp_done_o\[137\] snp_done_o\[138\]
+        snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[142\] snp_done_o\[143\] snp_done_o\[152\]
+        snp_done_o\[153\] snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\] snp_done_o\[157\]
+        snp_done_o\[158\] snp_done_o\[159\] snp_done_o\[169\] snp_done_o\[173\] snp_done_o\[175\]
+        snp_done_o\[184\] snp_done_o\[438\] snp_done_o\[457\] snp_done_o\[499\] snp_done_o\[500\]
+        snp_done_o\[509\]
       }
-      955.5 {
-        snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[260\]
-        snp_done_o\[261\] snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[272\] snp_done_o\[273\]
-        snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[277\] snp_done_o\[278\] snp_done_o\[279\]
-        snp_done_o\[280\] snp_done_o\[282\] snp_done_o\[283\] snp_done_o\[284\] snp_done_o\[285\]
-        snp_done_o\[286\] snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\]
-        snp_done_o\[301\] snp_done_o\[302\] snp_done_o\[303\] snp_done_o\[305\] snp_done_o\[308\]
-        snp_done_o\[312\] snp_done_o\[313\] snp_done_o\[314\] snp_done_o\[316\] snp_done_o\[317\]
-        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[320\] snp_done_o\[321\] snp_done_o\[322\]
-        snp_done_o\[323\] snp_done_o\[324\] snp_done_o\[325\] snp_done_o\[326\] snp_done_o\[327\]
-        snp_done_o\[328\] snp_done_o\[330\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[344\]
-        snp_done_o\[345\] snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\]
-        snp_done_o\[350\] snp_done_o\[351\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\]
-        snp_done_o\[355\] snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\]
-        snp_done_o\[360\] snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\]
-        snp_done_o\[365\] snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[369\]
-        snp_done_o\[370\] snp_done_o\[371\] snp_done_o\[373\] snp_done_o\[374\] snp_done_o\[375\]
+      935.9 {
+        snp_check_o\[8\]
+      }
+      937.2 {
+        snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[260\] snp_done_o\[261\]
+        snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[266\]
+        snp_done_o\[267\] snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[271\]
+        snp_done_o\[272\] snp_done_o\[273\] snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[277\]
+        snp_done_o\[278\] snp_done_o\[279\] snp_done_o\[280\] snp_done_o\[281\] snp_done_o\[282\]
+        snp_done_o\[283\] snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[287\] snp_done_o\[288\]
+        snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\] snp_done_o\[292\] snp_done_o\[293\]
+        snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\] snp_done_o\[297\] snp_done_o\[298\]
+        snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\] snp_done_o\[302\] snp_done_o\[303\]
+        snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\] snp_done_o\[308\]
+        snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[312\] snp_done_o\[313\]
+        snp_done_o\[314\] snp_done_o\[316\] snp_done_o\[317\] snp_done_o\[318\] snp_done_o\[319\]
+        snp_done_o\[320\] snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\] snp_done_o\[324\]
+        snp_done_o\[325\] snp_done_o\[326\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\]
+        snp_done_o\[330\] snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\]
+        snp_done_o\[335\] snp_done_o\[336\] snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\]
+        snp_done_o\[341\] snp_done_o\[343\] snp_done_o\[344\] snp_done_o\[345\] snp_done_o\[346\]
+        snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[350\] snp_done_o\[351\]
         snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\] snp_done_o\[379\] snp_done_o\[380\]
-        snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[384\] snp_done_o\[386\]
-        snp_done_o\[387\] snp_done_o\[388\] snp_done_o\[400\] snp_done_o\[401\] snp_done_o\[402\]
-        snp_done_o\[404\] snp_done_o\[405\] snp_done_o\[406\] snp_done_o\[407\] snp_done_o\[416\]
-        snp_done_o\[417\] snp_done_o\[418\] snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\]
-        snp_done_o\[422\] snp_done_o\[423\] snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\]
-        snp_done_o\[451\] snp_done_o\[452\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\]
-        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
-        snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\]
+        snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[384\] snp_done_o\[385\]
+        snp_done_o\[388\] snp_done_o\[389\] snp_done_o\[390\] snp_done_o\[391\] snp_done_o\[392\]
+        snp_done_o\[393\] snp_done_o\[394\] snp_done_o\[395\] snp_done_o\[396\] snp_done_o\[398\]
+        snp_done_o\[399\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[411\] snp_done_o\[412\]
+        snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[425\] snp_done_o\[429\] snp_done_o\[431\]
+        snp_done_o\[440\]
       }
-      982.3 {
-        clean_o\[287\] clean_o\[290\] clean_o\[291\] clean_o\[292\] clean_o\[293\] clean_o\[295\]
-        clean_o\[304\] clean_o\[310\] clean_o\[311\] clean_o\[329\] clean_o\[336\] clean_o\[340\]
-        clean_o\[341\] clean_o\[424\] clean_o\[425\] clean_o\[428\] clean_o\[432\] clean_o\[434\]
-        clean_o\[437\] clean_o\[482\] clean_o\[497\] clean_o\[503\] clean_o\[510\]
+      964.3 {
+        snp_done_o\[0\] snp_done_o\[59\] snp_done_o\[256\] snp_done_o\[276\] snp_done_o\[315\]
       }
-      987.2 {
-        ev_o\[84\]
+      968.8 {
+        snp_check_o\[9\]
       }
-      988.3 {
-        clean_o\[8\] clean_o\[9\] clean_o\[10\] clean_o\[12\] clean_o\[13\] clean_o\[14\]
-        clean_o\[15\] clean_o\[25\] clean_o\[31\] clean_o\[32\] clean_o\[33\] clean_o\[34\]
-        clean_o\[35\] clean_o\[36\] clean_o\[37\] clean_o\[38\] clean_o\[39\] clean_o\[48\]
-        clean_o\[50\] clean_o\[51\] clean_o\[53\] clean_o\[54\] clean_o\[55\] clean_o\[73\]
-        clean_o\[75\] clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\] clean_o\[82\]
-        clean_o\[83\] clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\] clean_o\[129\]
-        clean_o\[133\] clean_o\[134\] clean_o\[135\] clean_o\[139\] clean_o\[140\] clean_o\[142\]
-        clean_o\[152\] clean_o\[153\] clean_o\[155\] clean_o\[156\] clean_o\[157\] clean_o\[168\]
-        clean_o\[169\] clean_o\[170\] clean_o\[171\] clean_o\[172\] clean_o\[173\] clean_o\[174\]
-        clean_o\[175\] clean_o\[176\] clean_o\[177\] clean_o\[178\] clean_o\[179\] clean_o\[180\]
-        clean_o\[181\] clean_o\[182\] clean_o\[183\] clean_o\[184\] clean_o\[186\] clean_o\[189\]
-        clean_o\[190\] clean_o\[191\] clean_o\[200\] clean_o\[201\] clean_o\[202\] clean_o\[203\]
-        clean_o\[204\] clean_o\[205\] clean_o\[206\] clean_o\[207\] clean_o\[208\] clean_o\[209\]
-        clean_o\[210\] clean_o\[211\] clean_o\[212\] clean_o\[213\] clean_o\[214\] clean_o\[215\]
-        clean_o\[216\] clean_o\[218\] clean_o\[221\] clean_o\[222\] clean_o\[224\] clean_o\[225\]
-        clean_o\[226\] clean_o\[227\] clean_o\[228\] clean_o\[229\] clean_o\[230\] clean_o\[231\]
-        clean_o\[240\] clean_o\[241\] clean_o\[242\] clean_o\[243\] clean_o\[244\] clean_o\[245\]
-        clean_o\[246\] clean_o\[247\] clean_o\[248\] clean_o\[249\] clean_o\[250\] clean_o\[251\]
-        clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
+      993.0 {
+        snp_done_o\[430\]
       }
-      992.5 {
-        clean_o\[267\] clean_o\[281\] clean_o\[288\] clean_o\[306\] clean_o\[307\] clean_o\[309\]
-        clean_o\[337\] clean_o\[339\] clean_o\[342\] clean_o\[385\] clean_o\[389\] clean_o\[390\]
-        clean_o\[391\] clean_o\[395\] clean_o\[396\] clean_o\[409\] clean_o\[412\] clean_o\[429\]
-        clean_o\[433\] clean_o\[439\] clean_o\[440\] clean_o\[442\] clean_o\[447\] clean_o\[458\]
-        clean_o\[459\] clean_o\[460\] clean_o\[461\] clean_o\[463\] clean_o\[467\] clean_o\[469\]
-        clean_o\[470\] clean_o\[472\] clean_o\[474\] clean_o\[478\] clean_o\[480\] clean_o\[483\]
-        clean_o\[484\] clean_o\[486\] clean_o\[498\] clean_o\[500\] clean_o\[501\] clean_o\[504\]
-        clean_o\[506\] clean_o\[507\] clean_o\[508\] clean_o\[509\] clean_o\[511\]
-      }
-      993.9 {
-        inst_done_o\[11\]
-      }
-      1002.5 {
-        clean_o\[264\] clean_o\[265\] clean_o\[266\] clean_o\[268\] clean_o\[269\] clean_o\[270\]
-        clean_o\[271\] clean_o\[289\] clean_o\[294\] clean_o\[331\] clean_o\[334\] clean_o\[338\]
-        clean_o\[343\] clean_o\[411\] clean_o\[426\] clean_o\[427\] clean_o\[431\] clean_o\[435\]
-        clean_o\[436\] clean_o\[445\] clean_o\[446\] clean_o\[456\] clean_o\[457\] clean_o\[464\]
-        clean_o\[466\] clean_o\[468\] clean_o\[471\] clean_o\[481\] clean_o\[485\] clean_o\[496\]
-        clean_o\[499\] clean_o\[502\] clean_o\[505\]
-      }
-      1012.5 {
-        clean_o\[462\]
-      }
-      1016.9 {
-        snp_done_o\[11\] snp_done_o\[136\] snp_done_o\[137\] snp_done_o\[138\] snp_done_o\[141\]
-        snp_done_o\[143\] snp_done_o\[154\] snp_done_o\[158\] snp_done_o\[159\] snp_done_o\[185\]
-        snp_done_o\[187\] snp_done_o\[188\] snp_done_o\[217\] snp_done_o\[219\] snp_done_o\[220\]
-        snp_done_o\[223\] snp_done_o\[392\] snp_done_o\[393\] snp_done_o\[394\] snp_done_o\[397\]
-        snp_done_o\[398\] snp_done_o\[399\] snp_done_o\[410\] snp_done_o\[413\] snp_done_o\[414\]
-        snp_done_o\[441\] snp_done_o\[443\] snp_done_o\[444\] snp_done_o\[473\] snp_done_o\[475\]
-        snp_done_o\[476\] snp_done_o\[477\] snp_done_o\[479\]
-      }
-      1023.3 {
-        clean_o\[465\] clean_o\[487\]
-      }
-      1031.7 {
-        snp_done_o\[20\] snp_done_o\[59\] snp_done_o\[276\] snp_done_o\[296\] snp_done_o\[315\]
-        snp_done_o\[372\] snp_done_o\[403\]
-      }
-      1033.5 {
-        clean_o\[408\] clean_o\[438\]
-      }
-      1036.5 {
+      998.0 {
         probe_rsp_o\[4\]
       }
-      1039.3 {
-        snp_done_o\[335\] snp_done_o\[415\] snp_done_o\[430\]
-      }
-      1045.7 {
-        probe_rsp_o\[13\]
-      }
-      1066.6 {
-        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
-        clean_o\[7\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\] clean_o\[21\]
-        clean_o\[22\] clean_o\[23\] clean_o\[24\] clean_o\[26\] clean_o\[27\] clean_o\[28\]
-        clean_o\[29\] clean_o\[30\] clean_o\[40\] clean_o\[41\] clean_o\[42\] clean_o\[43\]
-        clean_o\[44\] clean_o\[45\] clean_o\[46\] clean_o\[47\] clean_o\[49\] clean_o\[52\]
-        clean_o\[56\] clean_o\[57\] clean_o\[58\] clean_o\[60\] clean_o\[61\] clean_o\[62\]
-        clean_o\[63\] clean_o\[64\] clean_o\[65\] clean_o\[66\] clean_o\[67\] clean_o\[68\]
-        clean_o\[69\] clean_o\[70\] clean_o\[71\] clean_o\[72\] clean_o\[74\] clean_o\[76\]
-        clean_o\[77\] clean_o\[88\] clean_o\[89\] clean_o\[90\] clean_o\[91\] clean_o\[92\]
-        clean_o\[93\] clean_o\[94\] clean_o\[95\] clean_o\[96\] clean_o\[97\] clean_o\[98\]
-        clean_o\[99\] clean_o\[100\] clean_o\[101\] clean_o\[102\] clean_o\[103\] clean_o\[104\]
-        clean_o\[105\] clean_o\[106\] clean_o\[107\] clean_o\[108\] clean_o\[109\] clean_o\[110\]
-        clean_o\[111\] clean_o\[112\] clean_o\[113\] clean_o\[114\] clean_o\[115\] clean_o\[116\]
-        clean_o\[117\] clean_o\[118\] clean_o\[119\] clean_o\[120\] clean_o\[121\] clean_o\[122\]
-        clean_o\[123\] clean_o\[124\] clean_o\[125\] clean_o\[126\] clean_o\[127\] clean_o\[128\]
-        clean_o\[130\] clean_o\[131\] clean_o\[132\] clean_o\[144\] clean_o\[145\] clean_o\[146\]
+      1008.7 {
+        clean_o\[30\] clean_o\[96\] clean_o\[97\] clean_o\[98\] clean_o\[99\] clean_o\[100\]
+        clean_o\[101\] clean_o\[102\] clean_o\[103\] clean_o\[104\] clean_o\[105\] clean_o\[106\]
+        clean_o\[107\] clean_o\[108\] clean_o\[109\] clean_o\[110\] clean_o\[111\] clean_o\[112\]
+        clean_o\[113\] clean_o\[114\] clean_o\[115\] clean_o\[116\] clean_o\[117\] clean_o\[118\]
+        clean_o\[119\] clean_o\[130\] clean_o\[141\] clean_o\[144\] clean_o\[145\] clean_o\[146\]
         clean_o\[147\] clean_o\[148\] clean_o\[149\] clean_o\[150\] clean_o\[151\] clean_o\[160\]
         clean_o\[161\] clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\] clean_o\[166\]
-        clean_o\[167\] clean_o\[192\] clean_o\[193\] clean_o\[194\] clean_o\[195\] clean_o\[196\]
-        clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[232\] clean_o\[233\] clean_o\[234\]
-        clean_o\[235\] clean_o\[236\] clean_o\[237\] clean_o\[238\] clean_o\[239\] clean_o\[256\]
-        clean_o\[257\] clean_o\[259\] clean_o\[286\] clean_o\[297\] clean_o\[298\] clean_o\[300\]
-        clean_o\[301\] clean_o\[302\] clean_o\[305\] clean_o\[316\] clean_o\[317\] clean_o\[319\]
-        clean_o\[320\] clean_o\[322\] clean_o\[323\] clean_o\[324\] clean_o\[325\] clean_o\[326\]
-        clean_o\[330\] clean_o\[332\] clean_o\[345\] clean_o\[346\] clean_o\[350\] clean_o\[354\]
-        clean_o\[355\] clean_o\[356\] clean_o\[357\] clean_o\[360\] clean_o\[361\] clean_o\[365\]
-        clean_o\[369\] clean_o\[370\] clean_o\[371\] clean_o\[374\] clean_o\[375\] clean_o\[376\]
-        clean_o\[377\] clean_o\[378\] clean_o\[380\] clean_o\[381\] clean_o\[382\] clean_o\[383\]
-        clean_o\[386\] clean_o\[400\] clean_o\[417\] clean_o\[422\] clean_o\[451\]
+        clean_o\[167\] clean_o\[168\] clean_o\[170\] clean_o\[171\] clean_o\[172\] clean_o\[174\]
+        clean_o\[176\] clean_o\[177\] clean_o\[178\] clean_o\[179\] clean_o\[180\] clean_o\[181\]
+        clean_o\[183\] clean_o\[185\] clean_o\[186\] clean_o\[187\] clean_o\[188\] clean_o\[189\]
+        clean_o\[190\] clean_o\[191\] clean_o\[192\] clean_o\[193\] clean_o\[194\] clean_o\[195\]
+        clean_o\[196\] clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\] clean_o\[201\]
+        clean_o\[202\] clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\] clean_o\[207\]
+        clean_o\[208\] clean_o\[209\] clean_o\[210\] clean_o\[211\] clean_o\[212\] clean_o\[213\]
+        clean_o\[214\] clean_o\[215\] clean_o\[216\] clean_o\[217\] clean_o\[218\] clean_o\[219\]
+        clean_o\[220\] clean_o\[221\] clean_o\[222\] clean_o\[223\] clean_o\[224\] clean_o\[225\]
+        clean_o\[226\] clean_o\[227\] clean_o\[228\] clean_o\[229\] clean_o\[230\] clean_o\[231\]
+        clean_o\[232\] clean_o\[233\] clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\]
+        clean_o\[238\] clean_o\[239\] clean_o\[240\] clean_o\[241\] clean_o\[242\] clean_o\[243\]
+        clean_o\[244\] clean_o\[245\] clean_o\[246\] clean_o\[247\] clean_o\[248\] clean_o\[249\]
+        clean_o\[250\] clean_o\[251\] clean_o\[252\] clean_o\[254\] clean_o\[255\]
       }
-      1066.9 {
-        probe_rsp_o\[45\]
+      1015.5 {
+        clean_o\[286\] clean_o\[352\] clean_o\[353\] clean_o\[355\] clean_o\[357\] clean_o\[358\]
+        clean_o\[359\] clean_o\[360\] clean_o\[362\] clean_o\[363\] clean_o\[367\] clean_o\[368\]
+        clean_o\[369\] clean_o\[371\] clean_o\[372\] clean_o\[373\] clean_o\[374\] clean_o\[386\]
+        clean_o\[387\] clean_o\[400\] clean_o\[401\] clean_o\[402\] clean_o\[403\] clean_o\[404\]
+        clean_o\[405\] clean_o\[416\] clean_o\[417\] clean_o\[418\] clean_o\[420\] clean_o\[422\]
+        clean_o\[423\] clean_o\[424\] clean_o\[426\] clean_o\[427\] clean_o\[428\] clean_o\[434\]
+        clean_o\[435\] clean_o\[444\] clean_o\[446\] clean_o\[447\] clean_o\[448\] clean_o\[449\]
+        clean_o\[453\] clean_o\[454\] clean_o\[458\] clean_o\[459\] clean_o\[461\] clean_o\[462\]
+        clean_o\[464\] clean_o\[470\] clean_o\[471\] clean_o\[472\] clean_o\[473\] clean_o\[476\]
+        clean_o\[477\] clean_o\[479\] clean_o\[480\] clean_o\[481\] clean_o\[483\] clean_o\[484\]
+        clean_o\[485\] clean_o\[488\] clean_o\[489\] clean_o\[490\] clean_o\[491\] clean_o\[492\]
+        clean_o\[493\] clean_o\[494\] clean_o\[498\] clean_o\[501\] clean_o\[503\] clean_o\[504\]
+        clean_o\[505\] clean_o\[507\] clean_o\[510\] clean_o\[511\]
       }
-      1067.1 {
-        inst_done_o\[7\] inst_done_o\[12\]
+      1015.7 {
+        snp_done_o\[408\] snp_done_o\[415\]
       }
-      1077.2 {
-        clean_o\[272\] clean_o\[277\] clean_o\[278\] clean_o\[280\] clean_o\[284\] clean_o\[285\]
-        clean_o\[299\] clean_o\[303\] clean_o\[308\] clean_o\[312\] clean_o\[321\] clean_o\[347\]
-        clean_o\[348\] clean_o\[349\] clean_o\[351\] clean_o\[353\] clean_o\[364\] clean_o\[367\]
-        clean_o\[368\] clean_o\[373\] clean_o\[379\] clean_o\[384\] clean_o\[387\] clean_o\[388\]
-        clean_o\[402\] clean_o\[404\] clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[416\]
-        clean_o\[418\] clean_o\[419\] clean_o\[420\] clean_o\[421\] clean_o\[448\] clean_o\[452\]
-        clean_o\[453\] clean_o\[455\] clean_o\[491\] clean_o\[493\] clean_o\[494\]
+      1022.2 {
+        ev_o\[84\]
       }
-      1077.8 {
-        probe_rsp_o\[16\] probe_rsp_o\[18\] probe_rsp_o\[22\] probe_rsp_o\[23\] probe_rsp_o\[25\]
-        probe_rsp_o\[29\] probe_rsp_o\[31\] probe_rsp_o\[41\] probe_rsp_o\[43\]
+      1026.0 {
+        clean_o\[354\] clean_o\[356\] clean_o\[361\] clean_o\[364\] clean_o\[365\] clean_o\[366\]
+        clean_o\[370\] clean_o\[375\] clean_o\[397\] clean_o\[406\] clean_o\[407\] clean_o\[419\]
+        clean_o\[421\] clean_o\[432\] clean_o\[433\] clean_o\[436\] clean_o\[437\] clean_o\[439\]
+        clean_o\[442\] clean_o\[443\] clean_o\[445\] clean_o\[450\] clean_o\[452\] clean_o\[455\]
+        clean_o\[456\] clean_o\[460\] clean_o\[463\] clean_o\[465\] clean_o\[466\] clean_o\[467\]
+        clean_o\[468\] clean_o\[469\] clean_o\[474\] clean_o\[475\] clean_o\[478\] clean_o\[482\]
+        clean_o\[486\] clean_o\[487\] clean_o\[495\] clean_o\[496\] clean_o\[497\] clean_o\[502\]
+        clean_o\[506\]
       }
-      1087.5 {
-        clean_o\[258\] clean_o\[260\] clean_o\[261\] clean_o\[262\] clean_o\[263\] clean_o\[273\]
-        clean_o\[274\] clean_o\[275\] clean_o\[282\] clean_o\[283\] clean_o\[313\] clean_o\[314\]
-        clean_o\[318\] clean_o\[327\] clean_o\[328\] clean_o\[333\] clean_o\[344\] clean_o\[352\]
-        clean_o\[358\] clean_o\[359\] clean_o\[363\] clean_o\[401\] clean_o\[423\] clean_o\[449\]
-        clean_o\[450\] clean_o\[454\] clean_o\[488\] clean_o\[489\] clean_o\[490\] clean_o\[495\]
+      1036.3 {
+        clean_o\[182\] clean_o\[253\]
       }
-      1088.9 {
-        probe_rsp_o\[17\] probe_rsp_o\[19\] probe_rsp_o\[20\] probe_rsp_o\[21\] probe_rsp_o\[24\]
-        probe_rsp_o\[27\] probe_rsp_o\[28\] probe_rsp_o\[30\] probe_rsp_o\[32\] probe_rsp_o\[33\]
-        probe_rsp_o\[34\] probe_rsp_o\[35\] probe_rsp_o\[36\] probe_rsp_o\[37\] probe_rsp_o\[38\]
-        probe_rsp_o\[39\] probe_rsp_o\[40\] probe_rsp_o\[42\] probe_rsp_o\[44\] probe_rsp_o\[46\]
-        probe_rsp_o\[47\] probe_rsp_o\[48\] probe_rsp_o\[49\] probe_rsp_o\[50\]
+      1036.5 {
+        clean_o\[441\]
       }
-      1097.8 {
-        clean_o\[279\] clean_o\[362\] clean_o\[366\] clean_o\[492\]
+      1039.4 {
+        snp_done_o\[337\] snp_done_o\[342\]
       }
-      1099.7 {
+      1043.4 {
+        clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\] clean_o\[7\]
+        clean_o\[8\] clean_o\[9\] clean_o\[10\] clean_o\[11\] clean_o\[12\] clean_o\[13\]
+        clean_o\[14\] clean_o\[15\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\]
+        clean_o\[20\] clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[24\] clean_o\[25\]
+        clean_o\[26\] clean_o\[27\] clean_o\[28\] clean_o\[29\] clean_o\[31\] clean_o\[32\]
+        clean_o\[33\] clean_o\[34\] clean_o\[35\] clean_o\[36\] clean_o\[37\] clean_o\[38\]
+        clean_o\[39\] clean_o\[40\] clean_o\[41\] clean_o\[42\] clean_o\[43\] clean_o\[44\]
+        clean_o\[45\] clean_o\[46\] clean_o\[47\] clean_o\[48\] clean_o\[49\] clean_o\[50\]
+        clean_o\[51\] clean_o\[52\] clean_o\[53\] clean_o\[54\] clean_o\[55\] clean_o\[56\]
+        clean_o\[57\] clean_o\[58\] clean_o\[60\] clean_o\[61\] clean_o\[62\] clean_o\[63\]
+        clean_o\[64\] clean_o\[65\] clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\]
+        clean_o\[70\] clean_o\[71\] clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\]
+        clean_o\[76\] clean_o\[77\] clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\]
+        clean_o\[82\] clean_o\[83\] clean_o\[84\] clean_o\[85\] clean_o\[87\] clean_o\[88\]
+        clean_o\[89\] clean_o\[90\] clean_o\[91\] clean_o\[92\] clean_o\[93\] clean_o\[94\]
+        clean_o\[95\] clean_o\[120\] clean_o\[121\] clean_o\[122\] clean_o\[123\] clean_o\[124\]
+        clean_o\[125\] clean_o\[126\] clean_o\[127\] clean_o\[128\] clean_o\[129\] clean_o\[131\]
+        clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\] clean_o\[136\] clean_o\[137\]
+        clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[142\] clean_o\[143\] clean_o\[152\]
+        clean_o\[153\] clean_o\[154\] clean_o\[155\] clean_o\[156\] clean_o\[157\] clean_o\[158\]
+        clean_o\[159\] clean_o\[169\] clean_o\[173\] clean_o\[175\] clean_o\[184\]
+      }
+      1046.8 {
+        clean_o\[508\]
+      }
+      1050.6 {
+        clean_o\[438\] clean_o\[457\] clean_o\[499\] clean_o\[500\] clean_o\[509\]
+      }
+      1054.7 {
+        probe_rsp_o\[16\] probe_rsp_o\[43\] probe_rsp_o\[50\]
+      }
+      1055.9 {
+        snp_done_o\[86\]
+      }
+      1058.0 {
+        clean_o\[258\] clean_o\[259\] clean_o\[260\] clean_o\[262\] clean_o\[263\] clean_o\[264\]
+        clean_o\[265\] clean_o\[266\] clean_o\[267\] clean_o\[268\] clean_o\[269\] clean_o\[271\]
+        clean_o\[272\] clean_o\[273\] clean_o\[274\] clean_o\[277\] clean_o\[278\] clean_o\[279\]
+        clean_o\[280\] clean_o\[283\] clean_o\[285\] clean_o\[287\] clean_o\[288\] clean_o\[290\]
+        clean_o\[291\] clean_o\[292\] clean_o\[293\] clean_o\[294\] clean_o\[296\] clean_o\[297\]
+        clean_o\[298\] clean_o\[299\] clean_o\[300\] clean_o\[301\] clean_o\[302\] clean_o\[303\]
+        clean_o\[304\] clean_o\[306\] clean_o\[307\] clean_o\[308\] clean_o\[309\] clean_o\[310\]
+        clean_o\[312\] clean_o\[313\] clean_o\[314\] clean_o\[316\] clean_o\[319\] clean_o\[320\]
+        clean_o\[321\] clean_o\[322\] clean_o\[323\] clean_o\[324\] clean_o\[325\] clean_o\[326\]
+        clean_o\[333\] clean_o\[334\] clean_o\[336\] clean_o\[339\] clean_o\[340\] clean_o\[341\]
+        clean_o\[344\] clean_o\[345\] clean_o\[347\] clean_o\[348\] clean_o\[350\] clean_o\[376\]
+        clean_o\[377\] clean_o\[378\] clean_o\[379\] clean_o\[380\] clean_o\[381\] clean_o\[382\]
+        clean_o\[384\] clean_o\[385\] clean_o\[388\] clean_o\[389\] clean_o\[391\] clean_o\[392\]
+        clean_o\[393\] clean_o\[394\] clean_o\[395\] clean_o\[396\] clean_o\[398\] clean_o\[409\]
+        clean_o\[410\] clean_o\[411\] clean_o\[412\] clean_o\[414\] clean_o\[425\] clean_o\[431\]
+        clean_o\[440\]
+      }
+      1061.3 {
+        clean_o\[451\]
+      }
+      1066.0 {
+        probe_rsp_o\[17\] probe_rsp_o\[19\] probe_rsp_o\[25\] probe_rsp_o\[28\] probe_rsp_o\[29\]
+        probe_rsp_o\[31\] probe_rsp_o\[32\] probe_rsp_o\[33\] probe_rsp_o\[35\] probe_rsp_o\[36\]
+        probe_rsp_o\[40\] probe_rsp_o\[41\] probe_rsp_o\[45\] probe_rsp_o\[49\]
+      }
+      1068.7 {
+        clean_o\[257\] clean_o\[261\] clean_o\[270\] clean_o\[275\] clean_o\[281\] clean_o\[282\]
+        clean_o\[284\] clean_o\[289\] clean_o\[295\] clean_o\[305\] clean_o\[311\] clean_o\[317\]
+        clean_o\[318\] clean_o\[327\] clean_o\[328\] clean_o\[329\] clean_o\[330\] clean_o\[331\]
+        clean_o\[332\] clean_o\[338\] clean_o\[343\] clean_o\[346\] clean_o\[349\] clean_o\[351\]
+        clean_o\[383\] clean_o\[390\] clean_o\[399\] clean_o\[413\] clean_o\[429\]
+      }
+      1077.0 {
         inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
-        inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+        inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[44\]
       }
-      1100.3 {
-        probe_rsp_o\[26\]
+      1077.6 {
+        probe_rsp_o\[20\] probe_rsp_o\[21\] probe_rsp_o\[22\] probe_rsp_o\[23\] probe_rsp_o\[24\]
+        probe_rsp_o\[27\] probe_rsp_o\[30\] probe_rsp_o\[34\] probe_rsp_o\[37\] probe_rsp_o\[38\]
+        probe_rsp_o\[39\] probe_rsp_o\[44\] probe_rsp_o\[46\] probe_rsp_o\[47\] probe_rsp_o\[48\]
       }
-      1111.9 {
-        ev_o\[259\] probe_rsp_o\[15\]
-      }
-      1116.8 {
-        inst_done_o\[13\] inst_done_o\[15\] inst_done_o\[16\] inst_done_o\[18\] inst_done_o\[19\]
-        inst_done_o\[21\] inst_done_o\[22\] inst_done_o\[24\] inst_done_o\[25\] inst_done_o\[27\]
-        inst_done_o\[28\] inst_done_o\[30\] inst_done_o\[34\] inst_done_o\[36\] inst_done_o\[37\]
-        inst_done_o\[39\] inst_done_o\[40\] inst_done_o\[42\] inst_done_o\[43\] inst_done_o\[45\]
-        inst_done_o\[46\]
-      }
-      1123.8 {
-        probe_rsp_o\[14\]
-      }
-      1134.4 {
-        inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[47\]
-      }
-      1134.5 {
-        clean_o\[11\] clean_o\[136\] clean_o\[137\] clean_o\[138\] clean_o\[141\] clean_o\[143\]
-        clean_o\[154\] clean_o\[158\] clean_o\[159\] clean_o\[185\] clean_o\[187\] clean_o\[188\]
-        clean_o\[217\] clean_o\[219\] clean_o\[220\] clean_o\[223\] clean_o\[414\] clean_o\[444\]
-      }
-      1136.0 {
-        probe_rsp_o\[0\] probe_rsp_o\[51\]
-      }
-      1145.2 {
-        clean_o\[393\] clean_o\[394\] clean_o\[397\] clean_o\[398\] clean_o\[399\] clean_o\[410\]
-        clean_o\[413\] clean_o\[441\] clean_o\[473\] clean_o\[476\] clean_o\[477\] clean_o\[479\]
-      }
-      1150.8 {
-        evict_o\[2\] evict_o\[3\] evict_o\[4\] evict_o\[5\] evict_o\[7\] evict_o\[8\] evict_o\[10\]
-        evict_o\[11\] evict_o\[12\] evict_o\[13\] evict_o\[15\] evict_o\[16\] evict_o\[17\]
-        evict_o\[19\] evict_o\[21\] evict_o\[23\] evict_o\[24\] evict_o\[25\] evict_o\[26\]
-        evict_o\[27\] evict_o\[28\] evict_o\[29\] evict_o\[30\] evict_o\[31\] evict_o\[32\]
-        evict_o\[35\] evict_o\[39\] evict_o\[40\] evict_o\[41\] evict_o\[42\] evict_o\[43\]
-        evict_o\[44\] evict_o\[45\] evict_o\[46\] evict_o\[47\] evict_o\[49\] evict_o\[50\]
-        evict_o\[52\] evict_o\[53\] evict_o\[54\] evict_o\[55\] evict_o\[56\] evict_o\[58\]
-        evict_o\[59\] evict_o\[60\] evict_o\[61\] evict_o\[62\] evict_o\[63\] evict_o\[64\]
-        evict_o\[66\] evict_o\[68\] evict_o\[70\] evict_o\[71\] evict_o\[72\] evict_o\[73\]
-        evict_o\[75\] evict_o\[77\] evict_o\[78\] evict_o\[79\] evict_o\[81\] evict_o\[84\]
-        evict_o\[85\] evict_o\[87\] evict_o\[88\] evict_o\[89\] evict_o\[91\] evict_o\[92\]
-        evict_o\[94\] evict_o\[95\] evict_o\[97\] evict_o\[101\] evict_o\[102\] evict_o\[103\]
-        evict_o\[104\] evict_o\[107\] evict_o\[108\] evict_o\[109\] evict_o\[110\] evict_o\[112\]
-        evict_o\[113\] evict_o\[118\] evict_o\[119\] evict_o\[121\] evict_o\[122\] evict_o\[123\]
-        evict_o\[124\] evict_o\[125\] evict_o\[127\] evict_o\[128\] evict_o\[133\] evict_o\[134\]
-        evict_o\[135\] evict_o\[136\] evict_o\[137\] evict_o\[140\] evict_o\[141\] evict_o\[143\]
-        evict_o\[144\] evict_o\[147\] evict_o\[151\] evict_o\[152\] evict_o\[153\] evict_o\[154\]
-        evict_o\[155\] evict_o\[157\] evict_o\[158\] evict_o\[160\] evict_o\[162\] evict_o\[163\]
-        evict_o\[164\] evict_o\[166\] evict_o\[167\] evict_o\[169\] evict_o\[170\] evict_o\[173\]
-        evict_o\[174\] evict_o\[175\] evict_o\[176\] evict_o\[177\] evict_o\[178\] evict_o\[181\]
-        evict_o\[182\] evict_o\[186\] evict_o\[191\] evict_o\[192\] evict_o\[193\] evict_o\[194\]
-        evict_o\[195\] evict_o\[196\] evict_o\[197\] evict_o\[199\] evict_o\[201\] evict_o\[202\]
-        evict_o\[203\] evict_o\[205\] evict_o\[206\] evict_o\[207\] evict_o\[208\] evict_o\[209\]
-        evict_o\[210\] evict_o\[211\] evict_o\[212\] evict_o\[213\] evict_o\[216\] evict_o\[218\]
-        evict_o\[219\] evict_o\[220\] evict_o\[222\] evict_o\[223\] evict_o\[224\] evict_o\[226\]
-        evict_o\[228\] evict_o\[230\] evict_o\[231\] evict_o\[232\] evict_o\[233\] evict_o\[235\]
-        evict_o\[236\] evict_o\[237\] evict_o\[238\] evict_o\[240\] evict_o\[242\] evict_o\[243\]
-        evict_o\[244\] evict_o\[246\] evict_o\[247\] evict_o\[248\] evict_o\[249\] evict_o\[250\]
-        evict_o\[251\] evict_o\[255\] evict_o\[256\]
-      }
-      1155.8 {
-        clean_o\[392\] clean_o\[443\] clean_o\[475\]
-      }
-      1159.1 {
-        clean_o\[296\]
-      }
-      1166.9 {
-        snp_check_o\[4\] snp_check_o\[5\]
-      }
-      1167.6 {
+      1079.3 {
         clean_o\[335\]
       }
-      1171.4 {
-        snp_done_o\[514\]
+      1080.6 {
+        clean_o\[0\] clean_o\[59\]
       }
-      1176.2 {
-        evict_o\[20\] evict_o\[117\] evict_o\[168\] evict_o\[188\] evict_o\[239\] evict_o\[241\]
+      1086.9 {
+        snp_check_o\[4\] snp_check_o\[5\]
       }
-      1177.1 {
+      1088.3 {
+        clean_o\[256\] clean_o\[276\] clean_o\[315\]
+      }
+      1089.4 {
+        probe_rsp_o\[18\] probe_rsp_o\[26\] probe_rsp_o\[42\]
+      }
+      1094.3 {
+        inst_done_o\[13\] inst_done_o\[15\] inst_done_o\[16\] inst_done_o\[18\] inst_done_o\[19\]
+        inst_done_o\[21\] inst_done_o\[22\] inst_done_o\[24\] inst_done_o\[25\] inst_done_o\[27\]
+        inst_done_o\[30\] inst_done_o\[34\] inst_done_o\[36\] inst_done_o\[37\] inst_done_o\[39\]
+        inst_done_o\[43\] inst_done_o\[45\] inst_done_o\[46\]
+      }
+      1104.3 {
         sib_win_txn_o\[0\]
       }
-      1178.4 {
-        clean_o\[372\]
+      1105.9 {
+        dwr_req_o\[0\] dwr_req_o\[1\]
       }
-      1184.0 {
-        snp_check_o\[11\]
+      1111.8 {
+        dwr_req_o\[2\]
       }
-      1184.9 {
-        evict_o\[93\] evict_o\[99\] evict_o\[100\] evict_o\[106\] evict_o\[114\] evict_o\[116\]
-        evict_o\[120\] evict_o\[130\] evict_o\[131\] evict_o\[132\] evict_o\[139\] evict_o\[142\]
-        evict_o\[145\] evict_o\[146\] evict_o\[148\] evict_o\[156\] evict_o\[165\] evict_o\[171\]
-        evict_o\[179\] evict_o\[183\] evict_o\[184\] evict_o\[185\] evict_o\[190\] evict_o\[198\]
-        evict_o\[214\] evict_o\[215\] evict_o\[227\] evict_o\[229\] evict_o\[257\]
+      1112.2 {
+        inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[40\] inst_done_o\[41\]
+        inst_done_o\[42\] inst_done_o\[47\]
       }
-      1187.5 {
-        probe_rsp_o\[12\]
+      1112.3 {
+        evict_o\[2\] evict_o\[3\] evict_o\[4\] evict_o\[5\] evict_o\[6\] evict_o\[7\] evict_o\[8\]
+        evict_o\[9\] evict_o\[10\] evict_o\[13\] evict_o\[14\] evict_o\[15\] evict_o\[16\]
+        evict_o\[18\] evict_o\[19\] evict_o\[20\] evict_o\[21\] evict_o\[23\] evict_o\[26\]
+        evict_o\[27\] evict_o\[29\] evict_o\[31\] evict_o\[32\] evict_o\[35\] evict_o\[37\]
+        evict_o\[38\] evict_o\[40\] evict_o\[45\] evict_o\[47\] evict_o\[48\] evict_o\[49\]
+        evict_o\[50\] evict_o\[51\] evict_o\[52\] evict_o\[53\] evict_o\[54\] evict_o\[60\]
+        evict_o\[61\] evict_o\[62\] evict_o\[66\] evict_o\[68\] evict_o\[70\] evict_o\[71\]
+        evict_o\[72\] evict_o\[73\] evict_o\[74\] evict_o\[75\] evict_o\[77\] evict_o\[83\]
+        evict_o\[87\] evict_o\[88\] evict_o\[90\] evict_o\[91\] evict_o\[92\] evict_o\[93\]
+        evict_o\[95\] evict_o\[96\] evict_o\[98\] evict_o\[99\] evict_o\[103\] evict_o\[105\]
+        evict_o\[110\] evict_o\[111\] evict_o\[112\] evict_o\[116\] evict_o\[117\] evict_o\[120\]
+        evict_o\[121\] evict_o\[122\] evict_o\[125\] evict_o\[128\] evict_o\[131\] evict_o\[132\]
+        evict_o\[133\] evict_o\[134\] evict_o\[135\] evict_o\[136\] evict_o\[137\] evict_o\[139\]
+        evict_o\[144\] evict_o\[145\] evict_o\[149\] evict_o\[151\] evict_o\[153\] evict_o\[154\]
+        evict_o\[156\] evict_o\[159\] evict_o\[164\] evict_o\[165\] evict_o\[166\] evict_o\[169\]
+        evict_o\[170\] evict_o\[171\] evict_o\[173\] evict_o\[174\] evict_o\[175\] evict_o\[177\]
+        evict_o\[178\] evict_o\[179\] evict_o\[180\] evict_o\[182\] evict_o\[183\] evict_o\[184\]
+        evict_o\[185\] evict_o\[190\] evict_o\[195\] evict_o\[199\] evict_o\[200\] evict_o\[202\]
+        evict_o\[203\] evict_o\[204\] evict_o\[205\] evict_o\[207\] evict_o\[208\] evict_o\[209\]
+        evict_o\[210\] evict_o\[214\] evict_o\[216\] evict_o\[218\] evict_o\[219\] evict_o\[221\]
+        evict_o\[223\] evict_o\[224\] evict_o\[225\] evict_o\[227\] evict_o\[229\] evict_o\[230\]
+        evict_o\[234\] evict_o\[236\] evict_o\[239\] evict_o\[240\] evict_o\[241\] evict_o\[247\]
+        evict_o\[248\] evict_o\[249\] evict_o\[251\] evict_o\[252\] evict_o\[253\] evict_o\[257\]
       }
-      1189.0 {
-        clean_o\[415\] clean_o\[430\]
+      1126.4 {
+        probe_rsp_o\[51\]
       }
-      1193.8 {
-        clean_o\[403\] evict_o\[48\] evict_o\[69\] evict_o\[74\] evict_o\[83\] evict_o\[86\]
-        evict_o\[90\] evict_o\[96\] evict_o\[98\] evict_o\[105\] evict_o\[111\] evict_o\[115\]
-        evict_o\[126\] evict_o\[129\] evict_o\[138\] evict_o\[149\] evict_o\[150\] evict_o\[159\]
-        evict_o\[161\] evict_o\[172\] evict_o\[180\] evict_o\[187\] evict_o\[189\] evict_o\[200\]
-        evict_o\[204\] evict_o\[217\] evict_o\[221\] evict_o\[225\] evict_o\[234\] evict_o\[245\]
-        evict_o\[252\] evict_o\[253\] evict_o\[254\]
+      1129.5 {
+        dwr_req_o\[3\]
       }
-      1194.7 {
-        dwr_req_o\[0\] dwr_req_o\[1\] dwr_req_o\[2\] dwr_req_o\[3\]
+      1130.7 {
+        inst_done_o\[28\] inst_done_o\[29\]
       }
-      1201.1 {
-        probe_rsp_o\[11\]
+      1133.9 {
+        clean_o\[430\]
       }
-      1201.7 {
+      1137.3 {
+        clean_o\[408\]
+      }
+      1145.4 {
+        evict_next_o\[31\]
+      }
+      1148.3 {
+        clean_o\[415\]
+      }
+      1149.8 {
+        snp_done_o\[514\]
+      }
+      1152.2 {
+        evict_next_o\[38\]
+      }
+      1152.6 {
+        ev_o\[259\]
+      }
+      1154.6 {
+        evict_o\[11\] evict_o\[12\] evict_o\[17\] evict_o\[24\] evict_o\[25\] evict_o\[28\]
+        evict_o\[30\] evict_o\[34\] evict_o\[36\] evict_o\[39\] evict_o\[41\] evict_o\[42\]
+        evict_o\[43\] evict_o\[44\] evict_o\[55\] evict_o\[56\] evict_o\[57\] evict_o\[58\]
+        evict_o\[63\] evict_o\[65\] evict_o\[67\] evict_o\[69\] evict_o\[76\] evict_o\[78\]
+        evict_o\[79\] evict_o\[80\] evict_o\[82\] evict_o\[84\] evict_o\[89\] evict_o\[94\]
+        evict_o\[97\] evict_o\[100\] evict_o\[101\] evict_o\[102\] evict_o\[104\] evict_o\[106\]
+        evict_o\[107\] evict_o\[108\] evict_o\[109\] evict_o\[113\] evict_o\[114\] evict_o\[115\]
+        evict_o\[118\] evict_o\[123\] evict_o\[124\] evict_o\[126\] evict_o\[129\] evict_o\[130\]
+        evict_o\[140\] evict_o\[141\] evict_o\[142\] evict_o\[143\] evict_o\[146\] evict_o\[147\]
+        evict_o\[148\] evict_o\[150\] evict_o\[152\] evict_o\[157\] evict_o\[158\] evict_o\[160\]
+        evict_o\[161\] evict_o\[162\] evict_o\[163\] evict_o\[167\] evict_o\[168\] evict_o\[176\]
+        evict_o\[181\] evict_o\[187\] evict_o\[188\] evict_o\[189\] evict_o\[191\] evict_o\[192\]
+        evict_o\[193\] evict_o\[194\] evict_o\[196\] evict_o\[197\] evict_o\[198\] evict_o\[201\]
+        evict_o\[206\] evict_o\[212\] evict_o\[215\] evict_o\[217\] evict_o\[220\] evict_o\[222\]
+        evict_o\[226\] evict_o\[228\] evict_o\[232\] evict_o\[233\] evict_o\[235\] evict_o\[237\]
+        evict_o\[238\] evict_o\[242\] evict_o\[243\] evict_o\[244\] evict_o\[245\] evict_o\[246\]
+        evict_o\[250\] evict_o\[254\] evict_o\[255\] evict_o\[256\]
+      }
+      1166.1 {
+        probe_rsp_o\[9\] probe_rsp_o\[10\] probe_rsp_o\[11\]
+      }
+      1170.1 {
         snp_check_o\[10\]
       }
-      1202.8 {
-        clean_o\[20\] clean_o\[59\]
+      1172.1 {
+        evict_next_o\[24\]
       }
-      1210.6 {
+      1172.5 {
+        clean_o\[342\]
+      }
+      1179.9 {
+        probe_rsp_o\[14\]
+      }
+      1181.6 {
+        clean_o\[86\]
+      }
+      1182.6 {
+        snp_check_o\[11\]
+      }
+      1183.5 {
+        clean_o\[337\]
+      }
+      1185.1 {
+        evict_next_o\[20\]
+      }
+      1191.6 {
+        evict_next_o\[22\]
+      }
+      1194.1 {
+        probe_rsp_o\[0\] probe_rsp_o\[13\] probe_rsp_o\[15\]
+      }
+      1200.3 {
+        evict_o\[22\] evict_o\[33\] evict_o\[46\] evict_o\[59\] evict_o\[64\] evict_o\[81\]
+        evict_o\[85\] evict_o\[86\] evict_o\[119\] evict_o\[127\] evict_o\[138\] evict_o\[155\]
+        evict_o\[172\] evict_o\[186\] evict_o\[211\] evict_o\[213\] evict_o\[231\]
+      }
+      1204.2 {
+        evict_next_o\[32\]
+      }
+      1208.6 {
+        probe_rsp_o\[12\]
+      }
+      1210.7 {
         snp_done_o\[512\]
       }
-      1215.1 {
-        probe_rsp_o\[10\]
-      }
-      1215.3 {
-        clean_o\[315\]
-      }
-      1221.2 {
-        evict_o\[6\] evict_o\[9\] evict_o\[14\] evict_o\[18\] evict_o\[22\] evict_o\[33\]
-        evict_o\[34\] evict_o\[36\] evict_o\[37\] evict_o\[38\] evict_o\[51\] evict_o\[57\]
-        evict_o\[65\] evict_o\[67\] evict_o\[76\] evict_o\[80\] evict_o\[82\]
-      }
-      1224.5 {
-        s_loss_o\[12\]
-      }
-      1225.8 {
-        clean_o\[276\]
-      }
-      1228.1 {
-        wb_m_query_o\[28\]
-      }
-      1231.9 {
+      1211.2 {
         snp_done_o\[515\] snp_done_o\[516\] snp_done_o\[517\] snp_done_o\[518\] snp_done_o\[519\]
         snp_done_o\[520\] snp_done_o\[521\]
       }
-      1233.4 {
-        wb_m_query_o\[33\]
+      1216.7 {
+        evict_next_o\[8\] evict_next_o\[26\]
       }
-      1236.0 {
-        wb_m_query_o\[7\] wb_m_query_o\[14\] wb_m_query_o\[19\] wb_m_query_o\[20\]
-        wb_m_query_o\[21\] wb_m_query_o\[25\] wb_m_query_o\[26\] wb_m_query_o\[27\]
-        wb_m_query_o\[29\] wb_m_query_o\[30\] wb_m_query_o\[32\] wb_m_query_o\[34\]
-        wb_m_query_o\[35\] wb_m_query_o\[36\] wb_m_query_o\[37\] wb_m_query_o\[38\]
-        wb_m_query_o\[41\]
+      1222.8 {
+        evict_next_o\[10\] evict_next_o\[14\] evict_next_o\[25\] evict_next_o\[41\]
       }
-      1238.7 {
-        wb_m_query_o\[8\] wb_m_query_o\[9\] wb_m_query_o\[10\] wb_m_query_o\[11\] wb_m_query_o\[12\]
-        wb_m_query_o\[13\] wb_m_query_o\[16\] wb_m_query_o\[17\] wb_m_query_o\[18\]
-        wb_m_query_o\[22\] wb_m_query_o\[23\] wb_m_query_o\[24\] wb_m_query_o\[31\]
-        wb_m_query_o\[39\] wb_m_query_o\[40\]
+      1228.9 {
+        evict_next_o\[19\] evict_next_o\[27\]
       }
-      1241.3 {
-        wb_m_query_o\[15\]
+      1234.9 {
+        evict_next_o\[35\] evict_next_o\[36\]
       }
-      1252.7 {
-        snp_check_o\[7\] snp_check_o\[15\]
+      1238.8 {
+        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\] probe_rsp_o\[8\]
       }
-      1259.1 {
-        probe_rsp_o\[9\]
+      1240.9 {
+        evict_next_o\[17\] evict_next_o\[23\] evict_next_o\[28\]
       }
-      1271.0 {
+      1242.0 {
+        snp_check_o\[15\]
+      }
+      1249.2 {
+        evict_next_o\[42\]
+      }
+      1252.1 {
+        s_loss_o\[12\]
+      }
+      1258.5 {
+        evict_next_o\[16\] evict_next_o\[18\] evict_next_o\[37\]
+      }
+      1264.3 {
+        evict_next_o\[39\]
+      }
+      1267.6 {
+        snp_check_o\[7\]
+      }
+      1270.4 {
+        evict_next_o\[13\]
+      }
+      1275.7 {
+        evict_next_o\[11\] evict_next_o\[15\]
+      }
+      1281.3 {
+        evict_next_o\[30\] evict_next_o\[40\]
+      }
+      1287.0 {
+        dwr_req_o\[73\]
+      }
+      1304.6 {
         snp_check_o\[6\]
       }
-      1274.5 {
-        probe_rsp_o\[7\]
+      1314.1 {
+        evict_next_o\[34\]
       }
-      1290.3 {
-        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[8\]
+      1316.0 {
+        evict_next_o\[6\]
       }
-      1338.8 {
-        dwr_req_o\[538\]
-      }
-      1345.8 {
-        dwr_req_o\[216\]
-      }
-      1355.3 {
-        dwr_req_o\[541\]
-      }
-      1357.1 {
-        dwr_req_o\[105\]
-      }
-      1367.0 {
-        cap_req_o
-      }
-      1371.5 {
-        dwr_req_o\[539\] dwr_req_o\[540\]
-      }
-      1372.7 {
-        sig_m_req_o\[1\]
-      }
-      1378.9 {
-        dwr_req_o\[89\]
-      }
-      1381.5 {
-        dwr_req_o\[542\]
-      }
-      1382.7 {
-        dwr_req_o\[93\]
-      }
-      1388.3 {
-        dwr_req_o\[266\] sig_m_req_o\[2\]
-      }
-      1389.4 {
-        dwr_req_o\[537\]
-      }
-      1394.8 {
-        dwr_req_o\[132\]
-      }
-      1398.2 {
-        dwr_req_o\[264\]
-      }
-      1400.0 {
-        dwr_req_o\[108\] dwr_req_o\[143\]
-      }
-      1403.3 {
-        sig_m_req_o\[5\]
-      }
-      1405.2 {
-        dwr_req_o\[107\]
-      }
-      1408.4 {
-        sig_m_req_o\[3\]
-      }
-      1410.3 {
-        dwr_req_o\[78\] dwr_req_o\[79\]
-      }
-      1410.4 {
-        sig_m_req_o\[0\]
-      }
-      1415.4 {
-        dwr_req_o\[70\]
-      }
-      1416.2 {
-        dwr_req_o\[533\] dwr_req_o\[535\]
-      }
-      1420.4 {
-        dwr_req_o\[142\]
-      }
-      1424.1 {
-        snp_check_o\[12\]
-      }
-      1425.3 {
-        dwr_req_o\[534\] dwr_req_o\[536\]
-      }
-      1425.4 {
-        dwr_req_o\[88\]
-      }
-      1426.2 {
-        lp_tag_rsp_o\[5\]
-      }
-      1427.3 {
-        dwr_req_o\[265\]
-      }
-      1427.7 {
-        dwr_req_o\[92\]
-      }
-      1428.9 {
-        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
-      }
-      1430.4 {
-        dwr_req_o\[124\] dwr_req_o\[152\] dwr_req_o\[153\]
-      }
-      1430.7 {
-        clean_o\[512\]
-      }
-      1431.9 {
-        lp_tag_rsp_o\[2\] lp_tag_rsp_o\[4\]
-      }
-      1435.3 {
-        dwr_req_o\[10\] dwr_req_o\[86\] dwr_req_o\[87\] dwr_req_o\[91\]
-      }
-      1440.2 {
-        dwr_req_o\[83\] dwr_req_o\[133\] dwr_req_o\[134\] dwr_req_o\[210\]
-      }
-      1445.0 {
-        dwr_req_o\[90\] dwr_req_o\[115\]
-      }
-      1446.0 {
+      1321.4 {
         dwr_req_o\[206\]
       }
-      1449.4 {
-        lp_tag_rsp_o\[16\] lp_tag_rsp_o\[19\]
+      1324.7 {
+        evict_next_o\[21\]
       }
-      1449.8 {
-        dwr_req_o\[80\]
+      1325.0 {
+        wb_m_query_o\[38\]
       }
-      1454.5 {
-        dwr_req_o\[82\]
-      }
-      1454.9 {
-        snp_check_o\[13\]
-      }
-      1455.4 {
-        lp_tag_rsp_o\[18\]
-      }
-      1457.9 {
-        sig_m_req_o\[34\]
-      }
-      1459.2 {
-        dwr_req_o\[74\]
-      }
-      1461.4 {
-        snp_check_o\[64\]
-      }
-      1463.6 {
-        sig_m_req_o\[39\]
-      }
-      1463.9 {
-        dwr_req_o\[204\]
-      }
-      1465.1 {
-        evict_o\[514\] evict_o\[515\]
-      }
-      1468.5 {
-        dwr_req_o\[71\] dwr_req_o\[155\]
-      }
-      1473.9 {
-        ev_o\[238\] ev_o\[239\]
-      }
-      1476.5 {
-        sig_m_req_o\[26\]
-      }
-      1479.5 {
-        dwr_req_o\[271\]
-      }
-      1480.3 {
-        sig_m_req_o\[41\]
-      }
-      1480.5 {
-        sig_m_req_o\[4\]
-      }
-      1482.2 {
-        dwr_req_o\[215\]
-      }
-      1482.5 {
-        snp_check_o\[14\]
-      }
-      1483.0 {
-        dwr_req_o\[532\]
-      }
-      1483.5 {
-        dwr_req_o\[198\]
-      }
-      1483.8 {
-        evict_o\[516\]
-      }
-      1486.7 {
-        dwr_req_o\[73\] dwr_req_o\[109\] dwr_req_o\[114\] dwr_req_o\[116\] dwr_req_o\[130\]
-        dwr_req_o\[156\] dwr_req_o\[209\]
-      }
-      1491.2 {
-        dwr_req_o\[72\] dwr_req_o\[106\] dwr_req_o\[168\] dwr_req_o\[182\]
-      }
-      1491.6 {
-        dwr_req_o\[19\]
-      }
-      1492.5 {
-        dwr_req_o\[77\] dwr_req_o\[119\]
-      }
-      1495.6 {
-        dwr_req_o\[110\] dwr_req_o\[128\]
-      }
-      1495.8 {
-        dwr_req_o\[96\]
-      }
-      1497.0 {
-        dwr_req_o\[76\] dwr_req_o\[118\] dwr_req_o\[120\] dwr_req_o\[136\]
-      }
-      1500.0 {
-        dwr_req_o\[41\] dwr_req_o\[131\] dwr_req_o\[157\] dwr_req_o\[237\]
-      }
-      1500.1 {
-        dwr_req_o\[97\]
-      }
-      1504.3 {
-        dwr_req_o\[102\]
-      }
-      1508.6 {
-        dwr_req_o\[203\] dwr_req_o\[238\]
-      }
-      1510.1 {
-        dwr_req_o\[200\]
-      }
-      1512.7 {
-        dwr_req_o\[29\]
-      }
-      1512.9 {
-        dwr_req_o\[129\] dwr_req_o\[146\] dwr_req_o\[147\]
-      }
-      1513.5 {
-        sib_win_o\[12\]
-      }
-      1514.2 {
-        sig_m_req_o\[7\] sig_m_req_o\[31\]
-      }
-      1516.8 {
-        dwr_req_o\[12\]
-      }
-      1517.1 {
-        dwr_req_o\[47\] dwr_req_o\[85\] dwr_req_o\[235\] dwr_req_o\[236\]
-      }
-      1518.7 {
-        dwr_req_o\[197\] dwr_req_o\[201\]
-      }
-      1519.3 {
-        sig_m_req_o\[16\] sig_m_req_o\[35\]
-      }
-      1520.9 {
-        dwr_req_o\[26\] dwr_req_o\[57\] dwr_req_o\[58\]
-      }
-      1521.4 {
-        dwr_req_o\[225\]
-      }
-      1525.0 {
-        dwr_req_o\[24\] dwr_req_o\[25\]
-      }
-      1525.5 {
-        dwr_req_o\[44\] dwr_req_o\[68\] dwr_req_o\[81\] dwr_req_o\[100\] dwr_req_o\[167\]
-        dwr_req_o\[169\] dwr_req_o\[199\] dwr_req_o\[240\]
-      }
-      1529.0 {
-        dwr_req_o\[94\] dwr_req_o\[95\]
-      }
-      1529.5 {
-        sig_m_req_o\[18\]
-      }
-      1529.7 {
-        dwr_req_o\[43\]
-      }
-      1533.1 {
-        dwr_req_o\[13\] dwr_req_o\[28\]
-      }
-      1533.8 {
-        dwr_req_o\[69\] dwr_req_o\[104\]
-      }
-      1537.0 {
-        dwr_req_o\[16\]
-      }
-      1537.6 {
-        dwr_req_o\[277\]
-      }
-      1537.9 {
-        dwr_req_o\[61\] dwr_req_o\[75\] dwr_req_o\[111\] dwr_req_o\[230\]
-      }
-      1539.5 {
-        dwr_req_o\[122\]
-      }
-      1541.9 {
-        dwr_req_o\[177\] dwr_req_o\[194\]
-      }
-      1543.7 {
-        dwr_req_o\[543\]
-      }
-      1544.4 {
-        sig_m_req_o\[14\]
-      }
-      1546.0 {
-        dwr_req_o\[40\] dwr_req_o\[135\] dwr_req_o\[144\] dwr_req_o\[154\] dwr_req_o\[180\]
-        dwr_req_o\[211\] dwr_req_o\[217\] dwr_req_o\[239\]
-      }
-      1549.3 {
-        sig_m_req_o\[8\] sig_m_req_o\[15\]
-      }
-      1549.9 {
-        dwr_req_o\[9\] dwr_req_o\[103\] dwr_req_o\[229\]
-      }
-      1553.9 {
-        dwr_req_o\[112\] dwr_req_o\[212\] dwr_req_o\[213\]
-      }
-      1555.7 {
-        dwr_req_o\[121\]
-      }
-      1557.8 {
-        dwr_req_o\[126\] dwr_req_o\[255\]
-      }
-      1558.9 {
-        sig_m_req_o\[9\] sig_m_req_o\[11\] sig_m_req_o\[27\]
-      }
-      1560.3 {
-        dwr_req_o\[55\]
-      }
-      1561.7 {
-        dwr_req_o\[113\] dwr_req_o\[245\]
-      }
-      1563.5 {
+      1327.2 {
         dwr_req_o\[207\]
       }
-      1564.1 {
-        dwr_req_o\[98\] dwr_req_o\[99\]
+      1327.9 {
+        wb_m_query_o\[24\]
       }
-      1565.6 {
-        dwr_req_o\[195\] dwr_req_o\[234\]
+      1329.9 {
+        dwr_req_o\[78\] evict_next_o\[12\]
       }
-      1567.8 {
-        dwr_req_o\[18\]
+      1335.1 {
+        evict_next_o\[29\]
       }
-      1568.3 {
-        sig_m_req_o\[32\]
+      1336.9 {
+        wb_m_query_o\[20\] wb_m_query_o\[30\]
       }
-      1569.5 {
-        dwr_req_o\[64\]
+      1339.1 {
+        sig_m_req_o\[1\]
       }
-      1570.4 {
-        sig_m_req_o\[40\]
+      1340.0 {
+        wb_m_query_o\[7\] wb_m_query_o\[10\] wb_m_query_o\[14\] wb_m_query_o\[18\]
+        wb_m_query_o\[23\] wb_m_query_o\[25\] wb_m_query_o\[28\] wb_m_query_o\[32\]
+        wb_m_query_o\[35\]
       }
-      1571.3 {
-        dwr_req_o\[84\] dwr_req_o\[117\] dwr_req_o\[123\]
+      1340.2 {
+        evict_next_o\[9\]
       }
-      1571.6 {
-        dwr_req_o\[14\]
+      1343.0 {
+        wb_m_query_o\[9\] wb_m_query_o\[11\] wb_m_query_o\[12\] wb_m_query_o\[13\]
+        wb_m_query_o\[15\] wb_m_query_o\[16\] wb_m_query_o\[22\] wb_m_query_o\[27\]
+        wb_m_query_o\[29\] wb_m_query_o\[33\] wb_m_query_o\[34\] wb_m_query_o\[36\]
+        wb_m_query_o\[40\] wb_m_query_o\[41\]
       }
-      1571.8 {
-        sig_m_req_o\[6\]
+      1344.6 {
+        dwr_req_o\[19\]
       }
-      1573.0 {
-        sig_m_req_o\[13\] sig_m_req_o\[24\]
+      1345.7 {
+        dwr_req_o\[86\]
       }
-      1573.3 {
-        dwr_req_o\[6\] dwr_req_o\[125\] dwr_req_o\[178\] dwr_req_o\[257\]
+      1346.1 {
+        wb_m_query_o\[8\] wb_m_query_o\[17\] wb_m_query_o\[31\] wb_m_query_o\[37\]
       }
-      1575.3 {
-        dwr_req_o\[15\] dwr_req_o\[54\] dwr_req_o\[56\]
+      1349.0 {
+        dwr_req_o\[538\]
       }
-      1577.1 {
-        dwr_req_o\[127\] dwr_req_o\[256\]
+      1349.1 {
+        wb_m_query_o\[21\]
       }
-      1577.6 {
-        sig_m_req_o\[19\] sig_m_req_o\[22\]
+      1350.0 {
+        dwr_req_o\[109\] dwr_req_o\[114\]
       }
-      1584.6 {
-        dwr_req_o\[7\] dwr_req_o\[45\] dwr_req_o\[46\] dwr_req_o\[48\] dwr_req_o\[49\]
-        dwr_req_o\[65\] dwr_req_o\[164\]
+      1350.4 {
+        dwr_req_o\[79\] dwr_req_o\[80\]
       }
-      1586.2 {
-        dwr_req_o\[27\]
+      1351.0 {
+        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
       }
-      1586.5 {
-        dwr_req_o\[101\] dwr_req_o\[205\]
+      1352.2 {
+        wb_m_query_o\[19\] wb_m_query_o\[26\] wb_m_query_o\[39\]
       }
-      1586.6 {
-        sig_m_req_o\[36\]
+      1355.4 {
+        evict_next_o\[33\]
       }
-      1587.6 {
-        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
+      1361.4 {
+        dwr_req_o\[140\]
       }
-      1588.3 {
-        dwr_req_o\[4\] dwr_req_o\[5\] dwr_req_o\[8\] dwr_req_o\[39\] dwr_req_o\[42\]
-        dwr_req_o\[137\] dwr_req_o\[165\] dwr_req_o\[189\] dwr_req_o\[226\]
+      1364.2 {
+        evict_next_o\[1\]
       }
-      1589.8 {
-        dwr_req_o\[17\]
+      1365.0 {
+        snp_check_o\[13\]
       }
-      1591.9 {
-        dwr_req_o\[66\] dwr_req_o\[138\] dwr_req_o\[145\] dwr_req_o\[219\] dwr_req_o\[220\]
-        dwr_req_o\[227\] dwr_req_o\[244\]
+      1373.5 {
+        dwr_req_o\[543\]
       }
-      1593.4 {
-        dwr_req_o\[52\] dwr_req_o\[53\]
+      1375.0 {
+        dwr_req_o\[110\]
       }
-      1595.6 {
-        dwr_req_o\[222\]
+      1377.9 {
+        dwr_req_o\[144\]
       }
-      1599.2 {
-        dwr_req_o\[218\] dwr_req_o\[221\] dwr_req_o\[223\]
+      1379.9 {
+        dwr_req_o\[74\]
       }
-      1599.9 {
-        sig_m_req_o\[20\] sig_m_req_o\[30\]
+      1387.7 {
+        evict_next_o\[7\]
       }
-      1602.8 {
-        dwr_req_o\[11\]
+      1388.7 {
+        dwr_req_o\[72\]
       }
-      1603.9 {
-        dwr_req_o\[22\] dwr_req_o\[32\]
+      1391.8 {
+        sig_m_req_o\[2\]
       }
-      1606.4 {
-        dwr_req_o\[174\] dwr_req_o\[231\]
+      1394.9 {
+        cap_req_o\[0\]
       }
-      1607.4 {
-        dwr_req_o\[33\] dwr_req_o\[34\]
+      1397.4 {
+        sig_m_req_o\[5\]
       }
-      1607.7 {
-        wb_m_query_o\[42\]
+      1399.1 {
+        dwr_req_o\[28\] dwr_req_o\[29\] dwr_req_o\[165\]
       }
-      1608.6 {
-        sig_m_req_o\[21\] sig_m_req_o\[37\]
+      1402.6 {
+        dwr_req_o\[271\]
       }
-      1610.0 {
-        dwr_req_o\[67\] dwr_req_o\[149\] dwr_req_o\[151\] dwr_req_o\[175\] dwr_req_o\[183\]
-        dwr_req_o\[184\] dwr_req_o\[241\]
+      1404.3 {
+        dwr_req_o\[18\] dwr_req_o\[171\]
       }
-      1610.1 {
-        sig_m_req_o\[17\]
+      1405.1 {
+        snp_check_o\[64\]
       }
-      1612.3 {
-        inst_done_o\[5\]
+      1407.5 {
+        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\] dwr_req_o\[536\] dwr_req_o\[537\]
       }
-      1612.9 {
-        sig_m_req_o\[25\] sig_m_req_o\[29\]
+      1408.3 {
+        cap_req_o\[1\]
       }
-      1613.5 {
-        dwr_req_o\[208\] dwr_req_o\[249\]
+      1412.9 {
+        snp_check_o\[12\]
       }
-      1614.3 {
-        sig_m_req_o\[23\]
+      1414.5 {
+        dwr_req_o\[44\] dwr_req_o\[152\]
       }
-      1617.0 {
-        dwr_req_o\[140\] dwr_req_o\[170\] dwr_req_o\[172\] dwr_req_o\[233\] dwr_req_o\[250\]
+      1415.5 {
+        dwr_req_o\[539\] dwr_req_o\[540\] dwr_req_o\[541\] dwr_req_o\[542\]
       }
-      1618.7 {
-        inst_done_o\[4\]
+      1416.2 {
+        dwr_req_o\[115\]
       }
-      1620.5 {
-        dwr_req_o\[141\] dwr_req_o\[163\]
+      1419.5 {
+        evict_next_o\[5\]
       }
-      1623.0 {
+      1419.6 {
+        dwr_req_o\[12\] dwr_req_o\[13\] dwr_req_o\[55\] dwr_req_o\[216\] dwr_req_o\[217\]
+      }
+      1420.6 {
+        evict_next_o\[4\]
+      }
+      1420.7 {
+        dwr_req_o\[111\]
+      }
+      1421.6 {
+        dwr_req_o\[113\]
+      }
+      1424.6 {
+        dwr_req_o\[50\] dwr_req_o\[56\] dwr_req_o\[155\] dwr_req_o\[244\]
+      }
+      1424.8 {
+        evict_next_o\[3\]
+      }
+      1425.1 {
+        dwr_req_o\[117\]
+      }
+      1430.0 {
+        evict_next_o\[2\]
+      }
+      1430.7 {
+        dwr_req_o\[182\]
+      }
+      1431.4 {
+        sig_m_req_o\[3\]
+      }
+      1433.6 {
+        sig_m_req_o\[4\]
+      }
+      1434.5 {
+        dwr_req_o\[156\]
+      }
+      1435.2 {
+        evict_next_o\[0\]
+      }
+      1435.9 {
+        dwr_req_o\[104\] dwr_req_o\[105\]
+      }
+      1439.2 {
+        dwr_req_o\[76\] dwr_req_o\[77\]
+      }
+      1439.4 {
+        dwr_req_o\[43\] dwr_req_o\[161\]
+      }
+      1440.7 {
+        lp_tag_rsp_o\[16\]
+      }
+      1442.9 {
+        clean_o\[512\]
+      }
+      1444.3 {
+        dwr_req_o\[10\] dwr_req_o\[153\] dwr_req_o\[235\]
+      }
+      1444.6 {
+        dwr_req_o\[103\]
+      }
+      1446.8 {
+        dwr_req_o\[68\] dwr_req_o\[116\]
+      }
+      1448.9 {
+        dwr_req_o\[84\]
+      }
+      1449.1 {
+        dwr_req_o\[172\] dwr_req_o\[198\]
+      }
+      1451.0 {
+        lp_tag_rsp_o\[2\]
+      }
+      1453.2 {
+        dwr_req_o\[85\]
+      }
+      1453.8 {
+        dwr_req_o\[16\] dwr_req_o\[23\]
+      }
+      1454.5 {
+        lp_tag_rsp_o\[18\]
+      }
+      1456.4 {
+        dwr_req_o\[119\]
+      }
+      1456.9 {
+        ev_o\[238\] ev_o\[239\]
+      }
+      1458.0 {
+        lp_tag_rsp_o\[4\]
+      }
+      1458.3 {
         dwr_req_o\[272\]
       }
-      1623.9 {
-        dwr_req_o\[36\] dwr_req_o\[192\]
+      1459.2 {
+        sib_win_o\[12\]
       }
-      1627.3 {
-        dwr_req_o\[193\]
+      1461.5 {
+        lp_tag_rsp_o\[19\]
       }
-      1630.7 {
-        dwr_req_o\[171\] dwr_req_o\[179\] dwr_req_o\[214\] dwr_req_o\[251\]
+      1462.7 {
+        sig_m_req_o\[26\]
       }
-      1631.1 {
-        dwr_req_o\[30\] dwr_req_o\[31\]
+      1463.6 {
+        dwr_req_o\[75\] dwr_req_o\[265\]
       }
-      1632.9 {
-        dwr_req_o\[202\]
+      1465.9 {
+        dwr_req_o\[88\] dwr_req_o\[89\]
       }
-      1633.7 {
-        lp_tag_rsp_o\[1\]
+      1467.9 {
+        dwr_req_o\[58\] dwr_req_o\[135\] dwr_req_o\[169\] dwr_req_o\[208\]
       }
-      1634.1 {
-        dwr_req_o\[162\] dwr_req_o\[166\] dwr_req_o\[173\] dwr_req_o\[176\] dwr_req_o\[181\]
-        dwr_req_o\[187\] dwr_req_o\[252\]
+      1468.6 {
+        lp_tag_rsp_o\[5\]
       }
-      1637.5 {
-        dwr_req_o\[242\]
+      1470.1 {
+        dwr_req_o\[107\]
       }
-      1640.8 {
-        dwr_req_o\[224\] dwr_req_o\[232\] dwr_req_o\[243\]
+      1472.5 {
+        dwr_req_o\[138\] dwr_req_o\[243\]
       }
-      1640.9 {
-        dwr_req_o\[35\]
+      1474.1 {
+        snp_check_o\[14\]
       }
-      1644.1 {
-        dwr_req_o\[161\] dwr_req_o\[185\] dwr_req_o\[186\] dwr_req_o\[228\]
+      1474.9 {
+        dwr_req_o\[266\] sig_m_req_o\[6\]
       }
-      1647.4 {
-        dwr_req_o\[60\] dwr_req_o\[139\] dwr_req_o\[246\]
+      1476.3 {
+        dwr_req_o\[532\]
       }
-      1650.7 {
-        dwr_req_o\[258\]
+      1477.1 {
+        dwr_req_o\[7\]
       }
-      1652.3 {
-        s_loss_o\[2\]
+      1481.7 {
+        dwr_req_o\[163\]
       }
-      1652.9 {
-        dwr_req_o\[196\]
+      1483.1 {
+        dwr_req_o\[180\]
       }
-      1653.9 {
-        dwr_req_o\[37\] dwr_req_o\[188\] dwr_req_o\[248\]
+      1483.8 {
+        dwr_req_o\[71\]
       }
-      1656.7 {
-        dwr_req_o\[59\]
+      1485.7 {
+        sig_m_req_o\[31\]
       }
-      1657.1 {
-        dwr_req_o\[247\]
+      1486.2 {
+        dwr_req_o\[26\] dwr_req_o\[236\]
       }
-      1664.7 {
-        lp_tag_rsp_o\[15\]
+      1486.4 {
+        dwr_req_o\[264\]
       }
-      1665.2 {
-        sig_m_req_o\[33\]
+      1487.2 {
+        evict_o\[514\]
       }
-      1666.0 {
-        dwr_req_o\[21\]
+      1490.6 {
+        dwr_req_o\[41\] dwr_req_o\[57\] dwr_req_o\[164\]
       }
-      1666.7 {
-        dwr_req_o\[259\]
+      1494.5 {
+        dwr_req_o\[87\]
       }
-      1669.1 {
-        dwr_req_o\[23\]
+      1495.1 {
+        dwr_req_o\[139\] dwr_req_o\[143\] dwr_req_o\[159\] dwr_req_o\[160\] dwr_req_o\[170\]
+        dwr_req_o\[175\] dwr_req_o\[177\] dwr_req_o\[178\]
       }
-      1672.9 {
-        dwr_req_o\[50\] dwr_req_o\[148\]
+      1499.5 {
+        dwr_req_o\[179\]
       }
-      1675.1 {
-        dwr_req_o\[20\]
+      1499.6 {
+        dwr_req_o\[120\] dwr_req_o\[122\]
       }
-      1676.0 {
-        dwr_req_o\[51\] dwr_req_o\[150\]
+      1501.1 {
+        dwr_req_o\[186\] dwr_req_o\[187\]
       }
-      1677.0 {
-        sig_m_req_o\[38\]
+      1502.4 {
+        dwr_req_o\[90\]
       }
-      1679.1 {
-        dwr_req_o\[253\] dwr_req_o\[254\]
+      1503.1 {
+        sig_m_req_o\[0\]
       }
-      1682.1 {
-        dwr_req_o\[38\]
+      1503.8 {
+        dwr_req_o\[141\]
       }
-      1683.3 {
+      1505.1 {
+        evict_o\[515\]
+      }
+      1507.3 {
+        dwr_req_o\[69\]
+      }
+      1508.2 {
+        dwr_req_o\[15\] dwr_req_o\[64\] dwr_req_o\[65\] dwr_req_o\[142\] dwr_req_o\[151\]
+        dwr_req_o\[173\] dwr_req_o\[174\] dwr_req_o\[176\] dwr_req_o\[196\]
+      }
+      1511.0 {
+        evict_o\[516\]
+      }
+      1512.5 {
+        dwr_req_o\[132\] dwr_req_o\[134\] dwr_req_o\[150\] dwr_req_o\[157\] dwr_req_o\[167\]
+        dwr_req_o\[197\] dwr_req_o\[224\]
+      }
+      1516.7 {
+        dwr_req_o\[11\] dwr_req_o\[22\] dwr_req_o\[24\] dwr_req_o\[51\] dwr_req_o\[59\]
+        dwr_req_o\[149\] dwr_req_o\[154\] dwr_req_o\[191\] dwr_req_o\[194\] dwr_req_o\[233\]
+      }
+      1521.0 {
+        dwr_req_o\[25\] dwr_req_o\[32\] dwr_req_o\[53\] dwr_req_o\[195\]
+      }
+      1522.3 {
+        dwr_req_o\[108\] dwr_req_o\[112\]
+      }
+      1522.7 {
+        dwr_req_o\[181\] dwr_req_o\[183\]
+      }
+      1525.2 {
+        dwr_req_o\[14\] dwr_req_o\[17\] dwr_req_o\[33\] dwr_req_o\[39\] dwr_req_o\[46\]
+        dwr_req_o\[47\] dwr_req_o\[190\] dwr_req_o\[200\] dwr_req_o\[201\]
+      }
+      1526.0 {
+        dwr_req_o\[118\]
+      }
+      1527.6 {
+        dwr_req_o\[81\]
+      }
+      1529.1 {
+        dwr_req_o\[91\] dwr_req_o\[106\]
+      }
+      1529.3 {
+        dwr_req_o\[6\]
+      }
+      1529.7 {
+        dwr_req_o\[121\]
+      }
+      1533.4 {
+        dwr_req_o\[123\]
+      }
+      1533.5 {
+        dwr_req_o\[21\] dwr_req_o\[92\] dwr_req_o\[93\] dwr_req_o\[148\] dwr_req_o\[162\]
+      }
+      1537.6 {
+        dwr_req_o\[36\] dwr_req_o\[166\] dwr_req_o\[199\] dwr_req_o\[214\] dwr_req_o\[242\]
+      }
+      1539.4 {
+        sig_m_req_o\[22\]
+      }
+      1541.6 {
+        dwr_req_o\[48\] dwr_req_o\[133\]
+      }
+      1544.4 {
+        sig_m_req_o\[15\]
+      }
+      1545.7 {
+        dwr_req_o\[52\] dwr_req_o\[136\] dwr_req_o\[158\] dwr_req_o\[168\] dwr_req_o\[202\]
+      }
+      1545.8 {
+        dwr_req_o\[83\]
+      }
+      1547.5 {
+        dwr_req_o\[102\] dwr_req_o\[185\]
+      }
+      1549.5 {
+        sig_m_req_o\[9\]
+      }
+      1551.6 {
+        dwr_req_o\[184\]
+      }
+      1553.7 {
+        dwr_req_o\[8\] dwr_req_o\[220\]
+      }
+      1554.8 {
+        dwr_req_o\[70\]
+      }
+      1557.6 {
+        dwr_req_o\[203\]
+      }
+      1557.8 {
         s_loss_o\[3\]
       }
-      1683.8 {
-        sig_m_req_o\[28\]
+      1559.4 {
+        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
       }
-      1684.3 {
+      1561.5 {
+        dwr_req_o\[30\] dwr_req_o\[42\] dwr_req_o\[66\]
+      }
+      1564.3 {
+        sig_m_req_o\[39\]
+      }
+      1565.2 {
+        dwr_req_o\[100\]
+      }
+      1565.4 {
+        dwr_req_o\[31\] dwr_req_o\[193\] dwr_req_o\[252\]
+      }
+      1566.2 {
+        dwr_req_o\[277\]
+      }
+      1567.1 {
+        lp_tag_rsp_o\[15\]
+      }
+      1568.7 {
+        dwr_req_o\[101\]
+      }
+      1569.1 {
+        sig_m_req_o\[34\]
+      }
+      1569.3 {
+        dwr_req_o\[20\] dwr_req_o\[38\] dwr_req_o\[192\] dwr_req_o\[218\]
+      }
+      1573.8 {
+        dwr_req_o\[82\]
+      }
+      1576.9 {
+        dwr_req_o\[126\] dwr_req_o\[223\]
+      }
+      1579.9 {
+        s_loss_o\[2\]
+      }
+      1580.7 {
+        dwr_req_o\[27\] dwr_req_o\[67\] dwr_req_o\[211\] dwr_req_o\[222\] dwr_req_o\[225\]
+      }
+      1583.4 {
+        sig_m_req_o\[20\] sig_m_req_o\[41\]
+      }
+      1584.4 {
+        dwr_req_o\[9\] dwr_req_o\[137\] dwr_req_o\[253\]
+      }
+      1587.6 {
+        lp_tag_rsp_o\[1\]
+      }
+      1588.1 {
+        sig_m_req_o\[16\]
+      }
+      1588.2 {
+        dwr_req_o\[34\] dwr_req_o\[40\] dwr_req_o\[188\] dwr_req_o\[231\]
+      }
+      1591.8 {
+        dwr_req_o\[35\] dwr_req_o\[37\] dwr_req_o\[49\] dwr_req_o\[54\] dwr_req_o\[258\]
+      }
+      1592.7 {
+        sig_m_req_o\[35\] sig_m_req_o\[38\]
+      }
+      1595.5 {
+        dwr_req_o\[45\]
+      }
+      1597.3 {
+        inst_done_o\[5\]
+      }
+      1599.2 {
+        dwr_req_o\[5\] dwr_req_o\[98\] dwr_req_o\[146\] dwr_req_o\[205\]
+      }
+      1601.8 {
+        sig_m_req_o\[19\] sig_m_req_o\[30\]
+      }
+      1602.8 {
+        dwr_req_o\[127\] dwr_req_o\[147\] dwr_req_o\[221\] dwr_req_o\[238\]
+      }
+      1603.9 {
+        inst_done_o\[4\]
+      }
+      1606.3 {
+        sig_m_req_o\[10\] sig_m_req_o\[11\]
+      }
+      1606.4 {
+        dwr_req_o\[251\]
+      }
+      1609.1 {
+        sig_m_req_o\[27\]
+      }
+      1609.9 {
+        dwr_req_o\[99\] dwr_req_o\[239\]
+      }
+      1610.8 {
         sig_m_req_o\[12\]
       }
-      1687.5 {
-        sig_m_req_o\[10\]
+      1613.5 {
+        dwr_req_o\[63\] dwr_req_o\[210\] dwr_req_o\[213\] dwr_req_o\[254\] dwr_req_o\[259\]
       }
-      1690.6 {
-        dwr_req_o\[276\] dwr_req_o\[361\] dwr_req_o\[377\]
+      1613.6 {
+        sig_m_req_o\[36\]
       }
-      1691.2 {
-        dwr_req_o\[62\]
+      1617.0 {
+        dwr_req_o\[219\] dwr_req_o\[230\]
       }
-      1694.1 {
-        dwr_req_o\[158\] dwr_req_o\[160\]
+      1619.6 {
+        sig_m_req_o\[7\] sig_m_req_o\[13\] sig_m_req_o\[37\]
       }
-      1695.1 {
-        dwr_req_o\[313\] dwr_req_o\[360\]
+      1620.5 {
+        dwr_req_o\[4\]
       }
-      1697.1 {
-        dwr_req_o\[159\]
+      1623.9 {
+        dwr_req_o\[212\] sig_m_req_o\[32\]
       }
-      1702.9 {
-        dwr_req_o\[63\]
+      1624.0 {
+        dwr_req_o\[478\] dwr_req_o\[500\]
       }
-      1703.3 {
-        dwr_req_o\[386\]
+      1625.4 {
+        dwr_req_o\[290\] dwr_req_o\[315\]
       }
-      1708.4 {
-        dwr_req_o\[279\] dwr_req_o\[318\] dwr_req_o\[348\]
+      1627.4 {
+        dwr_req_o\[130\] dwr_req_o\[131\] dwr_req_o\[215\] dwr_req_o\[240\] dwr_req_o\[245\]
+        dwr_req_o\[255\]
       }
-      1708.7 {
-        dwr_req_o\[190\]
+      1628.2 {
+        sig_m_req_o\[24\]
       }
-      1711.6 {
-        dwr_req_o\[191\]
+      1630.1 {
+        dwr_req_o\[364\]
       }
-      1712.2 {
-        dwr_req_o\[478\]
+      1630.8 {
+        dwr_req_o\[94\] dwr_req_o\[96\] dwr_req_o\[97\] dwr_req_o\[204\] dwr_req_o\[209\]
       }
-      1712.7 {
-        dwr_req_o\[500\]
+      1634.2 {
+        dwr_req_o\[124\] dwr_req_o\[232\]
       }
-      1720.8 {
-        dwr_req_o\[350\]
+      1634.7 {
+        dwr_req_o\[349\] dwr_req_o\[499\]
       }
-      1725.4 {
-        dwr_req_o\[356\]
+      1636.7 {
+        sig_m_req_o\[21\]
       }
-      1729.3 {
-        dwr_req_o\[479\]
-      }
-      1733.7 {
-        dwr_req_o\[300\] dwr_req_o\[376\] dwr_req_o\[484\]
-      }
-      1736.2 {
-        s_loss_o\[4\]
-      }
-      1737.6 {
-        dwr_req_o\[405\]
-      }
-      1741.7 {
-        dwr_req_o\[375\] dwr_req_o\[404\] dwr_req_o\[406\] dwr_req_o\[440\]
-      }
-      1741.8 {
-        dwr_req_o\[407\]
-      }
-      1745.8 {
-        dwr_req_o\[429\]
-      }
-      1745.9 {
-        dwr_req_o\[351\]
-      }
-      1749.8 {
-        dwr_req_o\[315\] dwr_req_o\[316\] dwr_req_o\[364\] dwr_req_o\[498\] dwr_req_o\[499\]
-      }
-      1753.8 {
-        dwr_req_o\[349\] dwr_req_o\[410\]
-      }
-      1757.7 {
-        dwr_req_o\[501\]
-      }
-      1757.8 {
-        dwr_req_o\[509\]
-      }
-      1761.5 {
-        dwr_req_o\[280\] dwr_req_o\[346\]
-      }
-      1761.7 {
-        dwr_req_o\[414\]
-      }
-      1765.4 {
-        dwr_req_o\[340\] dwr_req_o\[341\] dwr_req_o\[352\]
-      }
-      1765.6 {
-        dwr_req_o\[415\] dwr_req_o\[428\]
-      }
-      1769.1 {
-        dwr_req_o\[299\] dwr_req_o\[344\] dwr_req_o\[345\] dwr_req_o\[353\]
-      }
-      1772.9 {
-        dwr_req_o\[296\] dwr_req_o\[298\] dwr_req_o\[301\] dwr_req_o\[311\] dwr_req_o\[446\]
-      }
-      1773.2 {
-        dwr_req_o\[472\]
-      }
-      1776.6 {
-        dwr_req_o\[297\] dwr_req_o\[326\]
-      }
-      1780.3 {
-        dwr_req_o\[314\] dwr_req_o\[489\]
-      }
-      1780.7 {
-        dwr_req_o\[363\]
-      }
-      1784.0 {
-        dwr_req_o\[347\]
-      }
-      1784.5 {
-        dwr_req_o\[383\] dwr_req_o\[427\] dwr_req_o\[447\]
-      }
-      1787.6 {
-        dwr_req_o\[378\] dwr_req_o\[384\]
-      }
-      1788.1 {
-        dwr_req_o\[417\] dwr_req_o\[488\]
-      }
-      1788.4 {
-        lp_tag_rsp_o\[14\]
-      }
-      1789.2 {
-        lp_tag_rsp_o\[13\]
-      }
-      1791.2 {
-        dwr_req_o\[281\] dwr_req_o\[288\] dwr_req_o\[369\] dwr_req_o\[379\]
-      }
-      1791.8 {
-        dwr_req_o\[510\]
-      }
-      1794.8 {
-        dwr_req_o\[270\] dwr_req_o\[278\] dwr_req_o\[283\] dwr_req_o\[486\]
-      }
-      1795.4 {
-        dwr_req_o\[368\] dwr_req_o\[380\] dwr_req_o\[416\] dwr_req_o\[426\] dwr_req_o\[508\]
-      }
-      1798.3 {
-        dwr_req_o\[287\] dwr_req_o\[292\] dwr_req_o\[312\] dwr_req_o\[317\] dwr_req_o\[320\]
-        dwr_req_o\[332\] dwr_req_o\[357\] dwr_req_o\[394\] dwr_req_o\[443\]
-      }
-      1798.6 {
-        dwr_req_o\[269\]
-      }
-      1799.0 {
-        dwr_req_o\[362\] dwr_req_o\[365\] dwr_req_o\[463\] dwr_req_o\[485\] dwr_req_o\[502\]
-        dwr_req_o\[504\] dwr_req_o\[511\] dwr_req_o\[514\]
-      }
-      1801.8 {
-        dwr_req_o\[286\] dwr_req_o\[454\]
-      }
-      1802.3 {
-        lp_tag_rsp_o\[0\]
-      }
-      1802.5 {
-        dwr_req_o\[382\]
-      }
-      1805.3 {
-        dwr_req_o\[291\] dwr_req_o\[335\]
-      }
-      1806.0 {
-        dwr_req_o\[381\] dwr_req_o\[390\] dwr_req_o\[391\] dwr_req_o\[439\] dwr_req_o\[444\]
-      }
-      1808.7 {
-        dwr_req_o\[354\] dwr_req_o\[370\] dwr_req_o\[418\]
-      }
-      1809.5 {
-        dwr_req_o\[371\] dwr_req_o\[385\] dwr_req_o\[507\] dwr_req_o\[512\]
-      }
-      1812.1 {
-        dwr_req_o\[282\] dwr_req_o\[342\] dwr_req_o\[358\] dwr_req_o\[424\] dwr_req_o\[425\]
-        dwr_req_o\[442\] dwr_req_o\[487\]
-      }
-      1812.3 {
-        sib_win_o\[2\]
-      }
-      1813.0 {
-        dwr_req_o\[494\] dwr_req_o\[506\]
-      }
-      1815.2 {
-        lp_tag_rsp_o\[24\]
-      }
-      1815.5 {
-        dwr_req_o\[343\] dwr_req_o\[359\]
-      }
-      1816.4 {
-        dwr_req_o\[469\] dwr_req_o\[495\]
-      }
-      1818.9 {
-        dwr_req_o\[490\]
-      }
-      1819.8 {
-        dwr_req_o\[515\]
-      }
-      1822.2 {
-        dwr_req_o\[319\] dwr_req_o\[393\]
-      }
-      1823.2 {
-        dwr_req_o\[260\]
-      }
-      1823.5 {
-        lp_tag_rsp_o\[10\] lp_tag_rsp_o\[12\]
-      }
-      1825.5 {
-        dwr_req_o\[285\]
-      }
-      1826.5 {
-        dwr_req_o\[325\] dwr_req_o\[392\] dwr_req_o\[521\]
-      }
-      1827.0 {
+      1636.9 {
         lp_tag_rsp_o\[11\]
       }
-      1828.8 {
-        dwr_req_o\[403\] dwr_req_o\[437\] dwr_req_o\[530\]
+      1637.5 {
+        dwr_req_o\[189\] dwr_req_o\[241\] dwr_req_o\[442\]
       }
-      1829.8 {
-        dwr_req_o\[441\] dwr_req_o\[461\] dwr_req_o\[474\]
+      1639.2 {
+        dwr_req_o\[292\] dwr_req_o\[312\]
       }
-      1832.0 {
-        dwr_req_o\[284\] dwr_req_o\[289\] dwr_req_o\[321\] dwr_req_o\[367\] dwr_req_o\[373\]
-        dwr_req_o\[520\]
+      1640.9 {
+        dwr_req_o\[60\] dwr_req_o\[95\] dwr_req_o\[125\] sig_m_req_o\[25\]
       }
-      1833.1 {
-        dwr_req_o\[355\] dwr_req_o\[436\] dwr_req_o\[445\] dwr_req_o\[473\] dwr_req_o\[531\]
+      1641.2 {
+        wb_m_query_o\[42\]
       }
-      1836.3 {
-        dwr_req_o\[372\] dwr_req_o\[402\] dwr_req_o\[460\] dwr_req_o\[468\] dwr_req_o\[503\]
+      1641.9 {
+        dwr_req_o\[479\] dwr_req_o\[488\]
       }
-      1838.4 {
-        dwr_req_o\[290\] dwr_req_o\[470\] dwr_req_o\[475\] dwr_req_o\[493\]
+      1643.7 {
+        dwr_req_o\[276\] dwr_req_o\[375\] dwr_req_o\[381\]
       }
-      1838.7 {
+      1644.2 {
+        dwr_req_o\[62\] dwr_req_o\[145\]
+      }
+      1645.1 {
+        sig_m_req_o\[28\]
+      }
+      1646.3 {
+        dwr_req_o\[343\] dwr_req_o\[484\] dwr_req_o\[485\]
+      }
+      1647.5 {
+        dwr_req_o\[257\]
+      }
+      1648.2 {
+        dwr_req_o\[345\] dwr_req_o\[376\]
+      }
+      1649.2 {
+        sig_m_req_o\[33\]
+      }
+      1650.8 {
+        dwr_req_o\[128\] dwr_req_o\[129\]
+      }
+      1652.6 {
+        dwr_req_o\[414\]
+      }
+      1653.3 {
+        sig_m_req_o\[29\]
+      }
+      1654.0 {
+        dwr_req_o\[248\] dwr_req_o\[256\]
+      }
+      1657.2 {
+        dwr_req_o\[61\] dwr_req_o\[246\]
+      }
+      1657.4 {
+        sig_m_req_o\[8\]
+      }
+      1661.4 {
+        dwr_req_o\[297\] sig_m_req_o\[14\] sig_m_req_o\[23\]
+      }
+      1663.4 {
+        dwr_req_o\[419\]
+      }
+      1663.6 {
+        dwr_req_o\[247\]
+      }
+      1664.5 {
+        sig_m_req_o\[18\]
+      }
+      1664.7 {
+        dwr_req_o\[443\]
+      }
+      1665.7 {
+        dwr_req_o\[279\] dwr_req_o\[489\]
+      }
+      1666.8 {
+        dwr_req_o\[237\]
+      }
+      1667.6 {
+        sig_m_req_o\[17\]
+      }
+      1669.9 {
+        dwr_req_o\[325\]
+      }
+      1670.0 {
+        dwr_req_o\[229\]
+      }
+      1671.7 {
+        dwr_req_o\[415\]
+      }
+      1673.1 {
+        dwr_req_o\[234\]
+      }
+      1673.3 {
+        dwr_req_o\[350\]
+      }
+      1674.1 {
+        dwr_req_o\[280\]
+      }
+      1675.8 {
+        dwr_req_o\[417\]
+      }
+      1677.5 {
+        dwr_req_o\[413\]
+      }
+      1678.3 {
+        dwr_req_o\[281\] dwr_req_o\[300\]
+      }
+      1679.3 {
+        dwr_req_o\[249\]
+      }
+      1679.9 {
+        dwr_req_o\[498\] dwr_req_o\[501\]
+      }
+      1682.3 {
+        dwr_req_o\[226\]
+      }
+      1682.5 {
+        dwr_req_o\[286\] dwr_req_o\[296\] dwr_req_o\[348\] dwr_req_o\[363\] dwr_req_o\[404\]
+      }
+      1683.9 {
+        dwr_req_o\[418\] dwr_req_o\[458\]
+      }
+      1686.6 {
+        dwr_req_o\[379\]
+      }
+      1688.4 {
+        dwr_req_o\[250\]
+      }
+      1690.7 {
+        dwr_req_o\[298\] dwr_req_o\[342\] dwr_req_o\[347\]
+      }
+      1691.4 {
+        dwr_req_o\[227\] dwr_req_o\[228\]
+      }
+      1691.9 {
+        dwr_req_o\[357\]
+      }
+      1694.0 {
+        lp_tag_rsp_o\[0\] lp_tag_rsp_o\[14\]
+      }
+      1694.1 {
+        dwr_req_o\[351\] dwr_req_o\[424\] dwr_req_o\[425\]
+      }
+      1694.7 {
+        dwr_req_o\[316\] dwr_req_o\[369\] dwr_req_o\[384\]
+      }
+      1695.8 {
+        dwr_req_o\[427\]
+      }
+      1696.0 {
+        sig_m_req_o\[40\]
+      }
+      1698.2 {
+        dwr_req_o\[444\]
+      }
+      1698.7 {
+        dwr_req_o\[278\] dwr_req_o\[282\] dwr_req_o\[301\] dwr_req_o\[493\]
+      }
+      1702.2 {
+        dwr_req_o\[410\]
+      }
+      1702.7 {
+        dwr_req_o\[323\] dwr_req_o\[368\] dwr_req_o\[383\] dwr_req_o\[511\]
+      }
+      1703.6 {
+        dwr_req_o\[366\] dwr_req_o\[428\]
+      }
+      1706.2 {
+        dwr_req_o\[412\] dwr_req_o\[426\]
+      }
+      1706.6 {
+        dwr_req_o\[283\] dwr_req_o\[365\] dwr_req_o\[405\]
+      }
+      1707.4 {
+        dwr_req_o\[367\]
+      }
+      1710.2 {
+        dwr_req_o\[483\]
+      }
+      1710.5 {
+        dwr_req_o\[320\] dwr_req_o\[321\]
+      }
+      1711.2 {
+        dwr_req_o\[378\]
+      }
+      1714.1 {
+        dwr_req_o\[474\]
+      }
+      1714.6 {
         sib_win_o\[3\]
       }
-      1839.5 {
-        dwr_req_o\[399\] dwr_req_o\[419\] dwr_req_o\[519\]
+      1715.0 {
+        dwr_req_o\[346\]
       }
-      1840.1 {
-        lp_tag_rsp_o\[27\]
+      1718.0 {
+        dwr_req_o\[439\]
       }
-      1841.6 {
-        dwr_req_o\[477\]
+      1718.2 {
+        dwr_req_o\[318\] dwr_req_o\[324\]
       }
-      1842.7 {
-        dwr_req_o\[366\] dwr_req_o\[411\] dwr_req_o\[480\] dwr_req_o\[482\] dwr_req_o\[505\]
-        dwr_req_o\[524\]
+      1718.7 {
+        dwr_req_o\[392\]
       }
-      1845.9 {
-        dwr_req_o\[491\]
+      1720.4 {
+        s_loss_o\[4\]
       }
-      1847.8 {
-        dwr_req_o\[328\] dwr_req_o\[401\]
+      1722.0 {
+        dwr_req_o\[287\] dwr_req_o\[306\] dwr_req_o\[353\] dwr_req_o\[380\] dwr_req_o\[382\]
+        dwr_req_o\[407\]
       }
-      1849.1 {
-        dwr_req_o\[333\] dwr_req_o\[408\] dwr_req_o\[409\] dwr_req_o\[496\]
+      1722.4 {
+        dwr_req_o\[356\] dwr_req_o\[393\]
       }
-      1850.5 {
-        snp_done_o\[523\]
+      1725.6 {
+        lp_tag_rsp_o\[12\]
       }
-      1850.9 {
-        dwr_req_o\[476\]
+      1725.7 {
+        dwr_req_o\[386\]
       }
-      1852.2 {
-        dwr_req_o\[451\] dwr_req_o\[452\]
+      1725.8 {
+        dwr_req_o\[289\] dwr_req_o\[299\] dwr_req_o\[438\]
       }
-      1852.7 {
-        lp_tag_rsp_o\[26\]
+      1726.1 {
+        dwr_req_o\[340\]
       }
-      1855.3 {
-        dwr_req_o\[374\] dwr_req_o\[497\]
+      1729.4 {
+        dwr_req_o\[416\] dwr_req_o\[449\] dwr_req_o\[451\]
       }
-      1857.0 {
-        dwr_req_o\[400\] dwr_req_o\[422\] dwr_req_o\[527\]
+      1729.5 {
+        dwr_req_o\[310\] dwr_req_o\[319\] dwr_req_o\[482\]
       }
-      1858.3 {
-        dwr_req_o\[471\] dwr_req_o\[492\]
+      1729.7 {
+        dwr_req_o\[429\] dwr_req_o\[431\] dwr_req_o\[433\]
       }
-      1859.1 {
+      1733.2 {
+        dwr_req_o\[293\] dwr_req_o\[311\]
+      }
+      1733.3 {
+        dwr_req_o\[390\] dwr_req_o\[448\] dwr_req_o\[517\]
+      }
+      1735.4 {
+        lp_tag_rsp_o\[13\]
+      }
+      1736.9 {
+        dwr_req_o\[294\] dwr_req_o\[314\] dwr_req_o\[326\] dwr_req_o\[360\] dwr_req_o\[362\]
+        dwr_req_o\[408\] dwr_req_o\[447\] dwr_req_o\[514\] dwr_req_o\[523\]
+      }
+      1739.4 {
         lp_tag_rsp_o\[25\]
       }
-      1860.0 {
-        dwr_req_o\[302\] dwr_req_o\[327\]
+      1740.6 {
+        dwr_req_o\[335\] dwr_req_o\[338\] dwr_req_o\[352\] dwr_req_o\[374\] dwr_req_o\[406\]
+        dwr_req_o\[434\] dwr_req_o\[450\] dwr_req_o\[476\] dwr_req_o\[510\]
       }
-      1861.4 {
-        dwr_req_o\[434\] dwr_req_o\[466\] dwr_req_o\[467\] dwr_req_o\[513\]
+      1744.2 {
+        dwr_req_o\[313\] dwr_req_o\[341\] dwr_req_o\[445\]
       }
-      1862.0 {
-        sib_win_o\[4\]
+      1744.3 {
+        dwr_req_o\[409\] dwr_req_o\[473\] dwr_req_o\[477\]
       }
-      1864.4 {
-        dwr_req_o\[338\] dwr_req_o\[435\] dwr_req_o\[516\] dwr_req_o\[517\]
+      1747.4 {
+        lp_tag_rsp_o\[27\]
       }
-      1866.0 {
-        dwr_req_o\[303\] dwr_req_o\[389\] dwr_req_o\[518\]
+      1747.7 {
+        dwr_req_o\[302\] dwr_req_o\[317\] dwr_req_o\[440\] dwr_req_o\[461\] dwr_req_o\[509\]
       }
-      1867.4 {
-        dwr_req_o\[293\] dwr_req_o\[339\] dwr_req_o\[413\] dwr_req_o\[423\] dwr_req_o\[438\]
-        dwr_req_o\[481\] dwr_req_o\[483\]
+      1747.9 {
+        dwr_req_o\[331\] dwr_req_o\[389\] dwr_req_o\[453\] dwr_req_o\[455\]
       }
-      1868.9 {
-        dwr_req_o\[322\] dwr_req_o\[324\] dwr_req_o\[420\]
+      1751.3 {
+        dwr_req_o\[285\] dwr_req_o\[288\] dwr_req_o\[291\] dwr_req_o\[452\]
       }
-      1870.4 {
-        dwr_req_o\[294\] dwr_req_o\[528\] dwr_req_o\[529\]
-      }
-      1871.8 {
-        dwr_req_o\[323\] dwr_req_o\[330\]
-      }
-      1873.3 {
-        dwr_req_o\[395\] dwr_req_o\[431\] dwr_req_o\[526\]
-      }
-      1874.7 {
-        dwr_req_o\[329\]
-      }
-      1876.2 {
-        dwr_req_o\[306\] dwr_req_o\[421\] dwr_req_o\[462\] dwr_req_o\[523\]
-      }
-      1877.1 {
-        dwr_req_o\[267\] dwr_req_o\[268\]
-      }
-      1879.1 {
-        dwr_req_o\[433\] dwr_req_o\[522\]
-      }
-      1880.4 {
-        dwr_req_o\[295\]
-      }
-      1882.0 {
-        dwr_req_o\[453\] dwr_req_o\[525\]
-      }
-      1886.1 {
-        dwr_req_o\[432\]
-      }
-      1887.7 {
-        dwr_req_o\[334\] dwr_req_o\[450\]
-      }
-      1888.9 {
-        dwr_req_o\[305\]
-      }
-      1890.5 {
-        dwr_req_o\[388\] dwr_req_o\[458\]
-      }
-      1893.3 {
-        dwr_req_o\[430\]
-      }
-      1894.4 {
-        dwr_req_o\[304\]
-      }
-      1896.0 {
-        dwr_req_o\[310\] dwr_req_o\[448\]
-      }
-      1897.1 {
-        dwr_req_o\[449\]
-      }
-      1899.8 {
-        dwr_req_o\[412\]
-      }
-      1901.5 {
-        dwr_req_o\[455\]
-      }
-      1902.5 {
-        dwr_req_o\[464\]
-      }
-      1904.2 {
+      1751.5 {
         dwr_req_o\[459\]
       }
-      1905.1 {
-        m_loss_o\[12\]
+      1753.3 {
+        lp_tag_rsp_o\[24\]
       }
-      1906.9 {
-        dwr_req_o\[456\]
+      1754.4 {
+        dwr_req_o\[491\] dwr_req_o\[492\]
       }
-      1909.6 {
-        dwr_req_o\[387\] dwr_req_o\[396\] dwr_req_o\[398\] dwr_req_o\[457\]
+      1754.8 {
+        dwr_req_o\[295\]
       }
-      1912.2 {
-        dwr_req_o\[465\]
+      1755.0 {
+        dwr_req_o\[495\]
       }
-      1917.4 {
-        dwr_req_o\[397\]
+      1757.4 {
+        sib_win_o\[2\]
       }
-      1923.2 {
-        dwr_req_o\[308\]
+      1757.8 {
+        dwr_req_o\[457\]
       }
-      1958.1 {
+      1758.3 {
+        dwr_req_o\[446\] dwr_req_o\[487\] dwr_req_o\[502\]
+      }
+      1758.6 {
+        dwr_req_o\[328\] dwr_req_o\[373\] dwr_req_o\[395\]
+      }
+      1761.4 {
+        lp_tag_rsp_o\[26\]
+      }
+      1761.8 {
+        dwr_req_o\[327\] dwr_req_o\[441\]
+      }
+      1762.1 {
+        dwr_req_o\[358\] dwr_req_o\[361\] dwr_req_o\[372\] dwr_req_o\[388\] dwr_req_o\[391\]
+        dwr_req_o\[394\] dwr_req_o\[460\]
+      }
+      1765.5 {
+        lp_tag_rsp_o\[10\]
+      }
+      1765.6 {
+        dwr_req_o\[371\] dwr_req_o\[411\]
+      }
+      1769.0 {
+        dwr_req_o\[472\]
+      }
+      1772.0 {
+        dwr_req_o\[284\] dwr_req_o\[466\]
+      }
+      1772.4 {
+        dwr_req_o\[377\] dwr_req_o\[399\] dwr_req_o\[475\]
+      }
+      1775.4 {
+        dwr_req_o\[467\]
+      }
+      1775.8 {
+        dwr_req_o\[387\] dwr_req_o\[468\] dwr_req_o\[469\] dwr_req_o\[481\]
+      }
+      1779.2 {
+        dwr_req_o\[322\] dwr_req_o\[370\] dwr_req_o\[385\] dwr_req_o\[454\] dwr_req_o\[503\]
+      }
+      1780.9 {
+        dwr_req_o\[507\]
+      }
+      1782.0 {
+        dwr_req_o\[303\] dwr_req_o\[329\] dwr_req_o\[330\]
+      }
+      1782.5 {
+        dwr_req_o\[344\] dwr_req_o\[359\] dwr_req_o\[456\] dwr_req_o\[470\] dwr_req_o\[497\]
+        dwr_req_o\[504\] dwr_req_o\[518\]
+      }
+      1785.9 {
+        dwr_req_o\[430\] dwr_req_o\[465\] dwr_req_o\[494\] dwr_req_o\[496\] dwr_req_o\[528\]
+      }
+      1787.3 {
+        dwr_req_o\[508\] dwr_req_o\[516\]
+      }
+      1788.5 {
+        dwr_req_o\[332\]
+      }
+      1789.1 {
+        dwr_req_o\[522\] dwr_req_o\[529\]
+      }
+      1791.7 {
+        dwr_req_o\[333\] dwr_req_o\[437\]
+      }
+      1792.4 {
+        dwr_req_o\[464\] dwr_req_o\[525\]
+      }
+      1795.6 {
+        dwr_req_o\[337\] dwr_req_o\[435\]
+      }
+      1798.8 {
+        dwr_req_o\[307\] dwr_req_o\[309\] dwr_req_o\[432\] dwr_req_o\[436\] dwr_req_o\[480\]
+      }
+      1801.3 {
+        dwr_req_o\[334\] dwr_req_o\[396\] dwr_req_o\[422\]
+      }
+      1802.0 {
+        dwr_req_o\[505\]
+      }
+      1804.4 {
+        dwr_req_o\[519\] dwr_req_o\[521\]
+      }
+      1805.2 {
+        dwr_req_o\[354\] dwr_req_o\[421\] dwr_req_o\[462\]
+      }
+      1807.5 {
+        dwr_req_o\[304\] dwr_req_o\[308\] dwr_req_o\[339\] dwr_req_o\[490\]
+      }
+      1808.3 {
+        dwr_req_o\[336\] dwr_req_o\[486\] dwr_req_o\[513\] dwr_req_o\[527\]
+      }
+      1810.6 {
+        dwr_req_o\[305\]
+      }
+      1810.9 {
+        sib_win_o\[4\]
+      }
+      1811.4 {
+        dwr_req_o\[260\] dwr_req_o\[515\] dwr_req_o\[524\]
+      }
+      1813.6 {
+        dwr_req_o\[463\]
+      }
+      1814.5 {
+        dwr_req_o\[398\] dwr_req_o\[420\] dwr_req_o\[520\]
+      }
+      1817.6 {
+        dwr_req_o\[423\]
+      }
+      1820.6 {
+        dwr_req_o\[471\] dwr_req_o\[526\]
+      }
+      1823.8 {
+        snp_done_o\[523\]
+      }
+      1825.0 {
+        dwr_req_o\[269\]
+      }
+      1826.6 {
+        dwr_req_o\[402\] dwr_req_o\[403\]
+      }
+      1835.3 {
+        snp_check_o\[21\]
+      }
+      1835.4 {
+        dwr_req_o\[512\]
+      }
+      1838.3 {
+        dwr_req_o\[506\]
+      }
+      1840.0 {
+        dwr_req_o\[530\]
+      }
+      1844.1 {
+        dwr_req_o\[397\] dwr_req_o\[400\] dwr_req_o\[531\]
+      }
+      1846.9 {
+        dwr_req_o\[355\]
+      }
+      1852.5 {
+        dwr_req_o\[401\]
+      }
+      1870.7 {
+        dwr_req_o\[270\]
+      }
+      1872.4 {
+        dwr_req_o\[268\]
+      }
+      1919.5 {
+        dwr_req_o\[267\]
+      }
+      1937.1 {
         inst_done_o\[51\]
       }
-      1960.6 {
-        dwr_req_o\[336\]
+      1953.8 {
+        inst_done_o\[50\]
       }
-      1968.8 {
-        inst_done_o\[48\] inst_done_o\[50\]
-      }
-      1971.2 {
-        inst_rd_o\[3\] inst_rd_o\[4\] inst_rd_o\[5\]
-      }
-      1971.4 {
-        dwr_req_o\[337\]
-      }
-      1975.1 {
+      1956.0 {
         p_loss_o\[12\]
       }
-      1978.7 {
-        inst_rd_o\[0\]
+      1983.6 {
+        snp_check_o\[20\]
       }
-      1979.1 {
-        inst_done_o\[49\]
-      }
-      1986.9 {
-        dwr_req_o\[331\]
-      }
-      1990.5 {
-        wb_m_query_o\[4\]
-      }
-      2015.7 {
-        dwr_req_o\[307\]
-      }
-      2018.0 {
-        dwr_req_o\[309\]
-      }
-      2021.7 {
+      1989.6 {
         inst_done_o\[52\]
       }
-      2028.1 {
-        evict_o\[523\]
+      1992.6 {
+        snp_check_o\[18\]
       }
-      2029.4 {
-        snp_check_o\[22\]
+      2001.6 {
+        snp_check_o\[16\] snp_check_o\[19\]
       }
-      2042.6 {
-        wb_m_query_o\[5\] wb_m_query_o\[6\]
+      2003.8 {
+        inst_done_o\[49\]
       }
-      2055.3 {
-        err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[15\] err_o\[16\]
-        err_o\[18\] err_o\[23\] err_o\[40\]
+      2008.4 {
+        inst_done_o\[48\]
       }
-      2055.6 {
-        evict_o\[524\]
+      2015.3 {
+        inst_rd_o\[4\]
       }
-      2056.9 {
-        evict_o\[535\] evict_o\[537\] evict_o\[539\]
+      2023.1 {
+        inst_rd_o\[3\] inst_rd_o\[5\]
       }
-      2060.8 {
-        err_o\[7\] err_o\[8\] err_o\[14\] err_o\[17\] err_o\[19\] err_o\[20\] err_o\[21\]
-        err_o\[22\] err_o\[24\] err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\]
-        err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\]
-        err_o\[37\] err_o\[38\] err_o\[39\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\]
-        err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\]
+      2038.6 {
+        snp_check_o\[17\]
       }
-      2061.5 {
-        evict_o\[538\] evict_o\[540\] evict_o\[541\]
-      }
-      2066.2 {
-        evict_o\[536\]
-      }
-      2070.9 {
-        evict_o\[0\]
-      }
-      2075.8 {
-        snp_check_o\[17\] snp_check_o\[20\]
-      }
-      2081.7 {
-        wb_m_query_o\[3\]
-      }
-      2083.0 {
+      2041.9 {
         err_o\[52\]
       }
-      2085.2 {
-        evict_o\[542\] evict_o\[543\] evict_o\[544\] evict_o\[545\] evict_o\[547\] evict_o\[548\]
-        evict_o\[549\] evict_o\[552\] evict_o\[553\] evict_o\[554\] evict_o\[555\] evict_o\[563\]
-        evict_o\[564\] evict_o\[565\] evict_o\[566\] evict_o\[568\] evict_o\[571\] evict_o\[573\]
-        evict_o\[574\] evict_o\[575\] evict_o\[576\]
+      2067.3 {
+        evict_o\[539\]
       }
-      2089.7 {
+      2070.8 {
+        s_loss_o\[10\]
+      }
+      2072.1 {
+        evict_o\[535\] evict_o\[537\] evict_o\[538\] evict_o\[540\]
+      }
+      2076.9 {
+        evict_o\[536\]
+      }
+      2080.1 {
+        inst_rd_o\[0\]
+      }
+      2081.8 {
+        evict_o\[541\]
+      }
+      2094.4 {
+        err_o\[7\] err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\]
+        err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\]
+        err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\]
+        err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\]
+        err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\]
+        err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\]
+      }
+      2096.4 {
+        evict_o\[551\]
+      }
+      2096.7 {
+        snp_check_o\[22\]
+      }
+      2101.2 {
+        sib_win_o\[10\]
+      }
+      2101.4 {
+        evict_o\[564\]
+      }
+      2104.5 {
+        evict_o\[523\]
+      }
+      2106.7 {
+        snp_check_o\[32\]
+      }
+      2109.9 {
+        evict_o\[524\]
+      }
+      2111.3 {
+        evict_o\[544\] evict_o\[550\] evict_o\[558\] evict_o\[561\] evict_o\[562\] evict_o\[563\]
+        evict_o\[565\] evict_o\[575\]
+      }
+      2116.3 {
+        evict_o\[0\] evict_o\[1\] evict_o\[570\]
+      }
+      2116.8 {
+        snp_check_o\[24\] snp_check_o\[33\] snp_check_o\[40\]
+      }
+      2117.9 {
+        wb_m_query_o\[0\] wb_m_query_o\[1\]
+      }
+      2121.3 {
+        evict_o\[542\] evict_o\[545\] evict_o\[548\] evict_o\[559\] evict_o\[567\] evict_o\[568\]
+        evict_o\[571\] evict_o\[574\]
+      }
+      2125.5 {
         wb_m_query_o\[2\]
       }
-      2090.0 {
-        evict_o\[551\] evict_o\[556\] evict_o\[557\] evict_o\[559\] evict_o\[562\] evict_o\[569\]
-      }
-      2094.9 {
-        evict_o\[550\] evict_o\[561\] evict_o\[567\] evict_o\[570\]
-      }
-      2098.4 {
+      2126.8 {
         evict_o\[521\]
       }
-      2104.6 {
-        evict_o\[560\]
+      2131.5 {
+        evict_o\[549\] evict_o\[554\] evict_o\[555\] evict_o\[556\]
       }
-      2104.7 {
-        snp_check_o\[16\] snp_check_o\[18\] snp_check_o\[19\] snp_check_o\[21\]
+      2133.2 {
+        wb_m_query_o\[4\] wb_m_query_o\[5\]
       }
-      2105.9 {
-        wb_m_query_o\[1\]
+      2136.6 {
+        evict_o\[543\] evict_o\[547\] evict_o\[552\] evict_o\[553\] evict_o\[557\] evict_o\[560\]
+        evict_o\[566\] evict_o\[569\] evict_o\[572\] evict_o\[573\] evict_o\[576\]
       }
-      2109.5 {
-        evict_o\[1\]
+      2141.0 {
+        wb_m_query_o\[6\]
       }
-      2114.4 {
-        evict_o\[546\] evict_o\[558\] evict_o\[572\]
+      2146.8 {
+        evict_o\[522\] evict_o\[546\]
       }
-      2114.5 {
-        snp_check_o\[54\] snp_check_o\[56\]
-      }
-      2119.3 {
-        evict_o\[522\]
-      }
-      2122.3 {
-        wb_m_query_o\[0\]
-      }
-      2124.4 {
-        snp_check_o\[33\] snp_check_o\[40\] snp_check_o\[43\] snp_check_o\[44\]
-      }
-      2134.4 {
-        snp_check_o\[31\]
-      }
-      2134.8 {
-        err_o\[56\]
-      }
-      2139.7 {
-        sib_win_o\[20\]
-      }
-      2145.0 {
-        sib_win_o\[21\]
-      }
-      2146.4 {
-        inst_done_o\[3\]
+      2147.7 {
+        snp_check_o\[23\] snp_check_o\[27\] snp_check_o\[30\] snp_check_o\[35\]
       }
       2148.8 {
-        snp_check_o\[58\]
+        wb_m_query_o\[3\]
       }
-      2154.7 {
-        snp_check_o\[23\] snp_check_o\[47\]
+      2158.2 {
+        snp_check_o\[25\] snp_check_o\[28\] snp_check_o\[29\] snp_check_o\[31\] snp_check_o\[36\]
+        snp_check_o\[37\] snp_check_o\[39\] snp_check_o\[41\] snp_check_o\[42\] snp_check_o\[43\]
+        snp_check_o\[45\] snp_check_o\[46\] snp_check_o\[47\] snp_check_o\[48\] snp_check_o\[49\]
+        snp_check_o\[50\] snp_check_o\[52\] snp_check_o\[53\] snp_check_o\[54\] snp_check_o\[55\]
+        snp_check_o\[56\] snp_check_o\[57\]
       }
-      2158.6 {
-        err_o\[57\]
-      }
-      2165.0 {
-        snp_check_o\[34\] snp_check_o\[37\] snp_check_o\[38\] snp_check_o\[46\] snp_check_o\[49\]
-        snp_check_o\[50\] snp_check_o\[51\] snp_check_o\[53\] snp_check_o\[62\]
-      }
-      2175.4 {
-        snp_check_o\[25\] snp_check_o\[27\] snp_check_o\[28\] snp_check_o\[30\] snp_check_o\[32\]
-        snp_check_o\[35\] snp_check_o\[39\] snp_check_o\[41\] snp_check_o\[42\] snp_check_o\[45\]
-        snp_check_o\[48\] snp_check_o\[52\] snp_check_o\[55\] snp_check_o\[57\] snp_check_o\[60\]
-        snp_check_o\[61\] snp_check_o\[63\]
-      }
-      2176.1 {
-        snp_check_o\[59\]
-      }
-      2176.9 {
-        err_o\[50\]
-      }
-      2181.4 {
+      2162.6 {
         p_loss_o\[2\]
       }
-      2182.7 {
-        sib_win_o\[18\] sib_win_o\[24\] sib_win_o\[33\]
-      }
-      2183.0 {
-        err_o\[55\]
-      }
-      2184.3 {
-        p_loss_o\[3\]
-      }
-      2185.9 {
-        snp_check_o\[24\] snp_check_o\[26\] snp_check_o\[29\] snp_check_o\[36\]
-      }
-      2188.2 {
-        sib_win_o\[19\] sib_win_o\[23\] sib_win_o\[31\]
-      }
-      2193.7 {
-        sib_win_o\[22\]
-      }
-      2199.2 {
-        sib_win_o\[59\] sib_win_o\[60\]
-      }
-      2204.4 {
-        p_loss_o\[4\]
-      }
-      2204.8 {
-        sib_win_o\[44\] sib_win_o\[50\] sib_win_o\[63\]
-      }
-      2207.2 {
-        evict_o\[577\]
-      }
-      2209.7 {
-        snp_check_o\[1\] snp_check_o\[3\]
-      }
-      2210.4 {
-        sib_win_o\[37\] sib_win_o\[46\] sib_win_o\[61\]
-      }
-      2212.3 {
-        inst_done_o\[57\]
-      }
-      2215.2 {
-        snp_check_o\[0\] snp_check_o\[2\]
-      }
-      2221.8 {
-        sib_win_o\[34\] sib_win_o\[62\]
-      }
-      2226.6 {
-        p_loss_o\[7\]
-      }
-      2227.5 {
-        sib_win_o\[32\] sib_win_o\[36\] sib_win_o\[48\]
-      }
-      2233.2 {
-        sib_win_o\[45\] sib_win_o\[49\] sib_win_o\[57\]
-      }
-      2233.6 {
-        err_o\[54\]
-      }
-      2239.0 {
-        sib_win_o\[0\] sib_win_o\[58\]
-      }
-      2239.1 {
-        s_loss_o\[11\]
-      }
-      2243.3 {
-        drain_done_o\[8\]
-      }
-      2244.8 {
-        sib_win_o\[35\]
-      }
-      2245.4 {
-        p_loss_o\[5\]
-      }
-      2246.2 {
-        drain_done_o\[2\]
-      }
-      2250.6 {
-        sib_win_o\[47\]
-      }
-      2253.2 {
-        sib_win_txn_o\[1\] sib_win_txn_o\[2\] sib_win_txn_o\[3\] sib_win_txn_o\[4\]
-      }
-      2261.2 {
-        drain_done_o\[1\]
-      }
-      2268.3 {
-        sib_win_o\[11\] sib_win_o\[52\]
-      }
-      2269.0 {
-        drain_done_o\[0\]
-      }
-      2272.3 {
-        sib_win_txn_o\[5\]
-      }
-      2273.1 {
-        err_o\[49\]
-      }
-      2273.6 {
-        p_loss_o\[9\]
-      }
-      2274.2 {
-        sib_win_o\[72\]
-      }
-      2283.7 {
-        p_loss_o\[8\]
-      }
-      2287.1 {
-        p_loss_o\[6\]
-      }
-      2292.3 {
-        sib_win_o\[70\]
-      }
-      2294.6 {
-        s_loss_o\[6\]
-      }
-      2295.8 {
-        p_loss_o\[10\]
-      }
-      2296.8 {
-        p_loss_o\[11\]
-      }
-      2298.4 {
-        sib_win_o\[6\] sib_win_o\[9\]
-      }
-      2299.3 {
+      2167.5 {
         s_loss_o\[9\]
       }
-      2310.6 {
-        sib_win_o\[74\]
+      2168.8 {
+        snp_check_o\[26\] snp_check_o\[34\] snp_check_o\[38\] snp_check_o\[44\] snp_check_o\[51\]
+        snp_check_o\[60\] snp_check_o\[61\] snp_check_o\[62\] snp_check_o\[63\]
       }
-      2316.8 {
-        sib_win_o\[5\] sib_win_o\[7\] sib_win_o\[8\] sib_win_o\[10\] sib_win_o\[73\]
+      2170.4 {
+        p_loss_o\[4\]
       }
-      2320.1 {
-        s_loss_o\[7\] s_loss_o\[10\]
+      2172.0 {
+        p_loss_o\[3\]
       }
-      2322.7 {
+      2176.7 {
+        snp_check_o\[59\]
+      }
+      2178.2 {
+        sib_win_o\[33\]
+      }
+      2179.5 {
+        s_loss_o\[7\]
+      }
+      2180.5 {
+        drain_done_o\[8\]
+      }
+      2184.4 {
+        err_o\[56\] sib_win_o\[31\]
+      }
+      2186.4 {
+        snp_check_o\[58\]
+      }
+      2188.5 {
         s_loss_o\[8\]
       }
-      2323.1 {
-        sib_win_o\[75\]
+      2190.5 {
+        sib_win_o\[34\]
       }
-      2329.3 {
-        sib_win_o\[1\] sib_win_o\[71\] sib_win_o\[76\]
+      2196.2 {
+        err_o\[55\]
       }
-      2331.8 {
-        snp_done_o\[527\]
+      2196.8 {
+        sib_win_o\[32\] sib_win_o\[36\] sib_win_o\[37\] sib_win_o\[44\] sib_win_o\[48\]
+        sib_win_o\[50\]
       }
-      2331.9 {
+      2197.6 {
+        snp_check_o\[0\]
+      }
+      2202.3 {
+        p_loss_o\[6\]
+      }
+      2203.0 {
+        sib_win_o\[59\]
+      }
+      2205.1 {
         s_loss_o\[5\]
       }
-      2348.3 {
+      2208.0 {
+        snp_check_o\[2\]
+      }
+      2209.3 {
+        sib_win_o\[9\] sib_win_o\[35\] sib_win_o\[45\]
+      }
+      2213.8 {
+        inst_done_o\[3\]
+      }
+      2215.7 {
+        sib_win_o\[7\] sib_win_o\[46\] sib_win_o\[47\] sib_win_o\[49\] sib_win_o\[62\]
+      }
+      2216.0 {
+        snp_check_o\[1\]
+      }
+      2220.2 {
+        err_o\[57\]
+      }
+      2222.0 {
+        sib_win_o\[0\] sib_win_o\[5\] sib_win_o\[8\] sib_win_o\[61\] sib_win_o\[63\]
+      }
+      2226.0 {
+        snp_check_o\[3\]
+      }
+      2227.7 {
+        sib_win_txn_o\[1\] sib_win_txn_o\[2\] sib_win_txn_o\[3\] sib_win_txn_o\[4\]
+      }
+      2231.1 {
+        drain_done_o\[0\] drain_done_o\[1\]
+      }
+      2232.4 {
+        err_o\[50\]
+      }
+      2234.9 {
+        sib_win_o\[21\] sib_win_o\[24\] sib_win_o\[58\]
+      }
+      2237.4 {
+        s_loss_o\[6\]
+      }
+      2241.4 {
+        sib_win_o\[18\] sib_win_o\[60\]
+      }
+      2244.7 {
+        err_o\[54\]
+      }
+      2247.9 {
+        sib_win_o\[6\] sib_win_o\[71\]
+      }
+      2248.0 {
+        sib_win_txn_o\[5\]
+      }
+      2249.6 {
+        evict_o\[577\]
+      }
+      2254.5 {
+        sib_win_o\[20\] sib_win_o\[23\]
+      }
+      2255.2 {
+        wb_s_query_o\[5\]
+      }
+      2261.0 {
+        sib_win_o\[57\]
+      }
+      2262.7 {
+        drain_done_o\[2\]
+      }
+      2267.7 {
+        sib_win_o\[19\] sib_win_o\[22\] sib_win_o\[52\]
+      }
+      2270.7 {
+        p_loss_o\[10\]
+      }
+      2274.1 {
+        p_loss_o\[9\]
+      }
+      2274.4 {
+        s_loss_o\[11\]
+      }
+      2277.7 {
+        p_loss_o\[7\] p_loss_o\[8\]
+      }
+      2278.8 {
+        p_loss_o\[11\]
+      }
+      2283.7 {
+        inst_done_o\[57\]
+      }
+      2285.7 {
+        p_loss_o\[5\]
+      }
+      2287.8 {
+        sib_win_o\[1\] sib_win_o\[75\]
+      }
+      2293.9 {
+        sib_win_o\[11\]
+      }
+      2294.6 {
+        sib_win_o\[70\] sib_win_o\[72\] sib_win_o\[73\] sib_win_o\[74\]
+      }
+      2301.5 {
+        sib_win_o\[76\]
+      }
+      2301.9 {
+        err_o\[49\]
+      }
+      2329.2 {
         sib_win_o\[13\] sib_win_o\[26\] sib_win_o\[39\]
       }
-      2364.6 {
-        inst_done_o\[54\] snp_done_o\[513\]
+      2332.1 {
+        drain_done_o\[3\]
       }
-      2365.5 {
-        inst_done_o\[53\]
+      2333.0 {
+        snp_done_o\[527\]
       }
-      2366.7 {
-        drain_done_o\[3\] inst_done_o\[55\]
+      2334.4 {
+        wb_s_query_o\[4\]
       }
-      2367.2 {
-        inst_done_o\[56\]
+      2336.2 {
+        sib_win_o\[53\]
       }
-      2374.1 {
-        sib_win_o\[15\] sib_win_o\[16\] sib_win_o\[17\] sib_win_o\[25\] sib_win_o\[28\]
-        sib_win_o\[29\] sib_win_o\[30\] sib_win_o\[38\] sib_win_o\[41\] sib_win_o\[42\]
-        sib_win_o\[43\] sib_win_o\[51\] sib_win_o\[53\] sib_win_o\[54\] sib_win_o\[55\]
-        sib_win_o\[56\] sib_win_o\[64\] sib_win_o\[65\]
+      2339.0 {
+        wb_s_query_o\[2\]
       }
-      2375.6 {
+      2343.6 {
+        wb_s_query_o\[0\] wb_s_query_o\[3\]
+      }
+      2350.5 {
+        sib_win_o\[14\] sib_win_o\[15\] sib_win_o\[16\] sib_win_o\[17\] sib_win_o\[25\]
+        sib_win_o\[27\] sib_win_o\[28\] sib_win_o\[29\] sib_win_o\[30\] sib_win_o\[38\]
+        sib_win_o\[40\] sib_win_o\[41\] sib_win_o\[42\] sib_win_o\[43\] sib_win_o\[51\]
+        sib_win_o\[54\] sib_win_o\[55\] sib_win_o\[56\] sib_win_o\[64\] sib_win_o\[65\]
+      }
+      2351.3 {
         clean_o\[555\]
       }
-      2380.7 {
-        sib_win_o\[14\] sib_win_o\[27\] sib_win_o\[40\]
+      2354.7 {
+        inst_done_o\[53\]
       }
-      2382.2 {
-        wb_s_query_o\[6\]
+      2355.8 {
+        snp_done_o\[513\]
       }
-      2383.9 {
-        clean_o\[515\]
+      2359.4 {
+        inst_done_o\[54\]
       }
-      2387.3 {
+      2360.6 {
+        clean_o\[514\]
+      }
+      2362.1 {
+        wb_s_query_o\[1\]
+      }
+      2363.9 {
+        inst_done_o\[55\]
+      }
+      2364.6 {
+        inst_done_o\[56\]
+      }
+      2364.8 {
         sib_win_o\[67\] sib_win_o\[68\] sib_win_o\[69\] sib_win_o\[77\]
       }
-      2393.9 {
+      2371.5 {
+        wb_s_query_o\[16\]
+      }
+      2372.1 {
         sib_win_o\[66\]
       }
-      2396.5 {
-        clean_o\[513\]
+      2376.2 {
+        drain_done_o\[6\] wb_s_query_o\[8\] wb_s_query_o\[17\] wb_s_query_o\[24\]
       }
-      2403.0 {
-        wb_s_query_o\[1\] wb_s_query_o\[4\] wb_s_query_o\[24\] wb_s_query_o\[28\] wb_s_query_o\[38\]
-        wb_s_query_o\[40\] wb_s_query_o\[42\]
-      }
-      2406.9 {
-        drain_done_o\[4\] drain_done_o\[5\] drain_done_o\[6\]
-      }
-      2407.2 {
-        wb_s_query_o\[15\] wb_s_query_o\[17\] wb_s_query_o\[27\]
-      }
-      2407.4 {
+      2378.7 {
         drain_done_o\[7\]
       }
-      2409.2 {
-        clean_o\[517\]
+      2380.6 {
+        drain_done_o\[5\]
       }
-      2409.6 {
-        m_loss_o\[9\]
+      2381.2 {
+        drain_done_o\[4\]
       }
-      2409.8 {
-        snp_done_o\[522\]
-      }
-      2413.5 {
-        clean_o\[516\]
-      }
-      2413.6 {
-        m_loss_o\[11\]
-      }
-      2414.5 {
-        drain_halt_o\[0\]
-      }
-      2415.7 {
-        wb_s_query_o\[0\] wb_s_query_o\[2\] wb_s_query_o\[3\] wb_s_query_o\[5\] wb_s_query_o\[7\]
-      }
-      2416.9 {
-        snp_done_o\[525\]
-      }
-      2417.7 {
-        m_loss_o\[10\]
-      }
-      2417.8 {
+      2389.1 {
         clean_o\[518\]
       }
-      2419.7 {
-        drain_halt_o\[1\]
+      2390.4 {
+        wb_s_query_o\[6\] wb_s_query_o\[7\]
       }
-      2419.9 {
-        wb_s_query_o\[22\] wb_s_query_o\[30\] wb_s_query_o\[31\] wb_s_query_o\[34\]
-        wb_s_query_o\[35\]
+      2394.0 {
+        clean_o\[513\] clean_o\[515\] clean_o\[516\] clean_o\[517\]
       }
-      2422.1 {
-        clean_o\[514\] clean_o\[519\]
+      2394.2 {
+        m_loss_o\[12\]
       }
-      2422.5 {
-        snp_done_o\[524\] snp_done_o\[526\]
+      2395.2 {
+        wb_s_query_o\[11\] wb_s_query_o\[14\] wb_s_query_o\[15\] wb_s_query_o\[19\]
+        wb_s_query_o\[20\] wb_s_query_o\[27\] wb_s_query_o\[34\] wb_s_query_o\[36\]
       }
-      2424.2 {
-        wb_s_query_o\[9\] wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\]
-        wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\] wb_s_query_o\[21\]
-        wb_s_query_o\[23\] wb_s_query_o\[25\] wb_s_query_o\[26\] wb_s_query_o\[29\]
-        wb_s_query_o\[32\] wb_s_query_o\[33\] wb_s_query_o\[36\] wb_s_query_o\[37\]
-        wb_s_query_o\[39\] wb_s_query_o\[41\]
+      2398.0 {
+        drain_halt_o
       }
-      2428.4 {
-        wb_s_query_o\[8\] wb_s_query_o\[10\] wb_s_query_o\[13\] wb_s_query_o\[20\]
+      2398.8 {
+        clean_o\[519\]
       }
-      2434.2 {
-        m_loss_o\[8\]
+      2400.0 {
+        wb_s_query_o\[9\] wb_s_query_o\[10\] wb_s_query_o\[12\] wb_s_query_o\[13\]
+        wb_s_query_o\[18\] wb_s_query_o\[21\] wb_s_query_o\[22\] wb_s_query_o\[23\]
+        wb_s_query_o\[25\] wb_s_query_o\[26\] wb_s_query_o\[28\] wb_s_query_o\[29\]
+        wb_s_query_o\[30\] wb_s_query_o\[31\] wb_s_query_o\[32\] wb_s_query_o\[33\]
+        wb_s_query_o\[35\] wb_s_query_o\[37\] wb_s_query_o\[38\] wb_s_query_o\[39\]
+        wb_s_query_o\[40\] wb_s_query_o\[41\]
       }
-      2438.4 {
-        m_loss_o\[7\]
+      2402.8 {
+        snp_done_o\[522\]
       }
-      2442.6 {
-        m_loss_o\[5\] m_loss_o\[6\]
+      2404.8 {
+        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
       }
-      2446.8 {
+      2404.9 {
+        wb_s_query_o\[42\]
+      }
+      2428.2 {
+        clean_o\[520\] clean_o\[521\] clean_o\[522\] clean_o\[523\] clean_o\[525\] clean_o\[526\]
+        clean_o\[528\] clean_o\[529\] clean_o\[530\] clean_o\[531\] clean_o\[536\] clean_o\[539\]
+        clean_o\[541\] clean_o\[543\] clean_o\[544\] clean_o\[545\] clean_o\[546\] clean_o\[547\]
+        clean_o\[548\] clean_o\[549\] clean_o\[550\] clean_o\[551\] clean_o\[552\] clean_o\[553\]
+        clean_o\[554\]
+      }
+      2432.5 {
         m_loss_o\[2\] m_loss_o\[3\] m_loss_o\[4\]
       }
-      2448.3 {
-        clean_o\[522\]
+      2433.2 {
+        clean_o\[524\] clean_o\[527\] clean_o\[532\] clean_o\[533\] clean_o\[534\] clean_o\[535\]
+        clean_o\[537\] clean_o\[538\] clean_o\[540\] clean_o\[542\]
       }
-      2452.7 {
-        clean_o\[520\] clean_o\[521\] clean_o\[523\] clean_o\[524\] clean_o\[525\] clean_o\[526\]
-        clean_o\[527\] clean_o\[528\] clean_o\[529\] clean_o\[530\] clean_o\[531\] clean_o\[532\]
-        clean_o\[533\] clean_o\[534\] clean_o\[535\] clean_o\[536\] clean_o\[537\] clean_o\[538\]
-        clean_o\[539\] clean_o\[540\] clean_o\[541\] clean_o\[542\] clean_o\[543\] clean_o\[544\]
-        clean_o\[545\] clean_o\[546\] clean_o\[547\] clean_o\[548\] clean_o\[549\] clean_o\[550\]
-        clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
+      2437.3 {
+        m_loss_o\[5\] m_loss_o\[6\] m_loss_o\[7\] m_loss_o\[8\] m_loss_o\[9\] m_loss_o\[10\]
+        m_loss_o\[11\]
       }
       2604.0 {
         abort_o\[0\] abort_o\[3\] abort_o\[6\] abort_o\[7\] abort_o\[8\] abort_o\[9\] abort_o\[10\]
@@ -13779,354 +14251,372 @@ set port_budgets {
         tag_abort_i\[10\] tag_abort_i\[12\] tag_abort_i\[15\] tag_abort_i\[18\] tag_abort_i\[19\]
         tag_abort_i\[20\] tag_abort_i\[21\] tag_abort_i\[22\]
       }
-      419.4 {
-        cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
-      }
-      421.9 {
-        cmd_valid_i\[0\]
-      }
-      445.8 {
+      311.9 {
         cmd_valid_i\[1\]
       }
-      456.7 {
+      316.9 {
         cmd_i\[3\] cmd_i\[4\] cmd_i\[5\]
       }
-      548.0 {
+      329.0 {
+        cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
+      }
+      332.0 {
+        cmd_valid_i\[0\]
+      }
+      540.5 {
         lsu_ev_i\[4\]
       }
-      562.3 {
+      547.0 {
         lsu_ev_i\[17\]
       }
-      686.2 {
-        abort_ack_i
+      703.3 {
+        abort_ack_i\[0\]
       }
-      847.2 {
+      713.1 {
+        abort_ack_i\[1\]
+      }
+      858.1 {
         rst_ni
       }
-      1369.6 {
-        smb_txn_busy_i\[0\]
-      }
-      1396.0 {
+      1293.0 {
         smb_txn_busy_i\[1\]
       }
-      1435.9 {
+      1343.6 {
+        smb_txn_busy_i\[0\]
+      }
+      1397.8 {
         lsu_ev_i\[6\]
       }
-      1457.0 {
+      1418.5 {
         lsu_ev_i\[19\]
       }
-      1597.0 {
+      1516.7 {
+        lsu_ev_i\[7\]
+      }
+      1534.2 {
         lsu_ev_i\[10\]
       }
-      1611.4 {
-        lsu_ev_i\[7\] lsu_ev_i\[8\]
-      }
-      1622.6 {
-        lsu_ev_i\[5\]
-      }
-      1638.9 {
-        lsu_ev_i\[20\] lsu_ev_i\[21\] lsu_ev_i\[23\]
-      }
-      1644.4 {
+      1539.5 {
         lsu_ev_i\[18\]
       }
-      1724.3 {
-        cap_abort_i\[4\] cap_abort_i\[16\]
+      1549.8 {
+        lsu_ev_i\[23\]
       }
-      1735.6 {
-        cap_abort_i\[11\] cap_abort_i\[23\]
+      1554.4 {
+        lsu_ev_i\[8\]
       }
-      1973.3 {
+      1556.6 {
+        lsu_ev_i\[21\]
+      }
+      1557.7 {
+        lsu_ev_i\[5\]
+      }
+      1595.7 {
+        lsu_ev_i\[20\]
+      }
+      1621.3 {
         lsu_ev_i\[12\]
       }
-      1980.6 {
-        lsu_ev_i\[9\]
-      }
-      1993.1 {
+      1656.4 {
         lsu_ev_i\[25\]
       }
-      2000.3 {
+      1669.2 {
+        cap_abort_i\[16\]
+      }
+      1681.1 {
+        cap_abort_i\[4\]
+      }
+      1685.1 {
+        cap_abort_i\[23\]
+      }
+      1688.0 {
+        lsu_ev_i\[9\]
+      }
+      1696.7 {
+        cap_abort_i\[11\]
+      }
+      1702.3 {
         lsu_ev_i\[22\]
       }
-      2062.6 {
-        lsu_ev_i\[1\]
-      }
-      2090.7 {
-        lsu_ev_i\[14\]
-      }
-      2110.0 {
-        lsu_ev_i\[0\]
-      }
-      2118.1 {
-        lsu_ev_i\[24\]
-      }
-      2137.0 {
-        lsu_ev_i\[13\]
-      }
-      2140.9 {
-        tag_abort_i\[4\]
-      }
-      2141.3 {
+      1914.4 {
         tag_abort_i\[16\]
       }
-      2141.7 {
-        tag_abort_i\[11\]
+      1915.0 {
+        tag_abort_i\[4\]
       }
-      2142.7 {
+      1916.0 {
         tag_abort_i\[23\]
       }
-      2143.8 {
-        tag_abort_i\[5\]
+      1918.3 {
+        tag_abort_i\[11\]
       }
-      2144.8 {
+      1920.8 {
         tag_abort_i\[17\]
       }
-      2168.6 {
+      1921.5 {
+        tag_abort_i\[5\]
+      }
+      1989.8 {
+        lsu_ev_i\[14\]
+      }
+      2015.3 {
+        lsu_ev_i\[13\]
+      }
+      2057.1 {
+        lsu_ev_i\[0\]
+      }
+      2060.2 {
+        lsu_ev_i\[24\]
+      }
+      2081.2 {
         lsu_ev_i\[11\]
       }
-      2217.2 {
-        cap_abort_i\[1\] cap_abort_i\[13\]
+      2083.7 {
+        lsu_ev_i\[1\]
       }
-      2260.1 {
-        snp_abort_i\[0\]
-      }
-      2267.9 {
-        snp_abort_i\[12\]
-      }
-      2271.6 {
-        tag_abort_i\[2\] tag_abort_i\[14\]
-      }
-      2357.8 {
-        lsu_ev_i\[2\]
-      }
-      2359.9 {
-        lsu_ev_i\[3\]
-      }
-      2373.7 {
+      2153.1 {
         lsu_ev_i\[15\]
       }
-      2378.5 {
+      2159.7 {
         lsu_ev_i\[16\]
       }
-      2404.8 {
+      2191.2 {
+        lsu_ev_i\[2\]
+      }
+      2194.8 {
+        lsu_ev_i\[3\]
+      }
+      2216.1 {
+        cap_abort_i\[13\]
+      }
+      2223.6 {
+        cap_abort_i\[1\]
+      }
+      2250.0 {
+        snp_abort_i\[12\]
+      }
+      2274.0 {
+        snp_abort_i\[0\]
+      }
+      2277.5 {
+        tag_abort_i\[14\]
+      }
+      2285.3 {
+        tag_abort_i\[2\]
+      }
+      2287.3 {
         snp_abort_i\[23\]
       }
-      2407.9 {
-        snp_abort_i\[3\] snp_abort_i\[15\]
-      }
-      2410.0 {
+      2288.8 {
         snp_abort_i\[11\]
       }
-      2411.0 {
-        snp_abort_i\[4\]
-      }
-      2411.4 {
+      2297.6 {
         snp_abort_i\[16\]
       }
-      2505.4 {
+      2300.3 {
+        snp_abort_i\[4\]
+      }
+      2301.1 {
+        snp_abort_i\[15\]
+      }
+      2302.9 {
+        snp_abort_i\[3\]
+      }
+      2425.8 {
         tag_abort_i\[1\] tag_abort_i\[13\]
       }
     }
     output {
-      131.1 {
-        txn_next_o\[20\]
+      140.4 {
+        txn_next_o\[12\] txn_next_o\[13\] txn_next_o\[14\] txn_next_o\[15\]
       }
-      132.1 {
-        txn_next_o\[13\] txn_next_o\[15\]
+      143.0 {
+        txn_next_o\[2\] txn_next_o\[4\] txn_next_o\[20\]
       }
-      132.9 {
-        txn_next_o\[12\] txn_next_o\[14\]
+      143.3 {
+        txn_next_o\[1\] txn_next_o\[3\]
       }
-      133.2 {
-        txn_next_o\[3\]
-      }
-      133.3 {
+      143.6 {
         txn_next_o\[9\]
       }
-      134.1 {
-        txn_next_o\[1\] txn_next_o\[2\] txn_next_o\[4\]
-      }
-      189.7 {
-        txn_next_o\[18\]
-      }
-      191.4 {
-        txn_next_o\[7\]
-      }
-      191.9 {
+      227.6 {
         txn_next_o\[21\]
       }
-      192.1 {
+      228.8 {
+        txn_next_o\[7\]
+      }
+      230.3 {
+        txn_next_o\[10\]
+      }
+      231.7 {
+        txn_next_o\[8\]
+      }
+      232.6 {
+        txn_next_o\[18\]
+      }
+      240.7 {
         txn_next_o\[19\]
       }
-      194.3 {
-        txn_next_o\[8\] txn_next_o\[10\]
-      }
-      409.7 {
+      369.9 {
         txn_next_o\[5\]
       }
-      411.8 {
+      378.1 {
         txn_next_o\[16\]
       }
-      651.6 {
+      631.6 {
         txn_next_o\[17\]
       }
-      655.5 {
+      639.7 {
         txn_next_o\[6\]
       }
-      865.5 {
-        txn_o\[11\]
-      }
-      985.3 {
-        txn_o\[0\]
-      }
-      1148.4 {
+      1126.4 {
         ev_o\[281\] ev_o\[288\]
       }
-      1187.5 {
+      1166.1 {
         ev_o\[282\] ev_o\[289\]
       }
-      1213.4 {
+      1200.9 {
         abort_hist_o\[8\]
       }
-      1256.3 {
-        abort_hist_o\[9\]
-      }
-      1261.2 {
-        abort_hist_o\[4\]
-      }
-      1265.3 {
+      1244.7 {
         abort_hist_o\[3\]
       }
-      1290.3 {
+      1245.0 {
+        abort_hist_o\[9\]
+      }
+      1245.9 {
+        abort_hist_o\[4\]
+      }
+      1270.5 {
         ev_o\[280\] ev_o\[287\]
       }
-      1303.1 {
+      1288.3 {
         abort_hist_o\[7\]
       }
-      1351.0 {
+      1327.3 {
         abort_hist_o\[2\]
       }
-      1357.8 {
-        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\]
+      1339.0 {
+        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\] txn_o\[16\]
       }
-      1375.8 {
-        txn_o\[5\] txn_o\[16\]
+      1357.3 {
+        txn_o\[5\]
       }
-      1416.5 {
-        abort_hist_o\[6\]
-      }
-      1425.0 {
-        abort_hist_o\[1\]
-      }
-      1451.1 {
+      1373.6 {
         txn_o\[2\]
       }
-      1462.3 {
-        txn_o\[3\]
+      1378.5 {
+        txn_o\[15\]
       }
-      1473.9 {
+      1380.2 {
+        txn_o\[3\] txn_o\[4\]
+      }
+      1383.0 {
+        abort_hist_o\[6\]
+      }
+      1410.8 {
+        txn_o\[14\]
+      }
+      1424.3 {
+        abort_hist_o\[1\]
+      }
+      1439.1 {
+        txn_o\[12\]
+      }
+      1456.9 {
         ev_o\[133\] ev_o\[147\] ev_o\[154\] ev_o\[161\] ev_o\[168\] ev_o\[175\] ev_o\[182\]
         ev_o\[189\] ev_o\[196\] ev_o\[203\] ev_o\[315\] sev_o\[0\] sev_o\[7\] sev_o\[21\]
         sev_o\[28\] sev_o\[35\] sev_o\[42\] sev_o\[49\] sev_o\[56\] sev_o\[63\] sev_o\[70\]
         sev_o\[77\] sev_o\[91\] sev_o\[98\] sev_o\[105\] sev_o\[112\]
       }
-      1486.6 {
-        txn_o\[15\]
-      }
-      1487.4 {
-        last_cause_o\[9\]
-      }
-      1497.8 {
-        txn_o\[14\]
-      }
-      1502.1 {
-        txn_o\[4\]
-      }
-      1522.8 {
-        cmd_ready_o\[0\]
-      }
-      1523.9 {
-        txn_o\[12\]
-      }
-      1525.3 {
-        txn_o\[13\]
-      }
-      1525.4 {
-        last_cause_o\[10\]
-      }
-      1539.4 {
-        cmd_ready_o\[1\]
-      }
-      1554.6 {
-        last_cause_o\[0\]
-      }
-      1565.1 {
-        abort_hist_o\[5\]
-      }
-      1574.2 {
+      1466.2 {
         txn_o\[1\]
       }
-      1605.6 {
+      1471.1 {
+        txn_o\[0\]
+      }
+      1489.6 {
+        last_cause_o\[0\]
+      }
+      1490.0 {
+        cmd_ready_o\[0\]
+      }
+      1506.5 {
+        cmd_ready_o\[1\]
+      }
+      1526.0 {
+        abort_hist_o\[5\]
+      }
+      1551.4 {
+        last_cause_o\[9\] last_cause_o\[10\]
+      }
+      1556.9 {
         abort_hist_o\[0\]
       }
-      1628.6 {
+      1584.1 {
+        txn_o\[13\]
+      }
+      1596.2 {
+        txn_o\[11\]
+      }
+      1613.8 {
         rsp_o\[0\] rsp_o\[17\]
       }
-      1667.2 {
+      1653.1 {
         rsp_o\[1\] rsp_o\[2\] rsp_o\[3\] rsp_o\[4\] rsp_o\[5\] rsp_o\[6\] rsp_o\[7\] rsp_o\[8\]
         rsp_o\[9\] rsp_o\[14\] rsp_o\[15\] rsp_o\[16\] rsp_o\[18\] rsp_o\[19\] rsp_o\[20\]
         rsp_o\[21\] rsp_o\[22\] rsp_o\[23\] rsp_o\[24\] rsp_o\[25\] rsp_o\[26\] rsp_o\[31\]
         rsp_o\[32\] rsp_o\[33\] rsp_valid_o
       }
-      1672.4 {
-        last_cause_o\[8\]
-      }
-      1696.7 {
-        last_cause_o\[3\]
-      }
-      1722.5 {
+      1689.5 {
         last_cause_o\[11\]
       }
-      1723.3 {
+      1700.6 {
         last_cause_o\[1\]
       }
-      1750.0 {
+      1708.3 {
+        last_cause_o\[3\]
+      }
+      1709.2 {
+        last_cause_o\[8\]
+      }
+      1718.7 {
         last_cause_o\[2\]
       }
-      1915.4 {
-        txn_o\[6\]
-      }
-      1929.7 {
+      1851.1 {
         txn_o\[17\]
       }
-      2079.3 {
-        txn_o\[9\]
+      1900.6 {
+        txn_o\[6\]
       }
-      2089.5 {
+      2052.8 {
         txn_o\[20\]
       }
-      2176.9 {
+      2084.3 {
+        txn_o\[9\]
+      }
+      2202.2 {
         err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\]
       }
-      2259.8 {
+      2276.1 {
         err_o\[54\]
       }
-      2279.8 {
+      2295.4 {
         err_o\[0\]
       }
-      2286.1 {
-        txn_o\[8\]
-      }
-      2299.5 {
+      2298.3 {
         txn_o\[19\]
       }
-      2355.0 {
-        txn_o\[10\]
+      2314.5 {
+        txn_o\[8\]
       }
-      2375.9 {
+      2325.9 {
         txn_o\[21\]
       }
-      2430.9 {
+      2335.5 {
+        txn_o\[10\]
+      }
+      2412.9 {
         txn_o\[7\] txn_o\[18\]
       }
       2604.0 {
@@ -14207,1293 +14697,1176 @@ set port_budgets {
   }
   tn_wb {
     input {
-      281.5 {
-        clean_i\[520\] clean_i\[521\] clean_i\[523\] clean_i\[524\] clean_i\[525\] clean_i\[526\]
-        clean_i\[527\] clean_i\[528\] clean_i\[529\] clean_i\[530\] clean_i\[531\] clean_i\[532\]
-        clean_i\[533\] clean_i\[534\] clean_i\[535\] clean_i\[536\] clean_i\[537\] clean_i\[538\]
-        clean_i\[539\] clean_i\[540\] clean_i\[541\] clean_i\[542\] clean_i\[543\] clean_i\[544\]
-        clean_i\[545\] clean_i\[546\] clean_i\[547\] clean_i\[548\] clean_i\[549\] clean_i\[550\]
-        clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
+      301.0 {
+        clean_i\[524\] clean_i\[527\] clean_i\[532\] clean_i\[533\] clean_i\[534\] clean_i\[535\]
+        clean_i\[537\] clean_i\[538\] clean_i\[540\] clean_i\[542\]
       }
-      285.9 {
-        clean_i\[522\]
+      306.0 {
+        clean_i\[520\] clean_i\[521\] clean_i\[522\] clean_i\[523\] clean_i\[525\] clean_i\[526\]
+        clean_i\[528\] clean_i\[529\] clean_i\[530\] clean_i\[531\] clean_i\[536\] clean_i\[539\]
+        clean_i\[541\] clean_i\[543\] clean_i\[544\] clean_i\[545\] clean_i\[546\] clean_i\[547\]
+        clean_i\[548\] clean_i\[549\] clean_i\[550\] clean_i\[551\] clean_i\[552\] clean_i\[553\]
+        clean_i\[554\]
       }
-      303.3 {
+      321.3 {
         txn_i\[7\] txn_i\[18\]
       }
-      305.8 {
-        s_query_i\[8\] s_query_i\[10\] s_query_i\[13\] s_query_i\[20\]
+      329.3 {
+        s_query_i\[42\]
       }
-      310.0 {
-        s_query_i\[9\] s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[16\]
-        s_query_i\[18\] s_query_i\[19\] s_query_i\[21\] s_query_i\[23\] s_query_i\[25\]
-        s_query_i\[26\] s_query_i\[29\] s_query_i\[32\] s_query_i\[33\] s_query_i\[36\]
-        s_query_i\[37\] s_query_i\[39\] s_query_i\[41\]
+      334.2 {
+        s_query_i\[9\] s_query_i\[10\] s_query_i\[12\] s_query_i\[13\] s_query_i\[18\]
+        s_query_i\[21\] s_query_i\[22\] s_query_i\[23\] s_query_i\[25\] s_query_i\[26\]
+        s_query_i\[28\] s_query_i\[29\] s_query_i\[30\] s_query_i\[31\] s_query_i\[32\]
+        s_query_i\[33\] s_query_i\[35\] s_query_i\[37\] s_query_i\[38\] s_query_i\[39\]
+        s_query_i\[40\] s_query_i\[41\]
       }
-      312.1 {
-        clean_i\[514\] clean_i\[519\]
+      335.4 {
+        clean_i\[519\]
       }
-      314.3 {
-        s_query_i\[22\] s_query_i\[30\] s_query_i\[31\] s_query_i\[34\] s_query_i\[35\]
+      339.0 {
+        s_query_i\[11\] s_query_i\[14\] s_query_i\[15\] s_query_i\[19\] s_query_i\[20\]
+        s_query_i\[27\] s_query_i\[34\] s_query_i\[36\]
       }
-      316.4 {
+      340.2 {
+        clean_i\[513\] clean_i\[515\] clean_i\[516\] clean_i\[517\]
+      }
+      343.8 {
+        s_query_i\[6\] s_query_i\[7\]
+      }
+      345.1 {
         clean_i\[518\]
       }
-      318.5 {
-        s_query_i\[0\] s_query_i\[2\] s_query_i\[3\] s_query_i\[5\] s_query_i\[7\]
-      }
-      320.7 {
-        clean_i\[516\]
-      }
-      325.0 {
-        clean_i\[517\]
-      }
-      327.0 {
-        s_query_i\[15\] s_query_i\[17\] s_query_i\[27\]
-      }
-      331.2 {
-        s_query_i\[1\] s_query_i\[4\] s_query_i\[24\] s_query_i\[28\] s_query_i\[38\]
-        s_query_i\[40\] s_query_i\[42\]
-      }
-      337.7 {
-        clean_i\[513\]
-      }
-      348.6 {
+      356.2 {
         srch_i\[128\]
       }
-      350.3 {
-        clean_i\[515\]
+      358.0 {
+        s_query_i\[8\] s_query_i\[17\] s_query_i\[24\]
       }
-      352.0 {
-        s_query_i\[6\]
+      362.7 {
+        s_query_i\[16\]
       }
-      354.6 {
-        srch_i\[113\] srch_i\[119\] srch_i\[124\] srch_i\[127\]
+      369.0 {
+        srch_i\[107\] srch_i\[112\] srch_i\[114\] srch_i\[119\]
       }
-      358.3 {
-        txn_i\[21\]
+      372.1 {
+        s_query_i\[1\]
       }
-      358.6 {
+      373.6 {
+        clean_i\[514\]
+      }
+      375.4 {
+        srch_i\[86\] srch_i\[87\] srch_i\[88\] srch_i\[90\] srch_i\[91\] srch_i\[92\] srch_i\[95\]
+        srch_i\[96\] srch_i\[98\] srch_i\[101\] srch_i\[102\] srch_i\[115\] srch_i\[127\]
+      }
+      381.7 {
+        srch_i\[93\] srch_i\[99\] srch_i\[105\] srch_i\[113\] srch_i\[117\] srch_i\[120\]
+        srch_i\[124\]
+      }
+      382.9 {
         clean_i\[555\]
       }
-      360.6 {
-        srch_i\[88\] srch_i\[90\] srch_i\[102\] srch_i\[110\] srch_i\[117\] srch_i\[118\]
-      }
-      366.6 {
-        srch_i\[94\] srch_i\[95\] srch_i\[111\]
-      }
-      372.5 {
-        srch_i\[97\]
-      }
-      379.2 {
-        txn_i\[10\]
-      }
-      384.3 {
-        srch_i\[107\] srch_i\[120\]
-      }
-      390.1 {
-        srch_i\[104\]
-      }
-      401.7 {
-        srch_i\[101\] srch_i\[126\]
-      }
-      407.5 {
-        srch_i\[116\]
-      }
-      413.2 {
-        srch_i\[121\]
-      }
-      424.6 {
-        srch_i\[92\]
-      }
-      434.7 {
-        txn_i\[19\]
-      }
-      435.8 {
-        srch_i\[93\] srch_i\[98\] srch_i\[103\] srch_i\[105\]
-      }
-      441.4 {
-        srch_i\[96\] srch_i\[100\] srch_i\[108\] srch_i\[109\] srch_i\[112\] srch_i\[123\]
-      }
-      447.0 {
-        srch_i\[86\] srch_i\[87\] srch_i\[89\] srch_i\[91\] srch_i\[99\]
-      }
-      448.1 {
-        txn_i\[8\]
-      }
-      452.5 {
-        srch_i\[114\] srch_i\[115\] srch_i\[125\]
-      }
-      458.0 {
+      388.0 {
         srch_i\[122\]
       }
-      516.7 {
+      390.6 {
+        s_query_i\[0\] s_query_i\[3\]
+      }
+      394.3 {
+        srch_i\[110\] srch_i\[118\]
+      }
+      395.2 {
+        s_query_i\[2\]
+      }
+      398.7 {
+        txn_i\[10\]
+      }
+      399.8 {
+        s_query_i\[4\]
+      }
+      406.7 {
+        srch_i\[97\]
+      }
+      408.3 {
+        txn_i\[21\]
+      }
+      412.8 {
         srch_i\[106\]
       }
-      527.0 {
+      419.7 {
+        txn_i\[8\]
+      }
+      425.1 {
+        srch_i\[103\] srch_i\[104\]
+      }
+      431.1 {
+        srch_i\[108\]
+      }
+      435.9 {
+        txn_i\[19\]
+      }
+      437.2 {
+        srch_i\[89\] srch_i\[94\] srch_i\[111\]
+      }
+      443.2 {
+        srch_i\[100\]
+      }
+      455.1 {
+        srch_i\[109\] srch_i\[116\] srch_i\[121\] srch_i\[125\] srch_i\[126\]
+      }
+      461.0 {
+        srch_i\[123\]
+      }
+      479.0 {
+        s_query_i\[5\]
+      }
+      484.6 {
         evict_i\[577\]
       }
-      611.9 {
-        m_query_i\[0\]
-      }
-      614.9 {
-        evict_i\[522\]
-      }
-      619.8 {
-        evict_i\[546\] evict_i\[558\] evict_i\[572\]
-      }
-      624.7 {
-        evict_i\[1\]
-      }
-      628.3 {
-        m_query_i\[1\]
-      }
-      629.6 {
-        evict_i\[560\]
-      }
-      635.8 {
-        evict_i\[521\]
-      }
-      639.3 {
-        evict_i\[550\] evict_i\[561\] evict_i\[567\] evict_i\[570\]
-      }
-      644.2 {
-        evict_i\[551\] evict_i\[556\] evict_i\[557\] evict_i\[559\] evict_i\[562\] evict_i\[569\]
-      }
-      644.5 {
-        m_query_i\[2\]
-      }
-      644.7 {
-        txn_i\[20\]
-      }
-      649.0 {
-        evict_i\[542\] evict_i\[543\] evict_i\[544\] evict_i\[545\] evict_i\[547\] evict_i\[548\]
-        evict_i\[549\] evict_i\[552\] evict_i\[553\] evict_i\[554\] evict_i\[555\] evict_i\[563\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[568\] evict_i\[571\] evict_i\[573\]
-        evict_i\[574\] evict_i\[575\] evict_i\[576\]
-      }
-      652.5 {
+      585.4 {
         m_query_i\[3\]
       }
-      654.9 {
-        txn_i\[9\]
+      587.4 {
+        evict_i\[522\] evict_i\[546\]
       }
-      663.3 {
-        evict_i\[0\]
+      593.2 {
+        m_query_i\[6\]
       }
-      668.0 {
-        evict_i\[536\]
+      597.6 {
+        evict_i\[543\] evict_i\[547\] evict_i\[552\] evict_i\[553\] evict_i\[557\] evict_i\[560\]
+        evict_i\[566\] evict_i\[569\] evict_i\[572\] evict_i\[573\] evict_i\[576\]
       }
-      672.7 {
-        evict_i\[538\] evict_i\[540\] evict_i\[541\]
+      601.0 {
+        m_query_i\[4\] m_query_i\[5\]
       }
-      677.3 {
-        evict_i\[535\] evict_i\[537\] evict_i\[539\]
+      602.7 {
+        evict_i\[549\] evict_i\[554\] evict_i\[555\] evict_i\[556\]
       }
-      678.6 {
+      607.4 {
+        evict_i\[521\]
+      }
+      608.7 {
+        m_query_i\[2\]
+      }
+      612.9 {
+        evict_i\[542\] evict_i\[545\] evict_i\[548\] evict_i\[559\] evict_i\[567\] evict_i\[568\]
+        evict_i\[571\] evict_i\[574\]
+      }
+      616.3 {
+        m_query_i\[0\] m_query_i\[1\]
+      }
+      617.9 {
+        evict_i\[0\] evict_i\[1\] evict_i\[570\]
+      }
+      622.9 {
+        evict_i\[544\] evict_i\[550\] evict_i\[558\] evict_i\[561\] evict_i\[562\] evict_i\[563\]
+        evict_i\[565\] evict_i\[575\]
+      }
+      624.3 {
         evict_i\[524\]
       }
-      691.6 {
-        m_query_i\[5\] m_query_i\[6\]
-      }
-      691.8 {
-        rsp_i\[5\]
-      }
-      706.1 {
+      629.7 {
         evict_i\[523\]
       }
-      711.0 {
+      632.8 {
+        evict_i\[564\]
+      }
+      637.8 {
+        evict_i\[551\]
+      }
+      649.9 {
+        txn_i\[9\]
+      }
+      652.4 {
+        evict_i\[541\]
+      }
+      657.3 {
+        evict_i\[536\]
+      }
+      662.1 {
+        evict_i\[535\] evict_i\[537\] evict_i\[538\] evict_i\[540\]
+      }
+      665.2 {
+        rsp_i\[5\]
+      }
+      666.9 {
+        evict_i\[539\]
+      }
+      681.4 {
+        txn_i\[20\]
+      }
+      695.1 {
         rsp_i\[6\]
       }
-      743.7 {
-        m_query_i\[4\]
-      }
-      748.3 {
+      714.5 {
         rsp_i\[0\]
       }
-      757.4 {
+      770.7 {
         rsp_i\[1\]
       }
-      804.5 {
-        txn_i\[17\]
-      }
-      818.8 {
+      833.6 {
         txn_i\[6\]
       }
-      847.2 {
-        rst_ni
-      }
-      851.8 {
-        snp_query_i\[1\] snp_query_i\[2\]
-      }
-      860.3 {
-        rsp_i\[2\]
-      }
-      865.2 {
-        snp_query_i\[0\] snp_query_i\[33\] snp_query_i\[34\] snp_query_i\[35\] snp_query_i\[36\]
-        snp_query_i\[37\] snp_query_i\[38\]
-      }
-      868.3 {
+      851.1 {
         snp_mark_query_i\[42\]
       }
-      874.0 {
-        snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[9\] snp_query_i\[11\] snp_query_i\[12\]
-        snp_query_i\[13\] snp_query_i\[15\] snp_query_i\[16\] snp_query_i\[17\] snp_query_i\[18\]
-        snp_query_i\[19\] snp_query_i\[20\] snp_query_i\[21\] snp_query_i\[22\] snp_query_i\[23\]
-        snp_query_i\[24\] snp_query_i\[25\] snp_query_i\[26\] snp_query_i\[27\] snp_query_i\[28\]
-        snp_query_i\[29\] snp_query_i\[32\] snp_query_i\[39\]
+      858.1 {
+        rst_ni
       }
-      882.7 {
-        snp_query_i\[40\] snp_query_i\[41\]
+      876.4 {
+        snp_query_i\[30\] snp_query_i\[41\]
       }
-      884.1 {
+      881.1 {
+        snp_query_i\[0\] snp_query_i\[10\] snp_query_i\[16\] snp_query_i\[18\] snp_query_i\[20\]
+        snp_query_i\[22\] snp_query_i\[25\] snp_query_i\[26\] snp_query_i\[28\] snp_query_i\[31\]
+        snp_query_i\[32\] snp_query_i\[34\] snp_query_i\[35\] snp_query_i\[37\] snp_query_i\[38\]
+        snp_query_i\[40\]
+      }
+      883.1 {
+        txn_i\[17\]
+      }
+      885.7 {
+        snp_query_i\[8\] snp_query_i\[17\] snp_query_i\[21\] snp_query_i\[24\] snp_query_i\[27\]
+        snp_query_i\[33\]
+      }
+      890.5 {
+        rsp_i\[2\]
+      }
+      894.5 {
         evict_upgrade_i
       }
-      891.3 {
+      899.4 {
+        snp_query_i\[29\]
+      }
+      903.9 {
+        snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[3\] snp_query_i\[4\] snp_query_i\[5\]
+        snp_query_i\[6\] snp_query_i\[7\] snp_query_i\[9\] snp_query_i\[11\] snp_query_i\[12\]
+        snp_query_i\[13\] snp_query_i\[14\] snp_query_i\[15\] snp_query_i\[19\] snp_query_i\[23\]
+        snp_query_i\[36\] snp_query_i\[39\]
+      }
+      939.4 {
         snp_query_i\[42\]
       }
-      895.6 {
-        snp_query_i\[3\] snp_query_i\[4\] snp_query_i\[5\] snp_query_i\[7\] snp_query_i\[10\]
-        snp_query_i\[14\] snp_query_i\[30\] snp_query_i\[31\]
+      939.7 {
+        snp_mark_query_i\[1\] snp_mark_query_i\[2\]
       }
-      977.5 {
-        snp_mark_query_i\[6\]
+      949.6 {
+        snp_mark_query_i\[0\] snp_mark_query_i\[4\] snp_mark_query_i\[5\] snp_mark_query_i\[6\]
       }
-      986.7 {
-        snp_mark_query_i\[24\] snp_mark_query_i\[25\]
+      954.5 {
+        snp_mark_query_i\[3\]
       }
-      995.9 {
-        snp_mark_query_i\[1\] snp_mark_query_i\[2\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
-        snp_mark_query_i\[5\] snp_mark_query_i\[10\] snp_mark_query_i\[29\] snp_mark_query_i\[35\]
+      1002.0 {
+        snp_mark_query_i\[7\] snp_mark_query_i\[9\] snp_mark_query_i\[10\] snp_mark_query_i\[13\]
+        snp_mark_query_i\[15\] snp_mark_query_i\[19\] snp_mark_query_i\[20\] snp_mark_query_i\[24\]
+        snp_mark_query_i\[25\] snp_mark_query_i\[41\]
       }
-      1000.4 {
-        snp_mark_query_i\[0\]
+      1006.6 {
+        snp_mark_query_i\[8\] snp_mark_query_i\[11\] snp_mark_query_i\[21\] snp_mark_query_i\[28\]
+        snp_mark_query_i\[32\] snp_mark_query_i\[34\]
       }
-      1004.9 {
-        snp_mark_query_i\[8\] snp_mark_query_i\[9\] snp_mark_query_i\[13\] snp_mark_query_i\[14\]
-        snp_mark_query_i\[15\] snp_mark_query_i\[17\] snp_mark_query_i\[18\] snp_mark_query_i\[19\]
-        snp_mark_query_i\[21\] snp_mark_query_i\[22\] snp_mark_query_i\[27\] snp_mark_query_i\[37\]
+      1011.2 {
+        snp_mark_query_i\[18\] snp_mark_query_i\[35\] snp_mark_query_i\[37\]
       }
-      1009.4 {
-        snp_mark_query_i\[12\] snp_mark_query_i\[20\]
+      1015.7 {
+        snp_mark_query_i\[12\] snp_mark_query_i\[17\] snp_mark_query_i\[23\] snp_mark_query_i\[27\]
+        snp_mark_query_i\[29\] snp_mark_query_i\[33\] snp_mark_query_i\[38\] snp_mark_query_i\[39\]
       }
-      1022.7 {
-        snp_mark_query_i\[7\] snp_mark_query_i\[11\] snp_mark_query_i\[26\] snp_mark_query_i\[28\]
-        snp_mark_query_i\[30\] snp_mark_query_i\[32\] snp_mark_query_i\[34\] snp_mark_query_i\[36\]
-        snp_mark_query_i\[40\] snp_mark_query_i\[41\]
+      1020.3 {
+        snp_mark_query_i\[14\] snp_mark_query_i\[16\] snp_mark_query_i\[22\] snp_mark_query_i\[26\]
+        snp_mark_query_i\[30\] snp_mark_query_i\[31\] snp_mark_query_i\[36\] snp_mark_query_i\[40\]
       }
-      1027.1 {
-        snp_mark_query_i\[16\] snp_mark_query_i\[23\] snp_mark_query_i\[31\] snp_mark_query_i\[33\]
-        snp_mark_query_i\[38\] snp_mark_query_i\[39\]
-      }
-      1037.6 {
-        srch_i\[42\]
-      }
-      1053.1 {
+      1091.5 {
         srch_i\[85\]
       }
-      1062.8 {
-        srch_i\[4\]
-      }
-      1067.7 {
-        srch_i\[3\] srch_i\[5\]
-      }
-      1077.5 {
-        srch_i\[0\] srch_i\[1\] srch_i\[2\] srch_i\[6\]
-      }
-      1092.0 {
-        srch_i\[7\]
-      }
-      1094.5 {
-        srch_i\[49\]
-      }
-      1096.8 {
-        srch_i\[9\]
-      }
-      1099.5 {
-        srch_i\[43\] srch_i\[44\]
-      }
-      1104.5 {
-        srch_i\[46\] srch_i\[48\]
-      }
-      1109.5 {
-        srch_i\[47\]
-      }
-      1114.4 {
-        srch_i\[45\]
-      }
-      1115.6 {
-        srch_i\[28\]
-      }
-      1124.8 {
-        srch_i\[17\] srch_i\[18\] srch_i\[26\]
-      }
-      1126.5 {
+      1093.0 {
         m_query_i\[42\]
       }
-      1129.4 {
-        srch_i\[8\] srch_i\[10\] srch_i\[11\] srch_i\[13\] srch_i\[14\] srch_i\[16\] srch_i\[20\]
-        srch_i\[21\] srch_i\[22\] srch_i\[23\] srch_i\[24\] srch_i\[29\]
+      1100.7 {
+        srch_i\[42\]
       }
-      1133.9 {
-        srch_i\[12\] srch_i\[15\] srch_i\[19\] srch_i\[25\]
+      1102.2 {
+        srch_i\[49\]
       }
-      1138.4 {
-        srch_i\[36\]
+      1117.9 {
+        srch_i\[45\] srch_i\[47\]
       }
-      1138.6 {
-        srch_i\[50\] srch_i\[62\]
+      1123.0 {
+        srch_i\[43\]
       }
-      1142.9 {
-        srch_i\[37\]
+      1128.1 {
+        srch_i\[46\] srch_i\[48\]
       }
-      1143.3 {
-        srch_i\[52\] srch_i\[58\] srch_i\[61\]
+      1133.2 {
+        srch_i\[52\] srch_i\[56\] srch_i\[58\]
       }
-      1148.0 {
-        srch_i\[68\]
-      }
-      1151.8 {
-        srch_i\[34\]
-      }
-      1152.7 {
-        srch_i\[57\] srch_i\[64\] srch_i\[66\]
-      }
-      1156.2 {
-        srch_i\[27\] srch_i\[40\]
-      }
-      1157.4 {
-        srch_i\[53\] srch_i\[54\] srch_i\[59\]
-      }
-      1160.0 {
-        txn_i\[1\]
-      }
-      1160.6 {
-        srch_i\[30\] srch_i\[31\] srch_i\[32\] srch_i\[35\] srch_i\[38\] srch_i\[41\]
-      }
-      1162.0 {
-        srch_i\[55\] srch_i\[73\]
-      }
-      1165.0 {
-        srch_i\[33\]
-      }
-      1166.6 {
-        srch_i\[56\] srch_i\[60\] srch_i\[67\] srch_i\[70\] srch_i\[80\] srch_i\[82\]
-      }
-      1169.3 {
-        srch_i\[39\]
-      }
-      1171.2 {
-        srch_i\[51\] srch_i\[63\] srch_i\[72\] srch_i\[79\] srch_i\[81\] srch_i\[84\]
-      }
-      1175.7 {
-        srch_i\[83\]
-      }
-      1180.2 {
-        srch_i\[69\] srch_i\[74\] srch_i\[76\]
-      }
-      1184.7 {
-        srch_i\[65\] srch_i\[71\] srch_i\[77\]
-      }
-      1202.4 {
-        srch_i\[78\]
-      }
-      1208.9 {
-        txn_i\[13\]
-      }
-      1210.3 {
-        txn_i\[12\]
-      }
-      1215.4 {
-        srch_i\[75\]
-      }
-      1231.8 {
-        wdat_ready_i
-      }
-      1232.1 {
-        txn_i\[4\]
-      }
-      1236.4 {
-        txn_i\[14\]
-      }
-      1247.6 {
-        txn_i\[15\]
-      }
-      1250.4 {
-        evict_i\[516\]
-      }
-      1269.1 {
-        evict_i\[514\] evict_i\[515\]
-      }
-      1271.9 {
-        txn_i\[3\]
-      }
-      1283.1 {
-        txn_i\[2\]
-      }
-      1303.5 {
-        clean_i\[512\]
-      }
-      1358.4 {
-        txn_i\[5\] txn_i\[16\]
-      }
-      1492.9 {
-        m_query_i\[15\]
-      }
-      1495.5 {
-        m_query_i\[8\] m_query_i\[9\] m_query_i\[10\] m_query_i\[11\] m_query_i\[12\]
-        m_query_i\[13\] m_query_i\[16\] m_query_i\[17\] m_query_i\[18\] m_query_i\[22\]
-        m_query_i\[23\] m_query_i\[24\] m_query_i\[31\] m_query_i\[39\] m_query_i\[40\]
-      }
-      1498.2 {
-        m_query_i\[7\] m_query_i\[14\] m_query_i\[19\] m_query_i\[20\] m_query_i\[21\]
-        m_query_i\[25\] m_query_i\[26\] m_query_i\[27\] m_query_i\[29\] m_query_i\[30\]
-        m_query_i\[32\] m_query_i\[34\] m_query_i\[35\] m_query_i\[36\] m_query_i\[37\]
-        m_query_i\[38\] m_query_i\[41\]
-      }
-      1500.8 {
-        m_query_i\[33\]
-      }
-      1506.1 {
-        m_query_i\[28\]
-      }
-      1508.4 {
-        clean_i\[276\]
-      }
-      1513.0 {
-        evict_i\[6\] evict_i\[9\] evict_i\[14\] evict_i\[18\] evict_i\[22\] evict_i\[33\]
-        evict_i\[34\] evict_i\[36\] evict_i\[37\] evict_i\[38\] evict_i\[51\] evict_i\[57\]
-        evict_i\[65\] evict_i\[67\] evict_i\[76\] evict_i\[80\] evict_i\[82\]
-      }
-      1518.9 {
-        clean_i\[315\]
-      }
-      1528.6 {
-        rsp_valid_i
-      }
-      1531.4 {
-        clean_i\[20\] clean_i\[59\]
-      }
-      1540.4 {
-        clean_i\[403\] evict_i\[48\] evict_i\[69\] evict_i\[74\] evict_i\[83\] evict_i\[86\]
-        evict_i\[90\] evict_i\[96\] evict_i\[98\] evict_i\[105\] evict_i\[111\] evict_i\[115\]
-        evict_i\[126\] evict_i\[129\] evict_i\[138\] evict_i\[149\] evict_i\[150\] evict_i\[159\]
-        evict_i\[161\] evict_i\[172\] evict_i\[180\] evict_i\[187\] evict_i\[189\] evict_i\[200\]
-        evict_i\[204\] evict_i\[217\] evict_i\[221\] evict_i\[225\] evict_i\[234\] evict_i\[245\]
-        evict_i\[252\] evict_i\[253\] evict_i\[254\]
-      }
-      1545.2 {
-        clean_i\[415\] clean_i\[430\]
-      }
-      1549.3 {
-        evict_i\[93\] evict_i\[99\] evict_i\[100\] evict_i\[106\] evict_i\[114\] evict_i\[116\]
-        evict_i\[120\] evict_i\[130\] evict_i\[131\] evict_i\[132\] evict_i\[139\] evict_i\[142\]
-        evict_i\[145\] evict_i\[146\] evict_i\[148\] evict_i\[156\] evict_i\[165\] evict_i\[171\]
-        evict_i\[179\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[190\] evict_i\[198\]
-        evict_i\[214\] evict_i\[215\] evict_i\[227\] evict_i\[229\] evict_i\[257\]
-      }
-      1555.8 {
-        clean_i\[372\]
-      }
-      1558.0 {
-        evict_i\[20\] evict_i\[117\] evict_i\[168\] evict_i\[188\] evict_i\[239\] evict_i\[241\]
-      }
-      1566.6 {
-        clean_i\[335\]
-      }
-      1575.1 {
-        clean_i\[296\]
-      }
-      1578.4 {
-        clean_i\[392\] clean_i\[443\] clean_i\[475\]
-      }
-      1583.4 {
-        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[7\] evict_i\[8\] evict_i\[10\]
-        evict_i\[11\] evict_i\[12\] evict_i\[13\] evict_i\[15\] evict_i\[16\] evict_i\[17\]
-        evict_i\[19\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[25\] evict_i\[26\]
-        evict_i\[27\] evict_i\[28\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\]
-        evict_i\[35\] evict_i\[39\] evict_i\[40\] evict_i\[41\] evict_i\[42\] evict_i\[43\]
-        evict_i\[44\] evict_i\[45\] evict_i\[46\] evict_i\[47\] evict_i\[49\] evict_i\[50\]
-        evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[55\] evict_i\[56\] evict_i\[58\]
-        evict_i\[59\] evict_i\[60\] evict_i\[61\] evict_i\[62\] evict_i\[63\] evict_i\[64\]
-        evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\] evict_i\[72\] evict_i\[73\]
-        evict_i\[75\] evict_i\[77\] evict_i\[78\] evict_i\[79\] evict_i\[81\] evict_i\[84\]
-        evict_i\[85\] evict_i\[87\] evict_i\[88\] evict_i\[89\] evict_i\[91\] evict_i\[92\]
-        evict_i\[94\] evict_i\[95\] evict_i\[97\] evict_i\[101\] evict_i\[102\] evict_i\[103\]
-        evict_i\[104\] evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[110\] evict_i\[112\]
-        evict_i\[113\] evict_i\[118\] evict_i\[119\] evict_i\[121\] evict_i\[122\] evict_i\[123\]
-        evict_i\[124\] evict_i\[125\] evict_i\[127\] evict_i\[128\] evict_i\[133\] evict_i\[134\]
-        evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[140\] evict_i\[141\] evict_i\[143\]
-        evict_i\[144\] evict_i\[147\] evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[154\]
-        evict_i\[155\] evict_i\[157\] evict_i\[158\] evict_i\[160\] evict_i\[162\] evict_i\[163\]
-        evict_i\[164\] evict_i\[166\] evict_i\[167\] evict_i\[169\] evict_i\[170\] evict_i\[173\]
-        evict_i\[174\] evict_i\[175\] evict_i\[176\] evict_i\[177\] evict_i\[178\] evict_i\[181\]
-        evict_i\[182\] evict_i\[186\] evict_i\[191\] evict_i\[192\] evict_i\[193\] evict_i\[194\]
-        evict_i\[195\] evict_i\[196\] evict_i\[197\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[203\] evict_i\[205\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
-        evict_i\[210\] evict_i\[211\] evict_i\[212\] evict_i\[213\] evict_i\[216\] evict_i\[218\]
-        evict_i\[219\] evict_i\[220\] evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[226\]
-        evict_i\[228\] evict_i\[230\] evict_i\[231\] evict_i\[232\] evict_i\[233\] evict_i\[235\]
-        evict_i\[236\] evict_i\[237\] evict_i\[238\] evict_i\[240\] evict_i\[242\] evict_i\[243\]
-        evict_i\[244\] evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\]
-        evict_i\[251\] evict_i\[255\] evict_i\[256\]
-      }
-      1589.0 {
-        clean_i\[393\] clean_i\[394\] clean_i\[397\] clean_i\[398\] clean_i\[399\] clean_i\[410\]
-        clean_i\[413\] clean_i\[441\] clean_i\[473\] clean_i\[476\] clean_i\[477\] clean_i\[479\]
-      }
-      1599.7 {
-        clean_i\[11\] clean_i\[136\] clean_i\[137\] clean_i\[138\] clean_i\[141\] clean_i\[143\]
-        clean_i\[154\] clean_i\[158\] clean_i\[159\] clean_i\[185\] clean_i\[187\] clean_i\[188\]
-        clean_i\[217\] clean_i\[219\] clean_i\[220\] clean_i\[223\] clean_i\[414\] clean_i\[444\]
-      }
-      1636.4 {
-        clean_i\[279\] clean_i\[362\] clean_i\[366\] clean_i\[492\]
-      }
-      1646.7 {
-        clean_i\[258\] clean_i\[260\] clean_i\[261\] clean_i\[262\] clean_i\[263\] clean_i\[273\]
-        clean_i\[274\] clean_i\[275\] clean_i\[282\] clean_i\[283\] clean_i\[313\] clean_i\[314\]
-        clean_i\[318\] clean_i\[327\] clean_i\[328\] clean_i\[333\] clean_i\[344\] clean_i\[352\]
-        clean_i\[358\] clean_i\[359\] clean_i\[363\] clean_i\[401\] clean_i\[423\] clean_i\[449\]
-        clean_i\[450\] clean_i\[454\] clean_i\[488\] clean_i\[489\] clean_i\[490\] clean_i\[495\]
-      }
-      1657.0 {
-        clean_i\[272\] clean_i\[277\] clean_i\[278\] clean_i\[280\] clean_i\[284\] clean_i\[285\]
-        clean_i\[299\] clean_i\[303\] clean_i\[308\] clean_i\[312\] clean_i\[321\] clean_i\[347\]
-        clean_i\[348\] clean_i\[349\] clean_i\[351\] clean_i\[353\] clean_i\[364\] clean_i\[367\]
-        clean_i\[368\] clean_i\[373\] clean_i\[379\] clean_i\[384\] clean_i\[387\] clean_i\[388\]
-        clean_i\[402\] clean_i\[404\] clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[416\]
-        clean_i\[418\] clean_i\[419\] clean_i\[420\] clean_i\[421\] clean_i\[448\] clean_i\[452\]
-        clean_i\[453\] clean_i\[455\] clean_i\[491\] clean_i\[493\] clean_i\[494\]
-      }
-      1667.6 {
-        clean_i\[0\] clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\]
-        clean_i\[7\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\] clean_i\[21\]
-        clean_i\[22\] clean_i\[23\] clean_i\[24\] clean_i\[26\] clean_i\[27\] clean_i\[28\]
-        clean_i\[29\] clean_i\[30\] clean_i\[40\] clean_i\[41\] clean_i\[42\] clean_i\[43\]
-        clean_i\[44\] clean_i\[45\] clean_i\[46\] clean_i\[47\] clean_i\[49\] clean_i\[52\]
-        clean_i\[56\] clean_i\[57\] clean_i\[58\] clean_i\[60\] clean_i\[61\] clean_i\[62\]
-        clean_i\[63\] clean_i\[64\] clean_i\[65\] clean_i\[66\] clean_i\[67\] clean_i\[68\]
-        clean_i\[69\] clean_i\[70\] clean_i\[71\] clean_i\[72\] clean_i\[74\] clean_i\[76\]
-        clean_i\[77\] clean_i\[88\] clean_i\[89\] clean_i\[90\] clean_i\[91\] clean_i\[92\]
-        clean_i\[93\] clean_i\[94\] clean_i\[95\] clean_i\[96\] clean_i\[97\] clean_i\[98\]
-        clean_i\[99\] clean_i\[100\] clean_i\[101\] clean_i\[102\] clean_i\[103\] clean_i\[104\]
-        clean_i\[105\] clean_i\[106\] clean_i\[107\] clean_i\[108\] clean_i\[109\] clean_i\[110\]
-        clean_i\[111\] clean_i\[112\] clean_i\[113\] clean_i\[114\] clean_i\[115\] clean_i\[116\]
-        clean_i\[117\] clean_i\[118\] clean_i\[119\] clean_i\[120\] clean_i\[121\] clean_i\[122\]
-        clean_i\[123\] clean_i\[124\] clean_i\[125\] clean_i\[126\] clean_i\[127\] clean_i\[128\]
-        clean_i\[130\] clean_i\[131\] clean_i\[132\] clean_i\[144\] clean_i\[145\] clean_i\[146\]
-        clean_i\[147\] clean_i\[148\] clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[160\]
-        clean_i\[161\] clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\] clean_i\[166\]
-        clean_i\[167\] clean_i\[192\] clean_i\[193\] clean_i\[194\] clean_i\[195\] clean_i\[196\]
-        clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[232\] clean_i\[233\] clean_i\[234\]
-        clean_i\[235\] clean_i\[236\] clean_i\[237\] clean_i\[238\] clean_i\[239\] clean_i\[256\]
-        clean_i\[257\] clean_i\[259\] clean_i\[286\] clean_i\[297\] clean_i\[298\] clean_i\[300\]
-        clean_i\[301\] clean_i\[302\] clean_i\[305\] clean_i\[316\] clean_i\[317\] clean_i\[319\]
-        clean_i\[320\] clean_i\[322\] clean_i\[323\] clean_i\[324\] clean_i\[325\] clean_i\[326\]
-        clean_i\[330\] clean_i\[332\] clean_i\[345\] clean_i\[346\] clean_i\[350\] clean_i\[354\]
-        clean_i\[355\] clean_i\[356\] clean_i\[357\] clean_i\[360\] clean_i\[361\] clean_i\[365\]
-        clean_i\[369\] clean_i\[370\] clean_i\[371\] clean_i\[374\] clean_i\[375\] clean_i\[376\]
-        clean_i\[377\] clean_i\[378\] clean_i\[380\] clean_i\[381\] clean_i\[382\] clean_i\[383\]
-        clean_i\[386\] clean_i\[400\] clean_i\[417\] clean_i\[422\] clean_i\[451\]
-      }
-      1700.7 {
-        clean_i\[408\] clean_i\[438\]
-      }
-      1710.9 {
-        clean_i\[465\] clean_i\[487\]
-      }
-      1721.7 {
-        clean_i\[462\]
-      }
-      1731.7 {
-        clean_i\[264\] clean_i\[265\] clean_i\[266\] clean_i\[268\] clean_i\[269\] clean_i\[270\]
-        clean_i\[271\] clean_i\[289\] clean_i\[294\] clean_i\[331\] clean_i\[334\] clean_i\[338\]
-        clean_i\[343\] clean_i\[411\] clean_i\[426\] clean_i\[427\] clean_i\[431\] clean_i\[435\]
-        clean_i\[436\] clean_i\[445\] clean_i\[446\] clean_i\[456\] clean_i\[457\] clean_i\[464\]
-        clean_i\[466\] clean_i\[468\] clean_i\[471\] clean_i\[481\] clean_i\[485\] clean_i\[496\]
-        clean_i\[499\] clean_i\[502\] clean_i\[505\]
-      }
-      1741.7 {
-        clean_i\[267\] clean_i\[281\] clean_i\[288\] clean_i\[306\] clean_i\[307\] clean_i\[309\]
-        clean_i\[337\] clean_i\[339\] clean_i\[342\] clean_i\[385\] clean_i\[389\] clean_i\[390\]
-        clean_i\[391\] clean_i\[395\] clean_i\[396\] clean_i\[409\] clean_i\[412\] clean_i\[429\]
-        clean_i\[433\] clean_i\[439\] clean_i\[440\] clean_i\[442\] clean_i\[447\] clean_i\[458\]
-        clean_i\[459\] clean_i\[460\] clean_i\[461\] clean_i\[463\] clean_i\[467\] clean_i\[469\]
-        clean_i\[470\] clean_i\[472\] clean_i\[474\] clean_i\[478\] clean_i\[480\] clean_i\[483\]
-        clean_i\[484\] clean_i\[486\] clean_i\[498\] clean_i\[500\] clean_i\[501\] clean_i\[504\]
-        clean_i\[506\] clean_i\[507\] clean_i\[508\] clean_i\[509\] clean_i\[511\]
-      }
-      1745.9 {
-        clean_i\[8\] clean_i\[9\] clean_i\[10\] clean_i\[12\] clean_i\[13\] clean_i\[14\]
-        clean_i\[15\] clean_i\[25\] clean_i\[31\] clean_i\[32\] clean_i\[33\] clean_i\[34\]
-        clean_i\[35\] clean_i\[36\] clean_i\[37\] clean_i\[38\] clean_i\[39\] clean_i\[48\]
-        clean_i\[50\] clean_i\[51\] clean_i\[53\] clean_i\[54\] clean_i\[55\] clean_i\[73\]
-        clean_i\[75\] clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\] clean_i\[82\]
-        clean_i\[83\] clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\] clean_i\[129\]
-        clean_i\[133\] clean_i\[134\] clean_i\[135\] clean_i\[139\] clean_i\[140\] clean_i\[142\]
-        clean_i\[152\] clean_i\[153\] clean_i\[155\] clean_i\[156\] clean_i\[157\] clean_i\[168\]
-        clean_i\[169\] clean_i\[170\] clean_i\[171\] clean_i\[172\] clean_i\[173\] clean_i\[174\]
-        clean_i\[175\] clean_i\[176\] clean_i\[177\] clean_i\[178\] clean_i\[179\] clean_i\[180\]
-        clean_i\[181\] clean_i\[182\] clean_i\[183\] clean_i\[184\] clean_i\[186\] clean_i\[189\]
-        clean_i\[190\] clean_i\[191\] clean_i\[200\] clean_i\[201\] clean_i\[202\] clean_i\[203\]
-        clean_i\[204\] clean_i\[205\] clean_i\[206\] clean_i\[207\] clean_i\[208\] clean_i\[209\]
-        clean_i\[210\] clean_i\[211\] clean_i\[212\] clean_i\[213\] clean_i\[214\] clean_i\[215\]
-        clean_i\[216\] clean_i\[218\] clean_i\[221\] clean_i\[222\] clean_i\[224\] clean_i\[225\]
-        clean_i\[226\] clean_i\[227\] clean_i\[228\] clean_i\[229\] clean_i\[230\] clean_i\[231\]
-        clean_i\[240\] clean_i\[241\] clean_i\[242\] clean_i\[243\] clean_i\[244\] clean_i\[245\]
-        clean_i\[246\] clean_i\[247\] clean_i\[248\] clean_i\[249\] clean_i\[250\] clean_i\[251\]
-        clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
-      }
-      1748.9 {
-        txn_i\[0\]
-      }
-      1751.9 {
-        clean_i\[287\] clean_i\[290\] clean_i\[291\] clean_i\[292\] clean_i\[293\] clean_i\[295\]
-        clean_i\[304\] clean_i\[310\] clean_i\[311\] clean_i\[329\] clean_i\[336\] clean_i\[340\]
-        clean_i\[341\] clean_i\[424\] clean_i\[425\] clean_i\[428\] clean_i\[432\] clean_i\[434\]
-        clean_i\[437\] clean_i\[482\] clean_i\[497\] clean_i\[503\] clean_i\[510\]
-      }
-      1791.8 {
-        rsp_i\[3\]
-      }
-      1868.7 {
+      1138.0 {
         txn_i\[11\]
       }
-      2060.0 {
+      1144.9 {
+        srch_i\[0\]
+      }
+      1150.1 {
+        txn_i\[13\]
+      }
+      1150.2 {
+        srch_i\[5\]
+      }
+      1155.5 {
+        srch_i\[1\] srch_i\[2\] srch_i\[4\] srch_i\[6\]
+      }
+      1158.3 {
+        srch_i\[74\] srch_i\[77\]
+      }
+      1160.8 {
+        srch_i\[3\]
+      }
+      1163.2 {
+        srch_i\[76\]
+      }
+      1168.0 {
+        srch_i\[44\] srch_i\[55\] srch_i\[59\] srch_i\[68\] srch_i\[69\] srch_i\[75\] srch_i\[80\]
+        srch_i\[82\]
+      }
+      1172.9 {
+        srch_i\[50\] srch_i\[51\] srch_i\[53\] srch_i\[54\] srch_i\[57\] srch_i\[60\] srch_i\[61\]
+        srch_i\[62\] srch_i\[67\] srch_i\[70\] srch_i\[73\]
+      }
+      1177.7 {
+        srch_i\[63\] srch_i\[64\] srch_i\[65\] srch_i\[66\] srch_i\[72\]
+      }
+      1182.5 {
+        srch_i\[71\] srch_i\[84\]
+      }
+      1186.3 {
+        wdat_ready_i
+      }
+      1191.8 {
+        srch_i\[30\]
+      }
+      1196.8 {
+        srch_i\[9\]
+      }
+      1201.4 {
+        srch_i\[78\] srch_i\[81\]
+      }
+      1201.8 {
+        srch_i\[15\]
+      }
+      1206.0 {
+        srch_i\[79\] srch_i\[83\]
+      }
+      1206.8 {
+        srch_i\[7\] srch_i\[8\] srch_i\[19\]
+      }
+      1211.7 {
+        srch_i\[14\] srch_i\[21\]
+      }
+      1216.6 {
+        srch_i\[13\] srch_i\[16\] srch_i\[28\] srch_i\[35\]
+      }
+      1221.5 {
+        srch_i\[17\] srch_i\[22\] srch_i\[23\] srch_i\[24\] srch_i\[25\] srch_i\[26\]
+      }
+      1223.2 {
+        evict_i\[516\]
+      }
+      1226.4 {
+        srch_i\[10\] srch_i\[11\] srch_i\[12\] srch_i\[18\] srch_i\[20\] srch_i\[29\] srch_i\[37\]
+        srch_i\[39\] srch_i\[41\]
+      }
+      1229.1 {
+        evict_i\[515\]
+      }
+      1231.2 {
+        srch_i\[27\] srch_i\[31\] srch_i\[33\]
+      }
+      1236.0 {
+        srch_i\[34\]
+      }
+      1240.7 {
+        srch_i\[36\]
+      }
+      1247.0 {
+        evict_i\[514\]
+      }
+      1250.1 {
+        srch_i\[38\] srch_i\[40\]
+      }
+      1254.8 {
+        srch_i\[32\]
+      }
+      1263.1 {
+        txn_i\[0\]
+      }
+      1268.0 {
+        txn_i\[1\]
+      }
+      1291.3 {
+        clean_i\[512\]
+      }
+      1295.1 {
+        txn_i\[12\]
+      }
+      1323.4 {
+        txn_i\[14\]
+      }
+      1354.0 {
+        txn_i\[3\] txn_i\[4\]
+      }
+      1355.7 {
+        txn_i\[15\]
+      }
+      1360.6 {
+        txn_i\[2\]
+      }
+      1376.9 {
+        txn_i\[5\]
+      }
+      1382.0 {
+        m_query_i\[19\] m_query_i\[26\] m_query_i\[39\]
+      }
+      1385.1 {
+        m_query_i\[21\]
+      }
+      1388.1 {
+        m_query_i\[8\] m_query_i\[17\] m_query_i\[31\] m_query_i\[37\]
+      }
+      1391.2 {
+        m_query_i\[9\] m_query_i\[11\] m_query_i\[12\] m_query_i\[13\] m_query_i\[15\]
+        m_query_i\[16\] m_query_i\[22\] m_query_i\[27\] m_query_i\[29\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[40\] m_query_i\[41\]
+      }
+      1394.2 {
+        m_query_i\[7\] m_query_i\[10\] m_query_i\[14\] m_query_i\[18\] m_query_i\[23\]
+        m_query_i\[25\] m_query_i\[28\] m_query_i\[32\] m_query_i\[35\]
+      }
+      1395.2 {
+        txn_i\[16\]
+      }
+      1397.3 {
+        m_query_i\[20\] m_query_i\[30\]
+      }
+      1406.3 {
+        m_query_i\[24\]
+      }
+      1409.2 {
+        m_query_i\[38\]
+      }
+      1533.9 {
+        evict_i\[22\] evict_i\[33\] evict_i\[46\] evict_i\[59\] evict_i\[64\] evict_i\[81\]
+        evict_i\[85\] evict_i\[86\] evict_i\[119\] evict_i\[127\] evict_i\[138\] evict_i\[155\]
+        evict_i\[172\] evict_i\[186\] evict_i\[211\] evict_i\[213\] evict_i\[231\]
+      }
+      1550.7 {
+        clean_i\[337\]
+      }
+      1552.6 {
+        clean_i\[86\]
+      }
+      1561.7 {
+        clean_i\[342\]
+      }
+      1579.6 {
+        evict_i\[11\] evict_i\[12\] evict_i\[17\] evict_i\[24\] evict_i\[25\] evict_i\[28\]
+        evict_i\[30\] evict_i\[34\] evict_i\[36\] evict_i\[39\] evict_i\[41\] evict_i\[42\]
+        evict_i\[43\] evict_i\[44\] evict_i\[55\] evict_i\[56\] evict_i\[57\] evict_i\[58\]
+        evict_i\[63\] evict_i\[65\] evict_i\[67\] evict_i\[69\] evict_i\[76\] evict_i\[78\]
+        evict_i\[79\] evict_i\[80\] evict_i\[82\] evict_i\[84\] evict_i\[89\] evict_i\[94\]
+        evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[104\] evict_i\[106\]
+        evict_i\[107\] evict_i\[108\] evict_i\[109\] evict_i\[113\] evict_i\[114\] evict_i\[115\]
+        evict_i\[118\] evict_i\[123\] evict_i\[124\] evict_i\[126\] evict_i\[129\] evict_i\[130\]
+        evict_i\[140\] evict_i\[141\] evict_i\[142\] evict_i\[143\] evict_i\[146\] evict_i\[147\]
+        evict_i\[148\] evict_i\[150\] evict_i\[152\] evict_i\[157\] evict_i\[158\] evict_i\[160\]
+        evict_i\[161\] evict_i\[162\] evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[176\]
+        evict_i\[181\] evict_i\[187\] evict_i\[188\] evict_i\[189\] evict_i\[191\] evict_i\[192\]
+        evict_i\[193\] evict_i\[194\] evict_i\[196\] evict_i\[197\] evict_i\[198\] evict_i\[201\]
+        evict_i\[206\] evict_i\[212\] evict_i\[215\] evict_i\[217\] evict_i\[220\] evict_i\[222\]
+        evict_i\[226\] evict_i\[228\] evict_i\[232\] evict_i\[233\] evict_i\[235\] evict_i\[237\]
+        evict_i\[238\] evict_i\[242\] evict_i\[243\] evict_i\[244\] evict_i\[245\] evict_i\[246\]
+        evict_i\[250\] evict_i\[254\] evict_i\[255\] evict_i\[256\]
+      }
+      1585.9 {
+        clean_i\[415\]
+      }
+      1596.9 {
+        clean_i\[408\]
+      }
+      1600.3 {
+        clean_i\[430\]
+      }
+      1620.2 {
+        rsp_valid_i
+      }
+      1621.9 {
+        evict_i\[2\] evict_i\[3\] evict_i\[4\] evict_i\[5\] evict_i\[6\] evict_i\[7\] evict_i\[8\]
+        evict_i\[9\] evict_i\[10\] evict_i\[13\] evict_i\[14\] evict_i\[15\] evict_i\[16\]
+        evict_i\[18\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[26\]
+        evict_i\[27\] evict_i\[29\] evict_i\[31\] evict_i\[32\] evict_i\[35\] evict_i\[37\]
+        evict_i\[38\] evict_i\[40\] evict_i\[45\] evict_i\[47\] evict_i\[48\] evict_i\[49\]
+        evict_i\[50\] evict_i\[51\] evict_i\[52\] evict_i\[53\] evict_i\[54\] evict_i\[60\]
+        evict_i\[61\] evict_i\[62\] evict_i\[66\] evict_i\[68\] evict_i\[70\] evict_i\[71\]
+        evict_i\[72\] evict_i\[73\] evict_i\[74\] evict_i\[75\] evict_i\[77\] evict_i\[83\]
+        evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[91\] evict_i\[92\] evict_i\[93\]
+        evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\] evict_i\[105\]
+        evict_i\[110\] evict_i\[111\] evict_i\[112\] evict_i\[116\] evict_i\[117\] evict_i\[120\]
+        evict_i\[121\] evict_i\[122\] evict_i\[125\] evict_i\[128\] evict_i\[131\] evict_i\[132\]
+        evict_i\[133\] evict_i\[134\] evict_i\[135\] evict_i\[136\] evict_i\[137\] evict_i\[139\]
+        evict_i\[144\] evict_i\[145\] evict_i\[149\] evict_i\[151\] evict_i\[153\] evict_i\[154\]
+        evict_i\[156\] evict_i\[159\] evict_i\[164\] evict_i\[165\] evict_i\[166\] evict_i\[169\]
+        evict_i\[170\] evict_i\[171\] evict_i\[173\] evict_i\[174\] evict_i\[175\] evict_i\[177\]
+        evict_i\[178\] evict_i\[179\] evict_i\[180\] evict_i\[182\] evict_i\[183\] evict_i\[184\]
+        evict_i\[185\] evict_i\[190\] evict_i\[195\] evict_i\[199\] evict_i\[200\] evict_i\[202\]
+        evict_i\[203\] evict_i\[204\] evict_i\[205\] evict_i\[207\] evict_i\[208\] evict_i\[209\]
+        evict_i\[210\] evict_i\[214\] evict_i\[216\] evict_i\[218\] evict_i\[219\] evict_i\[221\]
+        evict_i\[223\] evict_i\[224\] evict_i\[225\] evict_i\[227\] evict_i\[229\] evict_i\[230\]
+        evict_i\[234\] evict_i\[236\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[247\]
+        evict_i\[248\] evict_i\[249\] evict_i\[251\] evict_i\[252\] evict_i\[253\] evict_i\[257\]
+      }
+      1645.9 {
+        clean_i\[256\] clean_i\[276\] clean_i\[315\]
+      }
+      1653.6 {
+        clean_i\[0\] clean_i\[59\]
+      }
+      1654.9 {
+        clean_i\[335\]
+      }
+      1665.5 {
+        clean_i\[257\] clean_i\[261\] clean_i\[270\] clean_i\[275\] clean_i\[281\] clean_i\[282\]
+        clean_i\[284\] clean_i\[289\] clean_i\[295\] clean_i\[305\] clean_i\[311\] clean_i\[317\]
+        clean_i\[318\] clean_i\[327\] clean_i\[328\] clean_i\[329\] clean_i\[330\] clean_i\[331\]
+        clean_i\[332\] clean_i\[338\] clean_i\[343\] clean_i\[346\] clean_i\[349\] clean_i\[351\]
+        clean_i\[383\] clean_i\[390\] clean_i\[399\] clean_i\[413\] clean_i\[429\]
+      }
+      1672.9 {
+        clean_i\[451\]
+      }
+      1676.2 {
+        clean_i\[258\] clean_i\[259\] clean_i\[260\] clean_i\[262\] clean_i\[263\] clean_i\[264\]
+        clean_i\[265\] clean_i\[266\] clean_i\[267\] clean_i\[268\] clean_i\[269\] clean_i\[271\]
+        clean_i\[272\] clean_i\[273\] clean_i\[274\] clean_i\[277\] clean_i\[278\] clean_i\[279\]
+        clean_i\[280\] clean_i\[283\] clean_i\[285\] clean_i\[287\] clean_i\[288\] clean_i\[290\]
+        clean_i\[291\] clean_i\[292\] clean_i\[293\] clean_i\[294\] clean_i\[296\] clean_i\[297\]
+        clean_i\[298\] clean_i\[299\] clean_i\[300\] clean_i\[301\] clean_i\[302\] clean_i\[303\]
+        clean_i\[304\] clean_i\[306\] clean_i\[307\] clean_i\[308\] clean_i\[309\] clean_i\[310\]
+        clean_i\[312\] clean_i\[313\] clean_i\[314\] clean_i\[316\] clean_i\[319\] clean_i\[320\]
+        clean_i\[321\] clean_i\[322\] clean_i\[323\] clean_i\[324\] clean_i\[325\] clean_i\[326\]
+        clean_i\[333\] clean_i\[334\] clean_i\[336\] clean_i\[339\] clean_i\[340\] clean_i\[341\]
+        clean_i\[344\] clean_i\[345\] clean_i\[347\] clean_i\[348\] clean_i\[350\] clean_i\[376\]
+        clean_i\[377\] clean_i\[378\] clean_i\[379\] clean_i\[380\] clean_i\[381\] clean_i\[382\]
+        clean_i\[384\] clean_i\[385\] clean_i\[388\] clean_i\[389\] clean_i\[391\] clean_i\[392\]
+        clean_i\[393\] clean_i\[394\] clean_i\[395\] clean_i\[396\] clean_i\[398\] clean_i\[409\]
+        clean_i\[410\] clean_i\[411\] clean_i\[412\] clean_i\[414\] clean_i\[425\] clean_i\[431\]
+        clean_i\[440\]
+      }
+      1683.6 {
+        clean_i\[438\] clean_i\[457\] clean_i\[499\] clean_i\[500\] clean_i\[509\]
+      }
+      1687.4 {
+        clean_i\[508\]
+      }
+      1690.8 {
+        clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\] clean_i\[7\]
+        clean_i\[8\] clean_i\[9\] clean_i\[10\] clean_i\[11\] clean_i\[12\] clean_i\[13\]
+        clean_i\[14\] clean_i\[15\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\]
+        clean_i\[20\] clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[24\] clean_i\[25\]
+        clean_i\[26\] clean_i\[27\] clean_i\[28\] clean_i\[29\] clean_i\[31\] clean_i\[32\]
+        clean_i\[33\] clean_i\[34\] clean_i\[35\] clean_i\[36\] clean_i\[37\] clean_i\[38\]
+        clean_i\[39\] clean_i\[40\] clean_i\[41\] clean_i\[42\] clean_i\[43\] clean_i\[44\]
+        clean_i\[45\] clean_i\[46\] clean_i\[47\] clean_i\[48\] clean_i\[49\] clean_i\[50\]
+        clean_i\[51\] clean_i\[52\] clean_i\[53\] clean_i\[54\] clean_i\[55\] clean_i\[56\]
+        clean_i\[57\] clean_i\[58\] clean_i\[60\] clean_i\[61\] clean_i\[62\] clean_i\[63\]
+        clean_i\[64\] clean_i\[65\] clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\]
+        clean_i\[70\] clean_i\[71\] clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\]
+        clean_i\[76\] clean_i\[77\] clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\]
+        clean_i\[82\] clean_i\[83\] clean_i\[84\] clean_i\[85\] clean_i\[87\] clean_i\[88\]
+        clean_i\[89\] clean_i\[90\] clean_i\[91\] clean_i\[92\] clean_i\[93\] clean_i\[94\]
+        clean_i\[95\] clean_i\[120\] clean_i\[121\] clean_i\[122\] clean_i\[123\] clean_i\[124\]
+        clean_i\[125\] clean_i\[126\] clean_i\[127\] clean_i\[128\] clean_i\[129\] clean_i\[131\]
+        clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\] clean_i\[136\] clean_i\[137\]
+        clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[142\] clean_i\[143\] clean_i\[152\]
+        clean_i\[153\] clean_i\[154\] clean_i\[155\] clean_i\[156\] clean_i\[157\] clean_i\[158\]
+        clean_i\[159\] clean_i\[169\] clean_i\[173\] clean_i\[175\] clean_i\[184\]
+      }
+      1697.7 {
+        clean_i\[441\]
+      }
+      1697.9 {
+        clean_i\[182\] clean_i\[253\]
+      }
+      1708.2 {
+        clean_i\[354\] clean_i\[356\] clean_i\[361\] clean_i\[364\] clean_i\[365\] clean_i\[366\]
+        clean_i\[370\] clean_i\[375\] clean_i\[397\] clean_i\[406\] clean_i\[407\] clean_i\[419\]
+        clean_i\[421\] clean_i\[432\] clean_i\[433\] clean_i\[436\] clean_i\[437\] clean_i\[439\]
+        clean_i\[442\] clean_i\[443\] clean_i\[445\] clean_i\[450\] clean_i\[452\] clean_i\[455\]
+        clean_i\[456\] clean_i\[460\] clean_i\[463\] clean_i\[465\] clean_i\[466\] clean_i\[467\]
+        clean_i\[468\] clean_i\[469\] clean_i\[474\] clean_i\[475\] clean_i\[478\] clean_i\[482\]
+        clean_i\[486\] clean_i\[487\] clean_i\[495\] clean_i\[496\] clean_i\[497\] clean_i\[502\]
+        clean_i\[506\]
+      }
+      1718.7 {
+        clean_i\[286\] clean_i\[352\] clean_i\[353\] clean_i\[355\] clean_i\[357\] clean_i\[358\]
+        clean_i\[359\] clean_i\[360\] clean_i\[362\] clean_i\[363\] clean_i\[367\] clean_i\[368\]
+        clean_i\[369\] clean_i\[371\] clean_i\[372\] clean_i\[373\] clean_i\[374\] clean_i\[386\]
+        clean_i\[387\] clean_i\[400\] clean_i\[401\] clean_i\[402\] clean_i\[403\] clean_i\[404\]
+        clean_i\[405\] clean_i\[416\] clean_i\[417\] clean_i\[418\] clean_i\[420\] clean_i\[422\]
+        clean_i\[423\] clean_i\[424\] clean_i\[426\] clean_i\[427\] clean_i\[428\] clean_i\[434\]
+        clean_i\[435\] clean_i\[444\] clean_i\[446\] clean_i\[447\] clean_i\[448\] clean_i\[449\]
+        clean_i\[453\] clean_i\[454\] clean_i\[458\] clean_i\[459\] clean_i\[461\] clean_i\[462\]
+        clean_i\[464\] clean_i\[470\] clean_i\[471\] clean_i\[472\] clean_i\[473\] clean_i\[476\]
+        clean_i\[477\] clean_i\[479\] clean_i\[480\] clean_i\[481\] clean_i\[483\] clean_i\[484\]
+        clean_i\[485\] clean_i\[488\] clean_i\[489\] clean_i\[490\] clean_i\[491\] clean_i\[492\]
+        clean_i\[493\] clean_i\[494\] clean_i\[498\] clean_i\[501\] clean_i\[503\] clean_i\[504\]
+        clean_i\[505\] clean_i\[507\] clean_i\[510\] clean_i\[511\]
+      }
+      1725.5 {
+        clean_i\[30\] clean_i\[96\] clean_i\[97\] clean_i\[98\] clean_i\[99\] clean_i\[100\]
+        clean_i\[101\] clean_i\[102\] clean_i\[103\] clean_i\[104\] clean_i\[105\] clean_i\[106\]
+        clean_i\[107\] clean_i\[108\] clean_i\[109\] clean_i\[110\] clean_i\[111\] clean_i\[112\]
+        clean_i\[113\] clean_i\[114\] clean_i\[115\] clean_i\[116\] clean_i\[117\] clean_i\[118\]
+        clean_i\[119\] clean_i\[130\] clean_i\[141\] clean_i\[144\] clean_i\[145\] clean_i\[146\]
+        clean_i\[147\] clean_i\[148\] clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[160\]
+        clean_i\[161\] clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\] clean_i\[166\]
+        clean_i\[167\] clean_i\[168\] clean_i\[170\] clean_i\[171\] clean_i\[172\] clean_i\[174\]
+        clean_i\[176\] clean_i\[177\] clean_i\[178\] clean_i\[179\] clean_i\[180\] clean_i\[181\]
+        clean_i\[183\] clean_i\[185\] clean_i\[186\] clean_i\[187\] clean_i\[188\] clean_i\[189\]
+        clean_i\[190\] clean_i\[191\] clean_i\[192\] clean_i\[193\] clean_i\[194\] clean_i\[195\]
+        clean_i\[196\] clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\] clean_i\[201\]
+        clean_i\[202\] clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\] clean_i\[207\]
+        clean_i\[208\] clean_i\[209\] clean_i\[210\] clean_i\[211\] clean_i\[212\] clean_i\[213\]
+        clean_i\[214\] clean_i\[215\] clean_i\[216\] clean_i\[217\] clean_i\[218\] clean_i\[219\]
+        clean_i\[220\] clean_i\[221\] clean_i\[222\] clean_i\[223\] clean_i\[224\] clean_i\[225\]
+        clean_i\[226\] clean_i\[227\] clean_i\[228\] clean_i\[229\] clean_i\[230\] clean_i\[231\]
+        clean_i\[232\] clean_i\[233\] clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\]
+        clean_i\[238\] clean_i\[239\] clean_i\[240\] clean_i\[241\] clean_i\[242\] clean_i\[243\]
+        clean_i\[244\] clean_i\[245\] clean_i\[246\] clean_i\[247\] clean_i\[248\] clean_i\[249\]
+        clean_i\[250\] clean_i\[251\] clean_i\[252\] clean_i\[254\] clean_i\[255\]
+      }
+      1829.1 {
+        rsp_i\[3\]
+      }
+      2019.1 {
+        evict_i\[518\]
+      }
+      2054.7 {
+        evict_i\[519\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      }
+      2073.6 {
         req_ready_i
       }
-      2063.8 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      2086.9 {
+        evict_i\[520\]
       }
-      2081.1 {
-        rsp_i\[4\]
+      2099.0 {
+        evict_i\[534\]
       }
-      2092.1 {
+      2104.8 {
         evict_i\[529\]
       }
-      2097.5 {
-        evict_i\[530\] evict_i\[531\] evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      2110.6 {
+        evict_i\[528\] evict_i\[531\] evict_i\[533\]
       }
-      2102.8 {
-        evict_i\[528\]
+      2116.2 {
+        evict_i\[530\] evict_i\[532\] rsp_i\[4\]
       }
-      2140.7 {
-        evict_i\[267\] evict_i\[273\] evict_i\[330\] evict_i\[344\]
+      2188.7 {
+        evict_i\[337\]
       }
-      2142.7 {
-        evict_i\[264\] evict_i\[266\] evict_i\[272\] evict_i\[317\] evict_i\[336\] evict_i\[346\]
-        evict_i\[361\] evict_i\[404\] evict_i\[444\] evict_i\[445\]
+      2193.9 {
+        evict_i\[432\]
       }
-      2143.6 {
-        evict_i\[494\]
+      2197.1 {
+        evict_i\[357\] evict_i\[362\] evict_i\[445\]
       }
-      2144.7 {
-        evict_i\[301\] evict_i\[410\] evict_i\[429\] evict_i\[433\] evict_i\[438\] evict_i\[447\]
-        evict_i\[448\] evict_i\[451\]
+      2199.0 {
+        evict_i\[311\] evict_i\[323\] evict_i\[325\] evict_i\[330\] evict_i\[332\] evict_i\[335\]
+        evict_i\[353\] evict_i\[365\] evict_i\[370\] evict_i\[374\] evict_i\[375\] evict_i\[435\]
       }
-      2146.7 {
-        evict_i\[262\] evict_i\[263\] evict_i\[268\] evict_i\[271\] evict_i\[314\] evict_i\[315\]
-        evict_i\[316\] evict_i\[329\] evict_i\[364\] evict_i\[368\] evict_i\[394\] evict_i\[428\]
-        evict_i\[432\] evict_i\[443\] evict_i\[450\] evict_i\[498\]
+      2199.2 {
+        evict_i\[383\] evict_i\[512\]
       }
-      2147.5 {
-        evict_i\[464\]
+      2200.8 {
+        evict_i\[278\] evict_i\[302\] evict_i\[322\] evict_i\[342\] evict_i\[343\] evict_i\[345\]
+        evict_i\[350\] evict_i\[354\] evict_i\[355\] evict_i\[364\] evict_i\[367\] evict_i\[368\]
+        evict_i\[369\] evict_i\[373\] evict_i\[487\]
       }
-      2148.7 {
-        evict_i\[260\] evict_i\[265\] evict_i\[270\] evict_i\[320\] evict_i\[333\] evict_i\[335\]
-        evict_i\[360\] evict_i\[398\] evict_i\[399\] evict_i\[400\] evict_i\[403\] evict_i\[413\]
-        evict_i\[417\] evict_i\[425\] evict_i\[437\] evict_i\[466\]
+      2202.7 {
+        evict_i\[281\] evict_i\[283\] evict_i\[321\] evict_i\[347\] evict_i\[348\] evict_i\[349\]
+        evict_i\[351\] evict_i\[352\] evict_i\[363\] evict_i\[366\] evict_i\[372\] evict_i\[378\]
+        evict_i\[385\] evict_i\[447\] evict_i\[451\] evict_i\[452\] evict_i\[453\] evict_i\[484\]
       }
-      2149.9 {
-        evict_i\[414\]
+      2203.0 {
+        evict_i\[510\]
       }
-      2150.6 {
-        evict_i\[281\] evict_i\[296\] evict_i\[440\] evict_i\[452\] evict_i\[491\] evict_i\[492\]
-        evict_i\[493\] evict_i\[513\]
+      2204.5 {
+        evict_i\[258\] evict_i\[259\] evict_i\[260\] evict_i\[261\] evict_i\[279\] evict_i\[280\]
+        evict_i\[284\] evict_i\[300\] evict_i\[312\] evict_i\[313\] evict_i\[320\] evict_i\[324\]
+        evict_i\[326\] evict_i\[331\] evict_i\[356\] evict_i\[360\] evict_i\[376\] evict_i\[377\]
+        evict_i\[388\] evict_i\[411\] evict_i\[424\] evict_i\[448\]
       }
-      2152.6 {
-        evict_i\[278\] evict_i\[290\] evict_i\[291\] evict_i\[308\] evict_i\[310\] evict_i\[345\]
-        evict_i\[365\] evict_i\[483\] evict_i\[495\] evict_i\[496\] evict_i\[497\] evict_i\[502\]
-        evict_i\[503\] evict_i\[508\] evict_i\[509\]
+      2206.4 {
+        evict_i\[266\] evict_i\[268\] evict_i\[282\] evict_i\[285\] evict_i\[292\] evict_i\[298\]
+        evict_i\[309\] evict_i\[328\] evict_i\[338\] evict_i\[340\] evict_i\[341\] evict_i\[344\]
+        evict_i\[346\] evict_i\[371\] evict_i\[380\] evict_i\[384\] evict_i\[420\] evict_i\[430\]
+        evict_i\[434\] evict_i\[456\] evict_i\[462\] evict_i\[476\] evict_i\[478\] evict_i\[482\]
+        evict_i\[488\] evict_i\[489\]
       }
-      2153.2 {
-        evict_i\[283\]
+      2208.2 {
+        evict_i\[263\] evict_i\[289\] evict_i\[327\] evict_i\[329\] evict_i\[339\] evict_i\[381\]
+        evict_i\[382\] evict_i\[403\] evict_i\[404\] evict_i\[425\] evict_i\[427\] evict_i\[428\]
+        evict_i\[431\] evict_i\[437\] evict_i\[450\] evict_i\[477\] evict_i\[479\] evict_i\[480\]
+        evict_i\[490\] evict_i\[501\] evict_i\[507\]
       }
-      2153.9 {
-        evict_i\[269\] evict_i\[418\]
+      2210.0 {
+        evict_i\[262\] evict_i\[267\] evict_i\[269\] evict_i\[291\] evict_i\[304\] evict_i\[307\]
+        evict_i\[334\] evict_i\[336\] evict_i\[379\] evict_i\[386\] evict_i\[417\] evict_i\[418\]
+        evict_i\[422\] evict_i\[423\] evict_i\[426\] evict_i\[429\] evict_i\[433\] evict_i\[481\]
+        evict_i\[491\] evict_i\[493\] evict_i\[494\] evict_i\[513\]
       }
-      2154.5 {
-        evict_i\[460\] evict_i\[461\] evict_i\[470\] evict_i\[471\] evict_i\[474\] evict_i\[485\]
-        evict_i\[487\] evict_i\[488\] evict_i\[489\] evict_i\[500\] evict_i\[504\]
+      2211.8 {
+        evict_i\[264\] evict_i\[286\] evict_i\[297\] evict_i\[314\] evict_i\[333\] evict_i\[358\]
+        evict_i\[402\] evict_i\[407\] evict_i\[436\] evict_i\[438\] evict_i\[439\] evict_i\[444\]
+        evict_i\[464\] evict_i\[483\] evict_i\[485\] evict_i\[492\] evict_i\[499\] evict_i\[503\]
       }
-      2155.2 {
-        evict_i\[282\] evict_i\[295\] evict_i\[298\]
+      2213.5 {
+        evict_i\[443\]
       }
-      2155.8 {
-        evict_i\[305\] evict_i\[396\] evict_i\[397\] evict_i\[401\]
+      2213.6 {
+        evict_i\[265\] evict_i\[287\] evict_i\[293\] evict_i\[294\] evict_i\[296\] evict_i\[359\]
+        evict_i\[361\] evict_i\[387\] evict_i\[389\] evict_i\[405\] evict_i\[413\] evict_i\[414\]
+        evict_i\[421\] evict_i\[446\] evict_i\[460\] evict_i\[463\] evict_i\[465\] evict_i\[486\]
+        evict_i\[500\] evict_i\[502\] evict_i\[504\] evict_i\[505\]
       }
-      2156.4 {
-        evict_i\[276\] evict_i\[284\] evict_i\[287\] evict_i\[354\] evict_i\[458\] evict_i\[472\]
-        evict_i\[473\] evict_i\[477\] evict_i\[478\] evict_i\[479\] evict_i\[501\] evict_i\[506\]
-        evict_i\[507\] evict_i\[510\] evict_i\[511\]
+      2215.4 {
+        evict_i\[406\] evict_i\[416\] evict_i\[419\] evict_i\[506\]
       }
-      2157.2 {
-        evict_i\[259\] evict_i\[261\] evict_i\[280\] evict_i\[319\] evict_i\[331\] evict_i\[386\]
-        evict_i\[387\] evict_i\[390\] evict_i\[391\] evict_i\[393\] evict_i\[405\] evict_i\[406\]
-        evict_i\[407\] evict_i\[415\] evict_i\[435\] evict_i\[449\]
+      2217.1 {
+        evict_i\[461\] evict_i\[467\] evict_i\[468\] evict_i\[471\] evict_i\[473\] evict_i\[496\]
+        evict_i\[498\] evict_i\[511\]
       }
-      2157.7 {
-        evict_i\[441\]
+      2218.9 {
+        evict_i\[273\] evict_i\[295\] evict_i\[303\] evict_i\[306\] evict_i\[408\] evict_i\[441\]
+        evict_i\[466\] evict_i\[469\] evict_i\[470\] evict_i\[472\] evict_i\[474\] evict_i\[475\]
+        evict_i\[508\] evict_i\[509\]
       }
-      2158.3 {
-        evict_i\[340\] evict_i\[350\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[459\]
-        evict_i\[465\] evict_i\[468\] evict_i\[490\]
+      2220.6 {
+        evict_i\[271\] evict_i\[288\] evict_i\[290\] evict_i\[299\] evict_i\[305\] evict_i\[308\]
+        evict_i\[409\] evict_i\[410\] evict_i\[415\] evict_i\[454\] evict_i\[457\]
       }
-      2159.1 {
-        evict_i\[299\] evict_i\[322\] evict_i\[328\] evict_i\[347\] evict_i\[359\] evict_i\[362\]
-        evict_i\[363\] evict_i\[388\] evict_i\[389\] evict_i\[402\] evict_i\[409\] evict_i\[412\]
-        evict_i\[422\] evict_i\[423\] evict_i\[424\] evict_i\[426\] evict_i\[427\] evict_i\[430\]
-        evict_i\[434\] evict_i\[436\] evict_i\[439\] evict_i\[442\] evict_i\[446\]
+      2222.4 {
+        evict_i\[301\] evict_i\[310\] evict_i\[412\] evict_i\[455\] evict_i\[458\] evict_i\[459\]
       }
-      2159.7 {
-        evict_i\[286\] evict_i\[311\] evict_i\[369\] evict_i\[482\]
+      2224.1 {
+        evict_i\[440\] evict_i\[495\] evict_i\[497\]
       }
-      2160.2 {
-        evict_i\[277\]
+      2225.8 {
+        evict_i\[394\] evict_i\[397\] evict_i\[398\] evict_i\[399\] evict_i\[449\]
       }
-      2161.1 {
-        evict_i\[302\] evict_i\[321\] evict_i\[323\] evict_i\[324\] evict_i\[325\] evict_i\[326\]
-        evict_i\[327\] evict_i\[334\] evict_i\[337\] evict_i\[358\] evict_i\[366\] evict_i\[370\]
-        evict_i\[371\] evict_i\[379\] evict_i\[385\] evict_i\[392\] evict_i\[395\] evict_i\[408\]
-        evict_i\[411\] evict_i\[416\] evict_i\[419\] evict_i\[431\]
+      2227.5 {
+        evict_i\[274\] evict_i\[277\] evict_i\[392\] evict_i\[393\] evict_i\[395\] evict_i\[396\]
+        evict_i\[400\] evict_i\[401\]
       }
-      2161.6 {
-        evict_i\[463\] evict_i\[480\] evict_i\[486\]
+      2228.9 {
+        evict_i\[275\]
       }
-      2163.0 {
-        evict_i\[258\] evict_i\[303\] evict_i\[306\] evict_i\[332\] evict_i\[342\] evict_i\[343\]
-        evict_i\[348\] evict_i\[351\] evict_i\[352\] evict_i\[355\] evict_i\[356\] evict_i\[357\]
-        evict_i\[372\] evict_i\[376\] evict_i\[377\] evict_i\[378\] evict_i\[421\] evict_i\[499\]
+      2229.1 {
+        evict_i\[272\] evict_i\[276\]
       }
-      2163.5 {
-        evict_i\[274\] evict_i\[374\] evict_i\[462\] evict_i\[467\] evict_i\[469\] evict_i\[476\]
-        evict_i\[481\]
+      2232.5 {
+        evict_i\[315\]
       }
-      2164.9 {
-        evict_i\[293\] evict_i\[294\] evict_i\[338\] evict_i\[367\] evict_i\[375\] evict_i\[453\]
+      2234.1 {
+        evict_i\[270\] evict_i\[319\] evict_i\[390\] evict_i\[391\]
       }
-      2165.3 {
-        evict_i\[457\]
+      2235.8 {
+        evict_i\[316\] evict_i\[318\]
       }
-      2166.8 {
-        evict_i\[279\] evict_i\[288\] evict_i\[292\] evict_i\[307\] evict_i\[313\] evict_i\[373\]
-        evict_i\[380\] evict_i\[384\]
+      2237.4 {
+        evict_i\[317\] evict_i\[442\]
       }
-      2168.7 {
-        evict_i\[297\] evict_i\[312\] evict_i\[339\] evict_i\[484\] evict_i\[505\]
-      }
-      2169.1 {
-        evict_i\[475\]
-      }
-      2170.6 {
-        evict_i\[349\] evict_i\[353\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[420\]
-        evict_i\[512\]
-      }
-      2172.4 {
-        evict_i\[341\]
-      }
-      2173.0 {
-        evict_i\[275\] evict_i\[285\]
-      }
-      2179.7 {
-        evict_i\[318\]
-      }
-      2181.5 {
-        evict_i\[300\] evict_i\[304\]
-      }
-      2186.8 {
-        evict_i\[289\] evict_i\[309\]
-      }
-      2237.3 {
+      2259.8 {
         evict_i\[517\]
       }
     }
     output {
-      227.7 {
+      235.4 {
         snp_rsp_o\[513\]
       }
-      260.0 {
+      237.8 {
+        snp_rsp_o\[514\]
+      }
+      238.7 {
+        snp_rsp_o\[515\]
+      }
+      296.6 {
         m_hit_o
       }
-      274.1 {
-        snp_rsp_o\[514\] snp_rsp_o\[515\]
+      338.0 {
+        snp_rsp_o\[451\]
       }
-      308.2 {
-        wb_free_next_o
+      340.3 {
+        snp_rsp_o\[2\] snp_rsp_o\[13\] snp_rsp_o\[15\] snp_rsp_o\[17\] snp_rsp_o\[19\]
+        snp_rsp_o\[32\] snp_rsp_o\[36\] snp_rsp_o\[51\] snp_rsp_o\[60\] snp_rsp_o\[72\]
+        snp_rsp_o\[75\] snp_rsp_o\[83\] snp_rsp_o\[114\] snp_rsp_o\[122\] snp_rsp_o\[133\]
+        snp_rsp_o\[141\] snp_rsp_o\[143\] snp_rsp_o\[173\] snp_rsp_o\[177\] snp_rsp_o\[196\]
+        snp_rsp_o\[204\] snp_rsp_o\[207\] snp_rsp_o\[218\] snp_rsp_o\[229\] snp_rsp_o\[244\]
+        snp_rsp_o\[248\] snp_rsp_o\[261\] snp_rsp_o\[268\] snp_rsp_o\[280\] snp_rsp_o\[281\]
+        snp_rsp_o\[288\] snp_rsp_o\[291\] snp_rsp_o\[292\] snp_rsp_o\[318\] snp_rsp_o\[327\]
+        snp_rsp_o\[329\] snp_rsp_o\[343\] snp_rsp_o\[344\] snp_rsp_o\[351\] snp_rsp_o\[361\]
+        snp_rsp_o\[366\] snp_rsp_o\[371\] snp_rsp_o\[378\] snp_rsp_o\[389\] snp_rsp_o\[403\]
+        snp_rsp_o\[407\] snp_rsp_o\[414\] snp_rsp_o\[415\] snp_rsp_o\[433\] snp_rsp_o\[436\]
+        snp_rsp_o\[437\] snp_rsp_o\[438\] snp_rsp_o\[442\] snp_rsp_o\[445\] snp_rsp_o\[448\]
+        snp_rsp_o\[462\] snp_rsp_o\[463\] snp_rsp_o\[466\] snp_rsp_o\[468\] snp_rsp_o\[475\]
+        snp_rsp_o\[478\] snp_rsp_o\[481\] snp_rsp_o\[493\] snp_rsp_o\[500\] snp_rsp_o\[506\]
       }
-      330.8 {
-        ntc_free_next_o
+      341.2 {
+        snp_rsp_o\[4\] snp_rsp_o\[18\] snp_rsp_o\[21\] snp_rsp_o\[23\] snp_rsp_o\[29\]
+        snp_rsp_o\[41\] snp_rsp_o\[43\] snp_rsp_o\[46\] snp_rsp_o\[56\] snp_rsp_o\[69\]
+        snp_rsp_o\[86\] snp_rsp_o\[95\] snp_rsp_o\[112\] snp_rsp_o\[113\] snp_rsp_o\[124\]
+        snp_rsp_o\[132\] snp_rsp_o\[136\] snp_rsp_o\[140\] snp_rsp_o\[145\] snp_rsp_o\[148\]
+        snp_rsp_o\[149\] snp_rsp_o\[151\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
+        snp_rsp_o\[164\] snp_rsp_o\[166\] snp_rsp_o\[167\] snp_rsp_o\[169\] snp_rsp_o\[170\]
+        snp_rsp_o\[175\] snp_rsp_o\[183\] snp_rsp_o\[190\] snp_rsp_o\[191\] snp_rsp_o\[201\]
+        snp_rsp_o\[203\] snp_rsp_o\[217\] snp_rsp_o\[242\] snp_rsp_o\[251\] snp_rsp_o\[259\]
+        snp_rsp_o\[260\] snp_rsp_o\[277\] snp_rsp_o\[279\] snp_rsp_o\[294\] snp_rsp_o\[296\]
+        snp_rsp_o\[300\] snp_rsp_o\[322\] snp_rsp_o\[324\] snp_rsp_o\[326\] snp_rsp_o\[336\]
+        snp_rsp_o\[342\] snp_rsp_o\[348\] snp_rsp_o\[363\] snp_rsp_o\[382\] snp_rsp_o\[400\]
+        snp_rsp_o\[404\] snp_rsp_o\[405\] snp_rsp_o\[409\] snp_rsp_o\[422\] snp_rsp_o\[424\]
+        snp_rsp_o\[426\] snp_rsp_o\[440\] snp_rsp_o\[449\] snp_rsp_o\[479\] snp_rsp_o\[483\]
+        snp_rsp_o\[484\] snp_rsp_o\[488\] snp_rsp_o\[489\] snp_rsp_o\[492\] snp_rsp_o\[498\]
       }
-      359.2 {
-        snp_rsp_o\[486\]
+      342.1 {
+        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[3\] snp_rsp_o\[5\] snp_rsp_o\[6\] snp_rsp_o\[7\]
+        snp_rsp_o\[9\] snp_rsp_o\[10\] snp_rsp_o\[11\] snp_rsp_o\[12\] snp_rsp_o\[14\]
+        snp_rsp_o\[16\] snp_rsp_o\[20\] snp_rsp_o\[22\] snp_rsp_o\[24\] snp_rsp_o\[25\]
+        snp_rsp_o\[26\] snp_rsp_o\[27\] snp_rsp_o\[28\] snp_rsp_o\[30\] snp_rsp_o\[31\]
+        snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[35\] snp_rsp_o\[38\] snp_rsp_o\[39\]
+        snp_rsp_o\[40\] snp_rsp_o\[42\] snp_rsp_o\[47\] snp_rsp_o\[49\] snp_rsp_o\[50\]
+        snp_rsp_o\[52\] snp_rsp_o\[53\] snp_rsp_o\[54\] snp_rsp_o\[55\] snp_rsp_o\[57\]
+        snp_rsp_o\[59\] snp_rsp_o\[61\] snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[64\]
+        snp_rsp_o\[65\] snp_rsp_o\[66\] snp_rsp_o\[67\] snp_rsp_o\[68\] snp_rsp_o\[70\]
+        snp_rsp_o\[71\] snp_rsp_o\[73\] snp_rsp_o\[74\] snp_rsp_o\[76\] snp_rsp_o\[77\]
+        snp_rsp_o\[78\] snp_rsp_o\[79\] snp_rsp_o\[80\] snp_rsp_o\[81\] snp_rsp_o\[82\]
+        snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[87\] snp_rsp_o\[88\] snp_rsp_o\[91\]
+        snp_rsp_o\[92\] snp_rsp_o\[94\] snp_rsp_o\[96\] snp_rsp_o\[97\] snp_rsp_o\[98\]
+        snp_rsp_o\[101\] snp_rsp_o\[102\] snp_rsp_o\[104\] snp_rsp_o\[105\] snp_rsp_o\[106\]
+        snp_rsp_o\[107\] snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[111\] snp_rsp_o\[116\]
+        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[119\] snp_rsp_o\[120\] snp_rsp_o\[121\]
+        snp_rsp_o\[123\] snp_rsp_o\[125\] snp_rsp_o\[126\] snp_rsp_o\[127\] snp_rsp_o\[128\]
+        snp_rsp_o\[129\] snp_rsp_o\[130\] snp_rsp_o\[131\] snp_rsp_o\[134\] snp_rsp_o\[135\]
+        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[142\] snp_rsp_o\[144\] snp_rsp_o\[146\]
+        snp_rsp_o\[147\] snp_rsp_o\[152\] snp_rsp_o\[153\] snp_rsp_o\[157\] snp_rsp_o\[158\]
+        snp_rsp_o\[161\] snp_rsp_o\[162\] snp_rsp_o\[163\] snp_rsp_o\[165\] snp_rsp_o\[168\]
+        snp_rsp_o\[171\] snp_rsp_o\[172\] snp_rsp_o\[174\] snp_rsp_o\[176\] snp_rsp_o\[178\]
+        snp_rsp_o\[179\] snp_rsp_o\[180\] snp_rsp_o\[181\] snp_rsp_o\[182\] snp_rsp_o\[184\]
+        snp_rsp_o\[186\] snp_rsp_o\[188\] snp_rsp_o\[189\] snp_rsp_o\[192\] snp_rsp_o\[193\]
+        snp_rsp_o\[194\] snp_rsp_o\[195\] snp_rsp_o\[197\] snp_rsp_o\[198\] snp_rsp_o\[199\]
+        snp_rsp_o\[200\] snp_rsp_o\[202\] snp_rsp_o\[205\] snp_rsp_o\[208\] snp_rsp_o\[209\]
+        snp_rsp_o\[210\] snp_rsp_o\[211\] snp_rsp_o\[212\] snp_rsp_o\[214\] snp_rsp_o\[215\]
+        snp_rsp_o\[216\] snp_rsp_o\[219\] snp_rsp_o\[220\] snp_rsp_o\[221\] snp_rsp_o\[222\]
+        snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[225\] snp_rsp_o\[227\] snp_rsp_o\[228\]
+        snp_rsp_o\[230\] snp_rsp_o\[232\] snp_rsp_o\[233\] snp_rsp_o\[234\] snp_rsp_o\[235\]
+        snp_rsp_o\[236\] snp_rsp_o\[237\] snp_rsp_o\[238\] snp_rsp_o\[239\] snp_rsp_o\[240\]
+        snp_rsp_o\[241\] snp_rsp_o\[243\] snp_rsp_o\[245\] snp_rsp_o\[246\] snp_rsp_o\[247\]
+        snp_rsp_o\[249\] snp_rsp_o\[250\] snp_rsp_o\[252\] snp_rsp_o\[254\] snp_rsp_o\[255\]
+        snp_rsp_o\[256\] snp_rsp_o\[262\] snp_rsp_o\[263\] snp_rsp_o\[266\] snp_rsp_o\[267\]
+        snp_rsp_o\[270\] snp_rsp_o\[271\] snp_rsp_o\[272\] snp_rsp_o\[273\] snp_rsp_o\[275\]
+        snp_rsp_o\[276\] snp_rsp_o\[278\] snp_rsp_o\[282\] snp_rsp_o\[284\] snp_rsp_o\[285\]
+        snp_rsp_o\[286\] snp_rsp_o\[287\] snp_rsp_o\[289\] snp_rsp_o\[290\] snp_rsp_o\[293\]
+        snp_rsp_o\[295\] snp_rsp_o\[297\] snp_rsp_o\[298\] snp_rsp_o\[299\] snp_rsp_o\[301\]
+        snp_rsp_o\[302\] snp_rsp_o\[303\] snp_rsp_o\[304\] snp_rsp_o\[305\] snp_rsp_o\[306\]
+        snp_rsp_o\[307\] snp_rsp_o\[308\] snp_rsp_o\[309\] snp_rsp_o\[310\] snp_rsp_o\[312\]
+        snp_rsp_o\[313\] snp_rsp_o\[314\] snp_rsp_o\[315\] snp_rsp_o\[317\] snp_rsp_o\[319\]
+        snp_rsp_o\[320\] snp_rsp_o\[321\] snp_rsp_o\[323\] snp_rsp_o\[325\] snp_rsp_o\[328\]
+        snp_rsp_o\[330\] snp_rsp_o\[331\] snp_rsp_o\[332\] snp_rsp_o\[333\] snp_rsp_o\[334\]
+        snp_rsp_o\[337\] snp_rsp_o\[338\] snp_rsp_o\[339\] snp_rsp_o\[340\] snp_rsp_o\[341\]
+        snp_rsp_o\[345\] snp_rsp_o\[346\] snp_rsp_o\[349\] snp_rsp_o\[350\] snp_rsp_o\[352\]
+        snp_rsp_o\[353\] snp_rsp_o\[354\] snp_rsp_o\[355\] snp_rsp_o\[356\] snp_rsp_o\[357\]
+        snp_rsp_o\[358\] snp_rsp_o\[359\] snp_rsp_o\[360\] snp_rsp_o\[362\] snp_rsp_o\[364\]
+        snp_rsp_o\[365\] snp_rsp_o\[367\] snp_rsp_o\[369\] snp_rsp_o\[370\] snp_rsp_o\[372\]
+        snp_rsp_o\[373\] snp_rsp_o\[374\] snp_rsp_o\[375\] snp_rsp_o\[376\] snp_rsp_o\[377\]
+        snp_rsp_o\[379\] snp_rsp_o\[380\] snp_rsp_o\[381\] snp_rsp_o\[383\] snp_rsp_o\[384\]
+        snp_rsp_o\[385\] snp_rsp_o\[386\] snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[390\]
+        snp_rsp_o\[391\] snp_rsp_o\[392\] snp_rsp_o\[393\] snp_rsp_o\[394\] snp_rsp_o\[395\]
+        snp_rsp_o\[396\] snp_rsp_o\[397\] snp_rsp_o\[398\] snp_rsp_o\[399\] snp_rsp_o\[401\]
+        snp_rsp_o\[402\] snp_rsp_o\[406\] snp_rsp_o\[410\] snp_rsp_o\[411\] snp_rsp_o\[413\]
+        snp_rsp_o\[416\] snp_rsp_o\[417\] snp_rsp_o\[418\] snp_rsp_o\[419\] snp_rsp_o\[420\]
+        snp_rsp_o\[421\] snp_rsp_o\[423\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[428\]
+        snp_rsp_o\[429\] snp_rsp_o\[430\] snp_rsp_o\[431\] snp_rsp_o\[432\] snp_rsp_o\[434\]
+        snp_rsp_o\[439\] snp_rsp_o\[441\] snp_rsp_o\[443\] snp_rsp_o\[444\] snp_rsp_o\[446\]
+        snp_rsp_o\[447\] snp_rsp_o\[450\] snp_rsp_o\[453\] snp_rsp_o\[455\] snp_rsp_o\[457\]
+        snp_rsp_o\[459\] snp_rsp_o\[461\] snp_rsp_o\[464\] snp_rsp_o\[465\] snp_rsp_o\[467\]
+        snp_rsp_o\[469\] snp_rsp_o\[470\] snp_rsp_o\[471\] snp_rsp_o\[472\] snp_rsp_o\[473\]
+        snp_rsp_o\[474\] snp_rsp_o\[476\] snp_rsp_o\[477\] snp_rsp_o\[480\] snp_rsp_o\[482\]
+        snp_rsp_o\[485\] snp_rsp_o\[486\] snp_rsp_o\[487\] snp_rsp_o\[490\] snp_rsp_o\[491\]
+        snp_rsp_o\[494\] snp_rsp_o\[495\] snp_rsp_o\[496\] snp_rsp_o\[497\] snp_rsp_o\[499\]
+        snp_rsp_o\[501\] snp_rsp_o\[502\] snp_rsp_o\[503\] snp_rsp_o\[504\] snp_rsp_o\[505\]
+        snp_rsp_o\[507\] snp_rsp_o\[508\] snp_rsp_o\[509\] snp_rsp_o\[510\] snp_rsp_o\[511\]
       }
-      359.4 {
-        srch_hit_o\[0\]
+      342.9 {
+        snp_rsp_o\[8\] snp_rsp_o\[45\] snp_rsp_o\[58\] snp_rsp_o\[89\] snp_rsp_o\[160\]
+        snp_rsp_o\[185\] snp_rsp_o\[253\] snp_rsp_o\[264\] snp_rsp_o\[283\] snp_rsp_o\[335\]
       }
-      362.3 {
-        snp_rsp_o\[1\] snp_rsp_o\[10\] snp_rsp_o\[30\] snp_rsp_o\[31\] snp_rsp_o\[33\]
-        snp_rsp_o\[40\] snp_rsp_o\[53\] snp_rsp_o\[59\] snp_rsp_o\[152\] snp_rsp_o\[158\]
-        snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[161\] snp_rsp_o\[228\] snp_rsp_o\[277\]
-        snp_rsp_o\[293\] snp_rsp_o\[294\] snp_rsp_o\[315\] snp_rsp_o\[325\] snp_rsp_o\[331\]
-        snp_rsp_o\[338\] snp_rsp_o\[374\] snp_rsp_o\[386\] snp_rsp_o\[395\] snp_rsp_o\[401\]
-        snp_rsp_o\[410\] snp_rsp_o\[411\] snp_rsp_o\[412\] snp_rsp_o\[436\] snp_rsp_o\[439\]
-        snp_rsp_o\[447\] snp_rsp_o\[464\] snp_rsp_o\[478\] snp_rsp_o\[495\] snp_rsp_o\[511\]
+      343.8 {
+        snp_rsp_o\[37\] snp_rsp_o\[93\] snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[115\]
+        snp_rsp_o\[159\] snp_rsp_o\[206\] snp_rsp_o\[213\] snp_rsp_o\[226\] snp_rsp_o\[231\]
+        snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[269\] snp_rsp_o\[274\] snp_rsp_o\[311\]
+        snp_rsp_o\[316\] snp_rsp_o\[347\] snp_rsp_o\[408\] snp_rsp_o\[435\] snp_rsp_o\[452\]
+        snp_rsp_o\[454\] snp_rsp_o\[456\] snp_rsp_o\[460\]
       }
-      364.8 {
-        snp_rsp_o\[0\] snp_rsp_o\[3\] snp_rsp_o\[4\] snp_rsp_o\[6\] snp_rsp_o\[7\] snp_rsp_o\[11\]
-        snp_rsp_o\[12\] snp_rsp_o\[16\] snp_rsp_o\[17\] snp_rsp_o\[18\] snp_rsp_o\[20\]
-        snp_rsp_o\[21\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[25\] snp_rsp_o\[28\]
-        snp_rsp_o\[29\] snp_rsp_o\[32\] snp_rsp_o\[34\] snp_rsp_o\[35\] snp_rsp_o\[37\]
-        snp_rsp_o\[38\] snp_rsp_o\[42\] snp_rsp_o\[44\] snp_rsp_o\[46\] snp_rsp_o\[47\]
-        snp_rsp_o\[48\] snp_rsp_o\[49\] snp_rsp_o\[51\] snp_rsp_o\[52\] snp_rsp_o\[54\]
-        snp_rsp_o\[55\] snp_rsp_o\[56\] snp_rsp_o\[57\] snp_rsp_o\[58\] snp_rsp_o\[60\]
-        snp_rsp_o\[61\] snp_rsp_o\[62\] snp_rsp_o\[67\] snp_rsp_o\[68\] snp_rsp_o\[69\]
-        snp_rsp_o\[70\] snp_rsp_o\[72\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[76\]
-        snp_rsp_o\[79\] snp_rsp_o\[82\] snp_rsp_o\[87\] snp_rsp_o\[93\] snp_rsp_o\[95\]
-        snp_rsp_o\[96\] snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[101\] snp_rsp_o\[102\]
-        snp_rsp_o\[106\] snp_rsp_o\[107\] snp_rsp_o\[111\] snp_rsp_o\[116\] snp_rsp_o\[118\]
-        snp_rsp_o\[119\] snp_rsp_o\[122\] snp_rsp_o\[125\] snp_rsp_o\[126\] snp_rsp_o\[127\]
-        snp_rsp_o\[129\] snp_rsp_o\[130\] snp_rsp_o\[131\] snp_rsp_o\[134\] snp_rsp_o\[136\]
-        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[139\] snp_rsp_o\[140\] snp_rsp_o\[143\]
-        snp_rsp_o\[144\] snp_rsp_o\[150\] snp_rsp_o\[153\] snp_rsp_o\[154\] snp_rsp_o\[155\]
-        snp_rsp_o\[156\] snp_rsp_o\[157\] snp_rsp_o\[162\] snp_rsp_o\[164\] snp_rsp_o\[167\]
-        snp_rsp_o\[169\] snp_rsp_o\[170\] snp_rsp_o\[173\] snp_rsp_o\[175\] snp_rsp_o\[183\]
-        snp_rsp_o\[184\] snp_rsp_o\[187\] snp_rsp_o\[188\] snp_rsp_o\[192\] snp_rsp_o\[193\]
-        snp_rsp_o\[194\] snp_rsp_o\[195\] snp_rsp_o\[198\] snp_rsp_o\[199\] snp_rsp_o\[204\]
-        snp_rsp_o\[205\] snp_rsp_o\[206\] snp_rsp_o\[208\] snp_rsp_o\[210\] snp_rsp_o\[211\]
-        snp_rsp_o\[212\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[216\] snp_rsp_o\[217\]
-        snp_rsp_o\[218\] snp_rsp_o\[222\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[225\]
-        snp_rsp_o\[226\] snp_rsp_o\[233\] snp_rsp_o\[235\] snp_rsp_o\[238\] snp_rsp_o\[239\]
-        snp_rsp_o\[240\] snp_rsp_o\[241\] snp_rsp_o\[246\] snp_rsp_o\[247\] snp_rsp_o\[250\]
-        snp_rsp_o\[255\] snp_rsp_o\[256\] snp_rsp_o\[264\] snp_rsp_o\[266\] snp_rsp_o\[267\]
-        snp_rsp_o\[268\] snp_rsp_o\[269\] snp_rsp_o\[270\] snp_rsp_o\[272\] snp_rsp_o\[273\]
-        snp_rsp_o\[276\] snp_rsp_o\[279\] snp_rsp_o\[284\] snp_rsp_o\[286\] snp_rsp_o\[287\]
-        snp_rsp_o\[288\] snp_rsp_o\[289\] snp_rsp_o\[290\] snp_rsp_o\[291\] snp_rsp_o\[296\]
-        snp_rsp_o\[298\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[302\] snp_rsp_o\[303\]
-        snp_rsp_o\[304\] snp_rsp_o\[305\] snp_rsp_o\[308\] snp_rsp_o\[309\] snp_rsp_o\[311\]
-        snp_rsp_o\[312\] snp_rsp_o\[313\] snp_rsp_o\[314\] snp_rsp_o\[316\] snp_rsp_o\[317\]
-        snp_rsp_o\[323\] snp_rsp_o\[326\] snp_rsp_o\[328\] snp_rsp_o\[329\] snp_rsp_o\[330\]
-        snp_rsp_o\[332\] snp_rsp_o\[333\] snp_rsp_o\[334\] snp_rsp_o\[335\] snp_rsp_o\[336\]
-        snp_rsp_o\[337\] snp_rsp_o\[339\] snp_rsp_o\[340\] snp_rsp_o\[342\] snp_rsp_o\[343\]
-        snp_rsp_o\[348\] snp_rsp_o\[349\] snp_rsp_o\[352\] snp_rsp_o\[353\] snp_rsp_o\[354\]
-        snp_rsp_o\[356\] snp_rsp_o\[357\] snp_rsp_o\[358\] snp_rsp_o\[359\] snp_rsp_o\[361\]
-        snp_rsp_o\[362\] snp_rsp_o\[363\] snp_rsp_o\[364\] snp_rsp_o\[366\] snp_rsp_o\[367\]
-        snp_rsp_o\[368\] snp_rsp_o\[369\] snp_rsp_o\[371\] snp_rsp_o\[372\] snp_rsp_o\[375\]
-        snp_rsp_o\[378\] snp_rsp_o\[379\] snp_rsp_o\[380\] snp_rsp_o\[381\] snp_rsp_o\[382\]
-        snp_rsp_o\[385\] snp_rsp_o\[388\] snp_rsp_o\[390\] snp_rsp_o\[392\] snp_rsp_o\[393\]
-        snp_rsp_o\[394\] snp_rsp_o\[396\] snp_rsp_o\[397\] snp_rsp_o\[398\] snp_rsp_o\[399\]
-        snp_rsp_o\[400\] snp_rsp_o\[402\] snp_rsp_o\[403\] snp_rsp_o\[404\] snp_rsp_o\[405\]
-        snp_rsp_o\[406\] snp_rsp_o\[408\] snp_rsp_o\[409\] snp_rsp_o\[413\] snp_rsp_o\[414\]
-        snp_rsp_o\[415\] snp_rsp_o\[416\] snp_rsp_o\[418\] snp_rsp_o\[419\] snp_rsp_o\[421\]
-        snp_rsp_o\[423\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[428\] snp_rsp_o\[430\]
-        snp_rsp_o\[431\] snp_rsp_o\[432\] snp_rsp_o\[437\] snp_rsp_o\[438\] snp_rsp_o\[440\]
-        snp_rsp_o\[442\] snp_rsp_o\[443\] snp_rsp_o\[446\] snp_rsp_o\[448\] snp_rsp_o\[449\]
-        snp_rsp_o\[450\] snp_rsp_o\[452\] snp_rsp_o\[454\] snp_rsp_o\[455\] snp_rsp_o\[456\]
-        snp_rsp_o\[458\] snp_rsp_o\[459\] snp_rsp_o\[460\] snp_rsp_o\[462\] snp_rsp_o\[463\]
-        snp_rsp_o\[465\] snp_rsp_o\[466\] snp_rsp_o\[467\] snp_rsp_o\[468\] snp_rsp_o\[469\]
-        snp_rsp_o\[470\] snp_rsp_o\[471\] snp_rsp_o\[472\] snp_rsp_o\[473\] snp_rsp_o\[474\]
-        snp_rsp_o\[475\] snp_rsp_o\[479\] snp_rsp_o\[480\] snp_rsp_o\[482\] snp_rsp_o\[484\]
-        snp_rsp_o\[485\] snp_rsp_o\[487\] snp_rsp_o\[489\] snp_rsp_o\[490\] snp_rsp_o\[491\]
-        snp_rsp_o\[492\] snp_rsp_o\[493\] snp_rsp_o\[494\] snp_rsp_o\[496\] snp_rsp_o\[497\]
-        snp_rsp_o\[499\] snp_rsp_o\[500\] snp_rsp_o\[501\] snp_rsp_o\[502\] snp_rsp_o\[503\]
-        snp_rsp_o\[504\] snp_rsp_o\[505\] snp_rsp_o\[506\] snp_rsp_o\[507\] snp_rsp_o\[508\]
-        snp_rsp_o\[509\]
-      }
-      365.6 {
-        snp_rsp_o\[2\] snp_rsp_o\[5\] snp_rsp_o\[8\] snp_rsp_o\[9\] snp_rsp_o\[13\] snp_rsp_o\[14\]
-        snp_rsp_o\[15\] snp_rsp_o\[22\] snp_rsp_o\[26\] snp_rsp_o\[27\] snp_rsp_o\[36\]
-        snp_rsp_o\[39\] snp_rsp_o\[41\] snp_rsp_o\[43\] snp_rsp_o\[45\] snp_rsp_o\[50\]
-        snp_rsp_o\[63\] snp_rsp_o\[64\] snp_rsp_o\[66\] snp_rsp_o\[71\] snp_rsp_o\[73\]
-        snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[80\] snp_rsp_o\[81\] snp_rsp_o\[83\]
-        snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\] snp_rsp_o\[88\] snp_rsp_o\[89\]
-        snp_rsp_o\[90\] snp_rsp_o\[91\] snp_rsp_o\[92\] snp_rsp_o\[94\] snp_rsp_o\[97\]
-        snp_rsp_o\[98\] snp_rsp_o\[103\] snp_rsp_o\[104\] snp_rsp_o\[105\] snp_rsp_o\[108\]
-        snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[112\] snp_rsp_o\[113\] snp_rsp_o\[114\]
-        snp_rsp_o\[115\] snp_rsp_o\[117\] snp_rsp_o\[120\] snp_rsp_o\[121\] snp_rsp_o\[123\]
-        snp_rsp_o\[124\] snp_rsp_o\[128\] snp_rsp_o\[132\] snp_rsp_o\[133\] snp_rsp_o\[135\]
-        snp_rsp_o\[141\] snp_rsp_o\[142\] snp_rsp_o\[145\] snp_rsp_o\[147\] snp_rsp_o\[148\]
-        snp_rsp_o\[149\] snp_rsp_o\[151\] snp_rsp_o\[163\] snp_rsp_o\[165\] snp_rsp_o\[166\]
-        snp_rsp_o\[172\] snp_rsp_o\[174\] snp_rsp_o\[176\] snp_rsp_o\[177\] snp_rsp_o\[178\]
-        snp_rsp_o\[179\] snp_rsp_o\[180\] snp_rsp_o\[181\] snp_rsp_o\[182\] snp_rsp_o\[185\]
-        snp_rsp_o\[186\] snp_rsp_o\[189\] snp_rsp_o\[190\] snp_rsp_o\[191\] snp_rsp_o\[196\]
-        snp_rsp_o\[197\] snp_rsp_o\[200\] snp_rsp_o\[201\] snp_rsp_o\[202\] snp_rsp_o\[203\]
-        snp_rsp_o\[207\] snp_rsp_o\[209\] snp_rsp_o\[215\] snp_rsp_o\[219\] snp_rsp_o\[220\]
-        snp_rsp_o\[221\] snp_rsp_o\[227\] snp_rsp_o\[229\] snp_rsp_o\[232\] snp_rsp_o\[234\]
-        snp_rsp_o\[236\] snp_rsp_o\[237\] snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[245\]
-        snp_rsp_o\[248\] snp_rsp_o\[251\] snp_rsp_o\[252\] snp_rsp_o\[254\] snp_rsp_o\[257\]
-        snp_rsp_o\[259\] snp_rsp_o\[261\] snp_rsp_o\[263\] snp_rsp_o\[265\] snp_rsp_o\[271\]
-        snp_rsp_o\[274\] snp_rsp_o\[275\] snp_rsp_o\[278\] snp_rsp_o\[280\] snp_rsp_o\[281\]
-        snp_rsp_o\[282\] snp_rsp_o\[283\] snp_rsp_o\[285\] snp_rsp_o\[292\] snp_rsp_o\[295\]
-        snp_rsp_o\[297\] snp_rsp_o\[299\] snp_rsp_o\[307\] snp_rsp_o\[310\] snp_rsp_o\[318\]
-        snp_rsp_o\[319\] snp_rsp_o\[320\] snp_rsp_o\[322\] snp_rsp_o\[324\] snp_rsp_o\[327\]
-        snp_rsp_o\[341\] snp_rsp_o\[344\] snp_rsp_o\[345\] snp_rsp_o\[346\] snp_rsp_o\[347\]
-        snp_rsp_o\[350\] snp_rsp_o\[351\] snp_rsp_o\[355\] snp_rsp_o\[360\] snp_rsp_o\[365\]
-        snp_rsp_o\[370\] snp_rsp_o\[373\] snp_rsp_o\[376\] snp_rsp_o\[377\] snp_rsp_o\[383\]
-        snp_rsp_o\[384\] snp_rsp_o\[387\] snp_rsp_o\[389\] snp_rsp_o\[391\] snp_rsp_o\[407\]
-        snp_rsp_o\[417\] snp_rsp_o\[420\] snp_rsp_o\[422\] snp_rsp_o\[424\] snp_rsp_o\[429\]
-        snp_rsp_o\[433\] snp_rsp_o\[435\] snp_rsp_o\[441\] snp_rsp_o\[445\] snp_rsp_o\[451\]
-        snp_rsp_o\[453\] snp_rsp_o\[457\] snp_rsp_o\[461\] snp_rsp_o\[476\] snp_rsp_o\[477\]
-        snp_rsp_o\[483\] snp_rsp_o\[488\] snp_rsp_o\[498\] snp_rsp_o\[510\]
-      }
-      366.4 {
-        snp_rsp_o\[171\] snp_rsp_o\[231\] snp_rsp_o\[242\] snp_rsp_o\[249\] snp_rsp_o\[258\]
-        snp_rsp_o\[262\] snp_rsp_o\[434\] snp_rsp_o\[444\] snp_rsp_o\[481\]
-      }
-      367.0 {
-        srch_hit_o\[1\]
-      }
-      367.3 {
-        snp_rsp_o\[19\] snp_rsp_o\[65\] snp_rsp_o\[146\] snp_rsp_o\[168\] snp_rsp_o\[230\]
-        snp_rsp_o\[253\] snp_rsp_o\[260\] snp_rsp_o\[306\] snp_rsp_o\[321\] snp_rsp_o\[426\]
-      }
-      370.3 {
+      347.8 {
         snp_rsp_o\[512\]
       }
-      445.0 {
-        wdat_o\[158\]
+      349.8 {
+        srch_hit_o\[1\]
       }
-      449.1 {
-        wdat_o\[91\] wdat_o\[108\]
+      351.9 {
+        snp_rsp_o\[44\] snp_rsp_o\[48\] snp_rsp_o\[90\] snp_rsp_o\[103\] snp_rsp_o\[108\]
+        snp_rsp_o\[139\] snp_rsp_o\[150\] snp_rsp_o\[187\] snp_rsp_o\[265\] snp_rsp_o\[368\]
+        snp_rsp_o\[412\] snp_rsp_o\[458\]
       }
-      450.6 {
-        wdat_o\[106\]
+      363.0 {
+        srch_hit_o\[0\]
       }
-      451.0 {
-        wdat_o\[43\] wdat_o\[226\]
+      382.4 {
+        ntc_free_next_o
       }
-      452.6 {
-        wdat_o\[100\] wdat_o\[111\]
+      405.1 {
+        wb_free_next_o
       }
-      454.1 {
-        wdat_o\[112\]
-      }
-      457.2 {
-        wdat_o\[115\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[123\] wdat_o\[125\]
-        wdat_o\[134\] wdat_o\[140\] wdat_o\[141\] wdat_o\[149\] wdat_o\[151\] wdat_o\[157\]
-        wdat_o\[159\]
-      }
-      458.8 {
-        wdat_o\[113\]
-      }
-      460.4 {
-        wdat_o\[155\]
-      }
-      462.1 {
-        wdat_o\[128\]
-      }
-      465.2 {
-        wdat_o\[127\] wdat_o\[133\] wdat_o\[147\]
-      }
-      466.9 {
-        wdat_o\[131\]
-      }
-      468.5 {
-        wdat_o\[19\]
-      }
-      476.9 {
-        wdat_o\[14\] wdat_o\[21\] wdat_o\[22\] wdat_o\[24\] wdat_o\[84\] wdat_o\[165\] wdat_o\[174\]
-        wdat_o\[185\]
-      }
-      493.0 {
-        wdat_o\[10\]
-      }
-      494.9 {
-        wdat_o\[190\]
-      }
-      495.6 {
-        wdat_o\[0\]
-      }
-      497.5 {
-        wdat_o\[27\] wdat_o\[32\] wdat_o\[79\] wdat_o\[244\] wdat_o\[250\]
-      }
-      499.4 {
-        wdat_o\[11\] wdat_o\[186\] wdat_o\[194\] wdat_o\[246\] wdat_o\[248\] wdat_o\[251\]
-      }
-      500.6 {
-        wdat_o\[26\]
-      }
-      502.5 {
-        wdat_o\[249\]
-      }
-      506.4 {
-        wdat_o\[20\] wdat_o\[25\] wdat_o\[28\] wdat_o\[29\] wdat_o\[31\] wdat_o\[88\] wdat_o\[160\]
-        wdat_o\[164\] wdat_o\[180\] wdat_o\[193\] wdat_o\[195\]
-      }
-      508.3 {
-        wdat_o\[1\] wdat_o\[3\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\]
-        wdat_o\[12\] wdat_o\[13\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[30\] wdat_o\[167\]
-        wdat_o\[171\] wdat_o\[173\] wdat_o\[176\] wdat_o\[182\] wdat_o\[187\] wdat_o\[188\]
-        wdat_o\[192\] wdat_o\[245\] wdat_o\[247\] wdat_o\[252\] wdat_o\[254\] wdat_o\[255\]
-      }
-      510.3 {
-        wdat_o\[2\] wdat_o\[4\] wdat_o\[15\] wdat_o\[23\] wdat_o\[179\]
-      }
-      513.9 {
-        wdat_o\[50\]
-      }
-      515.6 {
-        wdat_o\[64\]
-      }
-      517.2 {
-        wdat_o\[189\]
-      }
-      520.7 {
-        wdat_o\[156\]
-      }
-      521.3 {
-        wdat_o\[53\] wdat_o\[101\] wdat_o\[152\]
-      }
-      524.2 {
-        wdat_o\[46\]
-      }
-      525.9 {
+      429.5 {
         mark_alloc_o\[1\]
       }
-      527.7 {
-        wdat_o\[44\] wdat_o\[153\]
+      429.6 {
+        wdat_o\[95\] wdat_o\[180\] wdat_o\[252\]
       }
-      528.2 {
-        wdat_o\[206\] wdat_o\[209\]
+      432.9 {
+        wdat_o\[123\] wdat_o\[143\] wdat_o\[248\]
       }
-      528.6 {
-        wdat_o\[132\] wdat_o\[137\] wdat_o\[139\]
-      }
-      529.5 {
-        wdat_o\[51\]
-      }
-      530.4 {
-        wdat_o\[54\] wdat_o\[148\]
-      }
-      531.7 {
-        wdat_o\[55\] wdat_o\[57\] wdat_o\[214\]
-      }
-      535.3 {
-        wdat_o\[62\] wdat_o\[65\] wdat_o\[93\] wdat_o\[96\] wdat_o\[103\] wdat_o\[107\]
-        wdat_o\[121\] wdat_o\[122\] wdat_o\[124\] wdat_o\[130\] wdat_o\[142\] wdat_o\[143\]
-        wdat_o\[150\]
-      }
-      535.6 {
-        wdat_o\[95\] wdat_o\[135\] wdat_o\[217\]
-      }
-      537.1 {
-        wdat_o\[110\]
-      }
-      537.4 {
-        wdat_o\[144\]
-      }
-      538.9 {
-        wdat_o\[207\] wdat_o\[208\] wdat_o\[221\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\]
-        wdat_o\[227\]
-      }
-      539.2 {
-        wdat_o\[109\] wdat_o\[219\]
-      }
-      542.8 {
-        wdat_o\[45\] wdat_o\[47\] wdat_o\[48\] wdat_o\[52\] wdat_o\[56\] wdat_o\[61\] wdat_o\[63\]
-        wdat_o\[92\] wdat_o\[94\] wdat_o\[97\] wdat_o\[102\] wdat_o\[117\] wdat_o\[126\]
-        wdat_o\[136\] wdat_o\[138\] wdat_o\[146\]
-      }
-      544.4 {
-        wdat_o\[129\] wdat_o\[154\] wdat_o\[218\]
-      }
-      544.6 {
-        wdat_o\[104\]
-      }
-      545.7 {
+      453.0 {
         mark_alloc_o\[0\]
       }
-      546.3 {
-        wdat_o\[60\]
+      457.4 {
+        wdat_o\[1\] wdat_o\[10\] wdat_o\[14\] wdat_o\[18\] wdat_o\[19\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[32\] wdat_o\[33\] wdat_o\[88\] wdat_o\[91\] wdat_o\[93\] wdat_o\[100\] wdat_o\[122\]
+        wdat_o\[127\] wdat_o\[133\] wdat_o\[135\] wdat_o\[147\] wdat_o\[151\] wdat_o\[157\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[173\] wdat_o\[176\] wdat_o\[182\]
+        wdat_o\[189\] wdat_o\[192\] wdat_o\[195\] wdat_o\[251\]
       }
-      546.4 {
-        wdat_o\[49\] wdat_o\[105\] wdat_o\[114\] wdat_o\[116\] wdat_o\[210\] wdat_o\[211\]
-        wdat_o\[213\] wdat_o\[216\] wdat_o\[220\] wdat_o\[228\]
+      461.1 {
+        wdat_o\[15\] wdat_o\[17\] wdat_o\[46\] wdat_o\[51\] wdat_o\[120\] wdat_o\[141\]
+        wdat_o\[152\] wdat_o\[165\] wdat_o\[191\] wdat_o\[206\] wdat_o\[244\] wdat_o\[246\]
+        wdat_o\[254\]
       }
-      548.3 {
-        wdat_o\[212\]
+      468.8 {
+        wdat_o\[11\] wdat_o\[21\]
       }
-      550.0 {
-        wdat_o\[33\]
+      474.7 {
+        wdat_o\[28\] wdat_o\[30\] wdat_o\[44\] wdat_o\[50\] wdat_o\[53\] wdat_o\[79\] wdat_o\[96\]
+        wdat_o\[103\] wdat_o\[106\] wdat_o\[107\] wdat_o\[115\] wdat_o\[124\] wdat_o\[128\]
+        wdat_o\[137\] wdat_o\[148\] wdat_o\[149\] wdat_o\[153\] wdat_o\[167\] wdat_o\[171\]
+        wdat_o\[188\] wdat_o\[190\] wdat_o\[226\] wdat_o\[249\] wdat_o\[250\] wdat_o\[253\]
+        wdat_o\[255\]
       }
-      552.0 {
-        wdat_o\[90\] wdat_o\[98\] wdat_o\[99\] wdat_o\[145\] wdat_o\[222\]
+      476.7 {
+        wdat_o\[4\] wdat_o\[20\] wdat_o\[22\] wdat_o\[23\] wdat_o\[27\] wdat_o\[29\] wdat_o\[31\]
+        wdat_o\[34\] wdat_o\[43\] wdat_o\[45\] wdat_o\[54\] wdat_o\[64\] wdat_o\[65\] wdat_o\[84\]
+        wdat_o\[101\] wdat_o\[108\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[121\]
+        wdat_o\[125\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\] wdat_o\[134\] wdat_o\[139\]
+        wdat_o\[140\] wdat_o\[150\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[164\]
+        wdat_o\[174\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[193\] wdat_o\[194\]
+        wdat_o\[217\] wdat_o\[245\]
       }
-      553.9 {
-        wdat_o\[58\] wdat_o\[59\] wdat_o\[215\]
+      478.7 {
+        wdat_o\[0\] wdat_o\[2\] wdat_o\[3\] wdat_o\[5\] wdat_o\[6\] wdat_o\[8\] wdat_o\[9\]
+        wdat_o\[12\] wdat_o\[13\] wdat_o\[16\] wdat_o\[26\] wdat_o\[118\] wdat_o\[209\]
+        wdat_o\[247\]
       }
-      557.8 {
-        wdat_o\[35\] wdat_o\[73\] wdat_o\[77\] wdat_o\[204\]
+      480.7 {
+        wdat_o\[7\] wdat_o\[55\] wdat_o\[62\] wdat_o\[119\] wdat_o\[179\]
       }
-      561.4 {
-        req_o\[0\]
+      509.5 {
+        wdat_o\[83\] wdat_o\[177\] wdat_o\[222\] wdat_o\[224\]
       }
-      565.6 {
-        wdat_o\[68\] wdat_o\[74\] wdat_o\[81\] wdat_o\[82\] wdat_o\[183\] wdat_o\[200\]
-        wdat_o\[203\] wdat_o\[231\] wdat_o\[234\] wdat_o\[236\] wdat_o\[241\] wdat_o\[242\]
+      517.2 {
+        wdat_o\[37\] wdat_o\[207\]
       }
-      574.3 {
+      535.7 {
         req_o\[1\]
       }
-      583.1 {
-        wdat_o\[34\] wdat_o\[36\] wdat_o\[37\] wdat_o\[40\]
+      541.2 {
+        wdat_o\[81\] wdat_o\[129\]
       }
-      591.3 {
-        wdat_o\[69\] wdat_o\[70\] wdat_o\[75\] wdat_o\[83\] wdat_o\[89\]
+      545.5 {
+        wdat_o\[35\]
       }
-      593.5 {
-        wdat_o\[87\] wdat_o\[162\] wdat_o\[191\] wdat_o\[198\] wdat_o\[201\] wdat_o\[205\]
-        wdat_o\[233\]
+      549.1 {
+        req_o\[0\]
       }
-      594.9 {
-        wdat_o\[253\]
+      549.3 {
+        wdat_o\[60\] wdat_o\[61\] wdat_o\[76\] wdat_o\[77\] wdat_o\[87\] wdat_o\[98\] wdat_o\[102\]
+        wdat_o\[105\] wdat_o\[110\] wdat_o\[114\] wdat_o\[138\] wdat_o\[196\] wdat_o\[198\]
+        wdat_o\[199\] wdat_o\[200\] wdat_o\[204\] wdat_o\[210\] wdat_o\[211\] wdat_o\[218\]
+        wdat_o\[219\] wdat_o\[230\] wdat_o\[237\] wdat_o\[241\]
       }
-      599.4 {
-        wdat_o\[38\] wdat_o\[39\] wdat_o\[41\] wdat_o\[42\] wdat_o\[67\] wdat_o\[71\] wdat_o\[72\]
-        wdat_o\[76\] wdat_o\[80\] wdat_o\[85\] wdat_o\[86\] wdat_o\[161\] wdat_o\[168\]
-        wdat_o\[169\] wdat_o\[175\] wdat_o\[177\] wdat_o\[178\] wdat_o\[181\] wdat_o\[237\]
+      553.6 {
+        wdat_o\[39\] wdat_o\[92\] wdat_o\[97\] wdat_o\[109\] wdat_o\[116\] wdat_o\[117\]
+        wdat_o\[146\] wdat_o\[163\] wdat_o\[181\] wdat_o\[229\] wdat_o\[240\]
       }
-      601.7 {
-        wdat_o\[78\] wdat_o\[163\] wdat_o\[166\] wdat_o\[172\] wdat_o\[184\] wdat_o\[196\]
-        wdat_o\[197\] wdat_o\[199\] wdat_o\[202\] wdat_o\[229\] wdat_o\[230\] wdat_o\[232\]
-        wdat_o\[235\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[243\]
+      554.2 {
+        wdat_o\[183\]
       }
-      603.9 {
-        wdat_o\[66\] wdat_o\[170\]
+      560.9 {
+        wdat_o\[144\] wdat_o\[172\]
       }
-      626.9 {
-        req_o\[55\]
+      562.3 {
+        wdat_o\[41\] wdat_o\[178\] wdat_o\[233\]
       }
-      628.0 {
+      563.2 {
+        wdat_o\[78\] wdat_o\[104\] wdat_o\[162\] wdat_o\[208\] wdat_o\[212\]
+      }
+      567.7 {
+        wdat_o\[203\]
+      }
+      569.1 {
+        wdat_o\[36\] wdat_o\[38\] wdat_o\[40\] wdat_o\[47\] wdat_o\[48\] wdat_o\[57\] wdat_o\[58\]
+        wdat_o\[80\] wdat_o\[90\] wdat_o\[136\] wdat_o\[184\] wdat_o\[202\] wdat_o\[205\]
+        wdat_o\[213\] wdat_o\[216\] wdat_o\[220\] wdat_o\[221\] wdat_o\[223\] wdat_o\[231\]
+        wdat_o\[232\] wdat_o\[234\] wdat_o\[235\] wdat_o\[239\] wdat_o\[242\]
+      }
+      571.4 {
+        wdat_o\[42\] wdat_o\[49\] wdat_o\[52\] wdat_o\[56\] wdat_o\[63\] wdat_o\[66\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[82\] wdat_o\[85\] wdat_o\[89\] wdat_o\[99\] wdat_o\[126\] wdat_o\[142\]
+        wdat_o\[161\] wdat_o\[166\] wdat_o\[169\] wdat_o\[170\] wdat_o\[175\] wdat_o\[214\]
+        wdat_o\[215\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\] wdat_o\[236\] wdat_o\[243\]
+      }
+      573.7 {
+        wdat_o\[59\] wdat_o\[67\] wdat_o\[86\] wdat_o\[94\] wdat_o\[145\] wdat_o\[197\]
+        wdat_o\[238\]
+      }
+      576.1 {
+        wdat_o\[168\] wdat_o\[201\]
+      }
+      586.5 {
         req_o\[2\]
       }
-      629.9 {
-        req_o\[56\]
+      603.7 {
+        snp_mark_rsp_o\[0\]
       }
-      636.8 {
-        req_o\[17\] req_o\[18\] req_o\[19\] req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\]
-        req_o\[29\] req_o\[30\] req_o\[32\] req_o\[34\] req_o\[35\] req_o\[39\] req_o\[41\]
-        req_o\[42\] req_o\[43\] req_o\[44\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\]
-        req_o\[51\] req_o\[52\] req_o\[57\] req_o\[58\]
+      605.3 {
+        snp_mark_rsp_o\[1\]
       }
-      639.9 {
-        req_o\[25\] req_o\[26\] req_o\[28\] req_o\[31\] req_o\[36\] req_o\[37\] req_o\[38\]
-        req_o\[40\] req_o\[46\] req_o\[50\] req_o\[53\] req_o\[54\]
-      }
-      642.9 {
-        req_o\[20\] req_o\[27\] req_o\[33\]
+      610.2 {
+        req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\]
+        req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\]
+        req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\]
+        req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\]
+        req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\]
+        req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
       }
       668.7 {
-        snp_mark_rsp_o
-      }
-      685.9 {
         wdat_o\[256\]
       }
-      864.1 {
+      748.6 {
         wdat_o\[260\]
       }
-      901.3 {
-        wdat_o\[258\]
-      }
-      912.5 {
-        wdat_o\[259\]
-      }
-      982.7 {
-        snp_rsp_o\[516\]
-      }
-      1066.7 {
-        ntc_next_id_o\[0\]
-      }
-      1120.7 {
+      870.0 {
         ntc_next_id_o\[2\]
       }
-      1130.2 {
+      875.6 {
+        wdat_o\[258\]
+      }
+      892.8 {
+        wdat_o\[259\]
+      }
+      922.6 {
+        snp_rsp_o\[516\]
+      }
+      1026.4 {
         ntc_next_id_o\[1\]
       }
-      1139.6 {
+      1098.3 {
+        ntc_next_id_o\[0\]
+      }
+      1137.3 {
         req_o\[65\]
       }
-      1160.8 {
+      1158.8 {
         req_o\[64\]
       }
-      1188.5 {
+      1224.4 {
         srch_hit_o\[2\]
       }
-      1335.3 {
+      1328.9 {
         req_o\[61\]
       }
-      1346.5 {
+      1339.2 {
         req_o\[59\]
       }
-      1394.6 {
+      1398.8 {
         req_o\[60\]
       }
-      1459.3 {
+      1442.0 {
         wdat_o\[257\]
       }
-      1473.9 {
+      1456.9 {
         ev_o\[91\] ev_o\[98\] ev_o\[329\]
       }
-      1636.2 {
-        ntc_marks_o\[10\]
-      }
-      1646.8 {
-        ntc_marks_o\[11\]
-      }
-      1654.1 {
-        ntc_marks_o\[0\] ntc_marks_o\[1\] ntc_marks_o\[3\] ntc_marks_o\[8\] ntc_marks_o\[9\]
-      }
-      1664.7 {
-        ntc_marks_o\[2\]
-      }
-      1733.4 {
-        ntc_marks_o\[7\]
-      }
-      1741.8 {
+      1603.8 {
         ntc_marks_o\[6\]
       }
-      1750.0 {
-        ntc_marks_o\[12\] ntc_marks_o\[13\] ntc_marks_o\[14\]
+      1621.6 {
+        ntc_marks_o\[12\] ntc_marks_o\[13\]
       }
-      1758.3 {
-        ntc_marks_o\[15\]
+      1632.4 {
+        ntc_marks_o\[14\] ntc_marks_o\[15\]
       }
-      1766.9 {
-        ntc_marks_o\[4\] ntc_marks_o\[5\]
+      1639.8 {
+        ntc_marks_o\[4\] ntc_marks_o\[5\] ntc_marks_o\[7\]
       }
-      1811.6 {
+      1697.5 {
         s_hit_o
       }
-      1863.8 {
+      1720.3 {
+        ntc_marks_o\[1\]
+      }
+      1728.8 {
+        ntc_marks_o\[11\]
+      }
+      1737.1 {
+        ntc_marks_o\[0\] ntc_marks_o\[8\] ntc_marks_o\[9\]
+      }
+      1745.5 {
+        ntc_marks_o\[10\]
+      }
+      1754.3 {
+        ntc_marks_o\[2\] ntc_marks_o\[3\]
+      }
+      1829.0 {
         wdat_valid_o
       }
-      2105.6 {
+      2081.1 {
         req_valid_o
       }
-      2202.5 {
-        wb_free_count_o\[1\]
-      }
-      2219.6 {
-        wb_free_count_o\[2\]
-      }
-      2246.0 {
-        wb_free_count_o\[0\] wb_free_count_o\[3\]
-      }
-      2248.7 {
+      2209.7 {
         held_o\[1\]
       }
-      2250.7 {
+      2223.9 {
         held_o\[0\]
+      }
+      2226.2 {
+        wb_free_count_o\[1\]
+      }
+      2240.0 {
+        wb_free_count_o\[2\]
+      }
+      2258.5 {
+        wb_free_count_o\[0\]
+      }
+      2277.4 {
+        wb_free_count_o\[3\]
       }
       2604.0 {
         err_o ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\]
@@ -15554,260 +15927,309 @@ set port_budgets {
   }
   tn_l1d {
     input {
-      253.8 {
-        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
-        ret_lq_id_i\[11\]
-      }
-      257.2 {
+      273.0 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      263.6 {
+      276.1 {
+        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
+        ret_lq_id_i\[11\]
+      }
+      285.8 {
         ret_valid_i\[0\]
       }
-      275.2 {
-        ret_valid_i\[1\]
+      291.7 {
+        ld_req_i\[170\]
       }
-      289.2 {
-        ld_req_i\[172\]
-      }
-      289.6 {
-        ld_req_i\[64\]
-      }
-      289.9 {
-        ld_req_i\[174\]
-      }
-      290.3 {
-        ld_req_i\[65\] ld_req_i\[170\]
-      }
-      290.7 {
+      292.1 {
         ld_req_i\[171\]
       }
-      291.1 {
-        ld_req_i\[62\] ld_req_i\[173\]
+      292.9 {
+        ret_valid_i\[1\]
       }
-      291.5 {
+      294.0 {
+        ld_req_i\[61\]
+      }
+      294.4 {
+        ld_req_i\[62\]
+      }
+      295.2 {
         ld_req_i\[63\]
       }
-      291.9 {
-        ld_req_i\[61\] ld_req_i\[175\] sq_mask_i
+      296.9 {
+        ld_req_i\[173\]
       }
-      292.7 {
+      297.3 {
+        ld_req_i\[64\]
+      }
+      297.7 {
+        ld_req_i\[172\]
+      }
+      301.1 {
         ld_req_i\[66\]
       }
-      305.3 {
-        ld_req_i\[176\]
+      301.9 {
+        ld_req_i\[65\]
       }
-      306.2 {
-        sq_valid_i
+      305.5 {
+        ld_req_i\[175\]
       }
-      311.6 {
-        ld_req_i\[67\]
+      306.0 {
+        ld_req_i\[174\]
       }
-      346.8 {
-        paddr_i\[8\]
+      308.1 {
+        sq_mask_i
       }
-      347.5 {
-        paddr_i\[10\] paddr_i\[11\]
-      }
-      350.6 {
-        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
-        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
-        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
-      }
-      359.5 {
-        paddr_i\[9\]
-      }
-      364.3 {
-        paddr_i\[4\]
-      }
-      376.4 {
-        paddr_i\[5\]
-      }
-      376.6 {
-        st_req_valid_i
-      }
-      382.9 {
-        paddr_i\[2\]
-      }
-      383.9 {
-        paddr_i\[3\] paddr_i\[6\]
-      }
-      396.0 {
-        paddr_i\[7\]
-      }
-      419.4 {
-        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
-      }
-      421.9 {
-        txn_cmd_valid_i\[0\]
-      }
-      445.8 {
+      311.9 {
         txn_cmd_valid_i\[1\]
       }
-      449.4 {
-        psel_i
+      314.6 {
+        ld_req_i\[67\]
       }
-      450.9 {
-        penable_i
-      }
-      456.7 {
+      316.9 {
         txn_cmd_i\[3\] txn_cmd_i\[4\] txn_cmd_i\[5\]
       }
-      462.1 {
+      324.6 {
+        ld_req_i\[176\]
+      }
+      327.3 {
+        sq_valid_i
+      }
+      329.0 {
+        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
+      }
+      329.4 {
+        paddr_i\[8\] paddr_i\[10\] paddr_i\[11\]
+      }
+      332.0 {
+        txn_cmd_valid_i\[0\]
+      }
+      339.9 {
+        paddr_i\[9\]
+      }
+      345.2 {
+        paddr_i\[4\]
+      }
+      354.5 {
+        st_req_i\[0\]
+      }
+      359.0 {
+        paddr_i\[5\]
+      }
+      362.2 {
+        paddr_i\[6\] paddr_i\[7\]
+      }
+      362.5 {
+        st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\] st_req_i\[7\]
+        st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\] st_req_i\[77\]
+        st_req_i\[78\]
+      }
+      366.5 {
+        st_req_i\[1\]
+      }
+      383.9 {
+        paddr_i\[2\] paddr_i\[3\]
+      }
+      390.2 {
+        st_req_valid_i
+      }
+      423.4 {
         paddr_i\[0\] paddr_i\[1\]
       }
-      465.4 {
+      429.9 {
+        penable_i psel_i
+      }
+      442.3 {
         pwrite_i
       }
+      458.9 {
+        st_req_i\[97\] st_req_i\[99\]
+      }
+      460.6 {
+        st_req_i\[98\] st_req_i\[100\]
+      }
+      462.2 {
+        pwdata_i\[0\]
+      }
+      465.5 {
+        st_req_i\[84\]
+      }
+      467.1 {
+        st_req_i\[81\] st_req_i\[82\] st_req_i\[83\]
+      }
       468.8 {
-        st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+        st_req_i\[91\] st_req_i\[92\]
       }
-      470.6 {
-        st_req_i\[85\] st_req_i\[87\] st_req_i\[89\] st_req_i\[94\]
+      470.5 {
+        st_req_i\[109\] st_req_i\[111\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
       }
-      472.3 {
-        st_req_i\[86\] st_req_i\[90\] st_req_i\[91\]
+      472.2 {
+        st_req_i\[110\]
       }
-      474.1 {
-        st_req_i\[92\] st_req_i\[97\] st_req_i\[99\] st_req_i\[100\] st_req_i\[111\] st_req_i\[112\]
+      474.0 {
+        st_req_i\[87\] st_req_i\[88\] st_req_i\[102\] st_req_i\[105\] st_req_i\[107\]
+        st_req_i\[108\] st_req_i\[112\] st_req_i\[113\] st_req_i\[114\] st_req_i\[116\]
       }
-      475.9 {
-        st_req_i\[81\] st_req_i\[82\] st_req_i\[98\] st_req_i\[109\] st_req_i\[110\]
+      475.7 {
+        st_req_i\[101\] st_req_i\[104\] st_req_i\[106\] st_req_i\[115\] st_req_i\[117\]
+        st_req_i\[118\] st_req_i\[119\] st_req_i\[120\]
       }
-      485.1 {
-        pwdata_i\[0\] st_req_i\[113\] st_req_i\[114\] st_req_i\[116\]
+      477.5 {
+        st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[103\]
       }
-      486.9 {
-        st_req_i\[83\] st_req_i\[84\] st_req_i\[115\] st_req_i\[121\] st_req_i\[122\]
-        st_req_i\[123\]
+      479.3 {
+        st_req_i\[95\]
       }
-      488.9 {
-        st_req_i\[106\]
+      481.1 {
+        st_req_i\[90\]
       }
-      490.8 {
-        st_req_i\[105\] st_req_i\[107\] st_req_i\[108\] st_req_i\[117\] st_req_i\[118\]
-        st_req_i\[119\] st_req_i\[120\]
+      482.9 {
+        st_req_i\[89\]
       }
-      496.7 {
-        st_req_i\[101\] st_req_i\[102\] st_req_i\[103\] st_req_i\[104\]
+      484.8 {
+        st_req_i\[85\]
       }
-      549.7 {
-        srsp_credit_i
+      488.5 {
+        st_req_i\[86\]
       }
-      564.8 {
+      567.1 {
+        st_req_i\[80\]
+      }
+      569.9 {
+        st_req_i\[79\]
+      }
+      578.1 {
         ld_req_i\[49\] ld_req_i\[158\]
       }
-      572.0 {
-        st_req_i\[79\] st_req_i\[80\]
+      578.6 {
+        ld_req_i\[215\]
       }
-      577.9 {
-        req_credit_i wdat_credit_i
+      587.7 {
+        srsp_credit_i
       }
-      585.9 {
-        ld_req_valid_i
+      594.0 {
+        ld_req_i\[216\] ld_req_i\[217\]
       }
-      590.2 {
-        rdat_valid_i
+      597.2 {
+        rdat_valid_i req_credit_i
       }
       599.9 {
+        ld_req_valid_i
+      }
+      600.4 {
+        wdat_credit_i
+      }
+      635.5 {
         ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
       }
-      613.5 {
-        ld_req_i\[215\] ld_req_i\[216\] ld_req_i\[217\]
+      676.2 {
+        ld_req_i\[214\]
       }
-      686.2 {
-        txn_abort_ack_i
+      703.3 {
+        txn_abort_ack_i\[0\]
       }
-      690.9 {
-        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
-        ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
-        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
-        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
-        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
+      708.1 {
+        ld_req_i\[70\] ld_req_i\[73\] ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[79\]
+        ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[85\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\]
+        ld_req_i\[91\] ld_req_i\[92\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\]
+        ld_req_i\[101\] ld_req_i\[102\]
+      }
+      713.1 {
+        ld_req_i\[81\] ld_req_i\[84\] ld_req_i\[93\] txn_abort_ack_i\[1\]
+      }
+      713.8 {
+        ld_req_i\[213\]
+      }
+      718.2 {
+        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[77\] ld_req_i\[78\]
+        ld_req_i\[80\] ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[94\] ld_req_i\[96\] ld_req_i\[100\]
         ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[180\] ld_req_i\[181\]
         ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\] ld_req_i\[185\] ld_req_i\[186\]
         ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[190\] ld_req_i\[191\]
-        ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\] ld_req_i\[195\] ld_req_i\[196\]
-        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[201\]
-        ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[206\]
-        ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\] ld_req_i\[210\] ld_req_i\[211\]
+        ld_req_i\[192\] ld_req_i\[194\] ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[198\]
+        ld_req_i\[201\] ld_req_i\[203\] ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\]
+        ld_req_i\[208\] ld_req_i\[209\] ld_req_i\[210\]
       }
-      695.4 {
-        ld_req_i\[105\]
+      723.3 {
+        ld_req_i\[193\] ld_req_i\[197\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[204\] ld_req_i\[211\]
       }
-      700.2 {
-        ld_req_i\[214\]
-      }
-      715.2 {
+      724.1 {
         snp_valid_i
       }
-      742.0 {
+      734.7 {
+        ld_req_i\[105\]
+      }
+      800.4 {
         ld_req_i\[104\]
       }
-      784.0 {
-        ld_req_i\[213\]
-      }
-      824.8 {
-        pwdata_i\[1\]
-      }
-      839.6 {
-        st_req_i\[12\] st_req_i\[13\] st_req_i\[14\] st_req_i\[15\] st_req_i\[16\] st_req_i\[17\]
-        st_req_i\[18\] st_req_i\[19\] st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[26\]
-        st_req_i\[27\] st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\] st_req_i\[32\]
-        st_req_i\[33\] st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\]
-        st_req_i\[39\] st_req_i\[40\] st_req_i\[41\] st_req_i\[42\] st_req_i\[43\] st_req_i\[44\]
-        st_req_i\[45\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
-        st_req_i\[58\] st_req_i\[59\] st_req_i\[62\] st_req_i\[65\] st_req_i\[68\] st_req_i\[72\]
-      }
-      847.2 {
-        ld_req_i\[103\] st_req_i\[20\] st_req_i\[24\] st_req_i\[25\] st_req_i\[49\] st_req_i\[52\]
-        st_req_i\[53\] st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\] st_req_i\[60\]
-        st_req_i\[61\] st_req_i\[63\] st_req_i\[64\] st_req_i\[66\] st_req_i\[67\] st_req_i\[69\]
-        st_req_i\[70\] st_req_i\[71\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
-      }
-      863.0 {
+      807.1 {
         ld_req_i\[212\]
       }
-      896.6 {
+      828.1 {
+        st_req_i\[59\]
+      }
+      835.3 {
+        pwdata_i\[1\] st_req_i\[28\] st_req_i\[34\] st_req_i\[42\] st_req_i\[51\] st_req_i\[52\]
+        st_req_i\[58\] st_req_i\[63\] st_req_i\[65\] st_req_i\[66\] st_req_i\[69\] st_req_i\[70\]
+        st_req_i\[74\]
+      }
+      842.7 {
+        st_req_i\[14\] st_req_i\[15\] st_req_i\[19\] st_req_i\[20\] st_req_i\[21\] st_req_i\[26\]
+        st_req_i\[36\] st_req_i\[43\] st_req_i\[44\] st_req_i\[45\] st_req_i\[46\] st_req_i\[47\]
+        st_req_i\[48\] st_req_i\[49\] st_req_i\[50\] st_req_i\[53\] st_req_i\[54\] st_req_i\[55\]
+        st_req_i\[56\] st_req_i\[57\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[64\]
+        st_req_i\[67\] st_req_i\[68\] st_req_i\[71\] st_req_i\[72\] st_req_i\[73\] st_req_i\[75\]
+      }
+      850.3 {
+        ld_req_i\[103\] st_req_i\[22\] st_req_i\[23\] st_req_i\[24\] st_req_i\[25\] st_req_i\[29\]
+        st_req_i\[30\] st_req_i\[31\] st_req_i\[32\] st_req_i\[33\] st_req_i\[35\] st_req_i\[38\]
+        st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+      }
+      858.1 {
+        st_req_i\[12\] st_req_i\[13\] st_req_i\[16\] st_req_i\[27\]
+      }
+      874.0 {
+        st_req_i\[17\] st_req_i\[18\]
+      }
+      899.4 {
+        st_req_i\[37\]
+      }
+      908.2 {
         pwdata_i\[28\]
       }
-      905.5 {
+      917.2 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      914.6 {
+      926.5 {
         pwdata_i\[25\]
       }
-      943.3 {
+      955.6 {
         rsp_valid_i
       }
-      974.2 {
+      986.9 {
         pwdata_i\[6\]
       }
-      996.1 {
+      1009.1 {
         pwdata_i\[5\]
       }
-      1019.1 {
+      1032.6 {
         ld_req_i\[51\] ld_req_i\[160\]
       }
-      1031.1 {
+      1044.7 {
         pwdata_i\[4\]
       }
-      1043.5 {
-        ld_req_i\[54\] ld_req_i\[57\]
-      }
-      1056.1 {
+      1070.1 {
         ld_req_i\[52\] ld_req_i\[161\] pwdata_i\[24\]
       }
-      1069.1 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[58\]
-        ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\] ld_req_i\[162\]
-        ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\] ld_req_i\[167\]
-        ld_req_i\[168\] ld_req_i\[169\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\] pwdata_i\[11\]
+      1083.3 {
+        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
+        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
+        ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
+        ld_req_i\[167\] ld_req_i\[169\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\] pwdata_i\[11\]
         pwdata_i\[12\] pwdata_i\[16\] pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\] pwdata_i\[20\]
       }
-      1082.5 {
+      1096.9 {
         ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
         ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
         ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
@@ -15825,93 +16247,113 @@ set port_budgets {
         ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\] ld_req_i\[144\]
         ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\] ld_req_i\[149\]
         ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\] ld_req_i\[154\]
-        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] rdat_i rsp_i snp_i
+        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] ld_req_i\[168\] rdat_i rsp_i snp_i
       }
       1367.1 {
         rst_ni
       }
-      1411.7 {
+      1431.1 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
     }
     output {
-      572.6 {
-        ld_rsp_valid_o\[0\]
-      }
-      609.2 {
-        ld_rsp_valid_o\[1\]
-      }
-      684.9 {
+      514.9 {
         st_idle_o\[1\]
       }
-      695.9 {
+      547.9 {
         st_idle_o\[0\]
       }
-      739.1 {
-        ld_cor_valid_o
+      555.2 {
+        ld_rsp_valid_o\[1\]
       }
-      831.5 {
+      569.0 {
+        ld_rsp_valid_o\[0\]
+      }
+      718.0 {
+        ld_cor_valid_o\[1\]
+      }
+      721.8 {
+        ld_cor_valid_o\[0\]
+      }
+      822.0 {
         prdata_o
       }
-      1005.6 {
-        pslverr_o
-      }
-      1200.9 {
-        ld_cor_o\[66\] ld_cor_o\[136\]
-      }
-      1211.1 {
-        ld_req_ready_o\[0\]
-      }
-      1221.4 {
+      976.5 {
         st_req_ready_o
       }
-      1264.7 {
-        ld_req_ready_o\[1\]
+      1003.9 {
+        pslverr_o
       }
-      1374.7 {
-        ld_rsp_o\[157\]
+      1149.8 {
+        ld_cor_o\[68\] ld_req_ready_o\[1\]
       }
-      1401.9 {
-        ld_cor_o\[67\] ld_cor_o\[137\] ld_rsp_o\[156\]
+      1169.6 {
+        ld_cor_o\[66\] ld_cor_o\[136\] ld_req_ready_o\[0\]
       }
-      1430.3 {
+      1200.5 {
+        ld_cor_o\[69\]
+      }
+      1267.7 {
+        ld_rsp_o\[156\]
+      }
+      1291.8 {
+        ld_rsp_o\[78\]
+      }
+      1304.1 {
+        ld_cor_o\[67\] ld_cor_o\[137\]
+      }
+      1316.8 {
+        ld_rsp_o\[77\]
+      }
+      1329.7 {
         ld_cor_o\[138\]
       }
-      1444.9 {
-        ld_cor_o\[68\] ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[154\] ld_rsp_o\[155\]
+      1342.8 {
+        ld_rsp_o\[157\]
       }
-      1459.8 {
-        ld_cor_o\[69\] ld_rsp_o\[146\] ld_rsp_o\[147\]
+      1356.2 {
+        ld_rsp_o\[154\]
       }
-      1475.0 {
-        ld_cor_o\[139\] ld_rsp_o\[153\]
+      1369.8 {
+        ld_rsp_o\[153\]
       }
-      1490.6 {
-        ld_rsp_o\[74\] ld_rsp_o\[77\]
+      1383.8 {
+        ld_cor_o\[139\] ld_rsp_o\[76\]
+      }
+      1412.5 {
+        ld_rsp_o\[75\] ld_rsp_o\[155\]
+      }
+      1427.4 {
+        ld_rsp_o\[74\] ld_rsp_o\[146\] ld_rsp_o\[147\] ld_rsp_o\[152\]
+      }
+      1442.5 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[73\]
+      }
+      1473.8 {
+        ld_rsp_o\[65\]
+      }
+      1490.0 {
+        irq_o ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[71\] txn_cmd_ready_o\[0\]
       }
       1506.5 {
-        irq_o ld_rsp_o\[65\] ld_rsp_o\[70\] ld_rsp_o\[149\] ld_rsp_o\[150\]
+        ld_rsp_o\[72\] ld_rsp_o\[144\] ld_rsp_o\[149\] txn_cmd_ready_o\[1\]
       }
-      1522.8 {
-        ld_rsp_o\[71\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[76\] ld_rsp_o\[78\] ld_rsp_o\[143\]
-        ld_rsp_o\[148\] txn_cmd_ready_o\[0\]
+      1523.4 {
+        ld_rsp_o\[150\] ld_rsp_o\[151\]
       }
-      1539.4 {
-        ld_rsp_o\[72\] ld_rsp_o\[144\] ld_rsp_o\[145\] ld_rsp_o\[151\] ld_rsp_o\[152\]
-        txn_cmd_ready_o\[1\]
+      1540.6 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[70\]
+        ntc_mask_o\[63\] rsp_credit_o
       }
-      1556.5 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ntc_mask_o\[63\] rsp_credit_o
+      1558.3 {
+        ld_rsp_o\[69\] ld_rsp_o\[143\] ld_rsp_o\[145\] ld_rsp_o\[148\] ntc_mask_o\[0\]
+        ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\]
+        ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\]
+        ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\]
+        ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1573.9 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
-      }
-      1591.7 {
+      1576.4 {
         ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
         ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
         ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
@@ -15922,13 +16364,13 @@ set port_budgets {
         ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
         ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
       }
-      1609.9 {
+      1594.9 {
         pready_o
       }
-      1628.6 {
+      1613.8 {
         txn_rsp_o\[0\] txn_rsp_o\[17\]
       }
-      1667.2 {
+      1653.1 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -15975,78 +16417,79 @@ set port_budgets {
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
         req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
-        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
-        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\]
-        req_o\[35\] req_o\[36\] req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\]
-        req_o\[42\] req_o\[43\] req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\]
-        req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_o\[56\] req_o\[58\] req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\]
-        srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[15\]
-        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\]
-        srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\]
-        srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\]
-        srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\]
-        srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\]
-        srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\]
-        srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\]
-        srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\]
-        srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\]
-        srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\]
-        srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\]
-        txn_rsp_o\[2\] txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\]
-        txn_rsp_o\[8\] txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\]
+        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
+        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\]
+        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\]
+        req_o\[58\] req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\]
+        srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\]
+        srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\]
+        srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\]
+        srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\]
+        srsp_o\[36\] srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\]
+        srsp_o\[43\] srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\]
+        srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\]
+        srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\]
+        srsp_o\[65\] srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\]
+        srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\]
+        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\]
+        srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o
+        txn_rsp_o\[1\] txn_rsp_o\[2\] txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\]
+        txn_rsp_o\[7\] txn_rsp_o\[8\] txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\]
         txn_rsp_o\[18\] txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\]
         txn_rsp_o\[23\] txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\]
-        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[6\] wdat_o\[7\] wdat_o\[14\]
-        wdat_o\[17\] wdat_o\[20\] wdat_o\[22\] wdat_o\[23\] wdat_o\[35\] wdat_o\[53\] wdat_o\[55\]
-        wdat_o\[57\] wdat_o\[60\] wdat_o\[62\] wdat_o\[65\] wdat_o\[69\] wdat_o\[70\] wdat_o\[73\]
-        wdat_o\[75\] wdat_o\[77\] wdat_o\[83\] wdat_o\[87\] wdat_o\[89\] wdat_o\[93\] wdat_o\[96\]
-        wdat_o\[101\] wdat_o\[103\] wdat_o\[107\] wdat_o\[110\] wdat_o\[121\] wdat_o\[122\]
-        wdat_o\[124\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[142\] wdat_o\[143\]
-        wdat_o\[153\] wdat_o\[159\] wdat_o\[162\] wdat_o\[186\] wdat_o\[189\] wdat_o\[198\]
-        wdat_o\[201\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
-        wdat_o\[209\] wdat_o\[214\] wdat_o\[218\] wdat_o\[221\] wdat_o\[223\] wdat_o\[224\]
-        wdat_o\[225\] wdat_o\[227\] wdat_o\[233\] wdat_o\[261\] wdat_o\[264\] wdat_valid_o
+        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[25\] wdat_o\[26\] wdat_o\[27\]
+        wdat_o\[28\] wdat_o\[30\] wdat_o\[31\] wdat_o\[33\] wdat_o\[34\] wdat_o\[44\] wdat_o\[45\]
+        wdat_o\[46\] wdat_o\[53\] wdat_o\[62\] wdat_o\[64\] wdat_o\[84\] wdat_o\[88\] wdat_o\[91\]
+        wdat_o\[93\] wdat_o\[101\] wdat_o\[111\] wdat_o\[118\] wdat_o\[121\] wdat_o\[122\]
+        wdat_o\[123\] wdat_o\[131\] wdat_o\[140\] wdat_o\[143\] wdat_o\[147\] wdat_o\[152\]
+        wdat_o\[155\] wdat_o\[156\] wdat_o\[158\] wdat_o\[159\] wdat_o\[164\] wdat_o\[165\]
+        wdat_o\[187\] wdat_o\[188\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\]
+        wdat_o\[195\] wdat_o\[206\] wdat_o\[226\] wdat_o\[244\] wdat_o\[246\] wdat_o\[249\]
+        wdat_o\[261\] wdat_valid_o
       }
-      1687.3 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[57\]
-        req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\] req_o\[64\] req_o\[65\]
-        req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[7\] srsp_o\[14\] srsp_o\[19\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\]
-        wdat_o\[13\] wdat_o\[15\] wdat_o\[16\] wdat_o\[18\] wdat_o\[19\] wdat_o\[21\] wdat_o\[24\]
-        wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\]
-        wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
-        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[54\]
-        wdat_o\[56\] wdat_o\[58\] wdat_o\[59\] wdat_o\[61\] wdat_o\[63\] wdat_o\[64\] wdat_o\[66\]
-        wdat_o\[67\] wdat_o\[68\] wdat_o\[71\] wdat_o\[72\] wdat_o\[74\] wdat_o\[76\] wdat_o\[78\]
-        wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\]
-        wdat_o\[88\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[94\] wdat_o\[95\] wdat_o\[97\]
-        wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\]
-        wdat_o\[106\] wdat_o\[108\] wdat_o\[109\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[123\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\] wdat_o\[131\]
+      1673.4 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[17\]
+        req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\]
+        req_o\[25\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\] req_o\[64\]
+        req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\] srsp_o\[92\]
+        srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
+        srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\]
+        wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\]
+        wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\]
+        wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[29\] wdat_o\[32\]
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
+        wdat_o\[42\] wdat_o\[43\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\]
+        wdat_o\[52\] wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\]
+        wdat_o\[60\] wdat_o\[61\] wdat_o\[63\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
+        wdat_o\[83\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\]
+        wdat_o\[94\] wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\]
+        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
+        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
+        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[119\] wdat_o\[120\] wdat_o\[124\]
+        wdat_o\[125\] wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\]
         wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
-        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[144\] wdat_o\[145\]
-        wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
-        wdat_o\[152\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
-        wdat_o\[160\] wdat_o\[161\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\]
-        wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\] wdat_o\[172\]
-        wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\] wdat_o\[178\]
-        wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\] wdat_o\[184\]
-        wdat_o\[185\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\]
-        wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[199\]
-        wdat_o\[200\] wdat_o\[202\] wdat_o\[203\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[219\] wdat_o\[220\]
-        wdat_o\[222\] wdat_o\[226\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[231\]
-        wdat_o\[232\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\]
-        wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\]
-        wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
-        wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\] wdat_o\[256\]
-        wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\] wdat_o\[263\]
+        wdat_o\[138\] wdat_o\[139\] wdat_o\[141\] wdat_o\[142\] wdat_o\[144\] wdat_o\[145\]
+        wdat_o\[146\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\] wdat_o\[153\]
+        wdat_o\[154\] wdat_o\[157\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\]
+        wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\]
+        wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\]
+        wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[189\] wdat_o\[194\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\]
+        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
+        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\]
+        wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\]
+        wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\]
+        wdat_o\[263\] wdat_o\[264\]
       }
       2604.0 {
         txn_rsp_o\[10\] txn_rsp_o\[11\] txn_rsp_o\[12\] txn_rsp_o\[13\] txn_rsp_o\[27\]
