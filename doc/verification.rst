@@ -2578,52 +2578,54 @@ Each test ends by comparing the counters that the error tests' port monitor
 counts into the reference model (hits, misses, replays, fills, writebacks,
 snoops, transaction counters, ``EV_NOTICE``, ``EV_RPL_TXN`` and, where it is
 counted, ``EV_ECC_UNCORR``) with the registers. The fill acknowledgement tests
-also require a clean error log.
+also require a clean error log. Every test of the file passes on this tree.
+The last column of the table gives how each failed on the tree before the
+repairs of waiting loads and of the woken load's error report.
 
 ==================================  ==============================================================  ==============
-test                                checks                                                          status on this
-                                                                                                    tree
+test                                checks                                                          before the
+                                                                                                    repairs
 ==================================  ==============================================================  ==============
-``fill_ack_evicted_waiters``        thread 0 reads seven lines of set s in a transaction and        fails: LQ ids
+``fill_ack_evicted_waiters``        thread 0 reads seven lines of set s in a transaction and        failed: LQ ids
                                     retires them; eight plain loads of L, two a cycle on LQ ids 10  12 to 17 are
                                     to 17, and one of M on LQ id 20 miss; the L2 answers L and      never answered
                                     then M back to back, so M's install finds L the only way that
                                     is neither R nor W. The monitor's three checks, every load a
                                     HIT, and a commit at TEND
-``fill_ack_evicted_waiters_late``   the same with M's first beat 3 to 8 cycles after L's            fails, as above
-``fill_ack_evicted_waiters_swap``   even LQ ids and M on port 1, with M 2, 5 and 8 cycles after L   fails, as above
-``fill_ack_evicted_waiters_t1``     the read set and the loads of thread 1                          fails, as above
-``fill_ack_evicted_waiters_cross``  the read set of thread 0, the loads of thread 1 with ports      fails, as above
+``fill_ack_evicted_waiters_late``   the same with M's first beat 3 to 8 cycles after L's            failed, as above
+``fill_ack_evicted_waiters_swap``   even LQ ids and M on port 1, with M 2, 5 and 8 cycles after L   failed, as above
+``fill_ack_evicted_waiters_t1``     the read set and the loads of thread 1                          failed, as above
+``fill_ack_evicted_waiters_cross``  the read set of thread 0, the loads of thread 1 with ports      failed, as above
                                     swapped, M 2, 6 and 9 cycles after L
-``fill_ack_notice_order_8``         M's first beat 8 cycles after L's                               fails: L's
+``fill_ack_notice_order_8``         M's first beat 8 cycles after L's                               failed: L's
                                                                                                     notice leaves
                                                                                                     before its own
                                                                                                     acknowledgement
-``fill_ack_notice_order_9``         M's first beat 9 cycles after L's                               fails: LQ ids
+``fill_ack_notice_order_9``         M's first beat 9 cycles after L's                               failed: LQ ids
                                                                                                     16 and 17 wait
                                                                                                     past the
                                                                                                     acknowledgement
-``fill_ack_mixed``                  16 rounds on their own sets: both threads hold read sets in     fails: both
+``fill_ack_mixed``                  16 rounds on their own sets: both threads hold read sets in     failed: both
                                     the set while plain loads and stores of both threads run on     monitor rules
                                     other lines of it and the next set; six loads of both threads,  and hangs
                                     some transactional, wait on L and two more loads on M1 and M2,
                                     whose answers the L2 releases at random cycles
-``unc_load_order_waiting``          thread 1 buffers two uncached stores, and writes are            fails: B's
+``unc_load_order_waiting``          thread 1 buffers two uncached stores, and writes are            failed: B's
                                     acknowledged after 100 cycles; uncached loads of A on LQ id 40  ReadUncached
                                     and of B on LQ id 4 follow 1 to 4 cycles apart, over every      leaves first in
                                     pair of ports and both loading threads. Both must wait, the     24 of 32 rounds
                                     ReadUncached of A must leave before that of B and both after
                                     the two WriteUncached, and the second WriteUncached must leave
                                     after A was taken, so that the case is reached
-``unc_load_order_waiting_own``      the same with thread 0's stores                                 fails, as above
-``err_woken_uncorr``                ``ERR_INJ.DATA`` = 2, then loads of words 0 and 4 of an absent  fails: nothing
+``unc_load_order_waiting_own``      the same with thread 0's stores                                 failed, as above
+``err_woken_uncorr``                ``ERR_INJ.DATA`` = 2, then loads of words 0 and 4 of an absent  failed: nothing
                                     line by thread 0 on both ports in one cycle, four rounds. One   is logged or
                                     load answers ``LDERR_UNCORR`` and the other HIT or              counted
                                     ``LDERR_POISON``; ``ERR_LOG`` must hold ``ERR_ECC_UNCORR`` of
                                     the load-store unit and thread 0, ``ERR_ADDR`` the line,
                                     ``ERR_COUNT`` 1, ``IRQ_STATUS.ERR`` set with ``irq_o`` high,
                                     and ``EV_ECC_UNCORR`` +1
-``err_woken_uncorr_t1``             the same for thread 1                                           fails, as above
+``err_woken_uncorr_t1``             the same for thread 1                                           failed, as above
 ==================================  ==============================================================  ==============
 
 Rate tests
