@@ -10,10 +10,10 @@ MSG_DEPTH := 15
 
 PIPE_RUNS := tn_pipe tn_pipe_drain tn_pipe_clean tn_pipe_susp tn_pipe_token tn_pipe_smt \
              tn_pipe_smt_drain tn_pipe_smt_merge tn_pipe_smt_fill tn_pipe_smt_snoop tn_pipe_repair \
-             tn_pipe_abort
+             tn_pipe_abort tn_pipe_fill2
 MSG_RUNS  := tn_msg_1line tn_msg_2line tn_msg_smt tn_msg_rsx tn_msg_rsx_store
 RUNS := $(MSG_RUNS) $(PIPE_RUNS)
-FAIL_RUNS := tn_pipe_repair_nomark tn_pipe_abort_nonotice tn_pipe_abort_nohold
+FAIL_RUNS := tn_pipe_repair_nomark tn_pipe_abort_nonotice tn_pipe_abort_nohold tn_pipe_fill2_noowed
 
 .PHONY: all model clean $(addprefix run-,$(RUNS)) $(addprefix fail-,$(FAIL_RUNS))
 
@@ -91,8 +91,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 	$(RUMUR) --quiet --bound $(MSG_DEPTH) --output $@ $<
 
 # PIPE MODEL
-# The full configuration does not finish in time, so twelve cuts are checked, each
-# with one MSHR and no prefetches. The first seven run one thread:
+# The full configuration does not finish in time, so thirteen cuts are checked, each
+# with one MSHR and no prefetches. The first eight run one thread:
 # - tn_pipe: loads, two lines, one store buffer entry and one writeback entry;
 # - tn_pipe_drain: one line and a line of another set taking plain stores, two
 #   entries of two stores, no loads;
@@ -105,6 +105,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 #   transactions;
 # - tn_pipe_abort: one line, one buffer entry of one store, one writeback entry, plain loads
 #   tracked to their retire, woken replays that C1 sends back;
+# - tn_pipe_fill2: as tn_pipe with two fill buffer slots, no peer, woken replays that C1
+#   sends back;
 # - tn_pipe_smt: two threads, one line, loads of thread 0 and stores of thread 1 only,
 #   one buffer entry of one store, one writeback entry, the peer;
 # - tn_pipe_smt_drain: two threads storing, one line, two entries of one store, one
@@ -115,7 +117,8 @@ $(BUILD)/tn_msg_2line.c: $(BUILD)/tn_msg_2line.m
 #   of thread 1, one entry of one store, no peer;
 # - tn_pipe_smt_snoop: one line, loads of both threads, no stores, the peer, woken replays that
 #   C1 sends back.
-# No two-thread cut has L2 evictions, TSUSPEND or the line of another set.
+# No two-thread cut has L2 evictions, TSUSPEND or the line of another set, and only
+# tn_pipe_fill2 has a second fill buffer slot.
 PIPE_CUT  := -e 's/^  MSHRS: 2;/  MSHRS: 1;/' -e 's/^  PREFETCH: true;/  PREFETCH: false;/'
 PIPE_KEEP  = grep -q '^  MSHRS: 1;' $@ && grep -q '^  PREFETCH: false;' $@
 DRAIN_CUT := -e 's/^  LINES: 2;/  LINES: 1;/' -e 's/^  LOADS: true;/  LOADS: false;/'
@@ -223,6 +226,18 @@ $(BUILD)/tn_pipe_abort.m: tn_pipe.m | $(BUILD)
 	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@ \
 	    && grep -q '^  TRACKPLAIN: true;' $@ && grep -q '^  SENDBACK: true;' $@ && grep -q '^  PEER: true;' $@
 
+$(BUILD)/tn_pipe_fill2.m: tn_pipe.m | $(BUILD)
+	sed $(PIPE_CUT) $(ONE_THREAD) -e 's/^  SMBS: 2;/  SMBS: 1;/' -e 's/^  MERGES: 2;/  MERGES: 1;/' \
+	    -e 's/^  FAR: true;/  FAR: false;/' -e 's/^  MIXED: true;/  MIXED: false;/' \
+	    -e 's/^  L2EVICT: true;/  L2EVICT: false;/' -e 's/^  WBS: 2;/  WBS: 1;/' \
+	    -e 's/^  SUSP: true;/  SUSP: false;/' -e 's/^  PEER: true;/  PEER: false;/' \
+	    -e 's/^  SENDBACK: false;/  SENDBACK: true;/' -e 's/^  FBS: 1;/  FBS: 2;/' $< > $@
+	$(PIPE_KEEP) && $(ONE_KEEP) && grep -q '^  SMBS: 1;' $@ && grep -q '^  MERGES: 1;' $@ \
+	    && grep -q '^  FAR: false;' $@ && grep -q '^  MIXED: false;' $@ \
+	    && grep -q '^  L2EVICT: false;' $@ && grep -q '^  WBS: 1;' $@ && grep -q '^  SUSP: false;' $@ \
+	    && grep -q '^  PEER: false;' $@ && grep -q '^  SENDBACK: true;' $@ && grep -q '^  FBS: 2;' $@ \
+	    && grep -q '^  LINES: 2;' $@ && grep -q '^  TXN0: true;' $@
+
 # FIX REMOVED
 # A copy of a cut with one rule taken out, a deliberate test bug, must fail with the error
 # named here, so that the cut is seen to check the rule. tn_pipe_repair_nomark leaves the
@@ -244,13 +259,24 @@ $(BUILD)/tn_pipe_abort_nonotice.m: $(BUILD)/tn_pipe_abort.m
 fail-tn_pipe_abort_nonotice: FAIL_ERROR := retire to a lost line without notice
 
 # tn_pipe_abort_nohold: a woken replay that C1 sends back lets the acknowledgement go.
-NOHOLD := '/^      seen\[EV_SENT_BACK\] := true;$$/a\      if fb.st = FB_REPLAY \& !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;'
+NOHOLD := '/^      seen\[EV_SENT_BACK\] := true;$$/a\      Release(lp[1].line, ld);'
 
 $(BUILD)/tn_pipe_abort_nohold.m: $(BUILD)/tn_pipe_abort.m
 	sed -e $(NOHOLD) $< > $@
 	test $$(diff $< $@ | grep -c '^>') -eq 1 && test $$(diff $< $@ | grep -c '^<') -eq 0
 
 fail-tn_pipe_abort_nohold: FAIL_ERROR := fill acknowledged while a woken load waits for it
+
+# tn_pipe_fill2_noowed: M2 evicts a line whose fill acknowledgement is owed, and takes the
+# token for it.
+NOOWED := -e 's/^        elsif Owed(way\[m\].tag) then$$/        elsif false then/' \
+          -e 's/^      token := !Owed(way\[mop.vic\].tag);$$/      token := true;/'
+
+$(BUILD)/tn_pipe_fill2_noowed.m: $(BUILD)/tn_pipe_fill2.m
+	sed $(NOOWED) $< > $@
+	test $$(diff $< $@ | grep -c '^>') -eq 2 && test $$(diff $< $@ | grep -c '^<') -eq 2
+
+fail-tn_pipe_fill2_noowed: FAIL_ERROR := victim notice sent before the line's own fill acknowledgement
 
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS) $(FAIL_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<

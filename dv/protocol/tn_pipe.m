@@ -4,6 +4,7 @@ const
   LINES: 2;                             -- lines of the modelled set
   WAYS: 1;
   MSHRS: 2;
+  FBS: 1;                               -- fill buffer slots
   SMBS: 2;
   MERGES: 2;                            -- stores one entry can hold
   LOADS: true;                          -- core loads
@@ -39,6 +40,8 @@ type
   WayOpt: 0..WAYS;                      -- WAYS means none
   MIdx: 0..MSHRS-1;
   MOpt: 0..MSHRS;                       -- MSHRS means none
+  FIdx: 0..FBS-1;
+  FOpt: 0..FBS;                         -- FBS means none
   SIdx: 0..SMBS-1;
   SStage: 1..6;
   WIdx: 0..WBS-1;
@@ -53,13 +56,15 @@ type
                   RS_DROPPED, RS_CANCELLED };    -- RETRY_W: plain drain on a W line
   MKind: enum { MK_RS, MK_PF, MK_RU, MK_UPG };
   UpgPhase: enum { UP_NONE, UP_INST, UP_MPIPE, UP_ACK };
-  LttState: enum { LT_FREE, LT_PIPE, LT_WAIT, LT_EXEC, LT_NOTICED };
+  LttState: enum { LT_FREE, LT_PIPE, LT_WAIT, LT_EXEC, LT_NOTICED,
+                    LT_ACK_WAIT, LT_RETRY };     -- ACK_WAIT: lost line, slot not yet freed
   SlotState: enum { FB_FREE, FB_FILL, FB_FULL, FB_INSTALL, FB_REPLAY, FB_ACK };
   PeerOp: enum { PO_READ, PO_WRITE, PO_EVICT };
   ThrSet: array[Thr] of boolean;
   Event: enum { EV_SIB_W, EV_SIB_R, EV_SIB_NOTICE, EV_WINDOW, EV_WINDOW_RPL, EV_RPL, EV_REQ, EV_STALE,
                 EV_RETIRE_FIRST, EV_SNOOP_BOTH, EV_PULSES, EV_DECLINE, EV_MERGE_PAST, EV_STORE_TAKES_W,
-                EV_NONSPEC_TAKES_W, EV_SUSP_PLAIN_W, EV_TOKEN_RETRY, EV_ABORT_NOTICE, EV_SENT_BACK };
+                EV_NONSPEC_TAKES_W, EV_SUSP_PLAIN_W, EV_TOKEN_RETRY, EV_ABORT_NOTICE, EV_SENT_BACK,
+                EV_OWED, EV_ACK_WAIT, EV_ACK_MISS };
 
   WayState: record
     tag: LineId;                        -- undefined while invalid
@@ -114,6 +119,7 @@ type
     vic: WayOpt;
     upg: boolean;                       -- dataless Upgrade install
     mi: MIdx;
+    slot: FIdx;                         -- fill buffer slot of a fill, undefined for an Upgrade
     aged: boolean;                      -- waited HOLDAGE + 1 cycles at M0 in an earlier pass
   end;
 
@@ -130,6 +136,7 @@ type
     sibspec: boolean;                   -- data of the other thread's transactional write
     replay: boolean;                    -- wake-up of the LTT entry
     back: boolean;                      -- C1 sends the wake-up back (busy bank and the like)
+    retry: boolean;                     -- table retry after its slot's acknowledgement
     hit: boolean;
     way: Way;
     v: Val;
@@ -165,7 +172,7 @@ var
   suspwait: array[Thr] of boolean;      -- ghost, a suspended drain met W in this transaction
   fencewait: array[Thr] of boolean;     -- ghost, a plain drain met W while suspended
 
-  -- M pipe and the fill buffer slot it installs from
+  -- M pipe and the fill buffer slots it installs from
   mop: MOp;
   installing: boolean;                  -- between eviction point and install
   mark: boolean;                        -- S0 takes no drain of the set
@@ -184,7 +191,7 @@ var
   repleft: boolean;                     -- the run's repair is still to come
   rage: 0..RWAIT;                       -- waits of the repair at the head
   rhold: boolean;                       -- the repair's hold, which also closes M0
-  fb: record
+  fb: array[FIdx] of record
     st: SlotState;
     th: Thr;
     line: LineId;
@@ -197,7 +204,7 @@ var
     hasvic: boolean;
     vic: LineId;
   end;
-  credits: 0..1;                        -- RDAT, one credit per whole response
+  credits: 0..FBS;                      -- RDAT, one credit per whole response
 
   -- load pipe C1..C3 and a tracking entry per thread
   lp: array[1..3] of LoadStage;
@@ -364,8 +371,10 @@ begin
       if wb[i].line = l then Age(wb[i].v); end;
     end;
   end;
-  if fb.st != FB_FREE then
-    if fb.line = l then Age(fb.v); end;
+  for s: FIdx do
+    if fb[s].st != FB_FREE then
+      if fb[s].line = l then Age(fb[s].v); end;
+    end;
   end;
   for k: 1..3 do
     if lp[k].valid then
@@ -717,6 +726,49 @@ begin
   return exists u: Thr do u != t & ltt[u].st = LT_WAIT & ltt[u].line = l end;
 end;
 
+-- FILL BUFFER SLOTS, at most one a line
+function InSlot(l: LineId): boolean;
+begin
+  return exists s: FIdx do fb[s].st != FB_FREE & fb[s].line = l end;
+end;
+
+function Woken(l: LineId): boolean;
+begin
+  return exists s: FIdx do fb[s].st = FB_REPLAY & fb[s].line = l end;
+end;
+
+function Waits(l: LineId): boolean;
+begin
+  return exists t: Thr do ltt[t].st = LT_WAIT & ltt[t].line = l end;
+end;
+
+-- A victim notice leaves with its slot's acknowledgement, and no request for its line may go
+-- before it. With one slot the next grant needs that slot's credit, so the notice always
+-- leaves first, and the wait is modelled only with two slots.
+function NoticeWait(l: LineId): boolean;
+begin
+  if FBS < 2 then return false; end;
+  return exists s: FIdx do fb[s].st != FB_FREE & fb[s].hasvic & fb[s].vic = l end;
+end;
+
+-- installed, and its fill acknowledgement not yet sent
+function Owed(l: LineId): boolean;
+begin
+  return exists s: FIdx do
+    (fb[s].st = FB_REPLAY | fb[s].st = FB_ACK) & fb[s].line = l & fb[s].installed
+  end;
+end;
+
+-- A woken replay of thread t has passed C1 and gives up its hold on the slot of line l.
+procedure Release(l: LineId; t: Thr);
+begin
+  for s: FIdx do
+    if fb[s].st = FB_REPLAY then
+      if fb[s].line = l & !OtherWaiting(l, t) then fb[s].st := FB_ACK; end;
+    end;
+  end;
+end;
+
 function NonspecWaits(l: LineId): boolean;
 begin
   for t: Thr do
@@ -736,12 +788,15 @@ end;
 function LoadsIdle(): boolean;
 begin
   return !lp[1].valid & !lp[2].valid & !lp[3].valid & !ldin.valid
-       & (forall t: Thr do !retire[t] & ltt[t].st != LT_PIPE & ltt[t].st != LT_WAIT end);
+       & (forall t: Thr do
+            !retire[t] & ltt[t].st != LT_PIPE & ltt[t].st != LT_WAIT & ltt[t].st != LT_ACK_WAIT
+            & ltt[t].st != LT_RETRY
+          end);
 end;
 
 function Quiet(): boolean;
 begin
-  return !snq.valid & !mop.valid & !rep.valid & fb.st = FB_FREE & LoadsIdle()
+  return !snq.valid & !mop.valid & !rep.valid & (forall s: FIdx do fb[s].st = FB_FREE end) & LoadsIdle()
        & WbFree() = WBS & !stin.valid
        & (forall t: Thr do !tend[t] & pulse[t] = PU_NONE end)
        & (forall i: MIdx do !mshr[i].valid end)
@@ -766,7 +821,7 @@ begin
          & !sout[mshr[i].line] & !gw[mshr[i].line] then
         return true;
       end;
-      if mshr[i].granted & mshr[i].up = UP_NONE & fb.st = FB_FILL then return true; end;
+      if mshr[i].granted & mshr[i].up = UP_NONE then return true; end;
     end;
   end;
   for i: SIdx do
@@ -817,8 +872,8 @@ begin
   repleft := REPAIR;
   rage := 0;
   rhold := false;
-  undefine fb; fb.st := FB_FREE;
-  credits := 1;
+  for s: FIdx do undefine fb[s]; fb[s].st := FB_FREE; end;
+  credits := FBS;
   for k: 1..3 do ClearStage(k); end;
   undefine ldin; ldin.valid := false;
   for i: SIdx do ClearEntry(i); end;
@@ -867,6 +922,7 @@ var count: 0..SMBS;
 var same: boolean;
 var m: WayOpt;
 var mi: MOpt;
+var sl: FOpt;
 var rsp_shared: boolean;
 var rsp_data: boolean;
 var rsp_v: Val;
@@ -881,6 +937,7 @@ var rmarknew: boolean;
 var rholdnew: boolean;
 var imarknew: boolean;
 var found: boolean;
+var slotdone: boolean;
 var s6: SOp;
 var ld: Thr;
 var nhit: 0..THREADS;
@@ -893,11 +950,14 @@ begin
     commitnow[t] := false;
   end;
 
-  -- ALLOCATION TOKEN: M2 takes it for a dirty victim while no drain in S2 to S6 holds a
-  -- reservation, and a clean-before-write deciding in S1 in the same cycle then retries.
+  -- ALLOCATION TOKEN: M2 takes it for a dirty victim that owes no fill acknowledgement, while
+  -- no drain in S2 to S6 holds a reservation, and a clean-before-write deciding in S1 in the
+  -- same cycle then retries.
   token := false;
   if mop.valid & mop.stage = 2 & !mop.upg & !mop.inplace then
-    if EffSt(mop.vic) = MM & !EffW(mop.vic) & WbFree() > 0 & Reserved() = 0 then token := true; end;
+    if EffSt(mop.vic) = MM & !EffW(mop.vic) & WbFree() > 0 & Reserved() = 0 then
+      token := !Owed(way[mop.vic].tag);
+    end;
   end;
 
   -- BUFFER OFFER, from the registers at the start of the cycle
@@ -1385,9 +1445,17 @@ begin
   sp[2] := sp[1];
   sp[1] := next;
 
-  -- M PIPE
+  -- M PIPE, a fill from the first full slot
   waited := false;
   swait := false;
+  sl := FBS;
+  if mop.valid then
+    if !mop.upg then sl := mop.slot; end;
+  else
+    for s: FIdx do
+      if sl = FBS & fb[s].st = FB_FULL then sl := s; end;
+    end;
+  end;
   if mop.valid then
     switch mop.stage
       case 4:
@@ -1412,20 +1480,20 @@ begin
           mop.valid := false;
         else
         m := mop.vic;
-        way[m].tag := fb.line;
-        way[m].st := fb.g;
-        way[m].v := fb.v;
+        way[m].tag := fb[sl].line;
+        way[m].st := fb[sl].g;
+        way[m].v := fb[sl].v;
         way[m].w := false;
         undefine way[m].own;
         for t: Thr do
           way[m].r[t] := (mop.sighit[t] | (mop.inplace & EffR(m, t))) & EffTx(t);
         end;
-        way[m].p := fb.kind = MK_PF & !(exists t: Thr do way[m].r[t] end);
+        way[m].p := fb[sl].kind = MK_PF & !(exists t: Thr do way[m].r[t] end);
         undefine mop;
         mop.valid := false;
         installing := false;
-        fb.installed := true;
-        fb.st := FB_REPLAY;
+        fb[sl].installed := true;
+        fb[sl].st := FB_REPLAY;
         end;
       case 3:
         progress := true;
@@ -1450,10 +1518,10 @@ begin
         elsif EffW(m) then
           -- capacity abort of the owner first, then the victim is chosen again
           progress := true;
-          if way[m].own != fb.th then
-            if fb.kind = MK_RU then
+          if way[m].own != fb[sl].th then
+            if fb[sl].kind = MK_RU then
               seen[EV_STORE_TAKES_W] := true;
-            elsif NonspecWaits(fb.line) then
+            elsif NonspecWaits(fb[sl].line) then
               seen[EV_NONSPEC_TAKES_W] := true;
             else
               error "a fill without a store or a nonspec load aborts the other thread";
@@ -1461,6 +1529,11 @@ begin
           end;
           abortnow[way[m].own] := true;
           mop.stage := 1;
+        elsif Owed(way[m].tag) then
+          -- the victim's woken loads may still read it: release the set and retry from M0
+          progress := true;
+          seen[EV_OWED] := true;
+          mop.stage := 0;
         elsif EffSt(m) = MM & !token then
           -- no buffer entry, or a clean-before-write holds a reservation: release the set and retry from M0
           progress := true;
@@ -1477,11 +1550,11 @@ begin
             -- no notice while the line's Upgrade is in flight: the grant settles the listing
             mi := FindMshr(way[m].tag);
             if mi = MSHRS then
-              fb.hasvic := true;
-              fb.vic := way[m].tag;
+              fb[sl].hasvic := true;
+              fb[sl].vic := way[m].tag;
             elsif mshr[mi].kind != MK_UPG then
-              fb.hasvic := true;
-              fb.vic := way[m].tag;
+              fb[sl].hasvic := true;
+              fb[sl].vic := way[m].tag;
             end;
           end;
           Notice(way[m].tag);
@@ -1495,7 +1568,7 @@ begin
         if mop.upg then
           mop.stage := 2;
         else
-        m := Find(fb.line);
+        m := Find(fb[sl].line);
         mop.inplace := m != WAYS;
         for i: Way do
           if m = WAYS & EffSt(i) = MI then m := i; end;
@@ -1506,11 +1579,11 @@ begin
         for i: Way do
           if m = WAYS & !EffAnyR(i) & !EffW(i) then m := i; end;
         end;
-        if m = WAYS & fb.kind = MK_PF then
+        if m = WAYS & fb[sl].kind = MK_PF then
           -- a prefetch never takes an R or W way
-          fb.installed := false;
-          fb.keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
-          fb.st := FB_ACK;
+          fb[sl].installed := false;
+          fb[sl].keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
+          fb[sl].st := FB_ACK;
           undefine mop;
           mop.valid := false;
         else
@@ -1518,24 +1591,24 @@ begin
             if m = WAYS & !EffW(i) then m := i; end;
           end;
           for i: Way do
-            if m = WAYS & EffWOf(i, fb.th) then m := i; end;
+            if m = WAYS & EffWOf(i, fb[sl].th) then m := i; end;
           end;
           for i: Way do
             if m = WAYS then m := i; end;
           end;
-          if m != WAYS & !mop.inplace & EffW(m) & !EffWOf(m, fb.th) & fb.kind = MK_RS
+          if m != WAYS & !mop.inplace & EffW(m) & !EffWOf(m, fb[sl].th) & fb[sl].kind = MK_RS
              & !(exists t: Thr do
-                   ltt[t].st = LT_WAIT & ltt[t].nonspec & ltt[t].line = fb.line
+                   ltt[t].st = LT_WAIT & ltt[t].nonspec & ltt[t].line = fb[sl].line
                  end) then
             -- a load fill takes the other thread's W way only for a nonspec load: declined,
             -- and its waiting loads replay
             for t: Thr do
-              if ltt[t].st = LT_WAIT & ltt[t].line = fb.line then FreeLtt(t); end;
+              if ltt[t].st = LT_WAIT & ltt[t].line = fb[sl].line then FreeLtt(t); end;
             end;
             seen[EV_DECLINE] := true;
-            fb.installed := false;
-            fb.keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
-            fb.st := FB_ACK;
+            fb[sl].installed := false;
+            fb[sl].keep := exists t: Thr do EffTx(t) & mop.sighit[t] end;
+            fb[sl].st := FB_ACK;
             undefine mop;
             mop.valid := false;
           else
@@ -1549,7 +1622,7 @@ begin
         if !sethold & !(s0 & !next.far) & !rhold & !slot & !(rep.valid & rep.stage >= 2) then
           progress := true;
           if !mop.upg then
-            for t: Thr do mop.sighit[t] := EffSig(t, fb.line); end;
+            for t: Thr do mop.sighit[t] := EffSig(t, fb[sl].line); end;
           end;
           mop.aged := mop.aged | mage > HOLDAGE;
           mop.stage := 1;
@@ -1558,14 +1631,15 @@ begin
           swait := sethold | (s0 & !next.far);
         end;
     end;
-  elsif fb.st = FB_FULL then
+  elsif sl != FBS then
     progress := true;
     undefine mop;
     mop.valid := true;
     mop.stage := 0;
     mop.upg := false;
+    mop.slot := sl;
     mop.aged := false;
-    fb.st := FB_INSTALL;
+    fb[sl].st := FB_INSTALL;
   else
     mi := MSHRS;
     for i: MIdx do
@@ -1739,7 +1813,7 @@ begin
         lp[1].rown := way[hit].own;
         lp[1].repoch := tepoch[way[hit].own];
       end;
-      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
+      if lp[1].replay then Release(lp[1].line, ld); end;
       lp[2] := lp[1];
       ClearStage(1);
     elsif hit != WAYS & lp[1].back then
@@ -1774,26 +1848,37 @@ begin
         lp[1].noticed := true;
         seen[EV_WINDOW] := true;
       end;
-      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
+      if lp[1].replay then Release(lp[1].line, ld); end;
       lp[2] := lp[1];
       ClearStage(1);
     else
       -- miss, or a store to the line still waits for ownership
       mi := FindMshr(lp[1].line);
-      if lp[1].replay & fb.st = FB_REPLAY & !OtherWaiting(fb.line, ld) then fb.st := FB_ACK; end;
+      if lp[1].replay then Release(lp[1].line, ld); end;
       if mi != MSHRS then
         -- promotion reaches the fill buffer slot once data has started
         if mshr[mi].kind = MK_PF then mshr[mi].kind := MK_RS; end;
         if mshr[mi].granted & mshr[mi].up = UP_NONE then
-          if fb.kind = MK_PF then fb.kind := MK_RS; end;
+          for s: FIdx do
+            if fb[s].st = FB_FILL & fb[s].line = lp[1].line & fb[s].kind = MK_PF then fb[s].kind := MK_RS; end;
+          end;
         end;
+        if lp[1].retry then seen[EV_ACK_MISS] := true; end;
         ltt[ld].st := LT_WAIT;
         ltt[ld].line := lp[1].line;
         ltt[ld].txn := lp[1].txn;
         ltt[ld].nonspec := lp[1].nonspec;
-      elsif WbLine(lp[1].line) then
+      elsif WbLine(lp[1].line) | NoticeWait(lp[1].line) then
         FreeLtt(ld);
-      elsif (fb.st != FB_FREE & fb.line = lp[1].line) then
+      elsif InSlot(lp[1].line) & lp[1].replay then
+        -- The line was lost after its install, by an abort. The entry has given up its hold and
+        -- misses again once the slot is freed, so that its request goes to the L2.
+        ltt[ld].st := LT_ACK_WAIT;
+        ltt[ld].line := lp[1].line;
+        ltt[ld].txn := lp[1].txn;
+        ltt[ld].nonspec := lp[1].nonspec;
+        seen[EV_ACK_WAIT] := true;
+      elsif InSlot(lp[1].line) then
         FreeLtt(ld);
       else
         mi := MSHRS;
@@ -1803,6 +1888,7 @@ begin
         if mi = MSHRS then
           FreeLtt(ld);
         else
+          if lp[1].retry then seen[EV_ACK_MISS] := true; end;
           mshr[mi].valid := true;
           mshr[mi].th := ld;
           mshr[mi].line := lp[1].line;
@@ -1819,11 +1905,11 @@ begin
     end;
   end;
 
-  -- LOAD PIPE C0: a woken entry goes ahead of the core, thread 0 first
+  -- LOAD PIPE C0: a woken entry goes ahead of a retry and the core, thread 0 first
   found := false;
   for t: Thr do
-    if !found & fb.st = FB_REPLAY & ltt[t].st = LT_WAIT then
-      if ltt[t].line = fb.line then
+    if !found & ltt[t].st = LT_WAIT then
+      if Woken(ltt[t].line) then
         found := true;
         progress := true;
         lp[1].valid := true;
@@ -1836,15 +1922,50 @@ begin
         lp[1].sibspec := false;
         lp[1].replay := true;
         lp[1].back := false;
+        lp[1].retry := false;
         lp[1].noticed := false;
         ltt[t].st := LT_PIPE;
       end;
     end;
   end;
-  if found then
-  elsif fb.st = FB_REPLAY then
-    progress := true;
-    fb.st := FB_ACK;
+
+  -- slot done, when no entry waits for the slot and its last woken replay has passed C1
+  slotdone := false;
+  for s: FIdx do
+    if fb[s].st = FB_REPLAY & !Waits(fb[s].line) then
+      if !found then
+        slotdone := true;
+        fb[s].st := FB_ACK;
+      elsif lp[1].line != fb[s].line then
+        slotdone := true;
+        fb[s].st := FB_ACK;
+      end;
+    end;
+  end;
+  if slotdone then progress := true; end;
+
+  if !found & !slotdone then
+    for t: Thr do
+      if !found & ltt[t].st = LT_RETRY then
+        found := true;
+        progress := true;
+        lp[1].valid := true;
+        lp[1].th := t;
+        lp[1].line := ltt[t].line;
+        lp[1].txn := ltt[t].txn & EffTx(t);
+        lp[1].nonspec := ltt[t].nonspec;
+        lp[1].rpl := false;
+        lp[1].req := false;
+        lp[1].sibspec := false;
+        lp[1].replay := false;
+        lp[1].back := false;
+        lp[1].retry := true;
+        lp[1].noticed := false;
+        ltt[t].st := LT_PIPE;
+      end;
+    end;
+  end;
+  if found | slotdone then
   elsif ldin.valid then
     progress := true;
     lp[1].valid := true;
@@ -1857,28 +1978,41 @@ begin
     lp[1].sibspec := false;
     lp[1].replay := false;
     lp[1].back := false;
+    lp[1].retry := false;
     lp[1].noticed := false;
     undefine ldin;
     ldin.valid := false;
   end;
 
-  -- FILL ACKNOWLEDGEMENT, after the last replay passed C1
-  if fb.st = FB_ACK then
+  -- FILL ACKNOWLEDGEMENT, one a cycle, after the last replay of its slot passed C1
+  sl := FBS;
+  for s: FIdx do
+    if sl = FBS & fb[s].st = FB_ACK then sl := s; end;
+  end;
+  if sl != FBS then
     progress := true;
+    if Waits(fb[sl].line) then error "fill acknowledged while a woken load waits for it" end;
+    if lp[1].valid & lp[1].replay then
+      if lp[1].line = fb[sl].line then error "fill acknowledged while a woken load waits for it" end;
+    end;
+    gw[fb[sl].line] := false;
+    if !fb[sl].installed then
+      if fb[sl].keep then dir[fb[sl].line] := DIR_S; else dir[fb[sl].line] := DIR_I; end;
+    end;
+    if fb[sl].hasvic then
+      if gw[fb[sl].vic] then error "victim notice sent before the line's own fill acknowledgement" end;
+      dir[fb[sl].vic] := DIR_I;
+    end;
+
+    -- entries that lost the line retry now, and their misses go to the L2
     for t: Thr do
-      if ltt[t].st = LT_WAIT then
-        if ltt[t].line = fb.line then error "fill acknowledged while a woken load waits for it" end;
+      if ltt[t].st = LT_ACK_WAIT then
+        if ltt[t].line = fb[sl].line then ltt[t].st := LT_RETRY; end;
       end;
     end;
-    if lp[1].valid & lp[1].replay then error "fill acknowledged while a woken load waits for it" end;
-    gw[fb.line] := false;
-    if !fb.installed then
-      if fb.keep then dir[fb.line] := DIR_S; else dir[fb.line] := DIR_I; end;
-    end;
-    if fb.hasvic then dir[fb.vic] := DIR_I; end;
-    undefine fb;
-    fb.st := FB_FREE;
-    credits := 1;
+    undefine fb[sl];
+    fb[sl].st := FB_FREE;
+    credits := credits + 1;
   end;
 
   -- UPGRADE ACKNOWLEDGEMENT: a grant that found no S copy keeps the listing and is sent again as ReadUnique
@@ -1909,7 +2043,7 @@ begin
         hit := Find(smb[i].line);
         if (hit = WAYS | (hit != WAYS & EffSt(hit) = MS)) & FindMshr(smb[i].line) = MSHRS
            & !WbLine(smb[i].line)
-           & !(fb.st != FB_FREE & fb.line = smb[i].line) then
+           & !InSlot(smb[i].line) & !NoticeWait(smb[i].line) then
           mi := MSHRS;
           for j: MIdx do
             if mi = MSHRS & !mshr[j].valid then mi := j; end;
@@ -2017,6 +2151,14 @@ begin
   cover "an abort pulse notices an executed plain load"
     !TRACKPLAIN | !LOADS | !STORES | !TXN0 | seen[EV_ABORT_NOTICE];
   cover "a woken replay is sent back" !SENDBACK | !LOADS | seen[EV_SENT_BACK];
+  cover "a woken replay waits for its slot's acknowledgement"
+    !SENDBACK | !LOADS | !STORES | !TXN0 | seen[EV_ACK_WAIT];
+  cover "a load that waited for an acknowledgement misses to the L2"
+    !SENDBACK | !LOADS | !STORES | !TXN0 | seen[EV_ACK_MISS];
+
+  -- FILL BUFFER COVER, which needs a second slot and a woken replay kept waiting
+  cover "an install waits for its victim's fill acknowledgement"
+    FBS < 2 | LINES < 2 | !LOADS | !SENDBACK | (!STORES & THREADS < 2) | seen[EV_OWED];
 
   if !progress & !L2CanAct() & !Quiet() then
     error "no stage can advance";
@@ -2082,7 +2224,7 @@ end;
 ruleset h: Thr; l: LineId do
   rule "prefetch"
     PREFETCH & Find(l) = WAYS & FindMshr(l) = MSHRS
-    & !WbLine(l) & !(fb.st != FB_FREE & fb.line = l)
+    & !WbLine(l) & !InSlot(l) & !NoticeWait(l)
     & exists i: MIdx do !mshr[i].valid end
   ==>
   var mi: MOpt;
@@ -2237,21 +2379,26 @@ ruleset i: MIdx; g: boolean do
     & (g -> (mshr[i].kind != MK_RU & mshr[i].kind != MK_UPG))
     & (mshr[i].kind = MK_UPG -> dir[mshr[i].line] != DIR_S)
   ==>
+  var sl: FOpt;
   begin
     if mem[mshr[i].line] != V_CUR then error "L2 grants an old value" end;
-    credits := 0;
+    credits := credits - 1;
     mshr[i].granted := true;
     gw[mshr[i].line] := true;
     if g then dir[mshr[i].line] := DIR_S; else dir[mshr[i].line] := DIR_O; end;
-    if fb.st != FB_FREE then error "response without a fill buffer slot" end;
-    fb.st := FB_FILL;
-    fb.th := mshr[i].th;
-    fb.line := mshr[i].line;
-    fb.kind := mshr[i].kind;
-    if g then fb.g := MS; else fb.g := ME; end;
-    fb.v := mem[mshr[i].line];
-    fb.beats := 0;
-    fb.hasvic := false;
+    sl := FBS;
+    for s: FIdx do
+      if sl = FBS & fb[s].st = FB_FREE then sl := s; end;
+    end;
+    if sl = FBS then error "response without a fill buffer slot" end;
+    fb[sl].st := FB_FILL;
+    fb[sl].th := mshr[i].th;
+    fb[sl].line := mshr[i].line;
+    fb[sl].kind := mshr[i].kind;
+    if g then fb[sl].g := MS; else fb[sl].g := ME; end;
+    fb[sl].v := mem[mshr[i].line];
+    fb[sl].beats := 0;
+    fb[sl].hasvic := false;
   end;
 end;
 
@@ -2269,16 +2416,21 @@ ruleset i: MIdx do
   end;
 
   rule "RDAT beat"
-    mshr[i].valid & mshr[i].granted & mshr[i].up = UP_NONE & fb.st = FB_FILL & fb.beats < 2
+    mshr[i].valid & mshr[i].granted & mshr[i].up = UP_NONE
   ==>
+  var sl: FOpt;
   begin
-    if fb.line != mshr[i].line then error "beat without a fill buffer slot" end;
-    fb.beats := fb.beats + 1;
-    if fb.beats = 2 then
+    sl := FBS;
+    for s: FIdx do
+      if fb[s].st = FB_FILL & fb[s].line = mshr[i].line then sl := s; end;
+    end;
+    if sl = FBS then error "beat without a fill buffer slot" end;
+    fb[sl].beats := fb[sl].beats + 1;
+    if fb[sl].beats = 2 then
       -- the MSHR frees at its last beat
       undefine mshr[i];
       mshr[i].valid := false;
-      fb.st := FB_FULL;
+      fb[sl].st := FB_FULL;
     end;
   end;
 end;
@@ -2325,6 +2477,11 @@ invariant "W lines are owned"
     way[i].w -> (way[i].st = ME | way[i].st = MM)
   end
   & (farw -> farown);
+
+invariant "an entry waits for an acknowledgement only while its slot is in use"
+  forall t: Thr do
+    ltt[t].st = LT_ACK_WAIT -> InSlot(ltt[t].line)
+  end;
 
 invariant "prefetched lines stay outside the read sets and the signatures"
   forall i: Way do
