@@ -17,10 +17,10 @@ and the L1 of the pipe model run two hardware threads with SMT tagging of the
 read and write sets. At 1, each model is the released one-thread model.
 
 ``make model`` builds and runs both (``make -C dv/protocol``), the message
-model in five runs and the pipe model in twelve cuts. Each model is
+model in five runs and the pipe model in thirteen cuts. Each model is
 translated by rumur, compiled with ``cc -O3 -mcx16`` and run with a limit of
 five minutes. A violated property, a deadlock, a time-out or a missing summary
-fails the run. ``make model`` also runs three copies of cuts, each with a rule
+fails the run. ``make model`` also runs four copies of cuts, each with a rule
 removed, which must fail (Checks against the review fixes). Build output goes to
 ``build/protocol``.
 
@@ -334,9 +334,10 @@ core, the L2 and the peer change only input registers between clocks.
      - Victim choice on the effective state, prefetch decline.
    * - M2
      - Eviction point. A W victim raises the capacity abort and goes back to
-       M1. A dirty victim takes the allocation token and a buffer entry, or,
-       with no entry free or a reservation held, releases the set and
-       retries from M0.
+       M1. A victim whose own fill acknowledgement is owed sends the install
+       back to M0. A dirty victim takes the allocation token and a buffer
+       entry, or, with no entry free or a reservation held, releases the set
+       and retries from M0.
    * - M3, M4
      - Row writes, install point at the end of M4.
    * - C1 to C3
@@ -358,10 +359,12 @@ as ReadUnique. An Upgrade from an L1 that is no longer listed is answered with
 data, like a ReadUnique.
 
 The environment grants requests with one RDAT credit per whole response and
-one fill buffer slot. Beats arrive one at a time, the MSHR frees at its last
-beat, and the slot carries the install, the replay of the waiting load and the
-fill acknowledgement, which leaves after the last woken replay passed C1
-without being sent back. The L2 holds a
+per fill buffer slot. There is one slot, and two in ``tn_pipe_fill2`` (constant
+``FBS``). Beats arrive one at a time, the MSHR frees at its last beat, and the
+slot carries the install, the replay of the waiting load and the fill
+acknowledgement, which leaves after the last woken replay passed C1 without
+being sent back. The M pipe installs from the first full slot, and one
+acknowledgement leaves per cycle, the lowest slot first. The L2 holds a
 write acknowledgement while a snoop to that line is unanswered.
 
 Store drains
@@ -536,14 +539,69 @@ replay that is about to enter C1, and C1 then sends it back when it hits and
 is not answered REPLAY with ``RPL_TXN``. The entry waits for the slot again
 and keeps its hold, so the slot stays in the replay state and the entry is
 woken again in a later cycle, thread 0 first. The acknowledgement therefore
-leaves only after every entry woken by the slot has read the line or been
-answered. The model checks this where the acknowledgement leaves: an entry
+leaves only after every entry woken by the slot has read the line, been
+answered, or missed on a line that an abort took (see Owed fill
+acknowledgements). The model checks this where the acknowledgement leaves: an entry
 that still waits for the slot's line, or a woken replay picked for C1, is an
 error. While the slot holds its line, no MSHR for that line can be allocated,
 so every waiting entry of the line waits for this slot.
 
 Two covers must be reached: an abort pulse notices an executed plain load
-(``tn_pipe_abort``), and a woken replay is sent back (both cuts).
+(``tn_pipe_abort``), and a woken replay is sent back (both cuts, and
+``tn_pipe_fill2``).
+
+Owed fill acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With two slots a fill can come to M1 while the only way holds a line whose own
+slot has installed it and still owes its acknowledgement, because a woken load
+of that line has been sent back in C1. The install then follows the rule of the
+microarchitecture description (Eviction point). M2 reads the slots as they
+stand in its cycle, which is what the registered answer on ``fb_m_hit_i``
+gives. When a slot holds the victim's line in the replay or acknowledgement
+state with ``installed`` set, M2 sends the install back to M0, as for a dirty
+victim without a writeback entry, and takes no allocation token. The install
+keeps its ``aged`` bit and chooses its victim again in M1. A W victim still
+raises its capacity abort first. The install's own slot has not been
+installed, so two installs never wait on each other.
+
+A woken replay can still miss when an abort has invalidated its line, after a
+transactional store drained into the line following the install. The replay gives
+up its hold on the slot, so the acknowledgement waits only for the other
+woken entries, and the entry waits in ``LT_ACK_WAIT``. When the slot's
+acknowledgement leaves, the entry becomes a retry that holds no slot. C0
+takes woken entries first (a sent-back entry still holds its slot), then
+retries, then the core. A retry runs as a core load, so its miss takes a new
+MSHR and goes to the L2. The model has no tags, so an unrepairable tag is not
+a way to lose the line here.
+
+The victim notice travels in the acknowledgement of the slot whose install
+evicted the line. With two slots a miss or an ownership request for that
+line waits until the notice has left, as the miss CAM does for an
+unacknowledged notice. With one slot the next grant needs the slot's credit,
+so the notice always leaves first and the wait is not modelled.
+
+These properties are added, each an error when it fails:
+
+- an acknowledgement carries a victim notice of a line whose own grant still
+  waits for its acknowledgement at the L2;
+- an entry waits in ``LT_ACK_WAIT`` while no slot holds its line.
+
+The check at the acknowledgement (no entry of the line still waits, and no
+woken replay of the line is in C1) stays as it was. An entry and a slot that
+wait for each other stop the pipe, which the progress check reports, unless
+another stage keeps moving, such as an install that M2 keeps sending back.
+The pipe model has no liveness property, so such a loop, and a woken replay
+sent back forever, are not reported. Three covers must be reached: an
+install waits for its victim's fill acknowledgement (``tn_pipe_fill2``), a
+woken replay waits for its slot's acknowledgement, and a load that waited for
+an acknowledgement misses to the L2 (both in ``tn_pipe_abort`` and
+``tn_pipe_fill2``).
+
+The table's retry pick takes the retries that hold a slot first and the rest
+in turn by LQ id. The model has one entry per thread and picks thread 0 first,
+so the turn is not modelled, and it could not be checked without a liveness
+property.
 
 Two threads
 ~~~~~~~~~~~
@@ -646,80 +704,80 @@ Sizes and results
      - exhaustive
      - 6,177,236
      - 51,979,360
-     - 72 s
+     - 53 s
    * - ``tn_msg_2line``
      - 2 L1s of 1 thread, 2 lines
      - depth 15
-     - 6,272,765
-     - 31,782,241
-     - 121 s
+     - 6,388,624
+     - 33,112,528
+     - 147 s
    * - ``tn_msg_smt``
      - an L1 of 2 threads and an L1 of 1 thread without transactions, 1 line
      - exhaustive, with liveness
      - 1,303,580
      - 9,154,626
-     - 277 s
+     - 72 s
    * - ``tn_msg_rsx``
      - as ``tn_msg_smt`` with the read-set extension, no stores in the two-
        thread L1
      - exhaustive, with liveness
      - 793,461
      - 5,623,431
-     - 79 s
+     - 37 s
    * - ``tn_msg_rsx_store``
      - as ``tn_msg_smt`` with the read-set extension, one transaction at a
        time
      - exhaustive, with liveness
      - 1,317,463
      - 7,440,685
-     - 165 s
+     - 198 s
    * - ``tn_pipe``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry
      - exhaustive
      - 20,677,604
      - 69,217,222
-     - 194 s
+     - 80 s
    * - ``tn_pipe_drain``
      - 1 set, 1 way, 1 line and a line of another set, 1 MSHR, 2 buffer
        entries of 2 stores, 1 writeback entry, no loads
      - exhaustive
      - 3,573,178
      - 11,090,562
-     - 29 s
+     - 19 s
    * - ``tn_pipe_clean``
      - as ``tn_pipe_drain``, entries of 1 store, transactional stores to the
        other line, 2 writeback entries
      - exhaustive
      - 9,838,848
      - 33,242,476
-     - 79 s
+     - 55 s
    * - ``tn_pipe_susp``
      - as ``tn_pipe_clean``, 1 writeback entry, TSUSPEND and TRESUME
      - exhaustive
      - 11,728,962
      - 37,760,174
-     - 97 s
+     - 67 s
    * - ``tn_pipe_token``
      - 1 set, 1 way, 2 lines and a line of another set, 1 MSHR, 2 buffer
        entries of 1 store, 1 writeback entry, no loads, no peer
      - exhaustive
      - 3,743,780
      - 11,885,230
-     - 36 s
+     - 23 s
    * - ``tn_pipe_smt``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback
        entry, loads of thread 0, stores of thread 1
      - exhaustive
      - 3,902,080
      - 13,489,832
-     - 39 s
+     - 27 s
    * - ``tn_pipe_smt_drain``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 2 buffer entries of 1 store,
        1 writeback entry, no loads, no peer
      - exhaustive
      - 2,556,672
      - 8,546,256
-     - 22 s
+     - 17 s
    * - ``tn_pipe_smt_merge``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 3 buffer entries of 2
        stores, 1 writeback entry, no loads, no peer, plain stores of thread
@@ -727,7 +785,7 @@ Sizes and results
      - exhaustive
      - 1,972,624
      - 6,064,368
-     - 18 s
+     - 14 s
    * - ``tn_pipe_smt_fill``
      - 2 threads, 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback
        entry, no peer, plain loads and stores of thread 0, transactional
@@ -735,28 +793,35 @@ Sizes and results
      - exhaustive
      - 2,685,108
      - 8,753,998
-     - 27 s
+     - 18 s
    * - ``tn_pipe_smt_snoop``
      - 2 threads, 1 set, 1 way, 1 line, 1 MSHR, 1 writeback entry, loads of
        both threads, no stores, replays sent back
      - exhaustive
      - 1,359,272
      - 4,368,124
-     - 10 s
+     - 6 s
    * - ``tn_pipe_repair``
      - 1 set, 1 way, 2 lines, 1 MSHR, 1 buffer entry, 1 writeback entry, no
        transactions, one tag repair
      - exhaustive
      - 488,590
      - 1,580,497
-     - 5 s
+     - 2 s
    * - ``tn_pipe_abort``
      - 1 set, 1 way, 1 line, 1 MSHR, 1 buffer entry, 1 writeback entry,
        plain loads tracked to their retire, replays sent back
      - exhaustive
-     - 134,526
-     - 405,635
-     - 2 s
+     - 134,642
+     - 405,897
+     - 1 s
+   * - ``tn_pipe_fill2``
+     - 1 set, 1 way, 2 lines, 1 MSHR, 2 fill buffer slots, 1 buffer entry,
+       1 writeback entry, no peer, replays sent back
+     - exhaustive
+     - 1,845,978
+     - 5,406,695
+     - 39 s
 
 The copies with a rule removed stopped on their errors as follows:
 
@@ -768,48 +833,64 @@ The copies with a rule removed stopped on their errors as follows:
      - Rules fired
      - Time
    * - ``tn_pipe_repair_nomark``
-     - 138,361
-     - 373,219
+     - 84,240
+     - 229,588
      - 0 s
    * - ``tn_pipe_abort_nonotice``
-     - 27,679
-     - 68,136
-     - 1 s
+     - 16,615
+     - 38,836
+     - 0 s
    * - ``tn_pipe_abort_nohold``
-     - 276
-     - 532
+     - 284
+     - 571
+     - 0 s
+   * - ``tn_pipe_fill2_noowed``
+     - 25,642
+     - 54,602
      - 0 s
 
 The verifier runs eight threads, so the count at which a copy stops varies
-from run to run (``tn_pipe_abort_nonotice`` stopped at 24,243 states and
-``tn_pipe_abort_nohold`` at 358 in a run of their targets alone). The times
-are the verifier's own, on an 8-thread host shared with other jobs, and they
-vary with its load.
+from run to run (in the first run below ``tn_pipe_repair_nomark`` stopped at
+85,981 states, ``tn_pipe_abort_nonotice`` at 16,026 and
+``tn_pipe_abort_nohold`` at 410). The times are the verifier's own, on an
+8-thread host shared with other jobs, and they vary with its load.
 
-The rows are from one run of ``make -k -j3 model`` with the two rules in the
-pipe model, which took about 16 minutes including the builds, under a
-one-minute load average of 23 to 30 for most of it. Every pipe cut passed in
-it with every cover reached, and every copy stopped on its error. ``tn_msg_1line`` and
-``tn_msg_2line`` ran at the same time as each other and timed out at five
-minutes without an error, at about 6.14 and 4.3 million states, so that
-``make model`` failed. Their rows are from ``make -C dv/protocol
-run-tn_msg_1line`` and then ``run-tn_msg_2line`` alone right after it, under a
-load average of 5 to 15. The message model is not changed by the two rules.
+The rows are from two runs. The first was ``make -k model`` without ``-j``,
+which took 1,997 s including the builds, under a one-minute load average of
+15 to 48. Every message run and every pipe cut but ``tn_pipe`` passed in it
+with every cover reached, and the first three copies stopped on their errors.
+``tn_pipe`` timed out at 300 s without an error at about 15 million states,
+under a load average of 44 to 48. The target of ``tn_pipe_fill2_noowed`` did
+not run its copy, because its error text held a quote that broke the shell
+command of the check, so ``make model`` failed. Only the text of that error
+was changed, to the one given under Checks against the review fixes, and
+``make -k run-tn_pipe_fill2 fail-tn_pipe_fill2_noowed fail-tn_pipe_repair_nomark
+fail-tn_pipe_abort_nonotice fail-tn_pipe_abort_nohold run-tn_pipe_abort
+run-tn_pipe`` was run right after it, in 283 s under a load average of 16 to
+22. All seven targets passed. The rows of ``tn_pipe``, ``tn_pipe_abort``,
+``tn_pipe_fill2`` and the four copies are from this second run, and the
+other rows from the first. The other pipe cuts were not run again after the
+change of the text.
 
 With ``THREADS`` at 1 the one-thread rows are the released models. The
 one-line message run has the 6,177,236 states and 51,979,360 rules of the
-released model, and the one-thread pipe cuts other than ``tn_pipe_repair``
-and ``tn_pipe_abort`` have the states of the released model with the
-install's mark and hold.
-``TRACKPLAIN`` and ``SENDBACK`` are off in every pipe cut but
-``tn_pipe_abort`` and ``tn_pipe_smt_snoop``, and the other pipe cuts reached
-exactly the states that they reached before the two rules were added.
-``tn_pipe_smt_snoop`` had 1,245,096 states without the send-back. The
-depth-bounded run counted 6,349,179, 6,157,928, 6,385,578, 5,813,680 and
-6,291,763 states in earlier runs at the same depth. We take the differences
-to come from the order in which the verifier's threads reach the bound, and
-have not checked it further. Rumur does not report the depth that the
-exhaustive runs reached.
+released model, and the one-thread pipe cuts other than ``tn_pipe_repair``,
+``tn_pipe_abort`` and ``tn_pipe_fill2`` have the states of the released model
+with the install's mark and hold. ``TRACKPLAIN`` and ``SENDBACK`` are off in
+every pipe cut but ``tn_pipe_abort``, ``tn_pipe_smt_snoop`` and
+``tn_pipe_fill2``, and ``FBS`` is 2 only in ``tn_pipe_fill2``. Every other
+pipe cut reached exactly the states and rules that it reached before those
+rules were added, and ``tn_pipe_smt_snoop`` those that it reached before the
+second slot was added. ``tn_pipe_abort`` reaches
+116 states more than it did with one slot and no wait for the
+acknowledgement, because a woken load whose W line is lost to an abort now
+waits for it. ``tn_pipe_smt_snoop`` had 1,245,096 states without the
+send-back. The depth-bounded run counted 6,388,624 states in the first run
+above, and 6,272,765, 6,349,179, 6,157,928, 6,385,578, 5,813,680 and
+6,291,763 in earlier runs at the same depth. We take the differences to come
+from the order in which the verifier's threads reach the bound, and have not
+checked it further. Rumur does not report the depth that the exhaustive runs
+reached.
 
 Run time of the one-thread message runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -834,11 +915,14 @@ with ``-O2``. ``make model`` therefore compiles every run with ``-O3``,
 which searches exactly what ``-O2`` did. The two-line run was not compared
 on its own.
 
-The gain does not reach the wall-clock time reliably. Both runs timed out in
-the ``make model`` run of the table, side by side under a load average of 23
-to 30, and passed alone in 72 and 121 seconds under 5 to 15. Earlier runs
-took 250 and 259 seconds under 16 to 24. Both runs therefore stay close to
-the limit on a shared host. We did not cut
+The gain does not reach the wall-clock time reliably. In the run of the
+table, without ``-j``, they took 53 and 147 seconds. In an earlier ``make -j3
+model`` both timed out side by side under a load average of 23 to 30, and
+passed alone in 72 and 121 seconds under 5 to 15, and runs before that took
+250 and 259 seconds under 16 to 24. Both runs therefore stay close to the
+limit on a shared host, and so does ``tn_pipe``, which timed out in the run
+of the table under a load average of 44 to 48 and passed alone in 80
+seconds. We did not cut
 them further, because a bound on the one-line run, a lower bound on the
 two-line run or fewer invariants would check less. Rumur's options that
 trade memory or trace quality for speed were not tried.
@@ -886,7 +970,8 @@ the other thread's loads only by the argument of the specification (they never
 read a W line of the aborting thread). The message model was not changed for
 these two rules and does not check them. The message model has no
 credits and one store in flight. In the pipe model there is one load pipe,
-one LTT entry, one or two writeback entries and one fill buffer slot, and the peer is
+one LTT entry, one or two writeback entries and one fill buffer slot (two in
+``tn_pipe_fill2``), and the peer is
 reduced to the snoops that the L2 sends for it and a write-through of its
 writes. A load to a line with its own pending store waits in the message
 model, and the value that the SMB forwards is not checked in the pipe model.
@@ -991,6 +1076,18 @@ three threads, outside ``make model``. The cuts are:
   s in its make target, with 0.2 to 0.5 million states queued per thread.
   Without the peer no snoop reaches the modelled set, so this cut checks no
   drain against a snoop. The other cuts do.
+- ``tn_pipe_fill2`` is ``tn_pipe`` with two fill buffer slots, woken replays
+  that C1 sends back, and no peer. One thread has one load in flight, so the
+  second fill is a store's ReadUnique, and because the MSHR frees at its last
+  beat, one MSHR is enough to fill both slots. It checks the install that
+  waits for its victim's owed acknowledgement against drains, writebacks,
+  capacity aborts and the aborts that take a woken load's line, but not
+  against snoops, and not with two threads, two woken loads of one slot or a
+  second MSHR. The same cut with the peer passed 26,736,834 states and
+  87,763,501 rules without an error in 683 s with one verifier thread, run by
+  hand, and reached every cover, among them an install that holds a snoop of
+  its set. It was not taken, because on one core it needs more than twice the
+  limit.
 
 The drain rules are left out or simplified where noted:
 
@@ -1599,6 +1696,21 @@ by hand, with the hold removed and that check taken out as well, stopped at
 6,785 states with "no stage can advance", because the entry then waits for a
 slot that has gone. No value check is reached in that copy, since the model
 has no path on which such an entry reads the line later.
+
+A fourth copy, of ``tn_pipe_fill2`` and again a deliberate test bug, is run by
+``make model`` in the same way. ``fail-tn_pipe_fill2_noowed`` lets M2 evict a
+victim whose fill acknowledgement is owed, and take the token for it, and
+passes only when the verifier stops with "victim notice sent before the
+fill acknowledgement of its line". Run by hand with one verifier thread, it
+stopped at 444,114 states with the shortest trace. A store to X fills the way
+and writes it, a load of Y misses, and Y's fill evicts X with a WriteBack.
+Y's woken replay is sent back in C1 again and again, while a second store to
+X takes a ReadUnique into the other slot. X's install then evicts Y and puts
+Y's notice into its own acknowledgement, which leaves before Y's. The rule for
+a woken replay that finds its slot again has no such copy. Without it the
+entry is answered and the core issues the load again, which misses until the
+slot is freed, and that loop is a legal run of a model without a liveness
+property.
 
 The two-thread rules were checked the same way, each removed from a copy of
 ``tn_msg_smt`` or ``tn_pipe_smt`` of the final models, the rule for the other

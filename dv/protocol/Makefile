@@ -276,7 +276,7 @@ $(BUILD)/tn_pipe_fill2_noowed.m: $(BUILD)/tn_pipe_fill2.m
 	sed $(NOOWED) $< > $@
 	test $$(diff $< $@ | grep -c '^>') -eq 2 && test $$(diff $< $@ | grep -c '^<') -eq 2
 
-fail-tn_pipe_fill2_noowed: FAIL_ERROR := victim notice sent before the line's own fill acknowledgement
+fail-tn_pipe_fill2_noowed: FAIL_ERROR := victim notice sent before the fill acknowledgement of its line
 
 $(addprefix $(BUILD)/,$(addsuffix .c,$(PIPE_RUNS) $(FAIL_RUNS))): $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --quiet --output $@ $<

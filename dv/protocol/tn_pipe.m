@@ -2000,7 +2000,7 @@ begin
       if fb[sl].keep then dir[fb[sl].line] := DIR_S; else dir[fb[sl].line] := DIR_I; end;
     end;
     if fb[sl].hasvic then
-      if gw[fb[sl].vic] then error "victim notice sent before the line's own fill acknowledgement" end;
+      if gw[fb[sl].vic] then error "victim notice sent before the fill acknowledgement of its line" end;
       dir[fb[sl].vic] := DIR_I;
     end;
 
