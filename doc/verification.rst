@@ -3013,7 +3013,7 @@ property                     where                                reason
 ===========================  ===================================  ============================================
 
 The coverage run of this tree (the ``.ci/run`` that the README's Release status
-names) hits 301 of the 329 points. Beside the four above, the points below are
+names) hits 300 of the 332 points. Beside the four above, the points below are
 not reached by any top-level test. No test was written for them, and the unit
 testbenches, which may reach some, do not run in the coverage build. A point of
 a generate loop is named with the instance that missed it.
@@ -3048,6 +3048,11 @@ property                                 unit                            what it
                                                                          abort reported under another cause
 ``UncachedParkBehindLoad_C``             tn_lsu_pipe                     an uncached load that waits behind an
                                                                          earlier waiting uncached load alone
+``AckWait_C``                            tn_lsu_ltt                      a woken replay that finds its slot
+                                                                         again, after an abort or an
+                                                                         unrepairable tag took its line
+``HeldRetryFirst_C``                     tn_lsu_ltt                      a retry that holds a slot picked ahead
+                                                                         of a ready retry that does not
 ``SibWWaiting_C`` (port 0)               tn_lsu_pipe                     a woken load of port 0 that meets the
                                                                          other thread's write set
 ``UncorrSibling_C`` (port 0)             tn_lsu_pipe                     a double-bit error found on port 0 that
@@ -3069,7 +3074,7 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree with eight jobs,
-with two points excluded. The build took 794 s and the 331 runs 661 s. Every
+with two points excluded. The build took 941 s and the 347 runs 795 s. Every
 run passed but the eight rate tests listed in ``dv/coverage/known_failures``.
 The four ``random_init`` runs stayed out of the merge. The target passed. The
 two load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
@@ -3079,24 +3084,24 @@ parameters, so Verilator counts the lines of that module twice.
 unit        lines              branches
 ==========  =================  ==================
 common      100.0% (29/29)     100.0% (78/78)
-conflict    100.0% (49/49)     98.3% (59/60)
+conflict    100.0% (51/51)     98.3% (59/60)
 data        100.0% (33/33)     96.4% (27/28)
 fabric      94.9% (74/78)      100.0% (78/78)
-lsu         99.3% (296/298)    95.1% (270/284)
-mshr        94.2% (131/139)    97.4% (189/194)
+lsu         99.1% (314/317)    94.4% (289/306)
+mshr        94.4% (136/144)    97.5% (193/198)
 pf          98.9% (92/93)      100.0% (84/84)
 ram         100.0% (4/4)       100.0% (4/4)
 regs        100.0% (43/43)     100.0% (38/38)
 snoop       100.0% (12/12)     100.0% (26/26)
-tag         98.8% (245/248)    96.6% (315/326)
+tag         98.9% (259/262)    96.7% (325/336)
 top         100.0% (7/7)       100.0% (2/2)
 txn         99.1% (107/108)    98.8% (81/82)
-wb          100.0% (47/47)     100.0% (66/66)
-total       98.4% (1169/1188)  97.6% (1317/1350)
+wb          100.0% (44/44)     100.0% (62/62)
+total       98.4% (1205/1225)  97.4% (1346/1382)
 ==========  =================  ==================
 
 Both totals meet 90%, and all 277 cover points of ``tn_tb_cover`` are hit.
-301 of the 329 design cover properties are hit, and the summary names the
+300 of the 332 design cover properties are hit, and the summary names the
 others (Design cover properties).
 
 An earlier coverage build failed ``smt_reset``, a fault of the testbench. A
