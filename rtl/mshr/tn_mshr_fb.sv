@@ -389,21 +389,29 @@ module tn_mshr_fb
 
   // OWED ACKNOWLEDGEMENTS
   // An install must not evict a line whose own acknowledgement is still to be sent. The answer
-  // is for the slots of the next cycle, as M2 reads it from a register. No install of the
-  // victim's set is in the M pipe with the asking one, so no slot turns installed meanwhile.
+  // is for the slots of the next cycle, which is when M2 acts on it. No install of the victim's
+  // set is in the M pipe with the asking one, so no slot turns installed meanwhile.
   logic [FbDepth-1:0] owed;       // installed, acknowledgement not yet sent
   logic [FbDepth-1:0] owed_next;
 
+  function automatic logic owed_line(logic [FbDepth-1:0] mask, line_addr_t line);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < FbDepth; s++) begin
+      hit = hit || (mask[s] && slot_q[s].line == line);
+    end
+    return hit;
+  endfunction
+
   always_comb begin
-    m_owed_o = 1'b0;
     for (int s = 0; s < FbDepth; s++) begin
       owed[s] = slot_q[s].installed
                 && slot_q[s].phase inside {SL_READY, SL_REPLAY, SL_ACK, SL_ACK_OUT};
       owed_next[s] = owed[s] && !(free_by_ack && srsp_slot_q == FbIdW'(s));
-      if (owed_next[s] && slot_q[s].line == m_query_i.line) m_owed_o = 1'b1;
     end
-    m_owed_o = m_owed_o && m_query_i.valid;
   end
+
+  assign m_owed_o = m_query_i.valid && owed_line(owed_next, m_query_i.line);
 
   always_comb begin
     for (int s = 0; s < FbDepth; s++) begin
@@ -556,7 +564,6 @@ module tn_mshr_fb
   // The M pipe's answer is the search of the next cycle's slots
   line_query_t m_query_q;
   logic        m_owed_q;
-  logic        m_owed_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,14 +575,7 @@ module tn_mshr_fb
     end
   end
 
-  always_comb begin
-    m_owed_now = 1'b0;
-    for (int s = 0; s < FbDepth; s++) begin
-      m_owed_now = m_owed_now || (owed[s] && slot_q[s].line == m_query_q.line);
-    end
-  end
-
-  `TN_ASSERT(MOwedOfNextCycle, m_query_q.valid |-> m_owed_q == m_owed_now)
+  `TN_ASSERT(MOwedOfNextCycle, m_query_q.valid |-> m_owed_q == owed_line(owed, m_query_q.line))
 `endif
   `TN_ASSERT(DeclinedNotInstalled, inst_done_i.valid && inst_done_i.sib_declined
                                    |-> inst_done_i.kind == INST_FILL && !inst_done_i.installed)
