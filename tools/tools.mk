@@ -58,7 +58,8 @@ UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefi
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(UNIT) WORK_HOME=$(CURDIR)/$(UNIT_DIR) \
              NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
              SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/syn/$(UNIT).v \
-             PRE_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl
+             PRE_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
+             POST_FINAL_REPORT_TCL=$(CURDIR)/tools/corners_hook.tcl
 
 .PHONY: pnr-unit
 pnr:
