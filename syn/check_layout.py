@@ -2,7 +2,8 @@
 """Judge a laid-out unit from the reports of OpenROAD-flow-scripts.
 
 A unit passes when the router left no open net and no DRC violation, and setup and hold slack
-are not negative at every corner of CORNERS. A missing report, section or line fails the unit.
+are not negative at every corner of CORNERS, each timed with the virtual clock at that corner's
+own register clock arrival. A missing report, section or line fails the unit.
 """
 
 import argparse
@@ -68,11 +69,16 @@ def judge(unit_dir):
     corners_path = reports / "6_corners.rpt"
     corners = read_text(corners_path)
     for corner in CORNERS:
-        match = re.search(rf"^corner {corner} setup (\S+) hold (\S+)$", corners, re.M)
+        match = re.search(rf"^corner {corner} setup (\S+) hold (\S+) latency (\S+) (\S+)$", corners, re.M)
         if not match:
             raise Missing(f"{corners_path}: no line for corner {corner}")
         result[f"{corner}_setup"] = float(match.group(1))
         result[f"{corner}_hold"] = float(match.group(2))
+        match = re.search(rf"^spanning {corner} setup (\S+) hold (\S+)$", corners, re.M)
+        if not match:
+            raise Missing(f"{corners_path}: no spanning line for corner {corner}")
+        result[f"{corner}_span_setup"] = float(match.group(1))
+        result[f"{corner}_span_hold"] = float(match.group(2))
     result["unrouted"] = int(number(r"^unrouted nets (\d+)$", corners, corners_path))
 
     # FINAL REPORT
@@ -106,16 +112,17 @@ def judge(unit_dir):
     wall_path = unit_dir / "wall_seconds"
     result["wall_s"] = int(read_text(wall_path).strip())
 
+    # The final report times every corner under the flow's one latency of the virtual clock, so
+    # it must agree with the spanning figures. Its violation counts are kept for the record, and
+    # the unit is judged by the slack of each corner under that corner's own latency.
     failures = []
-    corner_worst = min(result[f"{corner}_setup"] for corner in CORNERS)
-    if abs(corner_worst - result["worst_setup"]) > 0.01:
+    span_worst = min(result[f"{corner}_span_setup"] for corner in CORNERS)
+    if abs(span_worst - result["worst_setup"]) > 0.01:
         failures.append("the corner report disagrees with the final report's worst setup slack")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if result[f"{corner}_{check}"] < 0:
                 failures.append(f"{check} slack at {corner}")
-    if result["setup_violations"] or result["hold_violations"]:
-        failures.append("violating endpoints in the final report")
     if result["unrouted"]:
         failures.append("unrouted nets")
     if result["drc"]:
@@ -131,6 +138,9 @@ def row(result):
     line = (f"{result['unit']:<12} {status}  "
             f"WC {result['WC_setup']:8.1f} / {result['WC_hold']:6.1f}  "
             f"BC {result['BC_setup']:8.1f} / {result['BC_hold']:6.1f}  "
+            f"spanning WC {result['WC_span_setup']:.1f} / {result['WC_span_hold']:.1f}  "
+            f"BC {result['BC_span_setup']:.1f} / {result['BC_span_hold']:.1f}  "
+            f"violations {result['setup_violations']} / {result['hold_violations']}  "
             f"drc {result['drc']}  unrouted {result['unrouted']}  "
             f"cells {result['stdcells']}  macros {result['macros']}  "
             f"area {result['stdcell_area']:.0f}  core {result['core_area']:.0f}  "

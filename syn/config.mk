@@ -52,4 +52,5 @@ export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_blockages.tcl
 export DETAILED_ROUTE_END_ITERATION = 12
 
 # REPORTS
-export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/corners.tcl
+# corners.tcl runs after the final report, from a hook that the make include names
+# (tools/README.rst).
