@@ -48,6 +48,9 @@ Notice tests).
 ``tn_tb_cycle_tests`` holds the same-cycle tests (section Same-cycle tests),
 with a monitor of the core, transaction and L2 ports.
 
+``tn_tb_race_tests`` holds the race tests (section Race tests). It reads the
+port monitor of ``tn_tb_cycle_tests``.
+
 ``tn_tb_cover_tests`` holds the tests written for design cover properties that
 no other test reached (section Design cover tests).
 
@@ -2035,6 +2038,98 @@ load waits in the load tracking table, a marked victim whose entry is
 allocated in the cycle of its thread's pulse, or installs into one set back to
 back, which the set interlock keeps apart. The drain tests use plain stores
 only.
+
+Race tests
+~~~~~~~~~~
+
+The race tests in ``tn_tb_race_tests`` (seeds from 3701) aim at decisions that
+the design may move one cycle earlier onto registers: a transactional drain
+that needs a writeback entry for its WriteClean, the retire of a
+transactional load against the eviction of its line, and the count of
+``EV_SNP_SPEC_SAFE`` against a retire or squash in the snoop's check cycle.
+They place events as the same-cycle tests do, with the L2 model holding
+writes, snoops or second beats until a chosen cycle, and they sweep the
+distance between the two events. Each sweep fails when a distance it aims at
+was never reached, or, where the meeting cycle is not seen at the ports, when
+only one order of the two events was seen.
+
+The eviction and the snoop's check are taken from calibration rounds as in
+the same-cycle tests (four cycles after the last fill beat and three cycles
+after ``snp_i`` on this tree). Expected values come from the interface
+specification and the reference model, which checks every load value and
+every line that reaches the L2 in all of these tests.
+
+===========================  ============================================================  ==========
+test                         covers                                                        status
+===========================  ============================================================  ==========
+``race_wc_same_line``        thread a commits a transactional store to a line in M, so     passes
+                             the line is M again while its WriteClean is held at the L2.
+                             Thread b (either thread) then stores to it in a new
+                             transaction, and the held write is acknowledged -3 to +8
+                             cycles from b's store. Exactly two WriteCleans of the line,
+                             the second after the first one's acknowledgement, no
+                             WriteBack, both transactions commit, and a parked load of
+                             the other thread is noticed by b's drain
+``race_wc_cross``            both threads store to one line in M in their transactions,    passes
+                             the second store -4 to +4 cycles from the first, with the L2
+                             answering in 3 or 15 cycles. Exactly one thread aborts
+                             (conflict) and the other commits, with one or two
+                             WriteCleans of the line. Each thread must lose in some round
+``race_wc_full``             eight or seven WriteCleans held at the L2, and three          passes
+                             transactional stores to lines in M whose drains need
+                             entries. The held writes are acknowledged -3 to +8 cycles
+                             from the first store. No more WriteCleans leave before the
+                             first acknowledgement than entries were free, each line
+                             sends one, the transaction commits, and a parked load of the
+                             other thread is noticed
+``race_wc_evict``            seven WriteCleans held, a transactional store to a line in    passes
+                             M, and a fill whose dirty victim needs a WriteBack, with the
+                             last beat -4 to +8 cycles from the store. Exactly one of the
+                             two leaves before the release, the fill does not land
+                             without an entry, and both winners are seen in the sweep
+``race_retire_evict_port``   ``cyc_retire_evict`` on retire port 0 and on port 1 (another  passes
+                             load retires on port 0 in the same cycle), both threads, -3
+                             to +3 cycles from the eviction. At or after the eviction: a
+                             victim notice and one ABORT (conflict) in the cycle after the
+                             retire, with ``ERR_TXN_NOTICED``. Before it: no abort or
+                             notice, and a later peer write aborts (conflict or signature
+                             hit)
+``race_retire_evict_snoop``  the same, with a peer's SnpInvalid of the line whose check     passes
+                             falls in the retire's cycle. Exactly one ABORT, with cause
+                             conflict or signature hit. When the line left with a victim
+                             notice, the retire was of a noticed load (conflict in the
+                             cycle after it, ``ERR_TXN_NOTICED``). The snoop is answered
+                             with neither shared nor data
+``race_spec_safe``           a parked load of a line in E during a transaction, retired    passes
+                             as transactional or plain, or squashed, -3 to +3 cycles from
+                             the check of a SnpShared or SnpInvalid, both threads.
+                             ``EV_SNP_SPEC_SAFE``, read over APB, moves by 1 when the
+                             retire or squash comes after the check and by 0 otherwise.
+                             A transactional retire at or before the check makes a
+                             SnpInvalid abort (conflict) in the cycle after the check,
+                             and one after it aborts in the cycle after the retire.
+                             Nothing else aborts, and a SnpShared is answered shared
+===========================  ============================================================  ==========
+
+The boundary checks of ``race_spec_safe`` and ``race_retire_evict_port`` were
+seen to fail at distance 0 when the expected order there was inverted in a
+local edit of the test, which was not kept. The other tests were not tried
+this way.
+
+The following are left open:
+
+* A WriteBack of the same line cannot be in the buffer while a transactional
+  drain finds that line in M, because the line leaves the cache with its
+  WriteBack. Only a held WriteClean of the same line is covered.
+* In ``race_wc_same_line`` the first WriteClean cannot be acknowledged earlier
+  than three cycles before the second store, because of its own L2 latency.
+  The drain's check is not seen at the ports, so the sweep covers the span
+  around it rather than one known cycle.
+* In ``race_retire_evict_snoop`` the set interlock orders the snoop's check and
+  the eviction, and the ports do not show which came first, so the abort cause
+  is accepted as conflict or signature hit.
+* ``race_spec_safe`` does not cover a prefetched (P) line, and ``race_wc_full``
+  drains the stores of one thread only.
 
 Load tracking tests
 ~~~~~~~~~~~~~~~~~~~

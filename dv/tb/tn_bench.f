@@ -30,5 +30,6 @@ dv/tb/tn_tb_judge_tests.sv
 dv/tb/tn_tb_notice_tests.sv
 dv/tb/tn_tb_cycle_tests.sv
 dv/tb/tn_tb_waiting_tests.sv
+dv/tb/tn_tb_race_tests.sv
 dv/tb/tn_rsx_monitor.sv
 dv/tb/tn_tb_top.sv
