@@ -789,13 +789,31 @@ transaction and the abort pulse invalidates the line.
 
 For ``EV_SNP_SPEC_SAFE``, tn_conflict also needs to know whether an unretired
 load holds the line of a snoop of either kind. tn_l1d forms ``snp_line`` (set
-and hit way of a present line) from ``snp_check_o``, and tn_lsu answers on
-``snp_held_o`` in the same cycle. The match is the one the notices use: an
-executed entry of the load tracking table that has not been noticed, or a load
-in C1 to C3 that reads the line and is not squashed. Entries that retire or are
+and hit way of a present line) from ``snp_check_o``, and tn_lsu matches it in
+the cycle of the check. The match is the one the notices use: an executed
+entry of the load tracking table that has not been noticed, or a load in C1 to
+C3 that reads the line and is not squashed. Entries that retire or are
 squashed in this cycle are left out, because a retire is ordered before the
-check, as it is for R. For a SnpInvalid, every load that ``snp_held_o`` counts
-is also noticed, and tn_lsu asserts this (``HeldLineNoticed_A``).
+check, as it is for R. For a SnpInvalid, every load that the match counts is
+also noticed, and tn_lsu asserts this on the value of the check cycle
+(``HeldLineNoticed_A``).
+
+tn_lsu registers the match and drives ``snp_held_o`` from that flop in the
+cycle after the check. This keeps tn_tag's ``sib_win_o`` and the snoop line
+off the chain into tn_conflict. tn_conflict registers the other terms of the
+count for the check:
+
+* a transaction of either thread is active
+* the line is present with R0, R1 and W clear
+* no thread has a mark hit
+* the line has P
+
+In the next cycle it forms the ``EV_SNP_SPEC_SAFE`` bit of ``ev_o`` from
+those flops and ``snp_held_i``, without passing it through ``ev_q``. The count
+therefore leaves tn_conflict in the cycle after the check, as the other events
+of the check do. This bit is the only part of tn_conflict's ``ev_o`` that does not
+leave a flop of the unit, and its path runs from tn_lsu's flop through one
+AND-OR gate to the sum in the top.
 
 A snoop that finds its line absent is answered with the data of the line's
 writeback entry, if there is one, whatever this L1's listing at the L2. That

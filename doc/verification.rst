@@ -2982,7 +2982,7 @@ The four below stay unhit.
 ===========================  ===================================  ============================================
 property                     where                                reason
 ===========================  ===================================  ============================================
-``CoverStaleCapacity``       ``tn_conflict.sv:432``               cannot happen with this tag unit. M1 asks
+``CoverStaleCapacity``       ``tn_conflict.sv:464``               cannot happen with this tag unit. M1 asks
                                                                   for a capacity abort only while all eight
                                                                   ways of the set are W in the commit and
                                                                   abort view, and that view clears W in the
@@ -3145,6 +3145,9 @@ The properties are:
 * tn_conflict: a snoop that finds a present line with R and W clear raises no
   abort, neither on ``snp_abort_o`` nor in the verdict (``SpecOnlyNoAbort``).
   ``rs_idle_o`` is IDLE with the pending pulse applied (``idle_seen_copy``).
+  One cycle after a check, the ``EV_SNP_SPEC_SAFE`` bit of ``ev_o`` equals
+  the count of that check, with ``snp_held_i`` of the later cycle as the held
+  term (``spec_safe_of_check``).
 * tn_txn: ``commit_q`` and ``abort_q`` are never high together
   (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
   abort decided in the cycle of a commit wins (``CommitBeatsAbort``).

@@ -10,6 +10,8 @@ module tn_conflict_props
     input logic                          rst_ni,
     input txn_state_t   [NumThreads-1:0] txn_i,
     input s_snp_check_t                  snp_check_i,
+    input logic                          snp_held_i,
+    input ev_vec_t                       ev_o,
     input snp_verdict_t                  snp_verdict_o,
     input abort_req_t   [NumThreads-1:0] snp_abort_o,
     input thread_mask_t                  sig_s_hit,
@@ -31,6 +33,7 @@ module tn_conflict_props
   thread_mask_t mark_named;
   thread_mask_t pulsing;
   thread_mask_t idle_seen;  // IDLE with the pending pulse applied
+  logic         counted;    // EV_SNP_SPEC_SAFE as formed in the check cycle, less the held term
 
   assign spec_only = snp_check_i.present && snp_check_i.state.r == '0 && !snp_check_i.state.w;
 
@@ -51,6 +54,10 @@ module tn_conflict_props
     end
   end
 
+  assign counted = snp_check_i.valid && (txn_i[0].active || txn_i[1].active) && spec_only
+                   && !(mark_named[0] && tracking[0] && txn_i[0].active)
+                   && !(mark_named[1] && tracking[1] && txn_i[1].active);
+
   // SIMULATION
   `TN_ASSERT_NEVER(SpecOnlyNoAbort, spec_only && (raises & ~{snp_abort_o[1].mark,
                                                                snp_abort_o[0].mark}) != '0)
@@ -65,6 +72,11 @@ module tn_conflict_props
                                                                                   : CAUSE_CONFLICT))
   end
 
+  // The count of a check leaves one cycle later, with tn_lsu's answer for that check
+  `TN_ASSERT(SpecSafeOfCheck, $past(rst_ni) |-> ev_o[EV_SNP_SPEC_SAFE]
+                              == EvCntW'($past(counted) && ($past(snp_check_i.state.p)
+                                                             || snp_held_i)))
+
   // PROOF
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -75,6 +87,15 @@ module tn_conflict_props
   thread_mask_t cleared_q = '0;
 
   always @(posedge clk_i) cleared_q <= rst_ni ? cleared_q | clear_q : '0;
+
+  // The terms of the last check, for EV_SNP_SPEC_SAFE
+  logic counted_q = 1'b0;
+  logic prefetched_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    counted_q    <= rst_ni && counted;
+    prefetched_q <= rst_ni && counted && snp_check_i.state.p;
+  end
 
   always @(*) begin
     if (init_q) assume (!rst_ni);
@@ -116,6 +137,15 @@ module tn_conflict_props
     end
   end
 
+  // A check is counted in the next cycle, as the check's own formula with the held line
+  // that tn_lsu answers then
+  always @(*) begin
+    if (rst_ni) begin
+      spec_safe_of_check : assert (ev_o[EV_SNP_SPEC_SAFE]
+                                   == EvCntW'(prefetched_q || (counted_q && snp_held_i)));
+    end
+  end
+
   // The clear in flight and the copies of the state that leave the unit
   always @(*) begin
     if (rst_ni) begin
@@ -148,6 +178,7 @@ module tn_conflict_props
       clear_sent_both : cover (clear_q == '1);
       track_after_clear : cover (cleared_q[0] && rs_state_q[0] == RS_TRACK);
       idle_after_clear : cover (cleared_q[1] && rs_state_q[1] == RS_IDLE);
+      spec_safe_held : cover (ev_o[EV_SNP_SPEC_SAFE] != '0 && !prefetched_q);
       idle_in_pulse : cover (rs_state_q[0] == RS_TRACK && pulsing[0] && rs_idle_o[0]);
       wait_in_pulse : cover (rs_state_q[1] == RS_TRACK && pulsing[1] && !rs_idle_o[1]);
     end

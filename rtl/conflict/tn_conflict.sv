@@ -16,7 +16,7 @@ module tn_conflict
     /* verilator lint_off UNUSEDSIGNAL */
     input  s_snp_check_t snp_check_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         snp_held_i,     // an executed, unretired load has read the line
+    input  logic         snp_held_i,     // an unretired load read the line of the last check
     output snp_verdict_t snp_verdict_o,
 
     // M PIPE
@@ -363,19 +363,16 @@ module tn_conflict
   // count one per signature.
   thread_mask_t sig_hit_s;
   thread_mask_t sig_hit_m;
-  logic         spec_safe;
   ev_vec_t      ev_d;
   ev_vec_t      ev_q;
 
   assign sig_hit_s = check & absent_sig_hit;
   assign sig_hit_m = sig_m_valid_q ? sig_m_hit_o : '0;
-  assign spec_safe = (|check) & line_clean & (snp_check_i.state.p | snp_held_i) & (mark_hit == '0);
 
   always_comb begin
     ev_d                    = '0;
     ev_d[EV_SIG_INSERT]     = EvCntW'($countones(sig_insert & ~sig_clear));
     ev_d[EV_SIG_HIT]        = EvCntW'($countones(sig_hit_s)) + EvCntW'($countones(sig_hit_m));
-    ev_d[EV_SNP_SPEC_SAFE]  = EvCntW'(spec_safe);
     ev_d[EV_STALE_CONFLICT] = EvCntW'($countones(cap_stale));
     ev_d[EV_RSX_OLD_MARK]   = EvCntW'(snp_old_marks != '0);
     ev_d[EV_RSX_SIG_TRACK]  = EvCntW'($countones(sig_insert & track));
@@ -389,7 +386,33 @@ module tn_conflict
     end
   end
 
-  assign ev_o = ev_q;
+  // Speculatively held lines
+  // tn_lsu answers snp_held_i from a flop in the cycle after the check, so the other terms are
+  // registered here and the count is formed behind the flops. It leaves in the same cycle as
+  // the events registered in ev_q.
+  logic spec_clean;       // checked in a transaction, clean, no mark hit
+  logic spec_clean_q;
+  logic spec_prefetch_q;  // spec_clean of a line with P
+  logic spec_safe;
+
+  assign spec_clean = (|check) & line_clean & (mark_hit == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_clean_q    <= 1'b0;
+      spec_prefetch_q <= 1'b0;
+    end else begin
+      spec_clean_q    <= spec_clean;
+      spec_prefetch_q <= spec_clean & snp_check_i.state.p;
+    end
+  end
+
+  assign spec_safe = spec_prefetch_q | (spec_clean_q & snp_held_i);
+
+  always_comb begin
+    ev_o                   = ev_q;
+    ev_o[EV_SNP_SPEC_SAFE] = EvCntW'(spec_safe);
+  end
 
   // ASSERTIONS
   `TN_ASSERT_KNOWN(CheckValidKnown, snp_check_i.valid)
@@ -404,7 +427,7 @@ module tn_conflict
                                    && mark_hit == '0)
   `TN_ASSERT_NEVER(SharedOnInvalidate, snp_verdict_o.answer_shared && snp_check_i.op == SNP_INVALID)
   `TN_ASSERT_NEVER(PrefetchOnlyConflicts, (snp_aborts & ~mark_abort) != '0 && line_clean)
-  `TN_ASSERT(HeldOnHit, snp_held_i |-> snp_check_i.valid && snp_check_i.present)
+  `TN_ASSERT(HeldOnHit, snp_held_i |-> $past(snp_check_i.valid && snp_check_i.present))
   `TN_ASSERT_NEVER(WriteSetVictim, evict_i.valid && evict_i.state.w
                                    && txn_i[evict_i.state.owner].active)
   `TN_ASSERT_NEVER(WriteLineInOtherReadSet,
@@ -435,9 +458,9 @@ module tn_conflict
 
   `TN_COVER(CoverSnoopSigAbort, snp_aborts != '0 && snp_cause[0] == CAUSE_SIGNATURE)
   `TN_COVER(CoverSharedBySig, snp_answer_shared && !snp_check_i.present)
-  `TN_COVER(CoverSpecSafe, ev_d[EV_SNP_SPEC_SAFE] != '0)
-  `TN_COVER(CoverSpecSafeHeld, spec_safe && !snp_check_i.state.p)
-  `TN_COVER(CoverSpecSafeSharedHeld, spec_safe && snp_shared && snp_held_i)
+  `TN_COVER(CoverSpecSafe, spec_safe)
+  `TN_COVER(CoverSpecSafeHeld, spec_safe && !spec_prefetch_q)
+  `TN_COVER(CoverSpecSafeSharedHeld, spec_safe && $past(snp_shared) && snp_held_i)
   `TN_COVER(CoverStaleCapacity, cap_stale != '0)
   `TN_COVER(CoverInsertAtLookup, sig_insert != '0 && snp_check_i.valid && !snp_check_i.present)
   `TN_COVER(CoverBothHits, sig_hit_s != '0 && sig_hit_m != '0)

@@ -276,7 +276,23 @@ module tn_lsu
       .err_o           (ltt_err)
   );
 
-  assign snp_held_o = ltt_held || |pipe_held;
+  // Held line of a snoop
+  // The answer leaves from a flop, in the cycle after the check, to keep tn_tag's sibling
+  // windows and snoop line off the path into tn_conflict. The assertions read the check cycle.
+  logic snp_held;
+  logic snp_held_q;
+
+  assign snp_held = ltt_held || |pipe_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_held_q <= 1'b0;
+    end else begin
+      snp_held_q <= snp_held;
+    end
+  end
+
+  assign snp_held_o = snp_held_q;
 
   // STORE MERGE BUFFER
   logic     st_no_txn;
@@ -507,7 +523,7 @@ module tn_lsu
   `TN_ASSERT(LttReportIsBad_A, ltt_err.valid == (ltt_bad != '0))
   `TN_ASSERT(ErrCountedWithReport_A, err_o.rep.valid == (err_o.num != '0))
   `TN_ASSERT_KNOWN(NoticeKnown_A, ntc_valid_o)
-  `TN_ASSERT(HeldLineNoticed_A, snp_held_o && s_loss_i.valid |=> ntc_valid_o)
+  `TN_ASSERT(HeldLineNoticed_A, snp_held && s_loss_i.valid |=> ntc_valid_o)
   `TN_ASSERT(ScrubHeld_A, scrub_req_o.valid && !scrub_ready_i |=> scrub_req_o.valid)
   `TN_ASSERT(DrainHeld_A,
              drain_req_o.valid && !drain_ready_i && !txn_abort[drain_req_o.thread] |=>

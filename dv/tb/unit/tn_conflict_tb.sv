@@ -132,6 +132,7 @@ module tn_conflict_tb;
   thread_mask_t model_clear;
   bit           sig_bits        [NumThreads][SigBanks][BankBits];
   line_addr_t   s_line_q;
+  bit           line_held;  // tn_lsu's answer for this check, on snp_held_i in the next cycle
 
   // Expected registered events of the last cycle
   int unsigned  want_old_mark;
@@ -215,7 +216,8 @@ module tn_conflict_tb;
 
     // Snoop in S1, hashed in S0 of the cycle before
     snp_check = '0;
-    snp_held  = 1'b0;
+    snp_held  = line_held;
+    line_held = 1'b0;
     if ($urandom_range(99) < 60) begin
       state       = '0;
       state.p     = 1'($urandom_range(1));
@@ -239,7 +241,7 @@ module tn_conflict_tb;
       snp_check.state       = snp_check.present ? state : '0;
       snp_check.marks       = thread_mask_t'($urandom_range(3));
       snp_check.entry_marks = $urandom_range(99) < 30 ? thread_mask_t'($urandom_range(3)) : '0;
-      snp_held = snp_check.present && $urandom_range(99) < 20;
+      line_held = snp_check.present && $urandom_range(99) < 20;
     end
     sig_s_req.valid = 1'b1;
     sig_s_req.line  = pick_line();
@@ -325,7 +327,7 @@ module tn_conflict_tb;
     end
     if (snp_check.valid && (active_q[0] || active_q[1]) && snp_check.present
         && snp_check.state.r == '0 && !snp_check.state.w
-        && (snp_check.state.p || snp_held) && !any_mark_hit) begin
+        && (snp_check.state.p || line_held) && !any_mark_hit) begin
       spec_safe = 1'b1;
     end
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -473,6 +475,7 @@ module tn_conflict_tb;
     cfg.rs_ext  = 1'b1;
     snp_check   = '0;
     snp_held    = 1'b0;
+    line_held   = 1'b0;
     sig_s_req   = '0;
     evict       = '0;
     evict_upgrade = 1'b0;
