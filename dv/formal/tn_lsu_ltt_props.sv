@@ -1,5 +1,6 @@
-// Replay bound of loads waiting in the load tracking table, order of waiting uncached loads and
-// notices of squashed loads, bound into every tn_lsu_ltt.
+// Replay bound of loads waiting in the load tracking table, order of waiting uncached loads,
+// notices of squashed loads and the retire against a full compare of the M loss, bound into
+// every tn_lsu_ltt.
 `include "tn_assert.svh"
 
 module tn_lsu_ltt_props
@@ -23,6 +24,13 @@ module tn_lsu_ltt_props
     input slot_ev_t                                 slot_ready_i,
     input slot_ev_t                                 slot_done_o,
     input slot_ev_t                                 slot_acked_i,
+    input loss_t                                    m_loss_i,
+    input loss_t                                    m_loss_next_i,
+    input thread_mask_t                             txn_active_i,
+    input line_thr_t   [ NumRetire-1:0]             ret_rset_o,
+    input logic        [ NumRetire-1:0]             noticed_retire_o,
+    input ltt_entry_t  [   LqDepth-1:0]             entry_q,
+    input logic        [   LqDepth-1:0]             m_lost,
     input logic        [   LqDepth-1:0]             ntc_mask_o
 );
 
@@ -387,6 +395,61 @@ module tn_lsu_ltt_props
                                      LWR_KEEP, LWR_FREE});
 `endif
       end
+    end
+  end
+
+  // M LOSS ANNOUNCED
+  // tn_tag names the line of each M loss on m_loss_next_i in the cycle before, so a valid
+  // m_loss_i is assumed to carry exactly what was announced then (LossAnnounced in tn_tag)
+  loss_t m_loss_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_loss_next_q <= '0;
+    end else begin
+      m_loss_next_q <= m_loss_next_i;
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q && m_loss_i.valid) begin
+      assume (m_loss_next_q == m_loss_i);
+    end
+  end
+
+  // FULL COMPARE
+  // The table takes the line of an M loss from the cycle before and only its valid from
+  // m_loss_i, and must give the losses and retire outcomes of a compare with every entry
+  logic [  LqDepth-1:0] full_lost;
+  logic [NumRetire-1:0] full_rset;
+  logic [NumRetire-1:0] full_noticed;
+  logic [NumRetire-1:0] rset_valid;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      full_lost[i] = entry_q[i].state == LTT_EXEC && entry_q[i].line_valid && m_loss_i.valid
+                     && m_loss_i.threads[entry_q[i].thread]
+                     && m_loss_i.set == entry_q[i].addr[OffW+SetW-1:OffW]
+                     && m_loss_i.way == entry_q[i].way;
+    end
+    for (int k = 0; k < NumRetire; k++) begin
+      ltt_entry_t entry;
+      logic       in_txn;
+      entry           = entry_q[ret_lq_id_i[k]];
+      in_txn          = entry.exec_txn && txn_active_i[entry.thread];
+      full_rset[k]    = ret_valid_i[k] && in_txn && entry.state == LTT_EXEC && entry.line_valid
+                        && !full_lost[ret_lq_id_i[k]];
+      full_noticed[k] = ret_valid_i[k] && in_txn
+                        && (entry.state == LTT_NOTICED || full_lost[ret_lq_id_i[k]]);
+      rset_valid[k]   = ret_rset_o[k].valid;
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && !init_q) begin
+      loss_compared_ahead : assert (m_lost == full_lost);
+      retire_rset_full : assert (rset_valid == full_rset);
+      retire_noticed_full : assert (noticed_retire_o == full_noticed);
     end
   end
 

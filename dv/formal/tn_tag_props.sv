@@ -44,7 +44,9 @@ module tn_tag_props
     input logic                            rep_mark,       // S0's mark and hold are the repair's
     input logic                            m0_hold,
     input set_t                            m0_mark_set,
-    input s_snp_req_t                      snp_req_i
+    input s_snp_req_t                      snp_req_i,
+    input loss_t                           m_loss_o,
+    input loss_t                           m_loss_next_o
 `endif
 );
 
@@ -254,6 +256,22 @@ module tn_tag_props
 
   always @(*) begin
     sibling_window : assert (window_ok);
+  end
+
+  // M LOSS ANNOUNCED
+  // tn_lsu compares the line of an M loss with its loads in the cycle before
+  loss_t m_loss_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_loss_next_q <= '0;
+    end else begin
+      m_loss_next_q <= m_loss_next_o;
+    end
+  end
+
+  always @(*) begin
+    loss_announced : assert (!m_loss_o.valid || m_loss_o == m_loss_next_q);
   end
 `endif
 `endif
@@ -476,6 +494,8 @@ bind tn_tag tn_tag_props u_props (
     .rep_mark,
     .m0_hold,
     .m0_mark_set,
-    .snp_req_i
+    .snp_req_i,
+    .m_loss_o,
+    .m_loss_next_o
 `endif
 );

@@ -46,6 +46,7 @@ module tn_lsu
     input  logic                             scrub_ready_i,
     input  loss_t                            s_loss_i,
     input  loss_t                            m_loss_i,
+    input  loss_t                            m_loss_next_i,  // the line of m_loss_i in the next cycle
     input  loss_t                            p_loss_i,
     input  loss_t           [SibWinDepth-1:0] sib_win_i,   // open sibling drain windows
     input  logic            [SibWinDepth-1:0] sib_win_txn_i,  // of transactional drains
@@ -262,6 +263,7 @@ module tn_lsu
       .inst_done_i     (inst_done_i),
       .s_loss_i        (s_loss_i),
       .m_loss_i        (m_loss_i),
+      .m_loss_next_i   (m_loss_next_i),
       .p_loss_i        (p_loss_i),
       .sib_win_i       (sib_win_i),
       .txn_write_i     (txn_write),

@@ -44,7 +44,10 @@ module tn_lsu_ltt
 
     // NOTICES
     input  loss_t                       s_loss_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the valid is read, the line came a cycle ahead
     input  loss_t                       m_loss_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  loss_t                       m_loss_next_i,  // the line of m_loss_i in the next cycle
     input  loss_t                       p_loss_i,
     input  loss_t     [SibWinDepth-1:0] sib_win_i,
     input  drain_wr_t                   txn_write_i,
@@ -412,36 +415,54 @@ module tn_lsu_ltt
   // An eviction in the cycle of the retire was ordered first, at the victim choice in M1, so
   // the load retires as a noticed one and its line stays out of the read set. The S pipe needs
   // no such case, because its loss comes with the snoop or drain check, which sees a retire of
-  // the same cycle first. Each outcome is formed per entry, so the LQ id of a retire only
-  // selects one bit and meets no compare behind the select.
-  logic [  LqDepth-1:0] exec_line;  // executed, with its line still held
-  logic [  LqDepth-1:0] m_lost;     // and the eviction of this cycle takes that line
-  logic [  LqDepth-1:0] in_txn;     // read in a transaction that is still active
-  logic [  LqDepth-1:0] rset_now;   // a retire now sets R
-  logic [  LqDepth-1:0] ntc_now;    // a retire now is a noticed transactional one
+  // the same cycle first.
+  // Each entry compares the line of the next cycle's M loss with its own line as the next cycle
+  // will have it, and registers the result. The LQ id of a retire then selects per-thread bits
+  // that all come from flops, and m_loss_i.valid, txn_active_i and ret_valid_i are applied
+  // behind the select, because they arrive late.
+  logic         [LqDepth-1:0] m_match_d, m_match_q;  // the entry's line is the M loss's
+  logic         [LqDepth-1:0] exec_line;    // executed, with its line still held
+  logic         [LqDepth-1:0] m_exposed;    // and the M loss of this cycle names that line
+  logic         [LqDepth-1:0] m_lost;       // and the loss is valid
+  thread_mask_t [LqDepth-1:0] txn_line;     // exec_line, read in the thread's transaction
+  thread_mask_t [LqDepth-1:0] txn_exposed;  // m_exposed, read in the thread's transaction
+  thread_mask_t [LqDepth-1:0] txn_noticed;  // noticed, read in the thread's transaction
   logic [NumRetire-1:0] ret_free;
   logic [NumRetire-1:0] ret_lost;
   logic [NumRetire-1:0] ret_noticed;
 
   always_comb begin
     for (int i = 0; i < LqDepth; i++) begin
+      m_match_d[i] = loss_hit(m_loss_next_i, entry_d[i].addr[OffW+SetW-1:OffW], entry_d[i].way,
+                              entry_d[i].thread);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
       exec_line[i] = entry_q[i].state == LTT_EXEC && entry_q[i].line_valid;
-      m_lost[i]    = exec_line[i]
-                     && loss_hit(m_loss_i, entry_set[i], entry_q[i].way, entry_q[i].thread);
-      in_txn[i]    = entry_q[i].exec_txn && txn_active_i[entry_q[i].thread];
-      rset_now[i]  = exec_line[i] && !m_lost[i] && in_txn[i];
-      ntc_now[i]   = (entry_q[i].state == LTT_NOTICED || m_lost[i]) && in_txn[i];
+      m_exposed[i] = exec_line[i] && m_match_q[i];
+      m_lost[i]    = m_exposed[i] && m_loss_i.valid;
+      for (int t = 0; t < NumThreads; t++) begin
+        logic own;
+        own               = entry_q[i].exec_txn && entry_q[i].thread == thread_t'(t);
+        txn_line[i][t]    = own && exec_line[i];
+        txn_exposed[i][t] = own && m_exposed[i];
+        txn_noticed[i][t] = own && entry_q[i].state == LTT_NOTICED;
+      end
     end
   end
 
   always_comb begin
     for (int k = 0; k < NumRetire; k++) begin
       logic [LqIdW-1:0] idx;
+      thread_mask_t     cut;
       idx                  = ret_lq_id_i[k];
+      cut                  = m_loss_i.valid ? txn_exposed[idx] : '0;
       ret_free[k]          = ret_valid_i[k] && entry_q[idx].state == LTT_FREE;
-      ret_lost[k]          = ret_valid_i[k] && m_lost[idx];
-      ret_noticed[k]       = ret_valid_i[k] && ntc_now[idx];
-      ret_rset_o[k].valid  = ret_valid_i[k] && rset_now[idx];
+      ret_lost[k]          = ret_valid_i[k] && m_loss_i.valid && m_exposed[idx];
+      ret_noticed[k]       = ret_valid_i[k] && |(txn_active_i & (txn_noticed[idx] | cut));
+      ret_rset_o[k].valid  = ret_valid_i[k] && |(txn_active_i & txn_line[idx] & ~cut);
       ret_rset_o[k].set    = entry_set[idx];
       ret_rset_o[k].way    = entry_q[idx].way;
       ret_rset_o[k].thread = entry_q[idx].thread;
@@ -726,6 +747,7 @@ module tn_lsu_ltt
       flight_q       <= '0;
       flight_id_q    <= '0;
       flight_stale_q <= '0;
+      m_match_q      <= '0;
       ntc_valid_q <= 1'b0;
       ntc_mask_q  <= '0;
     end else begin
@@ -741,6 +763,7 @@ module tn_lsu_ltt
       flight_q       <= flight_d;
       flight_id_q    <= flight_id_d;
       flight_stale_q <= flight_stale_d;
+      m_match_q      <= m_match_d;
       ntc_valid_q <= ntc_valid_d;
       ntc_mask_q  <= ntc_mask_d;
     end
@@ -774,6 +797,34 @@ module tn_lsu_ltt
   end
 
 `ifndef TN_ASSERT_OFF
+  // FULL COMPARE
+  // The registered match gives the same losses and retires as m_loss_i compared in full
+  logic [LqDepth-1:0] m_lost_full;
+  logic [LqDepth-1:0] in_txn;
+
+  always_comb begin
+    for (int i = 0; i < LqDepth; i++) begin
+      m_lost_full[i] = exec_line[i]
+                       && loss_hit(m_loss_i, entry_set[i], entry_q[i].way, entry_q[i].thread);
+      in_txn[i]      = entry_q[i].exec_txn && txn_active_i[entry_q[i].thread];
+    end
+  end
+
+  `TN_ASSERT_NEVER(LossComparedAhead_A, m_lost != m_lost_full)
+  for (genvar k = 0; k < NumRetire; k++) begin : g_full_compare_checks
+    logic [LqIdW-1:0] idx;
+
+    assign idx = ret_lq_id_i[k];
+
+    `TN_ASSERT_NEVER(RetireLostFull_A, ret_lost[k] != (ret_valid_i[k] && m_lost_full[idx]))
+    `TN_ASSERT_NEVER(RetireNoticedFull_A,
+                     ret_noticed[k] != (ret_valid_i[k] && in_txn[idx]
+                                        && (entry_q[idx].state == LTT_NOTICED || m_lost_full[idx])))
+    `TN_ASSERT_NEVER(RetireRsetFull_A,
+                     ret_rset_o[k].valid != (ret_valid_i[k] && in_txn[idx] && exec_line[idx]
+                                             && !m_lost_full[idx]))
+  end
+
   // Every executed entry on a line in an open sibling drain window of its thread is noticed in
   // the next cycle, unless it retires or is squashed first
   for (genvar i = 0; i < LqDepth; i++) begin : g_entry_checks

@@ -16,6 +16,7 @@ module tn_tag
     input  line_thr_t       [ NumRetire-1:0] ret_rset_i,
     output loss_t                            s_loss_o,
     output loss_t                            m_loss_o,
+    output loss_t                            m_loss_next_o,  // the line of m_loss_o in the next cycle
     output loss_t                            p_loss_o,
     output loss_t           [SibWinDepth-1:0] sib_win_o,
     output logic            [SibWinDepth-1:0] sib_win_txn_o,
@@ -618,6 +619,7 @@ module tn_tag
       .plru_rd_set_o    (plru_rd_set),
       .plru_bits_i      (plru_bits),
       .m_loss_o         (m_loss_o),
+      .m_loss_next_o    (m_loss_next_o),
       .rep_head_i       (rep_head),
       .rep_head_idx_i   (rep_head_idx),
       .rep_pop_o        (rep_pop),

@@ -42,6 +42,7 @@ module tn_tag_mevict
     input  logic        [       PlruW-1:0]              plru_bits_i,
     output line_ref_t                                   inval_wr_o,
     output loss_t                                       m_loss_o,
+    output loss_t                                       m_loss_next_o,   // m_loss_o of the next cycle
     output line_ref_t                                   rep_push_o,
 
     // WRITEBACK BUFFER
@@ -333,6 +334,16 @@ module tn_tag_mevict
     end
   end
 
+  // The loads compare the line of the next cycle's loss with their entries a cycle ahead. Its
+  // valid is any eviction or lost tag that enters M2, a superset of the loss that waits on no
+  // answer from the writeback or fill buffer.
+  assign m_loss_next_o = '{
+          valid: m2_o.valid && ((m2_o.install && m2_o.evict) || m2_o.lost),
+          set: op_set(m2_o),
+          way: m2_o.way,
+          threads: '1
+      };
+
   // ===========================================================================
   // M2: EVICTION POINT
   // ===========================================================================
@@ -464,6 +475,7 @@ module tn_tag_mevict
   `TN_ASSERT_NEVER(LossIsStateWrite, m_loss_o.valid != inval_wr_o.valid)
   `TN_ASSERT_NEVER(LossLine, m_loss_o.valid
                    && (m_loss_o.set != inval_wr_o.set || m_loss_o.way != inval_wr_o.way))
+  `TN_ASSERT(LossAnnounced, m_loss_o.valid |-> $past(m_loss_next_o) == m_loss_o)
   `TN_ASSERT_NEVER(EvictFromWriteSet, m2_o.valid && m2_o.install && m2_o.evict && st_ln_next_i.w)
   `TN_ASSERT_NEVER(PulseCopy, m2_pulse_q != m2_pulse)
   `TN_ASSERT(M2AskedInM1, m2_evict |-> $past(wb_m_query_o.valid)

@@ -74,6 +74,7 @@ module tn_tag_mpipe
     output set_t                      plru_rd_set_o,
     input  logic        [  PlruW-1:0] plru_bits_i,
     output loss_t                     m_loss_o,
+    output loss_t                     m_loss_next_o,  // the line of m_loss_o in the next cycle
 
     // TAG REPAIR
     input  line_ref_t                  rep_head_i,
@@ -536,6 +537,7 @@ module tn_tag_mpipe
       .plru_bits_i    (plru_bits_i),
       .inval_wr_o     (inval_wr_o),
       .m_loss_o       (m_loss_o),
+      .m_loss_next_o  (m_loss_next_o),
       .rep_push_o     (rep_push_o),
       .wb_m_query_o   (wb_m_query_o),
       .wb_m_hit_i     (wb_m_hit_i),

@@ -87,6 +87,7 @@ module tn_l1d
   line_thr_t       [ NumRetire-1:0]            ret_rset;
   loss_t                                       s_loss;
   loss_t                                       m_loss;
+  loss_t                                       m_loss_next;
   loss_t                                       p_loss;
   loss_t           [SibWinDepth-1:0]           sib_win;
   logic            [SibWinDepth-1:0]           sib_win_txn;
@@ -304,6 +305,7 @@ module tn_l1d
       .scrub_ready_i    (scrub_ready),
       .s_loss_i         (s_loss),
       .m_loss_i         (m_loss),
+      .m_loss_next_i    (m_loss_next),
       .p_loss_i         (p_loss),
       .sib_win_i        (sib_win),
       .sib_win_txn_i    (sib_win_txn),
@@ -351,6 +353,7 @@ module tn_l1d
       .ret_rset_i       (ret_rset),
       .s_loss_o         (s_loss),
       .m_loss_o         (m_loss),
+      .m_loss_next_o    (m_loss_next),
       .p_loss_o         (p_loss),
       .sib_win_o        (sib_win),
       .sib_win_txn_o    (sib_win_txn),
