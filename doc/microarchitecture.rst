@@ -815,7 +815,8 @@ M1            victim choice on the effective state and pseudo-LRU;
               for a probe; ``cap_req_o`` while the victim is a W line;
               ``wb_m_query_o`` with the victim's line, to tn_wb and tn_mshr;
               M2's go, formed from the next values of M2's check and
-              registered (Eviction point)
+              registered (Eviction point); ``m_loss_next_o`` with the line
+              of the next cycle's ``m_loss_o``
 M2            eviction point; the answers of the M1 query must show no entry
               for the victim, no fill buffer slot that still owes the victim's
               fill acknowledgement and, for a dirty victim, a free WriteBack
@@ -964,6 +965,14 @@ to 640 ps from the edge, against 1,235 to 1,280 ps before.
 added to the check must also be given its next value in M1. The answers of
 tn_wb wait on its acknowledgements and WDAT handshake, which come from
 tn_fabric, and end at a register of tn_tag or tn_mshr.
+
+M1 also names the line of the next cycle's ``m_loss_o`` on ``m_loss_next_o``,
+so that the load tracking table can compare it with its entries a cycle ahead
+(Transactions). The set and way are those of the op that enters M2. The valid
+is high for every op that enters M2 to evict a line or to drop a lost tag,
+which is a superset of the next cycle's loss. We leave the go out of it,
+because the go waits on the answers of tn_wb and tn_mshr and would put those
+units in front of tn_lsu's register.
 
 Install priority
 ~~~~~~~~~~~~~~~~
@@ -1182,13 +1191,36 @@ transactional load aborts the transaction with cause conflict, and the notice
 still names the load. A retire in the cycle of ``s_loss_o`` needs no such rule,
 because S1 sees it first.
 
+The table takes the line of an M loss a cycle early:
+
+==================  =======  ==========================================================
+port of tn_lsu      driver   content
+==================  =======  ==========================================================
+``m_loss_i``        tn_tag   the line that M2 evicts or drops in this cycle, of which
+                             the retire reads only the valid
+``m_loss_next_i``   tn_tag   the line of ``m_loss_i`` in the next cycle, valid for every
+                             op that enters M2 to evict or drop a line
+==================  =======  ==========================================================
+
+Each entry registers whether the line on ``m_loss_next_i`` matches its set, way
+and thread as the entry will hold them in the next cycle, with the C3 writes of
+the cycle applied, including a new load that takes the LQ id. In the next cycle
+the entry is lost to M2 when that bit, ``m_loss_i.valid`` and its executed
+state with the line held are all high. The executed state is read in that
+cycle, so a retire, squash or notice in between needs no forwarding. An
+executed entry that is not retiring is noticed on the same bit. The load pipes
+still compare ``m_loss_i`` in full in C1 to C3.
+
 The table forms the outcome of a retire for every entry before it knows which
-entry retires: whether the entry is executed with its line held, whether
-``m_loss_o`` names that line for its thread, and whether its transaction is
-still active. ``ret_rset`` and ``noticed_retire`` then only select one of these
-bits by ``ret_lq_id_i``, so the compare with ``m_loss_o`` lies in front of the
-select rather than behind it. This shortens the path from the retire port to
-the S1 check, and lengthens the one from ``m_loss_o`` by the select.
+entry retires. ``ret_lq_id_i`` selects, for each thread, whether the entry is
+executed in a transaction with its line held, whether it was noticed, and
+whether it matched the M loss, and all of these come from flops.
+``m_loss_i.valid``, the thread's ``txn_active_i`` and ``ret_valid_i`` are
+applied behind the select, so they meet only the last gates of ``ret_rset_o``
+and ``noticed_retire``. ``LossComparedAhead_A``, ``RetireLostFull_A``,
+``RetireNoticedFull_A`` and ``RetireRsetFull_A`` in tn_lsu_ltt compare the
+result with a full compare of ``m_loss_i`` against every entry in every cycle
+of simulation, and the table's proof proves the same.
 
 Suspended flag
 ~~~~~~~~~~~~~~
@@ -2003,6 +2035,8 @@ assertion              check
 ``GoDecidedAhead``     the registered go equals M2's own check
 ``LossIsStateWrite``   ``m_loss_o`` is valid exactly with M2's state write
 ``LossLine``           and then names its set and way
+``LossAnnounced``      a valid ``m_loss_o`` carries the line that ``m_loss_next_o``
+                       named in the cycle before
 ``TagTrackCopy``       tn_tag's copy equals ``rs_track_o`` (in tn_l1d)
 =====================  ============================================================
 
@@ -2013,7 +2047,9 @@ retire itself: ``m_loss_o`` into tn_lsu's ``ret_rset_o`` (655 ps), the S1 check
 to ``abort_o`` (830 ps), and tn_txn's ``txn_next_o`` back into tn_tag's copy.
 ``make synth`` still meets the clock, with 15 ps beyond the block's setup
 margin, and its worst path now runs from the pulse flops through M1's victim
-choice into the register of M2's go.
+choice into the register of M2's go. Since these runs, the retire takes only
+the valid of ``m_loss_o`` behind its select (Transactions). Neither ``make
+budgets`` nor ``make synth`` has been run on that change.
 
 Fabric
 ~~~~~~

@@ -3188,6 +3188,8 @@ The properties are:
   ``clean_o`` or dirty ``evict_o`` leaves while tn_wb has no free entry
   (``WritebackFullTake``). Neither the S1 nor the M1 writeback search names the
   line of that cycle's ``evict_o`` (``SQueryNoEvict``, ``MQueryNoEvict``).
+  A valid ``m_loss_o`` carries the line that ``m_loss_next_o`` named in the
+  cycle before (``loss_announced``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed
@@ -3226,6 +3228,13 @@ The properties are:
   never leave in one cycle. The take order is followed from the writes at the
   table's ports. A replay picked in the cycle in which a core load rewrites its
   entry is not judged, because it carries the load that was replaced.
+  In every task the losses of the executed entries, and the ``ret_rset_o``
+  valid and ``noticed_retire_o`` of each retire, equal those of a compare of
+  ``m_loss_i`` with every entry (``loss_compared_ahead``,
+  ``retire_rset_full``, ``retire_noticed_full``). ``m_loss_i`` is an input of
+  the proof, so it is assumed to carry, when valid, the line that
+  ``m_loss_next_i`` named in the cycle before, which the tn_tag proof proves
+  (``loss_announced``).
 * tn_lsu_pipe: a cached suspended load that finds, in C1 and while a
   transaction is active, a hit way with W or a live transactional store
   buffer entry (``txn_overlap``) is never answered HIT in C3
