@@ -680,7 +680,9 @@ Clean-before-write
    reserve, M2 gets it and the drain answers RETRY. M2's eviction then waits
    on nothing from the S1 tag compare, which keeps the S1 compare, the
    eviction and the retires behind it out of one cycle. tn_wb reports the
-   count of free entries and keeps no count of reserved ones. S2 and S3 read both rows, S5 writes the store and sets W,
+   count of free entries and keeps no count of reserved ones. S1 reads every
+   term of this check from a register (Writeback check in S1). S2 and S3 read
+   both rows, S5 writes the store and sets W,
    and S6 sends the old line on ``clean_o`` and releases the reservation. A
    drain that reserved an entry releases it in S6 whether or not ``clean_o``
    leaves, including a dropped one. A later drain of the line waits in S0 for
@@ -766,7 +768,8 @@ stage         work and ports
 ============  ===================================================================
 S0            arbitration; the set interlock against the M pipe; an operation
               waits here while an older S operation on the same set has yet to
-              write its state and data; ``sig_s_req_o`` carries a snoop's line
+              write its state and data; ``sig_s_req_o`` carries a snoop's line;
+              ``wb_s_query_o`` carries the line of a drain picked for S1
 S1            tag compare and effective state; ``snp_check_o`` to tn_conflict,
               which answers in the same cycle on ``snp_verdict`` and raises the
               abort to tn_txn and to tn_tag's copy of the transaction state; a
@@ -801,6 +804,53 @@ A snoop that finds its line absent is answered with the data of the line's
 writeback entry, if there is one, whatever this L1's listing at the L2. That
 data can be older than the L2's copy when this L1 is only a sharer, and the L2
 drops snoop data from a sharer. The L1 needs no check of its own for this.
+
+Writeback check in S1
+~~~~~~~~~~~~~~~~~~~~~
+
+The clean-before-write check in S1 compares registers only. Each term is formed
+a cycle ahead and registered:
+
+==============================  ============================  =========================================
+S1 reads                        register                      formed in the cycle before from
+==============================  ============================  =========================================
+the line has a writeback entry  ``s1_wb_hit_q`` in tn_tag     ``s_hit_o`` of tn_wb for ``wb_s_query_o``
+free WriteBack entries          ``wb_free_count_q`` in tn_wb  the next state of the valid bits
+reservations held in S2 to S6   ``held_q`` in tn_tag          the reservations that S2 to S6 will hold
+==============================  ============================  =========================================
+
+In S0, ``wb_s_query_o`` is valid when S0 picks a drain and carries the drain
+candidate's line, which is the line that enters S1. tn_wb answers on
+``s_hit_o`` for its entries of the next cycle, as it does for the M1 query:
+the live entries that do not free in this cycle, and a WriteClean allocated in
+it. The eviction of the cycle is left out (Eviction point). The answer cannot
+include the WriteClean that S6 sends on ``clean_o`` in the S1 cycle, so S1
+compares the S6 line with its own and counts a match as an entry. S1 then
+sees exactly what a search of tn_wb's entries and ``clean_i`` in its own
+cycle would give. ``wb_free_count_o`` leaves tn_wb from ``wb_free_count_q``
+and carries the count of the entries of its cycle, as before.
+
+The drain decision, ``d_loss`` and ``sib_win_o[0]`` therefore start at
+registers of tn_tag. In series on that path there remain the tag compare of
+tag copy 2, the hit-way select of the stored rows, the pulse view from
+tn_tag's copy of the transaction state, the drain's priority chain and the
+token, whose M2 take is one AND-OR on registers of M2.
+
+=====================  ===========================================================
+assertion              check
+=====================  ===========================================================
+``SHitOfNextCycle``    in tn_wb, the registered S answer equals the search of the
+                       entries of the next cycle
+``FreeCountWrong``     in tn_wb, ``wb_free_count_o`` counts the free entries of
+                       its cycle
+``SQueryOfS1``         in tn_tag, a drain in S1 was asked for in the cycle before,
+                       with its line
+``HeldMiscounted``     in tn_tag, ``held_q`` counts the reservations in S2 to S6
+=====================  ===========================================================
+
+The writeback buffer proof proves ``s_hit_of_next_cycle`` with the M answer in
+its next task, and ``free_count_right`` in its prove task. The tag unit proof
+proves ``s_query_of_s1`` and ``held_right``.
 
 M pipe
 ------
@@ -904,10 +954,10 @@ cycle, and the writeback buffer proof proves it and the two free flags.
 tn_wb's other searches leave the eviction of their cycle out as well, so no
 search answer waits on ``evict_i`` or ``evict_upgrade_i``:
 
-* The S1 search of a clean-before-write reads the live entries and a WriteClean
-  allocated in its cycle. S0 takes no op of a set that M1 to M6 hold, so the
-  victim of an ``evict_o`` is never the drain's line (``SQueryMeetsEviction``
-  in tn_tag, ``SQueryNoEvict`` in its proof).
+* The S search is asked in S0 for the drain entering S1 (Writeback check in
+  S1). S0 takes no op of a set that M1 to M6 hold, so the victim of an
+  ``evict_o`` is never the drain's line (``SQueryMeetsEviction`` in tn_tag,
+  ``SQueryNoEvict`` in its proof).
 * The miss searches of the load pipes in C1 read the same. A load in C1 whose
   line is evicted in that cycle has its set blocked (the install holds it from
   M3), answers REPLAY with ``RPL_INSTALL`` and sends no go, so its search
@@ -1984,7 +2034,8 @@ units (a retire's R bit through the S1 check and tn_txn back into tn_tag's
 copy). M2 reads them from a copy of its own, so the decision does not wait on
 the fanout of the pulse flops. The S pipe gives M1 the reservations of the
 next cycle as an OR over the next values of S2 to S6 (``reserved_next_o``),
-beside the count of the current ones that S1 compares with the free entries.
+and counts the same values into the register that S1 compares with the free
+entries.
 
 Assertions tie the early values to the late ones:
 

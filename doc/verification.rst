@@ -2196,7 +2196,8 @@ input                                  how the testbench drives it
 ``clean_i``, ``s_query_i``             a drain reserves an entry in S1 while the token is free
                                        and more entries are free than drains hold, and sends its
                                        copy five cycles later, or gives the reservation back
-                                       (15% of drains)
+                                       (15% of drains). A random ``s_query_i`` never names the
+                                       line of that cycle's ``evict_i``, as S0 never does
 ``srch_i``, ``snp_query_i``,           random lines of a pool of 24 lines and one line outside
 ``snp_mark_query_i``                   it, in half of the cycles or more
 ``req_ready_i``, ``wdat_ready_i``      random, from 3% to 100% of the cycles, set anew in each
@@ -2232,9 +2233,10 @@ acknowledgement. The checks are:
   and poison with ``snoop`` clear. A write not sent 2,000 cycles after its
   allocation fails the test, and every entry must be freed within 3,000 cycles
   once the stimulus stops.
-* ``srch_hit_o`` is high for a line with any live entry, and ``s_hit_o`` for a
-  line with a live WriteBack or WriteClean entry. ``m_hit_o`` is judged in the
-  next cycle, against the entries live then.
+* ``srch_hit_o`` is high for a line with any live entry. ``s_hit_o`` and
+  ``m_hit_o`` are judged in the next cycle, against the entries live then.
+  ``s_hit_o`` must be high for a line with a live WriteBack or WriteClean
+  entry, and either answer is taken for a line that has only a notice entry.
   ``snp_rsp_o`` gives that entry's data and poison, and an index that agrees
   with its REQ id.
 * ``snp_mark_rsp_o`` is the OR of ``marks`` over the live entries of the line.
@@ -3005,7 +3007,7 @@ property                     where                                reason
                                                                   ``DRAIN_NOT_OWNED`` or an Upgrade answered
                                                                   with data was not tried, and the sweep was
                                                                   not kept
-``AckBeforeData``            ``tn_wb.sv:535``                     not reached. It needs an L2 that
+``AckBeforeData``            ``tn_wb.sv:561``                     not reached. It needs an L2 that
                                                                   acknowledges a write it drops before the
                                                                   write's WDAT beats arrive. The interface
                                                                   does not order the two, but the L2 model
@@ -3169,10 +3171,12 @@ The properties are:
   entry of their kind is free in the next (``WbFreeRight``,
   ``NtcFreeRight``). The M pipe's look-ahead answer ``m_hit_o`` equals, one
   cycle later, the search of that cycle's entries for the same line
-  (``MHitOfNextCycle``). Under pdr with the other properties this ran past the
-  job's time limit of 120 s, so its own task (next) proves it by induction with
-  smtbmc yices and assumes the two free flags, which the pdr task proves
-  without it.
+  (``MHitOfNextCycle``), and so does the S pipe's answer ``s_hit_o``
+  (``SHitOfNextCycle``). ``wb_free_count_o``, which leaves a register, counts
+  the free entries of its cycle (``FreeCountWrong``). Under pdr with the other
+  properties the M check ran past the job's time limit of 120 s, so its own
+  task (next) proves the two answers by induction with smtbmc yices and
+  assumes the two free flags, which the pdr task proves without them.
 * tn_fabric: the REQ, WDAT and SRSP credit counts stay between 0 and 16
   (``SpendBelowZero``, ``CountAboveMax``), and the SNP, RSP and RDAT grants
   never exceed their allowance (``GrantAboveMax``). Every bad input raises one
@@ -3186,8 +3190,11 @@ The properties are:
   (``TokenOrder``).
   A suspended drain never writes a W line (``SuspendedWriteSet``), and no
   ``clean_o`` or dirty ``evict_o`` leaves while tn_wb has no free entry
-  (``WritebackFullTake``). Neither the S1 nor the M1 writeback search names the
+  (``WritebackFullTake``). Neither the S0 nor the M1 writeback search names the
   line of that cycle's ``evict_o`` (``SQueryNoEvict``, ``MQueryNoEvict``).
+  A drain in S1 is the one that S0 asked tn_wb for in the cycle before, with
+  its line (``SQueryOfS1``), and the registered count of reservations equals
+  those held in S2 to S6 (``HeldMiscounted``).
 * tn_mshr_fb: a slot is taken only while free (``SlotTakenBusy``) and frees
   only after it was taken and converted (``SlotFreedEarly``). Every slot that
   frees returns exactly one RDAT credit on ``slot_free_o``: a count of freed

@@ -26,7 +26,11 @@ module tn_tag_props
     input line_query_t                     wb_s_query_o,
     input line_query_t                     wb_m_query_o,
     input abort_req_t   [  NumThreads-1:0] abort_o,
-    input logic                            s_reserved
+    input logic                            s_reserved,
+    input logic         [         WbIdW:0] s_held,         // S1's register of the reservations
+    input logic         [             6:2] s_token_at,     // S2 to S6 hold a reservation
+    input logic                            s1_drain,
+    input line_addr_t                      s1_drain_line
 `ifdef FORMAL
     ,
     input txn_state_t   [  NumThreads-1:0] txn_next_i,
@@ -104,6 +108,23 @@ module tn_tag_props
   end
 
   assign susp_write_set = drain_wr.valid && drain_susp && drain_w_before;
+
+  // S1 reads the reservation count and tn_wb's answer from registers, both filled a cycle ahead
+  line_query_t s_query_q;
+  logic        held_wrong;
+  logic        s_query_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_query_q <= '0;
+    end else begin
+      s_query_q <= wb_s_query_o;
+    end
+  end
+
+  assign held_wrong    = s_held != (WbIdW + 1)'($countones(s_token_at));
+  assign s_query_wrong = s1_drain != s_query_q.valid
+                      || (s1_drain && s1_drain_line != s_query_q.line);
 
   // SIMULATION
   `TN_ASSERT_NEVER(SuspendedWriteSet, susp_write_set)
@@ -210,11 +231,13 @@ module tn_tag_props
     token_order : assert (!s_clean_ready || (s_token_take == !m_token_take));
     suspended_write_set : assert (!susp_write_set);
     writeback_full_take : assert (!wb_full_take);
-    // tn_wb leaves the eviction of the cycle out of the S1 and M1 searches
+    // tn_wb leaves the eviction of the cycle out of the S0 and M1 searches
     s_query_no_evict : assert (!(wb_s_query_o.valid && evict_o.valid
                                  && wb_s_query_o.line == evict_o.line));
     m_query_no_evict : assert (!(wb_m_query_o.valid && evict_o.valid
                                  && wb_m_query_o.line == evict_o.line));
+    held_right : assert (!held_wrong);
+    s_query_of_s1 : assert (!s_query_wrong);
   end
 
   // SIBLING DRAIN WINDOWS
@@ -430,8 +453,8 @@ bind tn_tag tn_tag_props u_props (
     .s_token_take,
     .s_clean_ask(u_spipe.s1_drain && u_spipe.s1_q.txn && txn_q[u_spipe.s1_q.thread].active
                  && u_spipe.s1_clean_stored && !u_spipe.s1_cancel
-                 && !u_spipe.s1_perr_any && u_spipe.s1_hit && !wb_s_hit_i
-                 && wb_free_count_i > u_spipe.held && !token_q),
+                 && !u_spipe.s1_perr_any && u_spipe.s1_hit && !u_spipe.s1_wb_hit
+                 && wb_free_count_i > u_spipe.held_q && !token_q),
     .s_clean_state(u_spipe.s1_state),
     .st_ln,
     .drain_wr,
@@ -443,7 +466,15 @@ bind tn_tag tn_tag_props u_props (
     .wb_s_query_o,
     .wb_m_query_o,
     .abort_o,
-    .s_reserved
+    .s_reserved,
+    .s_held(u_spipe.held_q),
+    .s_token_at({u_spipe.s6_q.valid && u_spipe.s6_q.token,
+                 u_spipe.s5_q.valid && u_spipe.s5_q.token,
+                 u_spipe.s4_q.valid && u_spipe.s4_q.token,
+                 u_spipe.s3_q.valid && u_spipe.s3_q.token,
+                 u_spipe.s2_q.valid && u_spipe.s2_q.token}),
+    .s1_drain(u_spipe.s1_drain),
+    .s1_drain_line(u_spipe.s1_q.line)
 `ifdef FORMAL
     ,
     .txn_next_i,

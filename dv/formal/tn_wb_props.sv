@@ -30,7 +30,12 @@ module tn_wb_props
     input line_query_t          m_query_i,
     input line_query_t          m_query_q,   // MHitOfNextCycle's own terms
     input logic                 m_hit_q,
-    input logic                 m_hit_now
+    input logic                 m_hit_now,
+    input line_query_t          s_query_i,
+    input line_query_t          s_query_q,   // SHitOfNextCycle's own terms
+    input logic                 s_hit_q,
+    input logic                 s_hit_now,
+    input logic [WbIdW:0]       wb_free_count_o
 );
 
   // ENTRY OF EACH MESSAGE
@@ -246,10 +251,11 @@ module tn_wb_props
     end
   end
 
-  // tn_tag never asks the M search for the line that it evicts in that cycle (m_query_no_evict
-  // in its proof), whose entry the answer leaves out
+  // tn_tag never asks the S or M search for the line that it evicts in that cycle
+  // (s_query_no_evict and m_query_no_evict in its proof), whose entry the answers leave out
   always @(*) begin
     if (rst_ni) begin
+      assume (!(s_query_i.valid && evict_i.valid && s_query_i.line == evict_i.line));
       assume (!(m_query_i.valid && evict_i.valid && m_query_i.line == evict_i.line));
     end
   end
@@ -277,6 +283,8 @@ module tn_wb_props
       ntc_free_right : assert (ntc_free_seen_q == !(&ntc_valid_q));
       search_right : assert (snp_mark_rsp_o == search_all);
       m_hit_of_next_cycle : assert (!m_query_q.valid || m_hit_q == m_hit_now);
+      s_hit_of_next_cycle : assert (!s_query_q.valid || s_hit_q == s_hit_now);
+      free_count_right : assert (wb_free_count_o == (WbIdW + 1)'($countones(~wb_valid_q)));
       alloc_marks_right : assert (mark_alloc_o == ((evict_i.valid && (evict_i.state.mesi == MESI_M
                                                                        || notice_marks))
                                                    ? evict_i.marks : '0));
@@ -291,6 +299,7 @@ module tn_wb_props
                                         && pulse != '0);
       marked_search_reached : cover (snp_mark_rsp_o != '0);
       m_hit_reached : cover (m_query_q.valid && m_hit_q);
+      s_hit_reached : cover (s_query_q.valid && s_hit_q);
     end
   end
 `endif

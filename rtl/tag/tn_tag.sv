@@ -851,7 +851,7 @@ module tn_tag
 
   // ASSERTIONS
   `TN_ASSERT_NEVER(CleanWithEvict, clean_o.valid && evict_o.valid)
-  // tn_wb leaves the eviction of the cycle out of the S1 and M1 searches
+  // tn_wb leaves the eviction of the cycle out of the S0 and M1 searches
   `TN_ASSERT_NEVER(SQueryMeetsEviction,
                    wb_s_query_o.valid && evict_o.valid && wb_s_query_o.line == evict_o.line)
   `TN_ASSERT_NEVER(MQueryMeetsEviction,

@@ -54,9 +54,9 @@ module tn_tag_spipe
 
     // WRITEBACK BUFFER
     output clean_t                clean_o,
-    output line_query_t           wb_s_query_o,
-    input  logic                  wb_s_hit_i,
-    input  logic        [WbIdW:0] wb_free_count_i,
+    output line_query_t           wb_s_query_o,     // S0, for the drain entering S1
+    input  logic                  wb_s_hit_i,       // for the entries of the next cycle
+    input  logic        [WbIdW:0] wb_free_count_i,  // from a register of tn_wb
     input  logic                  token_busy_i,     // held by the M pipe
     output logic                  token_take_o,     // a clean-before-write reserves an entry
     output logic                  reserved_o,       // a drain in S2 to S6 holds a reservation
@@ -348,6 +348,11 @@ module tn_tag_spipe
   assign s0_cand_set_o = {line_set(cand_drain.line), line_set(cand_scrub.line),
                           line_set(cand_snp.line), line_set(cand_rpl.line)};
 
+  // The drain that S1 will check asks tn_wb now. The line is taken from the candidate rather
+  // than from the pick mux, which it equals whenever the drain is picked.
+  assign wb_s_query_o.valid = ok_drain;
+  assign wb_s_query_o.line  = cand_drain.line;
+
   for (genvar k = 1; k <= 6; k++) begin : g_stage_out
     assign s_valid_o[k] = stage[k].valid;
     assign s_set_o[k]   = line_set(stage[k].line);
@@ -453,9 +458,6 @@ module tn_tag_spipe
   assign rw_track_o.owner    = (s1_q.kind == SOP_DRAIN && s1_q.txn) ? s1_q.thread
                                                                      : s1_state.owner;
 
-  assign wb_s_query_o.valid  = s1_q.valid && s1_q.kind == SOP_DRAIN;
-  assign wb_s_query_o.line   = s1_q.line;
-
   assign rep_push_o.valid    = s1_q.valid && s1_perr_any;
   assign rep_push_o.set      = line_set(s1_q.line);
   assign rep_push_o.way      = s1_perr_way;
@@ -496,30 +498,33 @@ module tn_tag_spipe
 
   assign drain_halt_o = halt_q;
 
-  // Reservations held in S2 to S6. S6 still counts, because its clean_o takes the entry at
-  // the end of this cycle and wb_free_count_i has not yet dropped.
-  logic [WbIdW:0] held;
+  // RESERVATIONS
+  // Reservations held in S2 to S6 are counted from the next stages and registered. S6 still
+  // counts, because its clean_o takes the entry at the end of this cycle and wb_free_count_i
+  // has not yet dropped. M1 decides M2's eviction from the reservations of the next cycle.
+  logic [WbIdW:0] held_d;
+  logic [WbIdW:0] held_q;
 
-  always_comb begin
-    held = '0;
-    for (int unsigned k = 2; k <= 6; k++) begin
-      if (stage[k].valid && stage[k].token) begin
-        held = held + 1'b1;
-      end
-    end
-  end
-
-  assign reserved_o = held != '0;
-
-  // M1 decides M2's eviction from the reservations of the next cycle
   always_comb begin
     sop_t [6:2] next;
     next            = {s6_d, s5_d, s4_d, s3_d, s2_d};
+    held_d          = '0;
     reserved_next_o = 1'b0;
     for (int unsigned k = 2; k <= 6; k++) begin
+      held_d          = held_d + (WbIdW + 1)'(next[k].valid && next[k].token);
       reserved_next_o = reserved_next_o || (next[k].valid && next[k].token);
     end
   end
+
+  assign reserved_o = held_q != '0;
+
+  // WRITEBACK ENTRY CHECK
+  // The registered answer covers the entries of this cycle except the WriteClean that S6 hands
+  // to tn_wb now, whose line is compared here.
+  logic s1_wb_hit_q;
+  logic s1_wb_hit;
+
+  assign s1_wb_hit = s1_drain && (s1_wb_hit_q || (clean_o.valid && s6_q.line == s1_q.line));
 
   always_comb begin
     s2_d          = s1_q;
@@ -578,7 +583,7 @@ module tn_tag_spipe
           // The second row is held only when the stored row already called for the clean. A
           // commit pulse of the other thread can turn its W line into M here, and such a drain
           // tries again.
-          if (s1_clean_stored && !wb_s_hit_i && !token_busy_i && wb_free_count_i > held) begin
+          if (s1_clean_stored && !s1_wb_hit && !token_busy_i && wb_free_count_i > held_q) begin
             s2_d.act     = 1'b1;
             s2_d.clean   = 1'b1;
             s2_d.token   = 1'b1;
@@ -841,19 +846,23 @@ module tn_tag_spipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      s3_q <= '0;
-      s4_q <= '0;
-      s5_q <= '0;
-      s6_q <= '0;
+      s1_q        <= '0;
+      s2_q        <= '0;
+      s3_q        <= '0;
+      s4_q        <= '0;
+      s5_q        <= '0;
+      s6_q        <= '0;
+      s1_wb_hit_q <= 1'b0;
+      held_q      <= '0;
     end else begin
-      s1_q <= s1_d;
-      s2_q <= s2_d;
-      s3_q <= s3_d;
-      s4_q <= s4_d;
-      s5_q <= s5_d;
-      s6_q <= s6_d;
+      s1_q        <= s1_d;
+      s2_q        <= s2_d;
+      s3_q        <= s3_d;
+      s4_q        <= s4_d;
+      s5_q        <= s5_d;
+      s6_q        <= s6_d;
+      s1_wb_hit_q <= wb_s_hit_i;
+      held_q      <= held_d;
     end
   end
 
@@ -936,7 +945,15 @@ module tn_tag_spipe
   `TN_ASSERT(SecondRowHeldOnlyForRetry,
              s1_rd1 && s1_q.kind == SOP_DRAIN && !s2_d.rd1 |-> s2_d.result == DRAIN_RETRY)
   `TN_ASSERT_NEVER(TokenTakenTwice, token_take_o && token_busy_i)
-  `TN_ASSERT_NEVER(ReservedBeyondFree, token_take_o && wb_free_count_i <= held)
+  `TN_ASSERT_NEVER(ReservedBeyondFree, token_take_o && wb_free_count_i <= held_q)
+  `TN_ASSERT_NEVER(HeldMiscounted,
+                   held_q != (WbIdW + 1)'($countones({s6_q.valid && s6_q.token,
+                                                      s5_q.valid && s5_q.token,
+                                                      s4_q.valid && s4_q.token,
+                                                      s3_q.valid && s3_q.token,
+                                                      s2_q.valid && s2_q.token})))
+  `TN_ASSERT(SQueryOfS1, 1'b1 |=> s1_drain == $past(wb_s_query_o.valid)
+                                   && (!s1_drain || s1_q.line == $past(wb_s_query_o.line)))
   `TN_ASSERT_NEVER(SuspendedDrainOnWriteSet,
                    s5_write && s5_q.kind == SOP_DRAIN && s5_q.susp && s5_q.state.w)
   `TN_ASSERT(SuspendedDrainAborts,
@@ -981,7 +998,7 @@ module tn_tag_spipe
   `TN_COVER(SiblingLossWithRead, d_loss_o.valid && s1_state.r[s1_sibling])
   `TN_COVER(SiblingLossAfterCheck,
             d_loss_o.valid && s2_q.valid && s2_q.kind == SOP_DRAIN && s2_q.act)
-  `TN_COVER(CleansInFlight, token_take_o && held != '0)
+  `TN_COVER(CleansInFlight, token_take_o && held_q != '0)
   `TN_COVER(TxnDrainsBackToBack, s1_drain && s1_q.txn && s2_q.valid && s2_q.kind == SOP_DRAIN
             && s2_q.txn && s2_q.act)
   `TN_COVER(SnoopReplayed, rpl_push)

@@ -17,8 +17,8 @@ module tn_wb
     output logic   [NtcIdW-1:0] ntc_next_id_o,
 
     // SEARCHES
-    input  line_query_t       s_query_i,
-    output logic              s_hit_o,
+    input  line_query_t       s_query_i,        // asked a cycle ahead of its use
+    output logic              s_hit_o,          // answered for the entries of the next cycle
     input  line_query_t       m_query_i,        // asked a cycle ahead of its use
     output logic              m_hit_o,          // answered for the entries of the next cycle
     input  line_query_t [2:0] srch_i,
@@ -51,7 +51,7 @@ module tn_wb
   `include "tn_assert.svh"
 
   localparam int unsigned PtrW = WbIdW + 1;
-  localparam int unsigned NumQueries = 4;  // S pipe, three miss searches
+  localparam int unsigned NumQueries = 3;  // miss searches
 
   // WRITEBACK ENTRIES
   logic       [ WbDepth-1:0]               wb_valid_q;
@@ -117,21 +117,15 @@ module tn_wb
     end
   end
 
-  always_comb begin
-    wb_free_count_o = '0;
-    for (int i = 0; i < WbDepth; i++) begin
-      wb_free_count_o = wb_free_count_o + (WbIdW + 1)'(!wb_valid_q[i]);
-    end
-  end
   assign ntc_next_id_o = ntc_slot;
 
   // SEARCHES
   // A WriteClean allocated now already counts, so that a miss searched in its cycle waits like
   // one searched later. An eviction allocated now does not, which keeps evict_i and
-  // evict_upgrade_i off every answer. It never matters: S1 and M1 never hold the set of
+  // evict_upgrade_i off every answer. It never matters: S0 and M1 never hold the set of
   // evict_i, and a load that searches its line in the eviction cycle finds its set blocked and
-  // does not go (tn_tag and tn_l1d assert both). M1 asks for the line that M2 will check and
-  // gets the entries of the next cycle.
+  // does not go (tn_tag and tn_l1d assert both). S0 and M1 ask for the lines that S1 and M2
+  // will check and get the entries of the next cycle.
   line_query_t [NumQueries-1:0] query;
   logic        [NumQueries-1:0] query_hit;
   logic        [   WbDepth-1:0] wb_stays;   // valid and not freed in this cycle
@@ -154,7 +148,7 @@ module tn_wb
     end
   endfunction
 
-  assign query = {srch_i, s_query_i};
+  assign query = srch_i;
 
   always_comb begin
     for (int q = 0; q < NumQueries; q++) begin
@@ -165,13 +159,15 @@ module tn_wb
   end
 
   always_comb begin
+    s_hit_o = s_query_i.valid
+           && ((clean_i.valid && (clean_i.line == s_query_i.line))
+               || line_held(s_query_i.line, wb_stays, ntc_stays));
     m_hit_o = m_query_i.valid
            && ((clean_i.valid && (clean_i.line == m_query_i.line))
                || line_held(m_query_i.line, wb_stays, ntc_stays));
   end
 
-  assign s_hit_o    = query_hit[0];
-  assign srch_hit_o = query_hit[3:1];
+  assign srch_hit_o = query_hit;
 
   // SNOOP DATA SOURCE
   // Only writeback entries hold data, so notice entries are not searched here.
@@ -272,19 +268,36 @@ module tn_wb
   assign wb_free_next_o  = !(&wb_valid_d);
   assign ntc_free_next_o = !(&ntc_valid_d);
 
+  // FREE COUNT
+  // The count is taken from the next cycle's entries and registered, so that S1's clean check
+  // in tn_tag compares two registers.
+  logic [WbIdW:0] wb_free_count_d;
+  logic [WbIdW:0] wb_free_count_q;
+
+  always_comb begin
+    wb_free_count_d = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      wb_free_count_d = wb_free_count_d + (WbIdW + 1)'(!wb_valid_d[i]);
+    end
+  end
+
+  assign wb_free_count_o = wb_free_count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_valid_q  <= '0;
-      wb_sent_q   <= '0;
-      wb_acked_q  <= '0;
-      ntc_valid_q <= '0;
-      tail_q      <= '0;
-      req_ptr_q   <= '0;
-      dat_ptr_q   <= '0;
-      beat_q      <= 1'b0;
+      wb_valid_q      <= '0;
+      wb_free_count_q <= (WbIdW + 1)'(WbDepth);
+      wb_sent_q       <= '0;
+      wb_acked_q      <= '0;
+      ntc_valid_q     <= '0;
+      tail_q          <= '0;
+      req_ptr_q       <= '0;
+      dat_ptr_q       <= '0;
+      beat_q          <= 1'b0;
     end else begin
-      wb_valid_q  <= wb_valid_d;
-      ntc_valid_q <= ntc_valid_d;
+      wb_valid_q      <= wb_valid_d;
+      wb_free_count_q <= wb_free_count_d;
+      ntc_valid_q     <= ntc_valid_d;
       for (int i = 0; i < WbDepth; i++) begin
         if (wb_valid_q[i]) begin
           wb_sent_q[i]  <= wb_sent_now[i];
@@ -468,36 +481,49 @@ module tn_wb
   `TN_ASSERT_NEVER(EvictWithWriteOut, evict_i.valid && (evict_wb_match != '0))
 `endif
 
-  // The M pipe's answer is the search of the next cycle's entries. The formal job reads no
-  // assertion of this file and proves the same check in tn_wb_props, so its terms are kept there.
+  // The S and M pipes' answers are the searches of the next cycle's entries. The formal job
+  // reads no assertion of this file and proves the same checks in tn_wb_props, so their terms
+  // are kept there.
 `ifdef FORMAL
-  `define TN_WB_M_CHECK
+  `define TN_WB_NEXT_CHECK
 `endif
 `ifndef TN_ASSERT_OFF
-  `define TN_WB_M_CHECK
+  `define TN_WB_NEXT_CHECK
 `endif
-`ifdef TN_WB_M_CHECK
+`ifdef TN_WB_NEXT_CHECK
   line_query_t m_query_q;
   logic        m_hit_q;
   logic        m_hit_now;
+  line_query_t s_query_q;
+  logic        s_hit_q;
+  logic        s_hit_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_query_q <= '0;
       m_hit_q   <= 1'b0;
+      s_query_q <= '0;
+      s_hit_q   <= 1'b0;
     end else begin
       m_query_q <= m_query_i;
       m_hit_q   <= m_hit_o;
+      s_query_q <= s_query_i;
+      s_hit_q   <= s_hit_o;
     end
   end
 
   always_comb begin
     m_hit_now = line_held(m_query_q.line, wb_valid_q, ntc_valid_q);
+    s_hit_now = line_held(s_query_q.line, wb_valid_q, ntc_valid_q);
   end
 
   `TN_ASSERT(MHitOfNextCycle, m_query_q.valid |-> m_hit_q == m_hit_now)
-  `undef TN_WB_M_CHECK
+  `TN_ASSERT(SHitOfNextCycle, s_query_q.valid |-> s_hit_q == s_hit_now)
+  `undef TN_WB_NEXT_CHECK
 `endif
+
+  // The free count leaves from a register and must still count the present entries
+  `TN_ASSERT_NEVER(FreeCountWrong, wb_free_count_o != (WbIdW + 1)'($countones(~wb_valid_q)))
 
   `TN_ASSERT(
       WriteAckNamesEntry,

@@ -597,7 +597,8 @@ module tn_wb_tb;
       if (chance(60)) snp_query = random_query();
       if (chance(60)) snp_mark_query = random_query();
     end
-    // M1 never holds the set of an eviction
+    // S0 and M1 never hold the set of an eviction
+    if (evict.valid && s_query.line == evict.line) s_query = '0;
     if (evict.valid && m_query.line == evict.line) m_query = '0;
     if (plan_snoop) snp_query = '{valid: 1'b1, line: plan_snoop_line};
     if (plan_mark) snp_mark_query = '{valid: 1'b1, line: plan_mark_line};
@@ -673,6 +674,8 @@ module tn_wb_tb;
     end
   endtask
 
+  line_query_t s_pending;  // the S pipe's query of the last cycle
+  logic        s_pending_hit;
   line_query_t m_pending;  // the M pipe's query of the last cycle
   logic        m_pending_hit;
 
@@ -688,16 +691,18 @@ module tn_wb_tb;
     thread_mask_t want;
     thread_mask_t mask;
 
-    if (judged(s_query)) begin
-      entry  = data_entry_of(s_query.line);
-      notice = notice_of(s_query.line);
+    // The S and M pipes' answers are for the entries of the next cycle
+    if (s_pending.valid) begin
+      entry  = data_entry_of(s_pending.line);
+      notice = notice_of(s_pending.line);
       // A line with only a notice entry is never drained, so either answer is taken
       if (notice < 0 || entry >= 0) begin
-        check(s_hit == (entry >= 0),
-              $sformatf("s_hit_o is %0d for line %h", s_hit, s_query.line));
+        check(s_pending_hit == (entry >= 0),
+              $sformatf("s_hit_o was %0d for line %h", s_pending_hit, s_pending.line));
       end
     end
-    // The M pipe's answer is for the entries of the next cycle
+    s_pending     = judged(s_query) ? s_query : '0;
+    s_pending_hit = s_hit;
     if (m_pending.valid) begin
       any = data_entry_of(m_pending.line) >= 0 || notice_of(m_pending.line) >= 0;
       check(m_pending_hit == any, $sformatf("m_hit_o was %0d for line %h", m_pending_hit,
@@ -1013,6 +1018,7 @@ module tn_wb_tb;
       if (!rst_n) begin
         drive_idle();
         since_reset = 0;
+        s_pending   = '0;
         m_pending   = '0;
       end else begin
         drive_inputs();
