@@ -51,7 +51,6 @@ synth:
 # flow's reports. Results go to build/pnr/<unit>/.
 PNR_UNITS ?= tn_txn tn_fabric tn_regs tn_snoop tn_conflict tn_data tn_wb tn_pf tn_mshr tn_lsu tn_tag
 PNR_CORES ?= 4
-PNR_EFFORT ?=
 PNR_BUILD := $(BUILD)/pnr
 UNIT      ?=
 UNIT_DIR   = $(PNR_BUILD)/$(UNIT)
@@ -60,8 +59,7 @@ UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefi
              NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
              SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/syn/$(UNIT).v \
              PRE_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
-             POST_FINAL_REPORT_TCL=$(CURDIR)/tools/corners_hook.tcl \
-             $(if $(PNR_EFFORT),PNR_EFFORT=$(PNR_EFFORT))
+             POST_FINAL_REPORT_TCL=$(CURDIR)/tools/corners_hook.tcl
 
 .PHONY: pnr-unit
 pnr:
