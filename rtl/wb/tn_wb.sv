@@ -51,7 +51,6 @@ module tn_wb
   `include "tn_assert.svh"
 
   localparam int unsigned PtrW = WbIdW + 1;
-  localparam int unsigned NumQueries = 3;  // miss searches
 
   // WRITEBACK ENTRIES
   logic       [ WbDepth-1:0]               wb_valid_q;
@@ -126,10 +125,8 @@ module tn_wb
   // evict_i, and a load that searches its line in the eviction cycle finds its set blocked and
   // does not go (tn_tag and tn_l1d assert both). S0 and M1 ask for the lines that S1 and M2
   // will check and get the entries of the next cycle.
-  line_query_t [NumQueries-1:0] query;
-  logic        [NumQueries-1:0] query_hit;
-  logic        [   WbDepth-1:0] wb_stays;   // valid and not freed in this cycle
-  logic        [  NtcDepth-1:0] ntc_stays;
+  logic [ WbDepth-1:0] wb_stays;   // valid and not freed in this cycle
+  logic [NtcDepth-1:0] ntc_stays;
 
   // Call this from always_comb only. A continuous assignment would not wake on the entry
   // lines that it reads.
@@ -148,26 +145,20 @@ module tn_wb
     end
   endfunction
 
-  assign query = srch_i;
+  // The WriteClean of this cycle, then the entries of the masks
+  function automatic logic searched(line_query_t query, logic [WbDepth-1:0] wb_mask,
+                                    logic [NtcDepth-1:0] ntc_mask);
+    searched = query.valid && ((clean_i.valid && (clean_i.line == query.line))
+                               || line_held(query.line, wb_mask, ntc_mask));
+  endfunction
 
   always_comb begin
-    for (int q = 0; q < NumQueries; q++) begin
-      query_hit[q] = query[q].valid
-                  && ((clean_i.valid && (clean_i.line == query[q].line))
-                      || line_held(query[q].line, wb_valid_q, ntc_valid_q));
+    for (int q = 0; q < 3; q++) begin
+      srch_hit_o[q] = searched(srch_i[q], wb_valid_q, ntc_valid_q);
     end
+    s_hit_o = searched(s_query_i, wb_stays, ntc_stays);
+    m_hit_o = searched(m_query_i, wb_stays, ntc_stays);
   end
-
-  always_comb begin
-    s_hit_o = s_query_i.valid
-           && ((clean_i.valid && (clean_i.line == s_query_i.line))
-               || line_held(s_query_i.line, wb_stays, ntc_stays));
-    m_hit_o = m_query_i.valid
-           && ((clean_i.valid && (clean_i.line == m_query_i.line))
-               || line_held(m_query_i.line, wb_stays, ntc_stays));
-  end
-
-  assign srch_hit_o = query_hit;
 
   // SNOOP DATA SOURCE
   // Only writeback entries hold data, so notice entries are not searched here.
