@@ -2090,8 +2090,8 @@ test                         covers                                             
 ``race_retire_evict_port``   ``cyc_retire_evict`` on retire port 0 and on port 1 (another  passes
                              load retires on port 0 in the same cycle), both threads, -3
                              to +3 cycles from the eviction. At or after the eviction: a
-                             victim notice and one ABORT (conflict) in the cycle after the
-                             retire, with ``ERR_TXN_NOTICED``. Before it: no abort or
+                             victim notice and one ABORT (conflict) in the cycle after
+                             the retire, with ``ERR_TXN_NOTICED``. Before it: no abort or
                              notice, and a later peer write aborts (conflict or signature
                              hit)
 ``race_retire_evict_snoop``  the same, with a peer's SnpInvalid of the line whose check     passes
@@ -3102,7 +3102,7 @@ property                     where                                reason
                                                                   ``DRAIN_NOT_OWNED`` or an Upgrade answered
                                                                   with data was not tried, and the sweep was
                                                                   not kept
-``AckBeforeData``            ``tn_wb.sv:561``                     not reached. It needs an L2 that
+``AckBeforeData``            ``tn_wb.sv:552``                     not reached. It needs an L2 that
                                                                   acknowledges a write it drops before the
                                                                   write's WDAT beats arrive. The interface
                                                                   does not order the two, but the L2 model
