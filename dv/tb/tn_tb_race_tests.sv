@@ -198,11 +198,37 @@ module tn_tb_race_tests
   // WriteClean leaves after it and X sees exactly two. A parked load of the thread other than b
   // read X before the store and must be noticed by b's drain. Both transactions commit, and X
   // then holds both stores.
+  // Transactional stores of thread t, planned 8 cycles ahead, with the held writes released
+  // offset cycles from the stores, then the commit
+  task automatic stores_against_release(input thread_t t, input logic [PaW-1:0] addrs[$],
+                                        input int offset, input string what,
+                                        output longint unsigned store_plan);
+    longint unsigned release_plan;
+    `SMT.tbegin(t);
+    @(negedge clk_i);
+    store_plan = `CYC.now + 8;
+    release_plan = store_plan + longint'(offset);
+    if (offset < 0) begin
+      `CYC.negedge_at(release_plan, what);
+      `L2.hold_writes = 0;
+      `CYC.negedge_at(store_plan, what);
+      foreach (addrs[i]) st_txn(t, addrs[i]);
+    end else begin
+      `CYC.negedge_at(store_plan, what);
+      foreach (addrs[i]) st_txn(t, addrs[i]);
+      if (offset != 0) `CYC.negedge_at(release_plan, what);
+      `L2.hold_writes = 0;
+    end
+    `SMT.tend_commit(t, `SMT.log_size(t), what);
+    `SMT.fence(t, what);
+    `T.cycles(Settle);
+  endtask
+
   task automatic wc_same_line_round(input thread_t a, input thread_t b, input int offset, input int unsigned n,
                                     ref int unsigned reached[int]);
     line_addr_t line;
     int sibling;
-    longint unsigned store_plan, release_plan, first_wc, second_wc, ack_at;
+    longint unsigned store_plan, first_wc, second_wc, ack_at;
     logic [FabIdW-1:0] first_id;
     string what;
     line = make_line(460000 + n, 5 + n % 110);
@@ -220,24 +246,7 @@ module tn_tb_race_tests
     first_wc = nth_req(line, REQ_WRITE_CLEAN, 0);
     park(other(b), other(b), addr_of(line) + 40, 0, what, sibling);
 
-    `SMT.tbegin(b);
-    @(negedge clk_i);
-    store_plan = `CYC.now + 8;
-    release_plan = store_plan + longint'(offset);
-    if (offset < 0) begin
-      `CYC.negedge_at(release_plan, what);
-      `L2.hold_writes = 0;
-      `CYC.negedge_at(store_plan, what);
-      st_txn(b, addr_of(line) + 16);
-    end else begin
-      `CYC.negedge_at(store_plan, what);
-      st_txn(b, addr_of(line) + 16);
-      if (offset != 0) `CYC.negedge_at(release_plan, what);
-      `L2.hold_writes = 0;
-    end
-    `SMT.tend_commit(b, `SMT.log_size(b), what);
-    `SMT.fence(b, what);
-    `T.cycles(Settle);
+    stores_against_release(b, '{addr_of(line) + 16}, offset, what, store_plan);
 
     check(`CYC.store_at == store_plan + 2, $sformatf("%s: store taken at %0d, planned %0d", what, `CYC.store_at,
                                                     store_plan + 2));
@@ -387,7 +396,8 @@ module tn_tb_race_tests
                                ref int unsigned reached[int]);
     line_addr_t lines[$];
     int sibling;
-    longint unsigned store_plan, release_plan, first_ack;
+    longint unsigned store_plan, first_ack;
+    logic [PaW-1:0] addrs[$];
     int unsigned early;
     string what;
     what = $sformatf("wc-full thread %0d, %0d held, release %0d cycles after the store", t, held, offset);
@@ -399,24 +409,9 @@ module tn_tb_race_tests
     arm();
     park(other(t), other(t), addr_of(lines[0]) + 48, 0, what, sibling);
 
-    `SMT.tbegin(t);
-    @(negedge clk_i);
-    store_plan = `CYC.now + 8;
-    release_plan = store_plan + longint'(offset);
-    if (offset < 0) begin
-      `CYC.negedge_at(release_plan, what);
-      `L2.hold_writes = 0;
-      `CYC.negedge_at(store_plan, what);
-      foreach (lines[i]) st_txn(t, addr_of(lines[i]) + 24);
-    end else begin
-      `CYC.negedge_at(store_plan, what);
-      foreach (lines[i]) st_txn(t, addr_of(lines[i]) + 24);
-      if (offset != 0) `CYC.negedge_at(release_plan, what);
-      `L2.hold_writes = 0;
-    end
-    `SMT.tend_commit(t, `SMT.log_size(t), what);
-    `SMT.fence(t, what);
-    `T.cycles(Settle);
+    addrs = {};
+    foreach (lines[i]) addrs.push_back(addr_of(lines[i]) + 24);
+    stores_against_release(t, addrs, offset, what, store_plan);
 
     first_ack = first_write_ack();
     check(first_ack != 0, $sformatf("%s: no write was acknowledged", what));
