@@ -12,6 +12,7 @@ module tn_tb_race_tests
 `define T tn_tb_top.u_tests
 `define SMT tn_tb_top.u_smt_tests
 `define CYC tn_tb_top.u_cycle_tests
+`define ERR tn_tb_top.u_err_tests
 
   localparam int Near = 3;
   localparam int unsigned Settle = 40;
@@ -137,15 +138,6 @@ module tn_tb_race_tests
                                                        addr, t));
   endtask
 
-  task automatic drop(input int lq);
-    logic [LqDepth-1:0] mask;
-    if (lq < 0) return;
-    mask = '0;
-    mask[lq] = 1'b1;
-    `CORE.squash(mask);
-    `T.cycles(12);
-  endtask
-
   // Every offset of the window reached by at least one round
   task automatic expect_window(input string sweep, input int unsigned reached[int], input int low, input int high);
     string text;
@@ -263,7 +255,7 @@ module tn_tb_race_tests
     check(sibling < 0 || `CYC.notice_at[sibling] != 0,
           $sformatf("%s: the parked load of thread %0d read %h before thread %0d's drain wrote it and got no notice",
                     what, other(b), line, b));
-    drop(sibling);
+    `ERR.release_load(sibling);
     `SMT.quiet();
     expect_settled(line, what);
   endtask
@@ -428,7 +420,7 @@ module tn_tb_race_tests
     check(sibling < 0 || `CYC.notice_at[sibling] != 0,
           $sformatf("%s: the parked load of thread %0d read %h before the drain wrote it and got no notice", what,
                     other(t), lines[0]));
-    drop(sibling);
+    `ERR.release_load(sibling);
     `SMT.quiet();
     foreach (lines[i]) expect_settled(lines[i], what);
   endtask
