@@ -59,6 +59,11 @@ UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefi
              NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
              SYNTH_NETLIST_FILES=$(CURDIR)/$(UNIT_DIR)/syn/$(UNIT).v \
              PRE_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
+             PRE_GLOBAL_PLACE_TCL=$(CURDIR)/tools/corner_modes.tcl \
+             PRE_RESIZE_TCL=$(CURDIR)/tools/corner_modes.tcl \
+             PRE_REPAIR_TIMING_POST_PLACE_TCL=$(CURDIR)/tools/corner_modes.tcl \
+             PRE_CTS_TCL=$(CURDIR)/tools/corner_modes.tcl \
+             PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/tools/route_hook.tcl \
              POST_FINAL_REPORT_TCL=$(CURDIR)/tools/corners_hook.tcl
 
 .PHONY: pnr-unit
