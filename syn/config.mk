@@ -44,7 +44,9 @@ export PLACE_DENSITY    = 0.60
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # ROUTING
-# Macros with pins outside their obstruction get routing obstructions over those pins.
+# Macros with pins outside their obstruction get routing obstructions over those pins. The
+# make include replaces this hook with one that sources the same file and then gives each
+# corner a timing mode of its own for the repairs (tools/README.rst).
 export PRE_GLOBAL_ROUTE_TCL = $(DESIGN_DIR)/macro_blockages.tcl
 
 # A clean unit converges within a few iterations. Where the router cannot clear the macros'
