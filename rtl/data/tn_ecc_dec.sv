@@ -15,7 +15,6 @@ module tn_ecc_dec
   logic      [ EccW-1:0] check;
   syndrome_t             syndrome;
   logic      [WordW-1:0] flip;
-  logic                  check_bit_error;
 
   assign data  = code_i[WordW-1:0];
   assign check = code_i[CodeW-1:WordW];
@@ -30,21 +29,14 @@ module tn_ecc_dec
     assign flip[bit_index] = (syndrome == Columns[bit_index]);
   end
 
-  // Check bit errors are matched like data columns, to avoid a population count.
-  always_comb begin
-    check_bit_error = 1'b0;
-    for (int unsigned bit_index = 0; bit_index < EccW; bit_index++) begin
-      if (syndrome == (syndrome_t'(1) << bit_index)) begin
-        check_bit_error = 1'b1;
-      end
-    end
-  end
-
   assign data_o = data ^ flip;
 
-  // A nonzero syndrome that names no column is a multi-bit error, even when its weight is odd.
-  assign ce_o   = (|flip) || check_bit_error;
-  assign ue_o   = (syndrome != '0) && !ce_o;
+  // ERROR KIND
+  // The kind is looked up by syndrome, a function of eight bits, and not taken from the OR of
+  // the column compares, which is several gate levels deeper on the path to the ports. A
+  // nonzero syndrome that names no column is a multi-bit error, even when its weight is odd.
+  assign ce_o = SingleErrors[syndrome];
+  assign ue_o = (syndrome != '0) && !SingleErrors[syndrome];
 
   // ASSERTIONS
   `TN_ASSERT_INIT(ColumnsValid, columns_valid())

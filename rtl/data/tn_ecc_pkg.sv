@@ -59,7 +59,23 @@ package tn_ecc_pkg;
     return valid;
   endfunction
 
+  // Syndromes of one flipped bit, data or check, indexed by syndrome
+  function automatic logic [2**EccW-1:0] single_errors();
+    column_table_t        column_table;
+    logic [2**EccW-1:0]   table_out;
+    column_table = columns();
+    table_out = '0;
+    for (int unsigned index = 0; index < WordW; index++) begin
+      table_out[column_table[index]] = 1'b1;
+    end
+    for (int unsigned check = 0; check < EccW; check++) begin
+      table_out[1 << check] = 1'b1;
+    end
+    return table_out;
+  endfunction
+
   localparam column_table_t Columns = columns();
   localparam row_table_t Rows = rows();
+  localparam logic [2**EccW-1:0] SingleErrors = single_errors();
 
 endpackage
