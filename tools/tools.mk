@@ -61,7 +61,6 @@ UNIT_FLOW  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefi
              PRE_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
              PRE_GLOBAL_PLACE_TCL=$(CURDIR)/tools/corner_modes.tcl \
              PRE_RESIZE_TCL=$(CURDIR)/tools/corner_modes.tcl \
-             PRE_REPAIR_TIMING_POST_PLACE_TCL=$(CURDIR)/tools/corner_modes.tcl \
              PRE_CTS_TCL=$(CURDIR)/tools/corner_modes.tcl \
              PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/tools/route_hook.tcl \
              POST_FINAL_REPORT_TCL=$(CURDIR)/tools/corners_hook.tcl
