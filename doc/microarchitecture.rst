@@ -1210,6 +1210,12 @@ per-word single and double error flags. ``dwr_req_o[k]`` writes whole codewords
 (check bits encoded in tn_data) at the end of the cycle. tn_tag never lets the S
 and M pipes read or write the same bank in the same cycle.
 
+Each 72-bit codeword is decoded in the cycle that the row leaves the bank. The
+correction compares the syndrome with every data column, while the error flags
+are looked up by the syndrome alone in a table of the 72 single-error syndromes,
+because the OR of the column compares lay on the latest path from the read-out
+select to ``prd_rsp_o``. A nonzero syndrome outside that table is a double error.
+
 The data banks and the tag copies sit behind the RAM wrapper ``tn_ram_1r1w``.
 The one-port wrapper ``tn_ram_1p`` returns read data in the cycle after a
 read, and a write or idle cycle leaves ``rdata_o`` unchanged.
