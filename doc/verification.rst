@@ -3171,30 +3171,31 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage`` in the ``.ci/run`` of this tree with eight jobs,
-with two points excluded. The build took 941 s and the 347 runs 795 s. Every
-run passed but the eight rate tests listed in ``dv/coverage/known_failures``.
-The four ``random_init`` runs stayed out of the merge. The target passed. The
-two load pipes are two instances of ``tn_lsu_pipe`` with different ``Port``
-parameters, so Verilator counts the lines of that module twice.
+with two points excluded, while two unit layouts ran beside it. The build took
+2,230 s and the 354 runs 850 s. Every run passed but the eight rate tests listed
+in ``dv/coverage/known_failures``. The four ``random_init`` runs stayed out of
+the merge. The target passed. The two load pipes are two instances of
+``tn_lsu_pipe`` with different ``Port`` parameters, so Verilator counts the
+lines of that module twice.
 
 ==========  =================  ==================
 unit        lines              branches
 ==========  =================  ==================
 common      100.0% (29/29)     100.0% (78/78)
-conflict    100.0% (51/51)     98.3% (59/60)
-data        100.0% (33/33)     96.4% (27/28)
+conflict    100.0% (53/53)     98.4% (61/62)
+data        100.0% (31/31)     100.0% (26/26)
 fabric      94.9% (74/78)      100.0% (78/78)
-lsu         99.1% (314/317)    94.4% (289/306)
-mshr        94.4% (136/144)    97.5% (193/198)
+lsu         99.1% (320/323)    94.5% (293/310)
+mshr        94.4% (136/144)    97.4% (191/196)
 pf          98.9% (92/93)      100.0% (84/84)
 ram         100.0% (4/4)       100.0% (4/4)
 regs        100.0% (43/43)     100.0% (38/38)
 snoop       100.0% (12/12)     100.0% (26/26)
-tag         98.9% (259/262)    96.7% (325/336)
+tag         98.8% (257/260)    96.7% (323/334)
 top         100.0% (7/7)       100.0% (2/2)
 txn         99.1% (107/108)    98.8% (81/82)
 wb          100.0% (44/44)     100.0% (62/62)
-total       98.4% (1205/1225)  97.4% (1346/1382)
+total       98.4% (1209/1229)  97.5% (1347/1382)
 ==========  =================  ==================
 
 Both totals meet 90%, and all 277 cover points of ``tn_tb_cover`` are hit.
