@@ -36,7 +36,7 @@ module tn_ecc_dec
   // the column compares, which is several gate levels deeper on the path to the ports. A
   // nonzero syndrome that names no column is a multi-bit error, even when its weight is odd.
   assign ce_o = SingleErrors[syndrome];
-  assign ue_o = (syndrome != '0) && !SingleErrors[syndrome];
+  assign ue_o = (syndrome != '0) && !ce_o;
 
   // ASSERTIONS
   `TN_ASSERT_INIT(ColumnsValid, columns_valid())
