@@ -2035,8 +2035,8 @@ Every pipe of tn_tag now reads its line state from a register. The S pipe's
 row is registered in S0 for the set that S0 takes, and the M pipe's in M0 for
 the set that M1 will hold (the M0 pick, or M1's own set while it stalls). Both
 registers load from ``state_d``, the next state of the array, so they hold
-exactly what ``state_q`` holds for their set in S1 and M1. The load ports
-still select from ``state_q`` and apply the writes to the selected row,
+exactly what the array holds for their set in S1 and M1. The load ports
+still select from the array and apply the writes to the selected row,
 because their set comes from ``ld_req_i`` early in the cycle and the late
 writes would otherwise lie in front of the set multiplexer. The S0 and M0 sets
 come out of their picks, after the writes and pulses have settled, so there
@@ -2048,9 +2048,24 @@ the row read request on ``prd_req_o`` therefore no longer wait for a read of
 one line of 1,024. The line of ``sig_m_req_o`` is taken from the head of the
 retry queue, or from the MSHR's request when the queue is empty, because an
 install in M0 can only be one of these two. Only its valid bit waits for the
-M0 pick. Assertions check each row register against ``state_q``
+M0 pick. Assertions check each row register against the array
 (``SRowStale``, ``S2RowStale``, ``MRowStale``), that M1's op belongs to the
 registered set, and that the line of ``sig_m_req_o`` is M0's.
+
+The flops of the 1,024 lines take a retire's R bit one cycle late. tn_tag_state
+registers the retires of the cycle (``ret_held_q``, with the thread's active
+bit applied) and ORs them into the lines in the next cycle, ahead of the pulse
+view and that cycle's writes, which is the order the bits would have had in the
+flops. The array is read only through that OR (``state_view``), so every
+reader sees what an immediate write would have left. A retire never changes
+the valid state of a line, so a line that was valid after the writes of the
+retire's cycle is still valid when the held retire reaches it. The rows
+loaded in the retire's own cycle take it directly: the S and M rows apply it
+after their set multiplexer, and the load ports, the S2 row and M2's line
+apply it with the other writes, as before. The retire port then loads those
+few rows and the S1 and error checks, instead of the write decode of every
+line, which was a third of its time to ``snp_check_o`` in the unit's
+layout.
 
 We made these changes after the unit layout of ``make pnr-unit UNIT=tn_tag``
 missed setup at WC by 91.3 ps. The failing paths ran from S2 through the S2
@@ -2076,7 +2091,7 @@ the set of M1 and the way that M2 will hold (the victim, the hit way of an
 Upgrade or the repair's way), for every op in M1, whether it moves on or not.
 tn_tag_state applies the writes and pulses of M1 to the M row, selects that
 way last, because it comes late from the victim choice, and registers the
-line. The register holds what ``state_q`` holds for M2's line, which M2 used
+line. The register holds what the array holds for M2's line, which M2 used
 to read from one line of 1,024 behind its set and way. M2 applies its pulses
 to it for the victim marks, ``evict_o`` and the lost tag, as before.
 
@@ -2098,7 +2113,7 @@ Assertions tie the early values to the late ones:
 =====================  ============================================================
 assertion              check
 =====================  ============================================================
-``MLineStale``         the line register equals ``state_q`` at its set and way
+``MLineStale``         the line register equals ``state_view`` at its set and way
 ``MLineLate``          M2's view equals the view of the array read at M2's set and
                        way, which M2 used before
 ``MLineOutsideRow``    M1's line lies in the registered M row

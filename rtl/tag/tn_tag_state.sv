@@ -70,6 +70,30 @@ module tn_tag_state
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Sets R of each retire's thread on a valid line. The retires must already be limited to
+  // threads with a live transaction.
+  function automatic line_state_t with_retire(line_state_t line, line_thr_t [NumRetire-1:0] ret,
+                                              set_t set, way_t way);
+    line_state_t next;
+    next = line;
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      if (thr_hit(ret[k], set, way) && line.mesi != MESI_I) begin
+        next.r[ret[k].thread] = 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // LIVE RETIRES
+  line_thr_t [NumRetire-1:0] ret_live;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumRetire; k++) begin
+      ret_live[k]       = ret_rset_i[k];
+      ret_live[k].valid = ret_rset_i[k].valid && active_i[ret_rset_i[k].thread];
+    end
+  end
+
   // WRITES OF THIS CYCLE
   typedef struct packed {
     line_ref_t                  snp;
@@ -84,7 +108,6 @@ module tn_tag_state
     logic                       drain_poison;
     line_ref_t                  s_poison;
     line_thr_t [ NumRetire-1:0] ret;
-    thread_mask_t               active;
     line_ref_t [NumLdPorts-1:0] pclr;
     line_ref_t [NumLdPorts-1:0] poison;
   } writes_t;
@@ -103,8 +126,7 @@ module tn_tag_state
           drain_owner: drain_owner_i,
           drain_poison: drain_poison_i,
           s_poison: s_poison_i,
-          ret: ret_rset_i,
-          active: active_i,
+          ret: ret_live,
           pclr: pclr_i,
           poison: poison_i
       };
@@ -144,13 +166,7 @@ module tn_tag_state
       next.poison = 1'b1;
     end
 
-    // Retire sets R of its thread only on a valid line inside that thread's live transaction
-    for (int unsigned k = 0; k < NumRetire; k++) begin
-      if (thr_hit(wr.ret[k], set, way) && wr.active[wr.ret[k].thread]
-          && next.mesi != MESI_I) begin
-        next.r[wr.ret[k].thread] = 1'b1;
-      end
-    end
+    next = with_retire(next, wr.ret, set, way);
 
     for (int unsigned k = 0; k < NumLdPorts; k++) begin
       if (ref_hit(wr.pclr[k], set, way)) begin
@@ -163,15 +179,38 @@ module tn_tag_state
     return next;
   endfunction
 
-  line_state_t [NumWays-1:0] state_q[NumSets];
-  line_state_t [NumWays-1:0] state_d[NumSets];
+  // HELD RETIRES
+  // The flops of the 1,024 lines take each retire one cycle late, from ret_held_q, so that the
+  // retire port, which arrives late, loads only the rows read in its cycle. state_view is what
+  // the flops would hold had the retire been written at once, and every read of the lines goes
+  // through it. A retire leaves the valid state alone, so a line that was valid after the writes
+  // of the retire's cycle is still valid in state_q when the held retire is applied.
+  line_thr_t   [NumRetire-1:0] ret_held_q;
+  writes_t                     array_writes;
+  line_state_t [  NumWays-1:0] state_q   [NumSets];
+  line_state_t [  NumWays-1:0] state_view[NumSets];
+  line_state_t [  NumWays-1:0] state_d   [NumSets];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_held_q <= '0;
+    end else begin
+      ret_held_q <= ret_live;
+    end
+  end
+
+  always_comb begin
+    array_writes     = writes;
+    array_writes.ret = '0;
+  end
 
   // NEXT STATE
   always_comb begin
     for (int unsigned s = 0; s < NumSets; s++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        state_d[s][w] = line_next(eff_view(state_q[s][w], commit_i, abort_i), writes, set_t'(s),
-                                  way_t'(w));
+        state_view[s][w] = with_retire(state_q[s][w], ret_held_q, set_t'(s), way_t'(w));
+        state_d[s][w] = line_next(eff_view(state_view[s][w], commit_i, abort_i), array_writes,
+                                  set_t'(s), way_t'(w));
       end
     end
   end
@@ -189,9 +228,9 @@ module tn_tag_state
   end
 
   // M PIPE READS
-  // The set is given in M0, and the row is registered from state_d, so that M1's tag compare,
-  // victim choice and probe answer start at a register. The M0 set comes out of the M0 pick,
-  // after the writes and pulses that state_d applies.
+  // The set is given in M0, and the row is registered from state_d with the retires of M0, so
+  // that M1's tag compare, victim choice and probe answer start at a register. The M0 set comes
+  // out of the M0 pick, after the writes and pulses that state_d applies.
   line_state_t [NumSetRd-1:0][NumWays-1:0] m_row_q;
   set_t        [NumSetRd-1:0]              m_rd_set_q;
 
@@ -203,7 +242,9 @@ module tn_tag_state
       m_rd_set_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NumSetRd; k++) begin
-        m_row_q[k] <= state_d[rd_set_i[k]];
+        for (int unsigned w = 0; w < NumWays; w++) begin
+          m_row_q[k][w] <= with_retire(state_d[rd_set_i[k]][w], ret_live, rd_set_i[k], way_t'(w));
+        end
       end
       m_rd_set_q <= rd_set_i;
     end
@@ -211,7 +252,7 @@ module tn_tag_state
 
   // M2 LINE READS
   // Line read k takes the row of set read k with the writes and pulses of M1 applied, and
-  // registers the way that M1 chose for M2. The register then holds what state_q holds in M2 for
+  // registers the way that M1 chose for M2. The register then holds what state_view holds in M2 for
   // that line, so that M2 reads it without a read of one line of 1,024 behind its set and way.
   // The way comes late from the victim choice, so the row is formed first.
   line_state_t [NumSetRd-1:0][NumWays-1:0] m_row_next;
@@ -267,7 +308,7 @@ module tn_tag_state
 
   // LOAD PIPE READS
   // Each load port's row is registered at C0 with the writes of C0 applied, so that its C1 view
-  // starts at a register rather than behind the set decode. The row is selected from state_q
+  // starts at a register rather than behind the set decode. The row is selected from state_view
   // first and the writes are applied to the selected row only. Taking it from state_d instead
   // would put the M2 eviction and the retires, which arrive late, in front of the set mux.
   line_state_t [NumLdPorts-1:0][NumWays-1:0] lp_row_d;
@@ -280,8 +321,8 @@ module tn_tag_state
   always_comb begin
     for (int unsigned k = 0; k < NumLdPorts; k++) begin
       for (int unsigned w = 0; w < NumWays; w++) begin
-        lp_row_d[k][w] = line_next(eff_view(state_q[lp_rd_set_i[k]][w], commit_i, abort_i), writes,
-                                   lp_rd_set_i[k], way_t'(w));
+        lp_row_d[k][w] = line_next(eff_view(state_view[lp_rd_set_i[k]][w], commit_i, abort_i),
+                                   writes, lp_rd_set_i[k], way_t'(w));
       end
     end
   end
@@ -310,14 +351,15 @@ module tn_tag_state
 
   // S PIPE READS
   // The S pipe's row is registered at S0, so that the S1 tag compare and the snoop check start
-  // at a register. The row is what state_q holds in S1, before the pulses of that cycle, because
+  // at a register. The row is what state_view holds in S1, before the pulses of that cycle, because
   // the S1 check applies them to the hit way alone. Unlike the load ports, the row is taken from
   // state_d: the S0 set comes out of the S0 pick, late in the cycle, well after the writes and
   // pulses that state_d applies, so applying them after the set mux would only lengthen the path.
+  // The retires of S0 are applied after the mux, as for the M pipe.
   line_state_t [NumWays-1:0] s_row_q;
   set_t                      s_rd_set_q;
 
-  // The row moves on to S2 with the writes and pulses of S1 applied, which is what state_q holds
+  // The row moves on to S2 with the writes and pulses of S1 applied, which is what state_view holds
   // in S2 for the set of S1. The S2 line read then selects a way of a register instead of one of
   // the 1,024 lines behind the S2 set and way.
   line_state_t [NumWays-1:0] s2_row_d;
@@ -340,7 +382,9 @@ module tn_tag_state
       s2_row_q    <= '{default: StateInvalid};
       s2_rd_set_q <= '0;
     end else begin
-      s_row_q     <= state_d[s_rd_set_i];
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        s_row_q[w] <= with_retire(state_d[s_rd_set_i][w], ret_live, s_rd_set_i, way_t'(w));
+      end
       s_rd_set_q  <= s_rd_set_i;
       s2_row_q    <= s2_row_d;
       s2_rd_set_q <= s_rd_set_q;
@@ -373,7 +417,7 @@ module tn_tag_state
 `ifndef TN_ASSERT_OFF
   line_state_t drain_view;
 
-  assign drain_view = eff_view(state_q[drain_wr_i.set][drain_wr_i.way], commit_i, abort_i);
+  assign drain_view = eff_view(state_view[drain_wr_i.set][drain_wr_i.way], commit_i, abort_i);
 `endif
 
   `TN_ASSERT_NEVER(CommitWithAbort, |(commit_i & abort_i))
@@ -383,9 +427,9 @@ module tn_tag_state
                    drain_wr_i.valid && inst_wr_i.valid && drain_wr_i.set == inst_wr_i.set)
   `TN_ASSERT_NEVER(DrainIntoInvalid, drain_wr_i.valid && drain_view.mesi == MESI_I)
   `TN_ASSERT_NEVER(InstallOverValid,
-                   inst_wr_i.valid && state_q[inst_wr_i.set][inst_wr_i.way].mesi != MESI_I)
+                   inst_wr_i.valid && state_view[inst_wr_i.set][inst_wr_i.way].mesi != MESI_I)
   `TN_ASSERT_NEVER(UpgradeNotShared, upg_wr_i.valid && eff_view(
-                   state_q[upg_wr_i.set][upg_wr_i.way], commit_i, abort_i).mesi != MESI_S)
+                   state_view[upg_wr_i.set][upg_wr_i.way], commit_i, abort_i).mesi != MESI_S)
   `TN_ASSERT_NEVER(SiblingDrainIntoWriteSet,
                    drain_wr_i.valid && drain_view.w && drain_view.owner != drain_owner_i)
   `TN_ASSERT_KNOWN(CommitKnown, commit_i)
@@ -393,31 +437,38 @@ module tn_tag_state
   `TN_ASSERT(UsefulPerPort, pf_useful_o <= EvCntW'(NumLdPorts))
 
   // Pulses only clear bits, so a line can only come to hold a W owner beside the other thread's
-  // R through a write of this cycle
+  // R through a write of this cycle. The next state of a line is state_d with this cycle's
+  // retires.
+`ifndef TN_ASSERT_OFF
+  function automatic line_state_t line_after(set_t set, way_t way);
+    return with_retire(state_d[set][way], ret_live, set, way);
+  endfunction
+`endif
+
   `TN_ASSERT_NEVER(DrainWriteWithSiblingRead,
-                   drain_wr_i.valid && sibling_read(state_d[drain_wr_i.set][drain_wr_i.way]))
+                   drain_wr_i.valid && sibling_read(line_after(drain_wr_i.set, drain_wr_i.way)))
   `TN_ASSERT_NEVER(InstallWithSiblingRead,
-                   inst_wr_i.valid && sibling_read(state_d[inst_wr_i.set][inst_wr_i.way]))
+                   inst_wr_i.valid && sibling_read(line_after(inst_wr_i.set, inst_wr_i.way)))
   for (genvar k = 0; k < NumRetire; k++) begin : g_ret_assert
-    `TN_ASSERT_NEVER(
-        RetireWithSiblingRead,
-        ret_rset_i[k].valid && sibling_read(state_d[ret_rset_i[k].set][ret_rset_i[k].way]))
+    `TN_ASSERT_NEVER(RetireWithSiblingRead,
+                     ret_rset_i[k].valid
+                     && sibling_read(line_after(ret_rset_i[k].set, ret_rset_i[k].way)))
   end
   for (genvar k = 0; k < NumLdPorts; k++) begin : g_lp_assert
-    `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_q[lp_rd_set_q[k]])
+    `TN_ASSERT_NEVER(LpRowStale, lp_rd_en_q[k] && lp_row_q[k] != state_view[lp_rd_set_q[k]])
   end
-  `TN_ASSERT_NEVER(SRowStale, s_row_q != state_q[s_rd_set_q])
+  `TN_ASSERT_NEVER(SRowStale, s_row_q != state_view[s_rd_set_q])
   for (genvar k = 0; k < NumSetRd; k++) begin : g_m_assert
-    `TN_ASSERT_NEVER(MRowStale, m_row_q[k] != state_q[m_rd_set_q[k]])
+    `TN_ASSERT_NEVER(MRowStale, m_row_q[k] != state_view[m_rd_set_q[k]])
   end
-  `TN_ASSERT_NEVER(S2RowStale, s2_row_q != state_q[s2_rd_set_q])
+  `TN_ASSERT_NEVER(S2RowStale, s2_row_q != state_view[s2_rd_set_q])
   `TN_ASSERT_INIT(LineReadsFollowRows, NumLineRd <= NumSetRd)
   for (genvar k = 0; k < NumLineRd; k++) begin : g_ln_assert
     `TN_ASSERT_NEVER(MLineOutsideRow,
                      ln_ref_next_i[k].valid && ln_ref_next_i[k].set != m_rd_set_q[k])
-    `TN_ASSERT_NEVER(MLineStale, ln_q[k] != state_q[ln_set_q[k]][ln_way_q[k]])
+    `TN_ASSERT_NEVER(MLineStale, ln_q[k] != state_view[ln_set_q[k]][ln_way_q[k]])
     `TN_ASSERT_NEVER(MLineLate, ln_ref_i[k].valid && ln_state_o[k] != eff_view(
-                     state_q[ln_ref_i[k].set][ln_ref_i[k].way], commit_i, abort_i))
+                     state_view[ln_ref_i[k].set][ln_ref_i[k].way], commit_i, abort_i))
   end
   `TN_ASSERT_NEVER(S2ReadOutsideRow, s2_ref_i.valid && s2_ref_i.set != s2_rd_set_q)
 
