@@ -1015,7 +1015,7 @@ the token and the reservations of S2 to S6  the token's next value and the reser
 ==========================================  ==================================================
 
 The pulses of M2 are the one term that M1 cannot know in time, because they
-follow from tn_txn's decision and the S1 snoop abort of the M1 cycle. They
+follow from tn_txn's decision and the S1 aborts of the M1 cycle. They
 matter only for a clean victim when no notice entry is free: it goes while
 some thread that does not track keeps its R bit, and a pulse of that thread
 clears the bit, so the victim then needs an entry. M1 registers whether the
@@ -1230,16 +1230,20 @@ uses the effective state: on commit, W lines read as M; on abort, W lines read
 as invalid; R and W read as clear.
 
 tn_tag does not read ``txn_o``. It keeps a copy of every field in its own
-flops, with the same reset, loaded from ``txn_next_o`` and from the snoop abort
-requests on ``snp_abort_o`` of tn_conflict. ``txn_next_o`` carries the values
-that would load tn_txn's registers if the snoop check of the cycle raised no
-abort. When ``snp_abort_o[t]`` is valid and the copy shows thread t active,
-tn_tag loads the aborted state instead: active and commit clear, abort and
-aborting set, depth zero and the epoch kept. tn_txn always decides that abort,
-so the copy equals ``txn_o`` in every cycle, and tn_l1d asserts that it does.
-tn_txn asserts that ``txn_next_o`` equals its next state whenever no snoop
-abort is taken, and its proof checks a model of the copy against ``txn_o``.
-Every rule here that names ``txn_i`` holds for this copy inside tn_tag.
+flops, with the same reset, loaded from ``txn_next_o`` and from the abort
+requests that the other units raise in the cycle: its own on ``abort_o``, its
+capacity requests on ``cap_req_o``, which tn_conflict passes on for an active
+thread, and the snoop aborts on ``snp_abort_o`` of tn_conflict.
+``txn_next_o`` carries the values that would load tn_txn's registers if no
+unit raised an abort in the cycle. When one of these requests names thread t
+and the copy shows it active, tn_tag loads the aborted state instead: active
+and commit clear, abort and aborting set, depth zero and the epoch kept. tn_txn
+always decides such an abort (``TagAbortDecided``, ``CapacityAbortDecided``,
+``SnoopAbortDecided``), so the copy equals ``txn_o`` in every cycle, and tn_l1d
+asserts that it does. tn_txn asserts that ``txn_next_o`` equals its next state
+whenever no unit's abort is taken, and its proof checks a model of the copy
+against ``txn_o``. Every rule here that names ``txn_i`` holds for this copy
+inside tn_tag.
 
 We keep the copy in tn_tag because a pulse that enters at a port starts late
 against the port budget, and its paths to the S1 compare and to the output
@@ -1250,7 +1254,11 @@ showed as one more unit on those chains. The snoop abort is kept out of
 ``txn_next_o`` because the S1 check is decided late. Through tn_txn, a retire
 would reach the copy across four units (tn_lsu, tn_tag, tn_conflict and
 tn_txn). Taken from tn_conflict, it passes three, and ``make budgets`` lists
-no chain from ``ret_lq_id_i`` through more than three units.
+no chain from ``ret_lq_id_i`` through more than three units. tn_tag's own
+requests are kept out for the same reason: the retire's R bit reaches
+``abort_o`` through the S1 drain check and the error checks of both pipes, a
+nonspec load's wait reaches ``cap_req_o``, and the way back through tn_conflict
+and tn_txn left the copy less time than its layout needs.
 
 S1 compares its tags against the stored rows and applies the view to the hit
 way alone, which keeps the pulses off the tag compare. Because no set holds a
@@ -2100,7 +2108,7 @@ tn_tag keeps a copy of tn_conflict's ``rs_track_q``, loaded from
 register and the copy, M1 decides M2's go from the next values of everything
 M2 checks (Eviction point), and ``m_loss_o`` leaves the unit from a flop
 through one AND-OR. M1 does not apply the pulses of M2, because they come from
-``txn_next_i`` and ``snp_abort_i``, which end the longest chains between the
+``txn_next_i`` and the aborts of the cycle, which end the longest chains between the
 units (a retire's R bit through the S1 check and tn_txn back into tn_tag's
 copy). M2 reads them from a copy of its own, so the decision does not wait on
 the fanout of the pulse flops. The S pipe gives M1 the reservations of the

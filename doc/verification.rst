@@ -3250,14 +3250,13 @@ The properties are:
   (``PulsesExclusive``) nor in two cycles in a row (``PulseTwice``), and an
   abort decided in the cycle of a commit wins (``CommitBeatsAbort``).
   A model of tn_tag's copy, loaded from ``txn_next_o`` and forced to the
-  aborted state by a snoop abort of an active thread, equals ``txn_o`` one
-  cycle later (``NextIsCopied``), and ``txn_next_o`` keeps the contract that
-  the tn_tag proof assumes of it: no two pulses
+  aborted state by a unit's abort request to an active thread,
+  equals ``txn_o`` one cycle later (``NextIsCopied``), and ``txn_next_o``
+  keeps the contract that the tn_tag proof assumes of it: no two pulses
   together and no pulse beside ``active`` (``NextPulsesExclusive``,
-  ``NextPulseEndsActive``), ``active`` falls only with a pulse and a pulse
+  ``NextPulseEndsActive``), and ``active`` falls only with a pulse and a pulse
   comes only from an active transaction (``NextActiveFallsWithPulse``,
-  ``NextPulseOnlyActive``), and an abort request from tn_tag to an active
-  thread is decided in its cycle (``NextTagRequestDecided``). Each thread's
+  ``NextPulseOnlyActive``). Each thread's
   ``EV_STALE_CONFLICT`` count is, one cycle later, the number of load pipes
   whose request against the thread is stale by the rule of interface.rst,
   Stale requests (``StaleCounted``). The proof assumes that the load-store
@@ -3435,7 +3434,8 @@ The assumptions are:
   a fill buffer slot frees only while an accepted response holds one.
 * tn_tag reads its transaction state from its own copy, which starts from
   reset and is loaded from ``txn_next_i``, or with the aborted state for a
-  thread that ``snp_abort_i`` names while the copy shows it active.
+  thread that ``abort_o``, ``cap_req_o`` or ``snp_abort_i`` names while the
+  copy shows it active.
   ``snp_abort_i`` is left free. The next state carries
   ``commit_q`` and ``abort_q`` neither together nor with ``active`` high, and
   the isolate task also holds it to the rest of tn_txn's contract above. Every
@@ -3446,11 +3446,10 @@ The assumptions are:
   ``wb_free_next_i``, and falls only by the entry that tn_tag took in the cycle
   before. The two
   repair tasks also hold tn_txn to its contract (a thread's active bit falls
-  only with its pulse, a pulse comes only to an active thread, and an abort
-  request or capacity request to an active thread aborts it in its cycle),
-  and start with no W line of a thread without a transaction. The free start
-  of the line state would otherwise allow such a line, whose capacity request
-  would stall M1 for ever.
+  only with its pulse, and a pulse comes only to an active thread), and start
+  with no W line of a thread without a transaction. The free start of the line
+  state would otherwise allow such a line, whose capacity request would stall
+  M1 for ever. tn_tag applies its own abort and capacity requests to its copy.
 * tn_txn, tn_conflict and tn_lsu_pipe take any input after reset. For the
   load pipe this includes tag answers, store buffer matches and replays that
   no neighbour would give, which only widens the proof. The one exception is

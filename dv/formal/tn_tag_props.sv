@@ -166,10 +166,9 @@ module tn_tag_props
   // The repair task checks from reset, to its depth, that the head of the repair queue enters
   // M0 by its 17th cycle there. Its tag copies start from any value, so a bad entry can be
   // found in the first cycles. tn_txn is held to its contract: a thread's active bit falls only
-  // with its pulse, and an abort request or capacity request to an active thread is decided in
-  // its cycle. A W line of a thread without a transaction, which the free start of the line
-  // state would allow, would keep M1 stalled on its capacity request, so the first cycle has
-  // none.
+  // with its pulse. The unit applies its own abort and capacity requests to its copy. A W line
+  // of a thread without a transaction, which the free start of the line state would allow, would
+  // keep M1 stalled on its capacity request, so the first cycle has none.
 `ifdef TN_TAG_REPAIR
   logic [4:0] repair_wait_q;
   logic       repair_first_q;
@@ -197,8 +196,6 @@ module tn_tag_props
       assume (!(txn_q[t].active && !txn_next_i[t].active) || txn_next_i[t].commit_q
               || txn_next_i[t].abort_q);
       assume (!(txn_next_i[t].commit_q || txn_next_i[t].abort_q) || txn_q[t].active);
-      assume (!((abort_o[t].valid || cap_req_o[t]) && txn_q[t].active)
-              || txn_next_i[t].abort_q);
     end
     if (repair_first_q) begin
       assume (repair_start_ok);
@@ -303,7 +300,7 @@ module tn_tag_props
   // The isolate task proves that no line holds a W owner beside the other thread's R, and that a
   // sibling drain aborts only a thread whose R or W the line carries. Both threads' next
   // transaction states are free inputs, held to tn_txn's contract: a thread's active bit falls
-  // only with its pulse, and an abort request to an active thread is decided in its cycle.
+  // only with its pulse, and a pulse comes only to an active thread.
   // Retires are held to tn_lsu's: a load never retires on a line in the other thread's write
   // set, which it is replayed from, nor while a drain of the other thread that writes the line is
   // between S2 and S5, because the drain's S1 loss noticed the load. The invariants are checked
@@ -418,7 +415,6 @@ module tn_tag_props
       assume (!(active[t] && !txn_next_i[t].active) || txn_next_i[t].commit_q
               || txn_next_i[t].abort_q);
       assume (!(txn_next_i[t].commit_q || txn_next_i[t].abort_q) || active[t]);
-      assume (!(abort_o[t].valid && active[t]) || txn_next_i[t].abort_q);
     end
     assume (retire_ok);
     if (first_q) begin

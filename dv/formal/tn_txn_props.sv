@@ -197,17 +197,16 @@ module tn_txn_props
 
   // NEXT STATE
   // tn_tag keeps a copy of txn_o loaded from txn_next_o, with the same reset value, and forces
-  // the aborted state itself when the snoop check aborts an active thread. It assumes the
-  // contract below of txn_next_o.
+  // the aborted state itself when a unit's abort request names an active thread.
+  // It assumes the contract below of txn_next_o.
   txn_state_t next_q;
   txn_state_t next_d;
   logic       next_active_falls;
   logic       next_pulse_idle;
-  logic       next_request_missed;
 
   always_comb begin
     next_d = txn_next_o;
-    if (snp_abort_i.valid && next_q.active) begin
+    if ((tag_abort_i.valid || cap_abort_i.valid || snp_abort_i.valid) && next_q.active) begin
       next_d.active   = 1'b0;
       next_d.aborting = 1'b1;
       next_d.commit_q = 1'b0;
@@ -228,7 +227,6 @@ module tn_txn_props
   assign next_active_falls   = txn_o.active && !txn_next_o.active
                                && !txn_next_o.commit_q && !txn_next_o.abort_q;
   assign next_pulse_idle     = (txn_next_o.commit_q || txn_next_o.abort_q) && !txn_o.active;
-  assign next_request_missed = tag_abort_i.valid && txn_o.active && !txn_next_o.abort_q;
 
   // txn_next_o cannot know the TBEGIN of the next cycle
   txn_state_t txn_copied;
@@ -244,7 +242,6 @@ module tn_txn_props
                    (txn_next_o.commit_q || txn_next_o.abort_q) && txn_next_o.active)
   `TN_ASSERT_NEVER(NextActiveFallsWithPulse, next_active_falls)
   `TN_ASSERT_NEVER(NextPulseOnlyActive, next_pulse_idle)
-  `TN_ASSERT_NEVER(NextTagRequestDecided, next_request_missed)
 
   // SIMULATION
   `TN_ASSERT_NEVER(PulsesExclusive, commit_q && abort_q)
@@ -295,7 +292,6 @@ module tn_txn_props
                                          && txn_next_o.active));
       next_active_falls_with_pulse : assert (!next_active_falls);
       next_pulse_only_active : assert (!next_pulse_idle);
-      next_tag_request_decided : assert (!next_request_missed);
 
       // Epoch and stale requests
       epoch_with_begin : assert ((epoch_q != epoch_seen_q) == outer_begin_rsp);

@@ -73,7 +73,7 @@ module tn_tag
     output dwr_req_t [1:0] dwr_req_o,
 
     // TRANSACTIONS
-    input  txn_state_t [NumThreads-1:0] txn_next_i,   // less the snoop abort of this cycle
+    input  txn_state_t [NumThreads-1:0] txn_next_i,   // less this cycle's unit aborts
     // Only the valid bits are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  abort_req_t [NumThreads-1:0] snp_abort_i,
@@ -144,10 +144,11 @@ module tn_tag
   // ===========================================================================
   // tn_txn's state flops are copied here from the values that load them, so that the pulses
   // and the active bits start at flops of this unit and not at a port. The copy must equal
-  // tn_txn's txn_o in every cycle, which tn_l1d asserts. txn_next_i leaves out the snoop abort
-  // of the S1 check, which is applied here from tn_conflict's request, so the snoop check does
-  // not pass through tn_txn on its way back into this unit. Such a request always aborts an
-  // active thread.
+  // tn_txn's txn_o in every cycle, which tn_l1d asserts. txn_next_i leaves out this unit's own
+  // abort and capacity requests and the snoop abort of the S1 check, which are applied here from
+  // abort_o, cap_req_o and tn_conflict's request, so that none passes through tn_txn on its way
+  // back into this unit. Each of them always aborts an active thread, because tn_conflict turns
+  // a capacity request of an active thread into its abort.
   txn_state_t   [NumThreads-1:0] txn_q;
   txn_state_t   [NumThreads-1:0] txn_d;
   thread_mask_t                  txn_active;
@@ -158,7 +159,7 @@ module tn_tag
   always_comb begin
     txn_d = txn_next_i;
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      if (snp_abort_i[t].valid && txn_q[t].active) begin
+      if ((abort_o[t].valid || cap_req_o[t] || snp_abort_i[t].valid) && txn_q[t].active) begin
         txn_d[t].active   = 1'b0;
         txn_d[t].aborting = 1'b1;
         txn_d[t].commit_q = 1'b0;

@@ -29,7 +29,7 @@ module tn_txn_thread
 
     // STATE
     output txn_state_t             txn_o,
-    output txn_state_t             txn_next_o,  // txn_o of the next cycle, less the snoop abort
+    output txn_state_t             txn_next_o,  // txn_o of the next cycle, less the late aborts
     output logic       [HistW-1:0] abort_hist_o,
     output cause_e                 last_cause_o,
 
@@ -171,8 +171,8 @@ module tn_txn_thread
   localparam int unsigned NumUnitAbort = 3;
 
   logic       [    NumCause-1:0] cause_req;
-  logic       [    NumCause-1:0] cause_early;  // every source but the snoop check
-  logic       [    NumCause-1:0] cause_snp;
+  logic       [    NumCause-1:0] cause_early;  // every source but the other units' requests
+  logic       [    NumCause-1:0] cause_late;
   abort_req_t [NumUnitAbort-1:0] unit_abort;
 
   assign unit_abort = {tag_abort_i, cap_abort_i, snp_abort_i};
@@ -204,7 +204,8 @@ module tn_txn_thread
   assign stale_pipes = (lsu_ev_i.own_pipes & {NumLdPorts{own_stale}})
                      | (lsu_ev_i.sib_pipes & {NumLdPorts{sib_stale}});
 
-  // The snoop check is kept apart, because it arrives last (see NEXT STATE FOR THE TAG UNIT)
+  // The requests of the other units are kept apart, because they arrive last (see NEXT STATE FOR
+  // THE TAG UNIT)
   always_comb begin
     cause_early = '0;
     cause_early[PrioUncorr] = uncorr_taken;
@@ -214,25 +215,22 @@ module tn_txn_thread
     cause_early[PrioNest] = cmd_begin & at_max_depth & ~suspended_q;
     cause_early[PrioIllegal] = lsu_ev_i.susp_txn | cmd_in_susp;
     cause_early[PrioExplicit] = cmd_abort;
-    cause_snp = '0;
+    cause_late = '0;
     for (int unsigned prio = 0; prio < NumCause; prio++) begin
-      for (int unsigned src = 1; src < NumUnitAbort; src++) begin
+      for (int unsigned src = 0; src < NumUnitAbort; src++) begin
         if (unit_abort[src].valid && unit_abort[src].cause == PrioCause[prio]) begin
-          cause_early[prio] = 1'b1;
+          cause_late[prio] = 1'b1;
         end
-      end
-      if (snp_abort_i.valid && snp_abort_i.cause == PrioCause[prio]) begin
-        cause_snp[prio] = 1'b1;
       end
     end
     // Sources against no transaction are dropped here
     if (!active_q) begin
       cause_early = '0;
-      cause_snp   = '0;
+      cause_late  = '0;
     end
   end
 
-  assign cause_req = cause_early | cause_snp;
+  assign cause_req = cause_early | cause_late;
 
   // CAUSE PRIORITY
   logic   [NumCause-1:0] cause_first;
@@ -467,11 +465,12 @@ module tn_txn_thread
   end
 
   // NEXT STATE FOR THE TAG UNIT
-  // tn_tag loads its copy of txn_o from txn_next_o, which leaves out the snoop abort of the
-  // cycle, and applies that abort from snp_abort_o of tn_conflict itself. The snoop check is
-  // decided late in S1, and passing it through this unit as well would put four units in series
-  // between the retire port and the copy. A snoop abort of an active thread always wins here,
-  // so the copy only has to force the aborted state.
+  // tn_tag loads its copy of txn_o from txn_next_o, which leaves out the abort requests of the
+  // other units in the cycle, and applies those itself: its own, the capacity request that it
+  // raises, and the snoop abort. They are decided late in the tag pipes, the first two from the
+  // retires of the cycle, and passing them through this unit as well would put the copy at the
+  // end of the retire's longest chain. Such an abort of an active thread always wins here, so
+  // the copy only has to force the aborted state.
   logic              abort_early;
   logic              commit_early;
   logic              ended_early;
@@ -595,8 +594,10 @@ module tn_txn_thread
   `TN_ASSERT(AbortHasCause, rsp_valid_o && rsp_o.kind == TRSP_ABORT |-> rsp_o.cause != CAUSE_NONE)
   `TN_ASSERT_ONEHOT0(OneAbortEvent, ev_o[EV_ABT_EXPLICIT:EV_ABT_CONFLICT])
   `TN_ASSERT(SnoopAbortDecided, snp_abort_i.valid && active_q |-> abort_now)
-  `TN_ASSERT(NextLessSnoop,
-             cause_snp == '0
+  `TN_ASSERT(TagAbortDecided, tag_abort_i.valid && active_q |-> abort_now)
+  `TN_ASSERT(CapacityAbortDecided, cap_abort_i.valid && active_q |-> abort_now)
+  `TN_ASSERT(NextLessLate,
+             cause_late == '0
              |-> txn_next_o == txn_state_t'{active: active_d, aborting: aborting_d,
                                             commit_q: commit_now, abort_q: abort_now,
                                             suspended: suspended_d, epoch: epoch_d,
