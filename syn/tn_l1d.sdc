@@ -12,8 +12,8 @@ set clk_period 2604
 # the adders and gates that the top puts between units. A unit's share of a path is the time
 # that its own netlist needs for it (make budgets), times one factor for the whole block.
 # The chain of the most wires has 4 (tn_tag, tn_lsu, tn_tag, tn_wb, tn_tag). Each unit's share is
-# 0.994 times its need. The chain that limits that factor needs 2616 ps at its full needs
-# (outside, tn_lsu, tn_tag, then its receivers).
+# 1.121 times its need. The chain that limits that factor needs 2366 ps at its full needs (tn_lsu,
+# tn_tag, then its receivers).
 set wire_share 0.05
 
 # The ports of tn_l1d are timed as if the core, the L2 and the APB master were units of their
@@ -64,989 +64,847 @@ set_output_delay -max $even_delay -clock clk_io [all_outputs]
 set port_budgets {
   tn_conflict {
     input {
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      343.2 {
         txn_i\[7\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
-      }
-      402.5 {
+      409.2 {
         cfg_i\[4\]
       }
-      423.4 {
-        txn_i\[19\]
-      }
-      428.6 {
+      431.3 {
         txn_i\[8\]
       }
-      486.5 {
-        wb_held_i\[0\]
+      433.5 {
+        txn_i\[19\]
       }
-      490.2 {
-        wb_held_i\[1\]
+      455.2 {
+        txn_i\[21\]
       }
-      493.9 {
+      456.4 {
         evict_i\[577\]
       }
-      517.4 {
-        snp_check_i\[3\]
+      460.4 {
+        txn_i\[10\]
       }
-      518.7 {
-        snp_check_i\[0\]
+      494.2 {
+        wb_held_i\[1\]
       }
-      538.5 {
+      495.2 {
+        wb_held_i\[0\]
+      }
+      500.0 {
         snp_check_i\[2\]
       }
-      547.9 {
-        snp_check_i\[1\]
+      509.8 {
+        snp_check_i\[0\]
       }
-      548.3 {
-        snp_check_i\[58\]
+      521.8 {
+        snp_check_i\[1\] snp_check_i\[3\]
       }
-      563.9 {
-        evict_i\[522\]
+      525.7 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
       }
-      569.5 {
-        evict_i\[553\] evict_i\[554\] evict_i\[555\]
+      530.9 {
+        evict_i\[564\]
       }
-      577.2 {
+      536.0 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
+      }
+      546.2 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
+      }
+      551.3 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
+      }
+      558.0 {
         snp_check_i\[59\]
       }
-      580.7 {
-        evict_i\[542\] evict_i\[543\] evict_i\[548\] evict_i\[557\] evict_i\[559\] evict_i\[563\]
-        evict_i\[568\] evict_i\[569\] evict_i\[570\] evict_i\[572\] evict_i\[573\] evict_i\[574\]
-        evict_i\[575\]
+      566.4 {
+        evict_i\[537\]
       }
-      586.2 {
-        evict_i\[521\]
+      567.4 {
+        snp_check_i\[58\]
       }
-      591.7 {
-        evict_i\[545\] evict_i\[549\] evict_i\[571\]
+      573.4 {
+        evict_i\[522\]
       }
-      602.7 {
-        evict_i\[547\] evict_i\[556\] evict_i\[560\] evict_i\[576\]
+      576.3 {
+        evict_i\[558\] evict_i\[562\]
       }
-      608.1 {
-        evict_i\[544\] evict_i\[546\] evict_i\[550\] evict_i\[551\] evict_i\[552\] evict_i\[561\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[567\]
+      586.1 {
+        evict_i\[521\] evict_i\[565\]
       }
-      632.7 {
-        cfg_i\[0\]
+      591.0 {
+        evict_i\[538\]
       }
-      634.9 {
-        evict_i\[537\] evict_i\[541\]
+      595.9 {
+        evict_i\[572\] evict_i\[575\]
       }
-      638.8 {
-        snp_check_i\[60\] snp_check_i\[63\]
+      614.7 {
+        evict_i\[523\] evict_i\[524\]
       }
-      640.1 {
-        evict_i\[524\] evict_i\[536\] evict_i\[538\]
-      }
-      646.1 {
-        evict_i\[523\]
-      }
-      650.6 {
-        evict_i\[535\] evict_i\[558\]
-      }
-      650.7 {
-        snp_check_i\[62\]
-      }
-      660.9 {
-        evict_i\[562\]
-      }
-      662.6 {
-        snp_check_i\[61\]
-      }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      666.1 {
+      615.1 {
         evict_i\[1\]
       }
-      671.2 {
-        evict_i\[0\]
+      619.9 {
+        evict_i\[536\] evict_i\[541\]
       }
-      678.1 {
-        cfg_i\[11\]
+      629.3 {
+        evict_i\[535\] evict_i\[539\]
       }
-      681.3 {
-        cfg_i\[10\]
-      }
-      684.6 {
+      631.7 {
         cfg_i\[12\]
       }
-      697.4 {
-        cfg_i\[14\]
+      634.0 {
+        evict_i\[0\] evict_i\[540\]
       }
-      706.3 {
-        evict_i\[539\] evict_i\[540\]
+      635.6 {
+        cfg_i\[0\]
       }
-      719.8 {
-        snp_check_i\[25\]
+      637.9 {
+        txn_i\[9\]
       }
-      723.2 {
+      639.1 {
+        snp_check_i\[60\] snp_check_i\[61\] snp_check_i\[62\] snp_check_i\[63\]
+      }
+      639.9 {
+        cfg_i\[11\]
+      }
+      645.4 {
+        cfg_i\[10\]
+      }
+      656.9 {
         cfg_i\[13\]
       }
-      730.8 {
-        snp_check_i\[22\]
+      659.8 {
+        txn_i\[20\]
       }
-      752.6 {
-        snp_check_i\[51\] snp_check_i\[54\] snp_check_i\[56\]
+      662.9 {
+        cfg_i\[14\]
       }
-      763.3 {
-        snp_check_i\[52\] snp_check_i\[57\]
-      }
-      773.9 {
-        snp_check_i\[27\] snp_check_i\[46\] snp_check_i\[53\]
-      }
-      784.3 {
-        snp_check_i\[29\] snp_check_i\[42\] snp_check_i\[50\]
-      }
-      794.7 {
-        snp_check_i\[24\] snp_check_i\[28\] snp_check_i\[30\] snp_check_i\[31\] snp_check_i\[36\]
-        snp_check_i\[37\] snp_check_i\[44\] snp_check_i\[45\] snp_check_i\[47\] snp_check_i\[48\]
-        snp_check_i\[55\]
-      }
-      795.9 {
-        cfg_i\[20\]
-      }
-      797.0 {
-        snp_held_i
-      }
-      805.0 {
-        snp_check_i\[23\] snp_check_i\[35\] snp_check_i\[40\] snp_check_i\[43\]
-      }
-      810.8 {
-        cfg_i\[21\]
-      }
-      815.1 {
-        snp_check_i\[26\]
-      }
-      834.6 {
+      731.9 {
         cfg_i\[22\]
       }
-      835.1 {
-        snp_check_i\[32\] snp_check_i\[38\] snp_check_i\[39\] snp_check_i\[49\]
+      734.6 {
+        cfg_i\[21\]
       }
-      843.2 {
+      785.0 {
+        snp_check_i\[22\]
+      }
+      795.4 {
+        snp_check_i\[27\] snp_check_i\[52\]
+      }
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      805.5 {
+        snp_held_i
+      }
+      805.7 {
+        snp_check_i\[46\] snp_check_i\[47\] snp_check_i\[51\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      835.9 {
+        snp_check_i\[16\] snp_check_i\[18\] snp_check_i\[24\] snp_check_i\[25\] snp_check_i\[26\]
+        snp_check_i\[28\] snp_check_i\[32\] snp_check_i\[40\]
+      }
+      845.7 {
+        snp_check_i\[17\] snp_check_i\[19\] snp_check_i\[20\] snp_check_i\[21\] snp_check_i\[23\]
+        snp_check_i\[29\] snp_check_i\[30\] snp_check_i\[31\] snp_check_i\[33\] snp_check_i\[34\]
+        snp_check_i\[37\] snp_check_i\[39\] snp_check_i\[44\] snp_check_i\[48\] snp_check_i\[49\]
+        snp_check_i\[50\] snp_check_i\[53\] snp_check_i\[54\] snp_check_i\[56\] snp_check_i\[57\]
+      }
+      847.7 {
         rst_ni
       }
-      844.6 {
-        txn_i\[17\]
-      }
-      844.9 {
-        snp_check_i\[34\] snp_check_i\[41\]
-      }
-      854.7 {
-        evict_upgrade_i snp_check_i\[33\]
-      }
       855.5 {
-        cfg_i\[17\]
+        snp_check_i\[35\] snp_check_i\[36\] snp_check_i\[38\] snp_check_i\[41\] snp_check_i\[43\]
+        snp_check_i\[45\] snp_check_i\[55\]
       }
-      861.4 {
-        cfg_i\[18\] cfg_i\[19\]
+      865.2 {
+        snp_check_i\[42\]
       }
-      873.8 {
-        snp_check_i\[16\]
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      883.3 {
-        snp_check_i\[17\] snp_check_i\[18\]
+      890.2 {
+        evict_upgrade_i
       }
-      887.9 {
-        txn_i\[6\]
-      }
-      899.6 {
-        cfg_i\[16\]
-      }
-      901.9 {
-        snp_check_i\[19\] snp_check_i\[20\]
-      }
-      937.8 {
-        cfg_i\[15\]
-      }
-      957.1 {
+      962.3 {
         cfg_i\[2\]
       }
-      959.3 {
+      964.5 {
         cfg_i\[6\]
       }
-      966.7 {
+      971.9 {
         cfg_i\[7\]
       }
-      972.6 {
-        snp_check_i\[21\]
-      }
-      989.7 {
+      995.1 {
         cfg_i\[5\]
       }
-      1022.4 {
-        cfg_i\[8\]
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      1023.9 {
+      1012.0 {
         cfg_i\[3\]
       }
-      1024.7 {
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1028.0 {
+        cfg_i\[8\]
+      }
+      1057.6 {
         cfg_i\[9\]
       }
-      1034.0 {
+      1064.7 {
+        sig_m_req_i\[13\]
+      }
+      1073.0 {
         sig_m_req_i\[40\]
       }
-      1038.2 {
-        sig_m_req_i\[23\]
+      1085.6 {
+        sig_m_req_i\[19\]
       }
-      1049.0 {
-        sig_m_req_i\[14\] sig_m_req_i\[17\]
+      1102.9 {
+        sig_m_req_i\[14\] sig_m_req_i\[36\]
       }
-      1068.4 {
-        sig_m_req_i\[29\]
+      1107.3 {
+        sig_m_req_i\[10\] sig_m_req_i\[22\] sig_m_req_i\[30\]
       }
-      1072.4 {
-        sig_m_req_i\[15\] sig_m_req_i\[25\]
-      }
-      1092.9 {
-        sig_m_req_i\[13\] sig_m_req_i\[33\]
-      }
-      1097.1 {
-        sig_m_req_i\[37\]
-      }
-      1101.3 {
-        sig_m_req_i\[21\]
-      }
-      1114.2 {
-        sig_m_req_i\[8\] sig_m_req_i\[12\]
-      }
-      1118.6 {
-        sig_m_req_i\[20\]
-      }
-      1123.0 {
-        sig_m_req_i\[16\]
-      }
-      1132.0 {
+      1114.7 {
         sig_m_req_i\[18\]
       }
-      1141.2 {
-        sig_m_req_i\[19\] sig_m_req_i\[24\] sig_m_req_i\[26\] sig_m_req_i\[35\] sig_m_req_i\[36\]
+      1116.3 {
+        sig_m_req_i\[8\] sig_m_req_i\[12\] sig_m_req_i\[23\]
       }
-      1150.5 {
-        sig_m_req_i\[7\] sig_m_req_i\[11\] sig_m_req_i\[30\]
+      1120.9 {
+        sig_m_req_i\[9\] sig_m_req_i\[17\]
       }
-      1159.9 {
-        sig_m_req_i\[38\]
+      1130.1 {
+        sig_m_req_i\[29\] sig_m_req_i\[38\]
       }
-      1169.6 {
-        sig_m_req_i\[28\]
+      1134.8 {
+        sig_m_req_i\[25\]
       }
-      1174.5 {
-        sig_m_req_i\[32\]
+      1144.3 {
+        sig_m_req_i\[16\]
       }
-      1184.4 {
+      1149.1 {
+        sig_m_req_i\[15\] sig_m_req_i\[35\] sig_m_req_i\[37\]
+      }
+      1158.8 {
         sig_m_req_i\[34\]
       }
-      1187.1 {
-        evict_i\[515\] evict_i\[516\]
-      }
-      1188.6 {
-        sig_m_req_i\[5\]
-      }
-      1189.5 {
-        sig_m_req_i\[27\] sig_m_req_i\[39\]
-      }
-      1192.5 {
-        evict_i\[514\]
-      }
-      1194.6 {
-        sig_m_req_i\[10\] sig_m_req_i\[41\]
-      }
-      1196.3 {
-        txn_i\[0\]
-      }
-      1204.9 {
-        sig_m_req_i\[9\] sig_m_req_i\[22\]
-      }
-      1214.5 {
+      1163.3 {
         txn_i\[13\]
       }
-      1236.0 {
-        cfg_i\[1\]
+      1168.8 {
+        sig_m_req_i\[21\]
       }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
+      1173.8 {
+        sig_m_req_i\[26\]
       }
-      1253.9 {
-        sig_m_req_i\[31\]
+      1176.4 {
+        txn_i\[0\]
       }
-      1254.3 {
-        sig_m_req_i\[3\]
+      1184.0 {
+        sig_m_req_i\[20\] sig_m_req_i\[33\]
       }
-      1270.3 {
-        sig_m_req_i\[4\]
+      1188.2 {
+        txn_i\[15\]
       }
-      1285.2 {
-        sig_m_req_i\[0\]
+      1199.8 {
+        sig_m_req_i\[32\]
       }
-      1286.7 {
-        txn_i\[2\]
-      }
-      1298.5 {
-        txn_i\[1\]
-      }
-      1307.3 {
-        txn_i\[3\]
-      }
-      1316.1 {
-        sig_m_req_i\[6\]
-      }
-      1316.6 {
-        cap_req_i\[1\]
-      }
-      1322.6 {
-        cap_req_i\[0\]
-      }
-      1334.5 {
-        snp_check_i\[64\]
-      }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
-      }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
-      }
-      1360.6 {
-        sig_m_req_i\[2\]
-      }
-      1372.1 {
+      1203.8 {
         txn_i\[4\]
       }
-      1377.6 {
-        txn_i\[5\]
+      1205.1 {
+        sig_m_req_i\[24\]
       }
-      1394.7 {
+      1210.5 {
+        sig_m_req_i\[7\] sig_m_req_i\[39\]
+      }
+      1212.9 {
+        txn_i\[12\]
+      }
+      1214.7 {
+        txn_i\[1\]
+      }
+      1215.9 {
+        sig_m_req_i\[41\]
+      }
+      1216.9 {
+        evict_i\[516\]
+      }
+      1221.5 {
+        sig_m_req_i\[28\]
+      }
+      1227.0 {
+        sig_m_req_i\[11\]
+      }
+      1242.6 {
+        evict_i\[514\]
+      }
+      1243.0 {
+        cfg_i\[1\]
+      }
+      1244.0 {
+        sig_m_req_i\[27\]
+      }
+      1248.6 {
+        evict_i\[515\]
+      }
+      1252.4 {
+        txn_i\[14\]
+      }
+      1269.6 {
+        sig_m_req_i\[6\]
+      }
+      1285.9 {
+        sig_m_req_i\[31\]
+      }
+      1287.9 {
+        txn_i\[3\]
+      }
+      1293.5 {
+        sig_m_req_i\[5\]
+      }
+      1300.6 {
+        txn_i\[11\]
+      }
+      1305.1 {
         sig_m_req_i\[1\]
       }
-      1396.0 {
-        txn_i\[16\]
+      1305.9 {
+        txn_i\[2\]
       }
-      1398.3 {
-        snp_check_i\[12\]
+      1306.2 {
+        snp_check_i\[64\]
       }
-      1410.1 {
+      1347.1 {
+        cfg_i\[23\]
+      }
+      1348.4 {
+        sig_m_req_i\[4\]
+      }
+      1365.4 {
+        sig_m_req_i\[3\]
+      }
+      1366.6 {
+        cfg_i\[24\]
+      }
+      1383.0 {
+        sig_m_req_i\[0\]
+      }
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
+      }
+      1420.2 {
         snp_check_i\[6\]
       }
-      1445.4 {
+      1438.6 {
+        sig_m_req_i\[2\]
+      }
+      1439.9 {
         snp_check_i\[14\]
       }
-      1454.9 {
-        snp_check_i\[15\]
-      }
-      1458.9 {
-        snp_check_i\[13\]
-      }
-      1481.1 {
+      1493.1 {
         snp_check_i\[7\]
       }
-      1482.6 {
-        evict_i\[12\] evict_i\[65\] evict_i\[221\] evict_i\[236\]
+      1496.2 {
+        snp_check_i\[15\]
       }
-      1493.4 {
-        evict_i\[34\] evict_i\[47\] evict_i\[61\] evict_i\[71\] evict_i\[85\] evict_i\[97\]
-        evict_i\[224\] evict_i\[255\]
+      1511.2 {
+        cap_req_i\[1\]
       }
-      1504.3 {
-        evict_i\[59\] evict_i\[162\]
+      1514.3 {
+        snp_check_i\[12\] snp_check_i\[13\]
       }
-      1511.5 {
-        evict_i\[63\] evict_i\[121\]
+      1517.0 {
+        cap_req_i\[0\]
       }
-      1515.3 {
-        evict_i\[5\] evict_i\[15\] evict_i\[45\] evict_i\[102\] evict_i\[127\] evict_i\[175\]
-        evict_i\[188\] evict_i\[212\] evict_i\[235\]
+      1562.4 {
+        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
+        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
+        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
+        evict_i\[245\] evict_i\[256\]
       }
-      1522.2 {
-        evict_i\[16\] evict_i\[32\] evict_i\[70\] evict_i\[108\] evict_i\[215\] evict_i\[249\]
-      }
-      1533.1 {
-        evict_i\[17\] evict_i\[247\]
-      }
-      1539.0 {
-        evict_i\[181\]
-      }
-      1544.1 {
-        evict_i\[49\] evict_i\[58\] evict_i\[84\] evict_i\[138\] evict_i\[149\] evict_i\[153\]
-        evict_i\[156\] evict_i\[169\]
-      }
-      1549.7 {
-        evict_i\[60\] evict_i\[67\] evict_i\[95\] evict_i\[150\] evict_i\[155\] evict_i\[177\]
-        evict_i\[193\] evict_i\[201\]
-      }
-      1555.3 {
-        evict_i\[90\]
-      }
-      1560.6 {
-        evict_i\[10\] evict_i\[53\] evict_i\[112\]
-      }
-      1571.5 {
-        evict_i\[25\] evict_i\[75\] evict_i\[104\] evict_i\[120\] evict_i\[187\] evict_i\[205\]
-        evict_i\[208\] evict_i\[232\] evict_i\[246\]
-      }
-      1587.2 {
-        rs_clear_ack_i
-      }
-      1596.4 {
-        evict_i\[165\]
-      }
-      1606.8 {
-        evict_i\[22\] evict_i\[91\] evict_i\[99\] evict_i\[126\] evict_i\[145\] evict_i\[197\]
-        evict_i\[202\] evict_i\[216\] evict_i\[230\] evict_i\[243\]
-      }
-      1609.3 {
-        evict_i\[118\] evict_i\[166\] evict_i\[191\]
-      }
-      1617.3 {
-        evict_i\[2\] evict_i\[4\] evict_i\[6\] evict_i\[20\] evict_i\[23\] evict_i\[28\]
-        evict_i\[30\] evict_i\[41\] evict_i\[62\] evict_i\[64\] evict_i\[66\] evict_i\[77\]
-        evict_i\[79\] evict_i\[87\] evict_i\[93\] evict_i\[94\] evict_i\[96\] evict_i\[117\]
-        evict_i\[131\] evict_i\[132\] evict_i\[136\] evict_i\[140\] evict_i\[142\] evict_i\[146\]
-        evict_i\[148\] evict_i\[154\] evict_i\[157\] evict_i\[164\] evict_i\[171\] evict_i\[194\]
-        evict_i\[199\] evict_i\[209\] evict_i\[214\] evict_i\[219\] evict_i\[222\] evict_i\[226\]
-        evict_i\[227\] evict_i\[228\] evict_i\[233\] evict_i\[238\] evict_i\[240\] evict_i\[242\]
-        evict_i\[244\] evict_i\[251\] evict_i\[252\] evict_i\[257\]
-      }
-      1620.0 {
-        evict_i\[141\] evict_i\[190\] evict_i\[254\]
-      }
-      1622.5 {
-        evict_i\[26\] evict_i\[69\]
-      }
-      1628.0 {
-        evict_i\[3\] evict_i\[11\] evict_i\[14\] evict_i\[29\] evict_i\[46\] evict_i\[73\]
-        evict_i\[100\] evict_i\[114\] evict_i\[128\] evict_i\[129\] evict_i\[139\] evict_i\[158\]
-        evict_i\[161\] evict_i\[185\] evict_i\[186\] evict_i\[189\] evict_i\[206\] evict_i\[220\]
-        evict_i\[225\] evict_i\[234\] evict_i\[253\]
-      }
-      1630.9 {
-        evict_i\[50\] evict_i\[83\] evict_i\[111\] evict_i\[133\] evict_i\[172\] evict_i\[179\]
-        evict_i\[180\] evict_i\[182\] evict_i\[195\] evict_i\[204\] evict_i\[210\] evict_i\[241\]
-      }
-      1633.1 {
-        evict_i\[9\] evict_i\[52\] evict_i\[76\]
-      }
-      1638.9 {
-        evict_i\[8\] evict_i\[13\] evict_i\[19\] evict_i\[21\] evict_i\[24\] evict_i\[31\]
-        evict_i\[35\] evict_i\[36\] evict_i\[38\] evict_i\[39\] evict_i\[40\] evict_i\[42\]
-        evict_i\[43\] evict_i\[51\] evict_i\[54\] evict_i\[56\] evict_i\[57\] evict_i\[72\]
-        evict_i\[74\] evict_i\[78\] evict_i\[80\] evict_i\[81\] evict_i\[92\] evict_i\[103\]
-        evict_i\[105\] evict_i\[107\] evict_i\[109\] evict_i\[110\] evict_i\[113\] evict_i\[115\]
-        evict_i\[119\] evict_i\[122\] evict_i\[123\] evict_i\[124\] evict_i\[125\] evict_i\[130\]
-        evict_i\[135\] evict_i\[137\] evict_i\[143\] evict_i\[144\] evict_i\[151\] evict_i\[152\]
-        evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[170\] evict_i\[174\] evict_i\[176\]
-        evict_i\[178\] evict_i\[203\] evict_i\[211\] evict_i\[213\] evict_i\[218\] evict_i\[223\]
-        evict_i\[237\] evict_i\[239\] evict_i\[250\]
-      }
-      1643.7 {
-        evict_i\[89\] evict_i\[159\] evict_i\[173\]
-      }
-      1645.4 {
-        evict_i\[55\] evict_i\[134\] evict_i\[183\]
-      }
-      1649.9 {
-        evict_i\[106\] evict_i\[147\] evict_i\[160\] evict_i\[196\] evict_i\[200\]
-      }
-      1654.5 {
-        evict_i\[7\] evict_i\[27\] evict_i\[33\] evict_i\[44\] evict_i\[82\] evict_i\[101\]
-        evict_i\[116\]
-      }
-      1655.8 {
-        evict_i\[37\] evict_i\[98\] evict_i\[207\] evict_i\[217\] evict_i\[229\] evict_i\[256\]
-      }
-      1658.2 {
+      1585.4 {
         rs_clear_gnt_i
       }
-      1665.5 {
-        evict_i\[68\]
+      1598.4 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
       }
-      1666.4 {
-        evict_i\[86\] evict_i\[231\]
+      1607.0 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
       }
-      1667.6 {
-        snp_check_i\[10\]
-      }
-      1673.8 {
-        snp_check_i\[11\]
-      }
-      1677.1 {
-        evict_i\[18\] evict_i\[48\] evict_i\[88\] evict_i\[184\] evict_i\[192\] evict_i\[198\]
-        evict_i\[245\] evict_i\[248\]
-      }
-      1781.7 {
-        snp_check_i\[4\] snp_check_i\[5\]
-      }
-      1797.7 {
+      1651.1 {
         snp_check_i\[8\]
       }
-      1808.4 {
+      1677.0 {
         snp_check_i\[9\]
       }
-      1812.4 {
+      1688.3 {
+        snp_check_i\[11\]
+      }
+      1695.8 {
+        rs_clear_ack_i
+      }
+      1717.9 {
+        snp_check_i\[10\]
+      }
+      1769.9 {
+        snp_check_i\[5\]
+      }
+      1780.2 {
+        snp_check_i\[4\]
+      }
+      1857.1 {
         cap_sibling_i
       }
-      1974.3 {
-        sig_s_req_i\[42\]
+      1988.6 {
+        sig_s_req_i\[13\] sig_s_req_i\[19\]
       }
-      2029.8 {
-        sig_s_req_i\[13\] sig_s_req_i\[24\]
+      1990.7 {
+        sig_s_req_i\[24\]
       }
-      2031.5 {
-        sig_s_req_i\[15\] sig_s_req_i\[19\]
-      }
-      2033.1 {
+      1996.8 {
         sig_s_req_i\[11\]
       }
-      2035.1 {
-        sig_s_req_i\[0\]
+      2008.4 {
+        sig_s_req_i\[29\] sig_s_req_i\[38\]
       }
-      2036.0 {
-        sig_s_req_i\[18\]
+      2010.1 {
+        sig_s_req_i\[15\] sig_s_req_i\[25\]
       }
-      2042.0 {
-        evict_i\[529\] evict_i\[530\]
-      }
-      2042.2 {
-        sig_s_req_i\[22\]
-      }
-      2043.5 {
-        sig_s_req_i\[9\] sig_s_req_i\[38\]
-      }
-      2045.2 {
-        sig_s_req_i\[20\]
-      }
-      2046.5 {
-        sig_s_req_i\[10\] sig_s_req_i\[12\]
-      }
-      2049.0 {
-        evict_i\[534\]
-      }
-      2052.8 {
+      2012.9 {
         sig_s_req_i\[28\]
       }
-      2054.2 {
-        sig_s_req_i\[5\]
-      }
-      2055.8 {
-        evict_i\[531\]
-      }
-      2057.7 {
-        sig_s_req_i\[4\] sig_s_req_i\[33\]
-      }
-      2060.3 {
-        sig_s_req_i\[29\]
-      }
-      2060.5 {
-        sig_s_req_i\[16\] sig_s_req_i\[30\]
-      }
-      2062.5 {
-        evict_i\[528\]
-      }
-      2065.2 {
-        sig_s_req_i\[3\] sig_s_req_i\[14\] sig_s_req_i\[21\] sig_s_req_i\[25\] sig_s_req_i\[34\]
-      }
-      2066.8 {
-        sig_s_req_i\[23\]
-      }
-      2067.0 {
-        sig_s_req_i\[35\]
-      }
-      2068.4 {
-        sig_s_req_i\[17\]
-      }
-      2068.6 {
+      2013.6 {
         sig_s_req_i\[6\]
       }
-      2069.1 {
-        evict_i\[518\]
+      2021.5 {
+        sig_s_req_i\[5\]
       }
-      2070.1 {
-        sig_s_req_i\[7\] sig_s_req_i\[8\]
+      2021.9 {
+        sig_s_req_i\[10\] sig_s_req_i\[12\]
       }
-      2073.3 {
-        sig_s_req_i\[37\]
-      }
-      2076.3 {
-        sig_s_req_i\[40\]
-      }
-      2078.0 {
-        sig_s_req_i\[31\]
-      }
-      2081.1 {
-        sig_s_req_i\[32\]
-      }
-      2082.7 {
+      2023.6 {
         sig_s_req_i\[36\]
       }
-      2084.3 {
+      2024.5 {
+        evict_i\[530\]
+      }
+      2031.0 {
+        sig_s_req_i\[40\]
+      }
+      2035.6 {
+        sig_s_req_i\[33\]
+      }
+      2038.9 {
+        sig_s_req_i\[42\]
+      }
+      2040.3 {
+        sig_s_req_i\[17\]
+      }
+      2042.0 {
+        sig_s_req_i\[18\] sig_s_req_i\[23\] sig_s_req_i\[32\]
+      }
+      2044.9 {
+        sig_s_req_i\[14\]
+      }
+      2049.6 {
+        sig_s_req_i\[21\] sig_s_req_i\[37\]
+      }
+      2054.2 {
+        sig_s_req_i\[8\] sig_s_req_i\[20\] sig_s_req_i\[30\] sig_s_req_i\[31\]
+      }
+      2058.9 {
+        sig_s_req_i\[35\]
+      }
+      2060.6 {
+        sig_s_req_i\[4\]
+      }
+      2061.1 {
+        evict_i\[531\]
+      }
+      2073.2 {
+        sig_s_req_i\[9\] sig_s_req_i\[22\]
+      }
+      2074.9 {
         sig_s_req_i\[27\]
       }
-      2090.7 {
-        sig_s_req_i\[39\]
+      2081.4 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
       }
-      2094.0 {
+      2084.5 {
         sig_s_req_i\[41\]
       }
-      2094.2 {
-        evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      2087.7 {
+        sig_s_req_i\[34\]
       }
-      2100.1 {
+      2087.9 {
         evict_i\[519\]
       }
-      2113.7 {
-        sig_s_req_i\[26\]
+      2089.3 {
+        sig_s_req_i\[39\]
       }
-      2128.4 {
-        evict_i\[532\] evict_i\[533\]
+      2092.5 {
+        sig_s_req_i\[16\]
       }
-      2135.4 {
+      2092.6 {
         sig_s_req_i\[2\]
       }
-      2148.5 {
+      2094.2 {
+        evict_i\[529\] evict_i\[534\] sig_s_req_i\[7\]
+      }
+      2104.0 {
+        sig_s_req_i\[26\]
+      }
+      2106.6 {
+        evict_i\[528\]
+      }
+      2112.6 {
+        evict_i\[532\]
+      }
+      2116.4 {
+        sig_s_req_i\[0\]
+      }
+      2118.5 {
+        evict_i\[533\]
+      }
+      2135.6 {
+        sig_s_req_i\[3\]
+      }
+      2146.5 {
         sig_s_req_i\[1\]
       }
-      2164.8 {
-        evict_i\[506\]
-      }
-      2173.0 {
-        evict_i\[449\] evict_i\[493\]
-      }
-      2173.7 {
-        evict_i\[504\]
-      }
-      2174.9 {
-        evict_i\[399\] evict_i\[442\] evict_i\[444\] evict_i\[457\]
-      }
-      2175.6 {
-        evict_i\[400\] evict_i\[488\]
-      }
-      2176.8 {
-        evict_i\[401\]
-      }
-      2178.8 {
-        evict_i\[450\] evict_i\[453\] evict_i\[454\] evict_i\[455\] evict_i\[472\] evict_i\[475\]
-      }
-      2180.7 {
-        evict_i\[344\] evict_i\[358\] evict_i\[359\] evict_i\[406\] evict_i\[408\] evict_i\[421\]
-        evict_i\[431\]
-      }
-      2182.0 {
-        evict_i\[356\] evict_i\[371\] evict_i\[372\] evict_i\[445\] evict_i\[446\]
-      }
-      2182.5 {
-        evict_i\[337\] evict_i\[394\] evict_i\[425\] evict_i\[486\]
-      }
-      2183.9 {
-        evict_i\[396\] evict_i\[411\] evict_i\[428\] evict_i\[476\] evict_i\[479\] evict_i\[499\]
-      }
-      2184.4 {
-        evict_i\[285\] evict_i\[403\] evict_i\[413\] evict_i\[458\] evict_i\[498\]
-      }
-      2184.9 {
-        evict_i\[466\]
-      }
-      2185.8 {
-        evict_i\[386\] evict_i\[387\] evict_i\[389\] evict_i\[390\] evict_i\[433\] evict_i\[456\]
-        evict_i\[470\] evict_i\[473\] evict_i\[474\] evict_i\[510\] evict_i\[511\] evict_i\[512\]
-      }
-      2186.3 {
-        evict_i\[497\] evict_i\[500\]
-      }
-      2187.7 {
-        evict_i\[298\] evict_i\[326\] evict_i\[341\] evict_i\[347\] evict_i\[361\] evict_i\[384\]
-        evict_i\[392\] evict_i\[398\] evict_i\[409\] evict_i\[423\] evict_i\[427\] evict_i\[465\]
-      }
-      2188.1 {
-        evict_i\[263\] evict_i\[272\] evict_i\[282\] evict_i\[463\] evict_i\[503\] evict_i\[507\]
-      }
-      2189.2 {
-        evict_i\[261\] evict_i\[393\] evict_i\[395\] evict_i\[426\] evict_i\[443\] evict_i\[447\]
-      }
-      2189.6 {
-        evict_i\[290\] evict_i\[293\] evict_i\[334\] evict_i\[339\] evict_i\[354\] evict_i\[379\]
-        evict_i\[391\] evict_i\[397\] evict_i\[407\] evict_i\[422\] evict_i\[430\] evict_i\[485\]
-        evict_i\[487\] evict_i\[489\]
-      }
-      2190.0 {
-        evict_i\[412\] evict_i\[416\] evict_i\[495\]
-      }
-      2190.3 {
-        evict_i\[501\]
-      }
-      2191.0 {
-        evict_i\[260\] evict_i\[378\] evict_i\[385\] evict_i\[432\] evict_i\[513\]
-      }
-      2191.4 {
-        evict_i\[288\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[480\]
-      }
-      2192.1 {
-        evict_i\[508\]
-      }
-      2192.9 {
-        evict_i\[319\] evict_i\[357\] evict_i\[420\] evict_i\[429\] evict_i\[435\] evict_i\[452\]
-        evict_i\[471\] evict_i\[505\]
-      }
-      2193.3 {
-        evict_i\[270\] evict_i\[271\] evict_i\[287\] evict_i\[295\] evict_i\[303\] evict_i\[324\]
-        evict_i\[437\] evict_i\[438\] evict_i\[478\] evict_i\[482\] evict_i\[484\] evict_i\[490\]
-        evict_i\[491\] evict_i\[502\]
-      }
-      2194.8 {
-        evict_i\[321\] evict_i\[322\] evict_i\[328\] evict_i\[331\] evict_i\[338\] evict_i\[340\]
-        evict_i\[342\] evict_i\[343\] evict_i\[345\] evict_i\[346\] evict_i\[362\] evict_i\[368\]
-        evict_i\[375\] evict_i\[436\] evict_i\[440\] evict_i\[441\] evict_i\[448\]
-      }
-      2195.1 {
-        evict_i\[262\] evict_i\[265\] evict_i\[273\] evict_i\[281\] evict_i\[314\] evict_i\[315\]
-        evict_i\[405\] evict_i\[415\] evict_i\[439\] evict_i\[461\]
-      }
-      2195.7 {
-        evict_i\[481\]
-      }
-      2196.6 {
-        evict_i\[258\] evict_i\[286\] evict_i\[294\] evict_i\[299\] evict_i\[329\] evict_i\[333\]
-        evict_i\[335\] evict_i\[336\] evict_i\[352\] evict_i\[353\] evict_i\[355\] evict_i\[360\]
-        evict_i\[363\] evict_i\[374\] evict_i\[410\] evict_i\[451\] evict_i\[459\]
-      }
-      2196.9 {
-        evict_i\[306\] evict_i\[318\] evict_i\[365\] evict_i\[483\]
-      }
-      2198.2 {
-        evict_i\[434\]
-      }
-      2198.5 {
-        evict_i\[259\] evict_i\[284\] evict_i\[289\] evict_i\[297\] evict_i\[305\] evict_i\[364\]
-        evict_i\[404\] evict_i\[414\] evict_i\[418\]
-      }
-      2198.7 {
+      2193.9 {
         evict_i\[469\]
       }
-      2199.0 {
-        evict_i\[468\]
+      2201.0 {
+        evict_i\[472\]
       }
-      2200.1 {
-        evict_i\[373\] evict_i\[388\]
+      2201.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2200.3 {
-        evict_i\[291\] evict_i\[292\] evict_i\[296\] evict_i\[304\] evict_i\[323\] evict_i\[325\]
-        evict_i\[369\] evict_i\[494\]
-      }
-      2200.5 {
-        evict_i\[310\]
-      }
-      2200.7 {
-        evict_i\[308\]
-      }
-      2200.9 {
-        evict_i\[274\]
-      }
-      2201.9 {
-        evict_i\[320\] evict_i\[327\] evict_i\[330\] evict_i\[380\] evict_i\[424\]
-      }
-      2202.1 {
-        evict_i\[264\] evict_i\[267\] evict_i\[268\] evict_i\[269\] evict_i\[278\] evict_i\[279\]
-        evict_i\[370\] evict_i\[419\] evict_i\[460\] evict_i\[462\] evict_i\[464\]
-      }
-      2202.3 {
-        evict_i\[307\]
-      }
-      2202.5 {
-        evict_i\[492\] evict_i\[496\]
-      }
-      2203.8 {
-        evict_i\[332\]
-      }
-      2203.9 {
-        evict_i\[349\] evict_i\[350\]
-      }
-      2205.6 {
-        evict_i\[300\] evict_i\[417\]
-      }
-      2205.7 {
-        evict_i\[376\] evict_i\[377\] evict_i\[402\]
-      }
-      2207.4 {
-        evict_i\[367\]
-      }
-      2207.5 {
-        evict_i\[301\] evict_i\[477\]
-      }
-      2207.7 {
-        evict_i\[317\]
-      }
-      2209.2 {
-        evict_i\[266\] evict_i\[277\] evict_i\[280\] evict_i\[283\] evict_i\[302\]
-      }
-      2209.3 {
-        evict_i\[509\]
-      }
-      2211.0 {
-        evict_i\[348\] evict_i\[351\]
-      }
-      2212.7 {
-        evict_i\[276\] evict_i\[313\] evict_i\[366\] wb_mark_alloc_i\[1\]
-      }
-      2214.4 {
-        evict_i\[316\]
-      }
-      2214.5 {
-        evict_i\[309\] evict_i\[311\]
-      }
-      2215.0 {
-        wb_mark_alloc_i\[0\]
-      }
-      2216.2 {
-        evict_i\[467\]
-      }
-      2221.3 {
+      2203.2 {
         evict_i\[275\]
       }
-      2231.4 {
-        evict_i\[312\]
+      2204.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
       }
-      2264.2 {
+      2204.7 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
+      }
+      2205.0 {
+        evict_i\[440\]
+      }
+      2206.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
+      }
+      2206.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
+      }
+      2208.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
+      }
+      2208.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
+      }
+      2210.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
+      }
+      2210.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2211.9 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
+        evict_i\[511\]
+      }
+      2212.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
+      }
+      2213.7 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
+      }
+      2215.5 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
+      }
+      2215.6 {
+        evict_i\[488\]
+      }
+      2217.3 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
+      }
+      2217.4 {
+        evict_i\[315\]
+      }
+      2219.1 {
+        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
+        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
+        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
+      }
+      2220.8 {
+        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
+        evict_i\[457\]
+      }
+      2220.9 {
+        evict_i\[311\]
+      }
+      2222.6 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
+      }
+      2224.4 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
+      }
+      2226.1 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
+      }
+      2226.2 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
+      }
+      2227.8 {
+        evict_i\[263\] evict_i\[270\]
+      }
+      2228.0 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
+      }
+      2229.8 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
+      }
+      2231.3 {
+        evict_i\[295\]
+      }
+      2231.5 {
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
+      }
+      2233.3 {
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
+      }
+      2234.6 {
+        evict_i\[287\]
+      }
+      2236.3 {
+        evict_i\[290\]
+      }
+      2236.8 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
+      }
+      2238.5 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
+      }
+      2240.2 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
+      }
+      2241.9 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
+      }
+      2243.6 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
+      }
+      2248.5 {
+        evict_i\[277\] evict_i\[291\]
+      }
+      2250.2 {
+        evict_i\[276\] evict_i\[286\]
+      }
+      2257.5 {
         evict_i\[517\]
       }
-      2277.2 {
+      2309.5 {
         sig_m_req_i\[42\]
+      }
+      2320.9 {
+        wb_mark_alloc_i\[0\]
+      }
+      2337.9 {
+        wb_mark_alloc_i\[1\]
       }
     }
     output {
-      147.9 {
+      158.7 {
         snp_verdict_o\[1\]
       }
-      149.6 {
+      160.9 {
+        snp_verdict_o\[9\] snp_verdict_o\[17\]
+      }
+      161.4 {
         snp_verdict_o\[2\]
       }
-      149.9 {
-        snp_verdict_o\[17\]
+      163.6 {
+        snp_verdict_o\[10\] snp_verdict_o\[18\]
       }
-      150.2 {
-        snp_verdict_o\[9\]
-      }
-      152.2 {
-        snp_verdict_o\[18\]
-      }
-      152.9 {
-        snp_verdict_o\[10\]
-      }
-      288.6 {
+      319.3 {
         snp_verdict_o\[0\]
       }
-      359.5 {
+      320.4 {
         sig_m_hit_o\[0\]
       }
-      369.6 {
-        rs_track_next_o\[0\]
-      }
-      372.7 {
+      331.9 {
         sig_m_hit_o\[1\]
       }
-      414.1 {
-        snp_abort_o\[4\]
+      351.7 {
+        rs_track_next_o\[0\]
       }
-      418.5 {
-        snp_abort_o\[3\]
-      }
-      420.0 {
-        snp_abort_o\[15\]
-      }
-      420.3 {
+      368.1 {
         rs_track_next_o\[1\]
       }
-      426.6 {
-        snp_abort_o\[16\]
-      }
-      427.6 {
-        snp_abort_o\[11\]
-      }
-      429.2 {
-        snp_abort_o\[23\]
-      }
-      491.9 {
-        snp_abort_o\[12\]
-      }
-      506.8 {
+      420.6 {
         snp_abort_o\[0\]
       }
-      513.8 {
-        cap_abort_o\[1\]
+      474.6 {
+        snp_abort_o\[12\]
       }
-      521.3 {
+      490.7 {
         cap_abort_o\[13\]
       }
-      599.3 {
+      498.2 {
+        cap_abort_o\[1\]
+      }
+      506.1 {
+        snp_abort_o\[4\]
+      }
+      507.4 {
+        snp_abort_o\[3\]
+      }
+      508.4 {
+        snp_abort_o\[15\]
+      }
+      513.1 {
+        snp_abort_o\[11\]
+      }
+      520.0 {
+        snp_abort_o\[16\]
+      }
+      524.6 {
+        snp_abort_o\[23\]
+      }
+      591.9 {
         snp_verdict_o\[23\]
       }
-      846.3 {
-        ev_o\[210\]
-      }
-      1048.6 {
-        cap_abort_o\[11\]
-      }
-      1056.4 {
-        cap_abort_o\[23\]
-      }
-      1062.0 {
-        cap_abort_o\[4\]
-      }
-      1069.9 {
+      800.6 {
         cap_abort_o\[16\]
       }
-      1240.9 {
+      809.9 {
+        cap_abort_o\[4\]
+      }
+      825.5 {
+        cap_abort_o\[23\]
+      }
+      828.8 {
+        cap_abort_o\[11\]
+      }
+      840.6 {
+        ev_o\[210\]
+      }
+      1257.2 {
         snp_verdict_o\[20\]
       }
-      1257.8 {
-        snp_verdict_o\[19\]
+      1266.4 {
+        snp_verdict_o\[19\] snp_verdict_o\[21\]
       }
-      1258.4 {
-        snp_verdict_o\[21\]
-      }
-      1266.9 {
+      1275.5 {
         snp_verdict_o\[22\]
       }
-      1456.2 {
+      1448.9 {
         ev_o\[217\] ev_o\[218\] ev_o\[224\] ev_o\[225\] ev_o\[226\] ev_o\[287\] ev_o\[288\]
         ev_o\[343\] ev_o\[357\] ev_o\[358\]
       }
-      1457.4 {
-        rs_idle_o\[0\]
-      }
-      1495.4 {
-        rs_idle_o\[1\]
-      }
-      1603.2 {
-        rs_state_o\[2\]
-      }
-      1614.1 {
-        rs_state_o\[0\]
-      }
-      1615.2 {
-        rs_state_o\[1\]
-      }
-      1621.5 {
+      1481.8 {
         rs_state_o\[3\]
       }
-      1638.2 {
-        rs_track_o\[0\]
+      1485.0 {
+        rs_idle_o\[0\]
       }
-      1655.3 {
-        rs_track_o\[1\]
+      1494.0 {
+        rs_state_o\[1\]
       }
-      1826.3 {
-        rs_clear_req_o\[0\]
+      1513.6 {
+        rs_idle_o\[1\]
       }
-      1882.9 {
+      1568.1 {
+        rs_state_o\[2\]
+      }
+      1585.7 {
+        rs_state_o\[0\]
+      }
+      1632.1 {
+        rs_track_o
+      }
+      1840.4 {
         rs_clear_req_o\[1\]
       }
-      2290.9 {
+      1845.5 {
+        rs_clear_req_o\[0\]
+      }
+      2272.7 {
         clear_busy_o
       }
       2604.0 {
@@ -1114,1686 +972,1600 @@ set port_budgets {
   }
   tn_data {
     input {
-      402.5 {
+      409.2 {
         cfg_i\[4\]
       }
-      632.7 {
-        cfg_i\[0\]
-      }
-      639.4 {
-        lp_rd_req_i\[8\] lp_rd_req_i\[22\] lp_rd_req_i\[23\] lp_rd_req_i\[25\] lp_rd_req_i\[26\]
-      }
-      648.3 {
-        lp_rd_req_i\[11\]
-      }
-      665.8 {
-        lp_rd_req_i\[9\]
-      }
-      674.5 {
-        lp_rd_req_i\[24\]
-      }
-      678.1 {
-        cfg_i\[11\]
-      }
-      681.3 {
-        cfg_i\[10\]
-      }
-      683.0 {
-        lp_rd_req_i\[10\] lp_rd_req_i\[12\]
-      }
-      684.6 {
+      631.7 {
         cfg_i\[12\]
       }
-      691.5 {
-        lp_rd_req_i\[2\]
+      635.6 {
+        cfg_i\[0\]
       }
-      697.4 {
-        cfg_i\[14\]
+      639.9 {
+        cfg_i\[11\]
       }
-      716.6 {
-        lp_rd_req_i\[16\]
+      642.0 {
+        lp_rd_req_i\[12\]
       }
-      723.2 {
+      645.4 {
+        cfg_i\[10\]
+      }
+      656.9 {
         cfg_i\[13\]
       }
-      741.1 {
-        lp_rd_req_i\[6\]
+      662.9 {
+        cfg_i\[14\]
       }
-      742.6 {
-        dwr_req_i\[267\]
+      677.2 {
+        lp_rd_req_i\[24\]
       }
-      761.9 {
-        dwr_req_i\[268\]
+      686.0 {
+        lp_rd_req_i\[9\] lp_rd_req_i\[23\] lp_rd_req_i\[25\] lp_rd_req_i\[26\]
       }
-      772.8 {
-        lp_rd_req_i\[20\]
+      694.7 {
+        lp_rd_req_i\[8\]
       }
-      777.6 {
-        dwr_req_i\[270\]
+      703.4 {
+        lp_rd_req_i\[10\] lp_rd_req_i\[20\]
       }
-      780.6 {
-        lp_rd_req_i\[7\] lp_rd_req_i\[21\]
+      729.5 {
+        lp_rd_req_i\[11\]
       }
-      795.9 {
-        cfg_i\[20\]
-      }
-      810.8 {
-        cfg_i\[21\]
-      }
-      815.8 {
-        dwr_req_i\[269\]
-      }
-      834.6 {
+      731.9 {
         cfg_i\[22\]
       }
-      843.2 {
+      734.6 {
+        cfg_i\[21\]
+      }
+      737.3 {
+        lp_rd_req_i\[22\]
+      }
+      791.6 {
+        dwr_req_i\[267\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      832.8 {
+        lp_rd_req_i\[21\]
+      }
+      840.3 {
+        lp_rd_req_i\[6\]
+      }
+      847.7 {
         rst_ni
       }
-      855.5 {
-        cfg_i\[17\]
+      847.8 {
+        lp_rd_req_i\[7\]
       }
       861.4 {
-        cfg_i\[18\] cfg_i\[19\]
+        dwr_req_i\[445\]
       }
-      894.6 {
-        dwr_req_i\[330\] dwr_req_i\[396\]
+      862.6 {
+        lp_rd_req_i\[16\]
       }
-      897.5 {
-        dwr_req_i\[344\]
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      899.6 {
-        cfg_i\[16\]
+      869.9 {
+        lp_rd_req_i\[2\]
       }
-      900.3 {
-        dwr_req_i\[329\]
-      }
-      902.5 {
-        dwr_req_i\[519\]
-      }
-      905.3 {
-        dwr_req_i\[520\] dwr_req_i\[524\]
-      }
-      908.2 {
-        dwr_req_i\[527\]
-      }
-      915.0 {
-        dwr_req_i\[406\] dwr_req_i\[522\] dwr_req_i\[525\]
-      }
-      916.9 {
-        dwr_req_i\[460\]
-      }
-      918.0 {
-        dwr_req_i\[341\] dwr_req_i\[506\]
-      }
-      919.8 {
+      871.9 {
         dwr_req_i\[411\]
       }
-      921.1 {
-        dwr_req_i\[515\]
+      882.7 {
+        dwr_req_i\[464\]
       }
-      923.3 {
-        dwr_req_i\[260\]
+      888.2 {
+        dwr_req_i\[336\] dwr_req_i\[458\]
       }
-      924.1 {
-        dwr_req_i\[328\] dwr_req_i\[513\]
-      }
-      925.8 {
-        dwr_req_i\[420\]
-      }
-      927.2 {
-        dwr_req_i\[327\]
-      }
-      928.0 {
-        dwr_req_i\[340\]
-      }
-      928.8 {
-        dwr_req_i\[441\] dwr_req_i\[449\] dwr_req_i\[492\] dwr_req_i\[528\]
-      }
-      930.3 {
-        dwr_req_i\[409\]
-      }
-      931.8 {
-        dwr_req_i\[416\] dwr_req_i\[514\] dwr_req_i\[521\]
-      }
-      934.9 {
-        dwr_req_i\[475\] dwr_req_i\[512\]
-      }
-      937.8 {
-        cfg_i\[15\]
-      }
-      938.0 {
-        dwr_req_i\[471\] dwr_req_i\[526\]
-      }
-      940.4 {
-        dwr_req_i\[482\]
-      }
-      941.1 {
-        dwr_req_i\[445\] dwr_req_i\[470\] dwr_req_i\[529\]
-      }
-      942.9 {
-        dwr_req_i\[398\]
-      }
-      944.2 {
-        dwr_req_i\[493\]
-      }
-      946.2 {
-        dwr_req_i\[372\]
-      }
-      947.4 {
-        dwr_req_i\[491\]
-      }
-      950.5 {
-        dwr_req_i\[451\] dwr_req_i\[481\] dwr_req_i\[516\]
-      }
-      953.8 {
-        dwr_req_i\[508\]
-      }
-      956.0 {
-        dwr_req_i\[373\]
-      }
-      957.0 {
-        dwr_req_i\[397\] dwr_req_i\[507\]
-      }
-      957.1 {
-        cfg_i\[2\]
-      }
-      959.3 {
-        cfg_i\[6\] dwr_req_i\[309\] dwr_req_i\[322\] dwr_req_i\[336\]
-      }
-      960.2 {
-        dwr_req_i\[399\] dwr_req_i\[505\]
-      }
-      962.7 {
-        dwr_req_i\[338\]
-      }
-      963.5 {
-        dwr_req_i\[490\]
-      }
-      966.1 {
-        dwr_req_i\[305\] dwr_req_i\[332\] dwr_req_i\[530\]
-      }
-      966.7 {
-        cfg_i\[7\]
-      }
-      966.8 {
-        dwr_req_i\[431\] dwr_req_i\[465\]
-      }
-      969.5 {
-        dwr_req_i\[284\] dwr_req_i\[334\] dwr_req_i\[335\] dwr_req_i\[337\]
-      }
-      970.2 {
-        dwr_req_i\[400\] dwr_req_i\[464\] dwr_req_i\[486\]
-      }
-      973.5 {
-        dwr_req_i\[391\] dwr_req_i\[401\] dwr_req_i\[469\]
-      }
-      976.4 {
-        dwr_req_i\[308\] dwr_req_i\[333\]
-      }
-      976.6 {
-        dwr_req_i\[356\] dwr_req_i\[433\]
-      }
-      976.9 {
-        dwr_req_i\[426\] dwr_req_i\[468\] dwr_req_i\[531\]
-      }
-      978.6 {
-        dwr_req_i\[227\] dwr_req_i\[255\]
-      }
-      980.1 {
-        dwr_req_i\[311\]
-      }
-      983.4 {
-        dwr_req_i\[304\] dwr_req_i\[437\]
-      }
-      983.6 {
-        dwr_req_i\[293\] dwr_req_i\[417\]
-      }
-      983.8 {
-        dwr_req_i\[394\] dwr_req_i\[463\] dwr_req_i\[483\]
-      }
-      984.0 {
-        dwr_req_i\[226\]
-      }
-      986.9 {
-        dwr_req_i\[228\]
-      }
-      987.0 {
-        dwr_req_i\[307\] dwr_req_i\[339\]
-      }
-      987.1 {
-        dwr_req_i\[295\] dwr_req_i\[299\]
-      }
-      987.2 {
-        dwr_req_i\[402\] dwr_req_i\[403\]
-      }
-      989.7 {
-        cfg_i\[5\]
-      }
-      990.5 {
-        dwr_req_i\[303\] dwr_req_i\[371\]
-      }
-      990.6 {
-        dwr_req_i\[289\] dwr_req_i\[410\]
-      }
-      990.7 {
-        dwr_req_i\[466\]
-      }
-      994.2 {
-        dwr_req_i\[291\] dwr_req_i\[317\] dwr_req_i\[370\] dwr_req_i\[435\] dwr_req_i\[453\]
+      891.0 {
         dwr_req_i\[523\]
       }
-      997.8 {
-        dwr_req_i\[212\] dwr_req_i\[313\] dwr_req_i\[361\] dwr_req_i\[434\] dwr_req_i\[455\]
+      893.8 {
+        dwr_req_i\[396\] dwr_req_i\[465\] dwr_req_i\[514\] dwr_req_i\[531\]
       }
-      1001.4 {
-        dwr_req_i\[351\] dwr_req_i\[418\] dwr_req_i\[421\] dwr_req_i\[450\] dwr_req_i\[487\]
-        dwr_req_i\[496\] dwr_req_i\[497\] dwr_req_i\[517\]
+      896.6 {
+        dwr_req_i\[513\]
       }
-      1005.0 {
-        dwr_req_i\[423\] dwr_req_i\[456\] dwr_req_i\[476\]
+      896.8 {
+        dwr_req_i\[268\]
       }
-      1005.1 {
-        dwr_req_i\[326\] dwr_req_i\[350\] dwr_req_i\[419\]
+      902.3 {
+        dwr_req_i\[337\] dwr_req_i\[530\]
       }
-      1005.2 {
-        dwr_req_i\[302\] dwr_req_i\[359\] dwr_req_i\[388\] dwr_req_i\[430\]
+      902.7 {
+        dwr_req_i\[269\]
       }
-      1008.6 {
-        dwr_req_i\[428\] dwr_req_i\[454\]
+      904.1 {
+        dwr_req_i\[299\]
       }
-      1008.8 {
-        dwr_req_i\[290\] dwr_req_i\[314\] dwr_req_i\[324\] dwr_req_i\[360\]
+      905.2 {
+        dwr_req_i\[482\]
       }
-      1012.3 {
-        dwr_req_i\[429\] dwr_req_i\[432\] dwr_req_i\[458\]
+      906.3 {
+        dwr_req_i\[270\]
       }
-      1012.5 {
-        dwr_req_i\[424\]
+      908.1 {
+        dwr_req_i\[344\] dwr_req_i\[420\] dwr_req_i\[481\] dwr_req_i\[525\] dwr_req_i\[526\]
+        dwr_req_i\[527\]
       }
-      1012.7 {
-        dwr_req_i\[358\] dwr_req_i\[374\]
+      911.1 {
+        dwr_req_i\[341\] dwr_req_i\[367\]
       }
-      1016.0 {
-        dwr_req_i\[386\] dwr_req_i\[387\]
+      914.0 {
+        dwr_req_i\[289\] dwr_req_i\[314\] dwr_req_i\[366\]
       }
-      1016.3 {
-        dwr_req_i\[288\] dwr_req_i\[298\] dwr_req_i\[319\] dwr_req_i\[384\]
+      917.0 {
+        dwr_req_i\[340\] dwr_req_i\[421\] dwr_req_i\[460\] dwr_req_i\[463\] dwr_req_i\[528\]
       }
-      1019.8 {
-        dwr_req_i\[382\] dwr_req_i\[385\] dwr_req_i\[392\] dwr_req_i\[393\] dwr_req_i\[436\]
-        dwr_req_i\[477\] dwr_req_i\[509\]
+      920.0 {
+        dwr_req_i\[400\] dwr_req_i\[441\] dwr_req_i\[529\]
       }
-      1020.0 {
-        dwr_req_i\[301\] dwr_req_i\[367\] dwr_req_i\[368\] dwr_req_i\[378\] dwr_req_i\[444\]
+      923.0 {
+        dwr_req_i\[416\]
       }
-      1022.4 {
+      926.1 {
+        dwr_req_i\[453\]
+      }
+      928.3 {
+        dwr_req_i\[260\] dwr_req_i\[284\]
+      }
+      929.1 {
+        dwr_req_i\[285\] dwr_req_i\[401\] dwr_req_i\[410\] dwr_req_i\[423\] dwr_req_i\[432\]
+      }
+      932.2 {
+        dwr_req_i\[359\] dwr_req_i\[422\] dwr_req_i\[493\]
+      }
+      935.4 {
+        dwr_req_i\[356\] dwr_req_i\[398\] dwr_req_i\[433\] dwr_req_i\[469\] dwr_req_i\[490\]
+      }
+      937.7 {
+        dwr_req_i\[303\]
+      }
+      938.5 {
+        dwr_req_i\[317\] dwr_req_i\[403\] dwr_req_i\[487\] dwr_req_i\[505\] dwr_req_i\[519\]
+        dwr_req_i\[520\] dwr_req_i\[522\]
+      }
+      941.7 {
+        dwr_req_i\[358\] dwr_req_i\[394\] dwr_req_i\[471\] dwr_req_i\[502\]
+      }
+      944.9 {
+        dwr_req_i\[345\] dwr_req_i\[389\] dwr_req_i\[470\] dwr_req_i\[486\]
+      }
+      948.1 {
+        dwr_req_i\[302\] dwr_req_i\[357\] dwr_req_i\[369\] dwr_req_i\[399\] dwr_req_i\[515\]
+      }
+      951.3 {
+        dwr_req_i\[326\] dwr_req_i\[368\] dwr_req_i\[504\] dwr_req_i\[517\]
+      }
+      954.6 {
+        dwr_req_i\[444\] dwr_req_i\[468\]
+      }
+      960.7 {
+        dwr_req_i\[304\]
+      }
+      961.2 {
+        dwr_req_i\[338\] dwr_req_i\[339\] dwr_req_i\[382\]
+      }
+      962.3 {
+        cfg_i\[2\]
+      }
+      964.5 {
+        cfg_i\[6\]
+      }
+      964.6 {
+        dwr_req_i\[335\] dwr_req_i\[516\] dwr_req_i\[524\]
+      }
+      967.9 {
+        dwr_req_i\[334\] dwr_req_i\[346\] dwr_req_i\[373\] dwr_req_i\[374\] dwr_req_i\[496\]
+      }
+      971.3 {
+        dwr_req_i\[332\] dwr_req_i\[333\] dwr_req_i\[372\] dwr_req_i\[443\] dwr_req_i\[483\]
+        dwr_req_i\[507\]
+      }
+      971.9 {
+        cfg_i\[7\]
+      }
+      974.8 {
+        dwr_req_i\[305\] dwr_req_i\[329\] dwr_req_i\[431\] dwr_req_i\[474\] dwr_req_i\[484\]
+        dwr_req_i\[497\]
+      }
+      978.2 {
+        dwr_req_i\[321\] dwr_req_i\[430\] dwr_req_i\[508\]
+      }
+      981.7 {
+        dwr_req_i\[291\] dwr_req_i\[312\] dwr_req_i\[328\] dwr_req_i\[426\] dwr_req_i\[466\]
+        dwr_req_i\[467\]
+      }
+      985.3 {
+        dwr_req_i\[313\] dwr_req_i\[324\] dwr_req_i\[438\] dwr_req_i\[449\] dwr_req_i\[485\]
+        dwr_req_i\[492\] dwr_req_i\[498\] dwr_req_i\[499\]
+      }
+      988.8 {
+        dwr_req_i\[290\] dwr_req_i\[318\] dwr_req_i\[327\] dwr_req_i\[383\] dwr_req_i\[402\]
+        dwr_req_i\[506\] dwr_req_i\[509\] dwr_req_i\[512\]
+      }
+      992.4 {
+        dwr_req_i\[281\] dwr_req_i\[308\] dwr_req_i\[320\] dwr_req_i\[351\] dwr_req_i\[388\]
+        dwr_req_i\[409\] dwr_req_i\[451\] dwr_req_i\[491\] dwr_req_i\[521\]
+      }
+      995.1 {
+        cfg_i\[5\]
+      }
+      996.0 {
+        dwr_req_i\[353\] dwr_req_i\[355\] dwr_req_i\[395\] dwr_req_i\[406\] dwr_req_i\[448\]
+        dwr_req_i\[475\] dwr_req_i\[480\]
+      }
+      999.6 {
+        dwr_req_i\[283\] dwr_req_i\[309\] dwr_req_i\[350\] dwr_req_i\[386\] dwr_req_i\[462\]
+      }
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1003.3 {
+        dwr_req_i\[280\] dwr_req_i\[288\] dwr_req_i\[352\] dwr_req_i\[391\] dwr_req_i\[413\]
+        dwr_req_i\[418\] dwr_req_i\[446\] dwr_req_i\[452\] dwr_req_i\[501\] dwr_req_i\[518\]
+      }
+      1007.0 {
+        dwr_req_i\[282\] dwr_req_i\[300\] dwr_req_i\[301\] dwr_req_i\[322\] dwr_req_i\[343\]
+        dwr_req_i\[362\] dwr_req_i\[381\] dwr_req_i\[447\] dwr_req_i\[510\]
+      }
+      1010.7 {
+        dwr_req_i\[311\] dwr_req_i\[319\] dwr_req_i\[354\] dwr_req_i\[428\] dwr_req_i\[429\]
+        dwr_req_i\[500\] dwr_req_i\[511\]
+      }
+      1012.0 {
+        cfg_i\[3\]
+      }
+      1014.5 {
+        dwr_req_i\[379\] dwr_req_i\[380\] dwr_req_i\[397\] dwr_req_i\[477\]
+      }
+      1018.3 {
+        dwr_req_i\[298\] dwr_req_i\[330\] dwr_req_i\[370\] dwr_req_i\[387\] dwr_req_i\[419\]
+        dwr_req_i\[455\] dwr_req_i\[476\] dwr_req_i\[495\] dwr_req_i\[503\]
+      }
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1022.1 {
+        dwr_req_i\[377\] dwr_req_i\[440\] dwr_req_i\[454\] dwr_req_i\[456\] dwr_req_i\[461\]
+        dwr_req_i\[472\] dwr_req_i\[494\]
+      }
+      1026.0 {
+        dwr_req_i\[375\] dwr_req_i\[450\]
+      }
+      1028.0 {
         cfg_i\[8\]
       }
-      1023.5 {
-        dwr_req_i\[446\] dwr_req_i\[461\] dwr_req_i\[495\]
+      1029.9 {
+        dwr_req_i\[412\] dwr_req_i\[425\] dwr_req_i\[427\]
       }
-      1023.9 {
-        cfg_i\[3\] dwr_req_i\[300\]
+      1033.8 {
+        dwr_req_i\[294\] dwr_req_i\[331\] dwr_req_i\[371\]
       }
-      1024.2 {
-        dwr_req_i\[355\] dwr_req_i\[377\] dwr_req_i\[502\]
-      }
-      1024.7 {
-        cfg_i\[9\]
-      }
-      1026.8 {
-        dwr_req_i\[213\] dwr_req_i\[251\] dwr_req_i\[254\]
-      }
-      1027.3 {
-        dwr_req_i\[425\] dwr_req_i\[447\] dwr_req_i\[448\] dwr_req_i\[452\] dwr_req_i\[467\]
-      }
-      1027.7 {
-        dwr_req_i\[294\] dwr_req_i\[318\] dwr_req_i\[383\]
-      }
-      1031.2 {
-        dwr_req_i\[494\]
-      }
-      1031.6 {
-        dwr_req_i\[362\]
-      }
-      1032.0 {
-        dwr_req_i\[352\] dwr_req_i\[354\]
-      }
-      1035.0 {
-        dwr_req_i\[422\] dwr_req_i\[480\]
-      }
-      1035.5 {
-        dwr_req_i\[285\] dwr_req_i\[346\] dwr_req_i\[366\]
-      }
-      1035.9 {
-        dwr_req_i\[230\]
-      }
-      1038.9 {
-        dwr_req_i\[407\] dwr_req_i\[473\]
-      }
-      1039.0 {
-        dwr_req_i\[215\]
+      1037.7 {
+        dwr_req_i\[307\] dwr_req_i\[360\] dwr_req_i\[378\] dwr_req_i\[417\] dwr_req_i\[424\]
       }
       1039.5 {
-        dwr_req_i\[347\] dwr_req_i\[348\] dwr_req_i\[365\]
+        dwr_req_i\[94\] dwr_req_i\[95\]
       }
-      1040.0 {
-        dwr_req_i\[331\] dwr_req_i\[503\]
+      1041.7 {
+        dwr_req_i\[293\] dwr_req_i\[376\] dwr_req_i\[405\] dwr_req_i\[479\]
       }
-      1041.6 {
-        dwr_req_i\[229\]
-      }
-      1043.5 {
-        dwr_req_i\[342\] dwr_req_i\[369\] dwr_req_i\[501\]
-      }
-      1044.7 {
-        dwr_req_i\[245\]
-      }
-      1047.5 {
-        dwr_req_i\[412\] dwr_req_i\[414\]
-      }
-      1050.8 {
-        dwr_req_i\[390\] dwr_req_i\[510\]
-      }
-      1051.5 {
-        dwr_req_i\[281\] dwr_req_i\[306\] dwr_req_i\[321\] dwr_req_i\[443\]
-      }
-      1054.9 {
-        dwr_req_i\[440\]
-      }
-      1055.6 {
-        dwr_req_i\[283\] dwr_req_i\[296\] dwr_req_i\[323\] dwr_req_i\[405\] dwr_req_i\[511\]
-      }
-      1059.8 {
-        dwr_req_i\[286\] dwr_req_i\[287\]
-      }
-      1060.6 {
-        dwr_req_i\[459\]
-      }
-      1063.9 {
-        dwr_req_i\[279\] dwr_req_i\[316\] dwr_req_i\[345\] dwr_req_i\[363\] dwr_req_i\[376\]
-        dwr_req_i\[380\] dwr_req_i\[479\]
-      }
-      1064.3 {
-        dwr_req_i\[210\]
-      }
-      1067.2 {
-        dwr_req_i\[457\]
-      }
-      1068.1 {
-        dwr_req_i\[312\] dwr_req_i\[353\] dwr_req_i\[357\] dwr_req_i\[379\] dwr_req_i\[498\]
-      }
-      1071.4 {
-        dwr_req_i\[395\]
-      }
-      1072.4 {
-        dwr_req_i\[297\] dwr_req_i\[375\] dwr_req_i\[474\]
-      }
-      1073.4 {
-        dwr_req_i\[389\]
-      }
-      1075.6 {
-        dwr_req_i\[438\] dwr_req_i\[472\]
-      }
-      1076.7 {
-        dwr_req_i\[280\] dwr_req_i\[310\] dwr_req_i\[320\] dwr_req_i\[343\]
-      }
-      1077.5 {
-        dwr_req_i\[209\]
-      }
-      1085.3 {
-        dwr_req_i\[364\] dwr_req_i\[442\] dwr_req_i\[499\]
-      }
-      1086.7 {
-        dwr_req_i\[257\]
-      }
-      1087.7 {
-        dwr_req_i\[214\]
-      }
-      1088.5 {
-        dwr_req_i\[462\]
-      }
-      1089.7 {
-        dwr_req_i\[413\] dwr_req_i\[489\]
-      }
-      1091.1 {
-        dwr_req_i\[194\] dwr_req_i\[195\]
-      }
-      1093.5 {
-        dwr_req_i\[63\]
-      }
-      1094.2 {
-        dwr_req_i\[282\] dwr_req_i\[325\]
-      }
-      1094.6 {
-        dwr_req_i\[188\]
-      }
-      1097.0 {
-        dwr_req_i\[97\]
-      }
-      1097.3 {
-        dwr_req_i\[427\] dwr_req_i\[504\]
-      }
-      1098.7 {
-        dwr_req_i\[278\]
-      }
-      1100.4 {
-        dwr_req_i\[62\]
-      }
-      1101.7 {
-        dwr_req_i\[518\]
-      }
-      1103.2 {
-        dwr_req_i\[500\]
-      }
-      1103.9 {
-        dwr_req_i\[96\]
-      }
-      1105.1 {
-        dwr_req_i\[190\]
-      }
-      1107.4 {
-        dwr_req_i\[248\] dwr_req_i\[256\]
-      }
-      1107.8 {
-        dwr_req_i\[315\] dwr_req_i\[485\]
-      }
-      1111.0 {
-        dwr_req_i\[145\] dwr_req_i\[189\]
-      }
-      1112.2 {
-        dwr_req_i\[191\] dwr_req_i\[211\]
-      }
-      1112.4 {
-        dwr_req_i\[292\]
-      }
-      1115.8 {
-        dwr_req_i\[253\]
-      }
-      1117.0 {
-        dwr_req_i\[404\] dwr_req_i\[484\]
-      }
-      1121.7 {
-        dwr_req_i\[415\]
-      }
-      1121.8 {
-        dwr_req_i\[247\]
-      }
-      1124.6 {
-        dwr_req_i\[408\] dwr_req_i\[439\]
-      }
-      1130.5 {
-        dwr_req_i\[219\]
-      }
-      1131.3 {
-        dwr_req_i\[276\] dwr_req_i\[381\]
-      }
-      1132.8 {
-        dwr_req_i\[66\] dwr_req_i\[237\]
-      }
-      1136.5 {
-        dwr_req_i\[67\] dwr_req_i\[95\] dwr_req_i\[129\] dwr_req_i\[234\]
-      }
-      1138.1 {
-        dwr_req_i\[126\]
-      }
-      1140.3 {
-        dwr_req_i\[94\] dwr_req_i\[147\] dwr_req_i\[241\]
-      }
-      1141.9 {
-        dwr_req_i\[101\]
-      }
-      1144.0 {
-        dwr_req_i\[61\] dwr_req_i\[146\]
-      }
-      1145.5 {
-        dwr_req_i\[100\] dwr_req_i\[148\]
-      }
-      1145.7 {
-        dwr_req_i\[192\]
-      }
-      1145.9 {
+      1045.8 {
+        dwr_req_i\[295\] dwr_req_i\[348\] dwr_req_i\[364\] dwr_req_i\[385\] dwr_req_i\[408\]
         dwr_req_i\[478\]
       }
-      1147.5 {
-        dwr_req_i\[166\]
+      1049.8 {
+        dwr_req_i\[286\] dwr_req_i\[361\] dwr_req_i\[384\] dwr_req_i\[393\] dwr_req_i\[404\]
       }
-      1149.6 {
-        dwr_req_i\[240\]
+      1053.9 {
+        dwr_req_i\[279\] dwr_req_i\[296\] dwr_req_i\[347\] dwr_req_i\[365\] dwr_req_i\[392\]
+        dwr_req_i\[414\]
       }
-      1150.9 {
-        dwr_req_i\[349\]
+      1057.6 {
+        cfg_i\[9\]
       }
-      1151.1 {
-        dwr_req_i\[123\]
+      1058.1 {
+        dwr_req_i\[437\]
       }
-      1151.7 {
-        dwr_req_i\[125\] dwr_req_i\[128\]
+      1062.3 {
+        dwr_req_i\[297\]
       }
-      1153.5 {
-        dwr_req_i\[99\] dwr_req_i\[193\]
+      1066.3 {
+        dwr_req_i\[97\]
       }
-      1154.4 {
-        dwr_req_i\[136\]
+      1066.5 {
+        dwr_req_i\[287\] dwr_req_i\[434\] dwr_req_i\[457\]
       }
-      1155.9 {
-        dwr_req_i\[488\]
+      1069.4 {
+        dwr_req_i\[96\]
       }
-      1156.4 {
-        dwr_req_i\[150\]
+      1070.7 {
+        dwr_req_i\[255\] dwr_req_i\[473\]
       }
-      1159.5 {
-        dwr_req_i\[249\] dwr_req_i\[250\]
+      1075.0 {
+        dwr_req_i\[278\] dwr_req_i\[390\]
       }
-      1160.1 {
-        dwr_req_i\[149\]
+      1079.4 {
+        dwr_req_i\[363\]
       }
-      1161.0 {
-        dwr_req_i\[277\]
+      1088.2 {
+        dwr_req_i\[292\] dwr_req_i\[315\] dwr_req_i\[342\] dwr_req_i\[435\]
       }
-      1161.3 {
-        dwr_req_i\[204\] dwr_req_i\[259\]
+      1088.3 {
+        dwr_req_i\[129\]
       }
-      1161.9 {
-        dwr_req_i\[106\]
+      1091.5 {
+        dwr_req_i\[209\]
       }
-      1162.5 {
-        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      1092.6 {
+        dwr_req_i\[316\] dwr_req_i\[436\] dwr_req_i\[459\]
       }
-      1163.4 {
-        dwr_req_i\[64\]
+      1101.3 {
+        dwr_req_i\[128\]
       }
-      1163.8 {
-        dwr_req_i\[34\] dwr_req_i\[35\] dwr_req_i\[38\] dwr_req_i\[108\] dwr_req_i\[112\]
+      1101.6 {
+        dwr_req_i\[407\] dwr_req_i\[415\]
       }
-      1165.3 {
-        dwr_req_i\[205\]
+      1106.2 {
+        dwr_req_i\[310\] dwr_req_i\[325\]
       }
-      1167.6 {
-        dwr_req_i\[59\]
-      }
-      1169.3 {
-        dwr_req_i\[93\]
-      }
-      1171.3 {
-        dwr_req_i\[32\] dwr_req_i\[65\]
-      }
-      1173.4 {
-        dwr_req_i\[225\]
-      }
-      1175.1 {
-        dwr_req_i\[20\] dwr_req_i\[21\]
-      }
-      1177.4 {
-        dwr_req_i\[98\] dwr_req_i\[222\] dwr_req_i\[252\] dwr_req_i\[258\]
-      }
-      1179.0 {
-        dwr_req_i\[5\]
-      }
-      1182.8 {
-        dwr_req_i\[31\]
-      }
-      1185.7 {
-        dwr_req_i\[92\] dwr_req_i\[221\] dwr_req_i\[242\] dwr_req_i\[243\]
-      }
-      1186.7 {
-        dwr_req_i\[4\] dwr_req_i\[173\]
-      }
-      1188.5 {
-        dwr_req_i\[170\]
-      }
-      1189.8 {
-        dwr_req_i\[220\]
-      }
-      1191.7 {
-        dwr_req_i\[60\] dwr_req_i\[198\]
-      }
-      1194.6 {
-        dwr_req_i\[175\]
-      }
-      1195.9 {
-        dwr_req_i\[124\] dwr_req_i\[130\] dwr_req_i\[131\] dwr_req_i\[202\]
-      }
-      1196.3 {
-        dwr_req_i\[181\]
-      }
-      1196.8 {
-        dwr_req_i\[30\]
-      }
-      1198.5 {
-        dwr_req_i\[11\] dwr_req_i\[17\] dwr_req_i\[84\]
-      }
-      1200.1 {
-        dwr_req_i\[199\] dwr_req_i\[218\]
-      }
-      1200.3 {
-        dwr_req_i\[167\]
-      }
-      1202.5 {
-        dwr_req_i\[36\] dwr_req_i\[85\] dwr_req_i\[177\]
-      }
-      1204.2 {
-        dwr_req_i\[158\]
-      }
-      1204.4 {
-        dwr_req_i\[203\]
-      }
-      1206.9 {
-        dwr_req_i\[231\]
-      }
-      1208.7 {
-        dwr_req_i\[232\]
-      }
-      1208.9 {
-        dwr_req_i\[40\]
-      }
-      1210.6 {
-        dwr_req_i\[9\] dwr_req_i\[45\] dwr_req_i\[47\] dwr_req_i\[178\]
-      }
-      1212.3 {
-        dwr_req_i\[117\] dwr_req_i\[122\] dwr_req_i\[159\]
-      }
-      1212.8 {
-        dwr_req_i\[265\]
-      }
-      1214.7 {
-        dwr_req_i\[48\]
-      }
-      1216.3 {
-        dwr_req_i\[119\]
-      }
-      1218.8 {
-        dwr_req_i\[132\]
-      }
-      1220.4 {
-        dwr_req_i\[185\]
-      }
-      1223.0 {
-        dwr_req_i\[6\] dwr_req_i\[137\]
-      }
-      1224.4 {
-        dwr_req_i\[239\]
-      }
-      1224.6 {
-        dwr_req_i\[76\]
-      }
-      1227.2 {
-        dwr_req_i\[70\] dwr_req_i\[113\] dwr_req_i\[115\]
-      }
-      1228.7 {
-        dwr_req_i\[116\] dwr_req_i\[183\]
-      }
-      1228.9 {
-        dwr_req_i\[127\]
-      }
-      1231.4 {
-        dwr_req_i\[133\]
-      }
-      1232.9 {
-        dwr_req_i\[184\]
-      }
-      1233.4 {
-        dwr_req_i\[233\]
-      }
-      1235.1 {
-        dwr_req_i\[246\]
-      }
-      1235.7 {
-        dwr_req_i\[37\] dwr_req_i\[75\] dwr_req_i\[134\] dwr_req_i\[138\] dwr_req_i\[151\]
-      }
-      1236.0 {
-        cfg_i\[1\]
-      }
-      1236.7 {
-        dwr_req_i\[264\] dwr_req_i\[266\]
-      }
-      1237.2 {
-        dwr_req_i\[77\]
-      }
-      1238.4 {
-        dwr_req_i\[26\] dwr_req_i\[271\]
-      }
-      1239.9 {
-        dwr_req_i\[27\] dwr_req_i\[107\] dwr_req_i\[135\] dwr_req_i\[176\]
-      }
-      1241.4 {
-        dwr_req_i\[81\]
-      }
-      1244.2 {
-        dwr_req_i\[143\]
-      }
-      1244.3 {
-        dwr_req_i\[16\] dwr_req_i\[33\] dwr_req_i\[54\] dwr_req_i\[139\] dwr_req_i\[174\]
-      }
-      1245.7 {
-        dwr_req_i\[120\] dwr_req_i\[121\] dwr_req_i\[169\]
-      }
-      1247.1 {
-        dwr_req_i\[168\]
-      }
-      1247.2 {
-        dwr_req_i\[23\] dwr_req_i\[208\] dwr_req_i\[223\] dwr_req_i\[244\]
-      }
-      1248.6 {
-        dwr_req_i\[25\] dwr_req_i\[49\]
-      }
-      1248.8 {
-        dwr_req_i\[141\]
-      }
-      1250.0 {
-        dwr_req_i\[161\]
-      }
-      1253.0 {
-        dwr_req_i\[22\] dwr_req_i\[88\] dwr_req_i\[89\] dwr_req_i\[102\]
-      }
-      1253.4 {
-        dwr_req_i\[142\]
-      }
-      1254.4 {
-        dwr_req_i\[83\] dwr_req_i\[160\]
-      }
-      1256.6 {
-        dwr_req_i\[224\]
-      }
-      1257.4 {
-        dwr_req_i\[51\]
-      }
-      1258.8 {
-        dwr_req_i\[180\] dwr_req_i\[187\]
-      }
-      1261.4 {
-        dwr_req_i\[235\]
-      }
-      1261.9 {
-        dwr_req_i\[179\]
-      }
-      1263.2 {
-        dwr_req_i\[162\]
-      }
-      1267.7 {
+      1109.1 {
         dwr_req_i\[163\]
       }
-      1270.9 {
-        dwr_req_i\[7\] dwr_req_i\[39\] dwr_req_i\[41\] dwr_req_i\[68\]
+      1111.3 {
+        dwr_req_i\[67\] dwr_req_i\[127\]
       }
-      1271.0 {
-        dwr_req_i\[238\]
+      1114.7 {
+        dwr_req_i\[62\] dwr_req_i\[102\] dwr_req_i\[112\]
       }
-      1272.4 {
-        dwr_req_i\[197\]
+      1115.5 {
+        dwr_req_i\[442\]
       }
-      1275.4 {
-        dwr_req_i\[46\] dwr_req_i\[57\] dwr_req_i\[58\] dwr_req_i\[90\] dwr_req_i\[91\]
+      1116.9 {
+        dwr_req_i\[63\]
       }
-      1275.9 {
-        dwr_req_i\[217\] dwr_req_i\[236\]
+      1117.1 {
+        dwr_req_i\[219\]
       }
-      1278.9 {
-        dwr_req_i\[532\]
+      1118.1 {
+        dwr_req_i\[126\] dwr_req_i\[131\]
       }
-      1280.0 {
-        dwr_req_i\[8\] dwr_req_i\[109\]
+      1119.1 {
+        dwr_req_i\[47\] dwr_req_i\[162\]
       }
-      1280.8 {
-        dwr_req_i\[216\]
+      1120.2 {
+        dwr_req_i\[306\]
       }
-      1281.2 {
-        dwr_req_i\[82\]
+      1120.5 {
+        dwr_req_i\[221\]
       }
-      1282.1 {
-        dwr_req_i\[196\]
+      1121.5 {
+        dwr_req_i\[66\] dwr_req_i\[111\]
       }
-      1284.7 {
-        dwr_req_i\[19\] dwr_req_i\[42\] dwr_req_i\[43\] dwr_req_i\[73\]
+      1123.7 {
+        dwr_req_i\[5\] dwr_req_i\[194\] dwr_req_i\[195\]
       }
-      1285.7 {
-        dwr_req_i\[144\]
+      1124.1 {
+        dwr_req_i\[215\] dwr_req_i\[229\] dwr_req_i\[253\]
       }
-      1287.0 {
-        dwr_req_i\[140\]
+      1125.0 {
+        dwr_req_i\[205\]
       }
-      1289.3 {
+      1127.6 {
+        dwr_req_i\[226\] dwr_req_i\[227\] dwr_req_i\[234\]
+      }
+      1128.5 {
+        dwr_req_i\[61\]
+      }
+      1129.3 {
+        dwr_req_i\[161\] dwr_req_i\[198\]
+      }
+      1129.8 {
+        dwr_req_i\[276\]
+      }
+      1132.8 {
+        dwr_req_i\[160\]
+      }
+      1134.6 {
+        dwr_req_i\[349\] dwr_req_i\[439\]
+      }
+      1134.7 {
+        dwr_req_i\[213\]
+      }
+      1138.4 {
+        dwr_req_i\[212\]
+      }
+      1139.5 {
+        dwr_req_i\[277\] dwr_req_i\[323\] dwr_req_i\[489\]
+      }
+      1139.7 {
+        dwr_req_i\[45\] dwr_req_i\[53\]
+      }
+      1141.2 {
         dwr_req_i\[52\]
       }
-      1290.5 {
-        dwr_req_i\[157\]
+      1142.6 {
+        dwr_req_i\[204\]
       }
-      1290.7 {
-        dwr_req_i\[206\] dwr_req_i\[207\]
+      1143.3 {
+        dwr_req_i\[199\]
       }
-      1294.1 {
-        dwr_req_i\[153\]
+      1144.7 {
+        dwr_req_i\[165\]
       }
-      1295.2 {
-        dwr_req_i\[118\] dwr_req_i\[165\]
+      1146.2 {
+        dwr_req_i\[64\]
       }
-      1297.0 {
-        dwr_req_i\[200\]
+      1146.8 {
+        dwr_req_i\[51\] dwr_req_i\[158\]
       }
-      1298.8 {
-        dwr_req_i\[14\] dwr_req_i\[24\] dwr_req_i\[53\] dwr_req_i\[87\] dwr_req_i\[103\]
+      1148.3 {
+        dwr_req_i\[164\]
       }
-      1299.9 {
-        dwr_req_i\[186\]
+      1149.9 {
+        dwr_req_i\[211\]
       }
-      1300.6 {
-        dwr_req_i\[272\]
+      1150.4 {
+        dwr_req_i\[17\]
       }
-      1302.0 {
+      1153.1 {
+        dwr_req_i\[254\] dwr_req_i\[257\]
+      }
+      1153.5 {
+        dwr_req_i\[210\]
+      }
+      1156.8 {
+        dwr_req_i\[220\]
+      }
+      1157.2 {
+        dwr_req_i\[60\]
+      }
+      1159.2 {
+        dwr_req_i\[46\]
+      }
+      1160.9 {
+        dwr_req_i\[65\]
+      }
+      1162.9 {
+        dwr_req_i\[48\]
+      }
+      1164.4 {
+        dwr_req_i\[252\]
+      }
+      1164.8 {
+        dwr_req_i\[488\]
+      }
+      1164.9 {
+        dwr_req_i\[41\] dwr_req_i\[159\] dwr_req_i\[183\] dwr_req_i\[184\]
+      }
+      1166.6 {
+        dwr_req_i\[245\]
+      }
+      1168.4 {
+        dwr_req_i\[190\]
+      }
+      1168.6 {
+        dwr_req_i\[21\] dwr_req_i\[50\]
+      }
+      1169.1 {
+        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      }
+      1172.1 {
+        dwr_req_i\[256\]
+      }
+      1176.0 {
+        dwr_req_i\[11\] dwr_req_i\[20\] dwr_req_i\[49\] dwr_req_i\[59\] dwr_req_i\[189\]
+      }
+      1176.1 {
+        dwr_req_i\[84\] dwr_req_i\[85\]
+      }
+      1179.9 {
+        dwr_req_i\[228\]
+      }
+      1181.8 {
+        dwr_req_i\[4\]
+      }
+      1183.7 {
+        dwr_req_i\[6\]
+      }
+      1185.6 {
+        dwr_req_i\[101\]
+      }
+      1187.5 {
+        dwr_req_i\[57\] dwr_req_i\[58\]
+      }
+      1187.8 {
+        dwr_req_i\[225\] dwr_req_i\[258\]
+      }
+      1189.5 {
+        dwr_req_i\[27\] dwr_req_i\[100\]
+      }
+      1191.3 {
+        dwr_req_i\[186\] dwr_req_i\[203\]
+      }
+      1191.6 {
+        dwr_req_i\[33\] dwr_req_i\[251\]
+      }
+      1193.4 {
+        dwr_req_i\[23\]
+      }
+      1195.2 {
+        dwr_req_i\[37\] dwr_req_i\[42\] dwr_req_i\[54\] dwr_req_i\[185\]
+      }
+      1195.5 {
+        dwr_req_i\[32\] dwr_req_i\[192\] dwr_req_i\[193\] dwr_req_i\[249\]
+      }
+      1199.5 {
+        dwr_req_i\[191\] dwr_req_i\[240\]
+      }
+      1199.9 {
+        dwr_req_i\[259\]
+      }
+      1202.2 {
+        dwr_req_i\[122\]
+      }
+      1203.5 {
+        dwr_req_i\[250\]
+      }
+      1205.3 {
+        dwr_req_i\[125\]
+      }
+      1206.9 {
+        dwr_req_i\[271\]
+      }
+      1207.0 {
+        dwr_req_i\[40\] dwr_req_i\[187\]
+      }
+      1207.6 {
+        dwr_req_i\[92\]
+      }
+      1209.9 {
+        dwr_req_i\[117\]
+      }
+      1211.0 {
+        dwr_req_i\[39\] dwr_req_i\[166\]
+      }
+      1211.7 {
+        dwr_req_i\[115\]
+      }
+      1212.3 {
+        dwr_req_i\[230\] dwr_req_i\[233\]
+      }
+      1213.7 {
+        dwr_req_i\[74\] dwr_req_i\[75\]
+      }
+      1215.1 {
+        dwr_req_i\[137\]
+      }
+      1215.8 {
+        dwr_req_i\[28\] dwr_req_i\[130\] dwr_req_i\[147\]
+      }
+      1217.6 {
+        dwr_req_i\[72\] dwr_req_i\[123\]
+      }
+      1219.9 {
+        dwr_req_i\[9\] dwr_req_i\[110\] dwr_req_i\[188\]
+      }
+      1220.0 {
+        dwr_req_i\[76\]
+      }
+      1220.7 {
+        dwr_req_i\[218\]
+      }
+      1223.2 {
+        dwr_req_i\[16\] dwr_req_i\[153\]
+      }
+      1224.1 {
+        dwr_req_i\[99\]
+      }
+      1225.6 {
+        dwr_req_i\[77\] dwr_req_i\[83\]
+      }
+      1225.7 {
+        dwr_req_i\[124\]
+      }
+      1227.3 {
+        dwr_req_i\[18\] dwr_req_i\[19\] dwr_req_i\[152\] dwr_req_i\[156\]
+      }
+      1228.3 {
+        dwr_req_i\[106\] dwr_req_i\[109\] dwr_req_i\[244\]
+      }
+      1229.3 {
+        dwr_req_i\[214\] dwr_req_i\[222\] dwr_req_i\[235\]
+      }
+      1229.5 {
+        dwr_req_i\[119\]
+      }
+      1231.5 {
+        dwr_req_i\[148\] dwr_req_i\[202\]
+      }
+      1232.5 {
+        dwr_req_i\[93\] dwr_req_i\[107\] dwr_req_i\[108\] dwr_req_i\[241\] dwr_req_i\[246\]
+        dwr_req_i\[247\]
+      }
+      1235.7 {
+        dwr_req_i\[44\] dwr_req_i\[138\]
+      }
+      1236.8 {
+        dwr_req_i\[7\] dwr_req_i\[31\] dwr_req_i\[145\]
+      }
+      1239.9 {
+        dwr_req_i\[26\] dwr_req_i\[55\] dwr_req_i\[157\]
+      }
+      1241.1 {
+        dwr_req_i\[98\] dwr_req_i\[248\]
+      }
+      1241.7 {
+        dwr_req_i\[81\]
+      }
+      1243.0 {
+        cfg_i\[1\]
+      }
+      1244.2 {
+        dwr_req_i\[38\] dwr_req_i\[56\] dwr_req_i\[150\]
+      }
+      1245.4 {
+        dwr_req_i\[30\] dwr_req_i\[113\] dwr_req_i\[146\] dwr_req_i\[236\] dwr_req_i\[239\]
+      }
+      1245.8 {
+        dwr_req_i\[68\] dwr_req_i\[69\] dwr_req_i\[116\]
+      }
+      1248.4 {
+        dwr_req_i\[22\] dwr_req_i\[149\]
+      }
+      1249.8 {
+        dwr_req_i\[29\] dwr_req_i\[207\]
+      }
+      1250.0 {
+        dwr_req_i\[87\] lp_rd_req_i\[14\]
+      }
+      1252.8 {
+        dwr_req_i\[43\]
+      }
+      1254.2 {
+        dwr_req_i\[35\] dwr_req_i\[86\] dwr_req_i\[103\]
+      }
+      1255.7 {
+        dwr_req_i\[135\]
+      }
+      1257.1 {
         dwr_req_i\[201\]
       }
-      1303.6 {
-        dwr_req_i\[56\] dwr_req_i\[71\] dwr_req_i\[111\]
+      1258.7 {
+        dwr_req_i\[208\]
       }
-      1304.6 {
-        dwr_req_i\[156\]
+      1262.6 {
+        dwr_req_i\[73\]
       }
-      1308.4 {
-        dwr_req_i\[15\]
+      1264.5 {
+        dwr_req_i\[34\] dwr_req_i\[155\] dwr_req_i\[177\]
       }
-      1311.3 {
+      1265.9 {
+        dwr_req_i\[12\] dwr_req_i\[13\] dwr_req_i\[134\] dwr_req_i\[168\] dwr_req_i\[181\]
+      }
+      1267.7 {
+        dwr_req_i\[175\]
+      }
+      1269.0 {
+        dwr_req_i\[167\]
+      }
+      1270.4 {
+        dwr_req_i\[36\] dwr_req_i\[182\]
+      }
+      1272.2 {
+        dwr_req_i\[206\]
+      }
+      1273.5 {
+        dwr_req_i\[237\]
+      }
+      1274.9 {
+        dwr_req_i\[132\] dwr_req_i\[133\] dwr_req_i\[136\]
+      }
+      1276.0 {
+        dwr_req_i\[532\]
+      }
+      1276.8 {
+        dwr_req_i\[173\]
+      }
+      1283.8 {
+        dwr_req_i\[272\]
+      }
+      1288.5 {
+        dwr_req_i\[25\] dwr_req_i\[197\] dwr_req_i\[200\]
+      }
+      1288.7 {
+        dwr_req_i\[120\] dwr_req_i\[121\]
+      }
+      1290.8 {
+        dwr_req_i\[242\]
+      }
+      1293.1 {
+        dwr_req_i\[223\] dwr_req_i\[231\]
+      }
+      1293.2 {
+        dwr_req_i\[24\] dwr_req_i\[154\]
+      }
+      1295.5 {
+        dwr_req_i\[174\] dwr_req_i\[176\]
+      }
+      1296.6 {
+        dwr_req_i\[90\]
+      }
+      1297.8 {
+        dwr_req_i\[170\]
+      }
+      1298.0 {
+        dwr_req_i\[232\]
+      }
+      1300.3 {
+        dwr_req_i\[238\]
+      }
+      1301.2 {
+        dwr_req_i\[70\]
+      }
+      1305.1 {
+        dwr_req_i\[105\]
+      }
+      1305.8 {
+        dwr_req_i\[91\]
+      }
+      1311.7 {
+        dwr_req_i\[265\]
+      }
+      1312.1 {
+        dwr_req_i\[169\]
+      }
+      1312.7 {
+        dwr_req_i\[216\] dwr_req_i\[217\] dwr_req_i\[224\]
+      }
+      1314.8 {
+        dwr_req_i\[140\]
+      }
+      1316.1 {
+        dwr_req_i\[118\]
+      }
+      1319.8 {
+        dwr_req_i\[141\] dwr_req_i\[142\] dwr_req_i\[243\]
+      }
+      1321.8 {
+        dwr_req_i\[139\]
+      }
+      1324.8 {
+        dwr_req_i\[143\] dwr_req_i\[178\]
+      }
+      1329.8 {
+        dwr_req_i\[114\]
+      }
+      1331.6 {
+        dwr_req_i\[151\]
+      }
+      1333.0 {
+        dwr_req_i\[264\] dwr_req_i\[266\]
+      }
+      1334.8 {
+        dwr_req_i\[10\] dwr_req_i\[144\]
+      }
+      1335.7 {
+        dwr_req_i\[180\]
+      }
+      1339.9 {
+        dwr_req_i\[88\]
+      }
+      1343.0 {
         lp_rd_req_i\[15\]
       }
-      1313.3 {
-        dwr_req_i\[55\] dwr_req_i\[114\]
+      1344.8 {
+        dwr_req_i\[89\]
       }
-      1318.2 {
-        dwr_req_i\[12\] dwr_req_i\[105\] dwr_req_i\[110\]
+      1347.1 {
+        cfg_i\[23\]
       }
-      1319.1 {
-        dwr_req_i\[182\]
+      1349.0 {
+        dwr_req_i\[71\]
       }
-      1323.2 {
-        dwr_req_i\[29\] dwr_req_i\[69\] dwr_req_i\[104\]
+      1350.3 {
+        dwr_req_i\[179\]
       }
-      1324.0 {
-        dwr_req_i\[80\] dwr_req_i\[164\]
+      1355.5 {
+        dwr_req_i\[104\]
       }
-      1328.1 {
-        dwr_req_i\[154\] dwr_req_i\[172\]
-      }
-      1332.8 {
-        lp_rd_req_i\[14\]
-      }
-      1333.2 {
-        dwr_req_i\[10\]
-      }
-      1338.2 {
-        dwr_req_i\[13\]
-      }
-      1343.4 {
-        dwr_req_i\[74\] dwr_req_i\[86\] dwr_req_i\[155\]
-      }
-      1345.9 {
-        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\] dwr_req_i\[536\] dwr_req_i\[537\]
-      }
-      1353.7 {
-        dwr_req_i\[18\] dwr_req_i\[28\] dwr_req_i\[50\]
-      }
-      1353.9 {
-        dwr_req_i\[541\] dwr_req_i\[542\]
-      }
-      1354.9 {
-        dwr_req_i\[538\]
-      }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
-      }
-      1359.0 {
-        dwr_req_i\[72\] dwr_req_i\[152\]
-      }
-      1359.6 {
-        dwr_req_i\[171\]
+      1356.9 {
+        dwr_req_i\[14\]
       }
       1362.1 {
-        dwr_req_i\[539\] dwr_req_i\[540\]
+        dwr_req_i\[15\] dwr_req_i\[196\]
       }
-      1369.6 {
-        dwr_req_i\[44\]
+      1362.7 {
+        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\] dwr_req_i\[536\] dwr_req_i\[538\]
       }
-      1372.3 {
-        lp_rd_req_i\[1\]
+      1366.6 {
+        cfg_i\[24\]
       }
-      1377.0 {
+      1369.2 {
         dwr_req_i\[543\]
       }
-      1391.8 {
-        dwr_req_i\[79\]
+      1369.8 {
+        dwr_req_i\[80\]
       }
-      1392.1 {
-        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
+      1370.8 {
+        dwr_req_i\[539\] dwr_req_i\[540\] dwr_req_i\[541\] dwr_req_i\[542\]
       }
-      1393.2 {
+      1371.7 {
+        dwr_req_i\[537\]
+      }
+      1372.8 {
         lp_rd_req_i\[0\]
       }
-      1420.0 {
+      1380.1 {
+        dwr_req_i\[82\]
+      }
+      1387.9 {
+        dwr_req_i\[8\]
+      }
+      1392.6 {
+        lp_rd_req_i\[1\]
+      }
+      1407.4 {
+        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
+      }
+      1416.2 {
+        dwr_req_i\[172\]
+      }
+      1433.9 {
+        dwr_req_i\[171\]
+      }
+      1457.1 {
         dwr_req_i\[78\]
       }
-      1435.1 {
-        lp_rd_req_i\[17\] lp_rd_req_i\[19\]
+      1480.9 {
+        dwr_req_i\[79\]
       }
-      1441.9 {
-        lp_rd_req_i\[18\] lp_rd_req_i\[27\]
+      1507.2 {
+        lp_rd_req_i\[27\]
       }
-      1445.3 {
-        lp_rd_req_i\[5\]
+      1510.4 {
+        lp_rd_req_i\[4\] lp_rd_req_i\[5\]
       }
-      1452.0 {
-        lp_rd_req_i\[13\]
+      1513.5 {
+        lp_rd_req_i\[3\] lp_rd_req_i\[13\]
       }
-      1458.6 {
-        lp_rd_req_i\[3\]
+      1519.8 {
+        lp_rd_req_i\[17\]
       }
-      1471.7 {
-        lp_rd_req_i\[4\]
+      1522.9 {
+        lp_rd_req_i\[18\]
       }
-      1568.1 {
-        dwr_req_i\[1\] dwr_req_i\[2\]
+      1526.1 {
+        lp_rd_req_i\[19\]
       }
-      1580.9 {
-        dwr_req_i\[0\] dwr_req_i\[3\]
+      1557.5 {
+        dwr_req_i\[0\] dwr_req_i\[1\] dwr_req_i\[2\] dwr_req_i\[3\]
       }
-      2090.6 {
+      2111.3 {
         prd_req_i\[23\]
       }
-      2129.8 {
+      2138.7 {
         prd_req_i\[12\]
       }
-      2154.5 {
+      2163.8 {
         prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\] prd_req_i\[16\] prd_req_i\[17\]
         prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\] prd_req_i\[21\] prd_req_i\[22\]
       }
-      2223.1 {
+      2225.5 {
         prd_req_i\[11\]
       }
-      2252.8 {
-        prd_req_i\[1\] prd_req_i\[2\] prd_req_i\[3\] prd_req_i\[4\] prd_req_i\[5\] prd_req_i\[6\]
-        prd_req_i\[7\] prd_req_i\[8\] prd_req_i\[9\] prd_req_i\[10\]
+      2249.2 {
+        prd_req_i\[1\] prd_req_i\[3\] prd_req_i\[4\] prd_req_i\[6\] prd_req_i\[8\] prd_req_i\[9\]
+        prd_req_i\[10\]
       }
-      2259.7 {
+      2251.7 {
+        prd_req_i\[2\] prd_req_i\[5\] prd_req_i\[7\]
+      }
+      2261.5 {
         prd_req_i\[0\]
       }
     }
     output {
-      275.2 {
-        prd_rsp_o\[268\]
-      }
-      279.7 {
-        prd_rsp_o\[271\]
-      }
-      286.7 {
-        prd_rsp_o\[270\]
-      }
-      292.9 {
+      279.6 {
         prd_rsp_o\[269\]
       }
-      325.5 {
-        lp_rd_rsp_o\[1\]
+      282.1 {
+        prd_rsp_o\[268\]
       }
-      327.4 {
-        prd_rsp_o\[0\]
+      283.4 {
+        prd_rsp_o\[270\]
       }
-      333.0 {
-        prd_rsp_o\[4\]
+      284.8 {
+        prd_rsp_o\[271\]
       }
-      338.6 {
-        prd_rsp_o\[3\]
-      }
-      339.6 {
-        prd_rsp_o\[7\]
-      }
-      341.2 {
+      305.8 {
         prd_rsp_o\[1\]
       }
-      341.6 {
+      314.8 {
+        lp_rd_rsp_o\[67\] prd_rsp_o\[3\]
+      }
+      315.7 {
         prd_rsp_o\[5\]
       }
-      354.6 {
-        lp_rd_rsp_o\[67\]
+      317.6 {
+        lp_rd_rsp_o\[1\]
       }
-      354.9 {
-        prd_rsp_o\[6\]
-      }
-      356.4 {
+      319.3 {
         prd_rsp_o\[2\]
       }
-      395.0 {
-        prd_rsp_o\[55\] prd_rsp_o\[63\] prd_rsp_o\[123\] prd_rsp_o\[124\]
+      325.9 {
+        prd_rsp_o\[6\]
       }
-      396.3 {
-        prd_rsp_o\[56\]
+      327.9 {
+        prd_rsp_o\[7\]
       }
-      397.6 {
-        prd_rsp_o\[53\] prd_rsp_o\[54\] prd_rsp_o\[103\] prd_rsp_o\[104\]
+      342.5 {
+        prd_rsp_o\[0\]
       }
-      398.9 {
-        prd_rsp_o\[113\] prd_rsp_o\[116\] prd_rsp_o\[117\] prd_rsp_o\[120\] prd_rsp_o\[125\]
+      350.7 {
+        prd_rsp_o\[4\]
       }
-      400.2 {
-        prd_rsp_o\[26\] prd_rsp_o\[51\] prd_rsp_o\[60\] prd_rsp_o\[62\] prd_rsp_o\[122\]
+      350.9 {
+        prd_rsp_o\[153\] prd_rsp_o\[163\] prd_rsp_o\[167\] prd_rsp_o\[187\] prd_rsp_o\[190\]
       }
-      401.6 {
-        prd_rsp_o\[17\] prd_rsp_o\[23\] prd_rsp_o\[30\] prd_rsp_o\[33\] prd_rsp_o\[36\]
-        prd_rsp_o\[40\] prd_rsp_o\[41\] prd_rsp_o\[48\] prd_rsp_o\[70\] prd_rsp_o\[102\]
-        prd_rsp_o\[105\] prd_rsp_o\[115\]
+      352.0 {
+        prd_rsp_o\[126\] prd_rsp_o\[155\] prd_rsp_o\[165\] prd_rsp_o\[169\] prd_rsp_o\[189\]
       }
-      402.9 {
-        prd_rsp_o\[8\] prd_rsp_o\[14\] prd_rsp_o\[20\] prd_rsp_o\[27\] prd_rsp_o\[37\]
-        prd_rsp_o\[45\] prd_rsp_o\[49\] prd_rsp_o\[50\] prd_rsp_o\[52\] prd_rsp_o\[57\]
-        prd_rsp_o\[61\] prd_rsp_o\[64\] prd_rsp_o\[65\] prd_rsp_o\[66\] prd_rsp_o\[71\]
-        prd_rsp_o\[100\] prd_rsp_o\[114\] prd_rsp_o\[118\]
+      354.2 {
+        prd_rsp_o\[134\] prd_rsp_o\[166\] prd_rsp_o\[249\] prd_rsp_o\[250\] prd_rsp_o\[251\]
       }
-      404.3 {
-        prd_rsp_o\[12\] prd_rsp_o\[16\] prd_rsp_o\[18\] prd_rsp_o\[21\] prd_rsp_o\[22\]
-        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[28\] prd_rsp_o\[31\] prd_rsp_o\[32\]
-        prd_rsp_o\[34\] prd_rsp_o\[35\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[42\]
-        prd_rsp_o\[43\] prd_rsp_o\[46\] prd_rsp_o\[47\] prd_rsp_o\[58\] prd_rsp_o\[59\]
-        prd_rsp_o\[81\] prd_rsp_o\[87\] prd_rsp_o\[90\] prd_rsp_o\[97\] prd_rsp_o\[119\]
-        prd_rsp_o\[126\] prd_rsp_o\[127\] prd_rsp_o\[170\] prd_rsp_o\[185\] prd_rsp_o\[190\]
-        prd_rsp_o\[191\]
+      355.4 {
+        prd_rsp_o\[191\] prd_rsp_o\[254\]
       }
-      405.6 {
-        prd_rsp_o\[15\] prd_rsp_o\[72\] prd_rsp_o\[78\] prd_rsp_o\[84\] prd_rsp_o\[94\]
-        prd_rsp_o\[99\] prd_rsp_o\[109\] prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[130\]
-        prd_rsp_o\[134\] prd_rsp_o\[135\] prd_rsp_o\[145\] prd_rsp_o\[151\] prd_rsp_o\[161\]
-        prd_rsp_o\[176\] prd_rsp_o\[192\] prd_rsp_o\[193\] prd_rsp_o\[198\] prd_rsp_o\[215\]
-        prd_rsp_o\[225\] prd_rsp_o\[234\] prd_rsp_o\[240\] prd_rsp_o\[249\] prd_rsp_o\[254\]
+      356.5 {
+        prd_rsp_o\[106\] prd_rsp_o\[135\] prd_rsp_o\[170\] prd_rsp_o\[185\]
+      }
+      357.7 {
+        prd_rsp_o\[72\] prd_rsp_o\[130\] prd_rsp_o\[162\] prd_rsp_o\[177\] prd_rsp_o\[178\]
+        prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[186\]
+      }
+      358.8 {
+        prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[216\] prd_rsp_o\[217\] prd_rsp_o\[230\]
+        prd_rsp_o\[231\]
+      }
+      360.0 {
+        prd_rsp_o\[88\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[117\] prd_rsp_o\[118\]
+        prd_rsp_o\[123\] prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[156\] prd_rsp_o\[171\]
+        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[199\]
+      }
+      361.1 {
+        prd_rsp_o\[152\]
+      }
+      361.2 {
+        prd_rsp_o\[91\] prd_rsp_o\[101\] prd_rsp_o\[120\] prd_rsp_o\[125\] prd_rsp_o\[144\]
+        prd_rsp_o\[150\] prd_rsp_o\[154\] prd_rsp_o\[160\] prd_rsp_o\[164\] prd_rsp_o\[168\]
+        prd_rsp_o\[175\] prd_rsp_o\[188\] prd_rsp_o\[226\] prd_rsp_o\[241\] prd_rsp_o\[245\]
         prd_rsp_o\[255\]
       }
-      406.2 {
-        lp_rd_rsp_o\[0\]
+      362.3 {
+        prd_rsp_o\[89\] prd_rsp_o\[102\] prd_rsp_o\[103\] prd_rsp_o\[113\] prd_rsp_o\[114\]
+        prd_rsp_o\[122\] prd_rsp_o\[127\] prd_rsp_o\[227\] prd_rsp_o\[234\] prd_rsp_o\[242\]
+        prd_rsp_o\[246\] prd_rsp_o\[252\]
       }
-      407.0 {
-        prd_rsp_o\[79\] prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[89\]
-        prd_rsp_o\[95\] prd_rsp_o\[96\] prd_rsp_o\[101\] prd_rsp_o\[106\] prd_rsp_o\[110\]
-        prd_rsp_o\[111\] prd_rsp_o\[121\] prd_rsp_o\[209\] prd_rsp_o\[241\] prd_rsp_o\[245\]
+      363.5 {
+        prd_rsp_o\[121\] prd_rsp_o\[204\] prd_rsp_o\[210\] prd_rsp_o\[220\] prd_rsp_o\[235\]
+      }
+      364.7 {
+        prd_rsp_o\[76\] prd_rsp_o\[82\] prd_rsp_o\[92\] prd_rsp_o\[105\] prd_rsp_o\[107\]
+        prd_rsp_o\[116\] prd_rsp_o\[136\] prd_rsp_o\[143\] prd_rsp_o\[149\] prd_rsp_o\[159\]
+        prd_rsp_o\[174\] prd_rsp_o\[194\]
+      }
+      365.9 {
+        prd_rsp_o\[179\] prd_rsp_o\[183\] prd_rsp_o\[200\] prd_rsp_o\[258\]
+      }
+      367.1 {
+        prd_rsp_o\[145\] prd_rsp_o\[151\] prd_rsp_o\[161\] prd_rsp_o\[176\] prd_rsp_o\[218\]
+        prd_rsp_o\[232\]
+      }
+      368.4 {
+        prd_rsp_o\[104\] prd_rsp_o\[115\]
+      }
+      369.6 {
+        prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[95\] prd_rsp_o\[96\]
+        prd_rsp_o\[110\] prd_rsp_o\[111\] prd_rsp_o\[205\] prd_rsp_o\[206\] prd_rsp_o\[211\]
+        prd_rsp_o\[212\] prd_rsp_o\[221\] prd_rsp_o\[222\] prd_rsp_o\[236\] prd_rsp_o\[237\]
+        prd_rsp_o\[263\]
+      }
+      370.8 {
+        prd_rsp_o\[79\] prd_rsp_o\[81\] prd_rsp_o\[87\] prd_rsp_o\[97\] prd_rsp_o\[112\]
+        prd_rsp_o\[228\] prd_rsp_o\[243\]
+      }
+      372.1 {
+        prd_rsp_o\[90\] prd_rsp_o\[100\] prd_rsp_o\[119\] prd_rsp_o\[124\] prd_rsp_o\[209\]
+        prd_rsp_o\[215\] prd_rsp_o\[225\] prd_rsp_o\[240\]
+      }
+      375.8 {
+        prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[253\] prd_rsp_o\[260\] prd_rsp_o\[261\]
+      }
+      377.1 {
+        prd_rsp_o\[138\] prd_rsp_o\[147\] prd_rsp_o\[196\] prd_rsp_o\[201\]
+      }
+      378.0 {
+        prd_rsp_o\[247\]
+      }
+      378.4 {
+        prd_rsp_o\[141\] prd_rsp_o\[142\] prd_rsp_o\[148\] prd_rsp_o\[157\] prd_rsp_o\[158\]
+        prd_rsp_o\[172\] prd_rsp_o\[173\] prd_rsp_o\[192\] prd_rsp_o\[193\] prd_rsp_o\[198\]
         prd_rsp_o\[256\] prd_rsp_o\[257\] prd_rsp_o\[262\]
       }
-      408.4 {
-        prd_rsp_o\[76\] prd_rsp_o\[82\] prd_rsp_o\[88\] prd_rsp_o\[91\] prd_rsp_o\[92\]
-        prd_rsp_o\[98\] prd_rsp_o\[107\] prd_rsp_o\[152\] prd_rsp_o\[153\] prd_rsp_o\[162\]
-        prd_rsp_o\[163\] prd_rsp_o\[166\] prd_rsp_o\[167\] prd_rsp_o\[177\] prd_rsp_o\[178\]
-        prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[186\] prd_rsp_o\[187\] prd_rsp_o\[216\]
-        prd_rsp_o\[226\] prd_rsp_o\[230\] prd_rsp_o\[243\] prd_rsp_o\[246\] prd_rsp_o\[247\]
-        prd_rsp_o\[250\]
+      379.7 {
+        prd_rsp_o\[219\] prd_rsp_o\[233\]
       }
-      409.8 {
-        prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[156\] prd_rsp_o\[171\] prd_rsp_o\[179\]
-        prd_rsp_o\[207\] prd_rsp_o\[213\] prd_rsp_o\[217\] prd_rsp_o\[218\] prd_rsp_o\[223\]
-        prd_rsp_o\[227\] prd_rsp_o\[228\] prd_rsp_o\[231\] prd_rsp_o\[232\] prd_rsp_o\[233\]
-        prd_rsp_o\[238\] prd_rsp_o\[242\] prd_rsp_o\[244\] prd_rsp_o\[248\] prd_rsp_o\[251\]
-        prd_rsp_o\[252\] prd_rsp_o\[253\]
+      382.3 {
+        prd_rsp_o\[77\] prd_rsp_o\[83\] prd_rsp_o\[93\] prd_rsp_o\[108\] prd_rsp_o\[195\]
       }
-      411.2 {
-        prd_rsp_o\[68\] prd_rsp_o\[112\] prd_rsp_o\[154\] prd_rsp_o\[164\] prd_rsp_o\[168\]
-        prd_rsp_o\[183\] prd_rsp_o\[188\] prd_rsp_o\[200\] prd_rsp_o\[204\] prd_rsp_o\[206\]
-        prd_rsp_o\[208\] prd_rsp_o\[210\] prd_rsp_o\[212\] prd_rsp_o\[214\] prd_rsp_o\[219\]
-        prd_rsp_o\[220\] prd_rsp_o\[222\] prd_rsp_o\[224\] prd_rsp_o\[229\] prd_rsp_o\[235\]
-        prd_rsp_o\[237\] prd_rsp_o\[239\] prd_rsp_o\[258\] prd_rsp_o\[263\]
+      383.6 {
+        prd_rsp_o\[78\] prd_rsp_o\[84\] prd_rsp_o\[94\] prd_rsp_o\[109\] prd_rsp_o\[137\]
+        prd_rsp_o\[229\] prd_rsp_o\[244\] prd_rsp_o\[248\]
       }
-      412.6 {
-        prd_rsp_o\[10\] prd_rsp_o\[11\] prd_rsp_o\[13\] prd_rsp_o\[19\] prd_rsp_o\[29\]
-        prd_rsp_o\[44\] prd_rsp_o\[69\] prd_rsp_o\[136\] prd_rsp_o\[142\] prd_rsp_o\[148\]
-        prd_rsp_o\[155\] prd_rsp_o\[158\] prd_rsp_o\[165\] prd_rsp_o\[169\] prd_rsp_o\[173\]
-        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[189\] prd_rsp_o\[194\] prd_rsp_o\[199\]
+      384.9 {
+        prd_rsp_o\[74\] prd_rsp_o\[75\] prd_rsp_o\[132\] prd_rsp_o\[133\]
       }
-      414.0 {
-        prd_rsp_o\[67\] prd_rsp_o\[143\] prd_rsp_o\[144\] prd_rsp_o\[149\] prd_rsp_o\[150\]
-        prd_rsp_o\[159\] prd_rsp_o\[160\] prd_rsp_o\[174\] prd_rsp_o\[175\]
+      387.6 {
+        prd_rsp_o\[73\] prd_rsp_o\[139\] prd_rsp_o\[197\] prd_rsp_o\[214\]
       }
-      415.4 {
-        prd_rsp_o\[9\] prd_rsp_o\[74\] prd_rsp_o\[75\] prd_rsp_o\[77\] prd_rsp_o\[83\]
-        prd_rsp_o\[93\] prd_rsp_o\[108\] prd_rsp_o\[132\] prd_rsp_o\[133\]
+      389.0 {
+        prd_rsp_o\[131\] prd_rsp_o\[207\] prd_rsp_o\[208\] prd_rsp_o\[213\] prd_rsp_o\[223\]
+        prd_rsp_o\[224\] prd_rsp_o\[238\] prd_rsp_o\[239\]
       }
-      416.9 {
-        prd_rsp_o\[73\] prd_rsp_o\[131\] prd_rsp_o\[138\] prd_rsp_o\[139\] prd_rsp_o\[196\]
-        prd_rsp_o\[197\] prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[260\] prd_rsp_o\[261\]
+      390.3 {
+        prd_rsp_o\[42\] prd_rsp_o\[57\]
       }
-      418.3 {
-        prd_rsp_o\[141\] prd_rsp_o\[157\]
-      }
-      419.8 {
-        prd_rsp_o\[137\] prd_rsp_o\[147\] prd_rsp_o\[172\] prd_rsp_o\[205\] prd_rsp_o\[236\]
-      }
-      421.2 {
-        prd_rsp_o\[195\] prd_rsp_o\[201\] prd_rsp_o\[211\] prd_rsp_o\[221\]
-      }
-      424.2 {
+      397.3 {
         prd_rsp_o\[259\]
       }
-      467.9 {
+      398.7 {
+        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[26\] prd_rsp_o\[34\] prd_rsp_o\[35\]
+        prd_rsp_o\[36\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[40\] prd_rsp_o\[49\]
+        prd_rsp_o\[51\] prd_rsp_o\[55\] prd_rsp_o\[59\] prd_rsp_o\[60\]
+      }
+      400.1 {
+        prd_rsp_o\[8\] prd_rsp_o\[13\] prd_rsp_o\[14\] prd_rsp_o\[18\] prd_rsp_o\[19\]
+        prd_rsp_o\[20\] prd_rsp_o\[29\] prd_rsp_o\[30\] prd_rsp_o\[44\] prd_rsp_o\[45\]
+        prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\] prd_rsp_o\[58\] prd_rsp_o\[62\]
+        prd_rsp_o\[63\] prd_rsp_o\[66\] prd_rsp_o\[71\]
+      }
+      401.6 {
+        prd_rsp_o\[12\] prd_rsp_o\[28\] prd_rsp_o\[43\]
+      }
+      404.5 {
+        prd_rsp_o\[23\] prd_rsp_o\[27\] prd_rsp_o\[37\] prd_rsp_o\[41\] prd_rsp_o\[52\]
+        prd_rsp_o\[56\] prd_rsp_o\[61\]
+      }
+      406.0 {
+        prd_rsp_o\[15\] prd_rsp_o\[17\] prd_rsp_o\[21\] prd_rsp_o\[31\] prd_rsp_o\[32\]
+        prd_rsp_o\[33\] prd_rsp_o\[46\] prd_rsp_o\[48\] prd_rsp_o\[64\] prd_rsp_o\[65\]
+        prd_rsp_o\[70\]
+      }
+      407.4 {
+        prd_rsp_o\[16\] prd_rsp_o\[22\] prd_rsp_o\[47\]
+      }
+      408.9 {
+        prd_rsp_o\[11\]
+      }
+      411.0 {
+        lp_rd_rsp_o\[0\]
+      }
+      413.5 {
+        prd_rsp_o\[9\] prd_rsp_o\[10\] prd_rsp_o\[69\]
+      }
+      416.5 {
+        prd_rsp_o\[67\]
+      }
+      421.2 {
+        prd_rsp_o\[68\]
+      }
+      469.2 {
         lp_rd_rsp_o\[66\]
       }
-      567.9 {
+      527.9 {
         lp_bank_busy_o\[1\]
       }
-      621.9 {
+      537.9 {
         lp_bank_busy_o\[0\]
       }
-      859.2 {
-        lp_rd_rsp_o\[15\]
-      }
-      873.7 {
-        lp_rd_rsp_o\[7\] lp_rd_rsp_o\[77\]
-      }
-      878.6 {
-        lp_rd_rsp_o\[10\]
-      }
-      878.8 {
-        lp_rd_rsp_o\[76\]
-      }
-      882.9 {
-        lp_rd_rsp_o\[21\]
-      }
-      888.0 {
-        lp_rd_rsp_o\[71\]
-      }
-      892.9 {
-        lp_rd_rsp_o\[84\] lp_rd_rsp_o\[88\] lp_rd_rsp_o\[90\] lp_rd_rsp_o\[97\]
-      }
-      897.3 {
-        lp_rd_rsp_o\[18\] lp_rd_rsp_o\[29\]
-      }
-      897.8 {
-        lp_rd_rsp_o\[68\] lp_rd_rsp_o\[70\]
-      }
-      902.3 {
-        lp_rd_rsp_o\[28\]
-      }
-      902.8 {
-        lp_rd_rsp_o\[8\]
-      }
-      907.2 {
-        lp_rd_rsp_o\[27\] lp_rd_rsp_o\[31\] lp_rd_rsp_o\[95\] lp_rd_rsp_o\[98\]
-      }
-      907.9 {
-        lp_rd_rsp_o\[24\]
-      }
-      910.0 {
-        lp_rd_rsp_o\[79\]
-      }
-      912.0 {
-        prd_rsp_o\[326\]
-      }
-      912.3 {
-        lp_rd_rsp_o\[22\] lp_rd_rsp_o\[30\] lp_rd_rsp_o\[96\]
-      }
-      913.0 {
-        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[6\] lp_rd_rsp_o\[73\] lp_rd_rsp_o\[74\]
-      }
-      913.8 {
-        lp_rd_rsp_o\[48\] lp_rd_rsp_o\[100\]
-      }
-      918.2 {
-        lp_rd_rsp_o\[3\] lp_rd_rsp_o\[4\]
-      }
-      919.9 {
-        lp_rd_rsp_o\[78\]
-      }
-      920.9 {
-        lp_rd_rsp_o\[80\]
-      }
-      923.4 {
-        lp_rd_rsp_o\[20\] lp_rd_rsp_o\[89\]
-      }
-      923.5 {
-        prd_rsp_o\[289\]
-      }
-      925.8 {
-        lp_rd_rsp_o\[11\]
-      }
-      928.7 {
-        lp_rd_rsp_o\[5\] lp_rd_rsp_o\[19\]
-      }
-      929.0 {
-        prd_rsp_o\[330\]
-      }
-      929.8 {
-        lp_rd_rsp_o\[102\] lp_rd_rsp_o\[114\] lp_rd_rsp_o\[115\]
-      }
-      930.9 {
-        lp_rd_rsp_o\[17\] lp_rd_rsp_o\[81\]
-      }
-      932.7 {
-        prd_rsp_o\[481\]
-      }
-      934.4 {
-        prd_rsp_o\[331\]
-      }
-      935.7 {
-        prd_rsp_o\[323\] prd_rsp_o\[325\]
-      }
-      938.2 {
-        prd_rsp_o\[523\]
-      }
-      938.3 {
-        lp_rd_rsp_o\[92\] lp_rd_rsp_o\[94\]
-      }
-      938.8 {
-        lp_rd_rsp_o\[46\]
-      }
-      938.9 {
-        prd_rsp_o\[290\]
-      }
-      939.5 {
-        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[87\]
-      }
-      939.9 {
-        prd_rsp_o\[288\]
-      }
-      940.0 {
-        lp_rd_rsp_o\[104\] lp_rd_rsp_o\[105\]
-      }
-      943.6 {
-        prd_rsp_o\[506\] prd_rsp_o\[510\]
-      }
-      943.7 {
-        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[93\]
-      }
-      943.9 {
-        lp_rd_rsp_o\[49\]
-      }
-      945.0 {
-        lp_rd_rsp_o\[23\] lp_rd_rsp_o\[85\]
-      }
-      945.1 {
-        prd_rsp_o\[291\] prd_rsp_o\[316\]
-      }
-      945.9 {
-        prd_rsp_o\[327\] prd_rsp_o\[380\]
-      }
-      946.4 {
-        lp_rd_rsp_o\[69\] lp_rd_rsp_o\[83\]
-      }
-      946.8 {
-        prd_rsp_o\[322\]
-      }
-      948.3 {
-        prd_rsp_o\[315\] prd_rsp_o\[491\]
-      }
-      949.1 {
-        lp_rd_rsp_o\[26\] prd_rsp_o\[362\] prd_rsp_o\[365\] prd_rsp_o\[495\]
-      }
-      949.9 {
-        prd_rsp_o\[482\]
-      }
-      950.4 {
-        lp_rd_rsp_o\[106\]
-      }
-      950.6 {
-        lp_rd_rsp_o\[9\]
-      }
-      950.7 {
-        prd_rsp_o\[321\]
-      }
-      951.5 {
-        prd_rsp_o\[390\] prd_rsp_o\[391\] prd_rsp_o\[416\]
-      }
-      951.8 {
+      853.1 {
         lp_rd_rsp_o\[12\]
       }
-      952.4 {
-        prd_rsp_o\[280\] prd_rsp_o\[294\] prd_rsp_o\[297\]
+      882.0 {
+        prd_rsp_o\[290\] prd_rsp_o\[300\]
       }
-      953.9 {
-        prd_rsp_o\[324\]
+      885.0 {
+        prd_rsp_o\[291\] prd_rsp_o\[305\]
       }
-      954.2 {
-        lp_rd_rsp_o\[42\] lp_rd_rsp_o\[110\]
+      886.5 {
+        lp_rd_rsp_o\[19\]
       }
-      954.7 {
-        lp_rd_rsp_o\[33\] prd_rsp_o\[363\] prd_rsp_o\[364\]
+      891.5 {
+        lp_rd_rsp_o\[22\]
       }
-      955.2 {
-        lp_rd_rsp_o\[56\]
+      892.1 {
+        lp_rd_rsp_o\[6\]
       }
-      955.3 {
-        prd_rsp_o\[522\]
+      893.1 {
+        prd_rsp_o\[304\]
       }
-      955.6 {
-        prd_rsp_o\[381\]
+      894.1 {
+        prd_rsp_o\[315\] prd_rsp_o\[319\] prd_rsp_o\[324\]
       }
-      956.2 {
-        lp_rd_rsp_o\[25\] lp_rd_rsp_o\[72\]
+      896.2 {
+        prd_rsp_o\[301\]
       }
-      957.1 {
-        prd_rsp_o\[483\]
+      896.5 {
+        lp_rd_rsp_o\[21\]
       }
-      958.0 {
-        prd_rsp_o\[278\] prd_rsp_o\[281\] prd_rsp_o\[282\] prd_rsp_o\[283\] prd_rsp_o\[292\]
-        prd_rsp_o\[293\] prd_rsp_o\[384\] prd_rsp_o\[433\] prd_rsp_o\[474\] prd_rsp_o\[476\]
-        prd_rsp_o\[478\]
+      897.1 {
+        prd_rsp_o\[283\] prd_rsp_o\[293\] prd_rsp_o\[308\] prd_rsp_o\[316\] prd_rsp_o\[320\]
       }
-      958.5 {
-        prd_rsp_o\[515\]
+      900.2 {
+        prd_rsp_o\[278\] prd_rsp_o\[294\] prd_rsp_o\[297\]
       }
-      958.9 {
-        prd_rsp_o\[314\] prd_rsp_o\[431\]
+      901.6 {
+        lp_rd_rsp_o\[28\]
       }
-      959.5 {
-        lp_rd_rsp_o\[41\] lp_rd_rsp_o\[43\]
+      902.2 {
+        prd_rsp_o\[309\]
       }
-      960.3 {
-        prd_rsp_o\[320\] prd_rsp_o\[332\] prd_rsp_o\[379\] prd_rsp_o\[497\]
+      902.3 {
+        lp_rd_rsp_o\[71\]
       }
-      961.2 {
-        prd_rsp_o\[305\] prd_rsp_o\[306\] prd_rsp_o\[310\] prd_rsp_o\[318\] prd_rsp_o\[337\]
-        prd_rsp_o\[339\] prd_rsp_o\[383\] prd_rsp_o\[508\]
+      903.1 {
+        lp_rd_rsp_o\[72\] lp_rd_rsp_o\[74\]
       }
-      961.9 {
-        lp_rd_rsp_o\[91\]
+      903.3 {
+        prd_rsp_o\[281\] prd_rsp_o\[295\] prd_rsp_o\[306\] prd_rsp_o\[310\] prd_rsp_o\[311\]
+        prd_rsp_o\[334\] prd_rsp_o\[431\]
       }
-      962.2 {
-        prd_rsp_o\[346\]
+      906.5 {
+        prd_rsp_o\[280\] prd_rsp_o\[416\] prd_rsp_o\[478\]
       }
-      962.6 {
-        lp_rd_rsp_o\[16\]
+      906.7 {
+        lp_rd_rsp_o\[35\] lp_rd_rsp_o\[80\]
       }
-      963.6 {
-        prd_rsp_o\[276\] prd_rsp_o\[279\] prd_rsp_o\[287\] prd_rsp_o\[295\] prd_rsp_o\[328\]
-        prd_rsp_o\[329\] prd_rsp_o\[419\] prd_rsp_o\[429\] prd_rsp_o\[453\] prd_rsp_o\[475\]
+      907.5 {
+        lp_rd_rsp_o\[8\] lp_rd_rsp_o\[73\]
       }
-      964.5 {
-        prd_rsp_o\[273\] prd_rsp_o\[298\] prd_rsp_o\[303\] prd_rsp_o\[311\] prd_rsp_o\[319\]
-        prd_rsp_o\[378\] prd_rsp_o\[418\] prd_rsp_o\[428\] prd_rsp_o\[432\]
+      908.4 {
+        prd_rsp_o\[277\] prd_rsp_o\[284\]
       }
-      965.3 {
-        lp_rd_rsp_o\[108\] lp_rd_rsp_o\[116\] lp_rd_rsp_o\[126\]
+      911.5 {
+        prd_rsp_o\[312\] prd_rsp_o\[335\] prd_rsp_o\[426\]
       }
-      965.5 {
-        prd_rsp_o\[334\] prd_rsp_o\[341\] prd_rsp_o\[344\] prd_rsp_o\[394\] prd_rsp_o\[438\]
+      911.9 {
+        lp_rd_rsp_o\[96\]
       }
-      965.8 {
-        prd_rsp_o\[426\] prd_rsp_o\[430\] prd_rsp_o\[509\]
+      912.8 {
+        lp_rd_rsp_o\[69\] prd_rsp_o\[298\] prd_rsp_o\[303\] prd_rsp_o\[313\] prd_rsp_o\[314\]
+        prd_rsp_o\[318\] prd_rsp_o\[321\] prd_rsp_o\[327\] prd_rsp_o\[402\] prd_rsp_o\[418\]
+        prd_rsp_o\[424\] prd_rsp_o\[438\]
       }
-      966.4 {
-        lp_rd_rsp_o\[113\]
+      914.0 {
+        prd_rsp_o\[325\]
       }
-      966.8 {
-        lp_rd_rsp_o\[50\] prd_rsp_o\[284\] prd_rsp_o\[285\] prd_rsp_o\[301\] prd_rsp_o\[309\]
-        prd_rsp_o\[317\] prd_rsp_o\[338\] prd_rsp_o\[451\] prd_rsp_o\[452\] prd_rsp_o\[492\]
-        prd_rsp_o\[496\] prd_rsp_o\[498\] prd_rsp_o\[504\] prd_rsp_o\[505\] prd_rsp_o\[516\]
+      914.6 {
+        prd_rsp_o\[287\] prd_rsp_o\[296\] prd_rsp_o\[328\] prd_rsp_o\[417\] prd_rsp_o\[427\]
+        prd_rsp_o\[442\] prd_rsp_o\[446\]
       }
-      967.8 {
-        prd_rsp_o\[272\] prd_rsp_o\[300\] prd_rsp_o\[308\] prd_rsp_o\[313\] prd_rsp_o\[343\]
-        prd_rsp_o\[347\] prd_rsp_o\[349\] prd_rsp_o\[350\] prd_rsp_o\[366\] prd_rsp_o\[367\]
-        prd_rsp_o\[369\] prd_rsp_o\[374\] prd_rsp_o\[377\] prd_rsp_o\[388\] prd_rsp_o\[424\]
-        prd_rsp_o\[465\] prd_rsp_o\[473\]
+      916.0 {
+        prd_rsp_o\[276\] prd_rsp_o\[282\] prd_rsp_o\[288\] prd_rsp_o\[292\] prd_rsp_o\[322\]
+        prd_rsp_o\[473\] prd_rsp_o\[474\] prd_rsp_o\[476\]
       }
-      968.1 {
-        lp_rd_rsp_o\[82\] prd_rsp_o\[480\]
+      917.1 {
+        prd_rsp_o\[272\] prd_rsp_o\[330\]
       }
-      968.9 {
-        prd_rsp_o\[387\] prd_rsp_o\[402\]
+      917.8 {
+        prd_rsp_o\[279\] prd_rsp_o\[285\] prd_rsp_o\[286\] prd_rsp_o\[430\] prd_rsp_o\[441\]
+        prd_rsp_o\[445\] prd_rsp_o\[472\] prd_rsp_o\[477\] prd_rsp_o\[487\] prd_rsp_o\[488\]
+        prd_rsp_o\[503\]
       }
-      969.1 {
-        prd_rsp_o\[277\] prd_rsp_o\[286\] prd_rsp_o\[296\] prd_rsp_o\[477\] prd_rsp_o\[517\]
+      919.2 {
+        prd_rsp_o\[369\] prd_rsp_o\[380\] prd_rsp_o\[384\] prd_rsp_o\[391\] prd_rsp_o\[491\]
+        prd_rsp_o\[510\] prd_rsp_o\[520\]
+      }
+      920.2 {
+        prd_rsp_o\[329\]
+      }
+      921.0 {
+        prd_rsp_o\[434\] prd_rsp_o\[449\] prd_rsp_o\[458\] prd_rsp_o\[461\] prd_rsp_o\[471\]
+      }
+      921.4 {
+        lp_rd_rsp_o\[11\] lp_rd_rsp_o\[15\]
+      }
+      922.4 {
+        lp_rd_rsp_o\[29\]
+      }
+      922.5 {
+        prd_rsp_o\[343\] prd_rsp_o\[344\] prd_rsp_o\[346\] prd_rsp_o\[347\] prd_rsp_o\[352\]
+        prd_rsp_o\[387\] prd_rsp_o\[388\] prd_rsp_o\[394\]
+      }
+      923.4 {
+        prd_rsp_o\[502\]
+      }
+      924.2 {
+        prd_rsp_o\[299\] prd_rsp_o\[302\] prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[422\]
+        prd_rsp_o\[423\] prd_rsp_o\[425\] prd_rsp_o\[435\] prd_rsp_o\[436\] prd_rsp_o\[437\]
+        prd_rsp_o\[439\] prd_rsp_o\[440\] prd_rsp_o\[459\] prd_rsp_o\[460\] prd_rsp_o\[479\]
         prd_rsp_o\[521\]
       }
-      970.1 {
-        lp_rd_rsp_o\[34\] lp_rd_rsp_o\[39\] lp_rd_rsp_o\[109\] prd_rsp_o\[302\] prd_rsp_o\[395\]
-        prd_rsp_o\[396\] prd_rsp_o\[397\] prd_rsp_o\[494\]
+      925.4 {
+        lp_rd_rsp_o\[68\]
       }
-      971.2 {
-        prd_rsp_o\[335\] prd_rsp_o\[336\] prd_rsp_o\[342\] prd_rsp_o\[345\] prd_rsp_o\[352\]
-        prd_rsp_o\[354\] prd_rsp_o\[356\] prd_rsp_o\[357\] prd_rsp_o\[359\] prd_rsp_o\[360\]
-        prd_rsp_o\[376\] prd_rsp_o\[382\] prd_rsp_o\[389\] prd_rsp_o\[450\] prd_rsp_o\[454\]
-        prd_rsp_o\[455\] prd_rsp_o\[462\]
+      925.7 {
+        prd_rsp_o\[273\] prd_rsp_o\[332\] prd_rsp_o\[341\] prd_rsp_o\[349\] prd_rsp_o\[350\]
+        prd_rsp_o\[523\]
       }
-      971.6 {
+      926.6 {
+        lp_rd_rsp_o\[108\]
+      }
+      927.4 {
+        prd_rsp_o\[307\] prd_rsp_o\[317\] prd_rsp_o\[389\] prd_rsp_o\[400\] prd_rsp_o\[401\]
+        prd_rsp_o\[403\] prd_rsp_o\[452\] prd_rsp_o\[453\] prd_rsp_o\[475\] prd_rsp_o\[504\]
+        prd_rsp_o\[513\] prd_rsp_o\[526\]
+      }
+      927.8 {
+        lp_rd_rsp_o\[18\] lp_rd_rsp_o\[30\] lp_rd_rsp_o\[34\]
+      }
+      929.0 {
+        lp_rd_rsp_o\[70\] prd_rsp_o\[331\] prd_rsp_o\[337\] prd_rsp_o\[339\] prd_rsp_o\[362\]
+        prd_rsp_o\[363\] prd_rsp_o\[364\] prd_rsp_o\[366\] prd_rsp_o\[367\] prd_rsp_o\[374\]
+        prd_rsp_o\[377\] prd_rsp_o\[378\] prd_rsp_o\[381\] prd_rsp_o\[382\] prd_rsp_o\[390\]
+        prd_rsp_o\[482\]
+      }
+      929.8 {
+        prd_rsp_o\[326\] prd_rsp_o\[419\] prd_rsp_o\[450\] prd_rsp_o\[462\]
+      }
+      930.6 {
+        prd_rsp_o\[355\] prd_rsp_o\[385\] prd_rsp_o\[468\] prd_rsp_o\[469\] prd_rsp_o\[470\]
+        prd_rsp_o\[480\] prd_rsp_o\[490\] prd_rsp_o\[494\] prd_rsp_o\[496\] prd_rsp_o\[505\]
+        prd_rsp_o\[512\] prd_rsp_o\[514\] prd_rsp_o\[515\]
+      }
+      932.3 {
+        prd_rsp_o\[428\] prd_rsp_o\[432\] prd_rsp_o\[433\] prd_rsp_o\[448\] prd_rsp_o\[465\]
+      }
+      933.0 {
+        prd_rsp_o\[323\] prd_rsp_o\[451\] prd_rsp_o\[489\]
+      }
+      933.2 {
+        lp_rd_rsp_o\[31\]
+      }
+      933.9 {
+        prd_rsp_o\[340\] prd_rsp_o\[345\] prd_rsp_o\[353\] prd_rsp_o\[354\] prd_rsp_o\[386\]
+        prd_rsp_o\[392\] prd_rsp_o\[393\] prd_rsp_o\[484\] prd_rsp_o\[493\] prd_rsp_o\[499\]
+        prd_rsp_o\[522\]
+      }
+      934.5 {
+        lp_rd_rsp_o\[4\] lp_rd_rsp_o\[5\] lp_rd_rsp_o\[23\]
+      }
+      934.7 {
+        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[93\]
+      }
+      935.4 {
+        prd_rsp_o\[454\]
+      }
+      935.7 {
+        prd_rsp_o\[379\] prd_rsp_o\[383\]
+      }
+      935.9 {
+        lp_rd_rsp_o\[9\]
+      }
+      936.0 {
+        lp_rd_rsp_o\[13\]
+      }
+      936.2 {
+        prd_rsp_o\[481\] prd_rsp_o\[495\] prd_rsp_o\[509\]
+      }
+      937.2 {
+        prd_rsp_o\[274\] prd_rsp_o\[275\] prd_rsp_o\[333\] prd_rsp_o\[348\] prd_rsp_o\[351\]
+        prd_rsp_o\[356\] prd_rsp_o\[358\] prd_rsp_o\[359\] prd_rsp_o\[360\] prd_rsp_o\[361\]
+        prd_rsp_o\[395\] prd_rsp_o\[396\] prd_rsp_o\[397\] prd_rsp_o\[398\] prd_rsp_o\[399\]
+        prd_rsp_o\[404\] prd_rsp_o\[405\] prd_rsp_o\[406\] prd_rsp_o\[407\] prd_rsp_o\[408\]
+        prd_rsp_o\[409\] prd_rsp_o\[410\] prd_rsp_o\[411\] prd_rsp_o\[412\] prd_rsp_o\[413\]
+        prd_rsp_o\[414\] prd_rsp_o\[415\] prd_rsp_o\[456\] prd_rsp_o\[457\] prd_rsp_o\[524\]
+        prd_rsp_o\[525\]
+      }
+      937.3 {
+        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[78\]
+      }
+      938.6 {
+        prd_rsp_o\[289\]
+      }
+      939.5 {
+        prd_rsp_o\[342\] prd_rsp_o\[492\] prd_rsp_o\[511\]
+      }
+      939.9 {
+        lp_rd_rsp_o\[94\]
+      }
+      940.1 {
+        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[24\]
+      }
+      940.5 {
+        prd_rsp_o\[336\] prd_rsp_o\[338\] prd_rsp_o\[368\] prd_rsp_o\[370\] prd_rsp_o\[371\]
+        prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[376\] prd_rsp_o\[516\]
+        prd_rsp_o\[517\]
+      }
+      941.3 {
+        lp_rd_rsp_o\[10\]
+      }
+      941.6 {
+        lp_rd_rsp_o\[75\]
+      }
+      941.8 {
+        prd_rsp_o\[365\] prd_rsp_o\[497\] prd_rsp_o\[506\]
+      }
+      942.8 {
+        prd_rsp_o\[357\] prd_rsp_o\[507\] prd_rsp_o\[508\]
+      }
+      943.8 {
+        prd_rsp_o\[429\] prd_rsp_o\[443\] prd_rsp_o\[444\] prd_rsp_o\[447\] prd_rsp_o\[464\]
+        prd_rsp_o\[485\] prd_rsp_o\[498\] prd_rsp_o\[500\] prd_rsp_o\[501\] prd_rsp_o\[527\]
+      }
+      944.2 {
+        lp_rd_rsp_o\[27\] lp_rd_rsp_o\[33\] lp_rd_rsp_o\[42\]
+      }
+      945.2 {
+        lp_rd_rsp_o\[90\] lp_rd_rsp_o\[95\]
+      }
+      945.8 {
+        lp_rd_rsp_o\[25\]
+      }
+      946.7 {
+        lp_rd_rsp_o\[89\]
+      }
+      947.1 {
+        prd_rsp_o\[455\] prd_rsp_o\[463\] prd_rsp_o\[519\]
+      }
+      949.1 {
+        lp_rd_rsp_o\[100\]
+      }
+      949.5 {
+        prd_rsp_o\[486\]
+      }
+      950.5 {
+        prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[518\]
+      }
+      950.6 {
+        lp_rd_rsp_o\[88\] lp_rd_rsp_o\[91\]
+      }
+      952.2 {
+        lp_rd_rsp_o\[87\]
+      }
+      952.8 {
+        lp_rd_rsp_o\[83\]
+      }
+      955.1 {
+        prd_rsp_o\[483\]
+      }
+      955.5 {
+        lp_rd_rsp_o\[26\]
+      }
+      956.0 {
+        lp_rd_rsp_o\[43\] lp_rd_rsp_o\[97\]
+      }
+      956.5 {
+        lp_rd_rsp_o\[105\]
+      }
+      957.3 {
+        lp_rd_rsp_o\[3\] lp_rd_rsp_o\[7\]
+      }
+      957.7 {
+        lp_rd_rsp_o\[14\] lp_rd_rsp_o\[16\] lp_rd_rsp_o\[85\]
+      }
+      958.1 {
+        lp_rd_rsp_o\[79\]
+      }
+      959.8 {
+        lp_rd_rsp_o\[92\]
+      }
+      961.7 {
+        lp_rd_rsp_o\[76\] lp_rd_rsp_o\[103\]
+      }
+      967.0 {
+        lp_rd_rsp_o\[106\]
+      }
+      967.1 {
         lp_rd_rsp_o\[99\]
       }
-      971.8 {
-        lp_rd_rsp_o\[103\]
+      969.0 {
+        lp_rd_rsp_o\[17\]
       }
-      972.2 {
-        prd_rsp_o\[448\]
+      970.6 {
+        lp_rd_rsp_o\[109\]
       }
-      972.4 {
-        prd_rsp_o\[511\] prd_rsp_o\[514\]
+      970.7 {
+        lp_rd_rsp_o\[46\]
       }
-      973.4 {
-        lp_rd_rsp_o\[75\] prd_rsp_o\[304\] prd_rsp_o\[307\] prd_rsp_o\[348\] prd_rsp_o\[353\]
-        prd_rsp_o\[368\] prd_rsp_o\[393\] prd_rsp_o\[405\] prd_rsp_o\[411\] prd_rsp_o\[421\]
-        prd_rsp_o\[436\] prd_rsp_o\[444\] prd_rsp_o\[499\] prd_rsp_o\[501\] prd_rsp_o\[503\]
+      975.9 {
+        lp_rd_rsp_o\[41\] lp_rd_rsp_o\[48\] lp_rd_rsp_o\[115\]
       }
-      974.5 {
-        prd_rsp_o\[333\] prd_rsp_o\[371\] prd_rsp_o\[434\] prd_rsp_o\[443\] prd_rsp_o\[449\]
-        prd_rsp_o\[466\] prd_rsp_o\[485\] prd_rsp_o\[519\]
-      }
-      975.5 {
-        lp_rd_rsp_o\[40\]
-      }
-      975.7 {
-        prd_rsp_o\[299\] prd_rsp_o\[417\] prd_rsp_o\[427\] prd_rsp_o\[472\] prd_rsp_o\[512\]
-      }
-      976.8 {
-        prd_rsp_o\[312\] prd_rsp_o\[340\] prd_rsp_o\[355\] prd_rsp_o\[361\] prd_rsp_o\[375\]
-        prd_rsp_o\[398\] prd_rsp_o\[406\] prd_rsp_o\[412\] prd_rsp_o\[423\] prd_rsp_o\[437\]
-        prd_rsp_o\[441\] prd_rsp_o\[479\]
-      }
-      977.3 {
-        lp_rd_rsp_o\[107\] lp_rd_rsp_o\[118\]
-      }
-      977.9 {
-        prd_rsp_o\[274\] prd_rsp_o\[392\] prd_rsp_o\[399\] prd_rsp_o\[446\] prd_rsp_o\[527\]
-      }
-      979.0 {
-        prd_rsp_o\[351\] prd_rsp_o\[408\] prd_rsp_o\[439\] prd_rsp_o\[500\]
-      }
-      980.1 {
-        prd_rsp_o\[400\] prd_rsp_o\[401\] prd_rsp_o\[403\] prd_rsp_o\[404\] prd_rsp_o\[447\]
-        prd_rsp_o\[470\] prd_rsp_o\[484\] prd_rsp_o\[487\] prd_rsp_o\[488\] prd_rsp_o\[524\]
-        prd_rsp_o\[525\] prd_rsp_o\[526\]
+      979.9 {
+        lp_rd_rsp_o\[81\] lp_rd_rsp_o\[82\]
       }
       980.7 {
-        lp_rd_rsp_o\[125\]
-      }
-      981.3 {
-        prd_rsp_o\[275\] prd_rsp_o\[407\] prd_rsp_o\[409\] prd_rsp_o\[440\] prd_rsp_o\[457\]
-        prd_rsp_o\[461\]
-      }
-      982.4 {
-        prd_rsp_o\[358\] prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[420\] prd_rsp_o\[422\]
-        prd_rsp_o\[435\] prd_rsp_o\[445\]
-      }
-      983.5 {
-        prd_rsp_o\[410\] prd_rsp_o\[425\] prd_rsp_o\[442\] prd_rsp_o\[490\] prd_rsp_o\[493\]
-        prd_rsp_o\[513\]
-      }
-      984.5 {
-        prd_rsp_o\[414\] prd_rsp_o\[502\]
-      }
-      985.7 {
-        lp_rd_rsp_o\[59\] prd_rsp_o\[464\] prd_rsp_o\[467\] prd_rsp_o\[468\] prd_rsp_o\[469\]
-        prd_rsp_o\[486\] prd_rsp_o\[489\]
-      }
-      986.1 {
-        lp_rd_rsp_o\[36\]
-      }
-      986.9 {
-        prd_rsp_o\[370\] prd_rsp_o\[385\] prd_rsp_o\[386\] prd_rsp_o\[459\] prd_rsp_o\[460\]
-      }
-      987.9 {
-        prd_rsp_o\[518\]
-      }
-      988.1 {
-        lp_rd_rsp_o\[44\]
-      }
-      989.1 {
-        prd_rsp_o\[415\]
-      }
-      990.7 {
-        lp_rd_rsp_o\[13\] lp_rd_rsp_o\[14\]
-      }
-      992.5 {
-        prd_rsp_o\[413\] prd_rsp_o\[456\] prd_rsp_o\[458\] prd_rsp_o\[471\]
-      }
-      996.0 {
-        prd_rsp_o\[463\] prd_rsp_o\[507\]
-      }
-      996.8 {
-        prd_rsp_o\[520\]
-      }
-      1002.3 {
-        lp_rd_rsp_o\[129\]
-      }
-      1002.4 {
-        lp_rd_rsp_o\[37\] lp_rd_rsp_o\[58\]
-      }
-      1003.5 {
-        lp_rd_rsp_o\[101\]
-      }
-      1004.6 {
-        lp_rd_rsp_o\[38\]
-      }
-      1007.9 {
-        lp_rd_rsp_o\[117\]
-      }
-      1009.3 {
-        lp_rd_rsp_o\[45\]
-      }
-      1010.5 {
-        lp_rd_rsp_o\[53\] lp_rd_rsp_o\[64\]
-      }
-      1018.6 {
-        lp_rd_rsp_o\[124\]
-      }
-      1020.9 {
-        lp_rd_rsp_o\[51\] lp_rd_rsp_o\[61\]
-      }
-      1023.8 {
-        lp_rd_rsp_o\[60\]
-      }
-      1025.3 {
-        lp_rd_rsp_o\[112\]
-      }
-      1029.0 {
-        lp_rd_rsp_o\[65\] lp_rd_rsp_o\[131\]
-      }
-      1033.4 {
-        lp_rd_rsp_o\[35\]
-      }
-      1036.9 {
-        lp_rd_rsp_o\[52\] lp_rd_rsp_o\[122\]
-      }
-      1039.7 {
-        lp_rd_rsp_o\[127\]
-      }
-      1042.4 {
-        lp_rd_rsp_o\[111\]
-      }
-      1045.1 {
-        lp_rd_rsp_o\[119\]
-      }
-      1047.9 {
-        lp_rd_rsp_o\[121\]
-      }
-      1050.8 {
-        lp_rd_rsp_o\[55\]
-      }
-      1051.0 {
         lp_rd_rsp_o\[47\]
       }
-      1053.5 {
-        lp_rd_rsp_o\[63\]
+      981.3 {
+        lp_rd_rsp_o\[107\] lp_rd_rsp_o\[111\] lp_rd_rsp_o\[114\]
       }
-      1059.1 {
+      981.9 {
+        lp_rd_rsp_o\[44\]
+      }
+      984.6 {
+        lp_rd_rsp_o\[60\]
+      }
+      986.7 {
+        lp_rd_rsp_o\[37\] lp_rd_rsp_o\[39\] lp_rd_rsp_o\[45\] lp_rd_rsp_o\[104\] lp_rd_rsp_o\[110\]
+      }
+      988.9 {
+        lp_rd_rsp_o\[84\]
+      }
+      994.5 {
+        lp_rd_rsp_o\[20\]
+      }
+      995.5 {
+        lp_rd_rsp_o\[50\]
+      }
+      996.8 {
+        lp_rd_rsp_o\[77\]
+      }
+      998.7 {
+        lp_rd_rsp_o\[113\]
+      }
+      1000.2 {
+        lp_rd_rsp_o\[36\] lp_rd_rsp_o\[40\] lp_rd_rsp_o\[101\]
+      }
+      1002.6 {
+        lp_rd_rsp_o\[98\]
+      }
+      1005.6 {
+        lp_rd_rsp_o\[56\] lp_rd_rsp_o\[57\]
+      }
+      1005.9 {
+        lp_rd_rsp_o\[38\]
+      }
+      1006.6 {
+        lp_rd_rsp_o\[49\] lp_rd_rsp_o\[59\]
+      }
+      1014.9 {
+        lp_rd_rsp_o\[102\]
+      }
+      1018.7 {
+        lp_rd_rsp_o\[124\]
+      }
+      1023.8 {
+        lp_rd_rsp_o\[58\]
+      }
+      1027.0 {
+        lp_rd_rsp_o\[55\]
+      }
+      1029.6 {
+        lp_rd_rsp_o\[51\]
+      }
+      1032.5 {
+        lp_rd_rsp_o\[52\]
+      }
+      1040.7 {
+        lp_rd_rsp_o\[53\] lp_rd_rsp_o\[116\]
+      }
+      1043.7 {
         lp_rd_rsp_o\[62\]
       }
-      1062.2 {
-        lp_rd_rsp_o\[123\]
+      1046.3 {
+        lp_rd_rsp_o\[64\]
       }
-      1067.3 {
-        lp_rd_rsp_o\[130\]
-      }
-      1082.2 {
+      1049.3 {
         lp_rd_rsp_o\[54\]
       }
-      1084.6 {
+      1051.4 {
+        lp_rd_rsp_o\[118\] lp_rd_rsp_o\[120\]
+      }
+      1056.9 {
+        lp_rd_rsp_o\[117\] lp_rd_rsp_o\[125\]
+      }
+      1057.6 {
         lp_rd_rsp_o\[128\]
       }
-      1088.2 {
-        lp_rd_rsp_o\[57\]
+      1059.4 {
+        lp_rd_rsp_o\[127\]
       }
-      1106.4 {
-        lp_rd_rsp_o\[120\]
+      1063.3 {
+        lp_rd_rsp_o\[65\]
       }
-      1402.6 {
+      1066.7 {
+        lp_rd_rsp_o\[112\]
+      }
+      1068.2 {
+        lp_rd_rsp_o\[119\] lp_rd_rsp_o\[131\]
+      }
+      1069.1 {
+        lp_rd_rsp_o\[63\]
+      }
+      1070.5 {
+        lp_rd_rsp_o\[126\]
+      }
+      1071.5 {
+        lp_rd_rsp_o\[61\]
+      }
+      1079.6 {
+        lp_rd_rsp_o\[121\]
+      }
+      1085.5 {
+        lp_rd_rsp_o\[122\]
+      }
+      1093.5 {
+        lp_rd_rsp_o\[123\] lp_rd_rsp_o\[129\]
+      }
+      1111.2 {
+        lp_rd_rsp_o\[130\]
+      }
+      1344.4 {
         prd_rsp_o\[264\]
       }
-      1415.3 {
-        prd_rsp_o\[265\]
-      }
-      1418.5 {
-        prd_rsp_o\[266\]
-      }
-      1431.5 {
+      1347.8 {
         prd_rsp_o\[267\]
       }
-      1456.2 {
+      1351.1 {
+        prd_rsp_o\[265\] prd_rsp_o\[266\]
+      }
+      1448.9 {
         ev_o\[245\] ev_o\[246\] ev_o\[247\] ev_o\[252\] ev_o\[253\] ev_o\[254\]
       }
-      1672.4 {
-        lp_cor_data_o\[65\] lp_cor_data_o\[67\]
-      }
-      1683.8 {
+      1666.5 {
         lp_cor_data_o\[0\] lp_cor_data_o\[1\] lp_cor_data_o\[2\] lp_cor_data_o\[3\]
         lp_cor_data_o\[4\] lp_cor_data_o\[5\] lp_cor_data_o\[6\] lp_cor_data_o\[7\]
-        lp_cor_data_o\[64\] lp_cor_data_o\[66\] lp_cor_data_o\[68\] lp_cor_data_o\[69\]
-        lp_cor_data_o\[70\] lp_cor_data_o\[71\]
+        lp_cor_data_o\[64\] lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\]
+        lp_cor_data_o\[68\] lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\]
       }
-      1705.7 {
+      1700.0 {
         lp_cor_data_o\[32\] lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\]
         lp_cor_data_o\[36\] lp_cor_data_o\[37\] lp_cor_data_o\[38\] lp_cor_data_o\[39\]
-        lp_cor_data_o\[96\] lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\]
-        lp_cor_data_o\[100\] lp_cor_data_o\[101\] lp_cor_data_o\[103\]
+        lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\] lp_cor_data_o\[100\]
+        lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\]
       }
-      1716.3 {
+      1701.1 {
+        lp_cor_data_o\[40\]
+      }
+      1710.6 {
         lp_cor_data_o\[8\] lp_cor_data_o\[9\] lp_cor_data_o\[10\] lp_cor_data_o\[11\]
         lp_cor_data_o\[12\] lp_cor_data_o\[13\] lp_cor_data_o\[14\] lp_cor_data_o\[15\]
-        lp_cor_data_o\[40\] lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\]
-        lp_cor_data_o\[44\] lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[72\]
-        lp_cor_data_o\[73\] lp_cor_data_o\[74\] lp_cor_data_o\[75\] lp_cor_data_o\[76\]
-        lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[79\] lp_cor_data_o\[102\]
+        lp_cor_data_o\[72\] lp_cor_data_o\[73\] lp_cor_data_o\[74\] lp_cor_data_o\[75\]
+        lp_cor_data_o\[76\] lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[79\]
+      }
+      1721.0 {
+        lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\] lp_cor_data_o\[44\]
+        lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\] lp_cor_data_o\[96\]
         lp_cor_data_o\[104\] lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[107\]
         lp_cor_data_o\[108\] lp_cor_data_o\[109\] lp_cor_data_o\[110\] lp_cor_data_o\[111\]
       }
-      1726.6 {
-        lp_cor_data_o\[47\]
+      1778.6 {
+        lp_cor_data_o\[16\] lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[19\]
+        lp_cor_data_o\[20\] lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[23\]
+        lp_cor_data_o\[48\] lp_cor_data_o\[49\] lp_cor_data_o\[50\] lp_cor_data_o\[51\]
+        lp_cor_data_o\[52\] lp_cor_data_o\[53\] lp_cor_data_o\[54\] lp_cor_data_o\[55\]
+        lp_cor_data_o\[80\] lp_cor_data_o\[81\] lp_cor_data_o\[82\] lp_cor_data_o\[83\]
+        lp_cor_data_o\[84\] lp_cor_data_o\[85\] lp_cor_data_o\[86\] lp_cor_data_o\[87\]
+        lp_cor_data_o\[112\] lp_cor_data_o\[113\] lp_cor_data_o\[114\] lp_cor_data_o\[115\]
+        lp_cor_data_o\[116\] lp_cor_data_o\[117\] lp_cor_data_o\[118\] lp_cor_data_o\[119\]
       }
-      1774.8 {
-        lp_cor_data_o\[16\] lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[20\]
-        lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[80\] lp_cor_data_o\[82\]
-        lp_cor_data_o\[83\] lp_cor_data_o\[84\] lp_cor_data_o\[85\] lp_cor_data_o\[86\]
+      1796.1 {
+        lp_cor_data_o\[24\] lp_cor_data_o\[25\] lp_cor_data_o\[26\] lp_cor_data_o\[27\]
+        lp_cor_data_o\[28\] lp_cor_data_o\[29\] lp_cor_data_o\[30\] lp_cor_data_o\[31\]
+        lp_cor_data_o\[56\] lp_cor_data_o\[57\] lp_cor_data_o\[58\] lp_cor_data_o\[59\]
+        lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[63\]
+        lp_cor_data_o\[88\] lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\]
+        lp_cor_data_o\[92\] lp_cor_data_o\[93\] lp_cor_data_o\[94\] lp_cor_data_o\[95\]
+        lp_cor_data_o\[120\]
       }
-      1783.8 {
-        lp_cor_data_o\[19\] lp_cor_data_o\[23\] lp_cor_data_o\[48\] lp_cor_data_o\[49\]
-        lp_cor_data_o\[50\] lp_cor_data_o\[51\] lp_cor_data_o\[52\] lp_cor_data_o\[53\]
-        lp_cor_data_o\[54\] lp_cor_data_o\[55\] lp_cor_data_o\[81\] lp_cor_data_o\[87\]
-        lp_cor_data_o\[112\] lp_cor_data_o\[113\] lp_cor_data_o\[115\] lp_cor_data_o\[116\]
-        lp_cor_data_o\[117\] lp_cor_data_o\[118\] lp_cor_data_o\[119\]
-      }
-      1792.6 {
-        lp_cor_data_o\[114\]
-      }
-      1801.2 {
-        lp_cor_data_o\[24\] lp_cor_data_o\[26\] lp_cor_data_o\[27\] lp_cor_data_o\[28\]
-        lp_cor_data_o\[29\] lp_cor_data_o\[30\] lp_cor_data_o\[31\] lp_cor_data_o\[63\]
-        lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\] lp_cor_data_o\[93\]
-        lp_cor_data_o\[95\]
-      }
-      1809.7 {
-        lp_cor_data_o\[25\] lp_cor_data_o\[56\] lp_cor_data_o\[57\] lp_cor_data_o\[58\]
-        lp_cor_data_o\[59\] lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\]
-        lp_cor_data_o\[88\] lp_cor_data_o\[120\] lp_cor_data_o\[121\] lp_cor_data_o\[122\]
-        lp_cor_data_o\[123\] lp_cor_data_o\[127\]
-      }
-      1817.9 {
-        lp_cor_data_o\[92\] lp_cor_data_o\[94\] lp_cor_data_o\[125\]
-      }
-      1826.0 {
-        lp_cor_data_o\[124\] lp_cor_data_o\[126\]
+      1804.6 {
+        lp_cor_data_o\[121\] lp_cor_data_o\[122\] lp_cor_data_o\[123\] lp_cor_data_o\[124\]
+        lp_cor_data_o\[125\] lp_cor_data_o\[126\] lp_cor_data_o\[127\]
       }
       2604.0 {
         ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\] ev_o\[8\]
@@ -2879,88 +2651,91 @@ set port_budgets {
         wb_req_i\[13\] wb_req_i\[14\] wb_req_i\[15\] wb_req_i\[16\] wb_req_i\[62\] wb_req_i\[63\]
         wb_req_i\[66\] wb_wdat_i\[261\] wb_wdat_i\[262\] wb_wdat_i\[263\] wb_wdat_i\[264\]
       }
-      404.5 {
+      409.8 {
         mshr_req_valid_i
       }
-      443.3 {
+      461.5 {
         clear_busy_i
       }
-      491.4 {
+      505.3 {
         snp_srsp_valid_i
       }
-      553.7 {
+      546.0 {
         srsp_credit_i
       }
-      558.9 {
-        snp_wdat_valid_i
-      }
-      559.0 {
+      553.7 {
         req_credit_i
       }
-      564.5 {
+      556.3 {
         wdat_credit_i
       }
-      614.1 {
+      562.7 {
+        snp_wdat_valid_i
+      }
+      600.4 {
         rdat_valid_i
       }
-      652.1 {
+      643.4 {
         wb_req_valid_i
       }
-      666.5 {
+      667.4 {
+        mshr_req_i\[64\]
+      }
+      669.4 {
         mshr_srsp_valid_i
       }
-      706.5 {
-        mshr_req_i\[64\] mshr_req_i\[66\]
+      670.9 {
+        mshr_req_i\[65\] mshr_req_i\[66\]
       }
-      710.6 {
-        mshr_req_i\[65\]
-      }
-      724.4 {
+      728.2 {
         snp_valid_i
       }
-      794.7 {
-        mshr_req_i\[63\]
+      780.7 {
+        mshr_req_i\[60\]
       }
-      831.7 {
-        mshr_req_i\[16\]
-      }
-      843.2 {
-        rst_ni
-      }
-      851.3 {
-        rs_clear_req_i\[1\]
-      }
-      858.2 {
-        mshr_req_i\[62\]
-      }
-      863.3 {
-        mshr_req_i\[60\] mshr_req_i\[61\]
-      }
-      868.5 {
+      802.6 {
         mshr_req_i\[59\]
       }
-      907.9 {
+      836.1 {
+        mshr_req_i\[16\]
+      }
+      839.5 {
+        mshr_req_i\[62\]
+      }
+      847.7 {
+        rst_ni
+      }
+      849.5 {
+        mshr_req_i\[61\]
+      }
+      868.9 {
+        mshr_req_i\[63\]
+      }
+      888.7 {
         rs_clear_req_i\[0\]
       }
-      934.1 {
-        wb_wdat_valid_i
+      893.8 {
+        rs_clear_req_i\[1\]
       }
-      954.7 {
+      943.8 {
         mshr_srsp_i\[4\]
       }
-      956.1 {
-        rsp_valid_i
+      951.0 {
+        wb_wdat_valid_i
       }
-      979.3 {
+      958.5 {
         mshr_srsp_i\[100\]
       }
-      988.6 {
-        mshr_srsp_i\[47\]
+      961.3 {
+        rsp_valid_i
       }
-      1006.7 {
-        mshr_srsp_i\[2\] mshr_srsp_i\[3\]
+      967.1 {
+        mshr_srsp_i\[2\]
       }
-      1097.5 {
+      985.3 {
+        mshr_srsp_i\[3\] mshr_srsp_i\[47\]
+      }
+      1103.6 {
         rdat_i\[0\] rdat_i\[1\] rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\]
         rdat_i\[7\] rdat_i\[8\] rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\]
         rdat_i\[14\] rdat_i\[15\] rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\]
@@ -3005,514 +2780,505 @@ set port_budgets {
         rdat_i\[260\] rdat_i\[261\] rdat_i\[262\] rdat_i\[263\] rdat_i\[264\] rdat_i\[265\] rsp_i
         snp_i
       }
-      1111.5 {
+      1117.7 {
         rdat_i\[266\]
       }
-      1177.7 {
-        mshr_req_i\[32\] mshr_req_i\[34\] mshr_req_i\[41\] mshr_req_i\[45\] mshr_req_i\[47\]
-        mshr_req_i\[53\] mshr_req_i\[54\] mshr_req_i\[55\] mshr_req_i\[56\] mshr_req_i\[57\]
-        mshr_req_i\[58\]
+      1170.8 {
+        mshr_req_i\[50\]
       }
-      1191.5 {
-        mshr_req_i\[3\] mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\]
-        mshr_req_i\[8\] mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\]
-        mshr_req_i\[17\] mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\]
-        mshr_req_i\[22\] mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\]
-        mshr_req_i\[27\] mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\]
-        mshr_req_i\[33\] mshr_req_i\[35\] mshr_req_i\[36\] mshr_req_i\[37\] mshr_req_i\[38\]
-        mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\]
-        mshr_req_i\[46\] mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\]
-        mshr_req_i\[52\] mshr_srsp_i\[49\]
+      1184.3 {
+        mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[45\] mshr_req_i\[47\] mshr_req_i\[48\]
+        mshr_req_i\[49\] mshr_req_i\[56\] mshr_req_i\[57\] mshr_req_i\[58\]
       }
-      1211.5 {
-        mshr_srsp_i\[48\] mshr_srsp_i\[67\]
+      1198.2 {
+        mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\] mshr_req_i\[8\]
+        mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\] mshr_req_i\[17\]
+        mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\] mshr_req_i\[22\]
+        mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\] mshr_req_i\[27\]
+        mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\] mshr_req_i\[32\]
+        mshr_req_i\[33\] mshr_req_i\[36\] mshr_req_i\[37\] mshr_req_i\[38\] mshr_req_i\[39\]
+        mshr_req_i\[40\] mshr_req_i\[41\] mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\]
+        mshr_req_i\[46\] mshr_req_i\[51\] mshr_req_i\[52\] mshr_req_i\[53\] mshr_req_i\[54\]
+        mshr_req_i\[55\] mshr_srsp_i\[49\] mshr_srsp_i\[65\] mshr_srsp_i\[67\] mshr_srsp_i\[69\]
+        mshr_srsp_i\[73\] mshr_srsp_i\[90\]
       }
-      1231.0 {
-        mshr_srsp_i\[0\] mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\]
-        mshr_srsp_i\[8\] mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\]
-        mshr_srsp_i\[13\] mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\]
-        mshr_srsp_i\[18\] mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\]
-        mshr_srsp_i\[23\] mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\]
-        mshr_srsp_i\[28\] mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\]
-        mshr_srsp_i\[33\] mshr_srsp_i\[34\] mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\]
-        mshr_srsp_i\[38\] mshr_srsp_i\[39\] mshr_srsp_i\[40\] mshr_srsp_i\[41\] mshr_srsp_i\[42\]
-        mshr_srsp_i\[43\] mshr_srsp_i\[44\] mshr_srsp_i\[45\] mshr_srsp_i\[46\] mshr_srsp_i\[50\]
-        mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\] mshr_srsp_i\[55\]
-        mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\] mshr_srsp_i\[60\]
-        mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[63\] mshr_srsp_i\[64\] mshr_srsp_i\[65\]
-        mshr_srsp_i\[66\] mshr_srsp_i\[68\] mshr_srsp_i\[69\] mshr_srsp_i\[70\] mshr_srsp_i\[71\]
-        mshr_srsp_i\[72\] mshr_srsp_i\[73\] mshr_srsp_i\[74\] mshr_srsp_i\[75\] mshr_srsp_i\[76\]
-        mshr_srsp_i\[77\] mshr_srsp_i\[78\] mshr_srsp_i\[79\] mshr_srsp_i\[80\] mshr_srsp_i\[81\]
-        mshr_srsp_i\[82\] mshr_srsp_i\[83\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
-        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[90\] mshr_srsp_i\[91\]
+      1218.3 {
+        mshr_req_i\[3\] mshr_srsp_i\[0\] mshr_srsp_i\[33\] mshr_srsp_i\[38\] mshr_srsp_i\[44\]
+        mshr_srsp_i\[48\] mshr_srsp_i\[75\] mshr_srsp_i\[78\] mshr_srsp_i\[83\]
       }
-      1238.8 {
+      1220.6 {
         rs_idle_i\[1\]
       }
-      1276.8 {
+      1238.0 {
+        mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\] mshr_srsp_i\[8\]
+        mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\] mshr_srsp_i\[13\]
+        mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\] mshr_srsp_i\[18\]
+        mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\] mshr_srsp_i\[23\]
+        mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\] mshr_srsp_i\[28\]
+        mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\] mshr_srsp_i\[34\]
+        mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\] mshr_srsp_i\[39\] mshr_srsp_i\[40\]
+        mshr_srsp_i\[41\] mshr_srsp_i\[42\] mshr_srsp_i\[43\] mshr_srsp_i\[45\] mshr_srsp_i\[46\]
+        mshr_srsp_i\[50\] mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\]
+        mshr_srsp_i\[55\] mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\]
+        mshr_srsp_i\[60\] mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[63\] mshr_srsp_i\[64\]
+        mshr_srsp_i\[66\] mshr_srsp_i\[68\] mshr_srsp_i\[70\] mshr_srsp_i\[71\] mshr_srsp_i\[72\]
+        mshr_srsp_i\[74\] mshr_srsp_i\[76\] mshr_srsp_i\[77\] mshr_srsp_i\[79\] mshr_srsp_i\[80\]
+        mshr_srsp_i\[81\] mshr_srsp_i\[82\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
+        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[91\]
+      }
+      1249.2 {
         rs_idle_i\[0\]
       }
-      1308.0 {
+      1315.5 {
         snp_wdat_i\[257\] wb_wdat_i\[257\]
       }
-      1398.9 {
-        wb_req_i\[61\]
-      }
-      1399.2 {
+      1374.0 {
         wb_req_i\[60\]
       }
-      1411.9 {
+      1421.7 {
         wb_req_i\[59\]
       }
-      1573.4 {
+      1439.8 {
+        wb_req_i\[61\]
+      }
+      1475.0 {
         mshr_wdat_valid_i
       }
-      1654.3 {
+      1629.5 {
         wb_req_i\[64\]
       }
-      1676.3 {
+      1646.2 {
         wb_req_i\[65\]
       }
-      1799.4 {
-        wb_wdat_i\[259\]
-      }
-      1812.1 {
-        wb_wdat_i\[258\]
-      }
-      1848.2 {
-        snp_wdat_i\[256\]
-      }
-      1865.2 {
-        snp_wdat_i\[261\]
-      }
-      1886.9 {
-        snp_wdat_i\[258\] snp_wdat_i\[259\] snp_wdat_i\[260\]
-      }
-      1918.3 {
-        snp_srsp_i\[93\]
-      }
-      1920.5 {
+      1835.2 {
         mshr_wdat_i\[260\]
       }
-      1929.3 {
+      1853.7 {
+        snp_wdat_i\[256\]
+      }
+      1859.1 {
+        wb_wdat_i\[259\]
+      }
+      1876.2 {
+        wb_wdat_i\[258\]
+      }
+      1881.8 {
+        snp_wdat_i\[258\]
+      }
+      1897.7 {
+        mshr_wdat_i\[193\] mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[198\]
+        mshr_wdat_i\[208\] mshr_wdat_i\[229\] snp_wdat_i\[260\]
+      }
+      1901.8 {
+        mshr_wdat_i\[257\]
+      }
+      1908.6 {
+        mshr_wdat_i\[194\] mshr_wdat_i\[195\] snp_wdat_i\[259\] snp_wdat_i\[261\]
+      }
+      1929.6 {
+        snp_srsp_i\[93\]
+      }
+      1940.6 {
         snp_srsp_i\[92\]
       }
-      1955.6 {
-        wb_wdat_i\[260\]
+      1951.5 {
+        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[202\]
+        mshr_wdat_i\[203\] mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[206\]
+        mshr_wdat_i\[207\] mshr_wdat_i\[210\] mshr_wdat_i\[211\] mshr_wdat_i\[212\]
+        mshr_wdat_i\[213\] mshr_wdat_i\[214\] mshr_wdat_i\[215\] mshr_wdat_i\[216\]
+        mshr_wdat_i\[217\] mshr_wdat_i\[218\] mshr_wdat_i\[219\] mshr_wdat_i\[220\]
+        mshr_wdat_i\[221\] mshr_wdat_i\[222\] mshr_wdat_i\[223\] mshr_wdat_i\[224\]
+        mshr_wdat_i\[225\] mshr_wdat_i\[227\] mshr_wdat_i\[228\] mshr_wdat_i\[230\]
+        mshr_wdat_i\[231\] mshr_wdat_i\[232\] mshr_wdat_i\[233\] mshr_wdat_i\[234\]
+        mshr_wdat_i\[235\] mshr_wdat_i\[236\] mshr_wdat_i\[237\] mshr_wdat_i\[238\]
+        mshr_wdat_i\[239\] mshr_wdat_i\[240\] mshr_wdat_i\[241\] mshr_wdat_i\[242\]
+        mshr_wdat_i\[243\] mshr_wdat_i\[244\] mshr_wdat_i\[245\] mshr_wdat_i\[246\]
+        mshr_wdat_i\[247\] mshr_wdat_i\[248\] mshr_wdat_i\[249\] mshr_wdat_i\[250\]
+        mshr_wdat_i\[251\] mshr_wdat_i\[252\] mshr_wdat_i\[253\] mshr_wdat_i\[254\]
       }
-      1959.0 {
-        snp_wdat_i\[263\]
+      1952.1 {
+        mshr_wdat_i\[258\] mshr_wdat_i\[259\]
       }
-      1960.4 {
+      1956.1 {
+        mshr_wdat_i\[192\]
+      }
+      1957.8 {
+        mshr_wdat_i\[261\]
+      }
+      1962.1 {
+        mshr_wdat_i\[209\] mshr_wdat_i\[226\] mshr_wdat_i\[255\]
+      }
+      1972.0 {
         snp_srsp_i\[94\] snp_srsp_i\[95\] snp_srsp_i\[96\] snp_srsp_i\[97\] snp_srsp_i\[98\]
         snp_srsp_i\[99\]
       }
-      1979.4 {
-        snp_wdat_i\[262\]
+      2000.9 {
+        snp_wdat_i\[262\] snp_wdat_i\[263\]
       }
-      1983.2 {
-        mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\] mshr_wdat_i\[192\]
-        mshr_wdat_i\[193\] mshr_wdat_i\[194\]
+      2003.4 {
+        wb_wdat_i\[260\]
       }
-      1987.2 {
-        mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[64\] mshr_wdat_i\[65\]
-        mshr_wdat_i\[66\]
+      2007.0 {
+        mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[3\] mshr_wdat_i\[4\]
+        mshr_wdat_i\[5\] mshr_wdat_i\[6\] mshr_wdat_i\[7\] mshr_wdat_i\[8\] mshr_wdat_i\[9\]
+        mshr_wdat_i\[10\] mshr_wdat_i\[11\] mshr_wdat_i\[12\] mshr_wdat_i\[13\] mshr_wdat_i\[14\]
+        mshr_wdat_i\[15\] mshr_wdat_i\[16\] mshr_wdat_i\[17\] mshr_wdat_i\[18\] mshr_wdat_i\[19\]
+        mshr_wdat_i\[20\] mshr_wdat_i\[21\] mshr_wdat_i\[22\] mshr_wdat_i\[23\] mshr_wdat_i\[24\]
+        mshr_wdat_i\[25\] mshr_wdat_i\[26\] mshr_wdat_i\[27\] mshr_wdat_i\[28\] mshr_wdat_i\[29\]
+        mshr_wdat_i\[30\] mshr_wdat_i\[31\] mshr_wdat_i\[32\] mshr_wdat_i\[33\] mshr_wdat_i\[34\]
+        mshr_wdat_i\[35\] mshr_wdat_i\[36\] mshr_wdat_i\[37\] mshr_wdat_i\[38\] mshr_wdat_i\[39\]
+        mshr_wdat_i\[40\] mshr_wdat_i\[41\] mshr_wdat_i\[42\] mshr_wdat_i\[43\] mshr_wdat_i\[44\]
+        mshr_wdat_i\[45\] mshr_wdat_i\[46\] mshr_wdat_i\[47\] mshr_wdat_i\[48\] mshr_wdat_i\[49\]
+        mshr_wdat_i\[50\] mshr_wdat_i\[51\] mshr_wdat_i\[52\] mshr_wdat_i\[53\] mshr_wdat_i\[54\]
+        mshr_wdat_i\[55\] mshr_wdat_i\[56\] mshr_wdat_i\[57\] mshr_wdat_i\[58\] mshr_wdat_i\[59\]
+        mshr_wdat_i\[60\] mshr_wdat_i\[61\] mshr_wdat_i\[62\] mshr_wdat_i\[63\]
       }
-      1996.2 {
-        mshr_wdat_i\[257\]
+      2035.1 {
+        snp_wdat_i\[3\] snp_wdat_i\[18\] snp_wdat_i\[154\]
       }
-      2008.9 {
-        mshr_wdat_i\[258\] mshr_wdat_i\[259\]
+      2042.2 {
+        snp_wdat_i\[7\] snp_wdat_i\[16\] snp_wdat_i\[30\] snp_wdat_i\[155\]
       }
-      2013.6 {
-        mshr_wdat_i\[261\]
+      2051.8 {
+        snp_wdat_i\[190\]
       }
-      2040.6 {
-        snp_wdat_i\[158\]
+      2052.7 {
+        snp_wdat_i\[0\] snp_wdat_i\[1\] snp_wdat_i\[2\] snp_wdat_i\[4\] snp_wdat_i\[5\]
+        snp_wdat_i\[6\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[10\] snp_wdat_i\[11\]
+        snp_wdat_i\[12\] snp_wdat_i\[13\] snp_wdat_i\[14\] snp_wdat_i\[15\] snp_wdat_i\[17\]
+        snp_wdat_i\[19\] snp_wdat_i\[33\]
       }
-      2050.0 {
-        snp_wdat_i\[153\]
+      2062.8 {
+        snp_wdat_i\[22\] snp_wdat_i\[23\] snp_wdat_i\[24\] snp_wdat_i\[25\] snp_wdat_i\[26\]
+        snp_wdat_i\[27\] snp_wdat_i\[28\] snp_wdat_i\[29\] snp_wdat_i\[31\] snp_wdat_i\[32\]
+        snp_wdat_i\[34\] snp_wdat_i\[152\] snp_wdat_i\[153\] snp_wdat_i\[158\] snp_wdat_i\[159\]
+        snp_wdat_i\[160\] snp_wdat_i\[189\] snp_wdat_i\[192\] snp_wdat_i\[246\] snp_wdat_i\[252\]
+        snp_wdat_i\[253\] snp_wdat_i\[254\]
       }
-      2054.0 {
-        snp_wdat_i\[155\]
+      2071.8 {
+        snp_wdat_i\[20\]
       }
-      2056.7 {
-        snp_wdat_i\[159\] snp_wdat_i\[191\]
+      2072.2 {
+        mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\] mshr_wdat_i\[131\]
+        mshr_wdat_i\[132\] mshr_wdat_i\[133\] mshr_wdat_i\[134\] mshr_wdat_i\[135\]
+        mshr_wdat_i\[136\] mshr_wdat_i\[137\] mshr_wdat_i\[138\] mshr_wdat_i\[139\]
+        mshr_wdat_i\[140\] mshr_wdat_i\[141\] mshr_wdat_i\[142\] mshr_wdat_i\[143\]
+        mshr_wdat_i\[144\] mshr_wdat_i\[145\] mshr_wdat_i\[146\] mshr_wdat_i\[147\]
+        mshr_wdat_i\[148\] mshr_wdat_i\[149\] mshr_wdat_i\[150\] mshr_wdat_i\[151\]
+        mshr_wdat_i\[152\] mshr_wdat_i\[153\] mshr_wdat_i\[154\] mshr_wdat_i\[155\]
+        mshr_wdat_i\[158\] mshr_wdat_i\[159\] mshr_wdat_i\[160\] mshr_wdat_i\[161\]
+        mshr_wdat_i\[162\] mshr_wdat_i\[163\] mshr_wdat_i\[164\] mshr_wdat_i\[165\]
+        mshr_wdat_i\[166\] mshr_wdat_i\[167\] mshr_wdat_i\[168\] mshr_wdat_i\[169\]
+        mshr_wdat_i\[170\] mshr_wdat_i\[171\] mshr_wdat_i\[172\] mshr_wdat_i\[173\]
+        mshr_wdat_i\[174\] mshr_wdat_i\[175\] mshr_wdat_i\[176\] mshr_wdat_i\[177\]
+        mshr_wdat_i\[178\] mshr_wdat_i\[179\] mshr_wdat_i\[180\] mshr_wdat_i\[181\]
+        mshr_wdat_i\[182\] mshr_wdat_i\[183\] mshr_wdat_i\[184\] mshr_wdat_i\[185\]
+        mshr_wdat_i\[186\] mshr_wdat_i\[187\] mshr_wdat_i\[188\] mshr_wdat_i\[189\]
+        mshr_wdat_i\[191\] snp_wdat_i\[156\] snp_wdat_i\[157\]
       }
-      2058.6 {
+      2075.9 {
+        snp_wdat_i\[187\] snp_wdat_i\[188\] snp_wdat_i\[191\] snp_wdat_i\[193\] snp_wdat_i\[196\]
+        snp_wdat_i\[245\] snp_wdat_i\[247\] snp_wdat_i\[248\] snp_wdat_i\[249\] snp_wdat_i\[250\]
+        snp_wdat_i\[251\]
+      }
+      2078.8 {
+        mshr_wdat_i\[64\] mshr_wdat_i\[65\] mshr_wdat_i\[66\] mshr_wdat_i\[67\] mshr_wdat_i\[68\]
+        mshr_wdat_i\[69\] mshr_wdat_i\[70\] mshr_wdat_i\[71\] mshr_wdat_i\[72\] mshr_wdat_i\[73\]
+        mshr_wdat_i\[74\] mshr_wdat_i\[75\] mshr_wdat_i\[76\] mshr_wdat_i\[77\] mshr_wdat_i\[78\]
+        mshr_wdat_i\[79\] mshr_wdat_i\[80\] mshr_wdat_i\[81\] mshr_wdat_i\[82\] mshr_wdat_i\[83\]
+        mshr_wdat_i\[84\] mshr_wdat_i\[85\] mshr_wdat_i\[86\] mshr_wdat_i\[87\] mshr_wdat_i\[88\]
+        mshr_wdat_i\[89\] mshr_wdat_i\[90\] mshr_wdat_i\[91\] mshr_wdat_i\[92\] mshr_wdat_i\[93\]
+        mshr_wdat_i\[94\] mshr_wdat_i\[95\] mshr_wdat_i\[96\] mshr_wdat_i\[97\] mshr_wdat_i\[98\]
+        mshr_wdat_i\[99\] mshr_wdat_i\[100\] mshr_wdat_i\[101\] mshr_wdat_i\[102\]
+        mshr_wdat_i\[103\] mshr_wdat_i\[104\] mshr_wdat_i\[105\] mshr_wdat_i\[106\]
+        mshr_wdat_i\[107\] mshr_wdat_i\[108\] mshr_wdat_i\[109\] mshr_wdat_i\[110\]
+        mshr_wdat_i\[111\] mshr_wdat_i\[112\] mshr_wdat_i\[113\] mshr_wdat_i\[114\]
+        mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\] mshr_wdat_i\[118\]
+        mshr_wdat_i\[119\] mshr_wdat_i\[120\] mshr_wdat_i\[121\] mshr_wdat_i\[122\]
+        mshr_wdat_i\[123\] mshr_wdat_i\[124\] mshr_wdat_i\[125\] mshr_wdat_i\[126\]
+        mshr_wdat_i\[127\] snp_wdat_i\[194\]
+      }
+      2081.8 {
+        mshr_wdat_i\[156\] mshr_wdat_i\[157\] mshr_wdat_i\[190\] snp_wdat_i\[21\]
+      }
+      2085.2 {
+        snp_wdat_i\[195\] snp_wdat_i\[255\]
+      }
+      2086.8 {
         wb_wdat_i\[256\]
       }
-      2060.5 {
-        snp_wdat_i\[25\] snp_wdat_i\[156\] snp_wdat_i\[189\] snp_wdat_i\[193\] snp_wdat_i\[196\]
+      2142.4 {
+        snp_wdat_i\[43\] snp_wdat_i\[44\] snp_wdat_i\[46\] snp_wdat_i\[53\] snp_wdat_i\[54\]
+        snp_wdat_i\[55\] snp_wdat_i\[62\] snp_wdat_i\[64\] snp_wdat_i\[65\] snp_wdat_i\[79\]
+        snp_wdat_i\[84\] snp_wdat_i\[88\] snp_wdat_i\[91\] snp_wdat_i\[93\] snp_wdat_i\[95\]
+        snp_wdat_i\[96\] snp_wdat_i\[101\] snp_wdat_i\[103\] snp_wdat_i\[107\] snp_wdat_i\[108\]
+        snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[113\] snp_wdat_i\[115\] snp_wdat_i\[118\]
+        snp_wdat_i\[119\] snp_wdat_i\[120\] snp_wdat_i\[122\] snp_wdat_i\[124\] snp_wdat_i\[125\]
+        snp_wdat_i\[127\] snp_wdat_i\[130\] snp_wdat_i\[131\] snp_wdat_i\[132\] snp_wdat_i\[134\]
+        snp_wdat_i\[135\] snp_wdat_i\[137\] snp_wdat_i\[141\] snp_wdat_i\[143\] snp_wdat_i\[147\]
+        snp_wdat_i\[148\] snp_wdat_i\[149\] snp_wdat_i\[150\] snp_wdat_i\[151\] snp_wdat_i\[167\]
+        snp_wdat_i\[173\] snp_wdat_i\[182\] snp_wdat_i\[244\]
       }
-      2069.7 {
-        mshr_wdat_i\[3\] mshr_wdat_i\[4\] mshr_wdat_i\[5\] mshr_wdat_i\[7\] mshr_wdat_i\[10\]
-        mshr_wdat_i\[12\] mshr_wdat_i\[18\] mshr_wdat_i\[19\] mshr_wdat_i\[20\] mshr_wdat_i\[21\]
-        mshr_wdat_i\[22\] mshr_wdat_i\[25\] mshr_wdat_i\[27\] mshr_wdat_i\[28\] mshr_wdat_i\[29\]
-        mshr_wdat_i\[30\] mshr_wdat_i\[31\] mshr_wdat_i\[32\] mshr_wdat_i\[33\] mshr_wdat_i\[34\]
-        mshr_wdat_i\[35\] mshr_wdat_i\[36\] mshr_wdat_i\[37\] mshr_wdat_i\[38\] mshr_wdat_i\[41\]
-        mshr_wdat_i\[42\] mshr_wdat_i\[43\] mshr_wdat_i\[44\] mshr_wdat_i\[45\] mshr_wdat_i\[46\]
-        mshr_wdat_i\[47\] mshr_wdat_i\[48\] mshr_wdat_i\[49\] mshr_wdat_i\[50\] mshr_wdat_i\[51\]
-        mshr_wdat_i\[52\] mshr_wdat_i\[53\] mshr_wdat_i\[54\] mshr_wdat_i\[55\] mshr_wdat_i\[56\]
-        mshr_wdat_i\[57\] mshr_wdat_i\[58\] mshr_wdat_i\[59\] mshr_wdat_i\[60\] mshr_wdat_i\[61\]
-        mshr_wdat_i\[62\] mshr_wdat_i\[63\] snp_wdat_i\[154\] snp_wdat_i\[160\] snp_wdat_i\[187\]
-        snp_wdat_i\[188\] snp_wdat_i\[190\] snp_wdat_i\[192\] snp_wdat_i\[194\] snp_wdat_i\[195\]
+      2148.9 {
+        wb_req_i\[48\]
       }
-      2072.9 {
-        mshr_wdat_i\[67\] mshr_wdat_i\[68\] mshr_wdat_i\[69\] mshr_wdat_i\[70\] mshr_wdat_i\[71\]
-        mshr_wdat_i\[72\] mshr_wdat_i\[73\] mshr_wdat_i\[74\] mshr_wdat_i\[75\] mshr_wdat_i\[76\]
-        mshr_wdat_i\[77\] mshr_wdat_i\[78\] mshr_wdat_i\[79\] mshr_wdat_i\[80\] mshr_wdat_i\[81\]
-        mshr_wdat_i\[82\] mshr_wdat_i\[83\] mshr_wdat_i\[84\] mshr_wdat_i\[85\] mshr_wdat_i\[86\]
-        mshr_wdat_i\[87\] mshr_wdat_i\[88\] mshr_wdat_i\[89\] mshr_wdat_i\[90\] mshr_wdat_i\[91\]
-        mshr_wdat_i\[92\] mshr_wdat_i\[93\] mshr_wdat_i\[94\] mshr_wdat_i\[95\] mshr_wdat_i\[96\]
-        mshr_wdat_i\[97\] mshr_wdat_i\[98\] mshr_wdat_i\[99\] mshr_wdat_i\[100\] mshr_wdat_i\[101\]
-        mshr_wdat_i\[102\] mshr_wdat_i\[103\] mshr_wdat_i\[104\] mshr_wdat_i\[105\]
-        mshr_wdat_i\[106\] mshr_wdat_i\[107\] mshr_wdat_i\[108\] mshr_wdat_i\[109\]
-        mshr_wdat_i\[110\] mshr_wdat_i\[111\] mshr_wdat_i\[112\] mshr_wdat_i\[113\]
-        mshr_wdat_i\[114\] mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\]
-        mshr_wdat_i\[118\] mshr_wdat_i\[119\] mshr_wdat_i\[120\] mshr_wdat_i\[121\]
-        mshr_wdat_i\[122\] mshr_wdat_i\[123\] mshr_wdat_i\[124\] mshr_wdat_i\[125\]
-        mshr_wdat_i\[126\] mshr_wdat_i\[127\]
+      2150.1 {
+        wb_wdat_i\[35\] wb_wdat_i\[36\] wb_wdat_i\[37\] wb_wdat_i\[39\] wb_wdat_i\[40\]
+        wb_wdat_i\[41\] wb_wdat_i\[42\] wb_wdat_i\[47\] wb_wdat_i\[52\] wb_wdat_i\[56\]
+        wb_wdat_i\[57\] wb_wdat_i\[58\] wb_wdat_i\[59\] wb_wdat_i\[60\] wb_wdat_i\[61\]
+        wb_wdat_i\[67\] wb_wdat_i\[68\] wb_wdat_i\[70\] wb_wdat_i\[71\] wb_wdat_i\[75\]
+        wb_wdat_i\[76\] wb_wdat_i\[80\] wb_wdat_i\[81\] wb_wdat_i\[83\] wb_wdat_i\[86\]
+        wb_wdat_i\[89\] wb_wdat_i\[90\] wb_wdat_i\[92\] wb_wdat_i\[98\] wb_wdat_i\[99\]
+        wb_wdat_i\[102\] wb_wdat_i\[104\] wb_wdat_i\[105\] wb_wdat_i\[109\] wb_wdat_i\[110\]
+        wb_wdat_i\[116\] wb_wdat_i\[117\] wb_wdat_i\[129\] wb_wdat_i\[136\] wb_wdat_i\[138\]
+        wb_wdat_i\[142\] wb_wdat_i\[144\] wb_wdat_i\[145\] wb_wdat_i\[146\] wb_wdat_i\[166\]
+        wb_wdat_i\[169\] wb_wdat_i\[170\] wb_wdat_i\[178\] wb_wdat_i\[181\] wb_wdat_i\[183\]
+        wb_wdat_i\[184\] wb_wdat_i\[197\] wb_wdat_i\[198\] wb_wdat_i\[201\] wb_wdat_i\[202\]
+        wb_wdat_i\[207\] wb_wdat_i\[210\] wb_wdat_i\[211\] wb_wdat_i\[212\] wb_wdat_i\[215\]
+        wb_wdat_i\[216\] wb_wdat_i\[218\] wb_wdat_i\[219\] wb_wdat_i\[220\] wb_wdat_i\[221\]
+        wb_wdat_i\[222\] wb_wdat_i\[223\] wb_wdat_i\[224\] wb_wdat_i\[225\] wb_wdat_i\[227\]
+        wb_wdat_i\[228\] wb_wdat_i\[229\] wb_wdat_i\[230\] wb_wdat_i\[233\] wb_wdat_i\[236\]
+        wb_wdat_i\[240\] wb_wdat_i\[241\] wb_wdat_i\[242\]
       }
-      2079.1 {
-        mshr_wdat_i\[6\] mshr_wdat_i\[8\] mshr_wdat_i\[9\] mshr_wdat_i\[11\] mshr_wdat_i\[13\]
-        mshr_wdat_i\[14\] mshr_wdat_i\[15\] mshr_wdat_i\[16\] mshr_wdat_i\[17\] mshr_wdat_i\[23\]
-        mshr_wdat_i\[24\] mshr_wdat_i\[26\] mshr_wdat_i\[39\] mshr_wdat_i\[40\] snp_wdat_i\[152\]
-        snp_wdat_i\[157\]
+      2157.7 {
+        snp_wdat_i\[164\] snp_wdat_i\[165\] snp_wdat_i\[171\] snp_wdat_i\[174\] snp_wdat_i\[179\]
+        snp_wdat_i\[180\] snp_wdat_i\[185\] snp_wdat_i\[186\] snp_wdat_i\[206\] snp_wdat_i\[217\]
       }
-      2097.3 {
-        mshr_wdat_i\[131\] mshr_wdat_i\[132\] mshr_wdat_i\[133\] mshr_wdat_i\[134\]
-        mshr_wdat_i\[135\] mshr_wdat_i\[136\] mshr_wdat_i\[137\] mshr_wdat_i\[138\]
-        mshr_wdat_i\[139\] mshr_wdat_i\[140\] mshr_wdat_i\[141\] mshr_wdat_i\[142\]
-        mshr_wdat_i\[143\] mshr_wdat_i\[144\] mshr_wdat_i\[145\] mshr_wdat_i\[146\]
-        mshr_wdat_i\[147\] mshr_wdat_i\[148\] mshr_wdat_i\[149\] mshr_wdat_i\[150\]
-        mshr_wdat_i\[151\] mshr_wdat_i\[152\] mshr_wdat_i\[153\] mshr_wdat_i\[154\]
-        mshr_wdat_i\[155\] mshr_wdat_i\[156\] mshr_wdat_i\[157\] mshr_wdat_i\[158\]
-        mshr_wdat_i\[159\] mshr_wdat_i\[160\] mshr_wdat_i\[161\] mshr_wdat_i\[162\]
-        mshr_wdat_i\[163\] mshr_wdat_i\[164\] mshr_wdat_i\[165\] mshr_wdat_i\[166\]
-        mshr_wdat_i\[167\] mshr_wdat_i\[168\] mshr_wdat_i\[169\] mshr_wdat_i\[170\]
-        mshr_wdat_i\[171\] mshr_wdat_i\[172\] mshr_wdat_i\[173\] mshr_wdat_i\[174\]
-        mshr_wdat_i\[175\] mshr_wdat_i\[176\] mshr_wdat_i\[177\] mshr_wdat_i\[178\]
-        mshr_wdat_i\[179\] mshr_wdat_i\[180\] mshr_wdat_i\[181\] mshr_wdat_i\[182\]
-        mshr_wdat_i\[183\] mshr_wdat_i\[184\] mshr_wdat_i\[185\] mshr_wdat_i\[186\]
-        mshr_wdat_i\[187\] mshr_wdat_i\[188\] mshr_wdat_i\[189\] mshr_wdat_i\[190\]
-        mshr_wdat_i\[191\] mshr_wdat_i\[195\] mshr_wdat_i\[196\] mshr_wdat_i\[197\]
-        mshr_wdat_i\[198\] mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\]
-        mshr_wdat_i\[202\] mshr_wdat_i\[203\] mshr_wdat_i\[204\] mshr_wdat_i\[205\]
-        mshr_wdat_i\[206\] mshr_wdat_i\[207\] mshr_wdat_i\[208\] mshr_wdat_i\[209\]
-        mshr_wdat_i\[210\] mshr_wdat_i\[211\] mshr_wdat_i\[212\] mshr_wdat_i\[213\]
-        mshr_wdat_i\[214\] mshr_wdat_i\[215\] mshr_wdat_i\[216\] mshr_wdat_i\[217\]
-        mshr_wdat_i\[218\] mshr_wdat_i\[219\] mshr_wdat_i\[220\] mshr_wdat_i\[221\]
-        mshr_wdat_i\[222\] mshr_wdat_i\[223\] mshr_wdat_i\[224\] mshr_wdat_i\[225\]
-        mshr_wdat_i\[226\] mshr_wdat_i\[227\] mshr_wdat_i\[228\] mshr_wdat_i\[229\]
-        mshr_wdat_i\[230\] mshr_wdat_i\[231\] mshr_wdat_i\[232\] mshr_wdat_i\[233\]
-        mshr_wdat_i\[234\] mshr_wdat_i\[235\] mshr_wdat_i\[236\] mshr_wdat_i\[237\]
-        mshr_wdat_i\[238\] mshr_wdat_i\[239\] mshr_wdat_i\[240\] mshr_wdat_i\[241\]
-        mshr_wdat_i\[242\] mshr_wdat_i\[243\] mshr_wdat_i\[244\] mshr_wdat_i\[245\]
-        mshr_wdat_i\[246\] mshr_wdat_i\[247\] mshr_wdat_i\[248\] mshr_wdat_i\[249\]
-        mshr_wdat_i\[250\] mshr_wdat_i\[251\] mshr_wdat_i\[252\] mshr_wdat_i\[253\]
-        mshr_wdat_i\[254\] mshr_wdat_i\[255\]
+      2158.0 {
+        snp_q_pop_i
       }
-      2105.5 {
-        snp_wdat_i\[1\] snp_wdat_i\[2\] snp_wdat_i\[3\] snp_wdat_i\[10\] snp_wdat_i\[12\]
-        snp_wdat_i\[18\] snp_wdat_i\[19\] snp_wdat_i\[20\] snp_wdat_i\[21\] snp_wdat_i\[22\]
-        snp_wdat_i\[27\] snp_wdat_i\[29\] snp_wdat_i\[31\] snp_wdat_i\[34\] snp_wdat_i\[246\]
-        snp_wdat_i\[249\] snp_wdat_i\[254\]
-      }
-      2114.4 {
-        snp_wdat_i\[6\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[11\] snp_wdat_i\[13\]
-        snp_wdat_i\[14\] snp_wdat_i\[15\] snp_wdat_i\[16\] snp_wdat_i\[17\] snp_wdat_i\[23\]
-        snp_wdat_i\[24\] snp_wdat_i\[26\] snp_wdat_i\[28\] snp_wdat_i\[30\] snp_wdat_i\[32\]
-        snp_wdat_i\[33\] snp_wdat_i\[245\] snp_wdat_i\[247\] snp_wdat_i\[248\] snp_wdat_i\[250\]
-        snp_wdat_i\[251\] snp_wdat_i\[252\] snp_wdat_i\[253\] snp_wdat_i\[255\]
-      }
-      2118.2 {
-        wb_req_i\[45\]
-      }
-      2123.3 {
-        snp_wdat_i\[0\] snp_wdat_i\[4\] snp_wdat_i\[5\] snp_wdat_i\[7\]
-      }
-      2124.5 {
-        snp_wdat_i\[43\] snp_wdat_i\[51\] snp_wdat_i\[79\] snp_wdat_i\[130\] snp_wdat_i\[137\]
-        snp_wdat_i\[148\] snp_wdat_i\[150\] snp_wdat_i\[164\] snp_wdat_i\[171\]
-      }
-      2125.2 {
-        wb_req_i\[47\]
-      }
-      2127.2 {
-        snp_wdat_i\[93\] snp_wdat_i\[113\] snp_wdat_i\[115\] snp_wdat_i\[127\]
-      }
-      2128.2 {
+      2158.8 {
         wb_req_i\[17\] wb_req_i\[18\] wb_req_i\[19\] wb_req_i\[20\] wb_req_i\[21\] wb_req_i\[22\]
         wb_req_i\[23\] wb_req_i\[24\] wb_req_i\[25\] wb_req_i\[26\] wb_req_i\[27\] wb_req_i\[28\]
         wb_req_i\[29\] wb_req_i\[30\] wb_req_i\[31\] wb_req_i\[32\] wb_req_i\[33\] wb_req_i\[34\]
         wb_req_i\[35\] wb_req_i\[36\] wb_req_i\[37\] wb_req_i\[38\] wb_req_i\[39\] wb_req_i\[40\]
-        wb_req_i\[41\] wb_req_i\[42\] wb_req_i\[43\] wb_req_i\[44\] wb_req_i\[46\] wb_req_i\[48\]
-        wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\] wb_req_i\[53\] wb_req_i\[54\]
-        wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
+        wb_req_i\[41\] wb_req_i\[42\] wb_req_i\[43\] wb_req_i\[44\] wb_req_i\[45\] wb_req_i\[46\]
+        wb_req_i\[47\] wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\] wb_req_i\[53\]
+        wb_req_i\[54\] wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
       }
-      2135.8 {
-        snp_wdat_i\[226\]
+      2159.8 {
+        snp_wdat_i\[45\] snp_wdat_i\[50\] snp_wdat_i\[51\] snp_wdat_i\[100\] snp_wdat_i\[106\]
+        snp_wdat_i\[121\] snp_wdat_i\[123\] snp_wdat_i\[128\] snp_wdat_i\[133\] snp_wdat_i\[139\]
+        snp_wdat_i\[140\]
       }
-      2140.0 {
-        snp_wdat_i\[44\] snp_wdat_i\[45\] snp_wdat_i\[46\] snp_wdat_i\[50\] snp_wdat_i\[54\]
-        snp_wdat_i\[62\] snp_wdat_i\[64\] snp_wdat_i\[65\] snp_wdat_i\[84\] snp_wdat_i\[88\]
-        snp_wdat_i\[91\] snp_wdat_i\[96\] snp_wdat_i\[100\] snp_wdat_i\[101\] snp_wdat_i\[103\]
-        snp_wdat_i\[106\] snp_wdat_i\[107\] snp_wdat_i\[108\] snp_wdat_i\[111\] snp_wdat_i\[112\]
-        snp_wdat_i\[118\] snp_wdat_i\[119\] snp_wdat_i\[120\] snp_wdat_i\[121\] snp_wdat_i\[122\]
-        snp_wdat_i\[123\] snp_wdat_i\[124\] snp_wdat_i\[125\] snp_wdat_i\[128\] snp_wdat_i\[131\]
-        snp_wdat_i\[132\] snp_wdat_i\[133\] snp_wdat_i\[135\] snp_wdat_i\[139\] snp_wdat_i\[140\]
-        snp_wdat_i\[141\] snp_wdat_i\[143\] snp_wdat_i\[147\] snp_wdat_i\[149\] snp_wdat_i\[151\]
-        snp_wdat_i\[165\] snp_wdat_i\[167\] snp_wdat_i\[173\] snp_wdat_i\[174\] snp_wdat_i\[176\]
-        snp_wdat_i\[179\] snp_wdat_i\[180\] snp_wdat_i\[182\] snp_wdat_i\[185\] snp_wdat_i\[206\]
-        snp_wdat_i\[209\] snp_wdat_i\[244\]
+      2165.0 {
+        wb_wdat_i\[48\] wb_wdat_i\[49\] wb_wdat_i\[63\] wb_wdat_i\[66\] wb_wdat_i\[82\]
+        wb_wdat_i\[85\] wb_wdat_i\[87\] wb_wdat_i\[114\] wb_wdat_i\[126\] wb_wdat_i\[162\]
+        wb_wdat_i\[163\] wb_wdat_i\[168\] wb_wdat_i\[200\] wb_wdat_i\[208\] wb_wdat_i\[213\]
+        wb_wdat_i\[232\] wb_wdat_i\[234\] wb_wdat_i\[237\] wb_wdat_i\[238\]
       }
-      2142.4 {
-        wb_wdat_i\[168\] wb_wdat_i\[202\]
+      2166.2 {
+        snp_wdat_i\[209\] snp_wdat_i\[226\]
       }
-      2143.1 {
-        wb_req_i\[2\]
+      2167.4 {
+        wb_req_i\[2\] wb_wdat_i\[38\] wb_wdat_i\[73\] wb_wdat_i\[97\] wb_wdat_i\[161\]
+        wb_wdat_i\[177\] wb_wdat_i\[204\] wb_wdat_i\[231\] wb_wdat_i\[239\]
       }
-      2144.9 {
-        wb_wdat_i\[236\] wb_wdat_i\[242\]
+      2169.8 {
+        wb_wdat_i\[74\]
       }
-      2147.4 {
-        wb_wdat_i\[208\]
+      2171.8 {
+        snp_wdat_i\[161\]
       }
-      2147.7 {
+      2174.8 {
+        snp_wdat_i\[176\]
+      }
+      2183.4 {
+        snp_wdat_i\[162\] snp_wdat_i\[197\]
+      }
+      2183.7 {
         slot_free_i
       }
-      2148.5 {
-        snp_wdat_i\[53\] snp_wdat_i\[55\] snp_wdat_i\[95\] snp_wdat_i\[134\]
+      2197.0 {
+        wb_wdat_i\[77\] wb_wdat_i\[172\]
       }
-      2150.9 {
-        wb_wdat_i\[207\]
+      2211.7 {
+        wb_wdat_i\[69\] wb_wdat_i\[72\] wb_wdat_i\[78\] wb_wdat_i\[94\] wb_wdat_i\[175\]
+        wb_wdat_i\[199\] wb_wdat_i\[203\] wb_wdat_i\[205\] wb_wdat_i\[235\] wb_wdat_i\[243\]
       }
-      2152.2 {
-        wb_wdat_i\[68\] wb_wdat_i\[71\] wb_wdat_i\[75\] wb_wdat_i\[229\]
+      2213.7 {
+        wb_wdat_i\[214\]
       }
-      2154.6 {
-        wb_wdat_i\[35\] wb_wdat_i\[36\] wb_wdat_i\[37\] wb_wdat_i\[42\] wb_wdat_i\[48\]
-        wb_wdat_i\[49\] wb_wdat_i\[52\] wb_wdat_i\[56\] wb_wdat_i\[57\] wb_wdat_i\[58\]
-        wb_wdat_i\[59\] wb_wdat_i\[60\] wb_wdat_i\[63\] wb_wdat_i\[66\] wb_wdat_i\[67\]
-        wb_wdat_i\[70\] wb_wdat_i\[72\] wb_wdat_i\[73\] wb_wdat_i\[74\] wb_wdat_i\[76\]
-        wb_wdat_i\[78\] wb_wdat_i\[80\] wb_wdat_i\[82\] wb_wdat_i\[85\] wb_wdat_i\[87\]
-        wb_wdat_i\[89\] wb_wdat_i\[92\] wb_wdat_i\[94\] wb_wdat_i\[97\] wb_wdat_i\[98\]
-        wb_wdat_i\[99\] wb_wdat_i\[109\] wb_wdat_i\[110\] wb_wdat_i\[116\] wb_wdat_i\[117\]
-        wb_wdat_i\[126\] wb_wdat_i\[129\] wb_wdat_i\[138\] wb_wdat_i\[142\] wb_wdat_i\[144\]
-        wb_wdat_i\[146\] wb_wdat_i\[170\] wb_wdat_i\[172\] wb_wdat_i\[175\] wb_wdat_i\[177\]
-        wb_wdat_i\[181\] wb_wdat_i\[183\] wb_wdat_i\[197\] wb_wdat_i\[198\] wb_wdat_i\[199\]
-        wb_wdat_i\[200\] wb_wdat_i\[201\] wb_wdat_i\[204\] wb_wdat_i\[210\] wb_wdat_i\[211\]
-        wb_wdat_i\[212\] wb_wdat_i\[213\] wb_wdat_i\[218\] wb_wdat_i\[221\] wb_wdat_i\[222\]
-        wb_wdat_i\[224\] wb_wdat_i\[227\] wb_wdat_i\[230\] wb_wdat_i\[231\] wb_wdat_i\[232\]
-        wb_wdat_i\[233\] wb_wdat_i\[234\] wb_wdat_i\[237\] wb_wdat_i\[238\] wb_wdat_i\[239\]
-        wb_wdat_i\[240\] wb_wdat_i\[241\] wb_wdat_i\[243\]
-      }
-      2157.1 {
-        snp_wdat_i\[186\] snp_wdat_i\[217\]
-      }
-      2159.3 {
-        wb_wdat_i\[38\] wb_wdat_i\[61\] wb_wdat_i\[69\] wb_wdat_i\[90\] wb_wdat_i\[104\]
-        wb_wdat_i\[105\] wb_wdat_i\[114\] wb_wdat_i\[136\] wb_wdat_i\[145\] wb_wdat_i\[161\]
-        wb_wdat_i\[166\] wb_wdat_i\[169\] wb_wdat_i\[178\] wb_wdat_i\[184\] wb_wdat_i\[205\]
-        wb_wdat_i\[214\] wb_wdat_i\[216\] wb_wdat_i\[219\] wb_wdat_i\[223\] wb_wdat_i\[225\]
-        wb_wdat_i\[228\]
-      }
-      2160.6 {
-        snp_wdat_i\[197\] wb_wdat_i\[102\]
-      }
-      2161.7 {
-        wb_wdat_i\[86\] wb_wdat_i\[203\]
-      }
-      2163.0 {
-        wb_wdat_i\[40\] wb_wdat_i\[41\] wb_wdat_i\[47\] wb_wdat_i\[77\] wb_wdat_i\[83\]
-        wb_wdat_i\[162\] wb_wdat_i\[215\]
-      }
-      2167.6 {
-        wb_wdat_i\[39\] wb_wdat_i\[81\] wb_wdat_i\[220\]
-      }
-      2167.7 {
-        snp_wdat_i\[161\] snp_wdat_i\[162\]
-      }
-      2170.0 {
-        wb_wdat_i\[235\]
-      }
-      2171.4 {
-        wb_wdat_i\[163\]
-      }
-      2175.6 {
-        snp_q_pop_i
-      }
-      2207.4 {
+      2228.0 {
         wb_req_i\[1\]
       }
-      2209.9 {
+      2237.8 {
         wb_req_i\[0\]
       }
-      2224.2 {
-        snp_wdat_i\[48\] snp_wdat_i\[58\] snp_wdat_i\[61\] snp_wdat_i\[68\] snp_wdat_i\[69\]
-        snp_wdat_i\[72\] snp_wdat_i\[138\] snp_wdat_i\[166\] snp_wdat_i\[168\] snp_wdat_i\[169\]
-        snp_wdat_i\[202\] snp_wdat_i\[210\] snp_wdat_i\[211\] snp_wdat_i\[213\] snp_wdat_i\[219\]
-      }
-      2226.5 {
-        snp_wdat_i\[37\] snp_wdat_i\[42\] snp_wdat_i\[87\] snp_wdat_i\[105\] snp_wdat_i\[110\]
-        snp_wdat_i\[126\] snp_wdat_i\[214\] snp_wdat_i\[227\] snp_wdat_i\[231\] snp_wdat_i\[232\]
-        snp_wdat_i\[234\] snp_wdat_i\[238\]
-      }
-      2233.8 {
-        snp_wdat_i\[78\]
-      }
-      2235.6 {
-        wb_wdat_i\[95\]
-      }
-      2236.1 {
-        snp_wdat_i\[39\]
-      }
-      2237.8 {
-        snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[38\] snp_wdat_i\[40\] snp_wdat_i\[41\]
-        snp_wdat_i\[47\] snp_wdat_i\[49\] snp_wdat_i\[56\] snp_wdat_i\[57\] snp_wdat_i\[60\]
-        snp_wdat_i\[63\] snp_wdat_i\[66\] snp_wdat_i\[67\] snp_wdat_i\[70\] snp_wdat_i\[71\]
-        snp_wdat_i\[73\] snp_wdat_i\[75\] snp_wdat_i\[76\] snp_wdat_i\[77\] snp_wdat_i\[81\]
-        snp_wdat_i\[83\] snp_wdat_i\[85\] snp_wdat_i\[86\] snp_wdat_i\[89\] snp_wdat_i\[90\]
-        snp_wdat_i\[92\] snp_wdat_i\[94\] snp_wdat_i\[98\] snp_wdat_i\[99\] snp_wdat_i\[102\]
-        snp_wdat_i\[109\] snp_wdat_i\[114\] snp_wdat_i\[117\] snp_wdat_i\[129\] snp_wdat_i\[136\]
-        snp_wdat_i\[142\] snp_wdat_i\[144\] snp_wdat_i\[145\] snp_wdat_i\[146\] snp_wdat_i\[163\]
-        snp_wdat_i\[170\] snp_wdat_i\[172\] snp_wdat_i\[175\] snp_wdat_i\[177\] snp_wdat_i\[178\]
-        snp_wdat_i\[181\] snp_wdat_i\[183\] snp_wdat_i\[184\] snp_wdat_i\[198\] snp_wdat_i\[199\]
-        snp_wdat_i\[200\] snp_wdat_i\[201\] snp_wdat_i\[203\] snp_wdat_i\[204\] snp_wdat_i\[205\]
-        snp_wdat_i\[207\] snp_wdat_i\[208\] snp_wdat_i\[212\] snp_wdat_i\[215\] snp_wdat_i\[216\]
-        snp_wdat_i\[218\] snp_wdat_i\[220\] snp_wdat_i\[221\] snp_wdat_i\[222\] snp_wdat_i\[223\]
-        snp_wdat_i\[224\] snp_wdat_i\[225\] snp_wdat_i\[228\] snp_wdat_i\[229\] snp_wdat_i\[230\]
-        snp_wdat_i\[235\] snp_wdat_i\[236\] snp_wdat_i\[237\] snp_wdat_i\[239\] snp_wdat_i\[240\]
-        snp_wdat_i\[241\] snp_wdat_i\[242\] snp_wdat_i\[243\] wb_wdat_i\[1\] wb_wdat_i\[124\]
-        wb_wdat_i\[149\] wb_wdat_i\[173\] wb_wdat_i\[180\]
-      }
-      2239.9 {
-        wb_wdat_i\[5\] wb_wdat_i\[10\] wb_wdat_i\[17\] wb_wdat_i\[33\] wb_wdat_i\[100\]
-        wb_wdat_i\[111\] wb_wdat_i\[157\] wb_wdat_i\[165\] wb_wdat_i\[171\] wb_wdat_i\[188\]
-      }
       2242.1 {
-        wb_wdat_i\[244\] wb_wdat_i\[254\]
+        snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[37\] snp_wdat_i\[38\] snp_wdat_i\[39\]
+        snp_wdat_i\[40\] snp_wdat_i\[41\] snp_wdat_i\[42\] snp_wdat_i\[47\] snp_wdat_i\[48\]
+        snp_wdat_i\[49\] snp_wdat_i\[52\] snp_wdat_i\[56\] snp_wdat_i\[57\] snp_wdat_i\[58\]
+        snp_wdat_i\[59\] snp_wdat_i\[60\] snp_wdat_i\[63\] snp_wdat_i\[66\] snp_wdat_i\[67\]
+        snp_wdat_i\[68\] snp_wdat_i\[69\] snp_wdat_i\[70\] snp_wdat_i\[71\] snp_wdat_i\[72\]
+        snp_wdat_i\[73\] snp_wdat_i\[74\] snp_wdat_i\[75\] snp_wdat_i\[76\] snp_wdat_i\[77\]
+        snp_wdat_i\[78\] snp_wdat_i\[80\] snp_wdat_i\[81\] snp_wdat_i\[82\] snp_wdat_i\[83\]
+        snp_wdat_i\[85\] snp_wdat_i\[86\] snp_wdat_i\[87\] snp_wdat_i\[89\] snp_wdat_i\[90\]
+        snp_wdat_i\[92\] snp_wdat_i\[94\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[99\]
+        snp_wdat_i\[102\] snp_wdat_i\[104\] snp_wdat_i\[105\] snp_wdat_i\[109\] snp_wdat_i\[110\]
+        snp_wdat_i\[114\] snp_wdat_i\[116\] snp_wdat_i\[117\] snp_wdat_i\[126\] snp_wdat_i\[129\]
+        snp_wdat_i\[136\] snp_wdat_i\[138\] snp_wdat_i\[142\] snp_wdat_i\[144\] snp_wdat_i\[145\]
+        snp_wdat_i\[146\] snp_wdat_i\[170\] snp_wdat_i\[181\] snp_wdat_i\[183\] snp_wdat_i\[201\]
+        snp_wdat_i\[211\] snp_wdat_i\[215\] snp_wdat_i\[216\] snp_wdat_i\[218\] snp_wdat_i\[220\]
+        snp_wdat_i\[221\] snp_wdat_i\[234\] snp_wdat_i\[236\] snp_wdat_i\[238\]
       }
-      2244.3 {
-        wb_wdat_i\[3\] wb_wdat_i\[4\] wb_wdat_i\[176\] wb_wdat_i\[253\]
+      2248.9 {
+        wb_wdat_i\[8\] wb_wdat_i\[22\] wb_wdat_i\[23\] wb_wdat_i\[25\] wb_wdat_i\[26\]
+        wb_wdat_i\[27\] wb_wdat_i\[30\] wb_wdat_i\[32\] wb_wdat_i\[43\] wb_wdat_i\[44\]
+        wb_wdat_i\[45\] wb_wdat_i\[46\] wb_wdat_i\[50\] wb_wdat_i\[53\] wb_wdat_i\[55\]
+        wb_wdat_i\[62\] wb_wdat_i\[79\] wb_wdat_i\[84\] wb_wdat_i\[95\] wb_wdat_i\[100\]
+        wb_wdat_i\[103\] wb_wdat_i\[106\] wb_wdat_i\[107\] wb_wdat_i\[108\] wb_wdat_i\[112\]
+        wb_wdat_i\[113\] wb_wdat_i\[120\] wb_wdat_i\[122\] wb_wdat_i\[124\] wb_wdat_i\[125\]
+        wb_wdat_i\[128\] wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[135\] wb_wdat_i\[141\]
+        wb_wdat_i\[143\] wb_wdat_i\[149\] wb_wdat_i\[150\] wb_wdat_i\[151\] wb_wdat_i\[152\]
+        wb_wdat_i\[153\] wb_wdat_i\[154\] wb_wdat_i\[155\] wb_wdat_i\[156\] wb_wdat_i\[157\]
+        wb_wdat_i\[158\] wb_wdat_i\[159\] wb_wdat_i\[160\] wb_wdat_i\[164\] wb_wdat_i\[165\]
+        wb_wdat_i\[167\] wb_wdat_i\[173\] wb_wdat_i\[174\] wb_wdat_i\[176\] wb_wdat_i\[180\]
+        wb_wdat_i\[185\] wb_wdat_i\[186\] wb_wdat_i\[187\] wb_wdat_i\[190\] wb_wdat_i\[192\]
+        wb_wdat_i\[193\] wb_wdat_i\[206\] wb_wdat_i\[209\] wb_wdat_i\[246\]
       }
-      2246.4 {
-        wb_wdat_i\[15\] wb_wdat_i\[24\] wb_wdat_i\[32\] wb_wdat_i\[91\] wb_wdat_i\[93\]
-        wb_wdat_i\[141\] wb_wdat_i\[148\] wb_wdat_i\[192\] wb_wdat_i\[246\] wb_wdat_i\[252\]
+      2251.7 {
+        snp_wdat_i\[61\]
       }
-      2247.1 {
-        snp_wdat_i\[52\] snp_wdat_i\[59\] snp_wdat_i\[74\] snp_wdat_i\[80\] snp_wdat_i\[82\]
-        snp_wdat_i\[97\] snp_wdat_i\[104\] snp_wdat_i\[116\] snp_wdat_i\[233\]
+      2253.3 {
+        snp_wdat_i\[223\] snp_wdat_i\[225\] snp_wdat_i\[231\] snp_wdat_i\[239\] snp_wdat_i\[240\]
+        snp_wdat_i\[241\] wb_wdat_i\[1\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[4\]
       }
-      2248.5 {
-        wb_wdat_i\[7\] wb_wdat_i\[8\] wb_wdat_i\[21\] wb_wdat_i\[27\] wb_wdat_i\[88\]
+      2255.5 {
+        snp_wdat_i\[166\] snp_wdat_i\[168\] snp_wdat_i\[169\] snp_wdat_i\[172\] snp_wdat_i\[175\]
+        snp_wdat_i\[177\] snp_wdat_i\[178\] snp_wdat_i\[184\] snp_wdat_i\[198\] snp_wdat_i\[199\]
+        snp_wdat_i\[200\] snp_wdat_i\[202\] snp_wdat_i\[203\] snp_wdat_i\[204\] snp_wdat_i\[205\]
+        snp_wdat_i\[207\] snp_wdat_i\[208\] snp_wdat_i\[210\] snp_wdat_i\[212\] snp_wdat_i\[213\]
+        snp_wdat_i\[214\] snp_wdat_i\[222\] snp_wdat_i\[224\] snp_wdat_i\[227\] snp_wdat_i\[228\]
+        snp_wdat_i\[229\] snp_wdat_i\[230\] snp_wdat_i\[232\] snp_wdat_i\[233\] snp_wdat_i\[235\]
+        snp_wdat_i\[237\] snp_wdat_i\[242\] snp_wdat_i\[243\]
       }
-      2250.6 {
-        wb_wdat_i\[0\] wb_wdat_i\[9\] wb_wdat_i\[12\] wb_wdat_i\[13\] wb_wdat_i\[16\]
-        wb_wdat_i\[18\] wb_wdat_i\[19\] wb_wdat_i\[20\] wb_wdat_i\[22\] wb_wdat_i\[23\]
-        wb_wdat_i\[25\] wb_wdat_i\[26\] wb_wdat_i\[28\] wb_wdat_i\[29\] wb_wdat_i\[30\]
-        wb_wdat_i\[31\] wb_wdat_i\[34\] wb_wdat_i\[43\] wb_wdat_i\[45\] wb_wdat_i\[46\]
-        wb_wdat_i\[50\] wb_wdat_i\[51\] wb_wdat_i\[53\] wb_wdat_i\[55\] wb_wdat_i\[62\]
-        wb_wdat_i\[65\] wb_wdat_i\[79\] wb_wdat_i\[96\] wb_wdat_i\[101\] wb_wdat_i\[106\]
-        wb_wdat_i\[108\] wb_wdat_i\[113\] wb_wdat_i\[119\] wb_wdat_i\[121\] wb_wdat_i\[123\]
-        wb_wdat_i\[125\] wb_wdat_i\[128\] wb_wdat_i\[130\] wb_wdat_i\[132\] wb_wdat_i\[133\]
-        wb_wdat_i\[134\] wb_wdat_i\[135\] wb_wdat_i\[137\] wb_wdat_i\[139\] wb_wdat_i\[140\]
-        wb_wdat_i\[147\] wb_wdat_i\[150\] wb_wdat_i\[151\] wb_wdat_i\[152\] wb_wdat_i\[153\]
-        wb_wdat_i\[155\] wb_wdat_i\[156\] wb_wdat_i\[159\] wb_wdat_i\[164\] wb_wdat_i\[167\]
-        wb_wdat_i\[174\] wb_wdat_i\[185\] wb_wdat_i\[186\] wb_wdat_i\[189\] wb_wdat_i\[190\]
-        wb_wdat_i\[193\] wb_wdat_i\[196\] wb_wdat_i\[209\] wb_wdat_i\[217\] wb_wdat_i\[247\]
-        wb_wdat_i\[248\] wb_wdat_i\[249\] wb_wdat_i\[251\]
+      2261.9 {
+        wb_wdat_i\[28\] wb_wdat_i\[64\] wb_wdat_i\[96\] wb_wdat_i\[101\] wb_wdat_i\[123\]
+        wb_wdat_i\[133\] wb_wdat_i\[139\] wb_wdat_i\[140\] wb_wdat_i\[248\]
       }
-      2254.7 {
-        wb_wdat_i\[2\] wb_wdat_i\[6\] wb_wdat_i\[11\] wb_wdat_i\[14\] wb_wdat_i\[44\]
-        wb_wdat_i\[54\] wb_wdat_i\[64\] wb_wdat_i\[84\] wb_wdat_i\[107\] wb_wdat_i\[112\]
-        wb_wdat_i\[115\] wb_wdat_i\[118\] wb_wdat_i\[120\] wb_wdat_i\[122\] wb_wdat_i\[127\]
-        wb_wdat_i\[131\] wb_wdat_i\[143\] wb_wdat_i\[154\] wb_wdat_i\[158\] wb_wdat_i\[160\]
-        wb_wdat_i\[182\] wb_wdat_i\[187\] wb_wdat_i\[191\] wb_wdat_i\[194\] wb_wdat_i\[195\]
-        wb_wdat_i\[206\] wb_wdat_i\[226\] wb_wdat_i\[245\] wb_wdat_i\[255\]
+      2264.0 {
+        wb_wdat_i\[13\] wb_wdat_i\[29\] wb_wdat_i\[54\] wb_wdat_i\[130\]
       }
-      2256.7 {
-        wb_wdat_i\[179\] wb_wdat_i\[250\]
+      2264.8 {
+        snp_wdat_i\[163\] snp_wdat_i\[219\]
       }
-      2264.7 {
-        wb_wdat_i\[103\]
+      2266.1 {
+        wb_wdat_i\[34\]
+      }
+      2270.2 {
+        wb_wdat_i\[5\] wb_wdat_i\[7\]
+      }
+      2280.2 {
+        wb_wdat_i\[9\] wb_wdat_i\[88\] wb_wdat_i\[121\]
+      }
+      2289.8 {
+        wb_wdat_i\[245\]
+      }
+      2302.5 {
+        wb_wdat_i\[244\]
+      }
+      2304.3 {
+        wb_wdat_i\[11\] wb_wdat_i\[12\] wb_wdat_i\[14\] wb_wdat_i\[15\] wb_wdat_i\[16\]
+        wb_wdat_i\[17\] wb_wdat_i\[19\] wb_wdat_i\[21\] wb_wdat_i\[24\] wb_wdat_i\[51\]
+        wb_wdat_i\[65\] wb_wdat_i\[93\] wb_wdat_i\[115\] wb_wdat_i\[119\] wb_wdat_i\[137\]
+        wb_wdat_i\[171\] wb_wdat_i\[179\] wb_wdat_i\[189\] wb_wdat_i\[194\] wb_wdat_i\[196\]
+        wb_wdat_i\[247\] wb_wdat_i\[249\]
+      }
+      2306.1 {
+        wb_wdat_i\[0\] wb_wdat_i\[18\] wb_wdat_i\[20\] wb_wdat_i\[31\] wb_wdat_i\[33\]
+        wb_wdat_i\[91\] wb_wdat_i\[127\] wb_wdat_i\[134\] wb_wdat_i\[147\] wb_wdat_i\[188\]
+        wb_wdat_i\[195\] wb_wdat_i\[226\]
+      }
+      2307.8 {
+        wb_wdat_i\[6\] wb_wdat_i\[10\] wb_wdat_i\[111\] wb_wdat_i\[118\] wb_wdat_i\[148\]
+        wb_wdat_i\[182\] wb_wdat_i\[191\] wb_wdat_i\[217\] wb_wdat_i\[251\] wb_wdat_i\[252\]
+        wb_wdat_i\[254\]
+      }
+      2309.5 {
+        wb_wdat_i\[250\] wb_wdat_i\[253\] wb_wdat_i\[255\]
       }
     }
     output {
-      611.2 {
+      609.9 {
         wb_rsp_o\[4\]
       }
-      808.5 {
+      659.0 {
         wb_req_ready_o
       }
-      916.3 {
+      905.7 {
         wb_rsp_o\[3\]
       }
-      936.8 {
-        snp_q_o\[45\] snp_q_o\[47\] snp_q_o\[48\] snp_q_o\[49\]
+      941.2 {
+        snp_q_o\[49\]
       }
-      944.2 {
-        snp_q_o\[44\] snp_q_o\[46\]
+      948.9 {
+        snp_q_o\[45\] snp_q_o\[46\]
       }
-      971.2 {
-        mshr_rdat_o\[0\]
+      964.6 {
+        snp_q_o\[44\]
       }
-      1029.5 {
-        mshr_rdat_o\[1\]
+      980.8 {
+        snp_q_o\[47\] snp_q_o\[48\]
       }
-      1076.0 {
-        rs_clear_gnt_o
-      }
-      1098.4 {
-        mshr_req_ready_o
-      }
-      1147.0 {
-        rs_clear_ack_o
-      }
-      1151.3 {
-        mshr_wdat_ready_o
-      }
-      1198.4 {
+      992.1 {
         mshr_rsp_valid_o
       }
-      1258.7 {
+      1038.4 {
+        rs_clear_ack_o
+      }
+      1040.8 {
+        mshr_rdat_o\[0\]
+      }
+      1080.9 {
+        mshr_rdat_o\[1\]
+      }
+      1084.0 {
+        mshr_req_ready_o
+      }
+      1148.8 {
+        rs_clear_gnt_o
+      }
+      1161.1 {
+        mshr_wdat_ready_o
+      }
+      1175.0 {
         wb_rsp_valid_o
       }
-      1341.9 {
+      1350.4 {
         snp_q_o\[50\]
       }
-      1349.8 {
-        snp_q_o\[0\] snp_q_o\[1\]
+      1367.2 {
+        snp_q_o\[0\]
       }
-      1366.8 {
+      1375.8 {
+        snp_q_o\[1\]
+      }
+      1391.3 {
         mshr_rdat_valid_o
       }
-      1400.0 {
+      1392.9 {
         snp_q_o\[51\]
       }
-      1456.2 {
+      1448.9 {
         ev_o\[266\] ev_o\[267\] ev_o\[268\] ev_o\[336\]
       }
-      1459.5 {
+      1481.5 {
         snp_wdat_ready_o
       }
-      1540.0 {
+      1533.3 {
         rsp_credit_o
       }
-      1557.7 {
-        rdat_credit_o
-      }
-      1575.8 {
-        snp_credit_o
-      }
-      1591.0 {
-        snp_srsp_ready_o
-      }
-      1621.7 {
+      1542.8 {
         wb_wdat_ready_o
       }
-      1640.3 {
+      1569.3 {
+        rdat_credit_o snp_credit_o
+      }
+      1578.5 {
+        snp_srsp_ready_o
+      }
+      1634.2 {
         mshr_rdat_o\[2\] mshr_rdat_o\[3\] mshr_rdat_o\[4\] mshr_rdat_o\[5\] mshr_rdat_o\[6\]
         mshr_rdat_o\[7\] mshr_rdat_o\[8\] mshr_rdat_o\[9\] mshr_rdat_o\[10\] mshr_rdat_o\[11\]
         mshr_rdat_o\[12\] mshr_rdat_o\[13\] mshr_rdat_o\[14\] mshr_rdat_o\[15\] mshr_rdat_o\[16\]
@@ -3534,15 +3300,15 @@ set port_budgets {
         mshr_rdat_o\[92\] mshr_rdat_o\[93\] mshr_rdat_o\[94\] mshr_rdat_o\[95\] mshr_rdat_o\[96\]
         mshr_rdat_o\[97\] mshr_rdat_o\[98\] mshr_rdat_o\[99\] mshr_rdat_o\[100\] mshr_rdat_o\[101\]
         mshr_rdat_o\[102\] mshr_rdat_o\[103\] mshr_rdat_o\[104\] mshr_rdat_o\[105\]
-        mshr_rdat_o\[107\] mshr_rdat_o\[108\] mshr_rdat_o\[109\] mshr_rdat_o\[110\]
-        mshr_rdat_o\[111\] mshr_rdat_o\[112\] mshr_rdat_o\[113\] mshr_rdat_o\[114\]
-        mshr_rdat_o\[115\] mshr_rdat_o\[116\] mshr_rdat_o\[117\] mshr_rdat_o\[118\]
-        mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\] mshr_rdat_o\[122\]
-        mshr_rdat_o\[123\] mshr_rdat_o\[124\] mshr_rdat_o\[125\] mshr_rdat_o\[126\]
-        mshr_rdat_o\[127\] mshr_rdat_o\[128\] mshr_rdat_o\[129\] mshr_rdat_o\[130\]
-        mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\] mshr_rdat_o\[134\]
-        mshr_rdat_o\[135\] mshr_rdat_o\[136\] mshr_rdat_o\[137\] mshr_rdat_o\[138\]
-        mshr_rdat_o\[139\] mshr_rdat_o\[140\] mshr_rdat_o\[141\] mshr_rdat_o\[142\]
+        mshr_rdat_o\[106\] mshr_rdat_o\[107\] mshr_rdat_o\[108\] mshr_rdat_o\[109\]
+        mshr_rdat_o\[110\] mshr_rdat_o\[111\] mshr_rdat_o\[112\] mshr_rdat_o\[113\]
+        mshr_rdat_o\[114\] mshr_rdat_o\[115\] mshr_rdat_o\[116\] mshr_rdat_o\[117\]
+        mshr_rdat_o\[118\] mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\]
+        mshr_rdat_o\[122\] mshr_rdat_o\[123\] mshr_rdat_o\[124\] mshr_rdat_o\[125\]
+        mshr_rdat_o\[126\] mshr_rdat_o\[127\] mshr_rdat_o\[128\] mshr_rdat_o\[129\]
+        mshr_rdat_o\[130\] mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\]
+        mshr_rdat_o\[134\] mshr_rdat_o\[135\] mshr_rdat_o\[136\] mshr_rdat_o\[137\]
+        mshr_rdat_o\[138\] mshr_rdat_o\[139\] mshr_rdat_o\[140\] mshr_rdat_o\[142\]
         mshr_rdat_o\[143\] mshr_rdat_o\[144\] mshr_rdat_o\[145\] mshr_rdat_o\[146\]
         mshr_rdat_o\[147\] mshr_rdat_o\[148\] mshr_rdat_o\[149\] mshr_rdat_o\[150\]
         mshr_rdat_o\[151\] mshr_rdat_o\[152\] mshr_rdat_o\[153\] mshr_rdat_o\[154\]
@@ -3552,71 +3318,74 @@ set port_budgets {
         mshr_rdat_o\[167\] mshr_rdat_o\[168\] mshr_rdat_o\[169\] mshr_rdat_o\[170\]
         mshr_rdat_o\[171\] mshr_rdat_o\[172\] mshr_rdat_o\[173\] mshr_rdat_o\[174\]
         mshr_rdat_o\[175\] mshr_rdat_o\[176\] mshr_rdat_o\[177\] mshr_rdat_o\[178\]
-        mshr_rdat_o\[179\] mshr_rdat_o\[180\] mshr_rdat_o\[181\] mshr_rdat_o\[183\]
-        mshr_rdat_o\[184\] mshr_rdat_o\[185\] mshr_rdat_o\[186\] mshr_rdat_o\[187\]
-        mshr_rdat_o\[188\] mshr_rdat_o\[189\] mshr_rdat_o\[190\] mshr_rdat_o\[191\]
-        mshr_rdat_o\[192\] mshr_rdat_o\[193\] mshr_rdat_o\[194\] mshr_rdat_o\[195\]
-        mshr_rdat_o\[196\] mshr_rdat_o\[197\] mshr_rdat_o\[198\] mshr_rdat_o\[199\]
-        mshr_rdat_o\[200\] mshr_rdat_o\[201\] mshr_rdat_o\[202\] mshr_rdat_o\[203\]
-        mshr_rdat_o\[204\] mshr_rdat_o\[205\] mshr_rdat_o\[206\] mshr_rdat_o\[207\]
-        mshr_rdat_o\[208\] mshr_rdat_o\[210\] mshr_rdat_o\[211\] mshr_rdat_o\[212\]
-        mshr_rdat_o\[214\] mshr_rdat_o\[215\] mshr_rdat_o\[216\] mshr_rdat_o\[217\]
-        mshr_rdat_o\[218\] mshr_rdat_o\[219\] mshr_rdat_o\[221\] mshr_rdat_o\[222\]
-        mshr_rdat_o\[223\] mshr_rdat_o\[224\] mshr_rdat_o\[225\] mshr_rdat_o\[226\]
-        mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\] mshr_rdat_o\[230\]
-        mshr_rdat_o\[231\] mshr_rdat_o\[232\] mshr_rdat_o\[233\] mshr_rdat_o\[234\]
-        mshr_rdat_o\[235\] mshr_rdat_o\[236\] mshr_rdat_o\[237\] mshr_rdat_o\[238\]
-        mshr_rdat_o\[239\] mshr_rdat_o\[240\] mshr_rdat_o\[241\] mshr_rdat_o\[242\]
-        mshr_rdat_o\[244\] mshr_rdat_o\[245\] mshr_rdat_o\[246\] mshr_rdat_o\[247\]
-        mshr_rdat_o\[248\] mshr_rdat_o\[249\] mshr_rdat_o\[250\] mshr_rdat_o\[251\]
-        mshr_rdat_o\[252\] mshr_rdat_o\[253\] mshr_rdat_o\[254\] mshr_rdat_o\[255\]
+        mshr_rdat_o\[179\] mshr_rdat_o\[180\] mshr_rdat_o\[181\] mshr_rdat_o\[182\]
+        mshr_rdat_o\[183\] mshr_rdat_o\[184\] mshr_rdat_o\[185\] mshr_rdat_o\[186\]
+        mshr_rdat_o\[187\] mshr_rdat_o\[188\] mshr_rdat_o\[189\] mshr_rdat_o\[190\]
+        mshr_rdat_o\[191\] mshr_rdat_o\[192\] mshr_rdat_o\[193\] mshr_rdat_o\[194\]
+        mshr_rdat_o\[197\] mshr_rdat_o\[198\] mshr_rdat_o\[203\] mshr_rdat_o\[206\]
+        mshr_rdat_o\[209\] mshr_rdat_o\[210\] mshr_rdat_o\[211\] mshr_rdat_o\[214\]
+        mshr_rdat_o\[217\] mshr_rdat_o\[218\] mshr_rdat_o\[223\] mshr_rdat_o\[224\]
+        mshr_rdat_o\[230\] mshr_rdat_o\[234\] mshr_rdat_o\[235\] mshr_rdat_o\[238\]
+        mshr_rdat_o\[243\] mshr_rdat_o\[244\] mshr_rdat_o\[245\] mshr_rdat_o\[246\]
+        mshr_rdat_o\[248\] mshr_rdat_o\[252\] mshr_rdat_o\[254\]
       }
-      1652.1 {
-        mshr_rdat_o\[106\] mshr_rdat_o\[182\] mshr_rdat_o\[209\] mshr_rdat_o\[213\]
-        mshr_rdat_o\[220\] mshr_rdat_o\[243\] mshr_rdat_o\[256\]
+      1646.0 {
+        mshr_rdat_o\[141\] mshr_rdat_o\[195\] mshr_rdat_o\[196\] mshr_rdat_o\[199\]
+        mshr_rdat_o\[200\] mshr_rdat_o\[201\] mshr_rdat_o\[202\] mshr_rdat_o\[204\]
+        mshr_rdat_o\[205\] mshr_rdat_o\[207\] mshr_rdat_o\[208\] mshr_rdat_o\[212\]
+        mshr_rdat_o\[213\] mshr_rdat_o\[215\] mshr_rdat_o\[216\] mshr_rdat_o\[219\]
+        mshr_rdat_o\[220\] mshr_rdat_o\[221\] mshr_rdat_o\[222\] mshr_rdat_o\[225\]
+        mshr_rdat_o\[226\] mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\]
+        mshr_rdat_o\[231\] mshr_rdat_o\[232\] mshr_rdat_o\[233\] mshr_rdat_o\[236\]
+        mshr_rdat_o\[237\] mshr_rdat_o\[239\] mshr_rdat_o\[240\] mshr_rdat_o\[241\]
+        mshr_rdat_o\[242\] mshr_rdat_o\[247\] mshr_rdat_o\[249\] mshr_rdat_o\[250\]
+        mshr_rdat_o\[251\] mshr_rdat_o\[253\] mshr_rdat_o\[255\] mshr_rdat_o\[256\]
+        mshr_rdat_o\[257\]
       }
-      1652.5 {
+      1646.5 {
         req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
         req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
         req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[33\] req_o\[35\] req_o\[36\]
-        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[42\] req_o\[43\] req_o\[44\]
-        req_o\[46\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_valid_o
-        srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\]
-        srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\]
-        srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\]
-        srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\]
-        srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\]
-        srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\]
-        srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\]
-        srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\]
-        srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\]
-        srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\]
-        srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\]
-        srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\]
-        srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[6\] wdat_o\[8\]
-        wdat_o\[9\] wdat_o\[11\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\]
-        wdat_o\[23\] wdat_o\[24\] wdat_o\[26\] wdat_o\[39\] wdat_o\[40\] wdat_o\[261\] wdat_valid_o
+        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
+        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
+        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
+        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
+        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
+        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
+        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
+        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
+        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
+        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
+        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
+        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
+        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
+        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[156\]
+        wdat_o\[157\] wdat_o\[190\] wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\]
+        wdat_o\[255\] wdat_o\[260\] wdat_valid_o
       }
-      1672.9 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
-        req_o\[34\] req_o\[41\] req_o\[45\] req_o\[47\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_o\[56\] req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
-        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[7\] wdat_o\[10\] wdat_o\[12\] wdat_o\[18\] wdat_o\[19\]
-        wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[25\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\]
-        wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\]
-        wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\]
-        wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\]
-        wdat_o\[53\] wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\]
-        wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\]
-        wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\]
-        wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\]
-        wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\]
-        wdat_o\[88\] wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\]
-        wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
+      1667.0 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
+        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
+        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
+        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
+        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
+        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
+        wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
+        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
+        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
+        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
+        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
+        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
+        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
+        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
+        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
+        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
         wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
         wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
         wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
@@ -3626,215 +3395,190 @@ set port_budgets {
         wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
         wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
         wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
-        wdat_o\[156\] wdat_o\[157\] wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\]
-        wdat_o\[162\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\]
-        wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\]
-        wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\]
-        wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\]
-        wdat_o\[186\] wdat_o\[187\] wdat_o\[188\] wdat_o\[189\] wdat_o\[190\] wdat_o\[191\]
-        wdat_o\[192\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\]
-        wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\]
-        wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
+        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
+        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
+        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
         wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
         wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
-        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\]
-        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\]
-        wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\]
-        wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\]
-        wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\]
-        wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\] wdat_o\[256\] wdat_o\[257\]
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
+        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
+        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
+        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
       }
-      1685.6 {
-        mshr_rdat_o\[257\]
-      }
-      1728.0 {
+      1722.4 {
         mshr_srsp_ready_o
       }
-      1907.6 {
-        mshr_rsp_o\[4\]
-      }
-      1964.4 {
+      1890.5 {
         wb_rsp_o\[2\]
       }
-      1974.0 {
+      1922.6 {
+        mshr_rsp_o\[4\]
+      }
+      1957.9 {
         mshr_rdat_o\[266\]
       }
-      2032.1 {
+      2009.5 {
         wb_rsp_o\[1\]
       }
-      2038.2 {
-        mshr_rdat_o\[258\]
-      }
-      2040.9 {
-        wb_rsp_o\[0\]
-      }
-      2053.3 {
-        snp_q_o\[28\]
-      }
-      2059.6 {
-        mshr_rsp_o\[6\]
-      }
-      2061.6 {
-        snp_q_o\[29\]
-      }
-      2064.3 {
-        snp_q_o\[41\]
-      }
-      2067.0 {
-        snp_q_o\[25\] snp_q_o\[31\]
-      }
-      2067.2 {
-        snp_q_o\[10\]
-      }
-      2068.3 {
-        snp_q_o\[32\]
-      }
-      2069.6 {
-        snp_q_o\[16\] snp_q_o\[19\]
-      }
-      2071.0 {
-        snp_q_o\[18\]
-      }
-      2072.3 {
-        snp_q_o\[14\]
-      }
-      2076.2 {
-        snp_q_o\[33\] snp_q_o\[35\]
-      }
-      2076.8 {
-        wb_rsp_o\[6\]
-      }
-      2085.1 {
-        snp_q_o\[43\]
-      }
-      2093.0 {
-        snp_q_o\[23\] snp_q_o\[36\]
-      }
-      2099.4 {
-        mshr_rsp_o\[5\]
-      }
-      2099.9 {
+      2017.6 {
         mshr_rsp_o\[2\]
       }
-      2103.1 {
-        snp_q_o\[40\]
+      2018.6 {
+        wb_rsp_o\[0\]
       }
-      2104.3 {
+      2026.3 {
+        mshr_rdat_o\[258\]
+      }
+      2051.9 {
+        mshr_rsp_o\[6\]
+      }
+      2056.5 {
+        mshr_rsp_o\[5\]
+      }
+      2057.5 {
+        snp_q_o\[36\]
+      }
+      2058.8 {
+        snp_q_o\[28\]
+      }
+      2065.8 {
+        snp_q_o\[43\]
+      }
+      2071.3 {
+        snp_q_o\[23\]
+      }
+      2072.6 {
+        snp_q_o\[9\] snp_q_o\[18\] snp_q_o\[22\]
+      }
+      2073.9 {
+        snp_q_o\[33\] snp_q_o\[41\]
+      }
+      2075.3 {
+        snp_q_o\[29\]
+      }
+      2076.6 {
         snp_q_o\[20\]
       }
-      2104.6 {
-        wb_rsp_o\[5\]
+      2077.9 {
+        snp_q_o\[35\]
       }
-      2105.5 {
-        snp_q_o\[21\]
-      }
-      2107.0 {
-        snp_q_o\[22\]
-      }
-      2108.9 {
+      2080.5 {
         snp_q_o\[27\]
       }
-      2110.2 {
-        snp_q_o\[42\]
+      2081.8 {
+        snp_q_o\[40\]
       }
-      2110.7 {
-        snp_q_o\[24\]
+      2081.9 {
+        snp_q_o\[21\]
       }
-      2111.1 {
-        snp_q_o\[30\]
-      }
-      2111.4 {
-        snp_q_o\[34\]
-      }
-      2113.9 {
-        snp_q_o\[9\]
-      }
-      2115.1 {
+      2083.4 {
         snp_q_o\[37\]
       }
-      2116.3 {
-        snp_q_o\[38\]
+      2084.4 {
+        wb_rsp_o\[6\]
       }
-      2118.8 {
-        snp_q_o\[39\]
-      }
-      2122.3 {
-        snp_q_o\[26\]
-      }
-      2126.9 {
-        snp_q_o\[12\]
-      }
-      2134.0 {
-        snp_q_o\[13\]
-      }
-      2140.0 {
+      2084.9 {
         snp_q_o\[11\]
       }
-      2142.3 {
+      2085.7 {
+        snp_q_o\[30\]
+      }
+      2086.0 {
+        snp_q_o\[10\] snp_q_o\[16\] snp_q_o\[39\]
+      }
+      2087.4 {
+        snp_q_o\[25\]
+      }
+      2088.7 {
+        snp_q_o\[19\] snp_q_o\[34\]
+      }
+      2089.0 {
+        snp_q_o\[24\]
+      }
+      2091.3 {
+        snp_q_o\[42\]
+      }
+      2092.5 {
+        snp_q_o\[14\]
+      }
+      2093.8 {
+        snp_q_o\[38\]
+      }
+      2094.1 {
+        wb_rsp_o\[5\]
+      }
+      2094.3 {
+        snp_q_o\[32\]
+      }
+      2097.6 {
+        snp_q_o\[31\]
+      }
+      2102.6 {
+        snp_q_o\[26\]
+      }
+      2105.4 {
+        snp_q_o\[13\]
+      }
+      2124.5 {
         snp_q_o\[17\]
       }
-      2147.0 {
-        mshr_rsp_o\[1\]
+      2126.4 {
+        snp_q_o\[12\]
       }
-      2155.2 {
+      2134.4 {
         mshr_rsp_o\[0\]
       }
-      2181.5 {
+      2135.5 {
         snp_q_o\[15\]
       }
-      2183.2 {
+      2137.0 {
+        mshr_rsp_o\[1\]
+      }
+      2167.5 {
         mshr_rsp_o\[3\]
       }
-      2207.4 {
+      2225.3 {
         mshr_rdat_o\[262\] mshr_rdat_o\[263\]
       }
-      2222.1 {
-        snp_q_o\[4\]
+      2231.0 {
+        snp_q_o\[2\] snp_q_o\[3\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[7\]
       }
-      2222.9 {
-        snp_q_o\[5\]
-      }
-      2223.1 {
-        snp_q_o\[6\]
-      }
-      2224.5 {
-        snp_q_o\[2\]
-      }
-      2225.4 {
-        snp_q_o\[7\]
-      }
-      2228.0 {
-        snp_q_o\[3\]
-      }
-      2241.5 {
+      2239.2 {
         mshr_rdat_o\[261\]
       }
-      2241.8 {
-        snp_q_o\[8\]
+      2257.6 {
+        snp_q_o\[4\] snp_q_o\[8\]
       }
-      2283.6 {
-        mshr_rdat_o\[265\]
-      }
-      2283.9 {
+      2289.2 {
         mshr_rdat_o\[264\]
       }
-      2313.0 {
-        err_o\[53\]
+      2291.0 {
+        mshr_rdat_o\[265\]
       }
-      2327.9 {
-        mshr_rdat_o\[260\]
-      }
-      2336.4 {
-        snp_q_valid_o
-      }
-      2342.1 {
-        err_o\[52\]
-      }
-      2343.0 {
+      2326.2 {
         mshr_rdat_o\[259\]
       }
-      2356.9 {
+      2333.8 {
+        mshr_rdat_o\[260\]
+      }
+      2340.6 {
+        snp_q_valid_o
+      }
+      2359.1 {
+        err_o\[53\]
+      }
+      2384.0 {
+        err_o\[52\]
+      }
+      2396.7 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
         err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\]
         err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\]
@@ -3904,993 +3648,989 @@ set port_budgets {
         m_loss_i\[0\] m_loss_i\[1\] m_loss_next_i\[0\] m_loss_next_i\[1\] p_loss_i\[0\]
         p_loss_i\[1\] s_loss_i\[0\] s_loss_i\[1\]
       }
-      259.7 {
+      278.2 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      260.4 {
+      279.2 {
         ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
         ret_lq_id_i\[11\]
       }
-      270.4 {
-        ret_valid_i\[0\]
-      }
-      278.0 {
+      291.6 {
         ret_valid_i\[1\]
       }
-      291.9 {
-        ld_req_i\[170\]
-      }
-      294.2 {
-        ld_req_i\[62\] ld_req_i\[64\]
-      }
-      294.6 {
-        ld_req_i\[61\] ld_req_i\[63\]
-      }
-      295.0 {
-        ld_req_i\[172\]
-      }
-      296.3 {
-        ld_req_i\[171\]
-      }
-      297.9 {
-        ld_req_i\[173\]
-      }
-      300.8 {
-        ld_req_i\[65\]
+      298.3 {
+        ret_valid_i\[0\]
       }
       301.3 {
-        ld_req_i\[66\]
+        ld_req_i\[173\]
       }
       301.7 {
-        ld_req_i\[174\] ld_req_i\[175\]
+        ld_req_i\[172\]
       }
-      309.0 {
+      302.1 {
+        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      }
+      302.6 {
+        ld_req_i\[62\]
+      }
+      303.0 {
+        ld_req_i\[170\]
+      }
+      303.9 {
+        ld_req_i\[171\]
+      }
+      306.6 {
+        ld_req_i\[65\]
+      }
+      307.0 {
+        ld_req_i\[175\]
+      }
+      308.9 {
+        ld_req_i\[66\]
+      }
+      309.4 {
         sq_mask_i
       }
-      318.9 {
+      310.7 {
+        ld_req_i\[174\]
+      }
+      321.3 {
         ld_req_i\[67\]
       }
-      320.0 {
+      325.1 {
         ld_req_i\[176\]
       }
-      327.1 {
+      331.4 {
         sq_valid_i
       }
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      334.8 {
+        drain_halt_i\[1\]
+      }
+      340.5 {
+        drain_halt_i\[0\]
+      }
+      343.2 {
         txn_i\[7\]
       }
-      338.4 {
-        drain_halt_i
-      }
-      347.7 {
-        drain_done_i\[5\]
-      }
-      347.8 {
-        m_loss_i\[12\]
-      }
-      348.9 {
-        drain_done_i\[7\]
-      }
-      351.4 {
-        drain_done_i\[6\]
-      }
-      355.0 {
+      346.1 {
         drain_done_i\[4\]
       }
-      362.1 {
-        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
-        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
-        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
+      350.3 {
+        drain_done_i\[7\]
       }
-      366.8 {
+      350.9 {
+        drain_done_i\[6\]
+      }
+      353.9 {
+        drain_done_i\[5\]
+      }
+      362.2 {
+        st_req_i\[0\]
+      }
+      363.3 {
+        m_loss_i\[12\]
+      }
+      370.6 {
+        st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
+        st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
+        st_req_i\[77\] st_req_i\[78\]
+      }
+      374.2 {
         inst_done_i\[56\]
       }
-      368.3 {
+      375.0 {
         inst_done_i\[55\]
       }
-      372.0 {
-        inst_done_i\[54\]
-      }
-      375.8 {
+      378.1 {
         inst_done_i\[53\]
       }
-      385.4 {
-        sib_win_i\[67\]
-      }
-      387.6 {
-        st_req_valid_i
-      }
-      388.9 {
-        sib_win_i\[15\]
-      }
-      394.9 {
-        drain_done_i\[3\]
-      }
-      396.7 {
-        own_rsp_i\[1\] own_rsp_i\[2\]
+      378.9 {
+        inst_done_i\[54\]
       }
       397.6 {
-        own_rsp_i\[0\] sib_win_i\[69\]
+        st_req_valid_i
       }
-      398.0 {
-        sib_win_i\[17\]
+      402.1 {
+        drain_done_i\[3\] own_rsp_i\[10\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
-      }
-      399.5 {
-        sib_win_i\[68\]
-      }
-      401.3 {
-        own_rsp_i\[3\]
-      }
-      402.5 {
-        cfg_i\[4\]
-      }
-      404.2 {
-        own_rsp_i\[8\]
-      }
-      406.1 {
+      403.0 {
         own_rsp_i\[9\]
       }
-      407.1 {
-        own_rsp_i\[10\]
+      404.0 {
+        own_rsp_i\[8\]
       }
-      408.1 {
-        own_rsp_i\[4\]
+      408.9 {
+        own_rsp_i\[2\]
       }
-      409.7 {
-        sib_win_i\[16\]
+      409.2 {
+        cfg_i\[4\]
       }
-      411.6 {
-        sib_win_i\[43\]
+      412.9 {
+        own_rsp_i\[0\]
       }
-      412.5 {
+      414.9 {
+        own_rsp_i\[3\]
+      }
+      415.9 {
+        own_rsp_i\[1\] own_rsp_i\[4\]
+      }
+      420.2 {
+        sib_win_i\[68\] sib_win_i\[69\]
+      }
+      421.2 {
+        sib_win_i\[15\]
+      }
+      422.3 {
         sib_win_i\[29\]
       }
-      413.5 {
-        sib_win_i\[42\]
+      423.3 {
+        sib_win_i\[30\]
       }
-      414.5 {
-        sib_win_i\[28\] sib_win_i\[30\]
+      427.4 {
+        sib_win_i\[28\]
       }
-      416.4 {
-        sib_win_i\[41\]
+      429.6 {
+        sib_win_i\[16\]
       }
-      423.4 {
-        txn_i\[19\]
+      430.1 {
+        own_rsp_i\[7\]
       }
-      423.5 {
-        sib_win_i\[54\] sib_win_i\[56\]
-      }
-      423.8 {
-        own_rsp_i\[7\] s_loss_i\[11\]
-      }
-      424.5 {
+      430.6 {
         sib_win_i\[55\]
       }
-      425.2 {
-        mshr_done_i\[8\]
-      }
-      428.6 {
+      431.3 {
         txn_i\[8\]
       }
-      429.4 {
-        sib_win_i\[77\]
+      431.7 {
+        sib_win_i\[41\] sib_win_i\[54\]
       }
-      432.0 {
-        sib_win_i\[27\]
+      433.5 {
+        txn_i\[19\]
       }
-      436.4 {
-        sib_win_i\[40\]
+      433.9 {
+        sib_win_i\[56\]
       }
-      440.5 {
-        sib_win_i\[66\]
+      434.3 {
+        sib_win_i\[67\]
       }
-      441.0 {
-        sib_win_i\[25\]
-      }
-      441.5 {
-        mshr_done_i\[6\]
-      }
-      444.5 {
-        sib_win_i\[38\]
-      }
-      446.9 {
-        sib_win_i\[51\]
-      }
-      447.6 {
-        own_rsp_i\[5\] p_loss_i\[5\]
-      }
-      448.7 {
-        p_loss_i\[8\] p_loss_i\[11\]
-      }
-      450.2 {
-        own_rsp_i\[6\]
-      }
-      453.0 {
-        sib_win_i\[64\]
-      }
-      453.3 {
-        p_loss_i\[10\]
-      }
-      453.6 {
+      434.6 {
         inst_done_i\[57\]
       }
-      454.3 {
-        sib_win_i\[14\] sib_win_i\[65\]
+      435.0 {
+        sib_win_i\[42\] sib_win_i\[43\]
       }
-      456.7 {
-        mshr_done_i\[5\] p_loss_i\[7\]
+      438.4 {
+        sib_win_i\[17\]
       }
-      457.6 {
-        st_req_i\[105\] st_req_i\[107\]
+      440.5 {
+        mshr_done_i\[8\]
       }
-      459.1 {
-        p_loss_i\[9\] st_req_i\[106\]
+      442.8 {
+        sib_win_i\[66\]
       }
-      460.7 {
-        st_req_i\[93\] st_req_i\[94\] st_req_i\[108\]
+      443.6 {
+        s_loss_i\[11\]
       }
-      462.1 {
-        sib_win_i\[1\]
+      448.9 {
+        st_req_i\[99\]
       }
-      462.4 {
-        st_req_i\[96\]
+      449.6 {
+        sib_win_i\[77\]
       }
-      462.9 {
-        sib_win_i\[53\]
+      449.9 {
+        sib_win_i\[27\]
       }
-      463.9 {
-        sib_win_i\[26\] sib_win_i\[39\]
-      }
-      464.0 {
-        st_req_i\[95\] st_req_i\[103\] st_req_i\[104\]
-      }
-      465.7 {
-        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
-      }
-      466.0 {
-        m_loss_i\[10\]
-      }
-      466.4 {
+      450.7 {
         p_loss_i\[6\]
       }
-      467.3 {
-        st_req_i\[81\]
+      451.9 {
+        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
       }
-      469.0 {
-        st_req_i\[85\] st_req_i\[86\] st_req_i\[87\] st_req_i\[97\] st_req_i\[98\] st_req_i\[99\]
-        st_req_i\[109\]
+      455.2 {
+        txn_i\[21\]
       }
-      469.7 {
-        m_loss_i\[6\] m_loss_i\[11\]
+      458.8 {
+        p_loss_i\[9\]
       }
-      470.4 {
-        sib_win_i\[76\]
+      459.6 {
+        st_req_i\[106\]
       }
-      470.7 {
-        st_req_i\[88\] st_req_i\[100\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
+      460.4 {
+        txn_i\[10\]
       }
-      472.4 {
-        st_req_i\[101\] st_req_i\[102\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
+      461.1 {
+        mshr_done_i\[6\]
       }
-      474.2 {
-        st_req_i\[89\] st_req_i\[90\] st_req_i\[91\] st_req_i\[92\] st_req_i\[114\]
+      461.2 {
+        st_req_i\[107\] st_req_i\[108\]
       }
-      475.9 {
-        st_req_i\[121\] st_req_i\[122\]
+      461.5 {
+        sib_win_i\[64\]
       }
-      476.1 {
-        sib_win_i\[73\]
+      462.8 {
+        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
       }
-      477.3 {
-        sib_win_i\[70\]
+      464.1 {
+        sib_win_i\[38\]
       }
-      477.7 {
-        st_req_i\[123\]
+      464.5 {
+        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
       }
-      480.6 {
-        sib_win_i\[13\]
+      465.7 {
+        sib_win_i\[40\]
       }
-      481.3 {
-        st_req_i\[82\]
+      466.1 {
+        st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\] st_req_i\[116\]
       }
-      481.9 {
-        sib_win_i\[75\]
+      467.1 {
+        sib_win_i\[14\]
       }
-      483.1 {
-        st_req_i\[83\] st_req_i\[84\]
+      467.8 {
+        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
+        st_req_i\[120\]
       }
-      483.7 {
-        m_loss_i\[7\]
+      468.2 {
+        mshr_done_i\[5\]
       }
-      485.1 {
-        m_loss_i\[5\]
+      468.9 {
+        own_rsp_i\[5\]
       }
-      486.8 {
-        sib_win_i\[71\] sib_win_i\[74\]
+      469.5 {
+        st_req_i\[117\]
       }
-      488.7 {
-        st_req_i\[119\]
+      469.9 {
+        m_loss_i\[9\]
       }
-      489.2 {
-        sib_win_i\[72\]
+      470.9 {
+        sib_win_i\[25\]
       }
-      489.6 {
-        m_loss_i\[8\] m_loss_i\[9\]
+      471.4 {
+        m_loss_i\[5\] m_loss_i\[11\]
       }
-      491.4 {
-        own_done_i\[4\]
+      471.8 {
+        own_rsp_i\[6\]
       }
-      492.2 {
-        drain_done_i\[2\]
+      472.8 {
+        m_loss_i\[6\]
       }
-      495.7 {
-        m_loss_i\[2\]
+      474.3 {
+        m_loss_i\[10\]
       }
-      495.8 {
-        sib_win_i\[19\]
+      474.6 {
+        st_req_i\[85\]
       }
-      496.0 {
-        sib_win_i\[22\]
+      475.1 {
+        sib_win_i\[51\] sib_win_i\[65\]
       }
-      498.8 {
+      476.3 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+      }
+      477.2 {
         m_loss_i\[3\]
       }
-      500.4 {
-        m_loss_i\[4\]
+      478.1 {
+        own_done_i\[4\] st_req_i\[94\]
       }
-      503.3 {
-        sib_win_i\[20\]
+      478.7 {
+        m_loss_i\[7\] m_loss_i\[8\]
       }
-      503.8 {
-        own_rsp_i\[11\]
+      479.9 {
+        st_req_i\[110\]
       }
-      507.6 {
+      483.2 {
         drain_done_i\[1\]
       }
-      508.5 {
-        mshr_done_i\[7\]
-      }
-      510.4 {
+      484.4 {
         drain_done_i\[0\]
       }
-      511.1 {
-        own_done_i\[2\]
+      485.3 {
+        st_req_i\[111\] st_req_i\[121\]
       }
-      512.7 {
-        own_done_i\[3\]
+      486.3 {
+        m_loss_i\[4\]
       }
-      513.5 {
-        sib_win_i\[57\]
+      487.2 {
+        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
       }
-      513.8 {
-        sib_win_i\[11\]
+      487.9 {
+        m_loss_i\[2\]
       }
-      518.3 {
-        own_done_i\[5\]
+      488.3 {
+        sib_win_i\[53\]
       }
-      524.8 {
-        sib_win_i\[23\]
+      488.6 {
+        sib_win_i\[71\]
       }
-      525.9 {
-        sib_win_i\[24\]
+      489.0 {
+        own_rsp_i\[11\]
       }
-      526.0 {
-        s_loss_i\[5\]
+      490.6 {
+        p_loss_i\[11\]
       }
-      528.4 {
-        s_loss_i\[8\] sib_win_i\[52\]
-      }
-      531.3 {
-        sib_win_i\[60\]
-      }
-      531.8 {
-        s_loss_i\[6\] s_loss_i\[7\]
-      }
-      532.7 {
-        sib_win_i\[58\]
-      }
-      536.4 {
-        drain_done_i\[8\]
-      }
-      536.9 {
-        sib_win_i\[18\]
-      }
-      541.2 {
-        unc_st_done_i
-      }
-      542.1 {
-        sib_win_i\[21\]
-      }
-      544.8 {
-        s_loss_i\[9\]
-      }
-      545.9 {
-        p_loss_i\[2\]
-      }
-      546.6 {
-        slot_acked_i\[2\]
-      }
-      547.7 {
-        sib_win_i\[62\]
-      }
-      548.7 {
+      491.2 {
         mshr_done_i\[4\]
       }
-      553.3 {
-        p_loss_i\[4\]
+      495.7 {
+        own_done_i\[2\]
       }
-      555.0 {
-        p_loss_i\[3\]
+      496.7 {
+        p_loss_i\[7\] p_loss_i\[8\]
       }
-      556.9 {
-        inst_done_i\[3\]
+      497.1 {
+        own_done_i\[3\] sib_win_i\[26\]
       }
-      558.2 {
-        sib_win_i\[59\] sib_win_i\[61\]
+      497.7 {
+        s_loss_i\[7\]
       }
-      561.3 {
-        sib_win_i\[36\]
+      498.1 {
+        p_loss_i\[10\]
       }
-      562.6 {
-        mshr_done_i\[3\]
+      499.1 {
+        drain_done_i\[2\]
       }
-      566.8 {
-        sib_win_i\[0\]
+      501.2 {
+        s_loss_i\[6\]
       }
-      567.1 {
-        ld_req_i\[49\]
+      501.7 {
+        sib_win_i\[74\]
       }
-      572.4 {
-        sib_win_i\[35\]
+      504.4 {
+        own_done_i\[5\] p_loss_i\[5\]
       }
-      573.3 {
-        sib_win_i\[5\]
+      505.8 {
+        sib_win_i\[1\]
       }
-      574.0 {
-        sib_win_i\[32\]
+      506.6 {
+        s_loss_i\[5\]
       }
-      574.4 {
-        sib_win_i\[47\]
+      507.4 {
+        sib_win_i\[39\]
       }
-      575.9 {
-        st_req_i\[79\]
+      514.5 {
+        s_loss_i\[9\]
       }
-      578.6 {
-        ld_req_i\[158\]
-      }
-      578.9 {
-        st_req_i\[80\]
-      }
-      579.2 {
-        sib_win_i\[8\]
-      }
-      579.8 {
-        sib_win_i\[6\]
-      }
-      579.9 {
-        sib_win_i\[44\]
-      }
-      580.5 {
-        sib_win_i\[63\]
-      }
-      581.7 {
-        sib_win_i\[49\]
-      }
-      583.8 {
-        slot_acked_i\[1\]
-      }
-      584.7 {
-        own_done_i\[0\]
-      }
-      585.3 {
-        sib_win_i\[7\]
-      }
-      587.9 {
-        sib_win_i\[37\]
-      }
-      592.6 {
-        sib_win_i\[31\] sib_win_i\[46\]
-      }
-      598.4 {
-        sib_win_i\[9\]
-      }
-      598.7 {
-        sib_win_i\[45\]
-      }
-      600.4 {
-        ld_req_valid_i
-      }
-      601.5 {
-        own_done_i\[1\]
-      }
-      609.7 {
-        sib_win_i\[50\]
-      }
-      609.9 {
-        sib_win_i\[33\]
-      }
-      610.7 {
-        ld_req_i\[107\] ld_req_i\[108\]
-      }
-      611.6 {
-        sib_win_i\[34\]
-      }
-      614.1 {
-        ld_req_i\[106\]
-      }
-      617.1 {
-        sib_win_i\[48\]
-      }
-      621.1 {
-        ld_req_i\[215\]
-      }
-      624.7 {
-        ld_req_i\[216\]
-      }
-      625.2 {
+      517.1 {
         s_loss_i\[10\]
       }
-      627.1 {
-        slot_acked_i\[0\]
+      518.6 {
+        p_loss_i\[3\]
       }
-      629.7 {
-        mshr_done_i\[0\]
+      518.9 {
+        p_loss_i\[4\]
       }
-      632.7 {
-        cfg_i\[0\]
+      526.6 {
+        drain_done_i\[8\]
       }
-      634.4 {
-        mshr_done_i\[1\]
+      526.8 {
+        p_loss_i\[2\]
       }
-      635.8 {
-        ld_req_i\[217\]
+      528.1 {
+        sib_win_i\[13\]
       }
-      640.5 {
-        sib_win_txn_i\[5\]
+      530.4 {
+        mshr_done_i\[3\]
       }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
+      530.5 {
+        sib_win_i\[73\]
       }
-      664.1 {
-        sib_win_txn_i\[1\] sib_win_txn_i\[3\]
+      533.2 {
+        sib_win_i\[75\]
       }
-      667.5 {
-        sib_win_txn_i\[4\]
+      537.3 {
+        sib_win_i\[76\]
       }
-      672.2 {
-        ld_req_i\[105\]
+      538.1 {
+        sib_win_i\[57\]
       }
-      673.6 {
-        own_live_i\[19\]
+      541.4 {
+        sib_win_i\[70\]
       }
-      678.1 {
-        cfg_i\[11\]
+      541.6 {
+        unc_st_done_i
       }
-      681.3 {
-        cfg_i\[10\]
+      542.7 {
+        sib_win_i\[52\]
       }
-      682.3 {
-        own_live_i\[16\]
+      543.4 {
+        sib_win_i\[9\]
       }
-      684.6 {
-        cfg_i\[12\]
+      545.5 {
+        sib_win_i\[7\]
       }
-      689.1 {
-        sib_win_txn_i\[2\]
+      545.7 {
+        sib_win_i\[72\]
       }
-      689.2 {
+      547.5 {
+        sib_win_i\[11\]
+      }
+      549.3 {
+        sib_win_i\[5\]
+      }
+      556.1 {
+        sib_win_i\[6\] sib_win_i\[8\]
+      }
+      556.6 {
+        s_loss_i\[8\]
+      }
+      559.2 {
+        sib_win_i\[18\]
+      }
+      559.6 {
+        inst_done_i\[3\]
+      }
+      566.8 {
+        own_done_i\[0\]
+      }
+      572.6 {
+        ld_req_i\[49\]
+      }
+      575.2 {
         sib_win_i\[10\]
       }
-      691.0 {
-        own_live_i\[21\]
+      576.0 {
+        slot_acked_i\[2\]
       }
-      692.8 {
-        own_live_i\[20\]
+      578.8 {
+        st_req_i\[80\]
       }
-      697.4 {
+      581.7 {
+        st_req_i\[79\]
+      }
+      584.3 {
+        ld_req_i\[158\]
+      }
+      585.0 {
+        sib_win_i\[20\]
+      }
+      590.4 {
+        mshr_done_i\[7\]
+      }
+      591.9 {
+        sib_win_i\[47\]
+      }
+      596.1 {
+        sib_win_i\[23\]
+      }
+      604.5 {
+        own_done_i\[1\]
+      }
+      606.4 {
+        ld_req_valid_i sib_win_i\[22\]
+      }
+      607.0 {
+        ld_req_i\[106\] ld_req_i\[108\]
+      }
+      608.7 {
+        mshr_done_i\[0\]
+      }
+      608.9 {
+        sib_win_i\[36\]
+      }
+      610.3 {
+        ld_req_i\[107\]
+      }
+      610.4 {
+        sib_win_i\[58\]
+      }
+      610.6 {
+        sib_win_i\[35\]
+      }
+      611.3 {
+        sib_win_i\[24\]
+      }
+      612.0 {
+        sib_win_i\[62\]
+      }
+      612.9 {
+        sib_win_i\[44\]
+      }
+      613.7 {
+        ld_req_i\[215\]
+      }
+      614.6 {
+        sib_win_i\[45\]
+      }
+      614.7 {
+        mshr_done_i\[1\]
+      }
+      615.6 {
+        sib_win_i\[46\]
+      }
+      617.2 {
+        ld_req_i\[216\] ld_req_i\[217\]
+      }
+      617.8 {
+        slot_acked_i\[1\]
+      }
+      619.1 {
+        sib_win_i\[19\]
+      }
+      620.8 {
+        sib_win_i\[32\]
+      }
+      627.0 {
+        sib_win_i\[31\]
+      }
+      628.2 {
+        sib_win_i\[37\]
+      }
+      630.0 {
+        sib_win_i\[21\]
+      }
+      631.7 {
+        cfg_i\[12\]
+      }
+      633.9 {
+        sib_win_i\[49\]
+      }
+      634.3 {
+        sib_win_i\[63\]
+      }
+      635.6 {
+        cfg_i\[0\]
+      }
+      637.8 {
+        sib_win_i\[48\]
+      }
+      637.9 {
+        txn_i\[9\]
+      }
+      639.9 {
+        cfg_i\[11\]
+      }
+      644.4 {
+        sib_win_i\[0\]
+      }
+      645.0 {
+        sib_win_i\[61\]
+      }
+      645.4 {
+        cfg_i\[10\]
+      }
+      655.9 {
+        sib_win_i\[60\]
+      }
+      656.9 {
+        cfg_i\[13\]
+      }
+      657.5 {
+        sib_win_txn_i\[5\]
+      }
+      657.7 {
+        sib_win_i\[33\]
+      }
+      659.0 {
+        slot_acked_i\[0\]
+      }
+      659.5 {
+        sib_win_i\[59\]
+      }
+      659.8 {
+        txn_i\[20\]
+      }
+      662.9 {
         cfg_i\[14\]
       }
-      698.7 {
-        own_live_i\[18\]
+      663.1 {
+        sib_win_i\[34\]
       }
-      699.5 {
+      666.6 {
+        sib_win_i\[50\]
+      }
+      675.6 {
+        ld_req_i\[105\]
+      }
+      681.6 {
+        sib_win_txn_i\[1\]
+      }
+      685.2 {
+        sib_win_txn_i\[3\]
+      }
+      688.9 {
+        sib_win_txn_i\[4\]
+      }
+      698.0 {
+        own_live_i\[19\]
+      }
+      703.1 {
         ld_req_i\[214\]
       }
-      705.6 {
-        own_live_i\[17\]
+      710.2 {
+        own_live_i\[16\]
       }
-      708.8 {
-        ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[182\]
-        ld_req_i\[183\] ld_req_i\[184\] ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[190\]
-        ld_req_i\[194\] ld_req_i\[197\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[204\]
-        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
-        ld_req_i\[210\] ld_req_i\[211\]
-      }
-      717.7 {
-        own_live_i\[23\]
-      }
-      718.9 {
+      716.1 {
         ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
         ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
         ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
         ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
         ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
         ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
-        ld_req_i\[180\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[191\] ld_req_i\[192\]
-        ld_req_i\[193\] ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[198\]
+        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
+        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
+        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
+        ld_req_i\[209\]
       }
-      723.2 {
-        cfg_i\[13\]
+      721.2 {
+        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
+        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
       }
-      724.0 {
-        ld_req_i\[185\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\]
+      724.3 {
+        own_live_i\[23\]
       }
-      727.0 {
-        own_live_i\[6\]
-      }
-      730.8 {
-        inst_done_i\[48\] inst_done_i\[49\]
-      }
-      731.6 {
-        own_live_i\[22\]
-      }
-      735.4 {
-        inst_done_i\[50\]
-      }
-      740.1 {
-        inst_done_i\[51\]
-      }
-      752.3 {
+      724.4 {
         mshr_done_i\[2\]
       }
-      756.3 {
-        own_live_i\[7\]
+      724.6 {
+        sib_win_txn_i\[2\]
       }
-      759.8 {
-        inst_done_i\[52\]
+      726.3 {
+        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
+        ld_req_i\[201\]
       }
-      770.8 {
-        own_live_i\[2\]
-      }
-      774.5 {
-        own_live_i\[4\]
-      }
-      776.4 {
-        own_live_i\[3\]
-      }
-      781.5 {
-        ld_req_i\[213\]
-      }
-      787.8 {
-        ld_req_i\[104\]
-      }
-      791.8 {
-        own_live_i\[5\]
-      }
-      795.9 {
-        cfg_i\[20\]
-      }
-      796.1 {
-        own_live_i\[15\]
-      }
-      796.5 {
-        own_live_i\[1\]
-      }
-      800.3 {
-        own_live_i\[12\]
-      }
-      810.8 {
-        cfg_i\[21\]
-      }
-      812.8 {
-        own_live_i\[9\]
-      }
-      815.2 {
-        own_live_i\[13\]
-      }
-      816.6 {
-        m_loss_next_i\[8\]
-      }
-      827.2 {
-        own_live_i\[8\]
-      }
-      828.5 {
-        st_req_i\[64\]
-      }
-      834.2 {
-        own_live_i\[14\]
-      }
-      834.6 {
+      731.9 {
         cfg_i\[22\]
       }
-      835.7 {
-        st_req_i\[48\]
+      734.6 {
+        cfg_i\[21\]
       }
-      843.2 {
-        rst_ni st_req_i\[13\] st_req_i\[31\] st_req_i\[39\] st_req_i\[42\] st_req_i\[45\]
-        st_req_i\[46\] st_req_i\[47\] st_req_i\[49\] st_req_i\[50\] st_req_i\[51\] st_req_i\[67\]
-        st_req_i\[68\]
+      735.4 {
+        own_live_i\[18\]
       }
-      844.6 {
-        txn_i\[17\]
+      740.2 {
+        own_live_i\[22\]
       }
-      849.8 {
-        own_live_i\[0\]
+      747.6 {
+        own_live_i\[17\]
       }
-      850.7 {
-        st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[20\] st_req_i\[21\] st_req_i\[23\]
-        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[30\] st_req_i\[32\] st_req_i\[33\]
-        st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[40\]
-        st_req_i\[41\] st_req_i\[43\] st_req_i\[44\] st_req_i\[52\] st_req_i\[54\] st_req_i\[55\]
-        st_req_i\[56\] st_req_i\[57\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\]
-        st_req_i\[63\] st_req_i\[65\] st_req_i\[70\] st_req_i\[71\] st_req_i\[72\] st_req_i\[73\]
-        st_req_i\[74\] st_req_i\[75\]
-      }
-      855.5 {
-        cfg_i\[17\]
-      }
-      858.5 {
-        st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[19\] st_req_i\[22\] st_req_i\[24\]
-        st_req_i\[27\] st_req_i\[29\] st_req_i\[53\] st_req_i\[59\] st_req_i\[66\] st_req_i\[69\]
-      }
-      859.7 {
+      750.6 {
         p_loss_i\[12\]
       }
-      861.4 {
-        cfg_i\[18\] cfg_i\[19\]
+      751.7 {
+        own_live_i\[6\]
       }
-      867.4 {
-        m_loss_next_i\[10\]
+      755.2 {
+        own_live_i\[20\] own_live_i\[21\]
       }
-      869.2 {
-        m_loss_next_i\[6\]
+      762.5 {
+        own_live_i\[7\]
       }
-      869.8 {
-        m_loss_next_i\[7\]
+      765.8 {
+        own_live_i\[1\]
       }
-      872.7 {
+      773.2 {
+        own_live_i\[13\]
+      }
+      773.3 {
+        ld_req_i\[104\]
+      }
+      773.5 {
+        own_live_i\[2\]
+      }
+      779.5 {
+        inst_done_i\[52\]
+      }
+      785.0 {
+        own_live_i\[15\]
+      }
+      790.4 {
+        inst_done_i\[49\] inst_done_i\[50\]
+      }
+      792.0 {
+        ld_req_i\[213\]
+      }
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      799.4 {
+        own_live_i\[5\]
+      }
+      801.7 {
+        inst_done_i\[51\]
+      }
+      805.6 {
+        own_live_i\[12\]
+      }
+      807.5 {
+        inst_done_i\[48\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      818.7 {
+        st_req_i\[57\]
+      }
+      820.0 {
+        own_live_i\[3\]
+      }
+      822.8 {
+        fb_rd_rsp_i\[114\]
+      }
+      832.9 {
+        own_live_i\[9\]
+      }
+      835.4 {
+        own_live_i\[0\]
+      }
+      840.2 {
+        st_req_i\[70\]
+      }
+      840.4 {
+        own_live_i\[8\]
+      }
+      842.9 {
+        own_live_i\[4\]
+      }
+      846.3 {
         own_live_i\[10\]
       }
-      873.7 {
-        fb_rd_rsp_i\[55\] fb_rd_rsp_i\[57\]
+      847.7 {
+        rst_ni st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
       }
-      880.4 {
-        fb_rd_rsp_i\[114\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[124\]
+      852.6 {
+        fb_rd_rsp_i\[122\]
       }
-      882.7 {
-        ld_req_i\[103\]
+      855.3 {
+        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
+        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
+        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
+        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
+        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
+        st_req_i\[74\]
       }
-      887.9 {
-        txn_i\[6\]
+      857.3 {
+        own_live_i\[14\]
       }
-      888.3 {
+      863.1 {
+        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
+        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
+        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
+        st_req_i\[75\]
+      }
+      865.3 {
+        fb_rd_rsp_i\[128\]
+      }
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
+      }
+      871.0 {
+        st_req_i\[65\]
+      }
+      878.4 {
+        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[58\] fb_rd_rsp_i\[59\]
+      }
+      879.2 {
+        ld_req_i\[103\] ld_req_i\[212\]
+      }
+      885.2 {
+        fb_rd_rsp_i\[118\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[121\] fb_rd_rsp_i\[123\]
+        fb_rd_rsp_i\[124\] fb_rd_rsp_i\[125\] fb_rd_rsp_i\[127\] fb_rd_rsp_i\[129\]
+      }
+      892.0 {
+        fb_rd_rsp_i\[82\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[117\]
+        fb_rd_rsp_i\[120\]
+      }
+      899.0 {
+        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[126\]
+      }
+      904.8 {
+        m_loss_next_i\[5\]
+      }
+      905.6 {
+        m_loss_next_i\[8\]
+      }
+      906.1 {
+        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[55\] fb_rd_rsp_i\[56\]
+        fb_rd_rsp_i\[60\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[63\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[90\]
+        fb_rd_rsp_i\[91\] fb_rd_rsp_i\[110\]
+      }
+      909.7 {
         own_live_i\[11\]
       }
-      891.2 {
-        ld_req_i\[212\]
+      910.7 {
+        m_loss_next_i\[7\]
       }
-      894.2 {
-        fb_rd_rsp_i\[59\] fb_rd_rsp_i\[129\]
+      913.4 {
+        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[53\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[93\]
+        fb_rd_rsp_i\[95\]
       }
-      895.7 {
-        m_loss_next_i\[9\]
+      913.6 {
+        st_req_i\[30\]
       }
-      899.6 {
-        cfg_i\[16\] fb_rd_rsp_i\[49\]
+      920.8 {
+        fb_rd_rsp_i\[51\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[106\]
       }
-      901.2 {
-        fb_rd_rsp_i\[41\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[51\] fb_rd_rsp_i\[52\] fb_rd_rsp_i\[107\]
-        fb_rd_rsp_i\[108\] fb_rd_rsp_i\[128\]
+      924.9 {
+        m_loss_next_i\[6\]
       }
-      908.2 {
-        lp_cor_data_i\[124\] lp_cor_data_i\[126\]
+      928.3 {
+        fb_rd_rsp_i\[28\] fb_rd_rsp_i\[46\]
       }
-      908.4 {
-        fb_rd_rsp_i\[54\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[63\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[117\]
-        fb_rd_rsp_i\[118\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[120\] fb_rd_rsp_i\[121\]
-        fb_rd_rsp_i\[122\] fb_rd_rsp_i\[125\] fb_rd_rsp_i\[126\] fb_rd_rsp_i\[127\]
+      929.6 {
+        lp_cor_data_i\[121\] lp_cor_data_i\[122\] lp_cor_data_i\[123\] lp_cor_data_i\[124\]
+        lp_cor_data_i\[125\] lp_cor_data_i\[126\] lp_cor_data_i\[127\]
       }
-      916.3 {
-        lp_cor_data_i\[92\] lp_cor_data_i\[94\] lp_cor_data_i\[125\]
+      936.0 {
+        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[18\] fb_rd_rsp_i\[25\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[41\]
+        fb_rd_rsp_i\[78\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[87\]
+        fb_rd_rsp_i\[88\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[92\] fb_rd_rsp_i\[94\] fb_rd_rsp_i\[97\]
       }
-      920.2 {
-        fb_rd_rsp_i\[116\]
+      938.1 {
+        lp_cor_data_i\[24\] lp_cor_data_i\[25\] lp_cor_data_i\[26\] lp_cor_data_i\[27\]
+        lp_cor_data_i\[28\] lp_cor_data_i\[29\] lp_cor_data_i\[30\] lp_cor_data_i\[31\]
+        lp_cor_data_i\[56\] lp_cor_data_i\[57\] lp_cor_data_i\[58\] lp_cor_data_i\[59\]
+        lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[63\]
+        lp_cor_data_i\[88\] lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\]
+        lp_cor_data_i\[92\] lp_cor_data_i\[93\] lp_cor_data_i\[94\] lp_cor_data_i\[95\]
+        lp_cor_data_i\[120\]
       }
-      923.3 {
-        fb_rd_rsp_i\[47\] fb_rd_rsp_i\[58\]
+      942.0 {
+        fb_rd_rsp_i\[48\]
       }
-      924.5 {
-        lp_cor_data_i\[25\] lp_cor_data_i\[56\] lp_cor_data_i\[57\] lp_cor_data_i\[58\]
-        lp_cor_data_i\[59\] lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\]
-        lp_cor_data_i\[88\] lp_cor_data_i\[120\] lp_cor_data_i\[121\] lp_cor_data_i\[122\]
-        lp_cor_data_i\[123\] lp_cor_data_i\[127\]
+      943.8 {
+        fb_rd_rsp_i\[21\] fb_rd_rsp_i\[26\]
       }
-      930.9 {
-        fb_rd_rsp_i\[31\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[92\] fb_rd_rsp_i\[93\] fb_rd_rsp_i\[94\]
-        fb_rd_rsp_i\[109\] fb_rd_rsp_i\[110\] fb_rd_rsp_i\[123\]
+      950.2 {
+        fb_rd_rsp_i\[76\]
       }
-      932.8 {
-        fb_rd_rsp_i\[23\]
+      951.7 {
+        fb_rd_rsp_i\[19\] fb_rd_rsp_i\[44\] fb_rd_rsp_i\[105\] fb_rd_rsp_i\[111\] fb_rd_rsp_i\[113\]
       }
-      933.0 {
-        lp_cor_data_i\[24\] lp_cor_data_i\[26\] lp_cor_data_i\[27\] lp_cor_data_i\[28\]
-        lp_cor_data_i\[29\] lp_cor_data_i\[30\] lp_cor_data_i\[31\] lp_cor_data_i\[63\]
-        lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\] lp_cor_data_i\[93\]
-        lp_cor_data_i\[95\]
+      953.2 {
+        fb_rd_rsp_i\[34\]
       }
-      934.5 {
-        fb_rd_rsp_i\[53\] fb_rd_rsp_i\[60\]
+      955.6 {
+        lp_cor_data_i\[16\] lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[19\]
+        lp_cor_data_i\[20\] lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[23\]
+        lp_cor_data_i\[48\] lp_cor_data_i\[49\] lp_cor_data_i\[50\] lp_cor_data_i\[51\]
+        lp_cor_data_i\[52\] lp_cor_data_i\[53\] lp_cor_data_i\[54\] lp_cor_data_i\[55\]
+        lp_cor_data_i\[80\] lp_cor_data_i\[81\] lp_cor_data_i\[82\] lp_cor_data_i\[83\]
+        lp_cor_data_i\[84\] lp_cor_data_i\[85\] lp_cor_data_i\[86\] lp_cor_data_i\[87\]
+        lp_cor_data_i\[112\] lp_cor_data_i\[113\] lp_cor_data_i\[114\] lp_cor_data_i\[115\]
+        lp_cor_data_i\[116\] lp_cor_data_i\[117\] lp_cor_data_i\[118\] lp_cor_data_i\[119\]
       }
-      937.8 {
-        cfg_i\[15\]
+      959.9 {
+        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\]
+        fb_rd_rsp_i\[29\] fb_rd_rsp_i\[30\] fb_rd_rsp_i\[31\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[35\]
+        fb_rd_rsp_i\[36\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\] fb_rd_rsp_i\[40\]
+        fb_rd_rsp_i\[47\] fb_rd_rsp_i\[74\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\]
+        fb_rd_rsp_i\[102\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[104\] fb_rd_rsp_i\[107\]
+        fb_rd_rsp_i\[108\] fb_rd_rsp_i\[109\] fb_rd_rsp_i\[112\]
       }
-      938.7 {
-        fb_rd_rsp_i\[26\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[75\] fb_rd_rsp_i\[82\] fb_rd_rsp_i\[83\]
-        fb_rd_rsp_i\[86\] fb_rd_rsp_i\[88\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[90\] fb_rd_rsp_i\[91\]
-        fb_rd_rsp_i\[95\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[97\]
+      962.3 {
+        cfg_i\[2\]
       }
-      941.6 {
-        lp_cor_data_i\[114\]
-      }
-      941.9 {
-        fb_rd_rsp_i\[56\] fb_rd_rsp_i\[61\]
-      }
-      946.6 {
-        fb_rd_rsp_i\[98\] fb_rd_rsp_i\[106\]
-      }
-      948.0 {
-        fb_rd_rsp_i\[28\]
-      }
-      949.4 {
-        fb_rd_rsp_i\[18\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[25\]
-      }
-      950.4 {
-        lp_cor_data_i\[19\] lp_cor_data_i\[23\] lp_cor_data_i\[48\] lp_cor_data_i\[49\]
-        lp_cor_data_i\[50\] lp_cor_data_i\[51\] lp_cor_data_i\[52\] lp_cor_data_i\[53\]
-        lp_cor_data_i\[54\] lp_cor_data_i\[55\] lp_cor_data_i\[81\] lp_cor_data_i\[87\]
-        lp_cor_data_i\[112\] lp_cor_data_i\[113\] lp_cor_data_i\[115\] lp_cor_data_i\[116\]
-        lp_cor_data_i\[117\] lp_cor_data_i\[118\] lp_cor_data_i\[119\]
-      }
-      954.7 {
-        fb_rd_rsp_i\[9\] fb_rd_rsp_i\[21\] fb_rd_rsp_i\[30\] fb_rd_rsp_i\[35\] fb_rd_rsp_i\[36\]
-        fb_rd_rsp_i\[77\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[87\]
-      }
-      957.1 {
-        cfg_i\[2\] fb_rd_rsp_i\[46\]
-      }
-      959.3 {
+      964.5 {
         cfg_i\[6\]
       }
-      959.4 {
-        lp_cor_data_i\[16\] lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[20\]
-        lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[80\] lp_cor_data_i\[82\]
-        lp_cor_data_i\[83\] lp_cor_data_i\[84\] lp_cor_data_i\[85\] lp_cor_data_i\[86\]
+      968.2 {
+        fb_rd_rsp_i\[14\] fb_rd_rsp_i\[75\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[79\]
       }
-      962.9 {
-        fb_rd_rsp_i\[74\] fb_rd_rsp_i\[76\] fb_rd_rsp_i\[78\] fb_rd_rsp_i\[100\]
-      }
-      964.9 {
-        fb_rd_rsp_i\[29\]
-      }
-      966.7 {
+      971.9 {
         cfg_i\[7\]
       }
-      972.1 {
-        fb_rd_rsp_i\[14\] fb_rd_rsp_i\[19\]
+      976.6 {
+        fb_rd_rsp_i\[80\] fb_rd_rsp_i\[81\] fb_rd_rsp_i\[98\]
       }
-      972.8 {
-        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[22\]
+      985.3 {
+        fb_rd_rsp_i\[45\]
       }
-      979.9 {
-        fb_rd_rsp_i\[39\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[101\] fb_rd_rsp_i\[102\] fb_rd_rsp_i\[103\]
-        fb_rd_rsp_i\[104\] fb_rd_rsp_i\[105\] fb_rd_rsp_i\[111\] fb_rd_rsp_i\[112\]
-        fb_rd_rsp_i\[113\]
+      994.1 {
+        fb_rd_rsp_i\[0\] fb_rd_rsp_i\[9\] fb_rd_rsp_i\[10\] fb_rd_rsp_i\[12\] fb_rd_rsp_i\[13\]
+        fb_rd_rsp_i\[15\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[66\]
       }
-      988.6 {
-        fb_rd_rsp_i\[67\]
-      }
-      988.9 {
-        fb_rd_rsp_i\[42\]
-      }
-      989.2 {
-        fb_rd_rsp_i\[24\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[34\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[43\]
-      }
-      989.7 {
+      995.1 {
         cfg_i\[5\]
       }
-      997.6 {
-        fb_rd_rsp_i\[13\] fb_rd_rsp_i\[15\] fb_rd_rsp_i\[79\] fb_rd_rsp_i\[80\]
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      1006.2 {
-        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[44\] fb_rd_rsp_i\[45\]
+      1012.0 {
+        cfg_i\[3\]
       }
-      1006.4 {
-        fb_rd_rsp_i\[12\]
-      }
-      1007.0 {
-        fb_rd_rsp_i\[66\]
-      }
-      1007.6 {
-        lp_cor_data_i\[47\]
-      }
-      1014.9 {
-        fb_rd_rsp_i\[40\] fb_rd_rsp_i\[48\]
-      }
-      1017.9 {
-        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
-        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
-        lp_cor_data_i\[40\] lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\]
-        lp_cor_data_i\[44\] lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[72\]
-        lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\] lp_cor_data_i\[76\]
-        lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\] lp_cor_data_i\[102\]
+      1013.2 {
+        lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\] lp_cor_data_i\[44\]
+        lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\] lp_cor_data_i\[96\]
         lp_cor_data_i\[104\] lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[107\]
         lp_cor_data_i\[108\] lp_cor_data_i\[109\] lp_cor_data_i\[110\] lp_cor_data_i\[111\]
       }
-      1022.4 {
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1021.6 {
+        fb_rd_rsp_i\[8\]
+      }
+      1022.6 {
+        m_loss_next_i\[10\]
+      }
+      1023.6 {
+        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
+        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
+        lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\]
+        lp_cor_data_i\[76\] lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\]
+      }
+      1028.0 {
         cfg_i\[8\]
       }
-      1023.9 {
-        cfg_i\[3\] fb_rd_rsp_i\[10\] fb_rd_rsp_i\[11\] fb_rd_rsp_i\[81\]
-      }
-      1024.7 {
-        cfg_i\[9\]
-      }
-      1025.6 {
-        fb_rd_rsp_i\[3\] fb_rd_rsp_i\[8\] fb_rd_rsp_i\[68\] fb_rd_rsp_i\[69\] fb_rd_rsp_i\[70\]
-        fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
-      }
-      1028.5 {
-        lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
-        lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
-        lp_cor_data_i\[96\] lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\]
-        lp_cor_data_i\[100\] lp_cor_data_i\[101\] lp_cor_data_i\[103\]
-      }
-      1033.0 {
-        fb_rd_rsp_i\[16\]
+      1031.2 {
+        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[5\]
+        fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[68\] fb_rd_rsp_i\[69\]
+        fb_rd_rsp_i\[70\] fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
       }
       1033.1 {
-        ld_req_i\[51\] ld_req_i\[160\] m_loss_next_i\[5\]
+        lp_cor_data_i\[40\]
       }
-      1043.7 {
-        fb_rd_rsp_i\[4\]
+      1034.2 {
+        lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
+        lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
+        lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\] lp_cor_data_i\[100\]
+        lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\]
       }
-      1050.4 {
-        lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
-        lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
-        lp_cor_data_i\[64\] lp_cor_data_i\[66\] lp_cor_data_i\[68\] lp_cor_data_i\[69\]
-        lp_cor_data_i\[70\] lp_cor_data_i\[71\]
+      1038.8 {
+        ld_req_i\[51\] ld_req_i\[160\]
       }
-      1051.7 {
+      1057.6 {
+        cfg_i\[9\]
+      }
+      1060.3 {
         s_loss_i\[4\]
       }
-      1061.5 {
-        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[5\] fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\]
+      1066.9 {
+        m_loss_next_i\[9\]
       }
-      1061.8 {
-        lp_cor_data_i\[65\] lp_cor_data_i\[67\]
+      1067.7 {
+        lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
+        lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
+        lp_cor_data_i\[64\] lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\]
+        lp_cor_data_i\[68\] lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\]
       }
-      1065.8 {
-        fb_rd_rsp_i\[65\]
+      1071.3 {
+        slot_ready_i\[3\]
       }
-      1070.7 {
+      1076.6 {
         ld_req_i\[52\] ld_req_i\[161\]
       }
-      1083.9 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[54\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
+      1089.9 {
+        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
+        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
         ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
         ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\]
       }
-      1088.2 {
-        m_loss_next_i\[11\]
+      1090.0 {
+        slot_ready_i\[1\]
       }
-      1097.5 {
+      1093.2 {
+        slot_ready_i\[0\] slot_ready_i\[2\]
+      }
+      1093.3 {
+        fb_rd_rsp_i\[65\]
+      }
+      1103.6 {
         ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
         ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
         ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
@@ -4899,7 +4639,6 @@ set port_budgets {
         ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\] ld_req_i\[36\]
         ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\] ld_req_i\[42\]
         ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\] ld_req_i\[48\]
-        ld_req_i\[53\] ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\]
         ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\] ld_req_i\[114\]
         ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\] ld_req_i\[119\]
         ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\] ld_req_i\[124\]
@@ -4911,886 +4650,928 @@ set port_budgets {
         ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\] ld_req_i\[154\]
         ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\]
       }
-      1097.8 {
-        lp_tag_rsp_i\[24\] lp_tag_rsp_i\[26\]
-      }
-      1098.8 {
-        slot_ready_i\[1\] slot_ready_i\[2\]
-      }
-      1099.9 {
-        sib_win_i\[2\]
-      }
-      1104.9 {
-        slot_ready_i\[0\]
-      }
-      1105.9 {
-        slot_ready_i\[3\]
-      }
-      1106.4 {
-        lp_tag_rsp_i\[25\]
-      }
-      1109.8 {
-        fb_rd_rsp_i\[0\]
-      }
-      1110.6 {
-        lp_tag_rsp_i\[12\]
-      }
-      1113.0 {
-        s_loss_i\[2\]
-      }
-      1113.2 {
-        lp_tag_rsp_i\[27\]
-      }
-      1125.4 {
-        sib_win_i\[4\]
-      }
-      1125.9 {
-        lp_tag_rsp_i\[13\]
-      }
-      1127.4 {
-        lp_tag_rsp_i\[10\]
-      }
-      1130.9 {
-        inst_done_i\[4\]
-      }
-      1137.5 {
+      1126.4 {
         inst_done_i\[5\]
       }
-      1143.9 {
-        lp_tag_rsp_i\[11\]
+      1137.3 {
+        inst_done_i\[4\]
       }
-      1160.1 {
-        sib_win_i\[3\]
+      1147.7 {
+        sib_win_i\[4\]
       }
-      1184.8 {
-        s_loss_i\[3\]
+      1156.8 {
+        lp_tag_rsp_i\[12\]
       }
-      1196.3 {
-        txn_i\[0\]
-      }
-      1214.5 {
+      1163.3 {
         txn_i\[13\]
       }
-      1236.0 {
-        cfg_i\[1\]
+      1163.5 {
+        lp_tag_rsp_i\[11\]
       }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
+      1165.8 {
+        s_loss_i\[2\]
       }
-      1286.7 {
-        txn_i\[2\]
+      1167.6 {
+        lp_tag_rsp_i\[10\]
       }
-      1298.5 {
-        txn_i\[1\]
+      1170.6 {
+        m_loss_next_i\[11\]
       }
-      1307.3 {
-        txn_i\[3\]
+      1175.7 {
+        lp_tag_rsp_i\[24\]
       }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
+      1176.4 {
+        txn_i\[0\]
       }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
+      1177.1 {
+        lp_tag_rsp_i\[26\]
       }
-      1372.1 {
+      1179.6 {
+        lp_tag_rsp_i\[27\]
+      }
+      1179.7 {
+        lp_tag_rsp_i\[25\]
+      }
+      1180.6 {
+        sib_win_i\[2\]
+      }
+      1186.2 {
+        s_loss_i\[3\]
+      }
+      1187.6 {
+        lp_tag_rsp_i\[13\]
+      }
+      1188.2 {
+        txn_i\[15\]
+      }
+      1203.8 {
         txn_i\[4\]
       }
-      1377.6 {
-        txn_i\[5\]
+      1212.9 {
+        txn_i\[12\]
       }
-      1396.0 {
-        txn_i\[16\]
+      1214.7 {
+        txn_i\[1\]
       }
-      1466.8 {
+      1230.9 {
+        sib_win_i\[3\]
+      }
+      1243.0 {
+        cfg_i\[1\]
+      }
+      1252.4 {
+        txn_i\[14\]
+      }
+      1287.9 {
+        txn_i\[3\]
+      }
+      1300.6 {
+        txn_i\[11\]
+      }
+      1305.9 {
+        txn_i\[2\]
+      }
+      1347.1 {
+        cfg_i\[23\]
+      }
+      1366.6 {
+        cfg_i\[24\]
+      }
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
+      }
+      1506.2 {
         lp_tag_rsp_i\[0\]
       }
-      1479.8 {
-        lp_tag_rsp_i\[14\]
-      }
-      1503.4 {
+      1510.3 {
         s_loss_i\[12\]
       }
-      1513.6 {
-        sib_win_i\[12\]
+      1535.9 {
+        lp_tag_rsp_i\[14\]
       }
-      1557.2 {
+      1540.3 {
         slot_acked_i\[3\]
       }
-      1572.7 {
-        unc_st_ready_i
+      1623.0 {
+        lp_rd_rsp_i\[130\]
       }
-      1622.9 {
+      1632.3 {
         inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
       }
-      1623.2 {
-        lp_tag_rsp_i\[18\]
+      1640.7 {
+        lp_rd_rsp_i\[123\] lp_rd_rsp_i\[129\]
       }
-      1627.8 {
-        lp_rd_rsp_i\[120\]
+      1648.7 {
+        lp_rd_rsp_i\[122\]
       }
-      1635.0 {
-        lp_tag_rsp_i\[1\]
+      1649.1 {
+        sib_win_i\[12\]
       }
-      1640.8 {
+      1650.3 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1646.0 {
-        lp_rd_rsp_i\[57\]
-      }
-      1647.2 {
-        lp_tag_rsp_i\[5\]
-      }
-      1649.6 {
-        lp_rd_rsp_i\[128\]
-      }
-      1651.9 {
-        lp_tag_rsp_i\[4\]
-      }
-      1652.0 {
-        lp_rd_rsp_i\[54\]
-      }
       1654.6 {
-        lp_tag_rsp_i\[19\]
+        lp_rd_rsp_i\[121\]
       }
-      1658.1 {
+      1662.7 {
+        lp_rd_rsp_i\[61\]
+      }
+      1663.7 {
+        lp_rd_rsp_i\[126\]
+      }
+      1665.1 {
+        lp_rd_rsp_i\[63\]
+      }
+      1666.0 {
+        lp_rd_rsp_i\[119\] lp_rd_rsp_i\[131\]
+      }
+      1667.5 {
+        lp_rd_rsp_i\[112\]
+      }
+      1667.8 {
         inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
         inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
       }
-      1660.7 {
-        lp_tag_rsp_i\[15\]
+      1669.7 {
+        unc_st_ready_i
       }
-      1666.9 {
-        lp_rd_rsp_i\[130\]
+      1670.9 {
+        lp_rd_rsp_i\[65\]
       }
-      1672.0 {
-        lp_rd_rsp_i\[123\]
-      }
-      1675.1 {
-        lp_rd_rsp_i\[62\]
-      }
-      1680.7 {
-        lp_rd_rsp_i\[63\]
-      }
-      1683.2 {
-        lp_rd_rsp_i\[47\]
-      }
-      1683.4 {
-        lp_rd_rsp_i\[55\]
-      }
-      1686.3 {
-        lp_rd_rsp_i\[121\]
-      }
-      1689.1 {
-        lp_rd_rsp_i\[119\]
-      }
-      1691.8 {
-        lp_rd_rsp_i\[111\]
-      }
-      1694.5 {
+      1674.8 {
         lp_rd_rsp_i\[127\]
       }
-      1697.3 {
-        lp_rd_rsp_i\[52\] lp_rd_rsp_i\[122\]
+      1676.6 {
+        lp_rd_rsp_i\[128\]
       }
-      1700.8 {
-        lp_rd_rsp_i\[35\]
+      1677.3 {
+        lp_rd_rsp_i\[117\] lp_rd_rsp_i\[125\]
       }
-      1705.2 {
-        lp_rd_rsp_i\[65\] lp_rd_rsp_i\[131\]
+      1682.8 {
+        lp_rd_rsp_i\[118\] lp_rd_rsp_i\[120\]
       }
-      1708.9 {
-        lp_rd_rsp_i\[112\]
+      1684.9 {
+        lp_rd_rsp_i\[54\]
+      }
+      1687.9 {
+        lp_rd_rsp_i\[64\]
+      }
+      1690.5 {
+        lp_rd_rsp_i\[62\]
+      }
+      1693.5 {
+        lp_rd_rsp_i\[53\] lp_rd_rsp_i\[116\]
+      }
+      1701.7 {
+        lp_rd_rsp_i\[52\]
+      }
+      1704.6 {
+        lp_rd_rsp_i\[51\]
+      }
+      1707.2 {
+        lp_rd_rsp_i\[55\]
       }
       1710.4 {
-        lp_rd_rsp_i\[60\]
+        lp_rd_rsp_i\[58\]
       }
-      1713.3 {
-        lp_rd_rsp_i\[51\] lp_rd_rsp_i\[61\]
-      }
-      1715.6 {
+      1715.5 {
         lp_rd_rsp_i\[124\]
       }
-      1723.7 {
-        lp_rd_rsp_i\[53\] lp_rd_rsp_i\[64\]
+      1719.3 {
+        lp_rd_rsp_i\[102\]
       }
-      1724.9 {
-        lp_rd_rsp_i\[45\]
+      1719.8 {
+        lp_tag_rsp_i\[1\]
       }
-      1726.3 {
-        lp_rd_rsp_i\[117\]
+      1722.5 {
+        lp_tag_rsp_i\[4\]
       }
-      1729.6 {
+      1727.6 {
+        lp_rd_rsp_i\[49\] lp_rd_rsp_i\[59\]
+      }
+      1728.3 {
         lp_rd_rsp_i\[38\]
       }
-      1730.7 {
-        lp_rd_rsp_i\[101\]
+      1728.6 {
+        lp_rd_rsp_i\[56\] lp_rd_rsp_i\[57\]
       }
-      1731.8 {
-        lp_rd_rsp_i\[37\] lp_rd_rsp_i\[58\]
+      1731.6 {
+        lp_rd_rsp_i\[98\]
       }
-      1731.9 {
-        lp_rd_rsp_i\[129\]
+      1732.3 {
+        inst_done_i\[11\]
       }
-      1737.1 {
-        inst_done_i\[10\]
+      1734.0 {
+        lp_rd_rsp_i\[36\] lp_rd_rsp_i\[40\] lp_rd_rsp_i\[101\]
       }
-      1743.5 {
-        lp_rd_rsp_i\[13\] lp_rd_rsp_i\[14\]
-      }
-      1746.1 {
-        lp_rd_rsp_i\[44\]
-      }
-      1748.1 {
-        lp_rd_rsp_i\[36\]
-      }
-      1748.5 {
-        lp_rd_rsp_i\[59\]
-      }
-      1753.5 {
-        lp_rd_rsp_i\[125\]
-      }
-      1756.9 {
-        lp_rd_rsp_i\[107\] lp_rd_rsp_i\[118\]
-      }
-      1758.7 {
-        lp_rd_rsp_i\[40\]
-      }
-      1760.8 {
-        lp_rd_rsp_i\[75\]
-      }
-      1762.4 {
-        lp_rd_rsp_i\[103\]
-      }
-      1762.6 {
-        lp_rd_rsp_i\[99\]
-      }
-      1764.1 {
-        lp_rd_rsp_i\[34\] lp_rd_rsp_i\[39\] lp_rd_rsp_i\[109\]
-      }
-      1766.1 {
-        lp_rd_rsp_i\[82\]
-      }
-      1767.4 {
-        lp_rd_rsp_i\[50\]
-      }
-      1767.8 {
+      1735.5 {
         lp_rd_rsp_i\[113\]
       }
-      1768.9 {
-        lp_rd_rsp_i\[108\] lp_rd_rsp_i\[116\] lp_rd_rsp_i\[126\]
+      1737.4 {
+        lp_rd_rsp_i\[77\]
       }
-      1771.6 {
-        lp_rd_rsp_i\[16\]
+      1738.7 {
+        lp_rd_rsp_i\[50\]
       }
-      1772.3 {
-        lp_rd_rsp_i\[91\]
+      1739.7 {
+        lp_rd_rsp_i\[20\]
       }
-      1774.7 {
-        lp_rd_rsp_i\[41\] lp_rd_rsp_i\[43\]
+      1745.3 {
+        lp_rd_rsp_i\[84\]
       }
-      1778.0 {
-        lp_rd_rsp_i\[25\] lp_rd_rsp_i\[72\]
+      1745.9 {
+        lp_tag_rsp_i\[15\]
       }
-      1779.0 {
-        lp_rd_rsp_i\[56\]
+      1747.5 {
+        lp_rd_rsp_i\[37\] lp_rd_rsp_i\[39\] lp_rd_rsp_i\[45\] lp_rd_rsp_i\[104\] lp_rd_rsp_i\[110\]
       }
-      1779.5 {
-        lp_rd_rsp_i\[33\]
+      1749.6 {
+        lp_rd_rsp_i\[60\]
       }
-      1780.0 {
-        lp_rd_rsp_i\[42\] lp_rd_rsp_i\[110\]
+      1752.3 {
+        lp_rd_rsp_i\[44\]
       }
-      1782.4 {
-        lp_rd_rsp_i\[12\]
+      1752.9 {
+        lp_rd_rsp_i\[107\] lp_rd_rsp_i\[111\] lp_rd_rsp_i\[114\]
       }
-      1783.6 {
-        lp_rd_rsp_i\[9\]
+      1753.5 {
+        lp_rd_rsp_i\[47\]
       }
-      1783.8 {
-        lp_rd_rsp_i\[106\]
+      1754.3 {
+        lp_rd_rsp_i\[81\] lp_rd_rsp_i\[82\]
       }
-      1785.1 {
-        lp_rd_rsp_i\[26\]
+      1758.3 {
+        lp_rd_rsp_i\[41\] lp_rd_rsp_i\[48\] lp_rd_rsp_i\[115\]
       }
-      1787.8 {
-        lp_rd_rsp_i\[69\] lp_rd_rsp_i\[83\]
-      }
-      1789.2 {
-        lp_rd_rsp_i\[23\] lp_rd_rsp_i\[85\]
-      }
-      1790.3 {
-        lp_rd_rsp_i\[49\]
-      }
-      1790.5 {
-        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[93\]
-      }
-      1792.9 {
-        m_loss_next_i\[12\]
-      }
-      1794.2 {
-        lp_rd_rsp_i\[104\] lp_rd_rsp_i\[105\]
-      }
-      1794.7 {
-        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[87\]
-      }
-      1795.4 {
+      1763.5 {
         lp_rd_rsp_i\[46\]
       }
-      1795.9 {
-        lp_rd_rsp_i\[92\] lp_rd_rsp_i\[94\]
+      1763.6 {
+        lp_rd_rsp_i\[109\]
       }
-      1803.3 {
-        lp_rd_rsp_i\[17\] lp_rd_rsp_i\[81\]
+      1765.2 {
+        lp_rd_rsp_i\[17\]
       }
-      1804.4 {
-        lp_rd_rsp_i\[102\] lp_rd_rsp_i\[114\] lp_rd_rsp_i\[115\]
+      1767.1 {
+        lp_rd_rsp_i\[99\]
       }
-      1805.3 {
-        inst_done_i\[6\] inst_done_i\[12\]
+      1767.2 {
+        lp_rd_rsp_i\[106\]
       }
-      1805.5 {
-        lp_rd_rsp_i\[5\] lp_rd_rsp_i\[19\]
+      1772.5 {
+        lp_rd_rsp_i\[76\] lp_rd_rsp_i\[103\]
       }
-      1808.4 {
-        lp_rd_rsp_i\[11\] snp_line_i
+      1774.4 {
+        lp_rd_rsp_i\[92\]
       }
-      1810.8 {
-        lp_rd_rsp_i\[20\] lp_rd_rsp_i\[89\]
-      }
-      1813.3 {
-        lp_rd_rsp_i\[80\]
-      }
-      1814.3 {
-        lp_rd_rsp_i\[78\]
-      }
-      1816.0 {
-        lp_rd_rsp_i\[3\] lp_rd_rsp_i\[4\]
-      }
-      1817.9 {
-        inst_done_i\[8\] inst_done_i\[11\]
-      }
-      1820.4 {
-        lp_rd_rsp_i\[48\] lp_rd_rsp_i\[100\]
-      }
-      1821.2 {
-        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[6\] lp_rd_rsp_i\[73\] lp_rd_rsp_i\[74\]
-      }
-      1821.9 {
-        lp_rd_rsp_i\[22\] lp_rd_rsp_i\[30\] lp_rd_rsp_i\[96\]
-      }
-      1824.2 {
+      1776.1 {
         lp_rd_rsp_i\[79\]
       }
-      1826.3 {
-        lp_rd_rsp_i\[24\]
+      1776.5 {
+        lp_rd_rsp_i\[14\] lp_rd_rsp_i\[16\] lp_rd_rsp_i\[85\]
       }
-      1827.0 {
-        lp_rd_rsp_i\[27\] lp_rd_rsp_i\[31\] lp_rd_rsp_i\[95\] lp_rd_rsp_i\[98\]
+      1776.9 {
+        lp_rd_rsp_i\[3\] lp_rd_rsp_i\[7\]
       }
-      1831.4 {
-        lp_rd_rsp_i\[8\]
+      1777.4 {
+        lp_tag_rsp_i\[5\]
       }
-      1831.9 {
-        lp_rd_rsp_i\[28\]
+      1777.7 {
+        lp_rd_rsp_i\[105\]
       }
-      1836.4 {
-        lp_rd_rsp_i\[68\] lp_rd_rsp_i\[70\]
+      1778.2 {
+        lp_rd_rsp_i\[43\] lp_rd_rsp_i\[97\]
       }
-      1836.9 {
-        lp_rd_rsp_i\[18\] lp_rd_rsp_i\[29\]
+      1778.7 {
+        lp_rd_rsp_i\[26\]
       }
-      1841.3 {
-        lp_rd_rsp_i\[84\] lp_rd_rsp_i\[88\] lp_rd_rsp_i\[90\] lp_rd_rsp_i\[97\]
+      1780.2 {
+        snp_line_i
       }
-      1846.2 {
-        lp_rd_rsp_i\[71\]
+      1781.4 {
+        lp_rd_rsp_i\[83\]
       }
-      1851.3 {
-        lp_rd_rsp_i\[21\]
+      1782.0 {
+        lp_rd_rsp_i\[87\]
       }
-      1855.4 {
-        lp_rd_rsp_i\[76\]
+      1783.6 {
+        lp_rd_rsp_i\[88\] lp_rd_rsp_i\[91\]
       }
-      1855.6 {
+      1785.1 {
+        lp_rd_rsp_i\[100\]
+      }
+      1787.5 {
+        lp_rd_rsp_i\[89\]
+      }
+      1788.4 {
+        lp_rd_rsp_i\[25\]
+      }
+      1789.0 {
+        lp_rd_rsp_i\[90\] lp_rd_rsp_i\[95\]
+      }
+      1790.0 {
+        lp_rd_rsp_i\[27\] lp_rd_rsp_i\[33\] lp_rd_rsp_i\[42\]
+      }
+      1792.6 {
+        lp_rd_rsp_i\[75\]
+      }
+      1792.9 {
         lp_rd_rsp_i\[10\]
       }
-      1857.5 {
-        sib_win_txn_i\[0\]
+      1794.1 {
+        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[24\]
       }
-      1860.5 {
-        lp_rd_rsp_i\[7\] lp_rd_rsp_i\[77\]
+      1794.3 {
+        lp_rd_rsp_i\[94\]
       }
-      1875.0 {
-        lp_rd_rsp_i\[15\]
+      1796.9 {
+        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[78\]
       }
-      1883.0 {
-        m_loss_next_i\[3\]
+      1798.2 {
+        lp_rd_rsp_i\[13\]
       }
-      1883.9 {
-        lp_tag_rsp_i\[2\]
+      1798.3 {
+        lp_rd_rsp_i\[9\]
       }
-      1898.1 {
+      1799.5 {
+        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[93\]
+      }
+      1799.7 {
+        lp_rd_rsp_i\[4\] lp_rd_rsp_i\[5\] lp_rd_rsp_i\[23\]
+      }
+      1801.0 {
+        lp_rd_rsp_i\[31\]
+      }
+      1805.2 {
+        lp_rd_rsp_i\[70\]
+      }
+      1806.4 {
+        lp_rd_rsp_i\[18\] lp_rd_rsp_i\[30\] lp_rd_rsp_i\[34\]
+      }
+      1807.6 {
+        lp_rd_rsp_i\[108\]
+      }
+      1808.8 {
+        lp_rd_rsp_i\[68\]
+      }
+      1811.8 {
+        lp_rd_rsp_i\[29\]
+      }
+      1812.8 {
+        lp_rd_rsp_i\[11\] lp_rd_rsp_i\[15\]
+      }
+      1815.9 {
+        inst_done_i\[12\]
+      }
+      1821.4 {
+        lp_rd_rsp_i\[69\]
+      }
+      1822.3 {
+        lp_rd_rsp_i\[96\]
+      }
+      1826.7 {
+        lp_rd_rsp_i\[8\] lp_rd_rsp_i\[73\]
+      }
+      1827.5 {
+        lp_rd_rsp_i\[35\] lp_rd_rsp_i\[80\]
+      }
+      1831.1 {
+        lp_rd_rsp_i\[72\] lp_rd_rsp_i\[74\]
+      }
+      1831.9 {
+        lp_rd_rsp_i\[71\]
+      }
+      1832.6 {
+        lp_rd_rsp_i\[28\]
+      }
+      1832.8 {
+        lp_tag_rsp_i\[18\]
+      }
+      1837.7 {
+        lp_rd_rsp_i\[21\]
+      }
+      1842.1 {
+        lp_rd_rsp_i\[6\]
+      }
+      1842.7 {
+        lp_rd_rsp_i\[22\]
+      }
+      1847.7 {
+        lp_rd_rsp_i\[19\]
+      }
+      1850.4 {
+        lp_tag_rsp_i\[19\]
+      }
+      1881.1 {
+        lp_rd_rsp_i\[12\]
+      }
+      1898.7 {
         drain_ready_i
       }
-      1907.2 {
-        inst_done_i\[0\]
+      1923.1 {
+        m_loss_next_i\[12\]
       }
-      1911.1 {
-        m_loss_next_i\[2\]
-      }
-      1927.9 {
-        lp_tag_rsp_i\[16\]
-      }
-      1970.2 {
-        m_loss_next_i\[4\]
-      }
-      1976.4 {
-        own_probe_ready_i
-      }
-      1988.8 {
-        inst_done_i\[2\]
-      }
-      2010.9 {
-        lp_miss_rsp_i\[4\]
-      }
-      2013.0 {
-        lp_miss_rsp_i\[6\]
-      }
-      2027.6 {
-        inst_done_i\[7\]
-      }
-      2042.1 {
-        lp_miss_rsp_i\[7\]
-      }
-      2042.6 {
-        lp_miss_rsp_i\[9\]
-      }
-      2044.1 {
-        lp_miss_rsp_i\[3\] lp_miss_rsp_i\[5\]
-      }
-      2053.1 {
-        lp_miss_rsp_i\[8\]
-      }
-      2055.8 {
-        inst_done_i\[9\]
-      }
-      2062.5 {
+      1928.4 {
         inst_done_i\[1\]
       }
-      2092.7 {
+      1966.6 {
+        own_probe_ready_i
+      }
+      1981.8 {
+        lp_tag_rsp_i\[2\]
+      }
+      1983.7 {
+        sib_win_txn_i\[0\]
+      }
+      2019.5 {
+        lp_miss_rsp_i\[7\]
+      }
+      2032.6 {
+        lp_miss_rsp_i\[4\] lp_miss_rsp_i\[6\]
+      }
+      2032.9 {
+        lp_tag_rsp_i\[16\]
+      }
+      2037.9 {
+        lp_miss_rsp_i\[3\]
+      }
+      2046.9 {
+        inst_done_i\[0\] inst_done_i\[9\]
+      }
+      2058.2 {
         scrub_ready_i
       }
-      2093.3 {
+      2069.6 {
+        lp_miss_rsp_i\[8\]
+      }
+      2081.6 {
+        lp_miss_rsp_i\[5\]
+      }
+      2094.2 {
+        inst_done_i\[6\]
+      }
+      2100.5 {
+        inst_done_i\[2\]
+      }
+      2102.3 {
+        lp_miss_rsp_i\[9\]
+      }
+      2106.6 {
+        inst_done_i\[7\] inst_done_i\[8\]
+      }
+      2116.9 {
+        lp_miss_rsp_i\[17\]
+      }
+      2118.1 {
         lp_miss_rsp_i\[18\]
       }
-      2095.7 {
+      2130.0 {
+        inst_done_i\[10\]
+      }
+      2146.3 {
         lp_miss_rsp_i\[19\]
       }
-      2100.6 {
-        lp_miss_rsp_i\[16\]
+      2148.9 {
+        m_loss_next_i\[4\]
       }
-      2111.7 {
-        lp_miss_rsp_i\[15\] lp_miss_rsp_i\[17\]
+      2154.6 {
+        m_loss_next_i\[2\]
       }
-      2112.3 {
-        lp_bank_busy_i\[0\]
+      2162.1 {
+        m_loss_next_i\[3\]
       }
-      2113.4 {
+      2164.4 {
         lp_miss_rsp_i\[14\]
       }
-      2166.3 {
-        lp_bank_busy_i\[1\]
+      2175.3 {
+        lp_miss_rsp_i\[15\]
       }
-      2186.2 {
+      2186.3 {
+        lp_miss_rsp_i\[16\]
+      }
+      2192.6 {
         lp_miss_rsp_i\[20\]
       }
-      2203.7 {
+      2196.3 {
+        lp_bank_busy_i\[0\]
+      }
+      2206.3 {
+        lp_bank_busy_i\[1\]
+      }
+      2210.0 {
         lp_miss_rsp_i\[21\]
       }
-      2222.7 {
-        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[1\]
-      }
-      2229.4 {
+      2235.5 {
         lp_miss_rsp_i\[10\]
       }
-      2232.2 {
-        lp_miss_rsp_i\[2\]
+      2264.8 {
+        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[2\]
       }
-      2247.7 {
-        lp_tag_rsp_i\[21\]
-      }
-      2251.8 {
-        lp_tag_rsp_i\[20\]
-      }
-      2257.0 {
-        lp_miss_rsp_i\[12\]
-      }
-      2263.7 {
-        lp_tag_rsp_i\[6\] lp_tag_rsp_i\[7\]
-      }
-      2266.3 {
+      2265.0 {
         lp_rd_rsp_i\[66\]
       }
-      2308.5 {
-        lp_tag_rsp_i\[17\]
+      2285.8 {
+        lp_miss_rsp_i\[1\]
       }
-      2310.1 {
-        lp_miss_rsp_i\[11\] lp_miss_rsp_i\[13\]
+      2307.9 {
+        lp_tag_rsp_i\[6\] lp_tag_rsp_i\[7\]
       }
-      2320.9 {
-        lp_tag_rsp_i\[3\]
+      2311.3 {
+        lp_tag_rsp_i\[21\]
       }
-      2328.0 {
+      2323.2 {
         lp_rd_rsp_i\[0\]
       }
-      2379.6 {
-        lp_rd_rsp_i\[67\]
+      2327.4 {
+        lp_tag_rsp_i\[20\]
       }
-      2408.7 {
+      2327.6 {
+        lp_miss_rsp_i\[11\]
+      }
+      2328.9 {
+        lp_miss_rsp_i\[13\]
+      }
+      2334.3 {
+        lp_miss_rsp_i\[12\]
+      }
+      2336.5 {
+        lp_tag_rsp_i\[3\]
+      }
+      2368.1 {
+        lp_tag_rsp_i\[17\]
+      }
+      2416.6 {
         lp_rd_rsp_i\[1\]
       }
-      2416.7 {
-        lp_tag_rsp_i\[23\]
+      2419.4 {
+        lp_rd_rsp_i\[67\]
       }
-      2429.5 {
+      2463.3 {
         lp_tag_rsp_i\[8\]
       }
-      2430.9 {
-        lp_tag_rsp_i\[22\]
+      2473.8 {
+        lp_tag_rsp_i\[23\]
       }
-      2443.8 {
+      2476.0 {
         lp_tag_rsp_i\[9\]
+      }
+      2481.4 {
+        lp_tag_rsp_i\[22\]
       }
     }
     output {
-      385.1 {
+      364.9 {
+        unc_st_o\[17\] unc_st_o\[29\] unc_st_o\[37\]
+      }
+      367.3 {
+        unc_st_o\[24\] unc_st_o\[27\] unc_st_o\[34\]
+      }
+      368.6 {
+        unc_st_o\[57\]
+      }
+      369.8 {
+        unc_st_o\[12\] unc_st_o\[16\] unc_st_o\[18\] unc_st_o\[23\] unc_st_o\[26\] unc_st_o\[31\]
+        unc_st_o\[32\] unc_st_o\[36\] unc_st_o\[39\] unc_st_o\[40\] unc_st_o\[46\] unc_st_o\[49\]
+        unc_st_o\[51\] unc_st_o\[52\] unc_st_o\[53\] unc_st_o\[56\] unc_st_o\[59\] unc_st_o\[67\]
+        unc_st_o\[69\] unc_st_o\[74\]
+      }
+      371.1 {
+        unc_st_o\[13\] unc_st_o\[42\] unc_st_o\[54\] unc_st_o\[71\]
+      }
+      372.4 {
+        unc_st_o\[47\]
+      }
+      373.7 {
+        unc_st_o\[22\] unc_st_o\[28\]
+      }
+      374.9 {
+        unc_st_o\[25\] unc_st_o\[33\] unc_st_o\[50\] unc_st_o\[55\] unc_st_o\[66\] unc_st_o\[73\]
+      }
+      376.2 {
+        unc_st_o\[20\] unc_st_o\[21\] unc_st_o\[30\] unc_st_o\[35\] unc_st_o\[65\] unc_st_o\[72\]
+        unc_st_o\[75\]
+      }
+      378.4 {
         unc_st_o\[14\]
       }
-      391.5 {
-        unc_st_o\[36\]
+      378.9 {
+        unc_st_o\[41\]
       }
-      392.4 {
-        unc_st_o\[64\]
+      380.2 {
+        unc_st_o\[45\] unc_st_o\[64\] unc_st_o\[68\]
       }
-      393.7 {
-        unc_st_o\[44\] unc_st_o\[65\]
+      381.5 {
+        unc_st_o\[43\] unc_st_o\[44\] unc_st_o\[48\] unc_st_o\[58\] unc_st_o\[62\] unc_st_o\[70\]
       }
-      395.0 {
-        unc_st_o\[40\] unc_st_o\[50\]
-      }
-      396.3 {
-        unc_st_o\[53\] unc_st_o\[69\]
-      }
-      397.6 {
-        unc_st_o\[16\] unc_st_o\[23\] unc_st_o\[25\] unc_st_o\[29\] unc_st_o\[31\] unc_st_o\[33\]
-        unc_st_o\[39\] unc_st_o\[43\] unc_st_o\[45\] unc_st_o\[55\] unc_st_o\[56\]
-      }
-      400.2 {
-        unc_st_o\[19\] unc_st_o\[26\] unc_st_o\[27\] unc_st_o\[32\] unc_st_o\[42\]
-      }
-      401.6 {
-        unc_st_o\[71\] unc_st_o\[75\]
-      }
-      402.9 {
-        unc_st_o\[52\] unc_st_o\[62\] unc_st_o\[73\]
-      }
-      404.3 {
-        unc_st_o\[18\] unc_st_o\[21\] unc_st_o\[22\] unc_st_o\[38\] unc_st_o\[41\] unc_st_o\[47\]
-        unc_st_o\[49\] unc_st_o\[51\] unc_st_o\[57\] unc_st_o\[72\] unc_st_o\[74\]
-      }
-      405.6 {
-        unc_st_o\[12\] unc_st_o\[30\] unc_st_o\[54\] unc_st_o\[60\] unc_st_o\[67\] unc_st_o\[70\]
-      }
-      407.0 {
+      382.9 {
         unc_st_o\[61\]
       }
-      408.4 {
-        unc_st_o\[68\]
+      384.3 {
+        unc_st_o\[19\]
       }
-      409.8 {
-        unc_st_o\[20\] unc_st_o\[34\] unc_st_o\[66\]
-      }
-      411.2 {
-        unc_st_o\[13\] unc_st_o\[48\] unc_st_o\[58\]
-      }
-      412.6 {
-        unc_st_o\[24\] unc_st_o\[28\] unc_st_o\[46\]
-      }
-      414.0 {
-        unc_st_o\[15\] unc_st_o\[17\] unc_st_o\[35\]
-      }
-      418.3 {
+      385.6 {
         unc_st_o\[63\]
       }
-      446.4 {
+      413.0 {
         lp_miss_req_o\[156\]
       }
-      452.3 {
+      418.4 {
         lp_miss_req_o\[53\]
       }
-      476.8 {
-        pf_train_o\[93\] pf_train_o\[187\]
+      435.1 {
+        pf_train_o\[187\]
       }
-      499.6 {
-        unc_st_o\[59\]
-      }
-      502.7 {
+      439.0 {
         unc_st_o\[2\]
       }
-      514.8 {
+      443.4 {
+        pf_train_o\[93\]
+      }
+      460.0 {
+        unc_st_o\[60\]
+      }
+      467.8 {
+        unc_st_o\[38\]
+      }
+      471.0 {
         drain_req_o\[2\]
       }
-      521.8 {
-        unc_st_o\[37\]
+      477.9 {
+        unc_st_o\[15\]
       }
-      533.1 {
-        st_idle_o\[0\]
+      518.1 {
+        own_probe_o\[39\]
       }
-      539.4 {
-        st_idle_o\[1\]
+      532.7 {
+        unc_st_o\[4\]
       }
-      545.7 {
-        unc_st_o\[7\] unc_st_o\[10\]
-      }
-      552.6 {
-        unc_st_o\[4\] unc_st_o\[5\] unc_st_o\[8\]
-      }
-      556.3 {
-        own_probe_o\[0\]
-      }
-      569.9 {
-        unc_st_o\[6\] unc_st_o\[9\] unc_st_o\[11\]
-      }
-      579.7 {
-        drain_req_o\[0\]
-      }
-      594.7 {
+      536.2 {
         own_probe_o\[1\]
       }
-      603.1 {
-        ld_rsp_valid_o\[0\]
+      540.3 {
+        txn_ev_o\[15\]
       }
-      605.0 {
-        own_probe_o\[13\] own_probe_o\[14\] own_probe_o\[15\] own_probe_o\[16\] own_probe_o\[18\]
-        own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[22\] own_probe_o\[23\] own_probe_o\[24\]
-        own_probe_o\[25\] own_probe_o\[26\] own_probe_o\[27\] own_probe_o\[28\] own_probe_o\[29\]
-        own_probe_o\[30\] own_probe_o\[31\] own_probe_o\[32\] own_probe_o\[33\] own_probe_o\[34\]
-        own_probe_o\[35\] own_probe_o\[39\] own_probe_o\[40\] own_probe_o\[43\] own_probe_o\[44\]
-        own_probe_o\[46\]
+      544.3 {
+        txn_ev_o\[16\]
       }
-      605.9 {
-        txn_ev_o\[2\] txn_ev_o\[15\] txn_ev_o\[16\]
+      546.1 {
+        own_probe_o\[0\]
       }
-      608.5 {
-        ld_rsp_valid_o\[1\]
-      }
-      613.2 {
-        txn_ev_o\[3\]
-      }
-      614.5 {
-        own_probe_o\[17\] own_probe_o\[36\] own_probe_o\[38\] own_probe_o\[41\]
-      }
-      617.1 {
-        unc_st_o\[80\]
-      }
-      617.7 {
+      548.7 {
+        own_probe_o\[13\] own_probe_o\[14\] own_probe_o\[15\] own_probe_o\[17\] own_probe_o\[18\]
+        own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[23\] own_probe_o\[24\] own_probe_o\[26\]
+        own_probe_o\[27\] own_probe_o\[28\] own_probe_o\[29\] own_probe_o\[31\] own_probe_o\[32\]
+        own_probe_o\[33\] own_probe_o\[34\] own_probe_o\[36\] own_probe_o\[37\] own_probe_o\[38\]
+        own_probe_o\[40\] own_probe_o\[41\] own_probe_o\[43\] own_probe_o\[44\] own_probe_o\[46\]
         own_probe_o\[47\]
       }
-      621.0 {
-        own_probe_o\[21\] own_probe_o\[37\] own_probe_o\[42\] own_probe_o\[45\]
+      549.0 {
+        unc_st_o\[11\]
       }
-      654.7 {
+      551.5 {
+        own_probe_o\[42\]
+      }
+      558.4 {
+        unc_st_o\[5\] unc_st_o\[6\] unc_st_o\[7\] unc_st_o\[8\] unc_st_o\[9\] unc_st_o\[10\]
+      }
+      558.5 {
+        own_probe_o\[16\] own_probe_o\[21\] own_probe_o\[22\] own_probe_o\[25\] own_probe_o\[30\]
+        own_probe_o\[35\] own_probe_o\[45\]
+      }
+      581.7 {
+        txn_ev_o\[2\] txn_ev_o\[3\]
+      }
+      591.4 {
+        drain_req_o\[0\]
+      }
+      598.5 {
+        ld_rsp_valid_o\[1\]
+      }
+      599.0 {
         unc_st_o\[79\]
       }
-      657.4 {
-        txn_ev_o\[24\]
+      609.9 {
+        ld_rsp_valid_o\[0\]
       }
-      659.5 {
-        drain_req_o\[229\]
-      }
-      662.7 {
+      610.8 {
         txn_ev_o\[11\]
       }
-      663.3 {
-        drain_req_o\[253\]
+      611.2 {
+        drain_req_o\[42\] drain_req_o\[46\] drain_req_o\[66\] drain_req_o\[82\] drain_req_o\[87\]
+        drain_req_o\[98\] drain_req_o\[99\] drain_req_o\[106\] drain_req_o\[108\] drain_req_o\[109\]
+        drain_req_o\[117\] drain_req_o\[121\] drain_req_o\[129\] drain_req_o\[178\]
+        drain_req_o\[181\] drain_req_o\[187\] drain_req_o\[188\] drain_req_o\[189\]
+        drain_req_o\[190\] drain_req_o\[191\] drain_req_o\[192\] drain_req_o\[196\]
+        drain_req_o\[202\] drain_req_o\[207\] drain_req_o\[227\] drain_req_o\[229\]
+        drain_req_o\[237\] drain_req_o\[238\] drain_req_o\[245\] drain_req_o\[253\]
+        drain_req_o\[255\] drain_req_o\[261\] drain_req_o\[269\] drain_req_o\[279\]
+        drain_req_o\[282\] drain_req_o\[285\] drain_req_o\[286\] drain_req_o\[287\]
       }
-      667.2 {
-        drain_req_o\[101\] drain_req_o\[133\] drain_req_o\[149\] drain_req_o\[165\]
-        drain_req_o\[197\] drain_req_o\[213\] drain_req_o\[220\] drain_req_o\[232\]
-        drain_req_o\[261\] drain_req_o\[277\] drain_req_o\[281\]
+      614.6 {
+        drain_req_o\[37\] drain_req_o\[38\] drain_req_o\[39\] drain_req_o\[40\] drain_req_o\[41\]
+        drain_req_o\[43\] drain_req_o\[45\] drain_req_o\[47\] drain_req_o\[48\] drain_req_o\[50\]
+        drain_req_o\[51\] drain_req_o\[52\] drain_req_o\[54\] drain_req_o\[56\] drain_req_o\[57\]
+        drain_req_o\[58\] drain_req_o\[59\] drain_req_o\[61\] drain_req_o\[63\] drain_req_o\[64\]
+        drain_req_o\[65\] drain_req_o\[67\] drain_req_o\[68\] drain_req_o\[78\] drain_req_o\[80\]
+        drain_req_o\[84\] drain_req_o\[85\] drain_req_o\[86\] drain_req_o\[89\] drain_req_o\[91\]
+        drain_req_o\[93\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[101\]
+        drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[105\] drain_req_o\[107\]
+        drain_req_o\[110\] drain_req_o\[111\] drain_req_o\[112\] drain_req_o\[114\]
+        drain_req_o\[115\] drain_req_o\[116\] drain_req_o\[118\] drain_req_o\[119\]
+        drain_req_o\[120\] drain_req_o\[122\] drain_req_o\[123\] drain_req_o\[124\]
+        drain_req_o\[126\] drain_req_o\[142\] drain_req_o\[144\] drain_req_o\[145\]
+        drain_req_o\[150\] drain_req_o\[151\] drain_req_o\[154\] drain_req_o\[158\]
+        drain_req_o\[160\] drain_req_o\[162\] drain_req_o\[163\] drain_req_o\[175\]
+        drain_req_o\[180\] drain_req_o\[185\] drain_req_o\[186\] drain_req_o\[195\]
+        drain_req_o\[210\] drain_req_o\[215\] drain_req_o\[216\] drain_req_o\[217\]
+        drain_req_o\[222\] drain_req_o\[224\] drain_req_o\[228\] drain_req_o\[235\]
+        drain_req_o\[236\] drain_req_o\[240\] drain_req_o\[241\] drain_req_o\[242\]
+        drain_req_o\[243\] drain_req_o\[244\] drain_req_o\[246\] drain_req_o\[247\]
+        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[254\] drain_req_o\[257\]
+        drain_req_o\[258\] drain_req_o\[259\] drain_req_o\[260\] drain_req_o\[273\]
+        drain_req_o\[276\] drain_req_o\[288\] drain_req_o\[289\] drain_req_o\[291\]
+        drain_req_o\[292\]
       }
-      671.1 {
-        drain_req_o\[199\] drain_req_o\[219\] drain_req_o\[231\]
+      619.6 {
+        st_idle_o\[0\]
       }
-      679.0 {
-        drain_req_o\[234\] drain_req_o\[236\] drain_req_o\[265\] drain_req_o\[266\]
-        drain_req_o\[268\]
+      625.1 {
+        drain_req_o\[277\]
       }
-      683.0 {
-        drain_req_o\[37\] drain_req_o\[41\] drain_req_o\[53\] drain_req_o\[54\] drain_req_o\[56\]
-        drain_req_o\[60\] drain_req_o\[71\] drain_req_o\[73\] drain_req_o\[74\] drain_req_o\[75\]
-        drain_req_o\[89\] drain_req_o\[104\] drain_req_o\[108\] drain_req_o\[117\]
-        drain_req_o\[118\] drain_req_o\[122\] drain_req_o\[132\] drain_req_o\[135\]
-        drain_req_o\[136\] drain_req_o\[150\] drain_req_o\[157\] drain_req_o\[169\]
-        drain_req_o\[171\] drain_req_o\[172\] drain_req_o\[185\] drain_req_o\[189\]
-        drain_req_o\[195\] drain_req_o\[196\] drain_req_o\[201\] drain_req_o\[205\]
-        drain_req_o\[214\] drain_req_o\[215\] drain_req_o\[216\] drain_req_o\[222\]
-        drain_req_o\[255\] drain_req_o\[257\] drain_req_o\[263\] drain_req_o\[269\]
-        drain_req_o\[271\] drain_req_o\[273\] drain_req_o\[279\] drain_req_o\[287\]
+      632.3 {
+        drain_req_o\[44\] drain_req_o\[49\] drain_req_o\[53\] drain_req_o\[55\] drain_req_o\[60\]
+        drain_req_o\[62\] drain_req_o\[77\] drain_req_o\[79\] drain_req_o\[81\] drain_req_o\[83\]
+        drain_req_o\[88\] drain_req_o\[90\] drain_req_o\[92\] drain_req_o\[94\] drain_req_o\[100\]
+        drain_req_o\[104\] drain_req_o\[113\] drain_req_o\[125\] drain_req_o\[127\]
+        drain_req_o\[128\] drain_req_o\[131\] drain_req_o\[132\] drain_req_o\[141\]
+        drain_req_o\[143\] drain_req_o\[146\] drain_req_o\[147\] drain_req_o\[148\]
+        drain_req_o\[149\] drain_req_o\[152\] drain_req_o\[155\] drain_req_o\[157\]
+        drain_req_o\[159\] drain_req_o\[161\] drain_req_o\[164\] drain_req_o\[173\]
+        drain_req_o\[174\] drain_req_o\[176\] drain_req_o\[177\] drain_req_o\[179\]
+        drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[184\] drain_req_o\[193\]
+        drain_req_o\[194\] drain_req_o\[197\] drain_req_o\[199\] drain_req_o\[200\]
+        drain_req_o\[203\] drain_req_o\[204\] drain_req_o\[205\] drain_req_o\[206\]
+        drain_req_o\[208\] drain_req_o\[209\] drain_req_o\[211\] drain_req_o\[212\]
+        drain_req_o\[213\] drain_req_o\[214\] drain_req_o\[218\] drain_req_o\[219\]
+        drain_req_o\[220\] drain_req_o\[223\] drain_req_o\[225\] drain_req_o\[226\]
+        drain_req_o\[230\] drain_req_o\[239\] drain_req_o\[250\] drain_req_o\[251\]
+        drain_req_o\[252\] drain_req_o\[256\] drain_req_o\[262\] drain_req_o\[263\]
+        drain_req_o\[264\] drain_req_o\[265\] drain_req_o\[267\] drain_req_o\[268\]
+        drain_req_o\[270\] drain_req_o\[271\] drain_req_o\[272\] drain_req_o\[274\]
+        drain_req_o\[275\] drain_req_o\[278\] drain_req_o\[280\] drain_req_o\[281\]
+        drain_req_o\[283\] drain_req_o\[284\] drain_req_o\[290\]
       }
-      687.1 {
-        drain_req_o\[109\] drain_req_o\[125\] drain_req_o\[141\] drain_req_o\[173\]
-        drain_req_o\[181\] drain_req_o\[221\] drain_req_o\[241\] drain_req_o\[254\]
-        drain_req_o\[285\]
+      636.7 {
+        unc_st_o\[80\]
       }
-      691.2 {
-        drain_req_o\[40\] drain_req_o\[46\] drain_req_o\[47\] drain_req_o\[61\] drain_req_o\[63\]
-        drain_req_o\[64\] drain_req_o\[65\] drain_req_o\[66\] drain_req_o\[67\] drain_req_o\[68\]
-        drain_req_o\[77\] drain_req_o\[81\] drain_req_o\[82\] drain_req_o\[83\] drain_req_o\[84\]
-        drain_req_o\[90\] drain_req_o\[94\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\]
-        drain_req_o\[99\] drain_req_o\[110\] drain_req_o\[112\] drain_req_o\[114\]
-        drain_req_o\[120\] drain_req_o\[121\] drain_req_o\[127\] drain_req_o\[128\]
-        drain_req_o\[129\] drain_req_o\[130\] drain_req_o\[131\] drain_req_o\[142\]
-        drain_req_o\[145\] drain_req_o\[148\] drain_req_o\[159\] drain_req_o\[161\]
-        drain_req_o\[168\] drain_req_o\[177\] drain_req_o\[178\] drain_req_o\[180\]
-        drain_req_o\[182\] drain_req_o\[184\] drain_req_o\[186\] drain_req_o\[187\]
-        drain_req_o\[188\] drain_req_o\[190\] drain_req_o\[191\] drain_req_o\[192\]
-        drain_req_o\[193\] drain_req_o\[209\] drain_req_o\[210\] drain_req_o\[211\]
-        drain_req_o\[218\] drain_req_o\[224\] drain_req_o\[225\] drain_req_o\[226\]
-        drain_req_o\[227\] drain_req_o\[230\] drain_req_o\[233\] drain_req_o\[235\]
-        drain_req_o\[237\] drain_req_o\[238\] drain_req_o\[239\] drain_req_o\[244\]
-        drain_req_o\[245\] drain_req_o\[247\] drain_req_o\[248\] drain_req_o\[252\]
-        drain_req_o\[256\] drain_req_o\[258\] drain_req_o\[259\] drain_req_o\[260\]
-        drain_req_o\[262\] drain_req_o\[264\] drain_req_o\[267\] drain_req_o\[272\]
-        drain_req_o\[274\] drain_req_o\[278\] drain_req_o\[280\] drain_req_o\[282\]
-        drain_req_o\[283\] drain_req_o\[284\] drain_req_o\[286\] drain_req_o\[289\]
-        drain_req_o\[290\] drain_req_o\[291\] drain_req_o\[292\]
+      640.6 {
+        st_idle_o\[1\]
       }
-      694.4 {
-        drain_req_o\[293\]
-      }
-      695.4 {
-        drain_req_o\[38\] drain_req_o\[39\] drain_req_o\[42\] drain_req_o\[43\] drain_req_o\[44\]
-        drain_req_o\[49\] drain_req_o\[55\] drain_req_o\[57\] drain_req_o\[58\] drain_req_o\[59\]
-        drain_req_o\[62\] drain_req_o\[69\] drain_req_o\[70\] drain_req_o\[72\] drain_req_o\[76\]
-        drain_req_o\[85\] drain_req_o\[86\] drain_req_o\[87\] drain_req_o\[88\] drain_req_o\[91\]
-        drain_req_o\[92\] drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[105\]
-        drain_req_o\[106\] drain_req_o\[107\] drain_req_o\[119\] drain_req_o\[123\]
-        drain_req_o\[124\] drain_req_o\[134\] drain_req_o\[137\] drain_req_o\[138\]
-        drain_req_o\[139\] drain_req_o\[140\] drain_req_o\[151\] drain_req_o\[152\]
-        drain_req_o\[153\] drain_req_o\[154\] drain_req_o\[155\] drain_req_o\[156\]
-        drain_req_o\[166\] drain_req_o\[167\] drain_req_o\[170\] drain_req_o\[198\]
-        drain_req_o\[200\] drain_req_o\[202\] drain_req_o\[203\] drain_req_o\[204\]
-      }
-      702.0 {
+      642.3 {
         txn_ev_o\[14\]
       }
-      703.9 {
-        drain_req_o\[50\] drain_req_o\[52\] drain_req_o\[78\] drain_req_o\[98\] drain_req_o\[100\]
-        drain_req_o\[111\] drain_req_o\[116\] drain_req_o\[143\] drain_req_o\[147\]
-        drain_req_o\[158\] drain_req_o\[160\] drain_req_o\[162\] drain_req_o\[164\]
-        drain_req_o\[174\] drain_req_o\[183\] drain_req_o\[206\] drain_req_o\[212\]
+      647.2 {
+        drain_req_o\[69\]
       }
-      705.0 {
-        txn_ev_o\[1\]
+      652.8 {
+        lp_miss_req_o\[15\]
       }
-      712.7 {
-        drain_req_o\[242\] drain_req_o\[250\] drain_req_o\[288\]
+      654.9 {
+        drain_req_o\[130\] drain_req_o\[165\]
       }
-      714.0 {
-        lp_miss_req_o\[118\]
-      }
-      714.2 {
+      655.5 {
         txn_ev_o\[0\]
       }
-      717.1 {
-        drain_req_o\[3\] drain_req_o\[45\] drain_req_o\[48\] drain_req_o\[51\] drain_req_o\[79\]
-        drain_req_o\[80\] drain_req_o\[93\] drain_req_o\[113\] drain_req_o\[115\] drain_req_o\[126\]
-        drain_req_o\[144\] drain_req_o\[146\] drain_req_o\[163\] drain_req_o\[175\]
-        drain_req_o\[176\] drain_req_o\[179\] drain_req_o\[194\] drain_req_o\[207\]
-        drain_req_o\[208\] drain_req_o\[223\] drain_req_o\[243\] drain_req_o\[246\]
-        drain_req_o\[249\] drain_req_o\[251\] drain_req_o\[275\]
+      662.8 {
+        drain_req_o\[3\]
       }
-      717.3 {
+      666.2 {
+        lp_miss_req_o\[14\]
+      }
+      666.8 {
+        drain_req_o\[136\] drain_req_o\[138\] drain_req_o\[201\] drain_req_o\[234\]
+      }
+      668.5 {
         txn_ev_o\[13\]
       }
-      721.6 {
-        lp_miss_req_o\[15\] lp_miss_req_o\[117\]
+      673.1 {
+        lp_miss_req_o\[118\]
       }
-      724.9 {
-        ld_cor_valid_o
+      675.0 {
+        drain_req_o\[72\] drain_req_o\[74\] drain_req_o\[166\] drain_req_o\[169\] drain_req_o\[198\]
       }
-      726.2 {
-        drain_req_o\[228\] drain_req_o\[240\] drain_req_o\[270\] drain_req_o\[276\] own_probe_o\[2\]
+      676.8 {
+        txn_ev_o\[24\]
       }
-      735.5 {
-        own_probe_o\[4\]
+      678.2 {
+        drain_req_o\[293\]
       }
-      745.4 {
-        lp_miss_req_o\[20\]
+      679.1 {
+        drain_req_o\[266\]
       }
-      753.6 {
-        lp_miss_req_o\[42\] lp_miss_req_o\[44\] lp_miss_req_o\[48\] lp_miss_req_o\[50\]
+      683.4 {
+        drain_req_o\[70\] drain_req_o\[71\] drain_req_o\[133\] drain_req_o\[134\] drain_req_o\[135\]
+        drain_req_o\[137\] drain_req_o\[139\] drain_req_o\[140\] drain_req_o\[167\]
+        drain_req_o\[168\] drain_req_o\[170\] drain_req_o\[171\] drain_req_o\[172\]
+        drain_req_o\[231\] drain_req_o\[232\]
       }
-      762.1 {
-        lp_miss_req_o\[14\] lp_miss_req_o\[49\]
+      683.8 {
+        txn_ev_o\[1\]
       }
-      780.5 {
-        drain_req_o\[217\]
+      687.6 {
+        drain_req_o\[75\] drain_req_o\[76\]
       }
-      788.6 {
-        lp_miss_req_o\[125\]
+      691.9 {
+        drain_req_o\[233\]
       }
-      797.9 {
-        lp_miss_req_o\[23\] lp_miss_req_o\[120\] lp_miss_req_o\[121\] lp_miss_req_o\[124\]
-        lp_miss_req_o\[148\] lp_miss_req_o\[153\]
+      700.7 {
+        drain_req_o\[153\]
       }
-      807.4 {
-        lp_miss_req_o\[17\] lp_miss_req_o\[21\] lp_miss_req_o\[22\] lp_miss_req_o\[126\]
-        lp_miss_req_o\[132\] lp_miss_req_o\[134\] lp_miss_req_o\[143\] lp_miss_req_o\[149\]
-        lp_miss_req_o\[150\] lp_miss_req_o\[151\]
+      705.2 {
+        drain_req_o\[73\]
       }
-      817.1 {
-        lp_miss_req_o\[24\] lp_miss_req_o\[25\] lp_miss_req_o\[26\] lp_miss_req_o\[27\]
-        lp_miss_req_o\[32\] lp_miss_req_o\[35\] lp_miss_req_o\[41\] lp_miss_req_o\[46\]
-        lp_miss_req_o\[47\] lp_miss_req_o\[51\] lp_miss_req_o\[123\] lp_miss_req_o\[127\]
-        lp_miss_req_o\[128\] lp_miss_req_o\[131\] lp_miss_req_o\[146\] lp_miss_req_o\[154\]
+      709.7 {
+        own_probe_o\[2\]
       }
-      827.0 {
-        lp_miss_req_o\[11\] lp_miss_req_o\[28\] lp_miss_req_o\[29\] lp_miss_req_o\[30\]
-        lp_miss_req_o\[31\] lp_miss_req_o\[34\] lp_miss_req_o\[36\] lp_miss_req_o\[39\]
-        lp_miss_req_o\[43\] lp_miss_req_o\[122\] lp_miss_req_o\[130\] lp_miss_req_o\[135\]
-        lp_miss_req_o\[138\] lp_miss_req_o\[142\] lp_miss_req_o\[144\] lp_miss_req_o\[145\]
-        lp_miss_req_o\[152\]
+      713.7 {
+        ld_cor_valid_o\[0\]
       }
-      837.2 {
-        lp_miss_req_o\[13\] lp_miss_req_o\[18\] lp_miss_req_o\[33\] lp_miss_req_o\[37\]
-        lp_miss_req_o\[38\] lp_miss_req_o\[45\] lp_miss_req_o\[114\] lp_miss_req_o\[129\]
-        lp_miss_req_o\[133\] lp_miss_req_o\[137\] lp_miss_req_o\[139\] lp_miss_req_o\[140\]
-        lp_miss_req_o\[141\] lp_miss_req_o\[147\]
+      714.3 {
+        drain_req_o\[156\]
       }
-      837.4 {
+      717.5 {
+        lp_miss_req_o\[12\]
+      }
+      724.4 {
+        ld_cor_valid_o\[1\]
+      }
+      759.1 {
+        lp_miss_req_o\[17\] lp_miss_req_o\[18\] lp_miss_req_o\[19\] lp_miss_req_o\[20\]
+        lp_miss_req_o\[21\] lp_miss_req_o\[22\] lp_miss_req_o\[23\] lp_miss_req_o\[24\]
+        lp_miss_req_o\[25\] lp_miss_req_o\[26\] lp_miss_req_o\[27\] lp_miss_req_o\[28\]
+        lp_miss_req_o\[29\] lp_miss_req_o\[30\] lp_miss_req_o\[31\] lp_miss_req_o\[32\]
+        lp_miss_req_o\[35\] lp_miss_req_o\[36\] lp_miss_req_o\[42\] lp_miss_req_o\[120\]
+        lp_miss_req_o\[121\] lp_miss_req_o\[122\] lp_miss_req_o\[124\] lp_miss_req_o\[125\]
+        lp_miss_req_o\[126\] lp_miss_req_o\[127\] lp_miss_req_o\[128\] lp_miss_req_o\[129\]
+        lp_miss_req_o\[130\] lp_miss_req_o\[131\] lp_miss_req_o\[132\] lp_miss_req_o\[134\]
+        lp_miss_req_o\[135\]
+      }
+      768.0 {
+        lp_miss_req_o\[44\] lp_miss_req_o\[50\] lp_miss_req_o\[153\]
+      }
+      768.9 {
+        drain_req_o\[221\]
+      }
+      777.2 {
+        lp_miss_req_o\[37\] lp_miss_req_o\[38\] lp_miss_req_o\[46\] lp_miss_req_o\[48\]
+        lp_miss_req_o\[51\] lp_miss_req_o\[119\] lp_miss_req_o\[140\] lp_miss_req_o\[141\]
+        lp_miss_req_o\[142\] lp_miss_req_o\[154\]
+      }
+      786.5 {
+        lp_miss_req_o\[41\] lp_miss_req_o\[47\] lp_miss_req_o\[143\] lp_miss_req_o\[152\]
+      }
+      787.3 {
+        unc_st_o\[81\]
+      }
+      796.0 {
+        lp_miss_req_o\[49\] lp_miss_req_o\[145\] lp_miss_req_o\[146\] lp_miss_req_o\[149\]
+      }
+      805.8 {
+        lp_miss_req_o\[39\] lp_miss_req_o\[40\] lp_miss_req_o\[117\]
+      }
+      808.1 {
         own_probe_o\[3\]
       }
-      846.0 {
-        lp_tag_req_o\[43\] lp_tag_req_o\[44\] lp_tag_req_o\[45\] lp_tag_req_o\[47\]
-        lp_tag_req_o\[48\] lp_tag_req_o\[49\] lp_tag_req_o\[50\] lp_tag_req_o\[54\]
-        lp_tag_req_o\[55\] lp_tag_req_o\[56\] lp_tag_req_o\[60\] lp_tag_req_o\[63\]
-        lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[70\] lp_tag_req_o\[71\]
-        lp_tag_req_o\[72\] lp_tag_req_o\[73\] lp_tag_req_o\[74\] lp_tag_req_o\[75\]
-        lp_tag_req_o\[76\] lp_tag_req_o\[77\]
+      815.8 {
+        lp_miss_req_o\[11\] lp_miss_req_o\[13\] lp_miss_req_o\[16\] lp_miss_req_o\[43\]
+        lp_miss_req_o\[45\] lp_miss_req_o\[144\] lp_miss_req_o\[147\] lp_miss_req_o\[148\]
+        lp_miss_req_o\[151\]
       }
-      847.7 {
-        lp_miss_req_o\[19\] lp_miss_req_o\[136\]
+      821.4 {
+        lp_miss_req_o\[104\]
       }
-      858.4 {
-        lp_miss_req_o\[10\] lp_miss_req_o\[40\]
+      826.1 {
+        lp_miss_req_o\[10\] lp_miss_req_o\[33\] lp_miss_req_o\[34\] lp_miss_req_o\[113\]
+        lp_miss_req_o\[115\] lp_miss_req_o\[116\] lp_miss_req_o\[123\] lp_miss_req_o\[133\]
+        lp_miss_req_o\[137\] lp_miss_req_o\[138\] lp_miss_req_o\[150\]
       }
-      860.7 {
+      826.2 {
+        own_probe_o\[4\]
+      }
+      828.5 {
+        lp_miss_req_o\[1\]
+      }
+      836.6 {
+        lp_miss_req_o\[114\] lp_miss_req_o\[136\] lp_miss_req_o\[139\]
+      }
+      838.6 {
+        own_probe_o\[5\]
+      }
+      840.3 {
         lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[2\] lp_tag_req_o\[3\] lp_tag_req_o\[4\]
         lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\] lp_tag_req_o\[9\]
         lp_tag_req_o\[10\] lp_tag_req_o\[11\] lp_tag_req_o\[12\] lp_tag_req_o\[13\]
@@ -5799,271 +5580,264 @@ set port_budgets {
         lp_tag_req_o\[22\] lp_tag_req_o\[23\] lp_tag_req_o\[24\] lp_tag_req_o\[25\]
         lp_tag_req_o\[26\] lp_tag_req_o\[27\] lp_tag_req_o\[28\] lp_tag_req_o\[29\]
         lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\] lp_tag_req_o\[33\]
-        lp_tag_req_o\[34\] lp_tag_req_o\[46\] lp_tag_req_o\[52\] lp_tag_req_o\[53\]
-        lp_tag_req_o\[57\] lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[61\]
-        lp_tag_req_o\[62\] lp_tag_req_o\[64\]
+        lp_tag_req_o\[34\] lp_tag_req_o\[44\] lp_tag_req_o\[45\] lp_tag_req_o\[47\]
+        lp_tag_req_o\[49\] lp_tag_req_o\[51\] lp_tag_req_o\[54\] lp_tag_req_o\[55\]
+        lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[62\] lp_tag_req_o\[63\]
+        lp_tag_req_o\[64\] lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[68\]
+        lp_tag_req_o\[69\] lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[73\]
+        lp_tag_req_o\[74\] lp_tag_req_o\[75\]
       }
-      862.5 {
-        own_probe_o\[5\]
-      }
-      868.3 {
-        lp_tag_req_o\[51\] lp_tag_req_o\[67\] lp_tag_req_o\[68\] lp_tag_req_o\[69\]
-      }
-      874.4 {
-        unc_st_o\[81\]
-      }
-      880.7 {
-        lp_miss_req_o\[12\] lp_miss_req_o\[16\] lp_miss_req_o\[113\] lp_miss_req_o\[116\]
-        lp_miss_req_o\[119\]
-      }
-      888.6 {
-        unc_st_o\[0\]
-      }
-      892.2 {
-        lp_miss_req_o\[115\]
-      }
-      892.6 {
-        pf_train_o\[4\] pf_train_o\[6\] pf_train_o\[99\] pf_train_o\[101\]
-      }
-      900.7 {
-        pf_train_o\[3\] pf_train_o\[7\] pf_train_o\[8\] pf_train_o\[9\]
-      }
-      908.9 {
-        pf_train_o\[100\] pf_train_o\[102\] pf_train_o\[103\]
-      }
-      917.3 {
-        lp_miss_req_o\[7\] pf_train_o\[97\] pf_train_o\[98\]
-      }
-      943.5 {
-        lp_miss_req_o\[8\]
-      }
-      952.0 {
-        unc_st_o\[88\] unc_st_o\[91\] unc_st_o\[93\] unc_st_o\[94\] unc_st_o\[95\] unc_st_o\[98\]
-        unc_st_o\[99\] unc_st_o\[100\] unc_st_o\[102\] unc_st_o\[103\] unc_st_o\[105\]
-        unc_st_o\[107\] unc_st_o\[109\] unc_st_o\[110\] unc_st_o\[111\] unc_st_o\[112\]
-        unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[115\] unc_st_o\[117\] unc_st_o\[118\]
-        unc_st_o\[120\] unc_st_o\[122\] unc_st_o\[123\]
-      }
-      952.6 {
-        lp_miss_req_o\[110\]
-      }
-      963.6 {
-        unc_st_o\[82\] unc_st_o\[83\] unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[86\] unc_st_o\[87\]
-        unc_st_o\[89\] unc_st_o\[90\] unc_st_o\[92\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[101\]
-        unc_st_o\[104\] unc_st_o\[106\] unc_st_o\[108\] unc_st_o\[116\] unc_st_o\[119\]
-        unc_st_o\[121\]
-      }
-      971.2 {
-        lp_miss_req_o\[111\]
-      }
-      990.6 {
-        pf_train_o\[5\]
-      }
-      1000.6 {
-        pf_train_o\[0\] pf_train_o\[94\]
-      }
-      1010.8 {
-        lp_miss_req_o\[112\]
-      }
-      1027.2 {
-        lp_miss_req_o\[54\]
-      }
-      1042.7 {
+      843.1 {
         lp_miss_req_o\[9\]
       }
-      1058.4 {
-        lp_tag_req_o\[42\]
+      847.6 {
+        lp_tag_req_o\[43\] lp_tag_req_o\[48\] lp_tag_req_o\[52\] lp_tag_req_o\[53\]
+        lp_tag_req_o\[61\] lp_tag_req_o\[72\] lp_tag_req_o\[76\] lp_tag_req_o\[77\]
       }
-      1059.3 {
-        lp_miss_req_o\[55\]
+      850.5 {
+        lp_miss_req_o\[112\]
       }
-      1076.1 {
-        lp_miss_req_o\[56\] lp_miss_req_o\[57\] lp_miss_req_o\[58\] lp_miss_req_o\[59\]
-        lp_miss_req_o\[157\] lp_miss_req_o\[158\] lp_miss_req_o\[159\] lp_miss_req_o\[160\]
-        lp_miss_req_o\[161\] lp_miss_req_o\[162\]
+      855.1 {
+        lp_tag_req_o\[46\] lp_tag_req_o\[50\] lp_tag_req_o\[56\] lp_tag_req_o\[57\]
+        lp_tag_req_o\[60\] lp_tag_req_o\[67\]
       }
-      1086.4 {
-        lp_tag_req_o\[85\]
+      867.6 {
+        unc_st_o\[82\] unc_st_o\[83\] unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[86\] unc_st_o\[87\]
+        unc_st_o\[88\] unc_st_o\[89\] unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\]
+        unc_st_o\[94\] unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[99\]
+        unc_st_o\[100\] unc_st_o\[102\] unc_st_o\[103\] unc_st_o\[104\] unc_st_o\[105\]
+        unc_st_o\[106\] unc_st_o\[108\] unc_st_o\[109\] unc_st_o\[110\] unc_st_o\[111\]
+        unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[115\] unc_st_o\[116\]
+        unc_st_o\[117\] unc_st_o\[118\] unc_st_o\[119\] unc_st_o\[120\] unc_st_o\[121\]
+        unc_st_o\[122\] unc_st_o\[123\]
       }
-      1094.9 {
-        slot_done_o\[1\]
+      873.7 {
+        lp_miss_req_o\[111\]
       }
-      1103.1 {
-        slot_done_o\[3\]
+      877.1 {
+        unc_st_o\[101\]
       }
-      1105.9 {
-        slot_done_o\[0\] slot_done_o\[2\]
+      881.8 {
+        pf_train_o\[7\]
       }
-      1117.6 {
+      889.9 {
+        lp_miss_req_o\[8\] pf_train_o\[9\] pf_train_o\[97\] pf_train_o\[100\] pf_train_o\[101\]
+        pf_train_o\[103\]
+      }
+      897.8 {
+        unc_st_o\[107\]
+      }
+      898.2 {
+        pf_train_o\[3\] pf_train_o\[4\] pf_train_o\[6\] pf_train_o\[99\]
+      }
+      906.7 {
+        pf_train_o\[5\] pf_train_o\[98\] pf_train_o\[102\]
+      }
+      915.3 {
+        lp_miss_req_o\[7\] pf_train_o\[8\]
+      }
+      920.3 {
+        unc_st_o\[0\]
+      }
+      933.0 {
+        lp_miss_req_o\[110\]
+      }
+      990.5 {
+        pf_train_o\[0\] pf_train_o\[94\]
+      }
+      1040.9 {
         txn_ev_o\[9\]
       }
-      1129.7 {
+      1055.3 {
+        lp_tag_req_o\[42\]
+      }
+      1057.0 {
+        slot_done_o\[0\]
+      }
+      1066.4 {
+        lp_miss_req_o\[54\] lp_miss_req_o\[55\] lp_miss_req_o\[56\] lp_miss_req_o\[57\]
+        lp_miss_req_o\[58\] lp_miss_req_o\[59\] lp_miss_req_o\[157\] lp_miss_req_o\[158\]
+        lp_miss_req_o\[159\] lp_miss_req_o\[160\] lp_miss_req_o\[161\] lp_miss_req_o\[162\]
+      }
+      1067.5 {
+        slot_done_o\[1\]
+      }
+      1075.5 {
+        slot_done_o\[2\] slot_done_o\[3\]
+      }
+      1078.9 {
+        lp_miss_req_o\[109\]
+      }
+      1083.7 {
+        lp_tag_req_o\[85\]
+      }
+      1083.9 {
+        st_req_ready_o
+      }
+      1088.7 {
         txn_ev_o\[22\]
       }
-      1151.7 {
-        lp_miss_req_o\[1\] lp_miss_req_o\[104\] lp_miss_req_o\[109\]
-      }
-      1158.7 {
-        ld_rsp_o\[157\]
-      }
-      1168.7 {
-        lp_miss_req_o\[0\] lp_miss_req_o\[103\]
-      }
-      1185.5 {
-        txn_ev_o\[12\]
-      }
-      1193.3 {
-        lp_miss_req_o\[6\] lp_miss_req_o\[108\]
-      }
-      1197.8 {
-        txn_ev_o\[25\]
-      }
-      1207.8 {
-        lp_miss_req_o\[5\]
-      }
-      1210.4 {
-        ld_cor_o\[66\] ld_req_ready_o\[0\]
-      }
-      1212.4 {
-        lp_pclr_o\[21\]
-      }
-      1214.3 {
+      1110.7 {
         txn_ev_o\[10\]
       }
-      1221.3 {
-        ld_req_ready_o\[1\] st_req_ready_o
+      1114.1 {
+        txn_ev_o\[5\]
       }
-      1222.7 {
-        pf_train_o\[2\]
+      1116.2 {
+        lp_miss_req_o\[6\]
       }
-      1225.2 {
-        txn_ev_o\[5\] txn_ev_o\[7\] txn_ev_o\[8\]
+      1127.5 {
+        txn_ev_o\[12\]
       }
-      1230.2 {
-        txn_ev_o\[23\]
+      1134.9 {
+        txn_ev_o\[7\] txn_ev_o\[8\]
       }
-      1232.4 {
+      1142.5 {
+        lp_miss_req_o\[5\]
+      }
+      1159.6 {
+        ld_req_ready_o\[1\] lp_miss_req_o\[0\] lp_miss_req_o\[103\]
+      }
+      1169.9 {
+        ld_rsp_o\[157\]
+      }
+      1175.8 {
+        txn_ev_o\[25\]
+      }
+      1180.2 {
         ld_cor_o\[136\]
       }
-      1237.4 {
-        txn_ev_o\[18\] txn_ev_o\[20\] txn_ev_o\[21\]
+      1190.0 {
+        txn_ev_o\[20\]
       }
-      1238.0 {
-        lp_miss_req_o\[2\] lp_miss_req_o\[3\] lp_miss_req_o\[106\] pf_train_o\[96\]
+      1190.8 {
+        ld_cor_o\[66\]
       }
-      1253.6 {
-        lp_miss_req_o\[105\]
+      1193.6 {
+        txn_ev_o\[23\]
       }
-      1258.9 {
+      1200.8 {
+        txn_ev_o\[21\]
+      }
+      1208.1 {
+        lp_rd_req_o\[19\] txn_ev_o\[18\]
+      }
+      1211.3 {
+        lp_rd_req_o\[18\]
+      }
+      1214.0 {
+        lp_miss_req_o\[108\]
+      }
+      1214.4 {
+        lp_rd_req_o\[17\]
+      }
+      1220.7 {
+        lp_rd_req_o\[3\] lp_rd_req_o\[13\]
+      }
+      1223.8 {
+        lp_rd_req_o\[4\] lp_rd_req_o\[5\]
+      }
+      1227.0 {
+        lp_rd_req_o\[27\]
+      }
+      1229.3 {
+        pf_train_o\[96\]
+      }
+      1232.3 {
         lp_pclr_o\[10\]
       }
-      1262.5 {
-        lp_rd_req_o\[4\]
+      1258.4 {
+        ld_req_ready_o\[0\]
       }
-      1269.7 {
-        lp_miss_req_o\[4\] lp_miss_req_o\[107\] pf_train_o\[10\] pf_train_o\[19\] pf_train_o\[20\]
-        pf_train_o\[30\]
+      1260.4 {
+        lp_pclr_o\[21\]
       }
-      1275.6 {
-        lp_rd_req_o\[3\]
+      1261.3 {
+        lp_miss_req_o\[4\] lp_miss_req_o\[107\] pf_train_o\[2\] pf_train_o\[24\] pf_train_o\[26\]
+        pf_train_o\[28\] pf_train_o\[31\] pf_train_o\[32\] pf_train_o\[39\]
       }
-      1282.2 {
-        lp_rd_req_o\[13\]
+      1277.8 {
+        lp_miss_req_o\[2\] lp_miss_req_o\[105\] lp_miss_req_o\[106\] pf_train_o\[11\]
+        pf_train_o\[17\] pf_train_o\[19\] pf_train_o\[27\] pf_train_o\[29\] pf_train_o\[34\]
+        pf_train_o\[35\] pf_train_o\[36\] pf_train_o\[41\] pf_train_o\[42\] pf_train_o\[43\]
+        pf_train_o\[104\] pf_train_o\[106\] pf_train_o\[107\] pf_train_o\[109\] pf_train_o\[110\]
+        pf_train_o\[112\] pf_train_o\[114\] pf_train_o\[122\] pf_train_o\[130\] pf_train_o\[135\]
       }
-      1286.2 {
-        pf_train_o\[11\] pf_train_o\[12\] pf_train_o\[14\] pf_train_o\[16\] pf_train_o\[17\]
-        pf_train_o\[18\] pf_train_o\[21\] pf_train_o\[22\] pf_train_o\[24\] pf_train_o\[26\]
-        pf_train_o\[27\] pf_train_o\[28\] pf_train_o\[29\] pf_train_o\[31\] pf_train_o\[32\]
-        pf_train_o\[33\] pf_train_o\[34\] pf_train_o\[35\] pf_train_o\[36\] pf_train_o\[37\]
-        pf_train_o\[39\] pf_train_o\[40\] pf_train_o\[42\] pf_train_o\[43\] pf_train_o\[44\]
-        pf_train_o\[118\]
-      }
-      1288.9 {
-        lp_rd_req_o\[5\]
-      }
-      1292.3 {
-        lp_rd_req_o\[18\] lp_rd_req_o\[27\]
-      }
-      1299.1 {
-        lp_rd_req_o\[17\] lp_rd_req_o\[19\]
-      }
-      1303.0 {
-        drain_req_o\[337\]
-      }
-      1303.1 {
-        pf_train_o\[13\] pf_train_o\[15\] pf_train_o\[23\] pf_train_o\[25\] pf_train_o\[38\]
-        pf_train_o\[41\] pf_train_o\[104\] pf_train_o\[105\] pf_train_o\[106\] pf_train_o\[107\]
-        pf_train_o\[108\] pf_train_o\[109\] pf_train_o\[110\] pf_train_o\[111\] pf_train_o\[112\]
-        pf_train_o\[113\] pf_train_o\[114\] pf_train_o\[115\] pf_train_o\[116\] pf_train_o\[119\]
-        pf_train_o\[120\] pf_train_o\[121\] pf_train_o\[122\] pf_train_o\[123\] pf_train_o\[124\]
-        pf_train_o\[125\] pf_train_o\[129\] pf_train_o\[130\] pf_train_o\[131\] pf_train_o\[132\]
-        pf_train_o\[134\] pf_train_o\[135\]
-      }
-      1303.4 {
-        ld_cor_o\[138\]
-      }
-      1317.9 {
-        drain_req_o\[339\]
-      }
-      1320.4 {
-        pf_train_o\[95\] pf_train_o\[117\] pf_train_o\[126\] pf_train_o\[127\] pf_train_o\[128\]
-        pf_train_o\[133\] pf_train_o\[136\] pf_train_o\[137\] pf_train_o\[138\]
-      }
-      1327.2 {
-        txn_ev_o\[19\]
-      }
-      1328.9 {
-        ld_cor_o\[137\]
-      }
-      1332.0 {
+      1280.7 {
         txn_ev_o\[6\]
       }
-      1333.2 {
-        drain_req_o\[336\]
+      1282.7 {
+        ld_cor_o\[137\]
       }
-      1338.2 {
-        pf_train_o\[1\]
+      1294.8 {
+        lp_miss_req_o\[3\] pf_train_o\[1\] pf_train_o\[13\] pf_train_o\[14\] pf_train_o\[16\]
+        pf_train_o\[22\] pf_train_o\[37\] pf_train_o\[38\] pf_train_o\[40\] pf_train_o\[44\]
+        pf_train_o\[105\] pf_train_o\[115\] pf_train_o\[116\] pf_train_o\[117\] pf_train_o\[119\]
+        pf_train_o\[120\] pf_train_o\[121\] pf_train_o\[123\] pf_train_o\[124\] pf_train_o\[125\]
+        pf_train_o\[126\] pf_train_o\[127\] pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[131\]
+        pf_train_o\[132\] pf_train_o\[133\] pf_train_o\[134\] pf_train_o\[136\] pf_train_o\[137\]
+        pf_train_o\[138\]
+      }
+      1295.2 {
+        ld_rsp_o\[155\]
+      }
+      1307.9 {
+        ld_cor_o\[67\]
+      }
+      1309.8 {
+        drain_req_o\[339\]
+      }
+      1312.3 {
+        pf_train_o\[10\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[18\] pf_train_o\[20\]
+        pf_train_o\[23\] pf_train_o\[25\] pf_train_o\[30\] pf_train_o\[33\] pf_train_o\[95\]
+        pf_train_o\[108\] pf_train_o\[111\] pf_train_o\[113\] pf_train_o\[118\]
+      }
+      1320.8 {
+        ld_rsp_o\[153\]
+      }
+      1324.2 {
+        txn_ev_o\[19\]
+      }
+      1325.2 {
+        drain_req_o\[337\]
+      }
+      1330.2 {
+        pf_train_o\[21\]
       }
       1341.0 {
-        lp_rd_req_o\[0\]
+        drain_req_o\[336\] drain_req_o\[338\]
       }
-      1342.0 {
-        ld_cor_o\[139\] ld_rsp_o\[77\] ld_rsp_o\[155\] ld_rsp_o\[156\]
-      }
-      1348.9 {
-        drain_req_o\[338\]
-      }
-      1361.9 {
+      1341.6 {
         lp_rd_req_o\[1\]
       }
-      1365.0 {
-        drain_req_o\[1\]
+      1347.5 {
+        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
       }
-      1369.1 {
-        ld_cor_o\[67\] ld_rsp_o\[75\] ld_rsp_o\[78\]
-      }
-      1383.1 {
-        ld_cor_o\[68\] ld_rsp_o\[74\] ld_rsp_o\[76\] ld_rsp_o\[154\]
-      }
-      1389.9 {
-        smb_txn_busy_o\[0\]
-      }
-      1401.4 {
-        lp_rd_req_o\[14\]
-      }
-      1411.6 {
+      1356.7 {
         smb_txn_busy_o\[1\]
       }
-      1422.9 {
+      1357.1 {
+        drain_req_o\[1\]
+      }
+      1360.9 {
+        smb_txn_busy_o\[0\]
+      }
+      1361.4 {
+        lp_rd_req_o\[0\]
+      }
+      1375.3 {
+        ld_rsp_o\[75\] ld_rsp_o\[154\]
+      }
+      1391.2 {
         lp_rd_req_o\[15\]
       }
-      1426.7 {
-        ld_cor_o\[69\]
+      1404.3 {
+        ld_rsp_o\[73\]
       }
-      1454.8 {
-        unc_st_valid_o
+      1419.2 {
+        ld_rsp_o\[152\]
       }
-      1456.2 {
+      1448.9 {
         ev_o\[0\] ev_o\[7\] ev_o\[14\] ev_o\[21\] ev_o\[28\] ev_o\[29\] ev_o\[35\] ev_o\[36\]
         ev_o\[42\] ev_o\[43\] ev_o\[49\] ev_o\[50\] ev_o\[56\] ev_o\[57\] ev_o\[63\] ev_o\[64\]
         ev_o\[70\] ev_o\[71\] ev_o\[77\] ev_o\[273\] ev_o\[274\] ev_o\[275\] ev_o\[280\] ev_o\[281\]
@@ -6089,54 +5863,60 @@ set port_budgets {
         pf_train_o\[179\] pf_train_o\[180\] pf_train_o\[181\] pf_train_o\[182\] pf_train_o\[183\]
         pf_train_o\[184\] pf_train_o\[185\] pf_train_o\[186\]
       }
-      1457.3 {
-        ld_rsp_o\[153\]
+      1450.1 {
+        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
       }
-      1473.1 {
-        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[146\] ld_rsp_o\[147\] ld_rsp_o\[149\]
+      1466.0 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
       }
-      1489.3 {
-        ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[73\] ld_rsp_o\[148\]
+      1479.2 {
+        unc_st_valid_o
       }
-      1508.5 {
-        scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
+      1484.2 {
+        lp_rd_req_o\[14\]
       }
-      1522.7 {
-        ld_rsp_o\[65\]
+      1498.9 {
+        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
+        ld_rsp_o\[149\]
       }
-      1536.6 {
-        scrub_req_o\[0\]
+      1515.9 {
+        ld_rsp_o\[143\]
       }
-      1540.0 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
-        ld_rsp_o\[143\] ld_rsp_o\[144\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\]
-        ld_rsp_o\[152\] ntc_mask_o\[63\]
-      }
-      1557.7 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
-      }
-      1560.6 {
+      1518.9 {
         lp_miss_go_o\[1\]
       }
-      1575.8 {
-        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
-        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
-        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
-        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
-        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
-        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
-        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
-        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
-        ntc_mask_o\[61\] ntc_mask_o\[62\]
+      1521.8 {
+        scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
       }
-      1648.5 {
+      1533.3 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
+        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\]
+      }
+      1551.1 {
+        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
+        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
+        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
+        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
+        ntc_mask_o\[57\] ntc_mask_o\[60\]
+      }
+      1563.4 {
+        scrub_req_o\[0\]
+      }
+      1569.3 {
+        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
+        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
+        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
+        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
+        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
+        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
+        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
+        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
+        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\]
+      }
+      1595.8 {
         lp_miss_go_o\[0\]
       }
-      1652.5 {
+      1646.5 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -6183,592 +5963,692 @@ set port_budgets {
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
       }
-      1698.8 {
-        fb_rd_req_o\[13\]
-      }
-      1772.1 {
-        own_probe_o\[11\]
-      }
-      1775.5 {
-        own_probe_o\[8\]
-      }
-      1776.1 {
-        own_probe_o\[6\]
-      }
-      1778.1 {
-        own_probe_o\[10\]
-      }
-      1782.3 {
-        own_probe_o\[9\]
-      }
-      1782.6 {
-        ret_rset_o\[11\]
-      }
-      1792.9 {
-        ret_rset_o\[23\]
-      }
-      1795.8 {
-        lp_pclr_o\[16\]
-      }
-      1798.8 {
-        own_probe_o\[12\]
-      }
-      1802.3 {
-        lp_poison_o\[4\] lp_poison_o\[6\]
-      }
-      1802.4 {
-        drain_req_o\[340\]
-      }
-      1804.1 {
-        lp_pclr_o\[17\]
-      }
-      1809.9 {
-        own_probe_o\[7\]
-      }
-      1810.3 {
-        lp_pclr_o\[4\] lp_pclr_o\[6\]
-      }
-      1812.6 {
-        fb_rd_req_o\[6\]
-      }
-      1818.7 {
-        lp_poison_o\[14\]
-      }
-      1818.9 {
-        lp_poison_o\[16\] lp_poison_o\[18\]
-      }
-      1825.5 {
-        drain_req_o\[320\]
-      }
-      1826.4 {
-        lp_poison_o\[3\]
-      }
-      1830.8 {
-        lp_poison_o\[17\]
-      }
-      1832.0 {
-        lp_poison_o\[15\]
-      }
-      1832.4 {
-        lp_pclr_o\[3\] lp_pclr_o\[8\]
-      }
-      1834.0 {
-        lp_poison_o\[20\]
-      }
-      1835.8 {
-        lp_pclr_o\[9\]
-      }
-      1836.0 {
-        lp_poison_o\[7\] lp_poison_o\[9\]
-      }
-      1837.2 {
-        lp_poison_o\[19\]
-      }
-      1839.1 {
-        lp_poison_o\[8\]
-      }
-      1851.1 {
-        fb_rd_req_o\[1\]
-      }
-      1854.0 {
-        lp_pclr_o\[18\]
-      }
-      1855.8 {
-        drain_req_o\[27\]
-      }
-      1857.1 {
-        lp_pclr_o\[20\]
-      }
-      1862.5 {
-        drain_req_o\[303\]
-      }
-      1864.3 {
-        drain_req_o\[15\] drain_req_o\[32\]
-      }
-      1866.7 {
-        lp_pclr_o\[19\]
-      }
-      1871.9 {
-        ret_rset_o\[0\]
-      }
-      1873.0 {
-        drain_req_o\[316\]
-      }
-      1876.1 {
-        fb_rd_req_o\[8\]
-      }
-      1879.5 {
-        ret_rset_o\[12\] ret_rset_o\[19\]
-      }
-      1880.5 {
-        drain_req_o\[308\]
-      }
-      1881.5 {
-        drain_req_o\[4\] drain_req_o\[8\] drain_req_o\[9\] drain_req_o\[23\]
-      }
-      1883.2 {
-        ret_rset_o\[13\] ret_rset_o\[18\]
-      }
-      1883.4 {
-        fb_rd_req_o\[2\]
-      }
-      1884.3 {
-        drain_req_o\[311\]
-      }
-      1885.9 {
-        drain_req_o\[6\] drain_req_o\[17\] drain_req_o\[28\] drain_req_o\[36\]
-      }
-      1887.1 {
-        ret_rset_o\[1\] ret_rset_o\[8\] ret_rset_o\[15\] ret_rset_o\[17\] ret_rset_o\[20\]
-        ret_rset_o\[21\]
-      }
-      1888.1 {
-        drain_req_o\[306\]
-      }
-      1890.2 {
-        drain_req_o\[30\] drain_req_o\[296\] drain_req_o\[297\]
-      }
-      1890.9 {
-        ret_rset_o\[2\] ret_rset_o\[10\] ret_rset_o\[14\] ret_rset_o\[22\]
-      }
-      1893.7 {
-        own_probe_o\[48\]
-      }
-      1894.6 {
-        drain_req_o\[7\] drain_req_o\[29\]
-      }
-      1894.7 {
-        ret_rset_o\[3\]
-      }
-      1895.7 {
-        drain_req_o\[315\] drain_req_o\[319\]
-      }
-      1897.6 {
-        drain_req_o\[310\] drain_req_o\[317\]
-      }
-      1898.6 {
-        ret_rset_o\[4\] ret_rset_o\[16\]
-      }
-      1899.0 {
-        drain_req_o\[298\]
-      }
-      1899.1 {
-        drain_req_o\[10\]
-      }
-      1899.3 {
-        drain_req_o\[309\]
-      }
-      1901.1 {
-        drain_req_o\[305\] fb_rd_req_o\[9\]
-      }
-      1901.3 {
-        drain_req_o\[302\]
-      }
-      1901.8 {
-        drain_req_o\[16\]
-      }
-      1902.4 {
-        ret_rset_o\[5\] ret_rset_o\[6\] ret_rset_o\[9\]
-      }
-      1903.2 {
-        drain_req_o\[304\]
-      }
-      1903.4 {
-        drain_req_o\[13\] drain_req_o\[18\] drain_req_o\[19\]
-      }
-      1903.5 {
-        drain_req_o\[25\] drain_req_o\[321\]
-      }
-      1906.3 {
-        ret_rset_o\[7\]
-      }
-      1907.9 {
-        drain_req_o\[299\]
-      }
-      1908.0 {
-        drain_req_o\[11\] drain_req_o\[34\]
-      }
-      1908.4 {
-        lp_poison_o\[5\]
-      }
-      1908.8 {
-        drain_req_o\[314\]
-      }
-      1911.1 {
-        drain_req_o\[328\]
-      }
-      1912.4 {
-        drain_req_o\[5\] drain_req_o\[14\] drain_req_o\[26\] drain_req_o\[33\] drain_req_o\[307\]
-        drain_req_o\[312\]
-      }
-      1914.3 {
-        drain_req_o\[313\]
-      }
-      1915.5 {
-        drain_req_o\[335\]
-      }
-      1916.3 {
-        lp_poison_o\[13\]
-      }
-      1916.9 {
-        drain_req_o\[12\] drain_req_o\[20\] drain_req_o\[24\] drain_req_o\[35\]
-      }
-      1918.5 {
-        drain_req_o\[322\]
-      }
-      1919.6 {
-        lp_poison_o\[12\]
-      }
-      1920.4 {
-        drain_req_o\[331\]
-      }
-      1921.2 {
-        drain_req_o\[323\]
-      }
-      1921.5 {
-        drain_req_o\[21\] drain_req_o\[22\] drain_req_o\[31\]
-      }
-      1922.6 {
-        drain_req_o\[295\]
-      }
-      1924.6 {
+      1714.5 {
         drain_req_o\[333\]
       }
-      1925.5 {
-        drain_req_o\[329\]
+      1743.9 {
+        own_probe_o\[11\]
       }
-      1928.6 {
-        drain_req_o\[324\]
+      1744.0 {
+        ret_rset_o\[11\]
       }
-      1930.2 {
-        drain_req_o\[334\]
+      1745.9 {
+        own_probe_o\[10\]
       }
-      1930.5 {
-        drain_req_o\[326\]
+      1747.8 {
+        fb_rd_req_o\[13\]
       }
-      1932.3 {
-        drain_req_o\[301\]
+      1748.0 {
+        own_probe_o\[6\]
       }
-      1934.1 {
-        drain_req_o\[325\]
-      }
-      1935.6 {
-        lp_pclr_o\[15\]
-      }
-      1937.2 {
-        snp_held_o
-      }
-      1937.6 {
-        drain_req_o\[330\]
-      }
-      1939.5 {
-        drain_req_o\[327\]
-      }
-      1943.0 {
-        drain_req_o\[332\]
-      }
-      1943.1 {
-        drain_req_o\[318\] lp_pclr_o\[14\]
-      }
-      1950.4 {
-        fb_rd_req_o\[0\]
-      }
-      1953.6 {
-        lp_rd_req_o\[7\] lp_rd_req_o\[21\]
-      }
-      1955.7 {
-        lp_pclr_o\[7\]
-      }
-      1956.0 {
+      1749.4 {
         fb_rd_req_o\[7\]
       }
-      1958.5 {
-        drain_req_o\[300\]
+      1750.1 {
+        own_probe_o\[8\]
       }
-      1961.4 {
-        lp_rd_req_o\[20\] slot_nonspec_o\[1\]
+      1753.4 {
+        drain_req_o\[301\]
       }
-      1961.5 {
-        lp_poison_o\[11\]
+      1755.5 {
+        ret_rset_o\[23\]
       }
-      1963.0 {
-        slot_nonspec_o\[5\]
+      1759.4 {
+        ret_rset_o\[14\]
       }
-      1967.9 {
-        slot_nonspec_o\[2\]
+      1763.2 {
+        ret_rset_o\[21\]
       }
-      1976.4 {
-        lp_pclr_o\[12\]
+      1764.7 {
+        drain_req_o\[303\]
       }
-      1980.0 {
-        slot_nonspec_o\[3\]
+      1766.9 {
+        drain_req_o\[321\]
       }
-      1983.2 {
-        lp_poison_o\[0\]
+      1767.2 {
+        ret_rset_o\[16\]
       }
-      1984.3 {
-        lp_pclr_o\[13\]
+      1767.9 {
+        drain_req_o\[320\]
       }
-      1991.6 {
-        lp_poison_o\[2\]
+      1768.7 {
+        drain_req_o\[302\]
       }
-      1992.7 {
-        slot_nonspec_o\[6\]
+      1774.7 {
+        drain_req_o\[30\]
       }
-      1993.1 {
-        lp_rd_req_o\[6\]
+      1775.0 {
+        fb_rd_req_o\[1\] ret_rset_o\[17\] ret_rset_o\[18\] ret_rset_o\[20\]
       }
-      1993.5 {
-        lp_poison_o\[1\]
+      1777.2 {
+        drain_req_o\[326\]
       }
-      1994.8 {
-        drain_req_o\[294\]
+      1778.5 {
+        drain_req_o\[5\] drain_req_o\[6\] drain_req_o\[7\] drain_req_o\[8\] drain_req_o\[10\]
+        drain_req_o\[12\] drain_req_o\[13\] drain_req_o\[15\] drain_req_o\[18\] drain_req_o\[23\]
+        drain_req_o\[24\] drain_req_o\[28\]
       }
-      1999.4 {
-        slot_nonspec_o\[4\] slot_nonspec_o\[7\]
+      1783.0 {
+        ret_rset_o\[12\] ret_rset_o\[13\] ret_rset_o\[15\] ret_rset_o\[19\]
       }
-      2017.6 {
-        lp_rd_req_o\[16\]
+      1783.4 {
+        own_probe_o\[9\]
       }
-      2019.1 {
-        slot_nonspec_o\[0\]
+      1783.5 {
+        drain_req_o\[304\] fb_rd_req_o\[0\]
       }
-      2022.2 {
-        lp_pclr_o\[5\]
+      1785.1 {
+        drain_req_o\[323\]
       }
-      2032.7 {
-        lp_pclr_o\[11\]
+      1785.4 {
+        own_probe_o\[12\]
       }
-      2041.5 {
-        lp_tag_req_o\[84\]
+      1787.7 {
+        drain_req_o\[322\]
       }
-      2042.7 {
+      1790.2 {
+        drain_req_o\[14\]
+      }
+      1793.5 {
+        own_probe_o\[7\]
+      }
+      1797.0 {
+        drain_req_o\[325\]
+      }
+      1798.1 {
+        drain_req_o\[17\]
+      }
+      1802.0 {
+        drain_req_o\[16\]
+      }
+      1803.1 {
+        ret_rset_o\[1\]
+      }
+      1806.0 {
+        drain_req_o\[33\] drain_req_o\[36\]
+      }
+      1810.0 {
+        drain_req_o\[31\] drain_req_o\[340\]
+      }
+      1810.7 {
+        drain_req_o\[335\]
+      }
+      1811.3 {
+        ret_rset_o\[0\] ret_rset_o\[22\]
+      }
+      1814.0 {
+        drain_req_o\[11\] drain_req_o\[21\] drain_req_o\[29\]
+      }
+      1815.4 {
+        ret_rset_o\[2\] ret_rset_o\[3\]
+      }
+      1818.1 {
+        drain_req_o\[9\] drain_req_o\[19\] drain_req_o\[22\]
+      }
+      1819.2 {
+        drain_req_o\[329\]
+      }
+      1823.3 {
+        drain_req_o\[331\]
+      }
+      1823.6 {
+        lp_poison_o\[7\]
+      }
+      1823.7 {
+        ret_rset_o\[6\] ret_rset_o\[9\]
+      }
+      1824.7 {
+        fb_rd_req_o\[2\]
+      }
+      1827.9 {
+        ret_rset_o\[8\]
+      }
+      1831.8 {
+        drain_req_o\[332\]
+      }
+      1832.1 {
+        ret_rset_o\[7\]
+      }
+      1834.3 {
+        lp_pclr_o\[3\] lp_pclr_o\[9\] lp_poison_o\[18\]
+      }
+      1837.4 {
+        lp_poison_o\[14\] lp_poison_o\[20\]
+      }
+      1838.7 {
+        lp_poison_o\[16\]
+      }
+      1840.0 {
+        lp_poison_o\[5\]
+      }
+      1840.5 {
+        ret_rset_o\[10\]
+      }
+      1841.0 {
+        lp_pclr_o\[17\]
+      }
+      1843.6 {
+        lp_poison_o\[17\]
+      }
+      1844.3 {
+        lp_pclr_o\[16\]
+      }
+      1844.8 {
+        ret_rset_o\[4\]
+      }
+      1844.9 {
+        lp_poison_o\[3\]
+      }
+      1845.8 {
+        lp_pclr_o\[4\]
+      }
+      1846.2 {
+        drain_req_o\[334\]
+      }
+      1846.9 {
+        fb_rd_req_o\[9\]
+      }
+      1847.2 {
+        drain_req_o\[311\]
+      }
+      1848.0 {
+        lp_poison_o\[4\]
+      }
+      1849.0 {
+        ret_rset_o\[5\]
+      }
+      1850.8 {
+        lp_pclr_o\[18\]
+      }
+      1851.1 {
+        lp_poison_o\[6\]
+      }
+      1852.7 {
+        lp_poison_o\[9\]
+      }
+      1854.0 {
+        lp_pclr_o\[20\]
+      }
+      1855.6 {
+        lp_poison_o\[15\] lp_poison_o\[19\]
+      }
+      1859.0 {
+        lp_pclr_o\[8\]
+      }
+      1863.5 {
+        drain_req_o\[32\] drain_req_o\[34\]
+      }
+      1864.3 {
         lp_rd_req_o\[2\]
       }
-      2044.7 {
-        lp_tag_req_o\[41\]
+      1865.2 {
+        lp_pclr_o\[6\]
       }
-      2045.6 {
-        lp_miss_req_o\[70\]
+      1866.0 {
+        drain_req_o\[310\]
       }
-      2050.1 {
-        lp_miss_req_o\[100\]
+      1867.0 {
+        lp_pclr_o\[19\]
       }
-      2051.2 {
-        lp_rd_req_o\[10\] lp_rd_req_o\[12\]
+      1867.8 {
+        drain_req_o\[27\]
       }
-      2051.8 {
-        lp_miss_req_o\[92\] lp_miss_req_o\[94\] lp_miss_req_o\[98\]
+      1868.0 {
+        drain_req_o\[328\]
       }
-      2056.5 {
+      1869.4 {
+        drain_req_o\[327\]
+      }
+      1869.7 {
+        drain_req_o\[307\]
+      }
+      1871.6 {
+        lp_rd_req_o\[16\]
+      }
+      1871.7 {
+        drain_req_o\[314\]
+      }
+      1873.6 {
+        drain_req_o\[318\]
+      }
+      1874.1 {
+        drain_req_o\[316\]
+      }
+      1876.3 {
+        drain_req_o\[4\] drain_req_o\[299\]
+      }
+      1878.2 {
+        lp_poison_o\[8\]
+      }
+      1880.1 {
+        drain_req_o\[313\]
+      }
+      1882.1 {
+        drain_req_o\[324\]
+      }
+      1882.2 {
+        drain_req_o\[330\]
+      }
+      1884.1 {
+        drain_req_o\[315\]
+      }
+      1886.1 {
+        drain_req_o\[308\]
+      }
+      1886.4 {
+        lp_rd_req_o\[7\]
+      }
+      1887.7 {
+        fb_rd_req_o\[8\]
+      }
+      1889.3 {
+        drain_req_o\[25\]
+      }
+      1890.0 {
+        drain_req_o\[312\] drain_req_o\[317\]
+      }
+      1893.9 {
+        lp_rd_req_o\[6\]
+      }
+      1895.7 {
+        drain_req_o\[306\]
+      }
+      1901.4 {
+        lp_rd_req_o\[21\]
+      }
+      1903.2 {
+        drain_req_o\[309\] drain_req_o\[319\]
+      }
+      1906.8 {
+        drain_req_o\[26\] drain_req_o\[35\]
+      }
+      1908.8 {
+        drain_req_o\[305\]
+      }
+      1908.9 {
+        lp_poison_o\[1\]
+      }
+      1916.3 {
+        lp_poison_o\[0\]
+      }
+      1916.8 {
+        lp_poison_o\[12\]
+      }
+      1923.8 {
+        lp_poison_o\[2\]
+      }
+      1924.2 {
+        lp_poison_o\[11\] lp_poison_o\[13\]
+      }
+      1924.4 {
+        slot_nonspec_o\[1\]
+      }
+      1924.7 {
+        drain_req_o\[20\]
+      }
+      1928.7 {
+        snp_held_o
+      }
+      1931.0 {
+        slot_nonspec_o\[5\]
+      }
+      1935.5 {
+        own_probe_o\[48\]
+      }
+      1936.7 {
+        lp_pclr_o\[14\]
+      }
+      1939.4 {
+        lp_pclr_o\[7\]
+      }
+      1949.2 {
+        fb_rd_req_o\[6\]
+      }
+      1950.8 {
+        slot_nonspec_o\[2\]
+      }
+      1954.3 {
+        lp_pclr_o\[11\]
+      }
+      1956.6 {
+        lp_pclr_o\[15\]
+      }
+      1956.8 {
+        drain_req_o\[295\]
+      }
+      1959.2 {
+        lp_pclr_o\[12\]
+      }
+      1960.4 {
+        slot_nonspec_o\[7\]
+      }
+      1960.9 {
+        slot_nonspec_o\[3\] slot_nonspec_o\[6\]
+      }
+      1961.9 {
+        lp_pclr_o\[13\]
+      }
+      1966.2 {
+        drain_req_o\[294\]
+      }
+      1966.3 {
+        lp_pclr_o\[5\]
+      }
+      1969.0 {
+        lp_pclr_o\[1\]
+      }
+      1971.0 {
+        slot_nonspec_o\[0\]
+      }
+      1980.4 {
+        drain_req_o\[296\] drain_req_o\[297\] drain_req_o\[298\] drain_req_o\[300\]
+      }
+      1988.1 {
         lp_miss_req_o\[65\]
       }
-      2059.7 {
-        lp_rd_req_o\[24\]
-      }
-      2059.8 {
-        lp_miss_req_o\[99\]
-      }
-      2060.2 {
-        lp_miss_req_o\[168\]
-      }
-      2064.0 {
-        lp_tag_req_o\[40\]
-      }
-      2065.3 {
-        lp_tag_req_o\[39\]
-      }
-      2068.4 {
-        lp_rd_req_o\[9\]
-      }
-      2069.7 {
-        lp_miss_req_o\[167\]
-      }
-      2072.8 {
-        fb_rd_req_o\[10\]
-      }
-      2075.3 {
-        fb_rd_req_o\[4\]
-      }
-      2083.5 {
-        fb_rd_req_o\[3\]
-      }
-      2083.9 {
-        lp_miss_req_o\[73\]
-      }
-      2084.9 {
-        lp_tag_req_o\[35\] lp_tag_req_o\[37\]
-      }
-      2085.9 {
-        lp_rd_req_o\[11\]
-      }
-      2086.2 {
-        lp_tag_req_o\[36\] lp_tag_req_o\[38\]
-      }
-      2087.0 {
-        lp_miss_req_o\[175\]
-      }
-      2088.9 {
-        fb_rd_req_o\[11\]
-      }
-      2090.4 {
-        lp_miss_req_o\[64\] lp_miss_req_o\[67\] lp_miss_req_o\[71\] lp_miss_req_o\[72\]
-      }
-      2093.4 {
-        lp_miss_req_o\[171\]
-      }
-      2094.8 {
-        lp_rd_req_o\[8\] lp_rd_req_o\[22\] lp_rd_req_o\[23\] lp_rd_req_o\[25\] lp_rd_req_o\[26\]
-      }
-      2095.0 {
-        lp_miss_req_o\[170\] lp_miss_req_o\[174\]
-      }
-      2095.3 {
-        lp_miss_req_o\[76\]
-      }
-      2095.5 {
-        lp_tag_req_o\[82\] lp_tag_req_o\[83\]
-      }
-      2096.9 {
-        lp_miss_req_o\[74\] lp_miss_req_o\[75\] lp_miss_req_o\[85\] lp_miss_req_o\[91\]
-      }
-      2098.5 {
-        lp_miss_req_o\[82\]
-      }
-      2099.9 {
-        lp_miss_req_o\[176\] lp_miss_req_o\[182\] lp_miss_req_o\[184\] lp_miss_req_o\[198\]
-        lp_miss_req_o\[201\]
-      }
-      2100.4 {
-        lp_miss_req_o\[205\]
-      }
-      2101.1 {
-        lp_poison_o\[10\]
-      }
-      2101.4 {
-        lp_miss_req_o\[177\]
-      }
-      2102.9 {
-        lp_miss_req_o\[203\]
-      }
-      2103.5 {
-        lp_miss_req_o\[77\] lp_miss_req_o\[79\] lp_miss_req_o\[81\] lp_miss_req_o\[86\]
-        lp_miss_req_o\[93\] lp_miss_req_o\[97\] lp_miss_req_o\[101\]
-      }
-      2105.1 {
-        lp_miss_req_o\[89\] lp_miss_req_o\[96\]
-      }
-      2106.3 {
-        lp_miss_req_o\[173\] lp_miss_req_o\[199\] lp_miss_req_o\[204\]
-      }
-      2106.9 {
-        lp_tag_req_o\[81\]
-      }
-      2107.9 {
-        lp_miss_req_o\[181\] lp_miss_req_o\[193\] lp_miss_req_o\[196\] lp_miss_req_o\[200\]
-      }
-      2108.8 {
-        lp_poison_o\[21\]
-      }
-      2110.2 {
-        lp_miss_req_o\[68\] lp_miss_req_o\[78\] lp_miss_req_o\[80\] lp_miss_req_o\[83\]
-        lp_miss_req_o\[84\] lp_miss_req_o\[88\] lp_miss_req_o\[95\]
-      }
-      2111.3 {
-        lp_miss_req_o\[180\]
-      }
-      2111.7 {
-        lp_miss_req_o\[87\]
-      }
-      2112.2 {
-        lp_miss_req_o\[102\]
-      }
-      2112.8 {
-        lp_miss_req_o\[185\] lp_miss_req_o\[188\] lp_miss_req_o\[192\]
-      }
-      2114.4 {
-        lp_miss_req_o\[172\] lp_miss_req_o\[178\]
-      }
-      2116.9 {
-        lp_miss_req_o\[69\]
-      }
-      2117.9 {
-        lp_miss_req_o\[189\]
-      }
-      2118.1 {
-        lp_tag_req_o\[79\]
-      }
-      2119.4 {
-        lp_miss_req_o\[179\] lp_miss_req_o\[183\] lp_miss_req_o\[190\] lp_miss_req_o\[191\]
-        lp_miss_req_o\[195\] lp_miss_req_o\[197\] lp_miss_req_o\[202\]
-      }
-      2120.9 {
-        lp_miss_req_o\[187\] lp_miss_req_o\[194\]
-      }
-      2121.6 {
-        lp_tag_req_o\[80\]
-      }
-      2123.6 {
-        lp_miss_req_o\[90\]
-      }
-      2124.5 {
-        lp_miss_req_o\[186\]
-      }
-      2130.8 {
-        lp_tag_req_o\[78\]
-      }
-      2132.4 {
-        lp_pclr_o\[0\] lp_pclr_o\[1\]
-      }
-      2137.2 {
-        lp_miss_req_o\[61\]
-      }
-      2139.9 {
+      1988.9 {
         lp_pclr_o\[2\]
       }
-      2143.1 {
-        fb_rd_req_o\[12\]
+      1990.0 {
+        slot_nonspec_o\[4\]
       }
-      2144.1 {
-        lp_miss_req_o\[63\]
+      1990.6 {
+        lp_pclr_o\[0\]
       }
-      2147.1 {
+      1996.9 {
+        lp_rd_req_o\[22\]
+      }
+      2004.3 {
+        lp_miss_req_o\[64\]
+      }
+      2004.7 {
+        lp_rd_req_o\[11\]
+      }
+      2030.8 {
+        lp_rd_req_o\[10\] lp_rd_req_o\[20\]
+      }
+      2035.0 {
+        lp_miss_req_o\[168\]
+      }
+      2039.5 {
+        lp_rd_req_o\[8\]
+      }
+      2042.8 {
+        lp_tag_req_o\[84\]
+      }
+      2045.6 {
+        lp_miss_req_o\[74\] lp_miss_req_o\[80\]
+      }
+      2046.7 {
+        lp_tag_req_o\[41\]
+      }
+      2047.4 {
+        lp_miss_req_o\[62\] lp_miss_req_o\[67\] lp_miss_req_o\[69\] lp_miss_req_o\[71\]
+        lp_miss_req_o\[72\] lp_miss_req_o\[73\] lp_miss_req_o\[75\] lp_miss_req_o\[79\]
+        lp_miss_req_o\[82\] lp_miss_req_o\[85\] lp_miss_req_o\[86\] lp_miss_req_o\[92\]
+      }
+      2048.2 {
+        lp_rd_req_o\[9\] lp_rd_req_o\[23\] lp_rd_req_o\[25\] lp_rd_req_o\[26\]
+      }
+      2049.1 {
+        lp_miss_req_o\[68\] lp_miss_req_o\[70\] lp_miss_req_o\[76\] lp_miss_req_o\[77\]
+        lp_miss_req_o\[81\]
+      }
+      2052.2 {
+        lp_miss_req_o\[78\]
+      }
+      2054.0 {
+        lp_miss_req_o\[87\] lp_miss_req_o\[100\]
+      }
+      2054.8 {
+        fb_rd_req_o\[4\]
+      }
+      2057.0 {
+        lp_rd_req_o\[24\]
+      }
+      2060.6 {
+        lp_miss_req_o\[94\] lp_miss_req_o\[101\]
+      }
+      2062.3 {
+        lp_miss_req_o\[96\]
+      }
+      2063.5 {
+        fb_rd_req_o\[3\]
+      }
+      2064.4 {
+        fb_rd_req_o\[11\]
+      }
+      2067.3 {
+        lp_miss_req_o\[88\] lp_miss_req_o\[98\]
+      }
+      2070.8 {
+        lp_miss_req_o\[184\]
+      }
+      2072.3 {
+        lp_miss_req_o\[91\]
+      }
+      2072.4 {
+        lp_miss_req_o\[170\] lp_miss_req_o\[171\] lp_miss_req_o\[172\] lp_miss_req_o\[174\]
+        lp_miss_req_o\[176\] lp_miss_req_o\[177\] lp_miss_req_o\[178\] lp_miss_req_o\[182\]
+        lp_miss_req_o\[185\]
+      }
+      2074.0 {
+        lp_miss_req_o\[97\] lp_miss_req_o\[175\] lp_miss_req_o\[179\] lp_miss_req_o\[180\]
+      }
+      2075.7 {
+        lp_miss_req_o\[99\]
+      }
+      2077.5 {
+        fb_rd_req_o\[10\]
+      }
+      2080.3 {
+        lp_miss_req_o\[181\] lp_miss_req_o\[203\]
+      }
+      2080.7 {
+        lp_miss_req_o\[89\]
+      }
+      2081.0 {
+        lp_miss_req_o\[102\]
+      }
+      2082.4 {
+        lp_miss_req_o\[90\]
+      }
+      2083.6 {
+        lp_miss_req_o\[190\] lp_miss_req_o\[192\]
+      }
+      2085.1 {
+        lp_miss_req_o\[191\] lp_miss_req_o\[204\]
+      }
+      2085.3 {
+        lp_poison_o\[21\]
+      }
+      2085.9 {
+        lp_miss_req_o\[95\]
+      }
+      2089.2 {
+        lp_miss_req_o\[93\]
+      }
+      2090.0 {
+        lp_miss_req_o\[193\]
+      }
+      2090.9 {
+        lp_tag_req_o\[40\]
+      }
+      2092.2 {
+        lp_rd_req_o\[12\] lp_tag_req_o\[82\]
+      }
+      2096.3 {
+        lp_tag_req_o\[83\]
+      }
+      2096.5 {
+        lp_miss_req_o\[199\]
+      }
+      2097.7 {
+        lp_tag_req_o\[39\]
+      }
+      2098.1 {
+        lp_miss_req_o\[195\]
+      }
+      2099.6 {
+        lp_miss_req_o\[202\]
+      }
+      2101.3 {
+        lp_miss_req_o\[83\] lp_miss_req_o\[84\]
+      }
+      2104.6 {
+        lp_miss_req_o\[196\]
+      }
+      2105.5 {
+        lp_miss_req_o\[205\]
+      }
+      2105.6 {
+        lp_tag_req_o\[79\]
+      }
+      2108.2 {
+        lp_tag_req_o\[78\]
+      }
+      2109.5 {
+        lp_tag_req_o\[36\]
+      }
+      2109.6 {
+        lp_miss_req_o\[194\] lp_miss_req_o\[197\]
+      }
+      2110.7 {
+        lp_tag_req_o\[35\] lp_tag_req_o\[37\] lp_tag_req_o\[38\]
+      }
+      2111.1 {
+        lp_miss_req_o\[198\]
+      }
+      2112.0 {
+        lp_tag_req_o\[80\]
+      }
+      2112.6 {
+        lp_miss_req_o\[201\]
+      }
+      2113.3 {
+        lp_tag_req_o\[81\]
+      }
+      2117.7 {
+        lp_miss_req_o\[169\] lp_miss_req_o\[183\] lp_miss_req_o\[200\]
+      }
+      2120.0 {
         fb_rd_req_o\[5\]
       }
-      2152.8 {
-        lp_miss_req_o\[164\]
+      2122.2 {
+        lp_miss_req_o\[63\]
       }
-      2157.9 {
+      2122.9 {
+        lp_miss_req_o\[188\]
+      }
+      2123.7 {
+        lp_miss_req_o\[61\] lp_miss_req_o\[66\]
+      }
+      2124.4 {
+        lp_miss_req_o\[173\] lp_miss_req_o\[186\] lp_miss_req_o\[189\]
+      }
+      2125.8 {
+        lp_miss_req_o\[187\]
+      }
+      2129.2 {
         lp_miss_req_o\[60\]
       }
-      2170.6 {
-        lp_miss_req_o\[62\]
+      2132.1 {
+        lp_poison_o\[10\]
       }
-      2172.0 {
-        lp_miss_req_o\[66\]
+      2137.8 {
+        lp_miss_req_o\[167\]
       }
-      2174.8 {
-        lp_miss_req_o\[52\]
+      2144.3 {
+        fb_rd_req_o\[12\]
       }
-      2178.9 {
-        lp_miss_req_o\[166\] lp_miss_req_o\[169\]
+      2151.3 {
+        lp_miss_req_o\[163\] lp_miss_req_o\[165\] lp_miss_req_o\[166\]
       }
-      2180.2 {
-        lp_miss_req_o\[163\]
-      }
-      2183.4 {
-        lp_miss_req_o\[155\]
-      }
-      2186.7 {
+      2155.0 {
         txn_ev_o\[4\]
       }
-      2188.6 {
-        lp_miss_req_o\[165\]
+      2159.6 {
+        lp_miss_req_o\[164\]
       }
-      2193.3 {
+      2160.8 {
+        lp_miss_req_o\[52\]
+      }
+      2182.4 {
+        lp_miss_req_o\[155\]
+      }
+      2183.6 {
         txn_ev_o\[17\]
       }
-      2349.5 {
+      2346.3 {
+        scrub_req_o\[20\] scrub_req_o\[30\]
+      }
+      2347.2 {
+        scrub_req_o\[38\]
+      }
+      2348.0 {
+        scrub_req_o\[11\]
+      }
+      2348.8 {
+        scrub_req_o\[43\]
+      }
+      2349.6 {
+        scrub_req_o\[26\] scrub_req_o\[45\]
+      }
+      2350.3 {
+        scrub_req_o\[13\]
+      }
+      2351.1 {
+        scrub_req_o\[31\]
+      }
+      2351.9 {
+        scrub_req_o\[17\] scrub_req_o\[23\]
+      }
+      2352.7 {
+        scrub_req_o\[24\] scrub_req_o\[34\] scrub_req_o\[39\]
+      }
+      2353.5 {
+        scrub_req_o\[12\] scrub_req_o\[35\]
+      }
+      2354.2 {
+        scrub_req_o\[18\] scrub_req_o\[25\] scrub_req_o\[41\]
+      }
+      2355.7 {
+        scrub_req_o\[21\] scrub_req_o\[37\]
+      }
+      2356.5 {
+        scrub_req_o\[22\] scrub_req_o\[27\] scrub_req_o\[36\]
+      }
+      2357.2 {
+        scrub_req_o\[44\]
+      }
+      2358.0 {
+        scrub_req_o\[16\]
+      }
+      2358.7 {
+        scrub_req_o\[14\]
+      }
+      2359.5 {
+        scrub_req_o\[40\]
+      }
+      2360.2 {
+        scrub_req_o\[32\]
+      }
+      2360.9 {
+        scrub_req_o\[33\] scrub_req_o\[42\]
+      }
+      2361.6 {
+        scrub_req_o\[19\] scrub_req_o\[29\]
+      }
+      2363.8 {
+        scrub_req_o\[15\] scrub_req_o\[28\]
+      }
+      2384.9 {
+        scrub_req_o\[6\] scrub_req_o\[9\] scrub_req_o\[10\] scrub_req_o\[46\]
+      }
+      2391.2 {
+        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[7\] scrub_req_o\[8\]
+      }
+      2396.7 {
         err_o\[0\] err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\]
         err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\]
         err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\]
@@ -6778,64 +6658,6 @@ set port_budgets {
         err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\] err_o\[49\]
         err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\] err_o\[54\] err_o\[55\] err_o\[56\]
         err_o\[57\]
-      }
-      2350.9 {
-        scrub_req_o\[30\]
-      }
-      2354.0 {
-        scrub_req_o\[45\]
-      }
-      2355.5 {
-        scrub_req_o\[31\] scrub_req_o\[43\]
-      }
-      2356.2 {
-        scrub_req_o\[33\]
-      }
-      2357.7 {
-        scrub_req_o\[44\]
-      }
-      2358.4 {
-        scrub_req_o\[25\] scrub_req_o\[29\] scrub_req_o\[38\]
-      }
-      2359.1 {
-        scrub_req_o\[18\] scrub_req_o\[27\] scrub_req_o\[34\]
-      }
-      2359.8 {
-        scrub_req_o\[20\] scrub_req_o\[21\] scrub_req_o\[36\]
-      }
-      2360.6 {
-        scrub_req_o\[11\] scrub_req_o\[12\] scrub_req_o\[40\]
-      }
-      2361.3 {
-        scrub_req_o\[16\] scrub_req_o\[32\] scrub_req_o\[35\]
-      }
-      2362.0 {
-        scrub_req_o\[14\] scrub_req_o\[39\] scrub_req_o\[41\]
-      }
-      2362.7 {
-        scrub_req_o\[13\] scrub_req_o\[42\]
-      }
-      2363.4 {
-        scrub_req_o\[24\] scrub_req_o\[37\]
-      }
-      2364.7 {
-        scrub_req_o\[17\] scrub_req_o\[22\] scrub_req_o\[26\] scrub_req_o\[28\]
-      }
-      2365.4 {
-        scrub_req_o\[19\] scrub_req_o\[23\]
-      }
-      2366.1 {
-        scrub_req_o\[15\]
-      }
-      2387.8 {
-        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[7\] scrub_req_o\[8\] scrub_req_o\[9\]
-        scrub_req_o\[46\]
-      }
-      2390.4 {
-        scrub_req_o\[6\]
-      }
-      2392.6 {
-        scrub_req_o\[10\]
       }
       2604.0 {
         err_o\[58\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[8\] ev_o\[9\]
@@ -6894,465 +6716,453 @@ set port_budgets {
         inst_rd_i\[1\] inst_rd_i\[2\] unc_st_i\[1\] unc_st_i\[3\] unc_st_i\[76\] unc_st_i\[77\]
         unc_st_i\[78\]
       }
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      343.2 {
         txn_i\[7\]
       }
-      366.8 {
+      374.2 {
         inst_done_i\[56\]
       }
-      368.3 {
+      375.0 {
         inst_done_i\[55\]
       }
-      372.0 {
-        inst_done_i\[54\]
-      }
-      375.8 {
+      378.1 {
         inst_done_i\[53\]
       }
-      391.2 {
-        rdat_i\[259\]
+      378.9 {
+        inst_done_i\[54\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
-      }
-      402.5 {
-        cfg_i\[4\]
-      }
-      406.3 {
+      400.4 {
         rdat_i\[260\]
       }
-      423.4 {
-        txn_i\[19\]
+      408.0 {
+        rdat_i\[259\]
       }
-      428.6 {
+      409.2 {
+        cfg_i\[4\]
+      }
+      431.3 {
         txn_i\[8\]
       }
-      450.3 {
-        rdat_i\[264\]
+      433.5 {
+        txn_i\[19\]
       }
-      450.6 {
-        rdat_i\[265\]
-      }
-      453.6 {
+      434.6 {
         inst_done_i\[57\]
       }
-      492.7 {
-        rdat_i\[261\]
+      443.2 {
+        rdat_i\[265\]
       }
-      493.9 {
+      445.0 {
+        rdat_i\[264\]
+      }
+      455.2 {
+        txn_i\[21\]
+      }
+      456.4 {
         evict_i\[577\]
       }
-      526.8 {
+      460.4 {
+        txn_i\[10\]
+      }
+      495.0 {
+        rdat_i\[261\]
+      }
+      508.9 {
         rdat_i\[262\] rdat_i\[263\]
       }
-      545.6 {
-        lp_miss_req_i\[165\]
+      525.7 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
       }
-      550.8 {
+      530.9 {
+        evict_i\[564\]
+      }
+      536.0 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
+      }
+      546.2 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
+      }
+      551.3 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
+      }
+      551.8 {
         lp_miss_req_i\[155\]
       }
-      551.0 {
-        rsp_i\[3\]
-      }
-      554.0 {
-        lp_miss_req_i\[163\]
-      }
-      555.3 {
-        lp_miss_req_i\[166\] lp_miss_req_i\[169\]
-      }
-      556.9 {
+      559.6 {
         inst_done_i\[3\]
       }
-      559.4 {
-        lp_miss_req_i\[52\]
+      566.4 {
+        evict_i\[537\]
       }
-      562.2 {
-        lp_miss_req_i\[66\]
+      566.7 {
+        rsp_i\[3\]
       }
-      563.6 {
-        lp_miss_req_i\[62\]
+      573.4 {
+        evict_i\[522\] lp_miss_req_i\[52\]
       }
-      563.9 {
-        evict_i\[522\]
-      }
-      569.5 {
-        evict_i\[553\] evict_i\[554\] evict_i\[555\]
-      }
-      576.3 {
-        lp_miss_req_i\[60\]
-      }
-      579.0 {
-        rsp_i\[0\]
-      }
-      580.7 {
-        evict_i\[542\] evict_i\[543\] evict_i\[548\] evict_i\[557\] evict_i\[559\] evict_i\[563\]
-        evict_i\[568\] evict_i\[569\] evict_i\[570\] evict_i\[572\] evict_i\[573\] evict_i\[574\]
-        evict_i\[575\]
-      }
-      581.4 {
+      574.6 {
         lp_miss_req_i\[164\]
       }
-      586.2 {
-        evict_i\[521\]
+      576.3 {
+        evict_i\[558\] evict_i\[562\]
       }
-      587.1 {
-        fb_rd_req_i\[5\]
-      }
-      587.2 {
-        rsp_i\[1\]
-      }
-      590.1 {
-        lp_miss_req_i\[63\]
-      }
-      591.1 {
-        fb_rd_req_i\[12\]
-      }
-      591.7 {
-        evict_i\[545\] evict_i\[549\] evict_i\[571\]
-      }
-      597.0 {
-        lp_miss_req_i\[61\]
-      }
-      602.7 {
-        evict_i\[547\] evict_i\[556\] evict_i\[560\] evict_i\[576\]
-      }
-      604.1 {
-        m_query_i\[1\]
-      }
-      608.1 {
-        evict_i\[544\] evict_i\[546\] evict_i\[550\] evict_i\[551\] evict_i\[552\] evict_i\[561\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[567\]
-      }
-      609.7 {
-        lp_miss_req_i\[186\]
-      }
-      610.6 {
-        lp_miss_req_i\[90\]
-      }
-      613.3 {
-        lp_miss_req_i\[187\] lp_miss_req_i\[194\]
-      }
-      614.8 {
-        lp_miss_req_i\[179\] lp_miss_req_i\[183\] lp_miss_req_i\[190\] lp_miss_req_i\[191\]
-        lp_miss_req_i\[195\] lp_miss_req_i\[197\] lp_miss_req_i\[202\]
-      }
-      616.3 {
-        lp_miss_req_i\[189\]
-      }
-      617.3 {
-        lp_miss_req_i\[69\]
-      }
-      619.2 {
-        m_query_i\[3\]
-      }
-      619.8 {
-        lp_miss_req_i\[172\] lp_miss_req_i\[178\]
-      }
-      621.4 {
-        lp_miss_req_i\[185\] lp_miss_req_i\[188\] lp_miss_req_i\[192\]
-      }
-      622.0 {
-        lp_miss_req_i\[102\]
-      }
-      622.5 {
-        lp_miss_req_i\[87\]
-      }
-      622.9 {
-        lp_miss_req_i\[180\]
-      }
-      624.0 {
-        lp_miss_req_i\[68\] lp_miss_req_i\[78\] lp_miss_req_i\[80\] lp_miss_req_i\[83\]
-        lp_miss_req_i\[84\] lp_miss_req_i\[88\] lp_miss_req_i\[95\]
-      }
-      626.3 {
-        lp_miss_req_i\[181\] lp_miss_req_i\[193\] lp_miss_req_i\[196\] lp_miss_req_i\[200\]
-      }
-      626.6 {
-        m_query_i\[5\]
-      }
-      627.9 {
-        lp_miss_req_i\[173\] lp_miss_req_i\[199\] lp_miss_req_i\[204\]
-      }
-      629.1 {
-        lp_miss_req_i\[89\] lp_miss_req_i\[96\]
-      }
-      630.7 {
-        lp_miss_req_i\[77\] lp_miss_req_i\[79\] lp_miss_req_i\[81\] lp_miss_req_i\[86\]
-        lp_miss_req_i\[93\] lp_miss_req_i\[97\] lp_miss_req_i\[101\]
-      }
-      631.3 {
-        lp_miss_req_i\[203\]
-      }
-      632.7 {
-        cfg_i\[0\]
-      }
-      632.8 {
-        lp_miss_req_i\[177\]
-      }
-      633.8 {
-        lp_miss_req_i\[205\]
-      }
-      634.1 {
+      580.5 {
         m_query_i\[0\]
       }
-      634.3 {
-        lp_miss_req_i\[176\] lp_miss_req_i\[182\] lp_miss_req_i\[184\] lp_miss_req_i\[198\]
-        lp_miss_req_i\[201\] rsp_i\[2\]
+      582.9 {
+        lp_miss_req_i\[163\] lp_miss_req_i\[165\] lp_miss_req_i\[166\]
       }
-      634.8 {
-        rsp_i\[5\]
+      586.1 {
+        evict_i\[521\] evict_i\[565\]
       }
-      634.9 {
-        evict_i\[537\] evict_i\[541\]
+      589.9 {
+        fb_rd_req_i\[12\]
       }
-      635.7 {
-        lp_miss_req_i\[82\]
+      591.0 {
+        evict_i\[538\]
       }
-      637.3 {
-        lp_miss_req_i\[74\] lp_miss_req_i\[75\] lp_miss_req_i\[85\] lp_miss_req_i\[91\]
+      595.9 {
+        evict_i\[572\] evict_i\[575\]
       }
-      638.9 {
-        lp_miss_req_i\[76\]
+      596.3 {
+        m_query_i\[1\]
       }
-      639.2 {
-        lp_miss_req_i\[170\] lp_miss_req_i\[174\]
-      }
-      640.1 {
-        evict_i\[524\] evict_i\[536\] evict_i\[538\]
-      }
-      640.8 {
-        lp_miss_req_i\[171\]
-      }
-      641.4 {
-        m_query_i\[2\]
-      }
-      643.8 {
-        lp_miss_req_i\[64\] lp_miss_req_i\[67\] lp_miss_req_i\[71\] lp_miss_req_i\[72\]
-      }
-      645.3 {
-        fb_rd_req_i\[11\]
-      }
-      646.1 {
-        evict_i\[523\]
-      }
-      647.2 {
-        lp_miss_req_i\[175\]
-      }
-      650.3 {
-        lp_miss_req_i\[73\]
-      }
-      650.6 {
-        evict_i\[535\] evict_i\[558\]
-      }
-      650.7 {
-        fb_rd_req_i\[3\]
-      }
-      658.9 {
-        fb_rd_req_i\[4\]
-      }
-      660.9 {
-        evict_i\[562\]
-      }
-      661.4 {
-        fb_rd_req_i\[10\]
-      }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      664.5 {
+      596.4 {
         lp_miss_req_i\[167\]
       }
-      666.1 {
+      597.2 {
+        rsp_i\[1\]
+      }
+      599.8 {
+        rsp_i\[0\]
+      }
+      604.1 {
+        m_query_i\[2\] m_query_i\[3\]
+      }
+      605.0 {
+        lp_miss_req_i\[60\]
+      }
+      608.4 {
+        lp_miss_req_i\[187\]
+      }
+      609.8 {
+        lp_miss_req_i\[173\] lp_miss_req_i\[186\] lp_miss_req_i\[189\]
+      }
+      610.5 {
+        lp_miss_req_i\[61\] lp_miss_req_i\[66\]
+      }
+      611.3 {
+        lp_miss_req_i\[188\]
+      }
+      611.8 {
+        m_query_i\[5\]
+      }
+      612.0 {
+        lp_miss_req_i\[63\]
+      }
+      614.2 {
+        fb_rd_req_i\[5\]
+      }
+      614.7 {
+        evict_i\[523\] evict_i\[524\]
+      }
+      615.1 {
         evict_i\[1\]
       }
-      670.4 {
+      616.5 {
+        lp_miss_req_i\[169\] lp_miss_req_i\[183\] lp_miss_req_i\[200\]
+      }
+      619.9 {
+        evict_i\[536\] evict_i\[541\]
+      }
+      621.6 {
+        lp_miss_req_i\[201\]
+      }
+      623.1 {
+        lp_miss_req_i\[198\]
+      }
+      624.6 {
+        lp_miss_req_i\[194\] lp_miss_req_i\[197\]
+      }
+      627.1 {
         m_query_i\[4\]
       }
-      671.2 {
-        evict_i\[0\]
+      628.7 {
+        lp_miss_req_i\[205\]
       }
-      674.0 {
-        lp_miss_req_i\[168\]
+      629.3 {
+        evict_i\[535\] evict_i\[539\]
       }
-      674.4 {
-        lp_miss_req_i\[99\]
+      629.6 {
+        lp_miss_req_i\[196\]
       }
-      674.6 {
-        rsp_i\[6\]
-      }
-      677.7 {
-        lp_miss_req_i\[65\]
-      }
-      678.1 {
-        cfg_i\[11\]
-      }
-      681.3 {
-        cfg_i\[10\]
-      }
-      682.4 {
-        lp_miss_req_i\[92\] lp_miss_req_i\[94\] lp_miss_req_i\[98\]
-      }
-      684.1 {
-        lp_miss_req_i\[100\]
-      }
-      684.6 {
+      631.7 {
         cfg_i\[12\]
       }
-      688.6 {
-        lp_miss_req_i\[70\]
+      632.9 {
+        lp_miss_req_i\[83\] lp_miss_req_i\[84\]
       }
-      696.0 {
-        rdat_i\[258\]
+      634.0 {
+        evict_i\[0\] evict_i\[540\]
       }
-      697.4 {
-        cfg_i\[14\]
+      634.6 {
+        lp_miss_req_i\[202\]
       }
-      698.5 {
-        m_query_i\[6\]
+      635.6 {
+        cfg_i\[0\]
       }
-      706.3 {
-        evict_i\[539\] evict_i\[540\]
+      636.1 {
+        lp_miss_req_i\[195\]
       }
-      723.2 {
+      637.7 {
+        lp_miss_req_i\[199\]
+      }
+      637.9 {
+        txn_i\[9\]
+      }
+      639.9 {
+        cfg_i\[11\]
+      }
+      644.2 {
+        lp_miss_req_i\[193\]
+      }
+      645.0 {
+        lp_miss_req_i\[93\]
+      }
+      645.4 {
+        cfg_i\[10\]
+      }
+      648.3 {
+        lp_miss_req_i\[95\]
+      }
+      649.1 {
+        lp_miss_req_i\[191\] lp_miss_req_i\[204\]
+      }
+      650.6 {
+        lp_miss_req_i\[190\] lp_miss_req_i\[192\]
+      }
+      651.8 {
+        lp_miss_req_i\[90\]
+      }
+      653.2 {
+        lp_miss_req_i\[102\]
+      }
+      653.5 {
+        lp_miss_req_i\[89\]
+      }
+      653.9 {
+        lp_miss_req_i\[181\] lp_miss_req_i\[203\]
+      }
+      656.7 {
+        fb_rd_req_i\[10\]
+      }
+      656.9 {
         cfg_i\[13\]
       }
-      730.8 {
-        inst_done_i\[48\] inst_done_i\[49\]
+      658.5 {
+        lp_miss_req_i\[99\]
       }
-      735.4 {
-        inst_done_i\[50\]
+      659.8 {
+        txn_i\[20\]
       }
-      740.1 {
-        inst_done_i\[51\]
+      660.2 {
+        lp_miss_req_i\[97\] lp_miss_req_i\[175\] lp_miss_req_i\[179\] lp_miss_req_i\[180\]
       }
-      759.8 {
-        inst_done_i\[52\]
+      661.8 {
+        lp_miss_req_i\[170\] lp_miss_req_i\[171\] lp_miss_req_i\[172\] lp_miss_req_i\[174\]
+        lp_miss_req_i\[176\] lp_miss_req_i\[177\] lp_miss_req_i\[178\] lp_miss_req_i\[182\]
+        lp_miss_req_i\[185\]
       }
-      760.2 {
-        rdat_i\[266\]
+      661.9 {
+        lp_miss_req_i\[91\]
       }
-      765.5 {
-        inst_rd_i\[0\]
+      662.9 {
+        cfg_i\[14\]
       }
-      778.2 {
-        fb_rd_req_i\[7\]
+      663.4 {
+        lp_miss_req_i\[184\]
       }
-      783.8 {
-        fb_rd_req_i\[0\]
+      666.9 {
+        lp_miss_req_i\[88\] lp_miss_req_i\[98\]
       }
-      795.9 {
-        cfg_i\[20\]
+      669.8 {
+        fb_rd_req_i\[11\]
       }
-      810.8 {
-        cfg_i\[21\]
+      670.7 {
+        fb_rd_req_i\[3\]
       }
-      817.4 {
-        inst_rd_i\[3\] inst_rd_i\[4\] inst_rd_i\[5\]
+      671.9 {
+        lp_miss_req_i\[96\]
       }
-      826.6 {
-        rsp_i\[4\]
+      673.6 {
+        lp_miss_req_i\[94\] lp_miss_req_i\[101\]
       }
-      833.1 {
-        fb_rd_req_i\[9\]
+      677.7 {
+        rsp_i\[5\]
       }
-      834.6 {
+      679.4 {
+        fb_rd_req_i\[4\]
+      }
+      680.2 {
+        lp_miss_req_i\[87\] lp_miss_req_i\[100\]
+      }
+      682.0 {
+        lp_miss_req_i\[78\]
+      }
+      682.3 {
+        rsp_i\[6\]
+      }
+      685.1 {
+        lp_miss_req_i\[68\] lp_miss_req_i\[70\] lp_miss_req_i\[76\] lp_miss_req_i\[77\]
+        lp_miss_req_i\[81\]
+      }
+      686.8 {
+        lp_miss_req_i\[62\] lp_miss_req_i\[67\] lp_miss_req_i\[69\] lp_miss_req_i\[71\]
+        lp_miss_req_i\[72\] lp_miss_req_i\[73\] lp_miss_req_i\[75\] lp_miss_req_i\[79\]
+        lp_miss_req_i\[82\] lp_miss_req_i\[85\] lp_miss_req_i\[86\] lp_miss_req_i\[92\]
+      }
+      688.6 {
+        lp_miss_req_i\[74\] lp_miss_req_i\[80\]
+      }
+      699.2 {
+        lp_miss_req_i\[168\]
+      }
+      700.6 {
+        m_query_i\[6\]
+      }
+      707.9 {
+        rdat_i\[258\]
+      }
+      716.6 {
+        rsp_i\[2\]
+      }
+      729.9 {
+        lp_miss_req_i\[64\]
+      }
+      731.9 {
         cfg_i\[22\]
       }
-      843.2 {
-        rst_ni
+      734.6 {
+        cfg_i\[21\]
       }
-      844.6 {
-        txn_i\[17\]
+      746.1 {
+        lp_miss_req_i\[65\]
       }
-      850.8 {
-        fb_rd_req_i\[2\]
+      776.3 {
+        rdat_i\[266\]
       }
-      855.5 {
-        cfg_i\[17\]
+      779.5 {
+        inst_done_i\[52\]
       }
-      858.1 {
-        fb_rd_req_i\[8\]
-      }
-      861.4 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      883.1 {
-        fb_rd_req_i\[1\]
-      }
-      887.9 {
-        txn_i\[6\]
-      }
-      899.6 {
-        cfg_i\[16\]
-      }
-      921.6 {
+      785.0 {
         fb_rd_req_i\[6\]
       }
-      937.8 {
-        cfg_i\[15\]
+      790.4 {
+        inst_done_i\[49\] inst_done_i\[50\]
       }
-      957.1 {
+      794.3 {
+        inst_rd_i\[0\]
+      }
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      801.7 {
+        inst_done_i\[51\]
+      }
+      807.5 {
+        inst_done_i\[48\]
+      }
+      811.6 {
+        rsp_i\[4\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      846.5 {
+        fb_rd_req_i\[8\]
+      }
+      847.7 {
+        rst_ni
+      }
+      849.7 {
+        inst_rd_i\[3\] inst_rd_i\[4\] inst_rd_i\[5\]
+      }
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
+      }
+      887.3 {
+        fb_rd_req_i\[9\]
+      }
+      909.5 {
+        fb_rd_req_i\[2\]
+      }
+      950.7 {
+        fb_rd_req_i\[0\]
+      }
+      959.2 {
+        fb_rd_req_i\[1\]
+      }
+      962.3 {
         cfg_i\[2\]
       }
-      959.3 {
+      964.5 {
         cfg_i\[6\]
       }
-      966.7 {
+      971.9 {
         cfg_i\[7\]
       }
-      972.1 {
-        ntc_marks_i\[14\]
+      984.8 {
+        fb_rd_req_i\[7\]
       }
-      980.4 {
-        ntc_marks_i\[4\] ntc_marks_i\[5\]
-      }
-      989.2 {
-        ntc_marks_i\[15\]
-      }
-      989.7 {
-        cfg_i\[5\]
-      }
-      997.6 {
-        ntc_marks_i\[12\] ntc_marks_i\[13\]
-      }
-      1006.2 {
-        srsp_ready_i
-      }
-      1014.5 {
-        ntc_marks_i\[6\] ntc_marks_i\[7\]
-      }
-      1022.4 {
-        cfg_i\[8\]
-      }
-      1023.9 {
-        cfg_i\[3\]
-      }
-      1024.7 {
-        cfg_i\[9\]
-      }
-      1035.4 {
+      986.4 {
         fb_rd_req_i\[13\]
       }
-      1044.2 {
+      994.6 {
+        ntc_marks_i\[10\] ntc_marks_i\[11\]
+      }
+      995.1 {
+        cfg_i\[5\]
+      }
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\] ntc_marks_i\[1\] ntc_marks_i\[2\] ntc_marks_i\[3\] ntc_marks_i\[8\]
+        ntc_marks_i\[9\]
+      }
+      1011.8 {
+        srsp_ready_i
+      }
+      1012.0 {
+        cfg_i\[3\]
+      }
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1020.0 {
+        ntc_marks_i\[0\]
+      }
+      1028.0 {
+        cfg_i\[8\]
+      }
+      1043.7 {
         m_query_i\[42\]
       }
-      1048.6 {
-        rdat_i\[257\]
+      1057.6 {
+        cfg_i\[9\]
       }
-      1078.9 {
-        rs_track_i\[1\]
+      1088.2 {
+        rdat_i\[141\] rdat_i\[195\] rdat_i\[196\] rdat_i\[199\] rdat_i\[200\] rdat_i\[201\]
+        rdat_i\[202\] rdat_i\[204\] rdat_i\[205\] rdat_i\[207\] rdat_i\[208\] rdat_i\[212\]
+        rdat_i\[213\] rdat_i\[215\] rdat_i\[216\] rdat_i\[219\] rdat_i\[220\] rdat_i\[221\]
+        rdat_i\[222\] rdat_i\[225\] rdat_i\[226\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\]
+        rdat_i\[231\] rdat_i\[232\] rdat_i\[233\] rdat_i\[236\] rdat_i\[237\] rdat_i\[239\]
+        rdat_i\[240\] rdat_i\[241\] rdat_i\[242\] rdat_i\[247\] rdat_i\[249\] rdat_i\[250\]
+        rdat_i\[251\] rdat_i\[253\] rdat_i\[255\] rdat_i\[256\] rdat_i\[257\]
       }
-      1082.1 {
-        rdat_i\[106\] rdat_i\[182\] rdat_i\[209\] rdat_i\[213\] rdat_i\[220\] rdat_i\[243\]
-        rdat_i\[256\]
-      }
-      1085.7 {
-        lp_miss_go_i\[0\]
-      }
-      1093.9 {
+      1100.0 {
         rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\] rdat_i\[8\]
         rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\] rdat_i\[15\]
         rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\] rdat_i\[22\]
@@ -7368,1697 +7178,1609 @@ set port_budgets {
         rdat_i\[86\] rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\] rdat_i\[91\] rdat_i\[92\]
         rdat_i\[93\] rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\] rdat_i\[98\] rdat_i\[99\]
         rdat_i\[100\] rdat_i\[101\] rdat_i\[102\] rdat_i\[103\] rdat_i\[104\] rdat_i\[105\]
-        rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\] rdat_i\[111\] rdat_i\[112\]
-        rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\] rdat_i\[117\] rdat_i\[118\]
-        rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\] rdat_i\[124\]
-        rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\] rdat_i\[129\] rdat_i\[130\]
-        rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[135\] rdat_i\[136\]
-        rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\] rdat_i\[141\] rdat_i\[142\]
+        rdat_i\[106\] rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\] rdat_i\[111\]
+        rdat_i\[112\] rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\] rdat_i\[117\]
+        rdat_i\[118\] rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\]
+        rdat_i\[124\] rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\] rdat_i\[129\]
+        rdat_i\[130\] rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[135\]
+        rdat_i\[136\] rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\] rdat_i\[142\]
         rdat_i\[143\] rdat_i\[144\] rdat_i\[145\] rdat_i\[146\] rdat_i\[147\] rdat_i\[148\]
         rdat_i\[149\] rdat_i\[150\] rdat_i\[151\] rdat_i\[152\] rdat_i\[153\] rdat_i\[154\]
         rdat_i\[155\] rdat_i\[156\] rdat_i\[157\] rdat_i\[158\] rdat_i\[159\] rdat_i\[160\]
         rdat_i\[161\] rdat_i\[162\] rdat_i\[163\] rdat_i\[164\] rdat_i\[165\] rdat_i\[166\]
         rdat_i\[167\] rdat_i\[168\] rdat_i\[169\] rdat_i\[170\] rdat_i\[171\] rdat_i\[172\]
         rdat_i\[173\] rdat_i\[174\] rdat_i\[175\] rdat_i\[176\] rdat_i\[177\] rdat_i\[178\]
-        rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[183\] rdat_i\[184\] rdat_i\[185\]
-        rdat_i\[186\] rdat_i\[187\] rdat_i\[188\] rdat_i\[189\] rdat_i\[190\] rdat_i\[191\]
-        rdat_i\[192\] rdat_i\[193\] rdat_i\[194\] rdat_i\[195\] rdat_i\[196\] rdat_i\[197\]
-        rdat_i\[198\] rdat_i\[199\] rdat_i\[200\] rdat_i\[201\] rdat_i\[202\] rdat_i\[203\]
-        rdat_i\[204\] rdat_i\[205\] rdat_i\[206\] rdat_i\[207\] rdat_i\[208\] rdat_i\[210\]
-        rdat_i\[211\] rdat_i\[212\] rdat_i\[214\] rdat_i\[215\] rdat_i\[216\] rdat_i\[217\]
-        rdat_i\[218\] rdat_i\[219\] rdat_i\[221\] rdat_i\[222\] rdat_i\[223\] rdat_i\[224\]
-        rdat_i\[225\] rdat_i\[226\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\] rdat_i\[230\]
-        rdat_i\[231\] rdat_i\[232\] rdat_i\[233\] rdat_i\[234\] rdat_i\[235\] rdat_i\[236\]
-        rdat_i\[237\] rdat_i\[238\] rdat_i\[239\] rdat_i\[240\] rdat_i\[241\] rdat_i\[242\]
-        rdat_i\[244\] rdat_i\[245\] rdat_i\[246\] rdat_i\[247\] rdat_i\[248\] rdat_i\[249\]
-        rdat_i\[250\] rdat_i\[251\] rdat_i\[252\] rdat_i\[253\] rdat_i\[254\] rdat_i\[255\]
+        rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[182\] rdat_i\[183\] rdat_i\[184\]
+        rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[188\] rdat_i\[189\] rdat_i\[190\]
+        rdat_i\[191\] rdat_i\[192\] rdat_i\[193\] rdat_i\[194\] rdat_i\[197\] rdat_i\[198\]
+        rdat_i\[203\] rdat_i\[206\] rdat_i\[209\] rdat_i\[210\] rdat_i\[211\] rdat_i\[214\]
+        rdat_i\[217\] rdat_i\[218\] rdat_i\[223\] rdat_i\[224\] rdat_i\[230\] rdat_i\[234\]
+        rdat_i\[235\] rdat_i\[238\] rdat_i\[243\] rdat_i\[244\] rdat_i\[245\] rdat_i\[246\]
+        rdat_i\[248\] rdat_i\[252\] rdat_i\[254\]
       }
-      1095.0 {
-        ntc_marks_i\[1\] ntc_marks_i\[2\] ntc_marks_i\[3\]
+      1102.1 {
+        rs_track_i
       }
-      1096.0 {
-        rs_track_i\[0\]
+      1119.4 {
+        ntc_marks_i\[4\] ntc_marks_i\[12\] ntc_marks_i\[13\]
       }
-      1102.4 {
-        ntc_marks_i\[10\]
+      1126.4 {
+        inst_done_i\[5\] ntc_marks_i\[14\] ntc_marks_i\[15\]
       }
-      1113.2 {
-        ntc_marks_i\[8\] ntc_marks_i\[9\]
+      1137.3 {
+        inst_done_i\[4\] ntc_marks_i\[5\] ntc_marks_i\[6\] ntc_marks_i\[7\]
       }
-      1120.1 {
-        ntc_marks_i\[11\]
+      1138.4 {
+        lp_miss_go_i\[0\]
       }
-      1130.9 {
-        inst_done_i\[4\]
-      }
-      1131.0 {
-        ntc_marks_i\[0\]
-      }
-      1137.5 {
-        inst_done_i\[5\]
-      }
-      1173.6 {
-        lp_miss_go_i\[1\]
-      }
-      1187.1 {
-        evict_i\[515\] evict_i\[516\]
-      }
-      1192.5 {
-        evict_i\[514\]
-      }
-      1196.3 {
-        txn_i\[0\]
-      }
-      1214.5 {
+      1163.3 {
         txn_i\[13\]
       }
-      1236.0 {
-        cfg_i\[1\]
-      }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
-      }
-      1279.4 {
-        unc_st_valid_i
-      }
-      1281.2 {
-        evict_next_i\[0\]
-      }
-      1286.7 {
-        txn_i\[2\]
-      }
-      1295.2 {
+      1171.7 {
         evict_next_i\[1\]
       }
-      1298.5 {
-        txn_i\[1\]
+      1173.8 {
+        evict_next_i\[0\]
       }
-      1307.3 {
-        txn_i\[3\]
+      1176.4 {
+        txn_i\[0\]
       }
-      1309.4 {
+      1177.9 {
         evict_next_i\[6\]
       }
-      1339.0 {
-        evict_next_i\[2\] evict_next_i\[3\]
+      1188.2 {
+        txn_i\[15\]
       }
-      1344.1 {
-        evict_next_i\[4\] evict_next_i\[5\]
-      }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
-      }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
-      }
-      1367.4 {
-        rdat_valid_i
-      }
-      1372.1 {
+      1203.8 {
         txn_i\[4\]
       }
-      1377.6 {
-        txn_i\[5\]
+      1212.9 {
+        txn_i\[12\]
       }
-      1392.5 {
-        evict_next_i\[7\]
+      1214.7 {
+        txn_i\[1\]
       }
-      1396.0 {
-        txn_i\[16\]
+      1215.3 {
+        lp_miss_go_i\[1\]
       }
-      1397.2 {
-        evict_next_i\[33\]
+      1216.9 {
+        evict_i\[516\]
       }
-      1408.1 {
-        m_query_i\[7\] m_query_i\[28\]
+      1242.6 {
+        evict_i\[514\]
       }
-      1411.0 {
-        m_query_i\[11\] m_query_i\[40\]
+      1243.0 {
+        cfg_i\[1\]
       }
-      1416.8 {
-        m_query_i\[8\] m_query_i\[15\] m_query_i\[16\] m_query_i\[19\] m_query_i\[21\]
-        m_query_i\[33\] m_query_i\[36\] m_query_i\[41\]
+      1248.6 {
+        evict_i\[515\]
       }
-      1419.7 {
-        m_query_i\[9\] m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\]
-        m_query_i\[18\] m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\]
-        m_query_i\[29\] m_query_i\[30\] m_query_i\[31\] m_query_i\[32\] m_query_i\[34\]
-        m_query_i\[35\] m_query_i\[37\] m_query_i\[38\] m_query_i\[39\]
+      1252.4 {
+        txn_i\[14\]
       }
-      1419.9 {
+      1255.0 {
+        unc_st_valid_i
+      }
+      1257.5 {
         evict_next_i\[42\]
       }
-      1422.6 {
-        m_query_i\[10\] m_query_i\[24\] m_query_i\[25\] m_query_i\[26\]
+      1287.9 {
+        txn_i\[3\]
       }
-      1426.6 {
+      1300.6 {
+        txn_i\[11\]
+      }
+      1305.9 {
+        txn_i\[2\]
+      }
+      1321.8 {
+        evict_next_i\[3\]
+      }
+      1325.5 {
+        evict_next_i\[12\]
+      }
+      1328.2 {
+        evict_next_i\[2\]
+      }
+      1333.6 {
+        evict_next_i\[4\] evict_next_i\[5\]
+      }
+      1342.9 {
+        rdat_valid_i
+      }
+      1347.1 {
+        cfg_i\[23\]
+      }
+      1354.0 {
+        evict_next_i\[21\]
+      }
+      1359.7 {
         evict_next_i\[9\]
       }
-      1431.6 {
-        evict_next_i\[29\]
+      1366.6 {
+        cfg_i\[24\]
       }
-      1441.8 {
+      1368.6 {
+        evict_next_i\[33\]
+      }
+      1369.2 {
+        evict_next_i\[19\] evict_next_i\[40\]
+      }
+      1374.4 {
+        evict_next_i\[7\]
+      }
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
+      }
+      1395.1 {
+        evict_next_i\[41\]
+      }
+      1400.8 {
+        evict_next_i\[34\]
+      }
+      1406.2 {
+        evict_next_i\[11\]
+      }
+      1411.7 {
+        evict_next_i\[29\] evict_next_i\[39\]
+      }
+      1434.1 {
+        evict_next_i\[15\] evict_next_i\[26\]
+      }
+      1439.4 {
+        lp_miss_req_i\[3\]
+      }
+      1451.4 {
+        evict_next_i\[14\] evict_next_i\[27\] evict_next_i\[28\]
+      }
+      1456.4 {
+        lp_miss_req_i\[2\] lp_miss_req_i\[105\] lp_miss_req_i\[106\]
+      }
+      1457.3 {
+        evict_next_i\[36\]
+      }
+      1462.0 {
+        m_query_i\[41\]
+      }
+      1463.2 {
+        evict_next_i\[37\]
+      }
+      1464.8 {
+        m_query_i\[27\]
+      }
+      1467.6 {
+        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
+      }
+      1469.4 {
         evict_next_i\[17\]
       }
-      1446.9 {
-        evict_next_i\[12\] evict_next_i\[21\] evict_next_i\[41\]
+      1470.4 {
+        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
+        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
       }
-      1464.5 {
+      1472.9 {
         lp_miss_req_i\[4\] lp_miss_req_i\[107\]
       }
-      1480.6 {
-        lp_miss_req_i\[105\] probe_rsp_i\[5\] probe_rsp_i\[7\] probe_rsp_i\[8\]
+      1473.2 {
+        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
       }
-      1482.6 {
-        evict_i\[12\] evict_i\[65\] evict_i\[221\] evict_i\[236\]
+      1475.2 {
+        evict_next_i\[13\] evict_next_i\[25\]
       }
-      1484.1 {
-        evict_next_i\[13\] evict_next_i\[15\] evict_next_i\[34\]
+      1475.9 {
+        m_query_i\[15\]
       }
-      1488.6 {
-        evict_next_i\[25\]
+      1478.7 {
+        m_query_i\[25\]
       }
-      1493.4 {
-        evict_i\[34\] evict_i\[47\] evict_i\[61\] evict_i\[71\] evict_i\[85\] evict_i\[97\]
-        evict_i\[224\] evict_i\[255\]
+      1481.3 {
+        evict_next_i\[8\] evict_next_i\[16\] evict_next_i\[18\] evict_next_i\[22\]
       }
-      1496.2 {
-        lp_miss_req_i\[2\] lp_miss_req_i\[3\] lp_miss_req_i\[106\] probe_rsp_i\[6\]
+      1481.5 {
+        m_query_i\[8\] m_query_i\[37\]
       }
-      1500.7 {
-        evict_next_i\[11\] evict_next_i\[19\] evict_next_i\[40\]
+      1484.2 {
+        m_query_i\[9\]
       }
-      1504.3 {
-        evict_i\[59\] evict_i\[162\]
+      1487.4 {
+        evict_next_i\[10\] evict_next_i\[35\]
       }
-      1511.5 {
-        evict_i\[63\] evict_i\[121\]
+      1489.1 {
+        probe_rsp_i\[5\] probe_rsp_i\[6\] probe_rsp_i\[7\] probe_rsp_i\[8\]
       }
-      1515.3 {
-        evict_i\[5\] evict_i\[15\] evict_i\[45\] evict_i\[102\] evict_i\[127\] evict_i\[175\]
-        evict_i\[188\] evict_i\[212\] evict_i\[235\]
+      1493.6 {
+        evict_next_i\[32\]
       }
-      1516.3 {
-        evict_next_i\[27\]
+      1506.2 {
+        evict_next_i\[23\] evict_next_i\[24\] evict_next_i\[38\]
       }
-      1522.2 {
-        evict_i\[16\] evict_i\[32\] evict_i\[70\] evict_i\[108\] evict_i\[215\] evict_i\[249\]
+      1520.2 {
+        lp_miss_req_i\[108\]
       }
-      1523.4 {
-        evict_next_i\[23\]
-      }
-      1526.4 {
-        lp_miss_req_i\[5\]
-      }
-      1532.3 {
-        wb_srch_hit_i\[2\]
-      }
-      1533.1 {
-        evict_i\[17\] evict_i\[247\]
-      }
-      1533.4 {
-        evict_next_i\[28\]
-      }
-      1535.8 {
-        rsp_valid_i
-      }
-      1539.0 {
-        evict_i\[181\]
-      }
-      1540.9 {
-        lp_miss_req_i\[6\] lp_miss_req_i\[108\]
-      }
-      1544.1 {
-        evict_i\[49\] evict_i\[58\] evict_i\[84\] evict_i\[138\] evict_i\[149\] evict_i\[153\]
-        evict_i\[156\] evict_i\[169\]
-      }
-      1546.9 {
-        evict_next_i\[14\] evict_next_i\[37\] evict_next_i\[39\]
-      }
-      1549.7 {
-        evict_i\[60\] evict_i\[67\] evict_i\[95\] evict_i\[150\] evict_i\[155\] evict_i\[177\]
-        evict_i\[193\] evict_i\[201\]
-      }
-      1552.9 {
-        evict_next_i\[10\] evict_next_i\[16\] evict_next_i\[18\] evict_next_i\[22\]
-        evict_next_i\[26\]
-      }
-      1554.1 {
-        ntc_next_id_i\[1\]
-      }
-      1555.3 {
-        evict_i\[90\]
-      }
-      1559.0 {
-        evict_next_i\[8\] evict_next_i\[24\]
-      }
-      1560.6 {
-        evict_i\[10\] evict_i\[53\] evict_i\[112\]
-      }
-      1565.1 {
-        evict_next_i\[30\]
-      }
-      1565.5 {
-        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
-      }
-      1571.5 {
-        evict_i\[25\] evict_i\[75\] evict_i\[104\] evict_i\[120\] evict_i\[187\] evict_i\[205\]
-        evict_i\[208\] evict_i\[232\] evict_i\[246\]
-      }
-      1577.4 {
-        evict_next_i\[35\] evict_next_i\[36\]
-      }
-      1582.5 {
-        lp_miss_req_i\[1\] lp_miss_req_i\[104\] lp_miss_req_i\[109\] probe_rsp_i\[21\]
-        probe_rsp_i\[24\]
-      }
-      1582.9 {
-        wdat_ready_i
-      }
-      1595.7 {
-        probe_rsp_i\[20\] probe_rsp_i\[23\] probe_rsp_i\[26\] probe_rsp_i\[40\] probe_rsp_i\[41\]
-        probe_rsp_i\[43\] probe_rsp_i\[46\] probe_rsp_i\[51\]
-      }
-      1596.4 {
-        evict_i\[165\]
-      }
-      1602.8 {
+      1538.6 {
         evict_next_i\[20\]
       }
-      1606.8 {
-        evict_i\[22\] evict_i\[91\] evict_i\[99\] evict_i\[126\] evict_i\[145\] evict_i\[197\]
-        evict_i\[202\] evict_i\[216\] evict_i\[230\] evict_i\[243\]
+      1540.1 {
+        wb_srch_hit_i\[2\]
       }
-      1608.6 {
-        probe_rsp_i\[25\] probe_rsp_i\[31\] probe_rsp_i\[45\] probe_rsp_i\[48\] probe_rsp_i\[49\]
+      1545.3 {
+        evict_next_i\[30\]
       }
-      1609.3 {
-        evict_i\[118\] evict_i\[166\] evict_i\[191\] evict_next_i\[31\]
+      1552.1 {
+        evict_next_i\[31\]
       }
-      1617.3 {
-        evict_i\[2\] evict_i\[4\] evict_i\[6\] evict_i\[20\] evict_i\[23\] evict_i\[28\]
-        evict_i\[30\] evict_i\[41\] evict_i\[62\] evict_i\[64\] evict_i\[66\] evict_i\[77\]
-        evict_i\[79\] evict_i\[87\] evict_i\[93\] evict_i\[94\] evict_i\[96\] evict_i\[117\]
-        evict_i\[131\] evict_i\[132\] evict_i\[136\] evict_i\[140\] evict_i\[142\] evict_i\[146\]
-        evict_i\[148\] evict_i\[154\] evict_i\[157\] evict_i\[164\] evict_i\[171\] evict_i\[194\]
-        evict_i\[199\] evict_i\[209\] evict_i\[214\] evict_i\[219\] evict_i\[222\] evict_i\[226\]
-        evict_i\[227\] evict_i\[228\] evict_i\[233\] evict_i\[238\] evict_i\[240\] evict_i\[242\]
-        evict_i\[244\] evict_i\[251\] evict_i\[252\] evict_i\[257\]
+      1562.4 {
+        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
+        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
+        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
+        evict_i\[245\] evict_i\[256\]
       }
-      1620.0 {
-        evict_i\[141\] evict_i\[190\] evict_i\[254\]
+      1573.1 {
+        wdat_ready_i
       }
-      1621.3 {
+      1574.6 {
+        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
+      }
+      1578.1 {
+        probe_rsp_i\[9\] probe_rsp_i\[51\]
+      }
+      1591.7 {
+        lp_miss_req_i\[5\]
+      }
+      1598.4 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
+      }
+      1605.0 {
         probe_rsp_i\[10\]
       }
-      1622.5 {
-        evict_i\[26\] evict_i\[69\]
+      1607.0 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
       }
-      1622.9 {
+      1618.0 {
+        lp_miss_req_i\[6\] probe_rsp_i\[11\] probe_rsp_i\[12\]
+      }
+      1630.7 {
+        probe_rsp_i\[14\]
+      }
+      1632.3 {
         inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
       }
-      1628.0 {
-        evict_i\[3\] evict_i\[11\] evict_i\[14\] evict_i\[29\] evict_i\[46\] evict_i\[73\]
-        evict_i\[100\] evict_i\[114\] evict_i\[128\] evict_i\[129\] evict_i\[139\] evict_i\[158\]
-        evict_i\[161\] evict_i\[185\] evict_i\[186\] evict_i\[189\] evict_i\[206\] evict_i\[220\]
-        evict_i\[225\] evict_i\[234\] evict_i\[253\]
-      }
-      1628.3 {
-        slot_done_i\[0\] slot_done_i\[2\]
-      }
-      1629.1 {
-        evict_next_i\[32\] evict_next_i\[38\]
-      }
-      1630.9 {
-        evict_i\[50\] evict_i\[83\] evict_i\[111\] evict_i\[133\] evict_i\[172\] evict_i\[179\]
-        evict_i\[180\] evict_i\[182\] evict_i\[195\] evict_i\[204\] evict_i\[210\] evict_i\[241\]
-      }
-      1631.1 {
-        slot_done_i\[3\]
-      }
-      1633.1 {
-        evict_i\[9\] evict_i\[52\] evict_i\[76\]
-      }
-      1635.8 {
+      1650.2 {
         req_ready_i
       }
-      1638.9 {
-        evict_i\[8\] evict_i\[13\] evict_i\[19\] evict_i\[21\] evict_i\[24\] evict_i\[31\]
-        evict_i\[35\] evict_i\[36\] evict_i\[38\] evict_i\[39\] evict_i\[40\] evict_i\[42\]
-        evict_i\[43\] evict_i\[51\] evict_i\[54\] evict_i\[56\] evict_i\[57\] evict_i\[72\]
-        evict_i\[74\] evict_i\[78\] evict_i\[80\] evict_i\[81\] evict_i\[92\] evict_i\[103\]
-        evict_i\[105\] evict_i\[107\] evict_i\[109\] evict_i\[110\] evict_i\[113\] evict_i\[115\]
-        evict_i\[119\] evict_i\[122\] evict_i\[123\] evict_i\[124\] evict_i\[125\] evict_i\[130\]
-        evict_i\[135\] evict_i\[137\] evict_i\[143\] evict_i\[144\] evict_i\[151\] evict_i\[152\]
-        evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[170\] evict_i\[174\] evict_i\[176\]
-        evict_i\[178\] evict_i\[203\] evict_i\[211\] evict_i\[213\] evict_i\[218\] evict_i\[223\]
-        evict_i\[237\] evict_i\[239\] evict_i\[250\]
-      }
-      1639.3 {
-        slot_done_i\[1\]
-      }
-      1640.8 {
+      1650.3 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1643.7 {
-        evict_i\[89\] evict_i\[159\] evict_i\[173\]
-      }
-      1645.4 {
-        evict_i\[55\] evict_i\[134\] evict_i\[183\]
-      }
-      1645.7 {
-        probe_rsp_i\[12\] probe_rsp_i\[18\] probe_rsp_i\[28\] probe_rsp_i\[39\] probe_rsp_i\[47\]
-      }
-      1649.9 {
-        evict_i\[106\] evict_i\[147\] evict_i\[160\] evict_i\[196\] evict_i\[200\]
-      }
-      1654.5 {
-        evict_i\[7\] evict_i\[27\] evict_i\[33\] evict_i\[44\] evict_i\[82\] evict_i\[101\]
-        evict_i\[116\]
-      }
-      1655.8 {
-        evict_i\[37\] evict_i\[98\] evict_i\[207\] evict_i\[217\] evict_i\[229\] evict_i\[256\]
-      }
-      1657.5 {
-        probe_rsp_i\[14\] probe_rsp_i\[17\] probe_rsp_i\[19\] probe_rsp_i\[22\] probe_rsp_i\[27\]
-        probe_rsp_i\[30\] probe_rsp_i\[35\] probe_rsp_i\[37\] probe_rsp_i\[38\] probe_rsp_i\[50\]
-      }
-      1658.1 {
-        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
-        inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
-        lp_miss_req_i\[56\] lp_miss_req_i\[57\] lp_miss_req_i\[58\] lp_miss_req_i\[59\]
-        lp_miss_req_i\[157\] lp_miss_req_i\[158\] lp_miss_req_i\[159\] lp_miss_req_i\[160\]
-        lp_miss_req_i\[161\] lp_miss_req_i\[162\]
-      }
-      1665.5 {
-        evict_i\[68\]
-      }
-      1666.4 {
-        evict_i\[86\] evict_i\[231\]
-      }
-      1669.1 {
-        probe_rsp_i\[9\] probe_rsp_i\[29\] probe_rsp_i\[32\] probe_rsp_i\[33\] probe_rsp_i\[34\]
-        probe_rsp_i\[36\] probe_rsp_i\[42\] probe_rsp_i\[44\]
-      }
-      1674.9 {
-        lp_miss_req_i\[55\]
-      }
-      1677.1 {
-        evict_i\[18\] evict_i\[48\] evict_i\[88\] evict_i\[184\] evict_i\[192\] evict_i\[198\]
-        evict_i\[245\] evict_i\[248\]
-      }
-      1680.4 {
-        probe_rsp_i\[0\] probe_rsp_i\[11\] probe_rsp_i\[16\]
-      }
-      1691.5 {
-        lp_miss_req_i\[9\]
-      }
-      1700.2 {
-        ntc_next_id_i\[0\]
-      }
-      1704.7 {
+      1653.3 {
         rdat_i\[1\]
       }
-      1707.0 {
-        lp_miss_req_i\[54\]
+      1655.3 {
+        lp_miss_req_i\[109\] probe_rsp_i\[13\]
       }
-      1722.3 {
+      1658.7 {
+        slot_done_i\[2\] slot_done_i\[3\]
+      }
+      1666.7 {
+        slot_done_i\[1\]
+      }
+      1667.2 {
+        probe_rsp_i\[18\] probe_rsp_i\[20\] probe_rsp_i\[23\] probe_rsp_i\[26\] probe_rsp_i\[29\]
+        probe_rsp_i\[37\] probe_rsp_i\[40\] probe_rsp_i\[47\] probe_rsp_i\[49\] probe_rsp_i\[50\]
+      }
+      1667.8 {
+        inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
+        inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
+        lp_miss_req_i\[54\] lp_miss_req_i\[55\] lp_miss_req_i\[56\] lp_miss_req_i\[57\]
+        lp_miss_req_i\[58\] lp_miss_req_i\[59\] lp_miss_req_i\[157\] lp_miss_req_i\[158\]
+        lp_miss_req_i\[159\] lp_miss_req_i\[160\] lp_miss_req_i\[161\] lp_miss_req_i\[162\]
         probe_rsp_i\[4\]
       }
-      1723.4 {
-        lp_miss_req_i\[112\] probe_rsp_i\[13\]
+      1677.2 {
+        slot_done_i\[0\]
       }
-      1737.1 {
-        inst_done_i\[10\]
+      1678.8 {
+        probe_rsp_i\[0\] probe_rsp_i\[19\] probe_rsp_i\[21\] probe_rsp_i\[22\] probe_rsp_i\[24\]
+        probe_rsp_i\[27\] probe_rsp_i\[28\] probe_rsp_i\[30\] probe_rsp_i\[31\] probe_rsp_i\[32\]
+        probe_rsp_i\[33\] probe_rsp_i\[34\] probe_rsp_i\[35\] probe_rsp_i\[36\] probe_rsp_i\[38\]
+        probe_rsp_i\[39\] probe_rsp_i\[42\] probe_rsp_i\[43\] probe_rsp_i\[44\] probe_rsp_i\[48\]
       }
-      1741.2 {
+      1683.7 {
+        ntc_next_id_i\[1\]
+      }
+      1690.2 {
+        probe_rsp_i\[16\] probe_rsp_i\[17\] probe_rsp_i\[25\] probe_rsp_i\[41\] probe_rsp_i\[45\]
+        probe_rsp_i\[46\]
+      }
+      1692.7 {
         ntc_next_id_i\[2\]
       }
-      1763.0 {
-        lp_miss_req_i\[111\] probe_rsp_i\[15\] rdat_i\[0\]
+      1693.4 {
+        rdat_i\[0\]
       }
-      1770.6 {
-        unc_st_i\[82\] unc_st_i\[83\] unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[86\] unc_st_i\[87\]
-        unc_st_i\[89\] unc_st_i\[90\] unc_st_i\[92\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[101\]
-        unc_st_i\[104\] unc_st_i\[106\] unc_st_i\[108\] unc_st_i\[116\] unc_st_i\[119\]
-        unc_st_i\[121\]
+      1727.1 {
+        ntc_next_id_i\[0\]
       }
-      1781.6 {
+      1732.3 {
+        inst_done_i\[11\]
+      }
+      1742.1 {
+        rsp_valid_i
+      }
+      1763.6 {
+        probe_rsp_i\[15\]
+      }
+      1801.2 {
         lp_miss_req_i\[110\]
       }
-      1782.2 {
-        unc_st_i\[88\] unc_st_i\[91\] unc_st_i\[93\] unc_st_i\[94\] unc_st_i\[95\] unc_st_i\[98\]
-        unc_st_i\[99\] unc_st_i\[100\] unc_st_i\[102\] unc_st_i\[103\] unc_st_i\[105\]
-        unc_st_i\[107\] unc_st_i\[109\] unc_st_i\[110\] unc_st_i\[111\] unc_st_i\[112\]
-        unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[115\] unc_st_i\[117\] unc_st_i\[118\]
-        unc_st_i\[120\] unc_st_i\[122\] unc_st_i\[123\]
-      }
-      1790.7 {
-        lp_miss_req_i\[8\]
-      }
-      1805.3 {
-        inst_done_i\[6\] inst_done_i\[12\]
-      }
-      1816.9 {
-        lp_miss_req_i\[7\]
-      }
-      1817.9 {
-        inst_done_i\[8\] inst_done_i\[11\]
-      }
-      1842.0 {
-        lp_miss_req_i\[115\]
-      }
-      1845.6 {
+      1813.9 {
         unc_st_i\[0\]
       }
-      1853.5 {
-        lp_miss_req_i\[12\] lp_miss_req_i\[16\] lp_miss_req_i\[113\] lp_miss_req_i\[116\]
-        lp_miss_req_i\[119\]
+      1815.9 {
+        inst_done_i\[12\]
       }
-      1859.8 {
-        unc_st_i\[81\]
+      1818.9 {
+        lp_miss_req_i\[7\]
       }
-      1875.8 {
-        lp_miss_req_i\[10\] lp_miss_req_i\[40\]
+      1836.4 {
+        unc_st_i\[107\]
       }
-      1886.5 {
-        lp_miss_req_i\[19\] lp_miss_req_i\[136\]
+      1844.3 {
+        lp_miss_req_i\[8\]
       }
-      1897.0 {
-        lp_miss_req_i\[13\] lp_miss_req_i\[18\] lp_miss_req_i\[33\] lp_miss_req_i\[37\]
-        lp_miss_req_i\[38\] lp_miss_req_i\[45\] lp_miss_req_i\[114\] lp_miss_req_i\[129\]
-        lp_miss_req_i\[133\] lp_miss_req_i\[137\] lp_miss_req_i\[139\] lp_miss_req_i\[140\]
-        lp_miss_req_i\[141\] lp_miss_req_i\[147\]
+      1857.1 {
+        unc_st_i\[101\]
       }
-      1907.2 {
-        inst_done_i\[0\] lp_miss_req_i\[11\] lp_miss_req_i\[28\] lp_miss_req_i\[29\]
-        lp_miss_req_i\[30\] lp_miss_req_i\[31\] lp_miss_req_i\[34\] lp_miss_req_i\[36\]
-        lp_miss_req_i\[39\] lp_miss_req_i\[43\] lp_miss_req_i\[122\] lp_miss_req_i\[130\]
-        lp_miss_req_i\[135\] lp_miss_req_i\[138\] lp_miss_req_i\[142\] lp_miss_req_i\[144\]
-        lp_miss_req_i\[145\] lp_miss_req_i\[152\]
+      1860.5 {
+        lp_miss_req_i\[111\]
       }
-      1917.1 {
-        lp_miss_req_i\[24\] lp_miss_req_i\[25\] lp_miss_req_i\[26\] lp_miss_req_i\[27\]
-        lp_miss_req_i\[32\] lp_miss_req_i\[35\] lp_miss_req_i\[41\] lp_miss_req_i\[46\]
-        lp_miss_req_i\[47\] lp_miss_req_i\[51\] lp_miss_req_i\[123\] lp_miss_req_i\[127\]
-        lp_miss_req_i\[128\] lp_miss_req_i\[131\] lp_miss_req_i\[146\] lp_miss_req_i\[154\]
+      1866.6 {
+        unc_st_i\[82\] unc_st_i\[83\] unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[86\] unc_st_i\[87\]
+        unc_st_i\[88\] unc_st_i\[89\] unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\]
+        unc_st_i\[94\] unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[99\]
+        unc_st_i\[100\] unc_st_i\[102\] unc_st_i\[103\] unc_st_i\[104\] unc_st_i\[105\]
+        unc_st_i\[106\] unc_st_i\[108\] unc_st_i\[109\] unc_st_i\[110\] unc_st_i\[111\]
+        unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[115\] unc_st_i\[116\]
+        unc_st_i\[117\] unc_st_i\[118\] unc_st_i\[119\] unc_st_i\[120\] unc_st_i\[121\]
+        unc_st_i\[122\] unc_st_i\[123\]
       }
-      1926.8 {
-        lp_miss_req_i\[17\] lp_miss_req_i\[21\] lp_miss_req_i\[22\] lp_miss_req_i\[126\]
-        lp_miss_req_i\[132\] lp_miss_req_i\[134\] lp_miss_req_i\[143\] lp_miss_req_i\[149\]
-        lp_miss_req_i\[150\] lp_miss_req_i\[151\]
+      1883.7 {
+        lp_miss_req_i\[112\]
       }
-      1927.2 {
+      1891.1 {
+        lp_miss_req_i\[9\]
+      }
+      1897.6 {
+        lp_miss_req_i\[114\] lp_miss_req_i\[136\] lp_miss_req_i\[139\]
+      }
+      1904.7 {
         inst_ready_i
       }
-      1936.3 {
-        lp_miss_req_i\[23\] lp_miss_req_i\[120\] lp_miss_req_i\[121\] lp_miss_req_i\[124\]
-        lp_miss_req_i\[148\] lp_miss_req_i\[153\]
+      1905.7 {
+        lp_miss_req_i\[1\]
       }
-      1945.6 {
-        lp_miss_req_i\[125\]
+      1908.1 {
+        lp_miss_req_i\[10\] lp_miss_req_i\[33\] lp_miss_req_i\[34\] lp_miss_req_i\[113\]
+        lp_miss_req_i\[115\] lp_miss_req_i\[116\] lp_miss_req_i\[123\] lp_miss_req_i\[133\]
+        lp_miss_req_i\[137\] lp_miss_req_i\[138\] lp_miss_req_i\[150\]
       }
-      1972.1 {
-        lp_miss_req_i\[14\] lp_miss_req_i\[49\]
+      1912.8 {
+        lp_miss_req_i\[104\]
       }
-      1980.6 {
-        lp_miss_req_i\[42\] lp_miss_req_i\[44\] lp_miss_req_i\[48\] lp_miss_req_i\[50\]
+      1918.4 {
+        lp_miss_req_i\[11\] lp_miss_req_i\[13\] lp_miss_req_i\[16\] lp_miss_req_i\[43\]
+        lp_miss_req_i\[45\] lp_miss_req_i\[144\] lp_miss_req_i\[147\] lp_miss_req_i\[148\]
+        lp_miss_req_i\[151\]
       }
-      1988.8 {
-        inst_done_i\[2\] lp_miss_req_i\[20\]
+      1928.4 {
+        inst_done_i\[1\] lp_miss_req_i\[39\] lp_miss_req_i\[40\] lp_miss_req_i\[117\]
       }
-      2012.6 {
-        lp_miss_req_i\[15\] lp_miss_req_i\[117\]
+      1938.2 {
+        lp_miss_req_i\[49\] lp_miss_req_i\[145\] lp_miss_req_i\[146\] lp_miss_req_i\[149\]
       }
-      2020.2 {
-        lp_miss_req_i\[118\]
+      1946.9 {
+        unc_st_i\[81\]
       }
-      2027.6 {
-        inst_done_i\[7\] inst_rd_i\[6\]
+      1947.7 {
+        lp_miss_req_i\[41\] lp_miss_req_i\[47\] lp_miss_req_i\[143\] lp_miss_req_i\[152\]
       }
-      2042.0 {
-        evict_i\[529\] evict_i\[530\]
+      1957.0 {
+        lp_miss_req_i\[37\] lp_miss_req_i\[38\] lp_miss_req_i\[46\] lp_miss_req_i\[48\]
+        lp_miss_req_i\[51\] lp_miss_req_i\[119\] lp_miss_req_i\[140\] lp_miss_req_i\[141\]
+        lp_miss_req_i\[142\] lp_miss_req_i\[154\]
       }
-      2049.0 {
-        evict_i\[534\]
+      1966.2 {
+        lp_miss_req_i\[44\] lp_miss_req_i\[50\] lp_miss_req_i\[153\]
       }
-      2055.8 {
-        evict_i\[531\] inst_done_i\[9\]
+      1975.1 {
+        lp_miss_req_i\[17\] lp_miss_req_i\[18\] lp_miss_req_i\[19\] lp_miss_req_i\[20\]
+        lp_miss_req_i\[21\] lp_miss_req_i\[22\] lp_miss_req_i\[23\] lp_miss_req_i\[24\]
+        lp_miss_req_i\[25\] lp_miss_req_i\[26\] lp_miss_req_i\[27\] lp_miss_req_i\[28\]
+        lp_miss_req_i\[29\] lp_miss_req_i\[30\] lp_miss_req_i\[31\] lp_miss_req_i\[32\]
+        lp_miss_req_i\[35\] lp_miss_req_i\[36\] lp_miss_req_i\[42\] lp_miss_req_i\[120\]
+        lp_miss_req_i\[121\] lp_miss_req_i\[122\] lp_miss_req_i\[124\] lp_miss_req_i\[125\]
+        lp_miss_req_i\[126\] lp_miss_req_i\[127\] lp_miss_req_i\[128\] lp_miss_req_i\[129\]
+        lp_miss_req_i\[130\] lp_miss_req_i\[131\] lp_miss_req_i\[132\] lp_miss_req_i\[134\]
+        lp_miss_req_i\[135\]
       }
-      2062.5 {
-        evict_i\[528\] inst_done_i\[1\]
+      2016.7 {
+        lp_miss_req_i\[12\]
       }
-      2069.1 {
-        evict_i\[518\]
+      2024.5 {
+        evict_i\[530\] inst_rd_i\[6\]
       }
-      2079.5 {
-        unc_st_i\[79\]
+      2046.9 {
+        inst_done_i\[0\] inst_done_i\[9\]
       }
-      2094.2 {
-        evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      2061.1 {
+        evict_i\[531\] lp_miss_req_i\[118\]
       }
-      2100.1 {
+      2068.0 {
+        lp_miss_req_i\[14\]
+      }
+      2081.4 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+        lp_miss_req_i\[15\]
+      }
+      2087.9 {
         evict_i\[519\]
       }
-      2117.1 {
+      2094.2 {
+        evict_i\[529\] evict_i\[534\] inst_done_i\[6\]
+      }
+      2097.5 {
         unc_st_i\[80\]
       }
-      2128.4 {
-        evict_i\[532\] evict_i\[533\]
+      2100.5 {
+        inst_done_i\[2\]
       }
-      2164.3 {
-        unc_st_i\[6\] unc_st_i\[9\] unc_st_i\[11\]
+      2106.6 {
+        evict_i\[528\] inst_done_i\[7\] inst_done_i\[8\]
       }
-      2164.8 {
-        evict_i\[506\]
+      2112.6 {
+        evict_i\[532\]
       }
-      2173.0 {
-        evict_i\[449\] evict_i\[493\]
+      2118.5 {
+        evict_i\[533\]
       }
-      2173.7 {
-        evict_i\[504\]
+      2130.0 {
+        inst_done_i\[10\]
       }
-      2174.9 {
-        evict_i\[399\] evict_i\[442\] evict_i\[444\] evict_i\[457\]
+      2135.2 {
+        unc_st_i\[79\]
       }
-      2175.6 {
-        evict_i\[400\] evict_i\[488\]
+      2175.8 {
+        unc_st_i\[5\] unc_st_i\[6\] unc_st_i\[7\] unc_st_i\[8\] unc_st_i\[9\] unc_st_i\[10\]
       }
-      2176.8 {
-        evict_i\[401\]
+      2185.2 {
+        unc_st_i\[11\]
       }
-      2178.8 {
-        evict_i\[450\] evict_i\[453\] evict_i\[454\] evict_i\[455\] evict_i\[472\] evict_i\[475\]
-      }
-      2180.7 {
-        evict_i\[344\] evict_i\[358\] evict_i\[359\] evict_i\[406\] evict_i\[408\] evict_i\[421\]
-        evict_i\[431\]
-      }
-      2181.6 {
-        unc_st_i\[4\] unc_st_i\[5\] unc_st_i\[8\]
-      }
-      2182.0 {
-        evict_i\[356\] evict_i\[371\] evict_i\[372\] evict_i\[445\] evict_i\[446\]
-      }
-      2182.5 {
-        evict_i\[337\] evict_i\[394\] evict_i\[425\] evict_i\[486\]
-      }
-      2183.9 {
-        evict_i\[396\] evict_i\[411\] evict_i\[428\] evict_i\[476\] evict_i\[479\] evict_i\[499\]
-      }
-      2184.4 {
-        evict_i\[285\] evict_i\[403\] evict_i\[413\] evict_i\[458\] evict_i\[498\]
-      }
-      2184.9 {
-        evict_i\[466\]
-      }
-      2185.8 {
-        evict_i\[386\] evict_i\[387\] evict_i\[389\] evict_i\[390\] evict_i\[433\] evict_i\[456\]
-        evict_i\[470\] evict_i\[473\] evict_i\[474\] evict_i\[510\] evict_i\[511\] evict_i\[512\]
-      }
-      2186.3 {
-        evict_i\[497\] evict_i\[500\]
-      }
-      2187.7 {
-        evict_i\[298\] evict_i\[326\] evict_i\[341\] evict_i\[347\] evict_i\[361\] evict_i\[384\]
-        evict_i\[392\] evict_i\[398\] evict_i\[409\] evict_i\[423\] evict_i\[427\] evict_i\[465\]
-      }
-      2188.1 {
-        evict_i\[263\] evict_i\[272\] evict_i\[282\] evict_i\[463\] evict_i\[503\] evict_i\[507\]
-      }
-      2188.5 {
-        unc_st_i\[7\] unc_st_i\[10\]
-      }
-      2189.2 {
-        evict_i\[261\] evict_i\[393\] evict_i\[395\] evict_i\[426\] evict_i\[443\] evict_i\[447\]
-      }
-      2189.6 {
-        evict_i\[290\] evict_i\[293\] evict_i\[334\] evict_i\[339\] evict_i\[354\] evict_i\[379\]
-        evict_i\[391\] evict_i\[397\] evict_i\[407\] evict_i\[422\] evict_i\[430\] evict_i\[485\]
-        evict_i\[487\] evict_i\[489\]
-      }
-      2190.0 {
-        evict_i\[412\] evict_i\[416\] evict_i\[495\]
-      }
-      2190.3 {
-        evict_i\[501\]
-      }
-      2191.0 {
-        evict_i\[260\] evict_i\[378\] evict_i\[385\] evict_i\[432\] evict_i\[513\]
-      }
-      2191.4 {
-        evict_i\[288\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[480\]
-      }
-      2192.1 {
-        evict_i\[508\]
-      }
-      2192.9 {
-        evict_i\[319\] evict_i\[357\] evict_i\[420\] evict_i\[429\] evict_i\[435\] evict_i\[452\]
-        evict_i\[471\] evict_i\[505\]
-      }
-      2193.3 {
-        evict_i\[270\] evict_i\[271\] evict_i\[287\] evict_i\[295\] evict_i\[303\] evict_i\[324\]
-        evict_i\[437\] evict_i\[438\] evict_i\[478\] evict_i\[482\] evict_i\[484\] evict_i\[490\]
-        evict_i\[491\] evict_i\[502\]
-      }
-      2194.8 {
-        evict_i\[321\] evict_i\[322\] evict_i\[328\] evict_i\[331\] evict_i\[338\] evict_i\[340\]
-        evict_i\[342\] evict_i\[343\] evict_i\[345\] evict_i\[346\] evict_i\[362\] evict_i\[368\]
-        evict_i\[375\] evict_i\[436\] evict_i\[440\] evict_i\[441\] evict_i\[448\]
-      }
-      2195.1 {
-        evict_i\[262\] evict_i\[265\] evict_i\[273\] evict_i\[281\] evict_i\[314\] evict_i\[315\]
-        evict_i\[405\] evict_i\[415\] evict_i\[439\] evict_i\[461\]
-      }
-      2195.7 {
-        evict_i\[481\]
-      }
-      2196.6 {
-        evict_i\[258\] evict_i\[286\] evict_i\[294\] evict_i\[299\] evict_i\[329\] evict_i\[333\]
-        evict_i\[335\] evict_i\[336\] evict_i\[352\] evict_i\[353\] evict_i\[355\] evict_i\[360\]
-        evict_i\[363\] evict_i\[374\] evict_i\[410\] evict_i\[451\] evict_i\[459\]
-      }
-      2196.9 {
-        evict_i\[306\] evict_i\[318\] evict_i\[365\] evict_i\[483\]
-      }
-      2198.2 {
-        evict_i\[434\]
-      }
-      2198.5 {
-        evict_i\[259\] evict_i\[284\] evict_i\[289\] evict_i\[297\] evict_i\[305\] evict_i\[364\]
-        evict_i\[404\] evict_i\[414\] evict_i\[418\]
-      }
-      2198.7 {
+      2193.9 {
         evict_i\[469\]
       }
-      2199.0 {
-        evict_i\[468\]
+      2201.0 {
+        evict_i\[472\]
       }
-      2200.1 {
-        evict_i\[373\] evict_i\[388\]
+      2201.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2200.3 {
-        evict_i\[291\] evict_i\[292\] evict_i\[296\] evict_i\[304\] evict_i\[323\] evict_i\[325\]
-        evict_i\[369\] evict_i\[494\]
+      2201.5 {
+        unc_st_i\[4\]
       }
-      2200.5 {
-        evict_i\[310\]
-      }
-      2200.7 {
-        evict_i\[308\]
-      }
-      2200.9 {
-        evict_i\[274\]
-      }
-      2201.9 {
-        evict_i\[320\] evict_i\[327\] evict_i\[330\] evict_i\[380\] evict_i\[424\]
-      }
-      2202.1 {
-        evict_i\[264\] evict_i\[267\] evict_i\[268\] evict_i\[269\] evict_i\[278\] evict_i\[279\]
-        evict_i\[370\] evict_i\[419\] evict_i\[460\] evict_i\[462\] evict_i\[464\]
-      }
-      2202.3 {
-        evict_i\[307\]
-      }
-      2202.5 {
-        evict_i\[492\] evict_i\[496\]
-      }
-      2203.8 {
-        evict_i\[332\]
-      }
-      2203.9 {
-        evict_i\[349\] evict_i\[350\]
-      }
-      2205.6 {
-        evict_i\[300\] evict_i\[417\]
-      }
-      2205.7 {
-        evict_i\[376\] evict_i\[377\] evict_i\[402\]
-      }
-      2207.4 {
-        evict_i\[367\]
-      }
-      2207.5 {
-        evict_i\[301\] evict_i\[477\]
-      }
-      2207.7 {
-        evict_i\[317\]
-      }
-      2209.2 {
-        evict_i\[266\] evict_i\[277\] evict_i\[280\] evict_i\[283\] evict_i\[302\]
-      }
-      2209.3 {
-        evict_i\[509\]
-      }
-      2211.0 {
-        evict_i\[348\] evict_i\[351\]
-      }
-      2212.4 {
-        probe_rsp_i\[3\] unc_st_i\[37\]
-      }
-      2212.7 {
-        evict_i\[276\] evict_i\[313\] evict_i\[366\]
-      }
-      2214.4 {
-        evict_i\[316\]
-      }
-      2214.5 {
-        evict_i\[309\] evict_i\[311\]
-      }
-      2216.2 {
-        evict_i\[467\]
-      }
-      2221.3 {
+      2203.2 {
         evict_i\[275\]
       }
-      2231.4 {
-        evict_i\[312\]
+      2204.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
+      }
+      2204.7 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
+      }
+      2205.0 {
+        evict_i\[440\]
+      }
+      2206.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
+      }
+      2206.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
+      }
+      2208.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
+      }
+      2208.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
+      }
+      2210.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
+      }
+      2210.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2211.9 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
+        evict_i\[511\]
+      }
+      2212.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
+      }
+      2213.7 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
+      }
+      2215.5 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
+      }
+      2215.6 {
+        evict_i\[488\]
+      }
+      2217.3 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
+      }
+      2217.4 {
+        evict_i\[315\]
+      }
+      2219.1 {
+        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
+        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
+        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
+      }
+      2220.8 {
+        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
+        evict_i\[457\]
+      }
+      2220.9 {
+        evict_i\[311\]
+      }
+      2222.6 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
+      }
+      2224.4 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
+      }
+      2226.1 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
+      }
+      2226.2 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
+      }
+      2227.8 {
+        evict_i\[263\] evict_i\[270\]
+      }
+      2228.0 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
+      }
+      2229.8 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
+      }
+      2231.3 {
+        evict_i\[295\]
       }
       2231.5 {
-        unc_st_i\[2\]
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
+      }
+      2233.3 {
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
       }
       2234.6 {
-        unc_st_i\[59\]
+        evict_i\[287\]
       }
-      2245.7 {
+      2236.3 {
+        evict_i\[290\]
+      }
+      2236.8 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
+      }
+      2238.5 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
+      }
+      2240.2 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
+      }
+      2241.9 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
+      }
+      2243.6 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
+      }
+      2244.2 {
         probe_rsp_i\[52\]
       }
-      2264.2 {
+      2248.5 {
+        evict_i\[277\] evict_i\[291\]
+      }
+      2250.2 {
+        evict_i\[276\] evict_i\[286\]
+      }
+      2256.3 {
+        unc_st_i\[15\]
+      }
+      2257.5 {
         evict_i\[517\]
       }
-      2277.2 {
-        probe_rsp_i\[1\]
+      2266.2 {
+        probe_rsp_i\[3\]
       }
-      2281.9 {
+      2266.4 {
+        unc_st_i\[38\]
+      }
+      2274.2 {
+        unc_st_i\[60\]
+      }
+      2295.2 {
+        unc_st_i\[2\]
+      }
+      2315.8 {
         lp_miss_req_i\[53\]
       }
-      2287.4 {
-        probe_rsp_i\[2\]
-      }
-      2287.8 {
+      2321.2 {
         lp_miss_req_i\[156\]
       }
-      2315.9 {
+      2327.7 {
+        probe_rsp_i\[1\]
+      }
+      2329.5 {
+        probe_rsp_i\[2\]
+      }
+      2348.6 {
         unc_st_i\[63\]
       }
-      2320.2 {
-        unc_st_i\[15\] unc_st_i\[17\] unc_st_i\[35\]
+      2349.9 {
+        unc_st_i\[19\]
       }
-      2321.6 {
-        unc_st_i\[24\] unc_st_i\[28\] unc_st_i\[46\]
-      }
-      2323.0 {
-        unc_st_i\[13\] unc_st_i\[48\] unc_st_i\[58\]
-      }
-      2324.4 {
-        unc_st_i\[20\] unc_st_i\[34\] unc_st_i\[66\]
-      }
-      2325.8 {
-        unc_st_i\[68\]
-      }
-      2327.2 {
+      2351.3 {
         unc_st_i\[61\]
       }
-      2328.6 {
-        unc_st_i\[12\] unc_st_i\[30\] unc_st_i\[54\] unc_st_i\[60\] unc_st_i\[67\] unc_st_i\[70\]
+      2352.7 {
+        unc_st_i\[43\] unc_st_i\[44\] unc_st_i\[48\] unc_st_i\[58\] unc_st_i\[62\] unc_st_i\[70\]
       }
-      2329.9 {
-        unc_st_i\[18\] unc_st_i\[21\] unc_st_i\[22\] unc_st_i\[38\] unc_st_i\[41\] unc_st_i\[47\]
-        unc_st_i\[49\] unc_st_i\[51\] unc_st_i\[57\] unc_st_i\[72\] unc_st_i\[74\]
+      2354.0 {
+        unc_st_i\[45\] unc_st_i\[64\] unc_st_i\[68\]
       }
-      2331.3 {
-        unc_st_i\[52\] unc_st_i\[62\] unc_st_i\[73\]
+      2355.3 {
+        unc_st_i\[41\]
       }
-      2332.6 {
-        unc_st_i\[71\] unc_st_i\[75\]
-      }
-      2334.0 {
-        unc_st_i\[19\] unc_st_i\[26\] unc_st_i\[27\] unc_st_i\[32\] unc_st_i\[42\]
-      }
-      2336.6 {
-        unc_st_i\[16\] unc_st_i\[23\] unc_st_i\[25\] unc_st_i\[29\] unc_st_i\[31\] unc_st_i\[33\]
-        unc_st_i\[39\] unc_st_i\[43\] unc_st_i\[45\] unc_st_i\[55\] unc_st_i\[56\]
-      }
-      2337.9 {
-        unc_st_i\[53\] unc_st_i\[69\]
-      }
-      2339.2 {
-        unc_st_i\[40\] unc_st_i\[50\]
-      }
-      2340.5 {
-        unc_st_i\[44\] unc_st_i\[65\]
-      }
-      2341.8 {
-        unc_st_i\[64\]
-      }
-      2342.7 {
-        unc_st_i\[36\]
-      }
-      2349.1 {
+      2355.8 {
         unc_st_i\[14\]
       }
-      2382.1 {
+      2358.0 {
+        unc_st_i\[20\] unc_st_i\[21\] unc_st_i\[30\] unc_st_i\[35\] unc_st_i\[65\] unc_st_i\[72\]
+        unc_st_i\[75\]
+      }
+      2359.3 {
+        unc_st_i\[25\] unc_st_i\[33\] unc_st_i\[50\] unc_st_i\[55\] unc_st_i\[66\] unc_st_i\[73\]
+      }
+      2360.5 {
+        unc_st_i\[22\] unc_st_i\[28\]
+      }
+      2361.8 {
+        unc_st_i\[47\]
+      }
+      2363.1 {
+        unc_st_i\[13\] unc_st_i\[42\] unc_st_i\[54\] unc_st_i\[71\]
+      }
+      2364.4 {
+        unc_st_i\[12\] unc_st_i\[16\] unc_st_i\[18\] unc_st_i\[23\] unc_st_i\[26\] unc_st_i\[31\]
+        unc_st_i\[32\] unc_st_i\[36\] unc_st_i\[39\] unc_st_i\[40\] unc_st_i\[46\] unc_st_i\[49\]
+        unc_st_i\[51\] unc_st_i\[52\] unc_st_i\[53\] unc_st_i\[56\] unc_st_i\[59\] unc_st_i\[67\]
+        unc_st_i\[69\] unc_st_i\[74\]
+      }
+      2365.6 {
+        unc_st_i\[57\]
+      }
+      2366.9 {
+        unc_st_i\[24\] unc_st_i\[27\] unc_st_i\[34\]
+      }
+      2369.3 {
+        unc_st_i\[17\] unc_st_i\[29\] unc_st_i\[37\]
+      }
+      2393.0 {
         wb_srch_hit_i\[0\]
       }
-      2387.4 {
+      2406.6 {
         wb_srch_hit_i\[1\]
       }
     }
     output {
-      412.7 {
+      332.9 {
         m_owed_o
       }
-      424.1 {
-        lp_miss_rsp_o\[11\] lp_miss_rsp_o\[13\]
-      }
-      443.0 {
-        inst_rd_data_o\[103\] inst_rd_data_o\[145\] inst_rd_data_o\[151\] inst_rd_data_o\[201\]
-        inst_rd_data_o\[229\] inst_rd_data_o\[244\]
-      }
-      446.3 {
-        inst_rd_data_o\[78\]
-      }
-      448.0 {
-        inst_rd_data_o\[9\] inst_rd_data_o\[16\] inst_rd_data_o\[17\] inst_rd_data_o\[26\]
-        inst_rd_data_o\[39\] inst_rd_data_o\[40\] inst_rd_data_o\[45\] inst_rd_data_o\[80\]
-        inst_rd_data_o\[81\] inst_rd_data_o\[90\] inst_rd_data_o\[104\] inst_rd_data_o\[109\]
-        inst_rd_data_o\[123\] inst_rd_data_o\[144\] inst_rd_data_o\[154\] inst_rd_data_o\[165\]
-        inst_rd_data_o\[167\] inst_rd_data_o\[168\] inst_rd_data_o\[173\] inst_rd_data_o\[187\]
-        inst_rd_data_o\[208\] inst_rd_data_o\[209\] inst_rd_data_o\[231\] inst_rd_data_o\[232\]
-        inst_rd_data_o\[237\]
-      }
-      449.7 {
-        inst_rd_data_o\[101\] inst_rd_data_o\[134\] inst_rd_data_o\[159\] inst_rd_data_o\[217\]
-      }
-      451.5 {
-        inst_rd_data_o\[95\] inst_rd_data_o\[116\] inst_rd_data_o\[137\] inst_rd_data_o\[163\]
-        inst_rd_data_o\[180\] inst_rd_data_o\[182\] inst_rd_data_o\[198\] inst_rd_data_o\[206\]
-      }
-      453.2 {
-        inst_rd_data_o\[160\] inst_rd_data_o\[246\]
-      }
-      454.9 {
-        inst_rd_data_o\[6\] inst_rd_data_o\[14\] inst_rd_data_o\[25\] inst_rd_data_o\[31\]
-        inst_rd_data_o\[32\] inst_rd_data_o\[54\] inst_rd_data_o\[59\] inst_rd_data_o\[70\]
-        inst_rd_data_o\[73\] inst_rd_data_o\[142\] inst_rd_data_o\[251\]
-      }
-      460.3 {
-        inst_rd_data_o\[37\] inst_rd_data_o\[42\] inst_rd_data_o\[56\] inst_rd_data_o\[218\]
-      }
-      462.1 {
-        inst_rd_data_o\[161\]
-      }
-      463.9 {
-        inst_rd_data_o\[83\] inst_rd_data_o\[87\] inst_rd_data_o\[88\] inst_rd_data_o\[91\]
-        inst_rd_data_o\[94\] inst_rd_data_o\[97\] inst_rd_data_o\[106\] inst_rd_data_o\[108\]
-        inst_rd_data_o\[111\] inst_rd_data_o\[126\] inst_rd_data_o\[129\] inst_rd_data_o\[132\]
-        inst_rd_data_o\[136\] inst_rd_data_o\[140\] inst_rd_data_o\[141\] inst_rd_data_o\[143\]
-        inst_rd_data_o\[146\] inst_rd_data_o\[148\] inst_rd_data_o\[152\] inst_rd_data_o\[157\]
-        inst_rd_data_o\[164\] inst_rd_data_o\[176\] inst_rd_data_o\[177\] inst_rd_data_o\[178\]
-        inst_rd_data_o\[179\] inst_rd_data_o\[190\] inst_rd_data_o\[193\] inst_rd_data_o\[194\]
-        inst_rd_data_o\[195\] inst_rd_data_o\[197\] inst_rd_data_o\[202\] inst_rd_data_o\[203\]
-        inst_rd_data_o\[205\] inst_rd_data_o\[210\] inst_rd_data_o\[211\] inst_rd_data_o\[212\]
-        inst_rd_data_o\[214\] inst_rd_data_o\[215\] inst_rd_data_o\[220\] inst_rd_data_o\[221\]
-        inst_rd_data_o\[225\] inst_rd_data_o\[228\] inst_rd_data_o\[238\] inst_rd_data_o\[243\]
-        inst_rd_data_o\[245\] inst_rd_data_o\[250\] inst_rd_data_o\[252\]
-      }
-      469.5 {
-        inst_rd_data_o\[84\] inst_rd_data_o\[85\] inst_rd_data_o\[93\] inst_rd_data_o\[105\]
-        inst_rd_data_o\[107\] inst_rd_data_o\[117\] inst_rd_data_o\[119\] inst_rd_data_o\[120\]
-        inst_rd_data_o\[121\] inst_rd_data_o\[124\] inst_rd_data_o\[128\] inst_rd_data_o\[130\]
-        inst_rd_data_o\[131\] inst_rd_data_o\[133\] inst_rd_data_o\[135\] inst_rd_data_o\[138\]
-        inst_rd_data_o\[147\] inst_rd_data_o\[149\] inst_rd_data_o\[155\] inst_rd_data_o\[156\]
-        inst_rd_data_o\[158\] inst_rd_data_o\[162\] inst_rd_data_o\[169\] inst_rd_data_o\[170\]
-        inst_rd_data_o\[171\] inst_rd_data_o\[175\] inst_rd_data_o\[181\] inst_rd_data_o\[183\]
-        inst_rd_data_o\[184\] inst_rd_data_o\[189\] inst_rd_data_o\[192\] inst_rd_data_o\[199\]
-        inst_rd_data_o\[204\] inst_rd_data_o\[207\] inst_rd_data_o\[213\] inst_rd_data_o\[216\]
-        inst_rd_data_o\[219\] inst_rd_data_o\[227\] inst_rd_data_o\[230\] inst_rd_data_o\[233\]
-        inst_rd_data_o\[235\] inst_rd_data_o\[239\] inst_rd_data_o\[241\] inst_rd_data_o\[247\]
-        inst_rd_data_o\[248\]
-      }
-      471.4 {
-        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
-        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[7\] inst_rd_data_o\[8\]
-        inst_rd_data_o\[10\] inst_rd_data_o\[11\] inst_rd_data_o\[12\] inst_rd_data_o\[13\]
-        inst_rd_data_o\[15\] inst_rd_data_o\[18\] inst_rd_data_o\[19\] inst_rd_data_o\[20\]
-        inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\] inst_rd_data_o\[24\]
-        inst_rd_data_o\[27\] inst_rd_data_o\[28\] inst_rd_data_o\[29\] inst_rd_data_o\[30\]
-        inst_rd_data_o\[33\] inst_rd_data_o\[34\] inst_rd_data_o\[35\] inst_rd_data_o\[36\]
-        inst_rd_data_o\[38\] inst_rd_data_o\[41\] inst_rd_data_o\[43\] inst_rd_data_o\[44\]
-        inst_rd_data_o\[46\] inst_rd_data_o\[47\] inst_rd_data_o\[48\] inst_rd_data_o\[49\]
-        inst_rd_data_o\[50\] inst_rd_data_o\[51\] inst_rd_data_o\[52\] inst_rd_data_o\[53\]
-        inst_rd_data_o\[55\] inst_rd_data_o\[57\] inst_rd_data_o\[58\] inst_rd_data_o\[60\]
-        inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\] inst_rd_data_o\[64\]
-        inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\] inst_rd_data_o\[68\]
-        inst_rd_data_o\[69\] inst_rd_data_o\[71\] inst_rd_data_o\[72\] inst_rd_data_o\[74\]
-        inst_rd_data_o\[75\] inst_rd_data_o\[76\] inst_rd_data_o\[77\] inst_rd_data_o\[79\]
-        inst_rd_data_o\[82\] inst_rd_data_o\[86\] inst_rd_data_o\[92\] inst_rd_data_o\[98\]
-        inst_rd_data_o\[99\] inst_rd_data_o\[100\] inst_rd_data_o\[102\] inst_rd_data_o\[110\]
-        inst_rd_data_o\[112\] inst_rd_data_o\[113\] inst_rd_data_o\[114\] inst_rd_data_o\[122\]
-        inst_rd_data_o\[127\] inst_rd_data_o\[139\] inst_rd_data_o\[166\] inst_rd_data_o\[172\]
-        inst_rd_data_o\[188\] inst_rd_data_o\[191\] inst_rd_data_o\[196\] inst_rd_data_o\[200\]
-        inst_rd_data_o\[226\] inst_rd_data_o\[234\] inst_rd_data_o\[236\] inst_rd_data_o\[240\]
-        inst_rd_data_o\[242\] inst_rd_data_o\[254\]
-      }
-      475.2 {
-        inst_rd_data_o\[89\] inst_rd_data_o\[96\] inst_rd_data_o\[118\] inst_rd_data_o\[125\]
-        inst_rd_data_o\[153\] inst_rd_data_o\[223\] inst_rd_data_o\[224\] inst_rd_data_o\[253\]
-      }
-      477.2 {
+      399.9 {
         lp_miss_rsp_o\[12\]
       }
-      480.7 {
-        inst_rd_data_o\[255\]
+      405.3 {
+        lp_miss_rsp_o\[13\]
       }
-      483.0 {
-        inst_rd_data_o\[115\] inst_rd_data_o\[150\] inst_rd_data_o\[174\] inst_rd_data_o\[185\]
-        inst_rd_data_o\[186\] inst_rd_data_o\[222\] inst_rd_data_o\[249\]
+      406.6 {
+        lp_miss_rsp_o\[11\]
       }
-      502.0 {
-        lp_miss_rsp_o\[2\]
+      448.4 {
+        lp_miss_rsp_o\[1\]
       }
-      504.8 {
+      462.8 {
+        inst_rd_data_o\[77\] inst_rd_data_o\[80\] inst_rd_data_o\[83\]
+      }
+      466.7 {
+        inst_rd_data_o\[74\] inst_rd_data_o\[75\] inst_rd_data_o\[76\] inst_rd_data_o\[78\]
+        inst_rd_data_o\[79\] inst_rd_data_o\[81\] inst_rd_data_o\[82\] inst_rd_data_o\[84\]
+      }
+      469.4 {
+        lp_miss_rsp_o\[0\] lp_miss_rsp_o\[2\]
+      }
+      470.6 {
+        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
+        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
+        inst_rd_data_o\[8\] inst_rd_data_o\[9\] inst_rd_data_o\[10\] inst_rd_data_o\[11\]
+        inst_rd_data_o\[12\] inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\]
+        inst_rd_data_o\[16\] inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[19\]
+        inst_rd_data_o\[20\] inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\]
+        inst_rd_data_o\[24\] inst_rd_data_o\[25\] inst_rd_data_o\[26\] inst_rd_data_o\[27\]
+        inst_rd_data_o\[28\] inst_rd_data_o\[29\] inst_rd_data_o\[30\] inst_rd_data_o\[31\]
+        inst_rd_data_o\[32\] inst_rd_data_o\[33\] inst_rd_data_o\[34\] inst_rd_data_o\[35\]
+        inst_rd_data_o\[36\] inst_rd_data_o\[37\] inst_rd_data_o\[38\] inst_rd_data_o\[39\]
+        inst_rd_data_o\[40\] inst_rd_data_o\[41\] inst_rd_data_o\[42\] inst_rd_data_o\[43\]
+        inst_rd_data_o\[44\] inst_rd_data_o\[45\] inst_rd_data_o\[46\] inst_rd_data_o\[47\]
+        inst_rd_data_o\[48\] inst_rd_data_o\[49\] inst_rd_data_o\[50\] inst_rd_data_o\[51\]
+        inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\] inst_rd_data_o\[55\]
+        inst_rd_data_o\[56\] inst_rd_data_o\[57\] inst_rd_data_o\[58\] inst_rd_data_o\[59\]
+        inst_rd_data_o\[60\] inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\]
+        inst_rd_data_o\[64\] inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\]
+        inst_rd_data_o\[68\] inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\]
+        inst_rd_data_o\[72\]
+      }
+      471.4 {
+        inst_rd_data_o\[92\] inst_rd_data_o\[97\] inst_rd_data_o\[100\] inst_rd_data_o\[102\]
+        inst_rd_data_o\[104\] inst_rd_data_o\[109\] inst_rd_data_o\[110\] inst_rd_data_o\[111\]
+        inst_rd_data_o\[112\] inst_rd_data_o\[117\] inst_rd_data_o\[120\] inst_rd_data_o\[125\]
+        inst_rd_data_o\[130\] inst_rd_data_o\[134\] inst_rd_data_o\[136\] inst_rd_data_o\[137\]
+        inst_rd_data_o\[145\] inst_rd_data_o\[149\] inst_rd_data_o\[150\] inst_rd_data_o\[154\]
+        inst_rd_data_o\[160\] inst_rd_data_o\[162\] inst_rd_data_o\[166\] inst_rd_data_o\[174\]
+        inst_rd_data_o\[182\] inst_rd_data_o\[183\] inst_rd_data_o\[196\] inst_rd_data_o\[203\]
+        inst_rd_data_o\[206\] inst_rd_data_o\[210\] inst_rd_data_o\[218\] inst_rd_data_o\[222\]
+        inst_rd_data_o\[223\] inst_rd_data_o\[224\] inst_rd_data_o\[226\] inst_rd_data_o\[228\]
+        inst_rd_data_o\[233\] inst_rd_data_o\[235\] inst_rd_data_o\[236\] inst_rd_data_o\[238\]
+        inst_rd_data_o\[243\] inst_rd_data_o\[245\] inst_rd_data_o\[249\] inst_rd_data_o\[250\]
+      }
+      473.4 {
+        inst_rd_data_o\[212\]
+      }
+      474.6 {
+        inst_rd_data_o\[73\]
+      }
+      475.4 {
+        inst_rd_data_o\[85\] inst_rd_data_o\[86\] inst_rd_data_o\[87\] inst_rd_data_o\[88\]
+        inst_rd_data_o\[89\] inst_rd_data_o\[90\] inst_rd_data_o\[91\] inst_rd_data_o\[93\]
+        inst_rd_data_o\[94\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[98\]
+        inst_rd_data_o\[99\] inst_rd_data_o\[101\] inst_rd_data_o\[103\] inst_rd_data_o\[105\]
+        inst_rd_data_o\[106\] inst_rd_data_o\[107\] inst_rd_data_o\[108\] inst_rd_data_o\[113\]
+        inst_rd_data_o\[114\] inst_rd_data_o\[115\] inst_rd_data_o\[116\] inst_rd_data_o\[118\]
+        inst_rd_data_o\[119\] inst_rd_data_o\[121\] inst_rd_data_o\[122\] inst_rd_data_o\[123\]
+        inst_rd_data_o\[124\] inst_rd_data_o\[126\] inst_rd_data_o\[127\] inst_rd_data_o\[128\]
+        inst_rd_data_o\[129\] inst_rd_data_o\[131\] inst_rd_data_o\[132\] inst_rd_data_o\[133\]
+        inst_rd_data_o\[135\] inst_rd_data_o\[138\] inst_rd_data_o\[139\] inst_rd_data_o\[140\]
+        inst_rd_data_o\[141\] inst_rd_data_o\[142\] inst_rd_data_o\[143\] inst_rd_data_o\[144\]
+        inst_rd_data_o\[146\] inst_rd_data_o\[147\] inst_rd_data_o\[148\] inst_rd_data_o\[151\]
+        inst_rd_data_o\[152\] inst_rd_data_o\[153\] inst_rd_data_o\[155\] inst_rd_data_o\[156\]
+        inst_rd_data_o\[157\] inst_rd_data_o\[158\] inst_rd_data_o\[159\] inst_rd_data_o\[161\]
+        inst_rd_data_o\[163\] inst_rd_data_o\[164\] inst_rd_data_o\[165\] inst_rd_data_o\[167\]
+        inst_rd_data_o\[168\] inst_rd_data_o\[169\] inst_rd_data_o\[170\] inst_rd_data_o\[171\]
+        inst_rd_data_o\[172\] inst_rd_data_o\[173\] inst_rd_data_o\[175\] inst_rd_data_o\[176\]
+        inst_rd_data_o\[177\] inst_rd_data_o\[178\] inst_rd_data_o\[179\] inst_rd_data_o\[180\]
+        inst_rd_data_o\[181\] inst_rd_data_o\[184\] inst_rd_data_o\[185\] inst_rd_data_o\[186\]
+        inst_rd_data_o\[187\] inst_rd_data_o\[189\] inst_rd_data_o\[190\] inst_rd_data_o\[191\]
+        inst_rd_data_o\[192\] inst_rd_data_o\[193\] inst_rd_data_o\[194\] inst_rd_data_o\[195\]
+        inst_rd_data_o\[197\] inst_rd_data_o\[198\] inst_rd_data_o\[199\] inst_rd_data_o\[200\]
+        inst_rd_data_o\[201\] inst_rd_data_o\[202\] inst_rd_data_o\[204\] inst_rd_data_o\[205\]
+        inst_rd_data_o\[207\] inst_rd_data_o\[208\] inst_rd_data_o\[209\] inst_rd_data_o\[211\]
+        inst_rd_data_o\[213\] inst_rd_data_o\[214\] inst_rd_data_o\[215\] inst_rd_data_o\[216\]
+        inst_rd_data_o\[217\] inst_rd_data_o\[219\] inst_rd_data_o\[220\] inst_rd_data_o\[221\]
+        inst_rd_data_o\[225\] inst_rd_data_o\[227\] inst_rd_data_o\[229\] inst_rd_data_o\[230\]
+        inst_rd_data_o\[232\] inst_rd_data_o\[234\] inst_rd_data_o\[237\] inst_rd_data_o\[239\]
+        inst_rd_data_o\[240\] inst_rd_data_o\[242\] inst_rd_data_o\[244\] inst_rd_data_o\[246\]
+        inst_rd_data_o\[247\] inst_rd_data_o\[248\] inst_rd_data_o\[251\] inst_rd_data_o\[252\]
+        inst_rd_data_o\[253\]
+      }
+      477.4 {
+        inst_rd_data_o\[188\] inst_rd_data_o\[254\]
+      }
+      479.4 {
+        inst_rd_data_o\[241\] inst_rd_data_o\[255\]
+      }
+      481.4 {
+        inst_rd_data_o\[231\]
+      }
+      498.7 {
         lp_miss_rsp_o\[10\]
       }
-      511.5 {
-        lp_miss_rsp_o\[0\] lp_miss_rsp_o\[1\]
-      }
-      530.5 {
+      524.2 {
         lp_miss_rsp_o\[21\]
       }
-      548.0 {
+      541.6 {
         lp_miss_rsp_o\[20\]
       }
-      586.5 {
-        slot_free_o
-      }
-      620.8 {
-        lp_miss_rsp_o\[14\]
-      }
-      622.5 {
-        lp_miss_rsp_o\[15\] lp_miss_rsp_o\[17\]
-      }
-      633.6 {
+      547.9 {
         lp_miss_rsp_o\[16\]
       }
-      636.9 {
-        wdat_o\[131\] wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\]
-        wdat_o\[137\] wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\]
-        wdat_o\[143\] wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\]
-        wdat_o\[149\] wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\]
-        wdat_o\[155\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\] wdat_o\[159\] wdat_o\[160\]
-        wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\]
-        wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\] wdat_o\[172\]
-        wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\] wdat_o\[178\]
-        wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\] wdat_o\[184\]
-        wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\] wdat_o\[189\] wdat_o\[190\]
-        wdat_o\[191\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\]
-        wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\]
-        wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\]
-        wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\]
-        wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
-        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\]
-        wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\]
-        wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
-        wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\]
-        wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\]
-        wdat_o\[254\] wdat_o\[255\]
+      550.5 {
+        slot_free_o
       }
-      638.5 {
+      558.9 {
+        lp_miss_rsp_o\[15\]
+      }
+      569.8 {
+        lp_miss_rsp_o\[14\]
+      }
+      587.9 {
         lp_miss_rsp_o\[19\]
       }
-      640.9 {
+      616.1 {
         lp_miss_rsp_o\[18\]
       }
-      655.1 {
-        wdat_o\[6\] wdat_o\[8\] wdat_o\[9\] wdat_o\[11\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\]
-        wdat_o\[16\] wdat_o\[17\] wdat_o\[23\] wdat_o\[24\] wdat_o\[26\] wdat_o\[39\] wdat_o\[40\]
+      617.3 {
+        lp_miss_rsp_o\[17\]
       }
-      661.3 {
-        wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\]
-        wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\]
-        wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\]
-        wdat_o\[88\] wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\]
-        wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
-        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
-        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
-        wdat_o\[126\] wdat_o\[127\]
-      }
-      664.5 {
-        wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[7\] wdat_o\[10\] wdat_o\[12\] wdat_o\[18\]
-        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[25\] wdat_o\[27\] wdat_o\[28\]
-        wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[35\]
-        wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\]
-        wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\]
-        wdat_o\[52\] wdat_o\[53\] wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\]
-        wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[63\]
-      }
-      681.1 {
-        lp_miss_rsp_o\[8\]
-      }
-      690.1 {
-        lp_miss_rsp_o\[3\] lp_miss_rsp_o\[5\]
-      }
-      691.6 {
+      631.9 {
         lp_miss_rsp_o\[9\]
       }
-      692.1 {
+      652.4 {
+        wdat_o\[156\] wdat_o\[157\] wdat_o\[190\]
+      }
+      652.6 {
+        lp_miss_rsp_o\[5\]
+      }
+      655.4 {
+        wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\]
+        wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\]
+        wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\]
+        wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\] wdat_o\[90\] wdat_o\[91\]
+        wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\]
+        wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\] wdat_o\[103\] wdat_o\[104\]
+        wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[109\] wdat_o\[110\]
+        wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\] wdat_o\[115\] wdat_o\[116\]
+        wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\]
+        wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\]
+      }
+      662.0 {
+        wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
+        wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\] wdat_o\[139\]
+        wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\] wdat_o\[145\]
+        wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
+        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[158\] wdat_o\[159\]
+        wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\]
+        wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\]
+        wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\]
+        wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\]
+        wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\] wdat_o\[189\]
+        wdat_o\[191\]
+      }
+      664.6 {
+        lp_miss_rsp_o\[8\]
+      }
+      696.3 {
+        lp_miss_rsp_o\[3\]
+      }
+      701.6 {
+        lp_miss_rsp_o\[4\] lp_miss_rsp_o\[6\]
+      }
+      714.7 {
         lp_miss_rsp_o\[7\]
       }
-      720.6 {
+      727.2 {
+        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\]
+        wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\]
+        wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\] wdat_o\[20\]
+        wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\]
+        wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[33\] wdat_o\[34\]
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
+        wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\]
+        wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\] wdat_o\[55\]
+        wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\]
+        wdat_o\[63\]
+      }
+      772.1 {
+        wdat_o\[209\] wdat_o\[226\] wdat_o\[255\]
+      }
+      776.4 {
         wdat_o\[261\]
       }
-      721.2 {
-        lp_miss_rsp_o\[6\]
+      778.1 {
+        wdat_o\[192\]
       }
-      723.3 {
-        lp_miss_rsp_o\[4\]
-      }
-      725.3 {
+      782.1 {
         wdat_o\[258\] wdat_o\[259\]
       }
-      738.0 {
-        wdat_o\[257\]
+      782.7 {
+        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\]
+        wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
+        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
+        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
+        wdat_o\[225\] wdat_o\[227\] wdat_o\[228\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\]
+        wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\]
+        wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\]
+        wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
+        wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
       }
-      747.0 {
-        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\]
-      }
-      751.0 {
-        wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[192\] wdat_o\[193\] wdat_o\[194\]
-      }
-      813.7 {
-        wdat_o\[260\]
-      }
-      825.8 {
+      819.7 {
         inst_req_o\[0\]
       }
-      920.5 {
+      825.6 {
+        wdat_o\[194\] wdat_o\[195\]
+      }
+      832.4 {
+        wdat_o\[257\]
+      }
+      836.5 {
+        wdat_o\[193\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[208\] wdat_o\[229\]
+      }
+      899.0 {
+        wdat_o\[260\]
+      }
+      915.7 {
         inst_req_o\[1\]
       }
-      1160.8 {
-        wdat_valid_o
-      }
-      1161.5 {
+      1064.5 {
         unc_st_ready_o
       }
-      1177.0 {
+      1193.9 {
         slot_acked_o\[3\]
       }
-      1456.2 {
+      1259.2 {
+        wdat_valid_o
+      }
+      1448.9 {
         ev_o\[266\] ev_o\[322\]
       }
-      1503.2 {
-        srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\]
-        srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\]
-        srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\]
-        srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\]
-        srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\]
-        srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\]
-        srsp_o\[45\] srsp_o\[46\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\]
-        srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[61\]
-        srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[68\] srsp_o\[69\]
-        srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\]
-        srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\]
-        srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\]
-        srsp_o\[91\]
+      1496.2 {
+        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
+        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
+        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
+        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
+        srsp_o\[32\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[39\] srsp_o\[40\]
+        srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[45\] srsp_o\[46\] srsp_o\[50\] srsp_o\[51\]
+        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
+        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[66\]
+        srsp_o\[68\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[74\] srsp_o\[76\] srsp_o\[77\]
+        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
+        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[91\]
       }
-      1522.7 {
-        srsp_o\[48\] srsp_o\[67\]
+      1509.1 {
+        wb_srch_o\[4\] wb_srch_o\[5\]
       }
-      1542.7 {
-        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
-        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
-        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
-        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[33\] req_o\[35\] req_o\[36\] req_o\[37\]
-        req_o\[38\] req_o\[39\] req_o\[40\] req_o\[42\] req_o\[43\] req_o\[44\] req_o\[46\]
-        req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] srsp_o\[49\]
+      1515.9 {
+        req_o\[3\] srsp_o\[0\] srsp_o\[33\] srsp_o\[38\] srsp_o\[44\] srsp_o\[48\] srsp_o\[75\]
+        srsp_o\[78\] srsp_o\[83\]
+      }
+      1536.0 {
+        req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\]
+        req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\]
+        req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
+        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\] req_o\[37\] req_o\[38\]
+        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\] req_o\[46\]
+        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] srsp_o\[49\] srsp_o\[65\]
+        srsp_o\[67\] srsp_o\[69\] srsp_o\[73\] srsp_o\[90\]
+      }
+      1542.8 {
+        wb_srch_o\[8\] wb_srch_o\[10\] wb_srch_o\[16\] wb_srch_o\[17\] wb_srch_o\[21\]
+      }
+      1547.7 {
+        wb_srch_o\[2\] wb_srch_o\[7\] wb_srch_o\[9\] wb_srch_o\[11\] wb_srch_o\[12\] wb_srch_o\[13\]
+        wb_srch_o\[15\] wb_srch_o\[19\] wb_srch_o\[22\] wb_srch_o\[25\] wb_srch_o\[26\]
+        wb_srch_o\[32\]
       }
       1549.9 {
-        wb_srch_o\[10\]
+        req_o\[34\] req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[56\]
+        req_o\[57\] req_o\[58\]
       }
-      1550.1 {
-        inst_req_o\[2\] inst_req_o\[9\]
+      1550.2 {
+        inst_req_o\[2\] inst_req_o\[57\] inst_req_o\[58\]
       }
-      1554.6 {
-        wb_srch_o\[32\] wb_srch_o\[34\] wb_srch_o\[38\] wb_srch_o\[39\]
+      1552.7 {
+        wb_srch_o\[14\] wb_srch_o\[20\] wb_srch_o\[27\] wb_srch_o\[36\] wb_srch_o\[40\]
       }
-      1556.5 {
-        req_o\[32\] req_o\[34\] req_o\[41\] req_o\[45\] req_o\[47\] req_o\[53\] req_o\[54\]
-        req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
+      1557.7 {
+        wb_srch_o\[18\] wb_srch_o\[34\] wb_srch_o\[41\]
       }
-      1559.4 {
-        wb_srch_o\[40\]
+      1562.7 {
+        wb_srch_o\[28\] wb_srch_o\[38\] wb_srch_o\[39\]
       }
-      1564.2 {
-        wb_srch_o\[5\]
+      1563.4 {
+        req_o\[50\]
       }
-      1573.6 {
-        wb_srch_o\[47\]
-      }
-      1576.1 {
-        inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[7\] inst_req_o\[8\] inst_req_o\[52\]
-        inst_req_o\[53\] inst_req_o\[54\] inst_req_o\[55\] inst_req_o\[56\] inst_req_o\[57\]
-        inst_req_o\[58\]
-      }
-      1578.4 {
+      1567.1 {
         wb_srch_o\[48\]
       }
-      1578.9 {
-        wb_srch_o\[13\]
+      1567.7 {
+        wb_srch_o\[30\] wb_srch_o\[37\]
       }
-      1583.8 {
-        wb_srch_o\[4\] wb_srch_o\[7\] wb_srch_o\[11\] wb_srch_o\[12\] wb_srch_o\[22\]
+      1569.6 {
+        inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[6\] inst_req_o\[7\] inst_req_o\[8\]
+        inst_req_o\[9\] inst_req_o\[55\]
       }
-      1588.8 {
-        wb_srch_o\[14\] wb_srch_o\[15\] wb_srch_o\[25\] wb_srch_o\[29\] wb_srch_o\[31\]
-        wb_srch_o\[36\]
+      1572.8 {
+        wb_srch_o\[29\] wb_srch_o\[31\] wb_srch_o\[33\]
       }
-      1592.8 {
-        wb_srch_o\[50\] wb_srch_o\[54\] wb_srch_o\[55\] wb_srch_o\[83\]
+      1583.1 {
+        wb_srch_o\[35\]
       }
-      1593.8 {
-        wb_srch_o\[16\] wb_srch_o\[17\] wb_srch_o\[19\] wb_srch_o\[21\] wb_srch_o\[26\]
-        wb_srch_o\[27\] wb_srch_o\[33\] wb_srch_o\[37\] wb_srch_o\[41\]
+      1588.3 {
+        wb_srch_o\[23\] wb_srch_o\[24\]
       }
-      1595.7 {
-        inst_req_o\[6\] inst_req_o\[59\]
+      1589.4 {
+        inst_req_o\[52\] inst_req_o\[53\] inst_req_o\[54\] inst_req_o\[56\] inst_req_o\[59\]
       }
-      1597.7 {
-        wb_srch_o\[51\] wb_srch_o\[57\]
+      1591.0 {
+        wb_srch_o\[55\] wb_srch_o\[59\] wb_srch_o\[60\]
+      }
+      1595.8 {
+        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[52\] wb_srch_o\[54\] wb_srch_o\[56\]
+        wb_srch_o\[57\] wb_srch_o\[58\] wb_srch_o\[61\] wb_srch_o\[62\] wb_srch_o\[65\]
+        wb_srch_o\[83\]
       }
       1598.8 {
-        wb_srch_o\[8\] wb_srch_o\[18\] wb_srch_o\[20\] wb_srch_o\[23\] wb_srch_o\[24\]
-        wb_srch_o\[28\] wb_srch_o\[35\]
+        wb_srch_o\[1\] wb_srch_o\[6\]
       }
-      1602.6 {
-        wb_srch_o\[56\] wb_srch_o\[61\] wb_srch_o\[62\] wb_srch_o\[64\] wb_srch_o\[73\]
-        wb_srch_o\[76\] wb_srch_o\[78\] wb_srch_o\[80\] wb_srch_o\[81\]
+      1600.7 {
+        wb_srch_o\[64\]
       }
-      1603.9 {
-        wb_srch_o\[9\]
-      }
-      1607.6 {
-        wb_srch_o\[52\] wb_srch_o\[53\] wb_srch_o\[58\] wb_srch_o\[79\] wb_srch_o\[84\]
-      }
-      1609.0 {
-        wb_srch_o\[30\]
-      }
-      1612.5 {
-        wb_srch_o\[65\] wb_srch_o\[67\] wb_srch_o\[68\] wb_srch_o\[72\] wb_srch_o\[74\]
-      }
-      1617.5 {
-        wb_srch_o\[59\] wb_srch_o\[60\] wb_srch_o\[63\] wb_srch_o\[70\] wb_srch_o\[71\]
-        wb_srch_o\[75\] wb_srch_o\[77\] wb_srch_o\[82\]
-      }
-      1619.3 {
-        wb_srch_o\[1\] wb_srch_o\[42\]
-      }
-      1622.6 {
-        wb_srch_o\[69\]
-      }
-      1624.4 {
-        fb_rd_rsp_o\[0\]
-      }
-      1624.5 {
+      1604.1 {
         wb_srch_o\[3\]
       }
-      1627.6 {
-        wb_srch_o\[66\]
+      1605.6 {
+        wb_srch_o\[71\] wb_srch_o\[84\]
       }
-      1628.3 {
-        slot_ready_o\[3\]
-      }
-      1629.3 {
-        slot_ready_o\[0\]
-      }
-      1635.0 {
+      1609.4 {
         wb_srch_o\[0\]
       }
-      1635.4 {
-        slot_ready_o\[1\] slot_ready_o\[2\]
+      1610.6 {
+        wb_srch_o\[70\] wb_srch_o\[72\] wb_srch_o\[82\]
       }
-      1643.0 {
-        wb_srch_o\[44\]
+      1615.5 {
+        wb_srch_o\[73\] wb_srch_o\[75\]
       }
-      1645.6 {
-        wb_srch_o\[6\]
+      1620.5 {
+        wb_srch_o\[76\] wb_srch_o\[79\] wb_srch_o\[81\]
       }
-      1651.0 {
-        wb_srch_o\[2\]
+      1625.6 {
+        wb_srch_o\[42\] wb_srch_o\[78\]
       }
-      1653.4 {
+      1630.6 {
+        wb_srch_o\[49\] wb_srch_o\[63\] wb_srch_o\[67\] wb_srch_o\[74\] wb_srch_o\[77\]
+        wb_srch_o\[80\]
+      }
+      1635.7 {
+        wb_srch_o\[53\] wb_srch_o\[66\] wb_srch_o\[69\]
+      }
+      1640.9 {
+        fb_rd_rsp_o\[65\] wb_srch_o\[68\]
+      }
+      1641.0 {
+        slot_ready_o\[0\] slot_ready_o\[2\]
+      }
+      1643.9 {
+        inst_req_o\[5\]
+      }
+      1644.2 {
+        slot_ready_o\[1\]
+      }
+      1646.0 {
+        wb_srch_o\[47\]
+      }
+      1656.4 {
+        wb_srch_o\[43\] wb_srch_o\[44\] wb_srch_o\[45\] wb_srch_o\[46\]
+      }
+      1662.9 {
+        slot_ready_o\[3\]
+      }
+      1672.3 {
         wb_srch_o\[85\]
       }
-      1664.0 {
-        wb_srch_o\[43\] wb_srch_o\[45\]
+      1703.0 {
+        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[5\]
+        fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[68\] fb_rd_rsp_o\[69\]
+        fb_rd_rsp_o\[70\] fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
       }
-      1668.4 {
-        fb_rd_rsp_o\[65\] inst_req_o\[5\]
+      1712.6 {
+        fb_rd_rsp_o\[8\]
       }
-      1669.3 {
-        wb_srch_o\[46\] wb_srch_o\[49\]
+      1740.1 {
+        fb_rd_rsp_o\[0\] fb_rd_rsp_o\[9\] fb_rd_rsp_o\[10\] fb_rd_rsp_o\[12\] fb_rd_rsp_o\[13\]
+        fb_rd_rsp_o\[15\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[66\]
       }
-      1672.7 {
-        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[5\] fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\]
+      1748.9 {
+        fb_rd_rsp_o\[45\] srsp_o\[3\] srsp_o\[47\]
       }
-      1690.5 {
-        fb_rd_rsp_o\[4\]
+      1757.6 {
+        fb_rd_rsp_o\[80\] fb_rd_rsp_o\[81\] fb_rd_rsp_o\[98\]
       }
-      1701.2 {
-        fb_rd_rsp_o\[16\]
+      1766.0 {
+        fb_rd_rsp_o\[14\] fb_rd_rsp_o\[75\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[79\]
       }
-      1708.6 {
-        fb_rd_rsp_o\[3\] fb_rd_rsp_o\[8\] fb_rd_rsp_o\[68\] fb_rd_rsp_o\[69\] fb_rd_rsp_o\[70\]
-        fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
+      1767.1 {
+        srsp_o\[2\]
       }
-      1710.3 {
-        fb_rd_rsp_o\[10\] fb_rd_rsp_o\[11\] fb_rd_rsp_o\[81\]
+      1774.3 {
+        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\]
+        fb_rd_rsp_o\[29\] fb_rd_rsp_o\[30\] fb_rd_rsp_o\[31\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[35\]
+        fb_rd_rsp_o\[36\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\] fb_rd_rsp_o\[40\]
+        fb_rd_rsp_o\[47\] fb_rd_rsp_o\[74\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\]
+        fb_rd_rsp_o\[102\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[104\] fb_rd_rsp_o\[107\]
+        fb_rd_rsp_o\[108\] fb_rd_rsp_o\[109\] fb_rd_rsp_o\[112\]
       }
-      1719.3 {
-        fb_rd_rsp_o\[40\] fb_rd_rsp_o\[48\]
-      }
-      1727.2 {
-        fb_rd_rsp_o\[66\]
-      }
-      1727.5 {
-        srsp_o\[2\] srsp_o\[3\]
-      }
-      1727.8 {
-        fb_rd_rsp_o\[12\]
-      }
-      1728.0 {
-        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[44\] fb_rd_rsp_o\[45\]
-      }
-      1736.6 {
-        fb_rd_rsp_o\[13\] fb_rd_rsp_o\[15\] fb_rd_rsp_o\[79\] fb_rd_rsp_o\[80\]
-      }
-      1745.0 {
-        fb_rd_rsp_o\[24\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[34\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[43\]
-      }
-      1745.3 {
-        fb_rd_rsp_o\[42\]
-      }
-      1745.6 {
-        fb_rd_rsp_o\[67\] srsp_o\[47\]
-      }
-      1754.3 {
-        fb_rd_rsp_o\[39\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[101\] fb_rd_rsp_o\[102\] fb_rd_rsp_o\[103\]
-        fb_rd_rsp_o\[104\] fb_rd_rsp_o\[105\] fb_rd_rsp_o\[111\] fb_rd_rsp_o\[112\]
-        fb_rd_rsp_o\[113\]
-      }
-      1754.9 {
+      1775.7 {
         srsp_o\[100\]
       }
-      1761.4 {
-        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[22\]
+      1781.0 {
+        fb_rd_rsp_o\[34\]
       }
-      1762.1 {
-        fb_rd_rsp_o\[14\] fb_rd_rsp_o\[19\]
+      1782.5 {
+        fb_rd_rsp_o\[19\] fb_rd_rsp_o\[44\] fb_rd_rsp_o\[105\] fb_rd_rsp_o\[111\] fb_rd_rsp_o\[113\]
       }
-      1769.3 {
-        fb_rd_rsp_o\[29\]
+      1784.0 {
+        fb_rd_rsp_o\[76\]
       }
-      1771.3 {
-        fb_rd_rsp_o\[74\] fb_rd_rsp_o\[76\] fb_rd_rsp_o\[78\] fb_rd_rsp_o\[100\]
+      1790.4 {
+        fb_rd_rsp_o\[21\] fb_rd_rsp_o\[26\] srsp_o\[4\]
       }
-      1777.1 {
-        fb_rd_rsp_o\[46\]
+      1792.2 {
+        fb_rd_rsp_o\[48\]
       }
-      1779.5 {
-        fb_rd_rsp_o\[9\] fb_rd_rsp_o\[21\] fb_rd_rsp_o\[30\] fb_rd_rsp_o\[35\] fb_rd_rsp_o\[36\]
-        fb_rd_rsp_o\[77\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[87\] srsp_o\[4\]
+      1798.2 {
+        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[18\] fb_rd_rsp_o\[25\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[41\]
+        fb_rd_rsp_o\[78\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[87\]
+        fb_rd_rsp_o\[88\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[92\] fb_rd_rsp_o\[94\] fb_rd_rsp_o\[97\]
       }
-      1784.8 {
-        fb_rd_rsp_o\[18\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[25\]
+      1805.9 {
+        fb_rd_rsp_o\[28\] fb_rd_rsp_o\[46\]
       }
-      1786.2 {
-        fb_rd_rsp_o\[28\]
+      1813.4 {
+        fb_rd_rsp_o\[51\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[106\]
       }
-      1787.6 {
-        fb_rd_rsp_o\[98\] fb_rd_rsp_o\[106\]
+      1820.8 {
+        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[53\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[93\]
+        fb_rd_rsp_o\[95\]
       }
-      1792.3 {
-        fb_rd_rsp_o\[56\] fb_rd_rsp_o\[61\]
-      }
-      1795.5 {
-        fb_rd_rsp_o\[26\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[75\] fb_rd_rsp_o\[82\] fb_rd_rsp_o\[83\]
-        fb_rd_rsp_o\[86\] fb_rd_rsp_o\[88\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[90\] fb_rd_rsp_o\[91\]
-        fb_rd_rsp_o\[95\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[97\]
-      }
-      1799.7 {
-        fb_rd_rsp_o\[53\] fb_rd_rsp_o\[60\]
-      }
-      1801.4 {
-        fb_rd_rsp_o\[23\]
-      }
-      1803.3 {
-        fb_rd_rsp_o\[31\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[92\] fb_rd_rsp_o\[93\] fb_rd_rsp_o\[94\]
-        fb_rd_rsp_o\[109\] fb_rd_rsp_o\[110\] fb_rd_rsp_o\[123\]
-      }
-      1810.9 {
-        fb_rd_rsp_o\[47\] fb_rd_rsp_o\[58\]
-      }
-      1814.0 {
-        fb_rd_rsp_o\[116\]
-      }
-      1825.8 {
-        fb_rd_rsp_o\[54\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[63\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[117\]
-        fb_rd_rsp_o\[118\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[120\] fb_rd_rsp_o\[121\]
-        fb_rd_rsp_o\[122\] fb_rd_rsp_o\[125\] fb_rd_rsp_o\[126\] fb_rd_rsp_o\[127\]
-      }
-      1833.0 {
-        fb_rd_rsp_o\[41\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[51\] fb_rd_rsp_o\[52\] fb_rd_rsp_o\[107\]
-        fb_rd_rsp_o\[108\] fb_rd_rsp_o\[128\]
-      }
-      1834.6 {
-        fb_rd_rsp_o\[49\]
-      }
-      1840.0 {
-        fb_rd_rsp_o\[59\] fb_rd_rsp_o\[129\]
-      }
-      1845.9 {
+      1824.5 {
         own_live_o\[11\]
       }
-      1853.8 {
-        fb_rd_rsp_o\[114\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[124\]
+      1828.1 {
+        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[55\] fb_rd_rsp_o\[56\]
+        fb_rd_rsp_o\[60\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[63\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[90\]
+        fb_rd_rsp_o\[91\] fb_rd_rsp_o\[110\]
       }
-      1860.5 {
-        fb_rd_rsp_o\[55\] fb_rd_rsp_o\[57\]
+      1835.2 {
+        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[126\]
       }
-      1861.5 {
-        own_live_o\[10\]
+      1842.2 {
+        fb_rd_rsp_o\[82\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[117\]
+        fb_rd_rsp_o\[120\]
       }
-      1865.7 {
-        req_o\[59\]
-      }
-      1870.9 {
-        req_o\[60\] req_o\[61\]
-      }
-      1876.0 {
-        req_o\[62\]
-      }
-      1879.5 {
+      1844.0 {
         evict_upgrade_o
       }
-      1884.4 {
-        own_live_o\[0\]
+      1849.0 {
+        fb_rd_rsp_o\[118\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[121\] fb_rd_rsp_o\[123\]
+        fb_rd_rsp_o\[124\] fb_rd_rsp_o\[125\] fb_rd_rsp_o\[127\] fb_rd_rsp_o\[129\]
       }
-      1900.0 {
-        own_live_o\[14\]
+      1855.8 {
+        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[58\] fb_rd_rsp_o\[59\]
       }
-      1902.5 {
-        req_o\[16\]
-      }
-      1907.0 {
-        own_live_o\[8\]
-      }
-      1919.0 {
-        own_live_o\[13\]
-      }
-      1921.4 {
-        own_live_o\[9\]
-      }
-      1933.9 {
-        own_live_o\[12\]
-      }
-      1937.7 {
-        own_live_o\[1\]
-      }
-      1938.1 {
-        own_live_o\[15\]
-      }
-      1939.5 {
+      1865.3 {
         req_o\[63\]
       }
-      1942.4 {
-        own_live_o\[5\]
+      1868.9 {
+        fb_rd_rsp_o\[128\]
       }
-      1957.8 {
-        own_live_o\[3\]
+      1876.9 {
+        own_live_o\[14\]
       }
-      1959.7 {
+      1881.6 {
+        fb_rd_rsp_o\[122\]
+      }
+      1884.7 {
+        req_o\[61\]
+      }
+      1887.9 {
+        own_live_o\[10\]
+      }
+      1891.3 {
         own_live_o\[4\]
       }
-      1963.4 {
+      1893.8 {
+        own_live_o\[8\]
+      }
+      1894.7 {
+        req_o\[62\]
+      }
+      1898.1 {
+        req_o\[16\]
+      }
+      1898.8 {
+        own_live_o\[0\]
+      }
+      1901.3 {
+        own_live_o\[9\]
+      }
+      1911.4 {
+        fb_rd_rsp_o\[114\]
+      }
+      1914.2 {
+        own_live_o\[3\]
+      }
+      1928.6 {
+        own_live_o\[12\]
+      }
+      1931.6 {
+        req_o\[59\]
+      }
+      1934.8 {
+        own_live_o\[5\]
+      }
+      1949.2 {
+        own_live_o\[15\]
+      }
+      1953.5 {
+        req_o\[60\]
+      }
+      1960.7 {
         own_live_o\[2\]
       }
-      1977.9 {
+      1961.0 {
+        own_live_o\[13\]
+      }
+      1968.4 {
+        own_live_o\[1\]
+      }
+      1971.7 {
         own_live_o\[7\]
       }
-      1981.9 {
-        mshr_done_o\[2\]
+      1979.0 {
+        own_live_o\[20\] own_live_o\[21\]
       }
-      2002.6 {
-        own_live_o\[22\]
-      }
-      2007.2 {
+      1982.5 {
         own_live_o\[6\]
       }
-      2016.5 {
-        own_live_o\[23\]
-      }
-      2023.6 {
-        req_o\[65\]
-      }
-      2027.7 {
-        req_o\[64\] req_o\[66\]
-      }
-      2028.6 {
+      1986.6 {
         own_live_o\[17\]
       }
-      2035.5 {
+      1994.0 {
+        own_live_o\[22\]
+      }
+      1998.8 {
         own_live_o\[18\]
       }
-      2041.4 {
-        own_live_o\[20\]
+      2009.8 {
+        mshr_done_o\[2\]
       }
-      2043.2 {
-        own_live_o\[21\]
+      2009.9 {
+        own_live_o\[23\]
       }
-      2051.9 {
+      2024.0 {
         own_live_o\[16\]
       }
-      2060.6 {
+      2036.2 {
         own_live_o\[19\]
       }
-      2067.7 {
+      2063.3 {
+        req_o\[65\] req_o\[66\]
+      }
+      2064.8 {
         srsp_valid_o
       }
-      2099.8 {
-        mshr_done_o\[1\]
+      2066.8 {
+        req_o\[64\]
       }
-      2104.5 {
-        mshr_done_o\[0\]
-      }
-      2107.1 {
+      2075.2 {
         slot_acked_o\[0\]
       }
-      2132.7 {
-        own_done_o\[1\]
-      }
-      2149.5 {
-        own_done_o\[0\]
-      }
-      2150.4 {
+      2116.4 {
         slot_acked_o\[1\]
       }
-      2168.2 {
-        inst_req_o\[41\]
+      2119.5 {
+        mshr_done_o\[1\]
       }
-      2171.6 {
-        mshr_done_o\[3\]
+      2125.5 {
+        mshr_done_o\[0\]
       }
-      2185.5 {
-        mshr_done_o\[4\]
+      2129.7 {
+        own_done_o\[1\]
       }
-      2187.3 {
-        inst_req_o\[19\] inst_req_o\[32\]
-      }
-      2187.6 {
-        slot_acked_o\[2\]
-      }
-      2191.3 {
-        inst_req_o\[20\] inst_req_o\[51\]
-      }
-      2193.0 {
-        unc_st_done_o
-      }
-      2193.2 {
-        inst_req_o\[37\] inst_req_o\[49\]
-      }
-      2195.2 {
-        inst_req_o\[44\]
-      }
-      2197.4 {
-        wb_srch_o\[104\]
-      }
-      2199.1 {
-        inst_req_o\[42\]
-      }
-      2201.0 {
-        inst_req_o\[38\]
-      }
-      2204.7 {
-        inst_req_o\[48\]
-      }
-      2208.4 {
-        inst_req_o\[17\] inst_req_o\[21\] inst_req_o\[40\]
-      }
-      2212.0 {
-        inst_req_o\[29\] inst_req_o\[34\] inst_req_o\[36\] inst_req_o\[45\] inst_req_o\[46\]
-      }
-      2215.5 {
-        inst_req_o\[28\]
-      }
-      2215.9 {
-        own_done_o\[5\]
-      }
-      2219.0 {
-        inst_req_o\[26\]
-      }
-      2220.7 {
-        inst_req_o\[30\]
-      }
-      2221.5 {
-        own_done_o\[3\]
-      }
-      2222.4 {
-        inst_req_o\[18\] inst_req_o\[22\]
-      }
-      2223.1 {
-        own_done_o\[2\]
-      }
-      2225.7 {
+      2143.8 {
         mshr_done_o\[7\]
       }
-      2227.5 {
+      2158.0 {
+        inst_req_o\[41\]
+      }
+      2158.2 {
+        slot_acked_o\[2\]
+      }
+      2167.4 {
+        own_done_o\[0\]
+      }
+      2173.9 {
+        inst_req_o\[37\]
+      }
+      2180.4 {
+        inst_req_o\[21\]
+      }
+      2182.5 {
+        inst_req_o\[38\]
+      }
+      2184.6 {
+        inst_req_o\[51\]
+      }
+      2186.7 {
+        inst_req_o\[17\] inst_req_o\[49\]
+      }
+      2188.7 {
+        inst_req_o\[34\]
+      }
+      2190.8 {
+        inst_req_o\[42\]
+      }
+      2192.6 {
+        unc_st_done_o
+      }
+      2196.8 {
+        inst_req_o\[30\] inst_req_o\[43\]
+      }
+      2200.6 {
+        inst_req_o\[36\]
+      }
+      2202.6 {
         inst_req_o\[31\]
       }
-      2229.1 {
-        inst_req_o\[47\]
+      2203.8 {
+        mshr_done_o\[3\]
       }
-      2230.4 {
-        own_rsp_o\[11\]
+      2205.2 {
+        wb_srch_o\[122\]
       }
-      2230.7 {
-        inst_req_o\[23\] inst_req_o\[43\]
+      2206.4 {
+        inst_req_o\[44\]
       }
-      2238.7 {
-        inst_req_o\[25\] inst_req_o\[35\]
+      2210.1 {
+        inst_req_o\[25\] inst_req_o\[45\] inst_req_o\[47\]
       }
-      2240.2 {
-        inst_req_o\[39\]
+      2211.9 {
+        inst_req_o\[26\]
       }
-      2242.8 {
-        own_done_o\[4\]
+      2215.5 {
+        inst_req_o\[35\]
       }
-      2247.8 {
-        inst_req_o\[24\] inst_req_o\[27\]
+      2217.3 {
+        inst_req_o\[39\] inst_req_o\[48\]
       }
-      2253.6 {
+      2220.8 {
+        inst_req_o\[19\] inst_req_o\[27\]
+      }
+      2222.5 {
+        inst_req_o\[18\] inst_req_o\[22\] inst_req_o\[33\]
+      }
+      2226.0 {
+        inst_req_o\[20\] inst_req_o\[32\] inst_req_o\[40\]
+      }
+      2227.6 {
+        inst_req_o\[24\] inst_req_o\[28\] inst_req_o\[46\]
+      }
+      2229.8 {
+        own_done_o\[5\]
+      }
+      2234.2 {
+        inst_req_o\[29\]
+      }
+      2237.1 {
+        own_done_o\[3\]
+      }
+      2238.5 {
+        own_done_o\[2\]
+      }
+      2239.0 {
         inst_req_o\[50\]
       }
-      2258.6 {
-        inst_req_o\[33\]
+      2242.2 {
+        inst_req_o\[23\]
       }
-      2268.3 {
-        wb_srch_o\[109\] wb_srch_o\[123\]
+      2243.0 {
+        mshr_done_o\[4\]
       }
-      2273.9 {
-        wb_srch_o\[106\]
+      2245.2 {
+        own_rsp_o\[11\]
       }
-      2277.5 {
-        mshr_done_o\[5\]
+      2250.5 {
+        wb_srch_o\[123\]
       }
-      2284.0 {
+      2256.1 {
+        own_done_o\[4\]
+      }
+      2256.3 {
+        wb_srch_o\[104\] wb_srch_o\[125\]
+      }
+      2262.1 {
+        wb_srch_o\[109\] wb_srch_o\[111\] wb_srch_o\[118\] wb_srch_o\[121\]
+      }
+      2262.4 {
         own_rsp_o\[6\]
       }
-      2285.3 {
-        wb_srch_o\[100\] wb_srch_o\[108\] wb_srch_o\[111\] wb_srch_o\[116\] wb_srch_o\[118\]
-        wb_srch_o\[121\] wb_srch_o\[125\] wb_srch_o\[126\]
-      }
-      2286.6 {
+      2265.3 {
         own_rsp_o\[5\]
       }
-      2291.0 {
-        wb_srch_o\[96\] wb_srch_o\[102\] wb_srch_o\[117\]
+      2266.0 {
+        mshr_done_o\[5\]
       }
-      2292.7 {
+      2267.9 {
+        wb_srch_o\[96\] wb_srch_o\[106\] wb_srch_o\[108\] wb_srch_o\[117\] wb_srch_o\[126\]
+      }
+      2273.1 {
         mshr_done_o\[6\]
       }
-      2294.1 {
-        inst_req_o\[61\]
+      2273.8 {
+        wb_srch_o\[102\] wb_srch_o\[116\] wb_srch_o\[119\]
       }
-      2302.5 {
-        wb_srch_o\[119\]
+      2279.7 {
+        wb_srch_o\[100\]
       }
-      2309.0 {
+      2285.6 {
+        wb_srch_o\[124\]
+      }
+      2293.7 {
         mshr_done_o\[8\]
       }
-      2310.4 {
+      2303.7 {
+        wb_srch_o\[114\]
+      }
+      2304.1 {
         own_rsp_o\[7\]
       }
-      2311.9 {
-        inst_req_o\[60\]
+      2309.7 {
+        wb_srch_o\[101\] wb_srch_o\[103\] wb_srch_o\[105\] wb_srch_o\[115\]
       }
-      2313.0 {
-        err_o\[53\]
+      2315.8 {
+        wb_srch_o\[87\] wb_srch_o\[110\] wb_srch_o\[113\]
       }
-      2326.1 {
-        own_rsp_o\[4\]
+      2318.3 {
+        own_rsp_o\[1\] own_rsp_o\[4\]
       }
-      2327.1 {
-        own_rsp_o\[10\]
-      }
-      2328.1 {
-        own_rsp_o\[9\]
-      }
-      2329.7 {
-        req_valid_o
-      }
-      2330.0 {
-        own_rsp_o\[8\]
-      }
-      2332.9 {
+      2319.3 {
         own_rsp_o\[3\]
       }
-      2336.6 {
-        own_rsp_o\[0\] slot_prefetch_o\[4\] slot_prefetch_o\[5\]
+      2321.3 {
+        own_rsp_o\[0\]
       }
-      2337.5 {
-        own_rsp_o\[1\] own_rsp_o\[2\]
+      2324.2 {
+        slot_prefetch_o\[2\] slot_prefetch_o\[4\]
       }
-      2337.8 {
-        slot_prefetch_o\[2\] slot_prefetch_o\[3\] wb_srch_o\[92\] wb_srch_o\[94\] wb_srch_o\[99\]
+      2324.4 {
+        req_valid_o
       }
-      2342.1 {
-        err_o\[52\]
+      2325.0 {
+        slot_prefetch_o\[3\] slot_prefetch_o\[5\]
       }
-      2343.3 {
+      2325.3 {
+        own_rsp_o\[2\]
+      }
+      2327.1 {
+        inst_req_o\[61\]
+      }
+      2329.4 {
+        inst_req_o\[60\]
+      }
+      2330.2 {
+        own_rsp_o\[8\]
+      }
+      2331.2 {
+        own_rsp_o\[9\]
+      }
+      2332.1 {
+        own_rsp_o\[10\]
+      }
+      2334.3 {
+        wb_srch_o\[95\] wb_srch_o\[107\]
+      }
+      2334.6 {
         slot_prefetch_o\[1\]
       }
-      2343.8 {
-        wb_srch_o\[120\] wb_srch_o\[124\] wb_srch_o\[127\]
+      2346.8 {
+        wb_srch_o\[86\] wb_srch_o\[93\] wb_srch_o\[98\] wb_srch_o\[99\] wb_srch_o\[120\]
       }
-      2344.4 {
-        slot_prefetch_o\[6\] slot_prefetch_o\[7\]
-      }
-      2349.8 {
-        wb_srch_o\[86\]
-      }
-      2350.0 {
+      2347.3 {
         slot_prefetch_o\[0\]
       }
-      2355.9 {
-        wb_srch_o\[88\] wb_srch_o\[103\] wb_srch_o\[113\]
+      2348.1 {
+        slot_prefetch_o\[6\] slot_prefetch_o\[7\]
       }
-      2356.9 {
+      2350.5 {
+        inst_req_o\[10\]
+      }
+      2352.7 {
+        inst_req_o\[16\]
+      }
+      2353.1 {
+        wb_srch_o\[90\]
+      }
+      2353.4 {
+        inst_req_o\[12\] inst_req_o\[14\] inst_req_o\[15\]
+      }
+      2354.2 {
+        inst_req_o\[13\]
+      }
+      2359.1 {
+        err_o\[53\]
+      }
+      2359.4 {
+        wb_srch_o\[88\] wb_srch_o\[89\] wb_srch_o\[92\] wb_srch_o\[94\]
+      }
+      2359.6 {
+        inst_req_o\[11\]
+      }
+      2365.7 {
+        wb_srch_o\[91\] wb_srch_o\[97\] wb_srch_o\[112\] wb_srch_o\[127\] wb_srch_o\[128\]
+      }
+      2384.0 {
+        err_o\[52\]
+      }
+      2390.3 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[7\] err_o\[8\] err_o\[9\]
         err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\]
         err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\]
@@ -9067,35 +8789,6 @@ set port_budgets {
         err_o\[38\] err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\]
         err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\] err_o\[49\] err_o\[50\] err_o\[51\]
         err_o\[54\] err_o\[55\] err_o\[56\]
-      }
-      2358.6 {
-        inst_req_o\[12\]
-      }
-      2362.0 {
-        wb_srch_o\[89\] wb_srch_o\[90\] wb_srch_o\[93\] wb_srch_o\[105\]
-      }
-      2362.7 {
-        inst_req_o\[13\]
-      }
-      2364.7 {
-        inst_req_o\[11\] inst_req_o\[15\]
-      }
-      2365.4 {
-        inst_req_o\[14\] inst_req_o\[16\]
-      }
-      2366.1 {
-        inst_req_o\[10\]
-      }
-      2368.1 {
-        wb_srch_o\[91\] wb_srch_o\[95\] wb_srch_o\[97\] wb_srch_o\[98\] wb_srch_o\[101\]
-        wb_srch_o\[115\]
-      }
-      2374.2 {
-        wb_srch_o\[87\] wb_srch_o\[107\] wb_srch_o\[110\] wb_srch_o\[112\] wb_srch_o\[114\]
-        wb_srch_o\[122\]
-      }
-      2380.4 {
-        wb_srch_o\[128\]
       }
       2604.0 {
         err_o\[0\] err_o\[6\] err_o\[57\] err_o\[58\] ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\]
@@ -9156,115 +8849,130 @@ set port_budgets {
   }
   tn_pf {
     input {
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      343.2 {
         txn_i\[7\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
-      }
-      402.5 {
+      409.2 {
         cfg_i\[4\]
       }
-      423.4 {
-        txn_i\[19\]
-      }
-      428.6 {
+      431.3 {
         txn_i\[8\]
       }
-      632.7 {
-        cfg_i\[0\]
+      433.5 {
+        txn_i\[19\]
       }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
+      455.2 {
+        txn_i\[21\]
       }
-      678.1 {
-        cfg_i\[11\]
+      460.4 {
+        txn_i\[10\]
       }
-      681.3 {
-        cfg_i\[10\]
-      }
-      684.6 {
+      631.7 {
         cfg_i\[12\]
       }
-      697.4 {
-        cfg_i\[14\]
+      635.6 {
+        cfg_i\[0\]
       }
-      723.2 {
+      637.9 {
+        txn_i\[9\]
+      }
+      639.9 {
+        cfg_i\[11\]
+      }
+      645.4 {
+        cfg_i\[10\]
+      }
+      656.9 {
         cfg_i\[13\]
       }
-      795.9 {
-        cfg_i\[20\]
+      659.8 {
+        txn_i\[20\]
       }
-      810.8 {
-        cfg_i\[21\]
+      662.9 {
+        cfg_i\[14\]
       }
-      834.6 {
+      731.9 {
         cfg_i\[22\]
       }
-      843.2 {
+      734.6 {
+        cfg_i\[21\]
+      }
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      847.7 {
         rst_ni
       }
-      844.6 {
-        txn_i\[17\]
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      855.5 {
-        cfg_i\[17\]
-      }
-      861.4 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      887.9 {
-        txn_i\[6\]
-      }
-      899.6 {
-        cfg_i\[16\]
-      }
-      937.8 {
-        cfg_i\[15\]
-      }
-      957.1 {
+      962.3 {
         cfg_i\[2\]
       }
-      959.3 {
+      964.5 {
         cfg_i\[6\]
       }
-      966.7 {
+      971.9 {
         cfg_i\[7\]
       }
-      989.7 {
+      995.1 {
         cfg_i\[5\]
       }
-      1022.4 {
-        cfg_i\[8\]
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      1023.9 {
+      1012.0 {
         cfg_i\[3\]
       }
-      1024.7 {
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1028.0 {
+        cfg_i\[8\]
+      }
+      1057.6 {
         cfg_i\[9\]
       }
-      1178.4 {
-        abort_hist_i\[0\]
-      }
-      1196.3 {
-        txn_i\[0\]
-      }
-      1197.1 {
+      1151.3 {
         abort_hist_i\[5\]
       }
-      1214.5 {
+      1163.3 {
         txn_i\[13\]
       }
-      1236.0 {
+      1164.7 {
+        abort_hist_i\[0\]
+      }
+      1176.4 {
+        txn_i\[0\]
+      }
+      1188.2 {
+        txn_i\[15\]
+      }
+      1203.8 {
+        txn_i\[4\]
+      }
+      1212.9 {
+        txn_i\[12\]
+      }
+      1214.7 {
+        txn_i\[1\]
+      }
+      1243.0 {
         cfg_i\[1\]
       }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
+      1252.4 {
+        txn_i\[14\]
       }
-      1278.0 {
+      1277.4 {
+        abort_hist_i\[6\]
+      }
+      1285.3 {
         train_i\[45\] train_i\[46\] train_i\[47\] train_i\[48\] train_i\[49\] train_i\[50\]
         train_i\[51\] train_i\[52\] train_i\[53\] train_i\[54\] train_i\[55\] train_i\[56\]
         train_i\[57\] train_i\[58\] train_i\[59\] train_i\[60\] train_i\[61\] train_i\[62\]
@@ -9282,149 +8990,138 @@ set port_budgets {
         train_i\[175\] train_i\[176\] train_i\[177\] train_i\[178\] train_i\[179\] train_i\[180\]
         train_i\[181\] train_i\[182\] train_i\[183\] train_i\[184\] train_i\[185\] train_i\[186\]
       }
-      1286.7 {
-        txn_i\[2\]
-      }
-      1298.5 {
-        txn_i\[1\]
-      }
-      1307.3 {
+      1287.9 {
         txn_i\[3\]
       }
-      1324.9 {
+      1300.6 {
+        txn_i\[11\]
+      }
+      1305.4 {
         abort_hist_i\[1\]
       }
-      1335.6 {
-        abort_hist_i\[6\]
+      1305.9 {
+        txn_i\[2\]
       }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
+      1347.1 {
+        cfg_i\[23\]
       }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
+      1366.6 {
+        cfg_i\[24\]
       }
-      1372.1 {
-        txn_i\[4\]
-      }
-      1377.6 {
-        txn_i\[5\]
-      }
-      1396.0 {
-        train_i\[1\] txn_i\[16\]
-      }
-      1413.8 {
-        train_i\[95\] train_i\[117\] train_i\[126\] train_i\[127\] train_i\[128\] train_i\[133\]
-        train_i\[136\] train_i\[137\] train_i\[138\]
-      }
-      1431.1 {
-        train_i\[13\] train_i\[15\] train_i\[23\] train_i\[25\] train_i\[38\] train_i\[41\]
-        train_i\[104\] train_i\[105\] train_i\[106\] train_i\[107\] train_i\[108\] train_i\[109\]
-        train_i\[110\] train_i\[111\] train_i\[112\] train_i\[113\] train_i\[114\] train_i\[115\]
-        train_i\[116\] train_i\[119\] train_i\[120\] train_i\[121\] train_i\[122\] train_i\[123\]
-        train_i\[124\] train_i\[125\] train_i\[129\] train_i\[130\] train_i\[131\] train_i\[132\]
-        train_i\[134\] train_i\[135\]
-      }
-      1431.6 {
-        abort_hist_i\[2\]
-      }
-      1448.0 {
-        train_i\[11\] train_i\[12\] train_i\[14\] train_i\[16\] train_i\[17\] train_i\[18\]
-        train_i\[21\] train_i\[22\] train_i\[24\] train_i\[26\] train_i\[27\] train_i\[28\]
-        train_i\[29\] train_i\[31\] train_i\[32\] train_i\[33\] train_i\[34\] train_i\[35\]
-        train_i\[36\] train_i\[37\] train_i\[39\] train_i\[40\] train_i\[42\] train_i\[43\]
-        train_i\[44\] train_i\[118\]
-      }
-      1451.6 {
+      1372.4 {
         abort_hist_i\[7\]
       }
-      1464.5 {
-        train_i\[10\] train_i\[19\] train_i\[20\] train_i\[30\]
+      1382.5 {
+        abort_hist_i\[2\]
       }
-      1484.1 {
-        abort_hist_i\[4\]
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
       }
-      1494.6 {
+      1399.6 {
         abort_hist_i\[9\]
       }
-      1496.2 {
-        train_i\[96\]
+      1404.0 {
+        train_i\[21\]
       }
-      1511.5 {
-        train_i\[2\]
+      1415.0 {
+        abort_hist_i\[4\]
       }
-      1523.8 {
-        abort_hist_i\[3\]
+      1421.9 {
+        train_i\[10\] train_i\[12\] train_i\[15\] train_i\[18\] train_i\[20\] train_i\[23\]
+        train_i\[25\] train_i\[30\] train_i\[33\] train_i\[95\] train_i\[108\] train_i\[111\]
+        train_i\[113\] train_i\[118\]
       }
-      1538.8 {
+      1435.0 {
         abort_hist_i\[8\]
       }
-      1733.6 {
+      1439.4 {
+        train_i\[1\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[22\] train_i\[37\]
+        train_i\[38\] train_i\[40\] train_i\[44\] train_i\[105\] train_i\[115\] train_i\[116\]
+        train_i\[117\] train_i\[119\] train_i\[120\] train_i\[121\] train_i\[123\] train_i\[124\]
+        train_i\[125\] train_i\[126\] train_i\[127\] train_i\[128\] train_i\[129\] train_i\[131\]
+        train_i\[132\] train_i\[133\] train_i\[134\] train_i\[136\] train_i\[137\] train_i\[138\]
+      }
+      1444.7 {
+        abort_hist_i\[3\]
+      }
+      1456.4 {
+        train_i\[11\] train_i\[17\] train_i\[19\] train_i\[27\] train_i\[29\] train_i\[34\]
+        train_i\[35\] train_i\[36\] train_i\[41\] train_i\[42\] train_i\[43\] train_i\[104\]
+        train_i\[106\] train_i\[107\] train_i\[109\] train_i\[110\] train_i\[112\] train_i\[114\]
+        train_i\[122\] train_i\[130\] train_i\[135\]
+      }
+      1472.9 {
+        train_i\[2\] train_i\[24\] train_i\[26\] train_i\[28\] train_i\[31\] train_i\[32\]
+        train_i\[39\]
+      }
+      1504.9 {
+        train_i\[96\]
+      }
+      1743.7 {
         train_i\[0\] train_i\[94\]
       }
-      1743.6 {
-        train_i\[5\]
+      1818.9 {
+        train_i\[8\]
       }
-      1816.9 {
-        train_i\[97\] train_i\[98\]
+      1827.5 {
+        train_i\[5\] train_i\[98\] train_i\[102\]
       }
-      1825.3 {
-        train_i\[100\] train_i\[102\] train_i\[103\]
+      1836.0 {
+        train_i\[3\] train_i\[4\] train_i\[6\] train_i\[99\]
       }
-      1833.5 {
-        train_i\[3\] train_i\[7\] train_i\[8\] train_i\[9\]
+      1844.3 {
+        train_i\[9\] train_i\[97\] train_i\[100\] train_i\[101\] train_i\[103\]
       }
-      1841.6 {
-        train_i\[4\] train_i\[6\] train_i\[99\] train_i\[101\]
+      1852.4 {
+        train_i\[7\]
       }
-      2142.2 {
+      2142.6 {
         probe_ready_i
       }
-      2257.4 {
-        train_i\[93\] train_i\[187\]
+      2290.8 {
+        train_i\[93\]
+      }
+      2299.1 {
+        train_i\[187\]
       }
     }
     output {
-      255.8 {
+      241.5 {
         ev_o\[231\]
       }
-      599.9 {
-        probe_o\[22\] probe_o\[25\] probe_o\[35\] probe_o\[45\]
+      602.7 {
+        probe_o\[0\] probe_o\[13\] probe_o\[14\] probe_o\[15\] probe_o\[16\] probe_o\[17\]
+        probe_o\[18\] probe_o\[19\] probe_o\[20\] probe_o\[21\] probe_o\[22\] probe_o\[23\]
+        probe_o\[24\] probe_o\[25\] probe_o\[26\] probe_o\[27\] probe_o\[28\] probe_o\[29\]
+        probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\] probe_o\[35\]
+        probe_o\[36\] probe_o\[37\] probe_o\[38\] probe_o\[39\] probe_o\[40\] probe_o\[41\]
+        probe_o\[42\] probe_o\[43\] probe_o\[44\] probe_o\[45\] probe_o\[46\] probe_o\[47\]
       }
-      602.9 {
-        probe_o\[0\] probe_o\[16\]
-      }
-      621.6 {
-        probe_o\[13\] probe_o\[15\] probe_o\[17\] probe_o\[18\] probe_o\[19\] probe_o\[21\]
-        probe_o\[23\] probe_o\[24\] probe_o\[26\] probe_o\[27\] probe_o\[28\] probe_o\[29\]
-        probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\] probe_o\[37\]
-        probe_o\[38\] probe_o\[39\] probe_o\[40\] probe_o\[43\] probe_o\[44\] probe_o\[46\]
-        probe_o\[47\]
-      }
-      624.9 {
-        probe_o\[14\] probe_o\[20\] probe_o\[36\] probe_o\[41\] probe_o\[42\]
-      }
-      704.0 {
+      681.5 {
         probe_o\[1\]
       }
-      1718.1 {
-        probe_o\[10\]
+      1668.0 {
+        probe_o\[6\]
       }
-      1722.1 {
-        probe_o\[7\]
-      }
-      1722.4 {
+      1674.7 {
         probe_o\[9\]
       }
-      1732.3 {
-        probe_o\[6\] probe_o\[12\]
+      1675.1 {
+        probe_o\[10\]
       }
-      1740.3 {
-        probe_o\[11\]
-      }
-      1742.4 {
+      1676.5 {
         probe_o\[8\]
       }
-      1827.0 {
+      1681.3 {
+        probe_o\[7\]
+      }
+      1687.5 {
+        probe_o\[12\]
+      }
+      1689.7 {
+        probe_o\[11\]
+      }
+      1765.5 {
         probe_o\[48\]
       }
       2604.0 {
@@ -9502,265 +9199,265 @@ set port_budgets {
         sev_i\[103\] sev_i\[104\] sev_i\[106\] sev_i\[107\] sev_i\[108\] sev_i\[109\] sev_i\[110\]
         sev_i\[111\] sev_i\[113\] sev_i\[114\] sev_i\[115\] sev_i\[116\] sev_i\[117\] sev_i\[118\]
       }
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      343.2 {
         txn_i\[7\]
       }
-      359.9 {
+      367.8 {
         paddr_i\[8\]
       }
-      360.7 {
+      368.7 {
         paddr_i\[10\] paddr_i\[11\]
       }
-      373.1 {
+      379.1 {
         paddr_i\[9\]
       }
-      379.3 {
-        paddr_i\[4\]
+      388.5 {
+        paddr_i\[4\] paddr_i\[5\]
       }
-      385.9 {
-        paddr_i\[5\]
+      389.5 {
+        paddr_i\[2\] paddr_i\[3\]
       }
-      392.9 {
+      395.6 {
         paddr_i\[6\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
+      404.1 {
+        paddr_i\[7\]
       }
-      401.3 {
-        paddr_i\[2\] paddr_i\[7\]
-      }
-      403.5 {
-        paddr_i\[3\]
-      }
-      414.9 {
-        psel_i
-      }
-      416.1 {
-        penable_i
-      }
-      423.4 {
-        txn_i\[19\]
-      }
-      427.4 {
-        pwrite_i
-      }
-      428.6 {
+      431.3 {
         txn_i\[8\]
       }
-      428.7 {
+      433.5 {
+        txn_i\[19\]
+      }
+      444.4 {
+        penable_i psel_i
+      }
+      455.2 {
+        txn_i\[21\]
+      }
+      456.5 {
+        pwrite_i
+      }
+      460.4 {
+        txn_i\[10\]
+      }
+      466.1 {
         paddr_i\[0\] paddr_i\[1\]
       }
-      445.4 {
+      528.9 {
         pwdata_i\[0\]
       }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      682.3 {
+      618.7 {
         err_i
       }
-      757.4 {
+      637.9 {
+        txn_i\[9\]
+      }
+      659.8 {
+        txn_i\[20\]
+      }
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      825.7 {
         pwdata_i\[1\]
       }
-      843.2 {
+      847.7 {
         rst_ni
       }
-      844.6 {
-        txn_i\[17\]
-      }
-      887.9 {
-        txn_i\[6\]
-      }
-      908.7 {
+      913.6 {
         pwdata_i\[28\]
       }
-      917.7 {
+      922.7 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      927.0 {
+      932.0 {
         pwdata_i\[25\]
       }
-      987.4 {
+      992.8 {
         pwdata_i\[6\]
       }
-      1006.7 {
-        last_cause_i\[2\]
-      }
-      1009.7 {
+      1015.2 {
         pwdata_i\[5\]
       }
-      1042.3 {
-        last_cause_i\[1\]
-      }
-      1045.2 {
-        last_cause_i\[3\]
-      }
-      1045.3 {
-        pwdata_i\[4\]
-      }
-      1070.7 {
-        pwdata_i\[24\]
-      }
-      1081.5 {
+      1032.1 {
         last_cause_i\[11\]
       }
-      1083.9 {
+      1051.0 {
+        last_cause_i\[3\]
+      }
+      1051.1 {
+        pwdata_i\[4\]
+      }
+      1063.2 {
+        last_cause_i\[1\]
+      }
+      1076.6 {
+        pwdata_i\[24\]
+      }
+      1082.4 {
+        last_cause_i\[2\] last_cause_i\[10\]
+      }
+      1089.9 {
         pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\] pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\]
         pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\] pwdata_i\[20\]
       }
-      1112.7 {
-        rs_state_i\[3\]
-      }
-      1119.0 {
-        rs_state_i\[1\]
-      }
-      1120.1 {
+      1148.5 {
         rs_state_i\[0\]
       }
-      1124.2 {
-        last_cause_i\[8\]
-      }
-      1131.0 {
-        rs_state_i\[2\]
-      }
-      1145.6 {
-        last_cause_i\[9\] last_cause_i\[10\]
-      }
-      1196.1 {
-        last_cause_i\[0\]
-      }
-      1196.3 {
-        txn_i\[0\]
-      }
-      1214.5 {
+      1163.3 {
         txn_i\[13\]
       }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
+      1164.6 {
+        last_cause_i\[9\]
       }
-      1278.0 {
+      1166.1 {
+        rs_state_i\[2\]
+      }
+      1176.4 {
+        txn_i\[0\]
+      }
+      1184.3 {
+        last_cause_i\[0\]
+      }
+      1188.2 {
+        txn_i\[15\]
+      }
+      1203.8 {
+        txn_i\[4\]
+      }
+      1212.9 {
+        txn_i\[12\]
+      }
+      1214.7 {
+        txn_i\[1\]
+      }
+      1218.3 {
+        last_cause_i\[8\]
+      }
+      1240.2 {
+        rs_state_i\[1\]
+      }
+      1252.4 {
+        rs_state_i\[3\] txn_i\[14\]
+      }
+      1285.3 {
         sev_i\[0\] sev_i\[7\] sev_i\[21\] sev_i\[28\] sev_i\[35\] sev_i\[42\] sev_i\[49\]
         sev_i\[56\] sev_i\[63\] sev_i\[70\] sev_i\[77\] sev_i\[91\] sev_i\[98\] sev_i\[105\]
         sev_i\[112\]
       }
-      1286.7 {
-        txn_i\[2\]
-      }
-      1298.5 {
-        txn_i\[1\]
-      }
-      1307.3 {
+      1287.9 {
         txn_i\[3\]
       }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
+      1300.6 {
+        txn_i\[11\]
       }
-      1372.1 {
-        txn_i\[4\]
+      1305.9 {
+        txn_i\[2\]
       }
-      1377.6 {
-        txn_i\[5\]
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
       }
-      1396.0 {
-        sev_i\[14\] sev_i\[84\] txn_i\[16\]
+      1404.0 {
+        sev_i\[14\] sev_i\[84\]
       }
-      1431.8 {
+      1440.1 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
-      2194.8 {
+      2093.6 {
         st_idle_i\[1\]
       }
-      2201.1 {
+      2114.6 {
         st_idle_i\[0\]
       }
-      2478.4 {
+      2492.7 {
         ev_i
       }
     }
     output {
-      816.5 {
+      810.3 {
         prdata_o
       }
-      1003.6 {
+      992.3 {
         pslverr_o
       }
-      1375.4 {
-        cfg_o\[23\] cfg_o\[24\]
+      1367.6 {
+        cfg_o\[24\]
       }
-      1498.2 {
-        cfg_o\[1\]
+      1387.1 {
+        cfg_o\[23\]
       }
-      1505.8 {
+      1482.3 {
         irq_o
       }
-      1613.2 {
+      1491.2 {
+        cfg_o\[1\]
+      }
+      1587.9 {
         pready_o
       }
-      1709.5 {
+      1676.6 {
         cfg_o\[9\]
       }
-      1710.3 {
-        cfg_o\[3\]
-      }
-      1711.8 {
+      1706.2 {
         cfg_o\[8\]
       }
-      1744.5 {
-        cfg_o\[5\]
-      }
-      1767.5 {
-        cfg_o\[7\]
-      }
-      1774.9 {
-        cfg_o\[6\]
-      }
-      1777.1 {
-        cfg_o\[2\]
-      }
-      1796.4 {
-        cfg_o\[15\]
-      }
-      1834.6 {
-        cfg_o\[16\]
-      }
-      1872.8 {
-        cfg_o\[18\] cfg_o\[19\]
-      }
-      1878.7 {
+      1714.6 {
         cfg_o\[17\]
       }
-      1899.6 {
-        cfg_o\[22\]
+      1722.2 {
+        cfg_o\[3\]
       }
-      1923.4 {
-        cfg_o\[21\]
+      1731.1 {
+        cfg_o\[18\] cfg_o\[19\]
       }
-      1938.3 {
+      1739.1 {
+        cfg_o\[5\]
+      }
+      1762.3 {
+        cfg_o\[7\]
+      }
+      1769.7 {
+        cfg_o\[6\]
+      }
+      1771.9 {
+        cfg_o\[2\]
+      }
+      1867.4 {
+        cfg_o\[15\] cfg_o\[16\]
+      }
+      1920.0 {
         cfg_o\[20\]
       }
-      2011.0 {
-        cfg_o\[13\]
+      1999.6 {
+        cfg_o\[21\]
       }
-      2036.8 {
+      2002.3 {
+        cfg_o\[22\]
+      }
+      2071.3 {
         cfg_o\[14\]
       }
-      2049.6 {
-        cfg_o\[12\]
+      2077.3 {
+        cfg_o\[13\]
       }
-      2052.9 {
+      2088.8 {
         cfg_o\[10\]
       }
-      2056.1 {
+      2094.3 {
         cfg_o\[11\]
       }
-      2101.5 {
+      2098.6 {
         cfg_o\[0\]
       }
-      2331.7 {
+      2102.5 {
+        cfg_o\[12\]
+      }
+      2325.0 {
         cfg_o\[4\]
       }
     }
@@ -9772,858 +9469,776 @@ set port_budgets {
         verdict_i\[11\] verdict_i\[12\] verdict_i\[13\] verdict_i\[14\] verdict_i\[15\]
         verdict_i\[16\]
       }
-      319.5 {
-        s_done_i\[522\]
-      }
-      320.8 {
+      333.6 {
         s_done_i\[524\] s_done_i\[525\] s_done_i\[526\]
       }
-      353.0 {
+      334.6 {
+        s_done_i\[522\]
+      }
+      376.4 {
         s_done_i\[513\]
       }
-      385.5 {
-        s_done_i\[527\]
-      }
-      397.8 {
+      393.6 {
         snp_valid_i
       }
-      492.4 {
-        snp_i\[8\]
+      399.7 {
+        s_done_i\[527\]
       }
-      506.2 {
-        snp_i\[3\]
+      476.6 {
+        snp_i\[4\] snp_i\[8\]
       }
-      508.8 {
-        snp_i\[7\]
+      503.2 {
+        snp_i\[2\] snp_i\[3\] snp_i\[5\] snp_i\[6\] snp_i\[7\]
       }
-      509.7 {
-        snp_i\[2\]
-      }
-      511.1 {
-        snp_i\[6\]
-      }
-      511.3 {
-        snp_i\[5\]
-      }
-      512.1 {
-        snp_i\[4\]
-      }
-      552.7 {
+      598.7 {
         snp_i\[15\]
       }
-      591.9 {
-        snp_i\[17\]
-      }
-      594.2 {
-        snp_i\[11\]
-      }
-      600.2 {
-        snp_i\[13\]
-      }
-      607.3 {
+      607.8 {
         snp_i\[12\]
       }
-      611.9 {
+      609.7 {
+        snp_i\[17\]
+      }
+      628.8 {
+        snp_i\[13\]
+      }
+      631.6 {
         snp_i\[26\]
       }
-      615.4 {
-        snp_i\[39\]
+      636.6 {
+        snp_i\[31\]
       }
-      617.9 {
-        snp_i\[38\]
-      }
-      619.1 {
-        snp_i\[37\]
-      }
-      620.3 {
-        snp_i\[9\]
-      }
-      622.8 {
-        snp_i\[34\]
-      }
-      623.1 {
-        snp_i\[30\]
-      }
-      623.5 {
-        snp_i\[24\]
-      }
-      624.0 {
-        snp_i\[42\]
-      }
-      625.3 {
-        snp_i\[27\]
-      }
-      627.2 {
-        snp_i\[22\]
-      }
-      628.7 {
-        snp_i\[21\]
-      }
-      629.9 {
-        snp_i\[20\]
-      }
-      631.1 {
-        snp_i\[40\]
-      }
-      641.2 {
-        snp_i\[23\] snp_i\[36\]
-      }
-      649.1 {
-        snp_i\[43\]
-      }
-      658.0 {
-        snp_i\[33\] snp_i\[35\]
-      }
-      661.9 {
-        snp_i\[14\]
-      }
-      663.2 {
-        snp_i\[18\]
-      }
-      664.6 {
-        snp_i\[16\] snp_i\[19\]
-      }
-      665.9 {
+      639.9 {
         snp_i\[32\]
       }
-      667.0 {
-        snp_i\[10\]
+      640.4 {
+        snp_i\[38\]
       }
-      667.2 {
-        snp_i\[25\] snp_i\[31\]
+      641.7 {
+        snp_i\[14\]
       }
-      669.9 {
-        snp_i\[41\]
+      642.9 {
+        snp_i\[42\]
       }
-      672.6 {
+      645.2 {
+        snp_i\[24\]
+      }
+      645.5 {
+        snp_i\[19\] snp_i\[34\]
+      }
+      646.8 {
+        snp_i\[25\]
+      }
+      648.2 {
+        snp_i\[10\] snp_i\[16\] snp_i\[39\]
+      }
+      648.5 {
+        snp_i\[30\]
+      }
+      649.3 {
+        snp_i\[11\]
+      }
+      650.8 {
+        snp_i\[37\]
+      }
+      652.3 {
+        snp_i\[21\]
+      }
+      652.4 {
+        snp_i\[40\]
+      }
+      653.7 {
+        snp_i\[27\]
+      }
+      656.3 {
+        snp_i\[35\]
+      }
+      657.6 {
+        snp_i\[20\]
+      }
+      658.9 {
         snp_i\[29\]
       }
-      680.9 {
+      660.3 {
+        snp_i\[33\] snp_i\[41\]
+      }
+      661.6 {
+        snp_i\[9\] snp_i\[18\] snp_i\[22\]
+      }
+      662.9 {
+        snp_i\[23\]
+      }
+      668.4 {
+        snp_i\[43\]
+      }
+      675.4 {
         snp_i\[28\]
       }
-      843.2 {
+      676.7 {
+        snp_i\[36\]
+      }
+      847.7 {
         rst_ni
       }
-      903.1 {
+      900.4 {
         s_done_i\[523\]
       }
-      1143.2 {
+      1155.7 {
         srsp_ready_i
       }
-      1274.7 {
+      1252.7 {
         wdat_ready_i
       }
-      1334.2 {
+      1341.3 {
         snp_i\[51\]
       }
-      1384.4 {
-        snp_i\[0\] snp_i\[1\]
+      1358.4 {
+        snp_i\[1\]
       }
-      1392.3 {
+      1367.0 {
+        snp_i\[0\]
+      }
+      1383.8 {
         snp_i\[50\]
       }
-      1467.3 {
+      1458.7 {
         verdict_i\[22\]
       }
-      1475.8 {
-        verdict_i\[21\]
+      1467.8 {
+        verdict_i\[19\] verdict_i\[21\]
       }
-      1476.4 {
-        verdict_i\[19\]
-      }
-      1493.3 {
+      1477.0 {
         verdict_i\[20\]
       }
-      1523.8 {
+      1532.6 {
         s_done_i\[515\] s_done_i\[516\] s_done_i\[517\] s_done_i\[518\] s_done_i\[519\]
         s_done_i\[520\] s_done_i\[521\]
       }
-      1524.3 {
+      1543.9 {
         s_done_i\[512\]
       }
-      1585.3 {
+      1594.5 {
         s_done_i\[514\]
       }
-      1790.0 {
-        snp_i\[44\] snp_i\[46\]
+      1697.4 {
+        s_done_i\[15\]
       }
-      1791.4 {
-        s_done_i\[162\] s_done_i\[175\]
+      1705.6 {
+        s_done_i\[271\]
       }
-      1797.4 {
-        snp_i\[45\] snp_i\[47\] snp_i\[48\] snp_i\[49\]
+      1729.5 {
+        s_done_i\[260\] s_done_i\[302\] s_done_i\[504\]
       }
-      1798.0 {
-        s_done_i\[403\] s_done_i\[418\] s_done_i\[431\]
+      1744.9 {
+        s_done_i\[442\]
       }
-      1817.4 {
-        s_done_i\[20\] s_done_i\[243\]
+      1753.4 {
+        snp_i\[47\] snp_i\[48\]
       }
-      1823.6 {
-        s_done_i\[256\] s_done_i\[276\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\]
-        s_done_i\[283\] s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\]
-        s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\] s_done_i\[292\]
-        s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[304\] s_done_i\[308\]
-        s_done_i\[309\] s_done_i\[313\] s_done_i\[314\] s_done_i\[315\] s_done_i\[316\]
-        s_done_i\[317\] s_done_i\[318\] s_done_i\[319\] s_done_i\[320\] s_done_i\[321\]
-        s_done_i\[322\] s_done_i\[323\] s_done_i\[324\] s_done_i\[325\] s_done_i\[326\]
-        s_done_i\[327\] s_done_i\[328\] s_done_i\[329\] s_done_i\[330\] s_done_i\[331\]
-        s_done_i\[332\] s_done_i\[333\] s_done_i\[334\] s_done_i\[335\] s_done_i\[344\]
-        s_done_i\[345\] s_done_i\[346\] s_done_i\[347\] s_done_i\[348\] s_done_i\[349\]
-        s_done_i\[350\] s_done_i\[351\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\]
-        s_done_i\[355\] s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\]
-        s_done_i\[369\] s_done_i\[371\] s_done_i\[372\] s_done_i\[373\] s_done_i\[374\]
-        s_done_i\[375\] s_done_i\[379\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\]
-        s_done_i\[387\] s_done_i\[388\] s_done_i\[390\] s_done_i\[391\] s_done_i\[392\]
-        s_done_i\[394\] s_done_i\[396\] s_done_i\[397\] s_done_i\[398\] s_done_i\[399\]
-        s_done_i\[400\] s_done_i\[401\] s_done_i\[402\] s_done_i\[404\] s_done_i\[405\]
-        s_done_i\[406\] s_done_i\[407\] s_done_i\[408\] s_done_i\[409\] s_done_i\[410\]
-        s_done_i\[411\] s_done_i\[412\] s_done_i\[413\] s_done_i\[414\] s_done_i\[415\]
-        s_done_i\[416\] s_done_i\[417\] s_done_i\[419\] s_done_i\[420\] s_done_i\[421\]
-        s_done_i\[422\] s_done_i\[424\] s_done_i\[425\] s_done_i\[426\] s_done_i\[427\]
-        s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[433\] s_done_i\[434\]
-        s_done_i\[436\] s_done_i\[437\] s_done_i\[438\] s_done_i\[439\] s_done_i\[440\]
-        s_done_i\[441\] s_done_i\[442\] s_done_i\[443\] s_done_i\[444\] s_done_i\[445\]
-        s_done_i\[446\] s_done_i\[447\] s_done_i\[499\]
+      1769.6 {
+        snp_i\[44\]
       }
-      1826.0 {
+      1785.3 {
+        snp_i\[45\] snp_i\[46\]
+      }
+      1793.0 {
+        snp_i\[49\]
+      }
+      1801.9 {
+        s_done_i\[196\]
+      }
+      1808.6 {
+        s_done_i\[256\] s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[261\]
+        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[267\]
+        s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[272\] s_done_i\[273\]
+        s_done_i\[274\] s_done_i\[275\] s_done_i\[276\] s_done_i\[277\] s_done_i\[278\]
+        s_done_i\[279\] s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\]
+        s_done_i\[292\] s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[296\]
+        s_done_i\[297\] s_done_i\[298\] s_done_i\[299\] s_done_i\[300\] s_done_i\[301\]
+        s_done_i\[303\] s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\]
+        s_done_i\[308\] s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[320\]
+        s_done_i\[321\] s_done_i\[322\] s_done_i\[323\] s_done_i\[324\] s_done_i\[325\]
+        s_done_i\[326\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\] s_done_i\[330\]
+        s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\] s_done_i\[335\]
+        s_done_i\[336\] s_done_i\[337\] s_done_i\[338\] s_done_i\[339\] s_done_i\[340\]
+        s_done_i\[341\] s_done_i\[342\] s_done_i\[343\] s_done_i\[344\] s_done_i\[345\]
+        s_done_i\[346\] s_done_i\[347\] s_done_i\[348\] s_done_i\[349\] s_done_i\[350\]
+        s_done_i\[351\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\] s_done_i\[355\]
+        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[360\]
+        s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\] s_done_i\[365\]
+        s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[369\] s_done_i\[370\]
+        s_done_i\[371\] s_done_i\[372\] s_done_i\[373\] s_done_i\[374\] s_done_i\[375\]
+        s_done_i\[376\] s_done_i\[377\] s_done_i\[378\] s_done_i\[379\] s_done_i\[380\]
+        s_done_i\[381\] s_done_i\[382\] s_done_i\[383\] s_done_i\[416\] s_done_i\[438\]
+        s_done_i\[440\] s_done_i\[441\] s_done_i\[443\] s_done_i\[445\] s_done_i\[446\]
+        s_done_i\[447\] s_done_i\[452\] s_done_i\[466\] s_done_i\[468\] s_done_i\[471\]
+        s_done_i\[488\] s_done_i\[489\] s_done_i\[493\] s_done_i\[494\] s_done_i\[495\]
+        s_done_i\[500\]
+      }
+      1820.5 {
+        s_done_i\[486\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
+      }
+      1821.6 {
+        s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
+        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[11\] s_done_i\[12\]
+        s_done_i\[13\] s_done_i\[14\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\] s_done_i\[19\]
+        s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[32\] s_done_i\[33\]
+        s_done_i\[34\] s_done_i\[35\] s_done_i\[36\] s_done_i\[37\] s_done_i\[38\] s_done_i\[39\]
+        s_done_i\[40\] s_done_i\[41\] s_done_i\[42\] s_done_i\[43\] s_done_i\[44\] s_done_i\[45\]
+        s_done_i\[46\] s_done_i\[47\] s_done_i\[48\] s_done_i\[49\] s_done_i\[50\] s_done_i\[51\]
+        s_done_i\[52\] s_done_i\[53\] s_done_i\[54\] s_done_i\[55\] s_done_i\[56\] s_done_i\[64\]
+        s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\] s_done_i\[69\] s_done_i\[70\]
+        s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\] s_done_i\[75\] s_done_i\[76\]
+        s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\] s_done_i\[82\]
+        s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\] s_done_i\[88\]
+        s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[92\] s_done_i\[93\] s_done_i\[94\]
+        s_done_i\[95\] s_done_i\[96\] s_done_i\[97\] s_done_i\[98\] s_done_i\[99\] s_done_i\[100\]
+        s_done_i\[101\] s_done_i\[102\] s_done_i\[103\] s_done_i\[104\] s_done_i\[105\]
+        s_done_i\[106\] s_done_i\[107\] s_done_i\[108\] s_done_i\[109\] s_done_i\[110\]
+        s_done_i\[111\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\] s_done_i\[115\]
+        s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\] s_done_i\[120\]
+        s_done_i\[121\] s_done_i\[122\] s_done_i\[123\] s_done_i\[124\] s_done_i\[125\]
+        s_done_i\[126\] s_done_i\[127\] s_done_i\[184\] s_done_i\[185\] s_done_i\[187\]
+        s_done_i\[189\] s_done_i\[190\] s_done_i\[191\] s_done_i\[210\] s_done_i\[215\]
+        s_done_i\[232\] s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\]
+        s_done_i\[237\] s_done_i\[238\] s_done_i\[239\] s_done_i\[248\]
+      }
+      1833.4 {
         s_ready_i
       }
-      1835.9 {
-        s_done_i\[24\] s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\] s_done_i\[29\]
-        s_done_i\[30\] s_done_i\[31\] s_done_i\[32\] s_done_i\[33\] s_done_i\[34\] s_done_i\[35\]
-        s_done_i\[36\] s_done_i\[37\] s_done_i\[38\] s_done_i\[39\] s_done_i\[48\] s_done_i\[52\]
-        s_done_i\[53\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\] s_done_i\[60\] s_done_i\[61\]
-        s_done_i\[62\] s_done_i\[63\] s_done_i\[64\] s_done_i\[65\] s_done_i\[66\] s_done_i\[67\]
-        s_done_i\[68\] s_done_i\[69\] s_done_i\[70\] s_done_i\[71\] s_done_i\[72\] s_done_i\[73\]
-        s_done_i\[74\] s_done_i\[75\] s_done_i\[76\] s_done_i\[77\] s_done_i\[78\] s_done_i\[79\]
-        s_done_i\[88\] s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[92\] s_done_i\[93\]
-        s_done_i\[94\] s_done_i\[95\] s_done_i\[96\] s_done_i\[97\] s_done_i\[98\] s_done_i\[99\]
-        s_done_i\[100\] s_done_i\[101\] s_done_i\[102\] s_done_i\[103\] s_done_i\[113\]
-        s_done_i\[115\] s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[123\]
-        s_done_i\[128\] s_done_i\[129\] s_done_i\[130\] s_done_i\[131\] s_done_i\[132\]
-        s_done_i\[133\] s_done_i\[134\] s_done_i\[135\] s_done_i\[136\] s_done_i\[138\]
-        s_done_i\[139\] s_done_i\[140\] s_done_i\[141\] s_done_i\[142\] s_done_i\[143\]
-        s_done_i\[144\] s_done_i\[145\] s_done_i\[146\] s_done_i\[147\] s_done_i\[148\]
-        s_done_i\[149\] s_done_i\[150\] s_done_i\[151\] s_done_i\[152\] s_done_i\[153\]
-        s_done_i\[154\] s_done_i\[155\] s_done_i\[156\] s_done_i\[157\] s_done_i\[158\]
-        s_done_i\[159\] s_done_i\[160\] s_done_i\[161\] s_done_i\[163\] s_done_i\[164\]
-        s_done_i\[165\] s_done_i\[166\] s_done_i\[168\] s_done_i\[169\] s_done_i\[170\]
-        s_done_i\[171\] s_done_i\[172\] s_done_i\[173\] s_done_i\[174\] s_done_i\[177\]
-        s_done_i\[178\] s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\]
-        s_done_i\[184\] s_done_i\[185\] s_done_i\[186\] s_done_i\[187\] s_done_i\[188\]
-        s_done_i\[189\] s_done_i\[190\] s_done_i\[191\] s_done_i\[389\] s_done_i\[395\]
+      1834.3 {
+        s_done_i\[266\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\] s_done_i\[283\]
+        s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\] s_done_i\[312\]
+        s_done_i\[313\] s_done_i\[314\] s_done_i\[315\] s_done_i\[316\] s_done_i\[317\]
+        s_done_i\[318\] s_done_i\[319\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\]
+        s_done_i\[387\] s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\]
+        s_done_i\[392\] s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\]
+        s_done_i\[397\] s_done_i\[398\] s_done_i\[399\] s_done_i\[400\] s_done_i\[401\]
+        s_done_i\[402\] s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\]
+        s_done_i\[407\] s_done_i\[408\] s_done_i\[409\] s_done_i\[410\] s_done_i\[411\]
+        s_done_i\[412\] s_done_i\[413\] s_done_i\[414\] s_done_i\[415\] s_done_i\[417\]
+        s_done_i\[418\] s_done_i\[419\] s_done_i\[420\] s_done_i\[421\] s_done_i\[422\]
+        s_done_i\[423\] s_done_i\[424\] s_done_i\[425\] s_done_i\[426\] s_done_i\[427\]
+        s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[431\] s_done_i\[432\]
+        s_done_i\[433\] s_done_i\[434\] s_done_i\[435\] s_done_i\[436\] s_done_i\[437\]
+        s_done_i\[439\] s_done_i\[444\] s_done_i\[448\] s_done_i\[449\] s_done_i\[450\]
+        s_done_i\[451\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\] s_done_i\[456\]
+        s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\] s_done_i\[461\]
+        s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[465\] s_done_i\[467\]
+        s_done_i\[469\] s_done_i\[470\] s_done_i\[472\] s_done_i\[473\] s_done_i\[474\]
+        s_done_i\[475\] s_done_i\[476\] s_done_i\[477\] s_done_i\[478\] s_done_i\[479\]
+        s_done_i\[481\] s_done_i\[482\] s_done_i\[483\] s_done_i\[487\] s_done_i\[496\]
+        s_done_i\[497\] s_done_i\[499\] s_done_i\[501\] s_done_i\[502\] s_done_i\[505\]
+        s_done_i\[506\] s_done_i\[507\] s_done_i\[509\] s_done_i\[510\]
       }
-      1841.9 {
-        s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[260\] s_done_i\[261\]
-        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[266\]
-        s_done_i\[267\] s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[271\]
-        s_done_i\[272\] s_done_i\[273\] s_done_i\[274\] s_done_i\[275\] s_done_i\[277\]
-        s_done_i\[278\] s_done_i\[279\] s_done_i\[296\] s_done_i\[297\] s_done_i\[298\]
-        s_done_i\[299\] s_done_i\[301\] s_done_i\[302\] s_done_i\[303\] s_done_i\[305\]
-        s_done_i\[306\] s_done_i\[307\] s_done_i\[310\] s_done_i\[311\] s_done_i\[336\]
-        s_done_i\[338\] s_done_i\[339\] s_done_i\[340\] s_done_i\[341\] s_done_i\[343\]
-        s_done_i\[360\] s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\]
-        s_done_i\[365\] s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[370\]
-        s_done_i\[376\] s_done_i\[377\] s_done_i\[378\] s_done_i\[380\] s_done_i\[381\]
-        s_done_i\[382\] s_done_i\[383\] s_done_i\[423\] s_done_i\[432\] s_done_i\[435\]
-        s_done_i\[448\] s_done_i\[449\] s_done_i\[450\] s_done_i\[451\] s_done_i\[452\]
-        s_done_i\[453\] s_done_i\[454\] s_done_i\[455\] s_done_i\[456\] s_done_i\[458\]
-        s_done_i\[459\] s_done_i\[461\] s_done_i\[462\] s_done_i\[463\] s_done_i\[464\]
-        s_done_i\[466\] s_done_i\[467\] s_done_i\[468\] s_done_i\[469\] s_done_i\[470\]
-        s_done_i\[471\] s_done_i\[472\] s_done_i\[473\] s_done_i\[474\] s_done_i\[475\]
-        s_done_i\[476\] s_done_i\[477\] s_done_i\[478\] s_done_i\[479\] s_done_i\[480\]
-        s_done_i\[481\] s_done_i\[482\] s_done_i\[483\] s_done_i\[484\] s_done_i\[485\]
-        s_done_i\[486\] s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\]
-        s_done_i\[492\] s_done_i\[493\] s_done_i\[494\] s_done_i\[495\] s_done_i\[496\]
-        s_done_i\[497\] s_done_i\[498\] s_done_i\[500\] s_done_i\[501\] s_done_i\[502\]
-        s_done_i\[503\] s_done_i\[504\] s_done_i\[505\] s_done_i\[506\] s_done_i\[507\]
-        s_done_i\[508\] s_done_i\[509\] s_done_i\[510\] s_done_i\[511\]
+      1846.1 {
+        s_done_i\[480\] s_done_i\[484\] s_done_i\[485\] s_done_i\[498\] s_done_i\[503\]
+        s_done_i\[508\] s_done_i\[511\]
       }
-      1847.9 {
-        s_done_i\[312\] s_done_i\[393\]
+      1846.7 {
+        s_done_i\[10\] s_done_i\[24\] s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\]
+        s_done_i\[29\] s_done_i\[30\] s_done_i\[31\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\]
+        s_done_i\[60\] s_done_i\[61\] s_done_i\[62\] s_done_i\[63\] s_done_i\[128\] s_done_i\[129\]
+        s_done_i\[130\] s_done_i\[131\] s_done_i\[132\] s_done_i\[133\] s_done_i\[134\]
+        s_done_i\[135\] s_done_i\[136\] s_done_i\[137\] s_done_i\[138\] s_done_i\[139\]
+        s_done_i\[140\] s_done_i\[141\] s_done_i\[142\] s_done_i\[143\] s_done_i\[144\]
+        s_done_i\[145\] s_done_i\[146\] s_done_i\[147\] s_done_i\[148\] s_done_i\[149\]
+        s_done_i\[150\] s_done_i\[151\] s_done_i\[152\] s_done_i\[153\] s_done_i\[154\]
+        s_done_i\[155\] s_done_i\[156\] s_done_i\[157\] s_done_i\[158\] s_done_i\[159\]
+        s_done_i\[160\] s_done_i\[161\] s_done_i\[162\] s_done_i\[163\] s_done_i\[164\]
+        s_done_i\[165\] s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[169\]
+        s_done_i\[170\] s_done_i\[171\] s_done_i\[172\] s_done_i\[173\] s_done_i\[174\]
+        s_done_i\[175\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\] s_done_i\[179\]
+        s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\] s_done_i\[186\]
+        s_done_i\[188\] s_done_i\[192\] s_done_i\[193\] s_done_i\[194\] s_done_i\[195\]
+        s_done_i\[197\] s_done_i\[198\] s_done_i\[199\] s_done_i\[200\] s_done_i\[201\]
+        s_done_i\[202\] s_done_i\[203\] s_done_i\[204\] s_done_i\[205\] s_done_i\[206\]
+        s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[211\] s_done_i\[212\]
+        s_done_i\[213\] s_done_i\[214\] s_done_i\[216\] s_done_i\[217\] s_done_i\[218\]
+        s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\] s_done_i\[223\]
+        s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\] s_done_i\[228\]
+        s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[240\] s_done_i\[241\]
+        s_done_i\[242\] s_done_i\[243\] s_done_i\[244\] s_done_i\[245\] s_done_i\[246\]
+        s_done_i\[247\] s_done_i\[249\] s_done_i\[250\] s_done_i\[251\] s_done_i\[252\]
+        s_done_i\[253\] s_done_i\[254\] s_done_i\[255\]
       }
-      1859.5 {
-        s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
-        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[10\] s_done_i\[11\]
-        s_done_i\[12\] s_done_i\[13\] s_done_i\[14\] s_done_i\[15\] s_done_i\[16\] s_done_i\[17\]
-        s_done_i\[18\] s_done_i\[19\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[40\]
-        s_done_i\[41\] s_done_i\[42\] s_done_i\[43\] s_done_i\[44\] s_done_i\[45\] s_done_i\[46\]
-        s_done_i\[47\] s_done_i\[49\] s_done_i\[50\] s_done_i\[51\] s_done_i\[54\] s_done_i\[55\]
-        s_done_i\[56\] s_done_i\[80\] s_done_i\[81\] s_done_i\[82\] s_done_i\[83\] s_done_i\[84\]
-        s_done_i\[85\] s_done_i\[86\] s_done_i\[87\] s_done_i\[104\] s_done_i\[105\] s_done_i\[106\]
-        s_done_i\[107\] s_done_i\[108\] s_done_i\[109\] s_done_i\[110\] s_done_i\[111\]
-        s_done_i\[112\] s_done_i\[114\] s_done_i\[119\] s_done_i\[120\] s_done_i\[121\]
-        s_done_i\[122\] s_done_i\[124\] s_done_i\[125\] s_done_i\[126\] s_done_i\[127\]
-        s_done_i\[137\] s_done_i\[167\] s_done_i\[176\] s_done_i\[179\] s_done_i\[192\]
-        s_done_i\[193\] s_done_i\[194\] s_done_i\[195\] s_done_i\[196\] s_done_i\[197\]
-        s_done_i\[198\] s_done_i\[199\] s_done_i\[200\] s_done_i\[201\] s_done_i\[202\]
-        s_done_i\[203\] s_done_i\[204\] s_done_i\[205\] s_done_i\[206\] s_done_i\[207\]
-        s_done_i\[208\] s_done_i\[209\] s_done_i\[210\] s_done_i\[211\] s_done_i\[212\]
-        s_done_i\[213\] s_done_i\[214\] s_done_i\[215\] s_done_i\[216\] s_done_i\[217\]
-        s_done_i\[218\] s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\]
-        s_done_i\[223\] s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\]
-        s_done_i\[228\] s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[232\]
-        s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\] s_done_i\[237\]
-        s_done_i\[238\] s_done_i\[239\] s_done_i\[240\] s_done_i\[241\] s_done_i\[242\]
-        s_done_i\[244\] s_done_i\[245\] s_done_i\[246\] s_done_i\[247\] s_done_i\[248\]
-        s_done_i\[249\] s_done_i\[250\] s_done_i\[251\] s_done_i\[252\] s_done_i\[253\]
-        s_done_i\[254\] s_done_i\[255\] s_done_i\[300\] s_done_i\[337\] s_done_i\[342\]
-        s_done_i\[457\] s_done_i\[460\] s_done_i\[465\] s_done_i\[487\]
-      }
-      1866.2 {
+      1883.3 {
         wb_rsp_i\[516\]
       }
-      2134.9 {
-        verdict_i\[23\]
-      }
-      2143.7 {
+      2142.1 {
         mark_rsp_i\[1\]
       }
-      2147.7 {
+      2142.3 {
+        verdict_i\[23\]
+      }
+      2143.8 {
         mark_rsp_i\[0\]
       }
-      2394.8 {
-        wb_rsp_i\[34\] wb_rsp_i\[56\] wb_rsp_i\[72\] wb_rsp_i\[150\] wb_rsp_i\[157\] wb_rsp_i\[175\]
-        wb_rsp_i\[181\] wb_rsp_i\[192\] wb_rsp_i\[203\] wb_rsp_i\[209\] wb_rsp_i\[220\]
-        wb_rsp_i\[227\] wb_rsp_i\[230\] wb_rsp_i\[234\] wb_rsp_i\[237\] wb_rsp_i\[239\]
-        wb_rsp_i\[241\] wb_rsp_i\[246\] wb_rsp_i\[336\] wb_rsp_i\[486\] wb_rsp_i\[494\]
-      }
-      2396.5 {
-        wb_rsp_i\[506\]
-      }
-      2397.4 {
-        wb_rsp_i\[81\] wb_rsp_i\[222\] wb_rsp_i\[355\]
-      }
-      2398.2 {
-        wb_rsp_i\[14\] wb_rsp_i\[22\] wb_rsp_i\[24\] wb_rsp_i\[31\] wb_rsp_i\[32\] wb_rsp_i\[49\]
-        wb_rsp_i\[58\] wb_rsp_i\[64\]
-      }
-      2408.1 {
-        wb_rsp_i\[37\]
-      }
-      2408.9 {
-        wb_rsp_i\[52\]
-      }
-      2409.7 {
-        wb_rsp_i\[15\] wb_rsp_i\[16\] wb_rsp_i\[17\] wb_rsp_i\[33\] wb_rsp_i\[35\] wb_rsp_i\[44\]
-        wb_rsp_i\[59\] wb_rsp_i\[60\] wb_rsp_i\[79\] wb_rsp_i\[86\] wb_rsp_i\[89\] wb_rsp_i\[91\]
-        wb_rsp_i\[93\] wb_rsp_i\[96\] wb_rsp_i\[103\] wb_rsp_i\[105\] wb_rsp_i\[107\]
-        wb_rsp_i\[111\] wb_rsp_i\[112\] wb_rsp_i\[114\] wb_rsp_i\[117\] wb_rsp_i\[120\]
-        wb_rsp_i\[125\] wb_rsp_i\[135\] wb_rsp_i\[142\] wb_rsp_i\[146\] wb_rsp_i\[149\]
-        wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\] wb_rsp_i\[163\] wb_rsp_i\[178\]
-        wb_rsp_i\[180\] wb_rsp_i\[187\] wb_rsp_i\[193\] wb_rsp_i\[196\] wb_rsp_i\[197\]
-        wb_rsp_i\[204\] wb_rsp_i\[212\] wb_rsp_i\[228\] wb_rsp_i\[238\] wb_rsp_i\[250\]
-        wb_rsp_i\[252\] wb_rsp_i\[264\] wb_rsp_i\[268\] wb_rsp_i\[270\] wb_rsp_i\[271\]
-        wb_rsp_i\[273\] wb_rsp_i\[279\] wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[288\]
-        wb_rsp_i\[289\] wb_rsp_i\[290\] wb_rsp_i\[293\] wb_rsp_i\[305\] wb_rsp_i\[309\]
-        wb_rsp_i\[312\] wb_rsp_i\[328\] wb_rsp_i\[331\] wb_rsp_i\[335\] wb_rsp_i\[342\]
-        wb_rsp_i\[345\] wb_rsp_i\[347\] wb_rsp_i\[349\] wb_rsp_i\[354\] wb_rsp_i\[363\]
-        wb_rsp_i\[395\] wb_rsp_i\[397\] wb_rsp_i\[410\] wb_rsp_i\[413\] wb_rsp_i\[419\]
-        wb_rsp_i\[446\] wb_rsp_i\[448\] wb_rsp_i\[449\] wb_rsp_i\[453\] wb_rsp_i\[460\]
-        wb_rsp_i\[461\] wb_rsp_i\[480\] wb_rsp_i\[497\] wb_rsp_i\[502\] wb_rsp_i\[508\]
-      }
-      2410.4 {
-        wb_rsp_i\[0\] wb_rsp_i\[10\] wb_rsp_i\[12\] wb_rsp_i\[26\] wb_rsp_i\[28\] wb_rsp_i\[30\]
-        wb_rsp_i\[53\] wb_rsp_i\[70\] wb_rsp_i\[71\] wb_rsp_i\[75\] wb_rsp_i\[80\] wb_rsp_i\[88\]
-        wb_rsp_i\[95\] wb_rsp_i\[97\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[106\] wb_rsp_i\[113\]
-        wb_rsp_i\[116\] wb_rsp_i\[121\] wb_rsp_i\[129\] wb_rsp_i\[131\] wb_rsp_i\[136\]
-        wb_rsp_i\[139\] wb_rsp_i\[141\] wb_rsp_i\[148\] wb_rsp_i\[174\] wb_rsp_i\[185\]
-        wb_rsp_i\[190\] wb_rsp_i\[194\] wb_rsp_i\[198\] wb_rsp_i\[229\] wb_rsp_i\[242\]
-        wb_rsp_i\[253\] wb_rsp_i\[256\] wb_rsp_i\[267\] wb_rsp_i\[278\] wb_rsp_i\[280\]
-        wb_rsp_i\[282\] wb_rsp_i\[315\] wb_rsp_i\[320\] wb_rsp_i\[326\] wb_rsp_i\[327\]
-        wb_rsp_i\[332\] wb_rsp_i\[337\] wb_rsp_i\[344\] wb_rsp_i\[351\] wb_rsp_i\[353\]
-        wb_rsp_i\[356\] wb_rsp_i\[359\] wb_rsp_i\[361\] wb_rsp_i\[362\] wb_rsp_i\[364\]
-        wb_rsp_i\[367\] wb_rsp_i\[368\] wb_rsp_i\[372\] wb_rsp_i\[373\] wb_rsp_i\[376\]
-        wb_rsp_i\[377\] wb_rsp_i\[381\] wb_rsp_i\[383\] wb_rsp_i\[385\] wb_rsp_i\[387\]
-        wb_rsp_i\[404\] wb_rsp_i\[405\] wb_rsp_i\[406\] wb_rsp_i\[411\] wb_rsp_i\[412\]
-        wb_rsp_i\[434\] wb_rsp_i\[437\] wb_rsp_i\[440\] wb_rsp_i\[443\] wb_rsp_i\[452\]
-        wb_rsp_i\[454\] wb_rsp_i\[458\] wb_rsp_i\[459\] wb_rsp_i\[464\] wb_rsp_i\[468\]
-        wb_rsp_i\[476\] wb_rsp_i\[478\] wb_rsp_i\[485\] wb_rsp_i\[493\] wb_rsp_i\[495\]
-        wb_rsp_i\[498\] wb_rsp_i\[501\]
-      }
-      2411.2 {
-        wb_rsp_i\[8\] wb_rsp_i\[369\] wb_rsp_i\[391\] wb_rsp_i\[430\] wb_rsp_i\[483\]
-      }
-      2412.0 {
-        wb_rsp_i\[98\] wb_rsp_i\[211\] wb_rsp_i\[276\] wb_rsp_i\[465\]
-      }
-      2412.8 {
-        wb_rsp_i\[23\] wb_rsp_i\[47\] wb_rsp_i\[85\] wb_rsp_i\[108\] wb_rsp_i\[119\] wb_rsp_i\[127\]
-        wb_rsp_i\[184\] wb_rsp_i\[205\] wb_rsp_i\[208\] wb_rsp_i\[224\] wb_rsp_i\[244\]
-        wb_rsp_i\[245\] wb_rsp_i\[266\] wb_rsp_i\[291\] wb_rsp_i\[314\] wb_rsp_i\[316\]
-        wb_rsp_i\[341\] wb_rsp_i\[370\] wb_rsp_i\[402\] wb_rsp_i\[431\] wb_rsp_i\[484\]
-      }
-      2415.7 {
+      2396.3 {
         wb_rsp_i\[512\]
       }
-      2416.0 {
-        wb_rsp_i\[467\] wb_rsp_i\[509\]
-      }
-      2416.8 {
-        wb_rsp_i\[436\]
-      }
-      2418.9 {
-        wb_rsp_i\[5\] wb_rsp_i\[9\] wb_rsp_i\[46\] wb_rsp_i\[51\] wb_rsp_i\[67\] wb_rsp_i\[123\]
-        wb_rsp_i\[124\] wb_rsp_i\[202\] wb_rsp_i\[223\] wb_rsp_i\[233\] wb_rsp_i\[235\]
-        wb_rsp_i\[243\] wb_rsp_i\[255\] wb_rsp_i\[261\] wb_rsp_i\[265\] wb_rsp_i\[274\]
-        wb_rsp_i\[292\] wb_rsp_i\[300\] wb_rsp_i\[302\] wb_rsp_i\[303\] wb_rsp_i\[307\]
-        wb_rsp_i\[323\] wb_rsp_i\[379\] wb_rsp_i\[380\] wb_rsp_i\[392\] wb_rsp_i\[417\]
-        wb_rsp_i\[426\] wb_rsp_i\[450\] wb_rsp_i\[489\] wb_rsp_i\[499\]
-      }
-      2421.1 {
-        wb_rsp_i\[11\] wb_rsp_i\[13\] wb_rsp_i\[84\] wb_rsp_i\[145\] wb_rsp_i\[272\] wb_rsp_i\[308\]
-        wb_rsp_i\[352\] wb_rsp_i\[375\] wb_rsp_i\[398\] wb_rsp_i\[401\] wb_rsp_i\[490\]
-        wb_rsp_i\[500\]
-      }
-      2421.8 {
-        wb_rsp_i\[20\] wb_rsp_i\[269\]
-      }
-      2422.5 {
-        wb_rsp_i\[340\]
-      }
-      2424.3 {
-        wb_rsp_i\[281\] wb_rsp_i\[491\]
-      }
-      2425.4 {
-        wb_rsp_i\[3\] wb_rsp_i\[4\] wb_rsp_i\[6\] wb_rsp_i\[21\] wb_rsp_i\[27\] wb_rsp_i\[29\]
-        wb_rsp_i\[39\] wb_rsp_i\[41\] wb_rsp_i\[43\] wb_rsp_i\[45\] wb_rsp_i\[50\] wb_rsp_i\[54\]
-        wb_rsp_i\[57\] wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[66\] wb_rsp_i\[68\] wb_rsp_i\[69\]
-        wb_rsp_i\[73\] wb_rsp_i\[74\] wb_rsp_i\[78\] wb_rsp_i\[87\] wb_rsp_i\[90\] wb_rsp_i\[92\]
-        wb_rsp_i\[94\] wb_rsp_i\[101\] wb_rsp_i\[118\] wb_rsp_i\[122\] wb_rsp_i\[128\]
-        wb_rsp_i\[130\] wb_rsp_i\[132\] wb_rsp_i\[133\] wb_rsp_i\[137\] wb_rsp_i\[140\]
-        wb_rsp_i\[143\] wb_rsp_i\[147\] wb_rsp_i\[151\] wb_rsp_i\[152\] wb_rsp_i\[158\]
-        wb_rsp_i\[160\] wb_rsp_i\[162\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[167\]
-        wb_rsp_i\[171\] wb_rsp_i\[179\] wb_rsp_i\[182\] wb_rsp_i\[183\] wb_rsp_i\[189\]
-        wb_rsp_i\[191\] wb_rsp_i\[200\] wb_rsp_i\[201\] wb_rsp_i\[207\] wb_rsp_i\[210\]
-        wb_rsp_i\[215\] wb_rsp_i\[216\] wb_rsp_i\[217\] wb_rsp_i\[218\] wb_rsp_i\[219\]
-        wb_rsp_i\[225\] wb_rsp_i\[240\] wb_rsp_i\[247\] wb_rsp_i\[249\] wb_rsp_i\[251\]
-        wb_rsp_i\[258\] wb_rsp_i\[259\] wb_rsp_i\[260\] wb_rsp_i\[263\] wb_rsp_i\[277\]
-        wb_rsp_i\[285\] wb_rsp_i\[294\] wb_rsp_i\[296\] wb_rsp_i\[297\] wb_rsp_i\[298\]
-        wb_rsp_i\[299\] wb_rsp_i\[304\] wb_rsp_i\[310\] wb_rsp_i\[318\] wb_rsp_i\[322\]
-        wb_rsp_i\[325\] wb_rsp_i\[333\] wb_rsp_i\[334\] wb_rsp_i\[338\] wb_rsp_i\[350\]
-        wb_rsp_i\[360\] wb_rsp_i\[378\] wb_rsp_i\[382\] wb_rsp_i\[384\] wb_rsp_i\[389\]
-        wb_rsp_i\[390\] wb_rsp_i\[396\] wb_rsp_i\[399\] wb_rsp_i\[407\] wb_rsp_i\[408\]
-        wb_rsp_i\[409\] wb_rsp_i\[423\] wb_rsp_i\[424\] wb_rsp_i\[425\] wb_rsp_i\[427\]
-        wb_rsp_i\[429\] wb_rsp_i\[435\] wb_rsp_i\[438\] wb_rsp_i\[439\] wb_rsp_i\[442\]
-        wb_rsp_i\[445\] wb_rsp_i\[451\] wb_rsp_i\[455\] wb_rsp_i\[456\] wb_rsp_i\[462\]
-        wb_rsp_i\[472\] wb_rsp_i\[474\] wb_rsp_i\[475\] wb_rsp_i\[481\] wb_rsp_i\[482\]
-        wb_rsp_i\[487\] wb_rsp_i\[488\] wb_rsp_i\[492\] wb_rsp_i\[504\] wb_rsp_i\[507\]
+      2398.6 {
+        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[2\] wb_rsp_i\[3\] wb_rsp_i\[4\] wb_rsp_i\[5\]
+        wb_rsp_i\[6\] wb_rsp_i\[7\] wb_rsp_i\[8\] wb_rsp_i\[9\] wb_rsp_i\[10\] wb_rsp_i\[11\]
+        wb_rsp_i\[12\] wb_rsp_i\[13\] wb_rsp_i\[14\] wb_rsp_i\[15\] wb_rsp_i\[16\] wb_rsp_i\[17\]
+        wb_rsp_i\[18\] wb_rsp_i\[19\] wb_rsp_i\[20\] wb_rsp_i\[21\] wb_rsp_i\[22\] wb_rsp_i\[23\]
+        wb_rsp_i\[24\] wb_rsp_i\[25\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[28\] wb_rsp_i\[29\]
+        wb_rsp_i\[30\] wb_rsp_i\[31\] wb_rsp_i\[32\] wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[35\]
+        wb_rsp_i\[36\] wb_rsp_i\[37\] wb_rsp_i\[38\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[41\]
+        wb_rsp_i\[42\] wb_rsp_i\[43\] wb_rsp_i\[44\] wb_rsp_i\[45\] wb_rsp_i\[46\] wb_rsp_i\[47\]
+        wb_rsp_i\[48\] wb_rsp_i\[49\] wb_rsp_i\[50\] wb_rsp_i\[51\] wb_rsp_i\[52\] wb_rsp_i\[53\]
+        wb_rsp_i\[54\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[57\] wb_rsp_i\[58\] wb_rsp_i\[59\]
+        wb_rsp_i\[60\] wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[64\] wb_rsp_i\[65\]
+        wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[68\] wb_rsp_i\[69\] wb_rsp_i\[70\] wb_rsp_i\[71\]
+        wb_rsp_i\[72\] wb_rsp_i\[73\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[76\] wb_rsp_i\[77\]
+        wb_rsp_i\[78\] wb_rsp_i\[79\] wb_rsp_i\[80\] wb_rsp_i\[81\] wb_rsp_i\[82\] wb_rsp_i\[83\]
+        wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[87\] wb_rsp_i\[88\] wb_rsp_i\[89\]
+        wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[93\] wb_rsp_i\[94\] wb_rsp_i\[95\]
+        wb_rsp_i\[96\] wb_rsp_i\[97\] wb_rsp_i\[98\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[101\]
+        wb_rsp_i\[102\] wb_rsp_i\[103\] wb_rsp_i\[104\] wb_rsp_i\[105\] wb_rsp_i\[106\]
+        wb_rsp_i\[107\] wb_rsp_i\[108\] wb_rsp_i\[109\] wb_rsp_i\[110\] wb_rsp_i\[111\]
+        wb_rsp_i\[112\] wb_rsp_i\[113\] wb_rsp_i\[114\] wb_rsp_i\[115\] wb_rsp_i\[116\]
+        wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[119\] wb_rsp_i\[120\] wb_rsp_i\[121\]
+        wb_rsp_i\[122\] wb_rsp_i\[123\] wb_rsp_i\[124\] wb_rsp_i\[125\] wb_rsp_i\[126\]
+        wb_rsp_i\[127\] wb_rsp_i\[128\] wb_rsp_i\[129\] wb_rsp_i\[130\] wb_rsp_i\[131\]
+        wb_rsp_i\[132\] wb_rsp_i\[133\] wb_rsp_i\[134\] wb_rsp_i\[135\] wb_rsp_i\[136\]
+        wb_rsp_i\[137\] wb_rsp_i\[138\] wb_rsp_i\[139\] wb_rsp_i\[140\] wb_rsp_i\[141\]
+        wb_rsp_i\[142\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[145\] wb_rsp_i\[146\]
+        wb_rsp_i\[147\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[150\] wb_rsp_i\[151\]
+        wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\]
+        wb_rsp_i\[157\] wb_rsp_i\[158\] wb_rsp_i\[159\] wb_rsp_i\[160\] wb_rsp_i\[161\]
+        wb_rsp_i\[162\] wb_rsp_i\[163\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[166\]
+        wb_rsp_i\[167\] wb_rsp_i\[168\] wb_rsp_i\[169\] wb_rsp_i\[170\] wb_rsp_i\[171\]
+        wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[174\] wb_rsp_i\[175\] wb_rsp_i\[176\]
+        wb_rsp_i\[177\] wb_rsp_i\[178\] wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\]
+        wb_rsp_i\[182\] wb_rsp_i\[183\] wb_rsp_i\[184\] wb_rsp_i\[185\] wb_rsp_i\[186\]
+        wb_rsp_i\[187\] wb_rsp_i\[188\] wb_rsp_i\[189\] wb_rsp_i\[190\] wb_rsp_i\[191\]
+        wb_rsp_i\[192\] wb_rsp_i\[193\] wb_rsp_i\[194\] wb_rsp_i\[195\] wb_rsp_i\[196\]
+        wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[199\] wb_rsp_i\[200\] wb_rsp_i\[201\]
+        wb_rsp_i\[202\] wb_rsp_i\[203\] wb_rsp_i\[204\] wb_rsp_i\[205\] wb_rsp_i\[206\]
+        wb_rsp_i\[207\] wb_rsp_i\[208\] wb_rsp_i\[209\] wb_rsp_i\[210\] wb_rsp_i\[211\]
+        wb_rsp_i\[212\] wb_rsp_i\[213\] wb_rsp_i\[214\] wb_rsp_i\[215\] wb_rsp_i\[216\]
+        wb_rsp_i\[217\] wb_rsp_i\[218\] wb_rsp_i\[219\] wb_rsp_i\[220\] wb_rsp_i\[221\]
+        wb_rsp_i\[222\] wb_rsp_i\[223\] wb_rsp_i\[224\] wb_rsp_i\[225\] wb_rsp_i\[226\]
+        wb_rsp_i\[227\] wb_rsp_i\[228\] wb_rsp_i\[229\] wb_rsp_i\[230\] wb_rsp_i\[231\]
+        wb_rsp_i\[232\] wb_rsp_i\[233\] wb_rsp_i\[234\] wb_rsp_i\[235\] wb_rsp_i\[236\]
+        wb_rsp_i\[237\] wb_rsp_i\[238\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[241\]
+        wb_rsp_i\[242\] wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[245\] wb_rsp_i\[246\]
+        wb_rsp_i\[247\] wb_rsp_i\[248\] wb_rsp_i\[260\] wb_rsp_i\[261\] wb_rsp_i\[262\]
+        wb_rsp_i\[265\] wb_rsp_i\[268\] wb_rsp_i\[280\] wb_rsp_i\[281\] wb_rsp_i\[282\]
+        wb_rsp_i\[289\] wb_rsp_i\[291\] wb_rsp_i\[294\] wb_rsp_i\[297\] wb_rsp_i\[298\]
+        wb_rsp_i\[308\] wb_rsp_i\[310\] wb_rsp_i\[311\] wb_rsp_i\[314\] wb_rsp_i\[316\]
+        wb_rsp_i\[323\] wb_rsp_i\[325\] wb_rsp_i\[327\] wb_rsp_i\[329\] wb_rsp_i\[331\]
+        wb_rsp_i\[336\] wb_rsp_i\[339\] wb_rsp_i\[340\] wb_rsp_i\[342\] wb_rsp_i\[343\]
+        wb_rsp_i\[348\] wb_rsp_i\[349\] wb_rsp_i\[351\] wb_rsp_i\[356\] wb_rsp_i\[358\]
+        wb_rsp_i\[360\] wb_rsp_i\[361\] wb_rsp_i\[365\] wb_rsp_i\[367\] wb_rsp_i\[372\]
+        wb_rsp_i\[374\] wb_rsp_i\[375\] wb_rsp_i\[376\] wb_rsp_i\[379\] wb_rsp_i\[382\]
+        wb_rsp_i\[384\] wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[393\] wb_rsp_i\[396\]
+        wb_rsp_i\[397\] wb_rsp_i\[399\] wb_rsp_i\[401\] wb_rsp_i\[402\] wb_rsp_i\[404\]
+        wb_rsp_i\[407\] wb_rsp_i\[411\] wb_rsp_i\[414\] wb_rsp_i\[418\] wb_rsp_i\[419\]
+        wb_rsp_i\[423\] wb_rsp_i\[424\] wb_rsp_i\[425\] wb_rsp_i\[427\] wb_rsp_i\[429\]
+        wb_rsp_i\[431\] wb_rsp_i\[437\] wb_rsp_i\[438\] wb_rsp_i\[441\] wb_rsp_i\[446\]
+        wb_rsp_i\[454\] wb_rsp_i\[455\] wb_rsp_i\[458\] wb_rsp_i\[459\] wb_rsp_i\[460\]
+        wb_rsp_i\[463\] wb_rsp_i\[468\] wb_rsp_i\[469\] wb_rsp_i\[473\] wb_rsp_i\[474\]
+        wb_rsp_i\[493\] wb_rsp_i\[495\] wb_rsp_i\[502\] wb_rsp_i\[504\] wb_rsp_i\[507\]
         wb_rsp_i\[510\]
       }
-      2426.8 {
-        wb_rsp_i\[76\]
+      2399.5 {
+        wb_rsp_i\[249\] wb_rsp_i\[255\]
       }
-      2427.6 {
-        wb_rsp_i\[2\] wb_rsp_i\[7\] wb_rsp_i\[19\] wb_rsp_i\[36\] wb_rsp_i\[38\] wb_rsp_i\[40\]
-        wb_rsp_i\[42\] wb_rsp_i\[48\] wb_rsp_i\[55\] wb_rsp_i\[63\] wb_rsp_i\[65\] wb_rsp_i\[77\]
-        wb_rsp_i\[82\] wb_rsp_i\[83\] wb_rsp_i\[104\] wb_rsp_i\[109\] wb_rsp_i\[126\]
-        wb_rsp_i\[134\] wb_rsp_i\[159\] wb_rsp_i\[166\] wb_rsp_i\[168\] wb_rsp_i\[169\]
-        wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[176\] wb_rsp_i\[177\] wb_rsp_i\[188\]
-        wb_rsp_i\[195\] wb_rsp_i\[199\] wb_rsp_i\[206\] wb_rsp_i\[213\] wb_rsp_i\[214\]
-        wb_rsp_i\[221\] wb_rsp_i\[226\] wb_rsp_i\[231\] wb_rsp_i\[232\] wb_rsp_i\[236\]
-        wb_rsp_i\[248\] wb_rsp_i\[262\] wb_rsp_i\[275\] wb_rsp_i\[283\] wb_rsp_i\[295\]
-        wb_rsp_i\[301\] wb_rsp_i\[306\] wb_rsp_i\[311\] wb_rsp_i\[319\] wb_rsp_i\[321\]
-        wb_rsp_i\[324\] wb_rsp_i\[329\] wb_rsp_i\[330\] wb_rsp_i\[339\] wb_rsp_i\[343\]
-        wb_rsp_i\[346\] wb_rsp_i\[348\] wb_rsp_i\[365\] wb_rsp_i\[374\] wb_rsp_i\[393\]
-        wb_rsp_i\[394\] wb_rsp_i\[403\] wb_rsp_i\[414\] wb_rsp_i\[415\] wb_rsp_i\[416\]
-        wb_rsp_i\[418\] wb_rsp_i\[421\] wb_rsp_i\[422\] wb_rsp_i\[432\] wb_rsp_i\[433\]
-        wb_rsp_i\[444\] wb_rsp_i\[447\] wb_rsp_i\[457\] wb_rsp_i\[463\] wb_rsp_i\[466\]
-        wb_rsp_i\[469\] wb_rsp_i\[470\] wb_rsp_i\[473\] wb_rsp_i\[496\] wb_rsp_i\[505\]
+      2402.2 {
+        wb_rsp_i\[250\] wb_rsp_i\[251\] wb_rsp_i\[252\] wb_rsp_i\[253\] wb_rsp_i\[254\]
+        wb_rsp_i\[256\] wb_rsp_i\[257\] wb_rsp_i\[258\] wb_rsp_i\[259\] wb_rsp_i\[263\]
+        wb_rsp_i\[264\] wb_rsp_i\[266\] wb_rsp_i\[267\] wb_rsp_i\[269\] wb_rsp_i\[270\]
+        wb_rsp_i\[271\] wb_rsp_i\[272\] wb_rsp_i\[273\] wb_rsp_i\[274\] wb_rsp_i\[275\]
+        wb_rsp_i\[276\] wb_rsp_i\[277\] wb_rsp_i\[278\] wb_rsp_i\[279\] wb_rsp_i\[283\]
+        wb_rsp_i\[284\] wb_rsp_i\[285\] wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[288\]
+        wb_rsp_i\[290\] wb_rsp_i\[292\] wb_rsp_i\[293\] wb_rsp_i\[295\] wb_rsp_i\[296\]
+        wb_rsp_i\[299\] wb_rsp_i\[300\] wb_rsp_i\[301\] wb_rsp_i\[302\] wb_rsp_i\[303\]
+        wb_rsp_i\[304\] wb_rsp_i\[305\] wb_rsp_i\[306\] wb_rsp_i\[307\] wb_rsp_i\[309\]
+        wb_rsp_i\[312\] wb_rsp_i\[313\] wb_rsp_i\[315\] wb_rsp_i\[317\] wb_rsp_i\[318\]
+        wb_rsp_i\[319\] wb_rsp_i\[320\] wb_rsp_i\[321\] wb_rsp_i\[322\] wb_rsp_i\[324\]
+        wb_rsp_i\[326\] wb_rsp_i\[328\] wb_rsp_i\[330\] wb_rsp_i\[332\] wb_rsp_i\[333\]
+        wb_rsp_i\[334\] wb_rsp_i\[335\] wb_rsp_i\[337\] wb_rsp_i\[338\] wb_rsp_i\[341\]
+        wb_rsp_i\[344\] wb_rsp_i\[345\] wb_rsp_i\[346\] wb_rsp_i\[347\] wb_rsp_i\[350\]
+        wb_rsp_i\[352\] wb_rsp_i\[353\] wb_rsp_i\[354\] wb_rsp_i\[355\] wb_rsp_i\[357\]
+        wb_rsp_i\[359\] wb_rsp_i\[362\] wb_rsp_i\[363\] wb_rsp_i\[364\] wb_rsp_i\[366\]
+        wb_rsp_i\[368\] wb_rsp_i\[369\] wb_rsp_i\[370\] wb_rsp_i\[371\] wb_rsp_i\[373\]
+        wb_rsp_i\[377\] wb_rsp_i\[378\] wb_rsp_i\[380\] wb_rsp_i\[381\] wb_rsp_i\[383\]
+        wb_rsp_i\[385\] wb_rsp_i\[386\] wb_rsp_i\[389\] wb_rsp_i\[390\] wb_rsp_i\[391\]
+        wb_rsp_i\[392\] wb_rsp_i\[394\] wb_rsp_i\[395\] wb_rsp_i\[398\] wb_rsp_i\[400\]
+        wb_rsp_i\[403\] wb_rsp_i\[405\] wb_rsp_i\[406\] wb_rsp_i\[408\] wb_rsp_i\[409\]
+        wb_rsp_i\[410\] wb_rsp_i\[412\] wb_rsp_i\[413\] wb_rsp_i\[415\] wb_rsp_i\[416\]
+        wb_rsp_i\[417\] wb_rsp_i\[420\] wb_rsp_i\[421\] wb_rsp_i\[422\] wb_rsp_i\[426\]
+        wb_rsp_i\[428\] wb_rsp_i\[430\] wb_rsp_i\[432\] wb_rsp_i\[433\] wb_rsp_i\[434\]
+        wb_rsp_i\[435\] wb_rsp_i\[436\] wb_rsp_i\[439\] wb_rsp_i\[440\] wb_rsp_i\[442\]
+        wb_rsp_i\[443\] wb_rsp_i\[444\] wb_rsp_i\[445\] wb_rsp_i\[447\] wb_rsp_i\[448\]
+        wb_rsp_i\[449\] wb_rsp_i\[450\] wb_rsp_i\[451\] wb_rsp_i\[452\] wb_rsp_i\[453\]
+        wb_rsp_i\[456\] wb_rsp_i\[457\] wb_rsp_i\[461\] wb_rsp_i\[462\] wb_rsp_i\[464\]
+        wb_rsp_i\[465\] wb_rsp_i\[466\] wb_rsp_i\[467\] wb_rsp_i\[470\] wb_rsp_i\[471\]
+        wb_rsp_i\[472\] wb_rsp_i\[475\] wb_rsp_i\[476\] wb_rsp_i\[477\] wb_rsp_i\[478\]
+        wb_rsp_i\[479\] wb_rsp_i\[481\] wb_rsp_i\[482\] wb_rsp_i\[483\] wb_rsp_i\[487\]
+        wb_rsp_i\[488\] wb_rsp_i\[489\] wb_rsp_i\[494\] wb_rsp_i\[496\] wb_rsp_i\[497\]
+        wb_rsp_i\[499\] wb_rsp_i\[500\] wb_rsp_i\[501\] wb_rsp_i\[505\] wb_rsp_i\[506\]
+        wb_rsp_i\[509\]
       }
-      2428.3 {
-        wb_rsp_i\[1\] wb_rsp_i\[18\] wb_rsp_i\[25\] wb_rsp_i\[102\] wb_rsp_i\[110\] wb_rsp_i\[115\]
-        wb_rsp_i\[138\] wb_rsp_i\[144\] wb_rsp_i\[161\] wb_rsp_i\[186\] wb_rsp_i\[254\]
-        wb_rsp_i\[257\] wb_rsp_i\[313\] wb_rsp_i\[317\] wb_rsp_i\[358\] wb_rsp_i\[366\]
-        wb_rsp_i\[371\] wb_rsp_i\[388\] wb_rsp_i\[400\] wb_rsp_i\[428\] wb_rsp_i\[441\]
-        wb_rsp_i\[511\]
+      2404.5 {
+        wb_rsp_i\[480\] wb_rsp_i\[486\] wb_rsp_i\[508\] wb_rsp_i\[511\]
       }
-      2429.0 {
-        wb_rsp_i\[479\]
+      2408.1 {
+        wb_rsp_i\[484\] wb_rsp_i\[485\] wb_rsp_i\[490\] wb_rsp_i\[491\] wb_rsp_i\[492\]
+        wb_rsp_i\[498\] wb_rsp_i\[503\]
       }
-      2429.7 {
-        wb_rsp_i\[284\] wb_rsp_i\[357\] wb_rsp_i\[386\] wb_rsp_i\[477\]
-      }
-      2430.3 {
-        wb_rsp_i\[153\] wb_rsp_i\[170\]
-      }
-      2430.8 {
-        wb_rsp_i\[503\]
-      }
-      2432.9 {
-        wb_rsp_i\[420\] wb_rsp_i\[471\]
-      }
-      2445.6 {
+      2414.9 {
         verdict_i\[0\]
       }
-      2509.9 {
-        wb_rsp_i\[514\]
+      2519.9 {
+        wb_rsp_i\[513\] wb_rsp_i\[514\] wb_rsp_i\[515\]
       }
-      2510.7 {
-        wb_rsp_i\[515\]
+      2570.6 {
+        verdict_i\[10\] verdict_i\[18\]
       }
-      2535.4 {
-        wb_rsp_i\[513\]
-      }
-      2581.3 {
-        verdict_i\[10\]
-      }
-      2582.0 {
-        verdict_i\[18\]
-      }
-      2584.0 {
-        verdict_i\[9\]
-      }
-      2584.3 {
-        verdict_i\[17\]
-      }
-      2584.6 {
+      2572.8 {
         verdict_i\[2\]
       }
-      2586.3 {
+      2573.3 {
+        verdict_i\[9\] verdict_i\[17\]
+      }
+      2575.5 {
         verdict_i\[1\]
       }
     }
     output {
-      302.1 {
-        s_req_o\[1\]
-      }
-      303.3 {
+      302.4 {
         s_req_o\[0\]
       }
-      487.1 {
-        wdat_o\[52\] wdat_o\[59\] wdat_o\[74\] wdat_o\[80\] wdat_o\[82\] wdat_o\[97\] wdat_o\[104\]
-        wdat_o\[116\] wdat_o\[233\]
+      303.3 {
+        s_req_o\[1\]
       }
-      496.4 {
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[38\] wdat_o\[40\] wdat_o\[41\] wdat_o\[47\] wdat_o\[49\]
-        wdat_o\[56\] wdat_o\[57\] wdat_o\[60\] wdat_o\[63\] wdat_o\[66\] wdat_o\[67\] wdat_o\[70\]
-        wdat_o\[71\] wdat_o\[73\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[81\] wdat_o\[83\]
-        wdat_o\[85\] wdat_o\[86\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\] wdat_o\[98\]
-        wdat_o\[99\] wdat_o\[102\] wdat_o\[109\] wdat_o\[114\] wdat_o\[117\] wdat_o\[129\]
-        wdat_o\[136\] wdat_o\[142\] wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[163\]
-        wdat_o\[170\] wdat_o\[172\] wdat_o\[175\] wdat_o\[177\] wdat_o\[178\] wdat_o\[181\]
-        wdat_o\[183\] wdat_o\[184\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\]
-        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\] wdat_o\[212\]
-        wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\]
-        wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
-        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
-        wdat_o\[242\] wdat_o\[243\]
+      469.4 {
+        wdat_o\[163\] wdat_o\[219\]
       }
-      498.1 {
-        wdat_o\[39\]
+      478.7 {
+        wdat_o\[166\] wdat_o\[168\] wdat_o\[169\] wdat_o\[172\] wdat_o\[175\] wdat_o\[177\]
+        wdat_o\[178\] wdat_o\[184\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\] wdat_o\[210\]
+        wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[222\] wdat_o\[224\] wdat_o\[227\]
+        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[232\] wdat_o\[233\] wdat_o\[235\]
+        wdat_o\[237\] wdat_o\[242\] wdat_o\[243\]
       }
-      500.4 {
-        wdat_o\[78\]
+      480.9 {
+        wdat_o\[223\] wdat_o\[225\] wdat_o\[231\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
       }
-      507.7 {
-        wdat_o\[37\] wdat_o\[42\] wdat_o\[87\] wdat_o\[105\] wdat_o\[110\] wdat_o\[126\]
-        wdat_o\[214\] wdat_o\[227\] wdat_o\[231\] wdat_o\[232\] wdat_o\[234\] wdat_o\[238\]
+      482.5 {
+        wdat_o\[61\]
       }
-      510.0 {
-        wdat_o\[48\] wdat_o\[58\] wdat_o\[61\] wdat_o\[68\] wdat_o\[69\] wdat_o\[72\] wdat_o\[138\]
-        wdat_o\[166\] wdat_o\[168\] wdat_o\[169\] wdat_o\[202\] wdat_o\[210\] wdat_o\[211\]
-        wdat_o\[213\] wdat_o\[219\]
+      492.1 {
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
+        wdat_o\[42\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[52\] wdat_o\[56\] wdat_o\[57\]
+        wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[63\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\]
+        wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\]
+        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\]
+        wdat_o\[109\] wdat_o\[110\] wdat_o\[114\] wdat_o\[116\] wdat_o\[117\] wdat_o\[126\]
+        wdat_o\[129\] wdat_o\[136\] wdat_o\[138\] wdat_o\[142\] wdat_o\[144\] wdat_o\[145\]
+        wdat_o\[146\] wdat_o\[170\] wdat_o\[181\] wdat_o\[183\] wdat_o\[201\] wdat_o\[211\]
+        wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[220\] wdat_o\[221\] wdat_o\[234\]
+        wdat_o\[236\] wdat_o\[238\]
       }
-      558.6 {
+      550.8 {
+        wdat_o\[162\] wdat_o\[197\]
+      }
+      559.4 {
+        wdat_o\[176\]
+      }
+      562.4 {
+        wdat_o\[161\]
+      }
+      568.0 {
+        wdat_o\[209\] wdat_o\[226\]
+      }
+      574.4 {
+        wdat_o\[45\] wdat_o\[50\] wdat_o\[51\] wdat_o\[100\] wdat_o\[106\] wdat_o\[121\]
+        wdat_o\[123\] wdat_o\[128\] wdat_o\[133\] wdat_o\[139\] wdat_o\[140\]
+      }
+      576.2 {
         snp_pop_o
       }
-      566.5 {
-        wdat_o\[161\] wdat_o\[162\]
+      576.5 {
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[171\] wdat_o\[174\] wdat_o\[179\] wdat_o\[180\]
+        wdat_o\[185\] wdat_o\[186\] wdat_o\[206\] wdat_o\[217\]
       }
-      573.6 {
-        wdat_o\[197\]
+      591.8 {
+        wdat_o\[43\] wdat_o\[44\] wdat_o\[46\] wdat_o\[53\] wdat_o\[54\] wdat_o\[55\] wdat_o\[62\]
+        wdat_o\[64\] wdat_o\[65\] wdat_o\[79\] wdat_o\[84\] wdat_o\[88\] wdat_o\[91\] wdat_o\[93\]
+        wdat_o\[95\] wdat_o\[96\] wdat_o\[101\] wdat_o\[103\] wdat_o\[107\] wdat_o\[108\]
+        wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[115\] wdat_o\[118\] wdat_o\[119\]
+        wdat_o\[120\] wdat_o\[122\] wdat_o\[124\] wdat_o\[125\] wdat_o\[127\] wdat_o\[130\]
+        wdat_o\[131\] wdat_o\[132\] wdat_o\[134\] wdat_o\[135\] wdat_o\[137\] wdat_o\[141\]
+        wdat_o\[143\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
+        wdat_o\[167\] wdat_o\[173\] wdat_o\[182\] wdat_o\[244\]
       }
-      577.1 {
-        wdat_o\[186\] wdat_o\[217\]
+      649.0 {
+        wdat_o\[195\] wdat_o\[255\]
       }
-      585.7 {
-        wdat_o\[53\] wdat_o\[55\] wdat_o\[95\] wdat_o\[134\]
+      652.4 {
+        wdat_o\[21\]
       }
-      594.2 {
-        wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\] wdat_o\[54\] wdat_o\[62\] wdat_o\[64\]
-        wdat_o\[65\] wdat_o\[84\] wdat_o\[88\] wdat_o\[91\] wdat_o\[96\] wdat_o\[100\] wdat_o\[101\]
-        wdat_o\[103\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[111\] wdat_o\[112\]
-        wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\]
-        wdat_o\[124\] wdat_o\[125\] wdat_o\[128\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
-        wdat_o\[135\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[143\] wdat_o\[147\]
-        wdat_o\[149\] wdat_o\[151\] wdat_o\[165\] wdat_o\[167\] wdat_o\[173\] wdat_o\[174\]
-        wdat_o\[176\] wdat_o\[179\] wdat_o\[180\] wdat_o\[182\] wdat_o\[185\] wdat_o\[206\]
-        wdat_o\[209\] wdat_o\[244\]
+      655.4 {
+        wdat_o\[194\]
       }
-      598.4 {
-        wdat_o\[226\]
+      658.3 {
+        wdat_o\[187\] wdat_o\[188\] wdat_o\[191\] wdat_o\[193\] wdat_o\[196\] wdat_o\[245\]
+        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\]
       }
-      607.0 {
-        wdat_o\[93\] wdat_o\[113\] wdat_o\[115\] wdat_o\[127\]
+      662.0 {
+        wdat_o\[156\] wdat_o\[157\]
       }
-      609.7 {
-        wdat_o\[43\] wdat_o\[51\] wdat_o\[79\] wdat_o\[130\] wdat_o\[137\] wdat_o\[148\]
-        wdat_o\[150\] wdat_o\[164\] wdat_o\[171\]
+      662.4 {
+        wdat_o\[20\]
       }
-      610.9 {
-        wdat_o\[0\] wdat_o\[4\] wdat_o\[5\] wdat_o\[7\]
-      }
-      619.8 {
-        wdat_o\[6\] wdat_o\[8\] wdat_o\[9\] wdat_o\[11\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\]
-        wdat_o\[16\] wdat_o\[17\] wdat_o\[23\] wdat_o\[24\] wdat_o\[26\] wdat_o\[28\] wdat_o\[30\]
-        wdat_o\[32\] wdat_o\[33\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\] wdat_o\[250\]
-        wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[255\]
-      }
-      628.7 {
-        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[10\] wdat_o\[12\] wdat_o\[18\] wdat_o\[19\]
-        wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[27\] wdat_o\[29\] wdat_o\[31\] wdat_o\[34\]
-        wdat_o\[246\] wdat_o\[249\] wdat_o\[254\]
-      }
-      655.1 {
-        wdat_o\[152\] wdat_o\[157\]
-      }
-      664.5 {
-        wdat_o\[154\] wdat_o\[160\] wdat_o\[187\] wdat_o\[188\] wdat_o\[190\] wdat_o\[192\]
-        wdat_o\[194\] wdat_o\[195\]
-      }
-      670.3 {
+      666.2 {
         s_req_o\[47\]
       }
-      673.7 {
-        wdat_o\[25\] wdat_o\[156\] wdat_o\[189\] wdat_o\[193\] wdat_o\[196\]
+      671.4 {
+        wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\]
+        wdat_o\[29\] wdat_o\[31\] wdat_o\[32\] wdat_o\[34\] wdat_o\[152\] wdat_o\[153\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[189\] wdat_o\[192\] wdat_o\[246\]
+        wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
       }
-      677.5 {
-        wdat_o\[159\] wdat_o\[191\]
+      681.5 {
+        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[8\]
+        wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\]
+        wdat_o\[17\] wdat_o\[19\] wdat_o\[33\]
       }
-      680.2 {
-        wdat_o\[155\]
+      682.4 {
+        wdat_o\[190\]
       }
-      684.2 {
-        wdat_o\[153\]
+      692.0 {
+        wdat_o\[7\] wdat_o\[16\] wdat_o\[30\] wdat_o\[155\]
       }
-      693.6 {
-        wdat_o\[158\]
-      }
-      694.0 {
+      699.0 {
         s_req_o\[46\]
       }
-      698.1 {
-        s_req_o\[2\] s_req_o\[3\]
+      699.1 {
+        wdat_o\[3\] wdat_o\[18\] wdat_o\[154\]
       }
-      754.8 {
-        wdat_o\[262\]
+      707.7 {
+        s_req_o\[2\]
       }
-      773.8 {
+      712.2 {
+        s_req_o\[3\]
+      }
+      733.3 {
+        wdat_o\[262\] wdat_o\[263\]
+      }
+      762.2 {
         srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
       }
-      775.2 {
-        wdat_o\[263\]
-      }
-      804.9 {
+      793.6 {
         srsp_o\[92\]
       }
-      815.9 {
+      804.6 {
         srsp_o\[93\]
       }
-      847.3 {
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\]
+      825.6 {
+        wdat_o\[259\] wdat_o\[261\]
       }
-      869.0 {
-        wdat_o\[261\]
+      836.5 {
+        wdat_o\[260\]
       }
-      886.0 {
+      852.4 {
+        wdat_o\[258\]
+      }
+      880.5 {
         wdat_o\[256\]
       }
-      1221.6 {
+      1212.9 {
         s_req_o\[51\]
       }
-      1303.0 {
+      1294.7 {
         s_req_o\[50\]
       }
-      1332.5 {
+      1324.5 {
         s_req_o\[49\]
       }
-      1426.2 {
+      1418.7 {
         wdat_o\[257\]
       }
-      1456.2 {
+      1448.9 {
         ev_o\[126\]
       }
-      1484.2 {
+      1477.1 {
         s_req_o\[48\]
       }
-      1702.8 {
-        mark_query_o\[8\]
+      1680.3 {
+        mark_query_o\[21\] mark_query_o\[25\] mark_query_o\[34\] mark_query_o\[38\]
       }
-      1707.2 {
-        mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[16\] mark_query_o\[17\]
-        mark_query_o\[23\] mark_query_o\[26\] mark_query_o\[27\] mark_query_o\[29\]
-        mark_query_o\[30\] mark_query_o\[31\] mark_query_o\[33\] mark_query_o\[39\]
+      1685.0 {
+        mark_query_o\[18\] mark_query_o\[19\] mark_query_o\[20\] mark_query_o\[26\]
+        mark_query_o\[28\] mark_query_o\[31\] mark_query_o\[33\] mark_query_o\[41\]
       }
-      1720.5 {
+      1689.7 {
+        mark_query_o\[27\]
+      }
+      1694.4 {
+        mark_query_o\[7\] mark_query_o\[8\] mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[16\]
+        mark_query_o\[17\] mark_query_o\[23\] mark_query_o\[24\] mark_query_o\[29\]
+        mark_query_o\[32\] mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\]
+        mark_query_o\[39\] mark_query_o\[40\]
+      }
+      1699.2 {
+        mark_query_o\[9\] mark_query_o\[11\]
+      }
+      1704.0 {
+        mark_query_o\[22\] mark_query_o\[30\]
+      }
+      1718.6 {
+        mark_query_o\[15\]
+      }
+      1723.5 {
+        mark_query_o\[10\]
+      }
+      1728.4 {
+        mark_query_o\[13\]
+      }
+      1729.1 {
         s_req_o\[30\]
       }
-      1729.5 {
-        mark_query_o\[18\] mark_query_o\[19\] mark_query_o\[21\] mark_query_o\[34\]
-        mark_query_o\[38\] mark_query_o\[41\]
+      1731.4 {
+        s_req_o\[38\]
       }
-      1733.8 {
-        s_req_o\[31\]
-      }
-      1734.1 {
-        mark_query_o\[20\] mark_query_o\[22\]
-      }
-      1738.2 {
-        s_req_o\[43\]
-      }
-      1738.6 {
-        mark_query_o\[28\]
-      }
-      1742.5 {
-        s_req_o\[27\] s_req_o\[33\]
-      }
-      1743.2 {
-        mark_query_o\[7\] mark_query_o\[24\] mark_query_o\[25\] mark_query_o\[32\]
-        mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\] mark_query_o\[40\]
-      }
-      1744.6 {
-        s_req_o\[34\]
-      }
-      1746.7 {
-        s_req_o\[12\] s_req_o\[18\] s_req_o\[21\]
-      }
-      1748.8 {
-        s_req_o\[20\]
-      }
-      1750.9 {
-        s_req_o\[16\]
-      }
-      1751.5 {
+      1740.5 {
         s_req_o\[45\]
       }
-      1752.5 {
-        mark_query_o\[10\] mark_query_o\[11\]
+      1742.9 {
+        s_req_o\[11\] s_req_o\[20\]
       }
-      1757.2 {
-        s_req_o\[35\] s_req_o\[37\]
+      1745.2 {
+        s_req_o\[43\]
       }
-      1761.8 {
-        mark_query_o\[9\] mark_query_o\[15\]
-      }
-      1764.4 {
-        s_req_o\[25\] s_req_o\[38\]
-      }
-      1777.8 {
-        s_req_o\[29\]
-      }
-      1779.9 {
-        s_req_o\[44\]
-      }
-      1781.0 {
-        s_req_o\[42\]
-      }
-      1782.0 {
-        s_req_o\[36\]
-      }
-      1783.0 {
-        s_req_o\[22\]
-      }
-      1783.3 {
+      1751.7 {
         s_req_o\[24\]
       }
-      1785.0 {
-        s_req_o\[23\]
+      1751.8 {
+        s_req_o\[31\]
       }
-      1785.7 {
-        s_req_o\[32\]
+      1753.8 {
+        s_req_o\[25\]
       }
-      1786.1 {
-        s_req_o\[11\]
+      1753.9 {
+        s_req_o\[35\]
       }
-      1788.1 {
-        s_req_o\[39\]
+      1758.3 {
+        s_req_o\[22\]
       }
-      1789.4 {
-        s_req_o\[26\] wb_query_o\[42\]
-      }
-      1790.2 {
-        s_req_o\[40\]
-      }
-      1794.2 {
-        s_req_o\[41\]
-      }
-      1795.4 {
-        mark_query_o\[2\] mark_query_o\[3\] mark_query_o\[13\]
-      }
-      1799.2 {
-        s_req_o\[14\]
-      }
-      1800.2 {
-        s_req_o\[28\]
-      }
-      1800.3 {
-        mark_query_o\[0\] mark_query_o\[1\] mark_query_o\[4\] mark_query_o\[5\]
-      }
-      1811.1 {
-        s_req_o\[15\]
-      }
-      1812.2 {
+      1758.8 {
         s_req_o\[13\]
       }
-      1815.1 {
-        mark_query_o\[6\]
+      1760.4 {
+        s_req_o\[37\]
       }
-      1816.2 {
+      1760.8 {
+        s_req_o\[39\]
+      }
+      1761.2 {
+        s_req_o\[26\]
+      }
+      1765.1 {
+        s_req_o\[12\] s_req_o\[18\] s_req_o\[41\]
+      }
+      1766.8 {
+        s_req_o\[23\]
+      }
+      1767.3 {
+        s_req_o\[27\]
+      }
+      1768.7 {
+        s_req_o\[29\]
+      }
+      1769.5 {
+        s_req_o\[21\] s_req_o\[36\]
+      }
+      1770.0 {
+        s_req_o\[34\]
+      }
+      1770.8 {
+        s_req_o\[42\]
+      }
+      1773.2 {
+        s_req_o\[32\]
+      }
+      1773.7 {
+        s_req_o\[44\]
+      }
+      1774.0 {
+        mark_query_o\[0\] mark_query_o\[1\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[5\]
+      }
+      1775.9 {
+        s_req_o\[16\]
+      }
+      1778.0 {
+        s_req_o\[40\]
+      }
+      1784.2 {
+        s_req_o\[33\]
+      }
+      1791.6 {
+        wb_query_o\[42\]
+      }
+      1792.4 {
+        s_req_o\[28\]
+      }
+      1792.9 {
+        s_req_o\[15\]
+      }
+      1800.4 {
+        mark_query_o\[2\] mark_query_o\[6\]
+      }
+      1805.5 {
+        s_req_o\[14\]
+      }
+      1807.0 {
         s_req_o\[19\]
       }
-      1850.4 {
+      1816.3 {
         s_req_o\[17\]
       }
-      1852.8 {
-        wb_query_o\[4\] wb_query_o\[16\] wb_query_o\[37\] wb_query_o\[40\] wb_query_o\[41\]
+      1832.2 {
+        wb_query_o\[3\] wb_query_o\[9\] wb_query_o\[10\] wb_query_o\[12\] wb_query_o\[17\]
+        wb_query_o\[21\] wb_query_o\[25\] wb_query_o\[27\] wb_query_o\[28\] wb_query_o\[29\]
+        wb_query_o\[38\] wb_query_o\[41\]
       }
-      1857.2 {
-        wb_query_o\[38\]
+      1836.8 {
+        wb_query_o\[4\] wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[15\] wb_query_o\[19\]
+        wb_query_o\[31\] wb_query_o\[36\] wb_query_o\[37\]
       }
-      1861.6 {
-        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[3\] wb_query_o\[8\] wb_query_o\[10\]
+      1841.5 {
+        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[5\] wb_query_o\[7\]
+        wb_query_o\[11\] wb_query_o\[13\] wb_query_o\[18\] wb_query_o\[20\] wb_query_o\[22\]
+        wb_query_o\[23\] wb_query_o\[24\] wb_query_o\[26\] wb_query_o\[32\]
       }
-      1866.0 {
-        wb_query_o\[2\] wb_query_o\[5\] wb_query_o\[6\] wb_query_o\[7\] wb_query_o\[9\]
-        wb_query_o\[11\] wb_query_o\[12\] wb_query_o\[13\] wb_query_o\[14\] wb_query_o\[15\]
-        wb_query_o\[17\] wb_query_o\[18\] wb_query_o\[19\] wb_query_o\[20\] wb_query_o\[21\]
-        wb_query_o\[22\] wb_query_o\[23\] wb_query_o\[24\] wb_query_o\[25\] wb_query_o\[26\]
-        wb_query_o\[27\] wb_query_o\[28\] wb_query_o\[29\] wb_query_o\[30\] wb_query_o\[31\]
-        wb_query_o\[32\] wb_query_o\[33\] wb_query_o\[34\] wb_query_o\[35\] wb_query_o\[36\]
-        wb_query_o\[39\]
+      1855.6 {
+        wb_query_o\[14\] wb_query_o\[16\] wb_query_o\[30\] wb_query_o\[33\] wb_query_o\[34\]
+        wb_query_o\[35\] wb_query_o\[39\] wb_query_o\[40\]
       }
-      1887.8 {
+      1861.2 {
         mark_query_o\[42\]
       }
-      1919.7 {
-        s_req_o\[8\]
+      1940.8 {
+        s_req_o\[4\] s_req_o\[5\] s_req_o\[7\] s_req_o\[8\] s_req_o\[9\]
       }
-      1922.4 {
-        s_req_o\[4\]
+      1963.8 {
+        s_req_o\[6\] s_req_o\[10\]
       }
-      1922.7 {
-        s_req_o\[6\]
-      }
-      1924.0 {
-        s_req_o\[9\]
-      }
-      1924.2 {
-        s_req_o\[7\]
-      }
-      1928.6 {
-        s_req_o\[5\]
-      }
-      1938.9 {
-        s_req_o\[10\]
-      }
-      2023.1 {
+      2041.3 {
         s_req_o\[52\]
       }
-      2175.3 {
+      2171.5 {
         wdat_valid_o
       }
-      2242.8 {
+      2228.9 {
         srsp_valid_o
       }
       2604.0 {
@@ -10703,1016 +10318,1008 @@ set port_budgets {
         snp_abort_i\[18\] snp_abort_i\[19\] snp_abort_i\[20\] snp_abort_i\[21\] snp_abort_i\[22\]
         txn_next_i\[0\] txn_next_i\[11\]
       }
-      341.6 {
-        scrub_req_i\[10\]
+      343.0 {
+        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[7\] scrub_req_i\[8\]
       }
-      343.8 {
-        scrub_req_i\[6\]
+      349.3 {
+        scrub_req_i\[6\] scrub_req_i\[9\] scrub_req_i\[10\] scrub_req_i\[46\]
       }
-      346.4 {
-        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[7\] scrub_req_i\[8\] scrub_req_i\[9\]
-        scrub_req_i\[46\]
+      370.4 {
+        scrub_req_i\[15\] scrub_req_i\[28\]
       }
-      368.1 {
-        inst_req_i\[10\] scrub_req_i\[15\]
+      372.6 {
+        scrub_req_i\[19\] scrub_req_i\[29\]
       }
-      368.8 {
-        inst_req_i\[14\] inst_req_i\[16\] scrub_req_i\[19\] scrub_req_i\[23\]
+      373.3 {
+        scrub_req_i\[33\] scrub_req_i\[42\]
       }
-      369.5 {
-        inst_req_i\[11\] inst_req_i\[15\] scrub_req_i\[17\] scrub_req_i\[22\] scrub_req_i\[26\]
-        scrub_req_i\[28\]
+      374.0 {
+        scrub_req_i\[32\]
       }
-      370.8 {
-        scrub_req_i\[24\] scrub_req_i\[37\]
+      374.6 {
+        inst_req_i\[11\]
       }
-      371.5 {
-        inst_req_i\[13\] scrub_req_i\[13\] scrub_req_i\[42\]
+      374.7 {
+        scrub_req_i\[40\]
       }
-      372.2 {
-        scrub_req_i\[14\] scrub_req_i\[39\] scrub_req_i\[41\]
+      375.5 {
+        scrub_req_i\[14\]
       }
-      372.9 {
-        scrub_req_i\[16\] scrub_req_i\[32\] scrub_req_i\[35\]
+      376.2 {
+        scrub_req_i\[16\]
       }
-      373.6 {
-        scrub_req_i\[11\] scrub_req_i\[12\] scrub_req_i\[40\]
-      }
-      374.4 {
-        scrub_req_i\[20\] scrub_req_i\[21\] scrub_req_i\[36\]
-      }
-      375.1 {
-        scrub_req_i\[18\] scrub_req_i\[27\] scrub_req_i\[34\]
-      }
-      375.6 {
-        inst_req_i\[12\]
-      }
-      375.8 {
-        scrub_req_i\[25\] scrub_req_i\[29\] scrub_req_i\[38\]
-      }
-      376.5 {
+      377.0 {
         scrub_req_i\[44\]
       }
-      378.0 {
-        scrub_req_i\[33\]
+      377.7 {
+        scrub_req_i\[22\] scrub_req_i\[27\] scrub_req_i\[36\]
       }
-      378.7 {
-        scrub_req_i\[31\] scrub_req_i\[43\]
+      378.5 {
+        scrub_req_i\[21\] scrub_req_i\[37\]
       }
-      380.2 {
-        scrub_req_i\[45\]
+      380.0 {
+        inst_req_i\[13\] scrub_req_i\[18\] scrub_req_i\[25\] scrub_req_i\[41\]
       }
-      383.3 {
-        scrub_req_i\[30\]
+      380.7 {
+        scrub_req_i\[12\] scrub_req_i\[35\]
       }
-      383.5 {
-        wb_free_count_i
+      380.8 {
+        inst_req_i\[12\] inst_req_i\[14\] inst_req_i\[15\]
       }
-      384.2 {
-        slot_prefetch_i\[0\]
+      381.5 {
+        inst_req_i\[16\] scrub_req_i\[24\] scrub_req_i\[34\] scrub_req_i\[39\]
       }
-      389.8 {
+      382.3 {
+        scrub_req_i\[17\] scrub_req_i\[23\]
+      }
+      383.1 {
+        scrub_req_i\[31\]
+      }
+      383.7 {
+        inst_req_i\[10\]
+      }
+      383.9 {
+        scrub_req_i\[13\]
+      }
+      384.6 {
+        scrub_req_i\[26\] scrub_req_i\[45\]
+      }
+      385.4 {
+        scrub_req_i\[43\]
+      }
+      386.1 {
         slot_prefetch_i\[6\] slot_prefetch_i\[7\]
       }
-      390.9 {
+      386.2 {
+        scrub_req_i\[11\]
+      }
+      386.9 {
+        slot_prefetch_i\[0\]
+      }
+      387.0 {
+        scrub_req_i\[38\]
+      }
+      387.9 {
+        scrub_req_i\[20\] scrub_req_i\[30\]
+      }
+      399.6 {
         slot_prefetch_i\[1\]
       }
-      396.4 {
-        slot_prefetch_i\[2\] slot_prefetch_i\[3\]
-      }
-      397.6 {
-        slot_prefetch_i\[4\] slot_prefetch_i\[5\]
-      }
-      402.5 {
-        cfg_i\[4\]
-      }
-      422.3 {
+      404.8 {
         inst_req_i\[60\]
       }
-      440.1 {
+      405.6 {
+        wb_free_count_i
+      }
+      407.1 {
         inst_req_i\[61\]
       }
-      475.6 {
-        inst_req_i\[33\]
+      409.2 {
+        cfg_i\[4\] slot_prefetch_i\[3\] slot_prefetch_i\[5\]
       }
-      480.6 {
+      410.0 {
+        slot_prefetch_i\[2\] slot_prefetch_i\[4\]
+      }
+      492.0 {
+        inst_req_i\[23\]
+      }
+      495.2 {
         inst_req_i\[50\]
       }
-      486.4 {
-        inst_req_i\[24\] inst_req_i\[27\]
+      500.0 {
+        inst_req_i\[29\]
       }
-      494.0 {
-        inst_req_i\[39\]
+      506.6 {
+        inst_req_i\[24\] inst_req_i\[28\] inst_req_i\[46\]
       }
-      495.5 {
-        inst_req_i\[25\] inst_req_i\[35\]
+      508.2 {
+        inst_req_i\[20\] inst_req_i\[32\] inst_req_i\[40\]
       }
-      503.5 {
-        inst_req_i\[23\] inst_req_i\[43\]
+      511.7 {
+        inst_req_i\[18\] inst_req_i\[22\] inst_req_i\[33\]
       }
-      505.1 {
-        inst_req_i\[47\]
+      513.4 {
+        inst_req_i\[19\] inst_req_i\[27\]
       }
-      506.7 {
-        inst_req_i\[31\]
-      }
-      511.8 {
-        inst_req_i\[18\] inst_req_i\[22\]
-      }
-      513.5 {
-        inst_req_i\[30\]
-      }
-      515.2 {
-        inst_req_i\[26\]
+      516.9 {
+        inst_req_i\[39\] inst_req_i\[48\]
       }
       518.7 {
-        inst_req_i\[28\]
+        inst_req_i\[35\]
       }
-      522.2 {
-        inst_req_i\[29\] inst_req_i\[34\] inst_req_i\[36\] inst_req_i\[45\] inst_req_i\[46\]
+      522.3 {
+        inst_req_i\[26\]
       }
-      525.8 {
-        inst_req_i\[17\] inst_req_i\[21\] inst_req_i\[40\]
+      524.1 {
+        inst_req_i\[25\] inst_req_i\[45\] inst_req_i\[47\]
       }
-      529.5 {
-        inst_req_i\[48\]
-      }
-      533.2 {
-        inst_req_i\[38\]
-      }
-      535.1 {
-        inst_req_i\[42\]
-      }
-      539.0 {
+      527.8 {
         inst_req_i\[44\]
       }
-      541.0 {
-        inst_req_i\[37\] inst_req_i\[49\]
+      531.6 {
+        inst_req_i\[31\]
       }
-      542.9 {
-        inst_req_i\[20\] inst_req_i\[51\]
+      533.6 {
+        inst_req_i\[36\]
       }
-      546.9 {
-        inst_req_i\[19\] inst_req_i\[32\]
+      537.4 {
+        inst_req_i\[30\] inst_req_i\[43\]
       }
-      566.0 {
+      543.4 {
+        inst_req_i\[42\]
+      }
+      545.5 {
+        inst_req_i\[34\]
+      }
+      547.5 {
+        inst_req_i\[17\] inst_req_i\[49\]
+      }
+      549.6 {
+        inst_req_i\[51\]
+      }
+      551.7 {
+        inst_req_i\[38\]
+      }
+      553.8 {
+        inst_req_i\[21\]
+      }
+      560.3 {
+        inst_req_i\[37\]
+      }
+      576.2 {
         inst_req_i\[41\]
       }
-      594.3 {
-        lp_pclr_i\[2\]
-      }
-      601.8 {
-        lp_pclr_i\[0\] lp_pclr_i\[1\]
-      }
-      603.4 {
-        lp_tag_req_i\[78\]
-      }
-      612.6 {
-        lp_tag_req_i\[80\]
-      }
-      616.1 {
-        lp_tag_req_i\[79\]
-      }
-      625.4 {
-        lp_poison_i\[21\]
-      }
-      627.3 {
-        lp_tag_req_i\[81\]
-      }
-      632.7 {
-        cfg_i\[0\]
-      }
-      633.1 {
+      602.1 {
         lp_poison_i\[10\]
       }
-      638.7 {
-        lp_tag_req_i\[82\] lp_tag_req_i\[83\]
+      620.9 {
+        lp_tag_req_i\[81\]
       }
-      648.0 {
-        lp_tag_req_i\[36\] lp_tag_req_i\[38\]
+      622.2 {
+        lp_tag_req_i\[80\]
       }
-      649.3 {
-        lp_tag_req_i\[35\] lp_tag_req_i\[37\]
+      623.5 {
+        lp_tag_req_i\[35\] lp_tag_req_i\[37\] lp_tag_req_i\[38\]
       }
-      668.9 {
-        lp_tag_req_i\[39\]
+      624.7 {
+        lp_tag_req_i\[36\]
       }
-      670.2 {
-        lp_tag_req_i\[40\]
+      626.0 {
+        lp_tag_req_i\[78\]
       }
-      678.1 {
-        cfg_i\[11\]
+      628.6 {
+        lp_tag_req_i\[79\]
       }
-      681.3 {
-        cfg_i\[10\]
-      }
-      684.6 {
+      631.7 {
         cfg_i\[12\]
       }
-      689.5 {
-        lp_tag_req_i\[41\]
+      635.6 {
+        cfg_i\[0\]
       }
-      692.7 {
-        lp_tag_req_i\[84\]
+      636.5 {
+        lp_tag_req_i\[39\]
       }
-      697.4 {
-        cfg_i\[14\]
+      637.9 {
+        lp_tag_req_i\[83\]
       }
-      701.5 {
-        lp_pclr_i\[11\]
+      639.9 {
+        cfg_i\[11\]
       }
-      711.1 {
-        snp_req_i\[52\]
+      642.0 {
+        lp_tag_req_i\[82\]
       }
-      712.0 {
-        lp_pclr_i\[5\]
+      643.3 {
+        lp_tag_req_i\[40\]
       }
-      715.1 {
-        slot_nonspec_i\[0\]
+      645.4 {
+        cfg_i\[10\]
       }
-      723.2 {
+      648.9 {
+        lp_poison_i\[21\]
+      }
+      656.9 {
         cfg_i\[13\]
       }
-      734.8 {
-        slot_nonspec_i\[4\] slot_nonspec_i\[7\]
+      662.9 {
+        cfg_i\[14\]
       }
-      739.4 {
-        drain_req_i\[294\]
+      687.5 {
+        lp_tag_req_i\[41\]
       }
-      740.7 {
-        lp_poison_i\[1\]
+      691.4 {
+        lp_tag_req_i\[84\]
       }
-      741.5 {
-        slot_nonspec_i\[6\]
+      692.9 {
+        snp_req_i\[52\]
       }
-      742.6 {
-        lp_poison_i\[2\]
-      }
-      749.9 {
-        lp_pclr_i\[13\]
-      }
-      751.0 {
-        lp_poison_i\[0\]
-      }
-      754.2 {
-        slot_nonspec_i\[3\]
-      }
-      757.8 {
-        lp_pclr_i\[12\]
-      }
-      766.3 {
-        slot_nonspec_i\[2\]
-      }
-      771.2 {
-        slot_nonspec_i\[5\]
-      }
-      772.7 {
-        lp_poison_i\[11\]
-      }
-      772.8 {
-        slot_nonspec_i\[1\]
-      }
-      775.7 {
-        drain_req_i\[300\]
-      }
-      778.5 {
-        lp_pclr_i\[7\]
-      }
-      791.1 {
-        drain_req_i\[318\] lp_pclr_i\[14\]
-      }
-      791.2 {
-        drain_req_i\[332\]
-      }
-      794.7 {
-        drain_req_i\[327\]
-      }
-      795.3 {
-        snp_req_i\[10\]
-      }
-      795.9 {
-        cfg_i\[20\]
-      }
-      796.6 {
-        drain_req_i\[330\]
-      }
-      798.6 {
-        lp_pclr_i\[15\]
-      }
-      800.1 {
-        drain_req_i\[325\]
-      }
-      801.9 {
-        drain_req_i\[301\]
-      }
-      803.7 {
-        drain_req_i\[326\]
-      }
-      804.0 {
-        drain_req_i\[334\]
-      }
-      805.6 {
-        drain_req_i\[324\] snp_req_i\[5\]
-      }
-      808.7 {
-        drain_req_i\[329\]
-      }
-      809.6 {
-        drain_req_i\[333\]
-      }
-      810.0 {
-        snp_req_i\[7\]
-      }
-      810.2 {
-        snp_req_i\[9\]
-      }
-      810.8 {
-        cfg_i\[21\]
-      }
-      811.5 {
-        snp_req_i\[6\]
-      }
-      811.6 {
-        drain_req_i\[295\]
-      }
-      811.8 {
-        snp_req_i\[4\]
-      }
-      812.7 {
-        drain_req_i\[21\] drain_req_i\[22\] drain_req_i\[31\]
-      }
-      813.0 {
-        drain_req_i\[323\]
-      }
-      813.8 {
-        drain_req_i\[331\]
-      }
-      814.5 {
-        snp_req_i\[8\]
-      }
-      814.6 {
-        lp_poison_i\[12\]
-      }
-      815.7 {
-        drain_req_i\[322\]
-      }
-      817.3 {
-        drain_req_i\[12\] drain_req_i\[20\] drain_req_i\[24\] drain_req_i\[35\]
-      }
-      817.9 {
-        lp_poison_i\[13\]
-      }
-      818.7 {
-        drain_req_i\[335\]
-      }
-      819.9 {
-        drain_req_i\[313\]
-      }
-      821.8 {
-        drain_req_i\[5\] drain_req_i\[14\] drain_req_i\[26\] drain_req_i\[33\] drain_req_i\[307\]
-        drain_req_i\[312\]
-      }
-      823.1 {
-        drain_req_i\[328\]
-      }
-      825.4 {
-        drain_req_i\[314\]
-      }
-      825.8 {
-        lp_poison_i\[5\]
-      }
-      826.2 {
-        drain_req_i\[11\] drain_req_i\[34\]
-      }
-      826.3 {
-        drain_req_i\[299\]
-      }
-      827.9 {
-        ret_rset_i\[7\]
-      }
-      830.7 {
-        drain_req_i\[25\] drain_req_i\[321\]
-      }
-      830.8 {
-        drain_req_i\[13\] drain_req_i\[18\] drain_req_i\[19\]
-      }
-      831.0 {
-        drain_req_i\[304\]
-      }
-      831.8 {
-        ret_rset_i\[5\] ret_rset_i\[6\] ret_rset_i\[9\]
-      }
-      832.4 {
-        drain_req_i\[16\]
-      }
-      832.9 {
-        drain_req_i\[302\]
-      }
-      833.1 {
-        drain_req_i\[305\]
-      }
-      834.6 {
+      731.9 {
         cfg_i\[22\]
       }
-      834.9 {
-        drain_req_i\[309\]
+      734.6 {
+        cfg_i\[21\]
       }
-      835.1 {
-        drain_req_i\[10\]
+      743.6 {
+        lp_pclr_i\[0\]
       }
-      835.2 {
-        drain_req_i\[298\]
+      744.2 {
+        slot_nonspec_i\[4\]
       }
-      835.6 {
-        ret_rset_i\[4\] ret_rset_i\[16\]
+      745.3 {
+        lp_pclr_i\[2\]
       }
-      836.6 {
-        drain_req_i\[310\] drain_req_i\[317\]
+      753.8 {
+        drain_req_i\[296\] drain_req_i\[297\] drain_req_i\[298\] drain_req_i\[300\]
       }
-      838.5 {
-        drain_req_i\[315\] drain_req_i\[319\]
+      763.2 {
+        slot_nonspec_i\[0\]
       }
-      839.5 {
-        ret_rset_i\[3\]
+      765.2 {
+        lp_pclr_i\[1\]
       }
-      839.6 {
-        drain_req_i\[7\] drain_req_i\[29\]
+      767.9 {
+        lp_pclr_i\[5\]
       }
-      840.5 {
+      768.0 {
+        drain_req_i\[294\]
+      }
+      770.4 {
+        snp_req_i\[6\] snp_req_i\[10\]
+      }
+      772.3 {
+        lp_pclr_i\[13\]
+      }
+      773.3 {
+        slot_nonspec_i\[3\] slot_nonspec_i\[6\]
+      }
+      773.8 {
+        slot_nonspec_i\[7\]
+      }
+      775.0 {
+        lp_pclr_i\[12\]
+      }
+      777.4 {
+        drain_req_i\[295\]
+      }
+      777.6 {
+        lp_pclr_i\[15\]
+      }
+      779.9 {
+        lp_pclr_i\[11\]
+      }
+      783.4 {
+        slot_nonspec_i\[2\]
+      }
+      793.4 {
+        snp_req_i\[4\] snp_req_i\[5\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[9\]
+      }
+      794.8 {
+        lp_pclr_i\[7\]
+      }
+      797.5 {
+        lp_pclr_i\[14\]
+      }
+      798.7 {
         own_probe_i\[48\]
       }
-      843.2 {
-        rst_ni
+      803.2 {
+        slot_nonspec_i\[5\]
       }
-      843.3 {
-        ret_rset_i\[2\] ret_rset_i\[10\] ret_rset_i\[14\] ret_rset_i\[22\]
+      809.5 {
+        drain_req_i\[20\]
       }
-      844.0 {
-        drain_req_i\[30\] drain_req_i\[296\] drain_req_i\[297\]
+      809.8 {
+        slot_nonspec_i\[1\]
       }
-      846.1 {
+      810.0 {
+        lp_poison_i\[11\] lp_poison_i\[13\]
+      }
+      810.4 {
+        lp_poison_i\[2\]
+      }
+      814.2 {
+        cfg_i\[20\]
+      }
+      817.4 {
+        lp_poison_i\[12\]
+      }
+      817.9 {
+        lp_poison_i\[0\]
+      }
+      825.3 {
+        lp_poison_i\[1\]
+      }
+      825.4 {
+        drain_req_i\[305\]
+      }
+      827.4 {
+        drain_req_i\[26\] drain_req_i\[35\]
+      }
+      831.0 {
+        drain_req_i\[309\] drain_req_i\[319\]
+      }
+      838.5 {
         drain_req_i\[306\]
       }
-      847.1 {
-        ret_rset_i\[1\] ret_rset_i\[8\] ret_rset_i\[15\] ret_rset_i\[17\] ret_rset_i\[20\]
-        ret_rset_i\[21\]
+      844.2 {
+        drain_req_i\[312\] drain_req_i\[317\]
       }
-      848.3 {
-        drain_req_i\[6\] drain_req_i\[17\] drain_req_i\[28\] drain_req_i\[36\]
+      844.9 {
+        drain_req_i\[25\]
       }
-      849.9 {
-        drain_req_i\[311\]
+      847.7 {
+        rst_ni
       }
-      851.0 {
-        ret_rset_i\[13\] ret_rset_i\[18\]
-      }
-      852.7 {
-        drain_req_i\[4\] drain_req_i\[8\] drain_req_i\[9\] drain_req_i\[23\]
-      }
-      853.7 {
+      848.1 {
         drain_req_i\[308\]
       }
-      854.7 {
-        ret_rset_i\[12\] ret_rset_i\[19\]
+      850.1 {
+        drain_req_i\[315\]
       }
-      855.5 {
-        cfg_i\[17\]
+      852.0 {
+        drain_req_i\[330\]
       }
-      861.2 {
-        drain_req_i\[316\]
+      852.1 {
+        drain_req_i\[324\]
       }
-      861.4 {
-        cfg_i\[18\] cfg_i\[19\]
+      854.1 {
+        drain_req_i\[313\]
       }
-      862.3 {
-        ret_rset_i\[0\]
-      }
-      867.5 {
-        lp_pclr_i\[19\]
-      }
-      869.9 {
-        drain_req_i\[15\] drain_req_i\[32\]
-      }
-      871.7 {
-        drain_req_i\[303\]
-      }
-      877.1 {
-        lp_pclr_i\[20\]
-      }
-      878.4 {
-        drain_req_i\[27\]
-      }
-      880.2 {
-        lp_pclr_i\[18\]
-      }
-      883.8 {
-        snp_req_i\[17\]
-      }
-      895.1 {
+      856.0 {
         lp_poison_i\[8\]
       }
-      897.0 {
-        lp_poison_i\[19\]
+      857.9 {
+        drain_req_i\[4\] drain_req_i\[299\]
       }
-      898.2 {
-        lp_poison_i\[7\] lp_poison_i\[9\]
+      860.1 {
+        drain_req_i\[316\]
       }
-      898.4 {
-        lp_pclr_i\[9\]
+      860.6 {
+        drain_req_i\[318\]
       }
-      899.6 {
-        cfg_i\[16\]
+      862.5 {
+        drain_req_i\[314\]
       }
-      900.2 {
-        lp_poison_i\[20\]
+      864.5 {
+        drain_req_i\[307\]
       }
-      901.8 {
-        lp_pclr_i\[3\] lp_pclr_i\[8\]
+      864.8 {
+        drain_req_i\[327\]
       }
-      902.2 {
-        lp_poison_i\[15\]
+      866.2 {
+        drain_req_i\[328\]
       }
-      903.4 {
-        lp_poison_i\[17\]
+      866.4 {
+        drain_req_i\[27\]
       }
-      907.2 {
-        pf_probe_i\[48\]
+      866.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      907.8 {
+      867.2 {
+        lp_pclr_i\[19\]
+      }
+      868.2 {
+        drain_req_i\[310\]
+      }
+      869.0 {
+        lp_pclr_i\[6\]
+      }
+      870.7 {
+        drain_req_i\[32\] drain_req_i\[34\]
+      }
+      875.2 {
+        lp_pclr_i\[8\]
+      }
+      878.6 {
+        lp_poison_i\[15\] lp_poison_i\[19\]
+      }
+      880.2 {
+        lp_pclr_i\[20\]
+      }
+      881.5 {
+        lp_poison_i\[9\]
+      }
+      883.1 {
+        lp_poison_i\[6\]
+      }
+      883.4 {
+        lp_pclr_i\[18\]
+      }
+      885.2 {
+        ret_rset_i\[5\]
+      }
+      886.2 {
+        lp_poison_i\[4\]
+      }
+      887.0 {
+        drain_req_i\[311\]
+      }
+      888.0 {
+        drain_req_i\[334\]
+      }
+      888.4 {
+        lp_pclr_i\[4\]
+      }
+      889.3 {
         lp_poison_i\[3\]
       }
-      908.7 {
-        drain_req_i\[320\]
+      889.4 {
+        ret_rset_i\[4\]
       }
-      915.3 {
-        lp_poison_i\[16\] lp_poison_i\[18\]
-      }
-      915.5 {
-        lp_poison_i\[14\]
-      }
-      918.0 {
-        snp_req_i\[19\]
-      }
-      922.0 {
-        snp_req_i\[13\]
-      }
-      923.1 {
-        snp_req_i\[15\]
-      }
-      923.9 {
-        lp_pclr_i\[4\] lp_pclr_i\[6\]
-      }
-      924.3 {
-        own_probe_i\[7\]
-      }
-      930.1 {
-        lp_pclr_i\[17\]
-      }
-      931.8 {
-        drain_req_i\[340\]
-      }
-      931.9 {
-        lp_poison_i\[4\] lp_poison_i\[6\]
-      }
-      934.0 {
-        snp_req_i\[28\]
-      }
-      935.0 {
-        snp_req_i\[14\]
-      }
-      935.4 {
-        own_probe_i\[12\]
-      }
-      937.8 {
-        cfg_i\[15\]
-      }
-      938.4 {
+      889.9 {
         lp_pclr_i\[16\]
       }
-      940.0 {
-        snp_req_i\[41\]
+      890.6 {
+        lp_poison_i\[17\]
+      }
+      893.2 {
+        lp_pclr_i\[17\]
+      }
+      893.7 {
+        ret_rset_i\[10\]
+      }
+      894.2 {
+        lp_poison_i\[5\]
+      }
+      895.5 {
+        lp_poison_i\[16\]
+      }
+      896.8 {
+        lp_poison_i\[14\] lp_poison_i\[20\]
+      }
+      899.9 {
+        lp_pclr_i\[3\] lp_pclr_i\[9\] lp_poison_i\[18\]
+      }
+      902.1 {
+        ret_rset_i\[7\]
+      }
+      902.4 {
+        drain_req_i\[332\]
+      }
+      906.3 {
+        ret_rset_i\[8\]
+      }
+      910.5 {
+        ret_rset_i\[6\] ret_rset_i\[9\]
+      }
+      910.6 {
+        lp_poison_i\[7\]
+      }
+      910.9 {
+        drain_req_i\[331\]
+      }
+      915.0 {
+        drain_req_i\[329\]
+      }
+      916.1 {
+        drain_req_i\[9\] drain_req_i\[19\] drain_req_i\[22\]
+      }
+      917.9 {
+        snp_req_i\[17\]
+      }
+      918.8 {
+        ret_rset_i\[2\] ret_rset_i\[3\]
+      }
+      920.2 {
+        drain_req_i\[11\] drain_req_i\[21\] drain_req_i\[29\]
+      }
+      922.9 {
+        ret_rset_i\[0\] ret_rset_i\[22\]
+      }
+      923.5 {
+        drain_req_i\[335\]
+      }
+      924.2 {
+        drain_req_i\[31\] drain_req_i\[340\]
+      }
+      927.2 {
+        snp_req_i\[19\]
+      }
+      928.2 {
+        drain_req_i\[33\] drain_req_i\[36\]
+      }
+      928.7 {
+        snp_req_i\[14\]
+      }
+      931.1 {
+        ret_rset_i\[1\]
+      }
+      932.2 {
+        drain_req_i\[16\]
+      }
+      936.1 {
+        drain_req_i\[17\]
+      }
+      937.2 {
+        drain_req_i\[325\]
+      }
+      940.7 {
+        own_probe_i\[7\]
       }
       941.3 {
-        ret_rset_i\[23\]
+        snp_req_i\[15\]
+      }
+      941.8 {
+        snp_req_i\[28\]
       }
       944.0 {
-        snp_req_i\[40\]
+        drain_req_i\[14\]
       }
-      944.8 {
-        snp_req_i\[26\]
+      946.5 {
+        drain_req_i\[322\]
       }
-      946.1 {
-        snp_req_i\[39\]
+      948.8 {
+        own_probe_i\[12\]
       }
-      948.1 {
-        snp_req_i\[11\]
+      949.1 {
+        drain_req_i\[323\]
       }
-      948.5 {
-        snp_req_i\[32\]
+      950.0 {
+        snp_req_i\[33\]
       }
-      949.2 {
-        snp_req_i\[23\]
+      950.7 {
+        drain_req_i\[304\]
       }
-      950.9 {
-        snp_req_i\[24\]
-      }
-      951.2 {
-        snp_req_i\[22\]
-      }
-      951.6 {
-        ret_rset_i\[11\]
-      }
-      951.9 {
+      950.8 {
         own_probe_i\[9\]
       }
-      952.2 {
-        snp_req_i\[36\]
+      951.2 {
+        ret_rset_i\[12\] ret_rset_i\[13\] ret_rset_i\[15\] ret_rset_i\[19\]
       }
-      953.2 {
-        snp_req_i\[42\]
+      955.7 {
+        drain_req_i\[5\] drain_req_i\[6\] drain_req_i\[7\] drain_req_i\[8\] drain_req_i\[10\]
+        drain_req_i\[12\] drain_req_i\[13\] drain_req_i\[15\] drain_req_i\[18\] drain_req_i\[23\]
+        drain_req_i\[24\] drain_req_i\[28\]
       }
-      954.3 {
-        snp_req_i\[44\]
+      956.2 {
+        snp_req_i\[40\]
       }
-      956.1 {
-        own_probe_i\[10\]
+      957.0 {
+        drain_req_i\[326\]
       }
-      956.4 {
-        snp_req_i\[29\]
-      }
-      957.1 {
-        cfg_i\[2\]
-      }
-      958.1 {
-        own_probe_i\[6\]
-      }
-      958.7 {
-        own_probe_i\[8\]
-      }
-      959.3 {
-        cfg_i\[6\]
-      }
-      962.1 {
-        own_probe_i\[11\]
-      }
-      966.7 {
-        cfg_i\[7\]
-      }
-      969.8 {
-        snp_req_i\[25\] snp_req_i\[38\]
-      }
-      977.0 {
-        snp_req_i\[35\] snp_req_i\[37\]
-      }
-      982.7 {
-        snp_req_i\[45\]
-      }
-      983.3 {
+      958.3 {
         snp_req_i\[16\]
       }
-      985.4 {
-        snp_req_i\[20\]
+      959.2 {
+        ret_rset_i\[17\] ret_rset_i\[18\] ret_rset_i\[20\]
       }
-      987.5 {
-        snp_req_i\[12\] snp_req_i\[18\] snp_req_i\[21\]
+      959.5 {
+        drain_req_i\[30\]
       }
-      989.6 {
+      960.5 {
+        snp_req_i\[44\]
+      }
+      961.0 {
+        snp_req_i\[32\]
+      }
+      962.3 {
+        cfg_i\[2\]
+      }
+      963.4 {
+        snp_req_i\[42\]
+      }
+      964.2 {
         snp_req_i\[34\]
       }
-      989.7 {
-        cfg_i\[5\]
+      964.5 {
+        cfg_i\[6\]
       }
-      991.7 {
-        snp_req_i\[27\] snp_req_i\[33\]
+      964.7 {
+        snp_req_i\[21\] snp_req_i\[36\]
       }
-      991.8 {
-        pf_probe_i\[8\]
+      965.5 {
+        drain_req_i\[302\] snp_req_i\[29\]
       }
-      993.9 {
-        pf_probe_i\[11\]
+      966.3 {
+        drain_req_i\[320\]
       }
-      996.0 {
-        snp_req_i\[43\]
+      966.9 {
+        snp_req_i\[27\]
       }
-      1000.4 {
+      967.0 {
+        ret_rset_i\[16\]
+      }
+      967.3 {
+        drain_req_i\[321\]
+      }
+      967.4 {
+        snp_req_i\[23\]
+      }
+      968.7 {
+        pf_probe_i\[48\]
+      }
+      969.1 {
+        snp_req_i\[12\] snp_req_i\[18\] snp_req_i\[41\]
+      }
+      969.5 {
+        drain_req_i\[303\]
+      }
+      971.0 {
+        ret_rset_i\[21\]
+      }
+      971.9 {
+        cfg_i\[7\]
+      }
+      973.0 {
+        snp_req_i\[26\]
+      }
+      973.4 {
+        snp_req_i\[39\]
+      }
+      973.8 {
+        snp_req_i\[37\]
+      }
+      974.8 {
+        ret_rset_i\[14\]
+      }
+      975.4 {
+        snp_req_i\[13\]
+      }
+      975.9 {
+        snp_req_i\[22\]
+      }
+      978.7 {
+        ret_rset_i\[23\]
+      }
+      980.3 {
+        snp_req_i\[35\]
+      }
+      980.4 {
+        snp_req_i\[25\]
+      }
+      980.8 {
+        drain_req_i\[301\]
+      }
+      982.4 {
         snp_req_i\[31\]
       }
-      1001.9 {
-        pf_probe_i\[6\] pf_probe_i\[12\]
+      982.5 {
+        snp_req_i\[24\]
       }
-      1011.8 {
-        pf_probe_i\[9\]
+      984.1 {
+        own_probe_i\[8\]
       }
-      1012.1 {
-        pf_probe_i\[7\]
+      986.2 {
+        own_probe_i\[6\]
       }
-      1013.7 {
+      988.3 {
+        own_probe_i\[10\]
+      }
+      989.0 {
+        snp_req_i\[43\]
+      }
+      990.2 {
+        ret_rset_i\[11\]
+      }
+      990.3 {
+        own_probe_i\[11\]
+      }
+      991.3 {
+        snp_req_i\[11\] snp_req_i\[20\]
+      }
+      993.7 {
+        snp_req_i\[45\]
+      }
+      995.1 {
+        cfg_i\[5\]
+      }
+      1002.8 {
+        snp_req_i\[38\]
+      }
+      1003.1 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1005.1 {
         snp_req_i\[30\]
       }
-      1016.1 {
-        pf_probe_i\[10\]
-      }
-      1022.4 {
-        cfg_i\[8\]
-      }
-      1023.9 {
+      1012.0 {
         cfg_i\[3\]
       }
-      1024.7 {
+      1019.6 {
+        cfg_i\[17\]
+      }
+      1019.7 {
+        drain_req_i\[333\]
+      }
+      1028.0 {
+        cfg_i\[8\]
+      }
+      1044.5 {
+        pf_probe_i\[11\]
+      }
+      1046.7 {
+        pf_probe_i\[12\]
+      }
+      1052.9 {
+        pf_probe_i\[7\]
+      }
+      1057.6 {
         cfg_i\[9\]
       }
-      1065.8 {
+      1057.7 {
+        pf_probe_i\[8\]
+      }
+      1059.1 {
+        pf_probe_i\[10\]
+      }
+      1059.5 {
+        pf_probe_i\[9\]
+      }
+      1066.2 {
+        pf_probe_i\[6\]
+      }
+      1090.3 {
         inst_req_i\[5\]
       }
-      1138.5 {
-        inst_req_i\[6\] inst_req_i\[59\]
+      1144.8 {
+        inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\] inst_req_i\[56\] inst_req_i\[59\]
       }
-      1158.1 {
-        inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[7\] inst_req_i\[8\] inst_req_i\[52\]
-        inst_req_i\[53\] inst_req_i\[54\] inst_req_i\[55\] inst_req_i\[56\] inst_req_i\[57\]
-        inst_req_i\[58\]
+      1164.6 {
+        inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[6\] inst_req_i\[7\] inst_req_i\[8\]
+        inst_req_i\[9\] inst_req_i\[55\]
       }
-      1184.1 {
-        inst_req_i\[2\] inst_req_i\[9\]
-      }
-      1197.6 {
+      1170.8 {
         scrub_req_i\[0\]
       }
-      1225.7 {
+      1184.0 {
+        inst_req_i\[2\] inst_req_i\[57\] inst_req_i\[58\]
+      }
+      1212.4 {
         scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
       }
-      1236.0 {
+      1243.0 {
         cfg_i\[1\]
       }
-      1250.0 {
+      1257.1 {
         snp_req_i\[48\]
       }
-      1302.7 {
-        prd_rsp_i\[267\]
+      1347.1 {
+        cfg_i\[23\]
       }
-      1315.7 {
-        prd_rsp_i\[266\]
+      1366.6 {
+        cfg_i\[24\]
       }
-      1318.9 {
-        prd_rsp_i\[265\]
-      }
-      1331.6 {
-        prd_rsp_i\[264\]
-      }
-      1358.8 {
-        cfg_i\[23\] cfg_i\[24\]
-      }
-      1369.2 {
+      1377.1 {
         drain_req_i\[1\]
       }
-      1385.3 {
-        drain_req_i\[338\]
+      1383.1 {
+        prd_rsp_i\[265\] prd_rsp_i\[266\]
       }
-      1401.0 {
-        drain_req_i\[336\]
+      1386.4 {
+        prd_rsp_i\[267\]
       }
-      1401.7 {
+      1389.8 {
+        prd_rsp_i\[264\]
+      }
+      1393.2 {
+        drain_req_i\[336\] drain_req_i\[338\]
+      }
+      1409.0 {
+        drain_req_i\[337\]
+      }
+      1409.7 {
         snp_req_i\[49\]
       }
-      1416.3 {
+      1424.4 {
         drain_req_i\[339\]
       }
-      1431.2 {
-        drain_req_i\[337\] snp_req_i\[50\]
+      1439.5 {
+        snp_req_i\[50\]
       }
-      1475.3 {
-        lp_pclr_i\[10\]
-      }
-      1512.6 {
-        snp_req_i\[51\]
-      }
-      1521.8 {
+      1473.8 {
         lp_pclr_i\[21\]
       }
-      1647.8 {
+      1501.9 {
+        lp_pclr_i\[10\]
+      }
+      1521.3 {
+        snp_req_i\[51\]
+      }
+      1650.5 {
         lp_tag_req_i\[85\]
       }
-      1675.8 {
+      1678.9 {
         lp_tag_req_i\[42\]
       }
-      1737.4 {
-        prd_rsp_i\[520\]
-      }
-      1738.2 {
-        prd_rsp_i\[463\] prd_rsp_i\[507\]
-      }
-      1741.7 {
-        prd_rsp_i\[413\] prd_rsp_i\[456\] prd_rsp_i\[458\] prd_rsp_i\[471\]
-      }
-      1745.1 {
-        prd_rsp_i\[415\]
-      }
-      1746.3 {
-        prd_rsp_i\[518\]
-      }
-      1747.3 {
-        prd_rsp_i\[370\] prd_rsp_i\[385\] prd_rsp_i\[386\] prd_rsp_i\[459\] prd_rsp_i\[460\]
-      }
-      1748.5 {
-        prd_rsp_i\[464\] prd_rsp_i\[467\] prd_rsp_i\[468\] prd_rsp_i\[469\] prd_rsp_i\[486\]
-        prd_rsp_i\[489\]
-      }
-      1749.7 {
-        prd_rsp_i\[414\] prd_rsp_i\[502\]
-      }
-      1750.7 {
-        prd_rsp_i\[410\] prd_rsp_i\[425\] prd_rsp_i\[442\] prd_rsp_i\[490\] prd_rsp_i\[493\]
-        prd_rsp_i\[513\]
-      }
-      1751.8 {
-        prd_rsp_i\[358\] prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[420\] prd_rsp_i\[422\]
-        prd_rsp_i\[435\] prd_rsp_i\[445\]
-      }
-      1752.9 {
-        prd_rsp_i\[275\] prd_rsp_i\[407\] prd_rsp_i\[409\] prd_rsp_i\[440\] prd_rsp_i\[457\]
-        prd_rsp_i\[461\]
-      }
-      1754.1 {
-        prd_rsp_i\[400\] prd_rsp_i\[401\] prd_rsp_i\[403\] prd_rsp_i\[404\] prd_rsp_i\[447\]
-        prd_rsp_i\[470\] prd_rsp_i\[484\] prd_rsp_i\[487\] prd_rsp_i\[488\] prd_rsp_i\[524\]
-        prd_rsp_i\[525\] prd_rsp_i\[526\]
-      }
-      1755.2 {
-        prd_rsp_i\[351\] prd_rsp_i\[408\] prd_rsp_i\[439\] prd_rsp_i\[500\]
-      }
-      1756.3 {
-        prd_rsp_i\[274\] prd_rsp_i\[392\] prd_rsp_i\[399\] prd_rsp_i\[446\] prd_rsp_i\[527\]
-      }
-      1757.4 {
-        prd_rsp_i\[312\] prd_rsp_i\[340\] prd_rsp_i\[355\] prd_rsp_i\[361\] prd_rsp_i\[375\]
-        prd_rsp_i\[398\] prd_rsp_i\[406\] prd_rsp_i\[412\] prd_rsp_i\[423\] prd_rsp_i\[437\]
-        prd_rsp_i\[441\] prd_rsp_i\[479\]
-      }
-      1758.5 {
-        prd_rsp_i\[299\] prd_rsp_i\[417\] prd_rsp_i\[427\] prd_rsp_i\[472\] prd_rsp_i\[512\]
-      }
-      1759.7 {
-        prd_rsp_i\[333\] prd_rsp_i\[371\] prd_rsp_i\[434\] prd_rsp_i\[443\] prd_rsp_i\[449\]
-        prd_rsp_i\[466\] prd_rsp_i\[485\] prd_rsp_i\[519\]
-      }
-      1760.8 {
-        prd_rsp_i\[304\] prd_rsp_i\[307\] prd_rsp_i\[348\] prd_rsp_i\[353\] prd_rsp_i\[368\]
-        prd_rsp_i\[393\] prd_rsp_i\[405\] prd_rsp_i\[411\] prd_rsp_i\[421\] prd_rsp_i\[436\]
-        prd_rsp_i\[444\] prd_rsp_i\[499\] prd_rsp_i\[501\] prd_rsp_i\[503\]
-      }
-      1761.8 {
-        prd_rsp_i\[511\] prd_rsp_i\[514\]
-      }
-      1762.0 {
-        prd_rsp_i\[448\]
-      }
-      1763.0 {
-        prd_rsp_i\[335\] prd_rsp_i\[336\] prd_rsp_i\[342\] prd_rsp_i\[345\] prd_rsp_i\[352\]
-        prd_rsp_i\[354\] prd_rsp_i\[356\] prd_rsp_i\[357\] prd_rsp_i\[359\] prd_rsp_i\[360\]
-        prd_rsp_i\[376\] prd_rsp_i\[382\] prd_rsp_i\[389\] prd_rsp_i\[450\] prd_rsp_i\[454\]
-        prd_rsp_i\[455\] prd_rsp_i\[462\]
-      }
-      1764.1 {
-        prd_rsp_i\[302\] prd_rsp_i\[395\] prd_rsp_i\[396\] prd_rsp_i\[397\] prd_rsp_i\[494\]
-      }
-      1765.1 {
-        prd_rsp_i\[277\] prd_rsp_i\[286\] prd_rsp_i\[296\] prd_rsp_i\[477\] prd_rsp_i\[517\]
-        prd_rsp_i\[521\]
-      }
-      1765.3 {
-        prd_rsp_i\[387\] prd_rsp_i\[402\]
-      }
-      1766.1 {
-        prd_rsp_i\[480\]
-      }
-      1766.4 {
-        prd_rsp_i\[272\] prd_rsp_i\[300\] prd_rsp_i\[308\] prd_rsp_i\[313\] prd_rsp_i\[343\]
-        prd_rsp_i\[347\] prd_rsp_i\[349\] prd_rsp_i\[350\] prd_rsp_i\[366\] prd_rsp_i\[367\]
-        prd_rsp_i\[369\] prd_rsp_i\[374\] prd_rsp_i\[377\] prd_rsp_i\[388\] prd_rsp_i\[424\]
-        prd_rsp_i\[465\] prd_rsp_i\[473\]
-      }
-      1767.4 {
-        prd_rsp_i\[284\] prd_rsp_i\[285\] prd_rsp_i\[301\] prd_rsp_i\[309\] prd_rsp_i\[317\]
-        prd_rsp_i\[338\] prd_rsp_i\[451\] prd_rsp_i\[452\] prd_rsp_i\[492\] prd_rsp_i\[496\]
-        prd_rsp_i\[498\] prd_rsp_i\[504\] prd_rsp_i\[505\] prd_rsp_i\[516\]
-      }
-      1768.4 {
-        prd_rsp_i\[426\] prd_rsp_i\[430\] prd_rsp_i\[509\]
-      }
-      1768.7 {
-        prd_rsp_i\[334\] prd_rsp_i\[341\] prd_rsp_i\[344\] prd_rsp_i\[394\] prd_rsp_i\[438\]
-      }
-      1769.7 {
-        prd_rsp_i\[273\] prd_rsp_i\[298\] prd_rsp_i\[303\] prd_rsp_i\[311\] prd_rsp_i\[319\]
-        prd_rsp_i\[378\] prd_rsp_i\[418\] prd_rsp_i\[428\] prd_rsp_i\[432\]
-      }
-      1770.6 {
-        prd_rsp_i\[276\] prd_rsp_i\[279\] prd_rsp_i\[287\] prd_rsp_i\[295\] prd_rsp_i\[328\]
-        prd_rsp_i\[329\] prd_rsp_i\[419\] prd_rsp_i\[429\] prd_rsp_i\[453\] prd_rsp_i\[475\]
-      }
-      1772.0 {
-        prd_rsp_i\[346\]
-      }
-      1773.0 {
-        prd_rsp_i\[305\] prd_rsp_i\[306\] prd_rsp_i\[310\] prd_rsp_i\[318\] prd_rsp_i\[337\]
-        prd_rsp_i\[339\] prd_rsp_i\[383\] prd_rsp_i\[508\]
-      }
-      1773.9 {
-        prd_rsp_i\[320\] prd_rsp_i\[332\] prd_rsp_i\[379\] prd_rsp_i\[497\]
-      }
-      1775.3 {
-        prd_rsp_i\[314\] prd_rsp_i\[431\]
-      }
-      1775.7 {
-        prd_rsp_i\[515\]
-      }
-      1776.2 {
-        prd_rsp_i\[278\] prd_rsp_i\[281\] prd_rsp_i\[282\] prd_rsp_i\[283\] prd_rsp_i\[292\]
-        prd_rsp_i\[293\] prd_rsp_i\[384\] prd_rsp_i\[433\] prd_rsp_i\[474\] prd_rsp_i\[476\]
-        prd_rsp_i\[478\]
-      }
-      1777.1 {
+      1779.1 {
         prd_rsp_i\[483\]
       }
-      1778.6 {
-        prd_rsp_i\[381\]
+      1783.7 {
+        prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[518\]
       }
-      1778.9 {
-        prd_rsp_i\[522\]
+      1784.7 {
+        prd_rsp_i\[486\]
       }
-      1779.5 {
-        prd_rsp_i\[363\] prd_rsp_i\[364\]
+      1787.1 {
+        prd_rsp_i\[455\] prd_rsp_i\[463\] prd_rsp_i\[519\]
       }
-      1780.3 {
-        prd_rsp_i\[324\]
+      1790.4 {
+        prd_rsp_i\[429\] prd_rsp_i\[443\] prd_rsp_i\[444\] prd_rsp_i\[447\] prd_rsp_i\[464\]
+        prd_rsp_i\[485\] prd_rsp_i\[498\] prd_rsp_i\[500\] prd_rsp_i\[501\] prd_rsp_i\[527\]
       }
-      1781.8 {
-        prd_rsp_i\[280\] prd_rsp_i\[294\] prd_rsp_i\[297\]
+      1791.4 {
+        prd_rsp_i\[357\] prd_rsp_i\[507\] prd_rsp_i\[508\]
       }
-      1782.7 {
-        prd_rsp_i\[390\] prd_rsp_i\[391\] prd_rsp_i\[416\]
+      1792.4 {
+        prd_rsp_i\[365\] prd_rsp_i\[497\] prd_rsp_i\[506\]
       }
-      1783.5 {
-        prd_rsp_i\[321\]
+      1793.7 {
+        prd_rsp_i\[336\] prd_rsp_i\[338\] prd_rsp_i\[368\] prd_rsp_i\[370\] prd_rsp_i\[371\]
+        prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[376\] prd_rsp_i\[516\]
+        prd_rsp_i\[517\]
       }
-      1784.3 {
-        prd_rsp_i\[482\]
+      1794.7 {
+        prd_rsp_i\[342\] prd_rsp_i\[492\] prd_rsp_i\[511\]
       }
-      1785.1 {
-        prd_rsp_i\[362\] prd_rsp_i\[365\] prd_rsp_i\[495\]
-      }
-      1785.9 {
-        prd_rsp_i\[315\] prd_rsp_i\[491\]
-      }
-      1787.4 {
-        prd_rsp_i\[322\]
-      }
-      1788.3 {
-        prd_rsp_i\[327\] prd_rsp_i\[380\]
-      }
-      1789.1 {
-        prd_rsp_i\[291\] prd_rsp_i\[316\]
-      }
-      1790.6 {
-        prd_rsp_i\[506\] prd_rsp_i\[510\]
-      }
-      1794.3 {
-        prd_rsp_i\[288\]
-      }
-      1795.3 {
-        prd_rsp_i\[290\]
-      }
-      1796.0 {
-        prd_rsp_i\[523\]
-      }
-      1798.5 {
-        prd_rsp_i\[323\] prd_rsp_i\[325\]
-      }
-      1799.8 {
-        prd_rsp_i\[331\]
-      }
-      1801.5 {
-        prd_rsp_i\[481\]
-      }
-      1805.2 {
-        prd_rsp_i\[330\]
-      }
-      1810.7 {
+      1795.6 {
         prd_rsp_i\[289\]
       }
-      1813.7 {
+      1797.0 {
+        prd_rsp_i\[274\] prd_rsp_i\[275\] prd_rsp_i\[333\] prd_rsp_i\[348\] prd_rsp_i\[351\]
+        prd_rsp_i\[356\] prd_rsp_i\[358\] prd_rsp_i\[359\] prd_rsp_i\[360\] prd_rsp_i\[361\]
+        prd_rsp_i\[395\] prd_rsp_i\[396\] prd_rsp_i\[397\] prd_rsp_i\[398\] prd_rsp_i\[399\]
+        prd_rsp_i\[404\] prd_rsp_i\[405\] prd_rsp_i\[406\] prd_rsp_i\[407\] prd_rsp_i\[408\]
+        prd_rsp_i\[409\] prd_rsp_i\[410\] prd_rsp_i\[411\] prd_rsp_i\[412\] prd_rsp_i\[413\]
+        prd_rsp_i\[414\] prd_rsp_i\[415\] prd_rsp_i\[456\] prd_rsp_i\[457\] prd_rsp_i\[524\]
+        prd_rsp_i\[525\]
+      }
+      1798.0 {
+        prd_rsp_i\[481\] prd_rsp_i\[495\] prd_rsp_i\[509\]
+      }
+      1798.5 {
+        prd_rsp_i\[379\] prd_rsp_i\[383\]
+      }
+      1798.8 {
+        prd_rsp_i\[454\]
+      }
+      1800.3 {
+        prd_rsp_i\[340\] prd_rsp_i\[345\] prd_rsp_i\[353\] prd_rsp_i\[354\] prd_rsp_i\[386\]
+        prd_rsp_i\[392\] prd_rsp_i\[393\] prd_rsp_i\[484\] prd_rsp_i\[493\] prd_rsp_i\[499\]
+        prd_rsp_i\[522\]
+      }
+      1801.2 {
+        prd_rsp_i\[323\] prd_rsp_i\[451\] prd_rsp_i\[489\]
+      }
+      1801.9 {
+        prd_rsp_i\[428\] prd_rsp_i\[432\] prd_rsp_i\[433\] prd_rsp_i\[448\] prd_rsp_i\[465\]
+      }
+      1803.6 {
+        prd_rsp_i\[355\] prd_rsp_i\[385\] prd_rsp_i\[468\] prd_rsp_i\[469\] prd_rsp_i\[470\]
+        prd_rsp_i\[480\] prd_rsp_i\[490\] prd_rsp_i\[494\] prd_rsp_i\[496\] prd_rsp_i\[505\]
+        prd_rsp_i\[512\] prd_rsp_i\[514\] prd_rsp_i\[515\]
+      }
+      1804.4 {
+        prd_rsp_i\[326\] prd_rsp_i\[419\] prd_rsp_i\[450\] prd_rsp_i\[462\]
+      }
+      1805.2 {
+        prd_rsp_i\[331\] prd_rsp_i\[337\] prd_rsp_i\[339\] prd_rsp_i\[362\] prd_rsp_i\[363\]
+        prd_rsp_i\[364\] prd_rsp_i\[366\] prd_rsp_i\[367\] prd_rsp_i\[374\] prd_rsp_i\[377\]
+        prd_rsp_i\[378\] prd_rsp_i\[381\] prd_rsp_i\[382\] prd_rsp_i\[390\] prd_rsp_i\[482\]
+      }
+      1806.8 {
+        prd_rsp_i\[307\] prd_rsp_i\[317\] prd_rsp_i\[389\] prd_rsp_i\[400\] prd_rsp_i\[401\]
+        prd_rsp_i\[403\] prd_rsp_i\[452\] prd_rsp_i\[453\] prd_rsp_i\[475\] prd_rsp_i\[504\]
+        prd_rsp_i\[513\] prd_rsp_i\[526\]
+      }
+      1808.5 {
+        prd_rsp_i\[273\] prd_rsp_i\[332\] prd_rsp_i\[341\] prd_rsp_i\[349\] prd_rsp_i\[350\]
+        prd_rsp_i\[523\]
+      }
+      1810.0 {
+        prd_rsp_i\[299\] prd_rsp_i\[302\] prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[422\]
+        prd_rsp_i\[423\] prd_rsp_i\[425\] prd_rsp_i\[435\] prd_rsp_i\[436\] prd_rsp_i\[437\]
+        prd_rsp_i\[439\] prd_rsp_i\[440\] prd_rsp_i\[459\] prd_rsp_i\[460\] prd_rsp_i\[479\]
+        prd_rsp_i\[521\]
+      }
+      1810.8 {
+        prd_rsp_i\[502\]
+      }
+      1811.7 {
+        prd_rsp_i\[343\] prd_rsp_i\[344\] prd_rsp_i\[346\] prd_rsp_i\[347\] prd_rsp_i\[352\]
+        prd_rsp_i\[387\] prd_rsp_i\[388\] prd_rsp_i\[394\]
+      }
+      1813.2 {
+        prd_rsp_i\[434\] prd_rsp_i\[449\] prd_rsp_i\[458\] prd_rsp_i\[461\] prd_rsp_i\[471\]
+      }
+      1814.0 {
+        prd_rsp_i\[329\]
+      }
+      1815.0 {
+        prd_rsp_i\[369\] prd_rsp_i\[380\] prd_rsp_i\[384\] prd_rsp_i\[391\] prd_rsp_i\[491\]
+        prd_rsp_i\[510\] prd_rsp_i\[520\]
+      }
+      1816.4 {
+        prd_rsp_i\[279\] prd_rsp_i\[285\] prd_rsp_i\[286\] prd_rsp_i\[430\] prd_rsp_i\[441\]
+        prd_rsp_i\[445\] prd_rsp_i\[472\] prd_rsp_i\[477\] prd_rsp_i\[487\] prd_rsp_i\[488\]
+        prd_rsp_i\[503\]
+      }
+      1817.1 {
+        prd_rsp_i\[272\] prd_rsp_i\[330\]
+      }
+      1818.2 {
+        prd_rsp_i\[276\] prd_rsp_i\[282\] prd_rsp_i\[288\] prd_rsp_i\[292\] prd_rsp_i\[322\]
+        prd_rsp_i\[473\] prd_rsp_i\[474\] prd_rsp_i\[476\]
+      }
+      1818.5 {
         inst_req_i\[1\]
       }
-      1822.2 {
-        prd_rsp_i\[326\]
+      1819.6 {
+        prd_rsp_i\[287\] prd_rsp_i\[296\] prd_rsp_i\[328\] prd_rsp_i\[417\] prd_rsp_i\[427\]
+        prd_rsp_i\[442\] prd_rsp_i\[446\]
       }
-      1865.9 {
-        lp_tag_req_i\[51\] lp_tag_req_i\[67\] lp_tag_req_i\[68\] lp_tag_req_i\[69\]
+      1820.2 {
+        prd_rsp_i\[325\]
       }
-      1871.7 {
-        own_probe_i\[5\]
+      1821.4 {
+        prd_rsp_i\[298\] prd_rsp_i\[303\] prd_rsp_i\[313\] prd_rsp_i\[314\] prd_rsp_i\[318\]
+        prd_rsp_i\[321\] prd_rsp_i\[327\] prd_rsp_i\[402\] prd_rsp_i\[418\] prd_rsp_i\[424\]
+        prd_rsp_i\[438\]
       }
-      1873.5 {
+      1822.7 {
+        prd_rsp_i\[312\] prd_rsp_i\[335\] prd_rsp_i\[426\]
+      }
+      1825.8 {
+        prd_rsp_i\[277\] prd_rsp_i\[284\]
+      }
+      1827.7 {
+        prd_rsp_i\[280\] prd_rsp_i\[416\] prd_rsp_i\[478\]
+      }
+      1830.9 {
+        prd_rsp_i\[281\] prd_rsp_i\[295\] prd_rsp_i\[306\] prd_rsp_i\[310\] prd_rsp_i\[311\]
+        prd_rsp_i\[334\] prd_rsp_i\[431\]
+      }
+      1832.0 {
+        prd_rsp_i\[309\]
+      }
+      1834.0 {
+        prd_rsp_i\[278\] prd_rsp_i\[294\] prd_rsp_i\[297\]
+      }
+      1837.1 {
+        prd_rsp_i\[283\] prd_rsp_i\[293\] prd_rsp_i\[308\] prd_rsp_i\[316\] prd_rsp_i\[320\]
+      }
+      1838.0 {
+        prd_rsp_i\[301\]
+      }
+      1840.1 {
+        prd_rsp_i\[315\] prd_rsp_i\[319\] prd_rsp_i\[324\]
+      }
+      1841.1 {
+        prd_rsp_i\[304\]
+      }
+      1849.2 {
+        prd_rsp_i\[291\] prd_rsp_i\[305\]
+      }
+      1852.2 {
+        prd_rsp_i\[290\] prd_rsp_i\[300\]
+      }
+      1879.1 {
+        lp_tag_req_i\[46\] lp_tag_req_i\[50\] lp_tag_req_i\[56\] lp_tag_req_i\[57\]
+        lp_tag_req_i\[60\] lp_tag_req_i\[67\]
+      }
+      1886.6 {
+        lp_tag_req_i\[43\] lp_tag_req_i\[48\] lp_tag_req_i\[52\] lp_tag_req_i\[53\]
+        lp_tag_req_i\[61\] lp_tag_req_i\[72\] lp_tag_req_i\[76\] lp_tag_req_i\[77\]
+      }
+      1893.9 {
         lp_tag_req_i\[0\] lp_tag_req_i\[1\] lp_tag_req_i\[2\] lp_tag_req_i\[3\] lp_tag_req_i\[4\]
         lp_tag_req_i\[5\] lp_tag_req_i\[6\] lp_tag_req_i\[7\] lp_tag_req_i\[8\] lp_tag_req_i\[9\]
         lp_tag_req_i\[10\] lp_tag_req_i\[11\] lp_tag_req_i\[12\] lp_tag_req_i\[13\]
@@ -11721,3242 +11328,3058 @@ set port_budgets {
         lp_tag_req_i\[22\] lp_tag_req_i\[23\] lp_tag_req_i\[24\] lp_tag_req_i\[25\]
         lp_tag_req_i\[26\] lp_tag_req_i\[27\] lp_tag_req_i\[28\] lp_tag_req_i\[29\]
         lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\] lp_tag_req_i\[33\]
-        lp_tag_req_i\[34\] lp_tag_req_i\[46\] lp_tag_req_i\[52\] lp_tag_req_i\[53\]
-        lp_tag_req_i\[57\] lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[61\]
-        lp_tag_req_i\[62\] lp_tag_req_i\[64\]
+        lp_tag_req_i\[34\] lp_tag_req_i\[44\] lp_tag_req_i\[45\] lp_tag_req_i\[47\]
+        lp_tag_req_i\[49\] lp_tag_req_i\[51\] lp_tag_req_i\[54\] lp_tag_req_i\[55\]
+        lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[62\] lp_tag_req_i\[63\]
+        lp_tag_req_i\[64\] lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[68\]
+        lp_tag_req_i\[69\] lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[73\]
+        lp_tag_req_i\[74\] lp_tag_req_i\[75\]
       }
-      1888.2 {
-        lp_tag_req_i\[43\] lp_tag_req_i\[44\] lp_tag_req_i\[45\] lp_tag_req_i\[47\]
-        lp_tag_req_i\[48\] lp_tag_req_i\[49\] lp_tag_req_i\[50\] lp_tag_req_i\[54\]
-        lp_tag_req_i\[55\] lp_tag_req_i\[56\] lp_tag_req_i\[60\] lp_tag_req_i\[63\]
-        lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[70\] lp_tag_req_i\[71\]
-        lp_tag_req_i\[72\] lp_tag_req_i\[73\] lp_tag_req_i\[74\] lp_tag_req_i\[75\]
-        lp_tag_req_i\[76\] lp_tag_req_i\[77\]
+      1895.6 {
+        own_probe_i\[5\]
       }
-      1896.8 {
-        own_probe_i\[3\]
-      }
-      1908.4 {
-        inst_req_i\[0\]
-      }
-      1953.7 {
-        drain_req_i\[217\]
-      }
-      1998.7 {
+      1908.0 {
         own_probe_i\[4\]
       }
-      2008.0 {
-        drain_req_i\[228\] drain_req_i\[240\] drain_req_i\[270\] drain_req_i\[276\] own_probe_i\[2\]
+      1914.5 {
+        inst_req_i\[0\]
       }
-      2017.1 {
-        drain_req_i\[3\] drain_req_i\[45\] drain_req_i\[48\] drain_req_i\[51\] drain_req_i\[79\]
-        drain_req_i\[80\] drain_req_i\[93\] drain_req_i\[113\] drain_req_i\[115\] drain_req_i\[126\]
-        drain_req_i\[144\] drain_req_i\[146\] drain_req_i\[163\] drain_req_i\[175\]
-        drain_req_i\[176\] drain_req_i\[179\] drain_req_i\[194\] drain_req_i\[207\]
-        drain_req_i\[208\] drain_req_i\[223\] drain_req_i\[243\] drain_req_i\[246\]
-        drain_req_i\[249\] drain_req_i\[251\] drain_req_i\[275\]
+      1926.1 {
+        own_probe_i\[3\]
       }
-      2021.5 {
-        drain_req_i\[242\] drain_req_i\[250\] drain_req_i\[288\]
+      1965.3 {
+        drain_req_i\[221\]
       }
-      2030.2 {
-        pf_probe_i\[1\]
+      2019.9 {
+        drain_req_i\[156\]
       }
-      2030.3 {
-        drain_req_i\[50\] drain_req_i\[52\] drain_req_i\[78\] drain_req_i\[98\] drain_req_i\[100\]
-        drain_req_i\[111\] drain_req_i\[116\] drain_req_i\[143\] drain_req_i\[147\]
-        drain_req_i\[158\] drain_req_i\[160\] drain_req_i\[162\] drain_req_i\[164\]
-        drain_req_i\[174\] drain_req_i\[183\] drain_req_i\[206\] drain_req_i\[212\]
+      2022.0 {
+        snp_req_i\[3\]
       }
-      2036.1 {
-        snp_req_i\[2\] snp_req_i\[3\]
+      2024.5 {
+        own_probe_i\[2\]
       }
-      2038.8 {
-        drain_req_i\[38\] drain_req_i\[39\] drain_req_i\[42\] drain_req_i\[43\] drain_req_i\[44\]
-        drain_req_i\[49\] drain_req_i\[55\] drain_req_i\[57\] drain_req_i\[58\] drain_req_i\[59\]
-        drain_req_i\[62\] drain_req_i\[69\] drain_req_i\[70\] drain_req_i\[72\] drain_req_i\[76\]
-        drain_req_i\[85\] drain_req_i\[86\] drain_req_i\[87\] drain_req_i\[88\] drain_req_i\[91\]
-        drain_req_i\[92\] drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[105\]
-        drain_req_i\[106\] drain_req_i\[107\] drain_req_i\[119\] drain_req_i\[123\]
-        drain_req_i\[124\] drain_req_i\[134\] drain_req_i\[137\] drain_req_i\[138\]
-        drain_req_i\[139\] drain_req_i\[140\] drain_req_i\[151\] drain_req_i\[152\]
-        drain_req_i\[153\] drain_req_i\[154\] drain_req_i\[155\] drain_req_i\[156\]
-        drain_req_i\[166\] drain_req_i\[167\] drain_req_i\[170\] drain_req_i\[198\]
-        drain_req_i\[200\] drain_req_i\[202\] drain_req_i\[203\] drain_req_i\[204\]
+      2026.5 {
+        snp_req_i\[2\]
       }
-      2039.8 {
-        drain_req_i\[293\]
+      2029.0 {
+        drain_req_i\[73\]
       }
-      2040.2 {
+      2033.5 {
+        drain_req_i\[153\]
+      }
+      2035.2 {
         snp_req_i\[46\]
       }
-      2043.0 {
-        drain_req_i\[40\] drain_req_i\[46\] drain_req_i\[47\] drain_req_i\[61\] drain_req_i\[63\]
-        drain_req_i\[64\] drain_req_i\[65\] drain_req_i\[66\] drain_req_i\[67\] drain_req_i\[68\]
-        drain_req_i\[77\] drain_req_i\[81\] drain_req_i\[82\] drain_req_i\[83\] drain_req_i\[84\]
-        drain_req_i\[90\] drain_req_i\[94\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\]
-        drain_req_i\[99\] drain_req_i\[110\] drain_req_i\[112\] drain_req_i\[114\]
-        drain_req_i\[120\] drain_req_i\[121\] drain_req_i\[127\] drain_req_i\[128\]
-        drain_req_i\[129\] drain_req_i\[130\] drain_req_i\[131\] drain_req_i\[142\]
-        drain_req_i\[145\] drain_req_i\[148\] drain_req_i\[159\] drain_req_i\[161\]
-        drain_req_i\[168\] drain_req_i\[177\] drain_req_i\[178\] drain_req_i\[180\]
-        drain_req_i\[182\] drain_req_i\[184\] drain_req_i\[186\] drain_req_i\[187\]
-        drain_req_i\[188\] drain_req_i\[190\] drain_req_i\[191\] drain_req_i\[192\]
-        drain_req_i\[193\] drain_req_i\[209\] drain_req_i\[210\] drain_req_i\[211\]
-        drain_req_i\[218\] drain_req_i\[224\] drain_req_i\[225\] drain_req_i\[226\]
-        drain_req_i\[227\] drain_req_i\[230\] drain_req_i\[233\] drain_req_i\[235\]
-        drain_req_i\[237\] drain_req_i\[238\] drain_req_i\[239\] drain_req_i\[244\]
-        drain_req_i\[245\] drain_req_i\[247\] drain_req_i\[248\] drain_req_i\[252\]
-        drain_req_i\[256\] drain_req_i\[258\] drain_req_i\[259\] drain_req_i\[260\]
-        drain_req_i\[262\] drain_req_i\[264\] drain_req_i\[267\] drain_req_i\[272\]
-        drain_req_i\[274\] drain_req_i\[278\] drain_req_i\[280\] drain_req_i\[282\]
-        drain_req_i\[283\] drain_req_i\[284\] drain_req_i\[286\] drain_req_i\[289\]
-        drain_req_i\[290\] drain_req_i\[291\] drain_req_i\[292\]
+      2042.3 {
+        drain_req_i\[233\]
       }
-      2047.1 {
-        drain_req_i\[109\] drain_req_i\[125\] drain_req_i\[141\] drain_req_i\[173\]
-        drain_req_i\[181\] drain_req_i\[221\] drain_req_i\[241\] drain_req_i\[254\]
-        drain_req_i\[285\]
+      2046.6 {
+        drain_req_i\[75\] drain_req_i\[76\]
       }
-      2051.2 {
-        drain_req_i\[37\] drain_req_i\[41\] drain_req_i\[53\] drain_req_i\[54\] drain_req_i\[56\]
-        drain_req_i\[60\] drain_req_i\[71\] drain_req_i\[73\] drain_req_i\[74\] drain_req_i\[75\]
-        drain_req_i\[89\] drain_req_i\[104\] drain_req_i\[108\] drain_req_i\[117\]
-        drain_req_i\[118\] drain_req_i\[122\] drain_req_i\[132\] drain_req_i\[135\]
-        drain_req_i\[136\] drain_req_i\[150\] drain_req_i\[157\] drain_req_i\[169\]
-        drain_req_i\[171\] drain_req_i\[172\] drain_req_i\[185\] drain_req_i\[189\]
-        drain_req_i\[195\] drain_req_i\[196\] drain_req_i\[201\] drain_req_i\[205\]
-        drain_req_i\[214\] drain_req_i\[215\] drain_req_i\[216\] drain_req_i\[222\]
-        drain_req_i\[255\] drain_req_i\[257\] drain_req_i\[263\] drain_req_i\[269\]
-        drain_req_i\[271\] drain_req_i\[273\] drain_req_i\[279\] drain_req_i\[287\]
+      2050.8 {
+        drain_req_i\[70\] drain_req_i\[71\] drain_req_i\[133\] drain_req_i\[134\] drain_req_i\[135\]
+        drain_req_i\[137\] drain_req_i\[139\] drain_req_i\[140\] drain_req_i\[167\]
+        drain_req_i\[168\] drain_req_i\[170\] drain_req_i\[171\] drain_req_i\[172\]
+        drain_req_i\[231\] drain_req_i\[232\]
       }
-      2055.2 {
-        drain_req_i\[234\] drain_req_i\[236\] drain_req_i\[265\] drain_req_i\[266\]
-        drain_req_i\[268\]
+      2052.7 {
+        pf_probe_i\[1\]
       }
-      2063.1 {
-        drain_req_i\[199\] drain_req_i\[219\] drain_req_i\[231\]
+      2055.1 {
+        drain_req_i\[266\]
       }
-      2063.9 {
+      2056.0 {
+        drain_req_i\[293\]
+      }
+      2059.2 {
+        drain_req_i\[72\] drain_req_i\[74\] drain_req_i\[166\] drain_req_i\[169\] drain_req_i\[198\]
+      }
+      2067.4 {
+        drain_req_i\[136\] drain_req_i\[138\] drain_req_i\[201\] drain_req_i\[234\]
+      }
+      2068.0 {
         snp_req_i\[47\]
       }
-      2067.0 {
-        drain_req_i\[101\] drain_req_i\[133\] drain_req_i\[149\] drain_req_i\[165\]
-        drain_req_i\[197\] drain_req_i\[213\] drain_req_i\[220\] drain_req_i\[232\]
-        drain_req_i\[261\] drain_req_i\[277\] drain_req_i\[281\]
+      2071.4 {
+        drain_req_i\[3\]
       }
-      2070.9 {
-        drain_req_i\[253\]
+      2079.3 {
+        drain_req_i\[130\] drain_req_i\[165\]
       }
-      2074.7 {
-        drain_req_i\[229\]
+      2087.0 {
+        drain_req_i\[69\]
       }
-      2078.3 {
+      2095.2 {
         txn_next_i\[6\]
       }
-      2109.3 {
-        pf_probe_i\[14\] pf_probe_i\[20\] pf_probe_i\[36\] pf_probe_i\[41\] pf_probe_i\[42\]
-      }
-      2111.3 {
+      2099.4 {
         txn_next_i\[17\]
       }
-      2112.6 {
-        pf_probe_i\[13\] pf_probe_i\[15\] pf_probe_i\[17\] pf_probe_i\[18\] pf_probe_i\[19\]
-        pf_probe_i\[21\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[26\] pf_probe_i\[27\]
-        pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\] pf_probe_i\[31\] pf_probe_i\[32\]
-        pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[37\] pf_probe_i\[38\] pf_probe_i\[39\]
-        pf_probe_i\[40\] pf_probe_i\[43\] pf_probe_i\[44\] pf_probe_i\[46\] pf_probe_i\[47\]
+      2101.9 {
+        drain_req_i\[44\] drain_req_i\[49\] drain_req_i\[53\] drain_req_i\[55\] drain_req_i\[60\]
+        drain_req_i\[62\] drain_req_i\[77\] drain_req_i\[79\] drain_req_i\[81\] drain_req_i\[83\]
+        drain_req_i\[88\] drain_req_i\[90\] drain_req_i\[92\] drain_req_i\[94\] drain_req_i\[100\]
+        drain_req_i\[104\] drain_req_i\[113\] drain_req_i\[125\] drain_req_i\[127\]
+        drain_req_i\[128\] drain_req_i\[131\] drain_req_i\[132\] drain_req_i\[141\]
+        drain_req_i\[143\] drain_req_i\[146\] drain_req_i\[147\] drain_req_i\[148\]
+        drain_req_i\[149\] drain_req_i\[152\] drain_req_i\[155\] drain_req_i\[157\]
+        drain_req_i\[159\] drain_req_i\[161\] drain_req_i\[164\] drain_req_i\[173\]
+        drain_req_i\[174\] drain_req_i\[176\] drain_req_i\[177\] drain_req_i\[179\]
+        drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[184\] drain_req_i\[193\]
+        drain_req_i\[194\] drain_req_i\[197\] drain_req_i\[199\] drain_req_i\[200\]
+        drain_req_i\[203\] drain_req_i\[204\] drain_req_i\[205\] drain_req_i\[206\]
+        drain_req_i\[208\] drain_req_i\[209\] drain_req_i\[211\] drain_req_i\[212\]
+        drain_req_i\[213\] drain_req_i\[214\] drain_req_i\[218\] drain_req_i\[219\]
+        drain_req_i\[220\] drain_req_i\[223\] drain_req_i\[225\] drain_req_i\[226\]
+        drain_req_i\[230\] drain_req_i\[239\] drain_req_i\[250\] drain_req_i\[251\]
+        drain_req_i\[252\] drain_req_i\[256\] drain_req_i\[262\] drain_req_i\[263\]
+        drain_req_i\[264\] drain_req_i\[265\] drain_req_i\[267\] drain_req_i\[268\]
+        drain_req_i\[270\] drain_req_i\[271\] drain_req_i\[272\] drain_req_i\[274\]
+        drain_req_i\[275\] drain_req_i\[278\] drain_req_i\[280\] drain_req_i\[281\]
+        drain_req_i\[283\] drain_req_i\[284\] drain_req_i\[290\]
       }
-      2113.2 {
-        own_probe_i\[21\] own_probe_i\[37\] own_probe_i\[42\] own_probe_i\[45\]
+      2109.1 {
+        drain_req_i\[277\]
       }
-      2116.5 {
-        own_probe_i\[47\]
+      2119.6 {
+        drain_req_i\[37\] drain_req_i\[38\] drain_req_i\[39\] drain_req_i\[40\] drain_req_i\[41\]
+        drain_req_i\[43\] drain_req_i\[45\] drain_req_i\[47\] drain_req_i\[48\] drain_req_i\[50\]
+        drain_req_i\[51\] drain_req_i\[52\] drain_req_i\[54\] drain_req_i\[56\] drain_req_i\[57\]
+        drain_req_i\[58\] drain_req_i\[59\] drain_req_i\[61\] drain_req_i\[63\] drain_req_i\[64\]
+        drain_req_i\[65\] drain_req_i\[67\] drain_req_i\[68\] drain_req_i\[78\] drain_req_i\[80\]
+        drain_req_i\[84\] drain_req_i\[85\] drain_req_i\[86\] drain_req_i\[89\] drain_req_i\[91\]
+        drain_req_i\[93\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[101\]
+        drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[105\] drain_req_i\[107\]
+        drain_req_i\[110\] drain_req_i\[111\] drain_req_i\[112\] drain_req_i\[114\]
+        drain_req_i\[115\] drain_req_i\[116\] drain_req_i\[118\] drain_req_i\[119\]
+        drain_req_i\[120\] drain_req_i\[122\] drain_req_i\[123\] drain_req_i\[124\]
+        drain_req_i\[126\] drain_req_i\[142\] drain_req_i\[144\] drain_req_i\[145\]
+        drain_req_i\[150\] drain_req_i\[151\] drain_req_i\[154\] drain_req_i\[158\]
+        drain_req_i\[160\] drain_req_i\[162\] drain_req_i\[163\] drain_req_i\[175\]
+        drain_req_i\[180\] drain_req_i\[185\] drain_req_i\[186\] drain_req_i\[195\]
+        drain_req_i\[210\] drain_req_i\[215\] drain_req_i\[216\] drain_req_i\[217\]
+        drain_req_i\[222\] drain_req_i\[224\] drain_req_i\[228\] drain_req_i\[235\]
+        drain_req_i\[236\] drain_req_i\[240\] drain_req_i\[241\] drain_req_i\[242\]
+        drain_req_i\[243\] drain_req_i\[244\] drain_req_i\[246\] drain_req_i\[247\]
+        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[254\] drain_req_i\[257\]
+        drain_req_i\[258\] drain_req_i\[259\] drain_req_i\[260\] drain_req_i\[273\]
+        drain_req_i\[276\] drain_req_i\[288\] drain_req_i\[289\] drain_req_i\[291\]
+        drain_req_i\[292\]
       }
-      2119.7 {
-        own_probe_i\[17\] own_probe_i\[36\] own_probe_i\[38\] own_probe_i\[41\]
+      2123.0 {
+        drain_req_i\[42\] drain_req_i\[46\] drain_req_i\[66\] drain_req_i\[82\] drain_req_i\[87\]
+        drain_req_i\[98\] drain_req_i\[99\] drain_req_i\[106\] drain_req_i\[108\] drain_req_i\[109\]
+        drain_req_i\[117\] drain_req_i\[121\] drain_req_i\[129\] drain_req_i\[178\]
+        drain_req_i\[181\] drain_req_i\[187\] drain_req_i\[188\] drain_req_i\[189\]
+        drain_req_i\[190\] drain_req_i\[191\] drain_req_i\[192\] drain_req_i\[196\]
+        drain_req_i\[202\] drain_req_i\[207\] drain_req_i\[227\] drain_req_i\[229\]
+        drain_req_i\[237\] drain_req_i\[238\] drain_req_i\[245\] drain_req_i\[253\]
+        drain_req_i\[255\] drain_req_i\[261\] drain_req_i\[269\] drain_req_i\[279\]
+        drain_req_i\[282\] drain_req_i\[285\] drain_req_i\[286\] drain_req_i\[287\]
       }
-      2129.2 {
-        own_probe_i\[13\] own_probe_i\[14\] own_probe_i\[15\] own_probe_i\[16\] own_probe_i\[18\]
-        own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[22\] own_probe_i\[23\] own_probe_i\[24\]
-        own_probe_i\[25\] own_probe_i\[26\] own_probe_i\[27\] own_probe_i\[28\] own_probe_i\[29\]
-        own_probe_i\[30\] own_probe_i\[31\] own_probe_i\[32\] own_probe_i\[33\] own_probe_i\[34\]
-        own_probe_i\[35\] own_probe_i\[39\] own_probe_i\[40\] own_probe_i\[43\] own_probe_i\[44\]
-        own_probe_i\[46\]
+      2131.5 {
+        pf_probe_i\[0\] pf_probe_i\[13\] pf_probe_i\[14\] pf_probe_i\[15\] pf_probe_i\[16\]
+        pf_probe_i\[17\] pf_probe_i\[18\] pf_probe_i\[19\] pf_probe_i\[20\] pf_probe_i\[21\]
+        pf_probe_i\[22\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[25\] pf_probe_i\[26\]
+        pf_probe_i\[27\] pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\] pf_probe_i\[31\]
+        pf_probe_i\[32\] pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[35\] pf_probe_i\[36\]
+        pf_probe_i\[37\] pf_probe_i\[38\] pf_probe_i\[39\] pf_probe_i\[40\] pf_probe_i\[41\]
+        pf_probe_i\[42\] pf_probe_i\[43\] pf_probe_i\[44\] pf_probe_i\[45\] pf_probe_i\[46\]
+        pf_probe_i\[47\]
       }
-      2131.3 {
-        pf_probe_i\[0\] pf_probe_i\[16\]
-      }
-      2134.3 {
-        pf_probe_i\[22\] pf_probe_i\[25\] pf_probe_i\[35\] pf_probe_i\[45\]
-      }
-      2139.5 {
-        own_probe_i\[1\]
-      }
-      2154.5 {
+      2142.8 {
         drain_req_i\[0\]
       }
-      2177.9 {
+      2175.7 {
+        own_probe_i\[16\] own_probe_i\[21\] own_probe_i\[22\] own_probe_i\[25\] own_probe_i\[30\]
+        own_probe_i\[35\] own_probe_i\[45\]
+      }
+      2182.7 {
+        own_probe_i\[42\]
+      }
+      2185.5 {
+        own_probe_i\[13\] own_probe_i\[14\] own_probe_i\[15\] own_probe_i\[17\] own_probe_i\[18\]
+        own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[23\] own_probe_i\[24\] own_probe_i\[26\]
+        own_probe_i\[27\] own_probe_i\[28\] own_probe_i\[29\] own_probe_i\[31\] own_probe_i\[32\]
+        own_probe_i\[33\] own_probe_i\[34\] own_probe_i\[36\] own_probe_i\[37\] own_probe_i\[38\]
+        own_probe_i\[40\] own_probe_i\[41\] own_probe_i\[43\] own_probe_i\[44\] own_probe_i\[46\]
+        own_probe_i\[47\]
+      }
+      2188.1 {
         own_probe_i\[0\]
       }
-      2219.4 {
-        drain_req_i\[2\]
+      2198.0 {
+        own_probe_i\[1\]
       }
-      2227.4 {
-        snp_abort_i\[0\]
-      }
-      2242.3 {
-        snp_abort_i\[12\]
-      }
-      2251.2 {
-        inst_rd_data_i\[115\] inst_rd_data_i\[150\] inst_rd_data_i\[174\] inst_rd_data_i\[185\]
-        inst_rd_data_i\[186\] inst_rd_data_i\[222\] inst_rd_data_i\[249\]
-      }
-      2253.5 {
-        inst_rd_data_i\[255\]
-      }
-      2259.0 {
-        inst_rd_data_i\[89\] inst_rd_data_i\[96\] inst_rd_data_i\[118\] inst_rd_data_i\[125\]
-        inst_rd_data_i\[153\] inst_rd_data_i\[223\] inst_rd_data_i\[224\] inst_rd_data_i\[253\]
-      }
-      2262.8 {
-        inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
-        inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[7\] inst_rd_data_i\[8\]
-        inst_rd_data_i\[10\] inst_rd_data_i\[11\] inst_rd_data_i\[12\] inst_rd_data_i\[13\]
-        inst_rd_data_i\[15\] inst_rd_data_i\[18\] inst_rd_data_i\[19\] inst_rd_data_i\[20\]
-        inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\] inst_rd_data_i\[24\]
-        inst_rd_data_i\[27\] inst_rd_data_i\[28\] inst_rd_data_i\[29\] inst_rd_data_i\[30\]
-        inst_rd_data_i\[33\] inst_rd_data_i\[34\] inst_rd_data_i\[35\] inst_rd_data_i\[36\]
-        inst_rd_data_i\[38\] inst_rd_data_i\[41\] inst_rd_data_i\[43\] inst_rd_data_i\[44\]
-        inst_rd_data_i\[46\] inst_rd_data_i\[47\] inst_rd_data_i\[48\] inst_rd_data_i\[49\]
-        inst_rd_data_i\[50\] inst_rd_data_i\[51\] inst_rd_data_i\[52\] inst_rd_data_i\[53\]
-        inst_rd_data_i\[55\] inst_rd_data_i\[57\] inst_rd_data_i\[58\] inst_rd_data_i\[60\]
-        inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\] inst_rd_data_i\[64\]
-        inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\] inst_rd_data_i\[68\]
-        inst_rd_data_i\[69\] inst_rd_data_i\[71\] inst_rd_data_i\[72\] inst_rd_data_i\[74\]
-        inst_rd_data_i\[75\] inst_rd_data_i\[76\] inst_rd_data_i\[77\] inst_rd_data_i\[79\]
-        inst_rd_data_i\[82\] inst_rd_data_i\[86\] inst_rd_data_i\[92\] inst_rd_data_i\[98\]
-        inst_rd_data_i\[99\] inst_rd_data_i\[100\] inst_rd_data_i\[102\] inst_rd_data_i\[110\]
-        inst_rd_data_i\[112\] inst_rd_data_i\[113\] inst_rd_data_i\[114\] inst_rd_data_i\[122\]
-        inst_rd_data_i\[127\] inst_rd_data_i\[139\] inst_rd_data_i\[166\] inst_rd_data_i\[172\]
-        inst_rd_data_i\[188\] inst_rd_data_i\[191\] inst_rd_data_i\[196\] inst_rd_data_i\[200\]
-        inst_rd_data_i\[226\] inst_rd_data_i\[234\] inst_rd_data_i\[236\] inst_rd_data_i\[240\]
-        inst_rd_data_i\[242\] inst_rd_data_i\[254\]
-      }
-      2264.7 {
-        inst_rd_data_i\[84\] inst_rd_data_i\[85\] inst_rd_data_i\[93\] inst_rd_data_i\[105\]
-        inst_rd_data_i\[107\] inst_rd_data_i\[117\] inst_rd_data_i\[119\] inst_rd_data_i\[120\]
-        inst_rd_data_i\[121\] inst_rd_data_i\[124\] inst_rd_data_i\[128\] inst_rd_data_i\[130\]
-        inst_rd_data_i\[131\] inst_rd_data_i\[133\] inst_rd_data_i\[135\] inst_rd_data_i\[138\]
-        inst_rd_data_i\[147\] inst_rd_data_i\[149\] inst_rd_data_i\[155\] inst_rd_data_i\[156\]
-        inst_rd_data_i\[158\] inst_rd_data_i\[162\] inst_rd_data_i\[169\] inst_rd_data_i\[170\]
-        inst_rd_data_i\[171\] inst_rd_data_i\[175\] inst_rd_data_i\[181\] inst_rd_data_i\[183\]
-        inst_rd_data_i\[184\] inst_rd_data_i\[189\] inst_rd_data_i\[192\] inst_rd_data_i\[199\]
-        inst_rd_data_i\[204\] inst_rd_data_i\[207\] inst_rd_data_i\[213\] inst_rd_data_i\[216\]
-        inst_rd_data_i\[219\] inst_rd_data_i\[227\] inst_rd_data_i\[230\] inst_rd_data_i\[233\]
-        inst_rd_data_i\[235\] inst_rd_data_i\[239\] inst_rd_data_i\[241\] inst_rd_data_i\[247\]
-        inst_rd_data_i\[248\]
-      }
-      2270.3 {
-        inst_rd_data_i\[83\] inst_rd_data_i\[87\] inst_rd_data_i\[88\] inst_rd_data_i\[91\]
-        inst_rd_data_i\[94\] inst_rd_data_i\[97\] inst_rd_data_i\[106\] inst_rd_data_i\[108\]
-        inst_rd_data_i\[111\] inst_rd_data_i\[126\] inst_rd_data_i\[129\] inst_rd_data_i\[132\]
-        inst_rd_data_i\[136\] inst_rd_data_i\[140\] inst_rd_data_i\[141\] inst_rd_data_i\[143\]
-        inst_rd_data_i\[146\] inst_rd_data_i\[148\] inst_rd_data_i\[152\] inst_rd_data_i\[157\]
-        inst_rd_data_i\[164\] inst_rd_data_i\[176\] inst_rd_data_i\[177\] inst_rd_data_i\[178\]
-        inst_rd_data_i\[179\] inst_rd_data_i\[190\] inst_rd_data_i\[193\] inst_rd_data_i\[194\]
-        inst_rd_data_i\[195\] inst_rd_data_i\[197\] inst_rd_data_i\[202\] inst_rd_data_i\[203\]
-        inst_rd_data_i\[205\] inst_rd_data_i\[210\] inst_rd_data_i\[211\] inst_rd_data_i\[212\]
-        inst_rd_data_i\[214\] inst_rd_data_i\[215\] inst_rd_data_i\[220\] inst_rd_data_i\[221\]
-        inst_rd_data_i\[225\] inst_rd_data_i\[228\] inst_rd_data_i\[238\] inst_rd_data_i\[243\]
-        inst_rd_data_i\[245\] inst_rd_data_i\[250\] inst_rd_data_i\[252\]
-      }
-      2272.1 {
-        inst_rd_data_i\[161\]
-      }
-      2273.9 {
-        inst_rd_data_i\[37\] inst_rd_data_i\[42\] inst_rd_data_i\[56\] inst_rd_data_i\[218\]
-      }
-      2279.3 {
-        inst_rd_data_i\[6\] inst_rd_data_i\[14\] inst_rd_data_i\[25\] inst_rd_data_i\[31\]
-        inst_rd_data_i\[32\] inst_rd_data_i\[54\] inst_rd_data_i\[59\] inst_rd_data_i\[70\]
-        inst_rd_data_i\[73\] inst_rd_data_i\[142\] inst_rd_data_i\[251\]
-      }
-      2281.0 {
-        inst_rd_data_i\[160\] inst_rd_data_i\[246\]
-      }
-      2282.7 {
-        inst_rd_data_i\[95\] inst_rd_data_i\[116\] inst_rd_data_i\[137\] inst_rd_data_i\[163\]
-        inst_rd_data_i\[180\] inst_rd_data_i\[182\] inst_rd_data_i\[198\] inst_rd_data_i\[206\]
-      }
-      2284.5 {
-        inst_rd_data_i\[101\] inst_rd_data_i\[134\] inst_rd_data_i\[159\] inst_rd_data_i\[217\]
-      }
-      2286.2 {
-        inst_rd_data_i\[9\] inst_rd_data_i\[16\] inst_rd_data_i\[17\] inst_rd_data_i\[26\]
-        inst_rd_data_i\[39\] inst_rd_data_i\[40\] inst_rd_data_i\[45\] inst_rd_data_i\[80\]
-        inst_rd_data_i\[81\] inst_rd_data_i\[90\] inst_rd_data_i\[104\] inst_rd_data_i\[109\]
-        inst_rd_data_i\[123\] inst_rd_data_i\[144\] inst_rd_data_i\[154\] inst_rd_data_i\[165\]
-        inst_rd_data_i\[167\] inst_rd_data_i\[168\] inst_rd_data_i\[173\] inst_rd_data_i\[187\]
-        inst_rd_data_i\[208\] inst_rd_data_i\[209\] inst_rd_data_i\[231\] inst_rd_data_i\[232\]
-        inst_rd_data_i\[237\]
-      }
-      2287.9 {
-        inst_rd_data_i\[78\]
-      }
-      2291.2 {
-        inst_rd_data_i\[103\] inst_rd_data_i\[145\] inst_rd_data_i\[151\] inst_rd_data_i\[201\]
-        inst_rd_data_i\[229\] inst_rd_data_i\[244\]
-      }
-      2305.0 {
+      2209.6 {
         snp_abort_i\[23\]
       }
-      2306.6 {
-        snp_abort_i\[11\]
-      }
-      2307.1 {
-        wb_free_next_i
-      }
-      2307.6 {
+      2214.2 {
         snp_abort_i\[16\]
       }
-      2310.0 {
-        prd_rsp_i\[259\]
+      2216.1 {
+        own_probe_i\[39\]
       }
-      2313.0 {
-        prd_rsp_i\[195\] prd_rsp_i\[201\] prd_rsp_i\[211\] prd_rsp_i\[221\]
+      2221.1 {
+        snp_abort_i\[11\]
       }
-      2313.9 {
-        rs_track_next_i\[1\]
-      }
-      2314.2 {
+      2225.8 {
         snp_abort_i\[15\]
       }
-      2314.4 {
-        prd_rsp_i\[137\] prd_rsp_i\[147\] prd_rsp_i\[172\] prd_rsp_i\[205\] prd_rsp_i\[236\]
-      }
-      2315.7 {
+      2226.8 {
         snp_abort_i\[3\]
       }
-      2315.9 {
-        prd_rsp_i\[141\] prd_rsp_i\[157\]
-      }
-      2317.3 {
-        prd_rsp_i\[73\] prd_rsp_i\[131\] prd_rsp_i\[138\] prd_rsp_i\[139\] prd_rsp_i\[196\]
-        prd_rsp_i\[197\] prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[260\] prd_rsp_i\[261\]
-      }
-      2318.8 {
-        prd_rsp_i\[9\] prd_rsp_i\[74\] prd_rsp_i\[75\] prd_rsp_i\[77\] prd_rsp_i\[83\]
-        prd_rsp_i\[93\] prd_rsp_i\[108\] prd_rsp_i\[132\] prd_rsp_i\[133\]
-      }
-      2320.1 {
+      2228.1 {
         snp_abort_i\[4\]
       }
-      2320.2 {
-        prd_rsp_i\[67\] prd_rsp_i\[143\] prd_rsp_i\[144\] prd_rsp_i\[149\] prd_rsp_i\[150\]
-        prd_rsp_i\[159\] prd_rsp_i\[160\] prd_rsp_i\[174\] prd_rsp_i\[175\]
+      2252.8 {
+        inst_rd_data_i\[231\]
       }
-      2321.5 {
-        fb_m_hit_i
+      2254.8 {
+        inst_rd_data_i\[241\] inst_rd_data_i\[255\]
       }
-      2321.6 {
-        prd_rsp_i\[10\] prd_rsp_i\[11\] prd_rsp_i\[13\] prd_rsp_i\[19\] prd_rsp_i\[29\]
-        prd_rsp_i\[44\] prd_rsp_i\[69\] prd_rsp_i\[136\] prd_rsp_i\[142\] prd_rsp_i\[148\]
-        prd_rsp_i\[155\] prd_rsp_i\[158\] prd_rsp_i\[165\] prd_rsp_i\[169\] prd_rsp_i\[173\]
-        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[189\] prd_rsp_i\[194\] prd_rsp_i\[199\]
+      2256.8 {
+        inst_rd_data_i\[188\] inst_rd_data_i\[254\]
       }
-      2323.0 {
-        prd_rsp_i\[68\] prd_rsp_i\[112\] prd_rsp_i\[154\] prd_rsp_i\[164\] prd_rsp_i\[168\]
-        prd_rsp_i\[183\] prd_rsp_i\[188\] prd_rsp_i\[200\] prd_rsp_i\[204\] prd_rsp_i\[206\]
-        prd_rsp_i\[208\] prd_rsp_i\[210\] prd_rsp_i\[212\] prd_rsp_i\[214\] prd_rsp_i\[219\]
-        prd_rsp_i\[220\] prd_rsp_i\[222\] prd_rsp_i\[224\] prd_rsp_i\[229\] prd_rsp_i\[235\]
-        prd_rsp_i\[237\] prd_rsp_i\[239\] prd_rsp_i\[258\] prd_rsp_i\[263\]
+      2258.8 {
+        inst_rd_data_i\[85\] inst_rd_data_i\[86\] inst_rd_data_i\[87\] inst_rd_data_i\[88\]
+        inst_rd_data_i\[89\] inst_rd_data_i\[90\] inst_rd_data_i\[91\] inst_rd_data_i\[93\]
+        inst_rd_data_i\[94\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[98\]
+        inst_rd_data_i\[99\] inst_rd_data_i\[101\] inst_rd_data_i\[103\] inst_rd_data_i\[105\]
+        inst_rd_data_i\[106\] inst_rd_data_i\[107\] inst_rd_data_i\[108\] inst_rd_data_i\[113\]
+        inst_rd_data_i\[114\] inst_rd_data_i\[115\] inst_rd_data_i\[116\] inst_rd_data_i\[118\]
+        inst_rd_data_i\[119\] inst_rd_data_i\[121\] inst_rd_data_i\[122\] inst_rd_data_i\[123\]
+        inst_rd_data_i\[124\] inst_rd_data_i\[126\] inst_rd_data_i\[127\] inst_rd_data_i\[128\]
+        inst_rd_data_i\[129\] inst_rd_data_i\[131\] inst_rd_data_i\[132\] inst_rd_data_i\[133\]
+        inst_rd_data_i\[135\] inst_rd_data_i\[138\] inst_rd_data_i\[139\] inst_rd_data_i\[140\]
+        inst_rd_data_i\[141\] inst_rd_data_i\[142\] inst_rd_data_i\[143\] inst_rd_data_i\[144\]
+        inst_rd_data_i\[146\] inst_rd_data_i\[147\] inst_rd_data_i\[148\] inst_rd_data_i\[151\]
+        inst_rd_data_i\[152\] inst_rd_data_i\[153\] inst_rd_data_i\[155\] inst_rd_data_i\[156\]
+        inst_rd_data_i\[157\] inst_rd_data_i\[158\] inst_rd_data_i\[159\] inst_rd_data_i\[161\]
+        inst_rd_data_i\[163\] inst_rd_data_i\[164\] inst_rd_data_i\[165\] inst_rd_data_i\[167\]
+        inst_rd_data_i\[168\] inst_rd_data_i\[169\] inst_rd_data_i\[170\] inst_rd_data_i\[171\]
+        inst_rd_data_i\[172\] inst_rd_data_i\[173\] inst_rd_data_i\[175\] inst_rd_data_i\[176\]
+        inst_rd_data_i\[177\] inst_rd_data_i\[178\] inst_rd_data_i\[179\] inst_rd_data_i\[180\]
+        inst_rd_data_i\[181\] inst_rd_data_i\[184\] inst_rd_data_i\[185\] inst_rd_data_i\[186\]
+        inst_rd_data_i\[187\] inst_rd_data_i\[189\] inst_rd_data_i\[190\] inst_rd_data_i\[191\]
+        inst_rd_data_i\[192\] inst_rd_data_i\[193\] inst_rd_data_i\[194\] inst_rd_data_i\[195\]
+        inst_rd_data_i\[197\] inst_rd_data_i\[198\] inst_rd_data_i\[199\] inst_rd_data_i\[200\]
+        inst_rd_data_i\[201\] inst_rd_data_i\[202\] inst_rd_data_i\[204\] inst_rd_data_i\[205\]
+        inst_rd_data_i\[207\] inst_rd_data_i\[208\] inst_rd_data_i\[209\] inst_rd_data_i\[211\]
+        inst_rd_data_i\[213\] inst_rd_data_i\[214\] inst_rd_data_i\[215\] inst_rd_data_i\[216\]
+        inst_rd_data_i\[217\] inst_rd_data_i\[219\] inst_rd_data_i\[220\] inst_rd_data_i\[221\]
+        inst_rd_data_i\[225\] inst_rd_data_i\[227\] inst_rd_data_i\[229\] inst_rd_data_i\[230\]
+        inst_rd_data_i\[232\] inst_rd_data_i\[234\] inst_rd_data_i\[237\] inst_rd_data_i\[239\]
+        inst_rd_data_i\[240\] inst_rd_data_i\[242\] inst_rd_data_i\[244\] inst_rd_data_i\[246\]
+        inst_rd_data_i\[247\] inst_rd_data_i\[248\] inst_rd_data_i\[251\] inst_rd_data_i\[252\]
+        inst_rd_data_i\[253\]
       }
-      2324.4 {
-        prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[156\] prd_rsp_i\[171\] prd_rsp_i\[179\]
-        prd_rsp_i\[207\] prd_rsp_i\[213\] prd_rsp_i\[217\] prd_rsp_i\[218\] prd_rsp_i\[223\]
-        prd_rsp_i\[227\] prd_rsp_i\[228\] prd_rsp_i\[231\] prd_rsp_i\[232\] prd_rsp_i\[233\]
-        prd_rsp_i\[238\] prd_rsp_i\[242\] prd_rsp_i\[244\] prd_rsp_i\[248\] prd_rsp_i\[251\]
-        prd_rsp_i\[252\] prd_rsp_i\[253\]
+      2259.6 {
+        inst_rd_data_i\[73\] snp_abort_i\[12\]
       }
-      2324.6 {
-        ntc_free_next_i
+      2260.8 {
+        inst_rd_data_i\[212\]
       }
-      2325.8 {
-        prd_rsp_i\[76\] prd_rsp_i\[82\] prd_rsp_i\[88\] prd_rsp_i\[91\] prd_rsp_i\[92\]
-        prd_rsp_i\[98\] prd_rsp_i\[107\] prd_rsp_i\[152\] prd_rsp_i\[153\] prd_rsp_i\[162\]
-        prd_rsp_i\[163\] prd_rsp_i\[166\] prd_rsp_i\[167\] prd_rsp_i\[177\] prd_rsp_i\[178\]
-        prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[186\] prd_rsp_i\[187\] prd_rsp_i\[216\]
-        prd_rsp_i\[226\] prd_rsp_i\[230\] prd_rsp_i\[243\] prd_rsp_i\[246\] prd_rsp_i\[247\]
-        prd_rsp_i\[250\]
+      2262.8 {
+        inst_rd_data_i\[92\] inst_rd_data_i\[97\] inst_rd_data_i\[100\] inst_rd_data_i\[102\]
+        inst_rd_data_i\[104\] inst_rd_data_i\[109\] inst_rd_data_i\[110\] inst_rd_data_i\[111\]
+        inst_rd_data_i\[112\] inst_rd_data_i\[117\] inst_rd_data_i\[120\] inst_rd_data_i\[125\]
+        inst_rd_data_i\[130\] inst_rd_data_i\[134\] inst_rd_data_i\[136\] inst_rd_data_i\[137\]
+        inst_rd_data_i\[145\] inst_rd_data_i\[149\] inst_rd_data_i\[150\] inst_rd_data_i\[154\]
+        inst_rd_data_i\[160\] inst_rd_data_i\[162\] inst_rd_data_i\[166\] inst_rd_data_i\[174\]
+        inst_rd_data_i\[182\] inst_rd_data_i\[183\] inst_rd_data_i\[196\] inst_rd_data_i\[203\]
+        inst_rd_data_i\[206\] inst_rd_data_i\[210\] inst_rd_data_i\[218\] inst_rd_data_i\[222\]
+        inst_rd_data_i\[223\] inst_rd_data_i\[224\] inst_rd_data_i\[226\] inst_rd_data_i\[228\]
+        inst_rd_data_i\[233\] inst_rd_data_i\[235\] inst_rd_data_i\[236\] inst_rd_data_i\[238\]
+        inst_rd_data_i\[243\] inst_rd_data_i\[245\] inst_rd_data_i\[249\] inst_rd_data_i\[250\]
       }
-      2327.2 {
-        prd_rsp_i\[79\] prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[89\]
-        prd_rsp_i\[95\] prd_rsp_i\[96\] prd_rsp_i\[101\] prd_rsp_i\[106\] prd_rsp_i\[110\]
-        prd_rsp_i\[111\] prd_rsp_i\[121\] prd_rsp_i\[209\] prd_rsp_i\[241\] prd_rsp_i\[245\]
-        prd_rsp_i\[256\] prd_rsp_i\[257\] prd_rsp_i\[262\]
+      2263.2 {
+        drain_req_i\[2\]
+      }
+      2263.6 {
+        inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
+        inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[6\] inst_rd_data_i\[7\]
+        inst_rd_data_i\[8\] inst_rd_data_i\[9\] inst_rd_data_i\[10\] inst_rd_data_i\[11\]
+        inst_rd_data_i\[12\] inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\]
+        inst_rd_data_i\[16\] inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[19\]
+        inst_rd_data_i\[20\] inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\]
+        inst_rd_data_i\[24\] inst_rd_data_i\[25\] inst_rd_data_i\[26\] inst_rd_data_i\[27\]
+        inst_rd_data_i\[28\] inst_rd_data_i\[29\] inst_rd_data_i\[30\] inst_rd_data_i\[31\]
+        inst_rd_data_i\[32\] inst_rd_data_i\[33\] inst_rd_data_i\[34\] inst_rd_data_i\[35\]
+        inst_rd_data_i\[36\] inst_rd_data_i\[37\] inst_rd_data_i\[38\] inst_rd_data_i\[39\]
+        inst_rd_data_i\[40\] inst_rd_data_i\[41\] inst_rd_data_i\[42\] inst_rd_data_i\[43\]
+        inst_rd_data_i\[44\] inst_rd_data_i\[45\] inst_rd_data_i\[46\] inst_rd_data_i\[47\]
+        inst_rd_data_i\[48\] inst_rd_data_i\[49\] inst_rd_data_i\[50\] inst_rd_data_i\[51\]
+        inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\] inst_rd_data_i\[55\]
+        inst_rd_data_i\[56\] inst_rd_data_i\[57\] inst_rd_data_i\[58\] inst_rd_data_i\[59\]
+        inst_rd_data_i\[60\] inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\]
+        inst_rd_data_i\[64\] inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\]
+        inst_rd_data_i\[68\] inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\]
+        inst_rd_data_i\[72\]
+      }
+      2267.5 {
+        inst_rd_data_i\[74\] inst_rd_data_i\[75\] inst_rd_data_i\[76\] inst_rd_data_i\[78\]
+        inst_rd_data_i\[79\] inst_rd_data_i\[81\] inst_rd_data_i\[82\] inst_rd_data_i\[84\]
+      }
+      2271.4 {
+        inst_rd_data_i\[77\] inst_rd_data_i\[80\] inst_rd_data_i\[83\]
+      }
+      2313.0 {
+        prd_rsp_i\[68\]
+      }
+      2313.6 {
+        snp_abort_i\[0\]
+      }
+      2317.7 {
+        prd_rsp_i\[67\]
+      }
+      2320.7 {
+        prd_rsp_i\[9\] prd_rsp_i\[10\] prd_rsp_i\[69\]
+      }
+      2325.3 {
+        prd_rsp_i\[11\]
+      }
+      2326.8 {
+        prd_rsp_i\[16\] prd_rsp_i\[22\] prd_rsp_i\[47\]
+      }
+      2328.2 {
+        prd_rsp_i\[15\] prd_rsp_i\[17\] prd_rsp_i\[21\] prd_rsp_i\[31\] prd_rsp_i\[32\]
+        prd_rsp_i\[33\] prd_rsp_i\[46\] prd_rsp_i\[48\] prd_rsp_i\[64\] prd_rsp_i\[65\]
+        prd_rsp_i\[70\]
       }
       2328.6 {
-        prd_rsp_i\[15\] prd_rsp_i\[72\] prd_rsp_i\[78\] prd_rsp_i\[84\] prd_rsp_i\[94\]
-        prd_rsp_i\[99\] prd_rsp_i\[109\] prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[130\]
-        prd_rsp_i\[134\] prd_rsp_i\[135\] prd_rsp_i\[145\] prd_rsp_i\[151\] prd_rsp_i\[161\]
-        prd_rsp_i\[176\] prd_rsp_i\[192\] prd_rsp_i\[193\] prd_rsp_i\[198\] prd_rsp_i\[215\]
-        prd_rsp_i\[225\] prd_rsp_i\[234\] prd_rsp_i\[240\] prd_rsp_i\[249\] prd_rsp_i\[254\]
-        prd_rsp_i\[255\]
+        wb_free_next_i
       }
-      2329.9 {
-        prd_rsp_i\[12\] prd_rsp_i\[16\] prd_rsp_i\[18\] prd_rsp_i\[21\] prd_rsp_i\[22\]
-        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[28\] prd_rsp_i\[31\] prd_rsp_i\[32\]
-        prd_rsp_i\[34\] prd_rsp_i\[35\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[42\]
-        prd_rsp_i\[43\] prd_rsp_i\[46\] prd_rsp_i\[47\] prd_rsp_i\[58\] prd_rsp_i\[59\]
-        prd_rsp_i\[81\] prd_rsp_i\[87\] prd_rsp_i\[90\] prd_rsp_i\[97\] prd_rsp_i\[119\]
-        prd_rsp_i\[126\] prd_rsp_i\[127\] prd_rsp_i\[170\] prd_rsp_i\[185\] prd_rsp_i\[190\]
-        prd_rsp_i\[191\]
-      }
-      2331.3 {
-        prd_rsp_i\[8\] prd_rsp_i\[14\] prd_rsp_i\[20\] prd_rsp_i\[27\] prd_rsp_i\[37\]
-        prd_rsp_i\[45\] prd_rsp_i\[49\] prd_rsp_i\[50\] prd_rsp_i\[52\] prd_rsp_i\[57\]
-        prd_rsp_i\[61\] prd_rsp_i\[64\] prd_rsp_i\[65\] prd_rsp_i\[66\] prd_rsp_i\[71\]
-        prd_rsp_i\[100\] prd_rsp_i\[114\] prd_rsp_i\[118\]
+      2329.7 {
+        prd_rsp_i\[23\] prd_rsp_i\[27\] prd_rsp_i\[37\] prd_rsp_i\[41\] prd_rsp_i\[52\]
+        prd_rsp_i\[56\] prd_rsp_i\[61\]
       }
       2332.6 {
-        prd_rsp_i\[17\] prd_rsp_i\[23\] prd_rsp_i\[30\] prd_rsp_i\[33\] prd_rsp_i\[36\]
-        prd_rsp_i\[40\] prd_rsp_i\[41\] prd_rsp_i\[48\] prd_rsp_i\[70\] prd_rsp_i\[102\]
-        prd_rsp_i\[105\] prd_rsp_i\[115\]
+        prd_rsp_i\[12\] prd_rsp_i\[28\] prd_rsp_i\[43\]
       }
-      2334.0 {
-        prd_rsp_i\[26\] prd_rsp_i\[51\] prd_rsp_i\[60\] prd_rsp_i\[62\] prd_rsp_i\[122\]
+      2334.1 {
+        prd_rsp_i\[8\] prd_rsp_i\[13\] prd_rsp_i\[14\] prd_rsp_i\[18\] prd_rsp_i\[19\]
+        prd_rsp_i\[20\] prd_rsp_i\[29\] prd_rsp_i\[30\] prd_rsp_i\[44\] prd_rsp_i\[45\]
+        prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\] prd_rsp_i\[58\] prd_rsp_i\[62\]
+        prd_rsp_i\[63\] prd_rsp_i\[66\] prd_rsp_i\[71\]
       }
-      2335.3 {
-        prd_rsp_i\[113\] prd_rsp_i\[116\] prd_rsp_i\[117\] prd_rsp_i\[120\] prd_rsp_i\[125\]
+      2335.5 {
+        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[26\] prd_rsp_i\[34\] prd_rsp_i\[35\]
+        prd_rsp_i\[36\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[40\] prd_rsp_i\[49\]
+        prd_rsp_i\[51\] prd_rsp_i\[55\] prd_rsp_i\[59\] prd_rsp_i\[60\]
       }
-      2336.6 {
-        prd_rsp_i\[53\] prd_rsp_i\[54\] prd_rsp_i\[103\] prd_rsp_i\[104\]
+      2336.9 {
+        prd_rsp_i\[259\]
       }
-      2337.9 {
-        prd_rsp_i\[56\]
+      2343.9 {
+        prd_rsp_i\[42\] prd_rsp_i\[57\]
       }
-      2339.2 {
-        prd_rsp_i\[55\] prd_rsp_i\[63\] prd_rsp_i\[123\] prd_rsp_i\[124\]
+      2345.2 {
+        prd_rsp_i\[131\] prd_rsp_i\[207\] prd_rsp_i\[208\] prd_rsp_i\[213\] prd_rsp_i\[223\]
+        prd_rsp_i\[224\] prd_rsp_i\[238\] prd_rsp_i\[239\]
       }
-      2350.8 {
-        txn_next_i\[16\]
+      2346.6 {
+        prd_rsp_i\[73\] prd_rsp_i\[139\] prd_rsp_i\[197\] prd_rsp_i\[214\]
       }
-      2361.5 {
-        sig_m_hit_i\[1\]
+      2349.3 {
+        prd_rsp_i\[74\] prd_rsp_i\[75\] prd_rsp_i\[132\] prd_rsp_i\[133\]
+      }
+      2350.6 {
+        prd_rsp_i\[78\] prd_rsp_i\[84\] prd_rsp_i\[94\] prd_rsp_i\[109\] prd_rsp_i\[137\]
+        prd_rsp_i\[229\] prd_rsp_i\[244\] prd_rsp_i\[248\]
+      }
+      2351.9 {
+        prd_rsp_i\[77\] prd_rsp_i\[83\] prd_rsp_i\[93\] prd_rsp_i\[108\] prd_rsp_i\[195\]
+      }
+      2352.2 {
+        ntc_free_next_i
+      }
+      2354.5 {
+        prd_rsp_i\[219\] prd_rsp_i\[233\]
+      }
+      2355.8 {
+        prd_rsp_i\[141\] prd_rsp_i\[142\] prd_rsp_i\[148\] prd_rsp_i\[157\] prd_rsp_i\[158\]
+        prd_rsp_i\[172\] prd_rsp_i\[173\] prd_rsp_i\[192\] prd_rsp_i\[193\] prd_rsp_i\[198\]
+        prd_rsp_i\[256\] prd_rsp_i\[257\] prd_rsp_i\[262\]
+      }
+      2356.2 {
+        prd_rsp_i\[247\]
+      }
+      2357.1 {
+        prd_rsp_i\[138\] prd_rsp_i\[147\] prd_rsp_i\[196\] prd_rsp_i\[201\]
+      }
+      2358.4 {
+        prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[253\] prd_rsp_i\[260\] prd_rsp_i\[261\]
+      }
+      2362.1 {
+        prd_rsp_i\[90\] prd_rsp_i\[100\] prd_rsp_i\[119\] prd_rsp_i\[124\] prd_rsp_i\[209\]
+        prd_rsp_i\[215\] prd_rsp_i\[225\] prd_rsp_i\[240\]
+      }
+      2363.4 {
+        prd_rsp_i\[79\] prd_rsp_i\[81\] prd_rsp_i\[87\] prd_rsp_i\[97\] prd_rsp_i\[112\]
+        prd_rsp_i\[228\] prd_rsp_i\[243\]
       }
       2364.6 {
+        prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[95\] prd_rsp_i\[96\]
+        prd_rsp_i\[110\] prd_rsp_i\[111\] prd_rsp_i\[205\] prd_rsp_i\[206\] prd_rsp_i\[211\]
+        prd_rsp_i\[212\] prd_rsp_i\[221\] prd_rsp_i\[222\] prd_rsp_i\[236\] prd_rsp_i\[237\]
+        prd_rsp_i\[263\]
+      }
+      2365.8 {
+        prd_rsp_i\[104\] prd_rsp_i\[115\]
+      }
+      2366.1 {
+        rs_track_next_i\[1\]
+      }
+      2367.1 {
+        prd_rsp_i\[145\] prd_rsp_i\[151\] prd_rsp_i\[161\] prd_rsp_i\[176\] prd_rsp_i\[218\]
+        prd_rsp_i\[232\]
+      }
+      2368.3 {
+        prd_rsp_i\[179\] prd_rsp_i\[183\] prd_rsp_i\[200\] prd_rsp_i\[258\]
+      }
+      2369.5 {
+        prd_rsp_i\[76\] prd_rsp_i\[82\] prd_rsp_i\[92\] prd_rsp_i\[105\] prd_rsp_i\[107\]
+        prd_rsp_i\[116\] prd_rsp_i\[136\] prd_rsp_i\[143\] prd_rsp_i\[149\] prd_rsp_i\[159\]
+        prd_rsp_i\[174\] prd_rsp_i\[194\]
+      }
+      2370.7 {
+        prd_rsp_i\[121\] prd_rsp_i\[204\] prd_rsp_i\[210\] prd_rsp_i\[220\] prd_rsp_i\[235\]
+      }
+      2371.9 {
+        prd_rsp_i\[89\] prd_rsp_i\[102\] prd_rsp_i\[103\] prd_rsp_i\[113\] prd_rsp_i\[114\]
+        prd_rsp_i\[122\] prd_rsp_i\[127\] prd_rsp_i\[227\] prd_rsp_i\[234\] prd_rsp_i\[242\]
+        prd_rsp_i\[246\] prd_rsp_i\[252\]
+      }
+      2373.0 {
+        prd_rsp_i\[91\] prd_rsp_i\[101\] prd_rsp_i\[120\] prd_rsp_i\[125\] prd_rsp_i\[144\]
+        prd_rsp_i\[150\] prd_rsp_i\[154\] prd_rsp_i\[160\] prd_rsp_i\[164\] prd_rsp_i\[168\]
+        prd_rsp_i\[175\] prd_rsp_i\[188\] prd_rsp_i\[226\] prd_rsp_i\[241\] prd_rsp_i\[245\]
+        prd_rsp_i\[255\]
+      }
+      2373.1 {
+        prd_rsp_i\[152\]
+      }
+      2374.2 {
+        prd_rsp_i\[88\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[117\] prd_rsp_i\[118\]
+        prd_rsp_i\[123\] prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[156\] prd_rsp_i\[171\]
+        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[199\]
+      }
+      2375.4 {
+        prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[216\] prd_rsp_i\[217\] prd_rsp_i\[230\]
+        prd_rsp_i\[231\]
+      }
+      2376.5 {
+        prd_rsp_i\[72\] prd_rsp_i\[130\] prd_rsp_i\[162\] prd_rsp_i\[177\] prd_rsp_i\[178\]
+        prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[186\]
+      }
+      2377.7 {
+        prd_rsp_i\[106\] prd_rsp_i\[135\] prd_rsp_i\[170\] prd_rsp_i\[185\]
+      }
+      2378.8 {
+        prd_rsp_i\[191\] prd_rsp_i\[254\]
+      }
+      2380.0 {
+        prd_rsp_i\[134\] prd_rsp_i\[166\] prd_rsp_i\[249\] prd_rsp_i\[250\] prd_rsp_i\[251\]
+      }
+      2382.2 {
+        prd_rsp_i\[126\] prd_rsp_i\[155\] prd_rsp_i\[165\] prd_rsp_i\[169\] prd_rsp_i\[189\]
+      }
+      2382.5 {
         rs_track_next_i\[0\]
       }
-      2374.7 {
-        sig_m_hit_i\[0\]
+      2383.3 {
+        prd_rsp_i\[153\] prd_rsp_i\[163\] prd_rsp_i\[167\] prd_rsp_i\[187\] prd_rsp_i\[190\]
       }
-      2377.8 {
-        prd_rsp_i\[2\]
-      }
-      2379.3 {
-        prd_rsp_i\[6\]
-      }
-      2380.7 {
-        txn_next_i\[5\]
-      }
-      2392.6 {
-        prd_rsp_i\[5\]
-      }
-      2393.0 {
-        prd_rsp_i\[1\]
-      }
-      2394.6 {
-        prd_rsp_i\[7\]
-      }
-      2395.6 {
-        prd_rsp_i\[3\]
-      }
-      2401.2 {
+      2383.5 {
         prd_rsp_i\[4\]
       }
-      2406.8 {
+      2391.7 {
         prd_rsp_i\[0\]
       }
-      2430.9 {
-        snp_req_i\[0\]
+      2392.7 {
+        txn_next_i\[5\]
       }
-      2432.1 {
-        snp_req_i\[1\]
+      2401.3 {
+        fb_m_hit_i
       }
-      2441.3 {
-        prd_rsp_i\[269\]
+      2402.3 {
+        sig_m_hit_i\[1\]
       }
-      2447.5 {
-        prd_rsp_i\[270\]
+      2406.3 {
+        prd_rsp_i\[7\]
       }
-      2451.9 {
-        wb_m_hit_i
+      2408.3 {
+        prd_rsp_i\[6\]
       }
-      2454.5 {
-        prd_rsp_i\[271\]
+      2413.8 {
+        sig_m_hit_i\[0\]
       }
-      2459.0 {
-        prd_rsp_i\[268\]
-      }
-      2497.8 {
-        txn_next_i\[19\]
-      }
-      2505.8 {
+      2414.6 {
         txn_next_i\[18\]
       }
-      2511.1 {
-        txn_next_i\[8\]
+      2414.9 {
+        prd_rsp_i\[2\]
       }
-      2513.7 {
-        txn_next_i\[10\]
-      }
-      2514.0 {
+      2415.4 {
         txn_next_i\[7\]
       }
-      2514.1 {
-        wb_s_hit_i
+      2417.0 {
+        txn_next_i\[16\]
       }
-      2517.4 {
+      2418.4 {
+        txn_next_i\[19\]
+      }
+      2418.5 {
+        prd_rsp_i\[5\]
+      }
+      2419.3 {
+        txn_next_i\[8\]
+      }
+      2419.4 {
+        prd_rsp_i\[3\]
+      }
+      2426.6 {
+        txn_next_i\[10\]
+      }
+      2428.4 {
+        prd_rsp_i\[1\]
+      }
+      2430.9 {
+        snp_req_i\[1\]
+      }
+      2431.8 {
+        snp_req_i\[0\]
+      }
+      2437.9 {
         txn_next_i\[21\]
       }
-      2596.9 {
-        txn_next_i\[14\]
+      2449.4 {
+        prd_rsp_i\[271\]
       }
-      2598.3 {
-        txn_next_i\[12\] txn_next_i\[13\] txn_next_i\[15\] txn_next_i\[20\]
+      2450.8 {
+        prd_rsp_i\[270\]
       }
-      2598.8 {
-        txn_next_i\[1\] txn_next_i\[3\] txn_next_i\[4\]
+      2452.1 {
+        prd_rsp_i\[268\]
       }
-      2599.4 {
-        txn_next_i\[2\]
+      2454.6 {
+        prd_rsp_i\[269\]
       }
-      2600.2 {
+      2489.1 {
+        wb_m_hit_i
+      }
+      2536.7 {
+        wb_s_hit_i
+      }
+      2541.4 {
         txn_next_i\[9\]
+      }
+      2548.7 {
+        txn_next_i\[1\] txn_next_i\[2\] txn_next_i\[3\] txn_next_i\[4\]
+      }
+      2549.3 {
+        txn_next_i\[20\]
+      }
+      2556.1 {
+        txn_next_i\[12\] txn_next_i\[13\] txn_next_i\[14\] txn_next_i\[15\]
       }
     }
     output {
-      290.4 {
-        lp_tag_rsp_o\[9\]
-      }
-      295.1 {
-        abort_o\[1\] abort_o\[13\]
-      }
-      303.3 {
+      252.8 {
         lp_tag_rsp_o\[22\]
       }
-      304.7 {
-        lp_tag_rsp_o\[8\]
+      258.2 {
+        lp_tag_rsp_o\[9\]
       }
-      317.5 {
+      260.4 {
         lp_tag_rsp_o\[23\]
       }
-      413.3 {
-        lp_tag_rsp_o\[3\]
+      270.9 {
+        lp_tag_rsp_o\[8\]
       }
-      425.7 {
+      333.3 {
+        abort_o\[1\]
+      }
+      334.3 {
+        abort_o\[13\]
+      }
+      366.1 {
         lp_tag_rsp_o\[17\]
       }
-      446.8 {
+      397.7 {
+        lp_tag_rsp_o\[3\]
+      }
+      404.7 {
         probe_rsp_o\[2\]
       }
-      452.9 {
-        ev_o\[112\] ev_o\[119\]
+      406.5 {
+        probe_rsp_o\[1\]
       }
-      457.0 {
-        probe_rsp_o\[1\] sig_m_req_o\[42\]
-      }
-      457.1 {
-        abort_o\[2\] abort_o\[14\]
-      }
-      470.0 {
-        evict_o\[517\]
-      }
-      470.5 {
-        lp_tag_rsp_o\[6\] lp_tag_rsp_o\[7\]
-      }
-      474.5 {
-        prd_req_o\[0\]
-      }
-      481.4 {
-        ev_o\[105\] prd_req_o\[1\] prd_req_o\[2\] prd_req_o\[3\] prd_req_o\[4\] prd_req_o\[5\]
-        prd_req_o\[6\] prd_req_o\[7\] prd_req_o\[8\] prd_req_o\[9\] prd_req_o\[10\]
-      }
-      482.4 {
+      406.8 {
         lp_tag_rsp_o\[20\]
       }
-      486.5 {
+      421.2 {
+        abort_o\[2\] abort_o\[14\]
+      }
+      422.9 {
         lp_tag_rsp_o\[21\]
       }
-      488.5 {
-        probe_rsp_o\[52\]
+      424.7 {
+        sig_m_req_o\[42\]
       }
-      502.8 {
-        evict_o\[312\]
+      426.3 {
+        lp_tag_rsp_o\[6\] lp_tag_rsp_o\[7\]
       }
-      511.1 {
-        prd_req_o\[11\]
+      463.3 {
+        ev_o\[105\]
       }
-      512.9 {
-        evict_o\[275\]
-      }
-      518.0 {
-        evict_o\[467\]
-      }
-      519.7 {
-        evict_o\[309\] evict_o\[311\]
-      }
-      519.8 {
-        evict_o\[316\]
-      }
-      521.5 {
-        evict_o\[276\] evict_o\[313\] evict_o\[366\]
-      }
-      521.8 {
+      468.0 {
         probe_rsp_o\[3\]
       }
-      523.2 {
-        evict_o\[348\] evict_o\[351\]
+      470.3 {
+        ev_o\[112\] ev_o\[119\]
       }
-      524.9 {
-        evict_o\[509\]
+      472.7 {
+        prd_req_o\[0\]
       }
-      525.0 {
-        evict_o\[266\] evict_o\[277\] evict_o\[280\] evict_o\[283\] evict_o\[302\]
+      476.7 {
+        evict_o\[517\]
       }
-      526.5 {
-        evict_o\[317\]
+      482.5 {
+        prd_req_o\[2\] prd_req_o\[5\] prd_req_o\[7\]
       }
-      526.7 {
-        evict_o\[301\] evict_o\[477\]
+      484.0 {
+        evict_o\[276\] evict_o\[286\]
       }
-      526.8 {
-        evict_o\[367\]
+      485.0 {
+        prd_req_o\[1\] prd_req_o\[3\] prd_req_o\[4\] prd_req_o\[6\] prd_req_o\[8\] prd_req_o\[9\]
+        prd_req_o\[10\]
       }
-      528.5 {
-        evict_o\[376\] evict_o\[377\] evict_o\[402\]
+      485.7 {
+        evict_o\[277\] evict_o\[291\]
       }
-      528.6 {
-        evict_o\[300\] evict_o\[417\]
+      490.0 {
+        probe_rsp_o\[52\]
       }
-      530.3 {
-        evict_o\[349\] evict_o\[350\]
+      490.6 {
+        evict_o\[301\] evict_o\[305\] evict_o\[310\]
       }
-      530.4 {
-        evict_o\[332\]
+      492.3 {
+        evict_o\[269\] evict_o\[279\] evict_o\[294\] evict_o\[302\] evict_o\[306\]
       }
-      531.7 {
-        evict_o\[492\] evict_o\[496\]
+      494.0 {
+        evict_o\[264\] evict_o\[280\] evict_o\[283\]
       }
-      531.9 {
-        evict_o\[307\]
+      495.7 {
+        evict_o\[267\] evict_o\[281\] evict_o\[292\] evict_o\[296\] evict_o\[297\] evict_o\[320\]
+        evict_o\[417\]
       }
-      532.1 {
-        evict_o\[264\] evict_o\[267\] evict_o\[268\] evict_o\[269\] evict_o\[278\] evict_o\[279\]
-        evict_o\[370\] evict_o\[419\] evict_o\[460\] evict_o\[462\] evict_o\[464\]
+      497.4 {
+        evict_o\[266\] evict_o\[402\] evict_o\[464\]
       }
-      532.3 {
-        evict_o\[320\] evict_o\[327\] evict_o\[330\] evict_o\[380\] evict_o\[424\]
+      497.9 {
+        evict_o\[290\]
       }
-      533.3 {
-        evict_o\[274\]
+      499.6 {
+        evict_o\[287\]
       }
-      533.5 {
-        evict_o\[308\]
+      500.9 {
+        evict_o\[284\] evict_o\[289\] evict_o\[299\] evict_o\[300\] evict_o\[304\] evict_o\[307\]
+        evict_o\[313\] evict_o\[388\] evict_o\[404\] evict_o\[410\] evict_o\[424\]
       }
-      533.7 {
-        evict_o\[310\]
+      502.7 {
+        evict_o\[262\] evict_o\[268\] evict_o\[274\] evict_o\[278\] evict_o\[308\] evict_o\[459\]
+        evict_o\[460\] evict_o\[462\]
       }
-      533.9 {
-        evict_o\[291\] evict_o\[292\] evict_o\[296\] evict_o\[304\] evict_o\[323\] evict_o\[325\]
-        evict_o\[369\] evict_o\[494\]
+      502.9 {
+        evict_o\[295\]
       }
-      534.1 {
-        evict_o\[373\] evict_o\[388\]
-      }
-      535.2 {
-        evict_o\[468\]
-      }
-      535.5 {
-        evict_o\[469\]
-      }
-      535.7 {
-        evict_o\[259\] evict_o\[284\] evict_o\[289\] evict_o\[297\] evict_o\[305\] evict_o\[364\]
-        evict_o\[404\] evict_o\[414\] evict_o\[418\]
-      }
-      536.0 {
-        evict_o\[434\]
-      }
-      537.3 {
-        evict_o\[306\] evict_o\[318\] evict_o\[365\] evict_o\[483\]
-      }
-      537.6 {
-        evict_o\[258\] evict_o\[286\] evict_o\[294\] evict_o\[299\] evict_o\[329\] evict_o\[333\]
-        evict_o\[335\] evict_o\[336\] evict_o\[352\] evict_o\[353\] evict_o\[355\] evict_o\[360\]
-        evict_o\[363\] evict_o\[374\] evict_o\[410\] evict_o\[451\] evict_o\[459\]
-      }
-      538.5 {
-        evict_o\[481\]
-      }
-      539.1 {
-        evict_o\[262\] evict_o\[265\] evict_o\[273\] evict_o\[281\] evict_o\[314\] evict_o\[315\]
-        evict_o\[405\] evict_o\[415\] evict_o\[439\] evict_o\[461\]
-      }
-      539.4 {
-        evict_o\[321\] evict_o\[322\] evict_o\[328\] evict_o\[331\] evict_o\[338\] evict_o\[340\]
-        evict_o\[342\] evict_o\[343\] evict_o\[345\] evict_o\[346\] evict_o\[362\] evict_o\[368\]
-        evict_o\[375\] evict_o\[436\] evict_o\[440\] evict_o\[441\] evict_o\[448\]
-      }
-      540.9 {
-        evict_o\[270\] evict_o\[271\] evict_o\[287\] evict_o\[295\] evict_o\[303\] evict_o\[324\]
-        evict_o\[437\] evict_o\[438\] evict_o\[478\] evict_o\[482\] evict_o\[484\] evict_o\[490\]
-        evict_o\[491\] evict_o\[502\]
-      }
-      541.3 {
-        evict_o\[319\] evict_o\[357\] evict_o\[420\] evict_o\[429\] evict_o\[435\] evict_o\[452\]
-        evict_o\[471\] evict_o\[505\]
-      }
-      542.1 {
-        evict_o\[508\]
-      }
-      542.8 {
-        evict_o\[288\] evict_o\[381\] evict_o\[382\] evict_o\[383\] evict_o\[480\]
-      }
-      543.2 {
-        evict_o\[260\] evict_o\[378\] evict_o\[385\] evict_o\[432\] evict_o\[513\]
-      }
-      543.9 {
-        evict_o\[501\]
-      }
-      544.2 {
-        evict_o\[412\] evict_o\[416\] evict_o\[495\]
-      }
-      544.6 {
-        evict_o\[290\] evict_o\[293\] evict_o\[334\] evict_o\[339\] evict_o\[354\] evict_o\[379\]
-        evict_o\[391\] evict_o\[397\] evict_o\[407\] evict_o\[422\] evict_o\[430\] evict_o\[485\]
-        evict_o\[487\] evict_o\[489\]
-      }
-      545.0 {
-        evict_o\[261\] evict_o\[393\] evict_o\[395\] evict_o\[426\] evict_o\[443\] evict_o\[447\]
-      }
-      546.1 {
-        evict_o\[263\] evict_o\[272\] evict_o\[282\] evict_o\[463\] evict_o\[503\] evict_o\[507\]
-      }
-      546.5 {
-        evict_o\[298\] evict_o\[326\] evict_o\[341\] evict_o\[347\] evict_o\[361\] evict_o\[384\]
-        evict_o\[392\] evict_o\[398\] evict_o\[409\] evict_o\[423\] evict_o\[427\] evict_o\[465\]
-      }
-      547.9 {
-        evict_o\[497\] evict_o\[500\]
-      }
-      548.4 {
-        evict_o\[386\] evict_o\[387\] evict_o\[389\] evict_o\[390\] evict_o\[433\] evict_o\[456\]
-        evict_o\[470\] evict_o\[473\] evict_o\[474\] evict_o\[510\] evict_o\[511\] evict_o\[512\]
-      }
-      549.3 {
-        evict_o\[466\]
-      }
-      549.8 {
-        evict_o\[285\] evict_o\[403\] evict_o\[413\] evict_o\[458\] evict_o\[498\]
-      }
-      550.3 {
-        evict_o\[396\] evict_o\[411\] evict_o\[428\] evict_o\[476\] evict_o\[479\] evict_o\[499\]
-      }
-      551.7 {
-        evict_o\[337\] evict_o\[394\] evict_o\[425\] evict_o\[486\]
-      }
-      552.2 {
-        evict_o\[356\] evict_o\[371\] evict_o\[372\] evict_o\[445\] evict_o\[446\]
-      }
-      553.5 {
-        evict_o\[344\] evict_o\[358\] evict_o\[359\] evict_o\[406\] evict_o\[408\] evict_o\[421\]
-        evict_o\[431\]
-      }
-      555.4 {
-        evict_o\[450\] evict_o\[453\] evict_o\[454\] evict_o\[455\] evict_o\[472\] evict_o\[475\]
-      }
-      557.4 {
-        evict_o\[401\]
-      }
-      558.6 {
-        evict_o\[400\] evict_o\[488\]
-      }
-      559.3 {
-        evict_o\[399\] evict_o\[442\] evict_o\[444\] evict_o\[457\]
-      }
-      560.5 {
-        evict_o\[504\]
-      }
-      561.2 {
-        evict_o\[449\] evict_o\[493\]
-      }
-      569.4 {
+      504.4 {
+        evict_o\[355\] evict_o\[366\] evict_o\[370\] evict_o\[377\] evict_o\[477\] evict_o\[496\]
         evict_o\[506\]
       }
-      579.7 {
+      506.2 {
+        evict_o\[329\] evict_o\[330\] evict_o\[332\] evict_o\[333\] evict_o\[338\] evict_o\[373\]
+        evict_o\[374\] evict_o\[380\]
+      }
+      506.4 {
+        evict_o\[263\] evict_o\[270\]
+      }
+      508.0 {
+        evict_o\[259\] evict_o\[318\] evict_o\[327\] evict_o\[335\] evict_o\[336\] evict_o\[509\]
+      }
+      508.1 {
+        evict_o\[298\] evict_o\[321\] evict_o\[412\]
+      }
+      508.7 {
+        prd_req_o\[11\]
+      }
+      509.8 {
+        evict_o\[273\] evict_o\[282\] evict_o\[314\] evict_o\[317\] evict_o\[323\] evict_o\[325\]
+        evict_o\[348\] evict_o\[349\] evict_o\[350\] evict_o\[352\] evict_o\[353\] evict_o\[360\]
+        evict_o\[363\] evict_o\[364\] evict_o\[367\] evict_o\[368\] evict_o\[376\] evict_o\[403\]
+        evict_o\[413\] evict_o\[428\] evict_o\[432\] evict_o\[468\]
+      }
+      511.6 {
+        evict_o\[265\] evict_o\[271\] evict_o\[272\] evict_o\[414\] evict_o\[416\] evict_o\[418\]
+        evict_o\[419\] evict_o\[427\] evict_o\[431\] evict_o\[434\] evict_o\[451\] evict_o\[458\]
+        evict_o\[463\] evict_o\[473\] evict_o\[474\] evict_o\[489\]
+      }
+      513.3 {
+        evict_o\[311\]
+      }
+      513.4 {
+        evict_o\[365\] evict_o\[369\] evict_o\[420\] evict_o\[435\] evict_o\[444\] evict_o\[447\]
+        evict_o\[457\]
+      }
+      515.1 {
+        evict_o\[258\] evict_o\[285\] evict_o\[288\] evict_o\[316\] evict_o\[406\] evict_o\[407\]
+        evict_o\[408\] evict_o\[409\] evict_o\[411\] evict_o\[421\] evict_o\[422\] evict_o\[423\]
+        evict_o\[425\] evict_o\[426\] evict_o\[445\] evict_o\[446\] evict_o\[465\] evict_o\[507\]
+      }
+      516.8 {
+        evict_o\[315\]
+      }
+      516.9 {
+        evict_o\[293\] evict_o\[303\] evict_o\[375\] evict_o\[386\] evict_o\[387\] evict_o\[389\]
+        evict_o\[438\] evict_o\[439\] evict_o\[461\] evict_o\[490\] evict_o\[499\] evict_o\[512\]
+      }
+      518.6 {
+        evict_o\[488\]
+      }
+      518.7 {
+        evict_o\[341\] evict_o\[371\] evict_o\[454\] evict_o\[455\] evict_o\[456\] evict_o\[466\]
+        evict_o\[476\] evict_o\[480\] evict_o\[482\] evict_o\[491\] evict_o\[498\] evict_o\[500\]
+        evict_o\[501\]
+      }
+      520.5 {
+        evict_o\[326\] evict_o\[331\] evict_o\[339\] evict_o\[340\] evict_o\[372\] evict_o\[378\]
+        evict_o\[379\] evict_o\[470\] evict_o\[479\] evict_o\[485\] evict_o\[508\]
+      }
+      522.2 {
+        evict_o\[312\] evict_o\[405\] evict_o\[436\] evict_o\[448\]
+      }
+      522.3 {
+        evict_o\[260\] evict_o\[261\] evict_o\[319\] evict_o\[334\] evict_o\[337\] evict_o\[342\]
+        evict_o\[344\] evict_o\[345\] evict_o\[346\] evict_o\[347\] evict_o\[381\] evict_o\[382\]
+        evict_o\[383\] evict_o\[384\] evict_o\[385\] evict_o\[390\] evict_o\[391\] evict_o\[392\]
+        evict_o\[393\] evict_o\[394\] evict_o\[395\] evict_o\[396\] evict_o\[397\] evict_o\[398\]
+        evict_o\[399\] evict_o\[400\] evict_o\[401\] evict_o\[442\] evict_o\[443\] evict_o\[510\]
+        evict_o\[511\]
+      }
+      524.0 {
+        evict_o\[309\] evict_o\[437\] evict_o\[475\]
+      }
+      524.2 {
+        evict_o\[322\] evict_o\[324\] evict_o\[354\] evict_o\[356\] evict_o\[357\] evict_o\[358\]
+        evict_o\[359\] evict_o\[361\] evict_o\[362\] evict_o\[502\] evict_o\[503\]
+      }
+      525.8 {
+        evict_o\[467\] evict_o\[481\] evict_o\[495\]
+      }
+      526.0 {
+        evict_o\[415\] evict_o\[429\] evict_o\[430\] evict_o\[433\] evict_o\[450\] evict_o\[471\]
+        evict_o\[484\] evict_o\[486\] evict_o\[487\] evict_o\[513\]
+      }
+      527.6 {
+        evict_o\[328\] evict_o\[478\] evict_o\[497\]
+      }
+      527.9 {
+        evict_o\[441\] evict_o\[449\] evict_o\[505\]
+      }
+      529.2 {
+        evict_o\[440\]
+      }
+      529.5 {
+        evict_o\[343\] evict_o\[493\] evict_o\[494\]
+      }
+      529.8 {
+        evict_o\[452\] evict_o\[453\] evict_o\[504\]
+      }
+      531.0 {
+        evict_o\[275\]
+      }
+      532.8 {
+        evict_o\[351\] evict_o\[483\] evict_o\[492\]
+      }
+      533.2 {
+        evict_o\[472\]
+      }
+      540.3 {
+        evict_o\[469\]
+      }
+      570.4 {
         prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\] prd_req_o\[16\] prd_req_o\[17\]
         prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\] prd_req_o\[21\] prd_req_o\[22\]
       }
-      585.7 {
-        sig_s_req_o\[1\]
-      }
-      592.0 {
-        pf_probe_ready_o
-      }
-      598.8 {
-        sig_s_req_o\[2\]
-      }
-      604.4 {
-        prd_req_o\[12\]
-      }
-      605.8 {
-        evict_o\[532\] evict_o\[533\]
-      }
-      620.5 {
-        sig_s_req_o\[26\]
-      }
-      634.1 {
-        evict_o\[519\]
-      }
-      640.0 {
-        evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
-      }
-      640.2 {
-        sig_s_req_o\[41\]
-      }
-      641.5 {
-        scrub_ready_o
-      }
-      643.5 {
-        sig_s_req_o\[39\]
-      }
-      643.6 {
-        prd_req_o\[23\]
-      }
-      649.9 {
-        sig_s_req_o\[27\]
-      }
-      651.5 {
-        sig_s_req_o\[36\]
-      }
-      653.1 {
-        sig_s_req_o\[32\]
-      }
-      656.2 {
-        sig_s_req_o\[31\]
-      }
-      657.9 {
-        sig_s_req_o\[40\]
-      }
-      660.9 {
-        sig_s_req_o\[37\]
-      }
-      664.1 {
-        sig_s_req_o\[7\] sig_s_req_o\[8\]
-      }
-      665.1 {
-        evict_o\[518\]
-      }
-      665.6 {
-        sig_s_req_o\[6\]
-      }
-      665.8 {
-        sig_s_req_o\[17\]
-      }
-      667.2 {
-        sig_s_req_o\[35\]
-      }
-      667.4 {
-        sig_s_req_o\[23\]
-      }
-      669.0 {
-        sig_s_req_o\[3\] sig_s_req_o\[14\] sig_s_req_o\[21\] sig_s_req_o\[25\] sig_s_req_o\[34\]
-      }
-      671.7 {
-        evict_o\[528\] inst_done_o\[1\]
-      }
-      673.7 {
-        sig_s_req_o\[16\] sig_s_req_o\[30\]
-      }
-      673.9 {
-        sig_s_req_o\[29\]
-      }
-      676.5 {
-        sig_s_req_o\[4\] sig_s_req_o\[33\]
-      }
-      678.4 {
-        evict_o\[531\] inst_done_o\[9\]
-      }
-      680.0 {
-        sig_s_req_o\[5\]
-      }
-      681.4 {
-        sig_s_req_o\[28\]
-      }
-      685.2 {
-        evict_o\[534\]
-      }
-      687.7 {
-        sig_s_req_o\[10\] sig_s_req_o\[12\]
-      }
-      689.0 {
-        sig_s_req_o\[20\]
-      }
-      690.7 {
-        sig_s_req_o\[9\] sig_s_req_o\[38\]
-      }
-      692.0 {
-        sig_s_req_o\[22\]
-      }
-      692.2 {
-        evict_o\[529\] evict_o\[530\]
-      }
-      698.2 {
-        sig_s_req_o\[18\]
-      }
-      699.1 {
-        sig_s_req_o\[0\]
-      }
-      701.1 {
-        sig_s_req_o\[11\]
-      }
-      702.7 {
-        sig_s_req_o\[15\] sig_s_req_o\[19\]
-      }
-      704.4 {
-        sig_s_req_o\[13\] sig_s_req_o\[24\]
-      }
-      706.6 {
-        inst_done_o\[7\] inst_rd_o\[6\]
-      }
-      745.4 {
-        inst_done_o\[2\]
-      }
-      756.5 {
-        ev_o\[343\]
-      }
-      757.8 {
-        own_probe_ready_o
-      }
-      759.9 {
-        sig_s_req_o\[42\]
-      }
-      764.0 {
-        m_loss_next_o\[4\]
-      }
-      784.9 {
-        abort_o\[17\]
-      }
-      785.4 {
-        abort_o\[5\]
-      }
-      789.5 {
-        abort_o\[23\]
-      }
-      789.9 {
-        abort_o\[11\]
-      }
-      792.6 {
-        abort_o\[16\]
-      }
-      793.0 {
-        abort_o\[4\]
-      }
-      805.6 {
-        ev_o\[350\]
-      }
-      806.3 {
-        lp_tag_rsp_o\[16\]
-      }
-      807.0 {
-        inst_ready_o
-      }
-      823.1 {
-        m_loss_next_o\[2\]
-      }
-      827.0 {
-        inst_done_o\[0\]
-      }
-      836.1 {
-        drain_ready_o
-      }
-      850.3 {
-        lp_tag_rsp_o\[2\]
-      }
-      851.2 {
+      572.1 {
         m_loss_next_o\[3\]
       }
-      874.7 {
-        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
-        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
-        snp_done_o\[10\] snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\]
-        snp_done_o\[15\] snp_done_o\[16\] snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\]
-        snp_done_o\[21\] snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[40\] snp_done_o\[41\]
-        snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\] snp_done_o\[45\] snp_done_o\[46\]
-        snp_done_o\[47\] snp_done_o\[49\] snp_done_o\[50\] snp_done_o\[51\] snp_done_o\[54\]
-        snp_done_o\[55\] snp_done_o\[56\] snp_done_o\[80\] snp_done_o\[81\] snp_done_o\[82\]
-        snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\] snp_done_o\[87\]
-        snp_done_o\[104\] snp_done_o\[105\] snp_done_o\[106\] snp_done_o\[107\] snp_done_o\[108\]
-        snp_done_o\[109\] snp_done_o\[110\] snp_done_o\[111\] snp_done_o\[112\] snp_done_o\[114\]
-        snp_done_o\[119\] snp_done_o\[120\] snp_done_o\[121\] snp_done_o\[122\] snp_done_o\[124\]
-        snp_done_o\[125\] snp_done_o\[126\] snp_done_o\[127\] snp_done_o\[137\] snp_done_o\[167\]
-        snp_done_o\[176\] snp_done_o\[179\] snp_done_o\[192\] snp_done_o\[193\] snp_done_o\[194\]
-        snp_done_o\[195\] snp_done_o\[196\] snp_done_o\[197\] snp_done_o\[198\] snp_done_o\[199\]
-        snp_done_o\[200\] snp_done_o\[201\] snp_done_o\[202\] snp_done_o\[203\] snp_done_o\[204\]
-        snp_done_o\[205\] snp_done_o\[206\] snp_done_o\[207\] snp_done_o\[208\] snp_done_o\[209\]
-        snp_done_o\[210\] snp_done_o\[211\] snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\]
-        snp_done_o\[215\] snp_done_o\[216\] snp_done_o\[217\] snp_done_o\[218\] snp_done_o\[219\]
-        snp_done_o\[220\] snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[223\] snp_done_o\[224\]
-        snp_done_o\[225\] snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\]
-        snp_done_o\[230\] snp_done_o\[231\] snp_done_o\[232\] snp_done_o\[233\] snp_done_o\[234\]
-        snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\] snp_done_o\[238\] snp_done_o\[239\]
-        snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[244\] snp_done_o\[245\]
-        snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[248\] snp_done_o\[249\] snp_done_o\[250\]
-        snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\] snp_done_o\[255\]
-        snp_done_o\[300\] snp_done_o\[337\] snp_done_o\[342\] snp_done_o\[457\] snp_done_o\[460\]
-        snp_done_o\[465\] snp_done_o\[487\]
+      579.6 {
+        m_loss_next_o\[2\]
       }
-      876.7 {
-        sib_win_txn_o\[0\]
+      585.3 {
+        m_loss_next_o\[4\]
       }
-      886.3 {
-        snp_done_o\[312\] snp_done_o\[393\]
+      587.7 {
+        sig_s_req_o\[1\]
       }
-      892.3 {
-        snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[260\] snp_done_o\[261\]
-        snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[266\]
-        snp_done_o\[267\] snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[271\]
-        snp_done_o\[272\] snp_done_o\[273\] snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[277\]
-        snp_done_o\[278\] snp_done_o\[279\] snp_done_o\[296\] snp_done_o\[297\] snp_done_o\[298\]
-        snp_done_o\[299\] snp_done_o\[301\] snp_done_o\[302\] snp_done_o\[303\] snp_done_o\[305\]
-        snp_done_o\[306\] snp_done_o\[307\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[336\]
-        snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\] snp_done_o\[341\] snp_done_o\[343\]
-        snp_done_o\[360\] snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\]
-        snp_done_o\[365\] snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[370\]
-        snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\] snp_done_o\[380\] snp_done_o\[381\]
-        snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[423\] snp_done_o\[432\] snp_done_o\[435\]
-        snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\] snp_done_o\[451\] snp_done_o\[452\]
-        snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\] snp_done_o\[456\] snp_done_o\[458\]
-        snp_done_o\[459\] snp_done_o\[461\] snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\]
-        snp_done_o\[466\] snp_done_o\[467\] snp_done_o\[468\] snp_done_o\[469\] snp_done_o\[470\]
-        snp_done_o\[471\] snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\] snp_done_o\[475\]
-        snp_done_o\[476\] snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\] snp_done_o\[480\]
-        snp_done_o\[481\] snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[484\] snp_done_o\[485\]
-        snp_done_o\[486\] snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\]
-        snp_done_o\[492\] snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\] snp_done_o\[496\]
-        snp_done_o\[497\] snp_done_o\[498\] snp_done_o\[500\] snp_done_o\[501\] snp_done_o\[502\]
-        snp_done_o\[503\] snp_done_o\[504\] snp_done_o\[505\] snp_done_o\[506\] snp_done_o\[507\]
-        snp_done_o\[508\] snp_done_o\[509\] snp_done_o\[510\] snp_done_o\[511\]
+      591.6 {
+        pf_probe_ready_o
       }
-      898.3 {
-        snp_done_o\[24\] snp_done_o\[25\] snp_done_o\[26\] snp_done_o\[27\] snp_done_o\[28\]
-        snp_done_o\[29\] snp_done_o\[30\] snp_done_o\[31\] snp_done_o\[32\] snp_done_o\[33\]
-        snp_done_o\[34\] snp_done_o\[35\] snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\]
-        snp_done_o\[39\] snp_done_o\[48\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[57\]
-        snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\] snp_done_o\[61\] snp_done_o\[62\]
-        snp_done_o\[63\] snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\] snp_done_o\[67\]
-        snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\] snp_done_o\[72\]
-        snp_done_o\[73\] snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\] snp_done_o\[77\]
-        snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[88\] snp_done_o\[89\] snp_done_o\[90\]
-        snp_done_o\[91\] snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\]
-        snp_done_o\[96\] snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[99\] snp_done_o\[100\]
-        snp_done_o\[101\] snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[113\] snp_done_o\[115\]
-        snp_done_o\[116\] snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[123\] snp_done_o\[128\]
-        snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\] snp_done_o\[132\] snp_done_o\[133\]
-        snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\] snp_done_o\[138\] snp_done_o\[139\]
-        snp_done_o\[140\] snp_done_o\[141\] snp_done_o\[142\] snp_done_o\[143\] snp_done_o\[144\]
-        snp_done_o\[145\] snp_done_o\[146\] snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\]
-        snp_done_o\[150\] snp_done_o\[151\] snp_done_o\[152\] snp_done_o\[153\] snp_done_o\[154\]
-        snp_done_o\[155\] snp_done_o\[156\] snp_done_o\[157\] snp_done_o\[158\] snp_done_o\[159\]
-        snp_done_o\[160\] snp_done_o\[161\] snp_done_o\[163\] snp_done_o\[164\] snp_done_o\[165\]
-        snp_done_o\[166\] snp_done_o\[168\] snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\]
-        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[177\] snp_done_o\[178\]
-        snp_done_o\[180\] snp_done_o\[181\] snp_done_o\[182\] snp_done_o\[183\] snp_done_o\[184\]
-        snp_done_o\[185\] snp_done_o\[186\] snp_done_o\[187\] snp_done_o\[188\] snp_done_o\[189\]
-        snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[389\] snp_done_o\[395\]
+      595.5 {
+        prd_req_o\[12\]
       }
-      908.2 {
-        snp_ready_o
+      598.6 {
+        sig_s_req_o\[3\]
       }
-      908.9 {
-        ev_o\[84\]
-      }
-      910.6 {
-        snp_done_o\[256\] snp_done_o\[276\] snp_done_o\[280\] snp_done_o\[281\] snp_done_o\[282\]
-        snp_done_o\[283\] snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\] snp_done_o\[287\]
-        snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\] snp_done_o\[292\]
-        snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[304\] snp_done_o\[308\]
-        snp_done_o\[309\] snp_done_o\[313\] snp_done_o\[314\] snp_done_o\[315\] snp_done_o\[316\]
-        snp_done_o\[317\] snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[320\] snp_done_o\[321\]
-        snp_done_o\[322\] snp_done_o\[323\] snp_done_o\[324\] snp_done_o\[325\] snp_done_o\[326\]
-        snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\] snp_done_o\[330\] snp_done_o\[331\]
-        snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\] snp_done_o\[335\] snp_done_o\[344\]
-        snp_done_o\[345\] snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\]
-        snp_done_o\[350\] snp_done_o\[351\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\]
-        snp_done_o\[355\] snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\]
-        snp_done_o\[369\] snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\] snp_done_o\[374\]
-        snp_done_o\[375\] snp_done_o\[379\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
-        snp_done_o\[387\] snp_done_o\[388\] snp_done_o\[390\] snp_done_o\[391\] snp_done_o\[392\]
-        snp_done_o\[394\] snp_done_o\[396\] snp_done_o\[397\] snp_done_o\[398\] snp_done_o\[399\]
-        snp_done_o\[400\] snp_done_o\[401\] snp_done_o\[402\] snp_done_o\[404\] snp_done_o\[405\]
-        snp_done_o\[406\] snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\]
-        snp_done_o\[411\] snp_done_o\[412\] snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\]
-        snp_done_o\[416\] snp_done_o\[417\] snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\]
-        snp_done_o\[422\] snp_done_o\[424\] snp_done_o\[425\] snp_done_o\[426\] snp_done_o\[427\]
-        snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\] snp_done_o\[433\] snp_done_o\[434\]
-        snp_done_o\[436\] snp_done_o\[437\] snp_done_o\[438\] snp_done_o\[439\] snp_done_o\[440\]
-        snp_done_o\[441\] snp_done_o\[442\] snp_done_o\[443\] snp_done_o\[444\] snp_done_o\[445\]
-        snp_done_o\[446\] snp_done_o\[447\] snp_done_o\[499\]
-      }
-      916.3 {
-        inst_done_o\[8\] inst_done_o\[11\]
-      }
-      916.8 {
-        snp_done_o\[20\] snp_done_o\[243\]
-      }
-      921.8 {
-        cap_sibling_o
-      }
-      925.8 {
-        snp_check_o\[9\]
-      }
-      928.9 {
-        inst_done_o\[6\] inst_done_o\[12\]
-      }
-      936.2 {
-        snp_done_o\[403\] snp_done_o\[418\] snp_done_o\[431\]
-      }
-      936.5 {
-        snp_check_o\[8\]
-      }
-      941.3 {
-        m_loss_next_o\[12\]
-      }
-      942.8 {
-        snp_done_o\[162\] snp_done_o\[175\]
-      }
-      952.5 {
-        snp_check_o\[4\] snp_check_o\[5\]
-      }
-      971.2 {
-        probe_rsp_o\[15\]
-      }
-      977.4 {
-        clean_o\[104\] clean_o\[194\] clean_o\[198\]
-      }
-      988.0 {
-        clean_o\[1\] clean_o\[3\] clean_o\[5\] clean_o\[6\] clean_o\[8\] clean_o\[9\] clean_o\[11\]
-        clean_o\[13\] clean_o\[15\] clean_o\[16\] clean_o\[17\] clean_o\[19\] clean_o\[22\]
-        clean_o\[23\] clean_o\[40\] clean_o\[41\] clean_o\[42\] clean_o\[43\] clean_o\[46\]
-        clean_o\[47\] clean_o\[49\] clean_o\[54\] clean_o\[55\] clean_o\[56\] clean_o\[80\]
-        clean_o\[81\] clean_o\[82\] clean_o\[84\] clean_o\[86\] clean_o\[105\] clean_o\[107\]
-        clean_o\[108\] clean_o\[109\] clean_o\[111\] clean_o\[112\] clean_o\[114\] clean_o\[120\]
-        clean_o\[121\] clean_o\[122\] clean_o\[125\] clean_o\[126\] clean_o\[167\] clean_o\[176\]
-        clean_o\[193\] clean_o\[196\] clean_o\[201\] clean_o\[202\] clean_o\[203\] clean_o\[206\]
-        clean_o\[208\] clean_o\[209\] clean_o\[210\] clean_o\[211\] clean_o\[216\] clean_o\[221\]
-        clean_o\[223\] clean_o\[229\] clean_o\[230\] clean_o\[232\] clean_o\[233\] clean_o\[235\]
-        clean_o\[237\] clean_o\[239\] clean_o\[244\] clean_o\[246\] clean_o\[248\] clean_o\[252\]
-      }
-      997.1 {
+      604.2 {
         inst_done_o\[10\]
       }
-      998.5 {
-        clean_o\[12\] clean_o\[44\] clean_o\[51\] clean_o\[87\] clean_o\[110\] clean_o\[127\]
-        clean_o\[137\] clean_o\[204\] clean_o\[218\] clean_o\[245\] clean_o\[251\]
+      615.7 {
+        evict_o\[533\]
       }
-      1003.8 {
-        clean_o\[66\] clean_o\[88\] clean_o\[145\] clean_o\[158\]
+      617.8 {
+        sig_s_req_o\[0\]
       }
-      1008.9 {
-        clean_o\[0\] clean_o\[2\] clean_o\[4\] clean_o\[7\] clean_o\[10\] clean_o\[14\]
-        clean_o\[18\] clean_o\[21\] clean_o\[45\] clean_o\[50\] clean_o\[83\] clean_o\[85\]
-        clean_o\[106\] clean_o\[192\] clean_o\[197\] clean_o\[199\] clean_o\[205\] clean_o\[207\]
-        clean_o\[212\] clean_o\[213\] clean_o\[214\] clean_o\[215\] clean_o\[217\] clean_o\[220\]
-        clean_o\[222\] clean_o\[224\] clean_o\[225\] clean_o\[226\] clean_o\[227\] clean_o\[231\]
-        clean_o\[234\] clean_o\[236\] clean_o\[238\] clean_o\[240\] clean_o\[241\] clean_o\[242\]
-        clean_o\[247\] clean_o\[249\] clean_o\[250\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
+      621.6 {
+        evict_o\[532\]
       }
-      1010.8 {
-        probe_rsp_o\[13\]
+      622.9 {
+        prd_req_o\[23\]
       }
-      1011.6 {
-        clean_o\[366\]
+      627.6 {
+        evict_o\[528\] inst_done_o\[7\] inst_done_o\[8\]
       }
-      1011.9 {
-        probe_rsp_o\[4\]
+      630.2 {
+        sig_s_req_o\[26\]
       }
-      1014.5 {
-        clean_o\[25\] clean_o\[29\] clean_o\[31\] clean_o\[33\] clean_o\[34\] clean_o\[36\]
-        clean_o\[37\] clean_o\[38\] clean_o\[48\] clean_o\[52\] clean_o\[70\] clean_o\[71\]
-        clean_o\[72\] clean_o\[73\] clean_o\[76\] clean_o\[78\] clean_o\[79\] clean_o\[90\]
-        clean_o\[99\] clean_o\[100\] clean_o\[101\] clean_o\[102\] clean_o\[103\] clean_o\[113\]
-        clean_o\[117\] clean_o\[118\] clean_o\[123\] clean_o\[128\] clean_o\[131\] clean_o\[133\]
-        clean_o\[135\] clean_o\[136\] clean_o\[139\] clean_o\[141\] clean_o\[142\] clean_o\[147\]
-        clean_o\[149\] clean_o\[150\] clean_o\[151\] clean_o\[157\] clean_o\[161\] clean_o\[165\]
-        clean_o\[166\] clean_o\[168\] clean_o\[170\] clean_o\[171\] clean_o\[172\] clean_o\[173\]
-        clean_o\[174\] clean_o\[177\] clean_o\[178\] clean_o\[180\] clean_o\[182\] clean_o\[185\]
-        clean_o\[186\] clean_o\[190\]
+      633.7 {
+        inst_done_o\[2\]
       }
-      1019.1 {
-        clean_o\[119\] clean_o\[124\] clean_o\[179\] clean_o\[195\] clean_o\[200\] clean_o\[219\]
-        clean_o\[228\] clean_o\[300\] clean_o\[337\] clean_o\[457\] clean_o\[460\] clean_o\[465\]
-        clean_o\[487\]
+      637.6 {
+        abort_o\[17\]
       }
-      1022.1 {
-        clean_o\[264\] clean_o\[267\] clean_o\[278\] clean_o\[298\] clean_o\[303\] clean_o\[310\]
-        clean_o\[311\] clean_o\[340\] clean_o\[363\] clean_o\[364\] clean_o\[365\] clean_o\[378\]
-        clean_o\[381\] clean_o\[432\] clean_o\[449\] clean_o\[485\]
+      640.0 {
+        evict_o\[529\] evict_o\[534\] inst_done_o\[6\] sig_s_req_o\[7\]
       }
-      1025.1 {
-        clean_o\[27\] clean_o\[57\] clean_o\[98\] clean_o\[154\] clean_o\[156\] clean_o\[159\]
-        clean_o\[160\] clean_o\[183\] clean_o\[184\] clean_o\[187\] clean_o\[188\]
+      641.6 {
+        sig_s_req_o\[2\]
       }
-      1028.3 {
-        clean_o\[243\]
+      641.7 {
+        sig_s_req_o\[16\]
       }
-      1029.2 {
-        clean_o\[342\]
+      644.9 {
+        sig_s_req_o\[39\]
       }
-      1032.3 {
-        clean_o\[257\] clean_o\[258\] clean_o\[259\] clean_o\[262\] clean_o\[265\] clean_o\[266\]
-        clean_o\[269\] clean_o\[271\] clean_o\[273\] clean_o\[274\] clean_o\[275\] clean_o\[277\]
-        clean_o\[297\] clean_o\[299\] clean_o\[302\] clean_o\[305\] clean_o\[307\] clean_o\[336\]
-        clean_o\[338\] clean_o\[341\] clean_o\[343\] clean_o\[360\] clean_o\[361\] clean_o\[362\]
-        clean_o\[367\] clean_o\[368\] clean_o\[370\] clean_o\[376\] clean_o\[383\] clean_o\[393\]
-        clean_o\[450\] clean_o\[458\] clean_o\[462\] clean_o\[469\] clean_o\[474\] clean_o\[475\]
-        clean_o\[478\] clean_o\[482\] clean_o\[492\] clean_o\[500\] clean_o\[503\] clean_o\[510\]
-        clean_o\[511\]
+      646.3 {
+        evict_o\[519\]
       }
-      1035.6 {
-        clean_o\[26\] clean_o\[28\] clean_o\[30\] clean_o\[32\] clean_o\[35\] clean_o\[39\]
-        clean_o\[58\] clean_o\[59\] clean_o\[60\] clean_o\[61\] clean_o\[62\] clean_o\[63\]
-        clean_o\[64\] clean_o\[65\] clean_o\[67\] clean_o\[68\] clean_o\[69\] clean_o\[74\]
-        clean_o\[75\] clean_o\[77\] clean_o\[91\] clean_o\[92\] clean_o\[93\] clean_o\[94\]
-        clean_o\[95\] clean_o\[96\] clean_o\[97\] clean_o\[115\] clean_o\[116\] clean_o\[129\]
-        clean_o\[130\] clean_o\[132\] clean_o\[134\] clean_o\[138\] clean_o\[140\] clean_o\[143\]
-        clean_o\[144\] clean_o\[146\] clean_o\[148\] clean_o\[152\] clean_o\[153\] clean_o\[155\]
-        clean_o\[164\] clean_o\[169\] clean_o\[181\] clean_o\[189\] clean_o\[191\]
+      646.5 {
+        sig_s_req_o\[34\]
       }
-      1039.0 {
-        clean_o\[371\] clean_o\[386\]
+      649.7 {
+        sig_s_req_o\[41\]
       }
-      1042.5 {
-        clean_o\[260\] clean_o\[263\] clean_o\[268\] clean_o\[276\] clean_o\[279\] clean_o\[296\]
-        clean_o\[301\] clean_o\[312\] clean_o\[339\] clean_o\[377\] clean_o\[380\] clean_o\[382\]
-        clean_o\[423\] clean_o\[435\] clean_o\[454\] clean_o\[455\] clean_o\[459\] clean_o\[461\]
-        clean_o\[463\] clean_o\[467\] clean_o\[468\] clean_o\[471\] clean_o\[472\] clean_o\[473\]
-        clean_o\[476\] clean_o\[477\] clean_o\[479\] clean_o\[480\] clean_o\[481\] clean_o\[483\]
-        clean_o\[484\] clean_o\[488\] clean_o\[489\] clean_o\[490\] clean_o\[491\] clean_o\[497\]
-        clean_o\[507\] clean_o\[508\] clean_o\[509\]
+      652.8 {
+        evict_o\[518\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
       }
-      1045.9 {
-        clean_o\[24\] clean_o\[53\] clean_o\[89\] clean_o\[163\]
+      659.3 {
+        sig_s_req_o\[27\]
       }
-      1049.5 {
-        clean_o\[281\] clean_o\[287\] clean_o\[288\] clean_o\[291\] clean_o\[309\] clean_o\[318\]
-        clean_o\[323\] clean_o\[325\] clean_o\[327\] clean_o\[328\] clean_o\[330\] clean_o\[346\]
-        clean_o\[347\] clean_o\[348\] clean_o\[349\] clean_o\[372\] clean_o\[373\] clean_o\[375\]
-        clean_o\[415\] clean_o\[422\] clean_o\[445\]
+      661.0 {
+        sig_s_req_o\[9\] sig_s_req_o\[22\]
       }
-      1052.5 {
-        clean_o\[261\] clean_o\[270\] clean_o\[272\] clean_o\[306\] clean_o\[448\] clean_o\[451\]
-        clean_o\[452\] clean_o\[453\] clean_o\[456\] clean_o\[464\] clean_o\[466\] clean_o\[470\]
-        clean_o\[486\] clean_o\[493\] clean_o\[494\] clean_o\[495\] clean_o\[496\] clean_o\[498\]
-        clean_o\[501\] clean_o\[502\] clean_o\[505\]
+      673.1 {
+        evict_o\[531\]
       }
-      1052.8 {
-        clean_o\[256\]
+      673.6 {
+        sig_s_req_o\[4\]
       }
-      1053.8 {
-        probe_rsp_o\[0\] probe_rsp_o\[11\] probe_rsp_o\[16\]
+      673.7 {
+        abort_o\[5\]
       }
-      1056.1 {
-        clean_o\[389\] clean_o\[395\]
+      675.3 {
+        sig_s_req_o\[35\]
       }
-      1057.1 {
-        evict_o\[18\] evict_o\[48\] evict_o\[88\] evict_o\[184\] evict_o\[192\] evict_o\[198\]
-        evict_o\[245\] evict_o\[248\]
+      676.0 {
+        scrub_ready_o
       }
-      1059.8 {
-        clean_o\[20\] clean_o\[282\] clean_o\[284\] clean_o\[286\] clean_o\[289\] clean_o\[290\]
-        clean_o\[292\] clean_o\[294\] clean_o\[295\] clean_o\[308\] clean_o\[314\] clean_o\[316\]
-        clean_o\[317\] clean_o\[319\] clean_o\[320\] clean_o\[321\] clean_o\[326\] clean_o\[329\]
-        clean_o\[331\] clean_o\[333\] clean_o\[334\] clean_o\[344\] clean_o\[345\] clean_o\[350\]
-        clean_o\[351\] clean_o\[352\] clean_o\[353\] clean_o\[355\] clean_o\[358\] clean_o\[359\]
-        clean_o\[369\] clean_o\[374\] clean_o\[391\] clean_o\[400\] clean_o\[401\] clean_o\[402\]
-        clean_o\[408\] clean_o\[409\] clean_o\[412\] clean_o\[416\] clean_o\[417\] clean_o\[424\]
-        clean_o\[426\] clean_o\[427\] clean_o\[430\] clean_o\[433\] clean_o\[434\] clean_o\[438\]
-        clean_o\[439\] clean_o\[441\] clean_o\[443\] clean_o\[446\]
+      680.0 {
+        sig_s_req_o\[8\] sig_s_req_o\[20\] sig_s_req_o\[30\] sig_s_req_o\[31\]
       }
-      1060.4 {
-        snp_check_o\[11\]
+      684.6 {
+        sig_s_req_o\[21\] sig_s_req_o\[37\]
       }
-      1062.3 {
-        clean_o\[506\]
+      687.3 {
+        inst_done_o\[0\] inst_done_o\[9\]
       }
-      1065.1 {
-        probe_rsp_o\[9\] probe_rsp_o\[29\] probe_rsp_o\[32\] probe_rsp_o\[33\] probe_rsp_o\[34\]
-        probe_rsp_o\[36\] probe_rsp_o\[42\] probe_rsp_o\[44\]
+      689.3 {
+        sig_s_req_o\[14\]
       }
-      1066.6 {
-        snp_check_o\[10\]
+      691.2 {
+        abort_o\[4\]
       }
-      1067.8 {
-        evict_o\[86\] evict_o\[231\]
+      692.2 {
+        sig_s_req_o\[18\] sig_s_req_o\[23\] sig_s_req_o\[32\]
       }
-      1068.7 {
-        evict_o\[68\]
+      693.9 {
+        sig_s_req_o\[17\]
       }
-      1070.0 {
-        clean_o\[280\] clean_o\[285\] clean_o\[293\] clean_o\[304\] clean_o\[313\] clean_o\[322\]
-        clean_o\[324\] clean_o\[332\] clean_o\[335\] clean_o\[354\] clean_o\[379\] clean_o\[384\]
-        clean_o\[385\] clean_o\[387\] clean_o\[388\] clean_o\[390\] clean_o\[394\] clean_o\[396\]
-        clean_o\[405\] clean_o\[407\] clean_o\[413\] clean_o\[419\] clean_o\[420\] clean_o\[421\]
-        clean_o\[425\] clean_o\[428\] clean_o\[436\] clean_o\[437\] clean_o\[444\]
+      695.3 {
+        sig_s_req_o\[42\]
       }
-      1071.0 {
-        clean_o\[418\]
+      698.6 {
+        sig_s_req_o\[33\]
       }
-      1072.1 {
-        clean_o\[504\]
+      701.3 {
+        lp_tag_rsp_o\[16\]
       }
-      1073.5 {
-        lp_tag_rsp_o\[15\]
+      703.2 {
+        sig_s_req_o\[40\]
       }
-      1076.1 {
-        inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
-        inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+      709.7 {
+        evict_o\[530\] inst_rd_o\[6\]
       }
-      1076.7 {
-        probe_rsp_o\[14\] probe_rsp_o\[17\] probe_rsp_o\[19\] probe_rsp_o\[22\] probe_rsp_o\[27\]
-        probe_rsp_o\[30\] probe_rsp_o\[35\] probe_rsp_o\[37\] probe_rsp_o\[38\] probe_rsp_o\[50\]
+      710.6 {
+        sig_s_req_o\[36\]
       }
-      1078.4 {
-        clean_o\[162\] clean_o\[175\] evict_o\[37\] evict_o\[98\] evict_o\[207\] evict_o\[217\]
-        evict_o\[229\] evict_o\[256\]
+      712.3 {
+        sig_s_req_o\[10\] sig_s_req_o\[12\]
       }
-      1079.6 {
+      712.7 {
+        sig_s_req_o\[5\]
+      }
+      715.0 {
+        abort_o\[23\]
+      }
+      719.7 {
+        abort_o\[16\]
+      }
+      720.6 {
+        sig_s_req_o\[6\]
+      }
+      721.3 {
+        sig_s_req_o\[28\]
+      }
+      724.1 {
+        sig_s_req_o\[15\] sig_s_req_o\[25\]
+      }
+      725.8 {
+        sig_s_req_o\[29\] sig_s_req_o\[38\]
+      }
+      737.4 {
+        sig_s_req_o\[11\]
+      }
+      743.5 {
+        sig_s_req_o\[24\]
+      }
+      745.6 {
+        sig_s_req_o\[13\] sig_s_req_o\[19\]
+      }
+      750.5 {
+        sib_win_txn_o\[0\]
+      }
+      752.4 {
+        lp_tag_rsp_o\[2\]
+      }
+      767.6 {
+        own_probe_ready_o
+      }
+      781.4 {
+        abort_o\[11\]
+      }
+      787.7 {
+        ev_o\[343\]
+      }
+      805.8 {
+        inst_done_o\[1\]
+      }
+      811.1 {
+        m_loss_next_o\[12\]
+      }
+      821.4 {
+        ev_o\[350\]
+      }
+      829.5 {
+        inst_ready_o
+      }
+      835.5 {
+        drain_ready_o
+      }
+      877.1 {
+        cap_sibling_o
+      }
+      883.8 {
         lp_tag_rsp_o\[19\]
       }
-      1079.7 {
-        evict_o\[7\] evict_o\[27\] evict_o\[33\] evict_o\[44\] evict_o\[82\] evict_o\[101\]
-        evict_o\[116\]
+      887.5 {
+        snp_done_o\[10\] snp_done_o\[24\] snp_done_o\[25\] snp_done_o\[26\] snp_done_o\[27\]
+        snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[30\] snp_done_o\[31\] snp_done_o\[57\]
+        snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\] snp_done_o\[61\] snp_done_o\[62\]
+        snp_done_o\[63\] snp_done_o\[128\] snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\]
+        snp_done_o\[132\] snp_done_o\[133\] snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\]
+        snp_done_o\[137\] snp_done_o\[138\] snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[141\]
+        snp_done_o\[142\] snp_done_o\[143\] snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\]
+        snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\]
+        snp_done_o\[152\] snp_done_o\[153\] snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\]
+        snp_done_o\[157\] snp_done_o\[158\] snp_done_o\[159\] snp_done_o\[160\] snp_done_o\[161\]
+        snp_done_o\[162\] snp_done_o\[163\] snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\]
+        snp_done_o\[167\] snp_done_o\[168\] snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\]
+        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[175\] snp_done_o\[176\]
+        snp_done_o\[177\] snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\]
+        snp_done_o\[182\] snp_done_o\[183\] snp_done_o\[186\] snp_done_o\[188\] snp_done_o\[192\]
+        snp_done_o\[193\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[197\] snp_done_o\[198\]
+        snp_done_o\[199\] snp_done_o\[200\] snp_done_o\[201\] snp_done_o\[202\] snp_done_o\[203\]
+        snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\] snp_done_o\[207\] snp_done_o\[208\]
+        snp_done_o\[209\] snp_done_o\[211\] snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\]
+        snp_done_o\[216\] snp_done_o\[217\] snp_done_o\[218\] snp_done_o\[219\] snp_done_o\[220\]
+        snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[223\] snp_done_o\[224\] snp_done_o\[225\]
+        snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\]
+        snp_done_o\[231\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[243\]
+        snp_done_o\[244\] snp_done_o\[245\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[249\]
+        snp_done_o\[250\] snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\]
+        snp_done_o\[255\]
       }
-      1080.1 {
-        clean_o\[283\] clean_o\[315\] clean_o\[356\] clean_o\[357\] clean_o\[392\] clean_o\[397\]
-        clean_o\[398\] clean_o\[399\] clean_o\[404\] clean_o\[406\] clean_o\[410\] clean_o\[411\]
-        clean_o\[414\] clean_o\[429\] clean_o\[440\] clean_o\[442\] clean_o\[447\]
+      888.1 {
+        snp_done_o\[480\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[498\] snp_done_o\[503\]
+        snp_done_o\[508\] snp_done_o\[511\]
       }
-      1082.3 {
-        lp_tag_rsp_o\[4\]
+      899.9 {
+        snp_done_o\[266\] snp_done_o\[280\] snp_done_o\[281\] snp_done_o\[282\] snp_done_o\[283\]
+        snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\] snp_done_o\[287\] snp_done_o\[312\]
+        snp_done_o\[313\] snp_done_o\[314\] snp_done_o\[315\] snp_done_o\[316\] snp_done_o\[317\]
+        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
+        snp_done_o\[387\] snp_done_o\[388\] snp_done_o\[389\] snp_done_o\[390\] snp_done_o\[391\]
+        snp_done_o\[392\] snp_done_o\[393\] snp_done_o\[394\] snp_done_o\[395\] snp_done_o\[396\]
+        snp_done_o\[397\] snp_done_o\[398\] snp_done_o\[399\] snp_done_o\[400\] snp_done_o\[401\]
+        snp_done_o\[402\] snp_done_o\[403\] snp_done_o\[404\] snp_done_o\[405\] snp_done_o\[406\]
+        snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[411\]
+        snp_done_o\[412\] snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\] snp_done_o\[417\]
+        snp_done_o\[418\] snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\]
+        snp_done_o\[423\] snp_done_o\[424\] snp_done_o\[425\] snp_done_o\[426\] snp_done_o\[427\]
+        snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\] snp_done_o\[431\] snp_done_o\[432\]
+        snp_done_o\[433\] snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\] snp_done_o\[437\]
+        snp_done_o\[439\] snp_done_o\[444\] snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\]
+        snp_done_o\[451\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\] snp_done_o\[456\]
+        snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\] snp_done_o\[461\]
+        snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\] snp_done_o\[467\]
+        snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\]
+        snp_done_o\[475\] snp_done_o\[476\] snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\]
+        snp_done_o\[481\] snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[487\] snp_done_o\[496\]
+        snp_done_o\[497\] snp_done_o\[499\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[505\]
+        snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[509\] snp_done_o\[510\]
       }
-      1083.0 {
-        clean_o\[499\]
+      900.8 {
+        snp_ready_o
       }
-      1084.3 {
-        evict_o\[106\] evict_o\[147\] evict_o\[160\] evict_o\[196\] evict_o\[200\]
+      901.4 {
+        lp_tag_rsp_o\[18\]
       }
-      1087.0 {
+      912.6 {
+        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
+        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
+        snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\] snp_done_o\[16\]
+        snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\] snp_done_o\[21\]
+        snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\]
+        snp_done_o\[35\] snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\]
+        snp_done_o\[40\] snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\]
+        snp_done_o\[45\] snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\]
+        snp_done_o\[50\] snp_done_o\[51\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\]
+        snp_done_o\[55\] snp_done_o\[56\] snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\]
+        snp_done_o\[67\] snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\]
+        snp_done_o\[72\] snp_done_o\[73\] snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\]
+        snp_done_o\[77\] snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\]
+        snp_done_o\[82\] snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\]
+        snp_done_o\[87\] snp_done_o\[88\] snp_done_o\[89\] snp_done_o\[90\] snp_done_o\[91\]
+        snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\] snp_done_o\[96\]
+        snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\]
+        snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[104\] snp_done_o\[105\] snp_done_o\[106\]
+        snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[109\] snp_done_o\[110\] snp_done_o\[111\]
+        snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\] snp_done_o\[115\] snp_done_o\[116\]
+        snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\] snp_done_o\[120\] snp_done_o\[121\]
+        snp_done_o\[122\] snp_done_o\[123\] snp_done_o\[124\] snp_done_o\[125\] snp_done_o\[126\]
+        snp_done_o\[127\] snp_done_o\[184\] snp_done_o\[185\] snp_done_o\[187\] snp_done_o\[189\]
+        snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[210\] snp_done_o\[215\] snp_done_o\[232\]
+        snp_done_o\[233\] snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\]
+        snp_done_o\[238\] snp_done_o\[239\] snp_done_o\[248\]
+      }
+      913.7 {
+        snp_done_o\[486\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
+      }
+      918.3 {
+        inst_done_o\[12\]
+      }
+      925.6 {
+        snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[261\]
+        snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[267\]
+        snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[272\] snp_done_o\[273\]
+        snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[276\] snp_done_o\[277\] snp_done_o\[278\]
+        snp_done_o\[279\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\]
+        snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\]
+        snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\]
+        snp_done_o\[303\] snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\]
+        snp_done_o\[308\] snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[320\]
+        snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\] snp_done_o\[324\] snp_done_o\[325\]
+        snp_done_o\[326\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\] snp_done_o\[330\]
+        snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\] snp_done_o\[335\]
+        snp_done_o\[336\] snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\]
+        snp_done_o\[341\] snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[344\] snp_done_o\[345\]
+        snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[350\]
+        snp_done_o\[351\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\] snp_done_o\[355\]
+        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[360\]
+        snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\] snp_done_o\[365\]
+        snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[369\] snp_done_o\[370\]
+        snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\] snp_done_o\[374\] snp_done_o\[375\]
+        snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\] snp_done_o\[379\] snp_done_o\[380\]
+        snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[416\] snp_done_o\[438\]
+        snp_done_o\[440\] snp_done_o\[441\] snp_done_o\[443\] snp_done_o\[445\] snp_done_o\[446\]
+        snp_done_o\[447\] snp_done_o\[452\] snp_done_o\[466\] snp_done_o\[468\] snp_done_o\[471\]
+        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\]
+        snp_done_o\[500\]
+      }
+      932.3 {
+        snp_done_o\[196\]
+      }
+      954.0 {
+        snp_check_o\[4\]
+      }
+      956.8 {
         lp_tag_rsp_o\[5\]
       }
-      1088.5 {
-        probe_rsp_o\[12\] probe_rsp_o\[18\] probe_rsp_o\[28\] probe_rsp_o\[39\] probe_rsp_o\[47\]
+      964.3 {
+        snp_check_o\[5\]
       }
-      1088.8 {
-        evict_o\[55\] evict_o\[134\] evict_o\[183\]
+      970.6 {
+        probe_rsp_o\[15\]
       }
-      1090.5 {
-        evict_o\[89\] evict_o\[159\] evict_o\[173\]
+      988.3 {
+        lp_tag_rsp_o\[15\]
       }
-      1091.7 {
-        clean_o\[403\] clean_o\[431\]
+      989.3 {
+        snp_done_o\[442\]
       }
-      1093.4 {
+      1001.9 {
+        inst_done_o\[11\]
+      }
+      1004.5 {
+        clean_o\[10\] clean_o\[24\] clean_o\[25\] clean_o\[26\] clean_o\[27\] clean_o\[28\]
+        clean_o\[29\] clean_o\[30\] clean_o\[31\] clean_o\[57\] clean_o\[58\] clean_o\[59\]
+        clean_o\[60\] clean_o\[61\] clean_o\[62\] clean_o\[63\] clean_o\[128\] clean_o\[129\]
+        clean_o\[130\] clean_o\[131\] clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\]
+        clean_o\[136\] clean_o\[137\] clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[141\]
+        clean_o\[142\] clean_o\[143\] clean_o\[144\] clean_o\[145\] clean_o\[146\] clean_o\[147\]
+        clean_o\[148\] clean_o\[149\] clean_o\[150\] clean_o\[151\] clean_o\[152\] clean_o\[153\]
+        clean_o\[154\] clean_o\[155\] clean_o\[156\] clean_o\[157\] clean_o\[158\] clean_o\[159\]
+        clean_o\[160\] clean_o\[161\] clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\]
+        clean_o\[166\] clean_o\[167\] clean_o\[168\] clean_o\[169\] clean_o\[170\] clean_o\[171\]
+        clean_o\[172\] clean_o\[173\] clean_o\[174\] clean_o\[175\] clean_o\[176\] clean_o\[177\]
+        clean_o\[178\] clean_o\[179\] clean_o\[180\] clean_o\[181\] clean_o\[182\] clean_o\[183\]
+        clean_o\[186\] clean_o\[188\] clean_o\[192\] clean_o\[193\] clean_o\[194\] clean_o\[195\]
+        clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\] clean_o\[201\] clean_o\[202\]
+        clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\] clean_o\[207\] clean_o\[208\]
+        clean_o\[209\] clean_o\[211\] clean_o\[212\] clean_o\[213\] clean_o\[214\] clean_o\[216\]
+        clean_o\[217\] clean_o\[218\] clean_o\[219\] clean_o\[220\] clean_o\[221\] clean_o\[222\]
+        clean_o\[223\] clean_o\[224\] clean_o\[225\] clean_o\[226\] clean_o\[227\] clean_o\[228\]
+        clean_o\[229\] clean_o\[230\] clean_o\[231\] clean_o\[240\] clean_o\[241\] clean_o\[242\]
+        clean_o\[243\] clean_o\[244\] clean_o\[245\] clean_o\[246\] clean_o\[247\] clean_o\[249\]
+        clean_o\[250\] clean_o\[251\] clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
+      }
+      1004.7 {
+        snp_done_o\[260\] snp_done_o\[302\] snp_done_o\[504\]
+      }
+      1005.7 {
+        wb_s_query_o\[42\]
+      }
+      1011.2 {
+        ev_o\[84\]
+      }
+      1011.7 {
+        lp_tag_rsp_o\[4\]
+      }
+      1014.4 {
+        lp_tag_rsp_o\[1\]
+      }
+      1016.3 {
+        snp_check_o\[10\]
+      }
+      1025.4 {
+        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
+        clean_o\[7\] clean_o\[8\] clean_o\[9\] clean_o\[11\] clean_o\[12\] clean_o\[13\]
+        clean_o\[14\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\] clean_o\[20\]
+        clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[32\] clean_o\[33\] clean_o\[34\]
+        clean_o\[35\] clean_o\[36\] clean_o\[37\] clean_o\[38\] clean_o\[39\] clean_o\[40\]
+        clean_o\[41\] clean_o\[42\] clean_o\[43\] clean_o\[44\] clean_o\[45\] clean_o\[46\]
+        clean_o\[47\] clean_o\[48\] clean_o\[49\] clean_o\[50\] clean_o\[51\] clean_o\[52\]
+        clean_o\[53\] clean_o\[54\] clean_o\[55\] clean_o\[56\] clean_o\[64\] clean_o\[65\]
+        clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\] clean_o\[70\] clean_o\[71\]
+        clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\] clean_o\[76\] clean_o\[77\]
+        clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\] clean_o\[82\] clean_o\[83\]
+        clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\] clean_o\[88\] clean_o\[89\]
+        clean_o\[90\] clean_o\[91\] clean_o\[92\] clean_o\[93\] clean_o\[94\] clean_o\[95\]
+        clean_o\[96\] clean_o\[97\] clean_o\[98\] clean_o\[99\] clean_o\[100\] clean_o\[101\]
+        clean_o\[102\] clean_o\[103\] clean_o\[104\] clean_o\[105\] clean_o\[106\] clean_o\[107\]
+        clean_o\[108\] clean_o\[109\] clean_o\[110\] clean_o\[111\] clean_o\[112\] clean_o\[113\]
+        clean_o\[114\] clean_o\[115\] clean_o\[116\] clean_o\[117\] clean_o\[118\] clean_o\[119\]
+        clean_o\[120\] clean_o\[121\] clean_o\[122\] clean_o\[123\] clean_o\[124\] clean_o\[125\]
+        clean_o\[126\] clean_o\[127\] clean_o\[184\] clean_o\[185\] clean_o\[187\] clean_o\[189\]
+        clean_o\[190\] clean_o\[191\] clean_o\[210\] clean_o\[215\] clean_o\[232\] clean_o\[233\]
+        clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\] clean_o\[238\] clean_o\[239\]
+        clean_o\[248\]
+      }
+      1028.6 {
+        snp_done_o\[271\]
+      }
+      1029.1 {
+        clean_o\[266\] clean_o\[281\] clean_o\[282\] clean_o\[284\] clean_o\[287\] clean_o\[315\]
+        clean_o\[316\] clean_o\[318\] clean_o\[386\] clean_o\[400\] clean_o\[402\] clean_o\[408\]
+        clean_o\[412\] clean_o\[415\] clean_o\[417\] clean_o\[422\] clean_o\[432\] clean_o\[449\]
+        clean_o\[457\] clean_o\[458\] clean_o\[460\] clean_o\[462\] clean_o\[475\] clean_o\[507\]
+      }
+      1036.8 {
+        snp_done_o\[15\]
+      }
+      1044.0 {
+        probe_rsp_o\[16\] probe_rsp_o\[17\] probe_rsp_o\[25\] probe_rsp_o\[41\] probe_rsp_o\[45\]
+        probe_rsp_o\[46\]
+      }
+      1045.9 {
+        snp_check_o\[11\]
+      }
+      1047.3 {
+        clean_o\[196\]
+      }
+      1050.1 {
+        clean_o\[280\] clean_o\[283\] clean_o\[285\] clean_o\[286\] clean_o\[312\] clean_o\[317\]
+        clean_o\[319\] clean_o\[384\] clean_o\[385\] clean_o\[387\] clean_o\[388\] clean_o\[389\]
+        clean_o\[390\] clean_o\[391\] clean_o\[392\] clean_o\[393\] clean_o\[394\] clean_o\[395\]
+        clean_o\[396\] clean_o\[397\] clean_o\[398\] clean_o\[399\] clean_o\[401\] clean_o\[404\]
+        clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[409\] clean_o\[410\] clean_o\[411\]
+        clean_o\[413\] clean_o\[414\] clean_o\[418\] clean_o\[419\] clean_o\[420\] clean_o\[421\]
+        clean_o\[423\] clean_o\[424\] clean_o\[425\] clean_o\[426\] clean_o\[427\] clean_o\[428\]
+        clean_o\[429\] clean_o\[430\] clean_o\[431\] clean_o\[433\] clean_o\[436\] clean_o\[437\]
+        clean_o\[439\] clean_o\[444\] clean_o\[448\] clean_o\[450\] clean_o\[451\] clean_o\[453\]
+        clean_o\[454\] clean_o\[455\] clean_o\[456\] clean_o\[459\] clean_o\[461\] clean_o\[463\]
+        clean_o\[464\] clean_o\[469\] clean_o\[472\] clean_o\[474\] clean_o\[477\] clean_o\[478\]
+        clean_o\[480\] clean_o\[482\] clean_o\[483\] clean_o\[484\] clean_o\[485\] clean_o\[487\]
+        clean_o\[496\] clean_o\[497\] clean_o\[498\] clean_o\[499\] clean_o\[501\] clean_o\[502\]
+        clean_o\[503\] clean_o\[505\] clean_o\[506\] clean_o\[508\] clean_o\[509\] clean_o\[510\]
+        clean_o\[511\]
+      }
+      1050.7 {
+        clean_o\[257\] clean_o\[262\] clean_o\[264\] clean_o\[265\] clean_o\[267\] clean_o\[272\]
+        clean_o\[274\] clean_o\[275\] clean_o\[276\] clean_o\[277\] clean_o\[278\] clean_o\[279\]
+        clean_o\[289\] clean_o\[290\] clean_o\[292\] clean_o\[294\] clean_o\[295\] clean_o\[297\]
+        clean_o\[298\] clean_o\[299\] clean_o\[300\] clean_o\[303\] clean_o\[304\] clean_o\[305\]
+        clean_o\[306\] clean_o\[308\] clean_o\[311\] clean_o\[321\] clean_o\[323\] clean_o\[325\]
+        clean_o\[327\] clean_o\[328\] clean_o\[330\] clean_o\[331\] clean_o\[333\] clean_o\[334\]
+        clean_o\[336\] clean_o\[346\] clean_o\[347\] clean_o\[348\] clean_o\[350\] clean_o\[351\]
+        clean_o\[353\] clean_o\[358\] clean_o\[361\] clean_o\[362\] clean_o\[363\] clean_o\[364\]
+        clean_o\[365\] clean_o\[366\] clean_o\[367\] clean_o\[368\] clean_o\[371\] clean_o\[372\]
+        clean_o\[374\] clean_o\[375\] clean_o\[378\] clean_o\[416\] clean_o\[466\] clean_o\[494\]
+      }
+      1055.4 {
+        probe_rsp_o\[0\] probe_rsp_o\[19\] probe_rsp_o\[21\] probe_rsp_o\[22\] probe_rsp_o\[24\]
+        probe_rsp_o\[27\] probe_rsp_o\[28\] probe_rsp_o\[30\] probe_rsp_o\[31\] probe_rsp_o\[32\]
+        probe_rsp_o\[33\] probe_rsp_o\[34\] probe_rsp_o\[35\] probe_rsp_o\[36\] probe_rsp_o\[38\]
+        probe_rsp_o\[39\] probe_rsp_o\[42\] probe_rsp_o\[43\] probe_rsp_o\[44\] probe_rsp_o\[48\]
+      }
+      1057.2 {
+        snp_check_o\[9\]
+      }
+      1060.3 {
+        clean_o\[313\] clean_o\[314\] clean_o\[403\] clean_o\[434\] clean_o\[435\] clean_o\[465\]
+        clean_o\[470\] clean_o\[473\] clean_o\[476\] clean_o\[479\]
+      }
+      1066.4 {
+        inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
+        inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+        probe_rsp_o\[4\]
+      }
+      1067.0 {
+        probe_rsp_o\[18\] probe_rsp_o\[20\] probe_rsp_o\[23\] probe_rsp_o\[26\] probe_rsp_o\[29\]
+        probe_rsp_o\[37\] probe_rsp_o\[40\] probe_rsp_o\[47\] probe_rsp_o\[49\] probe_rsp_o\[50\]
+      }
+      1070.5 {
+        clean_o\[467\] clean_o\[481\]
+      }
+      1071.8 {
+        clean_o\[258\] clean_o\[259\] clean_o\[261\] clean_o\[263\] clean_o\[268\] clean_o\[269\]
+        clean_o\[270\] clean_o\[288\] clean_o\[291\] clean_o\[293\] clean_o\[296\] clean_o\[301\]
+        clean_o\[320\] clean_o\[322\] clean_o\[324\] clean_o\[329\] clean_o\[332\] clean_o\[335\]
+        clean_o\[337\] clean_o\[338\] clean_o\[339\] clean_o\[340\] clean_o\[342\] clean_o\[343\]
+        clean_o\[344\] clean_o\[345\] clean_o\[352\] clean_o\[354\] clean_o\[355\] clean_o\[356\]
+        clean_o\[357\] clean_o\[359\] clean_o\[360\] clean_o\[369\] clean_o\[370\] clean_o\[373\]
+        clean_o\[376\] clean_o\[377\] clean_o\[379\] clean_o\[380\] clean_o\[381\] clean_o\[382\]
+        clean_o\[383\] clean_o\[440\] clean_o\[441\] clean_o\[443\] clean_o\[445\] clean_o\[447\]
+        clean_o\[452\] clean_o\[468\] clean_o\[471\] clean_o\[488\] clean_o\[489\] clean_o\[500\]
+      }
+      1078.9 {
+        probe_rsp_o\[13\]
+      }
+      1082.2 {
+        clean_o\[256\] clean_o\[273\] clean_o\[307\] clean_o\[309\] clean_o\[310\] clean_o\[326\]
+        clean_o\[341\] clean_o\[349\] clean_o\[438\] clean_o\[446\] clean_o\[486\] clean_o\[491\]
+        clean_o\[492\] clean_o\[493\] clean_o\[495\]
+      }
+      1083.1 {
+        snp_check_o\[8\]
+      }
+      1083.9 {
         inst_done_o\[13\] inst_done_o\[15\] inst_done_o\[16\] inst_done_o\[18\] inst_done_o\[19\]
         inst_done_o\[21\] inst_done_o\[22\] inst_done_o\[24\] inst_done_o\[25\] inst_done_o\[27\]
         inst_done_o\[28\] inst_done_o\[30\] inst_done_o\[34\] inst_done_o\[36\] inst_done_o\[37\]
         inst_done_o\[39\] inst_done_o\[40\] inst_done_o\[42\] inst_done_o\[43\] inst_done_o\[45\]
         inst_done_o\[46\]
       }
-      1095.3 {
-        evict_o\[8\] evict_o\[13\] evict_o\[19\] evict_o\[21\] evict_o\[24\] evict_o\[31\]
-        evict_o\[35\] evict_o\[36\] evict_o\[38\] evict_o\[39\] evict_o\[40\] evict_o\[42\]
-        evict_o\[43\] evict_o\[51\] evict_o\[54\] evict_o\[56\] evict_o\[57\] evict_o\[72\]
-        evict_o\[74\] evict_o\[78\] evict_o\[80\] evict_o\[81\] evict_o\[92\] evict_o\[103\]
-        evict_o\[105\] evict_o\[107\] evict_o\[109\] evict_o\[110\] evict_o\[113\] evict_o\[115\]
-        evict_o\[119\] evict_o\[122\] evict_o\[123\] evict_o\[124\] evict_o\[125\] evict_o\[130\]
-        evict_o\[135\] evict_o\[137\] evict_o\[143\] evict_o\[144\] evict_o\[151\] evict_o\[152\]
-        evict_o\[163\] evict_o\[167\] evict_o\[168\] evict_o\[170\] evict_o\[174\] evict_o\[176\]
-        evict_o\[178\] evict_o\[203\] evict_o\[211\] evict_o\[213\] evict_o\[218\] evict_o\[223\]
-        evict_o\[237\] evict_o\[239\] evict_o\[250\]
+      1085.1 {
+        sib_win_o\[12\]
       }
-      1097.8 {
-        wb_s_query_o\[42\]
+      1092.4 {
+        clean_o\[490\]
       }
-      1099.2 {
-        lp_tag_rsp_o\[1\]
-      }
-      1101.1 {
-        evict_o\[9\] evict_o\[52\] evict_o\[76\]
-      }
-      1103.3 {
-        evict_o\[50\] evict_o\[83\] evict_o\[111\] evict_o\[133\] evict_o\[172\] evict_o\[179\]
-        evict_o\[180\] evict_o\[182\] evict_o\[195\] evict_o\[204\] evict_o\[210\] evict_o\[241\]
-      }
-      1105.1 {
-        evict_next_o\[32\] evict_next_o\[38\]
-      }
-      1106.2 {
-        evict_o\[3\] evict_o\[11\] evict_o\[14\] evict_o\[29\] evict_o\[46\] evict_o\[73\]
-        evict_o\[100\] evict_o\[114\] evict_o\[128\] evict_o\[129\] evict_o\[139\] evict_o\[158\]
-        evict_o\[161\] evict_o\[185\] evict_o\[186\] evict_o\[189\] evict_o\[206\] evict_o\[220\]
-        evict_o\[225\] evict_o\[234\] evict_o\[253\]
-      }
-      1111.0 {
-        lp_tag_rsp_o\[18\]
-      }
-      1111.3 {
+      1101.9 {
         inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[47\]
       }
-      1111.7 {
-        evict_o\[26\] evict_o\[69\]
+      1103.5 {
+        probe_rsp_o\[14\]
       }
-      1112.9 {
-        probe_rsp_o\[10\]
+      1116.2 {
+        probe_rsp_o\[11\] probe_rsp_o\[12\]
       }
-      1114.2 {
-        evict_o\[141\] evict_o\[190\] evict_o\[254\]
+      1127.2 {
+        evict_o\[2\] evict_o\[3\] evict_o\[6\] evict_o\[7\] evict_o\[10\] evict_o\[11\]
+        evict_o\[12\] evict_o\[19\] evict_o\[20\] evict_o\[21\] evict_o\[23\] evict_o\[24\]
+        evict_o\[26\] evict_o\[29\] evict_o\[30\] evict_o\[35\] evict_o\[37\] evict_o\[42\]
+        evict_o\[48\] evict_o\[52\] evict_o\[54\] evict_o\[57\] evict_o\[58\] evict_o\[59\]
+        evict_o\[60\] evict_o\[61\] evict_o\[64\] evict_o\[65\] evict_o\[66\] evict_o\[68\]
+        evict_o\[72\] evict_o\[73\] evict_o\[75\] evict_o\[76\] evict_o\[81\] evict_o\[83\]
+        evict_o\[84\] evict_o\[86\] evict_o\[87\] evict_o\[88\] evict_o\[90\] evict_o\[93\]
+        evict_o\[94\] evict_o\[97\] evict_o\[100\] evict_o\[101\] evict_o\[102\] evict_o\[108\]
+        evict_o\[111\] evict_o\[114\] evict_o\[116\] evict_o\[117\] evict_o\[118\] evict_o\[120\]
+        evict_o\[122\] evict_o\[123\] evict_o\[127\] evict_o\[128\] evict_o\[129\] evict_o\[131\]
+        evict_o\[135\] evict_o\[143\] evict_o\[144\] evict_o\[146\] evict_o\[147\] evict_o\[149\]
+        evict_o\[151\] evict_o\[152\] evict_o\[153\] evict_o\[156\] evict_o\[159\] evict_o\[163\]
+        evict_o\[164\] evict_o\[168\] evict_o\[173\] evict_o\[175\] evict_o\[176\] evict_o\[178\]
+        evict_o\[181\] evict_o\[182\] evict_o\[183\] evict_o\[184\] evict_o\[185\] evict_o\[186\]
+        evict_o\[188\] evict_o\[197\] evict_o\[203\] evict_o\[209\] evict_o\[210\] evict_o\[211\]
+        evict_o\[212\] evict_o\[213\] evict_o\[215\] evict_o\[216\] evict_o\[218\] evict_o\[220\]
+        evict_o\[221\] evict_o\[225\] evict_o\[226\] evict_o\[229\] evict_o\[232\] evict_o\[233\]
+        evict_o\[234\] evict_o\[235\] evict_o\[236\] evict_o\[251\] evict_o\[255\]
       }
-      1116.9 {
-        evict_o\[2\] evict_o\[4\] evict_o\[6\] evict_o\[20\] evict_o\[23\] evict_o\[28\]
-        evict_o\[30\] evict_o\[41\] evict_o\[62\] evict_o\[64\] evict_o\[66\] evict_o\[77\]
-        evict_o\[79\] evict_o\[87\] evict_o\[93\] evict_o\[94\] evict_o\[96\] evict_o\[117\]
-        evict_o\[131\] evict_o\[132\] evict_o\[136\] evict_o\[140\] evict_o\[142\] evict_o\[146\]
-        evict_o\[148\] evict_o\[154\] evict_o\[157\] evict_o\[164\] evict_o\[171\] evict_o\[194\]
-        evict_o\[199\] evict_o\[209\] evict_o\[214\] evict_o\[219\] evict_o\[222\] evict_o\[226\]
-        evict_o\[227\] evict_o\[228\] evict_o\[233\] evict_o\[238\] evict_o\[240\] evict_o\[242\]
-        evict_o\[244\] evict_o\[251\] evict_o\[252\] evict_o\[257\]
+      1129.2 {
+        ev_o\[259\] probe_rsp_o\[10\]
       }
-      1124.9 {
-        evict_next_o\[31\] evict_o\[118\] evict_o\[166\] evict_o\[191\]
+      1135.8 {
+        evict_o\[4\] evict_o\[8\] evict_o\[9\] evict_o\[13\] evict_o\[15\] evict_o\[17\]
+        evict_o\[18\] evict_o\[22\] evict_o\[25\] evict_o\[27\] evict_o\[28\] evict_o\[31\]
+        evict_o\[32\] evict_o\[33\] evict_o\[34\] evict_o\[36\] evict_o\[38\] evict_o\[39\]
+        evict_o\[40\] evict_o\[41\] evict_o\[43\] evict_o\[44\] evict_o\[45\] evict_o\[46\]
+        evict_o\[47\] evict_o\[49\] evict_o\[50\] evict_o\[51\] evict_o\[53\] evict_o\[56\]
+        evict_o\[62\] evict_o\[63\] evict_o\[67\] evict_o\[69\] evict_o\[70\] evict_o\[74\]
+        evict_o\[78\] evict_o\[80\] evict_o\[82\] evict_o\[85\] evict_o\[89\] evict_o\[91\]
+        evict_o\[92\] evict_o\[95\] evict_o\[96\] evict_o\[98\] evict_o\[99\] evict_o\[103\]
+        evict_o\[104\] evict_o\[105\] evict_o\[106\] evict_o\[107\] evict_o\[109\] evict_o\[110\]
+        evict_o\[112\] evict_o\[115\] evict_o\[119\] evict_o\[121\] evict_o\[124\] evict_o\[125\]
+        evict_o\[126\] evict_o\[130\] evict_o\[132\] evict_o\[133\] evict_o\[134\] evict_o\[136\]
+        evict_o\[137\] evict_o\[138\] evict_o\[139\] evict_o\[141\] evict_o\[142\] evict_o\[145\]
+        evict_o\[148\] evict_o\[150\] evict_o\[154\] evict_o\[155\] evict_o\[157\] evict_o\[158\]
+        evict_o\[160\] evict_o\[162\] evict_o\[165\] evict_o\[166\] evict_o\[167\] evict_o\[169\]
+        evict_o\[171\] evict_o\[172\] evict_o\[174\] evict_o\[177\] evict_o\[179\] evict_o\[180\]
+        evict_o\[187\] evict_o\[189\] evict_o\[190\] evict_o\[191\] evict_o\[192\] evict_o\[193\]
+        evict_o\[194\] evict_o\[195\] evict_o\[198\] evict_o\[199\] evict_o\[201\] evict_o\[202\]
+        evict_o\[204\] evict_o\[206\] evict_o\[207\] evict_o\[208\] evict_o\[217\] evict_o\[219\]
+        evict_o\[222\] evict_o\[223\] evict_o\[224\] evict_o\[227\] evict_o\[231\] evict_o\[237\]
+        evict_o\[238\] evict_o\[239\] evict_o\[240\] evict_o\[241\] evict_o\[242\] evict_o\[244\]
+        evict_o\[246\] evict_o\[247\] evict_o\[248\] evict_o\[249\] evict_o\[250\] evict_o\[252\]
+        evict_o\[253\] evict_o\[254\] evict_o\[257\]
       }
-      1125.6 {
-        probe_rsp_o\[25\] probe_rsp_o\[31\] probe_rsp_o\[45\] probe_rsp_o\[48\] probe_rsp_o\[49\]
+      1138.2 {
+        clean_o\[260\] clean_o\[302\] clean_o\[504\]
       }
-      1127.4 {
-        evict_o\[22\] evict_o\[91\] evict_o\[99\] evict_o\[126\] evict_o\[145\] evict_o\[197\]
-        evict_o\[202\] evict_o\[216\] evict_o\[230\] evict_o\[243\]
-      }
-      1131.4 {
-        evict_next_o\[20\]
-      }
-      1137.8 {
-        evict_o\[165\]
-      }
-      1138.5 {
-        ev_o\[259\] probe_rsp_o\[20\] probe_rsp_o\[23\] probe_rsp_o\[26\] probe_rsp_o\[40\]
-        probe_rsp_o\[41\] probe_rsp_o\[43\] probe_rsp_o\[46\] probe_rsp_o\[51\]
-      }
-      1148.9 {
+      1139.7 {
         snp_done_o\[514\]
       }
-      1151.7 {
-        probe_rsp_o\[21\] probe_rsp_o\[24\]
+      1142.7 {
+        clean_o\[442\]
       }
-      1153.3 {
-        dwr_req_o\[0\] dwr_req_o\[3\]
+      1156.1 {
+        probe_rsp_o\[9\] probe_rsp_o\[51\]
       }
-      1156.8 {
-        evict_next_o\[35\] evict_next_o\[36\]
+      1171.8 {
+        clean_o\[15\] evict_o\[5\] evict_o\[14\] evict_o\[16\] evict_o\[55\] evict_o\[71\]
+        evict_o\[77\] evict_o\[79\] evict_o\[113\] evict_o\[140\] evict_o\[161\] evict_o\[170\]
+        evict_o\[196\] evict_o\[200\] evict_o\[205\] evict_o\[214\] evict_o\[228\] evict_o\[230\]
+        evict_o\[243\] evict_o\[245\] evict_o\[256\]
       }
-      1162.7 {
-        evict_o\[25\] evict_o\[75\] evict_o\[104\] evict_o\[120\] evict_o\[187\] evict_o\[205\]
-        evict_o\[208\] evict_o\[232\] evict_o\[246\]
+      1176.7 {
+        dwr_req_o\[0\] dwr_req_o\[1\] dwr_req_o\[2\] dwr_req_o\[3\]
       }
-      1166.1 {
-        dwr_req_o\[1\] dwr_req_o\[2\]
+      1182.1 {
+        evict_next_o\[31\]
       }
-      1169.1 {
+      1188.9 {
         evict_next_o\[30\]
       }
-      1173.6 {
-        evict_o\[10\] evict_o\[53\] evict_o\[112\]
-      }
-      1175.2 {
-        evict_next_o\[8\] evict_next_o\[24\]
-      }
-      1178.9 {
-        evict_o\[90\]
-      }
-      1181.3 {
-        evict_next_o\[10\] evict_next_o\[16\] evict_next_o\[18\] evict_next_o\[22\]
-        evict_next_o\[26\]
-      }
-      1184.5 {
-        evict_o\[60\] evict_o\[67\] evict_o\[95\] evict_o\[150\] evict_o\[155\] evict_o\[177\]
-        evict_o\[193\] evict_o\[201\]
-      }
-      1187.3 {
-        evict_next_o\[14\] evict_next_o\[37\] evict_next_o\[39\]
-      }
-      1190.1 {
-        evict_o\[49\] evict_o\[58\] evict_o\[84\] evict_o\[138\] evict_o\[149\] evict_o\[153\]
-        evict_o\[156\] evict_o\[169\]
-      }
-      1195.2 {
-        evict_o\[181\]
-      }
-      1200.8 {
-        evict_next_o\[28\]
-      }
-      1201.1 {
-        evict_o\[17\] evict_o\[247\]
-      }
-      1209.9 {
+      1190.3 {
         snp_done_o\[512\]
       }
-      1210.4 {
+      1195.3 {
+        clean_o\[271\]
+      }
+      1195.6 {
+        evict_next_o\[20\]
+      }
+      1198.3 {
+        lp_tag_rsp_o\[14\]
+      }
+      1201.6 {
         snp_done_o\[515\] snp_done_o\[516\] snp_done_o\[517\] snp_done_o\[518\] snp_done_o\[519\]
         snp_done_o\[520\] snp_done_o\[521\]
       }
-      1210.8 {
-        evict_next_o\[23\]
-      }
-      1212.0 {
-        evict_o\[16\] evict_o\[32\] evict_o\[70\] evict_o\[108\] evict_o\[215\] evict_o\[249\]
-      }
-      1217.9 {
-        evict_next_o\[27\]
-      }
-      1218.9 {
-        evict_o\[5\] evict_o\[15\] evict_o\[45\] evict_o\[102\] evict_o\[127\] evict_o\[175\]
-        evict_o\[188\] evict_o\[212\] evict_o\[235\]
-      }
-      1220.6 {
-        sib_win_o\[12\]
-      }
-      1222.7 {
-        evict_o\[63\] evict_o\[121\]
-      }
-      1229.9 {
-        evict_o\[59\] evict_o\[162\]
-      }
-      1230.8 {
-        s_loss_o\[12\]
-      }
-      1233.5 {
-        evict_next_o\[11\] evict_next_o\[19\] evict_next_o\[40\]
-      }
-      1238.0 {
-        probe_rsp_o\[6\]
-      }
-      1240.8 {
-        evict_o\[34\] evict_o\[47\] evict_o\[61\] evict_o\[71\] evict_o\[85\] evict_o\[97\]
-        evict_o\[224\] evict_o\[255\]
-      }
-      1245.6 {
-        evict_next_o\[25\]
-      }
-      1250.1 {
-        evict_next_o\[13\] evict_next_o\[15\] evict_next_o\[34\]
-      }
-      1251.6 {
-        evict_o\[12\] evict_o\[65\] evict_o\[221\] evict_o\[236\]
-      }
-      1253.1 {
-        snp_check_o\[7\]
-      }
-      1253.6 {
-        probe_rsp_o\[5\] probe_rsp_o\[7\] probe_rsp_o\[8\]
-      }
-      1254.4 {
-        lp_tag_rsp_o\[14\]
-      }
-      1267.4 {
-        lp_tag_rsp_o\[0\]
-      }
-      1275.3 {
-        snp_check_o\[13\]
-      }
-      1279.3 {
-        snp_check_o\[15\]
-      }
-      1287.3 {
-        evict_next_o\[12\] evict_next_o\[21\] evict_next_o\[41\]
-      }
-      1288.8 {
-        snp_check_o\[14\]
-      }
-      1292.4 {
-        evict_next_o\[17\]
-      }
-      1302.6 {
-        evict_next_o\[29\]
-      }
-      1307.6 {
-        evict_next_o\[9\]
-      }
-      1311.6 {
-        wb_m_query_o\[10\] wb_m_query_o\[24\] wb_m_query_o\[25\] wb_m_query_o\[26\]
-      }
-      1314.2 {
-        dwr_req_o\[78\]
-      }
-      1314.3 {
-        evict_next_o\[42\]
-      }
-      1314.5 {
-        wb_m_query_o\[9\] wb_m_query_o\[12\] wb_m_query_o\[13\] wb_m_query_o\[14\]
-        wb_m_query_o\[17\] wb_m_query_o\[18\] wb_m_query_o\[20\] wb_m_query_o\[22\]
-        wb_m_query_o\[23\] wb_m_query_o\[27\] wb_m_query_o\[29\] wb_m_query_o\[30\]
-        wb_m_query_o\[31\] wb_m_query_o\[32\] wb_m_query_o\[34\] wb_m_query_o\[35\]
-        wb_m_query_o\[37\] wb_m_query_o\[38\] wb_m_query_o\[39\]
-      }
-      1317.4 {
-        wb_m_query_o\[8\] wb_m_query_o\[15\] wb_m_query_o\[16\] wb_m_query_o\[19\]
-        wb_m_query_o\[21\] wb_m_query_o\[33\] wb_m_query_o\[36\] wb_m_query_o\[41\]
-      }
-      1323.2 {
-        wb_m_query_o\[11\] wb_m_query_o\[40\]
-      }
-      1324.1 {
-        snp_check_o\[6\]
-      }
-      1326.1 {
-        wb_m_query_o\[7\] wb_m_query_o\[28\]
-      }
-      1335.9 {
-        snp_check_o\[12\]
-      }
-      1337.0 {
-        evict_next_o\[33\]
-      }
-      1339.5 {
-        sig_m_req_o\[1\]
-      }
-      1341.7 {
-        evict_next_o\[7\]
-      }
-      1342.1 {
-        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
-      }
-      1342.4 {
-        dwr_req_o\[79\]
-      }
-      1357.2 {
-        dwr_req_o\[543\]
-      }
-      1364.6 {
-        dwr_req_o\[44\]
-      }
-      1372.1 {
-        dwr_req_o\[539\] dwr_req_o\[540\]
-      }
-      1373.6 {
-        sig_m_req_o\[2\]
-      }
-      1374.6 {
-        dwr_req_o\[171\]
-      }
-      1375.2 {
-        dwr_req_o\[72\] dwr_req_o\[152\]
-      }
-      1378.6 {
-        wb_s_query_o\[3\]
-      }
-      1379.3 {
-        dwr_req_o\[538\]
-      }
-      1380.3 {
-        dwr_req_o\[541\] dwr_req_o\[542\]
-      }
-      1380.5 {
-        dwr_req_o\[18\] dwr_req_o\[28\] dwr_req_o\[50\]
-      }
-      1382.4 {
-        wb_s_query_o\[2\]
-      }
-      1386.3 {
-        wb_s_query_o\[4\]
-      }
-      1388.3 {
-        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\] dwr_req_o\[536\] dwr_req_o\[537\]
-      }
-      1390.1 {
-        evict_next_o\[4\] evict_next_o\[5\]
-      }
-      1390.8 {
-        dwr_req_o\[74\] dwr_req_o\[86\] dwr_req_o\[155\]
-      }
-      1394.1 {
-        wb_s_query_o\[5\]
-      }
-      1395.2 {
-        evict_next_o\[2\] evict_next_o\[3\]
-      }
-      1396.0 {
-        dwr_req_o\[13\]
-      }
-      1399.7 {
-        snp_check_o\[64\]
-      }
-      1401.0 {
-        dwr_req_o\[10\]
-      }
-      1406.1 {
-        dwr_req_o\[154\] dwr_req_o\[172\]
-      }
-      1410.0 {
-        wb_s_query_o\[1\]
-      }
-      1410.2 {
-        dwr_req_o\[80\] dwr_req_o\[164\]
-      }
-      1411.0 {
-        dwr_req_o\[29\] dwr_req_o\[69\] dwr_req_o\[104\]
-      }
-      1411.6 {
+      1217.2 {
         cap_req_o\[0\]
       }
-      1415.1 {
-        dwr_req_o\[182\]
+      1219.9 {
+        snp_check_o\[12\] snp_check_o\[13\]
       }
-      1416.0 {
-        dwr_req_o\[12\] dwr_req_o\[105\] dwr_req_o\[110\]
-      }
-      1417.6 {
+      1223.0 {
         cap_req_o\[1\]
       }
-      1418.0 {
-        wb_s_query_o\[26\]
+      1223.9 {
+        s_loss_o\[12\]
       }
-      1418.1 {
-        sig_m_req_o\[6\]
+      1228.0 {
+        evict_next_o\[23\] evict_next_o\[24\] evict_next_o\[38\] lp_tag_rsp_o\[0\]
       }
-      1420.9 {
-        dwr_req_o\[55\] dwr_req_o\[114\]
+      1238.0 {
+        snp_check_o\[15\]
       }
-      1422.1 {
-        wb_s_query_o\[9\]
+      1240.6 {
+        evict_next_o\[32\]
       }
-      1424.8 {
-        evict_next_o\[6\]
+      1241.1 {
+        snp_check_o\[7\]
       }
-      1425.8 {
-        dwr_req_o\[15\]
+      1245.1 {
+        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\] probe_rsp_o\[8\]
       }
-      1426.2 {
-        wb_s_query_o\[22\]
+      1246.8 {
+        evict_next_o\[10\] evict_next_o\[35\]
       }
-      1429.6 {
-        dwr_req_o\[156\]
+      1250.0 {
+        wb_m_query_o\[9\]
       }
-      1430.6 {
-        dwr_req_o\[56\] dwr_req_o\[71\] dwr_req_o\[111\]
+      1252.7 {
+        wb_m_query_o\[8\] wb_m_query_o\[37\]
       }
-      1432.2 {
-        dwr_req_o\[201\]
+      1252.9 {
+        evict_next_o\[8\] evict_next_o\[16\] evict_next_o\[18\] evict_next_o\[22\]
       }
-      1433.6 {
-        dwr_req_o\[272\]
+      1253.3 {
+        dwr_req_o\[79\]
       }
-      1434.3 {
-        dwr_req_o\[186\]
+      1255.5 {
+        wb_m_query_o\[25\]
       }
-      1435.4 {
-        dwr_req_o\[14\] dwr_req_o\[24\] dwr_req_o\[53\] dwr_req_o\[87\] dwr_req_o\[103\]
+      1258.3 {
+        wb_m_query_o\[15\]
       }
-      1437.2 {
-        dwr_req_o\[200\]
+      1259.0 {
+        evict_next_o\[13\] evict_next_o\[25\]
       }
-      1439.0 {
-        dwr_req_o\[118\] dwr_req_o\[165\] evict_next_o\[1\]
+      1261.0 {
+        wb_m_query_o\[10\] wb_m_query_o\[16\] wb_m_query_o\[31\] wb_m_query_o\[32\]
+        wb_m_query_o\[33\] wb_m_query_o\[34\] wb_m_query_o\[36\] wb_m_query_o\[39\]
       }
-      1440.1 {
-        dwr_req_o\[153\]
+      1263.8 {
+        wb_m_query_o\[12\] wb_m_query_o\[13\] wb_m_query_o\[14\] wb_m_query_o\[17\]
+        wb_m_query_o\[18\] wb_m_query_o\[20\] wb_m_query_o\[21\] wb_m_query_o\[24\]
+        wb_m_query_o\[26\] wb_m_query_o\[28\] wb_m_query_o\[29\] wb_m_query_o\[30\]
+        wb_m_query_o\[35\] wb_m_query_o\[38\] wb_m_query_o\[40\]
       }
-      1442.8 {
-        wb_s_query_o\[6\]
+      1264.8 {
+        evict_next_o\[17\]
       }
-      1443.5 {
-        dwr_req_o\[206\] dwr_req_o\[207\]
+      1266.6 {
+        wb_m_query_o\[7\] wb_m_query_o\[11\] wb_m_query_o\[19\] wb_m_query_o\[22\]
+        wb_m_query_o\[23\]
       }
-      1443.7 {
-        dwr_req_o\[157\]
+      1269.4 {
+        wb_m_query_o\[27\]
       }
-      1444.9 {
-        dwr_req_o\[52\]
+      1271.0 {
+        evict_next_o\[37\]
       }
-      1447.0 {
-        wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\] wb_s_query_o\[15\]
-        wb_s_query_o\[17\]
+      1272.2 {
+        wb_m_query_o\[41\]
       }
-      1447.2 {
-        dwr_req_o\[140\]
+      1276.9 {
+        evict_next_o\[36\]
       }
-      1448.5 {
-        dwr_req_o\[144\]
+      1277.1 {
+        dwr_req_o\[78\]
       }
-      1449.0 {
+      1282.8 {
+        evict_next_o\[14\] evict_next_o\[27\] evict_next_o\[28\]
+      }
+      1294.3 {
+        snp_check_o\[14\]
+      }
+      1295.6 {
+        sig_m_req_o\[2\]
+      }
+      1300.1 {
+        evict_next_o\[15\] evict_next_o\[26\]
+      }
+      1300.3 {
+        dwr_req_o\[171\]
+      }
+      1312.4 {
+        wb_s_query_o\[39\]
+      }
+      1314.0 {
+        snp_check_o\[6\]
+      }
+      1318.0 {
+        dwr_req_o\[172\]
+      }
+      1319.8 {
+        wb_s_query_o\[5\]
+      }
+      1322.5 {
+        evict_next_o\[29\] evict_next_o\[39\]
+      }
+      1326.8 {
+        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
+      }
+      1328.0 {
+        evict_next_o\[11\]
+      }
+      1333.4 {
+        evict_next_o\[34\]
+      }
+      1339.1 {
+        evict_next_o\[41\]
+      }
+      1342.6 {
+        wb_s_query_o\[29\]
+      }
+      1346.3 {
+        dwr_req_o\[8\]
+      }
+      1346.4 {
+        wb_s_query_o\[7\] wb_s_query_o\[8\] wb_s_query_o\[10\] wb_s_query_o\[28\] wb_s_query_o\[32\]
+      }
+      1350.3 {
+        wb_s_query_o\[9\] wb_s_query_o\[27\]
+      }
+      1351.2 {
         sig_m_req_o\[0\]
       }
-      1449.5 {
-        dwr_req_o\[19\] dwr_req_o\[42\] dwr_req_o\[43\] dwr_req_o\[73\]
+      1354.1 {
+        dwr_req_o\[82\]
       }
-      1452.1 {
-        dwr_req_o\[196\]
+      1359.8 {
+        evict_next_o\[7\]
       }
-      1452.5 {
-        clean_o\[512\]
+      1362.1 {
+        wb_s_query_o\[26\]
       }
-      1453.0 {
-        dwr_req_o\[82\] evict_next_o\[0\]
+      1362.5 {
+        dwr_req_o\[537\]
       }
-      1453.4 {
-        dwr_req_o\[216\]
+      1363.4 {
+        dwr_req_o\[539\] dwr_req_o\[540\] dwr_req_o\[541\] dwr_req_o\[542\]
       }
-      1454.2 {
-        dwr_req_o\[8\] dwr_req_o\[109\]
+      1364.4 {
+        dwr_req_o\[80\]
       }
-      1455.3 {
-        dwr_req_o\[532\]
+      1365.0 {
+        dwr_req_o\[543\] evict_next_o\[19\] evict_next_o\[40\]
       }
-      1456.2 {
-        ev_o\[238\] ev_o\[239\]
+      1365.6 {
+        evict_next_o\[33\]
       }
-      1458.3 {
-        dwr_req_o\[217\] dwr_req_o\[236\]
-      }
-      1458.8 {
-        dwr_req_o\[46\] dwr_req_o\[57\] dwr_req_o\[58\] dwr_req_o\[90\] dwr_req_o\[91\]
-      }
-      1459.8 {
-        wb_s_query_o\[0\] wb_s_query_o\[8\] wb_s_query_o\[10\] wb_s_query_o\[13\] wb_s_query_o\[16\]
-        wb_s_query_o\[18\] wb_s_query_o\[19\] wb_s_query_o\[20\] wb_s_query_o\[21\]
-        wb_s_query_o\[23\] wb_s_query_o\[25\]
-      }
-      1461.8 {
-        dwr_req_o\[197\]
-      }
-      1463.2 {
-        dwr_req_o\[238\]
-      }
-      1463.3 {
-        dwr_req_o\[7\] dwr_req_o\[39\] dwr_req_o\[41\] dwr_req_o\[68\]
-      }
-      1463.9 {
-        sig_m_req_o\[4\]
-      }
-      1466.5 {
-        dwr_req_o\[163\]
-      }
-      1471.0 {
-        dwr_req_o\[162\]
-      }
-      1472.3 {
-        dwr_req_o\[179\]
-      }
-      1472.8 {
-        dwr_req_o\[235\] wb_s_query_o\[27\] wb_s_query_o\[28\] wb_s_query_o\[34\] wb_s_query_o\[37\]
-      }
-      1475.4 {
-        dwr_req_o\[180\] dwr_req_o\[187\]
-      }
-      1476.8 {
-        dwr_req_o\[51\]
-      }
-      1477.2 {
-        wb_s_query_o\[35\]
-      }
-      1477.6 {
-        dwr_req_o\[224\]
-      }
-      1479.8 {
-        dwr_req_o\[83\] dwr_req_o\[160\]
-      }
-      1479.9 {
+      1368.8 {
         sig_m_req_o\[3\]
       }
-      1480.3 {
-        sig_m_req_o\[31\]
+      1370.0 {
+        wb_s_query_o\[31\]
       }
-      1480.8 {
-        dwr_req_o\[142\]
+      1371.5 {
+        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\] dwr_req_o\[536\] dwr_req_o\[538\]
       }
-      1481.2 {
-        dwr_req_o\[22\] dwr_req_o\[88\] dwr_req_o\[89\] dwr_req_o\[102\]
+      1372.1 {
+        dwr_req_o\[15\] dwr_req_o\[196\]
       }
-      1484.2 {
-        dwr_req_o\[161\]
+      1374.5 {
+        evict_next_o\[9\]
       }
-      1485.4 {
-        dwr_req_o\[141\]
+      1377.3 {
+        dwr_req_o\[14\]
       }
-      1485.6 {
-        dwr_req_o\[25\] dwr_req_o\[49\]
+      1378.7 {
+        dwr_req_o\[104\]
       }
-      1486.1 {
-        wb_s_query_o\[7\] wb_s_query_o\[24\] wb_s_query_o\[29\] wb_s_query_o\[30\]
-        wb_s_query_o\[31\] wb_s_query_o\[32\] wb_s_query_o\[33\] wb_s_query_o\[41\]
+      1380.2 {
+        evict_next_o\[21\]
       }
-      1487.0 {
-        dwr_req_o\[23\] dwr_req_o\[208\] dwr_req_o\[223\] dwr_req_o\[244\]
+      1382.1 {
+        wb_s_query_o\[38\]
       }
-      1487.1 {
-        dwr_req_o\[168\]
+      1383.9 {
+        dwr_req_o\[179\]
       }
-      1488.5 {
-        dwr_req_o\[120\] dwr_req_o\[121\] dwr_req_o\[169\]
+      1385.2 {
+        dwr_req_o\[71\]
       }
-      1489.9 {
-        dwr_req_o\[16\] dwr_req_o\[33\] dwr_req_o\[54\] dwr_req_o\[139\] dwr_req_o\[174\]
+      1385.8 {
+        sig_m_req_o\[4\]
       }
-      1490.0 {
-        dwr_req_o\[143\]
+      1386.2 {
+        wb_s_query_o\[1\]
       }
-      1490.5 {
-        wb_s_query_o\[36\] wb_s_query_o\[38\] wb_s_query_o\[39\] wb_s_query_o\[40\]
+      1389.4 {
+        dwr_req_o\[89\]
       }
-      1492.8 {
-        dwr_req_o\[81\]
+      1390.3 {
+        wb_s_query_o\[35\] wb_s_query_o\[37\] wb_s_query_o\[41\]
       }
-      1494.3 {
-        dwr_req_o\[27\] dwr_req_o\[107\] dwr_req_o\[135\] dwr_req_o\[176\]
+      1394.3 {
+        dwr_req_o\[88\]
       }
-      1495.8 {
-        dwr_req_o\[26\] dwr_req_o\[271\]
+      1394.5 {
+        wb_s_query_o\[0\]
       }
-      1497.0 {
-        dwr_req_o\[77\]
+      1398.5 {
+        dwr_req_o\[180\]
       }
-      1497.5 {
+      1399.4 {
+        dwr_req_o\[10\] dwr_req_o\[144\]
+      }
+      1400.6 {
+        evict_next_o\[4\] evict_next_o\[5\]
+      }
+      1401.2 {
         dwr_req_o\[264\] dwr_req_o\[266\]
       }
-      1498.5 {
-        dwr_req_o\[37\] dwr_req_o\[75\] dwr_req_o\[134\] dwr_req_o\[138\] dwr_req_o\[151\]
+      1402.6 {
+        dwr_req_o\[151\]
       }
-      1499.1 {
-        dwr_req_o\[246\]
+      1402.8 {
+        wb_s_query_o\[4\] wb_s_query_o\[40\]
       }
-      1500.8 {
-        dwr_req_o\[233\]
+      1404.4 {
+        dwr_req_o\[114\]
       }
-      1501.3 {
-        dwr_req_o\[184\]
+      1406.0 {
+        evict_next_o\[2\]
       }
-      1502.8 {
-        dwr_req_o\[133\]
+      1407.0 {
+        wb_s_query_o\[2\] wb_s_query_o\[6\] wb_s_query_o\[17\]
       }
-      1505.3 {
-        dwr_req_o\[127\]
+      1408.7 {
+        evict_next_o\[12\]
       }
-      1505.5 {
-        dwr_req_o\[116\] dwr_req_o\[183\]
+      1409.4 {
+        dwr_req_o\[143\] dwr_req_o\[178\]
       }
-      1507.0 {
-        dwr_req_o\[70\] dwr_req_o\[113\] dwr_req_o\[115\]
+      1411.2 {
+        wb_s_query_o\[3\] wb_s_query_o\[24\]
       }
-      1509.6 {
-        dwr_req_o\[76\]
+      1412.4 {
+        dwr_req_o\[139\] evict_next_o\[3\]
       }
-      1509.8 {
-        dwr_req_o\[239\]
+      1414.4 {
+        dwr_req_o\[141\] dwr_req_o\[142\] dwr_req_o\[243\]
       }
-      1511.2 {
-        dwr_req_o\[6\] dwr_req_o\[137\]
+      1418.1 {
+        dwr_req_o\[118\]
       }
-      1513.8 {
-        dwr_req_o\[185\]
+      1419.4 {
+        dwr_req_o\[140\]
       }
-      1515.4 {
-        dwr_req_o\[132\]
+      1421.5 {
+        dwr_req_o\[216\] dwr_req_o\[217\] dwr_req_o\[224\]
       }
-      1517.9 {
-        dwr_req_o\[119\]
+      1422.1 {
+        dwr_req_o\[169\]
       }
-      1519.5 {
-        dwr_req_o\[48\]
-      }
-      1521.4 {
+      1422.5 {
         dwr_req_o\[265\]
       }
-      1521.9 {
-        dwr_req_o\[117\] dwr_req_o\[122\] dwr_req_o\[159\]
+      1424.1 {
+        wb_s_query_o\[33\]
       }
-      1523.6 {
-        dwr_req_o\[9\] dwr_req_o\[45\] dwr_req_o\[47\] dwr_req_o\[178\]
+      1428.0 {
+        snp_check_o\[64\]
       }
-      1525.3 {
-        dwr_req_o\[40\]
+      1428.4 {
+        dwr_req_o\[91\] wb_s_query_o\[36\]
       }
-      1525.5 {
+      1429.1 {
+        dwr_req_o\[105\] sig_m_req_o\[1\]
+      }
+      1432.7 {
+        wb_s_query_o\[13\] wb_s_query_o\[20\]
+      }
+      1433.0 {
+        dwr_req_o\[70\]
+      }
+      1433.9 {
+        dwr_req_o\[238\]
+      }
+      1436.2 {
         dwr_req_o\[232\]
       }
-      1527.3 {
-        dwr_req_o\[231\]
-      }
-      1529.3 {
-        sig_m_req_o\[9\] sig_m_req_o\[22\]
-      }
-      1529.8 {
-        dwr_req_o\[203\]
-      }
-      1530.0 {
-        dwr_req_o\[158\]
-      }
-      1531.7 {
-        dwr_req_o\[36\] dwr_req_o\[85\] dwr_req_o\[177\]
-      }
-      1533.9 {
-        dwr_req_o\[167\]
-      }
-      1534.1 {
-        dwr_req_o\[199\] dwr_req_o\[218\]
-      }
-      1535.7 {
-        dwr_req_o\[11\] dwr_req_o\[17\] dwr_req_o\[84\]
-      }
-      1537.4 {
-        dwr_req_o\[30\]
-      }
-      1537.9 {
-        dwr_req_o\[181\]
-      }
-      1538.3 {
-        dwr_req_o\[124\] dwr_req_o\[130\] dwr_req_o\[131\] dwr_req_o\[202\]
-      }
-      1539.6 {
-        dwr_req_o\[175\] sig_m_req_o\[10\] sig_m_req_o\[41\]
-      }
-      1541.7 {
-        evict_o\[514\]
-      }
-      1542.5 {
-        dwr_req_o\[60\] dwr_req_o\[198\]
-      }
-      1544.4 {
-        dwr_req_o\[220\]
-      }
-      1544.7 {
-        sig_m_req_o\[27\] sig_m_req_o\[39\]
-      }
-      1545.6 {
-        sig_m_req_o\[5\]
-      }
-      1545.7 {
+      1436.4 {
         dwr_req_o\[170\]
       }
-      1547.1 {
-        evict_o\[515\] evict_o\[516\]
+      1437.6 {
+        dwr_req_o\[90\]
       }
-      1547.5 {
-        dwr_req_o\[4\] dwr_req_o\[173\]
+      1438.7 {
+        dwr_req_o\[174\] dwr_req_o\[176\]
       }
-      1548.5 {
-        dwr_req_o\[92\] dwr_req_o\[221\] dwr_req_o\[242\] dwr_req_o\[243\]
+      1440.7 {
+        sig_m_req_o\[5\]
       }
-      1549.4 {
-        s_loss_o\[3\]
+      1441.0 {
+        dwr_req_o\[24\] dwr_req_o\[154\]
       }
-      1549.8 {
-        sig_m_req_o\[34\]
+      1441.1 {
+        dwr_req_o\[223\] dwr_req_o\[231\]
       }
-      1551.4 {
-        dwr_req_o\[31\]
+      1441.5 {
+        wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\] wb_s_query_o\[15\]
+        wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\] wb_s_query_o\[21\]
+        wb_s_query_o\[22\] wb_s_query_o\[23\] wb_s_query_o\[25\] wb_s_query_o\[30\]
+        wb_s_query_o\[34\]
       }
-      1555.2 {
-        dwr_req_o\[5\]
+      1443.4 {
+        dwr_req_o\[242\]
       }
-      1556.8 {
-        dwr_req_o\[98\] dwr_req_o\[222\] dwr_req_o\[252\] dwr_req_o\[258\]
+      1445.2 {
+        clean_o\[512\]
       }
-      1559.1 {
-        dwr_req_o\[20\] dwr_req_o\[21\]
+      1445.5 {
+        dwr_req_o\[120\] dwr_req_o\[121\]
       }
-      1559.7 {
-        sig_m_req_o\[32\]
+      1445.7 {
+        dwr_req_o\[25\] dwr_req_o\[197\] dwr_req_o\[200\]
       }
-      1560.8 {
-        dwr_req_o\[225\]
+      1448.3 {
+        sig_m_req_o\[31\]
       }
-      1562.9 {
-        dwr_req_o\[32\] dwr_req_o\[65\]
+      1448.9 {
+        ev_o\[238\] ev_o\[239\]
       }
-      1564.6 {
-        sig_m_req_o\[28\]
+      1450.4 {
+        dwr_req_o\[272\]
       }
-      1564.9 {
-        dwr_req_o\[93\]
+      1457.4 {
+        dwr_req_o\[173\]
       }
-      1566.6 {
-        dwr_req_o\[59\]
+      1458.2 {
+        dwr_req_o\[532\]
       }
-      1568.9 {
-        dwr_req_o\[205\]
+      1459.3 {
+        dwr_req_o\[132\] dwr_req_o\[133\] dwr_req_o\[136\]
       }
-      1570.4 {
-        dwr_req_o\[34\] dwr_req_o\[35\] dwr_req_o\[38\] dwr_req_o\[108\] dwr_req_o\[112\]
+      1460.7 {
+        dwr_req_o\[237\]
       }
-      1570.8 {
-        dwr_req_o\[64\]
+      1462.0 {
+        dwr_req_o\[206\]
       }
-      1571.7 {
-        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
+      1463.8 {
+        dwr_req_o\[36\] dwr_req_o\[182\]
       }
-      1572.3 {
-        dwr_req_o\[106\]
+      1464.6 {
+        sig_m_req_o\[6\]
       }
-      1572.9 {
-        dwr_req_o\[204\] dwr_req_o\[259\]
+      1465.2 {
+        dwr_req_o\[167\]
       }
-      1573.2 {
-        dwr_req_o\[277\]
+      1466.5 {
+        dwr_req_o\[175\]
       }
-      1574.1 {
-        dwr_req_o\[149\] sib_win_o\[3\]
+      1468.3 {
+        dwr_req_o\[12\] dwr_req_o\[13\] dwr_req_o\[134\] dwr_req_o\[168\] dwr_req_o\[181\]
       }
-      1574.3 {
-        sig_m_req_o\[38\]
+      1469.7 {
+        dwr_req_o\[34\] dwr_req_o\[155\] dwr_req_o\[177\]
       }
-      1574.7 {
-        dwr_req_o\[249\] dwr_req_o\[250\]
+      1471.6 {
+        dwr_req_o\[73\]
       }
-      1577.8 {
-        dwr_req_o\[150\]
+      1475.5 {
+        dwr_req_o\[208\]
       }
-      1578.3 {
-        dwr_req_o\[488\]
+      1476.7 {
+        evict_next_o\[42\]
       }
-      1579.8 {
-        dwr_req_o\[136\]
+      1477.1 {
+        dwr_req_o\[201\]
       }
-      1580.7 {
-        dwr_req_o\[99\] dwr_req_o\[193\]
+      1478.5 {
+        dwr_req_o\[135\]
       }
-      1582.5 {
-        dwr_req_o\[125\] dwr_req_o\[128\]
+      1480.0 {
+        dwr_req_o\[35\] dwr_req_o\[86\] dwr_req_o\[103\]
       }
-      1583.1 {
-        dwr_req_o\[123\]
+      1481.4 {
+        dwr_req_o\[43\]
       }
-      1583.3 {
-        dwr_req_o\[349\]
+      1484.2 {
+        dwr_req_o\[87\]
       }
-      1583.7 {
-        sig_m_req_o\[7\] sig_m_req_o\[11\] sig_m_req_o\[30\]
+      1484.4 {
+        dwr_req_o\[29\] dwr_req_o\[207\]
       }
-      1584.6 {
-        dwr_req_o\[240\]
+      1485.6 {
+        evict_o\[515\]
       }
-      1586.7 {
-        dwr_req_o\[166\]
+      1485.8 {
+        dwr_req_o\[22\] dwr_req_o\[149\]
       }
-      1588.3 {
-        dwr_req_o\[478\]
+      1488.4 {
+        dwr_req_o\[68\] dwr_req_o\[69\] dwr_req_o\[116\]
       }
-      1588.5 {
-        dwr_req_o\[192\]
+      1488.8 {
+        dwr_req_o\[30\] dwr_req_o\[113\] dwr_req_o\[146\] dwr_req_o\[236\] dwr_req_o\[239\]
       }
-      1588.7 {
-        dwr_req_o\[100\] dwr_req_o\[148\]
+      1490.0 {
+        dwr_req_o\[38\] dwr_req_o\[56\] dwr_req_o\[150\]
       }
-      1590.2 {
-        dwr_req_o\[61\] dwr_req_o\[146\]
+      1490.2 {
+        sig_m_req_o\[27\]
       }
-      1590.3 {
-        lp_tag_rsp_o\[11\]
+      1491.6 {
+        evict_o\[514\]
       }
-      1592.3 {
-        dwr_req_o\[101\]
+      1492.5 {
+        dwr_req_o\[81\]
       }
-      1593.0 {
-        sig_m_req_o\[19\] sig_m_req_o\[24\] sig_m_req_o\[26\] sig_m_req_o\[35\] sig_m_req_o\[36\]
+      1493.1 {
+        dwr_req_o\[98\] dwr_req_o\[248\]
       }
-      1593.9 {
-        dwr_req_o\[94\] dwr_req_o\[147\] dwr_req_o\[241\]
+      1494.3 {
+        dwr_req_o\[26\] dwr_req_o\[55\] dwr_req_o\[157\]
       }
-      1596.1 {
-        dwr_req_o\[126\]
+      1497.4 {
+        dwr_req_o\[7\] dwr_req_o\[31\] dwr_req_o\[145\]
       }
-      1596.7 {
-        inst_done_o\[5\]
+      1498.5 {
+        dwr_req_o\[44\] dwr_req_o\[138\]
       }
-      1597.7 {
-        dwr_req_o\[67\] dwr_req_o\[95\] dwr_req_o\[129\] dwr_req_o\[234\]
-      }
-      1601.4 {
-        dwr_req_o\[66\] dwr_req_o\[237\]
-      }
-      1602.2 {
-        sig_m_req_o\[18\]
-      }
-      1602.9 {
-        dwr_req_o\[276\] dwr_req_o\[381\]
-      }
-      1603.3 {
-        inst_done_o\[4\]
-      }
-      1603.7 {
-        dwr_req_o\[219\]
-      }
-      1606.8 {
-        lp_tag_rsp_o\[10\]
-      }
-      1608.3 {
-        lp_tag_rsp_o\[13\]
-      }
-      1608.8 {
-        sib_win_o\[4\]
-      }
-      1609.6 {
-        dwr_req_o\[408\] dwr_req_o\[439\]
-      }
-      1611.2 {
-        sig_m_req_o\[16\]
-      }
-      1612.4 {
+      1501.7 {
+        dwr_req_o\[93\] dwr_req_o\[107\] dwr_req_o\[108\] dwr_req_o\[241\] dwr_req_o\[246\]
         dwr_req_o\[247\]
       }
-      1612.5 {
-        dwr_req_o\[415\]
+      1502.7 {
+        dwr_req_o\[148\] dwr_req_o\[202\]
       }
-      1615.6 {
-        sig_m_req_o\[20\]
+      1503.3 {
+        sib_win_o\[3\]
       }
-      1617.2 {
-        dwr_req_o\[404\] dwr_req_o\[484\]
+      1504.7 {
+        dwr_req_o\[119\]
       }
-      1618.4 {
-        dwr_req_o\[253\]
+      1504.9 {
+        dwr_req_o\[214\] dwr_req_o\[222\] dwr_req_o\[235\]
       }
-      1620.0 {
-        sig_m_req_o\[8\] sig_m_req_o\[12\]
+      1505.9 {
+        dwr_req_o\[106\] dwr_req_o\[109\] dwr_req_o\[244\]
       }
-      1621.0 {
-        lp_tag_rsp_o\[27\]
+      1506.9 {
+        dwr_req_o\[18\] dwr_req_o\[19\] dwr_req_o\[152\] dwr_req_o\[156\]
       }
-      1621.2 {
-        s_loss_o\[2\]
+      1507.2 {
+        sig_m_req_o\[11\]
       }
-      1621.8 {
-        dwr_req_o\[292\]
+      1508.5 {
+        dwr_req_o\[124\]
       }
-      1622.0 {
-        dwr_req_o\[191\] dwr_req_o\[211\]
+      1508.6 {
+        dwr_req_o\[77\] dwr_req_o\[83\]
       }
-      1623.2 {
-        dwr_req_o\[145\] dwr_req_o\[189\]
+      1510.1 {
+        dwr_req_o\[99\]
       }
-      1623.6 {
-        lp_tag_rsp_o\[12\]
+      1511.0 {
+        dwr_req_o\[16\] dwr_req_o\[153\]
       }
-      1626.4 {
-        dwr_req_o\[315\] dwr_req_o\[485\]
+      1512.7 {
+        sig_m_req_o\[28\]
       }
-      1626.8 {
-        dwr_req_o\[248\] dwr_req_o\[256\]
+      1513.5 {
+        dwr_req_o\[218\]
       }
-      1627.8 {
-        lp_tag_rsp_o\[25\]
+      1514.2 {
+        dwr_req_o\[76\]
       }
-      1629.1 {
-        dwr_req_o\[190\]
+      1514.3 {
+        dwr_req_o\[9\] dwr_req_o\[110\] dwr_req_o\[188\]
       }
-      1630.3 {
-        dwr_req_o\[96\]
+      1516.6 {
+        dwr_req_o\[72\] dwr_req_o\[123\]
       }
-      1631.0 {
-        dwr_req_o\[500\]
+      1517.3 {
+        evict_o\[516\]
       }
-      1632.5 {
-        dwr_req_o\[518\]
+      1518.3 {
+        sig_m_req_o\[41\]
       }
-      1632.9 {
-        sig_m_req_o\[21\]
+      1518.4 {
+        dwr_req_o\[28\] dwr_req_o\[130\] dwr_req_o\[147\]
       }
-      1633.8 {
-        dwr_req_o\[62\]
+      1519.1 {
+        dwr_req_o\[137\]
       }
-      1634.3 {
+      1520.5 {
+        dwr_req_o\[74\] dwr_req_o\[75\]
+      }
+      1521.9 {
+        dwr_req_o\[230\] dwr_req_o\[233\]
+      }
+      1522.5 {
+        dwr_req_o\[115\]
+      }
+      1523.2 {
+        dwr_req_o\[39\] dwr_req_o\[166\]
+      }
+      1523.7 {
+        sig_m_req_o\[7\] sig_m_req_o\[39\]
+      }
+      1524.3 {
+        dwr_req_o\[117\]
+      }
+      1526.6 {
+        dwr_req_o\[92\]
+      }
+      1527.2 {
+        dwr_req_o\[40\] dwr_req_o\[187\]
+      }
+      1527.3 {
+        dwr_req_o\[271\]
+      }
+      1528.9 {
+        dwr_req_o\[125\]
+      }
+      1529.1 {
+        sig_m_req_o\[24\]
+      }
+      1530.7 {
+        dwr_req_o\[250\]
+      }
+      1532.0 {
+        dwr_req_o\[122\]
+      }
+      1534.3 {
+        dwr_req_o\[259\]
+      }
+      1534.4 {
+        sig_m_req_o\[32\]
+      }
+      1534.7 {
+        dwr_req_o\[191\] dwr_req_o\[240\]
+      }
+      1538.7 {
+        dwr_req_o\[32\] dwr_req_o\[192\] dwr_req_o\[193\] dwr_req_o\[249\]
+      }
+      1539.0 {
+        dwr_req_o\[37\] dwr_req_o\[42\] dwr_req_o\[54\] dwr_req_o\[185\]
+      }
+      1540.8 {
+        dwr_req_o\[23\]
+      }
+      1542.6 {
+        dwr_req_o\[33\] dwr_req_o\[251\]
+      }
+      1542.9 {
+        dwr_req_o\[186\] dwr_req_o\[203\]
+      }
+      1544.7 {
+        dwr_req_o\[27\] dwr_req_o\[100\]
+      }
+      1546.4 {
+        dwr_req_o\[225\] dwr_req_o\[258\]
+      }
+      1546.6 {
+        lp_tag_rsp_o\[13\]
+      }
+      1546.7 {
+        dwr_req_o\[57\] dwr_req_o\[58\]
+      }
+      1548.0 {
+        s_loss_o\[3\]
+      }
+      1548.6 {
+        dwr_req_o\[101\]
+      }
+      1550.2 {
+        sig_m_req_o\[20\] sig_m_req_o\[33\]
+      }
+      1550.5 {
+        dwr_req_o\[6\]
+      }
+      1552.4 {
+        dwr_req_o\[4\]
+      }
+      1553.6 {
         sib_win_o\[2\]
       }
-      1635.5 {
-        dwr_req_o\[278\]
-      }
-      1636.4 {
-        lp_tag_rsp_o\[24\] lp_tag_rsp_o\[26\]
-      }
-      1636.9 {
-        dwr_req_o\[427\] dwr_req_o\[504\]
-      }
-      1637.1 {
-        sig_m_req_o\[37\]
-      }
-      1637.2 {
-        dwr_req_o\[97\]
-      }
-      1639.6 {
-        dwr_req_o\[188\]
-      }
-      1640.0 {
-        dwr_req_o\[282\] dwr_req_o\[325\]
-      }
-      1640.7 {
-        dwr_req_o\[63\]
-      }
-      1641.3 {
-        sig_m_req_o\[13\] sig_m_req_o\[33\]
-      }
-      1643.1 {
-        dwr_req_o\[194\] dwr_req_o\[195\]
-      }
-      1644.5 {
-        dwr_req_o\[413\] dwr_req_o\[489\]
-      }
-      1645.7 {
-        dwr_req_o\[462\]
-      }
-      1646.0 {
-        m_loss_next_o\[11\]
-      }
-      1646.5 {
-        dwr_req_o\[214\]
-      }
-      1647.5 {
-        dwr_req_o\[257\]
-      }
-      1648.9 {
-        dwr_req_o\[364\] dwr_req_o\[442\] dwr_req_o\[499\]
-      }
-      1656.7 {
-        dwr_req_o\[209\]
-      }
-      1657.5 {
-        dwr_req_o\[280\] dwr_req_o\[310\] dwr_req_o\[320\] dwr_req_o\[343\]
-      }
-      1658.6 {
-        dwr_req_o\[438\] dwr_req_o\[472\]
-      }
-      1660.8 {
-        dwr_req_o\[389\]
-      }
-      1661.8 {
-        dwr_req_o\[297\] dwr_req_o\[375\] dwr_req_o\[474\] sig_m_req_o\[15\] sig_m_req_o\[25\]
-      }
-      1662.8 {
-        dwr_req_o\[395\]
-      }
-      1665.8 {
-        sig_m_req_o\[29\]
-      }
-      1666.1 {
-        dwr_req_o\[312\] dwr_req_o\[353\] dwr_req_o\[357\] dwr_req_o\[379\] dwr_req_o\[498\]
-      }
-      1667.0 {
-        dwr_req_o\[457\]
-      }
-      1669.9 {
-        dwr_req_o\[210\]
-      }
-      1670.3 {
-        dwr_req_o\[279\] dwr_req_o\[316\] dwr_req_o\[345\] dwr_req_o\[363\] dwr_req_o\[376\]
-        dwr_req_o\[380\] dwr_req_o\[479\]
-      }
-      1673.6 {
-        dwr_req_o\[459\]
-      }
-      1674.4 {
-        dwr_req_o\[286\] dwr_req_o\[287\]
-      }
-      1678.6 {
-        dwr_req_o\[283\] dwr_req_o\[296\] dwr_req_o\[323\] dwr_req_o\[405\] dwr_req_o\[511\]
-      }
-      1679.3 {
-        dwr_req_o\[440\]
-      }
-      1682.5 {
-        s_loss_o\[4\]
-      }
-      1682.7 {
-        dwr_req_o\[281\] dwr_req_o\[306\] dwr_req_o\[321\] dwr_req_o\[443\]
-      }
-      1683.4 {
-        dwr_req_o\[390\] dwr_req_o\[510\]
-      }
-      1685.2 {
-        sig_m_req_o\[14\] sig_m_req_o\[17\]
-      }
-      1686.7 {
-        dwr_req_o\[412\] dwr_req_o\[414\]
-      }
-      1689.5 {
-        dwr_req_o\[245\]
-      }
-      1690.0 {
-        wb_m_query_o\[42\]
-      }
-      1690.7 {
-        dwr_req_o\[342\] dwr_req_o\[369\] dwr_req_o\[501\]
-      }
-      1692.6 {
-        dwr_req_o\[229\]
-      }
-      1694.2 {
-        dwr_req_o\[331\] dwr_req_o\[503\]
-      }
-      1694.7 {
-        dwr_req_o\[347\] dwr_req_o\[348\] dwr_req_o\[365\]
-      }
-      1695.2 {
-        dwr_req_o\[215\]
-      }
-      1695.3 {
-        dwr_req_o\[407\] dwr_req_o\[473\]
-      }
-      1696.0 {
-        sig_m_req_o\[23\]
-      }
-      1698.3 {
-        dwr_req_o\[230\]
-      }
-      1698.7 {
-        dwr_req_o\[285\] dwr_req_o\[346\] dwr_req_o\[366\]
-      }
-      1699.2 {
-        dwr_req_o\[422\] dwr_req_o\[480\]
-      }
-      1700.2 {
-        sig_m_req_o\[40\]
-      }
-      1701.1 {
-        m_loss_next_o\[5\]
-      }
-      1702.2 {
-        dwr_req_o\[352\] dwr_req_o\[354\]
-      }
-      1702.6 {
-        dwr_req_o\[362\]
-      }
-      1703.0 {
-        dwr_req_o\[494\]
-      }
-      1706.5 {
-        dwr_req_o\[294\] dwr_req_o\[318\] dwr_req_o\[383\]
-      }
-      1706.9 {
-        dwr_req_o\[425\] dwr_req_o\[447\] dwr_req_o\[448\] dwr_req_o\[452\] dwr_req_o\[467\]
-      }
-      1707.4 {
-        dwr_req_o\[213\] dwr_req_o\[251\] dwr_req_o\[254\]
-      }
-      1710.0 {
-        dwr_req_o\[355\] dwr_req_o\[377\] dwr_req_o\[502\]
-      }
-      1710.3 {
-        dwr_req_o\[300\]
-      }
-      1710.7 {
-        dwr_req_o\[446\] dwr_req_o\[461\] dwr_req_o\[495\]
-      }
-      1714.2 {
-        dwr_req_o\[301\] dwr_req_o\[367\] dwr_req_o\[368\] dwr_req_o\[378\] dwr_req_o\[444\]
-      }
-      1714.4 {
-        dwr_req_o\[382\] dwr_req_o\[385\] dwr_req_o\[392\] dwr_req_o\[393\] dwr_req_o\[436\]
-        dwr_req_o\[477\] dwr_req_o\[509\]
-      }
-      1717.9 {
-        dwr_req_o\[288\] dwr_req_o\[298\] dwr_req_o\[319\] dwr_req_o\[384\]
-      }
-      1718.2 {
-        dwr_req_o\[386\] dwr_req_o\[387\]
-      }
-      1721.5 {
-        dwr_req_o\[358\] dwr_req_o\[374\]
-      }
-      1721.7 {
-        dwr_req_o\[424\]
-      }
-      1721.9 {
-        dwr_req_o\[429\] dwr_req_o\[432\] dwr_req_o\[458\]
-      }
-      1725.4 {
-        dwr_req_o\[290\] dwr_req_o\[314\] dwr_req_o\[324\] dwr_req_o\[360\]
-      }
-      1725.6 {
-        dwr_req_o\[428\] dwr_req_o\[454\]
-      }
-      1729.0 {
-        dwr_req_o\[302\] dwr_req_o\[359\] dwr_req_o\[388\] dwr_req_o\[430\]
-      }
-      1729.1 {
-        dwr_req_o\[326\] dwr_req_o\[350\] dwr_req_o\[419\]
-      }
-      1729.2 {
-        dwr_req_o\[423\] dwr_req_o\[456\] dwr_req_o\[476\]
-      }
-      1732.8 {
-        dwr_req_o\[351\] dwr_req_o\[418\] dwr_req_o\[421\] dwr_req_o\[450\] dwr_req_o\[487\]
-        dwr_req_o\[496\] dwr_req_o\[497\] dwr_req_o\[517\]
-      }
-      1736.4 {
-        dwr_req_o\[212\] dwr_req_o\[313\] dwr_req_o\[361\] dwr_req_o\[434\] dwr_req_o\[455\]
-      }
-      1740.0 {
-        dwr_req_o\[291\] dwr_req_o\[317\] dwr_req_o\[370\] dwr_req_o\[435\] dwr_req_o\[453\]
-        dwr_req_o\[523\]
-      }
-      1743.5 {
-        dwr_req_o\[466\]
-      }
-      1743.6 {
-        dwr_req_o\[289\] dwr_req_o\[410\]
-      }
-      1743.7 {
-        dwr_req_o\[303\] dwr_req_o\[371\]
-      }
-      1747.0 {
-        dwr_req_o\[402\] dwr_req_o\[403\]
-      }
-      1747.1 {
-        dwr_req_o\[295\] dwr_req_o\[299\]
-      }
-      1747.2 {
-        dwr_req_o\[307\] dwr_req_o\[339\]
-      }
-      1747.3 {
+      1554.3 {
         dwr_req_o\[228\]
       }
-      1750.2 {
-        dwr_req_o\[226\]
+      1554.5 {
+        lp_tag_rsp_o\[25\]
       }
-      1750.4 {
-        dwr_req_o\[394\] dwr_req_o\[463\] dwr_req_o\[483\]
+      1554.6 {
+        lp_tag_rsp_o\[27\]
       }
-      1750.6 {
-        dwr_req_o\[293\] dwr_req_o\[417\]
+      1556.3 {
+        evict_next_o\[6\]
       }
-      1750.8 {
-        dwr_req_o\[304\] dwr_req_o\[437\]
+      1557.1 {
+        lp_tag_rsp_o\[26\]
       }
-      1754.1 {
-        dwr_req_o\[311\]
+      1558.1 {
+        dwr_req_o\[84\] dwr_req_o\[85\]
       }
-      1755.6 {
-        dwr_req_o\[227\] dwr_req_o\[255\]
+      1558.2 {
+        dwr_req_o\[11\] dwr_req_o\[20\] dwr_req_o\[49\] dwr_req_o\[59\] dwr_req_o\[189\]
       }
-      1757.3 {
-        dwr_req_o\[426\] dwr_req_o\[468\] dwr_req_o\[531\]
+      1558.5 {
+        lp_tag_rsp_o\[24\]
       }
-      1757.6 {
-        dwr_req_o\[356\] dwr_req_o\[433\]
+      1560.4 {
+        evict_next_o\[0\] sig_m_req_o\[26\]
       }
-      1757.8 {
-        dwr_req_o\[308\] dwr_req_o\[333\]
+      1562.1 {
+        dwr_req_o\[256\]
       }
-      1760.7 {
-        dwr_req_o\[391\] dwr_req_o\[401\] dwr_req_o\[469\]
+      1562.5 {
+        evict_next_o\[1\]
       }
-      1761.6 {
-        snp_check_o\[21\]
+      1563.6 {
+        m_loss_next_o\[11\]
       }
-      1764.0 {
-        dwr_req_o\[400\] dwr_req_o\[464\] dwr_req_o\[486\]
+      1565.1 {
+        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
       }
-      1764.7 {
-        dwr_req_o\[284\] dwr_req_o\[334\] dwr_req_o\[335\] dwr_req_o\[337\]
+      1565.4 {
+        sig_m_req_o\[21\]
       }
-      1767.4 {
-        dwr_req_o\[431\] dwr_req_o\[465\]
+      1565.6 {
+        dwr_req_o\[21\] dwr_req_o\[50\]
       }
-      1768.1 {
-        dwr_req_o\[305\] dwr_req_o\[332\] dwr_req_o\[530\]
+      1565.8 {
+        dwr_req_o\[190\]
       }
-      1770.7 {
-        dwr_req_o\[490\]
+      1566.6 {
+        lp_tag_rsp_o\[10\]
       }
-      1771.5 {
-        dwr_req_o\[338\]
+      1567.6 {
+        dwr_req_o\[245\]
       }
-      1774.0 {
-        dwr_req_o\[399\] dwr_req_o\[505\]
+      1568.4 {
+        s_loss_o\[2\]
       }
-      1774.9 {
-        dwr_req_o\[309\] dwr_req_o\[322\] dwr_req_o\[336\]
+      1569.3 {
+        dwr_req_o\[41\] dwr_req_o\[159\] dwr_req_o\[183\] dwr_req_o\[184\]
       }
-      1777.2 {
-        dwr_req_o\[397\] dwr_req_o\[507\]
+      1569.4 {
+        dwr_req_o\[488\]
       }
-      1778.2 {
-        dwr_req_o\[373\]
+      1569.8 {
+        dwr_req_o\[252\]
       }
-      1780.4 {
-        dwr_req_o\[508\]
+      1570.7 {
+        lp_tag_rsp_o\[11\]
       }
-      1783.7 {
-        dwr_req_o\[451\] dwr_req_o\[481\] dwr_req_o\[516\]
+      1571.3 {
+        dwr_req_o\[48\]
       }
-      1786.8 {
-        dwr_req_o\[491\]
+      1573.3 {
+        dwr_req_o\[65\]
       }
-      1788.0 {
-        dwr_req_o\[372\]
+      1575.0 {
+        dwr_req_o\[46\]
       }
-      1790.0 {
-        dwr_req_o\[493\]
+      1575.4 {
+        sig_m_req_o\[34\]
       }
-      1791.3 {
-        dwr_req_o\[398\]
+      1577.0 {
+        dwr_req_o\[60\]
       }
-      1793.1 {
-        dwr_req_o\[445\] dwr_req_o\[470\] dwr_req_o\[529\]
+      1577.4 {
+        dwr_req_o\[220\] lp_tag_rsp_o\[12\]
       }
-      1793.8 {
-        dwr_req_o\[482\]
+      1580.7 {
+        dwr_req_o\[210\]
       }
-      1796.2 {
-        dwr_req_o\[471\] dwr_req_o\[526\]
+      1581.1 {
+        dwr_req_o\[254\] dwr_req_o\[257\]
       }
-      1799.3 {
-        dwr_req_o\[475\] dwr_req_o\[512\]
+      1583.8 {
+        dwr_req_o\[17\]
       }
-      1802.4 {
-        dwr_req_o\[416\] dwr_req_o\[514\] dwr_req_o\[521\]
+      1584.3 {
+        dwr_req_o\[211\]
       }
-      1803.9 {
-        dwr_req_o\[409\]
+      1585.1 {
+        sig_m_req_o\[15\] sig_m_req_o\[35\] sig_m_req_o\[37\]
       }
-      1805.4 {
-        dwr_req_o\[441\] dwr_req_o\[449\] dwr_req_o\[492\] dwr_req_o\[528\]
+      1585.9 {
+        dwr_req_o\[164\]
       }
-      1806.2 {
-        dwr_req_o\[340\]
+      1586.5 {
+        sib_win_o\[4\]
       }
-      1807.0 {
-        dwr_req_o\[327\]
+      1587.4 {
+        dwr_req_o\[51\] dwr_req_o\[158\]
       }
-      1808.4 {
-        dwr_req_o\[420\]
+      1588.0 {
+        dwr_req_o\[64\]
       }
-      1810.1 {
-        dwr_req_o\[328\] dwr_req_o\[513\]
+      1589.5 {
+        dwr_req_o\[165\]
       }
-      1810.9 {
-        dwr_req_o\[260\]
+      1589.9 {
+        sig_m_req_o\[16\]
       }
-      1813.1 {
-        dwr_req_o\[515\]
+      1590.9 {
+        dwr_req_o\[199\]
       }
-      1814.4 {
-        dwr_req_o\[411\]
+      1591.6 {
+        dwr_req_o\[204\]
       }
-      1816.2 {
-        dwr_req_o\[341\] dwr_req_o\[506\]
+      1593.0 {
+        dwr_req_o\[52\]
       }
-      1817.3 {
-        dwr_req_o\[460\]
+      1594.5 {
+        dwr_req_o\[45\] dwr_req_o\[53\]
       }
-      1819.2 {
-        dwr_req_o\[406\] dwr_req_o\[522\] dwr_req_o\[525\]
+      1594.7 {
+        dwr_req_o\[277\] dwr_req_o\[323\] dwr_req_o\[489\]
       }
-      1826.0 {
-        dwr_req_o\[527\]
+      1595.8 {
+        dwr_req_o\[212\]
       }
-      1828.9 {
-        dwr_req_o\[520\] dwr_req_o\[524\]
+      1596.9 {
+        inst_done_o\[4\]
       }
-      1831.1 {
-        snp_done_o\[523\]
+      1599.4 {
+        sig_m_req_o\[25\]
       }
-      1831.7 {
-        dwr_req_o\[519\]
+      1599.5 {
+        dwr_req_o\[213\]
       }
-      1832.3 {
-        snp_check_o\[19\] snp_check_o\[20\]
+      1599.6 {
+        dwr_req_o\[349\] dwr_req_o\[439\]
       }
-      1833.9 {
-        dwr_req_o\[329\]
+      1601.4 {
+        dwr_req_o\[160\]
       }
-      1836.7 {
-        dwr_req_o\[344\]
+      1604.1 {
+        sig_m_req_o\[29\] sig_m_req_o\[38\]
       }
-      1838.5 {
+      1604.4 {
+        dwr_req_o\[276\]
+      }
+      1604.9 {
+        dwr_req_o\[161\] dwr_req_o\[198\]
+      }
+      1605.7 {
+        dwr_req_o\[61\]
+      }
+      1606.6 {
+        dwr_req_o\[226\] dwr_req_o\[227\] dwr_req_o\[234\]
+      }
+      1607.8 {
+        inst_done_o\[5\]
+      }
+      1609.2 {
+        dwr_req_o\[205\]
+      }
+      1610.1 {
+        dwr_req_o\[215\] dwr_req_o\[229\] dwr_req_o\[253\]
+      }
+      1610.5 {
+        dwr_req_o\[5\] dwr_req_o\[194\] dwr_req_o\[195\]
+      }
+      1612.7 {
+        dwr_req_o\[66\] dwr_req_o\[111\]
+      }
+      1613.3 {
+        sig_m_req_o\[9\] sig_m_req_o\[17\]
+      }
+      1613.7 {
+        dwr_req_o\[221\]
+      }
+      1614.0 {
+        dwr_req_o\[306\]
+      }
+      1615.1 {
+        dwr_req_o\[47\] dwr_req_o\[162\]
+      }
+      1616.1 {
+        dwr_req_o\[126\] dwr_req_o\[131\]
+      }
+      1617.1 {
+        dwr_req_o\[219\]
+      }
+      1617.3 {
+        dwr_req_o\[63\]
+      }
+      1617.9 {
+        sig_m_req_o\[8\] sig_m_req_o\[12\] sig_m_req_o\[23\]
+      }
+      1618.7 {
+        dwr_req_o\[442\]
+      }
+      1619.5 {
+        dwr_req_o\[62\] dwr_req_o\[102\] dwr_req_o\[112\] sig_m_req_o\[18\]
+      }
+      1622.9 {
+        dwr_req_o\[67\] dwr_req_o\[127\]
+      }
+      1625.1 {
+        dwr_req_o\[163\]
+      }
+      1626.9 {
+        sig_m_req_o\[10\] sig_m_req_o\[22\] sig_m_req_o\[30\]
+      }
+      1628.0 {
+        dwr_req_o\[310\] dwr_req_o\[325\]
+      }
+      1631.3 {
+        sig_m_req_o\[14\] sig_m_req_o\[36\]
+      }
+      1632.6 {
+        dwr_req_o\[407\] dwr_req_o\[415\]
+      }
+      1632.9 {
+        dwr_req_o\[128\]
+      }
+      1641.6 {
+        dwr_req_o\[316\] dwr_req_o\[436\] dwr_req_o\[459\]
+      }
+      1642.7 {
+        dwr_req_o\[209\]
+      }
+      1645.9 {
+        dwr_req_o\[129\]
+      }
+      1646.0 {
+        dwr_req_o\[292\] dwr_req_o\[315\] dwr_req_o\[342\] dwr_req_o\[435\]
+      }
+      1648.6 {
+        sig_m_req_o\[19\]
+      }
+      1654.8 {
+        dwr_req_o\[363\]
+      }
+      1659.2 {
+        dwr_req_o\[278\] dwr_req_o\[390\]
+      }
+      1661.2 {
+        sig_m_req_o\[40\]
+      }
+      1663.5 {
+        dwr_req_o\[255\] dwr_req_o\[473\]
+      }
+      1664.8 {
+        dwr_req_o\[96\]
+      }
+      1667.3 {
         m_loss_next_o\[9\]
       }
-      1839.6 {
-        dwr_req_o\[330\] dwr_req_o\[396\]
+      1667.7 {
+        dwr_req_o\[287\] dwr_req_o\[434\] dwr_req_o\[457\]
       }
-      1850.9 {
-        snp_check_o\[17\] snp_check_o\[18\]
+      1667.9 {
+        dwr_req_o\[97\]
       }
-      1860.4 {
-        snp_check_o\[16\]
+      1669.5 {
+        sig_m_req_o\[13\]
       }
-      1864.4 {
-        m_loss_next_o\[7\]
+      1671.9 {
+        dwr_req_o\[297\]
       }
-      1865.0 {
-        m_loss_next_o\[6\]
+      1673.9 {
+        s_loss_o\[4\]
       }
-      1866.8 {
+      1676.1 {
+        dwr_req_o\[437\]
+      }
+      1680.3 {
+        dwr_req_o\[279\] dwr_req_o\[296\] dwr_req_o\[347\] dwr_req_o\[365\] dwr_req_o\[392\]
+        dwr_req_o\[414\]
+      }
+      1684.4 {
+        dwr_req_o\[286\] dwr_req_o\[361\] dwr_req_o\[384\] dwr_req_o\[393\] dwr_req_o\[404\]
+      }
+      1688.4 {
+        dwr_req_o\[295\] dwr_req_o\[348\] dwr_req_o\[364\] dwr_req_o\[385\] dwr_req_o\[408\]
+        dwr_req_o\[478\]
+      }
+      1690.5 {
+        wb_m_query_o\[42\]
+      }
+      1692.5 {
+        dwr_req_o\[293\] dwr_req_o\[376\] dwr_req_o\[405\] dwr_req_o\[479\]
+      }
+      1694.7 {
+        dwr_req_o\[94\] dwr_req_o\[95\]
+      }
+      1696.5 {
+        dwr_req_o\[307\] dwr_req_o\[360\] dwr_req_o\[378\] dwr_req_o\[417\] dwr_req_o\[424\]
+      }
+      1700.4 {
+        dwr_req_o\[294\] dwr_req_o\[331\] dwr_req_o\[371\]
+      }
+      1704.3 {
+        dwr_req_o\[412\] dwr_req_o\[425\] dwr_req_o\[427\]
+      }
+      1708.2 {
+        dwr_req_o\[375\] dwr_req_o\[450\]
+      }
+      1711.6 {
         m_loss_next_o\[10\]
       }
-      1874.5 {
-        p_loss_o\[12\]
+      1712.1 {
+        dwr_req_o\[377\] dwr_req_o\[440\] dwr_req_o\[454\] dwr_req_o\[456\] dwr_req_o\[461\]
+        dwr_req_o\[472\] dwr_req_o\[494\]
       }
-      1879.5 {
-        snp_check_o\[33\]
+      1715.9 {
+        dwr_req_o\[298\] dwr_req_o\[330\] dwr_req_o\[370\] dwr_req_o\[387\] dwr_req_o\[419\]
+        dwr_req_o\[455\] dwr_req_o\[476\] dwr_req_o\[495\] dwr_req_o\[503\]
       }
-      1889.3 {
-        snp_check_o\[34\] snp_check_o\[41\]
+      1719.7 {
+        dwr_req_o\[379\] dwr_req_o\[380\] dwr_req_o\[397\] dwr_req_o\[477\]
       }
-      1899.1 {
-        snp_check_o\[32\] snp_check_o\[38\] snp_check_o\[39\] snp_check_o\[49\]
+      1723.5 {
+        dwr_req_o\[311\] dwr_req_o\[319\] dwr_req_o\[354\] dwr_req_o\[428\] dwr_req_o\[429\]
+        dwr_req_o\[500\] dwr_req_o\[511\]
       }
-      1916.8 {
-        inst_rd_o\[3\] inst_rd_o\[4\] inst_rd_o\[5\]
+      1727.2 {
+        dwr_req_o\[282\] dwr_req_o\[300\] dwr_req_o\[301\] dwr_req_o\[322\] dwr_req_o\[343\]
+        dwr_req_o\[362\] dwr_req_o\[381\] dwr_req_o\[447\] dwr_req_o\[510\]
       }
-      1917.6 {
-        m_loss_next_o\[8\]
+      1730.9 {
+        dwr_req_o\[280\] dwr_req_o\[288\] dwr_req_o\[352\] dwr_req_o\[391\] dwr_req_o\[413\]
+        dwr_req_o\[418\] dwr_req_o\[446\] dwr_req_o\[452\] dwr_req_o\[501\] dwr_req_o\[518\]
       }
-      1918.4 {
-        dwr_req_o\[269\]
+      1734.6 {
+        dwr_req_o\[283\] dwr_req_o\[309\] dwr_req_o\[350\] dwr_req_o\[386\] dwr_req_o\[462\]
       }
-      1919.1 {
-        snp_check_o\[26\]
+      1738.2 {
+        dwr_req_o\[353\] dwr_req_o\[355\] dwr_req_o\[395\] dwr_req_o\[406\] dwr_req_o\[448\]
+        dwr_req_o\[475\] dwr_req_o\[480\]
       }
-      1929.2 {
-        snp_check_o\[23\] snp_check_o\[35\] snp_check_o\[40\] snp_check_o\[43\]
+      1741.8 {
+        dwr_req_o\[281\] dwr_req_o\[308\] dwr_req_o\[320\] dwr_req_o\[351\] dwr_req_o\[388\]
+        dwr_req_o\[409\] dwr_req_o\[451\] dwr_req_o\[491\] dwr_req_o\[521\]
       }
-      1939.5 {
-        snp_check_o\[24\] snp_check_o\[28\] snp_check_o\[30\] snp_check_o\[31\] snp_check_o\[36\]
-        snp_check_o\[37\] snp_check_o\[44\] snp_check_o\[45\] snp_check_o\[47\] snp_check_o\[48\]
-        snp_check_o\[55\]
+      1745.4 {
+        dwr_req_o\[290\] dwr_req_o\[318\] dwr_req_o\[327\] dwr_req_o\[383\] dwr_req_o\[402\]
+        dwr_req_o\[506\] dwr_req_o\[509\] dwr_req_o\[512\]
       }
-      1949.9 {
-        snp_check_o\[29\] snp_check_o\[42\] snp_check_o\[50\]
+      1748.9 {
+        dwr_req_o\[313\] dwr_req_o\[324\] dwr_req_o\[438\] dwr_req_o\[449\] dwr_req_o\[485\]
+        dwr_req_o\[492\] dwr_req_o\[498\] dwr_req_o\[499\]
       }
-      1956.6 {
+      1752.5 {
+        dwr_req_o\[291\] dwr_req_o\[312\] dwr_req_o\[328\] dwr_req_o\[426\] dwr_req_o\[466\]
+        dwr_req_o\[467\]
+      }
+      1756.0 {
+        dwr_req_o\[321\] dwr_req_o\[430\] dwr_req_o\[508\]
+      }
+      1759.4 {
+        dwr_req_o\[305\] dwr_req_o\[329\] dwr_req_o\[431\] dwr_req_o\[474\] dwr_req_o\[484\]
+        dwr_req_o\[497\]
+      }
+      1762.9 {
+        dwr_req_o\[332\] dwr_req_o\[333\] dwr_req_o\[372\] dwr_req_o\[443\] dwr_req_o\[483\]
+        dwr_req_o\[507\]
+      }
+      1766.3 {
+        dwr_req_o\[334\] dwr_req_o\[346\] dwr_req_o\[373\] dwr_req_o\[374\] dwr_req_o\[496\]
+      }
+      1769.6 {
+        dwr_req_o\[335\] dwr_req_o\[516\] dwr_req_o\[524\]
+      }
+      1773.0 {
+        dwr_req_o\[338\] dwr_req_o\[339\] dwr_req_o\[382\]
+      }
+      1773.5 {
+        dwr_req_o\[304\]
+      }
+      1779.6 {
+        dwr_req_o\[444\] dwr_req_o\[468\]
+      }
+      1782.9 {
+        dwr_req_o\[326\] dwr_req_o\[368\] dwr_req_o\[504\] dwr_req_o\[517\]
+      }
+      1786.1 {
+        dwr_req_o\[302\] dwr_req_o\[357\] dwr_req_o\[369\] dwr_req_o\[399\] dwr_req_o\[515\]
+      }
+      1789.3 {
+        dwr_req_o\[345\] dwr_req_o\[389\] dwr_req_o\[470\] dwr_req_o\[486\]
+      }
+      1792.5 {
+        dwr_req_o\[358\] dwr_req_o\[394\] dwr_req_o\[471\] dwr_req_o\[502\]
+      }
+      1795.7 {
+        dwr_req_o\[317\] dwr_req_o\[403\] dwr_req_o\[487\] dwr_req_o\[505\] dwr_req_o\[519\]
+        dwr_req_o\[520\] dwr_req_o\[522\]
+      }
+      1796.5 {
+        dwr_req_o\[303\]
+      }
+      1798.8 {
+        dwr_req_o\[356\] dwr_req_o\[398\] dwr_req_o\[433\] dwr_req_o\[469\] dwr_req_o\[490\]
+      }
+      1802.0 {
+        dwr_req_o\[359\] dwr_req_o\[422\] dwr_req_o\[493\]
+      }
+      1805.1 {
+        dwr_req_o\[285\] dwr_req_o\[401\] dwr_req_o\[410\] dwr_req_o\[423\] dwr_req_o\[432\]
+      }
+      1805.9 {
+        dwr_req_o\[260\] dwr_req_o\[284\]
+      }
+      1808.1 {
+        dwr_req_o\[453\]
+      }
+      1809.3 {
+        m_loss_next_o\[6\]
+      }
+      1811.2 {
+        dwr_req_o\[416\]
+      }
+      1814.2 {
+        dwr_req_o\[400\] dwr_req_o\[441\] dwr_req_o\[529\]
+      }
+      1817.2 {
+        dwr_req_o\[340\] dwr_req_o\[421\] dwr_req_o\[460\] dwr_req_o\[463\] dwr_req_o\[528\]
+      }
+      1820.2 {
+        dwr_req_o\[289\] dwr_req_o\[314\] dwr_req_o\[366\]
+      }
+      1823.1 {
+        dwr_req_o\[341\] dwr_req_o\[367\]
+      }
+      1823.5 {
+        m_loss_next_o\[7\]
+      }
+      1826.1 {
+        dwr_req_o\[344\] dwr_req_o\[420\] dwr_req_o\[481\] dwr_req_o\[525\] dwr_req_o\[526\]
+        dwr_req_o\[527\]
+      }
+      1827.9 {
         dwr_req_o\[270\]
       }
-      1960.3 {
-        snp_check_o\[27\] snp_check_o\[46\] snp_check_o\[53\]
+      1828.6 {
+        m_loss_next_o\[8\]
       }
-      1968.7 {
-        inst_rd_o\[0\]
+      1829.0 {
+        dwr_req_o\[482\]
       }
-      1970.9 {
-        snp_check_o\[52\] snp_check_o\[57\]
+      1829.4 {
+        m_loss_next_o\[5\]
       }
-      1972.3 {
+      1830.1 {
+        dwr_req_o\[299\]
+      }
+      1831.5 {
+        dwr_req_o\[269\]
+      }
+      1831.9 {
+        dwr_req_o\[337\] dwr_req_o\[530\]
+      }
+      1833.8 {
+        snp_done_o\[523\]
+      }
+      1837.4 {
         dwr_req_o\[268\]
       }
-      1974.4 {
-        inst_done_o\[52\]
+      1837.6 {
+        dwr_req_o\[513\]
       }
-      1981.6 {
-        snp_check_o\[51\] snp_check_o\[54\] snp_check_o\[56\]
+      1840.4 {
+        dwr_req_o\[396\] dwr_req_o\[465\] dwr_req_o\[514\] dwr_req_o\[531\]
       }
-      1991.6 {
-        dwr_req_o\[267\]
+      1843.2 {
+        dwr_req_o\[523\]
       }
-      1994.1 {
+      1846.0 {
+        dwr_req_o\[336\] dwr_req_o\[458\]
+      }
+      1851.5 {
+        dwr_req_o\[464\]
+      }
+      1862.3 {
+        dwr_req_o\[411\]
+      }
+      1869.0 {
+        snp_check_o\[42\]
+      }
+      1872.8 {
+        dwr_req_o\[445\]
+      }
+      1878.7 {
+        snp_check_o\[35\] snp_check_o\[36\] snp_check_o\[38\] snp_check_o\[41\] snp_check_o\[43\]
+        snp_check_o\[45\] snp_check_o\[55\]
+      }
+      1884.5 {
+        inst_rd_o\[3\] inst_rd_o\[4\] inst_rd_o\[5\]
+      }
+      1888.5 {
+        snp_check_o\[17\] snp_check_o\[19\] snp_check_o\[20\] snp_check_o\[21\] snp_check_o\[23\]
+        snp_check_o\[29\] snp_check_o\[30\] snp_check_o\[31\] snp_check_o\[33\] snp_check_o\[34\]
+        snp_check_o\[37\] snp_check_o\[39\] snp_check_o\[44\] snp_check_o\[48\] snp_check_o\[49\]
+        snp_check_o\[50\] snp_check_o\[53\] snp_check_o\[54\] snp_check_o\[56\] snp_check_o\[57\]
+      }
+      1898.3 {
+        snp_check_o\[16\] snp_check_o\[18\] snp_check_o\[24\] snp_check_o\[25\] snp_check_o\[26\]
+        snp_check_o\[28\] snp_check_o\[32\] snp_check_o\[40\]
+      }
+      1926.7 {
+        inst_done_o\[48\]
+      }
+      1928.5 {
+        snp_check_o\[46\] snp_check_o\[47\] snp_check_o\[51\]
+      }
+      1932.5 {
         inst_done_o\[51\]
       }
-      1998.8 {
-        inst_done_o\[50\]
+      1938.8 {
+        snp_check_o\[27\] snp_check_o\[52\]
       }
-      2003.4 {
-        inst_done_o\[48\] inst_done_o\[49\] snp_check_o\[22\]
+      1939.9 {
+        inst_rd_o\[0\]
       }
-      2014.4 {
-        snp_check_o\[25\]
+      1942.6 {
+        dwr_req_o\[267\]
       }
-      2027.9 {
-        evict_o\[539\] evict_o\[540\]
+      1943.8 {
+        inst_done_o\[49\] inst_done_o\[50\]
       }
-      2035.7 {
-        wb_m_query_o\[6\]
+      1949.2 {
+        snp_check_o\[22\]
       }
-      2045.0 {
-        sib_win_o\[10\]
+      1954.7 {
+        inst_done_o\[52\]
       }
-      2045.1 {
+      1983.6 {
+        p_loss_o\[12\]
+      }
+      2009.6 {
         sib_win_txn_o\[2\]
       }
-      2051.9 {
-        err_o\[7\] err_o\[12\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\]
-        err_o\[19\] err_o\[20\] err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[26\]
-        err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[32\] err_o\[33\] err_o\[34\]
-        err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\] err_o\[40\] err_o\[41\]
-        err_o\[42\] err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\]
+      2033.6 {
+        wb_m_query_o\[6\]
       }
-      2057.5 {
-        err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[13\] err_o\[21\] err_o\[31\]
-        err_o\[52\]
-      }
-      2063.0 {
-        evict_o\[0\]
-      }
-      2063.8 {
-        wb_m_query_o\[4\]
-      }
-      2066.7 {
+      2045.3 {
         sib_win_txn_o\[4\]
       }
-      2068.1 {
-        evict_o\[1\]
+      2049.0 {
+        sib_win_txn_o\[3\]
       }
-      2070.1 {
-        sib_win_txn_o\[1\] sib_win_txn_o\[3\]
+      2052.6 {
+        sib_win_txn_o\[1\]
       }
-      2071.6 {
-        snp_check_o\[61\]
-      }
-      2073.3 {
-        evict_o\[562\]
-      }
-      2083.5 {
-        snp_check_o\[62\]
-      }
-      2083.6 {
-        evict_o\[535\] evict_o\[558\]
-      }
-      2088.1 {
-        evict_o\[523\]
-      }
-      2092.8 {
-        wb_m_query_o\[2\]
-      }
-      2093.7 {
-        sib_win_txn_o\[5\]
-      }
-      2094.1 {
-        evict_o\[524\] evict_o\[536\] evict_o\[538\]
-      }
-      2095.4 {
-        snp_check_o\[60\] snp_check_o\[63\]
-      }
-      2099.3 {
-        evict_o\[537\] evict_o\[541\]
-      }
-      2100.1 {
-        wb_m_query_o\[0\]
-      }
-      2107.6 {
-        wb_m_query_o\[5\]
-      }
-      2109.0 {
-        s_loss_o\[10\]
-      }
-      2115.0 {
-        wb_m_query_o\[3\]
-      }
-      2117.1 {
-        sib_win_o\[48\]
-      }
-      2122.6 {
-        sib_win_o\[34\]
-      }
-      2124.3 {
-        sib_win_o\[33\]
-      }
-      2124.5 {
+      2067.6 {
         sib_win_o\[50\]
       }
-      2126.1 {
-        evict_o\[544\] evict_o\[546\] evict_o\[550\] evict_o\[551\] evict_o\[552\] evict_o\[561\]
-        evict_o\[564\] evict_o\[565\] evict_o\[566\] evict_o\[567\]
+      2071.1 {
+        sib_win_o\[34\]
       }
-      2130.1 {
-        wb_m_query_o\[1\]
+      2074.7 {
+        sib_win_o\[59\]
       }
-      2131.5 {
-        evict_o\[547\] evict_o\[556\] evict_o\[560\] evict_o\[576\]
+      2076.5 {
+        sib_win_o\[33\]
       }
-      2135.5 {
-        sib_win_o\[45\]
+      2076.7 {
+        sib_win_txn_o\[5\]
       }
-      2135.8 {
-        sib_win_o\[9\]
-      }
-      2140.3 {
-        err_o\[56\]
-      }
-      2141.6 {
-        sib_win_o\[31\] sib_win_o\[46\]
-      }
-      2142.5 {
-        evict_o\[545\] evict_o\[549\] evict_o\[571\]
-      }
-      2146.3 {
-        sib_win_o\[37\]
-      }
-      2148.0 {
-        evict_o\[521\]
-      }
-      2148.9 {
-        sib_win_o\[7\]
-      }
-      2152.5 {
-        sib_win_o\[49\]
-      }
-      2153.5 {
-        evict_o\[542\] evict_o\[543\] evict_o\[548\] evict_o\[557\] evict_o\[559\] evict_o\[563\]
-        evict_o\[568\] evict_o\[569\] evict_o\[570\] evict_o\[572\] evict_o\[573\] evict_o\[574\]
-        evict_o\[575\]
-      }
-      2153.7 {
-        sib_win_o\[63\]
-      }
-      2154.3 {
-        sib_win_o\[44\]
-      }
-      2154.4 {
-        sib_win_o\[6\]
-      }
-      2155.0 {
-        sib_win_o\[8\]
-      }
-      2157.0 {
-        snp_check_o\[59\]
-      }
-      2158.9 {
-        err_o\[55\]
-      }
-      2159.8 {
-        sib_win_o\[47\]
-      }
-      2160.2 {
-        sib_win_o\[32\]
-      }
-      2160.9 {
-        sib_win_o\[5\]
-      }
-      2161.8 {
-        sib_win_o\[35\]
-      }
-      2164.7 {
-        evict_o\[553\] evict_o\[554\] evict_o\[555\]
-      }
-      2165.1 {
-        err_o\[57\]
-      }
-      2167.4 {
-        sib_win_o\[0\]
-      }
-      2170.3 {
-        evict_o\[522\]
-      }
-      2172.9 {
-        sib_win_o\[36\]
-      }
-      2176.0 {
-        sib_win_o\[59\] sib_win_o\[61\]
-      }
-      2177.3 {
-        inst_done_o\[3\]
-      }
-      2179.2 {
-        p_loss_o\[3\]
-      }
-      2180.9 {
-        p_loss_o\[4\]
-      }
-      2185.9 {
-        snp_check_o\[58\]
-      }
-      2186.3 {
-        snp_check_o\[1\]
-      }
-      2186.5 {
-        sib_win_o\[62\]
-      }
-      2188.3 {
-        p_loss_o\[2\]
-      }
-      2189.4 {
-        s_loss_o\[9\]
-      }
-      2192.1 {
-        sib_win_o\[21\]
-      }
-      2195.7 {
-        snp_check_o\[2\]
-      }
-      2197.1 {
-        err_o\[54\]
-      }
-      2197.3 {
-        sib_win_o\[18\]
-      }
-      2197.8 {
-        drain_done_o\[8\]
-      }
-      2201.5 {
-        sib_win_o\[58\]
-      }
-      2202.4 {
-        s_loss_o\[6\] s_loss_o\[7\]
-      }
-      2202.9 {
+      2078.3 {
         sib_win_o\[60\]
       }
-      2205.8 {
-        s_loss_o\[8\] sib_win_o\[52\]
+      2089.2 {
+        sib_win_o\[61\]
       }
-      2208.2 {
-        s_loss_o\[5\]
+      2089.8 {
+        sib_win_o\[0\]
       }
-      2208.3 {
-        sib_win_o\[24\]
+      2095.1 {
+        snp_check_o\[60\] snp_check_o\[61\] snp_check_o\[62\] snp_check_o\[63\]
       }
-      2209.4 {
-        sib_win_o\[23\]
+      2096.4 {
+        sib_win_o\[48\]
       }
-      2210.1 {
-        err_o\[50\]
+      2099.9 {
+        sib_win_o\[63\]
       }
-      2215.5 {
-        snp_check_o\[0\]
+      2100.2 {
+        evict_o\[0\] evict_o\[540\]
       }
-      2216.8 {
-        snp_check_o\[3\]
+      2100.3 {
+        sib_win_o\[49\]
       }
-      2220.4 {
-        sib_win_o\[11\]
+      2104.2 {
+        sib_win_o\[21\]
       }
-      2220.7 {
-        sib_win_o\[57\]
+      2104.9 {
+        evict_o\[535\] evict_o\[539\]
       }
-      2223.8 {
-        drain_done_o\[0\]
+      2106.0 {
+        sib_win_o\[37\]
       }
-      2226.6 {
-        drain_done_o\[1\]
+      2107.1 {
+        wb_m_query_o\[4\]
       }
-      2230.9 {
-        sib_win_o\[20\]
+      2107.2 {
+        sib_win_o\[31\]
       }
-      2233.8 {
-        m_loss_o\[4\]
+      2113.4 {
+        sib_win_o\[32\]
       }
-      2235.4 {
-        m_loss_o\[3\]
+      2114.3 {
+        evict_o\[536\] evict_o\[541\]
       }
-      2238.2 {
-        sib_win_o\[22\]
-      }
-      2238.4 {
+      2115.1 {
         sib_win_o\[19\]
       }
-      2238.5 {
-        m_loss_o\[2\]
+      2115.5 {
+        err_o\[7\] err_o\[8\] err_o\[9\] err_o\[11\] err_o\[44\] err_o\[47\] err_o\[48\] err_o\[52\]
       }
-      2240.3 {
-        evict_o\[577\]
+      2118.6 {
+        sib_win_o\[46\]
       }
-      2242.0 {
-        drain_done_o\[2\]
+      2119.1 {
+        evict_o\[1\]
       }
-      2244.6 {
-        m_loss_o\[8\] m_loss_o\[9\]
+      2119.5 {
+        evict_o\[523\] evict_o\[524\]
       }
-      2245.0 {
+      2119.6 {
+        sib_win_o\[45\]
+      }
+      2120.5 {
+        err_o\[10\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\]
+        err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\] err_o\[24\]
+        err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\]
+        err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\]
+        err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[45\] err_o\[46\]
+      }
+      2121.3 {
+        sib_win_o\[44\]
+      }
+      2122.2 {
+        sib_win_o\[62\]
+      }
+      2122.4 {
+        wb_m_query_o\[5\]
+      }
+      2122.9 {
+        sib_win_o\[24\]
+      }
+      2123.6 {
+        sib_win_o\[35\]
+      }
+      2123.8 {
+        sib_win_o\[58\]
+      }
+      2125.3 {
+        sib_win_o\[36\]
+      }
+      2127.8 {
+        sib_win_o\[22\]
+      }
+      2130.1 {
+        wb_m_query_o\[2\] wb_m_query_o\[3\]
+      }
+      2137.9 {
+        wb_m_query_o\[1\]
+      }
+      2138.1 {
+        sib_win_o\[23\]
+      }
+      2138.3 {
+        evict_o\[572\] evict_o\[575\]
+      }
+      2142.3 {
+        sib_win_o\[47\]
+      }
+      2143.2 {
+        evict_o\[538\]
+      }
+      2148.1 {
+        evict_o\[521\] evict_o\[565\]
+      }
+      2149.2 {
+        sib_win_o\[20\]
+      }
+      2153.7 {
+        wb_m_query_o\[0\]
+      }
+      2157.9 {
+        evict_o\[558\] evict_o\[562\]
+      }
+      2159.0 {
+        sib_win_o\[10\]
+      }
+      2160.8 {
+        evict_o\[522\]
+      }
+      2166.8 {
+        snp_check_o\[58\]
+      }
+      2167.8 {
+        evict_o\[537\]
+      }
+      2174.6 {
+        inst_done_o\[3\]
+      }
+      2175.0 {
+        sib_win_o\[18\]
+      }
+      2176.2 {
+        snp_check_o\[59\]
+      }
+      2177.6 {
+        s_loss_o\[8\]
+      }
+      2178.1 {
+        sib_win_o\[6\] sib_win_o\[8\]
+      }
+      2182.9 {
+        evict_o\[544\] evict_o\[545\] evict_o\[552\] evict_o\[556\] evict_o\[563\] evict_o\[566\]
+        evict_o\[569\] evict_o\[574\]
+      }
+      2184.9 {
+        sib_win_o\[5\]
+      }
+      2186.7 {
+        sib_win_o\[11\]
+      }
+      2188.0 {
+        evict_o\[543\] evict_o\[560\] evict_o\[561\] evict_o\[567\] evict_o\[568\]
+      }
+      2188.5 {
         sib_win_o\[72\]
       }
-      2247.4 {
-        sib_win_o\[71\] sib_win_o\[74\]
+      2188.7 {
+        sib_win_o\[7\]
       }
-      2249.1 {
-        m_loss_o\[5\]
+      2190.8 {
+        sib_win_o\[9\]
       }
-      2250.5 {
-        m_loss_o\[7\]
+      2191.5 {
+        sib_win_o\[52\]
       }
-      2252.3 {
-        sib_win_o\[75\]
-      }
-      2253.6 {
-        sib_win_o\[13\]
-      }
-      2256.9 {
+      2192.8 {
         sib_win_o\[70\]
       }
-      2258.1 {
+      2196.1 {
+        sib_win_o\[57\]
+      }
+      2196.9 {
+        sib_win_o\[76\]
+      }
+      2198.2 {
+        evict_o\[542\] evict_o\[546\] evict_o\[547\] evict_o\[548\] evict_o\[549\] evict_o\[550\]
+        evict_o\[551\] evict_o\[553\] evict_o\[571\] evict_o\[576\]
+      }
+      2201.0 {
+        sib_win_o\[75\]
+      }
+      2203.3 {
+        evict_o\[564\]
+      }
+      2203.5 {
+        err_o\[56\]
+      }
+      2203.7 {
         sib_win_o\[73\]
       }
-      2261.8 {
-        clean_o\[555\]
+      2206.1 {
+        sib_win_o\[13\]
       }
-      2263.8 {
-        err_o\[49\] sib_win_o\[76\]
+      2207.4 {
+        p_loss_o\[2\]
       }
-      2264.5 {
-        m_loss_o\[6\] m_loss_o\[11\]
+      2207.6 {
+        drain_done_o\[8\]
       }
-      2267.8 {
-        p_loss_o\[6\]
+      2208.5 {
+        evict_o\[554\] evict_o\[555\] evict_o\[557\] evict_o\[559\] evict_o\[570\] evict_o\[573\]
       }
-      2268.2 {
-        m_loss_o\[10\]
+      2212.4 {
+        snp_check_o\[1\] snp_check_o\[3\]
       }
-      2270.3 {
-        sib_win_o\[26\] sib_win_o\[39\]
+      2214.3 {
+        err_o\[55\]
       }
-      2271.3 {
-        sib_win_o\[53\]
+      2215.3 {
+        p_loss_o\[4\]
       }
-      2272.1 {
+      2215.6 {
+        p_loss_o\[3\]
+      }
+      2217.1 {
+        s_loss_o\[10\]
+      }
+      2219.7 {
+        s_loss_o\[9\]
+      }
+      2224.4 {
+        snp_check_o\[0\]
+      }
+      2226.8 {
+        sib_win_o\[39\]
+      }
+      2227.6 {
+        s_loss_o\[5\]
+      }
+      2228.4 {
         sib_win_o\[1\]
       }
-      2275.1 {
-        p_loss_o\[9\]
-      }
-      2277.5 {
-        p_loss_o\[7\]
-      }
-      2279.9 {
-        sib_win_o\[14\] sib_win_o\[65\]
-      }
-      2280.6 {
-        inst_done_o\[57\]
-      }
-      2280.9 {
-        p_loss_o\[10\]
-      }
-      2281.2 {
-        sib_win_o\[64\]
-      }
-      2285.5 {
-        p_loss_o\[8\] p_loss_o\[11\]
-      }
-      2286.6 {
+      2229.8 {
         p_loss_o\[5\]
       }
-      2287.3 {
-        sib_win_o\[51\]
+      2230.7 {
+        err_o\[57\]
       }
-      2289.7 {
-        sib_win_o\[38\]
+      2232.5 {
+        sib_win_o\[74\]
       }
-      2293.2 {
+      2233.0 {
+        s_loss_o\[6\]
+      }
+      2234.2 {
+        snp_check_o\[2\]
+      }
+      2235.1 {
+        drain_done_o\[2\]
+      }
+      2236.1 {
+        p_loss_o\[10\]
+      }
+      2236.5 {
+        s_loss_o\[7\]
+      }
+      2237.1 {
+        sib_win_o\[26\]
+      }
+      2237.5 {
+        p_loss_o\[7\] p_loss_o\[8\]
+      }
+      2243.6 {
+        p_loss_o\[11\]
+      }
+      2245.6 {
+        sib_win_o\[71\]
+      }
+      2245.9 {
+        sib_win_o\[53\]
+      }
+      2246.3 {
+        m_loss_o\[2\]
+      }
+      2247.9 {
+        m_loss_o\[4\]
+      }
+      2249.8 {
+        drain_done_o\[0\]
+      }
+      2251.0 {
+        drain_done_o\[1\]
+      }
+      2252.7 {
+        clean_o\[555\]
+      }
+      2255.5 {
+        m_loss_o\[7\] m_loss_o\[8\]
+      }
+      2257.0 {
+        m_loss_o\[3\]
+      }
+      2259.1 {
+        sib_win_o\[51\] sib_win_o\[65\]
+      }
+      2259.9 {
+        m_loss_o\[10\]
+      }
+      2261.4 {
+        m_loss_o\[6\]
+      }
+      2262.8 {
+        m_loss_o\[5\] m_loss_o\[11\]
+      }
+      2263.3 {
         sib_win_o\[25\]
       }
-      2293.7 {
-        sib_win_o\[66\]
+      2264.3 {
+        m_loss_o\[9\]
       }
-      2297.8 {
+      2267.1 {
+        sib_win_o\[14\]
+      }
+      2268.5 {
         sib_win_o\[40\]
       }
-      2302.2 {
+      2270.0 {
+        err_o\[50\]
+      }
+      2270.1 {
+        sib_win_o\[38\]
+      }
+      2272.7 {
+        sib_win_o\[64\]
+      }
+      2275.4 {
+        p_loss_o\[9\]
+      }
+      2277.3 {
+        clean_o\[513\] clean_o\[515\] clean_o\[516\] clean_o\[518\] clean_o\[519\]
+      }
+      2277.8 {
+        evict_o\[577\]
+      }
+      2283.5 {
+        p_loss_o\[6\]
+      }
+      2284.3 {
         sib_win_o\[27\]
       }
-      2304.8 {
+      2284.6 {
         sib_win_o\[77\]
       }
-      2309.7 {
-        sib_win_o\[55\]
+      2287.3 {
+        err_o\[54\]
       }
-      2310.4 {
+      2290.6 {
         s_loss_o\[11\]
       }
-      2310.7 {
-        sib_win_o\[54\] sib_win_o\[56\]
+      2291.4 {
+        sib_win_o\[66\]
       }
-      2312.5 {
-        clean_o\[513\] clean_o\[514\] clean_o\[515\] clean_o\[516\] clean_o\[517\] clean_o\[518\]
-        clean_o\[519\]
-      }
-      2317.8 {
-        sib_win_o\[41\]
-      }
-      2319.7 {
-        sib_win_o\[28\] sib_win_o\[30\]
-      }
-      2320.7 {
-        sib_win_o\[42\]
-      }
-      2321.7 {
-        sib_win_o\[29\]
-      }
-      2322.6 {
-        sib_win_o\[43\]
-      }
-      2324.5 {
-        sib_win_o\[16\]
-      }
-      2334.7 {
-        sib_win_o\[68\]
-      }
-      2336.2 {
+      2295.8 {
         sib_win_o\[17\]
       }
-      2336.6 {
-        sib_win_o\[69\]
+      2299.2 {
+        sib_win_o\[42\] sib_win_o\[43\]
       }
-      2339.3 {
-        drain_done_o\[3\]
+      2299.6 {
+        inst_done_o\[57\]
       }
-      2345.3 {
-        sib_win_o\[15\]
-      }
-      2348.7 {
-        snp_done_o\[527\]
-      }
-      2348.8 {
+      2299.9 {
         sib_win_o\[67\]
       }
-      2358.4 {
-        inst_done_o\[53\]
+      2300.3 {
+        sib_win_o\[56\]
       }
-      2358.7 {
-        clean_o\[520\] clean_o\[522\] clean_o\[523\] clean_o\[524\] clean_o\[525\] clean_o\[527\]
-        clean_o\[528\] clean_o\[529\] clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[534\]
-        clean_o\[535\] clean_o\[536\] clean_o\[537\] clean_o\[538\] clean_o\[539\] clean_o\[540\]
-        clean_o\[541\] clean_o\[542\] clean_o\[543\] clean_o\[545\] clean_o\[546\] clean_o\[547\]
-        clean_o\[548\] clean_o\[549\] clean_o\[550\] clean_o\[551\] clean_o\[552\] clean_o\[553\]
-        clean_o\[554\]
+      2302.5 {
+        sib_win_o\[41\] sib_win_o\[54\]
       }
-      2362.2 {
+      2303.6 {
+        sib_win_o\[55\]
+      }
+      2304.6 {
+        sib_win_o\[16\]
+      }
+      2306.8 {
+        sib_win_o\[28\]
+      }
+      2310.9 {
+        sib_win_o\[30\]
+      }
+      2311.9 {
+        sib_win_o\[29\]
+      }
+      2313.0 {
+        sib_win_o\[15\]
+      }
+      2314.0 {
+        sib_win_o\[68\] sib_win_o\[69\]
+      }
+      2315.3 {
+        clean_o\[517\]
+      }
+      2321.7 {
+        clean_o\[514\]
+      }
+      2322.6 {
+        err_o\[49\]
+      }
+      2332.1 {
+        drain_done_o\[3\]
+      }
+      2334.5 {
+        snp_done_o\[527\]
+      }
+      2354.5 {
+        clean_o\[523\] clean_o\[525\] clean_o\[527\] clean_o\[528\] clean_o\[533\] clean_o\[535\]
+        clean_o\[539\] clean_o\[540\] clean_o\[542\] clean_o\[543\] clean_o\[548\] clean_o\[550\]
+      }
+      2355.3 {
         inst_done_o\[54\]
       }
-      2365.4 {
-        clean_o\[521\] clean_o\[526\] clean_o\[533\] clean_o\[544\]
+      2356.1 {
+        inst_done_o\[53\]
       }
-      2365.9 {
-        inst_done_o\[55\]
-      }
-      2367.4 {
-        inst_done_o\[56\]
-      }
-      2379.2 {
-        drain_done_o\[4\]
-      }
-      2381.2 {
+      2357.8 {
         snp_done_o\[513\]
       }
-      2382.8 {
-        drain_done_o\[6\]
+      2359.2 {
+        inst_done_o\[55\]
       }
-      2385.3 {
-        drain_done_o\[7\]
+      2360.0 {
+        inst_done_o\[56\]
       }
-      2386.4 {
+      2361.1 {
+        clean_o\[520\] clean_o\[521\] clean_o\[522\] clean_o\[524\] clean_o\[526\] clean_o\[529\]
+        clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[534\] clean_o\[536\] clean_o\[537\]
+        clean_o\[538\] clean_o\[541\] clean_o\[544\] clean_o\[545\] clean_o\[546\] clean_o\[547\]
+        clean_o\[549\] clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
+      }
+      2370.9 {
         m_loss_o\[12\]
       }
-      2386.5 {
+      2380.3 {
         drain_done_o\[5\]
       }
-      2395.8 {
-        drain_halt_o
+      2383.3 {
+        drain_done_o\[6\]
       }
-      2413.4 {
-        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
+      2383.9 {
+        drain_done_o\[7\]
       }
-      2414.7 {
+      2388.1 {
+        drain_done_o\[4\]
+      }
+      2393.7 {
+        drain_halt_o\[0\]
+      }
+      2399.4 {
+        drain_halt_o\[1\]
+      }
+      2399.6 {
         snp_done_o\[522\]
+      }
+      2400.6 {
+        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
       }
       2604.0 {
         abort_o\[0\] abort_o\[3\] abort_o\[6\] abort_o\[7\] abort_o\[8\] abort_o\[9\] abort_o\[10\]
@@ -15030,348 +14453,369 @@ set port_budgets {
         tag_abort_i\[10\] tag_abort_i\[12\] tag_abort_i\[15\] tag_abort_i\[18\] tag_abort_i\[19\]
         tag_abort_i\[20\] tag_abort_i\[21\] tag_abort_i\[22\]
       }
-      307.9 {
+      304.0 {
         cmd_valid_i\[0\]
       }
-      312.2 {
+      307.6 {
         cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
       }
-      332.3 {
+      311.8 {
         cmd_valid_i\[1\]
       }
-      334.2 {
+      317.2 {
         cmd_i\[3\] cmd_i\[4\] cmd_i\[5\]
       }
-      540.9 {
+      550.6 {
         lsu_ev_i\[17\]
       }
-      547.5 {
+      579.2 {
         lsu_ev_i\[4\]
       }
-      699.1 {
-        abort_ack_i\[0\]
-      }
-      703.9 {
+      711.2 {
         abort_ack_i\[1\]
       }
-      843.2 {
+      716.1 {
+        abort_ack_i\[0\]
+      }
+      847.7 {
         rst_ni
       }
-      1322.6 {
-        smb_txn_busy_i\[1\]
-      }
-      1344.3 {
+      1373.3 {
         smb_txn_busy_i\[0\]
       }
-      1402.2 {
-        lsu_ev_i\[6\]
+      1377.5 {
+        smb_txn_busy_i\[1\]
       }
-      1407.0 {
+      1410.0 {
         lsu_ev_i\[19\]
       }
-      1496.8 {
-        lsu_ev_i\[18\] lsu_ev_i\[20\] lsu_ev_i\[21\]
+      1453.5 {
+        lsu_ev_i\[6\]
       }
-      1504.0 {
+      1526.1 {
+        lsu_ev_i\[18\]
+      }
+      1533.4 {
+        lsu_ev_i\[21\]
+      }
+      1540.6 {
         lsu_ev_i\[23\]
       }
-      1509.0 {
-        lsu_ev_i\[5\] lsu_ev_i\[7\] lsu_ev_i\[8\]
+      1544.2 {
+        lsu_ev_i\[20\]
       }
-      1519.9 {
-        lsu_ev_i\[10\]
-      }
-      1536.4 {
+      1558.4 {
         lsu_ev_i\[25\]
       }
-      1548.7 {
+      1599.3 {
+        lsu_ev_i\[7\] lsu_ev_i\[8\]
+      }
+      1606.7 {
         lsu_ev_i\[12\]
       }
-      1604.5 {
+      1620.1 {
+        lsu_ev_i\[5\]
+      }
+      1623.5 {
+        lsu_ev_i\[10\]
+      }
+      1645.5 {
         lsu_ev_i\[22\]
       }
-      1616.6 {
+      1693.3 {
         lsu_ev_i\[9\]
       }
-      1664.3 {
-        cap_abort_i\[16\]
-      }
-      1672.2 {
-        cap_abort_i\[4\]
-      }
-      1677.8 {
-        cap_abort_i\[23\]
-      }
-      1685.6 {
+      1905.4 {
         cap_abort_i\[11\]
       }
-      1941.2 {
-        tag_abort_i\[4\]
+      1908.7 {
+        cap_abort_i\[23\]
       }
-      1941.6 {
-        tag_abort_i\[16\]
+      1924.3 {
+        cap_abort_i\[4\]
       }
-      1944.3 {
+      1933.6 {
+        cap_abort_i\[16\]
+      }
+      1952.8 {
         tag_abort_i\[11\]
       }
-      1944.7 {
+      2014.5 {
+        tag_abort_i\[16\]
+      }
+      2019.2 {
         tag_abort_i\[23\]
       }
-      1948.8 {
-        tag_abort_i\[5\]
+      2043.0 {
+        tag_abort_i\[4\]
       }
-      1949.3 {
-        tag_abort_i\[17\]
-      }
-      2016.9 {
-        lsu_ev_i\[13\]
-      }
-      2020.0 {
-        lsu_ev_i\[0\]
-      }
-      2029.2 {
+      2050.4 {
         lsu_ev_i\[1\]
       }
-      2032.2 {
-        lsu_ev_i\[14\]
-      }
-      2071.5 {
-        lsu_ev_i\[11\]
-      }
-      2076.8 {
+      2057.4 {
         lsu_ev_i\[24\]
       }
-      2121.0 {
-        lsu_ev_i\[3\]
+      2060.5 {
+        tag_abort_i\[5\]
       }
-      2128.3 {
-        lsu_ev_i\[2\] lsu_ev_i\[15\] lsu_ev_i\[16\]
+      2065.7 {
+        lsu_ev_i\[13\]
       }
-      2212.9 {
-        cap_abort_i\[13\]
+      2078.7 {
+        lsu_ev_i\[0\]
       }
-      2220.4 {
-        cap_abort_i\[1\]
+      2091.9 {
+        lsu_ev_i\[14\]
       }
-      2227.4 {
-        snp_abort_i\[0\]
+      2096.6 {
+        tag_abort_i\[17\]
       }
-      2242.3 {
-        snp_abort_i\[12\]
+      2123.4 {
+        lsu_ev_i\[11\]
       }
-      2277.1 {
-        tag_abort_i\[2\] tag_abort_i\[14\]
+      2152.5 {
+        lsu_ev_i\[2\] lsu_ev_i\[3\]
       }
-      2305.0 {
+      2189.9 {
+        lsu_ev_i\[16\]
+      }
+      2193.9 {
+        lsu_ev_i\[15\]
+      }
+      2209.6 {
         snp_abort_i\[23\]
       }
-      2306.6 {
-        snp_abort_i\[11\]
-      }
-      2307.6 {
+      2214.2 {
         snp_abort_i\[16\]
       }
-      2314.2 {
+      2221.1 {
+        snp_abort_i\[11\]
+      }
+      2225.8 {
         snp_abort_i\[15\]
       }
-      2315.7 {
+      2226.8 {
         snp_abort_i\[3\]
       }
-      2320.1 {
+      2228.1 {
         snp_abort_i\[4\]
       }
-      2439.1 {
-        tag_abort_i\[1\] tag_abort_i\[13\]
+      2236.0 {
+        cap_abort_i\[1\]
+      }
+      2243.5 {
+        cap_abort_i\[13\]
+      }
+      2259.6 {
+        snp_abort_i\[12\]
+      }
+      2313.0 {
+        tag_abort_i\[2\] tag_abort_i\[14\]
+      }
+      2313.6 {
+        snp_abort_i\[0\]
+      }
+      2399.9 {
+        tag_abort_i\[13\]
+      }
+      2400.9 {
+        tag_abort_i\[1\]
       }
     }
     output {
-      134.0 {
+      178.1 {
+        txn_next_o\[12\] txn_next_o\[13\] txn_next_o\[14\] txn_next_o\[15\]
+      }
+      184.9 {
+        txn_next_o\[20\]
+      }
+      185.5 {
+        txn_next_o\[1\] txn_next_o\[2\] txn_next_o\[3\] txn_next_o\[4\]
+      }
+      192.8 {
         txn_next_o\[9\]
       }
-      134.8 {
-        txn_next_o\[2\]
-      }
-      135.4 {
-        txn_next_o\[1\] txn_next_o\[3\] txn_next_o\[4\]
-      }
-      135.9 {
-        txn_next_o\[12\] txn_next_o\[13\] txn_next_o\[15\] txn_next_o\[20\]
-      }
-      137.3 {
-        txn_next_o\[14\]
-      }
-      216.8 {
+      296.3 {
         txn_next_o\[21\]
       }
-      220.2 {
-        txn_next_o\[7\]
-      }
-      220.5 {
+      307.6 {
         txn_next_o\[10\]
       }
-      223.1 {
+      314.9 {
         txn_next_o\[8\]
       }
-      228.4 {
-        txn_next_o\[18\]
-      }
-      236.4 {
+      315.8 {
         txn_next_o\[19\]
       }
-      353.5 {
-        txn_next_o\[5\]
-      }
-      383.4 {
+      317.2 {
         txn_next_o\[16\]
       }
-      622.9 {
+      318.8 {
+        txn_next_o\[7\]
+      }
+      319.6 {
+        txn_next_o\[18\]
+      }
+      341.5 {
+        txn_next_o\[5\]
+      }
+      634.8 {
         txn_next_o\[17\]
       }
-      655.9 {
+      639.0 {
         txn_next_o\[6\]
       }
-      1125.6 {
+      1116.2 {
         ev_o\[281\] ev_o\[288\]
       }
-      1179.1 {
+      1156.1 {
         ev_o\[282\] ev_o\[289\]
       }
-      1195.4 {
-        abort_hist_o\[8\]
-      }
-      1210.4 {
-        abort_hist_o\[3\]
-      }
-      1239.6 {
-        abort_hist_o\[9\]
-      }
-      1250.1 {
-        abort_hist_o\[4\]
-      }
-      1269.7 {
+      1261.3 {
         ev_o\[280\] ev_o\[287\]
       }
-      1282.6 {
-        abort_hist_o\[7\]
+      1289.5 {
+        abort_hist_o\[3\]
       }
-      1302.6 {
+      1299.2 {
+        abort_hist_o\[8\]
+      }
+      1319.2 {
+        abort_hist_o\[4\]
+      }
+      1330.2 {
+        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\]
+      }
+      1334.6 {
+        abort_hist_o\[9\]
+      }
+      1348.7 {
+        txn_o\[5\] txn_o\[16\]
+      }
+      1351.7 {
         abort_hist_o\[2\]
       }
-      1338.2 {
-        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\] txn_o\[16\]
+      1361.8 {
+        abort_hist_o\[7\]
       }
-      1356.6 {
-        txn_o\[5\]
-      }
-      1362.1 {
-        txn_o\[4\]
-      }
-      1377.8 {
-        txn_o\[14\] txn_o\[15\]
-      }
-      1398.6 {
-        abort_hist_o\[6\]
-      }
-      1409.3 {
-        abort_hist_o\[1\]
-      }
-      1426.9 {
-        txn_o\[3\]
-      }
-      1435.7 {
-        txn_o\[1\]
-      }
-      1447.5 {
+      1428.3 {
         txn_o\[2\]
       }
-      1456.2 {
+      1428.8 {
+        abort_hist_o\[1\]
+      }
+      1433.6 {
+        txn_o\[11\]
+      }
+      1446.3 {
+        txn_o\[3\]
+      }
+      1448.9 {
         ev_o\[133\] ev_o\[147\] ev_o\[154\] ev_o\[161\] ev_o\[168\] ev_o\[175\] ev_o\[182\]
         ev_o\[189\] ev_o\[196\] ev_o\[203\] ev_o\[315\] sev_o\[0\] sev_o\[7\] sev_o\[21\]
         sev_o\[28\] sev_o\[35\] sev_o\[42\] sev_o\[49\] sev_o\[56\] sev_o\[63\] sev_o\[70\]
         sev_o\[77\] sev_o\[91\] sev_o\[98\] sev_o\[105\] sev_o\[112\]
       }
-      1484.8 {
-        txn_o\[11\] txn_o\[12\]
+      1456.8 {
+        abort_hist_o\[6\]
       }
-      1489.3 {
+      1481.8 {
+        txn_o\[14\]
+      }
+      1482.3 {
         cmd_ready_o\[0\]
       }
-      1505.8 {
+      1498.9 {
         cmd_ready_o\[1\]
       }
-      1519.7 {
-        txn_o\[13\]
-      }
-      1537.1 {
-        abort_hist_o\[5\]
-      }
-      1537.9 {
-        txn_o\[0\]
-      }
-      1538.1 {
-        last_cause_o\[0\]
-      }
-      1555.8 {
-        abort_hist_o\[0\]
-      }
-      1588.6 {
-        last_cause_o\[9\] last_cause_o\[10\]
-      }
-      1610.0 {
+      1515.9 {
         last_cause_o\[8\]
       }
-      1613.2 {
+      1519.5 {
+        txn_o\[1\]
+      }
+      1521.3 {
+        txn_o\[12\]
+      }
+      1530.4 {
+        txn_o\[4\]
+      }
+      1546.0 {
+        txn_o\[15\]
+      }
+      1549.9 {
+        last_cause_o\[0\]
+      }
+      1557.8 {
+        txn_o\[0\]
+      }
+      1569.5 {
+        abort_hist_o\[0\]
+      }
+      1569.6 {
+        last_cause_o\[9\]
+      }
+      1570.9 {
+        txn_o\[13\]
+      }
+      1582.9 {
+        abort_hist_o\[5\]
+      }
+      1607.0 {
         rsp_o\[0\] rsp_o\[17\]
       }
-      1652.5 {
+      1646.5 {
         rsp_o\[1\] rsp_o\[2\] rsp_o\[3\] rsp_o\[4\] rsp_o\[5\] rsp_o\[6\] rsp_o\[7\] rsp_o\[8\]
         rsp_o\[9\] rsp_o\[14\] rsp_o\[15\] rsp_o\[16\] rsp_o\[18\] rsp_o\[19\] rsp_o\[20\]
         rsp_o\[21\] rsp_o\[22\] rsp_o\[23\] rsp_o\[24\] rsp_o\[25\] rsp_o\[26\] rsp_o\[31\]
         rsp_o\[32\] rsp_o\[33\] rsp_valid_o
       }
-      1652.7 {
-        last_cause_o\[11\]
+      1651.8 {
+        last_cause_o\[2\] last_cause_o\[10\]
       }
-      1689.0 {
-        last_cause_o\[3\]
-      }
-      1691.9 {
+      1671.0 {
         last_cause_o\[1\]
       }
-      1727.5 {
-        last_cause_o\[2\]
+      1683.2 {
+        last_cause_o\[3\]
       }
-      1846.3 {
-        txn_o\[6\]
+      1702.1 {
+        last_cause_o\[11\]
       }
-      1889.6 {
-        txn_o\[17\]
+      1937.6 {
+        txn_o\[6\] txn_o\[17\]
       }
-      2070.4 {
-        txn_o\[9\] txn_o\[20\]
+      2074.4 {
+        txn_o\[20\]
       }
-      2197.1 {
+      2096.3 {
+        txn_o\[9\]
+      }
+      2230.7 {
         err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\]
       }
-      2284.6 {
-        err_o\[54\]
+      2273.8 {
+        txn_o\[10\]
       }
-      2305.6 {
-        txn_o\[8\]
+      2279.0 {
+        txn_o\[21\]
       }
-      2305.8 {
-        err_o\[0\]
-      }
-      2310.8 {
+      2300.7 {
         txn_o\[19\]
       }
-      2335.9 {
-        txn_o\[10\] txn_o\[21\]
+      2302.9 {
+        txn_o\[8\]
       }
-      2396.9 {
+      2304.8 {
+        err_o\[54\]
+      }
+      2322.6 {
+        err_o\[0\]
+      }
+      2391.0 {
         txn_o\[7\]
       }
-      2399.0 {
+      2401.5 {
         txn_o\[18\]
       }
       2604.0 {
@@ -15452,1399 +14896,1177 @@ set port_budgets {
   }
   tn_wb {
     input {
-      335.2 {
+      332.7 {
         txn_i\[18\]
       }
-      337.3 {
+      343.2 {
         txn_i\[7\]
       }
-      353.8 {
-        srch_i\[128\]
+      368.5 {
+        srch_i\[91\] srch_i\[97\] srch_i\[112\] srch_i\[127\] srch_i\[128\]
       }
-      360.0 {
-        srch_i\[87\] srch_i\[107\] srch_i\[110\] srch_i\[112\] srch_i\[114\] srch_i\[122\]
+      373.1 {
+        clean_i\[520\] clean_i\[521\] clean_i\[522\] clean_i\[524\] clean_i\[526\] clean_i\[529\]
+        clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[534\] clean_i\[536\] clean_i\[537\]
+        clean_i\[538\] clean_i\[541\] clean_i\[544\] clean_i\[545\] clean_i\[546\] clean_i\[547\]
+        clean_i\[549\] clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
       }
-      366.1 {
-        srch_i\[91\] srch_i\[95\] srch_i\[97\] srch_i\[98\] srch_i\[101\] srch_i\[115\]
+      374.8 {
+        srch_i\[88\] srch_i\[89\] srch_i\[92\] srch_i\[94\]
       }
-      368.8 {
-        clean_i\[521\] clean_i\[526\] clean_i\[533\] clean_i\[544\]
+      379.7 {
+        clean_i\[523\] clean_i\[525\] clean_i\[527\] clean_i\[528\] clean_i\[533\] clean_i\[535\]
+        clean_i\[539\] clean_i\[540\] clean_i\[542\] clean_i\[543\] clean_i\[548\] clean_i\[550\]
       }
-      372.2 {
-        srch_i\[89\] srch_i\[90\] srch_i\[93\] srch_i\[105\]
+      381.1 {
+        srch_i\[90\]
       }
-      375.5 {
-        clean_i\[520\] clean_i\[522\] clean_i\[523\] clean_i\[524\] clean_i\[525\] clean_i\[527\]
-        clean_i\[528\] clean_i\[529\] clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[534\]
-        clean_i\[535\] clean_i\[536\] clean_i\[537\] clean_i\[538\] clean_i\[539\] clean_i\[540\]
-        clean_i\[541\] clean_i\[542\] clean_i\[543\] clean_i\[545\] clean_i\[546\] clean_i\[547\]
-        clean_i\[548\] clean_i\[549\] clean_i\[550\] clean_i\[551\] clean_i\[552\] clean_i\[553\]
-        clean_i\[554\]
+      387.4 {
+        srch_i\[86\] srch_i\[93\] srch_i\[98\] srch_i\[99\] srch_i\[120\]
       }
-      378.3 {
-        srch_i\[88\] srch_i\[103\] srch_i\[113\]
+      399.9 {
+        srch_i\[95\] srch_i\[107\]
       }
-      384.4 {
-        srch_i\[86\]
+      412.5 {
+        clean_i\[514\]
       }
-      390.4 {
-        srch_i\[120\] srch_i\[124\] srch_i\[127\]
+      418.4 {
+        srch_i\[87\] srch_i\[110\] srch_i\[113\]
       }
-      396.4 {
-        srch_i\[92\] srch_i\[94\] srch_i\[99\]
+      418.9 {
+        clean_i\[517\]
       }
-      398.3 {
-        txn_i\[10\] txn_i\[21\]
+      424.5 {
+        srch_i\[101\] srch_i\[103\] srch_i\[105\] srch_i\[115\]
       }
-      421.7 {
-        clean_i\[513\] clean_i\[514\] clean_i\[515\] clean_i\[516\] clean_i\[517\] clean_i\[518\]
-        clean_i\[519\]
+      430.5 {
+        srch_i\[114\]
       }
-      423.4 {
-        txn_i\[19\]
-      }
-      428.6 {
+      431.3 {
         txn_i\[8\]
       }
-      431.7 {
-        srch_i\[119\]
+      433.5 {
+        txn_i\[19\]
       }
-      443.2 {
-        srch_i\[96\] srch_i\[102\] srch_i\[117\]
+      448.6 {
+        srch_i\[124\]
       }
-      448.9 {
-        srch_i\[100\] srch_i\[108\] srch_i\[111\] srch_i\[116\] srch_i\[118\] srch_i\[121\]
-        srch_i\[125\] srch_i\[126\]
+      454.5 {
+        srch_i\[100\]
       }
-      460.3 {
-        srch_i\[106\]
+      455.2 {
+        txn_i\[21\]
       }
-      465.9 {
-        srch_i\[109\] srch_i\[123\]
-      }
-      472.4 {
-        clean_i\[555\]
-      }
-      493.9 {
+      456.4 {
         evict_i\[577\]
       }
-      536.8 {
-        srch_i\[104\]
+      456.9 {
+        clean_i\[513\] clean_i\[515\] clean_i\[516\] clean_i\[518\] clean_i\[519\]
       }
-      563.9 {
+      460.4 {
+        srch_i\[102\] srch_i\[116\] srch_i\[119\] txn_i\[10\]
+      }
+      466.3 {
+        srch_i\[96\] srch_i\[106\] srch_i\[108\] srch_i\[117\] srch_i\[126\]
+      }
+      472.1 {
+        srch_i\[109\] srch_i\[111\] srch_i\[118\] srch_i\[121\]
+      }
+      477.9 {
+        srch_i\[104\] srch_i\[125\]
+      }
+      481.5 {
+        clean_i\[555\]
+      }
+      483.7 {
+        srch_i\[123\]
+      }
+      525.7 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
+      }
+      529.0 {
+        srch_i\[122\]
+      }
+      530.9 {
+        evict_i\[564\]
+      }
+      536.0 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
+      }
+      546.2 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
+      }
+      551.3 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
+      }
+      566.4 {
+        evict_i\[537\]
+      }
+      573.4 {
         evict_i\[522\]
       }
-      569.5 {
-        evict_i\[553\] evict_i\[554\] evict_i\[555\]
+      576.3 {
+        evict_i\[558\] evict_i\[562\]
       }
-      580.7 {
-        evict_i\[542\] evict_i\[543\] evict_i\[548\] evict_i\[557\] evict_i\[559\] evict_i\[563\]
-        evict_i\[568\] evict_i\[569\] evict_i\[570\] evict_i\[572\] evict_i\[573\] evict_i\[574\]
-        evict_i\[575\]
-      }
-      586.2 {
-        evict_i\[521\]
-      }
-      591.7 {
-        evict_i\[545\] evict_i\[549\] evict_i\[571\]
-      }
-      602.7 {
-        evict_i\[547\] evict_i\[556\] evict_i\[560\] evict_i\[576\]
-      }
-      604.1 {
-        m_query_i\[1\]
-      }
-      608.1 {
-        evict_i\[544\] evict_i\[546\] evict_i\[550\] evict_i\[551\] evict_i\[552\] evict_i\[561\]
-        evict_i\[564\] evict_i\[565\] evict_i\[566\] evict_i\[567\]
-      }
-      619.2 {
-        m_query_i\[3\]
-      }
-      626.6 {
-        m_query_i\[5\]
-      }
-      629.6 {
-        rsp_i\[5\]
-      }
-      634.1 {
+      580.5 {
         m_query_i\[0\]
       }
-      634.9 {
-        evict_i\[537\] evict_i\[541\]
+      586.1 {
+        evict_i\[521\] evict_i\[565\]
       }
-      640.1 {
-        evict_i\[524\] evict_i\[536\] evict_i\[538\]
+      591.0 {
+        evict_i\[538\]
       }
-      641.4 {
-        m_query_i\[2\]
+      595.9 {
+        evict_i\[572\] evict_i\[575\]
       }
-      646.1 {
-        evict_i\[523\]
+      596.3 {
+        m_query_i\[1\]
       }
-      650.6 {
-        evict_i\[535\] evict_i\[558\]
+      604.1 {
+        m_query_i\[2\] m_query_i\[3\]
       }
-      657.4 {
-        rsp_i\[6\]
+      611.8 {
+        m_query_i\[5\]
       }
-      660.9 {
-        evict_i\[562\]
+      614.7 {
+        evict_i\[523\] evict_i\[524\]
       }
-      663.8 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      666.1 {
+      615.1 {
         evict_i\[1\]
       }
-      670.4 {
+      619.9 {
+        evict_i\[536\] evict_i\[541\]
+      }
+      627.1 {
         m_query_i\[4\]
       }
-      671.2 {
-        evict_i\[0\]
+      629.3 {
+        evict_i\[535\] evict_i\[539\]
       }
-      693.3 {
-        rsp_i\[0\]
+      634.0 {
+        evict_i\[0\] evict_i\[540\]
       }
-      698.5 {
+      637.9 {
+        txn_i\[9\]
+      }
+      640.1 {
+        rsp_i\[5\]
+      }
+      649.8 {
+        rsp_i\[6\]
+      }
+      659.8 {
+        txn_i\[20\]
+      }
+      700.6 {
         m_query_i\[6\]
       }
-      702.1 {
+      715.6 {
+        rsp_i\[0\]
+      }
+      724.7 {
         rsp_i\[1\]
       }
-      706.3 {
-        evict_i\[539\] evict_i\[540\]
+      796.6 {
+        txn_i\[6\] txn_i\[17\]
       }
-      769.8 {
+      843.7 {
         rsp_i\[2\]
       }
-      843.2 {
+      847.7 {
         rst_ni
       }
-      844.6 {
-        txn_i\[17\]
-      }
-      846.4 {
+      873.0 {
         snp_mark_query_i\[42\]
       }
-      854.7 {
+      878.6 {
+        snp_query_i\[14\] snp_query_i\[16\] snp_query_i\[30\] snp_query_i\[33\] snp_query_i\[34\]
+        snp_query_i\[35\] snp_query_i\[39\] snp_query_i\[40\]
+      }
+      890.2 {
         evict_upgrade_i
       }
-      868.2 {
-        snp_query_i\[2\] snp_query_i\[5\] snp_query_i\[6\] snp_query_i\[7\] snp_query_i\[9\]
-        snp_query_i\[11\] snp_query_i\[12\] snp_query_i\[13\] snp_query_i\[14\] snp_query_i\[15\]
-        snp_query_i\[17\] snp_query_i\[18\] snp_query_i\[19\] snp_query_i\[20\] snp_query_i\[21\]
-        snp_query_i\[22\] snp_query_i\[23\] snp_query_i\[24\] snp_query_i\[25\] snp_query_i\[26\]
-        snp_query_i\[27\] snp_query_i\[28\] snp_query_i\[29\] snp_query_i\[30\] snp_query_i\[31\]
-        snp_query_i\[32\] snp_query_i\[33\] snp_query_i\[34\] snp_query_i\[35\] snp_query_i\[36\]
-        snp_query_i\[39\]
+      892.7 {
+        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[5\] snp_query_i\[7\]
+        snp_query_i\[11\] snp_query_i\[13\] snp_query_i\[18\] snp_query_i\[20\] snp_query_i\[22\]
+        snp_query_i\[23\] snp_query_i\[24\] snp_query_i\[26\] snp_query_i\[32\]
       }
-      872.6 {
-        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[3\] snp_query_i\[8\] snp_query_i\[10\]
+      897.4 {
+        snp_query_i\[4\] snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[15\] snp_query_i\[19\]
+        snp_query_i\[31\] snp_query_i\[36\] snp_query_i\[37\]
       }
-      877.0 {
-        snp_query_i\[38\]
+      902.0 {
+        snp_query_i\[3\] snp_query_i\[9\] snp_query_i\[10\] snp_query_i\[12\] snp_query_i\[17\]
+        snp_query_i\[21\] snp_query_i\[25\] snp_query_i\[27\] snp_query_i\[28\] snp_query_i\[29\]
+        snp_query_i\[38\] snp_query_i\[41\]
       }
-      881.4 {
-        snp_query_i\[4\] snp_query_i\[16\] snp_query_i\[37\] snp_query_i\[40\] snp_query_i\[41\]
+      933.8 {
+        snp_mark_query_i\[2\] snp_mark_query_i\[6\]
       }
-      887.9 {
-        txn_i\[6\]
-      }
-      919.1 {
-        snp_mark_query_i\[6\]
-      }
-      933.9 {
-        snp_mark_query_i\[0\] snp_mark_query_i\[1\] snp_mark_query_i\[4\] snp_mark_query_i\[5\]
-      }
-      938.8 {
-        snp_mark_query_i\[2\] snp_mark_query_i\[3\] snp_mark_query_i\[13\]
-      }
-      944.8 {
+      942.6 {
         snp_query_i\[42\]
       }
-      972.4 {
-        snp_mark_query_i\[9\] snp_mark_query_i\[15\]
+      960.2 {
+        snp_mark_query_i\[0\] snp_mark_query_i\[1\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
+        snp_mark_query_i\[5\]
       }
-      981.7 {
-        snp_mark_query_i\[10\] snp_mark_query_i\[11\]
+      1005.8 {
+        snp_mark_query_i\[13\]
       }
-      991.0 {
-        snp_mark_query_i\[7\] snp_mark_query_i\[24\] snp_mark_query_i\[25\] snp_mark_query_i\[32\]
-        snp_mark_query_i\[35\] snp_mark_query_i\[36\] snp_mark_query_i\[37\] snp_mark_query_i\[40\]
+      1010.7 {
+        snp_mark_query_i\[10\]
       }
-      995.6 {
-        snp_mark_query_i\[28\]
+      1015.6 {
+        snp_mark_query_i\[15\]
       }
-      1000.1 {
-        snp_mark_query_i\[20\] snp_mark_query_i\[22\]
+      1030.2 {
+        snp_mark_query_i\[22\] snp_mark_query_i\[30\]
       }
-      1004.7 {
-        snp_mark_query_i\[18\] snp_mark_query_i\[19\] snp_mark_query_i\[21\] snp_mark_query_i\[34\]
-        snp_mark_query_i\[38\] snp_mark_query_i\[41\]
+      1035.0 {
+        snp_mark_query_i\[9\] snp_mark_query_i\[11\]
       }
-      1027.0 {
-        snp_mark_query_i\[12\] snp_mark_query_i\[14\] snp_mark_query_i\[16\] snp_mark_query_i\[17\]
-        snp_mark_query_i\[23\] snp_mark_query_i\[26\] snp_mark_query_i\[27\] snp_mark_query_i\[29\]
-        snp_mark_query_i\[30\] snp_mark_query_i\[31\] snp_mark_query_i\[33\] snp_mark_query_i\[39\]
+      1039.8 {
+        snp_mark_query_i\[7\] snp_mark_query_i\[8\] snp_mark_query_i\[12\] snp_mark_query_i\[14\]
+        snp_mark_query_i\[16\] snp_mark_query_i\[17\] snp_mark_query_i\[23\] snp_mark_query_i\[24\]
+        snp_mark_query_i\[29\] snp_mark_query_i\[32\] snp_mark_query_i\[35\] snp_mark_query_i\[36\]
+        snp_mark_query_i\[37\] snp_mark_query_i\[39\] snp_mark_query_i\[40\]
       }
-      1031.4 {
-        snp_mark_query_i\[8\]
-      }
-      1044.2 {
+      1043.7 {
         m_query_i\[42\]
       }
-      1064.9 {
-        srch_i\[46\] srch_i\[49\]
+      1044.5 {
+        snp_mark_query_i\[27\]
       }
-      1070.2 {
-        srch_i\[43\] srch_i\[45\]
+      1049.2 {
+        snp_mark_query_i\[18\] snp_mark_query_i\[19\] snp_mark_query_i\[20\] snp_mark_query_i\[26\]
+        snp_mark_query_i\[28\] snp_mark_query_i\[31\] snp_mark_query_i\[33\] snp_mark_query_i\[41\]
       }
-      1080.8 {
+      1053.9 {
+        snp_mark_query_i\[21\] snp_mark_query_i\[25\] snp_mark_query_i\[34\] snp_mark_query_i\[38\]
+      }
+      1061.9 {
         srch_i\[85\]
       }
-      1083.2 {
-        srch_i\[2\]
+      1077.8 {
+        srch_i\[43\] srch_i\[44\] srch_i\[45\] srch_i\[46\]
       }
-      1088.6 {
-        srch_i\[6\]
-      }
-      1091.2 {
-        srch_i\[44\]
-      }
-      1099.2 {
-        srch_i\[0\]
-      }
-      1106.6 {
-        srch_i\[66\]
-      }
-      1109.7 {
-        srch_i\[3\]
-      }
-      1111.6 {
-        srch_i\[69\]
-      }
-      1112.5 {
-        wdat_ready_i
-      }
-      1114.9 {
-        srch_i\[1\] srch_i\[42\]
-      }
-      1116.7 {
-        srch_i\[59\] srch_i\[60\] srch_i\[63\] srch_i\[70\] srch_i\[71\] srch_i\[75\] srch_i\[77\]
-        srch_i\[82\]
-      }
-      1121.7 {
-        srch_i\[65\] srch_i\[67\] srch_i\[68\] srch_i\[72\] srch_i\[74\]
-      }
-      1125.2 {
-        srch_i\[30\]
-      }
-      1126.6 {
-        srch_i\[52\] srch_i\[53\] srch_i\[58\] srch_i\[79\] srch_i\[84\]
-      }
-      1130.3 {
-        srch_i\[9\]
-      }
-      1131.6 {
-        srch_i\[56\] srch_i\[61\] srch_i\[62\] srch_i\[64\] srch_i\[73\] srch_i\[76\] srch_i\[78\]
-        srch_i\[80\] srch_i\[81\]
-      }
-      1135.4 {
-        srch_i\[8\] srch_i\[18\] srch_i\[20\] srch_i\[23\] srch_i\[24\] srch_i\[28\] srch_i\[35\]
-      }
-      1136.5 {
-        srch_i\[51\] srch_i\[57\]
-      }
-      1140.4 {
-        srch_i\[16\] srch_i\[17\] srch_i\[19\] srch_i\[21\] srch_i\[26\] srch_i\[27\] srch_i\[33\]
-        srch_i\[37\] srch_i\[41\]
-      }
-      1141.4 {
-        srch_i\[50\] srch_i\[54\] srch_i\[55\] srch_i\[83\]
-      }
-      1145.4 {
-        srch_i\[14\] srch_i\[15\] srch_i\[25\] srch_i\[29\] srch_i\[31\] srch_i\[36\]
-      }
-      1150.4 {
-        srch_i\[4\] srch_i\[7\] srch_i\[11\] srch_i\[12\] srch_i\[22\]
-      }
-      1155.3 {
-        srch_i\[13\]
-      }
-      1155.8 {
-        srch_i\[48\]
-      }
-      1160.6 {
+      1088.2 {
         srch_i\[47\]
       }
-      1170.0 {
-        srch_i\[5\]
+      1093.3 {
+        srch_i\[68\]
       }
-      1174.8 {
-        srch_i\[40\]
+      1098.5 {
+        srch_i\[53\] srch_i\[66\] srch_i\[69\]
       }
-      1179.6 {
-        srch_i\[32\] srch_i\[34\] srch_i\[38\] srch_i\[39\]
+      1103.6 {
+        srch_i\[49\] srch_i\[63\] srch_i\[67\] srch_i\[74\] srch_i\[77\] srch_i\[80\]
       }
-      1184.3 {
-        srch_i\[10\]
+      1108.6 {
+        srch_i\[42\] srch_i\[78\]
       }
-      1187.1 {
-        evict_i\[515\] evict_i\[516\]
+      1113.7 {
+        srch_i\[76\] srch_i\[79\] srch_i\[81\]
       }
-      1192.5 {
-        evict_i\[514\]
+      1118.7 {
+        srch_i\[73\] srch_i\[75\]
       }
-      1196.3 {
-        txn_i\[0\]
+      1123.6 {
+        srch_i\[70\] srch_i\[72\] srch_i\[82\]
       }
-      1214.5 {
+      1124.8 {
+        srch_i\[0\]
+      }
+      1128.6 {
+        srch_i\[71\] srch_i\[84\]
+      }
+      1130.1 {
+        srch_i\[3\]
+      }
+      1133.5 {
+        srch_i\[64\]
+      }
+      1135.4 {
+        srch_i\[1\] srch_i\[6\]
+      }
+      1138.4 {
+        srch_i\[50\] srch_i\[51\] srch_i\[52\] srch_i\[54\] srch_i\[56\] srch_i\[57\] srch_i\[58\]
+        srch_i\[61\] srch_i\[62\] srch_i\[65\] srch_i\[83\]
+      }
+      1143.2 {
+        srch_i\[55\] srch_i\[59\] srch_i\[60\]
+      }
+      1145.9 {
+        srch_i\[23\] srch_i\[24\]
+      }
+      1151.1 {
+        srch_i\[35\]
+      }
+      1161.4 {
+        srch_i\[29\] srch_i\[31\] srch_i\[33\]
+      }
+      1163.3 {
         txn_i\[13\]
       }
-      1243.7 {
-        s_query_i\[36\] s_query_i\[38\] s_query_i\[39\] s_query_i\[40\]
+      1166.5 {
+        srch_i\[30\] srch_i\[37\]
       }
-      1248.1 {
-        s_query_i\[7\] s_query_i\[24\] s_query_i\[29\] s_query_i\[30\] s_query_i\[31\]
-        s_query_i\[32\] s_query_i\[33\] s_query_i\[41\]
+      1167.1 {
+        srch_i\[48\]
       }
-      1249.4 {
-        txn_i\[11\] txn_i\[12\]
+      1171.5 {
+        srch_i\[28\] srch_i\[38\] srch_i\[39\]
       }
-      1257.0 {
-        s_query_i\[35\]
+      1176.4 {
+        txn_i\[0\]
       }
-      1261.4 {
-        s_query_i\[27\] s_query_i\[28\] s_query_i\[34\] s_query_i\[37\]
+      1176.5 {
+        srch_i\[18\] srch_i\[34\] srch_i\[41\]
       }
-      1274.4 {
-        s_query_i\[0\] s_query_i\[8\] s_query_i\[10\] s_query_i\[13\] s_query_i\[16\]
-        s_query_i\[18\] s_query_i\[19\] s_query_i\[20\] s_query_i\[21\] s_query_i\[23\]
-        s_query_i\[25\]
+      1181.5 {
+        srch_i\[14\] srch_i\[20\] srch_i\[27\] srch_i\[36\] srch_i\[40\]
       }
-      1281.7 {
-        clean_i\[512\]
+      1186.5 {
+        srch_i\[2\] srch_i\[7\] srch_i\[9\] srch_i\[11\] srch_i\[12\] srch_i\[13\] srch_i\[15\]
+        srch_i\[19\] srch_i\[22\] srch_i\[25\] srch_i\[26\] srch_i\[32\]
       }
-      1286.7 {
-        txn_i\[2\]
+      1188.2 {
+        txn_i\[15\]
       }
-      1287.2 {
-        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[15\] s_query_i\[17\]
+      1191.4 {
+        srch_i\[8\] srch_i\[10\] srch_i\[16\] srch_i\[17\] srch_i\[21\] wdat_ready_i
       }
-      1291.4 {
-        s_query_i\[6\]
-      }
-      1298.5 {
-        txn_i\[1\]
-      }
-      1307.3 {
-        txn_i\[3\]
-      }
-      1308.0 {
-        s_query_i\[22\]
-      }
-      1312.1 {
-        s_query_i\[9\]
-      }
-      1316.2 {
-        s_query_i\[26\]
-      }
-      1324.2 {
-        s_query_i\[1\]
-      }
-      1340.1 {
-        s_query_i\[5\]
-      }
-      1347.9 {
-        s_query_i\[4\]
-      }
-      1351.8 {
-        s_query_i\[2\]
-      }
-      1355.6 {
-        s_query_i\[3\]
-      }
-      1356.4 {
-        txn_i\[14\] txn_i\[15\]
-      }
-      1372.1 {
+      1203.8 {
         txn_i\[4\]
       }
-      1377.6 {
-        txn_i\[5\]
+      1212.9 {
+        txn_i\[12\]
       }
-      1396.0 {
-        txn_i\[16\]
+      1214.7 {
+        txn_i\[1\]
       }
-      1408.1 {
-        m_query_i\[7\] m_query_i\[28\]
+      1216.9 {
+        evict_i\[516\]
       }
-      1411.0 {
-        m_query_i\[11\] m_query_i\[40\]
+      1225.1 {
+        srch_i\[4\] srch_i\[5\]
       }
-      1416.8 {
-        m_query_i\[8\] m_query_i\[15\] m_query_i\[16\] m_query_i\[19\] m_query_i\[21\]
-        m_query_i\[33\] m_query_i\[36\] m_query_i\[41\]
+      1242.6 {
+        evict_i\[514\]
       }
-      1419.7 {
-        m_query_i\[9\] m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\]
-        m_query_i\[18\] m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\]
-        m_query_i\[29\] m_query_i\[30\] m_query_i\[31\] m_query_i\[32\] m_query_i\[34\]
-        m_query_i\[35\] m_query_i\[37\] m_query_i\[38\] m_query_i\[39\]
+      1248.6 {
+        evict_i\[515\]
       }
-      1422.6 {
-        m_query_i\[10\] m_query_i\[24\] m_query_i\[25\] m_query_i\[26\]
+      1252.4 {
+        txn_i\[14\]
       }
-      1475.5 {
+      1287.9 {
+        txn_i\[3\]
+      }
+      1289.0 {
+        clean_i\[512\]
+      }
+      1292.7 {
+        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[15\] s_query_i\[16\]
+        s_query_i\[18\] s_query_i\[19\] s_query_i\[21\] s_query_i\[22\] s_query_i\[23\]
+        s_query_i\[25\] s_query_i\[30\] s_query_i\[34\]
+      }
+      1300.6 {
+        txn_i\[11\]
+      }
+      1301.5 {
+        s_query_i\[13\] s_query_i\[20\]
+      }
+      1305.8 {
+        s_query_i\[36\]
+      }
+      1305.9 {
+        txn_i\[2\]
+      }
+      1310.1 {
+        s_query_i\[33\]
+      }
+      1323.0 {
+        s_query_i\[3\] s_query_i\[24\]
+      }
+      1327.2 {
+        s_query_i\[2\] s_query_i\[6\] s_query_i\[17\]
+      }
+      1331.4 {
+        s_query_i\[4\] s_query_i\[40\]
+      }
+      1339.7 {
+        s_query_i\[0\]
+      }
+      1343.9 {
+        s_query_i\[35\] s_query_i\[37\] s_query_i\[41\]
+      }
+      1348.0 {
+        s_query_i\[1\]
+      }
+      1352.1 {
+        s_query_i\[38\]
+      }
+      1364.2 {
+        s_query_i\[31\]
+      }
+      1372.1 {
+        s_query_i\[26\]
+      }
+      1383.9 {
+        s_query_i\[9\] s_query_i\[27\]
+      }
+      1385.5 {
+        txn_i\[5\] txn_i\[16\]
+      }
+      1387.8 {
+        s_query_i\[7\] s_query_i\[8\] s_query_i\[10\] s_query_i\[28\] s_query_i\[32\]
+      }
+      1391.6 {
+        s_query_i\[29\]
+      }
+      1414.4 {
+        s_query_i\[5\]
+      }
+      1421.8 {
+        s_query_i\[39\]
+      }
+      1462.0 {
+        m_query_i\[41\]
+      }
+      1464.8 {
+        m_query_i\[27\]
+      }
+      1467.6 {
+        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
+      }
+      1470.4 {
+        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
+        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
+      }
+      1473.2 {
+        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
+      }
+      1475.9 {
+        m_query_i\[15\]
+      }
+      1478.7 {
+        m_query_i\[25\]
+      }
+      1481.5 {
+        m_query_i\[8\] m_query_i\[37\]
+      }
+      1484.2 {
+        m_query_i\[9\]
+      }
+      1538.9 {
+        clean_i\[271\]
+      }
+      1559.2 {
         rsp_valid_i
       }
-      1482.6 {
-        evict_i\[12\] evict_i\[65\] evict_i\[221\] evict_i\[236\]
+      1562.4 {
+        clean_i\[15\] evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\]
+        evict_i\[77\] evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\]
+        evict_i\[196\] evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\]
+        evict_i\[243\] evict_i\[245\] evict_i\[256\]
       }
-      1493.4 {
-        evict_i\[34\] evict_i\[47\] evict_i\[61\] evict_i\[71\] evict_i\[85\] evict_i\[97\]
-        evict_i\[224\] evict_i\[255\]
+      1591.5 {
+        clean_i\[442\]
       }
-      1504.3 {
-        evict_i\[59\] evict_i\[162\]
+      1596.0 {
+        clean_i\[260\] clean_i\[302\] clean_i\[504\]
       }
-      1511.5 {
-        evict_i\[63\] evict_i\[121\]
+      1598.4 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
       }
-      1515.3 {
-        evict_i\[5\] evict_i\[15\] evict_i\[45\] evict_i\[102\] evict_i\[127\] evict_i\[175\]
-        evict_i\[188\] evict_i\[212\] evict_i\[235\]
+      1607.0 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
       }
-      1522.2 {
-        evict_i\[16\] evict_i\[32\] evict_i\[70\] evict_i\[108\] evict_i\[215\] evict_i\[249\]
+      1641.8 {
+        clean_i\[490\]
       }
-      1533.1 {
-        evict_i\[17\] evict_i\[247\]
+      1652.0 {
+        clean_i\[256\] clean_i\[273\] clean_i\[307\] clean_i\[309\] clean_i\[310\] clean_i\[326\]
+        clean_i\[341\] clean_i\[349\] clean_i\[438\] clean_i\[446\] clean_i\[486\] clean_i\[491\]
+        clean_i\[492\] clean_i\[493\] clean_i\[495\]
       }
-      1539.0 {
-        evict_i\[181\]
+      1662.4 {
+        clean_i\[258\] clean_i\[259\] clean_i\[261\] clean_i\[263\] clean_i\[268\] clean_i\[269\]
+        clean_i\[270\] clean_i\[288\] clean_i\[291\] clean_i\[293\] clean_i\[296\] clean_i\[301\]
+        clean_i\[320\] clean_i\[322\] clean_i\[324\] clean_i\[329\] clean_i\[332\] clean_i\[335\]
+        clean_i\[337\] clean_i\[338\] clean_i\[339\] clean_i\[340\] clean_i\[342\] clean_i\[343\]
+        clean_i\[344\] clean_i\[345\] clean_i\[352\] clean_i\[354\] clean_i\[355\] clean_i\[356\]
+        clean_i\[357\] clean_i\[359\] clean_i\[360\] clean_i\[369\] clean_i\[370\] clean_i\[373\]
+        clean_i\[376\] clean_i\[377\] clean_i\[379\] clean_i\[380\] clean_i\[381\] clean_i\[382\]
+        clean_i\[383\] clean_i\[440\] clean_i\[441\] clean_i\[443\] clean_i\[445\] clean_i\[447\]
+        clean_i\[452\] clean_i\[468\] clean_i\[471\] clean_i\[488\] clean_i\[489\] clean_i\[500\]
       }
-      1544.1 {
-        evict_i\[49\] evict_i\[58\] evict_i\[84\] evict_i\[138\] evict_i\[149\] evict_i\[153\]
-        evict_i\[156\] evict_i\[169\]
+      1663.7 {
+        clean_i\[467\] clean_i\[481\]
       }
-      1549.7 {
-        evict_i\[60\] evict_i\[67\] evict_i\[95\] evict_i\[150\] evict_i\[155\] evict_i\[177\]
-        evict_i\[193\] evict_i\[201\]
+      1673.9 {
+        clean_i\[313\] clean_i\[314\] clean_i\[403\] clean_i\[434\] clean_i\[435\] clean_i\[465\]
+        clean_i\[470\] clean_i\[473\] clean_i\[476\] clean_i\[479\]
       }
-      1555.3 {
-        evict_i\[90\]
+      1683.5 {
+        clean_i\[257\] clean_i\[262\] clean_i\[264\] clean_i\[265\] clean_i\[267\] clean_i\[272\]
+        clean_i\[274\] clean_i\[275\] clean_i\[276\] clean_i\[277\] clean_i\[278\] clean_i\[279\]
+        clean_i\[289\] clean_i\[290\] clean_i\[292\] clean_i\[294\] clean_i\[295\] clean_i\[297\]
+        clean_i\[298\] clean_i\[299\] clean_i\[300\] clean_i\[303\] clean_i\[304\] clean_i\[305\]
+        clean_i\[306\] clean_i\[308\] clean_i\[311\] clean_i\[321\] clean_i\[323\] clean_i\[325\]
+        clean_i\[327\] clean_i\[328\] clean_i\[330\] clean_i\[331\] clean_i\[333\] clean_i\[334\]
+        clean_i\[336\] clean_i\[346\] clean_i\[347\] clean_i\[348\] clean_i\[350\] clean_i\[351\]
+        clean_i\[353\] clean_i\[358\] clean_i\[361\] clean_i\[362\] clean_i\[363\] clean_i\[364\]
+        clean_i\[365\] clean_i\[366\] clean_i\[367\] clean_i\[368\] clean_i\[371\] clean_i\[372\]
+        clean_i\[374\] clean_i\[375\] clean_i\[378\] clean_i\[416\] clean_i\[466\] clean_i\[494\]
       }
-      1560.6 {
-        evict_i\[10\] evict_i\[53\] evict_i\[112\]
-      }
-      1571.5 {
-        evict_i\[25\] evict_i\[75\] evict_i\[104\] evict_i\[120\] evict_i\[187\] evict_i\[205\]
-        evict_i\[208\] evict_i\[232\] evict_i\[246\]
-      }
-      1596.4 {
-        evict_i\[165\]
-      }
-      1606.8 {
-        evict_i\[22\] evict_i\[91\] evict_i\[99\] evict_i\[126\] evict_i\[145\] evict_i\[197\]
-        evict_i\[202\] evict_i\[216\] evict_i\[230\] evict_i\[243\]
-      }
-      1609.3 {
-        evict_i\[118\] evict_i\[166\] evict_i\[191\]
-      }
-      1617.3 {
-        evict_i\[2\] evict_i\[4\] evict_i\[6\] evict_i\[20\] evict_i\[23\] evict_i\[28\]
-        evict_i\[30\] evict_i\[41\] evict_i\[62\] evict_i\[64\] evict_i\[66\] evict_i\[77\]
-        evict_i\[79\] evict_i\[87\] evict_i\[93\] evict_i\[94\] evict_i\[96\] evict_i\[117\]
-        evict_i\[131\] evict_i\[132\] evict_i\[136\] evict_i\[140\] evict_i\[142\] evict_i\[146\]
-        evict_i\[148\] evict_i\[154\] evict_i\[157\] evict_i\[164\] evict_i\[171\] evict_i\[194\]
-        evict_i\[199\] evict_i\[209\] evict_i\[214\] evict_i\[219\] evict_i\[222\] evict_i\[226\]
-        evict_i\[227\] evict_i\[228\] evict_i\[233\] evict_i\[238\] evict_i\[240\] evict_i\[242\]
-        evict_i\[244\] evict_i\[251\] evict_i\[252\] evict_i\[257\]
-      }
-      1620.0 {
-        evict_i\[141\] evict_i\[190\] evict_i\[254\]
-      }
-      1622.5 {
-        evict_i\[26\] evict_i\[69\]
-      }
-      1628.0 {
-        evict_i\[3\] evict_i\[11\] evict_i\[14\] evict_i\[29\] evict_i\[46\] evict_i\[73\]
-        evict_i\[100\] evict_i\[114\] evict_i\[128\] evict_i\[129\] evict_i\[139\] evict_i\[158\]
-        evict_i\[161\] evict_i\[185\] evict_i\[186\] evict_i\[189\] evict_i\[206\] evict_i\[220\]
-        evict_i\[225\] evict_i\[234\] evict_i\[253\]
-      }
-      1630.9 {
-        evict_i\[50\] evict_i\[83\] evict_i\[111\] evict_i\[133\] evict_i\[172\] evict_i\[179\]
-        evict_i\[180\] evict_i\[182\] evict_i\[195\] evict_i\[204\] evict_i\[210\] evict_i\[241\]
-      }
-      1633.1 {
-        evict_i\[9\] evict_i\[52\] evict_i\[76\]
-      }
-      1636.4 {
-        s_query_i\[42\]
-      }
-      1638.9 {
-        evict_i\[8\] evict_i\[13\] evict_i\[19\] evict_i\[21\] evict_i\[24\] evict_i\[31\]
-        evict_i\[35\] evict_i\[36\] evict_i\[38\] evict_i\[39\] evict_i\[40\] evict_i\[42\]
-        evict_i\[43\] evict_i\[51\] evict_i\[54\] evict_i\[56\] evict_i\[57\] evict_i\[72\]
-        evict_i\[74\] evict_i\[78\] evict_i\[80\] evict_i\[81\] evict_i\[92\] evict_i\[103\]
-        evict_i\[105\] evict_i\[107\] evict_i\[109\] evict_i\[110\] evict_i\[113\] evict_i\[115\]
-        evict_i\[119\] evict_i\[122\] evict_i\[123\] evict_i\[124\] evict_i\[125\] evict_i\[130\]
-        evict_i\[135\] evict_i\[137\] evict_i\[143\] evict_i\[144\] evict_i\[151\] evict_i\[152\]
-        evict_i\[163\] evict_i\[167\] evict_i\[168\] evict_i\[170\] evict_i\[174\] evict_i\[176\]
-        evict_i\[178\] evict_i\[203\] evict_i\[211\] evict_i\[213\] evict_i\[218\] evict_i\[223\]
-        evict_i\[237\] evict_i\[239\] evict_i\[250\]
-      }
-      1642.5 {
-        clean_i\[403\] clean_i\[431\]
-      }
-      1643.7 {
-        evict_i\[89\] evict_i\[159\] evict_i\[173\]
-      }
-      1645.4 {
-        evict_i\[55\] evict_i\[134\] evict_i\[183\]
-      }
-      1649.9 {
-        evict_i\[106\] evict_i\[147\] evict_i\[160\] evict_i\[196\] evict_i\[200\]
-      }
-      1651.2 {
-        clean_i\[499\]
-      }
-      1654.1 {
-        clean_i\[283\] clean_i\[315\] clean_i\[356\] clean_i\[357\] clean_i\[392\] clean_i\[397\]
-        clean_i\[398\] clean_i\[399\] clean_i\[404\] clean_i\[406\] clean_i\[410\] clean_i\[411\]
-        clean_i\[414\] clean_i\[429\] clean_i\[440\] clean_i\[442\] clean_i\[447\]
-      }
-      1654.5 {
-        evict_i\[7\] evict_i\[27\] evict_i\[33\] evict_i\[44\] evict_i\[82\] evict_i\[101\]
-        evict_i\[116\]
-      }
-      1655.8 {
-        clean_i\[162\] clean_i\[175\] evict_i\[37\] evict_i\[98\] evict_i\[207\] evict_i\[217\]
-        evict_i\[229\] evict_i\[256\]
-      }
-      1662.1 {
-        clean_i\[504\]
-      }
-      1663.2 {
-        clean_i\[418\]
-      }
-      1664.2 {
-        clean_i\[280\] clean_i\[285\] clean_i\[293\] clean_i\[304\] clean_i\[313\] clean_i\[322\]
-        clean_i\[324\] clean_i\[332\] clean_i\[335\] clean_i\[354\] clean_i\[379\] clean_i\[384\]
-        clean_i\[385\] clean_i\[387\] clean_i\[388\] clean_i\[390\] clean_i\[394\] clean_i\[396\]
-        clean_i\[405\] clean_i\[407\] clean_i\[413\] clean_i\[419\] clean_i\[420\] clean_i\[421\]
-        clean_i\[425\] clean_i\[428\] clean_i\[436\] clean_i\[437\] clean_i\[444\]
-      }
-      1665.5 {
-        evict_i\[68\]
-      }
-      1666.4 {
-        evict_i\[86\] evict_i\[231\]
-      }
-      1671.9 {
-        clean_i\[506\]
-      }
-      1674.4 {
-        clean_i\[20\] clean_i\[282\] clean_i\[284\] clean_i\[286\] clean_i\[289\] clean_i\[290\]
-        clean_i\[292\] clean_i\[294\] clean_i\[295\] clean_i\[308\] clean_i\[314\] clean_i\[316\]
-        clean_i\[317\] clean_i\[319\] clean_i\[320\] clean_i\[321\] clean_i\[326\] clean_i\[329\]
-        clean_i\[331\] clean_i\[333\] clean_i\[334\] clean_i\[344\] clean_i\[345\] clean_i\[350\]
-        clean_i\[351\] clean_i\[352\] clean_i\[353\] clean_i\[355\] clean_i\[358\] clean_i\[359\]
-        clean_i\[369\] clean_i\[374\] clean_i\[391\] clean_i\[400\] clean_i\[401\] clean_i\[402\]
-        clean_i\[408\] clean_i\[409\] clean_i\[412\] clean_i\[416\] clean_i\[417\] clean_i\[424\]
-        clean_i\[426\] clean_i\[427\] clean_i\[430\] clean_i\[433\] clean_i\[434\] clean_i\[438\]
-        clean_i\[439\] clean_i\[441\] clean_i\[443\] clean_i\[446\]
-      }
-      1677.1 {
-        evict_i\[18\] evict_i\[48\] evict_i\[88\] evict_i\[184\] evict_i\[192\] evict_i\[198\]
-        evict_i\[245\] evict_i\[248\]
-      }
-      1678.1 {
-        clean_i\[389\] clean_i\[395\]
-      }
-      1681.4 {
-        clean_i\[256\]
-      }
-      1681.7 {
-        clean_i\[261\] clean_i\[270\] clean_i\[272\] clean_i\[306\] clean_i\[448\] clean_i\[451\]
-        clean_i\[452\] clean_i\[453\] clean_i\[456\] clean_i\[464\] clean_i\[466\] clean_i\[470\]
-        clean_i\[486\] clean_i\[493\] clean_i\[494\] clean_i\[495\] clean_i\[496\] clean_i\[498\]
-        clean_i\[501\] clean_i\[502\] clean_i\[505\]
-      }
-      1684.7 {
-        clean_i\[281\] clean_i\[287\] clean_i\[288\] clean_i\[291\] clean_i\[309\] clean_i\[318\]
-        clean_i\[323\] clean_i\[325\] clean_i\[327\] clean_i\[328\] clean_i\[330\] clean_i\[346\]
-        clean_i\[347\] clean_i\[348\] clean_i\[349\] clean_i\[372\] clean_i\[373\] clean_i\[375\]
-        clean_i\[415\] clean_i\[422\] clean_i\[445\]
-      }
-      1688.3 {
-        clean_i\[24\] clean_i\[53\] clean_i\[89\] clean_i\[163\]
-      }
-      1691.7 {
-        clean_i\[260\] clean_i\[263\] clean_i\[268\] clean_i\[276\] clean_i\[279\] clean_i\[296\]
-        clean_i\[301\] clean_i\[312\] clean_i\[339\] clean_i\[377\] clean_i\[380\] clean_i\[382\]
-        clean_i\[423\] clean_i\[435\] clean_i\[454\] clean_i\[455\] clean_i\[459\] clean_i\[461\]
-        clean_i\[463\] clean_i\[467\] clean_i\[468\] clean_i\[471\] clean_i\[472\] clean_i\[473\]
-        clean_i\[476\] clean_i\[477\] clean_i\[479\] clean_i\[480\] clean_i\[481\] clean_i\[483\]
-        clean_i\[484\] clean_i\[488\] clean_i\[489\] clean_i\[490\] clean_i\[491\] clean_i\[497\]
-        clean_i\[507\] clean_i\[508\] clean_i\[509\]
-      }
-      1695.2 {
-        clean_i\[371\] clean_i\[386\]
-      }
-      1698.6 {
-        clean_i\[26\] clean_i\[28\] clean_i\[30\] clean_i\[32\] clean_i\[35\] clean_i\[39\]
-        clean_i\[58\] clean_i\[59\] clean_i\[60\] clean_i\[61\] clean_i\[62\] clean_i\[63\]
-        clean_i\[64\] clean_i\[65\] clean_i\[67\] clean_i\[68\] clean_i\[69\] clean_i\[74\]
-        clean_i\[75\] clean_i\[77\] clean_i\[91\] clean_i\[92\] clean_i\[93\] clean_i\[94\]
-        clean_i\[95\] clean_i\[96\] clean_i\[97\] clean_i\[115\] clean_i\[116\] clean_i\[129\]
-        clean_i\[130\] clean_i\[132\] clean_i\[134\] clean_i\[138\] clean_i\[140\] clean_i\[143\]
-        clean_i\[144\] clean_i\[146\] clean_i\[148\] clean_i\[152\] clean_i\[153\] clean_i\[155\]
-        clean_i\[164\] clean_i\[169\] clean_i\[181\] clean_i\[189\] clean_i\[191\]
-      }
-      1701.9 {
-        clean_i\[257\] clean_i\[258\] clean_i\[259\] clean_i\[262\] clean_i\[265\] clean_i\[266\]
-        clean_i\[269\] clean_i\[271\] clean_i\[273\] clean_i\[274\] clean_i\[275\] clean_i\[277\]
-        clean_i\[297\] clean_i\[299\] clean_i\[302\] clean_i\[305\] clean_i\[307\] clean_i\[336\]
-        clean_i\[338\] clean_i\[341\] clean_i\[343\] clean_i\[360\] clean_i\[361\] clean_i\[362\]
-        clean_i\[367\] clean_i\[368\] clean_i\[370\] clean_i\[376\] clean_i\[383\] clean_i\[393\]
-        clean_i\[450\] clean_i\[458\] clean_i\[462\] clean_i\[469\] clean_i\[474\] clean_i\[475\]
-        clean_i\[478\] clean_i\[482\] clean_i\[492\] clean_i\[500\] clean_i\[503\] clean_i\[510\]
+      1684.1 {
+        clean_i\[280\] clean_i\[283\] clean_i\[285\] clean_i\[286\] clean_i\[312\] clean_i\[317\]
+        clean_i\[319\] clean_i\[384\] clean_i\[385\] clean_i\[387\] clean_i\[388\] clean_i\[389\]
+        clean_i\[390\] clean_i\[391\] clean_i\[392\] clean_i\[393\] clean_i\[394\] clean_i\[395\]
+        clean_i\[396\] clean_i\[397\] clean_i\[398\] clean_i\[399\] clean_i\[401\] clean_i\[404\]
+        clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[409\] clean_i\[410\] clean_i\[411\]
+        clean_i\[413\] clean_i\[414\] clean_i\[418\] clean_i\[419\] clean_i\[420\] clean_i\[421\]
+        clean_i\[423\] clean_i\[424\] clean_i\[425\] clean_i\[426\] clean_i\[427\] clean_i\[428\]
+        clean_i\[429\] clean_i\[430\] clean_i\[431\] clean_i\[433\] clean_i\[436\] clean_i\[437\]
+        clean_i\[439\] clean_i\[444\] clean_i\[448\] clean_i\[450\] clean_i\[451\] clean_i\[453\]
+        clean_i\[454\] clean_i\[455\] clean_i\[456\] clean_i\[459\] clean_i\[461\] clean_i\[463\]
+        clean_i\[464\] clean_i\[469\] clean_i\[472\] clean_i\[474\] clean_i\[477\] clean_i\[478\]
+        clean_i\[480\] clean_i\[482\] clean_i\[483\] clean_i\[484\] clean_i\[485\] clean_i\[487\]
+        clean_i\[496\] clean_i\[497\] clean_i\[498\] clean_i\[499\] clean_i\[501\] clean_i\[502\]
+        clean_i\[503\] clean_i\[505\] clean_i\[506\] clean_i\[508\] clean_i\[509\] clean_i\[510\]
         clean_i\[511\]
       }
-      1705.0 {
-        clean_i\[342\]
+      1686.9 {
+        clean_i\[196\]
       }
-      1705.9 {
-        clean_i\[243\]
+      1705.1 {
+        clean_i\[266\] clean_i\[281\] clean_i\[282\] clean_i\[284\] clean_i\[287\] clean_i\[315\]
+        clean_i\[316\] clean_i\[318\] clean_i\[386\] clean_i\[400\] clean_i\[402\] clean_i\[408\]
+        clean_i\[412\] clean_i\[415\] clean_i\[417\] clean_i\[422\] clean_i\[432\] clean_i\[449\]
+        clean_i\[457\] clean_i\[458\] clean_i\[460\] clean_i\[462\] clean_i\[475\] clean_i\[507\]
       }
-      1709.1 {
-        clean_i\[27\] clean_i\[57\] clean_i\[98\] clean_i\[154\] clean_i\[156\] clean_i\[159\]
-        clean_i\[160\] clean_i\[183\] clean_i\[184\] clean_i\[187\] clean_i\[188\]
+      1708.8 {
+        clean_i\[0\] clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\]
+        clean_i\[7\] clean_i\[8\] clean_i\[9\] clean_i\[11\] clean_i\[12\] clean_i\[13\]
+        clean_i\[14\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\] clean_i\[20\]
+        clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[32\] clean_i\[33\] clean_i\[34\]
+        clean_i\[35\] clean_i\[36\] clean_i\[37\] clean_i\[38\] clean_i\[39\] clean_i\[40\]
+        clean_i\[41\] clean_i\[42\] clean_i\[43\] clean_i\[44\] clean_i\[45\] clean_i\[46\]
+        clean_i\[47\] clean_i\[48\] clean_i\[49\] clean_i\[50\] clean_i\[51\] clean_i\[52\]
+        clean_i\[53\] clean_i\[54\] clean_i\[55\] clean_i\[56\] clean_i\[64\] clean_i\[65\]
+        clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\] clean_i\[70\] clean_i\[71\]
+        clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\] clean_i\[76\] clean_i\[77\]
+        clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\] clean_i\[82\] clean_i\[83\]
+        clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\] clean_i\[88\] clean_i\[89\]
+        clean_i\[90\] clean_i\[91\] clean_i\[92\] clean_i\[93\] clean_i\[94\] clean_i\[95\]
+        clean_i\[96\] clean_i\[97\] clean_i\[98\] clean_i\[99\] clean_i\[100\] clean_i\[101\]
+        clean_i\[102\] clean_i\[103\] clean_i\[104\] clean_i\[105\] clean_i\[106\] clean_i\[107\]
+        clean_i\[108\] clean_i\[109\] clean_i\[110\] clean_i\[111\] clean_i\[112\] clean_i\[113\]
+        clean_i\[114\] clean_i\[115\] clean_i\[116\] clean_i\[117\] clean_i\[118\] clean_i\[119\]
+        clean_i\[120\] clean_i\[121\] clean_i\[122\] clean_i\[123\] clean_i\[124\] clean_i\[125\]
+        clean_i\[126\] clean_i\[127\] clean_i\[184\] clean_i\[185\] clean_i\[187\] clean_i\[189\]
+        clean_i\[190\] clean_i\[191\] clean_i\[210\] clean_i\[215\] clean_i\[232\] clean_i\[233\]
+        clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\] clean_i\[238\] clean_i\[239\]
+        clean_i\[248\]
       }
-      1712.1 {
-        clean_i\[264\] clean_i\[267\] clean_i\[278\] clean_i\[298\] clean_i\[303\] clean_i\[310\]
-        clean_i\[311\] clean_i\[340\] clean_i\[363\] clean_i\[364\] clean_i\[365\] clean_i\[378\]
-        clean_i\[381\] clean_i\[432\] clean_i\[449\] clean_i\[485\]
+      1728.5 {
+        s_query_i\[42\]
       }
-      1715.1 {
-        clean_i\[119\] clean_i\[124\] clean_i\[179\] clean_i\[195\] clean_i\[200\] clean_i\[219\]
-        clean_i\[228\] clean_i\[300\] clean_i\[337\] clean_i\[457\] clean_i\[460\] clean_i\[465\]
-        clean_i\[487\]
+      1729.7 {
+        clean_i\[10\] clean_i\[24\] clean_i\[25\] clean_i\[26\] clean_i\[27\] clean_i\[28\]
+        clean_i\[29\] clean_i\[30\] clean_i\[31\] clean_i\[57\] clean_i\[58\] clean_i\[59\]
+        clean_i\[60\] clean_i\[61\] clean_i\[62\] clean_i\[63\] clean_i\[128\] clean_i\[129\]
+        clean_i\[130\] clean_i\[131\] clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\]
+        clean_i\[136\] clean_i\[137\] clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[141\]
+        clean_i\[142\] clean_i\[143\] clean_i\[144\] clean_i\[145\] clean_i\[146\] clean_i\[147\]
+        clean_i\[148\] clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[152\] clean_i\[153\]
+        clean_i\[154\] clean_i\[155\] clean_i\[156\] clean_i\[157\] clean_i\[158\] clean_i\[159\]
+        clean_i\[160\] clean_i\[161\] clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\]
+        clean_i\[166\] clean_i\[167\] clean_i\[168\] clean_i\[169\] clean_i\[170\] clean_i\[171\]
+        clean_i\[172\] clean_i\[173\] clean_i\[174\] clean_i\[175\] clean_i\[176\] clean_i\[177\]
+        clean_i\[178\] clean_i\[179\] clean_i\[180\] clean_i\[181\] clean_i\[182\] clean_i\[183\]
+        clean_i\[186\] clean_i\[188\] clean_i\[192\] clean_i\[193\] clean_i\[194\] clean_i\[195\]
+        clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\] clean_i\[201\] clean_i\[202\]
+        clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\] clean_i\[207\] clean_i\[208\]
+        clean_i\[209\] clean_i\[211\] clean_i\[212\] clean_i\[213\] clean_i\[214\] clean_i\[216\]
+        clean_i\[217\] clean_i\[218\] clean_i\[219\] clean_i\[220\] clean_i\[221\] clean_i\[222\]
+        clean_i\[223\] clean_i\[224\] clean_i\[225\] clean_i\[226\] clean_i\[227\] clean_i\[228\]
+        clean_i\[229\] clean_i\[230\] clean_i\[231\] clean_i\[240\] clean_i\[241\] clean_i\[242\]
+        clean_i\[243\] clean_i\[244\] clean_i\[245\] clean_i\[246\] clean_i\[247\] clean_i\[249\]
+        clean_i\[250\] clean_i\[251\] clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
       }
-      1719.7 {
-        clean_i\[25\] clean_i\[29\] clean_i\[31\] clean_i\[33\] clean_i\[34\] clean_i\[36\]
-        clean_i\[37\] clean_i\[38\] clean_i\[48\] clean_i\[52\] clean_i\[70\] clean_i\[71\]
-        clean_i\[72\] clean_i\[73\] clean_i\[76\] clean_i\[78\] clean_i\[79\] clean_i\[90\]
-        clean_i\[99\] clean_i\[100\] clean_i\[101\] clean_i\[102\] clean_i\[103\] clean_i\[113\]
-        clean_i\[117\] clean_i\[118\] clean_i\[123\] clean_i\[128\] clean_i\[131\] clean_i\[133\]
-        clean_i\[135\] clean_i\[136\] clean_i\[139\] clean_i\[141\] clean_i\[142\] clean_i\[147\]
-        clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[157\] clean_i\[161\] clean_i\[165\]
-        clean_i\[166\] clean_i\[168\] clean_i\[170\] clean_i\[171\] clean_i\[172\] clean_i\[173\]
-        clean_i\[174\] clean_i\[177\] clean_i\[178\] clean_i\[180\] clean_i\[182\] clean_i\[185\]
-        clean_i\[186\] clean_i\[190\]
-      }
-      1722.6 {
-        clean_i\[366\]
-      }
-      1725.3 {
-        clean_i\[0\] clean_i\[2\] clean_i\[4\] clean_i\[7\] clean_i\[10\] clean_i\[14\]
-        clean_i\[18\] clean_i\[21\] clean_i\[45\] clean_i\[50\] clean_i\[83\] clean_i\[85\]
-        clean_i\[106\] clean_i\[192\] clean_i\[197\] clean_i\[199\] clean_i\[205\] clean_i\[207\]
-        clean_i\[212\] clean_i\[213\] clean_i\[214\] clean_i\[215\] clean_i\[217\] clean_i\[220\]
-        clean_i\[222\] clean_i\[224\] clean_i\[225\] clean_i\[226\] clean_i\[227\] clean_i\[231\]
-        clean_i\[234\] clean_i\[236\] clean_i\[238\] clean_i\[240\] clean_i\[241\] clean_i\[242\]
-        clean_i\[247\] clean_i\[249\] clean_i\[250\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
-      }
-      1730.4 {
-        clean_i\[66\] clean_i\[88\] clean_i\[145\] clean_i\[158\]
-      }
-      1735.7 {
-        clean_i\[12\] clean_i\[44\] clean_i\[51\] clean_i\[87\] clean_i\[110\] clean_i\[127\]
-        clean_i\[137\] clean_i\[204\] clean_i\[218\] clean_i\[245\] clean_i\[251\]
-      }
-      1746.2 {
-        clean_i\[1\] clean_i\[3\] clean_i\[5\] clean_i\[6\] clean_i\[8\] clean_i\[9\] clean_i\[11\]
-        clean_i\[13\] clean_i\[15\] clean_i\[16\] clean_i\[17\] clean_i\[19\] clean_i\[22\]
-        clean_i\[23\] clean_i\[40\] clean_i\[41\] clean_i\[42\] clean_i\[43\] clean_i\[46\]
-        clean_i\[47\] clean_i\[49\] clean_i\[54\] clean_i\[55\] clean_i\[56\] clean_i\[80\]
-        clean_i\[81\] clean_i\[82\] clean_i\[84\] clean_i\[86\] clean_i\[105\] clean_i\[107\]
-        clean_i\[108\] clean_i\[109\] clean_i\[111\] clean_i\[112\] clean_i\[114\] clean_i\[120\]
-        clean_i\[121\] clean_i\[122\] clean_i\[125\] clean_i\[126\] clean_i\[167\] clean_i\[176\]
-        clean_i\[193\] clean_i\[196\] clean_i\[201\] clean_i\[202\] clean_i\[203\] clean_i\[206\]
-        clean_i\[208\] clean_i\[209\] clean_i\[210\] clean_i\[211\] clean_i\[216\] clean_i\[221\]
-        clean_i\[223\] clean_i\[229\] clean_i\[230\] clean_i\[232\] clean_i\[233\] clean_i\[235\]
-        clean_i\[237\] clean_i\[239\] clean_i\[244\] clean_i\[246\] clean_i\[248\] clean_i\[252\]
-      }
-      1756.8 {
-        clean_i\[104\] clean_i\[194\] clean_i\[198\]
-      }
-      1817.9 {
+      1828.5 {
         rsp_i\[3\]
       }
-      1925.7 {
-        req_ready_i
+      2024.5 {
+        evict_i\[530\]
       }
-      2042.0 {
-        evict_i\[529\] evict_i\[530\]
-      }
-      2049.0 {
-        evict_i\[534\]
-      }
-      2055.8 {
+      2061.1 {
         evict_i\[531\]
       }
-      2062.5 {
-        evict_i\[528\]
+      2075.2 {
+        req_ready_i
       }
-      2069.1 {
-        evict_i\[518\]
+      2081.4 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
       }
-      2094.2 {
-        evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-      }
-      2100.1 {
+      2087.9 {
         evict_i\[519\]
       }
-      2123.0 {
+      2094.2 {
+        evict_i\[529\] evict_i\[534\]
+      }
+      2106.6 {
+        evict_i\[528\]
+      }
+      2112.6 {
+        evict_i\[532\]
+      }
+      2118.5 {
+        evict_i\[533\]
+      }
+      2124.3 {
         rsp_i\[4\]
       }
-      2128.4 {
-        evict_i\[532\] evict_i\[533\]
-      }
-      2164.8 {
-        evict_i\[506\]
-      }
-      2173.0 {
-        evict_i\[449\] evict_i\[493\]
-      }
-      2173.7 {
-        evict_i\[504\]
-      }
-      2174.9 {
-        evict_i\[399\] evict_i\[442\] evict_i\[444\] evict_i\[457\]
-      }
-      2175.6 {
-        evict_i\[400\] evict_i\[488\]
-      }
-      2176.8 {
-        evict_i\[401\]
-      }
-      2178.8 {
-        evict_i\[450\] evict_i\[453\] evict_i\[454\] evict_i\[455\] evict_i\[472\] evict_i\[475\]
-      }
-      2180.7 {
-        evict_i\[344\] evict_i\[358\] evict_i\[359\] evict_i\[406\] evict_i\[408\] evict_i\[421\]
-        evict_i\[431\]
-      }
-      2182.0 {
-        evict_i\[356\] evict_i\[371\] evict_i\[372\] evict_i\[445\] evict_i\[446\]
-      }
-      2182.5 {
-        evict_i\[337\] evict_i\[394\] evict_i\[425\] evict_i\[486\]
-      }
-      2183.9 {
-        evict_i\[396\] evict_i\[411\] evict_i\[428\] evict_i\[476\] evict_i\[479\] evict_i\[499\]
-      }
-      2184.4 {
-        evict_i\[285\] evict_i\[403\] evict_i\[413\] evict_i\[458\] evict_i\[498\]
-      }
-      2184.9 {
-        evict_i\[466\]
-      }
-      2185.8 {
-        evict_i\[386\] evict_i\[387\] evict_i\[389\] evict_i\[390\] evict_i\[433\] evict_i\[456\]
-        evict_i\[470\] evict_i\[473\] evict_i\[474\] evict_i\[510\] evict_i\[511\] evict_i\[512\]
-      }
-      2186.3 {
-        evict_i\[497\] evict_i\[500\]
-      }
-      2187.7 {
-        evict_i\[298\] evict_i\[326\] evict_i\[341\] evict_i\[347\] evict_i\[361\] evict_i\[384\]
-        evict_i\[392\] evict_i\[398\] evict_i\[409\] evict_i\[423\] evict_i\[427\] evict_i\[465\]
-      }
-      2188.1 {
-        evict_i\[263\] evict_i\[272\] evict_i\[282\] evict_i\[463\] evict_i\[503\] evict_i\[507\]
-      }
-      2189.2 {
-        evict_i\[261\] evict_i\[393\] evict_i\[395\] evict_i\[426\] evict_i\[443\] evict_i\[447\]
-      }
-      2189.6 {
-        evict_i\[290\] evict_i\[293\] evict_i\[334\] evict_i\[339\] evict_i\[354\] evict_i\[379\]
-        evict_i\[391\] evict_i\[397\] evict_i\[407\] evict_i\[422\] evict_i\[430\] evict_i\[485\]
-        evict_i\[487\] evict_i\[489\]
-      }
-      2190.0 {
-        evict_i\[412\] evict_i\[416\] evict_i\[495\]
-      }
-      2190.3 {
-        evict_i\[501\]
-      }
-      2191.0 {
-        evict_i\[260\] evict_i\[378\] evict_i\[385\] evict_i\[432\] evict_i\[513\]
-      }
-      2191.4 {
-        evict_i\[288\] evict_i\[381\] evict_i\[382\] evict_i\[383\] evict_i\[480\]
-      }
-      2192.1 {
-        evict_i\[508\]
-      }
-      2192.9 {
-        evict_i\[319\] evict_i\[357\] evict_i\[420\] evict_i\[429\] evict_i\[435\] evict_i\[452\]
-        evict_i\[471\] evict_i\[505\]
-      }
-      2193.3 {
-        evict_i\[270\] evict_i\[271\] evict_i\[287\] evict_i\[295\] evict_i\[303\] evict_i\[324\]
-        evict_i\[437\] evict_i\[438\] evict_i\[478\] evict_i\[482\] evict_i\[484\] evict_i\[490\]
-        evict_i\[491\] evict_i\[502\]
-      }
-      2194.8 {
-        evict_i\[321\] evict_i\[322\] evict_i\[328\] evict_i\[331\] evict_i\[338\] evict_i\[340\]
-        evict_i\[342\] evict_i\[343\] evict_i\[345\] evict_i\[346\] evict_i\[362\] evict_i\[368\]
-        evict_i\[375\] evict_i\[436\] evict_i\[440\] evict_i\[441\] evict_i\[448\]
-      }
-      2195.1 {
-        evict_i\[262\] evict_i\[265\] evict_i\[273\] evict_i\[281\] evict_i\[314\] evict_i\[315\]
-        evict_i\[405\] evict_i\[415\] evict_i\[439\] evict_i\[461\]
-      }
-      2195.7 {
-        evict_i\[481\]
-      }
-      2196.6 {
-        evict_i\[258\] evict_i\[286\] evict_i\[294\] evict_i\[299\] evict_i\[329\] evict_i\[333\]
-        evict_i\[335\] evict_i\[336\] evict_i\[352\] evict_i\[353\] evict_i\[355\] evict_i\[360\]
-        evict_i\[363\] evict_i\[374\] evict_i\[410\] evict_i\[451\] evict_i\[459\]
-      }
-      2196.9 {
-        evict_i\[306\] evict_i\[318\] evict_i\[365\] evict_i\[483\]
-      }
-      2198.2 {
-        evict_i\[434\]
-      }
-      2198.5 {
-        evict_i\[259\] evict_i\[284\] evict_i\[289\] evict_i\[297\] evict_i\[305\] evict_i\[364\]
-        evict_i\[404\] evict_i\[414\] evict_i\[418\]
-      }
-      2198.7 {
+      2193.9 {
         evict_i\[469\]
       }
-      2199.0 {
-        evict_i\[468\]
+      2201.0 {
+        evict_i\[472\]
       }
-      2200.1 {
-        evict_i\[373\] evict_i\[388\]
+      2201.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2200.3 {
-        evict_i\[291\] evict_i\[292\] evict_i\[296\] evict_i\[304\] evict_i\[323\] evict_i\[325\]
-        evict_i\[369\] evict_i\[494\]
-      }
-      2200.5 {
-        evict_i\[310\]
-      }
-      2200.7 {
-        evict_i\[308\]
-      }
-      2200.9 {
-        evict_i\[274\]
-      }
-      2201.9 {
-        evict_i\[320\] evict_i\[327\] evict_i\[330\] evict_i\[380\] evict_i\[424\]
-      }
-      2202.1 {
-        evict_i\[264\] evict_i\[267\] evict_i\[268\] evict_i\[269\] evict_i\[278\] evict_i\[279\]
-        evict_i\[370\] evict_i\[419\] evict_i\[460\] evict_i\[462\] evict_i\[464\]
-      }
-      2202.3 {
-        evict_i\[307\]
-      }
-      2202.5 {
-        evict_i\[492\] evict_i\[496\]
-      }
-      2203.8 {
-        evict_i\[332\]
-      }
-      2203.9 {
-        evict_i\[349\] evict_i\[350\]
-      }
-      2205.6 {
-        evict_i\[300\] evict_i\[417\]
-      }
-      2205.7 {
-        evict_i\[376\] evict_i\[377\] evict_i\[402\]
-      }
-      2207.4 {
-        evict_i\[367\]
-      }
-      2207.5 {
-        evict_i\[301\] evict_i\[477\]
-      }
-      2207.7 {
-        evict_i\[317\]
-      }
-      2209.2 {
-        evict_i\[266\] evict_i\[277\] evict_i\[280\] evict_i\[283\] evict_i\[302\]
-      }
-      2209.3 {
-        evict_i\[509\]
-      }
-      2211.0 {
-        evict_i\[348\] evict_i\[351\]
-      }
-      2212.7 {
-        evict_i\[276\] evict_i\[313\] evict_i\[366\]
-      }
-      2214.4 {
-        evict_i\[316\]
-      }
-      2214.5 {
-        evict_i\[309\] evict_i\[311\]
-      }
-      2216.2 {
-        evict_i\[467\]
-      }
-      2221.3 {
+      2203.2 {
         evict_i\[275\]
       }
-      2231.4 {
-        evict_i\[312\]
+      2204.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
       }
-      2264.2 {
+      2204.7 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
+      }
+      2205.0 {
+        evict_i\[440\]
+      }
+      2206.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
+      }
+      2206.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
+      }
+      2208.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
+      }
+      2208.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
+      }
+      2210.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
+      }
+      2210.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2211.9 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
+        evict_i\[511\]
+      }
+      2212.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
+      }
+      2213.7 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
+      }
+      2215.5 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
+      }
+      2215.6 {
+        evict_i\[488\]
+      }
+      2217.3 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
+      }
+      2217.4 {
+        evict_i\[315\]
+      }
+      2219.1 {
+        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
+        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
+        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
+      }
+      2220.8 {
+        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
+        evict_i\[457\]
+      }
+      2220.9 {
+        evict_i\[311\]
+      }
+      2222.6 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
+      }
+      2224.4 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
+      }
+      2226.1 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
+      }
+      2226.2 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
+      }
+      2227.8 {
+        evict_i\[263\] evict_i\[270\]
+      }
+      2228.0 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
+      }
+      2229.8 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
+      }
+      2231.3 {
+        evict_i\[295\]
+      }
+      2231.5 {
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
+      }
+      2233.3 {
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
+      }
+      2234.6 {
+        evict_i\[287\]
+      }
+      2236.3 {
+        evict_i\[290\]
+      }
+      2236.8 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
+      }
+      2238.5 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
+      }
+      2240.2 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
+      }
+      2241.9 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
+      }
+      2243.6 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
+      }
+      2248.5 {
+        evict_i\[277\] evict_i\[291\]
+      }
+      2250.2 {
+        evict_i\[276\] evict_i\[286\]
+      }
+      2257.5 {
         evict_i\[517\]
       }
     }
     output {
-      198.8 {
-        snp_rsp_o\[513\]
-      }
-      220.1 {
+      197.5 {
         s_hit_o
       }
-      223.5 {
-        snp_rsp_o\[515\]
+      214.3 {
+        snp_rsp_o\[513\] snp_rsp_o\[514\] snp_rsp_o\[515\]
       }
-      224.3 {
-        snp_rsp_o\[514\]
-      }
-      282.3 {
+      245.1 {
         m_hit_o
       }
-      301.3 {
-        snp_rsp_o\[420\] snp_rsp_o\[471\]
-      }
-      303.4 {
-        snp_rsp_o\[503\]
-      }
-      303.9 {
-        snp_rsp_o\[153\] snp_rsp_o\[170\]
-      }
-      304.5 {
-        snp_rsp_o\[284\] snp_rsp_o\[357\] snp_rsp_o\[386\] snp_rsp_o\[477\]
-      }
-      305.2 {
-        snp_rsp_o\[479\]
-      }
-      305.9 {
-        snp_rsp_o\[1\] snp_rsp_o\[18\] snp_rsp_o\[25\] snp_rsp_o\[102\] snp_rsp_o\[110\]
-        snp_rsp_o\[115\] snp_rsp_o\[138\] snp_rsp_o\[144\] snp_rsp_o\[161\] snp_rsp_o\[186\]
-        snp_rsp_o\[254\] snp_rsp_o\[257\] snp_rsp_o\[313\] snp_rsp_o\[317\] snp_rsp_o\[358\]
-        snp_rsp_o\[366\] snp_rsp_o\[371\] snp_rsp_o\[388\] snp_rsp_o\[400\] snp_rsp_o\[428\]
-        snp_rsp_o\[441\] snp_rsp_o\[511\]
-      }
-      306.6 {
-        snp_rsp_o\[2\] snp_rsp_o\[7\] snp_rsp_o\[19\] snp_rsp_o\[36\] snp_rsp_o\[38\]
-        snp_rsp_o\[40\] snp_rsp_o\[42\] snp_rsp_o\[48\] snp_rsp_o\[55\] snp_rsp_o\[63\]
-        snp_rsp_o\[65\] snp_rsp_o\[77\] snp_rsp_o\[82\] snp_rsp_o\[83\] snp_rsp_o\[104\]
-        snp_rsp_o\[109\] snp_rsp_o\[126\] snp_rsp_o\[134\] snp_rsp_o\[159\] snp_rsp_o\[166\]
-        snp_rsp_o\[168\] snp_rsp_o\[169\] snp_rsp_o\[172\] snp_rsp_o\[173\] snp_rsp_o\[176\]
-        snp_rsp_o\[177\] snp_rsp_o\[188\] snp_rsp_o\[195\] snp_rsp_o\[199\] snp_rsp_o\[206\]
-        snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[221\] snp_rsp_o\[226\] snp_rsp_o\[231\]
-        snp_rsp_o\[232\] snp_rsp_o\[236\] snp_rsp_o\[248\] snp_rsp_o\[262\] snp_rsp_o\[275\]
-        snp_rsp_o\[283\] snp_rsp_o\[295\] snp_rsp_o\[301\] snp_rsp_o\[306\] snp_rsp_o\[311\]
-        snp_rsp_o\[319\] snp_rsp_o\[321\] snp_rsp_o\[324\] snp_rsp_o\[329\] snp_rsp_o\[330\]
-        snp_rsp_o\[339\] snp_rsp_o\[343\] snp_rsp_o\[346\] snp_rsp_o\[348\] snp_rsp_o\[365\]
-        snp_rsp_o\[374\] snp_rsp_o\[393\] snp_rsp_o\[394\] snp_rsp_o\[403\] snp_rsp_o\[414\]
-        snp_rsp_o\[415\] snp_rsp_o\[416\] snp_rsp_o\[418\] snp_rsp_o\[421\] snp_rsp_o\[422\]
-        snp_rsp_o\[432\] snp_rsp_o\[433\] snp_rsp_o\[444\] snp_rsp_o\[447\] snp_rsp_o\[457\]
-        snp_rsp_o\[463\] snp_rsp_o\[466\] snp_rsp_o\[469\] snp_rsp_o\[470\] snp_rsp_o\[473\]
-        snp_rsp_o\[496\] snp_rsp_o\[505\]
-      }
-      307.4 {
-        snp_rsp_o\[76\]
-      }
-      308.8 {
-        snp_rsp_o\[3\] snp_rsp_o\[4\] snp_rsp_o\[6\] snp_rsp_o\[21\] snp_rsp_o\[27\] snp_rsp_o\[29\]
-        snp_rsp_o\[39\] snp_rsp_o\[41\] snp_rsp_o\[43\] snp_rsp_o\[45\] snp_rsp_o\[50\]
-        snp_rsp_o\[54\] snp_rsp_o\[57\] snp_rsp_o\[61\] snp_rsp_o\[62\] snp_rsp_o\[66\]
-        snp_rsp_o\[68\] snp_rsp_o\[69\] snp_rsp_o\[73\] snp_rsp_o\[74\] snp_rsp_o\[78\]
-        snp_rsp_o\[87\] snp_rsp_o\[90\] snp_rsp_o\[92\] snp_rsp_o\[94\] snp_rsp_o\[101\]
-        snp_rsp_o\[118\] snp_rsp_o\[122\] snp_rsp_o\[128\] snp_rsp_o\[130\] snp_rsp_o\[132\]
-        snp_rsp_o\[133\] snp_rsp_o\[137\] snp_rsp_o\[140\] snp_rsp_o\[143\] snp_rsp_o\[147\]
-        snp_rsp_o\[151\] snp_rsp_o\[152\] snp_rsp_o\[158\] snp_rsp_o\[160\] snp_rsp_o\[162\]
-        snp_rsp_o\[164\] snp_rsp_o\[165\] snp_rsp_o\[167\] snp_rsp_o\[171\] snp_rsp_o\[179\]
-        snp_rsp_o\[182\] snp_rsp_o\[183\] snp_rsp_o\[189\] snp_rsp_o\[191\] snp_rsp_o\[200\]
-        snp_rsp_o\[201\] snp_rsp_o\[207\] snp_rsp_o\[210\] snp_rsp_o\[215\] snp_rsp_o\[216\]
-        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[225\] snp_rsp_o\[240\]
-        snp_rsp_o\[247\] snp_rsp_o\[249\] snp_rsp_o\[251\] snp_rsp_o\[258\] snp_rsp_o\[259\]
-        snp_rsp_o\[260\] snp_rsp_o\[263\] snp_rsp_o\[277\] snp_rsp_o\[285\] snp_rsp_o\[294\]
-        snp_rsp_o\[296\] snp_rsp_o\[297\] snp_rsp_o\[298\] snp_rsp_o\[299\] snp_rsp_o\[304\]
-        snp_rsp_o\[310\] snp_rsp_o\[318\] snp_rsp_o\[322\] snp_rsp_o\[325\] snp_rsp_o\[333\]
-        snp_rsp_o\[334\] snp_rsp_o\[338\] snp_rsp_o\[350\] snp_rsp_o\[360\] snp_rsp_o\[378\]
-        snp_rsp_o\[382\] snp_rsp_o\[384\] snp_rsp_o\[389\] snp_rsp_o\[390\] snp_rsp_o\[396\]
-        snp_rsp_o\[399\] snp_rsp_o\[407\] snp_rsp_o\[408\] snp_rsp_o\[409\] snp_rsp_o\[423\]
-        snp_rsp_o\[424\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[429\] snp_rsp_o\[435\]
-        snp_rsp_o\[438\] snp_rsp_o\[439\] snp_rsp_o\[442\] snp_rsp_o\[445\] snp_rsp_o\[451\]
-        snp_rsp_o\[455\] snp_rsp_o\[456\] snp_rsp_o\[462\] snp_rsp_o\[472\] snp_rsp_o\[474\]
-        snp_rsp_o\[475\] snp_rsp_o\[481\] snp_rsp_o\[482\] snp_rsp_o\[487\] snp_rsp_o\[488\]
-        snp_rsp_o\[492\] snp_rsp_o\[504\] snp_rsp_o\[507\] snp_rsp_o\[510\]
-      }
-      309.9 {
-        snp_rsp_o\[281\] snp_rsp_o\[491\]
-      }
-      311.7 {
-        snp_rsp_o\[340\]
-      }
-      312.4 {
-        snp_rsp_o\[20\] snp_rsp_o\[269\]
-      }
-      313.1 {
-        snp_rsp_o\[11\] snp_rsp_o\[13\] snp_rsp_o\[84\] snp_rsp_o\[145\] snp_rsp_o\[272\]
-        snp_rsp_o\[308\] snp_rsp_o\[352\] snp_rsp_o\[375\] snp_rsp_o\[398\] snp_rsp_o\[401\]
-        snp_rsp_o\[490\] snp_rsp_o\[500\]
-      }
-      315.3 {
-        snp_rsp_o\[5\] snp_rsp_o\[9\] snp_rsp_o\[46\] snp_rsp_o\[51\] snp_rsp_o\[67\]
-        snp_rsp_o\[123\] snp_rsp_o\[124\] snp_rsp_o\[202\] snp_rsp_o\[223\] snp_rsp_o\[233\]
-        snp_rsp_o\[235\] snp_rsp_o\[243\] snp_rsp_o\[255\] snp_rsp_o\[261\] snp_rsp_o\[265\]
-        snp_rsp_o\[274\] snp_rsp_o\[292\] snp_rsp_o\[300\] snp_rsp_o\[302\] snp_rsp_o\[303\]
-        snp_rsp_o\[307\] snp_rsp_o\[323\] snp_rsp_o\[379\] snp_rsp_o\[380\] snp_rsp_o\[392\]
-        snp_rsp_o\[417\] snp_rsp_o\[426\] snp_rsp_o\[450\] snp_rsp_o\[489\] snp_rsp_o\[499\]
-      }
-      317.4 {
-        snp_rsp_o\[436\]
-      }
-      318.2 {
-        snp_rsp_o\[467\] snp_rsp_o\[509\]
-      }
-      318.5 {
-        snp_rsp_o\[512\]
-      }
-      321.4 {
-        snp_rsp_o\[23\] snp_rsp_o\[47\] snp_rsp_o\[85\] snp_rsp_o\[108\] snp_rsp_o\[119\]
-        snp_rsp_o\[127\] snp_rsp_o\[184\] snp_rsp_o\[205\] snp_rsp_o\[208\] snp_rsp_o\[224\]
-        snp_rsp_o\[244\] snp_rsp_o\[245\] snp_rsp_o\[266\] snp_rsp_o\[291\] snp_rsp_o\[314\]
-        snp_rsp_o\[316\] snp_rsp_o\[341\] snp_rsp_o\[370\] snp_rsp_o\[402\] snp_rsp_o\[431\]
-        snp_rsp_o\[484\]
-      }
-      322.2 {
-        snp_rsp_o\[98\] snp_rsp_o\[211\] snp_rsp_o\[276\] snp_rsp_o\[465\]
-      }
-      323.0 {
-        snp_rsp_o\[8\] snp_rsp_o\[369\] snp_rsp_o\[391\] snp_rsp_o\[430\] snp_rsp_o\[483\]
-      }
-      323.8 {
-        snp_rsp_o\[0\] snp_rsp_o\[10\] snp_rsp_o\[12\] snp_rsp_o\[26\] snp_rsp_o\[28\]
-        snp_rsp_o\[30\] snp_rsp_o\[53\] snp_rsp_o\[70\] snp_rsp_o\[71\] snp_rsp_o\[75\]
-        snp_rsp_o\[80\] snp_rsp_o\[88\] snp_rsp_o\[95\] snp_rsp_o\[97\] snp_rsp_o\[99\]
-        snp_rsp_o\[100\] snp_rsp_o\[106\] snp_rsp_o\[113\] snp_rsp_o\[116\] snp_rsp_o\[121\]
-        snp_rsp_o\[129\] snp_rsp_o\[131\] snp_rsp_o\[136\] snp_rsp_o\[139\] snp_rsp_o\[141\]
-        snp_rsp_o\[148\] snp_rsp_o\[174\] snp_rsp_o\[185\] snp_rsp_o\[190\] snp_rsp_o\[194\]
-        snp_rsp_o\[198\] snp_rsp_o\[229\] snp_rsp_o\[242\] snp_rsp_o\[253\] snp_rsp_o\[256\]
-        snp_rsp_o\[267\] snp_rsp_o\[278\] snp_rsp_o\[280\] snp_rsp_o\[282\] snp_rsp_o\[315\]
-        snp_rsp_o\[320\] snp_rsp_o\[326\] snp_rsp_o\[327\] snp_rsp_o\[332\] snp_rsp_o\[337\]
-        snp_rsp_o\[344\] snp_rsp_o\[351\] snp_rsp_o\[353\] snp_rsp_o\[356\] snp_rsp_o\[359\]
-        snp_rsp_o\[361\] snp_rsp_o\[362\] snp_rsp_o\[364\] snp_rsp_o\[367\] snp_rsp_o\[368\]
-        snp_rsp_o\[372\] snp_rsp_o\[373\] snp_rsp_o\[376\] snp_rsp_o\[377\] snp_rsp_o\[381\]
-        snp_rsp_o\[383\] snp_rsp_o\[385\] snp_rsp_o\[387\] snp_rsp_o\[404\] snp_rsp_o\[405\]
-        snp_rsp_o\[406\] snp_rsp_o\[411\] snp_rsp_o\[412\] snp_rsp_o\[434\] snp_rsp_o\[437\]
-        snp_rsp_o\[440\] snp_rsp_o\[443\] snp_rsp_o\[452\] snp_rsp_o\[454\] snp_rsp_o\[458\]
-        snp_rsp_o\[459\] snp_rsp_o\[464\] snp_rsp_o\[468\] snp_rsp_o\[476\] snp_rsp_o\[478\]
-        snp_rsp_o\[485\] snp_rsp_o\[493\] snp_rsp_o\[495\] snp_rsp_o\[498\] snp_rsp_o\[501\]
-      }
-      324.5 {
-        snp_rsp_o\[15\] snp_rsp_o\[16\] snp_rsp_o\[17\] snp_rsp_o\[33\] snp_rsp_o\[35\]
-        snp_rsp_o\[44\] snp_rsp_o\[59\] snp_rsp_o\[60\] snp_rsp_o\[79\] snp_rsp_o\[86\]
-        snp_rsp_o\[89\] snp_rsp_o\[91\] snp_rsp_o\[93\] snp_rsp_o\[96\] snp_rsp_o\[103\]
-        snp_rsp_o\[105\] snp_rsp_o\[107\] snp_rsp_o\[111\] snp_rsp_o\[112\] snp_rsp_o\[114\]
-        snp_rsp_o\[117\] snp_rsp_o\[120\] snp_rsp_o\[125\] snp_rsp_o\[135\] snp_rsp_o\[142\]
-        snp_rsp_o\[146\] snp_rsp_o\[149\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
-        snp_rsp_o\[163\] snp_rsp_o\[178\] snp_rsp_o\[180\] snp_rsp_o\[187\] snp_rsp_o\[193\]
-        snp_rsp_o\[196\] snp_rsp_o\[197\] snp_rsp_o\[204\] snp_rsp_o\[212\] snp_rsp_o\[228\]
-        snp_rsp_o\[238\] snp_rsp_o\[250\] snp_rsp_o\[252\] snp_rsp_o\[264\] snp_rsp_o\[268\]
-        snp_rsp_o\[270\] snp_rsp_o\[271\] snp_rsp_o\[273\] snp_rsp_o\[279\] snp_rsp_o\[286\]
-        snp_rsp_o\[287\] snp_rsp_o\[288\] snp_rsp_o\[289\] snp_rsp_o\[290\] snp_rsp_o\[293\]
-        snp_rsp_o\[305\] snp_rsp_o\[309\] snp_rsp_o\[312\] snp_rsp_o\[328\] snp_rsp_o\[331\]
-        snp_rsp_o\[335\] snp_rsp_o\[342\] snp_rsp_o\[345\] snp_rsp_o\[347\] snp_rsp_o\[349\]
-        snp_rsp_o\[354\] snp_rsp_o\[363\] snp_rsp_o\[395\] snp_rsp_o\[397\] snp_rsp_o\[410\]
-        snp_rsp_o\[413\] snp_rsp_o\[419\] snp_rsp_o\[446\] snp_rsp_o\[448\] snp_rsp_o\[449\]
-        snp_rsp_o\[453\] snp_rsp_o\[460\] snp_rsp_o\[461\] snp_rsp_o\[480\] snp_rsp_o\[497\]
-        snp_rsp_o\[502\] snp_rsp_o\[508\]
-      }
-      325.3 {
-        snp_rsp_o\[52\]
-      }
       326.1 {
-        snp_rsp_o\[37\]
+        snp_rsp_o\[484\] snp_rsp_o\[485\] snp_rsp_o\[490\] snp_rsp_o\[491\] snp_rsp_o\[492\]
+        snp_rsp_o\[498\] snp_rsp_o\[503\]
       }
-      336.0 {
-        snp_rsp_o\[14\] snp_rsp_o\[22\] snp_rsp_o\[24\] snp_rsp_o\[31\] snp_rsp_o\[32\]
-        snp_rsp_o\[49\] snp_rsp_o\[58\] snp_rsp_o\[64\]
-      }
-      336.8 {
-        snp_rsp_o\[81\] snp_rsp_o\[222\] snp_rsp_o\[355\]
-      }
-      337.7 {
-        snp_rsp_o\[506\]
-      }
-      339.4 {
-        snp_rsp_o\[34\] snp_rsp_o\[56\] snp_rsp_o\[72\] snp_rsp_o\[150\] snp_rsp_o\[157\]
-        snp_rsp_o\[175\] snp_rsp_o\[181\] snp_rsp_o\[192\] snp_rsp_o\[203\] snp_rsp_o\[209\]
-        snp_rsp_o\[220\] snp_rsp_o\[227\] snp_rsp_o\[230\] snp_rsp_o\[234\] snp_rsp_o\[237\]
-        snp_rsp_o\[239\] snp_rsp_o\[241\] snp_rsp_o\[246\] snp_rsp_o\[336\] snp_rsp_o\[486\]
-        snp_rsp_o\[494\]
-      }
-      346.8 {
+      327.6 {
         srch_hit_o\[1\]
       }
-      352.1 {
+      329.7 {
+        snp_rsp_o\[480\] snp_rsp_o\[486\] snp_rsp_o\[508\] snp_rsp_o\[511\]
+      }
+      332.0 {
+        snp_rsp_o\[250\] snp_rsp_o\[251\] snp_rsp_o\[252\] snp_rsp_o\[253\] snp_rsp_o\[254\]
+        snp_rsp_o\[256\] snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[259\] snp_rsp_o\[263\]
+        snp_rsp_o\[264\] snp_rsp_o\[266\] snp_rsp_o\[267\] snp_rsp_o\[269\] snp_rsp_o\[270\]
+        snp_rsp_o\[271\] snp_rsp_o\[272\] snp_rsp_o\[273\] snp_rsp_o\[274\] snp_rsp_o\[275\]
+        snp_rsp_o\[276\] snp_rsp_o\[277\] snp_rsp_o\[278\] snp_rsp_o\[279\] snp_rsp_o\[283\]
+        snp_rsp_o\[284\] snp_rsp_o\[285\] snp_rsp_o\[286\] snp_rsp_o\[287\] snp_rsp_o\[288\]
+        snp_rsp_o\[290\] snp_rsp_o\[292\] snp_rsp_o\[293\] snp_rsp_o\[295\] snp_rsp_o\[296\]
+        snp_rsp_o\[299\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[302\] snp_rsp_o\[303\]
+        snp_rsp_o\[304\] snp_rsp_o\[305\] snp_rsp_o\[306\] snp_rsp_o\[307\] snp_rsp_o\[309\]
+        snp_rsp_o\[312\] snp_rsp_o\[313\] snp_rsp_o\[315\] snp_rsp_o\[317\] snp_rsp_o\[318\]
+        snp_rsp_o\[319\] snp_rsp_o\[320\] snp_rsp_o\[321\] snp_rsp_o\[322\] snp_rsp_o\[324\]
+        snp_rsp_o\[326\] snp_rsp_o\[328\] snp_rsp_o\[330\] snp_rsp_o\[332\] snp_rsp_o\[333\]
+        snp_rsp_o\[334\] snp_rsp_o\[335\] snp_rsp_o\[337\] snp_rsp_o\[338\] snp_rsp_o\[341\]
+        snp_rsp_o\[344\] snp_rsp_o\[345\] snp_rsp_o\[346\] snp_rsp_o\[347\] snp_rsp_o\[350\]
+        snp_rsp_o\[352\] snp_rsp_o\[353\] snp_rsp_o\[354\] snp_rsp_o\[355\] snp_rsp_o\[357\]
+        snp_rsp_o\[359\] snp_rsp_o\[362\] snp_rsp_o\[363\] snp_rsp_o\[364\] snp_rsp_o\[366\]
+        snp_rsp_o\[368\] snp_rsp_o\[369\] snp_rsp_o\[370\] snp_rsp_o\[371\] snp_rsp_o\[373\]
+        snp_rsp_o\[377\] snp_rsp_o\[378\] snp_rsp_o\[380\] snp_rsp_o\[381\] snp_rsp_o\[383\]
+        snp_rsp_o\[385\] snp_rsp_o\[386\] snp_rsp_o\[389\] snp_rsp_o\[390\] snp_rsp_o\[391\]
+        snp_rsp_o\[392\] snp_rsp_o\[394\] snp_rsp_o\[395\] snp_rsp_o\[398\] snp_rsp_o\[400\]
+        snp_rsp_o\[403\] snp_rsp_o\[405\] snp_rsp_o\[406\] snp_rsp_o\[408\] snp_rsp_o\[409\]
+        snp_rsp_o\[410\] snp_rsp_o\[412\] snp_rsp_o\[413\] snp_rsp_o\[415\] snp_rsp_o\[416\]
+        snp_rsp_o\[417\] snp_rsp_o\[420\] snp_rsp_o\[421\] snp_rsp_o\[422\] snp_rsp_o\[426\]
+        snp_rsp_o\[428\] snp_rsp_o\[430\] snp_rsp_o\[432\] snp_rsp_o\[433\] snp_rsp_o\[434\]
+        snp_rsp_o\[435\] snp_rsp_o\[436\] snp_rsp_o\[439\] snp_rsp_o\[440\] snp_rsp_o\[442\]
+        snp_rsp_o\[443\] snp_rsp_o\[444\] snp_rsp_o\[445\] snp_rsp_o\[447\] snp_rsp_o\[448\]
+        snp_rsp_o\[449\] snp_rsp_o\[450\] snp_rsp_o\[451\] snp_rsp_o\[452\] snp_rsp_o\[453\]
+        snp_rsp_o\[456\] snp_rsp_o\[457\] snp_rsp_o\[461\] snp_rsp_o\[462\] snp_rsp_o\[464\]
+        snp_rsp_o\[465\] snp_rsp_o\[466\] snp_rsp_o\[467\] snp_rsp_o\[470\] snp_rsp_o\[471\]
+        snp_rsp_o\[472\] snp_rsp_o\[475\] snp_rsp_o\[476\] snp_rsp_o\[477\] snp_rsp_o\[478\]
+        snp_rsp_o\[479\] snp_rsp_o\[481\] snp_rsp_o\[482\] snp_rsp_o\[483\] snp_rsp_o\[487\]
+        snp_rsp_o\[488\] snp_rsp_o\[489\] snp_rsp_o\[494\] snp_rsp_o\[496\] snp_rsp_o\[497\]
+        snp_rsp_o\[499\] snp_rsp_o\[500\] snp_rsp_o\[501\] snp_rsp_o\[505\] snp_rsp_o\[506\]
+        snp_rsp_o\[509\]
+      }
+      334.7 {
+        snp_rsp_o\[249\] snp_rsp_o\[255\]
+      }
+      335.6 {
+        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[2\] snp_rsp_o\[3\] snp_rsp_o\[4\] snp_rsp_o\[5\]
+        snp_rsp_o\[6\] snp_rsp_o\[7\] snp_rsp_o\[8\] snp_rsp_o\[9\] snp_rsp_o\[10\] snp_rsp_o\[11\]
+        snp_rsp_o\[12\] snp_rsp_o\[13\] snp_rsp_o\[14\] snp_rsp_o\[15\] snp_rsp_o\[16\]
+        snp_rsp_o\[17\] snp_rsp_o\[18\] snp_rsp_o\[19\] snp_rsp_o\[20\] snp_rsp_o\[21\]
+        snp_rsp_o\[22\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[25\] snp_rsp_o\[26\]
+        snp_rsp_o\[27\] snp_rsp_o\[28\] snp_rsp_o\[29\] snp_rsp_o\[30\] snp_rsp_o\[31\]
+        snp_rsp_o\[32\] snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[35\] snp_rsp_o\[36\]
+        snp_rsp_o\[37\] snp_rsp_o\[38\] snp_rsp_o\[39\] snp_rsp_o\[40\] snp_rsp_o\[41\]
+        snp_rsp_o\[42\] snp_rsp_o\[43\] snp_rsp_o\[44\] snp_rsp_o\[45\] snp_rsp_o\[46\]
+        snp_rsp_o\[47\] snp_rsp_o\[48\] snp_rsp_o\[49\] snp_rsp_o\[50\] snp_rsp_o\[51\]
+        snp_rsp_o\[52\] snp_rsp_o\[53\] snp_rsp_o\[54\] snp_rsp_o\[55\] snp_rsp_o\[56\]
+        snp_rsp_o\[57\] snp_rsp_o\[58\] snp_rsp_o\[59\] snp_rsp_o\[60\] snp_rsp_o\[61\]
+        snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[64\] snp_rsp_o\[65\] snp_rsp_o\[66\]
+        snp_rsp_o\[67\] snp_rsp_o\[68\] snp_rsp_o\[69\] snp_rsp_o\[70\] snp_rsp_o\[71\]
+        snp_rsp_o\[72\] snp_rsp_o\[73\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[76\]
+        snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[79\] snp_rsp_o\[80\] snp_rsp_o\[81\]
+        snp_rsp_o\[82\] snp_rsp_o\[83\] snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\]
+        snp_rsp_o\[87\] snp_rsp_o\[88\] snp_rsp_o\[89\] snp_rsp_o\[90\] snp_rsp_o\[91\]
+        snp_rsp_o\[92\] snp_rsp_o\[93\] snp_rsp_o\[94\] snp_rsp_o\[95\] snp_rsp_o\[96\]
+        snp_rsp_o\[97\] snp_rsp_o\[98\] snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[101\]
+        snp_rsp_o\[102\] snp_rsp_o\[103\] snp_rsp_o\[104\] snp_rsp_o\[105\] snp_rsp_o\[106\]
+        snp_rsp_o\[107\] snp_rsp_o\[108\] snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[111\]
+        snp_rsp_o\[112\] snp_rsp_o\[113\] snp_rsp_o\[114\] snp_rsp_o\[115\] snp_rsp_o\[116\]
+        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[119\] snp_rsp_o\[120\] snp_rsp_o\[121\]
+        snp_rsp_o\[122\] snp_rsp_o\[123\] snp_rsp_o\[124\] snp_rsp_o\[125\] snp_rsp_o\[126\]
+        snp_rsp_o\[127\] snp_rsp_o\[128\] snp_rsp_o\[129\] snp_rsp_o\[130\] snp_rsp_o\[131\]
+        snp_rsp_o\[132\] snp_rsp_o\[133\] snp_rsp_o\[134\] snp_rsp_o\[135\] snp_rsp_o\[136\]
+        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[139\] snp_rsp_o\[140\] snp_rsp_o\[141\]
+        snp_rsp_o\[142\] snp_rsp_o\[143\] snp_rsp_o\[144\] snp_rsp_o\[145\] snp_rsp_o\[146\]
+        snp_rsp_o\[147\] snp_rsp_o\[148\] snp_rsp_o\[149\] snp_rsp_o\[150\] snp_rsp_o\[151\]
+        snp_rsp_o\[152\] snp_rsp_o\[153\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
+        snp_rsp_o\[157\] snp_rsp_o\[158\] snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[161\]
+        snp_rsp_o\[162\] snp_rsp_o\[163\] snp_rsp_o\[164\] snp_rsp_o\[165\] snp_rsp_o\[166\]
+        snp_rsp_o\[167\] snp_rsp_o\[168\] snp_rsp_o\[169\] snp_rsp_o\[170\] snp_rsp_o\[171\]
+        snp_rsp_o\[172\] snp_rsp_o\[173\] snp_rsp_o\[174\] snp_rsp_o\[175\] snp_rsp_o\[176\]
+        snp_rsp_o\[177\] snp_rsp_o\[178\] snp_rsp_o\[179\] snp_rsp_o\[180\] snp_rsp_o\[181\]
+        snp_rsp_o\[182\] snp_rsp_o\[183\] snp_rsp_o\[184\] snp_rsp_o\[185\] snp_rsp_o\[186\]
+        snp_rsp_o\[187\] snp_rsp_o\[188\] snp_rsp_o\[189\] snp_rsp_o\[190\] snp_rsp_o\[191\]
+        snp_rsp_o\[192\] snp_rsp_o\[193\] snp_rsp_o\[194\] snp_rsp_o\[195\] snp_rsp_o\[196\]
+        snp_rsp_o\[197\] snp_rsp_o\[198\] snp_rsp_o\[199\] snp_rsp_o\[200\] snp_rsp_o\[201\]
+        snp_rsp_o\[202\] snp_rsp_o\[203\] snp_rsp_o\[204\] snp_rsp_o\[205\] snp_rsp_o\[206\]
+        snp_rsp_o\[207\] snp_rsp_o\[208\] snp_rsp_o\[209\] snp_rsp_o\[210\] snp_rsp_o\[211\]
+        snp_rsp_o\[212\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[215\] snp_rsp_o\[216\]
+        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[220\] snp_rsp_o\[221\]
+        snp_rsp_o\[222\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[225\] snp_rsp_o\[226\]
+        snp_rsp_o\[227\] snp_rsp_o\[228\] snp_rsp_o\[229\] snp_rsp_o\[230\] snp_rsp_o\[231\]
+        snp_rsp_o\[232\] snp_rsp_o\[233\] snp_rsp_o\[234\] snp_rsp_o\[235\] snp_rsp_o\[236\]
+        snp_rsp_o\[237\] snp_rsp_o\[238\] snp_rsp_o\[239\] snp_rsp_o\[240\] snp_rsp_o\[241\]
+        snp_rsp_o\[242\] snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[245\] snp_rsp_o\[246\]
+        snp_rsp_o\[247\] snp_rsp_o\[248\] snp_rsp_o\[260\] snp_rsp_o\[261\] snp_rsp_o\[262\]
+        snp_rsp_o\[265\] snp_rsp_o\[268\] snp_rsp_o\[280\] snp_rsp_o\[281\] snp_rsp_o\[282\]
+        snp_rsp_o\[289\] snp_rsp_o\[291\] snp_rsp_o\[294\] snp_rsp_o\[297\] snp_rsp_o\[298\]
+        snp_rsp_o\[308\] snp_rsp_o\[310\] snp_rsp_o\[311\] snp_rsp_o\[314\] snp_rsp_o\[316\]
+        snp_rsp_o\[323\] snp_rsp_o\[325\] snp_rsp_o\[327\] snp_rsp_o\[329\] snp_rsp_o\[331\]
+        snp_rsp_o\[336\] snp_rsp_o\[339\] snp_rsp_o\[340\] snp_rsp_o\[342\] snp_rsp_o\[343\]
+        snp_rsp_o\[348\] snp_rsp_o\[349\] snp_rsp_o\[351\] snp_rsp_o\[356\] snp_rsp_o\[358\]
+        snp_rsp_o\[360\] snp_rsp_o\[361\] snp_rsp_o\[365\] snp_rsp_o\[367\] snp_rsp_o\[372\]
+        snp_rsp_o\[374\] snp_rsp_o\[375\] snp_rsp_o\[376\] snp_rsp_o\[379\] snp_rsp_o\[382\]
+        snp_rsp_o\[384\] snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[393\] snp_rsp_o\[396\]
+        snp_rsp_o\[397\] snp_rsp_o\[399\] snp_rsp_o\[401\] snp_rsp_o\[402\] snp_rsp_o\[404\]
+        snp_rsp_o\[407\] snp_rsp_o\[411\] snp_rsp_o\[414\] snp_rsp_o\[418\] snp_rsp_o\[419\]
+        snp_rsp_o\[423\] snp_rsp_o\[424\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[429\]
+        snp_rsp_o\[431\] snp_rsp_o\[437\] snp_rsp_o\[438\] snp_rsp_o\[441\] snp_rsp_o\[446\]
+        snp_rsp_o\[454\] snp_rsp_o\[455\] snp_rsp_o\[458\] snp_rsp_o\[459\] snp_rsp_o\[460\]
+        snp_rsp_o\[463\] snp_rsp_o\[468\] snp_rsp_o\[469\] snp_rsp_o\[473\] snp_rsp_o\[474\]
+        snp_rsp_o\[493\] snp_rsp_o\[495\] snp_rsp_o\[502\] snp_rsp_o\[504\] snp_rsp_o\[507\]
+        snp_rsp_o\[510\]
+      }
+      337.9 {
+        snp_rsp_o\[512\]
+      }
+      341.2 {
         srch_hit_o\[0\]
       }
-      409.6 {
+      382.0 {
         ntc_free_next_o
       }
-      427.1 {
-        wb_free_next_o
-      }
-      469.5 {
-        wdat_o\[103\]
-      }
-      477.5 {
-        wdat_o\[179\] wdat_o\[250\]
-      }
-      479.5 {
-        wdat_o\[2\] wdat_o\[6\] wdat_o\[11\] wdat_o\[14\] wdat_o\[44\] wdat_o\[54\] wdat_o\[64\]
-        wdat_o\[84\] wdat_o\[107\] wdat_o\[112\] wdat_o\[115\] wdat_o\[118\] wdat_o\[120\]
-        wdat_o\[122\] wdat_o\[127\] wdat_o\[131\] wdat_o\[143\] wdat_o\[154\] wdat_o\[158\]
-        wdat_o\[160\] wdat_o\[182\] wdat_o\[187\] wdat_o\[191\] wdat_o\[194\] wdat_o\[195\]
-        wdat_o\[206\] wdat_o\[226\] wdat_o\[245\] wdat_o\[255\]
-      }
-      483.6 {
-        wdat_o\[0\] wdat_o\[9\] wdat_o\[12\] wdat_o\[13\] wdat_o\[16\] wdat_o\[18\] wdat_o\[19\]
-        wdat_o\[20\] wdat_o\[22\] wdat_o\[23\] wdat_o\[25\] wdat_o\[26\] wdat_o\[28\] wdat_o\[29\]
-        wdat_o\[30\] wdat_o\[31\] wdat_o\[34\] wdat_o\[43\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\]
-        wdat_o\[51\] wdat_o\[53\] wdat_o\[55\] wdat_o\[62\] wdat_o\[65\] wdat_o\[79\] wdat_o\[96\]
-        wdat_o\[101\] wdat_o\[106\] wdat_o\[108\] wdat_o\[113\] wdat_o\[119\] wdat_o\[121\]
-        wdat_o\[123\] wdat_o\[125\] wdat_o\[128\] wdat_o\[130\] wdat_o\[132\] wdat_o\[133\]
-        wdat_o\[134\] wdat_o\[135\] wdat_o\[137\] wdat_o\[139\] wdat_o\[140\] wdat_o\[147\]
-        wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[155\] wdat_o\[156\]
-        wdat_o\[159\] wdat_o\[164\] wdat_o\[167\] wdat_o\[174\] wdat_o\[185\] wdat_o\[186\]
-        wdat_o\[189\] wdat_o\[190\] wdat_o\[193\] wdat_o\[196\] wdat_o\[209\] wdat_o\[217\]
-        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[251\]
-      }
-      485.7 {
-        wdat_o\[7\] wdat_o\[8\] wdat_o\[21\] wdat_o\[27\] wdat_o\[88\]
-      }
-      487.8 {
-        wdat_o\[15\] wdat_o\[24\] wdat_o\[32\] wdat_o\[91\] wdat_o\[93\] wdat_o\[141\] wdat_o\[148\]
-        wdat_o\[192\] wdat_o\[246\] wdat_o\[252\]
-      }
-      489.9 {
-        wdat_o\[3\] wdat_o\[4\] wdat_o\[176\] wdat_o\[253\]
-      }
-      492.1 {
-        wdat_o\[244\] wdat_o\[254\]
-      }
-      494.3 {
-        wdat_o\[5\] wdat_o\[10\] wdat_o\[17\] wdat_o\[33\] wdat_o\[100\] wdat_o\[111\] wdat_o\[157\]
-        wdat_o\[165\] wdat_o\[171\] wdat_o\[188\]
-      }
-      496.4 {
-        wdat_o\[1\] wdat_o\[124\] wdat_o\[149\] wdat_o\[173\] wdat_o\[180\]
-      }
-      498.6 {
-        wdat_o\[95\]
-      }
-      519.2 {
-        mark_alloc_o\[0\]
-      }
-      521.5 {
+      396.3 {
         mark_alloc_o\[1\]
       }
-      524.3 {
+      405.6 {
+        wb_free_next_o
+      }
+      413.3 {
+        mark_alloc_o\[0\]
+      }
+      424.7 {
+        wdat_o\[250\] wdat_o\[253\] wdat_o\[255\]
+      }
+      426.4 {
+        wdat_o\[6\] wdat_o\[10\] wdat_o\[111\] wdat_o\[118\] wdat_o\[148\] wdat_o\[182\]
+        wdat_o\[191\] wdat_o\[217\] wdat_o\[251\] wdat_o\[252\] wdat_o\[254\]
+      }
+      428.1 {
+        wdat_o\[0\] wdat_o\[18\] wdat_o\[20\] wdat_o\[31\] wdat_o\[33\] wdat_o\[91\] wdat_o\[127\]
+        wdat_o\[134\] wdat_o\[147\] wdat_o\[188\] wdat_o\[195\] wdat_o\[226\]
+      }
+      429.9 {
+        wdat_o\[11\] wdat_o\[12\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[19\]
+        wdat_o\[21\] wdat_o\[24\] wdat_o\[51\] wdat_o\[65\] wdat_o\[93\] wdat_o\[115\] wdat_o\[119\]
+        wdat_o\[137\] wdat_o\[171\] wdat_o\[179\] wdat_o\[189\] wdat_o\[194\] wdat_o\[196\]
+        wdat_o\[247\] wdat_o\[249\]
+      }
+      431.7 {
+        wdat_o\[244\]
+      }
+      444.4 {
+        wdat_o\[245\]
+      }
+      454.0 {
+        wdat_o\[9\] wdat_o\[88\] wdat_o\[121\]
+      }
+      464.0 {
+        wdat_o\[5\] wdat_o\[7\]
+      }
+      468.1 {
+        wdat_o\[34\]
+      }
+      470.2 {
+        wdat_o\[13\] wdat_o\[29\] wdat_o\[54\] wdat_o\[130\]
+      }
+      472.3 {
+        wdat_o\[28\] wdat_o\[64\] wdat_o\[96\] wdat_o\[101\] wdat_o\[123\] wdat_o\[133\]
+        wdat_o\[139\] wdat_o\[140\] wdat_o\[248\]
+      }
+      480.9 {
+        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+      }
+      485.3 {
+        wdat_o\[8\] wdat_o\[22\] wdat_o\[23\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[30\]
+        wdat_o\[32\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\] wdat_o\[53\]
+        wdat_o\[55\] wdat_o\[62\] wdat_o\[79\] wdat_o\[84\] wdat_o\[95\] wdat_o\[100\] wdat_o\[103\]
+        wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[112\] wdat_o\[113\] wdat_o\[120\]
+        wdat_o\[122\] wdat_o\[124\] wdat_o\[125\] wdat_o\[128\] wdat_o\[131\] wdat_o\[132\]
+        wdat_o\[135\] wdat_o\[141\] wdat_o\[143\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
+        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[164\] wdat_o\[165\] wdat_o\[167\]
+        wdat_o\[173\] wdat_o\[174\] wdat_o\[176\] wdat_o\[180\] wdat_o\[185\] wdat_o\[186\]
+        wdat_o\[187\] wdat_o\[190\] wdat_o\[192\] wdat_o\[193\] wdat_o\[206\] wdat_o\[209\]
+        wdat_o\[246\]
+      }
+      496.4 {
         req_o\[0\]
       }
-      526.8 {
+      506.2 {
         req_o\[1\]
       }
-      562.8 {
-        wdat_o\[163\]
+      520.5 {
+        wdat_o\[214\]
       }
-      564.2 {
-        wdat_o\[235\]
+      522.5 {
+        wdat_o\[69\] wdat_o\[72\] wdat_o\[78\] wdat_o\[94\] wdat_o\[175\] wdat_o\[199\]
+        wdat_o\[203\] wdat_o\[205\] wdat_o\[235\] wdat_o\[243\]
       }
-      566.6 {
-        wdat_o\[39\] wdat_o\[81\] wdat_o\[220\]
+      537.2 {
+        wdat_o\[77\] wdat_o\[172\]
       }
-      571.2 {
-        wdat_o\[40\] wdat_o\[41\] wdat_o\[47\] wdat_o\[77\] wdat_o\[83\] wdat_o\[162\] wdat_o\[215\]
+      564.4 {
+        wdat_o\[74\]
       }
-      572.5 {
-        wdat_o\[86\] wdat_o\[203\]
+      566.8 {
+        req_o\[2\] wdat_o\[38\] wdat_o\[73\] wdat_o\[97\] wdat_o\[161\] wdat_o\[177\] wdat_o\[204\]
+        wdat_o\[231\] wdat_o\[239\]
       }
-      573.6 {
-        wdat_o\[102\]
+      569.2 {
+        wdat_o\[48\] wdat_o\[49\] wdat_o\[63\] wdat_o\[66\] wdat_o\[82\] wdat_o\[85\] wdat_o\[87\]
+        wdat_o\[114\] wdat_o\[126\] wdat_o\[162\] wdat_o\[163\] wdat_o\[168\] wdat_o\[200\]
+        wdat_o\[208\] wdat_o\[213\] wdat_o\[232\] wdat_o\[234\] wdat_o\[237\] wdat_o\[238\]
       }
-      574.9 {
-        wdat_o\[38\] wdat_o\[61\] wdat_o\[69\] wdat_o\[90\] wdat_o\[104\] wdat_o\[105\]
-        wdat_o\[114\] wdat_o\[136\] wdat_o\[145\] wdat_o\[161\] wdat_o\[166\] wdat_o\[169\]
-        wdat_o\[178\] wdat_o\[184\] wdat_o\[205\] wdat_o\[214\] wdat_o\[216\] wdat_o\[219\]
-        wdat_o\[223\] wdat_o\[225\] wdat_o\[228\]
-      }
-      579.6 {
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[42\] wdat_o\[48\] wdat_o\[49\] wdat_o\[52\]
-        wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[63\] wdat_o\[66\]
-        wdat_o\[67\] wdat_o\[70\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[76\] wdat_o\[78\]
-        wdat_o\[80\] wdat_o\[82\] wdat_o\[85\] wdat_o\[87\] wdat_o\[89\] wdat_o\[92\] wdat_o\[94\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[109\] wdat_o\[110\] wdat_o\[116\]
-        wdat_o\[117\] wdat_o\[126\] wdat_o\[129\] wdat_o\[138\] wdat_o\[142\] wdat_o\[144\]
-        wdat_o\[146\] wdat_o\[170\] wdat_o\[172\] wdat_o\[175\] wdat_o\[177\] wdat_o\[181\]
-        wdat_o\[183\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\]
-        wdat_o\[204\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[218\]
-        wdat_o\[221\] wdat_o\[222\] wdat_o\[224\] wdat_o\[227\] wdat_o\[230\] wdat_o\[231\]
-        wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\]
-        wdat_o\[240\] wdat_o\[241\] wdat_o\[243\]
-      }
-      582.0 {
-        wdat_o\[68\] wdat_o\[71\] wdat_o\[75\] wdat_o\[229\]
-      }
-      583.3 {
-        wdat_o\[207\]
-      }
-      586.5 {
-        snp_mark_rsp_o\[0\]
-      }
-      586.8 {
-        wdat_o\[208\]
-      }
-      589.3 {
-        wdat_o\[236\] wdat_o\[242\]
-      }
-      590.5 {
-        snp_mark_rsp_o\[1\]
-      }
-      591.1 {
-        req_o\[2\]
-      }
-      591.8 {
-        wdat_o\[168\] wdat_o\[202\]
-      }
-      606.0 {
+      575.4 {
         req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\]
         req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\]
         req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\]
         req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\]
-        req_o\[46\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
-        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
+        req_o\[45\] req_o\[46\] req_o\[47\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\]
+        req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
       }
-      609.0 {
-        req_o\[47\]
+      584.1 {
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\]
+        wdat_o\[47\] wdat_o\[52\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
+        wdat_o\[61\] wdat_o\[67\] wdat_o\[68\] wdat_o\[70\] wdat_o\[71\] wdat_o\[75\] wdat_o\[76\]
+        wdat_o\[80\] wdat_o\[81\] wdat_o\[83\] wdat_o\[86\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\]
+        wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\] wdat_o\[109\]
+        wdat_o\[110\] wdat_o\[116\] wdat_o\[117\] wdat_o\[129\] wdat_o\[136\] wdat_o\[138\]
+        wdat_o\[142\] wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[166\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[178\] wdat_o\[181\] wdat_o\[183\] wdat_o\[184\] wdat_o\[197\]
+        wdat_o\[198\] wdat_o\[201\] wdat_o\[202\] wdat_o\[207\] wdat_o\[210\] wdat_o\[211\]
+        wdat_o\[212\] wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\]
+        wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\]
+        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[233\] wdat_o\[236\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\]
       }
-      616.0 {
-        req_o\[45\]
+      585.3 {
+        req_o\[48\]
       }
-      675.6 {
+      590.4 {
+        snp_mark_rsp_o\[0\]
+      }
+      592.1 {
+        snp_mark_rsp_o\[1\]
+      }
+      647.4 {
         wdat_o\[256\]
       }
-      778.6 {
+      730.8 {
         wdat_o\[260\]
       }
-      868.0 {
+      850.9 {
         snp_rsp_o\[516\]
       }
-      922.1 {
+      858.0 {
         wdat_o\[258\]
       }
-      934.8 {
+      875.1 {
         wdat_o\[259\]
       }
-      993.0 {
-        ntc_next_id_o\[2\]
-      }
-      1034.0 {
+      1007.1 {
         ntc_next_id_o\[0\]
       }
-      1057.9 {
-        req_o\[65\]
+      1041.5 {
+        ntc_next_id_o\[2\]
       }
-      1079.9 {
-        req_o\[64\]
-      }
-      1180.1 {
+      1050.5 {
         ntc_next_id_o\[1\]
       }
-      1201.9 {
+      1088.0 {
+        req_o\[65\]
+      }
+      1104.7 {
+        req_o\[64\]
+      }
+      1194.1 {
         srch_hit_o\[2\]
       }
-      1322.3 {
-        req_o\[59\]
-      }
-      1335.0 {
-        req_o\[60\]
-      }
-      1335.3 {
+      1294.4 {
         req_o\[61\]
       }
-      1426.2 {
+      1312.5 {
+        req_o\[59\]
+      }
+      1360.2 {
+        req_o\[60\]
+      }
+      1418.7 {
         wdat_o\[257\]
       }
-      1456.2 {
+      1448.9 {
         ev_o\[91\] ev_o\[98\] ev_o\[329\]
       }
-      1603.2 {
+      1596.9 {
+        ntc_marks_o\[5\] ntc_marks_o\[6\] ntc_marks_o\[7\]
+      }
+      1607.8 {
+        ntc_marks_o\[14\] ntc_marks_o\[15\]
+      }
+      1614.8 {
+        ntc_marks_o\[4\] ntc_marks_o\[12\] ntc_marks_o\[13\]
+      }
+      1714.2 {
         ntc_marks_o\[0\]
       }
-      1614.1 {
-        ntc_marks_o\[11\]
+      1731.1 {
+        ntc_marks_o\[1\] ntc_marks_o\[2\] ntc_marks_o\[3\] ntc_marks_o\[8\] ntc_marks_o\[9\]
       }
-      1621.0 {
-        ntc_marks_o\[8\] ntc_marks_o\[9\]
+      1739.6 {
+        ntc_marks_o\[10\] ntc_marks_o\[11\]
       }
-      1631.8 {
-        ntc_marks_o\[10\]
-      }
-      1639.2 {
-        ntc_marks_o\[1\] ntc_marks_o\[2\] ntc_marks_o\[3\]
-      }
-      1719.7 {
-        ntc_marks_o\[6\] ntc_marks_o\[7\]
-      }
-      1736.6 {
-        ntc_marks_o\[12\] ntc_marks_o\[13\]
-      }
-      1745.0 {
-        ntc_marks_o\[15\]
-      }
-      1753.8 {
-        ntc_marks_o\[4\] ntc_marks_o\[5\]
-      }
-      1762.1 {
-        ntc_marks_o\[14\]
-      }
-      1800.1 {
+      1783.2 {
         wdat_valid_o
       }
-      2082.1 {
+      2090.8 {
         req_valid_o
       }
-      2244.0 {
-        held_o\[1\]
-      }
-      2247.7 {
+      2239.0 {
         held_o\[0\]
       }
-      2350.7 {
+      2240.0 {
+        held_o\[1\]
+      }
+      2328.6 {
         wb_free_count_o
       }
       2604.0 {
@@ -16906,314 +16128,309 @@ set port_budgets {
   }
   tn_l1d {
     input {
-      259.7 {
+      278.2 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      260.4 {
+      279.2 {
         ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
         ret_lq_id_i\[11\]
       }
-      270.4 {
-        ret_valid_i\[0\]
-      }
-      278.0 {
+      291.6 {
         ret_valid_i\[1\]
       }
-      291.9 {
-        ld_req_i\[170\]
-      }
-      294.2 {
-        ld_req_i\[62\] ld_req_i\[64\]
-      }
-      294.6 {
-        ld_req_i\[61\] ld_req_i\[63\]
-      }
-      295.0 {
-        ld_req_i\[172\]
-      }
-      296.3 {
-        ld_req_i\[171\]
-      }
-      297.9 {
-        ld_req_i\[173\]
-      }
-      300.8 {
-        ld_req_i\[65\]
+      298.3 {
+        ret_valid_i\[0\]
       }
       301.3 {
-        ld_req_i\[66\]
+        ld_req_i\[173\]
       }
       301.7 {
-        ld_req_i\[174\] ld_req_i\[175\]
+        ld_req_i\[172\]
       }
-      307.9 {
+      302.1 {
+        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      }
+      302.6 {
+        ld_req_i\[62\]
+      }
+      303.0 {
+        ld_req_i\[170\]
+      }
+      303.9 {
+        ld_req_i\[171\]
+      }
+      304.0 {
         txn_cmd_valid_i\[0\]
       }
-      309.0 {
-        sq_mask_i
+      306.6 {
+        ld_req_i\[65\]
       }
-      312.2 {
+      307.0 {
+        ld_req_i\[175\]
+      }
+      307.6 {
         txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
       }
-      318.9 {
-        ld_req_i\[67\]
+      308.9 {
+        ld_req_i\[66\]
       }
-      320.0 {
-        ld_req_i\[176\]
+      309.4 {
+        sq_mask_i
       }
-      327.1 {
-        sq_valid_i
+      310.7 {
+        ld_req_i\[174\]
       }
-      332.3 {
+      311.8 {
         txn_cmd_valid_i\[1\]
       }
-      334.2 {
+      317.2 {
         txn_cmd_i\[3\] txn_cmd_i\[4\] txn_cmd_i\[5\]
       }
-      359.9 {
+      321.3 {
+        ld_req_i\[67\]
+      }
+      325.1 {
+        ld_req_i\[176\]
+      }
+      331.4 {
+        sq_valid_i
+      }
+      362.2 {
+        st_req_i\[0\]
+      }
+      367.8 {
         paddr_i\[8\]
       }
-      360.7 {
+      368.7 {
         paddr_i\[10\] paddr_i\[11\]
       }
-      362.1 {
-        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
-        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
-        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
+      370.6 {
+        st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
+        st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
+        st_req_i\[77\] st_req_i\[78\]
       }
-      373.1 {
+      379.1 {
         paddr_i\[9\]
       }
-      379.3 {
-        paddr_i\[4\]
+      388.5 {
+        paddr_i\[4\] paddr_i\[5\]
       }
-      385.9 {
-        paddr_i\[5\]
+      389.5 {
+        paddr_i\[2\] paddr_i\[3\]
       }
-      387.6 {
-        st_req_valid_i
-      }
-      392.9 {
+      395.6 {
         paddr_i\[6\]
       }
-      401.3 {
-        paddr_i\[2\] paddr_i\[7\]
+      397.6 {
+        st_req_valid_i
       }
-      403.5 {
-        paddr_i\[3\]
+      404.1 {
+        paddr_i\[7\]
       }
-      414.9 {
-        psel_i
+      444.4 {
+        penable_i psel_i
       }
-      416.1 {
-        penable_i
+      448.9 {
+        st_req_i\[99\]
       }
-      427.4 {
+      451.9 {
+        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
+      }
+      456.5 {
         pwrite_i
       }
-      428.7 {
-        paddr_i\[0\] paddr_i\[1\]
-      }
-      445.4 {
-        pwdata_i\[0\]
-      }
-      457.6 {
-        st_req_i\[105\] st_req_i\[107\]
-      }
-      459.1 {
+      459.6 {
         st_req_i\[106\]
       }
-      460.7 {
-        st_req_i\[93\] st_req_i\[94\] st_req_i\[108\]
+      461.2 {
+        st_req_i\[107\] st_req_i\[108\]
       }
-      462.4 {
-        st_req_i\[96\]
+      462.8 {
+        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
       }
-      464.0 {
-        st_req_i\[95\] st_req_i\[103\] st_req_i\[104\]
+      464.5 {
+        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
       }
-      465.7 {
-        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
+      466.1 {
+        paddr_i\[0\] paddr_i\[1\] st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\]
+        st_req_i\[116\]
       }
-      467.3 {
-        st_req_i\[81\]
+      467.8 {
+        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
+        st_req_i\[120\]
       }
-      469.0 {
-        st_req_i\[85\] st_req_i\[86\] st_req_i\[87\] st_req_i\[97\] st_req_i\[98\] st_req_i\[99\]
-        st_req_i\[109\]
+      469.5 {
+        st_req_i\[117\]
       }
-      470.7 {
-        st_req_i\[88\] st_req_i\[100\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
+      474.6 {
+        st_req_i\[85\]
       }
-      472.4 {
-        st_req_i\[101\] st_req_i\[102\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
+      476.3 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
       }
-      474.2 {
-        st_req_i\[89\] st_req_i\[90\] st_req_i\[91\] st_req_i\[92\] st_req_i\[114\]
+      478.1 {
+        st_req_i\[94\]
       }
-      475.9 {
-        st_req_i\[121\] st_req_i\[122\]
+      479.9 {
+        st_req_i\[110\]
       }
-      477.7 {
-        st_req_i\[123\]
+      485.3 {
+        st_req_i\[111\] st_req_i\[121\]
       }
-      481.3 {
-        st_req_i\[82\]
+      487.2 {
+        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
       }
-      483.1 {
-        st_req_i\[83\] st_req_i\[84\]
+      528.9 {
+        pwdata_i\[0\]
       }
-      488.7 {
-        st_req_i\[119\]
-      }
-      553.7 {
+      546.0 {
         srsp_credit_i
       }
-      559.0 {
+      553.7 {
         req_credit_i
       }
-      564.5 {
+      556.3 {
         wdat_credit_i
       }
-      567.1 {
+      572.6 {
         ld_req_i\[49\]
       }
-      575.9 {
-        st_req_i\[79\]
-      }
-      578.6 {
-        ld_req_i\[158\]
-      }
-      578.9 {
+      578.8 {
         st_req_i\[80\]
       }
+      581.7 {
+        st_req_i\[79\]
+      }
+      584.3 {
+        ld_req_i\[158\]
+      }
       600.4 {
+        rdat_valid_i
+      }
+      606.4 {
         ld_req_valid_i
       }
-      610.7 {
-        ld_req_i\[107\] ld_req_i\[108\]
+      607.0 {
+        ld_req_i\[106\] ld_req_i\[108\]
       }
-      614.1 {
-        ld_req_i\[106\] rdat_valid_i
+      610.3 {
+        ld_req_i\[107\]
       }
-      621.1 {
+      613.7 {
         ld_req_i\[215\]
       }
-      624.7 {
-        ld_req_i\[216\]
+      617.2 {
+        ld_req_i\[216\] ld_req_i\[217\]
       }
-      635.8 {
-        ld_req_i\[217\]
-      }
-      672.2 {
+      675.6 {
         ld_req_i\[105\]
       }
-      699.1 {
-        txn_abort_ack_i\[0\]
-      }
-      699.5 {
+      703.1 {
         ld_req_i\[214\]
       }
-      703.9 {
+      711.2 {
         txn_abort_ack_i\[1\]
       }
-      708.8 {
-        ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[182\]
-        ld_req_i\[183\] ld_req_i\[184\] ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[190\]
-        ld_req_i\[194\] ld_req_i\[197\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[204\]
-        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
-        ld_req_i\[210\] ld_req_i\[211\]
-      }
-      718.9 {
+      716.1 {
         ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
         ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
         ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
         ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
         ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
         ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
-        ld_req_i\[180\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[191\] ld_req_i\[192\]
-        ld_req_i\[193\] ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[198\]
+        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
+        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
+        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
+        ld_req_i\[209\] txn_abort_ack_i\[0\]
       }
-      724.0 {
-        ld_req_i\[185\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\]
+      721.2 {
+        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
+        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
       }
-      724.4 {
+      726.3 {
+        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
+        ld_req_i\[201\]
+      }
+      728.2 {
         snp_valid_i
       }
-      757.4 {
-        pwdata_i\[1\]
-      }
-      781.5 {
-        ld_req_i\[213\]
-      }
-      787.8 {
+      773.3 {
         ld_req_i\[104\]
       }
-      828.5 {
-        st_req_i\[64\]
+      792.0 {
+        ld_req_i\[213\]
       }
-      835.7 {
-        st_req_i\[48\]
+      818.7 {
+        st_req_i\[57\]
       }
-      843.2 {
-        st_req_i\[13\] st_req_i\[31\] st_req_i\[39\] st_req_i\[42\] st_req_i\[45\] st_req_i\[46\]
-        st_req_i\[47\] st_req_i\[49\] st_req_i\[50\] st_req_i\[51\] st_req_i\[67\] st_req_i\[68\]
+      825.7 {
+        pwdata_i\[1\]
       }
-      850.7 {
-        st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[20\] st_req_i\[21\] st_req_i\[23\]
-        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[30\] st_req_i\[32\] st_req_i\[33\]
-        st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[40\]
-        st_req_i\[41\] st_req_i\[43\] st_req_i\[44\] st_req_i\[52\] st_req_i\[54\] st_req_i\[55\]
-        st_req_i\[56\] st_req_i\[57\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\]
-        st_req_i\[63\] st_req_i\[65\] st_req_i\[70\] st_req_i\[71\] st_req_i\[72\] st_req_i\[73\]
-        st_req_i\[74\] st_req_i\[75\]
+      840.2 {
+        st_req_i\[70\]
       }
-      858.5 {
-        st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[19\] st_req_i\[22\] st_req_i\[24\]
-        st_req_i\[27\] st_req_i\[29\] st_req_i\[53\] st_req_i\[59\] st_req_i\[66\] st_req_i\[69\]
+      847.7 {
+        st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
       }
-      882.7 {
-        ld_req_i\[103\]
+      855.3 {
+        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
+        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
+        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
+        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
+        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
+        st_req_i\[74\]
       }
-      891.2 {
-        ld_req_i\[212\]
+      863.1 {
+        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
+        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
+        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
+        st_req_i\[75\]
       }
-      908.7 {
-        pwdata_i\[28\]
+      871.0 {
+        st_req_i\[65\]
       }
-      917.7 {
+      879.2 {
+        ld_req_i\[103\] ld_req_i\[212\]
+      }
+      913.6 {
+        pwdata_i\[28\] st_req_i\[30\]
+      }
+      922.7 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      927.0 {
+      932.0 {
         pwdata_i\[25\]
       }
-      956.1 {
+      961.3 {
         rsp_valid_i
       }
-      987.4 {
+      992.8 {
         pwdata_i\[6\]
       }
-      1009.7 {
+      1015.2 {
         pwdata_i\[5\]
       }
-      1033.1 {
+      1038.8 {
         ld_req_i\[51\] ld_req_i\[160\]
       }
-      1045.3 {
+      1051.1 {
         pwdata_i\[4\]
       }
-      1070.7 {
+      1076.6 {
         ld_req_i\[52\] ld_req_i\[161\] pwdata_i\[24\]
       }
-      1083.9 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[54\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
+      1089.9 {
+        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
+        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
         ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
         ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\]
         pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\] pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\]
         pwdata_i\[20\]
       }
-      1097.5 {
+      1103.6 {
         ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
         ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
         ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
@@ -17222,7 +16439,6 @@ set port_budgets {
         ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\] ld_req_i\[36\]
         ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\] ld_req_i\[42\]
         ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\] ld_req_i\[48\]
-        ld_req_i\[53\] ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\]
         ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\] ld_req_i\[114\]
         ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\] ld_req_i\[119\]
         ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\] ld_req_i\[124\]
@@ -17276,111 +16492,129 @@ set port_budgets {
         rdat_i\[257\] rdat_i\[258\] rdat_i\[259\] rdat_i\[260\] rdat_i\[261\] rdat_i\[262\]
         rdat_i\[263\] rdat_i\[264\] rdat_i\[265\] rsp_i snp_i
       }
-      1111.5 {
+      1117.7 {
         rdat_i\[266\]
       }
       1367.1 {
         rst_ni
       }
-      1431.8 {
+      1440.1 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
     }
     output {
-      533.1 {
-        st_idle_o\[0\]
-      }
-      539.4 {
-        st_idle_o\[1\]
-      }
-      603.1 {
-        ld_rsp_valid_o\[0\]
-      }
-      608.5 {
+      598.5 {
         ld_rsp_valid_o\[1\]
       }
-      724.9 {
-        ld_cor_valid_o
+      609.9 {
+        ld_rsp_valid_o\[0\]
       }
-      816.5 {
+      619.6 {
+        st_idle_o\[0\]
+      }
+      640.6 {
+        st_idle_o\[1\]
+      }
+      713.7 {
+        ld_cor_valid_o\[0\]
+      }
+      724.4 {
+        ld_cor_valid_o\[1\]
+      }
+      810.3 {
         prdata_o
       }
-      1003.6 {
+      992.3 {
         pslverr_o
       }
-      1158.7 {
+      1083.9 {
+        st_req_ready_o
+      }
+      1159.6 {
+        ld_req_ready_o\[1\]
+      }
+      1169.9 {
         ld_rsp_o\[157\]
       }
-      1210.4 {
-        ld_cor_o\[66\] ld_req_ready_o\[0\]
-      }
-      1221.3 {
-        ld_req_ready_o\[1\] st_req_ready_o
-      }
-      1232.4 {
+      1180.2 {
         ld_cor_o\[136\]
       }
-      1303.4 {
-        ld_cor_o\[138\]
+      1190.8 {
+        ld_cor_o\[66\]
       }
-      1328.9 {
+      1258.4 {
+        ld_req_ready_o\[0\]
+      }
+      1282.7 {
         ld_cor_o\[137\]
       }
-      1342.0 {
-        ld_cor_o\[139\] ld_rsp_o\[77\] ld_rsp_o\[155\] ld_rsp_o\[156\]
+      1295.2 {
+        ld_rsp_o\[155\]
       }
-      1369.1 {
-        ld_cor_o\[67\] ld_rsp_o\[75\] ld_rsp_o\[78\]
+      1307.9 {
+        ld_cor_o\[67\]
       }
-      1383.1 {
-        ld_cor_o\[68\] ld_rsp_o\[74\] ld_rsp_o\[76\] ld_rsp_o\[154\]
-      }
-      1426.7 {
-        ld_cor_o\[69\]
-      }
-      1457.3 {
+      1320.8 {
         ld_rsp_o\[153\]
       }
-      1473.1 {
-        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[146\] ld_rsp_o\[147\] ld_rsp_o\[149\]
+      1347.5 {
+        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
       }
-      1489.3 {
-        ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[73\] ld_rsp_o\[148\] txn_cmd_ready_o\[0\]
+      1375.3 {
+        ld_rsp_o\[75\] ld_rsp_o\[154\]
       }
-      1505.8 {
-        irq_o txn_cmd_ready_o\[1\]
+      1404.3 {
+        ld_rsp_o\[73\]
       }
-      1522.7 {
-        ld_rsp_o\[65\]
+      1419.2 {
+        ld_rsp_o\[152\]
       }
-      1540.0 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
-        ld_rsp_o\[143\] ld_rsp_o\[144\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\]
-        ld_rsp_o\[152\] ntc_mask_o\[63\] rsp_credit_o
+      1450.1 {
+        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
       }
-      1557.7 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\] rdat_credit_o
+      1466.0 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
       }
-      1575.8 {
-        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
-        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
-        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
-        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
-        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
-        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
-        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
-        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
-        ntc_mask_o\[61\] ntc_mask_o\[62\] snp_credit_o
+      1482.3 {
+        irq_o txn_cmd_ready_o\[0\]
       }
-      1613.2 {
-        pready_o txn_rsp_o\[0\] txn_rsp_o\[17\]
+      1498.9 {
+        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
+        ld_rsp_o\[149\] txn_cmd_ready_o\[1\]
       }
-      1652.5 {
+      1515.9 {
+        ld_rsp_o\[143\]
+      }
+      1533.3 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
+        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\] rsp_credit_o
+      }
+      1551.1 {
+        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
+        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
+        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
+        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
+        ntc_mask_o\[57\] ntc_mask_o\[60\]
+      }
+      1569.3 {
+        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
+        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
+        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
+        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
+        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
+        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
+        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
+        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
+        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
+      }
+      1587.9 {
+        pready_o
+      }
+      1607.0 {
+        txn_rsp_o\[0\] txn_rsp_o\[17\]
+      }
+      1646.5 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -17429,49 +16663,51 @@ set port_budgets {
         req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
         req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
         req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[33\] req_o\[35\] req_o\[36\]
-        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[42\] req_o\[43\] req_o\[44\]
-        req_o\[46\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_valid_o
-        srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\]
-        srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\]
-        srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\]
-        srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\]
-        srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\]
-        srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\]
-        srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\]
-        srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\]
-        srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\]
-        srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\]
-        srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\]
-        srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\]
-        srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\]
+        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
+        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
+        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
+        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
+        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
+        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
+        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
+        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
+        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
+        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
+        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
+        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
+        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
+        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\]
         txn_rsp_o\[2\] txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\]
         txn_rsp_o\[8\] txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\]
         txn_rsp_o\[18\] txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\]
         txn_rsp_o\[23\] txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\]
-        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[6\] wdat_o\[8\] wdat_o\[9\]
-        wdat_o\[11\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[23\]
-        wdat_o\[24\] wdat_o\[26\] wdat_o\[39\] wdat_o\[40\] wdat_o\[261\] wdat_valid_o
+        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[156\] wdat_o\[157\] wdat_o\[190\]
+        wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\] wdat_o\[255\] wdat_o\[260\]
+        wdat_valid_o
       }
-      1672.9 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
-        req_o\[34\] req_o\[41\] req_o\[45\] req_o\[47\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_o\[56\] req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
-        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[7\] wdat_o\[10\] wdat_o\[12\] wdat_o\[18\] wdat_o\[19\]
-        wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[25\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\]
-        wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\]
-        wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\]
-        wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\]
-        wdat_o\[53\] wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\]
-        wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\]
-        wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\]
-        wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\]
-        wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\]
-        wdat_o\[88\] wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\]
-        wdat_o\[95\] wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
+      1667.0 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
+        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
+        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
+        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
+        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
+        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
+        wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
+        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
+        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
+        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
+        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
+        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
+        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
+        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
+        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
+        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
         wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
         wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
         wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
@@ -17481,24 +16717,23 @@ set port_budgets {
         wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
         wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
         wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
-        wdat_o\[156\] wdat_o\[157\] wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\]
-        wdat_o\[162\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\]
-        wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\]
-        wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\]
-        wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\]
-        wdat_o\[186\] wdat_o\[187\] wdat_o\[188\] wdat_o\[189\] wdat_o\[190\] wdat_o\[191\]
-        wdat_o\[192\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\]
-        wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\]
-        wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
+        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
+        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
+        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
         wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
         wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
-        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\]
-        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\]
-        wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\]
-        wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\]
-        wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\]
-        wdat_o\[252\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\] wdat_o\[256\] wdat_o\[257\]
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
+        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
+        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
+        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
       }
       2604.0 {
         txn_rsp_o\[10\] txn_rsp_o\[11\] txn_rsp_o\[12\] txn_rsp_o\[13\] txn_rsp_o\[27\]
