@@ -15,13 +15,16 @@ module tn_tb_rate_tests
   typedef enum int unsigned {
     SHAPE_SCAN,  // 128 consecutive lines, evicted by a scan one cache longer
     SHAPE_SET,  // 128 consecutive tags of one set
-    SHAPE_PAGES  // the same line of 128 consecutive 4 KiB pages
+    SHAPE_PAGES,  // the same line of 128 consecutive 4 KiB pages
+    SHAPE_SET_OFFSET  // 128 consecutive tags of one set, from 64 past a multiple of 128
   } shape_e;
 
   localparam real StreamTarget = 28.8;  // 90% of 32 B per cycle
   localparam int unsigned BlockLines = 128;
   localparam int unsigned SigBankBits = 1 << SigIdxW;
   localparam int unsigned ProbeBits = LineW - 1;  // line bit 41 would enter the uncached window
+  localparam int unsigned StrideMax = 34;  // the block of stride 2^34 reaches line bit 41
+  localparam int unsigned RandomSets = 200;
 
   // ===========================================================================
   // DISPATCH
@@ -33,6 +36,7 @@ module tn_tb_rate_tests
   `TN_TEST("sig_aligned_scan", test_sig_aligned(SHAPE_SCAN))
   `TN_TEST("sig_aligned_set", test_sig_aligned(SHAPE_SET))
   `TN_TEST("sig_aligned_pages", test_sig_aligned(SHAPE_PAGES))
+  `TN_TEST("sig_set_offset", test_sig_aligned(SHAPE_SET_OFFSET))
 
   // ===========================================================================
   // STREAMING
@@ -103,6 +107,10 @@ module tn_tb_rate_tests
         for (int k = 0; k < BlockLines + NumWays; k++)
           order.push_back(make_line(BlockLines * (64 + 2 * round) + k, round % NumSets));
       end
+      SHAPE_SET_OFFSET: begin
+        for (int k = 0; k < BlockLines + NumWays; k++)
+          order.push_back(make_line(BlockLines * (64 + 2 * round) + BlockLines / 2 + k, round % NumSets));
+      end
       default: begin
         for (int k = 0; k < BlockLines + 2 * NumWays; k++) begin
           line_addr_t line;
@@ -116,12 +124,13 @@ module tn_tb_rate_tests
     for (int k = 0; k < BlockLines; k++) block.push_back(order[k]);
   endfunction
 
-  // Line address bits that vary inside the block of a shape
+  // Line address bits that vary inside the block of an aligned shape
   function automatic line_addr_t shape_bits(shape_e shape);
     case (shape)
       SHAPE_SCAN: return line_addr_t'(7'h7f);
       SHAPE_SET: return line_addr_t'(7'h7f) << SetW;
-      default: return line_addr_t'(7'h7f) << PageLineW;
+      SHAPE_PAGES: return line_addr_t'(7'h7f) << PageLineW;
+      default: return '0;
     endcase
   endfunction
 
@@ -129,7 +138,8 @@ module tn_tb_rate_tests
     case (shape)
       SHAPE_SCAN: return "scan";
       SHAPE_SET: return "set";
-      default: return "pages";
+      SHAPE_PAGES: return "pages";
+      default: return "set_offset";
     endcase
   endfunction
 
@@ -186,10 +196,154 @@ module tn_tb_rate_tests
   endfunction
 
   // ===========================================================================
-  // EXACT RATE OF THE ALIGNED SHAPES
+  // EXACT RATES FROM THE MATRICES
   // ===========================================================================
-  // Counts the bank indexes of each shape from the hash matrices and takes the rate of a uniform
-  // probe as the product over the banks. The design is not involved.
+  // The rate of a uniform probe is the product over the banks of the share of indexes that the
+  // read set takes. Only the matrices of tn_sig_pkg are used, not the design.
+  function automatic real exact_rate(line_addr_t lines[$], output string counts);
+    real rate;
+    rate = 1.0;
+    counts = "";
+    for (int k = 0; k < SigBanks; k++) begin
+      int unsigned used;
+      used = distinct_indexes(k, lines);
+      counts = {counts, $sformatf(" %0d", used)};
+      rate = rate * real'(used) / real'(SigBankBits);
+    end
+    return rate;
+  endfunction
+
+  // Read sets B + (s + i) * 2^k for i below 128, B aligned to 2^(k+8) lines, at every start
+  // offset s below 128. The 255 lines are hashed once and a window of index counts slides over them.
+  function automatic void stride_sweep(int unsigned stride_log, real limit, output real worst,
+                                       output int unsigned worst_offset, output int unsigned above);
+    logic [SigIdxW-1:0] index[SigBanks][2*BlockLines-1];
+    int unsigned count[SigBanks][SigBankBits];
+    int unsigned distinct[SigBanks];
+    line_addr_t base;
+    base = line_addr_t'(rand64()) & ~line_addr_t'((64'h1 << (stride_log + 8)) - 1);
+    for (int j = 0; j < 2 * BlockLines - 1; j++)
+      for (int k = 0; k < SigBanks; k++) index[k][j] = sig_index(k, base + (line_addr_t'(j) << stride_log));
+
+    // First window
+    for (int k = 0; k < SigBanks; k++) begin
+      distinct[k] = 0;
+      for (int b = 0; b < SigBankBits; b++) count[k][b] = 0;
+      for (int j = 0; j < BlockLines; j++) begin
+        count[k][index[k][j]] += 1;
+        if (count[k][index[k][j]] == 1) distinct[k] += 1;
+      end
+    end
+
+    // Slide
+    worst = 0.0;
+    worst_offset = 0;
+    above = 0;
+    for (int s = 0; s < BlockLines; s++) begin
+      real rate;
+      if (s > 0)
+        for (int k = 0; k < SigBanks; k++) begin
+          count[k][index[k][s-1]] -= 1;
+          if (count[k][index[k][s-1]] == 0) distinct[k] -= 1;
+          count[k][index[k][s+BlockLines-1]] += 1;
+          if (count[k][index[k][s+BlockLines-1]] == 1) distinct[k] += 1;
+        end
+      rate = 1.0;
+      for (int k = 0; k < SigBanks; k++) rate = rate * real'(distinct[k]) / real'(SigBankBits);
+      if (rate > limit) above++;
+      if (rate > worst) begin
+        worst = rate;
+        worst_offset = s;
+      end
+    end
+  endfunction
+
+  // Random read sets of 128 distinct lines over the probe bits. Besides the uniform rate, each
+  // set is probed at every line one bit away from a member, split by whether some bank ignores
+  // that bit. Such a neighbour keeps the member's index in that bank.
+  function automatic void random_sets(real limit, output real mean, output real worst, output int unsigned above,
+                                      output real near_rate, output real far_rate);
+    logic [SigIdxW-1:0] unit[SigBanks][ProbeBits];
+    bit ignored[ProbeBits];
+    longint unsigned near_hits, near_probes, far_hits, far_probes;
+    real sum;
+    for (int b = 0; b < ProbeBits; b++) begin
+      ignored[b] = 0;
+      for (int k = 0; k < SigBanks; k++) begin
+        unit[k][b] = sig_index(k, line_addr_t'(1) << b);
+        if (unit[k][b] == '0) ignored[b] = 1;
+      end
+    end
+    sum = 0.0;
+    worst = 0.0;
+    above = 0;
+    near_hits = 0;
+    near_probes = 0;
+    far_hits = 0;
+    far_probes = 0;
+
+    for (int set_number = 0; set_number < RandomSets; set_number++) begin
+      line_addr_t lines[$];
+      bit member[line_addr_t];
+      logic [SigIdxW-1:0] index[SigBanks][BlockLines];
+      bit [SigBankBits-1:0] used[SigBanks];
+      real rate;
+      lines.delete();
+      member.delete();
+      while (lines.size() < BlockLines) begin
+        line_addr_t line;
+        line = random_probe();
+        if (member.exists(line)) continue;
+        member[line] = 1;
+        lines.push_back(line);
+      end
+
+      // Uniform probe
+      rate = 1.0;
+      for (int k = 0; k < SigBanks; k++) begin
+        used[k] = '0;
+        for (int i = 0; i < BlockLines; i++) begin
+          index[k][i] = sig_index(k, lines[i]);
+          used[k][index[k][i]] = 1'b1;
+        end
+        rate = rate * real'($countones(used[k])) / real'(SigBankBits);
+      end
+      sum += rate;
+      if (rate > worst) worst = rate;
+      if (rate > limit) above++;
+
+      // One-bit neighbours, hashed by linearity from the member's indexes
+      for (int i = 0; i < BlockLines; i++)
+        for (int b = 0; b < ProbeBits; b++) begin
+          bit hit;
+          if (member.exists(lines[i] ^ (line_addr_t'(1) << b))) continue;
+          hit = 1;
+          for (int k = 0; k < SigBanks; k++) hit &= used[k][index[k][i] ^ unit[k][b]];
+          if (ignored[b]) begin
+            near_probes++;
+            near_hits += hit;
+          end else begin
+            far_probes++;
+            far_hits += hit;
+          end
+        end
+    end
+    mean = sum / RandomSets;
+    near_rate = near_probes == 0 ? 0.0 : real'(near_hits) / real'(near_probes);
+    far_rate = far_probes == 0 ? 0.0 : real'(far_hits) / real'(far_probes);
+  endfunction
+
+  function automatic string ignored_bits();
+    string text;
+    text = "";
+    for (int k = 0; k < SigBanks; k++) begin
+      text = {text, $sformatf(" bank %0d:", k)};
+      for (int b = 0; b < LineW; b++)
+        if (sig_index(k, line_addr_t'(1) << b) == '0) text = {text, $sformatf(" %0d", b)};
+    end
+    return text;
+  endfunction
+
   task automatic test_sig_aligned_exact();
     real limit;
     int unsigned rank;
@@ -198,26 +352,25 @@ module tn_tb_rate_tests
     note($sformatf("joint rank of the four hashes over %0d probe bits: %0d of %0d", ProbeBits, rank,
                    SigBanks * SigIdxW));
     check(rank == SigBanks * SigIdxW, "the four hashes are not independent over the probe bits");
+    note($sformatf("line bits that a bank ignores:%s", ignored_bits()));
 
-    // Random read set for comparison
+    // Random read sets
     begin
-      line_addr_t lines[$];
-      real rate;
-      string counts;
-      rate = 1.0;
-      counts = "";
-      for (int i = 0; i < BlockLines; i++) lines.push_back(line_addr_t'(rand64()) & probe_mask());
-      for (int k = 0; k < SigBanks; k++) begin
-        int unsigned used;
-        used = distinct_indexes(k, lines);
-        counts = {counts, $sformatf(" %0d", used)};
-        rate = rate * real'(used) / real'(SigBankBits);
-      end
-      note($sformatf("random read set: distinct indexes per bank%s, rate %0.5f, limit %0.5f", counts, rate,
-                     limit));
+      real mean, worst, near_rate, far_rate;
+      int unsigned above;
+      random_sets(limit, mean, worst, above, near_rate, far_rate);
+      `T.figure("sig_random_exact_mean", mean, limit);
+      `T.figure("sig_random_exact_worst", worst, limit);
+      note($sformatf("%0d random read sets: mean rate %0.5f, worst %0.5f, %0d above %0.5f", RandomSets, mean, worst,
+                     above, limit));
+      note($sformatf("probes one bit from a member: %0.5f at a bit that some bank ignores, %0.5f at the other bits",
+                     near_rate, far_rate));
+      check(above == 0, $sformatf("%0d of %0d random read sets above %0.5f, worst %0.5f", above, RandomSets, limit,
+                                  worst));
     end
 
-    for (int s = 0; s < 3; s++) begin
+    // Shapes of the port-level tests
+    for (int s = 0; s <= int'(SHAPE_SET_OFFSET); s++) begin
       shape_e shape;
       line_addr_t block[$];
       line_addr_t order[$];
@@ -225,23 +378,53 @@ module tn_tb_rate_tests
       string counts;
       shape = shape_e'(s);
       shape_lines(shape, 0, block, order);
-      rate = 1.0;
-      counts = "";
-      for (int k = 0; k < SigBanks; k++) begin
-        line_addr_t rows[$];
-        int unsigned used;
-        used = distinct_indexes(k, block);
-        for (int j = 0; j < SigIdxW; j++) rows.push_back(tn_sig_pkg::SigH3[k][j] & shape_bits(shape));
-        check(used == (1 << gf2_rank(rows)), $sformatf("%s: bank %0d takes %0d indexes, its rank gives %0d",
-                                                       shape_name(shape), k, used, 1 << gf2_rank(rows)));
-        counts = {counts, $sformatf(" %0d", used)};
-        rate = rate * real'(used) / real'(SigBankBits);
-      end
+      rate = exact_rate(block, counts);
+      if (shape_bits(shape) != '0)
+        for (int k = 0; k < SigBanks; k++) begin
+          line_addr_t rows[$];
+          int unsigned used;
+          used = distinct_indexes(k, block);
+          for (int j = 0; j < SigIdxW; j++) rows.push_back(tn_sig_pkg::SigH3[k][j] & shape_bits(shape));
+          check(used == (1 << gf2_rank(rows)), $sformatf("%s: bank %0d takes %0d indexes, its rank gives %0d",
+                                                         shape_name(shape), k, used, 1 << gf2_rank(rows)));
+        end
       `T.figure({"sig_aligned_exact_", shape_name(shape)}, rate, limit);
       note($sformatf("%s: distinct indexes per bank%s, rate %0.5f, limit %0.5f", shape_name(shape), counts, rate,
                      limit));
       check(rate <= limit, $sformatf("%s: exact false-positive rate %0.5f above %0.5f", shape_name(shape), rate,
                                      limit));
+    end
+
+    // Power-of-two strides
+    begin
+      real overall;
+      int unsigned overall_log, overall_offset;
+      overall = 0.0;
+      overall_log = 0;
+      overall_offset = 0;
+      for (int unsigned stride_log = 0; stride_log <= StrideMax; stride_log++) begin
+        real worst;
+        int unsigned offset, above;
+        stride_sweep(stride_log, limit, worst, offset, above);
+        note($sformatf("stride 2^%0d: worst rate %0.5f at offset %0d, %0d of %0d offsets above %0.5f", stride_log, worst,
+                       offset, above, BlockLines, limit));
+        check(above == 0, $sformatf("stride 2^%0d: %0d offsets above %0.5f, worst %0.5f at offset %0d", stride_log,
+                                    above, limit, worst, offset));
+        case (stride_log)
+          0: `T.figure("sig_stride_exact_lines", worst, limit);
+          PageLineW: `T.figure("sig_stride_exact_pages", worst, limit);
+          SetW: `T.figure("sig_stride_exact_set", worst, limit);
+          default: ;
+        endcase
+        if (worst > overall) begin
+          overall = worst;
+          overall_log = stride_log;
+          overall_offset = offset;
+        end
+      end
+      `T.figure("sig_stride_exact_worst", overall, limit);
+      note($sformatf("worst over strides 2^0 to 2^%0d: %0.5f at stride 2^%0d, offset %0d", StrideMax, overall,
+                     overall_log, overall_offset));
     end
   endtask
 
