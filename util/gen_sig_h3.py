@@ -7,6 +7,12 @@ import sys
 LINE_W = 42
 HASH_W = 9
 BANKS = 4
+PROBE_W = LINE_W - 1  # the rate tests draw probes over line bits 0 to 40
+MIN_BITS = LINE_W // 4
+
+# Bank i % 4 ignores line bit 6 * i. Any seven consecutive line bits hold one of these, so an
+# aligned block of 128 lines at a power-of-two stride takes at most 64 indexes in that bank.
+IGNORED = [[6 * i for i in range(7) if i % BANKS == bank] for bank in range(BANKS)]
 
 
 def rank_gf2(columns):
@@ -24,10 +30,34 @@ def draw_matrix(rng):
     # Redraw until the nine columns are independent, so every index is reachable
     while True:
         cols = [rng.getrandbits(LINE_W) for _ in range(HASH_W)]
-        if any(bin(c).count("1") < LINE_W // 4 for c in cols):
+        if any(bin(c).count("1") < MIN_BITS for c in cols):
             continue
         if rank_gf2(cols) == HASH_W:
             return cols
+
+
+def clear_ignored(bank, cols):
+    mask = sum(1 << bit for bit in IGNORED[bank])
+    return [col & ~mask for col in cols]
+
+
+def check(matrices):
+    """Reasons that the matrices are refused, empty when they are taken."""
+    problems = []
+    for bank, cols in enumerate(matrices):
+        if rank_gf2(cols) != HASH_W:
+            problems.append(f"hash {bank} has rank {rank_gf2(cols)}, not {HASH_W}")
+        sparse = [j for j, col in enumerate(cols) if bin(col).count("1") < MIN_BITS]
+        if sparse:
+            problems.append(f"hash {bank} has fewer than {MIN_BITS} bits set in columns {sparse}")
+    probe_cols = [col & ((1 << PROBE_W) - 1) for cols in matrices for col in cols]
+    if rank_gf2(probe_cols) != BANKS * HASH_W:
+        problems.append(
+            f"the {BANKS * HASH_W} columns have rank {rank_gf2(probe_cols)} over line bits 0 to {PROBE_W - 1}"
+        )
+    if len(set(tuple(m) for m in matrices)) != BANKS:
+        problems.append("two hashes came out equal")
+    return problems
 
 
 def render(seed, matrices):
@@ -42,7 +72,8 @@ def render(seed, matrices):
         "",
     ]
     for bank, cols in enumerate(matrices):
-        lines.append(f"  // HASH {bank}, COLUMN {HASH_W - 1} FIRST")
+        ignored = " AND ".join(str(bit) for bit in IGNORED[bank])
+        lines.append(f"  // HASH {bank}, COLUMN {HASH_W - 1} FIRST, LINE BITS {ignored} CLEARED")
         lines.append(
             f"  localparam logic [SigHashW-1:0][SigLineW-1:0] SigH3Hash{bank} = {{"
         )
@@ -73,9 +104,13 @@ def main(argv):
         parser.error("seed must fit in 31 bits")
 
     rng = random.Random(args.seed)
-    matrices = [draw_matrix(rng) for _ in range(BANKS)]
-    if len(set(tuple(m) for m in matrices)) != BANKS:
-        parser.error("two hashes came out equal; choose another seed")
+    matrices = [clear_ignored(bank, draw_matrix(rng)) for bank in range(BANKS)]
+    problems = check(matrices)
+    if problems:
+        for problem in problems:
+            print(f"seed {args.seed}: {problem}", file=sys.stderr)
+        print("choose another seed", file=sys.stderr)
+        return 1
 
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(render(args.seed, matrices))

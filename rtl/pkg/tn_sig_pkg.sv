@@ -5,55 +5,55 @@ package tn_sig_pkg;
   localparam int unsigned SigHashW = 9;
   localparam int unsigned SigNumHash = 4;
 
-  // HASH 0, COLUMN 8 FIRST
+  // HASH 0, COLUMN 8 FIRST, LINE BITS 0 AND 24 CLEARED
   localparam logic [SigHashW-1:0][SigLineW-1:0] SigH3Hash0 = {
-    42'h00ec5c6b92f,
-    42'h3f357fa6a40,
-    42'h38798cef8a5,
-    42'h15e396d831b,
-    42'h16c117ddfe6,
-    42'h00be57f7814,
-    42'h30b9fbac934,
-    42'h19aab40ca4e,
+    42'h00ec4c6b92e,
+    42'h3f356fa6a40,
+    42'h38798cef8a4,
+    42'h15e386d831a,
+    42'h16c107ddfe6,
+    42'h00be47f7814,
+    42'h30b9ebac934,
+    42'h19aaa40ca4e,
     42'h1d058f67f56
   };
 
-  // HASH 1, COLUMN 8 FIRST
+  // HASH 1, COLUMN 8 FIRST, LINE BITS 6 AND 30 CLEARED
   localparam logic [SigHashW-1:0][SigLineW-1:0] SigH3Hash1 = {
-    42'h0de774b2264,
+    42'h0de374b2224,
     42'h3b8817c7e97,
-    42'h06daabf97d9,
-    42'h030757c6e16,
-    42'h111d0965531,
-    42'h12cc0d86bbe,
-    42'h0754d69bef3,
-    42'h132c178c834,
-    42'h2f277e3eba8
+    42'h06daabf9799,
+    42'h030357c6e16,
+    42'h11190965531,
+    42'h12c80d86bbe,
+    42'h0750d69beb3,
+    42'h1328178c834,
+    42'h2f237e3eba8
   };
 
-  // HASH 2, COLUMN 8 FIRST
+  // HASH 2, COLUMN 8 FIRST, LINE BITS 12 AND 36 CLEARED
   localparam logic [SigHashW-1:0][SigLineW-1:0] SigH3Hash2 = {
-    42'h2e0a066dee0,
+    42'h2e0a066cee0,
     42'h16bab582df3,
     42'h20f7e1da5ed,
-    42'h0674f1010fa,
-    42'h2b1c33c20b3,
+    42'h0674f1000fa,
+    42'h2a1c33c20b3,
     42'h3e91df7a226,
     42'h128267fa7b9,
-    42'h154e06a62c1,
-    42'h1a32274731b
+    42'h144e06a62c1,
+    42'h1a32274631b
   };
 
-  // HASH 3, COLUMN 8 FIRST
+  // HASH 3, COLUMN 8 FIRST, LINE BITS 18 CLEARED
   localparam logic [SigHashW-1:0][SigLineW-1:0] SigH3Hash3 = {
-    42'h268305d9756,
+    42'h26830599756,
     42'h10463cbd52a,
-    42'h0082fc5ae7a,
-    42'h1fbfa8cbdf9,
-    42'h257f2d6759b,
-    42'h1c56a9c239d,
-    42'h02311cd2a4c,
-    42'h11f135d8321,
+    42'h0082fc1ae7a,
+    42'h1fbfa88bdf9,
+    42'h257f2d2759b,
+    42'h1c56a98239d,
+    42'h02311c92a4c,
+    42'h11f13598321,
     42'h2c2f18ae861
   };
 
