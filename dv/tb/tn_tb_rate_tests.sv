@@ -406,8 +406,8 @@ module tn_tb_rate_tests
         real worst;
         int unsigned offset, above;
         stride_sweep(stride_log, limit, worst, offset, above);
-        note($sformatf("stride 2^%0d: worst rate %0.5f at offset %0d, %0d of %0d offsets above %0.5f", stride_log, worst,
-                       offset, above, BlockLines, limit));
+        note($sformatf("stride 2^%0d: worst rate %0.5f at offset %0d, %0d of %0d offsets above %0.5f", stride_log,
+                       worst, offset, above, BlockLines, limit));
         check(above == 0, $sformatf("stride 2^%0d: %0d offsets above %0.5f, worst %0.5f at offset %0d", stride_log,
                                     above, limit, worst, offset));
         case (stride_log)
