@@ -2730,7 +2730,7 @@ Rate tests
 
 ``dv/tb/tn_tb_rate_tests.sv`` holds the tests that measure the streaming
 target past the size of the cache and the signature target on read sets whose
-line addresses form an aligned block.
+line addresses follow a power-of-two stride.
 
 The stream tests issue one load to the next line on every free LQ id, as
 ``stream_bw`` does, against the L2 model at 40 cycles with 20% REQ credit
@@ -2744,23 +2744,25 @@ load 1,000, before the cache has filled, so no install there has a victim.
 The signature tests evict a block of 128 lines into the signature, and peers
 then write random lines that were never read, with ``snoop_unlisted`` set.
 
-======  ========================================================  ==============
-shape   read set                                                  bits that vary
-======  ========================================================  ==============
-scan    128 consecutive lines, starting at set 0, evicted by a    line [6:0]
-        scan of 1,152 consecutive lines
-set     128 consecutive tags of one set, starting at a multiple   line [13:7]
-        of 128, then eight more tags
-pages   the same line of 128 consecutive 4 KiB pages, starting    line [12:6]
-        at a multiple of 128 pages, then 16 more pages
-======  ========================================================  ==============
+==========  ========================================================  ==============
+shape       read set                                                  bits that vary
+==========  ========================================================  ==============
+scan        128 consecutive lines, starting at set 0, evicted by a    line [6:0]
+            scan of 1,152 consecutive lines
+set         128 consecutive tags of one set, starting at a multiple   line [13:7]
+            of 128, then eight more tags
+set_offset  128 consecutive tags of one set, starting 64 past a       line [14:7]
+            multiple of 128, then eight more tags
+pages       the same line of 128 consecutive 4 KiB pages, starting    line [12:6]
+            at a multiple of 128 pages, then 16 more pages
+==========  ========================================================  ==============
 
 Each round loads its lines in a transaction at an L2 latency of 6 to 10
 cycles, with at most one miss in flight per set, so that each set installs in
 load order and the pseudo-LRU evicts the block ahead of the lines loaded after
 it. The test checks that ``EV_SIG_INSERT`` moved by exactly 128 and that the
 lines loaded after the block still hit. The hit check runs in every round for
-the set and pages shapes, and in the first round only for the scan, where it
+every shape but the scan, and in the first round only for the scan, where it
 takes 1,024 loads. A probe is a line drawn uniformly over line address bits 0
 to 40. Probes are submitted until the transaction aborts, and the abort must
 have cause signature. The testbench computes the four bank indexes of each
@@ -2773,32 +2775,49 @@ fails above 1.5 p(128) = 0.00360.
 
 H3 is linear over GF(2), so a block of 2^7 lines that differ only in seven
 bits takes 2^r indexes in a bank, where r is the rank of that bank's matrix
-over those seven bits. With r = 7 in every bank, a uniform probe hits with
-probability (128/512)^4 = 0.00391. ``sig_aligned_exact`` computes this for each
-shape from the matrices alone. It counts the distinct indexes of each bank,
-checks the count against the rank, checks that the 36 hash columns are
-linearly independent over the probe bits (so that the four indexes of a probe
-are uniform and independent), and compares the product of the four fractions
-with the limit. The scan and pages shapes give 0.00391. The set shape gives
-0.00195, because bank 1 has rank 6 over line bits [13:7].
+over those seven bits. Each bank ignores some line bits (signature.rst), and
+any seven consecutive line bits hold one of them, so an aligned block at a
+power-of-two stride takes at most 64 indexes in one bank.
+
+``sig_aligned_exact`` computes the rate of a uniform probe from the matrices
+alone, as the product over the banks of the share of indexes that the read set
+takes. It fails above 0.00360 for any of these read sets:
+
+* every stride 2^k for k from 0 to 34, at every start offset s from 0 to 127,
+  that is the lines B + (s + i) 2^k for i from 0 to 127, with B a random
+  multiple of 2^(k+8) lines. The 255 lines of a stride are hashed once, and a
+  window of index counts per bank slides over them.
+* 200 random read sets of 128 distinct lines over line bits 0 to 40.
+* the first round of each shape above. For the aligned shapes the index count
+  of each bank must also equal 2^r.
+
+It also fails when the 36 hash columns, cut to line bits 0 to 40, are not
+linearly independent, because the four indexes of a probe are then not
+uniform and independent. For the random read sets it prints the rate of
+probes one bit away from a member, split by whether some bank ignores that
+bit. That figure has no target.
 
 Telling 0.00391 from 0.00360 with a one-sided 95% test and 80% power takes
-about 249,000 probes, about 970 aborts. At 263,000 probes a run took 9
-minutes in the simulator for the scan and 11 for the pages, so the listed tests
-stop at 48,000 probes (``+SIG_PROBES=n`` sets the count), which keeps each
-under three minutes. At that count a design at 0.00391 fails with a probability
-of about 0.86 per seed, so one run of ``sig_aligned_scan`` or
-``sig_aligned_pages`` is not decisive on its own. ``sig_aligned_exact`` is.
-We ran both shapes once by hand at 263,000 probes, outside ``make test``:
+about 249,000 probes, about 970 aborts, so the listed tests stop at 48,000
+probes (``+SIG_PROBES=n`` sets the count), which keeps each under three
+minutes. At that count a design at 0.00391 fails with a probability of about
+0.86 per seed, so one run of a probe test is not decisive on its own.
+``sig_aligned_exact`` is.
 
-=====  ====  =======  ======  =======  ==================
-shape  seed  probes   aborts  rate     95% interval
-=====  ====  =======  ======  =======  ==================
-scan   3211  263,312  993     0.00377  0.00354 to 0.00401
-pages  3210  263,001  1,060   0.00403  0.00380 to 0.00428
-=====  ====  =======  ======  =======  ==================
+We ran the scan and pages shapes once each at 263,000 probes, outside
+``make test``, with ``tools/run_tests.py`` on a list of two rows like those of
+``dv/tests.tsv`` at seeds 3211 and 3210, with ``+SIG_PROBES=263000`` and
+``+MAX_CYCLES=20000000``. The runs took 253 s and 206 s. The exact rate is that
+of ``sig_aligned_exact`` for the shape.
 
-The pages interval lies above the limit. The scan interval still holds it.
+=====  ====  =======  ======  =======  ==================  =======
+shape  seed  probes   aborts  rate     95% interval        exact
+=====  ====  =======  ======  =======  ==================  =======
+scan   3211  263,097  247     0.00094  0.00083 to 0.00106  0.00098
+pages  3210  264,553  256     0.00097  0.00086 to 0.00109  0.00098
+=====  ====  =======  ======  =======  ==================  =======
+
+Both intervals hold the exact rate of their shape.
 
 ==================================  ============================================================  =======================
 test                                covers                                                        status
@@ -2811,16 +2830,19 @@ test                                covers                                      
 ``stream_past_cache_port0_3204``    ``stream_past_cache_port0`` at seed 3204                      fails: 9.50 B
 ``stream_empty_port0``              the same stream from an empty cache, every load on port 0,    fails: 27.42 B
                                     figure from line 200 to line 1,000
-``sig_aligned_exact``               the false-positive rate of each aligned shape for a uniform   fails: 0.00391 for scan
-                                    probe, from the hash matrices (against 1.5 p(128))            and pages
-``sig_aligned_scan``                128 consecutive lines in the signature, 48,000 probes         fails: 0.00395
-``sig_aligned_set``                 128 consecutive tags of one set in the signature, 48,000      passes: 0.00169
+``sig_aligned_exact``               the false-positive rate for a uniform probe, from the hash    passes: worst 0.00220
+                                    matrices, of every power-of-two stride and start offset, of   (stride 2, offset 32),
+                                    random read sets and of each shape (against 1.5 p(128))       random mean 0.00240
+``sig_aligned_scan``                128 consecutive lines in the signature, 48,000 probes         passes: 0.00126
+``sig_aligned_set``                 128 consecutive tags of one set in the signature, 48,000      passes: 0.00107
                                     probes
-``sig_aligned_pages``               the same line of 128 consecutive pages in the signature,      fails: 0.00387
+``sig_set_offset``                  128 consecutive tags of one set from 64 past a multiple of    passes: 0.00179
+                                    128 in the signature, 48,000 probes
+``sig_aligned_pages``               the same line of 128 consecutive pages in the signature,      passes: 0.00100
                                     48,000 probes
 ==================================  ============================================================  =======================
 
-The failing tests are listed as ``known`` in ``dv/tests.tsv`` and in
+The failing stream tests are listed as ``known`` in ``dv/tests.tsv`` and in
 ``dv/coverage/known_failures``.
 
 Figures
@@ -2842,7 +2864,7 @@ streaming fill, seeds 3101 and      28.81, 29.14  at least 28.8   ``stream_bw_31
 spurious aborts per snoop           0 of 10,091   below 0.001     ``spurious_abort``
 aborts from peer writes to lines    0 of 10,032   below 0.001     ``susp_peer_writes``
 read by suspended loads
-signature false positives, n = 128  0.0024        at most 0.0036  ``sig_accuracy``
+signature false positives, n = 128  0.0027        at most 0.0036  ``sig_accuracy``
 stores per cycle, other sets        1.000         at least 1      ``store_bw_rows``
 stores per cycle, one row           1.000         at least 1      ``store_bw_row``
 stores per cycle, sequential        1.000         at least 1      ``store_bw_sequential``
@@ -2869,8 +2891,8 @@ two threads: spurious aborts per    0 of 34,944   below 0.001     ``smt_spurious
 access of the other thread
 two threads: spurious aborts per    0 of 10,019   below 0.001     ``smt_spurious_abort``
 snoop
-two threads: signature false        0.0019,       at most 0.0036  ``smt_sig_accuracy``
-positives of threads 0 and 1,       0.0018
+two threads: signature false        0.0018,       at most 0.0036  ``smt_sig_accuracy``
+positives of threads 0 and 1,       0.0019
 n = 128
 two threads: stores per cycle,      1.000         at least 1      ``smt_sm2_store_bw``
 consecutive addresses in turn
@@ -2882,15 +2904,22 @@ streaming fill past the cache       9.50, 9.50    at least 28.8   ``stream_past_
 size, port 0, bytes per cycle                                     ``stream_past_cache_port0_3204``
 streaming fill from an empty        27.42         at least 28.8   ``stream_empty_port0``
 cache, port 0, bytes per cycle
-signature false positives,          0.00391       at most 0.0036  ``sig_aligned_exact``
-aligned scan and pages, exact
-signature false positives,          0.00195       at most 0.0036  ``sig_aligned_exact``
-aligned set, exact
-signature false positives,          0.00395       at most 0.0036  ``sig_aligned_scan``
+signature false positives,          0.00220       at most 0.0036  ``sig_aligned_exact``
+power-of-two strides, worst over
+strides and offsets, exact
+signature false positives,          0.00098,      at most 0.0036  ``sig_aligned_exact``
+consecutive lines, pages and tags   0.00098,
+of one set, worst offset, exact     0.00195
+signature false positives, 200      0.00240,      at most 0.0036  ``sig_aligned_exact``
+random read sets, mean and worst,   0.00266
+exact
+signature false positives,          0.00126       at most 0.0036  ``sig_aligned_scan``
 aligned scan, 48,000 probes
-signature false positives,          0.00169       at most 0.0036  ``sig_aligned_set``
+signature false positives,          0.00107       at most 0.0036  ``sig_aligned_set``
 aligned set, 48,000 probes
-signature false positives,          0.00387       at most 0.0036  ``sig_aligned_pages``
+signature false positives, set      0.00179       at most 0.0036  ``sig_set_offset``
+from offset 64, 48,000 probes
+signature false positives,          0.00100       at most 0.0036  ``sig_aligned_pages``
 aligned pages, 48,000 probes
 ==================================  ============  ==============  ============================
 
