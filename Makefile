@@ -30,14 +30,14 @@ SLANG     ?= slang
 VERILATOR_LINT := --lint-only -Wall -DVERILATOR_LINT_ONLY
 SLANG_LINT     := -q -Werror
 
-.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches test elab synth pnr model coverage formal mutants clean
+.PHONY: all lint lint-lists lint-verilator lint-slang lint-benches lint-budgets test elab synth pnr model coverage formal mutants clean
 all: lint test elab
 
 # Simulator and synthesis rules: test, elab, synth, pnr
 include tools/tools.mk
 
 # LINT
-lint: lint-lists lint-verilator lint-slang lint-benches
+lint: lint-lists lint-verilator lint-slang lint-benches lint-budgets
 
 # Every listed file exists, and every source under rtl/ is in the lists of its builds. The
 # top-level testbench and the gate-level smoke test read the same BENCH_LIST.
@@ -59,6 +59,10 @@ lint-lists:
 	  done; \
 	done; \
 	exit $$status
+
+# The committed port budgets give every input that reaches a register its capture window
+lint-budgets:
+	$(PYTHON) syn/check_budgets.py
 
 lint-verilator:
 	$(VERILATOR) $(VERILATOR_LINT) --top-module $(TOP) -f $(SIM_LIST)

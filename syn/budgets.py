@@ -20,6 +20,7 @@ from pathlib import Path
 PERIOD = 2604.0
 WIRE_SHARE = 0.05
 HOLD_SHARE = 0.01
+CAPTURE_WINDOW = 0.06
 PORT_LOAD = 9.2
 DRIVING_CELL = "BUFx2_ASAP7_75t_R"
 DRIVER_INPUT_SLEW = 50.0
@@ -87,6 +88,12 @@ def read_feedthroughs(path):
             raise BudgetError(f"{path}:{number}: cannot read '{line}'")
     for unit in sorted({unit for unit, _ in widths} - ended):
         raise BudgetError(f"{path}: the list of {unit} has no end line")
+
+    # A register that captures a port must meet setup at the earliest clock arrival of its unit's
+    # tree and hold at the latest, with hold buffers in the path, so no capture need counts as
+    # less than that window.
+    for key, need in needs.capture.items():
+        needs.capture[key] = max(need, PERIOD * CAPTURE_WINDOW)
     for (unit, (port, bit)), starts in paths.items():
         for start_port, _ in starts:
             if start_port not in needs.through[(unit, port, bit)]:
@@ -454,7 +461,9 @@ set wire_share {wire_share}
 
 # HOLD
 # A receiver may count on data staying {hold:.1f} ps after the edge, and every sender must hold it
-# that long. The top's wires are taken as no delay for hold.
+# that long. The top's wires are taken as no delay for hold. A path from an input to a register
+# gets at least {window:.1f} ps, in which it can meet setup and hold across the spread of the
+# unit's clock tree.
 set hold_time [expr {{$clk_period * {hold_share}}}]
 
 # PORT DRIVE AND LOAD
@@ -545,7 +554,8 @@ def main():
                           f"({critical}, then its receivers).",
                           width=98, initial_indent="# ", subsequent_indent="# ")
     head = SDC_HEAD.format(period=PERIOD, chain=chain, wire_share=WIRE_SHARE,
-                           hold=PERIOD * HOLD_SHARE, hold_share=HOLD_SHARE, cell=DRIVING_CELL,
+                           hold=PERIOD * HOLD_SHARE, hold_share=HOLD_SHARE, window=PERIOD * CAPTURE_WINDOW,
+                           cell=DRIVING_CELL,
                            slew=DRIVER_INPUT_SLEW, load=PORT_LOAD)
     args.sdc.write_text(head + "\n".join(table_lines(boundary, delays)) + "\n" + SDC_TAIL)
 
