@@ -12,7 +12,7 @@ set clk_period 2604
 # the adders and gates that the top puts between units. A unit's share of a path is the time
 # that its own netlist needs for it (make budgets), times one factor for the whole block.
 # The chain of the most wires has 4 (tn_tag, tn_lsu, tn_tag, tn_wb, tn_tag). Each unit's share is
-# 1.121 times its need. The chain that limits that factor needs 2366 ps at its full needs (tn_lsu,
+# 1.031 times its need. The chain that limits that factor needs 2537 ps at its full needs (tn_lsu,
 # tn_tag, then its receivers).
 set wire_share 0.05
 
@@ -22,7 +22,9 @@ set wire_share 0.05
 
 # HOLD
 # A receiver may count on data staying 26.0 ps after the edge, and every sender must hold it
-# that long. The top's wires are taken as no delay for hold.
+# that long. The top's wires are taken as no delay for hold. A path from an input to a register
+# gets at least 156.2 ps, in which it can meet setup and hold across the spread of the
+# unit's clock tree.
 set hold_time [expr {$clk_period * 0.01}]
 
 # PORT DRIVE AND LOAD
@@ -64,847 +66,893 @@ set_output_delay -max $even_delay -clock clk_io [all_outputs]
 set port_budgets {
   tn_conflict {
     input {
-      332.7 {
-        txn_i\[18\]
-      }
-      343.2 {
+      354.4 {
         txn_i\[7\]
       }
-      409.2 {
+      362.3 {
+        txn_i\[18\]
+      }
+      366.5 {
         cfg_i\[4\]
       }
-      431.3 {
+      425.9 {
         txn_i\[8\]
       }
-      433.5 {
+      426.9 {
         txn_i\[19\]
       }
-      455.2 {
+      437.3 {
         txn_i\[21\]
       }
-      456.4 {
-        evict_i\[577\]
-      }
-      460.4 {
+      452.6 {
         txn_i\[10\]
       }
-      494.2 {
+      465.5 {
+        evict_i\[577\]
+      }
+      485.9 {
         wb_held_i\[1\]
       }
-      495.2 {
+      495.1 {
+        snp_check_i\[3\]
+      }
+      497.9 {
         wb_held_i\[0\]
       }
-      500.0 {
-        snp_check_i\[2\]
+      504.9 {
+        snp_check_i\[0\] snp_check_i\[1\] snp_check_i\[2\]
       }
-      509.8 {
-        snp_check_i\[0\]
+      531.0 {
+        evict_i\[545\] evict_i\[554\]
       }
-      521.8 {
-        snp_check_i\[1\] snp_check_i\[3\]
+      536.3 {
+        evict_i\[542\] evict_i\[560\]
       }
-      525.7 {
-        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
+      541.6 {
+        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
       }
-      530.9 {
-        evict_i\[564\]
+      546.8 {
+        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
+        evict_i\[573\]
       }
-      536.0 {
-        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
-        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
+      552.0 {
+        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
       }
-      546.2 {
-        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
-      }
-      551.3 {
-        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
-        evict_i\[569\] evict_i\[574\]
-      }
-      558.0 {
+      552.4 {
         snp_check_i\[59\]
       }
-      566.4 {
-        evict_i\[537\]
+      557.2 {
+        evict_i\[521\] evict_i\[568\] evict_i\[575\]
       }
-      567.4 {
-        snp_check_i\[58\]
-      }
-      573.4 {
+      559.3 {
         evict_i\[522\]
       }
-      576.3 {
-        evict_i\[558\] evict_i\[562\]
+      562.4 {
+        evict_i\[566\] evict_i\[567\]
       }
-      586.1 {
-        evict_i\[521\] evict_i\[565\]
+      567.5 {
+        evict_i\[574\]
       }
-      591.0 {
-        evict_i\[538\]
+      572.6 {
+        evict_i\[557\]
       }
-      595.9 {
-        evict_i\[572\] evict_i\[575\]
+      577.7 {
+        evict_i\[562\] evict_i\[572\]
       }
-      614.7 {
+      578.0 {
+        snp_check_i\[61\] snp_check_i\[62\]
+      }
+      580.0 {
+        snp_check_i\[58\]
+      }
+      582.8 {
+        evict_i\[548\] evict_i\[550\]
+      }
+      587.8 {
+        evict_i\[0\] evict_i\[556\]
+      }
+      588.8 {
+        snp_check_i\[60\] snp_check_i\[63\]
+      }
+      592.9 {
+        evict_i\[561\] evict_i\[565\]
+      }
+      597.9 {
+        evict_i\[537\]
+      }
+      602.8 {
+        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
+      }
+      606.8 {
         evict_i\[523\] evict_i\[524\]
       }
-      615.1 {
-        evict_i\[1\]
+      607.8 {
+        evict_i\[538\]
       }
-      619.9 {
-        evict_i\[536\] evict_i\[541\]
+      617.6 {
+        evict_i\[539\] evict_i\[540\] evict_i\[541\]
       }
-      629.3 {
-        evict_i\[535\] evict_i\[539\]
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
       }
-      631.7 {
-        cfg_i\[12\]
-      }
-      634.0 {
-        evict_i\[0\] evict_i\[540\]
-      }
-      635.6 {
+      654.7 {
         cfg_i\[0\]
       }
-      637.9 {
-        txn_i\[9\]
+      661.8 {
+        snp_check_i\[20\]
       }
-      639.1 {
-        snp_check_i\[60\] snp_check_i\[61\] snp_check_i\[62\] snp_check_i\[63\]
+      681.8 {
+        snp_check_i\[18\]
       }
-      639.9 {
-        cfg_i\[11\]
-      }
-      645.4 {
-        cfg_i\[10\]
-      }
-      656.9 {
-        cfg_i\[13\]
-      }
-      659.8 {
-        txn_i\[20\]
-      }
-      662.9 {
-        cfg_i\[14\]
-      }
-      731.9 {
-        cfg_i\[22\]
-      }
-      734.6 {
-        cfg_i\[21\]
-      }
-      785.0 {
-        snp_check_i\[22\]
-      }
-      795.4 {
-        snp_check_i\[27\] snp_check_i\[52\]
-      }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
-      }
-      805.5 {
+      705.0 {
         snp_held_i
       }
-      805.7 {
-        snp_check_i\[46\] snp_check_i\[47\] snp_check_i\[51\]
+      709.6 {
+        cfg_i\[11\]
       }
-      814.2 {
+      713.2 {
+        cfg_i\[12\]
+      }
+      713.4 {
+        cfg_i\[13\]
+      }
+      716.9 {
+        cfg_i\[10\]
+      }
+      720.6 {
+        snp_check_i\[30\] snp_check_i\[32\] snp_check_i\[36\] snp_check_i\[37\] snp_check_i\[47\]
+      }
+      721.2 {
+        cfg_i\[14\]
+      }
+      730.1 {
+        snp_check_i\[23\] snp_check_i\[24\] snp_check_i\[25\] snp_check_i\[27\] snp_check_i\[35\]
+        snp_check_i\[41\] snp_check_i\[42\] snp_check_i\[43\] snp_check_i\[46\] snp_check_i\[50\]
+        snp_check_i\[51\] snp_check_i\[53\] snp_check_i\[56\] snp_check_i\[57\]
+      }
+      739.4 {
+        snp_check_i\[16\] snp_check_i\[17\] snp_check_i\[21\] snp_check_i\[54\]
+      }
+      748.7 {
+        snp_check_i\[29\]
+      }
+      758.0 {
+        snp_check_i\[22\] snp_check_i\[26\] snp_check_i\[40\] snp_check_i\[48\] snp_check_i\[52\]
+        snp_check_i\[55\]
+      }
+      767.1 {
+        snp_check_i\[19\] snp_check_i\[28\] snp_check_i\[31\] snp_check_i\[33\] snp_check_i\[34\]
+        snp_check_i\[38\] snp_check_i\[44\] snp_check_i\[49\]
+      }
+      776.1 {
+        snp_check_i\[39\] snp_check_i\[45\]
+      }
+      797.2 {
         cfg_i\[20\]
       }
-      835.9 {
-        snp_check_i\[16\] snp_check_i\[18\] snp_check_i\[24\] snp_check_i\[25\] snp_check_i\[26\]
-        snp_check_i\[28\] snp_check_i\[32\] snp_check_i\[40\]
+      801.8 {
+        cfg_i\[21\]
       }
-      845.7 {
-        snp_check_i\[17\] snp_check_i\[19\] snp_check_i\[20\] snp_check_i\[21\] snp_check_i\[23\]
-        snp_check_i\[29\] snp_check_i\[30\] snp_check_i\[31\] snp_check_i\[33\] snp_check_i\[34\]
-        snp_check_i\[37\] snp_check_i\[39\] snp_check_i\[44\] snp_check_i\[48\] snp_check_i\[49\]
-        snp_check_i\[50\] snp_check_i\[53\] snp_check_i\[54\] snp_check_i\[56\] snp_check_i\[57\]
+      830.7 {
+        cfg_i\[22\]
       }
-      847.7 {
-        rst_ni
-      }
-      855.5 {
-        snp_check_i\[35\] snp_check_i\[36\] snp_check_i\[38\] snp_check_i\[41\] snp_check_i\[43\]
-        snp_check_i\[45\] snp_check_i\[55\]
-      }
-      865.2 {
-        snp_check_i\[42\]
-      }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
-      }
-      890.2 {
+      839.9 {
         evict_upgrade_i
       }
-      962.3 {
-        cfg_i\[2\]
+      844.5 {
+        rst_ni
       }
-      964.5 {
+      877.8 {
+        txn_i\[17\]
+      }
+      905.9 {
+        cfg_i\[16\]
+      }
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      }
+      919.7 {
+        txn_i\[6\]
+      }
+      960.8 {
         cfg_i\[6\]
       }
-      971.9 {
+      968.2 {
         cfg_i\[7\]
       }
-      995.1 {
-        cfg_i\[5\]
-      }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      1012.0 {
+      990.8 {
         cfg_i\[3\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      991.3 {
+        cfg_i\[5\]
       }
-      1028.0 {
+      1007.8 {
+        cfg_i\[2\]
+      }
+      1024.1 {
         cfg_i\[8\]
       }
-      1057.6 {
-        cfg_i\[9\]
+      1056.8 {
+        sig_m_req_i\[33\]
       }
-      1064.7 {
-        sig_m_req_i\[13\]
+      1062.3 {
+        sig_m_req_i\[38\]
       }
-      1073.0 {
-        sig_m_req_i\[40\]
-      }
-      1085.6 {
-        sig_m_req_i\[19\]
-      }
-      1102.9 {
-        sig_m_req_i\[14\] sig_m_req_i\[36\]
-      }
-      1107.3 {
-        sig_m_req_i\[10\] sig_m_req_i\[22\] sig_m_req_i\[30\]
-      }
-      1114.7 {
-        sig_m_req_i\[18\]
-      }
-      1116.3 {
-        sig_m_req_i\[8\] sig_m_req_i\[12\] sig_m_req_i\[23\]
-      }
-      1120.9 {
-        sig_m_req_i\[9\] sig_m_req_i\[17\]
-      }
-      1130.1 {
-        sig_m_req_i\[29\] sig_m_req_i\[38\]
-      }
-      1134.8 {
-        sig_m_req_i\[25\]
-      }
-      1144.3 {
-        sig_m_req_i\[16\]
-      }
-      1149.1 {
-        sig_m_req_i\[15\] sig_m_req_i\[35\] sig_m_req_i\[37\]
-      }
-      1158.8 {
+      1063.1 {
         sig_m_req_i\[34\]
       }
-      1163.3 {
-        txn_i\[13\]
-      }
-      1168.8 {
-        sig_m_req_i\[21\]
-      }
-      1173.8 {
-        sig_m_req_i\[26\]
-      }
-      1176.4 {
-        txn_i\[0\]
-      }
-      1184.0 {
-        sig_m_req_i\[20\] sig_m_req_i\[33\]
-      }
-      1188.2 {
-        txn_i\[15\]
-      }
-      1199.8 {
-        sig_m_req_i\[32\]
-      }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1205.1 {
-        sig_m_req_i\[24\]
-      }
-      1210.5 {
-        sig_m_req_i\[7\] sig_m_req_i\[39\]
-      }
-      1212.9 {
-        txn_i\[12\]
-      }
-      1214.7 {
-        txn_i\[1\]
-      }
-      1215.9 {
-        sig_m_req_i\[41\]
-      }
-      1216.9 {
-        evict_i\[516\]
-      }
-      1221.5 {
+      1071.1 {
         sig_m_req_i\[28\]
       }
-      1227.0 {
-        sig_m_req_i\[11\]
+      1074.1 {
+        sig_m_req_i\[30\]
       }
-      1242.6 {
-        evict_i\[514\]
+      1085.6 {
+        sig_m_req_i\[21\] sig_m_req_i\[40\]
       }
-      1243.0 {
-        cfg_i\[1\]
+      1087.4 {
+        sig_m_req_i\[32\]
       }
-      1244.0 {
+      1087.9 {
+        cfg_i\[9\]
+      }
+      1098.7 {
+        sig_m_req_i\[37\]
+      }
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
+      }
+      1102.9 {
+        sig_m_req_i\[22\] sig_m_req_i\[23\] sig_m_req_i\[36\]
+      }
+      1119.1 {
+        sig_m_req_i\[8\]
+      }
+      1119.3 {
+        txn_i\[5\]
+      }
+      1123.4 {
+        txn_i\[12\]
+      }
+      1126.4 {
+        sig_m_req_i\[17\]
+      }
+      1129.2 {
+        txn_i\[1\]
+      }
+      1130.0 {
+        sig_m_req_i\[19\]
+      }
+      1134.6 {
+        sig_m_req_i\[29\]
+      }
+      1136.7 {
+        txn_i\[16\]
+      }
+      1137.4 {
+        sig_m_req_i\[10\]
+      }
+      1139.4 {
         sig_m_req_i\[27\]
       }
-      1248.6 {
-        evict_i\[515\]
+      1142.1 {
+        sig_m_req_i\[9\]
       }
-      1252.4 {
+      1146.8 {
+        sig_m_req_i\[13\]
+      }
+      1149.4 {
+        sig_m_req_i\[25\]
+      }
+      1151.6 {
+        sig_m_req_i\[15\]
+      }
+      1153.8 {
+        sig_m_req_i\[35\]
+      }
+      1156.4 {
+        sig_m_req_i\[12\]
+      }
+      1163.8 {
+        sig_m_req_i\[14\]
+      }
+      1167.6 {
+        evict_i\[516\]
+      }
+      1168.6 {
+        sig_m_req_i\[39\]
+      }
+      1171.1 {
+        sig_m_req_i\[16\]
+      }
+      1176.1 {
+        sig_m_req_i\[11\]
+      }
+      1189.0 {
+        sig_m_req_i\[41\]
+      }
+      1196.2 {
+        evict_i\[514\] evict_i\[515\]
+      }
+      1196.6 {
+        sig_m_req_i\[18\]
+      }
+      1204.9 {
+        sig_m_req_i\[26\]
+      }
+      1223.3 {
+        sig_m_req_i\[7\]
+      }
+      1229.2 {
         txn_i\[14\]
       }
-      1269.6 {
-        sig_m_req_i\[6\]
+      1233.4 {
+        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
       }
-      1285.9 {
-        sig_m_req_i\[31\]
+      1243.8 {
+        sig_m_req_i\[20\] sig_m_req_i\[24\]
       }
-      1287.9 {
-        txn_i\[3\]
-      }
-      1293.5 {
-        sig_m_req_i\[5\]
-      }
-      1300.6 {
-        txn_i\[11\]
-      }
-      1305.1 {
+      1244.1 {
         sig_m_req_i\[1\]
       }
-      1305.9 {
-        txn_i\[2\]
+      1250.4 {
+        sig_m_req_i\[6\]
       }
-      1306.2 {
+      1259.1 {
         snp_check_i\[64\]
       }
-      1347.1 {
-        cfg_i\[23\]
+      1263.2 {
+        txn_i\[2\]
       }
-      1348.4 {
-        sig_m_req_i\[4\]
+      1267.3 {
+        sig_m_req_i\[31\]
       }
-      1365.4 {
-        sig_m_req_i\[3\]
+      1283.3 {
+        sig_m_req_i\[5\]
       }
-      1366.6 {
-        cfg_i\[24\]
+      1320.8 {
+        txn_i\[11\]
       }
-      1383.0 {
-        sig_m_req_i\[0\]
-      }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
-      }
-      1420.2 {
-        snp_check_i\[6\]
-      }
-      1438.6 {
-        sig_m_req_i\[2\]
-      }
-      1439.9 {
+      1326.5 {
         snp_check_i\[14\]
       }
-      1493.1 {
-        snp_check_i\[7\]
+      1348.2 {
+        txn_i\[0\]
       }
-      1496.2 {
-        snp_check_i\[15\]
+      1382.9 {
+        sig_m_req_i\[2\] sig_m_req_i\[4\]
       }
-      1511.2 {
-        cap_req_i\[1\]
+      1394.5 {
+        sig_m_req_i\[0\]
       }
-      1514.3 {
-        snp_check_i\[12\] snp_check_i\[13\]
+      1394.9 {
+        sig_m_req_i\[3\]
       }
-      1517.0 {
-        cap_req_i\[0\]
+      1426.0 {
+        snp_check_i\[6\]
       }
-      1562.4 {
-        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
-        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
-        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
-        evict_i\[245\] evict_i\[256\]
+      1426.1 {
+        snp_check_i\[12\]
       }
-      1585.4 {
+      1434.1 {
+        snp_check_i\[13\]
+      }
+      1487.0 {
+        snp_check_i\[7\] snp_check_i\[15\]
+      }
+      1517.9 {
+        evict_i\[107\]
+      }
+      1526.4 {
         rs_clear_gnt_i
       }
-      1598.4 {
-        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
-        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
-        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
-        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
-        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
-        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
-        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
-        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
-        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
-        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
-        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
-        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
-        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
-        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
-        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
-        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
-        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
-        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
-        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
-        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
-        evict_i\[253\] evict_i\[254\] evict_i\[257\]
+      1527.7 {
+        evict_i\[58\]
       }
-      1607.0 {
-        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
-        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
-        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
-        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
-        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
-        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
-        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
-        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
-        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
-        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
-        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
-        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
-        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
-        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
-        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
-        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
-        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
-        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
+      1544.0 {
+        cap_req_i\[0\]
       }
-      1651.1 {
-        snp_check_i\[8\]
+      1551.7 {
+        cap_req_i\[1\]
       }
-      1677.0 {
-        snp_check_i\[9\]
+      1556.0 {
+        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
+        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
+        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
+        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
+        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
+        evict_i\[241\] evict_i\[249\]
       }
-      1688.3 {
-        snp_check_i\[11\]
+      1565.2 {
+        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
+        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
+        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
+        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
+        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
+        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
+        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
+        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
       }
-      1695.8 {
-        rs_clear_ack_i
+      1583.1 {
+        evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\] evict_i\[39\]
+        evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\] evict_i\[80\]
+        evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\] evict_i\[105\]
+        evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\] evict_i\[141\]
+        evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\] evict_i\[156\]
+        evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\] evict_i\[180\]
+        evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\] evict_i\[195\]
+        evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\] evict_i\[219\]
+        evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\] evict_i\[257\]
       }
-      1717.9 {
+      1609.0 {
+        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
+        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
+        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
+      }
+      1621.3 {
         snp_check_i\[10\]
       }
-      1769.9 {
-        snp_check_i\[5\]
+      1627.1 {
+        snp_check_i\[11\]
       }
-      1780.2 {
+      1662.4 {
+        snp_check_i\[8\]
+      }
+      1664.7 {
+        snp_check_i\[9\]
+      }
+      1680.0 {
+        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
+        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
+        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
+        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
+        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
+        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
+      }
+      1687.4 {
+        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
+        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
+        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
+        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
+        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
+        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
+        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
+        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
+        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
+        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
+        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
+        evict_i\[231\] evict_i\[233\] evict_i\[255\]
+      }
+      1689.4 {
+        rs_clear_ack_i
+      }
+      1692.3 {
         snp_check_i\[4\]
       }
-      1857.1 {
+      1714.9 {
+        snp_check_i\[5\]
+      }
+      1847.6 {
         cap_sibling_i
       }
-      1988.6 {
-        sig_s_req_i\[13\] sig_s_req_i\[19\]
+      1968.4 {
+        sig_s_req_i\[19\]
       }
-      1990.7 {
-        sig_s_req_i\[24\]
+      1970.3 {
+        sig_s_req_i\[13\]
       }
-      1996.8 {
-        sig_s_req_i\[11\]
+      1983.7 {
+        sig_s_req_i\[15\]
       }
-      2008.4 {
-        sig_s_req_i\[29\] sig_s_req_i\[38\]
+      1988.2 {
+        sig_s_req_i\[11\] sig_s_req_i\[33\]
       }
-      2010.1 {
-        sig_s_req_i\[15\] sig_s_req_i\[25\]
-      }
-      2012.9 {
-        sig_s_req_i\[28\]
-      }
-      2013.6 {
-        sig_s_req_i\[6\]
-      }
-      2021.5 {
+      1996.3 {
         sig_s_req_i\[5\]
       }
-      2021.9 {
-        sig_s_req_i\[10\] sig_s_req_i\[12\]
+      2011.1 {
+        sig_s_req_i\[28\]
       }
-      2023.6 {
-        sig_s_req_i\[36\]
+      2014.7 {
+        sig_s_req_i\[20\] sig_s_req_i\[30\]
       }
-      2024.5 {
-        evict_i\[530\]
+      2019.3 {
+        sig_s_req_i\[29\] sig_s_req_i\[34\]
       }
-      2031.0 {
-        sig_s_req_i\[40\]
+      2020.5 {
+        sig_s_req_i\[9\] sig_s_req_i\[25\]
       }
-      2035.6 {
-        sig_s_req_i\[33\]
-      }
-      2038.9 {
-        sig_s_req_i\[42\]
-      }
-      2040.3 {
-        sig_s_req_i\[17\]
-      }
-      2042.0 {
-        sig_s_req_i\[18\] sig_s_req_i\[23\] sig_s_req_i\[32\]
-      }
-      2044.9 {
-        sig_s_req_i\[14\]
-      }
-      2049.6 {
-        sig_s_req_i\[21\] sig_s_req_i\[37\]
-      }
-      2054.2 {
-        sig_s_req_i\[8\] sig_s_req_i\[20\] sig_s_req_i\[30\] sig_s_req_i\[31\]
-      }
-      2058.9 {
-        sig_s_req_i\[35\]
-      }
-      2060.6 {
+      2023.5 {
         sig_s_req_i\[4\]
       }
-      2061.1 {
-        evict_i\[531\]
+      2024.0 {
+        sig_s_req_i\[22\] sig_s_req_i\[38\]
       }
-      2073.2 {
-        sig_s_req_i\[9\] sig_s_req_i\[22\]
+      2025.2 {
+        sig_s_req_i\[10\] sig_s_req_i\[31\]
       }
-      2074.9 {
-        sig_s_req_i\[27\]
+      2033.4 {
+        sig_s_req_i\[12\]
       }
-      2081.4 {
-        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      2034.6 {
+        sig_s_req_i\[24\]
       }
-      2084.5 {
-        sig_s_req_i\[41\]
+      2038.1 {
+        sig_s_req_i\[17\]
       }
-      2087.7 {
-        sig_s_req_i\[34\]
+      2039.4 {
+        sig_s_req_i\[23\]
       }
-      2087.9 {
-        evict_i\[519\]
+      2044.2 {
+        sig_s_req_i\[16\] sig_s_req_i\[36\]
       }
-      2089.3 {
-        sig_s_req_i\[39\]
+      2045.6 {
+        evict_i\[530\]
       }
-      2092.5 {
-        sig_s_req_i\[16\]
+      2047.7 {
+        sig_s_req_i\[37\] sig_s_req_i\[40\]
       }
-      2092.6 {
-        sig_s_req_i\[2\]
+      2049.0 {
+        sig_s_req_i\[14\]
       }
-      2094.2 {
-        evict_i\[529\] evict_i\[534\] sig_s_req_i\[7\]
+      2052.5 {
+        sig_s_req_i\[18\] sig_s_req_i\[21\]
       }
-      2104.0 {
-        sig_s_req_i\[26\]
-      }
-      2106.6 {
-        evict_i\[528\]
-      }
-      2112.6 {
-        evict_i\[532\]
-      }
-      2116.4 {
+      2056.4 {
         sig_s_req_i\[0\]
       }
-      2118.5 {
-        evict_i\[533\]
+      2057.3 {
+        sig_s_req_i\[7\] sig_s_req_i\[32\]
       }
-      2135.6 {
-        sig_s_req_i\[3\]
+      2058.9 {
+        sig_s_req_i\[42\]
       }
-      2146.5 {
+      2059.4 {
+        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+        evict_i\[528\] evict_i\[529\] evict_i\[531\]
+      }
+      2061.2 {
+        sig_s_req_i\[6\] sig_s_req_i\[27\]
+      }
+      2062.1 {
+        sig_s_req_i\[35\]
+      }
+      2063.6 {
+        sig_s_req_i\[8\]
+      }
+      2066.1 {
+        sig_s_req_i\[2\]
+      }
+      2070.2 {
+        sig_s_req_i\[39\]
+      }
+      2071.9 {
+        sig_s_req_i\[41\]
+      }
+      2072.7 {
+        evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      }
+      2099.8 {
         sig_s_req_i\[1\]
       }
-      2193.9 {
-        evict_i\[469\]
+      2103.7 {
+        sig_s_req_i\[26\]
       }
-      2201.0 {
-        evict_i\[472\]
-      }
-      2201.4 {
-        evict_i\[351\] evict_i\[483\] evict_i\[492\]
-      }
-      2203.2 {
-        evict_i\[275\]
-      }
-      2204.4 {
-        evict_i\[452\] evict_i\[453\] evict_i\[504\]
-      }
-      2204.7 {
-        evict_i\[343\] evict_i\[493\] evict_i\[494\]
-      }
-      2205.0 {
-        evict_i\[440\]
-      }
-      2206.3 {
-        evict_i\[441\] evict_i\[449\] evict_i\[505\]
-      }
-      2206.6 {
-        evict_i\[328\] evict_i\[478\] evict_i\[497\]
-      }
-      2208.2 {
-        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
-        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
-      }
-      2208.4 {
-        evict_i\[467\] evict_i\[481\] evict_i\[495\]
-      }
-      2210.0 {
-        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
-        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
-      }
-      2210.2 {
-        evict_i\[309\] evict_i\[437\] evict_i\[475\]
-      }
-      2211.9 {
-        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
-        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
-        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
-        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
-        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
-        evict_i\[511\]
-      }
-      2212.0 {
-        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
-      }
-      2213.7 {
-        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
-        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
-      }
-      2215.5 {
-        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
-        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
-        evict_i\[501\]
-      }
-      2215.6 {
-        evict_i\[488\]
-      }
-      2217.3 {
-        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
-        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
-      }
-      2217.4 {
-        evict_i\[315\]
-      }
-      2219.1 {
-        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
-        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
-        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
-      }
-      2220.8 {
-        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
-        evict_i\[457\]
-      }
-      2220.9 {
-        evict_i\[311\]
-      }
-      2222.6 {
-        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
-        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
-        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
-      }
-      2224.4 {
-        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
-        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
-        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
-        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
-      }
-      2226.1 {
-        evict_i\[298\] evict_i\[321\] evict_i\[412\]
-      }
-      2226.2 {
-        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
-      }
-      2227.8 {
-        evict_i\[263\] evict_i\[270\]
-      }
-      2228.0 {
-        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
-        evict_i\[374\] evict_i\[380\]
-      }
-      2229.8 {
-        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
-        evict_i\[506\]
-      }
-      2231.3 {
-        evict_i\[295\]
-      }
-      2231.5 {
-        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
-        evict_i\[460\] evict_i\[462\]
-      }
-      2233.3 {
-        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
-        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
-      }
-      2234.6 {
-        evict_i\[287\]
-      }
-      2236.3 {
-        evict_i\[290\]
-      }
-      2236.8 {
-        evict_i\[266\] evict_i\[402\] evict_i\[464\]
-      }
-      2238.5 {
-        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
-        evict_i\[417\]
-      }
-      2240.2 {
-        evict_i\[264\] evict_i\[280\] evict_i\[283\]
-      }
-      2241.9 {
-        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
-      }
-      2243.6 {
-        evict_i\[301\] evict_i\[305\] evict_i\[310\]
-      }
-      2248.5 {
-        evict_i\[277\] evict_i\[291\]
-      }
-      2250.2 {
-        evict_i\[276\] evict_i\[286\]
-      }
-      2257.5 {
-        evict_i\[517\]
-      }
-      2309.5 {
-        sig_m_req_i\[42\]
-      }
-      2320.9 {
+      2105.1 {
         wb_mark_alloc_i\[0\]
       }
-      2337.9 {
+      2113.0 {
         wb_mark_alloc_i\[1\]
+      }
+      2126.9 {
+        sig_s_req_i\[3\]
+      }
+      2192.8 {
+        evict_i\[289\]
+      }
+      2196.4 {
+        evict_i\[268\]
+      }
+      2197.9 {
+        evict_i\[260\] evict_i\[278\] evict_i\[313\]
+      }
+      2199.7 {
+        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
+        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
+        evict_i\[309\] evict_i\[377\]
+      }
+      2200.0 {
+        evict_i\[276\] evict_i\[286\] evict_i\[296\]
+      }
+      2201.6 {
+        evict_i\[307\] evict_i\[338\]
+      }
+      2203.4 {
+        evict_i\[391\]
+      }
+      2205.0 {
+        evict_i\[312\]
+      }
+      2205.2 {
+        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
+        evict_i\[295\] evict_i\[390\] evict_i\[395\]
+      }
+      2206.8 {
+        evict_i\[275\]
+      }
+      2206.9 {
+        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
+        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
+      }
+      2208.6 {
+        evict_i\[449\]
+      }
+      2208.7 {
+        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
+      }
+      2208.8 {
+        evict_i\[455\] evict_i\[460\] evict_i\[462\]
+      }
+      2210.4 {
+        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
+        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
+      }
+      2212.1 {
+        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
+      }
+      2212.2 {
+        evict_i\[334\] evict_i\[411\]
+      }
+      2213.9 {
+        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
+        evict_i\[504\] evict_i\[505\] evict_i\[507\]
+      }
+      2215.6 {
+        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+        evict_i\[511\]
+      }
+      2217.3 {
+        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
+      }
+      2217.4 {
+        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
+        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
+      }
+      2219.1 {
+        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      }
+      2219.2 {
+        evict_i\[293\]
+      }
+      2220.7 {
+        evict_i\[428\]
+      }
+      2220.8 {
+        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
+      }
+      2220.9 {
+        evict_i\[458\]
+      }
+      2221.0 {
+        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
+        evict_i\[311\] evict_i\[371\] evict_i\[376\]
+      }
+      2222.4 {
+        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
+      }
+      2222.5 {
+        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      }
+      2222.7 {
+        evict_i\[356\] evict_i\[392\]
+      }
+      2224.1 {
+        evict_i\[445\]
+      }
+      2224.2 {
+        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
+        evict_i\[513\]
+      }
+      2224.5 {
+        evict_i\[323\] evict_i\[372\]
+      }
+      2225.9 {
+        evict_i\[502\]
+      }
+      2226.0 {
+        evict_i\[496\]
+      }
+      2226.2 {
+        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
+      }
+      2227.5 {
+        evict_i\[441\]
+      }
+      2227.9 {
+        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
+        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
+        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
+      }
+      2229.2 {
+        evict_i\[492\]
+      }
+      2229.7 {
+        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
+        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
+        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
+      }
+      2231.4 {
+        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
+        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
+      }
+      2233.0 {
+        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
+        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
+        evict_i\[423\] evict_i\[426\]
+      }
+      2234.7 {
+        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
+        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
+      }
+      2236.4 {
+        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
+        evict_i\[485\] evict_i\[491\]
+      }
+      2238.0 {
+        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
+        evict_i\[480\]
+      }
+      2239.7 {
+        evict_i\[412\] evict_i\[427\]
+      }
+      2240.5 {
+        evict_i\[405\]
+      }
+      2241.3 {
+        evict_i\[414\]
+      }
+      2242.9 {
+        evict_i\[420\] evict_i\[500\]
+      }
+      2244.6 {
+        evict_i\[446\] evict_i\[447\]
+      }
+      2249.3 {
+        evict_i\[403\] evict_i\[477\] evict_i\[501\]
+      }
+      2250.9 {
+        evict_i\[444\]
+      }
+      2270.8 {
+        evict_i\[517\]
+      }
+      2312.6 {
+        sig_m_req_i\[42\]
       }
     }
     output {
-      158.7 {
+      163.9 {
+        snp_verdict_o\[9\] snp_verdict_o\[10\]
+      }
+      164.7 {
         snp_verdict_o\[1\]
       }
-      160.9 {
-        snp_verdict_o\[9\] snp_verdict_o\[17\]
+      166.4 {
+        snp_verdict_o\[18\]
       }
-      161.4 {
+      166.9 {
+        snp_verdict_o\[17\]
+      }
+      167.7 {
         snp_verdict_o\[2\]
       }
-      163.6 {
-        snp_verdict_o\[10\] snp_verdict_o\[18\]
-      }
-      319.3 {
+      347.1 {
         snp_verdict_o\[0\]
       }
-      320.4 {
+      351.1 {
         sig_m_hit_o\[0\]
       }
-      331.9 {
+      358.9 {
         sig_m_hit_o\[1\]
       }
-      351.7 {
+      420.0 {
         rs_track_next_o\[0\]
       }
-      368.1 {
+      440.1 {
         rs_track_next_o\[1\]
       }
-      420.6 {
-        snp_abort_o\[0\]
-      }
-      474.6 {
-        snp_abort_o\[12\]
-      }
-      490.7 {
-        cap_abort_o\[13\]
-      }
-      498.2 {
-        cap_abort_o\[1\]
-      }
-      506.1 {
-        snp_abort_o\[4\]
-      }
-      507.4 {
-        snp_abort_o\[3\]
-      }
-      508.4 {
+      505.7 {
         snp_abort_o\[15\]
       }
-      513.1 {
-        snp_abort_o\[11\]
+      506.8 {
+        cap_abort_o\[1\] cap_abort_o\[13\]
       }
-      520.0 {
+      510.1 {
         snp_abort_o\[16\]
       }
-      524.6 {
+      511.2 {
+        snp_abort_o\[3\]
+      }
+      515.5 {
+        snp_abort_o\[4\]
+      }
+      517.8 {
+        snp_abort_o\[11\]
+      }
+      521.1 {
         snp_abort_o\[23\]
       }
-      591.9 {
+      529.7 {
+        snp_abort_o\[0\]
+      }
+      535.5 {
+        snp_abort_o\[12\]
+      }
+      614.3 {
         snp_verdict_o\[23\]
       }
-      800.6 {
-        cap_abort_o\[16\]
-      }
-      809.9 {
+      782.3 {
         cap_abort_o\[4\]
       }
-      825.5 {
+      794.4 {
         cap_abort_o\[23\]
       }
-      828.8 {
+      804.2 {
         cap_abort_o\[11\]
       }
-      840.6 {
+      807.6 {
+        cap_abort_o\[16\]
+      }
+      1093.6 {
         ev_o\[210\]
       }
-      1257.2 {
+      1257.6 {
         snp_verdict_o\[20\]
       }
-      1266.4 {
-        snp_verdict_o\[19\] snp_verdict_o\[21\]
+      1258.2 {
+        snp_verdict_o\[19\]
       }
-      1275.5 {
+      1267.2 {
         snp_verdict_o\[22\]
       }
-      1448.9 {
+      1275.7 {
+        snp_verdict_o\[21\]
+      }
+      1508.1 {
+        rs_idle_o\[0\]
+      }
+      1513.4 {
+        rs_idle_o\[1\]
+      }
+      1597.5 {
+        rs_state_o\[2\]
+      }
+      1599.2 {
+        rs_state_o\[3\]
+      }
+      1614.9 {
+        rs_state_o\[0\]
+      }
+      1619.7 {
+        rs_state_o\[1\]
+      }
+      1636.5 {
+        rs_track_o\[0\]
+      }
+      1653.5 {
+        rs_track_o\[1\]
+      }
+      1707.6 {
         ev_o\[217\] ev_o\[218\] ev_o\[224\] ev_o\[225\] ev_o\[226\] ev_o\[287\] ev_o\[288\]
         ev_o\[343\] ev_o\[357\] ev_o\[358\]
       }
-      1481.8 {
-        rs_state_o\[3\]
-      }
-      1485.0 {
-        rs_idle_o\[0\]
-      }
-      1494.0 {
-        rs_state_o\[1\]
-      }
-      1513.6 {
-        rs_idle_o\[1\]
-      }
-      1568.1 {
-        rs_state_o\[2\]
-      }
-      1585.7 {
-        rs_state_o\[0\]
-      }
-      1632.1 {
-        rs_track_o
-      }
-      1840.4 {
-        rs_clear_req_o\[1\]
-      }
-      1845.5 {
+      1858.6 {
         rs_clear_req_o\[0\]
       }
-      2272.7 {
+      1868.5 {
+        rs_clear_req_o\[1\]
+      }
+      2278.4 {
         clear_busy_o
       }
       2604.0 {
@@ -972,1600 +1020,1700 @@ set port_budgets {
   }
   tn_data {
     input {
-      409.2 {
+      366.5 {
         cfg_i\[4\]
       }
-      631.7 {
-        cfg_i\[12\]
-      }
-      635.6 {
+      654.7 {
         cfg_i\[0\]
       }
-      639.9 {
+      708.4 {
+        lp_rd_req_i\[26\]
+      }
+      709.6 {
         cfg_i\[11\]
       }
-      642.0 {
-        lp_rd_req_i\[12\]
+      713.2 {
+        cfg_i\[12\]
       }
-      645.4 {
-        cfg_i\[10\]
-      }
-      656.9 {
+      713.4 {
         cfg_i\[13\]
       }
-      662.9 {
+      716.9 {
+        cfg_i\[10\]
+      }
+      721.2 {
         cfg_i\[14\]
       }
-      677.2 {
-        lp_rd_req_i\[24\]
+      732.8 {
+        lp_rd_req_i\[23\] lp_rd_req_i\[24\]
       }
-      686.0 {
-        lp_rd_req_i\[9\] lp_rd_req_i\[23\] lp_rd_req_i\[25\] lp_rd_req_i\[26\]
+      743.8 {
+        lp_rd_req_i\[20\] lp_rd_req_i\[22\]
       }
-      694.7 {
-        lp_rd_req_i\[8\]
-      }
-      703.4 {
-        lp_rd_req_i\[10\] lp_rd_req_i\[20\]
-      }
-      729.5 {
-        lp_rd_req_i\[11\]
-      }
-      731.9 {
-        cfg_i\[22\]
-      }
-      734.6 {
-        cfg_i\[21\]
-      }
-      737.3 {
-        lp_rd_req_i\[22\]
-      }
-      791.6 {
-        dwr_req_i\[267\]
-      }
-      814.2 {
-        cfg_i\[20\]
-      }
-      832.8 {
-        lp_rd_req_i\[21\]
-      }
-      840.3 {
-        lp_rd_req_i\[6\]
-      }
-      847.7 {
-        rst_ni
-      }
-      847.8 {
-        lp_rd_req_i\[7\]
-      }
-      861.4 {
-        dwr_req_i\[445\]
-      }
-      862.6 {
-        lp_rd_req_i\[16\]
-      }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
-      }
-      869.9 {
-        lp_rd_req_i\[2\]
-      }
-      871.9 {
-        dwr_req_i\[411\]
-      }
-      882.7 {
-        dwr_req_i\[464\]
-      }
-      888.2 {
-        dwr_req_i\[336\] dwr_req_i\[458\]
-      }
-      891.0 {
-        dwr_req_i\[523\]
-      }
-      893.8 {
-        dwr_req_i\[396\] dwr_req_i\[465\] dwr_req_i\[514\] dwr_req_i\[531\]
-      }
-      896.6 {
-        dwr_req_i\[513\]
-      }
-      896.8 {
+      778.8 {
         dwr_req_i\[268\]
       }
-      902.3 {
-        dwr_req_i\[337\] dwr_req_i\[530\]
+      779.5 {
+        lp_rd_req_i\[12\]
       }
-      902.7 {
-        dwr_req_i\[269\]
+      782.1 {
+        lp_rd_req_i\[10\]
       }
-      904.1 {
-        dwr_req_i\[299\]
+      796.0 {
+        dwr_req_i\[462\]
       }
-      905.2 {
-        dwr_req_i\[482\]
+      797.2 {
+        cfg_i\[20\]
       }
-      906.3 {
-        dwr_req_i\[270\]
+      801.7 {
+        lp_rd_req_i\[25\]
       }
-      908.1 {
-        dwr_req_i\[344\] dwr_req_i\[420\] dwr_req_i\[481\] dwr_req_i\[525\] dwr_req_i\[526\]
-        dwr_req_i\[527\]
+      801.8 {
+        cfg_i\[21\]
       }
-      911.1 {
-        dwr_req_i\[341\] dwr_req_i\[367\]
+      804.3 {
+        dwr_req_i\[466\]
       }
-      914.0 {
-        dwr_req_i\[289\] dwr_req_i\[314\] dwr_req_i\[366\]
+      805.2 {
+        dwr_req_i\[461\]
       }
-      917.0 {
-        dwr_req_i\[340\] dwr_req_i\[421\] dwr_req_i\[460\] dwr_req_i\[463\] dwr_req_i\[528\]
+      812.9 {
+        dwr_req_i\[337\]
       }
-      920.0 {
-        dwr_req_i\[400\] dwr_req_i\[441\] dwr_req_i\[529\]
+      818.2 {
+        lp_rd_req_i\[9\]
       }
-      923.0 {
-        dwr_req_i\[416\]
+      825.6 {
+        dwr_req_i\[528\]
       }
-      926.1 {
-        dwr_req_i\[453\]
+      826.2 {
+        dwr_req_i\[531\]
       }
-      928.3 {
-        dwr_req_i\[260\] dwr_req_i\[284\]
+      830.1 {
+        lp_rd_req_i\[8\]
       }
-      929.1 {
-        dwr_req_i\[285\] dwr_req_i\[401\] dwr_req_i\[410\] dwr_req_i\[423\] dwr_req_i\[432\]
+      830.7 {
+        cfg_i\[22\]
       }
-      932.2 {
-        dwr_req_i\[359\] dwr_req_i\[422\] dwr_req_i\[493\]
+      833.3 {
+        dwr_req_i\[530\]
       }
-      935.4 {
-        dwr_req_i\[356\] dwr_req_i\[398\] dwr_req_i\[433\] dwr_req_i\[469\] dwr_req_i\[490\]
+      833.9 {
+        lp_rd_req_i\[11\]
       }
-      937.7 {
-        dwr_req_i\[303\]
-      }
-      938.5 {
-        dwr_req_i\[317\] dwr_req_i\[403\] dwr_req_i\[487\] dwr_req_i\[505\] dwr_req_i\[519\]
-        dwr_req_i\[520\] dwr_req_i\[522\]
-      }
-      941.7 {
-        dwr_req_i\[358\] dwr_req_i\[394\] dwr_req_i\[471\] dwr_req_i\[502\]
-      }
-      944.9 {
-        dwr_req_i\[345\] dwr_req_i\[389\] dwr_req_i\[470\] dwr_req_i\[486\]
-      }
-      948.1 {
-        dwr_req_i\[302\] dwr_req_i\[357\] dwr_req_i\[369\] dwr_req_i\[399\] dwr_req_i\[515\]
-      }
-      951.3 {
-        dwr_req_i\[326\] dwr_req_i\[368\] dwr_req_i\[504\] dwr_req_i\[517\]
-      }
-      954.6 {
-        dwr_req_i\[444\] dwr_req_i\[468\]
-      }
-      960.7 {
-        dwr_req_i\[304\]
-      }
-      961.2 {
-        dwr_req_i\[338\] dwr_req_i\[339\] dwr_req_i\[382\]
-      }
-      962.3 {
-        cfg_i\[2\]
-      }
-      964.5 {
-        cfg_i\[6\]
-      }
-      964.6 {
-        dwr_req_i\[335\] dwr_req_i\[516\] dwr_req_i\[524\]
-      }
-      967.9 {
-        dwr_req_i\[334\] dwr_req_i\[346\] dwr_req_i\[373\] dwr_req_i\[374\] dwr_req_i\[496\]
-      }
-      971.3 {
-        dwr_req_i\[332\] dwr_req_i\[333\] dwr_req_i\[372\] dwr_req_i\[443\] dwr_req_i\[483\]
-        dwr_req_i\[507\]
-      }
-      971.9 {
-        cfg_i\[7\]
-      }
-      974.8 {
-        dwr_req_i\[305\] dwr_req_i\[329\] dwr_req_i\[431\] dwr_req_i\[474\] dwr_req_i\[484\]
-        dwr_req_i\[497\]
-      }
-      978.2 {
-        dwr_req_i\[321\] dwr_req_i\[430\] dwr_req_i\[508\]
-      }
-      981.7 {
-        dwr_req_i\[291\] dwr_req_i\[312\] dwr_req_i\[328\] dwr_req_i\[426\] dwr_req_i\[466\]
+      836.6 {
         dwr_req_i\[467\]
       }
-      985.3 {
-        dwr_req_i\[313\] dwr_req_i\[324\] dwr_req_i\[438\] dwr_req_i\[449\] dwr_req_i\[485\]
-        dwr_req_i\[492\] dwr_req_i\[498\] dwr_req_i\[499\]
+      844.1 {
+        dwr_req_i\[465\]
       }
-      988.8 {
-        dwr_req_i\[290\] dwr_req_i\[318\] dwr_req_i\[327\] dwr_req_i\[383\] dwr_req_i\[402\]
-        dwr_req_i\[506\] dwr_req_i\[509\] dwr_req_i\[512\]
+      844.5 {
+        rst_ni
       }
-      992.4 {
-        dwr_req_i\[281\] dwr_req_i\[308\] dwr_req_i\[320\] dwr_req_i\[351\] dwr_req_i\[388\]
-        dwr_req_i\[409\] dwr_req_i\[451\] dwr_req_i\[491\] dwr_req_i\[521\]
+      849.6 {
+        dwr_req_i\[483\]
       }
-      995.1 {
-        cfg_i\[5\]
+      852.1 {
+        dwr_req_i\[426\]
       }
-      996.0 {
-        dwr_req_i\[353\] dwr_req_i\[355\] dwr_req_i\[395\] dwr_req_i\[406\] dwr_req_i\[448\]
-        dwr_req_i\[475\] dwr_req_i\[480\]
+      863.3 {
+        dwr_req_i\[525\]
       }
-      999.6 {
-        dwr_req_i\[283\] dwr_req_i\[309\] dwr_req_i\[350\] dwr_req_i\[386\] dwr_req_i\[462\]
+      863.6 {
+        dwr_req_i\[460\]
       }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\]
+      867.4 {
+        dwr_req_i\[452\]
       }
-      1003.3 {
-        dwr_req_i\[280\] dwr_req_i\[288\] dwr_req_i\[352\] dwr_req_i\[391\] dwr_req_i\[413\]
-        dwr_req_i\[418\] dwr_req_i\[446\] dwr_req_i\[452\] dwr_req_i\[501\] dwr_req_i\[518\]
+      868.7 {
+        dwr_req_i\[529\]
       }
-      1007.0 {
-        dwr_req_i\[282\] dwr_req_i\[300\] dwr_req_i\[301\] dwr_req_i\[322\] dwr_req_i\[343\]
-        dwr_req_i\[362\] dwr_req_i\[381\] dwr_req_i\[447\] dwr_req_i\[510\]
+      869.4 {
+        dwr_req_i\[402\]
       }
-      1010.7 {
-        dwr_req_i\[311\] dwr_req_i\[319\] dwr_req_i\[354\] dwr_req_i\[428\] dwr_req_i\[429\]
-        dwr_req_i\[500\] dwr_req_i\[511\]
+      871.3 {
+        dwr_req_i\[336\] dwr_req_i\[526\]
       }
-      1012.0 {
-        cfg_i\[3\]
+      872.3 {
+        dwr_req_i\[470\]
       }
-      1014.5 {
-        dwr_req_i\[379\] dwr_req_i\[380\] dwr_req_i\[397\] dwr_req_i\[477\]
+      873.7 {
+        lp_rd_req_i\[21\]
       }
-      1018.3 {
-        dwr_req_i\[298\] dwr_req_i\[330\] dwr_req_i\[370\] dwr_req_i\[387\] dwr_req_i\[419\]
-        dwr_req_i\[455\] dwr_req_i\[476\] dwr_req_i\[495\] dwr_req_i\[503\]
+      876.6 {
+        dwr_req_i\[463\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      878.2 {
+        dwr_req_i\[399\]
       }
-      1022.1 {
-        dwr_req_i\[377\] dwr_req_i\[440\] dwr_req_i\[454\] dwr_req_i\[456\] dwr_req_i\[461\]
-        dwr_req_i\[472\] dwr_req_i\[494\]
+      879.6 {
+        dwr_req_i\[356\]
       }
-      1026.0 {
-        dwr_req_i\[375\] dwr_req_i\[450\]
+      885.3 {
+        dwr_req_i\[291\]
       }
-      1028.0 {
-        cfg_i\[8\]
+      887.3 {
+        dwr_req_i\[368\] dwr_req_i\[480\]
       }
-      1029.9 {
-        dwr_req_i\[412\] dwr_req_i\[425\] dwr_req_i\[427\]
+      889.8 {
+        dwr_req_i\[438\]
       }
-      1033.8 {
-        dwr_req_i\[294\] dwr_req_i\[331\] dwr_req_i\[371\]
+      890.3 {
+        dwr_req_i\[496\]
       }
-      1037.7 {
-        dwr_req_i\[307\] dwr_req_i\[360\] dwr_req_i\[378\] dwr_req_i\[417\] dwr_req_i\[424\]
+      892.2 {
+        dwr_req_i\[270\]
       }
-      1039.5 {
-        dwr_req_i\[94\] dwr_req_i\[95\]
+      893.1 {
+        dwr_req_i\[503\]
       }
-      1041.7 {
-        dwr_req_i\[293\] dwr_req_i\[376\] dwr_req_i\[405\] dwr_req_i\[479\]
+      894.7 {
+        dwr_req_i\[472\]
       }
-      1045.8 {
-        dwr_req_i\[295\] dwr_req_i\[348\] dwr_req_i\[364\] dwr_req_i\[385\] dwr_req_i\[408\]
-        dwr_req_i\[478\]
+      896.5 {
+        dwr_req_i\[409\] dwr_req_i\[419\]
       }
-      1049.8 {
-        dwr_req_i\[286\] dwr_req_i\[361\] dwr_req_i\[384\] dwr_req_i\[393\] dwr_req_i\[404\]
+      897.2 {
+        dwr_req_i\[331\]
       }
-      1053.9 {
-        dwr_req_i\[279\] dwr_req_i\[296\] dwr_req_i\[347\] dwr_req_i\[365\] dwr_req_i\[392\]
-        dwr_req_i\[414\]
+      898.3 {
+        dwr_req_i\[403\] dwr_req_i\[417\] dwr_req_i\[430\]
       }
-      1057.6 {
-        cfg_i\[9\]
+      901.3 {
+        dwr_req_i\[309\] dwr_req_i\[421\]
       }
-      1058.1 {
-        dwr_req_i\[437\]
+      904.3 {
+        dwr_req_i\[308\] dwr_req_i\[384\]
       }
-      1062.3 {
-        dwr_req_i\[297\]
+      905.9 {
+        cfg_i\[16\]
       }
-      1066.3 {
-        dwr_req_i\[97\]
+      906.0 {
+        dwr_req_i\[515\]
       }
-      1066.5 {
-        dwr_req_i\[287\] dwr_req_i\[434\] dwr_req_i\[457\]
+      906.3 {
+        dwr_req_i\[293\]
       }
-      1069.4 {
-        dwr_req_i\[96\]
+      906.7 {
+        dwr_req_i\[425\]
       }
-      1070.7 {
-        dwr_req_i\[255\] dwr_req_i\[473\]
+      906.8 {
+        dwr_req_i\[464\]
       }
-      1075.0 {
-        dwr_req_i\[278\] dwr_req_i\[390\]
+      907.4 {
+        dwr_req_i\[423\]
       }
-      1079.4 {
-        dwr_req_i\[363\]
+      908.9 {
+        dwr_req_i\[269\]
       }
-      1088.2 {
-        dwr_req_i\[292\] dwr_req_i\[315\] dwr_req_i\[342\] dwr_req_i\[435\]
+      909.2 {
+        dwr_req_i\[299\] lp_rd_req_i\[2\] lp_rd_req_i\[16\]
       }
-      1088.3 {
-        dwr_req_i\[129\]
+      910.4 {
+        dwr_req_i\[324\] dwr_req_i\[333\] dwr_req_i\[358\] dwr_req_i\[401\] dwr_req_i\[405\]
       }
-      1091.5 {
-        dwr_req_i\[209\]
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
       }
-      1092.6 {
-        dwr_req_i\[316\] dwr_req_i\[436\] dwr_req_i\[459\]
+      913.5 {
+        dwr_req_i\[310\] dwr_req_i\[404\]
       }
-      1101.3 {
-        dwr_req_i\[128\]
+      913.6 {
+        dwr_req_i\[501\]
       }
-      1101.6 {
-        dwr_req_i\[407\] dwr_req_i\[415\]
+      914.9 {
+        dwr_req_i\[267\]
       }
-      1106.2 {
-        dwr_req_i\[310\] dwr_req_i\[325\]
+      915.4 {
+        dwr_req_i\[406\]
       }
-      1109.1 {
-        dwr_req_i\[163\]
+      915.6 {
+        dwr_req_i\[335\]
       }
-      1111.3 {
-        dwr_req_i\[67\] dwr_req_i\[127\]
+      915.8 {
+        dwr_req_i\[366\]
       }
-      1114.7 {
-        dwr_req_i\[62\] dwr_req_i\[102\] dwr_req_i\[112\]
+      916.6 {
+        dwr_req_i\[292\] dwr_req_i\[397\]
       }
-      1115.5 {
-        dwr_req_i\[442\]
+      916.8 {
+        dwr_req_i\[499\]
       }
-      1116.9 {
-        dwr_req_i\[63\]
+      918.3 {
+        dwr_req_i\[427\]
       }
-      1117.1 {
-        dwr_req_i\[219\]
+      919.1 {
+        dwr_req_i\[498\]
       }
-      1118.1 {
-        dwr_req_i\[126\] dwr_req_i\[131\]
+      919.8 {
+        dwr_req_i\[284\] dwr_req_i\[303\]
       }
-      1119.1 {
-        dwr_req_i\[47\] dwr_req_i\[162\]
+      922.0 {
+        dwr_req_i\[354\]
       }
-      1120.2 {
+      922.4 {
+        dwr_req_i\[341\]
+      }
+      922.5 {
+        dwr_req_i\[420\]
+      }
+      922.9 {
+        dwr_req_i\[283\] dwr_req_i\[285\] dwr_req_i\[445\]
+      }
+      924.3 {
+        lp_rd_req_i\[6\]
+      }
+      924.7 {
+        dwr_req_i\[260\]
+      }
+      927.6 {
+        lp_rd_req_i\[7\]
+      }
+      929.1 {
+        dwr_req_i\[449\]
+      }
+      930.3 {
+        dwr_req_i\[359\]
+      }
+      933.3 {
+        dwr_req_i\[398\] dwr_req_i\[471\]
+      }
+      938.4 {
+        dwr_req_i\[400\]
+      }
+      939.1 {
+        dwr_req_i\[338\]
+      }
+      939.5 {
+        dwr_req_i\[453\]
+      }
+      941.2 {
+        dwr_req_i\[527\]
+      }
+      942.4 {
+        dwr_req_i\[327\] dwr_req_i\[520\]
+      }
+      942.6 {
+        dwr_req_i\[382\] dwr_req_i\[422\]
+      }
+      943.0 {
+        dwr_req_i\[448\]
+      }
+      945.1 {
+        dwr_req_i\[339\] dwr_req_i\[352\] dwr_req_i\[362\]
+      }
+      945.7 {
+        dwr_req_i\[357\] dwr_req_i\[389\] dwr_req_i\[505\]
+      }
+      945.8 {
+        dwr_req_i\[302\]
+      }
+      948.9 {
+        dwr_req_i\[369\]
+      }
+      950.1 {
+        dwr_req_i\[486\]
+      }
+      952.1 {
+        dwr_req_i\[469\] dwr_req_i\[490\]
+      }
+      952.5 {
+        dwr_req_i\[363\] dwr_req_i\[364\] dwr_req_i\[519\]
+      }
+      955.3 {
+        dwr_req_i\[416\] dwr_req_i\[468\]
+      }
+      955.4 {
+        dwr_req_i\[305\] dwr_req_i\[326\]
+      }
+      956.0 {
+        dwr_req_i\[328\] dwr_req_i\[343\] dwr_req_i\[383\]
+      }
+      958.5 {
+        dwr_req_i\[367\] dwr_req_i\[410\]
+      }
+      959.4 {
+        dwr_req_i\[379\]
+      }
+      960.8 {
+        cfg_i\[6\]
+      }
+      961.8 {
+        dwr_req_i\[411\]
+      }
+      962.4 {
         dwr_req_i\[306\]
       }
-      1120.5 {
-        dwr_req_i\[221\]
+      962.9 {
+        dwr_req_i\[307\] dwr_req_i\[317\] dwr_req_i\[391\] dwr_req_i\[394\]
       }
-      1121.5 {
-        dwr_req_i\[66\] dwr_req_i\[111\]
+      964.2 {
+        dwr_req_i\[514\]
       }
-      1123.7 {
-        dwr_req_i\[5\] dwr_req_i\[194\] dwr_req_i\[195\]
+      966.0 {
+        dwr_req_i\[332\] dwr_req_i\[381\] dwr_req_i\[387\]
       }
-      1124.1 {
-        dwr_req_i\[215\] dwr_req_i\[229\] dwr_req_i\[253\]
+      966.1 {
+        dwr_req_i\[491\]
       }
-      1125.0 {
-        dwr_req_i\[205\]
+      966.4 {
+        dwr_req_i\[304\] dwr_req_i\[424\] dwr_req_i\[434\] dwr_req_i\[495\]
       }
-      1127.6 {
-        dwr_req_i\[226\] dwr_req_i\[227\] dwr_req_i\[234\]
+      968.2 {
+        cfg_i\[7\]
       }
-      1128.5 {
-        dwr_req_i\[61\]
+      968.4 {
+        dwr_req_i\[418\] dwr_req_i\[497\] dwr_req_i\[524\]
       }
-      1129.3 {
-        dwr_req_i\[161\] dwr_req_i\[198\]
+      969.6 {
+        dwr_req_i\[312\]
       }
-      1129.8 {
-        dwr_req_i\[276\]
+      969.9 {
+        dwr_req_i\[314\] dwr_req_i\[355\] dwr_req_i\[380\] dwr_req_i\[474\]
       }
-      1132.8 {
-        dwr_req_i\[160\]
+      971.7 {
+        dwr_req_i\[433\]
       }
-      1134.6 {
-        dwr_req_i\[349\] dwr_req_i\[439\]
+      972.1 {
+        dwr_req_i\[428\] dwr_req_i\[517\]
       }
-      1134.7 {
-        dwr_req_i\[213\]
+      972.5 {
+        dwr_req_i\[456\]
       }
-      1138.4 {
-        dwr_req_i\[212\]
+      973.2 {
+        dwr_req_i\[385\]
       }
-      1139.5 {
-        dwr_req_i\[277\] dwr_req_i\[323\] dwr_req_i\[489\]
+      973.5 {
+        dwr_req_i\[289\] dwr_req_i\[353\] dwr_req_i\[378\] dwr_req_i\[441\] dwr_req_i\[443\]
       }
-      1139.7 {
-        dwr_req_i\[45\] dwr_req_i\[53\]
+      975.1 {
+        dwr_req_i\[446\]
       }
-      1141.2 {
-        dwr_req_i\[52\]
+      976.8 {
+        dwr_req_i\[365\]
       }
-      1142.6 {
-        dwr_req_i\[204\]
+      977.1 {
+        dwr_req_i\[295\] dwr_req_i\[313\]
       }
-      1143.3 {
-        dwr_req_i\[199\]
+      978.0 {
+        dwr_req_i\[478\]
       }
-      1144.7 {
-        dwr_req_i\[165\]
+      978.5 {
+        dwr_req_i\[447\] dwr_req_i\[523\]
       }
-      1146.2 {
-        dwr_req_i\[64\]
+      979.7 {
+        dwr_req_i\[516\]
       }
-      1146.8 {
-        dwr_req_i\[51\] dwr_req_i\[158\]
+      980.5 {
+        dwr_req_i\[408\]
       }
-      1148.3 {
-        dwr_req_i\[164\]
+      980.8 {
+        dwr_req_i\[294\] dwr_req_i\[390\] dwr_req_i\[393\]
       }
-      1149.9 {
-        dwr_req_i\[211\]
+      982.4 {
+        dwr_req_i\[475\]
       }
-      1150.4 {
-        dwr_req_i\[17\]
+      983.6 {
+        dwr_req_i\[458\]
       }
-      1153.1 {
-        dwr_req_i\[254\] dwr_req_i\[257\]
+      984.2 {
+        dwr_req_i\[290\] dwr_req_i\[329\]
       }
-      1153.5 {
-        dwr_req_i\[210\]
+      984.4 {
+        dwr_req_i\[330\] dwr_req_i\[376\] dwr_req_i\[392\]
       }
-      1156.8 {
-        dwr_req_i\[220\]
+      985.0 {
+        dwr_req_i\[482\]
       }
-      1157.2 {
-        dwr_req_i\[60\]
+      985.3 {
+        dwr_req_i\[432\]
       }
-      1159.2 {
-        dwr_req_i\[46\]
+      987.5 {
+        dwr_req_i\[451\]
       }
-      1160.9 {
+      988.0 {
+        dwr_req_i\[301\] dwr_req_i\[334\] dwr_req_i\[395\]
+      }
+      988.1 {
+        dwr_req_i\[311\] dwr_req_i\[345\] dwr_req_i\[407\] dwr_req_i\[444\]
+      }
+      988.8 {
+        dwr_req_i\[481\]
+      }
+      990.8 {
+        cfg_i\[3\]
+      }
+      991.3 {
+        cfg_i\[5\]
+      }
+      991.7 {
+        dwr_req_i\[280\] dwr_req_i\[386\]
+      }
+      992.3 {
+        dwr_req_i\[396\]
+      }
+      995.6 {
+        dwr_req_i\[288\] dwr_req_i\[318\] dwr_req_i\[372\] dwr_req_i\[414\] dwr_req_i\[457\]
+      }
+      995.9 {
+        dwr_req_i\[344\]
+      }
+      999.4 {
+        dwr_req_i\[281\] dwr_req_i\[346\] dwr_req_i\[374\] dwr_req_i\[377\] dwr_req_i\[415\]
+      }
+      1003.0 {
+        dwr_req_i\[476\] dwr_req_i\[485\]
+      }
+      1003.2 {
+        dwr_req_i\[282\] dwr_req_i\[319\] dwr_req_i\[442\]
+      }
+      1006.6 {
+        dwr_req_i\[487\] dwr_req_i\[494\] dwr_req_i\[502\]
+      }
+      1007.1 {
+        dwr_req_i\[298\] dwr_req_i\[454\]
+      }
+      1007.8 {
+        cfg_i\[2\]
+      }
+      1010.3 {
+        dwr_req_i\[388\] dwr_req_i\[431\] dwr_req_i\[492\] dwr_req_i\[493\]
+      }
+      1011.0 {
+        dwr_req_i\[375\]
+      }
+      1011.1 {
+        dwr_req_i\[322\]
+      }
+      1014.9 {
+        dwr_req_i\[450\] dwr_req_i\[511\]
+      }
+      1015.1 {
+        dwr_req_i\[325\]
+      }
+      1017.7 {
+        dwr_req_i\[510\] dwr_req_i\[522\]
+      }
+      1018.9 {
+        dwr_req_i\[279\] dwr_req_i\[296\]
+      }
+      1019.2 {
+        dwr_req_i\[342\]
+      }
+      1021.4 {
+        dwr_req_i\[484\]
+      }
+      1022.9 {
+        dwr_req_i\[300\] dwr_req_i\[348\] dwr_req_i\[509\]
+      }
+      1023.2 {
+        dwr_req_i\[286\]
+      }
+      1023.9 {
+        dwr_req_i\[508\]
+      }
+      1024.1 {
+        cfg_i\[8\]
+      }
+      1025.2 {
+        dwr_req_i\[500\] dwr_req_i\[521\]
+      }
+      1026.9 {
+        dwr_req_i\[321\]
+      }
+      1027.3 {
+        dwr_req_i\[360\]
+      }
+      1029.0 {
+        dwr_req_i\[506\]
+      }
+      1031.0 {
+        dwr_req_i\[315\] dwr_req_i\[320\]
+      }
+      1032.8 {
+        dwr_req_i\[340\]
+      }
+      1035.1 {
+        dwr_req_i\[297\] dwr_req_i\[412\] dwr_req_i\[504\] dwr_req_i\[512\]
+      }
+      1038.3 {
+        dwr_req_i\[97\]
+      }
+      1039.3 {
+        dwr_req_i\[437\] dwr_req_i\[488\]
+      }
+      1040.6 {
+        dwr_req_i\[429\]
+      }
+      1041.2 {
+        dwr_req_i\[96\]
+      }
+      1043.5 {
+        dwr_req_i\[435\]
+      }
+      1044.6 {
+        dwr_req_i\[440\]
+      }
+      1047.7 {
+        dwr_req_i\[278\] dwr_req_i\[350\] dwr_req_i\[361\]
+      }
+      1052.5 {
+        dwr_req_i\[413\]
+      }
+      1056.3 {
+        dwr_req_i\[287\] dwr_req_i\[371\]
+      }
+      1056.6 {
+        dwr_req_i\[455\]
+      }
+      1060.6 {
+        dwr_req_i\[370\]
+      }
+      1060.7 {
+        dwr_req_i\[373\]
+      }
+      1061.5 {
+        dwr_req_i\[349\]
+      }
+      1064.8 {
+        dwr_req_i\[507\]
+      }
+      1065.0 {
+        dwr_req_i\[347\]
+      }
+      1069.4 {
+        dwr_req_i\[316\] dwr_req_i\[351\] dwr_req_i\[436\] dwr_req_i\[439\]
+      }
+      1074.5 {
+        dwr_req_i\[94\] dwr_req_i\[95\]
+      }
+      1080.8 {
+        dwr_req_i\[33\] dwr_req_i\[194\]
+      }
+      1083.0 {
+        dwr_req_i\[473\]
+      }
+      1087.9 {
+        cfg_i\[9\]
+      }
+      1090.5 {
+        dwr_req_i\[195\]
+      }
+      1092.8 {
+        dwr_req_i\[479\]
+      }
+      1093.7 {
+        dwr_req_i\[45\]
+      }
+      1094.7 {
+        dwr_req_i\[477\]
+      }
+      1096.9 {
+        dwr_req_i\[459\]
+      }
+      1097.0 {
+        dwr_req_i\[32\] dwr_req_i\[129\]
+      }
+      1100.3 {
+        dwr_req_i\[126\] dwr_req_i\[131\] dwr_req_i\[160\] dwr_req_i\[184\] dwr_req_i\[189\]
+      }
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
+      }
+      1103.6 {
         dwr_req_i\[65\]
       }
-      1162.9 {
-        dwr_req_i\[48\]
+      1108.1 {
+        dwr_req_i\[52\]
       }
-      1164.4 {
-        dwr_req_i\[252\]
-      }
-      1164.8 {
-        dwr_req_i\[488\]
-      }
-      1164.9 {
-        dwr_req_i\[41\] dwr_req_i\[159\] dwr_req_i\[183\] dwr_req_i\[184\]
-      }
-      1166.6 {
-        dwr_req_i\[245\]
-      }
-      1168.4 {
+      1110.3 {
+        dwr_req_i\[48\] dwr_req_i\[100\] dwr_req_i\[101\] dwr_req_i\[128\] dwr_req_i\[164\]
         dwr_req_i\[190\]
       }
-      1168.6 {
-        dwr_req_i\[21\] dwr_req_i\[50\]
+      1113.7 {
+        dwr_req_i\[122\] dwr_req_i\[161\] dwr_req_i\[163\] dwr_req_i\[226\]
       }
-      1169.1 {
-        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      1117.1 {
+        dwr_req_i\[23\] dwr_req_i\[53\] dwr_req_i\[64\] dwr_req_i\[162\] dwr_req_i\[257\]
       }
-      1172.1 {
-        dwr_req_i\[256\]
+      1120.6 {
+        dwr_req_i\[50\] dwr_req_i\[191\]
       }
-      1176.0 {
-        dwr_req_i\[11\] dwr_req_i\[20\] dwr_req_i\[49\] dwr_req_i\[59\] dwr_req_i\[189\]
+      1121.1 {
+        dwr_req_i\[323\]
       }
-      1176.1 {
-        dwr_req_i\[84\] dwr_req_i\[85\]
+      1121.9 {
+        dwr_req_i\[21\] dwr_req_i\[102\]
       }
-      1179.9 {
-        dwr_req_i\[228\]
+      1124.0 {
+        dwr_req_i\[62\] dwr_req_i\[63\] dwr_req_i\[192\] dwr_req_i\[227\]
       }
-      1181.8 {
-        dwr_req_i\[4\]
+      1126.5 {
+        dwr_req_i\[513\] dwr_req_i\[518\]
       }
-      1183.7 {
-        dwr_req_i\[6\]
+      1127.5 {
+        dwr_req_i\[188\] dwr_req_i\[255\]
       }
-      1185.6 {
-        dwr_req_i\[101\]
+      1131.0 {
+        dwr_req_i\[30\] dwr_req_i\[119\] dwr_req_i\[130\] dwr_req_i\[256\]
       }
-      1187.5 {
-        dwr_req_i\[57\] dwr_req_i\[58\]
+      1133.2 {
+        dwr_req_i\[31\]
       }
-      1187.8 {
-        dwr_req_i\[225\] dwr_req_i\[258\]
+      1134.6 {
+        dwr_req_i\[38\] dwr_req_i\[125\] dwr_req_i\[137\]
       }
-      1189.5 {
-        dwr_req_i\[27\] dwr_req_i\[100\]
+      1138.1 {
+        dwr_req_i\[98\] dwr_req_i\[99\] dwr_req_i\[148\] dwr_req_i\[193\]
       }
-      1191.3 {
-        dwr_req_i\[186\] dwr_req_i\[203\]
+      1139.6 {
+        dwr_req_i\[127\]
       }
-      1191.6 {
-        dwr_req_i\[33\] dwr_req_i\[251\]
+      1141.3 {
+        dwr_req_i\[489\]
       }
-      1193.4 {
-        dwr_req_i\[23\]
+      1141.7 {
+        dwr_req_i\[20\] dwr_req_i\[47\] dwr_req_i\[165\] dwr_req_i\[235\]
       }
-      1195.2 {
-        dwr_req_i\[37\] dwr_req_i\[42\] dwr_req_i\[54\] dwr_req_i\[185\]
+      1145.3 {
+        dwr_req_i\[46\]
       }
-      1195.5 {
-        dwr_req_i\[32\] dwr_req_i\[192\] dwr_req_i\[193\] dwr_req_i\[249\]
+      1149.0 {
+        dwr_req_i\[138\] dwr_req_i\[149\] dwr_req_i\[150\] dwr_req_i\[158\] dwr_req_i\[159\]
+        dwr_req_i\[209\]
       }
-      1199.5 {
-        dwr_req_i\[191\] dwr_req_i\[240\]
+      1152.6 {
+        dwr_req_i\[154\] dwr_req_i\[181\] dwr_req_i\[203\]
       }
-      1199.9 {
+      1156.3 {
+        dwr_req_i\[236\]
+      }
+      1160.0 {
+        dwr_req_i\[85\] dwr_req_i\[121\] dwr_req_i\[228\] dwr_req_i\[229\] dwr_req_i\[258\]
         dwr_req_i\[259\]
       }
-      1202.2 {
-        dwr_req_i\[122\]
+      1163.8 {
+        dwr_req_i\[84\] dwr_req_i\[87\] dwr_req_i\[120\] dwr_req_i\[123\]
       }
-      1203.5 {
-        dwr_req_i\[250\]
+      1164.5 {
+        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
       }
-      1205.3 {
-        dwr_req_i\[125\]
+      1165.6 {
+        dwr_req_i\[68\]
       }
-      1206.9 {
-        dwr_req_i\[271\]
+      1167.6 {
+        dwr_req_i\[69\]
       }
-      1207.0 {
-        dwr_req_i\[40\] dwr_req_i\[187\]
+      1169.5 {
+        dwr_req_i\[9\]
       }
-      1207.6 {
-        dwr_req_i\[92\]
+      1170.4 {
+        dwr_req_i\[277\]
       }
-      1209.9 {
-        dwr_req_i\[117\]
+      1171.4 {
+        dwr_req_i\[205\]
       }
-      1211.0 {
-        dwr_req_i\[39\] dwr_req_i\[166\]
+      1175.2 {
+        dwr_req_i\[124\] dwr_req_i\[204\]
       }
-      1211.7 {
-        dwr_req_i\[115\]
+      1179.0 {
+        dwr_req_i\[106\] dwr_req_i\[186\]
       }
-      1212.3 {
-        dwr_req_i\[230\] dwr_req_i\[233\]
-      }
-      1213.7 {
-        dwr_req_i\[74\] dwr_req_i\[75\]
-      }
-      1215.1 {
-        dwr_req_i\[137\]
-      }
-      1215.8 {
-        dwr_req_i\[28\] dwr_req_i\[130\] dwr_req_i\[147\]
-      }
-      1217.6 {
-        dwr_req_i\[72\] dwr_req_i\[123\]
-      }
-      1219.9 {
-        dwr_req_i\[9\] dwr_req_i\[110\] dwr_req_i\[188\]
-      }
-      1220.0 {
-        dwr_req_i\[76\]
-      }
-      1220.7 {
-        dwr_req_i\[218\]
-      }
-      1223.2 {
-        dwr_req_i\[16\] dwr_req_i\[153\]
-      }
-      1224.1 {
-        dwr_req_i\[99\]
-      }
-      1225.6 {
-        dwr_req_i\[77\] dwr_req_i\[83\]
-      }
-      1225.7 {
-        dwr_req_i\[124\]
-      }
-      1227.3 {
-        dwr_req_i\[18\] dwr_req_i\[19\] dwr_req_i\[152\] dwr_req_i\[156\]
-      }
-      1228.3 {
-        dwr_req_i\[106\] dwr_req_i\[109\] dwr_req_i\[244\]
-      }
-      1229.3 {
-        dwr_req_i\[214\] dwr_req_i\[222\] dwr_req_i\[235\]
-      }
-      1229.5 {
-        dwr_req_i\[119\]
-      }
-      1231.5 {
-        dwr_req_i\[148\] dwr_req_i\[202\]
-      }
-      1232.5 {
-        dwr_req_i\[93\] dwr_req_i\[107\] dwr_req_i\[108\] dwr_req_i\[241\] dwr_req_i\[246\]
-        dwr_req_i\[247\]
-      }
-      1235.7 {
-        dwr_req_i\[44\] dwr_req_i\[138\]
-      }
-      1236.8 {
-        dwr_req_i\[7\] dwr_req_i\[31\] dwr_req_i\[145\]
-      }
-      1239.9 {
-        dwr_req_i\[26\] dwr_req_i\[55\] dwr_req_i\[157\]
-      }
-      1241.1 {
-        dwr_req_i\[98\] dwr_req_i\[248\]
-      }
-      1241.7 {
-        dwr_req_i\[81\]
-      }
-      1243.0 {
-        cfg_i\[1\]
-      }
-      1244.2 {
-        dwr_req_i\[38\] dwr_req_i\[56\] dwr_req_i\[150\]
-      }
-      1245.4 {
-        dwr_req_i\[30\] dwr_req_i\[113\] dwr_req_i\[146\] dwr_req_i\[236\] dwr_req_i\[239\]
-      }
-      1245.8 {
-        dwr_req_i\[68\] dwr_req_i\[69\] dwr_req_i\[116\]
-      }
-      1248.4 {
-        dwr_req_i\[22\] dwr_req_i\[149\]
-      }
-      1249.8 {
-        dwr_req_i\[29\] dwr_req_i\[207\]
-      }
-      1250.0 {
-        dwr_req_i\[87\] lp_rd_req_i\[14\]
-      }
-      1252.8 {
-        dwr_req_i\[43\]
-      }
-      1254.2 {
-        dwr_req_i\[35\] dwr_req_i\[86\] dwr_req_i\[103\]
-      }
-      1255.7 {
-        dwr_req_i\[135\]
-      }
-      1257.1 {
-        dwr_req_i\[201\]
-      }
-      1258.7 {
-        dwr_req_i\[208\]
-      }
-      1262.6 {
-        dwr_req_i\[73\]
-      }
-      1264.5 {
-        dwr_req_i\[34\] dwr_req_i\[155\] dwr_req_i\[177\]
-      }
-      1265.9 {
-        dwr_req_i\[12\] dwr_req_i\[13\] dwr_req_i\[134\] dwr_req_i\[168\] dwr_req_i\[181\]
-      }
-      1267.7 {
-        dwr_req_i\[175\]
-      }
-      1269.0 {
-        dwr_req_i\[167\]
-      }
-      1270.4 {
-        dwr_req_i\[36\] dwr_req_i\[182\]
-      }
-      1272.2 {
-        dwr_req_i\[206\]
-      }
-      1273.5 {
-        dwr_req_i\[237\]
-      }
-      1274.9 {
-        dwr_req_i\[132\] dwr_req_i\[133\] dwr_req_i\[136\]
-      }
-      1276.0 {
-        dwr_req_i\[532\]
-      }
-      1276.8 {
-        dwr_req_i\[173\]
-      }
-      1283.8 {
-        dwr_req_i\[272\]
-      }
-      1288.5 {
-        dwr_req_i\[25\] dwr_req_i\[197\] dwr_req_i\[200\]
-      }
-      1288.7 {
-        dwr_req_i\[120\] dwr_req_i\[121\]
-      }
-      1290.8 {
-        dwr_req_i\[242\]
-      }
-      1293.1 {
-        dwr_req_i\[223\] dwr_req_i\[231\]
-      }
-      1293.2 {
-        dwr_req_i\[24\] dwr_req_i\[154\]
-      }
-      1295.5 {
-        dwr_req_i\[174\] dwr_req_i\[176\]
-      }
-      1296.6 {
-        dwr_req_i\[90\]
-      }
-      1297.8 {
-        dwr_req_i\[170\]
-      }
-      1298.0 {
-        dwr_req_i\[232\]
-      }
-      1300.3 {
-        dwr_req_i\[238\]
-      }
-      1301.2 {
-        dwr_req_i\[70\]
-      }
-      1305.1 {
-        dwr_req_i\[105\]
-      }
-      1305.8 {
-        dwr_req_i\[91\]
-      }
-      1311.7 {
+      1181.5 {
         dwr_req_i\[265\]
       }
-      1312.1 {
-        dwr_req_i\[169\]
+      1182.9 {
+        dwr_req_i\[115\] dwr_req_i\[117\] dwr_req_i\[132\] dwr_req_i\[141\]
       }
-      1312.7 {
-        dwr_req_i\[216\] dwr_req_i\[217\] dwr_req_i\[224\]
+      1186.8 {
+        dwr_req_i\[49\] dwr_req_i\[59\] dwr_req_i\[247\]
       }
-      1314.8 {
-        dwr_req_i\[140\]
+      1190.8 {
+        dwr_req_i\[61\] dwr_req_i\[72\] dwr_req_i\[135\] dwr_req_i\[168\]
       }
-      1316.1 {
-        dwr_req_i\[118\]
+      1193.7 {
+        dwr_req_i\[271\]
       }
-      1319.8 {
-        dwr_req_i\[141\] dwr_req_i\[142\] dwr_req_i\[243\]
+      1194.8 {
+        dwr_req_i\[58\] dwr_req_i\[116\] dwr_req_i\[140\] dwr_req_i\[147\] dwr_req_i\[175\]
+        dwr_req_i\[240\] dwr_req_i\[244\]
       }
-      1321.8 {
-        dwr_req_i\[139\]
+      1196.1 {
+        dwr_req_i\[83\]
       }
-      1324.8 {
-        dwr_req_i\[143\] dwr_req_i\[178\]
+      1198.8 {
+        dwr_req_i\[27\] dwr_req_i\[112\] dwr_req_i\[176\] dwr_req_i\[177\] dwr_req_i\[248\]
+        dwr_req_i\[252\]
       }
-      1329.8 {
-        dwr_req_i\[114\]
+      1201.0 {
+        dwr_req_i\[67\]
       }
-      1331.6 {
-        dwr_req_i\[151\]
+      1201.4 {
+        dwr_req_i\[276\]
       }
-      1333.0 {
+      1202.8 {
+        dwr_req_i\[55\] dwr_req_i\[60\] dwr_req_i\[218\] dwr_req_i\[253\] dwr_req_i\[254\]
+      }
+      1204.5 {
+        dwr_req_i\[11\]
+      }
+      1206.9 {
+        dwr_req_i\[56\] dwr_req_i\[153\] dwr_req_i\[157\] dwr_req_i\[199\] dwr_req_i\[202\]
+        dwr_req_i\[245\] dwr_req_i\[251\]
+      }
+      1207.1 {
+        dwr_req_i\[532\]
+      }
+      1208.6 {
+        dwr_req_i\[34\]
+      }
+      1210.9 {
+        dwr_req_i\[41\] dwr_req_i\[183\] dwr_req_i\[213\] dwr_req_i\[234\]
+      }
+      1212.6 {
+        dwr_req_i\[36\]
+      }
+      1214.8 {
         dwr_req_i\[264\] dwr_req_i\[266\]
       }
-      1334.8 {
-        dwr_req_i\[10\] dwr_req_i\[144\]
+      1215.1 {
+        dwr_req_i\[22\] dwr_req_i\[167\] dwr_req_i\[187\]
       }
-      1335.7 {
-        dwr_req_i\[180\]
+      1216.6 {
+        dwr_req_i\[272\]
       }
-      1339.9 {
-        dwr_req_i\[88\]
+      1219.2 {
+        dwr_req_i\[74\] dwr_req_i\[90\] dwr_req_i\[105\] dwr_req_i\[166\]
       }
-      1343.0 {
-        lp_rd_req_i\[15\]
+      1220.9 {
+        dwr_req_i\[35\]
       }
-      1344.8 {
-        dwr_req_i\[89\]
+      1221.8 {
+        dwr_req_i\[12\]
       }
-      1347.1 {
-        cfg_i\[23\]
+      1223.4 {
+        dwr_req_i\[169\] dwr_req_i\[178\] dwr_req_i\[243\]
       }
-      1349.0 {
-        dwr_req_i\[71\]
+      1224.1 {
+        dwr_req_i\[77\]
       }
-      1350.3 {
-        dwr_req_i\[179\]
+      1226.0 {
+        dwr_req_i\[198\]
       }
-      1355.5 {
-        dwr_req_i\[104\]
+      1227.6 {
+        dwr_req_i\[13\] dwr_req_i\[71\] dwr_req_i\[110\] dwr_req_i\[134\] dwr_req_i\[151\]
       }
-      1356.9 {
-        dwr_req_i\[14\]
+      1231.9 {
+        dwr_req_i\[6\] dwr_req_i\[51\] dwr_req_i\[88\] dwr_req_i\[92\] dwr_req_i\[144\]
       }
-      1362.1 {
-        dwr_req_i\[15\] dwr_req_i\[196\]
+      1235.0 {
+        dwr_req_i\[81\]
       }
-      1362.7 {
-        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\] dwr_req_i\[536\] dwr_req_i\[538\]
+      1236.2 {
+        dwr_req_i\[4\] dwr_req_i\[5\] dwr_req_i\[66\] dwr_req_i\[75\] dwr_req_i\[89\]
+        dwr_req_i\[107\] dwr_req_i\[108\]
       }
-      1366.6 {
-        cfg_i\[24\]
+      1240.5 {
+        dwr_req_i\[17\] dwr_req_i\[70\] dwr_req_i\[109\] dwr_req_i\[136\] dwr_req_i\[155\]
+        dwr_req_i\[173\] dwr_req_i\[174\] dwr_req_i\[215\] dwr_req_i\[230\]
       }
-      1369.2 {
-        dwr_req_i\[543\]
+      1242.0 {
+        dwr_req_i\[37\]
       }
-      1369.8 {
-        dwr_req_i\[80\]
+      1244.8 {
+        dwr_req_i\[73\] dwr_req_i\[86\] dwr_req_i\[93\] dwr_req_i\[111\] dwr_req_i\[139\]
+        dwr_req_i\[156\] dwr_req_i\[208\]
       }
-      1370.8 {
-        dwr_req_i\[539\] dwr_req_i\[540\] dwr_req_i\[541\] dwr_req_i\[542\]
+      1249.2 {
+        dwr_req_i\[42\] dwr_req_i\[143\] dwr_req_i\[145\] dwr_req_i\[170\] dwr_req_i\[249\]
+        dwr_req_i\[250\]
       }
-      1371.7 {
-        dwr_req_i\[537\]
-      }
-      1372.8 {
-        lp_rd_req_i\[0\]
-      }
-      1380.1 {
-        dwr_req_i\[82\]
-      }
-      1387.9 {
+      1250.7 {
         dwr_req_i\[8\]
       }
-      1392.6 {
-        lp_rd_req_i\[1\]
+      1253.5 {
+        dwr_req_i\[76\]
       }
-      1407.4 {
+      1253.7 {
+        dwr_req_i\[172\] dwr_req_i\[185\]
+      }
+      1258.1 {
+        dwr_req_i\[103\] dwr_req_i\[179\] dwr_req_i\[180\] dwr_req_i\[212\] dwr_req_i\[233\]
+        dwr_req_i\[239\]
+      }
+      1259.5 {
+        dwr_req_i\[182\]
+      }
+      1262.6 {
+        dwr_req_i\[54\] dwr_req_i\[57\] dwr_req_i\[113\] dwr_req_i\[114\]
+      }
+      1267.1 {
+        dwr_req_i\[40\] dwr_req_i\[219\] dwr_req_i\[238\]
+      }
+      1271.7 {
+        dwr_req_i\[29\]
+      }
+      1276.3 {
+        dwr_req_i\[16\] dwr_req_i\[18\]
+      }
+      1285.6 {
+        dwr_req_i\[25\] dwr_req_i\[214\] dwr_req_i\[220\]
+      }
+      1286.8 {
+        dwr_req_i\[7\] dwr_req_i\[10\]
+      }
+      1290.3 {
+        dwr_req_i\[210\] dwr_req_i\[211\] dwr_req_i\[231\] dwr_req_i\[242\]
+      }
+      1295.1 {
+        dwr_req_i\[152\]
+      }
+      1299.9 {
+        dwr_req_i\[146\] dwr_req_i\[200\] dwr_req_i\[237\]
+      }
+      1302.8 {
+        dwr_req_i\[543\]
+      }
+      1304.7 {
+        dwr_req_i\[91\] dwr_req_i\[221\] dwr_req_i\[225\]
+      }
+      1309.6 {
+        dwr_req_i\[142\] dwr_req_i\[206\] dwr_req_i\[222\]
+      }
+      1314.5 {
+        dwr_req_i\[19\] dwr_req_i\[26\] dwr_req_i\[28\] dwr_req_i\[241\]
+      }
+      1319.5 {
+        dwr_req_i\[44\] dwr_req_i\[246\]
+      }
+      1324.5 {
+        dwr_req_i\[39\] dwr_req_i\[201\] dwr_req_i\[216\] dwr_req_i\[223\]
+      }
+      1329.5 {
+        dwr_req_i\[133\]
+      }
+      1335.1 {
+        lp_rd_req_i\[14\]
+      }
+      1339.7 {
+        dwr_req_i\[118\] dwr_req_i\[207\]
+      }
+      1342.0 {
+        dwr_req_i\[80\]
+      }
+      1344.9 {
+        dwr_req_i\[224\]
+      }
+      1350.1 {
+        dwr_req_i\[43\]
+      }
+      1355.3 {
+        dwr_req_i\[14\] dwr_req_i\[15\] dwr_req_i\[104\]
+      }
+      1359.4 {
+        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\]
+      }
+      1360.6 {
+        dwr_req_i\[24\]
+      }
+      1365.3 {
+        dwr_req_i\[540\]
+      }
+      1366.2 {
+        dwr_req_i\[542\]
+      }
+      1374.2 {
+        dwr_req_i\[539\]
+      }
+      1376.5 {
         dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
       }
-      1416.2 {
-        dwr_req_i\[172\]
+      1378.3 {
+        dwr_req_i\[82\]
       }
-      1433.9 {
-        dwr_req_i\[171\]
+      1382.3 {
+        dwr_req_i\[217\]
       }
-      1457.1 {
+      1383.8 {
+        dwr_req_i\[541\]
+      }
+      1384.8 {
+        lp_rd_req_i\[0\]
+      }
+      1391.8 {
+        lp_rd_req_i\[1\]
+      }
+      1393.4 {
+        dwr_req_i\[197\]
+      }
+      1399.1 {
+        dwr_req_i\[232\]
+      }
+      1404.8 {
+        dwr_req_i\[196\]
+      }
+      1405.7 {
+        lp_rd_req_i\[15\]
+      }
+      1416.0 {
+        dwr_req_i\[536\]
+      }
+      1425.0 {
+        dwr_req_i\[537\]
+      }
+      1428.2 {
         dwr_req_i\[78\]
       }
-      1480.9 {
+      1433.9 {
+        dwr_req_i\[538\]
+      }
+      1439.8 {
         dwr_req_i\[79\]
       }
-      1507.2 {
-        lp_rd_req_i\[27\]
+      1440.0 {
+        dwr_req_i\[171\]
       }
-      1510.4 {
-        lp_rd_req_i\[4\] lp_rd_req_i\[5\]
+      1557.8 {
+        dwr_req_i\[1\] dwr_req_i\[2\]
       }
-      1513.5 {
-        lp_rd_req_i\[3\] lp_rd_req_i\[13\]
-      }
-      1519.8 {
+      1571.9 {
         lp_rd_req_i\[17\]
       }
-      1522.9 {
-        lp_rd_req_i\[18\]
+      1574.2 {
+        lp_rd_req_i\[3\]
       }
-      1526.1 {
+      1587.7 {
+        lp_rd_req_i\[5\]
+      }
+      1589.8 {
+        dwr_req_i\[0\] dwr_req_i\[3\]
+      }
+      1593.6 {
+        lp_rd_req_i\[13\]
+      }
+      1593.9 {
+        lp_rd_req_i\[27\]
+      }
+      1603.5 {
         lp_rd_req_i\[19\]
       }
-      1557.5 {
-        dwr_req_i\[0\] dwr_req_i\[1\] dwr_req_i\[2\] dwr_req_i\[3\]
+      1606.5 {
+        lp_rd_req_i\[4\]
       }
-      2111.3 {
+      1609.6 {
+        lp_rd_req_i\[18\]
+      }
+      1850.4 {
         prd_req_i\[23\]
       }
-      2138.7 {
+      1871.1 {
         prd_req_i\[12\]
       }
-      2163.8 {
-        prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\] prd_req_i\[16\] prd_req_i\[17\]
-        prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\] prd_req_i\[21\] prd_req_i\[22\]
+      1909.5 {
+        prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\]
       }
-      2225.5 {
+      1914.1 {
+        prd_req_i\[16\] prd_req_i\[17\] prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\]
+        prd_req_i\[21\] prd_req_i\[22\]
+      }
+      2017.5 {
         prd_req_i\[11\]
       }
-      2249.2 {
-        prd_req_i\[1\] prd_req_i\[3\] prd_req_i\[4\] prd_req_i\[6\] prd_req_i\[8\] prd_req_i\[9\]
+      2050.7 {
+        prd_req_i\[4\] prd_req_i\[5\] prd_req_i\[6\] prd_req_i\[7\] prd_req_i\[8\] prd_req_i\[9\]
         prd_req_i\[10\]
       }
-      2251.7 {
-        prd_req_i\[2\] prd_req_i\[5\] prd_req_i\[7\]
+      2075.1 {
+        prd_req_i\[1\] prd_req_i\[2\] prd_req_i\[3\]
       }
-      2261.5 {
+      2086.6 {
         prd_req_i\[0\]
       }
     }
     output {
-      279.6 {
-        prd_rsp_o\[269\]
-      }
-      282.1 {
-        prd_rsp_o\[268\]
-      }
-      283.4 {
+      276.5 {
         prd_rsp_o\[270\]
       }
-      284.8 {
+      278.9 {
         prd_rsp_o\[271\]
       }
-      305.8 {
-        prd_rsp_o\[1\]
+      286.1 {
+        prd_rsp_o\[269\]
       }
-      314.8 {
-        lp_rd_rsp_o\[67\] prd_rsp_o\[3\]
+      287.4 {
+        prd_rsp_o\[268\]
       }
-      315.7 {
-        prd_rsp_o\[5\]
-      }
-      317.6 {
-        lp_rd_rsp_o\[1\]
-      }
-      319.3 {
-        prd_rsp_o\[2\]
-      }
-      325.9 {
-        prd_rsp_o\[6\]
-      }
-      327.9 {
-        prd_rsp_o\[7\]
-      }
-      342.5 {
-        prd_rsp_o\[0\]
-      }
-      350.7 {
-        prd_rsp_o\[4\]
-      }
-      350.9 {
-        prd_rsp_o\[153\] prd_rsp_o\[163\] prd_rsp_o\[167\] prd_rsp_o\[187\] prd_rsp_o\[190\]
-      }
-      352.0 {
-        prd_rsp_o\[126\] prd_rsp_o\[155\] prd_rsp_o\[165\] prd_rsp_o\[169\] prd_rsp_o\[189\]
-      }
-      354.2 {
-        prd_rsp_o\[134\] prd_rsp_o\[166\] prd_rsp_o\[249\] prd_rsp_o\[250\] prd_rsp_o\[251\]
-      }
-      355.4 {
-        prd_rsp_o\[191\] prd_rsp_o\[254\]
-      }
-      356.5 {
-        prd_rsp_o\[106\] prd_rsp_o\[135\] prd_rsp_o\[170\] prd_rsp_o\[185\]
-      }
-      357.7 {
-        prd_rsp_o\[72\] prd_rsp_o\[130\] prd_rsp_o\[162\] prd_rsp_o\[177\] prd_rsp_o\[178\]
-        prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[186\]
-      }
-      358.8 {
-        prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[216\] prd_rsp_o\[217\] prd_rsp_o\[230\]
-        prd_rsp_o\[231\]
-      }
-      360.0 {
-        prd_rsp_o\[88\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[117\] prd_rsp_o\[118\]
-        prd_rsp_o\[123\] prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[156\] prd_rsp_o\[171\]
-        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[199\]
-      }
-      361.1 {
-        prd_rsp_o\[152\]
-      }
-      361.2 {
-        prd_rsp_o\[91\] prd_rsp_o\[101\] prd_rsp_o\[120\] prd_rsp_o\[125\] prd_rsp_o\[144\]
-        prd_rsp_o\[150\] prd_rsp_o\[154\] prd_rsp_o\[160\] prd_rsp_o\[164\] prd_rsp_o\[168\]
-        prd_rsp_o\[175\] prd_rsp_o\[188\] prd_rsp_o\[226\] prd_rsp_o\[241\] prd_rsp_o\[245\]
-        prd_rsp_o\[255\]
-      }
-      362.3 {
-        prd_rsp_o\[89\] prd_rsp_o\[102\] prd_rsp_o\[103\] prd_rsp_o\[113\] prd_rsp_o\[114\]
-        prd_rsp_o\[122\] prd_rsp_o\[127\] prd_rsp_o\[227\] prd_rsp_o\[234\] prd_rsp_o\[242\]
-        prd_rsp_o\[246\] prd_rsp_o\[252\]
-      }
-      363.5 {
-        prd_rsp_o\[121\] prd_rsp_o\[204\] prd_rsp_o\[210\] prd_rsp_o\[220\] prd_rsp_o\[235\]
-      }
-      364.7 {
-        prd_rsp_o\[76\] prd_rsp_o\[82\] prd_rsp_o\[92\] prd_rsp_o\[105\] prd_rsp_o\[107\]
-        prd_rsp_o\[116\] prd_rsp_o\[136\] prd_rsp_o\[143\] prd_rsp_o\[149\] prd_rsp_o\[159\]
-        prd_rsp_o\[174\] prd_rsp_o\[194\]
-      }
-      365.9 {
-        prd_rsp_o\[179\] prd_rsp_o\[183\] prd_rsp_o\[200\] prd_rsp_o\[258\]
-      }
-      367.1 {
-        prd_rsp_o\[145\] prd_rsp_o\[151\] prd_rsp_o\[161\] prd_rsp_o\[176\] prd_rsp_o\[218\]
-        prd_rsp_o\[232\]
-      }
-      368.4 {
-        prd_rsp_o\[104\] prd_rsp_o\[115\]
-      }
-      369.6 {
-        prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[95\] prd_rsp_o\[96\]
-        prd_rsp_o\[110\] prd_rsp_o\[111\] prd_rsp_o\[205\] prd_rsp_o\[206\] prd_rsp_o\[211\]
-        prd_rsp_o\[212\] prd_rsp_o\[221\] prd_rsp_o\[222\] prd_rsp_o\[236\] prd_rsp_o\[237\]
-        prd_rsp_o\[263\]
-      }
-      370.8 {
-        prd_rsp_o\[79\] prd_rsp_o\[81\] prd_rsp_o\[87\] prd_rsp_o\[97\] prd_rsp_o\[112\]
-        prd_rsp_o\[228\] prd_rsp_o\[243\]
-      }
-      372.1 {
-        prd_rsp_o\[90\] prd_rsp_o\[100\] prd_rsp_o\[119\] prd_rsp_o\[124\] prd_rsp_o\[209\]
-        prd_rsp_o\[215\] prd_rsp_o\[225\] prd_rsp_o\[240\]
-      }
-      375.8 {
-        prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[253\] prd_rsp_o\[260\] prd_rsp_o\[261\]
-      }
-      377.1 {
-        prd_rsp_o\[138\] prd_rsp_o\[147\] prd_rsp_o\[196\] prd_rsp_o\[201\]
-      }
-      378.0 {
-        prd_rsp_o\[247\]
-      }
-      378.4 {
-        prd_rsp_o\[141\] prd_rsp_o\[142\] prd_rsp_o\[148\] prd_rsp_o\[157\] prd_rsp_o\[158\]
-        prd_rsp_o\[172\] prd_rsp_o\[173\] prd_rsp_o\[192\] prd_rsp_o\[193\] prd_rsp_o\[198\]
-        prd_rsp_o\[256\] prd_rsp_o\[257\] prd_rsp_o\[262\]
-      }
-      379.7 {
-        prd_rsp_o\[219\] prd_rsp_o\[233\]
-      }
-      382.3 {
-        prd_rsp_o\[77\] prd_rsp_o\[83\] prd_rsp_o\[93\] prd_rsp_o\[108\] prd_rsp_o\[195\]
-      }
-      383.6 {
-        prd_rsp_o\[78\] prd_rsp_o\[84\] prd_rsp_o\[94\] prd_rsp_o\[109\] prd_rsp_o\[137\]
-        prd_rsp_o\[229\] prd_rsp_o\[244\] prd_rsp_o\[248\]
-      }
-      384.9 {
-        prd_rsp_o\[74\] prd_rsp_o\[75\] prd_rsp_o\[132\] prd_rsp_o\[133\]
-      }
-      387.6 {
-        prd_rsp_o\[73\] prd_rsp_o\[139\] prd_rsp_o\[197\] prd_rsp_o\[214\]
-      }
-      389.0 {
-        prd_rsp_o\[131\] prd_rsp_o\[207\] prd_rsp_o\[208\] prd_rsp_o\[213\] prd_rsp_o\[223\]
-        prd_rsp_o\[224\] prd_rsp_o\[238\] prd_rsp_o\[239\]
-      }
-      390.3 {
-        prd_rsp_o\[42\] prd_rsp_o\[57\]
+      394.1 {
+        prd_rsp_o\[3\]
       }
       397.3 {
-        prd_rsp_o\[259\]
+        prd_rsp_o\[2\]
       }
-      398.7 {
-        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[26\] prd_rsp_o\[34\] prd_rsp_o\[35\]
-        prd_rsp_o\[36\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[40\] prd_rsp_o\[49\]
-        prd_rsp_o\[51\] prd_rsp_o\[55\] prd_rsp_o\[59\] prd_rsp_o\[60\]
+      399.4 {
+        lp_rd_rsp_o\[67\]
       }
-      400.1 {
-        prd_rsp_o\[8\] prd_rsp_o\[13\] prd_rsp_o\[14\] prd_rsp_o\[18\] prd_rsp_o\[19\]
-        prd_rsp_o\[20\] prd_rsp_o\[29\] prd_rsp_o\[30\] prd_rsp_o\[44\] prd_rsp_o\[45\]
-        prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\] prd_rsp_o\[58\] prd_rsp_o\[62\]
-        prd_rsp_o\[63\] prd_rsp_o\[66\] prd_rsp_o\[71\]
+      405.0 {
+        prd_rsp_o\[7\]
       }
-      401.6 {
-        prd_rsp_o\[12\] prd_rsp_o\[28\] prd_rsp_o\[43\]
+      406.1 {
+        prd_rsp_o\[1\]
       }
-      404.5 {
-        prd_rsp_o\[23\] prd_rsp_o\[27\] prd_rsp_o\[37\] prd_rsp_o\[41\] prd_rsp_o\[52\]
-        prd_rsp_o\[56\] prd_rsp_o\[61\]
+      409.5 {
+        prd_rsp_o\[6\]
       }
-      406.0 {
-        prd_rsp_o\[15\] prd_rsp_o\[17\] prd_rsp_o\[21\] prd_rsp_o\[31\] prd_rsp_o\[32\]
-        prd_rsp_o\[33\] prd_rsp_o\[46\] prd_rsp_o\[48\] prd_rsp_o\[64\] prd_rsp_o\[65\]
-        prd_rsp_o\[70\]
-      }
-      407.4 {
-        prd_rsp_o\[16\] prd_rsp_o\[22\] prd_rsp_o\[47\]
-      }
-      408.9 {
-        prd_rsp_o\[11\]
-      }
-      411.0 {
-        lp_rd_rsp_o\[0\]
-      }
-      413.5 {
-        prd_rsp_o\[9\] prd_rsp_o\[10\] prd_rsp_o\[69\]
+      410.6 {
+        prd_rsp_o\[5\]
       }
       416.5 {
-        prd_rsp_o\[67\]
+        lp_rd_rsp_o\[1\]
       }
-      421.2 {
-        prd_rsp_o\[68\]
-      }
-      469.2 {
+      422.7 {
         lp_rd_rsp_o\[66\]
       }
-      527.9 {
+      434.4 {
+        lp_rd_rsp_o\[0\]
+      }
+      441.6 {
+        prd_rsp_o\[0\]
+      }
+      442.9 {
+        prd_rsp_o\[4\]
+      }
+      459.5 {
+        prd_rsp_o\[202\]
+      }
+      462.4 {
+        prd_rsp_o\[231\]
+      }
+      463.9 {
+        prd_rsp_o\[74\] prd_rsp_o\[191\] prd_rsp_o\[205\] prd_rsp_o\[211\] prd_rsp_o\[216\]
+        prd_rsp_o\[217\] prd_rsp_o\[218\] prd_rsp_o\[221\] prd_rsp_o\[226\] prd_rsp_o\[227\]
+        prd_rsp_o\[228\] prd_rsp_o\[230\] prd_rsp_o\[232\] prd_rsp_o\[236\] prd_rsp_o\[241\]
+        prd_rsp_o\[242\] prd_rsp_o\[243\] prd_rsp_o\[245\] prd_rsp_o\[246\] prd_rsp_o\[247\]
+        prd_rsp_o\[250\] prd_rsp_o\[251\] prd_rsp_o\[252\] prd_rsp_o\[260\]
+      }
+      465.4 {
+        prd_rsp_o\[103\] prd_rsp_o\[127\] prd_rsp_o\[138\] prd_rsp_o\[204\] prd_rsp_o\[206\]
+        prd_rsp_o\[210\] prd_rsp_o\[212\] prd_rsp_o\[220\] prd_rsp_o\[222\] prd_rsp_o\[235\]
+        prd_rsp_o\[237\]
+      }
+      466.8 {
+        prd_rsp_o\[91\] prd_rsp_o\[101\] prd_rsp_o\[105\] prd_rsp_o\[106\] prd_rsp_o\[116\]
+        prd_rsp_o\[120\] prd_rsp_o\[121\] prd_rsp_o\[125\] prd_rsp_o\[126\]
+      }
+      468.3 {
+        prd_rsp_o\[88\] prd_rsp_o\[89\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[102\]
+        prd_rsp_o\[113\] prd_rsp_o\[114\] prd_rsp_o\[117\] prd_rsp_o\[118\] prd_rsp_o\[122\]
+        prd_rsp_o\[123\] prd_rsp_o\[132\] prd_rsp_o\[155\] prd_rsp_o\[165\] prd_rsp_o\[169\]
+        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[203\] prd_rsp_o\[261\]
+      }
+      469.8 {
+        prd_rsp_o\[76\] prd_rsp_o\[81\] prd_rsp_o\[82\] prd_rsp_o\[87\] prd_rsp_o\[92\]
+        prd_rsp_o\[107\] prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[134\] prd_rsp_o\[167\]
+        prd_rsp_o\[170\] prd_rsp_o\[177\] prd_rsp_o\[185\] prd_rsp_o\[186\] prd_rsp_o\[187\]
+        prd_rsp_o\[189\] prd_rsp_o\[190\] prd_rsp_o\[196\] prd_rsp_o\[255\]
+      }
+      471.3 {
+        prd_rsp_o\[79\] prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[95\]
+        prd_rsp_o\[96\] prd_rsp_o\[97\] prd_rsp_o\[110\] prd_rsp_o\[111\] prd_rsp_o\[112\]
+        prd_rsp_o\[140\] prd_rsp_o\[143\] prd_rsp_o\[144\] prd_rsp_o\[146\] prd_rsp_o\[149\]
+        prd_rsp_o\[150\] prd_rsp_o\[152\] prd_rsp_o\[153\] prd_rsp_o\[159\] prd_rsp_o\[160\]
+        prd_rsp_o\[162\] prd_rsp_o\[163\] prd_rsp_o\[166\] prd_rsp_o\[174\] prd_rsp_o\[175\]
+        prd_rsp_o\[178\] prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[219\] prd_rsp_o\[229\]
+        prd_rsp_o\[233\] prd_rsp_o\[234\] prd_rsp_o\[244\] prd_rsp_o\[248\] prd_rsp_o\[249\]
+        prd_rsp_o\[253\] prd_rsp_o\[254\]
+      }
+      472.8 {
+        prd_rsp_o\[75\] prd_rsp_o\[133\] prd_rsp_o\[139\] prd_rsp_o\[156\] prd_rsp_o\[171\]
+        prd_rsp_o\[263\]
+      }
+      474.4 {
+        prd_rsp_o\[90\] prd_rsp_o\[100\] prd_rsp_o\[104\] prd_rsp_o\[115\] prd_rsp_o\[119\]
+        prd_rsp_o\[124\] prd_rsp_o\[136\] prd_rsp_o\[197\] prd_rsp_o\[258\]
+      }
+      475.9 {
+        prd_rsp_o\[77\] prd_rsp_o\[78\] prd_rsp_o\[83\] prd_rsp_o\[84\] prd_rsp_o\[93\]
+        prd_rsp_o\[94\] prd_rsp_o\[108\] prd_rsp_o\[109\]
+      }
+      479.0 {
+        prd_rsp_o\[154\] prd_rsp_o\[164\] prd_rsp_o\[168\] prd_rsp_o\[179\] prd_rsp_o\[183\]
+        prd_rsp_o\[188\]
+      }
+      480.6 {
+        prd_rsp_o\[72\] prd_rsp_o\[141\] prd_rsp_o\[142\] prd_rsp_o\[147\] prd_rsp_o\[148\]
+        prd_rsp_o\[157\] prd_rsp_o\[158\] prd_rsp_o\[172\] prd_rsp_o\[173\] prd_rsp_o\[195\]
+        prd_rsp_o\[199\] prd_rsp_o\[207\] prd_rsp_o\[213\] prd_rsp_o\[238\]
+      }
+      482.2 {
+        prd_rsp_o\[194\] prd_rsp_o\[201\] prd_rsp_o\[208\] prd_rsp_o\[214\] prd_rsp_o\[223\]
+        prd_rsp_o\[224\] prd_rsp_o\[239\]
+      }
+      486.9 {
+        prd_rsp_o\[17\] prd_rsp_o\[23\] prd_rsp_o\[26\] prd_rsp_o\[33\] prd_rsp_o\[36\]
+        prd_rsp_o\[40\] prd_rsp_o\[48\] prd_rsp_o\[51\] prd_rsp_o\[55\] prd_rsp_o\[60\]
+        prd_rsp_o\[64\] prd_rsp_o\[65\] prd_rsp_o\[70\] prd_rsp_o\[135\]
+      }
+      488.6 {
+        prd_rsp_o\[8\] prd_rsp_o\[13\] prd_rsp_o\[14\] prd_rsp_o\[19\] prd_rsp_o\[20\]
+        prd_rsp_o\[29\] prd_rsp_o\[30\] prd_rsp_o\[42\] prd_rsp_o\[44\] prd_rsp_o\[45\]
+        prd_rsp_o\[57\] prd_rsp_o\[66\] prd_rsp_o\[71\] prd_rsp_o\[130\] prd_rsp_o\[145\]
+        prd_rsp_o\[151\] prd_rsp_o\[161\] prd_rsp_o\[176\] prd_rsp_o\[192\] prd_rsp_o\[193\]
+        prd_rsp_o\[198\]
+      }
+      490.2 {
+        prd_rsp_o\[200\]
+      }
+      491.8 {
+        prd_rsp_o\[215\] prd_rsp_o\[225\] prd_rsp_o\[240\] prd_rsp_o\[257\] prd_rsp_o\[259\]
+        prd_rsp_o\[262\]
+      }
+      493.5 {
+        prd_rsp_o\[73\] prd_rsp_o\[209\] prd_rsp_o\[256\]
+      }
+      495.1 {
         lp_bank_busy_o\[1\]
       }
-      537.9 {
+      495.2 {
+        prd_rsp_o\[62\] prd_rsp_o\[63\]
+      }
+      496.8 {
+        prd_rsp_o\[131\] prd_rsp_o\[137\]
+      }
+      498.5 {
+        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[34\] prd_rsp_o\[35\] prd_rsp_o\[38\]
+        prd_rsp_o\[39\] prd_rsp_o\[49\] prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\]
+        prd_rsp_o\[58\] prd_rsp_o\[59\]
+      }
+      500.2 {
+        prd_rsp_o\[10\] prd_rsp_o\[11\] prd_rsp_o\[12\] prd_rsp_o\[15\] prd_rsp_o\[16\]
+        prd_rsp_o\[18\] prd_rsp_o\[21\] prd_rsp_o\[22\] prd_rsp_o\[28\] prd_rsp_o\[31\]
+        prd_rsp_o\[32\] prd_rsp_o\[43\] prd_rsp_o\[46\] prd_rsp_o\[47\] prd_rsp_o\[68\]
+        prd_rsp_o\[69\]
+      }
+      501.9 {
+        prd_rsp_o\[27\] prd_rsp_o\[37\] prd_rsp_o\[41\] prd_rsp_o\[52\] prd_rsp_o\[56\]
+        prd_rsp_o\[61\]
+      }
+      506.5 {
         lp_bank_busy_o\[0\]
       }
-      853.1 {
-        lp_rd_rsp_o\[12\]
+      510.6 {
+        prd_rsp_o\[9\] prd_rsp_o\[67\]
       }
-      882.0 {
-        prd_rsp_o\[290\] prd_rsp_o\[300\]
+      882.6 {
+        prd_rsp_o\[458\]
       }
-      885.0 {
-        prd_rsp_o\[291\] prd_rsp_o\[305\]
+      884.8 {
+        lp_rd_rsp_o\[88\]
       }
-      886.5 {
-        lp_rd_rsp_o\[19\]
+      885.5 {
+        prd_rsp_o\[417\] prd_rsp_o\[491\] prd_rsp_o\[515\]
       }
-      891.5 {
-        lp_rd_rsp_o\[22\]
+      885.8 {
+        lp_rd_rsp_o\[11\]
       }
-      892.1 {
-        lp_rd_rsp_o\[6\]
+      887.9 {
+        prd_rsp_o\[419\]
       }
-      893.1 {
-        prd_rsp_o\[304\]
+      889.7 {
+        lp_rd_rsp_o\[73\]
       }
-      894.1 {
-        prd_rsp_o\[315\] prd_rsp_o\[319\] prd_rsp_o\[324\]
+      891.0 {
+        lp_rd_rsp_o\[80\]
       }
-      896.2 {
-        prd_rsp_o\[301\]
+      894.2 {
+        prd_rsp_o\[460\] prd_rsp_o\[461\]
       }
-      896.5 {
-        lp_rd_rsp_o\[21\]
+      894.6 {
+        lp_rd_rsp_o\[22\] lp_rd_rsp_o\[89\] lp_rd_rsp_o\[91\] lp_rd_rsp_o\[95\]
       }
-      897.1 {
-        prd_rsp_o\[283\] prd_rsp_o\[293\] prd_rsp_o\[308\] prd_rsp_o\[316\] prd_rsp_o\[320\]
+      897.2 {
+        prd_rsp_o\[434\] prd_rsp_o\[514\]
       }
-      900.2 {
-        prd_rsp_o\[278\] prd_rsp_o\[294\] prd_rsp_o\[297\]
+      899.1 {
+        lp_rd_rsp_o\[33\]
       }
-      901.6 {
-        lp_rd_rsp_o\[28\]
-      }
-      902.2 {
-        prd_rsp_o\[309\]
-      }
-      902.3 {
-        lp_rd_rsp_o\[71\]
-      }
-      903.1 {
-        lp_rd_rsp_o\[72\] lp_rd_rsp_o\[74\]
-      }
-      903.3 {
-        prd_rsp_o\[281\] prd_rsp_o\[295\] prd_rsp_o\[306\] prd_rsp_o\[310\] prd_rsp_o\[311\]
-        prd_rsp_o\[334\] prd_rsp_o\[431\]
-      }
-      906.5 {
-        prd_rsp_o\[280\] prd_rsp_o\[416\] prd_rsp_o\[478\]
-      }
-      906.7 {
-        lp_rd_rsp_o\[35\] lp_rd_rsp_o\[80\]
-      }
-      907.5 {
-        lp_rd_rsp_o\[8\] lp_rd_rsp_o\[73\]
-      }
-      908.4 {
-        prd_rsp_o\[277\] prd_rsp_o\[284\]
-      }
-      911.5 {
-        prd_rsp_o\[312\] prd_rsp_o\[335\] prd_rsp_o\[426\]
-      }
-      911.9 {
+      899.7 {
         lp_rd_rsp_o\[96\]
       }
-      912.8 {
-        lp_rd_rsp_o\[69\] prd_rsp_o\[298\] prd_rsp_o\[303\] prd_rsp_o\[313\] prd_rsp_o\[314\]
-        prd_rsp_o\[318\] prd_rsp_o\[321\] prd_rsp_o\[327\] prd_rsp_o\[402\] prd_rsp_o\[418\]
-        prd_rsp_o\[424\] prd_rsp_o\[438\]
+      900.1 {
+        prd_rsp_o\[428\]
       }
-      914.0 {
-        prd_rsp_o\[325\]
+      903.1 {
+        prd_rsp_o\[426\] prd_rsp_o\[441\]
       }
-      914.6 {
-        prd_rsp_o\[287\] prd_rsp_o\[296\] prd_rsp_o\[328\] prd_rsp_o\[417\] prd_rsp_o\[427\]
-        prd_rsp_o\[442\] prd_rsp_o\[446\]
-      }
-      916.0 {
-        prd_rsp_o\[276\] prd_rsp_o\[282\] prd_rsp_o\[288\] prd_rsp_o\[292\] prd_rsp_o\[322\]
-        prd_rsp_o\[473\] prd_rsp_o\[474\] prd_rsp_o\[476\]
-      }
-      917.1 {
-        prd_rsp_o\[272\] prd_rsp_o\[330\]
-      }
-      917.8 {
-        prd_rsp_o\[279\] prd_rsp_o\[285\] prd_rsp_o\[286\] prd_rsp_o\[430\] prd_rsp_o\[441\]
-        prd_rsp_o\[445\] prd_rsp_o\[472\] prd_rsp_o\[477\] prd_rsp_o\[487\] prd_rsp_o\[488\]
-        prd_rsp_o\[503\]
-      }
-      919.2 {
-        prd_rsp_o\[369\] prd_rsp_o\[380\] prd_rsp_o\[384\] prd_rsp_o\[391\] prd_rsp_o\[491\]
-        prd_rsp_o\[510\] prd_rsp_o\[520\]
-      }
-      920.2 {
-        prd_rsp_o\[329\]
-      }
-      921.0 {
-        prd_rsp_o\[434\] prd_rsp_o\[449\] prd_rsp_o\[458\] prd_rsp_o\[461\] prd_rsp_o\[471\]
-      }
-      921.4 {
-        lp_rd_rsp_o\[11\] lp_rd_rsp_o\[15\]
-      }
-      922.4 {
-        lp_rd_rsp_o\[29\]
-      }
-      922.5 {
-        prd_rsp_o\[343\] prd_rsp_o\[344\] prd_rsp_o\[346\] prd_rsp_o\[347\] prd_rsp_o\[352\]
-        prd_rsp_o\[387\] prd_rsp_o\[388\] prd_rsp_o\[394\]
-      }
-      923.4 {
-        prd_rsp_o\[502\]
-      }
-      924.2 {
-        prd_rsp_o\[299\] prd_rsp_o\[302\] prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[422\]
-        prd_rsp_o\[423\] prd_rsp_o\[425\] prd_rsp_o\[435\] prd_rsp_o\[436\] prd_rsp_o\[437\]
-        prd_rsp_o\[439\] prd_rsp_o\[440\] prd_rsp_o\[459\] prd_rsp_o\[460\] prd_rsp_o\[479\]
-        prd_rsp_o\[521\]
-      }
-      925.4 {
-        lp_rd_rsp_o\[68\]
-      }
-      925.7 {
-        prd_rsp_o\[273\] prd_rsp_o\[332\] prd_rsp_o\[341\] prd_rsp_o\[349\] prd_rsp_o\[350\]
-        prd_rsp_o\[523\]
-      }
-      926.6 {
-        lp_rd_rsp_o\[108\]
-      }
-      927.4 {
-        prd_rsp_o\[307\] prd_rsp_o\[317\] prd_rsp_o\[389\] prd_rsp_o\[400\] prd_rsp_o\[401\]
-        prd_rsp_o\[403\] prd_rsp_o\[452\] prd_rsp_o\[453\] prd_rsp_o\[475\] prd_rsp_o\[504\]
-        prd_rsp_o\[513\] prd_rsp_o\[526\]
-      }
-      927.8 {
-        lp_rd_rsp_o\[18\] lp_rd_rsp_o\[30\] lp_rd_rsp_o\[34\]
-      }
-      929.0 {
-        lp_rd_rsp_o\[70\] prd_rsp_o\[331\] prd_rsp_o\[337\] prd_rsp_o\[339\] prd_rsp_o\[362\]
-        prd_rsp_o\[363\] prd_rsp_o\[364\] prd_rsp_o\[366\] prd_rsp_o\[367\] prd_rsp_o\[374\]
-        prd_rsp_o\[377\] prd_rsp_o\[378\] prd_rsp_o\[381\] prd_rsp_o\[382\] prd_rsp_o\[390\]
-        prd_rsp_o\[482\]
-      }
-      929.8 {
-        prd_rsp_o\[326\] prd_rsp_o\[419\] prd_rsp_o\[450\] prd_rsp_o\[462\]
-      }
-      930.6 {
-        prd_rsp_o\[355\] prd_rsp_o\[385\] prd_rsp_o\[468\] prd_rsp_o\[469\] prd_rsp_o\[470\]
-        prd_rsp_o\[480\] prd_rsp_o\[490\] prd_rsp_o\[494\] prd_rsp_o\[496\] prd_rsp_o\[505\]
-        prd_rsp_o\[512\] prd_rsp_o\[514\] prd_rsp_o\[515\]
-      }
-      932.3 {
-        prd_rsp_o\[428\] prd_rsp_o\[432\] prd_rsp_o\[433\] prd_rsp_o\[448\] prd_rsp_o\[465\]
-      }
-      933.0 {
-        prd_rsp_o\[323\] prd_rsp_o\[451\] prd_rsp_o\[489\]
-      }
-      933.2 {
-        lp_rd_rsp_o\[31\]
-      }
-      933.9 {
-        prd_rsp_o\[340\] prd_rsp_o\[345\] prd_rsp_o\[353\] prd_rsp_o\[354\] prd_rsp_o\[386\]
-        prd_rsp_o\[392\] prd_rsp_o\[393\] prd_rsp_o\[484\] prd_rsp_o\[493\] prd_rsp_o\[499\]
-        prd_rsp_o\[522\]
-      }
-      934.5 {
-        lp_rd_rsp_o\[4\] lp_rd_rsp_o\[5\] lp_rd_rsp_o\[23\]
-      }
-      934.7 {
-        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[93\]
-      }
-      935.4 {
-        prd_rsp_o\[454\]
-      }
-      935.7 {
-        prd_rsp_o\[379\] prd_rsp_o\[383\]
-      }
-      935.9 {
-        lp_rd_rsp_o\[9\]
-      }
-      936.0 {
-        lp_rd_rsp_o\[13\]
-      }
-      936.2 {
-        prd_rsp_o\[481\] prd_rsp_o\[495\] prd_rsp_o\[509\]
-      }
-      937.2 {
-        prd_rsp_o\[274\] prd_rsp_o\[275\] prd_rsp_o\[333\] prd_rsp_o\[348\] prd_rsp_o\[351\]
-        prd_rsp_o\[356\] prd_rsp_o\[358\] prd_rsp_o\[359\] prd_rsp_o\[360\] prd_rsp_o\[361\]
-        prd_rsp_o\[395\] prd_rsp_o\[396\] prd_rsp_o\[397\] prd_rsp_o\[398\] prd_rsp_o\[399\]
-        prd_rsp_o\[404\] prd_rsp_o\[405\] prd_rsp_o\[406\] prd_rsp_o\[407\] prd_rsp_o\[408\]
-        prd_rsp_o\[409\] prd_rsp_o\[410\] prd_rsp_o\[411\] prd_rsp_o\[412\] prd_rsp_o\[413\]
-        prd_rsp_o\[414\] prd_rsp_o\[415\] prd_rsp_o\[456\] prd_rsp_o\[457\] prd_rsp_o\[524\]
-        prd_rsp_o\[525\]
-      }
-      937.3 {
-        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[78\]
-      }
-      938.6 {
-        prd_rsp_o\[289\]
-      }
-      939.5 {
-        prd_rsp_o\[342\] prd_rsp_o\[492\] prd_rsp_o\[511\]
-      }
-      939.9 {
-        lp_rd_rsp_o\[94\]
-      }
-      940.1 {
-        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[24\]
-      }
-      940.5 {
-        prd_rsp_o\[336\] prd_rsp_o\[338\] prd_rsp_o\[368\] prd_rsp_o\[370\] prd_rsp_o\[371\]
-        prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[376\] prd_rsp_o\[516\]
-        prd_rsp_o\[517\]
-      }
-      941.3 {
-        lp_rd_rsp_o\[10\]
-      }
-      941.6 {
-        lp_rd_rsp_o\[75\]
-      }
-      941.8 {
-        prd_rsp_o\[365\] prd_rsp_o\[497\] prd_rsp_o\[506\]
-      }
-      942.8 {
-        prd_rsp_o\[357\] prd_rsp_o\[507\] prd_rsp_o\[508\]
-      }
-      943.8 {
-        prd_rsp_o\[429\] prd_rsp_o\[443\] prd_rsp_o\[444\] prd_rsp_o\[447\] prd_rsp_o\[464\]
-        prd_rsp_o\[485\] prd_rsp_o\[498\] prd_rsp_o\[500\] prd_rsp_o\[501\] prd_rsp_o\[527\]
-      }
-      944.2 {
-        lp_rd_rsp_o\[27\] lp_rd_rsp_o\[33\] lp_rd_rsp_o\[42\]
-      }
-      945.2 {
-        lp_rd_rsp_o\[90\] lp_rd_rsp_o\[95\]
-      }
-      945.8 {
-        lp_rd_rsp_o\[25\]
-      }
-      946.7 {
-        lp_rd_rsp_o\[89\]
-      }
-      947.1 {
-        prd_rsp_o\[455\] prd_rsp_o\[463\] prd_rsp_o\[519\]
-      }
-      949.1 {
+      904.1 {
         lp_rd_rsp_o\[100\]
       }
-      949.5 {
-        prd_rsp_o\[486\]
+      904.7 {
+        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[94\]
       }
-      950.5 {
-        prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[518\]
+      906.1 {
+        prd_rsp_o\[427\] prd_rsp_o\[439\] prd_rsp_o\[452\] prd_rsp_o\[480\] prd_rsp_o\[490\]
+        prd_rsp_o\[493\] prd_rsp_o\[494\]
       }
-      950.6 {
-        lp_rd_rsp_o\[88\] lp_rd_rsp_o\[91\]
-      }
-      952.2 {
-        lp_rd_rsp_o\[87\]
-      }
-      952.8 {
-        lp_rd_rsp_o\[83\]
-      }
-      955.1 {
-        prd_rsp_o\[483\]
-      }
-      955.5 {
-        lp_rd_rsp_o\[26\]
-      }
-      956.0 {
-        lp_rd_rsp_o\[43\] lp_rd_rsp_o\[97\]
-      }
-      956.5 {
-        lp_rd_rsp_o\[105\]
-      }
-      957.3 {
-        lp_rd_rsp_o\[3\] lp_rd_rsp_o\[7\]
-      }
-      957.7 {
-        lp_rd_rsp_o\[14\] lp_rd_rsp_o\[16\] lp_rd_rsp_o\[85\]
-      }
-      958.1 {
+      907.7 {
         lp_rd_rsp_o\[79\]
       }
-      959.8 {
-        lp_rd_rsp_o\[92\]
+      908.2 {
+        prd_rsp_o\[506\]
       }
-      961.7 {
-        lp_rd_rsp_o\[76\] lp_rd_rsp_o\[103\]
+      909.2 {
+        prd_rsp_o\[423\] prd_rsp_o\[446\] prd_rsp_o\[468\] prd_rsp_o\[470\] prd_rsp_o\[475\]
+        prd_rsp_o\[484\] prd_rsp_o\[499\] prd_rsp_o\[505\]
       }
-      967.0 {
-        lp_rd_rsp_o\[106\]
+      909.9 {
+        lp_rd_rsp_o\[68\] lp_rd_rsp_o\[85\]
       }
-      967.1 {
-        lp_rd_rsp_o\[99\]
+      910.8 {
+        prd_rsp_o\[459\]
       }
-      969.0 {
-        lp_rd_rsp_o\[17\]
+      911.2 {
+        prd_rsp_o\[455\]
       }
-      970.6 {
-        lp_rd_rsp_o\[109\]
+      912.2 {
+        prd_rsp_o\[346\] prd_rsp_o\[350\] prd_rsp_o\[355\] prd_rsp_o\[384\] prd_rsp_o\[389\]
+        prd_rsp_o\[445\] prd_rsp_o\[450\] prd_rsp_o\[482\] prd_rsp_o\[520\] prd_rsp_o\[523\]
+        prd_rsp_o\[526\]
       }
-      970.7 {
-        lp_rd_rsp_o\[46\]
+      912.3 {
+        lp_rd_rsp_o\[13\]
       }
-      975.9 {
-        lp_rd_rsp_o\[41\] lp_rd_rsp_o\[48\] lp_rd_rsp_o\[115\]
+      913.7 {
+        prd_rsp_o\[416\] prd_rsp_o\[418\] prd_rsp_o\[449\] prd_rsp_o\[481\]
       }
-      979.9 {
-        lp_rd_rsp_o\[81\] lp_rd_rsp_o\[82\]
+      914.2 {
+        lp_rd_rsp_o\[27\] prd_rsp_o\[516\]
       }
-      980.7 {
-        lp_rd_rsp_o\[47\]
+      915.1 {
+        lp_rd_rsp_o\[74\]
       }
-      981.3 {
-        lp_rd_rsp_o\[107\] lp_rd_rsp_o\[111\] lp_rd_rsp_o\[114\]
+      915.3 {
+        prd_rsp_o\[347\] prd_rsp_o\[349\] prd_rsp_o\[366\] prd_rsp_o\[367\] prd_rsp_o\[393\]
+        prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[422\] prd_rsp_o\[430\] prd_rsp_o\[432\]
+        prd_rsp_o\[435\] prd_rsp_o\[436\] prd_rsp_o\[437\] prd_rsp_o\[440\]
       }
-      981.9 {
-        lp_rd_rsp_o\[44\]
+      916.7 {
+        prd_rsp_o\[442\]
       }
-      984.6 {
-        lp_rd_rsp_o\[60\]
+      917.3 {
+        prd_rsp_o\[408\] prd_rsp_o\[414\] prd_rsp_o\[447\] prd_rsp_o\[464\] prd_rsp_o\[495\]
+        prd_rsp_o\[509\] prd_rsp_o\[527\]
       }
-      986.7 {
-        lp_rd_rsp_o\[37\] lp_rd_rsp_o\[39\] lp_rd_rsp_o\[45\] lp_rd_rsp_o\[104\] lp_rd_rsp_o\[110\]
+      918.4 {
+        prd_rsp_o\[345\] prd_rsp_o\[381\] prd_rsp_o\[382\] prd_rsp_o\[383\] prd_rsp_o\[392\]
+        prd_rsp_o\[401\] prd_rsp_o\[403\] prd_rsp_o\[411\] prd_rsp_o\[477\] prd_rsp_o\[479\]
+        prd_rsp_o\[496\] prd_rsp_o\[502\]
       }
-      988.9 {
-        lp_rd_rsp_o\[84\]
+      919.4 {
+        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[36\]
       }
-      994.5 {
-        lp_rd_rsp_o\[20\]
+      920.3 {
+        lp_rd_rsp_o\[6\] lp_rd_rsp_o\[87\] prd_rsp_o\[485\] prd_rsp_o\[486\] prd_rsp_o\[500\]
+        prd_rsp_o\[501\]
       }
-      995.5 {
-        lp_rd_rsp_o\[50\]
+      920.9 {
+        prd_rsp_o\[510\]
       }
-      996.8 {
+      921.5 {
+        prd_rsp_o\[287\] prd_rsp_o\[312\] prd_rsp_o\[328\] prd_rsp_o\[329\] prd_rsp_o\[340\]
+        prd_rsp_o\[341\] prd_rsp_o\[343\] prd_rsp_o\[344\] prd_rsp_o\[399\] prd_rsp_o\[433\]
+        prd_rsp_o\[448\] prd_rsp_o\[453\] prd_rsp_o\[487\] prd_rsp_o\[488\] prd_rsp_o\[512\]
+        prd_rsp_o\[513\]
+      }
+      922.8 {
+        prd_rsp_o\[407\] prd_rsp_o\[413\] prd_rsp_o\[424\] prd_rsp_o\[438\] prd_rsp_o\[522\]
+        prd_rsp_o\[524\]
+      }
+      923.4 {
+        prd_rsp_o\[351\] prd_rsp_o\[365\] prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[483\]
+      }
+      924.6 {
+        lp_rd_rsp_o\[29\] lp_rd_rsp_o\[98\] prd_rsp_o\[279\] prd_rsp_o\[286\] prd_rsp_o\[296\]
+        prd_rsp_o\[339\] prd_rsp_o\[353\] prd_rsp_o\[354\] prd_rsp_o\[360\] prd_rsp_o\[362\]
+        prd_rsp_o\[363\] prd_rsp_o\[364\] prd_rsp_o\[378\] prd_rsp_o\[379\] prd_rsp_o\[387\]
+        prd_rsp_o\[388\] prd_rsp_o\[400\] prd_rsp_o\[471\]
+      }
+      925.6 {
+        lp_rd_rsp_o\[7\] lp_rd_rsp_o\[84\] lp_rd_rsp_o\[90\] lp_rd_rsp_o\[99\]
+      }
+      925.8 {
+        prd_rsp_o\[451\] prd_rsp_o\[525\]
+      }
+      926.4 {
+        prd_rsp_o\[356\] prd_rsp_o\[368\] prd_rsp_o\[462\] prd_rsp_o\[507\] prd_rsp_o\[508\]
+        prd_rsp_o\[517\]
+      }
+      926.7 {
+        lp_rd_rsp_o\[69\]
+      }
+      927.7 {
+        prd_rsp_o\[272\] prd_rsp_o\[277\] prd_rsp_o\[330\] prd_rsp_o\[335\] prd_rsp_o\[374\]
+        prd_rsp_o\[377\]
+      }
+      928.9 {
+        prd_rsp_o\[369\] prd_rsp_o\[380\] prd_rsp_o\[431\] prd_rsp_o\[465\] prd_rsp_o\[519\]
+        prd_rsp_o\[521\]
+      }
+      929.6 {
+        prd_rsp_o\[376\] prd_rsp_o\[395\] prd_rsp_o\[397\] prd_rsp_o\[410\] prd_rsp_o\[412\]
+        prd_rsp_o\[454\] prd_rsp_o\[457\] prd_rsp_o\[492\]
+      }
+      929.9 {
+        lp_rd_rsp_o\[20\] lp_rd_rsp_o\[24\] lp_rd_rsp_o\[31\] lp_rd_rsp_o\[35\] lp_rd_rsp_o\[44\]
+      }
+      930.2 {
+        prd_rsp_o\[472\]
+      }
+      930.9 {
+        prd_rsp_o\[337\] prd_rsp_o\[386\]
+      }
+      931.0 {
+        lp_rd_rsp_o\[3\]
+      }
+      931.3 {
+        prd_rsp_o\[469\] prd_rsp_o\[474\] prd_rsp_o\[476\]
+      }
+      932.0 {
+        prd_rsp_o\[348\] prd_rsp_o\[425\]
+      }
+      932.7 {
+        prd_rsp_o\[342\] prd_rsp_o\[371\] prd_rsp_o\[456\] prd_rsp_o\[489\] prd_rsp_o\[497\]
+      }
+      932.9 {
+        lp_rd_rsp_o\[82\]
+      }
+      934.1 {
+        prd_rsp_o\[370\] prd_rsp_o\[406\]
+      }
+      935.1 {
+        prd_rsp_o\[361\] prd_rsp_o\[394\] prd_rsp_o\[396\] prd_rsp_o\[398\] prd_rsp_o\[402\]
+        prd_rsp_o\[415\] prd_rsp_o\[478\] prd_rsp_o\[504\] prd_rsp_o\[511\]
+      }
+      935.2 {
+        lp_rd_rsp_o\[30\] lp_rd_rsp_o\[47\]
+      }
+      935.8 {
+        lp_rd_rsp_o\[109\] prd_rsp_o\[338\] prd_rsp_o\[357\] prd_rsp_o\[518\]
+      }
+      936.4 {
+        lp_rd_rsp_o\[4\] lp_rd_rsp_o\[8\] lp_rd_rsp_o\[9\] lp_rd_rsp_o\[71\] lp_rd_rsp_o\[75\]
+        lp_rd_rsp_o\[97\]
+      }
+      937.3 {
+        prd_rsp_o\[273\] prd_rsp_o\[275\] prd_rsp_o\[299\] prd_rsp_o\[302\] prd_rsp_o\[317\]
+        prd_rsp_o\[322\] prd_rsp_o\[325\] prd_rsp_o\[385\] prd_rsp_o\[390\]
+      }
+      938.1 {
+        lp_rd_rsp_o\[12\]
+      }
+      938.2 {
+        prd_rsp_o\[281\] prd_rsp_o\[297\] prd_rsp_o\[334\] prd_rsp_o\[473\] prd_rsp_o\[498\]
+        prd_rsp_o\[503\]
+      }
+      939.0 {
+        prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[429\] prd_rsp_o\[443\]
+        prd_rsp_o\[444\]
+      }
+      940.6 {
+        prd_rsp_o\[307\]
+      }
+      941.4 {
+        prd_rsp_o\[280\] prd_rsp_o\[285\] prd_rsp_o\[295\] prd_rsp_o\[304\] prd_rsp_o\[311\]
+        prd_rsp_o\[315\] prd_rsp_o\[319\] prd_rsp_o\[324\] prd_rsp_o\[358\] prd_rsp_o\[359\]
+      }
+      942.2 {
+        prd_rsp_o\[336\]
+      }
+      943.4 {
+        lp_rd_rsp_o\[10\] lp_rd_rsp_o\[76\]
+      }
+      943.8 {
+        prd_rsp_o\[331\] prd_rsp_o\[332\] prd_rsp_o\[333\]
+      }
+      944.6 {
+        prd_rsp_o\[278\] prd_rsp_o\[283\] prd_rsp_o\[284\] prd_rsp_o\[293\] prd_rsp_o\[294\]
+        prd_rsp_o\[308\] prd_rsp_o\[309\] prd_rsp_o\[404\] prd_rsp_o\[409\]
+      }
+      944.7 {
         lp_rd_rsp_o\[77\]
       }
-      998.7 {
-        lp_rd_rsp_o\[113\]
+      945.4 {
+        prd_rsp_o\[463\]
       }
-      1000.2 {
-        lp_rd_rsp_o\[36\] lp_rd_rsp_o\[40\] lp_rd_rsp_o\[101\]
+      946.9 {
+        prd_rsp_o\[290\] prd_rsp_o\[300\] prd_rsp_o\[310\]
       }
-      1002.6 {
-        lp_rd_rsp_o\[98\]
+      947.3 {
+        lp_rd_rsp_o\[43\]
       }
-      1005.6 {
-        lp_rd_rsp_o\[56\] lp_rd_rsp_o\[57\]
+      947.5 {
+        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[72\]
       }
-      1005.9 {
-        lp_rd_rsp_o\[38\]
+      947.8 {
+        prd_rsp_o\[405\]
       }
-      1006.6 {
-        lp_rd_rsp_o\[49\] lp_rd_rsp_o\[59\]
+      948.6 {
+        prd_rsp_o\[289\]
       }
-      1014.9 {
+      951.0 {
+        prd_rsp_o\[321\] prd_rsp_o\[352\]
+      }
+      951.2 {
+        lp_rd_rsp_o\[103\]
+      }
+      951.6 {
+        lp_rd_rsp_o\[23\] lp_rd_rsp_o\[25\]
+      }
+      951.9 {
+        prd_rsp_o\[326\]
+      }
+      953.3 {
+        prd_rsp_o\[282\]
+      }
+      954.1 {
+        lp_rd_rsp_o\[78\] lp_rd_rsp_o\[81\]
+      }
+      954.2 {
+        prd_rsp_o\[276\] prd_rsp_o\[288\] prd_rsp_o\[291\] prd_rsp_o\[298\] prd_rsp_o\[301\]
+        prd_rsp_o\[305\] prd_rsp_o\[306\] prd_rsp_o\[313\] prd_rsp_o\[314\] prd_rsp_o\[316\]
+        prd_rsp_o\[318\] prd_rsp_o\[320\] prd_rsp_o\[323\] prd_rsp_o\[391\]
+      }
+      954.9 {
+        lp_rd_rsp_o\[111\]
+      }
+      956.4 {
+        lp_rd_rsp_o\[45\]
+      }
+      957.2 {
+        lp_rd_rsp_o\[26\]
+      }
+      957.5 {
+        prd_rsp_o\[274\] prd_rsp_o\[292\] prd_rsp_o\[327\]
+      }
+      959.5 {
+        lp_rd_rsp_o\[15\] lp_rd_rsp_o\[83\]
+      }
+      959.8 {
+        prd_rsp_o\[303\]
+      }
+      962.2 {
+        lp_rd_rsp_o\[105\]
+      }
+      963.3 {
+        lp_rd_rsp_o\[107\]
+      }
+      964.6 {
+        lp_rd_rsp_o\[70\]
+      }
+      965.4 {
+        lp_rd_rsp_o\[108\]
+      }
+      968.8 {
         lp_rd_rsp_o\[102\]
       }
-      1018.7 {
-        lp_rd_rsp_o\[124\]
+      970.6 {
+        lp_rd_rsp_o\[14\]
       }
-      1023.8 {
+      970.9 {
         lp_rd_rsp_o\[58\]
       }
-      1027.0 {
-        lp_rd_rsp_o\[55\]
+      972.6 {
+        lp_rd_rsp_o\[110\]
       }
-      1029.6 {
-        lp_rd_rsp_o\[51\]
+      974.3 {
+        lp_rd_rsp_o\[34\] lp_rd_rsp_o\[37\] lp_rd_rsp_o\[46\] lp_rd_rsp_o\[49\] lp_rd_rsp_o\[115\]
       }
-      1032.5 {
-        lp_rd_rsp_o\[52\]
+      976.2 {
+        lp_rd_rsp_o\[16\]
       }
-      1040.7 {
-        lp_rd_rsp_o\[53\] lp_rd_rsp_o\[116\]
+      976.3 {
+        lp_rd_rsp_o\[5\]
       }
-      1043.7 {
-        lp_rd_rsp_o\[62\]
+      981.6 {
+        lp_rd_rsp_o\[124\]
       }
-      1046.3 {
-        lp_rd_rsp_o\[64\]
+      983.1 {
+        lp_rd_rsp_o\[52\] lp_rd_rsp_o\[106\]
       }
-      1049.3 {
-        lp_rd_rsp_o\[54\]
+      985.1 {
+        lp_rd_rsp_o\[48\] lp_rd_rsp_o\[114\]
       }
-      1051.4 {
-        lp_rd_rsp_o\[118\] lp_rd_rsp_o\[120\]
+      987.7 {
+        lp_rd_rsp_o\[17\]
       }
-      1056.9 {
-        lp_rd_rsp_o\[117\] lp_rd_rsp_o\[125\]
-      }
-      1057.6 {
-        lp_rd_rsp_o\[128\]
-      }
-      1059.4 {
-        lp_rd_rsp_o\[127\]
-      }
-      1063.3 {
-        lp_rd_rsp_o\[65\]
-      }
-      1066.7 {
+      987.9 {
         lp_rd_rsp_o\[112\]
       }
-      1068.2 {
-        lp_rd_rsp_o\[119\] lp_rd_rsp_o\[131\]
+      988.5 {
+        lp_rd_rsp_o\[104\]
       }
-      1069.1 {
+      989.8 {
+        lp_rd_rsp_o\[92\]
+      }
+      992.6 {
+        lp_rd_rsp_o\[60\]
+      }
+      993.9 {
+        lp_rd_rsp_o\[113\]
+      }
+      996.0 {
+        lp_rd_rsp_o\[38\]
+      }
+      997.2 {
+        lp_rd_rsp_o\[61\] lp_rd_rsp_o\[93\]
+      }
+      999.4 {
+        lp_rd_rsp_o\[42\]
+      }
+      1000.5 {
+        lp_rd_rsp_o\[21\]
+      }
+      1001.6 {
+        lp_rd_rsp_o\[40\]
+      }
+      1002.7 {
+        lp_rd_rsp_o\[19\]
+      }
+      1005.8 {
+        lp_rd_rsp_o\[18\]
+      }
+      1007.3 {
+        lp_rd_rsp_o\[41\]
+      }
+      1009.0 {
+        lp_rd_rsp_o\[50\] lp_rd_rsp_o\[125\]
+      }
+      1009.8 {
+        lp_rd_rsp_o\[129\]
+      }
+      1010.5 {
+        lp_rd_rsp_o\[101\] lp_rd_rsp_o\[116\]
+      }
+      1013.7 {
+        lp_rd_rsp_o\[117\]
+      }
+      1015.0 {
+        lp_rd_rsp_o\[118\]
+      }
+      1018.5 {
+        lp_rd_rsp_o\[56\]
+      }
+      1018.8 {
+        lp_rd_rsp_o\[39\]
+      }
+      1019.3 {
+        lp_rd_rsp_o\[59\]
+      }
+      1022.4 {
+        lp_rd_rsp_o\[28\]
+      }
+      1028.6 {
+        lp_rd_rsp_o\[120\] lp_rd_rsp_o\[126\]
+      }
+      1031.2 {
+        lp_rd_rsp_o\[127\]
+      }
+      1034.0 {
+        lp_rd_rsp_o\[54\] lp_rd_rsp_o\[121\]
+      }
+      1039.5 {
+        lp_rd_rsp_o\[57\]
+      }
+      1044.9 {
         lp_rd_rsp_o\[63\]
       }
-      1070.5 {
-        lp_rd_rsp_o\[126\]
+      1047.7 {
+        lp_rd_rsp_o\[55\]
       }
-      1071.5 {
-        lp_rd_rsp_o\[61\]
+      1047.9 {
+        lp_rd_rsp_o\[128\]
       }
-      1079.6 {
-        lp_rd_rsp_o\[121\]
+      1054.0 {
+        lp_rd_rsp_o\[51\]
       }
-      1085.5 {
-        lp_rd_rsp_o\[122\]
-      }
-      1093.5 {
-        lp_rd_rsp_o\[123\] lp_rd_rsp_o\[129\]
-      }
-      1111.2 {
+      1058.8 {
         lp_rd_rsp_o\[130\]
       }
-      1344.4 {
+      1064.5 {
+        lp_rd_rsp_o\[64\] lp_rd_rsp_o\[131\]
+      }
+      1065.1 {
+        lp_rd_rsp_o\[119\]
+      }
+      1067.7 {
+        lp_rd_rsp_o\[122\] lp_rd_rsp_o\[123\]
+      }
+      1070.2 {
+        lp_rd_rsp_o\[62\]
+      }
+      1074.1 {
+        lp_rd_rsp_o\[53\]
+      }
+      1075.9 {
+        lp_rd_rsp_o\[65\]
+      }
+      1295.0 {
+        prd_rsp_o\[266\]
+      }
+      1301.4 {
         prd_rsp_o\[264\]
       }
-      1347.8 {
+      1307.8 {
         prd_rsp_o\[267\]
       }
-      1351.1 {
-        prd_rsp_o\[265\] prd_rsp_o\[266\]
+      1314.2 {
+        prd_rsp_o\[265\]
       }
-      1448.9 {
+      1707.6 {
         ev_o\[245\] ev_o\[246\] ev_o\[247\] ev_o\[252\] ev_o\[253\] ev_o\[254\]
       }
-      1666.5 {
+      1727.5 {
         lp_cor_data_o\[0\] lp_cor_data_o\[1\] lp_cor_data_o\[2\] lp_cor_data_o\[3\]
         lp_cor_data_o\[4\] lp_cor_data_o\[5\] lp_cor_data_o\[6\] lp_cor_data_o\[7\]
-        lp_cor_data_o\[64\] lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\]
-        lp_cor_data_o\[68\] lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\]
-      }
-      1700.0 {
-        lp_cor_data_o\[32\] lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\]
-        lp_cor_data_o\[36\] lp_cor_data_o\[37\] lp_cor_data_o\[38\] lp_cor_data_o\[39\]
-        lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\] lp_cor_data_o\[100\]
-        lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\]
-      }
-      1701.1 {
-        lp_cor_data_o\[40\]
-      }
-      1710.6 {
         lp_cor_data_o\[8\] lp_cor_data_o\[9\] lp_cor_data_o\[10\] lp_cor_data_o\[11\]
         lp_cor_data_o\[12\] lp_cor_data_o\[13\] lp_cor_data_o\[14\] lp_cor_data_o\[15\]
+        lp_cor_data_o\[32\] lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\]
+        lp_cor_data_o\[36\] lp_cor_data_o\[37\] lp_cor_data_o\[38\] lp_cor_data_o\[39\]
+        lp_cor_data_o\[40\] lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\]
+        lp_cor_data_o\[44\] lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\]
+        lp_cor_data_o\[64\] lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\]
+        lp_cor_data_o\[68\] lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\]
         lp_cor_data_o\[72\] lp_cor_data_o\[73\] lp_cor_data_o\[74\] lp_cor_data_o\[75\]
         lp_cor_data_o\[76\] lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[79\]
-      }
-      1721.0 {
-        lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\] lp_cor_data_o\[44\]
-        lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\] lp_cor_data_o\[96\]
+        lp_cor_data_o\[96\] lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\]
+        lp_cor_data_o\[100\] lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\]
         lp_cor_data_o\[104\] lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[107\]
         lp_cor_data_o\[108\] lp_cor_data_o\[109\] lp_cor_data_o\[110\] lp_cor_data_o\[111\]
       }
-      1778.6 {
+      1780.7 {
+        lp_cor_data_o\[63\] lp_cor_data_o\[122\]
+      }
+      1782.2 {
         lp_cor_data_o\[16\] lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[19\]
         lp_cor_data_o\[20\] lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[23\]
         lp_cor_data_o\[48\] lp_cor_data_o\[49\] lp_cor_data_o\[50\] lp_cor_data_o\[51\]
         lp_cor_data_o\[52\] lp_cor_data_o\[53\] lp_cor_data_o\[54\] lp_cor_data_o\[55\]
         lp_cor_data_o\[80\] lp_cor_data_o\[81\] lp_cor_data_o\[82\] lp_cor_data_o\[83\]
-        lp_cor_data_o\[84\] lp_cor_data_o\[85\] lp_cor_data_o\[86\] lp_cor_data_o\[87\]
-        lp_cor_data_o\[112\] lp_cor_data_o\[113\] lp_cor_data_o\[114\] lp_cor_data_o\[115\]
-        lp_cor_data_o\[116\] lp_cor_data_o\[117\] lp_cor_data_o\[118\] lp_cor_data_o\[119\]
+        lp_cor_data_o\[84\] lp_cor_data_o\[87\] lp_cor_data_o\[112\] lp_cor_data_o\[113\]
+        lp_cor_data_o\[114\] lp_cor_data_o\[115\] lp_cor_data_o\[116\] lp_cor_data_o\[117\]
+        lp_cor_data_o\[119\]
       }
-      1796.1 {
+      1791.1 {
+        lp_cor_data_o\[85\] lp_cor_data_o\[86\] lp_cor_data_o\[118\]
+      }
+      1799.7 {
         lp_cor_data_o\[24\] lp_cor_data_o\[25\] lp_cor_data_o\[26\] lp_cor_data_o\[27\]
         lp_cor_data_o\[28\] lp_cor_data_o\[29\] lp_cor_data_o\[30\] lp_cor_data_o\[31\]
         lp_cor_data_o\[56\] lp_cor_data_o\[57\] lp_cor_data_o\[58\] lp_cor_data_o\[59\]
-        lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[63\]
-        lp_cor_data_o\[88\] lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\]
-        lp_cor_data_o\[92\] lp_cor_data_o\[93\] lp_cor_data_o\[94\] lp_cor_data_o\[95\]
-        lp_cor_data_o\[120\]
+        lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[88\]
+        lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\] lp_cor_data_o\[92\]
+        lp_cor_data_o\[95\] lp_cor_data_o\[120\] lp_cor_data_o\[123\] lp_cor_data_o\[124\]
+        lp_cor_data_o\[127\]
       }
-      1804.6 {
-        lp_cor_data_o\[121\] lp_cor_data_o\[122\] lp_cor_data_o\[123\] lp_cor_data_o\[124\]
-        lp_cor_data_o\[125\] lp_cor_data_o\[126\] lp_cor_data_o\[127\]
+      1808.2 {
+        lp_cor_data_o\[93\] lp_cor_data_o\[94\] lp_cor_data_o\[121\] lp_cor_data_o\[125\]
+        lp_cor_data_o\[126\]
       }
       2604.0 {
         ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\] ev_o\[8\]
@@ -2651,274 +2799,207 @@ set port_budgets {
         wb_req_i\[13\] wb_req_i\[14\] wb_req_i\[15\] wb_req_i\[16\] wb_req_i\[62\] wb_req_i\[63\]
         wb_req_i\[66\] wb_wdat_i\[261\] wb_wdat_i\[262\] wb_wdat_i\[263\] wb_wdat_i\[264\]
       }
-      409.8 {
+      430.6 {
         mshr_req_valid_i
       }
-      461.5 {
+      455.8 {
         clear_busy_i
       }
-      505.3 {
+      512.5 {
         snp_srsp_valid_i
       }
-      546.0 {
-        srsp_credit_i
-      }
-      553.7 {
-        req_credit_i
-      }
-      556.3 {
-        wdat_credit_i
-      }
-      562.7 {
+      548.6 {
         snp_wdat_valid_i
       }
-      600.4 {
+      554.5 {
+        req_credit_i
+      }
+      557.1 {
+        srsp_credit_i
+      }
+      562.6 {
+        wdat_credit_i
+      }
+      601.6 {
         rdat_valid_i
       }
-      643.4 {
-        wb_req_valid_i
-      }
-      667.4 {
-        mshr_req_i\[64\]
-      }
-      669.4 {
+      642.4 {
         mshr_srsp_valid_i
       }
-      670.9 {
-        mshr_req_i\[65\] mshr_req_i\[66\]
+      647.9 {
+        wb_req_valid_i
       }
-      728.2 {
+      672.7 {
+        mshr_req_i\[64\] mshr_req_i\[66\]
+      }
+      676.3 {
+        mshr_req_i\[65\]
+      }
+      725.5 {
         snp_valid_i
       }
-      780.7 {
-        mshr_req_i\[60\]
-      }
-      802.6 {
-        mshr_req_i\[59\]
-      }
-      836.1 {
-        mshr_req_i\[16\]
-      }
-      839.5 {
-        mshr_req_i\[62\]
-      }
-      847.7 {
-        rst_ni
-      }
-      849.5 {
-        mshr_req_i\[61\]
-      }
-      868.9 {
+      795.9 {
         mshr_req_i\[63\]
       }
-      888.7 {
-        rs_clear_req_i\[0\]
+      830.2 {
+        mshr_req_i\[62\]
       }
-      893.8 {
+      833.0 {
+        mshr_req_i\[16\]
+      }
+      844.5 {
+        rst_ni
+      }
+      846.3 {
+        mshr_req_i\[60\]
+      }
+      851.4 {
+        mshr_req_i\[59\]
+      }
+      865.7 {
         rs_clear_req_i\[1\]
       }
-      943.8 {
+      869.9 {
+        mshr_req_i\[61\]
+      }
+      875.6 {
+        rs_clear_req_i\[0\]
+      }
+      878.5 {
         mshr_srsp_i\[4\]
       }
-      951.0 {
-        wb_wdat_valid_i
-      }
-      958.5 {
+      899.9 {
         mshr_srsp_i\[100\]
       }
-      961.3 {
-        rsp_valid_i
+      922.9 {
+        wb_wdat_valid_i
       }
-      967.1 {
+      924.7 {
+        mshr_srsp_i\[47\]
+      }
+      938.4 {
         mshr_srsp_i\[2\]
       }
-      985.3 {
-        mshr_srsp_i\[3\] mshr_srsp_i\[47\]
+      945.2 {
+        rdat_i rsp_i rsp_valid_i snp_i
       }
-      1103.6 {
-        rdat_i\[0\] rdat_i\[1\] rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\]
-        rdat_i\[7\] rdat_i\[8\] rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\]
-        rdat_i\[14\] rdat_i\[15\] rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\]
-        rdat_i\[21\] rdat_i\[22\] rdat_i\[23\] rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\]
-        rdat_i\[28\] rdat_i\[29\] rdat_i\[30\] rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\]
-        rdat_i\[35\] rdat_i\[36\] rdat_i\[37\] rdat_i\[38\] rdat_i\[39\] rdat_i\[40\] rdat_i\[41\]
-        rdat_i\[42\] rdat_i\[43\] rdat_i\[44\] rdat_i\[45\] rdat_i\[46\] rdat_i\[47\] rdat_i\[48\]
-        rdat_i\[49\] rdat_i\[50\] rdat_i\[51\] rdat_i\[52\] rdat_i\[53\] rdat_i\[54\] rdat_i\[55\]
-        rdat_i\[56\] rdat_i\[57\] rdat_i\[58\] rdat_i\[59\] rdat_i\[60\] rdat_i\[61\] rdat_i\[62\]
-        rdat_i\[63\] rdat_i\[64\] rdat_i\[65\] rdat_i\[66\] rdat_i\[67\] rdat_i\[68\] rdat_i\[69\]
-        rdat_i\[70\] rdat_i\[71\] rdat_i\[72\] rdat_i\[73\] rdat_i\[74\] rdat_i\[75\] rdat_i\[76\]
-        rdat_i\[77\] rdat_i\[78\] rdat_i\[79\] rdat_i\[80\] rdat_i\[81\] rdat_i\[82\] rdat_i\[83\]
-        rdat_i\[84\] rdat_i\[85\] rdat_i\[86\] rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\]
-        rdat_i\[91\] rdat_i\[92\] rdat_i\[93\] rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\]
-        rdat_i\[98\] rdat_i\[99\] rdat_i\[100\] rdat_i\[101\] rdat_i\[102\] rdat_i\[103\]
-        rdat_i\[104\] rdat_i\[105\] rdat_i\[106\] rdat_i\[107\] rdat_i\[108\] rdat_i\[109\]
-        rdat_i\[110\] rdat_i\[111\] rdat_i\[112\] rdat_i\[113\] rdat_i\[114\] rdat_i\[115\]
-        rdat_i\[116\] rdat_i\[117\] rdat_i\[118\] rdat_i\[119\] rdat_i\[120\] rdat_i\[121\]
-        rdat_i\[122\] rdat_i\[123\] rdat_i\[124\] rdat_i\[125\] rdat_i\[126\] rdat_i\[127\]
-        rdat_i\[128\] rdat_i\[129\] rdat_i\[130\] rdat_i\[131\] rdat_i\[132\] rdat_i\[133\]
-        rdat_i\[134\] rdat_i\[135\] rdat_i\[136\] rdat_i\[137\] rdat_i\[138\] rdat_i\[139\]
-        rdat_i\[140\] rdat_i\[141\] rdat_i\[142\] rdat_i\[143\] rdat_i\[144\] rdat_i\[145\]
-        rdat_i\[146\] rdat_i\[147\] rdat_i\[148\] rdat_i\[149\] rdat_i\[150\] rdat_i\[151\]
-        rdat_i\[152\] rdat_i\[153\] rdat_i\[154\] rdat_i\[155\] rdat_i\[156\] rdat_i\[157\]
-        rdat_i\[158\] rdat_i\[159\] rdat_i\[160\] rdat_i\[161\] rdat_i\[162\] rdat_i\[163\]
-        rdat_i\[164\] rdat_i\[165\] rdat_i\[166\] rdat_i\[167\] rdat_i\[168\] rdat_i\[169\]
-        rdat_i\[170\] rdat_i\[171\] rdat_i\[172\] rdat_i\[173\] rdat_i\[174\] rdat_i\[175\]
-        rdat_i\[176\] rdat_i\[177\] rdat_i\[178\] rdat_i\[179\] rdat_i\[180\] rdat_i\[181\]
-        rdat_i\[182\] rdat_i\[183\] rdat_i\[184\] rdat_i\[185\] rdat_i\[186\] rdat_i\[187\]
-        rdat_i\[188\] rdat_i\[189\] rdat_i\[190\] rdat_i\[191\] rdat_i\[192\] rdat_i\[193\]
-        rdat_i\[194\] rdat_i\[195\] rdat_i\[196\] rdat_i\[197\] rdat_i\[198\] rdat_i\[199\]
-        rdat_i\[200\] rdat_i\[201\] rdat_i\[202\] rdat_i\[203\] rdat_i\[204\] rdat_i\[205\]
-        rdat_i\[206\] rdat_i\[207\] rdat_i\[208\] rdat_i\[209\] rdat_i\[210\] rdat_i\[211\]
-        rdat_i\[212\] rdat_i\[213\] rdat_i\[214\] rdat_i\[215\] rdat_i\[216\] rdat_i\[217\]
-        rdat_i\[218\] rdat_i\[219\] rdat_i\[220\] rdat_i\[221\] rdat_i\[222\] rdat_i\[223\]
-        rdat_i\[224\] rdat_i\[225\] rdat_i\[226\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\]
-        rdat_i\[230\] rdat_i\[231\] rdat_i\[232\] rdat_i\[233\] rdat_i\[234\] rdat_i\[235\]
-        rdat_i\[236\] rdat_i\[237\] rdat_i\[238\] rdat_i\[239\] rdat_i\[240\] rdat_i\[241\]
-        rdat_i\[242\] rdat_i\[243\] rdat_i\[244\] rdat_i\[245\] rdat_i\[246\] rdat_i\[247\]
-        rdat_i\[248\] rdat_i\[249\] rdat_i\[250\] rdat_i\[251\] rdat_i\[252\] rdat_i\[253\]
-        rdat_i\[254\] rdat_i\[255\] rdat_i\[256\] rdat_i\[257\] rdat_i\[258\] rdat_i\[259\]
-        rdat_i\[260\] rdat_i\[261\] rdat_i\[262\] rdat_i\[263\] rdat_i\[264\] rdat_i\[265\] rsp_i
-        snp_i
+      946.5 {
+        mshr_srsp_i\[3\]
       }
-      1117.7 {
-        rdat_i\[266\]
+      1046.0 {
+        mshr_req_i\[3\] mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\]
+        mshr_req_i\[8\] mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\]
+        mshr_req_i\[17\] mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\]
+        mshr_req_i\[22\] mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\]
+        mshr_req_i\[27\] mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\]
+        mshr_req_i\[32\] mshr_req_i\[33\] mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[36\]
+        mshr_req_i\[37\] mshr_req_i\[38\] mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[41\]
+        mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\] mshr_req_i\[45\] mshr_req_i\[46\]
+        mshr_req_i\[47\] mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\]
+        mshr_req_i\[52\] mshr_req_i\[53\] mshr_req_i\[54\] mshr_req_i\[55\] mshr_req_i\[56\]
+        mshr_req_i\[57\] mshr_req_i\[58\] mshr_srsp_i\[49\]
       }
-      1170.8 {
-        mshr_req_i\[50\]
+      1064.9 {
+        mshr_srsp_i\[48\] mshr_srsp_i\[63\]
       }
-      1184.3 {
-        mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[45\] mshr_req_i\[47\] mshr_req_i\[48\]
-        mshr_req_i\[49\] mshr_req_i\[56\] mshr_req_i\[57\] mshr_req_i\[58\]
+      1083.4 {
+        mshr_srsp_i\[0\] mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\]
+        mshr_srsp_i\[8\] mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\]
+        mshr_srsp_i\[13\] mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\]
+        mshr_srsp_i\[18\] mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\]
+        mshr_srsp_i\[23\] mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\]
+        mshr_srsp_i\[28\] mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\]
+        mshr_srsp_i\[33\] mshr_srsp_i\[34\] mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\]
+        mshr_srsp_i\[38\] mshr_srsp_i\[39\] mshr_srsp_i\[40\] mshr_srsp_i\[41\] mshr_srsp_i\[42\]
+        mshr_srsp_i\[43\] mshr_srsp_i\[44\] mshr_srsp_i\[45\] mshr_srsp_i\[46\] mshr_srsp_i\[50\]
+        mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\] mshr_srsp_i\[55\]
+        mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\] mshr_srsp_i\[60\]
+        mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[64\] mshr_srsp_i\[65\] mshr_srsp_i\[66\]
+        mshr_srsp_i\[67\] mshr_srsp_i\[68\] mshr_srsp_i\[69\] mshr_srsp_i\[70\] mshr_srsp_i\[71\]
+        mshr_srsp_i\[72\] mshr_srsp_i\[73\] mshr_srsp_i\[74\] mshr_srsp_i\[75\] mshr_srsp_i\[76\]
+        mshr_srsp_i\[77\] mshr_srsp_i\[78\] mshr_srsp_i\[79\] mshr_srsp_i\[80\] mshr_srsp_i\[81\]
+        mshr_srsp_i\[82\] mshr_srsp_i\[83\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
+        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[90\] mshr_srsp_i\[91\]
       }
-      1198.2 {
-        mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\] mshr_req_i\[8\]
-        mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\] mshr_req_i\[17\]
-        mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\] mshr_req_i\[22\]
-        mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\] mshr_req_i\[27\]
-        mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\] mshr_req_i\[32\]
-        mshr_req_i\[33\] mshr_req_i\[36\] mshr_req_i\[37\] mshr_req_i\[38\] mshr_req_i\[39\]
-        mshr_req_i\[40\] mshr_req_i\[41\] mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\]
-        mshr_req_i\[46\] mshr_req_i\[51\] mshr_req_i\[52\] mshr_req_i\[53\] mshr_req_i\[54\]
-        mshr_req_i\[55\] mshr_srsp_i\[49\] mshr_srsp_i\[65\] mshr_srsp_i\[67\] mshr_srsp_i\[69\]
-        mshr_srsp_i\[73\] mshr_srsp_i\[90\]
-      }
-      1218.3 {
-        mshr_req_i\[3\] mshr_srsp_i\[0\] mshr_srsp_i\[33\] mshr_srsp_i\[38\] mshr_srsp_i\[44\]
-        mshr_srsp_i\[48\] mshr_srsp_i\[75\] mshr_srsp_i\[78\] mshr_srsp_i\[83\]
-      }
-      1220.6 {
+      1220.8 {
         rs_idle_i\[1\]
       }
-      1238.0 {
-        mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\] mshr_srsp_i\[8\]
-        mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\] mshr_srsp_i\[13\]
-        mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\] mshr_srsp_i\[18\]
-        mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\] mshr_srsp_i\[23\]
-        mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\] mshr_srsp_i\[28\]
-        mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\] mshr_srsp_i\[34\]
-        mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\] mshr_srsp_i\[39\] mshr_srsp_i\[40\]
-        mshr_srsp_i\[41\] mshr_srsp_i\[42\] mshr_srsp_i\[43\] mshr_srsp_i\[45\] mshr_srsp_i\[46\]
-        mshr_srsp_i\[50\] mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\]
-        mshr_srsp_i\[55\] mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\]
-        mshr_srsp_i\[60\] mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[63\] mshr_srsp_i\[64\]
-        mshr_srsp_i\[66\] mshr_srsp_i\[68\] mshr_srsp_i\[70\] mshr_srsp_i\[71\] mshr_srsp_i\[72\]
-        mshr_srsp_i\[74\] mshr_srsp_i\[76\] mshr_srsp_i\[77\] mshr_srsp_i\[79\] mshr_srsp_i\[80\]
-        mshr_srsp_i\[81\] mshr_srsp_i\[82\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
-        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[91\]
-      }
-      1249.2 {
+      1226.1 {
         rs_idle_i\[0\]
       }
-      1315.5 {
-        snp_wdat_i\[257\] wb_wdat_i\[257\]
+      1233.4 {
+        wb_wdat_i\[257\]
       }
-      1374.0 {
+      1248.4 {
+        snp_wdat_i\[257\]
+      }
+      1434.0 {
         wb_req_i\[60\]
       }
-      1421.7 {
-        wb_req_i\[59\]
-      }
-      1439.8 {
+      1446.8 {
         wb_req_i\[61\]
       }
-      1475.0 {
+      1465.2 {
+        wb_req_i\[59\]
+      }
+      1481.7 {
         mshr_wdat_valid_i
       }
-      1629.5 {
+      1654.4 {
         wb_req_i\[64\]
       }
-      1646.2 {
+      1669.5 {
         wb_req_i\[65\]
       }
-      1835.2 {
-        mshr_wdat_i\[260\]
-      }
-      1853.7 {
-        snp_wdat_i\[256\]
-      }
-      1859.1 {
-        wb_wdat_i\[259\]
-      }
-      1876.2 {
-        wb_wdat_i\[258\]
-      }
-      1881.8 {
-        snp_wdat_i\[258\]
-      }
-      1897.7 {
-        mshr_wdat_i\[193\] mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[198\]
-        mshr_wdat_i\[208\] mshr_wdat_i\[229\] snp_wdat_i\[260\]
-      }
-      1901.8 {
+      1716.9 {
         mshr_wdat_i\[257\]
       }
-      1908.6 {
-        mshr_wdat_i\[194\] mshr_wdat_i\[195\] snp_wdat_i\[259\] snp_wdat_i\[261\]
+      1763.6 {
+        mshr_wdat_i\[258\] mshr_wdat_i\[259\] mshr_wdat_i\[260\] mshr_wdat_i\[261\]
       }
-      1929.6 {
-        snp_srsp_i\[93\]
+      1788.3 {
+        snp_wdat_i\[256\]
       }
-      1940.6 {
-        snp_srsp_i\[92\]
+      1794.3 {
+        snp_srsp_i\[93\] wb_wdat_i\[259\]
       }
-      1951.5 {
-        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[202\]
-        mshr_wdat_i\[203\] mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[206\]
-        mshr_wdat_i\[207\] mshr_wdat_i\[210\] mshr_wdat_i\[211\] mshr_wdat_i\[212\]
-        mshr_wdat_i\[213\] mshr_wdat_i\[214\] mshr_wdat_i\[215\] mshr_wdat_i\[216\]
-        mshr_wdat_i\[217\] mshr_wdat_i\[218\] mshr_wdat_i\[219\] mshr_wdat_i\[220\]
-        mshr_wdat_i\[221\] mshr_wdat_i\[222\] mshr_wdat_i\[223\] mshr_wdat_i\[224\]
-        mshr_wdat_i\[225\] mshr_wdat_i\[227\] mshr_wdat_i\[228\] mshr_wdat_i\[230\]
-        mshr_wdat_i\[231\] mshr_wdat_i\[232\] mshr_wdat_i\[233\] mshr_wdat_i\[234\]
-        mshr_wdat_i\[235\] mshr_wdat_i\[236\] mshr_wdat_i\[237\] mshr_wdat_i\[238\]
-        mshr_wdat_i\[239\] mshr_wdat_i\[240\] mshr_wdat_i\[241\] mshr_wdat_i\[242\]
-        mshr_wdat_i\[243\] mshr_wdat_i\[244\] mshr_wdat_i\[245\] mshr_wdat_i\[246\]
-        mshr_wdat_i\[247\] mshr_wdat_i\[248\] mshr_wdat_i\[249\] mshr_wdat_i\[250\]
-        mshr_wdat_i\[251\] mshr_wdat_i\[252\] mshr_wdat_i\[253\] mshr_wdat_i\[254\]
+      1806.1 {
+        snp_srsp_i\[92\] snp_wdat_i\[262\] snp_wdat_i\[263\]
       }
-      1952.1 {
-        mshr_wdat_i\[258\] mshr_wdat_i\[259\]
+      1811.9 {
+        wb_wdat_i\[258\]
       }
-      1956.1 {
-        mshr_wdat_i\[192\]
+      1828.8 {
+        mshr_wdat_i\[192\] mshr_wdat_i\[193\] mshr_wdat_i\[194\] mshr_wdat_i\[195\]
+        mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[198\] mshr_wdat_i\[202\]
       }
-      1957.8 {
-        mshr_wdat_i\[261\]
+      1834.3 {
+        snp_wdat_i\[258\] snp_wdat_i\[259\] snp_wdat_i\[260\] snp_wdat_i\[261\]
       }
-      1962.1 {
-        mshr_wdat_i\[209\] mshr_wdat_i\[226\] mshr_wdat_i\[255\]
-      }
-      1972.0 {
+      1839.8 {
         snp_srsp_i\[94\] snp_srsp_i\[95\] snp_srsp_i\[96\] snp_srsp_i\[97\] snp_srsp_i\[98\]
-        snp_srsp_i\[99\]
+        snp_srsp_i\[99\] wb_wdat_i\[260\]
       }
-      2000.9 {
-        snp_wdat_i\[262\] snp_wdat_i\[263\]
+      1895.5 {
+        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[203\]
+        mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[206\] mshr_wdat_i\[207\]
+        mshr_wdat_i\[208\] mshr_wdat_i\[209\] mshr_wdat_i\[210\] mshr_wdat_i\[211\]
+        mshr_wdat_i\[212\] mshr_wdat_i\[213\] mshr_wdat_i\[214\] mshr_wdat_i\[215\]
+        mshr_wdat_i\[216\] mshr_wdat_i\[217\] mshr_wdat_i\[218\] mshr_wdat_i\[219\]
+        mshr_wdat_i\[220\] mshr_wdat_i\[221\] mshr_wdat_i\[222\] mshr_wdat_i\[223\]
+        mshr_wdat_i\[224\] mshr_wdat_i\[225\] mshr_wdat_i\[226\] mshr_wdat_i\[227\]
+        mshr_wdat_i\[228\] mshr_wdat_i\[229\] mshr_wdat_i\[230\] mshr_wdat_i\[231\]
+        mshr_wdat_i\[232\] mshr_wdat_i\[233\] mshr_wdat_i\[234\] mshr_wdat_i\[235\]
+        mshr_wdat_i\[236\] mshr_wdat_i\[237\] mshr_wdat_i\[238\] mshr_wdat_i\[239\]
+        mshr_wdat_i\[240\] mshr_wdat_i\[241\] mshr_wdat_i\[242\] mshr_wdat_i\[243\]
+        mshr_wdat_i\[244\] mshr_wdat_i\[245\] mshr_wdat_i\[246\] mshr_wdat_i\[247\]
+        mshr_wdat_i\[248\] mshr_wdat_i\[249\] mshr_wdat_i\[250\] mshr_wdat_i\[251\]
+        mshr_wdat_i\[252\] mshr_wdat_i\[253\] mshr_wdat_i\[254\] mshr_wdat_i\[255\]
       }
-      2003.4 {
-        wb_wdat_i\[260\]
+      1927.5 {
+        wb_wdat_i\[256\]
       }
-      2007.0 {
+      1948.9 {
         mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[3\] mshr_wdat_i\[4\]
         mshr_wdat_i\[5\] mshr_wdat_i\[6\] mshr_wdat_i\[7\] mshr_wdat_i\[8\] mshr_wdat_i\[9\]
         mshr_wdat_i\[10\] mshr_wdat_i\[11\] mshr_wdat_i\[12\] mshr_wdat_i\[13\] mshr_wdat_i\[14\]
@@ -2933,32 +3014,7 @@ set port_budgets {
         mshr_wdat_i\[55\] mshr_wdat_i\[56\] mshr_wdat_i\[57\] mshr_wdat_i\[58\] mshr_wdat_i\[59\]
         mshr_wdat_i\[60\] mshr_wdat_i\[61\] mshr_wdat_i\[62\] mshr_wdat_i\[63\]
       }
-      2035.1 {
-        snp_wdat_i\[3\] snp_wdat_i\[18\] snp_wdat_i\[154\]
-      }
-      2042.2 {
-        snp_wdat_i\[7\] snp_wdat_i\[16\] snp_wdat_i\[30\] snp_wdat_i\[155\]
-      }
-      2051.8 {
-        snp_wdat_i\[190\]
-      }
-      2052.7 {
-        snp_wdat_i\[0\] snp_wdat_i\[1\] snp_wdat_i\[2\] snp_wdat_i\[4\] snp_wdat_i\[5\]
-        snp_wdat_i\[6\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[10\] snp_wdat_i\[11\]
-        snp_wdat_i\[12\] snp_wdat_i\[13\] snp_wdat_i\[14\] snp_wdat_i\[15\] snp_wdat_i\[17\]
-        snp_wdat_i\[19\] snp_wdat_i\[33\]
-      }
-      2062.8 {
-        snp_wdat_i\[22\] snp_wdat_i\[23\] snp_wdat_i\[24\] snp_wdat_i\[25\] snp_wdat_i\[26\]
-        snp_wdat_i\[27\] snp_wdat_i\[28\] snp_wdat_i\[29\] snp_wdat_i\[31\] snp_wdat_i\[32\]
-        snp_wdat_i\[34\] snp_wdat_i\[152\] snp_wdat_i\[153\] snp_wdat_i\[158\] snp_wdat_i\[159\]
-        snp_wdat_i\[160\] snp_wdat_i\[189\] snp_wdat_i\[192\] snp_wdat_i\[246\] snp_wdat_i\[252\]
-        snp_wdat_i\[253\] snp_wdat_i\[254\]
-      }
-      2071.8 {
-        snp_wdat_i\[20\]
-      }
-      2072.2 {
+      2020.9 {
         mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\] mshr_wdat_i\[131\]
         mshr_wdat_i\[132\] mshr_wdat_i\[133\] mshr_wdat_i\[134\] mshr_wdat_i\[135\]
         mshr_wdat_i\[136\] mshr_wdat_i\[137\] mshr_wdat_i\[138\] mshr_wdat_i\[139\]
@@ -2966,22 +3022,17 @@ set port_budgets {
         mshr_wdat_i\[144\] mshr_wdat_i\[145\] mshr_wdat_i\[146\] mshr_wdat_i\[147\]
         mshr_wdat_i\[148\] mshr_wdat_i\[149\] mshr_wdat_i\[150\] mshr_wdat_i\[151\]
         mshr_wdat_i\[152\] mshr_wdat_i\[153\] mshr_wdat_i\[154\] mshr_wdat_i\[155\]
-        mshr_wdat_i\[158\] mshr_wdat_i\[159\] mshr_wdat_i\[160\] mshr_wdat_i\[161\]
-        mshr_wdat_i\[162\] mshr_wdat_i\[163\] mshr_wdat_i\[164\] mshr_wdat_i\[165\]
-        mshr_wdat_i\[166\] mshr_wdat_i\[167\] mshr_wdat_i\[168\] mshr_wdat_i\[169\]
-        mshr_wdat_i\[170\] mshr_wdat_i\[171\] mshr_wdat_i\[172\] mshr_wdat_i\[173\]
-        mshr_wdat_i\[174\] mshr_wdat_i\[175\] mshr_wdat_i\[176\] mshr_wdat_i\[177\]
-        mshr_wdat_i\[178\] mshr_wdat_i\[179\] mshr_wdat_i\[180\] mshr_wdat_i\[181\]
-        mshr_wdat_i\[182\] mshr_wdat_i\[183\] mshr_wdat_i\[184\] mshr_wdat_i\[185\]
-        mshr_wdat_i\[186\] mshr_wdat_i\[187\] mshr_wdat_i\[188\] mshr_wdat_i\[189\]
-        mshr_wdat_i\[191\] snp_wdat_i\[156\] snp_wdat_i\[157\]
+        mshr_wdat_i\[156\] mshr_wdat_i\[157\] mshr_wdat_i\[158\] mshr_wdat_i\[159\]
+        mshr_wdat_i\[160\] mshr_wdat_i\[161\] mshr_wdat_i\[162\] mshr_wdat_i\[163\]
+        mshr_wdat_i\[164\] mshr_wdat_i\[165\] mshr_wdat_i\[166\] mshr_wdat_i\[167\]
+        mshr_wdat_i\[168\] mshr_wdat_i\[169\] mshr_wdat_i\[170\] mshr_wdat_i\[171\]
+        mshr_wdat_i\[172\] mshr_wdat_i\[173\] mshr_wdat_i\[174\] mshr_wdat_i\[175\]
+        mshr_wdat_i\[176\] mshr_wdat_i\[177\] mshr_wdat_i\[178\] mshr_wdat_i\[179\]
+        mshr_wdat_i\[180\] mshr_wdat_i\[181\] mshr_wdat_i\[182\] mshr_wdat_i\[183\]
+        mshr_wdat_i\[184\] mshr_wdat_i\[185\] mshr_wdat_i\[186\] mshr_wdat_i\[187\]
+        mshr_wdat_i\[188\] mshr_wdat_i\[189\] mshr_wdat_i\[190\] mshr_wdat_i\[191\]
       }
-      2075.9 {
-        snp_wdat_i\[187\] snp_wdat_i\[188\] snp_wdat_i\[191\] snp_wdat_i\[193\] snp_wdat_i\[196\]
-        snp_wdat_i\[245\] snp_wdat_i\[247\] snp_wdat_i\[248\] snp_wdat_i\[249\] snp_wdat_i\[250\]
-        snp_wdat_i\[251\]
-      }
-      2078.8 {
+      2024.4 {
         mshr_wdat_i\[64\] mshr_wdat_i\[65\] mshr_wdat_i\[66\] mshr_wdat_i\[67\] mshr_wdat_i\[68\]
         mshr_wdat_i\[69\] mshr_wdat_i\[70\] mshr_wdat_i\[71\] mshr_wdat_i\[72\] mshr_wdat_i\[73\]
         mshr_wdat_i\[74\] mshr_wdat_i\[75\] mshr_wdat_i\[76\] mshr_wdat_i\[77\] mshr_wdat_i\[78\]
@@ -2996,319 +3047,378 @@ set port_budgets {
         mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\] mshr_wdat_i\[118\]
         mshr_wdat_i\[119\] mshr_wdat_i\[120\] mshr_wdat_i\[121\] mshr_wdat_i\[122\]
         mshr_wdat_i\[123\] mshr_wdat_i\[124\] mshr_wdat_i\[125\] mshr_wdat_i\[126\]
-        mshr_wdat_i\[127\] snp_wdat_i\[194\]
+        mshr_wdat_i\[127\] snp_wdat_i\[25\] snp_wdat_i\[26\] snp_wdat_i\[28\] snp_wdat_i\[32\]
+        snp_wdat_i\[72\] snp_wdat_i\[186\] snp_wdat_i\[193\] snp_wdat_i\[197\] snp_wdat_i\[205\]
       }
-      2081.8 {
-        mshr_wdat_i\[156\] mshr_wdat_i\[157\] mshr_wdat_i\[190\] snp_wdat_i\[21\]
+      2031.1 {
+        snp_wdat_i\[0\] snp_wdat_i\[4\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[16\]
+        snp_wdat_i\[18\] snp_wdat_i\[21\] snp_wdat_i\[24\] snp_wdat_i\[82\]
       }
-      2085.2 {
-        snp_wdat_i\[195\] snp_wdat_i\[255\]
+      2037.8 {
+        snp_wdat_i\[5\] snp_wdat_i\[12\] snp_wdat_i\[20\] snp_wdat_i\[22\] snp_wdat_i\[27\]
+        snp_wdat_i\[31\] snp_wdat_i\[34\] snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[37\]
+        snp_wdat_i\[40\] snp_wdat_i\[41\] snp_wdat_i\[42\] snp_wdat_i\[43\] snp_wdat_i\[70\]
+        snp_wdat_i\[84\] snp_wdat_i\[89\] snp_wdat_i\[90\] snp_wdat_i\[162\] snp_wdat_i\[163\]
+        snp_wdat_i\[165\] snp_wdat_i\[166\] snp_wdat_i\[171\] snp_wdat_i\[172\] snp_wdat_i\[175\]
+        snp_wdat_i\[179\] snp_wdat_i\[180\] snp_wdat_i\[182\] snp_wdat_i\[183\] snp_wdat_i\[194\]
+        snp_wdat_i\[195\] snp_wdat_i\[198\] snp_wdat_i\[201\] snp_wdat_i\[206\] snp_wdat_i\[231\]
+        snp_wdat_i\[233\] snp_wdat_i\[234\] snp_wdat_i\[235\] snp_wdat_i\[241\] snp_wdat_i\[243\]
+        snp_wdat_i\[246\] snp_wdat_i\[247\] snp_wdat_i\[250\] snp_wdat_i\[251\] snp_wdat_i\[252\]
+        snp_wdat_i\[253\] snp_wdat_i\[254\]
       }
-      2086.8 {
-        wb_wdat_i\[256\]
-      }
-      2142.4 {
-        snp_wdat_i\[43\] snp_wdat_i\[44\] snp_wdat_i\[46\] snp_wdat_i\[53\] snp_wdat_i\[54\]
-        snp_wdat_i\[55\] snp_wdat_i\[62\] snp_wdat_i\[64\] snp_wdat_i\[65\] snp_wdat_i\[79\]
-        snp_wdat_i\[84\] snp_wdat_i\[88\] snp_wdat_i\[91\] snp_wdat_i\[93\] snp_wdat_i\[95\]
-        snp_wdat_i\[96\] snp_wdat_i\[101\] snp_wdat_i\[103\] snp_wdat_i\[107\] snp_wdat_i\[108\]
-        snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[113\] snp_wdat_i\[115\] snp_wdat_i\[118\]
-        snp_wdat_i\[119\] snp_wdat_i\[120\] snp_wdat_i\[122\] snp_wdat_i\[124\] snp_wdat_i\[125\]
-        snp_wdat_i\[127\] snp_wdat_i\[130\] snp_wdat_i\[131\] snp_wdat_i\[132\] snp_wdat_i\[134\]
-        snp_wdat_i\[135\] snp_wdat_i\[137\] snp_wdat_i\[141\] snp_wdat_i\[143\] snp_wdat_i\[147\]
-        snp_wdat_i\[148\] snp_wdat_i\[149\] snp_wdat_i\[150\] snp_wdat_i\[151\] snp_wdat_i\[167\]
-        snp_wdat_i\[173\] snp_wdat_i\[182\] snp_wdat_i\[244\]
-      }
-      2148.9 {
-        wb_req_i\[48\]
-      }
-      2150.1 {
-        wb_wdat_i\[35\] wb_wdat_i\[36\] wb_wdat_i\[37\] wb_wdat_i\[39\] wb_wdat_i\[40\]
-        wb_wdat_i\[41\] wb_wdat_i\[42\] wb_wdat_i\[47\] wb_wdat_i\[52\] wb_wdat_i\[56\]
-        wb_wdat_i\[57\] wb_wdat_i\[58\] wb_wdat_i\[59\] wb_wdat_i\[60\] wb_wdat_i\[61\]
-        wb_wdat_i\[67\] wb_wdat_i\[68\] wb_wdat_i\[70\] wb_wdat_i\[71\] wb_wdat_i\[75\]
-        wb_wdat_i\[76\] wb_wdat_i\[80\] wb_wdat_i\[81\] wb_wdat_i\[83\] wb_wdat_i\[86\]
-        wb_wdat_i\[89\] wb_wdat_i\[90\] wb_wdat_i\[92\] wb_wdat_i\[98\] wb_wdat_i\[99\]
-        wb_wdat_i\[102\] wb_wdat_i\[104\] wb_wdat_i\[105\] wb_wdat_i\[109\] wb_wdat_i\[110\]
-        wb_wdat_i\[116\] wb_wdat_i\[117\] wb_wdat_i\[129\] wb_wdat_i\[136\] wb_wdat_i\[138\]
-        wb_wdat_i\[142\] wb_wdat_i\[144\] wb_wdat_i\[145\] wb_wdat_i\[146\] wb_wdat_i\[166\]
-        wb_wdat_i\[169\] wb_wdat_i\[170\] wb_wdat_i\[178\] wb_wdat_i\[181\] wb_wdat_i\[183\]
-        wb_wdat_i\[184\] wb_wdat_i\[197\] wb_wdat_i\[198\] wb_wdat_i\[201\] wb_wdat_i\[202\]
-        wb_wdat_i\[207\] wb_wdat_i\[210\] wb_wdat_i\[211\] wb_wdat_i\[212\] wb_wdat_i\[215\]
-        wb_wdat_i\[216\] wb_wdat_i\[218\] wb_wdat_i\[219\] wb_wdat_i\[220\] wb_wdat_i\[221\]
-        wb_wdat_i\[222\] wb_wdat_i\[223\] wb_wdat_i\[224\] wb_wdat_i\[225\] wb_wdat_i\[227\]
-        wb_wdat_i\[228\] wb_wdat_i\[229\] wb_wdat_i\[230\] wb_wdat_i\[233\] wb_wdat_i\[236\]
-        wb_wdat_i\[240\] wb_wdat_i\[241\] wb_wdat_i\[242\]
-      }
-      2157.7 {
-        snp_wdat_i\[164\] snp_wdat_i\[165\] snp_wdat_i\[171\] snp_wdat_i\[174\] snp_wdat_i\[179\]
-        snp_wdat_i\[180\] snp_wdat_i\[185\] snp_wdat_i\[186\] snp_wdat_i\[206\] snp_wdat_i\[217\]
-      }
-      2158.0 {
-        snp_q_pop_i
-      }
-      2158.8 {
+      2044.3 {
         wb_req_i\[17\] wb_req_i\[18\] wb_req_i\[19\] wb_req_i\[20\] wb_req_i\[21\] wb_req_i\[22\]
         wb_req_i\[23\] wb_req_i\[24\] wb_req_i\[25\] wb_req_i\[26\] wb_req_i\[27\] wb_req_i\[28\]
         wb_req_i\[29\] wb_req_i\[30\] wb_req_i\[31\] wb_req_i\[32\] wb_req_i\[33\] wb_req_i\[34\]
         wb_req_i\[35\] wb_req_i\[36\] wb_req_i\[37\] wb_req_i\[38\] wb_req_i\[39\] wb_req_i\[40\]
         wb_req_i\[41\] wb_req_i\[42\] wb_req_i\[43\] wb_req_i\[44\] wb_req_i\[45\] wb_req_i\[46\]
-        wb_req_i\[47\] wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\] wb_req_i\[53\]
-        wb_req_i\[54\] wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
+        wb_req_i\[47\] wb_req_i\[48\] wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\]
+        wb_req_i\[53\] wb_req_i\[54\] wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
       }
-      2159.8 {
-        snp_wdat_i\[45\] snp_wdat_i\[50\] snp_wdat_i\[51\] snp_wdat_i\[100\] snp_wdat_i\[106\]
-        snp_wdat_i\[121\] snp_wdat_i\[123\] snp_wdat_i\[128\] snp_wdat_i\[133\] snp_wdat_i\[139\]
-        snp_wdat_i\[140\]
+      2069.1 {
+        wb_req_i\[2\]
       }
-      2165.0 {
-        wb_wdat_i\[48\] wb_wdat_i\[49\] wb_wdat_i\[63\] wb_wdat_i\[66\] wb_wdat_i\[82\]
-        wb_wdat_i\[85\] wb_wdat_i\[87\] wb_wdat_i\[114\] wb_wdat_i\[126\] wb_wdat_i\[162\]
-        wb_wdat_i\[163\] wb_wdat_i\[168\] wb_wdat_i\[200\] wb_wdat_i\[208\] wb_wdat_i\[213\]
-        wb_wdat_i\[232\] wb_wdat_i\[234\] wb_wdat_i\[237\] wb_wdat_i\[238\]
+      2078.0 {
+        wb_req_i\[0\] wb_req_i\[1\]
       }
-      2166.2 {
-        snp_wdat_i\[209\] snp_wdat_i\[226\]
+      2086.6 {
+        snp_wdat_i\[17\]
       }
-      2167.4 {
-        wb_req_i\[2\] wb_wdat_i\[38\] wb_wdat_i\[73\] wb_wdat_i\[97\] wb_wdat_i\[161\]
-        wb_wdat_i\[177\] wb_wdat_i\[204\] wb_wdat_i\[231\] wb_wdat_i\[239\]
+      2089.5 {
+        snp_wdat_i\[14\]
       }
-      2169.8 {
-        wb_wdat_i\[74\]
+      2092.3 {
+        snp_wdat_i\[2\] snp_wdat_i\[6\]
       }
-      2171.8 {
-        snp_wdat_i\[161\]
+      2097.8 {
+        snp_wdat_i\[1\]
       }
-      2174.8 {
-        snp_wdat_i\[176\]
+      2103.3 {
+        snp_wdat_i\[3\] snp_wdat_i\[10\] snp_wdat_i\[11\] snp_wdat_i\[23\] snp_wdat_i\[33\]
+        snp_wdat_i\[76\] snp_wdat_i\[83\] snp_wdat_i\[91\] snp_wdat_i\[173\] snp_wdat_i\[184\]
+        snp_wdat_i\[196\]
       }
-      2183.4 {
-        snp_wdat_i\[162\] snp_wdat_i\[197\]
+      2111.3 {
+        snp_wdat_i\[44\] snp_wdat_i\[80\] snp_wdat_i\[170\] snp_wdat_i\[176\] snp_wdat_i\[178\]
+        snp_wdat_i\[192\]
       }
-      2183.7 {
+      2116.5 {
+        snp_wdat_i\[189\] snp_wdat_i\[236\] snp_wdat_i\[242\] snp_wdat_i\[244\] snp_wdat_i\[245\]
+      }
+      2121.6 {
+        snp_wdat_i\[187\] snp_wdat_i\[207\] snp_wdat_i\[249\]
+      }
+      2124.1 {
+        snp_wdat_i\[15\] snp_wdat_i\[29\] snp_wdat_i\[169\] snp_wdat_i\[191\] snp_wdat_i\[202\]
+      }
+      2126.7 {
+        snp_wdat_i\[19\] snp_wdat_i\[78\] snp_wdat_i\[81\] snp_wdat_i\[167\] snp_wdat_i\[200\]
+        snp_wdat_i\[204\] snp_wdat_i\[232\] snp_wdat_i\[237\] snp_wdat_i\[238\] snp_wdat_i\[239\]
+        snp_wdat_i\[255\] wb_wdat_i\[1\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[5\] wb_wdat_i\[6\]
+        wb_wdat_i\[7\] wb_wdat_i\[43\] wb_wdat_i\[88\] wb_wdat_i\[120\] wb_wdat_i\[121\]
+        wb_wdat_i\[180\] wb_wdat_i\[187\] wb_wdat_i\[196\] wb_wdat_i\[209\] wb_wdat_i\[246\]
+      }
+      2129.1 {
+        snp_wdat_i\[30\] snp_wdat_i\[39\] snp_wdat_i\[68\] snp_wdat_i\[69\] snp_wdat_i\[74\]
+        snp_wdat_i\[86\] snp_wdat_i\[177\] snp_wdat_i\[181\] snp_wdat_i\[240\] snp_wdat_i\[248\]
+      }
+      2131.6 {
+        snp_wdat_i\[7\] snp_wdat_i\[13\] snp_wdat_i\[38\] snp_wdat_i\[71\] snp_wdat_i\[73\]
+        snp_wdat_i\[75\] snp_wdat_i\[77\] snp_wdat_i\[79\] snp_wdat_i\[85\] snp_wdat_i\[87\]
+        snp_wdat_i\[88\] snp_wdat_i\[164\] snp_wdat_i\[168\] snp_wdat_i\[174\] snp_wdat_i\[185\]
+        snp_wdat_i\[188\] snp_wdat_i\[190\] snp_wdat_i\[199\] snp_wdat_i\[203\] wb_wdat_i\[4\]
+        wb_wdat_i\[108\]
+      }
+      2136.5 {
+        snp_wdat_i\[154\]
+      }
+      2138.9 {
+        snp_wdat_i\[55\] snp_wdat_i\[56\] snp_wdat_i\[93\] snp_wdat_i\[94\] snp_wdat_i\[95\]
+        snp_wdat_i\[100\] snp_wdat_i\[107\] snp_wdat_i\[117\] snp_wdat_i\[121\] snp_wdat_i\[130\]
+        snp_wdat_i\[142\] snp_wdat_i\[151\] snp_wdat_i\[152\] snp_wdat_i\[156\] snp_wdat_i\[230\]
+        wb_wdat_i\[8\] wb_wdat_i\[9\] wb_wdat_i\[10\] wb_wdat_i\[11\] wb_wdat_i\[12\]
+        wb_wdat_i\[13\] wb_wdat_i\[15\] wb_wdat_i\[17\]
+      }
+      2141.3 {
+        snp_wdat_i\[45\] snp_wdat_i\[46\] snp_wdat_i\[47\] snp_wdat_i\[48\] snp_wdat_i\[49\]
+        snp_wdat_i\[50\] snp_wdat_i\[52\] snp_wdat_i\[53\] snp_wdat_i\[54\] snp_wdat_i\[57\]
+        snp_wdat_i\[58\] snp_wdat_i\[59\] snp_wdat_i\[60\] snp_wdat_i\[61\] snp_wdat_i\[62\]
+        snp_wdat_i\[63\] snp_wdat_i\[65\] snp_wdat_i\[66\] snp_wdat_i\[67\] snp_wdat_i\[92\]
+        snp_wdat_i\[96\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[99\] snp_wdat_i\[102\]
+        snp_wdat_i\[103\] snp_wdat_i\[105\] snp_wdat_i\[108\] snp_wdat_i\[109\] snp_wdat_i\[110\]
+        snp_wdat_i\[113\] snp_wdat_i\[114\] snp_wdat_i\[115\] snp_wdat_i\[116\] snp_wdat_i\[120\]
+        snp_wdat_i\[122\] snp_wdat_i\[123\] snp_wdat_i\[124\] snp_wdat_i\[125\] snp_wdat_i\[127\]
+        snp_wdat_i\[128\] snp_wdat_i\[129\] snp_wdat_i\[131\] snp_wdat_i\[132\] snp_wdat_i\[133\]
+        snp_wdat_i\[134\] snp_wdat_i\[135\] snp_wdat_i\[136\] snp_wdat_i\[138\] snp_wdat_i\[139\]
+        snp_wdat_i\[144\] snp_wdat_i\[145\] snp_wdat_i\[146\] snp_wdat_i\[147\] snp_wdat_i\[148\]
+        snp_wdat_i\[149\] snp_wdat_i\[150\] snp_wdat_i\[153\] snp_wdat_i\[155\] snp_wdat_i\[157\]
+        snp_wdat_i\[160\] snp_wdat_i\[161\] snp_wdat_i\[208\] snp_wdat_i\[210\] snp_wdat_i\[211\]
+        snp_wdat_i\[212\] snp_wdat_i\[213\] snp_wdat_i\[214\] snp_wdat_i\[216\] snp_wdat_i\[218\]
+        snp_wdat_i\[219\] snp_wdat_i\[220\] snp_wdat_i\[221\] snp_wdat_i\[222\] snp_wdat_i\[223\]
+        snp_wdat_i\[224\] snp_wdat_i\[225\] snp_wdat_i\[226\] snp_wdat_i\[227\] snp_wdat_i\[228\]
+        snp_wdat_i\[229\] wb_wdat_i\[0\] wb_wdat_i\[14\] wb_wdat_i\[18\] wb_wdat_i\[22\]
+        wb_wdat_i\[26\] wb_wdat_i\[39\] wb_wdat_i\[40\] wb_wdat_i\[51\] wb_wdat_i\[54\]
+        wb_wdat_i\[57\] wb_wdat_i\[64\] wb_wdat_i\[65\] wb_wdat_i\[66\] wb_wdat_i\[70\]
+        wb_wdat_i\[74\] wb_wdat_i\[75\] wb_wdat_i\[76\] wb_wdat_i\[85\] wb_wdat_i\[91\]
+        wb_wdat_i\[95\] wb_wdat_i\[98\] wb_wdat_i\[107\] wb_wdat_i\[122\] wb_wdat_i\[133\]
+        wb_wdat_i\[146\] wb_wdat_i\[151\] wb_wdat_i\[154\] wb_wdat_i\[156\] wb_wdat_i\[160\]
+        wb_wdat_i\[169\] wb_wdat_i\[173\] wb_wdat_i\[175\] wb_wdat_i\[178\] wb_wdat_i\[183\]
+        wb_wdat_i\[185\] wb_wdat_i\[192\] wb_wdat_i\[193\] wb_wdat_i\[195\] wb_wdat_i\[197\]
+        wb_wdat_i\[198\] wb_wdat_i\[200\] wb_wdat_i\[201\] wb_wdat_i\[202\] wb_wdat_i\[204\]
+        wb_wdat_i\[205\] wb_wdat_i\[206\] wb_wdat_i\[207\] wb_wdat_i\[208\] wb_wdat_i\[210\]
+        wb_wdat_i\[211\] wb_wdat_i\[212\] wb_wdat_i\[213\] wb_wdat_i\[215\] wb_wdat_i\[216\]
+        wb_wdat_i\[217\] wb_wdat_i\[218\] wb_wdat_i\[219\] wb_wdat_i\[220\] wb_wdat_i\[221\]
+        wb_wdat_i\[222\] wb_wdat_i\[223\] wb_wdat_i\[224\] wb_wdat_i\[226\] wb_wdat_i\[228\]
+        wb_wdat_i\[229\] wb_wdat_i\[231\] wb_wdat_i\[232\] wb_wdat_i\[233\] wb_wdat_i\[234\]
+        wb_wdat_i\[235\] wb_wdat_i\[236\] wb_wdat_i\[237\] wb_wdat_i\[239\] wb_wdat_i\[241\]
+        wb_wdat_i\[242\] wb_wdat_i\[244\] wb_wdat_i\[245\] wb_wdat_i\[247\] wb_wdat_i\[248\]
+        wb_wdat_i\[249\] wb_wdat_i\[250\] wb_wdat_i\[251\] wb_wdat_i\[253\] wb_wdat_i\[254\]
+        wb_wdat_i\[255\]
+      }
+      2143.7 {
+        snp_wdat_i\[140\] snp_wdat_i\[215\]
+      }
+      2146.0 {
+        snp_wdat_i\[51\] snp_wdat_i\[64\] snp_wdat_i\[101\] snp_wdat_i\[104\] snp_wdat_i\[106\]
+        snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[118\] snp_wdat_i\[119\] snp_wdat_i\[126\]
+        snp_wdat_i\[137\] snp_wdat_i\[141\] snp_wdat_i\[143\] snp_wdat_i\[158\] snp_wdat_i\[159\]
+        snp_wdat_i\[209\] snp_wdat_i\[217\] wb_wdat_i\[24\] wb_wdat_i\[27\] wb_wdat_i\[28\]
+        wb_wdat_i\[29\] wb_wdat_i\[30\] wb_wdat_i\[32\] wb_wdat_i\[36\] wb_wdat_i\[37\]
+        wb_wdat_i\[38\] wb_wdat_i\[41\] wb_wdat_i\[42\] wb_wdat_i\[44\] wb_wdat_i\[45\]
+        wb_wdat_i\[46\] wb_wdat_i\[47\] wb_wdat_i\[48\] wb_wdat_i\[49\] wb_wdat_i\[50\]
+        wb_wdat_i\[52\] wb_wdat_i\[53\] wb_wdat_i\[55\] wb_wdat_i\[58\] wb_wdat_i\[60\]
+        wb_wdat_i\[61\] wb_wdat_i\[62\] wb_wdat_i\[63\] wb_wdat_i\[67\] wb_wdat_i\[69\]
+        wb_wdat_i\[72\] wb_wdat_i\[73\] wb_wdat_i\[78\] wb_wdat_i\[80\] wb_wdat_i\[81\]
+        wb_wdat_i\[82\] wb_wdat_i\[83\] wb_wdat_i\[86\] wb_wdat_i\[87\] wb_wdat_i\[89\]
+        wb_wdat_i\[90\] wb_wdat_i\[92\] wb_wdat_i\[94\] wb_wdat_i\[96\] wb_wdat_i\[97\]
+        wb_wdat_i\[100\] wb_wdat_i\[101\] wb_wdat_i\[109\] wb_wdat_i\[110\] wb_wdat_i\[113\]
+        wb_wdat_i\[114\] wb_wdat_i\[116\] wb_wdat_i\[117\] wb_wdat_i\[119\] wb_wdat_i\[123\]
+        wb_wdat_i\[124\] wb_wdat_i\[125\] wb_wdat_i\[126\] wb_wdat_i\[129\] wb_wdat_i\[130\]
+        wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[135\] wb_wdat_i\[139\] wb_wdat_i\[140\]
+        wb_wdat_i\[141\] wb_wdat_i\[142\] wb_wdat_i\[143\] wb_wdat_i\[144\] wb_wdat_i\[145\]
+        wb_wdat_i\[152\] wb_wdat_i\[153\] wb_wdat_i\[155\] wb_wdat_i\[157\] wb_wdat_i\[158\]
+        wb_wdat_i\[161\] wb_wdat_i\[162\] wb_wdat_i\[165\] wb_wdat_i\[166\] wb_wdat_i\[168\]
+        wb_wdat_i\[172\] wb_wdat_i\[176\] wb_wdat_i\[177\] wb_wdat_i\[182\] wb_wdat_i\[186\]
+        wb_wdat_i\[188\] wb_wdat_i\[189\]
+      }
+      2148.4 {
+        wb_wdat_i\[25\] wb_wdat_i\[34\] wb_wdat_i\[35\] wb_wdat_i\[56\] wb_wdat_i\[59\]
+        wb_wdat_i\[68\] wb_wdat_i\[71\] wb_wdat_i\[77\] wb_wdat_i\[84\] wb_wdat_i\[102\]
+        wb_wdat_i\[104\] wb_wdat_i\[105\] wb_wdat_i\[112\] wb_wdat_i\[128\] wb_wdat_i\[138\]
+        wb_wdat_i\[159\] wb_wdat_i\[163\] wb_wdat_i\[164\] wb_wdat_i\[167\] wb_wdat_i\[170\]
+        wb_wdat_i\[181\]
+      }
+      2151.5 {
         slot_free_i
       }
-      2197.0 {
-        wb_wdat_i\[77\] wb_wdat_i\[172\]
+      2155.3 {
+        wb_wdat_i\[79\] wb_wdat_i\[190\] wb_wdat_i\[191\] wb_wdat_i\[194\] wb_wdat_i\[225\]
+        wb_wdat_i\[227\] wb_wdat_i\[238\] wb_wdat_i\[240\] wb_wdat_i\[243\] wb_wdat_i\[252\]
       }
-      2211.7 {
-        wb_wdat_i\[69\] wb_wdat_i\[72\] wb_wdat_i\[78\] wb_wdat_i\[94\] wb_wdat_i\[175\]
-        wb_wdat_i\[199\] wb_wdat_i\[203\] wb_wdat_i\[205\] wb_wdat_i\[235\] wb_wdat_i\[243\]
+      2157.6 {
+        wb_wdat_i\[106\] wb_wdat_i\[127\] wb_wdat_i\[184\] wb_wdat_i\[199\] wb_wdat_i\[203\]
+        wb_wdat_i\[214\] wb_wdat_i\[230\]
       }
-      2213.7 {
-        wb_wdat_i\[214\]
+      2181.8 {
+        snp_q_pop_i
       }
-      2228.0 {
-        wb_req_i\[1\]
+      2185.5 {
+        wb_wdat_i\[23\] wb_wdat_i\[33\] wb_wdat_i\[148\] wb_wdat_i\[150\] wb_wdat_i\[171\]
+        wb_wdat_i\[174\]
       }
-      2237.8 {
-        wb_req_i\[0\]
+      2187.5 {
+        wb_wdat_i\[16\] wb_wdat_i\[19\] wb_wdat_i\[21\] wb_wdat_i\[93\] wb_wdat_i\[111\]
+        wb_wdat_i\[115\] wb_wdat_i\[134\] wb_wdat_i\[137\] wb_wdat_i\[147\] wb_wdat_i\[179\]
       }
-      2242.1 {
-        snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[37\] snp_wdat_i\[38\] snp_wdat_i\[39\]
-        snp_wdat_i\[40\] snp_wdat_i\[41\] snp_wdat_i\[42\] snp_wdat_i\[47\] snp_wdat_i\[48\]
-        snp_wdat_i\[49\] snp_wdat_i\[52\] snp_wdat_i\[56\] snp_wdat_i\[57\] snp_wdat_i\[58\]
-        snp_wdat_i\[59\] snp_wdat_i\[60\] snp_wdat_i\[63\] snp_wdat_i\[66\] snp_wdat_i\[67\]
-        snp_wdat_i\[68\] snp_wdat_i\[69\] snp_wdat_i\[70\] snp_wdat_i\[71\] snp_wdat_i\[72\]
-        snp_wdat_i\[73\] snp_wdat_i\[74\] snp_wdat_i\[75\] snp_wdat_i\[76\] snp_wdat_i\[77\]
-        snp_wdat_i\[78\] snp_wdat_i\[80\] snp_wdat_i\[81\] snp_wdat_i\[82\] snp_wdat_i\[83\]
-        snp_wdat_i\[85\] snp_wdat_i\[86\] snp_wdat_i\[87\] snp_wdat_i\[89\] snp_wdat_i\[90\]
-        snp_wdat_i\[92\] snp_wdat_i\[94\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[99\]
-        snp_wdat_i\[102\] snp_wdat_i\[104\] snp_wdat_i\[105\] snp_wdat_i\[109\] snp_wdat_i\[110\]
-        snp_wdat_i\[114\] snp_wdat_i\[116\] snp_wdat_i\[117\] snp_wdat_i\[126\] snp_wdat_i\[129\]
-        snp_wdat_i\[136\] snp_wdat_i\[138\] snp_wdat_i\[142\] snp_wdat_i\[144\] snp_wdat_i\[145\]
-        snp_wdat_i\[146\] snp_wdat_i\[170\] snp_wdat_i\[181\] snp_wdat_i\[183\] snp_wdat_i\[201\]
-        snp_wdat_i\[211\] snp_wdat_i\[215\] snp_wdat_i\[216\] snp_wdat_i\[218\] snp_wdat_i\[220\]
-        snp_wdat_i\[221\] snp_wdat_i\[234\] snp_wdat_i\[236\] snp_wdat_i\[238\]
+      2189.5 {
+        wb_wdat_i\[136\]
       }
-      2248.9 {
-        wb_wdat_i\[8\] wb_wdat_i\[22\] wb_wdat_i\[23\] wb_wdat_i\[25\] wb_wdat_i\[26\]
-        wb_wdat_i\[27\] wb_wdat_i\[30\] wb_wdat_i\[32\] wb_wdat_i\[43\] wb_wdat_i\[44\]
-        wb_wdat_i\[45\] wb_wdat_i\[46\] wb_wdat_i\[50\] wb_wdat_i\[53\] wb_wdat_i\[55\]
-        wb_wdat_i\[62\] wb_wdat_i\[79\] wb_wdat_i\[84\] wb_wdat_i\[95\] wb_wdat_i\[100\]
-        wb_wdat_i\[103\] wb_wdat_i\[106\] wb_wdat_i\[107\] wb_wdat_i\[108\] wb_wdat_i\[112\]
-        wb_wdat_i\[113\] wb_wdat_i\[120\] wb_wdat_i\[122\] wb_wdat_i\[124\] wb_wdat_i\[125\]
-        wb_wdat_i\[128\] wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[135\] wb_wdat_i\[141\]
-        wb_wdat_i\[143\] wb_wdat_i\[149\] wb_wdat_i\[150\] wb_wdat_i\[151\] wb_wdat_i\[152\]
-        wb_wdat_i\[153\] wb_wdat_i\[154\] wb_wdat_i\[155\] wb_wdat_i\[156\] wb_wdat_i\[157\]
-        wb_wdat_i\[158\] wb_wdat_i\[159\] wb_wdat_i\[160\] wb_wdat_i\[164\] wb_wdat_i\[165\]
-        wb_wdat_i\[167\] wb_wdat_i\[173\] wb_wdat_i\[174\] wb_wdat_i\[176\] wb_wdat_i\[180\]
-        wb_wdat_i\[185\] wb_wdat_i\[186\] wb_wdat_i\[187\] wb_wdat_i\[190\] wb_wdat_i\[192\]
-        wb_wdat_i\[193\] wb_wdat_i\[206\] wb_wdat_i\[209\] wb_wdat_i\[246\]
+      2191.6 {
+        wb_wdat_i\[20\] wb_wdat_i\[31\] wb_wdat_i\[118\]
       }
-      2251.7 {
-        snp_wdat_i\[61\]
+      2193.5 {
+        wb_wdat_i\[99\] wb_wdat_i\[103\]
       }
-      2253.3 {
-        snp_wdat_i\[223\] snp_wdat_i\[225\] snp_wdat_i\[231\] snp_wdat_i\[239\] snp_wdat_i\[240\]
-        snp_wdat_i\[241\] wb_wdat_i\[1\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[4\]
-      }
-      2255.5 {
-        snp_wdat_i\[166\] snp_wdat_i\[168\] snp_wdat_i\[169\] snp_wdat_i\[172\] snp_wdat_i\[175\]
-        snp_wdat_i\[177\] snp_wdat_i\[178\] snp_wdat_i\[184\] snp_wdat_i\[198\] snp_wdat_i\[199\]
-        snp_wdat_i\[200\] snp_wdat_i\[202\] snp_wdat_i\[203\] snp_wdat_i\[204\] snp_wdat_i\[205\]
-        snp_wdat_i\[207\] snp_wdat_i\[208\] snp_wdat_i\[210\] snp_wdat_i\[212\] snp_wdat_i\[213\]
-        snp_wdat_i\[214\] snp_wdat_i\[222\] snp_wdat_i\[224\] snp_wdat_i\[227\] snp_wdat_i\[228\]
-        snp_wdat_i\[229\] snp_wdat_i\[230\] snp_wdat_i\[232\] snp_wdat_i\[233\] snp_wdat_i\[235\]
-        snp_wdat_i\[237\] snp_wdat_i\[242\] snp_wdat_i\[243\]
-      }
-      2261.9 {
-        wb_wdat_i\[28\] wb_wdat_i\[64\] wb_wdat_i\[96\] wb_wdat_i\[101\] wb_wdat_i\[123\]
-        wb_wdat_i\[133\] wb_wdat_i\[139\] wb_wdat_i\[140\] wb_wdat_i\[248\]
-      }
-      2264.0 {
-        wb_wdat_i\[13\] wb_wdat_i\[29\] wb_wdat_i\[54\] wb_wdat_i\[130\]
-      }
-      2264.8 {
-        snp_wdat_i\[163\] snp_wdat_i\[219\]
-      }
-      2266.1 {
-        wb_wdat_i\[34\]
-      }
-      2270.2 {
-        wb_wdat_i\[5\] wb_wdat_i\[7\]
-      }
-      2280.2 {
-        wb_wdat_i\[9\] wb_wdat_i\[88\] wb_wdat_i\[121\]
-      }
-      2289.8 {
-        wb_wdat_i\[245\]
-      }
-      2302.5 {
-        wb_wdat_i\[244\]
-      }
-      2304.3 {
-        wb_wdat_i\[11\] wb_wdat_i\[12\] wb_wdat_i\[14\] wb_wdat_i\[15\] wb_wdat_i\[16\]
-        wb_wdat_i\[17\] wb_wdat_i\[19\] wb_wdat_i\[21\] wb_wdat_i\[24\] wb_wdat_i\[51\]
-        wb_wdat_i\[65\] wb_wdat_i\[93\] wb_wdat_i\[115\] wb_wdat_i\[119\] wb_wdat_i\[137\]
-        wb_wdat_i\[171\] wb_wdat_i\[179\] wb_wdat_i\[189\] wb_wdat_i\[194\] wb_wdat_i\[196\]
-        wb_wdat_i\[247\] wb_wdat_i\[249\]
-      }
-      2306.1 {
-        wb_wdat_i\[0\] wb_wdat_i\[18\] wb_wdat_i\[20\] wb_wdat_i\[31\] wb_wdat_i\[33\]
-        wb_wdat_i\[91\] wb_wdat_i\[127\] wb_wdat_i\[134\] wb_wdat_i\[147\] wb_wdat_i\[188\]
-        wb_wdat_i\[195\] wb_wdat_i\[226\]
-      }
-      2307.8 {
-        wb_wdat_i\[6\] wb_wdat_i\[10\] wb_wdat_i\[111\] wb_wdat_i\[118\] wb_wdat_i\[148\]
-        wb_wdat_i\[182\] wb_wdat_i\[191\] wb_wdat_i\[217\] wb_wdat_i\[251\] wb_wdat_i\[252\]
-        wb_wdat_i\[254\]
-      }
-      2309.5 {
-        wb_wdat_i\[250\] wb_wdat_i\[253\] wb_wdat_i\[255\]
+      2199.4 {
+        wb_wdat_i\[149\]
       }
     }
     output {
-      609.9 {
+      607.5 {
         wb_rsp_o\[4\]
       }
-      659.0 {
+      675.3 {
         wb_req_ready_o
       }
-      905.7 {
+      913.2 {
         wb_rsp_o\[3\]
       }
-      941.2 {
-        snp_q_o\[49\]
-      }
-      948.9 {
-        snp_q_o\[45\] snp_q_o\[46\]
-      }
-      964.6 {
-        snp_q_o\[44\]
-      }
-      980.8 {
-        snp_q_o\[47\] snp_q_o\[48\]
-      }
-      992.1 {
-        mshr_rsp_valid_o
-      }
-      1038.4 {
-        rs_clear_ack_o
-      }
-      1040.8 {
-        mshr_rdat_o\[0\]
-      }
-      1080.9 {
-        mshr_rdat_o\[1\]
-      }
-      1084.0 {
+      1016.0 {
         mshr_req_ready_o
       }
-      1148.8 {
-        rs_clear_gnt_o
+      1044.8 {
+        rs_clear_ack_o
       }
-      1161.1 {
+      1068.6 {
+        snp_q_o\[46\] snp_q_o\[47\]
+      }
+      1069.1 {
+        mshr_rsp_valid_o
+      }
+      1077.5 {
+        mshr_rdat_o\[0\]
+      }
+      1081.3 {
+        mshr_rdat_o\[1\]
+      }
+      1084.2 {
+        snp_q_o\[48\] snp_q_o\[49\]
+      }
+      1092.2 {
+        snp_q_o\[44\] snp_q_o\[45\]
+      }
+      1185.4 {
         mshr_wdat_ready_o
       }
-      1175.0 {
+      1207.8 {
+        rs_clear_gnt_o
+      }
+      1231.5 {
         wb_rsp_valid_o
       }
-      1350.4 {
-        snp_q_o\[50\]
+      1422.7 {
+        snp_q_o\[0\] snp_q_o\[1\]
       }
-      1367.2 {
-        snp_q_o\[0\]
-      }
-      1375.8 {
-        snp_q_o\[1\]
-      }
-      1391.3 {
-        mshr_rdat_valid_o
-      }
-      1392.9 {
-        snp_q_o\[51\]
-      }
-      1448.9 {
-        ev_o\[266\] ev_o\[267\] ev_o\[268\] ev_o\[336\]
-      }
-      1481.5 {
+      1431.4 {
         snp_wdat_ready_o
       }
-      1533.3 {
+      1434.8 {
+        mshr_rdat_valid_o
+      }
+      1446.8 {
+        snp_q_o\[50\]
+      }
+      1482.5 {
+        snp_q_o\[51\]
+      }
+      1538.0 {
         rsp_credit_o
       }
-      1542.8 {
-        wb_wdat_ready_o
-      }
-      1569.3 {
+      1573.9 {
         rdat_credit_o snp_credit_o
       }
-      1578.5 {
+      1585.7 {
         snp_srsp_ready_o
       }
-      1634.2 {
-        mshr_rdat_o\[2\] mshr_rdat_o\[3\] mshr_rdat_o\[4\] mshr_rdat_o\[5\] mshr_rdat_o\[6\]
-        mshr_rdat_o\[7\] mshr_rdat_o\[8\] mshr_rdat_o\[9\] mshr_rdat_o\[10\] mshr_rdat_o\[11\]
-        mshr_rdat_o\[12\] mshr_rdat_o\[13\] mshr_rdat_o\[14\] mshr_rdat_o\[15\] mshr_rdat_o\[16\]
-        mshr_rdat_o\[17\] mshr_rdat_o\[18\] mshr_rdat_o\[19\] mshr_rdat_o\[20\] mshr_rdat_o\[21\]
-        mshr_rdat_o\[22\] mshr_rdat_o\[23\] mshr_rdat_o\[24\] mshr_rdat_o\[25\] mshr_rdat_o\[26\]
-        mshr_rdat_o\[27\] mshr_rdat_o\[28\] mshr_rdat_o\[29\] mshr_rdat_o\[30\] mshr_rdat_o\[31\]
-        mshr_rdat_o\[32\] mshr_rdat_o\[33\] mshr_rdat_o\[34\] mshr_rdat_o\[35\] mshr_rdat_o\[36\]
-        mshr_rdat_o\[37\] mshr_rdat_o\[38\] mshr_rdat_o\[39\] mshr_rdat_o\[40\] mshr_rdat_o\[41\]
-        mshr_rdat_o\[42\] mshr_rdat_o\[43\] mshr_rdat_o\[44\] mshr_rdat_o\[45\] mshr_rdat_o\[46\]
-        mshr_rdat_o\[47\] mshr_rdat_o\[48\] mshr_rdat_o\[49\] mshr_rdat_o\[50\] mshr_rdat_o\[51\]
-        mshr_rdat_o\[52\] mshr_rdat_o\[53\] mshr_rdat_o\[54\] mshr_rdat_o\[55\] mshr_rdat_o\[56\]
-        mshr_rdat_o\[57\] mshr_rdat_o\[58\] mshr_rdat_o\[59\] mshr_rdat_o\[60\] mshr_rdat_o\[61\]
-        mshr_rdat_o\[62\] mshr_rdat_o\[63\] mshr_rdat_o\[64\] mshr_rdat_o\[65\] mshr_rdat_o\[66\]
-        mshr_rdat_o\[67\] mshr_rdat_o\[68\] mshr_rdat_o\[69\] mshr_rdat_o\[70\] mshr_rdat_o\[71\]
-        mshr_rdat_o\[72\] mshr_rdat_o\[73\] mshr_rdat_o\[74\] mshr_rdat_o\[75\] mshr_rdat_o\[76\]
-        mshr_rdat_o\[77\] mshr_rdat_o\[78\] mshr_rdat_o\[79\] mshr_rdat_o\[80\] mshr_rdat_o\[81\]
-        mshr_rdat_o\[82\] mshr_rdat_o\[83\] mshr_rdat_o\[84\] mshr_rdat_o\[85\] mshr_rdat_o\[86\]
-        mshr_rdat_o\[87\] mshr_rdat_o\[88\] mshr_rdat_o\[89\] mshr_rdat_o\[90\] mshr_rdat_o\[91\]
-        mshr_rdat_o\[92\] mshr_rdat_o\[93\] mshr_rdat_o\[94\] mshr_rdat_o\[95\] mshr_rdat_o\[96\]
-        mshr_rdat_o\[97\] mshr_rdat_o\[98\] mshr_rdat_o\[99\] mshr_rdat_o\[100\] mshr_rdat_o\[101\]
-        mshr_rdat_o\[102\] mshr_rdat_o\[103\] mshr_rdat_o\[104\] mshr_rdat_o\[105\]
-        mshr_rdat_o\[106\] mshr_rdat_o\[107\] mshr_rdat_o\[108\] mshr_rdat_o\[109\]
-        mshr_rdat_o\[110\] mshr_rdat_o\[111\] mshr_rdat_o\[112\] mshr_rdat_o\[113\]
-        mshr_rdat_o\[114\] mshr_rdat_o\[115\] mshr_rdat_o\[116\] mshr_rdat_o\[117\]
-        mshr_rdat_o\[118\] mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\]
-        mshr_rdat_o\[122\] mshr_rdat_o\[123\] mshr_rdat_o\[124\] mshr_rdat_o\[125\]
-        mshr_rdat_o\[126\] mshr_rdat_o\[127\] mshr_rdat_o\[128\] mshr_rdat_o\[129\]
-        mshr_rdat_o\[130\] mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\]
-        mshr_rdat_o\[134\] mshr_rdat_o\[135\] mshr_rdat_o\[136\] mshr_rdat_o\[137\]
-        mshr_rdat_o\[138\] mshr_rdat_o\[139\] mshr_rdat_o\[140\] mshr_rdat_o\[142\]
+      1622.1 {
+        wb_wdat_ready_o
+      }
+      1650.8 {
+        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
+        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
+        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
+        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[34\] req_o\[35\] req_o\[37\] req_o\[38\]
+        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[44\] req_o\[45\] req_o\[46\]
+        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
+        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] req_valid_o srsp_o\[0\]
+        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
+        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
+        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
+        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
+        srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\]
+        srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\]
+        srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\]
+        srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\]
+        srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[67\]
+        srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\]
+        srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\]
+        srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\]
+        srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[9\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[152\]
+        wdat_o\[155\] wdat_o\[261\] wdat_valid_o
+      }
+      1660.7 {
+        mshr_srsp_ready_o
+      }
+      1671.2 {
+        req_o\[0\] req_o\[1\] req_o\[2\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
+        req_o\[33\] req_o\[36\] req_o\[43\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
+        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
+        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
+        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
+        wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[10\] wdat_o\[11\]
+        wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[26\] wdat_o\[33\]
+        wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\]
+        wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\]
+        wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\]
+        wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
+        wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
+        wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\]
+        wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
+        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\]
+        wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\]
+        wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
+        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\]
+        wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\]
+        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
+        wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\]
+        wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\]
+        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
+        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
+        wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\]
+        wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
+        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
+        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
+        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\]
+        wdat_o\[189\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[194\]
+        wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\]
+        wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\]
+        wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
+        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
+        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
+        wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
+        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\]
+        wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\]
+        wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\]
+        wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
+        wdat_o\[255\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\]
+        wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+      }
+      1707.6 {
+        ev_o\[266\] ev_o\[267\] ev_o\[268\] ev_o\[336\] mshr_rdat_o\[2\] mshr_rdat_o\[3\]
+        mshr_rdat_o\[4\] mshr_rdat_o\[5\] mshr_rdat_o\[6\] mshr_rdat_o\[7\] mshr_rdat_o\[8\]
+        mshr_rdat_o\[9\] mshr_rdat_o\[10\] mshr_rdat_o\[11\] mshr_rdat_o\[12\] mshr_rdat_o\[13\]
+        mshr_rdat_o\[14\] mshr_rdat_o\[15\] mshr_rdat_o\[16\] mshr_rdat_o\[17\] mshr_rdat_o\[18\]
+        mshr_rdat_o\[19\] mshr_rdat_o\[20\] mshr_rdat_o\[21\] mshr_rdat_o\[22\] mshr_rdat_o\[23\]
+        mshr_rdat_o\[24\] mshr_rdat_o\[25\] mshr_rdat_o\[26\] mshr_rdat_o\[27\] mshr_rdat_o\[28\]
+        mshr_rdat_o\[29\] mshr_rdat_o\[30\] mshr_rdat_o\[31\] mshr_rdat_o\[32\] mshr_rdat_o\[33\]
+        mshr_rdat_o\[34\] mshr_rdat_o\[35\] mshr_rdat_o\[36\] mshr_rdat_o\[37\] mshr_rdat_o\[38\]
+        mshr_rdat_o\[39\] mshr_rdat_o\[40\] mshr_rdat_o\[41\] mshr_rdat_o\[42\] mshr_rdat_o\[43\]
+        mshr_rdat_o\[44\] mshr_rdat_o\[45\] mshr_rdat_o\[46\] mshr_rdat_o\[47\] mshr_rdat_o\[48\]
+        mshr_rdat_o\[49\] mshr_rdat_o\[50\] mshr_rdat_o\[51\] mshr_rdat_o\[52\] mshr_rdat_o\[53\]
+        mshr_rdat_o\[54\] mshr_rdat_o\[55\] mshr_rdat_o\[56\] mshr_rdat_o\[57\] mshr_rdat_o\[58\]
+        mshr_rdat_o\[59\] mshr_rdat_o\[60\] mshr_rdat_o\[61\] mshr_rdat_o\[62\] mshr_rdat_o\[63\]
+        mshr_rdat_o\[64\] mshr_rdat_o\[65\] mshr_rdat_o\[66\] mshr_rdat_o\[67\] mshr_rdat_o\[68\]
+        mshr_rdat_o\[69\] mshr_rdat_o\[70\] mshr_rdat_o\[71\] mshr_rdat_o\[72\] mshr_rdat_o\[73\]
+        mshr_rdat_o\[74\] mshr_rdat_o\[75\] mshr_rdat_o\[76\] mshr_rdat_o\[77\] mshr_rdat_o\[78\]
+        mshr_rdat_o\[79\] mshr_rdat_o\[80\] mshr_rdat_o\[81\] mshr_rdat_o\[82\] mshr_rdat_o\[83\]
+        mshr_rdat_o\[84\] mshr_rdat_o\[85\] mshr_rdat_o\[86\] mshr_rdat_o\[87\] mshr_rdat_o\[88\]
+        mshr_rdat_o\[89\] mshr_rdat_o\[90\] mshr_rdat_o\[91\] mshr_rdat_o\[92\] mshr_rdat_o\[93\]
+        mshr_rdat_o\[94\] mshr_rdat_o\[95\] mshr_rdat_o\[96\] mshr_rdat_o\[97\] mshr_rdat_o\[98\]
+        mshr_rdat_o\[99\] mshr_rdat_o\[100\] mshr_rdat_o\[101\] mshr_rdat_o\[102\]
+        mshr_rdat_o\[103\] mshr_rdat_o\[104\] mshr_rdat_o\[105\] mshr_rdat_o\[106\]
+        mshr_rdat_o\[107\] mshr_rdat_o\[108\] mshr_rdat_o\[109\] mshr_rdat_o\[110\]
+        mshr_rdat_o\[111\] mshr_rdat_o\[112\] mshr_rdat_o\[113\] mshr_rdat_o\[114\]
+        mshr_rdat_o\[115\] mshr_rdat_o\[116\] mshr_rdat_o\[117\] mshr_rdat_o\[118\]
+        mshr_rdat_o\[119\] mshr_rdat_o\[120\] mshr_rdat_o\[121\] mshr_rdat_o\[122\]
+        mshr_rdat_o\[123\] mshr_rdat_o\[124\] mshr_rdat_o\[125\] mshr_rdat_o\[126\]
+        mshr_rdat_o\[127\] mshr_rdat_o\[128\] mshr_rdat_o\[129\] mshr_rdat_o\[130\]
+        mshr_rdat_o\[131\] mshr_rdat_o\[132\] mshr_rdat_o\[133\] mshr_rdat_o\[134\]
+        mshr_rdat_o\[135\] mshr_rdat_o\[136\] mshr_rdat_o\[137\] mshr_rdat_o\[138\]
+        mshr_rdat_o\[139\] mshr_rdat_o\[140\] mshr_rdat_o\[141\] mshr_rdat_o\[142\]
         mshr_rdat_o\[143\] mshr_rdat_o\[144\] mshr_rdat_o\[145\] mshr_rdat_o\[146\]
         mshr_rdat_o\[147\] mshr_rdat_o\[148\] mshr_rdat_o\[149\] mshr_rdat_o\[150\]
         mshr_rdat_o\[151\] mshr_rdat_o\[152\] mshr_rdat_o\[153\] mshr_rdat_o\[154\]
@@ -3322,263 +3432,186 @@ set port_budgets {
         mshr_rdat_o\[183\] mshr_rdat_o\[184\] mshr_rdat_o\[185\] mshr_rdat_o\[186\]
         mshr_rdat_o\[187\] mshr_rdat_o\[188\] mshr_rdat_o\[189\] mshr_rdat_o\[190\]
         mshr_rdat_o\[191\] mshr_rdat_o\[192\] mshr_rdat_o\[193\] mshr_rdat_o\[194\]
-        mshr_rdat_o\[197\] mshr_rdat_o\[198\] mshr_rdat_o\[203\] mshr_rdat_o\[206\]
-        mshr_rdat_o\[209\] mshr_rdat_o\[210\] mshr_rdat_o\[211\] mshr_rdat_o\[214\]
-        mshr_rdat_o\[217\] mshr_rdat_o\[218\] mshr_rdat_o\[223\] mshr_rdat_o\[224\]
-        mshr_rdat_o\[230\] mshr_rdat_o\[234\] mshr_rdat_o\[235\] mshr_rdat_o\[238\]
+        mshr_rdat_o\[195\] mshr_rdat_o\[196\] mshr_rdat_o\[197\] mshr_rdat_o\[198\]
+        mshr_rdat_o\[199\] mshr_rdat_o\[200\] mshr_rdat_o\[201\] mshr_rdat_o\[202\]
+        mshr_rdat_o\[203\] mshr_rdat_o\[204\] mshr_rdat_o\[205\] mshr_rdat_o\[206\]
+        mshr_rdat_o\[207\] mshr_rdat_o\[208\] mshr_rdat_o\[209\] mshr_rdat_o\[210\]
+        mshr_rdat_o\[211\] mshr_rdat_o\[212\] mshr_rdat_o\[213\] mshr_rdat_o\[214\]
+        mshr_rdat_o\[215\] mshr_rdat_o\[216\] mshr_rdat_o\[217\] mshr_rdat_o\[218\]
+        mshr_rdat_o\[219\] mshr_rdat_o\[220\] mshr_rdat_o\[221\] mshr_rdat_o\[222\]
+        mshr_rdat_o\[223\] mshr_rdat_o\[224\] mshr_rdat_o\[225\] mshr_rdat_o\[226\]
+        mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\] mshr_rdat_o\[230\]
+        mshr_rdat_o\[231\] mshr_rdat_o\[232\] mshr_rdat_o\[233\] mshr_rdat_o\[234\]
+        mshr_rdat_o\[235\] mshr_rdat_o\[236\] mshr_rdat_o\[237\] mshr_rdat_o\[238\]
+        mshr_rdat_o\[239\] mshr_rdat_o\[240\] mshr_rdat_o\[241\] mshr_rdat_o\[242\]
         mshr_rdat_o\[243\] mshr_rdat_o\[244\] mshr_rdat_o\[245\] mshr_rdat_o\[246\]
-        mshr_rdat_o\[248\] mshr_rdat_o\[252\] mshr_rdat_o\[254\]
+        mshr_rdat_o\[247\] mshr_rdat_o\[248\] mshr_rdat_o\[249\] mshr_rdat_o\[250\]
+        mshr_rdat_o\[251\] mshr_rdat_o\[252\] mshr_rdat_o\[253\] mshr_rdat_o\[254\]
+        mshr_rdat_o\[255\] mshr_rdat_o\[256\] mshr_rdat_o\[257\]
       }
-      1646.0 {
-        mshr_rdat_o\[141\] mshr_rdat_o\[195\] mshr_rdat_o\[196\] mshr_rdat_o\[199\]
-        mshr_rdat_o\[200\] mshr_rdat_o\[201\] mshr_rdat_o\[202\] mshr_rdat_o\[204\]
-        mshr_rdat_o\[205\] mshr_rdat_o\[207\] mshr_rdat_o\[208\] mshr_rdat_o\[212\]
-        mshr_rdat_o\[213\] mshr_rdat_o\[215\] mshr_rdat_o\[216\] mshr_rdat_o\[219\]
-        mshr_rdat_o\[220\] mshr_rdat_o\[221\] mshr_rdat_o\[222\] mshr_rdat_o\[225\]
-        mshr_rdat_o\[226\] mshr_rdat_o\[227\] mshr_rdat_o\[228\] mshr_rdat_o\[229\]
-        mshr_rdat_o\[231\] mshr_rdat_o\[232\] mshr_rdat_o\[233\] mshr_rdat_o\[236\]
-        mshr_rdat_o\[237\] mshr_rdat_o\[239\] mshr_rdat_o\[240\] mshr_rdat_o\[241\]
-        mshr_rdat_o\[242\] mshr_rdat_o\[247\] mshr_rdat_o\[249\] mshr_rdat_o\[250\]
-        mshr_rdat_o\[251\] mshr_rdat_o\[253\] mshr_rdat_o\[255\] mshr_rdat_o\[256\]
-        mshr_rdat_o\[257\]
-      }
-      1646.5 {
-        req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
-        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
-        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
-        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
-        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
-        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
-        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
-        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
-        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
-        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
-        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
-        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
-        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
-        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
-        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
-        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
-        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[156\]
-        wdat_o\[157\] wdat_o\[190\] wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\]
-        wdat_o\[255\] wdat_o\[260\] wdat_valid_o
-      }
-      1667.0 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
-        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
-        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
-        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
-        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
-        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
-        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
-        wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
-        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
-        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
-        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
-        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
-        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
-        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
-        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
-        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
-        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
-        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
-        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
-        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
-        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
-        wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\]
-        wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
-        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
-        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
-        wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
-        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
-        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
-        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
-        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
-        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
-        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
-        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
-        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
-        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
-        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
-        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
-        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
-        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
-        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
-        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
-        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
-        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
-      }
-      1722.4 {
-        mshr_srsp_ready_o
-      }
-      1890.5 {
-        wb_rsp_o\[2\]
-      }
-      1922.6 {
+      1863.0 {
         mshr_rsp_o\[4\]
       }
-      1957.9 {
-        mshr_rdat_o\[266\]
+      1911.3 {
+        wb_rsp_o\[2\]
       }
-      2009.5 {
-        wb_rsp_o\[1\]
-      }
-      2017.6 {
+      2005.4 {
         mshr_rsp_o\[2\]
       }
-      2018.6 {
-        wb_rsp_o\[0\]
-      }
-      2026.3 {
-        mshr_rdat_o\[258\]
-      }
-      2051.9 {
+      2010.1 {
         mshr_rsp_o\[6\]
       }
-      2056.5 {
+      2020.5 {
+        wb_rsp_o\[1\]
+      }
+      2027.6 {
+        mshr_rdat_o\[266\]
+      }
+      2029.5 {
+        wb_rsp_o\[0\]
+      }
+      2053.5 {
         mshr_rsp_o\[5\]
       }
-      2057.5 {
-        snp_q_o\[36\]
+      2056.9 {
+        snp_q_o\[41\]
       }
-      2058.8 {
-        snp_q_o\[28\]
+      2062.4 {
+        snp_q_o\[16\]
       }
-      2065.8 {
-        snp_q_o\[43\]
-      }
-      2071.3 {
-        snp_q_o\[23\]
-      }
-      2072.6 {
-        snp_q_o\[9\] snp_q_o\[18\] snp_q_o\[22\]
-      }
-      2073.9 {
-        snp_q_o\[33\] snp_q_o\[41\]
-      }
-      2075.3 {
+      2065.1 {
         snp_q_o\[29\]
       }
-      2076.6 {
-        snp_q_o\[20\]
-      }
-      2077.9 {
-        snp_q_o\[35\]
-      }
-      2080.5 {
-        snp_q_o\[27\]
-      }
-      2081.8 {
-        snp_q_o\[40\]
-      }
-      2081.9 {
-        snp_q_o\[21\]
-      }
-      2083.4 {
-        snp_q_o\[37\]
-      }
-      2084.4 {
+      2066.0 {
         wb_rsp_o\[6\]
       }
-      2084.9 {
-        snp_q_o\[11\]
-      }
-      2085.7 {
-        snp_q_o\[30\]
-      }
-      2086.0 {
-        snp_q_o\[10\] snp_q_o\[16\] snp_q_o\[39\]
-      }
-      2087.4 {
-        snp_q_o\[25\]
-      }
-      2088.7 {
-        snp_q_o\[19\] snp_q_o\[34\]
-      }
-      2089.0 {
-        snp_q_o\[24\]
-      }
-      2091.3 {
+      2067.8 {
         snp_q_o\[42\]
       }
-      2092.5 {
+      2068.7 {
+        snp_q_o\[28\]
+      }
+      2069.0 {
+        snp_q_o\[18\]
+      }
+      2070.4 {
+        snp_q_o\[9\]
+      }
+      2070.5 {
+        snp_q_o\[19\]
+      }
+      2071.6 {
+        snp_q_o\[43\]
+      }
+      2071.7 {
+        snp_q_o\[20\] snp_q_o\[23\]
+      }
+      2071.8 {
         snp_q_o\[14\]
       }
-      2093.8 {
-        snp_q_o\[38\]
+      2074.5 {
+        snp_q_o\[24\]
       }
-      2094.1 {
-        wb_rsp_o\[5\]
+      2075.6 {
+        snp_q_o\[34\]
       }
-      2094.3 {
-        snp_q_o\[32\]
+      2075.8 {
+        snp_q_o\[36\]
       }
-      2097.6 {
-        snp_q_o\[31\]
+      2077.1 {
+        snp_q_o\[22\]
       }
-      2102.6 {
+      2079.0 {
+        mshr_rdat_o\[258\]
+      }
+      2079.6 {
+        snp_q_o\[10\] snp_q_o\[37\]
+      }
+      2082.2 {
         snp_q_o\[26\]
       }
-      2105.4 {
+      2083.6 {
+        snp_q_o\[39\]
+      }
+      2084.8 {
+        snp_q_o\[33\]
+      }
+      2084.9 {
+        snp_q_o\[38\]
+      }
+      2086.2 {
+        snp_q_o\[25\]
+      }
+      2087.4 {
+        snp_q_o\[32\]
+      }
+      2090.0 {
+        snp_q_o\[12\] snp_q_o\[40\]
+      }
+      2090.9 {
+        snp_q_o\[21\]
+      }
+      2091.3 {
+        snp_q_o\[11\] snp_q_o\[27\] snp_q_o\[31\]
+      }
+      2093.8 {
+        snp_q_o\[30\]
+      }
+      2094.2 {
+        wb_rsp_o\[5\]
+      }
+      2095.1 {
         snp_q_o\[13\]
       }
-      2124.5 {
+      2096.1 {
         snp_q_o\[17\]
       }
-      2126.4 {
-        snp_q_o\[12\]
+      2100.0 {
+        snp_q_o\[35\]
       }
-      2134.4 {
-        mshr_rsp_o\[0\]
-      }
-      2135.5 {
-        snp_q_o\[15\]
-      }
-      2137.0 {
+      2106.3 {
         mshr_rsp_o\[1\]
       }
-      2167.5 {
+      2115.1 {
+        mshr_rsp_o\[0\]
+      }
+      2115.2 {
+        snp_q_o\[15\]
+      }
+      2119.9 {
         mshr_rsp_o\[3\]
       }
-      2225.3 {
+      2209.5 {
         mshr_rdat_o\[262\] mshr_rdat_o\[263\]
       }
-      2231.0 {
-        snp_q_o\[2\] snp_q_o\[3\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[7\]
-      }
-      2239.2 {
+      2243.5 {
         mshr_rdat_o\[261\]
       }
-      2257.6 {
-        snp_q_o\[4\] snp_q_o\[8\]
+      2258.5 {
+        snp_q_o\[3\] snp_q_o\[7\]
       }
-      2289.2 {
+      2277.4 {
+        snp_q_o\[2\] snp_q_o\[4\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[8\]
+      }
+      2293.4 {
         mshr_rdat_o\[264\]
       }
-      2291.0 {
+      2301.9 {
         mshr_rdat_o\[265\]
       }
-      2326.2 {
-        mshr_rdat_o\[259\]
+      2322.1 {
+        mshr_rdat_o\[259\] mshr_rdat_o\[260\]
       }
-      2333.8 {
-        mshr_rdat_o\[260\]
-      }
-      2340.6 {
-        snp_q_valid_o
-      }
-      2359.1 {
+      2341.8 {
         err_o\[53\]
       }
-      2384.0 {
+      2350.6 {
+        snp_q_valid_o
+      }
+      2368.3 {
         err_o\[52\]
       }
-      2396.7 {
+      2381.7 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
         err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\]
         err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\]
@@ -3648,2275 +3681,2130 @@ set port_budgets {
         m_loss_i\[0\] m_loss_i\[1\] m_loss_next_i\[0\] m_loss_next_i\[1\] p_loss_i\[0\]
         p_loss_i\[1\] s_loss_i\[0\] s_loss_i\[1\]
       }
-      278.2 {
-        ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
-        ret_lq_id_i\[5\]
-      }
-      279.2 {
+      272.6 {
         ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
         ret_lq_id_i\[11\]
       }
-      291.6 {
+      274.7 {
+        ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
+        ret_lq_id_i\[5\]
+      }
+      284.5 {
         ret_valid_i\[1\]
       }
-      298.3 {
+      291.4 {
         ret_valid_i\[0\]
       }
-      301.3 {
-        ld_req_i\[173\]
-      }
-      301.7 {
+      294.1 {
         ld_req_i\[172\]
       }
-      302.1 {
-        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      294.5 {
+        ld_req_i\[61\]
       }
-      302.6 {
+      297.3 {
         ld_req_i\[62\]
       }
+      297.7 {
+        ld_req_i\[63\]
+      }
+      298.1 {
+        ld_req_i\[170\] ld_req_i\[171\]
+      }
+      299.8 {
+        ld_req_i\[64\] ld_req_i\[174\]
+      }
+      302.4 {
+        ld_req_i\[173\]
+      }
       303.0 {
-        ld_req_i\[170\]
-      }
-      303.9 {
-        ld_req_i\[171\]
-      }
-      306.6 {
-        ld_req_i\[65\]
-      }
-      307.0 {
-        ld_req_i\[175\]
-      }
-      308.9 {
-        ld_req_i\[66\]
-      }
-      309.4 {
         sq_mask_i
       }
-      310.7 {
-        ld_req_i\[174\]
+      304.1 {
+        ld_req_i\[65\]
       }
-      321.3 {
-        ld_req_i\[67\]
+      304.6 {
+        ld_req_i\[66\]
       }
-      325.1 {
-        ld_req_i\[176\]
-      }
-      331.4 {
-        sq_valid_i
-      }
-      332.7 {
-        txn_i\[18\]
-      }
-      334.8 {
+      308.3 {
         drain_halt_i\[1\]
       }
-      340.5 {
+      308.7 {
+        ld_req_i\[175\]
+      }
+      313.4 {
         drain_halt_i\[0\]
       }
-      343.2 {
-        txn_i\[7\]
+      318.0 {
+        ld_req_i\[67\]
       }
-      346.1 {
-        drain_done_i\[4\]
+      320.7 {
+        ld_req_i\[176\]
       }
-      350.3 {
+      320.9 {
+        sq_valid_i
+      }
+      345.7 {
         drain_done_i\[7\]
       }
-      350.9 {
+      346.9 {
         drain_done_i\[6\]
       }
-      353.9 {
-        drain_done_i\[5\]
+      348.1 {
+        drain_done_i\[4\] drain_done_i\[5\]
       }
-      362.2 {
+      354.4 {
+        txn_i\[7\]
+      }
+      357.6 {
         st_req_i\[0\]
       }
-      363.3 {
-        m_loss_i\[12\]
-      }
-      370.6 {
+      357.7 {
         st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
         st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
         st_req_i\[77\] st_req_i\[78\]
       }
-      374.2 {
-        inst_done_i\[56\]
+      362.3 {
+        txn_i\[18\]
       }
-      375.0 {
-        inst_done_i\[55\]
-      }
-      378.1 {
-        inst_done_i\[53\]
-      }
-      378.9 {
-        inst_done_i\[54\]
-      }
-      397.6 {
-        st_req_valid_i
-      }
-      402.1 {
-        drain_done_i\[3\] own_rsp_i\[10\]
-      }
-      403.0 {
-        own_rsp_i\[9\]
-      }
-      404.0 {
-        own_rsp_i\[8\]
-      }
-      408.9 {
-        own_rsp_i\[2\]
-      }
-      409.2 {
+      366.5 {
         cfg_i\[4\]
       }
-      412.9 {
-        own_rsp_i\[0\]
+      367.8 {
+        m_loss_i\[12\]
       }
-      414.9 {
+      370.9 {
+        inst_done_i\[55\]
+      }
+      375.4 {
+        inst_done_i\[53\] inst_done_i\[54\]
+      }
+      377.4 {
+        inst_done_i\[56\]
+      }
+      384.0 {
+        st_req_valid_i
+      }
+      384.2 {
         own_rsp_i\[3\]
       }
-      415.9 {
-        own_rsp_i\[1\] own_rsp_i\[4\]
+      385.0 {
+        own_rsp_i\[0\] own_rsp_i\[1\] own_rsp_i\[2\]
       }
-      420.2 {
-        sib_win_i\[68\] sib_win_i\[69\]
+      390.1 {
+        own_rsp_i\[4\]
       }
-      421.2 {
-        sib_win_i\[15\]
+      391.0 {
+        sib_win_i\[68\]
       }
-      422.3 {
-        sib_win_i\[29\]
+      400.0 {
+        sib_win_i\[69\]
       }
-      423.3 {
-        sib_win_i\[30\]
+      405.7 {
+        own_rsp_i\[8\]
       }
-      427.4 {
-        sib_win_i\[28\]
+      407.6 {
+        own_rsp_i\[9\]
       }
-      429.6 {
-        sib_win_i\[16\]
+      409.6 {
+        own_rsp_i\[10\]
       }
-      430.1 {
-        own_rsp_i\[7\]
+      414.7 {
+        drain_done_i\[3\]
       }
-      430.6 {
-        sib_win_i\[55\]
+      415.0 {
+        sib_win_i\[15\] sib_win_i\[28\] sib_win_i\[29\]
       }
-      431.3 {
-        txn_i\[8\]
+      416.0 {
+        sib_win_i\[16\] sib_win_i\[17\] sib_win_i\[30\]
       }
-      431.7 {
-        sib_win_i\[41\] sib_win_i\[54\]
-      }
-      433.5 {
-        txn_i\[19\]
-      }
-      433.9 {
-        sib_win_i\[56\]
-      }
-      434.3 {
-        sib_win_i\[67\]
-      }
-      434.6 {
-        inst_done_i\[57\]
-      }
-      435.0 {
-        sib_win_i\[42\] sib_win_i\[43\]
-      }
-      438.4 {
-        sib_win_i\[17\]
-      }
-      440.5 {
+      417.1 {
         mshr_done_i\[8\]
       }
-      442.8 {
-        sib_win_i\[66\]
+      419.9 {
+        sib_win_i\[41\] sib_win_i\[67\]
       }
-      443.6 {
-        s_loss_i\[11\]
+      421.0 {
+        sib_win_i\[55\]
       }
-      448.9 {
-        st_req_i\[99\]
+      422.0 {
+        sib_win_i\[42\] sib_win_i\[54\] sib_win_i\[56\]
       }
-      449.6 {
-        sib_win_i\[77\]
+      425.1 {
+        sib_win_i\[43\]
       }
-      449.9 {
-        sib_win_i\[27\]
+      425.9 {
+        txn_i\[8\]
       }
-      450.7 {
-        p_loss_i\[6\]
-      }
-      451.9 {
-        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
-      }
-      455.2 {
-        txn_i\[21\]
-      }
-      458.8 {
-        p_loss_i\[9\]
-      }
-      459.6 {
-        st_req_i\[106\]
-      }
-      460.4 {
-        txn_i\[10\]
-      }
-      461.1 {
-        mshr_done_i\[6\]
-      }
-      461.2 {
-        st_req_i\[107\] st_req_i\[108\]
-      }
-      461.5 {
-        sib_win_i\[64\]
-      }
-      462.8 {
-        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
-      }
-      464.1 {
-        sib_win_i\[38\]
-      }
-      464.5 {
-        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
-      }
-      465.7 {
-        sib_win_i\[40\]
-      }
-      466.1 {
-        st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\] st_req_i\[116\]
-      }
-      467.1 {
-        sib_win_i\[14\]
-      }
-      467.8 {
-        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
-        st_req_i\[120\]
-      }
-      468.2 {
-        mshr_done_i\[5\]
-      }
-      468.9 {
+      426.5 {
         own_rsp_i\[5\]
       }
-      469.5 {
-        st_req_i\[117\]
+      426.9 {
+        txn_i\[19\]
       }
-      469.9 {
-        m_loss_i\[9\]
-      }
-      470.9 {
-        sib_win_i\[25\]
-      }
-      471.4 {
-        m_loss_i\[5\] m_loss_i\[11\]
-      }
-      471.8 {
+      428.8 {
         own_rsp_i\[6\]
       }
-      472.8 {
-        m_loss_i\[6\]
+      429.9 {
+        own_rsp_i\[7\]
       }
-      474.3 {
-        m_loss_i\[10\]
+      430.1 {
+        mshr_done_i\[6\]
       }
-      474.6 {
-        st_req_i\[85\]
+      432.1 {
+        mshr_done_i\[5\]
       }
-      475.1 {
-        sib_win_i\[51\] sib_win_i\[65\]
+      437.3 {
+        txn_i\[21\]
       }
-      476.3 {
-        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+      442.3 {
+        sib_win_i\[14\]
       }
-      477.2 {
+      443.5 {
+        m_loss_i\[7\] m_loss_i\[10\]
+      }
+      445.6 {
+        sib_win_i\[77\]
+      }
+      449.7 {
         m_loss_i\[3\]
       }
-      478.1 {
-        own_done_i\[4\] st_req_i\[94\]
+      450.3 {
+        inst_done_i\[57\]
       }
-      478.7 {
-        m_loss_i\[7\] m_loss_i\[8\]
+      451.0 {
+        sib_win_i\[40\]
       }
-      479.9 {
-        st_req_i\[110\]
+      451.9 {
+        st_req_i\[108\]
       }
-      483.2 {
-        drain_done_i\[1\]
+      452.6 {
+        txn_i\[10\]
       }
-      484.4 {
-        drain_done_i\[0\]
+      453.4 {
+        sib_win_i\[66\]
       }
-      485.3 {
-        st_req_i\[111\] st_req_i\[121\]
+      453.5 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[106\] st_req_i\[107\]
       }
-      486.3 {
-        m_loss_i\[4\]
+      453.6 {
+        m_loss_i\[11\]
       }
-      487.2 {
-        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
+      455.0 {
+        st_req_i\[85\]
       }
-      487.9 {
+      456.2 {
+        m_loss_i\[8\]
+      }
+      456.6 {
+        st_req_i\[88\]
+      }
+      457.2 {
+        p_loss_i\[6\]
+      }
+      457.5 {
+        m_loss_i\[5\]
+      }
+      458.7 {
+        sib_win_i\[25\] sib_win_i\[51\]
+      }
+      458.8 {
         m_loss_i\[2\]
       }
-      488.3 {
-        sib_win_i\[53\]
+      459.8 {
+        st_req_i\[91\] st_req_i\[92\] st_req_i\[101\] st_req_i\[102\]
       }
-      488.6 {
-        sib_win_i\[71\]
+      460.0 {
+        sib_win_i\[64\]
       }
-      489.0 {
-        own_rsp_i\[11\]
+      460.1 {
+        sib_win_i\[27\]
       }
-      490.6 {
-        p_loss_i\[11\]
+      461.4 {
+        st_req_i\[89\] st_req_i\[90\] st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[97\]
+        st_req_i\[98\] st_req_i\[99\] st_req_i\[100\] st_req_i\[103\] st_req_i\[104\]
       }
-      491.2 {
-        mshr_done_i\[4\]
-      }
-      495.7 {
-        own_done_i\[2\]
-      }
-      496.7 {
-        p_loss_i\[7\] p_loss_i\[8\]
-      }
-      497.1 {
-        own_done_i\[3\] sib_win_i\[26\]
-      }
-      497.7 {
-        s_loss_i\[7\]
-      }
-      498.1 {
-        p_loss_i\[10\]
-      }
-      499.1 {
-        drain_done_i\[2\]
-      }
-      501.2 {
-        s_loss_i\[6\]
-      }
-      501.7 {
-        sib_win_i\[74\]
-      }
-      504.4 {
-        own_done_i\[5\] p_loss_i\[5\]
-      }
-      505.8 {
-        sib_win_i\[1\]
-      }
-      506.6 {
-        s_loss_i\[5\]
-      }
-      507.4 {
-        sib_win_i\[39\]
-      }
-      514.5 {
+      461.8 {
         s_loss_i\[9\]
       }
-      517.1 {
-        s_loss_i\[10\]
+      463.0 {
+        st_req_i\[95\] st_req_i\[105\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
+        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
       }
-      518.6 {
-        p_loss_i\[3\]
+      464.0 {
+        sib_win_i\[65\]
       }
-      518.9 {
-        p_loss_i\[4\]
+      464.2 {
+        m_loss_i\[4\]
       }
-      526.6 {
-        drain_done_i\[8\]
+      464.6 {
+        st_req_i\[82\] st_req_i\[84\] st_req_i\[114\] st_req_i\[119\]
       }
-      526.8 {
-        p_loss_i\[2\]
+      466.3 {
+        st_req_i\[81\] st_req_i\[83\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
       }
-      528.1 {
+      466.7 {
+        m_loss_i\[6\]
+      }
+      469.4 {
+        m_loss_i\[9\]
+      }
+      469.6 {
+        st_req_i\[109\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
+      }
+      475.0 {
+        sib_win_i\[38\]
+      }
+      476.8 {
+        p_loss_i\[9\]
+      }
+      480.1 {
+        p_loss_i\[7\]
+      }
+      482.6 {
+        own_rsp_i\[11\] s_loss_i\[7\]
+      }
+      484.5 {
         sib_win_i\[13\]
       }
-      530.4 {
-        mshr_done_i\[3\]
+      486.3 {
+        own_done_i\[4\]
       }
-      530.5 {
-        sib_win_i\[73\]
-      }
-      533.2 {
-        sib_win_i\[75\]
-      }
-      537.3 {
-        sib_win_i\[76\]
-      }
-      538.1 {
-        sib_win_i\[57\]
-      }
-      541.4 {
-        sib_win_i\[70\]
-      }
-      541.6 {
-        unc_st_done_i
-      }
-      542.7 {
-        sib_win_i\[52\]
-      }
-      543.4 {
+      488.1 {
         sib_win_i\[9\]
       }
-      545.5 {
-        sib_win_i\[7\]
+      491.3 {
+        sib_win_i\[39\]
       }
-      545.7 {
-        sib_win_i\[72\]
+      491.7 {
+        p_loss_i\[10\]
       }
-      547.5 {
-        sib_win_i\[11\]
+      495.1 {
+        sib_win_i\[53\]
       }
-      549.3 {
-        sib_win_i\[5\]
+      495.9 {
+        drain_done_i\[0\] drain_done_i\[1\]
       }
-      556.1 {
-        sib_win_i\[6\] sib_win_i\[8\]
+      500.2 {
+        p_loss_i\[3\]
       }
-      556.6 {
-        s_loss_i\[8\]
+      501.5 {
+        p_loss_i\[4\]
       }
-      559.2 {
-        sib_win_i\[18\]
+      502.7 {
+        p_loss_i\[8\] p_loss_i\[11\]
       }
-      559.6 {
-        inst_done_i\[3\]
+      503.9 {
+        mshr_done_i\[3\]
       }
-      566.8 {
+      505.7 {
+        own_done_i\[2\]
+      }
+      507.2 {
+        own_done_i\[3\] sib_win_i\[26\]
+      }
+      508.7 {
         own_done_i\[0\]
       }
-      572.6 {
-        ld_req_i\[49\]
+      512.3 {
+        drain_done_i\[2\]
       }
-      575.2 {
-        sib_win_i\[10\]
+      512.4 {
+        own_done_i\[5\] slot_acked_i\[2\]
       }
-      576.0 {
-        slot_acked_i\[2\]
+      513.9 {
+        mshr_done_i\[4\]
       }
-      578.8 {
-        st_req_i\[80\]
+      515.2 {
+        sib_win_i\[7\]
       }
-      581.7 {
-        st_req_i\[79\]
+      515.5 {
+        p_loss_i\[2\]
       }
-      584.3 {
-        ld_req_i\[158\]
+      519.7 {
+        s_loss_i\[6\]
       }
-      585.0 {
-        sib_win_i\[20\]
+      520.1 {
+        s_loss_i\[10\]
       }
-      590.4 {
-        mshr_done_i\[7\]
+      523.0 {
+        s_loss_i\[11\]
       }
-      591.9 {
-        sib_win_i\[47\]
+      525.3 {
+        s_loss_i\[5\]
       }
-      596.1 {
-        sib_win_i\[23\]
+      526.1 {
+        sib_win_i\[71\]
       }
-      604.5 {
+      532.7 {
+        sib_win_i\[74\]
+      }
+      533.0 {
+        sib_win_i\[1\]
+      }
+      536.6 {
         own_done_i\[1\]
       }
-      606.4 {
-        ld_req_valid_i sib_win_i\[22\]
+      537.6 {
+        unc_st_done_i
       }
-      607.0 {
-        ld_req_i\[106\] ld_req_i\[108\]
-      }
-      608.7 {
-        mshr_done_i\[0\]
-      }
-      608.9 {
-        sib_win_i\[36\]
-      }
-      610.3 {
-        ld_req_i\[107\]
-      }
-      610.4 {
-        sib_win_i\[58\]
-      }
-      610.6 {
-        sib_win_i\[35\]
-      }
-      611.3 {
-        sib_win_i\[24\]
-      }
-      612.0 {
+      539.1 {
         sib_win_i\[62\]
       }
-      612.9 {
-        sib_win_i\[44\]
+      540.5 {
+        sib_win_i\[58\]
       }
-      613.7 {
-        ld_req_i\[215\]
+      542.4 {
+        mshr_done_i\[7\] sib_win_i\[22\]
       }
-      614.6 {
+      545.7 {
+        sib_win_i\[75\]
+      }
+      546.0 {
+        s_loss_i\[8\]
+      }
+      546.4 {
+        p_loss_i\[5\]
+      }
+      549.9 {
+        drain_done_i\[8\]
+      }
+      551.1 {
+        sib_win_i\[18\]
+      }
+      551.6 {
+        sib_win_i\[73\]
+      }
+      557.2 {
+        sib_win_i\[72\]
+      }
+      557.4 {
+        sib_win_i\[76\]
+      }
+      557.7 {
+        sib_win_i\[10\]
+      }
+      559.0 {
+        sib_win_i\[20\]
+      }
+      559.1 {
+        sib_win_i\[47\]
+      }
+      559.7 {
+        sib_win_i\[52\]
+      }
+      560.5 {
+        sib_win_i\[5\]
+      }
+      566.3 {
+        sib_win_i\[23\]
+      }
+      567.6 {
         sib_win_i\[45\]
       }
-      614.7 {
+      568.7 {
+        ld_req_i\[49\]
+      }
+      569.5 {
+        sib_win_i\[61\]
+      }
+      570.5 {
+        sib_win_i\[11\]
+      }
+      571.2 {
+        sib_win_i\[24\]
+      }
+      572.7 {
+        sib_win_i\[63\]
+      }
+      576.7 {
+        sib_win_i\[6\]
+      }
+      576.8 {
+        st_req_i\[79\]
+      }
+      576.9 {
+        slot_acked_i\[1\]
+      }
+      577.2 {
+        sib_win_i\[19\]
+      }
+      577.3 {
+        ld_req_i\[158\]
+      }
+      577.5 {
+        sib_win_i\[8\]
+      }
+      579.7 {
+        st_req_i\[80\]
+      }
+      585.8 {
+        ld_req_i\[215\] ld_req_i\[217\]
+      }
+      587.4 {
+        sib_win_i\[36\]
+      }
+      588.8 {
+        ld_req_i\[216\]
+      }
+      589.3 {
+        sib_win_i\[21\]
+      }
+      591.9 {
+        sib_win_i\[48\]
+      }
+      593.0 {
+        sib_win_i\[46\]
+      }
+      595.8 {
+        inst_done_i\[3\]
+      }
+      596.5 {
+        sib_win_i\[32\]
+      }
+      598.0 {
+        sib_win_i\[70\]
+      }
+      598.7 {
+        sib_win_i\[44\]
+      }
+      602.2 {
+        ld_req_valid_i
+      }
+      604.3 {
+        mshr_done_i\[0\] sib_win_i\[49\] slot_acked_i\[0\]
+      }
+      605.1 {
+        sib_win_i\[35\]
+      }
+      611.6 {
+        ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
+      }
+      615.0 {
         mshr_done_i\[1\]
       }
       615.6 {
-        sib_win_i\[46\]
-      }
-      617.2 {
-        ld_req_i\[216\] ld_req_i\[217\]
-      }
-      617.8 {
-        slot_acked_i\[1\]
+        sib_win_i\[57\]
       }
       619.1 {
-        sib_win_i\[19\]
-      }
-      620.8 {
-        sib_win_i\[32\]
-      }
-      627.0 {
-        sib_win_i\[31\]
-      }
-      628.2 {
         sib_win_i\[37\]
       }
-      630.0 {
-        sib_win_i\[21\]
+      619.7 {
+        sib_win_i\[31\]
       }
-      631.7 {
-        cfg_i\[12\]
-      }
-      633.9 {
-        sib_win_i\[49\]
-      }
-      634.3 {
-        sib_win_i\[63\]
-      }
-      635.6 {
-        cfg_i\[0\]
-      }
-      637.8 {
-        sib_win_i\[48\]
-      }
-      637.9 {
-        txn_i\[9\]
-      }
-      639.9 {
-        cfg_i\[11\]
-      }
-      644.4 {
-        sib_win_i\[0\]
-      }
-      645.0 {
-        sib_win_i\[61\]
-      }
-      645.4 {
-        cfg_i\[10\]
-      }
-      655.9 {
-        sib_win_i\[60\]
-      }
-      656.9 {
-        cfg_i\[13\]
-      }
-      657.5 {
-        sib_win_txn_i\[5\]
-      }
-      657.7 {
+      625.2 {
         sib_win_i\[33\]
       }
-      659.0 {
-        slot_acked_i\[0\]
+      629.0 {
+        ld_req_i\[92\]
       }
-      659.5 {
-        sib_win_i\[59\]
-      }
-      659.8 {
-        txn_i\[20\]
-      }
-      662.9 {
-        cfg_i\[14\]
-      }
-      663.1 {
-        sib_win_i\[34\]
-      }
-      666.6 {
+      632.4 {
         sib_win_i\[50\]
       }
-      675.6 {
-        ld_req_i\[105\]
-      }
-      681.6 {
-        sib_win_txn_i\[1\]
-      }
-      685.2 {
-        sib_win_txn_i\[3\]
-      }
-      688.9 {
-        sib_win_txn_i\[4\]
-      }
-      698.0 {
-        own_live_i\[19\]
-      }
-      703.1 {
-        ld_req_i\[214\]
-      }
-      710.2 {
-        own_live_i\[16\]
-      }
-      716.1 {
+      632.7 {
         ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
         ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
-        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
-        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
-        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
-        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
-        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
-        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
-        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
-        ld_req_i\[209\]
+        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[86\]
+        ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\] ld_req_i\[93\]
+        ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\]
+        ld_req_i\[101\] ld_req_i\[102\] ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\]
+        ld_req_i\[180\] ld_req_i\[181\] ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\]
+        ld_req_i\[185\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\]
+        ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\]
+        ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\]
+        ld_req_i\[200\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\]
+        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
+        ld_req_i\[210\] ld_req_i\[211\]
       }
-      721.2 {
-        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
-        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
+      641.0 {
+        sib_win_i\[34\]
       }
-      724.3 {
-        own_live_i\[23\]
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
       }
-      724.4 {
-        mshr_done_i\[2\]
+      644.1 {
+        ld_req_i\[85\] ld_req_i\[96\]
       }
-      724.6 {
-        sib_win_txn_i\[2\]
+      644.4 {
+        ld_req_i\[214\]
       }
-      726.3 {
-        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
-        ld_req_i\[201\]
+      653.4 {
+        own_live_i\[19\]
       }
-      731.9 {
-        cfg_i\[22\]
+      654.7 {
+        cfg_i\[0\]
       }
-      734.6 {
-        cfg_i\[21\]
+      655.2 {
+        sib_win_txn_i\[5\]
       }
-      735.4 {
+      658.9 {
+        sib_win_i\[60\]
+      }
+      660.0 {
         own_live_i\[18\]
       }
-      740.2 {
-        own_live_i\[22\]
+      661.6 {
+        sib_win_i\[0\]
       }
-      747.6 {
-        own_live_i\[17\]
+      666.6 {
+        own_live_i\[23\]
       }
-      750.6 {
-        p_loss_i\[12\]
+      667.9 {
+        sib_win_i\[59\]
       }
-      751.7 {
-        own_live_i\[6\]
+      674.2 {
+        own_live_i\[16\]
       }
-      755.2 {
-        own_live_i\[20\] own_live_i\[21\]
+      679.1 {
+        sib_win_txn_i\[3\]
       }
-      762.5 {
-        own_live_i\[7\]
+      682.8 {
+        sib_win_txn_i\[1\] sib_win_txn_i\[4\]
       }
-      765.8 {
-        own_live_i\[1\]
-      }
-      773.2 {
-        own_live_i\[13\]
-      }
-      773.3 {
-        ld_req_i\[104\]
-      }
-      773.5 {
-        own_live_i\[2\]
-      }
-      779.5 {
+      685.0 {
         inst_done_i\[52\]
       }
-      785.0 {
+      689.6 {
+        own_live_i\[17\]
+      }
+      692.7 {
+        own_live_i\[22\]
+      }
+      694.5 {
+        own_live_i\[20\]
+      }
+      697.5 {
+        own_live_i\[21\]
+      }
+      700.5 {
+        ld_req_i\[105\]
+      }
+      703.2 {
+        own_live_i\[2\]
+      }
+      709.6 {
+        cfg_i\[11\]
+      }
+      712.5 {
+        own_live_i\[7\]
+      }
+      713.2 {
+        cfg_i\[12\]
+      }
+      713.4 {
+        cfg_i\[13\]
+      }
+      714.1 {
         own_live_i\[15\]
       }
-      790.4 {
-        inst_done_i\[49\] inst_done_i\[50\]
+      716.9 {
+        cfg_i\[10\]
       }
-      792.0 {
-        ld_req_i\[213\]
+      721.2 {
+        cfg_i\[14\]
       }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
+      721.9 {
+        sib_win_txn_i\[2\]
       }
-      799.4 {
-        own_live_i\[5\]
+      727.5 {
+        own_live_i\[6\]
       }
-      801.7 {
-        inst_done_i\[51\]
-      }
-      805.6 {
+      734.0 {
         own_live_i\[12\]
       }
-      807.5 {
-        inst_done_i\[48\]
+      736.5 {
+        inst_done_i\[50\] inst_done_i\[51\] own_live_i\[1\]
       }
-      814.2 {
-        cfg_i\[20\]
-      }
-      818.7 {
-        st_req_i\[57\]
-      }
-      820.0 {
-        own_live_i\[3\]
-      }
-      822.8 {
-        fb_rd_rsp_i\[114\]
-      }
-      832.9 {
-        own_live_i\[9\]
-      }
-      835.4 {
-        own_live_i\[0\]
-      }
-      840.2 {
-        st_req_i\[70\]
-      }
-      840.4 {
+      748.3 {
         own_live_i\[8\]
       }
-      842.9 {
-        own_live_i\[4\]
-      }
-      846.3 {
+      750.3 {
         own_live_i\[10\]
       }
-      847.7 {
-        rst_ni st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
+      750.4 {
+        mshr_done_i\[2\]
       }
-      852.6 {
-        fb_rd_rsp_i\[122\]
+      751.0 {
+        inst_done_i\[48\] inst_done_i\[49\]
       }
-      855.3 {
-        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
-        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
-        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
-        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
-        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
-        st_req_i\[74\]
+      758.5 {
+        own_live_i\[5\]
       }
-      857.3 {
+      758.6 {
+        ld_req_i\[213\]
+      }
+      763.1 {
         own_live_i\[14\]
       }
-      863.1 {
-        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
-        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
-        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
-        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
-        st_req_i\[75\]
+      765.2 {
+        own_live_i\[4\]
       }
-      865.3 {
-        fb_rd_rsp_i\[128\]
+      767.3 {
+        own_live_i\[3\]
       }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
+      771.7 {
+        own_live_i\[9\]
       }
-      871.0 {
-        st_req_i\[65\]
+      775.6 {
+        own_live_i\[0\]
       }
-      878.4 {
-        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[58\] fb_rd_rsp_i\[59\]
+      776.2 {
+        own_live_i\[13\]
       }
-      879.2 {
-        ld_req_i\[103\] ld_req_i\[212\]
+      782.7 {
+        ld_req_i\[104\]
       }
-      885.2 {
-        fb_rd_rsp_i\[118\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[121\] fb_rd_rsp_i\[123\]
-        fb_rd_rsp_i\[124\] fb_rd_rsp_i\[125\] fb_rd_rsp_i\[127\] fb_rd_rsp_i\[129\]
+      797.2 {
+        cfg_i\[20\]
       }
-      892.0 {
-        fb_rd_rsp_i\[82\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[117\]
-        fb_rd_rsp_i\[120\]
+      801.8 {
+        cfg_i\[21\]
       }
-      899.0 {
-        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[126\]
+      814.5 {
+        p_loss_i\[12\]
       }
-      904.8 {
-        m_loss_next_i\[5\]
+      830.7 {
+        cfg_i\[22\]
       }
-      905.6 {
-        m_loss_next_i\[8\]
+      837.0 {
+        st_req_i\[63\]
       }
-      906.1 {
-        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[55\] fb_rd_rsp_i\[56\]
-        fb_rd_rsp_i\[60\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[63\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[90\]
-        fb_rd_rsp_i\[91\] fb_rd_rsp_i\[110\]
+      844.5 {
+        rst_ni st_req_i\[44\] st_req_i\[45\] st_req_i\[48\] st_req_i\[49\] st_req_i\[50\]
+        st_req_i\[51\]
       }
-      909.7 {
+      852.1 {
+        st_req_i\[16\] st_req_i\[46\] st_req_i\[62\] st_req_i\[64\] st_req_i\[66\] st_req_i\[68\]
+        st_req_i\[69\] st_req_i\[70\] st_req_i\[72\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
+      }
+      859.8 {
+        st_req_i\[47\] st_req_i\[60\] st_req_i\[61\] st_req_i\[65\] st_req_i\[67\] st_req_i\[71\]
+      }
+      863.4 {
         own_live_i\[11\]
       }
-      910.7 {
+      865.2 {
+        m_loss_next_i\[8\]
+      }
+      867.8 {
+        ld_req_i\[103\]
+      }
+      870.1 {
         m_loss_next_i\[7\]
       }
-      913.4 {
-        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[53\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[93\]
-        fb_rd_rsp_i\[95\]
+      875.1 {
+        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[58\] fb_rd_rsp_i\[60\] fb_rd_rsp_i\[115\]
       }
-      913.6 {
-        st_req_i\[30\]
+      875.9 {
+        ld_req_i\[212\]
       }
-      920.8 {
-        fb_rd_rsp_i\[51\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[106\]
+      877.6 {
+        m_loss_next_i\[5\]
       }
-      924.9 {
+      877.8 {
+        txn_i\[17\]
+      }
+      881.8 {
+        fb_rd_rsp_i\[51\]
+      }
+      895.6 {
+        fb_rd_rsp_i\[56\] fb_rd_rsp_i\[59\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[128\]
+      }
+      902.7 {
+        fb_rd_rsp_i\[44\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[107\] fb_rd_rsp_i\[118\]
+        fb_rd_rsp_i\[119\] fb_rd_rsp_i\[120\] fb_rd_rsp_i\[124\] fb_rd_rsp_i\[129\]
+      }
+      905.9 {
+        cfg_i\[16\]
+      }
+      907.2 {
         m_loss_next_i\[6\]
       }
-      928.3 {
-        fb_rd_rsp_i\[28\] fb_rd_rsp_i\[46\]
+      909.9 {
+        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[126\] fb_rd_rsp_i\[127\]
       }
-      929.6 {
-        lp_cor_data_i\[121\] lp_cor_data_i\[122\] lp_cor_data_i\[123\] lp_cor_data_i\[124\]
-        lp_cor_data_i\[125\] lp_cor_data_i\[126\] lp_cor_data_i\[127\]
+      910.1 {
+        st_req_i\[13\] st_req_i\[15\] st_req_i\[24\] st_req_i\[41\] st_req_i\[52\] st_req_i\[53\]
+        st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\] st_req_i\[58\] st_req_i\[59\]
       }
-      936.0 {
-        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[18\] fb_rd_rsp_i\[25\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[41\]
-        fb_rd_rsp_i\[78\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[87\]
-        fb_rd_rsp_i\[88\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[92\] fb_rd_rsp_i\[94\] fb_rd_rsp_i\[97\]
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
       }
-      938.1 {
+      914.7 {
+        fb_rd_rsp_i\[114\]
+      }
+      917.2 {
+        fb_rd_rsp_i\[82\] fb_rd_rsp_i\[97\]
+      }
+      919.2 {
+        st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[18\] st_req_i\[19\] st_req_i\[20\]
+        st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[25\] st_req_i\[26\] st_req_i\[27\]
+        st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\] st_req_i\[32\] st_req_i\[33\]
+        st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\]
+        st_req_i\[40\] st_req_i\[42\] st_req_i\[43\]
+      }
+      919.7 {
+        txn_i\[6\]
+      }
+      924.7 {
+        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[123\]
+      }
+      926.0 {
+        lp_cor_data_i\[93\] lp_cor_data_i\[94\] lp_cor_data_i\[121\] lp_cor_data_i\[125\]
+        lp_cor_data_i\[126\]
+      }
+      928.8 {
+        fb_rd_rsp_i\[55\] fb_rd_rsp_i\[122\]
+      }
+      932.4 {
+        fb_rd_rsp_i\[34\] fb_rd_rsp_i\[35\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[46\]
+      }
+      934.5 {
         lp_cor_data_i\[24\] lp_cor_data_i\[25\] lp_cor_data_i\[26\] lp_cor_data_i\[27\]
         lp_cor_data_i\[28\] lp_cor_data_i\[29\] lp_cor_data_i\[30\] lp_cor_data_i\[31\]
         lp_cor_data_i\[56\] lp_cor_data_i\[57\] lp_cor_data_i\[58\] lp_cor_data_i\[59\]
-        lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[63\]
-        lp_cor_data_i\[88\] lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\]
-        lp_cor_data_i\[92\] lp_cor_data_i\[93\] lp_cor_data_i\[94\] lp_cor_data_i\[95\]
-        lp_cor_data_i\[120\]
+        lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[88\]
+        lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\] lp_cor_data_i\[92\]
+        lp_cor_data_i\[95\] lp_cor_data_i\[120\] lp_cor_data_i\[123\] lp_cor_data_i\[124\]
+        lp_cor_data_i\[127\]
       }
-      942.0 {
-        fb_rd_rsp_i\[48\]
+      936.0 {
+        fb_rd_rsp_i\[53\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[63\]
       }
-      943.8 {
-        fb_rd_rsp_i\[21\] fb_rd_rsp_i\[26\]
+      940.2 {
+        fb_rd_rsp_i\[41\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[93\] fb_rd_rsp_i\[95\]
       }
-      950.2 {
-        fb_rd_rsp_i\[76\]
+      943.1 {
+        lp_cor_data_i\[85\] lp_cor_data_i\[86\] lp_cor_data_i\[118\]
       }
-      951.7 {
-        fb_rd_rsp_i\[19\] fb_rd_rsp_i\[44\] fb_rd_rsp_i\[105\] fb_rd_rsp_i\[111\] fb_rd_rsp_i\[113\]
+      943.4 {
+        fb_rd_rsp_i\[25\] fb_rd_rsp_i\[26\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[117\] fb_rd_rsp_i\[121\]
+        fb_rd_rsp_i\[125\]
       }
-      953.2 {
-        fb_rd_rsp_i\[34\]
+      945.2 {
+        ld_req_i\[0\] ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\]
+        ld_req_i\[6\] ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\]
+        ld_req_i\[12\] ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\]
+        ld_req_i\[18\] ld_req_i\[19\] ld_req_i\[20\] ld_req_i\[21\] ld_req_i\[22\] ld_req_i\[23\]
+        ld_req_i\[24\] ld_req_i\[25\] ld_req_i\[26\] ld_req_i\[27\] ld_req_i\[28\] ld_req_i\[29\]
+        ld_req_i\[30\] ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\]
+        ld_req_i\[36\] ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\]
+        ld_req_i\[42\] ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\]
+        ld_req_i\[48\] ld_req_i\[50\] ld_req_i\[51\] ld_req_i\[52\] ld_req_i\[53\] ld_req_i\[54\]
+        ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\]
+        ld_req_i\[109\] ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\]
+        ld_req_i\[114\] ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\]
+        ld_req_i\[119\] ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\]
+        ld_req_i\[124\] ld_req_i\[125\] ld_req_i\[126\] ld_req_i\[127\] ld_req_i\[128\]
+        ld_req_i\[129\] ld_req_i\[130\] ld_req_i\[131\] ld_req_i\[132\] ld_req_i\[133\]
+        ld_req_i\[134\] ld_req_i\[135\] ld_req_i\[136\] ld_req_i\[137\] ld_req_i\[138\]
+        ld_req_i\[139\] ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\]
+        ld_req_i\[144\] ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\]
+        ld_req_i\[149\] ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\]
+        ld_req_i\[154\] ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] ld_req_i\[159\]
+        ld_req_i\[160\] ld_req_i\[161\] ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\]
+        ld_req_i\[165\] ld_req_i\[166\] ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\]
       }
-      955.6 {
+      948.1 {
+        fb_rd_rsp_i\[104\]
+      }
+      952.0 {
         lp_cor_data_i\[16\] lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[19\]
         lp_cor_data_i\[20\] lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[23\]
         lp_cor_data_i\[48\] lp_cor_data_i\[49\] lp_cor_data_i\[50\] lp_cor_data_i\[51\]
         lp_cor_data_i\[52\] lp_cor_data_i\[53\] lp_cor_data_i\[54\] lp_cor_data_i\[55\]
         lp_cor_data_i\[80\] lp_cor_data_i\[81\] lp_cor_data_i\[82\] lp_cor_data_i\[83\]
-        lp_cor_data_i\[84\] lp_cor_data_i\[85\] lp_cor_data_i\[86\] lp_cor_data_i\[87\]
-        lp_cor_data_i\[112\] lp_cor_data_i\[113\] lp_cor_data_i\[114\] lp_cor_data_i\[115\]
-        lp_cor_data_i\[116\] lp_cor_data_i\[117\] lp_cor_data_i\[118\] lp_cor_data_i\[119\]
+        lp_cor_data_i\[84\] lp_cor_data_i\[87\] lp_cor_data_i\[112\] lp_cor_data_i\[113\]
+        lp_cor_data_i\[114\] lp_cor_data_i\[115\] lp_cor_data_i\[116\] lp_cor_data_i\[117\]
+        lp_cor_data_i\[119\]
       }
-      959.9 {
-        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\]
-        fb_rd_rsp_i\[29\] fb_rd_rsp_i\[30\] fb_rd_rsp_i\[31\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[35\]
-        fb_rd_rsp_i\[36\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\] fb_rd_rsp_i\[40\]
-        fb_rd_rsp_i\[47\] fb_rd_rsp_i\[74\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\]
-        fb_rd_rsp_i\[102\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[104\] fb_rd_rsp_i\[107\]
-        fb_rd_rsp_i\[108\] fb_rd_rsp_i\[109\] fb_rd_rsp_i\[112\]
+      953.5 {
+        lp_cor_data_i\[63\] lp_cor_data_i\[122\]
       }
-      962.3 {
-        cfg_i\[2\]
+      956.2 {
+        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[36\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\]
+        fb_rd_rsp_i\[40\] fb_rd_rsp_i\[45\] fb_rd_rsp_i\[47\] fb_rd_rsp_i\[48\] fb_rd_rsp_i\[75\]
+        fb_rd_rsp_i\[85\] fb_rd_rsp_i\[87\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[113\]
       }
-      964.5 {
+      960.8 {
         cfg_i\[6\]
       }
-      968.2 {
-        fb_rd_rsp_i\[14\] fb_rd_rsp_i\[75\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[79\]
+      966.4 {
+        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[19\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[28\]
+        fb_rd_rsp_i\[29\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[90\]
+        fb_rd_rsp_i\[92\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[98\] fb_rd_rsp_i\[110\]
       }
-      971.9 {
+      968.2 {
         cfg_i\[7\]
       }
-      976.6 {
-        fb_rd_rsp_i\[80\] fb_rd_rsp_i\[81\] fb_rd_rsp_i\[98\]
+      973.7 {
+        fb_rd_rsp_i\[10\]
       }
-      985.3 {
-        fb_rd_rsp_i\[45\]
+      974.4 {
+        fb_rd_rsp_i\[18\] fb_rd_rsp_i\[21\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\]
+        fb_rd_rsp_i\[30\] fb_rd_rsp_i\[78\] fb_rd_rsp_i\[88\] fb_rd_rsp_i\[91\] fb_rd_rsp_i\[94\]
       }
-      994.1 {
-        fb_rd_rsp_i\[0\] fb_rd_rsp_i\[9\] fb_rd_rsp_i\[10\] fb_rd_rsp_i\[12\] fb_rd_rsp_i\[13\]
-        fb_rd_rsp_i\[15\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[66\]
+      981.5 {
+        fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\] fb_rd_rsp_i\[109\]
       }
-      995.1 {
+      990.8 {
+        cfg_i\[3\] fb_rd_rsp_i\[31\] fb_rd_rsp_i\[102\] fb_rd_rsp_i\[108\] fb_rd_rsp_i\[111\]
+        fb_rd_rsp_i\[112\]
+      }
+      991.3 {
         cfg_i\[5\]
       }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\]
+      999.2 {
+        fb_rd_rsp_i\[12\] fb_rd_rsp_i\[76\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[79\] fb_rd_rsp_i\[106\]
       }
-      1012.0 {
-        cfg_i\[3\]
-      }
-      1013.2 {
-        lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\] lp_cor_data_i\[44\]
-        lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\] lp_cor_data_i\[96\]
+      1006.7 {
+        lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
+        lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
+        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
+        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
+        lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
+        lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
+        lp_cor_data_i\[40\] lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\]
+        lp_cor_data_i\[44\] lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\]
+        lp_cor_data_i\[64\] lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\]
+        lp_cor_data_i\[68\] lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\]
+        lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\]
+        lp_cor_data_i\[76\] lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\]
+        lp_cor_data_i\[96\] lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\]
+        lp_cor_data_i\[100\] lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\]
         lp_cor_data_i\[104\] lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[107\]
         lp_cor_data_i\[108\] lp_cor_data_i\[109\] lp_cor_data_i\[110\] lp_cor_data_i\[111\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      1007.8 {
+        cfg_i\[2\]
       }
-      1021.6 {
-        fb_rd_rsp_i\[8\]
+      1008.1 {
+        fb_rd_rsp_i\[74\]
       }
-      1022.6 {
-        m_loss_next_i\[10\]
-      }
-      1023.6 {
-        lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
-        lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
-        lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\]
-        lp_cor_data_i\[76\] lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\]
-      }
-      1028.0 {
-        cfg_i\[8\]
-      }
-      1031.2 {
-        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[5\]
-        fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[68\] fb_rd_rsp_i\[69\]
-        fb_rd_rsp_i\[70\] fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
-      }
-      1033.1 {
-        lp_cor_data_i\[40\]
-      }
-      1034.2 {
-        lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
-        lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
-        lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\] lp_cor_data_i\[100\]
-        lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\]
-      }
-      1038.8 {
-        ld_req_i\[51\] ld_req_i\[160\]
-      }
-      1057.6 {
-        cfg_i\[9\]
-      }
-      1060.3 {
-        s_loss_i\[4\]
-      }
-      1066.9 {
+      1013.0 {
         m_loss_next_i\[9\]
       }
-      1067.7 {
-        lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
-        lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
-        lp_cor_data_i\[64\] lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\]
-        lp_cor_data_i\[68\] lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\]
+      1024.1 {
+        cfg_i\[8\]
       }
-      1071.3 {
-        slot_ready_i\[3\]
+      1025.5 {
+        fb_rd_rsp_i\[9\] fb_rd_rsp_i\[13\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[80\] fb_rd_rsp_i\[81\]
+        fb_rd_rsp_i\[105\]
       }
-      1076.6 {
-        ld_req_i\[52\] ld_req_i\[161\]
-      }
-      1089.9 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
-        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
-        ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
-        ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\]
-      }
-      1090.0 {
-        slot_ready_i\[1\]
-      }
-      1093.2 {
-        slot_ready_i\[0\] slot_ready_i\[2\]
-      }
-      1093.3 {
-        fb_rd_rsp_i\[65\]
-      }
-      1103.6 {
-        ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
-        ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
-        ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
-        ld_req_i\[19\] ld_req_i\[20\] ld_req_i\[21\] ld_req_i\[22\] ld_req_i\[23\] ld_req_i\[24\]
-        ld_req_i\[25\] ld_req_i\[26\] ld_req_i\[27\] ld_req_i\[28\] ld_req_i\[29\] ld_req_i\[30\]
-        ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\] ld_req_i\[36\]
-        ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\] ld_req_i\[42\]
-        ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\] ld_req_i\[48\]
-        ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\] ld_req_i\[114\]
-        ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\] ld_req_i\[119\]
-        ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\] ld_req_i\[124\]
-        ld_req_i\[125\] ld_req_i\[126\] ld_req_i\[127\] ld_req_i\[128\] ld_req_i\[129\]
-        ld_req_i\[130\] ld_req_i\[131\] ld_req_i\[132\] ld_req_i\[133\] ld_req_i\[134\]
-        ld_req_i\[135\] ld_req_i\[136\] ld_req_i\[137\] ld_req_i\[138\] ld_req_i\[139\]
-        ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\] ld_req_i\[144\]
-        ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\] ld_req_i\[149\]
-        ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\] ld_req_i\[154\]
-        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\]
-      }
-      1126.4 {
-        inst_done_i\[5\]
-      }
-      1137.3 {
+      1026.6 {
         inst_done_i\[4\]
       }
-      1147.7 {
-        sib_win_i\[4\]
+      1027.2 {
+        fb_rd_rsp_i\[69\] fb_rd_rsp_i\[70\]
       }
-      1156.8 {
-        lp_tag_rsp_i\[12\]
+      1034.7 {
+        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[14\] fb_rd_rsp_i\[15\]
       }
-      1163.3 {
-        txn_i\[13\]
+      1045.4 {
+        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[66\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[68\]
+        fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
       }
-      1163.5 {
-        lp_tag_rsp_i\[11\]
+      1057.1 {
+        fb_rd_rsp_i\[65\]
       }
-      1165.8 {
-        s_loss_i\[2\]
+      1057.2 {
+        m_loss_next_i\[10\]
       }
-      1167.6 {
-        lp_tag_rsp_i\[10\]
+      1063.2 {
+        fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[5\] fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\]
+        fb_rd_rsp_i\[8\]
       }
-      1170.6 {
+      1064.9 {
+        fb_rd_rsp_i\[0\]
+      }
+      1081.8 {
         m_loss_next_i\[11\]
       }
-      1175.7 {
-        lp_tag_rsp_i\[24\]
+      1085.0 {
+        s_loss_i\[4\]
       }
-      1176.4 {
-        txn_i\[0\]
+      1087.9 {
+        cfg_i\[9\]
       }
-      1177.1 {
-        lp_tag_rsp_i\[26\]
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
       }
-      1179.6 {
-        lp_tag_rsp_i\[27\]
+      1112.1 {
+        slot_ready_i\[2\]
       }
-      1179.7 {
-        lp_tag_rsp_i\[25\]
+      1118.5 {
+        slot_ready_i\[1\]
       }
-      1180.6 {
-        sib_win_i\[2\]
+      1119.3 {
+        inst_done_i\[5\] txn_i\[5\]
       }
-      1186.2 {
-        s_loss_i\[3\]
+      1121.7 {
+        slot_ready_i\[0\]
       }
-      1187.6 {
-        lp_tag_rsp_i\[13\]
-      }
-      1188.2 {
-        txn_i\[15\]
-      }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1212.9 {
+      1123.4 {
         txn_i\[12\]
       }
-      1214.7 {
+      1129.2 {
         txn_i\[1\]
       }
-      1230.9 {
-        sib_win_i\[3\]
+      1131.5 {
+        sib_win_i\[4\]
       }
-      1243.0 {
-        cfg_i\[1\]
+      1136.7 {
+        txn_i\[16\]
       }
-      1252.4 {
+      1151.1 {
+        slot_ready_i\[3\]
+      }
+      1170.6 {
+        lp_tag_rsp_i\[11\]
+      }
+      1176.1 {
+        lp_tag_rsp_i\[12\]
+      }
+      1189.8 {
+        lp_tag_rsp_i\[10\]
+      }
+      1198.6 {
+        lp_tag_rsp_i\[24\]
+      }
+      1208.8 {
+        s_loss_i\[2\]
+      }
+      1215.6 {
+        s_loss_i\[3\]
+      }
+      1221.9 {
+        lp_tag_rsp_i\[26\]
+      }
+      1223.1 {
+        lp_tag_rsp_i\[25\]
+      }
+      1227.2 {
+        lp_tag_rsp_i\[27\]
+      }
+      1229.2 {
         txn_i\[14\]
       }
-      1287.9 {
-        txn_i\[3\]
+      1233.4 {
+        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
       }
-      1300.6 {
-        txn_i\[11\]
+      1236.1 {
+        sib_win_i\[2\]
       }
-      1305.9 {
+      1250.1 {
+        lp_tag_rsp_i\[13\]
+      }
+      1252.7 {
+        sib_win_i\[3\]
+      }
+      1263.2 {
         txn_i\[2\]
       }
-      1347.1 {
-        cfg_i\[23\]
+      1320.8 {
+        txn_i\[11\]
       }
-      1366.6 {
-        cfg_i\[24\]
+      1348.2 {
+        txn_i\[0\]
       }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
-      }
-      1506.2 {
-        lp_tag_rsp_i\[0\]
-      }
-      1510.3 {
+      1518.9 {
         s_loss_i\[12\]
       }
-      1535.9 {
+      1561.3 {
         lp_tag_rsp_i\[14\]
       }
-      1540.3 {
+      1563.7 {
+        lp_tag_rsp_i\[0\]
+      }
+      1582.4 {
         slot_acked_i\[3\]
       }
-      1623.0 {
-        lp_rd_rsp_i\[130\]
+      1597.6 {
+        unc_st_ready_i
       }
-      1632.3 {
+      1625.7 {
         inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
       }
-      1640.7 {
-        lp_rd_rsp_i\[123\] lp_rd_rsp_i\[129\]
-      }
-      1648.7 {
-        lp_rd_rsp_i\[122\]
-      }
-      1649.1 {
-        sib_win_i\[12\]
-      }
-      1650.3 {
+      1643.6 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1654.6 {
-        lp_rd_rsp_i\[121\]
+      1658.3 {
+        lp_rd_rsp_i\[65\]
       }
-      1662.7 {
-        lp_rd_rsp_i\[61\]
+      1660.1 {
+        lp_rd_rsp_i\[53\]
       }
-      1663.7 {
-        lp_rd_rsp_i\[126\]
+      1660.5 {
+        sib_win_i\[12\]
       }
-      1665.1 {
-        lp_rd_rsp_i\[63\]
-      }
-      1666.0 {
-        lp_rd_rsp_i\[119\] lp_rd_rsp_i\[131\]
-      }
-      1667.5 {
-        lp_rd_rsp_i\[112\]
-      }
-      1667.8 {
+      1661.0 {
         inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
         inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
       }
-      1669.7 {
-        unc_st_ready_i
-      }
-      1670.9 {
-        lp_rd_rsp_i\[65\]
-      }
-      1674.8 {
-        lp_rd_rsp_i\[127\]
-      }
-      1676.6 {
-        lp_rd_rsp_i\[128\]
-      }
-      1677.3 {
-        lp_rd_rsp_i\[117\] lp_rd_rsp_i\[125\]
-      }
-      1682.8 {
-        lp_rd_rsp_i\[118\] lp_rd_rsp_i\[120\]
-      }
-      1684.9 {
-        lp_rd_rsp_i\[54\]
-      }
-      1687.9 {
-        lp_rd_rsp_i\[64\]
-      }
-      1690.5 {
+      1664.0 {
         lp_rd_rsp_i\[62\]
       }
-      1693.5 {
-        lp_rd_rsp_i\[53\] lp_rd_rsp_i\[116\]
+      1666.5 {
+        lp_rd_rsp_i\[122\] lp_rd_rsp_i\[123\]
       }
-      1701.7 {
-        lp_rd_rsp_i\[52\]
+      1669.1 {
+        lp_rd_rsp_i\[119\]
       }
-      1704.6 {
+      1669.7 {
+        lp_rd_rsp_i\[64\] lp_rd_rsp_i\[131\]
+      }
+      1675.4 {
+        lp_rd_rsp_i\[130\]
+      }
+      1680.2 {
         lp_rd_rsp_i\[51\]
       }
-      1707.2 {
+      1686.3 {
+        lp_rd_rsp_i\[128\]
+      }
+      1686.5 {
         lp_rd_rsp_i\[55\]
       }
-      1710.4 {
-        lp_rd_rsp_i\[58\]
+      1689.3 {
+        lp_rd_rsp_i\[63\]
       }
-      1715.5 {
-        lp_rd_rsp_i\[124\]
+      1694.1 {
+        inst_done_i\[8\]
       }
-      1719.3 {
-        lp_rd_rsp_i\[102\]
+      1694.7 {
+        lp_rd_rsp_i\[57\]
       }
-      1719.8 {
-        lp_tag_rsp_i\[1\]
+      1700.2 {
+        lp_rd_rsp_i\[54\] lp_rd_rsp_i\[121\]
       }
-      1722.5 {
-        lp_tag_rsp_i\[4\]
+      1703.0 {
+        lp_rd_rsp_i\[127\]
       }
-      1727.6 {
-        lp_rd_rsp_i\[49\] lp_rd_rsp_i\[59\]
+      1705.6 {
+        lp_rd_rsp_i\[120\] lp_rd_rsp_i\[126\]
       }
-      1728.3 {
-        lp_rd_rsp_i\[38\]
-      }
-      1728.6 {
-        lp_rd_rsp_i\[56\] lp_rd_rsp_i\[57\]
-      }
-      1731.6 {
-        lp_rd_rsp_i\[98\]
-      }
-      1732.3 {
-        inst_done_i\[11\]
-      }
-      1734.0 {
-        lp_rd_rsp_i\[36\] lp_rd_rsp_i\[40\] lp_rd_rsp_i\[101\]
-      }
-      1735.5 {
-        lp_rd_rsp_i\[113\]
-      }
-      1737.4 {
-        lp_rd_rsp_i\[77\]
-      }
-      1738.7 {
-        lp_rd_rsp_i\[50\]
-      }
-      1739.7 {
-        lp_rd_rsp_i\[20\]
-      }
-      1745.3 {
-        lp_rd_rsp_i\[84\]
-      }
-      1745.9 {
-        lp_tag_rsp_i\[15\]
-      }
-      1747.5 {
-        lp_rd_rsp_i\[37\] lp_rd_rsp_i\[39\] lp_rd_rsp_i\[45\] lp_rd_rsp_i\[104\] lp_rd_rsp_i\[110\]
-      }
-      1749.6 {
-        lp_rd_rsp_i\[60\]
-      }
-      1752.3 {
-        lp_rd_rsp_i\[44\]
-      }
-      1752.9 {
-        lp_rd_rsp_i\[107\] lp_rd_rsp_i\[111\] lp_rd_rsp_i\[114\]
-      }
-      1753.5 {
-        lp_rd_rsp_i\[47\]
-      }
-      1754.3 {
-        lp_rd_rsp_i\[81\] lp_rd_rsp_i\[82\]
-      }
-      1758.3 {
-        lp_rd_rsp_i\[41\] lp_rd_rsp_i\[48\] lp_rd_rsp_i\[115\]
-      }
-      1763.5 {
-        lp_rd_rsp_i\[46\]
-      }
-      1763.6 {
-        lp_rd_rsp_i\[109\]
-      }
-      1765.2 {
-        lp_rd_rsp_i\[17\]
-      }
-      1767.1 {
-        lp_rd_rsp_i\[99\]
-      }
-      1767.2 {
-        lp_rd_rsp_i\[106\]
-      }
-      1772.5 {
-        lp_rd_rsp_i\[76\] lp_rd_rsp_i\[103\]
-      }
-      1774.4 {
-        lp_rd_rsp_i\[92\]
-      }
-      1776.1 {
-        lp_rd_rsp_i\[79\]
-      }
-      1776.5 {
-        lp_rd_rsp_i\[14\] lp_rd_rsp_i\[16\] lp_rd_rsp_i\[85\]
-      }
-      1776.9 {
-        lp_rd_rsp_i\[3\] lp_rd_rsp_i\[7\]
-      }
-      1777.4 {
-        lp_tag_rsp_i\[5\]
-      }
-      1777.7 {
-        lp_rd_rsp_i\[105\]
-      }
-      1778.2 {
-        lp_rd_rsp_i\[43\] lp_rd_rsp_i\[97\]
-      }
-      1778.7 {
-        lp_rd_rsp_i\[26\]
-      }
-      1780.2 {
-        snp_line_i
-      }
-      1781.4 {
-        lp_rd_rsp_i\[83\]
-      }
-      1782.0 {
-        lp_rd_rsp_i\[87\]
-      }
-      1783.6 {
-        lp_rd_rsp_i\[88\] lp_rd_rsp_i\[91\]
-      }
-      1785.1 {
-        lp_rd_rsp_i\[100\]
-      }
-      1787.5 {
-        lp_rd_rsp_i\[89\]
-      }
-      1788.4 {
-        lp_rd_rsp_i\[25\]
-      }
-      1789.0 {
-        lp_rd_rsp_i\[90\] lp_rd_rsp_i\[95\]
-      }
-      1790.0 {
-        lp_rd_rsp_i\[27\] lp_rd_rsp_i\[33\] lp_rd_rsp_i\[42\]
-      }
-      1792.6 {
-        lp_rd_rsp_i\[75\]
-      }
-      1792.9 {
-        lp_rd_rsp_i\[10\]
-      }
-      1794.1 {
-        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[24\]
-      }
-      1794.3 {
-        lp_rd_rsp_i\[94\]
-      }
-      1796.9 {
-        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[78\]
-      }
-      1798.2 {
-        lp_rd_rsp_i\[13\]
-      }
-      1798.3 {
-        lp_rd_rsp_i\[9\]
-      }
-      1799.5 {
-        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[93\]
-      }
-      1799.7 {
-        lp_rd_rsp_i\[4\] lp_rd_rsp_i\[5\] lp_rd_rsp_i\[23\]
-      }
-      1801.0 {
-        lp_rd_rsp_i\[31\]
-      }
-      1805.2 {
-        lp_rd_rsp_i\[70\]
-      }
-      1806.4 {
-        lp_rd_rsp_i\[18\] lp_rd_rsp_i\[30\] lp_rd_rsp_i\[34\]
-      }
-      1807.6 {
-        lp_rd_rsp_i\[108\]
-      }
-      1808.8 {
-        lp_rd_rsp_i\[68\]
-      }
-      1811.8 {
-        lp_rd_rsp_i\[29\]
-      }
-      1812.8 {
-        lp_rd_rsp_i\[11\] lp_rd_rsp_i\[15\]
-      }
-      1815.9 {
-        inst_done_i\[12\]
-      }
-      1821.4 {
-        lp_rd_rsp_i\[69\]
-      }
-      1822.3 {
-        lp_rd_rsp_i\[96\]
-      }
-      1826.7 {
-        lp_rd_rsp_i\[8\] lp_rd_rsp_i\[73\]
-      }
-      1827.5 {
-        lp_rd_rsp_i\[35\] lp_rd_rsp_i\[80\]
-      }
-      1831.1 {
-        lp_rd_rsp_i\[72\] lp_rd_rsp_i\[74\]
-      }
-      1831.9 {
-        lp_rd_rsp_i\[71\]
-      }
-      1832.6 {
+      1711.8 {
         lp_rd_rsp_i\[28\]
       }
-      1832.8 {
-        lp_tag_rsp_i\[18\]
+      1714.9 {
+        lp_rd_rsp_i\[59\] snp_line_i
       }
-      1837.7 {
-        lp_rd_rsp_i\[21\]
+      1715.4 {
+        lp_rd_rsp_i\[39\]
       }
-      1842.1 {
-        lp_rd_rsp_i\[6\]
+      1715.7 {
+        lp_rd_rsp_i\[56\]
       }
-      1842.7 {
-        lp_rd_rsp_i\[22\]
+      1719.2 {
+        lp_rd_rsp_i\[118\]
       }
-      1847.7 {
+      1720.5 {
+        lp_rd_rsp_i\[117\]
+      }
+      1723.7 {
+        lp_rd_rsp_i\[101\] lp_rd_rsp_i\[116\]
+      }
+      1724.4 {
+        lp_rd_rsp_i\[129\]
+      }
+      1725.2 {
+        lp_rd_rsp_i\[50\] lp_rd_rsp_i\[125\]
+      }
+      1726.9 {
+        lp_rd_rsp_i\[41\]
+      }
+      1728.4 {
+        lp_rd_rsp_i\[18\]
+      }
+      1731.5 {
         lp_rd_rsp_i\[19\]
       }
-      1850.4 {
-        lp_tag_rsp_i\[19\]
+      1732.6 {
+        lp_rd_rsp_i\[40\]
       }
-      1881.1 {
+      1733.7 {
+        lp_rd_rsp_i\[21\]
+      }
+      1734.8 {
+        lp_rd_rsp_i\[42\]
+      }
+      1734.9 {
+        lp_tag_rsp_i\[1\]
+      }
+      1737.0 {
+        lp_rd_rsp_i\[61\] lp_rd_rsp_i\[93\]
+      }
+      1738.1 {
+        lp_tag_rsp_i\[15\]
+      }
+      1738.2 {
+        lp_rd_rsp_i\[38\]
+      }
+      1740.3 {
+        lp_rd_rsp_i\[113\]
+      }
+      1741.6 {
+        lp_rd_rsp_i\[60\]
+      }
+      1744.4 {
+        lp_rd_rsp_i\[92\]
+      }
+      1745.7 {
+        lp_rd_rsp_i\[104\]
+      }
+      1746.3 {
+        lp_rd_rsp_i\[112\]
+      }
+      1746.5 {
+        lp_rd_rsp_i\[17\]
+      }
+      1749.1 {
+        lp_rd_rsp_i\[48\] lp_rd_rsp_i\[114\]
+      }
+      1751.1 {
+        lp_rd_rsp_i\[52\] lp_rd_rsp_i\[106\]
+      }
+      1752.6 {
+        lp_rd_rsp_i\[124\]
+      }
+      1757.9 {
+        lp_rd_rsp_i\[5\]
+      }
+      1758.0 {
+        lp_rd_rsp_i\[16\]
+      }
+      1759.9 {
+        lp_rd_rsp_i\[34\] lp_rd_rsp_i\[37\] lp_rd_rsp_i\[46\] lp_rd_rsp_i\[49\] lp_rd_rsp_i\[115\]
+      }
+      1761.6 {
+        lp_rd_rsp_i\[110\]
+      }
+      1763.3 {
+        lp_rd_rsp_i\[58\]
+      }
+      1763.6 {
+        lp_rd_rsp_i\[14\]
+      }
+      1765.4 {
+        lp_rd_rsp_i\[102\]
+      }
+      1768.6 {
+        inst_done_i\[7\]
+      }
+      1768.8 {
+        lp_rd_rsp_i\[108\]
+      }
+      1769.6 {
+        lp_rd_rsp_i\[70\]
+      }
+      1770.9 {
+        lp_rd_rsp_i\[107\]
+      }
+      1772.0 {
+        lp_rd_rsp_i\[105\]
+      }
+      1774.7 {
+        lp_rd_rsp_i\[15\] lp_rd_rsp_i\[83\]
+      }
+      1777.0 {
+        lp_rd_rsp_i\[26\]
+      }
+      1777.8 {
+        lp_rd_rsp_i\[45\]
+      }
+      1779.3 {
+        lp_rd_rsp_i\[111\]
+      }
+      1780.1 {
+        lp_rd_rsp_i\[78\] lp_rd_rsp_i\[81\]
+      }
+      1782.3 {
+        inst_done_i\[6\] inst_done_i\[9\] inst_done_i\[12\]
+      }
+      1782.6 {
+        lp_rd_rsp_i\[23\] lp_rd_rsp_i\[25\]
+      }
+      1783.0 {
+        lp_rd_rsp_i\[103\]
+      }
+      1786.7 {
+        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[72\]
+      }
+      1786.9 {
+        lp_rd_rsp_i\[43\]
+      }
+      1789.5 {
+        lp_rd_rsp_i\[77\]
+      }
+      1790.8 {
+        lp_rd_rsp_i\[10\] lp_rd_rsp_i\[76\]
+      }
+      1796.1 {
         lp_rd_rsp_i\[12\]
       }
-      1898.7 {
+      1797.8 {
+        lp_rd_rsp_i\[4\] lp_rd_rsp_i\[8\] lp_rd_rsp_i\[9\] lp_rd_rsp_i\[71\] lp_rd_rsp_i\[75\]
+        lp_rd_rsp_i\[97\]
+      }
+      1798.4 {
+        lp_rd_rsp_i\[109\]
+      }
+      1799.0 {
+        lp_rd_rsp_i\[30\] lp_rd_rsp_i\[47\]
+      }
+      1801.3 {
+        lp_rd_rsp_i\[82\]
+      }
+      1803.2 {
+        lp_rd_rsp_i\[3\]
+      }
+      1804.3 {
+        lp_rd_rsp_i\[20\] lp_rd_rsp_i\[24\] lp_rd_rsp_i\[31\] lp_rd_rsp_i\[35\] lp_rd_rsp_i\[44\]
+      }
+      1805.0 {
+        lp_tag_rsp_i\[18\]
+      }
+      1807.5 {
+        lp_rd_rsp_i\[69\]
+      }
+      1808.6 {
+        lp_rd_rsp_i\[7\] lp_rd_rsp_i\[84\] lp_rd_rsp_i\[90\] lp_rd_rsp_i\[99\]
+      }
+      1809.6 {
+        lp_rd_rsp_i\[29\] lp_rd_rsp_i\[98\]
+      }
+      1813.9 {
+        lp_rd_rsp_i\[6\] lp_rd_rsp_i\[87\]
+      }
+      1814.8 {
+        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[36\]
+      }
+      1819.1 {
+        lp_rd_rsp_i\[74\]
+      }
+      1820.0 {
+        lp_rd_rsp_i\[27\]
+      }
+      1821.9 {
+        lp_rd_rsp_i\[13\]
+      }
+      1824.3 {
+        lp_rd_rsp_i\[68\] lp_rd_rsp_i\[85\]
+      }
+      1826.5 {
+        lp_rd_rsp_i\[79\]
+      }
+      1829.5 {
+        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[94\]
+      }
+      1830.1 {
+        lp_rd_rsp_i\[100\]
+      }
+      1834.5 {
+        lp_rd_rsp_i\[96\]
+      }
+      1835.1 {
+        lp_rd_rsp_i\[33\]
+      }
+      1836.6 {
+        lp_tag_rsp_i\[4\]
+      }
+      1839.6 {
+        lp_rd_rsp_i\[22\] lp_rd_rsp_i\[89\] lp_rd_rsp_i\[91\] lp_rd_rsp_i\[95\]
+      }
+      1843.2 {
+        lp_rd_rsp_i\[80\]
+      }
+      1844.5 {
+        lp_rd_rsp_i\[73\]
+      }
+      1848.4 {
+        lp_rd_rsp_i\[11\]
+      }
+      1849.4 {
+        lp_rd_rsp_i\[88\]
+      }
+      1865.4 {
         drain_ready_i
       }
-      1923.1 {
-        m_loss_next_i\[12\]
+      1868.7 {
+        lp_tag_rsp_i\[19\]
       }
-      1928.4 {
+      1884.9 {
+        lp_tag_rsp_i\[5\]
+      }
+      1889.8 {
         inst_done_i\[1\]
       }
-      1966.6 {
+      1948.3 {
         own_probe_ready_i
       }
-      1981.8 {
-        lp_tag_rsp_i\[2\]
-      }
-      1983.7 {
+      1978.9 {
         sib_win_txn_i\[0\]
       }
-      2019.5 {
+      1998.2 {
+        m_loss_next_i\[12\]
+      }
+      1999.0 {
+        lp_miss_rsp_i\[6\]
+      }
+      2008.3 {
+        inst_done_i\[0\]
+      }
+      2030.1 {
         lp_miss_rsp_i\[7\]
       }
-      2032.6 {
-        lp_miss_rsp_i\[4\] lp_miss_rsp_i\[6\]
+      2040.6 {
+        lp_miss_rsp_i\[4\]
       }
-      2032.9 {
-        lp_tag_rsp_i\[16\]
-      }
-      2037.9 {
-        lp_miss_rsp_i\[3\]
-      }
-      2046.9 {
-        inst_done_i\[0\] inst_done_i\[9\]
-      }
-      2058.2 {
-        scrub_ready_i
-      }
-      2069.6 {
+      2050.1 {
         lp_miss_rsp_i\[8\]
       }
-      2081.6 {
+      2051.3 {
         lp_miss_rsp_i\[5\]
       }
-      2094.2 {
-        inst_done_i\[6\]
+      2056.7 {
+        lp_miss_rsp_i\[3\]
       }
-      2100.5 {
-        inst_done_i\[2\]
-      }
-      2102.3 {
+      2058.6 {
         lp_miss_rsp_i\[9\]
       }
-      2106.6 {
-        inst_done_i\[7\] inst_done_i\[8\]
+      2072.7 {
+        inst_done_i\[11\]
       }
-      2116.9 {
-        lp_miss_rsp_i\[17\]
-      }
-      2118.1 {
+      2080.7 {
         lp_miss_rsp_i\[18\]
       }
-      2130.0 {
-        inst_done_i\[10\]
+      2091.2 {
+        lp_miss_rsp_i\[17\]
       }
-      2146.3 {
+      2097.8 {
+        inst_done_i\[2\] inst_done_i\[10\]
+      }
+      2101.7 {
+        lp_tag_rsp_i\[16\]
+      }
+      2104.9 {
+        scrub_ready_i
+      }
+      2118.1 {
         lp_miss_rsp_i\[19\]
       }
-      2148.9 {
-        m_loss_next_i\[4\]
-      }
-      2154.6 {
-        m_loss_next_i\[2\]
-      }
-      2162.1 {
-        m_loss_next_i\[3\]
-      }
-      2164.4 {
+      2133.5 {
         lp_miss_rsp_i\[14\]
       }
-      2175.3 {
-        lp_miss_rsp_i\[15\]
+      2138.9 {
+        lp_miss_rsp_i\[15\] lp_miss_rsp_i\[16\]
       }
-      2186.3 {
-        lp_miss_rsp_i\[16\]
+      2151.2 {
+        m_loss_next_i\[2\]
       }
-      2192.6 {
+      2156.7 {
+        lp_tag_rsp_i\[2\]
+      }
+      2160.2 {
+        m_loss_next_i\[3\]
+      }
+      2170.7 {
+        m_loss_next_i\[4\]
+      }
+      2180.1 {
         lp_miss_rsp_i\[20\]
       }
-      2196.3 {
-        lp_bank_busy_i\[0\]
-      }
-      2206.3 {
-        lp_bank_busy_i\[1\]
-      }
-      2210.0 {
+      2195.0 {
         lp_miss_rsp_i\[21\]
       }
-      2235.5 {
-        lp_miss_rsp_i\[10\]
-      }
-      2264.8 {
-        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[2\]
-      }
-      2265.0 {
-        lp_rd_rsp_i\[66\]
-      }
-      2285.8 {
-        lp_miss_rsp_i\[1\]
-      }
-      2307.9 {
-        lp_tag_rsp_i\[6\] lp_tag_rsp_i\[7\]
-      }
-      2311.3 {
-        lp_tag_rsp_i\[21\]
-      }
-      2323.2 {
-        lp_rd_rsp_i\[0\]
-      }
-      2327.4 {
-        lp_tag_rsp_i\[20\]
-      }
-      2327.6 {
-        lp_miss_rsp_i\[11\]
-      }
-      2328.9 {
-        lp_miss_rsp_i\[13\]
-      }
-      2334.3 {
-        lp_miss_rsp_i\[12\]
-      }
-      2336.5 {
-        lp_tag_rsp_i\[3\]
-      }
-      2368.1 {
+      2207.1 {
         lp_tag_rsp_i\[17\]
       }
-      2416.6 {
+      2218.2 {
+        lp_tag_rsp_i\[20\] lp_tag_rsp_i\[21\]
+      }
+      2227.7 {
+        lp_bank_busy_i\[0\]
+      }
+      2239.1 {
+        lp_bank_busy_i\[1\]
+      }
+      2243.0 {
+        lp_miss_rsp_i\[10\]
+      }
+      2246.4 {
+        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[1\] lp_miss_rsp_i\[2\]
+      }
+      2253.6 {
+        lp_tag_rsp_i\[3\]
+      }
+      2268.8 {
+        lp_tag_rsp_i\[6\]
+      }
+      2273.2 {
+        lp_tag_rsp_i\[7\]
+      }
+      2288.6 {
+        lp_miss_rsp_i\[11\] lp_miss_rsp_i\[12\] lp_miss_rsp_i\[13\]
+      }
+      2299.8 {
+        lp_rd_rsp_i\[0\]
+      }
+      2311.5 {
+        lp_rd_rsp_i\[66\]
+      }
+      2317.7 {
         lp_rd_rsp_i\[1\]
       }
-      2419.4 {
+      2334.8 {
         lp_rd_rsp_i\[67\]
       }
-      2463.3 {
-        lp_tag_rsp_i\[8\]
+      2468.8 {
+        lp_tag_rsp_i\[22\]
       }
-      2473.8 {
+      2472.0 {
         lp_tag_rsp_i\[23\]
       }
-      2476.0 {
-        lp_tag_rsp_i\[9\]
+      2487.7 {
+        lp_tag_rsp_i\[8\]
       }
-      2481.4 {
-        lp_tag_rsp_i\[22\]
+      2508.1 {
+        lp_tag_rsp_i\[9\]
       }
     }
     output {
-      364.9 {
-        unc_st_o\[17\] unc_st_o\[29\] unc_st_o\[37\]
-      }
-      367.3 {
-        unc_st_o\[24\] unc_st_o\[27\] unc_st_o\[34\]
-      }
-      368.6 {
-        unc_st_o\[57\]
-      }
-      369.8 {
-        unc_st_o\[12\] unc_st_o\[16\] unc_st_o\[18\] unc_st_o\[23\] unc_st_o\[26\] unc_st_o\[31\]
-        unc_st_o\[32\] unc_st_o\[36\] unc_st_o\[39\] unc_st_o\[40\] unc_st_o\[46\] unc_st_o\[49\]
-        unc_st_o\[51\] unc_st_o\[52\] unc_st_o\[53\] unc_st_o\[56\] unc_st_o\[59\] unc_st_o\[67\]
-        unc_st_o\[69\] unc_st_o\[74\]
-      }
-      371.1 {
-        unc_st_o\[13\] unc_st_o\[42\] unc_st_o\[54\] unc_st_o\[71\]
-      }
-      372.4 {
-        unc_st_o\[47\]
-      }
-      373.7 {
-        unc_st_o\[22\] unc_st_o\[28\]
-      }
-      374.9 {
-        unc_st_o\[25\] unc_st_o\[33\] unc_st_o\[50\] unc_st_o\[55\] unc_st_o\[66\] unc_st_o\[73\]
-      }
-      376.2 {
-        unc_st_o\[20\] unc_st_o\[21\] unc_st_o\[30\] unc_st_o\[35\] unc_st_o\[65\] unc_st_o\[72\]
-        unc_st_o\[75\]
-      }
-      378.4 {
-        unc_st_o\[14\]
-      }
-      378.9 {
-        unc_st_o\[41\]
-      }
-      380.2 {
-        unc_st_o\[45\] unc_st_o\[64\] unc_st_o\[68\]
-      }
-      381.5 {
-        unc_st_o\[43\] unc_st_o\[44\] unc_st_o\[48\] unc_st_o\[58\] unc_st_o\[62\] unc_st_o\[70\]
-      }
-      382.9 {
-        unc_st_o\[61\]
-      }
-      384.3 {
-        unc_st_o\[19\]
-      }
-      385.6 {
-        unc_st_o\[63\]
-      }
-      413.0 {
+      434.5 {
         lp_miss_req_o\[156\]
       }
-      418.4 {
+      440.3 {
         lp_miss_req_o\[53\]
       }
-      435.1 {
-        pf_train_o\[187\]
+      446.9 {
+        unc_st_o\[41\]
       }
-      439.0 {
+      458.1 {
+        unc_st_o\[13\] unc_st_o\[43\] unc_st_o\[53\] unc_st_o\[59\]
+      }
+      459.5 {
+        unc_st_o\[21\] unc_st_o\[24\] unc_st_o\[27\] unc_st_o\[49\] unc_st_o\[68\] unc_st_o\[70\]
+      }
+      461.0 {
+        unc_st_o\[17\] unc_st_o\[19\] unc_st_o\[26\] unc_st_o\[34\] unc_st_o\[35\] unc_st_o\[36\]
+        unc_st_o\[37\] unc_st_o\[47\] unc_st_o\[51\] unc_st_o\[56\] unc_st_o\[57\]
+      }
+      462.4 {
+        unc_st_o\[12\] unc_st_o\[20\] unc_st_o\[40\] unc_st_o\[50\] unc_st_o\[52\] unc_st_o\[54\]
+        unc_st_o\[58\]
+      }
+      463.9 {
+        unc_st_o\[46\] unc_st_o\[63\] unc_st_o\[64\]
+      }
+      465.4 {
+        unc_st_o\[60\] unc_st_o\[65\] unc_st_o\[67\] unc_st_o\[69\]
+      }
+      466.8 {
+        unc_st_o\[23\] unc_st_o\[33\]
+      }
+      468.3 {
+        unc_st_o\[16\] unc_st_o\[22\] unc_st_o\[42\]
+      }
+      469.8 {
+        unc_st_o\[15\] unc_st_o\[18\] unc_st_o\[25\] unc_st_o\[28\] unc_st_o\[29\] unc_st_o\[30\]
+        unc_st_o\[31\] unc_st_o\[32\] unc_st_o\[39\] unc_st_o\[45\] unc_st_o\[48\] unc_st_o\[71\]
+      }
+      471.3 {
+        unc_st_o\[55\] unc_st_o\[66\] unc_st_o\[73\]
+      }
+      474.4 {
+        unc_st_o\[44\]
+      }
+      475.9 {
+        unc_st_o\[72\] unc_st_o\[74\] unc_st_o\[75\]
+      }
+      477.5 {
+        unc_st_o\[62\]
+      }
+      479.0 {
+        unc_st_o\[14\]
+      }
+      498.8 {
         unc_st_o\[2\]
       }
-      443.4 {
-        pf_train_o\[93\]
-      }
-      460.0 {
-        unc_st_o\[60\]
-      }
-      467.8 {
-        unc_st_o\[38\]
-      }
-      471.0 {
+      542.6 {
         drain_req_o\[2\]
       }
-      477.9 {
-        unc_st_o\[15\]
-      }
-      518.1 {
-        own_probe_o\[39\]
-      }
-      532.7 {
-        unc_st_o\[4\]
-      }
-      536.2 {
-        own_probe_o\[1\]
-      }
-      540.3 {
-        txn_ev_o\[15\]
-      }
-      544.3 {
+      543.0 {
         txn_ev_o\[16\]
       }
-      546.1 {
-        own_probe_o\[0\]
+      545.0 {
+        txn_ev_o\[15\]
       }
-      548.7 {
-        own_probe_o\[13\] own_probe_o\[14\] own_probe_o\[15\] own_probe_o\[17\] own_probe_o\[18\]
-        own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[23\] own_probe_o\[24\] own_probe_o\[26\]
-        own_probe_o\[27\] own_probe_o\[28\] own_probe_o\[29\] own_probe_o\[31\] own_probe_o\[32\]
-        own_probe_o\[33\] own_probe_o\[34\] own_probe_o\[36\] own_probe_o\[37\] own_probe_o\[38\]
-        own_probe_o\[40\] own_probe_o\[41\] own_probe_o\[43\] own_probe_o\[44\] own_probe_o\[46\]
-        own_probe_o\[47\]
-      }
-      549.0 {
+      578.9 {
         unc_st_o\[11\]
       }
-      551.5 {
-        own_probe_o\[42\]
-      }
-      558.4 {
-        unc_st_o\[5\] unc_st_o\[6\] unc_st_o\[7\] unc_st_o\[8\] unc_st_o\[9\] unc_st_o\[10\]
-      }
-      558.5 {
-        own_probe_o\[16\] own_probe_o\[21\] own_probe_o\[22\] own_probe_o\[25\] own_probe_o\[30\]
-        own_probe_o\[35\] own_probe_o\[45\]
-      }
       581.7 {
-        txn_ev_o\[2\] txn_ev_o\[3\]
+        txn_ev_o\[3\]
       }
-      591.4 {
-        drain_req_o\[0\]
+      585.9 {
+        txn_ev_o\[2\]
       }
-      598.5 {
+      590.5 {
+        unc_st_o\[4\] unc_st_o\[5\] unc_st_o\[6\] unc_st_o\[7\] unc_st_o\[8\] unc_st_o\[9\]
+      }
+      593.7 {
+        st_idle_o
+      }
+      600.1 {
+        unc_st_o\[38\]
+      }
+      607.5 {
+        unc_st_o\[10\]
+      }
+      615.2 {
+        unc_st_o\[61\]
+      }
+      616.7 {
         ld_rsp_valid_o\[1\]
       }
-      599.0 {
-        unc_st_o\[79\]
+      621.1 {
+        pf_train_o\[187\]
       }
-      609.9 {
-        ld_rsp_valid_o\[0\]
-      }
-      610.8 {
+      622.9 {
         txn_ev_o\[11\]
       }
-      611.2 {
-        drain_req_o\[42\] drain_req_o\[46\] drain_req_o\[66\] drain_req_o\[82\] drain_req_o\[87\]
-        drain_req_o\[98\] drain_req_o\[99\] drain_req_o\[106\] drain_req_o\[108\] drain_req_o\[109\]
-        drain_req_o\[117\] drain_req_o\[121\] drain_req_o\[129\] drain_req_o\[178\]
-        drain_req_o\[181\] drain_req_o\[187\] drain_req_o\[188\] drain_req_o\[189\]
-        drain_req_o\[190\] drain_req_o\[191\] drain_req_o\[192\] drain_req_o\[196\]
-        drain_req_o\[202\] drain_req_o\[207\] drain_req_o\[227\] drain_req_o\[229\]
-        drain_req_o\[237\] drain_req_o\[238\] drain_req_o\[245\] drain_req_o\[253\]
-        drain_req_o\[255\] drain_req_o\[261\] drain_req_o\[269\] drain_req_o\[279\]
-        drain_req_o\[282\] drain_req_o\[285\] drain_req_o\[286\] drain_req_o\[287\]
+      642.5 {
+        lp_miss_req_o\[14\] lp_miss_req_o\[15\]
       }
-      614.6 {
-        drain_req_o\[37\] drain_req_o\[38\] drain_req_o\[39\] drain_req_o\[40\] drain_req_o\[41\]
-        drain_req_o\[43\] drain_req_o\[45\] drain_req_o\[47\] drain_req_o\[48\] drain_req_o\[50\]
-        drain_req_o\[51\] drain_req_o\[52\] drain_req_o\[54\] drain_req_o\[56\] drain_req_o\[57\]
-        drain_req_o\[58\] drain_req_o\[59\] drain_req_o\[61\] drain_req_o\[63\] drain_req_o\[64\]
-        drain_req_o\[65\] drain_req_o\[67\] drain_req_o\[68\] drain_req_o\[78\] drain_req_o\[80\]
-        drain_req_o\[84\] drain_req_o\[85\] drain_req_o\[86\] drain_req_o\[89\] drain_req_o\[91\]
-        drain_req_o\[93\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[101\]
-        drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[105\] drain_req_o\[107\]
-        drain_req_o\[110\] drain_req_o\[111\] drain_req_o\[112\] drain_req_o\[114\]
-        drain_req_o\[115\] drain_req_o\[116\] drain_req_o\[118\] drain_req_o\[119\]
-        drain_req_o\[120\] drain_req_o\[122\] drain_req_o\[123\] drain_req_o\[124\]
-        drain_req_o\[126\] drain_req_o\[142\] drain_req_o\[144\] drain_req_o\[145\]
-        drain_req_o\[150\] drain_req_o\[151\] drain_req_o\[154\] drain_req_o\[158\]
-        drain_req_o\[160\] drain_req_o\[162\] drain_req_o\[163\] drain_req_o\[175\]
-        drain_req_o\[180\] drain_req_o\[185\] drain_req_o\[186\] drain_req_o\[195\]
-        drain_req_o\[210\] drain_req_o\[215\] drain_req_o\[216\] drain_req_o\[217\]
-        drain_req_o\[222\] drain_req_o\[224\] drain_req_o\[228\] drain_req_o\[235\]
-        drain_req_o\[236\] drain_req_o\[240\] drain_req_o\[241\] drain_req_o\[242\]
-        drain_req_o\[243\] drain_req_o\[244\] drain_req_o\[246\] drain_req_o\[247\]
-        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[254\] drain_req_o\[257\]
-        drain_req_o\[258\] drain_req_o\[259\] drain_req_o\[260\] drain_req_o\[273\]
-        drain_req_o\[276\] drain_req_o\[288\] drain_req_o\[289\] drain_req_o\[291\]
-        drain_req_o\[292\]
-      }
-      619.6 {
-        st_idle_o\[0\]
-      }
-      625.1 {
-        drain_req_o\[277\]
-      }
-      632.3 {
-        drain_req_o\[44\] drain_req_o\[49\] drain_req_o\[53\] drain_req_o\[55\] drain_req_o\[60\]
-        drain_req_o\[62\] drain_req_o\[77\] drain_req_o\[79\] drain_req_o\[81\] drain_req_o\[83\]
-        drain_req_o\[88\] drain_req_o\[90\] drain_req_o\[92\] drain_req_o\[94\] drain_req_o\[100\]
-        drain_req_o\[104\] drain_req_o\[113\] drain_req_o\[125\] drain_req_o\[127\]
-        drain_req_o\[128\] drain_req_o\[131\] drain_req_o\[132\] drain_req_o\[141\]
-        drain_req_o\[143\] drain_req_o\[146\] drain_req_o\[147\] drain_req_o\[148\]
-        drain_req_o\[149\] drain_req_o\[152\] drain_req_o\[155\] drain_req_o\[157\]
-        drain_req_o\[159\] drain_req_o\[161\] drain_req_o\[164\] drain_req_o\[173\]
-        drain_req_o\[174\] drain_req_o\[176\] drain_req_o\[177\] drain_req_o\[179\]
-        drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[184\] drain_req_o\[193\]
-        drain_req_o\[194\] drain_req_o\[197\] drain_req_o\[199\] drain_req_o\[200\]
-        drain_req_o\[203\] drain_req_o\[204\] drain_req_o\[205\] drain_req_o\[206\]
-        drain_req_o\[208\] drain_req_o\[209\] drain_req_o\[211\] drain_req_o\[212\]
-        drain_req_o\[213\] drain_req_o\[214\] drain_req_o\[218\] drain_req_o\[219\]
-        drain_req_o\[220\] drain_req_o\[223\] drain_req_o\[225\] drain_req_o\[226\]
-        drain_req_o\[230\] drain_req_o\[239\] drain_req_o\[250\] drain_req_o\[251\]
-        drain_req_o\[252\] drain_req_o\[256\] drain_req_o\[262\] drain_req_o\[263\]
-        drain_req_o\[264\] drain_req_o\[265\] drain_req_o\[267\] drain_req_o\[268\]
-        drain_req_o\[270\] drain_req_o\[271\] drain_req_o\[272\] drain_req_o\[274\]
-        drain_req_o\[275\] drain_req_o\[278\] drain_req_o\[280\] drain_req_o\[281\]
-        drain_req_o\[283\] drain_req_o\[284\] drain_req_o\[290\]
-      }
-      636.7 {
-        unc_st_o\[80\]
-      }
-      640.6 {
-        st_idle_o\[1\]
-      }
-      642.3 {
+      646.3 {
         txn_ev_o\[14\]
       }
-      647.2 {
-        drain_req_o\[69\]
+      648.4 {
+        pf_train_o\[93\]
       }
-      652.8 {
-        lp_miss_req_o\[15\]
+      650.4 {
+        unc_st_o\[79\]
       }
       654.9 {
-        drain_req_o\[130\] drain_req_o\[165\]
+        ld_rsp_valid_o\[0\]
       }
-      655.5 {
-        txn_ev_o\[0\]
+      662.1 {
+        own_probe_o\[0\] own_probe_o\[16\] own_probe_o\[24\] own_probe_o\[25\] own_probe_o\[30\]
+        own_probe_o\[36\] own_probe_o\[41\] own_probe_o\[42\] own_probe_o\[44\] own_probe_o\[45\]
       }
-      662.8 {
-        drain_req_o\[3\]
+      665.1 {
+        own_probe_o\[14\] own_probe_o\[28\] own_probe_o\[40\] own_probe_o\[47\]
       }
-      666.2 {
-        lp_miss_req_o\[14\]
+      665.6 {
+        unc_st_o\[80\]
       }
-      666.8 {
-        drain_req_o\[136\] drain_req_o\[138\] drain_req_o\[201\] drain_req_o\[234\]
+      668.1 {
+        own_probe_o\[13\] own_probe_o\[15\] own_probe_o\[17\] own_probe_o\[18\] own_probe_o\[19\]
+        own_probe_o\[20\] own_probe_o\[21\] own_probe_o\[22\] own_probe_o\[23\] own_probe_o\[26\]
+        own_probe_o\[27\] own_probe_o\[29\] own_probe_o\[31\] own_probe_o\[32\] own_probe_o\[33\]
+        own_probe_o\[34\] own_probe_o\[35\] own_probe_o\[37\] own_probe_o\[38\] own_probe_o\[39\]
+        own_probe_o\[43\] own_probe_o\[46\]
       }
-      668.5 {
-        txn_ev_o\[13\]
-      }
-      673.1 {
-        lp_miss_req_o\[118\]
-      }
-      675.0 {
-        drain_req_o\[72\] drain_req_o\[74\] drain_req_o\[166\] drain_req_o\[169\] drain_req_o\[198\]
-      }
-      676.8 {
-        txn_ev_o\[24\]
-      }
-      678.2 {
-        drain_req_o\[293\]
-      }
-      679.1 {
-        drain_req_o\[266\]
-      }
-      683.4 {
-        drain_req_o\[70\] drain_req_o\[71\] drain_req_o\[133\] drain_req_o\[134\] drain_req_o\[135\]
-        drain_req_o\[137\] drain_req_o\[139\] drain_req_o\[140\] drain_req_o\[167\]
-        drain_req_o\[168\] drain_req_o\[170\] drain_req_o\[171\] drain_req_o\[172\]
-        drain_req_o\[231\] drain_req_o\[232\]
-      }
-      683.8 {
-        txn_ev_o\[1\]
-      }
-      687.6 {
-        drain_req_o\[75\] drain_req_o\[76\]
-      }
-      691.9 {
-        drain_req_o\[233\]
-      }
-      700.7 {
-        drain_req_o\[153\]
-      }
-      705.2 {
-        drain_req_o\[73\]
-      }
-      709.7 {
-        own_probe_o\[2\]
-      }
-      713.7 {
-        ld_cor_valid_o\[0\]
-      }
-      714.3 {
-        drain_req_o\[156\]
-      }
-      717.5 {
+      674.8 {
         lp_miss_req_o\[12\]
       }
-      724.4 {
+      678.9 {
+        txn_ev_o\[1\]
+      }
+      683.7 {
+        txn_ev_o\[13\]
+      }
+      688.6 {
+        lp_miss_req_o\[118\]
+      }
+      706.4 {
+        txn_ev_o\[24\]
+      }
+      709.8 {
+        drain_req_o\[0\] own_probe_o\[1\]
+      }
+      718.1 {
+        lp_miss_req_o\[16\]
+      }
+      725.9 {
+        lp_miss_req_o\[10\] lp_miss_req_o\[11\] lp_miss_req_o\[13\] lp_miss_req_o\[42\]
+      }
+      727.4 {
+        txn_ev_o\[0\]
+      }
+      730.6 {
+        ld_cor_valid_o\[0\]
+      }
+      733.8 {
+        lp_miss_req_o\[44\] lp_miss_req_o\[115\]
+      }
+      741.9 {
+        lp_miss_req_o\[43\]
+      }
+      742.7 {
         ld_cor_valid_o\[1\]
       }
-      759.1 {
+      758.7 {
+        lp_miss_req_o\[49\] lp_miss_req_o\[50\] lp_miss_req_o\[141\] lp_miss_req_o\[153\]
+      }
+      767.3 {
         lp_miss_req_o\[17\] lp_miss_req_o\[18\] lp_miss_req_o\[19\] lp_miss_req_o\[20\]
         lp_miss_req_o\[21\] lp_miss_req_o\[22\] lp_miss_req_o\[23\] lp_miss_req_o\[24\]
         lp_miss_req_o\[25\] lp_miss_req_o\[26\] lp_miss_req_o\[27\] lp_miss_req_o\[28\]
         lp_miss_req_o\[29\] lp_miss_req_o\[30\] lp_miss_req_o\[31\] lp_miss_req_o\[32\]
-        lp_miss_req_o\[35\] lp_miss_req_o\[36\] lp_miss_req_o\[42\] lp_miss_req_o\[120\]
-        lp_miss_req_o\[121\] lp_miss_req_o\[122\] lp_miss_req_o\[124\] lp_miss_req_o\[125\]
-        lp_miss_req_o\[126\] lp_miss_req_o\[127\] lp_miss_req_o\[128\] lp_miss_req_o\[129\]
-        lp_miss_req_o\[130\] lp_miss_req_o\[131\] lp_miss_req_o\[132\] lp_miss_req_o\[134\]
-        lp_miss_req_o\[135\]
+        lp_miss_req_o\[33\] lp_miss_req_o\[34\] lp_miss_req_o\[35\] lp_miss_req_o\[36\]
+        lp_miss_req_o\[46\] lp_miss_req_o\[47\] lp_miss_req_o\[48\] lp_miss_req_o\[51\]
+        lp_miss_req_o\[120\] lp_miss_req_o\[121\] lp_miss_req_o\[122\] lp_miss_req_o\[123\]
+        lp_miss_req_o\[124\] lp_miss_req_o\[125\] lp_miss_req_o\[126\] lp_miss_req_o\[127\]
+        lp_miss_req_o\[128\] lp_miss_req_o\[129\] lp_miss_req_o\[130\] lp_miss_req_o\[131\]
+        lp_miss_req_o\[132\] lp_miss_req_o\[133\] lp_miss_req_o\[134\] lp_miss_req_o\[135\]
+        lp_miss_req_o\[136\] lp_miss_req_o\[137\] lp_miss_req_o\[138\] lp_miss_req_o\[139\]
       }
-      768.0 {
-        lp_miss_req_o\[44\] lp_miss_req_o\[50\] lp_miss_req_o\[153\]
+      776.2 {
+        lp_miss_req_o\[37\] lp_miss_req_o\[39\] lp_miss_req_o\[45\] lp_miss_req_o\[143\]
+        lp_miss_req_o\[145\] lp_miss_req_o\[147\] lp_miss_req_o\[152\] lp_miss_req_o\[154\]
       }
-      768.9 {
-        drain_req_o\[221\]
+      785.3 {
+        lp_miss_req_o\[140\] lp_miss_req_o\[142\] lp_miss_req_o\[146\] lp_miss_req_o\[148\]
+        lp_miss_req_o\[150\]
       }
-      777.2 {
-        lp_miss_req_o\[37\] lp_miss_req_o\[38\] lp_miss_req_o\[46\] lp_miss_req_o\[48\]
-        lp_miss_req_o\[51\] lp_miss_req_o\[119\] lp_miss_req_o\[140\] lp_miss_req_o\[141\]
-        lp_miss_req_o\[142\] lp_miss_req_o\[154\]
+      789.5 {
+        drain_req_o\[222\]
       }
-      786.5 {
-        lp_miss_req_o\[41\] lp_miss_req_o\[47\] lp_miss_req_o\[143\] lp_miss_req_o\[152\]
+      793.7 {
+        drain_req_o\[142\] drain_req_o\[205\] drain_req_o\[206\] drain_req_o\[230\]
+        drain_req_o\[278\]
       }
-      787.3 {
+      794.5 {
+        lp_miss_req_o\[38\] lp_miss_req_o\[40\] lp_miss_req_o\[144\]
+      }
+      802.3 {
+        drain_req_o\[133\] drain_req_o\[149\] drain_req_o\[166\] drain_req_o\[214\]
+        drain_req_o\[261\] drain_req_o\[285\] drain_req_o\[286\]
+      }
+      804.0 {
+        lp_miss_req_o\[149\] lp_miss_req_o\[151\]
+      }
+      806.7 {
+        drain_req_o\[141\] drain_req_o\[150\] drain_req_o\[157\] drain_req_o\[158\]
+        drain_req_o\[269\] drain_req_o\[270\]
+      }
+      811.1 {
+        drain_req_o\[41\] drain_req_o\[43\] drain_req_o\[55\] drain_req_o\[56\] drain_req_o\[61\]
+        drain_req_o\[66\] drain_req_o\[68\] drain_req_o\[72\] drain_req_o\[74\] drain_req_o\[76\]
+        drain_req_o\[77\] drain_req_o\[78\] drain_req_o\[83\] drain_req_o\[106\] drain_req_o\[111\]
+        drain_req_o\[116\] drain_req_o\[117\] drain_req_o\[121\] drain_req_o\[122\]
+        drain_req_o\[125\] drain_req_o\[126\] drain_req_o\[127\] drain_req_o\[146\]
+        drain_req_o\[156\] drain_req_o\[172\] drain_req_o\[173\] drain_req_o\[188\]
+        drain_req_o\[189\] drain_req_o\[195\] drain_req_o\[196\] drain_req_o\[200\]
+        drain_req_o\[207\] drain_req_o\[210\] drain_req_o\[213\] drain_req_o\[221\]
+        drain_req_o\[233\] drain_req_o\[240\] drain_req_o\[253\] drain_req_o\[254\]
+        drain_req_o\[256\] drain_req_o\[258\] drain_req_o\[272\] drain_req_o\[277\]
+        drain_req_o\[293\]
+      }
+      813.8 {
+        lp_miss_req_o\[41\] lp_miss_req_o\[113\] lp_miss_req_o\[114\] lp_miss_req_o\[117\]
+        lp_miss_req_o\[119\]
+      }
+      815.6 {
+        drain_req_o\[103\] drain_req_o\[139\] drain_req_o\[148\] drain_req_o\[154\]
+        drain_req_o\[163\] drain_req_o\[165\] drain_req_o\[218\] drain_req_o\[220\]
+        drain_req_o\[273\] drain_req_o\[284\] drain_req_o\[292\]
+      }
+      820.1 {
+        drain_req_o\[3\]
+      }
+      824.7 {
+        drain_req_o\[42\] drain_req_o\[47\] drain_req_o\[49\] drain_req_o\[50\] drain_req_o\[53\]
+        drain_req_o\[57\] drain_req_o\[58\] drain_req_o\[59\] drain_req_o\[60\] drain_req_o\[62\]
+        drain_req_o\[63\] drain_req_o\[64\] drain_req_o\[65\] drain_req_o\[69\] drain_req_o\[70\]
+        drain_req_o\[71\] drain_req_o\[73\] drain_req_o\[79\] drain_req_o\[80\] drain_req_o\[81\]
+        drain_req_o\[82\] drain_req_o\[84\] drain_req_o\[87\] drain_req_o\[90\] drain_req_o\[92\]
+        drain_req_o\[100\] drain_req_o\[104\] drain_req_o\[108\] drain_req_o\[109\]
+        drain_req_o\[114\] drain_req_o\[118\] drain_req_o\[119\] drain_req_o\[120\]
+        drain_req_o\[123\] drain_req_o\[124\] drain_req_o\[129\] drain_req_o\[130\]
+        drain_req_o\[131\] drain_req_o\[134\] drain_req_o\[136\] drain_req_o\[138\]
+        drain_req_o\[140\] drain_req_o\[143\] drain_req_o\[144\] drain_req_o\[145\]
+        drain_req_o\[147\] drain_req_o\[152\] drain_req_o\[155\] drain_req_o\[162\]
+        drain_req_o\[164\] drain_req_o\[169\] drain_req_o\[170\] drain_req_o\[171\]
+        drain_req_o\[174\] drain_req_o\[175\] drain_req_o\[176\] drain_req_o\[178\]
+        drain_req_o\[181\] drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[185\]
+        drain_req_o\[186\] drain_req_o\[187\] drain_req_o\[190\] drain_req_o\[191\]
+        drain_req_o\[193\] drain_req_o\[194\] drain_req_o\[198\] drain_req_o\[199\]
+        drain_req_o\[201\] drain_req_o\[202\] drain_req_o\[203\] drain_req_o\[204\]
+        drain_req_o\[209\] drain_req_o\[211\] drain_req_o\[212\] drain_req_o\[219\]
+        drain_req_o\[224\] drain_req_o\[231\] drain_req_o\[232\] drain_req_o\[234\]
+        drain_req_o\[235\] drain_req_o\[236\] drain_req_o\[237\] drain_req_o\[239\]
+        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[250\] drain_req_o\[251\]
+        drain_req_o\[252\] drain_req_o\[255\] drain_req_o\[257\] drain_req_o\[259\]
+        drain_req_o\[260\] drain_req_o\[262\] drain_req_o\[263\] drain_req_o\[264\]
+        drain_req_o\[265\] drain_req_o\[267\] drain_req_o\[268\] drain_req_o\[271\]
+        drain_req_o\[274\] drain_req_o\[275\] drain_req_o\[276\] drain_req_o\[279\]
+        drain_req_o\[280\] drain_req_o\[282\] drain_req_o\[288\] drain_req_o\[290\]
+      }
+      829.3 {
+        drain_req_o\[44\] drain_req_o\[45\] drain_req_o\[46\] drain_req_o\[51\] drain_req_o\[94\]
+        drain_req_o\[98\] drain_req_o\[101\] drain_req_o\[102\] drain_req_o\[105\]
+        drain_req_o\[107\] drain_req_o\[110\] drain_req_o\[112\] drain_req_o\[113\]
+        drain_req_o\[115\] drain_req_o\[128\] drain_req_o\[132\] drain_req_o\[137\]
+        drain_req_o\[153\] drain_req_o\[161\] drain_req_o\[167\] drain_req_o\[168\]
+        drain_req_o\[177\] drain_req_o\[180\] drain_req_o\[192\] drain_req_o\[197\]
+        drain_req_o\[225\] drain_req_o\[226\] drain_req_o\[229\] drain_req_o\[238\]
+        drain_req_o\[241\] drain_req_o\[242\] drain_req_o\[244\] drain_req_o\[245\]
+        drain_req_o\[246\] drain_req_o\[247\] drain_req_o\[266\] drain_req_o\[283\]
+        drain_req_o\[289\] drain_req_o\[291\]
+      }
+      834.0 {
+        drain_req_o\[48\] drain_req_o\[54\] drain_req_o\[67\] drain_req_o\[75\] drain_req_o\[184\]
+        drain_req_o\[208\] drain_req_o\[215\] drain_req_o\[281\]
+      }
+      838.7 {
+        drain_req_o\[37\] drain_req_o\[38\] drain_req_o\[52\] drain_req_o\[86\] drain_req_o\[88\]
+        drain_req_o\[91\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[99\]
+        drain_req_o\[135\] drain_req_o\[151\] drain_req_o\[159\] drain_req_o\[160\]
+        drain_req_o\[216\] drain_req_o\[287\]
+      }
+      843.5 {
+        drain_req_o\[85\] drain_req_o\[89\] drain_req_o\[93\] drain_req_o\[179\] drain_req_o\[217\]
+        drain_req_o\[228\]
+      }
+      848.3 {
+        drain_req_o\[40\]
+      }
+      853.2 {
+        drain_req_o\[39\] drain_req_o\[227\] drain_req_o\[243\]
+      }
+      855.2 {
+        lp_miss_req_o\[116\]
+      }
+      916.6 {
+        drain_req_o\[223\]
+      }
+      928.1 {
         unc_st_o\[81\]
       }
-      796.0 {
-        lp_miss_req_o\[49\] lp_miss_req_o\[145\] lp_miss_req_o\[146\] lp_miss_req_o\[149\]
-      }
-      805.8 {
-        lp_miss_req_o\[39\] lp_miss_req_o\[40\] lp_miss_req_o\[117\]
-      }
-      808.1 {
-        own_probe_o\[3\]
-      }
-      815.8 {
-        lp_miss_req_o\[11\] lp_miss_req_o\[13\] lp_miss_req_o\[16\] lp_miss_req_o\[43\]
-        lp_miss_req_o\[45\] lp_miss_req_o\[144\] lp_miss_req_o\[147\] lp_miss_req_o\[148\]
-        lp_miss_req_o\[151\]
-      }
-      821.4 {
-        lp_miss_req_o\[104\]
-      }
-      826.1 {
-        lp_miss_req_o\[10\] lp_miss_req_o\[33\] lp_miss_req_o\[34\] lp_miss_req_o\[113\]
-        lp_miss_req_o\[115\] lp_miss_req_o\[116\] lp_miss_req_o\[123\] lp_miss_req_o\[133\]
-        lp_miss_req_o\[137\] lp_miss_req_o\[138\] lp_miss_req_o\[150\]
-      }
-      826.2 {
-        own_probe_o\[4\]
-      }
-      828.5 {
-        lp_miss_req_o\[1\]
-      }
-      836.6 {
-        lp_miss_req_o\[114\] lp_miss_req_o\[136\] lp_miss_req_o\[139\]
-      }
-      838.6 {
-        own_probe_o\[5\]
-      }
-      840.3 {
-        lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[2\] lp_tag_req_o\[3\] lp_tag_req_o\[4\]
-        lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\] lp_tag_req_o\[9\]
-        lp_tag_req_o\[10\] lp_tag_req_o\[11\] lp_tag_req_o\[12\] lp_tag_req_o\[13\]
-        lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[16\] lp_tag_req_o\[17\]
-        lp_tag_req_o\[18\] lp_tag_req_o\[19\] lp_tag_req_o\[20\] lp_tag_req_o\[21\]
-        lp_tag_req_o\[22\] lp_tag_req_o\[23\] lp_tag_req_o\[24\] lp_tag_req_o\[25\]
-        lp_tag_req_o\[26\] lp_tag_req_o\[27\] lp_tag_req_o\[28\] lp_tag_req_o\[29\]
-        lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\] lp_tag_req_o\[33\]
-        lp_tag_req_o\[34\] lp_tag_req_o\[44\] lp_tag_req_o\[45\] lp_tag_req_o\[47\]
-        lp_tag_req_o\[49\] lp_tag_req_o\[51\] lp_tag_req_o\[54\] lp_tag_req_o\[55\]
-        lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[62\] lp_tag_req_o\[63\]
-        lp_tag_req_o\[64\] lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[68\]
-        lp_tag_req_o\[69\] lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[73\]
-        lp_tag_req_o\[74\] lp_tag_req_o\[75\]
-      }
-      843.1 {
-        lp_miss_req_o\[9\]
-      }
-      847.6 {
-        lp_tag_req_o\[43\] lp_tag_req_o\[48\] lp_tag_req_o\[52\] lp_tag_req_o\[53\]
-        lp_tag_req_o\[61\] lp_tag_req_o\[72\] lp_tag_req_o\[76\] lp_tag_req_o\[77\]
-      }
-      850.5 {
-        lp_miss_req_o\[112\]
-      }
-      855.1 {
-        lp_tag_req_o\[46\] lp_tag_req_o\[50\] lp_tag_req_o\[56\] lp_tag_req_o\[57\]
-        lp_tag_req_o\[60\] lp_tag_req_o\[67\]
-      }
-      867.6 {
-        unc_st_o\[82\] unc_st_o\[83\] unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[86\] unc_st_o\[87\]
-        unc_st_o\[88\] unc_st_o\[89\] unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\]
-        unc_st_o\[94\] unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[99\]
-        unc_st_o\[100\] unc_st_o\[102\] unc_st_o\[103\] unc_st_o\[104\] unc_st_o\[105\]
-        unc_st_o\[106\] unc_st_o\[108\] unc_st_o\[109\] unc_st_o\[110\] unc_st_o\[111\]
-        unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[115\] unc_st_o\[116\]
-        unc_st_o\[117\] unc_st_o\[118\] unc_st_o\[119\] unc_st_o\[120\] unc_st_o\[121\]
-        unc_st_o\[122\] unc_st_o\[123\]
-      }
-      873.7 {
-        lp_miss_req_o\[111\]
-      }
-      877.1 {
-        unc_st_o\[101\]
-      }
-      881.8 {
-        pf_train_o\[7\]
-      }
-      889.9 {
-        lp_miss_req_o\[8\] pf_train_o\[9\] pf_train_o\[97\] pf_train_o\[100\] pf_train_o\[101\]
-        pf_train_o\[103\]
-      }
-      897.8 {
-        unc_st_o\[107\]
-      }
-      898.2 {
-        pf_train_o\[3\] pf_train_o\[4\] pf_train_o\[6\] pf_train_o\[99\]
-      }
-      906.7 {
-        pf_train_o\[5\] pf_train_o\[98\] pf_train_o\[102\]
-      }
-      915.3 {
-        lp_miss_req_o\[7\] pf_train_o\[8\]
-      }
-      920.3 {
+      944.7 {
         unc_st_o\[0\]
       }
-      933.0 {
-        lp_miss_req_o\[110\]
+      951.9 {
+        own_probe_o\[3\]
       }
-      990.5 {
-        pf_train_o\[0\] pf_train_o\[94\]
+      954.7 {
+        unc_st_o\[89\] unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[99\]
+        unc_st_o\[103\] unc_st_o\[104\] unc_st_o\[105\] unc_st_o\[106\] unc_st_o\[107\]
+        unc_st_o\[108\] unc_st_o\[115\] unc_st_o\[116\] unc_st_o\[120\] unc_st_o\[122\]
       }
-      1040.9 {
-        txn_ev_o\[9\]
+      964.3 {
+        own_probe_o\[2\] own_probe_o\[4\]
       }
-      1055.3 {
+      966.4 {
+        unc_st_o\[83\] unc_st_o\[88\] unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\]
+        unc_st_o\[94\] unc_st_o\[100\] unc_st_o\[101\] unc_st_o\[109\] unc_st_o\[110\]
+        unc_st_o\[111\] unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[118\]
+        unc_st_o\[119\] unc_st_o\[121\] unc_st_o\[123\]
+      }
+      972.4 {
+        unc_st_o\[82\] unc_st_o\[84\] unc_st_o\[86\] unc_st_o\[87\]
+      }
+      978.4 {
+        unc_st_o\[85\] unc_st_o\[102\] unc_st_o\[117\]
+      }
+      1057.5 {
         lp_tag_req_o\[42\]
       }
-      1057.0 {
-        slot_done_o\[0\]
-      }
-      1066.4 {
+      1073.2 {
         lp_miss_req_o\[54\] lp_miss_req_o\[55\] lp_miss_req_o\[56\] lp_miss_req_o\[57\]
         lp_miss_req_o\[58\] lp_miss_req_o\[59\] lp_miss_req_o\[157\] lp_miss_req_o\[158\]
         lp_miss_req_o\[159\] lp_miss_req_o\[160\] lp_miss_req_o\[161\] lp_miss_req_o\[162\]
       }
-      1067.5 {
-        slot_done_o\[1\]
+      1076.4 {
+        lp_miss_req_o\[104\]
       }
-      1075.5 {
-        slot_done_o\[2\] slot_done_o\[3\]
-      }
-      1078.9 {
-        lp_miss_req_o\[109\]
-      }
-      1083.7 {
+      1078.4 {
         lp_tag_req_o\[85\]
       }
-      1083.9 {
+      1092.2 {
+        lp_miss_req_o\[1\] own_probe_o\[5\]
+      }
+      1093.3 {
+        lp_tag_req_o\[24\]
+      }
+      1099.5 {
         st_req_ready_o
       }
-      1088.7 {
-        txn_ev_o\[22\]
+      1101.4 {
+        lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[2\] lp_tag_req_o\[3\] lp_tag_req_o\[4\]
+        lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\] lp_tag_req_o\[9\]
+        lp_tag_req_o\[10\] lp_tag_req_o\[11\] lp_tag_req_o\[12\] lp_tag_req_o\[13\]
+        lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[16\] lp_tag_req_o\[18\]
+        lp_tag_req_o\[19\] lp_tag_req_o\[20\] lp_tag_req_o\[21\] lp_tag_req_o\[22\]
+        lp_tag_req_o\[23\] lp_tag_req_o\[25\] lp_tag_req_o\[26\] lp_tag_req_o\[27\]
+        lp_tag_req_o\[29\] lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\]
+        lp_tag_req_o\[33\] lp_tag_req_o\[34\] lp_tag_req_o\[43\] lp_tag_req_o\[44\]
+        lp_tag_req_o\[45\] lp_tag_req_o\[46\] lp_tag_req_o\[47\] lp_tag_req_o\[48\]
+        lp_tag_req_o\[49\] lp_tag_req_o\[50\] lp_tag_req_o\[51\] lp_tag_req_o\[52\]
+        lp_tag_req_o\[53\] lp_tag_req_o\[54\] lp_tag_req_o\[55\] lp_tag_req_o\[56\]
+        lp_tag_req_o\[57\] lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[60\]
+        lp_tag_req_o\[61\] lp_tag_req_o\[62\] lp_tag_req_o\[63\] lp_tag_req_o\[64\]
+        lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[67\] lp_tag_req_o\[68\]
+        lp_tag_req_o\[69\] lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[72\]
+        lp_tag_req_o\[73\] lp_tag_req_o\[74\] lp_tag_req_o\[75\] lp_tag_req_o\[76\]
+        lp_tag_req_o\[77\]
       }
-      1110.7 {
-        txn_ev_o\[10\]
+      1103.7 {
+        slot_done_o\[0\]
       }
-      1114.1 {
-        txn_ev_o\[5\]
+      1105.3 {
+        txn_ev_o\[9\]
       }
-      1116.2 {
-        lp_miss_req_o\[6\]
+      1106.3 {
+        slot_done_o\[2\]
       }
-      1127.5 {
-        txn_ev_o\[12\]
+      1108.5 {
+        lp_miss_req_o\[9\] lp_miss_req_o\[112\]
       }
-      1134.9 {
-        txn_ev_o\[7\] txn_ev_o\[8\]
+      1117.0 {
+        slot_done_o\[1\]
       }
-      1142.5 {
-        lp_miss_req_o\[5\]
+      1122.4 {
+        slot_done_o\[3\]
       }
-      1159.6 {
-        ld_req_ready_o\[1\] lp_miss_req_o\[0\] lp_miss_req_o\[103\]
-      }
-      1169.9 {
-        ld_rsp_o\[157\]
-      }
-      1175.8 {
-        txn_ev_o\[25\]
-      }
-      1180.2 {
-        ld_cor_o\[136\]
-      }
-      1190.0 {
-        txn_ev_o\[20\]
-      }
-      1190.8 {
-        ld_cor_o\[66\]
-      }
-      1193.6 {
-        txn_ev_o\[23\]
-      }
-      1200.8 {
-        txn_ev_o\[21\]
-      }
-      1208.1 {
-        lp_rd_req_o\[19\] txn_ev_o\[18\]
-      }
-      1211.3 {
+      1124.6 {
         lp_rd_req_o\[18\]
       }
-      1214.0 {
-        lp_miss_req_o\[108\]
+      1126.4 {
+        lp_tag_req_o\[17\] lp_tag_req_o\[28\]
       }
-      1214.4 {
-        lp_rd_req_o\[17\]
+      1127.7 {
+        lp_rd_req_o\[4\]
       }
-      1220.7 {
-        lp_rd_req_o\[3\] lp_rd_req_o\[13\]
+      1129.5 {
+        txn_ev_o\[22\]
       }
-      1223.8 {
-        lp_rd_req_o\[4\] lp_rd_req_o\[5\]
+      1130.7 {
+        lp_rd_req_o\[19\]
       }
-      1227.0 {
+      1140.3 {
         lp_rd_req_o\[27\]
       }
-      1229.3 {
-        pf_train_o\[96\]
+      1140.6 {
+        lp_rd_req_o\[13\]
       }
-      1232.3 {
-        lp_pclr_o\[10\]
+      1142.7 {
+        pf_train_o\[3\] pf_train_o\[6\] pf_train_o\[101\]
       }
-      1258.4 {
-        ld_req_ready_o\[0\]
+      1146.5 {
+        lp_rd_req_o\[5\]
       }
-      1260.4 {
+      1151.6 {
+        lp_miss_req_o\[111\] pf_train_o\[8\] pf_train_o\[9\]
+      }
+      1160.0 {
+        lp_rd_req_o\[3\]
+      }
+      1160.6 {
+        pf_train_o\[4\] pf_train_o\[7\] pf_train_o\[98\] pf_train_o\[99\] pf_train_o\[100\]
+        pf_train_o\[102\]
+      }
+      1162.3 {
+        lp_rd_req_o\[17\]
+      }
+      1166.1 {
+        lp_miss_req_o\[0\] lp_miss_req_o\[103\]
+      }
+      1169.7 {
+        pf_train_o\[5\] pf_train_o\[97\] pf_train_o\[103\]
+      }
+      1176.2 {
+        ld_cor_o\[66\] ld_cor_o\[136\]
+      }
+      1179.0 {
+        lp_miss_req_o\[7\]
+      }
+      1186.8 {
+        txn_ev_o\[12\]
+      }
+      1205.0 {
         lp_pclr_o\[21\]
       }
-      1261.3 {
-        lp_miss_req_o\[4\] lp_miss_req_o\[107\] pf_train_o\[2\] pf_train_o\[24\] pf_train_o\[26\]
-        pf_train_o\[28\] pf_train_o\[31\] pf_train_o\[32\] pf_train_o\[39\]
+      1207.8 {
+        lp_miss_req_o\[110\]
       }
-      1277.8 {
-        lp_miss_req_o\[2\] lp_miss_req_o\[105\] lp_miss_req_o\[106\] pf_train_o\[11\]
-        pf_train_o\[17\] pf_train_o\[19\] pf_train_o\[27\] pf_train_o\[29\] pf_train_o\[34\]
-        pf_train_o\[35\] pf_train_o\[36\] pf_train_o\[41\] pf_train_o\[42\] pf_train_o\[43\]
-        pf_train_o\[104\] pf_train_o\[106\] pf_train_o\[107\] pf_train_o\[109\] pf_train_o\[110\]
-        pf_train_o\[112\] pf_train_o\[114\] pf_train_o\[122\] pf_train_o\[130\] pf_train_o\[135\]
+      1214.2 {
+        txn_ev_o\[25\]
       }
-      1280.7 {
+      1214.3 {
+        txn_ev_o\[7\] txn_ev_o\[8\]
+      }
+      1217.7 {
+        lp_miss_req_o\[8\]
+      }
+      1218.7 {
+        ld_rsp_o\[157\]
+      }
+      1224.9 {
+        txn_ev_o\[5\]
+      }
+      1229.8 {
+        ld_rsp_o\[156\]
+      }
+      1237.8 {
+        txn_ev_o\[10\]
+      }
+      1245.4 {
+        txn_ev_o\[20\] txn_ev_o\[21\]
+      }
+      1248.9 {
+        txn_ev_o\[18\]
+      }
+      1261.7 {
+        txn_ev_o\[23\]
+      }
+      1276.4 {
+        ld_req_ready_o
+      }
+      1280.8 {
+        pf_train_o\[0\] pf_train_o\[94\]
+      }
+      1289.0 {
         txn_ev_o\[6\]
       }
-      1282.7 {
-        ld_cor_o\[137\]
+      1326.5 {
+        ld_rsp_o\[76\] ld_rsp_o\[77\]
       }
-      1294.8 {
-        lp_miss_req_o\[3\] pf_train_o\[1\] pf_train_o\[13\] pf_train_o\[14\] pf_train_o\[16\]
-        pf_train_o\[22\] pf_train_o\[37\] pf_train_o\[38\] pf_train_o\[40\] pf_train_o\[44\]
-        pf_train_o\[105\] pf_train_o\[115\] pf_train_o\[116\] pf_train_o\[117\] pf_train_o\[119\]
-        pf_train_o\[120\] pf_train_o\[121\] pf_train_o\[123\] pf_train_o\[124\] pf_train_o\[125\]
-        pf_train_o\[126\] pf_train_o\[127\] pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[131\]
-        pf_train_o\[132\] pf_train_o\[133\] pf_train_o\[134\] pf_train_o\[136\] pf_train_o\[137\]
-        pf_train_o\[138\]
-      }
-      1295.2 {
-        ld_rsp_o\[155\]
-      }
-      1307.9 {
-        ld_cor_o\[67\]
-      }
-      1309.8 {
-        drain_req_o\[339\]
-      }
-      1312.3 {
-        pf_train_o\[10\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[18\] pf_train_o\[20\]
-        pf_train_o\[23\] pf_train_o\[25\] pf_train_o\[30\] pf_train_o\[33\] pf_train_o\[95\]
-        pf_train_o\[108\] pf_train_o\[111\] pf_train_o\[113\] pf_train_o\[118\]
-      }
-      1320.8 {
-        ld_rsp_o\[153\]
-      }
-      1324.2 {
-        txn_ev_o\[19\]
-      }
-      1325.2 {
-        drain_req_o\[337\]
-      }
-      1330.2 {
-        pf_train_o\[21\]
-      }
-      1341.0 {
-        drain_req_o\[336\] drain_req_o\[338\]
-      }
-      1341.6 {
-        lp_rd_req_o\[1\]
-      }
-      1347.5 {
-        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
-      }
-      1356.7 {
-        smb_txn_busy_o\[1\]
-      }
-      1357.1 {
-        drain_req_o\[1\]
-      }
-      1360.9 {
-        smb_txn_busy_o\[0\]
-      }
-      1361.4 {
-        lp_rd_req_o\[0\]
-      }
-      1375.3 {
-        ld_rsp_o\[75\] ld_rsp_o\[154\]
-      }
-      1391.2 {
+      1328.5 {
         lp_rd_req_o\[15\]
       }
-      1404.3 {
-        ld_rsp_o\[73\]
+      1328.6 {
+        txn_ev_o\[19\]
       }
-      1419.2 {
-        ld_rsp_o\[152\]
+      1330.8 {
+        lp_pclr_o\[10\]
       }
-      1448.9 {
-        ev_o\[0\] ev_o\[7\] ev_o\[14\] ev_o\[21\] ev_o\[28\] ev_o\[29\] ev_o\[35\] ev_o\[36\]
-        ev_o\[42\] ev_o\[43\] ev_o\[49\] ev_o\[50\] ev_o\[56\] ev_o\[57\] ev_o\[63\] ev_o\[64\]
-        ev_o\[70\] ev_o\[71\] ev_o\[77\] ev_o\[273\] ev_o\[274\] ev_o\[275\] ev_o\[280\] ev_o\[281\]
-        ev_o\[282\] ev_o\[294\] ev_o\[295\] ev_o\[296\] ev_o\[297\] ev_o\[298\] ev_o\[299\]
-        ev_o\[300\] ev_o\[308\] ev_o\[309\] pf_train_o\[45\] pf_train_o\[46\] pf_train_o\[47\]
-        pf_train_o\[48\] pf_train_o\[49\] pf_train_o\[50\] pf_train_o\[51\] pf_train_o\[52\]
-        pf_train_o\[53\] pf_train_o\[54\] pf_train_o\[55\] pf_train_o\[56\] pf_train_o\[57\]
-        pf_train_o\[58\] pf_train_o\[59\] pf_train_o\[60\] pf_train_o\[61\] pf_train_o\[62\]
-        pf_train_o\[63\] pf_train_o\[64\] pf_train_o\[65\] pf_train_o\[66\] pf_train_o\[67\]
-        pf_train_o\[68\] pf_train_o\[69\] pf_train_o\[70\] pf_train_o\[71\] pf_train_o\[72\]
-        pf_train_o\[73\] pf_train_o\[74\] pf_train_o\[75\] pf_train_o\[76\] pf_train_o\[77\]
-        pf_train_o\[78\] pf_train_o\[79\] pf_train_o\[80\] pf_train_o\[81\] pf_train_o\[82\]
-        pf_train_o\[83\] pf_train_o\[84\] pf_train_o\[85\] pf_train_o\[86\] pf_train_o\[87\]
-        pf_train_o\[88\] pf_train_o\[89\] pf_train_o\[90\] pf_train_o\[91\] pf_train_o\[92\]
-        pf_train_o\[139\] pf_train_o\[140\] pf_train_o\[141\] pf_train_o\[142\] pf_train_o\[143\]
-        pf_train_o\[144\] pf_train_o\[145\] pf_train_o\[146\] pf_train_o\[147\] pf_train_o\[148\]
-        pf_train_o\[149\] pf_train_o\[150\] pf_train_o\[151\] pf_train_o\[152\] pf_train_o\[153\]
-        pf_train_o\[154\] pf_train_o\[155\] pf_train_o\[156\] pf_train_o\[157\] pf_train_o\[158\]
-        pf_train_o\[159\] pf_train_o\[160\] pf_train_o\[161\] pf_train_o\[162\] pf_train_o\[163\]
-        pf_train_o\[164\] pf_train_o\[165\] pf_train_o\[166\] pf_train_o\[167\] pf_train_o\[168\]
-        pf_train_o\[169\] pf_train_o\[170\] pf_train_o\[171\] pf_train_o\[172\] pf_train_o\[173\]
-        pf_train_o\[174\] pf_train_o\[175\] pf_train_o\[176\] pf_train_o\[177\] pf_train_o\[178\]
-        pf_train_o\[179\] pf_train_o\[180\] pf_train_o\[181\] pf_train_o\[182\] pf_train_o\[183\]
-        pf_train_o\[184\] pf_train_o\[185\] pf_train_o\[186\]
+      1342.4 {
+        lp_rd_req_o\[1\]
       }
-      1450.1 {
-        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
+      1349.4 {
+        lp_rd_req_o\[0\]
       }
-      1466.0 {
-        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
+      1353.1 {
+        ld_cor_o\[138\]
       }
-      1479.2 {
-        unc_st_valid_o
+      1380.8 {
+        ld_cor_o\[67\] ld_cor_o\[137\] ld_cor_o\[139\] ld_rsp_o\[155\]
       }
-      1484.2 {
+      1388.5 {
+        lp_miss_req_o\[5\]
+      }
+      1395.1 {
+        ld_rsp_o\[74\]
+      }
+      1399.1 {
         lp_rd_req_o\[14\]
       }
-      1498.9 {
-        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
-        ld_rsp_o\[149\]
+      1409.6 {
+        ld_cor_o\[68\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[78\] ld_rsp_o\[154\]
       }
-      1515.9 {
-        ld_rsp_o\[143\]
+      1424.5 {
+        ld_rsp_o\[68\]
       }
-      1518.9 {
+      1428.6 {
+        lp_miss_req_o\[6\] lp_miss_req_o\[109\]
+      }
+      1439.7 {
+        ld_rsp_o\[152\]
+      }
+      1455.2 {
+        ld_cor_o\[69\] ld_rsp_o\[147\] ld_rsp_o\[153\]
+      }
+      1464.1 {
+        unc_st_valid_o
+      }
+      1471.0 {
+        lp_miss_req_o\[108\]
+      }
+      1485.8 {
+        drain_req_o\[336\] drain_req_o\[337\] drain_req_o\[338\] drain_req_o\[339\]
+        lp_miss_req_o\[105\] lp_miss_req_o\[106\] pf_train_o\[96\]
+      }
+      1500.8 {
+        pf_train_o\[2\]
+      }
+      1503.8 {
+        ld_rsp_o\[67\]
+      }
+      1512.4 {
+        smb_txn_busy_o\[1\]
+      }
+      1516.1 {
+        pf_train_o\[34\]
+      }
+      1520.7 {
+        ld_rsp_o\[65\] ld_rsp_o\[144\] ld_rsp_o\[146\] ld_rsp_o\[150\] ld_rsp_o\[151\]
+      }
+      1531.7 {
+        lp_miss_req_o\[2\] lp_miss_req_o\[3\] lp_miss_req_o\[4\] pf_train_o\[30\]
+      }
+      1538.0 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
+        ntc_mask_o\[63\]
+      }
+      1547.6 {
+        lp_miss_req_o\[107\] pf_train_o\[10\] pf_train_o\[11\] pf_train_o\[13\] pf_train_o\[14\]
+        pf_train_o\[16\] pf_train_o\[17\] pf_train_o\[18\] pf_train_o\[19\] pf_train_o\[21\]
+        pf_train_o\[22\] pf_train_o\[24\] pf_train_o\[25\] pf_train_o\[26\] pf_train_o\[27\]
+        pf_train_o\[28\] pf_train_o\[29\] pf_train_o\[31\] pf_train_o\[32\] pf_train_o\[33\]
+        pf_train_o\[35\] pf_train_o\[37\] pf_train_o\[38\] pf_train_o\[42\] pf_train_o\[43\]
+        pf_train_o\[134\]
+      }
+      1549.1 {
+        smb_txn_busy_o\[0\]
+      }
+      1550.6 {
         lp_miss_go_o\[1\]
       }
-      1521.8 {
-        scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
+      1555.7 {
+        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[143\] ld_rsp_o\[145\]
+        ld_rsp_o\[148\] ld_rsp_o\[149\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
+        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
+        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
+        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
+        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1533.3 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
-        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\]
+      1563.9 {
+        drain_req_o\[1\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[20\] pf_train_o\[23\]
+        pf_train_o\[36\] pf_train_o\[39\] pf_train_o\[40\] pf_train_o\[41\] pf_train_o\[44\]
+        pf_train_o\[106\] pf_train_o\[109\] pf_train_o\[114\] pf_train_o\[117\] pf_train_o\[123\]
+        pf_train_o\[130\] pf_train_o\[133\] pf_train_o\[135\] pf_train_o\[138\]
       }
-      1551.1 {
-        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
-        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
-        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
-        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
-        ntc_mask_o\[57\] ntc_mask_o\[60\]
+      1573.9 {
+        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
+        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
+        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
+        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
+        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
+        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
+        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
+        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
+        ntc_mask_o\[61\] ntc_mask_o\[62\]
       }
-      1563.4 {
-        scrub_req_o\[0\]
+      1580.6 {
+        pf_train_o\[95\] pf_train_o\[104\] pf_train_o\[105\] pf_train_o\[107\] pf_train_o\[108\]
+        pf_train_o\[110\] pf_train_o\[111\] pf_train_o\[112\] pf_train_o\[113\] pf_train_o\[115\]
+        pf_train_o\[116\] pf_train_o\[118\] pf_train_o\[119\] pf_train_o\[120\] pf_train_o\[121\]
+        pf_train_o\[122\] pf_train_o\[124\] pf_train_o\[125\] pf_train_o\[126\] pf_train_o\[127\]
+        pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[131\] pf_train_o\[132\] pf_train_o\[136\]
+        pf_train_o\[137\]
       }
-      1569.3 {
-        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
-        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
-        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
-        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
-        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
-        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
-        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
-        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
-        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\]
-      }
-      1595.8 {
+      1584.2 {
         lp_miss_go_o\[0\]
       }
-      1646.5 {
+      1597.5 {
+        pf_train_o\[1\]
+      }
+      1631.1 {
+        fb_rd_req_o\[13\]
+      }
+      1650.8 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -5963,701 +5851,692 @@ set port_budgets {
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
       }
-      1714.5 {
-        drain_req_o\[333\]
+      1669.3 {
+        scrub_req_o\[0\] scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
       }
-      1743.9 {
-        own_probe_o\[11\]
+      1707.6 {
+        ev_o\[0\] ev_o\[7\] ev_o\[14\] ev_o\[21\] ev_o\[28\] ev_o\[29\] ev_o\[35\] ev_o\[36\]
+        ev_o\[42\] ev_o\[43\] ev_o\[49\] ev_o\[50\] ev_o\[56\] ev_o\[57\] ev_o\[63\] ev_o\[64\]
+        ev_o\[70\] ev_o\[71\] ev_o\[77\] ev_o\[273\] ev_o\[274\] ev_o\[275\] ev_o\[280\] ev_o\[281\]
+        ev_o\[282\] ev_o\[294\] ev_o\[295\] ev_o\[296\] ev_o\[297\] ev_o\[298\] ev_o\[299\]
+        ev_o\[300\] ev_o\[308\] ev_o\[309\] pf_train_o\[45\] pf_train_o\[46\] pf_train_o\[47\]
+        pf_train_o\[48\] pf_train_o\[49\] pf_train_o\[50\] pf_train_o\[51\] pf_train_o\[52\]
+        pf_train_o\[53\] pf_train_o\[54\] pf_train_o\[55\] pf_train_o\[56\] pf_train_o\[57\]
+        pf_train_o\[58\] pf_train_o\[59\] pf_train_o\[60\] pf_train_o\[61\] pf_train_o\[62\]
+        pf_train_o\[63\] pf_train_o\[64\] pf_train_o\[65\] pf_train_o\[66\] pf_train_o\[67\]
+        pf_train_o\[68\] pf_train_o\[69\] pf_train_o\[70\] pf_train_o\[71\] pf_train_o\[72\]
+        pf_train_o\[73\] pf_train_o\[74\] pf_train_o\[75\] pf_train_o\[76\] pf_train_o\[77\]
+        pf_train_o\[78\] pf_train_o\[79\] pf_train_o\[80\] pf_train_o\[81\] pf_train_o\[82\]
+        pf_train_o\[83\] pf_train_o\[84\] pf_train_o\[85\] pf_train_o\[86\] pf_train_o\[87\]
+        pf_train_o\[88\] pf_train_o\[89\] pf_train_o\[90\] pf_train_o\[91\] pf_train_o\[92\]
+        pf_train_o\[139\] pf_train_o\[140\] pf_train_o\[141\] pf_train_o\[142\] pf_train_o\[143\]
+        pf_train_o\[144\] pf_train_o\[145\] pf_train_o\[146\] pf_train_o\[147\] pf_train_o\[148\]
+        pf_train_o\[149\] pf_train_o\[150\] pf_train_o\[151\] pf_train_o\[152\] pf_train_o\[153\]
+        pf_train_o\[154\] pf_train_o\[155\] pf_train_o\[156\] pf_train_o\[157\] pf_train_o\[158\]
+        pf_train_o\[159\] pf_train_o\[160\] pf_train_o\[161\] pf_train_o\[162\] pf_train_o\[163\]
+        pf_train_o\[164\] pf_train_o\[165\] pf_train_o\[166\] pf_train_o\[167\] pf_train_o\[168\]
+        pf_train_o\[169\] pf_train_o\[170\] pf_train_o\[171\] pf_train_o\[172\] pf_train_o\[173\]
+        pf_train_o\[174\] pf_train_o\[175\] pf_train_o\[176\] pf_train_o\[177\] pf_train_o\[178\]
+        pf_train_o\[179\] pf_train_o\[180\] pf_train_o\[181\] pf_train_o\[182\] pf_train_o\[183\]
+        pf_train_o\[184\] pf_train_o\[185\] pf_train_o\[186\]
       }
-      1744.0 {
-        ret_rset_o\[11\]
-      }
-      1745.9 {
-        own_probe_o\[10\]
-      }
-      1747.8 {
-        fb_rd_req_o\[13\]
-      }
-      1748.0 {
-        own_probe_o\[6\]
-      }
-      1749.4 {
-        fb_rd_req_o\[7\]
-      }
-      1750.1 {
+      1715.4 {
         own_probe_o\[8\]
       }
-      1753.4 {
-        drain_req_o\[301\]
+      1715.7 {
+        own_probe_o\[11\]
       }
-      1755.5 {
-        ret_rset_o\[23\]
+      1734.7 {
+        own_probe_o\[6\]
       }
-      1759.4 {
-        ret_rset_o\[14\]
+      1734.8 {
+        fb_rd_req_o\[0\]
       }
-      1763.2 {
-        ret_rset_o\[21\]
-      }
-      1764.7 {
-        drain_req_o\[303\]
-      }
-      1766.9 {
-        drain_req_o\[321\]
-      }
-      1767.2 {
-        ret_rset_o\[16\]
-      }
-      1767.9 {
-        drain_req_o\[320\]
-      }
-      1768.7 {
-        drain_req_o\[302\]
-      }
-      1774.7 {
-        drain_req_o\[30\]
-      }
-      1775.0 {
-        fb_rd_req_o\[1\] ret_rset_o\[17\] ret_rset_o\[18\] ret_rset_o\[20\]
-      }
-      1777.2 {
-        drain_req_o\[326\]
-      }
-      1778.5 {
-        drain_req_o\[5\] drain_req_o\[6\] drain_req_o\[7\] drain_req_o\[8\] drain_req_o\[10\]
-        drain_req_o\[12\] drain_req_o\[13\] drain_req_o\[15\] drain_req_o\[18\] drain_req_o\[23\]
-        drain_req_o\[24\] drain_req_o\[28\]
-      }
-      1783.0 {
-        ret_rset_o\[12\] ret_rset_o\[13\] ret_rset_o\[15\] ret_rset_o\[19\]
-      }
-      1783.4 {
+      1747.4 {
         own_probe_o\[9\]
       }
-      1783.5 {
-        drain_req_o\[304\] fb_rd_req_o\[0\]
+      1749.2 {
+        own_probe_o\[10\]
       }
-      1785.1 {
-        drain_req_o\[323\]
+      1754.6 {
+        ret_rset_o\[16\]
       }
-      1785.4 {
-        own_probe_o\[12\]
-      }
-      1787.7 {
-        drain_req_o\[322\]
-      }
-      1790.2 {
-        drain_req_o\[14\]
-      }
-      1793.5 {
+      1757.5 {
         own_probe_o\[7\]
       }
-      1797.0 {
+      1765.0 {
+        drain_req_o\[333\]
+      }
+      1765.8 {
+        own_probe_o\[12\]
+      }
+      1769.4 {
         drain_req_o\[325\]
       }
-      1798.1 {
-        drain_req_o\[17\]
+      1769.5 {
+        ret_rset_o\[20\] ret_rset_o\[23\]
       }
-      1802.0 {
-        drain_req_o\[16\]
+      1773.8 {
+        drain_req_o\[321\]
       }
-      1803.1 {
-        ret_rset_o\[1\]
+      1777.0 {
+        ret_rset_o\[21\]
       }
-      1806.0 {
-        drain_req_o\[33\] drain_req_o\[36\]
+      1780.8 {
+        ret_rset_o\[11\]
       }
-      1810.0 {
-        drain_req_o\[31\] drain_req_o\[340\]
-      }
-      1810.7 {
-        drain_req_o\[335\]
-      }
-      1811.3 {
-        ret_rset_o\[0\] ret_rset_o\[22\]
-      }
-      1814.0 {
-        drain_req_o\[11\] drain_req_o\[21\] drain_req_o\[29\]
-      }
-      1815.4 {
-        ret_rset_o\[2\] ret_rset_o\[3\]
-      }
-      1818.1 {
-        drain_req_o\[9\] drain_req_o\[19\] drain_req_o\[22\]
-      }
-      1819.2 {
-        drain_req_o\[329\]
-      }
-      1823.3 {
-        drain_req_o\[331\]
-      }
-      1823.6 {
-        lp_poison_o\[7\]
-      }
-      1823.7 {
-        ret_rset_o\[6\] ret_rset_o\[9\]
-      }
-      1824.7 {
+      1781.2 {
         fb_rd_req_o\[2\]
       }
-      1827.9 {
-        ret_rset_o\[8\]
+      1784.6 {
+        ret_rset_o\[13\]
       }
-      1831.8 {
-        drain_req_o\[332\]
+      1787.2 {
+        drain_req_o\[329\]
       }
-      1832.1 {
-        ret_rset_o\[7\]
+      1787.5 {
+        drain_req_o\[322\]
       }
-      1834.3 {
-        lp_pclr_o\[3\] lp_pclr_o\[9\] lp_poison_o\[18\]
+      1791.7 {
+        drain_req_o\[326\] drain_req_o\[335\]
       }
-      1837.4 {
-        lp_poison_o\[14\] lp_poison_o\[20\]
+      1796.1 {
+        ret_rset_o\[17\]
       }
-      1838.7 {
-        lp_poison_o\[16\]
+      1796.2 {
+        drain_req_o\[331\]
       }
-      1840.0 {
-        lp_poison_o\[5\]
+      1797.2 {
+        fb_rd_req_o\[1\]
       }
-      1840.5 {
-        ret_rset_o\[10\]
+      1800.0 {
+        ret_rset_o\[12\] ret_rset_o\[15\]
       }
-      1841.0 {
-        lp_pclr_o\[17\]
+      1802.9 {
+        drain_req_o\[323\]
       }
-      1843.6 {
-        lp_poison_o\[17\]
-      }
-      1844.3 {
-        lp_pclr_o\[16\]
-      }
-      1844.8 {
-        ret_rset_o\[4\]
-      }
-      1844.9 {
-        lp_poison_o\[3\]
-      }
-      1845.8 {
-        lp_pclr_o\[4\]
-      }
-      1846.2 {
-        drain_req_o\[334\]
-      }
-      1846.9 {
-        fb_rd_req_o\[9\]
-      }
-      1847.2 {
-        drain_req_o\[311\]
-      }
-      1848.0 {
-        lp_poison_o\[4\]
-      }
-      1849.0 {
-        ret_rset_o\[5\]
-      }
-      1850.8 {
-        lp_pclr_o\[18\]
-      }
-      1851.1 {
-        lp_poison_o\[6\]
-      }
-      1852.7 {
-        lp_poison_o\[9\]
-      }
-      1854.0 {
-        lp_pclr_o\[20\]
-      }
-      1855.6 {
-        lp_poison_o\[15\] lp_poison_o\[19\]
-      }
-      1859.0 {
-        lp_pclr_o\[8\]
-      }
-      1863.5 {
-        drain_req_o\[32\] drain_req_o\[34\]
-      }
-      1864.3 {
-        lp_rd_req_o\[2\]
-      }
-      1865.2 {
-        lp_pclr_o\[6\]
-      }
-      1866.0 {
-        drain_req_o\[310\]
-      }
-      1867.0 {
-        lp_pclr_o\[19\]
-      }
-      1867.8 {
-        drain_req_o\[27\]
-      }
-      1868.0 {
-        drain_req_o\[328\]
-      }
-      1869.4 {
-        drain_req_o\[327\]
-      }
-      1869.7 {
-        drain_req_o\[307\]
-      }
-      1871.6 {
-        lp_rd_req_o\[16\]
-      }
-      1871.7 {
-        drain_req_o\[314\]
-      }
-      1873.6 {
-        drain_req_o\[318\]
-      }
-      1874.1 {
-        drain_req_o\[316\]
-      }
-      1876.3 {
-        drain_req_o\[4\] drain_req_o\[299\]
-      }
-      1878.2 {
-        lp_poison_o\[8\]
-      }
-      1880.1 {
-        drain_req_o\[313\]
-      }
-      1882.1 {
-        drain_req_o\[324\]
-      }
-      1882.2 {
-        drain_req_o\[330\]
-      }
-      1884.1 {
-        drain_req_o\[315\]
-      }
-      1886.1 {
-        drain_req_o\[308\]
-      }
-      1886.4 {
+      1806.6 {
         lp_rd_req_o\[7\]
       }
-      1887.7 {
-        fb_rd_req_o\[8\]
+      1807.2 {
+        fb_rd_req_o\[7\]
       }
-      1889.3 {
-        drain_req_o\[25\]
+      1807.8 {
+        ret_rset_o\[18\]
       }
-      1890.0 {
-        drain_req_o\[312\] drain_req_o\[317\]
-      }
-      1893.9 {
+      1809.9 {
         lp_rd_req_o\[6\]
       }
-      1895.7 {
-        drain_req_o\[306\]
+      1811.7 {
+        ret_rset_o\[22\]
       }
-      1901.4 {
+      1817.4 {
+        lp_poison_o\[18\]
+      }
+      1819.6 {
+        ret_rset_o\[19\]
+      }
+      1821.7 {
+        fb_rd_req_o\[9\]
+      }
+      1823.6 {
+        ret_rset_o\[14\]
+      }
+      1823.8 {
+        lp_poison_o\[3\]
+      }
+      1825.0 {
+        lp_rd_req_o\[2\] lp_rd_req_o\[16\]
+      }
+      1827.6 {
+        ret_rset_o\[2\]
+      }
+      1828.5 {
+        drain_req_o\[332\]
+      }
+      1829.3 {
+        lp_poison_o\[17\]
+      }
+      1831.6 {
+        ret_rset_o\[0\]
+      }
+      1832.6 {
+        fb_rd_req_o\[6\] lp_poison_o\[7\] lp_poison_o\[16\]
+      }
+      1835.6 {
+        ret_rset_o\[3\] ret_rset_o\[8\]
+      }
+      1835.7 {
+        fb_rd_req_o\[8\]
+      }
+      1838.9 {
+        lp_poison_o\[4\] lp_poison_o\[15\] lp_poison_o\[19\]
+      }
+      1839.6 {
+        ret_rset_o\[1\] ret_rset_o\[6\]
+      }
+      1843.9 {
+        lp_poison_o\[8\]
+      }
+      1845.6 {
+        lp_poison_o\[6\]
+      }
+      1846.2 {
+        lp_pclr_o\[18\]
+      }
+      1846.6 {
+        lp_poison_o\[14\] lp_poison_o\[20\]
+      }
+      1847.8 {
+        ret_rset_o\[7\]
+      }
+      1852.8 {
+        lp_poison_o\[5\]
+      }
+      1855.7 {
+        lp_pclr_o\[16\]
+      }
+      1856.0 {
+        lp_poison_o\[9\] ret_rset_o\[9\]
+      }
+      1857.4 {
+        lp_pclr_o\[9\]
+      }
+      1859.0 {
+        lp_pclr_o\[17\]
+      }
+      1860.1 {
+        ret_rset_o\[4\] ret_rset_o\[10\]
+      }
+      1860.5 {
         lp_rd_req_o\[21\]
       }
-      1903.2 {
-        drain_req_o\[309\] drain_req_o\[319\]
+      1872.6 {
+        ret_rset_o\[5\]
       }
-      1906.8 {
-        drain_req_o\[26\] drain_req_o\[35\]
+      1873.0 {
+        lp_pclr_o\[8\]
       }
-      1908.8 {
-        drain_req_o\[305\]
+      1877.3 {
+        lp_pclr_o\[3\]
       }
-      1908.9 {
-        lp_poison_o\[1\]
+      1892.8 {
+        lp_pclr_o\[6\] lp_pclr_o\[19\]
       }
-      1916.3 {
-        lp_poison_o\[0\]
-      }
-      1916.8 {
-        lp_poison_o\[12\]
-      }
-      1923.8 {
-        lp_poison_o\[2\]
-      }
-      1924.2 {
-        lp_poison_o\[11\] lp_poison_o\[13\]
-      }
-      1924.4 {
+      1894.6 {
         slot_nonspec_o\[1\]
       }
-      1924.7 {
-        drain_req_o\[20\]
+      1899.5 {
+        lp_pclr_o\[4\]
       }
-      1928.7 {
-        snp_held_o
-      }
-      1931.0 {
-        slot_nonspec_o\[5\]
-      }
-      1935.5 {
-        own_probe_o\[48\]
-      }
-      1936.7 {
-        lp_pclr_o\[14\]
-      }
-      1939.4 {
-        lp_pclr_o\[7\]
-      }
-      1949.2 {
-        fb_rd_req_o\[6\]
-      }
-      1950.8 {
-        slot_nonspec_o\[2\]
-      }
-      1954.3 {
-        lp_pclr_o\[11\]
-      }
-      1956.6 {
-        lp_pclr_o\[15\]
-      }
-      1956.8 {
-        drain_req_o\[295\]
-      }
-      1959.2 {
-        lp_pclr_o\[12\]
-      }
-      1960.4 {
-        slot_nonspec_o\[7\]
-      }
-      1960.9 {
-        slot_nonspec_o\[3\] slot_nonspec_o\[6\]
-      }
-      1961.9 {
-        lp_pclr_o\[13\]
-      }
-      1966.2 {
-        drain_req_o\[294\]
-      }
-      1966.3 {
-        lp_pclr_o\[5\]
-      }
-      1969.0 {
-        lp_pclr_o\[1\]
-      }
-      1971.0 {
-        slot_nonspec_o\[0\]
-      }
-      1980.4 {
-        drain_req_o\[296\] drain_req_o\[297\] drain_req_o\[298\] drain_req_o\[300\]
-      }
-      1988.1 {
-        lp_miss_req_o\[65\]
-      }
-      1988.9 {
-        lp_pclr_o\[2\]
-      }
-      1990.0 {
-        slot_nonspec_o\[4\]
-      }
-      1990.6 {
-        lp_pclr_o\[0\]
-      }
-      1996.9 {
-        lp_rd_req_o\[22\]
-      }
-      2004.3 {
-        lp_miss_req_o\[64\]
-      }
-      2004.7 {
+      1900.3 {
         lp_rd_req_o\[11\]
       }
-      2030.8 {
-        lp_rd_req_o\[10\] lp_rd_req_o\[20\]
+      1900.7 {
+        lp_pclr_o\[20\]
       }
-      2035.0 {
-        lp_miss_req_o\[168\]
-      }
-      2039.5 {
+      1904.1 {
         lp_rd_req_o\[8\]
       }
-      2042.8 {
-        lp_tag_req_o\[84\]
+      1909.3 {
+        lp_poison_o\[11\] lp_poison_o\[13\]
       }
-      2045.6 {
-        lp_miss_req_o\[74\] lp_miss_req_o\[80\]
+      1912.6 {
+        lp_poison_o\[1\]
       }
-      2046.7 {
-        lp_tag_req_o\[41\]
+      1912.8 {
+        drain_req_o\[319\]
       }
-      2047.4 {
-        lp_miss_req_o\[62\] lp_miss_req_o\[67\] lp_miss_req_o\[69\] lp_miss_req_o\[71\]
-        lp_miss_req_o\[72\] lp_miss_req_o\[73\] lp_miss_req_o\[75\] lp_miss_req_o\[79\]
-        lp_miss_req_o\[82\] lp_miss_req_o\[85\] lp_miss_req_o\[86\] lp_miss_req_o\[92\]
+      1915.7 {
+        lp_poison_o\[0\]
       }
-      2048.2 {
-        lp_rd_req_o\[9\] lp_rd_req_o\[23\] lp_rd_req_o\[25\] lp_rd_req_o\[26\]
+      1916.0 {
+        lp_rd_req_o\[9\]
       }
-      2049.1 {
-        lp_miss_req_o\[68\] lp_miss_req_o\[70\] lp_miss_req_o\[76\] lp_miss_req_o\[77\]
-        lp_miss_req_o\[81\]
+      1917.3 {
+        drain_req_o\[308\] drain_req_o\[311\] drain_req_o\[315\]
       }
-      2052.2 {
-        lp_miss_req_o\[78\]
+      1918.0 {
+        drain_req_o\[306\]
       }
-      2054.0 {
-        lp_miss_req_o\[87\] lp_miss_req_o\[100\]
+      1922.5 {
+        drain_req_o\[301\] drain_req_o\[302\] drain_req_o\[304\] drain_req_o\[310\]
+        drain_req_o\[312\] drain_req_o\[317\] drain_req_o\[318\] drain_req_o\[320\]
+        drain_req_o\[330\] drain_req_o\[334\]
       }
-      2054.8 {
+      1923.2 {
+        drain_req_o\[303\]
+      }
+      1926.7 {
+        drain_req_o\[316\]
+      }
+      1928.5 {
+        drain_req_o\[328\]
+      }
+      1930.3 {
+        drain_req_o\[314\] drain_req_o\[324\]
+      }
+      1930.5 {
+        drain_req_o\[305\]
+      }
+      1930.6 {
+        slot_nonspec_o\[0\]
+      }
+      1932.5 {
+        lp_rd_req_o\[25\]
+      }
+      1934.6 {
+        lp_poison_o\[12\]
+      }
+      1935.3 {
+        slot_nonspec_o\[5\]
+      }
+      1935.6 {
+        drain_req_o\[327\]
+      }
+      1937.4 {
+        drain_req_o\[309\] lp_poison_o\[2\]
+      }
+      1938.5 {
+        slot_nonspec_o\[6\]
+      }
+      1938.8 {
+        drain_req_o\[33\]
+      }
+      1941.7 {
+        slot_nonspec_o\[2\]
+      }
+      1942.1 {
+        lp_pclr_o\[15\]
+      }
+      1942.6 {
+        drain_req_o\[307\]
+      }
+      1942.7 {
+        drain_req_o\[32\]
+      }
+      1943.5 {
+        slot_nonspec_o\[4\]
+      }
+      1944.3 {
+        drain_req_o\[313\]
+      }
+      1947.1 {
+        lp_pclr_o\[7\]
+      }
+      1949.6 {
+        lp_pclr_o\[14\]
+      }
+      1950.4 {
+        drain_req_o\[19\] slot_nonspec_o\[3\] slot_nonspec_o\[7\]
+      }
+      1952.1 {
+        lp_rd_req_o\[10\]
+      }
+      1954.3 {
+        drain_req_o\[25\]
+      }
+      1954.7 {
+        lp_rd_req_o\[12\]
+      }
+      1958.2 {
+        drain_req_o\[30\]
+      }
+      1962.2 {
+        drain_req_o\[14\] drain_req_o\[18\]
+      }
+      1966.1 {
+        drain_req_o\[5\] drain_req_o\[16\] drain_req_o\[22\] drain_req_o\[26\]
+      }
+      1969.2 {
+        lp_pclr_o\[5\]
+      }
+      1970.1 {
+        drain_req_o\[10\] drain_req_o\[340\]
+      }
+      1974.1 {
+        drain_req_o\[6\] drain_req_o\[11\] drain_req_o\[24\] drain_req_o\[29\] drain_req_o\[31\]
+        drain_req_o\[36\]
+      }
+      1976.6 {
+        lp_pclr_o\[13\]
+      }
+      1978.0 {
+        drain_req_o\[7\] drain_req_o\[9\]
+      }
+      1982.1 {
+        drain_req_o\[17\] drain_req_o\[20\] drain_req_o\[35\]
+      }
+      1986.1 {
+        drain_req_o\[12\] drain_req_o\[34\]
+      }
+      1990.1 {
+        drain_req_o\[8\] drain_req_o\[13\] drain_req_o\[15\] drain_req_o\[21\] drain_req_o\[23\]
+        drain_req_o\[27\] drain_req_o\[28\] drain_req_o\[298\]
+      }
+      1990.4 {
+        lp_rd_req_o\[20\] lp_rd_req_o\[22\]
+      }
+      1991.4 {
+        lp_miss_req_o\[65\]
+      }
+      1993.2 {
+        lp_miss_req_o\[64\]
+      }
+      1994.2 {
+        drain_req_o\[4\]
+      }
+      1994.9 {
+        lp_pclr_o\[11\]
+      }
+      2001.4 {
+        lp_rd_req_o\[23\] lp_rd_req_o\[24\]
+      }
+      2003.0 {
+        lp_pclr_o\[12\]
+      }
+      2003.1 {
+        own_probe_o\[48\]
+      }
+      2018.6 {
+        lp_pclr_o\[0\]
+      }
+      2023.3 {
+        lp_miss_req_o\[62\]
+      }
+      2024.6 {
         fb_rd_req_o\[4\]
       }
-      2057.0 {
-        lp_rd_req_o\[24\]
+      2025.8 {
+        lp_rd_req_o\[26\]
       }
-      2060.6 {
-        lp_miss_req_o\[94\] lp_miss_req_o\[101\]
+      2027.3 {
+        drain_req_o\[295\]
       }
-      2062.3 {
-        lp_miss_req_o\[96\]
+      2029.2 {
+        snp_held_o
       }
-      2063.5 {
+      2035.5 {
+        lp_miss_req_o\[92\]
+      }
+      2039.0 {
+        lp_pclr_o\[1\]
+      }
+      2039.9 {
+        drain_req_o\[297\]
+      }
+      2044.3 {
+        lp_tag_req_o\[84\]
+      }
+      2046.3 {
+        lp_miss_req_o\[93\] lp_miss_req_o\[94\]
+      }
+      2051.3 {
         fb_rd_req_o\[3\]
       }
-      2064.4 {
-        fb_rd_req_o\[11\]
+      2052.1 {
+        lp_tag_req_o\[41\]
       }
-      2067.3 {
-        lp_miss_req_o\[88\] lp_miss_req_o\[98\]
+      2052.7 {
+        lp_pclr_o\[2\]
       }
-      2070.8 {
-        lp_miss_req_o\[184\]
+      2052.8 {
+        drain_req_o\[296\]
       }
-      2072.3 {
-        lp_miss_req_o\[91\]
+      2054.3 {
+        lp_miss_req_o\[100\]
       }
-      2072.4 {
-        lp_miss_req_o\[170\] lp_miss_req_o\[171\] lp_miss_req_o\[172\] lp_miss_req_o\[174\]
-        lp_miss_req_o\[176\] lp_miss_req_o\[177\] lp_miss_req_o\[178\] lp_miss_req_o\[182\]
-        lp_miss_req_o\[185\]
-      }
-      2074.0 {
-        lp_miss_req_o\[97\] lp_miss_req_o\[175\] lp_miss_req_o\[179\] lp_miss_req_o\[180\]
-      }
-      2075.7 {
+      2055.9 {
         lp_miss_req_o\[99\]
       }
-      2077.5 {
-        fb_rd_req_o\[10\]
+      2058.6 {
+        lp_miss_req_o\[168\]
       }
-      2080.3 {
-        lp_miss_req_o\[181\] lp_miss_req_o\[203\]
+      2060.6 {
+        lp_miss_req_o\[66\] lp_miss_req_o\[97\]
       }
-      2080.7 {
+      2061.4 {
+        drain_req_o\[294\]
+      }
+      2065.3 {
+        lp_miss_req_o\[79\] lp_miss_req_o\[84\] lp_miss_req_o\[96\] lp_miss_req_o\[98\]
+        lp_miss_req_o\[101\]
+      }
+      2066.9 {
+        lp_miss_req_o\[63\] lp_miss_req_o\[68\] lp_miss_req_o\[69\] lp_miss_req_o\[72\]
+        lp_miss_req_o\[73\] lp_miss_req_o\[76\] lp_miss_req_o\[78\] lp_miss_req_o\[80\]
+        lp_miss_req_o\[81\]
+      }
+      2068.6 {
+        lp_miss_req_o\[61\] lp_miss_req_o\[77\] lp_miss_req_o\[82\] lp_miss_req_o\[83\]
+        lp_miss_req_o\[86\]
+      }
+      2070.2 {
+        drain_req_o\[299\] drain_req_o\[300\] lp_miss_req_o\[60\]
+      }
+      2071.7 {
+        lp_miss_req_o\[74\] lp_miss_req_o\[95\]
+      }
+      2073.3 {
+        lp_miss_req_o\[67\] lp_miss_req_o\[70\] lp_miss_req_o\[71\] lp_miss_req_o\[85\]
+      }
+      2074.9 {
+        lp_miss_req_o\[75\] lp_miss_req_o\[87\]
+      }
+      2076.7 {
+        lp_miss_req_o\[203\]
+      }
+      2079.8 {
+        fb_rd_req_o\[11\]
+      }
+      2081.4 {
         lp_miss_req_o\[89\]
       }
-      2081.0 {
-        lp_miss_req_o\[102\]
+      2084.4 {
+        lp_miss_req_o\[191\]
       }
-      2082.4 {
+      2086.2 {
         lp_miss_req_o\[90\]
       }
-      2083.6 {
-        lp_miss_req_o\[190\] lp_miss_req_o\[192\]
-      }
-      2085.1 {
-        lp_miss_req_o\[191\] lp_miss_req_o\[204\]
-      }
-      2085.3 {
-        lp_poison_o\[21\]
-      }
-      2085.9 {
-        lp_miss_req_o\[95\]
-      }
-      2089.2 {
-        lp_miss_req_o\[93\]
-      }
-      2090.0 {
-        lp_miss_req_o\[193\]
-      }
-      2090.9 {
-        lp_tag_req_o\[40\]
-      }
-      2092.2 {
-        lp_rd_req_o\[12\] lp_tag_req_o\[82\]
-      }
-      2096.3 {
+      2086.6 {
         lp_tag_req_o\[83\]
       }
-      2096.5 {
-        lp_miss_req_o\[199\]
+      2087.5 {
+        lp_miss_req_o\[183\] lp_miss_req_o\[189\] lp_poison_o\[21\]
       }
-      2097.7 {
+      2087.8 {
+        lp_miss_req_o\[88\]
+      }
+      2089.0 {
+        lp_miss_req_o\[171\] lp_miss_req_o\[172\] lp_miss_req_o\[173\] lp_miss_req_o\[175\]
+        lp_miss_req_o\[176\] lp_miss_req_o\[179\] lp_miss_req_o\[180\] lp_miss_req_o\[181\]
+        lp_miss_req_o\[182\] lp_miss_req_o\[184\] lp_miss_req_o\[186\] lp_miss_req_o\[187\]
+      }
+      2090.5 {
+        lp_miss_req_o\[185\]
+      }
+      2093.3 {
         lp_tag_req_o\[39\]
       }
-      2098.1 {
-        lp_miss_req_o\[195\]
+      2093.7 {
+        lp_miss_req_o\[197\]
       }
-      2099.6 {
-        lp_miss_req_o\[202\]
+      2095.2 {
+        lp_miss_req_o\[165\] lp_miss_req_o\[174\] lp_miss_req_o\[177\] lp_miss_req_o\[178\]
+        lp_miss_req_o\[188\] lp_miss_req_o\[195\] lp_miss_req_o\[204\]
       }
-      2101.3 {
-        lp_miss_req_o\[83\] lp_miss_req_o\[84\]
+      2096.7 {
+        lp_miss_req_o\[170\] lp_miss_req_o\[193\]
       }
-      2104.6 {
-        lp_miss_req_o\[196\]
+      2098.2 {
+        lp_miss_req_o\[102\]
       }
-      2105.5 {
-        lp_miss_req_o\[205\]
+      2098.7 {
+        lp_tag_req_o\[40\]
       }
-      2105.6 {
-        lp_tag_req_o\[79\]
+      2099.3 {
+        lp_miss_req_o\[91\]
       }
-      2108.2 {
-        lp_tag_req_o\[78\]
+      2099.9 {
+        lp_miss_req_o\[192\] lp_miss_req_o\[198\]
       }
-      2109.5 {
-        lp_tag_req_o\[36\]
+      2101.4 {
+        lp_miss_req_o\[190\] lp_miss_req_o\[202\]
       }
-      2109.6 {
-        lp_miss_req_o\[194\] lp_miss_req_o\[197\]
+      2102.9 {
+        lp_miss_req_o\[196\] lp_miss_req_o\[200\]
       }
-      2110.7 {
-        lp_tag_req_o\[35\] lp_tag_req_o\[37\] lp_tag_req_o\[38\]
-      }
-      2111.1 {
-        lp_miss_req_o\[198\]
-      }
-      2112.0 {
-        lp_tag_req_o\[80\]
-      }
-      2112.6 {
-        lp_miss_req_o\[201\]
-      }
-      2113.3 {
-        lp_tag_req_o\[81\]
-      }
-      2117.7 {
-        lp_miss_req_o\[169\] lp_miss_req_o\[183\] lp_miss_req_o\[200\]
-      }
-      2120.0 {
-        fb_rd_req_o\[5\]
-      }
-      2122.2 {
-        lp_miss_req_o\[63\]
-      }
-      2122.9 {
-        lp_miss_req_o\[188\]
-      }
-      2123.7 {
-        lp_miss_req_o\[61\] lp_miss_req_o\[66\]
-      }
-      2124.4 {
-        lp_miss_req_o\[173\] lp_miss_req_o\[186\] lp_miss_req_o\[189\]
-      }
-      2125.8 {
-        lp_miss_req_o\[187\]
-      }
-      2129.2 {
-        lp_miss_req_o\[60\]
-      }
-      2132.1 {
+      2103.0 {
         lp_poison_o\[10\]
       }
-      2137.8 {
-        lp_miss_req_o\[167\]
+      2105.1 {
+        lp_tag_req_o\[81\]
       }
-      2144.3 {
-        fb_rd_req_o\[12\]
+      2105.5 {
+        fb_rd_req_o\[10\]
       }
-      2151.3 {
-        lp_miss_req_o\[163\] lp_miss_req_o\[165\] lp_miss_req_o\[166\]
+      2106.1 {
+        lp_tag_req_o\[38\]
       }
-      2155.0 {
-        txn_ev_o\[4\]
+      2106.2 {
+        lp_miss_req_o\[194\]
       }
-      2159.6 {
-        lp_miss_req_o\[164\]
+      2112.3 {
+        lp_tag_req_o\[37\]
       }
-      2160.8 {
+      2112.6 {
+        lp_tag_req_o\[82\]
+      }
+      2113.5 {
+        lp_tag_req_o\[36\]
+      }
+      2114.0 {
+        lp_miss_req_o\[199\]
+      }
+      2115.5 {
+        lp_miss_req_o\[201\]
+      }
+      2117.5 {
+        lp_tag_req_o\[78\] lp_tag_req_o\[79\]
+      }
+      2121.6 {
+        lp_miss_req_o\[205\]
+      }
+      2121.9 {
+        lp_tag_req_o\[35\]
+      }
+      2123.0 {
+        lp_tag_req_o\[80\]
+      }
+      2125.8 {
         lp_miss_req_o\[52\]
       }
-      2182.4 {
+      2131.2 {
+        fb_rd_req_o\[5\]
+      }
+      2154.0 {
+        lp_miss_req_o\[163\] lp_miss_req_o\[167\] lp_miss_req_o\[169\]
+      }
+      2155.3 {
+        lp_miss_req_o\[164\]
+      }
+      2167.2 {
+        fb_rd_req_o\[12\]
+      }
+      2179.1 {
+        lp_miss_req_o\[166\]
+      }
+      2196.2 {
         lp_miss_req_o\[155\]
       }
-      2183.6 {
+      2196.5 {
+        txn_ev_o\[4\]
+      }
+      2210.9 {
         txn_ev_o\[17\]
       }
-      2346.3 {
-        scrub_req_o\[20\] scrub_req_o\[30\]
+      2342.9 {
+        scrub_req_o\[30\]
       }
-      2347.2 {
-        scrub_req_o\[38\]
-      }
-      2348.0 {
-        scrub_req_o\[11\]
-      }
-      2348.8 {
+      2348.4 {
         scrub_req_o\[43\]
       }
-      2349.6 {
-        scrub_req_o\[26\] scrub_req_o\[45\]
+      2349.2 {
+        scrub_req_o\[12\]
       }
-      2350.3 {
-        scrub_req_o\[13\]
-      }
-      2351.1 {
+      2350.0 {
         scrub_req_o\[31\]
       }
-      2351.9 {
-        scrub_req_o\[17\] scrub_req_o\[23\]
+      2351.5 {
+        scrub_req_o\[18\]
       }
-      2352.7 {
-        scrub_req_o\[24\] scrub_req_o\[34\] scrub_req_o\[39\]
+      2352.3 {
+        scrub_req_o\[20\] scrub_req_o\[39\] scrub_req_o\[40\]
       }
-      2353.5 {
-        scrub_req_o\[12\] scrub_req_o\[35\]
+      2353.0 {
+        scrub_req_o\[11\] scrub_req_o\[27\] scrub_req_o\[36\]
       }
-      2354.2 {
-        scrub_req_o\[18\] scrub_req_o\[25\] scrub_req_o\[41\]
+      2353.8 {
+        scrub_req_o\[22\] scrub_req_o\[25\]
       }
-      2355.7 {
-        scrub_req_o\[21\] scrub_req_o\[37\]
+      2354.5 {
+        scrub_req_o\[28\] scrub_req_o\[41\] scrub_req_o\[44\]
       }
-      2356.5 {
-        scrub_req_o\[22\] scrub_req_o\[27\] scrub_req_o\[36\]
+      2355.3 {
+        scrub_req_o\[14\] scrub_req_o\[35\]
       }
-      2357.2 {
-        scrub_req_o\[44\]
+      2356.0 {
+        scrub_req_o\[13\] scrub_req_o\[21\] scrub_req_o\[29\]
       }
-      2358.0 {
+      2356.8 {
         scrub_req_o\[16\]
       }
-      2358.7 {
-        scrub_req_o\[14\]
-      }
-      2359.5 {
-        scrub_req_o\[40\]
-      }
-      2360.2 {
+      2357.5 {
         scrub_req_o\[32\]
       }
-      2360.9 {
-        scrub_req_o\[33\] scrub_req_o\[42\]
+      2357.9 {
+        scrub_req_o\[45\]
       }
-      2361.6 {
-        scrub_req_o\[19\] scrub_req_o\[29\]
+      2358.2 {
+        scrub_req_o\[26\] scrub_req_o\[42\]
       }
-      2363.8 {
-        scrub_req_o\[15\] scrub_req_o\[28\]
+      2358.9 {
+        scrub_req_o\[33\] scrub_req_o\[38\]
       }
-      2384.9 {
-        scrub_req_o\[6\] scrub_req_o\[9\] scrub_req_o\[10\] scrub_req_o\[46\]
+      2359.6 {
+        scrub_req_o\[24\] scrub_req_o\[34\]
       }
-      2391.2 {
-        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[7\] scrub_req_o\[8\]
+      2361.1 {
+        scrub_req_o\[15\] scrub_req_o\[37\]
       }
-      2396.7 {
+      2361.8 {
+        scrub_req_o\[19\]
+      }
+      2364.5 {
+        scrub_req_o\[17\]
+      }
+      2365.2 {
+        scrub_req_o\[23\]
+      }
+      2368.3 {
         err_o\[0\] err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\]
-        err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\]
-        err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\]
-        err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\]
-        err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\]
-        err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\]
-        err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\] err_o\[49\]
-        err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\] err_o\[54\] err_o\[55\] err_o\[56\]
-        err_o\[57\]
+        err_o\[8\] err_o\[11\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\]
+        err_o\[19\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\]
+        err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\]
+        err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[49\] err_o\[50\]
+        err_o\[51\] err_o\[52\] err_o\[53\] err_o\[54\] err_o\[55\] err_o\[56\] err_o\[57\]
+      }
+      2375.0 {
+        err_o\[9\] err_o\[10\] err_o\[12\] err_o\[13\] err_o\[20\] err_o\[21\] err_o\[22\]
+        err_o\[23\] err_o\[24\] err_o\[25\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\]
+        err_o\[48\]
+      }
+      2408.4 {
+        scrub_req_o\[46\]
+      }
+      2413.9 {
+        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[6\] scrub_req_o\[7\] scrub_req_o\[8\]
+        scrub_req_o\[9\] scrub_req_o\[10\]
       }
       2604.0 {
         err_o\[58\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[8\] ev_o\[9\]
@@ -6716,1381 +6595,1332 @@ set port_budgets {
         inst_rd_i\[1\] inst_rd_i\[2\] unc_st_i\[1\] unc_st_i\[3\] unc_st_i\[76\] unc_st_i\[77\]
         unc_st_i\[78\]
       }
-      332.7 {
-        txn_i\[18\]
-      }
-      343.2 {
+      354.4 {
         txn_i\[7\]
       }
-      374.2 {
-        inst_done_i\[56\]
+      362.3 {
+        txn_i\[18\]
       }
-      375.0 {
-        inst_done_i\[55\]
-      }
-      378.1 {
-        inst_done_i\[53\]
-      }
-      378.9 {
-        inst_done_i\[54\]
-      }
-      400.4 {
-        rdat_i\[260\]
-      }
-      408.0 {
-        rdat_i\[259\]
-      }
-      409.2 {
+      366.5 {
         cfg_i\[4\]
       }
-      431.3 {
+      370.9 {
+        inst_done_i\[55\]
+      }
+      375.4 {
+        inst_done_i\[53\] inst_done_i\[54\]
+      }
+      377.4 {
+        inst_done_i\[56\]
+      }
+      412.1 {
+        rdat_i\[259\] rdat_i\[260\]
+      }
+      425.9 {
         txn_i\[8\]
       }
-      433.5 {
+      426.9 {
         txn_i\[19\]
       }
-      434.6 {
-        inst_done_i\[57\]
-      }
-      443.2 {
+      432.3 {
         rdat_i\[265\]
       }
-      445.0 {
-        rdat_i\[264\]
-      }
-      455.2 {
+      437.3 {
         txn_i\[21\]
       }
-      456.4 {
-        evict_i\[577\]
+      440.8 {
+        rdat_i\[264\]
       }
-      460.4 {
+      450.3 {
+        inst_done_i\[57\]
+      }
+      452.6 {
         txn_i\[10\]
       }
-      495.0 {
+      465.5 {
+        evict_i\[577\]
+      }
+      490.7 {
         rdat_i\[261\]
       }
-      508.9 {
+      524.7 {
         rdat_i\[262\] rdat_i\[263\]
       }
-      525.7 {
-        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
+      531.0 {
+        evict_i\[545\] evict_i\[554\]
       }
-      530.9 {
-        evict_i\[564\]
+      536.3 {
+        evict_i\[542\] evict_i\[560\]
       }
-      536.0 {
-        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
-        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
-      }
-      546.2 {
-        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
-      }
-      551.3 {
-        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
-        evict_i\[569\] evict_i\[574\]
-      }
-      551.8 {
+      538.0 {
         lp_miss_req_i\[155\]
       }
-      559.6 {
-        inst_done_i\[3\]
+      541.6 {
+        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
       }
-      566.4 {
-        evict_i\[537\]
+      546.8 {
+        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
+        evict_i\[573\]
       }
-      566.7 {
-        rsp_i\[3\]
+      552.0 {
+        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
       }
-      573.4 {
-        evict_i\[522\] lp_miss_req_i\[52\]
+      555.1 {
+        lp_miss_req_i\[166\]
       }
-      574.6 {
-        lp_miss_req_i\[164\]
+      557.2 {
+        evict_i\[521\] evict_i\[568\] evict_i\[575\]
       }
-      576.3 {
-        evict_i\[558\] evict_i\[562\]
-      }
-      580.5 {
-        m_query_i\[0\]
-      }
-      582.9 {
-        lp_miss_req_i\[163\] lp_miss_req_i\[165\] lp_miss_req_i\[166\]
-      }
-      586.1 {
-        evict_i\[521\] evict_i\[565\]
-      }
-      589.9 {
-        fb_rd_req_i\[12\]
-      }
-      591.0 {
-        evict_i\[538\]
-      }
-      595.9 {
-        evict_i\[572\] evict_i\[575\]
-      }
-      596.3 {
-        m_query_i\[1\]
-      }
-      596.4 {
-        lp_miss_req_i\[167\]
-      }
-      597.2 {
-        rsp_i\[1\]
-      }
-      599.8 {
-        rsp_i\[0\]
-      }
-      604.1 {
+      557.3 {
         m_query_i\[2\] m_query_i\[3\]
       }
-      605.0 {
-        lp_miss_req_i\[60\]
+      559.3 {
+        evict_i\[522\]
       }
-      608.4 {
-        lp_miss_req_i\[187\]
+      562.4 {
+        evict_i\[566\] evict_i\[567\]
       }
-      609.8 {
-        lp_miss_req_i\[173\] lp_miss_req_i\[186\] lp_miss_req_i\[189\]
+      567.0 {
+        fb_rd_req_i\[12\]
       }
-      610.5 {
-        lp_miss_req_i\[61\] lp_miss_req_i\[66\]
+      567.5 {
+        evict_i\[574\]
       }
-      611.3 {
-        lp_miss_req_i\[188\]
+      572.6 {
+        evict_i\[557\]
       }
-      611.8 {
-        m_query_i\[5\]
+      572.7 {
+        m_query_i\[0\] m_query_i\[4\]
       }
-      612.0 {
-        lp_miss_req_i\[63\]
+      577.7 {
+        evict_i\[562\] evict_i\[572\]
       }
-      614.2 {
+      578.9 {
+        lp_miss_req_i\[164\]
+      }
+      580.2 {
+        lp_miss_req_i\[163\] lp_miss_req_i\[167\] lp_miss_req_i\[169\]
+      }
+      580.4 {
+        m_query_i\[1\]
+      }
+      582.8 {
+        evict_i\[548\] evict_i\[550\]
+      }
+      587.8 {
+        evict_i\[0\] evict_i\[556\]
+      }
+      592.9 {
+        evict_i\[561\] evict_i\[565\]
+      }
+      595.8 {
+        inst_done_i\[3\]
+      }
+      597.9 {
+        evict_i\[537\]
+      }
+      602.8 {
+        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
+      }
+      603.0 {
         fb_rd_req_i\[5\]
       }
-      614.7 {
+      606.8 {
         evict_i\[523\] evict_i\[524\]
       }
-      615.1 {
-        evict_i\[1\]
+      607.8 {
+        evict_i\[538\]
       }
-      616.5 {
-        lp_miss_req_i\[169\] lp_miss_req_i\[183\] lp_miss_req_i\[200\]
+      608.4 {
+        lp_miss_req_i\[52\]
       }
-      619.9 {
-        evict_i\[536\] evict_i\[541\]
+      610.4 {
+        m_query_i\[5\]
       }
-      621.6 {
-        lp_miss_req_i\[201\]
-      }
-      623.1 {
-        lp_miss_req_i\[198\]
-      }
-      624.6 {
-        lp_miss_req_i\[194\] lp_miss_req_i\[197\]
-      }
-      627.1 {
-        m_query_i\[4\]
-      }
-      628.7 {
+      612.6 {
         lp_miss_req_i\[205\]
       }
-      629.3 {
-        evict_i\[535\] evict_i\[539\]
+      614.3 {
+        rsp_i\[3\]
       }
-      629.6 {
-        lp_miss_req_i\[196\]
+      617.6 {
+        evict_i\[539\] evict_i\[540\] evict_i\[541\]
       }
-      631.7 {
-        cfg_i\[12\]
+      618.7 {
+        lp_miss_req_i\[201\]
       }
-      632.9 {
-        lp_miss_req_i\[83\] lp_miss_req_i\[84\]
+      619.1 {
+        rsp_i\[0\]
       }
-      634.0 {
-        evict_i\[0\] evict_i\[540\]
-      }
-      634.6 {
-        lp_miss_req_i\[202\]
-      }
-      635.6 {
-        cfg_i\[0\]
-      }
-      636.1 {
-        lp_miss_req_i\[195\]
-      }
-      637.7 {
+      620.2 {
         lp_miss_req_i\[199\]
       }
-      637.9 {
-        txn_i\[9\]
-      }
-      639.9 {
-        cfg_i\[11\]
-      }
-      644.2 {
-        lp_miss_req_i\[193\]
-      }
-      645.0 {
-        lp_miss_req_i\[93\]
-      }
-      645.4 {
-        cfg_i\[10\]
-      }
-      648.3 {
-        lp_miss_req_i\[95\]
-      }
-      649.1 {
-        lp_miss_req_i\[191\] lp_miss_req_i\[204\]
-      }
-      650.6 {
-        lp_miss_req_i\[190\] lp_miss_req_i\[192\]
-      }
-      651.8 {
-        lp_miss_req_i\[90\]
-      }
-      653.2 {
-        lp_miss_req_i\[102\]
-      }
-      653.5 {
-        lp_miss_req_i\[89\]
-      }
-      653.9 {
-        lp_miss_req_i\[181\] lp_miss_req_i\[203\]
-      }
-      656.7 {
-        fb_rd_req_i\[10\]
-      }
-      656.9 {
-        cfg_i\[13\]
-      }
-      658.5 {
-        lp_miss_req_i\[99\]
-      }
-      659.8 {
-        txn_i\[20\]
-      }
-      660.2 {
-        lp_miss_req_i\[97\] lp_miss_req_i\[175\] lp_miss_req_i\[179\] lp_miss_req_i\[180\]
-      }
-      661.8 {
-        lp_miss_req_i\[170\] lp_miss_req_i\[171\] lp_miss_req_i\[172\] lp_miss_req_i\[174\]
-        lp_miss_req_i\[176\] lp_miss_req_i\[177\] lp_miss_req_i\[178\] lp_miss_req_i\[182\]
-        lp_miss_req_i\[185\]
-      }
-      661.9 {
-        lp_miss_req_i\[91\]
-      }
-      662.9 {
-        cfg_i\[14\]
-      }
-      663.4 {
-        lp_miss_req_i\[184\]
-      }
-      666.9 {
-        lp_miss_req_i\[88\] lp_miss_req_i\[98\]
-      }
-      669.8 {
-        fb_rd_req_i\[11\]
-      }
-      670.7 {
-        fb_rd_req_i\[3\]
-      }
-      671.9 {
-        lp_miss_req_i\[96\]
-      }
-      673.6 {
-        lp_miss_req_i\[94\] lp_miss_req_i\[101\]
-      }
-      677.7 {
-        rsp_i\[5\]
-      }
-      679.4 {
-        fb_rd_req_i\[4\]
-      }
-      680.2 {
-        lp_miss_req_i\[87\] lp_miss_req_i\[100\]
-      }
-      682.0 {
-        lp_miss_req_i\[78\]
-      }
-      682.3 {
-        rsp_i\[6\]
-      }
-      685.1 {
-        lp_miss_req_i\[68\] lp_miss_req_i\[70\] lp_miss_req_i\[76\] lp_miss_req_i\[77\]
-        lp_miss_req_i\[81\]
-      }
-      686.8 {
-        lp_miss_req_i\[62\] lp_miss_req_i\[67\] lp_miss_req_i\[69\] lp_miss_req_i\[71\]
-        lp_miss_req_i\[72\] lp_miss_req_i\[73\] lp_miss_req_i\[75\] lp_miss_req_i\[79\]
-        lp_miss_req_i\[82\] lp_miss_req_i\[85\] lp_miss_req_i\[86\] lp_miss_req_i\[92\]
-      }
-      688.6 {
-        lp_miss_req_i\[74\] lp_miss_req_i\[80\]
-      }
-      699.2 {
-        lp_miss_req_i\[168\]
-      }
-      700.6 {
+      625.0 {
         m_query_i\[6\]
       }
-      707.9 {
+      627.9 {
+        rsp_i\[1\]
+      }
+      628.0 {
+        lp_miss_req_i\[194\]
+      }
+      628.7 {
+        fb_rd_req_i\[10\]
+      }
+      631.3 {
+        lp_miss_req_i\[196\] lp_miss_req_i\[200\]
+      }
+      632.8 {
+        lp_miss_req_i\[190\] lp_miss_req_i\[202\]
+      }
+      634.3 {
+        lp_miss_req_i\[192\] lp_miss_req_i\[198\]
+      }
+      634.9 {
+        lp_miss_req_i\[91\]
+      }
+      636.0 {
+        lp_miss_req_i\[102\]
+      }
+      637.5 {
+        lp_miss_req_i\[170\] lp_miss_req_i\[193\]
+      }
+      639.0 {
+        lp_miss_req_i\[165\] lp_miss_req_i\[174\] lp_miss_req_i\[177\] lp_miss_req_i\[178\]
+        lp_miss_req_i\[188\] lp_miss_req_i\[195\] lp_miss_req_i\[204\]
+      }
+      640.5 {
+        lp_miss_req_i\[197\]
+      }
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
+      }
+      643.7 {
+        lp_miss_req_i\[185\]
+      }
+      645.2 {
+        lp_miss_req_i\[171\] lp_miss_req_i\[172\] lp_miss_req_i\[173\] lp_miss_req_i\[175\]
+        lp_miss_req_i\[176\] lp_miss_req_i\[179\] lp_miss_req_i\[180\] lp_miss_req_i\[181\]
+        lp_miss_req_i\[182\] lp_miss_req_i\[184\] lp_miss_req_i\[186\] lp_miss_req_i\[187\]
+      }
+      646.4 {
+        lp_miss_req_i\[88\]
+      }
+      646.7 {
+        lp_miss_req_i\[183\] lp_miss_req_i\[189\]
+      }
+      648.0 {
+        lp_miss_req_i\[90\]
+      }
+      649.8 {
+        lp_miss_req_i\[191\]
+      }
+      652.8 {
+        lp_miss_req_i\[89\]
+      }
+      654.4 {
+        fb_rd_req_i\[11\]
+      }
+      654.7 {
+        cfg_i\[0\]
+      }
+      655.2 {
         rdat_i\[258\]
       }
-      716.6 {
-        rsp_i\[2\]
+      657.5 {
+        lp_miss_req_i\[203\]
       }
-      729.9 {
-        lp_miss_req_i\[64\]
+      659.3 {
+        lp_miss_req_i\[75\] lp_miss_req_i\[87\]
       }
-      731.9 {
-        cfg_i\[22\]
+      660.9 {
+        lp_miss_req_i\[67\] lp_miss_req_i\[70\] lp_miss_req_i\[71\] lp_miss_req_i\[85\]
       }
-      734.6 {
-        cfg_i\[21\]
+      662.5 {
+        lp_miss_req_i\[74\] lp_miss_req_i\[95\]
       }
-      746.1 {
-        lp_miss_req_i\[65\]
+      664.0 {
+        lp_miss_req_i\[60\]
       }
-      776.3 {
-        rdat_i\[266\]
+      665.6 {
+        lp_miss_req_i\[61\] lp_miss_req_i\[77\] lp_miss_req_i\[82\] lp_miss_req_i\[83\]
+        lp_miss_req_i\[86\]
       }
-      779.5 {
+      667.3 {
+        lp_miss_req_i\[63\] lp_miss_req_i\[68\] lp_miss_req_i\[69\] lp_miss_req_i\[72\]
+        lp_miss_req_i\[73\] lp_miss_req_i\[76\] lp_miss_req_i\[78\] lp_miss_req_i\[80\]
+        lp_miss_req_i\[81\]
+      }
+      668.9 {
+        lp_miss_req_i\[79\] lp_miss_req_i\[84\] lp_miss_req_i\[96\] lp_miss_req_i\[98\]
+        lp_miss_req_i\[101\]
+      }
+      673.6 {
+        lp_miss_req_i\[66\] lp_miss_req_i\[97\]
+      }
+      675.6 {
+        lp_miss_req_i\[168\]
+      }
+      678.3 {
+        lp_miss_req_i\[99\]
+      }
+      679.9 {
+        lp_miss_req_i\[100\]
+      }
+      680.7 {
+        rsp_i\[5\]
+      }
+      682.9 {
+        fb_rd_req_i\[3\]
+      }
+      685.0 {
         inst_done_i\[52\]
       }
-      785.0 {
-        fb_rd_req_i\[6\]
+      687.9 {
+        lp_miss_req_i\[93\] lp_miss_req_i\[94\]
       }
-      790.4 {
-        inst_done_i\[49\] inst_done_i\[50\]
+      698.7 {
+        lp_miss_req_i\[92\]
       }
-      794.3 {
+      706.6 {
+        rdat_i\[266\]
+      }
+      709.6 {
+        cfg_i\[11\] fb_rd_req_i\[4\]
+      }
+      710.9 {
+        lp_miss_req_i\[62\]
+      }
+      713.2 {
+        cfg_i\[12\]
+      }
+      713.4 {
+        cfg_i\[13\]
+      }
+      716.9 {
+        cfg_i\[10\]
+      }
+      721.2 {
+        cfg_i\[14\]
+      }
+      724.1 {
+        rsp_i\[6\]
+      }
+      728.8 {
+        rsp_i\[2\]
+      }
+      736.5 {
+        inst_done_i\[50\] inst_done_i\[51\]
+      }
+      741.0 {
+        lp_miss_req_i\[64\]
+      }
+      742.8 {
+        lp_miss_req_i\[65\]
+      }
+      751.0 {
+        inst_done_i\[48\] inst_done_i\[49\]
+      }
+      774.7 {
         inst_rd_i\[0\]
       }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
+      782.4 {
+        inst_rd_i\[4\] inst_rd_i\[5\]
       }
-      801.7 {
-        inst_done_i\[51\]
-      }
-      807.5 {
-        inst_done_i\[48\]
-      }
-      811.6 {
-        rsp_i\[4\]
-      }
-      814.2 {
+      797.2 {
         cfg_i\[20\]
       }
-      846.5 {
-        fb_rd_req_i\[8\]
+      801.8 {
+        cfg_i\[21\]
       }
-      847.7 {
+      827.2 {
+        inst_rd_i\[3\]
+      }
+      830.7 {
+        cfg_i\[22\]
+      }
+      844.5 {
         rst_ni
       }
-      849.7 {
-        inst_rd_i\[3\] inst_rd_i\[4\] inst_rd_i\[5\]
+      871.2 {
+        rsp_i\[4\]
       }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
+      877.8 {
+        txn_i\[17\]
       }
-      887.3 {
+      898.5 {
+        fb_rd_req_i\[8\]
+      }
+      901.6 {
+        fb_rd_req_i\[6\]
+      }
+      905.9 {
+        cfg_i\[16\]
+      }
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      }
+      912.5 {
         fb_rd_req_i\[9\]
       }
-      909.5 {
-        fb_rd_req_i\[2\]
+      919.7 {
+        txn_i\[6\]
       }
-      950.7 {
-        fb_rd_req_i\[0\]
-      }
-      959.2 {
-        fb_rd_req_i\[1\]
-      }
-      962.3 {
-        cfg_i\[2\]
-      }
-      964.5 {
-        cfg_i\[6\]
-      }
-      971.9 {
-        cfg_i\[7\]
-      }
-      984.8 {
+      927.0 {
         fb_rd_req_i\[7\]
       }
-      986.4 {
-        fb_rd_req_i\[13\]
+      937.0 {
+        fb_rd_req_i\[1\]
       }
-      994.6 {
-        ntc_marks_i\[10\] ntc_marks_i\[11\]
+      953.0 {
+        fb_rd_req_i\[2\]
       }
-      995.1 {
+      960.8 {
+        cfg_i\[6\]
+      }
+      968.2 {
+        cfg_i\[7\]
+      }
+      982.0 {
+        ntc_marks_i\[0\] ntc_marks_i\[1\]
+      }
+      990.8 {
+        cfg_i\[3\] ntc_marks_i\[10\] ntc_marks_i\[11\]
+      }
+      991.3 {
         cfg_i\[5\]
       }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\] ntc_marks_i\[1\] ntc_marks_i\[2\] ntc_marks_i\[3\] ntc_marks_i\[8\]
-        ntc_marks_i\[9\]
+      999.2 {
+        ntc_marks_i\[2\] ntc_marks_i\[8\]
       }
-      1011.8 {
-        srsp_ready_i
+      999.4 {
+        fb_rd_req_i\[0\]
       }
-      1012.0 {
-        cfg_i\[3\]
+      1007.8 {
+        cfg_i\[2\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      1016.1 {
+        ntc_marks_i\[3\] ntc_marks_i\[9\]
       }
-      1020.0 {
-        ntc_marks_i\[0\]
-      }
-      1028.0 {
-        cfg_i\[8\]
-      }
-      1043.7 {
+      1017.2 {
         m_query_i\[42\]
       }
-      1057.6 {
+      1024.1 {
+        cfg_i\[8\]
+      }
+      1026.6 {
+        inst_done_i\[4\] rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\]
+        rdat_i\[8\] rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\]
+        rdat_i\[15\] rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\]
+        rdat_i\[22\] rdat_i\[23\] rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\] rdat_i\[28\]
+        rdat_i\[29\] rdat_i\[30\] rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\] rdat_i\[35\]
+        rdat_i\[36\] rdat_i\[37\] rdat_i\[38\] rdat_i\[39\] rdat_i\[40\] rdat_i\[41\] rdat_i\[42\]
+        rdat_i\[43\] rdat_i\[44\] rdat_i\[45\] rdat_i\[46\] rdat_i\[47\] rdat_i\[48\] rdat_i\[49\]
+        rdat_i\[50\] rdat_i\[51\] rdat_i\[52\] rdat_i\[53\] rdat_i\[54\] rdat_i\[55\] rdat_i\[56\]
+        rdat_i\[57\] rdat_i\[58\] rdat_i\[59\] rdat_i\[60\] rdat_i\[61\] rdat_i\[62\] rdat_i\[63\]
+        rdat_i\[64\] rdat_i\[65\] rdat_i\[66\] rdat_i\[67\] rdat_i\[68\] rdat_i\[69\] rdat_i\[70\]
+        rdat_i\[71\] rdat_i\[72\] rdat_i\[73\] rdat_i\[74\] rdat_i\[75\] rdat_i\[76\] rdat_i\[77\]
+        rdat_i\[78\] rdat_i\[79\] rdat_i\[80\] rdat_i\[81\] rdat_i\[82\] rdat_i\[83\] rdat_i\[84\]
+        rdat_i\[85\] rdat_i\[86\] rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\] rdat_i\[91\]
+        rdat_i\[92\] rdat_i\[93\] rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\] rdat_i\[98\]
+        rdat_i\[99\] rdat_i\[100\] rdat_i\[101\] rdat_i\[102\] rdat_i\[103\] rdat_i\[104\]
+        rdat_i\[105\] rdat_i\[106\] rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\]
+        rdat_i\[111\] rdat_i\[112\] rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\]
+        rdat_i\[117\] rdat_i\[118\] rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\]
+        rdat_i\[123\] rdat_i\[124\] rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\]
+        rdat_i\[129\] rdat_i\[130\] rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\]
+        rdat_i\[135\] rdat_i\[136\] rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\]
+        rdat_i\[141\] rdat_i\[142\] rdat_i\[143\] rdat_i\[144\] rdat_i\[145\] rdat_i\[146\]
+        rdat_i\[147\] rdat_i\[148\] rdat_i\[149\] rdat_i\[150\] rdat_i\[151\] rdat_i\[152\]
+        rdat_i\[153\] rdat_i\[154\] rdat_i\[155\] rdat_i\[156\] rdat_i\[157\] rdat_i\[158\]
+        rdat_i\[159\] rdat_i\[160\] rdat_i\[161\] rdat_i\[162\] rdat_i\[163\] rdat_i\[164\]
+        rdat_i\[165\] rdat_i\[166\] rdat_i\[167\] rdat_i\[168\] rdat_i\[169\] rdat_i\[170\]
+        rdat_i\[171\] rdat_i\[172\] rdat_i\[173\] rdat_i\[174\] rdat_i\[175\] rdat_i\[176\]
+        rdat_i\[177\] rdat_i\[178\] rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[182\]
+        rdat_i\[183\] rdat_i\[184\] rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[188\]
+        rdat_i\[189\] rdat_i\[190\] rdat_i\[191\] rdat_i\[192\] rdat_i\[193\] rdat_i\[194\]
+        rdat_i\[195\] rdat_i\[196\] rdat_i\[197\] rdat_i\[198\] rdat_i\[199\] rdat_i\[200\]
+        rdat_i\[201\] rdat_i\[202\] rdat_i\[203\] rdat_i\[204\] rdat_i\[205\] rdat_i\[206\]
+        rdat_i\[207\] rdat_i\[208\] rdat_i\[209\] rdat_i\[210\] rdat_i\[211\] rdat_i\[212\]
+        rdat_i\[213\] rdat_i\[214\] rdat_i\[215\] rdat_i\[216\] rdat_i\[217\] rdat_i\[218\]
+        rdat_i\[219\] rdat_i\[220\] rdat_i\[221\] rdat_i\[222\] rdat_i\[223\] rdat_i\[224\]
+        rdat_i\[225\] rdat_i\[226\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\] rdat_i\[230\]
+        rdat_i\[231\] rdat_i\[232\] rdat_i\[233\] rdat_i\[234\] rdat_i\[235\] rdat_i\[236\]
+        rdat_i\[237\] rdat_i\[238\] rdat_i\[239\] rdat_i\[240\] rdat_i\[241\] rdat_i\[242\]
+        rdat_i\[243\] rdat_i\[244\] rdat_i\[245\] rdat_i\[246\] rdat_i\[247\] rdat_i\[248\]
+        rdat_i\[249\] rdat_i\[250\] rdat_i\[251\] rdat_i\[252\] rdat_i\[253\] rdat_i\[254\]
+        rdat_i\[255\] rdat_i\[256\] rdat_i\[257\]
+      }
+      1073.5 {
+        srsp_ready_i
+      }
+      1080.7 {
+        rs_track_i\[1\]
+      }
+      1083.4 {
+        ntc_marks_i\[6\] ntc_marks_i\[7\] ntc_marks_i\[13\]
+      }
+      1087.9 {
         cfg_i\[9\]
       }
-      1088.2 {
-        rdat_i\[141\] rdat_i\[195\] rdat_i\[196\] rdat_i\[199\] rdat_i\[200\] rdat_i\[201\]
-        rdat_i\[202\] rdat_i\[204\] rdat_i\[205\] rdat_i\[207\] rdat_i\[208\] rdat_i\[212\]
-        rdat_i\[213\] rdat_i\[215\] rdat_i\[216\] rdat_i\[219\] rdat_i\[220\] rdat_i\[221\]
-        rdat_i\[222\] rdat_i\[225\] rdat_i\[226\] rdat_i\[227\] rdat_i\[228\] rdat_i\[229\]
-        rdat_i\[231\] rdat_i\[232\] rdat_i\[233\] rdat_i\[236\] rdat_i\[237\] rdat_i\[239\]
-        rdat_i\[240\] rdat_i\[241\] rdat_i\[242\] rdat_i\[247\] rdat_i\[249\] rdat_i\[250\]
-        rdat_i\[251\] rdat_i\[253\] rdat_i\[255\] rdat_i\[256\] rdat_i\[257\]
+      1097.7 {
+        rs_track_i\[0\]
       }
-      1100.0 {
-        rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\] rdat_i\[8\]
-        rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\] rdat_i\[15\]
-        rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\] rdat_i\[22\]
-        rdat_i\[23\] rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\] rdat_i\[28\] rdat_i\[29\]
-        rdat_i\[30\] rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\] rdat_i\[35\] rdat_i\[36\]
-        rdat_i\[37\] rdat_i\[38\] rdat_i\[39\] rdat_i\[40\] rdat_i\[41\] rdat_i\[42\] rdat_i\[43\]
-        rdat_i\[44\] rdat_i\[45\] rdat_i\[46\] rdat_i\[47\] rdat_i\[48\] rdat_i\[49\] rdat_i\[50\]
-        rdat_i\[51\] rdat_i\[52\] rdat_i\[53\] rdat_i\[54\] rdat_i\[55\] rdat_i\[56\] rdat_i\[57\]
-        rdat_i\[58\] rdat_i\[59\] rdat_i\[60\] rdat_i\[61\] rdat_i\[62\] rdat_i\[63\] rdat_i\[64\]
-        rdat_i\[65\] rdat_i\[66\] rdat_i\[67\] rdat_i\[68\] rdat_i\[69\] rdat_i\[70\] rdat_i\[71\]
-        rdat_i\[72\] rdat_i\[73\] rdat_i\[74\] rdat_i\[75\] rdat_i\[76\] rdat_i\[77\] rdat_i\[78\]
-        rdat_i\[79\] rdat_i\[80\] rdat_i\[81\] rdat_i\[82\] rdat_i\[83\] rdat_i\[84\] rdat_i\[85\]
-        rdat_i\[86\] rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\] rdat_i\[91\] rdat_i\[92\]
-        rdat_i\[93\] rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\] rdat_i\[98\] rdat_i\[99\]
-        rdat_i\[100\] rdat_i\[101\] rdat_i\[102\] rdat_i\[103\] rdat_i\[104\] rdat_i\[105\]
-        rdat_i\[106\] rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\] rdat_i\[111\]
-        rdat_i\[112\] rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\] rdat_i\[117\]
-        rdat_i\[118\] rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\]
-        rdat_i\[124\] rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\] rdat_i\[129\]
-        rdat_i\[130\] rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[135\]
-        rdat_i\[136\] rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\] rdat_i\[142\]
-        rdat_i\[143\] rdat_i\[144\] rdat_i\[145\] rdat_i\[146\] rdat_i\[147\] rdat_i\[148\]
-        rdat_i\[149\] rdat_i\[150\] rdat_i\[151\] rdat_i\[152\] rdat_i\[153\] rdat_i\[154\]
-        rdat_i\[155\] rdat_i\[156\] rdat_i\[157\] rdat_i\[158\] rdat_i\[159\] rdat_i\[160\]
-        rdat_i\[161\] rdat_i\[162\] rdat_i\[163\] rdat_i\[164\] rdat_i\[165\] rdat_i\[166\]
-        rdat_i\[167\] rdat_i\[168\] rdat_i\[169\] rdat_i\[170\] rdat_i\[171\] rdat_i\[172\]
-        rdat_i\[173\] rdat_i\[174\] rdat_i\[175\] rdat_i\[176\] rdat_i\[177\] rdat_i\[178\]
-        rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[182\] rdat_i\[183\] rdat_i\[184\]
-        rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[188\] rdat_i\[189\] rdat_i\[190\]
-        rdat_i\[191\] rdat_i\[192\] rdat_i\[193\] rdat_i\[194\] rdat_i\[197\] rdat_i\[198\]
-        rdat_i\[203\] rdat_i\[206\] rdat_i\[209\] rdat_i\[210\] rdat_i\[211\] rdat_i\[214\]
-        rdat_i\[217\] rdat_i\[218\] rdat_i\[223\] rdat_i\[224\] rdat_i\[230\] rdat_i\[234\]
-        rdat_i\[235\] rdat_i\[238\] rdat_i\[243\] rdat_i\[244\] rdat_i\[245\] rdat_i\[246\]
-        rdat_i\[248\] rdat_i\[252\] rdat_i\[254\]
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\] ntc_marks_i\[12\]
       }
-      1102.1 {
-        rs_track_i
+      1103.1 {
+        fb_rd_req_i\[13\]
       }
-      1119.4 {
-        ntc_marks_i\[4\] ntc_marks_i\[12\] ntc_marks_i\[13\]
+      1119.3 {
+        inst_done_i\[5\] ntc_marks_i\[4\] ntc_marks_i\[5\] ntc_marks_i\[14\] ntc_marks_i\[15\]
+        txn_i\[5\]
       }
-      1126.4 {
-        inst_done_i\[5\] ntc_marks_i\[14\] ntc_marks_i\[15\]
-      }
-      1137.3 {
-        inst_done_i\[4\] ntc_marks_i\[5\] ntc_marks_i\[6\] ntc_marks_i\[7\]
-      }
-      1138.4 {
-        lp_miss_go_i\[0\]
-      }
-      1163.3 {
-        txn_i\[13\]
-      }
-      1171.7 {
-        evict_next_i\[1\]
-      }
-      1173.8 {
-        evict_next_i\[0\]
-      }
-      1176.4 {
-        txn_i\[0\]
-      }
-      1177.9 {
-        evict_next_i\[6\]
-      }
-      1188.2 {
-        txn_i\[15\]
-      }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1212.9 {
+      1123.4 {
         txn_i\[12\]
       }
-      1214.7 {
+      1129.2 {
         txn_i\[1\]
       }
-      1215.3 {
-        lp_miss_go_i\[1\]
+      1134.6 {
+        evict_next_i\[0\] evict_next_i\[1\]
       }
-      1216.9 {
+      1136.7 {
+        txn_i\[16\]
+      }
+      1138.4 {
+        evict_next_i\[6\]
+      }
+      1150.0 {
+        lp_miss_go_i\[0\]
+      }
+      1167.6 {
         evict_i\[516\]
       }
-      1242.6 {
-        evict_i\[514\]
+      1183.6 {
+        lp_miss_go_i\[1\]
       }
-      1243.0 {
-        cfg_i\[1\]
+      1186.6 {
+        lp_miss_req_i\[107\]
       }
-      1248.6 {
-        evict_i\[515\]
-      }
-      1252.4 {
-        txn_i\[14\]
-      }
-      1255.0 {
-        unc_st_valid_i
-      }
-      1257.5 {
+      1194.1 {
         evict_next_i\[42\]
       }
-      1287.9 {
-        txn_i\[3\]
+      1196.2 {
+        evict_i\[514\] evict_i\[515\]
       }
-      1300.6 {
-        txn_i\[11\]
+      1202.5 {
+        lp_miss_req_i\[2\] lp_miss_req_i\[3\] lp_miss_req_i\[4\] probe_rsp_i\[5\] probe_rsp_i\[6\]
+        probe_rsp_i\[7\]
       }
-      1305.9 {
-        txn_i\[2\]
+      1218.1 {
+        probe_rsp_i\[8\]
       }
-      1321.8 {
-        evict_next_i\[3\]
-      }
-      1325.5 {
-        evict_next_i\[12\]
-      }
-      1328.2 {
+      1219.3 {
         evict_next_i\[2\]
       }
-      1333.6 {
-        evict_next_i\[4\] evict_next_i\[5\]
+      1228.2 {
+        evict_next_i\[3\]
       }
-      1342.9 {
+      1229.2 {
+        txn_i\[14\]
+      }
+      1233.4 {
+        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      }
+      1248.4 {
+        lp_miss_req_i\[105\] lp_miss_req_i\[106\] probe_rsp_i\[0\]
+      }
+      1263.2 {
+        lp_miss_req_i\[108\] txn_i\[2\]
+      }
+      1270.1 {
+        unc_st_valid_i
+      }
+      1291.7 {
+        probe_rsp_i\[11\] probe_rsp_i\[12\]
+      }
+      1299.4 {
         rdat_valid_i
       }
-      1347.1 {
-        cfg_i\[23\]
+      1305.6 {
+        lp_miss_req_i\[6\] lp_miss_req_i\[109\]
       }
-      1354.0 {
-        evict_next_i\[21\]
+      1319.2 {
+        probe_rsp_i\[9\] probe_rsp_i\[13\]
       }
-      1359.7 {
-        evict_next_i\[9\]
+      1319.6 {
+        evict_next_i\[4\]
       }
-      1366.6 {
-        cfg_i\[24\]
+      1320.8 {
+        txn_i\[11\]
       }
-      1368.6 {
-        evict_next_i\[33\]
+      1324.9 {
+        evict_next_i\[5\]
       }
-      1369.2 {
-        evict_next_i\[19\] evict_next_i\[40\]
-      }
-      1374.4 {
-        evict_next_i\[7\]
-      }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
-      }
-      1395.1 {
-        evict_next_i\[41\]
-      }
-      1400.8 {
-        evict_next_i\[34\]
-      }
-      1406.2 {
-        evict_next_i\[11\]
-      }
-      1411.7 {
-        evict_next_i\[29\] evict_next_i\[39\]
-      }
-      1434.1 {
-        evict_next_i\[15\] evict_next_i\[26\]
-      }
-      1439.4 {
-        lp_miss_req_i\[3\]
-      }
-      1451.4 {
-        evict_next_i\[14\] evict_next_i\[27\] evict_next_i\[28\]
-      }
-      1456.4 {
-        lp_miss_req_i\[2\] lp_miss_req_i\[105\] lp_miss_req_i\[106\]
-      }
-      1457.3 {
-        evict_next_i\[36\]
-      }
-      1462.0 {
-        m_query_i\[41\]
-      }
-      1463.2 {
-        evict_next_i\[37\]
-      }
-      1464.8 {
-        m_query_i\[27\]
-      }
-      1467.6 {
-        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
-      }
-      1469.4 {
-        evict_next_i\[17\]
-      }
-      1470.4 {
-        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
-        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
-        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
-      }
-      1472.9 {
-        lp_miss_req_i\[4\] lp_miss_req_i\[107\]
-      }
-      1473.2 {
-        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
-        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
-      }
-      1475.2 {
-        evict_next_i\[13\] evict_next_i\[25\]
-      }
-      1475.9 {
-        m_query_i\[15\]
-      }
-      1478.7 {
-        m_query_i\[25\]
-      }
-      1481.3 {
-        evict_next_i\[8\] evict_next_i\[16\] evict_next_i\[18\] evict_next_i\[22\]
-      }
-      1481.5 {
-        m_query_i\[8\] m_query_i\[37\]
-      }
-      1484.2 {
-        m_query_i\[9\]
-      }
-      1487.4 {
-        evict_next_i\[10\] evict_next_i\[35\]
-      }
-      1489.1 {
-        probe_rsp_i\[5\] probe_rsp_i\[6\] probe_rsp_i\[7\] probe_rsp_i\[8\]
-      }
-      1493.6 {
-        evict_next_i\[32\]
-      }
-      1506.2 {
-        evict_next_i\[23\] evict_next_i\[24\] evict_next_i\[38\]
-      }
-      1520.2 {
-        lp_miss_req_i\[108\]
-      }
-      1538.6 {
-        evict_next_i\[20\]
-      }
-      1540.1 {
-        wb_srch_hit_i\[2\]
-      }
-      1545.3 {
-        evict_next_i\[30\]
-      }
-      1552.1 {
-        evict_next_i\[31\]
-      }
-      1562.4 {
-        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
-        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
-        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
-        evict_i\[245\] evict_i\[256\]
-      }
-      1573.1 {
-        wdat_ready_i
-      }
-      1574.6 {
-        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
-      }
-      1578.1 {
-        probe_rsp_i\[9\] probe_rsp_i\[51\]
-      }
-      1591.7 {
-        lp_miss_req_i\[5\]
-      }
-      1598.4 {
-        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
-        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
-        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
-        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
-        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
-        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
-        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
-        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
-        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
-        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
-        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
-        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
-        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
-        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
-        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
-        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
-        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
-        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
-        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
-        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
-        evict_i\[253\] evict_i\[254\] evict_i\[257\]
-      }
-      1605.0 {
+      1332.5 {
         probe_rsp_i\[10\]
       }
-      1607.0 {
-        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
-        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
-        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
-        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
-        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
-        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
-        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
-        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
-        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
-        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
-        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
-        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
-        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
-        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
-        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
-        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
-        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
-        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
+      1345.7 {
+        lp_miss_req_i\[5\]
       }
-      1618.0 {
-        lp_miss_req_i\[6\] probe_rsp_i\[11\] probe_rsp_i\[12\]
+      1348.2 {
+        txn_i\[0\]
       }
-      1630.7 {
-        probe_rsp_i\[14\]
+      1369.1 {
+        evict_next_i\[12\]
       }
-      1632.3 {
-        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
+      1383.5 {
+        evict_next_i\[33\] probe_rsp_i\[14\] probe_rsp_i\[51\]
       }
-      1650.2 {
-        req_ready_i
+      1395.7 {
+        probe_rsp_i\[16\] probe_rsp_i\[18\] probe_rsp_i\[20\] probe_rsp_i\[22\] probe_rsp_i\[26\]
+        probe_rsp_i\[27\] probe_rsp_i\[30\] probe_rsp_i\[32\] probe_rsp_i\[37\] probe_rsp_i\[40\]
+        probe_rsp_i\[42\] probe_rsp_i\[44\] probe_rsp_i\[45\] probe_rsp_i\[48\]
       }
-      1650.3 {
+      1404.1 {
+        m_query_i\[14\]
+      }
+      1407.0 {
+        m_query_i\[7\] m_query_i\[8\] m_query_i\[10\] m_query_i\[11\] m_query_i\[12\]
+        m_query_i\[15\] m_query_i\[16\] m_query_i\[17\] m_query_i\[18\] m_query_i\[19\]
+        m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\] m_query_i\[29\]
+        m_query_i\[30\] m_query_i\[33\] m_query_i\[40\] m_query_i\[41\]
+      }
+      1407.7 {
+        probe_rsp_i\[15\] probe_rsp_i\[17\] probe_rsp_i\[21\] probe_rsp_i\[24\] probe_rsp_i\[31\]
+        probe_rsp_i\[34\] probe_rsp_i\[36\] probe_rsp_i\[38\] probe_rsp_i\[39\] probe_rsp_i\[43\]
+        probe_rsp_i\[46\] probe_rsp_i\[47\]
+      }
+      1409.9 {
+        m_query_i\[13\] m_query_i\[31\] m_query_i\[32\] m_query_i\[36\] m_query_i\[37\]
+        m_query_i\[39\]
+      }
+      1412.7 {
+        m_query_i\[9\] m_query_i\[21\] m_query_i\[25\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[34\] m_query_i\[35\] m_query_i\[38\]
+      }
+      1415.6 {
+        m_query_i\[24\]
+      }
+      1419.4 {
+        probe_rsp_i\[19\] probe_rsp_i\[23\] probe_rsp_i\[25\] probe_rsp_i\[28\] probe_rsp_i\[29\]
+        probe_rsp_i\[33\] probe_rsp_i\[35\] probe_rsp_i\[41\] probe_rsp_i\[49\] probe_rsp_i\[50\]
+      }
+      1423.6 {
+        evict_next_i\[7\]
+      }
+      1428.8 {
+        evict_next_i\[39\] evict_next_i\[40\]
+      }
+      1444.6 {
+        evict_next_i\[9\] evict_next_i\[21\]
+      }
+      1466.3 {
+        evict_next_i\[18\] evict_next_i\[26\] evict_next_i\[29\]
+      }
+      1471.9 {
+        evict_next_i\[16\] evict_next_i\[19\]
+      }
+      1477.5 {
+        evict_next_i\[10\] evict_next_i\[36\]
+      }
+      1483.1 {
+        evict_next_i\[37\]
+      }
+      1488.8 {
+        evict_next_i\[15\] evict_next_i\[41\]
+      }
+      1494.5 {
+        evict_next_i\[34\]
+      }
+      1496.2 {
+        ntc_next_id_i\[0\] ntc_next_id_i\[1\]
+      }
+      1499.6 {
+        wb_srch_hit_i\[2\]
+      }
+      1516.5 {
+        lp_miss_req_i\[8\]
+      }
+      1517.9 {
+        evict_i\[107\] evict_next_i\[11\] evict_next_i\[14\] evict_next_i\[22\] evict_next_i\[23\]
+        evict_next_i\[25\] evict_next_i\[27\]
+      }
+      1523.9 {
+        evict_next_i\[8\] evict_next_i\[28\] evict_next_i\[38\]
+      }
+      1526.4 {
+        lp_miss_req_i\[110\]
+      }
+      1527.7 {
+        evict_i\[58\]
+      }
+      1530.0 {
+        evict_next_i\[30\] evict_next_i\[35\]
+      }
+      1536.0 {
+        evict_next_i\[24\]
+      }
+      1548.4 {
+        evict_next_i\[13\]
+      }
+      1548.8 {
+        wdat_ready_i
+      }
+      1554.6 {
+        evict_next_i\[17\]
+      }
+      1555.2 {
+        lp_miss_req_i\[7\]
+      }
+      1556.0 {
+        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
+        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
+        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
+        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
+        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
+        evict_i\[241\] evict_i\[249\]
+      }
+      1565.2 {
+        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
+        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
+        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
+        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
+        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
+        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
+        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
+        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
+      }
+      1568.1 {
+        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
+      }
+      1582.6 {
+        lp_miss_req_i\[111\]
+      }
+      1583.1 {
+        evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\] evict_i\[39\]
+        evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\] evict_i\[80\]
+        evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\] evict_i\[105\]
+        evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\] evict_i\[141\]
+        evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\] evict_i\[156\]
+        evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\] evict_i\[180\]
+        evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\] evict_i\[195\]
+        evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\] evict_i\[219\]
+        evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\] evict_i\[257\]
+      }
+      1593.3 {
+        evict_next_i\[31\]
+      }
+      1606.6 {
+        evict_next_i\[20\]
+      }
+      1609.0 {
+        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
+        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
+        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
+      }
+      1611.8 {
+        slot_done_i\[3\]
+      }
+      1617.2 {
+        slot_done_i\[1\]
+      }
+      1620.3 {
+        evict_next_i\[32\]
+      }
+      1625.7 {
+        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\] lp_miss_req_i\[9\]
+        lp_miss_req_i\[112\]
+      }
+      1627.9 {
+        slot_done_i\[2\]
+      }
+      1630.5 {
+        slot_done_i\[0\]
+      }
+      1642.0 {
+        lp_miss_req_i\[1\]
+      }
+      1643.6 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1653.3 {
+      1650.0 {
+        ntc_next_id_i\[2\]
+      }
+      1652.9 {
         rdat_i\[1\]
       }
-      1655.3 {
-        lp_miss_req_i\[109\] probe_rsp_i\[13\]
+      1656.7 {
+        rdat_i\[0\]
       }
-      1658.7 {
-        slot_done_i\[2\] slot_done_i\[3\]
+      1657.8 {
+        lp_miss_req_i\[104\]
       }
-      1666.7 {
-        slot_done_i\[1\]
-      }
-      1667.2 {
-        probe_rsp_i\[18\] probe_rsp_i\[20\] probe_rsp_i\[23\] probe_rsp_i\[26\] probe_rsp_i\[29\]
-        probe_rsp_i\[37\] probe_rsp_i\[40\] probe_rsp_i\[47\] probe_rsp_i\[49\] probe_rsp_i\[50\]
-      }
-      1667.8 {
+      1661.0 {
         inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
         inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
         lp_miss_req_i\[54\] lp_miss_req_i\[55\] lp_miss_req_i\[56\] lp_miss_req_i\[57\]
         lp_miss_req_i\[58\] lp_miss_req_i\[59\] lp_miss_req_i\[157\] lp_miss_req_i\[158\]
         lp_miss_req_i\[159\] lp_miss_req_i\[160\] lp_miss_req_i\[161\] lp_miss_req_i\[162\]
-        probe_rsp_i\[4\]
       }
-      1677.2 {
-        slot_done_i\[0\]
-      }
-      1678.8 {
-        probe_rsp_i\[0\] probe_rsp_i\[19\] probe_rsp_i\[21\] probe_rsp_i\[22\] probe_rsp_i\[24\]
-        probe_rsp_i\[27\] probe_rsp_i\[28\] probe_rsp_i\[30\] probe_rsp_i\[31\] probe_rsp_i\[32\]
-        probe_rsp_i\[33\] probe_rsp_i\[34\] probe_rsp_i\[35\] probe_rsp_i\[36\] probe_rsp_i\[38\]
-        probe_rsp_i\[39\] probe_rsp_i\[42\] probe_rsp_i\[43\] probe_rsp_i\[44\] probe_rsp_i\[48\]
-      }
-      1683.7 {
-        ntc_next_id_i\[1\]
-      }
-      1690.2 {
-        probe_rsp_i\[16\] probe_rsp_i\[17\] probe_rsp_i\[25\] probe_rsp_i\[41\] probe_rsp_i\[45\]
-        probe_rsp_i\[46\]
-      }
-      1692.7 {
-        ntc_next_id_i\[2\]
-      }
-      1693.4 {
-        rdat_i\[0\]
-      }
-      1727.1 {
-        ntc_next_id_i\[0\]
-      }
-      1732.3 {
-        inst_done_i\[11\]
-      }
-      1742.1 {
+      1665.1 {
         rsp_valid_i
       }
-      1763.6 {
-        probe_rsp_i\[15\]
+      1680.0 {
+        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
+        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
+        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
+        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
+        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
+        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
       }
-      1801.2 {
-        lp_miss_req_i\[110\]
+      1687.4 {
+        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
+        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
+        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
+        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
+        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
+        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
+        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
+        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
+        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
+        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
+        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
+        evict_i\[231\] evict_i\[233\] evict_i\[255\]
       }
-      1813.9 {
+      1694.1 {
+        inst_done_i\[8\]
+      }
+      1709.9 {
+        probe_rsp_i\[4\]
+      }
+      1718.2 {
+        req_ready_i
+      }
+      1755.8 {
+        unc_st_i\[85\] unc_st_i\[102\] unc_st_i\[117\]
+      }
+      1761.8 {
+        unc_st_i\[82\] unc_st_i\[84\] unc_st_i\[86\] unc_st_i\[87\]
+      }
+      1767.8 {
+        unc_st_i\[83\] unc_st_i\[88\] unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\]
+        unc_st_i\[94\] unc_st_i\[100\] unc_st_i\[101\] unc_st_i\[109\] unc_st_i\[110\]
+        unc_st_i\[111\] unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[118\]
+        unc_st_i\[119\] unc_st_i\[121\] unc_st_i\[123\]
+      }
+      1768.6 {
+        inst_done_i\[7\]
+      }
+      1779.5 {
+        unc_st_i\[89\] unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[99\]
+        unc_st_i\[103\] unc_st_i\[104\] unc_st_i\[105\] unc_st_i\[106\] unc_st_i\[107\]
+        unc_st_i\[108\] unc_st_i\[115\] unc_st_i\[116\] unc_st_i\[120\] unc_st_i\[122\]
+      }
+      1782.3 {
+        inst_done_i\[6\] inst_done_i\[9\] inst_done_i\[12\]
+      }
+      1789.5 {
         unc_st_i\[0\]
       }
-      1815.9 {
-        inst_done_i\[12\]
-      }
-      1818.9 {
-        lp_miss_req_i\[7\]
-      }
-      1836.4 {
-        unc_st_i\[107\]
-      }
-      1844.3 {
-        lp_miss_req_i\[8\]
-      }
-      1857.1 {
-        unc_st_i\[101\]
-      }
-      1860.5 {
-        lp_miss_req_i\[111\]
-      }
-      1866.6 {
-        unc_st_i\[82\] unc_st_i\[83\] unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[86\] unc_st_i\[87\]
-        unc_st_i\[88\] unc_st_i\[89\] unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\]
-        unc_st_i\[94\] unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[99\]
-        unc_st_i\[100\] unc_st_i\[102\] unc_st_i\[103\] unc_st_i\[104\] unc_st_i\[105\]
-        unc_st_i\[106\] unc_st_i\[108\] unc_st_i\[109\] unc_st_i\[110\] unc_st_i\[111\]
-        unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[115\] unc_st_i\[116\]
-        unc_st_i\[117\] unc_st_i\[118\] unc_st_i\[119\] unc_st_i\[120\] unc_st_i\[121\]
-        unc_st_i\[122\] unc_st_i\[123\]
-      }
-      1883.7 {
-        lp_miss_req_i\[112\]
-      }
-      1891.1 {
-        lp_miss_req_i\[9\]
-      }
-      1897.6 {
-        lp_miss_req_i\[114\] lp_miss_req_i\[136\] lp_miss_req_i\[139\]
-      }
-      1904.7 {
-        inst_ready_i
-      }
-      1905.7 {
-        lp_miss_req_i\[1\]
-      }
-      1908.1 {
-        lp_miss_req_i\[10\] lp_miss_req_i\[33\] lp_miss_req_i\[34\] lp_miss_req_i\[113\]
-        lp_miss_req_i\[115\] lp_miss_req_i\[116\] lp_miss_req_i\[123\] lp_miss_req_i\[133\]
-        lp_miss_req_i\[137\] lp_miss_req_i\[138\] lp_miss_req_i\[150\]
-      }
-      1912.8 {
-        lp_miss_req_i\[104\]
-      }
-      1918.4 {
-        lp_miss_req_i\[11\] lp_miss_req_i\[13\] lp_miss_req_i\[16\] lp_miss_req_i\[43\]
-        lp_miss_req_i\[45\] lp_miss_req_i\[144\] lp_miss_req_i\[147\] lp_miss_req_i\[148\]
-        lp_miss_req_i\[151\]
-      }
-      1928.4 {
-        inst_done_i\[1\] lp_miss_req_i\[39\] lp_miss_req_i\[40\] lp_miss_req_i\[117\]
-      }
-      1938.2 {
-        lp_miss_req_i\[49\] lp_miss_req_i\[145\] lp_miss_req_i\[146\] lp_miss_req_i\[149\]
-      }
-      1946.9 {
+      1806.1 {
         unc_st_i\[81\]
       }
-      1947.7 {
-        lp_miss_req_i\[41\] lp_miss_req_i\[47\] lp_miss_req_i\[143\] lp_miss_req_i\[152\]
+      1878.2 {
+        inst_ready_i
       }
-      1957.0 {
-        lp_miss_req_i\[37\] lp_miss_req_i\[38\] lp_miss_req_i\[46\] lp_miss_req_i\[48\]
-        lp_miss_req_i\[51\] lp_miss_req_i\[119\] lp_miss_req_i\[140\] lp_miss_req_i\[141\]
-        lp_miss_req_i\[142\] lp_miss_req_i\[154\]
+      1879.0 {
+        lp_miss_req_i\[116\]
       }
-      1966.2 {
-        lp_miss_req_i\[44\] lp_miss_req_i\[50\] lp_miss_req_i\[153\]
+      1889.8 {
+        inst_done_i\[1\]
       }
-      1975.1 {
+      1920.4 {
+        lp_miss_req_i\[41\] lp_miss_req_i\[113\] lp_miss_req_i\[114\] lp_miss_req_i\[117\]
+        lp_miss_req_i\[119\]
+      }
+      1930.2 {
+        lp_miss_req_i\[149\] lp_miss_req_i\[151\]
+      }
+      1939.7 {
+        lp_miss_req_i\[38\] lp_miss_req_i\[40\] lp_miss_req_i\[144\]
+      }
+      1948.9 {
+        lp_miss_req_i\[140\] lp_miss_req_i\[142\] lp_miss_req_i\[146\] lp_miss_req_i\[148\]
+        lp_miss_req_i\[150\]
+      }
+      1958.0 {
+        lp_miss_req_i\[37\] lp_miss_req_i\[39\] lp_miss_req_i\[45\] lp_miss_req_i\[143\]
+        lp_miss_req_i\[145\] lp_miss_req_i\[147\] lp_miss_req_i\[152\] lp_miss_req_i\[154\]
+      }
+      1966.9 {
         lp_miss_req_i\[17\] lp_miss_req_i\[18\] lp_miss_req_i\[19\] lp_miss_req_i\[20\]
         lp_miss_req_i\[21\] lp_miss_req_i\[22\] lp_miss_req_i\[23\] lp_miss_req_i\[24\]
         lp_miss_req_i\[25\] lp_miss_req_i\[26\] lp_miss_req_i\[27\] lp_miss_req_i\[28\]
         lp_miss_req_i\[29\] lp_miss_req_i\[30\] lp_miss_req_i\[31\] lp_miss_req_i\[32\]
-        lp_miss_req_i\[35\] lp_miss_req_i\[36\] lp_miss_req_i\[42\] lp_miss_req_i\[120\]
-        lp_miss_req_i\[121\] lp_miss_req_i\[122\] lp_miss_req_i\[124\] lp_miss_req_i\[125\]
-        lp_miss_req_i\[126\] lp_miss_req_i\[127\] lp_miss_req_i\[128\] lp_miss_req_i\[129\]
-        lp_miss_req_i\[130\] lp_miss_req_i\[131\] lp_miss_req_i\[132\] lp_miss_req_i\[134\]
-        lp_miss_req_i\[135\]
+        lp_miss_req_i\[33\] lp_miss_req_i\[34\] lp_miss_req_i\[35\] lp_miss_req_i\[36\]
+        lp_miss_req_i\[46\] lp_miss_req_i\[47\] lp_miss_req_i\[48\] lp_miss_req_i\[51\]
+        lp_miss_req_i\[120\] lp_miss_req_i\[121\] lp_miss_req_i\[122\] lp_miss_req_i\[123\]
+        lp_miss_req_i\[124\] lp_miss_req_i\[125\] lp_miss_req_i\[126\] lp_miss_req_i\[127\]
+        lp_miss_req_i\[128\] lp_miss_req_i\[129\] lp_miss_req_i\[130\] lp_miss_req_i\[131\]
+        lp_miss_req_i\[132\] lp_miss_req_i\[133\] lp_miss_req_i\[134\] lp_miss_req_i\[135\]
+        lp_miss_req_i\[136\] lp_miss_req_i\[137\] lp_miss_req_i\[138\] lp_miss_req_i\[139\]
       }
-      2016.7 {
-        lp_miss_req_i\[12\]
+      1975.5 {
+        lp_miss_req_i\[49\] lp_miss_req_i\[50\] lp_miss_req_i\[141\] lp_miss_req_i\[153\]
       }
-      2024.5 {
-        evict_i\[530\] inst_rd_i\[6\]
+      1992.3 {
+        lp_miss_req_i\[43\]
       }
-      2046.9 {
-        inst_done_i\[0\] inst_done_i\[9\]
+      2000.4 {
+        lp_miss_req_i\[44\] lp_miss_req_i\[115\]
       }
-      2061.1 {
-        evict_i\[531\] lp_miss_req_i\[118\]
+      2008.3 {
+        inst_done_i\[0\] lp_miss_req_i\[10\] lp_miss_req_i\[11\] lp_miss_req_i\[13\]
+        lp_miss_req_i\[42\]
       }
-      2068.0 {
-        lp_miss_req_i\[14\]
+      2016.1 {
+        lp_miss_req_i\[16\]
       }
-      2081.4 {
-        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-        lp_miss_req_i\[15\]
+      2031.1 {
+        inst_rd_i\[6\]
       }
-      2087.9 {
-        evict_i\[519\]
+      2045.6 {
+        evict_i\[530\] lp_miss_req_i\[118\]
       }
-      2094.2 {
-        evict_i\[529\] evict_i\[534\] inst_done_i\[6\]
+      2059.4 {
+        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+        evict_i\[528\] evict_i\[529\] evict_i\[531\] lp_miss_req_i\[12\]
       }
-      2097.5 {
+      2068.6 {
         unc_st_i\[80\]
       }
-      2100.5 {
-        inst_done_i\[2\]
+      2072.7 {
+        evict_i\[532\] evict_i\[533\] evict_i\[534\] inst_done_i\[11\]
       }
-      2106.6 {
-        evict_i\[528\] inst_done_i\[7\] inst_done_i\[8\]
-      }
-      2112.6 {
-        evict_i\[532\]
-      }
-      2118.5 {
-        evict_i\[533\]
-      }
-      2130.0 {
-        inst_done_i\[10\]
-      }
-      2135.2 {
-        unc_st_i\[79\]
-      }
-      2175.8 {
-        unc_st_i\[5\] unc_st_i\[6\] unc_st_i\[7\] unc_st_i\[8\] unc_st_i\[9\] unc_st_i\[10\]
-      }
-      2185.2 {
-        unc_st_i\[11\]
-      }
-      2193.9 {
-        evict_i\[469\]
-      }
-      2201.0 {
-        evict_i\[472\]
-      }
-      2201.4 {
-        evict_i\[351\] evict_i\[483\] evict_i\[492\]
-      }
-      2201.5 {
-        unc_st_i\[4\]
-      }
-      2203.2 {
-        evict_i\[275\]
-      }
-      2204.4 {
-        evict_i\[452\] evict_i\[453\] evict_i\[504\]
-      }
-      2204.7 {
-        evict_i\[343\] evict_i\[493\] evict_i\[494\]
-      }
-      2205.0 {
-        evict_i\[440\]
-      }
-      2206.3 {
-        evict_i\[441\] evict_i\[449\] evict_i\[505\]
-      }
-      2206.6 {
-        evict_i\[328\] evict_i\[478\] evict_i\[497\]
-      }
-      2208.2 {
-        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
-        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
-      }
-      2208.4 {
-        evict_i\[467\] evict_i\[481\] evict_i\[495\]
-      }
-      2210.0 {
-        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
-        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
-      }
-      2210.2 {
-        evict_i\[309\] evict_i\[437\] evict_i\[475\]
-      }
-      2211.9 {
-        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
-        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
-        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
-        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
-        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
-        evict_i\[511\]
-      }
-      2212.0 {
-        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
-      }
-      2213.7 {
-        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
-        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
-      }
-      2215.5 {
-        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
-        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
-        evict_i\[501\]
-      }
-      2215.6 {
-        evict_i\[488\]
-      }
-      2217.3 {
-        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
-        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
-      }
-      2217.4 {
-        evict_i\[315\]
-      }
-      2219.1 {
-        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
-        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
-        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
-      }
-      2220.8 {
-        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
-        evict_i\[457\]
-      }
-      2220.9 {
-        evict_i\[311\]
-      }
-      2222.6 {
-        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
-        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
-        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
-      }
-      2224.4 {
-        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
-        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
-        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
-        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
-      }
-      2226.1 {
-        evict_i\[298\] evict_i\[321\] evict_i\[412\]
-      }
-      2226.2 {
-        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
-      }
-      2227.8 {
-        evict_i\[263\] evict_i\[270\]
-      }
-      2228.0 {
-        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
-        evict_i\[374\] evict_i\[380\]
-      }
-      2229.8 {
-        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
-        evict_i\[506\]
-      }
-      2231.3 {
-        evict_i\[295\]
-      }
-      2231.5 {
-        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
-        evict_i\[460\] evict_i\[462\]
-      }
-      2233.3 {
-        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
-        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
-      }
-      2234.6 {
-        evict_i\[287\]
-      }
-      2236.3 {
-        evict_i\[290\]
-      }
-      2236.8 {
-        evict_i\[266\] evict_i\[402\] evict_i\[464\]
-      }
-      2238.5 {
-        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
-        evict_i\[417\]
-      }
-      2240.2 {
-        evict_i\[264\] evict_i\[280\] evict_i\[283\]
-      }
-      2241.9 {
-        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
-      }
-      2243.6 {
-        evict_i\[301\] evict_i\[305\] evict_i\[310\]
-      }
-      2244.2 {
+      2080.9 {
         probe_rsp_i\[52\]
       }
-      2248.5 {
-        evict_i\[277\] evict_i\[291\]
+      2083.8 {
+        unc_st_i\[79\]
       }
-      2250.2 {
-        evict_i\[276\] evict_i\[286\]
+      2091.7 {
+        lp_miss_req_i\[14\] lp_miss_req_i\[15\]
       }
-      2256.3 {
-        unc_st_i\[15\]
+      2097.8 {
+        inst_done_i\[2\] inst_done_i\[10\]
       }
-      2257.5 {
-        evict_i\[517\]
-      }
-      2266.2 {
+      2108.6 {
         probe_rsp_i\[3\]
       }
-      2266.4 {
-        unc_st_i\[38\]
-      }
-      2274.2 {
-        unc_st_i\[60\]
-      }
-      2295.2 {
-        unc_st_i\[2\]
-      }
-      2315.8 {
-        lp_miss_req_i\[53\]
-      }
-      2321.2 {
-        lp_miss_req_i\[156\]
-      }
-      2327.7 {
-        probe_rsp_i\[1\]
-      }
-      2329.5 {
-        probe_rsp_i\[2\]
-      }
-      2348.6 {
-        unc_st_i\[63\]
-      }
-      2349.9 {
-        unc_st_i\[19\]
-      }
-      2351.3 {
+      2119.0 {
         unc_st_i\[61\]
       }
-      2352.7 {
-        unc_st_i\[43\] unc_st_i\[44\] unc_st_i\[48\] unc_st_i\[58\] unc_st_i\[62\] unc_st_i\[70\]
+      2126.7 {
+        unc_st_i\[10\]
       }
-      2354.0 {
-        unc_st_i\[45\] unc_st_i\[64\] unc_st_i\[68\]
+      2134.1 {
+        unc_st_i\[38\]
       }
-      2355.3 {
-        unc_st_i\[41\]
+      2143.7 {
+        unc_st_i\[4\] unc_st_i\[5\] unc_st_i\[6\] unc_st_i\[7\] unc_st_i\[8\] unc_st_i\[9\]
       }
-      2355.8 {
+      2155.3 {
+        unc_st_i\[11\]
+      }
+      2170.8 {
+        probe_rsp_i\[1\]
+      }
+      2177.2 {
+        probe_rsp_i\[2\]
+      }
+      2192.8 {
+        evict_i\[289\]
+      }
+      2196.4 {
+        evict_i\[268\]
+      }
+      2197.9 {
+        evict_i\[260\] evict_i\[278\] evict_i\[313\]
+      }
+      2199.7 {
+        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
+        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
+        evict_i\[309\] evict_i\[377\]
+      }
+      2200.0 {
+        evict_i\[276\] evict_i\[286\] evict_i\[296\]
+      }
+      2201.6 {
+        evict_i\[307\] evict_i\[338\]
+      }
+      2203.4 {
+        evict_i\[391\]
+      }
+      2205.0 {
+        evict_i\[312\]
+      }
+      2205.2 {
+        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
+        evict_i\[295\] evict_i\[390\] evict_i\[395\]
+      }
+      2206.8 {
+        evict_i\[275\]
+      }
+      2206.9 {
+        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
+        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
+      }
+      2208.6 {
+        evict_i\[449\]
+      }
+      2208.7 {
+        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
+      }
+      2208.8 {
+        evict_i\[455\] evict_i\[460\] evict_i\[462\]
+      }
+      2210.4 {
+        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
+        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
+      }
+      2212.1 {
+        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
+      }
+      2212.2 {
+        evict_i\[334\] evict_i\[411\]
+      }
+      2213.9 {
+        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
+        evict_i\[504\] evict_i\[505\] evict_i\[507\]
+      }
+      2215.6 {
+        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+        evict_i\[511\]
+      }
+      2217.3 {
+        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
+      }
+      2217.4 {
+        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
+        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
+      }
+      2219.1 {
+        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      }
+      2219.2 {
+        evict_i\[293\]
+      }
+      2220.7 {
+        evict_i\[428\]
+      }
+      2220.8 {
+        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
+      }
+      2220.9 {
+        evict_i\[458\]
+      }
+      2221.0 {
+        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
+        evict_i\[311\] evict_i\[371\] evict_i\[376\]
+      }
+      2222.4 {
+        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
+      }
+      2222.5 {
+        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      }
+      2222.7 {
+        evict_i\[356\] evict_i\[392\]
+      }
+      2224.1 {
+        evict_i\[445\]
+      }
+      2224.2 {
+        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
+        evict_i\[513\]
+      }
+      2224.5 {
+        evict_i\[323\] evict_i\[372\]
+      }
+      2225.9 {
+        evict_i\[502\]
+      }
+      2226.0 {
+        evict_i\[496\]
+      }
+      2226.2 {
+        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
+      }
+      2227.5 {
+        evict_i\[441\]
+      }
+      2227.9 {
+        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
+        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
+        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
+      }
+      2229.2 {
+        evict_i\[492\]
+      }
+      2229.7 {
+        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
+        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
+        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
+      }
+      2231.4 {
+        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
+        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
+      }
+      2233.0 {
+        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
+        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
+        evict_i\[423\] evict_i\[426\]
+      }
+      2234.7 {
+        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
+        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
+      }
+      2235.4 {
+        unc_st_i\[2\]
+      }
+      2236.4 {
+        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
+        evict_i\[485\] evict_i\[491\]
+      }
+      2238.0 {
+        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
+        evict_i\[480\]
+      }
+      2239.7 {
+        evict_i\[412\] evict_i\[427\]
+      }
+      2240.5 {
+        evict_i\[405\]
+      }
+      2241.3 {
+        evict_i\[414\]
+      }
+      2242.9 {
+        evict_i\[420\] evict_i\[500\]
+      }
+      2244.6 {
+        evict_i\[446\] evict_i\[447\]
+      }
+      2249.3 {
+        evict_i\[403\] evict_i\[477\] evict_i\[501\]
+      }
+      2250.9 {
+        evict_i\[444\]
+      }
+      2255.2 {
         unc_st_i\[14\]
       }
-      2358.0 {
-        unc_st_i\[20\] unc_st_i\[21\] unc_st_i\[30\] unc_st_i\[35\] unc_st_i\[65\] unc_st_i\[72\]
-        unc_st_i\[75\]
+      2256.7 {
+        unc_st_i\[62\]
       }
-      2359.3 {
-        unc_st_i\[25\] unc_st_i\[33\] unc_st_i\[50\] unc_st_i\[55\] unc_st_i\[66\] unc_st_i\[73\]
+      2258.3 {
+        unc_st_i\[72\] unc_st_i\[74\] unc_st_i\[75\]
       }
-      2360.5 {
-        unc_st_i\[22\] unc_st_i\[28\]
+      2259.8 {
+        unc_st_i\[44\]
       }
-      2361.8 {
-        unc_st_i\[47\]
+      2262.9 {
+        unc_st_i\[55\] unc_st_i\[66\] unc_st_i\[73\]
       }
-      2363.1 {
-        unc_st_i\[13\] unc_st_i\[42\] unc_st_i\[54\] unc_st_i\[71\]
+      2264.4 {
+        unc_st_i\[15\] unc_st_i\[18\] unc_st_i\[25\] unc_st_i\[28\] unc_st_i\[29\] unc_st_i\[30\]
+        unc_st_i\[31\] unc_st_i\[32\] unc_st_i\[39\] unc_st_i\[45\] unc_st_i\[48\] unc_st_i\[71\]
       }
-      2364.4 {
-        unc_st_i\[12\] unc_st_i\[16\] unc_st_i\[18\] unc_st_i\[23\] unc_st_i\[26\] unc_st_i\[31\]
-        unc_st_i\[32\] unc_st_i\[36\] unc_st_i\[39\] unc_st_i\[40\] unc_st_i\[46\] unc_st_i\[49\]
-        unc_st_i\[51\] unc_st_i\[52\] unc_st_i\[53\] unc_st_i\[56\] unc_st_i\[59\] unc_st_i\[67\]
-        unc_st_i\[69\] unc_st_i\[74\]
+      2265.9 {
+        unc_st_i\[16\] unc_st_i\[22\] unc_st_i\[42\]
       }
-      2365.6 {
-        unc_st_i\[57\]
+      2267.4 {
+        unc_st_i\[23\] unc_st_i\[33\]
       }
-      2366.9 {
-        unc_st_i\[24\] unc_st_i\[27\] unc_st_i\[34\]
+      2268.8 {
+        unc_st_i\[60\] unc_st_i\[65\] unc_st_i\[67\] unc_st_i\[69\]
       }
-      2369.3 {
-        unc_st_i\[17\] unc_st_i\[29\] unc_st_i\[37\]
+      2270.3 {
+        unc_st_i\[46\] unc_st_i\[63\] unc_st_i\[64\]
       }
-      2393.0 {
+      2270.8 {
+        evict_i\[517\]
+      }
+      2271.8 {
+        unc_st_i\[12\] unc_st_i\[20\] unc_st_i\[40\] unc_st_i\[50\] unc_st_i\[52\] unc_st_i\[54\]
+        unc_st_i\[58\]
+      }
+      2273.2 {
+        unc_st_i\[17\] unc_st_i\[19\] unc_st_i\[26\] unc_st_i\[34\] unc_st_i\[35\] unc_st_i\[36\]
+        unc_st_i\[37\] unc_st_i\[47\] unc_st_i\[51\] unc_st_i\[56\] unc_st_i\[57\]
+      }
+      2274.7 {
+        unc_st_i\[21\] unc_st_i\[24\] unc_st_i\[27\] unc_st_i\[49\] unc_st_i\[68\] unc_st_i\[70\]
+      }
+      2276.1 {
+        unc_st_i\[13\] unc_st_i\[43\] unc_st_i\[53\] unc_st_i\[59\]
+      }
+      2287.3 {
+        unc_st_i\[41\]
+      }
+      2293.9 {
+        lp_miss_req_i\[53\]
+      }
+      2295.3 {
         wb_srch_hit_i\[0\]
       }
-      2406.6 {
+      2299.7 {
+        lp_miss_req_i\[156\]
+      }
+      2304.3 {
         wb_srch_hit_i\[1\]
       }
     }
     output {
-      332.9 {
+      344.5 {
         m_owed_o
       }
-      399.9 {
-        lp_miss_rsp_o\[12\]
+      445.6 {
+        lp_miss_rsp_o\[11\] lp_miss_rsp_o\[12\] lp_miss_rsp_o\[13\]
       }
-      405.3 {
-        lp_miss_rsp_o\[13\]
+      487.8 {
+        lp_miss_rsp_o\[0\] lp_miss_rsp_o\[1\] lp_miss_rsp_o\[2\]
       }
-      406.6 {
-        lp_miss_rsp_o\[11\]
-      }
-      448.4 {
-        lp_miss_rsp_o\[1\]
-      }
-      462.8 {
-        inst_rd_data_o\[77\] inst_rd_data_o\[80\] inst_rd_data_o\[83\]
-      }
-      466.7 {
-        inst_rd_data_o\[74\] inst_rd_data_o\[75\] inst_rd_data_o\[76\] inst_rd_data_o\[78\]
-        inst_rd_data_o\[79\] inst_rd_data_o\[81\] inst_rd_data_o\[82\] inst_rd_data_o\[84\]
-      }
-      469.4 {
-        lp_miss_rsp_o\[0\] lp_miss_rsp_o\[2\]
-      }
-      470.6 {
-        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
-        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
-        inst_rd_data_o\[8\] inst_rd_data_o\[9\] inst_rd_data_o\[10\] inst_rd_data_o\[11\]
-        inst_rd_data_o\[12\] inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\]
-        inst_rd_data_o\[16\] inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[19\]
-        inst_rd_data_o\[20\] inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\]
-        inst_rd_data_o\[24\] inst_rd_data_o\[25\] inst_rd_data_o\[26\] inst_rd_data_o\[27\]
-        inst_rd_data_o\[28\] inst_rd_data_o\[29\] inst_rd_data_o\[30\] inst_rd_data_o\[31\]
-        inst_rd_data_o\[32\] inst_rd_data_o\[33\] inst_rd_data_o\[34\] inst_rd_data_o\[35\]
-        inst_rd_data_o\[36\] inst_rd_data_o\[37\] inst_rd_data_o\[38\] inst_rd_data_o\[39\]
-        inst_rd_data_o\[40\] inst_rd_data_o\[41\] inst_rd_data_o\[42\] inst_rd_data_o\[43\]
-        inst_rd_data_o\[44\] inst_rd_data_o\[45\] inst_rd_data_o\[46\] inst_rd_data_o\[47\]
-        inst_rd_data_o\[48\] inst_rd_data_o\[49\] inst_rd_data_o\[50\] inst_rd_data_o\[51\]
-        inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\] inst_rd_data_o\[55\]
-        inst_rd_data_o\[56\] inst_rd_data_o\[57\] inst_rd_data_o\[58\] inst_rd_data_o\[59\]
-        inst_rd_data_o\[60\] inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\]
-        inst_rd_data_o\[64\] inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\]
-        inst_rd_data_o\[68\] inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\]
-        inst_rd_data_o\[72\]
-      }
-      471.4 {
-        inst_rd_data_o\[92\] inst_rd_data_o\[97\] inst_rd_data_o\[100\] inst_rd_data_o\[102\]
-        inst_rd_data_o\[104\] inst_rd_data_o\[109\] inst_rd_data_o\[110\] inst_rd_data_o\[111\]
-        inst_rd_data_o\[112\] inst_rd_data_o\[117\] inst_rd_data_o\[120\] inst_rd_data_o\[125\]
-        inst_rd_data_o\[130\] inst_rd_data_o\[134\] inst_rd_data_o\[136\] inst_rd_data_o\[137\]
-        inst_rd_data_o\[145\] inst_rd_data_o\[149\] inst_rd_data_o\[150\] inst_rd_data_o\[154\]
-        inst_rd_data_o\[160\] inst_rd_data_o\[162\] inst_rd_data_o\[166\] inst_rd_data_o\[174\]
-        inst_rd_data_o\[182\] inst_rd_data_o\[183\] inst_rd_data_o\[196\] inst_rd_data_o\[203\]
-        inst_rd_data_o\[206\] inst_rd_data_o\[210\] inst_rd_data_o\[218\] inst_rd_data_o\[222\]
-        inst_rd_data_o\[223\] inst_rd_data_o\[224\] inst_rd_data_o\[226\] inst_rd_data_o\[228\]
-        inst_rd_data_o\[233\] inst_rd_data_o\[235\] inst_rd_data_o\[236\] inst_rd_data_o\[238\]
-        inst_rd_data_o\[243\] inst_rd_data_o\[245\] inst_rd_data_o\[249\] inst_rd_data_o\[250\]
-      }
-      473.4 {
-        inst_rd_data_o\[212\]
-      }
-      474.6 {
-        inst_rd_data_o\[73\]
-      }
-      475.4 {
-        inst_rd_data_o\[85\] inst_rd_data_o\[86\] inst_rd_data_o\[87\] inst_rd_data_o\[88\]
-        inst_rd_data_o\[89\] inst_rd_data_o\[90\] inst_rd_data_o\[91\] inst_rd_data_o\[93\]
-        inst_rd_data_o\[94\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[98\]
-        inst_rd_data_o\[99\] inst_rd_data_o\[101\] inst_rd_data_o\[103\] inst_rd_data_o\[105\]
-        inst_rd_data_o\[106\] inst_rd_data_o\[107\] inst_rd_data_o\[108\] inst_rd_data_o\[113\]
-        inst_rd_data_o\[114\] inst_rd_data_o\[115\] inst_rd_data_o\[116\] inst_rd_data_o\[118\]
-        inst_rd_data_o\[119\] inst_rd_data_o\[121\] inst_rd_data_o\[122\] inst_rd_data_o\[123\]
-        inst_rd_data_o\[124\] inst_rd_data_o\[126\] inst_rd_data_o\[127\] inst_rd_data_o\[128\]
-        inst_rd_data_o\[129\] inst_rd_data_o\[131\] inst_rd_data_o\[132\] inst_rd_data_o\[133\]
-        inst_rd_data_o\[135\] inst_rd_data_o\[138\] inst_rd_data_o\[139\] inst_rd_data_o\[140\]
-        inst_rd_data_o\[141\] inst_rd_data_o\[142\] inst_rd_data_o\[143\] inst_rd_data_o\[144\]
-        inst_rd_data_o\[146\] inst_rd_data_o\[147\] inst_rd_data_o\[148\] inst_rd_data_o\[151\]
-        inst_rd_data_o\[152\] inst_rd_data_o\[153\] inst_rd_data_o\[155\] inst_rd_data_o\[156\]
-        inst_rd_data_o\[157\] inst_rd_data_o\[158\] inst_rd_data_o\[159\] inst_rd_data_o\[161\]
-        inst_rd_data_o\[163\] inst_rd_data_o\[164\] inst_rd_data_o\[165\] inst_rd_data_o\[167\]
-        inst_rd_data_o\[168\] inst_rd_data_o\[169\] inst_rd_data_o\[170\] inst_rd_data_o\[171\]
-        inst_rd_data_o\[172\] inst_rd_data_o\[173\] inst_rd_data_o\[175\] inst_rd_data_o\[176\]
-        inst_rd_data_o\[177\] inst_rd_data_o\[178\] inst_rd_data_o\[179\] inst_rd_data_o\[180\]
-        inst_rd_data_o\[181\] inst_rd_data_o\[184\] inst_rd_data_o\[185\] inst_rd_data_o\[186\]
-        inst_rd_data_o\[187\] inst_rd_data_o\[189\] inst_rd_data_o\[190\] inst_rd_data_o\[191\]
-        inst_rd_data_o\[192\] inst_rd_data_o\[193\] inst_rd_data_o\[194\] inst_rd_data_o\[195\]
-        inst_rd_data_o\[197\] inst_rd_data_o\[198\] inst_rd_data_o\[199\] inst_rd_data_o\[200\]
-        inst_rd_data_o\[201\] inst_rd_data_o\[202\] inst_rd_data_o\[204\] inst_rd_data_o\[205\]
-        inst_rd_data_o\[207\] inst_rd_data_o\[208\] inst_rd_data_o\[209\] inst_rd_data_o\[211\]
-        inst_rd_data_o\[213\] inst_rd_data_o\[214\] inst_rd_data_o\[215\] inst_rd_data_o\[216\]
-        inst_rd_data_o\[217\] inst_rd_data_o\[219\] inst_rd_data_o\[220\] inst_rd_data_o\[221\]
-        inst_rd_data_o\[225\] inst_rd_data_o\[227\] inst_rd_data_o\[229\] inst_rd_data_o\[230\]
-        inst_rd_data_o\[232\] inst_rd_data_o\[234\] inst_rd_data_o\[237\] inst_rd_data_o\[239\]
-        inst_rd_data_o\[240\] inst_rd_data_o\[242\] inst_rd_data_o\[244\] inst_rd_data_o\[246\]
-        inst_rd_data_o\[247\] inst_rd_data_o\[248\] inst_rd_data_o\[251\] inst_rd_data_o\[252\]
-        inst_rd_data_o\[253\]
-      }
-      477.4 {
-        inst_rd_data_o\[188\] inst_rd_data_o\[254\]
-      }
-      479.4 {
-        inst_rd_data_o\[241\] inst_rd_data_o\[255\]
-      }
-      481.4 {
-        inst_rd_data_o\[231\]
-      }
-      498.7 {
+      491.2 {
         lp_miss_rsp_o\[10\]
       }
-      524.2 {
+      539.2 {
         lp_miss_rsp_o\[21\]
       }
-      541.6 {
+      554.1 {
         lp_miss_rsp_o\[20\]
       }
-      547.9 {
-        lp_miss_rsp_o\[16\]
+      566.4 {
+        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
+        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
+        inst_rd_data_o\[8\] inst_rd_data_o\[10\] inst_rd_data_o\[11\] inst_rd_data_o\[12\]
+        inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\] inst_rd_data_o\[16\]
+        inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[19\] inst_rd_data_o\[20\]
+        inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\] inst_rd_data_o\[25\]
+        inst_rd_data_o\[26\] inst_rd_data_o\[27\] inst_rd_data_o\[28\] inst_rd_data_o\[29\]
+        inst_rd_data_o\[30\] inst_rd_data_o\[31\] inst_rd_data_o\[32\] inst_rd_data_o\[33\]
+        inst_rd_data_o\[34\] inst_rd_data_o\[35\] inst_rd_data_o\[36\] inst_rd_data_o\[37\]
+        inst_rd_data_o\[38\] inst_rd_data_o\[39\] inst_rd_data_o\[40\] inst_rd_data_o\[41\]
+        inst_rd_data_o\[42\] inst_rd_data_o\[43\] inst_rd_data_o\[44\] inst_rd_data_o\[46\]
+        inst_rd_data_o\[47\] inst_rd_data_o\[48\] inst_rd_data_o\[49\] inst_rd_data_o\[50\]
+        inst_rd_data_o\[51\] inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\]
+        inst_rd_data_o\[55\] inst_rd_data_o\[56\] inst_rd_data_o\[59\] inst_rd_data_o\[60\]
+        inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\] inst_rd_data_o\[64\]
+        inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\] inst_rd_data_o\[68\]
+        inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\] inst_rd_data_o\[72\]
+        inst_rd_data_o\[73\] inst_rd_data_o\[74\]
       }
-      550.5 {
+      570.8 {
+        inst_rd_data_o\[58\] inst_rd_data_o\[172\]
+      }
+      573.0 {
+        inst_rd_data_o\[76\] inst_rd_data_o\[88\] inst_rd_data_o\[98\] inst_rd_data_o\[100\]
+        inst_rd_data_o\[110\] inst_rd_data_o\[118\] inst_rd_data_o\[120\] inst_rd_data_o\[128\]
+        inst_rd_data_o\[146\] inst_rd_data_o\[150\] inst_rd_data_o\[164\] inst_rd_data_o\[168\]
+        inst_rd_data_o\[218\] inst_rd_data_o\[228\] inst_rd_data_o\[230\] inst_rd_data_o\[238\]
+        inst_rd_data_o\[242\] inst_rd_data_o\[244\] inst_rd_data_o\[250\]
+      }
+      575.2 {
+        inst_rd_data_o\[83\] inst_rd_data_o\[103\] inst_rd_data_o\[123\] inst_rd_data_o\[141\]
+        inst_rd_data_o\[151\] inst_rd_data_o\[161\] inst_rd_data_o\[167\] inst_rd_data_o\[173\]
+        inst_rd_data_o\[177\] inst_rd_data_o\[189\] inst_rd_data_o\[193\] inst_rd_data_o\[209\]
+        inst_rd_data_o\[215\] inst_rd_data_o\[227\] inst_rd_data_o\[229\] inst_rd_data_o\[239\]
+      }
+      577.5 {
+        inst_rd_data_o\[75\]
+      }
+      579.7 {
+        inst_rd_data_o\[9\] inst_rd_data_o\[24\] inst_rd_data_o\[45\] inst_rd_data_o\[57\]
+        inst_rd_data_o\[197\]
+      }
+      582.0 {
+        inst_rd_data_o\[78\] inst_rd_data_o\[79\] inst_rd_data_o\[80\] inst_rd_data_o\[81\]
+        inst_rd_data_o\[82\] inst_rd_data_o\[84\] inst_rd_data_o\[85\] inst_rd_data_o\[86\]
+        inst_rd_data_o\[89\] inst_rd_data_o\[90\] inst_rd_data_o\[91\] inst_rd_data_o\[92\]
+        inst_rd_data_o\[94\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[97\]
+        inst_rd_data_o\[99\] inst_rd_data_o\[102\] inst_rd_data_o\[104\] inst_rd_data_o\[105\]
+        inst_rd_data_o\[106\] inst_rd_data_o\[107\] inst_rd_data_o\[108\] inst_rd_data_o\[109\]
+        inst_rd_data_o\[111\] inst_rd_data_o\[112\] inst_rd_data_o\[113\] inst_rd_data_o\[114\]
+        inst_rd_data_o\[115\] inst_rd_data_o\[116\] inst_rd_data_o\[117\] inst_rd_data_o\[121\]
+        inst_rd_data_o\[122\] inst_rd_data_o\[124\] inst_rd_data_o\[125\] inst_rd_data_o\[126\]
+        inst_rd_data_o\[127\] inst_rd_data_o\[129\] inst_rd_data_o\[130\] inst_rd_data_o\[131\]
+        inst_rd_data_o\[132\] inst_rd_data_o\[133\] inst_rd_data_o\[134\] inst_rd_data_o\[135\]
+        inst_rd_data_o\[136\] inst_rd_data_o\[137\] inst_rd_data_o\[138\] inst_rd_data_o\[139\]
+        inst_rd_data_o\[140\] inst_rd_data_o\[142\] inst_rd_data_o\[143\] inst_rd_data_o\[144\]
+        inst_rd_data_o\[145\] inst_rd_data_o\[147\] inst_rd_data_o\[148\] inst_rd_data_o\[149\]
+        inst_rd_data_o\[152\] inst_rd_data_o\[153\] inst_rd_data_o\[154\] inst_rd_data_o\[155\]
+        inst_rd_data_o\[156\] inst_rd_data_o\[157\] inst_rd_data_o\[158\] inst_rd_data_o\[159\]
+        inst_rd_data_o\[160\] inst_rd_data_o\[162\] inst_rd_data_o\[163\] inst_rd_data_o\[165\]
+        inst_rd_data_o\[166\] inst_rd_data_o\[169\] inst_rd_data_o\[170\] inst_rd_data_o\[171\]
+        inst_rd_data_o\[174\] inst_rd_data_o\[175\] inst_rd_data_o\[176\] inst_rd_data_o\[178\]
+        inst_rd_data_o\[179\] inst_rd_data_o\[180\] inst_rd_data_o\[181\] inst_rd_data_o\[182\]
+        inst_rd_data_o\[183\] inst_rd_data_o\[184\] inst_rd_data_o\[185\] inst_rd_data_o\[186\]
+        inst_rd_data_o\[187\] inst_rd_data_o\[188\] inst_rd_data_o\[190\] inst_rd_data_o\[191\]
+        inst_rd_data_o\[192\] inst_rd_data_o\[194\] inst_rd_data_o\[195\] inst_rd_data_o\[196\]
+        inst_rd_data_o\[198\] inst_rd_data_o\[199\] inst_rd_data_o\[200\] inst_rd_data_o\[201\]
+        inst_rd_data_o\[202\] inst_rd_data_o\[203\] inst_rd_data_o\[204\] inst_rd_data_o\[205\]
+        inst_rd_data_o\[206\] inst_rd_data_o\[207\] inst_rd_data_o\[208\] inst_rd_data_o\[210\]
+        inst_rd_data_o\[211\] inst_rd_data_o\[212\] inst_rd_data_o\[213\] inst_rd_data_o\[214\]
+        inst_rd_data_o\[216\] inst_rd_data_o\[217\] inst_rd_data_o\[219\] inst_rd_data_o\[220\]
+        inst_rd_data_o\[221\] inst_rd_data_o\[222\] inst_rd_data_o\[223\] inst_rd_data_o\[224\]
+        inst_rd_data_o\[225\] inst_rd_data_o\[226\] inst_rd_data_o\[231\] inst_rd_data_o\[232\]
+        inst_rd_data_o\[233\] inst_rd_data_o\[234\] inst_rd_data_o\[235\] inst_rd_data_o\[236\]
+        inst_rd_data_o\[237\] inst_rd_data_o\[240\] inst_rd_data_o\[241\] inst_rd_data_o\[243\]
+        inst_rd_data_o\[245\] inst_rd_data_o\[246\] inst_rd_data_o\[247\] inst_rd_data_o\[248\]
+        inst_rd_data_o\[252\] inst_rd_data_o\[253\] inst_rd_data_o\[254\] inst_rd_data_o\[255\]
+      }
+      582.7 {
         slot_free_o
       }
-      558.9 {
-        lp_miss_rsp_o\[15\]
+      586.6 {
+        inst_rd_data_o\[77\] inst_rd_data_o\[87\] inst_rd_data_o\[93\] inst_rd_data_o\[101\]
+        inst_rd_data_o\[119\] inst_rd_data_o\[249\] inst_rd_data_o\[251\]
       }
-      569.8 {
+      595.3 {
+        lp_miss_rsp_o\[15\] lp_miss_rsp_o\[16\]
+      }
+      600.7 {
         lp_miss_rsp_o\[14\]
       }
-      587.9 {
+      616.1 {
         lp_miss_rsp_o\[19\]
       }
-      616.1 {
-        lp_miss_rsp_o\[18\]
-      }
-      617.3 {
+      643.0 {
         lp_miss_rsp_o\[17\]
       }
-      631.9 {
+      653.5 {
+        lp_miss_rsp_o\[18\]
+      }
+      675.6 {
         lp_miss_rsp_o\[9\]
       }
-      652.4 {
-        wdat_o\[156\] wdat_o\[157\] wdat_o\[190\]
+      677.5 {
+        lp_miss_rsp_o\[3\]
       }
-      652.6 {
+      682.9 {
         lp_miss_rsp_o\[5\]
       }
-      655.4 {
+      684.1 {
+        lp_miss_rsp_o\[8\]
+      }
+      693.6 {
+        lp_miss_rsp_o\[4\]
+      }
+      704.1 {
+        lp_miss_rsp_o\[7\]
+      }
+      709.8 {
         wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\]
         wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\]
         wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\]
@@ -8102,32 +7932,23 @@ set port_budgets {
         wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\]
         wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\]
       }
-      662.0 {
+      713.3 {
         wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
         wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\] wdat_o\[139\]
         wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\] wdat_o\[145\]
         wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
-        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[158\] wdat_o\[159\]
-        wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\] wdat_o\[165\]
-        wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\] wdat_o\[171\]
-        wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\]
-        wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\]
-        wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\] wdat_o\[189\]
-        wdat_o\[191\]
+        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
+        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
+        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
+        wdat_o\[188\] wdat_o\[189\] wdat_o\[190\] wdat_o\[191\]
       }
-      664.6 {
-        lp_miss_rsp_o\[8\]
+      735.2 {
+        lp_miss_rsp_o\[6\]
       }
-      696.3 {
-        lp_miss_rsp_o\[3\]
-      }
-      701.6 {
-        lp_miss_rsp_o\[4\] lp_miss_rsp_o\[6\]
-      }
-      714.7 {
-        lp_miss_rsp_o\[7\]
-      }
-      727.2 {
+      785.3 {
         wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\]
         wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\]
         wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\] wdat_o\[20\]
@@ -8139,648 +7960,624 @@ set port_budgets {
         wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\]
         wdat_o\[63\]
       }
-      772.1 {
-        wdat_o\[209\] wdat_o\[226\] wdat_o\[255\]
+      838.7 {
+        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\]
+        wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\]
+        wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\]
+        wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
+        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\]
+        wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\]
+        wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
+        wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\]
+        wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\]
+        wdat_o\[254\] wdat_o\[255\]
       }
-      776.4 {
-        wdat_o\[261\]
+      905.4 {
+        wdat_o\[192\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\]
+        wdat_o\[198\] wdat_o\[202\]
       }
-      778.1 {
-        wdat_o\[192\]
+      965.6 {
+        inst_req_o\[0\] inst_req_o\[1\]
       }
-      782.1 {
-        wdat_o\[258\] wdat_o\[259\]
+      970.6 {
+        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[261\]
       }
-      782.7 {
-        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\]
-        wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
-        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
-        wdat_o\[225\] wdat_o\[227\] wdat_o\[228\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\]
-        wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\]
-        wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\]
-        wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
-        wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
-      }
-      819.7 {
-        inst_req_o\[0\]
-      }
-      825.6 {
-        wdat_o\[194\] wdat_o\[195\]
-      }
-      832.4 {
+      1017.3 {
         wdat_o\[257\]
       }
-      836.5 {
-        wdat_o\[193\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[208\] wdat_o\[229\]
-      }
-      899.0 {
-        wdat_o\[260\]
-      }
-      915.7 {
-        inst_req_o\[1\]
-      }
-      1064.5 {
+      1136.6 {
         unc_st_ready_o
       }
-      1193.9 {
+      1151.8 {
         slot_acked_o\[3\]
       }
-      1259.2 {
+      1252.5 {
         wdat_valid_o
       }
-      1448.9 {
-        ev_o\[266\] ev_o\[322\]
+      1517.6 {
+        wb_srch_o\[4\]
       }
-      1496.2 {
-        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
-        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
-        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
-        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
-        srsp_o\[32\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[39\] srsp_o\[40\]
-        srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[45\] srsp_o\[46\] srsp_o\[50\] srsp_o\[51\]
-        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
-        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[66\]
-        srsp_o\[68\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[74\] srsp_o\[76\] srsp_o\[77\]
-        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
-        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[91\]
+      1522.1 {
+        wb_srch_o\[5\]
       }
-      1509.1 {
-        wb_srch_o\[4\] wb_srch_o\[5\]
+      1540.5 {
+        wb_srch_o\[2\]
       }
-      1515.9 {
-        req_o\[3\] srsp_o\[0\] srsp_o\[33\] srsp_o\[38\] srsp_o\[44\] srsp_o\[48\] srsp_o\[75\]
-        srsp_o\[78\] srsp_o\[83\]
-      }
-      1536.0 {
-        req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\]
-        req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\]
-        req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
-        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\] req_o\[37\] req_o\[38\]
-        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\] req_o\[46\]
-        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] srsp_o\[49\] srsp_o\[65\]
-        srsp_o\[67\] srsp_o\[69\] srsp_o\[73\] srsp_o\[90\]
-      }
-      1542.8 {
-        wb_srch_o\[8\] wb_srch_o\[10\] wb_srch_o\[16\] wb_srch_o\[17\] wb_srch_o\[21\]
-      }
-      1547.7 {
-        wb_srch_o\[2\] wb_srch_o\[7\] wb_srch_o\[9\] wb_srch_o\[11\] wb_srch_o\[12\] wb_srch_o\[13\]
-        wb_srch_o\[15\] wb_srch_o\[19\] wb_srch_o\[22\] wb_srch_o\[25\] wb_srch_o\[26\]
+      1549.8 {
         wb_srch_o\[32\]
       }
-      1549.9 {
-        req_o\[34\] req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[56\]
-        req_o\[57\] req_o\[58\]
+      1559.3 {
+        wb_srch_o\[39\]
       }
-      1550.2 {
-        inst_req_o\[2\] inst_req_o\[57\] inst_req_o\[58\]
+      1564.0 {
+        wb_srch_o\[0\] wb_srch_o\[33\] wb_srch_o\[34\] wb_srch_o\[40\]
       }
-      1552.7 {
-        wb_srch_o\[14\] wb_srch_o\[20\] wb_srch_o\[27\] wb_srch_o\[36\] wb_srch_o\[40\]
+      1568.8 {
+        wb_srch_o\[1\] wb_srch_o\[6\] wb_srch_o\[17\] wb_srch_o\[22\] wb_srch_o\[23\]
+        wb_srch_o\[26\] wb_srch_o\[37\]
       }
-      1557.7 {
-        wb_srch_o\[18\] wb_srch_o\[34\] wb_srch_o\[41\]
+      1573.7 {
+        wb_srch_o\[3\] wb_srch_o\[8\] wb_srch_o\[9\] wb_srch_o\[12\] wb_srch_o\[13\] wb_srch_o\[15\]
+        wb_srch_o\[16\] wb_srch_o\[18\] wb_srch_o\[20\] wb_srch_o\[21\] wb_srch_o\[27\]
       }
-      1562.7 {
-        wb_srch_o\[28\] wb_srch_o\[38\] wb_srch_o\[39\]
-      }
-      1563.4 {
-        req_o\[50\]
-      }
-      1567.1 {
-        wb_srch_o\[48\]
-      }
-      1567.7 {
-        wb_srch_o\[30\] wb_srch_o\[37\]
-      }
-      1569.6 {
-        inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[6\] inst_req_o\[7\] inst_req_o\[8\]
-        inst_req_o\[9\] inst_req_o\[55\]
-      }
-      1572.8 {
-        wb_srch_o\[29\] wb_srch_o\[31\] wb_srch_o\[33\]
+      1578.5 {
+        wb_srch_o\[7\] wb_srch_o\[10\] wb_srch_o\[11\] wb_srch_o\[19\] wb_srch_o\[24\]
+        wb_srch_o\[25\] wb_srch_o\[29\] wb_srch_o\[36\] wb_srch_o\[38\] wb_srch_o\[41\]
       }
       1583.1 {
-        wb_srch_o\[35\]
-      }
-      1588.3 {
-        wb_srch_o\[23\] wb_srch_o\[24\]
-      }
-      1589.4 {
-        inst_req_o\[52\] inst_req_o\[53\] inst_req_o\[54\] inst_req_o\[56\] inst_req_o\[59\]
-      }
-      1591.0 {
-        wb_srch_o\[55\] wb_srch_o\[59\] wb_srch_o\[60\]
-      }
-      1595.8 {
-        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[52\] wb_srch_o\[54\] wb_srch_o\[56\]
-        wb_srch_o\[57\] wb_srch_o\[58\] wb_srch_o\[61\] wb_srch_o\[62\] wb_srch_o\[65\]
-        wb_srch_o\[83\]
-      }
-      1598.8 {
-        wb_srch_o\[1\] wb_srch_o\[6\]
-      }
-      1600.7 {
-        wb_srch_o\[64\]
-      }
-      1604.1 {
-        wb_srch_o\[3\]
-      }
-      1605.6 {
-        wb_srch_o\[71\] wb_srch_o\[84\]
-      }
-      1609.4 {
-        wb_srch_o\[0\]
-      }
-      1610.6 {
-        wb_srch_o\[70\] wb_srch_o\[72\] wb_srch_o\[82\]
-      }
-      1615.5 {
-        wb_srch_o\[73\] wb_srch_o\[75\]
-      }
-      1620.5 {
-        wb_srch_o\[76\] wb_srch_o\[79\] wb_srch_o\[81\]
-      }
-      1625.6 {
-        wb_srch_o\[42\] wb_srch_o\[78\]
-      }
-      1630.6 {
-        wb_srch_o\[49\] wb_srch_o\[63\] wb_srch_o\[67\] wb_srch_o\[74\] wb_srch_o\[77\]
-        wb_srch_o\[80\]
-      }
-      1635.7 {
-        wb_srch_o\[53\] wb_srch_o\[66\] wb_srch_o\[69\]
-      }
-      1640.9 {
-        fb_rd_rsp_o\[65\] wb_srch_o\[68\]
-      }
-      1641.0 {
-        slot_ready_o\[0\] slot_ready_o\[2\]
-      }
-      1643.9 {
-        inst_req_o\[5\]
-      }
-      1644.2 {
-        slot_ready_o\[1\]
-      }
-      1646.0 {
-        wb_srch_o\[47\]
-      }
-      1656.4 {
-        wb_srch_o\[43\] wb_srch_o\[44\] wb_srch_o\[45\] wb_srch_o\[46\]
-      }
-      1662.9 {
         slot_ready_o\[3\]
       }
-      1672.3 {
-        wb_srch_o\[85\]
+      1583.4 {
+        wb_srch_o\[14\] wb_srch_o\[28\] wb_srch_o\[35\]
       }
-      1703.0 {
-        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[5\]
-        fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[68\] fb_rd_rsp_o\[69\]
-        fb_rd_rsp_o\[70\] fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
+      1588.3 {
+        wb_srch_o\[30\]
       }
-      1712.6 {
+      1592.7 {
+        wb_srch_o\[48\]
+      }
+      1598.3 {
+        wb_srch_o\[31\]
+      }
+      1606.7 {
+        wb_srch_o\[71\] wb_srch_o\[83\]
+      }
+      1611.5 {
+        wb_srch_o\[65\]
+      }
+      1612.5 {
+        slot_ready_o\[0\]
+      }
+      1615.7 {
+        slot_ready_o\[1\]
+      }
+      1616.2 {
+        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[52\] wb_srch_o\[53\] wb_srch_o\[55\]
+        wb_srch_o\[56\] wb_srch_o\[59\] wb_srch_o\[60\] wb_srch_o\[61\] wb_srch_o\[62\]
+        wb_srch_o\[64\] wb_srch_o\[66\] wb_srch_o\[67\] wb_srch_o\[73\]
+      }
+      1621.0 {
+        wb_srch_o\[45\] wb_srch_o\[54\] wb_srch_o\[57\] wb_srch_o\[58\] wb_srch_o\[63\]
+        wb_srch_o\[68\] wb_srch_o\[69\] wb_srch_o\[75\] wb_srch_o\[76\] wb_srch_o\[80\]
+        wb_srch_o\[84\]
+      }
+      1622.1 {
+        slot_ready_o\[2\]
+      }
+      1625.8 {
+        wb_srch_o\[70\] wb_srch_o\[77\] wb_srch_o\[82\]
+      }
+      1630.7 {
+        wb_srch_o\[72\] wb_srch_o\[78\] wb_srch_o\[81\]
+      }
+      1635.5 {
+        wb_srch_o\[74\] wb_srch_o\[79\]
+      }
+      1650.8 {
+        inst_req_o\[5\] inst_req_o\[56\] inst_req_o\[57\] inst_req_o\[58\] srsp_o\[0\] srsp_o\[1\]
+        srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\]
+        srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\]
+        srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\]
+        srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\]
+        srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\] srsp_o\[39\]
+        srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\] srsp_o\[46\]
+        srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\]
+        srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[64\]
+        srsp_o\[65\] srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\]
+        srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\]
+        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\]
+        srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\]
+      }
+      1655.2 {
+        wb_srch_o\[42\]
+      }
+      1655.3 {
+        wb_srch_o\[44\]
+      }
+      1660.3 {
+        wb_srch_o\[43\] wb_srch_o\[47\] wb_srch_o\[49\]
+      }
+      1669.3 {
+        fb_rd_rsp_o\[0\] inst_req_o\[2\] inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[6\]
+        inst_req_o\[7\] inst_req_o\[8\] inst_req_o\[9\] inst_req_o\[52\] inst_req_o\[53\]
+        inst_req_o\[54\] srsp_o\[48\] srsp_o\[63\]
+      }
+      1671.0 {
+        fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[5\] fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\]
         fb_rd_rsp_o\[8\]
       }
-      1740.1 {
-        fb_rd_rsp_o\[0\] fb_rd_rsp_o\[9\] fb_rd_rsp_o\[10\] fb_rd_rsp_o\[12\] fb_rd_rsp_o\[13\]
-        fb_rd_rsp_o\[15\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[66\]
+      1677.1 {
+        fb_rd_rsp_o\[65\]
       }
-      1748.9 {
-        fb_rd_rsp_o\[45\] srsp_o\[3\] srsp_o\[47\]
+      1685.9 {
+        wb_srch_o\[46\]
       }
-      1757.6 {
-        fb_rd_rsp_o\[80\] fb_rd_rsp_o\[81\] fb_rd_rsp_o\[98\]
+      1688.2 {
+        inst_req_o\[55\] inst_req_o\[59\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\]
+        req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\]
+        req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\]
+        req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\]
+        req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\] req_o\[38\] req_o\[39\]
+        req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\] req_o\[45\] req_o\[46\]
+        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
+        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] srsp_o\[49\]
       }
-      1766.0 {
-        fb_rd_rsp_o\[14\] fb_rd_rsp_o\[75\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[79\]
+      1688.8 {
+        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[66\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[68\]
+        fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
       }
-      1767.1 {
+      1691.1 {
+        wb_srch_o\[85\]
+      }
+      1699.5 {
+        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[14\] fb_rd_rsp_o\[15\]
+      }
+      1707.0 {
+        fb_rd_rsp_o\[69\] fb_rd_rsp_o\[70\]
+      }
+      1707.6 {
+        ev_o\[266\] ev_o\[322\]
+      }
+      1708.7 {
+        fb_rd_rsp_o\[9\] fb_rd_rsp_o\[13\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[80\] fb_rd_rsp_o\[81\]
+        fb_rd_rsp_o\[105\]
+      }
+      1726.1 {
+        fb_rd_rsp_o\[74\]
+      }
+      1735.0 {
+        fb_rd_rsp_o\[12\] fb_rd_rsp_o\[76\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[79\] fb_rd_rsp_o\[106\]
+      }
+      1743.4 {
+        fb_rd_rsp_o\[31\] fb_rd_rsp_o\[102\] fb_rd_rsp_o\[108\] fb_rd_rsp_o\[111\]
+        fb_rd_rsp_o\[112\]
+      }
+      1752.7 {
+        fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\] fb_rd_rsp_o\[109\]
+      }
+      1759.8 {
+        fb_rd_rsp_o\[18\] fb_rd_rsp_o\[21\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\]
+        fb_rd_rsp_o\[30\] fb_rd_rsp_o\[78\] fb_rd_rsp_o\[88\] fb_rd_rsp_o\[91\] fb_rd_rsp_o\[94\]
+      }
+      1760.5 {
+        fb_rd_rsp_o\[10\]
+      }
+      1767.8 {
+        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[19\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[28\]
+        fb_rd_rsp_o\[29\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[90\]
+        fb_rd_rsp_o\[92\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[98\] fb_rd_rsp_o\[110\]
+      }
+      1778.0 {
+        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[36\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\]
+        fb_rd_rsp_o\[40\] fb_rd_rsp_o\[45\] fb_rd_rsp_o\[47\] fb_rd_rsp_o\[48\] fb_rd_rsp_o\[75\]
+        fb_rd_rsp_o\[85\] fb_rd_rsp_o\[87\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[113\]
+      }
+      1786.1 {
+        fb_rd_rsp_o\[104\]
+      }
+      1787.7 {
+        srsp_o\[3\]
+      }
+      1790.8 {
+        fb_rd_rsp_o\[25\] fb_rd_rsp_o\[26\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[117\] fb_rd_rsp_o\[121\]
+        fb_rd_rsp_o\[125\]
+      }
+      1794.0 {
+        fb_rd_rsp_o\[41\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[93\] fb_rd_rsp_o\[95\]
+      }
+      1795.8 {
         srsp_o\[2\]
       }
-      1774.3 {
-        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\]
-        fb_rd_rsp_o\[29\] fb_rd_rsp_o\[30\] fb_rd_rsp_o\[31\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[35\]
-        fb_rd_rsp_o\[36\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\] fb_rd_rsp_o\[40\]
-        fb_rd_rsp_o\[47\] fb_rd_rsp_o\[74\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\]
-        fb_rd_rsp_o\[102\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[104\] fb_rd_rsp_o\[107\]
-        fb_rd_rsp_o\[108\] fb_rd_rsp_o\[109\] fb_rd_rsp_o\[112\]
-      }
-      1775.7 {
-        srsp_o\[100\]
-      }
-      1781.0 {
-        fb_rd_rsp_o\[34\]
-      }
-      1782.5 {
-        fb_rd_rsp_o\[19\] fb_rd_rsp_o\[44\] fb_rd_rsp_o\[105\] fb_rd_rsp_o\[111\] fb_rd_rsp_o\[113\]
-      }
-      1784.0 {
-        fb_rd_rsp_o\[76\]
-      }
-      1790.4 {
-        fb_rd_rsp_o\[21\] fb_rd_rsp_o\[26\] srsp_o\[4\]
-      }
-      1792.2 {
-        fb_rd_rsp_o\[48\]
-      }
       1798.2 {
-        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[18\] fb_rd_rsp_o\[25\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[41\]
-        fb_rd_rsp_o\[78\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[87\]
-        fb_rd_rsp_o\[88\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[92\] fb_rd_rsp_o\[94\] fb_rd_rsp_o\[97\]
+        fb_rd_rsp_o\[53\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[63\]
       }
-      1805.9 {
-        fb_rd_rsp_o\[28\] fb_rd_rsp_o\[46\]
+      1801.8 {
+        fb_rd_rsp_o\[34\] fb_rd_rsp_o\[35\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[46\]
       }
-      1813.4 {
-        fb_rd_rsp_o\[51\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[106\]
+      1805.4 {
+        fb_rd_rsp_o\[55\] fb_rd_rsp_o\[122\]
       }
-      1820.8 {
-        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[53\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[93\]
-        fb_rd_rsp_o\[95\]
+      1809.5 {
+        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[123\] srsp_o\[47\]
       }
-      1824.5 {
-        own_live_o\[11\]
+      1817.0 {
+        fb_rd_rsp_o\[82\] fb_rd_rsp_o\[97\]
       }
-      1828.1 {
-        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[55\] fb_rd_rsp_o\[56\]
-        fb_rd_rsp_o\[60\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[63\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[90\]
-        fb_rd_rsp_o\[91\] fb_rd_rsp_o\[110\]
-      }
-      1835.2 {
-        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[126\]
-      }
-      1842.2 {
-        fb_rd_rsp_o\[82\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[117\]
-        fb_rd_rsp_o\[120\]
-      }
-      1844.0 {
-        evict_upgrade_o
-      }
-      1849.0 {
-        fb_rd_rsp_o\[118\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[121\] fb_rd_rsp_o\[123\]
-        fb_rd_rsp_o\[124\] fb_rd_rsp_o\[125\] fb_rd_rsp_o\[127\] fb_rd_rsp_o\[129\]
-      }
-      1855.8 {
-        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[58\] fb_rd_rsp_o\[59\]
-      }
-      1865.3 {
-        req_o\[63\]
-      }
-      1868.9 {
-        fb_rd_rsp_o\[128\]
-      }
-      1876.9 {
-        own_live_o\[14\]
-      }
-      1881.6 {
-        fb_rd_rsp_o\[122\]
-      }
-      1884.7 {
-        req_o\[61\]
-      }
-      1887.9 {
-        own_live_o\[10\]
-      }
-      1891.3 {
-        own_live_o\[4\]
-      }
-      1893.8 {
-        own_live_o\[8\]
-      }
-      1894.7 {
-        req_o\[62\]
-      }
-      1898.1 {
-        req_o\[16\]
-      }
-      1898.8 {
-        own_live_o\[0\]
-      }
-      1901.3 {
-        own_live_o\[9\]
-      }
-      1911.4 {
+      1819.5 {
         fb_rd_rsp_o\[114\]
       }
-      1914.2 {
-        own_live_o\[3\]
+      1824.3 {
+        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[126\] fb_rd_rsp_o\[127\]
       }
-      1928.6 {
-        own_live_o\[12\]
+      1831.5 {
+        fb_rd_rsp_o\[44\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[107\] fb_rd_rsp_o\[118\]
+        fb_rd_rsp_o\[119\] fb_rd_rsp_o\[120\] fb_rd_rsp_o\[124\] fb_rd_rsp_o\[129\]
       }
-      1931.6 {
+      1834.3 {
+        srsp_o\[100\]
+      }
+      1838.6 {
+        fb_rd_rsp_o\[56\] fb_rd_rsp_o\[59\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[128\]
+      }
+      1852.4 {
+        fb_rd_rsp_o\[51\]
+      }
+      1855.7 {
+        srsp_o\[4\]
+      }
+      1859.1 {
+        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[58\] fb_rd_rsp_o\[60\] fb_rd_rsp_o\[115\]
+      }
+      1864.3 {
+        req_o\[61\]
+      }
+      1870.8 {
+        own_live_o\[11\]
+      }
+      1882.8 {
         req_o\[59\]
       }
-      1934.8 {
-        own_live_o\[5\]
-      }
-      1949.2 {
-        own_live_o\[15\]
-      }
-      1953.5 {
+      1887.9 {
         req_o\[60\]
       }
-      1960.7 {
-        own_live_o\[2\]
+      1894.3 {
+        evict_upgrade_o
       }
-      1961.0 {
+      1901.2 {
+        req_o\[16\]
+      }
+      1904.0 {
+        req_o\[62\]
+      }
+      1938.3 {
+        req_o\[63\]
+      }
+      1958.0 {
         own_live_o\[13\]
       }
-      1968.4 {
-        own_live_o\[1\]
+      1958.6 {
+        own_live_o\[0\]
       }
-      1971.7 {
-        own_live_o\[7\]
+      1962.5 {
+        own_live_o\[9\]
       }
-      1979.0 {
-        own_live_o\[20\] own_live_o\[21\]
+      1966.9 {
+        own_live_o\[3\]
       }
-      1982.5 {
-        own_live_o\[6\]
+      1969.0 {
+        own_live_o\[4\]
       }
-      1986.6 {
-        own_live_o\[17\]
+      1971.1 {
+        own_live_o\[14\]
       }
-      1994.0 {
-        own_live_o\[22\]
+      1975.7 {
+        own_live_o\[5\]
       }
-      1998.8 {
-        own_live_o\[18\]
-      }
-      2009.8 {
+      1983.8 {
         mshr_done_o\[2\]
       }
-      2009.9 {
-        own_live_o\[23\]
+      1983.9 {
+        own_live_o\[10\]
       }
-      2024.0 {
+      1985.9 {
+        own_live_o\[8\]
+      }
+      1997.7 {
+        own_live_o\[1\]
+      }
+      2000.2 {
+        own_live_o\[12\]
+      }
+      2006.7 {
+        own_live_o\[6\]
+      }
+      2020.1 {
+        own_live_o\[15\]
+      }
+      2021.7 {
+        own_live_o\[7\]
+      }
+      2031.0 {
+        own_live_o\[2\]
+      }
+      2036.7 {
+        own_live_o\[21\]
+      }
+      2039.7 {
+        own_live_o\[20\]
+      }
+      2041.5 {
+        own_live_o\[22\]
+      }
+      2044.6 {
+        own_live_o\[17\]
+      }
+      2057.9 {
+        req_o\[65\]
+      }
+      2060.0 {
         own_live_o\[16\]
       }
-      2036.2 {
+      2061.5 {
+        req_o\[64\] req_o\[66\]
+      }
+      2067.6 {
+        own_live_o\[23\]
+      }
+      2074.2 {
+        own_live_o\[18\]
+      }
+      2080.8 {
         own_live_o\[19\]
       }
-      2063.3 {
-        req_o\[65\] req_o\[66\]
-      }
-      2064.8 {
+      2091.8 {
         srsp_valid_o
       }
-      2066.8 {
-        req_o\[64\]
-      }
-      2075.2 {
-        slot_acked_o\[0\]
-      }
-      2116.4 {
-        slot_acked_o\[1\]
-      }
-      2119.5 {
+      2119.2 {
         mshr_done_o\[1\]
       }
-      2125.5 {
-        mshr_done_o\[0\]
+      2129.9 {
+        mshr_done_o\[0\] slot_acked_o\[0\]
       }
-      2129.7 {
-        own_done_o\[1\]
+      2157.3 {
+        slot_acked_o\[1\]
       }
-      2143.8 {
-        mshr_done_o\[7\]
-      }
-      2158.0 {
-        inst_req_o\[41\]
-      }
-      2158.2 {
-        slot_acked_o\[2\]
-      }
-      2167.4 {
-        own_done_o\[0\]
-      }
-      2173.9 {
-        inst_req_o\[37\]
-      }
-      2180.4 {
-        inst_req_o\[21\]
-      }
-      2182.5 {
-        inst_req_o\[38\]
-      }
-      2184.6 {
-        inst_req_o\[51\]
-      }
-      2186.7 {
-        inst_req_o\[17\] inst_req_o\[49\]
-      }
-      2188.7 {
+      2162.3 {
         inst_req_o\[34\]
       }
-      2190.8 {
-        inst_req_o\[42\]
+      2178.0 {
+        inst_req_o\[41\]
       }
-      2192.6 {
+      2186.2 {
+        inst_req_o\[17\]
+      }
+      2186.8 {
+        inst_req_o\[30\]
+      }
+      2191.8 {
+        mshr_done_o\[7\]
+      }
+      2196.4 {
+        inst_req_o\[28\]
+      }
+      2196.6 {
         unc_st_done_o
       }
-      2196.8 {
-        inst_req_o\[30\] inst_req_o\[43\]
+      2197.6 {
+        own_done_o\[1\]
       }
-      2200.6 {
-        inst_req_o\[36\]
+      2201.3 {
+        inst_req_o\[24\] inst_req_o\[36\]
       }
-      2202.6 {
-        inst_req_o\[31\]
+      2204.2 {
+        inst_req_o\[21\]
       }
-      2203.8 {
-        mshr_done_o\[3\]
-      }
-      2205.2 {
-        wb_srch_o\[122\]
-      }
-      2206.4 {
-        inst_req_o\[44\]
-      }
-      2210.1 {
-        inst_req_o\[25\] inst_req_o\[45\] inst_req_o\[47\]
-      }
-      2211.9 {
+      2206.1 {
         inst_req_o\[26\]
       }
-      2215.5 {
+      2206.9 {
         inst_req_o\[35\]
       }
-      2217.3 {
-        inst_req_o\[39\] inst_req_o\[48\]
+      2207.2 {
+        inst_req_o\[51\]
       }
-      2220.8 {
-        inst_req_o\[19\] inst_req_o\[27\]
+      2211.7 {
+        inst_req_o\[22\]
       }
-      2222.5 {
-        inst_req_o\[18\] inst_req_o\[22\] inst_req_o\[33\]
+      2213.5 {
+        inst_req_o\[25\]
       }
-      2226.0 {
-        inst_req_o\[20\] inst_req_o\[32\] inst_req_o\[40\]
+      2214.8 {
+        inst_req_o\[49\]
       }
-      2227.6 {
-        inst_req_o\[24\] inst_req_o\[28\] inst_req_o\[46\]
-      }
-      2229.8 {
-        own_done_o\[5\]
-      }
-      2234.2 {
-        inst_req_o\[29\]
-      }
-      2237.1 {
-        own_done_o\[3\]
-      }
-      2238.5 {
-        own_done_o\[2\]
-      }
-      2239.0 {
-        inst_req_o\[50\]
-      }
-      2242.2 {
+      2215.4 {
         inst_req_o\[23\]
       }
-      2243.0 {
+      2215.8 {
+        inst_req_o\[27\]
+      }
+      2217.2 {
+        inst_req_o\[19\]
+      }
+      2218.9 {
+        inst_req_o\[20\]
+      }
+      2219.7 {
+        inst_req_o\[47\]
+      }
+      2220.3 {
         mshr_done_o\[4\]
       }
-      2245.2 {
-        own_rsp_o\[11\]
+      2220.4 {
+        inst_req_o\[45\]
       }
-      2250.5 {
-        wb_srch_o\[123\]
+      2221.8 {
+        own_done_o\[5\] slot_acked_o\[2\]
       }
-      2256.1 {
+      2225.5 {
+        own_done_o\[0\]
+      }
+      2225.7 {
+        inst_req_o\[37\]
+      }
+      2225.9 {
+        inst_req_o\[18\]
+      }
+      2227.0 {
+        own_done_o\[3\]
+      }
+      2227.5 {
+        inst_req_o\[39\]
+      }
+      2228.5 {
+        own_done_o\[2\]
+      }
+      2229.2 {
+        inst_req_o\[29\]
+      }
+      2229.4 {
+        inst_req_o\[40\]
+      }
+      2230.3 {
+        mshr_done_o\[3\]
+      }
+      2231.0 {
+        inst_req_o\[42\]
+      }
+      2234.1 {
+        inst_req_o\[48\]
+      }
+      2237.3 {
+        inst_req_o\[38\]
+      }
+      2239.4 {
+        inst_req_o\[32\] inst_req_o\[33\] inst_req_o\[46\]
+      }
+      2240.4 {
+        inst_req_o\[44\]
+      }
+      2245.8 {
+        inst_req_o\[31\] inst_req_o\[50\]
+      }
+      2247.9 {
         own_done_o\[4\]
       }
-      2256.3 {
-        wb_srch_o\[104\] wb_srch_o\[125\]
+      2251.6 {
+        own_rsp_o\[11\]
       }
-      2262.1 {
-        wb_srch_o\[109\] wb_srch_o\[111\] wb_srch_o\[118\] wb_srch_o\[121\]
+      2256.6 {
+        inst_req_o\[43\]
       }
-      2262.4 {
-        own_rsp_o\[6\]
+      2263.9 {
+        wb_srch_o\[119\] wb_srch_o\[121\] wb_srch_o\[123\] wb_srch_o\[126\]
       }
-      2265.3 {
-        own_rsp_o\[5\]
+      2269.5 {
+        wb_srch_o\[96\] wb_srch_o\[100\] wb_srch_o\[102\] wb_srch_o\[104\] wb_srch_o\[109\]
+        wb_srch_o\[111\] wb_srch_o\[116\] wb_srch_o\[122\]
       }
-      2266.0 {
+      2280.8 {
+        wb_srch_o\[101\] wb_srch_o\[103\] wb_srch_o\[106\] wb_srch_o\[110\]
+      }
+      2302.1 {
         mshr_done_o\[5\]
       }
-      2267.9 {
-        wb_srch_o\[96\] wb_srch_o\[106\] wb_srch_o\[108\] wb_srch_o\[117\] wb_srch_o\[126\]
-      }
-      2273.1 {
-        mshr_done_o\[6\]
-      }
-      2273.8 {
-        wb_srch_o\[102\] wb_srch_o\[116\] wb_srch_o\[119\]
-      }
-      2279.7 {
-        wb_srch_o\[100\]
-      }
-      2285.6 {
-        wb_srch_o\[124\]
-      }
-      2293.7 {
-        mshr_done_o\[8\]
-      }
-      2303.7 {
-        wb_srch_o\[114\]
-      }
-      2304.1 {
-        own_rsp_o\[7\]
-      }
-      2309.7 {
-        wb_srch_o\[101\] wb_srch_o\[103\] wb_srch_o\[105\] wb_srch_o\[115\]
-      }
-      2315.8 {
-        wb_srch_o\[87\] wb_srch_o\[110\] wb_srch_o\[113\]
-      }
-      2318.3 {
-        own_rsp_o\[1\] own_rsp_o\[4\]
-      }
-      2319.3 {
-        own_rsp_o\[3\]
-      }
-      2321.3 {
-        own_rsp_o\[0\]
-      }
-      2324.2 {
-        slot_prefetch_o\[2\] slot_prefetch_o\[4\]
-      }
-      2324.4 {
+      2303.6 {
         req_valid_o
       }
-      2325.0 {
-        slot_prefetch_o\[3\] slot_prefetch_o\[5\]
+      2304.1 {
+        mshr_done_o\[6\]
       }
-      2325.3 {
-        own_rsp_o\[2\]
+      2304.3 {
+        own_rsp_o\[7\]
       }
-      2327.1 {
-        inst_req_o\[61\]
+      2305.4 {
+        own_rsp_o\[6\]
       }
-      2329.4 {
-        inst_req_o\[60\]
+      2307.7 {
+        own_rsp_o\[5\]
       }
-      2330.2 {
-        own_rsp_o\[8\]
+      2309.8 {
+        slot_prefetch_o\[2\]
       }
-      2331.2 {
-        own_rsp_o\[9\]
+      2316.9 {
+        slot_prefetch_o\[3\] slot_prefetch_o\[4\] slot_prefetch_o\[5\]
       }
-      2332.1 {
+      2317.1 {
+        mshr_done_o\[8\]
+      }
+      2321.1 {
+        wb_srch_o\[115\]
+      }
+      2324.6 {
         own_rsp_o\[10\]
       }
-      2334.3 {
-        wb_srch_o\[95\] wb_srch_o\[107\]
+      2326.6 {
+        own_rsp_o\[9\]
       }
-      2334.6 {
-        slot_prefetch_o\[1\]
+      2327.1 {
+        slot_prefetch_o\[0\] slot_prefetch_o\[1\] slot_prefetch_o\[6\] slot_prefetch_o\[7\]
       }
-      2346.8 {
-        wb_srch_o\[86\] wb_srch_o\[93\] wb_srch_o\[98\] wb_srch_o\[99\] wb_srch_o\[120\]
+      2328.5 {
+        own_rsp_o\[8\]
       }
-      2347.3 {
-        slot_prefetch_o\[0\]
+      2332.9 {
+        wb_srch_o\[87\] wb_srch_o\[89\] wb_srch_o\[112\] wb_srch_o\[113\] wb_srch_o\[127\]
       }
-      2348.1 {
-        slot_prefetch_o\[6\] slot_prefetch_o\[7\]
+      2338.9 {
+        wb_srch_o\[92\] wb_srch_o\[98\] wb_srch_o\[108\] wb_srch_o\[120\]
       }
-      2350.5 {
-        inst_req_o\[10\]
-      }
-      2352.7 {
-        inst_req_o\[16\]
-      }
-      2353.1 {
-        wb_srch_o\[90\]
-      }
-      2353.4 {
-        inst_req_o\[12\] inst_req_o\[14\] inst_req_o\[15\]
-      }
-      2354.2 {
-        inst_req_o\[13\]
-      }
-      2359.1 {
+      2341.8 {
         err_o\[53\]
       }
-      2359.4 {
-        wb_srch_o\[88\] wb_srch_o\[89\] wb_srch_o\[92\] wb_srch_o\[94\]
+      2343.6 {
+        inst_req_o\[61\]
       }
-      2359.6 {
-        inst_req_o\[11\]
+      2343.7 {
+        inst_req_o\[60\]
       }
-      2365.7 {
-        wb_srch_o\[91\] wb_srch_o\[97\] wb_srch_o\[112\] wb_srch_o\[127\] wb_srch_o\[128\]
+      2344.1 {
+        own_rsp_o\[4\]
       }
-      2384.0 {
+      2349.2 {
+        own_rsp_o\[0\] own_rsp_o\[1\] own_rsp_o\[2\]
+      }
+      2350.0 {
+        own_rsp_o\[3\]
+      }
+      2350.8 {
+        wb_srch_o\[88\] wb_srch_o\[99\]
+      }
+      2356.9 {
+        wb_srch_o\[90\] wb_srch_o\[95\] wb_srch_o\[117\]
+      }
+      2362.9 {
+        wb_srch_o\[91\] wb_srch_o\[93\] wb_srch_o\[94\] wb_srch_o\[97\] wb_srch_o\[105\]
+      }
+      2368.3 {
         err_o\[52\]
       }
-      2390.3 {
+      2369.0 {
+        wb_srch_o\[86\] wb_srch_o\[114\] wb_srch_o\[118\] wb_srch_o\[124\] wb_srch_o\[125\]
+      }
+      2370.2 {
+        inst_req_o\[10\] inst_req_o\[11\] inst_req_o\[15\]
+      }
+      2375.1 {
+        wb_srch_o\[107\]
+      }
+      2376.0 {
+        inst_req_o\[13\] inst_req_o\[16\]
+      }
+      2376.6 {
+        inst_req_o\[12\]
+      }
+      2377.9 {
+        inst_req_o\[14\]
+      }
+      2381.3 {
+        wb_srch_o\[128\]
+      }
+      2381.7 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[7\] err_o\[8\] err_o\[9\]
         err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\]
         err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\]
@@ -8849,130 +8646,91 @@ set port_budgets {
   }
   tn_pf {
     input {
-      332.7 {
-        txn_i\[18\]
-      }
-      343.2 {
+      354.4 {
         txn_i\[7\]
       }
-      409.2 {
+      362.3 {
+        txn_i\[18\]
+      }
+      366.5 {
         cfg_i\[4\]
       }
-      431.3 {
+      425.9 {
         txn_i\[8\]
       }
-      433.5 {
+      426.9 {
         txn_i\[19\]
       }
-      455.2 {
+      437.3 {
         txn_i\[21\]
       }
-      460.4 {
+      452.6 {
         txn_i\[10\]
       }
-      631.7 {
-        cfg_i\[12\]
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
       }
-      635.6 {
+      654.7 {
         cfg_i\[0\]
       }
-      637.9 {
-        txn_i\[9\]
-      }
-      639.9 {
+      709.6 {
         cfg_i\[11\]
       }
-      645.4 {
-        cfg_i\[10\]
+      713.2 {
+        cfg_i\[12\]
       }
-      656.9 {
+      713.4 {
         cfg_i\[13\]
       }
-      659.8 {
-        txn_i\[20\]
+      716.9 {
+        cfg_i\[10\]
       }
-      662.9 {
+      721.2 {
         cfg_i\[14\]
       }
-      731.9 {
-        cfg_i\[22\]
-      }
-      734.6 {
-        cfg_i\[21\]
-      }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
-      }
-      814.2 {
+      797.2 {
         cfg_i\[20\]
       }
-      847.7 {
+      801.8 {
+        cfg_i\[21\]
+      }
+      830.7 {
+        cfg_i\[22\]
+      }
+      844.5 {
         rst_ni
       }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
+      877.8 {
+        txn_i\[17\]
       }
-      962.3 {
-        cfg_i\[2\]
+      905.9 {
+        cfg_i\[16\]
       }
-      964.5 {
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      }
+      919.7 {
+        txn_i\[6\]
+      }
+      960.8 {
         cfg_i\[6\]
       }
-      971.9 {
+      968.2 {
         cfg_i\[7\]
       }
-      995.1 {
-        cfg_i\[5\]
-      }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\]
-      }
-      1012.0 {
+      990.8 {
         cfg_i\[3\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      991.3 {
+        cfg_i\[5\]
       }
-      1028.0 {
+      1007.8 {
+        cfg_i\[2\]
+      }
+      1024.1 {
         cfg_i\[8\]
       }
-      1057.6 {
-        cfg_i\[9\]
-      }
-      1151.3 {
-        abort_hist_i\[5\]
-      }
-      1163.3 {
-        txn_i\[13\]
-      }
-      1164.7 {
-        abort_hist_i\[0\]
-      }
-      1176.4 {
-        txn_i\[0\]
-      }
-      1188.2 {
-        txn_i\[15\]
-      }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1212.9 {
-        txn_i\[12\]
-      }
-      1214.7 {
-        txn_i\[1\]
-      }
-      1243.0 {
-        cfg_i\[1\]
-      }
-      1252.4 {
-        txn_i\[14\]
-      }
-      1277.4 {
-        abort_hist_i\[6\]
-      }
-      1285.3 {
+      1026.6 {
         train_i\[45\] train_i\[46\] train_i\[47\] train_i\[48\] train_i\[49\] train_i\[50\]
         train_i\[51\] train_i\[52\] train_i\[53\] train_i\[54\] train_i\[55\] train_i\[56\]
         train_i\[57\] train_i\[58\] train_i\[59\] train_i\[60\] train_i\[61\] train_i\[62\]
@@ -8990,138 +8748,155 @@ set port_budgets {
         train_i\[175\] train_i\[176\] train_i\[177\] train_i\[178\] train_i\[179\] train_i\[180\]
         train_i\[181\] train_i\[182\] train_i\[183\] train_i\[184\] train_i\[185\] train_i\[186\]
       }
-      1287.9 {
-        txn_i\[3\]
+      1087.9 {
+        cfg_i\[9\]
       }
-      1300.6 {
-        txn_i\[11\]
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
       }
-      1305.4 {
-        abort_hist_i\[1\]
+      1119.3 {
+        txn_i\[5\]
       }
-      1305.9 {
-        txn_i\[2\]
+      1123.4 {
+        txn_i\[12\]
       }
-      1347.1 {
-        cfg_i\[23\]
+      1129.2 {
+        txn_i\[1\]
       }
-      1366.6 {
-        cfg_i\[24\]
+      1136.7 {
+        train_i\[1\] txn_i\[16\]
       }
-      1372.4 {
-        abort_hist_i\[7\]
+      1153.6 {
+        train_i\[95\] train_i\[104\] train_i\[105\] train_i\[107\] train_i\[108\] train_i\[110\]
+        train_i\[111\] train_i\[112\] train_i\[113\] train_i\[115\] train_i\[116\] train_i\[118\]
+        train_i\[119\] train_i\[120\] train_i\[121\] train_i\[122\] train_i\[124\] train_i\[125\]
+        train_i\[126\] train_i\[127\] train_i\[128\] train_i\[129\] train_i\[131\] train_i\[132\]
+        train_i\[136\] train_i\[137\]
       }
-      1382.5 {
-        abort_hist_i\[2\]
+      1170.3 {
+        train_i\[12\] train_i\[15\] train_i\[20\] train_i\[23\] train_i\[36\] train_i\[39\]
+        train_i\[40\] train_i\[41\] train_i\[44\] train_i\[106\] train_i\[109\] train_i\[114\]
+        train_i\[117\] train_i\[123\] train_i\[130\] train_i\[133\] train_i\[135\] train_i\[138\]
       }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
+      1186.6 {
+        train_i\[10\] train_i\[11\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[17\]
+        train_i\[18\] train_i\[19\] train_i\[21\] train_i\[22\] train_i\[24\] train_i\[25\]
+        train_i\[26\] train_i\[27\] train_i\[28\] train_i\[29\] train_i\[31\] train_i\[32\]
+        train_i\[33\] train_i\[35\] train_i\[37\] train_i\[38\] train_i\[42\] train_i\[43\]
+        train_i\[134\]
       }
-      1399.6 {
-        abort_hist_i\[9\]
+      1202.5 {
+        train_i\[30\]
       }
-      1404.0 {
-        train_i\[21\]
+      1218.1 {
+        train_i\[34\]
       }
-      1415.0 {
-        abort_hist_i\[4\]
+      1229.2 {
+        txn_i\[14\]
       }
-      1421.9 {
-        train_i\[10\] train_i\[12\] train_i\[15\] train_i\[18\] train_i\[20\] train_i\[23\]
-        train_i\[25\] train_i\[30\] train_i\[33\] train_i\[95\] train_i\[108\] train_i\[111\]
-        train_i\[113\] train_i\[118\]
+      1233.4 {
+        train_i\[2\] txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
       }
-      1435.0 {
-        abort_hist_i\[8\]
-      }
-      1439.4 {
-        train_i\[1\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[22\] train_i\[37\]
-        train_i\[38\] train_i\[40\] train_i\[44\] train_i\[105\] train_i\[115\] train_i\[116\]
-        train_i\[117\] train_i\[119\] train_i\[120\] train_i\[121\] train_i\[123\] train_i\[124\]
-        train_i\[125\] train_i\[126\] train_i\[127\] train_i\[128\] train_i\[129\] train_i\[131\]
-        train_i\[132\] train_i\[133\] train_i\[134\] train_i\[136\] train_i\[137\] train_i\[138\]
-      }
-      1444.7 {
-        abort_hist_i\[3\]
-      }
-      1456.4 {
-        train_i\[11\] train_i\[17\] train_i\[19\] train_i\[27\] train_i\[29\] train_i\[34\]
-        train_i\[35\] train_i\[36\] train_i\[41\] train_i\[42\] train_i\[43\] train_i\[104\]
-        train_i\[106\] train_i\[107\] train_i\[109\] train_i\[110\] train_i\[112\] train_i\[114\]
-        train_i\[122\] train_i\[130\] train_i\[135\]
-      }
-      1472.9 {
-        train_i\[2\] train_i\[24\] train_i\[26\] train_i\[28\] train_i\[31\] train_i\[32\]
-        train_i\[39\]
-      }
-      1504.9 {
+      1248.4 {
         train_i\[96\]
       }
-      1743.7 {
+      1252.9 {
+        abort_hist_i\[5\]
+      }
+      1263.2 {
+        txn_i\[2\]
+      }
+      1271.0 {
+        abort_hist_i\[0\]
+      }
+      1320.8 {
+        txn_i\[11\]
+      }
+      1348.2 {
+        txn_i\[0\]
+      }
+      1417.9 {
+        abort_hist_i\[6\]
+      }
+      1445.0 {
+        abort_hist_i\[1\]
+      }
+      1453.4 {
         train_i\[0\] train_i\[94\]
       }
-      1818.9 {
-        train_i\[8\]
+      1491.2 {
+        abort_hist_i\[7\]
       }
-      1827.5 {
-        train_i\[5\] train_i\[98\] train_i\[102\]
+      1518.1 {
+        abort_hist_i\[2\]
       }
-      1836.0 {
-        train_i\[3\] train_i\[4\] train_i\[6\] train_i\[99\]
+      1537.7 {
+        abort_hist_i\[9\]
       }
-      1844.3 {
-        train_i\[9\] train_i\[97\] train_i\[100\] train_i\[101\] train_i\[103\]
+      1555.6 {
+        abort_hist_i\[4\]
       }
-      1852.4 {
-        train_i\[7\]
+      1564.5 {
+        train_i\[5\] train_i\[97\] train_i\[103\]
       }
-      2142.6 {
+      1564.9 {
+        abort_hist_i\[8\]
+      }
+      1573.6 {
+        train_i\[4\] train_i\[7\] train_i\[98\] train_i\[99\] train_i\[100\] train_i\[102\]
+      }
+      1582.6 {
+        train_i\[8\] train_i\[9\]
+      }
+      1587.1 {
+        abort_hist_i\[3\]
+      }
+      1591.5 {
+        train_i\[3\] train_i\[6\] train_i\[101\]
+      }
+      2044.9 {
         probe_ready_i
       }
-      2290.8 {
+      2085.8 {
         train_i\[93\]
       }
-      2299.1 {
+      2113.1 {
         train_i\[187\]
       }
     }
     output {
-      241.5 {
+      364.8 {
         ev_o\[231\]
       }
-      602.7 {
-        probe_o\[0\] probe_o\[13\] probe_o\[14\] probe_o\[15\] probe_o\[16\] probe_o\[17\]
-        probe_o\[18\] probe_o\[19\] probe_o\[20\] probe_o\[21\] probe_o\[22\] probe_o\[23\]
-        probe_o\[24\] probe_o\[25\] probe_o\[26\] probe_o\[27\] probe_o\[28\] probe_o\[29\]
-        probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\] probe_o\[35\]
-        probe_o\[36\] probe_o\[37\] probe_o\[38\] probe_o\[39\] probe_o\[40\] probe_o\[41\]
-        probe_o\[42\] probe_o\[43\] probe_o\[44\] probe_o\[45\] probe_o\[46\] probe_o\[47\]
+      706.4 {
+        probe_o\[14\] probe_o\[20\] probe_o\[26\] probe_o\[35\] probe_o\[40\]
       }
-      681.5 {
-        probe_o\[1\]
+      716.7 {
+        probe_o\[0\] probe_o\[1\] probe_o\[13\] probe_o\[15\] probe_o\[17\] probe_o\[19\]
+        probe_o\[21\] probe_o\[22\] probe_o\[25\] probe_o\[27\] probe_o\[28\] probe_o\[29\]
+        probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\] probe_o\[36\]
+        probe_o\[37\] probe_o\[38\] probe_o\[39\] probe_o\[41\] probe_o\[42\] probe_o\[44\]
+        probe_o\[45\] probe_o\[46\] probe_o\[47\]
       }
-      1668.0 {
-        probe_o\[6\]
+      720.2 {
+        probe_o\[16\] probe_o\[18\] probe_o\[23\] probe_o\[24\] probe_o\[43\]
       }
-      1674.7 {
+      1656.3 {
         probe_o\[9\]
       }
-      1675.1 {
-        probe_o\[10\]
-      }
-      1676.5 {
+      1658.5 {
         probe_o\[8\]
       }
-      1681.3 {
-        probe_o\[7\]
+      1663.7 {
+        probe_o\[7\] probe_o\[11\]
       }
-      1687.5 {
-        probe_o\[12\]
+      1668.2 {
+        probe_o\[6\]
       }
-      1689.7 {
-        probe_o\[11\]
+      1670.4 {
+        probe_o\[10\] probe_o\[12\]
       }
-      1765.5 {
+      1796.7 {
         probe_o\[48\]
       }
       2604.0 {
@@ -9199,265 +8974,239 @@ set port_budgets {
         sev_i\[103\] sev_i\[104\] sev_i\[106\] sev_i\[107\] sev_i\[108\] sev_i\[109\] sev_i\[110\]
         sev_i\[111\] sev_i\[113\] sev_i\[114\] sev_i\[115\] sev_i\[116\] sev_i\[117\] sev_i\[118\]
       }
-      332.7 {
-        txn_i\[18\]
-      }
-      343.2 {
+      354.4 {
         txn_i\[7\]
       }
-      367.8 {
+      358.8 {
         paddr_i\[8\]
       }
-      368.7 {
+      359.6 {
         paddr_i\[10\] paddr_i\[11\]
       }
-      379.1 {
+      362.3 {
+        txn_i\[18\]
+      }
+      371.8 {
         paddr_i\[9\]
       }
-      388.5 {
-        paddr_i\[4\] paddr_i\[5\]
+      379.8 {
+        paddr_i\[4\]
       }
-      389.5 {
-        paddr_i\[2\] paddr_i\[3\]
+      384.5 {
+        paddr_i\[5\]
       }
-      395.6 {
+      394.4 {
         paddr_i\[6\]
       }
-      404.1 {
+      400.7 {
         paddr_i\[7\]
       }
-      431.3 {
+      404.0 {
+        psel_i
+      }
+      406.2 {
+        penable_i
+      }
+      425.9 {
         txn_i\[8\]
       }
-      433.5 {
+      426.9 {
         txn_i\[19\]
       }
-      444.4 {
-        penable_i psel_i
+      430.6 {
+        paddr_i\[2\]
       }
-      455.2 {
+      431.9 {
+        paddr_i\[3\]
+      }
+      437.3 {
         txn_i\[21\]
       }
-      456.5 {
+      450.4 {
         pwrite_i
       }
-      460.4 {
+      452.6 {
         txn_i\[10\]
       }
-      466.1 {
-        paddr_i\[0\] paddr_i\[1\]
+      458.2 {
+        paddr_i\[0\]
       }
-      528.9 {
+      459.8 {
+        paddr_i\[1\]
+      }
+      499.1 {
         pwdata_i\[0\]
       }
-      618.7 {
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
+      }
+      699.9 {
         err_i
       }
-      637.9 {
-        txn_i\[9\]
-      }
-      659.8 {
-        txn_i\[20\]
-      }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
-      }
-      825.7 {
+      795.5 {
         pwdata_i\[1\]
       }
-      847.7 {
+      844.5 {
         rst_ni
       }
-      913.6 {
+      877.8 {
+        txn_i\[17\]
+      }
+      910.1 {
         pwdata_i\[28\]
       }
-      922.7 {
+      919.2 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      932.0 {
+      919.7 {
+        txn_i\[6\]
+      }
+      928.4 {
         pwdata_i\[25\]
       }
-      992.8 {
-        pwdata_i\[6\]
+      945.2 {
+        pwdata_i\[4\] pwdata_i\[5\] pwdata_i\[6\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\]
+        pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\] pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\]
+        pwdata_i\[20\] pwdata_i\[24\]
       }
-      1015.2 {
-        pwdata_i\[5\]
-      }
-      1032.1 {
-        last_cause_i\[11\]
-      }
-      1051.0 {
-        last_cause_i\[3\]
-      }
-      1051.1 {
-        pwdata_i\[4\]
-      }
-      1063.2 {
-        last_cause_i\[1\]
-      }
-      1076.6 {
-        pwdata_i\[24\]
-      }
-      1082.4 {
-        last_cause_i\[2\] last_cause_i\[10\]
-      }
-      1089.9 {
-        pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\] pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\]
-        pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\] pwdata_i\[20\]
-      }
-      1148.5 {
-        rs_state_i\[0\]
-      }
-      1163.3 {
-        txn_i\[13\]
-      }
-      1164.6 {
-        last_cause_i\[9\]
-      }
-      1166.1 {
-        rs_state_i\[2\]
-      }
-      1176.4 {
-        txn_i\[0\]
-      }
-      1184.3 {
+      1008.3 {
         last_cause_i\[0\]
       }
-      1188.2 {
-        txn_i\[15\]
+      1017.7 {
+        last_cause_i\[3\]
       }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1212.9 {
-        txn_i\[12\]
-      }
-      1214.7 {
-        txn_i\[1\]
-      }
-      1218.3 {
-        last_cause_i\[8\]
-      }
-      1240.2 {
-        rs_state_i\[1\]
-      }
-      1252.4 {
-        rs_state_i\[3\] txn_i\[14\]
-      }
-      1285.3 {
+      1026.6 {
         sev_i\[0\] sev_i\[7\] sev_i\[21\] sev_i\[28\] sev_i\[35\] sev_i\[42\] sev_i\[49\]
         sev_i\[56\] sev_i\[63\] sev_i\[70\] sev_i\[77\] sev_i\[91\] sev_i\[98\] sev_i\[105\]
         sev_i\[112\]
       }
-      1287.9 {
-        txn_i\[3\]
+      1027.2 {
+        last_cause_i\[11\]
       }
-      1300.6 {
-        txn_i\[11\]
+      1044.0 {
+        last_cause_i\[2\]
       }
-      1305.9 {
+      1063.2 {
+        last_cause_i\[1\]
+      }
+      1064.9 {
+        last_cause_i\[8\] last_cause_i\[9\] last_cause_i\[10\]
+      }
+      1114.5 {
+        rs_state_i\[1\]
+      }
+      1119.3 {
+        rs_state_i\[0\] txn_i\[5\]
+      }
+      1123.4 {
+        txn_i\[12\]
+      }
+      1129.2 {
+        txn_i\[1\]
+      }
+      1135.0 {
+        rs_state_i\[3\]
+      }
+      1136.7 {
+        rs_state_i\[2\] sev_i\[14\] sev_i\[84\] txn_i\[16\]
+      }
+      1229.2 {
+        txn_i\[14\]
+      }
+      1233.4 {
+        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      }
+      1263.2 {
         txn_i\[2\]
       }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
+      1320.8 {
+        txn_i\[11\]
       }
-      1404.0 {
-        sev_i\[14\] sev_i\[84\]
+      1348.2 {
+        txn_i\[0\]
       }
-      1440.1 {
+      1434.2 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
-      2093.6 {
-        st_idle_i\[1\]
+      2140.5 {
+        st_idle_i
       }
-      2114.6 {
-        st_idle_i\[0\]
-      }
-      2492.7 {
+      2369.4 {
         ev_i
       }
     }
     output {
-      810.3 {
+      809.8 {
         prdata_o
       }
-      992.3 {
+      1002.4 {
         pslverr_o
       }
-      1367.6 {
-        cfg_o\[24\]
-      }
-      1387.1 {
-        cfg_o\[23\]
-      }
-      1482.3 {
+      1487.2 {
         irq_o
       }
-      1491.2 {
-        cfg_o\[1\]
-      }
-      1587.9 {
+      1592.4 {
         pready_o
       }
-      1676.6 {
+      1632.6 {
+        cfg_o\[1\] cfg_o\[23\] cfg_o\[24\]
+      }
+      1646.3 {
         cfg_o\[9\]
       }
-      1706.2 {
+      1710.1 {
         cfg_o\[8\]
       }
-      1714.6 {
-        cfg_o\[17\]
-      }
-      1722.2 {
-        cfg_o\[3\]
-      }
-      1731.1 {
-        cfg_o\[18\] cfg_o\[19\]
-      }
-      1739.1 {
-        cfg_o\[5\]
-      }
-      1762.3 {
-        cfg_o\[7\]
-      }
-      1769.7 {
-        cfg_o\[6\]
-      }
-      1771.9 {
+      1726.4 {
         cfg_o\[2\]
       }
-      1867.4 {
-        cfg_o\[15\] cfg_o\[16\]
+      1742.9 {
+        cfg_o\[5\]
       }
-      1920.0 {
-        cfg_o\[20\]
+      1743.4 {
+        cfg_o\[3\]
       }
-      1999.6 {
-        cfg_o\[21\]
+      1766.0 {
+        cfg_o\[7\]
       }
-      2002.3 {
+      1773.4 {
+        cfg_o\[6\]
+      }
+      1821.8 {
+        cfg_o\[15\] cfg_o\[17\] cfg_o\[18\] cfg_o\[19\]
+      }
+      1828.3 {
+        cfg_o\[16\]
+      }
+      1903.5 {
         cfg_o\[22\]
       }
-      2071.3 {
+      1932.4 {
+        cfg_o\[21\]
+      }
+      1937.0 {
+        cfg_o\[20\]
+      }
+      2013.0 {
         cfg_o\[14\]
       }
-      2077.3 {
-        cfg_o\[13\]
-      }
-      2088.8 {
+      2017.3 {
         cfg_o\[10\]
       }
-      2094.3 {
-        cfg_o\[11\]
+      2020.8 {
+        cfg_o\[13\]
       }
-      2098.6 {
-        cfg_o\[0\]
-      }
-      2102.5 {
+      2021.0 {
         cfg_o\[12\]
       }
-      2325.0 {
+      2024.6 {
+        cfg_o\[11\]
+      }
+      2079.5 {
+        cfg_o\[0\]
+      }
+      2367.7 {
         cfg_o\[4\]
       }
     }
@@ -9469,276 +9218,227 @@ set port_budgets {
         verdict_i\[11\] verdict_i\[12\] verdict_i\[13\] verdict_i\[14\] verdict_i\[15\]
         verdict_i\[16\]
       }
-      333.6 {
-        s_done_i\[524\] s_done_i\[525\] s_done_i\[526\]
-      }
-      334.6 {
+      324.2 {
         s_done_i\[522\]
       }
-      376.4 {
+      326.5 {
+        s_done_i\[524\] s_done_i\[525\] s_done_i\[526\]
+      }
+      364.1 {
         s_done_i\[513\]
       }
-      393.6 {
+      383.6 {
         snp_valid_i
       }
-      399.7 {
+      391.7 {
         s_done_i\[527\]
       }
-      476.6 {
-        snp_i\[4\] snp_i\[8\]
+      456.8 {
+        snp_i\[2\] snp_i\[4\] snp_i\[5\] snp_i\[6\] snp_i\[8\]
       }
-      503.2 {
-        snp_i\[2\] snp_i\[3\] snp_i\[5\] snp_i\[6\] snp_i\[7\]
+      475.7 {
+        snp_i\[3\] snp_i\[7\]
       }
-      598.7 {
+      619.0 {
         snp_i\[15\]
       }
-      607.8 {
-        snp_i\[12\]
-      }
-      609.7 {
-        snp_i\[17\]
-      }
-      628.8 {
-        snp_i\[13\]
-      }
-      631.6 {
-        snp_i\[26\]
-      }
-      636.6 {
-        snp_i\[31\]
-      }
-      639.9 {
-        snp_i\[32\]
-      }
-      640.4 {
-        snp_i\[38\]
-      }
-      641.7 {
-        snp_i\[14\]
-      }
-      642.9 {
-        snp_i\[42\]
-      }
-      645.2 {
-        snp_i\[24\]
-      }
-      645.5 {
-        snp_i\[19\] snp_i\[34\]
-      }
-      646.8 {
-        snp_i\[25\]
-      }
-      648.2 {
-        snp_i\[10\] snp_i\[16\] snp_i\[39\]
-      }
-      648.5 {
-        snp_i\[30\]
-      }
-      649.3 {
-        snp_i\[11\]
-      }
-      650.8 {
-        snp_i\[37\]
-      }
-      652.3 {
-        snp_i\[21\]
-      }
-      652.4 {
-        snp_i\[40\]
-      }
-      653.7 {
-        snp_i\[27\]
-      }
-      656.3 {
+      634.2 {
         snp_i\[35\]
       }
-      657.6 {
-        snp_i\[20\]
+      638.1 {
+        snp_i\[17\]
       }
-      658.9 {
-        snp_i\[29\]
+      639.1 {
+        snp_i\[13\]
       }
-      660.3 {
-        snp_i\[33\] snp_i\[41\]
+      640.4 {
+        snp_i\[30\]
       }
-      661.6 {
-        snp_i\[9\] snp_i\[18\] snp_i\[22\]
+      642.9 {
+        snp_i\[11\] snp_i\[27\] snp_i\[31\]
       }
-      662.9 {
-        snp_i\[23\]
+      643.3 {
+        snp_i\[21\]
       }
-      668.4 {
-        snp_i\[43\]
+      644.2 {
+        snp_i\[12\] snp_i\[40\]
       }
-      675.4 {
-        snp_i\[28\]
+      646.8 {
+        snp_i\[32\]
       }
-      676.7 {
+      648.0 {
+        snp_i\[25\]
+      }
+      649.3 {
+        snp_i\[38\]
+      }
+      649.4 {
+        snp_i\[33\]
+      }
+      650.6 {
+        snp_i\[39\]
+      }
+      652.0 {
+        snp_i\[26\]
+      }
+      654.6 {
+        snp_i\[10\] snp_i\[37\]
+      }
+      657.1 {
+        snp_i\[22\]
+      }
+      658.4 {
         snp_i\[36\]
       }
-      847.7 {
+      658.6 {
+        snp_i\[34\]
+      }
+      659.7 {
+        snp_i\[24\]
+      }
+      662.4 {
+        snp_i\[14\]
+      }
+      662.5 {
+        snp_i\[20\] snp_i\[23\]
+      }
+      662.6 {
+        snp_i\[43\]
+      }
+      663.7 {
+        snp_i\[19\]
+      }
+      663.8 {
+        snp_i\[9\]
+      }
+      665.2 {
+        snp_i\[18\]
+      }
+      665.5 {
+        snp_i\[28\]
+      }
+      666.4 {
+        snp_i\[42\]
+      }
+      669.1 {
+        snp_i\[29\]
+      }
+      671.8 {
+        snp_i\[16\]
+      }
+      677.3 {
+        snp_i\[41\]
+      }
+      844.5 {
         rst_ni
       }
-      900.4 {
+      897.0 {
         s_done_i\[523\]
       }
-      1155.7 {
+      1148.5 {
         srsp_ready_i
       }
-      1252.7 {
-        wdat_ready_i
-      }
-      1341.3 {
+      1251.7 {
         snp_i\[51\]
       }
-      1358.4 {
-        snp_i\[1\]
-      }
-      1367.0 {
-        snp_i\[0\]
-      }
-      1383.8 {
+      1287.4 {
         snp_i\[50\]
       }
-      1458.7 {
+      1302.8 {
+        wdat_ready_i
+      }
+      1311.5 {
+        snp_i\[0\] snp_i\[1\]
+      }
+      1458.5 {
+        verdict_i\[21\]
+      }
+      1467.0 {
         verdict_i\[22\]
       }
-      1467.8 {
-        verdict_i\[19\] verdict_i\[21\]
+      1475.2 {
+        s_done_i\[512\]
       }
-      1477.0 {
+      1476.0 {
+        verdict_i\[19\]
+      }
+      1476.6 {
         verdict_i\[20\]
       }
-      1532.6 {
+      1526.4 {
         s_done_i\[515\] s_done_i\[516\] s_done_i\[517\] s_done_i\[518\] s_done_i\[519\]
         s_done_i\[520\] s_done_i\[521\]
       }
-      1543.9 {
-        s_done_i\[512\]
-      }
-      1594.5 {
+      1588.0 {
         s_done_i\[514\]
       }
-      1697.4 {
-        s_done_i\[15\]
+      1633.9 {
+        s_done_i\[260\] s_done_i\[271\]
       }
-      1705.6 {
-        s_done_i\[271\]
+      1642.0 {
+        s_done_i\[15\] snp_i\[44\] snp_i\[45\]
       }
-      1729.5 {
-        s_done_i\[260\] s_done_i\[302\] s_done_i\[504\]
+      1650.0 {
+        snp_i\[48\] snp_i\[49\]
       }
-      1744.9 {
-        s_done_i\[442\]
+      1657.8 {
+        s_done_i\[302\] s_done_i\[438\]
       }
-      1753.4 {
-        snp_i\[47\] snp_i\[48\]
+      1665.6 {
+        snp_i\[46\] snp_i\[47\]
       }
-      1769.6 {
-        snp_i\[44\]
+      1680.8 {
+        s_done_i\[88\] s_done_i\[92\] s_done_i\[93\] s_done_i\[94\] s_done_i\[95\] s_done_i\[96\]
+        s_done_i\[97\] s_done_i\[98\] s_done_i\[109\] s_done_i\[110\] s_done_i\[169\]
+        s_done_i\[170\] s_done_i\[171\] s_done_i\[175\] s_done_i\[185\] s_done_i\[189\]
+        s_done_i\[194\] s_done_i\[195\] s_done_i\[245\] s_done_i\[251\] s_done_i\[344\]
+        s_done_i\[348\] s_done_i\[349\] s_done_i\[351\] s_done_i\[353\] s_done_i\[354\]
+        s_done_i\[360\] s_done_i\[365\] s_done_i\[366\] s_done_i\[425\] s_done_i\[426\]
+        s_done_i\[431\] s_done_i\[441\] s_done_i\[445\] s_done_i\[450\] s_done_i\[451\]
       }
-      1785.3 {
-        snp_i\[45\] snp_i\[46\]
+      1702.8 {
+        s_done_i\[411\] s_done_i\[416\]
       }
-      1793.0 {
-        snp_i\[49\]
-      }
-      1801.9 {
-        s_done_i\[196\]
-      }
-      1808.6 {
+      1723.9 {
         s_done_i\[256\] s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[261\]
-        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[267\]
-        s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[272\] s_done_i\[273\]
-        s_done_i\[274\] s_done_i\[275\] s_done_i\[276\] s_done_i\[277\] s_done_i\[278\]
-        s_done_i\[279\] s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\]
-        s_done_i\[292\] s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[296\]
-        s_done_i\[297\] s_done_i\[298\] s_done_i\[299\] s_done_i\[300\] s_done_i\[301\]
-        s_done_i\[303\] s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\]
-        s_done_i\[308\] s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[320\]
-        s_done_i\[321\] s_done_i\[322\] s_done_i\[323\] s_done_i\[324\] s_done_i\[325\]
-        s_done_i\[326\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\] s_done_i\[330\]
-        s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\] s_done_i\[335\]
-        s_done_i\[336\] s_done_i\[337\] s_done_i\[338\] s_done_i\[339\] s_done_i\[340\]
-        s_done_i\[341\] s_done_i\[342\] s_done_i\[343\] s_done_i\[344\] s_done_i\[345\]
-        s_done_i\[346\] s_done_i\[347\] s_done_i\[348\] s_done_i\[349\] s_done_i\[350\]
-        s_done_i\[351\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\] s_done_i\[355\]
-        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[360\]
-        s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\] s_done_i\[365\]
-        s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[369\] s_done_i\[370\]
-        s_done_i\[371\] s_done_i\[372\] s_done_i\[373\] s_done_i\[374\] s_done_i\[375\]
-        s_done_i\[376\] s_done_i\[377\] s_done_i\[378\] s_done_i\[379\] s_done_i\[380\]
-        s_done_i\[381\] s_done_i\[382\] s_done_i\[383\] s_done_i\[416\] s_done_i\[438\]
-        s_done_i\[440\] s_done_i\[441\] s_done_i\[443\] s_done_i\[445\] s_done_i\[446\]
-        s_done_i\[447\] s_done_i\[452\] s_done_i\[466\] s_done_i\[468\] s_done_i\[471\]
-        s_done_i\[488\] s_done_i\[489\] s_done_i\[493\] s_done_i\[494\] s_done_i\[495\]
-        s_done_i\[500\]
-      }
-      1820.5 {
-        s_done_i\[486\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
-      }
-      1821.6 {
-        s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
-        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[11\] s_done_i\[12\]
-        s_done_i\[13\] s_done_i\[14\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\] s_done_i\[19\]
-        s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[32\] s_done_i\[33\]
-        s_done_i\[34\] s_done_i\[35\] s_done_i\[36\] s_done_i\[37\] s_done_i\[38\] s_done_i\[39\]
-        s_done_i\[40\] s_done_i\[41\] s_done_i\[42\] s_done_i\[43\] s_done_i\[44\] s_done_i\[45\]
-        s_done_i\[46\] s_done_i\[47\] s_done_i\[48\] s_done_i\[49\] s_done_i\[50\] s_done_i\[51\]
-        s_done_i\[52\] s_done_i\[53\] s_done_i\[54\] s_done_i\[55\] s_done_i\[56\] s_done_i\[64\]
-        s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\] s_done_i\[69\] s_done_i\[70\]
-        s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\] s_done_i\[75\] s_done_i\[76\]
-        s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\] s_done_i\[82\]
-        s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\] s_done_i\[88\]
-        s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[92\] s_done_i\[93\] s_done_i\[94\]
-        s_done_i\[95\] s_done_i\[96\] s_done_i\[97\] s_done_i\[98\] s_done_i\[99\] s_done_i\[100\]
-        s_done_i\[101\] s_done_i\[102\] s_done_i\[103\] s_done_i\[104\] s_done_i\[105\]
-        s_done_i\[106\] s_done_i\[107\] s_done_i\[108\] s_done_i\[109\] s_done_i\[110\]
-        s_done_i\[111\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\] s_done_i\[115\]
-        s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\] s_done_i\[120\]
-        s_done_i\[121\] s_done_i\[122\] s_done_i\[123\] s_done_i\[124\] s_done_i\[125\]
-        s_done_i\[126\] s_done_i\[127\] s_done_i\[184\] s_done_i\[185\] s_done_i\[187\]
-        s_done_i\[189\] s_done_i\[190\] s_done_i\[191\] s_done_i\[210\] s_done_i\[215\]
-        s_done_i\[232\] s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\]
-        s_done_i\[237\] s_done_i\[238\] s_done_i\[239\] s_done_i\[248\]
-      }
-      1833.4 {
-        s_ready_i
-      }
-      1834.3 {
-        s_done_i\[266\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\] s_done_i\[283\]
-        s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\] s_done_i\[312\]
-        s_done_i\[313\] s_done_i\[314\] s_done_i\[315\] s_done_i\[316\] s_done_i\[317\]
-        s_done_i\[318\] s_done_i\[319\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\]
-        s_done_i\[387\] s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\]
-        s_done_i\[392\] s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\]
-        s_done_i\[397\] s_done_i\[398\] s_done_i\[399\] s_done_i\[400\] s_done_i\[401\]
-        s_done_i\[402\] s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\]
-        s_done_i\[407\] s_done_i\[408\] s_done_i\[409\] s_done_i\[410\] s_done_i\[411\]
-        s_done_i\[412\] s_done_i\[413\] s_done_i\[414\] s_done_i\[415\] s_done_i\[417\]
-        s_done_i\[418\] s_done_i\[419\] s_done_i\[420\] s_done_i\[421\] s_done_i\[422\]
-        s_done_i\[423\] s_done_i\[424\] s_done_i\[425\] s_done_i\[426\] s_done_i\[427\]
-        s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[431\] s_done_i\[432\]
+        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[266\]
+        s_done_i\[267\] s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[272\]
+        s_done_i\[273\] s_done_i\[274\] s_done_i\[275\] s_done_i\[276\] s_done_i\[277\]
+        s_done_i\[278\] s_done_i\[279\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\]
+        s_done_i\[283\] s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\]
+        s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\] s_done_i\[292\]
+        s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[296\] s_done_i\[297\]
+        s_done_i\[298\] s_done_i\[299\] s_done_i\[300\] s_done_i\[301\] s_done_i\[303\]
+        s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\] s_done_i\[308\]
+        s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[312\] s_done_i\[313\]
+        s_done_i\[314\] s_done_i\[315\] s_done_i\[316\] s_done_i\[317\] s_done_i\[318\]
+        s_done_i\[319\] s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\]
+        s_done_i\[367\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\] s_done_i\[387\]
+        s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\] s_done_i\[392\]
+        s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\] s_done_i\[397\]
+        s_done_i\[398\] s_done_i\[399\] s_done_i\[400\] s_done_i\[401\] s_done_i\[402\]
+        s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\] s_done_i\[407\]
+        s_done_i\[408\] s_done_i\[409\] s_done_i\[410\] s_done_i\[412\] s_done_i\[413\]
+        s_done_i\[414\] s_done_i\[415\] s_done_i\[417\] s_done_i\[418\] s_done_i\[419\]
+        s_done_i\[420\] s_done_i\[421\] s_done_i\[422\] s_done_i\[423\] s_done_i\[424\]
+        s_done_i\[427\] s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[432\]
         s_done_i\[433\] s_done_i\[434\] s_done_i\[435\] s_done_i\[436\] s_done_i\[437\]
-        s_done_i\[439\] s_done_i\[444\] s_done_i\[448\] s_done_i\[449\] s_done_i\[450\]
-        s_done_i\[451\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\] s_done_i\[456\]
-        s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\] s_done_i\[461\]
-        s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[465\] s_done_i\[467\]
-        s_done_i\[469\] s_done_i\[470\] s_done_i\[472\] s_done_i\[473\] s_done_i\[474\]
-        s_done_i\[475\] s_done_i\[476\] s_done_i\[477\] s_done_i\[478\] s_done_i\[479\]
-        s_done_i\[481\] s_done_i\[482\] s_done_i\[483\] s_done_i\[487\] s_done_i\[496\]
-        s_done_i\[497\] s_done_i\[499\] s_done_i\[501\] s_done_i\[502\] s_done_i\[505\]
-        s_done_i\[506\] s_done_i\[507\] s_done_i\[509\] s_done_i\[510\]
+        s_done_i\[439\] s_done_i\[440\] s_done_i\[442\] s_done_i\[443\] s_done_i\[444\]
+        s_done_i\[446\] s_done_i\[447\]
       }
-      1846.1 {
-        s_done_i\[480\] s_done_i\[484\] s_done_i\[485\] s_done_i\[498\] s_done_i\[503\]
-        s_done_i\[508\] s_done_i\[511\]
-      }
-      1846.7 {
-        s_done_i\[10\] s_done_i\[24\] s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\]
-        s_done_i\[29\] s_done_i\[30\] s_done_i\[31\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\]
-        s_done_i\[60\] s_done_i\[61\] s_done_i\[62\] s_done_i\[63\] s_done_i\[128\] s_done_i\[129\]
+      1737.4 {
+        s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
+        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[10\] s_done_i\[11\]
+        s_done_i\[12\] s_done_i\[13\] s_done_i\[14\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\]
+        s_done_i\[19\] s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[24\]
+        s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\] s_done_i\[29\] s_done_i\[30\]
+        s_done_i\[31\] s_done_i\[32\] s_done_i\[33\] s_done_i\[34\] s_done_i\[35\] s_done_i\[36\]
+        s_done_i\[37\] s_done_i\[38\] s_done_i\[39\] s_done_i\[40\] s_done_i\[41\] s_done_i\[42\]
+        s_done_i\[43\] s_done_i\[44\] s_done_i\[45\] s_done_i\[46\] s_done_i\[47\] s_done_i\[48\]
+        s_done_i\[49\] s_done_i\[50\] s_done_i\[51\] s_done_i\[52\] s_done_i\[53\] s_done_i\[54\]
+        s_done_i\[55\] s_done_i\[56\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\] s_done_i\[60\]
+        s_done_i\[61\] s_done_i\[62\] s_done_i\[63\] s_done_i\[104\] s_done_i\[105\] s_done_i\[106\]
+        s_done_i\[107\] s_done_i\[108\] s_done_i\[111\] s_done_i\[128\] s_done_i\[129\]
         s_done_i\[130\] s_done_i\[131\] s_done_i\[132\] s_done_i\[133\] s_done_i\[134\]
         s_done_i\[135\] s_done_i\[136\] s_done_i\[137\] s_done_i\[138\] s_done_i\[139\]
         s_done_i\[140\] s_done_i\[141\] s_done_i\[142\] s_done_i\[143\] s_done_i\[144\]
@@ -9746,499 +9446,512 @@ set port_budgets {
         s_done_i\[150\] s_done_i\[151\] s_done_i\[152\] s_done_i\[153\] s_done_i\[154\]
         s_done_i\[155\] s_done_i\[156\] s_done_i\[157\] s_done_i\[158\] s_done_i\[159\]
         s_done_i\[160\] s_done_i\[161\] s_done_i\[162\] s_done_i\[163\] s_done_i\[164\]
-        s_done_i\[165\] s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[169\]
-        s_done_i\[170\] s_done_i\[171\] s_done_i\[172\] s_done_i\[173\] s_done_i\[174\]
-        s_done_i\[175\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\] s_done_i\[179\]
-        s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\] s_done_i\[186\]
-        s_done_i\[188\] s_done_i\[192\] s_done_i\[193\] s_done_i\[194\] s_done_i\[195\]
+        s_done_i\[165\] s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[172\]
+        s_done_i\[173\] s_done_i\[174\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\]
+        s_done_i\[179\] s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\]
+        s_done_i\[184\] s_done_i\[186\] s_done_i\[187\] s_done_i\[188\] s_done_i\[190\]
+        s_done_i\[191\]
+      }
+      1763.6 {
+        s_done_i\[326\] s_done_i\[452\] s_done_i\[468\] s_done_i\[486\] s_done_i\[500\]
+      }
+      1776.1 {
+        s_done_i\[196\] s_done_i\[212\]
+      }
+      1794.3 {
+        s_done_i\[64\] s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\] s_done_i\[69\]
+        s_done_i\[70\] s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\] s_done_i\[75\]
+        s_done_i\[76\] s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\]
+        s_done_i\[82\] s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\]
+        s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[99\] s_done_i\[100\] s_done_i\[101\]
+        s_done_i\[102\] s_done_i\[103\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\]
+        s_done_i\[115\] s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\]
+        s_done_i\[120\] s_done_i\[121\] s_done_i\[122\] s_done_i\[123\] s_done_i\[124\]
+        s_done_i\[125\] s_done_i\[126\] s_done_i\[127\] s_done_i\[192\] s_done_i\[193\]
         s_done_i\[197\] s_done_i\[198\] s_done_i\[199\] s_done_i\[200\] s_done_i\[201\]
         s_done_i\[202\] s_done_i\[203\] s_done_i\[204\] s_done_i\[205\] s_done_i\[206\]
-        s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[211\] s_done_i\[212\]
-        s_done_i\[213\] s_done_i\[214\] s_done_i\[216\] s_done_i\[217\] s_done_i\[218\]
-        s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\] s_done_i\[223\]
-        s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\] s_done_i\[228\]
-        s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[240\] s_done_i\[241\]
-        s_done_i\[242\] s_done_i\[243\] s_done_i\[244\] s_done_i\[245\] s_done_i\[246\]
-        s_done_i\[247\] s_done_i\[249\] s_done_i\[250\] s_done_i\[251\] s_done_i\[252\]
-        s_done_i\[253\] s_done_i\[254\] s_done_i\[255\]
+        s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[210\] s_done_i\[211\]
+        s_done_i\[213\] s_done_i\[214\] s_done_i\[215\] s_done_i\[216\] s_done_i\[217\]
+        s_done_i\[218\] s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\]
+        s_done_i\[223\] s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\]
+        s_done_i\[228\] s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[232\]
+        s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\] s_done_i\[237\]
+        s_done_i\[238\] s_done_i\[239\] s_done_i\[240\] s_done_i\[241\] s_done_i\[242\]
+        s_done_i\[243\] s_done_i\[244\] s_done_i\[246\] s_done_i\[247\] s_done_i\[248\]
+        s_done_i\[249\] s_done_i\[250\] s_done_i\[252\] s_done_i\[253\] s_done_i\[254\]
+        s_done_i\[255\] s_done_i\[320\] s_done_i\[321\] s_done_i\[322\] s_done_i\[323\]
+        s_done_i\[324\] s_done_i\[325\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\]
+        s_done_i\[330\] s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\]
+        s_done_i\[335\] s_done_i\[336\] s_done_i\[337\] s_done_i\[338\] s_done_i\[339\]
+        s_done_i\[340\] s_done_i\[341\] s_done_i\[342\] s_done_i\[343\] s_done_i\[345\]
+        s_done_i\[346\] s_done_i\[347\] s_done_i\[350\] s_done_i\[352\] s_done_i\[355\]
+        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[368\]
+        s_done_i\[369\] s_done_i\[370\] s_done_i\[371\] s_done_i\[372\] s_done_i\[373\]
+        s_done_i\[374\] s_done_i\[375\] s_done_i\[376\] s_done_i\[377\] s_done_i\[378\]
+        s_done_i\[379\] s_done_i\[380\] s_done_i\[381\] s_done_i\[382\] s_done_i\[383\]
+        s_done_i\[448\] s_done_i\[449\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\]
+        s_done_i\[456\] s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\]
+        s_done_i\[461\] s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[465\]
+        s_done_i\[466\] s_done_i\[467\] s_done_i\[469\] s_done_i\[470\] s_done_i\[471\]
+        s_done_i\[472\] s_done_i\[473\] s_done_i\[474\] s_done_i\[475\] s_done_i\[476\]
+        s_done_i\[477\] s_done_i\[478\] s_done_i\[479\] s_done_i\[480\] s_done_i\[481\]
+        s_done_i\[482\] s_done_i\[483\] s_done_i\[484\] s_done_i\[485\] s_done_i\[487\]
+        s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
+        s_done_i\[493\] s_done_i\[494\] s_done_i\[495\] s_done_i\[496\] s_done_i\[497\]
+        s_done_i\[498\] s_done_i\[499\] s_done_i\[501\] s_done_i\[502\] s_done_i\[503\]
+        s_done_i\[504\] s_done_i\[505\] s_done_i\[506\] s_done_i\[507\] s_done_i\[508\]
+        s_done_i\[509\] s_done_i\[510\] s_done_i\[511\]
       }
-      1883.3 {
+      1813.5 {
         wb_rsp_i\[516\]
       }
-      2142.1 {
+      1833.5 {
+        s_ready_i
+      }
+      2058.2 {
         mark_rsp_i\[1\]
       }
-      2142.3 {
-        verdict_i\[23\]
-      }
-      2143.8 {
+      2067.0 {
         mark_rsp_i\[0\]
       }
-      2396.3 {
-        wb_rsp_i\[512\]
+      2119.9 {
+        verdict_i\[23\]
       }
-      2398.6 {
-        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[2\] wb_rsp_i\[3\] wb_rsp_i\[4\] wb_rsp_i\[5\]
-        wb_rsp_i\[6\] wb_rsp_i\[7\] wb_rsp_i\[8\] wb_rsp_i\[9\] wb_rsp_i\[10\] wb_rsp_i\[11\]
-        wb_rsp_i\[12\] wb_rsp_i\[13\] wb_rsp_i\[14\] wb_rsp_i\[15\] wb_rsp_i\[16\] wb_rsp_i\[17\]
-        wb_rsp_i\[18\] wb_rsp_i\[19\] wb_rsp_i\[20\] wb_rsp_i\[21\] wb_rsp_i\[22\] wb_rsp_i\[23\]
-        wb_rsp_i\[24\] wb_rsp_i\[25\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[28\] wb_rsp_i\[29\]
-        wb_rsp_i\[30\] wb_rsp_i\[31\] wb_rsp_i\[32\] wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[35\]
-        wb_rsp_i\[36\] wb_rsp_i\[37\] wb_rsp_i\[38\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[41\]
-        wb_rsp_i\[42\] wb_rsp_i\[43\] wb_rsp_i\[44\] wb_rsp_i\[45\] wb_rsp_i\[46\] wb_rsp_i\[47\]
-        wb_rsp_i\[48\] wb_rsp_i\[49\] wb_rsp_i\[50\] wb_rsp_i\[51\] wb_rsp_i\[52\] wb_rsp_i\[53\]
-        wb_rsp_i\[54\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[57\] wb_rsp_i\[58\] wb_rsp_i\[59\]
-        wb_rsp_i\[60\] wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[64\] wb_rsp_i\[65\]
-        wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[68\] wb_rsp_i\[69\] wb_rsp_i\[70\] wb_rsp_i\[71\]
-        wb_rsp_i\[72\] wb_rsp_i\[73\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[76\] wb_rsp_i\[77\]
-        wb_rsp_i\[78\] wb_rsp_i\[79\] wb_rsp_i\[80\] wb_rsp_i\[81\] wb_rsp_i\[82\] wb_rsp_i\[83\]
-        wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[87\] wb_rsp_i\[88\] wb_rsp_i\[89\]
-        wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[93\] wb_rsp_i\[94\] wb_rsp_i\[95\]
-        wb_rsp_i\[96\] wb_rsp_i\[97\] wb_rsp_i\[98\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[101\]
-        wb_rsp_i\[102\] wb_rsp_i\[103\] wb_rsp_i\[104\] wb_rsp_i\[105\] wb_rsp_i\[106\]
-        wb_rsp_i\[107\] wb_rsp_i\[108\] wb_rsp_i\[109\] wb_rsp_i\[110\] wb_rsp_i\[111\]
-        wb_rsp_i\[112\] wb_rsp_i\[113\] wb_rsp_i\[114\] wb_rsp_i\[115\] wb_rsp_i\[116\]
-        wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[119\] wb_rsp_i\[120\] wb_rsp_i\[121\]
-        wb_rsp_i\[122\] wb_rsp_i\[123\] wb_rsp_i\[124\] wb_rsp_i\[125\] wb_rsp_i\[126\]
-        wb_rsp_i\[127\] wb_rsp_i\[128\] wb_rsp_i\[129\] wb_rsp_i\[130\] wb_rsp_i\[131\]
-        wb_rsp_i\[132\] wb_rsp_i\[133\] wb_rsp_i\[134\] wb_rsp_i\[135\] wb_rsp_i\[136\]
-        wb_rsp_i\[137\] wb_rsp_i\[138\] wb_rsp_i\[139\] wb_rsp_i\[140\] wb_rsp_i\[141\]
-        wb_rsp_i\[142\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[145\] wb_rsp_i\[146\]
-        wb_rsp_i\[147\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[150\] wb_rsp_i\[151\]
-        wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\]
-        wb_rsp_i\[157\] wb_rsp_i\[158\] wb_rsp_i\[159\] wb_rsp_i\[160\] wb_rsp_i\[161\]
-        wb_rsp_i\[162\] wb_rsp_i\[163\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[166\]
-        wb_rsp_i\[167\] wb_rsp_i\[168\] wb_rsp_i\[169\] wb_rsp_i\[170\] wb_rsp_i\[171\]
-        wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[174\] wb_rsp_i\[175\] wb_rsp_i\[176\]
-        wb_rsp_i\[177\] wb_rsp_i\[178\] wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\]
-        wb_rsp_i\[182\] wb_rsp_i\[183\] wb_rsp_i\[184\] wb_rsp_i\[185\] wb_rsp_i\[186\]
-        wb_rsp_i\[187\] wb_rsp_i\[188\] wb_rsp_i\[189\] wb_rsp_i\[190\] wb_rsp_i\[191\]
-        wb_rsp_i\[192\] wb_rsp_i\[193\] wb_rsp_i\[194\] wb_rsp_i\[195\] wb_rsp_i\[196\]
-        wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[199\] wb_rsp_i\[200\] wb_rsp_i\[201\]
-        wb_rsp_i\[202\] wb_rsp_i\[203\] wb_rsp_i\[204\] wb_rsp_i\[205\] wb_rsp_i\[206\]
-        wb_rsp_i\[207\] wb_rsp_i\[208\] wb_rsp_i\[209\] wb_rsp_i\[210\] wb_rsp_i\[211\]
-        wb_rsp_i\[212\] wb_rsp_i\[213\] wb_rsp_i\[214\] wb_rsp_i\[215\] wb_rsp_i\[216\]
-        wb_rsp_i\[217\] wb_rsp_i\[218\] wb_rsp_i\[219\] wb_rsp_i\[220\] wb_rsp_i\[221\]
-        wb_rsp_i\[222\] wb_rsp_i\[223\] wb_rsp_i\[224\] wb_rsp_i\[225\] wb_rsp_i\[226\]
-        wb_rsp_i\[227\] wb_rsp_i\[228\] wb_rsp_i\[229\] wb_rsp_i\[230\] wb_rsp_i\[231\]
-        wb_rsp_i\[232\] wb_rsp_i\[233\] wb_rsp_i\[234\] wb_rsp_i\[235\] wb_rsp_i\[236\]
-        wb_rsp_i\[237\] wb_rsp_i\[238\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[241\]
-        wb_rsp_i\[242\] wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[245\] wb_rsp_i\[246\]
-        wb_rsp_i\[247\] wb_rsp_i\[248\] wb_rsp_i\[260\] wb_rsp_i\[261\] wb_rsp_i\[262\]
-        wb_rsp_i\[265\] wb_rsp_i\[268\] wb_rsp_i\[280\] wb_rsp_i\[281\] wb_rsp_i\[282\]
-        wb_rsp_i\[289\] wb_rsp_i\[291\] wb_rsp_i\[294\] wb_rsp_i\[297\] wb_rsp_i\[298\]
-        wb_rsp_i\[308\] wb_rsp_i\[310\] wb_rsp_i\[311\] wb_rsp_i\[314\] wb_rsp_i\[316\]
-        wb_rsp_i\[323\] wb_rsp_i\[325\] wb_rsp_i\[327\] wb_rsp_i\[329\] wb_rsp_i\[331\]
-        wb_rsp_i\[336\] wb_rsp_i\[339\] wb_rsp_i\[340\] wb_rsp_i\[342\] wb_rsp_i\[343\]
-        wb_rsp_i\[348\] wb_rsp_i\[349\] wb_rsp_i\[351\] wb_rsp_i\[356\] wb_rsp_i\[358\]
-        wb_rsp_i\[360\] wb_rsp_i\[361\] wb_rsp_i\[365\] wb_rsp_i\[367\] wb_rsp_i\[372\]
-        wb_rsp_i\[374\] wb_rsp_i\[375\] wb_rsp_i\[376\] wb_rsp_i\[379\] wb_rsp_i\[382\]
-        wb_rsp_i\[384\] wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[393\] wb_rsp_i\[396\]
-        wb_rsp_i\[397\] wb_rsp_i\[399\] wb_rsp_i\[401\] wb_rsp_i\[402\] wb_rsp_i\[404\]
-        wb_rsp_i\[407\] wb_rsp_i\[411\] wb_rsp_i\[414\] wb_rsp_i\[418\] wb_rsp_i\[419\]
-        wb_rsp_i\[423\] wb_rsp_i\[424\] wb_rsp_i\[425\] wb_rsp_i\[427\] wb_rsp_i\[429\]
-        wb_rsp_i\[431\] wb_rsp_i\[437\] wb_rsp_i\[438\] wb_rsp_i\[441\] wb_rsp_i\[446\]
-        wb_rsp_i\[454\] wb_rsp_i\[455\] wb_rsp_i\[458\] wb_rsp_i\[459\] wb_rsp_i\[460\]
-        wb_rsp_i\[463\] wb_rsp_i\[468\] wb_rsp_i\[469\] wb_rsp_i\[473\] wb_rsp_i\[474\]
-        wb_rsp_i\[493\] wb_rsp_i\[495\] wb_rsp_i\[502\] wb_rsp_i\[504\] wb_rsp_i\[507\]
-        wb_rsp_i\[510\]
+      2353.3 {
+        wb_rsp_i\[236\] wb_rsp_i\[237\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[242\]
+        wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[247\] wb_rsp_i\[248\] wb_rsp_i\[249\]
+        wb_rsp_i\[254\]
       }
-      2399.5 {
-        wb_rsp_i\[249\] wb_rsp_i\[255\]
+      2356.3 {
+        wb_rsp_i\[264\] wb_rsp_i\[349\] wb_rsp_i\[361\] wb_rsp_i\[413\] wb_rsp_i\[446\]
       }
-      2402.2 {
-        wb_rsp_i\[250\] wb_rsp_i\[251\] wb_rsp_i\[252\] wb_rsp_i\[253\] wb_rsp_i\[254\]
-        wb_rsp_i\[256\] wb_rsp_i\[257\] wb_rsp_i\[258\] wb_rsp_i\[259\] wb_rsp_i\[263\]
-        wb_rsp_i\[264\] wb_rsp_i\[266\] wb_rsp_i\[267\] wb_rsp_i\[269\] wb_rsp_i\[270\]
-        wb_rsp_i\[271\] wb_rsp_i\[272\] wb_rsp_i\[273\] wb_rsp_i\[274\] wb_rsp_i\[275\]
-        wb_rsp_i\[276\] wb_rsp_i\[277\] wb_rsp_i\[278\] wb_rsp_i\[279\] wb_rsp_i\[283\]
-        wb_rsp_i\[284\] wb_rsp_i\[285\] wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[288\]
-        wb_rsp_i\[290\] wb_rsp_i\[292\] wb_rsp_i\[293\] wb_rsp_i\[295\] wb_rsp_i\[296\]
-        wb_rsp_i\[299\] wb_rsp_i\[300\] wb_rsp_i\[301\] wb_rsp_i\[302\] wb_rsp_i\[303\]
-        wb_rsp_i\[304\] wb_rsp_i\[305\] wb_rsp_i\[306\] wb_rsp_i\[307\] wb_rsp_i\[309\]
-        wb_rsp_i\[312\] wb_rsp_i\[313\] wb_rsp_i\[315\] wb_rsp_i\[317\] wb_rsp_i\[318\]
-        wb_rsp_i\[319\] wb_rsp_i\[320\] wb_rsp_i\[321\] wb_rsp_i\[322\] wb_rsp_i\[324\]
-        wb_rsp_i\[326\] wb_rsp_i\[328\] wb_rsp_i\[330\] wb_rsp_i\[332\] wb_rsp_i\[333\]
-        wb_rsp_i\[334\] wb_rsp_i\[335\] wb_rsp_i\[337\] wb_rsp_i\[338\] wb_rsp_i\[341\]
-        wb_rsp_i\[344\] wb_rsp_i\[345\] wb_rsp_i\[346\] wb_rsp_i\[347\] wb_rsp_i\[350\]
-        wb_rsp_i\[352\] wb_rsp_i\[353\] wb_rsp_i\[354\] wb_rsp_i\[355\] wb_rsp_i\[357\]
-        wb_rsp_i\[359\] wb_rsp_i\[362\] wb_rsp_i\[363\] wb_rsp_i\[364\] wb_rsp_i\[366\]
-        wb_rsp_i\[368\] wb_rsp_i\[369\] wb_rsp_i\[370\] wb_rsp_i\[371\] wb_rsp_i\[373\]
-        wb_rsp_i\[377\] wb_rsp_i\[378\] wb_rsp_i\[380\] wb_rsp_i\[381\] wb_rsp_i\[383\]
-        wb_rsp_i\[385\] wb_rsp_i\[386\] wb_rsp_i\[389\] wb_rsp_i\[390\] wb_rsp_i\[391\]
-        wb_rsp_i\[392\] wb_rsp_i\[394\] wb_rsp_i\[395\] wb_rsp_i\[398\] wb_rsp_i\[400\]
-        wb_rsp_i\[403\] wb_rsp_i\[405\] wb_rsp_i\[406\] wb_rsp_i\[408\] wb_rsp_i\[409\]
-        wb_rsp_i\[410\] wb_rsp_i\[412\] wb_rsp_i\[413\] wb_rsp_i\[415\] wb_rsp_i\[416\]
-        wb_rsp_i\[417\] wb_rsp_i\[420\] wb_rsp_i\[421\] wb_rsp_i\[422\] wb_rsp_i\[426\]
-        wb_rsp_i\[428\] wb_rsp_i\[430\] wb_rsp_i\[432\] wb_rsp_i\[433\] wb_rsp_i\[434\]
-        wb_rsp_i\[435\] wb_rsp_i\[436\] wb_rsp_i\[439\] wb_rsp_i\[440\] wb_rsp_i\[442\]
-        wb_rsp_i\[443\] wb_rsp_i\[444\] wb_rsp_i\[445\] wb_rsp_i\[447\] wb_rsp_i\[448\]
-        wb_rsp_i\[449\] wb_rsp_i\[450\] wb_rsp_i\[451\] wb_rsp_i\[452\] wb_rsp_i\[453\]
-        wb_rsp_i\[456\] wb_rsp_i\[457\] wb_rsp_i\[461\] wb_rsp_i\[462\] wb_rsp_i\[464\]
-        wb_rsp_i\[465\] wb_rsp_i\[466\] wb_rsp_i\[467\] wb_rsp_i\[470\] wb_rsp_i\[471\]
-        wb_rsp_i\[472\] wb_rsp_i\[475\] wb_rsp_i\[476\] wb_rsp_i\[477\] wb_rsp_i\[478\]
-        wb_rsp_i\[479\] wb_rsp_i\[481\] wb_rsp_i\[482\] wb_rsp_i\[483\] wb_rsp_i\[487\]
-        wb_rsp_i\[488\] wb_rsp_i\[489\] wb_rsp_i\[494\] wb_rsp_i\[496\] wb_rsp_i\[497\]
-        wb_rsp_i\[499\] wb_rsp_i\[500\] wb_rsp_i\[501\] wb_rsp_i\[505\] wb_rsp_i\[506\]
-        wb_rsp_i\[509\]
+      2373.0 {
+        wb_rsp_i\[261\] wb_rsp_i\[268\] wb_rsp_i\[274\] wb_rsp_i\[276\] wb_rsp_i\[284\]
+        wb_rsp_i\[286\] wb_rsp_i\[297\] wb_rsp_i\[302\] wb_rsp_i\[306\] wb_rsp_i\[310\]
+        wb_rsp_i\[317\] wb_rsp_i\[319\] wb_rsp_i\[324\] wb_rsp_i\[332\] wb_rsp_i\[334\]
+        wb_rsp_i\[352\] wb_rsp_i\[357\] wb_rsp_i\[360\] wb_rsp_i\[365\] wb_rsp_i\[371\]
+        wb_rsp_i\[375\] wb_rsp_i\[378\] wb_rsp_i\[379\] wb_rsp_i\[380\] wb_rsp_i\[383\]
+        wb_rsp_i\[389\] wb_rsp_i\[393\] wb_rsp_i\[399\] wb_rsp_i\[402\] wb_rsp_i\[415\]
+        wb_rsp_i\[422\] wb_rsp_i\[424\] wb_rsp_i\[428\] wb_rsp_i\[432\] wb_rsp_i\[434\]
+        wb_rsp_i\[441\] wb_rsp_i\[442\] wb_rsp_i\[445\] wb_rsp_i\[447\] wb_rsp_i\[449\]
+        wb_rsp_i\[455\] wb_rsp_i\[458\] wb_rsp_i\[460\] wb_rsp_i\[462\] wb_rsp_i\[463\]
+        wb_rsp_i\[473\] wb_rsp_i\[474\] wb_rsp_i\[475\] wb_rsp_i\[478\] wb_rsp_i\[481\]
+        wb_rsp_i\[484\] wb_rsp_i\[488\] wb_rsp_i\[493\] wb_rsp_i\[496\] wb_rsp_i\[498\]
+        wb_rsp_i\[499\] wb_rsp_i\[503\] wb_rsp_i\[507\] wb_rsp_i\[510\]
       }
-      2404.5 {
-        wb_rsp_i\[480\] wb_rsp_i\[486\] wb_rsp_i\[508\] wb_rsp_i\[511\]
+      2373.9 {
+        wb_rsp_i\[241\] wb_rsp_i\[245\] wb_rsp_i\[255\] wb_rsp_i\[262\] wb_rsp_i\[271\]
+        wb_rsp_i\[282\] wb_rsp_i\[287\] wb_rsp_i\[290\] wb_rsp_i\[295\] wb_rsp_i\[299\]
+        wb_rsp_i\[312\] wb_rsp_i\[320\] wb_rsp_i\[323\] wb_rsp_i\[330\] wb_rsp_i\[336\]
+        wb_rsp_i\[341\] wb_rsp_i\[343\] wb_rsp_i\[355\] wb_rsp_i\[359\] wb_rsp_i\[367\]
+        wb_rsp_i\[370\] wb_rsp_i\[391\] wb_rsp_i\[395\] wb_rsp_i\[401\] wb_rsp_i\[404\]
+        wb_rsp_i\[406\] wb_rsp_i\[411\] wb_rsp_i\[417\] wb_rsp_i\[427\] wb_rsp_i\[431\]
+        wb_rsp_i\[437\] wb_rsp_i\[440\] wb_rsp_i\[448\] wb_rsp_i\[452\] wb_rsp_i\[454\]
+        wb_rsp_i\[457\] wb_rsp_i\[464\] wb_rsp_i\[466\] wb_rsp_i\[472\] wb_rsp_i\[480\]
+        wb_rsp_i\[485\] wb_rsp_i\[497\] wb_rsp_i\[502\]
       }
-      2408.1 {
-        wb_rsp_i\[484\] wb_rsp_i\[485\] wb_rsp_i\[490\] wb_rsp_i\[491\] wb_rsp_i\[492\]
-        wb_rsp_i\[498\] wb_rsp_i\[503\]
+      2374.8 {
+        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[2\] wb_rsp_i\[4\] wb_rsp_i\[6\] wb_rsp_i\[8\]
+        wb_rsp_i\[10\] wb_rsp_i\[11\] wb_rsp_i\[14\] wb_rsp_i\[15\] wb_rsp_i\[17\] wb_rsp_i\[21\]
+        wb_rsp_i\[22\] wb_rsp_i\[23\] wb_rsp_i\[24\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[31\]
+        wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[37\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[43\]
+        wb_rsp_i\[47\] wb_rsp_i\[49\] wb_rsp_i\[53\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[58\]
+        wb_rsp_i\[59\] wb_rsp_i\[64\] wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[69\] wb_rsp_i\[70\]
+        wb_rsp_i\[71\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[79\] wb_rsp_i\[80\] wb_rsp_i\[82\]
+        wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[87\] wb_rsp_i\[88\] wb_rsp_i\[93\]
+        wb_rsp_i\[94\] wb_rsp_i\[95\] wb_rsp_i\[98\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[102\]
+        wb_rsp_i\[103\] wb_rsp_i\[105\] wb_rsp_i\[106\] wb_rsp_i\[108\] wb_rsp_i\[111\]
+        wb_rsp_i\[113\] wb_rsp_i\[114\] wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[120\]
+        wb_rsp_i\[121\] wb_rsp_i\[123\] wb_rsp_i\[128\] wb_rsp_i\[129\] wb_rsp_i\[132\]
+        wb_rsp_i\[135\] wb_rsp_i\[136\] wb_rsp_i\[139\] wb_rsp_i\[141\] wb_rsp_i\[145\]
+        wb_rsp_i\[147\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[150\] wb_rsp_i\[154\]
+        wb_rsp_i\[155\] wb_rsp_i\[156\] wb_rsp_i\[157\] wb_rsp_i\[158\] wb_rsp_i\[161\]
+        wb_rsp_i\[163\] wb_rsp_i\[169\] wb_rsp_i\[171\] wb_rsp_i\[174\] wb_rsp_i\[175\]
+        wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\] wb_rsp_i\[182\] wb_rsp_i\[184\]
+        wb_rsp_i\[187\] wb_rsp_i\[188\] wb_rsp_i\[190\] wb_rsp_i\[192\] wb_rsp_i\[194\]
+        wb_rsp_i\[196\] wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[200\] wb_rsp_i\[201\]
+        wb_rsp_i\[205\] wb_rsp_i\[208\] wb_rsp_i\[209\] wb_rsp_i\[210\] wb_rsp_i\[211\]
+        wb_rsp_i\[212\] wb_rsp_i\[216\] wb_rsp_i\[220\] wb_rsp_i\[221\] wb_rsp_i\[223\]
+        wb_rsp_i\[224\] wb_rsp_i\[227\] wb_rsp_i\[229\] wb_rsp_i\[233\] wb_rsp_i\[235\]
+        wb_rsp_i\[246\] wb_rsp_i\[250\] wb_rsp_i\[252\] wb_rsp_i\[256\] wb_rsp_i\[257\]
+        wb_rsp_i\[258\] wb_rsp_i\[267\] wb_rsp_i\[270\] wb_rsp_i\[273\] wb_rsp_i\[278\]
+        wb_rsp_i\[279\] wb_rsp_i\[280\] wb_rsp_i\[305\] wb_rsp_i\[309\] wb_rsp_i\[311\]
+        wb_rsp_i\[314\] wb_rsp_i\[326\] wb_rsp_i\[327\] wb_rsp_i\[335\] wb_rsp_i\[338\]
+        wb_rsp_i\[350\] wb_rsp_i\[354\] wb_rsp_i\[356\] wb_rsp_i\[362\] wb_rsp_i\[364\]
+        wb_rsp_i\[374\] wb_rsp_i\[384\] wb_rsp_i\[385\] wb_rsp_i\[425\] wb_rsp_i\[435\]
+        wb_rsp_i\[443\] wb_rsp_i\[468\] wb_rsp_i\[476\] wb_rsp_i\[479\] wb_rsp_i\[489\]
+        wb_rsp_i\[491\] wb_rsp_i\[494\] wb_rsp_i\[508\] wb_rsp_i\[511\] wb_rsp_i\[512\]
       }
-      2414.9 {
+      2375.7 {
+        wb_rsp_i\[3\] wb_rsp_i\[5\] wb_rsp_i\[7\] wb_rsp_i\[9\] wb_rsp_i\[12\] wb_rsp_i\[13\]
+        wb_rsp_i\[16\] wb_rsp_i\[18\] wb_rsp_i\[19\] wb_rsp_i\[20\] wb_rsp_i\[25\] wb_rsp_i\[28\]
+        wb_rsp_i\[29\] wb_rsp_i\[30\] wb_rsp_i\[32\] wb_rsp_i\[35\] wb_rsp_i\[36\] wb_rsp_i\[38\]
+        wb_rsp_i\[41\] wb_rsp_i\[42\] wb_rsp_i\[44\] wb_rsp_i\[45\] wb_rsp_i\[46\] wb_rsp_i\[48\]
+        wb_rsp_i\[50\] wb_rsp_i\[51\] wb_rsp_i\[52\] wb_rsp_i\[54\] wb_rsp_i\[57\] wb_rsp_i\[60\]
+        wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[65\] wb_rsp_i\[68\] wb_rsp_i\[72\]
+        wb_rsp_i\[73\] wb_rsp_i\[76\] wb_rsp_i\[77\] wb_rsp_i\[78\] wb_rsp_i\[81\] wb_rsp_i\[83\]
+        wb_rsp_i\[89\] wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[96\] wb_rsp_i\[97\]
+        wb_rsp_i\[101\] wb_rsp_i\[104\] wb_rsp_i\[107\] wb_rsp_i\[109\] wb_rsp_i\[110\]
+        wb_rsp_i\[112\] wb_rsp_i\[115\] wb_rsp_i\[116\] wb_rsp_i\[119\] wb_rsp_i\[122\]
+        wb_rsp_i\[124\] wb_rsp_i\[125\] wb_rsp_i\[126\] wb_rsp_i\[127\] wb_rsp_i\[130\]
+        wb_rsp_i\[131\] wb_rsp_i\[133\] wb_rsp_i\[134\] wb_rsp_i\[137\] wb_rsp_i\[138\]
+        wb_rsp_i\[140\] wb_rsp_i\[142\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[146\]
+        wb_rsp_i\[151\] wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[159\] wb_rsp_i\[160\]
+        wb_rsp_i\[162\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[166\] wb_rsp_i\[167\]
+        wb_rsp_i\[168\] wb_rsp_i\[170\] wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[176\]
+        wb_rsp_i\[177\] wb_rsp_i\[178\] wb_rsp_i\[183\] wb_rsp_i\[185\] wb_rsp_i\[186\]
+        wb_rsp_i\[189\] wb_rsp_i\[191\] wb_rsp_i\[193\] wb_rsp_i\[195\] wb_rsp_i\[199\]
+        wb_rsp_i\[202\] wb_rsp_i\[203\] wb_rsp_i\[204\] wb_rsp_i\[206\] wb_rsp_i\[207\]
+        wb_rsp_i\[213\] wb_rsp_i\[214\] wb_rsp_i\[215\] wb_rsp_i\[217\] wb_rsp_i\[218\]
+        wb_rsp_i\[219\] wb_rsp_i\[222\] wb_rsp_i\[225\] wb_rsp_i\[226\] wb_rsp_i\[228\]
+        wb_rsp_i\[230\] wb_rsp_i\[231\] wb_rsp_i\[232\] wb_rsp_i\[234\] wb_rsp_i\[251\]
+        wb_rsp_i\[265\] wb_rsp_i\[272\] wb_rsp_i\[291\] wb_rsp_i\[292\] wb_rsp_i\[294\]
+        wb_rsp_i\[300\] wb_rsp_i\[301\] wb_rsp_i\[307\] wb_rsp_i\[316\] wb_rsp_i\[328\]
+        wb_rsp_i\[337\] wb_rsp_i\[339\] wb_rsp_i\[345\] wb_rsp_i\[347\] wb_rsp_i\[368\]
+        wb_rsp_i\[382\] wb_rsp_i\[386\] wb_rsp_i\[394\] wb_rsp_i\[396\] wb_rsp_i\[407\]
+        wb_rsp_i\[418\] wb_rsp_i\[420\] wb_rsp_i\[421\] wb_rsp_i\[433\] wb_rsp_i\[439\]
+        wb_rsp_i\[451\] wb_rsp_i\[459\] wb_rsp_i\[469\] wb_rsp_i\[470\] wb_rsp_i\[471\]
+        wb_rsp_i\[482\] wb_rsp_i\[486\] wb_rsp_i\[487\] wb_rsp_i\[490\] wb_rsp_i\[492\]
+        wb_rsp_i\[500\] wb_rsp_i\[504\] wb_rsp_i\[505\]
+      }
+      2378.3 {
+        wb_rsp_i\[238\] wb_rsp_i\[253\] wb_rsp_i\[259\] wb_rsp_i\[260\] wb_rsp_i\[263\]
+        wb_rsp_i\[266\] wb_rsp_i\[269\] wb_rsp_i\[275\] wb_rsp_i\[277\] wb_rsp_i\[281\]
+        wb_rsp_i\[283\] wb_rsp_i\[285\] wb_rsp_i\[288\] wb_rsp_i\[289\] wb_rsp_i\[293\]
+        wb_rsp_i\[296\] wb_rsp_i\[298\] wb_rsp_i\[303\] wb_rsp_i\[304\] wb_rsp_i\[308\]
+        wb_rsp_i\[313\] wb_rsp_i\[315\] wb_rsp_i\[318\] wb_rsp_i\[321\] wb_rsp_i\[322\]
+        wb_rsp_i\[325\] wb_rsp_i\[329\] wb_rsp_i\[331\] wb_rsp_i\[333\] wb_rsp_i\[340\]
+        wb_rsp_i\[342\] wb_rsp_i\[344\] wb_rsp_i\[346\] wb_rsp_i\[348\] wb_rsp_i\[351\]
+        wb_rsp_i\[353\] wb_rsp_i\[358\] wb_rsp_i\[363\] wb_rsp_i\[366\] wb_rsp_i\[369\]
+        wb_rsp_i\[372\] wb_rsp_i\[373\] wb_rsp_i\[376\] wb_rsp_i\[377\] wb_rsp_i\[381\]
+        wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[390\] wb_rsp_i\[392\] wb_rsp_i\[397\]
+        wb_rsp_i\[398\] wb_rsp_i\[400\] wb_rsp_i\[403\] wb_rsp_i\[405\] wb_rsp_i\[408\]
+        wb_rsp_i\[409\] wb_rsp_i\[410\] wb_rsp_i\[412\] wb_rsp_i\[414\] wb_rsp_i\[416\]
+        wb_rsp_i\[419\] wb_rsp_i\[423\] wb_rsp_i\[426\] wb_rsp_i\[429\] wb_rsp_i\[430\]
+        wb_rsp_i\[436\] wb_rsp_i\[438\] wb_rsp_i\[444\] wb_rsp_i\[450\] wb_rsp_i\[453\]
+        wb_rsp_i\[456\] wb_rsp_i\[461\] wb_rsp_i\[465\] wb_rsp_i\[467\] wb_rsp_i\[477\]
+        wb_rsp_i\[483\] wb_rsp_i\[495\] wb_rsp_i\[501\] wb_rsp_i\[506\] wb_rsp_i\[509\]
+      }
+      2387.1 {
         verdict_i\[0\]
       }
-      2519.9 {
-        wb_rsp_i\[513\] wb_rsp_i\[514\] wb_rsp_i\[515\]
+      2509.7 {
+        wb_rsp_i\[513\] wb_rsp_i\[514\]
       }
-      2570.6 {
-        verdict_i\[10\] verdict_i\[18\]
+      2511.3 {
+        wb_rsp_i\[515\]
       }
-      2572.8 {
+      2566.5 {
         verdict_i\[2\]
       }
-      2573.3 {
-        verdict_i\[9\] verdict_i\[17\]
+      2567.3 {
+        verdict_i\[17\]
       }
-      2575.5 {
+      2567.8 {
+        verdict_i\[18\]
+      }
+      2569.5 {
         verdict_i\[1\]
+      }
+      2570.3 {
+        verdict_i\[9\] verdict_i\[10\]
       }
     }
     output {
-      302.4 {
+      385.4 {
         s_req_o\[0\]
       }
-      303.3 {
+      390.5 {
         s_req_o\[1\]
       }
-      469.4 {
-        wdat_o\[163\] wdat_o\[219\]
-      }
-      478.7 {
-        wdat_o\[166\] wdat_o\[168\] wdat_o\[169\] wdat_o\[172\] wdat_o\[175\] wdat_o\[177\]
-        wdat_o\[178\] wdat_o\[184\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[202\]
-        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[207\] wdat_o\[208\] wdat_o\[210\]
-        wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[222\] wdat_o\[224\] wdat_o\[227\]
-        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[232\] wdat_o\[233\] wdat_o\[235\]
-        wdat_o\[237\] wdat_o\[242\] wdat_o\[243\]
-      }
-      480.9 {
-        wdat_o\[223\] wdat_o\[225\] wdat_o\[231\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
-      }
-      482.5 {
-        wdat_o\[61\]
-      }
-      492.1 {
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
-        wdat_o\[42\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[52\] wdat_o\[56\] wdat_o\[57\]
-        wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[63\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
-        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
-        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\]
-        wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\]
-        wdat_o\[109\] wdat_o\[110\] wdat_o\[114\] wdat_o\[116\] wdat_o\[117\] wdat_o\[126\]
-        wdat_o\[129\] wdat_o\[136\] wdat_o\[138\] wdat_o\[142\] wdat_o\[144\] wdat_o\[145\]
-        wdat_o\[146\] wdat_o\[170\] wdat_o\[181\] wdat_o\[183\] wdat_o\[201\] wdat_o\[211\]
-        wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[220\] wdat_o\[221\] wdat_o\[234\]
-        wdat_o\[236\] wdat_o\[238\]
-      }
-      550.8 {
-        wdat_o\[162\] wdat_o\[197\]
-      }
-      559.4 {
-        wdat_o\[176\]
-      }
-      562.4 {
-        wdat_o\[161\]
-      }
-      568.0 {
-        wdat_o\[209\] wdat_o\[226\]
-      }
-      574.4 {
-        wdat_o\[45\] wdat_o\[50\] wdat_o\[51\] wdat_o\[100\] wdat_o\[106\] wdat_o\[121\]
-        wdat_o\[123\] wdat_o\[128\] wdat_o\[133\] wdat_o\[139\] wdat_o\[140\]
-      }
-      576.2 {
+      552.4 {
         snp_pop_o
       }
-      576.5 {
-        wdat_o\[164\] wdat_o\[165\] wdat_o\[171\] wdat_o\[174\] wdat_o\[179\] wdat_o\[180\]
-        wdat_o\[185\] wdat_o\[186\] wdat_o\[206\] wdat_o\[217\]
+      588.2 {
+        wdat_o\[51\] wdat_o\[64\] wdat_o\[101\] wdat_o\[104\] wdat_o\[106\] wdat_o\[111\]
+        wdat_o\[112\] wdat_o\[118\] wdat_o\[119\] wdat_o\[126\] wdat_o\[137\] wdat_o\[141\]
+        wdat_o\[143\] wdat_o\[158\] wdat_o\[159\] wdat_o\[209\] wdat_o\[217\]
       }
-      591.8 {
-        wdat_o\[43\] wdat_o\[44\] wdat_o\[46\] wdat_o\[53\] wdat_o\[54\] wdat_o\[55\] wdat_o\[62\]
-        wdat_o\[64\] wdat_o\[65\] wdat_o\[79\] wdat_o\[84\] wdat_o\[88\] wdat_o\[91\] wdat_o\[93\]
-        wdat_o\[95\] wdat_o\[96\] wdat_o\[101\] wdat_o\[103\] wdat_o\[107\] wdat_o\[108\]
-        wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[115\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[122\] wdat_o\[124\] wdat_o\[125\] wdat_o\[127\] wdat_o\[130\]
-        wdat_o\[131\] wdat_o\[132\] wdat_o\[134\] wdat_o\[135\] wdat_o\[137\] wdat_o\[141\]
-        wdat_o\[143\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
-        wdat_o\[167\] wdat_o\[173\] wdat_o\[182\] wdat_o\[244\]
+      590.5 {
+        wdat_o\[140\] wdat_o\[215\]
       }
-      649.0 {
-        wdat_o\[195\] wdat_o\[255\]
+      592.9 {
+        wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[52\]
+        wdat_o\[53\] wdat_o\[54\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
+        wdat_o\[62\] wdat_o\[63\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[92\] wdat_o\[96\]
+        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[103\] wdat_o\[105\]
+        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[113\] wdat_o\[114\] wdat_o\[115\]
+        wdat_o\[116\] wdat_o\[120\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
+        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
+        wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[138\] wdat_o\[139\] wdat_o\[144\]
+        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
+        wdat_o\[153\] wdat_o\[155\] wdat_o\[157\] wdat_o\[160\] wdat_o\[161\] wdat_o\[208\]
+        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[216\]
+        wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
+        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\]
       }
-      652.4 {
-        wdat_o\[21\]
+      595.3 {
+        wdat_o\[55\] wdat_o\[56\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[100\] wdat_o\[107\]
+        wdat_o\[117\] wdat_o\[121\] wdat_o\[130\] wdat_o\[142\] wdat_o\[151\] wdat_o\[152\]
+        wdat_o\[156\] wdat_o\[230\]
       }
-      655.4 {
-        wdat_o\[194\]
+      597.7 {
+        wdat_o\[154\]
       }
-      658.3 {
-        wdat_o\[187\] wdat_o\[188\] wdat_o\[191\] wdat_o\[193\] wdat_o\[196\] wdat_o\[245\]
-        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\]
+      602.6 {
+        wdat_o\[7\] wdat_o\[13\] wdat_o\[38\] wdat_o\[71\] wdat_o\[73\] wdat_o\[75\] wdat_o\[77\]
+        wdat_o\[79\] wdat_o\[85\] wdat_o\[87\] wdat_o\[88\] wdat_o\[164\] wdat_o\[168\]
+        wdat_o\[174\] wdat_o\[185\] wdat_o\[188\] wdat_o\[190\] wdat_o\[199\] wdat_o\[203\]
       }
-      662.0 {
-        wdat_o\[156\] wdat_o\[157\]
+      605.1 {
+        wdat_o\[30\] wdat_o\[39\] wdat_o\[68\] wdat_o\[69\] wdat_o\[74\] wdat_o\[86\] wdat_o\[177\]
+        wdat_o\[181\] wdat_o\[240\] wdat_o\[248\]
       }
-      662.4 {
-        wdat_o\[20\]
+      607.5 {
+        wdat_o\[19\] wdat_o\[78\] wdat_o\[81\] wdat_o\[167\] wdat_o\[200\] wdat_o\[204\]
+        wdat_o\[232\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[255\]
       }
-      666.2 {
-        s_req_o\[47\]
+      610.1 {
+        wdat_o\[15\] wdat_o\[29\] wdat_o\[169\] wdat_o\[191\] wdat_o\[202\]
       }
-      671.4 {
-        wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[28\]
-        wdat_o\[29\] wdat_o\[31\] wdat_o\[32\] wdat_o\[34\] wdat_o\[152\] wdat_o\[153\]
-        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[189\] wdat_o\[192\] wdat_o\[246\]
+      612.6 {
+        wdat_o\[187\] wdat_o\[207\] wdat_o\[249\]
+      }
+      617.7 {
+        wdat_o\[189\] wdat_o\[236\] wdat_o\[242\] wdat_o\[244\] wdat_o\[245\]
+      }
+      622.9 {
+        wdat_o\[44\] wdat_o\[80\] wdat_o\[170\] wdat_o\[176\] wdat_o\[178\] wdat_o\[192\]
+      }
+      630.9 {
+        wdat_o\[3\] wdat_o\[10\] wdat_o\[11\] wdat_o\[23\] wdat_o\[33\] wdat_o\[76\] wdat_o\[83\]
+        wdat_o\[91\] wdat_o\[173\] wdat_o\[184\] wdat_o\[196\]
+      }
+      636.4 {
+        wdat_o\[1\]
+      }
+      641.9 {
+        wdat_o\[2\] wdat_o\[6\]
+      }
+      644.7 {
+        wdat_o\[14\]
+      }
+      647.6 {
+        wdat_o\[17\]
+      }
+      696.4 {
+        wdat_o\[5\] wdat_o\[12\] wdat_o\[20\] wdat_o\[22\] wdat_o\[27\] wdat_o\[31\] wdat_o\[34\]
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\]
+        wdat_o\[70\] wdat_o\[84\] wdat_o\[89\] wdat_o\[90\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[165\] wdat_o\[166\] wdat_o\[171\] wdat_o\[172\] wdat_o\[175\] wdat_o\[179\]
+        wdat_o\[180\] wdat_o\[182\] wdat_o\[183\] wdat_o\[194\] wdat_o\[195\] wdat_o\[198\]
+        wdat_o\[201\] wdat_o\[206\] wdat_o\[231\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\]
+        wdat_o\[241\] wdat_o\[243\] wdat_o\[246\] wdat_o\[247\] wdat_o\[250\] wdat_o\[251\]
         wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
       }
-      681.5 {
-        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[8\]
-        wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\]
-        wdat_o\[17\] wdat_o\[19\] wdat_o\[33\]
+      703.1 {
+        wdat_o\[0\] wdat_o\[4\] wdat_o\[8\] wdat_o\[9\] wdat_o\[16\] wdat_o\[18\] wdat_o\[21\]
+        wdat_o\[24\] wdat_o\[82\]
       }
-      682.4 {
-        wdat_o\[190\]
+      709.8 {
+        wdat_o\[25\] wdat_o\[26\] wdat_o\[28\] wdat_o\[32\] wdat_o\[72\] wdat_o\[186\] wdat_o\[193\]
+        wdat_o\[197\] wdat_o\[205\]
       }
-      692.0 {
-        wdat_o\[7\] wdat_o\[16\] wdat_o\[30\] wdat_o\[155\]
+      799.1 {
+        s_req_o\[47\]
       }
-      699.0 {
+      821.2 {
+        s_req_o\[2\] s_req_o\[3\]
+      }
+      835.1 {
         s_req_o\[46\]
       }
-      699.1 {
-        wdat_o\[3\] wdat_o\[18\] wdat_o\[154\]
-      }
-      707.7 {
-        s_req_o\[2\]
-      }
-      712.2 {
-        s_req_o\[3\]
-      }
-      733.3 {
-        wdat_o\[262\] wdat_o\[263\]
-      }
-      762.2 {
+      894.4 {
         srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
       }
-      793.6 {
-        srsp_o\[92\]
+      899.9 {
+        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[261\]
       }
-      804.6 {
+      928.1 {
+        srsp_o\[92\] wdat_o\[262\] wdat_o\[263\]
+      }
+      939.9 {
         srsp_o\[93\]
       }
-      825.6 {
-        wdat_o\[259\] wdat_o\[261\]
-      }
-      836.5 {
-        wdat_o\[260\]
-      }
-      852.4 {
-        wdat_o\[258\]
-      }
-      880.5 {
+      945.9 {
         wdat_o\[256\]
       }
-      1212.9 {
+      1375.7 {
         s_req_o\[51\]
       }
-      1294.7 {
+      1456.6 {
         s_req_o\[50\]
       }
-      1324.5 {
-        s_req_o\[49\]
+      1485.8 {
+        s_req_o\[49\] wdat_o\[257\]
       }
-      1418.7 {
-        wdat_o\[257\]
-      }
-      1448.9 {
-        ev_o\[126\]
-      }
-      1477.1 {
+      1632.6 {
         s_req_o\[48\]
       }
-      1680.3 {
-        mark_query_o\[21\] mark_query_o\[25\] mark_query_o\[34\] mark_query_o\[38\]
+      1707.6 {
+        ev_o\[126\]
       }
-      1685.0 {
-        mark_query_o\[18\] mark_query_o\[19\] mark_query_o\[20\] mark_query_o\[26\]
-        mark_query_o\[28\] mark_query_o\[31\] mark_query_o\[33\] mark_query_o\[41\]
-      }
-      1689.7 {
-        mark_query_o\[27\]
-      }
-      1694.4 {
-        mark_query_o\[7\] mark_query_o\[8\] mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[16\]
-        mark_query_o\[17\] mark_query_o\[23\] mark_query_o\[24\] mark_query_o\[29\]
-        mark_query_o\[32\] mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\]
+      1710.4 {
+        mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[17\] mark_query_o\[19\]
+        mark_query_o\[20\] mark_query_o\[22\] mark_query_o\[27\] mark_query_o\[34\]
         mark_query_o\[39\] mark_query_o\[40\]
       }
-      1699.2 {
-        mark_query_o\[9\] mark_query_o\[11\]
+      1714.8 {
+        mark_query_o\[7\] mark_query_o\[16\] mark_query_o\[18\] mark_query_o\[21\]
       }
-      1704.0 {
-        mark_query_o\[22\] mark_query_o\[30\]
+      1719.4 {
+        mark_query_o\[15\] mark_query_o\[24\] mark_query_o\[30\] mark_query_o\[31\]
+        mark_query_o\[32\] mark_query_o\[41\]
       }
-      1718.6 {
-        mark_query_o\[15\]
+      1723.9 {
+        mark_query_o\[8\] mark_query_o\[9\] mark_query_o\[10\] mark_query_o\[11\] mark_query_o\[23\]
+        mark_query_o\[25\] mark_query_o\[26\] mark_query_o\[28\] mark_query_o\[29\]
+        mark_query_o\[33\] mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\]
+        mark_query_o\[38\]
       }
-      1723.5 {
-        mark_query_o\[10\]
-      }
-      1728.4 {
-        mark_query_o\[13\]
-      }
-      1729.1 {
-        s_req_o\[30\]
-      }
-      1731.4 {
-        s_req_o\[38\]
-      }
-      1740.5 {
-        s_req_o\[45\]
-      }
-      1742.9 {
-        s_req_o\[11\] s_req_o\[20\]
-      }
-      1745.2 {
+      1727.1 {
         s_req_o\[43\]
       }
-      1751.7 {
-        s_req_o\[24\]
+      1733.0 {
+        mark_query_o\[13\]
       }
-      1751.8 {
+      1733.7 {
+        s_req_o\[30\]
+      }
+      1736.0 {
+        s_req_o\[18\]
+      }
+      1740.4 {
         s_req_o\[31\]
       }
-      1753.8 {
-        s_req_o\[25\]
+      1742.6 {
+        s_req_o\[20\]
       }
-      1753.9 {
-        s_req_o\[35\]
+      1742.7 {
+        s_req_o\[45\]
       }
-      1758.3 {
-        s_req_o\[22\]
-      }
-      1758.8 {
-        s_req_o\[13\]
-      }
-      1760.4 {
-        s_req_o\[37\]
-      }
-      1760.8 {
-        s_req_o\[39\]
-      }
-      1761.2 {
-        s_req_o\[26\]
-      }
-      1765.1 {
-        s_req_o\[12\] s_req_o\[18\] s_req_o\[41\]
-      }
-      1766.8 {
-        s_req_o\[23\]
-      }
-      1767.3 {
-        s_req_o\[27\]
-      }
-      1768.7 {
-        s_req_o\[29\]
-      }
-      1769.5 {
-        s_req_o\[21\] s_req_o\[36\]
-      }
-      1770.0 {
-        s_req_o\[34\]
-      }
-      1770.8 {
-        s_req_o\[42\]
-      }
-      1773.2 {
-        s_req_o\[32\]
-      }
-      1773.7 {
+      1744.7 {
         s_req_o\[44\]
       }
-      1774.0 {
-        mark_query_o\[0\] mark_query_o\[1\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[5\]
+      1744.8 {
+        s_req_o\[11\]
       }
-      1775.9 {
+      1747.0 {
+        s_req_o\[22\] s_req_o\[25\]
+      }
+      1749.0 {
+        s_req_o\[21\]
+      }
+      1749.2 {
+        s_req_o\[36\]
+      }
+      1751.1 {
         s_req_o\[16\]
       }
-      1778.0 {
-        s_req_o\[40\]
+      1751.5 {
+        s_req_o\[12\] s_req_o\[39\]
       }
-      1784.2 {
-        s_req_o\[33\]
+      1755.4 {
+        s_req_o\[26\]
       }
-      1791.6 {
-        wb_query_o\[42\]
+      1757.5 {
+        s_req_o\[38\]
       }
-      1792.4 {
+      1758.0 {
+        s_req_o\[41\]
+      }
+      1759.6 {
+        s_req_o\[24\]
+      }
+      1759.9 {
         s_req_o\[28\]
       }
-      1792.9 {
+      1760.1 {
+        s_req_o\[40\]
+      }
+      1762.2 {
+        s_req_o\[27\]
+      }
+      1764.1 {
+        s_req_o\[35\]
+      }
+      1768.3 {
+        s_req_o\[34\]
+      }
+      1768.5 {
+        s_req_o\[14\] s_req_o\[42\]
+      }
+      1770.6 {
+        s_req_o\[13\] s_req_o\[29\] s_req_o\[33\]
+      }
+      1774.5 {
+        wb_query_o\[42\]
+      }
+      1774.7 {
+        s_req_o\[32\]
+      }
+      1776.8 {
         s_req_o\[15\]
       }
-      1800.4 {
-        mark_query_o\[2\] mark_query_o\[6\]
+      1781.9 {
+        s_req_o\[23\]
       }
-      1805.5 {
-        s_req_o\[14\]
-      }
-      1807.0 {
+      1782.6 {
         s_req_o\[19\]
       }
-      1816.3 {
+      1784.9 {
+        s_req_o\[37\]
+      }
+      1794.8 {
+        mark_query_o\[1\] mark_query_o\[5\]
+      }
+      1801.6 {
         s_req_o\[17\]
       }
-      1832.2 {
-        wb_query_o\[3\] wb_query_o\[9\] wb_query_o\[10\] wb_query_o\[12\] wb_query_o\[17\]
-        wb_query_o\[21\] wb_query_o\[25\] wb_query_o\[27\] wb_query_o\[28\] wb_query_o\[29\]
-        wb_query_o\[38\] wb_query_o\[41\]
+      1814.6 {
+        mark_query_o\[0\] mark_query_o\[2\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[6\]
       }
-      1836.8 {
-        wb_query_o\[4\] wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[15\] wb_query_o\[19\]
-        wb_query_o\[31\] wb_query_o\[36\] wb_query_o\[37\]
+      1847.9 {
+        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[4\] wb_query_o\[5\]
+        wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[13\] wb_query_o\[18\] wb_query_o\[25\]
+        wb_query_o\[36\] wb_query_o\[37\] wb_query_o\[41\]
       }
-      1841.5 {
-        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[5\] wb_query_o\[7\]
-        wb_query_o\[11\] wb_query_o\[13\] wb_query_o\[18\] wb_query_o\[20\] wb_query_o\[22\]
-        wb_query_o\[23\] wb_query_o\[24\] wb_query_o\[26\] wb_query_o\[32\]
+      1856.9 {
+        wb_query_o\[9\] wb_query_o\[10\] wb_query_o\[11\] wb_query_o\[12\] wb_query_o\[15\]
+        wb_query_o\[16\] wb_query_o\[19\] wb_query_o\[20\] wb_query_o\[21\] wb_query_o\[22\]
+        wb_query_o\[28\] wb_query_o\[29\] wb_query_o\[38\]
       }
-      1855.6 {
-        wb_query_o\[14\] wb_query_o\[16\] wb_query_o\[30\] wb_query_o\[33\] wb_query_o\[34\]
-        wb_query_o\[35\] wb_query_o\[39\] wb_query_o\[40\]
+      1866.0 {
+        wb_query_o\[24\] wb_query_o\[26\] wb_query_o\[30\] wb_query_o\[32\] wb_query_o\[33\]
+        wb_query_o\[34\] wb_query_o\[35\] wb_query_o\[39\] wb_query_o\[40\]
       }
-      1861.2 {
+      1870.6 {
+        wb_query_o\[3\] wb_query_o\[7\] wb_query_o\[14\] wb_query_o\[27\] wb_query_o\[31\]
+      }
+      1871.7 {
         mark_query_o\[42\]
       }
-      1940.8 {
-        s_req_o\[4\] s_req_o\[5\] s_req_o\[7\] s_req_o\[8\] s_req_o\[9\]
+      1875.2 {
+        wb_query_o\[17\] wb_query_o\[23\]
       }
-      1963.8 {
-        s_req_o\[6\] s_req_o\[10\]
+      1992.5 {
+        s_req_o\[5\] s_req_o\[9\]
       }
-      2041.3 {
+      2009.1 {
+        s_req_o\[4\] s_req_o\[6\] s_req_o\[7\] s_req_o\[8\] s_req_o\[10\]
+      }
+      2078.6 {
         s_req_o\[52\]
       }
-      2171.5 {
+      2185.6 {
         wdat_valid_o
       }
-      2228.9 {
+      2221.7 {
         srsp_valid_o
       }
       2604.0 {
@@ -10318,4068 +10031,4131 @@ set port_budgets {
         snp_abort_i\[18\] snp_abort_i\[19\] snp_abort_i\[20\] snp_abort_i\[21\] snp_abort_i\[22\]
         txn_next_i\[0\] txn_next_i\[11\]
       }
-      343.0 {
-        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[7\] scrub_req_i\[8\]
+      320.3 {
+        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[6\] scrub_req_i\[7\] scrub_req_i\[8\]
+        scrub_req_i\[9\] scrub_req_i\[10\]
       }
-      349.3 {
-        scrub_req_i\[6\] scrub_req_i\[9\] scrub_req_i\[10\] scrub_req_i\[46\]
+      325.8 {
+        scrub_req_i\[46\]
       }
-      370.4 {
-        scrub_req_i\[15\] scrub_req_i\[28\]
+      356.3 {
+        inst_req_i\[14\]
       }
-      372.6 {
-        scrub_req_i\[19\] scrub_req_i\[29\]
+      357.6 {
+        inst_req_i\[12\]
       }
-      373.3 {
-        scrub_req_i\[33\] scrub_req_i\[42\]
+      358.2 {
+        inst_req_i\[13\] inst_req_i\[16\]
       }
-      374.0 {
-        scrub_req_i\[32\]
+      364.0 {
+        inst_req_i\[10\] inst_req_i\[11\] inst_req_i\[15\]
+      }
+      366.5 {
+        cfg_i\[4\]
+      }
+      369.0 {
+        scrub_req_i\[23\]
+      }
+      369.7 {
+        scrub_req_i\[17\]
+      }
+      372.4 {
+        scrub_req_i\[19\]
+      }
+      373.1 {
+        scrub_req_i\[15\] scrub_req_i\[37\]
       }
       374.6 {
-        inst_req_i\[11\]
+        scrub_req_i\[24\] scrub_req_i\[34\]
       }
-      374.7 {
-        scrub_req_i\[40\]
+      375.3 {
+        scrub_req_i\[33\] scrub_req_i\[38\]
       }
-      375.5 {
-        scrub_req_i\[14\]
+      376.0 {
+        scrub_req_i\[26\] scrub_req_i\[42\]
       }
-      376.2 {
+      376.3 {
+        scrub_req_i\[45\]
+      }
+      376.7 {
+        scrub_req_i\[32\]
+      }
+      377.4 {
         scrub_req_i\[16\]
       }
-      377.0 {
-        scrub_req_i\[44\]
+      378.2 {
+        scrub_req_i\[13\] scrub_req_i\[21\] scrub_req_i\[29\]
       }
-      377.7 {
-        scrub_req_i\[22\] scrub_req_i\[27\] scrub_req_i\[36\]
+      378.9 {
+        scrub_req_i\[14\] scrub_req_i\[35\]
       }
-      378.5 {
-        scrub_req_i\[21\] scrub_req_i\[37\]
+      379.7 {
+        scrub_req_i\[28\] scrub_req_i\[41\] scrub_req_i\[44\]
       }
-      380.0 {
-        inst_req_i\[13\] scrub_req_i\[18\] scrub_req_i\[25\] scrub_req_i\[41\]
+      380.4 {
+        scrub_req_i\[22\] scrub_req_i\[25\]
       }
-      380.7 {
-        scrub_req_i\[12\] scrub_req_i\[35\]
+      381.2 {
+        scrub_req_i\[11\] scrub_req_i\[27\] scrub_req_i\[36\]
       }
-      380.8 {
-        inst_req_i\[12\] inst_req_i\[14\] inst_req_i\[15\]
+      381.9 {
+        scrub_req_i\[20\] scrub_req_i\[39\] scrub_req_i\[40\]
       }
-      381.5 {
-        inst_req_i\[16\] scrub_req_i\[24\] scrub_req_i\[34\] scrub_req_i\[39\]
+      382.7 {
+        scrub_req_i\[18\]
       }
-      382.3 {
-        scrub_req_i\[17\] scrub_req_i\[23\]
-      }
-      383.1 {
+      384.2 {
         scrub_req_i\[31\]
       }
-      383.7 {
-        inst_req_i\[10\]
+      385.0 {
+        scrub_req_i\[12\]
       }
-      383.9 {
-        scrub_req_i\[13\]
-      }
-      384.6 {
-        scrub_req_i\[26\] scrub_req_i\[45\]
-      }
-      385.4 {
+      385.8 {
         scrub_req_i\[43\]
       }
-      386.1 {
-        slot_prefetch_i\[6\] slot_prefetch_i\[7\]
-      }
-      386.2 {
-        scrub_req_i\[11\]
-      }
-      386.9 {
-        slot_prefetch_i\[0\]
-      }
-      387.0 {
-        scrub_req_i\[38\]
-      }
-      387.9 {
-        scrub_req_i\[20\] scrub_req_i\[30\]
-      }
-      399.6 {
-        slot_prefetch_i\[1\]
-      }
-      404.8 {
+      390.5 {
         inst_req_i\[60\]
       }
-      405.6 {
+      390.6 {
+        inst_req_i\[61\]
+      }
+      391.3 {
+        scrub_req_i\[30\]
+      }
+      407.0 {
         wb_free_count_i
       }
       407.1 {
-        inst_req_i\[61\]
+        slot_prefetch_i\[0\] slot_prefetch_i\[1\] slot_prefetch_i\[6\] slot_prefetch_i\[7\]
       }
-      409.2 {
-        cfg_i\[4\] slot_prefetch_i\[3\] slot_prefetch_i\[5\]
+      417.3 {
+        slot_prefetch_i\[3\] slot_prefetch_i\[4\] slot_prefetch_i\[5\]
       }
-      410.0 {
-        slot_prefetch_i\[2\] slot_prefetch_i\[4\]
+      424.4 {
+        slot_prefetch_i\[2\]
       }
-      492.0 {
-        inst_req_i\[23\]
+      477.6 {
+        inst_req_i\[43\]
       }
-      495.2 {
-        inst_req_i\[50\]
+      488.4 {
+        inst_req_i\[31\] inst_req_i\[50\]
       }
-      500.0 {
-        inst_req_i\[29\]
-      }
-      506.6 {
-        inst_req_i\[24\] inst_req_i\[28\] inst_req_i\[46\]
-      }
-      508.2 {
-        inst_req_i\[20\] inst_req_i\[32\] inst_req_i\[40\]
-      }
-      511.7 {
-        inst_req_i\[18\] inst_req_i\[22\] inst_req_i\[33\]
-      }
-      513.4 {
-        inst_req_i\[19\] inst_req_i\[27\]
-      }
-      516.9 {
-        inst_req_i\[39\] inst_req_i\[48\]
-      }
-      518.7 {
-        inst_req_i\[35\]
-      }
-      522.3 {
-        inst_req_i\[26\]
-      }
-      524.1 {
-        inst_req_i\[25\] inst_req_i\[45\] inst_req_i\[47\]
-      }
-      527.8 {
+      493.8 {
         inst_req_i\[44\]
       }
-      531.6 {
-        inst_req_i\[31\]
+      494.8 {
+        inst_req_i\[32\] inst_req_i\[33\] inst_req_i\[46\]
       }
-      533.6 {
-        inst_req_i\[36\]
-      }
-      537.4 {
-        inst_req_i\[30\] inst_req_i\[43\]
-      }
-      543.4 {
-        inst_req_i\[42\]
-      }
-      545.5 {
-        inst_req_i\[34\]
-      }
-      547.5 {
-        inst_req_i\[17\] inst_req_i\[49\]
-      }
-      549.6 {
-        inst_req_i\[51\]
-      }
-      551.7 {
+      496.9 {
         inst_req_i\[38\]
       }
-      553.8 {
-        inst_req_i\[21\]
+      500.1 {
+        inst_req_i\[48\]
       }
-      560.3 {
+      503.2 {
+        inst_req_i\[42\]
+      }
+      504.8 {
+        inst_req_i\[40\]
+      }
+      505.0 {
+        inst_req_i\[29\]
+      }
+      506.7 {
+        inst_req_i\[39\]
+      }
+      508.3 {
+        inst_req_i\[18\]
+      }
+      508.5 {
         inst_req_i\[37\]
       }
-      576.2 {
+      513.8 {
+        inst_req_i\[45\]
+      }
+      514.5 {
+        inst_req_i\[47\]
+      }
+      515.3 {
+        inst_req_i\[20\]
+      }
+      517.0 {
+        inst_req_i\[19\]
+      }
+      518.4 {
+        inst_req_i\[27\]
+      }
+      518.8 {
+        inst_req_i\[23\]
+      }
+      519.4 {
+        inst_req_i\[49\]
+      }
+      520.7 {
+        inst_req_i\[25\]
+      }
+      522.5 {
+        inst_req_i\[22\]
+      }
+      527.0 {
+        inst_req_i\[51\]
+      }
+      527.3 {
+        inst_req_i\[35\]
+      }
+      528.1 {
+        inst_req_i\[26\]
+      }
+      530.0 {
+        inst_req_i\[21\]
+      }
+      532.9 {
+        inst_req_i\[24\] inst_req_i\[36\]
+      }
+      537.8 {
+        inst_req_i\[28\]
+      }
+      547.4 {
+        inst_req_i\[30\]
+      }
+      548.0 {
+        inst_req_i\[17\]
+      }
+      556.2 {
         inst_req_i\[41\]
       }
-      602.1 {
-        lp_poison_i\[10\]
+      571.9 {
+        inst_req_i\[34\]
       }
-      620.9 {
-        lp_tag_req_i\[81\]
-      }
-      622.2 {
+      611.2 {
         lp_tag_req_i\[80\]
       }
-      623.5 {
-        lp_tag_req_i\[35\] lp_tag_req_i\[37\] lp_tag_req_i\[38\]
+      612.3 {
+        lp_tag_req_i\[35\]
       }
-      624.7 {
+      616.7 {
+        lp_tag_req_i\[78\] lp_tag_req_i\[79\]
+      }
+      620.7 {
         lp_tag_req_i\[36\]
       }
-      626.0 {
-        lp_tag_req_i\[78\]
-      }
-      628.6 {
-        lp_tag_req_i\[79\]
-      }
-      631.7 {
-        cfg_i\[12\]
-      }
-      635.6 {
-        cfg_i\[0\]
-      }
-      636.5 {
-        lp_tag_req_i\[39\]
-      }
-      637.9 {
-        lp_tag_req_i\[83\]
-      }
-      639.9 {
-        cfg_i\[11\]
-      }
-      642.0 {
+      621.6 {
         lp_tag_req_i\[82\]
       }
-      643.3 {
+      621.9 {
+        lp_tag_req_i\[37\]
+      }
+      628.1 {
+        lp_tag_req_i\[38\]
+      }
+      629.1 {
+        lp_tag_req_i\[81\]
+      }
+      631.2 {
+        lp_poison_i\[10\]
+      }
+      635.5 {
         lp_tag_req_i\[40\]
       }
-      645.4 {
-        cfg_i\[10\]
+      640.9 {
+        lp_tag_req_i\[39\]
       }
-      648.9 {
+      646.7 {
         lp_poison_i\[21\]
       }
-      656.9 {
-        cfg_i\[13\]
+      647.6 {
+        lp_tag_req_i\[83\]
       }
-      662.9 {
-        cfg_i\[14\]
+      654.7 {
+        cfg_i\[0\]
       }
-      687.5 {
-        lp_tag_req_i\[41\]
-      }
-      691.4 {
-        lp_tag_req_i\[84\]
-      }
-      692.9 {
+      655.6 {
         snp_req_i\[52\]
       }
-      731.9 {
-        cfg_i\[22\]
+      664.0 {
+        drain_req_i\[299\] drain_req_i\[300\]
       }
-      734.6 {
-        cfg_i\[21\]
-      }
-      743.6 {
-        lp_pclr_i\[0\]
-      }
-      744.2 {
-        slot_nonspec_i\[4\]
-      }
-      745.3 {
-        lp_pclr_i\[2\]
-      }
-      753.8 {
-        drain_req_i\[296\] drain_req_i\[297\] drain_req_i\[298\] drain_req_i\[300\]
-      }
-      763.2 {
-        slot_nonspec_i\[0\]
-      }
-      765.2 {
-        lp_pclr_i\[1\]
-      }
-      767.9 {
-        lp_pclr_i\[5\]
-      }
-      768.0 {
+      672.8 {
         drain_req_i\[294\]
       }
-      770.4 {
-        snp_req_i\[6\] snp_req_i\[10\]
+      681.4 {
+        drain_req_i\[296\]
       }
-      772.3 {
-        lp_pclr_i\[13\]
+      681.5 {
+        lp_pclr_i\[2\]
       }
-      773.3 {
-        slot_nonspec_i\[3\] slot_nonspec_i\[6\]
+      682.1 {
+        lp_tag_req_i\[41\]
       }
-      773.8 {
-        slot_nonspec_i\[7\]
+      689.9 {
+        lp_tag_req_i\[84\]
       }
-      775.0 {
-        lp_pclr_i\[12\]
+      694.3 {
+        drain_req_i\[297\]
       }
-      777.4 {
+      695.2 {
+        lp_pclr_i\[1\]
+      }
+      706.9 {
         drain_req_i\[295\]
       }
-      777.6 {
-        lp_pclr_i\[15\]
+      709.6 {
+        cfg_i\[11\]
       }
-      779.9 {
-        lp_pclr_i\[11\]
+      713.2 {
+        cfg_i\[12\]
       }
-      783.4 {
-        slot_nonspec_i\[2\]
+      713.4 {
+        cfg_i\[13\]
       }
-      793.4 {
-        snp_req_i\[4\] snp_req_i\[5\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[9\]
+      715.6 {
+        lp_pclr_i\[0\]
       }
-      794.8 {
-        lp_pclr_i\[7\]
+      716.9 {
+        cfg_i\[10\]
       }
-      797.5 {
-        lp_pclr_i\[14\]
+      721.2 {
+        cfg_i\[14\]
       }
-      798.7 {
+      725.1 {
+        snp_req_i\[4\] snp_req_i\[6\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[10\]
+      }
+      731.1 {
         own_probe_i\[48\]
       }
-      803.2 {
-        slot_nonspec_i\[5\]
+      731.2 {
+        lp_pclr_i\[12\]
       }
-      809.5 {
-        drain_req_i\[20\]
+      739.3 {
+        lp_pclr_i\[11\]
       }
-      809.8 {
-        slot_nonspec_i\[1\]
+      740.0 {
+        drain_req_i\[4\]
       }
-      810.0 {
-        lp_poison_i\[11\] lp_poison_i\[13\]
+      741.7 {
+        snp_req_i\[5\] snp_req_i\[9\]
       }
-      810.4 {
-        lp_poison_i\[2\]
+      744.1 {
+        drain_req_i\[8\] drain_req_i\[13\] drain_req_i\[15\] drain_req_i\[21\] drain_req_i\[23\]
+        drain_req_i\[27\] drain_req_i\[28\] drain_req_i\[298\]
       }
-      814.2 {
-        cfg_i\[20\]
+      748.1 {
+        drain_req_i\[12\] drain_req_i\[34\]
       }
-      817.4 {
-        lp_poison_i\[12\]
+      752.1 {
+        drain_req_i\[17\] drain_req_i\[20\] drain_req_i\[35\]
       }
-      817.9 {
-        lp_poison_i\[0\]
+      756.2 {
+        drain_req_i\[7\] drain_req_i\[9\]
       }
-      825.3 {
-        lp_poison_i\[1\]
+      757.6 {
+        lp_pclr_i\[13\]
       }
-      825.4 {
-        drain_req_i\[305\]
+      760.1 {
+        drain_req_i\[6\] drain_req_i\[11\] drain_req_i\[24\] drain_req_i\[29\] drain_req_i\[31\]
+        drain_req_i\[36\]
       }
-      827.4 {
-        drain_req_i\[26\] drain_req_i\[35\]
+      764.1 {
+        drain_req_i\[10\] drain_req_i\[340\]
       }
-      831.0 {
-        drain_req_i\[309\] drain_req_i\[319\]
+      765.0 {
+        lp_pclr_i\[5\]
       }
-      838.5 {
-        drain_req_i\[306\]
+      768.1 {
+        drain_req_i\[5\] drain_req_i\[16\] drain_req_i\[22\] drain_req_i\[26\]
       }
-      844.2 {
-        drain_req_i\[312\] drain_req_i\[317\]
+      772.0 {
+        drain_req_i\[14\] drain_req_i\[18\]
       }
-      844.9 {
-        drain_req_i\[25\]
-      }
-      847.7 {
-        rst_ni
-      }
-      848.1 {
-        drain_req_i\[308\]
-      }
-      850.1 {
-        drain_req_i\[315\]
-      }
-      852.0 {
-        drain_req_i\[330\]
-      }
-      852.1 {
-        drain_req_i\[324\]
-      }
-      854.1 {
-        drain_req_i\[313\]
-      }
-      856.0 {
-        lp_poison_i\[8\]
-      }
-      857.9 {
-        drain_req_i\[4\] drain_req_i\[299\]
-      }
-      860.1 {
-        drain_req_i\[316\]
-      }
-      860.6 {
-        drain_req_i\[318\]
-      }
-      862.5 {
-        drain_req_i\[314\]
-      }
-      864.5 {
-        drain_req_i\[307\]
-      }
-      864.8 {
-        drain_req_i\[327\]
-      }
-      866.2 {
-        drain_req_i\[328\]
-      }
-      866.4 {
-        drain_req_i\[27\]
-      }
-      866.8 {
-        cfg_i\[15\] cfg_i\[16\]
-      }
-      867.2 {
-        lp_pclr_i\[19\]
-      }
-      868.2 {
-        drain_req_i\[310\]
-      }
-      869.0 {
-        lp_pclr_i\[6\]
-      }
-      870.7 {
-        drain_req_i\[32\] drain_req_i\[34\]
-      }
-      875.2 {
-        lp_pclr_i\[8\]
-      }
-      878.6 {
-        lp_poison_i\[15\] lp_poison_i\[19\]
-      }
-      880.2 {
-        lp_pclr_i\[20\]
-      }
-      881.5 {
-        lp_poison_i\[9\]
-      }
-      883.1 {
-        lp_poison_i\[6\]
-      }
-      883.4 {
-        lp_pclr_i\[18\]
-      }
-      885.2 {
-        ret_rset_i\[5\]
-      }
-      886.2 {
-        lp_poison_i\[4\]
-      }
-      887.0 {
-        drain_req_i\[311\]
-      }
-      888.0 {
-        drain_req_i\[334\]
-      }
-      888.4 {
-        lp_pclr_i\[4\]
-      }
-      889.3 {
-        lp_poison_i\[3\]
-      }
-      889.4 {
-        ret_rset_i\[4\]
-      }
-      889.9 {
-        lp_pclr_i\[16\]
-      }
-      890.6 {
-        lp_poison_i\[17\]
-      }
-      893.2 {
-        lp_pclr_i\[17\]
-      }
-      893.7 {
-        ret_rset_i\[10\]
-      }
-      894.2 {
-        lp_poison_i\[5\]
-      }
-      895.5 {
-        lp_poison_i\[16\]
-      }
-      896.8 {
-        lp_poison_i\[14\] lp_poison_i\[20\]
-      }
-      899.9 {
-        lp_pclr_i\[3\] lp_pclr_i\[9\] lp_poison_i\[18\]
-      }
-      902.1 {
-        ret_rset_i\[7\]
-      }
-      902.4 {
-        drain_req_i\[332\]
-      }
-      906.3 {
-        ret_rset_i\[8\]
-      }
-      910.5 {
-        ret_rset_i\[6\] ret_rset_i\[9\]
-      }
-      910.6 {
-        lp_poison_i\[7\]
-      }
-      910.9 {
-        drain_req_i\[331\]
-      }
-      915.0 {
-        drain_req_i\[329\]
-      }
-      916.1 {
-        drain_req_i\[9\] drain_req_i\[19\] drain_req_i\[22\]
-      }
-      917.9 {
-        snp_req_i\[17\]
-      }
-      918.8 {
-        ret_rset_i\[2\] ret_rset_i\[3\]
-      }
-      920.2 {
-        drain_req_i\[11\] drain_req_i\[21\] drain_req_i\[29\]
-      }
-      922.9 {
-        ret_rset_i\[0\] ret_rset_i\[22\]
-      }
-      923.5 {
-        drain_req_i\[335\]
-      }
-      924.2 {
-        drain_req_i\[31\] drain_req_i\[340\]
-      }
-      927.2 {
-        snp_req_i\[19\]
-      }
-      928.2 {
-        drain_req_i\[33\] drain_req_i\[36\]
-      }
-      928.7 {
-        snp_req_i\[14\]
-      }
-      931.1 {
-        ret_rset_i\[1\]
-      }
-      932.2 {
-        drain_req_i\[16\]
-      }
-      936.1 {
-        drain_req_i\[17\]
-      }
-      937.2 {
-        drain_req_i\[325\]
-      }
-      940.7 {
-        own_probe_i\[7\]
-      }
-      941.3 {
-        snp_req_i\[15\]
-      }
-      941.8 {
-        snp_req_i\[28\]
-      }
-      944.0 {
-        drain_req_i\[14\]
-      }
-      946.5 {
-        drain_req_i\[322\]
-      }
-      948.8 {
-        own_probe_i\[12\]
-      }
-      949.1 {
-        drain_req_i\[323\]
-      }
-      950.0 {
-        snp_req_i\[33\]
-      }
-      950.7 {
-        drain_req_i\[304\]
-      }
-      950.8 {
-        own_probe_i\[9\]
-      }
-      951.2 {
-        ret_rset_i\[12\] ret_rset_i\[13\] ret_rset_i\[15\] ret_rset_i\[19\]
-      }
-      955.7 {
-        drain_req_i\[5\] drain_req_i\[6\] drain_req_i\[7\] drain_req_i\[8\] drain_req_i\[10\]
-        drain_req_i\[12\] drain_req_i\[13\] drain_req_i\[15\] drain_req_i\[18\] drain_req_i\[23\]
-        drain_req_i\[24\] drain_req_i\[28\]
-      }
-      956.2 {
-        snp_req_i\[40\]
-      }
-      957.0 {
-        drain_req_i\[326\]
-      }
-      958.3 {
-        snp_req_i\[16\]
-      }
-      959.2 {
-        ret_rset_i\[17\] ret_rset_i\[18\] ret_rset_i\[20\]
-      }
-      959.5 {
+      776.0 {
         drain_req_i\[30\]
       }
-      960.5 {
-        snp_req_i\[44\]
+      779.9 {
+        drain_req_i\[25\]
       }
-      961.0 {
-        snp_req_i\[32\]
+      783.8 {
+        drain_req_i\[19\] slot_nonspec_i\[3\] slot_nonspec_i\[7\]
       }
-      962.3 {
-        cfg_i\[2\]
+      784.6 {
+        lp_pclr_i\[14\]
       }
-      963.4 {
-        snp_req_i\[42\]
+      787.1 {
+        lp_pclr_i\[7\]
       }
-      964.2 {
-        snp_req_i\[34\]
+      789.9 {
+        drain_req_i\[313\]
       }
-      964.5 {
-        cfg_i\[6\]
+      790.7 {
+        slot_nonspec_i\[4\]
       }
-      964.7 {
-        snp_req_i\[21\] snp_req_i\[36\]
+      791.5 {
+        drain_req_i\[32\]
       }
-      965.5 {
-        drain_req_i\[302\] snp_req_i\[29\]
+      791.6 {
+        drain_req_i\[307\]
       }
-      966.3 {
-        drain_req_i\[320\]
+      792.1 {
+        lp_pclr_i\[15\]
       }
-      966.9 {
-        snp_req_i\[27\]
+      792.5 {
+        slot_nonspec_i\[2\]
       }
-      967.0 {
-        ret_rset_i\[16\]
+      795.4 {
+        drain_req_i\[33\]
       }
-      967.3 {
-        drain_req_i\[321\]
+      795.7 {
+        slot_nonspec_i\[6\]
       }
-      967.4 {
-        snp_req_i\[23\]
+      796.8 {
+        drain_req_i\[309\] lp_poison_i\[2\]
       }
-      968.7 {
-        pf_probe_i\[48\]
+      797.2 {
+        cfg_i\[20\]
       }
-      969.1 {
-        snp_req_i\[12\] snp_req_i\[18\] snp_req_i\[41\]
+      798.6 {
+        drain_req_i\[327\]
       }
-      969.5 {
+      798.9 {
+        slot_nonspec_i\[5\]
+      }
+      799.6 {
+        lp_poison_i\[12\]
+      }
+      801.8 {
+        cfg_i\[21\]
+      }
+      803.6 {
+        slot_nonspec_i\[0\]
+      }
+      803.7 {
+        drain_req_i\[305\]
+      }
+      803.9 {
+        drain_req_i\[314\] drain_req_i\[324\]
+      }
+      805.7 {
+        drain_req_i\[328\]
+      }
+      807.5 {
+        drain_req_i\[316\]
+      }
+      811.0 {
         drain_req_i\[303\]
       }
-      971.0 {
-        ret_rset_i\[21\]
+      811.7 {
+        drain_req_i\[301\] drain_req_i\[302\] drain_req_i\[304\] drain_req_i\[310\]
+        drain_req_i\[312\] drain_req_i\[317\] drain_req_i\[318\] drain_req_i\[320\]
+        drain_req_i\[330\] drain_req_i\[334\]
       }
-      971.9 {
-        cfg_i\[7\]
+      816.2 {
+        drain_req_i\[306\]
       }
-      973.0 {
-        snp_req_i\[26\]
+      816.9 {
+        drain_req_i\[308\] drain_req_i\[311\] drain_req_i\[315\]
       }
-      973.4 {
-        snp_req_i\[39\]
+      818.5 {
+        lp_poison_i\[0\]
       }
-      973.8 {
-        snp_req_i\[37\]
+      821.4 {
+        drain_req_i\[319\]
       }
-      974.8 {
+      821.6 {
+        lp_poison_i\[1\]
+      }
+      824.9 {
+        lp_poison_i\[11\] lp_poison_i\[13\]
+      }
+      830.7 {
+        cfg_i\[22\]
+      }
+      833.5 {
+        lp_pclr_i\[20\]
+      }
+      834.7 {
+        lp_pclr_i\[4\]
+      }
+      839.6 {
+        slot_nonspec_i\[1\]
+      }
+      841.4 {
+        lp_pclr_i\[6\] lp_pclr_i\[19\]
+      }
+      844.5 {
+        rst_ni
+      }
+      856.9 {
+        lp_pclr_i\[3\]
+      }
+      861.2 {
+        lp_pclr_i\[8\]
+      }
+      861.6 {
+        ret_rset_i\[5\]
+      }
+      874.1 {
+        ret_rset_i\[4\] ret_rset_i\[10\]
+      }
+      875.2 {
+        lp_pclr_i\[17\]
+      }
+      876.8 {
+        lp_pclr_i\[9\]
+      }
+      878.2 {
+        lp_poison_i\[9\] ret_rset_i\[9\]
+      }
+      878.5 {
+        lp_pclr_i\[16\]
+      }
+      881.4 {
+        lp_poison_i\[5\]
+      }
+      886.4 {
+        ret_rset_i\[7\]
+      }
+      887.6 {
+        lp_poison_i\[14\] lp_poison_i\[20\]
+      }
+      888.0 {
+        lp_pclr_i\[18\]
+      }
+      888.6 {
+        lp_poison_i\[6\]
+      }
+      890.3 {
+        lp_poison_i\[8\]
+      }
+      894.6 {
+        ret_rset_i\[1\] ret_rset_i\[6\]
+      }
+      895.3 {
+        lp_poison_i\[4\] lp_poison_i\[15\] lp_poison_i\[19\]
+      }
+      898.6 {
+        ret_rset_i\[3\] ret_rset_i\[8\]
+      }
+      901.6 {
+        lp_poison_i\[7\] lp_poison_i\[16\]
+      }
+      902.6 {
+        ret_rset_i\[0\]
+      }
+      904.9 {
+        lp_poison_i\[17\]
+      }
+      905.7 {
+        drain_req_i\[332\]
+      }
+      905.9 {
+        cfg_i\[16\]
+      }
+      906.6 {
+        ret_rset_i\[2\]
+      }
+      910.4 {
+        lp_poison_i\[3\]
+      }
+      910.6 {
         ret_rset_i\[14\]
       }
-      975.4 {
-        snp_req_i\[13\]
+      912.4 {
+        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
       }
-      975.9 {
-        snp_req_i\[22\]
+      914.6 {
+        ret_rset_i\[19\]
       }
-      978.7 {
-        ret_rset_i\[23\]
+      916.8 {
+        lp_poison_i\[18\]
       }
-      980.3 {
-        snp_req_i\[35\]
+      922.5 {
+        ret_rset_i\[22\]
       }
-      980.4 {
-        snp_req_i\[25\]
+      926.4 {
+        ret_rset_i\[18\]
       }
-      980.8 {
-        drain_req_i\[301\]
+      931.3 {
+        drain_req_i\[323\]
       }
-      982.4 {
-        snp_req_i\[31\]
+      932.6 {
+        snp_req_i\[17\]
       }
-      982.5 {
-        snp_req_i\[24\]
+      934.2 {
+        ret_rset_i\[12\] ret_rset_i\[15\]
       }
-      984.1 {
-        own_probe_i\[8\]
+      937.5 {
+        pf_probe_i\[48\]
       }
-      986.2 {
-        own_probe_i\[6\]
+      938.0 {
+        drain_req_i\[331\]
       }
-      988.3 {
-        own_probe_i\[10\]
+      938.1 {
+        ret_rset_i\[17\]
       }
-      989.0 {
-        snp_req_i\[43\]
+      942.5 {
+        drain_req_i\[326\] drain_req_i\[335\]
       }
-      990.2 {
+      946.7 {
+        drain_req_i\[322\]
+      }
+      947.0 {
+        drain_req_i\[329\]
+      }
+      949.3 {
+        snp_req_i\[37\]
+      }
+      949.6 {
+        ret_rset_i\[13\]
+      }
+      951.6 {
+        snp_req_i\[19\]
+      }
+      952.3 {
+        snp_req_i\[23\]
+      }
+      953.4 {
         ret_rset_i\[11\]
       }
-      990.3 {
-        own_probe_i\[11\]
+      957.2 {
+        ret_rset_i\[21\]
       }
-      991.3 {
-        snp_req_i\[11\] snp_req_i\[20\]
+      957.4 {
+        snp_req_i\[15\]
       }
-      993.7 {
-        snp_req_i\[45\]
+      959.5 {
+        snp_req_i\[32\]
       }
-      995.1 {
-        cfg_i\[5\]
+      960.4 {
+        drain_req_i\[321\]
       }
-      1002.8 {
-        snp_req_i\[38\]
+      960.8 {
+        cfg_i\[6\]
       }
-      1003.1 {
-        cfg_i\[18\] cfg_i\[19\]
+      963.6 {
+        snp_req_i\[13\] snp_req_i\[29\] snp_req_i\[33\]
       }
-      1005.1 {
-        snp_req_i\[30\]
+      964.7 {
+        ret_rset_i\[20\] ret_rset_i\[23\]
       }
-      1012.0 {
-        cfg_i\[3\]
+      964.8 {
+        drain_req_i\[325\]
       }
-      1019.6 {
-        cfg_i\[17\]
+      965.7 {
+        snp_req_i\[14\] snp_req_i\[42\]
       }
-      1019.7 {
+      965.9 {
+        snp_req_i\[34\]
+      }
+      968.2 {
+        cfg_i\[7\]
+      }
+      968.4 {
+        own_probe_i\[12\]
+      }
+      969.2 {
         drain_req_i\[333\]
       }
-      1028.0 {
+      970.1 {
+        snp_req_i\[35\]
+      }
+      972.0 {
+        snp_req_i\[27\]
+      }
+      974.1 {
+        snp_req_i\[40\]
+      }
+      974.3 {
+        snp_req_i\[28\]
+      }
+      974.6 {
+        snp_req_i\[24\]
+      }
+      976.2 {
+        snp_req_i\[41\]
+      }
+      976.7 {
+        own_probe_i\[7\] snp_req_i\[38\]
+      }
+      978.8 {
+        snp_req_i\[26\]
+      }
+      979.6 {
+        ret_rset_i\[16\]
+      }
+      982.7 {
+        snp_req_i\[12\] snp_req_i\[39\]
+      }
+      983.1 {
+        snp_req_i\[16\]
+      }
+      985.0 {
+        own_probe_i\[10\] snp_req_i\[36\]
+      }
+      985.2 {
+        snp_req_i\[21\]
+      }
+      986.8 {
+        own_probe_i\[9\]
+      }
+      987.2 {
+        snp_req_i\[22\] snp_req_i\[25\]
+      }
+      989.4 {
+        snp_req_i\[11\]
+      }
+      989.5 {
+        snp_req_i\[44\]
+      }
+      990.8 {
+        cfg_i\[3\]
+      }
+      991.3 {
+        cfg_i\[5\]
+      }
+      991.5 {
+        snp_req_i\[45\]
+      }
+      991.6 {
+        snp_req_i\[20\]
+      }
+      993.8 {
+        snp_req_i\[31\]
+      }
+      998.2 {
+        snp_req_i\[18\]
+      }
+      999.5 {
+        own_probe_i\[6\]
+      }
+      1000.5 {
+        snp_req_i\[30\]
+      }
+      1007.1 {
+        snp_req_i\[43\]
+      }
+      1007.8 {
+        cfg_i\[2\]
+      }
+      1018.5 {
+        own_probe_i\[11\]
+      }
+      1018.8 {
+        own_probe_i\[8\]
+      }
+      1024.1 {
         cfg_i\[8\]
       }
-      1044.5 {
-        pf_probe_i\[11\]
+      1046.0 {
+        inst_req_i\[55\] inst_req_i\[59\]
       }
-      1046.7 {
-        pf_probe_i\[12\]
+      1063.8 {
+        pf_probe_i\[10\] pf_probe_i\[12\]
       }
-      1052.9 {
-        pf_probe_i\[7\]
+      1064.9 {
+        inst_req_i\[2\] inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[6\] inst_req_i\[7\]
+        inst_req_i\[8\] inst_req_i\[9\] inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\]
+        scrub_req_i\[0\] scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
       }
-      1057.6 {
-        cfg_i\[9\]
-      }
-      1057.7 {
-        pf_probe_i\[8\]
-      }
-      1059.1 {
-        pf_probe_i\[10\]
-      }
-      1059.5 {
-        pf_probe_i\[9\]
-      }
-      1066.2 {
+      1066.0 {
         pf_probe_i\[6\]
       }
-      1090.3 {
-        inst_req_i\[5\]
+      1070.5 {
+        pf_probe_i\[7\] pf_probe_i\[11\]
       }
-      1144.8 {
-        inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\] inst_req_i\[56\] inst_req_i\[59\]
+      1075.7 {
+        pf_probe_i\[8\]
       }
-      1164.6 {
-        inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[6\] inst_req_i\[7\] inst_req_i\[8\]
-        inst_req_i\[9\] inst_req_i\[55\]
+      1077.9 {
+        pf_probe_i\[9\]
       }
-      1170.8 {
-        scrub_req_i\[0\]
+      1083.4 {
+        inst_req_i\[5\] inst_req_i\[56\] inst_req_i\[57\] inst_req_i\[58\]
       }
-      1184.0 {
-        inst_req_i\[2\] inst_req_i\[57\] inst_req_i\[58\]
+      1087.9 {
+        cfg_i\[9\]
       }
-      1212.4 {
-        scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
+      1101.6 {
+        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\] snp_req_i\[48\]
       }
-      1243.0 {
-        cfg_i\[1\]
-      }
-      1257.1 {
-        snp_req_i\[48\]
-      }
-      1347.1 {
-        cfg_i\[23\]
-      }
-      1366.6 {
-        cfg_i\[24\]
-      }
-      1377.1 {
+      1170.3 {
         drain_req_i\[1\]
       }
-      1383.1 {
-        prd_rsp_i\[265\] prd_rsp_i\[266\]
+      1248.4 {
+        drain_req_i\[336\] drain_req_i\[337\] drain_req_i\[338\] drain_req_i\[339\] snp_req_i\[49\]
       }
-      1386.4 {
-        prd_rsp_i\[267\]
-      }
-      1389.8 {
-        prd_rsp_i\[264\]
-      }
-      1393.2 {
-        drain_req_i\[336\] drain_req_i\[338\]
-      }
-      1409.0 {
-        drain_req_i\[337\]
-      }
-      1409.7 {
-        snp_req_i\[49\]
-      }
-      1424.4 {
-        drain_req_i\[339\]
-      }
-      1439.5 {
+      1277.6 {
         snp_req_i\[50\]
       }
-      1473.8 {
-        lp_pclr_i\[21\]
-      }
-      1501.9 {
-        lp_pclr_i\[10\]
-      }
-      1521.3 {
+      1358.5 {
         snp_req_i\[51\]
       }
-      1650.5 {
-        lp_tag_req_i\[85\]
+      1403.4 {
+        lp_pclr_i\[10\]
       }
-      1678.9 {
-        lp_tag_req_i\[42\]
+      1420.0 {
+        prd_rsp_i\[265\]
       }
-      1779.1 {
-        prd_rsp_i\[483\]
+      1426.4 {
+        prd_rsp_i\[267\]
       }
-      1783.7 {
-        prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[518\]
+      1432.8 {
+        prd_rsp_i\[264\]
       }
-      1784.7 {
-        prd_rsp_i\[486\]
+      1439.2 {
+        prd_rsp_i\[266\]
       }
-      1787.1 {
-        prd_rsp_i\[455\] prd_rsp_i\[463\] prd_rsp_i\[519\]
+      1529.2 {
+        lp_pclr_i\[21\]
       }
-      1790.4 {
-        prd_rsp_i\[429\] prd_rsp_i\[443\] prd_rsp_i\[444\] prd_rsp_i\[447\] prd_rsp_i\[464\]
-        prd_rsp_i\[485\] prd_rsp_i\[498\] prd_rsp_i\[500\] prd_rsp_i\[501\] prd_rsp_i\[527\]
+      1607.8 {
+        lp_tag_req_i\[17\] lp_tag_req_i\[28\]
       }
-      1791.4 {
-        prd_rsp_i\[357\] prd_rsp_i\[507\] prd_rsp_i\[508\]
-      }
-      1792.4 {
-        prd_rsp_i\[365\] prd_rsp_i\[497\] prd_rsp_i\[506\]
-      }
-      1793.7 {
-        prd_rsp_i\[336\] prd_rsp_i\[338\] prd_rsp_i\[368\] prd_rsp_i\[370\] prd_rsp_i\[371\]
-        prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[376\] prd_rsp_i\[516\]
-        prd_rsp_i\[517\]
-      }
-      1794.7 {
-        prd_rsp_i\[342\] prd_rsp_i\[492\] prd_rsp_i\[511\]
-      }
-      1795.6 {
-        prd_rsp_i\[289\]
-      }
-      1797.0 {
-        prd_rsp_i\[274\] prd_rsp_i\[275\] prd_rsp_i\[333\] prd_rsp_i\[348\] prd_rsp_i\[351\]
-        prd_rsp_i\[356\] prd_rsp_i\[358\] prd_rsp_i\[359\] prd_rsp_i\[360\] prd_rsp_i\[361\]
-        prd_rsp_i\[395\] prd_rsp_i\[396\] prd_rsp_i\[397\] prd_rsp_i\[398\] prd_rsp_i\[399\]
-        prd_rsp_i\[404\] prd_rsp_i\[405\] prd_rsp_i\[406\] prd_rsp_i\[407\] prd_rsp_i\[408\]
-        prd_rsp_i\[409\] prd_rsp_i\[410\] prd_rsp_i\[411\] prd_rsp_i\[412\] prd_rsp_i\[413\]
-        prd_rsp_i\[414\] prd_rsp_i\[415\] prd_rsp_i\[456\] prd_rsp_i\[457\] prd_rsp_i\[524\]
-        prd_rsp_i\[525\]
-      }
-      1798.0 {
-        prd_rsp_i\[481\] prd_rsp_i\[495\] prd_rsp_i\[509\]
-      }
-      1798.5 {
-        prd_rsp_i\[379\] prd_rsp_i\[383\]
-      }
-      1798.8 {
-        prd_rsp_i\[454\]
-      }
-      1800.3 {
-        prd_rsp_i\[340\] prd_rsp_i\[345\] prd_rsp_i\[353\] prd_rsp_i\[354\] prd_rsp_i\[386\]
-        prd_rsp_i\[392\] prd_rsp_i\[393\] prd_rsp_i\[484\] prd_rsp_i\[493\] prd_rsp_i\[499\]
-        prd_rsp_i\[522\]
-      }
-      1801.2 {
-        prd_rsp_i\[323\] prd_rsp_i\[451\] prd_rsp_i\[489\]
-      }
-      1801.9 {
-        prd_rsp_i\[428\] prd_rsp_i\[432\] prd_rsp_i\[433\] prd_rsp_i\[448\] prd_rsp_i\[465\]
-      }
-      1803.6 {
-        prd_rsp_i\[355\] prd_rsp_i\[385\] prd_rsp_i\[468\] prd_rsp_i\[469\] prd_rsp_i\[470\]
-        prd_rsp_i\[480\] prd_rsp_i\[490\] prd_rsp_i\[494\] prd_rsp_i\[496\] prd_rsp_i\[505\]
-        prd_rsp_i\[512\] prd_rsp_i\[514\] prd_rsp_i\[515\]
-      }
-      1804.4 {
-        prd_rsp_i\[326\] prd_rsp_i\[419\] prd_rsp_i\[450\] prd_rsp_i\[462\]
-      }
-      1805.2 {
-        prd_rsp_i\[331\] prd_rsp_i\[337\] prd_rsp_i\[339\] prd_rsp_i\[362\] prd_rsp_i\[363\]
-        prd_rsp_i\[364\] prd_rsp_i\[366\] prd_rsp_i\[367\] prd_rsp_i\[374\] prd_rsp_i\[377\]
-        prd_rsp_i\[378\] prd_rsp_i\[381\] prd_rsp_i\[382\] prd_rsp_i\[390\] prd_rsp_i\[482\]
-      }
-      1806.8 {
-        prd_rsp_i\[307\] prd_rsp_i\[317\] prd_rsp_i\[389\] prd_rsp_i\[400\] prd_rsp_i\[401\]
-        prd_rsp_i\[403\] prd_rsp_i\[452\] prd_rsp_i\[453\] prd_rsp_i\[475\] prd_rsp_i\[504\]
-        prd_rsp_i\[513\] prd_rsp_i\[526\]
-      }
-      1808.5 {
-        prd_rsp_i\[273\] prd_rsp_i\[332\] prd_rsp_i\[341\] prd_rsp_i\[349\] prd_rsp_i\[350\]
-        prd_rsp_i\[523\]
-      }
-      1810.0 {
-        prd_rsp_i\[299\] prd_rsp_i\[302\] prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[422\]
-        prd_rsp_i\[423\] prd_rsp_i\[425\] prd_rsp_i\[435\] prd_rsp_i\[436\] prd_rsp_i\[437\]
-        prd_rsp_i\[439\] prd_rsp_i\[440\] prd_rsp_i\[459\] prd_rsp_i\[460\] prd_rsp_i\[479\]
-        prd_rsp_i\[521\]
-      }
-      1810.8 {
-        prd_rsp_i\[502\]
-      }
-      1811.7 {
-        prd_rsp_i\[343\] prd_rsp_i\[344\] prd_rsp_i\[346\] prd_rsp_i\[347\] prd_rsp_i\[352\]
-        prd_rsp_i\[387\] prd_rsp_i\[388\] prd_rsp_i\[394\]
-      }
-      1813.2 {
-        prd_rsp_i\[434\] prd_rsp_i\[449\] prd_rsp_i\[458\] prd_rsp_i\[461\] prd_rsp_i\[471\]
-      }
-      1814.0 {
-        prd_rsp_i\[329\]
-      }
-      1815.0 {
-        prd_rsp_i\[369\] prd_rsp_i\[380\] prd_rsp_i\[384\] prd_rsp_i\[391\] prd_rsp_i\[491\]
-        prd_rsp_i\[510\] prd_rsp_i\[520\]
-      }
-      1816.4 {
-        prd_rsp_i\[279\] prd_rsp_i\[285\] prd_rsp_i\[286\] prd_rsp_i\[430\] prd_rsp_i\[441\]
-        prd_rsp_i\[445\] prd_rsp_i\[472\] prd_rsp_i\[477\] prd_rsp_i\[487\] prd_rsp_i\[488\]
-        prd_rsp_i\[503\]
-      }
-      1817.1 {
-        prd_rsp_i\[272\] prd_rsp_i\[330\]
-      }
-      1818.2 {
-        prd_rsp_i\[276\] prd_rsp_i\[282\] prd_rsp_i\[288\] prd_rsp_i\[292\] prd_rsp_i\[322\]
-        prd_rsp_i\[473\] prd_rsp_i\[474\] prd_rsp_i\[476\]
-      }
-      1818.5 {
-        inst_req_i\[1\]
-      }
-      1819.6 {
-        prd_rsp_i\[287\] prd_rsp_i\[296\] prd_rsp_i\[328\] prd_rsp_i\[417\] prd_rsp_i\[427\]
-        prd_rsp_i\[442\] prd_rsp_i\[446\]
-      }
-      1820.2 {
-        prd_rsp_i\[325\]
-      }
-      1821.4 {
-        prd_rsp_i\[298\] prd_rsp_i\[303\] prd_rsp_i\[313\] prd_rsp_i\[314\] prd_rsp_i\[318\]
-        prd_rsp_i\[321\] prd_rsp_i\[327\] prd_rsp_i\[402\] prd_rsp_i\[418\] prd_rsp_i\[424\]
-        prd_rsp_i\[438\]
-      }
-      1822.7 {
-        prd_rsp_i\[312\] prd_rsp_i\[335\] prd_rsp_i\[426\]
-      }
-      1825.8 {
-        prd_rsp_i\[277\] prd_rsp_i\[284\]
-      }
-      1827.7 {
-        prd_rsp_i\[280\] prd_rsp_i\[416\] prd_rsp_i\[478\]
-      }
-      1830.9 {
-        prd_rsp_i\[281\] prd_rsp_i\[295\] prd_rsp_i\[306\] prd_rsp_i\[310\] prd_rsp_i\[311\]
-        prd_rsp_i\[334\] prd_rsp_i\[431\]
-      }
-      1832.0 {
-        prd_rsp_i\[309\]
-      }
-      1834.0 {
-        prd_rsp_i\[278\] prd_rsp_i\[294\] prd_rsp_i\[297\]
-      }
-      1837.1 {
-        prd_rsp_i\[283\] prd_rsp_i\[293\] prd_rsp_i\[308\] prd_rsp_i\[316\] prd_rsp_i\[320\]
-      }
-      1838.0 {
-        prd_rsp_i\[301\]
-      }
-      1840.1 {
-        prd_rsp_i\[315\] prd_rsp_i\[319\] prd_rsp_i\[324\]
-      }
-      1841.1 {
-        prd_rsp_i\[304\]
-      }
-      1849.2 {
-        prd_rsp_i\[291\] prd_rsp_i\[305\]
-      }
-      1852.2 {
-        prd_rsp_i\[290\] prd_rsp_i\[300\]
-      }
-      1879.1 {
-        lp_tag_req_i\[46\] lp_tag_req_i\[50\] lp_tag_req_i\[56\] lp_tag_req_i\[57\]
-        lp_tag_req_i\[60\] lp_tag_req_i\[67\]
-      }
-      1886.6 {
-        lp_tag_req_i\[43\] lp_tag_req_i\[48\] lp_tag_req_i\[52\] lp_tag_req_i\[53\]
-        lp_tag_req_i\[61\] lp_tag_req_i\[72\] lp_tag_req_i\[76\] lp_tag_req_i\[77\]
-      }
-      1893.9 {
+      1632.8 {
         lp_tag_req_i\[0\] lp_tag_req_i\[1\] lp_tag_req_i\[2\] lp_tag_req_i\[3\] lp_tag_req_i\[4\]
         lp_tag_req_i\[5\] lp_tag_req_i\[6\] lp_tag_req_i\[7\] lp_tag_req_i\[8\] lp_tag_req_i\[9\]
         lp_tag_req_i\[10\] lp_tag_req_i\[11\] lp_tag_req_i\[12\] lp_tag_req_i\[13\]
-        lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[16\] lp_tag_req_i\[17\]
-        lp_tag_req_i\[18\] lp_tag_req_i\[19\] lp_tag_req_i\[20\] lp_tag_req_i\[21\]
-        lp_tag_req_i\[22\] lp_tag_req_i\[23\] lp_tag_req_i\[24\] lp_tag_req_i\[25\]
-        lp_tag_req_i\[26\] lp_tag_req_i\[27\] lp_tag_req_i\[28\] lp_tag_req_i\[29\]
-        lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\] lp_tag_req_i\[33\]
-        lp_tag_req_i\[34\] lp_tag_req_i\[44\] lp_tag_req_i\[45\] lp_tag_req_i\[47\]
-        lp_tag_req_i\[49\] lp_tag_req_i\[51\] lp_tag_req_i\[54\] lp_tag_req_i\[55\]
-        lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[62\] lp_tag_req_i\[63\]
-        lp_tag_req_i\[64\] lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[68\]
-        lp_tag_req_i\[69\] lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[73\]
-        lp_tag_req_i\[74\] lp_tag_req_i\[75\]
+        lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[16\] lp_tag_req_i\[18\]
+        lp_tag_req_i\[19\] lp_tag_req_i\[20\] lp_tag_req_i\[21\] lp_tag_req_i\[22\]
+        lp_tag_req_i\[23\] lp_tag_req_i\[25\] lp_tag_req_i\[26\] lp_tag_req_i\[27\]
+        lp_tag_req_i\[29\] lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\]
+        lp_tag_req_i\[33\] lp_tag_req_i\[34\] lp_tag_req_i\[43\] lp_tag_req_i\[44\]
+        lp_tag_req_i\[45\] lp_tag_req_i\[46\] lp_tag_req_i\[47\] lp_tag_req_i\[48\]
+        lp_tag_req_i\[49\] lp_tag_req_i\[50\] lp_tag_req_i\[51\] lp_tag_req_i\[52\]
+        lp_tag_req_i\[53\] lp_tag_req_i\[54\] lp_tag_req_i\[55\] lp_tag_req_i\[56\]
+        lp_tag_req_i\[57\] lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[60\]
+        lp_tag_req_i\[61\] lp_tag_req_i\[62\] lp_tag_req_i\[63\] lp_tag_req_i\[64\]
+        lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[67\] lp_tag_req_i\[68\]
+        lp_tag_req_i\[69\] lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[72\]
+        lp_tag_req_i\[73\] lp_tag_req_i\[74\] lp_tag_req_i\[75\] lp_tag_req_i\[76\]
+        lp_tag_req_i\[77\]
       }
-      1895.6 {
+      1640.9 {
+        lp_tag_req_i\[24\]
+      }
+      1642.0 {
         own_probe_i\[5\]
       }
-      1908.0 {
-        own_probe_i\[4\]
+      1655.8 {
+        lp_tag_req_i\[85\]
       }
-      1914.5 {
-        inst_req_i\[0\]
+      1676.7 {
+        lp_tag_req_i\[42\]
       }
-      1926.1 {
-        own_probe_i\[3\]
+      1768.6 {
+        inst_req_i\[0\] inst_req_i\[1\]
       }
-      1965.3 {
-        drain_req_i\[221\]
+      1769.9 {
+        own_probe_i\[2\] own_probe_i\[4\]
       }
-      2019.9 {
-        drain_req_i\[156\]
+      1774.4 {
+        prd_rsp_i\[303\]
       }
-      2022.0 {
-        snp_req_i\[3\]
+      1776.7 {
+        prd_rsp_i\[274\] prd_rsp_i\[292\] prd_rsp_i\[327\]
       }
-      2024.5 {
-        own_probe_i\[2\]
+      1780.0 {
+        prd_rsp_i\[276\] prd_rsp_i\[288\] prd_rsp_i\[291\] prd_rsp_i\[298\] prd_rsp_i\[301\]
+        prd_rsp_i\[305\] prd_rsp_i\[306\] prd_rsp_i\[313\] prd_rsp_i\[314\] prd_rsp_i\[316\]
+        prd_rsp_i\[318\] prd_rsp_i\[320\] prd_rsp_i\[323\] prd_rsp_i\[391\]
       }
-      2026.5 {
-        snp_req_i\[2\]
+      1780.9 {
+        prd_rsp_i\[282\]
       }
-      2029.0 {
-        drain_req_i\[73\]
+      1782.3 {
+        own_probe_i\[3\] prd_rsp_i\[326\]
       }
-      2033.5 {
-        drain_req_i\[153\]
+      1783.2 {
+        prd_rsp_i\[321\] prd_rsp_i\[352\]
       }
-      2035.2 {
-        snp_req_i\[46\]
+      1785.6 {
+        prd_rsp_i\[289\]
       }
-      2042.3 {
-        drain_req_i\[233\]
+      1786.4 {
+        prd_rsp_i\[405\]
       }
-      2046.6 {
-        drain_req_i\[75\] drain_req_i\[76\]
+      1787.3 {
+        prd_rsp_i\[290\] prd_rsp_i\[300\] prd_rsp_i\[310\]
       }
-      2050.8 {
-        drain_req_i\[70\] drain_req_i\[71\] drain_req_i\[133\] drain_req_i\[134\] drain_req_i\[135\]
-        drain_req_i\[137\] drain_req_i\[139\] drain_req_i\[140\] drain_req_i\[167\]
-        drain_req_i\[168\] drain_req_i\[170\] drain_req_i\[171\] drain_req_i\[172\]
-        drain_req_i\[231\] drain_req_i\[232\]
+      1788.8 {
+        prd_rsp_i\[463\]
       }
-      2052.7 {
-        pf_probe_i\[1\]
+      1789.6 {
+        prd_rsp_i\[278\] prd_rsp_i\[283\] prd_rsp_i\[284\] prd_rsp_i\[293\] prd_rsp_i\[294\]
+        prd_rsp_i\[308\] prd_rsp_i\[309\] prd_rsp_i\[404\] prd_rsp_i\[409\]
       }
-      2055.1 {
-        drain_req_i\[266\]
+      1790.4 {
+        prd_rsp_i\[331\] prd_rsp_i\[332\] prd_rsp_i\[333\]
       }
-      2056.0 {
-        drain_req_i\[293\]
+      1792.0 {
+        prd_rsp_i\[336\]
       }
-      2059.2 {
-        drain_req_i\[72\] drain_req_i\[74\] drain_req_i\[166\] drain_req_i\[169\] drain_req_i\[198\]
+      1792.8 {
+        prd_rsp_i\[280\] prd_rsp_i\[285\] prd_rsp_i\[295\] prd_rsp_i\[304\] prd_rsp_i\[311\]
+        prd_rsp_i\[315\] prd_rsp_i\[319\] prd_rsp_i\[324\] prd_rsp_i\[358\] prd_rsp_i\[359\]
       }
-      2067.4 {
-        drain_req_i\[136\] drain_req_i\[138\] drain_req_i\[201\] drain_req_i\[234\]
+      1793.6 {
+        prd_rsp_i\[307\]
       }
-      2068.0 {
-        snp_req_i\[47\]
+      1795.2 {
+        prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[429\] prd_rsp_i\[443\]
+        prd_rsp_i\[444\]
       }
-      2071.4 {
-        drain_req_i\[3\]
+      1796.0 {
+        prd_rsp_i\[281\] prd_rsp_i\[297\] prd_rsp_i\[334\] prd_rsp_i\[473\] prd_rsp_i\[498\]
+        prd_rsp_i\[503\]
       }
-      2079.3 {
-        drain_req_i\[130\] drain_req_i\[165\]
+      1796.9 {
+        prd_rsp_i\[273\] prd_rsp_i\[275\] prd_rsp_i\[299\] prd_rsp_i\[302\] prd_rsp_i\[317\]
+        prd_rsp_i\[322\] prd_rsp_i\[325\] prd_rsp_i\[385\] prd_rsp_i\[390\]
       }
-      2087.0 {
-        drain_req_i\[69\]
+      1798.4 {
+        prd_rsp_i\[338\] prd_rsp_i\[357\] prd_rsp_i\[518\]
       }
-      2095.2 {
+      1799.1 {
+        prd_rsp_i\[361\] prd_rsp_i\[394\] prd_rsp_i\[396\] prd_rsp_i\[398\] prd_rsp_i\[402\]
+        prd_rsp_i\[415\] prd_rsp_i\[478\] prd_rsp_i\[504\] prd_rsp_i\[511\]
+      }
+      1800.1 {
+        prd_rsp_i\[370\] prd_rsp_i\[406\]
+      }
+      1801.5 {
+        prd_rsp_i\[342\] prd_rsp_i\[371\] prd_rsp_i\[456\] prd_rsp_i\[489\] prd_rsp_i\[497\]
+      }
+      1802.2 {
+        prd_rsp_i\[348\] prd_rsp_i\[425\]
+      }
+      1802.9 {
+        prd_rsp_i\[469\] prd_rsp_i\[474\] prd_rsp_i\[476\]
+      }
+      1803.3 {
+        prd_rsp_i\[337\] prd_rsp_i\[386\]
+      }
+      1804.0 {
+        prd_rsp_i\[472\]
+      }
+      1804.6 {
+        prd_rsp_i\[376\] prd_rsp_i\[395\] prd_rsp_i\[397\] prd_rsp_i\[410\] prd_rsp_i\[412\]
+        prd_rsp_i\[454\] prd_rsp_i\[457\] prd_rsp_i\[492\]
+      }
+      1805.3 {
+        prd_rsp_i\[369\] prd_rsp_i\[380\] prd_rsp_i\[431\] prd_rsp_i\[465\] prd_rsp_i\[519\]
+        prd_rsp_i\[521\]
+      }
+      1806.5 {
+        prd_rsp_i\[272\] prd_rsp_i\[277\] prd_rsp_i\[330\] prd_rsp_i\[335\] prd_rsp_i\[374\]
+        prd_rsp_i\[377\]
+      }
+      1807.8 {
+        prd_rsp_i\[356\] prd_rsp_i\[368\] prd_rsp_i\[462\] prd_rsp_i\[507\] prd_rsp_i\[508\]
+        prd_rsp_i\[517\]
+      }
+      1808.4 {
+        prd_rsp_i\[451\] prd_rsp_i\[525\]
+      }
+      1809.6 {
+        prd_rsp_i\[279\] prd_rsp_i\[286\] prd_rsp_i\[296\] prd_rsp_i\[339\] prd_rsp_i\[353\]
+        prd_rsp_i\[354\] prd_rsp_i\[360\] prd_rsp_i\[362\] prd_rsp_i\[363\] prd_rsp_i\[364\]
+        prd_rsp_i\[378\] prd_rsp_i\[379\] prd_rsp_i\[387\] prd_rsp_i\[388\] prd_rsp_i\[400\]
+        prd_rsp_i\[471\]
+      }
+      1810.8 {
+        prd_rsp_i\[351\] prd_rsp_i\[365\] prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[483\]
+      }
+      1811.4 {
+        prd_rsp_i\[407\] prd_rsp_i\[413\] prd_rsp_i\[424\] prd_rsp_i\[438\] prd_rsp_i\[522\]
+        prd_rsp_i\[524\]
+      }
+      1812.7 {
+        prd_rsp_i\[287\] prd_rsp_i\[312\] prd_rsp_i\[328\] prd_rsp_i\[329\] prd_rsp_i\[340\]
+        prd_rsp_i\[341\] prd_rsp_i\[343\] prd_rsp_i\[344\] prd_rsp_i\[399\] prd_rsp_i\[433\]
+        prd_rsp_i\[448\] prd_rsp_i\[453\] prd_rsp_i\[487\] prd_rsp_i\[488\] prd_rsp_i\[512\]
+        prd_rsp_i\[513\]
+      }
+      1813.3 {
+        prd_rsp_i\[510\]
+      }
+      1813.9 {
+        prd_rsp_i\[485\] prd_rsp_i\[486\] prd_rsp_i\[500\] prd_rsp_i\[501\]
+      }
+      1815.8 {
+        prd_rsp_i\[345\] prd_rsp_i\[381\] prd_rsp_i\[382\] prd_rsp_i\[383\] prd_rsp_i\[392\]
+        prd_rsp_i\[401\] prd_rsp_i\[403\] prd_rsp_i\[411\] prd_rsp_i\[477\] prd_rsp_i\[479\]
+        prd_rsp_i\[496\] prd_rsp_i\[502\]
+      }
+      1816.9 {
+        prd_rsp_i\[408\] prd_rsp_i\[414\] prd_rsp_i\[447\] prd_rsp_i\[464\] prd_rsp_i\[495\]
+        prd_rsp_i\[509\] prd_rsp_i\[527\]
+      }
+      1817.5 {
+        prd_rsp_i\[442\]
+      }
+      1817.6 {
+        drain_req_i\[223\]
+      }
+      1818.9 {
+        prd_rsp_i\[347\] prd_rsp_i\[349\] prd_rsp_i\[366\] prd_rsp_i\[367\] prd_rsp_i\[393\]
+        prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[422\] prd_rsp_i\[430\] prd_rsp_i\[432\]
+        prd_rsp_i\[435\] prd_rsp_i\[436\] prd_rsp_i\[437\] prd_rsp_i\[440\]
+      }
+      1820.0 {
+        prd_rsp_i\[516\]
+      }
+      1820.5 {
+        prd_rsp_i\[416\] prd_rsp_i\[418\] prd_rsp_i\[449\] prd_rsp_i\[481\]
+      }
+      1822.0 {
+        prd_rsp_i\[346\] prd_rsp_i\[350\] prd_rsp_i\[355\] prd_rsp_i\[384\] prd_rsp_i\[389\]
+        prd_rsp_i\[445\] prd_rsp_i\[450\] prd_rsp_i\[482\] prd_rsp_i\[520\] prd_rsp_i\[523\]
+        prd_rsp_i\[526\]
+      }
+      1823.0 {
+        prd_rsp_i\[455\]
+      }
+      1823.4 {
+        prd_rsp_i\[459\]
+      }
+      1825.0 {
+        prd_rsp_i\[423\] prd_rsp_i\[446\] prd_rsp_i\[468\] prd_rsp_i\[470\] prd_rsp_i\[475\]
+        prd_rsp_i\[484\] prd_rsp_i\[499\] prd_rsp_i\[505\]
+      }
+      1826.0 {
+        prd_rsp_i\[506\]
+      }
+      1828.1 {
+        prd_rsp_i\[427\] prd_rsp_i\[439\] prd_rsp_i\[452\] prd_rsp_i\[480\] prd_rsp_i\[490\]
+        prd_rsp_i\[493\] prd_rsp_i\[494\]
+      }
+      1831.1 {
+        prd_rsp_i\[426\] prd_rsp_i\[441\]
+      }
+      1834.1 {
+        prd_rsp_i\[428\]
+      }
+      1837.0 {
+        prd_rsp_i\[434\] prd_rsp_i\[514\]
+      }
+      1840.0 {
+        prd_rsp_i\[460\] prd_rsp_i\[461\]
+      }
+      1846.3 {
+        prd_rsp_i\[419\]
+      }
+      1848.7 {
+        prd_rsp_i\[417\] prd_rsp_i\[491\] prd_rsp_i\[515\]
+      }
+      1849.5 {
         txn_next_i\[6\]
       }
-      2099.4 {
+      1851.6 {
+        prd_rsp_i\[458\]
+      }
+      1881.0 {
+        drain_req_i\[39\] drain_req_i\[227\] drain_req_i\[243\]
+      }
+      1885.0 {
         txn_next_i\[17\]
       }
-      2101.9 {
-        drain_req_i\[44\] drain_req_i\[49\] drain_req_i\[53\] drain_req_i\[55\] drain_req_i\[60\]
-        drain_req_i\[62\] drain_req_i\[77\] drain_req_i\[79\] drain_req_i\[81\] drain_req_i\[83\]
-        drain_req_i\[88\] drain_req_i\[90\] drain_req_i\[92\] drain_req_i\[94\] drain_req_i\[100\]
-        drain_req_i\[104\] drain_req_i\[113\] drain_req_i\[125\] drain_req_i\[127\]
-        drain_req_i\[128\] drain_req_i\[131\] drain_req_i\[132\] drain_req_i\[141\]
-        drain_req_i\[143\] drain_req_i\[146\] drain_req_i\[147\] drain_req_i\[148\]
-        drain_req_i\[149\] drain_req_i\[152\] drain_req_i\[155\] drain_req_i\[157\]
-        drain_req_i\[159\] drain_req_i\[161\] drain_req_i\[164\] drain_req_i\[173\]
-        drain_req_i\[174\] drain_req_i\[176\] drain_req_i\[177\] drain_req_i\[179\]
-        drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[184\] drain_req_i\[193\]
-        drain_req_i\[194\] drain_req_i\[197\] drain_req_i\[199\] drain_req_i\[200\]
-        drain_req_i\[203\] drain_req_i\[204\] drain_req_i\[205\] drain_req_i\[206\]
-        drain_req_i\[208\] drain_req_i\[209\] drain_req_i\[211\] drain_req_i\[212\]
-        drain_req_i\[213\] drain_req_i\[214\] drain_req_i\[218\] drain_req_i\[219\]
-        drain_req_i\[220\] drain_req_i\[223\] drain_req_i\[225\] drain_req_i\[226\]
-        drain_req_i\[230\] drain_req_i\[239\] drain_req_i\[250\] drain_req_i\[251\]
-        drain_req_i\[252\] drain_req_i\[256\] drain_req_i\[262\] drain_req_i\[263\]
-        drain_req_i\[264\] drain_req_i\[265\] drain_req_i\[267\] drain_req_i\[268\]
-        drain_req_i\[270\] drain_req_i\[271\] drain_req_i\[272\] drain_req_i\[274\]
-        drain_req_i\[275\] drain_req_i\[278\] drain_req_i\[280\] drain_req_i\[281\]
-        drain_req_i\[283\] drain_req_i\[284\] drain_req_i\[290\]
+      1885.9 {
+        drain_req_i\[40\]
       }
-      2109.1 {
-        drain_req_i\[277\]
+      1890.7 {
+        drain_req_i\[85\] drain_req_i\[89\] drain_req_i\[93\] drain_req_i\[179\] drain_req_i\[217\]
+        drain_req_i\[228\]
       }
-      2119.6 {
-        drain_req_i\[37\] drain_req_i\[38\] drain_req_i\[39\] drain_req_i\[40\] drain_req_i\[41\]
-        drain_req_i\[43\] drain_req_i\[45\] drain_req_i\[47\] drain_req_i\[48\] drain_req_i\[50\]
-        drain_req_i\[51\] drain_req_i\[52\] drain_req_i\[54\] drain_req_i\[56\] drain_req_i\[57\]
-        drain_req_i\[58\] drain_req_i\[59\] drain_req_i\[61\] drain_req_i\[63\] drain_req_i\[64\]
-        drain_req_i\[65\] drain_req_i\[67\] drain_req_i\[68\] drain_req_i\[78\] drain_req_i\[80\]
-        drain_req_i\[84\] drain_req_i\[85\] drain_req_i\[86\] drain_req_i\[89\] drain_req_i\[91\]
-        drain_req_i\[93\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[101\]
-        drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[105\] drain_req_i\[107\]
-        drain_req_i\[110\] drain_req_i\[111\] drain_req_i\[112\] drain_req_i\[114\]
-        drain_req_i\[115\] drain_req_i\[116\] drain_req_i\[118\] drain_req_i\[119\]
-        drain_req_i\[120\] drain_req_i\[122\] drain_req_i\[123\] drain_req_i\[124\]
-        drain_req_i\[126\] drain_req_i\[142\] drain_req_i\[144\] drain_req_i\[145\]
-        drain_req_i\[150\] drain_req_i\[151\] drain_req_i\[154\] drain_req_i\[158\]
-        drain_req_i\[160\] drain_req_i\[162\] drain_req_i\[163\] drain_req_i\[175\]
-        drain_req_i\[180\] drain_req_i\[185\] drain_req_i\[186\] drain_req_i\[195\]
-        drain_req_i\[210\] drain_req_i\[215\] drain_req_i\[216\] drain_req_i\[217\]
-        drain_req_i\[222\] drain_req_i\[224\] drain_req_i\[228\] drain_req_i\[235\]
-        drain_req_i\[236\] drain_req_i\[240\] drain_req_i\[241\] drain_req_i\[242\]
-        drain_req_i\[243\] drain_req_i\[244\] drain_req_i\[246\] drain_req_i\[247\]
-        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[254\] drain_req_i\[257\]
-        drain_req_i\[258\] drain_req_i\[259\] drain_req_i\[260\] drain_req_i\[273\]
-        drain_req_i\[276\] drain_req_i\[288\] drain_req_i\[289\] drain_req_i\[291\]
-        drain_req_i\[292\]
+      1895.5 {
+        drain_req_i\[37\] drain_req_i\[38\] drain_req_i\[52\] drain_req_i\[86\] drain_req_i\[88\]
+        drain_req_i\[91\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[99\]
+        drain_req_i\[135\] drain_req_i\[151\] drain_req_i\[159\] drain_req_i\[160\]
+        drain_req_i\[216\] drain_req_i\[287\]
       }
-      2123.0 {
-        drain_req_i\[42\] drain_req_i\[46\] drain_req_i\[66\] drain_req_i\[82\] drain_req_i\[87\]
-        drain_req_i\[98\] drain_req_i\[99\] drain_req_i\[106\] drain_req_i\[108\] drain_req_i\[109\]
-        drain_req_i\[117\] drain_req_i\[121\] drain_req_i\[129\] drain_req_i\[178\]
-        drain_req_i\[181\] drain_req_i\[187\] drain_req_i\[188\] drain_req_i\[189\]
-        drain_req_i\[190\] drain_req_i\[191\] drain_req_i\[192\] drain_req_i\[196\]
-        drain_req_i\[202\] drain_req_i\[207\] drain_req_i\[227\] drain_req_i\[229\]
-        drain_req_i\[237\] drain_req_i\[238\] drain_req_i\[245\] drain_req_i\[253\]
-        drain_req_i\[255\] drain_req_i\[261\] drain_req_i\[269\] drain_req_i\[279\]
-        drain_req_i\[282\] drain_req_i\[285\] drain_req_i\[286\] drain_req_i\[287\]
+      1899.1 {
+        snp_req_i\[46\]
       }
-      2131.5 {
-        pf_probe_i\[0\] pf_probe_i\[13\] pf_probe_i\[14\] pf_probe_i\[15\] pf_probe_i\[16\]
-        pf_probe_i\[17\] pf_probe_i\[18\] pf_probe_i\[19\] pf_probe_i\[20\] pf_probe_i\[21\]
-        pf_probe_i\[22\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[25\] pf_probe_i\[26\]
-        pf_probe_i\[27\] pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\] pf_probe_i\[31\]
-        pf_probe_i\[32\] pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[35\] pf_probe_i\[36\]
-        pf_probe_i\[37\] pf_probe_i\[38\] pf_probe_i\[39\] pf_probe_i\[40\] pf_probe_i\[41\]
-        pf_probe_i\[42\] pf_probe_i\[43\] pf_probe_i\[44\] pf_probe_i\[45\] pf_probe_i\[46\]
-        pf_probe_i\[47\]
+      1900.2 {
+        drain_req_i\[48\] drain_req_i\[54\] drain_req_i\[67\] drain_req_i\[75\] drain_req_i\[184\]
+        drain_req_i\[208\] drain_req_i\[215\] drain_req_i\[281\]
       }
-      2142.8 {
-        drain_req_i\[0\]
+      1904.9 {
+        drain_req_i\[44\] drain_req_i\[45\] drain_req_i\[46\] drain_req_i\[51\] drain_req_i\[94\]
+        drain_req_i\[98\] drain_req_i\[101\] drain_req_i\[102\] drain_req_i\[105\]
+        drain_req_i\[107\] drain_req_i\[110\] drain_req_i\[112\] drain_req_i\[113\]
+        drain_req_i\[115\] drain_req_i\[128\] drain_req_i\[132\] drain_req_i\[137\]
+        drain_req_i\[153\] drain_req_i\[161\] drain_req_i\[167\] drain_req_i\[168\]
+        drain_req_i\[177\] drain_req_i\[180\] drain_req_i\[192\] drain_req_i\[197\]
+        drain_req_i\[225\] drain_req_i\[226\] drain_req_i\[229\] drain_req_i\[238\]
+        drain_req_i\[241\] drain_req_i\[242\] drain_req_i\[244\] drain_req_i\[245\]
+        drain_req_i\[246\] drain_req_i\[247\] drain_req_i\[266\] drain_req_i\[283\]
+        drain_req_i\[289\] drain_req_i\[291\]
       }
-      2175.7 {
-        own_probe_i\[16\] own_probe_i\[21\] own_probe_i\[22\] own_probe_i\[25\] own_probe_i\[30\]
-        own_probe_i\[35\] own_probe_i\[45\]
+      1909.5 {
+        drain_req_i\[42\] drain_req_i\[47\] drain_req_i\[49\] drain_req_i\[50\] drain_req_i\[53\]
+        drain_req_i\[57\] drain_req_i\[58\] drain_req_i\[59\] drain_req_i\[60\] drain_req_i\[62\]
+        drain_req_i\[63\] drain_req_i\[64\] drain_req_i\[65\] drain_req_i\[69\] drain_req_i\[70\]
+        drain_req_i\[71\] drain_req_i\[73\] drain_req_i\[79\] drain_req_i\[80\] drain_req_i\[81\]
+        drain_req_i\[82\] drain_req_i\[84\] drain_req_i\[87\] drain_req_i\[90\] drain_req_i\[92\]
+        drain_req_i\[100\] drain_req_i\[104\] drain_req_i\[108\] drain_req_i\[109\]
+        drain_req_i\[114\] drain_req_i\[118\] drain_req_i\[119\] drain_req_i\[120\]
+        drain_req_i\[123\] drain_req_i\[124\] drain_req_i\[129\] drain_req_i\[130\]
+        drain_req_i\[131\] drain_req_i\[134\] drain_req_i\[136\] drain_req_i\[138\]
+        drain_req_i\[140\] drain_req_i\[143\] drain_req_i\[144\] drain_req_i\[145\]
+        drain_req_i\[147\] drain_req_i\[152\] drain_req_i\[155\] drain_req_i\[162\]
+        drain_req_i\[164\] drain_req_i\[169\] drain_req_i\[170\] drain_req_i\[171\]
+        drain_req_i\[174\] drain_req_i\[175\] drain_req_i\[176\] drain_req_i\[178\]
+        drain_req_i\[181\] drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[185\]
+        drain_req_i\[186\] drain_req_i\[187\] drain_req_i\[190\] drain_req_i\[191\]
+        drain_req_i\[193\] drain_req_i\[194\] drain_req_i\[198\] drain_req_i\[199\]
+        drain_req_i\[201\] drain_req_i\[202\] drain_req_i\[203\] drain_req_i\[204\]
+        drain_req_i\[209\] drain_req_i\[211\] drain_req_i\[212\] drain_req_i\[219\]
+        drain_req_i\[224\] drain_req_i\[231\] drain_req_i\[232\] drain_req_i\[234\]
+        drain_req_i\[235\] drain_req_i\[236\] drain_req_i\[237\] drain_req_i\[239\]
+        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[250\] drain_req_i\[251\]
+        drain_req_i\[252\] drain_req_i\[255\] drain_req_i\[257\] drain_req_i\[259\]
+        drain_req_i\[260\] drain_req_i\[262\] drain_req_i\[263\] drain_req_i\[264\]
+        drain_req_i\[265\] drain_req_i\[267\] drain_req_i\[268\] drain_req_i\[271\]
+        drain_req_i\[274\] drain_req_i\[275\] drain_req_i\[276\] drain_req_i\[279\]
+        drain_req_i\[280\] drain_req_i\[282\] drain_req_i\[288\] drain_req_i\[290\]
       }
-      2182.7 {
-        own_probe_i\[42\]
+      1913.0 {
+        snp_req_i\[2\] snp_req_i\[3\]
       }
-      2185.5 {
-        own_probe_i\[13\] own_probe_i\[14\] own_probe_i\[15\] own_probe_i\[17\] own_probe_i\[18\]
-        own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[23\] own_probe_i\[24\] own_probe_i\[26\]
-        own_probe_i\[27\] own_probe_i\[28\] own_probe_i\[29\] own_probe_i\[31\] own_probe_i\[32\]
-        own_probe_i\[33\] own_probe_i\[34\] own_probe_i\[36\] own_probe_i\[37\] own_probe_i\[38\]
-        own_probe_i\[40\] own_probe_i\[41\] own_probe_i\[43\] own_probe_i\[44\] own_probe_i\[46\]
-        own_probe_i\[47\]
+      1914.1 {
+        drain_req_i\[3\]
       }
-      2188.1 {
-        own_probe_i\[0\]
+      1918.6 {
+        drain_req_i\[103\] drain_req_i\[139\] drain_req_i\[148\] drain_req_i\[154\]
+        drain_req_i\[163\] drain_req_i\[165\] drain_req_i\[218\] drain_req_i\[220\]
+        drain_req_i\[273\] drain_req_i\[284\] drain_req_i\[292\]
       }
-      2198.0 {
-        own_probe_i\[1\]
+      1923.1 {
+        drain_req_i\[41\] drain_req_i\[43\] drain_req_i\[55\] drain_req_i\[56\] drain_req_i\[61\]
+        drain_req_i\[66\] drain_req_i\[68\] drain_req_i\[72\] drain_req_i\[74\] drain_req_i\[76\]
+        drain_req_i\[77\] drain_req_i\[78\] drain_req_i\[83\] drain_req_i\[106\] drain_req_i\[111\]
+        drain_req_i\[116\] drain_req_i\[117\] drain_req_i\[121\] drain_req_i\[122\]
+        drain_req_i\[125\] drain_req_i\[126\] drain_req_i\[127\] drain_req_i\[146\]
+        drain_req_i\[156\] drain_req_i\[172\] drain_req_i\[173\] drain_req_i\[188\]
+        drain_req_i\[189\] drain_req_i\[195\] drain_req_i\[196\] drain_req_i\[200\]
+        drain_req_i\[207\] drain_req_i\[210\] drain_req_i\[213\] drain_req_i\[221\]
+        drain_req_i\[233\] drain_req_i\[240\] drain_req_i\[253\] drain_req_i\[254\]
+        drain_req_i\[256\] drain_req_i\[258\] drain_req_i\[272\] drain_req_i\[277\]
+        drain_req_i\[293\]
       }
-      2209.6 {
-        snp_abort_i\[23\]
+      1927.5 {
+        drain_req_i\[141\] drain_req_i\[150\] drain_req_i\[157\] drain_req_i\[158\]
+        drain_req_i\[269\] drain_req_i\[270\]
       }
-      2214.2 {
-        snp_abort_i\[16\]
+      1931.9 {
+        drain_req_i\[133\] drain_req_i\[149\] drain_req_i\[166\] drain_req_i\[214\]
+        drain_req_i\[261\] drain_req_i\[285\] drain_req_i\[286\]
       }
-      2216.1 {
-        own_probe_i\[39\]
+      1935.1 {
+        snp_req_i\[47\]
       }
-      2221.1 {
-        snp_abort_i\[11\]
+      1940.5 {
+        drain_req_i\[142\] drain_req_i\[205\] drain_req_i\[206\] drain_req_i\[230\]
+        drain_req_i\[278\]
       }
-      2225.8 {
-        snp_abort_i\[15\]
+      1944.7 {
+        drain_req_i\[222\]
       }
-      2226.8 {
-        snp_abort_i\[3\]
+      2014.0 {
+        pf_probe_i\[16\] pf_probe_i\[18\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[43\]
       }
-      2228.1 {
-        snp_abort_i\[4\]
+      2017.5 {
+        pf_probe_i\[0\] pf_probe_i\[1\] pf_probe_i\[13\] pf_probe_i\[15\] pf_probe_i\[17\]
+        pf_probe_i\[19\] pf_probe_i\[21\] pf_probe_i\[22\] pf_probe_i\[25\] pf_probe_i\[27\]
+        pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\] pf_probe_i\[31\] pf_probe_i\[32\]
+        pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[36\] pf_probe_i\[37\] pf_probe_i\[38\]
+        pf_probe_i\[39\] pf_probe_i\[41\] pf_probe_i\[42\] pf_probe_i\[44\] pf_probe_i\[45\]
+        pf_probe_i\[46\] pf_probe_i\[47\]
       }
-      2252.8 {
-        inst_rd_data_i\[231\]
+      2024.4 {
+        drain_req_i\[0\] own_probe_i\[1\]
       }
-      2254.8 {
-        inst_rd_data_i\[241\] inst_rd_data_i\[255\]
+      2027.8 {
+        pf_probe_i\[14\] pf_probe_i\[20\] pf_probe_i\[26\] pf_probe_i\[35\] pf_probe_i\[40\]
       }
-      2256.8 {
-        inst_rd_data_i\[188\] inst_rd_data_i\[254\]
+      2066.1 {
+        own_probe_i\[13\] own_probe_i\[15\] own_probe_i\[17\] own_probe_i\[18\] own_probe_i\[19\]
+        own_probe_i\[20\] own_probe_i\[21\] own_probe_i\[22\] own_probe_i\[23\] own_probe_i\[26\]
+        own_probe_i\[27\] own_probe_i\[29\] own_probe_i\[31\] own_probe_i\[32\] own_probe_i\[33\]
+        own_probe_i\[34\] own_probe_i\[35\] own_probe_i\[37\] own_probe_i\[38\] own_probe_i\[39\]
+        own_probe_i\[43\] own_probe_i\[46\]
       }
-      2258.8 {
-        inst_rd_data_i\[85\] inst_rd_data_i\[86\] inst_rd_data_i\[87\] inst_rd_data_i\[88\]
-        inst_rd_data_i\[89\] inst_rd_data_i\[90\] inst_rd_data_i\[91\] inst_rd_data_i\[93\]
-        inst_rd_data_i\[94\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[98\]
-        inst_rd_data_i\[99\] inst_rd_data_i\[101\] inst_rd_data_i\[103\] inst_rd_data_i\[105\]
-        inst_rd_data_i\[106\] inst_rd_data_i\[107\] inst_rd_data_i\[108\] inst_rd_data_i\[113\]
-        inst_rd_data_i\[114\] inst_rd_data_i\[115\] inst_rd_data_i\[116\] inst_rd_data_i\[118\]
-        inst_rd_data_i\[119\] inst_rd_data_i\[121\] inst_rd_data_i\[122\] inst_rd_data_i\[123\]
-        inst_rd_data_i\[124\] inst_rd_data_i\[126\] inst_rd_data_i\[127\] inst_rd_data_i\[128\]
-        inst_rd_data_i\[129\] inst_rd_data_i\[131\] inst_rd_data_i\[132\] inst_rd_data_i\[133\]
-        inst_rd_data_i\[135\] inst_rd_data_i\[138\] inst_rd_data_i\[139\] inst_rd_data_i\[140\]
-        inst_rd_data_i\[141\] inst_rd_data_i\[142\] inst_rd_data_i\[143\] inst_rd_data_i\[144\]
-        inst_rd_data_i\[146\] inst_rd_data_i\[147\] inst_rd_data_i\[148\] inst_rd_data_i\[151\]
-        inst_rd_data_i\[152\] inst_rd_data_i\[153\] inst_rd_data_i\[155\] inst_rd_data_i\[156\]
-        inst_rd_data_i\[157\] inst_rd_data_i\[158\] inst_rd_data_i\[159\] inst_rd_data_i\[161\]
-        inst_rd_data_i\[163\] inst_rd_data_i\[164\] inst_rd_data_i\[165\] inst_rd_data_i\[167\]
-        inst_rd_data_i\[168\] inst_rd_data_i\[169\] inst_rd_data_i\[170\] inst_rd_data_i\[171\]
-        inst_rd_data_i\[172\] inst_rd_data_i\[173\] inst_rd_data_i\[175\] inst_rd_data_i\[176\]
-        inst_rd_data_i\[177\] inst_rd_data_i\[178\] inst_rd_data_i\[179\] inst_rd_data_i\[180\]
-        inst_rd_data_i\[181\] inst_rd_data_i\[184\] inst_rd_data_i\[185\] inst_rd_data_i\[186\]
-        inst_rd_data_i\[187\] inst_rd_data_i\[189\] inst_rd_data_i\[190\] inst_rd_data_i\[191\]
-        inst_rd_data_i\[192\] inst_rd_data_i\[193\] inst_rd_data_i\[194\] inst_rd_data_i\[195\]
-        inst_rd_data_i\[197\] inst_rd_data_i\[198\] inst_rd_data_i\[199\] inst_rd_data_i\[200\]
-        inst_rd_data_i\[201\] inst_rd_data_i\[202\] inst_rd_data_i\[204\] inst_rd_data_i\[205\]
-        inst_rd_data_i\[207\] inst_rd_data_i\[208\] inst_rd_data_i\[209\] inst_rd_data_i\[211\]
-        inst_rd_data_i\[213\] inst_rd_data_i\[214\] inst_rd_data_i\[215\] inst_rd_data_i\[216\]
-        inst_rd_data_i\[217\] inst_rd_data_i\[219\] inst_rd_data_i\[220\] inst_rd_data_i\[221\]
-        inst_rd_data_i\[225\] inst_rd_data_i\[227\] inst_rd_data_i\[229\] inst_rd_data_i\[230\]
-        inst_rd_data_i\[232\] inst_rd_data_i\[234\] inst_rd_data_i\[237\] inst_rd_data_i\[239\]
-        inst_rd_data_i\[240\] inst_rd_data_i\[242\] inst_rd_data_i\[244\] inst_rd_data_i\[246\]
-        inst_rd_data_i\[247\] inst_rd_data_i\[248\] inst_rd_data_i\[251\] inst_rd_data_i\[252\]
-        inst_rd_data_i\[253\]
+      2069.1 {
+        own_probe_i\[14\] own_probe_i\[28\] own_probe_i\[40\] own_probe_i\[47\]
       }
-      2259.6 {
-        inst_rd_data_i\[73\] snp_abort_i\[12\]
+      2072.1 {
+        own_probe_i\[0\] own_probe_i\[16\] own_probe_i\[24\] own_probe_i\[25\] own_probe_i\[30\]
+        own_probe_i\[36\] own_probe_i\[41\] own_probe_i\[42\] own_probe_i\[44\] own_probe_i\[45\]
       }
-      2260.8 {
-        inst_rd_data_i\[212\]
+      2147.6 {
+        inst_rd_data_i\[77\] inst_rd_data_i\[87\] inst_rd_data_i\[93\] inst_rd_data_i\[101\]
+        inst_rd_data_i\[119\] inst_rd_data_i\[249\] inst_rd_data_i\[251\]
       }
-      2262.8 {
-        inst_rd_data_i\[92\] inst_rd_data_i\[97\] inst_rd_data_i\[100\] inst_rd_data_i\[102\]
-        inst_rd_data_i\[104\] inst_rd_data_i\[109\] inst_rd_data_i\[110\] inst_rd_data_i\[111\]
-        inst_rd_data_i\[112\] inst_rd_data_i\[117\] inst_rd_data_i\[120\] inst_rd_data_i\[125\]
-        inst_rd_data_i\[130\] inst_rd_data_i\[134\] inst_rd_data_i\[136\] inst_rd_data_i\[137\]
-        inst_rd_data_i\[145\] inst_rd_data_i\[149\] inst_rd_data_i\[150\] inst_rd_data_i\[154\]
-        inst_rd_data_i\[160\] inst_rd_data_i\[162\] inst_rd_data_i\[166\] inst_rd_data_i\[174\]
-        inst_rd_data_i\[182\] inst_rd_data_i\[183\] inst_rd_data_i\[196\] inst_rd_data_i\[203\]
-        inst_rd_data_i\[206\] inst_rd_data_i\[210\] inst_rd_data_i\[218\] inst_rd_data_i\[222\]
-        inst_rd_data_i\[223\] inst_rd_data_i\[224\] inst_rd_data_i\[226\] inst_rd_data_i\[228\]
-        inst_rd_data_i\[233\] inst_rd_data_i\[235\] inst_rd_data_i\[236\] inst_rd_data_i\[238\]
-        inst_rd_data_i\[243\] inst_rd_data_i\[245\] inst_rd_data_i\[249\] inst_rd_data_i\[250\]
+      2152.2 {
+        inst_rd_data_i\[78\] inst_rd_data_i\[79\] inst_rd_data_i\[80\] inst_rd_data_i\[81\]
+        inst_rd_data_i\[82\] inst_rd_data_i\[84\] inst_rd_data_i\[85\] inst_rd_data_i\[86\]
+        inst_rd_data_i\[89\] inst_rd_data_i\[90\] inst_rd_data_i\[91\] inst_rd_data_i\[92\]
+        inst_rd_data_i\[94\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[97\]
+        inst_rd_data_i\[99\] inst_rd_data_i\[102\] inst_rd_data_i\[104\] inst_rd_data_i\[105\]
+        inst_rd_data_i\[106\] inst_rd_data_i\[107\] inst_rd_data_i\[108\] inst_rd_data_i\[109\]
+        inst_rd_data_i\[111\] inst_rd_data_i\[112\] inst_rd_data_i\[113\] inst_rd_data_i\[114\]
+        inst_rd_data_i\[115\] inst_rd_data_i\[116\] inst_rd_data_i\[117\] inst_rd_data_i\[121\]
+        inst_rd_data_i\[122\] inst_rd_data_i\[124\] inst_rd_data_i\[125\] inst_rd_data_i\[126\]
+        inst_rd_data_i\[127\] inst_rd_data_i\[129\] inst_rd_data_i\[130\] inst_rd_data_i\[131\]
+        inst_rd_data_i\[132\] inst_rd_data_i\[133\] inst_rd_data_i\[134\] inst_rd_data_i\[135\]
+        inst_rd_data_i\[136\] inst_rd_data_i\[137\] inst_rd_data_i\[138\] inst_rd_data_i\[139\]
+        inst_rd_data_i\[140\] inst_rd_data_i\[142\] inst_rd_data_i\[143\] inst_rd_data_i\[144\]
+        inst_rd_data_i\[145\] inst_rd_data_i\[147\] inst_rd_data_i\[148\] inst_rd_data_i\[149\]
+        inst_rd_data_i\[152\] inst_rd_data_i\[153\] inst_rd_data_i\[154\] inst_rd_data_i\[155\]
+        inst_rd_data_i\[156\] inst_rd_data_i\[157\] inst_rd_data_i\[158\] inst_rd_data_i\[159\]
+        inst_rd_data_i\[160\] inst_rd_data_i\[162\] inst_rd_data_i\[163\] inst_rd_data_i\[165\]
+        inst_rd_data_i\[166\] inst_rd_data_i\[169\] inst_rd_data_i\[170\] inst_rd_data_i\[171\]
+        inst_rd_data_i\[174\] inst_rd_data_i\[175\] inst_rd_data_i\[176\] inst_rd_data_i\[178\]
+        inst_rd_data_i\[179\] inst_rd_data_i\[180\] inst_rd_data_i\[181\] inst_rd_data_i\[182\]
+        inst_rd_data_i\[183\] inst_rd_data_i\[184\] inst_rd_data_i\[185\] inst_rd_data_i\[186\]
+        inst_rd_data_i\[187\] inst_rd_data_i\[188\] inst_rd_data_i\[190\] inst_rd_data_i\[191\]
+        inst_rd_data_i\[192\] inst_rd_data_i\[194\] inst_rd_data_i\[195\] inst_rd_data_i\[196\]
+        inst_rd_data_i\[198\] inst_rd_data_i\[199\] inst_rd_data_i\[200\] inst_rd_data_i\[201\]
+        inst_rd_data_i\[202\] inst_rd_data_i\[203\] inst_rd_data_i\[204\] inst_rd_data_i\[205\]
+        inst_rd_data_i\[206\] inst_rd_data_i\[207\] inst_rd_data_i\[208\] inst_rd_data_i\[210\]
+        inst_rd_data_i\[211\] inst_rd_data_i\[212\] inst_rd_data_i\[213\] inst_rd_data_i\[214\]
+        inst_rd_data_i\[216\] inst_rd_data_i\[217\] inst_rd_data_i\[219\] inst_rd_data_i\[220\]
+        inst_rd_data_i\[221\] inst_rd_data_i\[222\] inst_rd_data_i\[223\] inst_rd_data_i\[224\]
+        inst_rd_data_i\[225\] inst_rd_data_i\[226\] inst_rd_data_i\[231\] inst_rd_data_i\[232\]
+        inst_rd_data_i\[233\] inst_rd_data_i\[234\] inst_rd_data_i\[235\] inst_rd_data_i\[236\]
+        inst_rd_data_i\[237\] inst_rd_data_i\[240\] inst_rd_data_i\[241\] inst_rd_data_i\[243\]
+        inst_rd_data_i\[245\] inst_rd_data_i\[246\] inst_rd_data_i\[247\] inst_rd_data_i\[248\]
+        inst_rd_data_i\[252\] inst_rd_data_i\[253\] inst_rd_data_i\[254\] inst_rd_data_i\[255\]
       }
-      2263.2 {
-        drain_req_i\[2\]
+      2154.5 {
+        inst_rd_data_i\[9\] inst_rd_data_i\[24\] inst_rd_data_i\[45\] inst_rd_data_i\[57\]
+        inst_rd_data_i\[197\]
       }
-      2263.6 {
+      2156.7 {
+        inst_rd_data_i\[75\]
+      }
+      2159.0 {
+        inst_rd_data_i\[83\] inst_rd_data_i\[103\] inst_rd_data_i\[123\] inst_rd_data_i\[141\]
+        inst_rd_data_i\[151\] inst_rd_data_i\[161\] inst_rd_data_i\[167\] inst_rd_data_i\[173\]
+        inst_rd_data_i\[177\] inst_rd_data_i\[189\] inst_rd_data_i\[193\] inst_rd_data_i\[209\]
+        inst_rd_data_i\[215\] inst_rd_data_i\[227\] inst_rd_data_i\[229\] inst_rd_data_i\[239\]
+      }
+      2161.2 {
+        inst_rd_data_i\[76\] inst_rd_data_i\[88\] inst_rd_data_i\[98\] inst_rd_data_i\[100\]
+        inst_rd_data_i\[110\] inst_rd_data_i\[118\] inst_rd_data_i\[120\] inst_rd_data_i\[128\]
+        inst_rd_data_i\[146\] inst_rd_data_i\[150\] inst_rd_data_i\[164\] inst_rd_data_i\[168\]
+        inst_rd_data_i\[218\] inst_rd_data_i\[228\] inst_rd_data_i\[230\] inst_rd_data_i\[238\]
+        inst_rd_data_i\[242\] inst_rd_data_i\[244\] inst_rd_data_i\[250\]
+      }
+      2163.4 {
+        inst_rd_data_i\[58\] inst_rd_data_i\[172\]
+      }
+      2167.8 {
         inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
         inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[6\] inst_rd_data_i\[7\]
-        inst_rd_data_i\[8\] inst_rd_data_i\[9\] inst_rd_data_i\[10\] inst_rd_data_i\[11\]
-        inst_rd_data_i\[12\] inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\]
-        inst_rd_data_i\[16\] inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[19\]
-        inst_rd_data_i\[20\] inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\]
-        inst_rd_data_i\[24\] inst_rd_data_i\[25\] inst_rd_data_i\[26\] inst_rd_data_i\[27\]
-        inst_rd_data_i\[28\] inst_rd_data_i\[29\] inst_rd_data_i\[30\] inst_rd_data_i\[31\]
-        inst_rd_data_i\[32\] inst_rd_data_i\[33\] inst_rd_data_i\[34\] inst_rd_data_i\[35\]
-        inst_rd_data_i\[36\] inst_rd_data_i\[37\] inst_rd_data_i\[38\] inst_rd_data_i\[39\]
-        inst_rd_data_i\[40\] inst_rd_data_i\[41\] inst_rd_data_i\[42\] inst_rd_data_i\[43\]
-        inst_rd_data_i\[44\] inst_rd_data_i\[45\] inst_rd_data_i\[46\] inst_rd_data_i\[47\]
-        inst_rd_data_i\[48\] inst_rd_data_i\[49\] inst_rd_data_i\[50\] inst_rd_data_i\[51\]
-        inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\] inst_rd_data_i\[55\]
-        inst_rd_data_i\[56\] inst_rd_data_i\[57\] inst_rd_data_i\[58\] inst_rd_data_i\[59\]
-        inst_rd_data_i\[60\] inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\]
-        inst_rd_data_i\[64\] inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\]
-        inst_rd_data_i\[68\] inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\]
-        inst_rd_data_i\[72\]
+        inst_rd_data_i\[8\] inst_rd_data_i\[10\] inst_rd_data_i\[11\] inst_rd_data_i\[12\]
+        inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\] inst_rd_data_i\[16\]
+        inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[19\] inst_rd_data_i\[20\]
+        inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\] inst_rd_data_i\[25\]
+        inst_rd_data_i\[26\] inst_rd_data_i\[27\] inst_rd_data_i\[28\] inst_rd_data_i\[29\]
+        inst_rd_data_i\[30\] inst_rd_data_i\[31\] inst_rd_data_i\[32\] inst_rd_data_i\[33\]
+        inst_rd_data_i\[34\] inst_rd_data_i\[35\] inst_rd_data_i\[36\] inst_rd_data_i\[37\]
+        inst_rd_data_i\[38\] inst_rd_data_i\[39\] inst_rd_data_i\[40\] inst_rd_data_i\[41\]
+        inst_rd_data_i\[42\] inst_rd_data_i\[43\] inst_rd_data_i\[44\] inst_rd_data_i\[46\]
+        inst_rd_data_i\[47\] inst_rd_data_i\[48\] inst_rd_data_i\[49\] inst_rd_data_i\[50\]
+        inst_rd_data_i\[51\] inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\]
+        inst_rd_data_i\[55\] inst_rd_data_i\[56\] inst_rd_data_i\[59\] inst_rd_data_i\[60\]
+        inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\] inst_rd_data_i\[64\]
+        inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\] inst_rd_data_i\[68\]
+        inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\] inst_rd_data_i\[72\]
+        inst_rd_data_i\[73\] inst_rd_data_i\[74\]
       }
-      2267.5 {
-        inst_rd_data_i\[74\] inst_rd_data_i\[75\] inst_rd_data_i\[76\] inst_rd_data_i\[78\]
-        inst_rd_data_i\[79\] inst_rd_data_i\[81\] inst_rd_data_i\[82\] inst_rd_data_i\[84\]
+      2191.6 {
+        drain_req_i\[2\]
       }
-      2271.4 {
-        inst_rd_data_i\[77\] inst_rd_data_i\[80\] inst_rd_data_i\[83\]
+      2198.7 {
+        snp_abort_i\[12\]
       }
-      2313.0 {
-        prd_rsp_i\[68\]
-      }
-      2313.6 {
+      2204.5 {
         snp_abort_i\[0\]
       }
-      2317.7 {
-        prd_rsp_i\[67\]
+      2213.1 {
+        snp_abort_i\[23\]
       }
-      2320.7 {
-        prd_rsp_i\[9\] prd_rsp_i\[10\] prd_rsp_i\[69\]
+      2216.4 {
+        snp_abort_i\[11\]
       }
-      2325.3 {
-        prd_rsp_i\[11\]
+      2218.7 {
+        snp_abort_i\[4\]
       }
-      2326.8 {
-        prd_rsp_i\[16\] prd_rsp_i\[22\] prd_rsp_i\[47\]
+      2223.0 {
+        snp_abort_i\[3\]
       }
-      2328.2 {
-        prd_rsp_i\[15\] prd_rsp_i\[17\] prd_rsp_i\[21\] prd_rsp_i\[31\] prd_rsp_i\[32\]
-        prd_rsp_i\[33\] prd_rsp_i\[46\] prd_rsp_i\[48\] prd_rsp_i\[64\] prd_rsp_i\[65\]
-        prd_rsp_i\[70\]
+      2223.6 {
+        prd_rsp_i\[9\] prd_rsp_i\[67\]
       }
-      2328.6 {
-        wb_free_next_i
+      2224.1 {
+        snp_abort_i\[16\]
       }
-      2329.7 {
-        prd_rsp_i\[23\] prd_rsp_i\[27\] prd_rsp_i\[37\] prd_rsp_i\[41\] prd_rsp_i\[52\]
-        prd_rsp_i\[56\] prd_rsp_i\[61\]
+      2228.5 {
+        snp_abort_i\[15\]
       }
-      2332.6 {
-        prd_rsp_i\[12\] prd_rsp_i\[28\] prd_rsp_i\[43\]
+      2232.3 {
+        prd_rsp_i\[27\] prd_rsp_i\[37\] prd_rsp_i\[41\] prd_rsp_i\[52\] prd_rsp_i\[56\]
+        prd_rsp_i\[61\]
       }
-      2334.1 {
-        prd_rsp_i\[8\] prd_rsp_i\[13\] prd_rsp_i\[14\] prd_rsp_i\[18\] prd_rsp_i\[19\]
-        prd_rsp_i\[20\] prd_rsp_i\[29\] prd_rsp_i\[30\] prd_rsp_i\[44\] prd_rsp_i\[45\]
-        prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\] prd_rsp_i\[58\] prd_rsp_i\[62\]
-        prd_rsp_i\[63\] prd_rsp_i\[66\] prd_rsp_i\[71\]
+      2234.0 {
+        prd_rsp_i\[10\] prd_rsp_i\[11\] prd_rsp_i\[12\] prd_rsp_i\[15\] prd_rsp_i\[16\]
+        prd_rsp_i\[18\] prd_rsp_i\[21\] prd_rsp_i\[22\] prd_rsp_i\[28\] prd_rsp_i\[31\]
+        prd_rsp_i\[32\] prd_rsp_i\[43\] prd_rsp_i\[46\] prd_rsp_i\[47\] prd_rsp_i\[68\]
+        prd_rsp_i\[69\]
       }
-      2335.5 {
-        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[26\] prd_rsp_i\[34\] prd_rsp_i\[35\]
-        prd_rsp_i\[36\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[40\] prd_rsp_i\[49\]
-        prd_rsp_i\[51\] prd_rsp_i\[55\] prd_rsp_i\[59\] prd_rsp_i\[60\]
+      2235.7 {
+        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[34\] prd_rsp_i\[35\] prd_rsp_i\[38\]
+        prd_rsp_i\[39\] prd_rsp_i\[49\] prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\]
+        prd_rsp_i\[58\] prd_rsp_i\[59\]
       }
-      2336.9 {
-        prd_rsp_i\[259\]
+      2237.4 {
+        prd_rsp_i\[131\] prd_rsp_i\[137\]
       }
-      2343.9 {
-        prd_rsp_i\[42\] prd_rsp_i\[57\]
+      2239.0 {
+        prd_rsp_i\[62\] prd_rsp_i\[63\]
       }
-      2345.2 {
-        prd_rsp_i\[131\] prd_rsp_i\[207\] prd_rsp_i\[208\] prd_rsp_i\[213\] prd_rsp_i\[223\]
-        prd_rsp_i\[224\] prd_rsp_i\[238\] prd_rsp_i\[239\]
+      2240.7 {
+        prd_rsp_i\[73\] prd_rsp_i\[209\] prd_rsp_i\[256\]
       }
-      2346.6 {
-        prd_rsp_i\[73\] prd_rsp_i\[139\] prd_rsp_i\[197\] prd_rsp_i\[214\]
+      2242.4 {
+        prd_rsp_i\[215\] prd_rsp_i\[225\] prd_rsp_i\[240\] prd_rsp_i\[257\] prd_rsp_i\[259\]
+        prd_rsp_i\[262\]
       }
-      2349.3 {
-        prd_rsp_i\[74\] prd_rsp_i\[75\] prd_rsp_i\[132\] prd_rsp_i\[133\]
+      2244.0 {
+        prd_rsp_i\[200\]
       }
-      2350.6 {
-        prd_rsp_i\[78\] prd_rsp_i\[84\] prd_rsp_i\[94\] prd_rsp_i\[109\] prd_rsp_i\[137\]
-        prd_rsp_i\[229\] prd_rsp_i\[244\] prd_rsp_i\[248\]
+      2245.6 {
+        prd_rsp_i\[8\] prd_rsp_i\[13\] prd_rsp_i\[14\] prd_rsp_i\[19\] prd_rsp_i\[20\]
+        prd_rsp_i\[29\] prd_rsp_i\[30\] prd_rsp_i\[42\] prd_rsp_i\[44\] prd_rsp_i\[45\]
+        prd_rsp_i\[57\] prd_rsp_i\[66\] prd_rsp_i\[71\] prd_rsp_i\[130\] prd_rsp_i\[145\]
+        prd_rsp_i\[151\] prd_rsp_i\[161\] prd_rsp_i\[176\] prd_rsp_i\[192\] prd_rsp_i\[193\]
+        prd_rsp_i\[198\]
       }
-      2351.9 {
-        prd_rsp_i\[77\] prd_rsp_i\[83\] prd_rsp_i\[93\] prd_rsp_i\[108\] prd_rsp_i\[195\]
+      2247.3 {
+        prd_rsp_i\[17\] prd_rsp_i\[23\] prd_rsp_i\[26\] prd_rsp_i\[33\] prd_rsp_i\[36\]
+        prd_rsp_i\[40\] prd_rsp_i\[48\] prd_rsp_i\[51\] prd_rsp_i\[55\] prd_rsp_i\[60\]
+        prd_rsp_i\[64\] prd_rsp_i\[65\] prd_rsp_i\[70\] prd_rsp_i\[135\]
       }
-      2352.2 {
-        ntc_free_next_i
+      2252.0 {
+        prd_rsp_i\[194\] prd_rsp_i\[201\] prd_rsp_i\[208\] prd_rsp_i\[214\] prd_rsp_i\[223\]
+        prd_rsp_i\[224\] prd_rsp_i\[239\]
       }
-      2354.5 {
-        prd_rsp_i\[219\] prd_rsp_i\[233\]
+      2253.6 {
+        prd_rsp_i\[72\] prd_rsp_i\[141\] prd_rsp_i\[142\] prd_rsp_i\[147\] prd_rsp_i\[148\]
+        prd_rsp_i\[157\] prd_rsp_i\[158\] prd_rsp_i\[172\] prd_rsp_i\[173\] prd_rsp_i\[195\]
+        prd_rsp_i\[199\] prd_rsp_i\[207\] prd_rsp_i\[213\] prd_rsp_i\[238\]
       }
-      2355.8 {
-        prd_rsp_i\[141\] prd_rsp_i\[142\] prd_rsp_i\[148\] prd_rsp_i\[157\] prd_rsp_i\[158\]
-        prd_rsp_i\[172\] prd_rsp_i\[173\] prd_rsp_i\[192\] prd_rsp_i\[193\] prd_rsp_i\[198\]
-        prd_rsp_i\[256\] prd_rsp_i\[257\] prd_rsp_i\[262\]
+      2255.2 {
+        prd_rsp_i\[154\] prd_rsp_i\[164\] prd_rsp_i\[168\] prd_rsp_i\[179\] prd_rsp_i\[183\]
+        prd_rsp_i\[188\]
       }
-      2356.2 {
-        prd_rsp_i\[247\]
+      2258.3 {
+        prd_rsp_i\[77\] prd_rsp_i\[78\] prd_rsp_i\[83\] prd_rsp_i\[84\] prd_rsp_i\[93\]
+        prd_rsp_i\[94\] prd_rsp_i\[108\] prd_rsp_i\[109\]
       }
-      2357.1 {
-        prd_rsp_i\[138\] prd_rsp_i\[147\] prd_rsp_i\[196\] prd_rsp_i\[201\]
+      2259.8 {
+        prd_rsp_i\[90\] prd_rsp_i\[100\] prd_rsp_i\[104\] prd_rsp_i\[115\] prd_rsp_i\[119\]
+        prd_rsp_i\[124\] prd_rsp_i\[136\] prd_rsp_i\[197\] prd_rsp_i\[258\]
       }
-      2358.4 {
-        prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[253\] prd_rsp_i\[260\] prd_rsp_i\[261\]
-      }
-      2362.1 {
-        prd_rsp_i\[90\] prd_rsp_i\[100\] prd_rsp_i\[119\] prd_rsp_i\[124\] prd_rsp_i\[209\]
-        prd_rsp_i\[215\] prd_rsp_i\[225\] prd_rsp_i\[240\]
-      }
-      2363.4 {
-        prd_rsp_i\[79\] prd_rsp_i\[81\] prd_rsp_i\[87\] prd_rsp_i\[97\] prd_rsp_i\[112\]
-        prd_rsp_i\[228\] prd_rsp_i\[243\]
-      }
-      2364.6 {
-        prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[95\] prd_rsp_i\[96\]
-        prd_rsp_i\[110\] prd_rsp_i\[111\] prd_rsp_i\[205\] prd_rsp_i\[206\] prd_rsp_i\[211\]
-        prd_rsp_i\[212\] prd_rsp_i\[221\] prd_rsp_i\[222\] prd_rsp_i\[236\] prd_rsp_i\[237\]
+      2261.4 {
+        prd_rsp_i\[75\] prd_rsp_i\[133\] prd_rsp_i\[139\] prd_rsp_i\[156\] prd_rsp_i\[171\]
         prd_rsp_i\[263\]
       }
-      2365.8 {
-        prd_rsp_i\[104\] prd_rsp_i\[115\]
+      2262.9 {
+        prd_rsp_i\[79\] prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[95\]
+        prd_rsp_i\[96\] prd_rsp_i\[97\] prd_rsp_i\[110\] prd_rsp_i\[111\] prd_rsp_i\[112\]
+        prd_rsp_i\[140\] prd_rsp_i\[143\] prd_rsp_i\[144\] prd_rsp_i\[146\] prd_rsp_i\[149\]
+        prd_rsp_i\[150\] prd_rsp_i\[152\] prd_rsp_i\[153\] prd_rsp_i\[159\] prd_rsp_i\[160\]
+        prd_rsp_i\[162\] prd_rsp_i\[163\] prd_rsp_i\[166\] prd_rsp_i\[174\] prd_rsp_i\[175\]
+        prd_rsp_i\[178\] prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[219\] prd_rsp_i\[229\]
+        prd_rsp_i\[233\] prd_rsp_i\[234\] prd_rsp_i\[244\] prd_rsp_i\[248\] prd_rsp_i\[249\]
+        prd_rsp_i\[253\] prd_rsp_i\[254\]
       }
-      2366.1 {
-        rs_track_next_i\[1\]
+      2264.4 {
+        prd_rsp_i\[76\] prd_rsp_i\[81\] prd_rsp_i\[82\] prd_rsp_i\[87\] prd_rsp_i\[92\]
+        prd_rsp_i\[107\] prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[134\] prd_rsp_i\[167\]
+        prd_rsp_i\[170\] prd_rsp_i\[177\] prd_rsp_i\[185\] prd_rsp_i\[186\] prd_rsp_i\[187\]
+        prd_rsp_i\[189\] prd_rsp_i\[190\] prd_rsp_i\[196\] prd_rsp_i\[255\]
       }
-      2367.1 {
-        prd_rsp_i\[145\] prd_rsp_i\[151\] prd_rsp_i\[161\] prd_rsp_i\[176\] prd_rsp_i\[218\]
-        prd_rsp_i\[232\]
+      2265.9 {
+        prd_rsp_i\[88\] prd_rsp_i\[89\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[102\]
+        prd_rsp_i\[113\] prd_rsp_i\[114\] prd_rsp_i\[117\] prd_rsp_i\[118\] prd_rsp_i\[122\]
+        prd_rsp_i\[123\] prd_rsp_i\[132\] prd_rsp_i\[155\] prd_rsp_i\[165\] prd_rsp_i\[169\]
+        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[203\] prd_rsp_i\[261\]
       }
-      2368.3 {
-        prd_rsp_i\[179\] prd_rsp_i\[183\] prd_rsp_i\[200\] prd_rsp_i\[258\]
+      2267.4 {
+        prd_rsp_i\[91\] prd_rsp_i\[101\] prd_rsp_i\[105\] prd_rsp_i\[106\] prd_rsp_i\[116\]
+        prd_rsp_i\[120\] prd_rsp_i\[121\] prd_rsp_i\[125\] prd_rsp_i\[126\]
       }
-      2369.5 {
-        prd_rsp_i\[76\] prd_rsp_i\[82\] prd_rsp_i\[92\] prd_rsp_i\[105\] prd_rsp_i\[107\]
-        prd_rsp_i\[116\] prd_rsp_i\[136\] prd_rsp_i\[143\] prd_rsp_i\[149\] prd_rsp_i\[159\]
-        prd_rsp_i\[174\] prd_rsp_i\[194\]
+      2268.8 {
+        prd_rsp_i\[103\] prd_rsp_i\[127\] prd_rsp_i\[138\] prd_rsp_i\[204\] prd_rsp_i\[206\]
+        prd_rsp_i\[210\] prd_rsp_i\[212\] prd_rsp_i\[220\] prd_rsp_i\[222\] prd_rsp_i\[235\]
+        prd_rsp_i\[237\]
       }
-      2370.7 {
-        prd_rsp_i\[121\] prd_rsp_i\[204\] prd_rsp_i\[210\] prd_rsp_i\[220\] prd_rsp_i\[235\]
+      2270.3 {
+        prd_rsp_i\[74\] prd_rsp_i\[191\] prd_rsp_i\[205\] prd_rsp_i\[211\] prd_rsp_i\[216\]
+        prd_rsp_i\[217\] prd_rsp_i\[218\] prd_rsp_i\[221\] prd_rsp_i\[226\] prd_rsp_i\[227\]
+        prd_rsp_i\[228\] prd_rsp_i\[230\] prd_rsp_i\[232\] prd_rsp_i\[236\] prd_rsp_i\[241\]
+        prd_rsp_i\[242\] prd_rsp_i\[243\] prd_rsp_i\[245\] prd_rsp_i\[246\] prd_rsp_i\[247\]
+        prd_rsp_i\[250\] prd_rsp_i\[251\] prd_rsp_i\[252\] prd_rsp_i\[260\]
       }
-      2371.9 {
-        prd_rsp_i\[89\] prd_rsp_i\[102\] prd_rsp_i\[103\] prd_rsp_i\[113\] prd_rsp_i\[114\]
-        prd_rsp_i\[122\] prd_rsp_i\[127\] prd_rsp_i\[227\] prd_rsp_i\[234\] prd_rsp_i\[242\]
-        prd_rsp_i\[246\] prd_rsp_i\[252\]
-      }
-      2373.0 {
-        prd_rsp_i\[91\] prd_rsp_i\[101\] prd_rsp_i\[120\] prd_rsp_i\[125\] prd_rsp_i\[144\]
-        prd_rsp_i\[150\] prd_rsp_i\[154\] prd_rsp_i\[160\] prd_rsp_i\[164\] prd_rsp_i\[168\]
-        prd_rsp_i\[175\] prd_rsp_i\[188\] prd_rsp_i\[226\] prd_rsp_i\[241\] prd_rsp_i\[245\]
-        prd_rsp_i\[255\]
-      }
-      2373.1 {
-        prd_rsp_i\[152\]
-      }
-      2374.2 {
-        prd_rsp_i\[88\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[117\] prd_rsp_i\[118\]
-        prd_rsp_i\[123\] prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[156\] prd_rsp_i\[171\]
-        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[199\]
-      }
-      2375.4 {
-        prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[216\] prd_rsp_i\[217\] prd_rsp_i\[230\]
+      2271.8 {
         prd_rsp_i\[231\]
       }
-      2376.5 {
-        prd_rsp_i\[72\] prd_rsp_i\[130\] prd_rsp_i\[162\] prd_rsp_i\[177\] prd_rsp_i\[178\]
-        prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[186\]
+      2274.7 {
+        prd_rsp_i\[202\]
       }
-      2377.7 {
-        prd_rsp_i\[106\] prd_rsp_i\[135\] prd_rsp_i\[170\] prd_rsp_i\[185\]
-      }
-      2378.8 {
-        prd_rsp_i\[191\] prd_rsp_i\[254\]
-      }
-      2380.0 {
-        prd_rsp_i\[134\] prd_rsp_i\[166\] prd_rsp_i\[249\] prd_rsp_i\[250\] prd_rsp_i\[251\]
-      }
-      2382.2 {
-        prd_rsp_i\[126\] prd_rsp_i\[155\] prd_rsp_i\[165\] prd_rsp_i\[169\] prd_rsp_i\[189\]
-      }
-      2382.5 {
-        rs_track_next_i\[0\]
-      }
-      2383.3 {
-        prd_rsp_i\[153\] prd_rsp_i\[163\] prd_rsp_i\[167\] prd_rsp_i\[187\] prd_rsp_i\[190\]
-      }
-      2383.5 {
+      2291.3 {
         prd_rsp_i\[4\]
       }
-      2391.7 {
+      2292.6 {
         prd_rsp_i\[0\]
       }
-      2392.7 {
-        txn_next_i\[5\]
+      2294.1 {
+        rs_track_next_i\[1\]
       }
-      2401.3 {
-        fb_m_hit_i
+      2314.2 {
+        rs_track_next_i\[0\]
       }
-      2402.3 {
-        sig_m_hit_i\[1\]
-      }
-      2406.3 {
-        prd_rsp_i\[7\]
-      }
-      2408.3 {
-        prd_rsp_i\[6\]
-      }
-      2413.8 {
-        sig_m_hit_i\[0\]
-      }
-      2414.6 {
-        txn_next_i\[18\]
-      }
-      2414.9 {
-        prd_rsp_i\[2\]
-      }
-      2415.4 {
-        txn_next_i\[7\]
-      }
-      2417.0 {
-        txn_next_i\[16\]
-      }
-      2418.4 {
-        txn_next_i\[19\]
-      }
-      2418.5 {
+      2323.6 {
         prd_rsp_i\[5\]
       }
-      2419.3 {
-        txn_next_i\[8\]
+      2324.7 {
+        prd_rsp_i\[6\] txn_next_i\[7\]
       }
-      2419.4 {
-        prd_rsp_i\[3\]
+      2327.4 {
+        wb_free_next_i
       }
-      2426.6 {
-        txn_next_i\[10\]
-      }
-      2428.4 {
+      2328.1 {
         prd_rsp_i\[1\]
       }
-      2430.9 {
+      2329.2 {
+        prd_rsp_i\[7\]
+      }
+      2335.8 {
+        txn_next_i\[18\]
+      }
+      2336.9 {
+        prd_rsp_i\[2\] txn_next_i\[8\]
+      }
+      2340.1 {
+        prd_rsp_i\[3\]
+      }
+      2343.7 {
         snp_req_i\[1\]
       }
-      2431.8 {
+      2344.7 {
+        ntc_free_next_i
+      }
+      2345.3 {
+        txn_next_i\[10\]
+      }
+      2348.8 {
         snp_req_i\[0\]
       }
-      2437.9 {
+      2351.4 {
+        txn_next_i\[19\]
+      }
+      2353.4 {
         txn_next_i\[21\]
       }
-      2449.4 {
-        prd_rsp_i\[271\]
+      2375.3 {
+        sig_m_hit_i\[1\]
       }
-      2450.8 {
-        prd_rsp_i\[270\]
+      2380.5 {
+        txn_next_i\[16\]
       }
-      2452.1 {
-        prd_rsp_i\[268\]
+      2383.1 {
+        sig_m_hit_i\[0\]
       }
-      2454.6 {
-        prd_rsp_i\[269\]
+      2389.7 {
+        fb_m_hit_i
       }
-      2489.1 {
+      2401.7 {
+        txn_next_i\[5\]
+      }
+      2415.3 {
         wb_m_hit_i
       }
-      2536.7 {
+      2442.9 {
         wb_s_hit_i
       }
-      2541.4 {
+      2446.8 {
+        prd_rsp_i\[268\]
+      }
+      2448.1 {
+        prd_rsp_i\[269\]
+      }
+      2455.3 {
+        prd_rsp_i\[271\]
+      }
+      2457.7 {
+        prd_rsp_i\[270\]
+      }
+      2536.8 {
         txn_next_i\[9\]
       }
-      2548.7 {
+      2543.7 {
         txn_next_i\[1\] txn_next_i\[2\] txn_next_i\[3\] txn_next_i\[4\]
       }
-      2549.3 {
+      2544.8 {
         txn_next_i\[20\]
       }
-      2556.1 {
+      2547.5 {
         txn_next_i\[12\] txn_next_i\[13\] txn_next_i\[14\] txn_next_i\[15\]
       }
     }
     output {
-      252.8 {
-        lp_tag_rsp_o\[22\]
-      }
-      258.2 {
+      226.1 {
         lp_tag_rsp_o\[9\]
       }
-      260.4 {
-        lp_tag_rsp_o\[23\]
-      }
-      270.9 {
+      246.5 {
         lp_tag_rsp_o\[8\]
       }
-      333.3 {
-        abort_o\[1\]
+      262.2 {
+        lp_tag_rsp_o\[23\]
       }
-      334.3 {
-        abort_o\[13\]
+      265.4 {
+        lp_tag_rsp_o\[22\]
       }
-      366.1 {
-        lp_tag_rsp_o\[17\]
+      406.1 {
+        abort_o\[1\] abort_o\[13\]
       }
-      397.7 {
-        lp_tag_rsp_o\[3\]
-      }
-      404.7 {
-        probe_rsp_o\[2\]
-      }
-      406.5 {
-        probe_rsp_o\[1\]
-      }
-      406.8 {
-        lp_tag_rsp_o\[20\]
-      }
-      421.2 {
-        abort_o\[2\] abort_o\[14\]
-      }
-      422.9 {
-        lp_tag_rsp_o\[21\]
-      }
-      424.7 {
+      421.6 {
         sig_m_req_o\[42\]
       }
-      426.3 {
-        lp_tag_rsp_o\[6\] lp_tag_rsp_o\[7\]
+      461.0 {
+        lp_tag_rsp_o\[7\]
       }
-      463.3 {
-        ev_o\[105\]
-      }
-      468.0 {
-        probe_rsp_o\[3\]
-      }
-      470.3 {
-        ev_o\[112\] ev_o\[119\]
-      }
-      472.7 {
-        prd_req_o\[0\]
-      }
-      476.7 {
+      463.4 {
         evict_o\[517\]
       }
-      482.5 {
-        prd_req_o\[2\] prd_req_o\[5\] prd_req_o\[7\]
+      465.4 {
+        lp_tag_rsp_o\[6\]
       }
-      484.0 {
-        evict_o\[276\] evict_o\[286\]
+      469.8 {
+        abort_o\[2\] abort_o\[14\]
       }
-      485.0 {
-        prd_req_o\[1\] prd_req_o\[3\] prd_req_o\[4\] prd_req_o\[6\] prd_req_o\[8\] prd_req_o\[9\]
-        prd_req_o\[10\]
+      480.6 {
+        lp_tag_rsp_o\[3\]
       }
-      485.7 {
-        evict_o\[277\] evict_o\[291\]
+      483.3 {
+        evict_o\[444\]
       }
-      490.0 {
-        probe_rsp_o\[52\]
+      484.9 {
+        evict_o\[403\] evict_o\[477\] evict_o\[501\]
       }
-      490.6 {
-        evict_o\[301\] evict_o\[305\] evict_o\[310\]
+      489.6 {
+        evict_o\[446\] evict_o\[447\]
       }
-      492.3 {
-        evict_o\[269\] evict_o\[279\] evict_o\[294\] evict_o\[302\] evict_o\[306\]
+      491.3 {
+        evict_o\[420\] evict_o\[500\]
       }
-      494.0 {
-        evict_o\[264\] evict_o\[280\] evict_o\[283\]
+      492.9 {
+        evict_o\[414\]
       }
-      495.7 {
-        evict_o\[267\] evict_o\[281\] evict_o\[292\] evict_o\[296\] evict_o\[297\] evict_o\[320\]
-        evict_o\[417\]
+      493.7 {
+        evict_o\[405\]
       }
-      497.4 {
-        evict_o\[266\] evict_o\[402\] evict_o\[464\]
+      494.5 {
+        evict_o\[412\] evict_o\[427\]
       }
-      497.9 {
-        evict_o\[290\]
+      496.2 {
+        evict_o\[413\] evict_o\[425\] evict_o\[438\] evict_o\[466\] evict_o\[476\] evict_o\[479\]
+        evict_o\[480\]
       }
-      499.6 {
-        evict_o\[287\]
+      497.8 {
+        evict_o\[409\] evict_o\[432\] evict_o\[454\] evict_o\[456\] evict_o\[461\] evict_o\[470\]
+        evict_o\[485\] evict_o\[491\]
       }
-      500.9 {
-        evict_o\[284\] evict_o\[289\] evict_o\[299\] evict_o\[300\] evict_o\[304\] evict_o\[307\]
-        evict_o\[313\] evict_o\[388\] evict_o\[404\] evict_o\[410\] evict_o\[424\]
+      499.5 {
+        evict_o\[332\] evict_o\[336\] evict_o\[341\] evict_o\[370\] evict_o\[375\] evict_o\[431\]
+        evict_o\[436\] evict_o\[468\] evict_o\[506\] evict_o\[509\] evict_o\[512\]
       }
-      502.7 {
-        evict_o\[262\] evict_o\[268\] evict_o\[274\] evict_o\[278\] evict_o\[308\] evict_o\[459\]
-        evict_o\[460\] evict_o\[462\]
+      501.2 {
+        evict_o\[333\] evict_o\[335\] evict_o\[352\] evict_o\[353\] evict_o\[379\] evict_o\[406\]
+        evict_o\[407\] evict_o\[408\] evict_o\[416\] evict_o\[418\] evict_o\[421\] evict_o\[422\]
+        evict_o\[423\] evict_o\[426\]
       }
-      502.9 {
-        evict_o\[295\]
+      502.8 {
+        evict_o\[331\] evict_o\[367\] evict_o\[368\] evict_o\[369\] evict_o\[378\] evict_o\[387\]
+        evict_o\[389\] evict_o\[397\] evict_o\[463\] evict_o\[465\] evict_o\[482\] evict_o\[488\]
       }
-      504.4 {
-        evict_o\[355\] evict_o\[366\] evict_o\[370\] evict_o\[377\] evict_o\[477\] evict_o\[496\]
-        evict_o\[506\]
+      504.5 {
+        evict_o\[273\] evict_o\[298\] evict_o\[314\] evict_o\[315\] evict_o\[326\] evict_o\[327\]
+        evict_o\[329\] evict_o\[330\] evict_o\[385\] evict_o\[419\] evict_o\[434\] evict_o\[439\]
+        evict_o\[473\] evict_o\[474\] evict_o\[498\] evict_o\[499\]
       }
-      506.2 {
-        evict_o\[329\] evict_o\[330\] evict_o\[332\] evict_o\[333\] evict_o\[338\] evict_o\[373\]
-        evict_o\[374\] evict_o\[380\]
+      505.0 {
+        evict_o\[492\]
       }
-      506.4 {
-        evict_o\[263\] evict_o\[270\]
+      506.3 {
+        evict_o\[265\] evict_o\[272\] evict_o\[282\] evict_o\[325\] evict_o\[339\] evict_o\[340\]
+        evict_o\[346\] evict_o\[348\] evict_o\[349\] evict_o\[350\] evict_o\[364\] evict_o\[365\]
+        evict_o\[373\] evict_o\[374\] evict_o\[386\] evict_o\[457\]
+      }
+      506.7 {
+        evict_o\[441\]
       }
       508.0 {
-        evict_o\[259\] evict_o\[318\] evict_o\[327\] evict_o\[335\] evict_o\[336\] evict_o\[509\]
+        evict_o\[258\] evict_o\[263\] evict_o\[316\] evict_o\[321\] evict_o\[360\] evict_o\[363\]
       }
-      508.1 {
-        evict_o\[298\] evict_o\[321\] evict_o\[412\]
+      508.2 {
+        evict_o\[496\]
       }
-      508.7 {
-        prd_req_o\[11\]
+      508.3 {
+        evict_o\[502\]
       }
-      509.8 {
-        evict_o\[273\] evict_o\[282\] evict_o\[314\] evict_o\[317\] evict_o\[323\] evict_o\[325\]
-        evict_o\[348\] evict_o\[349\] evict_o\[350\] evict_o\[352\] evict_o\[353\] evict_o\[360\]
-        evict_o\[363\] evict_o\[364\] evict_o\[367\] evict_o\[368\] evict_o\[376\] evict_o\[403\]
-        evict_o\[413\] evict_o\[428\] evict_o\[432\] evict_o\[468\]
+      509.7 {
+        evict_o\[323\] evict_o\[372\]
       }
-      511.6 {
-        evict_o\[265\] evict_o\[271\] evict_o\[272\] evict_o\[414\] evict_o\[416\] evict_o\[418\]
-        evict_o\[419\] evict_o\[427\] evict_o\[431\] evict_o\[434\] evict_o\[451\] evict_o\[458\]
-        evict_o\[463\] evict_o\[473\] evict_o\[474\] evict_o\[489\]
+      510.0 {
+        evict_o\[394\] evict_o\[400\] evict_o\[433\] evict_o\[450\] evict_o\[481\] evict_o\[495\]
+        evict_o\[513\]
+      }
+      510.1 {
+        evict_o\[445\]
+      }
+      511.5 {
+        evict_o\[356\] evict_o\[392\]
+      }
+      511.7 {
+        evict_o\[471\] evict_o\[472\] evict_o\[486\] evict_o\[487\]
+      }
+      511.8 {
+        evict_o\[402\] evict_o\[404\] evict_o\[435\] evict_o\[467\]
+      }
+      513.2 {
+        evict_o\[259\] evict_o\[261\] evict_o\[285\] evict_o\[288\] evict_o\[303\] evict_o\[308\]
+        evict_o\[311\] evict_o\[371\] evict_o\[376\]
       }
       513.3 {
-        evict_o\[311\]
+        evict_o\[458\]
       }
       513.4 {
-        evict_o\[365\] evict_o\[369\] evict_o\[420\] evict_o\[435\] evict_o\[444\] evict_o\[447\]
-        evict_o\[457\]
+        evict_o\[337\] evict_o\[351\] evict_o\[452\] evict_o\[453\] evict_o\[469\]
+      }
+      513.5 {
+        evict_o\[428\]
+      }
+      515.0 {
+        evict_o\[293\]
       }
       515.1 {
-        evict_o\[258\] evict_o\[285\] evict_o\[288\] evict_o\[316\] evict_o\[406\] evict_o\[407\]
-        evict_o\[408\] evict_o\[409\] evict_o\[411\] evict_o\[421\] evict_o\[422\] evict_o\[423\]
-        evict_o\[425\] evict_o\[426\] evict_o\[445\] evict_o\[446\] evict_o\[465\] evict_o\[507\]
+        evict_o\[342\] evict_o\[354\] evict_o\[448\] evict_o\[493\] evict_o\[494\] evict_o\[503\]
+      }
+      516.0 {
+        lp_tag_rsp_o\[20\] lp_tag_rsp_o\[21\]
       }
       516.8 {
-        evict_o\[315\]
+        evict_o\[317\] evict_o\[318\] evict_o\[319\] evict_o\[362\] evict_o\[381\] evict_o\[383\]
+        evict_o\[396\] evict_o\[398\] evict_o\[440\] evict_o\[443\] evict_o\[478\]
       }
       516.9 {
-        evict_o\[293\] evict_o\[303\] evict_o\[375\] evict_o\[386\] evict_o\[387\] evict_o\[389\]
-        evict_o\[438\] evict_o\[439\] evict_o\[461\] evict_o\[490\] evict_o\[499\] evict_o\[512\]
+        evict_o\[393\] evict_o\[399\] evict_o\[410\] evict_o\[424\] evict_o\[508\] evict_o\[510\]
       }
       518.6 {
-        evict_o\[488\]
-      }
-      518.7 {
-        evict_o\[341\] evict_o\[371\] evict_o\[454\] evict_o\[455\] evict_o\[456\] evict_o\[466\]
-        evict_o\[476\] evict_o\[480\] evict_o\[482\] evict_o\[491\] evict_o\[498\] evict_o\[500\]
-        evict_o\[501\]
-      }
-      520.5 {
-        evict_o\[326\] evict_o\[331\] evict_o\[339\] evict_o\[340\] evict_o\[372\] evict_o\[378\]
-        evict_o\[379\] evict_o\[470\] evict_o\[479\] evict_o\[485\] evict_o\[508\]
-      }
-      522.2 {
-        evict_o\[312\] evict_o\[405\] evict_o\[436\] evict_o\[448\]
-      }
-      522.3 {
-        evict_o\[260\] evict_o\[261\] evict_o\[319\] evict_o\[334\] evict_o\[337\] evict_o\[342\]
-        evict_o\[344\] evict_o\[345\] evict_o\[346\] evict_o\[347\] evict_o\[381\] evict_o\[382\]
-        evict_o\[383\] evict_o\[384\] evict_o\[385\] evict_o\[390\] evict_o\[391\] evict_o\[392\]
-        evict_o\[393\] evict_o\[394\] evict_o\[395\] evict_o\[396\] evict_o\[397\] evict_o\[398\]
-        evict_o\[399\] evict_o\[400\] evict_o\[401\] evict_o\[442\] evict_o\[443\] evict_o\[510\]
+        evict_o\[328\] evict_o\[357\] evict_o\[437\] evict_o\[442\] evict_o\[475\] evict_o\[483\]
         evict_o\[511\]
       }
-      524.0 {
-        evict_o\[309\] evict_o\[437\] evict_o\[475\]
+      520.3 {
+        evict_o\[324\] evict_o\[343\] evict_o\[355\] evict_o\[366\] evict_o\[417\] evict_o\[451\]
+        evict_o\[504\] evict_o\[505\] evict_o\[507\]
       }
-      524.2 {
-        evict_o\[322\] evict_o\[324\] evict_o\[354\] evict_o\[356\] evict_o\[357\] evict_o\[358\]
-        evict_o\[359\] evict_o\[361\] evict_o\[362\] evict_o\[502\] evict_o\[503\]
+      522.0 {
+        evict_o\[334\] evict_o\[411\]
       }
-      525.8 {
-        evict_o\[467\] evict_o\[481\] evict_o\[495\]
+      522.1 {
+        evict_o\[358\] evict_o\[359\] evict_o\[361\] evict_o\[415\] evict_o\[429\] evict_o\[430\]
       }
-      526.0 {
-        evict_o\[415\] evict_o\[429\] evict_o\[430\] evict_o\[433\] evict_o\[450\] evict_o\[471\]
-        evict_o\[484\] evict_o\[486\] evict_o\[487\] evict_o\[513\]
+      523.8 {
+        evict_o\[322\] evict_o\[347\] evict_o\[380\] evict_o\[382\] evict_o\[384\] evict_o\[388\]
+        evict_o\[401\] evict_o\[464\] evict_o\[490\] evict_o\[497\]
       }
-      527.6 {
-        evict_o\[328\] evict_o\[478\] evict_o\[497\]
+      525.4 {
+        evict_o\[455\] evict_o\[460\] evict_o\[462\]
       }
-      527.9 {
-        evict_o\[441\] evict_o\[449\] evict_o\[505\]
+      525.5 {
+        evict_o\[267\] evict_o\[283\] evict_o\[320\] evict_o\[459\] evict_o\[484\] evict_o\[489\]
       }
-      529.2 {
-        evict_o\[440\]
+      525.6 {
+        evict_o\[449\]
       }
-      529.5 {
-        evict_o\[343\] evict_o\[493\] evict_o\[494\]
+      527.1 {
+        lp_tag_rsp_o\[17\]
       }
-      529.8 {
-        evict_o\[452\] evict_o\[453\] evict_o\[504\]
+      527.3 {
+        evict_o\[266\] evict_o\[271\] evict_o\[281\] evict_o\[290\] evict_o\[297\] evict_o\[301\]
+        evict_o\[305\] evict_o\[310\] evict_o\[344\] evict_o\[345\]
       }
-      531.0 {
+      527.4 {
         evict_o\[275\]
       }
-      532.8 {
-        evict_o\[351\] evict_o\[483\] evict_o\[492\]
+      529.0 {
+        evict_o\[264\] evict_o\[269\] evict_o\[270\] evict_o\[279\] evict_o\[280\] evict_o\[294\]
+        evict_o\[295\] evict_o\[390\] evict_o\[395\]
       }
-      533.2 {
-        evict_o\[472\]
+      529.2 {
+        evict_o\[312\]
       }
-      540.3 {
-        evict_o\[469\]
+      530.8 {
+        evict_o\[391\]
       }
-      570.4 {
-        prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\] prd_req_o\[16\] prd_req_o\[17\]
-        prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\] prd_req_o\[21\] prd_req_o\[22\]
+      532.6 {
+        evict_o\[307\] evict_o\[338\]
       }
-      572.1 {
-        m_loss_next_o\[3\]
+      534.2 {
+        evict_o\[276\] evict_o\[286\] evict_o\[296\]
       }
-      579.6 {
-        m_loss_next_o\[2\]
+      534.5 {
+        evict_o\[262\] evict_o\[274\] evict_o\[277\] evict_o\[284\] evict_o\[287\] evict_o\[291\]
+        evict_o\[292\] evict_o\[299\] evict_o\[300\] evict_o\[302\] evict_o\[304\] evict_o\[306\]
+        evict_o\[309\] evict_o\[377\]
       }
-      585.3 {
+      536.3 {
+        evict_o\[260\] evict_o\[278\] evict_o\[313\]
+      }
+      537.8 {
+        evict_o\[268\]
+      }
+      541.4 {
+        evict_o\[289\]
+      }
+      557.0 {
+        probe_rsp_o\[2\]
+      }
+      563.4 {
+        probe_rsp_o\[1\]
+      }
+      563.5 {
         m_loss_next_o\[4\]
       }
-      587.7 {
-        sig_s_req_o\[1\]
+      574.0 {
+        m_loss_next_o\[3\]
       }
-      591.6 {
-        pf_probe_ready_o
-      }
-      595.5 {
-        prd_req_o\[12\]
-      }
-      598.6 {
-        sig_s_req_o\[3\]
-      }
-      604.2 {
-        inst_done_o\[10\]
-      }
-      615.7 {
-        evict_o\[533\]
-      }
-      617.8 {
-        sig_s_req_o\[0\]
-      }
-      621.6 {
-        evict_o\[532\]
-      }
-      622.9 {
-        prd_req_o\[23\]
-      }
-      627.6 {
-        evict_o\[528\] inst_done_o\[7\] inst_done_o\[8\]
-      }
-      630.2 {
-        sig_s_req_o\[26\]
-      }
-      633.7 {
-        inst_done_o\[2\]
-      }
-      637.6 {
-        abort_o\[17\]
-      }
-      640.0 {
-        evict_o\[529\] evict_o\[534\] inst_done_o\[6\] sig_s_req_o\[7\]
-      }
-      641.6 {
-        sig_s_req_o\[2\]
-      }
-      641.7 {
-        sig_s_req_o\[16\]
-      }
-      644.9 {
-        sig_s_req_o\[39\]
-      }
-      646.3 {
-        evict_o\[519\]
-      }
-      646.5 {
-        sig_s_req_o\[34\]
-      }
-      649.7 {
-        sig_s_req_o\[41\]
-      }
-      652.8 {
-        evict_o\[518\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
-      }
-      659.3 {
-        sig_s_req_o\[27\]
-      }
-      661.0 {
-        sig_s_req_o\[9\] sig_s_req_o\[22\]
-      }
-      673.1 {
-        evict_o\[531\]
-      }
-      673.6 {
-        sig_s_req_o\[4\]
-      }
-      673.7 {
-        abort_o\[5\]
-      }
-      675.3 {
-        sig_s_req_o\[35\]
-      }
-      676.0 {
-        scrub_ready_o
-      }
-      680.0 {
-        sig_s_req_o\[8\] sig_s_req_o\[20\] sig_s_req_o\[30\] sig_s_req_o\[31\]
-      }
-      684.6 {
-        sig_s_req_o\[21\] sig_s_req_o\[37\]
-      }
-      687.3 {
-        inst_done_o\[0\] inst_done_o\[9\]
-      }
-      689.3 {
-        sig_s_req_o\[14\]
-      }
-      691.2 {
-        abort_o\[4\]
-      }
-      692.2 {
-        sig_s_req_o\[18\] sig_s_req_o\[23\] sig_s_req_o\[32\]
-      }
-      693.9 {
-        sig_s_req_o\[17\]
-      }
-      695.3 {
-        sig_s_req_o\[42\]
-      }
-      698.6 {
-        sig_s_req_o\[33\]
-      }
-      701.3 {
-        lp_tag_rsp_o\[16\]
-      }
-      703.2 {
-        sig_s_req_o\[40\]
-      }
-      709.7 {
-        evict_o\[530\] inst_rd_o\[6\]
-      }
-      710.6 {
-        sig_s_req_o\[36\]
-      }
-      712.3 {
-        sig_s_req_o\[10\] sig_s_req_o\[12\]
-      }
-      712.7 {
-        sig_s_req_o\[5\]
-      }
-      715.0 {
-        abort_o\[23\]
-      }
-      719.7 {
-        abort_o\[16\]
-      }
-      720.6 {
-        sig_s_req_o\[6\]
-      }
-      721.3 {
-        sig_s_req_o\[28\]
-      }
-      724.1 {
-        sig_s_req_o\[15\] sig_s_req_o\[25\]
-      }
-      725.8 {
-        sig_s_req_o\[29\] sig_s_req_o\[38\]
-      }
-      737.4 {
-        sig_s_req_o\[11\]
-      }
-      743.5 {
-        sig_s_req_o\[24\]
-      }
-      745.6 {
-        sig_s_req_o\[13\] sig_s_req_o\[19\]
-      }
-      750.5 {
-        sib_win_txn_o\[0\]
-      }
-      752.4 {
+      577.5 {
         lp_tag_rsp_o\[2\]
       }
-      767.6 {
-        own_probe_ready_o
+      583.0 {
+        m_loss_next_o\[2\]
       }
-      781.4 {
+      607.3 {
+        sig_s_req_o\[3\]
+      }
+      625.6 {
+        probe_rsp_o\[3\]
+      }
+      629.3 {
+        scrub_ready_o
+      }
+      630.5 {
+        sig_s_req_o\[26\]
+      }
+      632.5 {
+        lp_tag_rsp_o\[16\]
+      }
+      634.4 {
+        sig_s_req_o\[1\]
+      }
+      636.4 {
+        inst_done_o\[2\] inst_done_o\[10\]
+      }
+      640.7 {
+        abort_o\[5\]
+      }
+      645.3 {
+        abort_o\[17\]
+      }
+      647.6 {
+        prd_req_o\[0\]
+      }
+      653.3 {
+        probe_rsp_o\[52\]
+      }
+      657.8 {
+        abort_o\[4\]
+      }
+      659.1 {
+        prd_req_o\[1\] prd_req_o\[2\] prd_req_o\[3\]
+      }
+      661.5 {
+        evict_o\[532\] evict_o\[533\] evict_o\[534\] inst_done_o\[11\]
+      }
+      662.3 {
+        sig_s_req_o\[41\]
+      }
+      664.0 {
+        sig_s_req_o\[39\]
+      }
+      668.1 {
+        sig_s_req_o\[2\]
+      }
+      670.6 {
+        sig_s_req_o\[8\]
+      }
+      672.1 {
+        sig_s_req_o\[35\]
+      }
+      673.0 {
+        sig_s_req_o\[6\] sig_s_req_o\[27\]
+      }
+      674.8 {
+        evict_o\[518\] evict_o\[519\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
+        evict_o\[528\] evict_o\[529\] evict_o\[531\]
+      }
+      675.3 {
+        sig_s_req_o\[42\]
+      }
+      676.9 {
+        sig_s_req_o\[7\] sig_s_req_o\[32\]
+      }
+      677.6 {
+        abort_o\[23\]
+      }
+      677.8 {
+        sig_s_req_o\[0\]
+      }
+      680.8 {
+        abort_o\[16\]
+      }
+      681.7 {
+        sig_s_req_o\[18\] sig_s_req_o\[21\]
+      }
+      683.5 {
+        prd_req_o\[4\] prd_req_o\[5\] prd_req_o\[6\] prd_req_o\[7\] prd_req_o\[8\] prd_req_o\[9\]
+        prd_req_o\[10\]
+      }
+      685.2 {
+        sig_s_req_o\[14\]
+      }
+      686.5 {
+        sig_s_req_o\[37\] sig_s_req_o\[40\]
+      }
+      688.6 {
+        evict_o\[530\]
+      }
+      689.3 {
+        pf_probe_ready_o
+      }
+      689.9 {
+        ev_o\[112\] ev_o\[119\]
+      }
+      690.0 {
+        sig_s_req_o\[16\] sig_s_req_o\[36\]
+      }
+      694.8 {
+        sig_s_req_o\[23\]
+      }
+      696.1 {
+        sig_s_req_o\[17\]
+      }
+      699.6 {
+        sig_s_req_o\[24\]
+      }
+      699.7 {
+        ev_o\[105\]
+      }
+      700.8 {
+        sig_s_req_o\[12\]
+      }
+      703.1 {
+        inst_rd_o\[6\]
+      }
+      709.0 {
+        sig_s_req_o\[10\] sig_s_req_o\[31\]
+      }
+      710.2 {
+        sig_s_req_o\[22\] sig_s_req_o\[38\]
+      }
+      710.7 {
+        sig_s_req_o\[4\]
+      }
+      713.7 {
+        sig_s_req_o\[9\] sig_s_req_o\[25\]
+      }
+      714.9 {
+        sig_s_req_o\[29\] sig_s_req_o\[34\]
+      }
+      716.7 {
+        prd_req_o\[11\]
+      }
+      719.5 {
+        sig_s_req_o\[20\] sig_s_req_o\[30\]
+      }
+      720.3 {
         abort_o\[11\]
       }
-      787.7 {
-        ev_o\[343\]
+      723.1 {
+        sig_s_req_o\[28\]
       }
-      805.8 {
-        inst_done_o\[1\]
+      725.9 {
+        inst_done_o\[0\]
       }
-      811.1 {
+      736.0 {
         m_loss_next_o\[12\]
       }
-      821.4 {
-        ev_o\[350\]
+      737.9 {
+        sig_s_req_o\[5\]
       }
-      829.5 {
+      746.0 {
+        sig_s_req_o\[11\] sig_s_req_o\[33\]
+      }
+      750.5 {
+        sig_s_req_o\[15\]
+      }
+      755.3 {
+        sib_win_txn_o\[0\]
+      }
+      763.9 {
+        sig_s_req_o\[13\]
+      }
+      765.8 {
+        sig_s_req_o\[19\]
+      }
+      785.9 {
+        own_probe_ready_o
+      }
+      820.1 {
+        prd_req_o\[16\] prd_req_o\[17\] prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\]
+        prd_req_o\[21\] prd_req_o\[22\]
+      }
+      824.7 {
+        prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\]
+      }
+      844.4 {
+        inst_done_o\[1\]
+      }
+      849.3 {
+        lp_tag_rsp_o\[5\]
+      }
+      856.0 {
         inst_ready_o
       }
-      835.5 {
-        drain_ready_o
+      863.1 {
+        prd_req_o\[12\]
       }
-      877.1 {
-        cap_sibling_o
-      }
-      883.8 {
+      865.5 {
         lp_tag_rsp_o\[19\]
       }
-      887.5 {
-        snp_done_o\[10\] snp_done_o\[24\] snp_done_o\[25\] snp_done_o\[26\] snp_done_o\[27\]
-        snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[30\] snp_done_o\[31\] snp_done_o\[57\]
-        snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\] snp_done_o\[61\] snp_done_o\[62\]
-        snp_done_o\[63\] snp_done_o\[128\] snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\]
-        snp_done_o\[132\] snp_done_o\[133\] snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\]
-        snp_done_o\[137\] snp_done_o\[138\] snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[141\]
-        snp_done_o\[142\] snp_done_o\[143\] snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\]
-        snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\]
-        snp_done_o\[152\] snp_done_o\[153\] snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\]
-        snp_done_o\[157\] snp_done_o\[158\] snp_done_o\[159\] snp_done_o\[160\] snp_done_o\[161\]
-        snp_done_o\[162\] snp_done_o\[163\] snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\]
-        snp_done_o\[167\] snp_done_o\[168\] snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\]
-        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[175\] snp_done_o\[176\]
-        snp_done_o\[177\] snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\]
-        snp_done_o\[182\] snp_done_o\[183\] snp_done_o\[186\] snp_done_o\[188\] snp_done_o\[192\]
-        snp_done_o\[193\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[197\] snp_done_o\[198\]
-        snp_done_o\[199\] snp_done_o\[200\] snp_done_o\[201\] snp_done_o\[202\] snp_done_o\[203\]
-        snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\] snp_done_o\[207\] snp_done_o\[208\]
-        snp_done_o\[209\] snp_done_o\[211\] snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\]
-        snp_done_o\[216\] snp_done_o\[217\] snp_done_o\[218\] snp_done_o\[219\] snp_done_o\[220\]
-        snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[223\] snp_done_o\[224\] snp_done_o\[225\]
-        snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\]
-        snp_done_o\[231\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[243\]
-        snp_done_o\[244\] snp_done_o\[245\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[249\]
-        snp_done_o\[250\] snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\]
-        snp_done_o\[255\]
+      868.8 {
+        drain_ready_o
       }
-      888.1 {
-        snp_done_o\[480\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[498\] snp_done_o\[503\]
-        snp_done_o\[508\] snp_done_o\[511\]
+      883.8 {
+        prd_req_o\[23\]
       }
-      899.9 {
-        snp_done_o\[266\] snp_done_o\[280\] snp_done_o\[281\] snp_done_o\[282\] snp_done_o\[283\]
-        snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\] snp_done_o\[287\] snp_done_o\[312\]
+      886.6 {
+        cap_sibling_o
+      }
+      897.6 {
+        lp_tag_rsp_o\[4\]
+      }
+      900.7 {
+        snp_ready_o
+      }
+      929.2 {
+        lp_tag_rsp_o\[18\]
+      }
+      939.9 {
+        snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\] snp_done_o\[67\] snp_done_o\[68\]
+        snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\] snp_done_o\[72\] snp_done_o\[73\]
+        snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\] snp_done_o\[77\] snp_done_o\[78\]
+        snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\] snp_done_o\[82\] snp_done_o\[83\]
+        snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\] snp_done_o\[87\] snp_done_o\[89\]
+        snp_done_o\[90\] snp_done_o\[91\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\]
+        snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\]
+        snp_done_o\[115\] snp_done_o\[116\] snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\]
+        snp_done_o\[120\] snp_done_o\[121\] snp_done_o\[122\] snp_done_o\[123\] snp_done_o\[124\]
+        snp_done_o\[125\] snp_done_o\[126\] snp_done_o\[127\] snp_done_o\[192\] snp_done_o\[193\]
+        snp_done_o\[197\] snp_done_o\[198\] snp_done_o\[199\] snp_done_o\[200\] snp_done_o\[201\]
+        snp_done_o\[202\] snp_done_o\[203\] snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\]
+        snp_done_o\[207\] snp_done_o\[208\] snp_done_o\[209\] snp_done_o\[210\] snp_done_o\[211\]
+        snp_done_o\[213\] snp_done_o\[214\] snp_done_o\[215\] snp_done_o\[216\] snp_done_o\[217\]
+        snp_done_o\[218\] snp_done_o\[219\] snp_done_o\[220\] snp_done_o\[221\] snp_done_o\[222\]
+        snp_done_o\[223\] snp_done_o\[224\] snp_done_o\[225\] snp_done_o\[226\] snp_done_o\[227\]
+        snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\] snp_done_o\[231\] snp_done_o\[232\]
+        snp_done_o\[233\] snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\]
+        snp_done_o\[238\] snp_done_o\[239\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\]
+        snp_done_o\[243\] snp_done_o\[244\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[248\]
+        snp_done_o\[249\] snp_done_o\[250\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\]
+        snp_done_o\[255\] snp_done_o\[320\] snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\]
+        snp_done_o\[324\] snp_done_o\[325\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\]
+        snp_done_o\[330\] snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\]
+        snp_done_o\[335\] snp_done_o\[336\] snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\]
+        snp_done_o\[340\] snp_done_o\[341\] snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[345\]
+        snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[350\] snp_done_o\[352\] snp_done_o\[355\]
+        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[368\]
+        snp_done_o\[369\] snp_done_o\[370\] snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\]
+        snp_done_o\[374\] snp_done_o\[375\] snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\]
+        snp_done_o\[379\] snp_done_o\[380\] snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\]
+        snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\]
+        snp_done_o\[456\] snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\]
+        snp_done_o\[461\] snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\]
+        snp_done_o\[466\] snp_done_o\[467\] snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[471\]
+        snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\] snp_done_o\[475\] snp_done_o\[476\]
+        snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\] snp_done_o\[480\] snp_done_o\[481\]
+        snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[487\]
+        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
+        snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\] snp_done_o\[496\] snp_done_o\[497\]
+        snp_done_o\[498\] snp_done_o\[499\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[503\]
+        snp_done_o\[504\] snp_done_o\[505\] snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[508\]
+        snp_done_o\[509\] snp_done_o\[510\] snp_done_o\[511\]
+      }
+      951.9 {
+        inst_done_o\[6\] inst_done_o\[9\] inst_done_o\[12\]
+      }
+      958.1 {
+        snp_done_o\[196\] snp_done_o\[212\]
+      }
+      965.6 {
+        inst_done_o\[7\]
+      }
+      970.6 {
+        snp_done_o\[326\] snp_done_o\[452\] snp_done_o\[468\] snp_done_o\[486\] snp_done_o\[500\]
+      }
+      978.6 {
+        clean_o\[64\] clean_o\[65\] clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\]
+        clean_o\[70\] clean_o\[71\] clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\]
+        clean_o\[76\] clean_o\[77\] clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\]
+        clean_o\[82\] clean_o\[83\] clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\]
+        clean_o\[89\] clean_o\[90\] clean_o\[91\] clean_o\[99\] clean_o\[100\] clean_o\[101\]
+        clean_o\[102\] clean_o\[103\] clean_o\[112\] clean_o\[113\] clean_o\[114\] clean_o\[115\]
+        clean_o\[116\] clean_o\[117\] clean_o\[118\] clean_o\[119\] clean_o\[120\] clean_o\[121\]
+        clean_o\[122\] clean_o\[123\] clean_o\[124\] clean_o\[125\] clean_o\[126\] clean_o\[127\]
+        clean_o\[192\] clean_o\[193\] clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\]
+        clean_o\[201\] clean_o\[202\] clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\]
+        clean_o\[207\] clean_o\[208\] clean_o\[209\] clean_o\[210\] clean_o\[211\] clean_o\[213\]
+        clean_o\[214\] clean_o\[215\] clean_o\[216\] clean_o\[217\] clean_o\[218\] clean_o\[219\]
+        clean_o\[220\] clean_o\[221\] clean_o\[222\] clean_o\[223\] clean_o\[224\] clean_o\[225\]
+        clean_o\[226\] clean_o\[227\] clean_o\[228\] clean_o\[229\] clean_o\[230\] clean_o\[231\]
+        clean_o\[232\] clean_o\[233\] clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\]
+        clean_o\[238\] clean_o\[239\] clean_o\[240\] clean_o\[241\] clean_o\[242\] clean_o\[243\]
+        clean_o\[244\] clean_o\[246\] clean_o\[247\] clean_o\[248\] clean_o\[249\] clean_o\[250\]
+        clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
+      }
+      995.5 {
+        clean_o\[321\] clean_o\[323\] clean_o\[324\] clean_o\[325\] clean_o\[327\] clean_o\[328\]
+        clean_o\[329\] clean_o\[330\] clean_o\[331\] clean_o\[333\] clean_o\[334\] clean_o\[337\]
+        clean_o\[338\] clean_o\[339\] clean_o\[346\] clean_o\[347\] clean_o\[350\] clean_o\[358\]
+        clean_o\[368\] clean_o\[369\] clean_o\[370\] clean_o\[371\] clean_o\[372\] clean_o\[373\]
+        clean_o\[374\] clean_o\[376\] clean_o\[377\] clean_o\[383\] clean_o\[454\] clean_o\[455\]
+        clean_o\[461\] clean_o\[463\] clean_o\[464\] clean_o\[466\] clean_o\[471\] clean_o\[472\]
+        clean_o\[474\] clean_o\[475\] clean_o\[477\] clean_o\[478\] clean_o\[480\] clean_o\[483\]
+        clean_o\[489\] clean_o\[496\] clean_o\[497\] clean_o\[498\] clean_o\[499\] clean_o\[504\]
+        clean_o\[507\] clean_o\[510\]
+      }
+      996.1 {
+        lp_tag_rsp_o\[15\]
+      }
+      996.8 {
+        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
+        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
+        snp_done_o\[10\] snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\]
+        snp_done_o\[16\] snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\]
+        snp_done_o\[21\] snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[24\] snp_done_o\[25\]
+        snp_done_o\[26\] snp_done_o\[27\] snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[30\]
+        snp_done_o\[31\] snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\] snp_done_o\[35\]
+        snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\] snp_done_o\[40\]
+        snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\] snp_done_o\[45\]
+        snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\] snp_done_o\[50\]
+        snp_done_o\[51\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\] snp_done_o\[55\]
+        snp_done_o\[56\] snp_done_o\[57\] snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\]
+        snp_done_o\[61\] snp_done_o\[62\] snp_done_o\[63\] snp_done_o\[104\] snp_done_o\[105\]
+        snp_done_o\[106\] snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[111\] snp_done_o\[128\]
+        snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\] snp_done_o\[132\] snp_done_o\[133\]
+        snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\] snp_done_o\[137\] snp_done_o\[138\]
+        snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[141\] snp_done_o\[142\] snp_done_o\[143\]
+        snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\] snp_done_o\[147\] snp_done_o\[148\]
+        snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\] snp_done_o\[152\] snp_done_o\[153\]
+        snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\] snp_done_o\[157\] snp_done_o\[158\]
+        snp_done_o\[159\] snp_done_o\[160\] snp_done_o\[161\] snp_done_o\[162\] snp_done_o\[163\]
+        snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\] snp_done_o\[167\] snp_done_o\[168\]
+        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[176\] snp_done_o\[177\]
+        snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\] snp_done_o\[182\]
+        snp_done_o\[183\] snp_done_o\[184\] snp_done_o\[186\] snp_done_o\[187\] snp_done_o\[188\]
+        snp_done_o\[190\] snp_done_o\[191\]
+      }
+      999.3 {
+        lp_tag_rsp_o\[1\]
+      }
+      1004.8 {
+        clean_o\[196\] clean_o\[212\]
+      }
+      1005.9 {
+        clean_o\[456\] clean_o\[459\] clean_o\[494\]
+      }
+      1010.3 {
+        ev_o\[343\] snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\]
+        snp_done_o\[261\] snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\]
+        snp_done_o\[266\] snp_done_o\[267\] snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\]
+        snp_done_o\[272\] snp_done_o\[273\] snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[276\]
+        snp_done_o\[277\] snp_done_o\[278\] snp_done_o\[279\] snp_done_o\[280\] snp_done_o\[281\]
+        snp_done_o\[282\] snp_done_o\[283\] snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\]
+        snp_done_o\[287\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\]
+        snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\]
+        snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\]
+        snp_done_o\[303\] snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\]
+        snp_done_o\[308\] snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[312\]
         snp_done_o\[313\] snp_done_o\[314\] snp_done_o\[315\] snp_done_o\[316\] snp_done_o\[317\]
-        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
+        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\]
+        snp_done_o\[364\] snp_done_o\[367\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
         snp_done_o\[387\] snp_done_o\[388\] snp_done_o\[389\] snp_done_o\[390\] snp_done_o\[391\]
         snp_done_o\[392\] snp_done_o\[393\] snp_done_o\[394\] snp_done_o\[395\] snp_done_o\[396\]
         snp_done_o\[397\] snp_done_o\[398\] snp_done_o\[399\] snp_done_o\[400\] snp_done_o\[401\]
         snp_done_o\[402\] snp_done_o\[403\] snp_done_o\[404\] snp_done_o\[405\] snp_done_o\[406\]
-        snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[411\]
-        snp_done_o\[412\] snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\] snp_done_o\[417\]
-        snp_done_o\[418\] snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\]
-        snp_done_o\[423\] snp_done_o\[424\] snp_done_o\[425\] snp_done_o\[426\] snp_done_o\[427\]
-        snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\] snp_done_o\[431\] snp_done_o\[432\]
-        snp_done_o\[433\] snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\] snp_done_o\[437\]
-        snp_done_o\[439\] snp_done_o\[444\] snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\]
-        snp_done_o\[451\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\] snp_done_o\[456\]
-        snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\] snp_done_o\[461\]
-        snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\] snp_done_o\[467\]
-        snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\]
-        snp_done_o\[475\] snp_done_o\[476\] snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\]
-        snp_done_o\[481\] snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[487\] snp_done_o\[496\]
-        snp_done_o\[497\] snp_done_o\[499\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[505\]
-        snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[509\] snp_done_o\[510\]
+        snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[412\]
+        snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\] snp_done_o\[417\] snp_done_o\[418\]
+        snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\] snp_done_o\[423\]
+        snp_done_o\[424\] snp_done_o\[427\] snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\]
+        snp_done_o\[432\] snp_done_o\[433\] snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\]
+        snp_done_o\[437\] snp_done_o\[439\] snp_done_o\[440\] snp_done_o\[442\] snp_done_o\[443\]
+        snp_done_o\[444\] snp_done_o\[446\] snp_done_o\[447\]
       }
-      900.8 {
-        snp_ready_o
+      1016.2 {
+        clean_o\[320\] clean_o\[322\] clean_o\[335\] clean_o\[340\] clean_o\[341\] clean_o\[352\]
+        clean_o\[355\] clean_o\[356\] clean_o\[357\] clean_o\[359\] clean_o\[379\] clean_o\[381\]
+        clean_o\[448\] clean_o\[467\] clean_o\[469\] clean_o\[470\] clean_o\[473\] clean_o\[476\]
+        clean_o\[479\] clean_o\[481\] clean_o\[484\] clean_o\[485\] clean_o\[490\] clean_o\[491\]
+        clean_o\[492\] clean_o\[493\] clean_o\[501\] clean_o\[502\] clean_o\[511\]
       }
-      901.4 {
-        lp_tag_rsp_o\[18\]
-      }
-      912.6 {
-        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
-        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
-        snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\] snp_done_o\[16\]
-        snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\] snp_done_o\[21\]
-        snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\]
-        snp_done_o\[35\] snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\]
-        snp_done_o\[40\] snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\]
-        snp_done_o\[45\] snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\]
-        snp_done_o\[50\] snp_done_o\[51\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\]
-        snp_done_o\[55\] snp_done_o\[56\] snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\]
-        snp_done_o\[67\] snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\]
-        snp_done_o\[72\] snp_done_o\[73\] snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\]
-        snp_done_o\[77\] snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\]
-        snp_done_o\[82\] snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\]
-        snp_done_o\[87\] snp_done_o\[88\] snp_done_o\[89\] snp_done_o\[90\] snp_done_o\[91\]
-        snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\] snp_done_o\[96\]
-        snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\]
-        snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[104\] snp_done_o\[105\] snp_done_o\[106\]
-        snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[109\] snp_done_o\[110\] snp_done_o\[111\]
-        snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\] snp_done_o\[115\] snp_done_o\[116\]
-        snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\] snp_done_o\[120\] snp_done_o\[121\]
-        snp_done_o\[122\] snp_done_o\[123\] snp_done_o\[124\] snp_done_o\[125\] snp_done_o\[126\]
-        snp_done_o\[127\] snp_done_o\[184\] snp_done_o\[185\] snp_done_o\[187\] snp_done_o\[189\]
-        snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[210\] snp_done_o\[215\] snp_done_o\[232\]
-        snp_done_o\[233\] snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\]
-        snp_done_o\[238\] snp_done_o\[239\] snp_done_o\[248\]
-      }
-      913.7 {
-        snp_done_o\[486\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
-      }
-      918.3 {
-        inst_done_o\[12\]
-      }
-      925.6 {
-        snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[261\]
-        snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[267\]
-        snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[272\] snp_done_o\[273\]
-        snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[276\] snp_done_o\[277\] snp_done_o\[278\]
-        snp_done_o\[279\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\]
-        snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\]
-        snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\]
-        snp_done_o\[303\] snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\]
-        snp_done_o\[308\] snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[320\]
-        snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\] snp_done_o\[324\] snp_done_o\[325\]
-        snp_done_o\[326\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\] snp_done_o\[330\]
-        snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\] snp_done_o\[335\]
-        snp_done_o\[336\] snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\]
-        snp_done_o\[341\] snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[344\] snp_done_o\[345\]
-        snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[350\]
-        snp_done_o\[351\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\] snp_done_o\[355\]
-        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[360\]
-        snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\] snp_done_o\[365\]
-        snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[369\] snp_done_o\[370\]
-        snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\] snp_done_o\[374\] snp_done_o\[375\]
-        snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\] snp_done_o\[379\] snp_done_o\[380\]
-        snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[416\] snp_done_o\[438\]
-        snp_done_o\[440\] snp_done_o\[441\] snp_done_o\[443\] snp_done_o\[445\] snp_done_o\[446\]
-        snp_done_o\[447\] snp_done_o\[452\] snp_done_o\[466\] snp_done_o\[468\] snp_done_o\[471\]
-        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\]
-        snp_done_o\[500\]
-      }
-      932.3 {
-        snp_done_o\[196\]
-      }
-      954.0 {
-        snp_check_o\[4\]
-      }
-      956.8 {
-        lp_tag_rsp_o\[5\]
-      }
-      964.3 {
+      1019.3 {
         snp_check_o\[5\]
       }
-      970.6 {
-        probe_rsp_o\[15\]
-      }
-      988.3 {
-        lp_tag_rsp_o\[15\]
-      }
-      989.3 {
-        snp_done_o\[442\]
-      }
-      1001.9 {
-        inst_done_o\[11\]
-      }
-      1004.5 {
-        clean_o\[10\] clean_o\[24\] clean_o\[25\] clean_o\[26\] clean_o\[27\] clean_o\[28\]
-        clean_o\[29\] clean_o\[30\] clean_o\[31\] clean_o\[57\] clean_o\[58\] clean_o\[59\]
-        clean_o\[60\] clean_o\[61\] clean_o\[62\] clean_o\[63\] clean_o\[128\] clean_o\[129\]
-        clean_o\[130\] clean_o\[131\] clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\]
-        clean_o\[136\] clean_o\[137\] clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[141\]
-        clean_o\[142\] clean_o\[143\] clean_o\[144\] clean_o\[145\] clean_o\[146\] clean_o\[147\]
-        clean_o\[148\] clean_o\[149\] clean_o\[150\] clean_o\[151\] clean_o\[152\] clean_o\[153\]
-        clean_o\[154\] clean_o\[155\] clean_o\[156\] clean_o\[157\] clean_o\[158\] clean_o\[159\]
-        clean_o\[160\] clean_o\[161\] clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\]
-        clean_o\[166\] clean_o\[167\] clean_o\[168\] clean_o\[169\] clean_o\[170\] clean_o\[171\]
-        clean_o\[172\] clean_o\[173\] clean_o\[174\] clean_o\[175\] clean_o\[176\] clean_o\[177\]
-        clean_o\[178\] clean_o\[179\] clean_o\[180\] clean_o\[181\] clean_o\[182\] clean_o\[183\]
-        clean_o\[186\] clean_o\[188\] clean_o\[192\] clean_o\[193\] clean_o\[194\] clean_o\[195\]
-        clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\] clean_o\[201\] clean_o\[202\]
-        clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\] clean_o\[207\] clean_o\[208\]
-        clean_o\[209\] clean_o\[211\] clean_o\[212\] clean_o\[213\] clean_o\[214\] clean_o\[216\]
-        clean_o\[217\] clean_o\[218\] clean_o\[219\] clean_o\[220\] clean_o\[221\] clean_o\[222\]
-        clean_o\[223\] clean_o\[224\] clean_o\[225\] clean_o\[226\] clean_o\[227\] clean_o\[228\]
-        clean_o\[229\] clean_o\[230\] clean_o\[231\] clean_o\[240\] clean_o\[241\] clean_o\[242\]
-        clean_o\[243\] clean_o\[244\] clean_o\[245\] clean_o\[246\] clean_o\[247\] clean_o\[249\]
-        clean_o\[250\] clean_o\[251\] clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
-      }
-      1004.7 {
-        snp_done_o\[260\] snp_done_o\[302\] snp_done_o\[504\]
-      }
-      1005.7 {
-        wb_s_query_o\[42\]
-      }
-      1011.2 {
-        ev_o\[84\]
-      }
-      1011.7 {
-        lp_tag_rsp_o\[4\]
-      }
-      1014.4 {
-        lp_tag_rsp_o\[1\]
-      }
-      1016.3 {
-        snp_check_o\[10\]
-      }
-      1025.4 {
-        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
-        clean_o\[7\] clean_o\[8\] clean_o\[9\] clean_o\[11\] clean_o\[12\] clean_o\[13\]
-        clean_o\[14\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\] clean_o\[20\]
-        clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[32\] clean_o\[33\] clean_o\[34\]
-        clean_o\[35\] clean_o\[36\] clean_o\[37\] clean_o\[38\] clean_o\[39\] clean_o\[40\]
-        clean_o\[41\] clean_o\[42\] clean_o\[43\] clean_o\[44\] clean_o\[45\] clean_o\[46\]
-        clean_o\[47\] clean_o\[48\] clean_o\[49\] clean_o\[50\] clean_o\[51\] clean_o\[52\]
-        clean_o\[53\] clean_o\[54\] clean_o\[55\] clean_o\[56\] clean_o\[64\] clean_o\[65\]
-        clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\] clean_o\[70\] clean_o\[71\]
-        clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\] clean_o\[76\] clean_o\[77\]
-        clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\] clean_o\[82\] clean_o\[83\]
-        clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\] clean_o\[88\] clean_o\[89\]
-        clean_o\[90\] clean_o\[91\] clean_o\[92\] clean_o\[93\] clean_o\[94\] clean_o\[95\]
-        clean_o\[96\] clean_o\[97\] clean_o\[98\] clean_o\[99\] clean_o\[100\] clean_o\[101\]
-        clean_o\[102\] clean_o\[103\] clean_o\[104\] clean_o\[105\] clean_o\[106\] clean_o\[107\]
-        clean_o\[108\] clean_o\[109\] clean_o\[110\] clean_o\[111\] clean_o\[112\] clean_o\[113\]
-        clean_o\[114\] clean_o\[115\] clean_o\[116\] clean_o\[117\] clean_o\[118\] clean_o\[119\]
-        clean_o\[120\] clean_o\[121\] clean_o\[122\] clean_o\[123\] clean_o\[124\] clean_o\[125\]
-        clean_o\[126\] clean_o\[127\] clean_o\[184\] clean_o\[185\] clean_o\[187\] clean_o\[189\]
-        clean_o\[190\] clean_o\[191\] clean_o\[210\] clean_o\[215\] clean_o\[232\] clean_o\[233\]
-        clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\] clean_o\[238\] clean_o\[239\]
-        clean_o\[248\]
-      }
-      1028.6 {
-        snp_done_o\[271\]
-      }
-      1029.1 {
-        clean_o\[266\] clean_o\[281\] clean_o\[282\] clean_o\[284\] clean_o\[287\] clean_o\[315\]
-        clean_o\[316\] clean_o\[318\] clean_o\[386\] clean_o\[400\] clean_o\[402\] clean_o\[408\]
-        clean_o\[412\] clean_o\[415\] clean_o\[417\] clean_o\[422\] clean_o\[432\] clean_o\[449\]
-        clean_o\[457\] clean_o\[458\] clean_o\[460\] clean_o\[462\] clean_o\[475\] clean_o\[507\]
-      }
-      1036.8 {
-        snp_done_o\[15\]
-      }
-      1044.0 {
-        probe_rsp_o\[16\] probe_rsp_o\[17\] probe_rsp_o\[25\] probe_rsp_o\[41\] probe_rsp_o\[45\]
-        probe_rsp_o\[46\]
-      }
-      1045.9 {
-        snp_check_o\[11\]
-      }
-      1047.3 {
-        clean_o\[196\]
-      }
-      1050.1 {
-        clean_o\[280\] clean_o\[283\] clean_o\[285\] clean_o\[286\] clean_o\[312\] clean_o\[317\]
-        clean_o\[319\] clean_o\[384\] clean_o\[385\] clean_o\[387\] clean_o\[388\] clean_o\[389\]
-        clean_o\[390\] clean_o\[391\] clean_o\[392\] clean_o\[393\] clean_o\[394\] clean_o\[395\]
-        clean_o\[396\] clean_o\[397\] clean_o\[398\] clean_o\[399\] clean_o\[401\] clean_o\[404\]
-        clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[409\] clean_o\[410\] clean_o\[411\]
-        clean_o\[413\] clean_o\[414\] clean_o\[418\] clean_o\[419\] clean_o\[420\] clean_o\[421\]
-        clean_o\[423\] clean_o\[424\] clean_o\[425\] clean_o\[426\] clean_o\[427\] clean_o\[428\]
-        clean_o\[429\] clean_o\[430\] clean_o\[431\] clean_o\[433\] clean_o\[436\] clean_o\[437\]
-        clean_o\[439\] clean_o\[444\] clean_o\[448\] clean_o\[450\] clean_o\[451\] clean_o\[453\]
-        clean_o\[454\] clean_o\[455\] clean_o\[456\] clean_o\[459\] clean_o\[461\] clean_o\[463\]
-        clean_o\[464\] clean_o\[469\] clean_o\[472\] clean_o\[474\] clean_o\[477\] clean_o\[478\]
-        clean_o\[480\] clean_o\[482\] clean_o\[483\] clean_o\[484\] clean_o\[485\] clean_o\[487\]
-        clean_o\[496\] clean_o\[497\] clean_o\[498\] clean_o\[499\] clean_o\[501\] clean_o\[502\]
-        clean_o\[503\] clean_o\[505\] clean_o\[506\] clean_o\[508\] clean_o\[509\] clean_o\[510\]
-        clean_o\[511\]
-      }
-      1050.7 {
-        clean_o\[257\] clean_o\[262\] clean_o\[264\] clean_o\[265\] clean_o\[267\] clean_o\[272\]
-        clean_o\[274\] clean_o\[275\] clean_o\[276\] clean_o\[277\] clean_o\[278\] clean_o\[279\]
-        clean_o\[289\] clean_o\[290\] clean_o\[292\] clean_o\[294\] clean_o\[295\] clean_o\[297\]
-        clean_o\[298\] clean_o\[299\] clean_o\[300\] clean_o\[303\] clean_o\[304\] clean_o\[305\]
-        clean_o\[306\] clean_o\[308\] clean_o\[311\] clean_o\[321\] clean_o\[323\] clean_o\[325\]
-        clean_o\[327\] clean_o\[328\] clean_o\[330\] clean_o\[331\] clean_o\[333\] clean_o\[334\]
-        clean_o\[336\] clean_o\[346\] clean_o\[347\] clean_o\[348\] clean_o\[350\] clean_o\[351\]
-        clean_o\[353\] clean_o\[358\] clean_o\[361\] clean_o\[362\] clean_o\[363\] clean_o\[364\]
-        clean_o\[365\] clean_o\[366\] clean_o\[367\] clean_o\[368\] clean_o\[371\] clean_o\[372\]
-        clean_o\[374\] clean_o\[375\] clean_o\[378\] clean_o\[416\] clean_o\[466\] clean_o\[494\]
-      }
-      1055.4 {
-        probe_rsp_o\[0\] probe_rsp_o\[19\] probe_rsp_o\[21\] probe_rsp_o\[22\] probe_rsp_o\[24\]
-        probe_rsp_o\[27\] probe_rsp_o\[28\] probe_rsp_o\[30\] probe_rsp_o\[31\] probe_rsp_o\[32\]
-        probe_rsp_o\[33\] probe_rsp_o\[34\] probe_rsp_o\[35\] probe_rsp_o\[36\] probe_rsp_o\[38\]
-        probe_rsp_o\[39\] probe_rsp_o\[42\] probe_rsp_o\[43\] probe_rsp_o\[44\] probe_rsp_o\[48\]
-      }
-      1057.2 {
-        snp_check_o\[9\]
-      }
-      1060.3 {
-        clean_o\[313\] clean_o\[314\] clean_o\[403\] clean_o\[434\] clean_o\[435\] clean_o\[465\]
-        clean_o\[470\] clean_o\[473\] clean_o\[476\] clean_o\[479\]
-      }
-      1066.4 {
-        inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
-        inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+      1024.3 {
         probe_rsp_o\[4\]
       }
-      1067.0 {
-        probe_rsp_o\[18\] probe_rsp_o\[20\] probe_rsp_o\[23\] probe_rsp_o\[26\] probe_rsp_o\[29\]
-        probe_rsp_o\[37\] probe_rsp_o\[40\] probe_rsp_o\[47\] probe_rsp_o\[49\] probe_rsp_o\[50\]
+      1026.3 {
+        clean_o\[332\] clean_o\[336\] clean_o\[342\] clean_o\[343\] clean_o\[345\] clean_o\[375\]
+        clean_o\[378\] clean_o\[380\] clean_o\[382\] clean_o\[449\] clean_o\[453\] clean_o\[457\]
+        clean_o\[458\] clean_o\[462\] clean_o\[465\] clean_o\[482\] clean_o\[487\] clean_o\[488\]
+        clean_o\[495\] clean_o\[503\] clean_o\[505\] clean_o\[506\] clean_o\[508\] clean_o\[509\]
       }
-      1070.5 {
-        clean_o\[467\] clean_o\[481\]
+      1029.1 {
+        clean_o\[452\] clean_o\[468\] clean_o\[486\]
+      }
+      1031.4 {
+        ev_o\[350\] snp_done_o\[411\] snp_done_o\[416\]
+      }
+      1036.3 {
+        clean_o\[460\]
+      }
+      1039.6 {
+        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
+        clean_o\[7\] clean_o\[8\] clean_o\[9\] clean_o\[10\] clean_o\[11\] clean_o\[12\]
+        clean_o\[13\] clean_o\[14\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\]
+        clean_o\[20\] clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[24\] clean_o\[25\]
+        clean_o\[26\] clean_o\[27\] clean_o\[28\] clean_o\[29\] clean_o\[30\] clean_o\[31\]
+        clean_o\[32\] clean_o\[33\] clean_o\[34\] clean_o\[35\] clean_o\[36\] clean_o\[37\]
+        clean_o\[38\] clean_o\[39\] clean_o\[40\] clean_o\[41\] clean_o\[42\] clean_o\[43\]
+        clean_o\[44\] clean_o\[45\] clean_o\[46\] clean_o\[47\] clean_o\[48\] clean_o\[49\]
+        clean_o\[50\] clean_o\[51\] clean_o\[52\] clean_o\[53\] clean_o\[54\] clean_o\[55\]
+        clean_o\[56\] clean_o\[57\] clean_o\[58\] clean_o\[59\] clean_o\[60\] clean_o\[61\]
+        clean_o\[62\] clean_o\[63\] clean_o\[104\] clean_o\[105\] clean_o\[106\] clean_o\[107\]
+        clean_o\[108\] clean_o\[111\] clean_o\[128\] clean_o\[129\] clean_o\[130\] clean_o\[131\]
+        clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\] clean_o\[136\] clean_o\[137\]
+        clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[141\] clean_o\[142\] clean_o\[143\]
+        clean_o\[144\] clean_o\[145\] clean_o\[146\] clean_o\[147\] clean_o\[148\] clean_o\[149\]
+        clean_o\[150\] clean_o\[151\] clean_o\[152\] clean_o\[153\] clean_o\[154\] clean_o\[155\]
+        clean_o\[156\] clean_o\[157\] clean_o\[158\] clean_o\[159\] clean_o\[160\] clean_o\[161\]
+        clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\] clean_o\[166\] clean_o\[167\]
+        clean_o\[168\] clean_o\[172\] clean_o\[173\] clean_o\[174\] clean_o\[176\] clean_o\[177\]
+        clean_o\[178\] clean_o\[179\] clean_o\[180\] clean_o\[181\] clean_o\[182\] clean_o\[183\]
+        clean_o\[184\] clean_o\[186\] clean_o\[187\] clean_o\[188\] clean_o\[190\] clean_o\[191\]
+      }
+      1040.1 {
+        inst_done_o\[8\]
+      }
+      1041.9 {
+        snp_check_o\[4\]
+      }
+      1046.8 {
+        evict_o\[2\] evict_o\[7\] evict_o\[11\] evict_o\[17\] evict_o\[26\] evict_o\[35\]
+        evict_o\[41\] evict_o\[42\] evict_o\[48\] evict_o\[55\] evict_o\[63\] evict_o\[64\]
+        evict_o\[65\] evict_o\[66\] evict_o\[69\] evict_o\[71\] evict_o\[74\] evict_o\[76\]
+        evict_o\[82\] evict_o\[85\] evict_o\[92\] evict_o\[93\] evict_o\[94\] evict_o\[99\]
+        evict_o\[106\] evict_o\[111\] evict_o\[112\] evict_o\[114\] evict_o\[115\] evict_o\[122\]
+        evict_o\[127\] evict_o\[131\] evict_o\[134\] evict_o\[135\] evict_o\[138\] evict_o\[140\]
+        evict_o\[144\] evict_o\[145\] evict_o\[146\] evict_o\[153\] evict_o\[162\] evict_o\[165\]
+        evict_o\[166\] evict_o\[167\] evict_o\[170\] evict_o\[175\] evict_o\[176\] evict_o\[185\]
+        evict_o\[186\] evict_o\[187\] evict_o\[190\] evict_o\[191\] evict_o\[194\] evict_o\[196\]
+        evict_o\[199\] evict_o\[202\] evict_o\[206\] evict_o\[207\] evict_o\[210\] evict_o\[211\]
+        evict_o\[215\] evict_o\[216\] evict_o\[217\] evict_o\[222\] evict_o\[227\] evict_o\[229\]
+        evict_o\[231\] evict_o\[233\] evict_o\[255\]
+      }
+      1049.9 {
+        clean_o\[326\] clean_o\[500\]
+      }
+      1053.4 {
+        snp_done_o\[88\] snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\]
+        snp_done_o\[96\] snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[109\] snp_done_o\[110\]
+        snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\] snp_done_o\[175\] snp_done_o\[185\]
+        snp_done_o\[189\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[245\] snp_done_o\[251\]
+        snp_done_o\[344\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[351\] snp_done_o\[353\]
+        snp_done_o\[354\] snp_done_o\[360\] snp_done_o\[365\] snp_done_o\[366\] snp_done_o\[425\]
+        snp_done_o\[426\] snp_done_o\[431\] snp_done_o\[441\] snp_done_o\[445\] snp_done_o\[450\]
+        snp_done_o\[451\]
+      }
+      1054.2 {
+        evict_o\[4\] evict_o\[12\] evict_o\[15\] evict_o\[33\] evict_o\[36\] evict_o\[47\]
+        evict_o\[51\] evict_o\[52\] evict_o\[60\] evict_o\[72\] evict_o\[73\] evict_o\[86\]
+        evict_o\[90\] evict_o\[96\] evict_o\[102\] evict_o\[108\] evict_o\[110\] evict_o\[128\]
+        evict_o\[139\] evict_o\[149\] evict_o\[155\] evict_o\[160\] evict_o\[171\] evict_o\[177\]
+        evict_o\[182\] evict_o\[192\] evict_o\[205\] evict_o\[214\] evict_o\[221\] evict_o\[225\]
+        evict_o\[234\] evict_o\[235\] evict_o\[247\] evict_o\[253\] evict_o\[254\]
+      }
+      1064.9 {
+        clean_o\[256\] clean_o\[257\] clean_o\[259\] clean_o\[261\] clean_o\[263\] clean_o\[270\]
+        clean_o\[280\] clean_o\[283\] clean_o\[286\] clean_o\[291\] clean_o\[296\] clean_o\[301\]
+        clean_o\[306\] clean_o\[309\] clean_o\[312\] clean_o\[313\] clean_o\[314\] clean_o\[315\]
+        clean_o\[316\] clean_o\[317\] clean_o\[319\] clean_o\[361\] clean_o\[362\] clean_o\[363\]
+        clean_o\[367\] clean_o\[384\] clean_o\[385\] clean_o\[387\] clean_o\[390\] clean_o\[395\]
+        clean_o\[401\] clean_o\[404\] clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[410\]
+        clean_o\[412\] clean_o\[414\] clean_o\[417\] clean_o\[418\] clean_o\[419\] clean_o\[420\]
+        clean_o\[421\] clean_o\[423\] clean_o\[424\] clean_o\[429\] clean_o\[430\] clean_o\[432\]
+        clean_o\[434\] clean_o\[436\] clean_o\[437\] clean_o\[442\] clean_o\[444\]
+      }
+      1069.5 {
+        snp_check_o\[9\]
       }
       1071.8 {
-        clean_o\[258\] clean_o\[259\] clean_o\[261\] clean_o\[263\] clean_o\[268\] clean_o\[269\]
-        clean_o\[270\] clean_o\[288\] clean_o\[291\] clean_o\[293\] clean_o\[296\] clean_o\[301\]
-        clean_o\[320\] clean_o\[322\] clean_o\[324\] clean_o\[329\] clean_o\[332\] clean_o\[335\]
-        clean_o\[337\] clean_o\[338\] clean_o\[339\] clean_o\[340\] clean_o\[342\] clean_o\[343\]
-        clean_o\[344\] clean_o\[345\] clean_o\[352\] clean_o\[354\] clean_o\[355\] clean_o\[356\]
-        clean_o\[357\] clean_o\[359\] clean_o\[360\] clean_o\[369\] clean_o\[370\] clean_o\[373\]
-        clean_o\[376\] clean_o\[377\] clean_o\[379\] clean_o\[380\] clean_o\[381\] clean_o\[382\]
-        clean_o\[383\] clean_o\[440\] clean_o\[441\] clean_o\[443\] clean_o\[445\] clean_o\[447\]
-        clean_o\[452\] clean_o\[468\] clean_o\[471\] clean_o\[488\] clean_o\[489\] clean_o\[500\]
-      }
-      1078.9 {
-        probe_rsp_o\[13\]
-      }
-      1082.2 {
-        clean_o\[256\] clean_o\[273\] clean_o\[307\] clean_o\[309\] clean_o\[310\] clean_o\[326\]
-        clean_o\[341\] clean_o\[349\] clean_o\[438\] clean_o\[446\] clean_o\[486\] clean_o\[491\]
-        clean_o\[492\] clean_o\[493\] clean_o\[495\]
-      }
-      1083.1 {
         snp_check_o\[8\]
       }
-      1083.9 {
+      1073.2 {
+        inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
+        inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+      }
+      1073.7 {
+        sib_win_o\[12\]
+      }
+      1076.4 {
+        snp_done_o\[302\] snp_done_o\[438\]
+      }
+      1086.0 {
+        clean_o\[273\] clean_o\[310\] clean_o\[392\] clean_o\[394\] clean_o\[396\] clean_o\[398\]
+        clean_o\[403\] clean_o\[413\] clean_o\[427\] clean_o\[428\] clean_o\[439\] clean_o\[440\]
+        clean_o\[446\] clean_o\[447\]
+      }
+      1087.7 {
+        clean_o\[411\] clean_o\[416\]
+      }
+      1090.6 {
         inst_done_o\[13\] inst_done_o\[15\] inst_done_o\[16\] inst_done_o\[18\] inst_done_o\[19\]
         inst_done_o\[21\] inst_done_o\[22\] inst_done_o\[24\] inst_done_o\[25\] inst_done_o\[27\]
         inst_done_o\[28\] inst_done_o\[30\] inst_done_o\[34\] inst_done_o\[36\] inst_done_o\[37\]
         inst_done_o\[39\] inst_done_o\[40\] inst_done_o\[42\] inst_done_o\[43\] inst_done_o\[45\]
         inst_done_o\[46\]
       }
-      1085.1 {
-        sib_win_o\[12\]
+      1092.2 {
+        snp_done_o\[15\]
       }
-      1092.4 {
-        clean_o\[490\]
+      1096.3 {
+        clean_o\[258\] clean_o\[262\] clean_o\[264\] clean_o\[265\] clean_o\[266\] clean_o\[267\]
+        clean_o\[268\] clean_o\[269\] clean_o\[272\] clean_o\[274\] clean_o\[275\] clean_o\[276\]
+        clean_o\[277\] clean_o\[278\] clean_o\[279\] clean_o\[281\] clean_o\[282\] clean_o\[284\]
+        clean_o\[285\] clean_o\[287\] clean_o\[288\] clean_o\[289\] clean_o\[290\] clean_o\[292\]
+        clean_o\[293\] clean_o\[294\] clean_o\[295\] clean_o\[297\] clean_o\[298\] clean_o\[299\]
+        clean_o\[300\] clean_o\[303\] clean_o\[304\] clean_o\[305\] clean_o\[307\] clean_o\[308\]
+        clean_o\[311\] clean_o\[318\] clean_o\[364\] clean_o\[386\] clean_o\[388\] clean_o\[389\]
+        clean_o\[391\] clean_o\[393\] clean_o\[397\] clean_o\[399\] clean_o\[400\] clean_o\[402\]
+        clean_o\[408\] clean_o\[409\] clean_o\[415\] clean_o\[422\] clean_o\[433\] clean_o\[435\]
+        clean_o\[443\]
       }
-      1101.9 {
+      1100.3 {
+        snp_done_o\[260\] snp_done_o\[271\]
+      }
+      1100.5 {
+        clean_o\[88\] clean_o\[92\] clean_o\[93\] clean_o\[94\] clean_o\[95\] clean_o\[96\]
+        clean_o\[97\] clean_o\[98\] clean_o\[109\] clean_o\[110\] clean_o\[169\] clean_o\[170\]
+        clean_o\[171\] clean_o\[175\] clean_o\[185\] clean_o\[189\] clean_o\[194\] clean_o\[195\]
+        clean_o\[245\] clean_o\[251\]
+      }
+      1107.1 {
+        snp_check_o\[11\]
+      }
+      1108.5 {
         inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[47\]
       }
-      1103.5 {
-        probe_rsp_o\[14\]
+      1111.4 {
+        clean_o\[344\] clean_o\[348\] clean_o\[351\] clean_o\[354\] clean_o\[365\] clean_o\[366\]
+        clean_o\[425\] clean_o\[445\]
       }
-      1116.2 {
-        probe_rsp_o\[11\] probe_rsp_o\[12\]
+      1112.9 {
+        snp_check_o\[10\]
       }
-      1127.2 {
-        evict_o\[2\] evict_o\[3\] evict_o\[6\] evict_o\[7\] evict_o\[10\] evict_o\[11\]
-        evict_o\[12\] evict_o\[19\] evict_o\[20\] evict_o\[21\] evict_o\[23\] evict_o\[24\]
-        evict_o\[26\] evict_o\[29\] evict_o\[30\] evict_o\[35\] evict_o\[37\] evict_o\[42\]
-        evict_o\[48\] evict_o\[52\] evict_o\[54\] evict_o\[57\] evict_o\[58\] evict_o\[59\]
-        evict_o\[60\] evict_o\[61\] evict_o\[64\] evict_o\[65\] evict_o\[66\] evict_o\[68\]
-        evict_o\[72\] evict_o\[73\] evict_o\[75\] evict_o\[76\] evict_o\[81\] evict_o\[83\]
-        evict_o\[84\] evict_o\[86\] evict_o\[87\] evict_o\[88\] evict_o\[90\] evict_o\[93\]
-        evict_o\[94\] evict_o\[97\] evict_o\[100\] evict_o\[101\] evict_o\[102\] evict_o\[108\]
-        evict_o\[111\] evict_o\[114\] evict_o\[116\] evict_o\[117\] evict_o\[118\] evict_o\[120\]
-        evict_o\[122\] evict_o\[123\] evict_o\[127\] evict_o\[128\] evict_o\[129\] evict_o\[131\]
-        evict_o\[135\] evict_o\[143\] evict_o\[144\] evict_o\[146\] evict_o\[147\] evict_o\[149\]
-        evict_o\[151\] evict_o\[152\] evict_o\[153\] evict_o\[156\] evict_o\[159\] evict_o\[163\]
-        evict_o\[164\] evict_o\[168\] evict_o\[173\] evict_o\[175\] evict_o\[176\] evict_o\[178\]
-        evict_o\[181\] evict_o\[182\] evict_o\[183\] evict_o\[184\] evict_o\[185\] evict_o\[186\]
-        evict_o\[188\] evict_o\[197\] evict_o\[203\] evict_o\[209\] evict_o\[210\] evict_o\[211\]
-        evict_o\[212\] evict_o\[213\] evict_o\[215\] evict_o\[216\] evict_o\[218\] evict_o\[220\]
-        evict_o\[221\] evict_o\[225\] evict_o\[226\] evict_o\[229\] evict_o\[232\] evict_o\[233\]
-        evict_o\[234\] evict_o\[235\] evict_o\[236\] evict_o\[251\] evict_o\[255\]
+      1113.9 {
+        evict_next_o\[32\]
       }
-      1129.2 {
-        ev_o\[259\] probe_rsp_o\[10\]
+      1125.2 {
+        evict_o\[5\] evict_o\[20\] evict_o\[25\] evict_o\[45\] evict_o\[53\] evict_o\[59\]
+        evict_o\[62\] evict_o\[67\] evict_o\[78\] evict_o\[79\] evict_o\[117\] evict_o\[118\]
+        evict_o\[163\] evict_o\[208\] evict_o\[237\] evict_o\[242\] evict_o\[251\]
       }
-      1135.8 {
-        evict_o\[4\] evict_o\[8\] evict_o\[9\] evict_o\[13\] evict_o\[15\] evict_o\[17\]
-        evict_o\[18\] evict_o\[22\] evict_o\[25\] evict_o\[27\] evict_o\[28\] evict_o\[31\]
-        evict_o\[32\] evict_o\[33\] evict_o\[34\] evict_o\[36\] evict_o\[38\] evict_o\[39\]
-        evict_o\[40\] evict_o\[41\] evict_o\[43\] evict_o\[44\] evict_o\[45\] evict_o\[46\]
-        evict_o\[47\] evict_o\[49\] evict_o\[50\] evict_o\[51\] evict_o\[53\] evict_o\[56\]
-        evict_o\[62\] evict_o\[63\] evict_o\[67\] evict_o\[69\] evict_o\[70\] evict_o\[74\]
-        evict_o\[78\] evict_o\[80\] evict_o\[82\] evict_o\[85\] evict_o\[89\] evict_o\[91\]
-        evict_o\[92\] evict_o\[95\] evict_o\[96\] evict_o\[98\] evict_o\[99\] evict_o\[103\]
-        evict_o\[104\] evict_o\[105\] evict_o\[106\] evict_o\[107\] evict_o\[109\] evict_o\[110\]
-        evict_o\[112\] evict_o\[115\] evict_o\[119\] evict_o\[121\] evict_o\[124\] evict_o\[125\]
-        evict_o\[126\] evict_o\[130\] evict_o\[132\] evict_o\[133\] evict_o\[134\] evict_o\[136\]
-        evict_o\[137\] evict_o\[138\] evict_o\[139\] evict_o\[141\] evict_o\[142\] evict_o\[145\]
-        evict_o\[148\] evict_o\[150\] evict_o\[154\] evict_o\[155\] evict_o\[157\] evict_o\[158\]
-        evict_o\[160\] evict_o\[162\] evict_o\[165\] evict_o\[166\] evict_o\[167\] evict_o\[169\]
-        evict_o\[171\] evict_o\[172\] evict_o\[174\] evict_o\[177\] evict_o\[179\] evict_o\[180\]
-        evict_o\[187\] evict_o\[189\] evict_o\[190\] evict_o\[191\] evict_o\[192\] evict_o\[193\]
-        evict_o\[194\] evict_o\[195\] evict_o\[198\] evict_o\[199\] evict_o\[201\] evict_o\[202\]
-        evict_o\[204\] evict_o\[206\] evict_o\[207\] evict_o\[208\] evict_o\[217\] evict_o\[219\]
-        evict_o\[222\] evict_o\[223\] evict_o\[224\] evict_o\[227\] evict_o\[231\] evict_o\[237\]
-        evict_o\[238\] evict_o\[239\] evict_o\[240\] evict_o\[241\] evict_o\[242\] evict_o\[244\]
-        evict_o\[246\] evict_o\[247\] evict_o\[248\] evict_o\[249\] evict_o\[250\] evict_o\[252\]
-        evict_o\[253\] evict_o\[254\] evict_o\[257\]
-      }
-      1138.2 {
-        clean_o\[260\] clean_o\[302\] clean_o\[504\]
-      }
-      1139.7 {
-        snp_done_o\[514\]
-      }
-      1142.7 {
-        clean_o\[442\]
-      }
-      1156.1 {
-        probe_rsp_o\[9\] probe_rsp_o\[51\]
-      }
-      1171.8 {
-        clean_o\[15\] evict_o\[5\] evict_o\[14\] evict_o\[16\] evict_o\[55\] evict_o\[71\]
-        evict_o\[77\] evict_o\[79\] evict_o\[113\] evict_o\[140\] evict_o\[161\] evict_o\[170\]
-        evict_o\[196\] evict_o\[200\] evict_o\[205\] evict_o\[214\] evict_o\[228\] evict_o\[230\]
-        evict_o\[243\] evict_o\[245\] evict_o\[256\]
-      }
-      1176.7 {
-        dwr_req_o\[0\] dwr_req_o\[1\] dwr_req_o\[2\] dwr_req_o\[3\]
-      }
-      1182.1 {
-        evict_next_o\[31\]
-      }
-      1188.9 {
-        evict_next_o\[30\]
-      }
-      1190.3 {
-        snp_done_o\[512\]
-      }
-      1195.3 {
-        clean_o\[271\]
-      }
-      1195.6 {
+      1127.6 {
         evict_next_o\[20\]
       }
-      1198.3 {
+      1132.7 {
+        clean_o\[349\] clean_o\[360\] clean_o\[431\] clean_o\[441\] clean_o\[450\] clean_o\[451\]
+      }
+      1140.9 {
+        evict_next_o\[31\]
+      }
+      1143.2 {
+        clean_o\[353\] clean_o\[426\]
+      }
+      1144.4 {
+        dwr_req_o\[0\] dwr_req_o\[3\]
+      }
+      1146.2 {
+        snp_done_o\[514\]
+      }
+      1151.1 {
+        clean_o\[15\] evict_o\[9\] evict_o\[21\] evict_o\[23\] evict_o\[24\] evict_o\[37\]
+        evict_o\[39\] evict_o\[43\] evict_o\[44\] evict_o\[68\] evict_o\[75\] evict_o\[77\]
+        evict_o\[80\] evict_o\[83\] evict_o\[84\] evict_o\[98\] evict_o\[100\] evict_o\[103\]
+        evict_o\[105\] evict_o\[121\] evict_o\[123\] evict_o\[129\] evict_o\[133\] evict_o\[137\]
+        evict_o\[141\] evict_o\[142\] evict_o\[147\] evict_o\[150\] evict_o\[151\] evict_o\[152\]
+        evict_o\[156\] evict_o\[158\] evict_o\[159\] evict_o\[161\] evict_o\[169\] evict_o\[178\]
+        evict_o\[180\] evict_o\[181\] evict_o\[184\] evict_o\[188\] evict_o\[189\] evict_o\[193\]
+        evict_o\[195\] evict_o\[197\] evict_o\[198\] evict_o\[200\] evict_o\[203\] evict_o\[204\]
+        evict_o\[219\] evict_o\[243\] evict_o\[244\] evict_o\[250\] evict_o\[252\] evict_o\[256\]
+        evict_o\[257\]
+      }
+      1157.6 {
+        clean_o\[438\]
+      }
+      1164.1 {
+        wb_s_query_o\[42\]
+      }
+      1168.1 {
+        clean_o\[302\]
+      }
+      1169.0 {
+        evict_o\[3\] evict_o\[6\] evict_o\[8\] evict_o\[10\] evict_o\[16\] evict_o\[18\]
+        evict_o\[22\] evict_o\[29\] evict_o\[30\] evict_o\[31\] evict_o\[32\] evict_o\[38\]
+        evict_o\[40\] evict_o\[46\] evict_o\[54\] evict_o\[81\] evict_o\[87\] evict_o\[88\]
+        evict_o\[89\] evict_o\[91\] evict_o\[95\] evict_o\[97\] evict_o\[109\] evict_o\[116\]
+        evict_o\[119\] evict_o\[124\] evict_o\[125\] evict_o\[130\] evict_o\[132\] evict_o\[136\]
+        evict_o\[143\] evict_o\[148\] evict_o\[168\] evict_o\[172\] evict_o\[173\] evict_o\[174\]
+        evict_o\[179\] evict_o\[201\] evict_o\[212\] evict_o\[220\] evict_o\[223\] evict_o\[224\]
+        evict_o\[226\] evict_o\[239\] evict_o\[245\] evict_o\[246\] evict_o\[248\]
+      }
+      1170.5 {
+        lp_tag_rsp_o\[0\]
+      }
+      1171.0 {
+        clean_o\[271\]
+      }
+      1172.9 {
         lp_tag_rsp_o\[14\]
       }
-      1201.6 {
+      1176.4 {
+        dwr_req_o\[1\] dwr_req_o\[2\]
+      }
+      1178.2 {
+        evict_o\[13\] evict_o\[14\] evict_o\[19\] evict_o\[27\] evict_o\[28\] evict_o\[34\]
+        evict_o\[49\] evict_o\[50\] evict_o\[56\] evict_o\[57\] evict_o\[61\] evict_o\[70\]
+        evict_o\[101\] evict_o\[104\] evict_o\[113\] evict_o\[120\] evict_o\[126\] evict_o\[154\]
+        evict_o\[157\] evict_o\[164\] evict_o\[183\] evict_o\[209\] evict_o\[213\] evict_o\[218\]
+        evict_o\[228\] evict_o\[230\] evict_o\[232\] evict_o\[236\] evict_o\[238\] evict_o\[240\]
+        evict_o\[241\] evict_o\[249\]
+      }
+      1179.6 {
+        evict_next_o\[17\]
+      }
+      1182.5 {
+        cap_req_o\[1\]
+      }
+      1185.8 {
+        evict_next_o\[13\]
+      }
+      1190.2 {
+        cap_req_o\[0\]
+      }
+      1198.1 {
+        ev_o\[84\]
+      }
+      1198.2 {
+        evict_next_o\[24\]
+      }
+      1203.1 {
+        clean_o\[260\]
+      }
+      1204.2 {
+        evict_next_o\[30\] evict_next_o\[35\]
+      }
+      1206.5 {
+        evict_o\[58\]
+      }
+      1207.8 {
         snp_done_o\[515\] snp_done_o\[516\] snp_done_o\[517\] snp_done_o\[518\] snp_done_o\[519\]
         snp_done_o\[520\] snp_done_o\[521\]
       }
-      1217.2 {
-        cap_req_o\[0\]
+      1210.3 {
+        evict_next_o\[8\] evict_next_o\[28\] evict_next_o\[38\]
       }
-      1219.9 {
-        snp_check_o\[12\] snp_check_o\[13\]
-      }
-      1223.0 {
-        cap_req_o\[1\]
-      }
-      1223.9 {
+      1215.3 {
         s_loss_o\[12\]
       }
-      1228.0 {
-        evict_next_o\[23\] evict_next_o\[24\] evict_next_o\[38\] lp_tag_rsp_o\[0\]
+      1216.3 {
+        evict_next_o\[11\] evict_next_o\[14\] evict_next_o\[22\] evict_next_o\[23\]
+        evict_next_o\[25\] evict_next_o\[27\] evict_o\[107\]
       }
-      1238.0 {
-        snp_check_o\[15\]
-      }
-      1240.6 {
-        evict_next_o\[32\]
-      }
-      1241.1 {
-        snp_check_o\[7\]
-      }
-      1245.1 {
-        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\] probe_rsp_o\[8\]
-      }
-      1246.8 {
-        evict_next_o\[10\] evict_next_o\[35\]
-      }
-      1250.0 {
-        wb_m_query_o\[9\]
-      }
-      1252.7 {
-        wb_m_query_o\[8\] wb_m_query_o\[37\]
-      }
-      1252.9 {
-        evict_next_o\[8\] evict_next_o\[16\] evict_next_o\[18\] evict_next_o\[22\]
-      }
-      1253.3 {
-        dwr_req_o\[79\]
-      }
-      1255.5 {
-        wb_m_query_o\[25\]
-      }
-      1258.3 {
-        wb_m_query_o\[15\]
-      }
-      1259.0 {
-        evict_next_o\[13\] evict_next_o\[25\]
-      }
-      1261.0 {
-        wb_m_query_o\[10\] wb_m_query_o\[16\] wb_m_query_o\[31\] wb_m_query_o\[32\]
-        wb_m_query_o\[33\] wb_m_query_o\[34\] wb_m_query_o\[36\] wb_m_query_o\[39\]
-      }
-      1263.8 {
-        wb_m_query_o\[12\] wb_m_query_o\[13\] wb_m_query_o\[14\] wb_m_query_o\[17\]
-        wb_m_query_o\[18\] wb_m_query_o\[20\] wb_m_query_o\[21\] wb_m_query_o\[24\]
-        wb_m_query_o\[26\] wb_m_query_o\[28\] wb_m_query_o\[29\] wb_m_query_o\[30\]
-        wb_m_query_o\[35\] wb_m_query_o\[38\] wb_m_query_o\[40\]
-      }
-      1264.8 {
-        evict_next_o\[17\]
-      }
-      1266.6 {
-        wb_m_query_o\[7\] wb_m_query_o\[11\] wb_m_query_o\[19\] wb_m_query_o\[22\]
-        wb_m_query_o\[23\]
-      }
-      1269.4 {
-        wb_m_query_o\[27\]
-      }
-      1271.0 {
-        evict_next_o\[37\]
-      }
-      1272.2 {
-        wb_m_query_o\[41\]
-      }
-      1276.9 {
-        evict_next_o\[36\]
-      }
-      1277.1 {
-        dwr_req_o\[78\]
-      }
-      1282.8 {
-        evict_next_o\[14\] evict_next_o\[27\] evict_next_o\[28\]
-      }
-      1294.3 {
-        snp_check_o\[14\]
-      }
-      1295.6 {
-        sig_m_req_o\[2\]
-      }
-      1300.1 {
-        evict_next_o\[15\] evict_next_o\[26\]
-      }
-      1300.3 {
-        dwr_req_o\[171\]
-      }
-      1312.4 {
-        wb_s_query_o\[39\]
-      }
-      1314.0 {
-        snp_check_o\[6\]
-      }
-      1318.0 {
-        dwr_req_o\[172\]
-      }
-      1319.8 {
-        wb_s_query_o\[5\]
-      }
-      1322.5 {
-        evict_next_o\[29\] evict_next_o\[39\]
-      }
-      1326.8 {
-        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
-      }
-      1328.0 {
-        evict_next_o\[11\]
-      }
-      1333.4 {
+      1239.7 {
         evict_next_o\[34\]
       }
-      1339.1 {
-        evict_next_o\[41\]
+      1245.4 {
+        evict_next_o\[15\] evict_next_o\[41\]
       }
-      1342.6 {
-        wb_s_query_o\[29\]
+      1247.2 {
+        snp_check_o\[7\] snp_check_o\[15\]
       }
-      1346.3 {
-        dwr_req_o\[8\]
+      1251.1 {
+        evict_next_o\[37\]
       }
-      1346.4 {
-        wb_s_query_o\[7\] wb_s_query_o\[8\] wb_s_query_o\[10\] wb_s_query_o\[28\] wb_s_query_o\[32\]
+      1256.7 {
+        evict_next_o\[10\] evict_next_o\[36\]
       }
-      1350.3 {
-        wb_s_query_o\[9\] wb_s_query_o\[27\]
+      1259.0 {
+        snp_done_o\[512\]
       }
-      1351.2 {
-        sig_m_req_o\[0\]
+      1262.3 {
+        evict_next_o\[16\] evict_next_o\[19\]
       }
-      1354.1 {
-        dwr_req_o\[82\]
+      1267.9 {
+        evict_next_o\[18\] evict_next_o\[26\] evict_next_o\[29\]
       }
-      1359.8 {
-        evict_next_o\[7\]
+      1289.6 {
+        evict_next_o\[9\] evict_next_o\[21\]
       }
-      1362.1 {
-        wb_s_query_o\[26\]
+      1294.2 {
+        dwr_req_o\[171\]
       }
-      1362.5 {
+      1294.4 {
+        dwr_req_o\[79\]
+      }
+      1300.1 {
+        snp_check_o\[13\]
+      }
+      1300.3 {
+        dwr_req_o\[538\]
+      }
+      1305.4 {
+        evict_next_o\[39\] evict_next_o\[40\]
+      }
+      1306.0 {
+        dwr_req_o\[78\]
+      }
+      1308.1 {
+        snp_check_o\[12\]
+      }
+      1308.2 {
+        snp_check_o\[6\]
+      }
+      1309.2 {
         dwr_req_o\[537\]
       }
-      1363.4 {
-        dwr_req_o\[539\] dwr_req_o\[540\] dwr_req_o\[541\] dwr_req_o\[542\]
+      1310.6 {
+        evict_next_o\[7\]
       }
-      1364.4 {
-        dwr_req_o\[80\]
+      1314.8 {
+        probe_rsp_o\[19\] probe_rsp_o\[23\] probe_rsp_o\[25\] probe_rsp_o\[28\] probe_rsp_o\[29\]
+        probe_rsp_o\[33\] probe_rsp_o\[35\] probe_rsp_o\[41\] probe_rsp_o\[49\] probe_rsp_o\[50\]
       }
-      1365.0 {
-        dwr_req_o\[543\] evict_next_o\[19\] evict_next_o\[40\]
+      1318.2 {
+        dwr_req_o\[536\]
       }
-      1365.6 {
-        evict_next_o\[33\]
+      1318.6 {
+        wb_m_query_o\[24\]
       }
-      1368.8 {
-        sig_m_req_o\[3\]
+      1321.5 {
+        wb_m_query_o\[9\] wb_m_query_o\[21\] wb_m_query_o\[25\] wb_m_query_o\[26\]
+        wb_m_query_o\[28\] wb_m_query_o\[34\] wb_m_query_o\[35\] wb_m_query_o\[38\]
       }
-      1370.0 {
-        wb_s_query_o\[31\]
+      1324.3 {
+        wb_m_query_o\[13\] wb_m_query_o\[31\] wb_m_query_o\[32\] wb_m_query_o\[36\]
+        wb_m_query_o\[37\] wb_m_query_o\[39\]
       }
-      1371.5 {
-        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\] dwr_req_o\[536\] dwr_req_o\[538\]
+      1326.5 {
+        probe_rsp_o\[15\] probe_rsp_o\[17\] probe_rsp_o\[21\] probe_rsp_o\[24\] probe_rsp_o\[31\]
+        probe_rsp_o\[34\] probe_rsp_o\[36\] probe_rsp_o\[38\] probe_rsp_o\[39\] probe_rsp_o\[43\]
+        probe_rsp_o\[46\] probe_rsp_o\[47\]
       }
-      1372.1 {
-        dwr_req_o\[15\] dwr_req_o\[196\]
+      1327.2 {
+        wb_m_query_o\[7\] wb_m_query_o\[8\] wb_m_query_o\[10\] wb_m_query_o\[11\] wb_m_query_o\[12\]
+        wb_m_query_o\[15\] wb_m_query_o\[16\] wb_m_query_o\[17\] wb_m_query_o\[18\]
+        wb_m_query_o\[19\] wb_m_query_o\[20\] wb_m_query_o\[22\] wb_m_query_o\[23\]
+        wb_m_query_o\[27\] wb_m_query_o\[29\] wb_m_query_o\[30\] wb_m_query_o\[33\]
+        wb_m_query_o\[40\] wb_m_query_o\[41\]
       }
-      1374.5 {
-        evict_next_o\[9\]
+      1329.4 {
+        dwr_req_o\[196\]
       }
-      1377.3 {
-        dwr_req_o\[14\]
+      1330.1 {
+        wb_m_query_o\[14\]
       }
-      1378.7 {
-        dwr_req_o\[104\]
-      }
-      1380.2 {
-        evict_next_o\[21\]
-      }
-      1382.1 {
-        wb_s_query_o\[38\]
-      }
-      1383.9 {
-        dwr_req_o\[179\]
-      }
-      1385.2 {
-        dwr_req_o\[71\]
-      }
-      1385.8 {
-        sig_m_req_o\[4\]
-      }
-      1386.2 {
-        wb_s_query_o\[1\]
-      }
-      1389.4 {
-        dwr_req_o\[89\]
-      }
-      1390.3 {
-        wb_s_query_o\[35\] wb_s_query_o\[37\] wb_s_query_o\[41\]
-      }
-      1394.3 {
-        dwr_req_o\[88\]
-      }
-      1394.5 {
-        wb_s_query_o\[0\]
-      }
-      1398.5 {
-        dwr_req_o\[180\]
-      }
-      1399.4 {
-        dwr_req_o\[10\] dwr_req_o\[144\]
-      }
-      1400.6 {
-        evict_next_o\[4\] evict_next_o\[5\]
-      }
-      1401.2 {
-        dwr_req_o\[264\] dwr_req_o\[266\]
-      }
-      1402.6 {
-        dwr_req_o\[151\]
-      }
-      1402.8 {
-        wb_s_query_o\[4\] wb_s_query_o\[40\]
-      }
-      1404.4 {
-        dwr_req_o\[114\]
-      }
-      1406.0 {
-        evict_next_o\[2\]
-      }
-      1407.0 {
-        wb_s_query_o\[2\] wb_s_query_o\[6\] wb_s_query_o\[17\]
-      }
-      1408.7 {
-        evict_next_o\[12\]
-      }
-      1409.4 {
-        dwr_req_o\[143\] dwr_req_o\[178\]
-      }
-      1411.2 {
-        wb_s_query_o\[3\] wb_s_query_o\[24\]
-      }
-      1412.4 {
-        dwr_req_o\[139\] evict_next_o\[3\]
-      }
-      1414.4 {
-        dwr_req_o\[141\] dwr_req_o\[142\] dwr_req_o\[243\]
-      }
-      1418.1 {
-        dwr_req_o\[118\]
-      }
-      1419.4 {
-        dwr_req_o\[140\]
-      }
-      1421.5 {
-        dwr_req_o\[216\] dwr_req_o\[217\] dwr_req_o\[224\]
-      }
-      1422.1 {
-        dwr_req_o\[169\]
-      }
-      1422.5 {
-        dwr_req_o\[265\]
-      }
-      1424.1 {
-        wb_s_query_o\[33\]
-      }
-      1428.0 {
-        snp_check_o\[64\]
-      }
-      1428.4 {
-        dwr_req_o\[91\] wb_s_query_o\[36\]
-      }
-      1429.1 {
-        dwr_req_o\[105\] sig_m_req_o\[1\]
-      }
-      1432.7 {
-        wb_s_query_o\[13\] wb_s_query_o\[20\]
-      }
-      1433.0 {
-        dwr_req_o\[70\]
-      }
-      1433.9 {
-        dwr_req_o\[238\]
-      }
-      1436.2 {
+      1335.1 {
         dwr_req_o\[232\]
       }
-      1436.4 {
-        dwr_req_o\[170\]
+      1338.5 {
+        probe_rsp_o\[16\] probe_rsp_o\[18\] probe_rsp_o\[20\] probe_rsp_o\[22\] probe_rsp_o\[26\]
+        probe_rsp_o\[27\] probe_rsp_o\[30\] probe_rsp_o\[32\] probe_rsp_o\[37\] probe_rsp_o\[40\]
+        probe_rsp_o\[42\] probe_rsp_o\[44\] probe_rsp_o\[45\] probe_rsp_o\[48\]
       }
-      1437.6 {
-        dwr_req_o\[90\]
+      1339.3 {
+        sig_m_req_o\[3\]
       }
-      1438.7 {
-        dwr_req_o\[174\] dwr_req_o\[176\]
+      1339.7 {
+        sig_m_req_o\[0\]
       }
-      1440.7 {
-        sig_m_req_o\[5\]
+      1340.8 {
+        dwr_req_o\[197\]
       }
-      1441.0 {
-        dwr_req_o\[24\] dwr_req_o\[154\]
+      1350.4 {
+        dwr_req_o\[541\]
       }
-      1441.1 {
-        dwr_req_o\[223\] dwr_req_o\[231\]
+      1350.7 {
+        evict_next_o\[33\] probe_rsp_o\[14\] probe_rsp_o\[51\]
       }
-      1441.5 {
-        wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\] wb_s_query_o\[15\]
-        wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\] wb_s_query_o\[21\]
-        wb_s_query_o\[22\] wb_s_query_o\[23\] wb_s_query_o\[25\] wb_s_query_o\[30\]
-        wb_s_query_o\[34\]
+      1351.3 {
+        sig_m_req_o\[2\] sig_m_req_o\[4\]
       }
-      1443.4 {
-        dwr_req_o\[242\]
+      1351.9 {
+        dwr_req_o\[217\]
       }
-      1445.2 {
-        clean_o\[512\]
+      1355.9 {
+        dwr_req_o\[82\]
       }
-      1445.5 {
-        dwr_req_o\[120\] dwr_req_o\[121\]
+      1357.7 {
+        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
       }
-      1445.7 {
-        dwr_req_o\[25\] dwr_req_o\[197\] dwr_req_o\[200\]
+      1360.0 {
+        dwr_req_o\[539\]
       }
-      1448.3 {
-        sig_m_req_o\[31\]
+      1363.1 {
+        ev_o\[259\]
       }
-      1448.9 {
-        ev_o\[238\] ev_o\[239\]
+      1365.1 {
+        evict_next_o\[12\]
       }
-      1450.4 {
-        dwr_req_o\[272\]
+      1368.0 {
+        dwr_req_o\[542\]
       }
-      1457.4 {
-        dwr_req_o\[173\]
+      1368.9 {
+        dwr_req_o\[540\]
       }
-      1458.2 {
-        dwr_req_o\[532\]
+      1373.6 {
+        dwr_req_o\[24\]
       }
-      1459.3 {
-        dwr_req_o\[132\] dwr_req_o\[133\] dwr_req_o\[136\]
+      1374.8 {
+        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\]
       }
-      1460.7 {
-        dwr_req_o\[237\]
+      1378.9 {
+        dwr_req_o\[14\] dwr_req_o\[15\] dwr_req_o\[104\]
       }
-      1462.0 {
-        dwr_req_o\[206\]
-      }
-      1463.8 {
-        dwr_req_o\[36\] dwr_req_o\[182\]
-      }
-      1464.6 {
-        sig_m_req_o\[6\]
-      }
-      1465.2 {
-        dwr_req_o\[167\]
-      }
-      1466.5 {
-        dwr_req_o\[175\]
-      }
-      1468.3 {
-        dwr_req_o\[12\] dwr_req_o\[13\] dwr_req_o\[134\] dwr_req_o\[168\] dwr_req_o\[181\]
-      }
-      1469.7 {
-        dwr_req_o\[34\] dwr_req_o\[155\] dwr_req_o\[177\]
-      }
-      1471.6 {
-        dwr_req_o\[73\]
-      }
-      1475.5 {
-        dwr_req_o\[208\]
-      }
-      1476.7 {
-        evict_next_o\[42\]
-      }
-      1477.1 {
-        dwr_req_o\[201\]
-      }
-      1478.5 {
-        dwr_req_o\[135\]
-      }
-      1480.0 {
-        dwr_req_o\[35\] dwr_req_o\[86\] dwr_req_o\[103\]
-      }
-      1481.4 {
+      1384.1 {
         dwr_req_o\[43\]
       }
-      1484.2 {
-        dwr_req_o\[87\]
+      1389.3 {
+        dwr_req_o\[224\]
       }
-      1484.4 {
-        dwr_req_o\[29\] dwr_req_o\[207\]
+      1392.2 {
+        dwr_req_o\[80\]
       }
-      1485.6 {
-        evict_o\[515\]
+      1394.5 {
+        dwr_req_o\[118\] dwr_req_o\[207\]
       }
-      1485.8 {
-        dwr_req_o\[22\] dwr_req_o\[149\]
+      1401.7 {
+        probe_rsp_o\[10\]
       }
-      1488.4 {
-        dwr_req_o\[68\] dwr_req_o\[69\] dwr_req_o\[116\]
+      1404.7 {
+        dwr_req_o\[133\]
       }
-      1488.8 {
-        dwr_req_o\[30\] dwr_req_o\[113\] dwr_req_o\[146\] dwr_req_o\[236\] dwr_req_o\[239\]
+      1407.7 {
+        snp_check_o\[14\]
       }
-      1490.0 {
-        dwr_req_o\[38\] dwr_req_o\[56\] dwr_req_o\[150\]
+      1409.3 {
+        evict_next_o\[5\]
       }
-      1490.2 {
-        sig_m_req_o\[27\]
+      1409.7 {
+        dwr_req_o\[39\] dwr_req_o\[201\] dwr_req_o\[216\] dwr_req_o\[223\]
       }
-      1491.6 {
-        evict_o\[514\]
+      1414.6 {
+        evict_next_o\[4\]
       }
-      1492.5 {
-        dwr_req_o\[81\]
+      1414.7 {
+        dwr_req_o\[44\] dwr_req_o\[246\]
       }
-      1493.1 {
-        dwr_req_o\[98\] dwr_req_o\[248\]
+      1415.0 {
+        probe_rsp_o\[9\] probe_rsp_o\[13\]
       }
-      1494.3 {
-        dwr_req_o\[26\] dwr_req_o\[55\] dwr_req_o\[157\]
+      1419.7 {
+        dwr_req_o\[19\] dwr_req_o\[26\] dwr_req_o\[28\] dwr_req_o\[241\]
       }
-      1497.4 {
-        dwr_req_o\[7\] dwr_req_o\[31\] dwr_req_o\[145\]
+      1424.6 {
+        dwr_req_o\[142\] dwr_req_o\[206\] dwr_req_o\[222\]
       }
-      1498.5 {
-        dwr_req_o\[44\] dwr_req_o\[138\]
+      1429.5 {
+        dwr_req_o\[91\] dwr_req_o\[221\] dwr_req_o\[225\]
       }
-      1501.7 {
-        dwr_req_o\[93\] dwr_req_o\[107\] dwr_req_o\[108\] dwr_req_o\[241\] dwr_req_o\[246\]
-        dwr_req_o\[247\]
+      1431.4 {
+        dwr_req_o\[543\]
       }
-      1502.7 {
-        dwr_req_o\[148\] dwr_req_o\[202\]
+      1434.3 {
+        dwr_req_o\[146\] dwr_req_o\[200\] dwr_req_o\[237\]
       }
-      1503.3 {
-        sib_win_o\[3\]
+      1439.1 {
+        dwr_req_o\[152\]
       }
-      1504.7 {
-        dwr_req_o\[119\]
+      1440.1 {
+        clean_o\[512\]
       }
-      1504.9 {
-        dwr_req_o\[214\] dwr_req_o\[222\] dwr_req_o\[235\]
+      1442.5 {
+        probe_rsp_o\[11\] probe_rsp_o\[12\]
       }
-      1505.9 {
-        dwr_req_o\[106\] dwr_req_o\[109\] dwr_req_o\[244\]
+      1443.9 {
+        dwr_req_o\[210\] dwr_req_o\[211\] dwr_req_o\[231\] dwr_req_o\[242\]
       }
-      1506.9 {
-        dwr_req_o\[18\] dwr_req_o\[19\] dwr_req_o\[152\] dwr_req_o\[156\]
+      1447.4 {
+        dwr_req_o\[7\] dwr_req_o\[10\]
       }
-      1507.2 {
-        sig_m_req_o\[11\]
+      1448.6 {
+        dwr_req_o\[25\] dwr_req_o\[214\] dwr_req_o\[220\]
       }
-      1508.5 {
-        dwr_req_o\[124\]
+      1450.9 {
+        sig_m_req_o\[5\]
       }
-      1508.6 {
-        dwr_req_o\[77\] dwr_req_o\[83\]
+      1457.9 {
+        dwr_req_o\[16\] dwr_req_o\[18\]
       }
-      1510.1 {
-        dwr_req_o\[99\]
+      1459.0 {
+        wb_s_query_o\[39\]
       }
-      1511.0 {
-        dwr_req_o\[16\] dwr_req_o\[153\]
+      1462.5 {
+        dwr_req_o\[29\]
       }
-      1512.7 {
-        sig_m_req_o\[28\]
+      1462.6 {
+        wb_s_query_o\[31\]
       }
-      1513.5 {
-        dwr_req_o\[218\]
+      1466.3 {
+        wb_s_query_o\[27\]
       }
-      1514.2 {
+      1466.9 {
+        sig_m_req_o\[31\]
+      }
+      1467.1 {
+        dwr_req_o\[40\] dwr_req_o\[219\] dwr_req_o\[238\]
+      }
+      1471.6 {
+        dwr_req_o\[54\] dwr_req_o\[57\] dwr_req_o\[113\] dwr_req_o\[114\]
+      }
+      1473.6 {
+        wb_s_query_o\[28\]
+      }
+      1474.7 {
+        dwr_req_o\[182\]
+      }
+      1475.1 {
+        snp_check_o\[64\]
+      }
+      1476.1 {
+        dwr_req_o\[103\] dwr_req_o\[179\] dwr_req_o\[180\] dwr_req_o\[212\] dwr_req_o\[233\]
+        dwr_req_o\[239\]
+      }
+      1477.3 {
+        wb_s_query_o\[35\]
+      }
+      1480.5 {
+        dwr_req_o\[172\] dwr_req_o\[185\]
+      }
+      1480.7 {
         dwr_req_o\[76\]
       }
-      1514.3 {
-        dwr_req_o\[9\] dwr_req_o\[110\] dwr_req_o\[188\]
+      1481.1 {
+        wb_s_query_o\[32\] wb_s_query_o\[41\]
       }
-      1516.6 {
-        dwr_req_o\[72\] dwr_req_o\[123\]
+      1481.5 {
+        sib_win_o\[3\]
       }
-      1517.3 {
-        evict_o\[516\]
+      1483.5 {
+        dwr_req_o\[8\]
       }
-      1518.3 {
-        sig_m_req_o\[41\]
+      1483.8 {
+        sig_m_req_o\[6\]
       }
-      1518.4 {
-        dwr_req_o\[28\] dwr_req_o\[130\] dwr_req_o\[147\]
-      }
-      1519.1 {
-        dwr_req_o\[137\]
-      }
-      1520.5 {
-        dwr_req_o\[74\] dwr_req_o\[75\]
-      }
-      1521.9 {
-        dwr_req_o\[230\] dwr_req_o\[233\]
-      }
-      1522.5 {
-        dwr_req_o\[115\]
-      }
-      1523.2 {
-        dwr_req_o\[39\] dwr_req_o\[166\]
-      }
-      1523.7 {
-        sig_m_req_o\[7\] sig_m_req_o\[39\]
-      }
-      1524.3 {
-        dwr_req_o\[117\]
-      }
-      1526.6 {
-        dwr_req_o\[92\]
-      }
-      1527.2 {
-        dwr_req_o\[40\] dwr_req_o\[187\]
-      }
-      1527.3 {
-        dwr_req_o\[271\]
-      }
-      1528.9 {
-        dwr_req_o\[125\]
-      }
-      1529.1 {
-        sig_m_req_o\[24\]
-      }
-      1530.7 {
-        dwr_req_o\[250\]
-      }
-      1532.0 {
-        dwr_req_o\[122\]
-      }
-      1534.3 {
-        dwr_req_o\[259\]
-      }
-      1534.4 {
-        sig_m_req_o\[32\]
-      }
-      1534.7 {
-        dwr_req_o\[191\] dwr_req_o\[240\]
-      }
-      1538.7 {
-        dwr_req_o\[32\] dwr_req_o\[192\] dwr_req_o\[193\] dwr_req_o\[249\]
-      }
-      1539.0 {
-        dwr_req_o\[37\] dwr_req_o\[42\] dwr_req_o\[54\] dwr_req_o\[185\]
-      }
-      1540.8 {
-        dwr_req_o\[23\]
-      }
-      1542.6 {
-        dwr_req_o\[33\] dwr_req_o\[251\]
-      }
-      1542.9 {
-        dwr_req_o\[186\] dwr_req_o\[203\]
-      }
-      1544.7 {
-        dwr_req_o\[27\] dwr_req_o\[100\]
-      }
-      1546.4 {
-        dwr_req_o\[225\] dwr_req_o\[258\]
-      }
-      1546.6 {
+      1484.1 {
         lp_tag_rsp_o\[13\]
       }
-      1546.7 {
-        dwr_req_o\[57\] dwr_req_o\[58\]
+      1484.8 {
+        wb_s_query_o\[4\] wb_s_query_o\[29\] wb_s_query_o\[37\]
       }
-      1548.0 {
-        s_loss_o\[3\]
+      1485.0 {
+        dwr_req_o\[42\] dwr_req_o\[143\] dwr_req_o\[145\] dwr_req_o\[170\] dwr_req_o\[249\]
+        dwr_req_o\[250\]
       }
-      1548.6 {
-        dwr_req_o\[101\]
+      1485.8 {
+        probe_rsp_o\[0\]
       }
-      1550.2 {
-        sig_m_req_o\[20\] sig_m_req_o\[33\]
+      1489.4 {
+        dwr_req_o\[73\] dwr_req_o\[86\] dwr_req_o\[93\] dwr_req_o\[111\] dwr_req_o\[139\]
+        dwr_req_o\[156\] dwr_req_o\[208\]
       }
-      1550.5 {
-        dwr_req_o\[6\]
+      1490.1 {
+        sig_m_req_o\[1\]
       }
-      1552.4 {
-        dwr_req_o\[4\]
+      1490.4 {
+        sig_m_req_o\[20\] sig_m_req_o\[24\]
       }
-      1553.6 {
+      1492.2 {
+        dwr_req_o\[37\]
+      }
+      1493.7 {
+        dwr_req_o\[17\] dwr_req_o\[70\] dwr_req_o\[109\] dwr_req_o\[136\] dwr_req_o\[155\]
+        dwr_req_o\[173\] dwr_req_o\[174\] dwr_req_o\[215\] dwr_req_o\[230\]
+      }
+      1498.0 {
+        dwr_req_o\[4\] dwr_req_o\[5\] dwr_req_o\[66\] dwr_req_o\[75\] dwr_req_o\[89\]
+        dwr_req_o\[107\] dwr_req_o\[108\]
+      }
+      1498.1 {
         sib_win_o\[2\]
       }
-      1554.3 {
-        dwr_req_o\[228\]
+      1499.2 {
+        dwr_req_o\[81\]
       }
-      1554.5 {
-        lp_tag_rsp_o\[25\]
+      1502.3 {
+        dwr_req_o\[6\] dwr_req_o\[51\] dwr_req_o\[88\] dwr_req_o\[92\] dwr_req_o\[144\]
       }
-      1554.6 {
+      1506.0 {
+        evict_next_o\[3\]
+      }
+      1506.6 {
+        dwr_req_o\[13\] dwr_req_o\[71\] dwr_req_o\[110\] dwr_req_o\[134\] dwr_req_o\[151\]
+      }
+      1507.0 {
         lp_tag_rsp_o\[27\]
       }
-      1556.3 {
-        evict_next_o\[6\]
+      1507.6 {
+        wb_s_query_o\[38\]
       }
-      1557.1 {
+      1508.2 {
+        dwr_req_o\[198\]
+      }
+      1510.1 {
+        dwr_req_o\[77\]
+      }
+      1510.8 {
+        dwr_req_o\[169\] dwr_req_o\[178\] dwr_req_o\[243\]
+      }
+      1510.9 {
+        sig_m_req_o\[7\]
+      }
+      1511.1 {
+        lp_tag_rsp_o\[25\]
+      }
+      1512.3 {
         lp_tag_rsp_o\[26\]
       }
-      1558.1 {
-        dwr_req_o\[84\] dwr_req_o\[85\]
+      1512.4 {
+        dwr_req_o\[12\]
       }
-      1558.2 {
-        dwr_req_o\[11\] dwr_req_o\[20\] dwr_req_o\[49\] dwr_req_o\[59\] dwr_req_o\[189\]
+      1513.3 {
+        dwr_req_o\[35\]
       }
-      1558.5 {
-        lp_tag_rsp_o\[24\]
+      1514.9 {
+        evict_next_o\[2\]
       }
-      1560.4 {
-        evict_next_o\[0\] sig_m_req_o\[26\]
+      1515.0 {
+        dwr_req_o\[74\] dwr_req_o\[90\] dwr_req_o\[105\] dwr_req_o\[166\]
       }
-      1562.1 {
-        dwr_req_o\[256\]
+      1516.1 {
+        probe_rsp_o\[8\]
       }
-      1562.5 {
-        evict_next_o\[1\]
+      1517.6 {
+        dwr_req_o\[272\]
       }
-      1563.6 {
-        m_loss_next_o\[11\]
+      1518.6 {
+        s_loss_o\[3\]
       }
-      1565.1 {
-        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
+      1519.1 {
+        dwr_req_o\[22\] dwr_req_o\[167\] dwr_req_o\[187\]
       }
-      1565.4 {
-        sig_m_req_o\[21\]
+      1519.3 {
+        wb_s_query_o\[1\]
       }
-      1565.6 {
-        dwr_req_o\[21\] dwr_req_o\[50\]
+      1519.4 {
+        dwr_req_o\[264\] dwr_req_o\[266\]
       }
-      1565.8 {
-        dwr_req_o\[190\]
+      1521.6 {
+        dwr_req_o\[36\]
       }
-      1566.6 {
-        lp_tag_rsp_o\[10\]
+      1523.3 {
+        dwr_req_o\[41\] dwr_req_o\[183\] dwr_req_o\[213\] dwr_req_o\[234\]
       }
-      1567.6 {
-        dwr_req_o\[245\]
-      }
-      1568.4 {
+      1525.4 {
         s_loss_o\[2\]
       }
-      1569.3 {
-        dwr_req_o\[41\] dwr_req_o\[159\] dwr_req_o\[183\] dwr_req_o\[184\]
+      1525.6 {
+        dwr_req_o\[34\]
       }
-      1569.4 {
-        dwr_req_o\[488\]
+      1527.1 {
+        dwr_req_o\[532\]
       }
-      1569.8 {
-        dwr_req_o\[252\]
+      1527.3 {
+        dwr_req_o\[56\] dwr_req_o\[153\] dwr_req_o\[157\] dwr_req_o\[199\] dwr_req_o\[202\]
+        dwr_req_o\[245\] dwr_req_o\[251\]
       }
-      1570.7 {
-        lp_tag_rsp_o\[11\]
+      1529.3 {
+        sig_m_req_o\[26\]
       }
-      1571.3 {
-        dwr_req_o\[48\]
+      1529.7 {
+        dwr_req_o\[11\]
       }
-      1573.3 {
-        dwr_req_o\[65\]
+      1531.4 {
+        dwr_req_o\[55\] dwr_req_o\[60\] dwr_req_o\[218\] dwr_req_o\[253\] dwr_req_o\[254\]
       }
-      1575.0 {
-        dwr_req_o\[46\]
+      1531.7 {
+        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\]
       }
-      1575.4 {
-        sig_m_req_o\[34\]
-      }
-      1577.0 {
-        dwr_req_o\[60\]
-      }
-      1577.4 {
-        dwr_req_o\[220\] lp_tag_rsp_o\[12\]
-      }
-      1580.7 {
-        dwr_req_o\[210\]
-      }
-      1581.1 {
-        dwr_req_o\[254\] dwr_req_o\[257\]
-      }
-      1583.8 {
-        dwr_req_o\[17\]
-      }
-      1584.3 {
-        dwr_req_o\[211\]
-      }
-      1585.1 {
-        sig_m_req_o\[15\] sig_m_req_o\[35\] sig_m_req_o\[37\]
-      }
-      1585.9 {
-        dwr_req_o\[164\]
-      }
-      1586.5 {
-        sib_win_o\[4\]
-      }
-      1587.4 {
-        dwr_req_o\[51\] dwr_req_o\[158\]
-      }
-      1588.0 {
-        dwr_req_o\[64\]
-      }
-      1589.5 {
-        dwr_req_o\[165\]
-      }
-      1589.9 {
-        sig_m_req_o\[16\]
-      }
-      1590.9 {
-        dwr_req_o\[199\]
-      }
-      1591.6 {
-        dwr_req_o\[204\]
-      }
-      1593.0 {
-        dwr_req_o\[52\]
-      }
-      1594.5 {
-        dwr_req_o\[45\] dwr_req_o\[53\]
-      }
-      1594.7 {
-        dwr_req_o\[277\] dwr_req_o\[323\] dwr_req_o\[489\]
-      }
-      1595.8 {
-        dwr_req_o\[212\]
-      }
-      1596.9 {
-        inst_done_o\[4\]
-      }
-      1599.4 {
-        sig_m_req_o\[25\]
-      }
-      1599.5 {
-        dwr_req_o\[213\]
-      }
-      1599.6 {
-        dwr_req_o\[349\] dwr_req_o\[439\]
-      }
-      1601.4 {
-        dwr_req_o\[160\]
-      }
-      1604.1 {
-        sig_m_req_o\[29\] sig_m_req_o\[38\]
-      }
-      1604.4 {
+      1532.8 {
         dwr_req_o\[276\]
       }
-      1604.9 {
-        dwr_req_o\[161\] dwr_req_o\[198\]
+      1533.2 {
+        dwr_req_o\[67\]
       }
-      1605.7 {
-        dwr_req_o\[61\]
+      1535.2 {
+        wb_s_query_o\[3\]
       }
-      1606.6 {
-        dwr_req_o\[226\] dwr_req_o\[227\] dwr_req_o\[234\]
+      1535.4 {
+        dwr_req_o\[27\] dwr_req_o\[112\] dwr_req_o\[176\] dwr_req_o\[177\] dwr_req_o\[248\]
+        dwr_req_o\[252\]
       }
-      1607.8 {
-        inst_done_o\[5\]
+      1535.6 {
+        lp_tag_rsp_o\[24\]
       }
-      1609.2 {
+      1537.6 {
+        sig_m_req_o\[18\]
+      }
+      1538.0 {
+        evict_o\[514\] evict_o\[515\]
+      }
+      1538.1 {
+        dwr_req_o\[83\]
+      }
+      1539.2 {
+        wb_s_query_o\[2\]
+      }
+      1539.4 {
+        dwr_req_o\[58\] dwr_req_o\[116\] dwr_req_o\[140\] dwr_req_o\[147\] dwr_req_o\[175\]
+        dwr_req_o\[240\] dwr_req_o\[244\]
+      }
+      1540.1 {
+        evict_next_o\[42\]
+      }
+      1540.5 {
+        dwr_req_o\[271\]
+      }
+      1543.2 {
+        wb_s_query_o\[0\]
+      }
+      1543.4 {
+        dwr_req_o\[61\] dwr_req_o\[72\] dwr_req_o\[135\] dwr_req_o\[168\]
+      }
+      1544.4 {
+        lp_tag_rsp_o\[10\]
+      }
+      1545.2 {
+        sig_m_req_o\[41\]
+      }
+      1547.4 {
+        dwr_req_o\[49\] dwr_req_o\[59\] dwr_req_o\[247\]
+      }
+      1551.3 {
+        dwr_req_o\[115\] dwr_req_o\[117\] dwr_req_o\[132\] dwr_req_o\[141\]
+      }
+      1552.7 {
+        dwr_req_o\[265\]
+      }
+      1555.2 {
+        dwr_req_o\[106\] dwr_req_o\[186\]
+      }
+      1555.4 {
+        wb_s_query_o\[6\]
+      }
+      1558.1 {
+        lp_tag_rsp_o\[12\] sig_m_req_o\[11\]
+      }
+      1559.0 {
+        dwr_req_o\[124\] dwr_req_o\[204\]
+      }
+      1562.8 {
         dwr_req_o\[205\]
       }
-      1610.1 {
-        dwr_req_o\[215\] dwr_req_o\[229\] dwr_req_o\[253\]
+      1563.1 {
+        sig_m_req_o\[16\]
       }
-      1610.5 {
-        dwr_req_o\[5\] dwr_req_o\[194\] dwr_req_o\[195\]
+      1563.6 {
+        lp_tag_rsp_o\[11\]
       }
-      1612.7 {
-        dwr_req_o\[66\] dwr_req_o\[111\]
+      1563.7 {
+        wb_s_query_o\[5\]
       }
-      1613.3 {
-        sig_m_req_o\[9\] sig_m_req_o\[17\]
+      1563.8 {
+        dwr_req_o\[277\]
       }
-      1613.7 {
-        dwr_req_o\[221\]
+      1564.7 {
+        dwr_req_o\[9\]
       }
-      1614.0 {
-        dwr_req_o\[306\]
+      1565.6 {
+        sig_m_req_o\[39\]
       }
-      1615.1 {
-        dwr_req_o\[47\] dwr_req_o\[162\]
+      1566.6 {
+        dwr_req_o\[69\] evict_o\[516\]
       }
-      1616.1 {
-        dwr_req_o\[126\] dwr_req_o\[131\]
+      1568.6 {
+        dwr_req_o\[68\]
       }
-      1617.1 {
-        dwr_req_o\[219\]
+      1569.7 {
+        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
       }
-      1617.3 {
-        dwr_req_o\[63\]
+      1570.4 {
+        dwr_req_o\[84\] dwr_req_o\[87\] dwr_req_o\[120\] dwr_req_o\[123\] sig_m_req_o\[14\]
       }
-      1617.9 {
-        sig_m_req_o\[8\] sig_m_req_o\[12\] sig_m_req_o\[23\]
+      1574.2 {
+        dwr_req_o\[85\] dwr_req_o\[121\] dwr_req_o\[228\] dwr_req_o\[229\] dwr_req_o\[258\]
+        dwr_req_o\[259\]
       }
-      1618.7 {
-        dwr_req_o\[442\]
+      1577.8 {
+        sig_m_req_o\[12\]
       }
-      1619.5 {
-        dwr_req_o\[62\] dwr_req_o\[102\] dwr_req_o\[112\] sig_m_req_o\[18\]
+      1577.9 {
+        dwr_req_o\[236\]
       }
-      1622.9 {
-        dwr_req_o\[67\] dwr_req_o\[127\]
+      1580.4 {
+        sig_m_req_o\[35\]
       }
-      1625.1 {
-        dwr_req_o\[163\]
+      1580.5 {
+        wb_s_query_o\[25\]
       }
-      1626.9 {
-        sig_m_req_o\[10\] sig_m_req_o\[22\] sig_m_req_o\[30\]
+      1581.6 {
+        dwr_req_o\[154\] dwr_req_o\[181\] dwr_req_o\[203\]
       }
-      1628.0 {
-        dwr_req_o\[310\] dwr_req_o\[325\]
+      1582.6 {
+        sig_m_req_o\[15\]
       }
-      1631.3 {
-        sig_m_req_o\[14\] sig_m_req_o\[36\]
+      1584.8 {
+        sig_m_req_o\[25\] wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\]
+        wb_s_query_o\[17\] wb_s_query_o\[21\]
       }
-      1632.6 {
-        dwr_req_o\[407\] dwr_req_o\[415\]
-      }
-      1632.9 {
-        dwr_req_o\[128\]
-      }
-      1641.6 {
-        dwr_req_o\[316\] dwr_req_o\[436\] dwr_req_o\[459\]
-      }
-      1642.7 {
+      1585.2 {
+        dwr_req_o\[138\] dwr_req_o\[149\] dwr_req_o\[150\] dwr_req_o\[158\] dwr_req_o\[159\]
         dwr_req_o\[209\]
       }
-      1645.9 {
-        dwr_req_o\[129\]
-      }
-      1646.0 {
-        dwr_req_o\[292\] dwr_req_o\[315\] dwr_req_o\[342\] dwr_req_o\[435\]
-      }
-      1648.6 {
-        sig_m_req_o\[19\]
-      }
-      1654.8 {
-        dwr_req_o\[363\]
-      }
-      1659.2 {
-        dwr_req_o\[278\] dwr_req_o\[390\]
-      }
-      1661.2 {
-        sig_m_req_o\[40\]
-      }
-      1663.5 {
-        dwr_req_o\[255\] dwr_req_o\[473\]
-      }
-      1664.8 {
-        dwr_req_o\[96\]
-      }
-      1667.3 {
-        m_loss_next_o\[9\]
-      }
-      1667.7 {
-        dwr_req_o\[287\] dwr_req_o\[434\] dwr_req_o\[457\]
-      }
-      1667.9 {
-        dwr_req_o\[97\]
-      }
-      1669.5 {
+      1587.4 {
         sig_m_req_o\[13\]
       }
-      1671.9 {
-        dwr_req_o\[297\]
+      1588.9 {
+        dwr_req_o\[46\]
       }
-      1673.9 {
+      1589.0 {
+        wb_s_query_o\[7\] wb_s_query_o\[8\] wb_s_query_o\[9\] wb_s_query_o\[10\] wb_s_query_o\[13\]
+        wb_s_query_o\[15\] wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\]
+        wb_s_query_o\[20\] wb_s_query_o\[22\] wb_s_query_o\[23\] wb_s_query_o\[24\]
+        wb_s_query_o\[26\] wb_s_query_o\[30\] wb_s_query_o\[33\] wb_s_query_o\[34\]
+        wb_s_query_o\[36\] wb_s_query_o\[40\]
+      }
+      1592.1 {
+        sig_m_req_o\[9\]
+      }
+      1592.5 {
+        dwr_req_o\[20\] dwr_req_o\[47\] dwr_req_o\[165\] dwr_req_o\[235\]
+      }
+      1592.9 {
+        dwr_req_o\[489\]
+      }
+      1594.6 {
+        dwr_req_o\[127\]
+      }
+      1594.8 {
+        sig_m_req_o\[27\]
+      }
+      1595.8 {
+        evict_next_o\[6\]
+      }
+      1596.1 {
+        dwr_req_o\[98\] dwr_req_o\[99\] dwr_req_o\[148\] dwr_req_o\[193\]
+      }
+      1596.8 {
+        sig_m_req_o\[10\]
+      }
+      1599.6 {
+        dwr_req_o\[38\] dwr_req_o\[125\] dwr_req_o\[137\] evict_next_o\[0\] evict_next_o\[1\]
+        sig_m_req_o\[29\]
+      }
+      1601.0 {
+        dwr_req_o\[31\]
+      }
+      1602.7 {
+        sib_win_o\[4\]
+      }
+      1603.2 {
+        dwr_req_o\[30\] dwr_req_o\[119\] dwr_req_o\[130\] dwr_req_o\[256\]
+      }
+      1604.2 {
+        sig_m_req_o\[19\]
+      }
+      1606.7 {
+        dwr_req_o\[188\] dwr_req_o\[255\]
+      }
+      1607.7 {
+        dwr_req_o\[513\] dwr_req_o\[518\]
+      }
+      1607.8 {
+        sig_m_req_o\[17\]
+      }
+      1610.2 {
+        dwr_req_o\[62\] dwr_req_o\[63\] dwr_req_o\[192\] dwr_req_o\[227\]
+      }
+      1612.3 {
+        dwr_req_o\[21\] dwr_req_o\[102\]
+      }
+      1613.1 {
+        dwr_req_o\[323\]
+      }
+      1613.6 {
+        dwr_req_o\[50\] dwr_req_o\[191\]
+      }
+      1614.9 {
+        inst_done_o\[5\]
+      }
+      1615.1 {
+        sig_m_req_o\[8\]
+      }
+      1617.1 {
+        dwr_req_o\[23\] dwr_req_o\[53\] dwr_req_o\[64\] dwr_req_o\[162\] dwr_req_o\[257\]
+      }
+      1620.5 {
+        dwr_req_o\[122\] dwr_req_o\[161\] dwr_req_o\[163\] dwr_req_o\[226\]
+      }
+      1623.9 {
+        dwr_req_o\[48\] dwr_req_o\[100\] dwr_req_o\[101\] dwr_req_o\[128\] dwr_req_o\[164\]
+        dwr_req_o\[190\]
+      }
+      1626.1 {
+        dwr_req_o\[52\]
+      }
+      1630.6 {
+        dwr_req_o\[65\]
+      }
+      1631.3 {
+        sig_m_req_o\[22\] sig_m_req_o\[23\] sig_m_req_o\[36\]
+      }
+      1633.9 {
+        dwr_req_o\[126\] dwr_req_o\[131\] dwr_req_o\[160\] dwr_req_o\[184\] dwr_req_o\[189\]
+      }
+      1635.5 {
+        sig_m_req_o\[37\]
+      }
+      1637.2 {
+        dwr_req_o\[32\] dwr_req_o\[129\]
+      }
+      1637.3 {
+        dwr_req_o\[459\]
+      }
+      1639.5 {
+        dwr_req_o\[477\]
+      }
+      1640.5 {
+        dwr_req_o\[45\]
+      }
+      1641.4 {
+        dwr_req_o\[479\]
+      }
+      1643.7 {
+        dwr_req_o\[195\]
+      }
+      1646.8 {
+        sig_m_req_o\[32\]
+      }
+      1648.6 {
+        sig_m_req_o\[21\] sig_m_req_o\[40\]
+      }
+      1649.2 {
         s_loss_o\[4\]
       }
-      1676.1 {
-        dwr_req_o\[437\]
+      1651.2 {
+        dwr_req_o\[473\]
       }
-      1680.3 {
-        dwr_req_o\[279\] dwr_req_o\[296\] dwr_req_o\[347\] dwr_req_o\[365\] dwr_req_o\[392\]
-        dwr_req_o\[414\]
+      1652.4 {
+        m_loss_next_o\[11\]
       }
-      1684.4 {
-        dwr_req_o\[286\] dwr_req_o\[361\] dwr_req_o\[384\] dwr_req_o\[393\] dwr_req_o\[404\]
+      1653.4 {
+        dwr_req_o\[33\] dwr_req_o\[194\]
       }
-      1688.4 {
-        dwr_req_o\[295\] dwr_req_o\[348\] dwr_req_o\[364\] dwr_req_o\[385\] dwr_req_o\[408\]
-        dwr_req_o\[478\]
-      }
-      1690.5 {
-        wb_m_query_o\[42\]
-      }
-      1692.5 {
-        dwr_req_o\[293\] dwr_req_o\[376\] dwr_req_o\[405\] dwr_req_o\[479\]
-      }
-      1694.7 {
+      1659.7 {
         dwr_req_o\[94\] dwr_req_o\[95\]
       }
-      1696.5 {
-        dwr_req_o\[307\] dwr_req_o\[360\] dwr_req_o\[378\] dwr_req_o\[417\] dwr_req_o\[424\]
+      1660.1 {
+        sig_m_req_o\[30\]
       }
-      1700.4 {
-        dwr_req_o\[294\] dwr_req_o\[331\] dwr_req_o\[371\]
+      1663.1 {
+        sig_m_req_o\[28\]
       }
-      1704.3 {
-        dwr_req_o\[412\] dwr_req_o\[425\] dwr_req_o\[427\]
+      1664.8 {
+        dwr_req_o\[316\] dwr_req_o\[351\] dwr_req_o\[436\] dwr_req_o\[439\]
       }
-      1708.2 {
-        dwr_req_o\[375\] dwr_req_o\[450\]
+      1669.2 {
+        dwr_req_o\[347\]
       }
-      1711.6 {
-        m_loss_next_o\[10\]
-      }
-      1712.1 {
-        dwr_req_o\[377\] dwr_req_o\[440\] dwr_req_o\[454\] dwr_req_o\[456\] dwr_req_o\[461\]
-        dwr_req_o\[472\] dwr_req_o\[494\]
-      }
-      1715.9 {
-        dwr_req_o\[298\] dwr_req_o\[330\] dwr_req_o\[370\] dwr_req_o\[387\] dwr_req_o\[419\]
-        dwr_req_o\[455\] dwr_req_o\[476\] dwr_req_o\[495\] dwr_req_o\[503\]
-      }
-      1719.7 {
-        dwr_req_o\[379\] dwr_req_o\[380\] dwr_req_o\[397\] dwr_req_o\[477\]
-      }
-      1723.5 {
-        dwr_req_o\[311\] dwr_req_o\[319\] dwr_req_o\[354\] dwr_req_o\[428\] dwr_req_o\[429\]
-        dwr_req_o\[500\] dwr_req_o\[511\]
-      }
-      1727.2 {
-        dwr_req_o\[282\] dwr_req_o\[300\] dwr_req_o\[301\] dwr_req_o\[322\] dwr_req_o\[343\]
-        dwr_req_o\[362\] dwr_req_o\[381\] dwr_req_o\[447\] dwr_req_o\[510\]
-      }
-      1730.9 {
-        dwr_req_o\[280\] dwr_req_o\[288\] dwr_req_o\[352\] dwr_req_o\[391\] dwr_req_o\[413\]
-        dwr_req_o\[418\] dwr_req_o\[446\] dwr_req_o\[452\] dwr_req_o\[501\] dwr_req_o\[518\]
-      }
-      1734.6 {
-        dwr_req_o\[283\] dwr_req_o\[309\] dwr_req_o\[350\] dwr_req_o\[386\] dwr_req_o\[462\]
-      }
-      1738.2 {
-        dwr_req_o\[353\] dwr_req_o\[355\] dwr_req_o\[395\] dwr_req_o\[406\] dwr_req_o\[448\]
-        dwr_req_o\[475\] dwr_req_o\[480\]
-      }
-      1741.8 {
-        dwr_req_o\[281\] dwr_req_o\[308\] dwr_req_o\[320\] dwr_req_o\[351\] dwr_req_o\[388\]
-        dwr_req_o\[409\] dwr_req_o\[451\] dwr_req_o\[491\] dwr_req_o\[521\]
-      }
-      1745.4 {
-        dwr_req_o\[290\] dwr_req_o\[318\] dwr_req_o\[327\] dwr_req_o\[383\] dwr_req_o\[402\]
-        dwr_req_o\[506\] dwr_req_o\[509\] dwr_req_o\[512\]
-      }
-      1748.9 {
-        dwr_req_o\[313\] dwr_req_o\[324\] dwr_req_o\[438\] dwr_req_o\[449\] dwr_req_o\[485\]
-        dwr_req_o\[492\] dwr_req_o\[498\] dwr_req_o\[499\]
-      }
-      1752.5 {
-        dwr_req_o\[291\] dwr_req_o\[312\] dwr_req_o\[328\] dwr_req_o\[426\] dwr_req_o\[466\]
-        dwr_req_o\[467\]
-      }
-      1756.0 {
-        dwr_req_o\[321\] dwr_req_o\[430\] dwr_req_o\[508\]
-      }
-      1759.4 {
-        dwr_req_o\[305\] dwr_req_o\[329\] dwr_req_o\[431\] dwr_req_o\[474\] dwr_req_o\[484\]
-        dwr_req_o\[497\]
-      }
-      1762.9 {
-        dwr_req_o\[332\] dwr_req_o\[333\] dwr_req_o\[372\] dwr_req_o\[443\] dwr_req_o\[483\]
+      1669.4 {
         dwr_req_o\[507\]
       }
-      1766.3 {
-        dwr_req_o\[334\] dwr_req_o\[346\] dwr_req_o\[373\] dwr_req_o\[374\] dwr_req_o\[496\]
+      1671.1 {
+        sig_m_req_o\[34\]
       }
-      1769.6 {
-        dwr_req_o\[335\] dwr_req_o\[516\] dwr_req_o\[524\]
+      1671.9 {
+        sig_m_req_o\[38\]
       }
-      1773.0 {
-        dwr_req_o\[338\] dwr_req_o\[339\] dwr_req_o\[382\]
+      1672.7 {
+        dwr_req_o\[349\]
       }
-      1773.5 {
-        dwr_req_o\[304\]
+      1673.5 {
+        dwr_req_o\[373\]
       }
-      1779.6 {
-        dwr_req_o\[444\] dwr_req_o\[468\]
+      1673.6 {
+        dwr_req_o\[370\]
       }
-      1782.9 {
-        dwr_req_o\[326\] dwr_req_o\[368\] dwr_req_o\[504\] dwr_req_o\[517\]
+      1677.0 {
+        m_loss_next_o\[10\]
       }
-      1786.1 {
-        dwr_req_o\[302\] dwr_req_o\[357\] dwr_req_o\[369\] dwr_req_o\[399\] dwr_req_o\[515\]
+      1677.4 {
+        sig_m_req_o\[33\]
       }
-      1789.3 {
-        dwr_req_o\[345\] dwr_req_o\[389\] dwr_req_o\[470\] dwr_req_o\[486\]
+      1677.6 {
+        dwr_req_o\[455\]
       }
-      1792.5 {
-        dwr_req_o\[358\] dwr_req_o\[394\] dwr_req_o\[471\] dwr_req_o\[502\]
+      1677.9 {
+        dwr_req_o\[287\] dwr_req_o\[371\]
       }
-      1795.7 {
-        dwr_req_o\[317\] dwr_req_o\[403\] dwr_req_o\[487\] dwr_req_o\[505\] dwr_req_o\[519\]
-        dwr_req_o\[520\] dwr_req_o\[522\]
+      1681.7 {
+        dwr_req_o\[413\]
       }
-      1796.5 {
-        dwr_req_o\[303\]
+      1686.5 {
+        dwr_req_o\[278\] dwr_req_o\[350\] dwr_req_o\[361\]
       }
-      1798.8 {
-        dwr_req_o\[356\] dwr_req_o\[398\] dwr_req_o\[433\] dwr_req_o\[469\] dwr_req_o\[490\]
+      1689.6 {
+        dwr_req_o\[440\]
       }
-      1802.0 {
-        dwr_req_o\[359\] dwr_req_o\[422\] dwr_req_o\[493\]
+      1690.7 {
+        dwr_req_o\[435\]
       }
-      1805.1 {
-        dwr_req_o\[285\] dwr_req_o\[401\] dwr_req_o\[410\] dwr_req_o\[423\] dwr_req_o\[432\]
+      1693.0 {
+        dwr_req_o\[96\]
       }
-      1805.9 {
-        dwr_req_o\[260\] dwr_req_o\[284\]
+      1693.6 {
+        dwr_req_o\[429\]
       }
-      1808.1 {
-        dwr_req_o\[453\]
+      1694.9 {
+        dwr_req_o\[437\] dwr_req_o\[488\]
       }
-      1809.3 {
-        m_loss_next_o\[6\]
+      1695.9 {
+        dwr_req_o\[97\]
       }
-      1811.2 {
-        dwr_req_o\[416\]
+      1699.1 {
+        dwr_req_o\[297\] dwr_req_o\[412\] dwr_req_o\[504\] dwr_req_o\[512\]
       }
-      1814.2 {
-        dwr_req_o\[400\] dwr_req_o\[441\] dwr_req_o\[529\]
+      1701.4 {
+        dwr_req_o\[340\]
       }
-      1817.2 {
-        dwr_req_o\[340\] dwr_req_o\[421\] dwr_req_o\[460\] dwr_req_o\[463\] dwr_req_o\[528\]
+      1703.2 {
+        dwr_req_o\[315\] dwr_req_o\[320\]
       }
-      1820.2 {
-        dwr_req_o\[289\] dwr_req_o\[314\] dwr_req_o\[366\]
+      1705.2 {
+        dwr_req_o\[506\]
       }
-      1823.1 {
-        dwr_req_o\[341\] dwr_req_o\[367\]
+      1706.9 {
+        dwr_req_o\[360\]
       }
-      1823.5 {
-        m_loss_next_o\[7\]
+      1707.3 {
+        dwr_req_o\[321\]
       }
-      1826.1 {
-        dwr_req_o\[344\] dwr_req_o\[420\] dwr_req_o\[481\] dwr_req_o\[525\] dwr_req_o\[526\]
-        dwr_req_o\[527\]
+      1707.6 {
+        ev_o\[238\] ev_o\[239\] inst_done_o\[4\]
       }
-      1827.9 {
-        dwr_req_o\[270\]
+      1709.0 {
+        dwr_req_o\[500\] dwr_req_o\[521\]
       }
-      1828.6 {
-        m_loss_next_o\[8\]
+      1710.3 {
+        dwr_req_o\[508\]
       }
-      1829.0 {
+      1711.0 {
+        dwr_req_o\[286\]
+      }
+      1711.3 {
+        dwr_req_o\[300\] dwr_req_o\[348\] dwr_req_o\[509\]
+      }
+      1712.8 {
+        dwr_req_o\[484\]
+      }
+      1715.0 {
+        dwr_req_o\[342\]
+      }
+      1715.3 {
+        dwr_req_o\[279\] dwr_req_o\[296\]
+      }
+      1716.5 {
+        dwr_req_o\[510\] dwr_req_o\[522\]
+      }
+      1717.0 {
+        wb_m_query_o\[42\]
+      }
+      1719.1 {
+        dwr_req_o\[325\]
+      }
+      1719.3 {
+        dwr_req_o\[450\] dwr_req_o\[511\]
+      }
+      1721.2 {
+        m_loss_next_o\[9\]
+      }
+      1723.1 {
+        dwr_req_o\[322\]
+      }
+      1723.2 {
+        dwr_req_o\[375\]
+      }
+      1723.9 {
+        dwr_req_o\[388\] dwr_req_o\[431\] dwr_req_o\[492\] dwr_req_o\[493\]
+      }
+      1727.1 {
+        dwr_req_o\[298\] dwr_req_o\[454\]
+      }
+      1727.6 {
+        dwr_req_o\[487\] dwr_req_o\[494\] dwr_req_o\[502\]
+      }
+      1731.0 {
+        dwr_req_o\[282\] dwr_req_o\[319\] dwr_req_o\[442\]
+      }
+      1731.2 {
+        dwr_req_o\[476\] dwr_req_o\[485\]
+      }
+      1734.8 {
+        dwr_req_o\[281\] dwr_req_o\[346\] dwr_req_o\[374\] dwr_req_o\[377\] dwr_req_o\[415\]
+      }
+      1738.3 {
+        dwr_req_o\[344\]
+      }
+      1738.6 {
+        dwr_req_o\[288\] dwr_req_o\[318\] dwr_req_o\[372\] dwr_req_o\[414\] dwr_req_o\[457\]
+      }
+      1741.9 {
+        dwr_req_o\[396\]
+      }
+      1742.5 {
+        dwr_req_o\[280\] dwr_req_o\[386\]
+      }
+      1745.4 {
+        dwr_req_o\[481\]
+      }
+      1746.1 {
+        dwr_req_o\[311\] dwr_req_o\[345\] dwr_req_o\[407\] dwr_req_o\[444\]
+      }
+      1746.2 {
+        dwr_req_o\[301\] dwr_req_o\[334\] dwr_req_o\[395\]
+      }
+      1746.7 {
+        dwr_req_o\[451\]
+      }
+      1748.9 {
+        dwr_req_o\[432\]
+      }
+      1749.2 {
         dwr_req_o\[482\]
       }
-      1829.4 {
-        m_loss_next_o\[5\]
+      1749.8 {
+        dwr_req_o\[330\] dwr_req_o\[376\] dwr_req_o\[392\]
       }
-      1830.1 {
-        dwr_req_o\[299\]
+      1750.0 {
+        dwr_req_o\[290\] dwr_req_o\[329\]
       }
-      1831.5 {
-        dwr_req_o\[269\]
+      1750.6 {
+        dwr_req_o\[458\]
       }
-      1831.9 {
-        dwr_req_o\[337\] dwr_req_o\[530\]
+      1751.8 {
+        dwr_req_o\[475\]
       }
-      1833.8 {
-        snp_done_o\[523\]
+      1753.4 {
+        dwr_req_o\[294\] dwr_req_o\[390\] dwr_req_o\[393\]
       }
-      1837.4 {
-        dwr_req_o\[268\]
+      1753.7 {
+        dwr_req_o\[408\]
       }
-      1837.6 {
-        dwr_req_o\[513\]
+      1754.5 {
+        dwr_req_o\[516\]
       }
-      1840.4 {
-        dwr_req_o\[396\] dwr_req_o\[465\] dwr_req_o\[514\] dwr_req_o\[531\]
+      1755.7 {
+        dwr_req_o\[447\] dwr_req_o\[523\]
       }
-      1843.2 {
-        dwr_req_o\[523\]
+      1756.2 {
+        dwr_req_o\[478\]
       }
-      1846.0 {
-        dwr_req_o\[336\] dwr_req_o\[458\]
+      1757.1 {
+        dwr_req_o\[295\] dwr_req_o\[313\]
       }
-      1851.5 {
-        dwr_req_o\[464\]
+      1757.4 {
+        dwr_req_o\[365\]
       }
-      1862.3 {
+      1759.1 {
+        dwr_req_o\[446\]
+      }
+      1760.7 {
+        dwr_req_o\[289\] dwr_req_o\[353\] dwr_req_o\[378\] dwr_req_o\[441\] dwr_req_o\[443\]
+      }
+      1761.0 {
+        dwr_req_o\[385\]
+      }
+      1761.7 {
+        dwr_req_o\[456\]
+      }
+      1762.1 {
+        dwr_req_o\[428\] dwr_req_o\[517\]
+      }
+      1762.5 {
+        dwr_req_o\[433\]
+      }
+      1764.3 {
+        dwr_req_o\[314\] dwr_req_o\[355\] dwr_req_o\[380\] dwr_req_o\[474\]
+      }
+      1764.6 {
+        dwr_req_o\[312\]
+      }
+      1765.8 {
+        dwr_req_o\[418\] dwr_req_o\[497\] dwr_req_o\[524\]
+      }
+      1767.8 {
+        dwr_req_o\[304\] dwr_req_o\[424\] dwr_req_o\[434\] dwr_req_o\[495\]
+      }
+      1768.1 {
+        dwr_req_o\[491\]
+      }
+      1768.2 {
+        dwr_req_o\[332\] dwr_req_o\[381\] dwr_req_o\[387\]
+      }
+      1770.0 {
+        dwr_req_o\[514\]
+      }
+      1771.3 {
+        dwr_req_o\[307\] dwr_req_o\[317\] dwr_req_o\[391\] dwr_req_o\[394\]
+      }
+      1771.8 {
+        dwr_req_o\[306\]
+      }
+      1772.4 {
         dwr_req_o\[411\]
       }
-      1869.0 {
-        snp_check_o\[42\]
+      1774.8 {
+        dwr_req_o\[379\]
       }
-      1872.8 {
-        dwr_req_o\[445\]
+      1775.7 {
+        dwr_req_o\[367\] dwr_req_o\[410\]
       }
-      1878.7 {
-        snp_check_o\[35\] snp_check_o\[36\] snp_check_o\[38\] snp_check_o\[41\] snp_check_o\[43\]
-        snp_check_o\[45\] snp_check_o\[55\]
+      1778.2 {
+        dwr_req_o\[328\] dwr_req_o\[343\] dwr_req_o\[383\]
       }
-      1884.5 {
-        inst_rd_o\[3\] inst_rd_o\[4\] inst_rd_o\[5\]
+      1778.8 {
+        dwr_req_o\[305\] dwr_req_o\[326\]
       }
-      1888.5 {
-        snp_check_o\[17\] snp_check_o\[19\] snp_check_o\[20\] snp_check_o\[21\] snp_check_o\[23\]
-        snp_check_o\[29\] snp_check_o\[30\] snp_check_o\[31\] snp_check_o\[33\] snp_check_o\[34\]
-        snp_check_o\[37\] snp_check_o\[39\] snp_check_o\[44\] snp_check_o\[48\] snp_check_o\[49\]
-        snp_check_o\[50\] snp_check_o\[53\] snp_check_o\[54\] snp_check_o\[56\] snp_check_o\[57\]
+      1778.9 {
+        dwr_req_o\[416\] dwr_req_o\[468\]
       }
-      1898.3 {
-        snp_check_o\[16\] snp_check_o\[18\] snp_check_o\[24\] snp_check_o\[25\] snp_check_o\[26\]
-        snp_check_o\[28\] snp_check_o\[32\] snp_check_o\[40\]
+      1781.7 {
+        dwr_req_o\[363\] dwr_req_o\[364\] dwr_req_o\[519\]
       }
-      1926.7 {
-        inst_done_o\[48\]
+      1782.1 {
+        dwr_req_o\[469\] dwr_req_o\[490\]
       }
-      1928.5 {
-        snp_check_o\[46\] snp_check_o\[47\] snp_check_o\[51\]
+      1784.1 {
+        dwr_req_o\[486\]
       }
-      1932.5 {
-        inst_done_o\[51\]
+      1785.3 {
+        dwr_req_o\[369\]
       }
-      1938.8 {
-        snp_check_o\[27\] snp_check_o\[52\]
+      1788.4 {
+        dwr_req_o\[302\]
       }
-      1939.9 {
-        inst_rd_o\[0\]
+      1788.5 {
+        dwr_req_o\[357\] dwr_req_o\[389\] dwr_req_o\[505\]
       }
-      1942.6 {
+      1789.1 {
+        dwr_req_o\[339\] dwr_req_o\[352\] dwr_req_o\[362\]
+      }
+      1791.2 {
+        dwr_req_o\[448\]
+      }
+      1791.6 {
+        dwr_req_o\[382\] dwr_req_o\[422\]
+      }
+      1791.8 {
+        dwr_req_o\[327\] dwr_req_o\[520\]
+      }
+      1793.0 {
+        dwr_req_o\[527\]
+      }
+      1794.7 {
+        dwr_req_o\[453\]
+      }
+      1795.1 {
+        dwr_req_o\[338\]
+      }
+      1795.8 {
+        dwr_req_o\[400\]
+      }
+      1800.9 {
+        dwr_req_o\[398\] dwr_req_o\[471\]
+      }
+      1803.9 {
+        dwr_req_o\[359\]
+      }
+      1805.1 {
+        dwr_req_o\[449\]
+      }
+      1809.5 {
+        dwr_req_o\[260\]
+      }
+      1811.3 {
+        dwr_req_o\[283\] dwr_req_o\[285\] dwr_req_o\[445\]
+      }
+      1811.7 {
+        dwr_req_o\[420\]
+      }
+      1811.8 {
+        dwr_req_o\[341\]
+      }
+      1812.2 {
+        dwr_req_o\[354\]
+      }
+      1814.4 {
+        dwr_req_o\[284\] dwr_req_o\[303\]
+      }
+      1815.1 {
+        dwr_req_o\[498\]
+      }
+      1815.9 {
+        dwr_req_o\[427\]
+      }
+      1817.4 {
+        dwr_req_o\[499\]
+      }
+      1817.6 {
+        dwr_req_o\[292\] dwr_req_o\[397\]
+      }
+      1818.4 {
+        dwr_req_o\[366\]
+      }
+      1818.6 {
+        dwr_req_o\[335\]
+      }
+      1818.8 {
+        dwr_req_o\[406\]
+      }
+      1819.3 {
         dwr_req_o\[267\]
       }
-      1943.8 {
-        inst_done_o\[49\] inst_done_o\[50\]
+      1820.6 {
+        dwr_req_o\[501\]
       }
-      1949.2 {
-        snp_check_o\[22\]
+      1820.7 {
+        dwr_req_o\[310\] dwr_req_o\[404\]
       }
-      1954.7 {
-        inst_done_o\[52\]
+      1823.8 {
+        dwr_req_o\[324\] dwr_req_o\[333\] dwr_req_o\[358\] dwr_req_o\[401\] dwr_req_o\[405\]
       }
-      1983.6 {
+      1825.0 {
+        dwr_req_o\[299\]
+      }
+      1825.3 {
+        dwr_req_o\[269\]
+      }
+      1826.8 {
+        dwr_req_o\[423\]
+      }
+      1827.0 {
+        m_loss_next_o\[6\]
+      }
+      1827.4 {
+        dwr_req_o\[464\]
+      }
+      1827.5 {
+        dwr_req_o\[425\]
+      }
+      1827.9 {
+        dwr_req_o\[293\]
+      }
+      1828.2 {
+        dwr_req_o\[515\]
+      }
+      1829.9 {
+        dwr_req_o\[308\] dwr_req_o\[384\]
+      }
+      1832.9 {
+        dwr_req_o\[309\] dwr_req_o\[421\]
+      }
+      1835.9 {
+        dwr_req_o\[403\] dwr_req_o\[417\] dwr_req_o\[430\]
+      }
+      1837.0 {
+        dwr_req_o\[331\]
+      }
+      1837.2 {
+        snp_done_o\[523\]
+      }
+      1837.7 {
+        dwr_req_o\[409\] dwr_req_o\[419\]
+      }
+      1839.5 {
+        dwr_req_o\[472\]
+      }
+      1841.1 {
+        dwr_req_o\[503\]
+      }
+      1842.0 {
+        dwr_req_o\[270\]
+      }
+      1843.9 {
+        dwr_req_o\[496\]
+      }
+      1844.4 {
+        dwr_req_o\[438\]
+      }
+      1846.9 {
+        dwr_req_o\[368\] dwr_req_o\[480\]
+      }
+      1848.9 {
+        dwr_req_o\[291\]
+      }
+      1854.6 {
+        dwr_req_o\[356\]
+      }
+      1856.0 {
+        dwr_req_o\[399\]
+      }
+      1856.6 {
+        m_loss_next_o\[5\]
+      }
+      1857.6 {
+        dwr_req_o\[463\]
+      }
+      1861.9 {
+        dwr_req_o\[470\]
+      }
+      1862.9 {
+        dwr_req_o\[336\] dwr_req_o\[526\]
+      }
+      1864.1 {
+        m_loss_next_o\[7\]
+      }
+      1864.8 {
+        dwr_req_o\[402\]
+      }
+      1865.5 {
+        dwr_req_o\[529\]
+      }
+      1866.8 {
+        dwr_req_o\[452\]
+      }
+      1869.0 {
+        m_loss_next_o\[8\]
+      }
+      1870.6 {
+        dwr_req_o\[460\]
+      }
+      1870.9 {
+        dwr_req_o\[525\]
+      }
+      1882.1 {
+        dwr_req_o\[426\]
+      }
+      1884.6 {
+        dwr_req_o\[483\]
+      }
+      1890.1 {
+        dwr_req_o\[465\]
+      }
+      1897.6 {
+        dwr_req_o\[467\]
+      }
+      1900.9 {
+        dwr_req_o\[530\]
+      }
+      1907.0 {
+        inst_rd_o\[3\]
+      }
+      1908.0 {
+        dwr_req_o\[531\]
+      }
+      1908.6 {
+        dwr_req_o\[528\]
+      }
+      1919.7 {
         p_loss_o\[12\]
       }
-      2009.6 {
+      1921.3 {
+        dwr_req_o\[337\]
+      }
+      1929.0 {
+        dwr_req_o\[461\]
+      }
+      1929.9 {
+        dwr_req_o\[466\]
+      }
+      1938.2 {
+        dwr_req_o\[462\]
+      }
+      1951.8 {
+        inst_rd_o\[4\] inst_rd_o\[5\]
+      }
+      1955.4 {
+        dwr_req_o\[268\]
+      }
+      1958.1 {
+        snp_check_o\[39\] snp_check_o\[45\]
+      }
+      1959.5 {
+        inst_rd_o\[0\]
+      }
+      1967.1 {
+        snp_check_o\[19\] snp_check_o\[28\] snp_check_o\[31\] snp_check_o\[33\] snp_check_o\[34\]
+        snp_check_o\[38\] snp_check_o\[44\] snp_check_o\[49\]
+      }
+      1976.2 {
+        snp_check_o\[22\] snp_check_o\[26\] snp_check_o\[40\] snp_check_o\[48\] snp_check_o\[52\]
+        snp_check_o\[55\]
+      }
+      1983.2 {
+        inst_done_o\[48\] inst_done_o\[49\]
+      }
+      1985.5 {
+        snp_check_o\[29\]
+      }
+      1994.8 {
+        snp_check_o\[16\] snp_check_o\[17\] snp_check_o\[21\] snp_check_o\[54\]
+      }
+      1997.7 {
+        inst_done_o\[50\] inst_done_o\[51\]
+      }
+      2004.1 {
+        snp_check_o\[23\] snp_check_o\[24\] snp_check_o\[25\] snp_check_o\[27\] snp_check_o\[35\]
+        snp_check_o\[41\] snp_check_o\[42\] snp_check_o\[43\] snp_check_o\[46\] snp_check_o\[50\]
+        snp_check_o\[51\] snp_check_o\[53\] snp_check_o\[56\] snp_check_o\[57\]
+      }
+      2012.3 {
         sib_win_txn_o\[2\]
       }
-      2033.6 {
-        wb_m_query_o\[6\]
+      2013.6 {
+        snp_check_o\[30\] snp_check_o\[32\] snp_check_o\[36\] snp_check_o\[37\] snp_check_o\[47\]
       }
-      2045.3 {
-        sib_win_txn_o\[4\]
+      2034.3 {
+        err_o\[13\]
       }
-      2049.0 {
+      2049.2 {
+        inst_done_o\[52\]
+      }
+      2051.4 {
+        sib_win_txn_o\[1\] sib_win_txn_o\[4\]
+      }
+      2052.4 {
+        snp_check_o\[18\]
+      }
+      2055.1 {
         sib_win_txn_o\[3\]
       }
-      2052.6 {
-        sib_win_txn_o\[1\]
+      2064.5 {
+        err_o\[48\]
       }
-      2067.6 {
-        sib_win_o\[50\]
-      }
-      2071.1 {
-        sib_win_o\[34\]
-      }
-      2074.7 {
+      2066.3 {
         sib_win_o\[59\]
       }
-      2076.5 {
-        sib_win_o\[33\]
+      2072.4 {
+        snp_check_o\[20\]
       }
-      2076.7 {
-        sib_win_txn_o\[5\]
-      }
-      2078.3 {
-        sib_win_o\[60\]
-      }
-      2089.2 {
-        sib_win_o\[61\]
-      }
-      2089.8 {
+      2072.6 {
         sib_win_o\[0\]
       }
-      2095.1 {
-        snp_check_o\[60\] snp_check_o\[61\] snp_check_o\[62\] snp_check_o\[63\]
+      2074.7 {
+        err_o\[7\] err_o\[8\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[21\] err_o\[22\]
+        err_o\[23\] err_o\[36\] err_o\[38\]
       }
-      2096.4 {
-        sib_win_o\[48\]
+      2075.3 {
+        sib_win_o\[60\]
       }
-      2099.9 {
-        sib_win_o\[63\]
+      2079.0 {
+        sib_win_txn_o\[5\]
       }
-      2100.2 {
-        evict_o\[0\] evict_o\[540\]
+      2079.8 {
+        err_o\[14\] err_o\[17\] err_o\[18\] err_o\[45\] err_o\[47\]
       }
-      2100.3 {
-        sib_win_o\[49\]
+      2085.0 {
+        err_o\[15\] err_o\[16\] err_o\[40\]
       }
-      2104.2 {
-        sib_win_o\[21\]
+      2093.2 {
+        sib_win_o\[34\]
       }
-      2104.9 {
-        evict_o\[535\] evict_o\[539\]
+      2100.7 {
+        err_o\[52\]
       }
-      2106.0 {
-        sib_win_o\[37\]
+      2101.8 {
+        sib_win_o\[50\]
       }
-      2107.1 {
-        wb_m_query_o\[4\]
+      2109.0 {
+        sib_win_o\[33\]
       }
-      2107.2 {
+      2109.2 {
+        wb_m_query_o\[6\]
+      }
+      2114.5 {
         sib_win_o\[31\]
       }
-      2113.4 {
-        sib_win_o\[32\]
-      }
-      2114.3 {
-        evict_o\[536\] evict_o\[541\]
-      }
       2115.1 {
-        sib_win_o\[19\]
+        sib_win_o\[37\]
       }
-      2115.5 {
-        err_o\[7\] err_o\[8\] err_o\[9\] err_o\[11\] err_o\[44\] err_o\[47\] err_o\[48\] err_o\[52\]
+      2116.6 {
+        evict_o\[539\] evict_o\[540\] evict_o\[541\]
       }
       2118.6 {
-        sib_win_o\[46\]
-      }
-      2119.1 {
-        evict_o\[1\]
-      }
-      2119.5 {
-        evict_o\[523\] evict_o\[524\]
-      }
-      2119.6 {
-        sib_win_o\[45\]
-      }
-      2120.5 {
-        err_o\[10\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\]
-        err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\] err_o\[24\]
-        err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\]
-        err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\]
-        err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[45\] err_o\[46\]
-      }
-      2121.3 {
-        sib_win_o\[44\]
-      }
-      2122.2 {
-        sib_win_o\[62\]
-      }
-      2122.4 {
-        wb_m_query_o\[5\]
-      }
-      2122.9 {
-        sib_win_o\[24\]
-      }
-      2123.6 {
-        sib_win_o\[35\]
-      }
-      2123.8 {
-        sib_win_o\[58\]
-      }
-      2125.3 {
-        sib_win_o\[36\]
-      }
-      2127.8 {
-        sib_win_o\[22\]
-      }
-      2130.1 {
-        wb_m_query_o\[2\] wb_m_query_o\[3\]
-      }
-      2137.9 {
-        wb_m_query_o\[1\]
-      }
-      2138.1 {
-        sib_win_o\[23\]
-      }
-      2138.3 {
-        evict_o\[572\] evict_o\[575\]
-      }
-      2142.3 {
-        sib_win_o\[47\]
-      }
-      2143.2 {
-        evict_o\[538\]
-      }
-      2148.1 {
-        evict_o\[521\] evict_o\[565\]
-      }
-      2149.2 {
-        sib_win_o\[20\]
-      }
-      2153.7 {
-        wb_m_query_o\[0\]
-      }
-      2157.9 {
-        evict_o\[558\] evict_o\[562\]
-      }
-      2159.0 {
-        sib_win_o\[10\]
-      }
-      2160.8 {
-        evict_o\[522\]
-      }
-      2166.8 {
-        snp_check_o\[58\]
-      }
-      2167.8 {
-        evict_o\[537\]
-      }
-      2174.6 {
-        inst_done_o\[3\]
-      }
-      2175.0 {
-        sib_win_o\[18\]
-      }
-      2176.2 {
-        snp_check_o\[59\]
-      }
-      2177.6 {
-        s_loss_o\[8\]
-      }
-      2178.1 {
-        sib_win_o\[6\] sib_win_o\[8\]
-      }
-      2182.9 {
-        evict_o\[544\] evict_o\[545\] evict_o\[552\] evict_o\[556\] evict_o\[563\] evict_o\[566\]
-        evict_o\[569\] evict_o\[574\]
-      }
-      2184.9 {
-        sib_win_o\[5\]
-      }
-      2186.7 {
-        sib_win_o\[11\]
-      }
-      2188.0 {
-        evict_o\[543\] evict_o\[560\] evict_o\[561\] evict_o\[567\] evict_o\[568\]
-      }
-      2188.5 {
-        sib_win_o\[72\]
-      }
-      2188.7 {
-        sib_win_o\[7\]
-      }
-      2190.8 {
-        sib_win_o\[9\]
-      }
-      2191.5 {
-        sib_win_o\[52\]
-      }
-      2192.8 {
-        sib_win_o\[70\]
-      }
-      2196.1 {
         sib_win_o\[57\]
       }
-      2196.9 {
+      2122.1 {
+        err_o\[25\]
+      }
+      2123.8 {
+        wb_m_query_o\[5\]
+      }
+      2126.4 {
+        evict_o\[538\]
+      }
+      2127.4 {
+        err_o\[9\] err_o\[19\] err_o\[20\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\]
+        err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[37\]
+        err_o\[39\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\] err_o\[46\] evict_o\[523\]
+        evict_o\[524\]
+      }
+      2129.1 {
+        sib_win_o\[35\]
+      }
+      2129.9 {
+        sib_win_o\[49\]
+      }
+      2131.4 {
+        evict_o\[1\] evict_o\[535\] evict_o\[536\] evict_o\[558\]
+      }
+      2135.5 {
+        sib_win_o\[44\]
+      }
+      2136.2 {
+        sib_win_o\[70\]
+      }
+      2136.3 {
+        evict_o\[537\]
+      }
+      2137.7 {
+        sib_win_o\[32\]
+      }
+      2138.3 {
+        err_o\[24\]
+      }
+      2138.4 {
+        inst_done_o\[3\]
+      }
+      2141.2 {
+        sib_win_o\[46\]
+      }
+      2141.3 {
+        evict_o\[561\] evict_o\[565\]
+      }
+      2142.3 {
+        sib_win_o\[48\]
+      }
+      2144.9 {
+        sib_win_o\[21\]
+      }
+      2145.4 {
+        snp_check_o\[60\] snp_check_o\[63\]
+      }
+      2146.4 {
+        evict_o\[0\] evict_o\[556\]
+      }
+      2146.8 {
+        sib_win_o\[36\]
+      }
+      2151.4 {
+        evict_o\[548\] evict_o\[550\]
+      }
+      2153.8 {
+        wb_m_query_o\[1\]
+      }
+      2154.2 {
+        snp_check_o\[58\]
+      }
+      2156.2 {
+        snp_check_o\[61\] snp_check_o\[62\]
+      }
+      2156.5 {
+        evict_o\[562\] evict_o\[572\]
+      }
+      2156.7 {
+        sib_win_o\[8\]
+      }
+      2157.0 {
+        sib_win_o\[19\]
+      }
+      2157.5 {
+        sib_win_o\[6\]
+      }
+      2161.5 {
+        sib_win_o\[63\] wb_m_query_o\[0\] wb_m_query_o\[4\]
+      }
+      2161.6 {
+        evict_o\[557\]
+      }
+      2163.0 {
+        sib_win_o\[24\]
+      }
+      2163.7 {
+        sib_win_o\[11\]
+      }
+      2164.7 {
+        sib_win_o\[61\]
+      }
+      2166.6 {
+        sib_win_o\[45\]
+      }
+      2166.7 {
+        evict_o\[574\]
+      }
+      2167.9 {
+        sib_win_o\[23\]
+      }
+      2171.8 {
+        evict_o\[566\] evict_o\[567\]
+      }
+      2173.7 {
+        sib_win_o\[5\]
+      }
+      2174.5 {
+        sib_win_o\[52\]
+      }
+      2174.9 {
+        evict_o\[522\]
+      }
+      2175.1 {
+        sib_win_o\[47\]
+      }
+      2175.2 {
+        sib_win_o\[20\]
+      }
+      2176.5 {
+        sib_win_o\[10\]
+      }
+      2176.8 {
         sib_win_o\[76\]
       }
-      2198.2 {
-        evict_o\[542\] evict_o\[546\] evict_o\[547\] evict_o\[548\] evict_o\[549\] evict_o\[550\]
-        evict_o\[551\] evict_o\[553\] evict_o\[571\] evict_o\[576\]
+      2176.9 {
+        wb_m_query_o\[2\] wb_m_query_o\[3\]
       }
-      2201.0 {
-        sib_win_o\[75\]
+      2177.0 {
+        evict_o\[521\] evict_o\[568\] evict_o\[575\] sib_win_o\[72\]
       }
-      2203.3 {
-        evict_o\[564\]
+      2181.8 {
+        snp_check_o\[59\]
       }
-      2203.5 {
-        err_o\[56\]
+      2182.2 {
+        evict_o\[547\] evict_o\[549\] evict_o\[551\] evict_o\[569\] evict_o\[576\]
       }
-      2203.7 {
+      2182.6 {
         sib_win_o\[73\]
       }
-      2206.1 {
-        sib_win_o\[13\]
+      2182.9 {
+        err_o\[56\]
       }
-      2207.4 {
-        p_loss_o\[2\]
+      2183.1 {
+        sib_win_o\[18\]
       }
-      2207.6 {
+      2184.3 {
         drain_done_o\[8\]
       }
-      2208.5 {
-        evict_o\[554\] evict_o\[555\] evict_o\[557\] evict_o\[559\] evict_o\[570\] evict_o\[573\]
+      2187.4 {
+        evict_o\[543\] evict_o\[546\] evict_o\[552\] evict_o\[553\] evict_o\[555\] evict_o\[564\]
+        evict_o\[573\]
       }
-      2212.4 {
-        snp_check_o\[1\] snp_check_o\[3\]
-      }
-      2214.3 {
-        err_o\[55\]
-      }
-      2215.3 {
-        p_loss_o\[4\]
-      }
-      2215.6 {
-        p_loss_o\[3\]
-      }
-      2217.1 {
-        s_loss_o\[10\]
-      }
-      2219.7 {
-        s_loss_o\[9\]
-      }
-      2224.4 {
-        snp_check_o\[0\]
-      }
-      2226.8 {
-        sib_win_o\[39\]
-      }
-      2227.6 {
-        s_loss_o\[5\]
-      }
-      2228.4 {
-        sib_win_o\[1\]
-      }
-      2229.8 {
+      2187.8 {
         p_loss_o\[5\]
       }
-      2230.7 {
-        err_o\[57\]
+      2188.2 {
+        s_loss_o\[8\]
       }
-      2232.5 {
+      2188.5 {
+        sib_win_o\[75\]
+      }
+      2191.8 {
+        sib_win_o\[22\]
+      }
+      2192.6 {
+        evict_o\[544\] evict_o\[559\] evict_o\[563\] evict_o\[570\] evict_o\[571\]
+      }
+      2193.7 {
+        sib_win_o\[58\]
+      }
+      2195.1 {
+        sib_win_o\[62\]
+      }
+      2197.9 {
+        evict_o\[542\] evict_o\[560\]
+      }
+      2201.2 {
+        sib_win_o\[1\]
+      }
+      2201.5 {
         sib_win_o\[74\]
       }
-      2233.0 {
-        s_loss_o\[6\]
+      2203.2 {
+        evict_o\[545\] evict_o\[554\]
       }
-      2234.2 {
-        snp_check_o\[2\]
-      }
-      2235.1 {
-        drain_done_o\[2\]
-      }
-      2236.1 {
-        p_loss_o\[10\]
-      }
-      2236.5 {
-        s_loss_o\[7\]
-      }
-      2237.1 {
-        sib_win_o\[26\]
-      }
-      2237.5 {
-        p_loss_o\[7\] p_loss_o\[8\]
-      }
-      2243.6 {
-        p_loss_o\[11\]
-      }
-      2245.6 {
+      2208.1 {
         sib_win_o\[71\]
       }
-      2245.9 {
-        sib_win_o\[53\]
+      2208.9 {
+        s_loss_o\[5\]
       }
-      2246.3 {
-        m_loss_o\[2\]
+      2211.2 {
+        s_loss_o\[11\]
       }
-      2247.9 {
-        m_loss_o\[4\]
+      2214.1 {
+        s_loss_o\[10\]
       }
-      2249.8 {
-        drain_done_o\[0\]
+      2214.5 {
+        s_loss_o\[6\]
       }
-      2251.0 {
-        drain_done_o\[1\]
+      2217.7 {
+        err_o\[55\]
       }
-      2252.7 {
-        clean_o\[555\]
+      2218.7 {
+        p_loss_o\[2\]
       }
-      2255.5 {
-        m_loss_o\[7\] m_loss_o\[8\]
+      2219.0 {
+        sib_win_o\[7\]
       }
-      2257.0 {
-        m_loss_o\[3\]
+      2221.9 {
+        drain_done_o\[2\]
       }
-      2259.1 {
-        sib_win_o\[51\] sib_win_o\[65\]
+      2223.6 {
+        err_o\[57\]
       }
-      2259.9 {
-        m_loss_o\[10\]
+      2224.9 {
+        clean_o\[513\] clean_o\[555\]
       }
-      2261.4 {
-        m_loss_o\[6\]
+      2227.0 {
+        sib_win_o\[26\]
       }
-      2262.8 {
-        m_loss_o\[5\] m_loss_o\[11\]
+      2229.3 {
+        snp_check_o\[0\] snp_check_o\[1\] snp_check_o\[2\]
       }
-      2263.3 {
-        sib_win_o\[25\]
+      2231.5 {
+        p_loss_o\[8\] p_loss_o\[11\]
       }
-      2264.3 {
-        m_loss_o\[9\]
+      2232.7 {
+        p_loss_o\[4\]
       }
-      2267.1 {
-        sib_win_o\[14\]
+      2234.0 {
+        p_loss_o\[3\]
       }
-      2268.5 {
-        sib_win_o\[40\]
+      2238.3 {
+        drain_done_o\[0\] drain_done_o\[1\]
       }
-      2270.0 {
-        err_o\[50\]
+      2239.1 {
+        sib_win_o\[53\] snp_check_o\[3\]
       }
-      2270.1 {
+      2242.5 {
+        p_loss_o\[10\]
+      }
+      2242.9 {
+        sib_win_o\[39\]
+      }
+      2246.1 {
+        sib_win_o\[9\]
+      }
+      2249.7 {
+        sib_win_o\[13\]
+      }
+      2251.6 {
+        s_loss_o\[7\]
+      }
+      2253.5 {
+        err_o\[54\]
+      }
+      2254.1 {
+        p_loss_o\[7\]
+      }
+      2257.4 {
+        p_loss_o\[9\]
+      }
+      2259.2 {
         sib_win_o\[38\]
       }
-      2272.7 {
+      2261.5 {
+        clean_o\[516\] clean_o\[519\]
+      }
+      2264.8 {
+        m_loss_o\[9\]
+      }
+      2267.5 {
+        m_loss_o\[6\]
+      }
+      2267.7 {
+        clean_o\[515\] clean_o\[518\]
+      }
+      2268.7 {
+        evict_o\[577\]
+      }
+      2270.0 {
+        m_loss_o\[4\]
+      }
+      2270.2 {
+        sib_win_o\[65\]
+      }
+      2272.4 {
+        s_loss_o\[9\]
+      }
+      2274.0 {
+        clean_o\[514\] clean_o\[517\]
+      }
+      2274.1 {
+        sib_win_o\[27\]
+      }
+      2274.2 {
         sib_win_o\[64\]
       }
       2275.4 {
-        p_loss_o\[9\]
+        m_loss_o\[2\]
       }
-      2277.3 {
-        clean_o\[513\] clean_o\[515\] clean_o\[516\] clean_o\[518\] clean_o\[519\]
+      2275.5 {
+        sib_win_o\[25\] sib_win_o\[51\]
       }
-      2277.8 {
-        evict_o\[577\]
+      2276.7 {
+        m_loss_o\[5\]
       }
-      2283.5 {
+      2277.0 {
         p_loss_o\[6\]
       }
-      2284.3 {
-        sib_win_o\[27\]
+      2278.0 {
+        m_loss_o\[8\]
       }
-      2284.6 {
-        sib_win_o\[77\]
+      2280.6 {
+        m_loss_o\[11\]
       }
-      2287.3 {
-        err_o\[54\]
-      }
-      2290.6 {
-        s_loss_o\[11\]
-      }
-      2291.4 {
+      2280.8 {
         sib_win_o\[66\]
       }
-      2295.8 {
-        sib_win_o\[17\]
+      2283.2 {
+        sib_win_o\[40\]
       }
-      2299.2 {
-        sib_win_o\[42\] sib_win_o\[43\]
-      }
-      2299.6 {
+      2283.9 {
         inst_done_o\[57\]
       }
-      2299.9 {
-        sib_win_o\[67\]
+      2284.2 {
+        err_o\[49\] err_o\[50\]
       }
-      2300.3 {
-        sib_win_o\[56\]
+      2284.5 {
+        m_loss_o\[3\]
       }
-      2302.5 {
-        sib_win_o\[41\] sib_win_o\[54\]
+      2288.6 {
+        sib_win_o\[77\]
       }
-      2303.6 {
+      2290.7 {
+        m_loss_o\[7\] m_loss_o\[10\]
+      }
+      2291.9 {
+        sib_win_o\[14\]
+      }
+      2309.1 {
+        sib_win_o\[43\]
+      }
+      2312.2 {
+        sib_win_o\[42\] sib_win_o\[54\] sib_win_o\[56\]
+      }
+      2313.2 {
         sib_win_o\[55\]
       }
-      2304.6 {
-        sib_win_o\[16\]
+      2314.3 {
+        sib_win_o\[41\] sib_win_o\[67\]
       }
-      2306.8 {
-        sib_win_o\[28\]
+      2318.2 {
+        sib_win_o\[16\] sib_win_o\[17\] sib_win_o\[30\]
       }
-      2310.9 {
-        sib_win_o\[30\]
+      2319.2 {
+        sib_win_o\[15\] sib_win_o\[28\] sib_win_o\[29\]
       }
-      2311.9 {
-        sib_win_o\[29\]
-      }
-      2313.0 {
-        sib_win_o\[15\]
-      }
-      2314.0 {
-        sib_win_o\[68\] sib_win_o\[69\]
-      }
-      2315.3 {
-        clean_o\[517\]
-      }
-      2321.7 {
-        clean_o\[514\]
-      }
-      2322.6 {
-        err_o\[49\]
-      }
-      2332.1 {
+      2319.5 {
         drain_done_o\[3\]
       }
-      2334.5 {
+      2334.2 {
+        sib_win_o\[69\]
+      }
+      2342.5 {
         snp_done_o\[527\]
       }
-      2354.5 {
-        clean_o\[523\] clean_o\[525\] clean_o\[527\] clean_o\[528\] clean_o\[533\] clean_o\[535\]
-        clean_o\[539\] clean_o\[540\] clean_o\[542\] clean_o\[543\] clean_o\[548\] clean_o\[550\]
+      2343.2 {
+        sib_win_o\[68\]
       }
-      2355.3 {
-        inst_done_o\[54\]
+      2351.7 {
+        clean_o\[520\] clean_o\[522\] clean_o\[525\] clean_o\[534\] clean_o\[535\] clean_o\[539\]
+        clean_o\[541\] clean_o\[542\] clean_o\[546\] clean_o\[548\] clean_o\[549\] clean_o\[550\]
       }
-      2356.1 {
-        inst_done_o\[53\]
-      }
-      2357.8 {
-        snp_done_o\[513\]
-      }
-      2359.2 {
-        inst_done_o\[55\]
-      }
-      2360.0 {
+      2356.8 {
         inst_done_o\[56\]
       }
-      2361.1 {
-        clean_o\[520\] clean_o\[521\] clean_o\[522\] clean_o\[524\] clean_o\[526\] clean_o\[529\]
-        clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[534\] clean_o\[536\] clean_o\[537\]
-        clean_o\[538\] clean_o\[541\] clean_o\[544\] clean_o\[545\] clean_o\[546\] clean_o\[547\]
-        clean_o\[549\] clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
+      2358.5 {
+        clean_o\[521\] clean_o\[523\] clean_o\[524\] clean_o\[526\] clean_o\[527\] clean_o\[528\]
+        clean_o\[529\] clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[533\] clean_o\[536\]
+        clean_o\[537\] clean_o\[538\] clean_o\[540\] clean_o\[543\] clean_o\[544\] clean_o\[545\]
+        clean_o\[547\] clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
       }
-      2370.9 {
+      2358.8 {
+        inst_done_o\[53\] inst_done_o\[54\]
+      }
+      2363.3 {
+        inst_done_o\[55\]
+      }
+      2366.4 {
         m_loss_o\[12\]
       }
-      2380.3 {
-        drain_done_o\[5\]
+      2370.1 {
+        snp_done_o\[513\]
       }
-      2383.3 {
+      2386.1 {
+        drain_done_o\[4\] drain_done_o\[5\]
+      }
+      2387.3 {
         drain_done_o\[6\]
       }
-      2383.9 {
+      2388.5 {
         drain_done_o\[7\]
       }
-      2388.1 {
-        drain_done_o\[4\]
+      2407.7 {
+        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
       }
-      2393.7 {
-        drain_halt_o\[0\]
-      }
-      2399.4 {
-        drain_halt_o\[1\]
-      }
-      2399.6 {
+      2410.0 {
         snp_done_o\[522\]
       }
-      2400.6 {
-        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
+      2420.8 {
+        drain_halt_o\[0\]
+      }
+      2425.9 {
+        drain_halt_o\[1\]
       }
       2604.0 {
         abort_o\[0\] abort_o\[3\] abort_o\[6\] abort_o\[7\] abort_o\[8\] abort_o\[9\] abort_o\[10\]
@@ -14453,370 +14229,349 @@ set port_budgets {
         tag_abort_i\[10\] tag_abort_i\[12\] tag_abort_i\[15\] tag_abort_i\[18\] tag_abort_i\[19\]
         tag_abort_i\[20\] tag_abort_i\[21\] tag_abort_i\[22\]
       }
-      304.0 {
+      323.0 {
         cmd_valid_i\[0\]
       }
-      307.6 {
+      327.4 {
         cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
       }
-      311.8 {
+      332.1 {
         cmd_valid_i\[1\]
       }
-      317.2 {
+      336.4 {
         cmd_i\[3\] cmd_i\[4\] cmd_i\[5\]
       }
-      550.6 {
+      523.3 {
         lsu_ev_i\[17\]
       }
-      579.2 {
+      537.7 {
         lsu_ev_i\[4\]
       }
-      711.2 {
+      625.4 {
         abort_ack_i\[1\]
       }
-      716.1 {
+      632.7 {
         abort_ack_i\[0\]
       }
-      847.7 {
+      844.5 {
         rst_ni
       }
-      1373.3 {
+      1185.1 {
         smb_txn_busy_i\[0\]
       }
-      1377.5 {
+      1221.8 {
         smb_txn_busy_i\[1\]
       }
-      1410.0 {
+      1405.6 {
         lsu_ev_i\[19\]
       }
-      1453.5 {
+      1445.2 {
         lsu_ev_i\[6\]
       }
-      1526.1 {
-        lsu_ev_i\[18\]
-      }
-      1533.4 {
-        lsu_ev_i\[21\]
-      }
-      1540.6 {
+      1472.5 {
         lsu_ev_i\[23\]
       }
-      1544.2 {
-        lsu_ev_i\[20\]
+      1485.3 {
+        lsu_ev_i\[18\]
       }
-      1558.4 {
-        lsu_ev_i\[25\]
+      1488.8 {
+        lsu_ev_i\[20\] lsu_ev_i\[21\]
       }
-      1599.3 {
-        lsu_ev_i\[7\] lsu_ev_i\[8\]
-      }
-      1606.7 {
-        lsu_ev_i\[12\]
-      }
-      1620.1 {
-        lsu_ev_i\[5\]
-      }
-      1623.5 {
+      1496.4 {
         lsu_ev_i\[10\]
       }
-      1645.5 {
+      1509.3 {
+        lsu_ev_i\[5\]
+      }
+      1519.9 {
+        lsu_ev_i\[7\] lsu_ev_i\[8\]
+      }
+      1520.0 {
+        lsu_ev_i\[25\]
+      }
+      1547.4 {
+        lsu_ev_i\[12\]
+      }
+      1604.7 {
         lsu_ev_i\[22\]
       }
-      1693.3 {
+      1628.9 {
         lsu_ev_i\[9\]
       }
-      1905.4 {
-        cap_abort_i\[11\]
-      }
-      1908.7 {
-        cap_abort_i\[23\]
-      }
-      1924.3 {
-        cap_abort_i\[4\]
-      }
-      1933.6 {
+      1926.6 {
         cap_abort_i\[16\]
       }
-      1952.8 {
-        tag_abort_i\[11\]
+      1930.0 {
+        cap_abort_i\[11\]
       }
-      2014.5 {
-        tag_abort_i\[16\]
+      1939.8 {
+        cap_abort_i\[23\]
       }
-      2019.2 {
-        tag_abort_i\[23\]
+      1951.9 {
+        cap_abort_i\[4\]
       }
-      2043.0 {
-        tag_abort_i\[4\]
-      }
-      2050.4 {
-        lsu_ev_i\[1\]
-      }
-      2057.4 {
-        lsu_ev_i\[24\]
-      }
-      2060.5 {
-        tag_abort_i\[5\]
-      }
-      2065.7 {
-        lsu_ev_i\[13\]
-      }
-      2078.7 {
+      2006.8 {
         lsu_ev_i\[0\]
       }
-      2091.9 {
+      2013.9 {
+        tag_abort_i\[11\]
+      }
+      2027.8 {
+        lsu_ev_i\[24\]
+      }
+      2050.5 {
+        lsu_ev_i\[13\]
+      }
+      2053.4 {
+        tag_abort_i\[16\]
+      }
+      2055.3 {
+        lsu_ev_i\[1\]
+      }
+      2056.6 {
+        tag_abort_i\[23\]
+      }
+      2076.4 {
+        tag_abort_i\[4\]
+      }
+      2087.9 {
         lsu_ev_i\[14\]
       }
-      2096.6 {
+      2088.9 {
         tag_abort_i\[17\]
       }
-      2123.4 {
+      2093.5 {
+        tag_abort_i\[5\]
+      }
+      2111.3 {
         lsu_ev_i\[11\]
       }
+      2148.3 {
+        lsu_ev_i\[2\]
+      }
       2152.5 {
-        lsu_ev_i\[2\] lsu_ev_i\[3\]
+        lsu_ev_i\[3\]
       }
-      2189.9 {
-        lsu_ev_i\[16\]
-      }
-      2193.9 {
+      2189.2 {
         lsu_ev_i\[15\]
       }
-      2209.6 {
-        snp_abort_i\[23\]
+      2191.2 {
+        lsu_ev_i\[16\]
       }
-      2214.2 {
-        snp_abort_i\[16\]
-      }
-      2221.1 {
-        snp_abort_i\[11\]
-      }
-      2225.8 {
-        snp_abort_i\[15\]
-      }
-      2226.8 {
-        snp_abort_i\[3\]
-      }
-      2228.1 {
-        snp_abort_i\[4\]
-      }
-      2236.0 {
-        cap_abort_i\[1\]
-      }
-      2243.5 {
-        cap_abort_i\[13\]
-      }
-      2259.6 {
+      2198.7 {
         snp_abort_i\[12\]
       }
-      2313.0 {
-        tag_abort_i\[2\] tag_abort_i\[14\]
-      }
-      2313.6 {
+      2204.5 {
         snp_abort_i\[0\]
       }
-      2399.9 {
-        tag_abort_i\[13\]
+      2213.1 {
+        snp_abort_i\[23\]
       }
-      2400.9 {
-        tag_abort_i\[1\]
+      2216.4 {
+        snp_abort_i\[11\]
+      }
+      2218.7 {
+        snp_abort_i\[4\]
+      }
+      2223.0 {
+        snp_abort_i\[3\]
+      }
+      2224.1 {
+        snp_abort_i\[16\]
+      }
+      2227.4 {
+        cap_abort_i\[1\] cap_abort_i\[13\]
+      }
+      2228.5 {
+        snp_abort_i\[15\]
+      }
+      2264.4 {
+        tag_abort_i\[2\] tag_abort_i\[14\]
+      }
+      2328.1 {
+        tag_abort_i\[1\] tag_abort_i\[13\]
       }
     }
     output {
-      178.1 {
+      186.7 {
         txn_next_o\[12\] txn_next_o\[13\] txn_next_o\[14\] txn_next_o\[15\]
       }
-      184.9 {
+      189.4 {
         txn_next_o\[20\]
       }
-      185.5 {
+      190.5 {
         txn_next_o\[1\] txn_next_o\[2\] txn_next_o\[3\] txn_next_o\[4\]
       }
-      192.8 {
+      197.4 {
         txn_next_o\[9\]
       }
-      296.3 {
-        txn_next_o\[21\]
-      }
-      307.6 {
-        txn_next_o\[10\]
-      }
-      314.9 {
-        txn_next_o\[8\]
-      }
-      315.8 {
-        txn_next_o\[19\]
-      }
-      317.2 {
-        txn_next_o\[16\]
-      }
-      318.8 {
-        txn_next_o\[7\]
-      }
-      319.6 {
-        txn_next_o\[18\]
-      }
-      341.5 {
+      332.5 {
         txn_next_o\[5\]
       }
-      634.8 {
+      353.7 {
+        txn_next_o\[16\]
+      }
+      380.8 {
+        txn_next_o\[21\]
+      }
+      382.8 {
+        txn_next_o\[19\]
+      }
+      388.9 {
+        txn_next_o\[10\]
+      }
+      397.3 {
+        txn_next_o\[8\]
+      }
+      398.4 {
+        txn_next_o\[18\]
+      }
+      409.5 {
+        txn_next_o\[7\]
+      }
+      849.2 {
         txn_next_o\[17\]
       }
-      639.0 {
+      884.7 {
         txn_next_o\[6\]
       }
-      1116.2 {
-        ev_o\[281\] ev_o\[288\]
-      }
-      1156.1 {
-        ev_o\[282\] ev_o\[289\]
-      }
-      1261.3 {
-        ev_o\[280\] ev_o\[287\]
-      }
-      1289.5 {
+      1147.1 {
         abort_hist_o\[3\]
       }
-      1299.2 {
+      1169.3 {
         abort_hist_o\[8\]
       }
-      1319.2 {
+      1178.6 {
         abort_hist_o\[4\]
       }
-      1330.2 {
-        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\]
-      }
-      1334.6 {
+      1196.5 {
         abort_hist_o\[9\]
       }
-      1348.7 {
-        txn_o\[5\] txn_o\[16\]
-      }
-      1351.7 {
+      1216.1 {
         abort_hist_o\[2\]
       }
-      1361.8 {
+      1243.0 {
         abort_hist_o\[7\]
       }
-      1428.3 {
-        txn_o\[2\]
-      }
-      1428.8 {
+      1289.2 {
         abort_hist_o\[1\]
       }
-      1433.6 {
-        txn_o\[11\]
-      }
-      1446.3 {
-        txn_o\[3\]
-      }
-      1448.9 {
-        ev_o\[133\] ev_o\[147\] ev_o\[154\] ev_o\[161\] ev_o\[168\] ev_o\[175\] ev_o\[182\]
-        ev_o\[189\] ev_o\[196\] ev_o\[203\] ev_o\[315\] sev_o\[0\] sev_o\[7\] sev_o\[21\]
-        sev_o\[28\] sev_o\[35\] sev_o\[42\] sev_o\[49\] sev_o\[56\] sev_o\[63\] sev_o\[70\]
-        sev_o\[77\] sev_o\[91\] sev_o\[98\] sev_o\[105\] sev_o\[112\]
-      }
-      1456.8 {
+      1316.3 {
         abort_hist_o\[6\]
       }
-      1481.8 {
-        txn_o\[14\]
-      }
-      1482.3 {
-        cmd_ready_o\[0\]
-      }
-      1498.9 {
-        cmd_ready_o\[1\]
-      }
-      1515.9 {
-        last_cause_o\[8\]
-      }
-      1519.5 {
-        txn_o\[1\]
-      }
-      1521.3 {
-        txn_o\[12\]
-      }
-      1530.4 {
-        txn_o\[4\]
-      }
-      1546.0 {
-        txn_o\[15\]
-      }
-      1549.9 {
-        last_cause_o\[0\]
-      }
-      1557.8 {
+      1386.0 {
         txn_o\[0\]
       }
-      1569.5 {
+      1388.5 {
+        ev_o\[281\] ev_o\[288\]
+      }
+      1413.4 {
+        txn_o\[11\]
+      }
+      1428.6 {
+        ev_o\[282\] ev_o\[289\]
+      }
+      1463.2 {
         abort_hist_o\[0\]
       }
-      1569.6 {
-        last_cause_o\[9\]
+      1471.0 {
+        txn_o\[2\]
       }
-      1570.9 {
-        txn_o\[13\]
-      }
-      1582.9 {
+      1481.3 {
         abort_hist_o\[5\]
       }
-      1607.0 {
+      1487.2 {
+        cmd_ready_o
+      }
+      1500.8 {
+        txn_o\[3\] txn_o\[4\] txn_o\[13\] txn_o\[15\]
+      }
+      1505.0 {
+        txn_o\[14\]
+      }
+      1531.7 {
+        ev_o\[280\] ev_o\[287\]
+      }
+      1597.5 {
+        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\] txn_o\[16\]
+      }
+      1605.0 {
+        txn_o\[1\]
+      }
+      1610.8 {
+        txn_o\[12\]
+      }
+      1611.4 {
         rsp_o\[0\] rsp_o\[17\]
       }
-      1646.5 {
+      1614.9 {
+        txn_o\[5\]
+      }
+      1650.8 {
         rsp_o\[1\] rsp_o\[2\] rsp_o\[3\] rsp_o\[4\] rsp_o\[5\] rsp_o\[6\] rsp_o\[7\] rsp_o\[8\]
         rsp_o\[9\] rsp_o\[14\] rsp_o\[15\] rsp_o\[16\] rsp_o\[18\] rsp_o\[19\] rsp_o\[20\]
         rsp_o\[21\] rsp_o\[22\] rsp_o\[23\] rsp_o\[24\] rsp_o\[25\] rsp_o\[26\] rsp_o\[31\]
         rsp_o\[32\] rsp_o\[33\] rsp_valid_o
       }
-      1651.8 {
-        last_cause_o\[2\] last_cause_o\[10\]
+      1669.3 {
+        last_cause_o\[8\] last_cause_o\[9\] last_cause_o\[10\]
       }
       1671.0 {
         last_cause_o\[1\]
       }
-      1683.2 {
-        last_cause_o\[3\]
+      1690.2 {
+        last_cause_o\[2\]
       }
-      1702.1 {
+      1707.0 {
         last_cause_o\[11\]
       }
-      1937.6 {
-        txn_o\[6\] txn_o\[17\]
+      1707.6 {
+        ev_o\[133\] ev_o\[147\] ev_o\[154\] ev_o\[161\] ev_o\[168\] ev_o\[175\] ev_o\[182\]
+        ev_o\[189\] ev_o\[196\] ev_o\[203\] ev_o\[315\] sev_o\[0\] sev_o\[7\] sev_o\[21\]
+        sev_o\[28\] sev_o\[35\] sev_o\[42\] sev_o\[49\] sev_o\[56\] sev_o\[63\] sev_o\[70\]
+        sev_o\[77\] sev_o\[91\] sev_o\[98\] sev_o\[105\] sev_o\[112\]
       }
-      2074.4 {
-        txn_o\[20\]
+      1716.5 {
+        last_cause_o\[3\]
       }
-      2096.3 {
-        txn_o\[9\]
+      1725.9 {
+        last_cause_o\[0\]
       }
-      2230.7 {
+      1814.5 {
+        txn_o\[6\]
+      }
+      1856.4 {
+        txn_o\[17\]
+      }
+      2092.3 {
+        txn_o\[9\] txn_o\[20\]
+      }
+      2235.4 {
         err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\]
       }
-      2273.8 {
+      2281.6 {
         txn_o\[10\]
       }
-      2279.0 {
+      2296.9 {
         txn_o\[21\]
       }
-      2300.7 {
+      2307.3 {
         txn_o\[19\]
       }
-      2302.9 {
+      2308.3 {
         txn_o\[8\]
       }
-      2304.8 {
+      2315.8 {
         err_o\[54\]
       }
-      2322.6 {
+      2335.2 {
         err_o\[0\]
       }
-      2391.0 {
-        txn_o\[7\]
-      }
-      2401.5 {
+      2371.9 {
         txn_o\[18\]
+      }
+      2379.8 {
+        txn_o\[7\]
       }
       2604.0 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
@@ -14896,1177 +14651,1172 @@ set port_budgets {
   }
   tn_wb {
     input {
-      332.7 {
-        txn_i\[18\]
+      352.9 {
+        srch_i\[128\]
       }
-      343.2 {
+      354.4 {
         txn_i\[7\]
       }
-      368.5 {
-        srch_i\[91\] srch_i\[97\] srch_i\[112\] srch_i\[127\] srch_i\[128\]
+      359.1 {
+        srch_i\[107\]
       }
-      373.1 {
-        clean_i\[520\] clean_i\[521\] clean_i\[522\] clean_i\[524\] clean_i\[526\] clean_i\[529\]
-        clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[534\] clean_i\[536\] clean_i\[537\]
-        clean_i\[538\] clean_i\[541\] clean_i\[544\] clean_i\[545\] clean_i\[546\] clean_i\[547\]
-        clean_i\[549\] clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
+      362.3 {
+        txn_i\[18\]
       }
-      374.8 {
-        srch_i\[88\] srch_i\[89\] srch_i\[92\] srch_i\[94\]
+      365.2 {
+        srch_i\[86\] srch_i\[114\] srch_i\[118\] srch_i\[124\] srch_i\[125\]
       }
-      379.7 {
-        clean_i\[523\] clean_i\[525\] clean_i\[527\] clean_i\[528\] clean_i\[533\] clean_i\[535\]
-        clean_i\[539\] clean_i\[540\] clean_i\[542\] clean_i\[543\] clean_i\[548\] clean_i\[550\]
+      371.3 {
+        srch_i\[91\] srch_i\[93\] srch_i\[94\] srch_i\[97\] srch_i\[105\]
       }
-      381.1 {
-        srch_i\[90\]
+      375.7 {
+        clean_i\[521\] clean_i\[523\] clean_i\[524\] clean_i\[526\] clean_i\[527\] clean_i\[528\]
+        clean_i\[529\] clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[533\] clean_i\[536\]
+        clean_i\[537\] clean_i\[538\] clean_i\[540\] clean_i\[543\] clean_i\[544\] clean_i\[545\]
+        clean_i\[547\] clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
       }
-      387.4 {
-        srch_i\[86\] srch_i\[93\] srch_i\[98\] srch_i\[99\] srch_i\[120\]
+      377.3 {
+        srch_i\[90\] srch_i\[95\] srch_i\[117\]
       }
-      399.9 {
-        srch_i\[95\] srch_i\[107\]
+      382.5 {
+        clean_i\[520\] clean_i\[522\] clean_i\[525\] clean_i\[534\] clean_i\[535\] clean_i\[539\]
+        clean_i\[541\] clean_i\[542\] clean_i\[546\] clean_i\[548\] clean_i\[549\] clean_i\[550\]
       }
-      412.5 {
-        clean_i\[514\]
+      383.4 {
+        srch_i\[88\] srch_i\[99\]
       }
-      418.4 {
-        srch_i\[87\] srch_i\[110\] srch_i\[113\]
+      395.3 {
+        srch_i\[92\] srch_i\[98\] srch_i\[108\] srch_i\[120\]
       }
-      418.9 {
-        clean_i\[517\]
+      401.3 {
+        srch_i\[87\] srch_i\[89\] srch_i\[112\] srch_i\[113\] srch_i\[127\]
       }
-      424.5 {
-        srch_i\[101\] srch_i\[103\] srch_i\[105\] srch_i\[115\]
+      413.1 {
+        srch_i\[115\]
       }
-      430.5 {
-        srch_i\[114\]
-      }
-      431.3 {
+      425.9 {
         txn_i\[8\]
       }
-      433.5 {
+      426.9 {
         txn_i\[19\]
       }
-      448.6 {
-        srch_i\[124\]
-      }
-      454.5 {
-        srch_i\[100\]
-      }
-      455.2 {
+      437.3 {
         txn_i\[21\]
       }
-      456.4 {
+      452.6 {
+        txn_i\[10\]
+      }
+      453.4 {
+        srch_i\[101\] srch_i\[103\] srch_i\[106\] srch_i\[110\]
+      }
+      460.2 {
+        clean_i\[514\] clean_i\[517\]
+      }
+      464.7 {
+        srch_i\[96\] srch_i\[100\] srch_i\[102\] srch_i\[104\] srch_i\[109\] srch_i\[111\]
+        srch_i\[116\] srch_i\[122\]
+      }
+      465.5 {
         evict_i\[577\]
       }
-      456.9 {
-        clean_i\[513\] clean_i\[515\] clean_i\[516\] clean_i\[518\] clean_i\[519\]
+      466.5 {
+        clean_i\[515\] clean_i\[518\]
       }
-      460.4 {
-        srch_i\[102\] srch_i\[116\] srch_i\[119\] txn_i\[10\]
+      470.3 {
+        srch_i\[119\] srch_i\[121\] srch_i\[123\] srch_i\[126\]
       }
-      466.3 {
-        srch_i\[96\] srch_i\[106\] srch_i\[108\] srch_i\[117\] srch_i\[126\]
+      472.7 {
+        clean_i\[516\] clean_i\[519\]
       }
-      472.1 {
-        srch_i\[109\] srch_i\[111\] srch_i\[118\] srch_i\[121\]
+      509.3 {
+        clean_i\[513\] clean_i\[555\]
       }
-      477.9 {
-        srch_i\[104\] srch_i\[125\]
+      531.0 {
+        evict_i\[545\] evict_i\[554\]
       }
-      481.5 {
-        clean_i\[555\]
+      536.3 {
+        evict_i\[542\] evict_i\[560\]
       }
-      483.7 {
-        srch_i\[123\]
+      541.6 {
+        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
       }
-      525.7 {
-        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
+      546.8 {
+        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
+        evict_i\[573\]
       }
-      529.0 {
-        srch_i\[122\]
+      552.0 {
+        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
       }
-      530.9 {
-        evict_i\[564\]
+      557.2 {
+        evict_i\[521\] evict_i\[568\] evict_i\[575\]
       }
-      536.0 {
-        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
-        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
-      }
-      546.2 {
-        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
-      }
-      551.3 {
-        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
-        evict_i\[569\] evict_i\[574\]
-      }
-      566.4 {
-        evict_i\[537\]
-      }
-      573.4 {
-        evict_i\[522\]
-      }
-      576.3 {
-        evict_i\[558\] evict_i\[562\]
-      }
-      580.5 {
-        m_query_i\[0\]
-      }
-      586.1 {
-        evict_i\[521\] evict_i\[565\]
-      }
-      591.0 {
-        evict_i\[538\]
-      }
-      595.9 {
-        evict_i\[572\] evict_i\[575\]
-      }
-      596.3 {
-        m_query_i\[1\]
-      }
-      604.1 {
+      557.3 {
         m_query_i\[2\] m_query_i\[3\]
       }
-      611.8 {
-        m_query_i\[5\]
+      559.3 {
+        evict_i\[522\]
       }
-      614.7 {
+      562.4 {
+        evict_i\[566\] evict_i\[567\]
+      }
+      567.5 {
+        evict_i\[574\]
+      }
+      572.6 {
+        evict_i\[557\]
+      }
+      572.7 {
+        m_query_i\[0\] m_query_i\[4\]
+      }
+      577.7 {
+        evict_i\[562\] evict_i\[572\]
+      }
+      580.4 {
+        m_query_i\[1\]
+      }
+      582.8 {
+        evict_i\[548\] evict_i\[550\]
+      }
+      587.8 {
+        evict_i\[0\] evict_i\[556\]
+      }
+      592.9 {
+        evict_i\[561\] evict_i\[565\]
+      }
+      597.9 {
+        evict_i\[537\]
+      }
+      602.8 {
+        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
+      }
+      606.8 {
         evict_i\[523\] evict_i\[524\]
       }
-      615.1 {
-        evict_i\[1\]
+      607.8 {
+        evict_i\[538\]
       }
-      619.9 {
-        evict_i\[536\] evict_i\[541\]
+      610.4 {
+        m_query_i\[5\]
       }
-      627.1 {
-        m_query_i\[4\]
+      617.6 {
+        evict_i\[539\] evict_i\[540\] evict_i\[541\]
       }
-      629.3 {
-        evict_i\[535\] evict_i\[539\]
-      }
-      634.0 {
-        evict_i\[0\] evict_i\[540\]
-      }
-      637.9 {
-        txn_i\[9\]
-      }
-      640.1 {
-        rsp_i\[5\]
-      }
-      649.8 {
-        rsp_i\[6\]
-      }
-      659.8 {
-        txn_i\[20\]
-      }
-      700.6 {
+      625.0 {
         m_query_i\[6\]
       }
-      715.6 {
+      640.0 {
+        rsp_i\[5\]
+      }
+      641.9 {
+        txn_i\[9\] txn_i\[20\]
+      }
+      668.2 {
+        rsp_i\[6\]
+      }
+      704.7 {
         rsp_i\[0\]
       }
-      724.7 {
+      713.7 {
         rsp_i\[1\]
       }
-      796.6 {
-        txn_i\[6\] txn_i\[17\]
-      }
-      843.7 {
+      822.9 {
         rsp_i\[2\]
       }
-      847.7 {
-        rst_ni
-      }
-      873.0 {
-        snp_mark_query_i\[42\]
-      }
-      878.6 {
-        snp_query_i\[14\] snp_query_i\[16\] snp_query_i\[30\] snp_query_i\[33\] snp_query_i\[34\]
-        snp_query_i\[35\] snp_query_i\[39\] snp_query_i\[40\]
-      }
-      890.2 {
+      839.9 {
         evict_upgrade_i
       }
-      892.7 {
-        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[5\] snp_query_i\[7\]
-        snp_query_i\[11\] snp_query_i\[13\] snp_query_i\[18\] snp_query_i\[20\] snp_query_i\[22\]
-        snp_query_i\[23\] snp_query_i\[24\] snp_query_i\[26\] snp_query_i\[32\]
+      844.5 {
+        rst_ni
       }
-      897.4 {
-        snp_query_i\[4\] snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[15\] snp_query_i\[19\]
-        snp_query_i\[31\] snp_query_i\[36\] snp_query_i\[37\]
+      859.0 {
+        snp_query_i\[17\] snp_query_i\[23\]
       }
-      902.0 {
-        snp_query_i\[3\] snp_query_i\[9\] snp_query_i\[10\] snp_query_i\[12\] snp_query_i\[17\]
-        snp_query_i\[21\] snp_query_i\[25\] snp_query_i\[27\] snp_query_i\[28\] snp_query_i\[29\]
-        snp_query_i\[38\] snp_query_i\[41\]
+      862.5 {
+        snp_mark_query_i\[42\]
       }
-      933.8 {
-        snp_mark_query_i\[2\] snp_mark_query_i\[6\]
+      863.6 {
+        snp_query_i\[3\] snp_query_i\[7\] snp_query_i\[14\] snp_query_i\[27\] snp_query_i\[31\]
       }
-      942.6 {
+      868.2 {
+        snp_query_i\[24\] snp_query_i\[26\] snp_query_i\[30\] snp_query_i\[32\] snp_query_i\[33\]
+        snp_query_i\[34\] snp_query_i\[35\] snp_query_i\[39\] snp_query_i\[40\]
+      }
+      877.3 {
+        snp_query_i\[9\] snp_query_i\[10\] snp_query_i\[11\] snp_query_i\[12\] snp_query_i\[15\]
+        snp_query_i\[16\] snp_query_i\[19\] snp_query_i\[20\] snp_query_i\[21\] snp_query_i\[22\]
+        snp_query_i\[28\] snp_query_i\[29\] snp_query_i\[38\]
+      }
+      877.8 {
+        txn_i\[17\]
+      }
+      886.3 {
+        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[4\] snp_query_i\[5\]
+        snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[13\] snp_query_i\[18\] snp_query_i\[25\]
+        snp_query_i\[36\] snp_query_i\[37\] snp_query_i\[41\]
+      }
+      919.6 {
+        snp_mark_query_i\[0\] snp_mark_query_i\[2\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
+        snp_mark_query_i\[6\]
+      }
+      919.7 {
+        txn_i\[6\]
+      }
+      939.4 {
+        snp_mark_query_i\[1\] snp_mark_query_i\[5\]
+      }
+      959.7 {
         snp_query_i\[42\]
       }
-      960.2 {
-        snp_mark_query_i\[0\] snp_mark_query_i\[1\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
-        snp_mark_query_i\[5\]
-      }
-      1005.8 {
+      1001.2 {
         snp_mark_query_i\[13\]
       }
-      1010.7 {
-        snp_mark_query_i\[10\]
+      1010.3 {
+        snp_mark_query_i\[8\] snp_mark_query_i\[9\] snp_mark_query_i\[10\] snp_mark_query_i\[11\]
+        snp_mark_query_i\[23\] snp_mark_query_i\[25\] snp_mark_query_i\[26\] snp_mark_query_i\[28\]
+        snp_mark_query_i\[29\] snp_mark_query_i\[33\] snp_mark_query_i\[35\] snp_mark_query_i\[36\]
+        snp_mark_query_i\[37\] snp_mark_query_i\[38\]
       }
-      1015.6 {
-        snp_mark_query_i\[15\]
+      1014.8 {
+        snp_mark_query_i\[15\] snp_mark_query_i\[24\] snp_mark_query_i\[30\] snp_mark_query_i\[31\]
+        snp_mark_query_i\[32\] snp_mark_query_i\[41\]
       }
-      1030.2 {
-        snp_mark_query_i\[22\] snp_mark_query_i\[30\]
-      }
-      1035.0 {
-        snp_mark_query_i\[9\] snp_mark_query_i\[11\]
-      }
-      1039.8 {
-        snp_mark_query_i\[7\] snp_mark_query_i\[8\] snp_mark_query_i\[12\] snp_mark_query_i\[14\]
-        snp_mark_query_i\[16\] snp_mark_query_i\[17\] snp_mark_query_i\[23\] snp_mark_query_i\[24\]
-        snp_mark_query_i\[29\] snp_mark_query_i\[32\] snp_mark_query_i\[35\] snp_mark_query_i\[36\]
-        snp_mark_query_i\[37\] snp_mark_query_i\[39\] snp_mark_query_i\[40\]
-      }
-      1043.7 {
+      1017.2 {
         m_query_i\[42\]
       }
-      1044.5 {
-        snp_mark_query_i\[27\]
+      1019.4 {
+        snp_mark_query_i\[7\] snp_mark_query_i\[16\] snp_mark_query_i\[18\] snp_mark_query_i\[21\]
       }
-      1049.2 {
-        snp_mark_query_i\[18\] snp_mark_query_i\[19\] snp_mark_query_i\[20\] snp_mark_query_i\[26\]
-        snp_mark_query_i\[28\] snp_mark_query_i\[31\] snp_mark_query_i\[33\] snp_mark_query_i\[41\]
+      1023.8 {
+        snp_mark_query_i\[12\] snp_mark_query_i\[14\] snp_mark_query_i\[17\] snp_mark_query_i\[19\]
+        snp_mark_query_i\[20\] snp_mark_query_i\[22\] snp_mark_query_i\[27\] snp_mark_query_i\[34\]
+        snp_mark_query_i\[39\] snp_mark_query_i\[40\]
       }
-      1053.9 {
-        snp_mark_query_i\[21\] snp_mark_query_i\[25\] snp_mark_query_i\[34\] snp_mark_query_i\[38\]
-      }
-      1061.9 {
+      1043.1 {
         srch_i\[85\]
       }
-      1077.8 {
-        srch_i\[43\] srch_i\[44\] srch_i\[45\] srch_i\[46\]
+      1048.3 {
+        srch_i\[46\]
       }
-      1088.2 {
-        srch_i\[47\]
+      1073.9 {
+        srch_i\[43\] srch_i\[47\] srch_i\[49\]
       }
-      1093.3 {
-        srch_i\[68\]
+      1078.9 {
+        srch_i\[44\]
       }
-      1098.5 {
-        srch_i\[53\] srch_i\[66\] srch_i\[69\]
+      1079.0 {
+        srch_i\[42\]
       }
-      1103.6 {
-        srch_i\[49\] srch_i\[63\] srch_i\[67\] srch_i\[74\] srch_i\[77\] srch_i\[80\]
+      1098.7 {
+        srch_i\[74\] srch_i\[79\]
       }
-      1108.6 {
-        srch_i\[42\] srch_i\[78\]
+      1103.5 {
+        srch_i\[72\] srch_i\[78\] srch_i\[81\]
       }
-      1113.7 {
-        srch_i\[76\] srch_i\[79\] srch_i\[81\]
+      1108.4 {
+        srch_i\[70\] srch_i\[77\] srch_i\[82\]
       }
-      1118.7 {
-        srch_i\[73\] srch_i\[75\]
+      1112.1 {
+        wdat_ready_i
       }
-      1123.6 {
-        srch_i\[70\] srch_i\[72\] srch_i\[82\]
+      1113.2 {
+        srch_i\[45\] srch_i\[54\] srch_i\[57\] srch_i\[58\] srch_i\[63\] srch_i\[68\] srch_i\[69\]
+        srch_i\[75\] srch_i\[76\] srch_i\[80\] srch_i\[84\]
       }
-      1124.8 {
-        srch_i\[0\]
+      1118.0 {
+        srch_i\[50\] srch_i\[51\] srch_i\[52\] srch_i\[53\] srch_i\[55\] srch_i\[56\] srch_i\[59\]
+        srch_i\[60\] srch_i\[61\] srch_i\[62\] srch_i\[64\] srch_i\[66\] srch_i\[67\] srch_i\[73\]
       }
-      1128.6 {
-        srch_i\[71\] srch_i\[84\]
+      1119.3 {
+        txn_i\[5\]
       }
-      1130.1 {
-        srch_i\[3\]
+      1122.7 {
+        srch_i\[65\]
       }
-      1133.5 {
-        srch_i\[64\]
-      }
-      1135.4 {
-        srch_i\[1\] srch_i\[6\]
-      }
-      1138.4 {
-        srch_i\[50\] srch_i\[51\] srch_i\[52\] srch_i\[54\] srch_i\[56\] srch_i\[57\] srch_i\[58\]
-        srch_i\[61\] srch_i\[62\] srch_i\[65\] srch_i\[83\]
-      }
-      1143.2 {
-        srch_i\[55\] srch_i\[59\] srch_i\[60\]
-      }
-      1145.9 {
-        srch_i\[23\] srch_i\[24\]
-      }
-      1151.1 {
-        srch_i\[35\]
-      }
-      1161.4 {
-        srch_i\[29\] srch_i\[31\] srch_i\[33\]
-      }
-      1163.3 {
-        txn_i\[13\]
-      }
-      1166.5 {
-        srch_i\[30\] srch_i\[37\]
-      }
-      1167.1 {
-        srch_i\[48\]
-      }
-      1171.5 {
-        srch_i\[28\] srch_i\[38\] srch_i\[39\]
-      }
-      1176.4 {
-        txn_i\[0\]
-      }
-      1176.5 {
-        srch_i\[18\] srch_i\[34\] srch_i\[41\]
-      }
-      1181.5 {
-        srch_i\[14\] srch_i\[20\] srch_i\[27\] srch_i\[36\] srch_i\[40\]
-      }
-      1186.5 {
-        srch_i\[2\] srch_i\[7\] srch_i\[9\] srch_i\[11\] srch_i\[12\] srch_i\[13\] srch_i\[15\]
-        srch_i\[19\] srch_i\[22\] srch_i\[25\] srch_i\[26\] srch_i\[32\]
-      }
-      1188.2 {
-        txn_i\[15\]
-      }
-      1191.4 {
-        srch_i\[8\] srch_i\[10\] srch_i\[16\] srch_i\[17\] srch_i\[21\] wdat_ready_i
-      }
-      1203.8 {
-        txn_i\[4\]
-      }
-      1212.9 {
+      1123.4 {
         txn_i\[12\]
       }
-      1214.7 {
+      1127.5 {
+        srch_i\[71\] srch_i\[83\]
+      }
+      1129.2 {
         txn_i\[1\]
       }
-      1216.9 {
+      1135.9 {
+        srch_i\[31\]
+      }
+      1136.7 {
+        txn_i\[16\]
+      }
+      1141.5 {
+        srch_i\[48\]
+      }
+      1145.2 {
+        s_query_i\[7\] s_query_i\[8\] s_query_i\[9\] s_query_i\[10\] s_query_i\[13\] s_query_i\[15\]
+        s_query_i\[16\] s_query_i\[18\] s_query_i\[19\] s_query_i\[20\] s_query_i\[22\]
+        s_query_i\[23\] s_query_i\[24\] s_query_i\[26\] s_query_i\[30\] s_query_i\[33\]
+        s_query_i\[34\] s_query_i\[36\] s_query_i\[40\]
+      }
+      1145.9 {
+        srch_i\[30\]
+      }
+      1149.4 {
+        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[17\] s_query_i\[21\]
+      }
+      1150.8 {
+        srch_i\[14\] srch_i\[28\] srch_i\[35\]
+      }
+      1153.7 {
+        s_query_i\[25\]
+      }
+      1155.7 {
+        srch_i\[7\] srch_i\[10\] srch_i\[11\] srch_i\[19\] srch_i\[24\] srch_i\[25\] srch_i\[29\]
+        srch_i\[36\] srch_i\[38\] srch_i\[41\]
+      }
+      1160.5 {
+        srch_i\[3\] srch_i\[8\] srch_i\[9\] srch_i\[12\] srch_i\[13\] srch_i\[15\] srch_i\[16\]
+        srch_i\[18\] srch_i\[20\] srch_i\[21\] srch_i\[27\]
+      }
+      1165.4 {
+        srch_i\[1\] srch_i\[6\] srch_i\[17\] srch_i\[22\] srch_i\[23\] srch_i\[26\] srch_i\[37\]
+      }
+      1167.6 {
         evict_i\[516\]
       }
-      1225.1 {
-        srch_i\[4\] srch_i\[5\]
+      1170.2 {
+        srch_i\[0\] srch_i\[33\] srch_i\[34\] srch_i\[40\]
       }
-      1242.6 {
-        evict_i\[514\]
-      }
-      1248.6 {
-        evict_i\[515\]
-      }
-      1252.4 {
-        txn_i\[14\]
-      }
-      1287.9 {
-        txn_i\[3\]
-      }
-      1289.0 {
-        clean_i\[512\]
-      }
-      1292.7 {
-        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[15\] s_query_i\[16\]
-        s_query_i\[18\] s_query_i\[19\] s_query_i\[21\] s_query_i\[22\] s_query_i\[23\]
-        s_query_i\[25\] s_query_i\[30\] s_query_i\[34\]
-      }
-      1300.6 {
-        txn_i\[11\]
-      }
-      1301.5 {
-        s_query_i\[13\] s_query_i\[20\]
-      }
-      1305.8 {
-        s_query_i\[36\]
-      }
-      1305.9 {
-        txn_i\[2\]
-      }
-      1310.1 {
-        s_query_i\[33\]
-      }
-      1323.0 {
-        s_query_i\[3\] s_query_i\[24\]
-      }
-      1327.2 {
-        s_query_i\[2\] s_query_i\[6\] s_query_i\[17\]
-      }
-      1331.4 {
-        s_query_i\[4\] s_query_i\[40\]
-      }
-      1339.7 {
-        s_query_i\[0\]
-      }
-      1343.9 {
-        s_query_i\[35\] s_query_i\[37\] s_query_i\[41\]
-      }
-      1348.0 {
-        s_query_i\[1\]
-      }
-      1352.1 {
-        s_query_i\[38\]
-      }
-      1364.2 {
-        s_query_i\[31\]
-      }
-      1372.1 {
-        s_query_i\[26\]
-      }
-      1383.9 {
-        s_query_i\[9\] s_query_i\[27\]
-      }
-      1385.5 {
-        txn_i\[5\] txn_i\[16\]
-      }
-      1387.8 {
-        s_query_i\[7\] s_query_i\[8\] s_query_i\[10\] s_query_i\[28\] s_query_i\[32\]
-      }
-      1391.6 {
-        s_query_i\[29\]
-      }
-      1414.4 {
+      1170.5 {
         s_query_i\[5\]
       }
-      1421.8 {
+      1174.9 {
+        srch_i\[39\]
+      }
+      1178.8 {
+        s_query_i\[6\]
+      }
+      1184.4 {
+        srch_i\[32\]
+      }
+      1191.0 {
+        s_query_i\[0\]
+      }
+      1193.7 {
+        srch_i\[2\]
+      }
+      1195.0 {
+        s_query_i\[2\]
+      }
+      1196.2 {
+        evict_i\[514\] evict_i\[515\]
+      }
+      1199.0 {
+        s_query_i\[3\]
+      }
+      1212.1 {
+        srch_i\[5\]
+      }
+      1214.9 {
+        s_query_i\[1\]
+      }
+      1216.6 {
+        srch_i\[4\]
+      }
+      1226.6 {
+        s_query_i\[38\]
+      }
+      1229.2 {
+        txn_i\[14\]
+      }
+      1233.4 {
+        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      }
+      1249.4 {
+        s_query_i\[4\] s_query_i\[29\] s_query_i\[37\]
+      }
+      1253.1 {
+        s_query_i\[32\] s_query_i\[41\]
+      }
+      1256.9 {
+        s_query_i\[35\]
+      }
+      1260.6 {
+        s_query_i\[28\]
+      }
+      1263.2 {
+        txn_i\[2\]
+      }
+      1267.9 {
+        s_query_i\[27\]
+      }
+      1271.6 {
+        s_query_i\[31\]
+      }
+      1275.2 {
         s_query_i\[39\]
       }
-      1462.0 {
-        m_query_i\[41\]
+      1294.1 {
+        clean_i\[512\]
       }
-      1464.8 {
-        m_query_i\[27\]
+      1320.8 {
+        txn_i\[11\]
       }
-      1467.6 {
-        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
+      1348.2 {
+        txn_i\[0\]
       }
-      1470.4 {
-        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
-        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
-        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
+      1404.1 {
+        m_query_i\[14\]
       }
-      1473.2 {
-        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
-        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
+      1407.0 {
+        m_query_i\[7\] m_query_i\[8\] m_query_i\[10\] m_query_i\[11\] m_query_i\[12\]
+        m_query_i\[15\] m_query_i\[16\] m_query_i\[17\] m_query_i\[18\] m_query_i\[19\]
+        m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\] m_query_i\[29\]
+        m_query_i\[30\] m_query_i\[33\] m_query_i\[40\] m_query_i\[41\]
       }
-      1475.9 {
-        m_query_i\[15\]
+      1409.9 {
+        m_query_i\[13\] m_query_i\[31\] m_query_i\[32\] m_query_i\[36\] m_query_i\[37\]
+        m_query_i\[39\]
       }
-      1478.7 {
-        m_query_i\[25\]
+      1412.7 {
+        m_query_i\[9\] m_query_i\[21\] m_query_i\[25\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[34\] m_query_i\[35\] m_query_i\[38\]
       }
-      1481.5 {
-        m_query_i\[8\] m_query_i\[37\]
+      1415.6 {
+        m_query_i\[24\]
       }
-      1484.2 {
-        m_query_i\[9\]
-      }
-      1538.9 {
-        clean_i\[271\]
-      }
-      1559.2 {
+      1502.7 {
         rsp_valid_i
       }
-      1562.4 {
-        clean_i\[15\] evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\]
-        evict_i\[77\] evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\]
-        evict_i\[196\] evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\]
-        evict_i\[243\] evict_i\[245\] evict_i\[256\]
+      1517.9 {
+        evict_i\[107\]
       }
-      1591.5 {
-        clean_i\[442\]
+      1527.7 {
+        evict_i\[58\]
       }
-      1596.0 {
-        clean_i\[260\] clean_i\[302\] clean_i\[504\]
+      1531.1 {
+        clean_i\[260\]
       }
-      1598.4 {
-        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
-        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
-        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
-        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
-        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
-        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
-        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
-        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
-        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
-        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
-        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
-        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
-        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
-        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
-        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
-        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
-        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
-        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
-        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
-        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
-        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
-        evict_i\[253\] evict_i\[254\] evict_i\[257\]
+      1556.0 {
+        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
+        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
+        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
+        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
+        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
+        evict_i\[241\] evict_i\[249\]
       }
-      1607.0 {
-        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
-        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
-        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
-        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
-        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
-        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
-        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
-        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
-        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
-        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
-        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
-        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
-        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
-        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
-        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
-        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
-        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
-        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
+      1563.2 {
+        clean_i\[271\]
       }
-      1641.8 {
-        clean_i\[490\]
+      1565.2 {
+        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
+        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
+        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
+        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
+        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
+        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
+        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
+        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
       }
-      1652.0 {
-        clean_i\[256\] clean_i\[273\] clean_i\[307\] clean_i\[309\] clean_i\[310\] clean_i\[326\]
-        clean_i\[341\] clean_i\[349\] clean_i\[438\] clean_i\[446\] clean_i\[486\] clean_i\[491\]
-        clean_i\[492\] clean_i\[493\] clean_i\[495\]
+      1566.1 {
+        clean_i\[302\]
       }
-      1662.4 {
-        clean_i\[258\] clean_i\[259\] clean_i\[261\] clean_i\[263\] clean_i\[268\] clean_i\[269\]
-        clean_i\[270\] clean_i\[288\] clean_i\[291\] clean_i\[293\] clean_i\[296\] clean_i\[301\]
-        clean_i\[320\] clean_i\[322\] clean_i\[324\] clean_i\[329\] clean_i\[332\] clean_i\[335\]
-        clean_i\[337\] clean_i\[338\] clean_i\[339\] clean_i\[340\] clean_i\[342\] clean_i\[343\]
-        clean_i\[344\] clean_i\[345\] clean_i\[352\] clean_i\[354\] clean_i\[355\] clean_i\[356\]
-        clean_i\[357\] clean_i\[359\] clean_i\[360\] clean_i\[369\] clean_i\[370\] clean_i\[373\]
-        clean_i\[376\] clean_i\[377\] clean_i\[379\] clean_i\[380\] clean_i\[381\] clean_i\[382\]
-        clean_i\[383\] clean_i\[440\] clean_i\[441\] clean_i\[443\] clean_i\[445\] clean_i\[447\]
-        clean_i\[452\] clean_i\[468\] clean_i\[471\] clean_i\[488\] clean_i\[489\] clean_i\[500\]
-      }
-      1663.7 {
-        clean_i\[467\] clean_i\[481\]
-      }
-      1673.9 {
-        clean_i\[313\] clean_i\[314\] clean_i\[403\] clean_i\[434\] clean_i\[435\] clean_i\[465\]
-        clean_i\[470\] clean_i\[473\] clean_i\[476\] clean_i\[479\]
-      }
-      1683.5 {
-        clean_i\[257\] clean_i\[262\] clean_i\[264\] clean_i\[265\] clean_i\[267\] clean_i\[272\]
-        clean_i\[274\] clean_i\[275\] clean_i\[276\] clean_i\[277\] clean_i\[278\] clean_i\[279\]
-        clean_i\[289\] clean_i\[290\] clean_i\[292\] clean_i\[294\] clean_i\[295\] clean_i\[297\]
-        clean_i\[298\] clean_i\[299\] clean_i\[300\] clean_i\[303\] clean_i\[304\] clean_i\[305\]
-        clean_i\[306\] clean_i\[308\] clean_i\[311\] clean_i\[321\] clean_i\[323\] clean_i\[325\]
-        clean_i\[327\] clean_i\[328\] clean_i\[330\] clean_i\[331\] clean_i\[333\] clean_i\[334\]
-        clean_i\[336\] clean_i\[346\] clean_i\[347\] clean_i\[348\] clean_i\[350\] clean_i\[351\]
-        clean_i\[353\] clean_i\[358\] clean_i\[361\] clean_i\[362\] clean_i\[363\] clean_i\[364\]
-        clean_i\[365\] clean_i\[366\] clean_i\[367\] clean_i\[368\] clean_i\[371\] clean_i\[372\]
-        clean_i\[374\] clean_i\[375\] clean_i\[378\] clean_i\[416\] clean_i\[466\] clean_i\[494\]
-      }
-      1684.1 {
-        clean_i\[280\] clean_i\[283\] clean_i\[285\] clean_i\[286\] clean_i\[312\] clean_i\[317\]
-        clean_i\[319\] clean_i\[384\] clean_i\[385\] clean_i\[387\] clean_i\[388\] clean_i\[389\]
-        clean_i\[390\] clean_i\[391\] clean_i\[392\] clean_i\[393\] clean_i\[394\] clean_i\[395\]
-        clean_i\[396\] clean_i\[397\] clean_i\[398\] clean_i\[399\] clean_i\[401\] clean_i\[404\]
-        clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[409\] clean_i\[410\] clean_i\[411\]
-        clean_i\[413\] clean_i\[414\] clean_i\[418\] clean_i\[419\] clean_i\[420\] clean_i\[421\]
-        clean_i\[423\] clean_i\[424\] clean_i\[425\] clean_i\[426\] clean_i\[427\] clean_i\[428\]
-        clean_i\[429\] clean_i\[430\] clean_i\[431\] clean_i\[433\] clean_i\[436\] clean_i\[437\]
-        clean_i\[439\] clean_i\[444\] clean_i\[448\] clean_i\[450\] clean_i\[451\] clean_i\[453\]
-        clean_i\[454\] clean_i\[455\] clean_i\[456\] clean_i\[459\] clean_i\[461\] clean_i\[463\]
-        clean_i\[464\] clean_i\[469\] clean_i\[472\] clean_i\[474\] clean_i\[477\] clean_i\[478\]
-        clean_i\[480\] clean_i\[482\] clean_i\[483\] clean_i\[484\] clean_i\[485\] clean_i\[487\]
-        clean_i\[496\] clean_i\[497\] clean_i\[498\] clean_i\[499\] clean_i\[501\] clean_i\[502\]
-        clean_i\[503\] clean_i\[505\] clean_i\[506\] clean_i\[508\] clean_i\[509\] clean_i\[510\]
-        clean_i\[511\]
-      }
-      1686.9 {
-        clean_i\[196\]
-      }
-      1705.1 {
-        clean_i\[266\] clean_i\[281\] clean_i\[282\] clean_i\[284\] clean_i\[287\] clean_i\[315\]
-        clean_i\[316\] clean_i\[318\] clean_i\[386\] clean_i\[400\] clean_i\[402\] clean_i\[408\]
-        clean_i\[412\] clean_i\[415\] clean_i\[417\] clean_i\[422\] clean_i\[432\] clean_i\[449\]
-        clean_i\[457\] clean_i\[458\] clean_i\[460\] clean_i\[462\] clean_i\[475\] clean_i\[507\]
-      }
-      1708.8 {
-        clean_i\[0\] clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\]
-        clean_i\[7\] clean_i\[8\] clean_i\[9\] clean_i\[11\] clean_i\[12\] clean_i\[13\]
-        clean_i\[14\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\] clean_i\[20\]
-        clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[32\] clean_i\[33\] clean_i\[34\]
-        clean_i\[35\] clean_i\[36\] clean_i\[37\] clean_i\[38\] clean_i\[39\] clean_i\[40\]
-        clean_i\[41\] clean_i\[42\] clean_i\[43\] clean_i\[44\] clean_i\[45\] clean_i\[46\]
-        clean_i\[47\] clean_i\[48\] clean_i\[49\] clean_i\[50\] clean_i\[51\] clean_i\[52\]
-        clean_i\[53\] clean_i\[54\] clean_i\[55\] clean_i\[56\] clean_i\[64\] clean_i\[65\]
-        clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\] clean_i\[70\] clean_i\[71\]
-        clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\] clean_i\[76\] clean_i\[77\]
-        clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\] clean_i\[82\] clean_i\[83\]
-        clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\] clean_i\[88\] clean_i\[89\]
-        clean_i\[90\] clean_i\[91\] clean_i\[92\] clean_i\[93\] clean_i\[94\] clean_i\[95\]
-        clean_i\[96\] clean_i\[97\] clean_i\[98\] clean_i\[99\] clean_i\[100\] clean_i\[101\]
-        clean_i\[102\] clean_i\[103\] clean_i\[104\] clean_i\[105\] clean_i\[106\] clean_i\[107\]
-        clean_i\[108\] clean_i\[109\] clean_i\[110\] clean_i\[111\] clean_i\[112\] clean_i\[113\]
-        clean_i\[114\] clean_i\[115\] clean_i\[116\] clean_i\[117\] clean_i\[118\] clean_i\[119\]
-        clean_i\[120\] clean_i\[121\] clean_i\[122\] clean_i\[123\] clean_i\[124\] clean_i\[125\]
-        clean_i\[126\] clean_i\[127\] clean_i\[184\] clean_i\[185\] clean_i\[187\] clean_i\[189\]
-        clean_i\[190\] clean_i\[191\] clean_i\[210\] clean_i\[215\] clean_i\[232\] clean_i\[233\]
-        clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\] clean_i\[238\] clean_i\[239\]
-        clean_i\[248\]
-      }
-      1728.5 {
+      1570.1 {
         s_query_i\[42\]
       }
-      1729.7 {
-        clean_i\[10\] clean_i\[24\] clean_i\[25\] clean_i\[26\] clean_i\[27\] clean_i\[28\]
-        clean_i\[29\] clean_i\[30\] clean_i\[31\] clean_i\[57\] clean_i\[58\] clean_i\[59\]
-        clean_i\[60\] clean_i\[61\] clean_i\[62\] clean_i\[63\] clean_i\[128\] clean_i\[129\]
-        clean_i\[130\] clean_i\[131\] clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\]
-        clean_i\[136\] clean_i\[137\] clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[141\]
-        clean_i\[142\] clean_i\[143\] clean_i\[144\] clean_i\[145\] clean_i\[146\] clean_i\[147\]
-        clean_i\[148\] clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[152\] clean_i\[153\]
-        clean_i\[154\] clean_i\[155\] clean_i\[156\] clean_i\[157\] clean_i\[158\] clean_i\[159\]
-        clean_i\[160\] clean_i\[161\] clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\]
-        clean_i\[166\] clean_i\[167\] clean_i\[168\] clean_i\[169\] clean_i\[170\] clean_i\[171\]
-        clean_i\[172\] clean_i\[173\] clean_i\[174\] clean_i\[175\] clean_i\[176\] clean_i\[177\]
-        clean_i\[178\] clean_i\[179\] clean_i\[180\] clean_i\[181\] clean_i\[182\] clean_i\[183\]
-        clean_i\[186\] clean_i\[188\] clean_i\[192\] clean_i\[193\] clean_i\[194\] clean_i\[195\]
-        clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\] clean_i\[201\] clean_i\[202\]
-        clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\] clean_i\[207\] clean_i\[208\]
-        clean_i\[209\] clean_i\[211\] clean_i\[212\] clean_i\[213\] clean_i\[214\] clean_i\[216\]
-        clean_i\[217\] clean_i\[218\] clean_i\[219\] clean_i\[220\] clean_i\[221\] clean_i\[222\]
-        clean_i\[223\] clean_i\[224\] clean_i\[225\] clean_i\[226\] clean_i\[227\] clean_i\[228\]
-        clean_i\[229\] clean_i\[230\] clean_i\[231\] clean_i\[240\] clean_i\[241\] clean_i\[242\]
-        clean_i\[243\] clean_i\[244\] clean_i\[245\] clean_i\[246\] clean_i\[247\] clean_i\[249\]
-        clean_i\[250\] clean_i\[251\] clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
+      1576.6 {
+        clean_i\[438\]
       }
-      1828.5 {
+      1583.1 {
+        clean_i\[15\] evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\]
+        evict_i\[39\] evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\]
+        evict_i\[80\] evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\]
+        evict_i\[105\] evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\]
+        evict_i\[141\] evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\]
+        evict_i\[156\] evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\]
+        evict_i\[180\] evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\]
+        evict_i\[195\] evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\]
+        evict_i\[219\] evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\]
+        evict_i\[257\]
+      }
+      1591.0 {
+        clean_i\[353\] clean_i\[426\]
+      }
+      1601.5 {
+        clean_i\[349\] clean_i\[360\] clean_i\[431\] clean_i\[441\] clean_i\[450\] clean_i\[451\]
+      }
+      1609.0 {
+        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
+        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
+        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
+      }
+      1622.8 {
+        clean_i\[344\] clean_i\[348\] clean_i\[351\] clean_i\[354\] clean_i\[365\] clean_i\[366\]
+        clean_i\[425\] clean_i\[445\]
+      }
+      1633.7 {
+        clean_i\[88\] clean_i\[92\] clean_i\[93\] clean_i\[94\] clean_i\[95\] clean_i\[96\]
+        clean_i\[97\] clean_i\[98\] clean_i\[109\] clean_i\[110\] clean_i\[169\] clean_i\[170\]
+        clean_i\[171\] clean_i\[175\] clean_i\[185\] clean_i\[189\] clean_i\[194\] clean_i\[195\]
+        clean_i\[245\] clean_i\[251\]
+      }
+      1637.9 {
+        clean_i\[258\] clean_i\[262\] clean_i\[264\] clean_i\[265\] clean_i\[266\] clean_i\[267\]
+        clean_i\[268\] clean_i\[269\] clean_i\[272\] clean_i\[274\] clean_i\[275\] clean_i\[276\]
+        clean_i\[277\] clean_i\[278\] clean_i\[279\] clean_i\[281\] clean_i\[282\] clean_i\[284\]
+        clean_i\[285\] clean_i\[287\] clean_i\[288\] clean_i\[289\] clean_i\[290\] clean_i\[292\]
+        clean_i\[293\] clean_i\[294\] clean_i\[295\] clean_i\[297\] clean_i\[298\] clean_i\[299\]
+        clean_i\[300\] clean_i\[303\] clean_i\[304\] clean_i\[305\] clean_i\[307\] clean_i\[308\]
+        clean_i\[311\] clean_i\[318\] clean_i\[364\] clean_i\[386\] clean_i\[388\] clean_i\[389\]
+        clean_i\[391\] clean_i\[393\] clean_i\[397\] clean_i\[399\] clean_i\[400\] clean_i\[402\]
+        clean_i\[408\] clean_i\[409\] clean_i\[415\] clean_i\[422\] clean_i\[433\] clean_i\[435\]
+        clean_i\[443\]
+      }
+      1646.5 {
+        clean_i\[411\] clean_i\[416\]
+      }
+      1648.2 {
+        clean_i\[273\] clean_i\[310\] clean_i\[392\] clean_i\[394\] clean_i\[396\] clean_i\[398\]
+        clean_i\[403\] clean_i\[413\] clean_i\[427\] clean_i\[428\] clean_i\[439\] clean_i\[440\]
+        clean_i\[446\] clean_i\[447\]
+      }
+      1669.3 {
+        clean_i\[256\] clean_i\[257\] clean_i\[259\] clean_i\[261\] clean_i\[263\] clean_i\[270\]
+        clean_i\[280\] clean_i\[283\] clean_i\[286\] clean_i\[291\] clean_i\[296\] clean_i\[301\]
+        clean_i\[306\] clean_i\[309\] clean_i\[312\] clean_i\[313\] clean_i\[314\] clean_i\[315\]
+        clean_i\[316\] clean_i\[317\] clean_i\[319\] clean_i\[361\] clean_i\[362\] clean_i\[363\]
+        clean_i\[367\] clean_i\[384\] clean_i\[385\] clean_i\[387\] clean_i\[390\] clean_i\[395\]
+        clean_i\[401\] clean_i\[404\] clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[410\]
+        clean_i\[412\] clean_i\[414\] clean_i\[417\] clean_i\[418\] clean_i\[419\] clean_i\[420\]
+        clean_i\[421\] clean_i\[423\] clean_i\[424\] clean_i\[429\] clean_i\[430\] clean_i\[432\]
+        clean_i\[434\] clean_i\[436\] clean_i\[437\] clean_i\[442\] clean_i\[444\]
+      }
+      1680.0 {
+        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
+        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
+        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
+        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
+        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
+        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
+      }
+      1684.3 {
+        clean_i\[326\] clean_i\[500\]
+      }
+      1687.4 {
+        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
+        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
+        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
+        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
+        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
+        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
+        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
+        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
+        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
+        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
+        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
+        evict_i\[231\] evict_i\[233\] evict_i\[255\]
+      }
+      1694.6 {
+        clean_i\[0\] clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\]
+        clean_i\[7\] clean_i\[8\] clean_i\[9\] clean_i\[10\] clean_i\[11\] clean_i\[12\]
+        clean_i\[13\] clean_i\[14\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\]
+        clean_i\[20\] clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[24\] clean_i\[25\]
+        clean_i\[26\] clean_i\[27\] clean_i\[28\] clean_i\[29\] clean_i\[30\] clean_i\[31\]
+        clean_i\[32\] clean_i\[33\] clean_i\[34\] clean_i\[35\] clean_i\[36\] clean_i\[37\]
+        clean_i\[38\] clean_i\[39\] clean_i\[40\] clean_i\[41\] clean_i\[42\] clean_i\[43\]
+        clean_i\[44\] clean_i\[45\] clean_i\[46\] clean_i\[47\] clean_i\[48\] clean_i\[49\]
+        clean_i\[50\] clean_i\[51\] clean_i\[52\] clean_i\[53\] clean_i\[54\] clean_i\[55\]
+        clean_i\[56\] clean_i\[57\] clean_i\[58\] clean_i\[59\] clean_i\[60\] clean_i\[61\]
+        clean_i\[62\] clean_i\[63\] clean_i\[104\] clean_i\[105\] clean_i\[106\] clean_i\[107\]
+        clean_i\[108\] clean_i\[111\] clean_i\[128\] clean_i\[129\] clean_i\[130\] clean_i\[131\]
+        clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\] clean_i\[136\] clean_i\[137\]
+        clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[141\] clean_i\[142\] clean_i\[143\]
+        clean_i\[144\] clean_i\[145\] clean_i\[146\] clean_i\[147\] clean_i\[148\] clean_i\[149\]
+        clean_i\[150\] clean_i\[151\] clean_i\[152\] clean_i\[153\] clean_i\[154\] clean_i\[155\]
+        clean_i\[156\] clean_i\[157\] clean_i\[158\] clean_i\[159\] clean_i\[160\] clean_i\[161\]
+        clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\] clean_i\[166\] clean_i\[167\]
+        clean_i\[168\] clean_i\[172\] clean_i\[173\] clean_i\[174\] clean_i\[176\] clean_i\[177\]
+        clean_i\[178\] clean_i\[179\] clean_i\[180\] clean_i\[181\] clean_i\[182\] clean_i\[183\]
+        clean_i\[184\] clean_i\[186\] clean_i\[187\] clean_i\[188\] clean_i\[190\] clean_i\[191\]
+      }
+      1697.9 {
+        clean_i\[460\]
+      }
+      1705.1 {
+        clean_i\[452\] clean_i\[468\] clean_i\[486\]
+      }
+      1707.9 {
+        clean_i\[332\] clean_i\[336\] clean_i\[342\] clean_i\[343\] clean_i\[345\] clean_i\[375\]
+        clean_i\[378\] clean_i\[380\] clean_i\[382\] clean_i\[449\] clean_i\[453\] clean_i\[457\]
+        clean_i\[458\] clean_i\[462\] clean_i\[465\] clean_i\[482\] clean_i\[487\] clean_i\[488\]
+        clean_i\[495\] clean_i\[503\] clean_i\[505\] clean_i\[506\] clean_i\[508\] clean_i\[509\]
+      }
+      1718.0 {
+        clean_i\[320\] clean_i\[322\] clean_i\[335\] clean_i\[340\] clean_i\[341\] clean_i\[352\]
+        clean_i\[355\] clean_i\[356\] clean_i\[357\] clean_i\[359\] clean_i\[379\] clean_i\[381\]
+        clean_i\[448\] clean_i\[467\] clean_i\[469\] clean_i\[470\] clean_i\[473\] clean_i\[476\]
+        clean_i\[479\] clean_i\[481\] clean_i\[484\] clean_i\[485\] clean_i\[490\] clean_i\[491\]
+        clean_i\[492\] clean_i\[493\] clean_i\[501\] clean_i\[502\] clean_i\[511\]
+      }
+      1728.3 {
+        clean_i\[456\] clean_i\[459\] clean_i\[494\]
+      }
+      1729.4 {
+        clean_i\[196\] clean_i\[212\]
+      }
+      1738.7 {
+        clean_i\[321\] clean_i\[323\] clean_i\[324\] clean_i\[325\] clean_i\[327\] clean_i\[328\]
+        clean_i\[329\] clean_i\[330\] clean_i\[331\] clean_i\[333\] clean_i\[334\] clean_i\[337\]
+        clean_i\[338\] clean_i\[339\] clean_i\[346\] clean_i\[347\] clean_i\[350\] clean_i\[358\]
+        clean_i\[368\] clean_i\[369\] clean_i\[370\] clean_i\[371\] clean_i\[372\] clean_i\[373\]
+        clean_i\[374\] clean_i\[376\] clean_i\[377\] clean_i\[383\] clean_i\[454\] clean_i\[455\]
+        clean_i\[461\] clean_i\[463\] clean_i\[464\] clean_i\[466\] clean_i\[471\] clean_i\[472\]
+        clean_i\[474\] clean_i\[475\] clean_i\[477\] clean_i\[478\] clean_i\[480\] clean_i\[483\]
+        clean_i\[489\] clean_i\[496\] clean_i\[497\] clean_i\[498\] clean_i\[499\] clean_i\[504\]
+        clean_i\[507\] clean_i\[510\]
+      }
+      1755.6 {
+        clean_i\[64\] clean_i\[65\] clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\]
+        clean_i\[70\] clean_i\[71\] clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\]
+        clean_i\[76\] clean_i\[77\] clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\]
+        clean_i\[82\] clean_i\[83\] clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\]
+        clean_i\[89\] clean_i\[90\] clean_i\[91\] clean_i\[99\] clean_i\[100\] clean_i\[101\]
+        clean_i\[102\] clean_i\[103\] clean_i\[112\] clean_i\[113\] clean_i\[114\] clean_i\[115\]
+        clean_i\[116\] clean_i\[117\] clean_i\[118\] clean_i\[119\] clean_i\[120\] clean_i\[121\]
+        clean_i\[122\] clean_i\[123\] clean_i\[124\] clean_i\[125\] clean_i\[126\] clean_i\[127\]
+        clean_i\[192\] clean_i\[193\] clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\]
+        clean_i\[201\] clean_i\[202\] clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\]
+        clean_i\[207\] clean_i\[208\] clean_i\[209\] clean_i\[210\] clean_i\[211\] clean_i\[213\]
+        clean_i\[214\] clean_i\[215\] clean_i\[216\] clean_i\[217\] clean_i\[218\] clean_i\[219\]
+        clean_i\[220\] clean_i\[221\] clean_i\[222\] clean_i\[223\] clean_i\[224\] clean_i\[225\]
+        clean_i\[226\] clean_i\[227\] clean_i\[228\] clean_i\[229\] clean_i\[230\] clean_i\[231\]
+        clean_i\[232\] clean_i\[233\] clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\]
+        clean_i\[238\] clean_i\[239\] clean_i\[240\] clean_i\[241\] clean_i\[242\] clean_i\[243\]
+        clean_i\[244\] clean_i\[246\] clean_i\[247\] clean_i\[248\] clean_i\[249\] clean_i\[250\]
+        clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
+      }
+      1821.0 {
         rsp_i\[3\]
       }
-      2024.5 {
+      2045.6 {
         evict_i\[530\]
       }
-      2061.1 {
-        evict_i\[531\]
-      }
-      2075.2 {
+      2058.9 {
         req_ready_i
       }
-      2081.4 {
-        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+      2059.4 {
+        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+        evict_i\[528\] evict_i\[529\] evict_i\[531\]
       }
-      2087.9 {
-        evict_i\[519\]
+      2072.7 {
+        evict_i\[532\] evict_i\[533\] evict_i\[534\]
       }
-      2094.2 {
-        evict_i\[529\] evict_i\[534\]
-      }
-      2106.6 {
-        evict_i\[528\]
-      }
-      2112.6 {
-        evict_i\[532\]
-      }
-      2118.5 {
-        evict_i\[533\]
-      }
-      2124.3 {
+      2126.7 {
         rsp_i\[4\]
       }
-      2193.9 {
-        evict_i\[469\]
+      2192.8 {
+        evict_i\[289\]
       }
-      2201.0 {
-        evict_i\[472\]
+      2196.4 {
+        evict_i\[268\]
       }
-      2201.4 {
-        evict_i\[351\] evict_i\[483\] evict_i\[492\]
+      2197.9 {
+        evict_i\[260\] evict_i\[278\] evict_i\[313\]
       }
-      2203.2 {
-        evict_i\[275\]
+      2199.7 {
+        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
+        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
+        evict_i\[309\] evict_i\[377\]
       }
-      2204.4 {
-        evict_i\[452\] evict_i\[453\] evict_i\[504\]
+      2200.0 {
+        evict_i\[276\] evict_i\[286\] evict_i\[296\]
       }
-      2204.7 {
-        evict_i\[343\] evict_i\[493\] evict_i\[494\]
+      2201.6 {
+        evict_i\[307\] evict_i\[338\]
+      }
+      2203.4 {
+        evict_i\[391\]
       }
       2205.0 {
-        evict_i\[440\]
+        evict_i\[312\]
       }
-      2206.3 {
-        evict_i\[441\] evict_i\[449\] evict_i\[505\]
+      2205.2 {
+        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
+        evict_i\[295\] evict_i\[390\] evict_i\[395\]
       }
-      2206.6 {
-        evict_i\[328\] evict_i\[478\] evict_i\[497\]
+      2206.8 {
+        evict_i\[275\]
       }
-      2208.2 {
-        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
-        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
+      2206.9 {
+        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
+        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
       }
-      2208.4 {
-        evict_i\[467\] evict_i\[481\] evict_i\[495\]
+      2208.6 {
+        evict_i\[449\]
       }
-      2210.0 {
-        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
-        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
+      2208.7 {
+        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
       }
-      2210.2 {
-        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      2208.8 {
+        evict_i\[455\] evict_i\[460\] evict_i\[462\]
       }
-      2211.9 {
-        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
-        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
-        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
-        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
-        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
-        evict_i\[511\]
+      2210.4 {
+        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
+        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
       }
-      2212.0 {
-        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
+      2212.1 {
+        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
       }
-      2213.7 {
-        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
-        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
+      2212.2 {
+        evict_i\[334\] evict_i\[411\]
       }
-      2215.5 {
-        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
-        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
-        evict_i\[501\]
+      2213.9 {
+        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
+        evict_i\[504\] evict_i\[505\] evict_i\[507\]
       }
       2215.6 {
-        evict_i\[488\]
+        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+        evict_i\[511\]
       }
       2217.3 {
-        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
-        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
+        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
       }
       2217.4 {
-        evict_i\[315\]
+        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
+        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
       }
       2219.1 {
-        evict_i\[258\] evict_i\[285\] evict_i\[288\] evict_i\[316\] evict_i\[406\] evict_i\[407\]
-        evict_i\[408\] evict_i\[409\] evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\]
-        evict_i\[425\] evict_i\[426\] evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
+        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      }
+      2219.2 {
+        evict_i\[293\]
+      }
+      2220.7 {
+        evict_i\[428\]
       }
       2220.8 {
-        evict_i\[365\] evict_i\[369\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\]
-        evict_i\[457\]
+        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
       }
       2220.9 {
-        evict_i\[311\]
+        evict_i\[458\]
       }
-      2222.6 {
-        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
-        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
-        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
+      2221.0 {
+        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
+        evict_i\[311\] evict_i\[371\] evict_i\[376\]
       }
-      2224.4 {
-        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
-        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
-        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
-        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
+      2222.4 {
+        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
       }
-      2226.1 {
-        evict_i\[298\] evict_i\[321\] evict_i\[412\]
+      2222.5 {
+        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      }
+      2222.7 {
+        evict_i\[356\] evict_i\[392\]
+      }
+      2224.1 {
+        evict_i\[445\]
+      }
+      2224.2 {
+        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
+        evict_i\[513\]
+      }
+      2224.5 {
+        evict_i\[323\] evict_i\[372\]
+      }
+      2225.9 {
+        evict_i\[502\]
+      }
+      2226.0 {
+        evict_i\[496\]
       }
       2226.2 {
-        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
+        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
       }
-      2227.8 {
-        evict_i\[263\] evict_i\[270\]
+      2227.5 {
+        evict_i\[441\]
       }
-      2228.0 {
-        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
-        evict_i\[374\] evict_i\[380\]
+      2227.9 {
+        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
+        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
+        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
       }
-      2229.8 {
-        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
-        evict_i\[506\]
+      2229.2 {
+        evict_i\[492\]
       }
-      2231.3 {
-        evict_i\[295\]
+      2229.7 {
+        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
+        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
+        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
       }
-      2231.5 {
-        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
-        evict_i\[460\] evict_i\[462\]
+      2231.4 {
+        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
+        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
       }
-      2233.3 {
-        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
-        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
+      2233.0 {
+        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
+        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
+        evict_i\[423\] evict_i\[426\]
       }
-      2234.6 {
-        evict_i\[287\]
+      2234.7 {
+        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
+        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
       }
-      2236.3 {
-        evict_i\[290\]
+      2236.4 {
+        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
+        evict_i\[485\] evict_i\[491\]
       }
-      2236.8 {
-        evict_i\[266\] evict_i\[402\] evict_i\[464\]
+      2238.0 {
+        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
+        evict_i\[480\]
       }
-      2238.5 {
-        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
-        evict_i\[417\]
+      2239.7 {
+        evict_i\[412\] evict_i\[427\]
       }
-      2240.2 {
-        evict_i\[264\] evict_i\[280\] evict_i\[283\]
+      2240.5 {
+        evict_i\[405\]
       }
-      2241.9 {
-        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
+      2241.3 {
+        evict_i\[414\]
       }
-      2243.6 {
-        evict_i\[301\] evict_i\[305\] evict_i\[310\]
+      2242.9 {
+        evict_i\[420\] evict_i\[500\]
       }
-      2248.5 {
-        evict_i\[277\] evict_i\[291\]
+      2244.6 {
+        evict_i\[446\] evict_i\[447\]
       }
-      2250.2 {
-        evict_i\[276\] evict_i\[286\]
+      2249.3 {
+        evict_i\[403\] evict_i\[477\] evict_i\[501\]
       }
-      2257.5 {
+      2250.9 {
+        evict_i\[444\]
+      }
+      2270.8 {
         evict_i\[517\]
       }
     }
     output {
-      197.5 {
+      222.9 {
+        snp_rsp_o\[515\]
+      }
+      224.5 {
+        snp_rsp_o\[513\] snp_rsp_o\[514\]
+      }
+      291.3 {
         s_hit_o
       }
-      214.3 {
-        snp_rsp_o\[513\] snp_rsp_o\[514\] snp_rsp_o\[515\]
-      }
-      245.1 {
+      318.9 {
         m_hit_o
       }
-      326.1 {
-        snp_rsp_o\[484\] snp_rsp_o\[485\] snp_rsp_o\[490\] snp_rsp_o\[491\] snp_rsp_o\[492\]
-        snp_rsp_o\[498\] snp_rsp_o\[503\]
+      355.9 {
+        snp_rsp_o\[238\] snp_rsp_o\[253\] snp_rsp_o\[259\] snp_rsp_o\[260\] snp_rsp_o\[263\]
+        snp_rsp_o\[266\] snp_rsp_o\[269\] snp_rsp_o\[275\] snp_rsp_o\[277\] snp_rsp_o\[281\]
+        snp_rsp_o\[283\] snp_rsp_o\[285\] snp_rsp_o\[288\] snp_rsp_o\[289\] snp_rsp_o\[293\]
+        snp_rsp_o\[296\] snp_rsp_o\[298\] snp_rsp_o\[303\] snp_rsp_o\[304\] snp_rsp_o\[308\]
+        snp_rsp_o\[313\] snp_rsp_o\[315\] snp_rsp_o\[318\] snp_rsp_o\[321\] snp_rsp_o\[322\]
+        snp_rsp_o\[325\] snp_rsp_o\[329\] snp_rsp_o\[331\] snp_rsp_o\[333\] snp_rsp_o\[340\]
+        snp_rsp_o\[342\] snp_rsp_o\[344\] snp_rsp_o\[346\] snp_rsp_o\[348\] snp_rsp_o\[351\]
+        snp_rsp_o\[353\] snp_rsp_o\[358\] snp_rsp_o\[363\] snp_rsp_o\[366\] snp_rsp_o\[369\]
+        snp_rsp_o\[372\] snp_rsp_o\[373\] snp_rsp_o\[376\] snp_rsp_o\[377\] snp_rsp_o\[381\]
+        snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[390\] snp_rsp_o\[392\] snp_rsp_o\[397\]
+        snp_rsp_o\[398\] snp_rsp_o\[400\] snp_rsp_o\[403\] snp_rsp_o\[405\] snp_rsp_o\[408\]
+        snp_rsp_o\[409\] snp_rsp_o\[410\] snp_rsp_o\[412\] snp_rsp_o\[414\] snp_rsp_o\[416\]
+        snp_rsp_o\[419\] snp_rsp_o\[423\] snp_rsp_o\[426\] snp_rsp_o\[429\] snp_rsp_o\[430\]
+        snp_rsp_o\[436\] snp_rsp_o\[438\] snp_rsp_o\[444\] snp_rsp_o\[450\] snp_rsp_o\[453\]
+        snp_rsp_o\[456\] snp_rsp_o\[461\] snp_rsp_o\[465\] snp_rsp_o\[467\] snp_rsp_o\[477\]
+        snp_rsp_o\[483\] snp_rsp_o\[495\] snp_rsp_o\[501\] snp_rsp_o\[506\] snp_rsp_o\[509\]
       }
-      327.6 {
-        srch_hit_o\[1\]
+      358.5 {
+        snp_rsp_o\[3\] snp_rsp_o\[5\] snp_rsp_o\[7\] snp_rsp_o\[9\] snp_rsp_o\[12\] snp_rsp_o\[13\]
+        snp_rsp_o\[16\] snp_rsp_o\[18\] snp_rsp_o\[19\] snp_rsp_o\[20\] snp_rsp_o\[25\]
+        snp_rsp_o\[28\] snp_rsp_o\[29\] snp_rsp_o\[30\] snp_rsp_o\[32\] snp_rsp_o\[35\]
+        snp_rsp_o\[36\] snp_rsp_o\[38\] snp_rsp_o\[41\] snp_rsp_o\[42\] snp_rsp_o\[44\]
+        snp_rsp_o\[45\] snp_rsp_o\[46\] snp_rsp_o\[48\] snp_rsp_o\[50\] snp_rsp_o\[51\]
+        snp_rsp_o\[52\] snp_rsp_o\[54\] snp_rsp_o\[57\] snp_rsp_o\[60\] snp_rsp_o\[61\]
+        snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[65\] snp_rsp_o\[68\] snp_rsp_o\[72\]
+        snp_rsp_o\[73\] snp_rsp_o\[76\] snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[81\]
+        snp_rsp_o\[83\] snp_rsp_o\[89\] snp_rsp_o\[90\] snp_rsp_o\[91\] snp_rsp_o\[92\]
+        snp_rsp_o\[96\] snp_rsp_o\[97\] snp_rsp_o\[101\] snp_rsp_o\[104\] snp_rsp_o\[107\]
+        snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[112\] snp_rsp_o\[115\] snp_rsp_o\[116\]
+        snp_rsp_o\[119\] snp_rsp_o\[122\] snp_rsp_o\[124\] snp_rsp_o\[125\] snp_rsp_o\[126\]
+        snp_rsp_o\[127\] snp_rsp_o\[130\] snp_rsp_o\[131\] snp_rsp_o\[133\] snp_rsp_o\[134\]
+        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[140\] snp_rsp_o\[142\] snp_rsp_o\[143\]
+        snp_rsp_o\[144\] snp_rsp_o\[146\] snp_rsp_o\[151\] snp_rsp_o\[152\] snp_rsp_o\[153\]
+        snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[162\] snp_rsp_o\[164\] snp_rsp_o\[165\]
+        snp_rsp_o\[166\] snp_rsp_o\[167\] snp_rsp_o\[168\] snp_rsp_o\[170\] snp_rsp_o\[172\]
+        snp_rsp_o\[173\] snp_rsp_o\[176\] snp_rsp_o\[177\] snp_rsp_o\[178\] snp_rsp_o\[183\]
+        snp_rsp_o\[185\] snp_rsp_o\[186\] snp_rsp_o\[189\] snp_rsp_o\[191\] snp_rsp_o\[193\]
+        snp_rsp_o\[195\] snp_rsp_o\[199\] snp_rsp_o\[202\] snp_rsp_o\[203\] snp_rsp_o\[204\]
+        snp_rsp_o\[206\] snp_rsp_o\[207\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[215\]
+        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[222\] snp_rsp_o\[225\]
+        snp_rsp_o\[226\] snp_rsp_o\[228\] snp_rsp_o\[230\] snp_rsp_o\[231\] snp_rsp_o\[232\]
+        snp_rsp_o\[234\] snp_rsp_o\[251\] snp_rsp_o\[265\] snp_rsp_o\[272\] snp_rsp_o\[291\]
+        snp_rsp_o\[292\] snp_rsp_o\[294\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[307\]
+        snp_rsp_o\[316\] snp_rsp_o\[328\] snp_rsp_o\[337\] snp_rsp_o\[339\] snp_rsp_o\[345\]
+        snp_rsp_o\[347\] snp_rsp_o\[368\] snp_rsp_o\[382\] snp_rsp_o\[386\] snp_rsp_o\[394\]
+        snp_rsp_o\[396\] snp_rsp_o\[407\] snp_rsp_o\[418\] snp_rsp_o\[420\] snp_rsp_o\[421\]
+        snp_rsp_o\[433\] snp_rsp_o\[439\] snp_rsp_o\[451\] snp_rsp_o\[459\] snp_rsp_o\[469\]
+        snp_rsp_o\[470\] snp_rsp_o\[471\] snp_rsp_o\[482\] snp_rsp_o\[486\] snp_rsp_o\[487\]
+        snp_rsp_o\[490\] snp_rsp_o\[492\] snp_rsp_o\[500\] snp_rsp_o\[504\] snp_rsp_o\[505\]
       }
-      329.7 {
-        snp_rsp_o\[480\] snp_rsp_o\[486\] snp_rsp_o\[508\] snp_rsp_o\[511\]
+      359.4 {
+        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[2\] snp_rsp_o\[4\] snp_rsp_o\[6\] snp_rsp_o\[8\]
+        snp_rsp_o\[10\] snp_rsp_o\[11\] snp_rsp_o\[14\] snp_rsp_o\[15\] snp_rsp_o\[17\]
+        snp_rsp_o\[21\] snp_rsp_o\[22\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[26\]
+        snp_rsp_o\[27\] snp_rsp_o\[31\] snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[37\]
+        snp_rsp_o\[39\] snp_rsp_o\[40\] snp_rsp_o\[43\] snp_rsp_o\[47\] snp_rsp_o\[49\]
+        snp_rsp_o\[53\] snp_rsp_o\[55\] snp_rsp_o\[56\] snp_rsp_o\[58\] snp_rsp_o\[59\]
+        snp_rsp_o\[64\] snp_rsp_o\[66\] snp_rsp_o\[67\] snp_rsp_o\[69\] snp_rsp_o\[70\]
+        snp_rsp_o\[71\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[79\] snp_rsp_o\[80\]
+        snp_rsp_o\[82\] snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\] snp_rsp_o\[87\]
+        snp_rsp_o\[88\] snp_rsp_o\[93\] snp_rsp_o\[94\] snp_rsp_o\[95\] snp_rsp_o\[98\]
+        snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[102\] snp_rsp_o\[103\] snp_rsp_o\[105\]
+        snp_rsp_o\[106\] snp_rsp_o\[108\] snp_rsp_o\[111\] snp_rsp_o\[113\] snp_rsp_o\[114\]
+        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[120\] snp_rsp_o\[121\] snp_rsp_o\[123\]
+        snp_rsp_o\[128\] snp_rsp_o\[129\] snp_rsp_o\[132\] snp_rsp_o\[135\] snp_rsp_o\[136\]
+        snp_rsp_o\[139\] snp_rsp_o\[141\] snp_rsp_o\[145\] snp_rsp_o\[147\] snp_rsp_o\[148\]
+        snp_rsp_o\[149\] snp_rsp_o\[150\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
+        snp_rsp_o\[157\] snp_rsp_o\[158\] snp_rsp_o\[161\] snp_rsp_o\[163\] snp_rsp_o\[169\]
+        snp_rsp_o\[171\] snp_rsp_o\[174\] snp_rsp_o\[175\] snp_rsp_o\[179\] snp_rsp_o\[180\]
+        snp_rsp_o\[181\] snp_rsp_o\[182\] snp_rsp_o\[184\] snp_rsp_o\[187\] snp_rsp_o\[188\]
+        snp_rsp_o\[190\] snp_rsp_o\[192\] snp_rsp_o\[194\] snp_rsp_o\[196\] snp_rsp_o\[197\]
+        snp_rsp_o\[198\] snp_rsp_o\[200\] snp_rsp_o\[201\] snp_rsp_o\[205\] snp_rsp_o\[208\]
+        snp_rsp_o\[209\] snp_rsp_o\[210\] snp_rsp_o\[211\] snp_rsp_o\[212\] snp_rsp_o\[216\]
+        snp_rsp_o\[220\] snp_rsp_o\[221\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[227\]
+        snp_rsp_o\[229\] snp_rsp_o\[233\] snp_rsp_o\[235\] snp_rsp_o\[246\] snp_rsp_o\[250\]
+        snp_rsp_o\[252\] snp_rsp_o\[256\] snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[267\]
+        snp_rsp_o\[270\] snp_rsp_o\[273\] snp_rsp_o\[278\] snp_rsp_o\[279\] snp_rsp_o\[280\]
+        snp_rsp_o\[305\] snp_rsp_o\[309\] snp_rsp_o\[311\] snp_rsp_o\[314\] snp_rsp_o\[326\]
+        snp_rsp_o\[327\] snp_rsp_o\[335\] snp_rsp_o\[338\] snp_rsp_o\[350\] snp_rsp_o\[354\]
+        snp_rsp_o\[356\] snp_rsp_o\[362\] snp_rsp_o\[364\] snp_rsp_o\[374\] snp_rsp_o\[384\]
+        snp_rsp_o\[385\] snp_rsp_o\[425\] snp_rsp_o\[435\] snp_rsp_o\[443\] snp_rsp_o\[468\]
+        snp_rsp_o\[476\] snp_rsp_o\[479\] snp_rsp_o\[489\] snp_rsp_o\[491\] snp_rsp_o\[494\]
+        snp_rsp_o\[508\] snp_rsp_o\[511\] snp_rsp_o\[512\]
       }
-      332.0 {
-        snp_rsp_o\[250\] snp_rsp_o\[251\] snp_rsp_o\[252\] snp_rsp_o\[253\] snp_rsp_o\[254\]
-        snp_rsp_o\[256\] snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[259\] snp_rsp_o\[263\]
-        snp_rsp_o\[264\] snp_rsp_o\[266\] snp_rsp_o\[267\] snp_rsp_o\[269\] snp_rsp_o\[270\]
-        snp_rsp_o\[271\] snp_rsp_o\[272\] snp_rsp_o\[273\] snp_rsp_o\[274\] snp_rsp_o\[275\]
-        snp_rsp_o\[276\] snp_rsp_o\[277\] snp_rsp_o\[278\] snp_rsp_o\[279\] snp_rsp_o\[283\]
-        snp_rsp_o\[284\] snp_rsp_o\[285\] snp_rsp_o\[286\] snp_rsp_o\[287\] snp_rsp_o\[288\]
-        snp_rsp_o\[290\] snp_rsp_o\[292\] snp_rsp_o\[293\] snp_rsp_o\[295\] snp_rsp_o\[296\]
-        snp_rsp_o\[299\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[302\] snp_rsp_o\[303\]
-        snp_rsp_o\[304\] snp_rsp_o\[305\] snp_rsp_o\[306\] snp_rsp_o\[307\] snp_rsp_o\[309\]
-        snp_rsp_o\[312\] snp_rsp_o\[313\] snp_rsp_o\[315\] snp_rsp_o\[317\] snp_rsp_o\[318\]
-        snp_rsp_o\[319\] snp_rsp_o\[320\] snp_rsp_o\[321\] snp_rsp_o\[322\] snp_rsp_o\[324\]
-        snp_rsp_o\[326\] snp_rsp_o\[328\] snp_rsp_o\[330\] snp_rsp_o\[332\] snp_rsp_o\[333\]
-        snp_rsp_o\[334\] snp_rsp_o\[335\] snp_rsp_o\[337\] snp_rsp_o\[338\] snp_rsp_o\[341\]
-        snp_rsp_o\[344\] snp_rsp_o\[345\] snp_rsp_o\[346\] snp_rsp_o\[347\] snp_rsp_o\[350\]
-        snp_rsp_o\[352\] snp_rsp_o\[353\] snp_rsp_o\[354\] snp_rsp_o\[355\] snp_rsp_o\[357\]
-        snp_rsp_o\[359\] snp_rsp_o\[362\] snp_rsp_o\[363\] snp_rsp_o\[364\] snp_rsp_o\[366\]
-        snp_rsp_o\[368\] snp_rsp_o\[369\] snp_rsp_o\[370\] snp_rsp_o\[371\] snp_rsp_o\[373\]
-        snp_rsp_o\[377\] snp_rsp_o\[378\] snp_rsp_o\[380\] snp_rsp_o\[381\] snp_rsp_o\[383\]
-        snp_rsp_o\[385\] snp_rsp_o\[386\] snp_rsp_o\[389\] snp_rsp_o\[390\] snp_rsp_o\[391\]
-        snp_rsp_o\[392\] snp_rsp_o\[394\] snp_rsp_o\[395\] snp_rsp_o\[398\] snp_rsp_o\[400\]
-        snp_rsp_o\[403\] snp_rsp_o\[405\] snp_rsp_o\[406\] snp_rsp_o\[408\] snp_rsp_o\[409\]
-        snp_rsp_o\[410\] snp_rsp_o\[412\] snp_rsp_o\[413\] snp_rsp_o\[415\] snp_rsp_o\[416\]
-        snp_rsp_o\[417\] snp_rsp_o\[420\] snp_rsp_o\[421\] snp_rsp_o\[422\] snp_rsp_o\[426\]
-        snp_rsp_o\[428\] snp_rsp_o\[430\] snp_rsp_o\[432\] snp_rsp_o\[433\] snp_rsp_o\[434\]
-        snp_rsp_o\[435\] snp_rsp_o\[436\] snp_rsp_o\[439\] snp_rsp_o\[440\] snp_rsp_o\[442\]
-        snp_rsp_o\[443\] snp_rsp_o\[444\] snp_rsp_o\[445\] snp_rsp_o\[447\] snp_rsp_o\[448\]
-        snp_rsp_o\[449\] snp_rsp_o\[450\] snp_rsp_o\[451\] snp_rsp_o\[452\] snp_rsp_o\[453\]
-        snp_rsp_o\[456\] snp_rsp_o\[457\] snp_rsp_o\[461\] snp_rsp_o\[462\] snp_rsp_o\[464\]
-        snp_rsp_o\[465\] snp_rsp_o\[466\] snp_rsp_o\[467\] snp_rsp_o\[470\] snp_rsp_o\[471\]
-        snp_rsp_o\[472\] snp_rsp_o\[475\] snp_rsp_o\[476\] snp_rsp_o\[477\] snp_rsp_o\[478\]
-        snp_rsp_o\[479\] snp_rsp_o\[481\] snp_rsp_o\[482\] snp_rsp_o\[483\] snp_rsp_o\[487\]
-        snp_rsp_o\[488\] snp_rsp_o\[489\] snp_rsp_o\[494\] snp_rsp_o\[496\] snp_rsp_o\[497\]
-        snp_rsp_o\[499\] snp_rsp_o\[500\] snp_rsp_o\[501\] snp_rsp_o\[505\] snp_rsp_o\[506\]
-        snp_rsp_o\[509\]
+      360.3 {
+        snp_rsp_o\[241\] snp_rsp_o\[245\] snp_rsp_o\[255\] snp_rsp_o\[262\] snp_rsp_o\[271\]
+        snp_rsp_o\[282\] snp_rsp_o\[287\] snp_rsp_o\[290\] snp_rsp_o\[295\] snp_rsp_o\[299\]
+        snp_rsp_o\[312\] snp_rsp_o\[320\] snp_rsp_o\[323\] snp_rsp_o\[330\] snp_rsp_o\[336\]
+        snp_rsp_o\[341\] snp_rsp_o\[343\] snp_rsp_o\[355\] snp_rsp_o\[359\] snp_rsp_o\[367\]
+        snp_rsp_o\[370\] snp_rsp_o\[391\] snp_rsp_o\[395\] snp_rsp_o\[401\] snp_rsp_o\[404\]
+        snp_rsp_o\[406\] snp_rsp_o\[411\] snp_rsp_o\[417\] snp_rsp_o\[427\] snp_rsp_o\[431\]
+        snp_rsp_o\[437\] snp_rsp_o\[440\] snp_rsp_o\[448\] snp_rsp_o\[452\] snp_rsp_o\[454\]
+        snp_rsp_o\[457\] snp_rsp_o\[464\] snp_rsp_o\[466\] snp_rsp_o\[472\] snp_rsp_o\[480\]
+        snp_rsp_o\[485\] snp_rsp_o\[497\] snp_rsp_o\[502\]
       }
-      334.7 {
-        snp_rsp_o\[249\] snp_rsp_o\[255\]
+      361.2 {
+        snp_rsp_o\[261\] snp_rsp_o\[268\] snp_rsp_o\[274\] snp_rsp_o\[276\] snp_rsp_o\[284\]
+        snp_rsp_o\[286\] snp_rsp_o\[297\] snp_rsp_o\[302\] snp_rsp_o\[306\] snp_rsp_o\[310\]
+        snp_rsp_o\[317\] snp_rsp_o\[319\] snp_rsp_o\[324\] snp_rsp_o\[332\] snp_rsp_o\[334\]
+        snp_rsp_o\[352\] snp_rsp_o\[357\] snp_rsp_o\[360\] snp_rsp_o\[365\] snp_rsp_o\[371\]
+        snp_rsp_o\[375\] snp_rsp_o\[378\] snp_rsp_o\[379\] snp_rsp_o\[380\] snp_rsp_o\[383\]
+        snp_rsp_o\[389\] snp_rsp_o\[393\] snp_rsp_o\[399\] snp_rsp_o\[402\] snp_rsp_o\[415\]
+        snp_rsp_o\[422\] snp_rsp_o\[424\] snp_rsp_o\[428\] snp_rsp_o\[432\] snp_rsp_o\[434\]
+        snp_rsp_o\[441\] snp_rsp_o\[442\] snp_rsp_o\[445\] snp_rsp_o\[447\] snp_rsp_o\[449\]
+        snp_rsp_o\[455\] snp_rsp_o\[458\] snp_rsp_o\[460\] snp_rsp_o\[462\] snp_rsp_o\[463\]
+        snp_rsp_o\[473\] snp_rsp_o\[474\] snp_rsp_o\[475\] snp_rsp_o\[478\] snp_rsp_o\[481\]
+        snp_rsp_o\[484\] snp_rsp_o\[488\] snp_rsp_o\[493\] snp_rsp_o\[496\] snp_rsp_o\[498\]
+        snp_rsp_o\[499\] snp_rsp_o\[503\] snp_rsp_o\[507\] snp_rsp_o\[510\]
       }
-      335.6 {
-        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[2\] snp_rsp_o\[3\] snp_rsp_o\[4\] snp_rsp_o\[5\]
-        snp_rsp_o\[6\] snp_rsp_o\[7\] snp_rsp_o\[8\] snp_rsp_o\[9\] snp_rsp_o\[10\] snp_rsp_o\[11\]
-        snp_rsp_o\[12\] snp_rsp_o\[13\] snp_rsp_o\[14\] snp_rsp_o\[15\] snp_rsp_o\[16\]
-        snp_rsp_o\[17\] snp_rsp_o\[18\] snp_rsp_o\[19\] snp_rsp_o\[20\] snp_rsp_o\[21\]
-        snp_rsp_o\[22\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[25\] snp_rsp_o\[26\]
-        snp_rsp_o\[27\] snp_rsp_o\[28\] snp_rsp_o\[29\] snp_rsp_o\[30\] snp_rsp_o\[31\]
-        snp_rsp_o\[32\] snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[35\] snp_rsp_o\[36\]
-        snp_rsp_o\[37\] snp_rsp_o\[38\] snp_rsp_o\[39\] snp_rsp_o\[40\] snp_rsp_o\[41\]
-        snp_rsp_o\[42\] snp_rsp_o\[43\] snp_rsp_o\[44\] snp_rsp_o\[45\] snp_rsp_o\[46\]
-        snp_rsp_o\[47\] snp_rsp_o\[48\] snp_rsp_o\[49\] snp_rsp_o\[50\] snp_rsp_o\[51\]
-        snp_rsp_o\[52\] snp_rsp_o\[53\] snp_rsp_o\[54\] snp_rsp_o\[55\] snp_rsp_o\[56\]
-        snp_rsp_o\[57\] snp_rsp_o\[58\] snp_rsp_o\[59\] snp_rsp_o\[60\] snp_rsp_o\[61\]
-        snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[64\] snp_rsp_o\[65\] snp_rsp_o\[66\]
-        snp_rsp_o\[67\] snp_rsp_o\[68\] snp_rsp_o\[69\] snp_rsp_o\[70\] snp_rsp_o\[71\]
-        snp_rsp_o\[72\] snp_rsp_o\[73\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[76\]
-        snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[79\] snp_rsp_o\[80\] snp_rsp_o\[81\]
-        snp_rsp_o\[82\] snp_rsp_o\[83\] snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\]
-        snp_rsp_o\[87\] snp_rsp_o\[88\] snp_rsp_o\[89\] snp_rsp_o\[90\] snp_rsp_o\[91\]
-        snp_rsp_o\[92\] snp_rsp_o\[93\] snp_rsp_o\[94\] snp_rsp_o\[95\] snp_rsp_o\[96\]
-        snp_rsp_o\[97\] snp_rsp_o\[98\] snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[101\]
-        snp_rsp_o\[102\] snp_rsp_o\[103\] snp_rsp_o\[104\] snp_rsp_o\[105\] snp_rsp_o\[106\]
-        snp_rsp_o\[107\] snp_rsp_o\[108\] snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[111\]
-        snp_rsp_o\[112\] snp_rsp_o\[113\] snp_rsp_o\[114\] snp_rsp_o\[115\] snp_rsp_o\[116\]
-        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[119\] snp_rsp_o\[120\] snp_rsp_o\[121\]
-        snp_rsp_o\[122\] snp_rsp_o\[123\] snp_rsp_o\[124\] snp_rsp_o\[125\] snp_rsp_o\[126\]
-        snp_rsp_o\[127\] snp_rsp_o\[128\] snp_rsp_o\[129\] snp_rsp_o\[130\] snp_rsp_o\[131\]
-        snp_rsp_o\[132\] snp_rsp_o\[133\] snp_rsp_o\[134\] snp_rsp_o\[135\] snp_rsp_o\[136\]
-        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[139\] snp_rsp_o\[140\] snp_rsp_o\[141\]
-        snp_rsp_o\[142\] snp_rsp_o\[143\] snp_rsp_o\[144\] snp_rsp_o\[145\] snp_rsp_o\[146\]
-        snp_rsp_o\[147\] snp_rsp_o\[148\] snp_rsp_o\[149\] snp_rsp_o\[150\] snp_rsp_o\[151\]
-        snp_rsp_o\[152\] snp_rsp_o\[153\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
-        snp_rsp_o\[157\] snp_rsp_o\[158\] snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[161\]
-        snp_rsp_o\[162\] snp_rsp_o\[163\] snp_rsp_o\[164\] snp_rsp_o\[165\] snp_rsp_o\[166\]
-        snp_rsp_o\[167\] snp_rsp_o\[168\] snp_rsp_o\[169\] snp_rsp_o\[170\] snp_rsp_o\[171\]
-        snp_rsp_o\[172\] snp_rsp_o\[173\] snp_rsp_o\[174\] snp_rsp_o\[175\] snp_rsp_o\[176\]
-        snp_rsp_o\[177\] snp_rsp_o\[178\] snp_rsp_o\[179\] snp_rsp_o\[180\] snp_rsp_o\[181\]
-        snp_rsp_o\[182\] snp_rsp_o\[183\] snp_rsp_o\[184\] snp_rsp_o\[185\] snp_rsp_o\[186\]
-        snp_rsp_o\[187\] snp_rsp_o\[188\] snp_rsp_o\[189\] snp_rsp_o\[190\] snp_rsp_o\[191\]
-        snp_rsp_o\[192\] snp_rsp_o\[193\] snp_rsp_o\[194\] snp_rsp_o\[195\] snp_rsp_o\[196\]
-        snp_rsp_o\[197\] snp_rsp_o\[198\] snp_rsp_o\[199\] snp_rsp_o\[200\] snp_rsp_o\[201\]
-        snp_rsp_o\[202\] snp_rsp_o\[203\] snp_rsp_o\[204\] snp_rsp_o\[205\] snp_rsp_o\[206\]
-        snp_rsp_o\[207\] snp_rsp_o\[208\] snp_rsp_o\[209\] snp_rsp_o\[210\] snp_rsp_o\[211\]
-        snp_rsp_o\[212\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[215\] snp_rsp_o\[216\]
-        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[220\] snp_rsp_o\[221\]
-        snp_rsp_o\[222\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[225\] snp_rsp_o\[226\]
-        snp_rsp_o\[227\] snp_rsp_o\[228\] snp_rsp_o\[229\] snp_rsp_o\[230\] snp_rsp_o\[231\]
-        snp_rsp_o\[232\] snp_rsp_o\[233\] snp_rsp_o\[234\] snp_rsp_o\[235\] snp_rsp_o\[236\]
-        snp_rsp_o\[237\] snp_rsp_o\[238\] snp_rsp_o\[239\] snp_rsp_o\[240\] snp_rsp_o\[241\]
-        snp_rsp_o\[242\] snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[245\] snp_rsp_o\[246\]
-        snp_rsp_o\[247\] snp_rsp_o\[248\] snp_rsp_o\[260\] snp_rsp_o\[261\] snp_rsp_o\[262\]
-        snp_rsp_o\[265\] snp_rsp_o\[268\] snp_rsp_o\[280\] snp_rsp_o\[281\] snp_rsp_o\[282\]
-        snp_rsp_o\[289\] snp_rsp_o\[291\] snp_rsp_o\[294\] snp_rsp_o\[297\] snp_rsp_o\[298\]
-        snp_rsp_o\[308\] snp_rsp_o\[310\] snp_rsp_o\[311\] snp_rsp_o\[314\] snp_rsp_o\[316\]
-        snp_rsp_o\[323\] snp_rsp_o\[325\] snp_rsp_o\[327\] snp_rsp_o\[329\] snp_rsp_o\[331\]
-        snp_rsp_o\[336\] snp_rsp_o\[339\] snp_rsp_o\[340\] snp_rsp_o\[342\] snp_rsp_o\[343\]
-        snp_rsp_o\[348\] snp_rsp_o\[349\] snp_rsp_o\[351\] snp_rsp_o\[356\] snp_rsp_o\[358\]
-        snp_rsp_o\[360\] snp_rsp_o\[361\] snp_rsp_o\[365\] snp_rsp_o\[367\] snp_rsp_o\[372\]
-        snp_rsp_o\[374\] snp_rsp_o\[375\] snp_rsp_o\[376\] snp_rsp_o\[379\] snp_rsp_o\[382\]
-        snp_rsp_o\[384\] snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[393\] snp_rsp_o\[396\]
-        snp_rsp_o\[397\] snp_rsp_o\[399\] snp_rsp_o\[401\] snp_rsp_o\[402\] snp_rsp_o\[404\]
-        snp_rsp_o\[407\] snp_rsp_o\[411\] snp_rsp_o\[414\] snp_rsp_o\[418\] snp_rsp_o\[419\]
-        snp_rsp_o\[423\] snp_rsp_o\[424\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[429\]
-        snp_rsp_o\[431\] snp_rsp_o\[437\] snp_rsp_o\[438\] snp_rsp_o\[441\] snp_rsp_o\[446\]
-        snp_rsp_o\[454\] snp_rsp_o\[455\] snp_rsp_o\[458\] snp_rsp_o\[459\] snp_rsp_o\[460\]
-        snp_rsp_o\[463\] snp_rsp_o\[468\] snp_rsp_o\[469\] snp_rsp_o\[473\] snp_rsp_o\[474\]
-        snp_rsp_o\[493\] snp_rsp_o\[495\] snp_rsp_o\[502\] snp_rsp_o\[504\] snp_rsp_o\[507\]
-        snp_rsp_o\[510\]
+      377.9 {
+        snp_rsp_o\[264\] snp_rsp_o\[349\] snp_rsp_o\[361\] snp_rsp_o\[413\] snp_rsp_o\[446\]
       }
-      337.9 {
-        snp_rsp_o\[512\]
+      380.9 {
+        snp_rsp_o\[236\] snp_rsp_o\[237\] snp_rsp_o\[239\] snp_rsp_o\[240\] snp_rsp_o\[242\]
+        snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[247\] snp_rsp_o\[248\] snp_rsp_o\[249\]
+        snp_rsp_o\[254\]
       }
-      341.2 {
-        srch_hit_o\[0\]
-      }
-      382.0 {
+      389.5 {
         ntc_free_next_o
       }
-      396.3 {
-        mark_alloc_o\[1\]
-      }
-      405.6 {
+      406.8 {
         wb_free_next_o
       }
-      413.3 {
+      429.9 {
+        srch_hit_o\[1\]
+      }
+      438.9 {
+        srch_hit_o\[0\]
+      }
+      534.8 {
+        wdat_o\[149\]
+      }
+      540.7 {
+        wdat_o\[99\] wdat_o\[103\]
+      }
+      542.6 {
+        wdat_o\[20\] wdat_o\[31\] wdat_o\[118\]
+      }
+      544.7 {
+        wdat_o\[136\]
+      }
+      546.7 {
+        wdat_o\[16\] wdat_o\[19\] wdat_o\[21\] wdat_o\[93\] wdat_o\[111\] wdat_o\[115\]
+        wdat_o\[134\] wdat_o\[137\] wdat_o\[147\] wdat_o\[179\]
+      }
+      548.7 {
+        wdat_o\[23\] wdat_o\[33\] wdat_o\[148\] wdat_o\[150\] wdat_o\[171\] wdat_o\[174\]
+      }
+      576.6 {
+        wdat_o\[106\] wdat_o\[127\] wdat_o\[184\] wdat_o\[199\] wdat_o\[203\] wdat_o\[214\]
+        wdat_o\[230\]
+      }
+      578.9 {
+        wdat_o\[79\] wdat_o\[190\] wdat_o\[191\] wdat_o\[194\] wdat_o\[225\] wdat_o\[227\]
+        wdat_o\[238\] wdat_o\[240\] wdat_o\[243\] wdat_o\[252\]
+      }
+      585.8 {
+        wdat_o\[25\] wdat_o\[34\] wdat_o\[35\] wdat_o\[56\] wdat_o\[59\] wdat_o\[68\] wdat_o\[71\]
+        wdat_o\[77\] wdat_o\[84\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\] wdat_o\[112\]
+        wdat_o\[128\] wdat_o\[138\] wdat_o\[159\] wdat_o\[163\] wdat_o\[164\] wdat_o\[167\]
+        wdat_o\[170\] wdat_o\[181\]
+      }
+      588.2 {
+        wdat_o\[24\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[32\] wdat_o\[36\]
+        wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[52\] wdat_o\[53\] wdat_o\[55\]
+        wdat_o\[58\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[67\] wdat_o\[69\]
+        wdat_o\[72\] wdat_o\[73\] wdat_o\[78\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\]
+        wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\] wdat_o\[96\]
+        wdat_o\[97\] wdat_o\[100\] wdat_o\[101\] wdat_o\[109\] wdat_o\[110\] wdat_o\[113\]
+        wdat_o\[114\] wdat_o\[116\] wdat_o\[117\] wdat_o\[119\] wdat_o\[123\] wdat_o\[124\]
+        wdat_o\[125\] wdat_o\[126\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
+        wdat_o\[135\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
+        wdat_o\[144\] wdat_o\[145\] wdat_o\[152\] wdat_o\[153\] wdat_o\[155\] wdat_o\[157\]
+        wdat_o\[158\] wdat_o\[161\] wdat_o\[162\] wdat_o\[165\] wdat_o\[166\] wdat_o\[168\]
+        wdat_o\[172\] wdat_o\[176\] wdat_o\[177\] wdat_o\[182\] wdat_o\[186\] wdat_o\[188\]
+        wdat_o\[189\]
+      }
+      592.9 {
+        wdat_o\[0\] wdat_o\[14\] wdat_o\[18\] wdat_o\[22\] wdat_o\[26\] wdat_o\[39\] wdat_o\[40\]
+        wdat_o\[51\] wdat_o\[54\] wdat_o\[57\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[70\]
+        wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[85\] wdat_o\[91\] wdat_o\[95\] wdat_o\[98\]
+        wdat_o\[107\] wdat_o\[122\] wdat_o\[133\] wdat_o\[146\] wdat_o\[151\] wdat_o\[154\]
+        wdat_o\[156\] wdat_o\[160\] wdat_o\[169\] wdat_o\[173\] wdat_o\[175\] wdat_o\[178\]
+        wdat_o\[183\] wdat_o\[185\] wdat_o\[192\] wdat_o\[193\] wdat_o\[195\] wdat_o\[197\]
+        wdat_o\[198\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[204\] wdat_o\[205\]
+        wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
+        wdat_o\[213\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\]
+        wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[226\]
+        wdat_o\[228\] wdat_o\[229\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[239\] wdat_o\[241\] wdat_o\[242\]
+        wdat_o\[244\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
+        wdat_o\[251\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\]
+      }
+      595.3 {
+        wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[15\]
+        wdat_o\[17\]
+      }
+      602.6 {
+        wdat_o\[4\] wdat_o\[108\]
+      }
+      607.5 {
+        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[43\]
+        wdat_o\[88\] wdat_o\[120\] wdat_o\[121\] wdat_o\[180\] wdat_o\[187\] wdat_o\[196\]
+        wdat_o\[209\] wdat_o\[246\]
+      }
+      621.2 {
+        mark_alloc_o\[1\]
+      }
+      629.1 {
         mark_alloc_o\[0\]
       }
-      424.7 {
-        wdat_o\[250\] wdat_o\[253\] wdat_o\[255\]
+      656.2 {
+        req_o\[0\] req_o\[1\]
       }
-      426.4 {
-        wdat_o\[6\] wdat_o\[10\] wdat_o\[111\] wdat_o\[118\] wdat_o\[148\] wdat_o\[182\]
-        wdat_o\[191\] wdat_o\[217\] wdat_o\[251\] wdat_o\[252\] wdat_o\[254\]
+      665.1 {
+        req_o\[2\]
       }
-      428.1 {
-        wdat_o\[0\] wdat_o\[18\] wdat_o\[20\] wdat_o\[31\] wdat_o\[33\] wdat_o\[91\] wdat_o\[127\]
-        wdat_o\[134\] wdat_o\[147\] wdat_o\[188\] wdat_o\[195\] wdat_o\[226\]
+      667.2 {
+        snp_mark_rsp_o\[0\]
       }
-      429.9 {
-        wdat_o\[11\] wdat_o\[12\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[19\]
-        wdat_o\[21\] wdat_o\[24\] wdat_o\[51\] wdat_o\[65\] wdat_o\[93\] wdat_o\[115\] wdat_o\[119\]
-        wdat_o\[137\] wdat_o\[171\] wdat_o\[179\] wdat_o\[189\] wdat_o\[194\] wdat_o\[196\]
-        wdat_o\[247\] wdat_o\[249\]
+      676.0 {
+        snp_mark_rsp_o\[1\]
       }
-      431.7 {
-        wdat_o\[244\]
-      }
-      444.4 {
-        wdat_o\[245\]
-      }
-      454.0 {
-        wdat_o\[9\] wdat_o\[88\] wdat_o\[121\]
-      }
-      464.0 {
-        wdat_o\[5\] wdat_o\[7\]
-      }
-      468.1 {
-        wdat_o\[34\]
-      }
-      470.2 {
-        wdat_o\[13\] wdat_o\[29\] wdat_o\[54\] wdat_o\[130\]
-      }
-      472.3 {
-        wdat_o\[28\] wdat_o\[64\] wdat_o\[96\] wdat_o\[101\] wdat_o\[123\] wdat_o\[133\]
-        wdat_o\[139\] wdat_o\[140\] wdat_o\[248\]
-      }
-      480.9 {
-        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
-      }
-      485.3 {
-        wdat_o\[8\] wdat_o\[22\] wdat_o\[23\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[30\]
-        wdat_o\[32\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[50\] wdat_o\[53\]
-        wdat_o\[55\] wdat_o\[62\] wdat_o\[79\] wdat_o\[84\] wdat_o\[95\] wdat_o\[100\] wdat_o\[103\]
-        wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[112\] wdat_o\[113\] wdat_o\[120\]
-        wdat_o\[122\] wdat_o\[124\] wdat_o\[125\] wdat_o\[128\] wdat_o\[131\] wdat_o\[132\]
-        wdat_o\[135\] wdat_o\[141\] wdat_o\[143\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
-        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\]
-        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[164\] wdat_o\[165\] wdat_o\[167\]
-        wdat_o\[173\] wdat_o\[174\] wdat_o\[176\] wdat_o\[180\] wdat_o\[185\] wdat_o\[186\]
-        wdat_o\[187\] wdat_o\[190\] wdat_o\[192\] wdat_o\[193\] wdat_o\[206\] wdat_o\[209\]
-        wdat_o\[246\]
-      }
-      496.4 {
-        req_o\[0\]
-      }
-      506.2 {
-        req_o\[1\]
-      }
-      520.5 {
-        wdat_o\[214\]
-      }
-      522.5 {
-        wdat_o\[69\] wdat_o\[72\] wdat_o\[78\] wdat_o\[94\] wdat_o\[175\] wdat_o\[199\]
-        wdat_o\[203\] wdat_o\[205\] wdat_o\[235\] wdat_o\[243\]
-      }
-      537.2 {
-        wdat_o\[77\] wdat_o\[172\]
-      }
-      564.4 {
-        wdat_o\[74\]
-      }
-      566.8 {
-        req_o\[2\] wdat_o\[38\] wdat_o\[73\] wdat_o\[97\] wdat_o\[161\] wdat_o\[177\] wdat_o\[204\]
-        wdat_o\[231\] wdat_o\[239\]
-      }
-      569.2 {
-        wdat_o\[48\] wdat_o\[49\] wdat_o\[63\] wdat_o\[66\] wdat_o\[82\] wdat_o\[85\] wdat_o\[87\]
-        wdat_o\[114\] wdat_o\[126\] wdat_o\[162\] wdat_o\[163\] wdat_o\[168\] wdat_o\[200\]
-        wdat_o\[208\] wdat_o\[213\] wdat_o\[232\] wdat_o\[234\] wdat_o\[237\] wdat_o\[238\]
-      }
-      575.4 {
+      689.9 {
         req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\]
         req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\]
         req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\]
         req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\]
-        req_o\[45\] req_o\[46\] req_o\[47\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\]
-        req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
+        req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\]
+        req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
       }
-      584.1 {
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\]
-        wdat_o\[47\] wdat_o\[52\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
-        wdat_o\[61\] wdat_o\[67\] wdat_o\[68\] wdat_o\[70\] wdat_o\[71\] wdat_o\[75\] wdat_o\[76\]
-        wdat_o\[80\] wdat_o\[81\] wdat_o\[83\] wdat_o\[86\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\]
-        wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\] wdat_o\[109\]
-        wdat_o\[110\] wdat_o\[116\] wdat_o\[117\] wdat_o\[129\] wdat_o\[136\] wdat_o\[138\]
-        wdat_o\[142\] wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[166\] wdat_o\[169\]
-        wdat_o\[170\] wdat_o\[178\] wdat_o\[181\] wdat_o\[183\] wdat_o\[184\] wdat_o\[197\]
-        wdat_o\[198\] wdat_o\[201\] wdat_o\[202\] wdat_o\[207\] wdat_o\[210\] wdat_o\[211\]
-        wdat_o\[212\] wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\]
-        wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\]
-        wdat_o\[228\] wdat_o\[229\] wdat_o\[230\] wdat_o\[233\] wdat_o\[236\] wdat_o\[240\]
-        wdat_o\[241\] wdat_o\[242\]
-      }
-      585.3 {
-        req_o\[48\]
-      }
-      590.4 {
-        snp_mark_rsp_o\[0\]
-      }
-      592.1 {
-        snp_mark_rsp_o\[1\]
-      }
-      647.4 {
+      806.7 {
         wdat_o\[256\]
       }
-      730.8 {
+      894.4 {
         wdat_o\[260\]
       }
-      850.9 {
+      920.7 {
         snp_rsp_o\[516\]
       }
-      858.0 {
+      922.3 {
         wdat_o\[258\]
       }
-      875.1 {
+      939.9 {
         wdat_o\[259\]
       }
-      1007.1 {
-        ntc_next_id_o\[0\]
-      }
-      1041.5 {
-        ntc_next_id_o\[2\]
-      }
-      1050.5 {
-        ntc_next_id_o\[1\]
-      }
-      1088.0 {
+      1064.7 {
         req_o\[65\]
       }
-      1104.7 {
+      1079.8 {
         req_o\[64\]
       }
-      1194.1 {
+      1084.2 {
+        ntc_next_id_o\[2\]
+      }
+      1234.6 {
         srch_hit_o\[2\]
       }
-      1294.4 {
-        req_o\[61\]
+      1238.0 {
+        ntc_next_id_o\[0\] ntc_next_id_o\[1\]
       }
-      1312.5 {
+      1269.0 {
         req_o\[59\]
       }
-      1360.2 {
+      1287.4 {
+        req_o\[61\]
+      }
+      1300.2 {
         req_o\[60\]
       }
-      1418.7 {
+      1500.8 {
         wdat_o\[257\]
       }
-      1448.9 {
+      1614.9 {
+        ntc_marks_o\[4\] ntc_marks_o\[5\] ntc_marks_o\[14\] ntc_marks_o\[15\]
+      }
+      1632.6 {
+        ntc_marks_o\[12\]
+      }
+      1650.8 {
+        ntc_marks_o\[6\] ntc_marks_o\[7\] ntc_marks_o\[13\]
+      }
+      1707.6 {
         ev_o\[91\] ev_o\[98\] ev_o\[329\]
       }
-      1596.9 {
-        ntc_marks_o\[5\] ntc_marks_o\[6\] ntc_marks_o\[7\]
+      1718.1 {
+        ntc_marks_o\[3\] ntc_marks_o\[9\]
       }
-      1607.8 {
-        ntc_marks_o\[14\] ntc_marks_o\[15\]
+      1735.0 {
+        ntc_marks_o\[2\] ntc_marks_o\[8\]
       }
-      1614.8 {
-        ntc_marks_o\[4\] ntc_marks_o\[12\] ntc_marks_o\[13\]
-      }
-      1714.2 {
-        ntc_marks_o\[0\]
-      }
-      1731.1 {
-        ntc_marks_o\[1\] ntc_marks_o\[2\] ntc_marks_o\[3\] ntc_marks_o\[8\] ntc_marks_o\[9\]
-      }
-      1739.6 {
+      1743.4 {
         ntc_marks_o\[10\] ntc_marks_o\[11\]
       }
-      1783.2 {
+      1752.2 {
+        ntc_marks_o\[0\] ntc_marks_o\[1\]
+      }
+      1811.3 {
         wdat_valid_o
       }
-      2090.8 {
+      2086.3 {
         req_valid_o
       }
-      2239.0 {
+      2236.3 {
         held_o\[0\]
       }
-      2240.0 {
+      2248.3 {
         held_o\[1\]
       }
-      2328.6 {
+      2327.2 {
         wb_free_count_o
       }
       2604.0 {
@@ -16128,493 +15878,406 @@ set port_budgets {
   }
   tn_l1d {
     input {
-      278.2 {
-        ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
-        ret_lq_id_i\[5\]
-      }
-      279.2 {
+      272.6 {
         ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
         ret_lq_id_i\[11\]
       }
-      291.6 {
+      274.7 {
+        ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
+        ret_lq_id_i\[5\]
+      }
+      284.5 {
         ret_valid_i\[1\]
       }
-      298.3 {
+      291.4 {
         ret_valid_i\[0\]
       }
-      301.3 {
-        ld_req_i\[173\]
-      }
-      301.7 {
+      294.1 {
         ld_req_i\[172\]
       }
-      302.1 {
-        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      294.5 {
+        ld_req_i\[61\]
       }
-      302.6 {
+      297.3 {
         ld_req_i\[62\]
       }
+      297.7 {
+        ld_req_i\[63\]
+      }
+      298.1 {
+        ld_req_i\[170\] ld_req_i\[171\]
+      }
+      299.8 {
+        ld_req_i\[64\] ld_req_i\[174\]
+      }
+      302.4 {
+        ld_req_i\[173\]
+      }
       303.0 {
-        ld_req_i\[170\]
-      }
-      303.9 {
-        ld_req_i\[171\]
-      }
-      304.0 {
-        txn_cmd_valid_i\[0\]
-      }
-      306.6 {
-        ld_req_i\[65\]
-      }
-      307.0 {
-        ld_req_i\[175\]
-      }
-      307.6 {
-        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
-      }
-      308.9 {
-        ld_req_i\[66\]
-      }
-      309.4 {
         sq_mask_i
       }
-      310.7 {
-        ld_req_i\[174\]
+      304.1 {
+        ld_req_i\[65\]
       }
-      311.8 {
-        txn_cmd_valid_i\[1\]
+      304.6 {
+        ld_req_i\[66\]
       }
-      317.2 {
-        txn_cmd_i\[3\] txn_cmd_i\[4\] txn_cmd_i\[5\]
+      308.7 {
+        ld_req_i\[175\]
       }
-      321.3 {
+      318.0 {
         ld_req_i\[67\]
       }
-      325.1 {
+      320.7 {
         ld_req_i\[176\]
       }
-      331.4 {
+      320.9 {
         sq_valid_i
       }
-      362.2 {
+      323.0 {
+        txn_cmd_valid_i\[0\]
+      }
+      327.4 {
+        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
+      }
+      332.1 {
+        txn_cmd_valid_i\[1\]
+      }
+      336.4 {
+        txn_cmd_i\[3\] txn_cmd_i\[4\] txn_cmd_i\[5\]
+      }
+      357.6 {
         st_req_i\[0\]
       }
-      367.8 {
-        paddr_i\[8\]
-      }
-      368.7 {
-        paddr_i\[10\] paddr_i\[11\]
-      }
-      370.6 {
+      357.7 {
         st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
         st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
         st_req_i\[77\] st_req_i\[78\]
       }
-      379.1 {
+      358.8 {
+        paddr_i\[8\]
+      }
+      359.6 {
+        paddr_i\[10\] paddr_i\[11\]
+      }
+      371.8 {
         paddr_i\[9\]
       }
-      388.5 {
-        paddr_i\[4\] paddr_i\[5\]
+      379.8 {
+        paddr_i\[4\]
       }
-      389.5 {
-        paddr_i\[2\] paddr_i\[3\]
-      }
-      395.6 {
-        paddr_i\[6\]
-      }
-      397.6 {
+      384.0 {
         st_req_valid_i
       }
-      404.1 {
+      384.5 {
+        paddr_i\[5\]
+      }
+      394.4 {
+        paddr_i\[6\]
+      }
+      400.7 {
         paddr_i\[7\]
       }
-      444.4 {
-        penable_i psel_i
+      404.0 {
+        psel_i
       }
-      448.9 {
-        st_req_i\[99\]
+      406.2 {
+        penable_i
       }
-      451.9 {
-        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
+      430.6 {
+        paddr_i\[2\]
       }
-      456.5 {
+      431.9 {
+        paddr_i\[3\]
+      }
+      450.4 {
         pwrite_i
       }
-      459.6 {
-        st_req_i\[106\]
+      451.9 {
+        st_req_i\[108\]
       }
-      461.2 {
-        st_req_i\[107\] st_req_i\[108\]
+      453.5 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[106\] st_req_i\[107\]
       }
-      462.8 {
-        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
-      }
-      464.5 {
-        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
-      }
-      466.1 {
-        paddr_i\[0\] paddr_i\[1\] st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\]
-        st_req_i\[116\]
-      }
-      467.8 {
-        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
-        st_req_i\[120\]
-      }
-      469.5 {
-        st_req_i\[117\]
-      }
-      474.6 {
+      455.0 {
         st_req_i\[85\]
       }
-      476.3 {
-        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+      456.6 {
+        st_req_i\[88\]
       }
-      478.1 {
-        st_req_i\[94\]
+      458.2 {
+        paddr_i\[0\]
       }
-      479.9 {
-        st_req_i\[110\]
+      459.8 {
+        paddr_i\[1\] st_req_i\[91\] st_req_i\[92\] st_req_i\[101\] st_req_i\[102\]
       }
-      485.3 {
-        st_req_i\[111\] st_req_i\[121\]
+      461.4 {
+        st_req_i\[89\] st_req_i\[90\] st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[97\]
+        st_req_i\[98\] st_req_i\[99\] st_req_i\[100\] st_req_i\[103\] st_req_i\[104\]
       }
-      487.2 {
-        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
+      463.0 {
+        st_req_i\[95\] st_req_i\[105\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
+        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
       }
-      528.9 {
+      464.6 {
+        st_req_i\[82\] st_req_i\[84\] st_req_i\[114\] st_req_i\[119\]
+      }
+      466.3 {
+        st_req_i\[81\] st_req_i\[83\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
+      }
+      469.6 {
+        st_req_i\[109\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
+      }
+      499.1 {
         pwdata_i\[0\]
       }
-      546.0 {
-        srsp_credit_i
-      }
-      553.7 {
+      554.5 {
         req_credit_i
       }
-      556.3 {
+      557.1 {
+        srsp_credit_i
+      }
+      562.6 {
         wdat_credit_i
       }
-      572.6 {
+      568.7 {
         ld_req_i\[49\]
       }
-      578.8 {
-        st_req_i\[80\]
-      }
-      581.7 {
+      576.8 {
         st_req_i\[79\]
       }
-      584.3 {
+      577.3 {
         ld_req_i\[158\]
       }
-      600.4 {
+      579.7 {
+        st_req_i\[80\]
+      }
+      585.8 {
+        ld_req_i\[215\] ld_req_i\[217\]
+      }
+      588.8 {
+        ld_req_i\[216\]
+      }
+      601.6 {
         rdat_valid_i
       }
-      606.4 {
+      602.2 {
         ld_req_valid_i
       }
-      607.0 {
-        ld_req_i\[106\] ld_req_i\[108\]
+      611.6 {
+        ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
       }
-      610.3 {
-        ld_req_i\[107\]
-      }
-      613.7 {
-        ld_req_i\[215\]
-      }
-      617.2 {
-        ld_req_i\[216\] ld_req_i\[217\]
-      }
-      675.6 {
-        ld_req_i\[105\]
-      }
-      703.1 {
-        ld_req_i\[214\]
-      }
-      711.2 {
+      625.4 {
         txn_abort_ack_i\[1\]
       }
-      716.1 {
+      629.0 {
+        ld_req_i\[92\]
+      }
+      632.7 {
         ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
         ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
-        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
-        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
-        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
-        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
-        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
-        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
-        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
-        ld_req_i\[209\] txn_abort_ack_i\[0\]
+        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[86\]
+        ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\] ld_req_i\[93\]
+        ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\]
+        ld_req_i\[101\] ld_req_i\[102\] ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\]
+        ld_req_i\[180\] ld_req_i\[181\] ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\]
+        ld_req_i\[185\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\]
+        ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\]
+        ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\]
+        ld_req_i\[200\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\]
+        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
+        ld_req_i\[210\] ld_req_i\[211\] txn_abort_ack_i\[0\]
       }
-      721.2 {
-        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
-        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
+      644.1 {
+        ld_req_i\[85\] ld_req_i\[96\]
       }
-      726.3 {
-        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
-        ld_req_i\[201\]
+      644.4 {
+        ld_req_i\[214\]
       }
-      728.2 {
+      700.5 {
+        ld_req_i\[105\]
+      }
+      725.5 {
         snp_valid_i
       }
-      773.3 {
-        ld_req_i\[104\]
-      }
-      792.0 {
+      758.6 {
         ld_req_i\[213\]
       }
-      818.7 {
-        st_req_i\[57\]
+      782.7 {
+        ld_req_i\[104\]
       }
-      825.7 {
+      795.5 {
         pwdata_i\[1\]
       }
-      840.2 {
-        st_req_i\[70\]
+      837.0 {
+        st_req_i\[63\]
       }
-      847.7 {
-        st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
+      844.5 {
+        st_req_i\[44\] st_req_i\[45\] st_req_i\[48\] st_req_i\[49\] st_req_i\[50\] st_req_i\[51\]
       }
-      855.3 {
-        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
-        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
-        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
-        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
-        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
-        st_req_i\[74\]
+      852.1 {
+        st_req_i\[16\] st_req_i\[46\] st_req_i\[62\] st_req_i\[64\] st_req_i\[66\] st_req_i\[68\]
+        st_req_i\[69\] st_req_i\[70\] st_req_i\[72\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
       }
-      863.1 {
-        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
-        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
-        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
-        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
-        st_req_i\[75\]
+      859.8 {
+        st_req_i\[47\] st_req_i\[60\] st_req_i\[61\] st_req_i\[65\] st_req_i\[67\] st_req_i\[71\]
       }
-      871.0 {
-        st_req_i\[65\]
+      867.8 {
+        ld_req_i\[103\]
       }
-      879.2 {
-        ld_req_i\[103\] ld_req_i\[212\]
+      875.9 {
+        ld_req_i\[212\]
       }
-      913.6 {
-        pwdata_i\[28\] st_req_i\[30\]
+      910.1 {
+        pwdata_i\[28\] st_req_i\[13\] st_req_i\[15\] st_req_i\[24\] st_req_i\[41\] st_req_i\[52\]
+        st_req_i\[53\] st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\] st_req_i\[58\]
+        st_req_i\[59\]
       }
-      922.7 {
-        pwdata_i\[26\] pwdata_i\[27\]
+      919.2 {
+        pwdata_i\[26\] pwdata_i\[27\] st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[18\]
+        st_req_i\[19\] st_req_i\[20\] st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[25\]
+        st_req_i\[26\] st_req_i\[27\] st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\]
+        st_req_i\[32\] st_req_i\[33\] st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\]
+        st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[42\] st_req_i\[43\]
       }
-      932.0 {
+      928.4 {
         pwdata_i\[25\]
       }
-      961.3 {
-        rsp_valid_i
-      }
-      992.8 {
-        pwdata_i\[6\]
-      }
-      1015.2 {
-        pwdata_i\[5\]
-      }
-      1038.8 {
-        ld_req_i\[51\] ld_req_i\[160\]
-      }
-      1051.1 {
-        pwdata_i\[4\]
-      }
-      1076.6 {
-        ld_req_i\[52\] ld_req_i\[161\] pwdata_i\[24\]
-      }
-      1089.9 {
-        ld_req_i\[0\] ld_req_i\[50\] ld_req_i\[53\] ld_req_i\[54\] ld_req_i\[55\] ld_req_i\[56\]
-        ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\] ld_req_i\[109\] ld_req_i\[159\]
-        ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\] ld_req_i\[165\] ld_req_i\[166\]
-        ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\]
+      945.2 {
+        ld_req_i\[0\] ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\]
+        ld_req_i\[6\] ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\]
+        ld_req_i\[12\] ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\]
+        ld_req_i\[18\] ld_req_i\[19\] ld_req_i\[20\] ld_req_i\[21\] ld_req_i\[22\] ld_req_i\[23\]
+        ld_req_i\[24\] ld_req_i\[25\] ld_req_i\[26\] ld_req_i\[27\] ld_req_i\[28\] ld_req_i\[29\]
+        ld_req_i\[30\] ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\]
+        ld_req_i\[36\] ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\]
+        ld_req_i\[42\] ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\]
+        ld_req_i\[48\] ld_req_i\[50\] ld_req_i\[51\] ld_req_i\[52\] ld_req_i\[53\] ld_req_i\[54\]
+        ld_req_i\[55\] ld_req_i\[56\] ld_req_i\[57\] ld_req_i\[58\] ld_req_i\[59\] ld_req_i\[60\]
+        ld_req_i\[109\] ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\]
+        ld_req_i\[114\] ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\]
+        ld_req_i\[119\] ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\]
+        ld_req_i\[124\] ld_req_i\[125\] ld_req_i\[126\] ld_req_i\[127\] ld_req_i\[128\]
+        ld_req_i\[129\] ld_req_i\[130\] ld_req_i\[131\] ld_req_i\[132\] ld_req_i\[133\]
+        ld_req_i\[134\] ld_req_i\[135\] ld_req_i\[136\] ld_req_i\[137\] ld_req_i\[138\]
+        ld_req_i\[139\] ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\]
+        ld_req_i\[144\] ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\]
+        ld_req_i\[149\] ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\]
+        ld_req_i\[154\] ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] ld_req_i\[159\]
+        ld_req_i\[160\] ld_req_i\[161\] ld_req_i\[162\] ld_req_i\[163\] ld_req_i\[164\]
+        ld_req_i\[165\] ld_req_i\[166\] ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\]
+        pwdata_i\[4\] pwdata_i\[5\] pwdata_i\[6\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\]
         pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\] pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\]
-        pwdata_i\[20\]
-      }
-      1103.6 {
-        ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\] ld_req_i\[6\]
-        ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\] ld_req_i\[12\]
-        ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\] ld_req_i\[18\]
-        ld_req_i\[19\] ld_req_i\[20\] ld_req_i\[21\] ld_req_i\[22\] ld_req_i\[23\] ld_req_i\[24\]
-        ld_req_i\[25\] ld_req_i\[26\] ld_req_i\[27\] ld_req_i\[28\] ld_req_i\[29\] ld_req_i\[30\]
-        ld_req_i\[31\] ld_req_i\[32\] ld_req_i\[33\] ld_req_i\[34\] ld_req_i\[35\] ld_req_i\[36\]
-        ld_req_i\[37\] ld_req_i\[38\] ld_req_i\[39\] ld_req_i\[40\] ld_req_i\[41\] ld_req_i\[42\]
-        ld_req_i\[43\] ld_req_i\[44\] ld_req_i\[45\] ld_req_i\[46\] ld_req_i\[47\] ld_req_i\[48\]
-        ld_req_i\[110\] ld_req_i\[111\] ld_req_i\[112\] ld_req_i\[113\] ld_req_i\[114\]
-        ld_req_i\[115\] ld_req_i\[116\] ld_req_i\[117\] ld_req_i\[118\] ld_req_i\[119\]
-        ld_req_i\[120\] ld_req_i\[121\] ld_req_i\[122\] ld_req_i\[123\] ld_req_i\[124\]
-        ld_req_i\[125\] ld_req_i\[126\] ld_req_i\[127\] ld_req_i\[128\] ld_req_i\[129\]
-        ld_req_i\[130\] ld_req_i\[131\] ld_req_i\[132\] ld_req_i\[133\] ld_req_i\[134\]
-        ld_req_i\[135\] ld_req_i\[136\] ld_req_i\[137\] ld_req_i\[138\] ld_req_i\[139\]
-        ld_req_i\[140\] ld_req_i\[141\] ld_req_i\[142\] ld_req_i\[143\] ld_req_i\[144\]
-        ld_req_i\[145\] ld_req_i\[146\] ld_req_i\[147\] ld_req_i\[148\] ld_req_i\[149\]
-        ld_req_i\[150\] ld_req_i\[151\] ld_req_i\[152\] ld_req_i\[153\] ld_req_i\[154\]
-        ld_req_i\[155\] ld_req_i\[156\] ld_req_i\[157\] rdat_i\[0\] rdat_i\[1\] rdat_i\[2\]
-        rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\] rdat_i\[8\] rdat_i\[9\]
-        rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\] rdat_i\[15\] rdat_i\[16\]
-        rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\] rdat_i\[22\] rdat_i\[23\]
-        rdat_i\[24\] rdat_i\[25\] rdat_i\[26\] rdat_i\[27\] rdat_i\[28\] rdat_i\[29\] rdat_i\[30\]
-        rdat_i\[31\] rdat_i\[32\] rdat_i\[33\] rdat_i\[34\] rdat_i\[35\] rdat_i\[36\] rdat_i\[37\]
-        rdat_i\[38\] rdat_i\[39\] rdat_i\[40\] rdat_i\[41\] rdat_i\[42\] rdat_i\[43\] rdat_i\[44\]
-        rdat_i\[45\] rdat_i\[46\] rdat_i\[47\] rdat_i\[48\] rdat_i\[49\] rdat_i\[50\] rdat_i\[51\]
-        rdat_i\[52\] rdat_i\[53\] rdat_i\[54\] rdat_i\[55\] rdat_i\[56\] rdat_i\[57\] rdat_i\[58\]
-        rdat_i\[59\] rdat_i\[60\] rdat_i\[61\] rdat_i\[62\] rdat_i\[63\] rdat_i\[64\] rdat_i\[65\]
-        rdat_i\[66\] rdat_i\[67\] rdat_i\[68\] rdat_i\[69\] rdat_i\[70\] rdat_i\[71\] rdat_i\[72\]
-        rdat_i\[73\] rdat_i\[74\] rdat_i\[75\] rdat_i\[76\] rdat_i\[77\] rdat_i\[78\] rdat_i\[79\]
-        rdat_i\[80\] rdat_i\[81\] rdat_i\[82\] rdat_i\[83\] rdat_i\[84\] rdat_i\[85\] rdat_i\[86\]
-        rdat_i\[87\] rdat_i\[88\] rdat_i\[89\] rdat_i\[90\] rdat_i\[91\] rdat_i\[92\] rdat_i\[93\]
-        rdat_i\[94\] rdat_i\[95\] rdat_i\[96\] rdat_i\[97\] rdat_i\[98\] rdat_i\[99\] rdat_i\[100\]
-        rdat_i\[101\] rdat_i\[102\] rdat_i\[103\] rdat_i\[104\] rdat_i\[105\] rdat_i\[106\]
-        rdat_i\[107\] rdat_i\[108\] rdat_i\[109\] rdat_i\[110\] rdat_i\[111\] rdat_i\[112\]
-        rdat_i\[113\] rdat_i\[114\] rdat_i\[115\] rdat_i\[116\] rdat_i\[117\] rdat_i\[118\]
-        rdat_i\[119\] rdat_i\[120\] rdat_i\[121\] rdat_i\[122\] rdat_i\[123\] rdat_i\[124\]
-        rdat_i\[125\] rdat_i\[126\] rdat_i\[127\] rdat_i\[128\] rdat_i\[129\] rdat_i\[130\]
-        rdat_i\[131\] rdat_i\[132\] rdat_i\[133\] rdat_i\[134\] rdat_i\[135\] rdat_i\[136\]
-        rdat_i\[137\] rdat_i\[138\] rdat_i\[139\] rdat_i\[140\] rdat_i\[141\] rdat_i\[142\]
-        rdat_i\[143\] rdat_i\[144\] rdat_i\[145\] rdat_i\[146\] rdat_i\[147\] rdat_i\[148\]
-        rdat_i\[149\] rdat_i\[150\] rdat_i\[151\] rdat_i\[152\] rdat_i\[153\] rdat_i\[154\]
-        rdat_i\[155\] rdat_i\[156\] rdat_i\[157\] rdat_i\[158\] rdat_i\[159\] rdat_i\[160\]
-        rdat_i\[161\] rdat_i\[162\] rdat_i\[163\] rdat_i\[164\] rdat_i\[165\] rdat_i\[166\]
-        rdat_i\[167\] rdat_i\[168\] rdat_i\[169\] rdat_i\[170\] rdat_i\[171\] rdat_i\[172\]
-        rdat_i\[173\] rdat_i\[174\] rdat_i\[175\] rdat_i\[176\] rdat_i\[177\] rdat_i\[178\]
-        rdat_i\[179\] rdat_i\[180\] rdat_i\[181\] rdat_i\[182\] rdat_i\[183\] rdat_i\[184\]
-        rdat_i\[185\] rdat_i\[186\] rdat_i\[187\] rdat_i\[188\] rdat_i\[189\] rdat_i\[190\]
-        rdat_i\[191\] rdat_i\[192\] rdat_i\[193\] rdat_i\[194\] rdat_i\[195\] rdat_i\[196\]
-        rdat_i\[197\] rdat_i\[198\] rdat_i\[199\] rdat_i\[200\] rdat_i\[201\] rdat_i\[202\]
-        rdat_i\[203\] rdat_i\[204\] rdat_i\[205\] rdat_i\[206\] rdat_i\[207\] rdat_i\[208\]
-        rdat_i\[209\] rdat_i\[210\] rdat_i\[211\] rdat_i\[212\] rdat_i\[213\] rdat_i\[214\]
-        rdat_i\[215\] rdat_i\[216\] rdat_i\[217\] rdat_i\[218\] rdat_i\[219\] rdat_i\[220\]
-        rdat_i\[221\] rdat_i\[222\] rdat_i\[223\] rdat_i\[224\] rdat_i\[225\] rdat_i\[226\]
-        rdat_i\[227\] rdat_i\[228\] rdat_i\[229\] rdat_i\[230\] rdat_i\[231\] rdat_i\[232\]
-        rdat_i\[233\] rdat_i\[234\] rdat_i\[235\] rdat_i\[236\] rdat_i\[237\] rdat_i\[238\]
-        rdat_i\[239\] rdat_i\[240\] rdat_i\[241\] rdat_i\[242\] rdat_i\[243\] rdat_i\[244\]
-        rdat_i\[245\] rdat_i\[246\] rdat_i\[247\] rdat_i\[248\] rdat_i\[249\] rdat_i\[250\]
-        rdat_i\[251\] rdat_i\[252\] rdat_i\[253\] rdat_i\[254\] rdat_i\[255\] rdat_i\[256\]
-        rdat_i\[257\] rdat_i\[258\] rdat_i\[259\] rdat_i\[260\] rdat_i\[261\] rdat_i\[262\]
-        rdat_i\[263\] rdat_i\[264\] rdat_i\[265\] rsp_i snp_i
-      }
-      1117.7 {
-        rdat_i\[266\]
+        pwdata_i\[20\] pwdata_i\[24\] rdat_i rsp_i rsp_valid_i snp_i
       }
       1367.1 {
         rst_ni
       }
-      1440.1 {
+      1434.2 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
     }
     output {
-      598.5 {
+      593.7 {
+        st_idle_o
+      }
+      616.7 {
         ld_rsp_valid_o\[1\]
       }
-      609.9 {
+      654.9 {
         ld_rsp_valid_o\[0\]
       }
-      619.6 {
-        st_idle_o\[0\]
-      }
-      640.6 {
-        st_idle_o\[1\]
-      }
-      713.7 {
+      730.6 {
         ld_cor_valid_o\[0\]
       }
-      724.4 {
+      742.7 {
         ld_cor_valid_o\[1\]
       }
-      810.3 {
+      809.8 {
         prdata_o
       }
-      992.3 {
+      1002.4 {
         pslverr_o
       }
-      1083.9 {
+      1099.5 {
         st_req_ready_o
       }
-      1159.6 {
-        ld_req_ready_o\[1\]
+      1176.2 {
+        ld_cor_o\[66\] ld_cor_o\[136\]
       }
-      1169.9 {
+      1218.7 {
         ld_rsp_o\[157\]
       }
-      1180.2 {
-        ld_cor_o\[136\]
+      1229.8 {
+        ld_rsp_o\[156\]
       }
-      1190.8 {
-        ld_cor_o\[66\]
+      1276.4 {
+        ld_req_ready_o
       }
-      1258.4 {
-        ld_req_ready_o\[0\]
+      1326.5 {
+        ld_rsp_o\[76\] ld_rsp_o\[77\]
       }
-      1282.7 {
-        ld_cor_o\[137\]
+      1353.1 {
+        ld_cor_o\[138\]
       }
-      1295.2 {
-        ld_rsp_o\[155\]
+      1380.8 {
+        ld_cor_o\[67\] ld_cor_o\[137\] ld_cor_o\[139\] ld_rsp_o\[155\]
       }
-      1307.9 {
-        ld_cor_o\[67\]
+      1395.1 {
+        ld_rsp_o\[74\]
       }
-      1320.8 {
-        ld_rsp_o\[153\]
+      1409.6 {
+        ld_cor_o\[68\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[78\] ld_rsp_o\[154\]
       }
-      1347.5 {
-        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
+      1424.5 {
+        ld_rsp_o\[68\]
       }
-      1375.3 {
-        ld_rsp_o\[75\] ld_rsp_o\[154\]
-      }
-      1404.3 {
-        ld_rsp_o\[73\]
-      }
-      1419.2 {
+      1439.7 {
         ld_rsp_o\[152\]
       }
-      1450.1 {
-        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
+      1455.2 {
+        ld_cor_o\[69\] ld_rsp_o\[147\] ld_rsp_o\[153\]
       }
-      1466.0 {
-        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
+      1487.2 {
+        irq_o txn_cmd_ready_o
       }
-      1482.3 {
-        irq_o txn_cmd_ready_o\[0\]
+      1503.8 {
+        ld_rsp_o\[67\]
       }
-      1498.9 {
-        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
-        ld_rsp_o\[149\] txn_cmd_ready_o\[1\]
+      1520.7 {
+        ld_rsp_o\[65\] ld_rsp_o\[144\] ld_rsp_o\[146\] ld_rsp_o\[150\] ld_rsp_o\[151\]
       }
-      1515.9 {
-        ld_rsp_o\[143\]
+      1538.0 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
+        ntc_mask_o\[63\] rsp_credit_o
       }
-      1533.3 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
-        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\] rsp_credit_o
+      1555.7 {
+        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[143\] ld_rsp_o\[145\]
+        ld_rsp_o\[148\] ld_rsp_o\[149\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
+        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
+        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
+        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
+        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1551.1 {
-        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
-        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
-        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
-        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
-        ntc_mask_o\[57\] ntc_mask_o\[60\]
+      1573.9 {
+        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
+        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
+        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
+        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
+        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
+        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
+        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
+        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
+        ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
       }
-      1569.3 {
-        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
-        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
-        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
-        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
-        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
-        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
-        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
-        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
-        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
-      }
-      1587.9 {
+      1592.4 {
         pready_o
       }
-      1607.0 {
+      1611.4 {
         txn_rsp_o\[0\] txn_rsp_o\[17\]
       }
-      1646.5 {
+      1650.8 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -16660,80 +16323,80 @@ set port_budgets {
         ld_rsp_o\[128\] ld_rsp_o\[129\] ld_rsp_o\[130\] ld_rsp_o\[131\] ld_rsp_o\[132\]
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
-        req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
-        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
-        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
-        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
-        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
-        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
-        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
-        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
-        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
-        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
-        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
-        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
-        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
-        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
-        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
-        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
-        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
-        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
-        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\]
-        txn_rsp_o\[2\] txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\]
-        txn_rsp_o\[8\] txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\]
-        txn_rsp_o\[18\] txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\]
-        txn_rsp_o\[23\] txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\]
-        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[156\] wdat_o\[157\] wdat_o\[190\]
-        wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\] wdat_o\[255\] wdat_o\[260\]
-        wdat_valid_o
+        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
+        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
+        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
+        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[34\] req_o\[35\] req_o\[37\] req_o\[38\]
+        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[44\] req_o\[45\] req_o\[46\]
+        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
+        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] req_valid_o srsp_o\[0\]
+        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
+        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
+        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
+        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
+        srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\]
+        srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\]
+        srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\]
+        srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\]
+        srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[67\]
+        srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\]
+        srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\]
+        srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\]
+        srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\] txn_rsp_o\[2\]
+        txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\] txn_rsp_o\[8\]
+        txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\] txn_rsp_o\[18\]
+        txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\] txn_rsp_o\[23\]
+        txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\] txn_rsp_o\[32\]
+        txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[9\] wdat_o\[24\] wdat_o\[25\] wdat_o\[27\]
+        wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[152\] wdat_o\[155\]
+        wdat_o\[261\] wdat_valid_o
       }
-      1667.0 {
-        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
-        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
-        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
-        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
-        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
-        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
-        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
+      1671.2 {
+        req_o\[0\] req_o\[1\] req_o\[2\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
+        req_o\[33\] req_o\[36\] req_o\[43\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
+        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
+        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
+        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
+        wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[10\] wdat_o\[11\]
         wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
-        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
-        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
-        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
-        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
-        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
-        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
-        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
-        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
-        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
-        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
-        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
-        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
-        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
-        wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
-        wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\]
-        wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
-        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
-        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
-        wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
-        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
-        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
-        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
-        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
-        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
-        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
-        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
-        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
-        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
-        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
-        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
-        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
-        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
-        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
-        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
-        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
-        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[26\] wdat_o\[33\]
+        wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\]
+        wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\]
+        wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\]
+        wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
+        wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
+        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
+        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
+        wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\]
+        wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
+        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\]
+        wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\]
+        wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
+        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\]
+        wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\]
+        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
+        wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\]
+        wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\]
+        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
+        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
+        wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\]
+        wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
+        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
+        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
+        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\]
+        wdat_o\[189\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[194\]
+        wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\]
+        wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\]
+        wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
+        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
+        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
+        wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
+        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\]
+        wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\]
+        wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\]
+        wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
+        wdat_o\[255\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\]
+        wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
       }
       2604.0 {
         txn_rsp_o\[10\] txn_rsp_o\[11\] txn_rsp_o\[12\] txn_rsp_o\[13\] txn_rsp_o\[27\]
