@@ -12,7 +12,7 @@ set clk_period 2604
 # the adders and gates that the top puts between units. A unit's share of a path is the time
 # that its own netlist needs for it (make budgets), times one factor for the whole block.
 # The chain of the most wires has 4 (tn_tag, tn_lsu, tn_tag, tn_wb, tn_tag). Each unit's share is
-# 1.031 times its need. The chain that limits that factor needs 2537 ps at its full needs (tn_lsu,
+# 1.068 times its need. The chain that limits that factor needs 2462 ps at its full needs (tn_lsu,
 # tn_tag, then its receivers).
 set wire_share 0.05
 
@@ -66,893 +66,822 @@ set_output_delay -max $even_delay -clock clk_io [all_outputs]
 set port_budgets {
   tn_conflict {
     input {
-      354.4 {
-        txn_i\[7\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      366.5 {
+      342.6 {
+        txn_i\[7\]
+      }
+      391.5 {
         cfg_i\[4\]
       }
-      425.9 {
+      439.7 {
         txn_i\[8\]
       }
-      426.9 {
+      445.3 {
         txn_i\[19\]
       }
-      437.3 {
+      450.4 {
         txn_i\[21\]
       }
-      452.6 {
+      455.6 {
         txn_i\[10\]
       }
-      465.5 {
+      456.3 {
         evict_i\[577\]
       }
-      485.9 {
-        wb_held_i\[1\]
-      }
-      495.1 {
-        snp_check_i\[3\]
-      }
-      497.9 {
+      490.5 {
         wb_held_i\[0\]
       }
-      504.9 {
-        snp_check_i\[0\] snp_check_i\[1\] snp_check_i\[2\]
+      492.4 {
+        wb_held_i\[1\]
       }
-      531.0 {
-        evict_i\[545\] evict_i\[554\]
+      494.8 {
+        snp_check_i\[2\]
       }
-      536.3 {
-        evict_i\[542\] evict_i\[560\]
+      504.6 {
+        snp_check_i\[0\]
       }
-      541.6 {
-        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
+      523.3 {
+        snp_check_i\[1\] snp_check_i\[3\]
       }
-      546.8 {
-        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
-        evict_i\[573\]
+      525.5 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
       }
-      552.0 {
-        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
+      530.7 {
+        evict_i\[564\]
       }
-      552.4 {
+      535.8 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
+      }
+      546.0 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
+      }
+      551.1 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
+      }
+      552.2 {
         snp_check_i\[59\]
       }
-      557.2 {
-        evict_i\[521\] evict_i\[568\] evict_i\[575\]
-      }
-      559.3 {
-        evict_i\[522\]
-      }
-      562.4 {
-        evict_i\[566\] evict_i\[567\]
-      }
-      567.5 {
-        evict_i\[574\]
-      }
-      572.6 {
-        evict_i\[557\]
-      }
-      577.7 {
-        evict_i\[562\] evict_i\[572\]
-      }
-      578.0 {
-        snp_check_i\[61\] snp_check_i\[62\]
-      }
-      580.0 {
+      561.5 {
         snp_check_i\[58\]
       }
-      582.8 {
-        evict_i\[548\] evict_i\[550\]
-      }
-      587.8 {
-        evict_i\[0\] evict_i\[556\]
-      }
-      588.8 {
-        snp_check_i\[60\] snp_check_i\[63\]
-      }
-      592.9 {
-        evict_i\[561\] evict_i\[565\]
-      }
-      597.9 {
+      566.1 {
         evict_i\[537\]
       }
-      602.8 {
-        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
+      571.1 {
+        evict_i\[522\]
       }
-      606.8 {
-        evict_i\[523\] evict_i\[524\]
+      576.0 {
+        evict_i\[558\] evict_i\[562\]
       }
-      607.8 {
+      585.8 {
+        evict_i\[521\] evict_i\[565\]
+      }
+      590.7 {
         evict_i\[538\]
       }
-      617.6 {
-        evict_i\[539\] evict_i\[540\] evict_i\[541\]
+      595.6 {
+        evict_i\[572\] evict_i\[575\]
       }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
+      612.2 {
+        evict_i\[523\] evict_i\[524\]
       }
-      654.7 {
-        cfg_i\[0\]
+      614.8 {
+        evict_i\[1\]
       }
-      661.8 {
-        snp_check_i\[20\]
+      619.5 {
+        evict_i\[536\] evict_i\[541\]
       }
-      681.8 {
-        snp_check_i\[18\]
+      628.9 {
+        evict_i\[535\] evict_i\[539\]
       }
-      705.0 {
-        snp_held_i
-      }
-      709.6 {
-        cfg_i\[11\]
-      }
-      713.2 {
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      633.6 {
+        evict_i\[0\] evict_i\[540\]
       }
-      716.9 {
+      635.2 {
+        txn_i\[9\]
+      }
+      637.7 {
+        snp_check_i\[60\] snp_check_i\[61\] snp_check_i\[62\] snp_check_i\[63\]
+      }
+      638.5 {
+        cfg_i\[11\]
+      }
+      644.1 {
         cfg_i\[10\]
       }
-      720.6 {
-        snp_check_i\[30\] snp_check_i\[32\] snp_check_i\[36\] snp_check_i\[37\] snp_check_i\[47\]
+      644.2 {
+        cfg_i\[0\]
       }
-      721.2 {
+      655.6 {
+        cfg_i\[13\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      661.5 {
         cfg_i\[14\]
       }
-      730.1 {
-        snp_check_i\[23\] snp_check_i\[24\] snp_check_i\[25\] snp_check_i\[27\] snp_check_i\[35\]
-        snp_check_i\[41\] snp_check_i\[42\] snp_check_i\[43\] snp_check_i\[46\] snp_check_i\[50\]
-        snp_check_i\[51\] snp_check_i\[53\] snp_check_i\[56\] snp_check_i\[57\]
+      707.1 {
+        snp_held_i
       }
-      739.4 {
-        snp_check_i\[16\] snp_check_i\[17\] snp_check_i\[21\] snp_check_i\[54\]
-      }
-      748.7 {
-        snp_check_i\[29\]
-      }
-      758.0 {
-        snp_check_i\[22\] snp_check_i\[26\] snp_check_i\[40\] snp_check_i\[48\] snp_check_i\[52\]
-        snp_check_i\[55\]
-      }
-      767.1 {
-        snp_check_i\[19\] snp_check_i\[28\] snp_check_i\[31\] snp_check_i\[33\] snp_check_i\[34\]
-        snp_check_i\[38\] snp_check_i\[44\] snp_check_i\[49\]
-      }
-      776.1 {
-        snp_check_i\[39\] snp_check_i\[45\]
-      }
-      797.2 {
-        cfg_i\[20\]
-      }
-      801.8 {
-        cfg_i\[21\]
-      }
-      830.7 {
+      730.3 {
         cfg_i\[22\]
       }
-      839.9 {
-        evict_upgrade_i
+      733.0 {
+        cfg_i\[21\]
       }
-      844.5 {
+      783.3 {
+        snp_check_i\[22\]
+      }
+      793.7 {
+        snp_check_i\[27\] snp_check_i\[52\]
+      }
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      803.9 {
+        snp_check_i\[46\] snp_check_i\[47\] snp_check_i\[51\]
+      }
+      812.5 {
+        cfg_i\[20\]
+      }
+      834.0 {
+        snp_check_i\[16\] snp_check_i\[18\] snp_check_i\[24\] snp_check_i\[25\] snp_check_i\[26\]
+        snp_check_i\[28\] snp_check_i\[32\] snp_check_i\[40\]
+      }
+      843.9 {
+        snp_check_i\[17\] snp_check_i\[19\] snp_check_i\[20\] snp_check_i\[21\] snp_check_i\[23\]
+        snp_check_i\[29\] snp_check_i\[30\] snp_check_i\[31\] snp_check_i\[33\] snp_check_i\[34\]
+        snp_check_i\[37\] snp_check_i\[39\] snp_check_i\[44\] snp_check_i\[48\] snp_check_i\[49\]
+        snp_check_i\[50\] snp_check_i\[53\] snp_check_i\[54\] snp_check_i\[56\] snp_check_i\[57\]
+      }
+      845.8 {
         rst_ni
       }
-      877.8 {
-        txn_i\[17\]
+      853.6 {
+        snp_check_i\[35\] snp_check_i\[36\] snp_check_i\[38\] snp_check_i\[41\] snp_check_i\[43\]
+        snp_check_i\[45\] snp_check_i\[55\]
       }
-      905.9 {
-        cfg_i\[16\]
+      863.3 {
+        snp_check_i\[42\]
       }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      919.7 {
-        txn_i\[6\]
+      876.7 {
+        evict_upgrade_i
       }
-      960.8 {
-        cfg_i\[6\]
-      }
-      968.2 {
-        cfg_i\[7\]
-      }
-      990.8 {
-        cfg_i\[3\]
-      }
-      991.3 {
-        cfg_i\[5\]
-      }
-      1007.8 {
+      960.2 {
         cfg_i\[2\]
       }
-      1024.1 {
+      962.3 {
+        cfg_i\[6\]
+      }
+      969.8 {
+        cfg_i\[7\]
+      }
+      992.9 {
+        cfg_i\[5\]
+      }
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1009.7 {
+        cfg_i\[3\]
+      }
+      1017.3 {
+        cfg_i\[17\]
+      }
+      1025.7 {
         cfg_i\[8\]
       }
-      1056.8 {
-        sig_m_req_i\[33\]
-      }
-      1062.3 {
-        sig_m_req_i\[38\]
-      }
-      1063.1 {
-        sig_m_req_i\[34\]
-      }
-      1071.1 {
-        sig_m_req_i\[28\]
-      }
-      1074.1 {
-        sig_m_req_i\[30\]
-      }
-      1085.6 {
-        sig_m_req_i\[21\] sig_m_req_i\[40\]
-      }
-      1087.4 {
-        sig_m_req_i\[32\]
-      }
-      1087.9 {
+      1055.2 {
         cfg_i\[9\]
       }
-      1098.7 {
-        sig_m_req_i\[37\]
+      1070.7 {
+        sig_m_req_i\[22\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
-      }
-      1102.9 {
-        sig_m_req_i\[22\] sig_m_req_i\[23\] sig_m_req_i\[36\]
-      }
-      1119.1 {
-        sig_m_req_i\[8\]
-      }
-      1119.3 {
-        txn_i\[5\]
-      }
-      1123.4 {
-        txn_i\[12\]
-      }
-      1126.4 {
-        sig_m_req_i\[17\]
-      }
-      1129.2 {
-        txn_i\[1\]
-      }
-      1130.0 {
-        sig_m_req_i\[19\]
-      }
-      1134.6 {
-        sig_m_req_i\[29\]
-      }
-      1136.7 {
-        txn_i\[16\]
-      }
-      1137.4 {
-        sig_m_req_i\[10\]
-      }
-      1139.4 {
-        sig_m_req_i\[27\]
-      }
-      1142.1 {
+      1074.8 {
         sig_m_req_i\[9\]
       }
-      1146.8 {
-        sig_m_req_i\[13\]
+      1083.1 {
+        sig_m_req_i\[14\] sig_m_req_i\[40\]
       }
-      1149.4 {
-        sig_m_req_i\[25\]
+      1085.2 {
+        cfg_i\[23\]
       }
-      1151.6 {
-        sig_m_req_i\[15\]
+      1095.9 {
+        sig_m_req_i\[11\] sig_m_req_i\[34\]
       }
-      1153.8 {
-        sig_m_req_i\[35\]
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\]
       }
-      1156.4 {
+      1104.6 {
+        sig_m_req_i\[8\]
+      }
+      1109.0 {
         sig_m_req_i\[12\]
       }
-      1163.8 {
-        sig_m_req_i\[14\]
+      1113.4 {
+        sig_m_req_i\[15\]
       }
-      1167.6 {
-        evict_i\[516\]
-      }
-      1168.6 {
-        sig_m_req_i\[39\]
-      }
-      1171.1 {
-        sig_m_req_i\[16\]
-      }
-      1176.1 {
-        sig_m_req_i\[11\]
-      }
-      1189.0 {
-        sig_m_req_i\[41\]
-      }
-      1196.2 {
-        evict_i\[514\] evict_i\[515\]
-      }
-      1196.6 {
+      1120.8 {
         sig_m_req_i\[18\]
       }
-      1204.9 {
-        sig_m_req_i\[26\]
+      1121.1 {
+        txn_i\[5\] txn_i\[16\]
       }
-      1223.3 {
-        sig_m_req_i\[7\]
+      1122.5 {
+        sig_m_req_i\[16\] sig_m_req_i\[35\]
       }
-      1229.2 {
+      1127.0 {
+        sig_m_req_i\[13\]
+      }
+      1131.6 {
+        sig_m_req_i\[23\]
+      }
+      1136.3 {
+        sig_m_req_i\[19\] sig_m_req_i\[29\]
+      }
+      1141.0 {
+        sig_m_req_i\[25\] sig_m_req_i\[37\]
+      }
+      1145.7 {
+        sig_m_req_i\[17\]
+      }
+      1155.4 {
+        sig_m_req_i\[21\]
+      }
+      1160.2 {
+        sig_m_req_i\[20\]
+      }
+      1160.6 {
+        txn_i\[13\]
+      }
+      1175.1 {
+        sig_m_req_i\[28\]
+      }
+      1180.2 {
+        sig_m_req_i\[33\]
+      }
+      1185.5 {
+        txn_i\[15\]
+      }
+      1188.5 {
         txn_i\[14\]
       }
-      1233.4 {
-        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      1190.5 {
+        sig_m_req_i\[7\]
       }
-      1243.8 {
-        sig_m_req_i\[20\] sig_m_req_i\[24\]
+      1195.7 {
+        sig_m_req_i\[32\] sig_m_req_i\[38\]
       }
-      1244.1 {
-        sig_m_req_i\[1\]
+      1201.0 {
+        sig_m_req_i\[26\] sig_m_req_i\[39\] sig_m_req_i\[41\]
       }
-      1250.4 {
-        sig_m_req_i\[6\]
+      1201.1 {
+        txn_i\[4\]
       }
-      1259.1 {
-        snp_check_i\[64\]
+      1210.1 {
+        txn_i\[12\]
       }
-      1263.2 {
-        txn_i\[2\]
-      }
-      1267.3 {
+      1211.6 {
         sig_m_req_i\[31\]
       }
-      1283.3 {
+      1211.9 {
+        txn_i\[1\]
+      }
+      1214.0 {
+        evict_i\[516\]
+      }
+      1222.5 {
+        sig_m_req_i\[10\] sig_m_req_i\[24\] sig_m_req_i\[30\]
+      }
+      1235.5 {
+        txn_i\[3\]
+      }
+      1239.7 {
+        evict_i\[514\]
+      }
+      1245.7 {
+        evict_i\[515\]
+      }
+      1249.7 {
         sig_m_req_i\[5\]
       }
-      1320.8 {
+      1250.8 {
+        sig_m_req_i\[27\]
+      }
+      1265.3 {
+        txn_i\[2\]
+      }
+      1270.3 {
         txn_i\[11\]
       }
-      1326.5 {
-        snp_check_i\[14\]
+      1280.3 {
+        sig_m_req_i\[1\]
       }
-      1348.2 {
+      1292.2 {
         txn_i\[0\]
       }
-      1382.9 {
-        sig_m_req_i\[2\] sig_m_req_i\[4\]
+      1293.5 {
+        snp_check_i\[64\]
       }
-      1394.5 {
-        sig_m_req_i\[0\]
+      1295.5 {
+        sig_m_req_i\[2\]
       }
-      1394.9 {
+      1299.1 {
+        sig_m_req_i\[36\]
+      }
+      1337.8 {
+        sig_m_req_i\[4\]
+      }
+      1354.4 {
+        sig_m_req_i\[6\]
+      }
+      1365.8 {
         sig_m_req_i\[3\]
       }
-      1426.0 {
+      1377.3 {
+        sig_m_req_i\[0\]
+      }
+      1406.9 {
         snp_check_i\[6\]
       }
-      1426.1 {
-        snp_check_i\[12\]
+      1436.5 {
+        snp_check_i\[14\]
       }
-      1434.1 {
-        snp_check_i\[13\]
+      1479.4 {
+        snp_check_i\[7\]
       }
-      1487.0 {
-        snp_check_i\[7\] snp_check_i\[15\]
+      1482.5 {
+        snp_check_i\[15\]
       }
-      1517.9 {
-        evict_i\[107\]
-      }
-      1526.4 {
-        rs_clear_gnt_i
-      }
-      1527.7 {
-        evict_i\[58\]
-      }
-      1544.0 {
-        cap_req_i\[0\]
-      }
-      1551.7 {
+      1507.3 {
         cap_req_i\[1\]
       }
-      1556.0 {
-        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
-        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
-        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
-        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
-        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
-        evict_i\[241\] evict_i\[249\]
+      1510.7 {
+        snp_check_i\[12\] snp_check_i\[13\]
       }
-      1565.2 {
-        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
-        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
-        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
-        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
-        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
-        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
-        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
-        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
+      1513.0 {
+        cap_req_i\[0\]
       }
-      1583.1 {
-        evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\] evict_i\[39\]
-        evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\] evict_i\[80\]
-        evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\] evict_i\[105\]
-        evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\] evict_i\[141\]
-        evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\] evict_i\[156\]
-        evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\] evict_i\[180\]
-        evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\] evict_i\[195\]
-        evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\] evict_i\[219\]
-        evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\] evict_i\[257\]
+      1558.7 {
+        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
+        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
+        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
+        evict_i\[245\] evict_i\[256\]
       }
-      1609.0 {
-        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
-        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
-        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
-      }
-      1621.3 {
-        snp_check_i\[10\]
-      }
-      1627.1 {
-        snp_check_i\[11\]
-      }
-      1662.4 {
-        snp_check_i\[8\]
-      }
-      1664.7 {
-        snp_check_i\[9\]
-      }
-      1680.0 {
-        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
-        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
-        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
-        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
-        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
-        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
-      }
-      1687.4 {
-        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
-        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
-        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
-        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
-        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
-        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
-        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
-        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
-        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
-        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
-        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
-        evict_i\[231\] evict_i\[233\] evict_i\[255\]
-      }
-      1689.4 {
+      1589.4 {
         rs_clear_ack_i
       }
-      1692.3 {
-        snp_check_i\[4\]
+      1591.8 {
+        rs_clear_gnt_i
       }
-      1714.9 {
+      1594.6 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
+      }
+      1603.2 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
+      }
+      1642.4 {
+        snp_check_i\[8\]
+      }
+      1681.3 {
+        snp_check_i\[9\]
+      }
+      1684.2 {
+        snp_check_i\[11\]
+      }
+      1713.8 {
+        snp_check_i\[10\]
+      }
+      1765.7 {
         snp_check_i\[5\]
       }
-      1847.6 {
+      1775.9 {
+        snp_check_i\[4\]
+      }
+      1843.0 {
         cap_sibling_i
       }
-      1968.4 {
-        sig_s_req_i\[19\]
+      1994.8 {
+        sig_s_req_i\[13\] sig_s_req_i\[19\]
       }
-      1970.3 {
-        sig_s_req_i\[13\]
+      2014.4 {
+        sig_s_req_i\[20\]
       }
-      1983.7 {
-        sig_s_req_i\[15\]
-      }
-      1988.2 {
-        sig_s_req_i\[11\] sig_s_req_i\[33\]
-      }
-      1996.3 {
-        sig_s_req_i\[5\]
-      }
-      2011.1 {
-        sig_s_req_i\[28\]
-      }
-      2014.7 {
-        sig_s_req_i\[20\] sig_s_req_i\[30\]
-      }
-      2019.3 {
-        sig_s_req_i\[29\] sig_s_req_i\[34\]
-      }
-      2020.5 {
-        sig_s_req_i\[9\] sig_s_req_i\[25\]
-      }
-      2023.5 {
-        sig_s_req_i\[4\]
-      }
-      2024.0 {
-        sig_s_req_i\[22\] sig_s_req_i\[38\]
-      }
-      2025.2 {
-        sig_s_req_i\[10\] sig_s_req_i\[31\]
-      }
-      2033.4 {
-        sig_s_req_i\[12\]
-      }
-      2034.6 {
-        sig_s_req_i\[24\]
-      }
-      2038.1 {
-        sig_s_req_i\[17\]
-      }
-      2039.4 {
-        sig_s_req_i\[23\]
-      }
-      2044.2 {
-        sig_s_req_i\[16\] sig_s_req_i\[36\]
-      }
-      2045.6 {
-        evict_i\[530\]
-      }
-      2047.7 {
-        sig_s_req_i\[37\] sig_s_req_i\[40\]
-      }
-      2049.0 {
-        sig_s_req_i\[14\]
-      }
-      2052.5 {
-        sig_s_req_i\[18\] sig_s_req_i\[21\]
-      }
-      2056.4 {
-        sig_s_req_i\[0\]
-      }
-      2057.3 {
-        sig_s_req_i\[7\] sig_s_req_i\[32\]
-      }
-      2058.9 {
+      2016.3 {
         sig_s_req_i\[42\]
       }
-      2059.4 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-        evict_i\[528\] evict_i\[529\] evict_i\[531\]
+      2019.6 {
+        evict_i\[530\]
       }
-      2061.2 {
-        sig_s_req_i\[6\] sig_s_req_i\[27\]
+      2029.7 {
+        sig_s_req_i\[4\]
       }
-      2062.1 {
+      2032.5 {
+        sig_s_req_i\[21\] sig_s_req_i\[22\] sig_s_req_i\[28\] sig_s_req_i\[30\] sig_s_req_i\[37\]
+        sig_s_req_i\[40\]
+      }
+      2037.1 {
+        sig_s_req_i\[8\] sig_s_req_i\[33\]
+      }
+      2038.8 {
+        sig_s_req_i\[11\]
+      }
+      2046.4 {
+        sig_s_req_i\[34\]
+      }
+      2055.7 {
+        sig_s_req_i\[9\] sig_s_req_i\[10\] sig_s_req_i\[12\] sig_s_req_i\[16\] sig_s_req_i\[24\]
         sig_s_req_i\[35\]
       }
-      2063.6 {
-        sig_s_req_i\[8\]
+      2056.1 {
+        evict_i\[531\]
       }
-      2066.1 {
+      2060.4 {
+        sig_s_req_i\[17\]
+      }
+      2062.1 {
+        sig_s_req_i\[15\] sig_s_req_i\[23\]
+      }
+      2065.1 {
+        sig_s_req_i\[14\]
+      }
+      2066.8 {
+        sig_s_req_i\[18\] sig_s_req_i\[32\]
+      }
+      2068.6 {
+        sig_s_req_i\[5\]
+      }
+      2069.9 {
+        sig_s_req_i\[38\]
+      }
+      2074.7 {
+        sig_s_req_i\[29\] sig_s_req_i\[31\]
+      }
+      2076.3 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\] sig_s_req_i\[25\]
+        sig_s_req_i\[27\] sig_s_req_i\[41\]
+      }
+      2081.1 {
+        sig_s_req_i\[7\]
+      }
+      2082.8 {
+        evict_i\[519\]
+      }
+      2084.3 {
+        sig_s_req_i\[6\]
+      }
+      2089.1 {
+        evict_i\[529\] evict_i\[534\]
+      }
+      2099.2 {
         sig_s_req_i\[2\]
       }
-      2070.2 {
+      2100.5 {
+        sig_s_req_i\[26\] sig_s_req_i\[36\]
+      }
+      2101.5 {
+        evict_i\[528\]
+      }
+      2107.5 {
+        evict_i\[532\]
+      }
+      2110.3 {
         sig_s_req_i\[39\]
       }
-      2071.9 {
-        sig_s_req_i\[41\]
+      2113.3 {
+        evict_i\[533\]
       }
-      2072.7 {
-        evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      2121.4 {
+        sig_s_req_i\[0\]
       }
-      2099.8 {
+      2137.9 {
         sig_s_req_i\[1\]
       }
-      2103.7 {
-        sig_s_req_i\[26\]
-      }
-      2105.1 {
-        wb_mark_alloc_i\[0\]
-      }
-      2113.0 {
-        wb_mark_alloc_i\[1\]
-      }
-      2126.9 {
+      2150.4 {
         sig_s_req_i\[3\]
       }
-      2192.8 {
-        evict_i\[289\]
+      2190.0 {
+        evict_i\[469\]
       }
-      2196.4 {
-        evict_i\[268\]
+      2197.1 {
+        evict_i\[472\]
       }
-      2197.9 {
-        evict_i\[260\] evict_i\[278\] evict_i\[313\]
+      2197.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2199.7 {
-        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
-        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
-        evict_i\[309\] evict_i\[377\]
-      }
-      2200.0 {
-        evict_i\[276\] evict_i\[286\] evict_i\[296\]
-      }
-      2201.6 {
-        evict_i\[307\] evict_i\[338\]
-      }
-      2203.4 {
-        evict_i\[391\]
-      }
-      2205.0 {
-        evict_i\[312\]
-      }
-      2205.2 {
-        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
-        evict_i\[295\] evict_i\[390\] evict_i\[395\]
-      }
-      2206.8 {
+      2199.2 {
         evict_i\[275\]
       }
-      2206.9 {
-        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
-        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
+      2200.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
       }
-      2208.6 {
-        evict_i\[449\]
+      2200.8 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
       }
-      2208.7 {
-        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
+      2201.1 {
+        evict_i\[440\]
       }
-      2208.8 {
-        evict_i\[455\] evict_i\[460\] evict_i\[462\]
+      2202.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
       }
-      2210.4 {
-        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
-        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
+      2202.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
       }
-      2212.1 {
-        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
+      2204.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
       }
-      2212.2 {
-        evict_i\[334\] evict_i\[411\]
+      2204.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
       }
-      2213.9 {
-        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
-        evict_i\[504\] evict_i\[505\] evict_i\[507\]
+      2206.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
       }
-      2215.6 {
-        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+      2206.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2207.8 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
         evict_i\[511\]
       }
-      2217.3 {
-        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
+      2208.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
       }
-      2217.4 {
-        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
-        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
+      2209.6 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
       }
-      2219.1 {
-        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      2211.4 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
       }
-      2219.2 {
-        evict_i\[293\]
+      2211.6 {
+        evict_i\[488\]
       }
-      2220.7 {
-        evict_i\[428\]
+      2213.2 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
       }
-      2220.8 {
-        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
+      2213.3 {
+        evict_i\[315\]
       }
-      2220.9 {
-        evict_i\[458\]
+      2215.0 {
+        evict_i\[285\] evict_i\[288\] evict_i\[406\] evict_i\[407\] evict_i\[408\] evict_i\[409\]
+        evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\] evict_i\[425\] evict_i\[426\]
+        evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
       }
-      2221.0 {
-        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
-        evict_i\[311\] evict_i\[371\] evict_i\[376\]
+      2215.1 {
+        evict_i\[258\] evict_i\[316\]
       }
-      2222.4 {
-        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
+      2216.7 {
+        evict_i\[365\] evict_i\[369\]
       }
-      2222.5 {
-        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      2216.8 {
+        evict_i\[311\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\] evict_i\[457\]
       }
-      2222.7 {
-        evict_i\[356\] evict_i\[392\]
+      2218.5 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
       }
-      2224.1 {
-        evict_i\[445\]
+      2220.3 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
       }
-      2224.2 {
-        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
-        evict_i\[513\]
+      2222.0 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
       }
-      2224.5 {
-        evict_i\[323\] evict_i\[372\]
+      2222.1 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
       }
-      2225.9 {
-        evict_i\[502\]
+      2223.7 {
+        evict_i\[263\] evict_i\[270\]
       }
-      2226.0 {
-        evict_i\[496\]
+      2223.9 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
       }
-      2226.2 {
-        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
+      2225.7 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
       }
-      2227.5 {
-        evict_i\[441\]
+      2227.1 {
+        evict_i\[295\]
       }
-      2227.9 {
-        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
-        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
-        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
+      2227.4 {
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
       }
       2229.2 {
-        evict_i\[492\]
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
       }
-      2229.7 {
-        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
-        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
-        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
+      2230.5 {
+        evict_i\[287\]
       }
-      2231.4 {
-        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
-        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
+      2232.2 {
+        evict_i\[290\]
       }
-      2233.0 {
-        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
-        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
-        evict_i\[423\] evict_i\[426\]
+      2232.6 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
       }
-      2234.7 {
-        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
-        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
+      2234.3 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
       }
-      2236.4 {
-        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
-        evict_i\[485\] evict_i\[491\]
+      2236.0 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
       }
-      2238.0 {
-        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
-        evict_i\[480\]
+      2237.7 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
       }
-      2239.7 {
-        evict_i\[412\] evict_i\[427\]
+      2239.4 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
       }
-      2240.5 {
-        evict_i\[405\]
+      2243.0 {
+        wb_mark_alloc_i\[1\]
       }
-      2241.3 {
-        evict_i\[414\]
+      2244.3 {
+        evict_i\[277\] evict_i\[291\]
       }
-      2242.9 {
-        evict_i\[420\] evict_i\[500\]
+      2245.9 {
+        evict_i\[276\] evict_i\[286\]
       }
-      2244.6 {
-        evict_i\[446\] evict_i\[447\]
+      2249.6 {
+        wb_mark_alloc_i\[0\]
       }
-      2249.3 {
-        evict_i\[403\] evict_i\[477\] evict_i\[501\]
-      }
-      2250.9 {
-        evict_i\[444\]
-      }
-      2270.8 {
+      2253.3 {
         evict_i\[517\]
       }
-      2312.6 {
+      2279.2 {
         sig_m_req_i\[42\]
       }
     }
     output {
-      163.9 {
-        snp_verdict_o\[9\] snp_verdict_o\[10\]
-      }
-      164.7 {
+      162.9 {
         snp_verdict_o\[1\]
       }
-      166.4 {
-        snp_verdict_o\[18\]
-      }
-      166.9 {
+      165.5 {
         snp_verdict_o\[17\]
       }
-      167.7 {
+      166.4 {
         snp_verdict_o\[2\]
       }
-      347.1 {
+      167.3 {
+        snp_verdict_o\[9\] snp_verdict_o\[10\]
+      }
+      170.0 {
+        snp_verdict_o\[18\]
+      }
+      349.1 {
         snp_verdict_o\[0\]
       }
-      351.1 {
-        sig_m_hit_o\[0\]
-      }
-      358.9 {
-        sig_m_hit_o\[1\]
-      }
-      420.0 {
-        rs_track_next_o\[0\]
-      }
-      440.1 {
+      378.1 {
         rs_track_next_o\[1\]
       }
-      505.7 {
-        snp_abort_o\[15\]
+      381.9 {
+        sig_m_hit_o\[1\]
       }
-      506.8 {
-        cap_abort_o\[1\] cap_abort_o\[13\]
+      390.2 {
+        sig_m_hit_o\[0\]
       }
-      510.1 {
-        snp_abort_o\[16\]
+      412.8 {
+        rs_track_next_o\[0\]
       }
-      511.2 {
-        snp_abort_o\[3\]
-      }
-      515.5 {
+      506.4 {
         snp_abort_o\[4\]
       }
-      517.8 {
-        snp_abort_o\[11\]
+      506.7 {
+        snp_abort_o\[3\]
       }
-      521.1 {
-        snp_abort_o\[23\]
+      510.1 {
+        cap_abort_o\[1\] cap_abort_o\[13\]
       }
-      529.7 {
-        snp_abort_o\[0\]
-      }
-      535.5 {
+      512.0 {
         snp_abort_o\[12\]
       }
-      614.3 {
+      513.3 {
+        snp_abort_o\[11\] snp_abort_o\[15\]
+      }
+      517.9 {
+        snp_abort_o\[16\]
+      }
+      523.1 {
+        snp_abort_o\[0\]
+      }
+      529.4 {
+        snp_abort_o\[23\]
+      }
+      595.6 {
         snp_verdict_o\[23\]
       }
-      782.3 {
-        cap_abort_o\[4\]
-      }
-      794.4 {
-        cap_abort_o\[23\]
-      }
-      804.2 {
-        cap_abort_o\[11\]
-      }
-      807.6 {
+      801.2 {
         cap_abort_o\[16\]
       }
-      1093.6 {
+      810.4 {
+        cap_abort_o\[4\]
+      }
+      825.8 {
+        cap_abort_o\[23\]
+      }
+      829.1 {
+        cap_abort_o\[11\]
+      }
+      1092.8 {
         ev_o\[210\]
       }
-      1257.6 {
+      1257.4 {
         snp_verdict_o\[20\]
       }
-      1258.2 {
-        snp_verdict_o\[19\]
+      1266.6 {
+        snp_verdict_o\[19\] snp_verdict_o\[21\]
       }
-      1267.2 {
+      1275.6 {
         snp_verdict_o\[22\]
       }
-      1275.7 {
-        snp_verdict_o\[21\]
-      }
-      1508.1 {
+      1544.6 {
         rs_idle_o\[0\]
       }
-      1513.4 {
+      1562.0 {
+        rs_state_o\[1\] rs_state_o\[3\]
+      }
+      1578.4 {
         rs_idle_o\[1\]
       }
-      1597.5 {
-        rs_state_o\[2\]
+      1578.7 {
+        rs_state_o\[0\] rs_state_o\[2\]
       }
-      1599.2 {
-        rs_state_o\[3\]
+      1634.7 {
+        rs_track_o
       }
-      1614.9 {
-        rs_state_o\[0\]
-      }
-      1619.7 {
-        rs_state_o\[1\]
-      }
-      1636.5 {
-        rs_track_o\[0\]
-      }
-      1653.5 {
-        rs_track_o\[1\]
-      }
-      1707.6 {
+      1706.0 {
         ev_o\[217\] ev_o\[218\] ev_o\[224\] ev_o\[225\] ev_o\[226\] ev_o\[287\] ev_o\[288\]
         ev_o\[343\] ev_o\[357\] ev_o\[358\]
       }
-      1858.6 {
+      1834.5 {
         rs_clear_req_o\[0\]
       }
-      1868.5 {
+      1844.7 {
         rs_clear_req_o\[1\]
       }
-      2278.4 {
+      2266.0 {
         clear_busy_o
       }
       2604.0 {
@@ -1020,1700 +949,1567 @@ set port_budgets {
   }
   tn_data {
     input {
-      366.5 {
+      391.5 {
         cfg_i\[4\]
       }
-      654.7 {
-        cfg_i\[0\]
-      }
-      708.4 {
-        lp_rd_req_i\[26\]
-      }
-      709.6 {
-        cfg_i\[11\]
-      }
-      713.2 {
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      638.5 {
+        cfg_i\[11\]
       }
-      716.9 {
-        cfg_i\[10\]
-      }
-      721.2 {
-        cfg_i\[14\]
-      }
-      732.8 {
-        lp_rd_req_i\[23\] lp_rd_req_i\[24\]
-      }
-      743.8 {
-        lp_rd_req_i\[20\] lp_rd_req_i\[22\]
-      }
-      778.8 {
-        dwr_req_i\[268\]
-      }
-      779.5 {
+      640.7 {
         lp_rd_req_i\[12\]
       }
-      782.1 {
-        lp_rd_req_i\[10\]
+      644.1 {
+        cfg_i\[10\]
       }
-      796.0 {
-        dwr_req_i\[462\]
+      644.2 {
+        cfg_i\[0\]
       }
-      797.2 {
-        cfg_i\[20\]
+      655.6 {
+        cfg_i\[13\]
       }
-      801.7 {
-        lp_rd_req_i\[25\]
+      661.5 {
+        cfg_i\[14\]
       }
-      801.8 {
-        cfg_i\[21\]
+      674.4 {
+        lp_rd_req_i\[24\]
       }
-      804.3 {
-        dwr_req_i\[466\]
+      683.1 {
+        lp_rd_req_i\[9\] lp_rd_req_i\[23\] lp_rd_req_i\[25\] lp_rd_req_i\[26\]
       }
-      805.2 {
-        dwr_req_i\[461\]
-      }
-      812.9 {
-        dwr_req_i\[337\]
-      }
-      818.2 {
-        lp_rd_req_i\[9\]
-      }
-      825.6 {
-        dwr_req_i\[528\]
-      }
-      826.2 {
-        dwr_req_i\[531\]
-      }
-      830.1 {
+      691.8 {
         lp_rd_req_i\[8\]
       }
-      830.7 {
-        cfg_i\[22\]
+      700.4 {
+        lp_rd_req_i\[10\] lp_rd_req_i\[20\]
       }
-      833.3 {
-        dwr_req_i\[530\]
-      }
-      833.9 {
+      727.9 {
         lp_rd_req_i\[11\]
       }
-      836.6 {
-        dwr_req_i\[467\]
+      730.3 {
+        cfg_i\[22\]
       }
-      844.1 {
-        dwr_req_i\[465\]
+      733.0 {
+        cfg_i\[21\]
       }
-      844.5 {
-        rst_ni
+      734.2 {
+        lp_rd_req_i\[22\]
       }
-      849.6 {
-        dwr_req_i\[483\]
-      }
-      852.1 {
-        dwr_req_i\[426\]
-      }
-      863.3 {
-        dwr_req_i\[525\]
-      }
-      863.6 {
-        dwr_req_i\[460\]
-      }
-      867.4 {
-        dwr_req_i\[452\]
-      }
-      868.7 {
-        dwr_req_i\[529\]
-      }
-      869.4 {
-        dwr_req_i\[402\]
-      }
-      871.3 {
-        dwr_req_i\[336\] dwr_req_i\[526\]
-      }
-      872.3 {
-        dwr_req_i\[470\]
-      }
-      873.7 {
-        lp_rd_req_i\[21\]
-      }
-      876.6 {
-        dwr_req_i\[463\]
-      }
-      878.2 {
-        dwr_req_i\[399\]
-      }
-      879.6 {
-        dwr_req_i\[356\]
-      }
-      885.3 {
-        dwr_req_i\[291\]
-      }
-      887.3 {
-        dwr_req_i\[368\] dwr_req_i\[480\]
-      }
-      889.8 {
-        dwr_req_i\[438\]
-      }
-      890.3 {
-        dwr_req_i\[496\]
-      }
-      892.2 {
-        dwr_req_i\[270\]
-      }
-      893.1 {
-        dwr_req_i\[503\]
-      }
-      894.7 {
-        dwr_req_i\[472\]
-      }
-      896.5 {
-        dwr_req_i\[409\] dwr_req_i\[419\]
-      }
-      897.2 {
-        dwr_req_i\[331\]
-      }
-      898.3 {
-        dwr_req_i\[403\] dwr_req_i\[417\] dwr_req_i\[430\]
-      }
-      901.3 {
-        dwr_req_i\[309\] dwr_req_i\[421\]
-      }
-      904.3 {
-        dwr_req_i\[308\] dwr_req_i\[384\]
-      }
-      905.9 {
-        cfg_i\[16\]
-      }
-      906.0 {
-        dwr_req_i\[515\]
-      }
-      906.3 {
-        dwr_req_i\[293\]
-      }
-      906.7 {
-        dwr_req_i\[425\]
-      }
-      906.8 {
-        dwr_req_i\[464\]
-      }
-      907.4 {
-        dwr_req_i\[423\]
-      }
-      908.9 {
-        dwr_req_i\[269\]
-      }
-      909.2 {
-        dwr_req_i\[299\] lp_rd_req_i\[2\] lp_rd_req_i\[16\]
-      }
-      910.4 {
-        dwr_req_i\[324\] dwr_req_i\[333\] dwr_req_i\[358\] dwr_req_i\[401\] dwr_req_i\[405\]
-      }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
-      }
-      913.5 {
-        dwr_req_i\[310\] dwr_req_i\[404\]
-      }
-      913.6 {
-        dwr_req_i\[501\]
-      }
-      914.9 {
+      789.9 {
         dwr_req_i\[267\]
       }
-      915.4 {
-        dwr_req_i\[406\]
+      812.5 {
+        cfg_i\[20\]
       }
-      915.6 {
-        dwr_req_i\[335\]
+      829.1 {
+        lp_rd_req_i\[21\]
       }
-      915.8 {
-        dwr_req_i\[366\]
-      }
-      916.6 {
-        dwr_req_i\[292\] dwr_req_i\[397\]
-      }
-      916.8 {
-        dwr_req_i\[499\]
-      }
-      918.3 {
-        dwr_req_i\[427\]
-      }
-      919.1 {
-        dwr_req_i\[498\]
-      }
-      919.8 {
-        dwr_req_i\[284\] dwr_req_i\[303\]
-      }
-      922.0 {
-        dwr_req_i\[354\]
-      }
-      922.4 {
-        dwr_req_i\[341\]
-      }
-      922.5 {
-        dwr_req_i\[420\]
-      }
-      922.9 {
-        dwr_req_i\[283\] dwr_req_i\[285\] dwr_req_i\[445\]
-      }
-      924.3 {
+      836.6 {
         lp_rd_req_i\[6\]
       }
-      924.7 {
-        dwr_req_i\[260\]
-      }
-      927.6 {
+      844.1 {
         lp_rd_req_i\[7\]
       }
-      929.1 {
-        dwr_req_i\[449\]
+      845.8 {
+        rst_ni
       }
-      930.3 {
-        dwr_req_i\[359\]
+      858.8 {
+        lp_rd_req_i\[16\]
       }
-      933.3 {
-        dwr_req_i\[398\] dwr_req_i\[471\]
+      859.5 {
+        dwr_req_i\[445\]
       }
-      938.4 {
-        dwr_req_i\[400\]
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      939.1 {
-        dwr_req_i\[338\]
+      866.1 {
+        lp_rd_req_i\[2\]
       }
-      939.5 {
-        dwr_req_i\[453\]
-      }
-      941.2 {
-        dwr_req_i\[527\]
-      }
-      942.4 {
-        dwr_req_i\[327\] dwr_req_i\[520\]
-      }
-      942.6 {
-        dwr_req_i\[382\] dwr_req_i\[422\]
-      }
-      943.0 {
-        dwr_req_i\[448\]
-      }
-      945.1 {
-        dwr_req_i\[339\] dwr_req_i\[352\] dwr_req_i\[362\]
-      }
-      945.7 {
-        dwr_req_i\[357\] dwr_req_i\[389\] dwr_req_i\[505\]
-      }
-      945.8 {
-        dwr_req_i\[302\]
-      }
-      948.9 {
-        dwr_req_i\[369\]
-      }
-      950.1 {
-        dwr_req_i\[486\]
-      }
-      952.1 {
-        dwr_req_i\[469\] dwr_req_i\[490\]
-      }
-      952.5 {
-        dwr_req_i\[363\] dwr_req_i\[364\] dwr_req_i\[519\]
-      }
-      955.3 {
-        dwr_req_i\[416\] dwr_req_i\[468\]
-      }
-      955.4 {
-        dwr_req_i\[305\] dwr_req_i\[326\]
-      }
-      956.0 {
-        dwr_req_i\[328\] dwr_req_i\[343\] dwr_req_i\[383\]
-      }
-      958.5 {
-        dwr_req_i\[367\] dwr_req_i\[410\]
-      }
-      959.4 {
-        dwr_req_i\[379\]
-      }
-      960.8 {
-        cfg_i\[6\]
-      }
-      961.8 {
+      869.9 {
         dwr_req_i\[411\]
       }
-      962.4 {
-        dwr_req_i\[306\]
+      880.7 {
+        dwr_req_i\[464\]
       }
-      962.9 {
-        dwr_req_i\[307\] dwr_req_i\[317\] dwr_req_i\[391\] dwr_req_i\[394\]
+      886.2 {
+        dwr_req_i\[336\] dwr_req_i\[458\]
       }
-      964.2 {
-        dwr_req_i\[514\]
+      889.0 {
+        dwr_req_i\[523\]
       }
-      966.0 {
-        dwr_req_i\[332\] dwr_req_i\[381\] dwr_req_i\[387\]
+      891.8 {
+        dwr_req_i\[396\] dwr_req_i\[465\] dwr_req_i\[514\] dwr_req_i\[531\]
       }
-      966.1 {
-        dwr_req_i\[491\]
+      894.6 {
+        dwr_req_i\[513\]
       }
-      966.4 {
-        dwr_req_i\[304\] dwr_req_i\[424\] dwr_req_i\[434\] dwr_req_i\[495\]
+      894.8 {
+        dwr_req_i\[268\]
       }
-      968.2 {
-        cfg_i\[7\]
+      900.3 {
+        dwr_req_i\[337\] dwr_req_i\[530\]
       }
-      968.4 {
-        dwr_req_i\[418\] dwr_req_i\[497\] dwr_req_i\[524\]
+      900.7 {
+        dwr_req_i\[269\]
       }
-      969.6 {
-        dwr_req_i\[312\]
+      902.1 {
+        dwr_req_i\[299\]
       }
-      969.9 {
-        dwr_req_i\[314\] dwr_req_i\[355\] dwr_req_i\[380\] dwr_req_i\[474\]
-      }
-      971.7 {
-        dwr_req_i\[433\]
-      }
-      972.1 {
-        dwr_req_i\[428\] dwr_req_i\[517\]
-      }
-      972.5 {
-        dwr_req_i\[456\]
-      }
-      973.2 {
-        dwr_req_i\[385\]
-      }
-      973.5 {
-        dwr_req_i\[289\] dwr_req_i\[353\] dwr_req_i\[378\] dwr_req_i\[441\] dwr_req_i\[443\]
-      }
-      975.1 {
-        dwr_req_i\[446\]
-      }
-      976.8 {
-        dwr_req_i\[365\]
-      }
-      977.1 {
-        dwr_req_i\[295\] dwr_req_i\[313\]
-      }
-      978.0 {
-        dwr_req_i\[478\]
-      }
-      978.5 {
-        dwr_req_i\[447\] dwr_req_i\[523\]
-      }
-      979.7 {
-        dwr_req_i\[516\]
-      }
-      980.5 {
-        dwr_req_i\[408\]
-      }
-      980.8 {
-        dwr_req_i\[294\] dwr_req_i\[390\] dwr_req_i\[393\]
-      }
-      982.4 {
-        dwr_req_i\[475\]
-      }
-      983.6 {
-        dwr_req_i\[458\]
-      }
-      984.2 {
-        dwr_req_i\[290\] dwr_req_i\[329\]
-      }
-      984.4 {
-        dwr_req_i\[330\] dwr_req_i\[376\] dwr_req_i\[392\]
-      }
-      985.0 {
+      903.2 {
         dwr_req_i\[482\]
       }
-      985.3 {
-        dwr_req_i\[432\]
+      904.2 {
+        dwr_req_i\[270\]
       }
-      987.5 {
-        dwr_req_i\[451\]
+      906.1 {
+        dwr_req_i\[344\] dwr_req_i\[420\] dwr_req_i\[481\] dwr_req_i\[525\] dwr_req_i\[526\]
+        dwr_req_i\[527\]
       }
-      988.0 {
-        dwr_req_i\[301\] dwr_req_i\[334\] dwr_req_i\[395\]
+      909.0 {
+        dwr_req_i\[341\] dwr_req_i\[367\]
       }
-      988.1 {
-        dwr_req_i\[311\] dwr_req_i\[345\] dwr_req_i\[407\] dwr_req_i\[444\]
+      912.0 {
+        dwr_req_i\[289\] dwr_req_i\[314\] dwr_req_i\[366\]
       }
-      988.8 {
-        dwr_req_i\[481\]
+      914.9 {
+        dwr_req_i\[340\] dwr_req_i\[421\] dwr_req_i\[460\] dwr_req_i\[463\] dwr_req_i\[528\]
       }
-      990.8 {
-        cfg_i\[3\]
+      917.9 {
+        dwr_req_i\[400\] dwr_req_i\[441\] dwr_req_i\[529\]
       }
-      991.3 {
-        cfg_i\[5\]
+      921.0 {
+        dwr_req_i\[416\]
       }
-      991.7 {
-        dwr_req_i\[280\] dwr_req_i\[386\]
+      924.0 {
+        dwr_req_i\[453\]
       }
-      992.3 {
-        dwr_req_i\[396\]
+      926.2 {
+        dwr_req_i\[260\] dwr_req_i\[284\]
       }
-      995.6 {
-        dwr_req_i\[288\] dwr_req_i\[318\] dwr_req_i\[372\] dwr_req_i\[414\] dwr_req_i\[457\]
+      927.1 {
+        dwr_req_i\[285\] dwr_req_i\[401\] dwr_req_i\[410\] dwr_req_i\[423\] dwr_req_i\[432\]
       }
-      995.9 {
-        dwr_req_i\[344\]
+      930.2 {
+        dwr_req_i\[359\] dwr_req_i\[422\] dwr_req_i\[493\]
       }
-      999.4 {
-        dwr_req_i\[281\] dwr_req_i\[346\] dwr_req_i\[374\] dwr_req_i\[377\] dwr_req_i\[415\]
+      933.3 {
+        dwr_req_i\[356\] dwr_req_i\[398\] dwr_req_i\[433\] dwr_req_i\[469\] dwr_req_i\[490\]
       }
-      1003.0 {
-        dwr_req_i\[476\] dwr_req_i\[485\]
+      935.6 {
+        dwr_req_i\[303\]
       }
-      1003.2 {
-        dwr_req_i\[282\] dwr_req_i\[319\] dwr_req_i\[442\]
+      936.4 {
+        dwr_req_i\[317\] dwr_req_i\[403\] dwr_req_i\[487\] dwr_req_i\[505\] dwr_req_i\[519\]
+        dwr_req_i\[520\] dwr_req_i\[522\]
       }
-      1006.6 {
-        dwr_req_i\[487\] dwr_req_i\[494\] dwr_req_i\[502\]
+      939.6 {
+        dwr_req_i\[358\] dwr_req_i\[394\] dwr_req_i\[471\] dwr_req_i\[502\]
       }
-      1007.1 {
-        dwr_req_i\[298\] dwr_req_i\[454\]
+      942.7 {
+        dwr_req_i\[345\] dwr_req_i\[389\] dwr_req_i\[470\] dwr_req_i\[486\]
       }
-      1007.8 {
+      946.0 {
+        dwr_req_i\[302\] dwr_req_i\[357\] dwr_req_i\[369\] dwr_req_i\[399\] dwr_req_i\[515\]
+      }
+      949.2 {
+        dwr_req_i\[326\] dwr_req_i\[368\] dwr_req_i\[504\] dwr_req_i\[517\]
+      }
+      952.5 {
+        dwr_req_i\[444\] dwr_req_i\[468\]
+      }
+      958.5 {
+        dwr_req_i\[304\]
+      }
+      959.1 {
+        dwr_req_i\[338\] dwr_req_i\[339\] dwr_req_i\[382\]
+      }
+      960.2 {
         cfg_i\[2\]
       }
-      1010.3 {
-        dwr_req_i\[388\] dwr_req_i\[431\] dwr_req_i\[492\] dwr_req_i\[493\]
+      962.3 {
+        cfg_i\[6\]
       }
-      1011.0 {
-        dwr_req_i\[375\]
+      962.4 {
+        dwr_req_i\[335\] dwr_req_i\[516\] dwr_req_i\[524\]
       }
-      1011.1 {
-        dwr_req_i\[322\]
+      965.8 {
+        dwr_req_i\[334\] dwr_req_i\[346\] dwr_req_i\[373\] dwr_req_i\[374\] dwr_req_i\[496\]
       }
-      1014.9 {
-        dwr_req_i\[450\] dwr_req_i\[511\]
-      }
-      1015.1 {
-        dwr_req_i\[325\]
-      }
-      1017.7 {
-        dwr_req_i\[510\] dwr_req_i\[522\]
-      }
-      1018.9 {
-        dwr_req_i\[279\] dwr_req_i\[296\]
-      }
-      1019.2 {
-        dwr_req_i\[342\]
-      }
-      1021.4 {
-        dwr_req_i\[484\]
-      }
-      1022.9 {
-        dwr_req_i\[300\] dwr_req_i\[348\] dwr_req_i\[509\]
-      }
-      1023.2 {
-        dwr_req_i\[286\]
-      }
-      1023.9 {
-        dwr_req_i\[508\]
-      }
-      1024.1 {
-        cfg_i\[8\]
-      }
-      1025.2 {
-        dwr_req_i\[500\] dwr_req_i\[521\]
-      }
-      1026.9 {
-        dwr_req_i\[321\]
-      }
-      1027.3 {
-        dwr_req_i\[360\]
-      }
-      1029.0 {
-        dwr_req_i\[506\]
-      }
-      1031.0 {
-        dwr_req_i\[315\] dwr_req_i\[320\]
-      }
-      1032.8 {
-        dwr_req_i\[340\]
-      }
-      1035.1 {
-        dwr_req_i\[297\] dwr_req_i\[412\] dwr_req_i\[504\] dwr_req_i\[512\]
-      }
-      1038.3 {
-        dwr_req_i\[97\]
-      }
-      1039.3 {
-        dwr_req_i\[437\] dwr_req_i\[488\]
-      }
-      1040.6 {
-        dwr_req_i\[429\]
-      }
-      1041.2 {
-        dwr_req_i\[96\]
-      }
-      1043.5 {
-        dwr_req_i\[435\]
-      }
-      1044.6 {
-        dwr_req_i\[440\]
-      }
-      1047.7 {
-        dwr_req_i\[278\] dwr_req_i\[350\] dwr_req_i\[361\]
-      }
-      1052.5 {
-        dwr_req_i\[413\]
-      }
-      1056.3 {
-        dwr_req_i\[287\] dwr_req_i\[371\]
-      }
-      1056.6 {
-        dwr_req_i\[455\]
-      }
-      1060.6 {
-        dwr_req_i\[370\]
-      }
-      1060.7 {
-        dwr_req_i\[373\]
-      }
-      1061.5 {
-        dwr_req_i\[349\]
-      }
-      1064.8 {
+      969.2 {
+        dwr_req_i\[332\] dwr_req_i\[333\] dwr_req_i\[372\] dwr_req_i\[443\] dwr_req_i\[483\]
         dwr_req_i\[507\]
       }
-      1065.0 {
-        dwr_req_i\[347\]
+      969.8 {
+        cfg_i\[7\]
       }
-      1069.4 {
-        dwr_req_i\[316\] dwr_req_i\[351\] dwr_req_i\[436\] dwr_req_i\[439\]
+      972.6 {
+        dwr_req_i\[305\] dwr_req_i\[329\] dwr_req_i\[431\] dwr_req_i\[474\] dwr_req_i\[484\]
+        dwr_req_i\[497\]
       }
-      1074.5 {
+      976.0 {
+        dwr_req_i\[321\] dwr_req_i\[430\] dwr_req_i\[508\]
+      }
+      979.5 {
+        dwr_req_i\[291\] dwr_req_i\[312\] dwr_req_i\[328\] dwr_req_i\[426\] dwr_req_i\[466\]
+        dwr_req_i\[467\]
+      }
+      983.0 {
+        dwr_req_i\[313\] dwr_req_i\[324\] dwr_req_i\[438\] dwr_req_i\[449\] dwr_req_i\[485\]
+        dwr_req_i\[492\] dwr_req_i\[498\] dwr_req_i\[499\]
+      }
+      986.6 {
+        dwr_req_i\[290\] dwr_req_i\[318\] dwr_req_i\[327\] dwr_req_i\[383\] dwr_req_i\[402\]
+        dwr_req_i\[506\] dwr_req_i\[509\] dwr_req_i\[512\]
+      }
+      990.1 {
+        dwr_req_i\[281\] dwr_req_i\[308\] dwr_req_i\[320\] dwr_req_i\[351\] dwr_req_i\[388\]
+        dwr_req_i\[409\] dwr_req_i\[451\] dwr_req_i\[491\] dwr_req_i\[521\]
+      }
+      992.9 {
+        cfg_i\[5\]
+      }
+      993.7 {
+        dwr_req_i\[353\] dwr_req_i\[355\] dwr_req_i\[395\] dwr_req_i\[406\] dwr_req_i\[448\]
+        dwr_req_i\[475\] dwr_req_i\[480\]
+      }
+      997.4 {
+        dwr_req_i\[283\] dwr_req_i\[309\] dwr_req_i\[350\] dwr_req_i\[386\] dwr_req_i\[462\]
+      }
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1001.0 {
+        dwr_req_i\[280\] dwr_req_i\[288\] dwr_req_i\[352\] dwr_req_i\[391\] dwr_req_i\[413\]
+        dwr_req_i\[418\] dwr_req_i\[446\] dwr_req_i\[452\] dwr_req_i\[501\] dwr_req_i\[518\]
+      }
+      1004.7 {
+        dwr_req_i\[282\] dwr_req_i\[300\] dwr_req_i\[301\] dwr_req_i\[322\] dwr_req_i\[343\]
+        dwr_req_i\[362\] dwr_req_i\[381\] dwr_req_i\[447\] dwr_req_i\[510\]
+      }
+      1008.4 {
+        dwr_req_i\[311\] dwr_req_i\[319\] dwr_req_i\[354\] dwr_req_i\[428\] dwr_req_i\[429\]
+        dwr_req_i\[500\] dwr_req_i\[511\]
+      }
+      1009.7 {
+        cfg_i\[3\]
+      }
+      1012.2 {
+        dwr_req_i\[379\] dwr_req_i\[380\] dwr_req_i\[397\] dwr_req_i\[477\]
+      }
+      1016.0 {
+        dwr_req_i\[298\] dwr_req_i\[330\] dwr_req_i\[370\] dwr_req_i\[387\] dwr_req_i\[419\]
+        dwr_req_i\[455\] dwr_req_i\[476\] dwr_req_i\[495\] dwr_req_i\[503\]
+      }
+      1017.3 {
+        cfg_i\[17\]
+      }
+      1019.8 {
+        dwr_req_i\[377\] dwr_req_i\[440\] dwr_req_i\[454\] dwr_req_i\[456\] dwr_req_i\[461\]
+        dwr_req_i\[472\] dwr_req_i\[494\]
+      }
+      1023.6 {
+        dwr_req_i\[375\] dwr_req_i\[450\]
+      }
+      1025.7 {
+        cfg_i\[8\]
+      }
+      1027.5 {
+        dwr_req_i\[412\] dwr_req_i\[425\] dwr_req_i\[427\]
+      }
+      1031.4 {
+        dwr_req_i\[294\] dwr_req_i\[331\] dwr_req_i\[371\]
+      }
+      1035.4 {
+        dwr_req_i\[307\] dwr_req_i\[360\] dwr_req_i\[378\] dwr_req_i\[417\] dwr_req_i\[424\]
+      }
+      1037.1 {
         dwr_req_i\[94\] dwr_req_i\[95\]
       }
-      1080.8 {
-        dwr_req_i\[33\] dwr_req_i\[194\]
+      1039.4 {
+        dwr_req_i\[293\] dwr_req_i\[376\] dwr_req_i\[405\] dwr_req_i\[479\]
       }
-      1083.0 {
-        dwr_req_i\[473\]
+      1043.4 {
+        dwr_req_i\[295\] dwr_req_i\[348\] dwr_req_i\[364\] dwr_req_i\[385\] dwr_req_i\[408\]
+        dwr_req_i\[478\]
       }
-      1087.9 {
+      1047.5 {
+        dwr_req_i\[286\] dwr_req_i\[361\] dwr_req_i\[384\] dwr_req_i\[393\] dwr_req_i\[404\]
+      }
+      1051.5 {
+        dwr_req_i\[279\] dwr_req_i\[296\] dwr_req_i\[347\] dwr_req_i\[365\] dwr_req_i\[392\]
+        dwr_req_i\[414\]
+      }
+      1055.2 {
         cfg_i\[9\]
       }
-      1090.5 {
-        dwr_req_i\[195\]
+      1055.7 {
+        dwr_req_i\[437\]
       }
-      1092.8 {
-        dwr_req_i\[479\]
+      1059.8 {
+        dwr_req_i\[297\]
       }
-      1093.7 {
-        dwr_req_i\[45\]
+      1063.9 {
+        dwr_req_i\[97\]
       }
-      1094.7 {
-        dwr_req_i\[477\]
+      1064.1 {
+        dwr_req_i\[287\] dwr_req_i\[434\] dwr_req_i\[457\]
       }
-      1096.9 {
-        dwr_req_i\[459\]
+      1066.9 {
+        dwr_req_i\[96\]
       }
-      1097.0 {
-        dwr_req_i\[32\] dwr_req_i\[129\]
+      1068.3 {
+        dwr_req_i\[255\] dwr_req_i\[473\]
       }
-      1100.3 {
-        dwr_req_i\[126\] dwr_req_i\[131\] dwr_req_i\[160\] dwr_req_i\[184\] dwr_req_i\[189\]
+      1072.6 {
+        dwr_req_i\[278\] dwr_req_i\[390\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
+      1076.9 {
+        dwr_req_i\[363\]
       }
-      1103.6 {
-        dwr_req_i\[65\]
+      1085.2 {
+        cfg_i\[23\]
       }
-      1108.1 {
-        dwr_req_i\[52\]
+      1085.7 {
+        dwr_req_i\[292\] dwr_req_i\[315\] dwr_req_i\[342\] dwr_req_i\[435\]
       }
-      1110.3 {
-        dwr_req_i\[48\] dwr_req_i\[100\] dwr_req_i\[101\] dwr_req_i\[128\] dwr_req_i\[164\]
-        dwr_req_i\[190\]
+      1085.8 {
+        dwr_req_i\[129\]
       }
-      1113.7 {
-        dwr_req_i\[122\] dwr_req_i\[161\] dwr_req_i\[163\] dwr_req_i\[226\]
-      }
-      1117.1 {
-        dwr_req_i\[23\] dwr_req_i\[53\] dwr_req_i\[64\] dwr_req_i\[162\] dwr_req_i\[257\]
-      }
-      1120.6 {
-        dwr_req_i\[50\] dwr_req_i\[191\]
-      }
-      1121.1 {
-        dwr_req_i\[323\]
-      }
-      1121.9 {
-        dwr_req_i\[21\] dwr_req_i\[102\]
-      }
-      1124.0 {
-        dwr_req_i\[62\] dwr_req_i\[63\] dwr_req_i\[192\] dwr_req_i\[227\]
-      }
-      1126.5 {
-        dwr_req_i\[513\] dwr_req_i\[518\]
-      }
-      1127.5 {
-        dwr_req_i\[188\] dwr_req_i\[255\]
-      }
-      1131.0 {
-        dwr_req_i\[30\] dwr_req_i\[119\] dwr_req_i\[130\] dwr_req_i\[256\]
-      }
-      1133.2 {
-        dwr_req_i\[31\]
-      }
-      1134.6 {
-        dwr_req_i\[38\] dwr_req_i\[125\] dwr_req_i\[137\]
-      }
-      1138.1 {
-        dwr_req_i\[98\] dwr_req_i\[99\] dwr_req_i\[148\] dwr_req_i\[193\]
-      }
-      1139.6 {
-        dwr_req_i\[127\]
-      }
-      1141.3 {
-        dwr_req_i\[489\]
-      }
-      1141.7 {
-        dwr_req_i\[20\] dwr_req_i\[47\] dwr_req_i\[165\] dwr_req_i\[235\]
-      }
-      1145.3 {
-        dwr_req_i\[46\]
-      }
-      1149.0 {
-        dwr_req_i\[138\] dwr_req_i\[149\] dwr_req_i\[150\] dwr_req_i\[158\] dwr_req_i\[159\]
+      1089.0 {
         dwr_req_i\[209\]
       }
-      1152.6 {
-        dwr_req_i\[154\] dwr_req_i\[181\] dwr_req_i\[203\]
+      1090.1 {
+        dwr_req_i\[316\] dwr_req_i\[436\] dwr_req_i\[459\]
       }
-      1156.3 {
-        dwr_req_i\[236\]
+      1098.8 {
+        dwr_req_i\[128\]
       }
-      1160.0 {
-        dwr_req_i\[85\] dwr_req_i\[121\] dwr_req_i\[228\] dwr_req_i\[229\] dwr_req_i\[258\]
-        dwr_req_i\[259\]
+      1099.1 {
+        dwr_req_i\[407\] dwr_req_i\[415\]
       }
-      1163.8 {
-        dwr_req_i\[84\] dwr_req_i\[87\] dwr_req_i\[120\] dwr_req_i\[123\]
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\]
       }
-      1164.5 {
-        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      1103.7 {
+        dwr_req_i\[310\] dwr_req_i\[325\]
       }
-      1165.6 {
-        dwr_req_i\[68\]
+      1106.6 {
+        dwr_req_i\[163\]
       }
-      1167.6 {
-        dwr_req_i\[69\]
+      1108.8 {
+        dwr_req_i\[67\] dwr_req_i\[127\]
       }
-      1169.5 {
-        dwr_req_i\[9\]
+      1112.2 {
+        dwr_req_i\[62\] dwr_req_i\[102\] dwr_req_i\[112\]
       }
-      1170.4 {
-        dwr_req_i\[277\]
+      1113.0 {
+        dwr_req_i\[442\]
       }
-      1171.4 {
+      1114.4 {
+        dwr_req_i\[63\]
+      }
+      1114.5 {
+        dwr_req_i\[219\]
+      }
+      1115.6 {
+        dwr_req_i\[126\] dwr_req_i\[131\]
+      }
+      1116.6 {
+        dwr_req_i\[47\] dwr_req_i\[162\]
+      }
+      1117.7 {
+        dwr_req_i\[306\]
+      }
+      1118.0 {
+        dwr_req_i\[221\]
+      }
+      1119.0 {
+        dwr_req_i\[66\] dwr_req_i\[111\]
+      }
+      1121.2 {
+        dwr_req_i\[5\] dwr_req_i\[194\] dwr_req_i\[195\]
+      }
+      1121.5 {
+        dwr_req_i\[215\] dwr_req_i\[229\] dwr_req_i\[253\]
+      }
+      1122.4 {
         dwr_req_i\[205\]
       }
-      1175.2 {
-        dwr_req_i\[124\] dwr_req_i\[204\]
+      1125.0 {
+        dwr_req_i\[226\] dwr_req_i\[227\] dwr_req_i\[234\]
       }
-      1179.0 {
-        dwr_req_i\[106\] dwr_req_i\[186\]
+      1125.9 {
+        dwr_req_i\[61\]
       }
-      1181.5 {
-        dwr_req_i\[265\]
+      1126.7 {
+        dwr_req_i\[161\] dwr_req_i\[198\]
       }
-      1182.9 {
-        dwr_req_i\[115\] dwr_req_i\[117\] dwr_req_i\[132\] dwr_req_i\[141\]
-      }
-      1186.8 {
-        dwr_req_i\[49\] dwr_req_i\[59\] dwr_req_i\[247\]
-      }
-      1190.8 {
-        dwr_req_i\[61\] dwr_req_i\[72\] dwr_req_i\[135\] dwr_req_i\[168\]
-      }
-      1193.7 {
-        dwr_req_i\[271\]
-      }
-      1194.8 {
-        dwr_req_i\[58\] dwr_req_i\[116\] dwr_req_i\[140\] dwr_req_i\[147\] dwr_req_i\[175\]
-        dwr_req_i\[240\] dwr_req_i\[244\]
-      }
-      1196.1 {
-        dwr_req_i\[83\]
-      }
-      1198.8 {
-        dwr_req_i\[27\] dwr_req_i\[112\] dwr_req_i\[176\] dwr_req_i\[177\] dwr_req_i\[248\]
-        dwr_req_i\[252\]
-      }
-      1201.0 {
-        dwr_req_i\[67\]
-      }
-      1201.4 {
+      1127.2 {
         dwr_req_i\[276\]
       }
-      1202.8 {
-        dwr_req_i\[55\] dwr_req_i\[60\] dwr_req_i\[218\] dwr_req_i\[253\] dwr_req_i\[254\]
+      1130.2 {
+        dwr_req_i\[160\]
       }
-      1204.5 {
-        dwr_req_i\[11\]
+      1132.0 {
+        dwr_req_i\[349\] dwr_req_i\[439\]
       }
-      1206.9 {
-        dwr_req_i\[56\] dwr_req_i\[153\] dwr_req_i\[157\] dwr_req_i\[199\] dwr_req_i\[202\]
-        dwr_req_i\[245\] dwr_req_i\[251\]
+      1132.1 {
+        dwr_req_i\[213\]
       }
-      1207.1 {
-        dwr_req_i\[532\]
+      1135.7 {
+        dwr_req_i\[212\]
       }
-      1208.6 {
-        dwr_req_i\[34\]
+      1136.9 {
+        dwr_req_i\[277\] dwr_req_i\[323\] dwr_req_i\[489\]
       }
-      1210.9 {
-        dwr_req_i\[41\] dwr_req_i\[183\] dwr_req_i\[213\] dwr_req_i\[234\]
+      1137.1 {
+        dwr_req_i\[45\] dwr_req_i\[53\]
       }
-      1212.6 {
-        dwr_req_i\[36\]
+      1138.5 {
+        dwr_req_i\[52\]
       }
-      1214.8 {
-        dwr_req_i\[264\] dwr_req_i\[266\]
+      1140.0 {
+        dwr_req_i\[204\]
       }
-      1215.1 {
-        dwr_req_i\[22\] dwr_req_i\[167\] dwr_req_i\[187\]
+      1140.6 {
+        dwr_req_i\[199\]
       }
-      1216.6 {
-        dwr_req_i\[272\]
+      1142.1 {
+        dwr_req_i\[165\]
       }
-      1219.2 {
-        dwr_req_i\[74\] dwr_req_i\[90\] dwr_req_i\[105\] dwr_req_i\[166\]
+      1143.6 {
+        dwr_req_i\[64\]
       }
-      1220.9 {
-        dwr_req_i\[35\]
+      1144.2 {
+        dwr_req_i\[51\] dwr_req_i\[158\]
       }
-      1221.8 {
-        dwr_req_i\[12\]
+      1145.7 {
+        dwr_req_i\[164\]
       }
-      1223.4 {
-        dwr_req_i\[169\] dwr_req_i\[178\] dwr_req_i\[243\]
+      1147.2 {
+        dwr_req_i\[211\]
       }
-      1224.1 {
-        dwr_req_i\[77\]
+      1147.7 {
+        dwr_req_i\[17\]
       }
-      1226.0 {
-        dwr_req_i\[198\]
+      1150.4 {
+        dwr_req_i\[254\] dwr_req_i\[257\]
       }
-      1227.6 {
-        dwr_req_i\[13\] dwr_req_i\[71\] dwr_req_i\[110\] dwr_req_i\[134\] dwr_req_i\[151\]
+      1150.9 {
+        dwr_req_i\[210\]
       }
-      1231.9 {
-        dwr_req_i\[6\] dwr_req_i\[51\] dwr_req_i\[88\] dwr_req_i\[92\] dwr_req_i\[144\]
+      1154.2 {
+        dwr_req_i\[220\]
       }
-      1235.0 {
-        dwr_req_i\[81\]
+      1154.5 {
+        dwr_req_i\[60\]
       }
-      1236.2 {
-        dwr_req_i\[4\] dwr_req_i\[5\] dwr_req_i\[66\] dwr_req_i\[75\] dwr_req_i\[89\]
-        dwr_req_i\[107\] dwr_req_i\[108\]
+      1156.5 {
+        dwr_req_i\[46\]
       }
-      1240.5 {
-        dwr_req_i\[17\] dwr_req_i\[70\] dwr_req_i\[109\] dwr_req_i\[136\] dwr_req_i\[155\]
-        dwr_req_i\[173\] dwr_req_i\[174\] dwr_req_i\[215\] dwr_req_i\[230\]
+      1158.2 {
+        dwr_req_i\[65\]
       }
-      1242.0 {
-        dwr_req_i\[37\]
+      1160.2 {
+        dwr_req_i\[48\]
       }
-      1244.8 {
-        dwr_req_i\[73\] dwr_req_i\[86\] dwr_req_i\[93\] dwr_req_i\[111\] dwr_req_i\[139\]
-        dwr_req_i\[156\] dwr_req_i\[208\]
+      1161.7 {
+        dwr_req_i\[252\]
       }
-      1249.2 {
-        dwr_req_i\[42\] dwr_req_i\[143\] dwr_req_i\[145\] dwr_req_i\[170\] dwr_req_i\[249\]
+      1162.1 {
+        dwr_req_i\[488\]
+      }
+      1162.2 {
+        dwr_req_i\[41\] dwr_req_i\[159\] dwr_req_i\[183\] dwr_req_i\[184\]
+      }
+      1163.9 {
+        dwr_req_i\[245\]
+      }
+      1165.7 {
+        dwr_req_i\[190\]
+      }
+      1165.9 {
+        dwr_req_i\[21\] dwr_req_i\[50\]
+      }
+      1166.4 {
+        dwr_req_i\[261\] dwr_req_i\[262\] dwr_req_i\[263\]
+      }
+      1169.4 {
+        dwr_req_i\[256\]
+      }
+      1173.3 {
+        dwr_req_i\[11\] dwr_req_i\[20\] dwr_req_i\[49\] dwr_req_i\[59\] dwr_req_i\[189\]
+      }
+      1173.4 {
+        dwr_req_i\[84\] dwr_req_i\[85\]
+      }
+      1177.2 {
+        dwr_req_i\[228\]
+      }
+      1179.0 {
+        dwr_req_i\[4\]
+      }
+      1181.0 {
+        dwr_req_i\[6\]
+      }
+      1182.9 {
+        dwr_req_i\[101\]
+      }
+      1184.7 {
+        dwr_req_i\[57\] dwr_req_i\[58\]
+      }
+      1185.1 {
+        dwr_req_i\[225\] dwr_req_i\[258\]
+      }
+      1186.7 {
+        dwr_req_i\[27\] dwr_req_i\[100\]
+      }
+      1188.6 {
+        dwr_req_i\[186\] dwr_req_i\[203\]
+      }
+      1188.8 {
+        dwr_req_i\[33\] dwr_req_i\[251\]
+      }
+      1190.6 {
+        dwr_req_i\[23\]
+      }
+      1192.4 {
+        dwr_req_i\[37\] dwr_req_i\[42\] dwr_req_i\[54\] dwr_req_i\[185\]
+      }
+      1192.8 {
+        dwr_req_i\[32\] dwr_req_i\[192\] dwr_req_i\[193\] dwr_req_i\[249\]
+      }
+      1196.7 {
+        dwr_req_i\[191\] dwr_req_i\[240\]
+      }
+      1197.1 {
+        dwr_req_i\[259\]
+      }
+      1199.4 {
+        dwr_req_i\[122\]
+      }
+      1200.7 {
         dwr_req_i\[250\]
       }
-      1250.7 {
-        dwr_req_i\[8\]
+      1202.5 {
+        dwr_req_i\[125\]
       }
-      1253.5 {
+      1204.1 {
+        dwr_req_i\[271\]
+      }
+      1204.2 {
+        dwr_req_i\[40\] dwr_req_i\[187\]
+      }
+      1204.8 {
+        dwr_req_i\[92\]
+      }
+      1207.0 {
+        dwr_req_i\[117\]
+      }
+      1208.2 {
+        dwr_req_i\[39\] dwr_req_i\[166\]
+      }
+      1208.8 {
+        dwr_req_i\[115\]
+      }
+      1209.5 {
+        dwr_req_i\[230\] dwr_req_i\[233\]
+      }
+      1210.9 {
+        dwr_req_i\[74\] dwr_req_i\[75\]
+      }
+      1212.2 {
+        dwr_req_i\[137\]
+      }
+      1212.9 {
+        dwr_req_i\[28\] dwr_req_i\[130\] dwr_req_i\[147\]
+      }
+      1214.8 {
+        dwr_req_i\[72\] dwr_req_i\[123\]
+      }
+      1217.1 {
+        dwr_req_i\[9\] dwr_req_i\[110\] dwr_req_i\[188\]
+      }
+      1217.2 {
         dwr_req_i\[76\]
       }
-      1253.7 {
-        dwr_req_i\[172\] dwr_req_i\[185\]
+      1217.9 {
+        dwr_req_i\[218\]
       }
-      1258.1 {
-        dwr_req_i\[103\] dwr_req_i\[179\] dwr_req_i\[180\] dwr_req_i\[212\] dwr_req_i\[233\]
-        dwr_req_i\[239\]
+      1220.4 {
+        dwr_req_i\[16\] dwr_req_i\[153\]
       }
-      1259.5 {
-        dwr_req_i\[182\]
+      1221.2 {
+        dwr_req_i\[99\]
       }
-      1262.6 {
-        dwr_req_i\[54\] dwr_req_i\[57\] dwr_req_i\[113\] dwr_req_i\[114\]
+      1222.7 {
+        dwr_req_i\[77\] dwr_req_i\[83\]
       }
-      1267.1 {
-        dwr_req_i\[40\] dwr_req_i\[219\] dwr_req_i\[238\]
+      1222.9 {
+        dwr_req_i\[124\]
       }
-      1271.7 {
-        dwr_req_i\[29\]
+      1224.5 {
+        dwr_req_i\[18\] dwr_req_i\[19\] dwr_req_i\[152\] dwr_req_i\[156\]
       }
-      1276.3 {
-        dwr_req_i\[16\] dwr_req_i\[18\]
+      1225.4 {
+        dwr_req_i\[106\] dwr_req_i\[109\] dwr_req_i\[244\]
       }
-      1285.6 {
-        dwr_req_i\[25\] dwr_req_i\[214\] dwr_req_i\[220\]
+      1226.4 {
+        dwr_req_i\[214\] dwr_req_i\[222\] dwr_req_i\[235\]
       }
-      1286.8 {
-        dwr_req_i\[7\] dwr_req_i\[10\]
+      1226.7 {
+        dwr_req_i\[119\]
       }
-      1290.3 {
-        dwr_req_i\[210\] dwr_req_i\[211\] dwr_req_i\[231\] dwr_req_i\[242\]
+      1228.6 {
+        dwr_req_i\[148\] dwr_req_i\[202\]
       }
-      1295.1 {
-        dwr_req_i\[152\]
+      1229.7 {
+        dwr_req_i\[93\] dwr_req_i\[107\] dwr_req_i\[108\] dwr_req_i\[241\] dwr_req_i\[246\]
+        dwr_req_i\[247\]
       }
-      1299.9 {
-        dwr_req_i\[146\] dwr_req_i\[200\] dwr_req_i\[237\]
+      1232.8 {
+        dwr_req_i\[44\] dwr_req_i\[138\]
       }
-      1302.8 {
-        dwr_req_i\[543\]
+      1233.9 {
+        dwr_req_i\[7\] dwr_req_i\[31\] dwr_req_i\[145\]
       }
-      1304.7 {
-        dwr_req_i\[91\] dwr_req_i\[221\] dwr_req_i\[225\]
+      1237.0 {
+        dwr_req_i\[26\] dwr_req_i\[55\] dwr_req_i\[157\]
       }
-      1309.6 {
-        dwr_req_i\[142\] dwr_req_i\[206\] dwr_req_i\[222\]
+      1238.2 {
+        dwr_req_i\[98\] dwr_req_i\[248\]
       }
-      1314.5 {
-        dwr_req_i\[19\] dwr_req_i\[26\] dwr_req_i\[28\] dwr_req_i\[241\]
+      1238.8 {
+        dwr_req_i\[81\]
       }
-      1319.5 {
-        dwr_req_i\[44\] dwr_req_i\[246\]
+      1241.3 {
+        dwr_req_i\[38\] dwr_req_i\[56\] dwr_req_i\[150\]
       }
-      1324.5 {
-        dwr_req_i\[39\] dwr_req_i\[201\] dwr_req_i\[216\] dwr_req_i\[223\]
+      1242.6 {
+        dwr_req_i\[30\] dwr_req_i\[113\] dwr_req_i\[146\] dwr_req_i\[236\] dwr_req_i\[239\]
       }
-      1329.5 {
-        dwr_req_i\[133\]
+      1242.9 {
+        dwr_req_i\[68\] dwr_req_i\[69\] dwr_req_i\[116\]
       }
-      1335.1 {
-        lp_rd_req_i\[14\]
+      1245.5 {
+        dwr_req_i\[22\] dwr_req_i\[149\]
       }
-      1339.7 {
-        dwr_req_i\[118\] dwr_req_i\[207\]
+      1246.9 {
+        dwr_req_i\[29\] dwr_req_i\[207\]
       }
-      1342.0 {
-        dwr_req_i\[80\]
+      1247.1 {
+        dwr_req_i\[87\] lp_rd_req_i\[14\]
       }
-      1344.9 {
-        dwr_req_i\[224\]
-      }
-      1350.1 {
+      1249.8 {
         dwr_req_i\[43\]
       }
-      1355.3 {
-        dwr_req_i\[14\] dwr_req_i\[15\] dwr_req_i\[104\]
+      1251.2 {
+        dwr_req_i\[86\]
       }
-      1359.4 {
-        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\]
+      1251.3 {
+        dwr_req_i\[35\] dwr_req_i\[103\]
       }
-      1360.6 {
-        dwr_req_i\[24\]
+      1252.8 {
+        dwr_req_i\[135\]
       }
-      1365.3 {
-        dwr_req_i\[540\]
+      1254.2 {
+        dwr_req_i\[201\]
       }
-      1366.2 {
-        dwr_req_i\[542\]
+      1255.7 {
+        dwr_req_i\[208\]
       }
-      1374.2 {
-        dwr_req_i\[539\]
+      1259.7 {
+        dwr_req_i\[73\]
       }
-      1376.5 {
-        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
+      1261.6 {
+        dwr_req_i\[34\] dwr_req_i\[155\] dwr_req_i\[177\]
       }
-      1378.3 {
-        dwr_req_i\[82\]
+      1263.0 {
+        dwr_req_i\[12\] dwr_req_i\[13\] dwr_req_i\[134\] dwr_req_i\[168\] dwr_req_i\[181\]
       }
-      1382.3 {
-        dwr_req_i\[217\]
+      1264.7 {
+        dwr_req_i\[175\]
       }
-      1383.8 {
-        dwr_req_i\[541\]
+      1266.1 {
+        dwr_req_i\[167\]
       }
-      1384.8 {
-        lp_rd_req_i\[0\]
+      1267.4 {
+        dwr_req_i\[36\] dwr_req_i\[182\]
       }
-      1391.8 {
-        lp_rd_req_i\[1\]
+      1269.2 {
+        dwr_req_i\[206\]
       }
-      1393.4 {
-        dwr_req_i\[197\]
+      1270.6 {
+        dwr_req_i\[237\]
       }
-      1399.1 {
+      1271.9 {
+        dwr_req_i\[132\] dwr_req_i\[133\] dwr_req_i\[136\]
+      }
+      1273.0 {
+        dwr_req_i\[532\]
+      }
+      1273.8 {
+        dwr_req_i\[173\]
+      }
+      1280.8 {
+        dwr_req_i\[272\]
+      }
+      1285.5 {
+        dwr_req_i\[25\] dwr_req_i\[197\] dwr_req_i\[200\]
+      }
+      1285.7 {
+        dwr_req_i\[120\] dwr_req_i\[121\]
+      }
+      1287.8 {
+        dwr_req_i\[242\]
+      }
+      1290.1 {
+        dwr_req_i\[24\] dwr_req_i\[154\] dwr_req_i\[223\] dwr_req_i\[231\]
+      }
+      1292.5 {
+        dwr_req_i\[174\] dwr_req_i\[176\]
+      }
+      1293.6 {
+        dwr_req_i\[90\]
+      }
+      1294.8 {
+        dwr_req_i\[170\]
+      }
+      1294.9 {
         dwr_req_i\[232\]
       }
-      1404.8 {
-        dwr_req_i\[196\]
+      1297.2 {
+        dwr_req_i\[238\]
       }
-      1405.7 {
+      1298.1 {
+        dwr_req_i\[70\]
+      }
+      1302.0 {
+        dwr_req_i\[105\]
+      }
+      1302.7 {
+        dwr_req_i\[91\]
+      }
+      1308.6 {
+        dwr_req_i\[265\]
+      }
+      1309.0 {
+        dwr_req_i\[169\]
+      }
+      1309.7 {
+        dwr_req_i\[216\] dwr_req_i\[217\] dwr_req_i\[224\]
+      }
+      1311.8 {
+        dwr_req_i\[140\]
+      }
+      1313.0 {
+        dwr_req_i\[118\]
+      }
+      1316.7 {
+        dwr_req_i\[141\] dwr_req_i\[142\] dwr_req_i\[243\]
+      }
+      1318.7 {
+        dwr_req_i\[139\]
+      }
+      1321.7 {
+        dwr_req_i\[143\] dwr_req_i\[178\]
+      }
+      1326.7 {
+        dwr_req_i\[114\]
+      }
+      1328.5 {
+        dwr_req_i\[151\]
+      }
+      1329.8 {
+        dwr_req_i\[264\] dwr_req_i\[266\]
+      }
+      1331.7 {
+        dwr_req_i\[10\] dwr_req_i\[144\]
+      }
+      1332.6 {
+        dwr_req_i\[180\]
+      }
+      1336.8 {
+        dwr_req_i\[88\]
+      }
+      1339.9 {
         lp_rd_req_i\[15\]
       }
-      1416.0 {
-        dwr_req_i\[536\]
+      1341.6 {
+        dwr_req_i\[89\]
       }
-      1425.0 {
+      1345.8 {
+        dwr_req_i\[71\]
+      }
+      1347.1 {
+        dwr_req_i\[179\]
+      }
+      1352.3 {
+        dwr_req_i\[104\]
+      }
+      1353.8 {
+        dwr_req_i\[14\]
+      }
+      1358.9 {
+        dwr_req_i\[15\] dwr_req_i\[196\]
+      }
+      1359.5 {
+        dwr_req_i\[533\] dwr_req_i\[534\] dwr_req_i\[535\] dwr_req_i\[536\] dwr_req_i\[538\]
+      }
+      1365.9 {
+        dwr_req_i\[543\]
+      }
+      1366.6 {
+        dwr_req_i\[80\]
+      }
+      1367.6 {
+        dwr_req_i\[539\] dwr_req_i\[540\] dwr_req_i\[541\] dwr_req_i\[542\]
+      }
+      1368.5 {
         dwr_req_i\[537\]
       }
-      1428.2 {
-        dwr_req_i\[78\]
+      1369.5 {
+        lp_rd_req_i\[0\]
       }
-      1433.9 {
-        dwr_req_i\[538\]
+      1376.8 {
+        dwr_req_i\[82\]
       }
-      1439.8 {
-        dwr_req_i\[79\]
+      1384.6 {
+        dwr_req_i\[8\]
       }
-      1440.0 {
+      1389.3 {
+        lp_rd_req_i\[1\]
+      }
+      1404.1 {
+        dwr_req_i\[273\] dwr_req_i\[274\] dwr_req_i\[275\]
+      }
+      1412.9 {
+        dwr_req_i\[172\]
+      }
+      1430.6 {
         dwr_req_i\[171\]
       }
-      1557.8 {
-        dwr_req_i\[1\] dwr_req_i\[2\]
+      1453.7 {
+        dwr_req_i\[78\]
       }
-      1571.9 {
-        lp_rd_req_i\[17\]
+      1477.4 {
+        dwr_req_i\[79\]
       }
-      1574.2 {
-        lp_rd_req_i\[3\]
-      }
-      1587.7 {
-        lp_rd_req_i\[5\]
-      }
-      1589.8 {
-        dwr_req_i\[0\] dwr_req_i\[3\]
-      }
-      1593.6 {
-        lp_rd_req_i\[13\]
-      }
-      1593.9 {
+      1503.3 {
         lp_rd_req_i\[27\]
       }
-      1603.5 {
-        lp_rd_req_i\[19\]
+      1506.4 {
+        lp_rd_req_i\[4\] lp_rd_req_i\[5\]
       }
-      1606.5 {
-        lp_rd_req_i\[4\]
+      1509.6 {
+        lp_rd_req_i\[3\] lp_rd_req_i\[13\]
       }
-      1609.6 {
+      1515.8 {
+        lp_rd_req_i\[17\]
+      }
+      1518.9 {
         lp_rd_req_i\[18\]
       }
-      1850.4 {
+      1522.0 {
+        lp_rd_req_i\[19\]
+      }
+      1553.8 {
+        dwr_req_i\[0\] dwr_req_i\[1\] dwr_req_i\[2\] dwr_req_i\[3\]
+      }
+      1889.1 {
         prd_req_i\[23\]
       }
-      1871.1 {
+      1921.9 {
         prd_req_i\[12\]
       }
-      1909.5 {
-        prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\]
+      1952.3 {
+        prd_req_i\[13\] prd_req_i\[14\] prd_req_i\[15\] prd_req_i\[16\] prd_req_i\[17\]
+        prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\] prd_req_i\[21\] prd_req_i\[22\]
       }
-      1914.1 {
-        prd_req_i\[16\] prd_req_i\[17\] prd_req_i\[18\] prd_req_i\[19\] prd_req_i\[20\]
-        prd_req_i\[21\] prd_req_i\[22\]
-      }
-      2017.5 {
+      2027.9 {
         prd_req_i\[11\]
       }
-      2050.7 {
-        prd_req_i\[4\] prd_req_i\[5\] prd_req_i\[6\] prd_req_i\[7\] prd_req_i\[8\] prd_req_i\[9\]
+      2057.4 {
+        prd_req_i\[1\] prd_req_i\[3\] prd_req_i\[4\] prd_req_i\[6\] prd_req_i\[8\] prd_req_i\[9\]
         prd_req_i\[10\]
       }
-      2075.1 {
-        prd_req_i\[1\] prd_req_i\[2\] prd_req_i\[3\]
+      2060.5 {
+        prd_req_i\[2\] prd_req_i\[5\] prd_req_i\[7\]
       }
-      2086.6 {
+      2072.7 {
         prd_req_i\[0\]
       }
     }
     output {
-      276.5 {
-        prd_rsp_o\[270\]
-      }
-      278.9 {
-        prd_rsp_o\[271\]
-      }
-      286.1 {
+      285.6 {
         prd_rsp_o\[269\]
       }
-      287.4 {
+      288.2 {
         prd_rsp_o\[268\]
       }
-      394.1 {
-        prd_rsp_o\[3\]
+      289.5 {
+        prd_rsp_o\[270\]
       }
-      397.3 {
-        prd_rsp_o\[2\]
+      290.8 {
+        prd_rsp_o\[271\]
       }
-      399.4 {
-        lp_rd_rsp_o\[67\]
-      }
-      405.0 {
-        prd_rsp_o\[7\]
-      }
-      406.1 {
+      385.8 {
         prd_rsp_o\[1\]
       }
-      409.5 {
-        prd_rsp_o\[6\]
+      394.3 {
+        prd_rsp_o\[2\]
       }
-      410.6 {
+      396.4 {
+        lp_rd_rsp_o\[67\] prd_rsp_o\[3\]
+      }
+      397.5 {
         prd_rsp_o\[5\]
       }
-      416.5 {
+      399.8 {
         lp_rd_rsp_o\[1\]
       }
-      422.7 {
-        lp_rd_rsp_o\[66\]
+      402.0 {
+        prd_rsp_o\[6\]
       }
-      434.4 {
+      404.3 {
+        prd_rsp_o\[7\]
+      }
+      416.7 {
         lp_rd_rsp_o\[0\]
       }
-      441.6 {
-        prd_rsp_o\[0\]
+      431.0 {
+        prd_rsp_o\[153\] prd_rsp_o\[163\] prd_rsp_o\[167\] prd_rsp_o\[187\] prd_rsp_o\[190\]
       }
-      442.9 {
-        prd_rsp_o\[4\]
+      432.3 {
+        prd_rsp_o\[126\] prd_rsp_o\[155\] prd_rsp_o\[165\] prd_rsp_o\[169\] prd_rsp_o\[189\]
       }
-      459.5 {
-        prd_rsp_o\[202\]
+      434.9 {
+        prd_rsp_o\[134\] prd_rsp_o\[152\] prd_rsp_o\[166\] prd_rsp_o\[249\] prd_rsp_o\[250\]
+        prd_rsp_o\[251\]
       }
-      462.4 {
+      436.2 {
+        prd_rsp_o\[191\] prd_rsp_o\[254\]
+      }
+      437.5 {
+        prd_rsp_o\[0\] prd_rsp_o\[106\] prd_rsp_o\[135\] prd_rsp_o\[170\] prd_rsp_o\[185\]
+      }
+      438.9 {
+        prd_rsp_o\[4\] prd_rsp_o\[72\] prd_rsp_o\[130\] prd_rsp_o\[162\] prd_rsp_o\[177\]
+        prd_rsp_o\[178\] prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[186\]
+      }
+      440.2 {
+        prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[216\] prd_rsp_o\[217\] prd_rsp_o\[230\]
         prd_rsp_o\[231\]
       }
-      463.9 {
-        prd_rsp_o\[74\] prd_rsp_o\[191\] prd_rsp_o\[205\] prd_rsp_o\[211\] prd_rsp_o\[216\]
-        prd_rsp_o\[217\] prd_rsp_o\[218\] prd_rsp_o\[221\] prd_rsp_o\[226\] prd_rsp_o\[227\]
-        prd_rsp_o\[228\] prd_rsp_o\[230\] prd_rsp_o\[232\] prd_rsp_o\[236\] prd_rsp_o\[241\]
-        prd_rsp_o\[242\] prd_rsp_o\[243\] prd_rsp_o\[245\] prd_rsp_o\[246\] prd_rsp_o\[247\]
-        prd_rsp_o\[250\] prd_rsp_o\[251\] prd_rsp_o\[252\] prd_rsp_o\[260\]
+      441.6 {
+        prd_rsp_o\[88\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[117\] prd_rsp_o\[118\]
+        prd_rsp_o\[123\] prd_rsp_o\[140\] prd_rsp_o\[146\] prd_rsp_o\[156\] prd_rsp_o\[171\]
+        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[199\]
       }
-      465.4 {
-        prd_rsp_o\[103\] prd_rsp_o\[127\] prd_rsp_o\[138\] prd_rsp_o\[204\] prd_rsp_o\[206\]
-        prd_rsp_o\[210\] prd_rsp_o\[212\] prd_rsp_o\[220\] prd_rsp_o\[222\] prd_rsp_o\[235\]
-        prd_rsp_o\[237\]
+      442.9 {
+        prd_rsp_o\[91\] prd_rsp_o\[101\] prd_rsp_o\[120\] prd_rsp_o\[125\] prd_rsp_o\[144\]
+        prd_rsp_o\[150\] prd_rsp_o\[154\] prd_rsp_o\[160\] prd_rsp_o\[164\] prd_rsp_o\[168\]
+        prd_rsp_o\[175\] prd_rsp_o\[188\] prd_rsp_o\[226\] prd_rsp_o\[241\] prd_rsp_o\[245\]
+        prd_rsp_o\[255\]
       }
-      466.8 {
-        prd_rsp_o\[91\] prd_rsp_o\[101\] prd_rsp_o\[105\] prd_rsp_o\[106\] prd_rsp_o\[116\]
-        prd_rsp_o\[120\] prd_rsp_o\[121\] prd_rsp_o\[125\] prd_rsp_o\[126\]
+      444.3 {
+        prd_rsp_o\[89\] prd_rsp_o\[102\] prd_rsp_o\[103\] prd_rsp_o\[113\] prd_rsp_o\[114\]
+        prd_rsp_o\[122\] prd_rsp_o\[127\] prd_rsp_o\[227\] prd_rsp_o\[234\] prd_rsp_o\[242\]
+        prd_rsp_o\[246\] prd_rsp_o\[252\]
       }
-      468.3 {
-        prd_rsp_o\[88\] prd_rsp_o\[89\] prd_rsp_o\[98\] prd_rsp_o\[99\] prd_rsp_o\[102\]
-        prd_rsp_o\[113\] prd_rsp_o\[114\] prd_rsp_o\[117\] prd_rsp_o\[118\] prd_rsp_o\[122\]
-        prd_rsp_o\[123\] prd_rsp_o\[132\] prd_rsp_o\[155\] prd_rsp_o\[165\] prd_rsp_o\[169\]
-        prd_rsp_o\[180\] prd_rsp_o\[184\] prd_rsp_o\[203\] prd_rsp_o\[261\]
+      445.7 {
+        prd_rsp_o\[121\] prd_rsp_o\[204\] prd_rsp_o\[210\] prd_rsp_o\[220\] prd_rsp_o\[235\]
       }
-      469.8 {
-        prd_rsp_o\[76\] prd_rsp_o\[81\] prd_rsp_o\[82\] prd_rsp_o\[87\] prd_rsp_o\[92\]
-        prd_rsp_o\[107\] prd_rsp_o\[128\] prd_rsp_o\[129\] prd_rsp_o\[134\] prd_rsp_o\[167\]
-        prd_rsp_o\[170\] prd_rsp_o\[177\] prd_rsp_o\[185\] prd_rsp_o\[186\] prd_rsp_o\[187\]
-        prd_rsp_o\[189\] prd_rsp_o\[190\] prd_rsp_o\[196\] prd_rsp_o\[255\]
+      447.1 {
+        prd_rsp_o\[76\] prd_rsp_o\[82\] prd_rsp_o\[92\] prd_rsp_o\[105\] prd_rsp_o\[107\]
+        prd_rsp_o\[116\] prd_rsp_o\[136\] prd_rsp_o\[143\] prd_rsp_o\[149\] prd_rsp_o\[159\]
+        prd_rsp_o\[174\] prd_rsp_o\[194\]
       }
-      471.3 {
-        prd_rsp_o\[79\] prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[95\]
-        prd_rsp_o\[96\] prd_rsp_o\[97\] prd_rsp_o\[110\] prd_rsp_o\[111\] prd_rsp_o\[112\]
-        prd_rsp_o\[140\] prd_rsp_o\[143\] prd_rsp_o\[144\] prd_rsp_o\[146\] prd_rsp_o\[149\]
-        prd_rsp_o\[150\] prd_rsp_o\[152\] prd_rsp_o\[153\] prd_rsp_o\[159\] prd_rsp_o\[160\]
-        prd_rsp_o\[162\] prd_rsp_o\[163\] prd_rsp_o\[166\] prd_rsp_o\[174\] prd_rsp_o\[175\]
-        prd_rsp_o\[178\] prd_rsp_o\[181\] prd_rsp_o\[182\] prd_rsp_o\[219\] prd_rsp_o\[229\]
-        prd_rsp_o\[233\] prd_rsp_o\[234\] prd_rsp_o\[244\] prd_rsp_o\[248\] prd_rsp_o\[249\]
-        prd_rsp_o\[253\] prd_rsp_o\[254\]
+      448.5 {
+        prd_rsp_o\[179\] prd_rsp_o\[183\] prd_rsp_o\[200\] prd_rsp_o\[258\]
       }
-      472.8 {
-        prd_rsp_o\[75\] prd_rsp_o\[133\] prd_rsp_o\[139\] prd_rsp_o\[156\] prd_rsp_o\[171\]
+      449.9 {
+        prd_rsp_o\[145\] prd_rsp_o\[151\] prd_rsp_o\[161\] prd_rsp_o\[176\] prd_rsp_o\[218\]
+        prd_rsp_o\[232\]
+      }
+      451.3 {
+        prd_rsp_o\[104\] prd_rsp_o\[115\]
+      }
+      452.7 {
+        prd_rsp_o\[80\] prd_rsp_o\[85\] prd_rsp_o\[86\] prd_rsp_o\[95\] prd_rsp_o\[96\]
+        prd_rsp_o\[110\] prd_rsp_o\[111\] prd_rsp_o\[205\] prd_rsp_o\[206\] prd_rsp_o\[211\]
+        prd_rsp_o\[212\] prd_rsp_o\[221\] prd_rsp_o\[222\] prd_rsp_o\[236\] prd_rsp_o\[237\]
         prd_rsp_o\[263\]
       }
-      474.4 {
-        prd_rsp_o\[90\] prd_rsp_o\[100\] prd_rsp_o\[104\] prd_rsp_o\[115\] prd_rsp_o\[119\]
-        prd_rsp_o\[124\] prd_rsp_o\[136\] prd_rsp_o\[197\] prd_rsp_o\[258\]
+      454.1 {
+        prd_rsp_o\[79\] prd_rsp_o\[81\] prd_rsp_o\[87\] prd_rsp_o\[97\] prd_rsp_o\[112\]
+        prd_rsp_o\[228\] prd_rsp_o\[243\] prd_rsp_o\[247\]
       }
-      475.9 {
-        prd_rsp_o\[77\] prd_rsp_o\[78\] prd_rsp_o\[83\] prd_rsp_o\[84\] prd_rsp_o\[93\]
-        prd_rsp_o\[94\] prd_rsp_o\[108\] prd_rsp_o\[109\]
+      455.6 {
+        prd_rsp_o\[90\] prd_rsp_o\[100\] prd_rsp_o\[119\] prd_rsp_o\[124\] prd_rsp_o\[209\]
+        prd_rsp_o\[215\] prd_rsp_o\[225\] prd_rsp_o\[240\]
       }
-      479.0 {
-        prd_rsp_o\[154\] prd_rsp_o\[164\] prd_rsp_o\[168\] prd_rsp_o\[179\] prd_rsp_o\[183\]
-        prd_rsp_o\[188\]
+      459.9 {
+        prd_rsp_o\[202\] prd_rsp_o\[203\] prd_rsp_o\[253\] prd_rsp_o\[260\] prd_rsp_o\[261\]
       }
-      480.6 {
-        prd_rsp_o\[72\] prd_rsp_o\[141\] prd_rsp_o\[142\] prd_rsp_o\[147\] prd_rsp_o\[148\]
-        prd_rsp_o\[157\] prd_rsp_o\[158\] prd_rsp_o\[172\] prd_rsp_o\[173\] prd_rsp_o\[195\]
-        prd_rsp_o\[199\] prd_rsp_o\[207\] prd_rsp_o\[213\] prd_rsp_o\[238\]
+      461.4 {
+        prd_rsp_o\[138\] prd_rsp_o\[147\] prd_rsp_o\[196\] prd_rsp_o\[201\]
       }
-      482.2 {
-        prd_rsp_o\[194\] prd_rsp_o\[201\] prd_rsp_o\[208\] prd_rsp_o\[214\] prd_rsp_o\[223\]
-        prd_rsp_o\[224\] prd_rsp_o\[239\]
+      462.9 {
+        prd_rsp_o\[141\] prd_rsp_o\[142\] prd_rsp_o\[148\] prd_rsp_o\[157\] prd_rsp_o\[158\]
+        prd_rsp_o\[172\] prd_rsp_o\[173\] prd_rsp_o\[192\] prd_rsp_o\[193\] prd_rsp_o\[198\]
+        prd_rsp_o\[256\] prd_rsp_o\[257\] prd_rsp_o\[262\]
       }
-      486.9 {
-        prd_rsp_o\[17\] prd_rsp_o\[23\] prd_rsp_o\[26\] prd_rsp_o\[33\] prd_rsp_o\[36\]
-        prd_rsp_o\[40\] prd_rsp_o\[48\] prd_rsp_o\[51\] prd_rsp_o\[55\] prd_rsp_o\[60\]
-        prd_rsp_o\[64\] prd_rsp_o\[65\] prd_rsp_o\[70\] prd_rsp_o\[135\]
+      464.4 {
+        prd_rsp_o\[219\] prd_rsp_o\[233\]
       }
-      488.6 {
-        prd_rsp_o\[8\] prd_rsp_o\[13\] prd_rsp_o\[14\] prd_rsp_o\[19\] prd_rsp_o\[20\]
-        prd_rsp_o\[29\] prd_rsp_o\[30\] prd_rsp_o\[42\] prd_rsp_o\[44\] prd_rsp_o\[45\]
-        prd_rsp_o\[57\] prd_rsp_o\[66\] prd_rsp_o\[71\] prd_rsp_o\[130\] prd_rsp_o\[145\]
-        prd_rsp_o\[151\] prd_rsp_o\[161\] prd_rsp_o\[176\] prd_rsp_o\[192\] prd_rsp_o\[193\]
-        prd_rsp_o\[198\]
+      467.4 {
+        prd_rsp_o\[77\] prd_rsp_o\[83\] prd_rsp_o\[93\] prd_rsp_o\[108\] prd_rsp_o\[195\]
       }
-      490.2 {
-        prd_rsp_o\[200\]
+      468.9 {
+        prd_rsp_o\[78\] prd_rsp_o\[84\] prd_rsp_o\[94\] prd_rsp_o\[109\] prd_rsp_o\[137\]
+        prd_rsp_o\[229\] prd_rsp_o\[244\] prd_rsp_o\[248\]
       }
-      491.8 {
-        prd_rsp_o\[215\] prd_rsp_o\[225\] prd_rsp_o\[240\] prd_rsp_o\[257\] prd_rsp_o\[259\]
-        prd_rsp_o\[262\]
+      470.4 {
+        prd_rsp_o\[74\] prd_rsp_o\[75\] prd_rsp_o\[132\] prd_rsp_o\[133\]
       }
-      493.5 {
-        prd_rsp_o\[73\] prd_rsp_o\[209\] prd_rsp_o\[256\]
+      473.5 {
+        prd_rsp_o\[73\] prd_rsp_o\[139\] prd_rsp_o\[197\] prd_rsp_o\[214\]
       }
-      495.1 {
+      474.7 {
+        lp_rd_rsp_o\[66\]
+      }
+      475.1 {
+        prd_rsp_o\[131\] prd_rsp_o\[207\] prd_rsp_o\[208\] prd_rsp_o\[213\] prd_rsp_o\[223\]
+        prd_rsp_o\[224\] prd_rsp_o\[238\] prd_rsp_o\[239\]
+      }
+      476.6 {
+        prd_rsp_o\[42\] prd_rsp_o\[57\]
+      }
+      484.6 {
+        prd_rsp_o\[259\]
+      }
+      486.3 {
+        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[26\] prd_rsp_o\[34\] prd_rsp_o\[35\]
+        prd_rsp_o\[36\] prd_rsp_o\[38\] prd_rsp_o\[39\] prd_rsp_o\[40\] prd_rsp_o\[49\]
+        prd_rsp_o\[51\] prd_rsp_o\[55\] prd_rsp_o\[59\] prd_rsp_o\[60\]
+      }
+      487.9 {
+        prd_rsp_o\[8\] prd_rsp_o\[13\] prd_rsp_o\[14\] prd_rsp_o\[18\] prd_rsp_o\[19\]
+        prd_rsp_o\[20\] prd_rsp_o\[29\] prd_rsp_o\[30\] prd_rsp_o\[44\] prd_rsp_o\[45\]
+        prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\] prd_rsp_o\[58\] prd_rsp_o\[62\]
+        prd_rsp_o\[63\] prd_rsp_o\[66\] prd_rsp_o\[71\]
+      }
+      489.6 {
+        prd_rsp_o\[12\] prd_rsp_o\[28\] prd_rsp_o\[43\]
+      }
+      492.9 {
+        prd_rsp_o\[23\] prd_rsp_o\[27\] prd_rsp_o\[37\] prd_rsp_o\[41\] prd_rsp_o\[52\]
+        prd_rsp_o\[56\] prd_rsp_o\[61\]
+      }
+      494.6 {
+        prd_rsp_o\[15\] prd_rsp_o\[17\] prd_rsp_o\[21\] prd_rsp_o\[31\] prd_rsp_o\[32\]
+        prd_rsp_o\[33\] prd_rsp_o\[46\] prd_rsp_o\[48\] prd_rsp_o\[64\] prd_rsp_o\[65\]
+        prd_rsp_o\[70\]
+      }
+      496.3 {
+        prd_rsp_o\[16\] prd_rsp_o\[22\] prd_rsp_o\[47\]
+      }
+      498.0 {
+        prd_rsp_o\[11\]
+      }
+      503.2 {
+        prd_rsp_o\[9\] prd_rsp_o\[10\] prd_rsp_o\[68\] prd_rsp_o\[69\]
+      }
+      506.8 {
+        prd_rsp_o\[67\]
+      }
+      530.5 {
         lp_bank_busy_o\[1\]
       }
-      495.2 {
-        prd_rsp_o\[62\] prd_rsp_o\[63\]
-      }
-      496.8 {
-        prd_rsp_o\[131\] prd_rsp_o\[137\]
-      }
-      498.5 {
-        prd_rsp_o\[24\] prd_rsp_o\[25\] prd_rsp_o\[34\] prd_rsp_o\[35\] prd_rsp_o\[38\]
-        prd_rsp_o\[39\] prd_rsp_o\[49\] prd_rsp_o\[50\] prd_rsp_o\[53\] prd_rsp_o\[54\]
-        prd_rsp_o\[58\] prd_rsp_o\[59\]
-      }
-      500.2 {
-        prd_rsp_o\[10\] prd_rsp_o\[11\] prd_rsp_o\[12\] prd_rsp_o\[15\] prd_rsp_o\[16\]
-        prd_rsp_o\[18\] prd_rsp_o\[21\] prd_rsp_o\[22\] prd_rsp_o\[28\] prd_rsp_o\[31\]
-        prd_rsp_o\[32\] prd_rsp_o\[43\] prd_rsp_o\[46\] prd_rsp_o\[47\] prd_rsp_o\[68\]
-        prd_rsp_o\[69\]
-      }
-      501.9 {
-        prd_rsp_o\[27\] prd_rsp_o\[37\] prd_rsp_o\[41\] prd_rsp_o\[52\] prd_rsp_o\[56\]
-        prd_rsp_o\[61\]
-      }
-      506.5 {
+      540.4 {
         lp_bank_busy_o\[0\]
       }
-      510.6 {
-        prd_rsp_o\[9\] prd_rsp_o\[67\]
-      }
-      882.6 {
-        prd_rsp_o\[458\]
-      }
-      884.8 {
-        lp_rd_rsp_o\[88\]
-      }
-      885.5 {
-        prd_rsp_o\[417\] prd_rsp_o\[491\] prd_rsp_o\[515\]
-      }
-      885.8 {
-        lp_rd_rsp_o\[11\]
-      }
-      887.9 {
-        prd_rsp_o\[419\]
-      }
-      889.7 {
-        lp_rd_rsp_o\[73\]
-      }
-      891.0 {
-        lp_rd_rsp_o\[80\]
-      }
-      894.2 {
-        prd_rsp_o\[460\] prd_rsp_o\[461\]
-      }
-      894.6 {
-        lp_rd_rsp_o\[22\] lp_rd_rsp_o\[89\] lp_rd_rsp_o\[91\] lp_rd_rsp_o\[95\]
-      }
-      897.2 {
-        prd_rsp_o\[434\] prd_rsp_o\[514\]
-      }
-      899.1 {
-        lp_rd_rsp_o\[33\]
-      }
-      899.7 {
-        lp_rd_rsp_o\[96\]
-      }
-      900.1 {
-        prd_rsp_o\[428\]
-      }
-      903.1 {
-        prd_rsp_o\[426\] prd_rsp_o\[441\]
-      }
-      904.1 {
-        lp_rd_rsp_o\[100\]
-      }
-      904.7 {
-        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[94\]
-      }
-      906.1 {
-        prd_rsp_o\[427\] prd_rsp_o\[439\] prd_rsp_o\[452\] prd_rsp_o\[480\] prd_rsp_o\[490\]
-        prd_rsp_o\[493\] prd_rsp_o\[494\]
-      }
-      907.7 {
-        lp_rd_rsp_o\[79\]
-      }
-      908.2 {
-        prd_rsp_o\[506\]
-      }
-      909.2 {
-        prd_rsp_o\[423\] prd_rsp_o\[446\] prd_rsp_o\[468\] prd_rsp_o\[470\] prd_rsp_o\[475\]
-        prd_rsp_o\[484\] prd_rsp_o\[499\] prd_rsp_o\[505\]
-      }
-      909.9 {
-        lp_rd_rsp_o\[68\] lp_rd_rsp_o\[85\]
-      }
-      910.8 {
-        prd_rsp_o\[459\]
-      }
-      911.2 {
-        prd_rsp_o\[455\]
-      }
-      912.2 {
-        prd_rsp_o\[346\] prd_rsp_o\[350\] prd_rsp_o\[355\] prd_rsp_o\[384\] prd_rsp_o\[389\]
-        prd_rsp_o\[445\] prd_rsp_o\[450\] prd_rsp_o\[482\] prd_rsp_o\[520\] prd_rsp_o\[523\]
-        prd_rsp_o\[526\]
-      }
-      912.3 {
-        lp_rd_rsp_o\[13\]
-      }
-      913.7 {
-        prd_rsp_o\[416\] prd_rsp_o\[418\] prd_rsp_o\[449\] prd_rsp_o\[481\]
-      }
-      914.2 {
-        lp_rd_rsp_o\[27\] prd_rsp_o\[516\]
-      }
-      915.1 {
-        lp_rd_rsp_o\[74\]
-      }
-      915.3 {
-        prd_rsp_o\[347\] prd_rsp_o\[349\] prd_rsp_o\[366\] prd_rsp_o\[367\] prd_rsp_o\[393\]
-        prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[422\] prd_rsp_o\[430\] prd_rsp_o\[432\]
-        prd_rsp_o\[435\] prd_rsp_o\[436\] prd_rsp_o\[437\] prd_rsp_o\[440\]
-      }
-      916.7 {
-        prd_rsp_o\[442\]
-      }
-      917.3 {
-        prd_rsp_o\[408\] prd_rsp_o\[414\] prd_rsp_o\[447\] prd_rsp_o\[464\] prd_rsp_o\[495\]
-        prd_rsp_o\[509\] prd_rsp_o\[527\]
-      }
-      918.4 {
-        prd_rsp_o\[345\] prd_rsp_o\[381\] prd_rsp_o\[382\] prd_rsp_o\[383\] prd_rsp_o\[392\]
-        prd_rsp_o\[401\] prd_rsp_o\[403\] prd_rsp_o\[411\] prd_rsp_o\[477\] prd_rsp_o\[479\]
-        prd_rsp_o\[496\] prd_rsp_o\[502\]
-      }
-      919.4 {
-        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[36\]
-      }
-      920.3 {
-        lp_rd_rsp_o\[6\] lp_rd_rsp_o\[87\] prd_rsp_o\[485\] prd_rsp_o\[486\] prd_rsp_o\[500\]
-        prd_rsp_o\[501\]
-      }
-      920.9 {
-        prd_rsp_o\[510\]
-      }
-      921.5 {
-        prd_rsp_o\[287\] prd_rsp_o\[312\] prd_rsp_o\[328\] prd_rsp_o\[329\] prd_rsp_o\[340\]
-        prd_rsp_o\[341\] prd_rsp_o\[343\] prd_rsp_o\[344\] prd_rsp_o\[399\] prd_rsp_o\[433\]
-        prd_rsp_o\[448\] prd_rsp_o\[453\] prd_rsp_o\[487\] prd_rsp_o\[488\] prd_rsp_o\[512\]
-        prd_rsp_o\[513\]
-      }
-      922.8 {
-        prd_rsp_o\[407\] prd_rsp_o\[413\] prd_rsp_o\[424\] prd_rsp_o\[438\] prd_rsp_o\[522\]
-        prd_rsp_o\[524\]
-      }
-      923.4 {
-        prd_rsp_o\[351\] prd_rsp_o\[365\] prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[483\]
-      }
-      924.6 {
-        lp_rd_rsp_o\[29\] lp_rd_rsp_o\[98\] prd_rsp_o\[279\] prd_rsp_o\[286\] prd_rsp_o\[296\]
-        prd_rsp_o\[339\] prd_rsp_o\[353\] prd_rsp_o\[354\] prd_rsp_o\[360\] prd_rsp_o\[362\]
-        prd_rsp_o\[363\] prd_rsp_o\[364\] prd_rsp_o\[378\] prd_rsp_o\[379\] prd_rsp_o\[387\]
-        prd_rsp_o\[388\] prd_rsp_o\[400\] prd_rsp_o\[471\]
-      }
-      925.6 {
-        lp_rd_rsp_o\[7\] lp_rd_rsp_o\[84\] lp_rd_rsp_o\[90\] lp_rd_rsp_o\[99\]
-      }
-      925.8 {
-        prd_rsp_o\[451\] prd_rsp_o\[525\]
-      }
-      926.4 {
-        prd_rsp_o\[356\] prd_rsp_o\[368\] prd_rsp_o\[462\] prd_rsp_o\[507\] prd_rsp_o\[508\]
-        prd_rsp_o\[517\]
-      }
-      926.7 {
-        lp_rd_rsp_o\[69\]
-      }
-      927.7 {
-        prd_rsp_o\[272\] prd_rsp_o\[277\] prd_rsp_o\[330\] prd_rsp_o\[335\] prd_rsp_o\[374\]
-        prd_rsp_o\[377\]
-      }
-      928.9 {
-        prd_rsp_o\[369\] prd_rsp_o\[380\] prd_rsp_o\[431\] prd_rsp_o\[465\] prd_rsp_o\[519\]
-        prd_rsp_o\[521\]
-      }
-      929.6 {
-        prd_rsp_o\[376\] prd_rsp_o\[395\] prd_rsp_o\[397\] prd_rsp_o\[410\] prd_rsp_o\[412\]
-        prd_rsp_o\[454\] prd_rsp_o\[457\] prd_rsp_o\[492\]
-      }
-      929.9 {
-        lp_rd_rsp_o\[20\] lp_rd_rsp_o\[24\] lp_rd_rsp_o\[31\] lp_rd_rsp_o\[35\] lp_rd_rsp_o\[44\]
-      }
-      930.2 {
-        prd_rsp_o\[472\]
-      }
-      930.9 {
-        prd_rsp_o\[337\] prd_rsp_o\[386\]
-      }
-      931.0 {
-        lp_rd_rsp_o\[3\]
-      }
-      931.3 {
-        prd_rsp_o\[469\] prd_rsp_o\[474\] prd_rsp_o\[476\]
-      }
-      932.0 {
-        prd_rsp_o\[348\] prd_rsp_o\[425\]
-      }
-      932.7 {
-        prd_rsp_o\[342\] prd_rsp_o\[371\] prd_rsp_o\[456\] prd_rsp_o\[489\] prd_rsp_o\[497\]
-      }
-      932.9 {
-        lp_rd_rsp_o\[82\]
-      }
-      934.1 {
-        prd_rsp_o\[370\] prd_rsp_o\[406\]
-      }
-      935.1 {
-        prd_rsp_o\[361\] prd_rsp_o\[394\] prd_rsp_o\[396\] prd_rsp_o\[398\] prd_rsp_o\[402\]
-        prd_rsp_o\[415\] prd_rsp_o\[478\] prd_rsp_o\[504\] prd_rsp_o\[511\]
-      }
-      935.2 {
-        lp_rd_rsp_o\[30\] lp_rd_rsp_o\[47\]
-      }
-      935.8 {
-        lp_rd_rsp_o\[109\] prd_rsp_o\[338\] prd_rsp_o\[357\] prd_rsp_o\[518\]
-      }
-      936.4 {
-        lp_rd_rsp_o\[4\] lp_rd_rsp_o\[8\] lp_rd_rsp_o\[9\] lp_rd_rsp_o\[71\] lp_rd_rsp_o\[75\]
-        lp_rd_rsp_o\[97\]
-      }
-      937.3 {
-        prd_rsp_o\[273\] prd_rsp_o\[275\] prd_rsp_o\[299\] prd_rsp_o\[302\] prd_rsp_o\[317\]
-        prd_rsp_o\[322\] prd_rsp_o\[325\] prd_rsp_o\[385\] prd_rsp_o\[390\]
-      }
-      938.1 {
+      857.6 {
         lp_rd_rsp_o\[12\]
       }
-      938.2 {
-        prd_rsp_o\[281\] prd_rsp_o\[297\] prd_rsp_o\[334\] prd_rsp_o\[473\] prd_rsp_o\[498\]
-        prd_rsp_o\[503\]
+      890.9 {
+        prd_rsp_o\[290\] prd_rsp_o\[300\]
       }
-      939.0 {
-        prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[429\] prd_rsp_o\[443\]
-        prd_rsp_o\[444\]
-      }
-      940.6 {
-        prd_rsp_o\[307\]
-      }
-      941.4 {
-        prd_rsp_o\[280\] prd_rsp_o\[285\] prd_rsp_o\[295\] prd_rsp_o\[304\] prd_rsp_o\[311\]
-        prd_rsp_o\[315\] prd_rsp_o\[319\] prd_rsp_o\[324\] prd_rsp_o\[358\] prd_rsp_o\[359\]
-      }
-      942.2 {
-        prd_rsp_o\[336\]
-      }
-      943.4 {
-        lp_rd_rsp_o\[10\] lp_rd_rsp_o\[76\]
-      }
-      943.8 {
-        prd_rsp_o\[331\] prd_rsp_o\[332\] prd_rsp_o\[333\]
-      }
-      944.6 {
-        prd_rsp_o\[278\] prd_rsp_o\[283\] prd_rsp_o\[284\] prd_rsp_o\[293\] prd_rsp_o\[294\]
-        prd_rsp_o\[308\] prd_rsp_o\[309\] prd_rsp_o\[404\] prd_rsp_o\[409\]
-      }
-      944.7 {
-        lp_rd_rsp_o\[77\]
-      }
-      945.4 {
-        prd_rsp_o\[463\]
-      }
-      946.9 {
-        prd_rsp_o\[290\] prd_rsp_o\[300\] prd_rsp_o\[310\]
-      }
-      947.3 {
-        lp_rd_rsp_o\[43\]
-      }
-      947.5 {
-        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[72\]
-      }
-      947.8 {
-        prd_rsp_o\[405\]
-      }
-      948.6 {
-        prd_rsp_o\[289\]
-      }
-      951.0 {
-        prd_rsp_o\[321\] prd_rsp_o\[352\]
-      }
-      951.2 {
-        lp_rd_rsp_o\[103\]
-      }
-      951.6 {
-        lp_rd_rsp_o\[23\] lp_rd_rsp_o\[25\]
-      }
-      951.9 {
-        prd_rsp_o\[326\]
-      }
-      953.3 {
-        prd_rsp_o\[282\]
-      }
-      954.1 {
-        lp_rd_rsp_o\[78\] lp_rd_rsp_o\[81\]
-      }
-      954.2 {
-        prd_rsp_o\[276\] prd_rsp_o\[288\] prd_rsp_o\[291\] prd_rsp_o\[298\] prd_rsp_o\[301\]
-        prd_rsp_o\[305\] prd_rsp_o\[306\] prd_rsp_o\[313\] prd_rsp_o\[314\] prd_rsp_o\[316\]
-        prd_rsp_o\[318\] prd_rsp_o\[320\] prd_rsp_o\[323\] prd_rsp_o\[391\]
-      }
-      954.9 {
-        lp_rd_rsp_o\[111\]
-      }
-      956.4 {
-        lp_rd_rsp_o\[45\]
-      }
-      957.2 {
-        lp_rd_rsp_o\[26\]
-      }
-      957.5 {
-        prd_rsp_o\[274\] prd_rsp_o\[292\] prd_rsp_o\[327\]
-      }
-      959.5 {
-        lp_rd_rsp_o\[15\] lp_rd_rsp_o\[83\]
-      }
-      959.8 {
-        prd_rsp_o\[303\]
-      }
-      962.2 {
-        lp_rd_rsp_o\[105\]
-      }
-      963.3 {
-        lp_rd_rsp_o\[107\]
-      }
-      964.6 {
-        lp_rd_rsp_o\[70\]
-      }
-      965.4 {
-        lp_rd_rsp_o\[108\]
-      }
-      968.8 {
-        lp_rd_rsp_o\[102\]
-      }
-      970.6 {
-        lp_rd_rsp_o\[14\]
-      }
-      970.9 {
-        lp_rd_rsp_o\[58\]
-      }
-      972.6 {
-        lp_rd_rsp_o\[110\]
-      }
-      974.3 {
-        lp_rd_rsp_o\[34\] lp_rd_rsp_o\[37\] lp_rd_rsp_o\[46\] lp_rd_rsp_o\[49\] lp_rd_rsp_o\[115\]
-      }
-      976.2 {
-        lp_rd_rsp_o\[16\]
-      }
-      976.3 {
-        lp_rd_rsp_o\[5\]
-      }
-      981.6 {
-        lp_rd_rsp_o\[124\]
-      }
-      983.1 {
-        lp_rd_rsp_o\[52\] lp_rd_rsp_o\[106\]
-      }
-      985.1 {
-        lp_rd_rsp_o\[48\] lp_rd_rsp_o\[114\]
-      }
-      987.7 {
-        lp_rd_rsp_o\[17\]
-      }
-      987.9 {
-        lp_rd_rsp_o\[112\]
-      }
-      988.5 {
-        lp_rd_rsp_o\[104\]
-      }
-      989.8 {
-        lp_rd_rsp_o\[92\]
-      }
-      992.6 {
-        lp_rd_rsp_o\[60\]
-      }
-      993.9 {
-        lp_rd_rsp_o\[113\]
-      }
-      996.0 {
-        lp_rd_rsp_o\[38\]
-      }
-      997.2 {
-        lp_rd_rsp_o\[61\] lp_rd_rsp_o\[93\]
-      }
-      999.4 {
-        lp_rd_rsp_o\[42\]
-      }
-      1000.5 {
-        lp_rd_rsp_o\[21\]
-      }
-      1001.6 {
-        lp_rd_rsp_o\[40\]
-      }
-      1002.7 {
+      891.0 {
         lp_rd_rsp_o\[19\]
       }
-      1005.8 {
-        lp_rd_rsp_o\[18\]
+      893.8 {
+        prd_rsp_o\[291\] prd_rsp_o\[305\]
       }
-      1007.3 {
-        lp_rd_rsp_o\[41\]
+      895.9 {
+        lp_rd_rsp_o\[22\]
       }
-      1009.0 {
-        lp_rd_rsp_o\[50\] lp_rd_rsp_o\[125\]
+      896.5 {
+        lp_rd_rsp_o\[6\]
       }
-      1009.8 {
-        lp_rd_rsp_o\[129\]
+      900.9 {
+        lp_rd_rsp_o\[21\]
       }
-      1010.5 {
-        lp_rd_rsp_o\[101\] lp_rd_rsp_o\[116\]
+      902.0 {
+        prd_rsp_o\[304\]
       }
-      1013.7 {
-        lp_rd_rsp_o\[117\]
+      902.9 {
+        prd_rsp_o\[315\] prd_rsp_o\[319\] prd_rsp_o\[324\]
       }
-      1015.0 {
-        lp_rd_rsp_o\[118\]
+      905.0 {
+        prd_rsp_o\[301\]
       }
-      1018.5 {
-        lp_rd_rsp_o\[56\]
+      905.9 {
+        prd_rsp_o\[283\] prd_rsp_o\[293\] prd_rsp_o\[308\] prd_rsp_o\[316\] prd_rsp_o\[320\]
       }
-      1018.8 {
-        lp_rd_rsp_o\[39\]
-      }
-      1019.3 {
-        lp_rd_rsp_o\[59\]
-      }
-      1022.4 {
+      906.0 {
         lp_rd_rsp_o\[28\]
       }
-      1028.6 {
-        lp_rd_rsp_o\[120\] lp_rd_rsp_o\[126\]
+      906.7 {
+        lp_rd_rsp_o\[71\]
       }
-      1031.2 {
-        lp_rd_rsp_o\[127\]
+      907.5 {
+        lp_rd_rsp_o\[72\] lp_rd_rsp_o\[74\]
       }
-      1034.0 {
-        lp_rd_rsp_o\[54\] lp_rd_rsp_o\[121\]
+      909.0 {
+        prd_rsp_o\[278\] prd_rsp_o\[294\] prd_rsp_o\[297\]
       }
-      1039.5 {
-        lp_rd_rsp_o\[57\]
+      911.0 {
+        prd_rsp_o\[309\]
       }
-      1044.9 {
-        lp_rd_rsp_o\[63\]
+      911.1 {
+        lp_rd_rsp_o\[35\] lp_rd_rsp_o\[80\]
       }
-      1047.7 {
+      911.9 {
+        lp_rd_rsp_o\[8\] lp_rd_rsp_o\[73\]
+      }
+      912.1 {
+        prd_rsp_o\[281\] prd_rsp_o\[295\] prd_rsp_o\[306\] prd_rsp_o\[310\] prd_rsp_o\[311\]
+        prd_rsp_o\[334\] prd_rsp_o\[431\]
+      }
+      915.2 {
+        prd_rsp_o\[280\] prd_rsp_o\[416\] prd_rsp_o\[478\]
+      }
+      916.3 {
+        lp_rd_rsp_o\[96\]
+      }
+      917.1 {
+        prd_rsp_o\[277\] prd_rsp_o\[284\]
+      }
+      917.2 {
+        lp_rd_rsp_o\[69\]
+      }
+      920.2 {
+        prd_rsp_o\[312\] prd_rsp_o\[335\] prd_rsp_o\[426\]
+      }
+      921.5 {
+        prd_rsp_o\[298\] prd_rsp_o\[303\] prd_rsp_o\[313\] prd_rsp_o\[314\] prd_rsp_o\[318\]
+        prd_rsp_o\[321\] prd_rsp_o\[327\] prd_rsp_o\[402\] prd_rsp_o\[418\] prd_rsp_o\[424\]
+        prd_rsp_o\[438\]
+      }
+      922.7 {
+        prd_rsp_o\[325\]
+      }
+      923.4 {
+        prd_rsp_o\[287\] prd_rsp_o\[296\] prd_rsp_o\[328\] prd_rsp_o\[417\] prd_rsp_o\[427\]
+        prd_rsp_o\[442\] prd_rsp_o\[446\]
+      }
+      924.7 {
+        prd_rsp_o\[276\] prd_rsp_o\[282\] prd_rsp_o\[288\] prd_rsp_o\[292\] prd_rsp_o\[322\]
+        prd_rsp_o\[473\] prd_rsp_o\[474\] prd_rsp_o\[476\]
+      }
+      925.8 {
+        lp_rd_rsp_o\[11\] lp_rd_rsp_o\[15\] prd_rsp_o\[272\] prd_rsp_o\[330\]
+      }
+      926.5 {
+        prd_rsp_o\[279\] prd_rsp_o\[285\] prd_rsp_o\[286\] prd_rsp_o\[430\] prd_rsp_o\[441\]
+        prd_rsp_o\[445\] prd_rsp_o\[472\] prd_rsp_o\[477\] prd_rsp_o\[487\] prd_rsp_o\[488\]
+        prd_rsp_o\[503\]
+      }
+      926.8 {
+        lp_rd_rsp_o\[29\]
+      }
+      927.9 {
+        prd_rsp_o\[369\] prd_rsp_o\[380\] prd_rsp_o\[384\] prd_rsp_o\[391\] prd_rsp_o\[491\]
+        prd_rsp_o\[510\] prd_rsp_o\[520\]
+      }
+      928.9 {
+        prd_rsp_o\[329\]
+      }
+      929.7 {
+        prd_rsp_o\[434\] prd_rsp_o\[449\] prd_rsp_o\[458\] prd_rsp_o\[461\] prd_rsp_o\[471\]
+      }
+      929.8 {
+        lp_rd_rsp_o\[68\]
+      }
+      930.9 {
+        lp_rd_rsp_o\[108\]
+      }
+      931.2 {
+        prd_rsp_o\[343\] prd_rsp_o\[344\] prd_rsp_o\[346\] prd_rsp_o\[347\] prd_rsp_o\[352\]
+        prd_rsp_o\[387\] prd_rsp_o\[388\] prd_rsp_o\[394\]
+      }
+      932.1 {
+        lp_rd_rsp_o\[18\] lp_rd_rsp_o\[30\] lp_rd_rsp_o\[34\] prd_rsp_o\[502\]
+      }
+      932.8 {
+        prd_rsp_o\[299\] prd_rsp_o\[302\] prd_rsp_o\[420\] prd_rsp_o\[421\] prd_rsp_o\[422\]
+        prd_rsp_o\[423\] prd_rsp_o\[425\] prd_rsp_o\[435\] prd_rsp_o\[436\] prd_rsp_o\[437\]
+        prd_rsp_o\[439\] prd_rsp_o\[440\] prd_rsp_o\[459\] prd_rsp_o\[460\] prd_rsp_o\[479\]
+        prd_rsp_o\[521\]
+      }
+      933.3 {
+        lp_rd_rsp_o\[70\]
+      }
+      934.4 {
+        prd_rsp_o\[273\] prd_rsp_o\[332\] prd_rsp_o\[341\] prd_rsp_o\[349\] prd_rsp_o\[350\]
+        prd_rsp_o\[523\]
+      }
+      936.0 {
+        prd_rsp_o\[307\] prd_rsp_o\[317\] prd_rsp_o\[389\] prd_rsp_o\[400\] prd_rsp_o\[401\]
+        prd_rsp_o\[403\] prd_rsp_o\[452\] prd_rsp_o\[453\] prd_rsp_o\[475\] prd_rsp_o\[504\]
+        prd_rsp_o\[513\] prd_rsp_o\[526\]
+      }
+      937.5 {
+        lp_rd_rsp_o\[31\]
+      }
+      937.7 {
+        prd_rsp_o\[331\] prd_rsp_o\[337\] prd_rsp_o\[339\] prd_rsp_o\[362\] prd_rsp_o\[363\]
+        prd_rsp_o\[364\] prd_rsp_o\[366\] prd_rsp_o\[367\] prd_rsp_o\[374\] prd_rsp_o\[377\]
+        prd_rsp_o\[378\] prd_rsp_o\[381\] prd_rsp_o\[382\] prd_rsp_o\[390\] prd_rsp_o\[482\]
+      }
+      938.4 {
+        prd_rsp_o\[326\] prd_rsp_o\[419\] prd_rsp_o\[450\] prd_rsp_o\[462\]
+      }
+      938.9 {
+        lp_rd_rsp_o\[4\] lp_rd_rsp_o\[5\] lp_rd_rsp_o\[23\]
+      }
+      939.0 {
+        lp_rd_rsp_o\[86\] lp_rd_rsp_o\[93\]
+      }
+      939.3 {
+        prd_rsp_o\[355\] prd_rsp_o\[385\] prd_rsp_o\[468\] prd_rsp_o\[469\] prd_rsp_o\[470\]
+        prd_rsp_o\[480\] prd_rsp_o\[490\] prd_rsp_o\[494\] prd_rsp_o\[496\] prd_rsp_o\[505\]
+        prd_rsp_o\[512\] prd_rsp_o\[514\] prd_rsp_o\[515\]
+      }
+      940.2 {
+        lp_rd_rsp_o\[9\]
+      }
+      940.3 {
+        lp_rd_rsp_o\[13\]
+      }
+      941.0 {
+        prd_rsp_o\[428\] prd_rsp_o\[432\] prd_rsp_o\[433\] prd_rsp_o\[448\] prd_rsp_o\[465\]
+      }
+      941.6 {
+        lp_rd_rsp_o\[32\] lp_rd_rsp_o\[78\] prd_rsp_o\[323\] prd_rsp_o\[451\] prd_rsp_o\[489\]
+      }
+      942.5 {
+        prd_rsp_o\[340\] prd_rsp_o\[345\] prd_rsp_o\[353\] prd_rsp_o\[354\] prd_rsp_o\[386\]
+        prd_rsp_o\[392\] prd_rsp_o\[393\] prd_rsp_o\[484\] prd_rsp_o\[493\] prd_rsp_o\[499\]
+        prd_rsp_o\[522\]
+      }
+      944.0 {
+        prd_rsp_o\[454\]
+      }
+      944.2 {
+        lp_rd_rsp_o\[94\]
+      }
+      944.3 {
+        prd_rsp_o\[379\] prd_rsp_o\[383\]
+      }
+      944.4 {
+        lp_rd_rsp_o\[2\] lp_rd_rsp_o\[24\]
+      }
+      944.9 {
+        prd_rsp_o\[481\] prd_rsp_o\[495\] prd_rsp_o\[509\]
+      }
+      945.6 {
+        lp_rd_rsp_o\[10\]
+      }
+      945.8 {
+        prd_rsp_o\[274\] prd_rsp_o\[275\] prd_rsp_o\[333\] prd_rsp_o\[348\] prd_rsp_o\[351\]
+        prd_rsp_o\[356\] prd_rsp_o\[358\] prd_rsp_o\[359\] prd_rsp_o\[360\] prd_rsp_o\[361\]
+        prd_rsp_o\[395\] prd_rsp_o\[396\] prd_rsp_o\[397\] prd_rsp_o\[398\] prd_rsp_o\[399\]
+        prd_rsp_o\[404\] prd_rsp_o\[405\] prd_rsp_o\[406\] prd_rsp_o\[407\] prd_rsp_o\[408\]
+        prd_rsp_o\[409\] prd_rsp_o\[410\] prd_rsp_o\[411\] prd_rsp_o\[412\] prd_rsp_o\[413\]
+        prd_rsp_o\[414\] prd_rsp_o\[415\] prd_rsp_o\[456\] prd_rsp_o\[457\] prd_rsp_o\[524\]
+        prd_rsp_o\[525\]
+      }
+      945.9 {
+        lp_rd_rsp_o\[75\]
+      }
+      947.2 {
+        prd_rsp_o\[289\]
+      }
+      948.1 {
+        prd_rsp_o\[342\] prd_rsp_o\[492\] prd_rsp_o\[511\]
+      }
+      948.5 {
+        lp_rd_rsp_o\[27\] lp_rd_rsp_o\[33\] lp_rd_rsp_o\[42\]
+      }
+      949.0 {
+        prd_rsp_o\[336\] prd_rsp_o\[338\] prd_rsp_o\[368\] prd_rsp_o\[370\] prd_rsp_o\[371\]
+        prd_rsp_o\[372\] prd_rsp_o\[373\] prd_rsp_o\[375\] prd_rsp_o\[376\] prd_rsp_o\[516\]
+        prd_rsp_o\[517\]
+      }
+      949.5 {
+        lp_rd_rsp_o\[90\] lp_rd_rsp_o\[95\]
+      }
+      950.1 {
+        lp_rd_rsp_o\[25\]
+      }
+      950.4 {
+        prd_rsp_o\[365\] prd_rsp_o\[497\] prd_rsp_o\[506\]
+      }
+      951.0 {
+        lp_rd_rsp_o\[89\]
+      }
+      951.4 {
+        prd_rsp_o\[357\] prd_rsp_o\[507\] prd_rsp_o\[508\]
+      }
+      952.4 {
+        prd_rsp_o\[429\] prd_rsp_o\[443\] prd_rsp_o\[444\] prd_rsp_o\[447\] prd_rsp_o\[464\]
+        prd_rsp_o\[485\] prd_rsp_o\[498\] prd_rsp_o\[500\] prd_rsp_o\[501\] prd_rsp_o\[527\]
+      }
+      953.4 {
+        lp_rd_rsp_o\[100\]
+      }
+      954.9 {
+        lp_rd_rsp_o\[88\] lp_rd_rsp_o\[91\]
+      }
+      955.7 {
+        prd_rsp_o\[455\] prd_rsp_o\[463\] prd_rsp_o\[519\]
+      }
+      956.5 {
+        lp_rd_rsp_o\[87\]
+      }
+      957.1 {
+        lp_rd_rsp_o\[83\]
+      }
+      958.0 {
+        prd_rsp_o\[486\]
+      }
+      959.0 {
+        prd_rsp_o\[466\] prd_rsp_o\[467\] prd_rsp_o\[518\]
+      }
+      959.8 {
+        lp_rd_rsp_o\[26\]
+      }
+      960.3 {
+        lp_rd_rsp_o\[43\] lp_rd_rsp_o\[97\]
+      }
+      960.8 {
+        lp_rd_rsp_o\[105\]
+      }
+      961.6 {
+        lp_rd_rsp_o\[3\] lp_rd_rsp_o\[7\]
+      }
+      962.0 {
+        lp_rd_rsp_o\[14\] lp_rd_rsp_o\[16\] lp_rd_rsp_o\[85\]
+      }
+      962.4 {
+        lp_rd_rsp_o\[79\]
+      }
+      963.6 {
+        prd_rsp_o\[483\]
+      }
+      964.0 {
+        lp_rd_rsp_o\[92\]
+      }
+      966.0 {
+        lp_rd_rsp_o\[76\] lp_rd_rsp_o\[103\]
+      }
+      971.3 {
+        lp_rd_rsp_o\[99\] lp_rd_rsp_o\[106\]
+      }
+      973.2 {
+        lp_rd_rsp_o\[17\]
+      }
+      974.8 {
+        lp_rd_rsp_o\[109\]
+      }
+      975.0 {
+        lp_rd_rsp_o\[46\]
+      }
+      980.1 {
+        lp_rd_rsp_o\[41\] lp_rd_rsp_o\[48\] lp_rd_rsp_o\[115\]
+      }
+      984.1 {
+        lp_rd_rsp_o\[81\] lp_rd_rsp_o\[82\]
+      }
+      984.9 {
+        lp_rd_rsp_o\[47\]
+      }
+      985.5 {
+        lp_rd_rsp_o\[107\] lp_rd_rsp_o\[111\] lp_rd_rsp_o\[114\]
+      }
+      986.2 {
+        lp_rd_rsp_o\[44\]
+      }
+      988.8 {
+        lp_rd_rsp_o\[60\]
+      }
+      990.9 {
+        lp_rd_rsp_o\[37\] lp_rd_rsp_o\[39\] lp_rd_rsp_o\[45\] lp_rd_rsp_o\[104\] lp_rd_rsp_o\[110\]
+      }
+      993.1 {
+        lp_rd_rsp_o\[84\]
+      }
+      998.7 {
+        lp_rd_rsp_o\[20\]
+      }
+      999.7 {
+        lp_rd_rsp_o\[50\]
+      }
+      1001.0 {
+        lp_rd_rsp_o\[77\]
+      }
+      1002.9 {
+        lp_rd_rsp_o\[113\]
+      }
+      1004.3 {
+        lp_rd_rsp_o\[36\] lp_rd_rsp_o\[40\] lp_rd_rsp_o\[101\]
+      }
+      1006.8 {
+        lp_rd_rsp_o\[98\]
+      }
+      1009.8 {
+        lp_rd_rsp_o\[56\] lp_rd_rsp_o\[57\]
+      }
+      1010.0 {
+        lp_rd_rsp_o\[38\]
+      }
+      1010.8 {
+        lp_rd_rsp_o\[49\] lp_rd_rsp_o\[59\]
+      }
+      1019.0 {
+        lp_rd_rsp_o\[102\]
+      }
+      1022.8 {
+        lp_rd_rsp_o\[124\]
+      }
+      1027.9 {
+        lp_rd_rsp_o\[58\]
+      }
+      1031.1 {
         lp_rd_rsp_o\[55\]
       }
-      1047.9 {
-        lp_rd_rsp_o\[128\]
-      }
-      1054.0 {
+      1033.7 {
         lp_rd_rsp_o\[51\]
       }
-      1058.8 {
-        lp_rd_rsp_o\[130\]
+      1036.6 {
+        lp_rd_rsp_o\[52\]
       }
-      1064.5 {
-        lp_rd_rsp_o\[64\] lp_rd_rsp_o\[131\]
+      1044.8 {
+        lp_rd_rsp_o\[53\] lp_rd_rsp_o\[116\]
       }
-      1065.1 {
-        lp_rd_rsp_o\[119\]
-      }
-      1067.7 {
-        lp_rd_rsp_o\[122\] lp_rd_rsp_o\[123\]
-      }
-      1070.2 {
+      1047.7 {
         lp_rd_rsp_o\[62\]
       }
-      1074.1 {
-        lp_rd_rsp_o\[53\]
+      1050.3 {
+        lp_rd_rsp_o\[64\]
       }
-      1075.9 {
+      1053.4 {
+        lp_rd_rsp_o\[54\]
+      }
+      1055.4 {
+        lp_rd_rsp_o\[118\] lp_rd_rsp_o\[120\]
+      }
+      1060.9 {
+        lp_rd_rsp_o\[117\] lp_rd_rsp_o\[125\]
+      }
+      1061.6 {
+        lp_rd_rsp_o\[128\]
+      }
+      1063.4 {
+        lp_rd_rsp_o\[127\]
+      }
+      1067.3 {
         lp_rd_rsp_o\[65\]
       }
-      1295.0 {
-        prd_rsp_o\[266\]
+      1070.7 {
+        lp_rd_rsp_o\[112\]
       }
-      1301.4 {
+      1072.1 {
+        lp_rd_rsp_o\[119\] lp_rd_rsp_o\[131\]
+      }
+      1073.1 {
+        lp_rd_rsp_o\[63\]
+      }
+      1074.5 {
+        lp_rd_rsp_o\[126\]
+      }
+      1075.5 {
+        lp_rd_rsp_o\[61\]
+      }
+      1083.6 {
+        lp_rd_rsp_o\[121\]
+      }
+      1089.4 {
+        lp_rd_rsp_o\[122\]
+      }
+      1097.4 {
+        lp_rd_rsp_o\[123\] lp_rd_rsp_o\[129\]
+      }
+      1115.1 {
+        lp_rd_rsp_o\[130\]
+      }
+      1350.9 {
         prd_rsp_o\[264\]
       }
-      1307.8 {
+      1354.2 {
         prd_rsp_o\[267\]
       }
-      1314.2 {
-        prd_rsp_o\[265\]
+      1357.6 {
+        prd_rsp_o\[265\] prd_rsp_o\[266\]
       }
-      1707.6 {
-        ev_o\[245\] ev_o\[246\] ev_o\[247\] ev_o\[252\] ev_o\[253\] ev_o\[254\]
+      1706.0 {
+        ev_o\[245\] ev_o\[246\] ev_o\[247\] ev_o\[252\] ev_o\[253\] ev_o\[254\] lp_cor_data_o\[40\]
       }
-      1727.5 {
+      1725.8 {
         lp_cor_data_o\[0\] lp_cor_data_o\[1\] lp_cor_data_o\[2\] lp_cor_data_o\[3\]
         lp_cor_data_o\[4\] lp_cor_data_o\[5\] lp_cor_data_o\[6\] lp_cor_data_o\[7\]
         lp_cor_data_o\[8\] lp_cor_data_o\[9\] lp_cor_data_o\[10\] lp_cor_data_o\[11\]
         lp_cor_data_o\[12\] lp_cor_data_o\[13\] lp_cor_data_o\[14\] lp_cor_data_o\[15\]
         lp_cor_data_o\[32\] lp_cor_data_o\[33\] lp_cor_data_o\[34\] lp_cor_data_o\[35\]
         lp_cor_data_o\[36\] lp_cor_data_o\[37\] lp_cor_data_o\[38\] lp_cor_data_o\[39\]
-        lp_cor_data_o\[40\] lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\]
-        lp_cor_data_o\[44\] lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\]
-        lp_cor_data_o\[64\] lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\]
-        lp_cor_data_o\[68\] lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\]
-        lp_cor_data_o\[72\] lp_cor_data_o\[73\] lp_cor_data_o\[74\] lp_cor_data_o\[75\]
-        lp_cor_data_o\[76\] lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[79\]
-        lp_cor_data_o\[96\] lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\]
-        lp_cor_data_o\[100\] lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\]
-        lp_cor_data_o\[104\] lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[107\]
-        lp_cor_data_o\[108\] lp_cor_data_o\[109\] lp_cor_data_o\[110\] lp_cor_data_o\[111\]
+        lp_cor_data_o\[41\] lp_cor_data_o\[42\] lp_cor_data_o\[43\] lp_cor_data_o\[44\]
+        lp_cor_data_o\[45\] lp_cor_data_o\[46\] lp_cor_data_o\[47\] lp_cor_data_o\[64\]
+        lp_cor_data_o\[65\] lp_cor_data_o\[66\] lp_cor_data_o\[67\] lp_cor_data_o\[68\]
+        lp_cor_data_o\[69\] lp_cor_data_o\[70\] lp_cor_data_o\[71\] lp_cor_data_o\[72\]
+        lp_cor_data_o\[73\] lp_cor_data_o\[74\] lp_cor_data_o\[75\] lp_cor_data_o\[76\]
+        lp_cor_data_o\[77\] lp_cor_data_o\[78\] lp_cor_data_o\[79\] lp_cor_data_o\[96\]
+        lp_cor_data_o\[97\] lp_cor_data_o\[98\] lp_cor_data_o\[99\] lp_cor_data_o\[100\]
+        lp_cor_data_o\[101\] lp_cor_data_o\[102\] lp_cor_data_o\[103\] lp_cor_data_o\[104\]
+        lp_cor_data_o\[105\] lp_cor_data_o\[106\] lp_cor_data_o\[107\] lp_cor_data_o\[108\]
+        lp_cor_data_o\[109\] lp_cor_data_o\[110\] lp_cor_data_o\[111\]
       }
       1780.7 {
-        lp_cor_data_o\[63\] lp_cor_data_o\[122\]
-      }
-      1782.2 {
         lp_cor_data_o\[16\] lp_cor_data_o\[17\] lp_cor_data_o\[18\] lp_cor_data_o\[19\]
         lp_cor_data_o\[20\] lp_cor_data_o\[21\] lp_cor_data_o\[22\] lp_cor_data_o\[23\]
         lp_cor_data_o\[48\] lp_cor_data_o\[49\] lp_cor_data_o\[50\] lp_cor_data_o\[51\]
         lp_cor_data_o\[52\] lp_cor_data_o\[53\] lp_cor_data_o\[54\] lp_cor_data_o\[55\]
         lp_cor_data_o\[80\] lp_cor_data_o\[81\] lp_cor_data_o\[82\] lp_cor_data_o\[83\]
-        lp_cor_data_o\[84\] lp_cor_data_o\[87\] lp_cor_data_o\[112\] lp_cor_data_o\[113\]
-        lp_cor_data_o\[114\] lp_cor_data_o\[115\] lp_cor_data_o\[116\] lp_cor_data_o\[117\]
-        lp_cor_data_o\[119\]
+        lp_cor_data_o\[84\] lp_cor_data_o\[85\] lp_cor_data_o\[86\] lp_cor_data_o\[87\]
+        lp_cor_data_o\[112\] lp_cor_data_o\[113\] lp_cor_data_o\[114\] lp_cor_data_o\[115\]
+        lp_cor_data_o\[116\] lp_cor_data_o\[117\] lp_cor_data_o\[118\] lp_cor_data_o\[119\]
       }
-      1791.1 {
-        lp_cor_data_o\[85\] lp_cor_data_o\[86\] lp_cor_data_o\[118\]
-      }
-      1799.7 {
+      1798.2 {
         lp_cor_data_o\[24\] lp_cor_data_o\[25\] lp_cor_data_o\[26\] lp_cor_data_o\[27\]
         lp_cor_data_o\[28\] lp_cor_data_o\[29\] lp_cor_data_o\[30\] lp_cor_data_o\[31\]
         lp_cor_data_o\[56\] lp_cor_data_o\[57\] lp_cor_data_o\[58\] lp_cor_data_o\[59\]
-        lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[88\]
-        lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\] lp_cor_data_o\[92\]
-        lp_cor_data_o\[95\] lp_cor_data_o\[120\] lp_cor_data_o\[123\] lp_cor_data_o\[124\]
-        lp_cor_data_o\[127\]
+        lp_cor_data_o\[60\] lp_cor_data_o\[61\] lp_cor_data_o\[62\] lp_cor_data_o\[63\]
+        lp_cor_data_o\[88\] lp_cor_data_o\[89\] lp_cor_data_o\[90\] lp_cor_data_o\[91\]
+        lp_cor_data_o\[92\] lp_cor_data_o\[93\] lp_cor_data_o\[94\] lp_cor_data_o\[95\]
+        lp_cor_data_o\[120\]
       }
-      1808.2 {
-        lp_cor_data_o\[93\] lp_cor_data_o\[94\] lp_cor_data_o\[121\] lp_cor_data_o\[125\]
-        lp_cor_data_o\[126\]
+      1806.7 {
+        lp_cor_data_o\[121\] lp_cor_data_o\[122\] lp_cor_data_o\[123\] lp_cor_data_o\[124\]
+        lp_cor_data_o\[125\] lp_cor_data_o\[126\] lp_cor_data_o\[127\]
       }
       2604.0 {
         ev_o\[0\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[7\] ev_o\[8\]
@@ -2799,207 +2595,211 @@ set port_budgets {
         wb_req_i\[13\] wb_req_i\[14\] wb_req_i\[15\] wb_req_i\[16\] wb_req_i\[62\] wb_req_i\[63\]
         wb_req_i\[66\] wb_wdat_i\[261\] wb_wdat_i\[262\] wb_wdat_i\[263\] wb_wdat_i\[264\]
       }
-      430.6 {
+      408.3 {
         mshr_req_valid_i
       }
-      455.8 {
+      468.2 {
         clear_busy_i
       }
-      512.5 {
+      502.4 {
         snp_srsp_valid_i
       }
-      548.6 {
+      541.8 {
         snp_wdat_valid_i
       }
-      554.5 {
-        req_credit_i
-      }
-      557.1 {
+      544.9 {
         srsp_credit_i
       }
-      562.6 {
+      552.6 {
+        req_credit_i
+      }
+      555.2 {
         wdat_credit_i
       }
-      601.6 {
+      599.2 {
         rdat_valid_i
       }
-      642.4 {
-        mshr_srsp_valid_i
-      }
-      647.9 {
+      640.7 {
         wb_req_valid_i
       }
-      672.7 {
-        mshr_req_i\[64\] mshr_req_i\[66\]
+      666.0 {
+        mshr_req_i\[64\]
       }
-      676.3 {
-        mshr_req_i\[65\]
+      668.0 {
+        mshr_srsp_valid_i
       }
-      725.5 {
+      669.5 {
+        mshr_req_i\[65\] mshr_req_i\[66\]
+      }
+      726.6 {
         snp_valid_i
       }
-      795.9 {
-        mshr_req_i\[63\]
-      }
-      830.2 {
-        mshr_req_i\[62\]
-      }
-      833.0 {
-        mshr_req_i\[16\]
-      }
-      844.5 {
-        rst_ni
-      }
-      846.3 {
+      779.0 {
         mshr_req_i\[60\]
       }
-      851.4 {
+      800.9 {
         mshr_req_i\[59\]
       }
-      865.7 {
-        rs_clear_req_i\[1\]
+      834.3 {
+        mshr_req_i\[16\]
       }
-      869.9 {
+      837.7 {
+        mshr_req_i\[62\]
+      }
+      845.8 {
+        rst_ni
+      }
+      847.6 {
         mshr_req_i\[61\]
       }
-      875.6 {
+      867.0 {
+        mshr_req_i\[63\]
+      }
+      889.5 {
+        rs_clear_req_i\[1\]
+      }
+      899.7 {
         rs_clear_req_i\[0\]
       }
-      878.5 {
+      941.7 {
         mshr_srsp_i\[4\]
       }
-      899.9 {
-        mshr_srsp_i\[100\]
-      }
-      922.9 {
-        wb_wdat_valid_i
-      }
-      924.7 {
-        mshr_srsp_i\[47\]
-      }
-      938.4 {
-        mshr_srsp_i\[2\]
-      }
-      945.2 {
+      946.7 {
         rdat_i rsp_i rsp_valid_i snp_i
       }
-      946.5 {
-        mshr_srsp_i\[3\]
+      948.8 {
+        wb_wdat_valid_i
       }
-      1046.0 {
-        mshr_req_i\[3\] mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\]
-        mshr_req_i\[8\] mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\]
-        mshr_req_i\[17\] mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\]
-        mshr_req_i\[22\] mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\]
-        mshr_req_i\[27\] mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\]
-        mshr_req_i\[32\] mshr_req_i\[33\] mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[36\]
-        mshr_req_i\[37\] mshr_req_i\[38\] mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[41\]
-        mshr_req_i\[42\] mshr_req_i\[43\] mshr_req_i\[44\] mshr_req_i\[45\] mshr_req_i\[46\]
-        mshr_req_i\[47\] mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\]
-        mshr_req_i\[52\] mshr_req_i\[53\] mshr_req_i\[54\] mshr_req_i\[55\] mshr_req_i\[56\]
-        mshr_req_i\[57\] mshr_req_i\[58\] mshr_srsp_i\[49\]
+      956.4 {
+        mshr_srsp_i\[100\]
       }
-      1064.9 {
-        mshr_srsp_i\[48\] mshr_srsp_i\[63\]
+      964.9 {
+        mshr_srsp_i\[2\]
       }
-      1083.4 {
-        mshr_srsp_i\[0\] mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\]
-        mshr_srsp_i\[8\] mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\]
-        mshr_srsp_i\[13\] mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\]
-        mshr_srsp_i\[18\] mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\]
-        mshr_srsp_i\[23\] mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\]
-        mshr_srsp_i\[28\] mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\]
-        mshr_srsp_i\[33\] mshr_srsp_i\[34\] mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\]
-        mshr_srsp_i\[38\] mshr_srsp_i\[39\] mshr_srsp_i\[40\] mshr_srsp_i\[41\] mshr_srsp_i\[42\]
-        mshr_srsp_i\[43\] mshr_srsp_i\[44\] mshr_srsp_i\[45\] mshr_srsp_i\[46\] mshr_srsp_i\[50\]
-        mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\] mshr_srsp_i\[55\]
-        mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\] mshr_srsp_i\[60\]
-        mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[64\] mshr_srsp_i\[65\] mshr_srsp_i\[66\]
-        mshr_srsp_i\[67\] mshr_srsp_i\[68\] mshr_srsp_i\[69\] mshr_srsp_i\[70\] mshr_srsp_i\[71\]
-        mshr_srsp_i\[72\] mshr_srsp_i\[73\] mshr_srsp_i\[74\] mshr_srsp_i\[75\] mshr_srsp_i\[76\]
-        mshr_srsp_i\[77\] mshr_srsp_i\[78\] mshr_srsp_i\[79\] mshr_srsp_i\[80\] mshr_srsp_i\[81\]
-        mshr_srsp_i\[82\] mshr_srsp_i\[83\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
-        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[90\] mshr_srsp_i\[91\]
+      983.0 {
+        mshr_srsp_i\[3\] mshr_srsp_i\[47\]
       }
-      1220.8 {
+      1047.7 {
+        mshr_req_i\[4\] mshr_req_i\[5\] mshr_req_i\[6\] mshr_req_i\[7\] mshr_req_i\[8\]
+        mshr_req_i\[9\] mshr_req_i\[10\] mshr_req_i\[14\] mshr_req_i\[15\] mshr_req_i\[17\]
+        mshr_req_i\[18\] mshr_req_i\[19\] mshr_req_i\[20\] mshr_req_i\[21\] mshr_req_i\[22\]
+        mshr_req_i\[23\] mshr_req_i\[24\] mshr_req_i\[25\] mshr_req_i\[26\] mshr_req_i\[27\]
+        mshr_req_i\[28\] mshr_req_i\[29\] mshr_req_i\[30\] mshr_req_i\[31\] mshr_req_i\[32\]
+        mshr_req_i\[33\] mshr_req_i\[34\] mshr_req_i\[35\] mshr_req_i\[36\] mshr_req_i\[37\]
+        mshr_req_i\[38\] mshr_req_i\[39\] mshr_req_i\[40\] mshr_req_i\[41\] mshr_req_i\[42\]
+        mshr_req_i\[43\] mshr_req_i\[44\] mshr_req_i\[45\] mshr_req_i\[46\] mshr_req_i\[47\]
+        mshr_req_i\[48\] mshr_req_i\[49\] mshr_req_i\[50\] mshr_req_i\[51\] mshr_req_i\[52\]
+        mshr_req_i\[53\] mshr_req_i\[54\] mshr_req_i\[55\] mshr_req_i\[56\] mshr_req_i\[57\]
+        mshr_req_i\[58\] mshr_srsp_i\[49\] mshr_srsp_i\[65\] mshr_srsp_i\[67\] mshr_srsp_i\[69\]
+        mshr_srsp_i\[73\] mshr_srsp_i\[90\]
+      }
+      1066.6 {
+        mshr_req_i\[3\] mshr_srsp_i\[0\] mshr_srsp_i\[33\] mshr_srsp_i\[38\] mshr_srsp_i\[44\]
+        mshr_srsp_i\[48\] mshr_srsp_i\[75\] mshr_srsp_i\[78\] mshr_srsp_i\[83\]
+      }
+      1085.2 {
+        mshr_srsp_i\[1\] mshr_srsp_i\[5\] mshr_srsp_i\[6\] mshr_srsp_i\[7\] mshr_srsp_i\[8\]
+        mshr_srsp_i\[9\] mshr_srsp_i\[10\] mshr_srsp_i\[11\] mshr_srsp_i\[12\] mshr_srsp_i\[13\]
+        mshr_srsp_i\[14\] mshr_srsp_i\[15\] mshr_srsp_i\[16\] mshr_srsp_i\[17\] mshr_srsp_i\[18\]
+        mshr_srsp_i\[19\] mshr_srsp_i\[20\] mshr_srsp_i\[21\] mshr_srsp_i\[22\] mshr_srsp_i\[23\]
+        mshr_srsp_i\[24\] mshr_srsp_i\[25\] mshr_srsp_i\[26\] mshr_srsp_i\[27\] mshr_srsp_i\[28\]
+        mshr_srsp_i\[29\] mshr_srsp_i\[30\] mshr_srsp_i\[31\] mshr_srsp_i\[32\] mshr_srsp_i\[34\]
+        mshr_srsp_i\[35\] mshr_srsp_i\[36\] mshr_srsp_i\[37\] mshr_srsp_i\[39\] mshr_srsp_i\[40\]
+        mshr_srsp_i\[41\] mshr_srsp_i\[42\] mshr_srsp_i\[43\] mshr_srsp_i\[45\] mshr_srsp_i\[46\]
+        mshr_srsp_i\[50\] mshr_srsp_i\[51\] mshr_srsp_i\[52\] mshr_srsp_i\[53\] mshr_srsp_i\[54\]
+        mshr_srsp_i\[55\] mshr_srsp_i\[56\] mshr_srsp_i\[57\] mshr_srsp_i\[58\] mshr_srsp_i\[59\]
+        mshr_srsp_i\[60\] mshr_srsp_i\[61\] mshr_srsp_i\[62\] mshr_srsp_i\[63\] mshr_srsp_i\[64\]
+        mshr_srsp_i\[66\] mshr_srsp_i\[68\] mshr_srsp_i\[70\] mshr_srsp_i\[71\] mshr_srsp_i\[72\]
+        mshr_srsp_i\[74\] mshr_srsp_i\[76\] mshr_srsp_i\[77\] mshr_srsp_i\[79\] mshr_srsp_i\[80\]
+        mshr_srsp_i\[81\] mshr_srsp_i\[82\] mshr_srsp_i\[84\] mshr_srsp_i\[85\] mshr_srsp_i\[86\]
+        mshr_srsp_i\[87\] mshr_srsp_i\[88\] mshr_srsp_i\[89\] mshr_srsp_i\[91\]
+      }
+      1155.8 {
         rs_idle_i\[1\]
       }
-      1226.1 {
+      1189.6 {
         rs_idle_i\[0\]
       }
-      1233.4 {
-        wb_wdat_i\[257\]
+      1250.5 {
+        snp_wdat_i\[257\] wb_wdat_i\[257\]
       }
-      1248.4 {
-        snp_wdat_i\[257\]
-      }
-      1434.0 {
+      1370.8 {
         wb_req_i\[60\]
       }
-      1446.8 {
-        wb_req_i\[61\]
-      }
-      1465.2 {
+      1418.4 {
         wb_req_i\[59\]
       }
-      1481.7 {
+      1436.4 {
+        wb_req_i\[61\]
+      }
+      1471.5 {
         mshr_wdat_valid_i
       }
-      1654.4 {
+      1625.7 {
         wb_req_i\[64\]
       }
-      1669.5 {
+      1642.3 {
         wb_req_i\[65\]
       }
-      1716.9 {
+      1740.4 {
         mshr_wdat_i\[257\]
       }
-      1763.6 {
-        mshr_wdat_i\[258\] mshr_wdat_i\[259\] mshr_wdat_i\[260\] mshr_wdat_i\[261\]
+      1766.6 {
+        mshr_wdat_i\[258\] mshr_wdat_i\[259\]
       }
-      1788.3 {
-        snp_wdat_i\[256\]
+      1772.9 {
+        mshr_wdat_i\[260\] mshr_wdat_i\[261\]
       }
-      1794.3 {
+      1797.4 {
         snp_srsp_i\[93\] wb_wdat_i\[259\]
       }
-      1806.1 {
-        snp_srsp_i\[92\] snp_wdat_i\[262\] snp_wdat_i\[263\]
+      1803.4 {
+        snp_wdat_i\[256\]
       }
-      1811.9 {
+      1809.2 {
+        snp_srsp_i\[92\]
+      }
+      1815.0 {
         wb_wdat_i\[258\]
       }
-      1828.8 {
-        mshr_wdat_i\[192\] mshr_wdat_i\[193\] mshr_wdat_i\[194\] mshr_wdat_i\[195\]
-        mshr_wdat_i\[196\] mshr_wdat_i\[197\] mshr_wdat_i\[198\] mshr_wdat_i\[202\]
+      1820.7 {
+        snp_wdat_i\[258\]
       }
-      1834.3 {
-        snp_wdat_i\[258\] snp_wdat_i\[259\] snp_wdat_i\[260\] snp_wdat_i\[261\]
+      1837.5 {
+        wb_wdat_i\[260\]
       }
-      1839.8 {
+      1842.9 {
         snp_srsp_i\[94\] snp_srsp_i\[95\] snp_srsp_i\[96\] snp_srsp_i\[97\] snp_srsp_i\[98\]
-        snp_srsp_i\[99\] wb_wdat_i\[260\]
+        snp_srsp_i\[99\]
       }
-      1895.5 {
-        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[203\]
-        mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[206\] mshr_wdat_i\[207\]
-        mshr_wdat_i\[208\] mshr_wdat_i\[209\] mshr_wdat_i\[210\] mshr_wdat_i\[211\]
+      1848.3 {
+        mshr_wdat_i\[193\] mshr_wdat_i\[194\] mshr_wdat_i\[195\] mshr_wdat_i\[196\]
+        mshr_wdat_i\[197\] mshr_wdat_i\[198\] mshr_wdat_i\[208\] mshr_wdat_i\[229\]
+        snp_wdat_i\[259\] snp_wdat_i\[260\] snp_wdat_i\[261\] snp_wdat_i\[262\] snp_wdat_i\[263\]
+      }
+      1903.5 {
+        mshr_wdat_i\[199\] mshr_wdat_i\[200\] mshr_wdat_i\[201\] mshr_wdat_i\[202\]
+        mshr_wdat_i\[203\] mshr_wdat_i\[204\] mshr_wdat_i\[205\] mshr_wdat_i\[206\]
+        mshr_wdat_i\[207\] mshr_wdat_i\[209\] mshr_wdat_i\[210\] mshr_wdat_i\[211\]
         mshr_wdat_i\[212\] mshr_wdat_i\[213\] mshr_wdat_i\[214\] mshr_wdat_i\[215\]
         mshr_wdat_i\[216\] mshr_wdat_i\[217\] mshr_wdat_i\[218\] mshr_wdat_i\[219\]
         mshr_wdat_i\[220\] mshr_wdat_i\[221\] mshr_wdat_i\[222\] mshr_wdat_i\[223\]
         mshr_wdat_i\[224\] mshr_wdat_i\[225\] mshr_wdat_i\[226\] mshr_wdat_i\[227\]
-        mshr_wdat_i\[228\] mshr_wdat_i\[229\] mshr_wdat_i\[230\] mshr_wdat_i\[231\]
-        mshr_wdat_i\[232\] mshr_wdat_i\[233\] mshr_wdat_i\[234\] mshr_wdat_i\[235\]
-        mshr_wdat_i\[236\] mshr_wdat_i\[237\] mshr_wdat_i\[238\] mshr_wdat_i\[239\]
-        mshr_wdat_i\[240\] mshr_wdat_i\[241\] mshr_wdat_i\[242\] mshr_wdat_i\[243\]
-        mshr_wdat_i\[244\] mshr_wdat_i\[245\] mshr_wdat_i\[246\] mshr_wdat_i\[247\]
-        mshr_wdat_i\[248\] mshr_wdat_i\[249\] mshr_wdat_i\[250\] mshr_wdat_i\[251\]
-        mshr_wdat_i\[252\] mshr_wdat_i\[253\] mshr_wdat_i\[254\] mshr_wdat_i\[255\]
+        mshr_wdat_i\[228\] mshr_wdat_i\[230\] mshr_wdat_i\[231\] mshr_wdat_i\[232\]
+        mshr_wdat_i\[233\] mshr_wdat_i\[234\] mshr_wdat_i\[235\] mshr_wdat_i\[236\]
+        mshr_wdat_i\[237\] mshr_wdat_i\[238\] mshr_wdat_i\[239\] mshr_wdat_i\[240\]
+        mshr_wdat_i\[241\] mshr_wdat_i\[242\] mshr_wdat_i\[243\] mshr_wdat_i\[244\]
+        mshr_wdat_i\[245\] mshr_wdat_i\[246\] mshr_wdat_i\[247\] mshr_wdat_i\[248\]
+        mshr_wdat_i\[249\] mshr_wdat_i\[250\] mshr_wdat_i\[251\] mshr_wdat_i\[252\]
+        mshr_wdat_i\[253\] mshr_wdat_i\[254\] mshr_wdat_i\[255\]
       }
-      1927.5 {
+      1908.2 {
+        mshr_wdat_i\[192\]
+      }
+      1930.9 {
         wb_wdat_i\[256\]
       }
-      1948.9 {
+      1960.6 {
         mshr_wdat_i\[0\] mshr_wdat_i\[1\] mshr_wdat_i\[2\] mshr_wdat_i\[3\] mshr_wdat_i\[4\]
         mshr_wdat_i\[5\] mshr_wdat_i\[6\] mshr_wdat_i\[7\] mshr_wdat_i\[8\] mshr_wdat_i\[9\]
         mshr_wdat_i\[10\] mshr_wdat_i\[11\] mshr_wdat_i\[12\] mshr_wdat_i\[13\] mshr_wdat_i\[14\]
@@ -3014,7 +2814,19 @@ set port_budgets {
         mshr_wdat_i\[55\] mshr_wdat_i\[56\] mshr_wdat_i\[57\] mshr_wdat_i\[58\] mshr_wdat_i\[59\]
         mshr_wdat_i\[60\] mshr_wdat_i\[61\] mshr_wdat_i\[62\] mshr_wdat_i\[63\]
       }
-      2020.9 {
+      1999.5 {
+        snp_wdat_i\[3\] snp_wdat_i\[18\] snp_wdat_i\[154\]
+      }
+      2006.8 {
+        snp_wdat_i\[7\] snp_wdat_i\[16\] snp_wdat_i\[30\] snp_wdat_i\[155\] snp_wdat_i\[190\]
+      }
+      2017.5 {
+        snp_wdat_i\[0\] snp_wdat_i\[1\] snp_wdat_i\[2\] snp_wdat_i\[4\] snp_wdat_i\[5\]
+        snp_wdat_i\[6\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[10\] snp_wdat_i\[11\]
+        snp_wdat_i\[12\] snp_wdat_i\[13\] snp_wdat_i\[14\] snp_wdat_i\[15\] snp_wdat_i\[17\]
+        snp_wdat_i\[19\] snp_wdat_i\[20\] snp_wdat_i\[33\]
+      }
+      2027.9 {
         mshr_wdat_i\[128\] mshr_wdat_i\[129\] mshr_wdat_i\[130\] mshr_wdat_i\[131\]
         mshr_wdat_i\[132\] mshr_wdat_i\[133\] mshr_wdat_i\[134\] mshr_wdat_i\[135\]
         mshr_wdat_i\[136\] mshr_wdat_i\[137\] mshr_wdat_i\[138\] mshr_wdat_i\[139\]
@@ -3030,9 +2842,14 @@ set port_budgets {
         mshr_wdat_i\[176\] mshr_wdat_i\[177\] mshr_wdat_i\[178\] mshr_wdat_i\[179\]
         mshr_wdat_i\[180\] mshr_wdat_i\[181\] mshr_wdat_i\[182\] mshr_wdat_i\[183\]
         mshr_wdat_i\[184\] mshr_wdat_i\[185\] mshr_wdat_i\[186\] mshr_wdat_i\[187\]
-        mshr_wdat_i\[188\] mshr_wdat_i\[189\] mshr_wdat_i\[190\] mshr_wdat_i\[191\]
+        mshr_wdat_i\[188\] mshr_wdat_i\[189\] mshr_wdat_i\[190\] mshr_wdat_i\[191\] snp_wdat_i\[21\]
+        snp_wdat_i\[22\] snp_wdat_i\[23\] snp_wdat_i\[24\] snp_wdat_i\[25\] snp_wdat_i\[26\]
+        snp_wdat_i\[27\] snp_wdat_i\[28\] snp_wdat_i\[29\] snp_wdat_i\[31\] snp_wdat_i\[32\]
+        snp_wdat_i\[34\] snp_wdat_i\[152\] snp_wdat_i\[153\] snp_wdat_i\[156\] snp_wdat_i\[157\]
+        snp_wdat_i\[158\] snp_wdat_i\[159\] snp_wdat_i\[160\] snp_wdat_i\[161\] snp_wdat_i\[189\]
+        snp_wdat_i\[192\] snp_wdat_i\[246\] snp_wdat_i\[252\] snp_wdat_i\[253\] snp_wdat_i\[254\]
       }
-      2024.4 {
+      2034.6 {
         mshr_wdat_i\[64\] mshr_wdat_i\[65\] mshr_wdat_i\[66\] mshr_wdat_i\[67\] mshr_wdat_i\[68\]
         mshr_wdat_i\[69\] mshr_wdat_i\[70\] mshr_wdat_i\[71\] mshr_wdat_i\[72\] mshr_wdat_i\[73\]
         mshr_wdat_i\[74\] mshr_wdat_i\[75\] mshr_wdat_i\[76\] mshr_wdat_i\[77\] mshr_wdat_i\[78\]
@@ -3047,26 +2864,14 @@ set port_budgets {
         mshr_wdat_i\[115\] mshr_wdat_i\[116\] mshr_wdat_i\[117\] mshr_wdat_i\[118\]
         mshr_wdat_i\[119\] mshr_wdat_i\[120\] mshr_wdat_i\[121\] mshr_wdat_i\[122\]
         mshr_wdat_i\[123\] mshr_wdat_i\[124\] mshr_wdat_i\[125\] mshr_wdat_i\[126\]
-        mshr_wdat_i\[127\] snp_wdat_i\[25\] snp_wdat_i\[26\] snp_wdat_i\[28\] snp_wdat_i\[32\]
-        snp_wdat_i\[72\] snp_wdat_i\[186\] snp_wdat_i\[193\] snp_wdat_i\[197\] snp_wdat_i\[205\]
+        mshr_wdat_i\[127\] snp_wdat_i\[194\]
       }
-      2031.1 {
-        snp_wdat_i\[0\] snp_wdat_i\[4\] snp_wdat_i\[8\] snp_wdat_i\[9\] snp_wdat_i\[16\]
-        snp_wdat_i\[18\] snp_wdat_i\[21\] snp_wdat_i\[24\] snp_wdat_i\[82\]
+      2041.3 {
+        snp_wdat_i\[162\] snp_wdat_i\[187\] snp_wdat_i\[188\] snp_wdat_i\[191\] snp_wdat_i\[193\]
+        snp_wdat_i\[195\] snp_wdat_i\[196\] snp_wdat_i\[197\] snp_wdat_i\[245\] snp_wdat_i\[247\]
+        snp_wdat_i\[248\] snp_wdat_i\[249\] snp_wdat_i\[250\] snp_wdat_i\[251\] snp_wdat_i\[255\]
       }
-      2037.8 {
-        snp_wdat_i\[5\] snp_wdat_i\[12\] snp_wdat_i\[20\] snp_wdat_i\[22\] snp_wdat_i\[27\]
-        snp_wdat_i\[31\] snp_wdat_i\[34\] snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[37\]
-        snp_wdat_i\[40\] snp_wdat_i\[41\] snp_wdat_i\[42\] snp_wdat_i\[43\] snp_wdat_i\[70\]
-        snp_wdat_i\[84\] snp_wdat_i\[89\] snp_wdat_i\[90\] snp_wdat_i\[162\] snp_wdat_i\[163\]
-        snp_wdat_i\[165\] snp_wdat_i\[166\] snp_wdat_i\[171\] snp_wdat_i\[172\] snp_wdat_i\[175\]
-        snp_wdat_i\[179\] snp_wdat_i\[180\] snp_wdat_i\[182\] snp_wdat_i\[183\] snp_wdat_i\[194\]
-        snp_wdat_i\[195\] snp_wdat_i\[198\] snp_wdat_i\[201\] snp_wdat_i\[206\] snp_wdat_i\[231\]
-        snp_wdat_i\[233\] snp_wdat_i\[234\] snp_wdat_i\[235\] snp_wdat_i\[241\] snp_wdat_i\[243\]
-        snp_wdat_i\[246\] snp_wdat_i\[247\] snp_wdat_i\[250\] snp_wdat_i\[251\] snp_wdat_i\[252\]
-        snp_wdat_i\[253\] snp_wdat_i\[254\]
-      }
-      2044.3 {
+      2047.8 {
         wb_req_i\[17\] wb_req_i\[18\] wb_req_i\[19\] wb_req_i\[20\] wb_req_i\[21\] wb_req_i\[22\]
         wb_req_i\[23\] wb_req_i\[24\] wb_req_i\[25\] wb_req_i\[26\] wb_req_i\[27\] wb_req_i\[28\]
         wb_req_i\[29\] wb_req_i\[30\] wb_req_i\[31\] wb_req_i\[32\] wb_req_i\[33\] wb_req_i\[34\]
@@ -3075,319 +2880,296 @@ set port_budgets {
         wb_req_i\[47\] wb_req_i\[48\] wb_req_i\[49\] wb_req_i\[50\] wb_req_i\[51\] wb_req_i\[52\]
         wb_req_i\[53\] wb_req_i\[54\] wb_req_i\[55\] wb_req_i\[56\] wb_req_i\[57\] wb_req_i\[58\]
       }
-      2069.1 {
+      2057.4 {
         wb_req_i\[2\]
       }
-      2078.0 {
-        wb_req_i\[0\] wb_req_i\[1\]
+      2081.6 {
+        wb_req_i\[1\]
       }
-      2086.6 {
-        snp_wdat_i\[17\]
+      2093.1 {
+        wb_req_i\[0\]
       }
-      2089.5 {
-        snp_wdat_i\[14\]
-      }
-      2092.3 {
-        snp_wdat_i\[2\] snp_wdat_i\[6\]
-      }
-      2097.8 {
-        snp_wdat_i\[1\]
-      }
-      2103.3 {
-        snp_wdat_i\[3\] snp_wdat_i\[10\] snp_wdat_i\[11\] snp_wdat_i\[23\] snp_wdat_i\[33\]
-        snp_wdat_i\[76\] snp_wdat_i\[83\] snp_wdat_i\[91\] snp_wdat_i\[173\] snp_wdat_i\[184\]
-        snp_wdat_i\[196\]
-      }
-      2111.3 {
-        snp_wdat_i\[44\] snp_wdat_i\[80\] snp_wdat_i\[170\] snp_wdat_i\[176\] snp_wdat_i\[178\]
-        snp_wdat_i\[192\]
-      }
-      2116.5 {
-        snp_wdat_i\[189\] snp_wdat_i\[236\] snp_wdat_i\[242\] snp_wdat_i\[244\] snp_wdat_i\[245\]
-      }
-      2121.6 {
-        snp_wdat_i\[187\] snp_wdat_i\[207\] snp_wdat_i\[249\]
-      }
-      2124.1 {
-        snp_wdat_i\[15\] snp_wdat_i\[29\] snp_wdat_i\[169\] snp_wdat_i\[191\] snp_wdat_i\[202\]
-      }
-      2126.7 {
-        snp_wdat_i\[19\] snp_wdat_i\[78\] snp_wdat_i\[81\] snp_wdat_i\[167\] snp_wdat_i\[200\]
-        snp_wdat_i\[204\] snp_wdat_i\[232\] snp_wdat_i\[237\] snp_wdat_i\[238\] snp_wdat_i\[239\]
-        snp_wdat_i\[255\] wb_wdat_i\[1\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[5\] wb_wdat_i\[6\]
-        wb_wdat_i\[7\] wb_wdat_i\[43\] wb_wdat_i\[88\] wb_wdat_i\[120\] wb_wdat_i\[121\]
-        wb_wdat_i\[180\] wb_wdat_i\[187\] wb_wdat_i\[196\] wb_wdat_i\[209\] wb_wdat_i\[246\]
-      }
-      2129.1 {
-        snp_wdat_i\[30\] snp_wdat_i\[39\] snp_wdat_i\[68\] snp_wdat_i\[69\] snp_wdat_i\[74\]
-        snp_wdat_i\[86\] snp_wdat_i\[177\] snp_wdat_i\[181\] snp_wdat_i\[240\] snp_wdat_i\[248\]
-      }
-      2131.6 {
-        snp_wdat_i\[7\] snp_wdat_i\[13\] snp_wdat_i\[38\] snp_wdat_i\[71\] snp_wdat_i\[73\]
-        snp_wdat_i\[75\] snp_wdat_i\[77\] snp_wdat_i\[79\] snp_wdat_i\[85\] snp_wdat_i\[87\]
-        snp_wdat_i\[88\] snp_wdat_i\[164\] snp_wdat_i\[168\] snp_wdat_i\[174\] snp_wdat_i\[185\]
-        snp_wdat_i\[188\] snp_wdat_i\[190\] snp_wdat_i\[199\] snp_wdat_i\[203\] wb_wdat_i\[4\]
-        wb_wdat_i\[108\]
-      }
-      2136.5 {
-        snp_wdat_i\[154\]
-      }
-      2138.9 {
-        snp_wdat_i\[55\] snp_wdat_i\[56\] snp_wdat_i\[93\] snp_wdat_i\[94\] snp_wdat_i\[95\]
-        snp_wdat_i\[100\] snp_wdat_i\[107\] snp_wdat_i\[117\] snp_wdat_i\[121\] snp_wdat_i\[130\]
-        snp_wdat_i\[142\] snp_wdat_i\[151\] snp_wdat_i\[152\] snp_wdat_i\[156\] snp_wdat_i\[230\]
-        wb_wdat_i\[8\] wb_wdat_i\[9\] wb_wdat_i\[10\] wb_wdat_i\[11\] wb_wdat_i\[12\]
-        wb_wdat_i\[13\] wb_wdat_i\[15\] wb_wdat_i\[17\]
-      }
-      2141.3 {
+      2109.6 {
+        snp_wdat_i\[35\] snp_wdat_i\[36\] snp_wdat_i\[37\] snp_wdat_i\[38\] snp_wdat_i\[39\]
+        snp_wdat_i\[40\] snp_wdat_i\[41\] snp_wdat_i\[42\] snp_wdat_i\[43\] snp_wdat_i\[44\]
         snp_wdat_i\[45\] snp_wdat_i\[46\] snp_wdat_i\[47\] snp_wdat_i\[48\] snp_wdat_i\[49\]
-        snp_wdat_i\[50\] snp_wdat_i\[52\] snp_wdat_i\[53\] snp_wdat_i\[54\] snp_wdat_i\[57\]
-        snp_wdat_i\[58\] snp_wdat_i\[59\] snp_wdat_i\[60\] snp_wdat_i\[61\] snp_wdat_i\[62\]
-        snp_wdat_i\[63\] snp_wdat_i\[65\] snp_wdat_i\[66\] snp_wdat_i\[67\] snp_wdat_i\[92\]
-        snp_wdat_i\[96\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[99\] snp_wdat_i\[102\]
-        snp_wdat_i\[103\] snp_wdat_i\[105\] snp_wdat_i\[108\] snp_wdat_i\[109\] snp_wdat_i\[110\]
-        snp_wdat_i\[113\] snp_wdat_i\[114\] snp_wdat_i\[115\] snp_wdat_i\[116\] snp_wdat_i\[120\]
-        snp_wdat_i\[122\] snp_wdat_i\[123\] snp_wdat_i\[124\] snp_wdat_i\[125\] snp_wdat_i\[127\]
-        snp_wdat_i\[128\] snp_wdat_i\[129\] snp_wdat_i\[131\] snp_wdat_i\[132\] snp_wdat_i\[133\]
-        snp_wdat_i\[134\] snp_wdat_i\[135\] snp_wdat_i\[136\] snp_wdat_i\[138\] snp_wdat_i\[139\]
-        snp_wdat_i\[144\] snp_wdat_i\[145\] snp_wdat_i\[146\] snp_wdat_i\[147\] snp_wdat_i\[148\]
-        snp_wdat_i\[149\] snp_wdat_i\[150\] snp_wdat_i\[153\] snp_wdat_i\[155\] snp_wdat_i\[157\]
-        snp_wdat_i\[160\] snp_wdat_i\[161\] snp_wdat_i\[208\] snp_wdat_i\[210\] snp_wdat_i\[211\]
-        snp_wdat_i\[212\] snp_wdat_i\[213\] snp_wdat_i\[214\] snp_wdat_i\[216\] snp_wdat_i\[218\]
-        snp_wdat_i\[219\] snp_wdat_i\[220\] snp_wdat_i\[221\] snp_wdat_i\[222\] snp_wdat_i\[223\]
-        snp_wdat_i\[224\] snp_wdat_i\[225\] snp_wdat_i\[226\] snp_wdat_i\[227\] snp_wdat_i\[228\]
-        snp_wdat_i\[229\] wb_wdat_i\[0\] wb_wdat_i\[14\] wb_wdat_i\[18\] wb_wdat_i\[22\]
-        wb_wdat_i\[26\] wb_wdat_i\[39\] wb_wdat_i\[40\] wb_wdat_i\[51\] wb_wdat_i\[54\]
-        wb_wdat_i\[57\] wb_wdat_i\[64\] wb_wdat_i\[65\] wb_wdat_i\[66\] wb_wdat_i\[70\]
-        wb_wdat_i\[74\] wb_wdat_i\[75\] wb_wdat_i\[76\] wb_wdat_i\[85\] wb_wdat_i\[91\]
-        wb_wdat_i\[95\] wb_wdat_i\[98\] wb_wdat_i\[107\] wb_wdat_i\[122\] wb_wdat_i\[133\]
-        wb_wdat_i\[146\] wb_wdat_i\[151\] wb_wdat_i\[154\] wb_wdat_i\[156\] wb_wdat_i\[160\]
-        wb_wdat_i\[169\] wb_wdat_i\[173\] wb_wdat_i\[175\] wb_wdat_i\[178\] wb_wdat_i\[183\]
-        wb_wdat_i\[185\] wb_wdat_i\[192\] wb_wdat_i\[193\] wb_wdat_i\[195\] wb_wdat_i\[197\]
-        wb_wdat_i\[198\] wb_wdat_i\[200\] wb_wdat_i\[201\] wb_wdat_i\[202\] wb_wdat_i\[204\]
-        wb_wdat_i\[205\] wb_wdat_i\[206\] wb_wdat_i\[207\] wb_wdat_i\[208\] wb_wdat_i\[210\]
-        wb_wdat_i\[211\] wb_wdat_i\[212\] wb_wdat_i\[213\] wb_wdat_i\[215\] wb_wdat_i\[216\]
-        wb_wdat_i\[217\] wb_wdat_i\[218\] wb_wdat_i\[219\] wb_wdat_i\[220\] wb_wdat_i\[221\]
-        wb_wdat_i\[222\] wb_wdat_i\[223\] wb_wdat_i\[224\] wb_wdat_i\[226\] wb_wdat_i\[228\]
-        wb_wdat_i\[229\] wb_wdat_i\[231\] wb_wdat_i\[232\] wb_wdat_i\[233\] wb_wdat_i\[234\]
-        wb_wdat_i\[235\] wb_wdat_i\[236\] wb_wdat_i\[237\] wb_wdat_i\[239\] wb_wdat_i\[241\]
-        wb_wdat_i\[242\] wb_wdat_i\[244\] wb_wdat_i\[245\] wb_wdat_i\[247\] wb_wdat_i\[248\]
-        wb_wdat_i\[249\] wb_wdat_i\[250\] wb_wdat_i\[251\] wb_wdat_i\[253\] wb_wdat_i\[254\]
-        wb_wdat_i\[255\]
+        snp_wdat_i\[50\] snp_wdat_i\[51\] snp_wdat_i\[52\] snp_wdat_i\[53\] snp_wdat_i\[54\]
+        snp_wdat_i\[55\] snp_wdat_i\[56\] snp_wdat_i\[57\] snp_wdat_i\[58\] snp_wdat_i\[59\]
+        snp_wdat_i\[60\] snp_wdat_i\[61\] snp_wdat_i\[62\] snp_wdat_i\[63\] snp_wdat_i\[64\]
+        snp_wdat_i\[65\] snp_wdat_i\[66\] snp_wdat_i\[67\] snp_wdat_i\[68\] snp_wdat_i\[69\]
+        snp_wdat_i\[70\] snp_wdat_i\[71\] snp_wdat_i\[72\] snp_wdat_i\[73\] snp_wdat_i\[74\]
+        snp_wdat_i\[75\] snp_wdat_i\[76\] snp_wdat_i\[77\] snp_wdat_i\[78\] snp_wdat_i\[79\]
+        snp_wdat_i\[80\] snp_wdat_i\[81\] snp_wdat_i\[82\] snp_wdat_i\[83\] snp_wdat_i\[84\]
+        snp_wdat_i\[85\] snp_wdat_i\[86\] snp_wdat_i\[87\] snp_wdat_i\[88\] snp_wdat_i\[89\]
+        snp_wdat_i\[90\] snp_wdat_i\[91\] snp_wdat_i\[92\] snp_wdat_i\[93\] snp_wdat_i\[94\]
+        snp_wdat_i\[95\] snp_wdat_i\[96\] snp_wdat_i\[97\] snp_wdat_i\[98\] snp_wdat_i\[99\]
+        snp_wdat_i\[100\] snp_wdat_i\[101\] snp_wdat_i\[102\] snp_wdat_i\[103\] snp_wdat_i\[104\]
+        snp_wdat_i\[105\] snp_wdat_i\[106\] snp_wdat_i\[107\] snp_wdat_i\[108\] snp_wdat_i\[109\]
+        snp_wdat_i\[110\] snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[113\] snp_wdat_i\[114\]
+        snp_wdat_i\[115\] snp_wdat_i\[116\] snp_wdat_i\[117\] snp_wdat_i\[118\] snp_wdat_i\[119\]
+        snp_wdat_i\[120\] snp_wdat_i\[121\] snp_wdat_i\[122\] snp_wdat_i\[123\] snp_wdat_i\[124\]
+        snp_wdat_i\[125\] snp_wdat_i\[126\] snp_wdat_i\[127\] snp_wdat_i\[128\] snp_wdat_i\[129\]
+        snp_wdat_i\[130\] snp_wdat_i\[131\] snp_wdat_i\[132\] snp_wdat_i\[133\] snp_wdat_i\[134\]
+        snp_wdat_i\[135\] snp_wdat_i\[136\] snp_wdat_i\[137\] snp_wdat_i\[138\] snp_wdat_i\[139\]
+        snp_wdat_i\[140\] snp_wdat_i\[141\] snp_wdat_i\[142\] snp_wdat_i\[143\] snp_wdat_i\[144\]
+        snp_wdat_i\[145\] snp_wdat_i\[146\] snp_wdat_i\[147\] snp_wdat_i\[148\] snp_wdat_i\[149\]
+        snp_wdat_i\[150\] snp_wdat_i\[151\] snp_wdat_i\[167\] snp_wdat_i\[170\] snp_wdat_i\[173\]
+        snp_wdat_i\[181\] snp_wdat_i\[182\] snp_wdat_i\[183\] snp_wdat_i\[201\] snp_wdat_i\[211\]
+        snp_wdat_i\[215\] snp_wdat_i\[216\] snp_wdat_i\[218\] snp_wdat_i\[220\] snp_wdat_i\[221\]
+        snp_wdat_i\[234\] snp_wdat_i\[236\] snp_wdat_i\[238\] snp_wdat_i\[244\]
       }
-      2143.7 {
-        snp_wdat_i\[140\] snp_wdat_i\[215\]
+      2117.5 {
+        wb_wdat_i\[8\] wb_wdat_i\[22\] wb_wdat_i\[23\] wb_wdat_i\[25\] wb_wdat_i\[26\]
+        wb_wdat_i\[27\] wb_wdat_i\[30\] wb_wdat_i\[32\] wb_wdat_i\[35\] wb_wdat_i\[36\]
+        wb_wdat_i\[37\] wb_wdat_i\[38\] wb_wdat_i\[39\] wb_wdat_i\[40\] wb_wdat_i\[41\]
+        wb_wdat_i\[42\] wb_wdat_i\[43\] wb_wdat_i\[44\] wb_wdat_i\[45\] wb_wdat_i\[46\]
+        wb_wdat_i\[47\] wb_wdat_i\[50\] wb_wdat_i\[52\] wb_wdat_i\[53\] wb_wdat_i\[55\]
+        wb_wdat_i\[56\] wb_wdat_i\[57\] wb_wdat_i\[58\] wb_wdat_i\[59\] wb_wdat_i\[60\]
+        wb_wdat_i\[61\] wb_wdat_i\[62\] wb_wdat_i\[67\] wb_wdat_i\[68\] wb_wdat_i\[70\]
+        wb_wdat_i\[71\] wb_wdat_i\[73\] wb_wdat_i\[75\] wb_wdat_i\[76\] wb_wdat_i\[79\]
+        wb_wdat_i\[80\] wb_wdat_i\[81\] wb_wdat_i\[83\] wb_wdat_i\[84\] wb_wdat_i\[86\]
+        wb_wdat_i\[89\] wb_wdat_i\[90\] wb_wdat_i\[92\] wb_wdat_i\[95\] wb_wdat_i\[98\]
+        wb_wdat_i\[99\] wb_wdat_i\[100\] wb_wdat_i\[102\] wb_wdat_i\[103\] wb_wdat_i\[104\]
+        wb_wdat_i\[105\] wb_wdat_i\[106\] wb_wdat_i\[107\] wb_wdat_i\[108\] wb_wdat_i\[109\]
+        wb_wdat_i\[110\] wb_wdat_i\[112\] wb_wdat_i\[113\] wb_wdat_i\[116\] wb_wdat_i\[117\]
+        wb_wdat_i\[120\] wb_wdat_i\[122\] wb_wdat_i\[124\] wb_wdat_i\[125\] wb_wdat_i\[128\]
+        wb_wdat_i\[129\] wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[135\] wb_wdat_i\[136\]
+        wb_wdat_i\[138\] wb_wdat_i\[141\] wb_wdat_i\[142\] wb_wdat_i\[143\] wb_wdat_i\[144\]
+        wb_wdat_i\[145\] wb_wdat_i\[146\] wb_wdat_i\[149\] wb_wdat_i\[150\] wb_wdat_i\[151\]
+        wb_wdat_i\[152\] wb_wdat_i\[153\] wb_wdat_i\[154\] wb_wdat_i\[155\] wb_wdat_i\[156\]
+        wb_wdat_i\[157\] wb_wdat_i\[158\] wb_wdat_i\[159\] wb_wdat_i\[160\] wb_wdat_i\[164\]
+        wb_wdat_i\[165\] wb_wdat_i\[166\] wb_wdat_i\[167\] wb_wdat_i\[169\] wb_wdat_i\[170\]
+        wb_wdat_i\[173\] wb_wdat_i\[174\] wb_wdat_i\[176\] wb_wdat_i\[178\] wb_wdat_i\[180\]
+        wb_wdat_i\[181\] wb_wdat_i\[183\] wb_wdat_i\[184\] wb_wdat_i\[185\] wb_wdat_i\[186\]
+        wb_wdat_i\[187\] wb_wdat_i\[190\] wb_wdat_i\[192\] wb_wdat_i\[193\] wb_wdat_i\[197\]
+        wb_wdat_i\[198\] wb_wdat_i\[201\] wb_wdat_i\[202\] wb_wdat_i\[204\] wb_wdat_i\[206\]
+        wb_wdat_i\[207\] wb_wdat_i\[209\] wb_wdat_i\[210\] wb_wdat_i\[211\] wb_wdat_i\[212\]
+        wb_wdat_i\[215\] wb_wdat_i\[216\] wb_wdat_i\[218\] wb_wdat_i\[219\] wb_wdat_i\[220\]
+        wb_wdat_i\[221\] wb_wdat_i\[222\] wb_wdat_i\[223\] wb_wdat_i\[224\] wb_wdat_i\[225\]
+        wb_wdat_i\[227\] wb_wdat_i\[228\] wb_wdat_i\[229\] wb_wdat_i\[230\] wb_wdat_i\[231\]
+        wb_wdat_i\[233\] wb_wdat_i\[236\] wb_wdat_i\[239\] wb_wdat_i\[240\] wb_wdat_i\[241\]
+        wb_wdat_i\[242\] wb_wdat_i\[246\]
       }
-      2146.0 {
-        snp_wdat_i\[51\] snp_wdat_i\[64\] snp_wdat_i\[101\] snp_wdat_i\[104\] snp_wdat_i\[106\]
-        snp_wdat_i\[111\] snp_wdat_i\[112\] snp_wdat_i\[118\] snp_wdat_i\[119\] snp_wdat_i\[126\]
-        snp_wdat_i\[137\] snp_wdat_i\[141\] snp_wdat_i\[143\] snp_wdat_i\[158\] snp_wdat_i\[159\]
-        snp_wdat_i\[209\] snp_wdat_i\[217\] wb_wdat_i\[24\] wb_wdat_i\[27\] wb_wdat_i\[28\]
-        wb_wdat_i\[29\] wb_wdat_i\[30\] wb_wdat_i\[32\] wb_wdat_i\[36\] wb_wdat_i\[37\]
-        wb_wdat_i\[38\] wb_wdat_i\[41\] wb_wdat_i\[42\] wb_wdat_i\[44\] wb_wdat_i\[45\]
-        wb_wdat_i\[46\] wb_wdat_i\[47\] wb_wdat_i\[48\] wb_wdat_i\[49\] wb_wdat_i\[50\]
-        wb_wdat_i\[52\] wb_wdat_i\[53\] wb_wdat_i\[55\] wb_wdat_i\[58\] wb_wdat_i\[60\]
-        wb_wdat_i\[61\] wb_wdat_i\[62\] wb_wdat_i\[63\] wb_wdat_i\[67\] wb_wdat_i\[69\]
-        wb_wdat_i\[72\] wb_wdat_i\[73\] wb_wdat_i\[78\] wb_wdat_i\[80\] wb_wdat_i\[81\]
-        wb_wdat_i\[82\] wb_wdat_i\[83\] wb_wdat_i\[86\] wb_wdat_i\[87\] wb_wdat_i\[89\]
-        wb_wdat_i\[90\] wb_wdat_i\[92\] wb_wdat_i\[94\] wb_wdat_i\[96\] wb_wdat_i\[97\]
-        wb_wdat_i\[100\] wb_wdat_i\[101\] wb_wdat_i\[109\] wb_wdat_i\[110\] wb_wdat_i\[113\]
-        wb_wdat_i\[114\] wb_wdat_i\[116\] wb_wdat_i\[117\] wb_wdat_i\[119\] wb_wdat_i\[123\]
-        wb_wdat_i\[124\] wb_wdat_i\[125\] wb_wdat_i\[126\] wb_wdat_i\[129\] wb_wdat_i\[130\]
-        wb_wdat_i\[131\] wb_wdat_i\[132\] wb_wdat_i\[135\] wb_wdat_i\[139\] wb_wdat_i\[140\]
-        wb_wdat_i\[141\] wb_wdat_i\[142\] wb_wdat_i\[143\] wb_wdat_i\[144\] wb_wdat_i\[145\]
-        wb_wdat_i\[152\] wb_wdat_i\[153\] wb_wdat_i\[155\] wb_wdat_i\[157\] wb_wdat_i\[158\]
-        wb_wdat_i\[161\] wb_wdat_i\[162\] wb_wdat_i\[165\] wb_wdat_i\[166\] wb_wdat_i\[168\]
-        wb_wdat_i\[172\] wb_wdat_i\[176\] wb_wdat_i\[177\] wb_wdat_i\[182\] wb_wdat_i\[186\]
-        wb_wdat_i\[188\] wb_wdat_i\[189\]
+      2122.7 {
+        snp_wdat_i\[223\] snp_wdat_i\[225\] snp_wdat_i\[231\] snp_wdat_i\[239\] snp_wdat_i\[240\]
+        snp_wdat_i\[241\] wb_wdat_i\[1\] wb_wdat_i\[2\] wb_wdat_i\[3\] wb_wdat_i\[4\]
       }
-      2148.4 {
-        wb_wdat_i\[25\] wb_wdat_i\[34\] wb_wdat_i\[35\] wb_wdat_i\[56\] wb_wdat_i\[59\]
-        wb_wdat_i\[68\] wb_wdat_i\[71\] wb_wdat_i\[77\] wb_wdat_i\[84\] wb_wdat_i\[102\]
-        wb_wdat_i\[104\] wb_wdat_i\[105\] wb_wdat_i\[112\] wb_wdat_i\[128\] wb_wdat_i\[138\]
-        wb_wdat_i\[159\] wb_wdat_i\[163\] wb_wdat_i\[164\] wb_wdat_i\[167\] wb_wdat_i\[170\]
-        wb_wdat_i\[181\]
+      2125.3 {
+        snp_wdat_i\[163\] snp_wdat_i\[164\] snp_wdat_i\[165\] snp_wdat_i\[166\] snp_wdat_i\[168\]
+        snp_wdat_i\[169\] snp_wdat_i\[171\] snp_wdat_i\[172\] snp_wdat_i\[174\] snp_wdat_i\[175\]
+        snp_wdat_i\[176\] snp_wdat_i\[177\] snp_wdat_i\[178\] snp_wdat_i\[179\] snp_wdat_i\[180\]
+        snp_wdat_i\[184\] snp_wdat_i\[185\] snp_wdat_i\[186\] snp_wdat_i\[198\] snp_wdat_i\[199\]
+        snp_wdat_i\[200\] snp_wdat_i\[202\] snp_wdat_i\[203\] snp_wdat_i\[204\] snp_wdat_i\[205\]
+        snp_wdat_i\[206\] snp_wdat_i\[207\] snp_wdat_i\[208\] snp_wdat_i\[209\] snp_wdat_i\[210\]
+        snp_wdat_i\[212\] snp_wdat_i\[213\] snp_wdat_i\[214\] snp_wdat_i\[217\] snp_wdat_i\[219\]
+        snp_wdat_i\[222\] snp_wdat_i\[224\] snp_wdat_i\[226\] snp_wdat_i\[227\] snp_wdat_i\[228\]
+        snp_wdat_i\[229\] snp_wdat_i\[230\] snp_wdat_i\[232\] snp_wdat_i\[233\] snp_wdat_i\[235\]
+        snp_wdat_i\[237\] snp_wdat_i\[242\] snp_wdat_i\[243\]
       }
-      2151.5 {
-        slot_free_i
+      2132.8 {
+        wb_wdat_i\[28\] wb_wdat_i\[48\] wb_wdat_i\[49\] wb_wdat_i\[63\] wb_wdat_i\[64\]
+        wb_wdat_i\[66\] wb_wdat_i\[82\] wb_wdat_i\[85\] wb_wdat_i\[87\] wb_wdat_i\[96\]
+        wb_wdat_i\[101\] wb_wdat_i\[114\] wb_wdat_i\[123\] wb_wdat_i\[126\] wb_wdat_i\[133\]
+        wb_wdat_i\[139\] wb_wdat_i\[140\] wb_wdat_i\[162\] wb_wdat_i\[163\] wb_wdat_i\[168\]
+        wb_wdat_i\[200\] wb_wdat_i\[208\] wb_wdat_i\[213\] wb_wdat_i\[232\] wb_wdat_i\[234\]
+        wb_wdat_i\[237\] wb_wdat_i\[238\] wb_wdat_i\[248\]
       }
-      2155.3 {
-        wb_wdat_i\[79\] wb_wdat_i\[190\] wb_wdat_i\[191\] wb_wdat_i\[194\] wb_wdat_i\[225\]
-        wb_wdat_i\[227\] wb_wdat_i\[238\] wb_wdat_i\[240\] wb_wdat_i\[243\] wb_wdat_i\[252\]
+      2135.3 {
+        wb_wdat_i\[13\] wb_wdat_i\[29\] wb_wdat_i\[54\] wb_wdat_i\[97\] wb_wdat_i\[130\]
+        wb_wdat_i\[161\] wb_wdat_i\[177\]
       }
-      2157.6 {
-        wb_wdat_i\[106\] wb_wdat_i\[127\] wb_wdat_i\[184\] wb_wdat_i\[199\] wb_wdat_i\[203\]
-        wb_wdat_i\[214\] wb_wdat_i\[230\]
+      2137.8 {
+        wb_wdat_i\[34\] wb_wdat_i\[74\]
       }
-      2181.8 {
+      2142.6 {
+        wb_wdat_i\[5\] wb_wdat_i\[7\]
+      }
+      2154.4 {
+        wb_wdat_i\[9\] wb_wdat_i\[88\] wb_wdat_i\[121\]
+      }
+      2157.2 {
         snp_q_pop_i
       }
-      2185.5 {
-        wb_wdat_i\[23\] wb_wdat_i\[33\] wb_wdat_i\[148\] wb_wdat_i\[150\] wb_wdat_i\[171\]
-        wb_wdat_i\[174\]
+      2165.8 {
+        wb_wdat_i\[77\] wb_wdat_i\[172\] wb_wdat_i\[245\]
       }
-      2187.5 {
-        wb_wdat_i\[16\] wb_wdat_i\[19\] wb_wdat_i\[21\] wb_wdat_i\[93\] wb_wdat_i\[111\]
-        wb_wdat_i\[115\] wb_wdat_i\[134\] wb_wdat_i\[137\] wb_wdat_i\[147\] wb_wdat_i\[179\]
+      2179.8 {
+        slot_free_i
       }
-      2189.5 {
-        wb_wdat_i\[136\]
+      2181.0 {
+        wb_wdat_i\[69\] wb_wdat_i\[72\] wb_wdat_i\[78\] wb_wdat_i\[94\] wb_wdat_i\[175\]
+        wb_wdat_i\[199\] wb_wdat_i\[203\] wb_wdat_i\[205\] wb_wdat_i\[235\] wb_wdat_i\[243\]
+        wb_wdat_i\[244\]
       }
-      2191.6 {
-        wb_wdat_i\[20\] wb_wdat_i\[31\] wb_wdat_i\[118\]
+      2183.1 {
+        wb_wdat_i\[11\] wb_wdat_i\[12\] wb_wdat_i\[14\] wb_wdat_i\[15\] wb_wdat_i\[16\]
+        wb_wdat_i\[17\] wb_wdat_i\[19\] wb_wdat_i\[21\] wb_wdat_i\[24\] wb_wdat_i\[51\]
+        wb_wdat_i\[65\] wb_wdat_i\[93\] wb_wdat_i\[115\] wb_wdat_i\[119\] wb_wdat_i\[137\]
+        wb_wdat_i\[171\] wb_wdat_i\[179\] wb_wdat_i\[189\] wb_wdat_i\[194\] wb_wdat_i\[196\]
+        wb_wdat_i\[214\] wb_wdat_i\[247\] wb_wdat_i\[249\]
       }
-      2193.5 {
-        wb_wdat_i\[99\] wb_wdat_i\[103\]
+      2185.2 {
+        wb_wdat_i\[0\] wb_wdat_i\[18\] wb_wdat_i\[20\] wb_wdat_i\[31\] wb_wdat_i\[33\]
+        wb_wdat_i\[91\] wb_wdat_i\[127\] wb_wdat_i\[134\] wb_wdat_i\[147\] wb_wdat_i\[188\]
+        wb_wdat_i\[195\] wb_wdat_i\[226\]
       }
-      2199.4 {
-        wb_wdat_i\[149\]
+      2187.2 {
+        wb_wdat_i\[6\] wb_wdat_i\[10\] wb_wdat_i\[111\] wb_wdat_i\[118\] wb_wdat_i\[148\]
+        wb_wdat_i\[182\] wb_wdat_i\[191\] wb_wdat_i\[217\] wb_wdat_i\[251\] wb_wdat_i\[252\]
+        wb_wdat_i\[254\]
+      }
+      2189.3 {
+        wb_wdat_i\[250\] wb_wdat_i\[253\] wb_wdat_i\[255\]
       }
     }
     output {
-      607.5 {
+      615.1 {
         wb_rsp_o\[4\]
       }
-      675.3 {
+      658.3 {
         wb_req_ready_o
       }
-      913.2 {
+      910.1 {
         wb_rsp_o\[3\]
       }
-      1016.0 {
-        mshr_req_ready_o
-      }
-      1044.8 {
-        rs_clear_ack_o
-      }
-      1068.6 {
-        snp_q_o\[46\] snp_q_o\[47\]
-      }
-      1069.1 {
+      996.2 {
         mshr_rsp_valid_o
       }
-      1077.5 {
+      1079.3 {
+        mshr_req_ready_o
+      }
+      1079.6 {
         mshr_rdat_o\[0\]
       }
-      1081.3 {
+      1081.4 {
+        snp_q_o\[49\]
+      }
+      1089.4 {
+        snp_q_o\[45\] snp_q_o\[46\]
+      }
+      1105.8 {
+        snp_q_o\[44\]
+      }
+      1122.6 {
+        snp_q_o\[47\] snp_q_o\[48\]
+      }
+      1124.1 {
         mshr_rdat_o\[1\]
       }
-      1084.2 {
-        snp_q_o\[48\] snp_q_o\[49\]
-      }
-      1092.2 {
-        snp_q_o\[44\] snp_q_o\[45\]
-      }
-      1185.4 {
-        mshr_wdat_ready_o
-      }
-      1207.8 {
+      1142.4 {
         rs_clear_gnt_o
       }
-      1231.5 {
+      1144.8 {
+        rs_clear_ack_o
+      }
+      1161.8 {
+        mshr_wdat_ready_o
+      }
+      1227.0 {
         wb_rsp_valid_o
       }
-      1422.7 {
-        snp_q_o\[0\] snp_q_o\[1\]
-      }
-      1431.4 {
-        snp_wdat_ready_o
-      }
-      1434.8 {
+      1397.6 {
         mshr_rdat_valid_o
       }
-      1446.8 {
+      1442.5 {
         snp_q_o\[50\]
       }
-      1482.5 {
+      1459.1 {
+        snp_q_o\[0\]
+      }
+      1467.5 {
+        snp_q_o\[1\]
+      }
+      1478.3 {
         snp_q_o\[51\]
       }
-      1538.0 {
+      1484.5 {
+        snp_wdat_ready_o
+      }
+      1536.1 {
         rsp_credit_o
       }
-      1573.9 {
+      1572.0 {
         rdat_credit_o snp_credit_o
       }
-      1585.7 {
+      1581.1 {
         snp_srsp_ready_o
       }
-      1622.1 {
+      1587.8 {
         wb_wdat_ready_o
       }
-      1650.8 {
-        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
-        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
-        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
-        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[34\] req_o\[35\] req_o\[37\] req_o\[38\]
-        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[44\] req_o\[45\] req_o\[46\]
-        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
-        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] req_valid_o srsp_o\[0\]
-        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
-        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
-        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
-        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
-        srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\]
-        srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\]
-        srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\]
-        srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\]
-        srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[67\]
-        srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\]
-        srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\]
-        srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\]
-        srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[9\] wdat_o\[24\] wdat_o\[25\]
-        wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[152\]
-        wdat_o\[155\] wdat_o\[261\] wdat_valid_o
+      1649.0 {
+        req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
+        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
+        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
+        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
+        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
+        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
+        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
+        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
+        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
+        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
+        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
+        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
+        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
+        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
+        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
+        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
+        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o wdat_o\[156\]
+        wdat_o\[157\] wdat_o\[190\] wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\]
+        wdat_o\[255\] wdat_o\[260\] wdat_valid_o
       }
-      1660.7 {
-        mshr_srsp_ready_o
-      }
-      1671.2 {
-        req_o\[0\] req_o\[1\] req_o\[2\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
-        req_o\[33\] req_o\[36\] req_o\[43\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
-        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[10\] wdat_o\[11\]
+      1669.4 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
+        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
+        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
+        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
+        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
+        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
         wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
-        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[26\] wdat_o\[33\]
-        wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\]
-        wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\]
-        wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\]
-        wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
-        wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
-        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
-        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
-        wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\]
-        wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\]
-        wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\]
-        wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
-        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\]
-        wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\]
-        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
-        wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\]
-        wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\]
-        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
-        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
-        wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\]
-        wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
-        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
-        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
-        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\]
-        wdat_o\[189\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[194\]
-        wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\]
-        wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\]
-        wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
-        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
-        wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
-        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\]
-        wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\]
-        wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\]
-        wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
-        wdat_o\[255\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\]
-        wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
+        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
+        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
+        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
+        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
+        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
+        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
+        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
+        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
+        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
+        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
+        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
+        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
+        wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
+        wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\]
+        wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
+        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
+        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
+        wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
+        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
+        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
+        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
+        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
+        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
+        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
+        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
+        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
       }
-      1707.6 {
+      1706.0 {
         ev_o\[266\] ev_o\[267\] ev_o\[268\] ev_o\[336\] mshr_rdat_o\[2\] mshr_rdat_o\[3\]
         mshr_rdat_o\[4\] mshr_rdat_o\[5\] mshr_rdat_o\[6\] mshr_rdat_o\[7\] mshr_rdat_o\[8\]
         mshr_rdat_o\[9\] mshr_rdat_o\[10\] mshr_rdat_o\[11\] mshr_rdat_o\[12\] mshr_rdat_o\[13\]
@@ -3449,169 +3231,163 @@ set port_budgets {
         mshr_rdat_o\[251\] mshr_rdat_o\[252\] mshr_rdat_o\[253\] mshr_rdat_o\[254\]
         mshr_rdat_o\[255\] mshr_rdat_o\[256\] mshr_rdat_o\[257\]
       }
-      1863.0 {
+      1722.5 {
+        mshr_srsp_ready_o
+      }
+      1924.4 {
         mshr_rsp_o\[4\]
       }
-      1911.3 {
+      1928.6 {
         wb_rsp_o\[2\]
       }
-      2005.4 {
-        mshr_rsp_o\[2\]
-      }
-      2010.1 {
-        mshr_rsp_o\[6\]
-      }
-      2020.5 {
-        wb_rsp_o\[1\]
-      }
-      2027.6 {
+      1959.6 {
         mshr_rdat_o\[266\]
       }
-      2029.5 {
-        wb_rsp_o\[0\]
+      2019.1 {
+        mshr_rsp_o\[2\]
       }
-      2053.5 {
-        mshr_rsp_o\[5\]
-      }
-      2056.9 {
-        snp_q_o\[41\]
-      }
-      2062.4 {
-        snp_q_o\[16\]
-      }
-      2065.1 {
-        snp_q_o\[29\]
-      }
-      2066.0 {
-        wb_rsp_o\[6\]
-      }
-      2067.8 {
-        snp_q_o\[42\]
-      }
-      2068.7 {
-        snp_q_o\[28\]
-      }
-      2069.0 {
-        snp_q_o\[18\]
-      }
-      2070.4 {
-        snp_q_o\[9\]
-      }
-      2070.5 {
-        snp_q_o\[19\]
-      }
-      2071.6 {
-        snp_q_o\[43\]
-      }
-      2071.7 {
-        snp_q_o\[20\] snp_q_o\[23\]
-      }
-      2071.8 {
-        snp_q_o\[14\]
-      }
-      2074.5 {
-        snp_q_o\[24\]
-      }
-      2075.6 {
-        snp_q_o\[34\]
-      }
-      2075.8 {
-        snp_q_o\[36\]
-      }
-      2077.1 {
-        snp_q_o\[22\]
-      }
-      2079.0 {
+      2027.8 {
         mshr_rdat_o\[258\]
       }
-      2079.6 {
-        snp_q_o\[10\] snp_q_o\[37\]
+      2043.0 {
+        wb_rsp_o\[1\]
       }
-      2082.2 {
-        snp_q_o\[26\]
+      2051.6 {
+        wb_rsp_o\[0\]
       }
-      2083.6 {
-        snp_q_o\[39\]
+      2053.3 {
+        mshr_rsp_o\[6\]
       }
-      2084.8 {
-        snp_q_o\[33\]
+      2057.9 {
+        mshr_rsp_o\[5\]
       }
-      2084.9 {
+      2063.0 {
+        snp_q_o\[28\]
+      }
+      2064.5 {
+        snp_q_o\[27\]
+      }
+      2067.3 {
+        snp_q_o\[40\]
+      }
+      2071.1 {
+        snp_q_o\[41\]
+      }
+      2071.3 {
+        snp_q_o\[33\] snp_q_o\[43\]
+      }
+      2072.6 {
+        snp_q_o\[20\]
+      }
+      2072.7 {
+        snp_q_o\[36\]
+      }
+      2075.3 {
         snp_q_o\[38\]
       }
-      2086.2 {
-        snp_q_o\[25\]
+      2078.0 {
+        snp_q_o\[29\]
       }
-      2087.4 {
-        snp_q_o\[32\]
+      2079.3 {
+        snp_q_o\[23\]
       }
-      2090.0 {
-        snp_q_o\[12\] snp_q_o\[40\]
+      2079.4 {
+        snp_q_o\[9\]
       }
-      2090.9 {
-        snp_q_o\[21\]
-      }
-      2091.3 {
-        snp_q_o\[11\] snp_q_o\[27\] snp_q_o\[31\]
-      }
-      2093.8 {
-        snp_q_o\[30\]
-      }
-      2094.2 {
-        wb_rsp_o\[5\]
-      }
-      2095.1 {
-        snp_q_o\[13\]
-      }
-      2096.1 {
-        snp_q_o\[17\]
-      }
-      2100.0 {
+      2080.7 {
         snp_q_o\[35\]
       }
-      2106.3 {
-        mshr_rsp_o\[1\]
+      2082.1 {
+        snp_q_o\[31\]
       }
-      2115.1 {
+      2083.3 {
+        snp_q_o\[21\] snp_q_o\[30\]
+      }
+      2083.4 {
+        snp_q_o\[16\]
+      }
+      2084.8 {
+        snp_q_o\[25\] snp_q_o\[34\]
+      }
+      2086.1 {
+        snp_q_o\[14\] snp_q_o\[18\] snp_q_o\[19\]
+      }
+      2087.2 {
+        snp_q_o\[22\]
+      }
+      2087.4 {
+        snp_q_o\[26\] snp_q_o\[37\]
+      }
+      2092.8 {
+        snp_q_o\[11\]
+      }
+      2093.9 {
+        snp_q_o\[10\] snp_q_o\[39\] snp_q_o\[42\]
+      }
+      2096.7 {
+        snp_q_o\[13\]
+      }
+      2103.4 {
+        snp_q_o\[24\] snp_q_o\[32\]
+      }
+      2113.5 {
+        snp_q_o\[17\]
+      }
+      2114.5 {
+        wb_rsp_o\[6\]
+      }
+      2120.3 {
+        snp_q_o\[12\]
+      }
+      2123.8 {
+        wb_rsp_o\[5\]
+      }
+      2135.6 {
         mshr_rsp_o\[0\]
       }
-      2115.2 {
+      2136.8 {
         snp_q_o\[15\]
       }
-      2119.9 {
+      2138.2 {
+        mshr_rsp_o\[1\]
+      }
+      2168.6 {
         mshr_rsp_o\[3\]
       }
-      2209.5 {
+      2227.3 {
         mshr_rdat_o\[262\] mshr_rdat_o\[263\]
       }
-      2243.5 {
+      2241.1 {
         mshr_rdat_o\[261\]
       }
-      2258.5 {
-        snp_q_o\[3\] snp_q_o\[7\]
+      2250.4 {
+        snp_q_o\[2\] snp_q_o\[3\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[7\]
       }
-      2277.4 {
-        snp_q_o\[2\] snp_q_o\[4\] snp_q_o\[5\] snp_q_o\[6\] snp_q_o\[8\]
+      2275.8 {
+        snp_q_o\[4\] snp_q_o\[8\]
       }
-      2293.4 {
+      2290.8 {
         mshr_rdat_o\[264\]
       }
-      2301.9 {
+      2291.8 {
         mshr_rdat_o\[265\]
       }
-      2322.1 {
-        mshr_rdat_o\[259\] mshr_rdat_o\[260\]
+      2327.7 {
+        mshr_rdat_o\[259\]
       }
-      2341.8 {
-        err_o\[53\]
+      2335.2 {
+        mshr_rdat_o\[260\]
       }
-      2350.6 {
+      2354.9 {
         snp_q_valid_o
       }
-      2368.3 {
+      2359.7 {
+        err_o\[53\]
+      }
+      2384.6 {
         err_o\[52\]
       }
-      2381.7 {
+      2397.2 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
         err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\]
         err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\]
@@ -3681,806 +3457,851 @@ set port_budgets {
         m_loss_i\[0\] m_loss_i\[1\] m_loss_next_i\[0\] m_loss_next_i\[1\] p_loss_i\[0\]
         p_loss_i\[1\] s_loss_i\[0\] s_loss_i\[1\]
       }
-      272.6 {
-        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
-        ret_lq_id_i\[11\]
-      }
-      274.7 {
+      276.1 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      284.5 {
+      277.0 {
+        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
+        ret_lq_id_i\[11\]
+      }
+      289.2 {
         ret_valid_i\[1\]
       }
-      291.4 {
+      295.7 {
         ret_valid_i\[0\]
       }
-      294.1 {
-        ld_req_i\[172\]
-      }
-      294.5 {
-        ld_req_i\[61\]
-      }
-      297.3 {
-        ld_req_i\[62\]
-      }
-      297.7 {
-        ld_req_i\[63\]
-      }
-      298.1 {
-        ld_req_i\[170\] ld_req_i\[171\]
-      }
-      299.8 {
-        ld_req_i\[64\] ld_req_i\[174\]
-      }
-      302.4 {
+      300.4 {
         ld_req_i\[173\]
       }
-      303.0 {
-        sq_mask_i
+      300.8 {
+        ld_req_i\[172\]
       }
-      304.1 {
+      301.3 {
+        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      }
+      301.7 {
+        ld_req_i\[62\]
+      }
+      302.1 {
+        ld_req_i\[170\]
+      }
+      303.0 {
+        ld_req_i\[171\]
+      }
+      305.7 {
         ld_req_i\[65\]
       }
-      304.6 {
-        ld_req_i\[66\]
-      }
-      308.3 {
-        drain_halt_i\[1\]
-      }
-      308.7 {
+      306.1 {
         ld_req_i\[175\]
       }
-      313.4 {
-        drain_halt_i\[0\]
+      307.9 {
+        ld_req_i\[66\]
       }
-      318.0 {
+      308.1 {
+        sq_mask_i
+      }
+      309.8 {
+        ld_req_i\[174\]
+      }
+      320.3 {
         ld_req_i\[67\]
       }
-      320.7 {
+      324.0 {
+        drain_halt_i\[1\]
+      }
+      324.1 {
         ld_req_i\[176\]
       }
-      320.9 {
+      329.5 {
+        drain_halt_i\[0\]
+      }
+      329.8 {
         sq_valid_i
       }
-      345.7 {
-        drain_done_i\[7\]
-      }
-      346.9 {
-        drain_done_i\[6\]
-      }
-      348.1 {
-        drain_done_i\[4\] drain_done_i\[5\]
-      }
-      354.4 {
-        txn_i\[7\]
-      }
-      357.6 {
-        st_req_i\[0\]
-      }
-      357.7 {
-        st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
-        st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
-        st_req_i\[77\] st_req_i\[78\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      366.5 {
-        cfg_i\[4\]
+      342.6 {
+        txn_i\[7\]
       }
-      367.8 {
+      345.5 {
+        drain_done_i\[4\]
+      }
+      349.7 {
+        drain_done_i\[7\]
+      }
+      350.3 {
+        drain_done_i\[6\]
+      }
+      353.3 {
+        drain_done_i\[5\]
+      }
+      358.2 {
+        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
+        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
+        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
+      }
+      359.9 {
         m_loss_i\[12\]
       }
-      370.9 {
-        inst_done_i\[55\]
-      }
-      375.4 {
-        inst_done_i\[53\] inst_done_i\[54\]
-      }
-      377.4 {
+      373.6 {
         inst_done_i\[56\]
       }
-      384.0 {
+      374.4 {
+        inst_done_i\[55\]
+      }
+      377.4 {
+        inst_done_i\[53\]
+      }
+      378.2 {
+        inst_done_i\[54\]
+      }
+      382.6 {
         st_req_valid_i
       }
-      384.2 {
-        own_rsp_i\[3\]
+      391.5 {
+        cfg_i\[4\]
       }
-      385.0 {
-        own_rsp_i\[0\] own_rsp_i\[1\] own_rsp_i\[2\]
+      401.4 {
+        drain_done_i\[3\] own_rsp_i\[10\]
       }
-      390.1 {
-        own_rsp_i\[4\]
-      }
-      391.0 {
-        sib_win_i\[68\]
-      }
-      400.0 {
-        sib_win_i\[69\]
-      }
-      405.7 {
-        own_rsp_i\[8\]
-      }
-      407.6 {
+      402.3 {
         own_rsp_i\[9\]
       }
-      409.6 {
-        own_rsp_i\[10\]
+      403.3 {
+        own_rsp_i\[8\]
       }
-      414.7 {
-        drain_done_i\[3\]
+      408.1 {
+        own_rsp_i\[2\]
       }
-      415.0 {
-        sib_win_i\[15\] sib_win_i\[28\] sib_win_i\[29\]
+      412.1 {
+        own_rsp_i\[0\]
       }
-      416.0 {
-        sib_win_i\[16\] sib_win_i\[17\] sib_win_i\[30\]
+      414.2 {
+        own_rsp_i\[3\]
       }
-      417.1 {
-        mshr_done_i\[8\]
+      415.2 {
+        own_rsp_i\[1\] own_rsp_i\[4\]
       }
-      419.9 {
-        sib_win_i\[41\] sib_win_i\[67\]
+      419.4 {
+        sib_win_i\[68\] sib_win_i\[69\]
       }
-      421.0 {
-        sib_win_i\[55\]
+      420.5 {
+        sib_win_i\[15\]
       }
-      422.0 {
-        sib_win_i\[42\] sib_win_i\[54\] sib_win_i\[56\]
+      421.5 {
+        sib_win_i\[29\]
       }
-      425.1 {
-        sib_win_i\[43\]
+      422.5 {
+        sib_win_i\[30\]
       }
-      425.9 {
-        txn_i\[8\]
-      }
-      426.5 {
-        own_rsp_i\[5\]
-      }
-      426.9 {
-        txn_i\[19\]
+      426.7 {
+        sib_win_i\[28\]
       }
       428.8 {
-        own_rsp_i\[6\]
+        sib_win_i\[16\]
       }
-      429.9 {
+      429.3 {
         own_rsp_i\[7\]
       }
-      430.1 {
-        mshr_done_i\[6\]
+      429.8 {
+        sib_win_i\[55\]
       }
-      432.1 {
-        mshr_done_i\[5\]
+      430.9 {
+        sib_win_i\[41\] sib_win_i\[54\]
       }
-      437.3 {
-        txn_i\[21\]
+      433.1 {
+        sib_win_i\[56\]
       }
-      442.3 {
-        sib_win_i\[14\]
+      433.5 {
+        sib_win_i\[67\]
       }
-      443.5 {
-        m_loss_i\[7\] m_loss_i\[10\]
-      }
-      445.6 {
-        sib_win_i\[77\]
-      }
-      449.7 {
-        m_loss_i\[3\]
-      }
-      450.3 {
+      433.8 {
         inst_done_i\[57\]
       }
-      451.0 {
-        sib_win_i\[40\]
+      434.2 {
+        sib_win_i\[42\] sib_win_i\[43\]
       }
-      451.9 {
-        st_req_i\[108\]
+      437.6 {
+        sib_win_i\[17\]
       }
-      452.6 {
-        txn_i\[10\]
+      439.7 {
+        mshr_done_i\[8\] txn_i\[8\]
       }
-      453.4 {
+      442.0 {
         sib_win_i\[66\]
       }
-      453.5 {
-        st_req_i\[86\] st_req_i\[87\] st_req_i\[106\] st_req_i\[107\]
-      }
-      453.6 {
-        m_loss_i\[11\]
-      }
-      455.0 {
-        st_req_i\[85\]
-      }
-      456.2 {
-        m_loss_i\[8\]
-      }
-      456.6 {
-        st_req_i\[88\]
-      }
-      457.2 {
-        p_loss_i\[6\]
-      }
-      457.5 {
-        m_loss_i\[5\]
-      }
-      458.7 {
-        sib_win_i\[25\] sib_win_i\[51\]
-      }
-      458.8 {
-        m_loss_i\[2\]
-      }
-      459.8 {
-        st_req_i\[91\] st_req_i\[92\] st_req_i\[101\] st_req_i\[102\]
-      }
-      460.0 {
-        sib_win_i\[64\]
-      }
-      460.1 {
-        sib_win_i\[27\]
-      }
-      461.4 {
-        st_req_i\[89\] st_req_i\[90\] st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[97\]
-        st_req_i\[98\] st_req_i\[99\] st_req_i\[100\] st_req_i\[103\] st_req_i\[104\]
-      }
-      461.8 {
-        s_loss_i\[9\]
-      }
-      463.0 {
-        st_req_i\[95\] st_req_i\[105\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
-        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
-      }
-      464.0 {
-        sib_win_i\[65\]
-      }
-      464.2 {
-        m_loss_i\[4\]
-      }
-      464.6 {
-        st_req_i\[82\] st_req_i\[84\] st_req_i\[114\] st_req_i\[119\]
-      }
-      466.3 {
-        st_req_i\[81\] st_req_i\[83\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
-      }
-      466.7 {
-        m_loss_i\[6\]
-      }
-      469.4 {
-        m_loss_i\[9\]
-      }
-      469.6 {
-        st_req_i\[109\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
-      }
-      475.0 {
-        sib_win_i\[38\]
-      }
-      476.8 {
-        p_loss_i\[9\]
-      }
-      480.1 {
-        p_loss_i\[7\]
-      }
-      482.6 {
-        own_rsp_i\[11\] s_loss_i\[7\]
-      }
-      484.5 {
-        sib_win_i\[13\]
-      }
-      486.3 {
-        own_done_i\[4\]
-      }
-      488.1 {
-        sib_win_i\[9\]
-      }
-      491.3 {
-        sib_win_i\[39\]
-      }
-      491.7 {
-        p_loss_i\[10\]
-      }
-      495.1 {
-        sib_win_i\[53\]
-      }
-      495.9 {
-        drain_done_i\[0\] drain_done_i\[1\]
-      }
-      500.2 {
-        p_loss_i\[3\]
-      }
-      501.5 {
-        p_loss_i\[4\]
-      }
-      502.7 {
-        p_loss_i\[8\] p_loss_i\[11\]
-      }
-      503.9 {
-        mshr_done_i\[3\]
-      }
-      505.7 {
-        own_done_i\[2\]
-      }
-      507.2 {
-        own_done_i\[3\] sib_win_i\[26\]
-      }
-      508.7 {
-        own_done_i\[0\]
-      }
-      512.3 {
-        drain_done_i\[2\]
-      }
-      512.4 {
-        own_done_i\[5\] slot_acked_i\[2\]
-      }
-      513.9 {
-        mshr_done_i\[4\]
-      }
-      515.2 {
-        sib_win_i\[7\]
-      }
-      515.5 {
-        p_loss_i\[2\]
-      }
-      519.7 {
-        s_loss_i\[6\]
-      }
-      520.1 {
-        s_loss_i\[10\]
-      }
-      523.0 {
+      442.8 {
         s_loss_i\[11\]
       }
-      525.3 {
-        s_loss_i\[5\]
+      445.3 {
+        txn_i\[19\]
       }
-      526.1 {
+      448.0 {
+        st_req_i\[99\]
+      }
+      448.8 {
+        sib_win_i\[77\]
+      }
+      449.0 {
+        sib_win_i\[27\]
+      }
+      449.9 {
+        p_loss_i\[6\]
+      }
+      450.4 {
+        txn_i\[21\]
+      }
+      451.0 {
+        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
+      }
+      455.6 {
+        txn_i\[10\]
+      }
+      457.9 {
+        p_loss_i\[9\]
+      }
+      458.8 {
+        st_req_i\[106\]
+      }
+      460.2 {
+        mshr_done_i\[6\]
+      }
+      460.4 {
+        st_req_i\[107\] st_req_i\[108\]
+      }
+      460.6 {
+        sib_win_i\[64\]
+      }
+      462.0 {
+        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
+      }
+      463.3 {
+        sib_win_i\[38\]
+      }
+      463.6 {
+        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
+      }
+      464.9 {
+        sib_win_i\[40\]
+      }
+      465.2 {
+        st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\] st_req_i\[116\]
+      }
+      466.2 {
+        sib_win_i\[14\]
+      }
+      466.9 {
+        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
+        st_req_i\[120\]
+      }
+      467.3 {
+        mshr_done_i\[5\]
+      }
+      468.0 {
+        own_rsp_i\[5\]
+      }
+      468.6 {
+        st_req_i\[117\]
+      }
+      469.1 {
+        m_loss_i\[9\]
+      }
+      470.0 {
+        sib_win_i\[25\]
+      }
+      470.5 {
+        m_loss_i\[5\] m_loss_i\[11\]
+      }
+      471.0 {
+        own_rsp_i\[6\]
+      }
+      471.9 {
+        m_loss_i\[6\]
+      }
+      473.4 {
+        m_loss_i\[10\]
+      }
+      473.7 {
+        st_req_i\[85\]
+      }
+      474.2 {
+        sib_win_i\[51\] sib_win_i\[65\]
+      }
+      475.4 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
+      }
+      476.3 {
+        m_loss_i\[3\]
+      }
+      477.2 {
+        own_done_i\[4\] st_req_i\[94\]
+      }
+      477.8 {
+        m_loss_i\[7\] m_loss_i\[8\]
+      }
+      479.0 {
+        st_req_i\[110\]
+      }
+      482.2 {
+        drain_done_i\[1\]
+      }
+      483.5 {
+        drain_done_i\[0\]
+      }
+      484.4 {
+        st_req_i\[111\] st_req_i\[121\]
+      }
+      485.4 {
+        m_loss_i\[4\]
+      }
+      486.3 {
+        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
+      }
+      487.0 {
+        m_loss_i\[2\]
+      }
+      487.4 {
+        sib_win_i\[53\]
+      }
+      487.7 {
         sib_win_i\[71\]
       }
-      532.7 {
+      488.1 {
+        own_rsp_i\[11\]
+      }
+      489.6 {
+        p_loss_i\[11\]
+      }
+      490.3 {
+        mshr_done_i\[4\]
+      }
+      494.7 {
+        own_done_i\[2\]
+      }
+      495.8 {
+        p_loss_i\[7\] p_loss_i\[8\]
+      }
+      496.2 {
+        own_done_i\[3\] sib_win_i\[26\]
+      }
+      496.7 {
+        s_loss_i\[7\]
+      }
+      497.2 {
+        p_loss_i\[10\]
+      }
+      498.2 {
+        drain_done_i\[2\]
+      }
+      500.2 {
+        s_loss_i\[6\]
+      }
+      500.8 {
         sib_win_i\[74\]
       }
-      533.0 {
+      503.4 {
+        own_done_i\[5\] p_loss_i\[5\]
+      }
+      504.8 {
         sib_win_i\[1\]
       }
-      536.6 {
-        own_done_i\[1\]
+      505.7 {
+        s_loss_i\[5\]
       }
-      537.6 {
-        unc_st_done_i
+      506.4 {
+        sib_win_i\[39\]
       }
-      539.1 {
-        sib_win_i\[62\]
+      513.5 {
+        s_loss_i\[9\]
       }
-      540.5 {
-        sib_win_i\[58\]
+      516.1 {
+        s_loss_i\[10\]
       }
-      542.4 {
-        mshr_done_i\[7\] sib_win_i\[22\]
+      517.6 {
+        p_loss_i\[3\]
       }
-      545.7 {
-        sib_win_i\[75\]
+      517.9 {
+        p_loss_i\[4\]
       }
-      546.0 {
-        s_loss_i\[8\]
-      }
-      546.4 {
-        p_loss_i\[5\]
-      }
-      549.9 {
+      525.5 {
         drain_done_i\[8\]
       }
-      551.1 {
-        sib_win_i\[18\]
+      525.8 {
+        p_loss_i\[2\]
       }
-      551.6 {
+      527.0 {
+        sib_win_i\[13\]
+      }
+      529.3 {
+        mshr_done_i\[3\]
+      }
+      529.5 {
         sib_win_i\[73\]
       }
-      557.2 {
-        sib_win_i\[72\]
+      532.1 {
+        sib_win_i\[75\]
       }
-      557.4 {
+      536.2 {
         sib_win_i\[76\]
       }
-      557.7 {
-        sib_win_i\[10\]
-      }
-      559.0 {
-        sib_win_i\[20\]
-      }
-      559.1 {
-        sib_win_i\[47\]
-      }
-      559.7 {
-        sib_win_i\[52\]
-      }
-      560.5 {
-        sib_win_i\[5\]
-      }
-      566.3 {
-        sib_win_i\[23\]
-      }
-      567.6 {
-        sib_win_i\[45\]
-      }
-      568.7 {
-        ld_req_i\[49\]
-      }
-      569.5 {
-        sib_win_i\[61\]
-      }
-      570.5 {
-        sib_win_i\[11\]
-      }
-      571.2 {
-        sib_win_i\[24\]
-      }
-      572.7 {
-        sib_win_i\[63\]
-      }
-      576.7 {
-        sib_win_i\[6\]
-      }
-      576.8 {
-        st_req_i\[79\]
-      }
-      576.9 {
-        slot_acked_i\[1\]
-      }
-      577.2 {
-        sib_win_i\[19\]
-      }
-      577.3 {
-        ld_req_i\[158\]
-      }
-      577.5 {
-        sib_win_i\[8\]
-      }
-      579.7 {
-        st_req_i\[80\]
-      }
-      585.8 {
-        ld_req_i\[215\] ld_req_i\[217\]
-      }
-      587.4 {
-        sib_win_i\[36\]
-      }
-      588.8 {
-        ld_req_i\[216\]
-      }
-      589.3 {
-        sib_win_i\[21\]
-      }
-      591.9 {
-        sib_win_i\[48\]
-      }
-      593.0 {
-        sib_win_i\[46\]
-      }
-      595.8 {
-        inst_done_i\[3\]
-      }
-      596.5 {
-        sib_win_i\[32\]
-      }
-      598.0 {
-        sib_win_i\[70\]
-      }
-      598.7 {
-        sib_win_i\[44\]
-      }
-      602.2 {
-        ld_req_valid_i
-      }
-      604.3 {
-        mshr_done_i\[0\] sib_win_i\[49\] slot_acked_i\[0\]
-      }
-      605.1 {
-        sib_win_i\[35\]
-      }
-      611.6 {
-        ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
-      }
-      615.0 {
-        mshr_done_i\[1\]
-      }
-      615.6 {
+      537.0 {
         sib_win_i\[57\]
       }
-      619.1 {
-        sib_win_i\[37\]
+      540.4 {
+        sib_win_i\[70\]
       }
-      619.7 {
+      540.5 {
+        unc_st_done_i
+      }
+      541.6 {
+        sib_win_i\[52\]
+      }
+      542.3 {
+        sib_win_i\[9\]
+      }
+      544.4 {
+        sib_win_i\[7\]
+      }
+      544.6 {
+        sib_win_i\[72\]
+      }
+      546.4 {
+        sib_win_i\[11\]
+      }
+      548.2 {
+        sib_win_i\[5\]
+      }
+      554.9 {
+        sib_win_i\[6\] sib_win_i\[8\]
+      }
+      555.5 {
+        s_loss_i\[8\]
+      }
+      558.0 {
+        sib_win_i\[18\]
+      }
+      558.5 {
+        inst_done_i\[3\]
+      }
+      565.6 {
+        own_done_i\[0\]
+      }
+      570.3 {
+        ld_req_i\[49\]
+      }
+      574.0 {
+        sib_win_i\[10\]
+      }
+      574.9 {
+        slot_acked_i\[2\]
+      }
+      577.6 {
+        st_req_i\[80\]
+      }
+      580.6 {
+        st_req_i\[79\]
+      }
+      582.0 {
+        ld_req_i\[158\]
+      }
+      583.8 {
+        sib_win_i\[20\]
+      }
+      589.2 {
+        mshr_done_i\[7\]
+      }
+      590.7 {
+        sib_win_i\[47\]
+      }
+      594.8 {
+        sib_win_i\[23\]
+      }
+      603.2 {
+        own_done_i\[1\]
+      }
+      603.9 {
+        ld_req_valid_i
+      }
+      605.2 {
+        sib_win_i\[22\]
+      }
+      605.7 {
+        ld_req_i\[106\] ld_req_i\[108\]
+      }
+      607.5 {
+        mshr_done_i\[0\]
+      }
+      607.7 {
+        sib_win_i\[36\]
+      }
+      609.1 {
+        ld_req_i\[107\]
+      }
+      609.2 {
+        sib_win_i\[58\]
+      }
+      609.3 {
+        sib_win_i\[35\]
+      }
+      610.1 {
+        sib_win_i\[24\]
+      }
+      610.8 {
+        sib_win_i\[62\]
+      }
+      611.7 {
+        sib_win_i\[44\]
+      }
+      612.5 {
+        ld_req_i\[215\]
+      }
+      613.3 {
+        sib_win_i\[45\]
+      }
+      613.5 {
+        mshr_done_i\[1\]
+      }
+      614.3 {
+        sib_win_i\[46\]
+      }
+      615.9 {
+        ld_req_i\[216\] ld_req_i\[217\]
+      }
+      616.5 {
+        slot_acked_i\[1\]
+      }
+      617.9 {
+        sib_win_i\[19\]
+      }
+      619.5 {
+        sib_win_i\[32\]
+      }
+      625.7 {
         sib_win_i\[31\]
       }
-      625.2 {
-        sib_win_i\[33\]
+      626.9 {
+        sib_win_i\[37\]
       }
-      629.0 {
-        ld_req_i\[92\]
+      628.7 {
+        sib_win_i\[21\]
       }
-      632.4 {
-        sib_win_i\[50\]
-      }
-      632.7 {
-        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
-        ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[86\]
-        ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\] ld_req_i\[93\]
-        ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\]
-        ld_req_i\[101\] ld_req_i\[102\] ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\]
-        ld_req_i\[180\] ld_req_i\[181\] ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\]
-        ld_req_i\[185\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\]
-        ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\]
-        ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\]
-        ld_req_i\[200\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\]
-        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
-        ld_req_i\[210\] ld_req_i\[211\]
-      }
-      641.0 {
-        sib_win_i\[34\]
-      }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      644.1 {
-        ld_req_i\[85\] ld_req_i\[96\]
-      }
-      644.4 {
-        ld_req_i\[214\]
-      }
-      653.4 {
-        own_live_i\[19\]
-      }
-      654.7 {
-        cfg_i\[0\]
-      }
-      655.2 {
-        sib_win_txn_i\[5\]
-      }
-      658.9 {
-        sib_win_i\[60\]
-      }
-      660.0 {
-        own_live_i\[18\]
-      }
-      661.6 {
-        sib_win_i\[0\]
-      }
-      666.6 {
-        own_live_i\[23\]
-      }
-      667.9 {
-        sib_win_i\[59\]
-      }
-      674.2 {
-        own_live_i\[16\]
-      }
-      679.1 {
-        sib_win_txn_i\[3\]
-      }
-      682.8 {
-        sib_win_txn_i\[1\] sib_win_txn_i\[4\]
-      }
-      685.0 {
-        inst_done_i\[52\]
-      }
-      689.6 {
-        own_live_i\[17\]
-      }
-      692.7 {
-        own_live_i\[22\]
-      }
-      694.5 {
-        own_live_i\[20\]
-      }
-      697.5 {
-        own_live_i\[21\]
-      }
-      700.5 {
-        ld_req_i\[105\]
-      }
-      703.2 {
-        own_live_i\[2\]
-      }
-      709.6 {
-        cfg_i\[11\]
-      }
-      712.5 {
-        own_live_i\[7\]
-      }
-      713.2 {
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      630.8 {
+        ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
+        ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
+        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
+        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
+        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
+        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
+        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
+        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
+        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
+        ld_req_i\[209\]
       }
-      714.1 {
-        own_live_i\[15\]
+      632.6 {
+        sib_win_i\[49\]
       }
-      716.9 {
+      633.0 {
+        sib_win_i\[63\]
+      }
+      634.5 {
+        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
+        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
+      }
+      635.2 {
+        txn_i\[9\]
+      }
+      636.4 {
+        sib_win_i\[48\]
+      }
+      638.3 {
+        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
+        ld_req_i\[201\]
+      }
+      638.5 {
+        cfg_i\[11\]
+      }
+      643.0 {
+        sib_win_i\[0\]
+      }
+      643.7 {
+        sib_win_i\[61\]
+      }
+      644.1 {
         cfg_i\[10\]
       }
-      721.2 {
+      644.2 {
+        cfg_i\[0\]
+      }
+      654.5 {
+        sib_win_i\[60\]
+      }
+      655.6 {
+        cfg_i\[13\]
+      }
+      656.1 {
+        sib_win_txn_i\[5\]
+      }
+      656.3 {
+        sib_win_i\[33\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      657.6 {
+        slot_acked_i\[0\]
+      }
+      658.1 {
+        sib_win_i\[59\]
+      }
+      661.5 {
         cfg_i\[14\]
       }
-      721.9 {
-        sib_win_txn_i\[2\]
+      661.7 {
+        sib_win_i\[34\]
       }
-      727.5 {
-        own_live_i\[6\]
+      665.2 {
+        sib_win_i\[50\]
       }
-      734.0 {
-        own_live_i\[12\]
+      674.2 {
+        ld_req_i\[105\]
       }
-      736.5 {
-        inst_done_i\[50\] inst_done_i\[51\] own_live_i\[1\]
+      680.1 {
+        sib_win_txn_i\[1\]
       }
-      748.3 {
-        own_live_i\[8\]
+      683.8 {
+        sib_win_txn_i\[3\]
       }
-      750.3 {
-        own_live_i\[10\]
+      687.5 {
+        sib_win_txn_i\[4\]
       }
-      750.4 {
+      696.6 {
+        own_live_i\[19\]
+      }
+      701.6 {
+        ld_req_i\[214\]
+      }
+      708.7 {
+        own_live_i\[16\]
+      }
+      722.7 {
+        own_live_i\[23\]
+      }
+      722.8 {
         mshr_done_i\[2\]
       }
-      751.0 {
-        inst_done_i\[48\] inst_done_i\[49\]
+      723.0 {
+        sib_win_txn_i\[2\]
       }
-      758.5 {
-        own_live_i\[5\]
-      }
-      758.6 {
-        ld_req_i\[213\]
-      }
-      763.1 {
-        own_live_i\[14\]
-      }
-      765.2 {
-        own_live_i\[4\]
-      }
-      767.3 {
-        own_live_i\[3\]
-      }
-      771.7 {
-        own_live_i\[9\]
-      }
-      775.6 {
-        own_live_i\[0\]
-      }
-      776.2 {
-        own_live_i\[13\]
-      }
-      782.7 {
-        ld_req_i\[104\]
-      }
-      797.2 {
-        cfg_i\[20\]
-      }
-      801.8 {
-        cfg_i\[21\]
-      }
-      814.5 {
-        p_loss_i\[12\]
-      }
-      830.7 {
+      730.3 {
         cfg_i\[22\]
       }
-      837.0 {
-        st_req_i\[63\]
+      733.0 {
+        cfg_i\[21\]
       }
-      844.5 {
-        rst_ni st_req_i\[44\] st_req_i\[45\] st_req_i\[48\] st_req_i\[49\] st_req_i\[50\]
-        st_req_i\[51\]
+      733.8 {
+        own_live_i\[18\]
       }
-      852.1 {
-        st_req_i\[16\] st_req_i\[46\] st_req_i\[62\] st_req_i\[64\] st_req_i\[66\] st_req_i\[68\]
-        st_req_i\[69\] st_req_i\[70\] st_req_i\[72\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
+      738.6 {
+        own_live_i\[22\]
       }
-      859.8 {
-        st_req_i\[47\] st_req_i\[60\] st_req_i\[61\] st_req_i\[65\] st_req_i\[67\] st_req_i\[71\]
+      746.0 {
+        own_live_i\[17\]
       }
-      863.4 {
-        own_live_i\[11\]
+      749.0 {
+        p_loss_i\[12\]
       }
-      865.2 {
-        m_loss_next_i\[8\]
+      750.1 {
+        own_live_i\[6\]
       }
-      867.8 {
-        ld_req_i\[103\]
+      753.5 {
+        own_live_i\[20\] own_live_i\[21\]
       }
-      870.1 {
-        m_loss_next_i\[7\]
+      760.8 {
+        own_live_i\[7\]
       }
-      875.1 {
-        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[58\] fb_rd_rsp_i\[60\] fb_rd_rsp_i\[115\]
+      764.1 {
+        own_live_i\[1\]
       }
-      875.9 {
-        ld_req_i\[212\]
+      771.5 {
+        own_live_i\[13\]
       }
-      877.6 {
-        m_loss_next_i\[5\]
+      771.6 {
+        ld_req_i\[104\]
       }
-      877.8 {
-        txn_i\[17\]
+      771.9 {
+        own_live_i\[2\]
       }
-      881.8 {
-        fb_rd_rsp_i\[51\]
+      777.8 {
+        inst_done_i\[52\]
       }
-      895.6 {
-        fb_rd_rsp_i\[56\] fb_rd_rsp_i\[59\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[128\]
+      783.3 {
+        own_live_i\[15\]
       }
-      902.7 {
-        fb_rd_rsp_i\[44\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[107\] fb_rd_rsp_i\[118\]
-        fb_rd_rsp_i\[119\] fb_rd_rsp_i\[120\] fb_rd_rsp_i\[124\] fb_rd_rsp_i\[129\]
+      788.7 {
+        inst_done_i\[49\] inst_done_i\[50\]
       }
-      905.9 {
-        cfg_i\[16\]
+      790.3 {
+        ld_req_i\[213\]
       }
-      907.2 {
-        m_loss_next_i\[6\]
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
       }
-      909.9 {
-        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[126\] fb_rd_rsp_i\[127\]
+      797.6 {
+        own_live_i\[5\]
       }
-      910.1 {
-        st_req_i\[13\] st_req_i\[15\] st_req_i\[24\] st_req_i\[41\] st_req_i\[52\] st_req_i\[53\]
-        st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\] st_req_i\[58\] st_req_i\[59\]
+      799.9 {
+        inst_done_i\[51\]
       }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      803.8 {
+        own_live_i\[12\]
       }
-      914.7 {
+      805.7 {
+        inst_done_i\[48\]
+      }
+      812.5 {
+        cfg_i\[20\]
+      }
+      816.9 {
+        st_req_i\[57\]
+      }
+      818.2 {
+        own_live_i\[3\]
+      }
+      821.0 {
         fb_rd_rsp_i\[114\]
       }
-      917.2 {
-        fb_rd_rsp_i\[82\] fb_rd_rsp_i\[97\]
+      831.1 {
+        own_live_i\[9\]
       }
-      919.2 {
-        st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[18\] st_req_i\[19\] st_req_i\[20\]
-        st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[25\] st_req_i\[26\] st_req_i\[27\]
-        st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\] st_req_i\[32\] st_req_i\[33\]
-        st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\]
-        st_req_i\[40\] st_req_i\[42\] st_req_i\[43\]
+      833.6 {
+        own_live_i\[0\]
       }
-      919.7 {
-        txn_i\[6\]
+      838.4 {
+        st_req_i\[70\]
       }
-      924.7 {
-        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[123\]
+      838.5 {
+        own_live_i\[8\]
       }
-      926.0 {
-        lp_cor_data_i\[93\] lp_cor_data_i\[94\] lp_cor_data_i\[121\] lp_cor_data_i\[125\]
-        lp_cor_data_i\[126\]
+      841.0 {
+        own_live_i\[4\]
       }
-      928.8 {
-        fb_rd_rsp_i\[55\] fb_rd_rsp_i\[122\]
+      844.4 {
+        own_live_i\[10\]
       }
-      932.4 {
-        fb_rd_rsp_i\[34\] fb_rd_rsp_i\[35\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[46\]
+      845.8 {
+        rst_ni st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
       }
-      934.5 {
+      850.8 {
+        fb_rd_rsp_i\[122\]
+      }
+      853.4 {
+        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
+        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
+        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
+        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
+        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
+        st_req_i\[74\]
+      }
+      855.4 {
+        own_live_i\[14\]
+      }
+      861.2 {
+        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
+        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
+        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
+        st_req_i\[75\]
+      }
+      863.4 {
+        fb_rd_rsp_i\[128\]
+      }
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
+      }
+      869.1 {
+        st_req_i\[65\]
+      }
+      876.5 {
+        fb_rd_rsp_i\[49\] fb_rd_rsp_i\[50\] fb_rd_rsp_i\[57\] fb_rd_rsp_i\[58\] fb_rd_rsp_i\[59\]
+      }
+      877.2 {
+        ld_req_i\[103\] ld_req_i\[212\]
+      }
+      883.2 {
+        fb_rd_rsp_i\[118\] fb_rd_rsp_i\[119\] fb_rd_rsp_i\[121\] fb_rd_rsp_i\[123\]
+        fb_rd_rsp_i\[124\] fb_rd_rsp_i\[125\] fb_rd_rsp_i\[127\] fb_rd_rsp_i\[129\]
+      }
+      890.0 {
+        fb_rd_rsp_i\[82\] fb_rd_rsp_i\[115\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[117\]
+        fb_rd_rsp_i\[120\]
+      }
+      897.0 {
+        fb_rd_rsp_i\[52\] fb_rd_rsp_i\[126\]
+      }
+      902.8 {
+        m_loss_next_i\[5\]
+      }
+      903.6 {
+        m_loss_next_i\[8\]
+      }
+      904.1 {
+        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[43\] fb_rd_rsp_i\[54\] fb_rd_rsp_i\[55\] fb_rd_rsp_i\[56\]
+        fb_rd_rsp_i\[60\] fb_rd_rsp_i\[62\] fb_rd_rsp_i\[63\] fb_rd_rsp_i\[64\] fb_rd_rsp_i\[90\]
+        fb_rd_rsp_i\[91\] fb_rd_rsp_i\[110\]
+      }
+      907.6 {
+        own_live_i\[11\]
+      }
+      908.7 {
+        m_loss_next_i\[7\]
+      }
+      911.3 {
+        fb_rd_rsp_i\[42\] fb_rd_rsp_i\[53\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[93\]
+        fb_rd_rsp_i\[95\]
+      }
+      911.5 {
+        st_req_i\[30\]
+      }
+      918.7 {
+        fb_rd_rsp_i\[51\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[106\]
+      }
+      922.9 {
+        m_loss_next_i\[6\]
+      }
+      926.2 {
+        fb_rd_rsp_i\[28\] fb_rd_rsp_i\[46\]
+      }
+      927.5 {
+        lp_cor_data_i\[121\] lp_cor_data_i\[122\] lp_cor_data_i\[123\] lp_cor_data_i\[124\]
+        lp_cor_data_i\[125\] lp_cor_data_i\[126\] lp_cor_data_i\[127\]
+      }
+      933.9 {
+        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[18\] fb_rd_rsp_i\[25\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[41\]
+        fb_rd_rsp_i\[78\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[85\] fb_rd_rsp_i\[87\]
+        fb_rd_rsp_i\[88\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[92\] fb_rd_rsp_i\[94\] fb_rd_rsp_i\[97\]
+      }
+      936.0 {
         lp_cor_data_i\[24\] lp_cor_data_i\[25\] lp_cor_data_i\[26\] lp_cor_data_i\[27\]
         lp_cor_data_i\[28\] lp_cor_data_i\[29\] lp_cor_data_i\[30\] lp_cor_data_i\[31\]
         lp_cor_data_i\[56\] lp_cor_data_i\[57\] lp_cor_data_i\[58\] lp_cor_data_i\[59\]
-        lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[88\]
-        lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\] lp_cor_data_i\[92\]
-        lp_cor_data_i\[95\] lp_cor_data_i\[120\] lp_cor_data_i\[123\] lp_cor_data_i\[124\]
-        lp_cor_data_i\[127\]
+        lp_cor_data_i\[60\] lp_cor_data_i\[61\] lp_cor_data_i\[62\] lp_cor_data_i\[63\]
+        lp_cor_data_i\[88\] lp_cor_data_i\[89\] lp_cor_data_i\[90\] lp_cor_data_i\[91\]
+        lp_cor_data_i\[92\] lp_cor_data_i\[93\] lp_cor_data_i\[94\] lp_cor_data_i\[95\]
+        lp_cor_data_i\[120\]
       }
-      936.0 {
-        fb_rd_rsp_i\[53\] fb_rd_rsp_i\[61\] fb_rd_rsp_i\[63\]
+      939.9 {
+        fb_rd_rsp_i\[48\]
       }
-      940.2 {
-        fb_rd_rsp_i\[41\] fb_rd_rsp_i\[86\] fb_rd_rsp_i\[89\] fb_rd_rsp_i\[93\] fb_rd_rsp_i\[95\]
+      941.7 {
+        fb_rd_rsp_i\[21\] fb_rd_rsp_i\[26\]
       }
-      943.1 {
-        lp_cor_data_i\[85\] lp_cor_data_i\[86\] lp_cor_data_i\[118\]
-      }
-      943.4 {
-        fb_rd_rsp_i\[25\] fb_rd_rsp_i\[26\] fb_rd_rsp_i\[116\] fb_rd_rsp_i\[117\] fb_rd_rsp_i\[121\]
-        fb_rd_rsp_i\[125\]
-      }
-      945.2 {
+      946.7 {
         ld_req_i\[0\] ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\]
         ld_req_i\[6\] ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\]
         ld_req_i\[12\] ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\]
@@ -4505,1306 +4326,1309 @@ set port_budgets {
         ld_req_i\[165\] ld_req_i\[166\] ld_req_i\[167\] ld_req_i\[168\] ld_req_i\[169\]
       }
       948.1 {
-        fb_rd_rsp_i\[104\]
+        fb_rd_rsp_i\[76\]
       }
-      952.0 {
+      949.6 {
+        fb_rd_rsp_i\[19\] fb_rd_rsp_i\[44\] fb_rd_rsp_i\[105\] fb_rd_rsp_i\[111\] fb_rd_rsp_i\[113\]
+      }
+      951.1 {
+        fb_rd_rsp_i\[34\]
+      }
+      953.5 {
         lp_cor_data_i\[16\] lp_cor_data_i\[17\] lp_cor_data_i\[18\] lp_cor_data_i\[19\]
         lp_cor_data_i\[20\] lp_cor_data_i\[21\] lp_cor_data_i\[22\] lp_cor_data_i\[23\]
         lp_cor_data_i\[48\] lp_cor_data_i\[49\] lp_cor_data_i\[50\] lp_cor_data_i\[51\]
         lp_cor_data_i\[52\] lp_cor_data_i\[53\] lp_cor_data_i\[54\] lp_cor_data_i\[55\]
         lp_cor_data_i\[80\] lp_cor_data_i\[81\] lp_cor_data_i\[82\] lp_cor_data_i\[83\]
-        lp_cor_data_i\[84\] lp_cor_data_i\[87\] lp_cor_data_i\[112\] lp_cor_data_i\[113\]
-        lp_cor_data_i\[114\] lp_cor_data_i\[115\] lp_cor_data_i\[116\] lp_cor_data_i\[117\]
-        lp_cor_data_i\[119\]
+        lp_cor_data_i\[84\] lp_cor_data_i\[85\] lp_cor_data_i\[86\] lp_cor_data_i\[87\]
+        lp_cor_data_i\[112\] lp_cor_data_i\[113\] lp_cor_data_i\[114\] lp_cor_data_i\[115\]
+        lp_cor_data_i\[116\] lp_cor_data_i\[117\] lp_cor_data_i\[118\] lp_cor_data_i\[119\]
       }
-      953.5 {
-        lp_cor_data_i\[63\] lp_cor_data_i\[122\]
+      957.7 {
+        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\]
+        fb_rd_rsp_i\[29\] fb_rd_rsp_i\[30\] fb_rd_rsp_i\[31\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[35\]
+        fb_rd_rsp_i\[36\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\] fb_rd_rsp_i\[40\]
+        fb_rd_rsp_i\[47\] fb_rd_rsp_i\[74\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\]
+        fb_rd_rsp_i\[102\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[104\] fb_rd_rsp_i\[107\]
+        fb_rd_rsp_i\[108\] fb_rd_rsp_i\[109\] fb_rd_rsp_i\[112\]
       }
-      956.2 {
-        fb_rd_rsp_i\[33\] fb_rd_rsp_i\[36\] fb_rd_rsp_i\[37\] fb_rd_rsp_i\[38\] fb_rd_rsp_i\[39\]
-        fb_rd_rsp_i\[40\] fb_rd_rsp_i\[45\] fb_rd_rsp_i\[47\] fb_rd_rsp_i\[48\] fb_rd_rsp_i\[75\]
-        fb_rd_rsp_i\[85\] fb_rd_rsp_i\[87\] fb_rd_rsp_i\[99\] fb_rd_rsp_i\[103\] fb_rd_rsp_i\[113\]
+      960.2 {
+        cfg_i\[2\]
       }
-      960.8 {
+      962.3 {
         cfg_i\[6\]
       }
-      966.4 {
-        fb_rd_rsp_i\[17\] fb_rd_rsp_i\[19\] fb_rd_rsp_i\[20\] fb_rd_rsp_i\[27\] fb_rd_rsp_i\[28\]
-        fb_rd_rsp_i\[29\] fb_rd_rsp_i\[32\] fb_rd_rsp_i\[83\] fb_rd_rsp_i\[84\] fb_rd_rsp_i\[90\]
-        fb_rd_rsp_i\[92\] fb_rd_rsp_i\[96\] fb_rd_rsp_i\[98\] fb_rd_rsp_i\[110\]
+      966.0 {
+        fb_rd_rsp_i\[14\] fb_rd_rsp_i\[75\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[79\]
       }
-      968.2 {
+      969.8 {
         cfg_i\[7\]
       }
-      973.7 {
-        fb_rd_rsp_i\[10\]
-      }
       974.4 {
-        fb_rd_rsp_i\[18\] fb_rd_rsp_i\[21\] fb_rd_rsp_i\[22\] fb_rd_rsp_i\[23\] fb_rd_rsp_i\[24\]
-        fb_rd_rsp_i\[30\] fb_rd_rsp_i\[78\] fb_rd_rsp_i\[88\] fb_rd_rsp_i\[91\] fb_rd_rsp_i\[94\]
+        fb_rd_rsp_i\[80\] fb_rd_rsp_i\[81\] fb_rd_rsp_i\[98\]
       }
-      981.5 {
-        fb_rd_rsp_i\[100\] fb_rd_rsp_i\[101\] fb_rd_rsp_i\[109\]
+      983.0 {
+        fb_rd_rsp_i\[45\]
       }
-      990.8 {
-        cfg_i\[3\] fb_rd_rsp_i\[31\] fb_rd_rsp_i\[102\] fb_rd_rsp_i\[108\] fb_rd_rsp_i\[111\]
-        fb_rd_rsp_i\[112\]
+      991.8 {
+        fb_rd_rsp_i\[0\] fb_rd_rsp_i\[9\] fb_rd_rsp_i\[10\] fb_rd_rsp_i\[12\] fb_rd_rsp_i\[13\]
+        fb_rd_rsp_i\[15\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[66\]
       }
-      991.3 {
+      992.9 {
         cfg_i\[5\]
       }
-      999.2 {
-        fb_rd_rsp_i\[12\] fb_rd_rsp_i\[76\] fb_rd_rsp_i\[77\] fb_rd_rsp_i\[79\] fb_rd_rsp_i\[106\]
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\]
       }
-      1006.7 {
+      1008.4 {
         lp_cor_data_i\[0\] lp_cor_data_i\[1\] lp_cor_data_i\[2\] lp_cor_data_i\[3\]
         lp_cor_data_i\[4\] lp_cor_data_i\[5\] lp_cor_data_i\[6\] lp_cor_data_i\[7\]
         lp_cor_data_i\[8\] lp_cor_data_i\[9\] lp_cor_data_i\[10\] lp_cor_data_i\[11\]
         lp_cor_data_i\[12\] lp_cor_data_i\[13\] lp_cor_data_i\[14\] lp_cor_data_i\[15\]
         lp_cor_data_i\[32\] lp_cor_data_i\[33\] lp_cor_data_i\[34\] lp_cor_data_i\[35\]
         lp_cor_data_i\[36\] lp_cor_data_i\[37\] lp_cor_data_i\[38\] lp_cor_data_i\[39\]
-        lp_cor_data_i\[40\] lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\]
-        lp_cor_data_i\[44\] lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\]
-        lp_cor_data_i\[64\] lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\]
-        lp_cor_data_i\[68\] lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\]
-        lp_cor_data_i\[72\] lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\]
-        lp_cor_data_i\[76\] lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\]
-        lp_cor_data_i\[96\] lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\]
-        lp_cor_data_i\[100\] lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\]
-        lp_cor_data_i\[104\] lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[107\]
-        lp_cor_data_i\[108\] lp_cor_data_i\[109\] lp_cor_data_i\[110\] lp_cor_data_i\[111\]
+        lp_cor_data_i\[41\] lp_cor_data_i\[42\] lp_cor_data_i\[43\] lp_cor_data_i\[44\]
+        lp_cor_data_i\[45\] lp_cor_data_i\[46\] lp_cor_data_i\[47\] lp_cor_data_i\[64\]
+        lp_cor_data_i\[65\] lp_cor_data_i\[66\] lp_cor_data_i\[67\] lp_cor_data_i\[68\]
+        lp_cor_data_i\[69\] lp_cor_data_i\[70\] lp_cor_data_i\[71\] lp_cor_data_i\[72\]
+        lp_cor_data_i\[73\] lp_cor_data_i\[74\] lp_cor_data_i\[75\] lp_cor_data_i\[76\]
+        lp_cor_data_i\[77\] lp_cor_data_i\[78\] lp_cor_data_i\[79\] lp_cor_data_i\[96\]
+        lp_cor_data_i\[97\] lp_cor_data_i\[98\] lp_cor_data_i\[99\] lp_cor_data_i\[100\]
+        lp_cor_data_i\[101\] lp_cor_data_i\[102\] lp_cor_data_i\[103\] lp_cor_data_i\[104\]
+        lp_cor_data_i\[105\] lp_cor_data_i\[106\] lp_cor_data_i\[107\] lp_cor_data_i\[108\]
+        lp_cor_data_i\[109\] lp_cor_data_i\[110\] lp_cor_data_i\[111\]
       }
-      1007.8 {
-        cfg_i\[2\]
+      1009.7 {
+        cfg_i\[3\]
       }
-      1008.1 {
-        fb_rd_rsp_i\[74\]
+      1017.3 {
+        cfg_i\[17\]
       }
-      1013.0 {
-        m_loss_next_i\[9\]
-      }
-      1024.1 {
-        cfg_i\[8\]
-      }
-      1025.5 {
-        fb_rd_rsp_i\[9\] fb_rd_rsp_i\[13\] fb_rd_rsp_i\[16\] fb_rd_rsp_i\[80\] fb_rd_rsp_i\[81\]
-        fb_rd_rsp_i\[105\]
-      }
-      1026.6 {
-        inst_done_i\[4\]
-      }
-      1027.2 {
-        fb_rd_rsp_i\[69\] fb_rd_rsp_i\[70\]
-      }
-      1034.7 {
-        fb_rd_rsp_i\[11\] fb_rd_rsp_i\[14\] fb_rd_rsp_i\[15\]
-      }
-      1045.4 {
-        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[66\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[68\]
-        fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
-      }
-      1057.1 {
-        fb_rd_rsp_i\[65\]
-      }
-      1057.2 {
-        m_loss_next_i\[10\]
-      }
-      1063.2 {
-        fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[5\] fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\]
+      1019.3 {
         fb_rd_rsp_i\[8\]
       }
-      1064.9 {
-        fb_rd_rsp_i\[0\]
+      1020.3 {
+        m_loss_next_i\[10\]
       }
-      1081.8 {
-        m_loss_next_i\[11\]
+      1025.7 {
+        cfg_i\[8\]
       }
-      1085.0 {
-        s_loss_i\[4\]
+      1028.2 {
+        inst_done_i\[4\] lp_cor_data_i\[40\]
       }
-      1087.9 {
+      1028.9 {
+        fb_rd_rsp_i\[1\] fb_rd_rsp_i\[2\] fb_rd_rsp_i\[3\] fb_rd_rsp_i\[4\] fb_rd_rsp_i\[5\]
+        fb_rd_rsp_i\[6\] fb_rd_rsp_i\[7\] fb_rd_rsp_i\[67\] fb_rd_rsp_i\[68\] fb_rd_rsp_i\[69\]
+        fb_rd_rsp_i\[70\] fb_rd_rsp_i\[71\] fb_rd_rsp_i\[72\] fb_rd_rsp_i\[73\]
+      }
+      1055.2 {
         cfg_i\[9\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
+      1057.9 {
+        s_loss_i\[4\]
       }
-      1112.1 {
-        slot_ready_i\[2\]
+      1064.5 {
+        m_loss_next_i\[9\]
       }
-      1118.5 {
-        slot_ready_i\[1\]
+      1066.6 {
+        fb_rd_rsp_i\[65\]
       }
-      1119.3 {
-        inst_done_i\[5\] txn_i\[5\]
-      }
-      1121.7 {
-        slot_ready_i\[0\]
-      }
-      1123.4 {
-        txn_i\[12\]
-      }
-      1129.2 {
-        txn_i\[1\]
-      }
-      1131.5 {
-        sib_win_i\[4\]
-      }
-      1136.7 {
-        txn_i\[16\]
-      }
-      1151.1 {
+      1073.2 {
         slot_ready_i\[3\]
       }
-      1170.6 {
-        lp_tag_rsp_i\[11\]
+      1085.2 {
+        cfg_i\[23\]
       }
-      1176.1 {
+      1091.8 {
+        slot_ready_i\[1\]
+      }
+      1095.0 {
+        slot_ready_i\[0\] slot_ready_i\[2\]
+      }
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\]
+      }
+      1121.1 {
+        inst_done_i\[5\] txn_i\[5\] txn_i\[16\]
+      }
+      1145.0 {
+        sib_win_i\[4\]
+      }
+      1148.9 {
         lp_tag_rsp_i\[12\]
       }
-      1189.8 {
+      1155.5 {
+        lp_tag_rsp_i\[11\]
+      }
+      1159.6 {
         lp_tag_rsp_i\[10\]
       }
-      1198.6 {
-        lp_tag_rsp_i\[24\]
+      1160.6 {
+        txn_i\[13\]
       }
-      1208.8 {
+      1163.1 {
         s_loss_i\[2\]
       }
-      1215.6 {
-        s_loss_i\[3\]
+      1167.6 {
+        lp_tag_rsp_i\[24\]
       }
-      1221.9 {
+      1167.9 {
+        m_loss_next_i\[11\]
+      }
+      1169.0 {
         lp_tag_rsp_i\[26\]
       }
-      1223.1 {
-        lp_tag_rsp_i\[25\]
-      }
-      1227.2 {
+      1171.5 {
         lp_tag_rsp_i\[27\]
       }
-      1229.2 {
-        txn_i\[14\]
+      1171.6 {
+        lp_tag_rsp_i\[25\]
       }
-      1233.4 {
-        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
-      }
-      1236.1 {
+      1177.9 {
         sib_win_i\[2\]
       }
-      1250.1 {
+      1179.5 {
         lp_tag_rsp_i\[13\]
       }
-      1252.7 {
+      1183.5 {
+        s_loss_i\[3\]
+      }
+      1185.5 {
+        txn_i\[15\]
+      }
+      1188.5 {
+        txn_i\[14\]
+      }
+      1201.1 {
+        txn_i\[4\]
+      }
+      1210.1 {
+        txn_i\[12\]
+      }
+      1211.9 {
+        txn_i\[1\]
+      }
+      1228.1 {
         sib_win_i\[3\]
       }
-      1263.2 {
+      1235.5 {
+        txn_i\[3\]
+      }
+      1265.3 {
         txn_i\[2\]
       }
-      1320.8 {
+      1270.3 {
         txn_i\[11\]
       }
-      1348.2 {
+      1292.2 {
         txn_i\[0\]
       }
-      1518.9 {
-        s_loss_i\[12\]
-      }
-      1561.3 {
-        lp_tag_rsp_i\[14\]
-      }
-      1563.7 {
+      1502.6 {
         lp_tag_rsp_i\[0\]
       }
-      1582.4 {
+      1506.7 {
+        s_loss_i\[12\]
+      }
+      1532.3 {
+        lp_tag_rsp_i\[14\]
+      }
+      1542.8 {
         slot_acked_i\[3\]
       }
-      1597.6 {
-        unc_st_ready_i
+      1619.1 {
+        lp_rd_rsp_i\[130\]
       }
-      1625.7 {
+      1628.4 {
         inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\]
       }
-      1643.6 {
+      1636.8 {
+        lp_rd_rsp_i\[123\] lp_rd_rsp_i\[129\]
+      }
+      1644.8 {
+        lp_rd_rsp_i\[122\]
+      }
+      1645.1 {
+        sib_win_i\[12\]
+      }
+      1646.4 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1658.3 {
-        lp_rd_rsp_i\[65\]
+      1650.6 {
+        lp_rd_rsp_i\[121\]
       }
-      1660.1 {
-        lp_rd_rsp_i\[53\]
+      1658.7 {
+        lp_rd_rsp_i\[61\]
       }
-      1660.5 {
-        sib_win_i\[12\]
+      1659.7 {
+        lp_rd_rsp_i\[126\]
       }
-      1661.0 {
+      1661.1 {
+        lp_rd_rsp_i\[63\]
+      }
+      1662.1 {
+        lp_rd_rsp_i\[119\] lp_rd_rsp_i\[131\]
+      }
+      1663.5 {
+        lp_rd_rsp_i\[112\]
+      }
+      1663.8 {
         inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
         inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
       }
-      1664.0 {
-        lp_rd_rsp_i\[62\]
+      1665.7 {
+        unc_st_ready_i
       }
-      1666.5 {
-        lp_rd_rsp_i\[122\] lp_rd_rsp_i\[123\]
+      1666.9 {
+        lp_rd_rsp_i\[65\]
       }
-      1669.1 {
-        lp_rd_rsp_i\[119\]
-      }
-      1669.7 {
-        lp_rd_rsp_i\[64\] lp_rd_rsp_i\[131\]
-      }
-      1675.4 {
-        lp_rd_rsp_i\[130\]
-      }
-      1680.2 {
-        lp_rd_rsp_i\[51\]
-      }
-      1686.3 {
-        lp_rd_rsp_i\[128\]
-      }
-      1686.5 {
-        lp_rd_rsp_i\[55\]
-      }
-      1689.3 {
-        lp_rd_rsp_i\[63\]
-      }
-      1694.1 {
-        inst_done_i\[8\]
-      }
-      1694.7 {
-        lp_rd_rsp_i\[57\]
-      }
-      1700.2 {
-        lp_rd_rsp_i\[54\] lp_rd_rsp_i\[121\]
-      }
-      1703.0 {
+      1670.8 {
         lp_rd_rsp_i\[127\]
       }
-      1705.6 {
-        lp_rd_rsp_i\[120\] lp_rd_rsp_i\[126\]
+      1672.6 {
+        lp_rd_rsp_i\[128\]
       }
-      1711.8 {
-        lp_rd_rsp_i\[28\]
+      1673.3 {
+        lp_rd_rsp_i\[117\] lp_rd_rsp_i\[125\]
       }
-      1714.9 {
-        lp_rd_rsp_i\[59\] snp_line_i
+      1678.8 {
+        lp_rd_rsp_i\[118\] lp_rd_rsp_i\[120\]
       }
-      1715.4 {
-        lp_rd_rsp_i\[39\]
+      1680.8 {
+        lp_rd_rsp_i\[54\]
       }
-      1715.7 {
-        lp_rd_rsp_i\[56\]
+      1683.9 {
+        lp_rd_rsp_i\[64\]
       }
-      1719.2 {
-        lp_rd_rsp_i\[118\]
+      1686.5 {
+        lp_rd_rsp_i\[62\]
       }
-      1720.5 {
-        lp_rd_rsp_i\[117\]
+      1689.4 {
+        lp_rd_rsp_i\[53\] lp_rd_rsp_i\[116\]
       }
-      1723.7 {
-        lp_rd_rsp_i\[101\] lp_rd_rsp_i\[116\]
+      1697.6 {
+        lp_rd_rsp_i\[52\]
       }
-      1724.4 {
-        lp_rd_rsp_i\[129\]
+      1700.5 {
+        lp_rd_rsp_i\[51\]
       }
-      1725.2 {
-        lp_rd_rsp_i\[50\] lp_rd_rsp_i\[125\]
+      1703.1 {
+        lp_rd_rsp_i\[55\]
       }
-      1726.9 {
-        lp_rd_rsp_i\[41\]
-      }
-      1728.4 {
-        lp_rd_rsp_i\[18\]
-      }
-      1731.5 {
-        lp_rd_rsp_i\[19\]
-      }
-      1732.6 {
-        lp_rd_rsp_i\[40\]
-      }
-      1733.7 {
-        lp_rd_rsp_i\[21\]
-      }
-      1734.8 {
-        lp_rd_rsp_i\[42\]
-      }
-      1734.9 {
-        lp_tag_rsp_i\[1\]
-      }
-      1737.0 {
-        lp_rd_rsp_i\[61\] lp_rd_rsp_i\[93\]
-      }
-      1738.1 {
-        lp_tag_rsp_i\[15\]
-      }
-      1738.2 {
-        lp_rd_rsp_i\[38\]
-      }
-      1740.3 {
-        lp_rd_rsp_i\[113\]
-      }
-      1741.6 {
-        lp_rd_rsp_i\[60\]
-      }
-      1744.4 {
-        lp_rd_rsp_i\[92\]
-      }
-      1745.7 {
-        lp_rd_rsp_i\[104\]
-      }
-      1746.3 {
-        lp_rd_rsp_i\[112\]
-      }
-      1746.5 {
-        lp_rd_rsp_i\[17\]
-      }
-      1749.1 {
-        lp_rd_rsp_i\[48\] lp_rd_rsp_i\[114\]
-      }
-      1751.1 {
-        lp_rd_rsp_i\[52\] lp_rd_rsp_i\[106\]
-      }
-      1752.6 {
-        lp_rd_rsp_i\[124\]
-      }
-      1757.9 {
-        lp_rd_rsp_i\[5\]
-      }
-      1758.0 {
-        lp_rd_rsp_i\[16\]
-      }
-      1759.9 {
-        lp_rd_rsp_i\[34\] lp_rd_rsp_i\[37\] lp_rd_rsp_i\[46\] lp_rd_rsp_i\[49\] lp_rd_rsp_i\[115\]
-      }
-      1761.6 {
-        lp_rd_rsp_i\[110\]
-      }
-      1763.3 {
+      1706.3 {
         lp_rd_rsp_i\[58\]
       }
-      1763.6 {
-        lp_rd_rsp_i\[14\]
+      1711.4 {
+        lp_rd_rsp_i\[124\]
       }
-      1765.4 {
+      1715.2 {
         lp_rd_rsp_i\[102\]
       }
-      1768.6 {
-        inst_done_i\[7\]
+      1715.6 {
+        lp_tag_rsp_i\[1\]
       }
-      1768.8 {
-        lp_rd_rsp_i\[108\]
-      }
-      1769.6 {
-        lp_rd_rsp_i\[70\]
-      }
-      1770.9 {
-        lp_rd_rsp_i\[107\]
-      }
-      1772.0 {
-        lp_rd_rsp_i\[105\]
-      }
-      1774.7 {
-        lp_rd_rsp_i\[15\] lp_rd_rsp_i\[83\]
-      }
-      1777.0 {
-        lp_rd_rsp_i\[26\]
-      }
-      1777.8 {
-        lp_rd_rsp_i\[45\]
-      }
-      1779.3 {
-        lp_rd_rsp_i\[111\]
-      }
-      1780.1 {
-        lp_rd_rsp_i\[78\] lp_rd_rsp_i\[81\]
-      }
-      1782.3 {
-        inst_done_i\[6\] inst_done_i\[9\] inst_done_i\[12\]
-      }
-      1782.6 {
-        lp_rd_rsp_i\[23\] lp_rd_rsp_i\[25\]
-      }
-      1783.0 {
-        lp_rd_rsp_i\[103\]
-      }
-      1786.7 {
-        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[72\]
-      }
-      1786.9 {
-        lp_rd_rsp_i\[43\]
-      }
-      1789.5 {
-        lp_rd_rsp_i\[77\]
-      }
-      1790.8 {
-        lp_rd_rsp_i\[10\] lp_rd_rsp_i\[76\]
-      }
-      1796.1 {
-        lp_rd_rsp_i\[12\]
-      }
-      1797.8 {
-        lp_rd_rsp_i\[4\] lp_rd_rsp_i\[8\] lp_rd_rsp_i\[9\] lp_rd_rsp_i\[71\] lp_rd_rsp_i\[75\]
-        lp_rd_rsp_i\[97\]
-      }
-      1798.4 {
-        lp_rd_rsp_i\[109\]
-      }
-      1799.0 {
-        lp_rd_rsp_i\[30\] lp_rd_rsp_i\[47\]
-      }
-      1801.3 {
-        lp_rd_rsp_i\[82\]
-      }
-      1803.2 {
-        lp_rd_rsp_i\[3\]
-      }
-      1804.3 {
-        lp_rd_rsp_i\[20\] lp_rd_rsp_i\[24\] lp_rd_rsp_i\[31\] lp_rd_rsp_i\[35\] lp_rd_rsp_i\[44\]
-      }
-      1805.0 {
-        lp_tag_rsp_i\[18\]
-      }
-      1807.5 {
-        lp_rd_rsp_i\[69\]
-      }
-      1808.6 {
-        lp_rd_rsp_i\[7\] lp_rd_rsp_i\[84\] lp_rd_rsp_i\[90\] lp_rd_rsp_i\[99\]
-      }
-      1809.6 {
-        lp_rd_rsp_i\[29\] lp_rd_rsp_i\[98\]
-      }
-      1813.9 {
-        lp_rd_rsp_i\[6\] lp_rd_rsp_i\[87\]
-      }
-      1814.8 {
-        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[36\]
-      }
-      1819.1 {
-        lp_rd_rsp_i\[74\]
-      }
-      1820.0 {
-        lp_rd_rsp_i\[27\]
-      }
-      1821.9 {
-        lp_rd_rsp_i\[13\]
-      }
-      1824.3 {
-        lp_rd_rsp_i\[68\] lp_rd_rsp_i\[85\]
-      }
-      1826.5 {
-        lp_rd_rsp_i\[79\]
-      }
-      1829.5 {
-        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[94\]
-      }
-      1830.1 {
-        lp_rd_rsp_i\[100\]
-      }
-      1834.5 {
-        lp_rd_rsp_i\[96\]
-      }
-      1835.1 {
-        lp_rd_rsp_i\[33\]
-      }
-      1836.6 {
+      1718.4 {
         lp_tag_rsp_i\[4\]
       }
-      1839.6 {
-        lp_rd_rsp_i\[22\] lp_rd_rsp_i\[89\] lp_rd_rsp_i\[91\] lp_rd_rsp_i\[95\]
+      1723.4 {
+        lp_rd_rsp_i\[49\] lp_rd_rsp_i\[59\]
       }
-      1843.2 {
-        lp_rd_rsp_i\[80\]
+      1724.2 {
+        lp_rd_rsp_i\[38\]
       }
-      1844.5 {
-        lp_rd_rsp_i\[73\]
+      1724.4 {
+        lp_rd_rsp_i\[56\] lp_rd_rsp_i\[57\]
       }
-      1848.4 {
-        lp_rd_rsp_i\[11\]
+      1727.4 {
+        lp_rd_rsp_i\[98\]
       }
-      1849.4 {
-        lp_rd_rsp_i\[88\]
+      1728.2 {
+        inst_done_i\[11\]
       }
-      1865.4 {
-        drain_ready_i
+      1729.9 {
+        lp_rd_rsp_i\[36\] lp_rd_rsp_i\[40\] lp_rd_rsp_i\[101\]
       }
-      1868.7 {
-        lp_tag_rsp_i\[19\]
+      1731.3 {
+        lp_rd_rsp_i\[113\]
       }
-      1884.9 {
+      1733.2 {
+        lp_rd_rsp_i\[77\]
+      }
+      1734.5 {
+        lp_rd_rsp_i\[50\]
+      }
+      1735.5 {
+        lp_rd_rsp_i\[20\]
+      }
+      1741.1 {
+        lp_rd_rsp_i\[84\]
+      }
+      1741.7 {
+        lp_tag_rsp_i\[15\]
+      }
+      1743.3 {
+        lp_rd_rsp_i\[37\] lp_rd_rsp_i\[39\] lp_rd_rsp_i\[45\] lp_rd_rsp_i\[104\] lp_rd_rsp_i\[110\]
+      }
+      1745.4 {
+        lp_rd_rsp_i\[60\]
+      }
+      1748.0 {
+        lp_rd_rsp_i\[44\]
+      }
+      1748.7 {
+        lp_rd_rsp_i\[107\] lp_rd_rsp_i\[111\] lp_rd_rsp_i\[114\]
+      }
+      1749.3 {
+        lp_rd_rsp_i\[47\]
+      }
+      1750.1 {
+        lp_rd_rsp_i\[81\] lp_rd_rsp_i\[82\]
+      }
+      1754.1 {
+        lp_rd_rsp_i\[41\] lp_rd_rsp_i\[48\] lp_rd_rsp_i\[115\]
+      }
+      1759.2 {
+        lp_rd_rsp_i\[46\]
+      }
+      1759.4 {
+        lp_rd_rsp_i\[109\]
+      }
+      1761.0 {
+        lp_rd_rsp_i\[17\]
+      }
+      1762.9 {
+        lp_rd_rsp_i\[99\] lp_rd_rsp_i\[106\]
+      }
+      1768.2 {
+        lp_rd_rsp_i\[76\] lp_rd_rsp_i\[103\]
+      }
+      1770.2 {
+        lp_rd_rsp_i\[92\]
+      }
+      1771.8 {
+        lp_rd_rsp_i\[79\]
+      }
+      1772.2 {
+        lp_rd_rsp_i\[14\] lp_rd_rsp_i\[16\] lp_rd_rsp_i\[85\]
+      }
+      1772.6 {
+        lp_rd_rsp_i\[3\] lp_rd_rsp_i\[7\]
+      }
+      1773.1 {
         lp_tag_rsp_i\[5\]
       }
-      1889.8 {
+      1773.4 {
+        lp_rd_rsp_i\[105\]
+      }
+      1773.9 {
+        lp_rd_rsp_i\[43\] lp_rd_rsp_i\[97\]
+      }
+      1774.4 {
+        lp_rd_rsp_i\[26\]
+      }
+      1775.9 {
+        snp_line_i
+      }
+      1777.1 {
+        lp_rd_rsp_i\[83\]
+      }
+      1777.7 {
+        lp_rd_rsp_i\[87\]
+      }
+      1779.3 {
+        lp_rd_rsp_i\[88\] lp_rd_rsp_i\[91\]
+      }
+      1780.8 {
+        lp_rd_rsp_i\[100\]
+      }
+      1783.2 {
+        lp_rd_rsp_i\[89\]
+      }
+      1784.1 {
+        lp_rd_rsp_i\[25\]
+      }
+      1784.7 {
+        lp_rd_rsp_i\[90\] lp_rd_rsp_i\[95\]
+      }
+      1785.7 {
+        lp_rd_rsp_i\[27\] lp_rd_rsp_i\[33\] lp_rd_rsp_i\[42\]
+      }
+      1788.3 {
+        lp_rd_rsp_i\[75\]
+      }
+      1788.6 {
+        lp_rd_rsp_i\[10\]
+      }
+      1789.8 {
+        lp_rd_rsp_i\[2\] lp_rd_rsp_i\[24\]
+      }
+      1790.0 {
+        lp_rd_rsp_i\[94\]
+      }
+      1792.6 {
+        lp_rd_rsp_i\[32\] lp_rd_rsp_i\[78\]
+      }
+      1793.9 {
+        lp_rd_rsp_i\[13\]
+      }
+      1794.0 {
+        lp_rd_rsp_i\[9\]
+      }
+      1795.2 {
+        lp_rd_rsp_i\[86\] lp_rd_rsp_i\[93\]
+      }
+      1795.3 {
+        lp_rd_rsp_i\[4\] lp_rd_rsp_i\[5\] lp_rd_rsp_i\[23\]
+      }
+      1796.7 {
+        lp_rd_rsp_i\[31\]
+      }
+      1800.9 {
+        lp_rd_rsp_i\[70\]
+      }
+      1802.1 {
+        lp_rd_rsp_i\[18\] lp_rd_rsp_i\[30\] lp_rd_rsp_i\[34\]
+      }
+      1803.3 {
+        lp_rd_rsp_i\[108\]
+      }
+      1804.4 {
+        lp_rd_rsp_i\[68\]
+      }
+      1807.4 {
+        lp_rd_rsp_i\[29\]
+      }
+      1808.4 {
+        lp_rd_rsp_i\[11\] lp_rd_rsp_i\[15\]
+      }
+      1811.6 {
+        inst_done_i\[12\]
+      }
+      1817.0 {
+        lp_rd_rsp_i\[69\]
+      }
+      1817.9 {
+        lp_rd_rsp_i\[96\]
+      }
+      1822.3 {
+        lp_rd_rsp_i\[8\] lp_rd_rsp_i\[73\]
+      }
+      1823.1 {
+        lp_rd_rsp_i\[35\] lp_rd_rsp_i\[80\]
+      }
+      1826.7 {
+        lp_rd_rsp_i\[72\] lp_rd_rsp_i\[74\]
+      }
+      1827.5 {
+        lp_rd_rsp_i\[71\]
+      }
+      1828.2 {
+        lp_rd_rsp_i\[28\]
+      }
+      1828.4 {
+        lp_tag_rsp_i\[18\]
+      }
+      1833.3 {
+        lp_rd_rsp_i\[21\]
+      }
+      1837.7 {
+        lp_rd_rsp_i\[6\]
+      }
+      1838.3 {
+        lp_rd_rsp_i\[22\]
+      }
+      1843.2 {
+        lp_rd_rsp_i\[19\]
+      }
+      1845.9 {
+        lp_tag_rsp_i\[19\]
+      }
+      1876.6 {
+        lp_rd_rsp_i\[12\]
+      }
+      1896.3 {
+        drain_ready_i
+      }
+      1920.6 {
+        m_loss_next_i\[12\]
+      }
+      1923.7 {
         inst_done_i\[1\]
       }
-      1948.3 {
+      1963.9 {
         own_probe_ready_i
+      }
+      1977.0 {
+        lp_tag_rsp_i\[2\]
       }
       1978.9 {
         sib_win_txn_i\[0\]
       }
-      1998.2 {
-        m_loss_next_i\[12\]
-      }
-      1999.0 {
-        lp_miss_rsp_i\[6\]
-      }
-      2008.3 {
-        inst_done_i\[0\]
-      }
-      2030.1 {
+      2014.6 {
         lp_miss_rsp_i\[7\]
       }
-      2040.6 {
-        lp_miss_rsp_i\[4\]
+      2027.6 {
+        lp_miss_rsp_i\[4\] lp_miss_rsp_i\[6\]
       }
-      2050.1 {
-        lp_miss_rsp_i\[8\]
-      }
-      2051.3 {
-        lp_miss_rsp_i\[5\]
-      }
-      2056.7 {
-        lp_miss_rsp_i\[3\]
-      }
-      2058.6 {
-        lp_miss_rsp_i\[9\]
-      }
-      2072.7 {
-        inst_done_i\[11\]
-      }
-      2080.7 {
-        lp_miss_rsp_i\[18\]
-      }
-      2091.2 {
-        lp_miss_rsp_i\[17\]
-      }
-      2097.8 {
-        inst_done_i\[2\] inst_done_i\[10\]
-      }
-      2101.7 {
+      2027.9 {
         lp_tag_rsp_i\[16\]
       }
-      2104.9 {
+      2032.9 {
+        lp_miss_rsp_i\[3\]
+      }
+      2041.9 {
+        inst_done_i\[0\] inst_done_i\[9\]
+      }
+      2056.8 {
         scrub_ready_i
       }
-      2118.1 {
+      2064.6 {
+        lp_miss_rsp_i\[8\]
+      }
+      2076.6 {
+        lp_miss_rsp_i\[5\]
+      }
+      2089.1 {
+        inst_done_i\[6\]
+      }
+      2095.3 {
+        inst_done_i\[2\]
+      }
+      2097.2 {
+        lp_miss_rsp_i\[9\]
+      }
+      2101.5 {
+        inst_done_i\[7\] inst_done_i\[8\]
+      }
+      2111.7 {
+        lp_miss_rsp_i\[17\]
+      }
+      2112.9 {
+        lp_miss_rsp_i\[18\]
+      }
+      2124.8 {
+        inst_done_i\[10\]
+      }
+      2141.0 {
         lp_miss_rsp_i\[19\]
       }
-      2133.5 {
-        lp_miss_rsp_i\[14\]
-      }
-      2138.9 {
-        lp_miss_rsp_i\[15\] lp_miss_rsp_i\[16\]
-      }
-      2151.2 {
-        m_loss_next_i\[2\]
-      }
-      2156.7 {
-        lp_tag_rsp_i\[2\]
-      }
-      2160.2 {
-        m_loss_next_i\[3\]
-      }
-      2170.7 {
+      2143.7 {
         m_loss_next_i\[4\]
       }
-      2180.1 {
-        lp_miss_rsp_i\[20\]
+      2149.4 {
+        m_loss_next_i\[2\]
       }
-      2195.0 {
-        lp_miss_rsp_i\[21\]
+      2156.8 {
+        m_loss_next_i\[3\]
       }
-      2207.1 {
-        lp_tag_rsp_i\[17\]
+      2159.2 {
+        lp_miss_rsp_i\[14\]
       }
-      2218.2 {
-        lp_tag_rsp_i\[20\] lp_tag_rsp_i\[21\]
-      }
-      2227.7 {
-        lp_bank_busy_i\[0\]
-      }
-      2239.1 {
-        lp_bank_busy_i\[1\]
-      }
-      2243.0 {
-        lp_miss_rsp_i\[10\]
-      }
-      2246.4 {
-        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[1\] lp_miss_rsp_i\[2\]
-      }
-      2253.6 {
+      2168.0 {
         lp_tag_rsp_i\[3\]
       }
-      2268.8 {
-        lp_tag_rsp_i\[6\]
+      2170.0 {
+        lp_miss_rsp_i\[15\]
       }
-      2273.2 {
-        lp_tag_rsp_i\[7\]
+      2181.0 {
+        lp_miss_rsp_i\[16\]
       }
-      2288.6 {
-        lp_miss_rsp_i\[11\] lp_miss_rsp_i\[12\] lp_miss_rsp_i\[13\]
+      2187.2 {
+        lp_miss_rsp_i\[20\]
       }
-      2299.8 {
-        lp_rd_rsp_i\[0\]
+      2193.8 {
+        lp_bank_busy_i\[0\]
       }
-      2311.5 {
+      2197.4 {
+        lp_tag_rsp_i\[6\] lp_tag_rsp_i\[7\]
+      }
+      2201.3 {
+        lp_tag_rsp_i\[21\]
+      }
+      2203.7 {
+        lp_bank_busy_i\[1\]
+      }
+      2206.0 {
+        lp_miss_rsp_i\[21\]
+      }
+      2209.1 {
+        lp_tag_rsp_i\[17\]
+      }
+      2220.2 {
+        lp_tag_rsp_i\[20\]
+      }
+      2231.4 {
+        lp_miss_rsp_i\[10\]
+      }
+      2257.6 {
+        lp_miss_rsp_i\[0\] lp_miss_rsp_i\[1\] lp_miss_rsp_i\[2\]
+      }
+      2259.5 {
         lp_rd_rsp_i\[66\]
       }
-      2317.7 {
+      2294.0 {
+        lp_miss_rsp_i\[11\] lp_miss_rsp_i\[12\]
+      }
+      2295.3 {
+        lp_miss_rsp_i\[13\]
+      }
+      2317.5 {
+        lp_rd_rsp_i\[0\]
+      }
+      2334.4 {
         lp_rd_rsp_i\[1\]
       }
-      2334.8 {
+      2337.8 {
         lp_rd_rsp_i\[67\]
       }
-      2468.8 {
-        lp_tag_rsp_i\[22\]
-      }
-      2472.0 {
-        lp_tag_rsp_i\[23\]
-      }
-      2487.7 {
+      2457.3 {
         lp_tag_rsp_i\[8\]
       }
-      2508.1 {
+      2467.7 {
+        lp_tag_rsp_i\[23\]
+      }
+      2469.9 {
         lp_tag_rsp_i\[9\]
+      }
+      2475.3 {
+        lp_tag_rsp_i\[22\]
       }
     }
     output {
-      434.5 {
+      417.6 {
         lp_miss_req_o\[156\]
       }
-      440.3 {
+      423.0 {
         lp_miss_req_o\[53\]
       }
-      446.9 {
-        unc_st_o\[41\]
-      }
-      458.1 {
-        unc_st_o\[13\] unc_st_o\[43\] unc_st_o\[53\] unc_st_o\[59\]
-      }
-      459.5 {
-        unc_st_o\[21\] unc_st_o\[24\] unc_st_o\[27\] unc_st_o\[49\] unc_st_o\[68\] unc_st_o\[70\]
-      }
-      461.0 {
-        unc_st_o\[17\] unc_st_o\[19\] unc_st_o\[26\] unc_st_o\[34\] unc_st_o\[35\] unc_st_o\[36\]
-        unc_st_o\[37\] unc_st_o\[47\] unc_st_o\[51\] unc_st_o\[56\] unc_st_o\[57\]
-      }
-      462.4 {
-        unc_st_o\[12\] unc_st_o\[20\] unc_st_o\[40\] unc_st_o\[50\] unc_st_o\[52\] unc_st_o\[54\]
-        unc_st_o\[58\]
-      }
-      463.9 {
-        unc_st_o\[46\] unc_st_o\[63\] unc_st_o\[64\]
-      }
-      465.4 {
-        unc_st_o\[60\] unc_st_o\[65\] unc_st_o\[67\] unc_st_o\[69\]
-      }
-      466.8 {
-        unc_st_o\[23\] unc_st_o\[33\]
-      }
-      468.3 {
-        unc_st_o\[16\] unc_st_o\[22\] unc_st_o\[42\]
-      }
-      469.8 {
-        unc_st_o\[15\] unc_st_o\[18\] unc_st_o\[25\] unc_st_o\[28\] unc_st_o\[29\] unc_st_o\[30\]
-        unc_st_o\[31\] unc_st_o\[32\] unc_st_o\[39\] unc_st_o\[45\] unc_st_o\[48\] unc_st_o\[71\]
-      }
-      471.3 {
-        unc_st_o\[55\] unc_st_o\[66\] unc_st_o\[73\]
-      }
-      474.4 {
-        unc_st_o\[44\]
-      }
-      475.9 {
-        unc_st_o\[72\] unc_st_o\[74\] unc_st_o\[75\]
-      }
-      477.5 {
-        unc_st_o\[62\]
-      }
-      479.0 {
-        unc_st_o\[14\]
-      }
-      498.8 {
+      444.6 {
         unc_st_o\[2\]
       }
-      542.6 {
-        drain_req_o\[2\]
+      455.6 {
+        unc_st_o\[17\] unc_st_o\[29\] unc_st_o\[37\]
       }
-      543.0 {
-        txn_ev_o\[16\]
+      458.5 {
+        unc_st_o\[24\] unc_st_o\[27\] unc_st_o\[34\]
       }
-      545.0 {
-        txn_ev_o\[15\]
+      459.9 {
+        unc_st_o\[57\]
       }
-      578.9 {
-        unc_st_o\[11\]
+      461.4 {
+        unc_st_o\[12\] unc_st_o\[16\] unc_st_o\[18\] unc_st_o\[19\] unc_st_o\[23\] unc_st_o\[26\]
+        unc_st_o\[31\] unc_st_o\[32\] unc_st_o\[36\] unc_st_o\[39\] unc_st_o\[40\] unc_st_o\[46\]
+        unc_st_o\[49\] unc_st_o\[51\] unc_st_o\[52\] unc_st_o\[53\] unc_st_o\[56\] unc_st_o\[59\]
+        unc_st_o\[67\] unc_st_o\[69\] unc_st_o\[74\]
       }
-      581.7 {
-        txn_ev_o\[3\]
+      462.9 {
+        unc_st_o\[13\] unc_st_o\[14\] unc_st_o\[42\] unc_st_o\[54\] unc_st_o\[71\]
       }
-      585.9 {
-        txn_ev_o\[2\]
+      464.4 {
+        unc_st_o\[47\]
       }
-      590.5 {
-        unc_st_o\[4\] unc_st_o\[5\] unc_st_o\[6\] unc_st_o\[7\] unc_st_o\[8\] unc_st_o\[9\]
+      465.9 {
+        unc_st_o\[22\] unc_st_o\[28\]
       }
-      593.7 {
-        st_idle_o
+      467.4 {
+        unc_st_o\[25\] unc_st_o\[33\] unc_st_o\[50\] unc_st_o\[55\] unc_st_o\[66\] unc_st_o\[73\]
       }
-      600.1 {
-        unc_st_o\[38\]
+      468.9 {
+        unc_st_o\[20\] unc_st_o\[21\] unc_st_o\[30\] unc_st_o\[35\] unc_st_o\[65\] unc_st_o\[72\]
+        unc_st_o\[75\]
       }
-      607.5 {
-        unc_st_o\[10\]
+      472.0 {
+        unc_st_o\[41\]
       }
-      615.2 {
+      473.5 {
+        unc_st_o\[45\] unc_st_o\[64\] unc_st_o\[68\]
+      }
+      475.1 {
+        unc_st_o\[43\] unc_st_o\[44\] unc_st_o\[48\] unc_st_o\[58\] unc_st_o\[62\] unc_st_o\[70\]
+      }
+      476.6 {
         unc_st_o\[61\]
       }
-      616.7 {
+      479.8 {
+        unc_st_o\[63\]
+      }
+      544.2 {
+        txn_ev_o\[15\]
+      }
+      548.3 {
+        txn_ev_o\[16\]
+      }
+      566.2 {
+        unc_st_o\[60\]
+      }
+      575.2 {
+        unc_st_o\[38\]
+      }
+      585.4 {
+        txn_ev_o\[2\] txn_ev_o\[3\]
+      }
+      586.8 {
+        unc_st_o\[15\]
+      }
+      589.2 {
+        drain_req_o\[2\] unc_st_o\[11\]
+      }
+      598.9 {
+        unc_st_o\[4\] unc_st_o\[5\] unc_st_o\[6\] unc_st_o\[7\] unc_st_o\[8\] unc_st_o\[9\]
+        unc_st_o\[10\]
+      }
+      603.7 {
         ld_rsp_valid_o\[1\]
       }
-      621.1 {
+      613.9 {
         pf_train_o\[187\]
       }
-      622.9 {
-        txn_ev_o\[11\]
-      }
-      642.5 {
-        lp_miss_req_o\[14\] lp_miss_req_o\[15\]
-      }
-      646.3 {
-        txn_ev_o\[14\]
-      }
-      648.4 {
-        pf_train_o\[93\]
-      }
-      650.4 {
-        unc_st_o\[79\]
-      }
-      654.9 {
+      615.1 {
         ld_rsp_valid_o\[0\]
       }
-      662.1 {
-        own_probe_o\[0\] own_probe_o\[16\] own_probe_o\[24\] own_probe_o\[25\] own_probe_o\[30\]
-        own_probe_o\[36\] own_probe_o\[41\] own_probe_o\[42\] own_probe_o\[44\] own_probe_o\[45\]
+      616.0 {
+        txn_ev_o\[11\]
       }
-      665.1 {
-        own_probe_o\[14\] own_probe_o\[28\] own_probe_o\[40\] own_probe_o\[47\]
+      623.1 {
+        st_idle_o\[0\]
       }
-      665.6 {
+      624.6 {
+        pf_train_o\[93\]
+      }
+      632.7 {
+        own_probe_o\[39\]
+      }
+      641.1 {
+        unc_st_o\[79\]
+      }
+      641.9 {
         unc_st_o\[80\]
       }
-      668.1 {
-        own_probe_o\[13\] own_probe_o\[15\] own_probe_o\[17\] own_probe_o\[18\] own_probe_o\[19\]
-        own_probe_o\[20\] own_probe_o\[21\] own_probe_o\[22\] own_probe_o\[23\] own_probe_o\[26\]
-        own_probe_o\[27\] own_probe_o\[29\] own_probe_o\[31\] own_probe_o\[32\] own_probe_o\[33\]
-        own_probe_o\[34\] own_probe_o\[35\] own_probe_o\[37\] own_probe_o\[38\] own_probe_o\[39\]
-        own_probe_o\[43\] own_probe_o\[46\]
+      644.0 {
+        st_idle_o\[1\]
       }
-      674.8 {
-        lp_miss_req_o\[12\]
+      647.4 {
+        txn_ev_o\[14\]
       }
-      678.9 {
-        txn_ev_o\[1\]
+      657.9 {
+        lp_miss_req_o\[15\]
       }
-      683.7 {
-        txn_ev_o\[13\]
-      }
-      688.6 {
-        lp_miss_req_o\[118\]
-      }
-      706.4 {
-        txn_ev_o\[24\]
-      }
-      709.8 {
-        drain_req_o\[0\] own_probe_o\[1\]
-      }
-      718.1 {
-        lp_miss_req_o\[16\]
-      }
-      725.9 {
-        lp_miss_req_o\[10\] lp_miss_req_o\[11\] lp_miss_req_o\[13\] lp_miss_req_o\[42\]
-      }
-      727.4 {
+      660.6 {
         txn_ev_o\[0\]
       }
-      730.6 {
+      664.5 {
+        own_probe_o\[0\] own_probe_o\[1\]
+      }
+      667.5 {
+        own_probe_o\[13\] own_probe_o\[14\] own_probe_o\[15\] own_probe_o\[16\] own_probe_o\[17\]
+        own_probe_o\[18\] own_probe_o\[19\] own_probe_o\[20\] own_probe_o\[21\] own_probe_o\[22\]
+        own_probe_o\[23\] own_probe_o\[24\] own_probe_o\[25\] own_probe_o\[26\] own_probe_o\[27\]
+        own_probe_o\[28\] own_probe_o\[29\] own_probe_o\[30\] own_probe_o\[31\] own_probe_o\[32\]
+        own_probe_o\[33\] own_probe_o\[34\] own_probe_o\[35\] own_probe_o\[36\] own_probe_o\[37\]
+        own_probe_o\[38\] own_probe_o\[40\] own_probe_o\[41\] own_probe_o\[43\] own_probe_o\[44\]
+        own_probe_o\[45\] own_probe_o\[46\] own_probe_o\[47\]
+      }
+      670.6 {
+        own_probe_o\[42\]
+      }
+      671.2 {
+        lp_miss_req_o\[14\]
+      }
+      673.6 {
+        txn_ev_o\[13\]
+      }
+      678.1 {
+        lp_miss_req_o\[118\]
+      }
+      681.8 {
+        txn_ev_o\[24\]
+      }
+      688.8 {
+        txn_ev_o\[1\]
+      }
+      716.8 {
         ld_cor_valid_o\[0\]
       }
-      733.8 {
-        lp_miss_req_o\[44\] lp_miss_req_o\[115\]
+      722.4 {
+        lp_miss_req_o\[12\]
       }
-      741.9 {
-        lp_miss_req_o\[43\]
+      727.4 {
+        drain_req_o\[0\]
       }
-      742.7 {
+      728.5 {
         ld_cor_valid_o\[1\]
       }
-      758.7 {
-        lp_miss_req_o\[49\] lp_miss_req_o\[50\] lp_miss_req_o\[141\] lp_miss_req_o\[153\]
+      749.8 {
+        drain_req_o\[42\] drain_req_o\[46\] drain_req_o\[66\] drain_req_o\[82\] drain_req_o\[87\]
+        drain_req_o\[98\] drain_req_o\[99\] drain_req_o\[106\] drain_req_o\[108\] drain_req_o\[109\]
+        drain_req_o\[117\] drain_req_o\[121\] drain_req_o\[129\] drain_req_o\[178\]
+        drain_req_o\[181\] drain_req_o\[187\] drain_req_o\[188\] drain_req_o\[189\]
+        drain_req_o\[190\] drain_req_o\[191\] drain_req_o\[192\] drain_req_o\[196\]
+        drain_req_o\[202\] drain_req_o\[207\] drain_req_o\[227\] drain_req_o\[229\]
+        drain_req_o\[237\] drain_req_o\[238\] drain_req_o\[245\] drain_req_o\[253\]
+        drain_req_o\[255\] drain_req_o\[261\] drain_req_o\[269\] drain_req_o\[279\]
+        drain_req_o\[282\] drain_req_o\[285\] drain_req_o\[286\] drain_req_o\[287\]
       }
-      767.3 {
+      753.7 {
+        drain_req_o\[37\] drain_req_o\[38\] drain_req_o\[39\] drain_req_o\[40\] drain_req_o\[41\]
+        drain_req_o\[43\] drain_req_o\[45\] drain_req_o\[47\] drain_req_o\[48\] drain_req_o\[50\]
+        drain_req_o\[51\] drain_req_o\[52\] drain_req_o\[54\] drain_req_o\[56\] drain_req_o\[57\]
+        drain_req_o\[58\] drain_req_o\[59\] drain_req_o\[61\] drain_req_o\[63\] drain_req_o\[64\]
+        drain_req_o\[65\] drain_req_o\[67\] drain_req_o\[68\] drain_req_o\[78\] drain_req_o\[80\]
+        drain_req_o\[84\] drain_req_o\[85\] drain_req_o\[86\] drain_req_o\[89\] drain_req_o\[91\]
+        drain_req_o\[93\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[101\]
+        drain_req_o\[102\] drain_req_o\[103\] drain_req_o\[105\] drain_req_o\[107\]
+        drain_req_o\[110\] drain_req_o\[111\] drain_req_o\[112\] drain_req_o\[114\]
+        drain_req_o\[115\] drain_req_o\[116\] drain_req_o\[118\] drain_req_o\[119\]
+        drain_req_o\[120\] drain_req_o\[122\] drain_req_o\[123\] drain_req_o\[124\]
+        drain_req_o\[126\] drain_req_o\[142\] drain_req_o\[144\] drain_req_o\[145\]
+        drain_req_o\[150\] drain_req_o\[151\] drain_req_o\[154\] drain_req_o\[158\]
+        drain_req_o\[160\] drain_req_o\[162\] drain_req_o\[163\] drain_req_o\[175\]
+        drain_req_o\[180\] drain_req_o\[185\] drain_req_o\[186\] drain_req_o\[195\]
+        drain_req_o\[210\] drain_req_o\[215\] drain_req_o\[216\] drain_req_o\[217\]
+        drain_req_o\[222\] drain_req_o\[224\] drain_req_o\[228\] drain_req_o\[235\]
+        drain_req_o\[236\] drain_req_o\[240\] drain_req_o\[241\] drain_req_o\[242\]
+        drain_req_o\[243\] drain_req_o\[244\] drain_req_o\[246\] drain_req_o\[247\]
+        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[254\] drain_req_o\[257\]
+        drain_req_o\[258\] drain_req_o\[259\] drain_req_o\[260\] drain_req_o\[273\]
+        drain_req_o\[276\] drain_req_o\[288\] drain_req_o\[289\] drain_req_o\[291\]
+        drain_req_o\[292\]
+      }
+      763.9 {
         lp_miss_req_o\[17\] lp_miss_req_o\[18\] lp_miss_req_o\[19\] lp_miss_req_o\[20\]
         lp_miss_req_o\[21\] lp_miss_req_o\[22\] lp_miss_req_o\[23\] lp_miss_req_o\[24\]
         lp_miss_req_o\[25\] lp_miss_req_o\[26\] lp_miss_req_o\[27\] lp_miss_req_o\[28\]
         lp_miss_req_o\[29\] lp_miss_req_o\[30\] lp_miss_req_o\[31\] lp_miss_req_o\[32\]
-        lp_miss_req_o\[33\] lp_miss_req_o\[34\] lp_miss_req_o\[35\] lp_miss_req_o\[36\]
-        lp_miss_req_o\[46\] lp_miss_req_o\[47\] lp_miss_req_o\[48\] lp_miss_req_o\[51\]
-        lp_miss_req_o\[120\] lp_miss_req_o\[121\] lp_miss_req_o\[122\] lp_miss_req_o\[123\]
-        lp_miss_req_o\[124\] lp_miss_req_o\[125\] lp_miss_req_o\[126\] lp_miss_req_o\[127\]
-        lp_miss_req_o\[128\] lp_miss_req_o\[129\] lp_miss_req_o\[130\] lp_miss_req_o\[131\]
-        lp_miss_req_o\[132\] lp_miss_req_o\[133\] lp_miss_req_o\[134\] lp_miss_req_o\[135\]
-        lp_miss_req_o\[136\] lp_miss_req_o\[137\] lp_miss_req_o\[138\] lp_miss_req_o\[139\]
+        lp_miss_req_o\[35\] lp_miss_req_o\[36\] lp_miss_req_o\[42\] lp_miss_req_o\[120\]
+        lp_miss_req_o\[121\] lp_miss_req_o\[122\] lp_miss_req_o\[124\] lp_miss_req_o\[125\]
+        lp_miss_req_o\[126\] lp_miss_req_o\[127\] lp_miss_req_o\[128\] lp_miss_req_o\[129\]
+        lp_miss_req_o\[130\] lp_miss_req_o\[131\] lp_miss_req_o\[132\] lp_miss_req_o\[134\]
+        lp_miss_req_o\[135\]
       }
-      776.2 {
-        lp_miss_req_o\[37\] lp_miss_req_o\[39\] lp_miss_req_o\[45\] lp_miss_req_o\[143\]
-        lp_miss_req_o\[145\] lp_miss_req_o\[147\] lp_miss_req_o\[152\] lp_miss_req_o\[154\]
+      765.5 {
+        drain_req_o\[277\]
       }
-      785.3 {
-        lp_miss_req_o\[140\] lp_miss_req_o\[142\] lp_miss_req_o\[146\] lp_miss_req_o\[148\]
-        lp_miss_req_o\[150\]
+      772.8 {
+        lp_miss_req_o\[44\] lp_miss_req_o\[50\] lp_miss_req_o\[153\]
       }
-      789.5 {
-        drain_req_o\[222\]
+      773.6 {
+        drain_req_o\[44\] drain_req_o\[49\] drain_req_o\[53\] drain_req_o\[55\] drain_req_o\[60\]
+        drain_req_o\[62\] drain_req_o\[77\] drain_req_o\[79\] drain_req_o\[81\] drain_req_o\[83\]
+        drain_req_o\[88\] drain_req_o\[90\] drain_req_o\[92\] drain_req_o\[94\] drain_req_o\[100\]
+        drain_req_o\[104\] drain_req_o\[113\] drain_req_o\[125\] drain_req_o\[127\]
+        drain_req_o\[128\] drain_req_o\[131\] drain_req_o\[132\] drain_req_o\[141\]
+        drain_req_o\[143\] drain_req_o\[146\] drain_req_o\[147\] drain_req_o\[148\]
+        drain_req_o\[149\] drain_req_o\[152\] drain_req_o\[155\] drain_req_o\[157\]
+        drain_req_o\[159\] drain_req_o\[161\] drain_req_o\[164\] drain_req_o\[173\]
+        drain_req_o\[174\] drain_req_o\[176\] drain_req_o\[177\] drain_req_o\[179\]
+        drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[184\] drain_req_o\[193\]
+        drain_req_o\[194\] drain_req_o\[197\] drain_req_o\[199\] drain_req_o\[200\]
+        drain_req_o\[203\] drain_req_o\[204\] drain_req_o\[205\] drain_req_o\[206\]
+        drain_req_o\[208\] drain_req_o\[209\] drain_req_o\[211\] drain_req_o\[212\]
+        drain_req_o\[213\] drain_req_o\[214\] drain_req_o\[218\] drain_req_o\[219\]
+        drain_req_o\[220\] drain_req_o\[223\] drain_req_o\[225\] drain_req_o\[226\]
+        drain_req_o\[230\] drain_req_o\[239\] drain_req_o\[250\] drain_req_o\[251\]
+        drain_req_o\[252\] drain_req_o\[256\] drain_req_o\[262\] drain_req_o\[263\]
+        drain_req_o\[264\] drain_req_o\[265\] drain_req_o\[267\] drain_req_o\[268\]
+        drain_req_o\[270\] drain_req_o\[271\] drain_req_o\[272\] drain_req_o\[274\]
+        drain_req_o\[275\] drain_req_o\[278\] drain_req_o\[280\] drain_req_o\[281\]
+        drain_req_o\[283\] drain_req_o\[284\] drain_req_o\[290\]
       }
-      793.7 {
-        drain_req_o\[142\] drain_req_o\[205\] drain_req_o\[206\] drain_req_o\[230\]
-        drain_req_o\[278\]
+      781.9 {
+        lp_miss_req_o\[37\] lp_miss_req_o\[38\] lp_miss_req_o\[46\] lp_miss_req_o\[48\]
+        lp_miss_req_o\[51\] lp_miss_req_o\[119\] lp_miss_req_o\[140\] lp_miss_req_o\[141\]
+        lp_miss_req_o\[142\] lp_miss_req_o\[154\]
       }
-      794.5 {
-        lp_miss_req_o\[38\] lp_miss_req_o\[40\] lp_miss_req_o\[144\]
+      790.3 {
+        drain_req_o\[69\]
       }
-      802.3 {
-        drain_req_o\[133\] drain_req_o\[149\] drain_req_o\[166\] drain_req_o\[214\]
-        drain_req_o\[261\] drain_req_o\[285\] drain_req_o\[286\]
+      791.2 {
+        lp_miss_req_o\[41\] lp_miss_req_o\[47\] lp_miss_req_o\[143\] lp_miss_req_o\[152\]
       }
-      804.0 {
-        lp_miss_req_o\[149\] lp_miss_req_o\[151\]
+      799.0 {
+        drain_req_o\[130\] drain_req_o\[165\]
       }
-      806.7 {
-        drain_req_o\[141\] drain_req_o\[150\] drain_req_o\[157\] drain_req_o\[158\]
-        drain_req_o\[269\] drain_req_o\[270\]
+      800.7 {
+        lp_miss_req_o\[49\] lp_miss_req_o\[145\] lp_miss_req_o\[146\] lp_miss_req_o\[149\]
       }
-      811.1 {
-        drain_req_o\[41\] drain_req_o\[43\] drain_req_o\[55\] drain_req_o\[56\] drain_req_o\[61\]
-        drain_req_o\[66\] drain_req_o\[68\] drain_req_o\[72\] drain_req_o\[74\] drain_req_o\[76\]
-        drain_req_o\[77\] drain_req_o\[78\] drain_req_o\[83\] drain_req_o\[106\] drain_req_o\[111\]
-        drain_req_o\[116\] drain_req_o\[117\] drain_req_o\[121\] drain_req_o\[122\]
-        drain_req_o\[125\] drain_req_o\[126\] drain_req_o\[127\] drain_req_o\[146\]
-        drain_req_o\[156\] drain_req_o\[172\] drain_req_o\[173\] drain_req_o\[188\]
-        drain_req_o\[189\] drain_req_o\[195\] drain_req_o\[196\] drain_req_o\[200\]
-        drain_req_o\[207\] drain_req_o\[210\] drain_req_o\[213\] drain_req_o\[221\]
-        drain_req_o\[233\] drain_req_o\[240\] drain_req_o\[253\] drain_req_o\[254\]
-        drain_req_o\[256\] drain_req_o\[258\] drain_req_o\[272\] drain_req_o\[277\]
-        drain_req_o\[293\]
-      }
-      813.8 {
-        lp_miss_req_o\[41\] lp_miss_req_o\[113\] lp_miss_req_o\[114\] lp_miss_req_o\[117\]
-        lp_miss_req_o\[119\]
-      }
-      815.6 {
-        drain_req_o\[103\] drain_req_o\[139\] drain_req_o\[148\] drain_req_o\[154\]
-        drain_req_o\[163\] drain_req_o\[165\] drain_req_o\[218\] drain_req_o\[220\]
-        drain_req_o\[273\] drain_req_o\[284\] drain_req_o\[292\]
-      }
-      820.1 {
+      807.8 {
         drain_req_o\[3\]
       }
-      824.7 {
-        drain_req_o\[42\] drain_req_o\[47\] drain_req_o\[49\] drain_req_o\[50\] drain_req_o\[53\]
-        drain_req_o\[57\] drain_req_o\[58\] drain_req_o\[59\] drain_req_o\[60\] drain_req_o\[62\]
-        drain_req_o\[63\] drain_req_o\[64\] drain_req_o\[65\] drain_req_o\[69\] drain_req_o\[70\]
-        drain_req_o\[71\] drain_req_o\[73\] drain_req_o\[79\] drain_req_o\[80\] drain_req_o\[81\]
-        drain_req_o\[82\] drain_req_o\[84\] drain_req_o\[87\] drain_req_o\[90\] drain_req_o\[92\]
-        drain_req_o\[100\] drain_req_o\[104\] drain_req_o\[108\] drain_req_o\[109\]
-        drain_req_o\[114\] drain_req_o\[118\] drain_req_o\[119\] drain_req_o\[120\]
-        drain_req_o\[123\] drain_req_o\[124\] drain_req_o\[129\] drain_req_o\[130\]
-        drain_req_o\[131\] drain_req_o\[134\] drain_req_o\[136\] drain_req_o\[138\]
-        drain_req_o\[140\] drain_req_o\[143\] drain_req_o\[144\] drain_req_o\[145\]
-        drain_req_o\[147\] drain_req_o\[152\] drain_req_o\[155\] drain_req_o\[162\]
-        drain_req_o\[164\] drain_req_o\[169\] drain_req_o\[170\] drain_req_o\[171\]
-        drain_req_o\[174\] drain_req_o\[175\] drain_req_o\[176\] drain_req_o\[178\]
-        drain_req_o\[181\] drain_req_o\[182\] drain_req_o\[183\] drain_req_o\[185\]
-        drain_req_o\[186\] drain_req_o\[187\] drain_req_o\[190\] drain_req_o\[191\]
-        drain_req_o\[193\] drain_req_o\[194\] drain_req_o\[198\] drain_req_o\[199\]
-        drain_req_o\[201\] drain_req_o\[202\] drain_req_o\[203\] drain_req_o\[204\]
-        drain_req_o\[209\] drain_req_o\[211\] drain_req_o\[212\] drain_req_o\[219\]
-        drain_req_o\[224\] drain_req_o\[231\] drain_req_o\[232\] drain_req_o\[234\]
-        drain_req_o\[235\] drain_req_o\[236\] drain_req_o\[237\] drain_req_o\[239\]
-        drain_req_o\[248\] drain_req_o\[249\] drain_req_o\[250\] drain_req_o\[251\]
-        drain_req_o\[252\] drain_req_o\[255\] drain_req_o\[257\] drain_req_o\[259\]
-        drain_req_o\[260\] drain_req_o\[262\] drain_req_o\[263\] drain_req_o\[264\]
-        drain_req_o\[265\] drain_req_o\[267\] drain_req_o\[268\] drain_req_o\[271\]
-        drain_req_o\[274\] drain_req_o\[275\] drain_req_o\[276\] drain_req_o\[279\]
-        drain_req_o\[280\] drain_req_o\[282\] drain_req_o\[288\] drain_req_o\[290\]
+      810.5 {
+        lp_miss_req_o\[39\] lp_miss_req_o\[40\] lp_miss_req_o\[117\]
       }
-      829.3 {
-        drain_req_o\[44\] drain_req_o\[45\] drain_req_o\[46\] drain_req_o\[51\] drain_req_o\[94\]
-        drain_req_o\[98\] drain_req_o\[101\] drain_req_o\[102\] drain_req_o\[105\]
-        drain_req_o\[107\] drain_req_o\[110\] drain_req_o\[112\] drain_req_o\[113\]
-        drain_req_o\[115\] drain_req_o\[128\] drain_req_o\[132\] drain_req_o\[137\]
-        drain_req_o\[153\] drain_req_o\[161\] drain_req_o\[167\] drain_req_o\[168\]
-        drain_req_o\[177\] drain_req_o\[180\] drain_req_o\[192\] drain_req_o\[197\]
-        drain_req_o\[225\] drain_req_o\[226\] drain_req_o\[229\] drain_req_o\[238\]
-        drain_req_o\[241\] drain_req_o\[242\] drain_req_o\[244\] drain_req_o\[245\]
-        drain_req_o\[246\] drain_req_o\[247\] drain_req_o\[266\] drain_req_o\[283\]
-        drain_req_o\[289\] drain_req_o\[291\]
+      812.3 {
+        drain_req_o\[136\] drain_req_o\[138\] drain_req_o\[201\] drain_req_o\[234\]
+        drain_req_o\[293\]
       }
-      834.0 {
-        drain_req_o\[48\] drain_req_o\[54\] drain_req_o\[67\] drain_req_o\[75\] drain_req_o\[184\]
-        drain_req_o\[208\] drain_req_o\[215\] drain_req_o\[281\]
+      820.5 {
+        lp_miss_req_o\[11\] lp_miss_req_o\[13\] lp_miss_req_o\[16\] lp_miss_req_o\[43\]
+        lp_miss_req_o\[45\] lp_miss_req_o\[144\] lp_miss_req_o\[147\] lp_miss_req_o\[148\]
+        lp_miss_req_o\[151\]
       }
-      838.7 {
-        drain_req_o\[37\] drain_req_o\[38\] drain_req_o\[52\] drain_req_o\[86\] drain_req_o\[88\]
-        drain_req_o\[91\] drain_req_o\[95\] drain_req_o\[96\] drain_req_o\[97\] drain_req_o\[99\]
-        drain_req_o\[135\] drain_req_o\[151\] drain_req_o\[159\] drain_req_o\[160\]
-        drain_req_o\[216\] drain_req_o\[287\]
+      821.4 {
+        drain_req_o\[72\] drain_req_o\[74\] drain_req_o\[166\] drain_req_o\[169\] drain_req_o\[198\]
       }
-      843.5 {
-        drain_req_o\[85\] drain_req_o\[89\] drain_req_o\[93\] drain_req_o\[179\] drain_req_o\[217\]
-        drain_req_o\[228\]
+      826.0 {
+        drain_req_o\[266\]
       }
-      848.3 {
-        drain_req_o\[40\]
+      830.7 {
+        drain_req_o\[70\] drain_req_o\[71\] drain_req_o\[133\] drain_req_o\[134\] drain_req_o\[135\]
+        drain_req_o\[137\] drain_req_o\[139\] drain_req_o\[140\] drain_req_o\[167\]
+        drain_req_o\[168\] drain_req_o\[170\] drain_req_o\[171\] drain_req_o\[172\]
+        drain_req_o\[231\] drain_req_o\[232\] lp_miss_req_o\[10\] lp_miss_req_o\[33\]
+        lp_miss_req_o\[34\] lp_miss_req_o\[113\] lp_miss_req_o\[115\] lp_miss_req_o\[116\]
+        lp_miss_req_o\[123\] lp_miss_req_o\[133\] lp_miss_req_o\[137\] lp_miss_req_o\[138\]
+        lp_miss_req_o\[150\]
       }
-      853.2 {
-        drain_req_o\[39\] drain_req_o\[227\] drain_req_o\[243\]
+      835.4 {
+        drain_req_o\[75\] drain_req_o\[76\] unc_st_o\[81\]
       }
-      855.2 {
-        lp_miss_req_o\[116\]
+      840.2 {
+        drain_req_o\[233\]
       }
-      916.6 {
-        drain_req_o\[223\]
+      841.2 {
+        lp_miss_req_o\[114\] lp_miss_req_o\[136\] lp_miss_req_o\[139\]
       }
-      928.1 {
-        unc_st_o\[81\]
+      850.0 {
+        drain_req_o\[153\]
       }
-      944.7 {
+      854.9 {
+        drain_req_o\[73\]
+      }
+      859.9 {
+        own_probe_o\[2\]
+      }
+      865.0 {
+        drain_req_o\[156\]
+      }
+      872.1 {
+        unc_st_o\[82\] unc_st_o\[83\] unc_st_o\[84\] unc_st_o\[85\] unc_st_o\[86\] unc_st_o\[87\]
+        unc_st_o\[88\] unc_st_o\[89\] unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\]
+        unc_st_o\[94\] unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[99\]
+        unc_st_o\[100\] unc_st_o\[102\] unc_st_o\[103\] unc_st_o\[104\] unc_st_o\[105\]
+        unc_st_o\[106\] unc_st_o\[108\] unc_st_o\[109\] unc_st_o\[110\] unc_st_o\[111\]
+        unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[115\] unc_st_o\[116\]
+        unc_st_o\[117\] unc_st_o\[118\] unc_st_o\[119\] unc_st_o\[120\] unc_st_o\[121\]
+        unc_st_o\[122\] unc_st_o\[123\]
+      }
+      881.6 {
+        unc_st_o\[101\]
+      }
+      902.3 {
+        unc_st_o\[107\]
+      }
+      924.7 {
         unc_st_o\[0\]
       }
-      951.9 {
+      925.0 {
+        drain_req_o\[221\]
+      }
+      967.6 {
         own_probe_o\[3\]
       }
-      954.7 {
-        unc_st_o\[89\] unc_st_o\[95\] unc_st_o\[96\] unc_st_o\[97\] unc_st_o\[98\] unc_st_o\[99\]
-        unc_st_o\[103\] unc_st_o\[104\] unc_st_o\[105\] unc_st_o\[106\] unc_st_o\[107\]
-        unc_st_o\[108\] unc_st_o\[115\] unc_st_o\[116\] unc_st_o\[120\] unc_st_o\[122\]
+      987.1 {
+        own_probe_o\[4\]
       }
-      964.3 {
-        own_probe_o\[2\] own_probe_o\[4\]
+      1000.5 {
+        own_probe_o\[5\]
       }
-      966.4 {
-        unc_st_o\[83\] unc_st_o\[88\] unc_st_o\[90\] unc_st_o\[91\] unc_st_o\[92\] unc_st_o\[93\]
-        unc_st_o\[94\] unc_st_o\[100\] unc_st_o\[101\] unc_st_o\[109\] unc_st_o\[110\]
-        unc_st_o\[111\] unc_st_o\[112\] unc_st_o\[113\] unc_st_o\[114\] unc_st_o\[118\]
-        unc_st_o\[119\] unc_st_o\[121\] unc_st_o\[123\]
-      }
-      972.4 {
-        unc_st_o\[82\] unc_st_o\[84\] unc_st_o\[86\] unc_st_o\[87\]
-      }
-      978.4 {
-        unc_st_o\[85\] unc_st_o\[102\] unc_st_o\[117\]
-      }
-      1057.5 {
+      1056.6 {
         lp_tag_req_o\[42\]
       }
-      1073.2 {
+      1065.0 {
+        slot_done_o\[0\]
+      }
+      1070.4 {
         lp_miss_req_o\[54\] lp_miss_req_o\[55\] lp_miss_req_o\[56\] lp_miss_req_o\[57\]
         lp_miss_req_o\[58\] lp_miss_req_o\[59\] lp_miss_req_o\[157\] lp_miss_req_o\[158\]
         lp_miss_req_o\[159\] lp_miss_req_o\[160\] lp_miss_req_o\[161\] lp_miss_req_o\[162\]
       }
-      1076.4 {
+      1073.5 {
         lp_miss_req_o\[104\]
       }
-      1078.4 {
+      1075.4 {
+        slot_done_o\[1\]
+      }
+      1081.4 {
+        lp_miss_req_o\[1\]
+      }
+      1083.4 {
+        slot_done_o\[2\] slot_done_o\[3\]
+      }
+      1084.8 {
         lp_tag_req_o\[85\]
       }
-      1092.2 {
-        lp_miss_req_o\[1\] own_probe_o\[5\]
-      }
-      1093.3 {
-        lp_tag_req_o\[24\]
-      }
-      1099.5 {
+      1087.8 {
         st_req_ready_o
       }
-      1101.4 {
+      1092.5 {
         lp_tag_req_o\[0\] lp_tag_req_o\[1\] lp_tag_req_o\[2\] lp_tag_req_o\[3\] lp_tag_req_o\[4\]
         lp_tag_req_o\[5\] lp_tag_req_o\[6\] lp_tag_req_o\[7\] lp_tag_req_o\[8\] lp_tag_req_o\[9\]
         lp_tag_req_o\[10\] lp_tag_req_o\[11\] lp_tag_req_o\[12\] lp_tag_req_o\[13\]
-        lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[16\] lp_tag_req_o\[18\]
-        lp_tag_req_o\[19\] lp_tag_req_o\[20\] lp_tag_req_o\[21\] lp_tag_req_o\[22\]
-        lp_tag_req_o\[23\] lp_tag_req_o\[25\] lp_tag_req_o\[26\] lp_tag_req_o\[27\]
-        lp_tag_req_o\[29\] lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\]
-        lp_tag_req_o\[33\] lp_tag_req_o\[34\] lp_tag_req_o\[43\] lp_tag_req_o\[44\]
-        lp_tag_req_o\[45\] lp_tag_req_o\[46\] lp_tag_req_o\[47\] lp_tag_req_o\[48\]
-        lp_tag_req_o\[49\] lp_tag_req_o\[50\] lp_tag_req_o\[51\] lp_tag_req_o\[52\]
-        lp_tag_req_o\[53\] lp_tag_req_o\[54\] lp_tag_req_o\[55\] lp_tag_req_o\[56\]
-        lp_tag_req_o\[57\] lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[60\]
-        lp_tag_req_o\[61\] lp_tag_req_o\[62\] lp_tag_req_o\[63\] lp_tag_req_o\[64\]
-        lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[67\] lp_tag_req_o\[68\]
-        lp_tag_req_o\[69\] lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[72\]
-        lp_tag_req_o\[73\] lp_tag_req_o\[74\] lp_tag_req_o\[75\] lp_tag_req_o\[76\]
-        lp_tag_req_o\[77\]
+        lp_tag_req_o\[14\] lp_tag_req_o\[15\] lp_tag_req_o\[16\] lp_tag_req_o\[17\]
+        lp_tag_req_o\[18\] lp_tag_req_o\[19\] lp_tag_req_o\[20\] lp_tag_req_o\[21\]
+        lp_tag_req_o\[22\] lp_tag_req_o\[23\] lp_tag_req_o\[24\] lp_tag_req_o\[25\]
+        lp_tag_req_o\[26\] lp_tag_req_o\[27\] lp_tag_req_o\[28\] lp_tag_req_o\[29\]
+        lp_tag_req_o\[30\] lp_tag_req_o\[31\] lp_tag_req_o\[32\] lp_tag_req_o\[33\]
+        lp_tag_req_o\[34\] lp_tag_req_o\[44\] lp_tag_req_o\[45\] lp_tag_req_o\[47\]
+        lp_tag_req_o\[49\] lp_tag_req_o\[51\] lp_tag_req_o\[54\] lp_tag_req_o\[55\]
+        lp_tag_req_o\[58\] lp_tag_req_o\[59\] lp_tag_req_o\[62\] lp_tag_req_o\[63\]
+        lp_tag_req_o\[64\] lp_tag_req_o\[65\] lp_tag_req_o\[66\] lp_tag_req_o\[68\]
+        lp_tag_req_o\[69\] lp_tag_req_o\[70\] lp_tag_req_o\[71\] lp_tag_req_o\[73\]
+        lp_tag_req_o\[74\] lp_tag_req_o\[75\]
       }
-      1103.7 {
-        slot_done_o\[0\]
+      1097.5 {
+        lp_miss_req_o\[9\]
       }
-      1105.3 {
+      1100.7 {
+        lp_tag_req_o\[43\] lp_tag_req_o\[48\] lp_tag_req_o\[52\] lp_tag_req_o\[53\]
+        lp_tag_req_o\[61\] lp_tag_req_o\[72\] lp_tag_req_o\[76\] lp_tag_req_o\[77\]
+      }
+      1101.7 {
         txn_ev_o\[9\]
       }
-      1106.3 {
-        slot_done_o\[2\]
+      1105.8 {
+        lp_miss_req_o\[112\]
       }
-      1108.5 {
-        lp_miss_req_o\[9\] lp_miss_req_o\[112\]
+      1108.9 {
+        lp_tag_req_o\[46\] lp_tag_req_o\[50\] lp_tag_req_o\[56\] lp_tag_req_o\[57\]
+        lp_tag_req_o\[60\] lp_tag_req_o\[67\]
       }
-      1117.0 {
-        slot_done_o\[1\]
+      1131.2 {
+        lp_miss_req_o\[111\]
       }
-      1122.4 {
-        slot_done_o\[3\]
+      1140.0 {
+        pf_train_o\[7\]
       }
-      1124.6 {
-        lp_rd_req_o\[18\]
-      }
-      1126.4 {
-        lp_tag_req_o\[17\] lp_tag_req_o\[28\]
-      }
-      1127.7 {
-        lp_rd_req_o\[4\]
-      }
-      1129.5 {
+      1145.6 {
         txn_ev_o\[22\]
       }
-      1130.7 {
-        lp_rd_req_o\[19\]
+      1148.9 {
+        lp_miss_req_o\[8\] pf_train_o\[9\] pf_train_o\[97\] pf_train_o\[100\] pf_train_o\[101\]
+        pf_train_o\[103\]
       }
-      1140.3 {
-        lp_rd_req_o\[27\]
+      1157.9 {
+        pf_train_o\[3\] pf_train_o\[4\] pf_train_o\[6\] pf_train_o\[99\]
       }
-      1140.6 {
-        lp_rd_req_o\[13\]
+      1163.4 {
+        ld_req_ready_o\[1\] lp_miss_req_o\[0\] lp_miss_req_o\[103\]
       }
-      1142.7 {
-        pf_train_o\[3\] pf_train_o\[6\] pf_train_o\[101\]
+      1167.1 {
+        pf_train_o\[5\] pf_train_o\[98\] pf_train_o\[102\]
       }
-      1146.5 {
-        lp_rd_req_o\[5\]
-      }
-      1151.6 {
-        lp_miss_req_o\[111\] pf_train_o\[8\] pf_train_o\[9\]
-      }
-      1160.0 {
-        lp_rd_req_o\[3\]
-      }
-      1160.6 {
-        pf_train_o\[4\] pf_train_o\[7\] pf_train_o\[98\] pf_train_o\[99\] pf_train_o\[100\]
-        pf_train_o\[102\]
-      }
-      1162.3 {
-        lp_rd_req_o\[17\]
-      }
-      1166.1 {
-        lp_miss_req_o\[0\] lp_miss_req_o\[103\]
-      }
-      1169.7 {
-        pf_train_o\[5\] pf_train_o\[97\] pf_train_o\[103\]
-      }
-      1176.2 {
-        ld_cor_o\[66\] ld_cor_o\[136\]
-      }
-      1179.0 {
-        lp_miss_req_o\[7\]
-      }
-      1186.8 {
-        txn_ev_o\[12\]
-      }
-      1205.0 {
-        lp_pclr_o\[21\]
-      }
-      1207.8 {
-        lp_miss_req_o\[110\]
-      }
-      1214.2 {
-        txn_ev_o\[25\]
-      }
-      1214.3 {
-        txn_ev_o\[7\] txn_ev_o\[8\]
-      }
-      1217.7 {
-        lp_miss_req_o\[8\]
-      }
-      1218.7 {
+      1173.6 {
         ld_rsp_o\[157\]
       }
-      1224.9 {
-        txn_ev_o\[5\]
-      }
-      1229.8 {
-        ld_rsp_o\[156\]
-      }
-      1237.8 {
+      1174.6 {
         txn_ev_o\[10\]
       }
-      1245.4 {
-        txn_ev_o\[20\] txn_ev_o\[21\]
+      1176.4 {
+        lp_miss_req_o\[7\] pf_train_o\[8\]
       }
-      1248.9 {
-        txn_ev_o\[18\]
+      1178.0 {
+        txn_ev_o\[5\]
       }
-      1261.7 {
-        txn_ev_o\[23\]
+      1183.9 {
+        ld_cor_o\[136\]
       }
-      1276.4 {
-        ld_req_ready_o
+      1188.7 {
+        txn_ev_o\[12\]
       }
-      1280.8 {
-        pf_train_o\[0\] pf_train_o\[94\]
+      1194.5 {
+        ld_cor_o\[66\]
       }
-      1289.0 {
-        txn_ev_o\[6\]
+      1195.5 {
+        lp_miss_req_o\[110\]
       }
-      1326.5 {
-        ld_rsp_o\[76\] ld_rsp_o\[77\]
+      1198.9 {
+        txn_ev_o\[7\] txn_ev_o\[8\]
       }
-      1328.5 {
-        lp_rd_req_o\[15\]
+      1212.2 {
+        lp_rd_req_o\[19\]
       }
-      1328.6 {
-        txn_ev_o\[19\]
+      1215.3 {
+        lp_rd_req_o\[18\]
       }
-      1330.8 {
+      1218.4 {
+        lp_rd_req_o\[17\]
+      }
+      1224.6 {
+        lp_rd_req_o\[3\] lp_rd_req_o\[13\]
+      }
+      1227.8 {
+        lp_rd_req_o\[4\] lp_rd_req_o\[5\]
+      }
+      1230.9 {
+        lp_rd_req_o\[27\]
+      }
+      1232.8 {
+        txn_ev_o\[25\]
+      }
+      1235.9 {
         lp_pclr_o\[10\]
       }
-      1342.4 {
+      1249.9 {
+        txn_ev_o\[20\]
+      }
+      1253.5 {
+        txn_ev_o\[23\]
+      }
+      1256.6 {
+        pf_train_o\[0\] pf_train_o\[94\]
+      }
+      1260.7 {
+        txn_ev_o\[21\]
+      }
+      1261.9 {
+        ld_req_ready_o\[0\]
+      }
+      1263.9 {
+        lp_pclr_o\[21\]
+      }
+      1268.0 {
+        txn_ev_o\[18\]
+      }
+      1286.1 {
+        ld_cor_o\[137\]
+      }
+      1298.6 {
+        ld_rsp_o\[155\]
+      }
+      1311.2 {
+        ld_cor_o\[67\]
+      }
+      1324.2 {
+        ld_rsp_o\[153\]
+      }
+      1341.3 {
+        txn_ev_o\[6\]
+      }
+      1344.9 {
         lp_rd_req_o\[1\]
       }
-      1349.4 {
+      1348.3 {
+        lp_miss_req_o\[109\]
+      }
+      1350.8 {
+        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
+      }
+      1364.7 {
         lp_rd_req_o\[0\]
       }
-      1353.1 {
-        ld_cor_o\[138\]
+      1378.5 {
+        ld_rsp_o\[75\] ld_rsp_o\[154\]
       }
-      1380.8 {
-        ld_cor_o\[67\] ld_cor_o\[137\] ld_cor_o\[139\] ld_rsp_o\[155\]
+      1380.2 {
+        txn_ev_o\[19\]
       }
-      1388.5 {
+      1386.3 {
+        lp_miss_req_o\[6\]
+      }
+      1394.3 {
+        lp_rd_req_o\[15\]
+      }
+      1407.4 {
+        ld_rsp_o\[73\]
+      }
+      1412.8 {
         lp_miss_req_o\[5\]
       }
-      1395.1 {
-        ld_rsp_o\[74\]
-      }
-      1399.1 {
-        lp_rd_req_o\[14\]
-      }
-      1409.6 {
-        ld_cor_o\[68\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[78\] ld_rsp_o\[154\]
-      }
-      1424.5 {
-        ld_rsp_o\[68\]
-      }
-      1428.6 {
-        lp_miss_req_o\[6\] lp_miss_req_o\[109\]
-      }
-      1439.7 {
-        ld_rsp_o\[152\]
-      }
-      1455.2 {
-        ld_cor_o\[69\] ld_rsp_o\[147\] ld_rsp_o\[153\]
-      }
-      1464.1 {
-        unc_st_valid_o
-      }
-      1471.0 {
-        lp_miss_req_o\[108\]
-      }
-      1485.8 {
-        drain_req_o\[336\] drain_req_o\[337\] drain_req_o\[338\] drain_req_o\[339\]
-        lp_miss_req_o\[105\] lp_miss_req_o\[106\] pf_train_o\[96\]
-      }
-      1500.8 {
-        pf_train_o\[2\]
-      }
-      1503.8 {
-        ld_rsp_o\[67\]
-      }
-      1512.4 {
+      1422.0 {
         smb_txn_busy_o\[1\]
       }
-      1516.1 {
-        pf_train_o\[34\]
+      1422.3 {
+        ld_rsp_o\[152\]
       }
-      1520.7 {
-        ld_rsp_o\[65\] ld_rsp_o\[144\] ld_rsp_o\[146\] ld_rsp_o\[150\] ld_rsp_o\[151\]
-      }
-      1531.7 {
-        lp_miss_req_o\[2\] lp_miss_req_o\[3\] lp_miss_req_o\[4\] pf_train_o\[30\]
-      }
-      1538.0 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
-        ntc_mask_o\[63\]
-      }
-      1547.6 {
-        lp_miss_req_o\[107\] pf_train_o\[10\] pf_train_o\[11\] pf_train_o\[13\] pf_train_o\[14\]
-        pf_train_o\[16\] pf_train_o\[17\] pf_train_o\[18\] pf_train_o\[19\] pf_train_o\[21\]
-        pf_train_o\[22\] pf_train_o\[24\] pf_train_o\[25\] pf_train_o\[26\] pf_train_o\[27\]
-        pf_train_o\[28\] pf_train_o\[29\] pf_train_o\[31\] pf_train_o\[32\] pf_train_o\[33\]
-        pf_train_o\[35\] pf_train_o\[37\] pf_train_o\[38\] pf_train_o\[42\] pf_train_o\[43\]
-        pf_train_o\[134\]
-      }
-      1549.1 {
+      1434.4 {
         smb_txn_busy_o\[0\]
       }
-      1550.6 {
+      1453.1 {
+        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
+      }
+      1468.9 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
+      }
+      1482.1 {
+        unc_st_valid_o
+      }
+      1483.7 {
+        drain_req_o\[339\] lp_miss_req_o\[108\]
+      }
+      1487.1 {
+        lp_rd_req_o\[14\]
+      }
+      1498.7 {
+        drain_req_o\[337\] pf_train_o\[96\]
+      }
+      1501.8 {
+        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
+        ld_rsp_o\[149\]
+      }
+      1514.1 {
+        drain_req_o\[336\] drain_req_o\[338\]
+      }
+      1518.7 {
+        ld_rsp_o\[143\]
+      }
+      1521.6 {
         lp_miss_go_o\[1\]
       }
-      1555.7 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[143\] ld_rsp_o\[145\]
-        ld_rsp_o\[148\] ld_rsp_o\[149\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
+      1529.7 {
+        drain_req_o\[1\] lp_miss_req_o\[4\] lp_miss_req_o\[107\] pf_train_o\[2\] pf_train_o\[24\]
+        pf_train_o\[26\] pf_train_o\[28\] pf_train_o\[31\] pf_train_o\[32\] pf_train_o\[39\]
       }
-      1563.9 {
-        drain_req_o\[1\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[20\] pf_train_o\[23\]
-        pf_train_o\[36\] pf_train_o\[39\] pf_train_o\[40\] pf_train_o\[41\] pf_train_o\[44\]
-        pf_train_o\[106\] pf_train_o\[109\] pf_train_o\[114\] pf_train_o\[117\] pf_train_o\[123\]
-        pf_train_o\[130\] pf_train_o\[133\] pf_train_o\[135\] pf_train_o\[138\]
+      1536.1 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
+        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\]
       }
-      1573.9 {
-        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
-        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
-        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
-        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
-        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
-        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
-        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
-        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
-        ntc_mask_o\[61\] ntc_mask_o\[62\]
+      1545.7 {
+        lp_miss_req_o\[2\] lp_miss_req_o\[105\] lp_miss_req_o\[106\] pf_train_o\[11\]
+        pf_train_o\[17\] pf_train_o\[19\] pf_train_o\[27\] pf_train_o\[29\] pf_train_o\[34\]
+        pf_train_o\[35\] pf_train_o\[36\] pf_train_o\[41\] pf_train_o\[42\] pf_train_o\[43\]
+        pf_train_o\[104\] pf_train_o\[106\] pf_train_o\[107\] pf_train_o\[109\] pf_train_o\[110\]
+        pf_train_o\[112\] pf_train_o\[114\] pf_train_o\[122\] pf_train_o\[130\] pf_train_o\[135\]
       }
-      1580.6 {
-        pf_train_o\[95\] pf_train_o\[104\] pf_train_o\[105\] pf_train_o\[107\] pf_train_o\[108\]
-        pf_train_o\[110\] pf_train_o\[111\] pf_train_o\[112\] pf_train_o\[113\] pf_train_o\[115\]
-        pf_train_o\[116\] pf_train_o\[118\] pf_train_o\[119\] pf_train_o\[120\] pf_train_o\[121\]
-        pf_train_o\[122\] pf_train_o\[124\] pf_train_o\[125\] pf_train_o\[126\] pf_train_o\[127\]
-        pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[131\] pf_train_o\[132\] pf_train_o\[136\]
-        pf_train_o\[137\]
+      1553.8 {
+        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
+        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
+        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
+        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
+        ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1584.2 {
+      1562.0 {
+        lp_miss_req_o\[3\] pf_train_o\[1\] pf_train_o\[13\] pf_train_o\[14\] pf_train_o\[16\]
+        pf_train_o\[22\] pf_train_o\[37\] pf_train_o\[38\] pf_train_o\[40\] pf_train_o\[44\]
+        pf_train_o\[105\] pf_train_o\[115\] pf_train_o\[116\] pf_train_o\[117\] pf_train_o\[119\]
+        pf_train_o\[120\] pf_train_o\[121\] pf_train_o\[123\] pf_train_o\[124\] pf_train_o\[125\]
+        pf_train_o\[126\] pf_train_o\[127\] pf_train_o\[128\] pf_train_o\[129\] pf_train_o\[131\]
+        pf_train_o\[132\] pf_train_o\[133\] pf_train_o\[134\] pf_train_o\[136\] pf_train_o\[137\]
+        pf_train_o\[138\]
+      }
+      1572.0 {
+        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
+        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
+        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
+        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
+        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
+        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
+        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
+        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
+        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\]
+      }
+      1578.7 {
+        pf_train_o\[10\] pf_train_o\[12\] pf_train_o\[15\] pf_train_o\[18\] pf_train_o\[20\]
+        pf_train_o\[23\] pf_train_o\[25\] pf_train_o\[30\] pf_train_o\[33\] pf_train_o\[95\]
+        pf_train_o\[108\] pf_train_o\[111\] pf_train_o\[113\] pf_train_o\[118\]
+      }
+      1594.3 {
         lp_miss_go_o\[0\]
       }
-      1597.5 {
-        pf_train_o\[1\]
+      1595.7 {
+        pf_train_o\[21\]
       }
-      1631.1 {
-        fb_rd_req_o\[13\]
-      }
-      1650.8 {
+      1649.0 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -5851,10 +5675,10 @@ set port_budgets {
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
       }
-      1669.3 {
+      1686.5 {
         scrub_req_o\[0\] scrub_req_o\[1\] scrub_req_o\[2\] scrub_req_o\[3\]
       }
-      1707.6 {
+      1706.0 {
         ev_o\[0\] ev_o\[7\] ev_o\[14\] ev_o\[21\] ev_o\[28\] ev_o\[29\] ev_o\[35\] ev_o\[36\]
         ev_o\[42\] ev_o\[43\] ev_o\[49\] ev_o\[50\] ev_o\[56\] ev_o\[57\] ev_o\[63\] ev_o\[64\]
         ev_o\[70\] ev_o\[71\] ev_o\[77\] ev_o\[273\] ev_o\[274\] ev_o\[275\] ev_o\[280\] ev_o\[281\]
@@ -5880,663 +5704,664 @@ set port_budgets {
         pf_train_o\[179\] pf_train_o\[180\] pf_train_o\[181\] pf_train_o\[182\] pf_train_o\[183\]
         pf_train_o\[184\] pf_train_o\[185\] pf_train_o\[186\]
       }
-      1715.4 {
-        own_probe_o\[8\]
-      }
-      1715.7 {
-        own_probe_o\[11\]
-      }
-      1734.7 {
-        own_probe_o\[6\]
-      }
-      1734.8 {
-        fb_rd_req_o\[0\]
-      }
-      1747.4 {
-        own_probe_o\[9\]
-      }
-      1749.2 {
-        own_probe_o\[10\]
-      }
-      1754.6 {
-        ret_rset_o\[16\]
-      }
-      1757.5 {
-        own_probe_o\[7\]
-      }
-      1765.0 {
+      1707.6 {
         drain_req_o\[333\]
       }
-      1765.8 {
-        own_probe_o\[12\]
+      1746.1 {
+        own_probe_o\[11\]
       }
-      1769.4 {
-        drain_req_o\[325\]
+      1748.1 {
+        own_probe_o\[10\]
       }
-      1769.5 {
-        ret_rset_o\[20\] ret_rset_o\[23\]
-      }
-      1773.8 {
-        drain_req_o\[321\]
-      }
-      1777.0 {
-        ret_rset_o\[21\]
-      }
-      1780.8 {
+      1749.8 {
         ret_rset_o\[11\]
       }
-      1781.2 {
-        fb_rd_req_o\[2\]
+      1750.0 {
+        fb_rd_req_o\[13\]
       }
-      1784.6 {
-        ret_rset_o\[13\]
+      1750.2 {
+        own_probe_o\[6\]
       }
-      1787.2 {
-        drain_req_o\[329\]
-      }
-      1787.5 {
-        drain_req_o\[322\]
-      }
-      1791.7 {
-        drain_req_o\[326\] drain_req_o\[335\]
-      }
-      1796.1 {
-        ret_rset_o\[17\]
-      }
-      1796.2 {
-        drain_req_o\[331\]
-      }
-      1797.2 {
-        fb_rd_req_o\[1\]
-      }
-      1800.0 {
-        ret_rset_o\[12\] ret_rset_o\[15\]
-      }
-      1802.9 {
-        drain_req_o\[323\]
-      }
-      1806.6 {
-        lp_rd_req_o\[7\]
-      }
-      1807.2 {
+      1751.6 {
         fb_rd_req_o\[7\]
       }
-      1807.8 {
-        ret_rset_o\[18\]
+      1752.3 {
+        own_probe_o\[8\]
       }
-      1809.9 {
-        lp_rd_req_o\[6\]
+      1757.6 {
+        drain_req_o\[323\]
       }
-      1811.7 {
-        ret_rset_o\[22\]
+      1761.1 {
+        ret_rset_o\[23\]
       }
-      1817.4 {
-        lp_poison_o\[18\]
+      1762.2 {
+        drain_req_o\[301\]
       }
-      1819.6 {
-        ret_rset_o\[19\]
-      }
-      1821.7 {
-        fb_rd_req_o\[9\]
-      }
-      1823.6 {
+      1765.0 {
         ret_rset_o\[14\]
       }
-      1823.8 {
-        lp_poison_o\[3\]
+      1768.7 {
+        drain_req_o\[326\]
       }
-      1825.0 {
-        lp_rd_req_o\[2\] lp_rd_req_o\[16\]
+      1768.8 {
+        ret_rset_o\[21\]
       }
-      1827.6 {
-        ret_rset_o\[2\]
+      1769.0 {
+        drain_req_o\[321\]
       }
-      1828.5 {
-        drain_req_o\[332\]
+      1770.9 {
+        drain_req_o\[304\]
       }
-      1829.3 {
-        lp_poison_o\[17\]
+      1772.2 {
+        drain_req_o\[320\]
       }
-      1831.6 {
-        ret_rset_o\[0\]
+      1772.7 {
+        ret_rset_o\[16\]
       }
-      1832.6 {
-        fb_rd_req_o\[6\] lp_poison_o\[7\] lp_poison_o\[16\]
-      }
-      1835.6 {
-        ret_rset_o\[3\] ret_rset_o\[8\]
-      }
-      1835.7 {
-        fb_rd_req_o\[8\]
-      }
-      1838.9 {
-        lp_poison_o\[4\] lp_poison_o\[15\] lp_poison_o\[19\]
-      }
-      1839.6 {
-        ret_rset_o\[1\] ret_rset_o\[6\]
-      }
-      1843.9 {
-        lp_poison_o\[8\]
-      }
-      1845.6 {
-        lp_poison_o\[6\]
-      }
-      1846.2 {
-        lp_pclr_o\[18\]
-      }
-      1846.6 {
-        lp_poison_o\[14\] lp_poison_o\[20\]
-      }
-      1847.8 {
-        ret_rset_o\[7\]
-      }
-      1852.8 {
-        lp_poison_o\[5\]
-      }
-      1855.7 {
-        lp_pclr_o\[16\]
-      }
-      1856.0 {
-        lp_poison_o\[9\] ret_rset_o\[9\]
-      }
-      1857.4 {
-        lp_pclr_o\[9\]
-      }
-      1859.0 {
-        lp_pclr_o\[17\]
-      }
-      1860.1 {
-        ret_rset_o\[4\] ret_rset_o\[10\]
-      }
-      1860.5 {
-        lp_rd_req_o\[21\]
-      }
-      1872.6 {
-        ret_rset_o\[5\]
-      }
-      1873.0 {
-        lp_pclr_o\[8\]
-      }
-      1877.3 {
-        lp_pclr_o\[3\]
-      }
-      1892.8 {
-        lp_pclr_o\[6\] lp_pclr_o\[19\]
-      }
-      1894.6 {
-        slot_nonspec_o\[1\]
-      }
-      1899.5 {
-        lp_pclr_o\[4\]
-      }
-      1900.3 {
-        lp_rd_req_o\[11\]
-      }
-      1900.7 {
-        lp_pclr_o\[20\]
-      }
-      1904.1 {
-        lp_rd_req_o\[8\]
-      }
-      1909.3 {
-        lp_poison_o\[11\] lp_poison_o\[13\]
-      }
-      1912.6 {
-        lp_poison_o\[1\]
-      }
-      1912.8 {
-        drain_req_o\[319\]
-      }
-      1915.7 {
-        lp_poison_o\[0\]
-      }
-      1916.0 {
-        lp_rd_req_o\[9\]
-      }
-      1917.3 {
-        drain_req_o\[308\] drain_req_o\[311\] drain_req_o\[315\]
-      }
-      1918.0 {
-        drain_req_o\[306\]
-      }
-      1922.5 {
-        drain_req_o\[301\] drain_req_o\[302\] drain_req_o\[304\] drain_req_o\[310\]
-        drain_req_o\[312\] drain_req_o\[317\] drain_req_o\[318\] drain_req_o\[320\]
-        drain_req_o\[330\] drain_req_o\[334\]
-      }
-      1923.2 {
+      1775.5 {
         drain_req_o\[303\]
       }
-      1926.7 {
-        drain_req_o\[316\]
+      1777.1 {
+        fb_rd_req_o\[1\]
       }
-      1928.5 {
-        drain_req_o\[328\]
+      1779.4 {
+        drain_req_o\[302\]
       }
-      1930.3 {
-        drain_req_o\[314\] drain_req_o\[324\]
+      1780.4 {
+        ret_rset_o\[17\] ret_rset_o\[18\] ret_rset_o\[20\]
       }
-      1930.5 {
-        drain_req_o\[305\]
+      1781.5 {
+        drain_req_o\[322\]
       }
-      1930.6 {
-        slot_nonspec_o\[0\]
+      1785.5 {
+        own_probe_o\[9\]
       }
-      1932.5 {
-        lp_rd_req_o\[25\]
+      1785.6 {
+        fb_rd_req_o\[0\]
       }
-      1934.6 {
-        lp_poison_o\[12\]
+      1787.6 {
+        own_probe_o\[12\]
       }
-      1935.3 {
-        slot_nonspec_o\[5\]
+      1788.3 {
+        ret_rset_o\[12\] ret_rset_o\[13\] ret_rset_o\[15\] ret_rset_o\[19\]
       }
-      1935.6 {
-        drain_req_o\[327\]
+      1790.5 {
+        drain_req_o\[325\]
       }
-      1937.4 {
-        drain_req_o\[309\] lp_poison_o\[2\]
+      1795.6 {
+        own_probe_o\[7\]
       }
-      1938.5 {
-        slot_nonspec_o\[6\]
+      1807.1 {
+        drain_req_o\[332\]
       }
-      1938.8 {
-        drain_req_o\[33\]
+      1808.2 {
+        ret_rset_o\[1\]
       }
-      1941.7 {
-        slot_nonspec_o\[2\]
-      }
-      1942.1 {
-        lp_pclr_o\[15\]
-      }
-      1942.6 {
-        drain_req_o\[307\]
-      }
-      1942.7 {
-        drain_req_o\[32\]
-      }
-      1943.5 {
-        slot_nonspec_o\[4\]
-      }
-      1944.3 {
-        drain_req_o\[313\]
-      }
-      1947.1 {
-        lp_pclr_o\[7\]
-      }
-      1949.6 {
-        lp_pclr_o\[14\]
-      }
-      1950.4 {
-        drain_req_o\[19\] slot_nonspec_o\[3\] slot_nonspec_o\[7\]
-      }
-      1952.1 {
-        lp_rd_req_o\[10\]
-      }
-      1954.3 {
-        drain_req_o\[25\]
-      }
-      1954.7 {
-        lp_rd_req_o\[12\]
-      }
-      1958.2 {
+      1813.2 {
         drain_req_o\[30\]
       }
-      1962.2 {
-        drain_req_o\[14\] drain_req_o\[18\]
+      1816.3 {
+        ret_rset_o\[0\] ret_rset_o\[22\]
       }
-      1966.1 {
-        drain_req_o\[5\] drain_req_o\[16\] drain_req_o\[22\] drain_req_o\[26\]
+      1816.9 {
+        drain_req_o\[335\]
       }
-      1969.2 {
-        lp_pclr_o\[5\]
+      1817.0 {
+        drain_req_o\[5\] drain_req_o\[6\] drain_req_o\[7\] drain_req_o\[8\] drain_req_o\[10\]
+        drain_req_o\[12\] drain_req_o\[13\] drain_req_o\[15\] drain_req_o\[18\] drain_req_o\[23\]
+        drain_req_o\[24\] drain_req_o\[28\]
       }
-      1970.1 {
-        drain_req_o\[10\] drain_req_o\[340\]
+      1820.3 {
+        ret_rset_o\[2\] ret_rset_o\[3\]
       }
-      1974.1 {
-        drain_req_o\[6\] drain_req_o\[11\] drain_req_o\[24\] drain_req_o\[29\] drain_req_o\[31\]
-        drain_req_o\[36\]
+      1823.2 {
+        drain_req_o\[329\]
       }
-      1976.6 {
-        lp_pclr_o\[13\]
+      1825.6 {
+        lp_poison_o\[7\]
       }
-      1978.0 {
-        drain_req_o\[7\] drain_req_o\[9\]
+      1826.7 {
+        fb_rd_req_o\[2\]
       }
-      1982.1 {
-        drain_req_o\[17\] drain_req_o\[20\] drain_req_o\[35\]
+      1828.3 {
+        drain_req_o\[14\]
       }
-      1986.1 {
-        drain_req_o\[12\] drain_req_o\[34\]
+      1828.5 {
+        ret_rset_o\[6\] ret_rset_o\[9\]
       }
-      1990.1 {
-        drain_req_o\[8\] drain_req_o\[13\] drain_req_o\[15\] drain_req_o\[21\] drain_req_o\[23\]
-        drain_req_o\[27\] drain_req_o\[28\] drain_req_o\[298\]
+      1832.6 {
+        ret_rset_o\[8\]
       }
-      1990.4 {
-        lp_rd_req_o\[20\] lp_rd_req_o\[22\]
+      1833.4 {
+        drain_req_o\[331\]
       }
-      1991.4 {
-        lp_miss_req_o\[65\]
+      1835.9 {
+        drain_req_o\[17\]
       }
-      1993.2 {
-        lp_miss_req_o\[64\]
+      1836.3 {
+        lp_pclr_o\[3\] lp_pclr_o\[9\] lp_poison_o\[18\]
       }
-      1994.2 {
-        drain_req_o\[4\]
+      1836.8 {
+        ret_rset_o\[7\]
       }
-      1994.9 {
-        lp_pclr_o\[11\]
+      1839.4 {
+        lp_poison_o\[14\] lp_poison_o\[20\]
       }
-      2001.4 {
-        lp_rd_req_o\[23\] lp_rd_req_o\[24\]
+      1839.8 {
+        drain_req_o\[16\]
       }
-      2003.0 {
-        lp_pclr_o\[12\]
+      1840.7 {
+        lp_poison_o\[16\]
       }
-      2003.1 {
+      1840.9 {
+        drain_req_o\[311\]
+      }
+      1842.0 {
+        lp_poison_o\[5\]
+      }
+      1843.0 {
+        lp_pclr_o\[17\]
+      }
+      1843.6 {
+        drain_req_o\[33\] drain_req_o\[36\]
+      }
+      1845.1 {
+        ret_rset_o\[10\]
+      }
+      1845.5 {
+        lp_poison_o\[17\]
+      }
+      1846.3 {
+        lp_pclr_o\[16\]
+      }
+      1846.9 {
+        lp_poison_o\[3\]
+      }
+      1847.5 {
+        drain_req_o\[31\] drain_req_o\[340\]
+      }
+      1847.8 {
+        lp_pclr_o\[4\]
+      }
+      1848.0 {
+        drain_req_o\[318\]
+      }
+      1848.1 {
+        drain_req_o\[334\]
+      }
+      1848.8 {
+        fb_rd_req_o\[9\]
+      }
+      1849.3 {
+        ret_rset_o\[4\]
+      }
+      1850.0 {
+        lp_poison_o\[4\]
+      }
+      1851.4 {
+        drain_req_o\[11\] drain_req_o\[21\] drain_req_o\[29\]
+      }
+      1852.0 {
+        drain_req_o\[330\]
+      }
+      1852.8 {
+        lp_pclr_o\[18\]
+      }
+      1853.0 {
+        lp_poison_o\[6\]
+      }
+      1853.5 {
+        ret_rset_o\[5\]
+      }
+      1854.6 {
+        lp_poison_o\[9\]
+      }
+      1855.3 {
+        drain_req_o\[9\] drain_req_o\[19\] drain_req_o\[22\]
+      }
+      1856.0 {
+        lp_pclr_o\[20\]
+      }
+      1857.6 {
+        lp_poison_o\[15\] lp_poison_o\[19\]
+      }
+      1860.9 {
+        lp_pclr_o\[8\]
+      }
+      1867.2 {
+        lp_pclr_o\[6\]
+      }
+      1868.1 {
+        lp_rd_req_o\[2\]
+      }
+      1868.9 {
+        lp_pclr_o\[19\]
+      }
+      1869.5 {
+        drain_req_o\[307\]
+      }
+      1871.2 {
+        drain_req_o\[327\]
+      }
+      1875.4 {
+        lp_rd_req_o\[16\]
+      }
+      1877.9 {
+        drain_req_o\[319\]
+      }
+      1879.9 {
+        drain_req_o\[308\] drain_req_o\[313\]
+      }
+      1880.1 {
+        lp_poison_o\[8\]
+      }
+      1881.9 {
+        drain_req_o\[312\]
+      }
+      1883.9 {
+        drain_req_o\[306\] drain_req_o\[309\] drain_req_o\[310\] drain_req_o\[317\]
+      }
+      1887.8 {
+        drain_req_o\[328\]
+      }
+      1889.6 {
+        fb_rd_req_o\[8\]
+      }
+      1890.1 {
+        lp_rd_req_o\[7\]
+      }
+      1891.0 {
+        drain_req_o\[314\]
+      }
+      1893.6 {
+        drain_req_o\[305\] drain_req_o\[315\] drain_req_o\[316\] drain_req_o\[324\]
+      }
+      1897.6 {
+        lp_rd_req_o\[6\]
+      }
+      1899.3 {
+        drain_req_o\[32\] drain_req_o\[34\]
+      }
+      1903.4 {
+        drain_req_o\[27\]
+      }
+      1905.1 {
+        lp_rd_req_o\[21\]
+      }
+      1910.7 {
+        lp_poison_o\[1\]
+      }
+      1911.7 {
+        drain_req_o\[4\] drain_req_o\[299\]
+      }
+      1918.1 {
+        lp_poison_o\[0\]
+      }
+      1918.6 {
+        lp_poison_o\[12\]
+      }
+      1924.2 {
+        drain_req_o\[25\]
+      }
+      1925.6 {
+        lp_poison_o\[2\]
+      }
+      1925.9 {
+        lp_poison_o\[11\] lp_poison_o\[13\]
+      }
+      1926.2 {
+        slot_nonspec_o\[1\]
+      }
+      1932.7 {
+        slot_nonspec_o\[5\]
+      }
+      1938.5 {
+        lp_pclr_o\[14\]
+      }
+      1938.9 {
         own_probe_o\[48\]
       }
-      2018.6 {
-        lp_pclr_o\[0\]
+      1941.1 {
+        drain_req_o\[26\] drain_req_o\[35\] lp_pclr_o\[7\]
       }
-      2023.3 {
-        lp_miss_req_o\[62\]
+      1950.9 {
+        fb_rd_req_o\[6\]
       }
-      2024.6 {
-        fb_rd_req_o\[4\]
+      1952.5 {
+        slot_nonspec_o\[2\]
       }
-      2025.8 {
-        lp_rd_req_o\[26\]
+      1956.0 {
+        lp_pclr_o\[11\]
       }
-      2027.3 {
-        drain_req_o\[295\]
+      1958.3 {
+        lp_pclr_o\[15\]
       }
-      2029.2 {
-        snp_held_o
+      1958.4 {
+        drain_req_o\[20\]
       }
-      2035.5 {
-        lp_miss_req_o\[92\]
+      1960.9 {
+        lp_pclr_o\[12\]
       }
-      2039.0 {
+      1962.1 {
+        slot_nonspec_o\[7\]
+      }
+      1962.5 {
+        slot_nonspec_o\[3\] slot_nonspec_o\[6\]
+      }
+      1963.6 {
+        lp_pclr_o\[13\]
+      }
+      1968.0 {
+        lp_pclr_o\[5\]
+      }
+      1970.7 {
         lp_pclr_o\[1\]
       }
-      2039.9 {
-        drain_req_o\[297\]
+      1972.7 {
+        slot_nonspec_o\[0\]
       }
-      2044.3 {
-        lp_tag_req_o\[84\]
+      1989.3 {
+        drain_req_o\[295\]
       }
-      2046.3 {
-        lp_miss_req_o\[93\] lp_miss_req_o\[94\]
-      }
-      2051.3 {
-        fb_rd_req_o\[3\]
-      }
-      2052.1 {
-        lp_tag_req_o\[41\]
-      }
-      2052.7 {
+      1990.5 {
         lp_pclr_o\[2\]
       }
-      2052.8 {
-        drain_req_o\[296\]
+      1991.6 {
+        slot_nonspec_o\[4\]
       }
-      2054.3 {
-        lp_miss_req_o\[100\]
+      1992.1 {
+        lp_pclr_o\[0\]
       }
-      2055.9 {
-        lp_miss_req_o\[99\]
-      }
-      2058.6 {
-        lp_miss_req_o\[168\]
-      }
-      2060.6 {
-        lp_miss_req_o\[66\] lp_miss_req_o\[97\]
-      }
-      2061.4 {
+      1998.3 {
         drain_req_o\[294\]
       }
-      2065.3 {
-        lp_miss_req_o\[79\] lp_miss_req_o\[84\] lp_miss_req_o\[96\] lp_miss_req_o\[98\]
-        lp_miss_req_o\[101\]
+      2000.0 {
+        lp_rd_req_o\[22\]
       }
-      2066.9 {
-        lp_miss_req_o\[63\] lp_miss_req_o\[68\] lp_miss_req_o\[69\] lp_miss_req_o\[72\]
-        lp_miss_req_o\[73\] lp_miss_req_o\[76\] lp_miss_req_o\[78\] lp_miss_req_o\[80\]
-        lp_miss_req_o\[81\]
+      2006.3 {
+        lp_rd_req_o\[11\]
       }
-      2068.6 {
-        lp_miss_req_o\[61\] lp_miss_req_o\[77\] lp_miss_req_o\[82\] lp_miss_req_o\[83\]
-        lp_miss_req_o\[86\]
+      2012.0 {
+        drain_req_o\[296\] drain_req_o\[297\] drain_req_o\[298\] drain_req_o\[300\]
       }
-      2070.2 {
-        drain_req_o\[299\] drain_req_o\[300\] lp_miss_req_o\[60\]
+      2016.6 {
+        lp_miss_req_o\[65\]
       }
-      2071.7 {
-        lp_miss_req_o\[74\] lp_miss_req_o\[95\]
+      2027.1 {
+        snp_held_o
       }
-      2073.3 {
-        lp_miss_req_o\[67\] lp_miss_req_o\[70\] lp_miss_req_o\[71\] lp_miss_req_o\[85\]
+      2032.1 {
+        lp_miss_req_o\[64\]
       }
-      2074.9 {
-        lp_miss_req_o\[75\] lp_miss_req_o\[87\]
+      2033.8 {
+        lp_rd_req_o\[10\] lp_rd_req_o\[20\]
       }
-      2076.7 {
-        lp_miss_req_o\[203\]
+      2039.0 {
+        lp_tag_req_o\[84\]
       }
-      2079.8 {
+      2042.4 {
+        lp_rd_req_o\[8\]
+      }
+      2042.9 {
+        lp_tag_req_o\[41\]
+      }
+      2051.1 {
+        lp_rd_req_o\[9\] lp_rd_req_o\[23\] lp_rd_req_o\[25\] lp_rd_req_o\[26\]
+      }
+      2056.3 {
+        fb_rd_req_o\[4\]
+      }
+      2059.8 {
+        lp_rd_req_o\[24\]
+      }
+      2060.5 {
+        lp_miss_req_o\[168\]
+      }
+      2064.9 {
+        fb_rd_req_o\[3\]
+      }
+      2065.8 {
         fb_rd_req_o\[11\]
       }
-      2081.4 {
-        lp_miss_req_o\[89\]
+      2072.1 {
+        lp_miss_req_o\[74\] lp_miss_req_o\[80\]
       }
-      2084.4 {
-        lp_miss_req_o\[191\]
+      2073.7 {
+        lp_miss_req_o\[62\] lp_miss_req_o\[67\] lp_miss_req_o\[69\] lp_miss_req_o\[71\]
+        lp_miss_req_o\[72\] lp_miss_req_o\[73\] lp_miss_req_o\[75\] lp_miss_req_o\[79\]
+        lp_miss_req_o\[82\] lp_miss_req_o\[85\] lp_miss_req_o\[86\] lp_miss_req_o\[92\]
       }
-      2086.2 {
-        lp_miss_req_o\[90\]
+      2075.3 {
+        lp_miss_req_o\[68\] lp_miss_req_o\[70\] lp_miss_req_o\[76\] lp_miss_req_o\[77\]
+        lp_miss_req_o\[81\]
       }
-      2086.6 {
-        lp_tag_req_o\[83\]
+      2078.4 {
+        lp_miss_req_o\[78\]
       }
-      2087.5 {
-        lp_miss_req_o\[183\] lp_miss_req_o\[189\] lp_poison_o\[21\]
-      }
-      2087.8 {
-        lp_miss_req_o\[88\]
-      }
-      2089.0 {
-        lp_miss_req_o\[171\] lp_miss_req_o\[172\] lp_miss_req_o\[173\] lp_miss_req_o\[175\]
-        lp_miss_req_o\[176\] lp_miss_req_o\[179\] lp_miss_req_o\[180\] lp_miss_req_o\[181\]
-        lp_miss_req_o\[182\] lp_miss_req_o\[184\] lp_miss_req_o\[186\] lp_miss_req_o\[187\]
-      }
-      2090.5 {
-        lp_miss_req_o\[185\]
-      }
-      2093.3 {
-        lp_tag_req_o\[39\]
-      }
-      2093.7 {
-        lp_miss_req_o\[197\]
-      }
-      2095.2 {
-        lp_miss_req_o\[165\] lp_miss_req_o\[174\] lp_miss_req_o\[177\] lp_miss_req_o\[178\]
-        lp_miss_req_o\[188\] lp_miss_req_o\[195\] lp_miss_req_o\[204\]
-      }
-      2096.7 {
-        lp_miss_req_o\[170\] lp_miss_req_o\[193\]
-      }
-      2098.2 {
-        lp_miss_req_o\[102\]
-      }
-      2098.7 {
-        lp_tag_req_o\[40\]
-      }
-      2099.3 {
-        lp_miss_req_o\[91\]
-      }
-      2099.9 {
-        lp_miss_req_o\[192\] lp_miss_req_o\[198\]
-      }
-      2101.4 {
-        lp_miss_req_o\[190\] lp_miss_req_o\[202\]
-      }
-      2102.9 {
-        lp_miss_req_o\[196\] lp_miss_req_o\[200\]
-      }
-      2103.0 {
-        lp_poison_o\[10\]
-      }
-      2105.1 {
-        lp_tag_req_o\[81\]
-      }
-      2105.5 {
+      2078.9 {
         fb_rd_req_o\[10\]
       }
-      2106.1 {
-        lp_tag_req_o\[38\]
+      2080.0 {
+        lp_miss_req_o\[87\] lp_miss_req_o\[100\]
       }
-      2106.2 {
-        lp_miss_req_o\[194\]
+      2086.4 {
+        lp_miss_req_o\[94\] lp_miss_req_o\[101\]
       }
-      2112.3 {
-        lp_tag_req_o\[37\]
+      2086.7 {
+        lp_poison_o\[21\]
       }
-      2112.6 {
+      2086.8 {
+        lp_tag_req_o\[40\]
+      }
+      2088.0 {
+        lp_miss_req_o\[96\]
+      }
+      2088.2 {
         lp_tag_req_o\[82\]
       }
-      2113.5 {
+      2092.2 {
+        lp_tag_req_o\[83\]
+      }
+      2092.8 {
+        lp_miss_req_o\[88\] lp_miss_req_o\[98\]
+      }
+      2093.5 {
+        lp_rd_req_o\[12\]
+      }
+      2093.6 {
+        lp_tag_req_o\[39\]
+      }
+      2095.1 {
+        lp_miss_req_o\[184\]
+      }
+      2096.6 {
+        lp_miss_req_o\[170\] lp_miss_req_o\[171\] lp_miss_req_o\[172\] lp_miss_req_o\[174\]
+        lp_miss_req_o\[176\] lp_miss_req_o\[177\] lp_miss_req_o\[178\] lp_miss_req_o\[182\]
+        lp_miss_req_o\[185\]
+      }
+      2097.7 {
+        lp_miss_req_o\[91\]
+      }
+      2098.0 {
+        lp_miss_req_o\[175\] lp_miss_req_o\[179\] lp_miss_req_o\[180\]
+      }
+      2099.3 {
+        lp_miss_req_o\[97\]
+      }
+      2100.8 {
+        lp_miss_req_o\[99\]
+      }
+      2101.4 {
+        lp_tag_req_o\[79\]
+      }
+      2104.0 {
+        lp_tag_req_o\[78\]
+      }
+      2104.2 {
+        lp_miss_req_o\[181\] lp_miss_req_o\[203\]
+      }
+      2105.3 {
         lp_tag_req_o\[36\]
       }
-      2114.0 {
-        lp_miss_req_o\[199\]
+      2105.8 {
+        lp_miss_req_o\[89\]
       }
-      2115.5 {
-        lp_miss_req_o\[201\]
+      2106.6 {
+        lp_tag_req_o\[35\] lp_tag_req_o\[37\] lp_tag_req_o\[38\]
       }
-      2117.5 {
-        lp_tag_req_o\[78\] lp_tag_req_o\[79\]
+      2106.7 {
+        lp_miss_req_o\[102\]
       }
-      2121.6 {
-        lp_miss_req_o\[205\]
+      2107.3 {
+        lp_miss_req_o\[90\]
       }
-      2121.9 {
-        lp_tag_req_o\[35\]
+      2107.5 {
+        lp_miss_req_o\[190\] lp_miss_req_o\[192\]
       }
-      2123.0 {
+      2107.8 {
         lp_tag_req_o\[80\]
       }
-      2125.8 {
-        lp_miss_req_o\[52\]
+      2108.9 {
+        lp_miss_req_o\[191\] lp_miss_req_o\[204\]
       }
-      2131.2 {
-        fb_rd_req_o\[5\]
+      2109.1 {
+        lp_tag_req_o\[81\]
       }
-      2154.0 {
-        lp_miss_req_o\[163\] lp_miss_req_o\[167\] lp_miss_req_o\[169\]
+      2110.8 {
+        lp_miss_req_o\[95\]
       }
-      2155.3 {
-        lp_miss_req_o\[164\]
+      2113.7 {
+        lp_miss_req_o\[193\]
       }
-      2167.2 {
+      2113.8 {
+        lp_miss_req_o\[93\]
+      }
+      2119.9 {
+        lp_miss_req_o\[199\]
+      }
+      2121.3 {
+        fb_rd_req_o\[5\] lp_miss_req_o\[195\]
+      }
+      2122.7 {
+        lp_miss_req_o\[202\]
+      }
+      2125.5 {
+        lp_miss_req_o\[83\] lp_miss_req_o\[84\]
+      }
+      2127.6 {
+        lp_miss_req_o\[196\]
+      }
+      2129.1 {
+        lp_miss_req_o\[205\]
+      }
+      2132.5 {
+        lp_miss_req_o\[194\] lp_miss_req_o\[197\]
+      }
+      2133.3 {
+        lp_poison_o\[10\]
+      }
+      2133.9 {
+        lp_miss_req_o\[198\]
+      }
+      2135.3 {
+        lp_miss_req_o\[201\]
+      }
+      2140.3 {
+        lp_miss_req_o\[169\] lp_miss_req_o\[183\] lp_miss_req_o\[200\]
+      }
+      2145.3 {
+        lp_miss_req_o\[188\]
+      }
+      2145.5 {
         fb_rd_req_o\[12\]
       }
-      2179.1 {
-        lp_miss_req_o\[166\]
+      2145.6 {
+        lp_miss_req_o\[63\]
       }
-      2196.2 {
-        lp_miss_req_o\[155\]
+      2146.6 {
+        lp_miss_req_o\[173\] lp_miss_req_o\[186\] lp_miss_req_o\[189\]
       }
-      2196.5 {
+      2147.0 {
+        lp_miss_req_o\[61\] lp_miss_req_o\[66\]
+      }
+      2148.0 {
+        lp_miss_req_o\[187\]
+      }
+      2152.4 {
+        lp_miss_req_o\[60\]
+      }
+      2159.5 {
+        lp_miss_req_o\[167\]
+      }
+      2172.6 {
+        lp_miss_req_o\[163\] lp_miss_req_o\[165\] lp_miss_req_o\[166\]
+      }
+      2180.4 {
+        lp_miss_req_o\[164\]
+      }
+      2183.2 {
+        lp_miss_req_o\[52\]
+      }
+      2188.6 {
         txn_ev_o\[4\]
       }
-      2210.9 {
+      2202.9 {
+        lp_miss_req_o\[155\]
+      }
+      2213.3 {
         txn_ev_o\[17\]
       }
-      2342.9 {
-        scrub_req_o\[30\]
-      }
-      2348.4 {
+      2346.0 {
         scrub_req_o\[43\]
       }
-      2349.2 {
-        scrub_req_o\[12\]
+      2347.7 {
+        scrub_req_o\[30\] scrub_req_o\[40\]
       }
-      2350.0 {
-        scrub_req_o\[31\]
+      2350.9 {
+        scrub_req_o\[11\] scrub_req_o\[33\] scrub_req_o\[35\]
       }
-      2351.5 {
-        scrub_req_o\[18\]
+      2351.7 {
+        scrub_req_o\[17\] scrub_req_o\[18\] scrub_req_o\[23\] scrub_req_o\[29\] scrub_req_o\[31\]
+        scrub_req_o\[42\] scrub_req_o\[45\]
       }
-      2352.3 {
-        scrub_req_o\[20\] scrub_req_o\[39\] scrub_req_o\[40\]
+      2353.2 {
+        scrub_req_o\[16\] scrub_req_o\[20\] scrub_req_o\[21\] scrub_req_o\[22\] scrub_req_o\[36\]
       }
-      2353.0 {
-        scrub_req_o\[11\] scrub_req_o\[27\] scrub_req_o\[36\]
+      2354.0 {
+        scrub_req_o\[13\] scrub_req_o\[14\] scrub_req_o\[19\] scrub_req_o\[27\] scrub_req_o\[28\]
+        scrub_req_o\[39\]
       }
-      2353.8 {
-        scrub_req_o\[22\] scrub_req_o\[25\]
+      2354.7 {
+        scrub_req_o\[38\]
       }
-      2354.5 {
-        scrub_req_o\[28\] scrub_req_o\[41\] scrub_req_o\[44\]
+      2356.3 {
+        scrub_req_o\[37\]
       }
-      2355.3 {
-        scrub_req_o\[14\] scrub_req_o\[35\]
+      2357.0 {
+        scrub_req_o\[12\] scrub_req_o\[26\] scrub_req_o\[34\]
       }
-      2356.0 {
-        scrub_req_o\[13\] scrub_req_o\[21\] scrub_req_o\[29\]
+      2357.8 {
+        scrub_req_o\[15\] scrub_req_o\[25\] scrub_req_o\[32\] scrub_req_o\[41\] scrub_req_o\[44\]
       }
-      2356.8 {
-        scrub_req_o\[16\]
+      2360.0 {
+        scrub_req_o\[24\]
       }
-      2357.5 {
-        scrub_req_o\[32\]
+      2396.8 {
+        scrub_req_o\[6\] scrub_req_o\[9\] scrub_req_o\[10\] scrub_req_o\[46\]
       }
-      2357.9 {
-        scrub_req_o\[45\]
-      }
-      2358.2 {
-        scrub_req_o\[26\] scrub_req_o\[42\]
-      }
-      2358.9 {
-        scrub_req_o\[33\] scrub_req_o\[38\]
-      }
-      2359.6 {
-        scrub_req_o\[24\] scrub_req_o\[34\]
-      }
-      2361.1 {
-        scrub_req_o\[15\] scrub_req_o\[37\]
-      }
-      2361.8 {
-        scrub_req_o\[19\]
-      }
-      2364.5 {
-        scrub_req_o\[17\]
-      }
-      2365.2 {
-        scrub_req_o\[23\]
-      }
-      2368.3 {
+      2397.2 {
         err_o\[0\] err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\]
-        err_o\[8\] err_o\[11\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\]
-        err_o\[19\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\]
-        err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\]
-        err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[49\] err_o\[50\]
-        err_o\[51\] err_o\[52\] err_o\[53\] err_o\[54\] err_o\[55\] err_o\[56\] err_o\[57\]
+        err_o\[8\] err_o\[9\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\]
+        err_o\[15\] err_o\[16\] err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\]
+        err_o\[22\] err_o\[23\] err_o\[24\] err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\]
+        err_o\[29\] err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\]
+        err_o\[36\] err_o\[37\] err_o\[38\] err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\]
+        err_o\[43\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\] err_o\[48\] err_o\[49\]
+        err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\] err_o\[54\] err_o\[55\] err_o\[56\]
+        err_o\[57\]
       }
-      2375.0 {
-        err_o\[9\] err_o\[10\] err_o\[12\] err_o\[13\] err_o\[20\] err_o\[21\] err_o\[22\]
-        err_o\[23\] err_o\[24\] err_o\[25\] err_o\[44\] err_o\[45\] err_o\[46\] err_o\[47\]
-        err_o\[48\]
-      }
-      2408.4 {
-        scrub_req_o\[46\]
-      }
-      2413.9 {
-        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[6\] scrub_req_o\[7\] scrub_req_o\[8\]
-        scrub_req_o\[9\] scrub_req_o\[10\]
+      2402.8 {
+        scrub_req_o\[4\] scrub_req_o\[5\] scrub_req_o\[7\] scrub_req_o\[8\]
       }
       2604.0 {
         err_o\[58\] ev_o\[1\] ev_o\[2\] ev_o\[3\] ev_o\[4\] ev_o\[5\] ev_o\[6\] ev_o\[8\] ev_o\[9\]
@@ -6595,420 +6420,438 @@ set port_budgets {
         inst_rd_i\[1\] inst_rd_i\[2\] unc_st_i\[1\] unc_st_i\[3\] unc_st_i\[76\] unc_st_i\[77\]
         unc_st_i\[78\]
       }
-      354.4 {
-        txn_i\[7\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      366.5 {
-        cfg_i\[4\]
+      342.6 {
+        txn_i\[7\]
       }
-      370.9 {
-        inst_done_i\[55\]
-      }
-      375.4 {
-        inst_done_i\[53\] inst_done_i\[54\]
-      }
-      377.4 {
+      373.6 {
         inst_done_i\[56\]
       }
-      412.1 {
-        rdat_i\[259\] rdat_i\[260\]
+      374.4 {
+        inst_done_i\[55\]
       }
-      425.9 {
-        txn_i\[8\]
+      377.4 {
+        inst_done_i\[53\]
       }
-      426.9 {
-        txn_i\[19\]
+      378.2 {
+        inst_done_i\[54\]
       }
-      432.3 {
-        rdat_i\[265\]
+      391.5 {
+        cfg_i\[4\]
       }
-      437.3 {
-        txn_i\[21\]
+      399.0 {
+        rdat_i\[260\]
       }
-      440.8 {
-        rdat_i\[264\]
+      406.5 {
+        rdat_i\[259\]
       }
-      450.3 {
+      433.8 {
         inst_done_i\[57\]
       }
-      452.6 {
+      439.7 {
+        txn_i\[8\]
+      }
+      442.4 {
+        rdat_i\[265\]
+      }
+      443.4 {
+        rdat_i\[264\]
+      }
+      445.3 {
+        txn_i\[19\]
+      }
+      450.4 {
+        txn_i\[21\]
+      }
+      455.6 {
         txn_i\[10\]
       }
-      465.5 {
+      456.3 {
         evict_i\[577\]
       }
-      490.7 {
+      493.1 {
         rdat_i\[261\]
       }
-      524.7 {
+      506.9 {
         rdat_i\[262\] rdat_i\[263\]
       }
-      531.0 {
-        evict_i\[545\] evict_i\[554\]
+      525.5 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
       }
-      536.3 {
-        evict_i\[542\] evict_i\[560\]
+      530.7 {
+        evict_i\[564\]
       }
-      538.0 {
+      531.3 {
         lp_miss_req_i\[155\]
       }
-      541.6 {
-        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
+      535.8 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
       }
-      546.8 {
-        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
-        evict_i\[573\]
+      546.0 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
       }
-      552.0 {
-        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
-      }
-      555.1 {
-        lp_miss_req_i\[166\]
-      }
-      557.2 {
-        evict_i\[521\] evict_i\[568\] evict_i\[575\]
-      }
-      557.3 {
-        m_query_i\[2\] m_query_i\[3\]
-      }
-      559.3 {
-        evict_i\[522\]
-      }
-      562.4 {
-        evict_i\[566\] evict_i\[567\]
-      }
-      567.0 {
-        fb_rd_req_i\[12\]
-      }
-      567.5 {
-        evict_i\[574\]
-      }
-      572.6 {
-        evict_i\[557\]
-      }
-      572.7 {
-        m_query_i\[0\] m_query_i\[4\]
-      }
-      577.7 {
-        evict_i\[562\] evict_i\[572\]
-      }
-      578.9 {
-        lp_miss_req_i\[164\]
-      }
-      580.2 {
-        lp_miss_req_i\[163\] lp_miss_req_i\[167\] lp_miss_req_i\[169\]
-      }
-      580.4 {
-        m_query_i\[1\]
-      }
-      582.8 {
-        evict_i\[548\] evict_i\[550\]
-      }
-      587.8 {
-        evict_i\[0\] evict_i\[556\]
-      }
-      592.9 {
-        evict_i\[561\] evict_i\[565\]
-      }
-      595.8 {
-        inst_done_i\[3\]
-      }
-      597.9 {
-        evict_i\[537\]
-      }
-      602.8 {
-        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
-      }
-      603.0 {
-        fb_rd_req_i\[5\]
-      }
-      606.8 {
-        evict_i\[523\] evict_i\[524\]
-      }
-      607.8 {
-        evict_i\[538\]
-      }
-      608.4 {
+      551.0 {
         lp_miss_req_i\[52\]
       }
-      610.4 {
-        m_query_i\[5\]
+      551.1 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
       }
-      612.6 {
-        lp_miss_req_i\[205\]
+      553.8 {
+        lp_miss_req_i\[164\]
       }
-      614.3 {
+      558.5 {
+        inst_done_i\[3\]
+      }
+      561.6 {
+        lp_miss_req_i\[163\] lp_miss_req_i\[165\] lp_miss_req_i\[166\]
+      }
+      565.6 {
         rsp_i\[3\]
       }
-      617.6 {
-        evict_i\[539\] evict_i\[540\] evict_i\[541\]
+      566.1 {
+        evict_i\[537\]
       }
-      618.7 {
-        lp_miss_req_i\[201\]
+      571.1 {
+        evict_i\[522\]
       }
-      619.1 {
-        rsp_i\[0\]
+      574.7 {
+        lp_miss_req_i\[167\]
       }
-      620.2 {
-        lp_miss_req_i\[199\]
+      576.0 {
+        evict_i\[558\] evict_i\[562\]
       }
-      625.0 {
-        m_query_i\[6\]
+      578.2 {
+        m_query_i\[0\]
       }
-      627.9 {
-        rsp_i\[1\]
-      }
-      628.0 {
-        lp_miss_req_i\[194\]
-      }
-      628.7 {
-        fb_rd_req_i\[10\]
-      }
-      631.3 {
-        lp_miss_req_i\[196\] lp_miss_req_i\[200\]
-      }
-      632.8 {
-        lp_miss_req_i\[190\] lp_miss_req_i\[202\]
-      }
-      634.3 {
-        lp_miss_req_i\[192\] lp_miss_req_i\[198\]
-      }
-      634.9 {
-        lp_miss_req_i\[91\]
-      }
-      636.0 {
-        lp_miss_req_i\[102\]
-      }
-      637.5 {
-        lp_miss_req_i\[170\] lp_miss_req_i\[193\]
-      }
-      639.0 {
-        lp_miss_req_i\[165\] lp_miss_req_i\[174\] lp_miss_req_i\[177\] lp_miss_req_i\[178\]
-        lp_miss_req_i\[188\] lp_miss_req_i\[195\] lp_miss_req_i\[204\]
-      }
-      640.5 {
-        lp_miss_req_i\[197\]
-      }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      643.7 {
-        lp_miss_req_i\[185\]
-      }
-      645.2 {
-        lp_miss_req_i\[171\] lp_miss_req_i\[172\] lp_miss_req_i\[173\] lp_miss_req_i\[175\]
-        lp_miss_req_i\[176\] lp_miss_req_i\[179\] lp_miss_req_i\[180\] lp_miss_req_i\[181\]
-        lp_miss_req_i\[182\] lp_miss_req_i\[184\] lp_miss_req_i\[186\] lp_miss_req_i\[187\]
-      }
-      646.4 {
-        lp_miss_req_i\[88\]
-      }
-      646.7 {
-        lp_miss_req_i\[183\] lp_miss_req_i\[189\]
-      }
-      648.0 {
-        lp_miss_req_i\[90\]
-      }
-      649.8 {
-        lp_miss_req_i\[191\]
-      }
-      652.8 {
-        lp_miss_req_i\[89\]
-      }
-      654.4 {
-        fb_rd_req_i\[11\]
-      }
-      654.7 {
-        cfg_i\[0\]
-      }
-      655.2 {
-        rdat_i\[258\]
-      }
-      657.5 {
-        lp_miss_req_i\[203\]
-      }
-      659.3 {
-        lp_miss_req_i\[75\] lp_miss_req_i\[87\]
-      }
-      660.9 {
-        lp_miss_req_i\[67\] lp_miss_req_i\[70\] lp_miss_req_i\[71\] lp_miss_req_i\[85\]
-      }
-      662.5 {
-        lp_miss_req_i\[74\] lp_miss_req_i\[95\]
-      }
-      664.0 {
+      581.8 {
         lp_miss_req_i\[60\]
       }
-      665.6 {
-        lp_miss_req_i\[61\] lp_miss_req_i\[77\] lp_miss_req_i\[82\] lp_miss_req_i\[83\]
-        lp_miss_req_i\[86\]
+      585.8 {
+        evict_i\[521\] evict_i\[565\]
       }
-      667.3 {
-        lp_miss_req_i\[63\] lp_miss_req_i\[68\] lp_miss_req_i\[69\] lp_miss_req_i\[72\]
-        lp_miss_req_i\[73\] lp_miss_req_i\[76\] lp_miss_req_i\[78\] lp_miss_req_i\[80\]
-        lp_miss_req_i\[81\]
+      586.2 {
+        lp_miss_req_i\[187\]
       }
-      668.9 {
-        lp_miss_req_i\[79\] lp_miss_req_i\[84\] lp_miss_req_i\[96\] lp_miss_req_i\[98\]
-        lp_miss_req_i\[101\]
+      587.2 {
+        lp_miss_req_i\[61\] lp_miss_req_i\[66\]
       }
-      673.6 {
-        lp_miss_req_i\[66\] lp_miss_req_i\[97\]
+      587.6 {
+        lp_miss_req_i\[173\] lp_miss_req_i\[186\] lp_miss_req_i\[189\]
       }
-      675.6 {
-        lp_miss_req_i\[168\]
+      588.6 {
+        lp_miss_req_i\[63\]
       }
-      678.3 {
-        lp_miss_req_i\[99\]
+      588.7 {
+        fb_rd_req_i\[12\]
       }
-      679.9 {
-        lp_miss_req_i\[100\]
+      588.9 {
+        lp_miss_req_i\[188\]
       }
-      680.7 {
-        rsp_i\[5\]
+      590.7 {
+        evict_i\[538\]
       }
-      682.9 {
-        fb_rd_req_i\[3\]
+      593.9 {
+        lp_miss_req_i\[169\] lp_miss_req_i\[183\] lp_miss_req_i\[200\] m_query_i\[1\]
       }
-      685.0 {
-        inst_done_i\[52\]
+      595.6 {
+        evict_i\[572\] evict_i\[575\]
       }
-      687.9 {
-        lp_miss_req_i\[93\] lp_miss_req_i\[94\]
+      596.0 {
+        rsp_i\[1\]
       }
-      698.7 {
-        lp_miss_req_i\[92\]
+      598.6 {
+        rsp_i\[0\]
       }
-      706.6 {
-        rdat_i\[266\]
+      598.9 {
+        lp_miss_req_i\[201\]
       }
-      709.6 {
-        cfg_i\[11\] fb_rd_req_i\[4\]
+      600.3 {
+        lp_miss_req_i\[198\]
       }
-      710.9 {
-        lp_miss_req_i\[62\]
+      601.6 {
+        m_query_i\[2\] m_query_i\[3\]
       }
-      713.2 {
+      601.7 {
+        lp_miss_req_i\[194\] lp_miss_req_i\[197\]
+      }
+      605.1 {
+        lp_miss_req_i\[205\]
+      }
+      606.6 {
+        lp_miss_req_i\[196\]
+      }
+      608.7 {
+        lp_miss_req_i\[83\] lp_miss_req_i\[84\]
+      }
+      609.3 {
+        m_query_i\[5\]
+      }
+      611.5 {
+        lp_miss_req_i\[202\]
+      }
+      612.2 {
+        evict_i\[523\] evict_i\[524\]
+      }
+      612.9 {
+        fb_rd_req_i\[5\] lp_miss_req_i\[195\]
+      }
+      614.3 {
+        lp_miss_req_i\[199\]
+      }
+      614.8 {
+        evict_i\[1\]
+      }
+      619.5 {
+        evict_i\[536\] evict_i\[541\]
+      }
+      620.4 {
+        lp_miss_req_i\[93\]
+      }
+      620.5 {
+        lp_miss_req_i\[193\]
+      }
+      623.4 {
+        lp_miss_req_i\[95\]
+      }
+      624.6 {
+        m_query_i\[4\]
+      }
+      625.3 {
+        lp_miss_req_i\[191\] lp_miss_req_i\[204\]
+      }
+      626.7 {
+        lp_miss_req_i\[190\] lp_miss_req_i\[192\]
+      }
+      626.9 {
+        lp_miss_req_i\[90\]
+      }
+      627.5 {
+        lp_miss_req_i\[102\]
+      }
+      628.4 {
+        lp_miss_req_i\[89\]
+      }
+      628.9 {
+        evict_i\[535\] evict_i\[539\]
+      }
+      630.0 {
+        lp_miss_req_i\[181\] lp_miss_req_i\[203\]
+      }
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      633.4 {
+        lp_miss_req_i\[99\]
       }
-      716.9 {
+      633.6 {
+        evict_i\[0\] evict_i\[540\]
+      }
+      634.9 {
+        lp_miss_req_i\[97\]
+      }
+      635.2 {
+        txn_i\[9\]
+      }
+      636.2 {
+        lp_miss_req_i\[175\] lp_miss_req_i\[179\] lp_miss_req_i\[180\]
+      }
+      636.5 {
+        lp_miss_req_i\[91\]
+      }
+      637.6 {
+        lp_miss_req_i\[170\] lp_miss_req_i\[171\] lp_miss_req_i\[172\] lp_miss_req_i\[174\]
+        lp_miss_req_i\[176\] lp_miss_req_i\[177\] lp_miss_req_i\[178\] lp_miss_req_i\[182\]
+        lp_miss_req_i\[185\]
+      }
+      638.5 {
+        cfg_i\[11\]
+      }
+      639.1 {
+        lp_miss_req_i\[184\]
+      }
+      641.4 {
+        lp_miss_req_i\[88\] lp_miss_req_i\[98\]
+      }
+      644.1 {
         cfg_i\[10\]
       }
-      721.2 {
+      644.2 {
+        cfg_i\[0\]
+      }
+      646.2 {
+        lp_miss_req_i\[96\]
+      }
+      647.8 {
+        lp_miss_req_i\[94\] lp_miss_req_i\[101\]
+      }
+      654.2 {
+        lp_miss_req_i\[87\] lp_miss_req_i\[100\]
+      }
+      655.3 {
+        fb_rd_req_i\[10\]
+      }
+      655.6 {
+        cfg_i\[13\]
+      }
+      655.8 {
+        lp_miss_req_i\[78\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      658.9 {
+        lp_miss_req_i\[68\] lp_miss_req_i\[70\] lp_miss_req_i\[76\] lp_miss_req_i\[77\]
+        lp_miss_req_i\[81\]
+      }
+      660.5 {
+        lp_miss_req_i\[62\] lp_miss_req_i\[67\] lp_miss_req_i\[69\] lp_miss_req_i\[71\]
+        lp_miss_req_i\[72\] lp_miss_req_i\[73\] lp_miss_req_i\[75\] lp_miss_req_i\[79\]
+        lp_miss_req_i\[82\] lp_miss_req_i\[85\] lp_miss_req_i\[86\] lp_miss_req_i\[92\]
+      }
+      661.5 {
         cfg_i\[14\]
       }
-      724.1 {
+      662.1 {
+        lp_miss_req_i\[74\] lp_miss_req_i\[80\]
+      }
+      668.4 {
+        fb_rd_req_i\[11\]
+      }
+      669.3 {
+        fb_rd_req_i\[3\]
+      }
+      673.7 {
+        lp_miss_req_i\[168\]
+      }
+      676.3 {
+        rsp_i\[5\]
+      }
+      677.9 {
+        fb_rd_req_i\[4\]
+      }
+      680.9 {
         rsp_i\[6\]
       }
-      728.8 {
-        rsp_i\[2\]
+      697.7 {
+        m_query_i\[6\]
       }
-      736.5 {
-        inst_done_i\[50\] inst_done_i\[51\]
-      }
-      741.0 {
+      702.1 {
         lp_miss_req_i\[64\]
       }
-      742.8 {
+      706.4 {
+        rdat_i\[258\]
+      }
+      715.1 {
+        rsp_i\[2\]
+      }
+      717.6 {
         lp_miss_req_i\[65\]
       }
-      751.0 {
-        inst_done_i\[48\] inst_done_i\[49\]
-      }
-      774.7 {
-        inst_rd_i\[0\]
-      }
-      782.4 {
-        inst_rd_i\[4\] inst_rd_i\[5\]
-      }
-      797.2 {
-        cfg_i\[20\]
-      }
-      801.8 {
-        cfg_i\[21\]
-      }
-      827.2 {
-        inst_rd_i\[3\]
-      }
-      830.7 {
+      730.3 {
         cfg_i\[22\]
       }
-      844.5 {
-        rst_ni
+      733.0 {
+        cfg_i\[21\]
       }
-      871.2 {
-        rsp_i\[4\]
+      761.5 {
+        inst_rd_i\[0\]
       }
-      877.8 {
-        txn_i\[17\]
+      774.6 {
+        rdat_i\[266\]
       }
-      898.5 {
-        fb_rd_req_i\[8\]
+      777.8 {
+        inst_done_i\[52\]
       }
-      901.6 {
+      783.3 {
         fb_rd_req_i\[6\]
       }
-      905.9 {
-        cfg_i\[16\]
+      788.7 {
+        inst_done_i\[49\] inst_done_i\[50\]
       }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
       }
-      912.5 {
+      799.9 {
+        inst_done_i\[51\]
+      }
+      805.7 {
+        inst_done_i\[48\]
+      }
+      809.8 {
+        rsp_i\[4\]
+      }
+      812.5 {
+        cfg_i\[20\]
+      }
+      815.0 {
+        inst_rd_i\[3\] inst_rd_i\[4\] inst_rd_i\[5\]
+      }
+      844.6 {
+        fb_rd_req_i\[8\]
+      }
+      845.8 {
+        rst_ni
+      }
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
+      }
+      885.4 {
         fb_rd_req_i\[9\]
       }
-      919.7 {
-        txn_i\[6\]
-      }
-      927.0 {
-        fb_rd_req_i\[7\]
-      }
-      937.0 {
-        fb_rd_req_i\[1\]
-      }
-      953.0 {
+      907.5 {
         fb_rd_req_i\[2\]
       }
-      960.8 {
-        cfg_i\[6\]
-      }
-      968.2 {
-        cfg_i\[7\]
-      }
-      982.0 {
-        ntc_marks_i\[0\] ntc_marks_i\[1\]
-      }
-      990.8 {
-        cfg_i\[3\] ntc_marks_i\[10\] ntc_marks_i\[11\]
-      }
-      991.3 {
-        cfg_i\[5\]
-      }
-      999.2 {
-        ntc_marks_i\[2\] ntc_marks_i\[8\]
-      }
-      999.4 {
+      948.6 {
         fb_rd_req_i\[0\]
       }
-      1007.8 {
+      957.1 {
+        fb_rd_req_i\[1\]
+      }
+      960.2 {
         cfg_i\[2\]
       }
-      1016.1 {
-        ntc_marks_i\[3\] ntc_marks_i\[9\]
+      962.3 {
+        cfg_i\[6\]
       }
-      1017.2 {
-        m_query_i\[42\]
+      969.8 {
+        cfg_i\[7\]
       }
-      1024.1 {
+      982.6 {
+        fb_rd_req_i\[7\]
+      }
+      984.2 {
+        fb_rd_req_i\[13\]
+      }
+      992.4 {
+        ntc_marks_i\[10\] ntc_marks_i\[11\]
+      }
+      992.9 {
+        cfg_i\[5\]
+      }
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\] ntc_marks_i\[1\] ntc_marks_i\[2\] ntc_marks_i\[3\] ntc_marks_i\[8\]
+        ntc_marks_i\[9\]
+      }
+      1009.7 {
+        cfg_i\[3\]
+      }
+      1011.7 {
+        srsp_ready_i
+      }
+      1017.3 {
+        cfg_i\[17\]
+      }
+      1017.7 {
+        ntc_marks_i\[0\]
+      }
+      1025.7 {
         cfg_i\[8\]
       }
-      1026.6 {
+      1028.2 {
         inst_done_i\[4\] rdat_i\[2\] rdat_i\[3\] rdat_i\[4\] rdat_i\[5\] rdat_i\[6\] rdat_i\[7\]
         rdat_i\[8\] rdat_i\[9\] rdat_i\[10\] rdat_i\[11\] rdat_i\[12\] rdat_i\[13\] rdat_i\[14\]
         rdat_i\[15\] rdat_i\[16\] rdat_i\[17\] rdat_i\[18\] rdat_i\[19\] rdat_i\[20\] rdat_i\[21\]
@@ -7051,876 +6894,860 @@ set port_budgets {
         rdat_i\[249\] rdat_i\[250\] rdat_i\[251\] rdat_i\[252\] rdat_i\[253\] rdat_i\[254\]
         rdat_i\[255\] rdat_i\[256\] rdat_i\[257\]
       }
-      1073.5 {
-        srsp_ready_i
+      1039.0 {
+        m_query_i\[42\]
       }
-      1080.7 {
-        rs_track_i\[1\]
-      }
-      1083.4 {
-        ntc_marks_i\[6\] ntc_marks_i\[7\] ntc_marks_i\[13\]
-      }
-      1087.9 {
+      1055.2 {
         cfg_i\[9\]
       }
-      1097.7 {
-        rs_track_i\[0\]
+      1085.2 {
+        cfg_i\[23\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\] ntc_marks_i\[12\]
+      1099.5 {
+        rs_track_i
       }
-      1103.1 {
-        fb_rd_req_i\[13\]
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\] ntc_marks_i\[4\] ntc_marks_i\[12\] ntc_marks_i\[13\]
       }
-      1119.3 {
-        inst_done_i\[5\] ntc_marks_i\[4\] ntc_marks_i\[5\] ntc_marks_i\[14\] ntc_marks_i\[15\]
-        txn_i\[5\]
+      1121.1 {
+        inst_done_i\[5\] ntc_marks_i\[5\] ntc_marks_i\[6\] ntc_marks_i\[7\] ntc_marks_i\[14\]
+        ntc_marks_i\[15\] txn_i\[5\] txn_i\[16\]
       }
-      1123.4 {
-        txn_i\[12\]
-      }
-      1129.2 {
-        txn_i\[1\]
-      }
-      1134.6 {
-        evict_next_i\[0\] evict_next_i\[1\]
-      }
-      1136.7 {
-        txn_i\[16\]
-      }
-      1138.4 {
-        evict_next_i\[6\]
-      }
-      1150.0 {
+      1139.9 {
         lp_miss_go_i\[0\]
       }
-      1167.6 {
-        evict_i\[516\]
+      1160.6 {
+        txn_i\[13\]
       }
-      1183.6 {
+      1169.0 {
+        evict_next_i\[1\]
+      }
+      1171.1 {
+        evict_next_i\[0\]
+      }
+      1172.2 {
+        lp_miss_req_i\[3\]
+      }
+      1175.2 {
+        evict_next_i\[6\]
+      }
+      1185.5 {
+        txn_i\[15\]
+      }
+      1188.5 {
+        lp_miss_req_i\[2\] lp_miss_req_i\[105\] lp_miss_req_i\[106\] txn_i\[14\]
+      }
+      1201.1 {
+        txn_i\[4\]
+      }
+      1204.5 {
+        lp_miss_req_i\[4\] lp_miss_req_i\[107\]
+      }
+      1210.1 {
+        txn_i\[12\]
+      }
+      1211.9 {
+        txn_i\[1\]
+      }
+      1212.6 {
         lp_miss_go_i\[1\]
       }
-      1186.6 {
-        lp_miss_req_i\[107\]
+      1214.0 {
+        evict_i\[516\]
       }
-      1194.1 {
-        evict_next_i\[42\]
+      1220.1 {
+        probe_rsp_i\[5\] probe_rsp_i\[6\] probe_rsp_i\[7\] probe_rsp_i\[8\]
       }
-      1196.2 {
-        evict_i\[514\] evict_i\[515\]
+      1235.5 {
+        txn_i\[3\]
       }
-      1202.5 {
-        lp_miss_req_i\[2\] lp_miss_req_i\[3\] lp_miss_req_i\[4\] probe_rsp_i\[5\] probe_rsp_i\[6\]
-        probe_rsp_i\[7\]
+      1239.7 {
+        evict_i\[514\]
       }
-      1218.1 {
-        probe_rsp_i\[8\]
+      1245.7 {
+        evict_i\[515\]
       }
-      1219.3 {
-        evict_next_i\[2\]
+      1250.5 {
+        lp_miss_req_i\[108\]
       }
-      1228.2 {
-        evict_next_i\[3\]
-      }
-      1229.2 {
-        txn_i\[14\]
-      }
-      1233.4 {
-        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
-      }
-      1248.4 {
-        lp_miss_req_i\[105\] lp_miss_req_i\[106\] probe_rsp_i\[0\]
-      }
-      1263.2 {
-        lp_miss_req_i\[108\] txn_i\[2\]
-      }
-      1270.1 {
+      1252.1 {
         unc_st_valid_i
       }
-      1291.7 {
-        probe_rsp_i\[11\] probe_rsp_i\[12\]
+      1254.5 {
+        evict_next_i\[42\]
       }
-      1299.4 {
-        rdat_valid_i
+      1265.3 {
+        txn_i\[2\]
       }
-      1305.6 {
-        lp_miss_req_i\[6\] lp_miss_req_i\[109\]
-      }
-      1319.2 {
-        probe_rsp_i\[9\] probe_rsp_i\[13\]
-      }
-      1319.6 {
-        evict_next_i\[4\]
-      }
-      1320.8 {
+      1270.3 {
         txn_i\[11\]
       }
-      1324.9 {
-        evict_next_i\[5\]
-      }
-      1332.5 {
-        probe_rsp_i\[10\]
-      }
-      1345.7 {
-        lp_miss_req_i\[5\]
-      }
-      1348.2 {
+      1292.2 {
         txn_i\[0\]
       }
-      1369.1 {
+      1307.8 {
+        probe_rsp_i\[9\] probe_rsp_i\[51\]
+      }
+      1318.7 {
+        evict_next_i\[3\]
+      }
+      1321.4 {
+        lp_miss_req_i\[5\]
+      }
+      1322.4 {
         evict_next_i\[12\]
       }
-      1383.5 {
-        evict_next_i\[33\] probe_rsp_i\[14\] probe_rsp_i\[51\]
+      1325.1 {
+        evict_next_i\[2\]
       }
-      1395.7 {
-        probe_rsp_i\[16\] probe_rsp_i\[18\] probe_rsp_i\[20\] probe_rsp_i\[22\] probe_rsp_i\[26\]
-        probe_rsp_i\[27\] probe_rsp_i\[30\] probe_rsp_i\[32\] probe_rsp_i\[37\] probe_rsp_i\[40\]
-        probe_rsp_i\[42\] probe_rsp_i\[44\] probe_rsp_i\[45\] probe_rsp_i\[48\]
+      1330.5 {
+        evict_next_i\[4\] evict_next_i\[5\]
       }
-      1404.1 {
-        m_query_i\[14\]
+      1334.8 {
+        probe_rsp_i\[10\]
       }
-      1407.0 {
-        m_query_i\[7\] m_query_i\[8\] m_query_i\[10\] m_query_i\[11\] m_query_i\[12\]
-        m_query_i\[15\] m_query_i\[16\] m_query_i\[17\] m_query_i\[18\] m_query_i\[19\]
-        m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\] m_query_i\[29\]
-        m_query_i\[30\] m_query_i\[33\] m_query_i\[40\] m_query_i\[41\]
+      1336.6 {
+        rdat_valid_i
       }
-      1407.7 {
-        probe_rsp_i\[15\] probe_rsp_i\[17\] probe_rsp_i\[21\] probe_rsp_i\[24\] probe_rsp_i\[31\]
-        probe_rsp_i\[34\] probe_rsp_i\[36\] probe_rsp_i\[38\] probe_rsp_i\[39\] probe_rsp_i\[43\]
-        probe_rsp_i\[46\] probe_rsp_i\[47\]
+      1347.9 {
+        lp_miss_req_i\[6\] probe_rsp_i\[11\] probe_rsp_i\[12\]
       }
-      1409.9 {
-        m_query_i\[13\] m_query_i\[31\] m_query_i\[32\] m_query_i\[36\] m_query_i\[37\]
-        m_query_i\[39\]
+      1350.8 {
+        evict_next_i\[21\]
       }
-      1412.7 {
-        m_query_i\[9\] m_query_i\[21\] m_query_i\[25\] m_query_i\[26\] m_query_i\[28\]
-        m_query_i\[34\] m_query_i\[35\] m_query_i\[38\]
+      1356.5 {
+        evict_next_i\[9\]
       }
-      1415.6 {
-        m_query_i\[24\]
+      1360.8 {
+        probe_rsp_i\[14\]
       }
-      1419.4 {
-        probe_rsp_i\[19\] probe_rsp_i\[23\] probe_rsp_i\[25\] probe_rsp_i\[28\] probe_rsp_i\[29\]
-        probe_rsp_i\[33\] probe_rsp_i\[35\] probe_rsp_i\[41\] probe_rsp_i\[49\] probe_rsp_i\[50\]
+      1365.4 {
+        evict_next_i\[33\]
       }
-      1423.6 {
+      1366.0 {
+        evict_next_i\[19\] evict_next_i\[40\]
+      }
+      1371.1 {
         evict_next_i\[7\]
       }
-      1428.8 {
-        evict_next_i\[39\] evict_next_i\[40\]
+      1385.9 {
+        lp_miss_req_i\[109\] probe_rsp_i\[13\]
       }
-      1444.6 {
-        evict_next_i\[9\] evict_next_i\[21\]
+      1391.8 {
+        evict_next_i\[41\]
       }
-      1466.3 {
-        evict_next_i\[18\] evict_next_i\[26\] evict_next_i\[29\]
-      }
-      1471.9 {
-        evict_next_i\[16\] evict_next_i\[19\]
-      }
-      1477.5 {
-        evict_next_i\[10\] evict_next_i\[36\]
-      }
-      1483.1 {
-        evict_next_i\[37\]
-      }
-      1488.8 {
-        evict_next_i\[15\] evict_next_i\[41\]
-      }
-      1494.5 {
+      1397.5 {
         evict_next_i\[34\]
       }
-      1496.2 {
-        ntc_next_id_i\[0\] ntc_next_id_i\[1\]
+      1398.1 {
+        probe_rsp_i\[18\] probe_rsp_i\[20\] probe_rsp_i\[23\] probe_rsp_i\[26\] probe_rsp_i\[29\]
+        probe_rsp_i\[37\] probe_rsp_i\[40\] probe_rsp_i\[47\] probe_rsp_i\[49\] probe_rsp_i\[50\]
       }
-      1499.6 {
-        wb_srch_hit_i\[2\]
+      1402.9 {
+        evict_next_i\[11\]
       }
-      1516.5 {
-        lp_miss_req_i\[8\]
+      1408.4 {
+        evict_next_i\[29\] evict_next_i\[39\]
       }
-      1517.9 {
-        evict_i\[107\] evict_next_i\[11\] evict_next_i\[14\] evict_next_i\[22\] evict_next_i\[23\]
-        evict_next_i\[25\] evict_next_i\[27\]
+      1410.0 {
+        probe_rsp_i\[0\] probe_rsp_i\[19\] probe_rsp_i\[21\] probe_rsp_i\[22\] probe_rsp_i\[24\]
+        probe_rsp_i\[27\] probe_rsp_i\[28\] probe_rsp_i\[30\] probe_rsp_i\[31\] probe_rsp_i\[32\]
+        probe_rsp_i\[33\] probe_rsp_i\[34\] probe_rsp_i\[35\] probe_rsp_i\[36\] probe_rsp_i\[38\]
+        probe_rsp_i\[39\] probe_rsp_i\[42\] probe_rsp_i\[43\] probe_rsp_i\[44\] probe_rsp_i\[48\]
       }
-      1523.9 {
-        evict_next_i\[8\] evict_next_i\[28\] evict_next_i\[38\]
+      1421.8 {
+        probe_rsp_i\[16\] probe_rsp_i\[17\] probe_rsp_i\[25\] probe_rsp_i\[41\] probe_rsp_i\[45\]
+        probe_rsp_i\[46\]
       }
-      1526.4 {
-        lp_miss_req_i\[110\]
+      1430.7 {
+        evict_next_i\[15\] evict_next_i\[26\]
       }
-      1527.7 {
-        evict_i\[58\]
+      1448.0 {
+        evict_next_i\[14\] evict_next_i\[27\] evict_next_i\[28\]
       }
-      1530.0 {
-        evict_next_i\[30\] evict_next_i\[35\]
+      1453.8 {
+        evict_next_i\[36\]
       }
-      1536.0 {
-        evict_next_i\[24\]
+      1455.1 {
+        m_query_i\[41\]
       }
-      1548.4 {
-        evict_next_i\[13\]
+      1457.9 {
+        m_query_i\[27\]
       }
-      1548.8 {
-        wdat_ready_i
+      1459.7 {
+        evict_next_i\[37\]
       }
-      1554.6 {
+      1460.7 {
+        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
+      }
+      1463.5 {
+        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
+        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
+      }
+      1466.0 {
         evict_next_i\[17\]
       }
-      1555.2 {
-        lp_miss_req_i\[7\]
+      1466.2 {
+        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
       }
-      1556.0 {
-        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
-        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
-        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
-        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
-        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
-        evict_i\[241\] evict_i\[249\]
+      1469.0 {
+        m_query_i\[15\]
       }
-      1565.2 {
-        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
-        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
-        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
-        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
-        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
-        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
-        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
-        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
+      1471.7 {
+        evict_next_i\[13\] evict_next_i\[25\] m_query_i\[25\]
       }
-      1568.1 {
-        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
+      1474.5 {
+        m_query_i\[8\] m_query_i\[37\]
       }
-      1582.6 {
-        lp_miss_req_i\[111\]
+      1477.2 {
+        m_query_i\[9\]
       }
-      1583.1 {
-        evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\] evict_i\[39\]
-        evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\] evict_i\[80\]
-        evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\] evict_i\[105\]
-        evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\] evict_i\[141\]
-        evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\] evict_i\[156\]
-        evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\] evict_i\[180\]
-        evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\] evict_i\[195\]
-        evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\] evict_i\[219\]
-        evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\] evict_i\[257\]
+      1477.8 {
+        evict_next_i\[8\] evict_next_i\[16\] evict_next_i\[18\] evict_next_i\[22\]
       }
-      1593.3 {
-        evict_next_i\[31\]
+      1483.9 {
+        evict_next_i\[10\] evict_next_i\[35\]
       }
-      1606.6 {
-        evict_next_i\[20\]
-      }
-      1609.0 {
-        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
-        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
-        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
-      }
-      1611.8 {
-        slot_done_i\[3\]
-      }
-      1617.2 {
-        slot_done_i\[1\]
-      }
-      1620.3 {
+      1490.1 {
         evict_next_i\[32\]
       }
-      1625.7 {
-        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\] lp_miss_req_i\[9\]
-        lp_miss_req_i\[112\]
+      1498.7 {
+        probe_rsp_i\[15\]
       }
-      1627.9 {
-        slot_done_i\[2\]
+      1502.6 {
+        evict_next_i\[23\] evict_next_i\[24\] evict_next_i\[38\]
       }
-      1630.5 {
-        slot_done_i\[0\]
+      1535.0 {
+        evict_next_i\[20\]
       }
-      1642.0 {
-        lp_miss_req_i\[1\]
+      1538.7 {
+        lp_miss_req_i\[110\]
       }
-      1643.6 {
+      1539.5 {
+        wb_srch_hit_i\[2\]
+      }
+      1541.6 {
+        evict_next_i\[30\]
+      }
+      1548.4 {
+        evict_next_i\[31\]
+      }
+      1557.8 {
+        lp_miss_req_i\[7\]
+      }
+      1558.7 {
+        evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\] evict_i\[77\]
+        evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\] evict_i\[196\]
+        evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\] evict_i\[243\]
+        evict_i\[245\] evict_i\[256\]
+      }
+      1567.1 {
+        ntc_next_id_i\[1\]
+      }
+      1570.8 {
+        lp_miss_req_i\[0\] lp_miss_req_i\[103\]
+      }
+      1572.4 {
+        wdat_ready_i
+      }
+      1576.3 {
+        ntc_next_id_i\[2\]
+      }
+      1585.3 {
+        lp_miss_req_i\[8\]
+      }
+      1594.6 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
+      }
+      1603.0 {
+        lp_miss_req_i\[111\]
+      }
+      1603.2 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
+      }
+      1610.1 {
+        rdat_i\[1\]
+      }
+      1611.6 {
+        ntc_next_id_i\[0\]
+      }
+      1628.4 {
+        inst_done_i\[31\] inst_done_i\[32\] inst_done_i\[33\] inst_done_i\[47\] lp_miss_req_i\[112\]
+      }
+      1636.7 {
+        lp_miss_req_i\[9\]
+      }
+      1646.4 {
         inst_done_i\[13\] inst_done_i\[15\] inst_done_i\[16\] inst_done_i\[18\] inst_done_i\[19\]
         inst_done_i\[21\] inst_done_i\[22\] inst_done_i\[24\] inst_done_i\[25\] inst_done_i\[27\]
         inst_done_i\[28\] inst_done_i\[30\] inst_done_i\[34\] inst_done_i\[36\] inst_done_i\[37\]
         inst_done_i\[39\] inst_done_i\[40\] inst_done_i\[42\] inst_done_i\[43\] inst_done_i\[45\]
         inst_done_i\[46\]
       }
-      1650.0 {
-        ntc_next_id_i\[2\]
+      1650.8 {
+        slot_done_i\[2\] slot_done_i\[3\]
       }
-      1652.9 {
-        rdat_i\[1\]
+      1652.8 {
+        lp_miss_req_i\[1\]
       }
-      1656.7 {
+      1654.6 {
         rdat_i\[0\]
       }
-      1657.8 {
+      1654.9 {
+        req_ready_i
+      }
+      1658.8 {
+        slot_done_i\[1\]
+      }
+      1660.7 {
         lp_miss_req_i\[104\]
       }
-      1661.0 {
+      1663.8 {
         inst_done_i\[14\] inst_done_i\[17\] inst_done_i\[20\] inst_done_i\[23\] inst_done_i\[26\]
         inst_done_i\[29\] inst_done_i\[35\] inst_done_i\[38\] inst_done_i\[41\] inst_done_i\[44\]
         lp_miss_req_i\[54\] lp_miss_req_i\[55\] lp_miss_req_i\[56\] lp_miss_req_i\[57\]
         lp_miss_req_i\[58\] lp_miss_req_i\[59\] lp_miss_req_i\[157\] lp_miss_req_i\[158\]
         lp_miss_req_i\[159\] lp_miss_req_i\[160\] lp_miss_req_i\[161\] lp_miss_req_i\[162\]
-      }
-      1665.1 {
-        rsp_valid_i
-      }
-      1680.0 {
-        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
-        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
-        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
-        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
-        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
-        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
-      }
-      1687.4 {
-        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
-        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
-        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
-        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
-        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
-        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
-        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
-        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
-        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
-        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
-        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
-        evict_i\[231\] evict_i\[233\] evict_i\[255\]
-      }
-      1694.1 {
-        inst_done_i\[8\]
-      }
-      1709.9 {
         probe_rsp_i\[4\]
       }
-      1718.2 {
-        req_ready_i
+      1669.2 {
+        slot_done_i\[0\]
       }
-      1755.8 {
-        unc_st_i\[85\] unc_st_i\[102\] unc_st_i\[117\]
+      1728.2 {
+        inst_done_i\[11\]
       }
-      1761.8 {
-        unc_st_i\[82\] unc_st_i\[84\] unc_st_i\[86\] unc_st_i\[87\]
+      1738.0 {
+        rsp_valid_i
       }
-      1767.8 {
-        unc_st_i\[83\] unc_st_i\[88\] unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\]
-        unc_st_i\[94\] unc_st_i\[100\] unc_st_i\[101\] unc_st_i\[109\] unc_st_i\[110\]
-        unc_st_i\[111\] unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[118\]
-        unc_st_i\[119\] unc_st_i\[121\] unc_st_i\[123\]
-      }
-      1768.6 {
-        inst_done_i\[7\]
-      }
-      1779.5 {
-        unc_st_i\[89\] unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[99\]
-        unc_st_i\[103\] unc_st_i\[104\] unc_st_i\[105\] unc_st_i\[106\] unc_st_i\[107\]
-        unc_st_i\[108\] unc_st_i\[115\] unc_st_i\[116\] unc_st_i\[120\] unc_st_i\[122\]
-      }
-      1782.3 {
-        inst_done_i\[6\] inst_done_i\[9\] inst_done_i\[12\]
-      }
-      1789.5 {
+      1809.5 {
         unc_st_i\[0\]
       }
-      1806.1 {
+      1811.6 {
+        inst_done_i\[12\]
+      }
+      1831.9 {
+        unc_st_i\[107\]
+      }
+      1852.6 {
+        unc_st_i\[101\]
+      }
+      1862.1 {
+        unc_st_i\[82\] unc_st_i\[83\] unc_st_i\[84\] unc_st_i\[85\] unc_st_i\[86\] unc_st_i\[87\]
+        unc_st_i\[88\] unc_st_i\[89\] unc_st_i\[90\] unc_st_i\[91\] unc_st_i\[92\] unc_st_i\[93\]
+        unc_st_i\[94\] unc_st_i\[95\] unc_st_i\[96\] unc_st_i\[97\] unc_st_i\[98\] unc_st_i\[99\]
+        unc_st_i\[100\] unc_st_i\[102\] unc_st_i\[103\] unc_st_i\[104\] unc_st_i\[105\]
+        unc_st_i\[106\] unc_st_i\[108\] unc_st_i\[109\] unc_st_i\[110\] unc_st_i\[111\]
+        unc_st_i\[112\] unc_st_i\[113\] unc_st_i\[114\] unc_st_i\[115\] unc_st_i\[116\]
+        unc_st_i\[117\] unc_st_i\[118\] unc_st_i\[119\] unc_st_i\[120\] unc_st_i\[121\]
+        unc_st_i\[122\] unc_st_i\[123\]
+      }
+      1893.0 {
+        lp_miss_req_i\[114\] lp_miss_req_i\[136\] lp_miss_req_i\[139\]
+      }
+      1898.8 {
         unc_st_i\[81\]
       }
-      1878.2 {
+      1902.3 {
         inst_ready_i
       }
-      1879.0 {
-        lp_miss_req_i\[116\]
+      1903.5 {
+        lp_miss_req_i\[10\] lp_miss_req_i\[33\] lp_miss_req_i\[34\] lp_miss_req_i\[113\]
+        lp_miss_req_i\[115\] lp_miss_req_i\[116\] lp_miss_req_i\[123\] lp_miss_req_i\[133\]
+        lp_miss_req_i\[137\] lp_miss_req_i\[138\] lp_miss_req_i\[150\]
       }
-      1889.8 {
-        inst_done_i\[1\]
+      1913.7 {
+        lp_miss_req_i\[11\] lp_miss_req_i\[13\] lp_miss_req_i\[16\] lp_miss_req_i\[43\]
+        lp_miss_req_i\[45\] lp_miss_req_i\[144\] lp_miss_req_i\[147\] lp_miss_req_i\[148\]
+        lp_miss_req_i\[151\]
       }
-      1920.4 {
-        lp_miss_req_i\[41\] lp_miss_req_i\[113\] lp_miss_req_i\[114\] lp_miss_req_i\[117\]
-        lp_miss_req_i\[119\]
+      1923.7 {
+        inst_done_i\[1\] lp_miss_req_i\[39\] lp_miss_req_i\[40\] lp_miss_req_i\[117\]
       }
-      1930.2 {
-        lp_miss_req_i\[149\] lp_miss_req_i\[151\]
+      1933.5 {
+        lp_miss_req_i\[49\] lp_miss_req_i\[145\] lp_miss_req_i\[146\] lp_miss_req_i\[149\]
       }
-      1939.7 {
-        lp_miss_req_i\[38\] lp_miss_req_i\[40\] lp_miss_req_i\[144\]
+      1943.0 {
+        lp_miss_req_i\[41\] lp_miss_req_i\[47\] lp_miss_req_i\[143\] lp_miss_req_i\[152\]
       }
-      1948.9 {
-        lp_miss_req_i\[140\] lp_miss_req_i\[142\] lp_miss_req_i\[146\] lp_miss_req_i\[148\]
-        lp_miss_req_i\[150\]
+      1952.3 {
+        lp_miss_req_i\[37\] lp_miss_req_i\[38\] lp_miss_req_i\[46\] lp_miss_req_i\[48\]
+        lp_miss_req_i\[51\] lp_miss_req_i\[119\] lp_miss_req_i\[140\] lp_miss_req_i\[141\]
+        lp_miss_req_i\[142\] lp_miss_req_i\[154\]
       }
-      1958.0 {
-        lp_miss_req_i\[37\] lp_miss_req_i\[39\] lp_miss_req_i\[45\] lp_miss_req_i\[143\]
-        lp_miss_req_i\[145\] lp_miss_req_i\[147\] lp_miss_req_i\[152\] lp_miss_req_i\[154\]
+      1961.4 {
+        lp_miss_req_i\[44\] lp_miss_req_i\[50\] lp_miss_req_i\[153\]
       }
-      1966.9 {
+      1970.3 {
         lp_miss_req_i\[17\] lp_miss_req_i\[18\] lp_miss_req_i\[19\] lp_miss_req_i\[20\]
         lp_miss_req_i\[21\] lp_miss_req_i\[22\] lp_miss_req_i\[23\] lp_miss_req_i\[24\]
         lp_miss_req_i\[25\] lp_miss_req_i\[26\] lp_miss_req_i\[27\] lp_miss_req_i\[28\]
         lp_miss_req_i\[29\] lp_miss_req_i\[30\] lp_miss_req_i\[31\] lp_miss_req_i\[32\]
-        lp_miss_req_i\[33\] lp_miss_req_i\[34\] lp_miss_req_i\[35\] lp_miss_req_i\[36\]
-        lp_miss_req_i\[46\] lp_miss_req_i\[47\] lp_miss_req_i\[48\] lp_miss_req_i\[51\]
-        lp_miss_req_i\[120\] lp_miss_req_i\[121\] lp_miss_req_i\[122\] lp_miss_req_i\[123\]
-        lp_miss_req_i\[124\] lp_miss_req_i\[125\] lp_miss_req_i\[126\] lp_miss_req_i\[127\]
-        lp_miss_req_i\[128\] lp_miss_req_i\[129\] lp_miss_req_i\[130\] lp_miss_req_i\[131\]
-        lp_miss_req_i\[132\] lp_miss_req_i\[133\] lp_miss_req_i\[134\] lp_miss_req_i\[135\]
-        lp_miss_req_i\[136\] lp_miss_req_i\[137\] lp_miss_req_i\[138\] lp_miss_req_i\[139\]
+        lp_miss_req_i\[35\] lp_miss_req_i\[36\] lp_miss_req_i\[42\] lp_miss_req_i\[120\]
+        lp_miss_req_i\[121\] lp_miss_req_i\[122\] lp_miss_req_i\[124\] lp_miss_req_i\[125\]
+        lp_miss_req_i\[126\] lp_miss_req_i\[127\] lp_miss_req_i\[128\] lp_miss_req_i\[129\]
+        lp_miss_req_i\[130\] lp_miss_req_i\[131\] lp_miss_req_i\[132\] lp_miss_req_i\[134\]
+        lp_miss_req_i\[135\]
       }
-      1975.5 {
-        lp_miss_req_i\[49\] lp_miss_req_i\[50\] lp_miss_req_i\[141\] lp_miss_req_i\[153\]
+      2011.8 {
+        lp_miss_req_i\[12\]
       }
-      1992.3 {
-        lp_miss_req_i\[43\]
+      2019.6 {
+        evict_i\[530\] inst_rd_i\[6\]
       }
-      2000.4 {
-        lp_miss_req_i\[44\] lp_miss_req_i\[115\]
+      2041.9 {
+        inst_done_i\[0\] inst_done_i\[9\]
       }
-      2008.3 {
-        inst_done_i\[0\] lp_miss_req_i\[10\] lp_miss_req_i\[11\] lp_miss_req_i\[13\]
-        lp_miss_req_i\[42\]
-      }
-      2016.1 {
-        lp_miss_req_i\[16\]
-      }
-      2031.1 {
-        inst_rd_i\[6\]
-      }
-      2045.6 {
-        evict_i\[530\] lp_miss_req_i\[118\]
-      }
-      2059.4 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-        evict_i\[528\] evict_i\[529\] evict_i\[531\] lp_miss_req_i\[12\]
-      }
-      2068.6 {
-        unc_st_i\[80\]
-      }
-      2072.7 {
-        evict_i\[532\] evict_i\[533\] evict_i\[534\] inst_done_i\[11\]
-      }
-      2080.9 {
+      2051.0 {
         probe_rsp_i\[52\]
       }
-      2083.8 {
-        unc_st_i\[79\]
+      2056.1 {
+        evict_i\[531\] lp_miss_req_i\[118\]
       }
-      2091.7 {
-        lp_miss_req_i\[14\] lp_miss_req_i\[15\]
+      2063.0 {
+        lp_miss_req_i\[14\]
       }
-      2097.8 {
-        inst_done_i\[2\] inst_done_i\[10\]
+      2076.3 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
+        lp_miss_req_i\[15\]
       }
-      2108.6 {
+      2078.7 {
         probe_rsp_i\[3\]
       }
-      2119.0 {
-        unc_st_i\[61\]
+      2082.8 {
+        evict_i\[519\]
       }
-      2126.7 {
+      2089.1 {
+        evict_i\[529\] evict_i\[534\] inst_done_i\[6\]
+      }
+      2092.3 {
+        unc_st_i\[80\]
+      }
+      2093.1 {
+        unc_st_i\[79\]
+      }
+      2095.3 {
+        inst_done_i\[2\]
+      }
+      2101.5 {
+        evict_i\[528\] inst_done_i\[7\] inst_done_i\[8\]
+      }
+      2107.5 {
+        evict_i\[532\]
+      }
+      2113.3 {
+        evict_i\[533\]
+      }
+      2124.8 {
+        inst_done_i\[10\]
+      }
+      2135.3 {
+        unc_st_i\[4\] unc_st_i\[5\] unc_st_i\[6\] unc_st_i\[7\] unc_st_i\[8\] unc_st_i\[9\]
         unc_st_i\[10\]
       }
-      2134.1 {
-        unc_st_i\[38\]
-      }
-      2143.7 {
-        unc_st_i\[4\] unc_st_i\[5\] unc_st_i\[6\] unc_st_i\[7\] unc_st_i\[8\] unc_st_i\[9\]
-      }
-      2155.3 {
+      2145.0 {
         unc_st_i\[11\]
       }
-      2170.8 {
+      2147.4 {
+        unc_st_i\[15\]
+      }
+      2156.8 {
         probe_rsp_i\[1\]
       }
-      2177.2 {
-        probe_rsp_i\[2\]
+      2159.0 {
+        probe_rsp_i\[2\] unc_st_i\[38\]
       }
-      2192.8 {
-        evict_i\[289\]
+      2168.0 {
+        unc_st_i\[60\]
       }
-      2196.4 {
-        evict_i\[268\]
+      2190.0 {
+        evict_i\[469\]
       }
-      2197.9 {
-        evict_i\[260\] evict_i\[278\] evict_i\[313\]
+      2197.1 {
+        evict_i\[472\]
       }
-      2199.7 {
-        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
-        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
-        evict_i\[309\] evict_i\[377\]
+      2197.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2200.0 {
-        evict_i\[276\] evict_i\[286\] evict_i\[296\]
-      }
-      2201.6 {
-        evict_i\[307\] evict_i\[338\]
-      }
-      2203.4 {
-        evict_i\[391\]
-      }
-      2205.0 {
-        evict_i\[312\]
-      }
-      2205.2 {
-        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
-        evict_i\[295\] evict_i\[390\] evict_i\[395\]
-      }
-      2206.8 {
+      2199.2 {
         evict_i\[275\]
       }
-      2206.9 {
-        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
-        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
+      2200.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
       }
-      2208.6 {
-        evict_i\[449\]
+      2200.8 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
       }
-      2208.7 {
-        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
+      2201.1 {
+        evict_i\[440\]
       }
-      2208.8 {
-        evict_i\[455\] evict_i\[460\] evict_i\[462\]
+      2202.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
       }
-      2210.4 {
-        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
-        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
+      2202.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
       }
-      2212.1 {
-        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
+      2204.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
       }
-      2212.2 {
-        evict_i\[334\] evict_i\[411\]
+      2204.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
       }
-      2213.9 {
-        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
-        evict_i\[504\] evict_i\[505\] evict_i\[507\]
+      2206.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
       }
-      2215.6 {
-        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+      2206.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2207.8 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
         evict_i\[511\]
       }
-      2217.3 {
-        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
+      2208.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
       }
-      2217.4 {
-        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
-        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
+      2209.6 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
       }
-      2219.1 {
-        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      2211.4 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
       }
-      2219.2 {
-        evict_i\[293\]
+      2211.6 {
+        evict_i\[488\]
       }
-      2220.7 {
-        evict_i\[428\]
+      2213.2 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
       }
-      2220.8 {
-        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
+      2213.3 {
+        evict_i\[315\]
       }
-      2220.9 {
-        evict_i\[458\]
+      2215.0 {
+        evict_i\[285\] evict_i\[288\] evict_i\[406\] evict_i\[407\] evict_i\[408\] evict_i\[409\]
+        evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\] evict_i\[425\] evict_i\[426\]
+        evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
       }
-      2221.0 {
-        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
-        evict_i\[311\] evict_i\[371\] evict_i\[376\]
+      2215.1 {
+        evict_i\[258\] evict_i\[316\]
       }
-      2222.4 {
-        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
+      2216.7 {
+        evict_i\[365\] evict_i\[369\]
       }
-      2222.5 {
-        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      2216.8 {
+        evict_i\[311\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\] evict_i\[457\]
       }
-      2222.7 {
-        evict_i\[356\] evict_i\[392\]
+      2218.5 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
       }
-      2224.1 {
-        evict_i\[445\]
+      2220.3 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
       }
-      2224.2 {
-        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
-        evict_i\[513\]
+      2222.0 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
       }
-      2224.5 {
-        evict_i\[323\] evict_i\[372\]
+      2222.1 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
       }
-      2225.9 {
-        evict_i\[502\]
+      2223.7 {
+        evict_i\[263\] evict_i\[270\]
       }
-      2226.0 {
-        evict_i\[496\]
+      2223.9 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
       }
-      2226.2 {
-        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
+      2225.7 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
       }
-      2227.5 {
-        evict_i\[441\]
+      2227.1 {
+        evict_i\[295\]
       }
-      2227.9 {
-        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
-        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
-        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
+      2227.4 {
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
       }
       2229.2 {
-        evict_i\[492\]
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
       }
-      2229.7 {
-        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
-        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
-        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
+      2230.5 {
+        evict_i\[287\]
       }
-      2231.4 {
-        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
-        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
+      2232.2 {
+        evict_i\[290\]
       }
-      2233.0 {
-        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
-        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
-        evict_i\[423\] evict_i\[426\]
+      2232.6 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
       }
-      2234.7 {
-        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
-        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
+      2234.3 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
       }
-      2235.4 {
-        unc_st_i\[2\]
+      2236.0 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
       }
-      2236.4 {
-        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
-        evict_i\[485\] evict_i\[491\]
+      2237.7 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
       }
-      2238.0 {
-        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
-        evict_i\[480\]
+      2239.4 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
       }
-      2239.7 {
-        evict_i\[412\] evict_i\[427\]
+      2244.3 {
+        evict_i\[277\] evict_i\[291\]
       }
-      2240.5 {
-        evict_i\[405\]
+      2245.9 {
+        evict_i\[276\] evict_i\[286\]
       }
-      2241.3 {
-        evict_i\[414\]
-      }
-      2242.9 {
-        evict_i\[420\] evict_i\[500\]
-      }
-      2244.6 {
-        evict_i\[446\] evict_i\[447\]
-      }
-      2249.3 {
-        evict_i\[403\] evict_i\[477\] evict_i\[501\]
-      }
-      2250.9 {
-        evict_i\[444\]
-      }
-      2255.2 {
-        unc_st_i\[14\]
-      }
-      2256.7 {
-        unc_st_i\[62\]
-      }
-      2258.3 {
-        unc_st_i\[72\] unc_st_i\[74\] unc_st_i\[75\]
-      }
-      2259.8 {
-        unc_st_i\[44\]
-      }
-      2262.9 {
-        unc_st_i\[55\] unc_st_i\[66\] unc_st_i\[73\]
-      }
-      2264.4 {
-        unc_st_i\[15\] unc_st_i\[18\] unc_st_i\[25\] unc_st_i\[28\] unc_st_i\[29\] unc_st_i\[30\]
-        unc_st_i\[31\] unc_st_i\[32\] unc_st_i\[39\] unc_st_i\[45\] unc_st_i\[48\] unc_st_i\[71\]
-      }
-      2265.9 {
-        unc_st_i\[16\] unc_st_i\[22\] unc_st_i\[42\]
-      }
-      2267.4 {
-        unc_st_i\[23\] unc_st_i\[33\]
-      }
-      2268.8 {
-        unc_st_i\[60\] unc_st_i\[65\] unc_st_i\[67\] unc_st_i\[69\]
-      }
-      2270.3 {
-        unc_st_i\[46\] unc_st_i\[63\] unc_st_i\[64\]
-      }
-      2270.8 {
+      2253.3 {
         evict_i\[517\]
       }
-      2271.8 {
-        unc_st_i\[12\] unc_st_i\[20\] unc_st_i\[40\] unc_st_i\[50\] unc_st_i\[52\] unc_st_i\[54\]
-        unc_st_i\[58\]
+      2254.4 {
+        unc_st_i\[63\]
       }
-      2273.2 {
-        unc_st_i\[17\] unc_st_i\[19\] unc_st_i\[26\] unc_st_i\[34\] unc_st_i\[35\] unc_st_i\[36\]
-        unc_st_i\[37\] unc_st_i\[47\] unc_st_i\[51\] unc_st_i\[56\] unc_st_i\[57\]
+      2257.6 {
+        unc_st_i\[61\]
       }
-      2274.7 {
-        unc_st_i\[21\] unc_st_i\[24\] unc_st_i\[27\] unc_st_i\[49\] unc_st_i\[68\] unc_st_i\[70\]
+      2259.1 {
+        unc_st_i\[43\] unc_st_i\[44\] unc_st_i\[48\] unc_st_i\[58\] unc_st_i\[62\] unc_st_i\[70\]
       }
-      2276.1 {
-        unc_st_i\[13\] unc_st_i\[43\] unc_st_i\[53\] unc_st_i\[59\]
+      2260.7 {
+        unc_st_i\[45\] unc_st_i\[64\] unc_st_i\[68\]
       }
-      2287.3 {
+      2262.2 {
         unc_st_i\[41\]
       }
-      2293.9 {
-        lp_miss_req_i\[53\]
+      2265.3 {
+        unc_st_i\[20\] unc_st_i\[21\] unc_st_i\[30\] unc_st_i\[35\] unc_st_i\[65\] unc_st_i\[72\]
+        unc_st_i\[75\]
       }
-      2295.3 {
+      2266.8 {
+        unc_st_i\[25\] unc_st_i\[33\] unc_st_i\[50\] unc_st_i\[55\] unc_st_i\[66\] unc_st_i\[73\]
+      }
+      2268.3 {
+        unc_st_i\[22\] unc_st_i\[28\]
+      }
+      2269.8 {
+        unc_st_i\[47\]
+      }
+      2271.3 {
+        unc_st_i\[13\] unc_st_i\[14\] unc_st_i\[42\] unc_st_i\[54\] unc_st_i\[71\]
+      }
+      2272.8 {
+        unc_st_i\[12\] unc_st_i\[16\] unc_st_i\[18\] unc_st_i\[19\] unc_st_i\[23\] unc_st_i\[26\]
+        unc_st_i\[31\] unc_st_i\[32\] unc_st_i\[36\] unc_st_i\[39\] unc_st_i\[40\] unc_st_i\[46\]
+        unc_st_i\[49\] unc_st_i\[51\] unc_st_i\[52\] unc_st_i\[53\] unc_st_i\[56\] unc_st_i\[59\]
+        unc_st_i\[67\] unc_st_i\[69\] unc_st_i\[74\]
+      }
+      2274.3 {
+        unc_st_i\[57\]
+      }
+      2275.7 {
+        unc_st_i\[24\] unc_st_i\[27\] unc_st_i\[34\]
+      }
+      2278.6 {
+        unc_st_i\[17\] unc_st_i\[29\] unc_st_i\[37\]
+      }
+      2289.6 {
+        unc_st_i\[2\]
+      }
+      2300.3 {
         wb_srch_hit_i\[0\]
       }
-      2299.7 {
-        lp_miss_req_i\[156\]
+      2311.2 {
+        lp_miss_req_i\[53\]
       }
-      2304.3 {
-        wb_srch_hit_i\[1\]
+      2316.6 {
+        lp_miss_req_i\[156\] wb_srch_hit_i\[1\]
       }
     }
     output {
-      344.5 {
+      337.9 {
         m_owed_o
       }
-      445.6 {
-        lp_miss_rsp_o\[11\] lp_miss_rsp_o\[12\] lp_miss_rsp_o\[13\]
+      438.9 {
+        lp_miss_rsp_o\[13\]
       }
-      487.8 {
+      440.2 {
+        lp_miss_rsp_o\[11\] lp_miss_rsp_o\[12\]
+      }
+      476.6 {
         lp_miss_rsp_o\[0\] lp_miss_rsp_o\[1\] lp_miss_rsp_o\[2\]
       }
-      491.2 {
+      502.8 {
         lp_miss_rsp_o\[10\]
       }
-      539.2 {
+      528.2 {
         lp_miss_rsp_o\[21\]
       }
-      554.1 {
+      547.0 {
         lp_miss_rsp_o\[20\]
       }
-      566.4 {
-        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
-        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
-        inst_rd_data_o\[8\] inst_rd_data_o\[10\] inst_rd_data_o\[11\] inst_rd_data_o\[12\]
-        inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\] inst_rd_data_o\[16\]
-        inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[19\] inst_rd_data_o\[20\]
-        inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\] inst_rd_data_o\[25\]
-        inst_rd_data_o\[26\] inst_rd_data_o\[27\] inst_rd_data_o\[28\] inst_rd_data_o\[29\]
-        inst_rd_data_o\[30\] inst_rd_data_o\[31\] inst_rd_data_o\[32\] inst_rd_data_o\[33\]
-        inst_rd_data_o\[34\] inst_rd_data_o\[35\] inst_rd_data_o\[36\] inst_rd_data_o\[37\]
-        inst_rd_data_o\[38\] inst_rd_data_o\[39\] inst_rd_data_o\[40\] inst_rd_data_o\[41\]
-        inst_rd_data_o\[42\] inst_rd_data_o\[43\] inst_rd_data_o\[44\] inst_rd_data_o\[46\]
-        inst_rd_data_o\[47\] inst_rd_data_o\[48\] inst_rd_data_o\[49\] inst_rd_data_o\[50\]
-        inst_rd_data_o\[51\] inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\]
-        inst_rd_data_o\[55\] inst_rd_data_o\[56\] inst_rd_data_o\[59\] inst_rd_data_o\[60\]
-        inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\] inst_rd_data_o\[64\]
-        inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\] inst_rd_data_o\[68\]
-        inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\] inst_rd_data_o\[72\]
-        inst_rd_data_o\[73\] inst_rd_data_o\[74\]
+      553.2 {
+        lp_miss_rsp_o\[16\]
       }
-      570.8 {
-        inst_rd_data_o\[58\] inst_rd_data_o\[172\]
-      }
-      573.0 {
-        inst_rd_data_o\[76\] inst_rd_data_o\[88\] inst_rd_data_o\[98\] inst_rd_data_o\[100\]
-        inst_rd_data_o\[110\] inst_rd_data_o\[118\] inst_rd_data_o\[120\] inst_rd_data_o\[128\]
-        inst_rd_data_o\[146\] inst_rd_data_o\[150\] inst_rd_data_o\[164\] inst_rd_data_o\[168\]
-        inst_rd_data_o\[218\] inst_rd_data_o\[228\] inst_rd_data_o\[230\] inst_rd_data_o\[238\]
-        inst_rd_data_o\[242\] inst_rd_data_o\[244\] inst_rd_data_o\[250\]
-      }
-      575.2 {
-        inst_rd_data_o\[83\] inst_rd_data_o\[103\] inst_rd_data_o\[123\] inst_rd_data_o\[141\]
-        inst_rd_data_o\[151\] inst_rd_data_o\[161\] inst_rd_data_o\[167\] inst_rd_data_o\[173\]
-        inst_rd_data_o\[177\] inst_rd_data_o\[189\] inst_rd_data_o\[193\] inst_rd_data_o\[209\]
-        inst_rd_data_o\[215\] inst_rd_data_o\[227\] inst_rd_data_o\[229\] inst_rd_data_o\[239\]
-      }
-      577.5 {
-        inst_rd_data_o\[75\]
-      }
-      579.7 {
-        inst_rd_data_o\[9\] inst_rd_data_o\[24\] inst_rd_data_o\[45\] inst_rd_data_o\[57\]
-        inst_rd_data_o\[197\]
-      }
-      582.0 {
-        inst_rd_data_o\[78\] inst_rd_data_o\[79\] inst_rd_data_o\[80\] inst_rd_data_o\[81\]
-        inst_rd_data_o\[82\] inst_rd_data_o\[84\] inst_rd_data_o\[85\] inst_rd_data_o\[86\]
-        inst_rd_data_o\[89\] inst_rd_data_o\[90\] inst_rd_data_o\[91\] inst_rd_data_o\[92\]
-        inst_rd_data_o\[94\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[97\]
-        inst_rd_data_o\[99\] inst_rd_data_o\[102\] inst_rd_data_o\[104\] inst_rd_data_o\[105\]
-        inst_rd_data_o\[106\] inst_rd_data_o\[107\] inst_rd_data_o\[108\] inst_rd_data_o\[109\]
-        inst_rd_data_o\[111\] inst_rd_data_o\[112\] inst_rd_data_o\[113\] inst_rd_data_o\[114\]
-        inst_rd_data_o\[115\] inst_rd_data_o\[116\] inst_rd_data_o\[117\] inst_rd_data_o\[121\]
-        inst_rd_data_o\[122\] inst_rd_data_o\[124\] inst_rd_data_o\[125\] inst_rd_data_o\[126\]
-        inst_rd_data_o\[127\] inst_rd_data_o\[129\] inst_rd_data_o\[130\] inst_rd_data_o\[131\]
-        inst_rd_data_o\[132\] inst_rd_data_o\[133\] inst_rd_data_o\[134\] inst_rd_data_o\[135\]
-        inst_rd_data_o\[136\] inst_rd_data_o\[137\] inst_rd_data_o\[138\] inst_rd_data_o\[139\]
-        inst_rd_data_o\[140\] inst_rd_data_o\[142\] inst_rd_data_o\[143\] inst_rd_data_o\[144\]
-        inst_rd_data_o\[145\] inst_rd_data_o\[147\] inst_rd_data_o\[148\] inst_rd_data_o\[149\]
-        inst_rd_data_o\[152\] inst_rd_data_o\[153\] inst_rd_data_o\[154\] inst_rd_data_o\[155\]
-        inst_rd_data_o\[156\] inst_rd_data_o\[157\] inst_rd_data_o\[158\] inst_rd_data_o\[159\]
-        inst_rd_data_o\[160\] inst_rd_data_o\[162\] inst_rd_data_o\[163\] inst_rd_data_o\[165\]
-        inst_rd_data_o\[166\] inst_rd_data_o\[169\] inst_rd_data_o\[170\] inst_rd_data_o\[171\]
-        inst_rd_data_o\[174\] inst_rd_data_o\[175\] inst_rd_data_o\[176\] inst_rd_data_o\[178\]
-        inst_rd_data_o\[179\] inst_rd_data_o\[180\] inst_rd_data_o\[181\] inst_rd_data_o\[182\]
-        inst_rd_data_o\[183\] inst_rd_data_o\[184\] inst_rd_data_o\[185\] inst_rd_data_o\[186\]
-        inst_rd_data_o\[187\] inst_rd_data_o\[188\] inst_rd_data_o\[190\] inst_rd_data_o\[191\]
-        inst_rd_data_o\[192\] inst_rd_data_o\[194\] inst_rd_data_o\[195\] inst_rd_data_o\[196\]
-        inst_rd_data_o\[198\] inst_rd_data_o\[199\] inst_rd_data_o\[200\] inst_rd_data_o\[201\]
-        inst_rd_data_o\[202\] inst_rd_data_o\[203\] inst_rd_data_o\[204\] inst_rd_data_o\[205\]
-        inst_rd_data_o\[206\] inst_rd_data_o\[207\] inst_rd_data_o\[208\] inst_rd_data_o\[210\]
-        inst_rd_data_o\[211\] inst_rd_data_o\[212\] inst_rd_data_o\[213\] inst_rd_data_o\[214\]
-        inst_rd_data_o\[216\] inst_rd_data_o\[217\] inst_rd_data_o\[219\] inst_rd_data_o\[220\]
-        inst_rd_data_o\[221\] inst_rd_data_o\[222\] inst_rd_data_o\[223\] inst_rd_data_o\[224\]
-        inst_rd_data_o\[225\] inst_rd_data_o\[226\] inst_rd_data_o\[231\] inst_rd_data_o\[232\]
-        inst_rd_data_o\[233\] inst_rd_data_o\[234\] inst_rd_data_o\[235\] inst_rd_data_o\[236\]
-        inst_rd_data_o\[237\] inst_rd_data_o\[240\] inst_rd_data_o\[241\] inst_rd_data_o\[243\]
-        inst_rd_data_o\[245\] inst_rd_data_o\[246\] inst_rd_data_o\[247\] inst_rd_data_o\[248\]
-        inst_rd_data_o\[252\] inst_rd_data_o\[253\] inst_rd_data_o\[254\] inst_rd_data_o\[255\]
-      }
-      582.7 {
+      554.4 {
         slot_free_o
       }
-      586.6 {
-        inst_rd_data_o\[77\] inst_rd_data_o\[87\] inst_rd_data_o\[93\] inst_rd_data_o\[101\]
-        inst_rd_data_o\[119\] inst_rd_data_o\[249\] inst_rd_data_o\[251\]
+      564.2 {
+        lp_miss_rsp_o\[15\]
       }
-      595.3 {
-        lp_miss_rsp_o\[15\] lp_miss_rsp_o\[16\]
+      568.1 {
+        inst_rd_data_o\[77\] inst_rd_data_o\[80\] inst_rd_data_o\[83\] inst_rd_data_o\[92\]
+        inst_rd_data_o\[97\] inst_rd_data_o\[100\] inst_rd_data_o\[102\] inst_rd_data_o\[104\]
+        inst_rd_data_o\[109\] inst_rd_data_o\[110\] inst_rd_data_o\[111\] inst_rd_data_o\[112\]
+        inst_rd_data_o\[117\] inst_rd_data_o\[120\] inst_rd_data_o\[125\] inst_rd_data_o\[130\]
+        inst_rd_data_o\[134\] inst_rd_data_o\[136\] inst_rd_data_o\[137\] inst_rd_data_o\[145\]
+        inst_rd_data_o\[149\] inst_rd_data_o\[150\] inst_rd_data_o\[154\] inst_rd_data_o\[160\]
+        inst_rd_data_o\[162\] inst_rd_data_o\[166\] inst_rd_data_o\[174\] inst_rd_data_o\[182\]
+        inst_rd_data_o\[183\] inst_rd_data_o\[196\] inst_rd_data_o\[203\] inst_rd_data_o\[206\]
+        inst_rd_data_o\[210\] inst_rd_data_o\[218\] inst_rd_data_o\[222\] inst_rd_data_o\[223\]
+        inst_rd_data_o\[224\] inst_rd_data_o\[226\] inst_rd_data_o\[228\] inst_rd_data_o\[233\]
+        inst_rd_data_o\[235\] inst_rd_data_o\[236\] inst_rd_data_o\[238\] inst_rd_data_o\[243\]
+        inst_rd_data_o\[245\] inst_rd_data_o\[249\] inst_rd_data_o\[250\]
       }
-      600.7 {
+      570.3 {
+        inst_rd_data_o\[212\]
+      }
+      572.5 {
+        inst_rd_data_o\[74\] inst_rd_data_o\[75\] inst_rd_data_o\[76\] inst_rd_data_o\[78\]
+        inst_rd_data_o\[79\] inst_rd_data_o\[81\] inst_rd_data_o\[82\] inst_rd_data_o\[84\]
+        inst_rd_data_o\[85\] inst_rd_data_o\[86\] inst_rd_data_o\[87\] inst_rd_data_o\[88\]
+        inst_rd_data_o\[89\] inst_rd_data_o\[90\] inst_rd_data_o\[91\] inst_rd_data_o\[93\]
+        inst_rd_data_o\[94\] inst_rd_data_o\[95\] inst_rd_data_o\[96\] inst_rd_data_o\[98\]
+        inst_rd_data_o\[99\] inst_rd_data_o\[101\] inst_rd_data_o\[103\] inst_rd_data_o\[105\]
+        inst_rd_data_o\[106\] inst_rd_data_o\[107\] inst_rd_data_o\[108\] inst_rd_data_o\[113\]
+        inst_rd_data_o\[114\] inst_rd_data_o\[115\] inst_rd_data_o\[116\] inst_rd_data_o\[118\]
+        inst_rd_data_o\[119\] inst_rd_data_o\[121\] inst_rd_data_o\[122\] inst_rd_data_o\[123\]
+        inst_rd_data_o\[124\] inst_rd_data_o\[126\] inst_rd_data_o\[127\] inst_rd_data_o\[128\]
+        inst_rd_data_o\[129\] inst_rd_data_o\[131\] inst_rd_data_o\[132\] inst_rd_data_o\[133\]
+        inst_rd_data_o\[135\] inst_rd_data_o\[138\] inst_rd_data_o\[139\] inst_rd_data_o\[140\]
+        inst_rd_data_o\[141\] inst_rd_data_o\[142\] inst_rd_data_o\[143\] inst_rd_data_o\[144\]
+        inst_rd_data_o\[146\] inst_rd_data_o\[147\] inst_rd_data_o\[148\] inst_rd_data_o\[151\]
+        inst_rd_data_o\[152\] inst_rd_data_o\[153\] inst_rd_data_o\[155\] inst_rd_data_o\[156\]
+        inst_rd_data_o\[157\] inst_rd_data_o\[158\] inst_rd_data_o\[159\] inst_rd_data_o\[161\]
+        inst_rd_data_o\[163\] inst_rd_data_o\[164\] inst_rd_data_o\[165\] inst_rd_data_o\[167\]
+        inst_rd_data_o\[168\] inst_rd_data_o\[169\] inst_rd_data_o\[170\] inst_rd_data_o\[171\]
+        inst_rd_data_o\[172\] inst_rd_data_o\[173\] inst_rd_data_o\[175\] inst_rd_data_o\[176\]
+        inst_rd_data_o\[177\] inst_rd_data_o\[178\] inst_rd_data_o\[179\] inst_rd_data_o\[180\]
+        inst_rd_data_o\[181\] inst_rd_data_o\[184\] inst_rd_data_o\[185\] inst_rd_data_o\[186\]
+        inst_rd_data_o\[187\] inst_rd_data_o\[189\] inst_rd_data_o\[190\] inst_rd_data_o\[191\]
+        inst_rd_data_o\[192\] inst_rd_data_o\[193\] inst_rd_data_o\[194\] inst_rd_data_o\[195\]
+        inst_rd_data_o\[197\] inst_rd_data_o\[198\] inst_rd_data_o\[199\] inst_rd_data_o\[200\]
+        inst_rd_data_o\[201\] inst_rd_data_o\[202\] inst_rd_data_o\[204\] inst_rd_data_o\[205\]
+        inst_rd_data_o\[207\] inst_rd_data_o\[208\] inst_rd_data_o\[209\] inst_rd_data_o\[211\]
+        inst_rd_data_o\[213\] inst_rd_data_o\[214\] inst_rd_data_o\[215\] inst_rd_data_o\[216\]
+        inst_rd_data_o\[217\] inst_rd_data_o\[219\] inst_rd_data_o\[220\] inst_rd_data_o\[221\]
+        inst_rd_data_o\[225\] inst_rd_data_o\[227\] inst_rd_data_o\[229\] inst_rd_data_o\[230\]
+        inst_rd_data_o\[232\] inst_rd_data_o\[234\] inst_rd_data_o\[237\] inst_rd_data_o\[239\]
+        inst_rd_data_o\[240\] inst_rd_data_o\[242\] inst_rd_data_o\[244\] inst_rd_data_o\[246\]
+        inst_rd_data_o\[247\] inst_rd_data_o\[248\] inst_rd_data_o\[251\] inst_rd_data_o\[252\]
+        inst_rd_data_o\[253\]
+      }
+      574.8 {
+        inst_rd_data_o\[188\] inst_rd_data_o\[254\]
+      }
+      575.0 {
         lp_miss_rsp_o\[14\]
       }
-      616.1 {
+      577.1 {
+        inst_rd_data_o\[0\] inst_rd_data_o\[1\] inst_rd_data_o\[2\] inst_rd_data_o\[3\]
+        inst_rd_data_o\[4\] inst_rd_data_o\[5\] inst_rd_data_o\[6\] inst_rd_data_o\[7\]
+        inst_rd_data_o\[8\] inst_rd_data_o\[9\] inst_rd_data_o\[10\] inst_rd_data_o\[11\]
+        inst_rd_data_o\[12\] inst_rd_data_o\[13\] inst_rd_data_o\[14\] inst_rd_data_o\[15\]
+        inst_rd_data_o\[16\] inst_rd_data_o\[17\] inst_rd_data_o\[18\] inst_rd_data_o\[19\]
+        inst_rd_data_o\[20\] inst_rd_data_o\[21\] inst_rd_data_o\[22\] inst_rd_data_o\[23\]
+        inst_rd_data_o\[24\] inst_rd_data_o\[25\] inst_rd_data_o\[26\] inst_rd_data_o\[27\]
+        inst_rd_data_o\[28\] inst_rd_data_o\[29\] inst_rd_data_o\[30\] inst_rd_data_o\[31\]
+        inst_rd_data_o\[32\] inst_rd_data_o\[33\] inst_rd_data_o\[34\] inst_rd_data_o\[35\]
+        inst_rd_data_o\[36\] inst_rd_data_o\[37\] inst_rd_data_o\[38\] inst_rd_data_o\[39\]
+        inst_rd_data_o\[40\] inst_rd_data_o\[41\] inst_rd_data_o\[42\] inst_rd_data_o\[43\]
+        inst_rd_data_o\[44\] inst_rd_data_o\[45\] inst_rd_data_o\[46\] inst_rd_data_o\[47\]
+        inst_rd_data_o\[48\] inst_rd_data_o\[49\] inst_rd_data_o\[50\] inst_rd_data_o\[51\]
+        inst_rd_data_o\[52\] inst_rd_data_o\[53\] inst_rd_data_o\[54\] inst_rd_data_o\[55\]
+        inst_rd_data_o\[56\] inst_rd_data_o\[57\] inst_rd_data_o\[58\] inst_rd_data_o\[59\]
+        inst_rd_data_o\[60\] inst_rd_data_o\[61\] inst_rd_data_o\[62\] inst_rd_data_o\[63\]
+        inst_rd_data_o\[64\] inst_rd_data_o\[65\] inst_rd_data_o\[66\] inst_rd_data_o\[67\]
+        inst_rd_data_o\[68\] inst_rd_data_o\[69\] inst_rd_data_o\[70\] inst_rd_data_o\[71\]
+        inst_rd_data_o\[72\] inst_rd_data_o\[241\] inst_rd_data_o\[255\]
+      }
+      579.4 {
+        inst_rd_data_o\[231\]
+      }
+      581.7 {
+        inst_rd_data_o\[73\]
+      }
+      593.2 {
         lp_miss_rsp_o\[19\]
       }
-      643.0 {
-        lp_miss_rsp_o\[17\]
-      }
-      653.5 {
+      621.3 {
         lp_miss_rsp_o\[18\]
       }
-      675.6 {
+      622.5 {
+        lp_miss_rsp_o\[17\]
+      }
+      637.0 {
         lp_miss_rsp_o\[9\]
       }
-      677.5 {
-        lp_miss_rsp_o\[3\]
-      }
-      682.9 {
+      657.6 {
         lp_miss_rsp_o\[5\]
       }
-      684.1 {
+      669.6 {
         lp_miss_rsp_o\[8\]
       }
-      693.6 {
-        lp_miss_rsp_o\[4\]
-      }
-      704.1 {
-        lp_miss_rsp_o\[7\]
-      }
-      709.8 {
+      699.6 {
         wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\] wdat_o\[70\]
         wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[77\]
         wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\] wdat_o\[84\]
@@ -7932,7 +7759,10 @@ set port_budgets {
         wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[121\] wdat_o\[122\]
         wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\]
       }
-      713.3 {
+      701.3 {
+        lp_miss_rsp_o\[3\]
+      }
+      706.3 {
         wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
         wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\] wdat_o\[139\]
         wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\] wdat_o\[145\]
@@ -7945,10 +7775,13 @@ set port_budgets {
         wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
         wdat_o\[188\] wdat_o\[189\] wdat_o\[190\] wdat_o\[191\]
       }
-      735.2 {
-        lp_miss_rsp_o\[6\]
+      706.6 {
+        lp_miss_rsp_o\[4\] lp_miss_rsp_o\[6\]
       }
-      785.3 {
+      719.6 {
+        lp_miss_rsp_o\[7\]
+      }
+      773.6 {
         wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\]
         wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\]
         wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\] wdat_o\[19\] wdat_o\[20\]
@@ -7960,624 +7793,626 @@ set port_budgets {
         wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\]
         wdat_o\[63\]
       }
-      838.7 {
-        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\]
-        wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\]
+      826.0 {
+        wdat_o\[192\]
+      }
+      830.7 {
+        wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\]
+        wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\]
         wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\]
         wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
-        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\]
-        wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\]
-        wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
-        wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\]
-        wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\]
-        wdat_o\[254\] wdat_o\[255\]
+        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[230\]
+        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\]
+        wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\]
+        wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\]
+        wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
+        wdat_o\[255\]
       }
-      905.4 {
-        wdat_o\[192\] wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\]
-        wdat_o\[198\] wdat_o\[202\]
+      885.9 {
+        wdat_o\[193\] wdat_o\[194\] wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\]
+        wdat_o\[208\] wdat_o\[229\]
       }
-      965.6 {
+      961.3 {
+        wdat_o\[260\] wdat_o\[261\]
+      }
+      964.3 {
         inst_req_o\[0\] inst_req_o\[1\]
       }
-      970.6 {
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[261\]
+      967.6 {
+        wdat_o\[258\] wdat_o\[259\]
       }
-      1017.3 {
+      993.8 {
         wdat_o\[257\]
       }
-      1136.6 {
+      1068.5 {
         unc_st_ready_o
       }
-      1151.8 {
+      1191.4 {
         slot_acked_o\[3\]
       }
-      1252.5 {
+      1262.7 {
         wdat_valid_o
       }
-      1517.6 {
-        wb_srch_o\[4\]
+      1553.7 {
+        wb_srch_o\[4\] wb_srch_o\[5\]
       }
-      1522.1 {
-        wb_srch_o\[5\]
+      1586.7 {
+        wb_srch_o\[8\] wb_srch_o\[10\] wb_srch_o\[16\] wb_srch_o\[17\] wb_srch_o\[21\]
       }
-      1540.5 {
-        wb_srch_o\[2\]
-      }
-      1549.8 {
+      1591.5 {
+        wb_srch_o\[2\] wb_srch_o\[7\] wb_srch_o\[9\] wb_srch_o\[11\] wb_srch_o\[12\] wb_srch_o\[13\]
+        wb_srch_o\[15\] wb_srch_o\[19\] wb_srch_o\[22\] wb_srch_o\[25\] wb_srch_o\[26\]
         wb_srch_o\[32\]
       }
-      1559.3 {
-        wb_srch_o\[39\]
+      1596.4 {
+        wb_srch_o\[14\] wb_srch_o\[20\] wb_srch_o\[27\] wb_srch_o\[36\] wb_srch_o\[40\]
       }
-      1564.0 {
-        wb_srch_o\[0\] wb_srch_o\[33\] wb_srch_o\[34\] wb_srch_o\[40\]
+      1601.3 {
+        wb_srch_o\[18\] wb_srch_o\[34\] wb_srch_o\[41\]
       }
-      1568.8 {
-        wb_srch_o\[1\] wb_srch_o\[6\] wb_srch_o\[17\] wb_srch_o\[22\] wb_srch_o\[23\]
-        wb_srch_o\[26\] wb_srch_o\[37\]
+      1606.2 {
+        wb_srch_o\[28\] wb_srch_o\[38\] wb_srch_o\[39\]
       }
-      1573.7 {
-        wb_srch_o\[3\] wb_srch_o\[8\] wb_srch_o\[9\] wb_srch_o\[12\] wb_srch_o\[13\] wb_srch_o\[15\]
-        wb_srch_o\[16\] wb_srch_o\[18\] wb_srch_o\[20\] wb_srch_o\[21\] wb_srch_o\[27\]
-      }
-      1578.5 {
-        wb_srch_o\[7\] wb_srch_o\[10\] wb_srch_o\[11\] wb_srch_o\[19\] wb_srch_o\[24\]
-        wb_srch_o\[25\] wb_srch_o\[29\] wb_srch_o\[36\] wb_srch_o\[38\] wb_srch_o\[41\]
-      }
-      1583.1 {
-        slot_ready_o\[3\]
-      }
-      1583.4 {
-        wb_srch_o\[14\] wb_srch_o\[28\] wb_srch_o\[35\]
-      }
-      1588.3 {
-        wb_srch_o\[30\]
-      }
-      1592.7 {
+      1607.6 {
         wb_srch_o\[48\]
       }
-      1598.3 {
-        wb_srch_o\[31\]
+      1611.1 {
+        wb_srch_o\[30\] wb_srch_o\[37\]
       }
-      1606.7 {
-        wb_srch_o\[71\] wb_srch_o\[83\]
+      1616.1 {
+        wb_srch_o\[29\] wb_srch_o\[31\] wb_srch_o\[33\]
       }
-      1611.5 {
-        wb_srch_o\[65\]
+      1626.2 {
+        wb_srch_o\[35\]
       }
-      1612.5 {
-        slot_ready_o\[0\]
+      1630.9 {
+        wb_srch_o\[55\] wb_srch_o\[59\] wb_srch_o\[60\]
       }
-      1615.7 {
+      1631.2 {
+        wb_srch_o\[23\] wb_srch_o\[24\]
+      }
+      1635.6 {
+        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[52\] wb_srch_o\[54\] wb_srch_o\[56\]
+        wb_srch_o\[57\] wb_srch_o\[58\] wb_srch_o\[61\] wb_srch_o\[62\] wb_srch_o\[65\]
+        wb_srch_o\[83\]
+      }
+      1639.2 {
+        slot_ready_o\[0\] slot_ready_o\[2\]
+      }
+      1640.4 {
+        wb_srch_o\[64\]
+      }
+      1641.5 {
+        wb_srch_o\[1\] wb_srch_o\[6\]
+      }
+      1642.4 {
         slot_ready_o\[1\]
       }
-      1616.2 {
-        wb_srch_o\[50\] wb_srch_o\[51\] wb_srch_o\[52\] wb_srch_o\[53\] wb_srch_o\[55\]
-        wb_srch_o\[56\] wb_srch_o\[59\] wb_srch_o\[60\] wb_srch_o\[61\] wb_srch_o\[62\]
-        wb_srch_o\[64\] wb_srch_o\[66\] wb_srch_o\[67\] wb_srch_o\[73\]
+      1645.2 {
+        wb_srch_o\[71\] wb_srch_o\[84\]
       }
-      1621.0 {
-        wb_srch_o\[45\] wb_srch_o\[54\] wb_srch_o\[57\] wb_srch_o\[58\] wb_srch_o\[63\]
-        wb_srch_o\[68\] wb_srch_o\[69\] wb_srch_o\[75\] wb_srch_o\[76\] wb_srch_o\[80\]
-        wb_srch_o\[84\]
+      1646.6 {
+        wb_srch_o\[3\]
       }
-      1622.1 {
-        slot_ready_o\[2\]
+      1649.0 {
+        inst_req_o\[2\] inst_req_o\[5\] inst_req_o\[57\] inst_req_o\[58\] srsp_o\[1\] srsp_o\[5\]
+        srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\]
+        srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\]
+        srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\]
+        srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[34\]
+        srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\]
+        srsp_o\[43\] srsp_o\[45\] srsp_o\[46\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\]
+        srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\]
+        srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[66\] srsp_o\[68\] srsp_o\[70\]
+        srsp_o\[71\] srsp_o\[72\] srsp_o\[74\] srsp_o\[76\] srsp_o\[77\] srsp_o\[79\] srsp_o\[80\]
+        srsp_o\[81\] srsp_o\[82\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\]
+        srsp_o\[89\] srsp_o\[91\]
       }
-      1625.8 {
-        wb_srch_o\[70\] wb_srch_o\[77\] wb_srch_o\[82\]
+      1650.1 {
+        wb_srch_o\[70\] wb_srch_o\[72\] wb_srch_o\[82\]
       }
-      1630.7 {
-        wb_srch_o\[72\] wb_srch_o\[78\] wb_srch_o\[81\]
+      1651.8 {
+        wb_srch_o\[0\]
       }
-      1635.5 {
-        wb_srch_o\[74\] wb_srch_o\[79\]
+      1654.9 {
+        wb_srch_o\[73\] wb_srch_o\[75\]
       }
-      1650.8 {
-        inst_req_o\[5\] inst_req_o\[56\] inst_req_o\[57\] inst_req_o\[58\] srsp_o\[0\] srsp_o\[1\]
-        srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\] srsp_o\[11\]
-        srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\] srsp_o\[18\]
-        srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\] srsp_o\[25\]
-        srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\] srsp_o\[32\]
-        srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\] srsp_o\[39\]
-        srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\] srsp_o\[46\]
-        srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\]
-        srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[64\]
-        srsp_o\[65\] srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\]
-        srsp_o\[72\] srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\]
-        srsp_o\[79\] srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\]
-        srsp_o\[86\] srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\]
+      1659.8 {
+        wb_srch_o\[76\] wb_srch_o\[79\] wb_srch_o\[81\]
       }
-      1655.2 {
+      1661.0 {
+        slot_ready_o\[3\]
+      }
+      1664.7 {
+        wb_srch_o\[78\]
+      }
+      1667.6 {
+        fb_rd_rsp_o\[65\] inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[6\] inst_req_o\[7\]
+        inst_req_o\[8\] inst_req_o\[9\] inst_req_o\[55\] req_o\[3\] srsp_o\[0\] srsp_o\[33\]
+        srsp_o\[38\] srsp_o\[44\] srsp_o\[48\] srsp_o\[75\] srsp_o\[78\] srsp_o\[83\]
         wb_srch_o\[42\]
       }
-      1655.3 {
-        wb_srch_o\[44\]
+      1669.7 {
+        wb_srch_o\[49\] wb_srch_o\[63\] wb_srch_o\[67\] wb_srch_o\[74\] wb_srch_o\[77\]
+        wb_srch_o\[80\]
       }
-      1660.3 {
-        wb_srch_o\[43\] wb_srch_o\[47\] wb_srch_o\[49\]
+      1674.6 {
+        wb_srch_o\[53\] wb_srch_o\[66\] wb_srch_o\[69\]
       }
-      1669.3 {
-        fb_rd_rsp_o\[0\] inst_req_o\[2\] inst_req_o\[3\] inst_req_o\[4\] inst_req_o\[6\]
-        inst_req_o\[7\] inst_req_o\[8\] inst_req_o\[9\] inst_req_o\[52\] inst_req_o\[53\]
-        inst_req_o\[54\] srsp_o\[48\] srsp_o\[63\]
+      1679.6 {
+        wb_srch_o\[68\]
       }
-      1671.0 {
-        fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[5\] fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\]
-        fb_rd_rsp_o\[8\]
+      1684.7 {
+        wb_srch_o\[47\]
       }
-      1677.1 {
-        fb_rd_rsp_o\[65\]
+      1686.5 {
+        inst_req_o\[52\] inst_req_o\[53\] inst_req_o\[54\] inst_req_o\[56\] inst_req_o\[59\]
+        req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\]
+        req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\]
+        req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\]
+        req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\]
+        req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\]
+        req_o\[58\] srsp_o\[49\] srsp_o\[65\] srsp_o\[67\] srsp_o\[69\] srsp_o\[73\] srsp_o\[90\]
       }
-      1685.9 {
-        wb_srch_o\[46\]
+      1694.8 {
+        wb_srch_o\[43\] wb_srch_o\[44\] wb_srch_o\[45\] wb_srch_o\[46\]
       }
-      1688.2 {
-        inst_req_o\[55\] inst_req_o\[59\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\]
-        req_o\[8\] req_o\[9\] req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\]
-        req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\]
-        req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\]
-        req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\] req_o\[38\] req_o\[39\]
-        req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\] req_o\[44\] req_o\[45\] req_o\[46\]
-        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
-        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] srsp_o\[49\]
+      1705.3 {
+        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[2\] fb_rd_rsp_o\[3\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[5\]
+        fb_rd_rsp_o\[6\] fb_rd_rsp_o\[7\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[68\] fb_rd_rsp_o\[69\]
+        fb_rd_rsp_o\[70\] fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
       }
-      1688.8 {
-        fb_rd_rsp_o\[1\] fb_rd_rsp_o\[4\] fb_rd_rsp_o\[66\] fb_rd_rsp_o\[67\] fb_rd_rsp_o\[68\]
-        fb_rd_rsp_o\[71\] fb_rd_rsp_o\[72\] fb_rd_rsp_o\[73\]
-      }
-      1691.1 {
-        wb_srch_o\[85\]
-      }
-      1699.5 {
-        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[14\] fb_rd_rsp_o\[15\]
-      }
-      1707.0 {
-        fb_rd_rsp_o\[69\] fb_rd_rsp_o\[70\]
-      }
-      1707.6 {
+      1706.0 {
         ev_o\[266\] ev_o\[322\]
       }
-      1708.7 {
-        fb_rd_rsp_o\[9\] fb_rd_rsp_o\[13\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[80\] fb_rd_rsp_o\[81\]
-        fb_rd_rsp_o\[105\]
+      1710.3 {
+        wb_srch_o\[85\]
       }
-      1726.1 {
-        fb_rd_rsp_o\[74\]
+      1714.9 {
+        fb_rd_rsp_o\[8\]
       }
-      1735.0 {
-        fb_rd_rsp_o\[12\] fb_rd_rsp_o\[76\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[79\] fb_rd_rsp_o\[106\]
+      1742.4 {
+        fb_rd_rsp_o\[0\] fb_rd_rsp_o\[9\] fb_rd_rsp_o\[10\] fb_rd_rsp_o\[12\] fb_rd_rsp_o\[13\]
+        fb_rd_rsp_o\[15\] fb_rd_rsp_o\[16\] fb_rd_rsp_o\[66\]
       }
-      1743.4 {
-        fb_rd_rsp_o\[31\] fb_rd_rsp_o\[102\] fb_rd_rsp_o\[108\] fb_rd_rsp_o\[111\]
-        fb_rd_rsp_o\[112\]
-      }
-      1752.7 {
-        fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\] fb_rd_rsp_o\[109\]
+      1751.2 {
+        fb_rd_rsp_o\[45\] srsp_o\[3\] srsp_o\[47\]
       }
       1759.8 {
-        fb_rd_rsp_o\[18\] fb_rd_rsp_o\[21\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\]
-        fb_rd_rsp_o\[30\] fb_rd_rsp_o\[78\] fb_rd_rsp_o\[88\] fb_rd_rsp_o\[91\] fb_rd_rsp_o\[94\]
+        fb_rd_rsp_o\[80\] fb_rd_rsp_o\[81\] fb_rd_rsp_o\[98\]
       }
-      1760.5 {
-        fb_rd_rsp_o\[10\]
+      1768.2 {
+        fb_rd_rsp_o\[14\] fb_rd_rsp_o\[75\] fb_rd_rsp_o\[77\] fb_rd_rsp_o\[79\]
       }
-      1767.8 {
-        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[19\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[28\]
-        fb_rd_rsp_o\[29\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[90\]
-        fb_rd_rsp_o\[92\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[98\] fb_rd_rsp_o\[110\]
-      }
-      1778.0 {
-        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[36\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\]
-        fb_rd_rsp_o\[40\] fb_rd_rsp_o\[45\] fb_rd_rsp_o\[47\] fb_rd_rsp_o\[48\] fb_rd_rsp_o\[75\]
-        fb_rd_rsp_o\[85\] fb_rd_rsp_o\[87\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[113\]
-      }
-      1786.1 {
-        fb_rd_rsp_o\[104\]
-      }
-      1787.7 {
-        srsp_o\[3\]
-      }
-      1790.8 {
-        fb_rd_rsp_o\[25\] fb_rd_rsp_o\[26\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[117\] fb_rd_rsp_o\[121\]
-        fb_rd_rsp_o\[125\]
-      }
-      1794.0 {
-        fb_rd_rsp_o\[41\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[93\] fb_rd_rsp_o\[95\]
-      }
-      1795.8 {
+      1769.3 {
         srsp_o\[2\]
       }
-      1798.2 {
-        fb_rd_rsp_o\[53\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[63\]
+      1776.5 {
+        fb_rd_rsp_o\[11\] fb_rd_rsp_o\[20\] fb_rd_rsp_o\[22\] fb_rd_rsp_o\[23\] fb_rd_rsp_o\[24\]
+        fb_rd_rsp_o\[29\] fb_rd_rsp_o\[30\] fb_rd_rsp_o\[31\] fb_rd_rsp_o\[32\] fb_rd_rsp_o\[35\]
+        fb_rd_rsp_o\[36\] fb_rd_rsp_o\[37\] fb_rd_rsp_o\[38\] fb_rd_rsp_o\[39\] fb_rd_rsp_o\[40\]
+        fb_rd_rsp_o\[47\] fb_rd_rsp_o\[74\] fb_rd_rsp_o\[99\] fb_rd_rsp_o\[100\] fb_rd_rsp_o\[101\]
+        fb_rd_rsp_o\[102\] fb_rd_rsp_o\[103\] fb_rd_rsp_o\[104\] fb_rd_rsp_o\[107\]
+        fb_rd_rsp_o\[108\] fb_rd_rsp_o\[109\] fb_rd_rsp_o\[112\]
       }
-      1801.8 {
-        fb_rd_rsp_o\[34\] fb_rd_rsp_o\[35\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[46\]
-      }
-      1805.4 {
-        fb_rd_rsp_o\[55\] fb_rd_rsp_o\[122\]
-      }
-      1809.5 {
-        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[123\] srsp_o\[47\]
-      }
-      1817.0 {
-        fb_rd_rsp_o\[82\] fb_rd_rsp_o\[97\]
-      }
-      1819.5 {
-        fb_rd_rsp_o\[114\]
-      }
-      1824.3 {
-        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[126\] fb_rd_rsp_o\[127\]
-      }
-      1831.5 {
-        fb_rd_rsp_o\[44\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[107\] fb_rd_rsp_o\[118\]
-        fb_rd_rsp_o\[119\] fb_rd_rsp_o\[120\] fb_rd_rsp_o\[124\] fb_rd_rsp_o\[129\]
-      }
-      1834.3 {
+      1777.8 {
         srsp_o\[100\]
       }
-      1838.6 {
-        fb_rd_rsp_o\[56\] fb_rd_rsp_o\[59\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[128\]
+      1783.1 {
+        fb_rd_rsp_o\[34\]
       }
-      1852.4 {
-        fb_rd_rsp_o\[51\]
+      1784.6 {
+        fb_rd_rsp_o\[19\] fb_rd_rsp_o\[44\] fb_rd_rsp_o\[105\] fb_rd_rsp_o\[111\] fb_rd_rsp_o\[113\]
       }
-      1855.7 {
-        srsp_o\[4\]
+      1786.1 {
+        fb_rd_rsp_o\[76\]
       }
-      1859.1 {
-        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[58\] fb_rd_rsp_o\[60\] fb_rd_rsp_o\[115\]
+      1792.5 {
+        fb_rd_rsp_o\[21\] fb_rd_rsp_o\[26\] srsp_o\[4\]
       }
-      1864.3 {
-        req_o\[61\]
+      1794.3 {
+        fb_rd_rsp_o\[48\]
       }
-      1870.8 {
+      1800.3 {
+        fb_rd_rsp_o\[17\] fb_rd_rsp_o\[18\] fb_rd_rsp_o\[25\] fb_rd_rsp_o\[27\] fb_rd_rsp_o\[41\]
+        fb_rd_rsp_o\[78\] fb_rd_rsp_o\[83\] fb_rd_rsp_o\[84\] fb_rd_rsp_o\[85\] fb_rd_rsp_o\[87\]
+        fb_rd_rsp_o\[88\] fb_rd_rsp_o\[89\] fb_rd_rsp_o\[92\] fb_rd_rsp_o\[94\] fb_rd_rsp_o\[97\]
+      }
+      1808.0 {
+        fb_rd_rsp_o\[28\] fb_rd_rsp_o\[46\]
+      }
+      1815.5 {
+        fb_rd_rsp_o\[51\] fb_rd_rsp_o\[96\] fb_rd_rsp_o\[106\]
+      }
+      1822.9 {
+        fb_rd_rsp_o\[42\] fb_rd_rsp_o\[53\] fb_rd_rsp_o\[61\] fb_rd_rsp_o\[86\] fb_rd_rsp_o\[93\]
+        fb_rd_rsp_o\[95\]
+      }
+      1826.6 {
         own_live_o\[11\]
       }
-      1882.8 {
-        req_o\[59\]
+      1830.1 {
+        fb_rd_rsp_o\[33\] fb_rd_rsp_o\[43\] fb_rd_rsp_o\[54\] fb_rd_rsp_o\[55\] fb_rd_rsp_o\[56\]
+        fb_rd_rsp_o\[60\] fb_rd_rsp_o\[62\] fb_rd_rsp_o\[63\] fb_rd_rsp_o\[64\] fb_rd_rsp_o\[90\]
+        fb_rd_rsp_o\[91\] fb_rd_rsp_o\[110\]
       }
-      1887.9 {
-        req_o\[60\]
+      1837.2 {
+        fb_rd_rsp_o\[52\] fb_rd_rsp_o\[126\]
       }
-      1894.3 {
+      1844.2 {
+        fb_rd_rsp_o\[82\] fb_rd_rsp_o\[115\] fb_rd_rsp_o\[116\] fb_rd_rsp_o\[117\]
+        fb_rd_rsp_o\[120\]
+      }
+      1851.0 {
+        fb_rd_rsp_o\[118\] fb_rd_rsp_o\[119\] fb_rd_rsp_o\[121\] fb_rd_rsp_o\[123\]
+        fb_rd_rsp_o\[124\] fb_rd_rsp_o\[125\] fb_rd_rsp_o\[127\] fb_rd_rsp_o\[129\]
+      }
+      1857.5 {
         evict_upgrade_o
       }
-      1901.2 {
-        req_o\[16\]
+      1857.7 {
+        fb_rd_rsp_o\[49\] fb_rd_rsp_o\[50\] fb_rd_rsp_o\[57\] fb_rd_rsp_o\[58\] fb_rd_rsp_o\[59\]
       }
-      1904.0 {
-        req_o\[62\]
-      }
-      1938.3 {
+      1867.2 {
         req_o\[63\]
       }
-      1958.0 {
-        own_live_o\[13\]
+      1870.8 {
+        fb_rd_rsp_o\[128\]
       }
-      1958.6 {
-        own_live_o\[0\]
-      }
-      1962.5 {
-        own_live_o\[9\]
-      }
-      1966.9 {
-        own_live_o\[3\]
-      }
-      1969.0 {
-        own_live_o\[4\]
-      }
-      1971.1 {
+      1878.8 {
         own_live_o\[14\]
       }
-      1975.7 {
-        own_live_o\[5\]
+      1883.4 {
+        fb_rd_rsp_o\[122\]
       }
-      1983.8 {
-        mshr_done_o\[2\]
+      1886.6 {
+        req_o\[61\]
       }
-      1983.9 {
+      1889.8 {
         own_live_o\[10\]
       }
-      1985.9 {
+      1893.2 {
+        own_live_o\[4\]
+      }
+      1895.7 {
         own_live_o\[8\]
       }
-      1997.7 {
-        own_live_o\[1\]
+      1896.5 {
+        req_o\[62\]
       }
-      2000.2 {
+      1899.9 {
+        req_o\[16\]
+      }
+      1900.6 {
+        own_live_o\[0\]
+      }
+      1903.1 {
+        own_live_o\[9\]
+      }
+      1913.2 {
+        fb_rd_rsp_o\[114\]
+      }
+      1916.0 {
+        own_live_o\[3\]
+      }
+      1930.4 {
         own_live_o\[12\]
       }
-      2006.7 {
-        own_live_o\[6\]
+      1933.3 {
+        req_o\[59\]
       }
-      2020.1 {
+      1936.6 {
+        own_live_o\[5\]
+      }
+      1950.9 {
         own_live_o\[15\]
       }
-      2021.7 {
-        own_live_o\[7\]
+      1955.2 {
+        req_o\[60\]
       }
-      2031.0 {
+      1962.3 {
         own_live_o\[2\]
       }
-      2036.7 {
-        own_live_o\[21\]
+      1962.7 {
+        own_live_o\[13\]
       }
-      2039.7 {
-        own_live_o\[20\]
+      1970.1 {
+        own_live_o\[1\]
       }
-      2041.5 {
-        own_live_o\[22\]
+      1973.4 {
+        own_live_o\[7\]
       }
-      2044.6 {
+      1980.7 {
+        own_live_o\[20\] own_live_o\[21\]
+      }
+      1984.1 {
+        own_live_o\[6\]
+      }
+      1988.2 {
         own_live_o\[17\]
       }
-      2057.9 {
-        req_o\[65\]
+      1995.6 {
+        own_live_o\[22\]
       }
-      2060.0 {
-        own_live_o\[16\]
-      }
-      2061.5 {
-        req_o\[64\] req_o\[66\]
-      }
-      2067.6 {
-        own_live_o\[23\]
-      }
-      2074.2 {
+      2000.4 {
         own_live_o\[18\]
       }
-      2080.8 {
+      2011.4 {
+        mshr_done_o\[2\]
+      }
+      2011.5 {
+        own_live_o\[23\]
+      }
+      2025.5 {
+        own_live_o\[16\]
+      }
+      2037.6 {
         own_live_o\[19\]
       }
-      2091.8 {
+      2064.7 {
+        req_o\[65\] req_o\[66\]
+      }
+      2066.2 {
         srsp_valid_o
       }
-      2119.2 {
-        mshr_done_o\[1\]
+      2068.2 {
+        req_o\[64\]
       }
-      2129.9 {
-        mshr_done_o\[0\] slot_acked_o\[0\]
+      2076.6 {
+        slot_acked_o\[0\]
       }
-      2157.3 {
+      2117.7 {
         slot_acked_o\[1\]
       }
-      2162.3 {
-        inst_req_o\[34\]
+      2120.7 {
+        mshr_done_o\[1\]
       }
-      2178.0 {
-        inst_req_o\[41\]
+      2126.7 {
+        mshr_done_o\[0\]
       }
-      2186.2 {
-        inst_req_o\[17\]
-      }
-      2186.8 {
-        inst_req_o\[30\]
-      }
-      2191.8 {
-        mshr_done_o\[7\]
-      }
-      2196.4 {
-        inst_req_o\[28\]
-      }
-      2196.6 {
-        unc_st_done_o
-      }
-      2197.6 {
+      2131.0 {
         own_done_o\[1\]
       }
-      2201.3 {
-        inst_req_o\[24\] inst_req_o\[36\]
+      2145.0 {
+        mshr_done_o\[7\]
       }
-      2204.2 {
-        inst_req_o\[21\]
+      2155.5 {
+        inst_req_o\[46\]
       }
-      2206.1 {
-        inst_req_o\[26\]
+      2159.3 {
+        slot_acked_o\[2\]
       }
-      2206.9 {
-        inst_req_o\[35\]
-      }
-      2207.2 {
-        inst_req_o\[51\]
-      }
-      2211.7 {
-        inst_req_o\[22\]
-      }
-      2213.5 {
-        inst_req_o\[25\]
-      }
-      2214.8 {
-        inst_req_o\[49\]
-      }
-      2215.4 {
-        inst_req_o\[23\]
-      }
-      2215.8 {
-        inst_req_o\[27\]
-      }
-      2217.2 {
-        inst_req_o\[19\]
-      }
-      2218.9 {
-        inst_req_o\[20\]
-      }
-      2219.7 {
-        inst_req_o\[47\]
-      }
-      2220.3 {
-        mshr_done_o\[4\]
-      }
-      2220.4 {
-        inst_req_o\[45\]
-      }
-      2221.8 {
-        own_done_o\[5\] slot_acked_o\[2\]
-      }
-      2225.5 {
+      2168.6 {
         own_done_o\[0\]
       }
-      2225.7 {
+      2173.9 {
         inst_req_o\[37\]
       }
-      2225.9 {
-        inst_req_o\[18\]
+      2184.7 {
+        inst_req_o\[20\] inst_req_o\[34\] inst_req_o\[40\]
       }
-      2227.0 {
-        own_done_o\[3\]
+      2188.8 {
+        inst_req_o\[41\]
       }
-      2227.5 {
-        inst_req_o\[39\]
+      2192.9 {
+        inst_req_o\[36\] inst_req_o\[49\] inst_req_o\[51\]
       }
-      2228.5 {
-        own_done_o\[2\]
+      2193.7 {
+        unc_st_done_o
       }
-      2229.2 {
-        inst_req_o\[29\]
+      2194.9 {
+        inst_req_o\[42\] inst_req_o\[48\]
       }
-      2229.4 {
-        inst_req_o\[40\]
+      2196.9 {
+        inst_req_o\[17\]
       }
-      2230.3 {
-        mshr_done_o\[3\]
-      }
-      2231.0 {
-        inst_req_o\[42\]
-      }
-      2234.1 {
-        inst_req_o\[48\]
-      }
-      2237.3 {
-        inst_req_o\[38\]
-      }
-      2239.4 {
-        inst_req_o\[32\] inst_req_o\[33\] inst_req_o\[46\]
-      }
-      2240.4 {
-        inst_req_o\[44\]
-      }
-      2245.8 {
-        inst_req_o\[31\] inst_req_o\[50\]
-      }
-      2247.9 {
-        own_done_o\[4\]
-      }
-      2251.6 {
-        own_rsp_o\[11\]
-      }
-      2256.6 {
+      2200.8 {
         inst_req_o\[43\]
       }
-      2263.9 {
-        wb_srch_o\[119\] wb_srch_o\[121\] wb_srch_o\[123\] wb_srch_o\[126\]
+      2202.7 {
+        inst_req_o\[38\]
       }
-      2269.5 {
-        wb_srch_o\[96\] wb_srch_o\[100\] wb_srch_o\[102\] wb_srch_o\[104\] wb_srch_o\[109\]
-        wb_srch_o\[111\] wb_srch_o\[116\] wb_srch_o\[122\]
+      2204.9 {
+        mshr_done_o\[3\]
       }
-      2280.8 {
-        wb_srch_o\[101\] wb_srch_o\[103\] wb_srch_o\[106\] wb_srch_o\[110\]
+      2207.2 {
+        wb_srch_o\[122\]
       }
-      2302.1 {
-        mshr_done_o\[5\]
+      2208.4 {
+        inst_req_o\[30\]
       }
-      2303.6 {
-        req_valid_o
+      2210.3 {
+        inst_req_o\[31\]
       }
-      2304.1 {
-        mshr_done_o\[6\]
+      2213.9 {
+        inst_req_o\[27\]
       }
-      2304.3 {
-        own_rsp_o\[7\]
+      2215.7 {
+        inst_req_o\[35\] inst_req_o\[47\]
       }
-      2305.4 {
+      2217.5 {
+        inst_req_o\[29\] inst_req_o\[39\]
+      }
+      2219.3 {
+        inst_req_o\[33\]
+      }
+      2221.0 {
+        inst_req_o\[23\]
+      }
+      2222.8 {
+        inst_req_o\[26\] inst_req_o\[45\]
+      }
+      2226.2 {
+        inst_req_o\[25\]
+      }
+      2227.9 {
+        inst_req_o\[22\] inst_req_o\[28\]
+      }
+      2229.6 {
+        inst_req_o\[18\]
+      }
+      2230.8 {
+        own_done_o\[5\]
+      }
+      2232.9 {
+        inst_req_o\[21\] inst_req_o\[44\]
+      }
+      2237.8 {
+        inst_req_o\[24\] inst_req_o\[50\]
+      }
+      2238.0 {
+        own_done_o\[3\]
+      }
+      2239.5 {
+        own_done_o\[2\]
+      }
+      2240.9 {
+        inst_req_o\[19\]
+      }
+      2242.5 {
+        inst_req_o\[32\]
+      }
+      2243.9 {
+        mshr_done_o\[4\]
+      }
+      2246.1 {
+        own_rsp_o\[11\]
+      }
+      2252.3 {
+        wb_srch_o\[123\]
+      }
+      2257.0 {
+        own_done_o\[4\]
+      }
+      2258.0 {
+        wb_srch_o\[104\] wb_srch_o\[125\]
+      }
+      2263.2 {
         own_rsp_o\[6\]
       }
-      2307.7 {
+      2263.8 {
+        wb_srch_o\[109\] wb_srch_o\[111\] wb_srch_o\[118\] wb_srch_o\[121\]
+      }
+      2266.2 {
         own_rsp_o\[5\]
       }
-      2309.8 {
-        slot_prefetch_o\[2\]
+      2266.9 {
+        mshr_done_o\[5\]
       }
-      2316.9 {
-        slot_prefetch_o\[3\] slot_prefetch_o\[4\] slot_prefetch_o\[5\]
+      2269.7 {
+        wb_srch_o\[96\] wb_srch_o\[106\] wb_srch_o\[108\] wb_srch_o\[117\] wb_srch_o\[126\]
       }
-      2317.1 {
+      2274.0 {
+        mshr_done_o\[6\]
+      }
+      2275.5 {
+        wb_srch_o\[102\] wb_srch_o\[116\] wb_srch_o\[119\]
+      }
+      2281.4 {
+        wb_srch_o\[100\]
+      }
+      2287.3 {
+        wb_srch_o\[124\]
+      }
+      2294.5 {
         mshr_done_o\[8\]
       }
-      2321.1 {
-        wb_srch_o\[115\]
+      2304.9 {
+        own_rsp_o\[7\]
       }
-      2324.6 {
-        own_rsp_o\[10\]
+      2305.2 {
+        wb_srch_o\[114\]
       }
-      2326.6 {
-        own_rsp_o\[9\]
+      2311.2 {
+        wb_srch_o\[101\] wb_srch_o\[103\] wb_srch_o\[105\] wb_srch_o\[115\]
       }
-      2327.1 {
-        slot_prefetch_o\[0\] slot_prefetch_o\[1\] slot_prefetch_o\[6\] slot_prefetch_o\[7\]
+      2317.3 {
+        wb_srch_o\[87\] wb_srch_o\[110\] wb_srch_o\[113\]
       }
-      2328.5 {
-        own_rsp_o\[8\]
+      2319.0 {
+        own_rsp_o\[1\] own_rsp_o\[4\]
       }
-      2332.9 {
-        wb_srch_o\[87\] wb_srch_o\[89\] wb_srch_o\[112\] wb_srch_o\[113\] wb_srch_o\[127\]
-      }
-      2338.9 {
-        wb_srch_o\[92\] wb_srch_o\[98\] wb_srch_o\[108\] wb_srch_o\[120\]
-      }
-      2341.8 {
-        err_o\[53\]
-      }
-      2343.6 {
-        inst_req_o\[61\]
-      }
-      2343.7 {
-        inst_req_o\[60\]
-      }
-      2344.1 {
-        own_rsp_o\[4\]
-      }
-      2349.2 {
-        own_rsp_o\[0\] own_rsp_o\[1\] own_rsp_o\[2\]
-      }
-      2350.0 {
+      2320.0 {
         own_rsp_o\[3\]
       }
-      2350.8 {
-        wb_srch_o\[88\] wb_srch_o\[99\]
+      2322.1 {
+        own_rsp_o\[0\]
       }
-      2356.9 {
-        wb_srch_o\[90\] wb_srch_o\[95\] wb_srch_o\[117\]
+      2324.9 {
+        slot_prefetch_o\[2\] slot_prefetch_o\[4\]
       }
-      2362.9 {
-        wb_srch_o\[91\] wb_srch_o\[93\] wb_srch_o\[94\] wb_srch_o\[97\] wb_srch_o\[105\]
+      2325.7 {
+        slot_prefetch_o\[3\] slot_prefetch_o\[5\]
       }
-      2368.3 {
+      2325.9 {
+        req_valid_o
+      }
+      2326.1 {
+        own_rsp_o\[2\]
+      }
+      2328.5 {
+        inst_req_o\[61\]
+      }
+      2330.9 {
+        own_rsp_o\[8\]
+      }
+      2331.9 {
+        own_rsp_o\[9\]
+      }
+      2332.8 {
+        own_rsp_o\[10\]
+      }
+      2335.2 {
+        inst_req_o\[60\]
+      }
+      2335.3 {
+        slot_prefetch_o\[1\]
+      }
+      2335.7 {
+        wb_srch_o\[95\] wb_srch_o\[107\]
+      }
+      2348.0 {
+        slot_prefetch_o\[0\]
+      }
+      2348.1 {
+        wb_srch_o\[86\] wb_srch_o\[93\] wb_srch_o\[98\] wb_srch_o\[99\] wb_srch_o\[120\]
+      }
+      2348.7 {
+        slot_prefetch_o\[6\] slot_prefetch_o\[7\]
+      }
+      2351.2 {
+        inst_req_o\[10\]
+      }
+      2353.4 {
+        inst_req_o\[16\]
+      }
+      2354.1 {
+        inst_req_o\[12\] inst_req_o\[14\] inst_req_o\[15\]
+      }
+      2354.4 {
+        wb_srch_o\[90\]
+      }
+      2354.8 {
+        inst_req_o\[13\]
+      }
+      2359.7 {
+        err_o\[53\]
+      }
+      2360.3 {
+        inst_req_o\[11\]
+      }
+      2360.6 {
+        wb_srch_o\[88\] wb_srch_o\[89\] wb_srch_o\[92\] wb_srch_o\[94\]
+      }
+      2367.0 {
+        wb_srch_o\[91\] wb_srch_o\[97\] wb_srch_o\[112\] wb_srch_o\[127\] wb_srch_o\[128\]
+      }
+      2384.6 {
         err_o\[52\]
       }
-      2369.0 {
-        wb_srch_o\[86\] wb_srch_o\[114\] wb_srch_o\[118\] wb_srch_o\[124\] wb_srch_o\[125\]
-      }
-      2370.2 {
-        inst_req_o\[10\] inst_req_o\[11\] inst_req_o\[15\]
-      }
-      2375.1 {
-        wb_srch_o\[107\]
-      }
-      2376.0 {
-        inst_req_o\[13\] inst_req_o\[16\]
-      }
-      2376.6 {
-        inst_req_o\[12\]
-      }
-      2377.9 {
-        inst_req_o\[14\]
-      }
-      2381.3 {
-        wb_srch_o\[128\]
-      }
-      2381.7 {
+      2390.9 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[7\] err_o\[8\] err_o\[9\]
         err_o\[10\] err_o\[11\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\]
         err_o\[17\] err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\]
@@ -8646,91 +8481,94 @@ set port_budgets {
   }
   tn_pf {
     input {
-      354.4 {
-        txn_i\[7\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      366.5 {
+      342.6 {
+        txn_i\[7\]
+      }
+      391.5 {
         cfg_i\[4\]
       }
-      425.9 {
+      439.7 {
         txn_i\[8\]
       }
-      426.9 {
+      445.3 {
         txn_i\[19\]
       }
-      437.3 {
+      450.4 {
         txn_i\[21\]
       }
-      452.6 {
+      455.6 {
         txn_i\[10\]
       }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      654.7 {
-        cfg_i\[0\]
-      }
-      709.6 {
-        cfg_i\[11\]
-      }
-      713.2 {
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      635.2 {
+        txn_i\[9\]
       }
-      716.9 {
+      638.5 {
+        cfg_i\[11\]
+      }
+      644.1 {
         cfg_i\[10\]
       }
-      721.2 {
+      644.2 {
+        cfg_i\[0\]
+      }
+      655.6 {
+        cfg_i\[13\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      661.5 {
         cfg_i\[14\]
       }
-      797.2 {
-        cfg_i\[20\]
-      }
-      801.8 {
-        cfg_i\[21\]
-      }
-      830.7 {
+      730.3 {
         cfg_i\[22\]
       }
-      844.5 {
+      733.0 {
+        cfg_i\[21\]
+      }
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      812.5 {
+        cfg_i\[20\]
+      }
+      845.8 {
         rst_ni
       }
-      877.8 {
-        txn_i\[17\]
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      905.9 {
-        cfg_i\[16\]
-      }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
-      }
-      919.7 {
-        txn_i\[6\]
-      }
-      960.8 {
-        cfg_i\[6\]
-      }
-      968.2 {
-        cfg_i\[7\]
-      }
-      990.8 {
-        cfg_i\[3\]
-      }
-      991.3 {
-        cfg_i\[5\]
-      }
-      1007.8 {
+      960.2 {
         cfg_i\[2\]
       }
-      1024.1 {
+      962.3 {
+        cfg_i\[6\]
+      }
+      969.8 {
+        cfg_i\[7\]
+      }
+      992.9 {
+        cfg_i\[5\]
+      }
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1009.7 {
+        cfg_i\[3\]
+      }
+      1017.3 {
+        cfg_i\[17\]
+      }
+      1025.7 {
         cfg_i\[8\]
       }
-      1026.6 {
+      1028.2 {
         train_i\[45\] train_i\[46\] train_i\[47\] train_i\[48\] train_i\[49\] train_i\[50\]
         train_i\[51\] train_i\[52\] train_i\[53\] train_i\[54\] train_i\[55\] train_i\[56\]
         train_i\[57\] train_i\[58\] train_i\[59\] train_i\[60\] train_i\[61\] train_i\[62\]
@@ -8748,155 +8586,163 @@ set port_budgets {
         train_i\[175\] train_i\[176\] train_i\[177\] train_i\[178\] train_i\[179\] train_i\[180\]
         train_i\[181\] train_i\[182\] train_i\[183\] train_i\[184\] train_i\[185\] train_i\[186\]
       }
-      1087.9 {
+      1055.2 {
         cfg_i\[9\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\]
+      1085.2 {
+        cfg_i\[23\]
       }
-      1119.3 {
-        txn_i\[5\]
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\]
       }
-      1123.4 {
-        txn_i\[12\]
+      1121.1 {
+        txn_i\[5\] txn_i\[16\]
       }
-      1129.2 {
-        txn_i\[1\]
+      1138.5 {
+        train_i\[21\]
       }
-      1136.7 {
-        train_i\[1\] txn_i\[16\]
-      }
-      1153.6 {
-        train_i\[95\] train_i\[104\] train_i\[105\] train_i\[107\] train_i\[108\] train_i\[110\]
-        train_i\[111\] train_i\[112\] train_i\[113\] train_i\[115\] train_i\[116\] train_i\[118\]
-        train_i\[119\] train_i\[120\] train_i\[121\] train_i\[122\] train_i\[124\] train_i\[125\]
-        train_i\[126\] train_i\[127\] train_i\[128\] train_i\[129\] train_i\[131\] train_i\[132\]
-        train_i\[136\] train_i\[137\]
-      }
-      1170.3 {
-        train_i\[12\] train_i\[15\] train_i\[20\] train_i\[23\] train_i\[36\] train_i\[39\]
-        train_i\[40\] train_i\[41\] train_i\[44\] train_i\[106\] train_i\[109\] train_i\[114\]
-        train_i\[117\] train_i\[123\] train_i\[130\] train_i\[133\] train_i\[135\] train_i\[138\]
-      }
-      1186.6 {
-        train_i\[10\] train_i\[11\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[17\]
-        train_i\[18\] train_i\[19\] train_i\[21\] train_i\[22\] train_i\[24\] train_i\[25\]
-        train_i\[26\] train_i\[27\] train_i\[28\] train_i\[29\] train_i\[31\] train_i\[32\]
-        train_i\[33\] train_i\[35\] train_i\[37\] train_i\[38\] train_i\[42\] train_i\[43\]
-        train_i\[134\]
-      }
-      1202.5 {
-        train_i\[30\]
-      }
-      1218.1 {
-        train_i\[34\]
-      }
-      1229.2 {
-        txn_i\[14\]
-      }
-      1233.4 {
-        train_i\[2\] txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
-      }
-      1248.4 {
-        train_i\[96\]
-      }
-      1252.9 {
+      1148.6 {
         abort_hist_i\[5\]
       }
-      1263.2 {
-        txn_i\[2\]
+      1155.5 {
+        train_i\[10\] train_i\[12\] train_i\[15\] train_i\[18\] train_i\[20\] train_i\[23\]
+        train_i\[25\] train_i\[30\] train_i\[33\] train_i\[95\] train_i\[108\] train_i\[111\]
+        train_i\[113\] train_i\[118\]
       }
-      1271.0 {
+      1160.6 {
+        txn_i\[13\]
+      }
+      1162.0 {
         abort_hist_i\[0\]
       }
-      1320.8 {
+      1172.2 {
+        train_i\[1\] train_i\[13\] train_i\[14\] train_i\[16\] train_i\[22\] train_i\[37\]
+        train_i\[38\] train_i\[40\] train_i\[44\] train_i\[105\] train_i\[115\] train_i\[116\]
+        train_i\[117\] train_i\[119\] train_i\[120\] train_i\[121\] train_i\[123\] train_i\[124\]
+        train_i\[125\] train_i\[126\] train_i\[127\] train_i\[128\] train_i\[129\] train_i\[131\]
+        train_i\[132\] train_i\[133\] train_i\[134\] train_i\[136\] train_i\[137\] train_i\[138\]
+      }
+      1185.5 {
+        txn_i\[15\]
+      }
+      1188.5 {
+        train_i\[11\] train_i\[17\] train_i\[19\] train_i\[27\] train_i\[29\] train_i\[34\]
+        train_i\[35\] train_i\[36\] train_i\[41\] train_i\[42\] train_i\[43\] train_i\[104\]
+        train_i\[106\] train_i\[107\] train_i\[109\] train_i\[110\] train_i\[112\] train_i\[114\]
+        train_i\[122\] train_i\[130\] train_i\[135\] txn_i\[14\]
+      }
+      1201.1 {
+        txn_i\[4\]
+      }
+      1204.5 {
+        train_i\[2\] train_i\[24\] train_i\[26\] train_i\[28\] train_i\[31\] train_i\[32\]
+        train_i\[39\]
+      }
+      1210.1 {
+        txn_i\[12\]
+      }
+      1211.9 {
+        txn_i\[1\]
+      }
+      1235.5 {
+        train_i\[96\] txn_i\[3\]
+      }
+      1265.3 {
+        txn_i\[2\]
+      }
+      1270.3 {
         txn_i\[11\]
       }
-      1348.2 {
-        txn_i\[0\]
-      }
-      1417.9 {
+      1274.4 {
         abort_hist_i\[6\]
       }
-      1445.0 {
+      1292.2 {
+        txn_i\[0\]
+      }
+      1302.3 {
         abort_hist_i\[1\]
       }
-      1453.4 {
-        train_i\[0\] train_i\[94\]
-      }
-      1491.2 {
+      1369.2 {
         abort_hist_i\[7\]
       }
-      1518.1 {
+      1379.3 {
         abort_hist_i\[2\]
       }
-      1537.7 {
+      1396.3 {
         abort_hist_i\[9\]
       }
-      1555.6 {
+      1411.6 {
         abort_hist_i\[4\]
       }
-      1564.5 {
-        train_i\[5\] train_i\[97\] train_i\[103\]
-      }
-      1564.9 {
+      1431.6 {
         abort_hist_i\[8\]
       }
-      1573.6 {
-        train_i\[4\] train_i\[7\] train_i\[98\] train_i\[99\] train_i\[100\] train_i\[102\]
-      }
-      1582.6 {
-        train_i\[8\] train_i\[9\]
-      }
-      1587.1 {
+      1441.2 {
         abort_hist_i\[3\]
       }
-      1591.5 {
-        train_i\[3\] train_i\[6\] train_i\[101\]
+      1477.6 {
+        train_i\[0\] train_i\[94\]
       }
-      2044.9 {
+      1557.8 {
+        train_i\[8\]
+      }
+      1567.1 {
+        train_i\[5\] train_i\[98\] train_i\[102\]
+      }
+      1576.3 {
+        train_i\[3\] train_i\[4\] train_i\[6\] train_i\[99\]
+      }
+      1585.3 {
+        train_i\[9\] train_i\[97\] train_i\[100\] train_i\[101\] train_i\[103\]
+      }
+      1594.2 {
+        train_i\[7\]
+      }
+      2065.6 {
         probe_ready_i
       }
-      2085.8 {
+      2109.6 {
         train_i\[93\]
       }
-      2113.1 {
+      2120.3 {
         train_i\[187\]
       }
     }
     output {
-      364.8 {
+      357.5 {
         ev_o\[231\]
       }
-      706.4 {
-        probe_o\[14\] probe_o\[20\] probe_o\[26\] probe_o\[35\] probe_o\[40\]
-      }
       716.7 {
-        probe_o\[0\] probe_o\[1\] probe_o\[13\] probe_o\[15\] probe_o\[17\] probe_o\[19\]
-        probe_o\[21\] probe_o\[22\] probe_o\[25\] probe_o\[27\] probe_o\[28\] probe_o\[29\]
-        probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\] probe_o\[36\]
-        probe_o\[37\] probe_o\[38\] probe_o\[39\] probe_o\[41\] probe_o\[42\] probe_o\[44\]
-        probe_o\[45\] probe_o\[46\] probe_o\[47\]
+        probe_o\[0\] probe_o\[1\] probe_o\[13\] probe_o\[14\] probe_o\[15\] probe_o\[16\]
+        probe_o\[17\] probe_o\[18\] probe_o\[19\] probe_o\[20\] probe_o\[21\] probe_o\[22\]
+        probe_o\[23\] probe_o\[24\] probe_o\[25\] probe_o\[26\] probe_o\[27\] probe_o\[28\]
+        probe_o\[29\] probe_o\[30\] probe_o\[31\] probe_o\[32\] probe_o\[33\] probe_o\[34\]
+        probe_o\[35\] probe_o\[36\] probe_o\[37\] probe_o\[38\] probe_o\[39\] probe_o\[40\]
+        probe_o\[41\] probe_o\[42\] probe_o\[43\] probe_o\[44\] probe_o\[45\] probe_o\[46\]
+        probe_o\[47\]
       }
-      720.2 {
-        probe_o\[16\] probe_o\[18\] probe_o\[23\] probe_o\[24\] probe_o\[43\]
-      }
-      1656.3 {
-        probe_o\[9\]
-      }
-      1658.5 {
-        probe_o\[8\]
-      }
-      1663.7 {
-        probe_o\[7\] probe_o\[11\]
-      }
-      1668.2 {
+      1670.5 {
         probe_o\[6\]
       }
-      1670.4 {
-        probe_o\[10\] probe_o\[12\]
+      1677.1 {
+        probe_o\[9\]
       }
-      1796.7 {
+      1677.5 {
+        probe_o\[10\]
+      }
+      1678.9 {
+        probe_o\[8\]
+      }
+      1683.7 {
+        probe_o\[7\]
+      }
+      1689.9 {
+        probe_o\[12\]
+      }
+      1692.0 {
+        probe_o\[11\]
+      }
+      1797.2 {
         probe_o\[48\]
       }
       2604.0 {
@@ -8974,239 +8820,236 @@ set port_budgets {
         sev_i\[103\] sev_i\[104\] sev_i\[106\] sev_i\[107\] sev_i\[108\] sev_i\[109\] sev_i\[110\]
         sev_i\[111\] sev_i\[113\] sev_i\[114\] sev_i\[115\] sev_i\[116\] sev_i\[117\] sev_i\[118\]
       }
-      354.4 {
-        txn_i\[7\]
-      }
-      358.8 {
-        paddr_i\[8\]
-      }
-      359.6 {
-        paddr_i\[10\] paddr_i\[11\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      371.8 {
+      342.6 {
+        txn_i\[7\]
+      }
+      367.2 {
+        paddr_i\[8\]
+      }
+      368.0 {
+        paddr_i\[10\] paddr_i\[11\]
+      }
+      378.4 {
         paddr_i\[9\]
       }
-      379.8 {
-        paddr_i\[4\]
+      387.8 {
+        paddr_i\[4\] paddr_i\[5\]
       }
-      384.5 {
-        paddr_i\[5\]
+      388.8 {
+        paddr_i\[2\] paddr_i\[3\]
       }
-      394.4 {
+      394.9 {
         paddr_i\[6\]
       }
-      400.7 {
+      403.4 {
         paddr_i\[7\]
       }
-      404.0 {
-        psel_i
-      }
-      406.2 {
-        penable_i
-      }
-      425.9 {
+      439.7 {
         txn_i\[8\]
       }
-      426.9 {
+      443.6 {
+        penable_i psel_i
+      }
+      445.3 {
         txn_i\[19\]
       }
-      430.6 {
-        paddr_i\[2\]
-      }
-      431.9 {
-        paddr_i\[3\]
-      }
-      437.3 {
+      450.4 {
         txn_i\[21\]
       }
-      450.4 {
-        pwrite_i
+      455.6 {
+        pwrite_i txn_i\[10\]
       }
-      452.6 {
-        txn_i\[10\]
+      465.2 {
+        paddr_i\[0\] paddr_i\[1\]
       }
-      458.2 {
-        paddr_i\[0\]
-      }
-      459.8 {
-        paddr_i\[1\]
-      }
-      499.1 {
+      527.9 {
         pwdata_i\[0\]
       }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
-      }
-      699.9 {
+      617.4 {
         err_i
       }
-      795.5 {
+      635.2 {
+        txn_i\[9\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      823.9 {
         pwdata_i\[1\]
       }
-      844.5 {
+      845.8 {
         rst_ni
       }
-      877.8 {
-        txn_i\[17\]
-      }
-      910.1 {
+      911.5 {
         pwdata_i\[28\]
       }
-      919.2 {
+      920.6 {
         pwdata_i\[26\] pwdata_i\[27\]
       }
-      919.7 {
-        txn_i\[6\]
-      }
-      928.4 {
+      929.9 {
         pwdata_i\[25\]
       }
-      945.2 {
+      946.7 {
         pwdata_i\[4\] pwdata_i\[5\] pwdata_i\[6\] pwdata_i\[8\] pwdata_i\[9\] pwdata_i\[10\]
         pwdata_i\[11\] pwdata_i\[12\] pwdata_i\[16\] pwdata_i\[17\] pwdata_i\[18\] pwdata_i\[19\]
         pwdata_i\[20\] pwdata_i\[24\]
       }
-      1008.3 {
-        last_cause_i\[0\]
-      }
-      1017.7 {
-        last_cause_i\[3\]
-      }
-      1026.6 {
+      1028.2 {
         sev_i\[0\] sev_i\[7\] sev_i\[21\] sev_i\[28\] sev_i\[35\] sev_i\[42\] sev_i\[49\]
         sev_i\[56\] sev_i\[63\] sev_i\[70\] sev_i\[77\] sev_i\[91\] sev_i\[98\] sev_i\[105\]
         sev_i\[112\]
       }
-      1027.2 {
+      1029.8 {
         last_cause_i\[11\]
       }
-      1044.0 {
-        last_cause_i\[2\]
+      1047.7 {
+        last_cause_i\[0\] last_cause_i\[1\]
       }
-      1063.2 {
-        last_cause_i\[1\]
+      1048.6 {
+        last_cause_i\[3\]
       }
-      1064.9 {
-        last_cause_i\[8\] last_cause_i\[9\] last_cause_i\[10\]
+      1066.6 {
+        last_cause_i\[2\] last_cause_i\[8\] last_cause_i\[9\] last_cause_i\[10\]
       }
-      1114.5 {
-        rs_state_i\[1\]
+      1121.1 {
+        txn_i\[5\] txn_i\[16\]
       }
-      1119.3 {
-        rs_state_i\[0\] txn_i\[5\]
+      1138.5 {
+        sev_i\[14\] sev_i\[84\]
       }
-      1123.4 {
-        txn_i\[12\]
+      1155.5 {
+        rs_state_i\[0\] rs_state_i\[2\]
       }
-      1129.2 {
-        txn_i\[1\]
+      1160.6 {
+        txn_i\[13\]
       }
-      1135.0 {
-        rs_state_i\[3\]
+      1172.2 {
+        rs_state_i\[1\] rs_state_i\[3\]
       }
-      1136.7 {
-        rs_state_i\[2\] sev_i\[14\] sev_i\[84\] txn_i\[16\]
+      1185.5 {
+        txn_i\[15\]
       }
-      1229.2 {
+      1188.5 {
         txn_i\[14\]
       }
-      1233.4 {
-        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      1201.1 {
+        txn_i\[4\]
       }
-      1263.2 {
+      1210.1 {
+        txn_i\[12\]
+      }
+      1211.9 {
+        txn_i\[1\]
+      }
+      1235.5 {
+        txn_i\[3\]
+      }
+      1265.3 {
         txn_i\[2\]
       }
-      1320.8 {
+      1270.3 {
         txn_i\[11\]
       }
-      1348.2 {
+      1292.2 {
         txn_i\[0\]
       }
-      1434.2 {
+      1436.7 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
-      2140.5 {
-        st_idle_i
+      2090.2 {
+        st_idle_i\[1\]
       }
-      2369.4 {
+      2111.1 {
+        st_idle_i\[0\]
+      }
+      2376.7 {
         ev_i
       }
     }
     output {
-      809.8 {
+      812.9 {
         prdata_o
       }
-      1002.4 {
+      993.9 {
         pslverr_o
       }
-      1487.2 {
+      1485.2 {
         irq_o
       }
-      1592.4 {
+      1590.5 {
         pready_o
       }
-      1632.6 {
-        cfg_o\[1\] cfg_o\[23\] cfg_o\[24\]
+      1630.8 {
+        cfg_o\[1\] cfg_o\[24\]
       }
-      1646.3 {
+      1649.0 {
+        cfg_o\[23\]
+      }
+      1679.0 {
         cfg_o\[9\]
       }
-      1710.1 {
+      1708.5 {
         cfg_o\[8\]
       }
-      1726.4 {
-        cfg_o\[2\]
+      1716.9 {
+        cfg_o\[17\]
       }
-      1742.9 {
-        cfg_o\[5\]
-      }
-      1743.4 {
+      1724.5 {
         cfg_o\[3\]
       }
-      1766.0 {
+      1733.4 {
+        cfg_o\[18\] cfg_o\[19\]
+      }
+      1741.3 {
+        cfg_o\[5\]
+      }
+      1764.4 {
         cfg_o\[7\]
       }
-      1773.4 {
+      1771.9 {
         cfg_o\[6\]
       }
-      1821.8 {
-        cfg_o\[15\] cfg_o\[17\] cfg_o\[18\] cfg_o\[19\]
+      1774.0 {
+        cfg_o\[2\]
       }
-      1828.3 {
-        cfg_o\[16\]
+      1869.4 {
+        cfg_o\[15\] cfg_o\[16\]
       }
-      1903.5 {
-        cfg_o\[22\]
-      }
-      1932.4 {
-        cfg_o\[21\]
-      }
-      1937.0 {
+      1921.7 {
         cfg_o\[20\]
       }
-      2013.0 {
+      2001.2 {
+        cfg_o\[21\]
+      }
+      2003.9 {
+        cfg_o\[22\]
+      }
+      2072.7 {
         cfg_o\[14\]
       }
-      2017.3 {
-        cfg_o\[10\]
-      }
-      2020.8 {
+      2078.6 {
         cfg_o\[13\]
       }
-      2021.0 {
-        cfg_o\[12\]
-      }
-      2024.6 {
-        cfg_o\[11\]
-      }
-      2079.5 {
+      2090.0 {
         cfg_o\[0\]
       }
-      2367.7 {
+      2090.1 {
+        cfg_o\[10\]
+      }
+      2095.7 {
+        cfg_o\[11\]
+      }
+      2103.8 {
+        cfg_o\[12\]
+      }
+      2342.7 {
         cfg_o\[4\]
       }
     }
@@ -9218,227 +9061,253 @@ set port_budgets {
         verdict_i\[11\] verdict_i\[12\] verdict_i\[13\] verdict_i\[14\] verdict_i\[15\]
         verdict_i\[16\]
       }
-      324.2 {
-        s_done_i\[522\]
-      }
-      326.5 {
+      332.0 {
         s_done_i\[524\] s_done_i\[525\] s_done_i\[526\]
       }
-      364.1 {
+      333.0 {
+        s_done_i\[522\]
+      }
+      374.5 {
         s_done_i\[513\]
       }
-      383.6 {
+      379.3 {
         snp_valid_i
       }
-      391.7 {
+      397.7 {
         s_done_i\[527\]
       }
-      456.8 {
-        snp_i\[2\] snp_i\[4\] snp_i\[5\] snp_i\[6\] snp_i\[8\]
+      458.4 {
+        snp_i\[4\] snp_i\[8\]
       }
-      475.7 {
-        snp_i\[3\] snp_i\[7\]
+      483.8 {
+        snp_i\[2\] snp_i\[3\] snp_i\[5\] snp_i\[6\] snp_i\[7\]
       }
-      619.0 {
+      597.4 {
         snp_i\[15\]
       }
-      634.2 {
-        snp_i\[35\]
+      613.9 {
+        snp_i\[12\]
       }
-      638.1 {
+      620.7 {
         snp_i\[17\]
       }
-      639.1 {
+      630.8 {
+        snp_i\[24\] snp_i\[32\]
+      }
+      637.5 {
         snp_i\[13\]
       }
-      640.4 {
-        snp_i\[30\]
+      640.3 {
+        snp_i\[10\] snp_i\[39\] snp_i\[42\]
       }
-      642.9 {
-        snp_i\[11\] snp_i\[27\] snp_i\[31\]
-      }
-      643.3 {
-        snp_i\[21\]
-      }
-      644.2 {
-        snp_i\[12\] snp_i\[40\]
+      641.4 {
+        snp_i\[11\]
       }
       646.8 {
-        snp_i\[32\]
+        snp_i\[26\] snp_i\[37\]
       }
-      648.0 {
-        snp_i\[25\]
-      }
-      649.3 {
-        snp_i\[38\]
-      }
-      649.4 {
-        snp_i\[33\]
-      }
-      650.6 {
-        snp_i\[39\]
-      }
-      652.0 {
-        snp_i\[26\]
-      }
-      654.6 {
-        snp_i\[10\] snp_i\[37\]
-      }
-      657.1 {
+      647.0 {
         snp_i\[22\]
       }
-      658.4 {
-        snp_i\[36\]
+      648.1 {
+        snp_i\[14\] snp_i\[18\] snp_i\[19\]
       }
-      658.6 {
-        snp_i\[34\]
+      649.4 {
+        snp_i\[25\] snp_i\[34\]
       }
-      659.7 {
-        snp_i\[24\]
-      }
-      662.4 {
-        snp_i\[14\]
-      }
-      662.5 {
-        snp_i\[20\] snp_i\[23\]
-      }
-      662.6 {
-        snp_i\[43\]
-      }
-      663.7 {
-        snp_i\[19\]
-      }
-      663.8 {
-        snp_i\[9\]
-      }
-      665.2 {
-        snp_i\[18\]
-      }
-      665.5 {
-        snp_i\[28\]
-      }
-      666.4 {
-        snp_i\[42\]
-      }
-      669.1 {
-        snp_i\[29\]
-      }
-      671.8 {
+      650.8 {
         snp_i\[16\]
       }
-      677.3 {
+      650.9 {
+        snp_i\[21\] snp_i\[30\]
+      }
+      652.1 {
+        snp_i\[31\]
+      }
+      653.5 {
+        snp_i\[35\]
+      }
+      654.8 {
+        snp_i\[9\]
+      }
+      654.9 {
+        snp_i\[23\]
+      }
+      656.2 {
+        snp_i\[29\]
+      }
+      658.9 {
+        snp_i\[38\]
+      }
+      661.5 {
+        snp_i\[36\]
+      }
+      661.6 {
+        snp_i\[20\]
+      }
+      662.9 {
+        snp_i\[33\] snp_i\[43\]
+      }
+      663.1 {
         snp_i\[41\]
       }
-      844.5 {
+      666.9 {
+        snp_i\[40\]
+      }
+      669.7 {
+        snp_i\[27\]
+      }
+      671.2 {
+        snp_i\[28\]
+      }
+      845.8 {
         rst_ni
       }
-      897.0 {
+      898.4 {
         s_done_i\[523\]
       }
-      1148.5 {
+      1153.1 {
         srsp_ready_i
       }
-      1251.7 {
-        snp_i\[51\]
-      }
-      1287.4 {
-        snp_i\[50\]
-      }
-      1302.8 {
+      1249.7 {
         wdat_ready_i
       }
-      1311.5 {
-        snp_i\[0\] snp_i\[1\]
+      1255.9 {
+        snp_i\[51\]
       }
-      1458.5 {
-        verdict_i\[21\]
+      1266.7 {
+        snp_i\[1\]
       }
-      1467.0 {
+      1275.1 {
+        snp_i\[0\]
+      }
+      1291.7 {
+        snp_i\[50\]
+      }
+      1458.6 {
         verdict_i\[22\]
       }
-      1475.2 {
-        s_done_i\[512\]
+      1467.6 {
+        verdict_i\[19\] verdict_i\[21\]
       }
-      1476.0 {
-        verdict_i\[19\]
-      }
-      1476.6 {
+      1476.8 {
         verdict_i\[20\]
       }
-      1526.4 {
+      1477.6 {
+        s_done_i\[512\]
+      }
+      1529.0 {
         s_done_i\[515\] s_done_i\[516\] s_done_i\[517\] s_done_i\[518\] s_done_i\[519\]
         s_done_i\[520\] s_done_i\[521\]
       }
-      1588.0 {
+      1590.7 {
         s_done_i\[514\]
       }
-      1633.9 {
-        s_done_i\[260\] s_done_i\[271\]
+      1611.6 {
+        snp_i\[47\] snp_i\[48\]
       }
-      1642.0 {
-        s_done_i\[15\] snp_i\[44\] snp_i\[45\]
+      1620.1 {
+        s_done_i\[15\]
       }
-      1650.0 {
-        snp_i\[48\] snp_i\[49\]
+      1628.4 {
+        s_done_i\[271\] snp_i\[44\]
       }
-      1657.8 {
-        s_done_i\[302\] s_done_i\[438\]
+      1644.8 {
+        snp_i\[45\] snp_i\[46\]
       }
-      1665.6 {
-        snp_i\[46\] snp_i\[47\]
+      1652.8 {
+        s_done_i\[260\] s_done_i\[302\] s_done_i\[504\] snp_i\[49\]
       }
-      1680.8 {
-        s_done_i\[88\] s_done_i\[92\] s_done_i\[93\] s_done_i\[94\] s_done_i\[95\] s_done_i\[96\]
-        s_done_i\[97\] s_done_i\[98\] s_done_i\[109\] s_done_i\[110\] s_done_i\[169\]
-        s_done_i\[170\] s_done_i\[171\] s_done_i\[175\] s_done_i\[185\] s_done_i\[189\]
-        s_done_i\[194\] s_done_i\[195\] s_done_i\[245\] s_done_i\[251\] s_done_i\[344\]
-        s_done_i\[348\] s_done_i\[349\] s_done_i\[351\] s_done_i\[353\] s_done_i\[354\]
-        s_done_i\[360\] s_done_i\[365\] s_done_i\[366\] s_done_i\[425\] s_done_i\[426\]
-        s_done_i\[431\] s_done_i\[441\] s_done_i\[445\] s_done_i\[450\] s_done_i\[451\]
+      1668.4 {
+        s_done_i\[442\]
       }
-      1702.8 {
-        s_done_i\[411\] s_done_i\[416\]
+      1726.8 {
+        s_done_i\[196\]
       }
-      1723.9 {
+      1733.7 {
         s_done_i\[256\] s_done_i\[257\] s_done_i\[258\] s_done_i\[259\] s_done_i\[261\]
-        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[266\]
-        s_done_i\[267\] s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[272\]
-        s_done_i\[273\] s_done_i\[274\] s_done_i\[275\] s_done_i\[276\] s_done_i\[277\]
-        s_done_i\[278\] s_done_i\[279\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\]
-        s_done_i\[283\] s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\]
-        s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\] s_done_i\[292\]
-        s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[296\] s_done_i\[297\]
-        s_done_i\[298\] s_done_i\[299\] s_done_i\[300\] s_done_i\[301\] s_done_i\[303\]
-        s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\] s_done_i\[308\]
-        s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[312\] s_done_i\[313\]
-        s_done_i\[314\] s_done_i\[315\] s_done_i\[316\] s_done_i\[317\] s_done_i\[318\]
-        s_done_i\[319\] s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\]
-        s_done_i\[367\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\] s_done_i\[387\]
-        s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\] s_done_i\[392\]
-        s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\] s_done_i\[397\]
-        s_done_i\[398\] s_done_i\[399\] s_done_i\[400\] s_done_i\[401\] s_done_i\[402\]
-        s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\] s_done_i\[407\]
-        s_done_i\[408\] s_done_i\[409\] s_done_i\[410\] s_done_i\[412\] s_done_i\[413\]
-        s_done_i\[414\] s_done_i\[415\] s_done_i\[417\] s_done_i\[418\] s_done_i\[419\]
-        s_done_i\[420\] s_done_i\[421\] s_done_i\[422\] s_done_i\[423\] s_done_i\[424\]
-        s_done_i\[427\] s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[432\]
-        s_done_i\[433\] s_done_i\[434\] s_done_i\[435\] s_done_i\[436\] s_done_i\[437\]
-        s_done_i\[439\] s_done_i\[440\] s_done_i\[442\] s_done_i\[443\] s_done_i\[444\]
-        s_done_i\[446\] s_done_i\[447\]
+        s_done_i\[262\] s_done_i\[263\] s_done_i\[264\] s_done_i\[265\] s_done_i\[267\]
+        s_done_i\[268\] s_done_i\[269\] s_done_i\[270\] s_done_i\[272\] s_done_i\[273\]
+        s_done_i\[274\] s_done_i\[275\] s_done_i\[276\] s_done_i\[277\] s_done_i\[278\]
+        s_done_i\[279\] s_done_i\[288\] s_done_i\[289\] s_done_i\[290\] s_done_i\[291\]
+        s_done_i\[292\] s_done_i\[293\] s_done_i\[294\] s_done_i\[295\] s_done_i\[296\]
+        s_done_i\[297\] s_done_i\[298\] s_done_i\[299\] s_done_i\[300\] s_done_i\[301\]
+        s_done_i\[303\] s_done_i\[304\] s_done_i\[305\] s_done_i\[306\] s_done_i\[307\]
+        s_done_i\[308\] s_done_i\[309\] s_done_i\[310\] s_done_i\[311\] s_done_i\[320\]
+        s_done_i\[321\] s_done_i\[322\] s_done_i\[323\] s_done_i\[324\] s_done_i\[325\]
+        s_done_i\[326\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\] s_done_i\[330\]
+        s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\] s_done_i\[335\]
+        s_done_i\[336\] s_done_i\[337\] s_done_i\[338\] s_done_i\[339\] s_done_i\[340\]
+        s_done_i\[341\] s_done_i\[342\] s_done_i\[343\] s_done_i\[344\] s_done_i\[345\]
+        s_done_i\[346\] s_done_i\[347\] s_done_i\[348\] s_done_i\[349\] s_done_i\[350\]
+        s_done_i\[351\] s_done_i\[352\] s_done_i\[353\] s_done_i\[354\] s_done_i\[355\]
+        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[360\]
+        s_done_i\[361\] s_done_i\[362\] s_done_i\[363\] s_done_i\[364\] s_done_i\[365\]
+        s_done_i\[366\] s_done_i\[367\] s_done_i\[368\] s_done_i\[369\] s_done_i\[370\]
+        s_done_i\[371\] s_done_i\[372\] s_done_i\[373\] s_done_i\[374\] s_done_i\[375\]
+        s_done_i\[376\] s_done_i\[377\] s_done_i\[378\] s_done_i\[379\] s_done_i\[380\]
+        s_done_i\[381\] s_done_i\[382\] s_done_i\[383\] s_done_i\[416\] s_done_i\[438\]
+        s_done_i\[440\] s_done_i\[441\] s_done_i\[443\] s_done_i\[445\] s_done_i\[446\]
+        s_done_i\[447\] s_done_i\[452\] s_done_i\[466\] s_done_i\[468\] s_done_i\[471\]
+        s_done_i\[486\] s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\]
+        s_done_i\[492\] s_done_i\[493\] s_done_i\[494\] s_done_i\[495\] s_done_i\[500\]
       }
-      1737.4 {
+      1747.1 {
         s_done_i\[0\] s_done_i\[1\] s_done_i\[2\] s_done_i\[3\] s_done_i\[4\] s_done_i\[5\]
-        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[10\] s_done_i\[11\]
-        s_done_i\[12\] s_done_i\[13\] s_done_i\[14\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\]
-        s_done_i\[19\] s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[24\]
-        s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\] s_done_i\[29\] s_done_i\[30\]
-        s_done_i\[31\] s_done_i\[32\] s_done_i\[33\] s_done_i\[34\] s_done_i\[35\] s_done_i\[36\]
-        s_done_i\[37\] s_done_i\[38\] s_done_i\[39\] s_done_i\[40\] s_done_i\[41\] s_done_i\[42\]
-        s_done_i\[43\] s_done_i\[44\] s_done_i\[45\] s_done_i\[46\] s_done_i\[47\] s_done_i\[48\]
-        s_done_i\[49\] s_done_i\[50\] s_done_i\[51\] s_done_i\[52\] s_done_i\[53\] s_done_i\[54\]
-        s_done_i\[55\] s_done_i\[56\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\] s_done_i\[60\]
-        s_done_i\[61\] s_done_i\[62\] s_done_i\[63\] s_done_i\[104\] s_done_i\[105\] s_done_i\[106\]
-        s_done_i\[107\] s_done_i\[108\] s_done_i\[111\] s_done_i\[128\] s_done_i\[129\]
+        s_done_i\[6\] s_done_i\[7\] s_done_i\[8\] s_done_i\[9\] s_done_i\[11\] s_done_i\[12\]
+        s_done_i\[13\] s_done_i\[14\] s_done_i\[16\] s_done_i\[17\] s_done_i\[18\] s_done_i\[19\]
+        s_done_i\[20\] s_done_i\[21\] s_done_i\[22\] s_done_i\[23\] s_done_i\[32\] s_done_i\[33\]
+        s_done_i\[34\] s_done_i\[35\] s_done_i\[36\] s_done_i\[37\] s_done_i\[38\] s_done_i\[39\]
+        s_done_i\[40\] s_done_i\[41\] s_done_i\[42\] s_done_i\[43\] s_done_i\[44\] s_done_i\[45\]
+        s_done_i\[46\] s_done_i\[47\] s_done_i\[48\] s_done_i\[49\] s_done_i\[50\] s_done_i\[51\]
+        s_done_i\[52\] s_done_i\[53\] s_done_i\[54\] s_done_i\[55\] s_done_i\[56\] s_done_i\[64\]
+        s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\] s_done_i\[69\] s_done_i\[70\]
+        s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\] s_done_i\[75\] s_done_i\[76\]
+        s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\] s_done_i\[82\]
+        s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\] s_done_i\[88\]
+        s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[92\] s_done_i\[93\] s_done_i\[94\]
+        s_done_i\[95\] s_done_i\[96\] s_done_i\[97\] s_done_i\[98\] s_done_i\[99\] s_done_i\[100\]
+        s_done_i\[101\] s_done_i\[102\] s_done_i\[103\] s_done_i\[104\] s_done_i\[105\]
+        s_done_i\[106\] s_done_i\[107\] s_done_i\[108\] s_done_i\[109\] s_done_i\[110\]
+        s_done_i\[111\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\] s_done_i\[115\]
+        s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\] s_done_i\[120\]
+        s_done_i\[121\] s_done_i\[122\] s_done_i\[123\] s_done_i\[124\] s_done_i\[125\]
+        s_done_i\[126\] s_done_i\[127\] s_done_i\[184\] s_done_i\[185\] s_done_i\[187\]
+        s_done_i\[189\] s_done_i\[190\] s_done_i\[191\] s_done_i\[210\] s_done_i\[215\]
+        s_done_i\[232\] s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\]
+        s_done_i\[237\] s_done_i\[238\] s_done_i\[239\] s_done_i\[248\]
+      }
+      1760.2 {
+        s_done_i\[266\] s_done_i\[280\] s_done_i\[281\] s_done_i\[282\] s_done_i\[283\]
+        s_done_i\[284\] s_done_i\[285\] s_done_i\[286\] s_done_i\[287\] s_done_i\[312\]
+        s_done_i\[313\] s_done_i\[314\] s_done_i\[315\] s_done_i\[316\] s_done_i\[317\]
+        s_done_i\[318\] s_done_i\[319\] s_done_i\[384\] s_done_i\[385\] s_done_i\[386\]
+        s_done_i\[387\] s_done_i\[388\] s_done_i\[389\] s_done_i\[390\] s_done_i\[391\]
+        s_done_i\[392\] s_done_i\[393\] s_done_i\[394\] s_done_i\[395\] s_done_i\[396\]
+        s_done_i\[397\] s_done_i\[398\] s_done_i\[399\] s_done_i\[400\] s_done_i\[401\]
+        s_done_i\[402\] s_done_i\[403\] s_done_i\[404\] s_done_i\[405\] s_done_i\[406\]
+        s_done_i\[407\] s_done_i\[408\] s_done_i\[409\] s_done_i\[410\] s_done_i\[411\]
+        s_done_i\[412\] s_done_i\[413\] s_done_i\[414\] s_done_i\[415\] s_done_i\[417\]
+        s_done_i\[418\] s_done_i\[419\] s_done_i\[420\] s_done_i\[421\] s_done_i\[422\]
+        s_done_i\[423\] s_done_i\[424\] s_done_i\[425\] s_done_i\[426\] s_done_i\[427\]
+        s_done_i\[428\] s_done_i\[429\] s_done_i\[430\] s_done_i\[431\] s_done_i\[432\]
+        s_done_i\[433\] s_done_i\[434\] s_done_i\[435\] s_done_i\[436\] s_done_i\[437\]
+        s_done_i\[439\] s_done_i\[444\] s_done_i\[448\] s_done_i\[449\] s_done_i\[450\]
+        s_done_i\[451\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\] s_done_i\[456\]
+        s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\] s_done_i\[461\]
+        s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[465\] s_done_i\[467\]
+        s_done_i\[469\] s_done_i\[470\] s_done_i\[472\] s_done_i\[473\] s_done_i\[474\]
+        s_done_i\[475\] s_done_i\[476\] s_done_i\[477\] s_done_i\[478\] s_done_i\[479\]
+        s_done_i\[480\] s_done_i\[481\] s_done_i\[482\] s_done_i\[483\] s_done_i\[484\]
+        s_done_i\[485\] s_done_i\[487\] s_done_i\[496\] s_done_i\[497\] s_done_i\[498\]
+        s_done_i\[499\] s_done_i\[501\] s_done_i\[502\] s_done_i\[503\] s_done_i\[505\]
+        s_done_i\[506\] s_done_i\[507\] s_done_i\[508\] s_done_i\[509\] s_done_i\[510\]
+        s_done_i\[511\]
+      }
+      1772.9 {
+        s_done_i\[10\] s_done_i\[24\] s_done_i\[25\] s_done_i\[26\] s_done_i\[27\] s_done_i\[28\]
+        s_done_i\[29\] s_done_i\[30\] s_done_i\[31\] s_done_i\[57\] s_done_i\[58\] s_done_i\[59\]
+        s_done_i\[60\] s_done_i\[61\] s_done_i\[62\] s_done_i\[63\] s_done_i\[128\] s_done_i\[129\]
         s_done_i\[130\] s_done_i\[131\] s_done_i\[132\] s_done_i\[133\] s_done_i\[134\]
         s_done_i\[135\] s_done_i\[136\] s_done_i\[137\] s_done_i\[138\] s_done_i\[139\]
         s_done_i\[140\] s_done_i\[141\] s_done_i\[142\] s_done_i\[143\] s_done_i\[144\]
@@ -9446,512 +9315,430 @@ set port_budgets {
         s_done_i\[150\] s_done_i\[151\] s_done_i\[152\] s_done_i\[153\] s_done_i\[154\]
         s_done_i\[155\] s_done_i\[156\] s_done_i\[157\] s_done_i\[158\] s_done_i\[159\]
         s_done_i\[160\] s_done_i\[161\] s_done_i\[162\] s_done_i\[163\] s_done_i\[164\]
-        s_done_i\[165\] s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[172\]
-        s_done_i\[173\] s_done_i\[174\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\]
-        s_done_i\[179\] s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\]
-        s_done_i\[184\] s_done_i\[186\] s_done_i\[187\] s_done_i\[188\] s_done_i\[190\]
-        s_done_i\[191\]
-      }
-      1763.6 {
-        s_done_i\[326\] s_done_i\[452\] s_done_i\[468\] s_done_i\[486\] s_done_i\[500\]
-      }
-      1776.1 {
-        s_done_i\[196\] s_done_i\[212\]
-      }
-      1794.3 {
-        s_done_i\[64\] s_done_i\[65\] s_done_i\[66\] s_done_i\[67\] s_done_i\[68\] s_done_i\[69\]
-        s_done_i\[70\] s_done_i\[71\] s_done_i\[72\] s_done_i\[73\] s_done_i\[74\] s_done_i\[75\]
-        s_done_i\[76\] s_done_i\[77\] s_done_i\[78\] s_done_i\[79\] s_done_i\[80\] s_done_i\[81\]
-        s_done_i\[82\] s_done_i\[83\] s_done_i\[84\] s_done_i\[85\] s_done_i\[86\] s_done_i\[87\]
-        s_done_i\[89\] s_done_i\[90\] s_done_i\[91\] s_done_i\[99\] s_done_i\[100\] s_done_i\[101\]
-        s_done_i\[102\] s_done_i\[103\] s_done_i\[112\] s_done_i\[113\] s_done_i\[114\]
-        s_done_i\[115\] s_done_i\[116\] s_done_i\[117\] s_done_i\[118\] s_done_i\[119\]
-        s_done_i\[120\] s_done_i\[121\] s_done_i\[122\] s_done_i\[123\] s_done_i\[124\]
-        s_done_i\[125\] s_done_i\[126\] s_done_i\[127\] s_done_i\[192\] s_done_i\[193\]
+        s_done_i\[165\] s_done_i\[166\] s_done_i\[167\] s_done_i\[168\] s_done_i\[169\]
+        s_done_i\[170\] s_done_i\[171\] s_done_i\[172\] s_done_i\[173\] s_done_i\[174\]
+        s_done_i\[175\] s_done_i\[176\] s_done_i\[177\] s_done_i\[178\] s_done_i\[179\]
+        s_done_i\[180\] s_done_i\[181\] s_done_i\[182\] s_done_i\[183\] s_done_i\[186\]
+        s_done_i\[188\] s_done_i\[192\] s_done_i\[193\] s_done_i\[194\] s_done_i\[195\]
         s_done_i\[197\] s_done_i\[198\] s_done_i\[199\] s_done_i\[200\] s_done_i\[201\]
         s_done_i\[202\] s_done_i\[203\] s_done_i\[204\] s_done_i\[205\] s_done_i\[206\]
-        s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[210\] s_done_i\[211\]
-        s_done_i\[213\] s_done_i\[214\] s_done_i\[215\] s_done_i\[216\] s_done_i\[217\]
-        s_done_i\[218\] s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\]
-        s_done_i\[223\] s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\]
-        s_done_i\[228\] s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[232\]
-        s_done_i\[233\] s_done_i\[234\] s_done_i\[235\] s_done_i\[236\] s_done_i\[237\]
-        s_done_i\[238\] s_done_i\[239\] s_done_i\[240\] s_done_i\[241\] s_done_i\[242\]
-        s_done_i\[243\] s_done_i\[244\] s_done_i\[246\] s_done_i\[247\] s_done_i\[248\]
-        s_done_i\[249\] s_done_i\[250\] s_done_i\[252\] s_done_i\[253\] s_done_i\[254\]
-        s_done_i\[255\] s_done_i\[320\] s_done_i\[321\] s_done_i\[322\] s_done_i\[323\]
-        s_done_i\[324\] s_done_i\[325\] s_done_i\[327\] s_done_i\[328\] s_done_i\[329\]
-        s_done_i\[330\] s_done_i\[331\] s_done_i\[332\] s_done_i\[333\] s_done_i\[334\]
-        s_done_i\[335\] s_done_i\[336\] s_done_i\[337\] s_done_i\[338\] s_done_i\[339\]
-        s_done_i\[340\] s_done_i\[341\] s_done_i\[342\] s_done_i\[343\] s_done_i\[345\]
-        s_done_i\[346\] s_done_i\[347\] s_done_i\[350\] s_done_i\[352\] s_done_i\[355\]
-        s_done_i\[356\] s_done_i\[357\] s_done_i\[358\] s_done_i\[359\] s_done_i\[368\]
-        s_done_i\[369\] s_done_i\[370\] s_done_i\[371\] s_done_i\[372\] s_done_i\[373\]
-        s_done_i\[374\] s_done_i\[375\] s_done_i\[376\] s_done_i\[377\] s_done_i\[378\]
-        s_done_i\[379\] s_done_i\[380\] s_done_i\[381\] s_done_i\[382\] s_done_i\[383\]
-        s_done_i\[448\] s_done_i\[449\] s_done_i\[453\] s_done_i\[454\] s_done_i\[455\]
-        s_done_i\[456\] s_done_i\[457\] s_done_i\[458\] s_done_i\[459\] s_done_i\[460\]
-        s_done_i\[461\] s_done_i\[462\] s_done_i\[463\] s_done_i\[464\] s_done_i\[465\]
-        s_done_i\[466\] s_done_i\[467\] s_done_i\[469\] s_done_i\[470\] s_done_i\[471\]
-        s_done_i\[472\] s_done_i\[473\] s_done_i\[474\] s_done_i\[475\] s_done_i\[476\]
-        s_done_i\[477\] s_done_i\[478\] s_done_i\[479\] s_done_i\[480\] s_done_i\[481\]
-        s_done_i\[482\] s_done_i\[483\] s_done_i\[484\] s_done_i\[485\] s_done_i\[487\]
-        s_done_i\[488\] s_done_i\[489\] s_done_i\[490\] s_done_i\[491\] s_done_i\[492\]
-        s_done_i\[493\] s_done_i\[494\] s_done_i\[495\] s_done_i\[496\] s_done_i\[497\]
-        s_done_i\[498\] s_done_i\[499\] s_done_i\[501\] s_done_i\[502\] s_done_i\[503\]
-        s_done_i\[504\] s_done_i\[505\] s_done_i\[506\] s_done_i\[507\] s_done_i\[508\]
-        s_done_i\[509\] s_done_i\[510\] s_done_i\[511\]
+        s_done_i\[207\] s_done_i\[208\] s_done_i\[209\] s_done_i\[211\] s_done_i\[212\]
+        s_done_i\[213\] s_done_i\[214\] s_done_i\[216\] s_done_i\[217\] s_done_i\[218\]
+        s_done_i\[219\] s_done_i\[220\] s_done_i\[221\] s_done_i\[222\] s_done_i\[223\]
+        s_done_i\[224\] s_done_i\[225\] s_done_i\[226\] s_done_i\[227\] s_done_i\[228\]
+        s_done_i\[229\] s_done_i\[230\] s_done_i\[231\] s_done_i\[240\] s_done_i\[241\]
+        s_done_i\[242\] s_done_i\[243\] s_done_i\[244\] s_done_i\[245\] s_done_i\[246\]
+        s_done_i\[247\] s_done_i\[249\] s_done_i\[250\] s_done_i\[251\] s_done_i\[252\]
+        s_done_i\[253\] s_done_i\[254\] s_done_i\[255\]
       }
-      1813.5 {
-        wb_rsp_i\[516\]
-      }
-      1833.5 {
+      1829.3 {
         s_ready_i
       }
-      2058.2 {
+      1883.2 {
+        wb_rsp_i\[516\]
+      }
+      2064.6 {
         mark_rsp_i\[1\]
       }
-      2067.0 {
+      2066.4 {
         mark_rsp_i\[0\]
       }
-      2119.9 {
+      2138.6 {
         verdict_i\[23\]
       }
-      2353.3 {
-        wb_rsp_i\[236\] wb_rsp_i\[237\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[242\]
-        wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[247\] wb_rsp_i\[248\] wb_rsp_i\[249\]
-        wb_rsp_i\[254\]
+      2358.0 {
+        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[2\] wb_rsp_i\[3\] wb_rsp_i\[4\] wb_rsp_i\[5\]
+        wb_rsp_i\[6\] wb_rsp_i\[7\] wb_rsp_i\[8\] wb_rsp_i\[9\] wb_rsp_i\[10\] wb_rsp_i\[11\]
+        wb_rsp_i\[12\] wb_rsp_i\[13\] wb_rsp_i\[14\] wb_rsp_i\[15\] wb_rsp_i\[16\] wb_rsp_i\[17\]
+        wb_rsp_i\[18\] wb_rsp_i\[19\] wb_rsp_i\[20\] wb_rsp_i\[21\] wb_rsp_i\[22\] wb_rsp_i\[23\]
+        wb_rsp_i\[24\] wb_rsp_i\[25\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[28\] wb_rsp_i\[29\]
+        wb_rsp_i\[30\] wb_rsp_i\[31\] wb_rsp_i\[32\] wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[35\]
+        wb_rsp_i\[36\] wb_rsp_i\[37\] wb_rsp_i\[38\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[41\]
+        wb_rsp_i\[42\] wb_rsp_i\[43\] wb_rsp_i\[44\] wb_rsp_i\[45\] wb_rsp_i\[46\] wb_rsp_i\[47\]
+        wb_rsp_i\[48\] wb_rsp_i\[49\] wb_rsp_i\[50\] wb_rsp_i\[51\] wb_rsp_i\[52\] wb_rsp_i\[53\]
+        wb_rsp_i\[54\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[57\] wb_rsp_i\[58\] wb_rsp_i\[59\]
+        wb_rsp_i\[60\] wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[64\] wb_rsp_i\[65\]
+        wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[68\] wb_rsp_i\[69\] wb_rsp_i\[70\] wb_rsp_i\[71\]
+        wb_rsp_i\[72\] wb_rsp_i\[73\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[76\] wb_rsp_i\[77\]
+        wb_rsp_i\[78\] wb_rsp_i\[79\] wb_rsp_i\[80\] wb_rsp_i\[81\] wb_rsp_i\[82\] wb_rsp_i\[83\]
+        wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[87\] wb_rsp_i\[88\] wb_rsp_i\[89\]
+        wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[93\] wb_rsp_i\[94\] wb_rsp_i\[95\]
+        wb_rsp_i\[96\] wb_rsp_i\[97\] wb_rsp_i\[98\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[101\]
+        wb_rsp_i\[102\] wb_rsp_i\[103\] wb_rsp_i\[104\] wb_rsp_i\[105\] wb_rsp_i\[106\]
+        wb_rsp_i\[107\] wb_rsp_i\[108\] wb_rsp_i\[109\] wb_rsp_i\[110\] wb_rsp_i\[111\]
+        wb_rsp_i\[112\] wb_rsp_i\[113\] wb_rsp_i\[114\] wb_rsp_i\[115\] wb_rsp_i\[116\]
+        wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[119\] wb_rsp_i\[120\] wb_rsp_i\[121\]
+        wb_rsp_i\[122\] wb_rsp_i\[123\] wb_rsp_i\[124\] wb_rsp_i\[125\] wb_rsp_i\[126\]
+        wb_rsp_i\[127\] wb_rsp_i\[128\] wb_rsp_i\[129\] wb_rsp_i\[130\] wb_rsp_i\[131\]
+        wb_rsp_i\[132\] wb_rsp_i\[133\] wb_rsp_i\[134\] wb_rsp_i\[135\] wb_rsp_i\[136\]
+        wb_rsp_i\[137\] wb_rsp_i\[138\] wb_rsp_i\[139\] wb_rsp_i\[140\] wb_rsp_i\[141\]
+        wb_rsp_i\[142\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[145\] wb_rsp_i\[146\]
+        wb_rsp_i\[147\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[150\] wb_rsp_i\[151\]
+        wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[154\] wb_rsp_i\[155\] wb_rsp_i\[156\]
+        wb_rsp_i\[157\] wb_rsp_i\[158\] wb_rsp_i\[159\] wb_rsp_i\[160\] wb_rsp_i\[161\]
+        wb_rsp_i\[162\] wb_rsp_i\[163\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[166\]
+        wb_rsp_i\[167\] wb_rsp_i\[168\] wb_rsp_i\[169\] wb_rsp_i\[170\] wb_rsp_i\[171\]
+        wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[174\] wb_rsp_i\[175\] wb_rsp_i\[176\]
+        wb_rsp_i\[177\] wb_rsp_i\[178\] wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\]
+        wb_rsp_i\[182\] wb_rsp_i\[183\] wb_rsp_i\[184\] wb_rsp_i\[185\] wb_rsp_i\[186\]
+        wb_rsp_i\[187\] wb_rsp_i\[188\] wb_rsp_i\[189\] wb_rsp_i\[190\] wb_rsp_i\[191\]
+        wb_rsp_i\[192\] wb_rsp_i\[193\] wb_rsp_i\[194\] wb_rsp_i\[195\] wb_rsp_i\[196\]
+        wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[199\] wb_rsp_i\[200\] wb_rsp_i\[201\]
+        wb_rsp_i\[202\] wb_rsp_i\[203\] wb_rsp_i\[204\] wb_rsp_i\[205\] wb_rsp_i\[206\]
+        wb_rsp_i\[207\] wb_rsp_i\[208\] wb_rsp_i\[209\] wb_rsp_i\[210\] wb_rsp_i\[211\]
+        wb_rsp_i\[212\] wb_rsp_i\[213\] wb_rsp_i\[214\] wb_rsp_i\[215\] wb_rsp_i\[216\]
+        wb_rsp_i\[217\] wb_rsp_i\[218\] wb_rsp_i\[219\] wb_rsp_i\[220\] wb_rsp_i\[221\]
+        wb_rsp_i\[222\] wb_rsp_i\[223\] wb_rsp_i\[224\] wb_rsp_i\[225\] wb_rsp_i\[226\]
+        wb_rsp_i\[227\] wb_rsp_i\[228\] wb_rsp_i\[229\] wb_rsp_i\[230\] wb_rsp_i\[231\]
+        wb_rsp_i\[232\] wb_rsp_i\[233\] wb_rsp_i\[234\] wb_rsp_i\[235\] wb_rsp_i\[236\]
+        wb_rsp_i\[237\] wb_rsp_i\[238\] wb_rsp_i\[239\] wb_rsp_i\[240\] wb_rsp_i\[241\]
+        wb_rsp_i\[242\] wb_rsp_i\[243\] wb_rsp_i\[244\] wb_rsp_i\[245\] wb_rsp_i\[246\]
+        wb_rsp_i\[247\] wb_rsp_i\[248\] wb_rsp_i\[260\] wb_rsp_i\[261\] wb_rsp_i\[262\]
+        wb_rsp_i\[265\] wb_rsp_i\[268\] wb_rsp_i\[280\] wb_rsp_i\[281\] wb_rsp_i\[282\]
+        wb_rsp_i\[289\] wb_rsp_i\[291\] wb_rsp_i\[294\] wb_rsp_i\[297\] wb_rsp_i\[298\]
+        wb_rsp_i\[308\] wb_rsp_i\[310\] wb_rsp_i\[311\] wb_rsp_i\[314\] wb_rsp_i\[316\]
+        wb_rsp_i\[323\] wb_rsp_i\[325\] wb_rsp_i\[327\] wb_rsp_i\[329\] wb_rsp_i\[331\]
+        wb_rsp_i\[336\] wb_rsp_i\[339\] wb_rsp_i\[340\] wb_rsp_i\[342\] wb_rsp_i\[343\]
+        wb_rsp_i\[348\] wb_rsp_i\[349\] wb_rsp_i\[351\] wb_rsp_i\[356\] wb_rsp_i\[358\]
+        wb_rsp_i\[360\] wb_rsp_i\[361\] wb_rsp_i\[365\] wb_rsp_i\[367\] wb_rsp_i\[372\]
+        wb_rsp_i\[374\] wb_rsp_i\[375\] wb_rsp_i\[376\] wb_rsp_i\[379\] wb_rsp_i\[382\]
+        wb_rsp_i\[384\] wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[393\] wb_rsp_i\[396\]
+        wb_rsp_i\[397\] wb_rsp_i\[399\] wb_rsp_i\[401\] wb_rsp_i\[402\] wb_rsp_i\[404\]
+        wb_rsp_i\[407\] wb_rsp_i\[411\] wb_rsp_i\[414\] wb_rsp_i\[418\] wb_rsp_i\[419\]
+        wb_rsp_i\[423\] wb_rsp_i\[424\] wb_rsp_i\[425\] wb_rsp_i\[427\] wb_rsp_i\[429\]
+        wb_rsp_i\[431\] wb_rsp_i\[437\] wb_rsp_i\[438\] wb_rsp_i\[441\] wb_rsp_i\[446\]
+        wb_rsp_i\[454\] wb_rsp_i\[455\] wb_rsp_i\[458\] wb_rsp_i\[459\] wb_rsp_i\[460\]
+        wb_rsp_i\[463\] wb_rsp_i\[468\] wb_rsp_i\[469\] wb_rsp_i\[473\] wb_rsp_i\[474\]
+        wb_rsp_i\[480\] wb_rsp_i\[486\] wb_rsp_i\[493\] wb_rsp_i\[495\] wb_rsp_i\[502\]
+        wb_rsp_i\[504\] wb_rsp_i\[507\] wb_rsp_i\[508\] wb_rsp_i\[510\] wb_rsp_i\[511\]
       }
-      2356.3 {
-        wb_rsp_i\[264\] wb_rsp_i\[349\] wb_rsp_i\[361\] wb_rsp_i\[413\] wb_rsp_i\[446\]
+      2359.0 {
+        wb_rsp_i\[249\] wb_rsp_i\[255\]
       }
-      2373.0 {
-        wb_rsp_i\[261\] wb_rsp_i\[268\] wb_rsp_i\[274\] wb_rsp_i\[276\] wb_rsp_i\[284\]
-        wb_rsp_i\[286\] wb_rsp_i\[297\] wb_rsp_i\[302\] wb_rsp_i\[306\] wb_rsp_i\[310\]
-        wb_rsp_i\[317\] wb_rsp_i\[319\] wb_rsp_i\[324\] wb_rsp_i\[332\] wb_rsp_i\[334\]
-        wb_rsp_i\[352\] wb_rsp_i\[357\] wb_rsp_i\[360\] wb_rsp_i\[365\] wb_rsp_i\[371\]
-        wb_rsp_i\[375\] wb_rsp_i\[378\] wb_rsp_i\[379\] wb_rsp_i\[380\] wb_rsp_i\[383\]
-        wb_rsp_i\[389\] wb_rsp_i\[393\] wb_rsp_i\[399\] wb_rsp_i\[402\] wb_rsp_i\[415\]
-        wb_rsp_i\[422\] wb_rsp_i\[424\] wb_rsp_i\[428\] wb_rsp_i\[432\] wb_rsp_i\[434\]
-        wb_rsp_i\[441\] wb_rsp_i\[442\] wb_rsp_i\[445\] wb_rsp_i\[447\] wb_rsp_i\[449\]
-        wb_rsp_i\[455\] wb_rsp_i\[458\] wb_rsp_i\[460\] wb_rsp_i\[462\] wb_rsp_i\[463\]
-        wb_rsp_i\[473\] wb_rsp_i\[474\] wb_rsp_i\[475\] wb_rsp_i\[478\] wb_rsp_i\[481\]
-        wb_rsp_i\[484\] wb_rsp_i\[488\] wb_rsp_i\[493\] wb_rsp_i\[496\] wb_rsp_i\[498\]
-        wb_rsp_i\[499\] wb_rsp_i\[503\] wb_rsp_i\[507\] wb_rsp_i\[510\]
+      2361.9 {
+        wb_rsp_i\[250\] wb_rsp_i\[251\] wb_rsp_i\[252\] wb_rsp_i\[253\] wb_rsp_i\[254\]
+        wb_rsp_i\[256\] wb_rsp_i\[257\] wb_rsp_i\[258\] wb_rsp_i\[259\] wb_rsp_i\[263\]
+        wb_rsp_i\[264\] wb_rsp_i\[266\] wb_rsp_i\[267\] wb_rsp_i\[269\] wb_rsp_i\[270\]
+        wb_rsp_i\[271\] wb_rsp_i\[272\] wb_rsp_i\[273\] wb_rsp_i\[274\] wb_rsp_i\[275\]
+        wb_rsp_i\[276\] wb_rsp_i\[277\] wb_rsp_i\[278\] wb_rsp_i\[279\] wb_rsp_i\[283\]
+        wb_rsp_i\[284\] wb_rsp_i\[285\] wb_rsp_i\[286\] wb_rsp_i\[287\] wb_rsp_i\[288\]
+        wb_rsp_i\[290\] wb_rsp_i\[292\] wb_rsp_i\[293\] wb_rsp_i\[295\] wb_rsp_i\[296\]
+        wb_rsp_i\[299\] wb_rsp_i\[300\] wb_rsp_i\[301\] wb_rsp_i\[302\] wb_rsp_i\[303\]
+        wb_rsp_i\[304\] wb_rsp_i\[305\] wb_rsp_i\[306\] wb_rsp_i\[307\] wb_rsp_i\[309\]
+        wb_rsp_i\[312\] wb_rsp_i\[313\] wb_rsp_i\[315\] wb_rsp_i\[317\] wb_rsp_i\[318\]
+        wb_rsp_i\[319\] wb_rsp_i\[320\] wb_rsp_i\[321\] wb_rsp_i\[322\] wb_rsp_i\[324\]
+        wb_rsp_i\[326\] wb_rsp_i\[328\] wb_rsp_i\[330\] wb_rsp_i\[332\] wb_rsp_i\[333\]
+        wb_rsp_i\[334\] wb_rsp_i\[335\] wb_rsp_i\[337\] wb_rsp_i\[338\] wb_rsp_i\[341\]
+        wb_rsp_i\[344\] wb_rsp_i\[345\] wb_rsp_i\[346\] wb_rsp_i\[347\] wb_rsp_i\[350\]
+        wb_rsp_i\[352\] wb_rsp_i\[353\] wb_rsp_i\[354\] wb_rsp_i\[355\] wb_rsp_i\[357\]
+        wb_rsp_i\[359\] wb_rsp_i\[362\] wb_rsp_i\[363\] wb_rsp_i\[364\] wb_rsp_i\[366\]
+        wb_rsp_i\[368\] wb_rsp_i\[369\] wb_rsp_i\[370\] wb_rsp_i\[371\] wb_rsp_i\[373\]
+        wb_rsp_i\[377\] wb_rsp_i\[378\] wb_rsp_i\[380\] wb_rsp_i\[381\] wb_rsp_i\[383\]
+        wb_rsp_i\[385\] wb_rsp_i\[386\] wb_rsp_i\[389\] wb_rsp_i\[390\] wb_rsp_i\[391\]
+        wb_rsp_i\[392\] wb_rsp_i\[394\] wb_rsp_i\[395\] wb_rsp_i\[398\] wb_rsp_i\[400\]
+        wb_rsp_i\[403\] wb_rsp_i\[405\] wb_rsp_i\[406\] wb_rsp_i\[408\] wb_rsp_i\[409\]
+        wb_rsp_i\[410\] wb_rsp_i\[412\] wb_rsp_i\[413\] wb_rsp_i\[415\] wb_rsp_i\[416\]
+        wb_rsp_i\[417\] wb_rsp_i\[420\] wb_rsp_i\[421\] wb_rsp_i\[422\] wb_rsp_i\[426\]
+        wb_rsp_i\[428\] wb_rsp_i\[430\] wb_rsp_i\[432\] wb_rsp_i\[433\] wb_rsp_i\[434\]
+        wb_rsp_i\[435\] wb_rsp_i\[436\] wb_rsp_i\[439\] wb_rsp_i\[440\] wb_rsp_i\[442\]
+        wb_rsp_i\[443\] wb_rsp_i\[444\] wb_rsp_i\[445\] wb_rsp_i\[447\] wb_rsp_i\[448\]
+        wb_rsp_i\[449\] wb_rsp_i\[450\] wb_rsp_i\[451\] wb_rsp_i\[452\] wb_rsp_i\[453\]
+        wb_rsp_i\[456\] wb_rsp_i\[457\] wb_rsp_i\[461\] wb_rsp_i\[462\] wb_rsp_i\[464\]
+        wb_rsp_i\[465\] wb_rsp_i\[466\] wb_rsp_i\[467\] wb_rsp_i\[470\] wb_rsp_i\[471\]
+        wb_rsp_i\[472\] wb_rsp_i\[475\] wb_rsp_i\[476\] wb_rsp_i\[477\] wb_rsp_i\[478\]
+        wb_rsp_i\[479\] wb_rsp_i\[481\] wb_rsp_i\[482\] wb_rsp_i\[483\] wb_rsp_i\[484\]
+        wb_rsp_i\[485\] wb_rsp_i\[487\] wb_rsp_i\[488\] wb_rsp_i\[489\] wb_rsp_i\[490\]
+        wb_rsp_i\[491\] wb_rsp_i\[492\] wb_rsp_i\[494\] wb_rsp_i\[496\] wb_rsp_i\[497\]
+        wb_rsp_i\[498\] wb_rsp_i\[499\] wb_rsp_i\[500\] wb_rsp_i\[501\] wb_rsp_i\[503\]
+        wb_rsp_i\[505\] wb_rsp_i\[506\] wb_rsp_i\[509\] wb_rsp_i\[512\]
       }
-      2373.9 {
-        wb_rsp_i\[241\] wb_rsp_i\[245\] wb_rsp_i\[255\] wb_rsp_i\[262\] wb_rsp_i\[271\]
-        wb_rsp_i\[282\] wb_rsp_i\[287\] wb_rsp_i\[290\] wb_rsp_i\[295\] wb_rsp_i\[299\]
-        wb_rsp_i\[312\] wb_rsp_i\[320\] wb_rsp_i\[323\] wb_rsp_i\[330\] wb_rsp_i\[336\]
-        wb_rsp_i\[341\] wb_rsp_i\[343\] wb_rsp_i\[355\] wb_rsp_i\[359\] wb_rsp_i\[367\]
-        wb_rsp_i\[370\] wb_rsp_i\[391\] wb_rsp_i\[395\] wb_rsp_i\[401\] wb_rsp_i\[404\]
-        wb_rsp_i\[406\] wb_rsp_i\[411\] wb_rsp_i\[417\] wb_rsp_i\[427\] wb_rsp_i\[431\]
-        wb_rsp_i\[437\] wb_rsp_i\[440\] wb_rsp_i\[448\] wb_rsp_i\[452\] wb_rsp_i\[454\]
-        wb_rsp_i\[457\] wb_rsp_i\[464\] wb_rsp_i\[466\] wb_rsp_i\[472\] wb_rsp_i\[480\]
-        wb_rsp_i\[485\] wb_rsp_i\[497\] wb_rsp_i\[502\]
-      }
-      2374.8 {
-        wb_rsp_i\[0\] wb_rsp_i\[1\] wb_rsp_i\[2\] wb_rsp_i\[4\] wb_rsp_i\[6\] wb_rsp_i\[8\]
-        wb_rsp_i\[10\] wb_rsp_i\[11\] wb_rsp_i\[14\] wb_rsp_i\[15\] wb_rsp_i\[17\] wb_rsp_i\[21\]
-        wb_rsp_i\[22\] wb_rsp_i\[23\] wb_rsp_i\[24\] wb_rsp_i\[26\] wb_rsp_i\[27\] wb_rsp_i\[31\]
-        wb_rsp_i\[33\] wb_rsp_i\[34\] wb_rsp_i\[37\] wb_rsp_i\[39\] wb_rsp_i\[40\] wb_rsp_i\[43\]
-        wb_rsp_i\[47\] wb_rsp_i\[49\] wb_rsp_i\[53\] wb_rsp_i\[55\] wb_rsp_i\[56\] wb_rsp_i\[58\]
-        wb_rsp_i\[59\] wb_rsp_i\[64\] wb_rsp_i\[66\] wb_rsp_i\[67\] wb_rsp_i\[69\] wb_rsp_i\[70\]
-        wb_rsp_i\[71\] wb_rsp_i\[74\] wb_rsp_i\[75\] wb_rsp_i\[79\] wb_rsp_i\[80\] wb_rsp_i\[82\]
-        wb_rsp_i\[84\] wb_rsp_i\[85\] wb_rsp_i\[86\] wb_rsp_i\[87\] wb_rsp_i\[88\] wb_rsp_i\[93\]
-        wb_rsp_i\[94\] wb_rsp_i\[95\] wb_rsp_i\[98\] wb_rsp_i\[99\] wb_rsp_i\[100\] wb_rsp_i\[102\]
-        wb_rsp_i\[103\] wb_rsp_i\[105\] wb_rsp_i\[106\] wb_rsp_i\[108\] wb_rsp_i\[111\]
-        wb_rsp_i\[113\] wb_rsp_i\[114\] wb_rsp_i\[117\] wb_rsp_i\[118\] wb_rsp_i\[120\]
-        wb_rsp_i\[121\] wb_rsp_i\[123\] wb_rsp_i\[128\] wb_rsp_i\[129\] wb_rsp_i\[132\]
-        wb_rsp_i\[135\] wb_rsp_i\[136\] wb_rsp_i\[139\] wb_rsp_i\[141\] wb_rsp_i\[145\]
-        wb_rsp_i\[147\] wb_rsp_i\[148\] wb_rsp_i\[149\] wb_rsp_i\[150\] wb_rsp_i\[154\]
-        wb_rsp_i\[155\] wb_rsp_i\[156\] wb_rsp_i\[157\] wb_rsp_i\[158\] wb_rsp_i\[161\]
-        wb_rsp_i\[163\] wb_rsp_i\[169\] wb_rsp_i\[171\] wb_rsp_i\[174\] wb_rsp_i\[175\]
-        wb_rsp_i\[179\] wb_rsp_i\[180\] wb_rsp_i\[181\] wb_rsp_i\[182\] wb_rsp_i\[184\]
-        wb_rsp_i\[187\] wb_rsp_i\[188\] wb_rsp_i\[190\] wb_rsp_i\[192\] wb_rsp_i\[194\]
-        wb_rsp_i\[196\] wb_rsp_i\[197\] wb_rsp_i\[198\] wb_rsp_i\[200\] wb_rsp_i\[201\]
-        wb_rsp_i\[205\] wb_rsp_i\[208\] wb_rsp_i\[209\] wb_rsp_i\[210\] wb_rsp_i\[211\]
-        wb_rsp_i\[212\] wb_rsp_i\[216\] wb_rsp_i\[220\] wb_rsp_i\[221\] wb_rsp_i\[223\]
-        wb_rsp_i\[224\] wb_rsp_i\[227\] wb_rsp_i\[229\] wb_rsp_i\[233\] wb_rsp_i\[235\]
-        wb_rsp_i\[246\] wb_rsp_i\[250\] wb_rsp_i\[252\] wb_rsp_i\[256\] wb_rsp_i\[257\]
-        wb_rsp_i\[258\] wb_rsp_i\[267\] wb_rsp_i\[270\] wb_rsp_i\[273\] wb_rsp_i\[278\]
-        wb_rsp_i\[279\] wb_rsp_i\[280\] wb_rsp_i\[305\] wb_rsp_i\[309\] wb_rsp_i\[311\]
-        wb_rsp_i\[314\] wb_rsp_i\[326\] wb_rsp_i\[327\] wb_rsp_i\[335\] wb_rsp_i\[338\]
-        wb_rsp_i\[350\] wb_rsp_i\[354\] wb_rsp_i\[356\] wb_rsp_i\[362\] wb_rsp_i\[364\]
-        wb_rsp_i\[374\] wb_rsp_i\[384\] wb_rsp_i\[385\] wb_rsp_i\[425\] wb_rsp_i\[435\]
-        wb_rsp_i\[443\] wb_rsp_i\[468\] wb_rsp_i\[476\] wb_rsp_i\[479\] wb_rsp_i\[489\]
-        wb_rsp_i\[491\] wb_rsp_i\[494\] wb_rsp_i\[508\] wb_rsp_i\[511\] wb_rsp_i\[512\]
-      }
-      2375.7 {
-        wb_rsp_i\[3\] wb_rsp_i\[5\] wb_rsp_i\[7\] wb_rsp_i\[9\] wb_rsp_i\[12\] wb_rsp_i\[13\]
-        wb_rsp_i\[16\] wb_rsp_i\[18\] wb_rsp_i\[19\] wb_rsp_i\[20\] wb_rsp_i\[25\] wb_rsp_i\[28\]
-        wb_rsp_i\[29\] wb_rsp_i\[30\] wb_rsp_i\[32\] wb_rsp_i\[35\] wb_rsp_i\[36\] wb_rsp_i\[38\]
-        wb_rsp_i\[41\] wb_rsp_i\[42\] wb_rsp_i\[44\] wb_rsp_i\[45\] wb_rsp_i\[46\] wb_rsp_i\[48\]
-        wb_rsp_i\[50\] wb_rsp_i\[51\] wb_rsp_i\[52\] wb_rsp_i\[54\] wb_rsp_i\[57\] wb_rsp_i\[60\]
-        wb_rsp_i\[61\] wb_rsp_i\[62\] wb_rsp_i\[63\] wb_rsp_i\[65\] wb_rsp_i\[68\] wb_rsp_i\[72\]
-        wb_rsp_i\[73\] wb_rsp_i\[76\] wb_rsp_i\[77\] wb_rsp_i\[78\] wb_rsp_i\[81\] wb_rsp_i\[83\]
-        wb_rsp_i\[89\] wb_rsp_i\[90\] wb_rsp_i\[91\] wb_rsp_i\[92\] wb_rsp_i\[96\] wb_rsp_i\[97\]
-        wb_rsp_i\[101\] wb_rsp_i\[104\] wb_rsp_i\[107\] wb_rsp_i\[109\] wb_rsp_i\[110\]
-        wb_rsp_i\[112\] wb_rsp_i\[115\] wb_rsp_i\[116\] wb_rsp_i\[119\] wb_rsp_i\[122\]
-        wb_rsp_i\[124\] wb_rsp_i\[125\] wb_rsp_i\[126\] wb_rsp_i\[127\] wb_rsp_i\[130\]
-        wb_rsp_i\[131\] wb_rsp_i\[133\] wb_rsp_i\[134\] wb_rsp_i\[137\] wb_rsp_i\[138\]
-        wb_rsp_i\[140\] wb_rsp_i\[142\] wb_rsp_i\[143\] wb_rsp_i\[144\] wb_rsp_i\[146\]
-        wb_rsp_i\[151\] wb_rsp_i\[152\] wb_rsp_i\[153\] wb_rsp_i\[159\] wb_rsp_i\[160\]
-        wb_rsp_i\[162\] wb_rsp_i\[164\] wb_rsp_i\[165\] wb_rsp_i\[166\] wb_rsp_i\[167\]
-        wb_rsp_i\[168\] wb_rsp_i\[170\] wb_rsp_i\[172\] wb_rsp_i\[173\] wb_rsp_i\[176\]
-        wb_rsp_i\[177\] wb_rsp_i\[178\] wb_rsp_i\[183\] wb_rsp_i\[185\] wb_rsp_i\[186\]
-        wb_rsp_i\[189\] wb_rsp_i\[191\] wb_rsp_i\[193\] wb_rsp_i\[195\] wb_rsp_i\[199\]
-        wb_rsp_i\[202\] wb_rsp_i\[203\] wb_rsp_i\[204\] wb_rsp_i\[206\] wb_rsp_i\[207\]
-        wb_rsp_i\[213\] wb_rsp_i\[214\] wb_rsp_i\[215\] wb_rsp_i\[217\] wb_rsp_i\[218\]
-        wb_rsp_i\[219\] wb_rsp_i\[222\] wb_rsp_i\[225\] wb_rsp_i\[226\] wb_rsp_i\[228\]
-        wb_rsp_i\[230\] wb_rsp_i\[231\] wb_rsp_i\[232\] wb_rsp_i\[234\] wb_rsp_i\[251\]
-        wb_rsp_i\[265\] wb_rsp_i\[272\] wb_rsp_i\[291\] wb_rsp_i\[292\] wb_rsp_i\[294\]
-        wb_rsp_i\[300\] wb_rsp_i\[301\] wb_rsp_i\[307\] wb_rsp_i\[316\] wb_rsp_i\[328\]
-        wb_rsp_i\[337\] wb_rsp_i\[339\] wb_rsp_i\[345\] wb_rsp_i\[347\] wb_rsp_i\[368\]
-        wb_rsp_i\[382\] wb_rsp_i\[386\] wb_rsp_i\[394\] wb_rsp_i\[396\] wb_rsp_i\[407\]
-        wb_rsp_i\[418\] wb_rsp_i\[420\] wb_rsp_i\[421\] wb_rsp_i\[433\] wb_rsp_i\[439\]
-        wb_rsp_i\[451\] wb_rsp_i\[459\] wb_rsp_i\[469\] wb_rsp_i\[470\] wb_rsp_i\[471\]
-        wb_rsp_i\[482\] wb_rsp_i\[486\] wb_rsp_i\[487\] wb_rsp_i\[490\] wb_rsp_i\[492\]
-        wb_rsp_i\[500\] wb_rsp_i\[504\] wb_rsp_i\[505\]
-      }
-      2378.3 {
-        wb_rsp_i\[238\] wb_rsp_i\[253\] wb_rsp_i\[259\] wb_rsp_i\[260\] wb_rsp_i\[263\]
-        wb_rsp_i\[266\] wb_rsp_i\[269\] wb_rsp_i\[275\] wb_rsp_i\[277\] wb_rsp_i\[281\]
-        wb_rsp_i\[283\] wb_rsp_i\[285\] wb_rsp_i\[288\] wb_rsp_i\[289\] wb_rsp_i\[293\]
-        wb_rsp_i\[296\] wb_rsp_i\[298\] wb_rsp_i\[303\] wb_rsp_i\[304\] wb_rsp_i\[308\]
-        wb_rsp_i\[313\] wb_rsp_i\[315\] wb_rsp_i\[318\] wb_rsp_i\[321\] wb_rsp_i\[322\]
-        wb_rsp_i\[325\] wb_rsp_i\[329\] wb_rsp_i\[331\] wb_rsp_i\[333\] wb_rsp_i\[340\]
-        wb_rsp_i\[342\] wb_rsp_i\[344\] wb_rsp_i\[346\] wb_rsp_i\[348\] wb_rsp_i\[351\]
-        wb_rsp_i\[353\] wb_rsp_i\[358\] wb_rsp_i\[363\] wb_rsp_i\[366\] wb_rsp_i\[369\]
-        wb_rsp_i\[372\] wb_rsp_i\[373\] wb_rsp_i\[376\] wb_rsp_i\[377\] wb_rsp_i\[381\]
-        wb_rsp_i\[387\] wb_rsp_i\[388\] wb_rsp_i\[390\] wb_rsp_i\[392\] wb_rsp_i\[397\]
-        wb_rsp_i\[398\] wb_rsp_i\[400\] wb_rsp_i\[403\] wb_rsp_i\[405\] wb_rsp_i\[408\]
-        wb_rsp_i\[409\] wb_rsp_i\[410\] wb_rsp_i\[412\] wb_rsp_i\[414\] wb_rsp_i\[416\]
-        wb_rsp_i\[419\] wb_rsp_i\[423\] wb_rsp_i\[426\] wb_rsp_i\[429\] wb_rsp_i\[430\]
-        wb_rsp_i\[436\] wb_rsp_i\[438\] wb_rsp_i\[444\] wb_rsp_i\[450\] wb_rsp_i\[453\]
-        wb_rsp_i\[456\] wb_rsp_i\[461\] wb_rsp_i\[465\] wb_rsp_i\[467\] wb_rsp_i\[477\]
-        wb_rsp_i\[483\] wb_rsp_i\[495\] wb_rsp_i\[501\] wb_rsp_i\[506\] wb_rsp_i\[509\]
-      }
-      2387.1 {
+      2385.1 {
         verdict_i\[0\]
       }
-      2509.7 {
-        wb_rsp_i\[513\] wb_rsp_i\[514\]
+      2514.8 {
+        wb_rsp_i\[513\] wb_rsp_i\[514\] wb_rsp_i\[515\]
       }
-      2511.3 {
-        wb_rsp_i\[515\]
-      }
-      2566.5 {
-        verdict_i\[2\]
-      }
-      2567.3 {
-        verdict_i\[17\]
-      }
-      2567.8 {
+      2564.2 {
         verdict_i\[18\]
       }
-      2569.5 {
-        verdict_i\[1\]
-      }
-      2570.3 {
+      2566.9 {
         verdict_i\[9\] verdict_i\[10\]
+      }
+      2567.8 {
+        verdict_i\[2\]
+      }
+      2568.7 {
+        verdict_i\[17\]
+      }
+      2571.3 {
+        verdict_i\[1\]
       }
     }
     output {
-      385.4 {
+      386.5 {
         s_req_o\[0\]
       }
-      390.5 {
+      387.6 {
         s_req_o\[1\]
       }
-      552.4 {
+      577.0 {
         snp_pop_o
       }
-      588.2 {
-        wdat_o\[51\] wdat_o\[64\] wdat_o\[101\] wdat_o\[104\] wdat_o\[106\] wdat_o\[111\]
-        wdat_o\[112\] wdat_o\[118\] wdat_o\[119\] wdat_o\[126\] wdat_o\[137\] wdat_o\[141\]
-        wdat_o\[143\] wdat_o\[158\] wdat_o\[159\] wdat_o\[209\] wdat_o\[217\]
+      608.9 {
+        wdat_o\[163\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[171\] wdat_o\[172\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\] wdat_o\[177\]
+        wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\]
+        wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\]
+        wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\]
+        wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[217\] wdat_o\[219\] wdat_o\[222\]
+        wdat_o\[224\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
+        wdat_o\[232\] wdat_o\[233\] wdat_o\[235\] wdat_o\[237\] wdat_o\[242\] wdat_o\[243\]
       }
-      590.5 {
-        wdat_o\[140\] wdat_o\[215\]
+      611.5 {
+        wdat_o\[223\] wdat_o\[225\] wdat_o\[231\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
       }
-      592.9 {
-        wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[52\]
-        wdat_o\[53\] wdat_o\[54\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
-        wdat_o\[62\] wdat_o\[63\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[92\] wdat_o\[96\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[102\] wdat_o\[103\] wdat_o\[105\]
-        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[113\] wdat_o\[114\] wdat_o\[115\]
-        wdat_o\[116\] wdat_o\[120\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
-        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
-        wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[138\] wdat_o\[139\] wdat_o\[144\]
-        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
-        wdat_o\[153\] wdat_o\[155\] wdat_o\[157\] wdat_o\[160\] wdat_o\[161\] wdat_o\[208\]
-        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[216\]
-        wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
-        wdat_o\[224\] wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\]
+      624.6 {
+        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\] wdat_o\[41\]
+        wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\] wdat_o\[48\]
+        wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\] wdat_o\[55\]
+        wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\]
+        wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\] wdat_o\[69\]
+        wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\] wdat_o\[76\]
+        wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\]
+        wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\] wdat_o\[90\]
+        wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\] wdat_o\[97\]
+        wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\] wdat_o\[103\]
+        wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[109\]
+        wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\] wdat_o\[115\]
+        wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\] wdat_o\[121\]
+        wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\] wdat_o\[127\]
+        wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\] wdat_o\[133\]
+        wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\] wdat_o\[139\]
+        wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\] wdat_o\[145\]
+        wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
+        wdat_o\[167\] wdat_o\[170\] wdat_o\[173\] wdat_o\[181\] wdat_o\[182\] wdat_o\[183\]
+        wdat_o\[201\] wdat_o\[211\] wdat_o\[215\] wdat_o\[216\] wdat_o\[218\] wdat_o\[220\]
+        wdat_o\[221\] wdat_o\[234\] wdat_o\[236\] wdat_o\[238\] wdat_o\[244\]
       }
-      595.3 {
-        wdat_o\[55\] wdat_o\[56\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[100\] wdat_o\[107\]
-        wdat_o\[117\] wdat_o\[121\] wdat_o\[130\] wdat_o\[142\] wdat_o\[151\] wdat_o\[152\]
-        wdat_o\[156\] wdat_o\[230\]
+      692.9 {
+        wdat_o\[162\] wdat_o\[187\] wdat_o\[188\] wdat_o\[191\] wdat_o\[193\] wdat_o\[195\]
+        wdat_o\[196\] wdat_o\[197\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\]
+        wdat_o\[250\] wdat_o\[251\] wdat_o\[255\]
       }
-      597.7 {
-        wdat_o\[154\]
+      699.6 {
+        wdat_o\[194\]
       }
-      602.6 {
-        wdat_o\[7\] wdat_o\[13\] wdat_o\[38\] wdat_o\[71\] wdat_o\[73\] wdat_o\[75\] wdat_o\[77\]
-        wdat_o\[79\] wdat_o\[85\] wdat_o\[87\] wdat_o\[88\] wdat_o\[164\] wdat_o\[168\]
-        wdat_o\[174\] wdat_o\[185\] wdat_o\[188\] wdat_o\[190\] wdat_o\[199\] wdat_o\[203\]
+      706.3 {
+        wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\]
+        wdat_o\[28\] wdat_o\[29\] wdat_o\[31\] wdat_o\[32\] wdat_o\[34\] wdat_o\[152\] wdat_o\[153\]
+        wdat_o\[156\] wdat_o\[157\] wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\]
+        wdat_o\[189\] wdat_o\[192\] wdat_o\[246\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
       }
-      605.1 {
-        wdat_o\[30\] wdat_o\[39\] wdat_o\[68\] wdat_o\[69\] wdat_o\[74\] wdat_o\[86\] wdat_o\[177\]
-        wdat_o\[181\] wdat_o\[240\] wdat_o\[248\]
+      716.7 {
+        wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[8\]
+        wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\]
+        wdat_o\[17\] wdat_o\[19\] wdat_o\[20\] wdat_o\[33\]
       }
-      607.5 {
-        wdat_o\[19\] wdat_o\[78\] wdat_o\[81\] wdat_o\[167\] wdat_o\[200\] wdat_o\[204\]
-        wdat_o\[232\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[255\]
+      727.4 {
+        wdat_o\[7\] wdat_o\[16\] wdat_o\[30\] wdat_o\[155\] wdat_o\[190\]
       }
-      610.1 {
-        wdat_o\[15\] wdat_o\[29\] wdat_o\[169\] wdat_o\[191\] wdat_o\[202\]
+      734.7 {
+        wdat_o\[3\] wdat_o\[18\] wdat_o\[154\]
       }
-      612.6 {
-        wdat_o\[187\] wdat_o\[207\] wdat_o\[249\]
-      }
-      617.7 {
-        wdat_o\[189\] wdat_o\[236\] wdat_o\[242\] wdat_o\[244\] wdat_o\[245\]
-      }
-      622.9 {
-        wdat_o\[44\] wdat_o\[80\] wdat_o\[170\] wdat_o\[176\] wdat_o\[178\] wdat_o\[192\]
-      }
-      630.9 {
-        wdat_o\[3\] wdat_o\[10\] wdat_o\[11\] wdat_o\[23\] wdat_o\[33\] wdat_o\[76\] wdat_o\[83\]
-        wdat_o\[91\] wdat_o\[173\] wdat_o\[184\] wdat_o\[196\]
-      }
-      636.4 {
-        wdat_o\[1\]
-      }
-      641.9 {
-        wdat_o\[2\] wdat_o\[6\]
-      }
-      644.7 {
-        wdat_o\[14\]
-      }
-      647.6 {
-        wdat_o\[17\]
-      }
-      696.4 {
-        wdat_o\[5\] wdat_o\[12\] wdat_o\[20\] wdat_o\[22\] wdat_o\[27\] wdat_o\[31\] wdat_o\[34\]
-        wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\]
-        wdat_o\[70\] wdat_o\[84\] wdat_o\[89\] wdat_o\[90\] wdat_o\[162\] wdat_o\[163\]
-        wdat_o\[165\] wdat_o\[166\] wdat_o\[171\] wdat_o\[172\] wdat_o\[175\] wdat_o\[179\]
-        wdat_o\[180\] wdat_o\[182\] wdat_o\[183\] wdat_o\[194\] wdat_o\[195\] wdat_o\[198\]
-        wdat_o\[201\] wdat_o\[206\] wdat_o\[231\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\]
-        wdat_o\[241\] wdat_o\[243\] wdat_o\[246\] wdat_o\[247\] wdat_o\[250\] wdat_o\[251\]
-        wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
-      }
-      703.1 {
-        wdat_o\[0\] wdat_o\[4\] wdat_o\[8\] wdat_o\[9\] wdat_o\[16\] wdat_o\[18\] wdat_o\[21\]
-        wdat_o\[24\] wdat_o\[82\]
-      }
-      709.8 {
-        wdat_o\[25\] wdat_o\[26\] wdat_o\[28\] wdat_o\[32\] wdat_o\[72\] wdat_o\[186\] wdat_o\[193\]
-        wdat_o\[197\] wdat_o\[205\]
-      }
-      799.1 {
+      797.2 {
         s_req_o\[47\]
       }
-      821.2 {
-        s_req_o\[2\] s_req_o\[3\]
-      }
-      835.1 {
+      833.4 {
         s_req_o\[46\]
       }
-      894.4 {
+      842.9 {
+        s_req_o\[2\]
+      }
+      847.8 {
+        s_req_o\[3\]
+      }
+      885.9 {
+        wdat_o\[259\] wdat_o\[260\] wdat_o\[261\] wdat_o\[262\] wdat_o\[263\]
+      }
+      891.3 {
         srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\] srsp_o\[99\]
       }
-      899.9 {
-        wdat_o\[258\] wdat_o\[259\] wdat_o\[260\] wdat_o\[261\]
+      913.5 {
+        wdat_o\[258\]
       }
-      928.1 {
-        srsp_o\[92\] wdat_o\[262\] wdat_o\[263\]
+      925.0 {
+        srsp_o\[92\]
       }
-      939.9 {
-        srsp_o\[93\]
-      }
-      945.9 {
+      930.8 {
         wdat_o\[256\]
       }
-      1375.7 {
+      936.8 {
+        srsp_o\[93\]
+      }
+      1373.4 {
         s_req_o\[51\]
       }
-      1456.6 {
+      1454.5 {
         s_req_o\[50\]
       }
-      1485.8 {
+      1483.7 {
         s_req_o\[49\] wdat_o\[257\]
       }
-      1632.6 {
+      1630.8 {
         s_req_o\[48\]
       }
-      1707.6 {
+      1706.0 {
         ev_o\[126\]
       }
-      1710.4 {
-        mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[17\] mark_query_o\[19\]
-        mark_query_o\[20\] mark_query_o\[22\] mark_query_o\[27\] mark_query_o\[34\]
+      1715.3 {
+        mark_query_o\[21\] mark_query_o\[25\] mark_query_o\[34\] mark_query_o\[38\]
+      }
+      1719.9 {
+        mark_query_o\[18\] mark_query_o\[19\] mark_query_o\[20\] mark_query_o\[26\]
+        mark_query_o\[28\] mark_query_o\[31\] mark_query_o\[33\] mark_query_o\[41\]
+      }
+      1724.4 {
+        mark_query_o\[27\]
+      }
+      1729.1 {
+        mark_query_o\[7\] mark_query_o\[8\] mark_query_o\[12\] mark_query_o\[14\] mark_query_o\[16\]
+        mark_query_o\[17\] mark_query_o\[23\] mark_query_o\[24\] mark_query_o\[29\]
+        mark_query_o\[32\] mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\]
         mark_query_o\[39\] mark_query_o\[40\]
       }
-      1714.8 {
-        mark_query_o\[7\] mark_query_o\[16\] mark_query_o\[18\] mark_query_o\[21\]
-      }
-      1719.4 {
-        mark_query_o\[15\] mark_query_o\[24\] mark_query_o\[30\] mark_query_o\[31\]
-        mark_query_o\[32\] mark_query_o\[41\]
-      }
-      1723.9 {
-        mark_query_o\[8\] mark_query_o\[9\] mark_query_o\[10\] mark_query_o\[11\] mark_query_o\[23\]
-        mark_query_o\[25\] mark_query_o\[26\] mark_query_o\[28\] mark_query_o\[29\]
-        mark_query_o\[33\] mark_query_o\[35\] mark_query_o\[36\] mark_query_o\[37\]
-        mark_query_o\[38\]
-      }
-      1727.1 {
-        s_req_o\[43\]
-      }
-      1733.0 {
-        mark_query_o\[13\]
-      }
-      1733.7 {
+      1729.2 {
         s_req_o\[30\]
       }
+      1733.7 {
+        mark_query_o\[9\] mark_query_o\[11\] s_req_o\[43\]
+      }
       1736.0 {
-        s_req_o\[18\]
+        s_req_o\[29\]
       }
-      1740.4 {
-        s_req_o\[31\]
+      1738.4 {
+        mark_query_o\[22\] mark_query_o\[30\]
       }
-      1742.6 {
-        s_req_o\[20\]
+      1740.5 {
+        s_req_o\[42\]
       }
-      1742.7 {
-        s_req_o\[45\]
-      }
-      1744.7 {
-        s_req_o\[44\]
-      }
-      1744.8 {
-        s_req_o\[11\]
-      }
-      1747.0 {
-        s_req_o\[22\] s_req_o\[25\]
-      }
-      1749.0 {
-        s_req_o\[21\]
-      }
-      1749.2 {
-        s_req_o\[36\]
-      }
-      1751.1 {
-        s_req_o\[16\]
-      }
-      1751.5 {
-        s_req_o\[12\] s_req_o\[39\]
-      }
-      1755.4 {
-        s_req_o\[26\]
-      }
-      1757.5 {
-        s_req_o\[38\]
-      }
-      1758.0 {
-        s_req_o\[41\]
-      }
-      1759.6 {
-        s_req_o\[24\]
-      }
-      1759.9 {
-        s_req_o\[28\]
-      }
-      1760.1 {
+      1740.6 {
         s_req_o\[40\]
       }
-      1762.2 {
-        s_req_o\[27\]
+      1742.7 {
+        s_req_o\[35\] s_req_o\[45\]
       }
-      1764.1 {
-        s_req_o\[35\]
+      1745.0 {
+        s_req_o\[22\]
       }
-      1768.3 {
-        s_req_o\[34\]
+      1747.4 {
+        s_req_o\[11\]
       }
-      1768.5 {
-        s_req_o\[14\] s_req_o\[42\]
+      1749.3 {
+        s_req_o\[38\]
       }
-      1770.6 {
-        s_req_o\[13\] s_req_o\[29\] s_req_o\[33\]
+      1749.5 {
+        s_req_o\[31\]
       }
-      1774.5 {
-        wb_query_o\[42\]
+      1751.8 {
+        s_req_o\[33\]
       }
-      1774.7 {
-        s_req_o\[32\]
+      1752.5 {
+        mark_query_o\[15\]
       }
-      1776.8 {
-        s_req_o\[15\]
+      1754.0 {
+        s_req_o\[18\]
       }
-      1781.9 {
-        s_req_o\[23\]
+      1756.2 {
+        s_req_o\[27\] s_req_o\[36\]
       }
-      1782.6 {
-        s_req_o\[19\]
+      1757.3 {
+        mark_query_o\[10\]
       }
-      1784.9 {
+      1758.1 {
         s_req_o\[37\]
       }
-      1794.8 {
-        mark_query_o\[1\] mark_query_o\[5\]
+      1758.4 {
+        s_req_o\[16\] s_req_o\[20\] s_req_o\[21\]
       }
-      1801.6 {
+      1760.0 {
+        s_req_o\[25\]
+      }
+      1760.6 {
+        s_req_o\[28\] s_req_o\[39\]
+      }
+      1762.1 {
+        mark_query_o\[13\]
+      }
+      1762.4 {
+        s_req_o\[23\] s_req_o\[32\]
+      }
+      1765.1 {
+        s_req_o\[13\]
+      }
+      1768.7 {
+        s_req_o\[24\]
+      }
+      1771.3 {
+        s_req_o\[12\] s_req_o\[41\] s_req_o\[44\]
+      }
+      1771.6 {
+        s_req_o\[15\]
+      }
+      1778.3 {
+        s_req_o\[26\] s_req_o\[34\]
+      }
+      1781.4 {
+        s_req_o\[19\]
+      }
+      1788.2 {
+        s_req_o\[14\]
+      }
+      1791.2 {
+        wb_query_o\[42\]
+      }
+      1806.4 {
+        mark_query_o\[0\] mark_query_o\[1\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[5\]
+      }
+      1811.6 {
         s_req_o\[17\]
       }
-      1814.6 {
-        mark_query_o\[0\] mark_query_o\[2\] mark_query_o\[3\] mark_query_o\[4\] mark_query_o\[6\]
+      1831.5 {
+        wb_query_o\[3\] wb_query_o\[9\] wb_query_o\[10\] wb_query_o\[12\] wb_query_o\[17\]
+        wb_query_o\[21\] wb_query_o\[25\] wb_query_o\[27\] wb_query_o\[28\] wb_query_o\[29\]
+        wb_query_o\[38\] wb_query_o\[41\]
       }
-      1847.9 {
-        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[4\] wb_query_o\[5\]
-        wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[13\] wb_query_o\[18\] wb_query_o\[25\]
-        wb_query_o\[36\] wb_query_o\[37\] wb_query_o\[41\]
+      1831.9 {
+        mark_query_o\[2\] mark_query_o\[6\]
       }
-      1856.9 {
-        wb_query_o\[9\] wb_query_o\[10\] wb_query_o\[11\] wb_query_o\[12\] wb_query_o\[15\]
-        wb_query_o\[16\] wb_query_o\[19\] wb_query_o\[20\] wb_query_o\[21\] wb_query_o\[22\]
-        wb_query_o\[28\] wb_query_o\[29\] wb_query_o\[38\]
+      1836.1 {
+        wb_query_o\[4\] wb_query_o\[6\] wb_query_o\[8\] wb_query_o\[15\] wb_query_o\[19\]
+        wb_query_o\[31\] wb_query_o\[36\] wb_query_o\[37\]
       }
-      1866.0 {
-        wb_query_o\[24\] wb_query_o\[26\] wb_query_o\[30\] wb_query_o\[32\] wb_query_o\[33\]
-        wb_query_o\[34\] wb_query_o\[35\] wb_query_o\[39\] wb_query_o\[40\]
+      1840.7 {
+        wb_query_o\[0\] wb_query_o\[1\] wb_query_o\[2\] wb_query_o\[5\] wb_query_o\[7\]
+        wb_query_o\[11\] wb_query_o\[13\] wb_query_o\[18\] wb_query_o\[20\] wb_query_o\[22\]
+        wb_query_o\[23\] wb_query_o\[24\] wb_query_o\[26\] wb_query_o\[32\]
       }
-      1870.6 {
-        wb_query_o\[3\] wb_query_o\[7\] wb_query_o\[14\] wb_query_o\[27\] wb_query_o\[31\]
+      1854.6 {
+        wb_query_o\[14\] wb_query_o\[16\] wb_query_o\[30\] wb_query_o\[33\] wb_query_o\[34\]
+        wb_query_o\[35\] wb_query_o\[39\] wb_query_o\[40\]
       }
-      1871.7 {
+      1890.8 {
         mark_query_o\[42\]
       }
-      1875.2 {
-        wb_query_o\[17\] wb_query_o\[23\]
+      1969.3 {
+        s_req_o\[4\] s_req_o\[5\] s_req_o\[7\] s_req_o\[8\] s_req_o\[9\]
       }
-      1992.5 {
-        s_req_o\[5\] s_req_o\[9\]
+      1991.5 {
+        s_req_o\[6\] s_req_o\[10\]
       }
-      2009.1 {
-        s_req_o\[4\] s_req_o\[6\] s_req_o\[7\] s_req_o\[8\] s_req_o\[10\]
-      }
-      2078.6 {
+      2065.8 {
         s_req_o\[52\]
       }
-      2185.6 {
+      2192.4 {
         wdat_valid_o
       }
-      2221.7 {
+      2231.8 {
         srsp_valid_o
       }
       2604.0 {
@@ -10031,4130 +9818,3919 @@ set port_budgets {
         snp_abort_i\[18\] snp_abort_i\[19\] snp_abort_i\[20\] snp_abort_i\[21\] snp_abort_i\[22\]
         txn_next_i\[0\] txn_next_i\[11\]
       }
-      320.3 {
-        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[6\] scrub_req_i\[7\] scrub_req_i\[8\]
-        scrub_req_i\[9\] scrub_req_i\[10\]
+      331.4 {
+        scrub_req_i\[4\] scrub_req_i\[5\] scrub_req_i\[7\] scrub_req_i\[8\]
       }
-      325.8 {
-        scrub_req_i\[46\]
+      337.4 {
+        scrub_req_i\[6\] scrub_req_i\[9\] scrub_req_i\[10\] scrub_req_i\[46\]
       }
-      356.3 {
-        inst_req_i\[14\]
+      373.9 {
+        inst_req_i\[11\]
       }
-      357.6 {
-        inst_req_i\[12\]
+      374.2 {
+        scrub_req_i\[24\]
       }
-      358.2 {
-        inst_req_i\[13\] inst_req_i\[16\]
+      376.4 {
+        scrub_req_i\[15\] scrub_req_i\[25\] scrub_req_i\[32\] scrub_req_i\[41\] scrub_req_i\[44\]
       }
-      364.0 {
-        inst_req_i\[10\] inst_req_i\[11\] inst_req_i\[15\]
+      377.2 {
+        scrub_req_i\[12\] scrub_req_i\[26\] scrub_req_i\[34\]
       }
-      366.5 {
-        cfg_i\[4\]
+      377.9 {
+        scrub_req_i\[37\]
       }
-      369.0 {
-        scrub_req_i\[23\]
+      379.4 {
+        inst_req_i\[13\]
       }
-      369.7 {
-        scrub_req_i\[17\]
+      379.5 {
+        scrub_req_i\[38\]
       }
-      372.4 {
-        scrub_req_i\[19\]
+      380.1 {
+        inst_req_i\[12\] inst_req_i\[14\] inst_req_i\[15\]
       }
-      373.1 {
-        scrub_req_i\[15\] scrub_req_i\[37\]
+      380.2 {
+        scrub_req_i\[13\] scrub_req_i\[14\] scrub_req_i\[19\] scrub_req_i\[27\] scrub_req_i\[28\]
+        scrub_req_i\[39\]
       }
-      374.6 {
-        scrub_req_i\[24\] scrub_req_i\[34\]
+      380.8 {
+        inst_req_i\[16\]
       }
-      375.3 {
-        scrub_req_i\[33\] scrub_req_i\[38\]
+      381.0 {
+        scrub_req_i\[16\] scrub_req_i\[20\] scrub_req_i\[21\] scrub_req_i\[22\] scrub_req_i\[36\]
       }
-      376.0 {
-        scrub_req_i\[26\] scrub_req_i\[42\]
+      382.5 {
+        scrub_req_i\[17\] scrub_req_i\[18\] scrub_req_i\[23\] scrub_req_i\[29\] scrub_req_i\[31\]
+        scrub_req_i\[42\] scrub_req_i\[45\]
       }
-      376.3 {
-        scrub_req_i\[45\]
+      383.0 {
+        inst_req_i\[10\]
       }
-      376.7 {
-        scrub_req_i\[32\]
+      383.3 {
+        scrub_req_i\[11\] scrub_req_i\[33\] scrub_req_i\[35\]
       }
-      377.4 {
-        scrub_req_i\[16\]
+      385.5 {
+        slot_prefetch_i\[6\] slot_prefetch_i\[7\]
       }
-      378.2 {
-        scrub_req_i\[13\] scrub_req_i\[21\] scrub_req_i\[29\]
+      386.2 {
+        slot_prefetch_i\[0\]
       }
-      378.9 {
-        scrub_req_i\[14\] scrub_req_i\[35\]
+      386.5 {
+        scrub_req_i\[30\] scrub_req_i\[40\]
       }
-      379.7 {
-        scrub_req_i\[28\] scrub_req_i\[41\] scrub_req_i\[44\]
-      }
-      380.4 {
-        scrub_req_i\[22\] scrub_req_i\[25\]
-      }
-      381.2 {
-        scrub_req_i\[11\] scrub_req_i\[27\] scrub_req_i\[36\]
-      }
-      381.9 {
-        scrub_req_i\[20\] scrub_req_i\[39\] scrub_req_i\[40\]
-      }
-      382.7 {
-        scrub_req_i\[18\]
-      }
-      384.2 {
-        scrub_req_i\[31\]
-      }
-      385.0 {
-        scrub_req_i\[12\]
-      }
-      385.8 {
+      388.2 {
         scrub_req_i\[43\]
       }
-      390.5 {
+      391.5 {
+        cfg_i\[4\]
+      }
+      398.9 {
+        slot_prefetch_i\[1\]
+      }
+      399.0 {
         inst_req_i\[60\]
       }
-      390.6 {
-        inst_req_i\[61\]
-      }
-      391.3 {
-        scrub_req_i\[30\]
-      }
-      407.0 {
+      404.2 {
         wb_free_count_i
       }
-      407.1 {
-        slot_prefetch_i\[0\] slot_prefetch_i\[1\] slot_prefetch_i\[6\] slot_prefetch_i\[7\]
+      405.7 {
+        inst_req_i\[61\]
       }
-      417.3 {
-        slot_prefetch_i\[3\] slot_prefetch_i\[4\] slot_prefetch_i\[5\]
+      408.5 {
+        slot_prefetch_i\[3\] slot_prefetch_i\[5\]
       }
-      424.4 {
-        slot_prefetch_i\[2\]
+      409.3 {
+        slot_prefetch_i\[2\] slot_prefetch_i\[4\]
       }
-      477.6 {
-        inst_req_i\[43\]
+      491.7 {
+        inst_req_i\[32\]
       }
-      488.4 {
-        inst_req_i\[31\] inst_req_i\[50\]
-      }
-      493.8 {
-        inst_req_i\[44\]
-      }
-      494.8 {
-        inst_req_i\[32\] inst_req_i\[33\] inst_req_i\[46\]
-      }
-      496.9 {
-        inst_req_i\[38\]
-      }
-      500.1 {
-        inst_req_i\[48\]
-      }
-      503.2 {
-        inst_req_i\[42\]
-      }
-      504.8 {
-        inst_req_i\[40\]
-      }
-      505.0 {
-        inst_req_i\[29\]
-      }
-      506.7 {
-        inst_req_i\[39\]
-      }
-      508.3 {
-        inst_req_i\[18\]
-      }
-      508.5 {
-        inst_req_i\[37\]
-      }
-      513.8 {
-        inst_req_i\[45\]
-      }
-      514.5 {
-        inst_req_i\[47\]
-      }
-      515.3 {
-        inst_req_i\[20\]
-      }
-      517.0 {
+      493.3 {
         inst_req_i\[19\]
       }
-      518.4 {
-        inst_req_i\[27\]
+      496.4 {
+        inst_req_i\[24\] inst_req_i\[50\]
       }
-      518.8 {
-        inst_req_i\[23\]
+      501.3 {
+        inst_req_i\[21\] inst_req_i\[44\]
       }
-      519.4 {
-        inst_req_i\[49\]
+      504.6 {
+        inst_req_i\[18\]
       }
-      520.7 {
+      506.3 {
+        inst_req_i\[22\] inst_req_i\[28\]
+      }
+      508.0 {
         inst_req_i\[25\]
       }
-      522.5 {
-        inst_req_i\[22\]
+      511.4 {
+        inst_req_i\[26\] inst_req_i\[45\]
       }
-      527.0 {
-        inst_req_i\[51\]
+      513.2 {
+        inst_req_i\[23\]
       }
-      527.3 {
-        inst_req_i\[35\]
+      514.9 {
+        inst_req_i\[33\]
       }
-      528.1 {
-        inst_req_i\[26\]
+      516.7 {
+        inst_req_i\[29\] inst_req_i\[39\]
       }
-      530.0 {
-        inst_req_i\[21\]
+      518.5 {
+        inst_req_i\[35\] inst_req_i\[47\]
       }
-      532.9 {
-        inst_req_i\[24\] inst_req_i\[36\]
+      520.3 {
+        inst_req_i\[27\]
       }
-      537.8 {
-        inst_req_i\[28\]
+      523.9 {
+        inst_req_i\[31\]
       }
-      547.4 {
+      525.8 {
         inst_req_i\[30\]
       }
-      548.0 {
+      531.5 {
+        inst_req_i\[38\]
+      }
+      533.4 {
+        inst_req_i\[43\]
+      }
+      537.3 {
         inst_req_i\[17\]
       }
-      556.2 {
+      539.3 {
+        inst_req_i\[42\] inst_req_i\[48\]
+      }
+      541.3 {
+        inst_req_i\[36\] inst_req_i\[49\] inst_req_i\[51\]
+      }
+      545.4 {
         inst_req_i\[41\]
       }
-      571.9 {
-        inst_req_i\[34\]
+      549.5 {
+        inst_req_i\[20\] inst_req_i\[34\] inst_req_i\[40\]
       }
-      611.2 {
-        lp_tag_req_i\[80\]
+      560.3 {
+        inst_req_i\[37\]
       }
-      612.3 {
-        lp_tag_req_i\[35\]
+      578.7 {
+        inst_req_i\[46\]
       }
-      616.7 {
-        lp_tag_req_i\[78\] lp_tag_req_i\[79\]
-      }
-      620.7 {
-        lp_tag_req_i\[36\]
-      }
-      621.6 {
-        lp_tag_req_i\[82\]
-      }
-      621.9 {
-        lp_tag_req_i\[37\]
-      }
-      628.1 {
-        lp_tag_req_i\[38\]
-      }
-      629.1 {
-        lp_tag_req_i\[81\]
-      }
-      631.2 {
+      600.9 {
         lp_poison_i\[10\]
       }
-      635.5 {
-        lp_tag_req_i\[40\]
+      625.1 {
+        lp_tag_req_i\[81\]
       }
-      640.9 {
-        lp_tag_req_i\[39\]
+      626.4 {
+        lp_tag_req_i\[80\]
       }
-      646.7 {
-        lp_poison_i\[21\]
+      627.6 {
+        lp_tag_req_i\[35\] lp_tag_req_i\[37\] lp_tag_req_i\[38\]
       }
-      647.6 {
-        lp_tag_req_i\[83\]
+      628.9 {
+        lp_tag_req_i\[36\]
       }
-      654.7 {
-        cfg_i\[0\]
+      630.2 {
+        lp_tag_req_i\[78\]
       }
-      655.6 {
-        snp_req_i\[52\]
-      }
-      664.0 {
-        drain_req_i\[299\] drain_req_i\[300\]
-      }
-      672.8 {
-        drain_req_i\[294\]
-      }
-      681.4 {
-        drain_req_i\[296\]
-      }
-      681.5 {
-        lp_pclr_i\[2\]
-      }
-      682.1 {
-        lp_tag_req_i\[41\]
-      }
-      689.9 {
-        lp_tag_req_i\[84\]
-      }
-      694.3 {
-        drain_req_i\[297\]
-      }
-      695.2 {
-        lp_pclr_i\[1\]
-      }
-      706.9 {
-        drain_req_i\[295\]
-      }
-      709.6 {
-        cfg_i\[11\]
-      }
-      713.2 {
+      630.4 {
         cfg_i\[12\]
       }
-      713.4 {
-        cfg_i\[13\]
+      632.8 {
+        lp_tag_req_i\[79\]
       }
-      715.6 {
-        lp_pclr_i\[0\]
+      638.5 {
+        cfg_i\[11\]
       }
-      716.9 {
+      640.6 {
+        lp_tag_req_i\[39\]
+      }
+      642.0 {
+        lp_tag_req_i\[83\]
+      }
+      644.1 {
         cfg_i\[10\]
       }
-      721.2 {
+      644.2 {
+        cfg_i\[0\]
+      }
+      646.0 {
+        lp_tag_req_i\[82\]
+      }
+      647.4 {
+        lp_tag_req_i\[40\]
+      }
+      647.5 {
+        lp_poison_i\[21\]
+      }
+      655.6 {
+        cfg_i\[13\]
+      }
+      661.5 {
         cfg_i\[14\]
       }
-      725.1 {
-        snp_req_i\[4\] snp_req_i\[6\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[10\]
+      668.4 {
+        snp_req_i\[52\]
       }
-      731.1 {
-        own_probe_i\[48\]
+      691.3 {
+        lp_tag_req_i\[41\]
       }
-      731.2 {
-        lp_pclr_i\[12\]
+      695.2 {
+        lp_tag_req_i\[84\]
       }
-      739.3 {
-        lp_pclr_i\[11\]
+      722.2 {
+        drain_req_i\[296\] drain_req_i\[297\] drain_req_i\[298\] drain_req_i\[300\]
       }
-      740.0 {
-        drain_req_i\[4\]
-      }
-      741.7 {
-        snp_req_i\[5\] snp_req_i\[9\]
-      }
-      744.1 {
-        drain_req_i\[8\] drain_req_i\[13\] drain_req_i\[15\] drain_req_i\[21\] drain_req_i\[23\]
-        drain_req_i\[27\] drain_req_i\[28\] drain_req_i\[298\]
-      }
-      748.1 {
-        drain_req_i\[12\] drain_req_i\[34\]
-      }
-      752.1 {
-        drain_req_i\[17\] drain_req_i\[20\] drain_req_i\[35\]
-      }
-      756.2 {
-        drain_req_i\[7\] drain_req_i\[9\]
-      }
-      757.6 {
-        lp_pclr_i\[13\]
-      }
-      760.1 {
-        drain_req_i\[6\] drain_req_i\[11\] drain_req_i\[24\] drain_req_i\[29\] drain_req_i\[31\]
-        drain_req_i\[36\]
-      }
-      764.1 {
-        drain_req_i\[10\] drain_req_i\[340\]
-      }
-      765.0 {
-        lp_pclr_i\[5\]
-      }
-      768.1 {
-        drain_req_i\[5\] drain_req_i\[16\] drain_req_i\[22\] drain_req_i\[26\]
-      }
-      772.0 {
-        drain_req_i\[14\] drain_req_i\[18\]
-      }
-      776.0 {
-        drain_req_i\[30\]
-      }
-      779.9 {
-        drain_req_i\[25\]
-      }
-      783.8 {
-        drain_req_i\[19\] slot_nonspec_i\[3\] slot_nonspec_i\[7\]
-      }
-      784.6 {
-        lp_pclr_i\[14\]
-      }
-      787.1 {
-        lp_pclr_i\[7\]
-      }
-      789.9 {
-        drain_req_i\[313\]
-      }
-      790.7 {
-        slot_nonspec_i\[4\]
-      }
-      791.5 {
-        drain_req_i\[32\]
-      }
-      791.6 {
-        drain_req_i\[307\]
-      }
-      792.1 {
-        lp_pclr_i\[15\]
-      }
-      792.5 {
-        slot_nonspec_i\[2\]
-      }
-      795.4 {
-        drain_req_i\[33\]
-      }
-      795.7 {
-        slot_nonspec_i\[6\]
-      }
-      796.8 {
-        drain_req_i\[309\] lp_poison_i\[2\]
-      }
-      797.2 {
-        cfg_i\[20\]
-      }
-      798.6 {
-        drain_req_i\[327\]
-      }
-      798.9 {
-        slot_nonspec_i\[5\]
-      }
-      799.6 {
-        lp_poison_i\[12\]
-      }
-      801.8 {
-        cfg_i\[21\]
-      }
-      803.6 {
-        slot_nonspec_i\[0\]
-      }
-      803.7 {
-        drain_req_i\[305\]
-      }
-      803.9 {
-        drain_req_i\[314\] drain_req_i\[324\]
-      }
-      805.7 {
-        drain_req_i\[328\]
-      }
-      807.5 {
-        drain_req_i\[316\]
-      }
-      811.0 {
-        drain_req_i\[303\]
-      }
-      811.7 {
-        drain_req_i\[301\] drain_req_i\[302\] drain_req_i\[304\] drain_req_i\[310\]
-        drain_req_i\[312\] drain_req_i\[317\] drain_req_i\[318\] drain_req_i\[320\]
-        drain_req_i\[330\] drain_req_i\[334\]
-      }
-      816.2 {
-        drain_req_i\[306\]
-      }
-      816.9 {
-        drain_req_i\[308\] drain_req_i\[311\] drain_req_i\[315\]
-      }
-      818.5 {
-        lp_poison_i\[0\]
-      }
-      821.4 {
-        drain_req_i\[319\]
-      }
-      821.6 {
-        lp_poison_i\[1\]
-      }
-      824.9 {
-        lp_poison_i\[11\] lp_poison_i\[13\]
-      }
-      830.7 {
+      730.3 {
         cfg_i\[22\]
       }
-      833.5 {
-        lp_pclr_i\[20\]
+      733.0 {
+        cfg_i\[21\]
       }
-      834.7 {
-        lp_pclr_i\[4\]
+      735.9 {
+        drain_req_i\[294\]
       }
-      839.6 {
+      742.1 {
+        lp_pclr_i\[0\]
+      }
+      742.6 {
+        slot_nonspec_i\[4\]
+      }
+      742.7 {
+        snp_req_i\[6\] snp_req_i\[10\]
+      }
+      743.7 {
+        lp_pclr_i\[2\]
+      }
+      744.9 {
+        drain_req_i\[295\]
+      }
+      761.5 {
+        slot_nonspec_i\[0\]
+      }
+      763.5 {
+        lp_pclr_i\[1\]
+      }
+      764.9 {
+        snp_req_i\[4\] snp_req_i\[5\] snp_req_i\[7\] snp_req_i\[8\] snp_req_i\[9\]
+      }
+      766.2 {
+        lp_pclr_i\[5\]
+      }
+      770.6 {
+        lp_pclr_i\[13\]
+      }
+      771.7 {
+        slot_nonspec_i\[3\] slot_nonspec_i\[6\]
+      }
+      772.1 {
+        slot_nonspec_i\[7\]
+      }
+      773.3 {
+        lp_pclr_i\[12\]
+      }
+      775.8 {
+        drain_req_i\[20\]
+      }
+      775.9 {
+        lp_pclr_i\[15\]
+      }
+      778.2 {
+        lp_pclr_i\[11\]
+      }
+      781.7 {
+        slot_nonspec_i\[2\]
+      }
+      793.1 {
+        drain_req_i\[26\] drain_req_i\[35\] lp_pclr_i\[7\]
+      }
+      795.3 {
+        own_probe_i\[48\]
+      }
+      795.7 {
+        lp_pclr_i\[14\]
+      }
+      801.5 {
+        slot_nonspec_i\[5\]
+      }
+      808.0 {
         slot_nonspec_i\[1\]
       }
-      841.4 {
-        lp_pclr_i\[6\] lp_pclr_i\[19\]
+      808.3 {
+        lp_poison_i\[11\] lp_poison_i\[13\]
       }
-      844.5 {
+      808.6 {
+        lp_poison_i\[2\]
+      }
+      810.0 {
+        drain_req_i\[25\]
+      }
+      812.5 {
+        cfg_i\[20\]
+      }
+      815.6 {
+        lp_poison_i\[12\]
+      }
+      816.1 {
+        lp_poison_i\[0\]
+      }
+      822.5 {
+        drain_req_i\[4\] drain_req_i\[299\]
+      }
+      823.5 {
+        lp_poison_i\[1\]
+      }
+      830.8 {
+        drain_req_i\[27\]
+      }
+      834.9 {
+        drain_req_i\[32\] drain_req_i\[34\]
+      }
+      840.6 {
+        drain_req_i\[305\] drain_req_i\[315\] drain_req_i\[316\] drain_req_i\[324\]
+      }
+      843.2 {
+        drain_req_i\[314\]
+      }
+      845.8 {
         rst_ni
       }
-      856.9 {
-        lp_pclr_i\[3\]
+      846.4 {
+        drain_req_i\[328\]
       }
-      861.2 {
-        lp_pclr_i\[8\]
+      850.3 {
+        drain_req_i\[306\] drain_req_i\[309\] drain_req_i\[310\] drain_req_i\[317\]
       }
-      861.6 {
-        ret_rset_i\[5\]
+      852.3 {
+        drain_req_i\[312\]
       }
-      874.1 {
-        ret_rset_i\[4\] ret_rset_i\[10\]
-      }
-      875.2 {
-        lp_pclr_i\[17\]
-      }
-      876.8 {
-        lp_pclr_i\[9\]
-      }
-      878.2 {
-        lp_poison_i\[9\] ret_rset_i\[9\]
-      }
-      878.5 {
-        lp_pclr_i\[16\]
-      }
-      881.4 {
-        lp_poison_i\[5\]
-      }
-      886.4 {
-        ret_rset_i\[7\]
-      }
-      887.6 {
-        lp_poison_i\[14\] lp_poison_i\[20\]
-      }
-      888.0 {
-        lp_pclr_i\[18\]
-      }
-      888.6 {
-        lp_poison_i\[6\]
-      }
-      890.3 {
+      854.1 {
         lp_poison_i\[8\]
       }
-      894.6 {
-        ret_rset_i\[1\] ret_rset_i\[6\]
+      854.3 {
+        drain_req_i\[308\] drain_req_i\[313\]
       }
-      895.3 {
-        lp_poison_i\[4\] lp_poison_i\[15\] lp_poison_i\[19\]
+      856.3 {
+        drain_req_i\[319\]
       }
-      898.6 {
-        ret_rset_i\[3\] ret_rset_i\[8\]
+      863.0 {
+        drain_req_i\[327\]
       }
-      901.6 {
-        lp_poison_i\[7\] lp_poison_i\[16\]
+      864.7 {
+        drain_req_i\[307\]
       }
-      902.6 {
-        ret_rset_i\[0\]
+      864.8 {
+        cfg_i\[15\] cfg_i\[16\]
       }
-      904.9 {
-        lp_poison_i\[17\]
+      865.3 {
+        lp_pclr_i\[19\]
       }
-      905.7 {
-        drain_req_i\[332\]
+      867.0 {
+        lp_pclr_i\[6\]
       }
-      905.9 {
-        cfg_i\[16\]
+      873.3 {
+        lp_pclr_i\[8\]
       }
-      906.6 {
-        ret_rset_i\[2\]
+      876.6 {
+        lp_poison_i\[15\] lp_poison_i\[19\]
       }
-      910.4 {
+      878.2 {
+        lp_pclr_i\[20\]
+      }
+      878.9 {
+        drain_req_i\[9\] drain_req_i\[19\] drain_req_i\[22\]
+      }
+      879.6 {
+        lp_poison_i\[9\]
+      }
+      880.7 {
+        ret_rset_i\[5\]
+      }
+      881.2 {
+        lp_poison_i\[6\]
+      }
+      881.4 {
+        lp_pclr_i\[18\]
+      }
+      882.2 {
+        drain_req_i\[330\]
+      }
+      882.8 {
+        drain_req_i\[11\] drain_req_i\[21\] drain_req_i\[29\]
+      }
+      884.2 {
+        lp_poison_i\[4\]
+      }
+      884.9 {
+        ret_rset_i\[4\]
+      }
+      886.1 {
+        drain_req_i\[334\]
+      }
+      886.2 {
+        drain_req_i\[318\]
+      }
+      886.4 {
+        lp_pclr_i\[4\]
+      }
+      886.7 {
+        drain_req_i\[31\] drain_req_i\[340\]
+      }
+      887.3 {
         lp_poison_i\[3\]
       }
-      910.6 {
-        ret_rset_i\[14\]
+      887.9 {
+        lp_pclr_i\[16\]
       }
-      912.4 {
-        cfg_i\[15\] cfg_i\[17\] cfg_i\[18\] cfg_i\[19\]
+      888.7 {
+        lp_poison_i\[17\]
       }
-      914.6 {
-        ret_rset_i\[19\]
+      889.1 {
+        ret_rset_i\[10\]
       }
-      916.8 {
-        lp_poison_i\[18\]
+      890.6 {
+        drain_req_i\[33\] drain_req_i\[36\]
       }
-      922.5 {
-        ret_rset_i\[22\]
+      891.2 {
+        lp_pclr_i\[17\]
       }
-      926.4 {
-        ret_rset_i\[18\]
+      892.2 {
+        lp_poison_i\[5\]
       }
-      931.3 {
-        drain_req_i\[323\]
+      893.3 {
+        drain_req_i\[311\]
       }
-      932.6 {
-        snp_req_i\[17\]
+      893.5 {
+        lp_poison_i\[16\]
       }
-      934.2 {
-        ret_rset_i\[12\] ret_rset_i\[15\]
+      894.4 {
+        drain_req_i\[16\]
       }
-      937.5 {
-        pf_probe_i\[48\]
+      894.8 {
+        lp_poison_i\[14\] lp_poison_i\[20\]
       }
-      938.0 {
+      897.4 {
+        ret_rset_i\[7\]
+      }
+      897.9 {
+        lp_pclr_i\[3\] lp_pclr_i\[9\] lp_poison_i\[18\]
+      }
+      898.3 {
+        drain_req_i\[17\]
+      }
+      900.8 {
         drain_req_i\[331\]
       }
-      938.1 {
-        ret_rset_i\[17\]
+      901.6 {
+        ret_rset_i\[8\]
       }
-      942.5 {
-        drain_req_i\[326\] drain_req_i\[335\]
+      905.7 {
+        ret_rset_i\[6\] ret_rset_i\[9\]
       }
-      946.7 {
-        drain_req_i\[322\]
+      905.9 {
+        drain_req_i\[14\]
       }
-      947.0 {
+      908.6 {
+        lp_poison_i\[7\]
+      }
+      911.0 {
         drain_req_i\[329\]
       }
-      949.3 {
-        snp_req_i\[37\]
+      913.9 {
+        ret_rset_i\[2\] ret_rset_i\[3\]
       }
-      949.6 {
-        ret_rset_i\[13\]
+      917.2 {
+        drain_req_i\[5\] drain_req_i\[6\] drain_req_i\[7\] drain_req_i\[8\] drain_req_i\[10\]
+        drain_req_i\[12\] drain_req_i\[13\] drain_req_i\[15\] drain_req_i\[18\] drain_req_i\[23\]
+        drain_req_i\[24\] drain_req_i\[28\]
       }
-      951.6 {
-        snp_req_i\[19\]
+      917.3 {
+        drain_req_i\[335\]
       }
-      952.3 {
-        snp_req_i\[23\]
+      917.9 {
+        ret_rset_i\[0\] ret_rset_i\[22\]
       }
-      953.4 {
-        ret_rset_i\[11\]
+      921.0 {
+        drain_req_i\[30\]
       }
-      957.2 {
-        ret_rset_i\[21\]
+      922.6 {
+        snp_req_i\[17\]
       }
-      957.4 {
-        snp_req_i\[15\]
+      926.0 {
+        ret_rset_i\[1\]
       }
-      959.5 {
-        snp_req_i\[32\]
+      927.1 {
+        drain_req_i\[332\]
       }
-      960.4 {
-        drain_req_i\[321\]
+      937.0 {
+        pf_probe_i\[48\]
       }
-      960.8 {
-        cfg_i\[6\]
+      938.6 {
+        own_probe_i\[7\]
       }
-      963.6 {
-        snp_req_i\[13\] snp_req_i\[29\] snp_req_i\[33\]
-      }
-      964.7 {
-        ret_rset_i\[20\] ret_rset_i\[23\]
-      }
-      964.8 {
+      943.7 {
         drain_req_i\[325\]
       }
-      965.7 {
-        snp_req_i\[14\] snp_req_i\[42\]
+      945.9 {
+        ret_rset_i\[12\] ret_rset_i\[13\] ret_rset_i\[15\] ret_rset_i\[19\]
       }
-      965.9 {
-        snp_req_i\[34\]
+      946.0 {
+        snp_req_i\[14\]
       }
-      968.2 {
-        cfg_i\[7\]
-      }
-      968.4 {
+      946.6 {
         own_probe_i\[12\]
       }
-      969.2 {
-        drain_req_i\[333\]
-      }
-      970.1 {
-        snp_req_i\[35\]
-      }
-      972.0 {
-        snp_req_i\[27\]
-      }
-      974.1 {
-        snp_req_i\[40\]
-      }
-      974.3 {
-        snp_req_i\[28\]
-      }
-      974.6 {
-        snp_req_i\[24\]
-      }
-      976.2 {
-        snp_req_i\[41\]
-      }
-      976.7 {
-        own_probe_i\[7\] snp_req_i\[38\]
-      }
-      978.8 {
-        snp_req_i\[26\]
-      }
-      979.6 {
-        ret_rset_i\[16\]
-      }
-      982.7 {
-        snp_req_i\[12\] snp_req_i\[39\]
-      }
-      983.1 {
-        snp_req_i\[16\]
-      }
-      985.0 {
-        own_probe_i\[10\] snp_req_i\[36\]
-      }
-      985.2 {
-        snp_req_i\[21\]
-      }
-      986.8 {
+      948.7 {
         own_probe_i\[9\]
       }
-      987.2 {
-        snp_req_i\[22\] snp_req_i\[25\]
+      952.7 {
+        drain_req_i\[322\]
       }
-      989.4 {
-        snp_req_i\[11\]
+      952.8 {
+        snp_req_i\[19\]
       }
-      989.5 {
-        snp_req_i\[44\]
+      953.8 {
+        ret_rset_i\[17\] ret_rset_i\[18\] ret_rset_i\[20\]
       }
-      990.8 {
-        cfg_i\[3\]
+      954.8 {
+        drain_req_i\[302\]
       }
-      991.3 {
-        cfg_i\[5\]
+      955.9 {
+        snp_req_i\[26\] snp_req_i\[34\]
       }
-      991.5 {
-        snp_req_i\[45\]
+      958.7 {
+        drain_req_i\[303\]
       }
-      991.6 {
-        snp_req_i\[20\]
-      }
-      993.8 {
-        snp_req_i\[31\]
-      }
-      998.2 {
-        snp_req_i\[18\]
-      }
-      999.5 {
-        own_probe_i\[6\]
-      }
-      1000.5 {
-        snp_req_i\[30\]
-      }
-      1007.1 {
-        snp_req_i\[43\]
-      }
-      1007.8 {
+      960.2 {
         cfg_i\[2\]
       }
-      1018.5 {
-        own_probe_i\[11\]
+      961.5 {
+        ret_rset_i\[16\]
       }
-      1018.8 {
+      962.0 {
+        drain_req_i\[320\]
+      }
+      962.3 {
+        cfg_i\[6\]
+      }
+      962.6 {
+        snp_req_i\[15\]
+      }
+      962.9 {
+        snp_req_i\[12\] snp_req_i\[41\] snp_req_i\[44\]
+      }
+      963.3 {
+        drain_req_i\[304\]
+      }
+      965.2 {
+        drain_req_i\[321\]
+      }
+      965.4 {
+        ret_rset_i\[21\]
+      }
+      965.5 {
+        drain_req_i\[326\] snp_req_i\[24\]
+      }
+      969.1 {
+        snp_req_i\[13\]
+      }
+      969.2 {
+        ret_rset_i\[14\]
+      }
+      969.8 {
+        cfg_i\[7\]
+      }
+      971.8 {
+        snp_req_i\[23\] snp_req_i\[32\]
+      }
+      972.0 {
+        drain_req_i\[301\]
+      }
+      973.1 {
+        ret_rset_i\[23\]
+      }
+      973.6 {
+        snp_req_i\[28\] snp_req_i\[39\]
+      }
+      974.2 {
+        snp_req_i\[25\]
+      }
+      975.8 {
+        snp_req_i\[16\] snp_req_i\[20\] snp_req_i\[21\]
+      }
+      976.1 {
+        snp_req_i\[37\]
+      }
+      976.6 {
+        drain_req_i\[323\]
+      }
+      978.0 {
+        snp_req_i\[27\] snp_req_i\[36\]
+      }
+      980.2 {
+        snp_req_i\[18\]
+      }
+      981.9 {
         own_probe_i\[8\]
       }
-      1024.1 {
+      982.4 {
+        snp_req_i\[33\]
+      }
+      984.0 {
+        own_probe_i\[6\]
+      }
+      984.4 {
+        ret_rset_i\[11\]
+      }
+      984.7 {
+        snp_req_i\[31\]
+      }
+      984.9 {
+        snp_req_i\[38\]
+      }
+      986.1 {
+        own_probe_i\[10\]
+      }
+      986.8 {
+        snp_req_i\[11\]
+      }
+      988.1 {
+        own_probe_i\[11\]
+      }
+      989.2 {
+        snp_req_i\[22\]
+      }
+      991.5 {
+        snp_req_i\[35\] snp_req_i\[45\]
+      }
+      992.9 {
+        cfg_i\[5\]
+      }
+      993.6 {
+        snp_req_i\[40\]
+      }
+      993.7 {
+        snp_req_i\[42\]
+      }
+      998.2 {
+        snp_req_i\[29\]
+      }
+      1000.5 {
+        snp_req_i\[43\]
+      }
+      1000.8 {
+        cfg_i\[18\] cfg_i\[19\]
+      }
+      1005.0 {
+        snp_req_i\[30\]
+      }
+      1009.7 {
+        cfg_i\[3\]
+      }
+      1017.3 {
+        cfg_i\[17\]
+      }
+      1025.7 {
         cfg_i\[8\]
       }
-      1046.0 {
-        inst_req_i\[55\] inst_req_i\[59\]
+      1026.6 {
+        drain_req_i\[333\]
       }
-      1063.8 {
-        pf_probe_i\[10\] pf_probe_i\[12\]
+      1042.2 {
+        pf_probe_i\[11\]
       }
-      1064.9 {
-        inst_req_i\[2\] inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[6\] inst_req_i\[7\]
-        inst_req_i\[8\] inst_req_i\[9\] inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\]
+      1044.3 {
+        pf_probe_i\[12\]
+      }
+      1047.7 {
+        inst_req_i\[52\] inst_req_i\[53\] inst_req_i\[54\] inst_req_i\[56\] inst_req_i\[59\]
         scrub_req_i\[0\] scrub_req_i\[1\] scrub_req_i\[2\] scrub_req_i\[3\]
       }
-      1066.0 {
-        pf_probe_i\[6\]
+      1050.5 {
+        pf_probe_i\[7\]
       }
-      1070.5 {
-        pf_probe_i\[7\] pf_probe_i\[11\]
-      }
-      1075.7 {
-        pf_probe_i\[8\]
-      }
-      1077.9 {
-        pf_probe_i\[9\]
-      }
-      1083.4 {
-        inst_req_i\[5\] inst_req_i\[56\] inst_req_i\[57\] inst_req_i\[58\]
-      }
-      1087.9 {
+      1055.2 {
         cfg_i\[9\]
       }
-      1101.6 {
-        cfg_i\[1\] cfg_i\[23\] cfg_i\[24\] snp_req_i\[48\]
+      1055.3 {
+        pf_probe_i\[8\]
       }
-      1170.3 {
+      1056.7 {
+        pf_probe_i\[10\]
+      }
+      1057.1 {
+        pf_probe_i\[9\]
+      }
+      1063.7 {
+        pf_probe_i\[6\]
+      }
+      1066.6 {
+        inst_req_i\[3\] inst_req_i\[4\] inst_req_i\[6\] inst_req_i\[7\] inst_req_i\[8\]
+        inst_req_i\[9\] inst_req_i\[55\]
+      }
+      1085.2 {
+        cfg_i\[23\] inst_req_i\[2\] inst_req_i\[5\] inst_req_i\[57\] inst_req_i\[58\]
+      }
+      1103.4 {
+        cfg_i\[1\] cfg_i\[24\] snp_req_i\[48\]
+      }
+      1204.5 {
         drain_req_i\[1\]
       }
-      1248.4 {
-        drain_req_i\[336\] drain_req_i\[337\] drain_req_i\[338\] drain_req_i\[339\] snp_req_i\[49\]
+      1220.1 {
+        drain_req_i\[336\] drain_req_i\[338\]
       }
-      1277.6 {
+      1235.5 {
+        drain_req_i\[337\]
+      }
+      1250.5 {
+        drain_req_i\[339\] snp_req_i\[49\]
+      }
+      1279.7 {
         snp_req_i\[50\]
       }
-      1358.5 {
+      1360.8 {
         snp_req_i\[51\]
       }
-      1403.4 {
-        lp_pclr_i\[10\]
+      1376.6 {
+        prd_rsp_i\[265\] prd_rsp_i\[266\]
       }
-      1420.0 {
-        prd_rsp_i\[265\]
-      }
-      1426.4 {
+      1380.0 {
         prd_rsp_i\[267\]
       }
-      1432.8 {
+      1383.3 {
         prd_rsp_i\[264\]
       }
-      1439.2 {
-        prd_rsp_i\[266\]
-      }
-      1529.2 {
+      1470.3 {
         lp_pclr_i\[21\]
       }
-      1607.8 {
-        lp_tag_req_i\[17\] lp_tag_req_i\[28\]
+      1498.3 {
+        lp_pclr_i\[10\]
       }
-      1632.8 {
+      1625.3 {
+        lp_tag_req_i\[46\] lp_tag_req_i\[50\] lp_tag_req_i\[56\] lp_tag_req_i\[57\]
+        lp_tag_req_i\[60\] lp_tag_req_i\[67\]
+      }
+      1633.5 {
+        lp_tag_req_i\[43\] lp_tag_req_i\[48\] lp_tag_req_i\[52\] lp_tag_req_i\[53\]
+        lp_tag_req_i\[61\] lp_tag_req_i\[72\] lp_tag_req_i\[76\] lp_tag_req_i\[77\]
+      }
+      1641.7 {
         lp_tag_req_i\[0\] lp_tag_req_i\[1\] lp_tag_req_i\[2\] lp_tag_req_i\[3\] lp_tag_req_i\[4\]
         lp_tag_req_i\[5\] lp_tag_req_i\[6\] lp_tag_req_i\[7\] lp_tag_req_i\[8\] lp_tag_req_i\[9\]
         lp_tag_req_i\[10\] lp_tag_req_i\[11\] lp_tag_req_i\[12\] lp_tag_req_i\[13\]
-        lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[16\] lp_tag_req_i\[18\]
-        lp_tag_req_i\[19\] lp_tag_req_i\[20\] lp_tag_req_i\[21\] lp_tag_req_i\[22\]
-        lp_tag_req_i\[23\] lp_tag_req_i\[25\] lp_tag_req_i\[26\] lp_tag_req_i\[27\]
-        lp_tag_req_i\[29\] lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\]
-        lp_tag_req_i\[33\] lp_tag_req_i\[34\] lp_tag_req_i\[43\] lp_tag_req_i\[44\]
-        lp_tag_req_i\[45\] lp_tag_req_i\[46\] lp_tag_req_i\[47\] lp_tag_req_i\[48\]
-        lp_tag_req_i\[49\] lp_tag_req_i\[50\] lp_tag_req_i\[51\] lp_tag_req_i\[52\]
-        lp_tag_req_i\[53\] lp_tag_req_i\[54\] lp_tag_req_i\[55\] lp_tag_req_i\[56\]
-        lp_tag_req_i\[57\] lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[60\]
-        lp_tag_req_i\[61\] lp_tag_req_i\[62\] lp_tag_req_i\[63\] lp_tag_req_i\[64\]
-        lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[67\] lp_tag_req_i\[68\]
-        lp_tag_req_i\[69\] lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[72\]
-        lp_tag_req_i\[73\] lp_tag_req_i\[74\] lp_tag_req_i\[75\] lp_tag_req_i\[76\]
-        lp_tag_req_i\[77\]
+        lp_tag_req_i\[14\] lp_tag_req_i\[15\] lp_tag_req_i\[16\] lp_tag_req_i\[17\]
+        lp_tag_req_i\[18\] lp_tag_req_i\[19\] lp_tag_req_i\[20\] lp_tag_req_i\[21\]
+        lp_tag_req_i\[22\] lp_tag_req_i\[23\] lp_tag_req_i\[24\] lp_tag_req_i\[25\]
+        lp_tag_req_i\[26\] lp_tag_req_i\[27\] lp_tag_req_i\[28\] lp_tag_req_i\[29\]
+        lp_tag_req_i\[30\] lp_tag_req_i\[31\] lp_tag_req_i\[32\] lp_tag_req_i\[33\]
+        lp_tag_req_i\[34\] lp_tag_req_i\[44\] lp_tag_req_i\[45\] lp_tag_req_i\[47\]
+        lp_tag_req_i\[49\] lp_tag_req_i\[51\] lp_tag_req_i\[54\] lp_tag_req_i\[55\]
+        lp_tag_req_i\[58\] lp_tag_req_i\[59\] lp_tag_req_i\[62\] lp_tag_req_i\[63\]
+        lp_tag_req_i\[64\] lp_tag_req_i\[65\] lp_tag_req_i\[66\] lp_tag_req_i\[68\]
+        lp_tag_req_i\[69\] lp_tag_req_i\[70\] lp_tag_req_i\[71\] lp_tag_req_i\[73\]
+        lp_tag_req_i\[74\] lp_tag_req_i\[75\]
       }
-      1640.9 {
-        lp_tag_req_i\[24\]
-      }
-      1642.0 {
-        own_probe_i\[5\]
-      }
-      1655.8 {
+      1649.4 {
         lp_tag_req_i\[85\]
       }
-      1676.7 {
+      1677.6 {
         lp_tag_req_i\[42\]
       }
-      1768.6 {
-        inst_req_i\[0\] inst_req_i\[1\]
+      1733.7 {
+        own_probe_i\[5\]
+      }
+      1747.1 {
+        own_probe_i\[4\]
+      }
+      1766.6 {
+        own_probe_i\[3\]
       }
       1769.9 {
-        own_probe_i\[2\] own_probe_i\[4\]
+        inst_req_i\[0\] inst_req_i\[1\]
       }
-      1774.4 {
-        prd_rsp_i\[303\]
+      1770.6 {
+        prd_rsp_i\[483\]
       }
-      1776.7 {
-        prd_rsp_i\[274\] prd_rsp_i\[292\] prd_rsp_i\[327\]
+      1775.2 {
+        prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[518\]
       }
-      1780.0 {
-        prd_rsp_i\[276\] prd_rsp_i\[288\] prd_rsp_i\[291\] prd_rsp_i\[298\] prd_rsp_i\[301\]
-        prd_rsp_i\[305\] prd_rsp_i\[306\] prd_rsp_i\[313\] prd_rsp_i\[314\] prd_rsp_i\[316\]
-        prd_rsp_i\[318\] prd_rsp_i\[320\] prd_rsp_i\[323\] prd_rsp_i\[391\]
+      1776.2 {
+        prd_rsp_i\[486\]
       }
-      1780.9 {
-        prd_rsp_i\[282\]
+      1778.5 {
+        prd_rsp_i\[455\] prd_rsp_i\[463\] prd_rsp_i\[519\]
       }
-      1782.3 {
-        own_probe_i\[3\] prd_rsp_i\[326\]
+      1781.8 {
+        prd_rsp_i\[429\] prd_rsp_i\[443\] prd_rsp_i\[444\] prd_rsp_i\[447\] prd_rsp_i\[464\]
+        prd_rsp_i\[485\] prd_rsp_i\[498\] prd_rsp_i\[500\] prd_rsp_i\[501\] prd_rsp_i\[527\]
       }
-      1783.2 {
-        prd_rsp_i\[321\] prd_rsp_i\[352\]
+      1782.8 {
+        prd_rsp_i\[357\] prd_rsp_i\[507\] prd_rsp_i\[508\]
       }
-      1785.6 {
-        prd_rsp_i\[289\]
+      1783.8 {
+        prd_rsp_i\[365\] prd_rsp_i\[497\] prd_rsp_i\[506\]
       }
-      1786.4 {
-        prd_rsp_i\[405\]
-      }
-      1787.3 {
-        prd_rsp_i\[290\] prd_rsp_i\[300\] prd_rsp_i\[310\]
-      }
-      1788.8 {
-        prd_rsp_i\[463\]
-      }
-      1789.6 {
-        prd_rsp_i\[278\] prd_rsp_i\[283\] prd_rsp_i\[284\] prd_rsp_i\[293\] prd_rsp_i\[294\]
-        prd_rsp_i\[308\] prd_rsp_i\[309\] prd_rsp_i\[404\] prd_rsp_i\[409\]
-      }
-      1790.4 {
-        prd_rsp_i\[331\] prd_rsp_i\[332\] prd_rsp_i\[333\]
-      }
-      1792.0 {
-        prd_rsp_i\[336\]
-      }
-      1792.8 {
-        prd_rsp_i\[280\] prd_rsp_i\[285\] prd_rsp_i\[295\] prd_rsp_i\[304\] prd_rsp_i\[311\]
-        prd_rsp_i\[315\] prd_rsp_i\[319\] prd_rsp_i\[324\] prd_rsp_i\[358\] prd_rsp_i\[359\]
-      }
-      1793.6 {
-        prd_rsp_i\[307\]
-      }
-      1795.2 {
-        prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[429\] prd_rsp_i\[443\]
-        prd_rsp_i\[444\]
-      }
-      1796.0 {
-        prd_rsp_i\[281\] prd_rsp_i\[297\] prd_rsp_i\[334\] prd_rsp_i\[473\] prd_rsp_i\[498\]
-        prd_rsp_i\[503\]
-      }
-      1796.9 {
-        prd_rsp_i\[273\] prd_rsp_i\[275\] prd_rsp_i\[299\] prd_rsp_i\[302\] prd_rsp_i\[317\]
-        prd_rsp_i\[322\] prd_rsp_i\[325\] prd_rsp_i\[385\] prd_rsp_i\[390\]
-      }
-      1798.4 {
-        prd_rsp_i\[338\] prd_rsp_i\[357\] prd_rsp_i\[518\]
-      }
-      1799.1 {
-        prd_rsp_i\[361\] prd_rsp_i\[394\] prd_rsp_i\[396\] prd_rsp_i\[398\] prd_rsp_i\[402\]
-        prd_rsp_i\[415\] prd_rsp_i\[478\] prd_rsp_i\[504\] prd_rsp_i\[511\]
-      }
-      1800.1 {
-        prd_rsp_i\[370\] prd_rsp_i\[406\]
-      }
-      1801.5 {
-        prd_rsp_i\[342\] prd_rsp_i\[371\] prd_rsp_i\[456\] prd_rsp_i\[489\] prd_rsp_i\[497\]
-      }
-      1802.2 {
-        prd_rsp_i\[348\] prd_rsp_i\[425\]
-      }
-      1802.9 {
-        prd_rsp_i\[469\] prd_rsp_i\[474\] prd_rsp_i\[476\]
-      }
-      1803.3 {
-        prd_rsp_i\[337\] prd_rsp_i\[386\]
-      }
-      1804.0 {
-        prd_rsp_i\[472\]
-      }
-      1804.6 {
-        prd_rsp_i\[376\] prd_rsp_i\[395\] prd_rsp_i\[397\] prd_rsp_i\[410\] prd_rsp_i\[412\]
-        prd_rsp_i\[454\] prd_rsp_i\[457\] prd_rsp_i\[492\]
-      }
-      1805.3 {
-        prd_rsp_i\[369\] prd_rsp_i\[380\] prd_rsp_i\[431\] prd_rsp_i\[465\] prd_rsp_i\[519\]
-        prd_rsp_i\[521\]
-      }
-      1806.5 {
-        prd_rsp_i\[272\] prd_rsp_i\[277\] prd_rsp_i\[330\] prd_rsp_i\[335\] prd_rsp_i\[374\]
-        prd_rsp_i\[377\]
-      }
-      1807.8 {
-        prd_rsp_i\[356\] prd_rsp_i\[368\] prd_rsp_i\[462\] prd_rsp_i\[507\] prd_rsp_i\[508\]
+      1785.2 {
+        prd_rsp_i\[336\] prd_rsp_i\[338\] prd_rsp_i\[368\] prd_rsp_i\[370\] prd_rsp_i\[371\]
+        prd_rsp_i\[372\] prd_rsp_i\[373\] prd_rsp_i\[375\] prd_rsp_i\[376\] prd_rsp_i\[516\]
         prd_rsp_i\[517\]
       }
-      1808.4 {
-        prd_rsp_i\[451\] prd_rsp_i\[525\]
+      1786.1 {
+        prd_rsp_i\[342\] prd_rsp_i\[492\] prd_rsp_i\[511\]
       }
-      1809.6 {
-        prd_rsp_i\[279\] prd_rsp_i\[286\] prd_rsp_i\[296\] prd_rsp_i\[339\] prd_rsp_i\[353\]
-        prd_rsp_i\[354\] prd_rsp_i\[360\] prd_rsp_i\[362\] prd_rsp_i\[363\] prd_rsp_i\[364\]
-        prd_rsp_i\[378\] prd_rsp_i\[379\] prd_rsp_i\[387\] prd_rsp_i\[388\] prd_rsp_i\[400\]
-        prd_rsp_i\[471\]
+      1787.0 {
+        prd_rsp_i\[289\]
+      }
+      1788.4 {
+        prd_rsp_i\[274\] prd_rsp_i\[275\] prd_rsp_i\[333\] prd_rsp_i\[348\] prd_rsp_i\[351\]
+        prd_rsp_i\[356\] prd_rsp_i\[358\] prd_rsp_i\[359\] prd_rsp_i\[360\] prd_rsp_i\[361\]
+        prd_rsp_i\[395\] prd_rsp_i\[396\] prd_rsp_i\[397\] prd_rsp_i\[398\] prd_rsp_i\[399\]
+        prd_rsp_i\[404\] prd_rsp_i\[405\] prd_rsp_i\[406\] prd_rsp_i\[407\] prd_rsp_i\[408\]
+        prd_rsp_i\[409\] prd_rsp_i\[410\] prd_rsp_i\[411\] prd_rsp_i\[412\] prd_rsp_i\[413\]
+        prd_rsp_i\[414\] prd_rsp_i\[415\] prd_rsp_i\[456\] prd_rsp_i\[457\] prd_rsp_i\[524\]
+        prd_rsp_i\[525\]
+      }
+      1789.3 {
+        prd_rsp_i\[481\] prd_rsp_i\[495\] prd_rsp_i\[509\]
+      }
+      1789.9 {
+        prd_rsp_i\[379\] prd_rsp_i\[383\]
+      }
+      1790.2 {
+        prd_rsp_i\[454\]
+      }
+      1791.7 {
+        prd_rsp_i\[340\] prd_rsp_i\[345\] prd_rsp_i\[353\] prd_rsp_i\[354\] prd_rsp_i\[386\]
+        prd_rsp_i\[392\] prd_rsp_i\[393\] prd_rsp_i\[484\] prd_rsp_i\[493\] prd_rsp_i\[499\]
+        prd_rsp_i\[522\]
+      }
+      1792.6 {
+        prd_rsp_i\[323\] prd_rsp_i\[451\] prd_rsp_i\[489\]
+      }
+      1793.2 {
+        prd_rsp_i\[428\] prd_rsp_i\[432\] prd_rsp_i\[433\] prd_rsp_i\[448\] prd_rsp_i\[465\]
+      }
+      1794.9 {
+        prd_rsp_i\[355\] prd_rsp_i\[385\] prd_rsp_i\[468\] prd_rsp_i\[469\] prd_rsp_i\[470\]
+        prd_rsp_i\[480\] prd_rsp_i\[490\] prd_rsp_i\[494\] prd_rsp_i\[496\] prd_rsp_i\[505\]
+        prd_rsp_i\[512\] prd_rsp_i\[514\] prd_rsp_i\[515\]
+      }
+      1795.8 {
+        prd_rsp_i\[326\] prd_rsp_i\[419\] prd_rsp_i\[450\] prd_rsp_i\[462\]
+      }
+      1796.5 {
+        prd_rsp_i\[331\] prd_rsp_i\[337\] prd_rsp_i\[339\] prd_rsp_i\[362\] prd_rsp_i\[363\]
+        prd_rsp_i\[364\] prd_rsp_i\[366\] prd_rsp_i\[367\] prd_rsp_i\[374\] prd_rsp_i\[377\]
+        prd_rsp_i\[378\] prd_rsp_i\[381\] prd_rsp_i\[382\] prd_rsp_i\[390\] prd_rsp_i\[482\]
+      }
+      1798.2 {
+        prd_rsp_i\[307\] prd_rsp_i\[317\] prd_rsp_i\[389\] prd_rsp_i\[400\] prd_rsp_i\[401\]
+        prd_rsp_i\[403\] prd_rsp_i\[452\] prd_rsp_i\[453\] prd_rsp_i\[475\] prd_rsp_i\[504\]
+        prd_rsp_i\[513\] prd_rsp_i\[526\]
+      }
+      1799.8 {
+        prd_rsp_i\[273\] prd_rsp_i\[332\] prd_rsp_i\[341\] prd_rsp_i\[349\] prd_rsp_i\[350\]
+        prd_rsp_i\[523\]
+      }
+      1801.4 {
+        prd_rsp_i\[299\] prd_rsp_i\[302\] prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[422\]
+        prd_rsp_i\[423\] prd_rsp_i\[425\] prd_rsp_i\[435\] prd_rsp_i\[436\] prd_rsp_i\[437\]
+        prd_rsp_i\[439\] prd_rsp_i\[440\] prd_rsp_i\[459\] prd_rsp_i\[460\] prd_rsp_i\[479\]
+        prd_rsp_i\[521\]
+      }
+      1802.1 {
+        prd_rsp_i\[502\]
+      }
+      1803.0 {
+        prd_rsp_i\[343\] prd_rsp_i\[344\] prd_rsp_i\[346\] prd_rsp_i\[347\] prd_rsp_i\[352\]
+        prd_rsp_i\[387\] prd_rsp_i\[388\] prd_rsp_i\[394\]
+      }
+      1804.5 {
+        prd_rsp_i\[434\] prd_rsp_i\[449\] prd_rsp_i\[458\] prd_rsp_i\[461\] prd_rsp_i\[471\]
+      }
+      1805.3 {
+        prd_rsp_i\[329\]
+      }
+      1806.3 {
+        prd_rsp_i\[369\] prd_rsp_i\[380\] prd_rsp_i\[384\] prd_rsp_i\[391\] prd_rsp_i\[491\]
+        prd_rsp_i\[510\] prd_rsp_i\[520\]
+      }
+      1807.7 {
+        prd_rsp_i\[279\] prd_rsp_i\[285\] prd_rsp_i\[286\] prd_rsp_i\[430\] prd_rsp_i\[441\]
+        prd_rsp_i\[445\] prd_rsp_i\[472\] prd_rsp_i\[477\] prd_rsp_i\[487\] prd_rsp_i\[488\]
+        prd_rsp_i\[503\]
+      }
+      1808.4 {
+        prd_rsp_i\[272\] prd_rsp_i\[330\]
+      }
+      1809.2 {
+        drain_req_i\[221\]
+      }
+      1809.5 {
+        prd_rsp_i\[276\] prd_rsp_i\[282\] prd_rsp_i\[288\] prd_rsp_i\[292\] prd_rsp_i\[322\]
+        prd_rsp_i\[473\] prd_rsp_i\[474\] prd_rsp_i\[476\]
       }
       1810.8 {
-        prd_rsp_i\[351\] prd_rsp_i\[365\] prd_rsp_i\[466\] prd_rsp_i\[467\] prd_rsp_i\[483\]
+        prd_rsp_i\[287\] prd_rsp_i\[296\] prd_rsp_i\[328\] prd_rsp_i\[417\] prd_rsp_i\[427\]
+        prd_rsp_i\[442\] prd_rsp_i\[446\]
       }
-      1811.4 {
-        prd_rsp_i\[407\] prd_rsp_i\[413\] prd_rsp_i\[424\] prd_rsp_i\[438\] prd_rsp_i\[522\]
-        prd_rsp_i\[524\]
+      1811.5 {
+        prd_rsp_i\[325\]
       }
       1812.7 {
-        prd_rsp_i\[287\] prd_rsp_i\[312\] prd_rsp_i\[328\] prd_rsp_i\[329\] prd_rsp_i\[340\]
-        prd_rsp_i\[341\] prd_rsp_i\[343\] prd_rsp_i\[344\] prd_rsp_i\[399\] prd_rsp_i\[433\]
-        prd_rsp_i\[448\] prd_rsp_i\[453\] prd_rsp_i\[487\] prd_rsp_i\[488\] prd_rsp_i\[512\]
-        prd_rsp_i\[513\]
+        prd_rsp_i\[298\] prd_rsp_i\[303\] prd_rsp_i\[313\] prd_rsp_i\[314\] prd_rsp_i\[318\]
+        prd_rsp_i\[321\] prd_rsp_i\[327\] prd_rsp_i\[402\] prd_rsp_i\[418\] prd_rsp_i\[424\]
+        prd_rsp_i\[438\]
       }
-      1813.3 {
-        prd_rsp_i\[510\]
+      1814.0 {
+        prd_rsp_i\[312\] prd_rsp_i\[335\] prd_rsp_i\[426\]
       }
-      1813.9 {
-        prd_rsp_i\[485\] prd_rsp_i\[486\] prd_rsp_i\[500\] prd_rsp_i\[501\]
+      1817.1 {
+        prd_rsp_i\[277\] prd_rsp_i\[284\]
       }
-      1815.8 {
-        prd_rsp_i\[345\] prd_rsp_i\[381\] prd_rsp_i\[382\] prd_rsp_i\[383\] prd_rsp_i\[392\]
-        prd_rsp_i\[401\] prd_rsp_i\[403\] prd_rsp_i\[411\] prd_rsp_i\[477\] prd_rsp_i\[479\]
-        prd_rsp_i\[496\] prd_rsp_i\[502\]
+      1819.0 {
+        prd_rsp_i\[280\] prd_rsp_i\[416\] prd_rsp_i\[478\]
       }
-      1816.9 {
-        prd_rsp_i\[408\] prd_rsp_i\[414\] prd_rsp_i\[447\] prd_rsp_i\[464\] prd_rsp_i\[495\]
-        prd_rsp_i\[509\] prd_rsp_i\[527\]
+      1822.1 {
+        prd_rsp_i\[281\] prd_rsp_i\[295\] prd_rsp_i\[306\] prd_rsp_i\[310\] prd_rsp_i\[311\]
+        prd_rsp_i\[334\] prd_rsp_i\[431\]
       }
-      1817.5 {
-        prd_rsp_i\[442\]
+      1823.2 {
+        prd_rsp_i\[309\]
       }
-      1817.6 {
-        drain_req_i\[223\]
+      1825.2 {
+        prd_rsp_i\[278\] prd_rsp_i\[294\] prd_rsp_i\[297\]
       }
-      1818.9 {
-        prd_rsp_i\[347\] prd_rsp_i\[349\] prd_rsp_i\[366\] prd_rsp_i\[367\] prd_rsp_i\[393\]
-        prd_rsp_i\[420\] prd_rsp_i\[421\] prd_rsp_i\[422\] prd_rsp_i\[430\] prd_rsp_i\[432\]
-        prd_rsp_i\[435\] prd_rsp_i\[436\] prd_rsp_i\[437\] prd_rsp_i\[440\]
+      1828.3 {
+        prd_rsp_i\[283\] prd_rsp_i\[293\] prd_rsp_i\[308\] prd_rsp_i\[316\] prd_rsp_i\[320\]
       }
-      1820.0 {
-        prd_rsp_i\[516\]
+      1829.2 {
+        prd_rsp_i\[301\]
       }
-      1820.5 {
-        prd_rsp_i\[416\] prd_rsp_i\[418\] prd_rsp_i\[449\] prd_rsp_i\[481\]
+      1831.3 {
+        prd_rsp_i\[315\] prd_rsp_i\[319\] prd_rsp_i\[324\]
       }
-      1822.0 {
-        prd_rsp_i\[346\] prd_rsp_i\[350\] prd_rsp_i\[355\] prd_rsp_i\[384\] prd_rsp_i\[389\]
-        prd_rsp_i\[445\] prd_rsp_i\[450\] prd_rsp_i\[482\] prd_rsp_i\[520\] prd_rsp_i\[523\]
-        prd_rsp_i\[526\]
+      1832.2 {
+        prd_rsp_i\[304\]
       }
-      1823.0 {
-        prd_rsp_i\[455\]
+      1840.4 {
+        prd_rsp_i\[291\] prd_rsp_i\[305\]
       }
-      1823.4 {
-        prd_rsp_i\[459\]
+      1843.3 {
+        prd_rsp_i\[290\] prd_rsp_i\[300\]
       }
-      1825.0 {
-        prd_rsp_i\[423\] prd_rsp_i\[446\] prd_rsp_i\[468\] prd_rsp_i\[470\] prd_rsp_i\[475\]
-        prd_rsp_i\[484\] prd_rsp_i\[499\] prd_rsp_i\[505\]
+      1869.2 {
+        drain_req_i\[156\]
       }
-      1826.0 {
-        prd_rsp_i\[506\]
-      }
-      1828.1 {
-        prd_rsp_i\[427\] prd_rsp_i\[439\] prd_rsp_i\[452\] prd_rsp_i\[480\] prd_rsp_i\[490\]
-        prd_rsp_i\[493\] prd_rsp_i\[494\]
-      }
-      1831.1 {
-        prd_rsp_i\[426\] prd_rsp_i\[441\]
-      }
-      1834.1 {
-        prd_rsp_i\[428\]
-      }
-      1837.0 {
-        prd_rsp_i\[434\] prd_rsp_i\[514\]
-      }
-      1840.0 {
-        prd_rsp_i\[460\] prd_rsp_i\[461\]
-      }
-      1846.3 {
-        prd_rsp_i\[419\]
-      }
-      1848.7 {
-        prd_rsp_i\[417\] prd_rsp_i\[491\] prd_rsp_i\[515\]
-      }
-      1849.5 {
+      1871.7 {
         txn_next_i\[6\]
       }
-      1851.6 {
-        prd_rsp_i\[458\]
+      1874.3 {
+        own_probe_i\[2\]
       }
-      1881.0 {
-        drain_req_i\[39\] drain_req_i\[227\] drain_req_i\[243\]
-      }
-      1885.0 {
+      1876.7 {
         txn_next_i\[17\]
       }
-      1885.9 {
-        drain_req_i\[40\]
+      1879.3 {
+        drain_req_i\[73\]
       }
-      1890.7 {
-        drain_req_i\[85\] drain_req_i\[89\] drain_req_i\[93\] drain_req_i\[179\] drain_req_i\[217\]
-        drain_req_i\[228\]
+      1884.2 {
+        drain_req_i\[153\]
       }
-      1895.5 {
-        drain_req_i\[37\] drain_req_i\[38\] drain_req_i\[52\] drain_req_i\[86\] drain_req_i\[88\]
-        drain_req_i\[91\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[99\]
-        drain_req_i\[135\] drain_req_i\[151\] drain_req_i\[159\] drain_req_i\[160\]
-        drain_req_i\[216\] drain_req_i\[287\]
+      1886.4 {
+        snp_req_i\[3\]
       }
-      1899.1 {
+      1891.3 {
+        snp_req_i\[2\]
+      }
+      1894.0 {
+        drain_req_i\[233\]
+      }
+      1898.8 {
+        drain_req_i\[75\] drain_req_i\[76\]
+      }
+      1900.8 {
         snp_req_i\[46\]
       }
-      1900.2 {
-        drain_req_i\[48\] drain_req_i\[54\] drain_req_i\[67\] drain_req_i\[75\] drain_req_i\[184\]
-        drain_req_i\[208\] drain_req_i\[215\] drain_req_i\[281\]
+      1903.5 {
+        drain_req_i\[70\] drain_req_i\[71\] drain_req_i\[133\] drain_req_i\[134\] drain_req_i\[135\]
+        drain_req_i\[137\] drain_req_i\[139\] drain_req_i\[140\] drain_req_i\[167\]
+        drain_req_i\[168\] drain_req_i\[170\] drain_req_i\[171\] drain_req_i\[172\]
+        drain_req_i\[231\] drain_req_i\[232\]
       }
-      1904.9 {
-        drain_req_i\[44\] drain_req_i\[45\] drain_req_i\[46\] drain_req_i\[51\] drain_req_i\[94\]
-        drain_req_i\[98\] drain_req_i\[101\] drain_req_i\[102\] drain_req_i\[105\]
-        drain_req_i\[107\] drain_req_i\[110\] drain_req_i\[112\] drain_req_i\[113\]
-        drain_req_i\[115\] drain_req_i\[128\] drain_req_i\[132\] drain_req_i\[137\]
-        drain_req_i\[153\] drain_req_i\[161\] drain_req_i\[167\] drain_req_i\[168\]
-        drain_req_i\[177\] drain_req_i\[180\] drain_req_i\[192\] drain_req_i\[197\]
-        drain_req_i\[225\] drain_req_i\[226\] drain_req_i\[229\] drain_req_i\[238\]
-        drain_req_i\[241\] drain_req_i\[242\] drain_req_i\[244\] drain_req_i\[245\]
-        drain_req_i\[246\] drain_req_i\[247\] drain_req_i\[266\] drain_req_i\[283\]
-        drain_req_i\[289\] drain_req_i\[291\]
+      1908.2 {
+        drain_req_i\[266\]
       }
-      1909.5 {
-        drain_req_i\[42\] drain_req_i\[47\] drain_req_i\[49\] drain_req_i\[50\] drain_req_i\[53\]
-        drain_req_i\[57\] drain_req_i\[58\] drain_req_i\[59\] drain_req_i\[60\] drain_req_i\[62\]
-        drain_req_i\[63\] drain_req_i\[64\] drain_req_i\[65\] drain_req_i\[69\] drain_req_i\[70\]
-        drain_req_i\[71\] drain_req_i\[73\] drain_req_i\[79\] drain_req_i\[80\] drain_req_i\[81\]
-        drain_req_i\[82\] drain_req_i\[84\] drain_req_i\[87\] drain_req_i\[90\] drain_req_i\[92\]
-        drain_req_i\[100\] drain_req_i\[104\] drain_req_i\[108\] drain_req_i\[109\]
-        drain_req_i\[114\] drain_req_i\[118\] drain_req_i\[119\] drain_req_i\[120\]
-        drain_req_i\[123\] drain_req_i\[124\] drain_req_i\[129\] drain_req_i\[130\]
-        drain_req_i\[131\] drain_req_i\[134\] drain_req_i\[136\] drain_req_i\[138\]
-        drain_req_i\[140\] drain_req_i\[143\] drain_req_i\[144\] drain_req_i\[145\]
-        drain_req_i\[147\] drain_req_i\[152\] drain_req_i\[155\] drain_req_i\[162\]
-        drain_req_i\[164\] drain_req_i\[169\] drain_req_i\[170\] drain_req_i\[171\]
-        drain_req_i\[174\] drain_req_i\[175\] drain_req_i\[176\] drain_req_i\[178\]
-        drain_req_i\[181\] drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[185\]
-        drain_req_i\[186\] drain_req_i\[187\] drain_req_i\[190\] drain_req_i\[191\]
-        drain_req_i\[193\] drain_req_i\[194\] drain_req_i\[198\] drain_req_i\[199\]
-        drain_req_i\[201\] drain_req_i\[202\] drain_req_i\[203\] drain_req_i\[204\]
-        drain_req_i\[209\] drain_req_i\[211\] drain_req_i\[212\] drain_req_i\[219\]
-        drain_req_i\[224\] drain_req_i\[231\] drain_req_i\[232\] drain_req_i\[234\]
-        drain_req_i\[235\] drain_req_i\[236\] drain_req_i\[237\] drain_req_i\[239\]
-        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[250\] drain_req_i\[251\]
-        drain_req_i\[252\] drain_req_i\[255\] drain_req_i\[257\] drain_req_i\[259\]
-        drain_req_i\[260\] drain_req_i\[262\] drain_req_i\[263\] drain_req_i\[264\]
-        drain_req_i\[265\] drain_req_i\[267\] drain_req_i\[268\] drain_req_i\[271\]
-        drain_req_i\[274\] drain_req_i\[275\] drain_req_i\[276\] drain_req_i\[279\]
-        drain_req_i\[280\] drain_req_i\[282\] drain_req_i\[288\] drain_req_i\[290\]
+      1912.8 {
+        drain_req_i\[72\] drain_req_i\[74\] drain_req_i\[166\] drain_req_i\[169\] drain_req_i\[198\]
       }
-      1913.0 {
-        snp_req_i\[2\] snp_req_i\[3\]
-      }
-      1914.1 {
-        drain_req_i\[3\]
-      }
-      1918.6 {
-        drain_req_i\[103\] drain_req_i\[139\] drain_req_i\[148\] drain_req_i\[154\]
-        drain_req_i\[163\] drain_req_i\[165\] drain_req_i\[218\] drain_req_i\[220\]
-        drain_req_i\[273\] drain_req_i\[284\] drain_req_i\[292\]
-      }
-      1923.1 {
-        drain_req_i\[41\] drain_req_i\[43\] drain_req_i\[55\] drain_req_i\[56\] drain_req_i\[61\]
-        drain_req_i\[66\] drain_req_i\[68\] drain_req_i\[72\] drain_req_i\[74\] drain_req_i\[76\]
-        drain_req_i\[77\] drain_req_i\[78\] drain_req_i\[83\] drain_req_i\[106\] drain_req_i\[111\]
-        drain_req_i\[116\] drain_req_i\[117\] drain_req_i\[121\] drain_req_i\[122\]
-        drain_req_i\[125\] drain_req_i\[126\] drain_req_i\[127\] drain_req_i\[146\]
-        drain_req_i\[156\] drain_req_i\[172\] drain_req_i\[173\] drain_req_i\[188\]
-        drain_req_i\[189\] drain_req_i\[195\] drain_req_i\[196\] drain_req_i\[200\]
-        drain_req_i\[207\] drain_req_i\[210\] drain_req_i\[213\] drain_req_i\[221\]
-        drain_req_i\[233\] drain_req_i\[240\] drain_req_i\[253\] drain_req_i\[254\]
-        drain_req_i\[256\] drain_req_i\[258\] drain_req_i\[272\] drain_req_i\[277\]
+      1921.9 {
+        drain_req_i\[136\] drain_req_i\[138\] drain_req_i\[201\] drain_req_i\[234\]
         drain_req_i\[293\]
       }
-      1927.5 {
-        drain_req_i\[141\] drain_req_i\[150\] drain_req_i\[157\] drain_req_i\[158\]
-        drain_req_i\[269\] drain_req_i\[270\]
+      1926.4 {
+        drain_req_i\[3\]
       }
-      1931.9 {
-        drain_req_i\[133\] drain_req_i\[149\] drain_req_i\[166\] drain_req_i\[214\]
-        drain_req_i\[261\] drain_req_i\[285\] drain_req_i\[286\]
+      1935.2 {
+        drain_req_i\[130\] drain_req_i\[165\]
       }
-      1935.1 {
+      1937.0 {
         snp_req_i\[47\]
       }
-      1940.5 {
-        drain_req_i\[142\] drain_req_i\[205\] drain_req_i\[206\] drain_req_i\[230\]
-        drain_req_i\[278\]
+      1943.9 {
+        drain_req_i\[69\]
       }
-      1944.7 {
-        drain_req_i\[222\]
+      1960.6 {
+        drain_req_i\[44\] drain_req_i\[49\] drain_req_i\[53\] drain_req_i\[55\] drain_req_i\[60\]
+        drain_req_i\[62\] drain_req_i\[77\] drain_req_i\[79\] drain_req_i\[81\] drain_req_i\[83\]
+        drain_req_i\[88\] drain_req_i\[90\] drain_req_i\[92\] drain_req_i\[94\] drain_req_i\[100\]
+        drain_req_i\[104\] drain_req_i\[113\] drain_req_i\[125\] drain_req_i\[127\]
+        drain_req_i\[128\] drain_req_i\[131\] drain_req_i\[132\] drain_req_i\[141\]
+        drain_req_i\[143\] drain_req_i\[146\] drain_req_i\[147\] drain_req_i\[148\]
+        drain_req_i\[149\] drain_req_i\[152\] drain_req_i\[155\] drain_req_i\[157\]
+        drain_req_i\[159\] drain_req_i\[161\] drain_req_i\[164\] drain_req_i\[173\]
+        drain_req_i\[174\] drain_req_i\[176\] drain_req_i\[177\] drain_req_i\[179\]
+        drain_req_i\[182\] drain_req_i\[183\] drain_req_i\[184\] drain_req_i\[193\]
+        drain_req_i\[194\] drain_req_i\[197\] drain_req_i\[199\] drain_req_i\[200\]
+        drain_req_i\[203\] drain_req_i\[204\] drain_req_i\[205\] drain_req_i\[206\]
+        drain_req_i\[208\] drain_req_i\[209\] drain_req_i\[211\] drain_req_i\[212\]
+        drain_req_i\[213\] drain_req_i\[214\] drain_req_i\[218\] drain_req_i\[219\]
+        drain_req_i\[220\] drain_req_i\[223\] drain_req_i\[225\] drain_req_i\[226\]
+        drain_req_i\[230\] drain_req_i\[239\] drain_req_i\[250\] drain_req_i\[251\]
+        drain_req_i\[252\] drain_req_i\[256\] drain_req_i\[262\] drain_req_i\[263\]
+        drain_req_i\[264\] drain_req_i\[265\] drain_req_i\[267\] drain_req_i\[268\]
+        drain_req_i\[270\] drain_req_i\[271\] drain_req_i\[272\] drain_req_i\[274\]
+        drain_req_i\[275\] drain_req_i\[278\] drain_req_i\[280\] drain_req_i\[281\]
+        drain_req_i\[283\] drain_req_i\[284\] drain_req_i\[290\]
       }
-      2014.0 {
-        pf_probe_i\[16\] pf_probe_i\[18\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[43\]
+      1968.7 {
+        drain_req_i\[277\]
+      }
+      1980.5 {
+        drain_req_i\[37\] drain_req_i\[38\] drain_req_i\[39\] drain_req_i\[40\] drain_req_i\[41\]
+        drain_req_i\[43\] drain_req_i\[45\] drain_req_i\[47\] drain_req_i\[48\] drain_req_i\[50\]
+        drain_req_i\[51\] drain_req_i\[52\] drain_req_i\[54\] drain_req_i\[56\] drain_req_i\[57\]
+        drain_req_i\[58\] drain_req_i\[59\] drain_req_i\[61\] drain_req_i\[63\] drain_req_i\[64\]
+        drain_req_i\[65\] drain_req_i\[67\] drain_req_i\[68\] drain_req_i\[78\] drain_req_i\[80\]
+        drain_req_i\[84\] drain_req_i\[85\] drain_req_i\[86\] drain_req_i\[89\] drain_req_i\[91\]
+        drain_req_i\[93\] drain_req_i\[95\] drain_req_i\[96\] drain_req_i\[97\] drain_req_i\[101\]
+        drain_req_i\[102\] drain_req_i\[103\] drain_req_i\[105\] drain_req_i\[107\]
+        drain_req_i\[110\] drain_req_i\[111\] drain_req_i\[112\] drain_req_i\[114\]
+        drain_req_i\[115\] drain_req_i\[116\] drain_req_i\[118\] drain_req_i\[119\]
+        drain_req_i\[120\] drain_req_i\[122\] drain_req_i\[123\] drain_req_i\[124\]
+        drain_req_i\[126\] drain_req_i\[142\] drain_req_i\[144\] drain_req_i\[145\]
+        drain_req_i\[150\] drain_req_i\[151\] drain_req_i\[154\] drain_req_i\[158\]
+        drain_req_i\[160\] drain_req_i\[162\] drain_req_i\[163\] drain_req_i\[175\]
+        drain_req_i\[180\] drain_req_i\[185\] drain_req_i\[186\] drain_req_i\[195\]
+        drain_req_i\[210\] drain_req_i\[215\] drain_req_i\[216\] drain_req_i\[217\]
+        drain_req_i\[222\] drain_req_i\[224\] drain_req_i\[228\] drain_req_i\[235\]
+        drain_req_i\[236\] drain_req_i\[240\] drain_req_i\[241\] drain_req_i\[242\]
+        drain_req_i\[243\] drain_req_i\[244\] drain_req_i\[246\] drain_req_i\[247\]
+        drain_req_i\[248\] drain_req_i\[249\] drain_req_i\[254\] drain_req_i\[257\]
+        drain_req_i\[258\] drain_req_i\[259\] drain_req_i\[260\] drain_req_i\[273\]
+        drain_req_i\[276\] drain_req_i\[288\] drain_req_i\[289\] drain_req_i\[291\]
+        drain_req_i\[292\]
+      }
+      1984.4 {
+        drain_req_i\[42\] drain_req_i\[46\] drain_req_i\[66\] drain_req_i\[82\] drain_req_i\[87\]
+        drain_req_i\[98\] drain_req_i\[99\] drain_req_i\[106\] drain_req_i\[108\] drain_req_i\[109\]
+        drain_req_i\[117\] drain_req_i\[121\] drain_req_i\[129\] drain_req_i\[178\]
+        drain_req_i\[181\] drain_req_i\[187\] drain_req_i\[188\] drain_req_i\[189\]
+        drain_req_i\[190\] drain_req_i\[191\] drain_req_i\[192\] drain_req_i\[196\]
+        drain_req_i\[202\] drain_req_i\[207\] drain_req_i\[227\] drain_req_i\[229\]
+        drain_req_i\[237\] drain_req_i\[238\] drain_req_i\[245\] drain_req_i\[253\]
+        drain_req_i\[255\] drain_req_i\[261\] drain_req_i\[269\] drain_req_i\[279\]
+        drain_req_i\[282\] drain_req_i\[285\] drain_req_i\[286\] drain_req_i\[287\]
+      }
+      2006.8 {
+        drain_req_i\[0\]
       }
       2017.5 {
-        pf_probe_i\[0\] pf_probe_i\[1\] pf_probe_i\[13\] pf_probe_i\[15\] pf_probe_i\[17\]
-        pf_probe_i\[19\] pf_probe_i\[21\] pf_probe_i\[22\] pf_probe_i\[25\] pf_probe_i\[27\]
-        pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\] pf_probe_i\[31\] pf_probe_i\[32\]
-        pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[36\] pf_probe_i\[37\] pf_probe_i\[38\]
-        pf_probe_i\[39\] pf_probe_i\[41\] pf_probe_i\[42\] pf_probe_i\[44\] pf_probe_i\[45\]
+        pf_probe_i\[0\] pf_probe_i\[1\] pf_probe_i\[13\] pf_probe_i\[14\] pf_probe_i\[15\]
+        pf_probe_i\[16\] pf_probe_i\[17\] pf_probe_i\[18\] pf_probe_i\[19\] pf_probe_i\[20\]
+        pf_probe_i\[21\] pf_probe_i\[22\] pf_probe_i\[23\] pf_probe_i\[24\] pf_probe_i\[25\]
+        pf_probe_i\[26\] pf_probe_i\[27\] pf_probe_i\[28\] pf_probe_i\[29\] pf_probe_i\[30\]
+        pf_probe_i\[31\] pf_probe_i\[32\] pf_probe_i\[33\] pf_probe_i\[34\] pf_probe_i\[35\]
+        pf_probe_i\[36\] pf_probe_i\[37\] pf_probe_i\[38\] pf_probe_i\[39\] pf_probe_i\[40\]
+        pf_probe_i\[41\] pf_probe_i\[42\] pf_probe_i\[43\] pf_probe_i\[44\] pf_probe_i\[45\]
         pf_probe_i\[46\] pf_probe_i\[47\]
       }
-      2024.4 {
-        drain_req_i\[0\] own_probe_i\[1\]
+      2063.6 {
+        own_probe_i\[42\]
       }
-      2027.8 {
-        pf_probe_i\[14\] pf_probe_i\[20\] pf_probe_i\[26\] pf_probe_i\[35\] pf_probe_i\[40\]
+      2066.7 {
+        own_probe_i\[13\] own_probe_i\[14\] own_probe_i\[15\] own_probe_i\[16\] own_probe_i\[17\]
+        own_probe_i\[18\] own_probe_i\[19\] own_probe_i\[20\] own_probe_i\[21\] own_probe_i\[22\]
+        own_probe_i\[23\] own_probe_i\[24\] own_probe_i\[25\] own_probe_i\[26\] own_probe_i\[27\]
+        own_probe_i\[28\] own_probe_i\[29\] own_probe_i\[30\] own_probe_i\[31\] own_probe_i\[32\]
+        own_probe_i\[33\] own_probe_i\[34\] own_probe_i\[35\] own_probe_i\[36\] own_probe_i\[37\]
+        own_probe_i\[38\] own_probe_i\[40\] own_probe_i\[41\] own_probe_i\[43\] own_probe_i\[44\]
+        own_probe_i\[45\] own_probe_i\[46\] own_probe_i\[47\]
       }
-      2066.1 {
-        own_probe_i\[13\] own_probe_i\[15\] own_probe_i\[17\] own_probe_i\[18\] own_probe_i\[19\]
-        own_probe_i\[20\] own_probe_i\[21\] own_probe_i\[22\] own_probe_i\[23\] own_probe_i\[26\]
-        own_probe_i\[27\] own_probe_i\[29\] own_probe_i\[31\] own_probe_i\[32\] own_probe_i\[33\]
-        own_probe_i\[34\] own_probe_i\[35\] own_probe_i\[37\] own_probe_i\[38\] own_probe_i\[39\]
-        own_probe_i\[43\] own_probe_i\[46\]
+      2069.7 {
+        own_probe_i\[0\] own_probe_i\[1\]
       }
-      2069.1 {
-        own_probe_i\[14\] own_probe_i\[28\] own_probe_i\[40\] own_probe_i\[47\]
+      2101.5 {
+        own_probe_i\[39\]
       }
-      2072.1 {
-        own_probe_i\[0\] own_probe_i\[16\] own_probe_i\[24\] own_probe_i\[25\] own_probe_i\[30\]
-        own_probe_i\[36\] own_probe_i\[41\] own_probe_i\[42\] own_probe_i\[44\] own_probe_i\[45\]
-      }
-      2147.6 {
-        inst_rd_data_i\[77\] inst_rd_data_i\[87\] inst_rd_data_i\[93\] inst_rd_data_i\[101\]
-        inst_rd_data_i\[119\] inst_rd_data_i\[249\] inst_rd_data_i\[251\]
-      }
-      2152.2 {
-        inst_rd_data_i\[78\] inst_rd_data_i\[79\] inst_rd_data_i\[80\] inst_rd_data_i\[81\]
-        inst_rd_data_i\[82\] inst_rd_data_i\[84\] inst_rd_data_i\[85\] inst_rd_data_i\[86\]
-        inst_rd_data_i\[89\] inst_rd_data_i\[90\] inst_rd_data_i\[91\] inst_rd_data_i\[92\]
-        inst_rd_data_i\[94\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[97\]
-        inst_rd_data_i\[99\] inst_rd_data_i\[102\] inst_rd_data_i\[104\] inst_rd_data_i\[105\]
-        inst_rd_data_i\[106\] inst_rd_data_i\[107\] inst_rd_data_i\[108\] inst_rd_data_i\[109\]
-        inst_rd_data_i\[111\] inst_rd_data_i\[112\] inst_rd_data_i\[113\] inst_rd_data_i\[114\]
-        inst_rd_data_i\[115\] inst_rd_data_i\[116\] inst_rd_data_i\[117\] inst_rd_data_i\[121\]
-        inst_rd_data_i\[122\] inst_rd_data_i\[124\] inst_rd_data_i\[125\] inst_rd_data_i\[126\]
-        inst_rd_data_i\[127\] inst_rd_data_i\[129\] inst_rd_data_i\[130\] inst_rd_data_i\[131\]
-        inst_rd_data_i\[132\] inst_rd_data_i\[133\] inst_rd_data_i\[134\] inst_rd_data_i\[135\]
-        inst_rd_data_i\[136\] inst_rd_data_i\[137\] inst_rd_data_i\[138\] inst_rd_data_i\[139\]
-        inst_rd_data_i\[140\] inst_rd_data_i\[142\] inst_rd_data_i\[143\] inst_rd_data_i\[144\]
-        inst_rd_data_i\[145\] inst_rd_data_i\[147\] inst_rd_data_i\[148\] inst_rd_data_i\[149\]
-        inst_rd_data_i\[152\] inst_rd_data_i\[153\] inst_rd_data_i\[154\] inst_rd_data_i\[155\]
-        inst_rd_data_i\[156\] inst_rd_data_i\[157\] inst_rd_data_i\[158\] inst_rd_data_i\[159\]
-        inst_rd_data_i\[160\] inst_rd_data_i\[162\] inst_rd_data_i\[163\] inst_rd_data_i\[165\]
-        inst_rd_data_i\[166\] inst_rd_data_i\[169\] inst_rd_data_i\[170\] inst_rd_data_i\[171\]
-        inst_rd_data_i\[174\] inst_rd_data_i\[175\] inst_rd_data_i\[176\] inst_rd_data_i\[178\]
-        inst_rd_data_i\[179\] inst_rd_data_i\[180\] inst_rd_data_i\[181\] inst_rd_data_i\[182\]
-        inst_rd_data_i\[183\] inst_rd_data_i\[184\] inst_rd_data_i\[185\] inst_rd_data_i\[186\]
-        inst_rd_data_i\[187\] inst_rd_data_i\[188\] inst_rd_data_i\[190\] inst_rd_data_i\[191\]
-        inst_rd_data_i\[192\] inst_rd_data_i\[194\] inst_rd_data_i\[195\] inst_rd_data_i\[196\]
-        inst_rd_data_i\[198\] inst_rd_data_i\[199\] inst_rd_data_i\[200\] inst_rd_data_i\[201\]
-        inst_rd_data_i\[202\] inst_rd_data_i\[203\] inst_rd_data_i\[204\] inst_rd_data_i\[205\]
-        inst_rd_data_i\[206\] inst_rd_data_i\[207\] inst_rd_data_i\[208\] inst_rd_data_i\[210\]
-        inst_rd_data_i\[211\] inst_rd_data_i\[212\] inst_rd_data_i\[213\] inst_rd_data_i\[214\]
-        inst_rd_data_i\[216\] inst_rd_data_i\[217\] inst_rd_data_i\[219\] inst_rd_data_i\[220\]
-        inst_rd_data_i\[221\] inst_rd_data_i\[222\] inst_rd_data_i\[223\] inst_rd_data_i\[224\]
-        inst_rd_data_i\[225\] inst_rd_data_i\[226\] inst_rd_data_i\[231\] inst_rd_data_i\[232\]
-        inst_rd_data_i\[233\] inst_rd_data_i\[234\] inst_rd_data_i\[235\] inst_rd_data_i\[236\]
-        inst_rd_data_i\[237\] inst_rd_data_i\[240\] inst_rd_data_i\[241\] inst_rd_data_i\[243\]
-        inst_rd_data_i\[245\] inst_rd_data_i\[246\] inst_rd_data_i\[247\] inst_rd_data_i\[248\]
-        inst_rd_data_i\[252\] inst_rd_data_i\[253\] inst_rd_data_i\[254\] inst_rd_data_i\[255\]
-      }
-      2154.5 {
-        inst_rd_data_i\[9\] inst_rd_data_i\[24\] inst_rd_data_i\[45\] inst_rd_data_i\[57\]
-        inst_rd_data_i\[197\]
-      }
-      2156.7 {
-        inst_rd_data_i\[75\]
-      }
-      2159.0 {
-        inst_rd_data_i\[83\] inst_rd_data_i\[103\] inst_rd_data_i\[123\] inst_rd_data_i\[141\]
-        inst_rd_data_i\[151\] inst_rd_data_i\[161\] inst_rd_data_i\[167\] inst_rd_data_i\[173\]
-        inst_rd_data_i\[177\] inst_rd_data_i\[189\] inst_rd_data_i\[193\] inst_rd_data_i\[209\]
-        inst_rd_data_i\[215\] inst_rd_data_i\[227\] inst_rd_data_i\[229\] inst_rd_data_i\[239\]
-      }
-      2161.2 {
-        inst_rd_data_i\[76\] inst_rd_data_i\[88\] inst_rd_data_i\[98\] inst_rd_data_i\[100\]
-        inst_rd_data_i\[110\] inst_rd_data_i\[118\] inst_rd_data_i\[120\] inst_rd_data_i\[128\]
-        inst_rd_data_i\[146\] inst_rd_data_i\[150\] inst_rd_data_i\[164\] inst_rd_data_i\[168\]
-        inst_rd_data_i\[218\] inst_rd_data_i\[228\] inst_rd_data_i\[230\] inst_rd_data_i\[238\]
-        inst_rd_data_i\[242\] inst_rd_data_i\[244\] inst_rd_data_i\[250\]
-      }
-      2163.4 {
-        inst_rd_data_i\[58\] inst_rd_data_i\[172\]
-      }
-      2167.8 {
-        inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
-        inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[6\] inst_rd_data_i\[7\]
-        inst_rd_data_i\[8\] inst_rd_data_i\[10\] inst_rd_data_i\[11\] inst_rd_data_i\[12\]
-        inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\] inst_rd_data_i\[16\]
-        inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[19\] inst_rd_data_i\[20\]
-        inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\] inst_rd_data_i\[25\]
-        inst_rd_data_i\[26\] inst_rd_data_i\[27\] inst_rd_data_i\[28\] inst_rd_data_i\[29\]
-        inst_rd_data_i\[30\] inst_rd_data_i\[31\] inst_rd_data_i\[32\] inst_rd_data_i\[33\]
-        inst_rd_data_i\[34\] inst_rd_data_i\[35\] inst_rd_data_i\[36\] inst_rd_data_i\[37\]
-        inst_rd_data_i\[38\] inst_rd_data_i\[39\] inst_rd_data_i\[40\] inst_rd_data_i\[41\]
-        inst_rd_data_i\[42\] inst_rd_data_i\[43\] inst_rd_data_i\[44\] inst_rd_data_i\[46\]
-        inst_rd_data_i\[47\] inst_rd_data_i\[48\] inst_rd_data_i\[49\] inst_rd_data_i\[50\]
-        inst_rd_data_i\[51\] inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\]
-        inst_rd_data_i\[55\] inst_rd_data_i\[56\] inst_rd_data_i\[59\] inst_rd_data_i\[60\]
-        inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\] inst_rd_data_i\[64\]
-        inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\] inst_rd_data_i\[68\]
-        inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\] inst_rd_data_i\[72\]
-        inst_rd_data_i\[73\] inst_rd_data_i\[74\]
-      }
-      2191.6 {
+      2145.0 {
         drain_req_i\[2\]
       }
-      2198.7 {
-        snp_abort_i\[12\]
+      2152.5 {
+        inst_rd_data_i\[73\]
       }
-      2204.5 {
-        snp_abort_i\[0\]
+      2154.8 {
+        inst_rd_data_i\[231\]
       }
-      2213.1 {
+      2157.1 {
+        inst_rd_data_i\[0\] inst_rd_data_i\[1\] inst_rd_data_i\[2\] inst_rd_data_i\[3\]
+        inst_rd_data_i\[4\] inst_rd_data_i\[5\] inst_rd_data_i\[6\] inst_rd_data_i\[7\]
+        inst_rd_data_i\[8\] inst_rd_data_i\[9\] inst_rd_data_i\[10\] inst_rd_data_i\[11\]
+        inst_rd_data_i\[12\] inst_rd_data_i\[13\] inst_rd_data_i\[14\] inst_rd_data_i\[15\]
+        inst_rd_data_i\[16\] inst_rd_data_i\[17\] inst_rd_data_i\[18\] inst_rd_data_i\[19\]
+        inst_rd_data_i\[20\] inst_rd_data_i\[21\] inst_rd_data_i\[22\] inst_rd_data_i\[23\]
+        inst_rd_data_i\[24\] inst_rd_data_i\[25\] inst_rd_data_i\[26\] inst_rd_data_i\[27\]
+        inst_rd_data_i\[28\] inst_rd_data_i\[29\] inst_rd_data_i\[30\] inst_rd_data_i\[31\]
+        inst_rd_data_i\[32\] inst_rd_data_i\[33\] inst_rd_data_i\[34\] inst_rd_data_i\[35\]
+        inst_rd_data_i\[36\] inst_rd_data_i\[37\] inst_rd_data_i\[38\] inst_rd_data_i\[39\]
+        inst_rd_data_i\[40\] inst_rd_data_i\[41\] inst_rd_data_i\[42\] inst_rd_data_i\[43\]
+        inst_rd_data_i\[44\] inst_rd_data_i\[45\] inst_rd_data_i\[46\] inst_rd_data_i\[47\]
+        inst_rd_data_i\[48\] inst_rd_data_i\[49\] inst_rd_data_i\[50\] inst_rd_data_i\[51\]
+        inst_rd_data_i\[52\] inst_rd_data_i\[53\] inst_rd_data_i\[54\] inst_rd_data_i\[55\]
+        inst_rd_data_i\[56\] inst_rd_data_i\[57\] inst_rd_data_i\[58\] inst_rd_data_i\[59\]
+        inst_rd_data_i\[60\] inst_rd_data_i\[61\] inst_rd_data_i\[62\] inst_rd_data_i\[63\]
+        inst_rd_data_i\[64\] inst_rd_data_i\[65\] inst_rd_data_i\[66\] inst_rd_data_i\[67\]
+        inst_rd_data_i\[68\] inst_rd_data_i\[69\] inst_rd_data_i\[70\] inst_rd_data_i\[71\]
+        inst_rd_data_i\[72\] inst_rd_data_i\[241\] inst_rd_data_i\[255\]
+      }
+      2159.4 {
+        inst_rd_data_i\[188\] inst_rd_data_i\[254\]
+      }
+      2161.7 {
+        inst_rd_data_i\[74\] inst_rd_data_i\[75\] inst_rd_data_i\[76\] inst_rd_data_i\[78\]
+        inst_rd_data_i\[79\] inst_rd_data_i\[81\] inst_rd_data_i\[82\] inst_rd_data_i\[84\]
+        inst_rd_data_i\[85\] inst_rd_data_i\[86\] inst_rd_data_i\[87\] inst_rd_data_i\[88\]
+        inst_rd_data_i\[89\] inst_rd_data_i\[90\] inst_rd_data_i\[91\] inst_rd_data_i\[93\]
+        inst_rd_data_i\[94\] inst_rd_data_i\[95\] inst_rd_data_i\[96\] inst_rd_data_i\[98\]
+        inst_rd_data_i\[99\] inst_rd_data_i\[101\] inst_rd_data_i\[103\] inst_rd_data_i\[105\]
+        inst_rd_data_i\[106\] inst_rd_data_i\[107\] inst_rd_data_i\[108\] inst_rd_data_i\[113\]
+        inst_rd_data_i\[114\] inst_rd_data_i\[115\] inst_rd_data_i\[116\] inst_rd_data_i\[118\]
+        inst_rd_data_i\[119\] inst_rd_data_i\[121\] inst_rd_data_i\[122\] inst_rd_data_i\[123\]
+        inst_rd_data_i\[124\] inst_rd_data_i\[126\] inst_rd_data_i\[127\] inst_rd_data_i\[128\]
+        inst_rd_data_i\[129\] inst_rd_data_i\[131\] inst_rd_data_i\[132\] inst_rd_data_i\[133\]
+        inst_rd_data_i\[135\] inst_rd_data_i\[138\] inst_rd_data_i\[139\] inst_rd_data_i\[140\]
+        inst_rd_data_i\[141\] inst_rd_data_i\[142\] inst_rd_data_i\[143\] inst_rd_data_i\[144\]
+        inst_rd_data_i\[146\] inst_rd_data_i\[147\] inst_rd_data_i\[148\] inst_rd_data_i\[151\]
+        inst_rd_data_i\[152\] inst_rd_data_i\[153\] inst_rd_data_i\[155\] inst_rd_data_i\[156\]
+        inst_rd_data_i\[157\] inst_rd_data_i\[158\] inst_rd_data_i\[159\] inst_rd_data_i\[161\]
+        inst_rd_data_i\[163\] inst_rd_data_i\[164\] inst_rd_data_i\[165\] inst_rd_data_i\[167\]
+        inst_rd_data_i\[168\] inst_rd_data_i\[169\] inst_rd_data_i\[170\] inst_rd_data_i\[171\]
+        inst_rd_data_i\[172\] inst_rd_data_i\[173\] inst_rd_data_i\[175\] inst_rd_data_i\[176\]
+        inst_rd_data_i\[177\] inst_rd_data_i\[178\] inst_rd_data_i\[179\] inst_rd_data_i\[180\]
+        inst_rd_data_i\[181\] inst_rd_data_i\[184\] inst_rd_data_i\[185\] inst_rd_data_i\[186\]
+        inst_rd_data_i\[187\] inst_rd_data_i\[189\] inst_rd_data_i\[190\] inst_rd_data_i\[191\]
+        inst_rd_data_i\[192\] inst_rd_data_i\[193\] inst_rd_data_i\[194\] inst_rd_data_i\[195\]
+        inst_rd_data_i\[197\] inst_rd_data_i\[198\] inst_rd_data_i\[199\] inst_rd_data_i\[200\]
+        inst_rd_data_i\[201\] inst_rd_data_i\[202\] inst_rd_data_i\[204\] inst_rd_data_i\[205\]
+        inst_rd_data_i\[207\] inst_rd_data_i\[208\] inst_rd_data_i\[209\] inst_rd_data_i\[211\]
+        inst_rd_data_i\[213\] inst_rd_data_i\[214\] inst_rd_data_i\[215\] inst_rd_data_i\[216\]
+        inst_rd_data_i\[217\] inst_rd_data_i\[219\] inst_rd_data_i\[220\] inst_rd_data_i\[221\]
+        inst_rd_data_i\[225\] inst_rd_data_i\[227\] inst_rd_data_i\[229\] inst_rd_data_i\[230\]
+        inst_rd_data_i\[232\] inst_rd_data_i\[234\] inst_rd_data_i\[237\] inst_rd_data_i\[239\]
+        inst_rd_data_i\[240\] inst_rd_data_i\[242\] inst_rd_data_i\[244\] inst_rd_data_i\[246\]
+        inst_rd_data_i\[247\] inst_rd_data_i\[248\] inst_rd_data_i\[251\] inst_rd_data_i\[252\]
+        inst_rd_data_i\[253\]
+      }
+      2163.9 {
+        inst_rd_data_i\[212\]
+      }
+      2166.1 {
+        inst_rd_data_i\[77\] inst_rd_data_i\[80\] inst_rd_data_i\[83\] inst_rd_data_i\[92\]
+        inst_rd_data_i\[97\] inst_rd_data_i\[100\] inst_rd_data_i\[102\] inst_rd_data_i\[104\]
+        inst_rd_data_i\[109\] inst_rd_data_i\[110\] inst_rd_data_i\[111\] inst_rd_data_i\[112\]
+        inst_rd_data_i\[117\] inst_rd_data_i\[120\] inst_rd_data_i\[125\] inst_rd_data_i\[130\]
+        inst_rd_data_i\[134\] inst_rd_data_i\[136\] inst_rd_data_i\[137\] inst_rd_data_i\[145\]
+        inst_rd_data_i\[149\] inst_rd_data_i\[150\] inst_rd_data_i\[154\] inst_rd_data_i\[160\]
+        inst_rd_data_i\[162\] inst_rd_data_i\[166\] inst_rd_data_i\[174\] inst_rd_data_i\[182\]
+        inst_rd_data_i\[183\] inst_rd_data_i\[196\] inst_rd_data_i\[203\] inst_rd_data_i\[206\]
+        inst_rd_data_i\[210\] inst_rd_data_i\[218\] inst_rd_data_i\[222\] inst_rd_data_i\[223\]
+        inst_rd_data_i\[224\] inst_rd_data_i\[226\] inst_rd_data_i\[228\] inst_rd_data_i\[233\]
+        inst_rd_data_i\[235\] inst_rd_data_i\[236\] inst_rd_data_i\[238\] inst_rd_data_i\[243\]
+        inst_rd_data_i\[245\] inst_rd_data_i\[249\] inst_rd_data_i\[250\]
+      }
+      2204.8 {
         snp_abort_i\[23\]
       }
-      2216.4 {
-        snp_abort_i\[11\]
+      2211.1 {
+        snp_abort_i\[0\]
       }
-      2218.7 {
-        snp_abort_i\[4\]
-      }
-      2223.0 {
-        snp_abort_i\[3\]
-      }
-      2223.6 {
-        prd_rsp_i\[9\] prd_rsp_i\[67\]
-      }
-      2224.1 {
+      2216.3 {
         snp_abort_i\[16\]
       }
-      2228.5 {
-        snp_abort_i\[15\]
+      2220.9 {
+        snp_abort_i\[11\] snp_abort_i\[15\]
       }
-      2232.3 {
-        prd_rsp_i\[27\] prd_rsp_i\[37\] prd_rsp_i\[41\] prd_rsp_i\[52\] prd_rsp_i\[56\]
-        prd_rsp_i\[61\]
+      2222.2 {
+        snp_abort_i\[12\]
       }
-      2234.0 {
-        prd_rsp_i\[10\] prd_rsp_i\[11\] prd_rsp_i\[12\] prd_rsp_i\[15\] prd_rsp_i\[16\]
-        prd_rsp_i\[18\] prd_rsp_i\[21\] prd_rsp_i\[22\] prd_rsp_i\[28\] prd_rsp_i\[31\]
-        prd_rsp_i\[32\] prd_rsp_i\[43\] prd_rsp_i\[46\] prd_rsp_i\[47\] prd_rsp_i\[68\]
-        prd_rsp_i\[69\]
+      2227.4 {
+        prd_rsp_i\[67\]
       }
-      2235.7 {
-        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[34\] prd_rsp_i\[35\] prd_rsp_i\[38\]
-        prd_rsp_i\[39\] prd_rsp_i\[49\] prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\]
-        prd_rsp_i\[58\] prd_rsp_i\[59\]
+      2227.5 {
+        snp_abort_i\[3\]
       }
-      2237.4 {
-        prd_rsp_i\[131\] prd_rsp_i\[137\]
+      2227.8 {
+        snp_abort_i\[4\]
       }
-      2239.0 {
-        prd_rsp_i\[62\] prd_rsp_i\[63\]
+      2231.0 {
+        prd_rsp_i\[9\] prd_rsp_i\[10\] prd_rsp_i\[68\] prd_rsp_i\[69\]
       }
-      2240.7 {
-        prd_rsp_i\[73\] prd_rsp_i\[209\] prd_rsp_i\[256\]
+      2236.2 {
+        prd_rsp_i\[11\]
       }
-      2242.4 {
-        prd_rsp_i\[215\] prd_rsp_i\[225\] prd_rsp_i\[240\] prd_rsp_i\[257\] prd_rsp_i\[259\]
-        prd_rsp_i\[262\]
+      2237.9 {
+        prd_rsp_i\[16\] prd_rsp_i\[22\] prd_rsp_i\[47\]
       }
-      2244.0 {
-        prd_rsp_i\[200\]
+      2239.6 {
+        prd_rsp_i\[15\] prd_rsp_i\[17\] prd_rsp_i\[21\] prd_rsp_i\[31\] prd_rsp_i\[32\]
+        prd_rsp_i\[33\] prd_rsp_i\[46\] prd_rsp_i\[48\] prd_rsp_i\[64\] prd_rsp_i\[65\]
+        prd_rsp_i\[70\]
       }
-      2245.6 {
-        prd_rsp_i\[8\] prd_rsp_i\[13\] prd_rsp_i\[14\] prd_rsp_i\[19\] prd_rsp_i\[20\]
-        prd_rsp_i\[29\] prd_rsp_i\[30\] prd_rsp_i\[42\] prd_rsp_i\[44\] prd_rsp_i\[45\]
-        prd_rsp_i\[57\] prd_rsp_i\[66\] prd_rsp_i\[71\] prd_rsp_i\[130\] prd_rsp_i\[145\]
-        prd_rsp_i\[151\] prd_rsp_i\[161\] prd_rsp_i\[176\] prd_rsp_i\[192\] prd_rsp_i\[193\]
-        prd_rsp_i\[198\]
+      2241.3 {
+        prd_rsp_i\[23\] prd_rsp_i\[27\] prd_rsp_i\[37\] prd_rsp_i\[41\] prd_rsp_i\[52\]
+        prd_rsp_i\[56\] prd_rsp_i\[61\]
       }
-      2247.3 {
-        prd_rsp_i\[17\] prd_rsp_i\[23\] prd_rsp_i\[26\] prd_rsp_i\[33\] prd_rsp_i\[36\]
-        prd_rsp_i\[40\] prd_rsp_i\[48\] prd_rsp_i\[51\] prd_rsp_i\[55\] prd_rsp_i\[60\]
-        prd_rsp_i\[64\] prd_rsp_i\[65\] prd_rsp_i\[70\] prd_rsp_i\[135\]
+      2244.6 {
+        prd_rsp_i\[12\] prd_rsp_i\[28\] prd_rsp_i\[43\]
       }
-      2252.0 {
-        prd_rsp_i\[194\] prd_rsp_i\[201\] prd_rsp_i\[208\] prd_rsp_i\[214\] prd_rsp_i\[223\]
-        prd_rsp_i\[224\] prd_rsp_i\[239\]
+      2246.3 {
+        prd_rsp_i\[8\] prd_rsp_i\[13\] prd_rsp_i\[14\] prd_rsp_i\[18\] prd_rsp_i\[19\]
+        prd_rsp_i\[20\] prd_rsp_i\[29\] prd_rsp_i\[30\] prd_rsp_i\[44\] prd_rsp_i\[45\]
+        prd_rsp_i\[50\] prd_rsp_i\[53\] prd_rsp_i\[54\] prd_rsp_i\[58\] prd_rsp_i\[62\]
+        prd_rsp_i\[63\] prd_rsp_i\[66\] prd_rsp_i\[71\]
       }
-      2253.6 {
-        prd_rsp_i\[72\] prd_rsp_i\[141\] prd_rsp_i\[142\] prd_rsp_i\[147\] prd_rsp_i\[148\]
-        prd_rsp_i\[157\] prd_rsp_i\[158\] prd_rsp_i\[172\] prd_rsp_i\[173\] prd_rsp_i\[195\]
-        prd_rsp_i\[199\] prd_rsp_i\[207\] prd_rsp_i\[213\] prd_rsp_i\[238\]
+      2247.9 {
+        prd_rsp_i\[24\] prd_rsp_i\[25\] prd_rsp_i\[26\] prd_rsp_i\[34\] prd_rsp_i\[35\]
+        prd_rsp_i\[36\] prd_rsp_i\[38\] prd_rsp_i\[39\] prd_rsp_i\[40\] prd_rsp_i\[49\]
+        prd_rsp_i\[51\] prd_rsp_i\[55\] prd_rsp_i\[59\] prd_rsp_i\[60\]
       }
-      2255.2 {
-        prd_rsp_i\[154\] prd_rsp_i\[164\] prd_rsp_i\[168\] prd_rsp_i\[179\] prd_rsp_i\[183\]
-        prd_rsp_i\[188\]
+      2249.6 {
+        prd_rsp_i\[259\]
       }
-      2258.3 {
-        prd_rsp_i\[77\] prd_rsp_i\[78\] prd_rsp_i\[83\] prd_rsp_i\[84\] prd_rsp_i\[93\]
-        prd_rsp_i\[94\] prd_rsp_i\[108\] prd_rsp_i\[109\]
+      2257.6 {
+        prd_rsp_i\[42\] prd_rsp_i\[57\]
       }
-      2259.8 {
-        prd_rsp_i\[90\] prd_rsp_i\[100\] prd_rsp_i\[104\] prd_rsp_i\[115\] prd_rsp_i\[119\]
-        prd_rsp_i\[124\] prd_rsp_i\[136\] prd_rsp_i\[197\] prd_rsp_i\[258\]
+      2259.1 {
+        prd_rsp_i\[131\] prd_rsp_i\[207\] prd_rsp_i\[208\] prd_rsp_i\[213\] prd_rsp_i\[223\]
+        prd_rsp_i\[224\] prd_rsp_i\[238\] prd_rsp_i\[239\]
       }
-      2261.4 {
-        prd_rsp_i\[75\] prd_rsp_i\[133\] prd_rsp_i\[139\] prd_rsp_i\[156\] prd_rsp_i\[171\]
+      2260.7 {
+        prd_rsp_i\[73\] prd_rsp_i\[139\] prd_rsp_i\[197\] prd_rsp_i\[214\]
+      }
+      2263.8 {
+        prd_rsp_i\[74\] prd_rsp_i\[75\] prd_rsp_i\[132\] prd_rsp_i\[133\]
+      }
+      2265.3 {
+        prd_rsp_i\[78\] prd_rsp_i\[84\] prd_rsp_i\[94\] prd_rsp_i\[109\] prd_rsp_i\[137\]
+        prd_rsp_i\[229\] prd_rsp_i\[244\] prd_rsp_i\[248\]
+      }
+      2266.8 {
+        prd_rsp_i\[77\] prd_rsp_i\[83\] prd_rsp_i\[93\] prd_rsp_i\[108\] prd_rsp_i\[195\]
+      }
+      2269.8 {
+        prd_rsp_i\[219\] prd_rsp_i\[233\]
+      }
+      2271.3 {
+        prd_rsp_i\[141\] prd_rsp_i\[142\] prd_rsp_i\[148\] prd_rsp_i\[157\] prd_rsp_i\[158\]
+        prd_rsp_i\[172\] prd_rsp_i\[173\] prd_rsp_i\[192\] prd_rsp_i\[193\] prd_rsp_i\[198\]
+        prd_rsp_i\[256\] prd_rsp_i\[257\] prd_rsp_i\[262\]
+      }
+      2272.8 {
+        prd_rsp_i\[138\] prd_rsp_i\[147\] prd_rsp_i\[196\] prd_rsp_i\[201\]
+      }
+      2274.3 {
+        prd_rsp_i\[202\] prd_rsp_i\[203\] prd_rsp_i\[253\] prd_rsp_i\[260\] prd_rsp_i\[261\]
+      }
+      2278.6 {
+        prd_rsp_i\[90\] prd_rsp_i\[100\] prd_rsp_i\[119\] prd_rsp_i\[124\] prd_rsp_i\[209\]
+        prd_rsp_i\[215\] prd_rsp_i\[225\] prd_rsp_i\[240\]
+      }
+      2280.1 {
+        prd_rsp_i\[79\] prd_rsp_i\[81\] prd_rsp_i\[87\] prd_rsp_i\[97\] prd_rsp_i\[112\]
+        prd_rsp_i\[228\] prd_rsp_i\[243\] prd_rsp_i\[247\]
+      }
+      2281.5 {
+        prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[95\] prd_rsp_i\[96\]
+        prd_rsp_i\[110\] prd_rsp_i\[111\] prd_rsp_i\[205\] prd_rsp_i\[206\] prd_rsp_i\[211\]
+        prd_rsp_i\[212\] prd_rsp_i\[221\] prd_rsp_i\[222\] prd_rsp_i\[236\] prd_rsp_i\[237\]
         prd_rsp_i\[263\]
       }
-      2262.9 {
-        prd_rsp_i\[79\] prd_rsp_i\[80\] prd_rsp_i\[85\] prd_rsp_i\[86\] prd_rsp_i\[95\]
-        prd_rsp_i\[96\] prd_rsp_i\[97\] prd_rsp_i\[110\] prd_rsp_i\[111\] prd_rsp_i\[112\]
-        prd_rsp_i\[140\] prd_rsp_i\[143\] prd_rsp_i\[144\] prd_rsp_i\[146\] prd_rsp_i\[149\]
-        prd_rsp_i\[150\] prd_rsp_i\[152\] prd_rsp_i\[153\] prd_rsp_i\[159\] prd_rsp_i\[160\]
-        prd_rsp_i\[162\] prd_rsp_i\[163\] prd_rsp_i\[166\] prd_rsp_i\[174\] prd_rsp_i\[175\]
-        prd_rsp_i\[178\] prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[219\] prd_rsp_i\[229\]
-        prd_rsp_i\[233\] prd_rsp_i\[234\] prd_rsp_i\[244\] prd_rsp_i\[248\] prd_rsp_i\[249\]
-        prd_rsp_i\[253\] prd_rsp_i\[254\]
+      2282.9 {
+        prd_rsp_i\[104\] prd_rsp_i\[115\]
       }
-      2264.4 {
-        prd_rsp_i\[76\] prd_rsp_i\[81\] prd_rsp_i\[82\] prd_rsp_i\[87\] prd_rsp_i\[92\]
-        prd_rsp_i\[107\] prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[134\] prd_rsp_i\[167\]
-        prd_rsp_i\[170\] prd_rsp_i\[177\] prd_rsp_i\[185\] prd_rsp_i\[186\] prd_rsp_i\[187\]
-        prd_rsp_i\[189\] prd_rsp_i\[190\] prd_rsp_i\[196\] prd_rsp_i\[255\]
+      2284.3 {
+        prd_rsp_i\[145\] prd_rsp_i\[151\] prd_rsp_i\[161\] prd_rsp_i\[176\] prd_rsp_i\[218\]
+        prd_rsp_i\[232\]
       }
-      2265.9 {
-        prd_rsp_i\[88\] prd_rsp_i\[89\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[102\]
-        prd_rsp_i\[113\] prd_rsp_i\[114\] prd_rsp_i\[117\] prd_rsp_i\[118\] prd_rsp_i\[122\]
-        prd_rsp_i\[123\] prd_rsp_i\[132\] prd_rsp_i\[155\] prd_rsp_i\[165\] prd_rsp_i\[169\]
-        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[203\] prd_rsp_i\[261\]
+      2285.7 {
+        prd_rsp_i\[179\] prd_rsp_i\[183\] prd_rsp_i\[200\] prd_rsp_i\[258\]
       }
-      2267.4 {
-        prd_rsp_i\[91\] prd_rsp_i\[101\] prd_rsp_i\[105\] prd_rsp_i\[106\] prd_rsp_i\[116\]
-        prd_rsp_i\[120\] prd_rsp_i\[121\] prd_rsp_i\[125\] prd_rsp_i\[126\]
+      2287.1 {
+        prd_rsp_i\[76\] prd_rsp_i\[82\] prd_rsp_i\[92\] prd_rsp_i\[105\] prd_rsp_i\[107\]
+        prd_rsp_i\[116\] prd_rsp_i\[136\] prd_rsp_i\[143\] prd_rsp_i\[149\] prd_rsp_i\[159\]
+        prd_rsp_i\[174\] prd_rsp_i\[194\]
       }
-      2268.8 {
-        prd_rsp_i\[103\] prd_rsp_i\[127\] prd_rsp_i\[138\] prd_rsp_i\[204\] prd_rsp_i\[206\]
-        prd_rsp_i\[210\] prd_rsp_i\[212\] prd_rsp_i\[220\] prd_rsp_i\[222\] prd_rsp_i\[235\]
-        prd_rsp_i\[237\]
+      2288.5 {
+        prd_rsp_i\[121\] prd_rsp_i\[204\] prd_rsp_i\[210\] prd_rsp_i\[220\] prd_rsp_i\[235\]
       }
-      2270.3 {
-        prd_rsp_i\[74\] prd_rsp_i\[191\] prd_rsp_i\[205\] prd_rsp_i\[211\] prd_rsp_i\[216\]
-        prd_rsp_i\[217\] prd_rsp_i\[218\] prd_rsp_i\[221\] prd_rsp_i\[226\] prd_rsp_i\[227\]
-        prd_rsp_i\[228\] prd_rsp_i\[230\] prd_rsp_i\[232\] prd_rsp_i\[236\] prd_rsp_i\[241\]
-        prd_rsp_i\[242\] prd_rsp_i\[243\] prd_rsp_i\[245\] prd_rsp_i\[246\] prd_rsp_i\[247\]
-        prd_rsp_i\[250\] prd_rsp_i\[251\] prd_rsp_i\[252\] prd_rsp_i\[260\]
-      }
-      2271.8 {
-        prd_rsp_i\[231\]
-      }
-      2274.7 {
-        prd_rsp_i\[202\]
+      2289.9 {
+        prd_rsp_i\[89\] prd_rsp_i\[102\] prd_rsp_i\[103\] prd_rsp_i\[113\] prd_rsp_i\[114\]
+        prd_rsp_i\[122\] prd_rsp_i\[127\] prd_rsp_i\[227\] prd_rsp_i\[234\] prd_rsp_i\[242\]
+        prd_rsp_i\[246\] prd_rsp_i\[252\]
       }
       2291.3 {
-        prd_rsp_i\[4\]
+        prd_rsp_i\[91\] prd_rsp_i\[101\] prd_rsp_i\[120\] prd_rsp_i\[125\] prd_rsp_i\[144\]
+        prd_rsp_i\[150\] prd_rsp_i\[154\] prd_rsp_i\[160\] prd_rsp_i\[164\] prd_rsp_i\[168\]
+        prd_rsp_i\[175\] prd_rsp_i\[188\] prd_rsp_i\[226\] prd_rsp_i\[241\] prd_rsp_i\[245\]
+        prd_rsp_i\[255\]
       }
       2292.6 {
-        prd_rsp_i\[0\]
+        prd_rsp_i\[88\] prd_rsp_i\[98\] prd_rsp_i\[99\] prd_rsp_i\[117\] prd_rsp_i\[118\]
+        prd_rsp_i\[123\] prd_rsp_i\[140\] prd_rsp_i\[146\] prd_rsp_i\[156\] prd_rsp_i\[171\]
+        prd_rsp_i\[180\] prd_rsp_i\[184\] prd_rsp_i\[199\]
       }
-      2294.1 {
-        rs_track_next_i\[1\]
+      2294.0 {
+        prd_rsp_i\[128\] prd_rsp_i\[129\] prd_rsp_i\[216\] prd_rsp_i\[217\] prd_rsp_i\[230\]
+        prd_rsp_i\[231\]
       }
-      2314.2 {
+      2295.3 {
+        prd_rsp_i\[4\] prd_rsp_i\[72\] prd_rsp_i\[130\] prd_rsp_i\[162\] prd_rsp_i\[177\]
+        prd_rsp_i\[178\] prd_rsp_i\[181\] prd_rsp_i\[182\] prd_rsp_i\[186\]
+      }
+      2296.7 {
+        prd_rsp_i\[0\] prd_rsp_i\[106\] prd_rsp_i\[135\] prd_rsp_i\[170\] prd_rsp_i\[185\]
+      }
+      2298.0 {
+        prd_rsp_i\[191\] prd_rsp_i\[254\]
+      }
+      2299.3 {
+        prd_rsp_i\[134\] prd_rsp_i\[152\] prd_rsp_i\[166\] prd_rsp_i\[249\] prd_rsp_i\[250\]
+        prd_rsp_i\[251\]
+      }
+      2301.9 {
+        prd_rsp_i\[126\] prd_rsp_i\[155\] prd_rsp_i\[165\] prd_rsp_i\[169\] prd_rsp_i\[189\]
+      }
+      2303.2 {
+        prd_rsp_i\[153\] prd_rsp_i\[163\] prd_rsp_i\[167\] prd_rsp_i\[187\] prd_rsp_i\[190\]
+      }
+      2319.1 {
+        txn_next_i\[7\]
+      }
+      2321.4 {
         rs_track_next_i\[0\]
       }
-      2323.6 {
-        prd_rsp_i\[5\]
-      }
-      2324.7 {
-        prd_rsp_i\[6\] txn_next_i\[7\]
-      }
-      2327.4 {
+      2324.0 {
         wb_free_next_i
       }
-      2328.1 {
-        prd_rsp_i\[1\]
-      }
-      2329.2 {
+      2329.9 {
         prd_rsp_i\[7\]
       }
-      2335.8 {
+      2331.8 {
+        txn_next_i\[8\]
+      }
+      2332.2 {
+        prd_rsp_i\[6\]
+      }
+      2334.0 {
         txn_next_i\[18\]
       }
-      2336.9 {
-        prd_rsp_i\[2\] txn_next_i\[8\]
+      2336.7 {
+        prd_rsp_i\[5\]
       }
-      2340.1 {
+      2337.8 {
         prd_rsp_i\[3\]
       }
-      2343.7 {
-        snp_req_i\[1\]
+      2339.9 {
+        prd_rsp_i\[2\]
       }
-      2344.7 {
-        ntc_free_next_i
-      }
-      2345.3 {
+      2340.6 {
         txn_next_i\[10\]
       }
-      2348.8 {
-        snp_req_i\[0\]
-      }
-      2351.4 {
-        txn_next_i\[19\]
-      }
-      2353.4 {
-        txn_next_i\[21\]
-      }
-      2375.3 {
-        sig_m_hit_i\[1\]
-      }
-      2380.5 {
-        txn_next_i\[16\]
-      }
-      2383.1 {
+      2344.0 {
         sig_m_hit_i\[0\]
       }
-      2389.7 {
-        fb_m_hit_i
+      2345.9 {
+        txn_next_i\[19\]
       }
-      2401.7 {
+      2346.6 {
+        snp_req_i\[1\]
+      }
+      2347.4 {
+        ntc_free_next_i
+      }
+      2347.7 {
+        snp_req_i\[0\]
+      }
+      2348.4 {
+        prd_rsp_i\[1\]
+      }
+      2352.3 {
+        sig_m_hit_i\[1\]
+      }
+      2354.1 {
+        txn_next_i\[21\]
+      }
+      2356.1 {
+        rs_track_next_i\[1\]
+      }
+      2387.7 {
         txn_next_i\[5\]
       }
-      2415.3 {
+      2396.3 {
+        fb_m_hit_i
+      }
+      2411.9 {
+        txn_next_i\[16\]
+      }
+      2421.7 {
         wb_m_hit_i
       }
-      2442.9 {
+      2437.0 {
         wb_s_hit_i
       }
-      2446.8 {
-        prd_rsp_i\[268\]
-      }
-      2448.1 {
-        prd_rsp_i\[269\]
-      }
-      2455.3 {
+      2443.4 {
         prd_rsp_i\[271\]
       }
-      2457.7 {
+      2444.7 {
         prd_rsp_i\[270\]
       }
-      2536.8 {
+      2446.0 {
+        prd_rsp_i\[268\]
+      }
+      2448.6 {
+        prd_rsp_i\[269\]
+      }
+      2536.2 {
         txn_next_i\[9\]
       }
-      2543.7 {
+      2543.5 {
         txn_next_i\[1\] txn_next_i\[2\] txn_next_i\[3\] txn_next_i\[4\]
       }
-      2544.8 {
+      2544.1 {
         txn_next_i\[20\]
       }
-      2547.5 {
+      2550.8 {
         txn_next_i\[12\] txn_next_i\[13\] txn_next_i\[14\] txn_next_i\[15\]
       }
     }
     output {
-      226.1 {
-        lp_tag_rsp_o\[9\]
-      }
-      246.5 {
-        lp_tag_rsp_o\[8\]
-      }
-      262.2 {
-        lp_tag_rsp_o\[23\]
-      }
-      265.4 {
+      258.9 {
         lp_tag_rsp_o\[22\]
       }
-      406.1 {
-        abort_o\[1\] abort_o\[13\]
+      264.3 {
+        lp_tag_rsp_o\[9\]
       }
-      421.6 {
+      266.5 {
+        lp_tag_rsp_o\[23\]
+      }
+      276.9 {
+        lp_tag_rsp_o\[8\]
+      }
+      416.3 {
+        abort_o\[1\]
+      }
+      417.5 {
+        abort_o\[13\]
+      }
+      455.0 {
         sig_m_req_o\[42\]
       }
-      461.0 {
-        lp_tag_rsp_o\[7\]
-      }
-      463.4 {
+      480.9 {
         evict_o\[517\]
       }
-      465.4 {
-        lp_tag_rsp_o\[6\]
+      488.3 {
+        evict_o\[276\] evict_o\[286\]
       }
-      469.8 {
+      489.9 {
+        evict_o\[277\] evict_o\[291\]
+      }
+      494.6 {
         abort_o\[2\] abort_o\[14\]
       }
-      480.6 {
-        lp_tag_rsp_o\[3\]
+      494.8 {
+        evict_o\[301\] evict_o\[305\] evict_o\[310\]
       }
-      483.3 {
-        evict_o\[444\]
+      496.5 {
+        evict_o\[269\] evict_o\[279\] evict_o\[294\] evict_o\[302\] evict_o\[306\]
       }
-      484.9 {
-        evict_o\[403\] evict_o\[477\] evict_o\[501\]
+      498.2 {
+        evict_o\[264\] evict_o\[280\] evict_o\[283\]
       }
-      489.6 {
-        evict_o\[446\] evict_o\[447\]
+      499.9 {
+        evict_o\[267\] evict_o\[281\] evict_o\[292\] evict_o\[296\] evict_o\[297\] evict_o\[320\]
+        evict_o\[417\]
       }
-      491.3 {
-        evict_o\[420\] evict_o\[500\]
+      501.6 {
+        evict_o\[266\] evict_o\[402\] evict_o\[464\]
       }
-      492.9 {
-        evict_o\[414\]
+      502.0 {
+        evict_o\[290\]
       }
-      493.7 {
-        evict_o\[405\]
-      }
-      494.5 {
-        evict_o\[412\] evict_o\[427\]
-      }
-      496.2 {
-        evict_o\[413\] evict_o\[425\] evict_o\[438\] evict_o\[466\] evict_o\[476\] evict_o\[479\]
-        evict_o\[480\]
-      }
-      497.8 {
-        evict_o\[409\] evict_o\[432\] evict_o\[454\] evict_o\[456\] evict_o\[461\] evict_o\[470\]
-        evict_o\[485\] evict_o\[491\]
-      }
-      499.5 {
-        evict_o\[332\] evict_o\[336\] evict_o\[341\] evict_o\[370\] evict_o\[375\] evict_o\[431\]
-        evict_o\[436\] evict_o\[468\] evict_o\[506\] evict_o\[509\] evict_o\[512\]
-      }
-      501.2 {
-        evict_o\[333\] evict_o\[335\] evict_o\[352\] evict_o\[353\] evict_o\[379\] evict_o\[406\]
-        evict_o\[407\] evict_o\[408\] evict_o\[416\] evict_o\[418\] evict_o\[421\] evict_o\[422\]
-        evict_o\[423\] evict_o\[426\]
-      }
-      502.8 {
-        evict_o\[331\] evict_o\[367\] evict_o\[368\] evict_o\[369\] evict_o\[378\] evict_o\[387\]
-        evict_o\[389\] evict_o\[397\] evict_o\[463\] evict_o\[465\] evict_o\[482\] evict_o\[488\]
-      }
-      504.5 {
-        evict_o\[273\] evict_o\[298\] evict_o\[314\] evict_o\[315\] evict_o\[326\] evict_o\[327\]
-        evict_o\[329\] evict_o\[330\] evict_o\[385\] evict_o\[419\] evict_o\[434\] evict_o\[439\]
-        evict_o\[473\] evict_o\[474\] evict_o\[498\] evict_o\[499\]
+      503.7 {
+        evict_o\[287\]
       }
       505.0 {
-        evict_o\[492\]
+        evict_o\[284\] evict_o\[289\] evict_o\[299\] evict_o\[300\] evict_o\[304\] evict_o\[307\]
+        evict_o\[313\] evict_o\[388\] evict_o\[404\] evict_o\[410\] evict_o\[424\]
       }
-      506.3 {
-        evict_o\[265\] evict_o\[272\] evict_o\[282\] evict_o\[325\] evict_o\[339\] evict_o\[340\]
-        evict_o\[346\] evict_o\[348\] evict_o\[349\] evict_o\[350\] evict_o\[364\] evict_o\[365\]
-        evict_o\[373\] evict_o\[374\] evict_o\[386\] evict_o\[457\]
+      506.8 {
+        evict_o\[262\] evict_o\[268\] evict_o\[274\] evict_o\[278\] evict_o\[308\] evict_o\[459\]
+        evict_o\[460\] evict_o\[462\]
       }
-      506.7 {
-        evict_o\[441\]
+      507.1 {
+        evict_o\[295\]
       }
-      508.0 {
-        evict_o\[258\] evict_o\[263\] evict_o\[316\] evict_o\[321\] evict_o\[360\] evict_o\[363\]
+      508.5 {
+        evict_o\[355\] evict_o\[366\] evict_o\[370\] evict_o\[377\] evict_o\[477\] evict_o\[496\]
+        evict_o\[506\]
       }
-      508.2 {
-        evict_o\[496\]
+      510.3 {
+        evict_o\[329\] evict_o\[330\] evict_o\[332\] evict_o\[333\] evict_o\[338\] evict_o\[373\]
+        evict_o\[374\] evict_o\[380\]
       }
-      508.3 {
-        evict_o\[502\]
+      510.5 {
+        evict_o\[263\] evict_o\[270\]
       }
-      509.7 {
-        evict_o\[323\] evict_o\[372\]
+      512.1 {
+        evict_o\[259\] evict_o\[318\] evict_o\[327\] evict_o\[335\] evict_o\[336\] evict_o\[509\]
       }
-      510.0 {
-        evict_o\[394\] evict_o\[400\] evict_o\[433\] evict_o\[450\] evict_o\[481\] evict_o\[495\]
-        evict_o\[513\]
+      512.2 {
+        evict_o\[298\] evict_o\[321\] evict_o\[412\]
       }
-      510.1 {
-        evict_o\[445\]
+      513.9 {
+        evict_o\[273\] evict_o\[282\] evict_o\[314\] evict_o\[317\] evict_o\[323\] evict_o\[325\]
+        evict_o\[348\] evict_o\[349\] evict_o\[350\] evict_o\[352\] evict_o\[353\] evict_o\[360\]
+        evict_o\[363\] evict_o\[364\] evict_o\[367\] evict_o\[368\] evict_o\[376\] evict_o\[403\]
+        evict_o\[413\] evict_o\[428\] evict_o\[432\] evict_o\[468\]
       }
-      511.5 {
-        evict_o\[356\] evict_o\[392\]
+      514.0 {
+        lp_tag_rsp_o\[20\]
       }
-      511.7 {
-        evict_o\[471\] evict_o\[472\] evict_o\[486\] evict_o\[487\]
+      515.7 {
+        evict_o\[265\] evict_o\[271\] evict_o\[272\] evict_o\[414\] evict_o\[416\] evict_o\[418\]
+        evict_o\[419\] evict_o\[427\] evict_o\[431\] evict_o\[434\] evict_o\[451\] evict_o\[458\]
+        evict_o\[463\] evict_o\[473\] evict_o\[474\] evict_o\[489\]
       }
-      511.8 {
-        evict_o\[402\] evict_o\[404\] evict_o\[435\] evict_o\[467\]
+      517.4 {
+        evict_o\[311\] evict_o\[420\] evict_o\[435\] evict_o\[444\] evict_o\[447\] evict_o\[457\]
       }
-      513.2 {
-        evict_o\[259\] evict_o\[261\] evict_o\[285\] evict_o\[288\] evict_o\[303\] evict_o\[308\]
-        evict_o\[311\] evict_o\[371\] evict_o\[376\]
+      517.5 {
+        evict_o\[365\] evict_o\[369\]
       }
-      513.3 {
-        evict_o\[458\]
+      519.1 {
+        evict_o\[258\] evict_o\[316\]
       }
-      513.4 {
-        evict_o\[337\] evict_o\[351\] evict_o\[452\] evict_o\[453\] evict_o\[469\]
+      519.2 {
+        evict_o\[285\] evict_o\[288\] evict_o\[406\] evict_o\[407\] evict_o\[408\] evict_o\[409\]
+        evict_o\[411\] evict_o\[421\] evict_o\[422\] evict_o\[423\] evict_o\[425\] evict_o\[426\]
+        evict_o\[445\] evict_o\[446\] evict_o\[465\] evict_o\[507\]
       }
-      513.5 {
-        evict_o\[428\]
+      520.9 {
+        evict_o\[315\]
       }
-      515.0 {
-        evict_o\[293\]
+      521.0 {
+        evict_o\[293\] evict_o\[303\] evict_o\[375\] evict_o\[386\] evict_o\[387\] evict_o\[389\]
+        evict_o\[438\] evict_o\[439\] evict_o\[461\] evict_o\[490\] evict_o\[499\] evict_o\[512\]
       }
-      515.1 {
-        evict_o\[342\] evict_o\[354\] evict_o\[448\] evict_o\[493\] evict_o\[494\] evict_o\[503\]
+      522.6 {
+        evict_o\[488\]
       }
-      516.0 {
-        lp_tag_rsp_o\[20\] lp_tag_rsp_o\[21\]
+      522.8 {
+        evict_o\[341\] evict_o\[371\] evict_o\[454\] evict_o\[455\] evict_o\[456\] evict_o\[466\]
+        evict_o\[476\] evict_o\[480\] evict_o\[482\] evict_o\[491\] evict_o\[498\] evict_o\[500\]
+        evict_o\[501\]
       }
-      516.8 {
-        evict_o\[317\] evict_o\[318\] evict_o\[319\] evict_o\[362\] evict_o\[381\] evict_o\[383\]
-        evict_o\[396\] evict_o\[398\] evict_o\[440\] evict_o\[443\] evict_o\[478\]
+      524.6 {
+        evict_o\[326\] evict_o\[331\] evict_o\[339\] evict_o\[340\] evict_o\[372\] evict_o\[378\]
+        evict_o\[379\] evict_o\[470\] evict_o\[479\] evict_o\[485\] evict_o\[508\]
       }
-      516.9 {
-        evict_o\[393\] evict_o\[399\] evict_o\[410\] evict_o\[424\] evict_o\[508\] evict_o\[510\]
-      }
-      518.6 {
-        evict_o\[328\] evict_o\[357\] evict_o\[437\] evict_o\[442\] evict_o\[475\] evict_o\[483\]
-        evict_o\[511\]
-      }
-      520.3 {
-        evict_o\[324\] evict_o\[343\] evict_o\[355\] evict_o\[366\] evict_o\[417\] evict_o\[451\]
-        evict_o\[504\] evict_o\[505\] evict_o\[507\]
-      }
-      522.0 {
-        evict_o\[334\] evict_o\[411\]
-      }
-      522.1 {
-        evict_o\[358\] evict_o\[359\] evict_o\[361\] evict_o\[415\] evict_o\[429\] evict_o\[430\]
-      }
-      523.8 {
-        evict_o\[322\] evict_o\[347\] evict_o\[380\] evict_o\[382\] evict_o\[384\] evict_o\[388\]
-        evict_o\[401\] evict_o\[464\] evict_o\[490\] evict_o\[497\]
-      }
-      525.4 {
-        evict_o\[455\] evict_o\[460\] evict_o\[462\]
-      }
-      525.5 {
-        evict_o\[267\] evict_o\[283\] evict_o\[320\] evict_o\[459\] evict_o\[484\] evict_o\[489\]
-      }
-      525.6 {
-        evict_o\[449\]
-      }
-      527.1 {
+      525.1 {
         lp_tag_rsp_o\[17\]
       }
-      527.3 {
-        evict_o\[266\] evict_o\[271\] evict_o\[281\] evict_o\[290\] evict_o\[297\] evict_o\[301\]
-        evict_o\[305\] evict_o\[310\] evict_o\[344\] evict_o\[345\]
+      526.2 {
+        evict_o\[312\] evict_o\[405\] evict_o\[436\] evict_o\[448\]
       }
-      527.4 {
+      526.4 {
+        evict_o\[260\] evict_o\[261\] evict_o\[319\] evict_o\[334\] evict_o\[337\] evict_o\[342\]
+        evict_o\[344\] evict_o\[345\] evict_o\[346\] evict_o\[347\] evict_o\[381\] evict_o\[382\]
+        evict_o\[383\] evict_o\[384\] evict_o\[385\] evict_o\[390\] evict_o\[391\] evict_o\[392\]
+        evict_o\[393\] evict_o\[394\] evict_o\[395\] evict_o\[396\] evict_o\[397\] evict_o\[398\]
+        evict_o\[399\] evict_o\[400\] evict_o\[401\] evict_o\[442\] evict_o\[443\] evict_o\[510\]
+        evict_o\[511\]
+      }
+      528.0 {
+        evict_o\[309\] evict_o\[437\] evict_o\[475\]
+      }
+      528.2 {
+        evict_o\[322\] evict_o\[324\] evict_o\[354\] evict_o\[356\] evict_o\[357\] evict_o\[358\]
+        evict_o\[359\] evict_o\[361\] evict_o\[362\] evict_o\[502\] evict_o\[503\]
+      }
+      529.8 {
+        evict_o\[467\] evict_o\[481\] evict_o\[495\]
+      }
+      530.0 {
+        evict_o\[415\] evict_o\[429\] evict_o\[430\] evict_o\[433\] evict_o\[450\] evict_o\[471\]
+        evict_o\[484\] evict_o\[486\] evict_o\[487\] evict_o\[513\]
+      }
+      531.6 {
+        evict_o\[328\] evict_o\[478\] evict_o\[497\]
+      }
+      531.9 {
+        evict_o\[441\] evict_o\[449\] evict_o\[505\]
+      }
+      532.9 {
+        lp_tag_rsp_o\[21\]
+      }
+      533.1 {
+        evict_o\[440\]
+      }
+      533.4 {
+        evict_o\[343\] evict_o\[493\] evict_o\[494\]
+      }
+      533.8 {
+        evict_o\[452\] evict_o\[453\] evict_o\[504\]
+      }
+      535.0 {
         evict_o\[275\]
       }
-      529.0 {
-        evict_o\[264\] evict_o\[269\] evict_o\[270\] evict_o\[279\] evict_o\[280\] evict_o\[294\]
-        evict_o\[295\] evict_o\[390\] evict_o\[395\]
+      536.8 {
+        evict_o\[351\] evict_o\[483\] evict_o\[492\] lp_tag_rsp_o\[6\] lp_tag_rsp_o\[7\]
       }
-      529.2 {
-        evict_o\[312\]
+      537.1 {
+        evict_o\[472\]
       }
-      530.8 {
-        evict_o\[391\]
+      544.2 {
+        evict_o\[469\]
       }
-      532.6 {
-        evict_o\[307\] evict_o\[338\]
+      566.2 {
+        lp_tag_rsp_o\[3\]
       }
-      534.2 {
-        evict_o\[276\] evict_o\[286\] evict_o\[296\]
-      }
-      534.5 {
-        evict_o\[262\] evict_o\[274\] evict_o\[277\] evict_o\[284\] evict_o\[287\] evict_o\[291\]
-        evict_o\[292\] evict_o\[299\] evict_o\[300\] evict_o\[302\] evict_o\[304\] evict_o\[306\]
-        evict_o\[309\] evict_o\[377\]
-      }
-      536.3 {
-        evict_o\[260\] evict_o\[278\] evict_o\[313\]
-      }
-      537.8 {
-        evict_o\[268\]
-      }
-      541.4 {
-        evict_o\[289\]
-      }
-      557.0 {
+      575.2 {
         probe_rsp_o\[2\]
       }
-      563.4 {
-        probe_rsp_o\[1\]
+      577.4 {
+        m_loss_next_o\[3\] probe_rsp_o\[1\]
       }
-      563.5 {
-        m_loss_next_o\[4\]
-      }
-      574.0 {
-        m_loss_next_o\[3\]
-      }
-      577.5 {
-        lp_tag_rsp_o\[2\]
-      }
-      583.0 {
-        m_loss_next_o\[2\]
-      }
-      607.3 {
+      583.8 {
         sig_s_req_o\[3\]
       }
-      625.6 {
-        probe_rsp_o\[3\]
+      584.8 {
+        m_loss_next_o\[2\]
       }
-      629.3 {
-        scrub_ready_o
+      590.5 {
+        m_loss_next_o\[4\]
       }
-      630.5 {
-        sig_s_req_o\[26\]
-      }
-      632.5 {
-        lp_tag_rsp_o\[16\]
-      }
-      634.4 {
+      596.3 {
         sig_s_req_o\[1\]
       }
-      636.4 {
-        inst_done_o\[2\] inst_done_o\[10\]
+      609.4 {
+        inst_done_o\[10\]
       }
-      640.7 {
-        abort_o\[5\]
-      }
-      645.3 {
-        abort_o\[17\]
-      }
-      647.6 {
-        prd_req_o\[0\]
-      }
-      653.3 {
-        probe_rsp_o\[52\]
-      }
-      657.8 {
-        abort_o\[4\]
-      }
-      659.1 {
-        prd_req_o\[1\] prd_req_o\[2\] prd_req_o\[3\]
-      }
-      661.5 {
-        evict_o\[532\] evict_o\[533\] evict_o\[534\] inst_done_o\[11\]
-      }
-      662.3 {
-        sig_s_req_o\[41\]
-      }
-      664.0 {
-        sig_s_req_o\[39\]
-      }
-      668.1 {
-        sig_s_req_o\[2\]
-      }
-      670.6 {
-        sig_s_req_o\[8\]
-      }
-      672.1 {
-        sig_s_req_o\[35\]
-      }
-      673.0 {
-        sig_s_req_o\[6\] sig_s_req_o\[27\]
-      }
-      674.8 {
-        evict_o\[518\] evict_o\[519\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\]
-        evict_o\[528\] evict_o\[529\] evict_o\[531\]
-      }
-      675.3 {
-        sig_s_req_o\[42\]
-      }
-      676.9 {
-        sig_s_req_o\[7\] sig_s_req_o\[32\]
-      }
-      677.6 {
-        abort_o\[23\]
-      }
-      677.8 {
+      612.8 {
         sig_s_req_o\[0\]
       }
-      680.8 {
-        abort_o\[16\]
+      620.9 {
+        evict_o\[533\]
       }
-      681.7 {
-        sig_s_req_o\[18\] sig_s_req_o\[21\]
+      623.9 {
+        sig_s_req_o\[39\]
       }
-      683.5 {
-        prd_req_o\[4\] prd_req_o\[5\] prd_req_o\[6\] prd_req_o\[7\] prd_req_o\[8\] prd_req_o\[9\]
-        prd_req_o\[10\]
+      626.7 {
+        evict_o\[532\]
       }
-      685.2 {
-        sig_s_req_o\[14\]
+      632.7 {
+        evict_o\[528\] inst_done_o\[7\] inst_done_o\[8\]
       }
-      686.5 {
-        sig_s_req_o\[37\] sig_s_req_o\[40\]
+      633.7 {
+        sig_s_req_o\[26\] sig_s_req_o\[36\]
       }
-      688.6 {
-        evict_o\[530\]
+      635.0 {
+        sig_s_req_o\[2\]
       }
-      689.3 {
-        pf_probe_ready_o
+      638.9 {
+        inst_done_o\[2\]
       }
-      689.9 {
-        ev_o\[112\] ev_o\[119\]
+      639.3 {
+        abort_o\[17\]
       }
-      690.0 {
-        sig_s_req_o\[16\] sig_s_req_o\[36\]
+      645.1 {
+        evict_o\[529\] evict_o\[534\] inst_done_o\[6\]
       }
-      694.8 {
-        sig_s_req_o\[23\]
-      }
-      696.1 {
-        sig_s_req_o\[17\]
-      }
-      699.6 {
-        sig_s_req_o\[24\]
-      }
-      699.7 {
+      649.7 {
         ev_o\[105\]
       }
-      700.8 {
-        sig_s_req_o\[12\]
+      649.9 {
+        sig_s_req_o\[6\]
       }
-      703.1 {
-        inst_rd_o\[6\]
+      651.4 {
+        evict_o\[519\]
       }
-      709.0 {
-        sig_s_req_o\[10\] sig_s_req_o\[31\]
+      653.1 {
+        sig_s_req_o\[7\]
       }
-      710.2 {
-        sig_s_req_o\[22\] sig_s_req_o\[38\]
+      655.5 {
+        probe_rsp_o\[3\]
       }
-      710.7 {
-        sig_s_req_o\[4\]
+      657.9 {
+        evict_o\[518\] evict_o\[520\] evict_o\[525\] evict_o\[526\] evict_o\[527\] sig_s_req_o\[25\]
+        sig_s_req_o\[27\] sig_s_req_o\[41\]
       }
-      713.7 {
-        sig_s_req_o\[9\] sig_s_req_o\[25\]
+      658.5 {
+        ev_o\[112\] ev_o\[119\]
       }
-      714.9 {
-        sig_s_req_o\[29\] sig_s_req_o\[34\]
+      659.5 {
+        sig_s_req_o\[29\] sig_s_req_o\[31\]
       }
-      716.7 {
-        prd_req_o\[11\]
+      661.5 {
+        prd_req_o\[0\]
       }
-      719.5 {
-        sig_s_req_o\[20\] sig_s_req_o\[30\]
+      664.3 {
+        sig_s_req_o\[38\]
       }
-      720.3 {
-        abort_o\[11\]
-      }
-      723.1 {
-        sig_s_req_o\[28\]
-      }
-      725.9 {
-        inst_done_o\[0\]
-      }
-      736.0 {
-        m_loss_next_o\[12\]
-      }
-      737.9 {
+      665.6 {
         sig_s_req_o\[5\]
       }
-      746.0 {
-        sig_s_req_o\[11\] sig_s_req_o\[33\]
+      667.4 {
+        sig_s_req_o\[18\] sig_s_req_o\[32\]
       }
-      750.5 {
-        sig_s_req_o\[15\]
+      668.6 {
+        pf_probe_ready_o
+      }
+      669.1 {
+        sig_s_req_o\[14\]
+      }
+      672.1 {
+        sig_s_req_o\[15\] sig_s_req_o\[23\]
+      }
+      673.7 {
+        prd_req_o\[2\] prd_req_o\[5\] prd_req_o\[7\]
+      }
+      673.8 {
+        sig_s_req_o\[17\]
+      }
+      675.2 {
+        abort_o\[5\]
+      }
+      676.8 {
+        prd_req_o\[1\] prd_req_o\[3\] prd_req_o\[4\] prd_req_o\[6\] prd_req_o\[8\] prd_req_o\[9\]
+        prd_req_o\[10\]
+      }
+      677.4 {
+        scrub_ready_o
+      }
+      678.1 {
+        evict_o\[531\]
+      }
+      678.5 {
+        sig_s_req_o\[9\] sig_s_req_o\[10\] sig_s_req_o\[12\] sig_s_req_o\[16\] sig_s_req_o\[24\]
+        sig_s_req_o\[35\]
+      }
+      683.2 {
+        probe_rsp_o\[52\]
+      }
+      687.8 {
+        sig_s_req_o\[34\]
+      }
+      692.3 {
+        inst_done_o\[0\] inst_done_o\[9\]
+      }
+      692.6 {
+        abort_o\[4\]
+      }
+      695.4 {
+        sig_s_req_o\[11\]
+      }
+      697.1 {
+        sig_s_req_o\[8\] sig_s_req_o\[33\]
+      }
+      701.7 {
+        sig_s_req_o\[21\] sig_s_req_o\[22\] sig_s_req_o\[28\] sig_s_req_o\[30\] sig_s_req_o\[37\]
+        sig_s_req_o\[40\]
+      }
+      704.5 {
+        sig_s_req_o\[4\]
+      }
+      706.3 {
+        lp_tag_rsp_o\[16\] prd_req_o\[11\]
+      }
+      714.6 {
+        evict_o\[530\] inst_rd_o\[6\]
+      }
+      716.2 {
+        abort_o\[23\]
+      }
+      717.9 {
+        sig_s_req_o\[42\]
+      }
+      719.8 {
+        sig_s_req_o\[20\]
+      }
+      720.8 {
+        abort_o\[16\]
+      }
+      739.4 {
+        sig_s_req_o\[13\] sig_s_req_o\[19\]
       }
       755.3 {
         sib_win_txn_o\[0\]
       }
-      763.9 {
-        sig_s_req_o\[13\]
+      757.2 {
+        lp_tag_rsp_o\[2\]
       }
-      765.8 {
-        sig_s_req_o\[19\]
-      }
-      785.9 {
+      770.3 {
         own_probe_ready_o
       }
-      820.1 {
-        prd_req_o\[16\] prd_req_o\[17\] prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\]
-        prd_req_o\[21\] prd_req_o\[22\]
+      781.9 {
+        prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\] prd_req_o\[16\] prd_req_o\[17\]
+        prd_req_o\[18\] prd_req_o\[19\] prd_req_o\[20\] prd_req_o\[21\] prd_req_o\[22\]
       }
-      824.7 {
-        prd_req_o\[13\] prd_req_o\[14\] prd_req_o\[15\]
+      782.0 {
+        abort_o\[11\]
       }
-      844.4 {
+      810.5 {
         inst_done_o\[1\]
       }
-      849.3 {
-        lp_tag_rsp_o\[5\]
-      }
-      856.0 {
-        inst_ready_o
-      }
-      863.1 {
+      812.3 {
         prd_req_o\[12\]
       }
-      865.5 {
-        lp_tag_rsp_o\[19\]
+      813.6 {
+        m_loss_next_o\[12\]
       }
-      868.8 {
+      831.9 {
+        inst_ready_o
+      }
+      837.9 {
         drain_ready_o
       }
-      883.8 {
+      845.1 {
         prd_req_o\[23\]
       }
-      886.6 {
+      888.3 {
+        lp_tag_rsp_o\[19\]
+      }
+      891.2 {
         cap_sibling_o
       }
-      897.6 {
-        lp_tag_rsp_o\[4\]
-      }
-      900.7 {
+      904.9 {
         snp_ready_o
       }
-      929.2 {
+      905.8 {
         lp_tag_rsp_o\[18\]
       }
-      939.9 {
-        snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\] snp_done_o\[67\] snp_done_o\[68\]
-        snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\] snp_done_o\[72\] snp_done_o\[73\]
-        snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\] snp_done_o\[77\] snp_done_o\[78\]
-        snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\] snp_done_o\[82\] snp_done_o\[83\]
-        snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\] snp_done_o\[87\] snp_done_o\[89\]
-        snp_done_o\[90\] snp_done_o\[91\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\]
-        snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\]
-        snp_done_o\[115\] snp_done_o\[116\] snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\]
-        snp_done_o\[120\] snp_done_o\[121\] snp_done_o\[122\] snp_done_o\[123\] snp_done_o\[124\]
-        snp_done_o\[125\] snp_done_o\[126\] snp_done_o\[127\] snp_done_o\[192\] snp_done_o\[193\]
-        snp_done_o\[197\] snp_done_o\[198\] snp_done_o\[199\] snp_done_o\[200\] snp_done_o\[201\]
-        snp_done_o\[202\] snp_done_o\[203\] snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\]
-        snp_done_o\[207\] snp_done_o\[208\] snp_done_o\[209\] snp_done_o\[210\] snp_done_o\[211\]
-        snp_done_o\[213\] snp_done_o\[214\] snp_done_o\[215\] snp_done_o\[216\] snp_done_o\[217\]
-        snp_done_o\[218\] snp_done_o\[219\] snp_done_o\[220\] snp_done_o\[221\] snp_done_o\[222\]
-        snp_done_o\[223\] snp_done_o\[224\] snp_done_o\[225\] snp_done_o\[226\] snp_done_o\[227\]
-        snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\] snp_done_o\[231\] snp_done_o\[232\]
-        snp_done_o\[233\] snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\]
-        snp_done_o\[238\] snp_done_o\[239\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\]
-        snp_done_o\[243\] snp_done_o\[244\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[248\]
-        snp_done_o\[249\] snp_done_o\[250\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\]
-        snp_done_o\[255\] snp_done_o\[320\] snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\]
-        snp_done_o\[324\] snp_done_o\[325\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\]
-        snp_done_o\[330\] snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\]
-        snp_done_o\[335\] snp_done_o\[336\] snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\]
-        snp_done_o\[340\] snp_done_o\[341\] snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[345\]
-        snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[350\] snp_done_o\[352\] snp_done_o\[355\]
-        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[368\]
-        snp_done_o\[369\] snp_done_o\[370\] snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\]
-        snp_done_o\[374\] snp_done_o\[375\] snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\]
-        snp_done_o\[379\] snp_done_o\[380\] snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\]
-        snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\]
-        snp_done_o\[456\] snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\]
-        snp_done_o\[461\] snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\]
-        snp_done_o\[466\] snp_done_o\[467\] snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[471\]
-        snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\] snp_done_o\[475\] snp_done_o\[476\]
-        snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\] snp_done_o\[480\] snp_done_o\[481\]
-        snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[484\] snp_done_o\[485\] snp_done_o\[487\]
-        snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\] snp_done_o\[492\]
-        snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\] snp_done_o\[496\] snp_done_o\[497\]
-        snp_done_o\[498\] snp_done_o\[499\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[503\]
-        snp_done_o\[504\] snp_done_o\[505\] snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[508\]
-        snp_done_o\[509\] snp_done_o\[510\] snp_done_o\[511\]
+      922.6 {
+        inst_done_o\[12\]
       }
-      951.9 {
-        inst_done_o\[6\] inst_done_o\[9\] inst_done_o\[12\]
+      958.3 {
+        snp_check_o\[4\]
       }
-      958.1 {
-        snp_done_o\[196\] snp_done_o\[212\]
+      961.1 {
+        lp_tag_rsp_o\[5\]
       }
-      965.6 {
-        inst_done_o\[7\]
+      961.3 {
+        snp_done_o\[10\] snp_done_o\[24\] snp_done_o\[25\] snp_done_o\[26\] snp_done_o\[27\]
+        snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[30\] snp_done_o\[31\] snp_done_o\[57\]
+        snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\] snp_done_o\[61\] snp_done_o\[62\]
+        snp_done_o\[63\] snp_done_o\[128\] snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\]
+        snp_done_o\[132\] snp_done_o\[133\] snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\]
+        snp_done_o\[137\] snp_done_o\[138\] snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[141\]
+        snp_done_o\[142\] snp_done_o\[143\] snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\]
+        snp_done_o\[147\] snp_done_o\[148\] snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\]
+        snp_done_o\[152\] snp_done_o\[153\] snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\]
+        snp_done_o\[157\] snp_done_o\[158\] snp_done_o\[159\] snp_done_o\[160\] snp_done_o\[161\]
+        snp_done_o\[162\] snp_done_o\[163\] snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\]
+        snp_done_o\[167\] snp_done_o\[168\] snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\]
+        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[175\] snp_done_o\[176\]
+        snp_done_o\[177\] snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\]
+        snp_done_o\[182\] snp_done_o\[183\] snp_done_o\[186\] snp_done_o\[188\] snp_done_o\[192\]
+        snp_done_o\[193\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[197\] snp_done_o\[198\]
+        snp_done_o\[199\] snp_done_o\[200\] snp_done_o\[201\] snp_done_o\[202\] snp_done_o\[203\]
+        snp_done_o\[204\] snp_done_o\[205\] snp_done_o\[206\] snp_done_o\[207\] snp_done_o\[208\]
+        snp_done_o\[209\] snp_done_o\[211\] snp_done_o\[212\] snp_done_o\[213\] snp_done_o\[214\]
+        snp_done_o\[216\] snp_done_o\[217\] snp_done_o\[218\] snp_done_o\[219\] snp_done_o\[220\]
+        snp_done_o\[221\] snp_done_o\[222\] snp_done_o\[223\] snp_done_o\[224\] snp_done_o\[225\]
+        snp_done_o\[226\] snp_done_o\[227\] snp_done_o\[228\] snp_done_o\[229\] snp_done_o\[230\]
+        snp_done_o\[231\] snp_done_o\[240\] snp_done_o\[241\] snp_done_o\[242\] snp_done_o\[243\]
+        snp_done_o\[244\] snp_done_o\[245\] snp_done_o\[246\] snp_done_o\[247\] snp_done_o\[249\]
+        snp_done_o\[250\] snp_done_o\[251\] snp_done_o\[252\] snp_done_o\[253\] snp_done_o\[254\]
+        snp_done_o\[255\]
       }
-      970.6 {
-        snp_done_o\[326\] snp_done_o\[452\] snp_done_o\[468\] snp_done_o\[486\] snp_done_o\[500\]
+      968.5 {
+        snp_check_o\[5\]
       }
-      978.6 {
-        clean_o\[64\] clean_o\[65\] clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\]
-        clean_o\[70\] clean_o\[71\] clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\]
-        clean_o\[76\] clean_o\[77\] clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\]
-        clean_o\[82\] clean_o\[83\] clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\]
-        clean_o\[89\] clean_o\[90\] clean_o\[91\] clean_o\[99\] clean_o\[100\] clean_o\[101\]
-        clean_o\[102\] clean_o\[103\] clean_o\[112\] clean_o\[113\] clean_o\[114\] clean_o\[115\]
-        clean_o\[116\] clean_o\[117\] clean_o\[118\] clean_o\[119\] clean_o\[120\] clean_o\[121\]
-        clean_o\[122\] clean_o\[123\] clean_o\[124\] clean_o\[125\] clean_o\[126\] clean_o\[127\]
-        clean_o\[192\] clean_o\[193\] clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\]
-        clean_o\[201\] clean_o\[202\] clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\]
-        clean_o\[207\] clean_o\[208\] clean_o\[209\] clean_o\[210\] clean_o\[211\] clean_o\[213\]
-        clean_o\[214\] clean_o\[215\] clean_o\[216\] clean_o\[217\] clean_o\[218\] clean_o\[219\]
-        clean_o\[220\] clean_o\[221\] clean_o\[222\] clean_o\[223\] clean_o\[224\] clean_o\[225\]
-        clean_o\[226\] clean_o\[227\] clean_o\[228\] clean_o\[229\] clean_o\[230\] clean_o\[231\]
-        clean_o\[232\] clean_o\[233\] clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\]
-        clean_o\[238\] clean_o\[239\] clean_o\[240\] clean_o\[241\] clean_o\[242\] clean_o\[243\]
-        clean_o\[244\] clean_o\[246\] clean_o\[247\] clean_o\[248\] clean_o\[249\] clean_o\[250\]
-        clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
-      }
-      995.5 {
-        clean_o\[321\] clean_o\[323\] clean_o\[324\] clean_o\[325\] clean_o\[327\] clean_o\[328\]
-        clean_o\[329\] clean_o\[330\] clean_o\[331\] clean_o\[333\] clean_o\[334\] clean_o\[337\]
-        clean_o\[338\] clean_o\[339\] clean_o\[346\] clean_o\[347\] clean_o\[350\] clean_o\[358\]
-        clean_o\[368\] clean_o\[369\] clean_o\[370\] clean_o\[371\] clean_o\[372\] clean_o\[373\]
-        clean_o\[374\] clean_o\[376\] clean_o\[377\] clean_o\[383\] clean_o\[454\] clean_o\[455\]
-        clean_o\[461\] clean_o\[463\] clean_o\[464\] clean_o\[466\] clean_o\[471\] clean_o\[472\]
-        clean_o\[474\] clean_o\[475\] clean_o\[477\] clean_o\[478\] clean_o\[480\] clean_o\[483\]
-        clean_o\[489\] clean_o\[496\] clean_o\[497\] clean_o\[498\] clean_o\[499\] clean_o\[504\]
-        clean_o\[507\] clean_o\[510\]
-      }
-      996.1 {
-        lp_tag_rsp_o\[15\]
-      }
-      996.8 {
-        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
-        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
-        snp_done_o\[10\] snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\]
-        snp_done_o\[16\] snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\]
-        snp_done_o\[21\] snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[24\] snp_done_o\[25\]
-        snp_done_o\[26\] snp_done_o\[27\] snp_done_o\[28\] snp_done_o\[29\] snp_done_o\[30\]
-        snp_done_o\[31\] snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\] snp_done_o\[35\]
-        snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\] snp_done_o\[40\]
-        snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\] snp_done_o\[45\]
-        snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\] snp_done_o\[50\]
-        snp_done_o\[51\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\] snp_done_o\[55\]
-        snp_done_o\[56\] snp_done_o\[57\] snp_done_o\[58\] snp_done_o\[59\] snp_done_o\[60\]
-        snp_done_o\[61\] snp_done_o\[62\] snp_done_o\[63\] snp_done_o\[104\] snp_done_o\[105\]
-        snp_done_o\[106\] snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[111\] snp_done_o\[128\]
-        snp_done_o\[129\] snp_done_o\[130\] snp_done_o\[131\] snp_done_o\[132\] snp_done_o\[133\]
-        snp_done_o\[134\] snp_done_o\[135\] snp_done_o\[136\] snp_done_o\[137\] snp_done_o\[138\]
-        snp_done_o\[139\] snp_done_o\[140\] snp_done_o\[141\] snp_done_o\[142\] snp_done_o\[143\]
-        snp_done_o\[144\] snp_done_o\[145\] snp_done_o\[146\] snp_done_o\[147\] snp_done_o\[148\]
-        snp_done_o\[149\] snp_done_o\[150\] snp_done_o\[151\] snp_done_o\[152\] snp_done_o\[153\]
-        snp_done_o\[154\] snp_done_o\[155\] snp_done_o\[156\] snp_done_o\[157\] snp_done_o\[158\]
-        snp_done_o\[159\] snp_done_o\[160\] snp_done_o\[161\] snp_done_o\[162\] snp_done_o\[163\]
-        snp_done_o\[164\] snp_done_o\[165\] snp_done_o\[166\] snp_done_o\[167\] snp_done_o\[168\]
-        snp_done_o\[172\] snp_done_o\[173\] snp_done_o\[174\] snp_done_o\[176\] snp_done_o\[177\]
-        snp_done_o\[178\] snp_done_o\[179\] snp_done_o\[180\] snp_done_o\[181\] snp_done_o\[182\]
-        snp_done_o\[183\] snp_done_o\[184\] snp_done_o\[186\] snp_done_o\[187\] snp_done_o\[188\]
-        snp_done_o\[190\] snp_done_o\[191\]
-      }
-      999.3 {
-        lp_tag_rsp_o\[1\]
-      }
-      1004.8 {
-        clean_o\[196\] clean_o\[212\]
-      }
-      1005.9 {
-        clean_o\[456\] clean_o\[459\] clean_o\[494\]
-      }
-      1010.3 {
-        ev_o\[343\] snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\]
-        snp_done_o\[261\] snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\]
-        snp_done_o\[266\] snp_done_o\[267\] snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\]
-        snp_done_o\[272\] snp_done_o\[273\] snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[276\]
-        snp_done_o\[277\] snp_done_o\[278\] snp_done_o\[279\] snp_done_o\[280\] snp_done_o\[281\]
-        snp_done_o\[282\] snp_done_o\[283\] snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\]
-        snp_done_o\[287\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\]
-        snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\]
-        snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\]
-        snp_done_o\[303\] snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\]
-        snp_done_o\[308\] snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[312\]
+      974.0 {
+        snp_done_o\[266\] snp_done_o\[280\] snp_done_o\[281\] snp_done_o\[282\] snp_done_o\[283\]
+        snp_done_o\[284\] snp_done_o\[285\] snp_done_o\[286\] snp_done_o\[287\] snp_done_o\[312\]
         snp_done_o\[313\] snp_done_o\[314\] snp_done_o\[315\] snp_done_o\[316\] snp_done_o\[317\]
-        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\]
-        snp_done_o\[364\] snp_done_o\[367\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
+        snp_done_o\[318\] snp_done_o\[319\] snp_done_o\[384\] snp_done_o\[385\] snp_done_o\[386\]
         snp_done_o\[387\] snp_done_o\[388\] snp_done_o\[389\] snp_done_o\[390\] snp_done_o\[391\]
         snp_done_o\[392\] snp_done_o\[393\] snp_done_o\[394\] snp_done_o\[395\] snp_done_o\[396\]
         snp_done_o\[397\] snp_done_o\[398\] snp_done_o\[399\] snp_done_o\[400\] snp_done_o\[401\]
         snp_done_o\[402\] snp_done_o\[403\] snp_done_o\[404\] snp_done_o\[405\] snp_done_o\[406\]
-        snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[412\]
-        snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\] snp_done_o\[417\] snp_done_o\[418\]
-        snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\] snp_done_o\[423\]
-        snp_done_o\[424\] snp_done_o\[427\] snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\]
-        snp_done_o\[432\] snp_done_o\[433\] snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\]
-        snp_done_o\[437\] snp_done_o\[439\] snp_done_o\[440\] snp_done_o\[442\] snp_done_o\[443\]
-        snp_done_o\[444\] snp_done_o\[446\] snp_done_o\[447\]
+        snp_done_o\[407\] snp_done_o\[408\] snp_done_o\[409\] snp_done_o\[410\] snp_done_o\[411\]
+        snp_done_o\[412\] snp_done_o\[413\] snp_done_o\[414\] snp_done_o\[415\] snp_done_o\[417\]
+        snp_done_o\[418\] snp_done_o\[419\] snp_done_o\[420\] snp_done_o\[421\] snp_done_o\[422\]
+        snp_done_o\[423\] snp_done_o\[424\] snp_done_o\[425\] snp_done_o\[426\] snp_done_o\[427\]
+        snp_done_o\[428\] snp_done_o\[429\] snp_done_o\[430\] snp_done_o\[431\] snp_done_o\[432\]
+        snp_done_o\[433\] snp_done_o\[434\] snp_done_o\[435\] snp_done_o\[436\] snp_done_o\[437\]
+        snp_done_o\[439\] snp_done_o\[444\] snp_done_o\[448\] snp_done_o\[449\] snp_done_o\[450\]
+        snp_done_o\[451\] snp_done_o\[453\] snp_done_o\[454\] snp_done_o\[455\] snp_done_o\[456\]
+        snp_done_o\[457\] snp_done_o\[458\] snp_done_o\[459\] snp_done_o\[460\] snp_done_o\[461\]
+        snp_done_o\[462\] snp_done_o\[463\] snp_done_o\[464\] snp_done_o\[465\] snp_done_o\[467\]
+        snp_done_o\[469\] snp_done_o\[470\] snp_done_o\[472\] snp_done_o\[473\] snp_done_o\[474\]
+        snp_done_o\[475\] snp_done_o\[476\] snp_done_o\[477\] snp_done_o\[478\] snp_done_o\[479\]
+        snp_done_o\[480\] snp_done_o\[481\] snp_done_o\[482\] snp_done_o\[483\] snp_done_o\[484\]
+        snp_done_o\[485\] snp_done_o\[487\] snp_done_o\[496\] snp_done_o\[497\] snp_done_o\[498\]
+        snp_done_o\[499\] snp_done_o\[501\] snp_done_o\[502\] snp_done_o\[503\] snp_done_o\[505\]
+        snp_done_o\[506\] snp_done_o\[507\] snp_done_o\[508\] snp_done_o\[509\] snp_done_o\[510\]
+        snp_done_o\[511\]
       }
-      1016.2 {
-        clean_o\[320\] clean_o\[322\] clean_o\[335\] clean_o\[340\] clean_o\[341\] clean_o\[352\]
-        clean_o\[355\] clean_o\[356\] clean_o\[357\] clean_o\[359\] clean_o\[379\] clean_o\[381\]
-        clean_o\[448\] clean_o\[467\] clean_o\[469\] clean_o\[470\] clean_o\[473\] clean_o\[476\]
-        clean_o\[479\] clean_o\[481\] clean_o\[484\] clean_o\[485\] clean_o\[490\] clean_o\[491\]
-        clean_o\[492\] clean_o\[493\] clean_o\[501\] clean_o\[502\] clean_o\[511\]
+      987.1 {
+        snp_done_o\[0\] snp_done_o\[1\] snp_done_o\[2\] snp_done_o\[3\] snp_done_o\[4\]
+        snp_done_o\[5\] snp_done_o\[6\] snp_done_o\[7\] snp_done_o\[8\] snp_done_o\[9\]
+        snp_done_o\[11\] snp_done_o\[12\] snp_done_o\[13\] snp_done_o\[14\] snp_done_o\[16\]
+        snp_done_o\[17\] snp_done_o\[18\] snp_done_o\[19\] snp_done_o\[20\] snp_done_o\[21\]
+        snp_done_o\[22\] snp_done_o\[23\] snp_done_o\[32\] snp_done_o\[33\] snp_done_o\[34\]
+        snp_done_o\[35\] snp_done_o\[36\] snp_done_o\[37\] snp_done_o\[38\] snp_done_o\[39\]
+        snp_done_o\[40\] snp_done_o\[41\] snp_done_o\[42\] snp_done_o\[43\] snp_done_o\[44\]
+        snp_done_o\[45\] snp_done_o\[46\] snp_done_o\[47\] snp_done_o\[48\] snp_done_o\[49\]
+        snp_done_o\[50\] snp_done_o\[51\] snp_done_o\[52\] snp_done_o\[53\] snp_done_o\[54\]
+        snp_done_o\[55\] snp_done_o\[56\] snp_done_o\[64\] snp_done_o\[65\] snp_done_o\[66\]
+        snp_done_o\[67\] snp_done_o\[68\] snp_done_o\[69\] snp_done_o\[70\] snp_done_o\[71\]
+        snp_done_o\[72\] snp_done_o\[73\] snp_done_o\[74\] snp_done_o\[75\] snp_done_o\[76\]
+        snp_done_o\[77\] snp_done_o\[78\] snp_done_o\[79\] snp_done_o\[80\] snp_done_o\[81\]
+        snp_done_o\[82\] snp_done_o\[83\] snp_done_o\[84\] snp_done_o\[85\] snp_done_o\[86\]
+        snp_done_o\[87\] snp_done_o\[88\] snp_done_o\[89\] snp_done_o\[90\] snp_done_o\[91\]
+        snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\] snp_done_o\[96\]
+        snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[99\] snp_done_o\[100\] snp_done_o\[101\]
+        snp_done_o\[102\] snp_done_o\[103\] snp_done_o\[104\] snp_done_o\[105\] snp_done_o\[106\]
+        snp_done_o\[107\] snp_done_o\[108\] snp_done_o\[109\] snp_done_o\[110\] snp_done_o\[111\]
+        snp_done_o\[112\] snp_done_o\[113\] snp_done_o\[114\] snp_done_o\[115\] snp_done_o\[116\]
+        snp_done_o\[117\] snp_done_o\[118\] snp_done_o\[119\] snp_done_o\[120\] snp_done_o\[121\]
+        snp_done_o\[122\] snp_done_o\[123\] snp_done_o\[124\] snp_done_o\[125\] snp_done_o\[126\]
+        snp_done_o\[127\] snp_done_o\[184\] snp_done_o\[185\] snp_done_o\[187\] snp_done_o\[189\]
+        snp_done_o\[190\] snp_done_o\[191\] snp_done_o\[210\] snp_done_o\[215\] snp_done_o\[232\]
+        snp_done_o\[233\] snp_done_o\[234\] snp_done_o\[235\] snp_done_o\[236\] snp_done_o\[237\]
+        snp_done_o\[238\] snp_done_o\[239\] snp_done_o\[248\]
       }
-      1019.3 {
-        snp_check_o\[5\]
+      992.5 {
+        lp_tag_rsp_o\[15\]
       }
-      1024.3 {
-        probe_rsp_o\[4\]
+      1000.5 {
+        snp_done_o\[256\] snp_done_o\[257\] snp_done_o\[258\] snp_done_o\[259\] snp_done_o\[261\]
+        snp_done_o\[262\] snp_done_o\[263\] snp_done_o\[264\] snp_done_o\[265\] snp_done_o\[267\]
+        snp_done_o\[268\] snp_done_o\[269\] snp_done_o\[270\] snp_done_o\[272\] snp_done_o\[273\]
+        snp_done_o\[274\] snp_done_o\[275\] snp_done_o\[276\] snp_done_o\[277\] snp_done_o\[278\]
+        snp_done_o\[279\] snp_done_o\[288\] snp_done_o\[289\] snp_done_o\[290\] snp_done_o\[291\]
+        snp_done_o\[292\] snp_done_o\[293\] snp_done_o\[294\] snp_done_o\[295\] snp_done_o\[296\]
+        snp_done_o\[297\] snp_done_o\[298\] snp_done_o\[299\] snp_done_o\[300\] snp_done_o\[301\]
+        snp_done_o\[303\] snp_done_o\[304\] snp_done_o\[305\] snp_done_o\[306\] snp_done_o\[307\]
+        snp_done_o\[308\] snp_done_o\[309\] snp_done_o\[310\] snp_done_o\[311\] snp_done_o\[320\]
+        snp_done_o\[321\] snp_done_o\[322\] snp_done_o\[323\] snp_done_o\[324\] snp_done_o\[325\]
+        snp_done_o\[326\] snp_done_o\[327\] snp_done_o\[328\] snp_done_o\[329\] snp_done_o\[330\]
+        snp_done_o\[331\] snp_done_o\[332\] snp_done_o\[333\] snp_done_o\[334\] snp_done_o\[335\]
+        snp_done_o\[336\] snp_done_o\[337\] snp_done_o\[338\] snp_done_o\[339\] snp_done_o\[340\]
+        snp_done_o\[341\] snp_done_o\[342\] snp_done_o\[343\] snp_done_o\[344\] snp_done_o\[345\]
+        snp_done_o\[346\] snp_done_o\[347\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[350\]
+        snp_done_o\[351\] snp_done_o\[352\] snp_done_o\[353\] snp_done_o\[354\] snp_done_o\[355\]
+        snp_done_o\[356\] snp_done_o\[357\] snp_done_o\[358\] snp_done_o\[359\] snp_done_o\[360\]
+        snp_done_o\[361\] snp_done_o\[362\] snp_done_o\[363\] snp_done_o\[364\] snp_done_o\[365\]
+        snp_done_o\[366\] snp_done_o\[367\] snp_done_o\[368\] snp_done_o\[369\] snp_done_o\[370\]
+        snp_done_o\[371\] snp_done_o\[372\] snp_done_o\[373\] snp_done_o\[374\] snp_done_o\[375\]
+        snp_done_o\[376\] snp_done_o\[377\] snp_done_o\[378\] snp_done_o\[379\] snp_done_o\[380\]
+        snp_done_o\[381\] snp_done_o\[382\] snp_done_o\[383\] snp_done_o\[416\] snp_done_o\[438\]
+        snp_done_o\[440\] snp_done_o\[441\] snp_done_o\[443\] snp_done_o\[445\] snp_done_o\[446\]
+        snp_done_o\[447\] snp_done_o\[452\] snp_done_o\[466\] snp_done_o\[468\] snp_done_o\[471\]
+        snp_done_o\[486\] snp_done_o\[488\] snp_done_o\[489\] snp_done_o\[490\] snp_done_o\[491\]
+        snp_done_o\[492\] snp_done_o\[493\] snp_done_o\[494\] snp_done_o\[495\] snp_done_o\[500\]
       }
-      1026.3 {
-        clean_o\[332\] clean_o\[336\] clean_o\[342\] clean_o\[343\] clean_o\[345\] clean_o\[375\]
-        clean_o\[378\] clean_o\[380\] clean_o\[382\] clean_o\[449\] clean_o\[453\] clean_o\[457\]
-        clean_o\[458\] clean_o\[462\] clean_o\[465\] clean_o\[482\] clean_o\[487\] clean_o\[488\]
-        clean_o\[495\] clean_o\[503\] clean_o\[505\] clean_o\[506\] clean_o\[508\] clean_o\[509\]
+      1006.0 {
+        inst_done_o\[11\]
       }
-      1029.1 {
-        clean_o\[452\] clean_o\[468\] clean_o\[486\]
+      1007.4 {
+        snp_done_o\[196\]
       }
-      1031.4 {
-        ev_o\[350\] snp_done_o\[411\] snp_done_o\[416\]
-      }
-      1036.3 {
-        clean_o\[460\]
-      }
-      1039.6 {
-        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
-        clean_o\[7\] clean_o\[8\] clean_o\[9\] clean_o\[10\] clean_o\[11\] clean_o\[12\]
-        clean_o\[13\] clean_o\[14\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\]
-        clean_o\[20\] clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[24\] clean_o\[25\]
-        clean_o\[26\] clean_o\[27\] clean_o\[28\] clean_o\[29\] clean_o\[30\] clean_o\[31\]
-        clean_o\[32\] clean_o\[33\] clean_o\[34\] clean_o\[35\] clean_o\[36\] clean_o\[37\]
-        clean_o\[38\] clean_o\[39\] clean_o\[40\] clean_o\[41\] clean_o\[42\] clean_o\[43\]
-        clean_o\[44\] clean_o\[45\] clean_o\[46\] clean_o\[47\] clean_o\[48\] clean_o\[49\]
-        clean_o\[50\] clean_o\[51\] clean_o\[52\] clean_o\[53\] clean_o\[54\] clean_o\[55\]
-        clean_o\[56\] clean_o\[57\] clean_o\[58\] clean_o\[59\] clean_o\[60\] clean_o\[61\]
-        clean_o\[62\] clean_o\[63\] clean_o\[104\] clean_o\[105\] clean_o\[106\] clean_o\[107\]
-        clean_o\[108\] clean_o\[111\] clean_o\[128\] clean_o\[129\] clean_o\[130\] clean_o\[131\]
-        clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\] clean_o\[136\] clean_o\[137\]
-        clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[141\] clean_o\[142\] clean_o\[143\]
-        clean_o\[144\] clean_o\[145\] clean_o\[146\] clean_o\[147\] clean_o\[148\] clean_o\[149\]
-        clean_o\[150\] clean_o\[151\] clean_o\[152\] clean_o\[153\] clean_o\[154\] clean_o\[155\]
-        clean_o\[156\] clean_o\[157\] clean_o\[158\] clean_o\[159\] clean_o\[160\] clean_o\[161\]
-        clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\] clean_o\[166\] clean_o\[167\]
-        clean_o\[168\] clean_o\[172\] clean_o\[173\] clean_o\[174\] clean_o\[176\] clean_o\[177\]
+      1008.6 {
+        clean_o\[10\] clean_o\[24\] clean_o\[25\] clean_o\[26\] clean_o\[27\] clean_o\[28\]
+        clean_o\[29\] clean_o\[30\] clean_o\[31\] clean_o\[57\] clean_o\[58\] clean_o\[59\]
+        clean_o\[60\] clean_o\[61\] clean_o\[62\] clean_o\[63\] clean_o\[128\] clean_o\[129\]
+        clean_o\[130\] clean_o\[131\] clean_o\[132\] clean_o\[133\] clean_o\[134\] clean_o\[135\]
+        clean_o\[136\] clean_o\[137\] clean_o\[138\] clean_o\[139\] clean_o\[140\] clean_o\[141\]
+        clean_o\[142\] clean_o\[143\] clean_o\[144\] clean_o\[145\] clean_o\[146\] clean_o\[147\]
+        clean_o\[148\] clean_o\[149\] clean_o\[150\] clean_o\[151\] clean_o\[152\] clean_o\[153\]
+        clean_o\[154\] clean_o\[155\] clean_o\[156\] clean_o\[157\] clean_o\[158\] clean_o\[159\]
+        clean_o\[160\] clean_o\[161\] clean_o\[162\] clean_o\[163\] clean_o\[164\] clean_o\[165\]
+        clean_o\[166\] clean_o\[167\] clean_o\[168\] clean_o\[169\] clean_o\[170\] clean_o\[171\]
+        clean_o\[172\] clean_o\[173\] clean_o\[174\] clean_o\[175\] clean_o\[176\] clean_o\[177\]
         clean_o\[178\] clean_o\[179\] clean_o\[180\] clean_o\[181\] clean_o\[182\] clean_o\[183\]
-        clean_o\[184\] clean_o\[186\] clean_o\[187\] clean_o\[188\] clean_o\[190\] clean_o\[191\]
+        clean_o\[186\] clean_o\[188\] clean_o\[192\] clean_o\[193\] clean_o\[194\] clean_o\[195\]
+        clean_o\[197\] clean_o\[198\] clean_o\[199\] clean_o\[200\] clean_o\[201\] clean_o\[202\]
+        clean_o\[203\] clean_o\[204\] clean_o\[205\] clean_o\[206\] clean_o\[207\] clean_o\[208\]
+        clean_o\[209\] clean_o\[211\] clean_o\[212\] clean_o\[213\] clean_o\[214\] clean_o\[216\]
+        clean_o\[217\] clean_o\[218\] clean_o\[219\] clean_o\[220\] clean_o\[221\] clean_o\[222\]
+        clean_o\[223\] clean_o\[224\] clean_o\[225\] clean_o\[226\] clean_o\[227\] clean_o\[228\]
+        clean_o\[229\] clean_o\[230\] clean_o\[231\] clean_o\[240\] clean_o\[241\] clean_o\[242\]
+        clean_o\[243\] clean_o\[244\] clean_o\[245\] clean_o\[246\] clean_o\[247\] clean_o\[249\]
+        clean_o\[250\] clean_o\[251\] clean_o\[252\] clean_o\[253\] clean_o\[254\] clean_o\[255\]
       }
-      1040.1 {
-        inst_done_o\[8\]
+      1015.8 {
+        lp_tag_rsp_o\[4\]
       }
-      1041.9 {
-        snp_check_o\[4\]
+      1018.6 {
+        lp_tag_rsp_o\[1\]
       }
-      1046.8 {
-        evict_o\[2\] evict_o\[7\] evict_o\[11\] evict_o\[17\] evict_o\[26\] evict_o\[35\]
-        evict_o\[41\] evict_o\[42\] evict_o\[48\] evict_o\[55\] evict_o\[63\] evict_o\[64\]
-        evict_o\[65\] evict_o\[66\] evict_o\[69\] evict_o\[71\] evict_o\[74\] evict_o\[76\]
-        evict_o\[82\] evict_o\[85\] evict_o\[92\] evict_o\[93\] evict_o\[94\] evict_o\[99\]
-        evict_o\[106\] evict_o\[111\] evict_o\[112\] evict_o\[114\] evict_o\[115\] evict_o\[122\]
-        evict_o\[127\] evict_o\[131\] evict_o\[134\] evict_o\[135\] evict_o\[138\] evict_o\[140\]
-        evict_o\[144\] evict_o\[145\] evict_o\[146\] evict_o\[153\] evict_o\[162\] evict_o\[165\]
-        evict_o\[166\] evict_o\[167\] evict_o\[170\] evict_o\[175\] evict_o\[176\] evict_o\[185\]
-        evict_o\[186\] evict_o\[187\] evict_o\[190\] evict_o\[191\] evict_o\[194\] evict_o\[196\]
-        evict_o\[199\] evict_o\[202\] evict_o\[206\] evict_o\[207\] evict_o\[210\] evict_o\[211\]
-        evict_o\[215\] evict_o\[216\] evict_o\[217\] evict_o\[222\] evict_o\[227\] evict_o\[229\]
-        evict_o\[231\] evict_o\[233\] evict_o\[255\]
+      1020.4 {
+        snp_check_o\[10\]
       }
-      1049.9 {
-        clean_o\[326\] clean_o\[500\]
+      1029.5 {
+        clean_o\[0\] clean_o\[1\] clean_o\[2\] clean_o\[3\] clean_o\[4\] clean_o\[5\] clean_o\[6\]
+        clean_o\[7\] clean_o\[8\] clean_o\[9\] clean_o\[11\] clean_o\[12\] clean_o\[13\]
+        clean_o\[14\] clean_o\[16\] clean_o\[17\] clean_o\[18\] clean_o\[19\] clean_o\[20\]
+        clean_o\[21\] clean_o\[22\] clean_o\[23\] clean_o\[32\] clean_o\[33\] clean_o\[34\]
+        clean_o\[35\] clean_o\[36\] clean_o\[37\] clean_o\[38\] clean_o\[39\] clean_o\[40\]
+        clean_o\[41\] clean_o\[42\] clean_o\[43\] clean_o\[44\] clean_o\[45\] clean_o\[46\]
+        clean_o\[47\] clean_o\[48\] clean_o\[49\] clean_o\[50\] clean_o\[51\] clean_o\[52\]
+        clean_o\[53\] clean_o\[54\] clean_o\[55\] clean_o\[56\] clean_o\[64\] clean_o\[65\]
+        clean_o\[66\] clean_o\[67\] clean_o\[68\] clean_o\[69\] clean_o\[70\] clean_o\[71\]
+        clean_o\[72\] clean_o\[73\] clean_o\[74\] clean_o\[75\] clean_o\[76\] clean_o\[77\]
+        clean_o\[78\] clean_o\[79\] clean_o\[80\] clean_o\[81\] clean_o\[82\] clean_o\[83\]
+        clean_o\[84\] clean_o\[85\] clean_o\[86\] clean_o\[87\] clean_o\[88\] clean_o\[89\]
+        clean_o\[90\] clean_o\[91\] clean_o\[92\] clean_o\[93\] clean_o\[94\] clean_o\[95\]
+        clean_o\[96\] clean_o\[97\] clean_o\[98\] clean_o\[99\] clean_o\[100\] clean_o\[101\]
+        clean_o\[102\] clean_o\[103\] clean_o\[104\] clean_o\[105\] clean_o\[106\] clean_o\[107\]
+        clean_o\[108\] clean_o\[109\] clean_o\[110\] clean_o\[111\] clean_o\[112\] clean_o\[113\]
+        clean_o\[114\] clean_o\[115\] clean_o\[116\] clean_o\[117\] clean_o\[118\] clean_o\[119\]
+        clean_o\[120\] clean_o\[121\] clean_o\[122\] clean_o\[123\] clean_o\[124\] clean_o\[125\]
+        clean_o\[126\] clean_o\[127\] clean_o\[184\] clean_o\[185\] clean_o\[187\] clean_o\[189\]
+        clean_o\[190\] clean_o\[191\] clean_o\[210\] clean_o\[215\] clean_o\[232\] clean_o\[233\]
+        clean_o\[234\] clean_o\[235\] clean_o\[236\] clean_o\[237\] clean_o\[238\] clean_o\[239\]
+        clean_o\[248\]
       }
-      1053.4 {
-        snp_done_o\[88\] snp_done_o\[92\] snp_done_o\[93\] snp_done_o\[94\] snp_done_o\[95\]
-        snp_done_o\[96\] snp_done_o\[97\] snp_done_o\[98\] snp_done_o\[109\] snp_done_o\[110\]
-        snp_done_o\[169\] snp_done_o\[170\] snp_done_o\[171\] snp_done_o\[175\] snp_done_o\[185\]
-        snp_done_o\[189\] snp_done_o\[194\] snp_done_o\[195\] snp_done_o\[245\] snp_done_o\[251\]
-        snp_done_o\[344\] snp_done_o\[348\] snp_done_o\[349\] snp_done_o\[351\] snp_done_o\[353\]
-        snp_done_o\[354\] snp_done_o\[360\] snp_done_o\[365\] snp_done_o\[366\] snp_done_o\[425\]
-        snp_done_o\[426\] snp_done_o\[431\] snp_done_o\[441\] snp_done_o\[445\] snp_done_o\[450\]
-        snp_done_o\[451\]
+      1033.2 {
+        clean_o\[266\] clean_o\[281\] clean_o\[282\] clean_o\[284\] clean_o\[287\] clean_o\[315\]
+        clean_o\[316\] clean_o\[318\] clean_o\[386\] clean_o\[400\] clean_o\[402\] clean_o\[408\]
+        clean_o\[412\] clean_o\[415\] clean_o\[417\] clean_o\[422\] clean_o\[432\] clean_o\[449\]
+        clean_o\[457\] clean_o\[458\] clean_o\[460\] clean_o\[462\] clean_o\[475\] clean_o\[507\]
       }
-      1054.2 {
-        evict_o\[4\] evict_o\[12\] evict_o\[15\] evict_o\[33\] evict_o\[36\] evict_o\[47\]
-        evict_o\[51\] evict_o\[52\] evict_o\[60\] evict_o\[72\] evict_o\[73\] evict_o\[86\]
-        evict_o\[90\] evict_o\[96\] evict_o\[102\] evict_o\[108\] evict_o\[110\] evict_o\[128\]
-        evict_o\[139\] evict_o\[149\] evict_o\[155\] evict_o\[160\] evict_o\[171\] evict_o\[177\]
-        evict_o\[182\] evict_o\[192\] evict_o\[205\] evict_o\[214\] evict_o\[221\] evict_o\[225\]
-        evict_o\[234\] evict_o\[235\] evict_o\[247\] evict_o\[253\] evict_o\[254\]
+      1035.8 {
+        ev_o\[343\]
       }
-      1064.9 {
-        clean_o\[256\] clean_o\[257\] clean_o\[259\] clean_o\[261\] clean_o\[263\] clean_o\[270\]
-        clean_o\[280\] clean_o\[283\] clean_o\[286\] clean_o\[291\] clean_o\[296\] clean_o\[301\]
-        clean_o\[306\] clean_o\[309\] clean_o\[312\] clean_o\[313\] clean_o\[314\] clean_o\[315\]
-        clean_o\[316\] clean_o\[317\] clean_o\[319\] clean_o\[361\] clean_o\[362\] clean_o\[363\]
-        clean_o\[367\] clean_o\[384\] clean_o\[385\] clean_o\[387\] clean_o\[390\] clean_o\[395\]
-        clean_o\[401\] clean_o\[404\] clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[410\]
-        clean_o\[412\] clean_o\[414\] clean_o\[417\] clean_o\[418\] clean_o\[419\] clean_o\[420\]
-        clean_o\[421\] clean_o\[423\] clean_o\[424\] clean_o\[429\] clean_o\[430\] clean_o\[432\]
-        clean_o\[434\] clean_o\[436\] clean_o\[437\] clean_o\[442\] clean_o\[444\]
+      1050.0 {
+        snp_check_o\[11\]
       }
-      1069.5 {
+      1051.3 {
+        clean_o\[196\]
+      }
+      1052.9 {
         snp_check_o\[9\]
       }
-      1071.8 {
-        snp_check_o\[8\]
+      1054.1 {
+        clean_o\[280\] clean_o\[283\] clean_o\[285\] clean_o\[286\] clean_o\[312\] clean_o\[317\]
+        clean_o\[319\] clean_o\[384\] clean_o\[385\] clean_o\[387\] clean_o\[388\] clean_o\[389\]
+        clean_o\[390\] clean_o\[391\] clean_o\[392\] clean_o\[393\] clean_o\[394\] clean_o\[395\]
+        clean_o\[396\] clean_o\[397\] clean_o\[398\] clean_o\[399\] clean_o\[401\] clean_o\[404\]
+        clean_o\[405\] clean_o\[406\] clean_o\[407\] clean_o\[409\] clean_o\[410\] clean_o\[411\]
+        clean_o\[413\] clean_o\[414\] clean_o\[418\] clean_o\[419\] clean_o\[420\] clean_o\[421\]
+        clean_o\[423\] clean_o\[424\] clean_o\[425\] clean_o\[426\] clean_o\[427\] clean_o\[428\]
+        clean_o\[429\] clean_o\[430\] clean_o\[431\] clean_o\[433\] clean_o\[436\] clean_o\[437\]
+        clean_o\[439\] clean_o\[444\] clean_o\[448\] clean_o\[450\] clean_o\[451\] clean_o\[453\]
+        clean_o\[454\] clean_o\[455\] clean_o\[456\] clean_o\[459\] clean_o\[461\] clean_o\[463\]
+        clean_o\[464\] clean_o\[469\] clean_o\[472\] clean_o\[474\] clean_o\[477\] clean_o\[478\]
+        clean_o\[480\] clean_o\[482\] clean_o\[483\] clean_o\[484\] clean_o\[485\] clean_o\[487\]
+        clean_o\[496\] clean_o\[497\] clean_o\[498\] clean_o\[499\] clean_o\[501\] clean_o\[502\]
+        clean_o\[503\] clean_o\[505\] clean_o\[506\] clean_o\[508\] clean_o\[509\] clean_o\[510\]
+        clean_o\[511\]
       }
-      1073.2 {
+      1054.7 {
+        clean_o\[257\] clean_o\[262\] clean_o\[264\] clean_o\[265\] clean_o\[267\] clean_o\[272\]
+        clean_o\[274\] clean_o\[275\] clean_o\[276\] clean_o\[277\] clean_o\[278\] clean_o\[279\]
+        clean_o\[289\] clean_o\[290\] clean_o\[292\] clean_o\[294\] clean_o\[295\] clean_o\[297\]
+        clean_o\[298\] clean_o\[299\] clean_o\[300\] clean_o\[303\] clean_o\[304\] clean_o\[305\]
+        clean_o\[306\] clean_o\[308\] clean_o\[311\] clean_o\[321\] clean_o\[323\] clean_o\[325\]
+        clean_o\[327\] clean_o\[328\] clean_o\[330\] clean_o\[331\] clean_o\[333\] clean_o\[334\]
+        clean_o\[336\] clean_o\[346\] clean_o\[347\] clean_o\[348\] clean_o\[350\] clean_o\[351\]
+        clean_o\[353\] clean_o\[358\] clean_o\[361\] clean_o\[362\] clean_o\[363\] clean_o\[364\]
+        clean_o\[365\] clean_o\[366\] clean_o\[367\] clean_o\[368\] clean_o\[371\] clean_o\[372\]
+        clean_o\[374\] clean_o\[375\] clean_o\[378\] clean_o\[416\] clean_o\[466\] clean_o\[494\]
+      }
+      1064.4 {
+        clean_o\[313\] clean_o\[314\] clean_o\[403\] clean_o\[434\] clean_o\[435\] clean_o\[465\]
+        clean_o\[470\] clean_o\[473\] clean_o\[476\] clean_o\[479\]
+      }
+      1065.8 {
+        snp_done_o\[442\]
+      }
+      1070.4 {
         inst_done_o\[14\] inst_done_o\[17\] inst_done_o\[20\] inst_done_o\[23\] inst_done_o\[26\]
         inst_done_o\[29\] inst_done_o\[35\] inst_done_o\[38\] inst_done_o\[41\] inst_done_o\[44\]
+        probe_rsp_o\[4\]
       }
-      1073.7 {
-        sib_win_o\[12\]
+      1073.5 {
+        ev_o\[350\]
       }
-      1076.4 {
-        snp_done_o\[302\] snp_done_o\[438\]
+      1073.9 {
+        wb_s_query_o\[42\]
       }
-      1086.0 {
-        clean_o\[273\] clean_o\[310\] clean_o\[392\] clean_o\[394\] clean_o\[396\] clean_o\[398\]
-        clean_o\[403\] clean_o\[413\] clean_o\[427\] clean_o\[428\] clean_o\[439\] clean_o\[440\]
-        clean_o\[446\] clean_o\[447\]
+      1074.5 {
+        clean_o\[467\] clean_o\[481\]
       }
-      1087.7 {
-        clean_o\[411\] clean_o\[416\]
+      1075.8 {
+        clean_o\[258\] clean_o\[259\] clean_o\[261\] clean_o\[263\] clean_o\[268\] clean_o\[269\]
+        clean_o\[270\] clean_o\[288\] clean_o\[291\] clean_o\[293\] clean_o\[296\] clean_o\[301\]
+        clean_o\[320\] clean_o\[322\] clean_o\[324\] clean_o\[329\] clean_o\[332\] clean_o\[335\]
+        clean_o\[337\] clean_o\[338\] clean_o\[339\] clean_o\[340\] clean_o\[342\] clean_o\[343\]
+        clean_o\[344\] clean_o\[345\] clean_o\[352\] clean_o\[354\] clean_o\[355\] clean_o\[356\]
+        clean_o\[357\] clean_o\[359\] clean_o\[360\] clean_o\[369\] clean_o\[370\] clean_o\[373\]
+        clean_o\[376\] clean_o\[377\] clean_o\[379\] clean_o\[380\] clean_o\[381\] clean_o\[382\]
+        clean_o\[383\] clean_o\[440\] clean_o\[441\] clean_o\[443\] clean_o\[445\] clean_o\[447\]
+        clean_o\[452\] clean_o\[468\] clean_o\[471\] clean_o\[488\] clean_o\[489\] clean_o\[500\]
       }
-      1090.6 {
+      1081.4 {
+        snp_done_o\[260\] snp_done_o\[302\] snp_done_o\[504\]
+      }
+      1086.1 {
+        clean_o\[256\] clean_o\[273\] clean_o\[307\] clean_o\[309\] clean_o\[310\] clean_o\[326\]
+        clean_o\[341\] clean_o\[349\] clean_o\[438\] clean_o\[446\] clean_o\[486\] clean_o\[491\]
+        clean_o\[492\] clean_o\[493\] clean_o\[495\]
+      }
+      1087.8 {
         inst_done_o\[13\] inst_done_o\[15\] inst_done_o\[16\] inst_done_o\[18\] inst_done_o\[19\]
         inst_done_o\[21\] inst_done_o\[22\] inst_done_o\[24\] inst_done_o\[25\] inst_done_o\[27\]
         inst_done_o\[28\] inst_done_o\[30\] inst_done_o\[34\] inst_done_o\[36\] inst_done_o\[37\]
         inst_done_o\[39\] inst_done_o\[40\] inst_done_o\[42\] inst_done_o\[43\] inst_done_o\[45\]
         inst_done_o\[46\]
       }
-      1092.2 {
-        snp_done_o\[15\]
+      1089.1 {
+        sib_win_o\[12\]
+      }
+      1091.8 {
+        snp_check_o\[8\]
       }
       1096.3 {
-        clean_o\[258\] clean_o\[262\] clean_o\[264\] clean_o\[265\] clean_o\[266\] clean_o\[267\]
-        clean_o\[268\] clean_o\[269\] clean_o\[272\] clean_o\[274\] clean_o\[275\] clean_o\[276\]
-        clean_o\[277\] clean_o\[278\] clean_o\[279\] clean_o\[281\] clean_o\[282\] clean_o\[284\]
-        clean_o\[285\] clean_o\[287\] clean_o\[288\] clean_o\[289\] clean_o\[290\] clean_o\[292\]
-        clean_o\[293\] clean_o\[294\] clean_o\[295\] clean_o\[297\] clean_o\[298\] clean_o\[299\]
-        clean_o\[300\] clean_o\[303\] clean_o\[304\] clean_o\[305\] clean_o\[307\] clean_o\[308\]
-        clean_o\[311\] clean_o\[318\] clean_o\[364\] clean_o\[386\] clean_o\[388\] clean_o\[389\]
-        clean_o\[391\] clean_o\[393\] clean_o\[397\] clean_o\[399\] clean_o\[400\] clean_o\[402\]
-        clean_o\[408\] clean_o\[409\] clean_o\[415\] clean_o\[422\] clean_o\[433\] clean_o\[435\]
-        clean_o\[443\]
+        clean_o\[490\]
       }
-      1100.3 {
-        snp_done_o\[260\] snp_done_o\[271\]
+      1105.8 {
+        inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[47\] snp_done_o\[271\]
       }
-      1100.5 {
-        clean_o\[88\] clean_o\[92\] clean_o\[93\] clean_o\[94\] clean_o\[95\] clean_o\[96\]
-        clean_o\[97\] clean_o\[98\] clean_o\[109\] clean_o\[110\] clean_o\[169\] clean_o\[170\]
-        clean_o\[171\] clean_o\[175\] clean_o\[185\] clean_o\[189\] clean_o\[194\] clean_o\[195\]
-        clean_o\[245\] clean_o\[251\]
+      1114.1 {
+        snp_done_o\[15\]
       }
-      1107.1 {
-        snp_check_o\[11\]
+      1131.0 {
+        evict_o\[2\] evict_o\[3\] evict_o\[6\] evict_o\[7\] evict_o\[10\] evict_o\[11\]
+        evict_o\[12\] evict_o\[19\] evict_o\[20\] evict_o\[21\] evict_o\[23\] evict_o\[24\]
+        evict_o\[26\] evict_o\[29\] evict_o\[30\] evict_o\[35\] evict_o\[37\] evict_o\[42\]
+        evict_o\[48\] evict_o\[52\] evict_o\[54\] evict_o\[57\] evict_o\[58\] evict_o\[59\]
+        evict_o\[60\] evict_o\[61\] evict_o\[64\] evict_o\[65\] evict_o\[66\] evict_o\[68\]
+        evict_o\[72\] evict_o\[73\] evict_o\[75\] evict_o\[76\] evict_o\[81\] evict_o\[83\]
+        evict_o\[84\] evict_o\[86\] evict_o\[87\] evict_o\[88\] evict_o\[90\] evict_o\[93\]
+        evict_o\[94\] evict_o\[97\] evict_o\[100\] evict_o\[101\] evict_o\[102\] evict_o\[108\]
+        evict_o\[111\] evict_o\[114\] evict_o\[116\] evict_o\[117\] evict_o\[118\] evict_o\[120\]
+        evict_o\[122\] evict_o\[123\] evict_o\[127\] evict_o\[128\] evict_o\[129\] evict_o\[131\]
+        evict_o\[135\] evict_o\[143\] evict_o\[144\] evict_o\[146\] evict_o\[147\] evict_o\[149\]
+        evict_o\[151\] evict_o\[152\] evict_o\[153\] evict_o\[156\] evict_o\[159\] evict_o\[163\]
+        evict_o\[164\] evict_o\[168\] evict_o\[173\] evict_o\[175\] evict_o\[176\] evict_o\[178\]
+        evict_o\[181\] evict_o\[182\] evict_o\[183\] evict_o\[184\] evict_o\[185\] evict_o\[186\]
+        evict_o\[188\] evict_o\[197\] evict_o\[203\] evict_o\[209\] evict_o\[210\] evict_o\[211\]
+        evict_o\[212\] evict_o\[213\] evict_o\[215\] evict_o\[216\] evict_o\[218\] evict_o\[220\]
+        evict_o\[221\] evict_o\[225\] evict_o\[226\] evict_o\[229\] evict_o\[232\] evict_o\[233\]
+        evict_o\[234\] evict_o\[235\] evict_o\[236\] evict_o\[251\] evict_o\[255\]
       }
-      1108.5 {
-        inst_done_o\[31\] inst_done_o\[32\] inst_done_o\[33\] inst_done_o\[47\]
+      1139.6 {
+        evict_o\[4\] evict_o\[8\] evict_o\[9\] evict_o\[13\] evict_o\[15\] evict_o\[17\]
+        evict_o\[18\] evict_o\[22\] evict_o\[25\] evict_o\[27\] evict_o\[28\] evict_o\[31\]
+        evict_o\[32\] evict_o\[33\] evict_o\[34\] evict_o\[36\] evict_o\[38\] evict_o\[39\]
+        evict_o\[40\] evict_o\[41\] evict_o\[43\] evict_o\[44\] evict_o\[45\] evict_o\[46\]
+        evict_o\[47\] evict_o\[49\] evict_o\[50\] evict_o\[51\] evict_o\[53\] evict_o\[56\]
+        evict_o\[62\] evict_o\[63\] evict_o\[67\] evict_o\[69\] evict_o\[70\] evict_o\[74\]
+        evict_o\[78\] evict_o\[80\] evict_o\[82\] evict_o\[85\] evict_o\[89\] evict_o\[91\]
+        evict_o\[92\] evict_o\[95\] evict_o\[96\] evict_o\[98\] evict_o\[99\] evict_o\[103\]
+        evict_o\[104\] evict_o\[105\] evict_o\[106\] evict_o\[107\] evict_o\[109\] evict_o\[110\]
+        evict_o\[112\] evict_o\[115\] evict_o\[119\] evict_o\[121\] evict_o\[124\] evict_o\[125\]
+        evict_o\[126\] evict_o\[130\] evict_o\[132\] evict_o\[133\] evict_o\[134\] evict_o\[136\]
+        evict_o\[137\] evict_o\[138\] evict_o\[139\] evict_o\[141\] evict_o\[142\] evict_o\[145\]
+        evict_o\[148\] evict_o\[150\] evict_o\[154\] evict_o\[155\] evict_o\[157\] evict_o\[158\]
+        evict_o\[160\] evict_o\[162\] evict_o\[165\] evict_o\[166\] evict_o\[167\] evict_o\[169\]
+        evict_o\[171\] evict_o\[172\] evict_o\[174\] evict_o\[177\] evict_o\[179\] evict_o\[180\]
+        evict_o\[187\] evict_o\[189\] evict_o\[190\] evict_o\[191\] evict_o\[192\] evict_o\[193\]
+        evict_o\[194\] evict_o\[195\] evict_o\[198\] evict_o\[199\] evict_o\[201\] evict_o\[202\]
+        evict_o\[204\] evict_o\[206\] evict_o\[207\] evict_o\[208\] evict_o\[217\] evict_o\[219\]
+        evict_o\[222\] evict_o\[223\] evict_o\[224\] evict_o\[227\] evict_o\[231\] evict_o\[237\]
+        evict_o\[238\] evict_o\[239\] evict_o\[240\] evict_o\[241\] evict_o\[242\] evict_o\[244\]
+        evict_o\[246\] evict_o\[247\] evict_o\[248\] evict_o\[249\] evict_o\[250\] evict_o\[252\]
+        evict_o\[253\] evict_o\[254\] evict_o\[257\]
       }
-      1111.4 {
-        clean_o\[344\] clean_o\[348\] clean_o\[351\] clean_o\[354\] clean_o\[365\] clean_o\[366\]
-        clean_o\[425\] clean_o\[445\]
+      1142.0 {
+        clean_o\[260\] clean_o\[302\] clean_o\[504\]
       }
-      1112.9 {
-        snp_check_o\[10\]
-      }
-      1113.9 {
-        evict_next_o\[32\]
-      }
-      1125.2 {
-        evict_o\[5\] evict_o\[20\] evict_o\[25\] evict_o\[45\] evict_o\[53\] evict_o\[59\]
-        evict_o\[62\] evict_o\[67\] evict_o\[78\] evict_o\[79\] evict_o\[117\] evict_o\[118\]
-        evict_o\[163\] evict_o\[208\] evict_o\[237\] evict_o\[242\] evict_o\[251\]
-      }
-      1127.6 {
-        evict_next_o\[20\]
-      }
-      1132.7 {
-        clean_o\[349\] clean_o\[360\] clean_o\[431\] clean_o\[441\] clean_o\[450\] clean_o\[451\]
-      }
-      1140.9 {
-        evict_next_o\[31\]
-      }
-      1143.2 {
-        clean_o\[353\] clean_o\[426\]
-      }
-      1144.4 {
-        dwr_req_o\[0\] dwr_req_o\[3\]
-      }
-      1146.2 {
+      1143.5 {
         snp_done_o\[514\]
       }
-      1151.1 {
-        clean_o\[15\] evict_o\[9\] evict_o\[21\] evict_o\[23\] evict_o\[24\] evict_o\[37\]
-        evict_o\[39\] evict_o\[43\] evict_o\[44\] evict_o\[68\] evict_o\[75\] evict_o\[77\]
-        evict_o\[80\] evict_o\[83\] evict_o\[84\] evict_o\[98\] evict_o\[100\] evict_o\[103\]
-        evict_o\[105\] evict_o\[121\] evict_o\[123\] evict_o\[129\] evict_o\[133\] evict_o\[137\]
-        evict_o\[141\] evict_o\[142\] evict_o\[147\] evict_o\[150\] evict_o\[151\] evict_o\[152\]
-        evict_o\[156\] evict_o\[158\] evict_o\[159\] evict_o\[161\] evict_o\[169\] evict_o\[178\]
-        evict_o\[180\] evict_o\[181\] evict_o\[184\] evict_o\[188\] evict_o\[189\] evict_o\[193\]
-        evict_o\[195\] evict_o\[197\] evict_o\[198\] evict_o\[200\] evict_o\[203\] evict_o\[204\]
-        evict_o\[219\] evict_o\[243\] evict_o\[244\] evict_o\[250\] evict_o\[252\] evict_o\[256\]
-        evict_o\[257\]
+      1146.5 {
+        clean_o\[442\]
       }
-      1157.6 {
-        clean_o\[438\]
+      1175.5 {
+        clean_o\[15\] evict_o\[5\] evict_o\[14\] evict_o\[16\] evict_o\[55\] evict_o\[71\]
+        evict_o\[77\] evict_o\[79\] evict_o\[113\] evict_o\[140\] evict_o\[161\] evict_o\[170\]
+        evict_o\[196\] evict_o\[200\] evict_o\[205\] evict_o\[214\] evict_o\[228\] evict_o\[230\]
+        evict_o\[243\] evict_o\[245\] evict_o\[256\]
       }
-      1164.1 {
-        wb_s_query_o\[42\]
-      }
-      1168.1 {
-        clean_o\[302\]
-      }
-      1169.0 {
-        evict_o\[3\] evict_o\[6\] evict_o\[8\] evict_o\[10\] evict_o\[16\] evict_o\[18\]
-        evict_o\[22\] evict_o\[29\] evict_o\[30\] evict_o\[31\] evict_o\[32\] evict_o\[38\]
-        evict_o\[40\] evict_o\[46\] evict_o\[54\] evict_o\[81\] evict_o\[87\] evict_o\[88\]
-        evict_o\[89\] evict_o\[91\] evict_o\[95\] evict_o\[97\] evict_o\[109\] evict_o\[116\]
-        evict_o\[119\] evict_o\[124\] evict_o\[125\] evict_o\[130\] evict_o\[132\] evict_o\[136\]
-        evict_o\[143\] evict_o\[148\] evict_o\[168\] evict_o\[172\] evict_o\[173\] evict_o\[174\]
-        evict_o\[179\] evict_o\[201\] evict_o\[212\] evict_o\[220\] evict_o\[223\] evict_o\[224\]
-        evict_o\[226\] evict_o\[239\] evict_o\[245\] evict_o\[246\] evict_o\[248\]
-      }
-      1170.5 {
-        lp_tag_rsp_o\[0\]
-      }
-      1171.0 {
-        clean_o\[271\]
-      }
-      1172.9 {
-        lp_tag_rsp_o\[14\]
-      }
-      1176.4 {
-        dwr_req_o\[1\] dwr_req_o\[2\]
-      }
-      1178.2 {
-        evict_o\[13\] evict_o\[14\] evict_o\[19\] evict_o\[27\] evict_o\[28\] evict_o\[34\]
-        evict_o\[49\] evict_o\[50\] evict_o\[56\] evict_o\[57\] evict_o\[61\] evict_o\[70\]
-        evict_o\[101\] evict_o\[104\] evict_o\[113\] evict_o\[120\] evict_o\[126\] evict_o\[154\]
-        evict_o\[157\] evict_o\[164\] evict_o\[183\] evict_o\[209\] evict_o\[213\] evict_o\[218\]
-        evict_o\[228\] evict_o\[230\] evict_o\[232\] evict_o\[236\] evict_o\[238\] evict_o\[240\]
-        evict_o\[241\] evict_o\[249\]
-      }
-      1179.6 {
-        evict_next_o\[17\]
-      }
-      1182.5 {
-        cap_req_o\[1\]
+      1180.4 {
+        dwr_req_o\[0\] dwr_req_o\[1\] dwr_req_o\[2\] dwr_req_o\[3\]
       }
       1185.8 {
-        evict_next_o\[13\]
+        evict_next_o\[31\]
       }
-      1190.2 {
-        cap_req_o\[0\]
+      1192.6 {
+        evict_next_o\[30\]
       }
-      1198.1 {
-        ev_o\[84\]
+      1199.0 {
+        clean_o\[271\]
       }
-      1198.2 {
-        evict_next_o\[24\]
+      1199.2 {
+        evict_next_o\[20\]
       }
-      1203.1 {
-        clean_o\[260\]
+      1201.9 {
+        lp_tag_rsp_o\[14\]
       }
-      1204.2 {
-        evict_next_o\[30\] evict_next_o\[35\]
-      }
-      1206.5 {
-        evict_o\[58\]
-      }
-      1207.8 {
+      1205.2 {
         snp_done_o\[515\] snp_done_o\[516\] snp_done_o\[517\] snp_done_o\[518\] snp_done_o\[519\]
         snp_done_o\[520\] snp_done_o\[521\]
       }
-      1210.3 {
-        evict_next_o\[8\] evict_next_o\[28\] evict_next_o\[38\]
+      1221.2 {
+        cap_req_o\[0\]
       }
-      1215.3 {
+      1223.5 {
+        snp_check_o\[12\] snp_check_o\[13\]
+      }
+      1226.9 {
+        cap_req_o\[1\]
+      }
+      1227.5 {
         s_loss_o\[12\]
       }
-      1216.3 {
-        evict_next_o\[11\] evict_next_o\[14\] evict_next_o\[22\] evict_next_o\[23\]
-        evict_next_o\[25\] evict_next_o\[27\] evict_o\[107\]
+      1231.6 {
+        evict_next_o\[23\] evict_next_o\[24\] evict_next_o\[38\] lp_tag_rsp_o\[0\]
       }
-      1239.7 {
-        evict_next_o\[34\]
+      1235.5 {
+        probe_rsp_o\[15\]
       }
-      1245.4 {
-        evict_next_o\[15\] evict_next_o\[41\]
+      1244.1 {
+        evict_next_o\[32\]
       }
-      1247.2 {
-        snp_check_o\[7\] snp_check_o\[15\]
+      1250.3 {
+        evict_next_o\[10\] evict_next_o\[35\]
       }
-      1251.1 {
-        evict_next_o\[37\]
+      1251.7 {
+        snp_check_o\[15\]
       }
-      1256.7 {
-        evict_next_o\[10\] evict_next_o\[36\]
+      1254.8 {
+        snp_check_o\[7\]
       }
-      1259.0 {
+      1256.4 {
+        evict_next_o\[8\] evict_next_o\[16\] evict_next_o\[18\] evict_next_o\[22\]
+      }
+      1256.6 {
         snp_done_o\[512\]
       }
-      1262.3 {
-        evict_next_o\[16\] evict_next_o\[19\]
-      }
-      1267.9 {
-        evict_next_o\[18\] evict_next_o\[26\] evict_next_o\[29\]
-      }
-      1289.6 {
-        evict_next_o\[9\] evict_next_o\[21\]
-      }
-      1294.2 {
-        dwr_req_o\[171\]
-      }
-      1294.4 {
+      1256.8 {
         dwr_req_o\[79\]
       }
-      1300.1 {
-        snp_check_o\[13\]
+      1257.0 {
+        wb_m_query_o\[9\]
       }
-      1300.3 {
-        dwr_req_o\[538\]
+      1259.7 {
+        wb_m_query_o\[8\] wb_m_query_o\[37\]
       }
-      1305.4 {
-        evict_next_o\[39\] evict_next_o\[40\]
+      1262.5 {
+        evict_next_o\[13\] evict_next_o\[25\] wb_m_query_o\[25\]
       }
-      1306.0 {
+      1265.2 {
+        wb_m_query_o\[15\]
+      }
+      1268.0 {
+        wb_m_query_o\[10\] wb_m_query_o\[16\] wb_m_query_o\[31\] wb_m_query_o\[32\]
+        wb_m_query_o\[33\] wb_m_query_o\[34\] wb_m_query_o\[36\] wb_m_query_o\[39\]
+      }
+      1268.2 {
+        evict_next_o\[17\]
+      }
+      1270.7 {
+        wb_m_query_o\[12\] wb_m_query_o\[13\] wb_m_query_o\[14\] wb_m_query_o\[17\]
+        wb_m_query_o\[18\] wb_m_query_o\[20\] wb_m_query_o\[21\] wb_m_query_o\[24\]
+        wb_m_query_o\[26\] wb_m_query_o\[28\] wb_m_query_o\[29\] wb_m_query_o\[30\]
+        wb_m_query_o\[35\] wb_m_query_o\[38\] wb_m_query_o\[40\]
+      }
+      1273.5 {
+        wb_m_query_o\[7\] wb_m_query_o\[11\] wb_m_query_o\[19\] wb_m_query_o\[22\]
+        wb_m_query_o\[23\]
+      }
+      1274.5 {
+        evict_next_o\[37\]
+      }
+      1276.3 {
+        wb_m_query_o\[27\]
+      }
+      1278.3 {
+        ev_o\[84\]
+      }
+      1279.1 {
+        wb_m_query_o\[41\]
+      }
+      1280.4 {
+        evict_next_o\[36\]
+      }
+      1280.5 {
         dwr_req_o\[78\]
       }
-      1308.1 {
-        snp_check_o\[12\]
+      1286.2 {
+        evict_next_o\[14\] evict_next_o\[27\] evict_next_o\[28\]
       }
-      1308.2 {
-        snp_check_o\[6\]
-      }
-      1309.2 {
-        dwr_req_o\[537\]
-      }
-      1310.6 {
-        evict_next_o\[7\]
-      }
-      1314.8 {
-        probe_rsp_o\[19\] probe_rsp_o\[23\] probe_rsp_o\[25\] probe_rsp_o\[28\] probe_rsp_o\[29\]
-        probe_rsp_o\[33\] probe_rsp_o\[35\] probe_rsp_o\[41\] probe_rsp_o\[49\] probe_rsp_o\[50\]
-      }
-      1318.2 {
-        dwr_req_o\[536\]
-      }
-      1318.6 {
-        wb_m_query_o\[24\]
-      }
-      1321.5 {
-        wb_m_query_o\[9\] wb_m_query_o\[21\] wb_m_query_o\[25\] wb_m_query_o\[26\]
-        wb_m_query_o\[28\] wb_m_query_o\[34\] wb_m_query_o\[35\] wb_m_query_o\[38\]
-      }
-      1324.3 {
-        wb_m_query_o\[13\] wb_m_query_o\[31\] wb_m_query_o\[32\] wb_m_query_o\[36\]
-        wb_m_query_o\[37\] wb_m_query_o\[39\]
-      }
-      1326.5 {
-        probe_rsp_o\[15\] probe_rsp_o\[17\] probe_rsp_o\[21\] probe_rsp_o\[24\] probe_rsp_o\[31\]
-        probe_rsp_o\[34\] probe_rsp_o\[36\] probe_rsp_o\[38\] probe_rsp_o\[39\] probe_rsp_o\[43\]
-        probe_rsp_o\[46\] probe_rsp_o\[47\]
-      }
-      1327.2 {
-        wb_m_query_o\[7\] wb_m_query_o\[8\] wb_m_query_o\[10\] wb_m_query_o\[11\] wb_m_query_o\[12\]
-        wb_m_query_o\[15\] wb_m_query_o\[16\] wb_m_query_o\[17\] wb_m_query_o\[18\]
-        wb_m_query_o\[19\] wb_m_query_o\[20\] wb_m_query_o\[22\] wb_m_query_o\[23\]
-        wb_m_query_o\[27\] wb_m_query_o\[29\] wb_m_query_o\[30\] wb_m_query_o\[33\]
-        wb_m_query_o\[40\] wb_m_query_o\[41\]
-      }
-      1329.4 {
-        dwr_req_o\[196\]
-      }
-      1330.1 {
-        wb_m_query_o\[14\]
-      }
-      1335.1 {
-        dwr_req_o\[232\]
-      }
-      1338.5 {
-        probe_rsp_o\[16\] probe_rsp_o\[18\] probe_rsp_o\[20\] probe_rsp_o\[22\] probe_rsp_o\[26\]
-        probe_rsp_o\[27\] probe_rsp_o\[30\] probe_rsp_o\[32\] probe_rsp_o\[37\] probe_rsp_o\[40\]
-        probe_rsp_o\[42\] probe_rsp_o\[44\] probe_rsp_o\[45\] probe_rsp_o\[48\]
-      }
-      1339.3 {
-        sig_m_req_o\[3\]
-      }
-      1339.7 {
-        sig_m_req_o\[0\]
-      }
-      1340.8 {
-        dwr_req_o\[197\]
-      }
-      1350.4 {
-        dwr_req_o\[541\]
-      }
-      1350.7 {
-        evict_next_o\[33\] probe_rsp_o\[14\] probe_rsp_o\[51\]
-      }
-      1351.3 {
-        sig_m_req_o\[2\] sig_m_req_o\[4\]
-      }
-      1351.9 {
-        dwr_req_o\[217\]
-      }
-      1355.9 {
-        dwr_req_o\[82\]
-      }
-      1357.7 {
-        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
-      }
-      1360.0 {
-        dwr_req_o\[539\]
-      }
-      1363.1 {
-        ev_o\[259\]
-      }
-      1365.1 {
-        evict_next_o\[12\]
-      }
-      1368.0 {
-        dwr_req_o\[542\]
-      }
-      1368.9 {
-        dwr_req_o\[540\]
-      }
-      1373.6 {
-        dwr_req_o\[24\]
-      }
-      1374.8 {
-        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\]
-      }
-      1378.9 {
-        dwr_req_o\[14\] dwr_req_o\[15\] dwr_req_o\[104\]
-      }
-      1384.1 {
-        dwr_req_o\[43\]
-      }
-      1389.3 {
-        dwr_req_o\[224\]
-      }
-      1392.2 {
-        dwr_req_o\[80\]
-      }
-      1394.5 {
-        dwr_req_o\[118\] dwr_req_o\[207\]
-      }
-      1401.7 {
-        probe_rsp_o\[10\]
-      }
-      1404.7 {
-        dwr_req_o\[133\]
-      }
-      1407.7 {
+      1297.7 {
         snp_check_o\[14\]
       }
-      1409.3 {
-        evict_next_o\[5\]
+      1303.5 {
+        evict_next_o\[15\] evict_next_o\[26\]
       }
-      1409.7 {
-        dwr_req_o\[39\] dwr_req_o\[201\] dwr_req_o\[216\] dwr_req_o\[223\]
+      1303.6 {
+        dwr_req_o\[171\]
       }
-      1414.6 {
-        evict_next_o\[4\]
+      1312.4 {
+        probe_rsp_o\[16\] probe_rsp_o\[17\] probe_rsp_o\[25\] probe_rsp_o\[41\] probe_rsp_o\[45\]
+        probe_rsp_o\[46\]
       }
-      1414.7 {
-        dwr_req_o\[44\] dwr_req_o\[246\]
+      1321.3 {
+        dwr_req_o\[172\]
       }
-      1415.0 {
-        probe_rsp_o\[9\] probe_rsp_o\[13\]
+      1324.2 {
+        probe_rsp_o\[0\] probe_rsp_o\[19\] probe_rsp_o\[21\] probe_rsp_o\[22\] probe_rsp_o\[24\]
+        probe_rsp_o\[27\] probe_rsp_o\[28\] probe_rsp_o\[30\] probe_rsp_o\[31\] probe_rsp_o\[32\]
+        probe_rsp_o\[33\] probe_rsp_o\[34\] probe_rsp_o\[35\] probe_rsp_o\[36\] probe_rsp_o\[38\]
+        probe_rsp_o\[39\] probe_rsp_o\[42\] probe_rsp_o\[43\] probe_rsp_o\[44\] probe_rsp_o\[48\]
       }
-      1419.7 {
-        dwr_req_o\[19\] dwr_req_o\[26\] dwr_req_o\[28\] dwr_req_o\[241\]
+      1325.8 {
+        evict_next_o\[29\] evict_next_o\[39\]
       }
-      1424.6 {
-        dwr_req_o\[142\] dwr_req_o\[206\] dwr_req_o\[222\]
+      1327.3 {
+        snp_check_o\[6\]
       }
-      1429.5 {
-        dwr_req_o\[91\] dwr_req_o\[221\] dwr_req_o\[225\]
+      1330.1 {
+        dwr_req_o\[273\] dwr_req_o\[274\] dwr_req_o\[275\]
       }
-      1431.4 {
-        dwr_req_o\[543\]
+      1331.3 {
+        evict_next_o\[11\]
       }
-      1434.3 {
-        dwr_req_o\[146\] dwr_req_o\[200\] dwr_req_o\[237\]
+      1336.1 {
+        probe_rsp_o\[18\] probe_rsp_o\[20\] probe_rsp_o\[23\] probe_rsp_o\[26\] probe_rsp_o\[29\]
+        probe_rsp_o\[37\] probe_rsp_o\[40\] probe_rsp_o\[47\] probe_rsp_o\[49\] probe_rsp_o\[50\]
       }
-      1439.1 {
-        dwr_req_o\[152\]
+      1336.7 {
+        evict_next_o\[34\]
       }
-      1440.1 {
-        clean_o\[512\]
+      1342.4 {
+        evict_next_o\[41\]
       }
-      1442.5 {
-        probe_rsp_o\[11\] probe_rsp_o\[12\]
+      1348.3 {
+        probe_rsp_o\[13\]
       }
-      1443.9 {
-        dwr_req_o\[210\] dwr_req_o\[211\] dwr_req_o\[231\] dwr_req_o\[242\]
-      }
-      1447.4 {
-        dwr_req_o\[7\] dwr_req_o\[10\]
-      }
-      1448.6 {
-        dwr_req_o\[25\] dwr_req_o\[214\] dwr_req_o\[220\]
-      }
-      1450.9 {
-        sig_m_req_o\[5\]
-      }
-      1457.9 {
-        dwr_req_o\[16\] dwr_req_o\[18\]
-      }
-      1459.0 {
-        wb_s_query_o\[39\]
-      }
-      1462.5 {
-        dwr_req_o\[29\]
-      }
-      1462.6 {
-        wb_s_query_o\[31\]
-      }
-      1466.3 {
-        wb_s_query_o\[27\]
-      }
-      1466.9 {
-        sig_m_req_o\[31\]
-      }
-      1467.1 {
-        dwr_req_o\[40\] dwr_req_o\[219\] dwr_req_o\[238\]
-      }
-      1471.6 {
-        dwr_req_o\[54\] dwr_req_o\[57\] dwr_req_o\[113\] dwr_req_o\[114\]
-      }
-      1473.6 {
-        wb_s_query_o\[28\]
-      }
-      1474.7 {
-        dwr_req_o\[182\]
-      }
-      1475.1 {
-        snp_check_o\[64\]
-      }
-      1476.1 {
-        dwr_req_o\[103\] dwr_req_o\[179\] dwr_req_o\[180\] dwr_req_o\[212\] dwr_req_o\[233\]
-        dwr_req_o\[239\]
-      }
-      1477.3 {
-        wb_s_query_o\[35\]
-      }
-      1480.5 {
-        dwr_req_o\[172\] dwr_req_o\[185\]
-      }
-      1480.7 {
-        dwr_req_o\[76\]
-      }
-      1481.1 {
-        wb_s_query_o\[32\] wb_s_query_o\[41\]
-      }
-      1481.5 {
-        sib_win_o\[3\]
-      }
-      1483.5 {
+      1349.6 {
         dwr_req_o\[8\]
       }
-      1483.8 {
+      1356.9 {
+        sig_m_req_o\[0\]
+      }
+      1357.4 {
+        dwr_req_o\[82\]
+      }
+      1363.1 {
+        evict_next_o\[7\]
+      }
+      1365.7 {
+        dwr_req_o\[537\]
+      }
+      1366.6 {
+        dwr_req_o\[539\] dwr_req_o\[540\] dwr_req_o\[541\] dwr_req_o\[542\]
+      }
+      1367.6 {
+        dwr_req_o\[80\]
+      }
+      1368.2 {
+        evict_next_o\[19\] evict_next_o\[40\]
+      }
+      1368.3 {
+        dwr_req_o\[543\]
+      }
+      1368.4 {
+        sig_m_req_o\[3\]
+      }
+      1368.8 {
+        evict_next_o\[33\]
+      }
+      1373.4 {
+        probe_rsp_o\[14\]
+      }
+      1374.7 {
+        dwr_req_o\[533\] dwr_req_o\[534\] dwr_req_o\[535\] dwr_req_o\[536\] dwr_req_o\[538\]
+      }
+      1375.3 {
+        dwr_req_o\[15\] dwr_req_o\[196\]
+      }
+      1377.7 {
+        evict_next_o\[9\]
+      }
+      1379.8 {
         sig_m_req_o\[6\]
       }
-      1484.1 {
-        lp_tag_rsp_o\[13\]
+      1380.4 {
+        dwr_req_o\[14\]
       }
-      1484.8 {
-        wb_s_query_o\[4\] wb_s_query_o\[29\] wb_s_query_o\[37\]
+      1380.7 {
+        wb_s_query_o\[39\]
       }
-      1485.0 {
-        dwr_req_o\[42\] dwr_req_o\[143\] dwr_req_o\[145\] dwr_req_o\[170\] dwr_req_o\[249\]
-        dwr_req_o\[250\]
+      1381.9 {
+        dwr_req_o\[104\]
       }
-      1485.8 {
-        probe_rsp_o\[0\]
+      1383.4 {
+        evict_next_o\[21\]
       }
-      1489.4 {
-        dwr_req_o\[73\] dwr_req_o\[86\] dwr_req_o\[93\] dwr_req_o\[111\] dwr_req_o\[139\]
-        dwr_req_o\[156\] dwr_req_o\[208\]
+      1386.3 {
+        probe_rsp_o\[11\] probe_rsp_o\[12\]
       }
-      1490.1 {
-        sig_m_req_o\[1\]
+      1387.1 {
+        dwr_req_o\[179\]
       }
-      1490.4 {
-        sig_m_req_o\[20\] sig_m_req_o\[24\]
-      }
-      1492.2 {
-        dwr_req_o\[37\]
-      }
-      1493.7 {
-        dwr_req_o\[17\] dwr_req_o\[70\] dwr_req_o\[109\] dwr_req_o\[136\] dwr_req_o\[155\]
-        dwr_req_o\[173\] dwr_req_o\[174\] dwr_req_o\[215\] dwr_req_o\[230\]
-      }
-      1498.0 {
-        dwr_req_o\[4\] dwr_req_o\[5\] dwr_req_o\[66\] dwr_req_o\[75\] dwr_req_o\[89\]
-        dwr_req_o\[107\] dwr_req_o\[108\]
-      }
-      1498.1 {
-        sib_win_o\[2\]
-      }
-      1499.2 {
-        dwr_req_o\[81\]
-      }
-      1502.3 {
-        dwr_req_o\[6\] dwr_req_o\[51\] dwr_req_o\[88\] dwr_req_o\[92\] dwr_req_o\[144\]
-      }
-      1506.0 {
-        evict_next_o\[3\]
-      }
-      1506.6 {
-        dwr_req_o\[13\] dwr_req_o\[71\] dwr_req_o\[110\] dwr_req_o\[134\] dwr_req_o\[151\]
-      }
-      1507.0 {
-        lp_tag_rsp_o\[27\]
-      }
-      1507.6 {
-        wb_s_query_o\[38\]
-      }
-      1508.2 {
-        dwr_req_o\[198\]
-      }
-      1510.1 {
-        dwr_req_o\[77\]
-      }
-      1510.8 {
-        dwr_req_o\[169\] dwr_req_o\[178\] dwr_req_o\[243\]
-      }
-      1510.9 {
-        sig_m_req_o\[7\]
-      }
-      1511.1 {
-        lp_tag_rsp_o\[25\]
-      }
-      1512.3 {
-        lp_tag_rsp_o\[26\]
-      }
-      1512.4 {
-        dwr_req_o\[12\]
-      }
-      1513.3 {
-        dwr_req_o\[35\]
-      }
-      1514.9 {
-        evict_next_o\[2\]
-      }
-      1515.0 {
-        dwr_req_o\[74\] dwr_req_o\[90\] dwr_req_o\[105\] dwr_req_o\[166\]
-      }
-      1516.1 {
-        probe_rsp_o\[8\]
-      }
-      1517.6 {
-        dwr_req_o\[272\]
-      }
-      1518.6 {
-        s_loss_o\[3\]
-      }
-      1519.1 {
-        dwr_req_o\[22\] dwr_req_o\[167\] dwr_req_o\[187\]
-      }
-      1519.3 {
-        wb_s_query_o\[1\]
-      }
-      1519.4 {
-        dwr_req_o\[264\] dwr_req_o\[266\]
-      }
-      1521.6 {
-        dwr_req_o\[36\]
-      }
-      1523.3 {
-        dwr_req_o\[41\] dwr_req_o\[183\] dwr_req_o\[213\] dwr_req_o\[234\]
-      }
-      1525.4 {
-        s_loss_o\[2\]
-      }
-      1525.6 {
-        dwr_req_o\[34\]
-      }
-      1527.1 {
-        dwr_req_o\[532\]
-      }
-      1527.3 {
-        dwr_req_o\[56\] dwr_req_o\[153\] dwr_req_o\[157\] dwr_req_o\[199\] dwr_req_o\[202\]
-        dwr_req_o\[245\] dwr_req_o\[251\]
-      }
-      1529.3 {
-        sig_m_req_o\[26\]
-      }
-      1529.7 {
-        dwr_req_o\[11\]
-      }
-      1531.4 {
-        dwr_req_o\[55\] dwr_req_o\[60\] dwr_req_o\[218\] dwr_req_o\[253\] dwr_req_o\[254\]
-      }
-      1531.7 {
-        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\]
-      }
-      1532.8 {
-        dwr_req_o\[276\]
-      }
-      1533.2 {
-        dwr_req_o\[67\]
-      }
-      1535.2 {
-        wb_s_query_o\[3\]
-      }
-      1535.4 {
-        dwr_req_o\[27\] dwr_req_o\[112\] dwr_req_o\[176\] dwr_req_o\[177\] dwr_req_o\[248\]
-        dwr_req_o\[252\]
-      }
-      1535.6 {
-        lp_tag_rsp_o\[24\]
-      }
-      1537.6 {
-        sig_m_req_o\[18\]
-      }
-      1538.0 {
-        evict_o\[514\] evict_o\[515\]
-      }
-      1538.1 {
-        dwr_req_o\[83\]
-      }
-      1539.2 {
-        wb_s_query_o\[2\]
-      }
-      1539.4 {
-        dwr_req_o\[58\] dwr_req_o\[116\] dwr_req_o\[140\] dwr_req_o\[147\] dwr_req_o\[175\]
-        dwr_req_o\[240\] dwr_req_o\[244\]
-      }
-      1540.1 {
-        evict_next_o\[42\]
-      }
-      1540.5 {
-        dwr_req_o\[271\]
-      }
-      1543.2 {
-        wb_s_query_o\[0\]
-      }
-      1543.4 {
-        dwr_req_o\[61\] dwr_req_o\[72\] dwr_req_o\[135\] dwr_req_o\[168\]
-      }
-      1544.4 {
-        lp_tag_rsp_o\[10\]
-      }
-      1545.2 {
-        sig_m_req_o\[41\]
-      }
-      1547.4 {
-        dwr_req_o\[49\] dwr_req_o\[59\] dwr_req_o\[247\]
-      }
-      1551.3 {
-        dwr_req_o\[115\] dwr_req_o\[117\] dwr_req_o\[132\] dwr_req_o\[141\]
-      }
-      1552.7 {
-        dwr_req_o\[265\]
-      }
-      1555.2 {
-        dwr_req_o\[106\] dwr_req_o\[186\]
-      }
-      1555.4 {
-        wb_s_query_o\[6\]
-      }
-      1558.1 {
-        lp_tag_rsp_o\[12\] sig_m_req_o\[11\]
-      }
-      1559.0 {
-        dwr_req_o\[124\] dwr_req_o\[204\]
-      }
-      1562.8 {
-        dwr_req_o\[205\]
-      }
-      1563.1 {
-        sig_m_req_o\[16\]
-      }
-      1563.6 {
-        lp_tag_rsp_o\[11\]
-      }
-      1563.7 {
+      1388.0 {
         wb_s_query_o\[5\]
       }
-      1563.8 {
-        dwr_req_o\[277\]
+      1388.4 {
+        dwr_req_o\[71\]
       }
-      1564.7 {
-        dwr_req_o\[9\]
+      1392.6 {
+        dwr_req_o\[89\]
       }
-      1565.6 {
-        sig_m_req_o\[39\]
+      1396.4 {
+        sig_m_req_o\[4\]
       }
-      1566.6 {
-        dwr_req_o\[69\] evict_o\[516\]
+      1397.4 {
+        dwr_req_o\[88\]
       }
-      1568.6 {
-        dwr_req_o\[68\]
+      1399.4 {
+        ev_o\[259\] probe_rsp_o\[10\]
       }
-      1569.7 {
-        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
+      1401.6 {
+        dwr_req_o\[180\]
       }
-      1570.4 {
-        dwr_req_o\[84\] dwr_req_o\[87\] dwr_req_o\[120\] dwr_req_o\[123\] sig_m_req_o\[14\]
+      1402.5 {
+        dwr_req_o\[10\] dwr_req_o\[144\]
       }
-      1574.2 {
-        dwr_req_o\[85\] dwr_req_o\[121\] dwr_req_o\[228\] dwr_req_o\[229\] dwr_req_o\[258\]
-        dwr_req_o\[259\]
+      1403.7 {
+        evict_next_o\[4\] evict_next_o\[5\]
       }
-      1577.8 {
-        sig_m_req_o\[12\]
+      1404.4 {
+        dwr_req_o\[264\] dwr_req_o\[266\]
       }
-      1577.9 {
-        dwr_req_o\[236\]
+      1405.7 {
+        dwr_req_o\[151\]
       }
-      1580.4 {
-        sig_m_req_o\[35\]
+      1407.5 {
+        dwr_req_o\[114\]
       }
-      1580.5 {
-        wb_s_query_o\[25\]
+      1409.1 {
+        evict_next_o\[2\]
       }
-      1581.6 {
-        dwr_req_o\[154\] dwr_req_o\[181\] dwr_req_o\[203\]
+      1410.4 {
+        wb_s_query_o\[29\]
       }
-      1582.6 {
-        sig_m_req_o\[15\]
+      1411.8 {
+        evict_next_o\[12\]
       }
-      1584.8 {
-        sig_m_req_o\[25\] wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\]
-        wb_s_query_o\[17\] wb_s_query_o\[21\]
+      1412.5 {
+        dwr_req_o\[143\] dwr_req_o\[178\]
       }
-      1585.2 {
-        dwr_req_o\[138\] dwr_req_o\[149\] dwr_req_o\[150\] dwr_req_o\[158\] dwr_req_o\[159\]
-        dwr_req_o\[209\]
+      1414.2 {
+        wb_s_query_o\[7\] wb_s_query_o\[8\] wb_s_query_o\[10\] wb_s_query_o\[28\] wb_s_query_o\[32\]
       }
-      1587.4 {
-        sig_m_req_o\[13\]
+      1415.5 {
+        dwr_req_o\[139\] evict_next_o\[3\]
       }
-      1588.9 {
-        dwr_req_o\[46\]
+      1417.5 {
+        dwr_req_o\[141\] dwr_req_o\[142\] dwr_req_o\[243\]
       }
-      1589.0 {
-        wb_s_query_o\[7\] wb_s_query_o\[8\] wb_s_query_o\[9\] wb_s_query_o\[10\] wb_s_query_o\[13\]
-        wb_s_query_o\[15\] wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\]
-        wb_s_query_o\[20\] wb_s_query_o\[22\] wb_s_query_o\[23\] wb_s_query_o\[24\]
-        wb_s_query_o\[26\] wb_s_query_o\[30\] wb_s_query_o\[33\] wb_s_query_o\[34\]
-        wb_s_query_o\[36\] wb_s_query_o\[40\]
+      1418.0 {
+        wb_s_query_o\[9\] wb_s_query_o\[27\]
       }
-      1592.1 {
-        sig_m_req_o\[9\]
+      1421.2 {
+        dwr_req_o\[118\]
       }
-      1592.5 {
-        dwr_req_o\[20\] dwr_req_o\[47\] dwr_req_o\[165\] dwr_req_o\[235\]
+      1422.4 {
+        dwr_req_o\[140\]
       }
-      1592.9 {
-        dwr_req_o\[489\]
+      1424.5 {
+        dwr_req_o\[216\] dwr_req_o\[217\] dwr_req_o\[224\]
       }
-      1594.6 {
-        dwr_req_o\[127\]
+      1425.2 {
+        dwr_req_o\[169\]
       }
-      1594.8 {
+      1425.6 {
+        dwr_req_o\[265\]
+      }
+      1426.4 {
+        probe_rsp_o\[9\] probe_rsp_o\[51\]
+      }
+      1429.6 {
+        wb_s_query_o\[26\]
+      }
+      1431.5 {
+        dwr_req_o\[91\]
+      }
+      1432.2 {
+        dwr_req_o\[105\]
+      }
+      1435.1 {
+        sig_m_req_o\[36\]
+      }
+      1436.1 {
+        dwr_req_o\[70\]
+      }
+      1437.0 {
+        dwr_req_o\[238\]
+      }
+      1437.5 {
+        wb_s_query_o\[31\]
+      }
+      1438.7 {
+        sig_m_req_o\[2\]
+      }
+      1439.3 {
+        dwr_req_o\[232\]
+      }
+      1439.4 {
+        dwr_req_o\[170\]
+      }
+      1440.6 {
+        dwr_req_o\[90\]
+      }
+      1440.7 {
+        snp_check_o\[64\]
+      }
+      1441.7 {
+        dwr_req_o\[174\] dwr_req_o\[176\]
+      }
+      1444.1 {
+        dwr_req_o\[24\] dwr_req_o\[154\] dwr_req_o\[223\] dwr_req_o\[231\]
+      }
+      1446.4 {
+        dwr_req_o\[242\]
+      }
+      1448.3 {
+        clean_o\[512\]
+      }
+      1448.5 {
+        dwr_req_o\[120\] dwr_req_o\[121\]
+      }
+      1448.7 {
+        dwr_req_o\[25\] dwr_req_o\[197\] dwr_req_o\[200\]
+      }
+      1449.4 {
+        wb_s_query_o\[38\]
+      }
+      1453.4 {
+        dwr_req_o\[272\] wb_s_query_o\[1\]
+      }
+      1453.9 {
+        sig_m_req_o\[1\]
+      }
+      1457.4 {
+        wb_s_query_o\[35\] wb_s_query_o\[37\] wb_s_query_o\[41\]
+      }
+      1460.4 {
+        dwr_req_o\[173\]
+      }
+      1461.2 {
+        dwr_req_o\[532\]
+      }
+      1461.5 {
+        wb_s_query_o\[0\]
+      }
+      1462.3 {
+        dwr_req_o\[132\] dwr_req_o\[133\] dwr_req_o\[136\]
+      }
+      1463.6 {
+        dwr_req_o\[237\]
+      }
+      1465.0 {
+        dwr_req_o\[206\]
+      }
+      1466.8 {
+        dwr_req_o\[36\] dwr_req_o\[182\]
+      }
+      1468.1 {
+        dwr_req_o\[167\]
+      }
+      1469.5 {
+        dwr_req_o\[175\]
+      }
+      1469.7 {
+        wb_s_query_o\[4\] wb_s_query_o\[40\]
+      }
+      1471.2 {
+        dwr_req_o\[12\] dwr_req_o\[13\] dwr_req_o\[134\] dwr_req_o\[168\] dwr_req_o\[181\]
+      }
+      1472.6 {
+        dwr_req_o\[34\] dwr_req_o\[155\] dwr_req_o\[177\]
+      }
+      1473.8 {
+        wb_s_query_o\[2\] wb_s_query_o\[6\] wb_s_query_o\[17\]
+      }
+      1474.5 {
+        dwr_req_o\[73\]
+      }
+      1478.0 {
+        wb_s_query_o\[3\] wb_s_query_o\[24\]
+      }
+      1478.5 {
+        dwr_req_o\[208\]
+      }
+      1479.7 {
+        evict_next_o\[42\]
+      }
+      1480.0 {
+        dwr_req_o\[201\]
+      }
+      1481.4 {
+        dwr_req_o\[135\]
+      }
+      1482.9 {
+        dwr_req_o\[35\] dwr_req_o\[103\]
+      }
+      1483.0 {
+        dwr_req_o\[86\]
+      }
+      1483.4 {
         sig_m_req_o\[27\]
       }
-      1595.8 {
-        evict_next_o\[6\]
+      1484.4 {
+        dwr_req_o\[43\]
       }
-      1596.1 {
-        dwr_req_o\[98\] dwr_req_o\[99\] dwr_req_o\[148\] dwr_req_o\[193\]
+      1484.5 {
+        sig_m_req_o\[5\]
       }
-      1596.8 {
-        sig_m_req_o\[10\]
+      1487.1 {
+        dwr_req_o\[87\]
       }
-      1599.6 {
-        dwr_req_o\[38\] dwr_req_o\[125\] dwr_req_o\[137\] evict_next_o\[0\] evict_next_o\[1\]
-        sig_m_req_o\[29\]
+      1487.3 {
+        dwr_req_o\[29\] dwr_req_o\[207\]
       }
-      1601.0 {
-        dwr_req_o\[31\]
+      1488.5 {
+        evict_o\[515\]
       }
-      1602.7 {
-        sib_win_o\[4\]
+      1488.7 {
+        dwr_req_o\[22\] dwr_req_o\[149\]
       }
-      1603.2 {
-        dwr_req_o\[30\] dwr_req_o\[119\] dwr_req_o\[130\] dwr_req_o\[256\]
+      1490.5 {
+        wb_s_query_o\[33\]
       }
-      1604.2 {
-        sig_m_req_o\[19\]
+      1491.3 {
+        dwr_req_o\[68\] dwr_req_o\[69\] dwr_req_o\[116\]
       }
-      1606.7 {
-        dwr_req_o\[188\] dwr_req_o\[255\]
+      1491.6 {
+        dwr_req_o\[30\] dwr_req_o\[113\] dwr_req_o\[146\] dwr_req_o\[236\] dwr_req_o\[239\]
       }
-      1607.7 {
-        dwr_req_o\[513\] dwr_req_o\[518\]
+      1492.9 {
+        dwr_req_o\[38\] dwr_req_o\[56\] dwr_req_o\[150\]
       }
-      1607.8 {
-        sig_m_req_o\[17\]
+      1494.5 {
+        evict_o\[514\]
       }
-      1610.2 {
-        dwr_req_o\[62\] dwr_req_o\[63\] dwr_req_o\[192\] dwr_req_o\[227\]
+      1494.8 {
+        wb_s_query_o\[36\]
       }
-      1612.3 {
-        dwr_req_o\[21\] dwr_req_o\[102\]
+      1495.4 {
+        dwr_req_o\[81\]
       }
-      1613.1 {
-        dwr_req_o\[323\]
+      1496.0 {
+        dwr_req_o\[98\] dwr_req_o\[248\]
       }
-      1613.6 {
-        dwr_req_o\[50\] dwr_req_o\[191\]
+      1497.2 {
+        dwr_req_o\[26\] dwr_req_o\[55\] dwr_req_o\[157\]
       }
-      1614.9 {
-        inst_done_o\[5\]
+      1499.1 {
+        wb_s_query_o\[13\] wb_s_query_o\[20\]
       }
-      1615.1 {
-        sig_m_req_o\[8\]
+      1500.3 {
+        dwr_req_o\[7\] dwr_req_o\[31\] dwr_req_o\[145\]
       }
-      1617.1 {
-        dwr_req_o\[23\] dwr_req_o\[53\] dwr_req_o\[64\] dwr_req_o\[162\] dwr_req_o\[257\]
+      1501.4 {
+        dwr_req_o\[44\] dwr_req_o\[138\]
       }
-      1620.5 {
-        dwr_req_o\[122\] dwr_req_o\[161\] dwr_req_o\[163\] dwr_req_o\[226\]
+      1504.5 {
+        dwr_req_o\[93\] dwr_req_o\[107\] dwr_req_o\[108\] dwr_req_o\[241\] dwr_req_o\[246\]
+        dwr_req_o\[247\]
       }
-      1623.9 {
-        dwr_req_o\[48\] dwr_req_o\[100\] dwr_req_o\[101\] dwr_req_o\[128\] dwr_req_o\[164\]
-        dwr_req_o\[190\]
+      1505.6 {
+        dwr_req_o\[148\] dwr_req_o\[202\]
       }
-      1626.1 {
-        dwr_req_o\[52\]
+      1506.1 {
+        sib_win_o\[3\]
       }
-      1630.6 {
-        dwr_req_o\[65\]
+      1507.5 {
+        dwr_req_o\[119\]
       }
-      1631.3 {
-        sig_m_req_o\[22\] sig_m_req_o\[23\] sig_m_req_o\[36\]
+      1507.7 {
+        wb_s_query_o\[11\] wb_s_query_o\[12\] wb_s_query_o\[14\] wb_s_query_o\[15\]
+        wb_s_query_o\[16\] wb_s_query_o\[18\] wb_s_query_o\[19\] wb_s_query_o\[21\]
+        wb_s_query_o\[22\] wb_s_query_o\[23\] wb_s_query_o\[25\] wb_s_query_o\[30\]
+        wb_s_query_o\[34\]
       }
-      1633.9 {
-        dwr_req_o\[126\] dwr_req_o\[131\] dwr_req_o\[160\] dwr_req_o\[184\] dwr_req_o\[189\]
+      1507.8 {
+        dwr_req_o\[214\] dwr_req_o\[222\] dwr_req_o\[235\]
       }
-      1635.5 {
-        sig_m_req_o\[37\]
+      1508.8 {
+        dwr_req_o\[106\] dwr_req_o\[109\] dwr_req_o\[244\]
       }
-      1637.2 {
-        dwr_req_o\[32\] dwr_req_o\[129\]
+      1509.7 {
+        dwr_req_o\[18\] dwr_req_o\[19\] dwr_req_o\[152\] dwr_req_o\[156\]
       }
-      1637.3 {
-        dwr_req_o\[459\]
+      1511.3 {
+        dwr_req_o\[124\]
       }
-      1639.5 {
-        dwr_req_o\[477\]
+      1511.5 {
+        dwr_req_o\[77\] dwr_req_o\[83\]
       }
-      1640.5 {
-        dwr_req_o\[45\]
+      1511.7 {
+        sig_m_req_o\[10\] sig_m_req_o\[24\] sig_m_req_o\[30\]
       }
-      1641.4 {
-        dwr_req_o\[479\]
+      1513.0 {
+        dwr_req_o\[99\]
       }
-      1643.7 {
-        dwr_req_o\[195\]
+      1513.8 {
+        dwr_req_o\[16\] dwr_req_o\[153\]
       }
-      1646.8 {
-        sig_m_req_o\[32\]
+      1514.1 {
+        probe_rsp_o\[5\] probe_rsp_o\[6\] probe_rsp_o\[7\] probe_rsp_o\[8\]
       }
-      1648.6 {
-        sig_m_req_o\[21\] sig_m_req_o\[40\]
+      1516.3 {
+        dwr_req_o\[218\]
       }
-      1649.2 {
-        s_loss_o\[4\]
+      1517.0 {
+        dwr_req_o\[76\]
       }
-      1651.2 {
-        dwr_req_o\[473\]
+      1517.1 {
+        dwr_req_o\[9\] dwr_req_o\[110\] dwr_req_o\[188\]
       }
-      1652.4 {
-        m_loss_next_o\[11\]
+      1519.4 {
+        dwr_req_o\[72\] dwr_req_o\[123\]
       }
-      1653.4 {
-        dwr_req_o\[33\] dwr_req_o\[194\]
+      1520.2 {
+        evict_o\[516\]
       }
-      1659.7 {
-        dwr_req_o\[94\] dwr_req_o\[95\]
+      1521.3 {
+        dwr_req_o\[28\] dwr_req_o\[130\] dwr_req_o\[147\]
       }
-      1660.1 {
-        sig_m_req_o\[30\]
+      1522.0 {
+        dwr_req_o\[137\]
       }
-      1663.1 {
-        sig_m_req_o\[28\]
+      1522.6 {
+        sig_m_req_o\[31\]
       }
-      1664.8 {
-        dwr_req_o\[316\] dwr_req_o\[351\] dwr_req_o\[436\] dwr_req_o\[439\]
+      1523.3 {
+        dwr_req_o\[74\] dwr_req_o\[75\]
       }
-      1669.2 {
-        dwr_req_o\[347\]
+      1524.7 {
+        dwr_req_o\[230\] dwr_req_o\[233\]
       }
-      1669.4 {
-        dwr_req_o\[507\]
+      1525.4 {
+        dwr_req_o\[115\]
       }
-      1671.1 {
-        sig_m_req_o\[34\]
+      1526.0 {
+        dwr_req_o\[39\] dwr_req_o\[166\]
       }
-      1671.9 {
-        sig_m_req_o\[38\]
+      1527.2 {
+        dwr_req_o\[117\]
       }
-      1672.7 {
-        dwr_req_o\[349\]
+      1529.4 {
+        dwr_req_o\[92\]
       }
-      1673.5 {
-        dwr_req_o\[373\]
+      1530.0 {
+        dwr_req_o\[40\] dwr_req_o\[187\]
       }
-      1673.6 {
-        dwr_req_o\[370\]
+      1530.1 {
+        dwr_req_o\[271\]
       }
-      1677.0 {
-        m_loss_next_o\[10\]
+      1531.7 {
+        dwr_req_o\[125\]
       }
-      1677.4 {
+      1533.2 {
+        sig_m_req_o\[26\] sig_m_req_o\[39\] sig_m_req_o\[41\]
+      }
+      1533.5 {
+        dwr_req_o\[250\]
+      }
+      1534.8 {
+        dwr_req_o\[122\]
+      }
+      1537.1 {
+        dwr_req_o\[259\]
+      }
+      1537.5 {
+        dwr_req_o\[191\] dwr_req_o\[240\]
+      }
+      1538.5 {
+        sig_m_req_o\[32\] sig_m_req_o\[38\]
+      }
+      1541.4 {
+        dwr_req_o\[32\] dwr_req_o\[192\] dwr_req_o\[193\] dwr_req_o\[249\]
+      }
+      1541.8 {
+        dwr_req_o\[37\] dwr_req_o\[42\] dwr_req_o\[54\] dwr_req_o\[185\]
+      }
+      1543.6 {
+        dwr_req_o\[23\]
+      }
+      1543.7 {
+        sig_m_req_o\[7\]
+      }
+      1545.4 {
+        dwr_req_o\[33\] dwr_req_o\[251\]
+      }
+      1545.6 {
+        dwr_req_o\[186\] dwr_req_o\[203\]
+      }
+      1547.5 {
+        dwr_req_o\[27\] dwr_req_o\[100\]
+      }
+      1549.1 {
+        dwr_req_o\[225\] dwr_req_o\[258\]
+      }
+      1549.5 {
+        dwr_req_o\[57\] dwr_req_o\[58\]
+      }
+      1550.7 {
+        s_loss_o\[3\]
+      }
+      1551.3 {
+        dwr_req_o\[101\]
+      }
+      1553.2 {
+        dwr_req_o\[6\]
+      }
+      1554.0 {
         sig_m_req_o\[33\]
       }
-      1677.6 {
-        dwr_req_o\[455\]
+      1554.7 {
+        lp_tag_rsp_o\[13\]
       }
-      1677.9 {
-        dwr_req_o\[287\] dwr_req_o\[371\]
+      1555.2 {
+        dwr_req_o\[4\]
       }
-      1681.7 {
-        dwr_req_o\[413\]
+      1556.3 {
+        sib_win_o\[2\]
       }
-      1686.5 {
-        dwr_req_o\[278\] dwr_req_o\[350\] dwr_req_o\[361\]
+      1557.0 {
+        dwr_req_o\[228\]
       }
-      1689.6 {
-        dwr_req_o\[440\]
+      1559.0 {
+        evict_next_o\[6\]
       }
-      1690.7 {
-        dwr_req_o\[435\]
+      1559.1 {
+        sig_m_req_o\[28\]
       }
-      1693.0 {
-        dwr_req_o\[96\]
+      1560.8 {
+        dwr_req_o\[84\] dwr_req_o\[85\]
       }
-      1693.6 {
-        dwr_req_o\[429\]
+      1560.9 {
+        dwr_req_o\[11\] dwr_req_o\[20\] dwr_req_o\[49\] dwr_req_o\[59\] dwr_req_o\[189\]
       }
-      1694.9 {
-        dwr_req_o\[437\] dwr_req_o\[488\]
+      1562.6 {
+        lp_tag_rsp_o\[25\]
       }
-      1695.9 {
-        dwr_req_o\[97\]
+      1562.7 {
+        lp_tag_rsp_o\[27\]
       }
-      1699.1 {
-        dwr_req_o\[297\] dwr_req_o\[412\] dwr_req_o\[504\] dwr_req_o\[512\]
+      1563.1 {
+        evict_next_o\[0\]
       }
-      1701.4 {
-        dwr_req_o\[340\]
+      1564.8 {
+        dwr_req_o\[256\]
       }
-      1703.2 {
-        dwr_req_o\[315\] dwr_req_o\[320\]
+      1565.2 {
+        evict_next_o\[1\] lp_tag_rsp_o\[26\]
       }
-      1705.2 {
-        dwr_req_o\[506\]
+      1566.3 {
+        m_loss_next_o\[11\]
       }
-      1706.9 {
-        dwr_req_o\[360\]
+      1566.6 {
+        lp_tag_rsp_o\[24\]
       }
-      1707.3 {
-        dwr_req_o\[321\]
+      1567.8 {
+        dwr_req_o\[261\] dwr_req_o\[262\] dwr_req_o\[263\]
       }
-      1707.6 {
-        ev_o\[238\] ev_o\[239\] inst_done_o\[4\]
+      1568.3 {
+        dwr_req_o\[21\] dwr_req_o\[50\]
       }
-      1709.0 {
-        dwr_req_o\[500\] dwr_req_o\[521\]
+      1568.5 {
+        dwr_req_o\[190\]
       }
-      1710.3 {
-        dwr_req_o\[508\]
+      1570.3 {
+        dwr_req_o\[245\]
       }
-      1711.0 {
-        dwr_req_o\[286\]
+      1571.1 {
+        s_loss_o\[2\]
       }
-      1711.3 {
-        dwr_req_o\[300\] dwr_req_o\[348\] dwr_req_o\[509\]
+      1572.0 {
+        dwr_req_o\[41\] dwr_req_o\[159\] dwr_req_o\[183\] dwr_req_o\[184\]
       }
-      1712.8 {
-        dwr_req_o\[484\]
+      1572.1 {
+        dwr_req_o\[488\]
       }
-      1715.0 {
-        dwr_req_o\[342\]
+      1572.5 {
+        dwr_req_o\[252\]
       }
-      1715.3 {
-        dwr_req_o\[279\] dwr_req_o\[296\]
+      1574.0 {
+        dwr_req_o\[48\] sig_m_req_o\[20\]
       }
-      1716.5 {
-        dwr_req_o\[510\] dwr_req_o\[522\]
+      1574.6 {
+        lp_tag_rsp_o\[10\]
       }
-      1717.0 {
-        wb_m_query_o\[42\]
+      1576.0 {
+        dwr_req_o\[65\]
       }
-      1719.1 {
-        dwr_req_o\[325\]
+      1577.7 {
+        dwr_req_o\[46\]
       }
-      1719.3 {
-        dwr_req_o\[450\] dwr_req_o\[511\]
+      1578.7 {
+        lp_tag_rsp_o\[11\]
       }
-      1721.2 {
-        m_loss_next_o\[9\]
+      1578.8 {
+        sig_m_req_o\[21\]
       }
-      1723.1 {
-        dwr_req_o\[322\]
+      1579.7 {
+        dwr_req_o\[60\]
       }
-      1723.2 {
-        dwr_req_o\[375\]
+      1580.0 {
+        dwr_req_o\[220\]
       }
-      1723.9 {
-        dwr_req_o\[388\] dwr_req_o\[431\] dwr_req_o\[492\] dwr_req_o\[493\]
+      1583.3 {
+        dwr_req_o\[210\]
       }
-      1727.1 {
-        dwr_req_o\[298\] dwr_req_o\[454\]
+      1583.8 {
+        dwr_req_o\[254\] dwr_req_o\[257\]
       }
-      1727.6 {
-        dwr_req_o\[487\] dwr_req_o\[494\] dwr_req_o\[502\]
+      1585.3 {
+        lp_tag_rsp_o\[12\]
       }
-      1731.0 {
-        dwr_req_o\[282\] dwr_req_o\[319\] dwr_req_o\[442\]
+      1586.5 {
+        dwr_req_o\[17\]
       }
-      1731.2 {
-        dwr_req_o\[476\] dwr_req_o\[485\]
+      1587.0 {
+        dwr_req_o\[211\]
       }
-      1734.8 {
-        dwr_req_o\[281\] dwr_req_o\[346\] dwr_req_o\[374\] dwr_req_o\[377\] dwr_req_o\[415\]
+      1588.5 {
+        dwr_req_o\[164\] sig_m_req_o\[17\]
       }
-      1738.3 {
-        dwr_req_o\[344\]
+      1589.2 {
+        sib_win_o\[4\]
       }
-      1738.6 {
-        dwr_req_o\[288\] dwr_req_o\[318\] dwr_req_o\[372\] dwr_req_o\[414\] dwr_req_o\[457\]
+      1590.0 {
+        dwr_req_o\[51\] dwr_req_o\[158\]
       }
-      1741.9 {
-        dwr_req_o\[396\]
+      1590.6 {
+        dwr_req_o\[64\]
       }
-      1742.5 {
-        dwr_req_o\[280\] dwr_req_o\[386\]
+      1592.1 {
+        dwr_req_o\[165\]
       }
-      1745.4 {
-        dwr_req_o\[481\]
+      1593.2 {
+        sig_m_req_o\[25\] sig_m_req_o\[37\]
       }
-      1746.1 {
-        dwr_req_o\[311\] dwr_req_o\[345\] dwr_req_o\[407\] dwr_req_o\[444\]
+      1593.6 {
+        dwr_req_o\[199\]
       }
-      1746.2 {
-        dwr_req_o\[301\] dwr_req_o\[334\] dwr_req_o\[395\]
+      1594.2 {
+        dwr_req_o\[204\]
       }
-      1746.7 {
-        dwr_req_o\[451\]
+      1595.7 {
+        dwr_req_o\[52\]
       }
-      1748.9 {
-        dwr_req_o\[432\]
+      1597.1 {
+        dwr_req_o\[45\] dwr_req_o\[53\]
       }
-      1749.2 {
-        dwr_req_o\[482\]
+      1597.3 {
+        dwr_req_o\[277\] dwr_req_o\[323\] dwr_req_o\[489\]
       }
-      1749.8 {
-        dwr_req_o\[330\] dwr_req_o\[376\] dwr_req_o\[392\]
+      1597.9 {
+        sig_m_req_o\[19\] sig_m_req_o\[29\]
       }
-      1750.0 {
-        dwr_req_o\[290\] dwr_req_o\[329\]
+      1598.5 {
+        dwr_req_o\[212\]
       }
-      1750.6 {
-        dwr_req_o\[458\]
+      1602.1 {
+        dwr_req_o\[213\]
       }
-      1751.8 {
-        dwr_req_o\[475\]
+      1602.2 {
+        dwr_req_o\[349\] dwr_req_o\[439\]
       }
-      1753.4 {
-        dwr_req_o\[294\] dwr_req_o\[390\] dwr_req_o\[393\]
+      1602.6 {
+        sig_m_req_o\[23\]
       }
-      1753.7 {
-        dwr_req_o\[408\]
+      1604.0 {
+        dwr_req_o\[160\]
       }
-      1754.5 {
-        dwr_req_o\[516\]
+      1607.0 {
+        dwr_req_o\[276\]
       }
-      1755.7 {
-        dwr_req_o\[447\] dwr_req_o\[523\]
+      1607.2 {
+        sig_m_req_o\[13\]
       }
-      1756.2 {
-        dwr_req_o\[478\]
+      1607.5 {
+        dwr_req_o\[161\] dwr_req_o\[198\]
       }
-      1757.1 {
-        dwr_req_o\[295\] dwr_req_o\[313\]
+      1608.3 {
+        dwr_req_o\[61\]
       }
-      1757.4 {
-        dwr_req_o\[365\]
+      1609.2 {
+        dwr_req_o\[226\] dwr_req_o\[227\] dwr_req_o\[234\]
       }
-      1759.1 {
-        dwr_req_o\[446\]
+      1611.7 {
+        sig_m_req_o\[16\] sig_m_req_o\[35\]
       }
-      1760.7 {
-        dwr_req_o\[289\] dwr_req_o\[353\] dwr_req_o\[378\] dwr_req_o\[441\] dwr_req_o\[443\]
+      1611.8 {
+        dwr_req_o\[205\]
       }
-      1761.0 {
-        dwr_req_o\[385\]
+      1612.7 {
+        dwr_req_o\[215\] dwr_req_o\[229\] dwr_req_o\[253\]
       }
-      1761.7 {
-        dwr_req_o\[456\]
+      1613.0 {
+        dwr_req_o\[5\] dwr_req_o\[194\] dwr_req_o\[195\]
       }
-      1762.1 {
-        dwr_req_o\[428\] dwr_req_o\[517\]
+      1613.1 {
+        inst_done_o\[5\]
       }
-      1762.5 {
-        dwr_req_o\[433\]
+      1613.4 {
+        sig_m_req_o\[18\]
       }
-      1764.3 {
-        dwr_req_o\[314\] dwr_req_o\[355\] dwr_req_o\[380\] dwr_req_o\[474\]
+      1615.2 {
+        dwr_req_o\[66\] dwr_req_o\[111\]
       }
-      1764.6 {
-        dwr_req_o\[312\]
+      1616.2 {
+        dwr_req_o\[221\]
       }
-      1765.8 {
-        dwr_req_o\[418\] dwr_req_o\[497\] dwr_req_o\[524\]
-      }
-      1767.8 {
-        dwr_req_o\[304\] dwr_req_o\[424\] dwr_req_o\[434\] dwr_req_o\[495\]
-      }
-      1768.1 {
-        dwr_req_o\[491\]
-      }
-      1768.2 {
-        dwr_req_o\[332\] dwr_req_o\[381\] dwr_req_o\[387\]
-      }
-      1770.0 {
-        dwr_req_o\[514\]
-      }
-      1771.3 {
-        dwr_req_o\[307\] dwr_req_o\[317\] dwr_req_o\[391\] dwr_req_o\[394\]
-      }
-      1771.8 {
+      1616.5 {
         dwr_req_o\[306\]
       }
-      1772.4 {
-        dwr_req_o\[411\]
+      1617.6 {
+        dwr_req_o\[47\] dwr_req_o\[162\]
       }
-      1774.8 {
-        dwr_req_o\[379\]
+      1618.6 {
+        dwr_req_o\[126\] dwr_req_o\[131\]
       }
-      1775.7 {
-        dwr_req_o\[367\] dwr_req_o\[410\]
+      1619.7 {
+        dwr_req_o\[219\]
       }
-      1778.2 {
-        dwr_req_o\[328\] dwr_req_o\[343\] dwr_req_o\[383\]
+      1619.8 {
+        dwr_req_o\[63\]
       }
-      1778.8 {
-        dwr_req_o\[305\] dwr_req_o\[326\]
+      1620.8 {
+        sig_m_req_o\[15\]
       }
-      1778.9 {
-        dwr_req_o\[416\] dwr_req_o\[468\]
+      1621.2 {
+        dwr_req_o\[442\]
       }
-      1781.7 {
-        dwr_req_o\[363\] dwr_req_o\[364\] dwr_req_o\[519\]
+      1622.0 {
+        dwr_req_o\[62\] dwr_req_o\[102\] dwr_req_o\[112\]
       }
-      1782.1 {
-        dwr_req_o\[469\] dwr_req_o\[490\]
+      1625.2 {
+        sig_m_req_o\[12\]
       }
-      1784.1 {
-        dwr_req_o\[486\]
+      1625.4 {
+        dwr_req_o\[67\] dwr_req_o\[127\]
       }
-      1785.3 {
-        dwr_req_o\[369\]
+      1627.6 {
+        dwr_req_o\[163\]
       }
-      1788.4 {
-        dwr_req_o\[302\]
+      1629.6 {
+        sig_m_req_o\[8\]
       }
-      1788.5 {
-        dwr_req_o\[357\] dwr_req_o\[389\] dwr_req_o\[505\]
+      1630.5 {
+        dwr_req_o\[310\] dwr_req_o\[325\]
       }
-      1789.1 {
-        dwr_req_o\[339\] dwr_req_o\[352\] dwr_req_o\[362\]
+      1635.1 {
+        dwr_req_o\[407\] dwr_req_o\[415\]
       }
-      1791.2 {
-        dwr_req_o\[448\]
+      1635.4 {
+        dwr_req_o\[128\]
       }
-      1791.6 {
-        dwr_req_o\[382\] dwr_req_o\[422\]
+      1638.3 {
+        sig_m_req_o\[11\] sig_m_req_o\[34\]
       }
-      1791.8 {
-        dwr_req_o\[327\] dwr_req_o\[520\]
+      1644.1 {
+        dwr_req_o\[316\] dwr_req_o\[436\] dwr_req_o\[459\]
       }
-      1793.0 {
-        dwr_req_o\[527\]
+      1645.2 {
+        dwr_req_o\[209\]
       }
-      1794.7 {
-        dwr_req_o\[453\]
+      1648.4 {
+        dwr_req_o\[129\]
       }
-      1795.1 {
-        dwr_req_o\[338\]
+      1648.5 {
+        dwr_req_o\[292\] dwr_req_o\[315\] dwr_req_o\[342\] dwr_req_o\[435\]
       }
-      1795.8 {
-        dwr_req_o\[400\]
+      1651.1 {
+        sig_m_req_o\[14\] sig_m_req_o\[40\]
       }
-      1800.9 {
-        dwr_req_o\[398\] dwr_req_o\[471\]
+      1657.3 {
+        dwr_req_o\[363\]
       }
-      1803.9 {
-        dwr_req_o\[359\]
+      1659.4 {
+        sig_m_req_o\[9\]
       }
-      1805.1 {
-        dwr_req_o\[449\]
+      1661.6 {
+        dwr_req_o\[278\] dwr_req_o\[390\]
       }
-      1809.5 {
-        dwr_req_o\[260\]
+      1663.5 {
+        sig_m_req_o\[22\]
       }
-      1811.3 {
-        dwr_req_o\[283\] dwr_req_o\[285\] dwr_req_o\[445\]
+      1665.9 {
+        dwr_req_o\[255\] dwr_req_o\[473\]
       }
-      1811.7 {
-        dwr_req_o\[420\]
+      1667.3 {
+        dwr_req_o\[96\]
       }
-      1811.8 {
-        dwr_req_o\[341\]
+      1669.7 {
+        m_loss_next_o\[9\]
       }
-      1812.2 {
-        dwr_req_o\[354\]
+      1670.1 {
+        dwr_req_o\[287\] dwr_req_o\[434\] dwr_req_o\[457\]
       }
-      1814.4 {
-        dwr_req_o\[284\] dwr_req_o\[303\]
+      1670.3 {
+        dwr_req_o\[97\]
       }
-      1815.1 {
-        dwr_req_o\[498\]
+      1674.4 {
+        dwr_req_o\[297\]
       }
-      1815.9 {
-        dwr_req_o\[427\]
+      1676.3 {
+        s_loss_o\[4\]
       }
-      1817.4 {
-        dwr_req_o\[499\]
+      1678.5 {
+        dwr_req_o\[437\]
       }
-      1817.6 {
-        dwr_req_o\[292\] dwr_req_o\[397\]
+      1682.7 {
+        dwr_req_o\[279\] dwr_req_o\[296\] dwr_req_o\[347\] dwr_req_o\[365\] dwr_req_o\[392\]
+        dwr_req_o\[414\]
       }
-      1818.4 {
-        dwr_req_o\[366\]
+      1686.7 {
+        dwr_req_o\[286\] dwr_req_o\[361\] dwr_req_o\[384\] dwr_req_o\[393\] dwr_req_o\[404\]
       }
-      1818.6 {
-        dwr_req_o\[335\]
+      1690.8 {
+        dwr_req_o\[295\] dwr_req_o\[348\] dwr_req_o\[364\] dwr_req_o\[385\] dwr_req_o\[408\]
+        dwr_req_o\[478\]
       }
-      1818.8 {
-        dwr_req_o\[406\]
+      1694.8 {
+        dwr_req_o\[293\] dwr_req_o\[376\] dwr_req_o\[405\] dwr_req_o\[479\]
       }
-      1819.3 {
-        dwr_req_o\[267\]
+      1695.2 {
+        wb_m_query_o\[42\]
       }
-      1820.6 {
-        dwr_req_o\[501\]
+      1697.1 {
+        dwr_req_o\[94\] dwr_req_o\[95\]
       }
-      1820.7 {
-        dwr_req_o\[310\] dwr_req_o\[404\]
+      1698.8 {
+        dwr_req_o\[307\] dwr_req_o\[360\] dwr_req_o\[378\] dwr_req_o\[417\] dwr_req_o\[424\]
       }
-      1823.8 {
-        dwr_req_o\[324\] dwr_req_o\[333\] dwr_req_o\[358\] dwr_req_o\[401\] dwr_req_o\[405\]
+      1702.8 {
+        dwr_req_o\[294\] dwr_req_o\[331\] dwr_req_o\[371\]
       }
-      1825.0 {
-        dwr_req_o\[299\]
+      1706.0 {
+        ev_o\[238\] ev_o\[239\] inst_done_o\[4\]
       }
-      1825.3 {
-        dwr_req_o\[269\]
+      1706.7 {
+        dwr_req_o\[412\] dwr_req_o\[425\] dwr_req_o\[427\]
       }
-      1826.8 {
-        dwr_req_o\[423\]
+      1710.6 {
+        dwr_req_o\[375\] dwr_req_o\[450\]
       }
-      1827.0 {
-        m_loss_next_o\[6\]
+      1713.9 {
+        m_loss_next_o\[10\]
       }
-      1827.4 {
-        dwr_req_o\[464\]
+      1714.4 {
+        dwr_req_o\[377\] dwr_req_o\[440\] dwr_req_o\[454\] dwr_req_o\[456\] dwr_req_o\[461\]
+        dwr_req_o\[472\] dwr_req_o\[494\]
       }
-      1827.5 {
-        dwr_req_o\[425\]
+      1718.2 {
+        dwr_req_o\[298\] dwr_req_o\[330\] dwr_req_o\[370\] dwr_req_o\[387\] dwr_req_o\[419\]
+        dwr_req_o\[455\] dwr_req_o\[476\] dwr_req_o\[495\] dwr_req_o\[503\]
       }
-      1827.9 {
-        dwr_req_o\[293\]
+      1722.0 {
+        dwr_req_o\[379\] dwr_req_o\[380\] dwr_req_o\[397\] dwr_req_o\[477\]
       }
-      1828.2 {
-        dwr_req_o\[515\]
+      1725.8 {
+        dwr_req_o\[311\] dwr_req_o\[319\] dwr_req_o\[354\] dwr_req_o\[428\] dwr_req_o\[429\]
+        dwr_req_o\[500\] dwr_req_o\[511\]
       }
-      1829.9 {
-        dwr_req_o\[308\] dwr_req_o\[384\]
+      1729.5 {
+        dwr_req_o\[282\] dwr_req_o\[300\] dwr_req_o\[301\] dwr_req_o\[322\] dwr_req_o\[343\]
+        dwr_req_o\[362\] dwr_req_o\[381\] dwr_req_o\[447\] dwr_req_o\[510\]
       }
-      1832.9 {
-        dwr_req_o\[309\] dwr_req_o\[421\]
+      1733.2 {
+        dwr_req_o\[280\] dwr_req_o\[288\] dwr_req_o\[352\] dwr_req_o\[391\] dwr_req_o\[413\]
+        dwr_req_o\[418\] dwr_req_o\[446\] dwr_req_o\[452\] dwr_req_o\[501\] dwr_req_o\[518\]
       }
-      1835.9 {
-        dwr_req_o\[403\] dwr_req_o\[417\] dwr_req_o\[430\]
+      1736.8 {
+        dwr_req_o\[283\] dwr_req_o\[309\] dwr_req_o\[350\] dwr_req_o\[386\] dwr_req_o\[462\]
       }
-      1837.0 {
-        dwr_req_o\[331\]
+      1740.5 {
+        dwr_req_o\[353\] dwr_req_o\[355\] dwr_req_o\[395\] dwr_req_o\[406\] dwr_req_o\[448\]
+        dwr_req_o\[475\] dwr_req_o\[480\]
       }
-      1837.2 {
-        snp_done_o\[523\]
+      1744.1 {
+        dwr_req_o\[281\] dwr_req_o\[308\] dwr_req_o\[320\] dwr_req_o\[351\] dwr_req_o\[388\]
+        dwr_req_o\[409\] dwr_req_o\[451\] dwr_req_o\[491\] dwr_req_o\[521\]
       }
-      1837.7 {
-        dwr_req_o\[409\] dwr_req_o\[419\]
+      1747.6 {
+        dwr_req_o\[290\] dwr_req_o\[318\] dwr_req_o\[327\] dwr_req_o\[383\] dwr_req_o\[402\]
+        dwr_req_o\[506\] dwr_req_o\[509\] dwr_req_o\[512\]
       }
-      1839.5 {
-        dwr_req_o\[472\]
+      1751.2 {
+        dwr_req_o\[313\] dwr_req_o\[324\] dwr_req_o\[438\] dwr_req_o\[449\] dwr_req_o\[485\]
+        dwr_req_o\[492\] dwr_req_o\[498\] dwr_req_o\[499\]
       }
-      1841.1 {
-        dwr_req_o\[503\]
-      }
-      1842.0 {
-        dwr_req_o\[270\]
-      }
-      1843.9 {
-        dwr_req_o\[496\]
-      }
-      1844.4 {
-        dwr_req_o\[438\]
-      }
-      1846.9 {
-        dwr_req_o\[368\] dwr_req_o\[480\]
-      }
-      1848.9 {
-        dwr_req_o\[291\]
-      }
-      1854.6 {
-        dwr_req_o\[356\]
-      }
-      1856.0 {
-        dwr_req_o\[399\]
-      }
-      1856.6 {
-        m_loss_next_o\[5\]
-      }
-      1857.6 {
-        dwr_req_o\[463\]
-      }
-      1861.9 {
-        dwr_req_o\[470\]
-      }
-      1862.9 {
-        dwr_req_o\[336\] dwr_req_o\[526\]
-      }
-      1864.1 {
-        m_loss_next_o\[7\]
-      }
-      1864.8 {
-        dwr_req_o\[402\]
-      }
-      1865.5 {
-        dwr_req_o\[529\]
-      }
-      1866.8 {
-        dwr_req_o\[452\]
-      }
-      1869.0 {
-        m_loss_next_o\[8\]
-      }
-      1870.6 {
-        dwr_req_o\[460\]
-      }
-      1870.9 {
-        dwr_req_o\[525\]
-      }
-      1882.1 {
-        dwr_req_o\[426\]
-      }
-      1884.6 {
-        dwr_req_o\[483\]
-      }
-      1890.1 {
-        dwr_req_o\[465\]
-      }
-      1897.6 {
+      1754.7 {
+        dwr_req_o\[291\] dwr_req_o\[312\] dwr_req_o\[328\] dwr_req_o\[426\] dwr_req_o\[466\]
         dwr_req_o\[467\]
       }
-      1900.9 {
-        dwr_req_o\[530\]
+      1758.2 {
+        dwr_req_o\[321\] dwr_req_o\[430\] dwr_req_o\[508\]
       }
-      1907.0 {
-        inst_rd_o\[3\]
+      1761.6 {
+        dwr_req_o\[305\] dwr_req_o\[329\] dwr_req_o\[431\] dwr_req_o\[474\] dwr_req_o\[484\]
+        dwr_req_o\[497\]
       }
-      1908.0 {
-        dwr_req_o\[531\]
+      1765.0 {
+        dwr_req_o\[332\] dwr_req_o\[333\] dwr_req_o\[372\] dwr_req_o\[443\] dwr_req_o\[483\]
+        dwr_req_o\[507\]
       }
-      1908.6 {
-        dwr_req_o\[528\]
+      1768.4 {
+        dwr_req_o\[334\] dwr_req_o\[346\] dwr_req_o\[373\] dwr_req_o\[374\] dwr_req_o\[496\]
       }
-      1919.7 {
-        p_loss_o\[12\]
+      1771.8 {
+        dwr_req_o\[335\] dwr_req_o\[516\] dwr_req_o\[524\]
       }
-      1921.3 {
-        dwr_req_o\[337\]
+      1775.1 {
+        dwr_req_o\[338\] dwr_req_o\[339\] dwr_req_o\[382\]
       }
-      1929.0 {
-        dwr_req_o\[461\]
+      1775.7 {
+        dwr_req_o\[304\]
       }
-      1929.9 {
-        dwr_req_o\[466\]
+      1781.7 {
+        dwr_req_o\[444\] dwr_req_o\[468\]
       }
-      1938.2 {
-        dwr_req_o\[462\]
+      1785.0 {
+        dwr_req_o\[326\] dwr_req_o\[368\] dwr_req_o\[504\] dwr_req_o\[517\]
       }
-      1951.8 {
-        inst_rd_o\[4\] inst_rd_o\[5\]
+      1788.2 {
+        dwr_req_o\[302\] dwr_req_o\[357\] dwr_req_o\[369\] dwr_req_o\[399\] dwr_req_o\[515\]
       }
-      1955.4 {
+      1791.5 {
+        dwr_req_o\[345\] dwr_req_o\[389\] dwr_req_o\[470\] dwr_req_o\[486\]
+      }
+      1794.6 {
+        dwr_req_o\[358\] dwr_req_o\[394\] dwr_req_o\[471\] dwr_req_o\[502\]
+      }
+      1797.8 {
+        dwr_req_o\[317\] dwr_req_o\[403\] dwr_req_o\[487\] dwr_req_o\[505\] dwr_req_o\[519\]
+        dwr_req_o\[520\] dwr_req_o\[522\]
+      }
+      1798.6 {
+        dwr_req_o\[303\]
+      }
+      1800.9 {
+        dwr_req_o\[356\] dwr_req_o\[398\] dwr_req_o\[433\] dwr_req_o\[469\] dwr_req_o\[490\]
+      }
+      1804.0 {
+        dwr_req_o\[359\] dwr_req_o\[422\] dwr_req_o\[493\]
+      }
+      1807.1 {
+        dwr_req_o\[285\] dwr_req_o\[401\] dwr_req_o\[410\] dwr_req_o\[423\] dwr_req_o\[432\]
+      }
+      1808.0 {
+        dwr_req_o\[260\] dwr_req_o\[284\]
+      }
+      1810.2 {
+        dwr_req_o\[453\]
+      }
+      1811.3 {
+        m_loss_next_o\[6\]
+      }
+      1813.2 {
+        dwr_req_o\[416\]
+      }
+      1816.3 {
+        dwr_req_o\[400\] dwr_req_o\[441\] dwr_req_o\[529\]
+      }
+      1819.3 {
+        dwr_req_o\[340\] dwr_req_o\[421\] dwr_req_o\[460\] dwr_req_o\[463\] dwr_req_o\[528\]
+      }
+      1822.2 {
+        dwr_req_o\[289\] dwr_req_o\[314\] dwr_req_o\[366\]
+      }
+      1825.2 {
+        dwr_req_o\[341\] dwr_req_o\[367\]
+      }
+      1825.5 {
+        m_loss_next_o\[7\]
+      }
+      1828.1 {
+        dwr_req_o\[344\] dwr_req_o\[420\] dwr_req_o\[481\] dwr_req_o\[525\] dwr_req_o\[526\]
+        dwr_req_o\[527\]
+      }
+      1830.0 {
+        dwr_req_o\[270\]
+      }
+      1830.6 {
+        m_loss_next_o\[8\]
+      }
+      1831.0 {
+        dwr_req_o\[482\]
+      }
+      1831.4 {
+        m_loss_next_o\[5\]
+      }
+      1832.1 {
+        dwr_req_o\[299\]
+      }
+      1833.5 {
+        dwr_req_o\[269\]
+      }
+      1833.9 {
+        dwr_req_o\[337\] dwr_req_o\[530\]
+      }
+      1835.8 {
+        snp_done_o\[523\]
+      }
+      1839.4 {
         dwr_req_o\[268\]
       }
-      1958.1 {
-        snp_check_o\[39\] snp_check_o\[45\]
+      1839.6 {
+        dwr_req_o\[513\]
       }
-      1959.5 {
-        inst_rd_o\[0\]
+      1842.4 {
+        dwr_req_o\[396\] dwr_req_o\[465\] dwr_req_o\[514\] dwr_req_o\[531\]
       }
-      1967.1 {
-        snp_check_o\[19\] snp_check_o\[28\] snp_check_o\[31\] snp_check_o\[33\] snp_check_o\[34\]
-        snp_check_o\[38\] snp_check_o\[44\] snp_check_o\[49\]
+      1845.2 {
+        dwr_req_o\[523\]
       }
-      1976.2 {
-        snp_check_o\[22\] snp_check_o\[26\] snp_check_o\[40\] snp_check_o\[48\] snp_check_o\[52\]
-        snp_check_o\[55\]
+      1848.0 {
+        dwr_req_o\[336\] dwr_req_o\[458\]
       }
-      1983.2 {
-        inst_done_o\[48\] inst_done_o\[49\]
+      1853.5 {
+        dwr_req_o\[464\]
       }
-      1985.5 {
-        snp_check_o\[29\]
+      1864.3 {
+        dwr_req_o\[411\]
       }
-      1994.8 {
-        snp_check_o\[16\] snp_check_o\[17\] snp_check_o\[21\] snp_check_o\[54\]
+      1870.9 {
+        snp_check_o\[42\]
       }
-      1997.7 {
-        inst_done_o\[50\] inst_done_o\[51\]
+      1874.7 {
+        dwr_req_o\[445\]
       }
-      2004.1 {
-        snp_check_o\[23\] snp_check_o\[24\] snp_check_o\[25\] snp_check_o\[27\] snp_check_o\[35\]
-        snp_check_o\[41\] snp_check_o\[42\] snp_check_o\[43\] snp_check_o\[46\] snp_check_o\[50\]
-        snp_check_o\[51\] snp_check_o\[53\] snp_check_o\[56\] snp_check_o\[57\]
+      1880.6 {
+        snp_check_o\[35\] snp_check_o\[36\] snp_check_o\[38\] snp_check_o\[41\] snp_check_o\[43\]
+        snp_check_o\[45\] snp_check_o\[55\]
       }
-      2012.3 {
-        sib_win_txn_o\[2\]
+      1890.3 {
+        snp_check_o\[17\] snp_check_o\[19\] snp_check_o\[20\] snp_check_o\[21\] snp_check_o\[23\]
+        snp_check_o\[29\] snp_check_o\[30\] snp_check_o\[31\] snp_check_o\[33\] snp_check_o\[34\]
+        snp_check_o\[37\] snp_check_o\[39\] snp_check_o\[44\] snp_check_o\[48\] snp_check_o\[49\]
+        snp_check_o\[50\] snp_check_o\[53\] snp_check_o\[54\] snp_check_o\[56\] snp_check_o\[57\]
       }
-      2013.6 {
-        snp_check_o\[30\] snp_check_o\[32\] snp_check_o\[36\] snp_check_o\[37\] snp_check_o\[47\]
+      1900.2 {
+        snp_check_o\[16\] snp_check_o\[18\] snp_check_o\[24\] snp_check_o\[25\] snp_check_o\[26\]
+        snp_check_o\[28\] snp_check_o\[32\] snp_check_o\[40\]
       }
-      2034.3 {
-        err_o\[13\]
+      1919.2 {
+        inst_rd_o\[3\] inst_rd_o\[4\] inst_rd_o\[5\]
       }
-      2049.2 {
+      1928.5 {
+        inst_done_o\[48\]
+      }
+      1930.3 {
+        snp_check_o\[46\] snp_check_o\[47\] snp_check_o\[51\]
+      }
+      1934.3 {
+        inst_done_o\[51\]
+      }
+      1940.5 {
+        snp_check_o\[27\] snp_check_o\[52\]
+      }
+      1944.3 {
+        dwr_req_o\[267\]
+      }
+      1945.5 {
+        inst_done_o\[49\] inst_done_o\[50\]
+      }
+      1950.9 {
+        snp_check_o\[22\]
+      }
+      1956.4 {
         inst_done_o\[52\]
       }
-      2051.4 {
-        sib_win_txn_o\[1\] sib_win_txn_o\[4\]
+      1972.7 {
+        inst_rd_o\[0\]
       }
-      2052.4 {
-        snp_check_o\[18\]
+      1985.2 {
+        p_loss_o\[12\]
       }
-      2055.1 {
-        sib_win_txn_o\[3\]
+      2011.2 {
+        sib_win_txn_o\[2\]
       }
-      2064.5 {
-        err_o\[48\]
-      }
-      2066.3 {
-        sib_win_o\[59\]
-      }
-      2072.4 {
-        snp_check_o\[20\]
-      }
-      2072.6 {
-        sib_win_o\[0\]
-      }
-      2074.7 {
-        err_o\[7\] err_o\[8\] err_o\[10\] err_o\[11\] err_o\[12\] err_o\[21\] err_o\[22\]
-        err_o\[23\] err_o\[36\] err_o\[38\]
-      }
-      2075.3 {
-        sib_win_o\[60\]
-      }
-      2079.0 {
-        sib_win_txn_o\[5\]
-      }
-      2079.8 {
-        err_o\[14\] err_o\[17\] err_o\[18\] err_o\[45\] err_o\[47\]
-      }
-      2085.0 {
-        err_o\[15\] err_o\[16\] err_o\[40\]
-      }
-      2093.2 {
-        sib_win_o\[34\]
-      }
-      2100.7 {
-        err_o\[52\]
-      }
-      2101.8 {
-        sib_win_o\[50\]
-      }
-      2109.0 {
-        sib_win_o\[33\]
-      }
-      2109.2 {
+      2036.5 {
         wb_m_query_o\[6\]
       }
-      2114.5 {
-        sib_win_o\[31\]
+      2046.7 {
+        sib_win_txn_o\[4\]
       }
-      2115.1 {
-        sib_win_o\[37\]
+      2050.4 {
+        sib_win_txn_o\[3\]
       }
-      2116.6 {
-        evict_o\[539\] evict_o\[540\] evict_o\[541\]
+      2054.1 {
+        sib_win_txn_o\[1\]
       }
-      2118.6 {
-        sib_win_o\[57\]
+      2069.0 {
+        sib_win_o\[50\]
       }
-      2122.1 {
-        err_o\[25\]
+      2072.5 {
+        sib_win_o\[34\]
       }
-      2123.8 {
-        wb_m_query_o\[5\]
+      2076.1 {
+        sib_win_o\[59\]
       }
-      2126.4 {
-        evict_o\[538\]
+      2077.9 {
+        sib_win_o\[33\]
       }
-      2127.4 {
-        err_o\[9\] err_o\[19\] err_o\[20\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\]
-        err_o\[30\] err_o\[31\] err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[37\]
-        err_o\[39\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[44\] err_o\[46\] evict_o\[523\]
-        evict_o\[524\]
+      2078.1 {
+        sib_win_txn_o\[5\]
       }
-      2129.1 {
-        sib_win_o\[35\]
+      2079.7 {
+        sib_win_o\[60\]
       }
-      2129.9 {
-        sib_win_o\[49\]
-      }
-      2131.4 {
-        evict_o\[1\] evict_o\[535\] evict_o\[536\] evict_o\[558\]
-      }
-      2135.5 {
-        sib_win_o\[44\]
-      }
-      2136.2 {
-        sib_win_o\[70\]
-      }
-      2136.3 {
-        evict_o\[537\]
-      }
-      2137.7 {
-        sib_win_o\[32\]
-      }
-      2138.3 {
-        err_o\[24\]
-      }
-      2138.4 {
-        inst_done_o\[3\]
-      }
-      2141.2 {
-        sib_win_o\[46\]
-      }
-      2141.3 {
-        evict_o\[561\] evict_o\[565\]
-      }
-      2142.3 {
-        sib_win_o\[48\]
-      }
-      2144.9 {
-        sib_win_o\[21\]
-      }
-      2145.4 {
-        snp_check_o\[60\] snp_check_o\[63\]
-      }
-      2146.4 {
-        evict_o\[0\] evict_o\[556\]
-      }
-      2146.8 {
-        sib_win_o\[36\]
-      }
-      2151.4 {
-        evict_o\[548\] evict_o\[550\]
-      }
-      2153.8 {
-        wb_m_query_o\[1\]
-      }
-      2154.2 {
-        snp_check_o\[58\]
-      }
-      2156.2 {
-        snp_check_o\[61\] snp_check_o\[62\]
-      }
-      2156.5 {
-        evict_o\[562\] evict_o\[572\]
-      }
-      2156.7 {
-        sib_win_o\[8\]
-      }
-      2157.0 {
-        sib_win_o\[19\]
-      }
-      2157.5 {
-        sib_win_o\[6\]
-      }
-      2161.5 {
-        sib_win_o\[63\] wb_m_query_o\[0\] wb_m_query_o\[4\]
-      }
-      2161.6 {
-        evict_o\[557\]
-      }
-      2163.0 {
-        sib_win_o\[24\]
-      }
-      2163.7 {
-        sib_win_o\[11\]
-      }
-      2164.7 {
+      2090.5 {
         sib_win_o\[61\]
       }
-      2166.6 {
+      2091.2 {
+        sib_win_o\[0\]
+      }
+      2096.5 {
+        snp_check_o\[60\] snp_check_o\[61\] snp_check_o\[62\] snp_check_o\[63\]
+      }
+      2097.8 {
+        sib_win_o\[48\]
+      }
+      2100.6 {
+        evict_o\[0\] evict_o\[540\]
+      }
+      2101.2 {
+        sib_win_o\[63\]
+      }
+      2101.6 {
+        sib_win_o\[49\]
+      }
+      2105.3 {
+        evict_o\[535\] evict_o\[539\]
+      }
+      2105.5 {
+        sib_win_o\[21\]
+      }
+      2107.3 {
+        sib_win_o\[37\]
+      }
+      2108.5 {
+        sib_win_o\[31\]
+      }
+      2109.6 {
+        wb_m_query_o\[4\]
+      }
+      2114.7 {
+        evict_o\[536\] evict_o\[541\] sib_win_o\[32\]
+      }
+      2116.3 {
+        sib_win_o\[19\]
+      }
+      2116.8 {
+        err_o\[7\] err_o\[8\] err_o\[9\] err_o\[11\] err_o\[44\] err_o\[47\] err_o\[48\] err_o\[52\]
+      }
+      2119.4 {
+        evict_o\[1\]
+      }
+      2119.9 {
+        sib_win_o\[46\]
+      }
+      2120.9 {
         sib_win_o\[45\]
       }
-      2166.7 {
-        evict_o\[574\]
+      2121.8 {
+        err_o\[10\] err_o\[12\] err_o\[13\] err_o\[14\] err_o\[15\] err_o\[16\] err_o\[17\]
+        err_o\[18\] err_o\[19\] err_o\[20\] err_o\[21\] err_o\[22\] err_o\[23\] err_o\[24\]
+        err_o\[25\] err_o\[26\] err_o\[27\] err_o\[28\] err_o\[29\] err_o\[30\] err_o\[31\]
+        err_o\[32\] err_o\[33\] err_o\[34\] err_o\[35\] err_o\[36\] err_o\[37\] err_o\[38\]
+        err_o\[39\] err_o\[40\] err_o\[41\] err_o\[42\] err_o\[43\] err_o\[45\] err_o\[46\]
       }
-      2167.9 {
-        sib_win_o\[23\]
+      2122.0 {
+        evict_o\[523\] evict_o\[524\]
       }
-      2171.8 {
-        evict_o\[566\] evict_o\[567\]
+      2122.5 {
+        sib_win_o\[44\]
       }
-      2173.7 {
-        sib_win_o\[5\]
-      }
-      2174.5 {
-        sib_win_o\[52\]
-      }
-      2174.9 {
-        evict_o\[522\]
-      }
-      2175.1 {
-        sib_win_o\[47\]
-      }
-      2175.2 {
-        sib_win_o\[20\]
-      }
-      2176.5 {
-        sib_win_o\[10\]
-      }
-      2176.8 {
-        sib_win_o\[76\]
-      }
-      2176.9 {
-        wb_m_query_o\[2\] wb_m_query_o\[3\]
-      }
-      2177.0 {
-        evict_o\[521\] evict_o\[568\] evict_o\[575\] sib_win_o\[72\]
-      }
-      2181.8 {
-        snp_check_o\[59\]
-      }
-      2182.2 {
-        evict_o\[547\] evict_o\[549\] evict_o\[551\] evict_o\[569\] evict_o\[576\]
-      }
-      2182.6 {
-        sib_win_o\[73\]
-      }
-      2182.9 {
-        err_o\[56\]
-      }
-      2183.1 {
-        sib_win_o\[18\]
-      }
-      2184.3 {
-        drain_done_o\[8\]
-      }
-      2187.4 {
-        evict_o\[543\] evict_o\[546\] evict_o\[552\] evict_o\[553\] evict_o\[555\] evict_o\[564\]
-        evict_o\[573\]
-      }
-      2187.8 {
-        p_loss_o\[5\]
-      }
-      2188.2 {
-        s_loss_o\[8\]
-      }
-      2188.5 {
-        sib_win_o\[75\]
-      }
-      2191.8 {
-        sib_win_o\[22\]
-      }
-      2192.6 {
-        evict_o\[544\] evict_o\[559\] evict_o\[563\] evict_o\[570\] evict_o\[571\]
-      }
-      2193.7 {
-        sib_win_o\[58\]
-      }
-      2195.1 {
+      2123.4 {
         sib_win_o\[62\]
       }
-      2197.9 {
-        evict_o\[542\] evict_o\[560\]
+      2124.1 {
+        sib_win_o\[24\]
       }
-      2201.2 {
-        sib_win_o\[1\]
+      2124.9 {
+        sib_win_o\[35\] wb_m_query_o\[5\]
       }
-      2201.5 {
-        sib_win_o\[74\]
+      2125.0 {
+        sib_win_o\[58\]
       }
-      2203.2 {
-        evict_o\[545\] evict_o\[554\]
+      2126.5 {
+        sib_win_o\[36\]
       }
-      2208.1 {
-        sib_win_o\[71\]
+      2129.0 {
+        sib_win_o\[22\]
       }
-      2208.9 {
-        s_loss_o\[5\]
+      2132.6 {
+        wb_m_query_o\[2\] wb_m_query_o\[3\]
       }
-      2211.2 {
-        s_loss_o\[11\]
+      2138.6 {
+        evict_o\[572\] evict_o\[575\]
       }
-      2214.1 {
-        s_loss_o\[10\]
+      2139.4 {
+        sib_win_o\[23\]
       }
-      2214.5 {
-        s_loss_o\[6\]
+      2140.3 {
+        wb_m_query_o\[1\]
       }
-      2217.7 {
-        err_o\[55\]
+      2143.5 {
+        evict_o\[538\] sib_win_o\[47\]
       }
-      2218.7 {
-        p_loss_o\[2\]
+      2148.4 {
+        evict_o\[521\] evict_o\[565\]
       }
-      2219.0 {
+      2150.4 {
+        sib_win_o\[20\]
+      }
+      2156.0 {
+        wb_m_query_o\[0\]
+      }
+      2158.2 {
+        evict_o\[558\] evict_o\[562\]
+      }
+      2160.2 {
+        sib_win_o\[10\]
+      }
+      2163.1 {
+        evict_o\[522\]
+      }
+      2168.1 {
+        evict_o\[537\]
+      }
+      2172.7 {
+        snp_check_o\[58\]
+      }
+      2175.7 {
+        inst_done_o\[3\]
+      }
+      2176.2 {
+        sib_win_o\[18\]
+      }
+      2178.7 {
+        s_loss_o\[8\]
+      }
+      2179.3 {
+        sib_win_o\[6\] sib_win_o\[8\]
+      }
+      2182.0 {
+        snp_check_o\[59\]
+      }
+      2183.1 {
+        evict_o\[544\] evict_o\[545\] evict_o\[552\] evict_o\[556\] evict_o\[563\] evict_o\[566\]
+        evict_o\[569\] evict_o\[574\]
+      }
+      2186.0 {
+        sib_win_o\[5\]
+      }
+      2187.8 {
+        sib_win_o\[11\]
+      }
+      2188.2 {
+        evict_o\[543\] evict_o\[560\] evict_o\[561\] evict_o\[567\] evict_o\[568\]
+      }
+      2189.6 {
+        sib_win_o\[72\]
+      }
+      2189.8 {
         sib_win_o\[7\]
       }
-      2221.9 {
-        drain_done_o\[2\]
-      }
-      2223.6 {
-        err_o\[57\]
-      }
-      2224.9 {
-        clean_o\[513\] clean_o\[555\]
-      }
-      2227.0 {
-        sib_win_o\[26\]
-      }
-      2229.3 {
-        snp_check_o\[0\] snp_check_o\[1\] snp_check_o\[2\]
-      }
-      2231.5 {
-        p_loss_o\[8\] p_loss_o\[11\]
-      }
-      2232.7 {
-        p_loss_o\[4\]
-      }
-      2234.0 {
-        p_loss_o\[3\]
-      }
-      2238.3 {
-        drain_done_o\[0\] drain_done_o\[1\]
-      }
-      2239.1 {
-        sib_win_o\[53\] snp_check_o\[3\]
-      }
-      2242.5 {
-        p_loss_o\[10\]
-      }
-      2242.9 {
-        sib_win_o\[39\]
-      }
-      2246.1 {
+      2191.9 {
         sib_win_o\[9\]
       }
-      2249.7 {
+      2192.6 {
+        sib_win_o\[52\]
+      }
+      2193.8 {
+        sib_win_o\[70\]
+      }
+      2197.2 {
+        sib_win_o\[57\]
+      }
+      2198.0 {
+        sib_win_o\[76\]
+      }
+      2198.4 {
+        evict_o\[542\] evict_o\[546\] evict_o\[547\] evict_o\[548\] evict_o\[549\] evict_o\[550\]
+        evict_o\[551\] evict_o\[553\] evict_o\[571\] evict_o\[576\]
+      }
+      2202.1 {
+        sib_win_o\[75\]
+      }
+      2203.5 {
+        evict_o\[564\]
+      }
+      2204.5 {
+        err_o\[56\]
+      }
+      2204.7 {
+        sib_win_o\[73\]
+      }
+      2207.2 {
         sib_win_o\[13\]
       }
-      2251.6 {
-        s_loss_o\[7\]
+      2208.4 {
+        p_loss_o\[2\]
       }
-      2253.5 {
-        err_o\[54\]
+      2208.7 {
+        drain_done_o\[8\] evict_o\[554\] evict_o\[555\] evict_o\[557\] evict_o\[559\] evict_o\[570\]
+        evict_o\[573\]
       }
-      2254.1 {
-        p_loss_o\[7\]
+      2210.9 {
+        snp_check_o\[1\] snp_check_o\[3\]
       }
-      2257.4 {
-        p_loss_o\[9\]
+      2215.3 {
+        err_o\[55\]
       }
-      2259.2 {
-        sib_win_o\[38\]
+      2216.3 {
+        p_loss_o\[4\]
       }
-      2261.5 {
-        clean_o\[516\] clean_o\[519\]
+      2216.6 {
+        p_loss_o\[3\]
       }
-      2264.8 {
-        m_loss_o\[9\]
+      2218.1 {
+        s_loss_o\[10\]
       }
-      2267.5 {
-        m_loss_o\[6\]
-      }
-      2267.7 {
-        clean_o\[515\] clean_o\[518\]
-      }
-      2268.7 {
-        evict_o\[577\]
-      }
-      2270.0 {
-        m_loss_o\[4\]
-      }
-      2270.2 {
-        sib_win_o\[65\]
-      }
-      2272.4 {
+      2220.7 {
         s_loss_o\[9\]
       }
-      2274.0 {
-        clean_o\[514\] clean_o\[517\]
+      2227.8 {
+        sib_win_o\[39\]
       }
-      2274.1 {
-        sib_win_o\[27\]
+      2228.5 {
+        s_loss_o\[5\]
       }
-      2274.2 {
-        sib_win_o\[64\]
+      2229.4 {
+        sib_win_o\[1\]
       }
-      2275.4 {
+      2229.6 {
+        snp_check_o\[0\]
+      }
+      2230.8 {
+        p_loss_o\[5\]
+      }
+      2231.7 {
+        err_o\[57\]
+      }
+      2233.4 {
+        sib_win_o\[74\]
+      }
+      2234.0 {
+        s_loss_o\[6\]
+      }
+      2236.0 {
+        drain_done_o\[2\]
+      }
+      2237.0 {
+        p_loss_o\[10\]
+      }
+      2237.5 {
+        s_loss_o\[7\]
+      }
+      2238.0 {
+        sib_win_o\[26\]
+      }
+      2238.4 {
+        p_loss_o\[7\] p_loss_o\[8\]
+      }
+      2239.4 {
+        snp_check_o\[2\]
+      }
+      2244.6 {
+        p_loss_o\[11\]
+      }
+      2246.5 {
+        sib_win_o\[71\]
+      }
+      2246.8 {
+        sib_win_o\[53\]
+      }
+      2247.2 {
         m_loss_o\[2\]
       }
-      2275.5 {
-        sib_win_o\[25\] sib_win_o\[51\]
+      2248.8 {
+        m_loss_o\[4\]
       }
-      2276.7 {
-        m_loss_o\[5\]
+      2250.7 {
+        drain_done_o\[0\]
       }
-      2277.0 {
-        p_loss_o\[6\]
+      2252.0 {
+        drain_done_o\[1\]
       }
-      2278.0 {
-        m_loss_o\[8\]
+      2254.5 {
+        clean_o\[555\]
       }
-      2280.6 {
-        m_loss_o\[11\]
+      2256.4 {
+        m_loss_o\[7\] m_loss_o\[8\]
       }
-      2280.8 {
-        sib_win_o\[66\]
-      }
-      2283.2 {
-        sib_win_o\[40\]
-      }
-      2283.9 {
-        inst_done_o\[57\]
-      }
-      2284.2 {
-        err_o\[49\] err_o\[50\]
-      }
-      2284.5 {
+      2257.9 {
         m_loss_o\[3\]
       }
-      2288.6 {
-        sib_win_o\[77\]
+      2260.0 {
+        sib_win_o\[51\] sib_win_o\[65\]
       }
-      2290.7 {
-        m_loss_o\[7\] m_loss_o\[10\]
+      2260.8 {
+        m_loss_o\[10\]
       }
-      2291.9 {
+      2262.3 {
+        m_loss_o\[6\]
+      }
+      2263.7 {
+        m_loss_o\[5\] m_loss_o\[11\]
+      }
+      2264.2 {
+        sib_win_o\[25\]
+      }
+      2265.1 {
+        m_loss_o\[9\]
+      }
+      2268.0 {
         sib_win_o\[14\]
       }
-      2309.1 {
-        sib_win_o\[43\]
+      2269.3 {
+        sib_win_o\[40\]
       }
-      2312.2 {
-        sib_win_o\[42\] sib_win_o\[54\] sib_win_o\[56\]
+      2270.9 {
+        err_o\[50\] sib_win_o\[38\]
       }
-      2313.2 {
+      2273.6 {
+        sib_win_o\[64\]
+      }
+      2276.3 {
+        p_loss_o\[9\]
+      }
+      2277.9 {
+        evict_o\[577\]
+      }
+      2279.0 {
+        clean_o\[513\] clean_o\[515\] clean_o\[516\] clean_o\[518\] clean_o\[519\]
+      }
+      2284.3 {
+        p_loss_o\[6\]
+      }
+      2285.2 {
+        sib_win_o\[27\]
+      }
+      2285.4 {
+        sib_win_o\[77\]
+      }
+      2288.1 {
+        err_o\[54\]
+      }
+      2291.4 {
+        s_loss_o\[11\]
+      }
+      2292.2 {
+        sib_win_o\[66\]
+      }
+      2296.6 {
+        sib_win_o\[17\]
+      }
+      2300.0 {
+        sib_win_o\[42\] sib_win_o\[43\]
+      }
+      2300.4 {
+        inst_done_o\[57\]
+      }
+      2300.7 {
+        sib_win_o\[67\]
+      }
+      2301.1 {
+        sib_win_o\[56\]
+      }
+      2303.3 {
+        sib_win_o\[41\] sib_win_o\[54\]
+      }
+      2304.4 {
         sib_win_o\[55\]
       }
-      2314.3 {
-        sib_win_o\[41\] sib_win_o\[67\]
+      2305.4 {
+        sib_win_o\[16\]
       }
-      2318.2 {
-        sib_win_o\[16\] sib_win_o\[17\] sib_win_o\[30\]
+      2307.5 {
+        sib_win_o\[28\]
       }
-      2319.2 {
-        sib_win_o\[15\] sib_win_o\[28\] sib_win_o\[29\]
+      2311.7 {
+        sib_win_o\[30\]
       }
-      2319.5 {
+      2312.7 {
+        sib_win_o\[29\]
+      }
+      2313.7 {
+        sib_win_o\[15\]
+      }
+      2314.8 {
+        sib_win_o\[68\] sib_win_o\[69\]
+      }
+      2316.7 {
+        clean_o\[517\]
+      }
+      2323.2 {
+        clean_o\[514\]
+      }
+      2323.4 {
+        err_o\[49\]
+      }
+      2332.8 {
         drain_done_o\[3\]
       }
-      2334.2 {
-        sib_win_o\[69\]
-      }
-      2342.5 {
+      2336.5 {
         snp_done_o\[527\]
       }
-      2343.2 {
-        sib_win_o\[68\]
+      2355.8 {
+        clean_o\[523\] clean_o\[525\] clean_o\[527\] clean_o\[528\] clean_o\[533\] clean_o\[535\]
+        clean_o\[539\] clean_o\[540\] clean_o\[542\] clean_o\[543\] clean_o\[548\] clean_o\[550\]
       }
-      2351.7 {
-        clean_o\[520\] clean_o\[522\] clean_o\[525\] clean_o\[534\] clean_o\[535\] clean_o\[539\]
-        clean_o\[541\] clean_o\[542\] clean_o\[546\] clean_o\[548\] clean_o\[549\] clean_o\[550\]
+      2356.0 {
+        inst_done_o\[54\]
       }
       2356.8 {
-        inst_done_o\[56\]
+        inst_done_o\[53\]
       }
-      2358.5 {
-        clean_o\[521\] clean_o\[523\] clean_o\[524\] clean_o\[526\] clean_o\[527\] clean_o\[528\]
-        clean_o\[529\] clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[533\] clean_o\[536\]
-        clean_o\[537\] clean_o\[538\] clean_o\[540\] clean_o\[543\] clean_o\[544\] clean_o\[545\]
-        clean_o\[547\] clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
-      }
-      2358.8 {
-        inst_done_o\[53\] inst_done_o\[54\]
-      }
-      2363.3 {
-        inst_done_o\[55\]
-      }
-      2366.4 {
-        m_loss_o\[12\]
-      }
-      2370.1 {
+      2359.7 {
         snp_done_o\[513\]
       }
-      2386.1 {
-        drain_done_o\[4\] drain_done_o\[5\]
+      2359.8 {
+        inst_done_o\[55\]
       }
-      2387.3 {
+      2360.6 {
+        inst_done_o\[56\]
+      }
+      2362.4 {
+        clean_o\[520\] clean_o\[521\] clean_o\[522\] clean_o\[524\] clean_o\[526\] clean_o\[529\]
+        clean_o\[530\] clean_o\[531\] clean_o\[532\] clean_o\[534\] clean_o\[536\] clean_o\[537\]
+        clean_o\[538\] clean_o\[541\] clean_o\[544\] clean_o\[545\] clean_o\[546\] clean_o\[547\]
+        clean_o\[549\] clean_o\[551\] clean_o\[552\] clean_o\[553\] clean_o\[554\]
+      }
+      2374.3 {
+        m_loss_o\[12\]
+      }
+      2380.9 {
+        drain_done_o\[5\]
+      }
+      2383.9 {
         drain_done_o\[6\]
       }
-      2388.5 {
+      2384.5 {
         drain_done_o\[7\]
       }
-      2407.7 {
-        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
+      2388.7 {
+        drain_done_o\[4\]
       }
-      2410.0 {
+      2401.2 {
         snp_done_o\[522\]
       }
-      2420.8 {
+      2402.2 {
+        snp_done_o\[524\] snp_done_o\[525\] snp_done_o\[526\]
+      }
+      2404.7 {
         drain_halt_o\[0\]
       }
-      2425.9 {
+      2410.2 {
         drain_halt_o\[1\]
       }
       2604.0 {
@@ -14229,349 +13805,355 @@ set port_budgets {
         tag_abort_i\[10\] tag_abort_i\[12\] tag_abort_i\[15\] tag_abort_i\[18\] tag_abort_i\[19\]
         tag_abort_i\[20\] tag_abort_i\[21\] tag_abort_i\[22\]
       }
-      323.0 {
-        cmd_valid_i\[0\]
-      }
-      327.4 {
-        cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
-      }
-      332.1 {
+      306.1 {
         cmd_valid_i\[1\]
       }
-      336.4 {
+      311.2 {
         cmd_i\[3\] cmd_i\[4\] cmd_i\[5\]
       }
-      523.3 {
+      321.9 {
+        cmd_valid_i\[0\]
+      }
+      326.3 {
+        cmd_i\[0\] cmd_i\[1\] cmd_i\[2\]
+      }
+      520.9 {
         lsu_ev_i\[17\]
       }
-      537.7 {
+      545.6 {
         lsu_ev_i\[4\]
       }
-      625.4 {
+      627.2 {
         abort_ack_i\[1\]
       }
-      632.7 {
+      630.8 {
         abort_ack_i\[0\]
       }
-      844.5 {
+      845.8 {
         rst_ni
       }
-      1185.1 {
+      1299.8 {
         smb_txn_busy_i\[0\]
       }
-      1221.8 {
+      1312.2 {
         smb_txn_busy_i\[1\]
       }
-      1405.6 {
+      1354.0 {
         lsu_ev_i\[19\]
       }
-      1445.2 {
+      1392.9 {
         lsu_ev_i\[6\]
       }
-      1472.5 {
-        lsu_ev_i\[23\]
-      }
-      1485.3 {
+      1466.2 {
         lsu_ev_i\[18\]
       }
-      1488.8 {
-        lsu_ev_i\[20\] lsu_ev_i\[21\]
+      1473.5 {
+        lsu_ev_i\[21\]
       }
-      1496.4 {
-        lsu_ev_i\[10\]
+      1480.7 {
+        lsu_ev_i\[23\]
       }
-      1509.3 {
-        lsu_ev_i\[5\]
+      1484.3 {
+        lsu_ev_i\[20\]
       }
-      1519.9 {
-        lsu_ev_i\[7\] lsu_ev_i\[8\]
-      }
-      1520.0 {
+      1501.4 {
         lsu_ev_i\[25\]
       }
-      1547.4 {
+      1535.3 {
+        lsu_ev_i\[7\] lsu_ev_i\[8\]
+      }
+      1545.5 {
         lsu_ev_i\[12\]
       }
-      1604.7 {
+      1556.2 {
+        lsu_ev_i\[5\]
+      }
+      1559.6 {
+        lsu_ev_i\[10\]
+      }
+      1588.6 {
         lsu_ev_i\[22\]
       }
-      1628.9 {
+      1632.5 {
         lsu_ev_i\[9\]
       }
-      1926.6 {
-        cap_abort_i\[16\]
-      }
-      1930.0 {
+      1905.1 {
         cap_abort_i\[11\]
       }
-      1939.8 {
+      1908.4 {
         cap_abort_i\[23\]
       }
-      1951.9 {
+      1923.8 {
         cap_abort_i\[4\]
       }
-      2006.8 {
-        lsu_ev_i\[0\]
+      1933.0 {
+        cap_abort_i\[16\]
       }
-      2013.9 {
+      1952.2 {
         tag_abort_i\[11\]
       }
-      2027.8 {
-        lsu_ev_i\[24\]
-      }
-      2050.5 {
-        lsu_ev_i\[13\]
-      }
-      2053.4 {
+      2013.4 {
         tag_abort_i\[16\]
       }
-      2055.3 {
-        lsu_ev_i\[1\]
-      }
-      2056.6 {
+      2018.0 {
         tag_abort_i\[23\]
       }
-      2076.4 {
+      2041.6 {
         tag_abort_i\[4\]
       }
-      2087.9 {
-        lsu_ev_i\[14\]
+      2045.4 {
+        lsu_ev_i\[1\]
       }
-      2088.9 {
-        tag_abort_i\[17\]
+      2052.4 {
+        lsu_ev_i\[24\]
       }
-      2093.5 {
+      2059.0 {
         tag_abort_i\[5\]
       }
-      2111.3 {
+      2060.6 {
+        lsu_ev_i\[13\]
+      }
+      2073.6 {
+        lsu_ev_i\[0\]
+      }
+      2086.8 {
+        lsu_ev_i\[14\]
+      }
+      2094.9 {
+        tag_abort_i\[17\]
+      }
+      2118.2 {
         lsu_ev_i\[11\]
       }
-      2148.3 {
-        lsu_ev_i\[2\]
+      2148.8 {
+        lsu_ev_i\[2\] lsu_ev_i\[3\]
       }
-      2152.5 {
-        lsu_ev_i\[3\]
-      }
-      2189.2 {
-        lsu_ev_i\[15\]
-      }
-      2191.2 {
+      2185.9 {
         lsu_ev_i\[16\]
       }
-      2198.7 {
-        snp_abort_i\[12\]
+      2190.0 {
+        lsu_ev_i\[15\]
       }
-      2204.5 {
-        snp_abort_i\[0\]
-      }
-      2213.1 {
+      2204.8 {
         snp_abort_i\[23\]
       }
-      2216.4 {
-        snp_abort_i\[11\]
+      2211.1 {
+        snp_abort_i\[0\]
       }
-      2218.7 {
-        snp_abort_i\[4\]
-      }
-      2223.0 {
-        snp_abort_i\[3\]
-      }
-      2224.1 {
+      2216.3 {
         snp_abort_i\[16\]
       }
-      2227.4 {
+      2220.9 {
+        snp_abort_i\[11\] snp_abort_i\[15\]
+      }
+      2222.2 {
+        snp_abort_i\[12\]
+      }
+      2224.1 {
         cap_abort_i\[1\] cap_abort_i\[13\]
       }
-      2228.5 {
-        snp_abort_i\[15\]
+      2227.5 {
+        snp_abort_i\[3\]
       }
-      2264.4 {
+      2227.8 {
+        snp_abort_i\[4\]
+      }
+      2239.6 {
         tag_abort_i\[2\] tag_abort_i\[14\]
       }
-      2328.1 {
-        tag_abort_i\[1\] tag_abort_i\[13\]
+      2316.7 {
+        tag_abort_i\[13\]
+      }
+      2317.9 {
+        tag_abort_i\[1\]
       }
     }
     output {
-      186.7 {
+      183.4 {
         txn_next_o\[12\] txn_next_o\[13\] txn_next_o\[14\] txn_next_o\[15\]
       }
-      189.4 {
+      190.1 {
         txn_next_o\[20\]
       }
-      190.5 {
+      190.7 {
         txn_next_o\[1\] txn_next_o\[2\] txn_next_o\[3\] txn_next_o\[4\]
       }
-      197.4 {
+      198.0 {
         txn_next_o\[9\]
       }
-      332.5 {
-        txn_next_o\[5\]
-      }
-      353.7 {
+      322.3 {
         txn_next_o\[16\]
       }
-      380.8 {
+      346.5 {
+        txn_next_o\[5\]
+      }
+      380.1 {
         txn_next_o\[21\]
       }
-      382.8 {
+      388.3 {
         txn_next_o\[19\]
       }
-      388.9 {
+      393.6 {
         txn_next_o\[10\]
       }
-      397.3 {
-        txn_next_o\[8\]
-      }
-      398.4 {
+      400.2 {
         txn_next_o\[18\]
       }
-      409.5 {
+      402.4 {
+        txn_next_o\[8\]
+      }
+      415.1 {
         txn_next_o\[7\]
       }
-      849.2 {
+      857.5 {
         txn_next_o\[17\]
       }
-      884.7 {
+      862.5 {
         txn_next_o\[6\]
       }
-      1147.1 {
+      1293.0 {
         abort_hist_o\[3\]
       }
-      1169.3 {
+      1302.6 {
         abort_hist_o\[8\]
       }
-      1178.6 {
+      1322.6 {
         abort_hist_o\[4\]
       }
-      1196.5 {
+      1337.9 {
         abort_hist_o\[9\]
       }
-      1216.1 {
+      1354.9 {
         abort_hist_o\[2\]
       }
-      1243.0 {
+      1365.0 {
         abort_hist_o\[7\]
       }
-      1289.2 {
-        abort_hist_o\[1\]
-      }
-      1316.3 {
-        abort_hist_o\[6\]
-      }
-      1386.0 {
-        txn_o\[0\]
-      }
-      1388.5 {
+      1386.3 {
         ev_o\[281\] ev_o\[288\]
       }
-      1413.4 {
-        txn_o\[11\]
-      }
-      1428.6 {
+      1426.4 {
         ev_o\[282\] ev_o\[289\]
       }
-      1463.2 {
-        abort_hist_o\[0\]
+      1431.9 {
+        abort_hist_o\[1\]
       }
-      1471.0 {
+      1442.0 {
+        txn_o\[0\]
+      }
+      1459.8 {
+        abort_hist_o\[6\]
+      }
+      1463.9 {
+        txn_o\[11\]
+      }
+      1468.9 {
         txn_o\[2\]
       }
-      1481.3 {
-        abort_hist_o\[5\]
+      1485.2 {
+        cmd_ready_o\[0\]
       }
-      1487.2 {
-        cmd_ready_o
+      1498.7 {
+        txn_o\[3\]
       }
-      1500.8 {
-        txn_o\[3\] txn_o\[4\] txn_o\[13\] txn_o\[15\]
+      1501.8 {
+        cmd_ready_o\[1\]
       }
-      1505.0 {
-        txn_o\[14\]
-      }
-      1531.7 {
-        ev_o\[280\] ev_o\[287\]
-      }
-      1597.5 {
-        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\] txn_o\[16\]
-      }
-      1605.0 {
+      1522.3 {
         txn_o\[1\]
       }
-      1610.8 {
+      1524.1 {
         txn_o\[12\]
       }
-      1611.4 {
+      1529.7 {
+        ev_o\[280\] ev_o\[287\]
+      }
+      1533.1 {
+        txn_o\[4\]
+      }
+      1545.7 {
+        txn_o\[14\]
+      }
+      1548.7 {
+        txn_o\[15\]
+      }
+      1572.2 {
+        abort_hist_o\[0\]
+      }
+      1573.6 {
+        txn_o\[13\]
+      }
+      1585.6 {
+        abort_hist_o\[5\]
+      }
+      1595.7 {
+        ev_o\[140\] ev_o\[301\] sev_o\[14\] sev_o\[84\]
+      }
+      1609.6 {
         rsp_o\[0\] rsp_o\[17\]
       }
-      1614.9 {
-        txn_o\[5\]
+      1613.1 {
+        txn_o\[5\] txn_o\[16\]
       }
-      1650.8 {
+      1649.0 {
         rsp_o\[1\] rsp_o\[2\] rsp_o\[3\] rsp_o\[4\] rsp_o\[5\] rsp_o\[6\] rsp_o\[7\] rsp_o\[8\]
         rsp_o\[9\] rsp_o\[14\] rsp_o\[15\] rsp_o\[16\] rsp_o\[18\] rsp_o\[19\] rsp_o\[20\]
         rsp_o\[21\] rsp_o\[22\] rsp_o\[23\] rsp_o\[24\] rsp_o\[25\] rsp_o\[26\] rsp_o\[31\]
         rsp_o\[32\] rsp_o\[33\] rsp_valid_o
       }
-      1669.3 {
-        last_cause_o\[8\] last_cause_o\[9\] last_cause_o\[10\]
+      1667.6 {
+        last_cause_o\[2\] last_cause_o\[8\] last_cause_o\[9\] last_cause_o\[10\]
       }
-      1671.0 {
-        last_cause_o\[1\]
+      1685.6 {
+        last_cause_o\[3\]
       }
-      1690.2 {
-        last_cause_o\[2\]
+      1686.5 {
+        last_cause_o\[0\] last_cause_o\[1\]
       }
-      1707.0 {
+      1704.4 {
         last_cause_o\[11\]
       }
-      1707.6 {
+      1706.0 {
         ev_o\[133\] ev_o\[147\] ev_o\[154\] ev_o\[161\] ev_o\[168\] ev_o\[175\] ev_o\[182\]
         ev_o\[189\] ev_o\[196\] ev_o\[203\] ev_o\[315\] sev_o\[0\] sev_o\[7\] sev_o\[21\]
         sev_o\[28\] sev_o\[35\] sev_o\[42\] sev_o\[49\] sev_o\[56\] sev_o\[63\] sev_o\[70\]
         sev_o\[77\] sev_o\[91\] sev_o\[98\] sev_o\[105\] sev_o\[112\]
       }
-      1716.5 {
-        last_cause_o\[3\]
+      1939.3 {
+        txn_o\[6\] txn_o\[17\]
       }
-      1725.9 {
-        last_cause_o\[0\]
+      2077.2 {
+        txn_o\[20\]
       }
-      1814.5 {
-        txn_o\[6\]
+      2099.0 {
+        txn_o\[9\]
       }
-      1856.4 {
-        txn_o\[17\]
-      }
-      2092.3 {
-        txn_o\[9\] txn_o\[20\]
-      }
-      2235.4 {
+      2231.7 {
         err_o\[49\] err_o\[50\] err_o\[51\] err_o\[52\] err_o\[53\]
       }
-      2281.6 {
+      2278.6 {
         txn_o\[10\]
       }
-      2296.9 {
+      2283.8 {
         txn_o\[21\]
       }
-      2307.3 {
+      2288.9 {
         txn_o\[19\]
       }
-      2308.3 {
+      2294.5 {
         txn_o\[8\]
       }
-      2315.8 {
+      2305.6 {
         err_o\[54\]
       }
-      2335.2 {
+      2323.4 {
         err_o\[0\]
       }
-      2371.9 {
-        txn_o\[18\]
-      }
-      2379.8 {
+      2391.6 {
         txn_o\[7\]
+      }
+      2402.0 {
+        txn_o\[18\]
       }
       2604.0 {
         err_o\[1\] err_o\[2\] err_o\[3\] err_o\[4\] err_o\[5\] err_o\[6\] err_o\[7\] err_o\[8\]
@@ -14651,1086 +14233,1074 @@ set port_budgets {
   }
   tn_wb {
     input {
-      352.9 {
-        srch_i\[128\]
-      }
-      354.4 {
-        txn_i\[7\]
-      }
-      359.1 {
-        srch_i\[107\]
-      }
-      362.3 {
+      332.2 {
         txn_i\[18\]
       }
-      365.2 {
-        srch_i\[86\] srch_i\[114\] srch_i\[118\] srch_i\[124\] srch_i\[125\]
+      342.6 {
+        txn_i\[7\]
       }
-      371.3 {
-        srch_i\[91\] srch_i\[93\] srch_i\[94\] srch_i\[97\] srch_i\[105\]
+      367.2 {
+        srch_i\[91\] srch_i\[97\] srch_i\[112\] srch_i\[127\] srch_i\[128\]
       }
-      375.7 {
-        clean_i\[521\] clean_i\[523\] clean_i\[524\] clean_i\[526\] clean_i\[527\] clean_i\[528\]
-        clean_i\[529\] clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[533\] clean_i\[536\]
-        clean_i\[537\] clean_i\[538\] clean_i\[540\] clean_i\[543\] clean_i\[544\] clean_i\[545\]
-        clean_i\[547\] clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
+      371.8 {
+        clean_i\[520\] clean_i\[521\] clean_i\[522\] clean_i\[524\] clean_i\[526\] clean_i\[529\]
+        clean_i\[530\] clean_i\[531\] clean_i\[532\] clean_i\[534\] clean_i\[536\] clean_i\[537\]
+        clean_i\[538\] clean_i\[541\] clean_i\[544\] clean_i\[545\] clean_i\[546\] clean_i\[547\]
+        clean_i\[549\] clean_i\[551\] clean_i\[552\] clean_i\[553\] clean_i\[554\]
       }
-      377.3 {
-        srch_i\[90\] srch_i\[95\] srch_i\[117\]
+      373.6 {
+        srch_i\[88\] srch_i\[89\] srch_i\[92\] srch_i\[94\]
       }
-      382.5 {
-        clean_i\[520\] clean_i\[522\] clean_i\[525\] clean_i\[534\] clean_i\[535\] clean_i\[539\]
-        clean_i\[541\] clean_i\[542\] clean_i\[546\] clean_i\[548\] clean_i\[549\] clean_i\[550\]
+      378.4 {
+        clean_i\[523\] clean_i\[525\] clean_i\[527\] clean_i\[528\] clean_i\[533\] clean_i\[535\]
+        clean_i\[539\] clean_i\[540\] clean_i\[542\] clean_i\[543\] clean_i\[548\] clean_i\[550\]
       }
-      383.4 {
-        srch_i\[88\] srch_i\[99\]
+      379.8 {
+        srch_i\[90\]
       }
-      395.3 {
-        srch_i\[92\] srch_i\[98\] srch_i\[108\] srch_i\[120\]
+      386.1 {
+        srch_i\[86\] srch_i\[93\] srch_i\[98\] srch_i\[99\] srch_i\[120\]
       }
-      401.3 {
-        srch_i\[87\] srch_i\[89\] srch_i\[112\] srch_i\[113\] srch_i\[127\]
+      398.5 {
+        srch_i\[95\] srch_i\[107\]
       }
-      413.1 {
-        srch_i\[115\]
+      411.0 {
+        clean_i\[514\]
       }
-      425.9 {
+      416.9 {
+        srch_i\[87\] srch_i\[110\] srch_i\[113\]
+      }
+      417.5 {
+        clean_i\[517\]
+      }
+      423.0 {
+        srch_i\[101\] srch_i\[103\] srch_i\[105\] srch_i\[115\]
+      }
+      429.0 {
+        srch_i\[114\]
+      }
+      439.7 {
         txn_i\[8\]
       }
-      426.9 {
+      445.3 {
         txn_i\[19\]
       }
-      437.3 {
+      446.9 {
+        srch_i\[124\]
+      }
+      450.4 {
         txn_i\[21\]
       }
-      452.6 {
+      452.8 {
+        srch_i\[100\]
+      }
+      455.2 {
+        clean_i\[513\] clean_i\[515\] clean_i\[516\] clean_i\[518\] clean_i\[519\]
+      }
+      455.6 {
         txn_i\[10\]
       }
-      453.4 {
-        srch_i\[101\] srch_i\[103\] srch_i\[106\] srch_i\[110\]
-      }
-      460.2 {
-        clean_i\[514\] clean_i\[517\]
-      }
-      464.7 {
-        srch_i\[96\] srch_i\[100\] srch_i\[102\] srch_i\[104\] srch_i\[109\] srch_i\[111\]
-        srch_i\[116\] srch_i\[122\]
-      }
-      465.5 {
+      456.3 {
         evict_i\[577\]
       }
-      466.5 {
-        clean_i\[515\] clean_i\[518\]
+      458.7 {
+        srch_i\[102\] srch_i\[116\] srch_i\[119\]
       }
-      470.3 {
-        srch_i\[119\] srch_i\[121\] srch_i\[123\] srch_i\[126\]
+      464.5 {
+        srch_i\[96\] srch_i\[106\] srch_i\[108\] srch_i\[117\] srch_i\[126\]
       }
-      472.7 {
-        clean_i\[516\] clean_i\[519\]
+      470.4 {
+        srch_i\[109\] srch_i\[111\] srch_i\[118\] srch_i\[121\]
       }
-      509.3 {
-        clean_i\[513\] clean_i\[555\]
+      476.2 {
+        srch_i\[104\] srch_i\[125\]
       }
-      531.0 {
-        evict_i\[545\] evict_i\[554\]
+      479.7 {
+        clean_i\[555\]
       }
-      536.3 {
-        evict_i\[542\] evict_i\[560\]
+      481.9 {
+        srch_i\[123\]
       }
-      541.6 {
-        evict_i\[544\] evict_i\[559\] evict_i\[563\] evict_i\[570\] evict_i\[571\]
+      525.5 {
+        evict_i\[554\] evict_i\[555\] evict_i\[557\] evict_i\[559\] evict_i\[570\] evict_i\[573\]
       }
-      546.8 {
-        evict_i\[543\] evict_i\[546\] evict_i\[552\] evict_i\[553\] evict_i\[555\] evict_i\[564\]
-        evict_i\[573\]
+      527.0 {
+        srch_i\[122\]
       }
-      552.0 {
-        evict_i\[547\] evict_i\[549\] evict_i\[551\] evict_i\[569\] evict_i\[576\]
+      530.7 {
+        evict_i\[564\]
       }
-      557.2 {
-        evict_i\[521\] evict_i\[568\] evict_i\[575\]
+      535.8 {
+        evict_i\[542\] evict_i\[546\] evict_i\[547\] evict_i\[548\] evict_i\[549\] evict_i\[550\]
+        evict_i\[551\] evict_i\[553\] evict_i\[571\] evict_i\[576\]
       }
-      557.3 {
-        m_query_i\[2\] m_query_i\[3\]
+      546.0 {
+        evict_i\[543\] evict_i\[560\] evict_i\[561\] evict_i\[567\] evict_i\[568\]
       }
-      559.3 {
-        evict_i\[522\]
+      551.1 {
+        evict_i\[544\] evict_i\[545\] evict_i\[552\] evict_i\[556\] evict_i\[563\] evict_i\[566\]
+        evict_i\[569\] evict_i\[574\]
       }
-      562.4 {
-        evict_i\[566\] evict_i\[567\]
-      }
-      567.5 {
-        evict_i\[574\]
-      }
-      572.6 {
-        evict_i\[557\]
-      }
-      572.7 {
-        m_query_i\[0\] m_query_i\[4\]
-      }
-      577.7 {
-        evict_i\[562\] evict_i\[572\]
-      }
-      580.4 {
-        m_query_i\[1\]
-      }
-      582.8 {
-        evict_i\[548\] evict_i\[550\]
-      }
-      587.8 {
-        evict_i\[0\] evict_i\[556\]
-      }
-      592.9 {
-        evict_i\[561\] evict_i\[565\]
-      }
-      597.9 {
+      566.1 {
         evict_i\[537\]
       }
-      602.8 {
-        evict_i\[1\] evict_i\[535\] evict_i\[536\] evict_i\[558\]
+      571.1 {
+        evict_i\[522\]
       }
-      606.8 {
-        evict_i\[523\] evict_i\[524\]
+      576.0 {
+        evict_i\[558\] evict_i\[562\]
       }
-      607.8 {
+      578.2 {
+        m_query_i\[0\]
+      }
+      585.8 {
+        evict_i\[521\] evict_i\[565\]
+      }
+      590.7 {
         evict_i\[538\]
       }
-      610.4 {
+      593.9 {
+        m_query_i\[1\]
+      }
+      595.6 {
+        evict_i\[572\] evict_i\[575\]
+      }
+      601.6 {
+        m_query_i\[2\] m_query_i\[3\]
+      }
+      609.3 {
         m_query_i\[5\]
       }
-      617.6 {
-        evict_i\[539\] evict_i\[540\] evict_i\[541\]
-      }
-      625.0 {
-        m_query_i\[6\]
-      }
-      640.0 {
+      610.4 {
         rsp_i\[5\]
       }
-      641.9 {
-        txn_i\[9\] txn_i\[20\]
+      612.2 {
+        evict_i\[523\] evict_i\[524\]
       }
-      668.2 {
+      614.8 {
+        evict_i\[1\]
+      }
+      619.5 {
+        evict_i\[536\] evict_i\[541\]
+      }
+      619.7 {
         rsp_i\[6\]
       }
-      704.7 {
+      624.6 {
+        m_query_i\[4\]
+      }
+      628.9 {
+        evict_i\[535\] evict_i\[539\]
+      }
+      633.6 {
+        evict_i\[0\] evict_i\[540\]
+      }
+      635.2 {
+        txn_i\[9\]
+      }
+      657.0 {
+        txn_i\[20\]
+      }
+      682.6 {
         rsp_i\[0\]
       }
-      713.7 {
+      691.2 {
         rsp_i\[1\]
       }
-      822.9 {
+      697.7 {
+        m_query_i\[6\]
+      }
+      794.9 {
+        txn_i\[6\] txn_i\[17\]
+      }
+      805.6 {
         rsp_i\[2\]
       }
-      839.9 {
-        evict_upgrade_i
-      }
-      844.5 {
-        rst_ni
-      }
-      859.0 {
-        snp_query_i\[17\] snp_query_i\[23\]
-      }
-      862.5 {
+      843.4 {
         snp_mark_query_i\[42\]
       }
-      863.6 {
-        snp_query_i\[3\] snp_query_i\[7\] snp_query_i\[14\] snp_query_i\[27\] snp_query_i\[31\]
+      845.8 {
+        rst_ni
       }
-      868.2 {
-        snp_query_i\[24\] snp_query_i\[26\] snp_query_i\[30\] snp_query_i\[32\] snp_query_i\[33\]
-        snp_query_i\[34\] snp_query_i\[35\] snp_query_i\[39\] snp_query_i\[40\]
+      876.7 {
+        evict_upgrade_i
       }
-      877.3 {
-        snp_query_i\[9\] snp_query_i\[10\] snp_query_i\[11\] snp_query_i\[12\] snp_query_i\[15\]
-        snp_query_i\[16\] snp_query_i\[19\] snp_query_i\[20\] snp_query_i\[21\] snp_query_i\[22\]
-        snp_query_i\[28\] snp_query_i\[29\] snp_query_i\[38\]
+      879.6 {
+        snp_query_i\[14\] snp_query_i\[16\] snp_query_i\[30\] snp_query_i\[33\] snp_query_i\[34\]
+        snp_query_i\[35\] snp_query_i\[39\] snp_query_i\[40\]
       }
-      877.8 {
-        txn_i\[17\]
+      893.5 {
+        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[5\] snp_query_i\[7\]
+        snp_query_i\[11\] snp_query_i\[13\] snp_query_i\[18\] snp_query_i\[20\] snp_query_i\[22\]
+        snp_query_i\[23\] snp_query_i\[24\] snp_query_i\[26\] snp_query_i\[32\]
       }
-      886.3 {
-        snp_query_i\[0\] snp_query_i\[1\] snp_query_i\[2\] snp_query_i\[4\] snp_query_i\[5\]
-        snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[13\] snp_query_i\[18\] snp_query_i\[25\]
-        snp_query_i\[36\] snp_query_i\[37\] snp_query_i\[41\]
+      898.1 {
+        snp_query_i\[4\] snp_query_i\[6\] snp_query_i\[8\] snp_query_i\[15\] snp_query_i\[19\]
+        snp_query_i\[31\] snp_query_i\[36\] snp_query_i\[37\]
       }
-      919.6 {
-        snp_mark_query_i\[0\] snp_mark_query_i\[2\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
-        snp_mark_query_i\[6\]
+      902.3 {
+        snp_mark_query_i\[2\] snp_mark_query_i\[6\]
       }
-      919.7 {
-        txn_i\[6\]
+      902.7 {
+        snp_query_i\[3\] snp_query_i\[9\] snp_query_i\[10\] snp_query_i\[12\] snp_query_i\[17\]
+        snp_query_i\[21\] snp_query_i\[25\] snp_query_i\[27\] snp_query_i\[28\] snp_query_i\[29\]
+        snp_query_i\[38\] snp_query_i\[41\]
       }
-      939.4 {
-        snp_mark_query_i\[1\] snp_mark_query_i\[5\]
+      927.8 {
+        snp_mark_query_i\[0\] snp_mark_query_i\[1\] snp_mark_query_i\[3\] snp_mark_query_i\[4\]
+        snp_mark_query_i\[5\]
       }
-      959.7 {
+      943.0 {
         snp_query_i\[42\]
       }
-      1001.2 {
+      972.1 {
         snp_mark_query_i\[13\]
       }
-      1010.3 {
-        snp_mark_query_i\[8\] snp_mark_query_i\[9\] snp_mark_query_i\[10\] snp_mark_query_i\[11\]
-        snp_mark_query_i\[23\] snp_mark_query_i\[25\] snp_mark_query_i\[26\] snp_mark_query_i\[28\]
-        snp_mark_query_i\[29\] snp_mark_query_i\[33\] snp_mark_query_i\[35\] snp_mark_query_i\[36\]
-        snp_mark_query_i\[37\] snp_mark_query_i\[38\]
+      976.9 {
+        snp_mark_query_i\[10\]
       }
-      1014.8 {
-        snp_mark_query_i\[15\] snp_mark_query_i\[24\] snp_mark_query_i\[30\] snp_mark_query_i\[31\]
-        snp_mark_query_i\[32\] snp_mark_query_i\[41\]
+      981.7 {
+        snp_mark_query_i\[15\]
       }
-      1017.2 {
-        m_query_i\[42\]
+      995.8 {
+        snp_mark_query_i\[22\] snp_mark_query_i\[30\]
       }
-      1019.4 {
-        snp_mark_query_i\[7\] snp_mark_query_i\[16\] snp_mark_query_i\[18\] snp_mark_query_i\[21\]
+      1000.5 {
+        snp_mark_query_i\[9\] snp_mark_query_i\[11\]
       }
-      1023.8 {
-        snp_mark_query_i\[12\] snp_mark_query_i\[14\] snp_mark_query_i\[17\] snp_mark_query_i\[19\]
-        snp_mark_query_i\[20\] snp_mark_query_i\[22\] snp_mark_query_i\[27\] snp_mark_query_i\[34\]
-        snp_mark_query_i\[39\] snp_mark_query_i\[40\]
+      1005.1 {
+        snp_mark_query_i\[7\] snp_mark_query_i\[8\] snp_mark_query_i\[12\] snp_mark_query_i\[14\]
+        snp_mark_query_i\[16\] snp_mark_query_i\[17\] snp_mark_query_i\[23\] snp_mark_query_i\[24\]
+        snp_mark_query_i\[29\] snp_mark_query_i\[32\] snp_mark_query_i\[35\] snp_mark_query_i\[36\]
+        snp_mark_query_i\[37\] snp_mark_query_i\[39\] snp_mark_query_i\[40\]
       }
-      1043.1 {
+      1009.8 {
+        snp_mark_query_i\[27\]
+      }
+      1014.3 {
+        snp_mark_query_i\[18\] snp_mark_query_i\[19\] snp_mark_query_i\[20\] snp_mark_query_i\[26\]
+        snp_mark_query_i\[28\] snp_mark_query_i\[31\] snp_mark_query_i\[33\] snp_mark_query_i\[41\]
+      }
+      1018.9 {
+        snp_mark_query_i\[21\] snp_mark_query_i\[25\] snp_mark_query_i\[34\] snp_mark_query_i\[38\]
+      }
+      1023.9 {
         srch_i\[85\]
       }
-      1048.3 {
-        srch_i\[46\]
+      1039.0 {
+        m_query_i\[42\]
       }
-      1073.9 {
-        srch_i\[43\] srch_i\[47\] srch_i\[49\]
+      1039.4 {
+        srch_i\[43\] srch_i\[44\] srch_i\[45\] srch_i\[46\]
       }
-      1078.9 {
-        srch_i\[44\]
+      1049.5 {
+        srch_i\[47\]
       }
-      1079.0 {
+      1054.6 {
+        srch_i\[68\]
+      }
+      1059.6 {
+        srch_i\[53\] srch_i\[66\] srch_i\[69\]
+      }
+      1064.5 {
+        srch_i\[49\] srch_i\[63\] srch_i\[67\] srch_i\[74\] srch_i\[77\] srch_i\[80\]
+      }
+      1066.6 {
         srch_i\[42\]
       }
-      1098.7 {
-        srch_i\[74\] srch_i\[79\]
+      1069.5 {
+        srch_i\[78\]
       }
-      1103.5 {
-        srch_i\[72\] srch_i\[78\] srch_i\[81\]
+      1074.4 {
+        srch_i\[76\] srch_i\[79\] srch_i\[81\]
       }
-      1108.4 {
-        srch_i\[70\] srch_i\[77\] srch_i\[82\]
+      1079.3 {
+        srch_i\[73\] srch_i\[75\]
       }
-      1112.1 {
-        wdat_ready_i
+      1082.4 {
+        srch_i\[0\]
       }
-      1113.2 {
-        srch_i\[45\] srch_i\[54\] srch_i\[57\] srch_i\[58\] srch_i\[63\] srch_i\[68\] srch_i\[69\]
-        srch_i\[75\] srch_i\[76\] srch_i\[80\] srch_i\[84\]
+      1084.1 {
+        srch_i\[70\] srch_i\[72\] srch_i\[82\]
       }
-      1118.0 {
-        srch_i\[50\] srch_i\[51\] srch_i\[52\] srch_i\[53\] srch_i\[55\] srch_i\[56\] srch_i\[59\]
-        srch_i\[60\] srch_i\[61\] srch_i\[62\] srch_i\[64\] srch_i\[66\] srch_i\[67\] srch_i\[73\]
+      1087.6 {
+        srch_i\[3\]
       }
-      1119.3 {
-        txn_i\[5\]
+      1089.0 {
+        srch_i\[71\] srch_i\[84\]
       }
-      1122.7 {
-        srch_i\[65\]
+      1092.7 {
+        srch_i\[1\] srch_i\[6\]
       }
-      1123.4 {
-        txn_i\[12\]
+      1093.8 {
+        srch_i\[64\]
       }
-      1127.5 {
-        srch_i\[71\] srch_i\[83\]
+      1098.6 {
+        srch_i\[50\] srch_i\[51\] srch_i\[52\] srch_i\[54\] srch_i\[56\] srch_i\[57\] srch_i\[58\]
+        srch_i\[61\] srch_i\[62\] srch_i\[65\] srch_i\[83\]
       }
-      1129.2 {
-        txn_i\[1\]
+      1103.0 {
+        srch_i\[23\] srch_i\[24\]
       }
-      1135.9 {
-        srch_i\[31\]
+      1103.3 {
+        srch_i\[55\] srch_i\[59\] srch_i\[60\]
       }
-      1136.7 {
-        txn_i\[16\]
+      1108.0 {
+        srch_i\[35\]
       }
-      1141.5 {
+      1118.1 {
+        srch_i\[29\] srch_i\[31\] srch_i\[33\]
+      }
+      1121.1 {
+        txn_i\[5\] txn_i\[16\]
+      }
+      1123.1 {
+        srch_i\[30\] srch_i\[37\]
+      }
+      1126.6 {
         srch_i\[48\]
       }
-      1145.2 {
-        s_query_i\[7\] s_query_i\[8\] s_query_i\[9\] s_query_i\[10\] s_query_i\[13\] s_query_i\[15\]
-        s_query_i\[16\] s_query_i\[18\] s_query_i\[19\] s_query_i\[20\] s_query_i\[22\]
-        s_query_i\[23\] s_query_i\[24\] s_query_i\[26\] s_query_i\[30\] s_query_i\[33\]
-        s_query_i\[34\] s_query_i\[36\] s_query_i\[40\]
+      1128.0 {
+        srch_i\[28\] srch_i\[38\] srch_i\[39\]
       }
-      1145.9 {
-        srch_i\[30\]
+      1132.9 {
+        srch_i\[18\] srch_i\[34\] srch_i\[41\]
       }
-      1149.4 {
-        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[17\] s_query_i\[21\]
+      1137.8 {
+        srch_i\[14\] srch_i\[20\] srch_i\[27\] srch_i\[36\] srch_i\[40\]
       }
-      1150.8 {
-        srch_i\[14\] srch_i\[28\] srch_i\[35\]
+      1142.7 {
+        srch_i\[2\] srch_i\[7\] srch_i\[9\] srch_i\[11\] srch_i\[12\] srch_i\[13\] srch_i\[15\]
+        srch_i\[19\] srch_i\[22\] srch_i\[25\] srch_i\[26\] srch_i\[32\]
       }
-      1153.7 {
-        s_query_i\[25\]
+      1146.4 {
+        wdat_ready_i
       }
-      1155.7 {
-        srch_i\[7\] srch_i\[10\] srch_i\[11\] srch_i\[19\] srch_i\[24\] srch_i\[25\] srch_i\[29\]
-        srch_i\[36\] srch_i\[38\] srch_i\[41\]
+      1147.5 {
+        srch_i\[8\] srch_i\[10\] srch_i\[16\] srch_i\[17\] srch_i\[21\]
       }
-      1160.5 {
-        srch_i\[3\] srch_i\[8\] srch_i\[9\] srch_i\[12\] srch_i\[13\] srch_i\[15\] srch_i\[16\]
-        srch_i\[18\] srch_i\[20\] srch_i\[21\] srch_i\[27\]
+      1160.6 {
+        txn_i\[13\]
       }
-      1165.4 {
-        srch_i\[1\] srch_i\[6\] srch_i\[17\] srch_i\[22\] srch_i\[23\] srch_i\[26\] srch_i\[37\]
+      1180.5 {
+        srch_i\[4\] srch_i\[5\]
       }
-      1167.6 {
-        evict_i\[516\]
+      1185.5 {
+        txn_i\[15\]
       }
-      1170.2 {
-        srch_i\[0\] srch_i\[33\] srch_i\[34\] srch_i\[40\]
-      }
-      1170.5 {
-        s_query_i\[5\]
-      }
-      1174.9 {
-        srch_i\[39\]
-      }
-      1178.8 {
-        s_query_i\[6\]
-      }
-      1184.4 {
-        srch_i\[32\]
-      }
-      1191.0 {
-        s_query_i\[0\]
-      }
-      1193.7 {
-        srch_i\[2\]
-      }
-      1195.0 {
-        s_query_i\[2\]
-      }
-      1196.2 {
-        evict_i\[514\] evict_i\[515\]
-      }
-      1199.0 {
-        s_query_i\[3\]
-      }
-      1212.1 {
-        srch_i\[5\]
-      }
-      1214.9 {
-        s_query_i\[1\]
-      }
-      1216.6 {
-        srch_i\[4\]
-      }
-      1226.6 {
-        s_query_i\[38\]
-      }
-      1229.2 {
+      1188.5 {
         txn_i\[14\]
       }
-      1233.4 {
-        txn_i\[3\] txn_i\[4\] txn_i\[13\] txn_i\[15\]
+      1201.1 {
+        txn_i\[4\]
       }
-      1249.4 {
-        s_query_i\[4\] s_query_i\[29\] s_query_i\[37\]
+      1210.1 {
+        txn_i\[12\]
       }
-      1253.1 {
-        s_query_i\[32\] s_query_i\[41\]
+      1211.9 {
+        txn_i\[1\]
       }
-      1256.9 {
-        s_query_i\[35\]
+      1214.0 {
+        evict_i\[516\]
       }
-      1260.6 {
-        s_query_i\[28\]
+      1226.5 {
+        s_query_i\[11\] s_query_i\[12\] s_query_i\[14\] s_query_i\[15\] s_query_i\[16\]
+        s_query_i\[18\] s_query_i\[19\] s_query_i\[21\] s_query_i\[22\] s_query_i\[23\]
+        s_query_i\[25\] s_query_i\[30\] s_query_i\[34\]
       }
-      1263.2 {
+      1235.1 {
+        s_query_i\[13\] s_query_i\[20\]
+      }
+      1235.5 {
+        txn_i\[3\]
+      }
+      1239.4 {
+        s_query_i\[36\]
+      }
+      1239.7 {
+        evict_i\[514\]
+      }
+      1243.7 {
+        s_query_i\[33\]
+      }
+      1245.7 {
+        evict_i\[515\]
+      }
+      1256.2 {
+        s_query_i\[3\] s_query_i\[24\]
+      }
+      1260.4 {
+        s_query_i\[2\] s_query_i\[6\] s_query_i\[17\]
+      }
+      1264.5 {
+        s_query_i\[4\] s_query_i\[40\]
+      }
+      1265.3 {
         txn_i\[2\]
       }
-      1267.9 {
-        s_query_i\[27\]
-      }
-      1271.6 {
-        s_query_i\[31\]
-      }
-      1275.2 {
-        s_query_i\[39\]
-      }
-      1294.1 {
-        clean_i\[512\]
-      }
-      1320.8 {
+      1270.3 {
         txn_i\[11\]
       }
-      1348.2 {
+      1272.7 {
+        s_query_i\[0\]
+      }
+      1276.8 {
+        s_query_i\[35\] s_query_i\[37\] s_query_i\[41\]
+      }
+      1280.8 {
+        s_query_i\[1\]
+      }
+      1284.8 {
+        s_query_i\[38\]
+      }
+      1285.9 {
+        clean_i\[512\]
+      }
+      1292.2 {
         txn_i\[0\]
       }
-      1404.1 {
-        m_query_i\[14\]
+      1296.7 {
+        s_query_i\[31\]
       }
-      1407.0 {
-        m_query_i\[7\] m_query_i\[8\] m_query_i\[10\] m_query_i\[11\] m_query_i\[12\]
-        m_query_i\[15\] m_query_i\[16\] m_query_i\[17\] m_query_i\[18\] m_query_i\[19\]
-        m_query_i\[20\] m_query_i\[22\] m_query_i\[23\] m_query_i\[27\] m_query_i\[29\]
-        m_query_i\[30\] m_query_i\[33\] m_query_i\[40\] m_query_i\[41\]
+      1304.6 {
+        s_query_i\[26\]
       }
-      1409.9 {
-        m_query_i\[13\] m_query_i\[31\] m_query_i\[32\] m_query_i\[36\] m_query_i\[37\]
-        m_query_i\[39\]
+      1316.2 {
+        s_query_i\[9\] s_query_i\[27\]
       }
-      1412.7 {
-        m_query_i\[9\] m_query_i\[21\] m_query_i\[25\] m_query_i\[26\] m_query_i\[28\]
-        m_query_i\[34\] m_query_i\[35\] m_query_i\[38\]
+      1320.0 {
+        s_query_i\[7\] s_query_i\[8\] s_query_i\[10\] s_query_i\[28\] s_query_i\[32\]
       }
-      1415.6 {
-        m_query_i\[24\]
+      1323.8 {
+        s_query_i\[29\]
       }
-      1502.7 {
+      1346.2 {
+        s_query_i\[5\]
+      }
+      1353.5 {
+        s_query_i\[39\]
+      }
+      1455.1 {
+        m_query_i\[41\]
+      }
+      1457.9 {
+        m_query_i\[27\]
+      }
+      1460.7 {
+        m_query_i\[7\] m_query_i\[11\] m_query_i\[19\] m_query_i\[22\] m_query_i\[23\]
+      }
+      1463.5 {
+        m_query_i\[12\] m_query_i\[13\] m_query_i\[14\] m_query_i\[17\] m_query_i\[18\]
+        m_query_i\[20\] m_query_i\[21\] m_query_i\[24\] m_query_i\[26\] m_query_i\[28\]
+        m_query_i\[29\] m_query_i\[30\] m_query_i\[35\] m_query_i\[38\] m_query_i\[40\]
+      }
+      1466.2 {
+        m_query_i\[10\] m_query_i\[16\] m_query_i\[31\] m_query_i\[32\] m_query_i\[33\]
+        m_query_i\[34\] m_query_i\[36\] m_query_i\[39\]
+      }
+      1469.0 {
+        m_query_i\[15\]
+      }
+      1471.7 {
+        m_query_i\[25\]
+      }
+      1474.5 {
+        m_query_i\[8\] m_query_i\[37\]
+      }
+      1477.2 {
+        m_query_i\[9\]
+      }
+      1507.2 {
         rsp_valid_i
       }
-      1517.9 {
-        evict_i\[107\]
-      }
-      1527.7 {
-        evict_i\[58\]
-      }
-      1531.1 {
-        clean_i\[260\]
-      }
-      1556.0 {
-        evict_i\[13\] evict_i\[14\] evict_i\[19\] evict_i\[27\] evict_i\[28\] evict_i\[34\]
-        evict_i\[49\] evict_i\[50\] evict_i\[56\] evict_i\[57\] evict_i\[61\] evict_i\[70\]
-        evict_i\[101\] evict_i\[104\] evict_i\[113\] evict_i\[120\] evict_i\[126\] evict_i\[154\]
-        evict_i\[157\] evict_i\[164\] evict_i\[183\] evict_i\[209\] evict_i\[213\] evict_i\[218\]
-        evict_i\[228\] evict_i\[230\] evict_i\[232\] evict_i\[236\] evict_i\[238\] evict_i\[240\]
-        evict_i\[241\] evict_i\[249\]
-      }
-      1563.2 {
+      1535.2 {
         clean_i\[271\]
       }
-      1565.2 {
-        evict_i\[3\] evict_i\[6\] evict_i\[8\] evict_i\[10\] evict_i\[16\] evict_i\[18\]
-        evict_i\[22\] evict_i\[29\] evict_i\[30\] evict_i\[31\] evict_i\[32\] evict_i\[38\]
-        evict_i\[40\] evict_i\[46\] evict_i\[54\] evict_i\[81\] evict_i\[87\] evict_i\[88\]
-        evict_i\[89\] evict_i\[91\] evict_i\[95\] evict_i\[97\] evict_i\[109\] evict_i\[116\]
-        evict_i\[119\] evict_i\[124\] evict_i\[125\] evict_i\[130\] evict_i\[132\] evict_i\[136\]
-        evict_i\[143\] evict_i\[148\] evict_i\[168\] evict_i\[172\] evict_i\[173\] evict_i\[174\]
-        evict_i\[179\] evict_i\[201\] evict_i\[212\] evict_i\[220\] evict_i\[223\] evict_i\[224\]
-        evict_i\[226\] evict_i\[239\] evict_i\[245\] evict_i\[246\] evict_i\[248\]
+      1558.7 {
+        clean_i\[15\] evict_i\[5\] evict_i\[14\] evict_i\[16\] evict_i\[55\] evict_i\[71\]
+        evict_i\[77\] evict_i\[79\] evict_i\[113\] evict_i\[140\] evict_i\[161\] evict_i\[170\]
+        evict_i\[196\] evict_i\[200\] evict_i\[205\] evict_i\[214\] evict_i\[228\] evict_i\[230\]
+        evict_i\[243\] evict_i\[245\] evict_i\[256\]
       }
-      1566.1 {
-        clean_i\[302\]
+      1587.7 {
+        clean_i\[442\]
       }
-      1570.1 {
-        s_query_i\[42\]
+      1592.2 {
+        clean_i\[260\] clean_i\[302\] clean_i\[504\]
       }
-      1576.6 {
-        clean_i\[438\]
+      1594.6 {
+        evict_i\[4\] evict_i\[8\] evict_i\[9\] evict_i\[13\] evict_i\[15\] evict_i\[17\]
+        evict_i\[18\] evict_i\[22\] evict_i\[25\] evict_i\[27\] evict_i\[28\] evict_i\[31\]
+        evict_i\[32\] evict_i\[33\] evict_i\[34\] evict_i\[36\] evict_i\[38\] evict_i\[39\]
+        evict_i\[40\] evict_i\[41\] evict_i\[43\] evict_i\[44\] evict_i\[45\] evict_i\[46\]
+        evict_i\[47\] evict_i\[49\] evict_i\[50\] evict_i\[51\] evict_i\[53\] evict_i\[56\]
+        evict_i\[62\] evict_i\[63\] evict_i\[67\] evict_i\[69\] evict_i\[70\] evict_i\[74\]
+        evict_i\[78\] evict_i\[80\] evict_i\[82\] evict_i\[85\] evict_i\[89\] evict_i\[91\]
+        evict_i\[92\] evict_i\[95\] evict_i\[96\] evict_i\[98\] evict_i\[99\] evict_i\[103\]
+        evict_i\[104\] evict_i\[105\] evict_i\[106\] evict_i\[107\] evict_i\[109\] evict_i\[110\]
+        evict_i\[112\] evict_i\[115\] evict_i\[119\] evict_i\[121\] evict_i\[124\] evict_i\[125\]
+        evict_i\[126\] evict_i\[130\] evict_i\[132\] evict_i\[133\] evict_i\[134\] evict_i\[136\]
+        evict_i\[137\] evict_i\[138\] evict_i\[139\] evict_i\[141\] evict_i\[142\] evict_i\[145\]
+        evict_i\[148\] evict_i\[150\] evict_i\[154\] evict_i\[155\] evict_i\[157\] evict_i\[158\]
+        evict_i\[160\] evict_i\[162\] evict_i\[165\] evict_i\[166\] evict_i\[167\] evict_i\[169\]
+        evict_i\[171\] evict_i\[172\] evict_i\[174\] evict_i\[177\] evict_i\[179\] evict_i\[180\]
+        evict_i\[187\] evict_i\[189\] evict_i\[190\] evict_i\[191\] evict_i\[192\] evict_i\[193\]
+        evict_i\[194\] evict_i\[195\] evict_i\[198\] evict_i\[199\] evict_i\[201\] evict_i\[202\]
+        evict_i\[204\] evict_i\[206\] evict_i\[207\] evict_i\[208\] evict_i\[217\] evict_i\[219\]
+        evict_i\[222\] evict_i\[223\] evict_i\[224\] evict_i\[227\] evict_i\[231\] evict_i\[237\]
+        evict_i\[238\] evict_i\[239\] evict_i\[240\] evict_i\[241\] evict_i\[242\] evict_i\[244\]
+        evict_i\[246\] evict_i\[247\] evict_i\[248\] evict_i\[249\] evict_i\[250\] evict_i\[252\]
+        evict_i\[253\] evict_i\[254\] evict_i\[257\]
       }
-      1583.1 {
-        clean_i\[15\] evict_i\[9\] evict_i\[21\] evict_i\[23\] evict_i\[24\] evict_i\[37\]
-        evict_i\[39\] evict_i\[43\] evict_i\[44\] evict_i\[68\] evict_i\[75\] evict_i\[77\]
-        evict_i\[80\] evict_i\[83\] evict_i\[84\] evict_i\[98\] evict_i\[100\] evict_i\[103\]
-        evict_i\[105\] evict_i\[121\] evict_i\[123\] evict_i\[129\] evict_i\[133\] evict_i\[137\]
-        evict_i\[141\] evict_i\[142\] evict_i\[147\] evict_i\[150\] evict_i\[151\] evict_i\[152\]
-        evict_i\[156\] evict_i\[158\] evict_i\[159\] evict_i\[161\] evict_i\[169\] evict_i\[178\]
-        evict_i\[180\] evict_i\[181\] evict_i\[184\] evict_i\[188\] evict_i\[189\] evict_i\[193\]
-        evict_i\[195\] evict_i\[197\] evict_i\[198\] evict_i\[200\] evict_i\[203\] evict_i\[204\]
-        evict_i\[219\] evict_i\[243\] evict_i\[244\] evict_i\[250\] evict_i\[252\] evict_i\[256\]
-        evict_i\[257\]
-      }
-      1591.0 {
-        clean_i\[353\] clean_i\[426\]
-      }
-      1601.5 {
-        clean_i\[349\] clean_i\[360\] clean_i\[431\] clean_i\[441\] clean_i\[450\] clean_i\[451\]
-      }
-      1609.0 {
-        evict_i\[5\] evict_i\[20\] evict_i\[25\] evict_i\[45\] evict_i\[53\] evict_i\[59\]
-        evict_i\[62\] evict_i\[67\] evict_i\[78\] evict_i\[79\] evict_i\[117\] evict_i\[118\]
-        evict_i\[163\] evict_i\[208\] evict_i\[237\] evict_i\[242\] evict_i\[251\]
-      }
-      1622.8 {
-        clean_i\[344\] clean_i\[348\] clean_i\[351\] clean_i\[354\] clean_i\[365\] clean_i\[366\]
-        clean_i\[425\] clean_i\[445\]
-      }
-      1633.7 {
-        clean_i\[88\] clean_i\[92\] clean_i\[93\] clean_i\[94\] clean_i\[95\] clean_i\[96\]
-        clean_i\[97\] clean_i\[98\] clean_i\[109\] clean_i\[110\] clean_i\[169\] clean_i\[170\]
-        clean_i\[171\] clean_i\[175\] clean_i\[185\] clean_i\[189\] clean_i\[194\] clean_i\[195\]
-        clean_i\[245\] clean_i\[251\]
+      1603.2 {
+        evict_i\[2\] evict_i\[3\] evict_i\[6\] evict_i\[7\] evict_i\[10\] evict_i\[11\]
+        evict_i\[12\] evict_i\[19\] evict_i\[20\] evict_i\[21\] evict_i\[23\] evict_i\[24\]
+        evict_i\[26\] evict_i\[29\] evict_i\[30\] evict_i\[35\] evict_i\[37\] evict_i\[42\]
+        evict_i\[48\] evict_i\[52\] evict_i\[54\] evict_i\[57\] evict_i\[58\] evict_i\[59\]
+        evict_i\[60\] evict_i\[61\] evict_i\[64\] evict_i\[65\] evict_i\[66\] evict_i\[68\]
+        evict_i\[72\] evict_i\[73\] evict_i\[75\] evict_i\[76\] evict_i\[81\] evict_i\[83\]
+        evict_i\[84\] evict_i\[86\] evict_i\[87\] evict_i\[88\] evict_i\[90\] evict_i\[93\]
+        evict_i\[94\] evict_i\[97\] evict_i\[100\] evict_i\[101\] evict_i\[102\] evict_i\[108\]
+        evict_i\[111\] evict_i\[114\] evict_i\[116\] evict_i\[117\] evict_i\[118\] evict_i\[120\]
+        evict_i\[122\] evict_i\[123\] evict_i\[127\] evict_i\[128\] evict_i\[129\] evict_i\[131\]
+        evict_i\[135\] evict_i\[143\] evict_i\[144\] evict_i\[146\] evict_i\[147\] evict_i\[149\]
+        evict_i\[151\] evict_i\[152\] evict_i\[153\] evict_i\[156\] evict_i\[159\] evict_i\[163\]
+        evict_i\[164\] evict_i\[168\] evict_i\[173\] evict_i\[175\] evict_i\[176\] evict_i\[178\]
+        evict_i\[181\] evict_i\[182\] evict_i\[183\] evict_i\[184\] evict_i\[185\] evict_i\[186\]
+        evict_i\[188\] evict_i\[197\] evict_i\[203\] evict_i\[209\] evict_i\[210\] evict_i\[211\]
+        evict_i\[212\] evict_i\[213\] evict_i\[215\] evict_i\[216\] evict_i\[218\] evict_i\[220\]
+        evict_i\[221\] evict_i\[225\] evict_i\[226\] evict_i\[229\] evict_i\[232\] evict_i\[233\]
+        evict_i\[234\] evict_i\[235\] evict_i\[236\] evict_i\[251\] evict_i\[255\]
       }
       1637.9 {
-        clean_i\[258\] clean_i\[262\] clean_i\[264\] clean_i\[265\] clean_i\[266\] clean_i\[267\]
-        clean_i\[268\] clean_i\[269\] clean_i\[272\] clean_i\[274\] clean_i\[275\] clean_i\[276\]
-        clean_i\[277\] clean_i\[278\] clean_i\[279\] clean_i\[281\] clean_i\[282\] clean_i\[284\]
-        clean_i\[285\] clean_i\[287\] clean_i\[288\] clean_i\[289\] clean_i\[290\] clean_i\[292\]
-        clean_i\[293\] clean_i\[294\] clean_i\[295\] clean_i\[297\] clean_i\[298\] clean_i\[299\]
-        clean_i\[300\] clean_i\[303\] clean_i\[304\] clean_i\[305\] clean_i\[307\] clean_i\[308\]
-        clean_i\[311\] clean_i\[318\] clean_i\[364\] clean_i\[386\] clean_i\[388\] clean_i\[389\]
-        clean_i\[391\] clean_i\[393\] clean_i\[397\] clean_i\[399\] clean_i\[400\] clean_i\[402\]
-        clean_i\[408\] clean_i\[409\] clean_i\[415\] clean_i\[422\] clean_i\[433\] clean_i\[435\]
-        clean_i\[443\]
+        clean_i\[490\]
       }
-      1646.5 {
-        clean_i\[411\] clean_i\[416\]
+      1648.1 {
+        clean_i\[256\] clean_i\[273\] clean_i\[307\] clean_i\[309\] clean_i\[310\] clean_i\[326\]
+        clean_i\[341\] clean_i\[349\] clean_i\[438\] clean_i\[446\] clean_i\[486\] clean_i\[491\]
+        clean_i\[492\] clean_i\[493\] clean_i\[495\]
       }
-      1648.2 {
-        clean_i\[273\] clean_i\[310\] clean_i\[392\] clean_i\[394\] clean_i\[396\] clean_i\[398\]
-        clean_i\[403\] clean_i\[413\] clean_i\[427\] clean_i\[428\] clean_i\[439\] clean_i\[440\]
-        clean_i\[446\] clean_i\[447\]
+      1658.4 {
+        clean_i\[258\] clean_i\[259\] clean_i\[261\] clean_i\[263\] clean_i\[268\] clean_i\[269\]
+        clean_i\[270\] clean_i\[288\] clean_i\[291\] clean_i\[293\] clean_i\[296\] clean_i\[301\]
+        clean_i\[320\] clean_i\[322\] clean_i\[324\] clean_i\[329\] clean_i\[332\] clean_i\[335\]
+        clean_i\[337\] clean_i\[338\] clean_i\[339\] clean_i\[340\] clean_i\[342\] clean_i\[343\]
+        clean_i\[344\] clean_i\[345\] clean_i\[352\] clean_i\[354\] clean_i\[355\] clean_i\[356\]
+        clean_i\[357\] clean_i\[359\] clean_i\[360\] clean_i\[369\] clean_i\[370\] clean_i\[373\]
+        clean_i\[376\] clean_i\[377\] clean_i\[379\] clean_i\[380\] clean_i\[381\] clean_i\[382\]
+        clean_i\[383\] clean_i\[440\] clean_i\[441\] clean_i\[443\] clean_i\[445\] clean_i\[447\]
+        clean_i\[452\] clean_i\[468\] clean_i\[471\] clean_i\[488\] clean_i\[489\] clean_i\[500\]
       }
-      1669.3 {
-        clean_i\[256\] clean_i\[257\] clean_i\[259\] clean_i\[261\] clean_i\[263\] clean_i\[270\]
-        clean_i\[280\] clean_i\[283\] clean_i\[286\] clean_i\[291\] clean_i\[296\] clean_i\[301\]
-        clean_i\[306\] clean_i\[309\] clean_i\[312\] clean_i\[313\] clean_i\[314\] clean_i\[315\]
-        clean_i\[316\] clean_i\[317\] clean_i\[319\] clean_i\[361\] clean_i\[362\] clean_i\[363\]
-        clean_i\[367\] clean_i\[384\] clean_i\[385\] clean_i\[387\] clean_i\[390\] clean_i\[395\]
-        clean_i\[401\] clean_i\[404\] clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[410\]
-        clean_i\[412\] clean_i\[414\] clean_i\[417\] clean_i\[418\] clean_i\[419\] clean_i\[420\]
-        clean_i\[421\] clean_i\[423\] clean_i\[424\] clean_i\[429\] clean_i\[430\] clean_i\[432\]
-        clean_i\[434\] clean_i\[436\] clean_i\[437\] clean_i\[442\] clean_i\[444\]
+      1659.7 {
+        clean_i\[467\] clean_i\[481\]
       }
-      1680.0 {
-        evict_i\[4\] evict_i\[12\] evict_i\[15\] evict_i\[33\] evict_i\[36\] evict_i\[47\]
-        evict_i\[51\] evict_i\[52\] evict_i\[60\] evict_i\[72\] evict_i\[73\] evict_i\[86\]
-        evict_i\[90\] evict_i\[96\] evict_i\[102\] evict_i\[108\] evict_i\[110\] evict_i\[128\]
-        evict_i\[139\] evict_i\[149\] evict_i\[155\] evict_i\[160\] evict_i\[171\] evict_i\[177\]
-        evict_i\[182\] evict_i\[192\] evict_i\[205\] evict_i\[214\] evict_i\[221\] evict_i\[225\]
-        evict_i\[234\] evict_i\[235\] evict_i\[247\] evict_i\[253\] evict_i\[254\]
+      1660.3 {
+        s_query_i\[42\]
       }
-      1684.3 {
-        clean_i\[326\] clean_i\[500\]
+      1669.8 {
+        clean_i\[313\] clean_i\[314\] clean_i\[403\] clean_i\[434\] clean_i\[435\] clean_i\[465\]
+        clean_i\[470\] clean_i\[473\] clean_i\[476\] clean_i\[479\]
       }
-      1687.4 {
-        evict_i\[2\] evict_i\[7\] evict_i\[11\] evict_i\[17\] evict_i\[26\] evict_i\[35\]
-        evict_i\[41\] evict_i\[42\] evict_i\[48\] evict_i\[55\] evict_i\[63\] evict_i\[64\]
-        evict_i\[65\] evict_i\[66\] evict_i\[69\] evict_i\[71\] evict_i\[74\] evict_i\[76\]
-        evict_i\[82\] evict_i\[85\] evict_i\[92\] evict_i\[93\] evict_i\[94\] evict_i\[99\]
-        evict_i\[106\] evict_i\[111\] evict_i\[112\] evict_i\[114\] evict_i\[115\] evict_i\[122\]
-        evict_i\[127\] evict_i\[131\] evict_i\[134\] evict_i\[135\] evict_i\[138\] evict_i\[140\]
-        evict_i\[144\] evict_i\[145\] evict_i\[146\] evict_i\[153\] evict_i\[162\] evict_i\[165\]
-        evict_i\[166\] evict_i\[167\] evict_i\[170\] evict_i\[175\] evict_i\[176\] evict_i\[185\]
-        evict_i\[186\] evict_i\[187\] evict_i\[190\] evict_i\[191\] evict_i\[194\] evict_i\[196\]
-        evict_i\[199\] evict_i\[202\] evict_i\[206\] evict_i\[207\] evict_i\[210\] evict_i\[211\]
-        evict_i\[215\] evict_i\[216\] evict_i\[217\] evict_i\[222\] evict_i\[227\] evict_i\[229\]
-        evict_i\[231\] evict_i\[233\] evict_i\[255\]
+      1679.5 {
+        clean_i\[257\] clean_i\[262\] clean_i\[264\] clean_i\[265\] clean_i\[267\] clean_i\[272\]
+        clean_i\[274\] clean_i\[275\] clean_i\[276\] clean_i\[277\] clean_i\[278\] clean_i\[279\]
+        clean_i\[289\] clean_i\[290\] clean_i\[292\] clean_i\[294\] clean_i\[295\] clean_i\[297\]
+        clean_i\[298\] clean_i\[299\] clean_i\[300\] clean_i\[303\] clean_i\[304\] clean_i\[305\]
+        clean_i\[306\] clean_i\[308\] clean_i\[311\] clean_i\[321\] clean_i\[323\] clean_i\[325\]
+        clean_i\[327\] clean_i\[328\] clean_i\[330\] clean_i\[331\] clean_i\[333\] clean_i\[334\]
+        clean_i\[336\] clean_i\[346\] clean_i\[347\] clean_i\[348\] clean_i\[350\] clean_i\[351\]
+        clean_i\[353\] clean_i\[358\] clean_i\[361\] clean_i\[362\] clean_i\[363\] clean_i\[364\]
+        clean_i\[365\] clean_i\[366\] clean_i\[367\] clean_i\[368\] clean_i\[371\] clean_i\[372\]
+        clean_i\[374\] clean_i\[375\] clean_i\[378\] clean_i\[416\] clean_i\[466\] clean_i\[494\]
       }
-      1694.6 {
+      1680.1 {
+        clean_i\[280\] clean_i\[283\] clean_i\[285\] clean_i\[286\] clean_i\[312\] clean_i\[317\]
+        clean_i\[319\] clean_i\[384\] clean_i\[385\] clean_i\[387\] clean_i\[388\] clean_i\[389\]
+        clean_i\[390\] clean_i\[391\] clean_i\[392\] clean_i\[393\] clean_i\[394\] clean_i\[395\]
+        clean_i\[396\] clean_i\[397\] clean_i\[398\] clean_i\[399\] clean_i\[401\] clean_i\[404\]
+        clean_i\[405\] clean_i\[406\] clean_i\[407\] clean_i\[409\] clean_i\[410\] clean_i\[411\]
+        clean_i\[413\] clean_i\[414\] clean_i\[418\] clean_i\[419\] clean_i\[420\] clean_i\[421\]
+        clean_i\[423\] clean_i\[424\] clean_i\[425\] clean_i\[426\] clean_i\[427\] clean_i\[428\]
+        clean_i\[429\] clean_i\[430\] clean_i\[431\] clean_i\[433\] clean_i\[436\] clean_i\[437\]
+        clean_i\[439\] clean_i\[444\] clean_i\[448\] clean_i\[450\] clean_i\[451\] clean_i\[453\]
+        clean_i\[454\] clean_i\[455\] clean_i\[456\] clean_i\[459\] clean_i\[461\] clean_i\[463\]
+        clean_i\[464\] clean_i\[469\] clean_i\[472\] clean_i\[474\] clean_i\[477\] clean_i\[478\]
+        clean_i\[480\] clean_i\[482\] clean_i\[483\] clean_i\[484\] clean_i\[485\] clean_i\[487\]
+        clean_i\[496\] clean_i\[497\] clean_i\[498\] clean_i\[499\] clean_i\[501\] clean_i\[502\]
+        clean_i\[503\] clean_i\[505\] clean_i\[506\] clean_i\[508\] clean_i\[509\] clean_i\[510\]
+        clean_i\[511\]
+      }
+      1682.9 {
+        clean_i\[196\]
+      }
+      1701.0 {
+        clean_i\[266\] clean_i\[281\] clean_i\[282\] clean_i\[284\] clean_i\[287\] clean_i\[315\]
+        clean_i\[316\] clean_i\[318\] clean_i\[386\] clean_i\[400\] clean_i\[402\] clean_i\[408\]
+        clean_i\[412\] clean_i\[415\] clean_i\[417\] clean_i\[422\] clean_i\[432\] clean_i\[449\]
+        clean_i\[457\] clean_i\[458\] clean_i\[460\] clean_i\[462\] clean_i\[475\] clean_i\[507\]
+      }
+      1704.7 {
         clean_i\[0\] clean_i\[1\] clean_i\[2\] clean_i\[3\] clean_i\[4\] clean_i\[5\] clean_i\[6\]
-        clean_i\[7\] clean_i\[8\] clean_i\[9\] clean_i\[10\] clean_i\[11\] clean_i\[12\]
-        clean_i\[13\] clean_i\[14\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\]
-        clean_i\[20\] clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[24\] clean_i\[25\]
-        clean_i\[26\] clean_i\[27\] clean_i\[28\] clean_i\[29\] clean_i\[30\] clean_i\[31\]
-        clean_i\[32\] clean_i\[33\] clean_i\[34\] clean_i\[35\] clean_i\[36\] clean_i\[37\]
-        clean_i\[38\] clean_i\[39\] clean_i\[40\] clean_i\[41\] clean_i\[42\] clean_i\[43\]
-        clean_i\[44\] clean_i\[45\] clean_i\[46\] clean_i\[47\] clean_i\[48\] clean_i\[49\]
-        clean_i\[50\] clean_i\[51\] clean_i\[52\] clean_i\[53\] clean_i\[54\] clean_i\[55\]
-        clean_i\[56\] clean_i\[57\] clean_i\[58\] clean_i\[59\] clean_i\[60\] clean_i\[61\]
-        clean_i\[62\] clean_i\[63\] clean_i\[104\] clean_i\[105\] clean_i\[106\] clean_i\[107\]
-        clean_i\[108\] clean_i\[111\] clean_i\[128\] clean_i\[129\] clean_i\[130\] clean_i\[131\]
-        clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\] clean_i\[136\] clean_i\[137\]
-        clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[141\] clean_i\[142\] clean_i\[143\]
-        clean_i\[144\] clean_i\[145\] clean_i\[146\] clean_i\[147\] clean_i\[148\] clean_i\[149\]
-        clean_i\[150\] clean_i\[151\] clean_i\[152\] clean_i\[153\] clean_i\[154\] clean_i\[155\]
-        clean_i\[156\] clean_i\[157\] clean_i\[158\] clean_i\[159\] clean_i\[160\] clean_i\[161\]
-        clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\] clean_i\[166\] clean_i\[167\]
-        clean_i\[168\] clean_i\[172\] clean_i\[173\] clean_i\[174\] clean_i\[176\] clean_i\[177\]
+        clean_i\[7\] clean_i\[8\] clean_i\[9\] clean_i\[11\] clean_i\[12\] clean_i\[13\]
+        clean_i\[14\] clean_i\[16\] clean_i\[17\] clean_i\[18\] clean_i\[19\] clean_i\[20\]
+        clean_i\[21\] clean_i\[22\] clean_i\[23\] clean_i\[32\] clean_i\[33\] clean_i\[34\]
+        clean_i\[35\] clean_i\[36\] clean_i\[37\] clean_i\[38\] clean_i\[39\] clean_i\[40\]
+        clean_i\[41\] clean_i\[42\] clean_i\[43\] clean_i\[44\] clean_i\[45\] clean_i\[46\]
+        clean_i\[47\] clean_i\[48\] clean_i\[49\] clean_i\[50\] clean_i\[51\] clean_i\[52\]
+        clean_i\[53\] clean_i\[54\] clean_i\[55\] clean_i\[56\] clean_i\[64\] clean_i\[65\]
+        clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\] clean_i\[70\] clean_i\[71\]
+        clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\] clean_i\[76\] clean_i\[77\]
+        clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\] clean_i\[82\] clean_i\[83\]
+        clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\] clean_i\[88\] clean_i\[89\]
+        clean_i\[90\] clean_i\[91\] clean_i\[92\] clean_i\[93\] clean_i\[94\] clean_i\[95\]
+        clean_i\[96\] clean_i\[97\] clean_i\[98\] clean_i\[99\] clean_i\[100\] clean_i\[101\]
+        clean_i\[102\] clean_i\[103\] clean_i\[104\] clean_i\[105\] clean_i\[106\] clean_i\[107\]
+        clean_i\[108\] clean_i\[109\] clean_i\[110\] clean_i\[111\] clean_i\[112\] clean_i\[113\]
+        clean_i\[114\] clean_i\[115\] clean_i\[116\] clean_i\[117\] clean_i\[118\] clean_i\[119\]
+        clean_i\[120\] clean_i\[121\] clean_i\[122\] clean_i\[123\] clean_i\[124\] clean_i\[125\]
+        clean_i\[126\] clean_i\[127\] clean_i\[184\] clean_i\[185\] clean_i\[187\] clean_i\[189\]
+        clean_i\[190\] clean_i\[191\] clean_i\[210\] clean_i\[215\] clean_i\[232\] clean_i\[233\]
+        clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\] clean_i\[238\] clean_i\[239\]
+        clean_i\[248\]
+      }
+      1725.6 {
+        clean_i\[10\] clean_i\[24\] clean_i\[25\] clean_i\[26\] clean_i\[27\] clean_i\[28\]
+        clean_i\[29\] clean_i\[30\] clean_i\[31\] clean_i\[57\] clean_i\[58\] clean_i\[59\]
+        clean_i\[60\] clean_i\[61\] clean_i\[62\] clean_i\[63\] clean_i\[128\] clean_i\[129\]
+        clean_i\[130\] clean_i\[131\] clean_i\[132\] clean_i\[133\] clean_i\[134\] clean_i\[135\]
+        clean_i\[136\] clean_i\[137\] clean_i\[138\] clean_i\[139\] clean_i\[140\] clean_i\[141\]
+        clean_i\[142\] clean_i\[143\] clean_i\[144\] clean_i\[145\] clean_i\[146\] clean_i\[147\]
+        clean_i\[148\] clean_i\[149\] clean_i\[150\] clean_i\[151\] clean_i\[152\] clean_i\[153\]
+        clean_i\[154\] clean_i\[155\] clean_i\[156\] clean_i\[157\] clean_i\[158\] clean_i\[159\]
+        clean_i\[160\] clean_i\[161\] clean_i\[162\] clean_i\[163\] clean_i\[164\] clean_i\[165\]
+        clean_i\[166\] clean_i\[167\] clean_i\[168\] clean_i\[169\] clean_i\[170\] clean_i\[171\]
+        clean_i\[172\] clean_i\[173\] clean_i\[174\] clean_i\[175\] clean_i\[176\] clean_i\[177\]
         clean_i\[178\] clean_i\[179\] clean_i\[180\] clean_i\[181\] clean_i\[182\] clean_i\[183\]
-        clean_i\[184\] clean_i\[186\] clean_i\[187\] clean_i\[188\] clean_i\[190\] clean_i\[191\]
+        clean_i\[186\] clean_i\[188\] clean_i\[192\] clean_i\[193\] clean_i\[194\] clean_i\[195\]
+        clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\] clean_i\[201\] clean_i\[202\]
+        clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\] clean_i\[207\] clean_i\[208\]
+        clean_i\[209\] clean_i\[211\] clean_i\[212\] clean_i\[213\] clean_i\[214\] clean_i\[216\]
+        clean_i\[217\] clean_i\[218\] clean_i\[219\] clean_i\[220\] clean_i\[221\] clean_i\[222\]
+        clean_i\[223\] clean_i\[224\] clean_i\[225\] clean_i\[226\] clean_i\[227\] clean_i\[228\]
+        clean_i\[229\] clean_i\[230\] clean_i\[231\] clean_i\[240\] clean_i\[241\] clean_i\[242\]
+        clean_i\[243\] clean_i\[244\] clean_i\[245\] clean_i\[246\] clean_i\[247\] clean_i\[249\]
+        clean_i\[250\] clean_i\[251\] clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
       }
-      1697.9 {
-        clean_i\[460\]
-      }
-      1705.1 {
-        clean_i\[452\] clean_i\[468\] clean_i\[486\]
-      }
-      1707.9 {
-        clean_i\[332\] clean_i\[336\] clean_i\[342\] clean_i\[343\] clean_i\[345\] clean_i\[375\]
-        clean_i\[378\] clean_i\[380\] clean_i\[382\] clean_i\[449\] clean_i\[453\] clean_i\[457\]
-        clean_i\[458\] clean_i\[462\] clean_i\[465\] clean_i\[482\] clean_i\[487\] clean_i\[488\]
-        clean_i\[495\] clean_i\[503\] clean_i\[505\] clean_i\[506\] clean_i\[508\] clean_i\[509\]
-      }
-      1718.0 {
-        clean_i\[320\] clean_i\[322\] clean_i\[335\] clean_i\[340\] clean_i\[341\] clean_i\[352\]
-        clean_i\[355\] clean_i\[356\] clean_i\[357\] clean_i\[359\] clean_i\[379\] clean_i\[381\]
-        clean_i\[448\] clean_i\[467\] clean_i\[469\] clean_i\[470\] clean_i\[473\] clean_i\[476\]
-        clean_i\[479\] clean_i\[481\] clean_i\[484\] clean_i\[485\] clean_i\[490\] clean_i\[491\]
-        clean_i\[492\] clean_i\[493\] clean_i\[501\] clean_i\[502\] clean_i\[511\]
-      }
-      1728.3 {
-        clean_i\[456\] clean_i\[459\] clean_i\[494\]
-      }
-      1729.4 {
-        clean_i\[196\] clean_i\[212\]
-      }
-      1738.7 {
-        clean_i\[321\] clean_i\[323\] clean_i\[324\] clean_i\[325\] clean_i\[327\] clean_i\[328\]
-        clean_i\[329\] clean_i\[330\] clean_i\[331\] clean_i\[333\] clean_i\[334\] clean_i\[337\]
-        clean_i\[338\] clean_i\[339\] clean_i\[346\] clean_i\[347\] clean_i\[350\] clean_i\[358\]
-        clean_i\[368\] clean_i\[369\] clean_i\[370\] clean_i\[371\] clean_i\[372\] clean_i\[373\]
-        clean_i\[374\] clean_i\[376\] clean_i\[377\] clean_i\[383\] clean_i\[454\] clean_i\[455\]
-        clean_i\[461\] clean_i\[463\] clean_i\[464\] clean_i\[466\] clean_i\[471\] clean_i\[472\]
-        clean_i\[474\] clean_i\[475\] clean_i\[477\] clean_i\[478\] clean_i\[480\] clean_i\[483\]
-        clean_i\[489\] clean_i\[496\] clean_i\[497\] clean_i\[498\] clean_i\[499\] clean_i\[504\]
-        clean_i\[507\] clean_i\[510\]
-      }
-      1755.6 {
-        clean_i\[64\] clean_i\[65\] clean_i\[66\] clean_i\[67\] clean_i\[68\] clean_i\[69\]
-        clean_i\[70\] clean_i\[71\] clean_i\[72\] clean_i\[73\] clean_i\[74\] clean_i\[75\]
-        clean_i\[76\] clean_i\[77\] clean_i\[78\] clean_i\[79\] clean_i\[80\] clean_i\[81\]
-        clean_i\[82\] clean_i\[83\] clean_i\[84\] clean_i\[85\] clean_i\[86\] clean_i\[87\]
-        clean_i\[89\] clean_i\[90\] clean_i\[91\] clean_i\[99\] clean_i\[100\] clean_i\[101\]
-        clean_i\[102\] clean_i\[103\] clean_i\[112\] clean_i\[113\] clean_i\[114\] clean_i\[115\]
-        clean_i\[116\] clean_i\[117\] clean_i\[118\] clean_i\[119\] clean_i\[120\] clean_i\[121\]
-        clean_i\[122\] clean_i\[123\] clean_i\[124\] clean_i\[125\] clean_i\[126\] clean_i\[127\]
-        clean_i\[192\] clean_i\[193\] clean_i\[197\] clean_i\[198\] clean_i\[199\] clean_i\[200\]
-        clean_i\[201\] clean_i\[202\] clean_i\[203\] clean_i\[204\] clean_i\[205\] clean_i\[206\]
-        clean_i\[207\] clean_i\[208\] clean_i\[209\] clean_i\[210\] clean_i\[211\] clean_i\[213\]
-        clean_i\[214\] clean_i\[215\] clean_i\[216\] clean_i\[217\] clean_i\[218\] clean_i\[219\]
-        clean_i\[220\] clean_i\[221\] clean_i\[222\] clean_i\[223\] clean_i\[224\] clean_i\[225\]
-        clean_i\[226\] clean_i\[227\] clean_i\[228\] clean_i\[229\] clean_i\[230\] clean_i\[231\]
-        clean_i\[232\] clean_i\[233\] clean_i\[234\] clean_i\[235\] clean_i\[236\] clean_i\[237\]
-        clean_i\[238\] clean_i\[239\] clean_i\[240\] clean_i\[241\] clean_i\[242\] clean_i\[243\]
-        clean_i\[244\] clean_i\[246\] clean_i\[247\] clean_i\[248\] clean_i\[249\] clean_i\[250\]
-        clean_i\[252\] clean_i\[253\] clean_i\[254\] clean_i\[255\]
-      }
-      1821.0 {
+      1824.1 {
         rsp_i\[3\]
       }
-      2045.6 {
+      2019.6 {
         evict_i\[530\]
       }
-      2058.9 {
+      2056.1 {
+        evict_i\[531\]
+      }
+      2075.9 {
         req_ready_i
       }
-      2059.4 {
-        evict_i\[518\] evict_i\[519\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
-        evict_i\[528\] evict_i\[529\] evict_i\[531\]
+      2076.3 {
+        evict_i\[518\] evict_i\[520\] evict_i\[525\] evict_i\[526\] evict_i\[527\]
       }
-      2072.7 {
-        evict_i\[532\] evict_i\[533\] evict_i\[534\]
+      2082.8 {
+        evict_i\[519\]
       }
-      2126.7 {
+      2089.1 {
+        evict_i\[529\] evict_i\[534\]
+      }
+      2101.5 {
+        evict_i\[528\]
+      }
+      2107.5 {
+        evict_i\[532\]
+      }
+      2113.3 {
+        evict_i\[533\]
+      }
+      2119.1 {
         rsp_i\[4\]
       }
-      2192.8 {
-        evict_i\[289\]
+      2190.0 {
+        evict_i\[469\]
       }
-      2196.4 {
-        evict_i\[268\]
+      2197.1 {
+        evict_i\[472\]
       }
-      2197.9 {
-        evict_i\[260\] evict_i\[278\] evict_i\[313\]
+      2197.4 {
+        evict_i\[351\] evict_i\[483\] evict_i\[492\]
       }
-      2199.7 {
-        evict_i\[262\] evict_i\[274\] evict_i\[277\] evict_i\[284\] evict_i\[287\] evict_i\[291\]
-        evict_i\[292\] evict_i\[299\] evict_i\[300\] evict_i\[302\] evict_i\[304\] evict_i\[306\]
-        evict_i\[309\] evict_i\[377\]
-      }
-      2200.0 {
-        evict_i\[276\] evict_i\[286\] evict_i\[296\]
-      }
-      2201.6 {
-        evict_i\[307\] evict_i\[338\]
-      }
-      2203.4 {
-        evict_i\[391\]
-      }
-      2205.0 {
-        evict_i\[312\]
-      }
-      2205.2 {
-        evict_i\[264\] evict_i\[269\] evict_i\[270\] evict_i\[279\] evict_i\[280\] evict_i\[294\]
-        evict_i\[295\] evict_i\[390\] evict_i\[395\]
-      }
-      2206.8 {
+      2199.2 {
         evict_i\[275\]
       }
-      2206.9 {
-        evict_i\[266\] evict_i\[271\] evict_i\[281\] evict_i\[290\] evict_i\[297\] evict_i\[301\]
-        evict_i\[305\] evict_i\[310\] evict_i\[344\] evict_i\[345\]
+      2200.4 {
+        evict_i\[452\] evict_i\[453\] evict_i\[504\]
       }
-      2208.6 {
-        evict_i\[449\]
+      2200.8 {
+        evict_i\[343\] evict_i\[493\] evict_i\[494\]
       }
-      2208.7 {
-        evict_i\[267\] evict_i\[283\] evict_i\[320\] evict_i\[459\] evict_i\[484\] evict_i\[489\]
+      2201.1 {
+        evict_i\[440\]
       }
-      2208.8 {
-        evict_i\[455\] evict_i\[460\] evict_i\[462\]
+      2202.3 {
+        evict_i\[441\] evict_i\[449\] evict_i\[505\]
       }
-      2210.4 {
-        evict_i\[322\] evict_i\[347\] evict_i\[380\] evict_i\[382\] evict_i\[384\] evict_i\[388\]
-        evict_i\[401\] evict_i\[464\] evict_i\[490\] evict_i\[497\]
+      2202.6 {
+        evict_i\[328\] evict_i\[478\] evict_i\[497\]
       }
-      2212.1 {
-        evict_i\[358\] evict_i\[359\] evict_i\[361\] evict_i\[415\] evict_i\[429\] evict_i\[430\]
+      2204.2 {
+        evict_i\[415\] evict_i\[429\] evict_i\[430\] evict_i\[433\] evict_i\[450\] evict_i\[471\]
+        evict_i\[484\] evict_i\[486\] evict_i\[487\] evict_i\[513\]
       }
-      2212.2 {
-        evict_i\[334\] evict_i\[411\]
+      2204.4 {
+        evict_i\[467\] evict_i\[481\] evict_i\[495\]
       }
-      2213.9 {
-        evict_i\[324\] evict_i\[343\] evict_i\[355\] evict_i\[366\] evict_i\[417\] evict_i\[451\]
-        evict_i\[504\] evict_i\[505\] evict_i\[507\]
+      2206.0 {
+        evict_i\[322\] evict_i\[324\] evict_i\[354\] evict_i\[356\] evict_i\[357\] evict_i\[358\]
+        evict_i\[359\] evict_i\[361\] evict_i\[362\] evict_i\[502\] evict_i\[503\]
       }
-      2215.6 {
-        evict_i\[328\] evict_i\[357\] evict_i\[437\] evict_i\[442\] evict_i\[475\] evict_i\[483\]
+      2206.2 {
+        evict_i\[309\] evict_i\[437\] evict_i\[475\]
+      }
+      2207.8 {
+        evict_i\[260\] evict_i\[261\] evict_i\[319\] evict_i\[334\] evict_i\[337\] evict_i\[342\]
+        evict_i\[344\] evict_i\[345\] evict_i\[346\] evict_i\[347\] evict_i\[381\] evict_i\[382\]
+        evict_i\[383\] evict_i\[384\] evict_i\[385\] evict_i\[390\] evict_i\[391\] evict_i\[392\]
+        evict_i\[393\] evict_i\[394\] evict_i\[395\] evict_i\[396\] evict_i\[397\] evict_i\[398\]
+        evict_i\[399\] evict_i\[400\] evict_i\[401\] evict_i\[442\] evict_i\[443\] evict_i\[510\]
         evict_i\[511\]
       }
-      2217.3 {
-        evict_i\[393\] evict_i\[399\] evict_i\[410\] evict_i\[424\] evict_i\[508\] evict_i\[510\]
+      2208.0 {
+        evict_i\[312\] evict_i\[405\] evict_i\[436\] evict_i\[448\]
       }
-      2217.4 {
-        evict_i\[317\] evict_i\[318\] evict_i\[319\] evict_i\[362\] evict_i\[381\] evict_i\[383\]
-        evict_i\[396\] evict_i\[398\] evict_i\[440\] evict_i\[443\] evict_i\[478\]
+      2209.6 {
+        evict_i\[326\] evict_i\[331\] evict_i\[339\] evict_i\[340\] evict_i\[372\] evict_i\[378\]
+        evict_i\[379\] evict_i\[470\] evict_i\[479\] evict_i\[485\] evict_i\[508\]
       }
-      2219.1 {
-        evict_i\[342\] evict_i\[354\] evict_i\[448\] evict_i\[493\] evict_i\[494\] evict_i\[503\]
+      2211.4 {
+        evict_i\[341\] evict_i\[371\] evict_i\[454\] evict_i\[455\] evict_i\[456\] evict_i\[466\]
+        evict_i\[476\] evict_i\[480\] evict_i\[482\] evict_i\[491\] evict_i\[498\] evict_i\[500\]
+        evict_i\[501\]
       }
-      2219.2 {
-        evict_i\[293\]
+      2211.6 {
+        evict_i\[488\]
       }
-      2220.7 {
-        evict_i\[428\]
+      2213.2 {
+        evict_i\[293\] evict_i\[303\] evict_i\[375\] evict_i\[386\] evict_i\[387\] evict_i\[389\]
+        evict_i\[438\] evict_i\[439\] evict_i\[461\] evict_i\[490\] evict_i\[499\] evict_i\[512\]
       }
-      2220.8 {
-        evict_i\[337\] evict_i\[351\] evict_i\[452\] evict_i\[453\] evict_i\[469\]
+      2213.3 {
+        evict_i\[315\]
       }
-      2220.9 {
-        evict_i\[458\]
+      2215.0 {
+        evict_i\[285\] evict_i\[288\] evict_i\[406\] evict_i\[407\] evict_i\[408\] evict_i\[409\]
+        evict_i\[411\] evict_i\[421\] evict_i\[422\] evict_i\[423\] evict_i\[425\] evict_i\[426\]
+        evict_i\[445\] evict_i\[446\] evict_i\[465\] evict_i\[507\]
       }
-      2221.0 {
-        evict_i\[259\] evict_i\[261\] evict_i\[285\] evict_i\[288\] evict_i\[303\] evict_i\[308\]
-        evict_i\[311\] evict_i\[371\] evict_i\[376\]
+      2215.1 {
+        evict_i\[258\] evict_i\[316\]
       }
-      2222.4 {
-        evict_i\[402\] evict_i\[404\] evict_i\[435\] evict_i\[467\]
+      2216.7 {
+        evict_i\[365\] evict_i\[369\]
       }
-      2222.5 {
-        evict_i\[471\] evict_i\[472\] evict_i\[486\] evict_i\[487\]
+      2216.8 {
+        evict_i\[311\] evict_i\[420\] evict_i\[435\] evict_i\[444\] evict_i\[447\] evict_i\[457\]
       }
-      2222.7 {
-        evict_i\[356\] evict_i\[392\]
+      2218.5 {
+        evict_i\[265\] evict_i\[271\] evict_i\[272\] evict_i\[414\] evict_i\[416\] evict_i\[418\]
+        evict_i\[419\] evict_i\[427\] evict_i\[431\] evict_i\[434\] evict_i\[451\] evict_i\[458\]
+        evict_i\[463\] evict_i\[473\] evict_i\[474\] evict_i\[489\]
       }
-      2224.1 {
-        evict_i\[445\]
+      2220.3 {
+        evict_i\[273\] evict_i\[282\] evict_i\[314\] evict_i\[317\] evict_i\[323\] evict_i\[325\]
+        evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[352\] evict_i\[353\] evict_i\[360\]
+        evict_i\[363\] evict_i\[364\] evict_i\[367\] evict_i\[368\] evict_i\[376\] evict_i\[403\]
+        evict_i\[413\] evict_i\[428\] evict_i\[432\] evict_i\[468\]
       }
-      2224.2 {
-        evict_i\[394\] evict_i\[400\] evict_i\[433\] evict_i\[450\] evict_i\[481\] evict_i\[495\]
-        evict_i\[513\]
+      2222.0 {
+        evict_i\[298\] evict_i\[321\] evict_i\[412\]
       }
-      2224.5 {
-        evict_i\[323\] evict_i\[372\]
+      2222.1 {
+        evict_i\[259\] evict_i\[318\] evict_i\[327\] evict_i\[335\] evict_i\[336\] evict_i\[509\]
       }
-      2225.9 {
-        evict_i\[502\]
+      2223.7 {
+        evict_i\[263\] evict_i\[270\]
       }
-      2226.0 {
-        evict_i\[496\]
+      2223.9 {
+        evict_i\[329\] evict_i\[330\] evict_i\[332\] evict_i\[333\] evict_i\[338\] evict_i\[373\]
+        evict_i\[374\] evict_i\[380\]
       }
-      2226.2 {
-        evict_i\[258\] evict_i\[263\] evict_i\[316\] evict_i\[321\] evict_i\[360\] evict_i\[363\]
+      2225.7 {
+        evict_i\[355\] evict_i\[366\] evict_i\[370\] evict_i\[377\] evict_i\[477\] evict_i\[496\]
+        evict_i\[506\]
       }
-      2227.5 {
-        evict_i\[441\]
+      2227.1 {
+        evict_i\[295\]
       }
-      2227.9 {
-        evict_i\[265\] evict_i\[272\] evict_i\[282\] evict_i\[325\] evict_i\[339\] evict_i\[340\]
-        evict_i\[346\] evict_i\[348\] evict_i\[349\] evict_i\[350\] evict_i\[364\] evict_i\[365\]
-        evict_i\[373\] evict_i\[374\] evict_i\[386\] evict_i\[457\]
+      2227.4 {
+        evict_i\[262\] evict_i\[268\] evict_i\[274\] evict_i\[278\] evict_i\[308\] evict_i\[459\]
+        evict_i\[460\] evict_i\[462\]
       }
       2229.2 {
-        evict_i\[492\]
+        evict_i\[284\] evict_i\[289\] evict_i\[299\] evict_i\[300\] evict_i\[304\] evict_i\[307\]
+        evict_i\[313\] evict_i\[388\] evict_i\[404\] evict_i\[410\] evict_i\[424\]
       }
-      2229.7 {
-        evict_i\[273\] evict_i\[298\] evict_i\[314\] evict_i\[315\] evict_i\[326\] evict_i\[327\]
-        evict_i\[329\] evict_i\[330\] evict_i\[385\] evict_i\[419\] evict_i\[434\] evict_i\[439\]
-        evict_i\[473\] evict_i\[474\] evict_i\[498\] evict_i\[499\]
+      2230.5 {
+        evict_i\[287\]
       }
-      2231.4 {
-        evict_i\[331\] evict_i\[367\] evict_i\[368\] evict_i\[369\] evict_i\[378\] evict_i\[387\]
-        evict_i\[389\] evict_i\[397\] evict_i\[463\] evict_i\[465\] evict_i\[482\] evict_i\[488\]
+      2232.2 {
+        evict_i\[290\]
       }
-      2233.0 {
-        evict_i\[333\] evict_i\[335\] evict_i\[352\] evict_i\[353\] evict_i\[379\] evict_i\[406\]
-        evict_i\[407\] evict_i\[408\] evict_i\[416\] evict_i\[418\] evict_i\[421\] evict_i\[422\]
-        evict_i\[423\] evict_i\[426\]
+      2232.6 {
+        evict_i\[266\] evict_i\[402\] evict_i\[464\]
       }
-      2234.7 {
-        evict_i\[332\] evict_i\[336\] evict_i\[341\] evict_i\[370\] evict_i\[375\] evict_i\[431\]
-        evict_i\[436\] evict_i\[468\] evict_i\[506\] evict_i\[509\] evict_i\[512\]
+      2234.3 {
+        evict_i\[267\] evict_i\[281\] evict_i\[292\] evict_i\[296\] evict_i\[297\] evict_i\[320\]
+        evict_i\[417\]
       }
-      2236.4 {
-        evict_i\[409\] evict_i\[432\] evict_i\[454\] evict_i\[456\] evict_i\[461\] evict_i\[470\]
-        evict_i\[485\] evict_i\[491\]
+      2236.0 {
+        evict_i\[264\] evict_i\[280\] evict_i\[283\]
       }
-      2238.0 {
-        evict_i\[413\] evict_i\[425\] evict_i\[438\] evict_i\[466\] evict_i\[476\] evict_i\[479\]
-        evict_i\[480\]
+      2237.7 {
+        evict_i\[269\] evict_i\[279\] evict_i\[294\] evict_i\[302\] evict_i\[306\]
       }
-      2239.7 {
-        evict_i\[412\] evict_i\[427\]
+      2239.4 {
+        evict_i\[301\] evict_i\[305\] evict_i\[310\]
       }
-      2240.5 {
-        evict_i\[405\]
+      2244.3 {
+        evict_i\[277\] evict_i\[291\]
       }
-      2241.3 {
-        evict_i\[414\]
+      2245.9 {
+        evict_i\[276\] evict_i\[286\]
       }
-      2242.9 {
-        evict_i\[420\] evict_i\[500\]
-      }
-      2244.6 {
-        evict_i\[446\] evict_i\[447\]
-      }
-      2249.3 {
-        evict_i\[403\] evict_i\[477\] evict_i\[501\]
-      }
-      2250.9 {
-        evict_i\[444\]
-      }
-      2270.8 {
+      2253.3 {
         evict_i\[517\]
       }
     }
     output {
-      222.9 {
-        snp_rsp_o\[515\]
+      219.4 {
+        snp_rsp_o\[513\] snp_rsp_o\[514\] snp_rsp_o\[515\]
       }
-      224.5 {
-        snp_rsp_o\[513\] snp_rsp_o\[514\]
-      }
-      291.3 {
+      297.2 {
         s_hit_o
       }
-      318.9 {
+      312.5 {
         m_hit_o
       }
-      355.9 {
-        snp_rsp_o\[238\] snp_rsp_o\[253\] snp_rsp_o\[259\] snp_rsp_o\[260\] snp_rsp_o\[263\]
-        snp_rsp_o\[266\] snp_rsp_o\[269\] snp_rsp_o\[275\] snp_rsp_o\[277\] snp_rsp_o\[281\]
-        snp_rsp_o\[283\] snp_rsp_o\[285\] snp_rsp_o\[288\] snp_rsp_o\[289\] snp_rsp_o\[293\]
-        snp_rsp_o\[296\] snp_rsp_o\[298\] snp_rsp_o\[303\] snp_rsp_o\[304\] snp_rsp_o\[308\]
-        snp_rsp_o\[313\] snp_rsp_o\[315\] snp_rsp_o\[318\] snp_rsp_o\[321\] snp_rsp_o\[322\]
-        snp_rsp_o\[325\] snp_rsp_o\[329\] snp_rsp_o\[331\] snp_rsp_o\[333\] snp_rsp_o\[340\]
-        snp_rsp_o\[342\] snp_rsp_o\[344\] snp_rsp_o\[346\] snp_rsp_o\[348\] snp_rsp_o\[351\]
-        snp_rsp_o\[353\] snp_rsp_o\[358\] snp_rsp_o\[363\] snp_rsp_o\[366\] snp_rsp_o\[369\]
-        snp_rsp_o\[372\] snp_rsp_o\[373\] snp_rsp_o\[376\] snp_rsp_o\[377\] snp_rsp_o\[381\]
-        snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[390\] snp_rsp_o\[392\] snp_rsp_o\[397\]
-        snp_rsp_o\[398\] snp_rsp_o\[400\] snp_rsp_o\[403\] snp_rsp_o\[405\] snp_rsp_o\[408\]
-        snp_rsp_o\[409\] snp_rsp_o\[410\] snp_rsp_o\[412\] snp_rsp_o\[414\] snp_rsp_o\[416\]
-        snp_rsp_o\[419\] snp_rsp_o\[423\] snp_rsp_o\[426\] snp_rsp_o\[429\] snp_rsp_o\[430\]
-        snp_rsp_o\[436\] snp_rsp_o\[438\] snp_rsp_o\[444\] snp_rsp_o\[450\] snp_rsp_o\[453\]
-        snp_rsp_o\[456\] snp_rsp_o\[461\] snp_rsp_o\[465\] snp_rsp_o\[467\] snp_rsp_o\[477\]
-        snp_rsp_o\[483\] snp_rsp_o\[495\] snp_rsp_o\[501\] snp_rsp_o\[506\] snp_rsp_o\[509\]
+      372.3 {
+        snp_rsp_o\[250\] snp_rsp_o\[251\] snp_rsp_o\[252\] snp_rsp_o\[253\] snp_rsp_o\[254\]
+        snp_rsp_o\[256\] snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[259\] snp_rsp_o\[263\]
+        snp_rsp_o\[264\] snp_rsp_o\[266\] snp_rsp_o\[267\] snp_rsp_o\[269\] snp_rsp_o\[270\]
+        snp_rsp_o\[271\] snp_rsp_o\[272\] snp_rsp_o\[273\] snp_rsp_o\[274\] snp_rsp_o\[275\]
+        snp_rsp_o\[276\] snp_rsp_o\[277\] snp_rsp_o\[278\] snp_rsp_o\[279\] snp_rsp_o\[283\]
+        snp_rsp_o\[284\] snp_rsp_o\[285\] snp_rsp_o\[286\] snp_rsp_o\[287\] snp_rsp_o\[288\]
+        snp_rsp_o\[290\] snp_rsp_o\[292\] snp_rsp_o\[293\] snp_rsp_o\[295\] snp_rsp_o\[296\]
+        snp_rsp_o\[299\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[302\] snp_rsp_o\[303\]
+        snp_rsp_o\[304\] snp_rsp_o\[305\] snp_rsp_o\[306\] snp_rsp_o\[307\] snp_rsp_o\[309\]
+        snp_rsp_o\[312\] snp_rsp_o\[313\] snp_rsp_o\[315\] snp_rsp_o\[317\] snp_rsp_o\[318\]
+        snp_rsp_o\[319\] snp_rsp_o\[320\] snp_rsp_o\[321\] snp_rsp_o\[322\] snp_rsp_o\[324\]
+        snp_rsp_o\[326\] snp_rsp_o\[328\] snp_rsp_o\[330\] snp_rsp_o\[332\] snp_rsp_o\[333\]
+        snp_rsp_o\[334\] snp_rsp_o\[335\] snp_rsp_o\[337\] snp_rsp_o\[338\] snp_rsp_o\[341\]
+        snp_rsp_o\[344\] snp_rsp_o\[345\] snp_rsp_o\[346\] snp_rsp_o\[347\] snp_rsp_o\[350\]
+        snp_rsp_o\[352\] snp_rsp_o\[353\] snp_rsp_o\[354\] snp_rsp_o\[355\] snp_rsp_o\[357\]
+        snp_rsp_o\[359\] snp_rsp_o\[362\] snp_rsp_o\[363\] snp_rsp_o\[364\] snp_rsp_o\[366\]
+        snp_rsp_o\[368\] snp_rsp_o\[369\] snp_rsp_o\[370\] snp_rsp_o\[371\] snp_rsp_o\[373\]
+        snp_rsp_o\[377\] snp_rsp_o\[378\] snp_rsp_o\[380\] snp_rsp_o\[381\] snp_rsp_o\[383\]
+        snp_rsp_o\[385\] snp_rsp_o\[386\] snp_rsp_o\[389\] snp_rsp_o\[390\] snp_rsp_o\[391\]
+        snp_rsp_o\[392\] snp_rsp_o\[394\] snp_rsp_o\[395\] snp_rsp_o\[398\] snp_rsp_o\[400\]
+        snp_rsp_o\[403\] snp_rsp_o\[405\] snp_rsp_o\[406\] snp_rsp_o\[408\] snp_rsp_o\[409\]
+        snp_rsp_o\[410\] snp_rsp_o\[412\] snp_rsp_o\[413\] snp_rsp_o\[415\] snp_rsp_o\[416\]
+        snp_rsp_o\[417\] snp_rsp_o\[420\] snp_rsp_o\[421\] snp_rsp_o\[422\] snp_rsp_o\[426\]
+        snp_rsp_o\[428\] snp_rsp_o\[430\] snp_rsp_o\[432\] snp_rsp_o\[433\] snp_rsp_o\[434\]
+        snp_rsp_o\[435\] snp_rsp_o\[436\] snp_rsp_o\[439\] snp_rsp_o\[440\] snp_rsp_o\[442\]
+        snp_rsp_o\[443\] snp_rsp_o\[444\] snp_rsp_o\[445\] snp_rsp_o\[447\] snp_rsp_o\[448\]
+        snp_rsp_o\[449\] snp_rsp_o\[450\] snp_rsp_o\[451\] snp_rsp_o\[452\] snp_rsp_o\[453\]
+        snp_rsp_o\[456\] snp_rsp_o\[457\] snp_rsp_o\[461\] snp_rsp_o\[462\] snp_rsp_o\[464\]
+        snp_rsp_o\[465\] snp_rsp_o\[466\] snp_rsp_o\[467\] snp_rsp_o\[470\] snp_rsp_o\[471\]
+        snp_rsp_o\[472\] snp_rsp_o\[475\] snp_rsp_o\[476\] snp_rsp_o\[477\] snp_rsp_o\[478\]
+        snp_rsp_o\[479\] snp_rsp_o\[481\] snp_rsp_o\[482\] snp_rsp_o\[483\] snp_rsp_o\[484\]
+        snp_rsp_o\[485\] snp_rsp_o\[487\] snp_rsp_o\[488\] snp_rsp_o\[489\] snp_rsp_o\[490\]
+        snp_rsp_o\[491\] snp_rsp_o\[492\] snp_rsp_o\[494\] snp_rsp_o\[496\] snp_rsp_o\[497\]
+        snp_rsp_o\[498\] snp_rsp_o\[499\] snp_rsp_o\[500\] snp_rsp_o\[501\] snp_rsp_o\[503\]
+        snp_rsp_o\[505\] snp_rsp_o\[506\] snp_rsp_o\[509\] snp_rsp_o\[512\]
       }
-      358.5 {
-        snp_rsp_o\[3\] snp_rsp_o\[5\] snp_rsp_o\[7\] snp_rsp_o\[9\] snp_rsp_o\[12\] snp_rsp_o\[13\]
-        snp_rsp_o\[16\] snp_rsp_o\[18\] snp_rsp_o\[19\] snp_rsp_o\[20\] snp_rsp_o\[25\]
-        snp_rsp_o\[28\] snp_rsp_o\[29\] snp_rsp_o\[30\] snp_rsp_o\[32\] snp_rsp_o\[35\]
-        snp_rsp_o\[36\] snp_rsp_o\[38\] snp_rsp_o\[41\] snp_rsp_o\[42\] snp_rsp_o\[44\]
-        snp_rsp_o\[45\] snp_rsp_o\[46\] snp_rsp_o\[48\] snp_rsp_o\[50\] snp_rsp_o\[51\]
-        snp_rsp_o\[52\] snp_rsp_o\[54\] snp_rsp_o\[57\] snp_rsp_o\[60\] snp_rsp_o\[61\]
-        snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[65\] snp_rsp_o\[68\] snp_rsp_o\[72\]
-        snp_rsp_o\[73\] snp_rsp_o\[76\] snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[81\]
-        snp_rsp_o\[83\] snp_rsp_o\[89\] snp_rsp_o\[90\] snp_rsp_o\[91\] snp_rsp_o\[92\]
-        snp_rsp_o\[96\] snp_rsp_o\[97\] snp_rsp_o\[101\] snp_rsp_o\[104\] snp_rsp_o\[107\]
-        snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[112\] snp_rsp_o\[115\] snp_rsp_o\[116\]
-        snp_rsp_o\[119\] snp_rsp_o\[122\] snp_rsp_o\[124\] snp_rsp_o\[125\] snp_rsp_o\[126\]
-        snp_rsp_o\[127\] snp_rsp_o\[130\] snp_rsp_o\[131\] snp_rsp_o\[133\] snp_rsp_o\[134\]
-        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[140\] snp_rsp_o\[142\] snp_rsp_o\[143\]
-        snp_rsp_o\[144\] snp_rsp_o\[146\] snp_rsp_o\[151\] snp_rsp_o\[152\] snp_rsp_o\[153\]
-        snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[162\] snp_rsp_o\[164\] snp_rsp_o\[165\]
-        snp_rsp_o\[166\] snp_rsp_o\[167\] snp_rsp_o\[168\] snp_rsp_o\[170\] snp_rsp_o\[172\]
-        snp_rsp_o\[173\] snp_rsp_o\[176\] snp_rsp_o\[177\] snp_rsp_o\[178\] snp_rsp_o\[183\]
-        snp_rsp_o\[185\] snp_rsp_o\[186\] snp_rsp_o\[189\] snp_rsp_o\[191\] snp_rsp_o\[193\]
-        snp_rsp_o\[195\] snp_rsp_o\[199\] snp_rsp_o\[202\] snp_rsp_o\[203\] snp_rsp_o\[204\]
-        snp_rsp_o\[206\] snp_rsp_o\[207\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[215\]
-        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[222\] snp_rsp_o\[225\]
-        snp_rsp_o\[226\] snp_rsp_o\[228\] snp_rsp_o\[230\] snp_rsp_o\[231\] snp_rsp_o\[232\]
-        snp_rsp_o\[234\] snp_rsp_o\[251\] snp_rsp_o\[265\] snp_rsp_o\[272\] snp_rsp_o\[291\]
-        snp_rsp_o\[292\] snp_rsp_o\[294\] snp_rsp_o\[300\] snp_rsp_o\[301\] snp_rsp_o\[307\]
-        snp_rsp_o\[316\] snp_rsp_o\[328\] snp_rsp_o\[337\] snp_rsp_o\[339\] snp_rsp_o\[345\]
-        snp_rsp_o\[347\] snp_rsp_o\[368\] snp_rsp_o\[382\] snp_rsp_o\[386\] snp_rsp_o\[394\]
-        snp_rsp_o\[396\] snp_rsp_o\[407\] snp_rsp_o\[418\] snp_rsp_o\[420\] snp_rsp_o\[421\]
-        snp_rsp_o\[433\] snp_rsp_o\[439\] snp_rsp_o\[451\] snp_rsp_o\[459\] snp_rsp_o\[469\]
-        snp_rsp_o\[470\] snp_rsp_o\[471\] snp_rsp_o\[482\] snp_rsp_o\[486\] snp_rsp_o\[487\]
-        snp_rsp_o\[490\] snp_rsp_o\[492\] snp_rsp_o\[500\] snp_rsp_o\[504\] snp_rsp_o\[505\]
+      375.2 {
+        snp_rsp_o\[249\] snp_rsp_o\[255\]
       }
-      359.4 {
-        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[2\] snp_rsp_o\[4\] snp_rsp_o\[6\] snp_rsp_o\[8\]
-        snp_rsp_o\[10\] snp_rsp_o\[11\] snp_rsp_o\[14\] snp_rsp_o\[15\] snp_rsp_o\[17\]
-        snp_rsp_o\[21\] snp_rsp_o\[22\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[26\]
-        snp_rsp_o\[27\] snp_rsp_o\[31\] snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[37\]
-        snp_rsp_o\[39\] snp_rsp_o\[40\] snp_rsp_o\[43\] snp_rsp_o\[47\] snp_rsp_o\[49\]
-        snp_rsp_o\[53\] snp_rsp_o\[55\] snp_rsp_o\[56\] snp_rsp_o\[58\] snp_rsp_o\[59\]
-        snp_rsp_o\[64\] snp_rsp_o\[66\] snp_rsp_o\[67\] snp_rsp_o\[69\] snp_rsp_o\[70\]
-        snp_rsp_o\[71\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[79\] snp_rsp_o\[80\]
-        snp_rsp_o\[82\] snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\] snp_rsp_o\[87\]
-        snp_rsp_o\[88\] snp_rsp_o\[93\] snp_rsp_o\[94\] snp_rsp_o\[95\] snp_rsp_o\[98\]
-        snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[102\] snp_rsp_o\[103\] snp_rsp_o\[105\]
-        snp_rsp_o\[106\] snp_rsp_o\[108\] snp_rsp_o\[111\] snp_rsp_o\[113\] snp_rsp_o\[114\]
-        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[120\] snp_rsp_o\[121\] snp_rsp_o\[123\]
-        snp_rsp_o\[128\] snp_rsp_o\[129\] snp_rsp_o\[132\] snp_rsp_o\[135\] snp_rsp_o\[136\]
-        snp_rsp_o\[139\] snp_rsp_o\[141\] snp_rsp_o\[145\] snp_rsp_o\[147\] snp_rsp_o\[148\]
-        snp_rsp_o\[149\] snp_rsp_o\[150\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
-        snp_rsp_o\[157\] snp_rsp_o\[158\] snp_rsp_o\[161\] snp_rsp_o\[163\] snp_rsp_o\[169\]
-        snp_rsp_o\[171\] snp_rsp_o\[174\] snp_rsp_o\[175\] snp_rsp_o\[179\] snp_rsp_o\[180\]
-        snp_rsp_o\[181\] snp_rsp_o\[182\] snp_rsp_o\[184\] snp_rsp_o\[187\] snp_rsp_o\[188\]
-        snp_rsp_o\[190\] snp_rsp_o\[192\] snp_rsp_o\[194\] snp_rsp_o\[196\] snp_rsp_o\[197\]
-        snp_rsp_o\[198\] snp_rsp_o\[200\] snp_rsp_o\[201\] snp_rsp_o\[205\] snp_rsp_o\[208\]
-        snp_rsp_o\[209\] snp_rsp_o\[210\] snp_rsp_o\[211\] snp_rsp_o\[212\] snp_rsp_o\[216\]
-        snp_rsp_o\[220\] snp_rsp_o\[221\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[227\]
-        snp_rsp_o\[229\] snp_rsp_o\[233\] snp_rsp_o\[235\] snp_rsp_o\[246\] snp_rsp_o\[250\]
-        snp_rsp_o\[252\] snp_rsp_o\[256\] snp_rsp_o\[257\] snp_rsp_o\[258\] snp_rsp_o\[267\]
-        snp_rsp_o\[270\] snp_rsp_o\[273\] snp_rsp_o\[278\] snp_rsp_o\[279\] snp_rsp_o\[280\]
-        snp_rsp_o\[305\] snp_rsp_o\[309\] snp_rsp_o\[311\] snp_rsp_o\[314\] snp_rsp_o\[326\]
-        snp_rsp_o\[327\] snp_rsp_o\[335\] snp_rsp_o\[338\] snp_rsp_o\[350\] snp_rsp_o\[354\]
-        snp_rsp_o\[356\] snp_rsp_o\[362\] snp_rsp_o\[364\] snp_rsp_o\[374\] snp_rsp_o\[384\]
-        snp_rsp_o\[385\] snp_rsp_o\[425\] snp_rsp_o\[435\] snp_rsp_o\[443\] snp_rsp_o\[468\]
-        snp_rsp_o\[476\] snp_rsp_o\[479\] snp_rsp_o\[489\] snp_rsp_o\[491\] snp_rsp_o\[494\]
-        snp_rsp_o\[508\] snp_rsp_o\[511\] snp_rsp_o\[512\]
+      376.2 {
+        snp_rsp_o\[0\] snp_rsp_o\[1\] snp_rsp_o\[2\] snp_rsp_o\[3\] snp_rsp_o\[4\] snp_rsp_o\[5\]
+        snp_rsp_o\[6\] snp_rsp_o\[7\] snp_rsp_o\[8\] snp_rsp_o\[9\] snp_rsp_o\[10\] snp_rsp_o\[11\]
+        snp_rsp_o\[12\] snp_rsp_o\[13\] snp_rsp_o\[14\] snp_rsp_o\[15\] snp_rsp_o\[16\]
+        snp_rsp_o\[17\] snp_rsp_o\[18\] snp_rsp_o\[19\] snp_rsp_o\[20\] snp_rsp_o\[21\]
+        snp_rsp_o\[22\] snp_rsp_o\[23\] snp_rsp_o\[24\] snp_rsp_o\[25\] snp_rsp_o\[26\]
+        snp_rsp_o\[27\] snp_rsp_o\[28\] snp_rsp_o\[29\] snp_rsp_o\[30\] snp_rsp_o\[31\]
+        snp_rsp_o\[32\] snp_rsp_o\[33\] snp_rsp_o\[34\] snp_rsp_o\[35\] snp_rsp_o\[36\]
+        snp_rsp_o\[37\] snp_rsp_o\[38\] snp_rsp_o\[39\] snp_rsp_o\[40\] snp_rsp_o\[41\]
+        snp_rsp_o\[42\] snp_rsp_o\[43\] snp_rsp_o\[44\] snp_rsp_o\[45\] snp_rsp_o\[46\]
+        snp_rsp_o\[47\] snp_rsp_o\[48\] snp_rsp_o\[49\] snp_rsp_o\[50\] snp_rsp_o\[51\]
+        snp_rsp_o\[52\] snp_rsp_o\[53\] snp_rsp_o\[54\] snp_rsp_o\[55\] snp_rsp_o\[56\]
+        snp_rsp_o\[57\] snp_rsp_o\[58\] snp_rsp_o\[59\] snp_rsp_o\[60\] snp_rsp_o\[61\]
+        snp_rsp_o\[62\] snp_rsp_o\[63\] snp_rsp_o\[64\] snp_rsp_o\[65\] snp_rsp_o\[66\]
+        snp_rsp_o\[67\] snp_rsp_o\[68\] snp_rsp_o\[69\] snp_rsp_o\[70\] snp_rsp_o\[71\]
+        snp_rsp_o\[72\] snp_rsp_o\[73\] snp_rsp_o\[74\] snp_rsp_o\[75\] snp_rsp_o\[76\]
+        snp_rsp_o\[77\] snp_rsp_o\[78\] snp_rsp_o\[79\] snp_rsp_o\[80\] snp_rsp_o\[81\]
+        snp_rsp_o\[82\] snp_rsp_o\[83\] snp_rsp_o\[84\] snp_rsp_o\[85\] snp_rsp_o\[86\]
+        snp_rsp_o\[87\] snp_rsp_o\[88\] snp_rsp_o\[89\] snp_rsp_o\[90\] snp_rsp_o\[91\]
+        snp_rsp_o\[92\] snp_rsp_o\[93\] snp_rsp_o\[94\] snp_rsp_o\[95\] snp_rsp_o\[96\]
+        snp_rsp_o\[97\] snp_rsp_o\[98\] snp_rsp_o\[99\] snp_rsp_o\[100\] snp_rsp_o\[101\]
+        snp_rsp_o\[102\] snp_rsp_o\[103\] snp_rsp_o\[104\] snp_rsp_o\[105\] snp_rsp_o\[106\]
+        snp_rsp_o\[107\] snp_rsp_o\[108\] snp_rsp_o\[109\] snp_rsp_o\[110\] snp_rsp_o\[111\]
+        snp_rsp_o\[112\] snp_rsp_o\[113\] snp_rsp_o\[114\] snp_rsp_o\[115\] snp_rsp_o\[116\]
+        snp_rsp_o\[117\] snp_rsp_o\[118\] snp_rsp_o\[119\] snp_rsp_o\[120\] snp_rsp_o\[121\]
+        snp_rsp_o\[122\] snp_rsp_o\[123\] snp_rsp_o\[124\] snp_rsp_o\[125\] snp_rsp_o\[126\]
+        snp_rsp_o\[127\] snp_rsp_o\[128\] snp_rsp_o\[129\] snp_rsp_o\[130\] snp_rsp_o\[131\]
+        snp_rsp_o\[132\] snp_rsp_o\[133\] snp_rsp_o\[134\] snp_rsp_o\[135\] snp_rsp_o\[136\]
+        snp_rsp_o\[137\] snp_rsp_o\[138\] snp_rsp_o\[139\] snp_rsp_o\[140\] snp_rsp_o\[141\]
+        snp_rsp_o\[142\] snp_rsp_o\[143\] snp_rsp_o\[144\] snp_rsp_o\[145\] snp_rsp_o\[146\]
+        snp_rsp_o\[147\] snp_rsp_o\[148\] snp_rsp_o\[149\] snp_rsp_o\[150\] snp_rsp_o\[151\]
+        snp_rsp_o\[152\] snp_rsp_o\[153\] snp_rsp_o\[154\] snp_rsp_o\[155\] snp_rsp_o\[156\]
+        snp_rsp_o\[157\] snp_rsp_o\[158\] snp_rsp_o\[159\] snp_rsp_o\[160\] snp_rsp_o\[161\]
+        snp_rsp_o\[162\] snp_rsp_o\[163\] snp_rsp_o\[164\] snp_rsp_o\[165\] snp_rsp_o\[166\]
+        snp_rsp_o\[167\] snp_rsp_o\[168\] snp_rsp_o\[169\] snp_rsp_o\[170\] snp_rsp_o\[171\]
+        snp_rsp_o\[172\] snp_rsp_o\[173\] snp_rsp_o\[174\] snp_rsp_o\[175\] snp_rsp_o\[176\]
+        snp_rsp_o\[177\] snp_rsp_o\[178\] snp_rsp_o\[179\] snp_rsp_o\[180\] snp_rsp_o\[181\]
+        snp_rsp_o\[182\] snp_rsp_o\[183\] snp_rsp_o\[184\] snp_rsp_o\[185\] snp_rsp_o\[186\]
+        snp_rsp_o\[187\] snp_rsp_o\[188\] snp_rsp_o\[189\] snp_rsp_o\[190\] snp_rsp_o\[191\]
+        snp_rsp_o\[192\] snp_rsp_o\[193\] snp_rsp_o\[194\] snp_rsp_o\[195\] snp_rsp_o\[196\]
+        snp_rsp_o\[197\] snp_rsp_o\[198\] snp_rsp_o\[199\] snp_rsp_o\[200\] snp_rsp_o\[201\]
+        snp_rsp_o\[202\] snp_rsp_o\[203\] snp_rsp_o\[204\] snp_rsp_o\[205\] snp_rsp_o\[206\]
+        snp_rsp_o\[207\] snp_rsp_o\[208\] snp_rsp_o\[209\] snp_rsp_o\[210\] snp_rsp_o\[211\]
+        snp_rsp_o\[212\] snp_rsp_o\[213\] snp_rsp_o\[214\] snp_rsp_o\[215\] snp_rsp_o\[216\]
+        snp_rsp_o\[217\] snp_rsp_o\[218\] snp_rsp_o\[219\] snp_rsp_o\[220\] snp_rsp_o\[221\]
+        snp_rsp_o\[222\] snp_rsp_o\[223\] snp_rsp_o\[224\] snp_rsp_o\[225\] snp_rsp_o\[226\]
+        snp_rsp_o\[227\] snp_rsp_o\[228\] snp_rsp_o\[229\] snp_rsp_o\[230\] snp_rsp_o\[231\]
+        snp_rsp_o\[232\] snp_rsp_o\[233\] snp_rsp_o\[234\] snp_rsp_o\[235\] snp_rsp_o\[236\]
+        snp_rsp_o\[237\] snp_rsp_o\[238\] snp_rsp_o\[239\] snp_rsp_o\[240\] snp_rsp_o\[241\]
+        snp_rsp_o\[242\] snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[245\] snp_rsp_o\[246\]
+        snp_rsp_o\[247\] snp_rsp_o\[248\] snp_rsp_o\[260\] snp_rsp_o\[261\] snp_rsp_o\[262\]
+        snp_rsp_o\[265\] snp_rsp_o\[268\] snp_rsp_o\[280\] snp_rsp_o\[281\] snp_rsp_o\[282\]
+        snp_rsp_o\[289\] snp_rsp_o\[291\] snp_rsp_o\[294\] snp_rsp_o\[297\] snp_rsp_o\[298\]
+        snp_rsp_o\[308\] snp_rsp_o\[310\] snp_rsp_o\[311\] snp_rsp_o\[314\] snp_rsp_o\[316\]
+        snp_rsp_o\[323\] snp_rsp_o\[325\] snp_rsp_o\[327\] snp_rsp_o\[329\] snp_rsp_o\[331\]
+        snp_rsp_o\[336\] snp_rsp_o\[339\] snp_rsp_o\[340\] snp_rsp_o\[342\] snp_rsp_o\[343\]
+        snp_rsp_o\[348\] snp_rsp_o\[349\] snp_rsp_o\[351\] snp_rsp_o\[356\] snp_rsp_o\[358\]
+        snp_rsp_o\[360\] snp_rsp_o\[361\] snp_rsp_o\[365\] snp_rsp_o\[367\] snp_rsp_o\[372\]
+        snp_rsp_o\[374\] snp_rsp_o\[375\] snp_rsp_o\[376\] snp_rsp_o\[379\] snp_rsp_o\[382\]
+        snp_rsp_o\[384\] snp_rsp_o\[387\] snp_rsp_o\[388\] snp_rsp_o\[393\] snp_rsp_o\[396\]
+        snp_rsp_o\[397\] snp_rsp_o\[399\] snp_rsp_o\[401\] snp_rsp_o\[402\] snp_rsp_o\[404\]
+        snp_rsp_o\[407\] snp_rsp_o\[411\] snp_rsp_o\[414\] snp_rsp_o\[418\] snp_rsp_o\[419\]
+        snp_rsp_o\[423\] snp_rsp_o\[424\] snp_rsp_o\[425\] snp_rsp_o\[427\] snp_rsp_o\[429\]
+        snp_rsp_o\[431\] snp_rsp_o\[437\] snp_rsp_o\[438\] snp_rsp_o\[441\] snp_rsp_o\[446\]
+        snp_rsp_o\[454\] snp_rsp_o\[455\] snp_rsp_o\[458\] snp_rsp_o\[459\] snp_rsp_o\[460\]
+        snp_rsp_o\[463\] snp_rsp_o\[468\] snp_rsp_o\[469\] snp_rsp_o\[473\] snp_rsp_o\[474\]
+        snp_rsp_o\[480\] snp_rsp_o\[486\] snp_rsp_o\[493\] snp_rsp_o\[495\] snp_rsp_o\[502\]
+        snp_rsp_o\[504\] snp_rsp_o\[507\] snp_rsp_o\[508\] snp_rsp_o\[510\] snp_rsp_o\[511\]
       }
-      360.3 {
-        snp_rsp_o\[241\] snp_rsp_o\[245\] snp_rsp_o\[255\] snp_rsp_o\[262\] snp_rsp_o\[271\]
-        snp_rsp_o\[282\] snp_rsp_o\[287\] snp_rsp_o\[290\] snp_rsp_o\[295\] snp_rsp_o\[299\]
-        snp_rsp_o\[312\] snp_rsp_o\[320\] snp_rsp_o\[323\] snp_rsp_o\[330\] snp_rsp_o\[336\]
-        snp_rsp_o\[341\] snp_rsp_o\[343\] snp_rsp_o\[355\] snp_rsp_o\[359\] snp_rsp_o\[367\]
-        snp_rsp_o\[370\] snp_rsp_o\[391\] snp_rsp_o\[395\] snp_rsp_o\[401\] snp_rsp_o\[404\]
-        snp_rsp_o\[406\] snp_rsp_o\[411\] snp_rsp_o\[417\] snp_rsp_o\[427\] snp_rsp_o\[431\]
-        snp_rsp_o\[437\] snp_rsp_o\[440\] snp_rsp_o\[448\] snp_rsp_o\[452\] snp_rsp_o\[454\]
-        snp_rsp_o\[457\] snp_rsp_o\[464\] snp_rsp_o\[466\] snp_rsp_o\[472\] snp_rsp_o\[480\]
-        snp_rsp_o\[485\] snp_rsp_o\[497\] snp_rsp_o\[502\]
-      }
-      361.2 {
-        snp_rsp_o\[261\] snp_rsp_o\[268\] snp_rsp_o\[274\] snp_rsp_o\[276\] snp_rsp_o\[284\]
-        snp_rsp_o\[286\] snp_rsp_o\[297\] snp_rsp_o\[302\] snp_rsp_o\[306\] snp_rsp_o\[310\]
-        snp_rsp_o\[317\] snp_rsp_o\[319\] snp_rsp_o\[324\] snp_rsp_o\[332\] snp_rsp_o\[334\]
-        snp_rsp_o\[352\] snp_rsp_o\[357\] snp_rsp_o\[360\] snp_rsp_o\[365\] snp_rsp_o\[371\]
-        snp_rsp_o\[375\] snp_rsp_o\[378\] snp_rsp_o\[379\] snp_rsp_o\[380\] snp_rsp_o\[383\]
-        snp_rsp_o\[389\] snp_rsp_o\[393\] snp_rsp_o\[399\] snp_rsp_o\[402\] snp_rsp_o\[415\]
-        snp_rsp_o\[422\] snp_rsp_o\[424\] snp_rsp_o\[428\] snp_rsp_o\[432\] snp_rsp_o\[434\]
-        snp_rsp_o\[441\] snp_rsp_o\[442\] snp_rsp_o\[445\] snp_rsp_o\[447\] snp_rsp_o\[449\]
-        snp_rsp_o\[455\] snp_rsp_o\[458\] snp_rsp_o\[460\] snp_rsp_o\[462\] snp_rsp_o\[463\]
-        snp_rsp_o\[473\] snp_rsp_o\[474\] snp_rsp_o\[475\] snp_rsp_o\[478\] snp_rsp_o\[481\]
-        snp_rsp_o\[484\] snp_rsp_o\[488\] snp_rsp_o\[493\] snp_rsp_o\[496\] snp_rsp_o\[498\]
-        snp_rsp_o\[499\] snp_rsp_o\[503\] snp_rsp_o\[507\] snp_rsp_o\[510\]
-      }
-      377.9 {
-        snp_rsp_o\[264\] snp_rsp_o\[349\] snp_rsp_o\[361\] snp_rsp_o\[413\] snp_rsp_o\[446\]
-      }
-      380.9 {
-        snp_rsp_o\[236\] snp_rsp_o\[237\] snp_rsp_o\[239\] snp_rsp_o\[240\] snp_rsp_o\[242\]
-        snp_rsp_o\[243\] snp_rsp_o\[244\] snp_rsp_o\[247\] snp_rsp_o\[248\] snp_rsp_o\[249\]
-        snp_rsp_o\[254\]
-      }
-      389.5 {
+      386.8 {
         ntc_free_next_o
       }
-      406.8 {
+      410.2 {
         wb_free_next_o
       }
-      429.9 {
+      417.6 {
         srch_hit_o\[1\]
       }
-      438.9 {
+      433.9 {
         srch_hit_o\[0\]
       }
-      534.8 {
-        wdat_o\[149\]
-      }
-      540.7 {
-        wdat_o\[99\] wdat_o\[103\]
-      }
-      542.6 {
-        wdat_o\[20\] wdat_o\[31\] wdat_o\[118\]
-      }
-      544.7 {
-        wdat_o\[136\]
-      }
-      546.7 {
-        wdat_o\[16\] wdat_o\[19\] wdat_o\[21\] wdat_o\[93\] wdat_o\[111\] wdat_o\[115\]
-        wdat_o\[134\] wdat_o\[137\] wdat_o\[147\] wdat_o\[179\]
-      }
-      548.7 {
-        wdat_o\[23\] wdat_o\[33\] wdat_o\[148\] wdat_o\[150\] wdat_o\[171\] wdat_o\[174\]
-      }
-      576.6 {
-        wdat_o\[106\] wdat_o\[127\] wdat_o\[184\] wdat_o\[199\] wdat_o\[203\] wdat_o\[214\]
-        wdat_o\[230\]
-      }
-      578.9 {
-        wdat_o\[79\] wdat_o\[190\] wdat_o\[191\] wdat_o\[194\] wdat_o\[225\] wdat_o\[227\]
-        wdat_o\[238\] wdat_o\[240\] wdat_o\[243\] wdat_o\[252\]
-      }
-      585.8 {
-        wdat_o\[25\] wdat_o\[34\] wdat_o\[35\] wdat_o\[56\] wdat_o\[59\] wdat_o\[68\] wdat_o\[71\]
-        wdat_o\[77\] wdat_o\[84\] wdat_o\[102\] wdat_o\[104\] wdat_o\[105\] wdat_o\[112\]
-        wdat_o\[128\] wdat_o\[138\] wdat_o\[159\] wdat_o\[163\] wdat_o\[164\] wdat_o\[167\]
-        wdat_o\[170\] wdat_o\[181\]
-      }
-      588.2 {
-        wdat_o\[24\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[32\] wdat_o\[36\]
-        wdat_o\[37\] wdat_o\[38\] wdat_o\[41\] wdat_o\[42\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
-        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[52\] wdat_o\[53\] wdat_o\[55\]
-        wdat_o\[58\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[67\] wdat_o\[69\]
-        wdat_o\[72\] wdat_o\[73\] wdat_o\[78\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\] wdat_o\[83\]
-        wdat_o\[86\] wdat_o\[87\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[94\] wdat_o\[96\]
-        wdat_o\[97\] wdat_o\[100\] wdat_o\[101\] wdat_o\[109\] wdat_o\[110\] wdat_o\[113\]
-        wdat_o\[114\] wdat_o\[116\] wdat_o\[117\] wdat_o\[119\] wdat_o\[123\] wdat_o\[124\]
-        wdat_o\[125\] wdat_o\[126\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
-        wdat_o\[135\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
-        wdat_o\[144\] wdat_o\[145\] wdat_o\[152\] wdat_o\[153\] wdat_o\[155\] wdat_o\[157\]
-        wdat_o\[158\] wdat_o\[161\] wdat_o\[162\] wdat_o\[165\] wdat_o\[166\] wdat_o\[168\]
-        wdat_o\[172\] wdat_o\[176\] wdat_o\[177\] wdat_o\[182\] wdat_o\[186\] wdat_o\[188\]
-        wdat_o\[189\]
-      }
-      592.9 {
-        wdat_o\[0\] wdat_o\[14\] wdat_o\[18\] wdat_o\[22\] wdat_o\[26\] wdat_o\[39\] wdat_o\[40\]
-        wdat_o\[51\] wdat_o\[54\] wdat_o\[57\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[70\]
-        wdat_o\[74\] wdat_o\[75\] wdat_o\[76\] wdat_o\[85\] wdat_o\[91\] wdat_o\[95\] wdat_o\[98\]
-        wdat_o\[107\] wdat_o\[122\] wdat_o\[133\] wdat_o\[146\] wdat_o\[151\] wdat_o\[154\]
-        wdat_o\[156\] wdat_o\[160\] wdat_o\[169\] wdat_o\[173\] wdat_o\[175\] wdat_o\[178\]
-        wdat_o\[183\] wdat_o\[185\] wdat_o\[192\] wdat_o\[193\] wdat_o\[195\] wdat_o\[197\]
-        wdat_o\[198\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\] wdat_o\[204\] wdat_o\[205\]
-        wdat_o\[206\] wdat_o\[207\] wdat_o\[208\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\]
-        wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[226\]
-        wdat_o\[228\] wdat_o\[229\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
-        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[239\] wdat_o\[241\] wdat_o\[242\]
-        wdat_o\[244\] wdat_o\[245\] wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\]
-        wdat_o\[251\] wdat_o\[253\] wdat_o\[254\] wdat_o\[255\]
-      }
-      595.3 {
-        wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\] wdat_o\[12\] wdat_o\[13\] wdat_o\[15\]
-        wdat_o\[17\]
-      }
-      602.6 {
-        wdat_o\[4\] wdat_o\[108\]
-      }
-      607.5 {
-        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[43\]
-        wdat_o\[88\] wdat_o\[120\] wdat_o\[121\] wdat_o\[180\] wdat_o\[187\] wdat_o\[196\]
-        wdat_o\[209\] wdat_o\[246\]
-      }
-      621.2 {
-        mark_alloc_o\[1\]
-      }
-      629.1 {
+      484.6 {
         mark_alloc_o\[0\]
       }
-      656.2 {
-        req_o\[0\] req_o\[1\]
+      491.2 {
+        mark_alloc_o\[1\]
       }
-      665.1 {
-        req_o\[2\]
+      544.9 {
+        wdat_o\[250\] wdat_o\[253\] wdat_o\[255\]
       }
-      667.2 {
+      547.0 {
+        wdat_o\[6\] wdat_o\[10\] wdat_o\[111\] wdat_o\[118\] wdat_o\[148\] wdat_o\[182\]
+        wdat_o\[191\] wdat_o\[217\] wdat_o\[251\] wdat_o\[252\] wdat_o\[254\]
+      }
+      549.0 {
+        wdat_o\[0\] wdat_o\[18\] wdat_o\[20\] wdat_o\[31\] wdat_o\[33\] wdat_o\[91\] wdat_o\[127\]
+        wdat_o\[134\] wdat_o\[147\] wdat_o\[188\] wdat_o\[195\] wdat_o\[226\]
+      }
+      551.1 {
+        wdat_o\[11\] wdat_o\[12\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[19\]
+        wdat_o\[21\] wdat_o\[24\] wdat_o\[51\] wdat_o\[65\] wdat_o\[93\] wdat_o\[115\] wdat_o\[119\]
+        wdat_o\[137\] wdat_o\[171\] wdat_o\[179\] wdat_o\[189\] wdat_o\[194\] wdat_o\[196\]
+        wdat_o\[214\] wdat_o\[247\] wdat_o\[249\]
+      }
+      553.2 {
+        wdat_o\[69\] wdat_o\[72\] wdat_o\[78\] wdat_o\[94\] wdat_o\[175\] wdat_o\[199\]
+        wdat_o\[203\] wdat_o\[205\] wdat_o\[235\] wdat_o\[243\] wdat_o\[244\]
+      }
+      568.4 {
+        wdat_o\[77\] wdat_o\[172\] wdat_o\[245\]
+      }
+      579.8 {
+        wdat_o\[9\] wdat_o\[88\] wdat_o\[121\]
+      }
+      591.6 {
+        wdat_o\[5\] wdat_o\[7\]
+      }
+      596.4 {
+        wdat_o\[34\] wdat_o\[74\]
+      }
+      598.9 {
+        wdat_o\[13\] wdat_o\[29\] wdat_o\[54\] wdat_o\[97\] wdat_o\[130\] wdat_o\[161\]
+        wdat_o\[177\]
+      }
+      601.4 {
+        wdat_o\[28\] wdat_o\[48\] wdat_o\[49\] wdat_o\[63\] wdat_o\[64\] wdat_o\[66\] wdat_o\[82\]
+        wdat_o\[85\] wdat_o\[87\] wdat_o\[96\] wdat_o\[101\] wdat_o\[114\] wdat_o\[123\]
+        wdat_o\[126\] wdat_o\[133\] wdat_o\[139\] wdat_o\[140\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[168\] wdat_o\[200\] wdat_o\[208\] wdat_o\[213\] wdat_o\[232\] wdat_o\[234\]
+        wdat_o\[237\] wdat_o\[238\] wdat_o\[248\]
+      }
+      611.5 {
+        wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+      }
+      616.7 {
+        wdat_o\[8\] wdat_o\[22\] wdat_o\[23\] wdat_o\[25\] wdat_o\[26\] wdat_o\[27\] wdat_o\[30\]
+        wdat_o\[32\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\]
+        wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\]
+        wdat_o\[50\] wdat_o\[52\] wdat_o\[53\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\]
+        wdat_o\[59\] wdat_o\[60\] wdat_o\[61\] wdat_o\[62\] wdat_o\[67\] wdat_o\[68\] wdat_o\[70\]
+        wdat_o\[71\] wdat_o\[73\] wdat_o\[75\] wdat_o\[76\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
+        wdat_o\[83\] wdat_o\[84\] wdat_o\[86\] wdat_o\[89\] wdat_o\[90\] wdat_o\[92\] wdat_o\[95\]
+        wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[102\] wdat_o\[103\] wdat_o\[104\]
+        wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\] wdat_o\[109\] wdat_o\[110\]
+        wdat_o\[112\] wdat_o\[113\] wdat_o\[116\] wdat_o\[117\] wdat_o\[120\] wdat_o\[122\]
+        wdat_o\[124\] wdat_o\[125\] wdat_o\[128\] wdat_o\[129\] wdat_o\[131\] wdat_o\[132\]
+        wdat_o\[135\] wdat_o\[136\] wdat_o\[138\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
+        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[149\] wdat_o\[150\] wdat_o\[151\]
+        wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\] wdat_o\[156\] wdat_o\[157\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[164\] wdat_o\[165\] wdat_o\[166\]
+        wdat_o\[167\] wdat_o\[169\] wdat_o\[170\] wdat_o\[173\] wdat_o\[174\] wdat_o\[176\]
+        wdat_o\[178\] wdat_o\[180\] wdat_o\[181\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\]
+        wdat_o\[186\] wdat_o\[187\] wdat_o\[190\] wdat_o\[192\] wdat_o\[193\] wdat_o\[197\]
+        wdat_o\[198\] wdat_o\[201\] wdat_o\[202\] wdat_o\[204\] wdat_o\[206\] wdat_o\[207\]
+        wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[215\] wdat_o\[216\]
+        wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\]
+        wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
+        wdat_o\[231\] wdat_o\[233\] wdat_o\[236\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\]
+        wdat_o\[242\] wdat_o\[246\]
+      }
+      641.1 {
+        req_o\[0\]
+      }
+      652.6 {
+        req_o\[1\]
+      }
+      667.8 {
         snp_mark_rsp_o\[0\]
       }
-      676.0 {
+      669.6 {
         snp_mark_rsp_o\[1\]
       }
-      689.9 {
+      676.8 {
+        req_o\[2\]
+      }
+      686.4 {
         req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\] req_o\[22\] req_o\[23\]
         req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\] req_o\[29\] req_o\[30\]
         req_o\[31\] req_o\[32\] req_o\[33\] req_o\[34\] req_o\[35\] req_o\[36\] req_o\[37\]
@@ -15738,85 +15308,82 @@ set port_budgets {
         req_o\[45\] req_o\[46\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\]
         req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\]
       }
-      806.7 {
+      803.3 {
         wdat_o\[256\]
       }
-      894.4 {
-        wdat_o\[260\]
-      }
-      920.7 {
+      851.0 {
         snp_rsp_o\[516\]
       }
-      922.3 {
+      896.7 {
+        wdat_o\[260\]
+      }
+      919.2 {
         wdat_o\[258\]
       }
-      939.9 {
+      936.8 {
         wdat_o\[259\]
       }
-      1064.7 {
+      1091.9 {
         req_o\[65\]
       }
-      1079.8 {
+      1108.5 {
         req_o\[64\]
       }
-      1084.2 {
+      1122.6 {
+        ntc_next_id_o\[0\]
+      }
+      1157.9 {
         ntc_next_id_o\[2\]
       }
-      1234.6 {
+      1167.1 {
+        ntc_next_id_o\[1\]
+      }
+      1194.7 {
         srch_hit_o\[2\]
       }
-      1238.0 {
-        ntc_next_id_o\[0\] ntc_next_id_o\[1\]
-      }
-      1269.0 {
-        req_o\[59\]
-      }
-      1287.4 {
+      1297.8 {
         req_o\[61\]
       }
-      1300.2 {
+      1315.8 {
+        req_o\[59\]
+      }
+      1363.4 {
         req_o\[60\]
       }
-      1500.8 {
+      1483.7 {
         wdat_o\[257\]
       }
-      1614.9 {
-        ntc_marks_o\[4\] ntc_marks_o\[5\] ntc_marks_o\[14\] ntc_marks_o\[15\]
+      1613.1 {
+        ntc_marks_o\[5\] ntc_marks_o\[6\] ntc_marks_o\[7\] ntc_marks_o\[14\] ntc_marks_o\[15\]
       }
-      1632.6 {
-        ntc_marks_o\[12\]
+      1630.8 {
+        ntc_marks_o\[4\] ntc_marks_o\[12\] ntc_marks_o\[13\]
       }
-      1650.8 {
-        ntc_marks_o\[6\] ntc_marks_o\[7\] ntc_marks_o\[13\]
-      }
-      1707.6 {
+      1706.0 {
         ev_o\[91\] ev_o\[98\] ev_o\[329\]
       }
-      1718.1 {
-        ntc_marks_o\[3\] ntc_marks_o\[9\]
+      1716.5 {
+        ntc_marks_o\[0\]
       }
-      1735.0 {
-        ntc_marks_o\[2\] ntc_marks_o\[8\]
+      1733.4 {
+        ntc_marks_o\[1\] ntc_marks_o\[2\] ntc_marks_o\[3\] ntc_marks_o\[8\] ntc_marks_o\[9\]
       }
-      1743.4 {
+      1741.8 {
         ntc_marks_o\[10\] ntc_marks_o\[11\]
       }
-      1752.2 {
-        ntc_marks_o\[0\] ntc_marks_o\[1\]
-      }
-      1811.3 {
+      1785.4 {
         wdat_valid_o
       }
-      2086.3 {
+      2093.5 {
         req_valid_o
       }
-      2236.3 {
-        held_o\[0\]
-      }
-      2248.3 {
+      2241.8 {
         held_o\[1\]
       }
-      2327.2 {
+      2243.7 {
+        held_o\[0\]
+      }
+      2330.0 {
         wb_free_count_o
       }
       2604.0 {
@@ -15878,272 +15445,277 @@ set port_budgets {
   }
   tn_l1d {
     input {
-      272.6 {
-        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
-        ret_lq_id_i\[11\]
-      }
-      274.7 {
+      276.1 {
         ret_lq_id_i\[0\] ret_lq_id_i\[1\] ret_lq_id_i\[2\] ret_lq_id_i\[3\] ret_lq_id_i\[4\]
         ret_lq_id_i\[5\]
       }
-      284.5 {
+      277.0 {
+        ret_lq_id_i\[6\] ret_lq_id_i\[7\] ret_lq_id_i\[8\] ret_lq_id_i\[9\] ret_lq_id_i\[10\]
+        ret_lq_id_i\[11\]
+      }
+      289.2 {
         ret_valid_i\[1\]
       }
-      291.4 {
+      295.7 {
         ret_valid_i\[0\]
       }
-      294.1 {
-        ld_req_i\[172\]
-      }
-      294.5 {
-        ld_req_i\[61\]
-      }
-      297.3 {
-        ld_req_i\[62\]
-      }
-      297.7 {
-        ld_req_i\[63\]
-      }
-      298.1 {
-        ld_req_i\[170\] ld_req_i\[171\]
-      }
-      299.8 {
-        ld_req_i\[64\] ld_req_i\[174\]
-      }
-      302.4 {
+      300.4 {
         ld_req_i\[173\]
       }
-      303.0 {
-        sq_mask_i
+      300.8 {
+        ld_req_i\[172\]
       }
-      304.1 {
+      301.3 {
+        ld_req_i\[61\] ld_req_i\[63\] ld_req_i\[64\]
+      }
+      301.7 {
+        ld_req_i\[62\]
+      }
+      302.1 {
+        ld_req_i\[170\]
+      }
+      303.0 {
+        ld_req_i\[171\]
+      }
+      305.7 {
         ld_req_i\[65\]
       }
-      304.6 {
+      306.1 {
+        ld_req_i\[175\] txn_cmd_valid_i\[1\]
+      }
+      307.9 {
         ld_req_i\[66\]
       }
-      308.7 {
-        ld_req_i\[175\]
+      308.1 {
+        sq_mask_i
       }
-      318.0 {
-        ld_req_i\[67\]
+      309.8 {
+        ld_req_i\[174\]
       }
-      320.7 {
-        ld_req_i\[176\]
-      }
-      320.9 {
-        sq_valid_i
-      }
-      323.0 {
-        txn_cmd_valid_i\[0\]
-      }
-      327.4 {
-        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
-      }
-      332.1 {
-        txn_cmd_valid_i\[1\]
-      }
-      336.4 {
+      311.2 {
         txn_cmd_i\[3\] txn_cmd_i\[4\] txn_cmd_i\[5\]
       }
-      357.6 {
-        st_req_i\[0\]
+      320.3 {
+        ld_req_i\[67\]
       }
-      357.7 {
-        st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\] st_req_i\[6\]
-        st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\] st_req_i\[76\]
-        st_req_i\[77\] st_req_i\[78\]
+      321.9 {
+        txn_cmd_valid_i\[0\]
       }
-      358.8 {
+      324.1 {
+        ld_req_i\[176\]
+      }
+      326.3 {
+        txn_cmd_i\[0\] txn_cmd_i\[1\] txn_cmd_i\[2\]
+      }
+      329.8 {
+        sq_valid_i
+      }
+      358.2 {
+        st_req_i\[0\] st_req_i\[1\] st_req_i\[2\] st_req_i\[3\] st_req_i\[4\] st_req_i\[5\]
+        st_req_i\[6\] st_req_i\[7\] st_req_i\[8\] st_req_i\[9\] st_req_i\[10\] st_req_i\[11\]
+        st_req_i\[76\] st_req_i\[77\] st_req_i\[78\]
+      }
+      367.2 {
         paddr_i\[8\]
       }
-      359.6 {
+      368.0 {
         paddr_i\[10\] paddr_i\[11\]
       }
-      371.8 {
+      378.4 {
         paddr_i\[9\]
       }
-      379.8 {
-        paddr_i\[4\]
-      }
-      384.0 {
+      382.6 {
         st_req_valid_i
       }
-      384.5 {
-        paddr_i\[5\]
+      387.8 {
+        paddr_i\[4\] paddr_i\[5\]
       }
-      394.4 {
+      388.8 {
+        paddr_i\[2\] paddr_i\[3\]
+      }
+      394.9 {
         paddr_i\[6\]
       }
-      400.7 {
+      403.4 {
         paddr_i\[7\]
       }
-      404.0 {
-        psel_i
+      443.6 {
+        penable_i psel_i
       }
-      406.2 {
-        penable_i
+      448.0 {
+        st_req_i\[99\]
       }
-      430.6 {
-        paddr_i\[2\]
+      451.0 {
+        st_req_i\[97\] st_req_i\[98\] st_req_i\[100\]
       }
-      431.9 {
-        paddr_i\[3\]
-      }
-      450.4 {
+      455.6 {
         pwrite_i
       }
-      451.9 {
-        st_req_i\[108\]
+      458.8 {
+        st_req_i\[106\]
       }
-      453.5 {
-        st_req_i\[86\] st_req_i\[87\] st_req_i\[106\] st_req_i\[107\]
+      460.4 {
+        st_req_i\[107\] st_req_i\[108\]
       }
-      455.0 {
+      462.0 {
+        st_req_i\[82\] st_req_i\[83\] st_req_i\[91\] st_req_i\[105\]
+      }
+      463.6 {
+        st_req_i\[81\] st_req_i\[84\] st_req_i\[89\] st_req_i\[90\] st_req_i\[92\] st_req_i\[114\]
+      }
+      465.2 {
+        paddr_i\[0\] paddr_i\[1\] st_req_i\[101\] st_req_i\[102\] st_req_i\[104\] st_req_i\[113\]
+        st_req_i\[116\]
+      }
+      466.9 {
+        st_req_i\[103\] st_req_i\[109\] st_req_i\[115\] st_req_i\[118\] st_req_i\[119\]
+        st_req_i\[120\]
+      }
+      468.6 {
+        st_req_i\[117\]
+      }
+      473.7 {
         st_req_i\[85\]
       }
-      456.6 {
-        st_req_i\[88\]
+      475.4 {
+        st_req_i\[86\] st_req_i\[87\] st_req_i\[88\] st_req_i\[93\] st_req_i\[95\] st_req_i\[96\]
       }
-      458.2 {
-        paddr_i\[0\]
+      477.2 {
+        st_req_i\[94\]
       }
-      459.8 {
-        paddr_i\[1\] st_req_i\[91\] st_req_i\[92\] st_req_i\[101\] st_req_i\[102\]
+      479.0 {
+        st_req_i\[110\]
       }
-      461.4 {
-        st_req_i\[89\] st_req_i\[90\] st_req_i\[93\] st_req_i\[94\] st_req_i\[96\] st_req_i\[97\]
-        st_req_i\[98\] st_req_i\[99\] st_req_i\[100\] st_req_i\[103\] st_req_i\[104\]
+      484.4 {
+        st_req_i\[111\] st_req_i\[121\]
       }
-      463.0 {
-        st_req_i\[95\] st_req_i\[105\] st_req_i\[113\] st_req_i\[115\] st_req_i\[116\]
-        st_req_i\[117\] st_req_i\[118\] st_req_i\[120\]
+      486.3 {
+        st_req_i\[112\] st_req_i\[122\] st_req_i\[123\]
       }
-      464.6 {
-        st_req_i\[82\] st_req_i\[84\] st_req_i\[114\] st_req_i\[119\]
-      }
-      466.3 {
-        st_req_i\[81\] st_req_i\[83\] st_req_i\[121\] st_req_i\[122\] st_req_i\[123\]
-      }
-      469.6 {
-        st_req_i\[109\] st_req_i\[110\] st_req_i\[111\] st_req_i\[112\]
-      }
-      499.1 {
+      527.9 {
         pwdata_i\[0\]
       }
-      554.5 {
-        req_credit_i
-      }
-      557.1 {
+      544.9 {
         srsp_credit_i
       }
-      562.6 {
+      552.6 {
+        req_credit_i
+      }
+      555.2 {
         wdat_credit_i
       }
-      568.7 {
+      570.3 {
         ld_req_i\[49\]
       }
-      576.8 {
-        st_req_i\[79\]
-      }
-      577.3 {
-        ld_req_i\[158\]
-      }
-      579.7 {
+      577.6 {
         st_req_i\[80\]
       }
-      585.8 {
-        ld_req_i\[215\] ld_req_i\[217\]
+      580.6 {
+        st_req_i\[79\]
       }
-      588.8 {
-        ld_req_i\[216\]
+      582.0 {
+        ld_req_i\[158\]
       }
-      601.6 {
+      599.2 {
         rdat_valid_i
       }
-      602.2 {
+      603.9 {
         ld_req_valid_i
       }
-      611.6 {
-        ld_req_i\[106\] ld_req_i\[107\] ld_req_i\[108\]
+      605.7 {
+        ld_req_i\[106\] ld_req_i\[108\]
       }
-      625.4 {
+      609.1 {
+        ld_req_i\[107\]
+      }
+      612.5 {
+        ld_req_i\[215\]
+      }
+      615.9 {
+        ld_req_i\[216\] ld_req_i\[217\]
+      }
+      627.2 {
         txn_abort_ack_i\[1\]
       }
-      629.0 {
-        ld_req_i\[92\]
-      }
-      632.7 {
+      630.8 {
         ld_req_i\[68\] ld_req_i\[69\] ld_req_i\[70\] ld_req_i\[71\] ld_req_i\[72\] ld_req_i\[73\]
         ld_req_i\[74\] ld_req_i\[75\] ld_req_i\[76\] ld_req_i\[77\] ld_req_i\[78\] ld_req_i\[79\]
-        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[86\]
-        ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\] ld_req_i\[93\]
-        ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[97\] ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\]
-        ld_req_i\[101\] ld_req_i\[102\] ld_req_i\[177\] ld_req_i\[178\] ld_req_i\[179\]
-        ld_req_i\[180\] ld_req_i\[181\] ld_req_i\[182\] ld_req_i\[183\] ld_req_i\[184\]
-        ld_req_i\[185\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[188\] ld_req_i\[189\]
-        ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[194\]
-        ld_req_i\[195\] ld_req_i\[196\] ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\]
-        ld_req_i\[200\] ld_req_i\[201\] ld_req_i\[202\] ld_req_i\[203\] ld_req_i\[204\]
-        ld_req_i\[205\] ld_req_i\[206\] ld_req_i\[207\] ld_req_i\[208\] ld_req_i\[209\]
-        ld_req_i\[210\] ld_req_i\[211\] txn_abort_ack_i\[0\]
+        ld_req_i\[80\] ld_req_i\[81\] ld_req_i\[82\] ld_req_i\[83\] ld_req_i\[84\] ld_req_i\[85\]
+        ld_req_i\[86\] ld_req_i\[87\] ld_req_i\[88\] ld_req_i\[89\] ld_req_i\[90\] ld_req_i\[91\]
+        ld_req_i\[92\] ld_req_i\[93\] ld_req_i\[94\] ld_req_i\[95\] ld_req_i\[96\] ld_req_i\[97\]
+        ld_req_i\[98\] ld_req_i\[99\] ld_req_i\[100\] ld_req_i\[101\] ld_req_i\[102\]
+        ld_req_i\[178\] ld_req_i\[179\] ld_req_i\[181\] ld_req_i\[183\] ld_req_i\[185\]
+        ld_req_i\[188\] ld_req_i\[189\] ld_req_i\[192\] ld_req_i\[193\] ld_req_i\[196\]
+        ld_req_i\[197\] ld_req_i\[198\] ld_req_i\[199\] ld_req_i\[200\] ld_req_i\[202\]
+        ld_req_i\[203\] ld_req_i\[204\] ld_req_i\[205\] ld_req_i\[207\] ld_req_i\[208\]
+        ld_req_i\[209\] txn_abort_ack_i\[0\]
       }
-      644.1 {
-        ld_req_i\[85\] ld_req_i\[96\]
+      634.5 {
+        ld_req_i\[177\] ld_req_i\[182\] ld_req_i\[186\] ld_req_i\[187\] ld_req_i\[195\]
+        ld_req_i\[206\] ld_req_i\[210\] ld_req_i\[211\]
       }
-      644.4 {
-        ld_req_i\[214\]
+      638.3 {
+        ld_req_i\[180\] ld_req_i\[184\] ld_req_i\[190\] ld_req_i\[191\] ld_req_i\[194\]
+        ld_req_i\[201\]
       }
-      700.5 {
+      674.2 {
         ld_req_i\[105\]
       }
-      725.5 {
+      701.6 {
+        ld_req_i\[214\]
+      }
+      726.6 {
         snp_valid_i
       }
-      758.6 {
-        ld_req_i\[213\]
-      }
-      782.7 {
+      771.6 {
         ld_req_i\[104\]
       }
-      795.5 {
+      790.3 {
+        ld_req_i\[213\]
+      }
+      816.9 {
+        st_req_i\[57\]
+      }
+      823.9 {
         pwdata_i\[1\]
       }
-      837.0 {
-        st_req_i\[63\]
+      838.4 {
+        st_req_i\[70\]
       }
-      844.5 {
-        st_req_i\[44\] st_req_i\[45\] st_req_i\[48\] st_req_i\[49\] st_req_i\[50\] st_req_i\[51\]
+      845.8 {
+        st_req_i\[22\] st_req_i\[53\] st_req_i\[56\] st_req_i\[59\]
       }
-      852.1 {
-        st_req_i\[16\] st_req_i\[46\] st_req_i\[62\] st_req_i\[64\] st_req_i\[66\] st_req_i\[68\]
-        st_req_i\[69\] st_req_i\[70\] st_req_i\[72\] st_req_i\[73\] st_req_i\[74\] st_req_i\[75\]
+      853.4 {
+        st_req_i\[12\] st_req_i\[15\] st_req_i\[16\] st_req_i\[18\] st_req_i\[19\] st_req_i\[21\]
+        st_req_i\[27\] st_req_i\[29\] st_req_i\[32\] st_req_i\[35\] st_req_i\[42\] st_req_i\[43\]
+        st_req_i\[44\] st_req_i\[46\] st_req_i\[47\] st_req_i\[48\] st_req_i\[50\] st_req_i\[51\]
+        st_req_i\[52\] st_req_i\[58\] st_req_i\[60\] st_req_i\[61\] st_req_i\[62\] st_req_i\[63\]
+        st_req_i\[64\] st_req_i\[66\] st_req_i\[68\] st_req_i\[69\] st_req_i\[72\] st_req_i\[73\]
+        st_req_i\[74\]
       }
-      859.8 {
-        st_req_i\[47\] st_req_i\[60\] st_req_i\[61\] st_req_i\[65\] st_req_i\[67\] st_req_i\[71\]
+      861.2 {
+        st_req_i\[13\] st_req_i\[14\] st_req_i\[17\] st_req_i\[20\] st_req_i\[23\] st_req_i\[24\]
+        st_req_i\[25\] st_req_i\[26\] st_req_i\[28\] st_req_i\[31\] st_req_i\[33\] st_req_i\[34\]
+        st_req_i\[36\] st_req_i\[37\] st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[41\]
+        st_req_i\[45\] st_req_i\[49\] st_req_i\[54\] st_req_i\[55\] st_req_i\[67\] st_req_i\[71\]
+        st_req_i\[75\]
       }
-      867.8 {
-        ld_req_i\[103\]
+      869.1 {
+        st_req_i\[65\]
       }
-      875.9 {
-        ld_req_i\[212\]
+      877.2 {
+        ld_req_i\[103\] ld_req_i\[212\]
       }
-      910.1 {
-        pwdata_i\[28\] st_req_i\[13\] st_req_i\[15\] st_req_i\[24\] st_req_i\[41\] st_req_i\[52\]
-        st_req_i\[53\] st_req_i\[54\] st_req_i\[55\] st_req_i\[56\] st_req_i\[57\] st_req_i\[58\]
-        st_req_i\[59\]
+      911.5 {
+        pwdata_i\[28\] st_req_i\[30\]
       }
-      919.2 {
-        pwdata_i\[26\] pwdata_i\[27\] st_req_i\[12\] st_req_i\[14\] st_req_i\[17\] st_req_i\[18\]
-        st_req_i\[19\] st_req_i\[20\] st_req_i\[21\] st_req_i\[22\] st_req_i\[23\] st_req_i\[25\]
-        st_req_i\[26\] st_req_i\[27\] st_req_i\[28\] st_req_i\[29\] st_req_i\[30\] st_req_i\[31\]
-        st_req_i\[32\] st_req_i\[33\] st_req_i\[34\] st_req_i\[35\] st_req_i\[36\] st_req_i\[37\]
-        st_req_i\[38\] st_req_i\[39\] st_req_i\[40\] st_req_i\[42\] st_req_i\[43\]
+      920.6 {
+        pwdata_i\[26\] pwdata_i\[27\]
       }
-      928.4 {
+      929.9 {
         pwdata_i\[25\]
       }
-      945.2 {
+      946.7 {
         ld_req_i\[0\] ld_req_i\[1\] ld_req_i\[2\] ld_req_i\[3\] ld_req_i\[4\] ld_req_i\[5\]
         ld_req_i\[6\] ld_req_i\[7\] ld_req_i\[8\] ld_req_i\[9\] ld_req_i\[10\] ld_req_i\[11\]
         ld_req_i\[12\] ld_req_i\[13\] ld_req_i\[14\] ld_req_i\[15\] ld_req_i\[16\] ld_req_i\[17\]
@@ -16173,111 +15745,123 @@ set port_budgets {
       1367.1 {
         rst_ni
       }
-      1434.2 {
+      1436.7 {
         pwdata_i\[2\] pwdata_i\[3\] pwdata_i\[7\] pwdata_i\[13\] pwdata_i\[14\] pwdata_i\[15\]
         pwdata_i\[21\] pwdata_i\[22\] pwdata_i\[23\] pwdata_i\[29\] pwdata_i\[30\] pwdata_i\[31\]
       }
     }
     output {
-      593.7 {
-        st_idle_o
-      }
-      616.7 {
+      603.7 {
         ld_rsp_valid_o\[1\]
       }
-      654.9 {
+      615.1 {
         ld_rsp_valid_o\[0\]
       }
-      730.6 {
+      623.1 {
+        st_idle_o\[0\]
+      }
+      644.0 {
+        st_idle_o\[1\]
+      }
+      716.8 {
         ld_cor_valid_o\[0\]
       }
-      742.7 {
+      728.5 {
         ld_cor_valid_o\[1\]
       }
-      809.8 {
+      812.9 {
         prdata_o
       }
-      1002.4 {
+      993.9 {
         pslverr_o
       }
-      1099.5 {
+      1087.8 {
         st_req_ready_o
       }
-      1176.2 {
-        ld_cor_o\[66\] ld_cor_o\[136\]
+      1163.4 {
+        ld_req_ready_o\[1\]
       }
-      1218.7 {
+      1173.6 {
         ld_rsp_o\[157\]
       }
-      1229.8 {
-        ld_rsp_o\[156\]
+      1183.9 {
+        ld_cor_o\[136\]
       }
-      1276.4 {
-        ld_req_ready_o
+      1194.5 {
+        ld_cor_o\[66\]
       }
-      1326.5 {
-        ld_rsp_o\[76\] ld_rsp_o\[77\]
+      1261.9 {
+        ld_req_ready_o\[0\]
       }
-      1353.1 {
-        ld_cor_o\[138\]
+      1286.1 {
+        ld_cor_o\[137\]
       }
-      1380.8 {
-        ld_cor_o\[67\] ld_cor_o\[137\] ld_cor_o\[139\] ld_rsp_o\[155\]
+      1298.6 {
+        ld_rsp_o\[155\]
       }
-      1395.1 {
-        ld_rsp_o\[74\]
+      1311.2 {
+        ld_cor_o\[67\]
       }
-      1409.6 {
-        ld_cor_o\[68\] ld_rsp_o\[73\] ld_rsp_o\[75\] ld_rsp_o\[78\] ld_rsp_o\[154\]
+      1324.2 {
+        ld_rsp_o\[153\]
       }
-      1424.5 {
-        ld_rsp_o\[68\]
+      1350.8 {
+        ld_rsp_o\[77\] ld_rsp_o\[78\] ld_rsp_o\[156\]
       }
-      1439.7 {
+      1378.5 {
+        ld_rsp_o\[75\] ld_rsp_o\[154\]
+      }
+      1407.4 {
+        ld_rsp_o\[73\]
+      }
+      1422.3 {
         ld_rsp_o\[152\]
       }
-      1455.2 {
-        ld_cor_o\[69\] ld_rsp_o\[147\] ld_rsp_o\[153\]
+      1453.1 {
+        ld_cor_o\[68\] ld_cor_o\[138\] ld_rsp_o\[76\]
       }
-      1487.2 {
-        irq_o txn_cmd_ready_o
+      1468.9 {
+        ld_rsp_o\[67\] ld_rsp_o\[68\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[74\] ld_rsp_o\[147\]
       }
-      1503.8 {
-        ld_rsp_o\[67\]
+      1485.2 {
+        irq_o txn_cmd_ready_o\[0\]
       }
-      1520.7 {
-        ld_rsp_o\[65\] ld_rsp_o\[144\] ld_rsp_o\[146\] ld_rsp_o\[150\] ld_rsp_o\[151\]
+      1501.8 {
+        ld_cor_o\[69\] ld_cor_o\[139\] ld_rsp_o\[65\] ld_rsp_o\[146\] ld_rsp_o\[148\]
+        ld_rsp_o\[149\] txn_cmd_ready_o\[1\]
       }
-      1538.0 {
-        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[71\] ld_rsp_o\[72\]
-        ntc_mask_o\[63\] rsp_credit_o
+      1518.7 {
+        ld_rsp_o\[143\]
       }
-      1555.7 {
-        ld_rsp_o\[64\] ld_rsp_o\[66\] ld_rsp_o\[69\] ld_rsp_o\[70\] ld_rsp_o\[143\] ld_rsp_o\[145\]
-        ld_rsp_o\[148\] ld_rsp_o\[149\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\]
-        ntc_mask_o\[9\] ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\]
-        ntc_mask_o\[24\] ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\]
-        ntc_mask_o\[39\] ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\]
-        ntc_mask_o\[54\] ntc_mask_o\[57\] ntc_mask_o\[60\]
+      1536.1 {
+        ld_cor_o\[64\] ld_cor_o\[65\] ld_cor_o\[134\] ld_cor_o\[135\] ld_rsp_o\[64\] ld_rsp_o\[66\]
+        ld_rsp_o\[72\] ld_rsp_o\[145\] ld_rsp_o\[150\] ld_rsp_o\[151\] ntc_mask_o\[63\] rsp_credit_o
       }
-      1573.9 {
-        ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\] ntc_mask_o\[7\]
-        ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\] ntc_mask_o\[14\]
-        ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\] ntc_mask_o\[22\]
-        ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\] ntc_mask_o\[29\]
-        ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\] ntc_mask_o\[37\]
-        ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\] ntc_mask_o\[44\]
-        ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\] ntc_mask_o\[52\]
-        ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\] ntc_mask_o\[59\]
-        ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
+      1553.8 {
+        ld_rsp_o\[144\] ntc_mask_o\[0\] ntc_mask_o\[3\] ntc_mask_o\[6\] ntc_mask_o\[9\]
+        ntc_mask_o\[12\] ntc_mask_o\[15\] ntc_mask_o\[18\] ntc_mask_o\[21\] ntc_mask_o\[24\]
+        ntc_mask_o\[27\] ntc_mask_o\[30\] ntc_mask_o\[33\] ntc_mask_o\[36\] ntc_mask_o\[39\]
+        ntc_mask_o\[42\] ntc_mask_o\[45\] ntc_mask_o\[48\] ntc_mask_o\[51\] ntc_mask_o\[54\]
+        ntc_mask_o\[57\] ntc_mask_o\[60\]
       }
-      1592.4 {
+      1572.0 {
+        ld_rsp_o\[71\] ntc_mask_o\[1\] ntc_mask_o\[2\] ntc_mask_o\[4\] ntc_mask_o\[5\]
+        ntc_mask_o\[7\] ntc_mask_o\[8\] ntc_mask_o\[10\] ntc_mask_o\[11\] ntc_mask_o\[13\]
+        ntc_mask_o\[14\] ntc_mask_o\[16\] ntc_mask_o\[17\] ntc_mask_o\[19\] ntc_mask_o\[20\]
+        ntc_mask_o\[22\] ntc_mask_o\[23\] ntc_mask_o\[25\] ntc_mask_o\[26\] ntc_mask_o\[28\]
+        ntc_mask_o\[29\] ntc_mask_o\[31\] ntc_mask_o\[32\] ntc_mask_o\[34\] ntc_mask_o\[35\]
+        ntc_mask_o\[37\] ntc_mask_o\[38\] ntc_mask_o\[40\] ntc_mask_o\[41\] ntc_mask_o\[43\]
+        ntc_mask_o\[44\] ntc_mask_o\[46\] ntc_mask_o\[47\] ntc_mask_o\[49\] ntc_mask_o\[50\]
+        ntc_mask_o\[52\] ntc_mask_o\[53\] ntc_mask_o\[55\] ntc_mask_o\[56\] ntc_mask_o\[58\]
+        ntc_mask_o\[59\] ntc_mask_o\[61\] ntc_mask_o\[62\] rdat_credit_o snp_credit_o
+      }
+      1590.5 {
         pready_o
       }
-      1611.4 {
+      1609.6 {
         txn_rsp_o\[0\] txn_rsp_o\[17\]
       }
-      1650.8 {
+      1649.0 {
         ld_cor_o\[0\] ld_cor_o\[1\] ld_cor_o\[2\] ld_cor_o\[3\] ld_cor_o\[4\] ld_cor_o\[5\]
         ld_cor_o\[6\] ld_cor_o\[7\] ld_cor_o\[8\] ld_cor_o\[9\] ld_cor_o\[10\] ld_cor_o\[11\]
         ld_cor_o\[12\] ld_cor_o\[13\] ld_cor_o\[14\] ld_cor_o\[15\] ld_cor_o\[16\] ld_cor_o\[17\]
@@ -16323,80 +15907,80 @@ set port_budgets {
         ld_rsp_o\[128\] ld_rsp_o\[129\] ld_rsp_o\[130\] ld_rsp_o\[131\] ld_rsp_o\[132\]
         ld_rsp_o\[133\] ld_rsp_o\[134\] ld_rsp_o\[135\] ld_rsp_o\[136\] ld_rsp_o\[137\]
         ld_rsp_o\[138\] ld_rsp_o\[139\] ld_rsp_o\[140\] ld_rsp_o\[141\] ld_rsp_o\[142\] ntc_valid_o
-        req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\] req_o\[10\]
-        req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\] req_o\[21\]
-        req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\] req_o\[28\]
-        req_o\[29\] req_o\[30\] req_o\[31\] req_o\[34\] req_o\[35\] req_o\[37\] req_o\[38\]
-        req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[44\] req_o\[45\] req_o\[46\]
-        req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[51\] req_o\[52\] req_o\[53\]
-        req_o\[54\] req_o\[55\] req_o\[56\] req_o\[57\] req_o\[58\] req_valid_o srsp_o\[0\]
-        srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\] srsp_o\[9\] srsp_o\[10\]
-        srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\] srsp_o\[16\] srsp_o\[17\]
-        srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\] srsp_o\[23\] srsp_o\[24\]
-        srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\] srsp_o\[30\] srsp_o\[31\]
-        srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\] srsp_o\[37\] srsp_o\[38\]
-        srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\] srsp_o\[44\] srsp_o\[45\]
-        srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\] srsp_o\[52\] srsp_o\[53\]
-        srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\] srsp_o\[59\] srsp_o\[60\]
-        srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\] srsp_o\[66\] srsp_o\[67\]
-        srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\] srsp_o\[73\] srsp_o\[74\]
-        srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\] srsp_o\[80\] srsp_o\[81\]
-        srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\] srsp_o\[87\] srsp_o\[88\]
-        srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\] txn_rsp_o\[2\]
-        txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\] txn_rsp_o\[8\]
-        txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\] txn_rsp_o\[18\]
-        txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\] txn_rsp_o\[23\]
-        txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\] txn_rsp_o\[32\]
-        txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[9\] wdat_o\[24\] wdat_o\[25\] wdat_o\[27\]
-        wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\] wdat_o\[152\] wdat_o\[155\]
-        wdat_o\[261\] wdat_valid_o
+        req_o\[2\] req_o\[3\] req_o\[4\] req_o\[5\] req_o\[6\] req_o\[7\] req_o\[8\] req_o\[9\]
+        req_o\[10\] req_o\[14\] req_o\[15\] req_o\[17\] req_o\[18\] req_o\[19\] req_o\[20\]
+        req_o\[21\] req_o\[22\] req_o\[23\] req_o\[24\] req_o\[25\] req_o\[26\] req_o\[27\]
+        req_o\[28\] req_o\[29\] req_o\[30\] req_o\[31\] req_o\[32\] req_o\[33\] req_o\[36\]
+        req_o\[37\] req_o\[38\] req_o\[39\] req_o\[40\] req_o\[41\] req_o\[42\] req_o\[43\]
+        req_o\[44\] req_o\[46\] req_o\[51\] req_o\[52\] req_o\[53\] req_o\[54\] req_o\[55\]
+        req_valid_o srsp_o\[0\] srsp_o\[1\] srsp_o\[5\] srsp_o\[6\] srsp_o\[7\] srsp_o\[8\]
+        srsp_o\[9\] srsp_o\[10\] srsp_o\[11\] srsp_o\[12\] srsp_o\[13\] srsp_o\[14\] srsp_o\[15\]
+        srsp_o\[16\] srsp_o\[17\] srsp_o\[18\] srsp_o\[19\] srsp_o\[20\] srsp_o\[21\] srsp_o\[22\]
+        srsp_o\[23\] srsp_o\[24\] srsp_o\[25\] srsp_o\[26\] srsp_o\[27\] srsp_o\[28\] srsp_o\[29\]
+        srsp_o\[30\] srsp_o\[31\] srsp_o\[32\] srsp_o\[33\] srsp_o\[34\] srsp_o\[35\] srsp_o\[36\]
+        srsp_o\[37\] srsp_o\[38\] srsp_o\[39\] srsp_o\[40\] srsp_o\[41\] srsp_o\[42\] srsp_o\[43\]
+        srsp_o\[44\] srsp_o\[45\] srsp_o\[46\] srsp_o\[48\] srsp_o\[49\] srsp_o\[50\] srsp_o\[51\]
+        srsp_o\[52\] srsp_o\[53\] srsp_o\[54\] srsp_o\[55\] srsp_o\[56\] srsp_o\[57\] srsp_o\[58\]
+        srsp_o\[59\] srsp_o\[60\] srsp_o\[61\] srsp_o\[62\] srsp_o\[63\] srsp_o\[64\] srsp_o\[65\]
+        srsp_o\[66\] srsp_o\[67\] srsp_o\[68\] srsp_o\[69\] srsp_o\[70\] srsp_o\[71\] srsp_o\[72\]
+        srsp_o\[73\] srsp_o\[74\] srsp_o\[75\] srsp_o\[76\] srsp_o\[77\] srsp_o\[78\] srsp_o\[79\]
+        srsp_o\[80\] srsp_o\[81\] srsp_o\[82\] srsp_o\[83\] srsp_o\[84\] srsp_o\[85\] srsp_o\[86\]
+        srsp_o\[87\] srsp_o\[88\] srsp_o\[89\] srsp_o\[90\] srsp_o\[91\] srsp_valid_o txn_rsp_o\[1\]
+        txn_rsp_o\[2\] txn_rsp_o\[3\] txn_rsp_o\[4\] txn_rsp_o\[5\] txn_rsp_o\[6\] txn_rsp_o\[7\]
+        txn_rsp_o\[8\] txn_rsp_o\[9\] txn_rsp_o\[14\] txn_rsp_o\[15\] txn_rsp_o\[16\]
+        txn_rsp_o\[18\] txn_rsp_o\[19\] txn_rsp_o\[20\] txn_rsp_o\[21\] txn_rsp_o\[22\]
+        txn_rsp_o\[23\] txn_rsp_o\[24\] txn_rsp_o\[25\] txn_rsp_o\[26\] txn_rsp_o\[31\]
+        txn_rsp_o\[32\] txn_rsp_o\[33\] txn_rsp_valid_o wdat_o\[156\] wdat_o\[157\] wdat_o\[190\]
+        wdat_o\[194\] wdat_o\[195\] wdat_o\[209\] wdat_o\[226\] wdat_o\[255\] wdat_o\[260\]
+        wdat_valid_o
       }
-      1671.2 {
-        req_o\[0\] req_o\[1\] req_o\[2\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[32\]
-        req_o\[33\] req_o\[36\] req_o\[43\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\]
-        req_o\[63\] req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\]
-        srsp_o\[47\] srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\]
-        srsp_o\[98\] srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\]
-        wdat_o\[4\] wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[10\] wdat_o\[11\]
+      1669.4 {
+        req_o\[0\] req_o\[1\] req_o\[11\] req_o\[12\] req_o\[13\] req_o\[16\] req_o\[34\]
+        req_o\[35\] req_o\[45\] req_o\[47\] req_o\[48\] req_o\[49\] req_o\[50\] req_o\[56\]
+        req_o\[57\] req_o\[58\] req_o\[59\] req_o\[60\] req_o\[61\] req_o\[62\] req_o\[63\]
+        req_o\[64\] req_o\[65\] req_o\[66\] srsp_o\[2\] srsp_o\[3\] srsp_o\[4\] srsp_o\[47\]
+        srsp_o\[92\] srsp_o\[93\] srsp_o\[94\] srsp_o\[95\] srsp_o\[96\] srsp_o\[97\] srsp_o\[98\]
+        srsp_o\[99\] srsp_o\[100\] wdat_o\[0\] wdat_o\[1\] wdat_o\[2\] wdat_o\[3\] wdat_o\[4\]
+        wdat_o\[5\] wdat_o\[6\] wdat_o\[7\] wdat_o\[8\] wdat_o\[9\] wdat_o\[10\] wdat_o\[11\]
         wdat_o\[12\] wdat_o\[13\] wdat_o\[14\] wdat_o\[15\] wdat_o\[16\] wdat_o\[17\] wdat_o\[18\]
-        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[26\] wdat_o\[33\]
-        wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\] wdat_o\[40\]
-        wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\] wdat_o\[47\]
-        wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\] wdat_o\[54\]
-        wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\] wdat_o\[61\]
-        wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\] wdat_o\[68\]
-        wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\] wdat_o\[75\]
-        wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\] wdat_o\[82\]
-        wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\] wdat_o\[89\]
-        wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\] wdat_o\[96\]
-        wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\] wdat_o\[102\]
-        wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\] wdat_o\[108\]
-        wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\] wdat_o\[114\]
-        wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\] wdat_o\[120\]
-        wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\] wdat_o\[126\]
-        wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\] wdat_o\[132\]
-        wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\] wdat_o\[138\]
-        wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\] wdat_o\[144\]
-        wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\] wdat_o\[150\]
-        wdat_o\[151\] wdat_o\[153\] wdat_o\[154\] wdat_o\[156\] wdat_o\[157\] wdat_o\[158\]
-        wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\] wdat_o\[164\]
-        wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\] wdat_o\[170\]
-        wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\] wdat_o\[176\]
-        wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\] wdat_o\[182\]
-        wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\] wdat_o\[188\]
-        wdat_o\[189\] wdat_o\[190\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[194\]
-        wdat_o\[195\] wdat_o\[196\] wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\]
-        wdat_o\[201\] wdat_o\[202\] wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\]
-        wdat_o\[207\] wdat_o\[208\] wdat_o\[209\] wdat_o\[210\] wdat_o\[211\] wdat_o\[212\]
-        wdat_o\[213\] wdat_o\[214\] wdat_o\[215\] wdat_o\[216\] wdat_o\[217\] wdat_o\[218\]
-        wdat_o\[219\] wdat_o\[220\] wdat_o\[221\] wdat_o\[222\] wdat_o\[223\] wdat_o\[224\]
-        wdat_o\[225\] wdat_o\[226\] wdat_o\[227\] wdat_o\[228\] wdat_o\[229\] wdat_o\[230\]
-        wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\] wdat_o\[235\] wdat_o\[236\]
-        wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\] wdat_o\[241\] wdat_o\[242\]
-        wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\] wdat_o\[247\] wdat_o\[248\]
-        wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\] wdat_o\[253\] wdat_o\[254\]
-        wdat_o\[255\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\] wdat_o\[260\]
-        wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
+        wdat_o\[19\] wdat_o\[20\] wdat_o\[21\] wdat_o\[22\] wdat_o\[23\] wdat_o\[24\] wdat_o\[25\]
+        wdat_o\[26\] wdat_o\[27\] wdat_o\[28\] wdat_o\[29\] wdat_o\[30\] wdat_o\[31\] wdat_o\[32\]
+        wdat_o\[33\] wdat_o\[34\] wdat_o\[35\] wdat_o\[36\] wdat_o\[37\] wdat_o\[38\] wdat_o\[39\]
+        wdat_o\[40\] wdat_o\[41\] wdat_o\[42\] wdat_o\[43\] wdat_o\[44\] wdat_o\[45\] wdat_o\[46\]
+        wdat_o\[47\] wdat_o\[48\] wdat_o\[49\] wdat_o\[50\] wdat_o\[51\] wdat_o\[52\] wdat_o\[53\]
+        wdat_o\[54\] wdat_o\[55\] wdat_o\[56\] wdat_o\[57\] wdat_o\[58\] wdat_o\[59\] wdat_o\[60\]
+        wdat_o\[61\] wdat_o\[62\] wdat_o\[63\] wdat_o\[64\] wdat_o\[65\] wdat_o\[66\] wdat_o\[67\]
+        wdat_o\[68\] wdat_o\[69\] wdat_o\[70\] wdat_o\[71\] wdat_o\[72\] wdat_o\[73\] wdat_o\[74\]
+        wdat_o\[75\] wdat_o\[76\] wdat_o\[77\] wdat_o\[78\] wdat_o\[79\] wdat_o\[80\] wdat_o\[81\]
+        wdat_o\[82\] wdat_o\[83\] wdat_o\[84\] wdat_o\[85\] wdat_o\[86\] wdat_o\[87\] wdat_o\[88\]
+        wdat_o\[89\] wdat_o\[90\] wdat_o\[91\] wdat_o\[92\] wdat_o\[93\] wdat_o\[94\] wdat_o\[95\]
+        wdat_o\[96\] wdat_o\[97\] wdat_o\[98\] wdat_o\[99\] wdat_o\[100\] wdat_o\[101\]
+        wdat_o\[102\] wdat_o\[103\] wdat_o\[104\] wdat_o\[105\] wdat_o\[106\] wdat_o\[107\]
+        wdat_o\[108\] wdat_o\[109\] wdat_o\[110\] wdat_o\[111\] wdat_o\[112\] wdat_o\[113\]
+        wdat_o\[114\] wdat_o\[115\] wdat_o\[116\] wdat_o\[117\] wdat_o\[118\] wdat_o\[119\]
+        wdat_o\[120\] wdat_o\[121\] wdat_o\[122\] wdat_o\[123\] wdat_o\[124\] wdat_o\[125\]
+        wdat_o\[126\] wdat_o\[127\] wdat_o\[128\] wdat_o\[129\] wdat_o\[130\] wdat_o\[131\]
+        wdat_o\[132\] wdat_o\[133\] wdat_o\[134\] wdat_o\[135\] wdat_o\[136\] wdat_o\[137\]
+        wdat_o\[138\] wdat_o\[139\] wdat_o\[140\] wdat_o\[141\] wdat_o\[142\] wdat_o\[143\]
+        wdat_o\[144\] wdat_o\[145\] wdat_o\[146\] wdat_o\[147\] wdat_o\[148\] wdat_o\[149\]
+        wdat_o\[150\] wdat_o\[151\] wdat_o\[152\] wdat_o\[153\] wdat_o\[154\] wdat_o\[155\]
+        wdat_o\[158\] wdat_o\[159\] wdat_o\[160\] wdat_o\[161\] wdat_o\[162\] wdat_o\[163\]
+        wdat_o\[164\] wdat_o\[165\] wdat_o\[166\] wdat_o\[167\] wdat_o\[168\] wdat_o\[169\]
+        wdat_o\[170\] wdat_o\[171\] wdat_o\[172\] wdat_o\[173\] wdat_o\[174\] wdat_o\[175\]
+        wdat_o\[176\] wdat_o\[177\] wdat_o\[178\] wdat_o\[179\] wdat_o\[180\] wdat_o\[181\]
+        wdat_o\[182\] wdat_o\[183\] wdat_o\[184\] wdat_o\[185\] wdat_o\[186\] wdat_o\[187\]
+        wdat_o\[188\] wdat_o\[189\] wdat_o\[191\] wdat_o\[192\] wdat_o\[193\] wdat_o\[196\]
+        wdat_o\[197\] wdat_o\[198\] wdat_o\[199\] wdat_o\[200\] wdat_o\[201\] wdat_o\[202\]
+        wdat_o\[203\] wdat_o\[204\] wdat_o\[205\] wdat_o\[206\] wdat_o\[207\] wdat_o\[208\]
+        wdat_o\[210\] wdat_o\[211\] wdat_o\[212\] wdat_o\[213\] wdat_o\[214\] wdat_o\[215\]
+        wdat_o\[216\] wdat_o\[217\] wdat_o\[218\] wdat_o\[219\] wdat_o\[220\] wdat_o\[221\]
+        wdat_o\[222\] wdat_o\[223\] wdat_o\[224\] wdat_o\[225\] wdat_o\[227\] wdat_o\[228\]
+        wdat_o\[229\] wdat_o\[230\] wdat_o\[231\] wdat_o\[232\] wdat_o\[233\] wdat_o\[234\]
+        wdat_o\[235\] wdat_o\[236\] wdat_o\[237\] wdat_o\[238\] wdat_o\[239\] wdat_o\[240\]
+        wdat_o\[241\] wdat_o\[242\] wdat_o\[243\] wdat_o\[244\] wdat_o\[245\] wdat_o\[246\]
+        wdat_o\[247\] wdat_o\[248\] wdat_o\[249\] wdat_o\[250\] wdat_o\[251\] wdat_o\[252\]
+        wdat_o\[253\] wdat_o\[254\] wdat_o\[256\] wdat_o\[257\] wdat_o\[258\] wdat_o\[259\]
+        wdat_o\[261\] wdat_o\[262\] wdat_o\[263\] wdat_o\[264\]
       }
       2604.0 {
         txn_rsp_o\[10\] txn_rsp_o\[11\] txn_rsp_o\[12\] txn_rsp_o\[13\] txn_rsp_o\[27\]
