@@ -41,6 +41,12 @@ else
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY    = 0.60
+# The read multiplexers of tn_data are cells with many pins in a few spots. With the placer's
+# routability aim at its default, global routes there used every track, and the detailed router
+# stopped with violations over those cells that it does not move. The aim is lower for tn_data.
+ifeq ($(DESIGN_NAME),tn_data)
+export GLOBAL_PLACEMENT_ARGS = -routability_target_rc_metric 0.6
+endif
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # ROUTING
