@@ -34,19 +34,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # A unit laid out on its own has a couple of thousand port bits on a small die, so pins may take
 # every track of the pin layers instead of every second one.
-# tn_data is mostly its 80 macros, which with their halos do not fit a core at 40%.
+# tn_data is mostly its 80 macros, which with their halos do not fit a core at 40%. Its read
+# multiplexers are cells with many pins in a few spots. With the placer's routability aim at its
+# default, global routes there used every track, and the detailed router stopped with violations
+# over those cells that it does not move, so its aim is lower.
 ifeq ($(DESIGN_NAME),tn_data)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION      = 25
+export GLOBAL_PLACEMENT_ARGS = -routability_target_rc_metric 0.6
 else
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY    = 0.60
-# The read multiplexers of tn_data are cells with many pins in a few spots. With the placer's
-# routability aim at its default, global routes there used every track, and the detailed router
-# stopped with violations over those cells that it does not move. The aim is lower for tn_data.
-ifeq ($(DESIGN_NAME),tn_data)
-export GLOBAL_PLACEMENT_ARGS = -routability_target_rc_metric 0.6
-endif
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # ROUTING
